@@ -1,0 +1,475 @@
+Zarasai-L2 interface specification
+===================================
+
+Zarasai-L2 is a shared, inclusive L2 cache for the cores of NUM_BANKS/2
+two-core clusters. This page gives everything that can be seen at its ports:
+the signals, the messages on each channel, the order in which things happen
+where requests meet, what the resets do, and the registers. A testbench built
+from this page alone should be able to drive the block and check every answer.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - values
+     - default
+     - meaning
+   * - NUM_BANKS
+     - 4, 8, 16
+     - 16
+     - banks, and also cores; clusters are NUM_BANKS/2
+   * - BANK_BYTES
+     - 65536 to 2097152, a power of two
+     - 2097152
+     - capacity of one bank
+   * - RING_DATA_W
+     - 256, 512
+     - 512
+     - payload bits of a data-ring flit
+   * - REMAP_ENTRIES
+     - 128 to 1024, a multiple of 8
+     - min(1024, BANK_BYTES/512)
+     - forward and inverse remap entries per bank
+
+Core k belongs to cluster k/2 and is core k%2 within it. Banks 2c and 2c+1
+sit at the ring stop of cluster c. Software and cores only ever see OS
+physical addresses. Migration between banks changes latency and nothing else.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - clk
+     - in
+     - clock of the cluster ports, the ring, the banks and the AXI masters
+   * - rst_n
+     - in
+     - synchronous active-low reset of the clk domain
+   * - pclk
+     - in
+     - APB clock, asynchronous to clk
+   * - presetn
+     - in
+     - synchronous active-low reset of the pclk domain
+
+Every port's ready (and every AXI valid) is low while the logic behind it is
+in reset. After rst_n is released every bank clears its tag, remap and counter
+arrays, one set per cycle. Until every bank has finished, all cluster ports
+hold their ready outputs low and STATUS.INIT_DONE reads 0. The first request
+can be accepted in the cycle after INIT_DONE rises.
+
+A clk reset alone clears all cache state and every register of the clk
+domain, and abandons outstanding AXI transactions. The memory side must be
+reset with it, because a late AXI response is not expected. An APB access to a
+clk-domain register while clk is in reset or in the init sweep completes with
+PSLVERR set and read data zero.
+
+A pclk reset alone abandons any APB access in flight. The clk-domain
+registers and the cache are untouched, and traffic on the cluster and AXI
+ports continues. The first APB access after presetn rises behaves normally.
+
+Cluster port
+------------
+
+Each cluster has one coherent port made of seven channels. Every channel
+transfers on a clock edge where valid and ready are both high, and a valid
+once raised stays up with its payload stable until it is taken. Signals of
+cluster c sit at bit c of the one-bit vectors and at bits [c*W +: W] of the
+wider ones.
+
+.. list-table:: Channels
+   :header-rows: 1
+
+   * - channel
+     - direction
+     - carries
+   * - req
+     - cluster to L2
+     - read shared, read unique, upgrade and writeback requests
+   * - rsp
+     - L2 to cluster
+     - upgrade grants, writeback go and writeback acknowledgment
+   * - rdat
+     - L2 to cluster
+     - read data, two 256-bit beats per line
+   * - snp
+     - L2 to cluster
+     - invalidate and downgrade snoops
+   * - srsp
+     - cluster to L2
+     - clean snoop acknowledgments
+   * - wdat
+     - cluster to L2
+     - writeback data and dirty snoop data, two 256-bit beats per line
+   * - hint
+     - cluster to L2
+     - TLB-fill hints
+
+.. list-table:: Signals (widths per cluster)
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - s_req_valid / s_req_ready
+     - in / out
+     - 1
+     - handshake
+   * - s_req_core
+     - in
+     - 1
+     - core within the cluster
+   * - s_req_op
+     - in
+     - 2
+     - 0 read shared, 1 read unique, 2 upgrade, 3 writeback
+   * - s_req_id
+     - in
+     - 4
+     - request tag, unique among the core's outstanding requests
+   * - s_req_addr
+     - in
+     - 44
+     - OS physical byte address; bits [5:0] are ignored
+   * - m_rsp_valid / m_rsp_ready
+     - out / in
+     - 1
+     - handshake
+   * - m_rsp_core
+     - out
+     - 1
+     - core within the cluster
+   * - m_rsp_id
+     - out
+     - 4
+     - tag of the request answered
+   * - m_rsp_op
+     - out
+     - 2
+     - 0 upgrade grant, 1 writeback go, 2 writeback acknowledgment
+   * - m_rsp_err
+     - out
+     - 1
+     - the request failed on an uncorrectable error
+   * - m_rdat_valid / m_rdat_ready
+     - out / in
+     - 1
+     - handshake
+   * - m_rdat_core
+     - out
+     - 1
+     - core within the cluster
+   * - m_rdat_id
+     - out
+     - 4
+     - tag of the request answered
+   * - m_rdat_state
+     - out
+     - 2
+     - state granted: 1 S, 2 E, 3 M
+   * - m_rdat_beat
+     - out
+     - 1
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+   * - m_rdat_last
+     - out
+     - 1
+     - last beat of the line
+   * - m_rdat_err
+     - out
+     - 1
+     - the data is not trustworthy (uncorrectable error, poison, AXI error)
+   * - m_rdat_data
+     - out
+     - 256
+     - data, byte i of the beat at bits [8i+7:8i]
+   * - m_snp_valid / m_snp_ready
+     - out / in
+     - 1
+     - handshake
+   * - m_snp_core
+     - out
+     - 1
+     - core within the cluster
+   * - m_snp_op
+     - out
+     - 1
+     - 0 invalidate, 1 downgrade to S
+   * - m_snp_id
+     - out
+     - 8
+     - snoop tag, returned with the answer
+   * - m_snp_addr
+     - out
+     - 44
+     - OS physical address of the line, bits [5:0] zero
+   * - s_srsp_valid / s_srsp_ready
+     - in / out
+     - 1
+     - handshake
+   * - s_srsp_core
+     - in
+     - 1
+     - core within the cluster
+   * - s_srsp_id
+     - in
+     - 8
+     - tag of the snoop answered
+   * - s_wdat_valid / s_wdat_ready
+     - in / out
+     - 1
+     - handshake
+   * - s_wdat_core
+     - in
+     - 1
+     - core within the cluster
+   * - s_wdat_kind
+     - in
+     - 1
+     - 0 writeback data, 1 snoop data
+   * - s_wdat_id
+     - in
+     - 8
+     - request tag (writeback, bits [3:0]) or snoop tag (snoop data)
+   * - s_wdat_beat / s_wdat_last
+     - in
+     - 1 / 1
+     - as on rdat
+   * - s_wdat_data
+     - in
+     - 256
+     - data, as on rdat
+   * - s_hint_valid / s_hint_ready
+     - in / out
+     - 1
+     - handshake
+   * - s_hint_core
+     - in
+     - 1
+     - core within the cluster
+   * - s_hint_page
+     - in
+     - 32
+     - OS page number (PA[43:12]) just installed in the core's TLB
+
+Coherence at the cluster port
+-----------------------------
+
+The L2 keeps a MESI directory for every line it holds, with one sharer bit
+per core, and it is inclusive: a core can hold a line only while the L2 holds
+it. A read shared is answered with data in S, or in E when no other core holds
+the line. A read unique is answered with data in M after every other copy has
+been invalidated. An upgrade is answered on rsp with an upgrade grant (the
+core now holds M) when the core is still a sharer. If it has lost its copy,
+the upgrade is handled as a read unique and answered on rdat with M.
+
+A writeback is sent for a line in M. The L2 answers writeback go when the core
+is still the owner, and the core then sends the line as two beats on wdat with
+kind 0 and the request tag. When the core is no longer the owner (a snoop has
+already taken the data), the L2 answers writeback acknowledgment and the core
+sends nothing. Clean lines (E or S) are dropped silently. A snoop may later
+find a core that has dropped the line, which then answers with a clean
+acknowledgment.
+
+A snoop is answered either with one transfer on srsp (no dirty data) or with
+two beats on wdat with kind 1 and the snoop tag (dirty data). An invalidate
+leaves the core in I. A downgrade leaves it in S, and a core that held E or M
+keeps reading its copy.
+
+The cluster must keep four rules, which the L2 relies on:
+
+* It answers a snoop within 16 cycles of taking it, and never waits for one of
+  its own requests before answering.
+* It does not request a line while its writeback of that line has not been
+  answered with writeback go or writeback acknowledgment, and it has at most
+  one request outstanding per line per core.
+* A line waiting in its writeback buffer answers snoops with its data, and
+  the writeback then completes with whatever the L2 answers.
+* It takes rdat, rsp and snp transfers without waiting on any request
+  channel (it may stall them for backpressure, but not indefinitely).
+
+A request is complete when its last rdat beat or its rsp transfer has been
+taken. Requests of one core to different lines complete in any order.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two cores request the same line
+     - served one at a time in an order the L2 chooses; every answer is
+       coherent with that order
+   * - a snoop and the data for the same line to the same core
+     - the L2 sends no snoop for a line to a core between granting it and the
+       cluster taking the last beat (or the rsp) of that grant
+   * - a snoop for a line the core has requested but not yet been granted
+     - the core holds I and answers with a clean acknowledgment; its request
+       is answered later with fresh data
+   * - a writeback and a snoop for the same line
+     - the snoop takes the data from the writeback buffer, the writeback is
+       answered with writeback acknowledgment
+   * - an upgrade from a core that has lost its copy
+     - handled as a read unique
+   * - stores from two cores to one line
+     - serialized by ownership; the final memory value is the last owner's
+   * - a request to a page being migrated
+     - parked and served after the move; the order of such requests is kept
+       per core and line, and is free otherwise
+   * - a TLB-fill hint and any request
+     - hints change no data, state or order; a hint may be dropped
+   * - a line written back and read again
+     - memory never returns the old value: a read of a line waits until the
+       write of that line has its AXI write response
+   * - two AXI transactions to different lines
+     - issued and completed in any order
+
+Latency
+-------
+
+At zero load in the full build a read hit in a bank at the requesting
+cluster's own stop returns its first rdat beat at most 12 cycles after the
+request is taken, and a hit in the farthest bank at most 28 cycles after.
+
+Memory ports
+------------
+
+Two AXI4 masters, m_axi0 and m_axi1, with 44-bit addresses, 256-bit data and
+4-bit IDs carry every line that leaves or enters the L2, as one INCR burst of
+two beats (AxLEN 1, AxSIZE 5) at the line's OS address. The line with OS
+address bit 12 clear uses m_axi0, the others use m_axi1. All signals of AXI4
+are present with the prefix m_axiN\_ (awid, awaddr, awlen, awsize, awburst,
+awlock, awcache, awprot, awqos, awvalid, awready, wdata, wstrb, wlast, wvalid,
+wready, bid, bresp, bvalid, bready, arid, araddr, arlen, arsize, arburst,
+arlock, arcache, arprot, arqos, arvalid, arready, rid, rdata, rresp, rlast,
+rvalid, rready). AxCACHE is 4'b0011, AxPROT 3'b000, AxLOCK 0, AxQOS 0, WSTRB
+all ones. Writes and reads may be outstanding on every ID at once. A read
+response other than OKAY makes the L2 answer its requesters with m_rdat_err
+set and not keep the line. A write response other than OKAY is logged and
+raises the interrupt.
+
+APB port
+--------
+
+APB4 slave with the prefix s_apb\_ on pclk: psel, penable, pwrite,
+paddr (16 bits), pwdata (32), pstrb (4, writes of fewer than four bytes are
+taken whole), pprot (3, ignored), pready, prdata (32), pslverr. Register
+accesses to the clk domain cross the clock boundary and hold pready low for a
+few cycles of both clocks. Accesses to an address not listed complete with
+PSLVERR.
+
+The interrupt output irq is level, synchronous to clk, and high while any bit
+of IRQ_STATUS & IRQ_ENABLE is set.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5A4C3200, readable in every reset state of clk
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000, readable in every reset state of clk
+   * - 0x008
+     - CONFIG
+     - RO
+     - [4:0] log2 NUM_BANKS, [12:8] log2 BANK_BYTES, [16] RING_DATA_W is 512,
+       [27:20] REMAP_ENTRIES/8
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] INIT_DONE, [1] a migration is running
+   * - 0x010
+     - CTRL
+     - RW
+     - [0] migration enable, [1] solo trigger enable, [2] sharer trigger
+       enable, [3] scrub on correct enable; reset 0x0000000E
+   * - 0x014
+     - THRESH
+     - RW
+     - [5:0] T1, [15:8] T2; reset T1 = 8, T2 = 32
+   * - 0x018
+     - RATE_CAP
+     - RW
+     - [15:0] least cycles between two migration starts on the chip; reset 256
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - [0] ECC uncorrectable, [1] tag parity, [2] remap parity, [3] AXI read
+       error, [4] AXI write error, [5] poisoned line flushed, [6] pin failed
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - the same bits; reset 0
+   * - 0x028
+     - ERR_INFO
+     - RO
+     - first error since the last clear: [31] valid, [20:16] bank (16 for a
+       bridge), [3:0] cause, the bit number of IRQ_STATUS
+   * - 0x02C
+     - ERR_ADDR_LO
+     - RO
+     - PA[31:0] of the first error's line
+   * - 0x030
+     - ERR_ADDR_HI
+     - RO
+     - [11:0] PA[43:32]; writing any value clears ERR_INFO
+   * - 0x100 + 0x40*b
+     - BANK_LOCAL_HITS
+     - RO
+     - read hits and grants served at bank b for a core at the bank's stop
+   * - 0x104 + 0x40*b
+     - BANK_REMOTE_HITS
+     - RO
+     - the same for cores at other stops
+   * - 0x108 + 0x40*b
+     - BANK_MISSES
+     - RO
+     - requests at bank b that missed and went to memory
+   * - 0x10C + 0x40*b
+     - BANK_MIGRATIONS
+     - RO
+     - swaps completed with bank b as source or destination
+   * - 0x110 + 0x40*b
+     - BANK_CANCELS
+     - RO
+     - migrations started at bank b and cancelled
+   * - 0x114 + 0x40*b
+     - BANK_ECC_CORRECTED
+     - RO
+     - single-bit errors corrected
+   * - 0x118 + 0x40*b
+     - BANK_ECC_UNCORRECTABLE
+     - RO
+     - double-bit errors found
+   * - 0x11C + 0x40*b
+     - BANK_PARITY
+     - RO
+     - tag and remap parity errors found
+   * - 0x120 + 0x40*b
+     - BANK_STATUS
+     - RO
+     - [0] init done, [1] a set is quarantined
+
+Counters are 32 bits, wrap, and are cleared by a clk reset only. A C header
+with these offsets is in sw/zl2_regs.h.

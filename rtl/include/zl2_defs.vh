@@ -1,0 +1,264 @@
+// Zarasai-L2 shared definitions.
+// Included inside a module body after the parameters NUM_BANKS, BANK_BYTES,
+// RING_DATA_W and REMAP_ENTRIES have been declared.
+
+// Build geometry
+localparam NUM_CLUSTERS = NUM_BANKS / 2;
+localparam NUM_CORES = NUM_BANKS;
+localparam NUM_BRIDGES = 2;
+localparam NUM_STOPS = NUM_CLUSTERS + NUM_BRIDGES;
+localparam BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+localparam CLUSTER_W = (NUM_CLUSTERS > 1) ? $clog2(NUM_CLUSTERS) : 1;
+localparam CORE_W = 4;
+
+// Addresses
+localparam PA_W = 44;
+localparam LINE_OFFSET_W = 6;
+localparam PAGE_OFFSET_W = 12;
+localparam LINE_ADDR_W = PA_W - LINE_OFFSET_W;
+localparam PAGE_W = PA_W - PAGE_OFFSET_W;
+localparam CPN_W = PAGE_W + 1;
+localparam LINE_IN_PAGE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
+localparam LINES_PER_PAGE = 1 << LINE_IN_PAGE_W;
+
+// Bank array
+localparam WAYS = 16;
+localparam WAY_W = 4;
+localparam LINE_BITS = 512;
+localparam LINE_BYTES = 64;
+localparam SETS = BANK_BYTES / (WAYS * LINE_BYTES);
+localparam SET_W = $clog2(SETS);
+localparam PAGE_SET_W = SET_W - LINE_IN_PAGE_W;
+localparam PAGE_SETS = 1 << PAGE_SET_W;
+localparam TAG_W = CPN_W - BANK_W - PAGE_SET_W;
+localparam ECC_WORD_W = 64;
+localparam ECC_CODE_W = 72;
+localparam ECC_WORDS = LINE_BITS / ECC_WORD_W;
+localparam LINE_ECC_BITS = ECC_WORDS * ECC_CODE_W;
+localparam TAG_SUBBANKS = 4;
+localparam DATA_HALVES = 2;
+
+// Remap tables
+localparam REMAP_WAYS = 8;
+localparam REMAP_SETS = REMAP_ENTRIES / REMAP_WAYS;
+localparam REMAP_SET_W = (REMAP_SETS > 1) ? $clog2(REMAP_SETS) : 1;
+localparam FWD_TAG_W = PAGE_W - BANK_W - REMAP_SET_W;
+localparam INV_TAG_W = CPN_W - BANK_W - REMAP_SET_W;
+
+// Heat and placement tables
+localparam HEAT_SETS = PAGE_SETS;
+localparam HEAT_WAYS = 16;
+localparam HEAT_COUNT_W = 6;
+localparam HEAT_SINCE_W = 8;
+localparam PROX_ENTRIES = 1 << NUM_CLUSTERS;
+localparam PROX_CANDIDATES = 4;
+
+// Queue and tracker sizes
+localparam MSHR_ENTRIES = 16;
+localparam TRACKER_ENTRIES = 16;
+localparam EVICT_ENTRIES = 8;
+localparam PARK_ENTRIES = 16;
+localparam FORWARD_ENTRIES = 4;
+localparam MERGE_MAX = 4;
+localparam CORE_OUTSTANDING = 16;
+localparam REMAP_CACHE_ENTRIES = 64;
+localparam SWAP_WINDOW = 16;
+localparam HANDOFF_ENTRIES = 16;
+
+// Credits per sender and receiver pair
+localparam CREDITS_AGENT_BANK = 2;
+localparam CREDITS_BANK_BANK = 1;
+localparam CREDITS_BANK_BRIDGE = 4;
+localparam CREDITS_SNOOP = 1;
+localparam CREDITS_FILL = 1;
+localparam CREDITS_WRITEBACK = 1;
+
+// Ring arbitration
+localparam STARVE_CYCLES = 32;
+localparam MIG_AGE_CYCLES = 4;
+
+// Endpoints: {stop, port}
+localparam STOP_W = 4;
+localparam PORT_W = 2;
+localparam EP_W = STOP_W + PORT_W;
+localparam EP_PER_STOP = 3;
+localparam PORT_AGENT = 2'd0;
+localparam PORT_BRIDGE = 2'd0;
+localparam PORT_BANK_EVEN = 2'd1;
+localparam PORT_BANK_ODD = 2'd2;
+
+// Lanes
+localparam CTRL_LANE_W = 2;
+localparam LANE_REQ = 2'd0;
+localparam LANE_SNP = 2'd1;
+localparam LANE_RSP = 2'd2;
+localparam LANE_DAT = 1'b0;
+localparam LANE_MIG = 1'b1;
+
+// Opcodes, one space for every lane
+localparam OP_W = 5;
+// request lane
+localparam OP_RD_SHARED = 5'd0;
+localparam OP_RD_UNIQUE = 5'd1;
+localparam OP_UPGRADE = 5'd2;
+localparam OP_WRITEBACK = 5'd3;
+localparam OP_REMAP_LOOKUP = 5'd4;
+localparam OP_MISS = 5'd5;
+localparam OP_MERGE = 5'd6;
+localparam OP_MEM_RD = 5'd7;
+localparam OP_MAINT = 5'd8;
+// snoop lane
+localparam OP_SNP_INV = 5'd9;
+localparam OP_SNP_DOWN = 5'd10;
+// response lane
+localparam OP_SNP_ACK = 5'd11;
+localparam OP_COMP_ACK = 5'd12;
+localparam OP_GRANT = 5'd13;
+localparam OP_WB_GO = 5'd14;
+localparam OP_WB_ACK = 5'd15;
+localparam OP_RETRY = 5'd16;
+localparam OP_REMAP_FILL = 5'd17;
+localparam OP_FILL_ACK = 5'd18;
+localparam OP_FILL_NACK = 5'd19;
+localparam OP_WR_ACK = 5'd20;
+localparam OP_CREDIT = 5'd21;
+localparam OP_MAINT_DONE = 5'd22;
+// data lane
+localparam OP_RD_DATA = 5'd23;
+localparam OP_WB_DATA = 5'd24;
+localparam OP_SNP_DATA = 5'd25;
+localparam OP_MEM_DATA = 5'd26;
+localparam OP_FILL = 5'd27;
+localparam OP_MEM_WR = 5'd28;
+// migration lane
+localparam OP_MAP_UPDATE = 5'd29;
+localparam OP_MAP_ACK = 5'd30;
+localparam OP_MIG = 5'd31;
+
+// Request kinds carried in MISS, MERGE and FILL (the low bits of the core opcode)
+localparam REQ_KIND_W = 2;
+localparam KIND_RD_SHARED = 2'd0;
+localparam KIND_RD_UNIQUE = 2'd1;
+localparam KIND_UPGRADE = 2'd2;
+
+// Line states granted to a core
+localparam STATE_W = 2;
+localparam STATE_I = 2'd0;
+localparam STATE_S = 2'd1;
+localparam STATE_E = 2'd2;
+localparam STATE_M = 2'd3;
+
+// Credit classes in a CREDIT message
+localparam CREDIT_CLASS_W = 3;
+localparam CREDIT_REQ = 3'd0;
+localparam CREDIT_SNP = 3'd1;
+localparam CREDIT_FILL = 3'd2;
+localparam CREDIT_WRITEBACK = 3'd3;
+localparam CREDIT_MEM_RD = 3'd4;
+
+// Control flit: lane, dst, src, op, core, txn, line address, cpn, aux
+localparam TXN_W = 8;
+localparam CTRL_AUX_W = 16;
+localparam CF_AUX_LSB = 0;
+localparam CF_CPN_LSB = CF_AUX_LSB + CTRL_AUX_W;
+localparam CF_ADDR_LSB = CF_CPN_LSB + CPN_W;
+localparam CF_TXN_LSB = CF_ADDR_LSB + LINE_ADDR_W;
+localparam CF_CORE_LSB = CF_TXN_LSB + TXN_W;
+localparam CF_OP_LSB = CF_CORE_LSB + CORE_W;
+localparam CF_SRC_LSB = CF_OP_LSB + OP_W;
+localparam CF_DST_LSB = CF_SRC_LSB + EP_W;
+localparam CF_LANE_LSB = CF_DST_LSB + EP_W;
+localparam CF_W = CF_LANE_LSB + CTRL_LANE_W;
+
+// Control aux bits
+localparam AUX_ERR_BIT = 2;
+localparam AUX_STATE_LSB = 0;
+localparam AUX_KIND_LSB = 0;
+localparam AUX_CREDIT_LSB = 0;
+localparam AUX_MSHR_LSB = 8;
+
+// Data flit header: lane, dst, src, op, core, txn, line address, cpn, beat, aux
+localparam DATA_AUX_W = 64;
+localparam DH_AUX_LSB = 0;
+localparam DH_BEAT_LSB = DH_AUX_LSB + DATA_AUX_W;
+localparam DH_CPN_LSB = DH_BEAT_LSB + 1;
+localparam DH_ADDR_LSB = DH_CPN_LSB + CPN_W;
+localparam DH_TXN_LSB = DH_ADDR_LSB + LINE_ADDR_W;
+localparam DH_CORE_LSB = DH_TXN_LSB + TXN_W;
+localparam DH_OP_LSB = DH_CORE_LSB + CORE_W;
+localparam DH_SRC_LSB = DH_OP_LSB + OP_W;
+localparam DH_DST_LSB = DH_SRC_LSB + EP_W;
+localparam DH_LANE_LSB = DH_DST_LSB + EP_W;
+localparam DH_W = DH_LANE_LSB + 1;
+localparam DF_W = DH_W + RING_DATA_W;
+localparam BEATS_PER_LINE = LINE_BITS / RING_DATA_W;
+
+// Fill aux: requester kind, error, MSHR index, merged requests {kind, core, id}
+localparam FILL_KIND_LSB = 0;
+localparam FILL_ERR_BIT = 2;
+localparam FILL_MSHR_LSB = 4;
+localparam FILL_MERGE_COUNT_LSB = 8;
+localparam FILL_MERGE_LSB = 12;
+localparam FILL_MERGE_ENTRY_W = REQ_KIND_W + CORE_W + 4;
+
+// Ring slots: {valid, reserved, reserving stop, flit}
+localparam CTRL_SLOT_W = CF_W + 2 + STOP_W;
+localparam DATA_SLOT_W = DF_W + 2 + STOP_W;
+
+localparam integer HALF_STOP_I = NUM_CLUSTERS / 2 + 1;
+localparam [STOP_W-1:0] HALF_STOP = HALF_STOP_I[STOP_W-1:0];
+
+// Stop of cluster c: M0, first half of the clusters, M1, second half.
+// Bank and cluster numbers are passed zero-extended to STOP_W bits.
+function [STOP_W-1:0] cluster_stop;
+  input [STOP_W-1:0] cluster;
+  begin
+    if ({28'd0, cluster} < NUM_CLUSTERS / 2) cluster_stop = cluster + 4'd1;
+    else cluster_stop = cluster + 4'd2;
+  end
+endfunction
+
+function [STOP_W-1:0] bridge_stop;
+  input bridge;
+  begin
+    if (bridge) bridge_stop = HALF_STOP;
+    else bridge_stop = 4'd0;
+  end
+endfunction
+
+function [EP_W-1:0] bank_ep;
+  input [STOP_W-1:0] bank;
+  begin
+    bank_ep = {cluster_stop(bank >> 1), (bank[0] ? PORT_BANK_ODD : PORT_BANK_EVEN)};
+  end
+endfunction
+
+function [EP_W-1:0] agent_ep;
+  input [STOP_W-1:0] cluster;
+  begin
+    agent_ep = {cluster_stop(cluster), PORT_AGENT};
+  end
+endfunction
+
+function [EP_W-1:0] bridge_ep;
+  input bridge;
+  begin
+    bridge_ep = {bridge_stop(bridge), PORT_BRIDGE};
+  end
+endfunction
+
+// OS home bank of a line address
+function [BANK_W-1:0] home_bank;
+  input [LINE_ADDR_W-1:0] line_addr;
+  begin
+    home_bank = line_addr[LINE_IN_PAGE_W +: BANK_W];
+  end
+endfunction
+
+// Bridge serving a line address (PA[12])
+function line_bridge;
+  input [LINE_ADDR_W-1:0] line_addr;
+  begin
+    line_bridge = line_addr[LINE_IN_PAGE_W];
+  end
+endfunction
