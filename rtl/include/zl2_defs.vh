@@ -53,6 +53,15 @@ localparam HEAT_SINCE_W = 8;
 localparam PROX_ENTRIES = 1 << NUM_CLUSTERS;
 localparam PROX_CANDIDATES = 4;
 
+// Table entries
+localparam TAG_ENTRY_W = 1 + TAG_W + NUM_CORES + 1 + 1 + 1 + 1;
+localparam FWD_ENTRY_W = 1 + FWD_TAG_W + CPN_W + 1 + 1;
+localparam INV_ENTRY_W = 1 + INV_TAG_W + PAGE_W + 1;
+localparam HEAT_ENTRY_W = 1 + TAG_W + NUM_CLUSTERS * HEAT_COUNT_W + 2 * HEAT_COUNT_W + CLUSTER_W
+                        + NUM_CLUSTERS + HEAT_SINCE_W + 1 + 1;
+localparam HEAT_LRU_W = HEAT_WAYS - 1;
+localparam PROX_ENTRY_W = PROX_CANDIDATES * BANK_W;
+
 // Queue and tracker sizes
 localparam MSHR_ENTRIES = 16;
 localparam TRACKER_ENTRIES = 16;

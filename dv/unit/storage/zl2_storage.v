@@ -1,0 +1,26 @@
+// Storage of the migration tables against bank SRAM, from the shared definitions
+module zl2_storage #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = (BANK_BYTES / 512 < 1024) ? BANK_BYTES / 512 : 1024
+);
+  `include "zl2_defs.vh"
+
+  localparam integer FWD_BITS = REMAP_ENTRIES * FWD_ENTRY_W;
+  localparam integer INV_BITS = REMAP_ENTRIES * INV_ENTRY_W;
+  localparam integer HEAT_BITS = HEAT_SETS * (HEAT_WAYS * HEAT_ENTRY_W + HEAT_LRU_W);
+  localparam integer PROX_BITS = PROX_ENTRIES * PROX_ENTRY_W;
+  localparam integer TABLE_BITS = FWD_BITS + INV_BITS + HEAT_BITS + PROX_BITS;
+
+  // Data array counted as stored, check bits included
+  localparam integer DATA_BITS = SETS * WAYS * LINE_ECC_BITS;
+  localparam integer TAG_BITS = SETS * (WAYS * TAG_ENTRY_W + WAYS - 1);
+  localparam integer BANK_SRAM_BITS = DATA_BITS + TAG_BITS;
+
+  initial begin
+    $display("STORAGE banks=%0d bank_bytes=%0d remap_entries=%0d forward=%0d inverse=%0d heat=%0d proximity=%0d tables=%0d data=%0d tags=%0d sram=%0d",
+             NUM_BANKS, BANK_BYTES, REMAP_ENTRIES, FWD_BITS, INV_BITS, HEAT_BITS, PROX_BITS,
+             TABLE_BITS, DATA_BITS, TAG_BITS, BANK_SRAM_BITS);
+  end
+endmodule
