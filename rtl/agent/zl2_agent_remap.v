@@ -1,0 +1,202 @@
+// Remap caches of one cluster, one per core, 16 sets by 4 ways on registers.
+// Two read ports translate an OS page in the cycle it is presented (the
+// request port and a second port shared by retries and hints), and one
+// write port per core applies installs and map updates. A miss or an
+// identity mapping reads as the identity CPN, so we never store identity.
+module zl2_agent_remap #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024
+) (
+    clk,
+    rst_n,
+    lookup_core,
+    lookup_page,
+    lookup_cpn,
+    second_core,
+    second_page,
+    second_hit,
+    second_cpn,
+    install_valid,
+    install_core,
+    install_page,
+    install_cpn,
+    update_valid,
+    update_page,
+    update_cpn
+);
+
+  `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+
+  // Request port
+  input lookup_core;
+  input [PAGE_W-1:0] lookup_page;
+  output [CPN_W-1:0] lookup_cpn;
+
+  // Retry and hint port
+  input second_core;
+  input [PAGE_W-1:0] second_page;
+  output second_hit;
+  output [CPN_W-1:0] second_cpn;
+
+  // Install from a remap fill
+  input install_valid;
+  input install_core;
+  input [PAGE_W-1:0] install_page;
+  input [CPN_W-1:0] install_cpn;
+
+  // Map update for both cores
+  input update_valid;
+  input [PAGE_W-1:0] update_page;
+  input [CPN_W-1:0] update_cpn;
+
+  localparam CACHE_SETS = 16;
+  localparam CACHE_WAYS = 4;
+  localparam CACHE_SET_W = 4;
+  localparam CACHE_WAY_W = 2;
+  localparam CACHE_ENTRIES = CACHE_SETS * CACHE_WAYS;
+  localparam CACHE_TAG_W = PAGE_W - CACHE_SET_W;
+  localparam CORES = 2;
+
+  wire [CORES-1:0] lookup_hit_core;
+  wire [CORES*CPN_W-1:0] lookup_cpn_core;
+  wire [CORES-1:0] second_hit_core;
+  wire [CORES*CPN_W-1:0] second_cpn_core;
+
+  assign lookup_cpn = lookup_hit_core[lookup_core] ? lookup_cpn_core[lookup_core*CPN_W+:CPN_W] : {1'b0, lookup_page};
+  assign second_hit = second_hit_core[second_core];
+  assign second_cpn = second_hit ? second_cpn_core[second_core*CPN_W+:CPN_W] : {1'b0, second_page};
+
+  genvar core;
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_core
+      reg [CACHE_ENTRIES-1:0] valid_reg;
+      reg [CACHE_ENTRIES-1:0] valid_next;
+      reg [CACHE_TAG_W-1:0] tag_reg[0:CACHE_ENTRIES-1];
+      reg [CPN_W-1:0] cpn_reg[0:CACHE_ENTRIES-1];
+      reg [CACHE_WAY_W-1:0] victim_reg[0:CACHE_SETS-1];
+
+      // Request port probe
+      wire [CACHE_SET_W-1:0] lookup_set = lookup_page[CACHE_SET_W-1:0];
+      wire [CACHE_TAG_W-1:0] lookup_tag = lookup_page[PAGE_W-1:CACHE_SET_W];
+      reg lookup_match;
+      reg [CPN_W-1:0] lookup_match_cpn;
+      integer lookup_way;
+
+      always @(*) begin
+        lookup_match = 1'b0;
+        lookup_match_cpn = {CPN_W{1'b0}};
+        for (lookup_way = 0; lookup_way < CACHE_WAYS; lookup_way = lookup_way + 1) begin
+          if (valid_reg[lookup_set*CACHE_WAYS+lookup_way] &&
+              tag_reg[lookup_set*CACHE_WAYS+lookup_way] == lookup_tag) begin
+            lookup_match = 1'b1;
+            lookup_match_cpn = cpn_reg[lookup_set*CACHE_WAYS+lookup_way];
+          end
+        end
+      end
+
+      assign lookup_hit_core[core] = lookup_match;
+      assign lookup_cpn_core[core*CPN_W+:CPN_W] = lookup_match_cpn;
+
+      // Second port probe
+      wire [CACHE_SET_W-1:0] second_set = second_page[CACHE_SET_W-1:0];
+      wire [CACHE_TAG_W-1:0] second_tag = second_page[PAGE_W-1:CACHE_SET_W];
+      reg second_match;
+      reg [CPN_W-1:0] second_match_cpn;
+      integer second_way;
+
+      always @(*) begin
+        second_match = 1'b0;
+        second_match_cpn = {CPN_W{1'b0}};
+        for (second_way = 0; second_way < CACHE_WAYS; second_way = second_way + 1) begin
+          if (valid_reg[second_set*CACHE_WAYS+second_way] &&
+              tag_reg[second_set*CACHE_WAYS+second_way] == second_tag) begin
+            second_match = 1'b1;
+            second_match_cpn = cpn_reg[second_set*CACHE_WAYS+second_way];
+          end
+        end
+      end
+
+      assign second_hit_core[core] = second_match;
+      assign second_cpn_core[core*CPN_W+:CPN_W] = second_match_cpn;
+
+      // Write port
+      wire write_update = update_valid;
+      wire write_install = install_valid && install_core == core && !update_valid;
+      wire [PAGE_W-1:0] write_page = update_valid ? update_page : install_page;
+      wire [CPN_W-1:0] write_cpn = update_valid ? update_cpn : install_cpn;
+      wire write_identity = write_cpn == {1'b0, write_page};
+      wire [CACHE_SET_W-1:0] write_set = write_page[CACHE_SET_W-1:0];
+      wire [CACHE_TAG_W-1:0] write_tag = write_page[PAGE_W-1:CACHE_SET_W];
+      reg write_match;
+      reg [CACHE_WAY_W-1:0] write_match_way;
+      reg write_free;
+      reg [CACHE_WAY_W-1:0] write_free_way;
+      integer write_way;
+
+      always @(*) begin
+        write_match = 1'b0;
+        write_match_way = {CACHE_WAY_W{1'b0}};
+        write_free = 1'b0;
+        write_free_way = {CACHE_WAY_W{1'b0}};
+        for (write_way = CACHE_WAYS - 1; write_way >= 0; write_way = write_way - 1) begin
+          if (valid_reg[write_set*CACHE_WAYS+write_way] &&
+              tag_reg[write_set*CACHE_WAYS+write_way] == write_tag) begin
+            write_match = 1'b1;
+            write_match_way = write_way[CACHE_WAY_W-1:0];
+          end
+          if (!valid_reg[write_set*CACHE_WAYS+write_way]) begin
+            write_free = 1'b1;
+            write_free_way = write_way[CACHE_WAY_W-1:0];
+          end
+        end
+      end
+
+      // A present page is rewritten in place. An install that misses takes a
+      // free way, or else the set's round-robin victim.
+      wire write_existing = (write_update || write_install) && write_match;
+      wire write_allocate = write_install && !write_match && !write_identity;
+      wire [CACHE_WAY_W-1:0] allocate_way = write_free ? write_free_way : victim_reg[write_set];
+      wire [CACHE_WAY_W-1:0] write_way_index = write_existing ? write_match_way : allocate_way;
+      wire [CACHE_SET_W+CACHE_WAY_W-1:0] write_index = {write_set, write_way_index};
+
+      always @(*) begin
+        valid_next = valid_reg;
+        if (write_existing) begin
+          valid_next[write_index] = !write_identity;
+        end else if (write_allocate) begin
+          valid_next[write_index] = 1'b1;
+        end
+      end
+
+      integer set_index;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= {CACHE_ENTRIES{1'b0}};
+          for (set_index = 0; set_index < CACHE_SETS; set_index = set_index + 1) begin
+            victim_reg[set_index] <= {CACHE_WAY_W{1'b0}};
+          end
+        end else begin
+          valid_reg <= valid_next;
+          if (write_allocate && !write_free) begin
+            victim_reg[write_set] <= victim_reg[write_set] + 1'b1;
+          end
+        end
+      end
+
+      // Entry payload
+      always @(posedge clk) begin
+        if (write_existing || write_allocate) begin
+          tag_reg[write_index] <= write_tag;
+          cpn_reg[write_index] <= write_cpn;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
