@@ -1,0 +1,404 @@
+"""cocotb testbench for zl2_data."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+WAYS = 16
+WAY_W = 4
+LINE_BITS = 512
+WORD_BITS = 64
+CODE_BITS = 72
+WORDS = LINE_BITS // WORD_BITS
+SCRUB_SLOTS = 2
+WATCHDOG_CYCLES = 200000
+
+
+class DataModel:
+    """Cycle model of the data array: line values, injected bit flips and the scrub queue."""
+
+    def __init__(self):
+        self.data = {}
+        self.flips = {}
+        self.scrub = []
+        self.stage = None
+        self.responses = []
+
+    def reset(self):
+        self.scrub = []
+        self.stage = None
+        self.responses = []
+
+    def read_result(self, line):
+        counts = [0] * WORDS
+        for bit in self.flips.get(line, set()):
+            counts[bit // CODE_BITS] += 1
+        uncorrectable = any(c >= 2 for c in counts)
+        corrected = any(c == 1 for c in counts) and not uncorrectable
+        return self.data[line], corrected, uncorrectable
+
+    def clock(self, rd, wr, scrub_enable):
+        """Advance one rising edge with rd = line or None, wr = (line, value) or None."""
+        wr_line = wr[0] if wr else None
+        busy_halves = set()
+        if rd is not None:
+            busy_halves.add(half_of(rd))
+        if wr is not None:
+            busy_halves.add(half_of(wr_line))
+
+        # scrub issue and cancel
+        survivors = []
+        for index, (line, value) in enumerate(self.scrub):
+            if line == wr_line:
+                continue
+            if index == 0 and half_of(line) not in busy_halves:
+                self.data[line] = value
+                self.flips[line] = set()
+                continue
+            survivors.append((line, value))
+        self.scrub = survivors
+
+        # offer from the read one cycle old
+        response = None
+        if self.stage is not None:
+            line, value, corrected, uncorrectable = self.stage
+            response = (line, value, corrected, uncorrectable)
+            if corrected and scrub_enable and line != wr_line and len(self.scrub) < SCRUB_SLOTS:
+                self.scrub.append((line, value))
+        self.responses.append(response)
+
+        if wr is not None:
+            self.data[wr_line] = wr[1]
+            self.flips[wr_line] = set()
+
+        self.stage = None
+        if rd is not None:
+            self.stage = (rd,) + self.read_result(rd)
+
+    def pending(self):
+        return len(self.scrub) > 0
+
+
+def half_of(line):
+    return (line >> WAY_W) & 1
+
+
+def ram_index(line):
+    set_index = line >> WAY_W
+    return (set_index >> 1) * WAYS + (line & (WAYS - 1))
+
+
+def ram_word(dut, line):
+    return dut.g_half[half_of(line)].u_ram.mem[ram_index(line)]
+
+
+def flip_bits(dut, line, bits):
+    handle = ram_word(dut, line)
+    value = int(handle.value)
+    for bit in bits:
+        value ^= 1 << bit
+    handle.value = value
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = DataModel()
+        self.sets = 1 << len(dut.rd_set)
+        self.lines = self.sets * WAYS
+        self.cycle = 0
+        self.checked = 0
+        self.corrected_seen = 0
+        self.uncorrectable_seen = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self.idle()
+        await self.reset()
+
+    def idle(self):
+        self.dut.rd_valid.value = 0
+        self.dut.wr_valid.value = 0
+        self.dut.rd_set.value = 0
+        self.dut.rd_way.value = 0
+        self.dut.wr_set.value = 0
+        self.dut.wr_way.value = 0
+        self.dut.wr_data.value = 0
+        self.dut.scrub_enable.value = 0
+
+    async def reset(self, cycles=3):
+        self.dut.rst_n.value = 0
+        self.idle()
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.model.reset()
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def check_outputs(self):
+        """Called at the falling edge: compare the registered outputs with the model."""
+        dut = self.dut
+        expected = self.model.responses[-1] if self.model.responses else None
+        valid = int(dut.rd_rsp_valid.value)
+        assert valid == (expected is not None), f"cycle {self.cycle}: rd_rsp_valid {valid}"
+        if expected is not None:
+            line, value, corrected, uncorrectable = expected
+            got_corrected = int(dut.rd_rsp_corrected.value)
+            got_uncorrectable = int(dut.rd_rsp_uncorrectable.value)
+            assert got_uncorrectable == int(uncorrectable), \
+                f"cycle {self.cycle}: line {line:#x} uncorrectable {got_uncorrectable}"
+            assert got_corrected == int(corrected), \
+                f"cycle {self.cycle}: line {line:#x} corrected {got_corrected}"
+            assert int(dut.m_ecc_corrected.value) == int(corrected)
+            assert int(dut.m_ecc_uncorrectable.value) == int(uncorrectable)
+            if not uncorrectable:
+                got = int(dut.rd_rsp_data.value)
+                assert got == value, f"cycle {self.cycle}: line {line:#x} data {got:#x} expected {value:#x}"
+            self.checked += 1
+            self.corrected_seen += int(corrected)
+            self.uncorrectable_seen += int(uncorrectable)
+        else:
+            assert int(dut.m_ecc_corrected.value) == 0
+            assert int(dut.m_ecc_uncorrectable.value) == 0
+        assert int(dut.scrub_pending.value) == int(self.model.pending()), \
+            f"cycle {self.cycle}: scrub_pending"
+
+    async def step(self, rd=None, wr=None, scrub_enable=1):
+        """Drive one cycle (inputs set at the falling edge) and advance the model."""
+        dut = self.dut
+        dut.rd_valid.value = int(rd is not None)
+        if rd is not None:
+            dut.rd_set.value = rd >> WAY_W
+            dut.rd_way.value = rd & (WAYS - 1)
+        dut.wr_valid.value = int(wr is not None)
+        if wr is not None:
+            dut.wr_set.value = wr[0] >> WAY_W
+            dut.wr_way.value = wr[0] & (WAYS - 1)
+            dut.wr_data.value = wr[1]
+        dut.scrub_enable.value = scrub_enable
+        await RisingEdge(dut.clk)
+        self.model.clock(rd, wr, scrub_enable)
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        assert self.cycle < WATCHDOG_CYCLES, "watchdog"
+        self.check_outputs()
+
+    def random_line(self, half=None):
+        while True:
+            line = self.rng.randrange(self.lines)
+            if half is None or half_of(line) == half:
+                return line
+
+    def random_value(self):
+        return self.rng.getrandbits(LINE_BITS)
+
+    async def read(self, line, scrub_enable=1):
+        """Read line and return (corrected, uncorrectable) once its response is out."""
+        await self.step(rd=line, scrub_enable=scrub_enable)
+        await self.step(scrub_enable=scrub_enable)
+        assert int(self.dut.rd_rsp_valid.value) == 1
+        return int(self.dut.rd_rsp_corrected.value), int(self.dut.rd_rsp_uncorrectable.value)
+
+    async def fill(self, lines):
+        for line in lines:
+            await self.step(wr=(line, self.random_value()))
+
+    def inject(self, line, count):
+        """Flip count bits in one random code word of line, in the RAM and in the model."""
+        word = self.rng.randrange(WORDS)
+        bits = self.rng.sample(range(word * CODE_BITS, (word + 1) * CODE_BITS), count)
+        flip_bits(self.dut, line, bits)
+        self.model.flips.setdefault(line, set()).update(bits)
+
+    def inject_random(self, line, count):
+        """Flip count bits anywhere in line, at most two per code word in total."""
+        flips = self.model.flips.setdefault(line, set())
+        words = [w for w in range(WORDS)
+                 if sum(1 for b in flips if b // CODE_BITS == w) + count <= 2]
+        if not words:
+            return
+        word = self.rng.choice(words)
+        free = [b for b in range(word * CODE_BITS, (word + 1) * CODE_BITS) if b not in flips]
+        bits = self.rng.sample(free, count)
+        flip_bits(self.dut, line, bits)
+        flips.update(bits)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random reads and writes, with bit flips, scrub and resets, against the model."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    rng = bench.rng
+    pool = [bench.random_line() for _ in range(48)]
+    pool = sorted(set(pool))
+    await bench.fill(pool)
+    scrub_enable = 1
+    resets = 0
+
+    for cycle in range(12000):
+        if cycle % 1500 == 1499:
+            scrub_enable = rng.randrange(4) != 0
+
+        if cycle in (4000, 9000):
+            await bench.reset(rng.randrange(1, 4))
+            resets += 1
+            await bench.step(rd=rng.choice(pool), scrub_enable=scrub_enable)
+            continue
+
+        if rng.random() < 0.03:
+            bench.inject_random(rng.choice(pool), 1 if rng.random() < 0.8 else 2)
+
+        rd = rng.choice(pool) if rng.random() < 0.6 else None
+        wr = None
+        if rng.random() < 0.3:
+            candidates = [line for line in pool if rd is None or half_of(line) != half_of(rd)]
+            wr = (rng.choice(candidates), bench.random_value())
+        await bench.step(rd=rd, wr=wr, scrub_enable=scrub_enable)
+
+    for _ in range(4):
+        await bench.step()
+    assert resets == 2
+    assert bench.checked > 5000
+    assert bench.corrected_seen > 20
+    assert bench.uncorrectable_seen > 5
+    dut._log.info("checked %d reads, %d corrected, %d uncorrectable",
+                  bench.checked, bench.corrected_seen, bench.uncorrectable_seen)
+
+
+@cocotb.test()
+async def single_bit_scrub(dut):
+    """A single flip is corrected, counted and scrubbed, so a second read is clean."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    lines = [bench.random_line(half=h) for h in (0, 1, 0, 1)]
+    lines = list(dict.fromkeys(lines))
+    await bench.fill(lines)
+
+    for line in lines:
+        bench.inject(line, 1)
+        assert await bench.read(line) == (1, 0)
+        assert int(dut.m_ecc_corrected.value) == 1
+        assert int(dut.scrub_pending.value) == 1
+        await bench.step()
+        assert int(dut.scrub_pending.value) == 0
+        assert await bench.read(line) == (0, 0)
+
+    # scrub disabled: the flip stays
+    line = lines[0]
+    bench.inject(line, 1)
+    for _ in range(2):
+        assert await bench.read(line, scrub_enable=0) == (1, 0)
+        await bench.step(scrub_enable=0)
+        assert int(dut.scrub_pending.value) == 0
+
+
+@cocotb.test()
+async def scrub_queue_limits(dut):
+    """Two scrubs are queued and a third is dropped; a write cancels a queued scrub."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    even = []
+    while len(even) < 4:
+        line = bench.random_line(half=0)
+        if line not in even:
+            even.append(line)
+    odd = bench.random_line(half=1)
+    await bench.fill(even + [odd])
+
+    for line in even[:3]:
+        bench.inject(line, 1)
+
+    # keep the even half busy so nothing drains
+    for line in even[:3]:
+        await bench.step(rd=line)
+    for _ in range(4):
+        await bench.step(rd=even[3])
+    assert int(dut.scrub_pending.value) == 1
+    assert len(bench.model.scrub) == 2
+
+    # cancel the second queued scrub by a write, then let the first drain
+    new_value = bench.random_value()
+    await bench.step(wr=(even[1], new_value))
+    await bench.step()
+    await bench.step()
+    assert int(dut.scrub_pending.value) == 0
+
+    assert await bench.read(even[0], scrub_enable=0) == (0, 0)
+    assert await bench.read(even[1], scrub_enable=0) == (0, 0)
+    assert await bench.read(even[2], scrub_enable=0) == (1, 0), "the third scrub was dropped"
+
+    # a write one cycle after the read of a corrected line blocks its scrub
+    bench.inject(odd, 1)
+    await bench.step(rd=odd)
+    await bench.step(wr=(odd, bench.random_value()))
+    assert int(dut.rd_rsp_corrected.value) == 1
+    await bench.step()
+    assert int(dut.scrub_pending.value) == 0
+    assert await bench.read(odd) == (0, 0)
+
+
+@cocotb.test()
+async def double_bit_flag(dut):
+    """Two flips in one word are flagged, not corrected and not scrubbed."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    line = bench.random_line()
+    await bench.fill([line])
+    bench.inject(line, 2)
+    for _ in range(2):
+        assert await bench.read(line) == (0, 1)
+        assert int(dut.m_ecc_uncorrectable.value) == 1
+        await bench.step()
+        assert int(dut.scrub_pending.value) == 0
+    await bench.step(wr=(line, bench.random_value()))
+    assert await bench.read(line) == (0, 0)
+
+
+@cocotb.test()
+async def both_halves_one_cycle(dut):
+    """A read and a write to different halves in one cycle, back to back."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    pool = list(dict.fromkeys(bench.random_line() for _ in range(32)))
+    await bench.fill(pool)
+    rng = bench.rng
+    for _ in range(2000):
+        rd = rng.choice(pool)
+        other = [line for line in pool if half_of(line) != half_of(rd)]
+        wr_line = rng.choice(other)
+        await bench.step(rd=rd, wr=(wr_line, bench.random_value()))
+    await bench.step()
+    await bench.step()
+    assert bench.checked >= 2000
+
+
+@cocotb.test()
+async def same_half_conflict_assertion(dut):
+    """The checker flags a read and a write to the same half."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    checker = dut.u_data_checker
+    checker.same_half_expected.value = 1
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    before = int(checker.same_half_violations.value)
+    line = bench.random_line(half=0)
+    other = bench.random_line(half=0)
+    dut.rd_valid.value = 1
+    dut.rd_set.value = line >> WAY_W
+    dut.rd_way.value = line & (WAYS - 1)
+    dut.wr_valid.value = 1
+    dut.wr_set.value = other >> WAY_W
+    dut.wr_way.value = other & (WAYS - 1)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    bench.idle()
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    after = int(checker.same_half_violations.value)
+    checker.same_half_expected.value = 0
+    assert after == before + 1, f"violations {before} -> {after}"
