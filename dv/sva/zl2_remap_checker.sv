@@ -1,0 +1,142 @@
+// Assertions for zl2_remap
+module zl2_remap_checker #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic lk_valid,
+    input logic lk_rsp_valid,
+    input logic lk_rsp_error,
+    input logic lk_rsp_stale,
+    input logic lk_rsp_no_occupant,
+    input logic fwd_valid,
+    input logic fwd_ready,
+    input logic [PAGE_W-1:0] fwd_page,
+    input logic fwd_rsp_valid,
+    input logic inv_valid,
+    input logic inv_ready,
+    input logic [CPN_W-1:0] inv_cpn,
+    input logic inv_rsp_valid,
+    input logic tbl_valid,
+    input logic tbl_ready,
+    input logic [1:0] tbl_op,
+    input logic [CPN_W-1:0] tbl_key,
+    input logic tbl_rsp_valid,
+    input logic [3:0] res_valid_reg,
+    input logic [3:0] res_inverse_reg,
+    input logic [CPN_W-1:0] res_key_reg[0:3]
+);
+
+  `include "zl2_defs.vh"
+
+  // Pipeline lookup
+  a_lookup_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> init_done);
+
+  a_lookup_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> ##2 lk_rsp_valid);
+
+  a_lookup_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_rsp_valid |-> $past(lk_valid, 2));
+
+  a_error_is_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_rsp_valid && lk_rsp_error |-> lk_rsp_stale && !lk_rsp_no_occupant);
+
+  // Requests hold until taken
+  a_fwd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_valid && !fwd_ready |=> fwd_valid && $stable(fwd_page));
+
+  a_inv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inv_valid && !inv_ready |=> inv_valid && $stable(inv_cpn));
+
+  a_tbl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_valid && !tbl_ready |=> tbl_valid && $stable(tbl_op) && $stable(tbl_key));
+
+  a_tbl_op_known :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_valid |-> tbl_op != 2'd3);
+
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fwd_ready || inv_ready || tbl_ready) |-> init_done);
+
+  // Port answers
+  a_fwd_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_valid && fwd_ready |-> ##2 fwd_rsp_valid);
+
+  a_inv_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inv_valid && inv_ready |-> ##2 inv_rsp_valid);
+
+  // One table change at a time, each answered once
+  logic tbl_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_busy <= 1'b0;
+    end else if (tbl_valid && tbl_ready) begin
+      tbl_busy <= 1'b1;
+    end else if (tbl_rsp_valid) begin
+      tbl_busy <= 1'b0;
+    end
+  end
+
+  a_tbl_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_valid |-> tbl_busy);
+
+  a_tbl_not_ready_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_busy && !tbl_rsp_valid |-> !tbl_ready);
+
+  // Reservations are unique per table and key
+  for (genvar i = 0; i < 4; i++) begin : g_res_a
+    for (genvar j = i + 1; j < 4; j++) begin : g_res_b
+      a_reservation_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(res_valid_reg[i] && res_valid_reg[j] && res_inverse_reg[i] == res_inverse_reg[j]
+            && res_key_reg[i] == res_key_reg[j]));
+    end
+  end
+
+endmodule
+
+bind zl2_remap zl2_remap_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .BANK_BYTES(BANK_BYTES),
+    .RING_DATA_W(RING_DATA_W),
+    .REMAP_ENTRIES(REMAP_ENTRIES),
+    .BANK_ID(BANK_ID)
+) u_remap_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .lk_valid(lk_valid),
+    .lk_rsp_valid(lk_rsp_valid),
+    .lk_rsp_error(lk_rsp_error),
+    .lk_rsp_stale(lk_rsp_stale),
+    .lk_rsp_no_occupant(lk_rsp_no_occupant),
+    .fwd_valid(fwd_valid),
+    .fwd_ready(fwd_ready),
+    .fwd_page(fwd_page),
+    .fwd_rsp_valid(fwd_rsp_valid),
+    .inv_valid(inv_valid),
+    .inv_ready(inv_ready),
+    .inv_cpn(inv_cpn),
+    .inv_rsp_valid(inv_rsp_valid),
+    .tbl_valid(tbl_valid),
+    .tbl_ready(tbl_ready),
+    .tbl_op(tbl_op),
+    .tbl_key(tbl_key),
+    .tbl_rsp_valid(tbl_rsp_valid),
+    .res_valid_reg(res_valid_reg),
+    .res_inverse_reg(res_inverse_reg),
+    .res_key_reg(res_key_reg)
+);

@@ -1,0 +1,659 @@
+"""cocotb testbench for zl2_remap."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+PAGE_W = 32
+CPN_W = 33
+WAYS = 8
+RESERVATIONS = 4
+RESERVE, COMMIT, RELEASE = 0, 1, 2
+CAUSE_REMAP_PARITY = 2
+WATCHDOG_CYCLES = 100000
+
+
+class RemapModel:
+    """Both tables as 8-way sets, reservations and corrupted sets, following the specification."""
+
+    def __init__(self, num_banks, entries, bank_id):
+        self.bank_w = max(1, (num_banks - 1).bit_length())
+        self.sets = entries // WAYS
+        self.set_w = max(1, (self.sets - 1).bit_length())
+        self.bank_id = bank_id
+        self.reset()
+
+    def reset(self):
+        # way slot: (tag, value, pin) or None
+        self.tables = {False: [[None] * WAYS for _ in range(self.sets)],
+                       True: [[None] * WAYS for _ in range(self.sets)]}
+        self.corrupt = set()
+        self.reservations = []
+
+    def index(self, key):
+        return (key >> self.bank_w) & (self.sets - 1)
+
+    def tag(self, key):
+        return key >> (self.bank_w + self.set_w)
+
+    def key_of(self, tag, index):
+        return (tag << (self.bank_w + self.set_w)) | (index << self.bank_w) | self.bank_id
+
+    def find(self, inverse, key):
+        row = self.tables[inverse][self.index(key)]
+        for way, slot in enumerate(row):
+            if slot is not None and slot[0] == self.tag(key):
+                return way, slot
+        return None, None
+
+    def error(self, inverse, key):
+        return (inverse, self.index(key)) in self.corrupt
+
+    def forward(self, page):
+        """(cpn, pin) of page, identity when absent."""
+        way, slot = self.find(False, page)
+        if slot is None:
+            return page, 0
+        return slot[1], slot[2]
+
+    def inverse(self, cpn):
+        """(occupant, no_occupant) of frame cpn."""
+        way, slot = self.find(True, cpn)
+        if slot is not None:
+            return slot[1], 0
+        if cpn >> PAGE_W:
+            return None, 1
+        return cpn & ((1 << PAGE_W) - 1), 0
+
+    def lookup(self, page, cpn, use_fwd):
+        error = self.error(True, cpn) or (use_fwd and self.error(False, page))
+        occupant, none = self.inverse(cpn)
+        stale = error or none or occupant != page
+        fwd_cpn, pin = self.forward(page) if use_fwd else (None, None)
+        return dict(error=int(error), occupant=occupant, none=none, stale=int(stale),
+                    fwd_cpn=fwd_cpn, pin=pin)
+
+    def is_removal(self, inverse, key, value):
+        if inverse:
+            return bool(value >> PAGE_W) or (not key >> PAGE_W and value == key)
+        return value == key
+
+    def reserved_ways(self, inverse, index):
+        return {r["way"] for r in self.reservations
+                if r["inverse"] == inverse and r["way"] is not None and self.index(r["key"]) == index}
+
+    def held(self, inverse, key):
+        for r in self.reservations:
+            if r["inverse"] == inverse and r["key"] == key:
+                return r
+        return None
+
+    def reserve(self, inverse, key, value, pin):
+        """Returns (ok, victim_key, victim_value) and records the reservation."""
+        refuse = (0, key, 0)
+        index = self.index(key)
+        if self.error(inverse, key) or self.held(inverse, key) or len(self.reservations) >= RESERVATIONS:
+            return refuse
+        row = self.tables[inverse][index]
+        reserved = self.reserved_ways(inverse, index)
+        removal = self.is_removal(inverse, key, value)
+        way, slot = self.find(inverse, key)
+        if slot is not None:
+            if way in reserved or (not inverse and slot[2] and not pin):
+                return refuse
+            chosen = way
+        elif removal:
+            chosen = None
+        else:
+            free = [w for w in range(WAYS) if row[w] is None and w not in reserved]
+            if not free:
+                victims = [w for w in range(WAYS)
+                           if row[w] is not None and w not in reserved and not row[w][2]]
+                if not victims:
+                    return refuse
+                victim = victims[0]
+                return 0, self.key_of(row[victim][0], index), row[victim][1]
+            chosen = free[0]
+        self.reservations.append(dict(inverse=inverse, key=key, value=value, pin=pin,
+                                      way=chosen, removal=removal))
+        return 1, None, None
+
+    def commit(self, inverse, key):
+        r = self.held(inverse, key)
+        if r is None:
+            return 0
+        self.reservations.remove(r)
+        if r["way"] is None:
+            return 1
+        if self.error(inverse, key):
+            return 0
+        row = self.tables[inverse][self.index(key)]
+        row[r["way"]] = None if r["removal"] else (self.tag(key), r["value"], r["pin"] if not inverse else 0)
+        return 1
+
+    def release(self, inverse, key):
+        r = self.held(inverse, key)
+        if r is None:
+            return 0
+        self.reservations.remove(r)
+        return 1
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.num_banks = int(dut.NUM_BANKS.value)
+        self.entries = int(dut.REMAP_ENTRIES.value)
+        self.bank_id = int(dut.BANK_ID.value)
+        self.model = RemapModel(self.num_banks, self.entries, self.bank_id)
+        m = self.model
+        self.fwd_tag_w = PAGE_W - m.bank_w - m.set_w
+        self.inv_tag_w = CPN_W - m.bank_w - m.set_w
+        self.hot_sets = self.rng.sample(range(m.sets), 2)
+        self.fwd_tags = {s: [self.rng.getrandbits(self.fwd_tag_w) for _ in range(12)] for s in self.hot_sets}
+        self.inv_tags = {s: [self.rng.getrandbits(self.inv_tag_w) for _ in range(12)] for s in self.hot_sets}
+        self.cycle = 0
+        self.lookups = deque()
+        self.fwd_expect = deque()
+        self.inv_expect = deque()
+        self.tbl_expect = None
+        self.busy = None
+        self.err_events = []
+        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0)
+
+    # keys
+    def page(self, avoid=None):
+        if self.rng.random() < 0.8:
+            index = self.rng.choice(self.hot_sets)
+            tag = self.rng.choice(self.fwd_tags[index])
+        else:
+            index = self.rng.randrange(self.model.sets)
+            tag = self.rng.getrandbits(self.fwd_tag_w)
+        key = self.model.key_of(tag, index)
+        if avoid is not None and avoid == (False, index):
+            return None
+        return key
+
+    def frame(self, avoid=None):
+        if self.rng.random() < 0.8:
+            index = self.rng.choice(self.hot_sets)
+            tag = self.rng.choice(self.inv_tags[index])
+        else:
+            index = self.rng.randrange(self.model.sets)
+            tag = self.rng.getrandbits(self.inv_tag_w)
+        key = self.model.key_of(tag, index)
+        if avoid is not None and avoid == (True, index):
+            return None
+        return key
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        await self.reset()
+
+    def idle(self):
+        dut = self.dut
+        for name in ("lk_valid", "fwd_valid", "inv_valid", "tbl_valid"):
+            getattr(dut, name).value = 0
+        dut.lk_page.value = 0
+        dut.lk_cpn.value = 0
+        dut.lk_fwd.value = 0
+        dut.fwd_page.value = 0
+        dut.inv_cpn.value = 0
+        dut.tbl_op.value = 0
+        dut.tbl_inverse.value = 0
+        dut.tbl_key.value = 0
+        dut.tbl_value.value = 0
+        dut.tbl_pin.value = 0
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.idle()
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.model.reset()
+        self.lookups.clear()
+        self.fwd_expect.clear()
+        self.inv_expect.clear()
+        self.tbl_expect = None
+        self.busy = None
+        waited = 0
+        while True:
+            await Timer(1, unit="ns")
+            for name in ("fwd_ready", "inv_ready", "tbl_ready"):
+                assert int(getattr(dut, name).value) == int(dut.init_done.value), f"{name} during init"
+            if int(dut.init_done.value):
+                break
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited <= self.model.sets + 2, "init sweep too long"
+        assert waited >= self.model.sets - 1, f"init sweep took {waited} cycles"
+
+    def corrupt(self, inverse):
+        """Flip one bit of one row of a table, outside the set a table change is using."""
+        index = self.rng.choice(self.hot_sets + [self.rng.randrange(self.model.sets)])
+        if self.busy == (inverse, index):
+            return
+        ram = self.dut.u_inv_ram if inverse else self.dut.u_fwd_ram
+        word = ram.mem[index]
+        value = int(word.value)
+        value ^= 1 << self.rng.randrange(len(word))
+        word.value = value
+        self.model.corrupt.add((inverse, index))
+
+    def check_lookup(self, expected):
+        dut = self.dut
+        got_error = int(dut.lk_rsp_error.value)
+        assert got_error == expected["error"], f"cycle {self.cycle}: lk error {got_error} {expected}"
+        self.stats["lookups"] += 1
+        if got_error:
+            self.stats["errors"] += 1
+            assert int(dut.lk_rsp_stale.value) == 1
+            return
+        assert int(dut.lk_rsp_no_occupant.value) == expected["none"], f"cycle {self.cycle}: {expected}"
+        if not expected["none"]:
+            assert int(dut.lk_rsp_occupant.value) == expected["occupant"], f"cycle {self.cycle}: {expected}"
+        assert int(dut.lk_rsp_stale.value) == expected["stale"], f"cycle {self.cycle}: {expected}"
+        self.stats["stale"] += expected["stale"]
+        if expected["fwd_cpn"] is not None:
+            assert int(dut.lk_rsp_fwd_cpn.value) == expected["fwd_cpn"], f"cycle {self.cycle}: {expected}"
+            assert int(dut.lk_rsp_fwd_pin.value) == expected["pin"], f"cycle {self.cycle}: {expected}"
+
+    def check_outputs(self):
+        """At the falling edge, compare every response that is out now."""
+        dut = self.dut
+        expected = self.lookups.popleft() if self.lookups and self.lookups[0][0] == self.cycle else None
+        assert int(dut.lk_rsp_valid.value) == (expected is not None), f"cycle {self.cycle}: lk_rsp_valid"
+        if expected is not None:
+            self.check_lookup(expected[1])
+
+        if int(dut.fwd_rsp_valid.value):
+            assert self.fwd_expect, f"cycle {self.cycle}: unexpected fwd response"
+            (page, error, cpn), due = self.fwd_expect.popleft()
+            assert self.cycle >= due
+            assert int(dut.fwd_rsp_error.value) == int(error)
+            if not error:
+                assert int(dut.fwd_rsp_cpn.value) == cpn, f"cycle {self.cycle}: fwd {page:#x}"
+        if int(dut.inv_rsp_valid.value):
+            assert self.inv_expect, f"cycle {self.cycle}: unexpected inv response"
+            (cpn, error, occupant, none), due = self.inv_expect.popleft()
+            assert self.cycle >= due
+            assert int(dut.inv_rsp_error.value) == int(error)
+            if not error:
+                assert int(dut.inv_rsp_no_occupant.value) == none
+                if not none:
+                    assert int(dut.inv_rsp_page.value) == occupant, f"cycle {self.cycle}: inv {cpn:#x}"
+
+        if int(dut.tbl_rsp_valid.value):
+            assert self.tbl_expect is not None, f"cycle {self.cycle}: unexpected table response"
+            op, inverse, key, value, pin = self.tbl_expect
+            if op == RESERVE:
+                ok, victim_key, victim_value = self.model.reserve(inverse, key, value, pin)
+            elif op == COMMIT:
+                ok, victim_key, victim_value = self.model.commit(inverse, key), None, None
+            else:
+                ok, victim_key, victim_value = self.model.release(inverse, key), None, None
+            got_ok = int(dut.tbl_rsp_ok.value)
+            assert got_ok == ok, f"cycle {self.cycle}: table op {self.tbl_expect} ok {got_ok}"
+            if op == RESERVE and not ok:
+                self.stats["refused"] += 1
+                assert int(dut.tbl_rsp_victim_key.value) == victim_key, \
+                    f"cycle {self.cycle}: victim key {int(dut.tbl_rsp_victim_key.value):#x} expected {victim_key:#x}"
+                if victim_key != key:
+                    self.stats["victims"] += 1
+                    assert int(dut.tbl_rsp_victim_value.value) == victim_value
+            self.stats["ok"] += ok
+            self.tbl_expect = None
+            self.busy = None
+        else:
+            assert self.tbl_expect is None or self.cycle < 40 + self.tbl_expect_cycle, "table change stuck"
+
+        if int(dut.m_err_valid.value):
+            assert int(dut.m_err_cause.value) == CAUSE_REMAP_PARITY
+            self.err_events.append(int(dut.m_err_addr.value) >> 6)
+
+    def random_table_op(self):
+        rng = self.rng
+        model = self.model
+        held = model.reservations
+        inverse = rng.random() < 0.5
+        roll = rng.random()
+        if held and roll < 0.4:
+            r = rng.choice(held)
+            return (COMMIT if rng.random() < 0.8 else RELEASE, r["inverse"], r["key"], 0, 0)
+        if roll < 0.44:
+            key = self.frame() if inverse else self.page()
+            return (rng.choice([COMMIT, RELEASE]), inverse, key, 0, 0)
+        key = self.frame() if inverse else self.page()
+        if rng.random() < 0.08:
+            value = (1 << PAGE_W) if inverse else key
+            if inverse and not key >> PAGE_W and rng.random() < 0.5:
+                value = key & ((1 << PAGE_W) - 1)
+        elif inverse:
+            value = rng.getrandbits(PAGE_W)
+        else:
+            value = rng.getrandbits(CPN_W)
+        pin = int(not inverse and rng.random() < 0.25)
+        return (RESERVE, inverse, key, value, pin)
+
+    async def run_random(self, cycles, lk_rate=0.5, port_rate=0.4, table_rate=0.5, resets=(), corrupt_rate=0.0):
+        dut = self.dut
+        rng = self.rng
+        fwd_req = None
+        inv_req = None
+        tbl_req = None
+        step = 0
+        while step < cycles or fwd_req is not None or inv_req is not None or tbl_req is not None:
+            draining = step >= cycles
+            step += 1
+            if step in resets:
+                fwd_req = inv_req = tbl_req = None
+                await self.reset(rng.randrange(1, 5))
+                # an access in the first cycle after the sweep
+                page = self.page()
+                cpn = self.frame()
+                dut.lk_valid.value = 1
+                dut.lk_page.value = page
+                dut.lk_cpn.value = cpn
+                dut.lk_fwd.value = 1
+                await RisingEdge(dut.clk)
+                self.lookups.append((self.cycle + 2, self.model.lookup(page, cpn, True)))
+                await FallingEdge(dut.clk)
+                self.cycle += 1
+                self.check_outputs()
+
+            if draining:
+                lk_rate = port_rate = table_rate = corrupt_rate = 0.0
+
+            if corrupt_rate and rng.random() < corrupt_rate:
+                self.corrupt(rng.random() < 0.5)
+
+            # pipeline lookup
+            lk = None
+            if rng.random() < lk_rate:
+                use_fwd = rng.random() < 0.5
+                page = self.page(self.busy) if use_fwd else None
+                cpn = self.frame(self.busy)
+                if use_fwd and page is None:
+                    cpn = None
+                if cpn is not None:
+                    if not use_fwd:
+                        occupant, none = self.model.inverse(cpn)
+                        page = occupant if occupant is not None and rng.random() < 0.6 \
+                            else rng.getrandbits(PAGE_W)
+                    lk = (page, cpn, use_fwd)
+            dut.lk_valid.value = int(lk is not None)
+            if lk is not None:
+                dut.lk_page.value = lk[0]
+                dut.lk_cpn.value = lk[1]
+                dut.lk_fwd.value = int(lk[2])
+
+            # fwd and inv ports hold their request until taken
+            if fwd_req is None and rng.random() < port_rate:
+                fwd_req = self.page(self.busy)
+            if inv_req is None and rng.random() < port_rate:
+                inv_req = self.frame(self.busy)
+            dut.fwd_valid.value = int(fwd_req is not None)
+            if fwd_req is not None:
+                dut.fwd_page.value = fwd_req
+            dut.inv_valid.value = int(inv_req is not None)
+            if inv_req is not None:
+                dut.inv_cpn.value = inv_req
+
+            # table changes
+            # A change is only started when no waiting port request uses its set,
+            # and from then on nothing else is sent to that set until it is answered.
+            if tbl_req is None and self.tbl_expect is None and rng.random() < table_rate:
+                candidate = self.random_table_op()
+                busy = (candidate[1], self.model.index(candidate[2]))
+                waiting = []
+                if fwd_req is not None:
+                    waiting.append((False, self.model.index(fwd_req)))
+                if inv_req is not None:
+                    waiting.append((True, self.model.index(inv_req)))
+                if busy not in waiting:
+                    tbl_req = candidate
+                    self.busy = busy
+            dut.tbl_valid.value = int(tbl_req is not None)
+            if tbl_req is not None:
+                op, inverse, key, value, pin = tbl_req
+                dut.tbl_op.value = op
+                dut.tbl_inverse.value = int(inverse)
+                dut.tbl_key.value = key
+                dut.tbl_value.value = value
+                dut.tbl_pin.value = pin
+
+            await Timer(1, unit="ns")
+            fwd_taken = fwd_req is not None and int(dut.fwd_ready.value)
+            inv_taken = inv_req is not None and int(dut.inv_ready.value)
+            tbl_taken = tbl_req is not None and int(dut.tbl_ready.value)
+            if lk is not None:
+                assert not int(dut.fwd_ready.value) or not lk[2], "fwd port ready while the lookup uses the table"
+                assert not int(dut.inv_ready.value), "inv port ready while the lookup uses the table"
+
+            await RisingEdge(dut.clk)
+            if lk is not None:
+                self.lookups.append((self.cycle + 2, self.model.lookup(*lk)))
+            if fwd_taken:
+                answer = (fwd_req, self.model.error(False, fwd_req), self.model.forward(fwd_req)[0])
+                self.fwd_expect.append((answer, self.cycle + 2))
+                fwd_req = None
+            if inv_taken:
+                answer = (inv_req, self.model.error(True, inv_req)) + self.model.inverse(inv_req)
+                self.inv_expect.append((answer, self.cycle + 2))
+                inv_req = None
+            if tbl_taken:
+                self.tbl_expect = tbl_req
+                self.tbl_expect_cycle = self.cycle
+                tbl_req = None
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle < WATCHDOG_CYCLES, "watchdog"
+            self.check_outputs()
+
+        self.idle()
+        for _ in range(50):
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.check_outputs()
+        assert not self.lookups and not self.fwd_expect and not self.inv_expect
+        assert self.tbl_expect is None
+
+    async def table_op(self, op, inverse, key, value=0, pin=0):
+        """Issue one table change with no other traffic and return the DUT's answer."""
+        dut = self.dut
+        dut.tbl_valid.value = 1
+        dut.tbl_op.value = op
+        dut.tbl_inverse.value = int(inverse)
+        dut.tbl_key.value = key
+        dut.tbl_value.value = value
+        dut.tbl_pin.value = pin
+        while True:
+            await Timer(1, unit="ns")
+            taken = int(dut.tbl_ready.value)
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if taken:
+                break
+        dut.tbl_valid.value = 0
+        self.tbl_expect = (op, inverse, key, value, pin)
+        self.tbl_expect_cycle = self.cycle
+        for _ in range(40):
+            answer = (int(dut.tbl_rsp_ok.value), int(dut.tbl_rsp_victim_key.value),
+                      int(dut.tbl_rsp_victim_value.value))
+            valid = int(dut.tbl_rsp_valid.value)
+            self.check_outputs()
+            if valid:
+                return answer
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+        raise AssertionError("no table answer")
+
+    async def lookup(self, page, cpn, use_fwd=True):
+        dut = self.dut
+        dut.lk_valid.value = 1
+        dut.lk_page.value = page
+        dut.lk_cpn.value = cpn
+        dut.lk_fwd.value = int(use_fwd)
+        await RisingEdge(dut.clk)
+        self.lookups.append((self.cycle + 2, self.model.lookup(page, cpn, use_fwd)))
+        await FallingEdge(dut.clk)
+        dut.lk_valid.value = 0
+        self.cycle += 1
+        self.check_outputs()
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        response = dict(error=int(dut.lk_rsp_error.value), stale=int(dut.lk_rsp_stale.value),
+                        occupant=int(dut.lk_rsp_occupant.value), fwd_cpn=int(dut.lk_rsp_fwd_cpn.value),
+                        none=int(dut.lk_rsp_no_occupant.value))
+        self.check_outputs()
+        return response
+
+    async def insert(self, inverse, key, value, pin=0):
+        ok, _, _ = await self.table_op(RESERVE, inverse, key, value, pin)
+        assert ok, f"reserve {key:#x}"
+        ok, _, _ = await self.table_op(COMMIT, inverse, key)
+        assert ok, f"commit {key:#x}"
+
+
+def parameters_text(bench):
+    return f"NUM_BANKS {bench.num_banks} REMAP_ENTRIES {bench.entries} BANK_ID {bench.bank_id}"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Every kind of lookup against random table changes, with resets in mid-traffic."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    await bench.run_random(8000, resets=(3000, 5000))
+    s = bench.stats
+    dut._log.info("%s: %s", parameters_text(bench), s)
+    for inverse in (False, True):
+        dut._log.info("fill %s", [sum(x is not None for x in bench.model.tables[inverse][i]) for i in bench.hot_sets])
+    assert s["lookups"] > 1500 and s["errors"] == 0
+    assert s["ok"] > 50 and s["refused"] > 5 and s["victims"] > 0 and s["stale"] > 100
+
+
+@cocotb.test()
+async def parity_quarantine(dut):
+    """Parity flips quarantine their set; every later access to it carries the error flag."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    model = bench.model
+    index = bench.hot_sets[0]
+    page = model.key_of(bench.fwd_tags[index][0], index)
+    frame = model.key_of(bench.inv_tags[index][0] & ~(1 << (bench.inv_tag_w - 1)), index)
+    await bench.insert(False, page, frame | (1 << PAGE_W))
+    await bench.insert(True, frame, page ^ 0x5)
+    response = await bench.lookup(page, frame)
+    assert response["error"] == 0 and response["stale"] == 1
+
+    # forward set
+    word = dut.u_fwd_ram.mem[index]
+    flip = 1 << bench.rng.randrange(len(word))
+    word.value = int(word.value) ^ flip
+    model.corrupt.add((False, index))
+    events = len(bench.err_events)
+    response = await bench.lookup(page, frame)
+    assert response["error"] == 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        bench.check_outputs()
+    assert bench.err_events[events:] == [page], f"events {bench.err_events}"
+
+    # the same set stays quarantined, and no second event is raised
+    response = await bench.lookup(page, frame)
+    assert response["error"] == 1
+    response = await bench.lookup(page ^ (1 << (model.bank_w + model.set_w)), frame, use_fwd=True)
+    assert response["error"] == 1
+    response = await bench.lookup(page, frame, use_fwd=False)
+    assert response["error"] == 0
+    ok, _, _ = await bench.table_op(RESERVE, False, page, frame)
+    assert ok == 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        bench.check_outputs()
+    assert len(bench.err_events) == events + 1
+
+    # the quarantine outlives the bad bit
+    word.value = int(word.value) ^ flip
+    response = await bench.lookup(page, frame)
+    assert response["error"] == 1
+
+    # inverse set
+    word = dut.u_inv_ram.mem[index]
+    word.value = int(word.value) ^ (1 << bench.rng.randrange(len(word)))
+    model.corrupt.add((True, index))
+    response = await bench.lookup(page, frame, use_fwd=False)
+    assert response["error"] == 1 and response["stale"] == 1
+
+    # a clk reset clears the quarantine and the sweep clears the tables
+    await bench.reset()
+    response = await bench.lookup(page, frame)
+    assert response["error"] == 0 and response["fwd_cpn"] == page
+    await bench.run_random(1500, corrupt_rate=0.01)
+    assert bench.stats["errors"] > 10
+    assert bench.err_events
+
+
+@cocotb.test()
+async def pin_and_full_set(dut):
+    """A full set refuses a new entry and names the lowest unpinned, unreserved way."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    model = bench.model
+    index = bench.hot_sets[0]
+    tags = bench.rng.sample(range(1 << 12), WAYS + 2)
+    pages = [model.key_of(t, index) for t in tags]
+    for way, page in enumerate(pages[:WAYS]):
+        await bench.insert(False, page, page | (1 << PAGE_W) | (way << 8), pin=int(way < 3))
+
+    # full set: the victim is way 3, the lowest unpinned
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, False, pages[WAYS], 7)
+    assert ok == 0 and victim_key == pages[3] and victim_value == pages[3] | (1 << PAGE_W) | (3 << 8)
+
+    # a reservation on way 3 moves the victim to way 4
+    ok, _, _ = await bench.table_op(RESERVE, False, pages[3], pages[3])
+    assert ok == 1
+    ok, victim_key, _ = await bench.table_op(RESERVE, False, pages[WAYS], 7)
+    assert ok == 0 and victim_key == pages[4]
+
+    # a pinned mapping is neither replaced nor removed without the pin
+    ok, _, _ = await bench.table_op(RESERVE, False, pages[0], pages[0])
+    assert ok == 0
+    ok, _, _ = await bench.table_op(RESERVE, False, pages[1], 9, pin=1)
+    assert ok == 1
+    ok, _, _ = await bench.table_op(RELEASE, False, pages[1])
+    assert ok == 1
+
+    # committing the removal frees way 3, which the new entry then takes
+    ok, _, _ = await bench.table_op(COMMIT, False, pages[3])
+    assert ok == 1
+    frame = model.key_of(1, index)
+    response = await bench.lookup(pages[3], frame)
+    assert response["fwd_cpn"] == pages[3]
+    await bench.insert(False, pages[WAYS], 11, pin=1)
+    response = await bench.lookup(pages[WAYS], frame)
+    assert response["fwd_cpn"] == 11
+
+    # every way pinned: refused with no victim, shown by the key itself
+    for page in pages[4:WAYS]:
+        await bench.insert(False, page, page ^ (1 << PAGE_W), pin=1)
+    assert not model.reservations
+    ok, victim_key, _ = await bench.table_op(RESERVE, False, pages[WAYS + 1], 5)
+    assert ok == 0 and victim_key == pages[WAYS + 1]
+    assert bench.stats["refused"] >= 4
