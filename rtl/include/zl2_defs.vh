@@ -219,7 +219,7 @@ localparam [STOP_W-1:0] HALF_STOP = HALF_STOP_I[STOP_W-1:0];
 
 // Stop of cluster c: M0, first half of the clusters, M1, second half.
 // Bank and cluster numbers are passed zero-extended to STOP_W bits.
-function [STOP_W-1:0] cluster_stop;
+function automatic [STOP_W-1:0] cluster_stop;
   input [STOP_W-1:0] cluster;
   begin
     if ({28'd0, cluster} < NUM_CLUSTERS / 2) cluster_stop = cluster + 4'd1;
@@ -227,7 +227,7 @@ function [STOP_W-1:0] cluster_stop;
   end
 endfunction
 
-function [STOP_W-1:0] bridge_stop;
+function automatic [STOP_W-1:0] bridge_stop;
   input bridge;
   begin
     if (bridge) bridge_stop = HALF_STOP;
@@ -235,21 +235,21 @@ function [STOP_W-1:0] bridge_stop;
   end
 endfunction
 
-function [EP_W-1:0] bank_ep;
+function automatic [EP_W-1:0] bank_ep;
   input [STOP_W-1:0] bank;
   begin
     bank_ep = {cluster_stop(bank >> 1), (bank[0] ? PORT_BANK_ODD : PORT_BANK_EVEN)};
   end
 endfunction
 
-function [EP_W-1:0] agent_ep;
+function automatic [EP_W-1:0] agent_ep;
   input [STOP_W-1:0] cluster;
   begin
     agent_ep = {cluster_stop(cluster), PORT_AGENT};
   end
 endfunction
 
-function [EP_W-1:0] bridge_ep;
+function automatic [EP_W-1:0] bridge_ep;
   input bridge;
   begin
     bridge_ep = {bridge_stop(bridge), PORT_BRIDGE};
@@ -257,7 +257,7 @@ function [EP_W-1:0] bridge_ep;
 endfunction
 
 // OS home bank of a line address
-function [BANK_W-1:0] home_bank;
+function automatic [BANK_W-1:0] home_bank;
   input [LINE_ADDR_W-1:0] line_addr;
   begin
     home_bank = line_addr[LINE_IN_PAGE_W +: BANK_W];
@@ -265,7 +265,7 @@ function [BANK_W-1:0] home_bank;
 endfunction
 
 // Bridge serving a line address (PA[12])
-function line_bridge;
+function automatic line_bridge;
   input [LINE_ADDR_W-1:0] line_addr;
   begin
     line_bridge = line_addr[LINE_IN_PAGE_W];

@@ -1,0 +1,8 @@
+rtl/common/zl2_fifo.v
+rtl/common/zl2_ram_sp.v
+rtl/common/zl2_ram_1r1w.v
+rtl/common/zl2_sync.v
+rtl/common/zl2_secded_enc.v
+rtl/common/zl2_secded_dec.v
+rtl/common/zl2_plru16.v
+rtl/common/zl2_rr_arb.v

@@ -1,0 +1,8 @@
+`verilator_config
+
+// zl2_defs.vh declares the localparams and helper functions of the whole
+// design, and every module that includes it uses only some of them. The
+// -match is needed because a bare -file waiver covers only the first module
+// that includes the file.
+lint_off -rule UNUSEDPARAM -file "*/zl2_defs.vh" -match "*"
+lint_off -rule UNUSEDSIGNAL -file "*/zl2_defs.vh" -match "*"
