@@ -1,0 +1,71 @@
+# Zarasai-L2
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+BUILD ?= build
+
+# Source list and top, overridable to check a partial tree
+FILELIST ?= rtl/zl2.f
+TOP ?= zl2_top
+
+# Shipped builds: NUM_BANKS BANK_BYTES RING_DATA_W
+BUILDS := full migration pnr narrow
+full_PARAMS := 16 2097152 512
+migration_PARAMS := 8 262144 512
+pnr_PARAMS := 4 65536 512
+narrow_PARAMS := 4 65536 256
+
+param = $(word $(2),$($(1)_PARAMS))
+verilator_params = -GNUM_BANKS=$(call param,$(1),1) -GBANK_BYTES=$(call param,$(1),2) -GRING_DATA_W=$(call param,$(1),3)
+slang_params = -G NUM_BANKS=$(call param,$(1),1) -G BANK_BYTES=$(call param,$(1),2) -G RING_DATA_W=$(call param,$(1),3)
+
+# Port widths use localparams from zl2_defs.vh, which is included in the
+# module body after the ports, so slang must accept use before declaration.
+SLANG_FLAGS := -Irtl/include --allow-use-before-declare
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt
+SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
+
+UNIT ?= zl2_secded_dec
+SYNTH_CLOCK_PS ?= 2500
+
+.PHONY: help lint test elab model mutants synth-unit $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint        Verilator -Wall and slang on every shipped build"
+	@echo "make test        unit and top-level tests (pytest on dv/)"
+	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make model       protocol model checks in models/"
+	@echo "make mutants     fault injection runs for the enabled units"
+	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
+	@echo "FILELIST and TOP choose another source list and top for lint and elab"
+	@echo "Builds (NUM_BANKS BANK_BYTES RING_DATA_W):"
+	@$(foreach b,$(BUILDS),echo "  $(b): $($(b)_PARAMS)";)
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(VERILATOR_LINT) -f $(FILELIST) --top-module $(TOP) $(call verilator_params,$*)
+	$(SLANG_LINT) -f $(FILELIST) --top $(TOP) $(call slang_params,$*)
+
+test:
+	$(PYTHON) -m pytest -q dv
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	  -p "read_slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP) $(call slang_params,$*); script syn/elab.ys"
+
+model:
+	$(MAKE) -C models
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py
+
+synth-unit:
+	TMPDIR=/tmp UNIT=$(UNIT) CLOCK_PS=$(SYNTH_CLOCK_PS) BUILD_DIR=$(BUILD)/synth/$(UNIT) \
+	  bash syn/synth_unit.sh
