@@ -14,30 +14,44 @@ module zl2_data #(
     parameter BANK_ID = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input clk,
-    input rst_n,
-
-    input rd_valid,
-    input [SET_W-1:0] rd_set,
-    input [WAY_W-1:0] rd_way,
-    output rd_rsp_valid,
-    output [LINE_BITS-1:0] rd_rsp_data,
-    output rd_rsp_corrected,
-    output rd_rsp_uncorrectable,
-
-    input wr_valid,
-    input [SET_W-1:0] wr_set,
-    input [WAY_W-1:0] wr_way,
-    input [LINE_BITS-1:0] wr_data,
-
-    input scrub_enable,
-    output scrub_pending,
-
-    output m_ecc_corrected,
-    output m_ecc_uncorrectable
+    clk,
+    rst_n,
+    rd_valid,
+    rd_set,
+    rd_way,
+    rd_rsp_valid,
+    rd_rsp_data,
+    rd_rsp_corrected,
+    rd_rsp_uncorrectable,
+    wr_valid,
+    wr_set,
+    wr_way,
+    wr_data,
+    scrub_enable,
+    scrub_pending,
+    m_ecc_corrected,
+    m_ecc_uncorrectable
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  input rd_valid;
+  input [SET_W-1:0] rd_set;
+  input [WAY_W-1:0] rd_way;
+  output rd_rsp_valid;
+  output [LINE_BITS-1:0] rd_rsp_data;
+  output rd_rsp_corrected;
+  output rd_rsp_uncorrectable;
+  input wr_valid;
+  input [SET_W-1:0] wr_set;
+  input [WAY_W-1:0] wr_way;
+  input [LINE_BITS-1:0] wr_data;
+  input scrub_enable;
+  output scrub_pending;
+  output m_ecc_corrected;
+  output m_ecc_uncorrectable;
 
   localparam HALF_DEPTH = SETS / DATA_HALVES * WAYS;
   localparam HALF_ADDR_W = $clog2(HALF_DEPTH);

@@ -12,43 +12,61 @@ module zl2_mshr #(
     parameter REMAP_ENTRIES = 1024,
     parameter BANK_ID = 0
 ) (
-    input clk,
-    input rst_n,
-
-    input s_miss_valid,
-    output s_miss_ready,
-    // Lane, dst, src and most aux bits of the incoming flits are not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    input [CF_W-1:0] s_miss_flit,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    input [1:0] s_mem_valid,
-    input [2*DF_W-1:0] s_mem_flit,
-
-    input [1:0] s_rsp_valid,
-    input [2*CF_W-1:0] s_rsp_flit,
-
-    output m_req_valid,
-    input m_req_ready,
-    output [CF_W-1:0] m_req_flit,
-
-    output m_rsp_valid,
-    input m_rsp_ready,
-    output [CF_W-1:0] m_rsp_flit,
-
-    output m_dat_valid,
-    input m_dat_ready,
-    output [DF_W-1:0] m_dat_flit,
-
-    output fwd_valid,
-    input fwd_ready,
-    output [PAGE_W-1:0] fwd_page,
-    input fwd_rsp_valid,
-    input [CPN_W-1:0] fwd_rsp_cpn,
-    input fwd_rsp_error
+    clk,
+    rst_n,
+    s_miss_valid,
+    s_miss_ready,
+    s_miss_flit,
+    s_mem_valid,
+    s_mem_flit,
+    s_rsp_valid,
+    s_rsp_flit,
+    m_req_valid,
+    m_req_ready,
+    m_req_flit,
+    m_rsp_valid,
+    m_rsp_ready,
+    m_rsp_flit,
+    m_dat_valid,
+    m_dat_ready,
+    m_dat_flit,
+    fwd_valid,
+    fwd_ready,
+    fwd_page,
+    fwd_rsp_valid,
+    fwd_rsp_cpn,
+    fwd_rsp_error
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  input s_miss_valid;
+  output s_miss_ready;
+  // Lane, dst, src and most aux bits of the incoming flits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [CF_W-1:0] s_miss_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [1:0] s_mem_valid;
+  input [2*DF_W-1:0] s_mem_flit;
+  input [1:0] s_rsp_valid;
+  input [2*CF_W-1:0] s_rsp_flit;
+  output m_req_valid;
+  input m_req_ready;
+  output [CF_W-1:0] m_req_flit;
+  output m_rsp_valid;
+  input m_rsp_ready;
+  output [CF_W-1:0] m_rsp_flit;
+  output m_dat_valid;
+  input m_dat_ready;
+  output [DF_W-1:0] m_dat_flit;
+  output fwd_valid;
+  input fwd_ready;
+  output [PAGE_W-1:0] fwd_page;
+  input fwd_rsp_valid;
+  input [CPN_W-1:0] fwd_rsp_cpn;
+  input fwd_rsp_error;
 
   localparam MSHR_W = 4;
   localparam ID_W = 4;

@@ -14,55 +14,92 @@ module zl2_remap #(
     parameter BANK_ID = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input clk,
-    input rst_n,
-    output init_done,
-
-    input lk_valid,
-    input [PAGE_W-1:0] lk_page,
-    input [CPN_W-1:0] lk_cpn,
-    input lk_fwd,
-    output lk_rsp_valid,
-    output [PAGE_W-1:0] lk_rsp_occupant,
-    output lk_rsp_no_occupant,
-    output lk_rsp_stale,
-    output [CPN_W-1:0] lk_rsp_fwd_cpn,
-    output lk_rsp_fwd_pin,
-    output lk_rsp_error,
-
-    input fwd_valid,
-    output fwd_ready,
-    input [PAGE_W-1:0] fwd_page,
-    output fwd_rsp_valid,
-    output [CPN_W-1:0] fwd_rsp_cpn,
-    output fwd_rsp_error,
-
-    input inv_valid,
-    output inv_ready,
-    input [CPN_W-1:0] inv_cpn,
-    output inv_rsp_valid,
-    output [PAGE_W-1:0] inv_rsp_page,
-    output inv_rsp_no_occupant,
-    output inv_rsp_error,
-
-    input tbl_valid,
-    output tbl_ready,
-    input [1:0] tbl_op,
-    input tbl_inverse,
-    input [CPN_W-1:0] tbl_key,
-    input [CPN_W-1:0] tbl_value,
-    input tbl_pin,
-    output tbl_rsp_valid,
-    output tbl_rsp_ok,
-    output [CPN_W-1:0] tbl_rsp_victim_key,
-    output [CPN_W-1:0] tbl_rsp_victim_value,
-
-    output m_err_valid,
-    output [3:0] m_err_cause,
-    output [LINE_ADDR_W-1:0] m_err_addr
+    clk,
+    rst_n,
+    init_done,
+    lk_valid,
+    lk_page,
+    lk_cpn,
+    lk_fwd,
+    lk_rsp_valid,
+    lk_rsp_occupant,
+    lk_rsp_no_occupant,
+    lk_rsp_stale,
+    lk_rsp_fwd_cpn,
+    lk_rsp_fwd_pin,
+    lk_rsp_error,
+    fwd_valid,
+    fwd_ready,
+    fwd_page,
+    fwd_rsp_valid,
+    fwd_rsp_cpn,
+    fwd_rsp_error,
+    inv_valid,
+    inv_ready,
+    inv_cpn,
+    inv_rsp_valid,
+    inv_rsp_page,
+    inv_rsp_no_occupant,
+    inv_rsp_error,
+    tbl_valid,
+    tbl_ready,
+    tbl_op,
+    tbl_inverse,
+    tbl_key,
+    tbl_value,
+    tbl_pin,
+    tbl_rsp_valid,
+    tbl_rsp_ok,
+    tbl_rsp_victim_key,
+    tbl_rsp_victim_value,
+    m_err_valid,
+    m_err_cause,
+    m_err_addr
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  output init_done;
+  input lk_valid;
+  input [PAGE_W-1:0] lk_page;
+  input [CPN_W-1:0] lk_cpn;
+  input lk_fwd;
+  output lk_rsp_valid;
+  output [PAGE_W-1:0] lk_rsp_occupant;
+  output lk_rsp_no_occupant;
+  output lk_rsp_stale;
+  output [CPN_W-1:0] lk_rsp_fwd_cpn;
+  output lk_rsp_fwd_pin;
+  output lk_rsp_error;
+  input fwd_valid;
+  output fwd_ready;
+  input [PAGE_W-1:0] fwd_page;
+  output fwd_rsp_valid;
+  output [CPN_W-1:0] fwd_rsp_cpn;
+  output fwd_rsp_error;
+  input inv_valid;
+  output inv_ready;
+  input [CPN_W-1:0] inv_cpn;
+  output inv_rsp_valid;
+  output [PAGE_W-1:0] inv_rsp_page;
+  output inv_rsp_no_occupant;
+  output inv_rsp_error;
+  input tbl_valid;
+  output tbl_ready;
+  input [1:0] tbl_op;
+  input tbl_inverse;
+  input [CPN_W-1:0] tbl_key;
+  input [CPN_W-1:0] tbl_value;
+  input tbl_pin;
+  output tbl_rsp_valid;
+  output tbl_rsp_ok;
+  output [CPN_W-1:0] tbl_rsp_victim_key;
+  output [CPN_W-1:0] tbl_rsp_victim_value;
+  output m_err_valid;
+  output [3:0] m_err_cause;
+  output [LINE_ADDR_W-1:0] m_err_addr;
 
   localparam FWD_ROW_W = REMAP_WAYS * FWD_ENTRY_W;
   localparam INV_ROW_W = REMAP_WAYS * INV_ENTRY_W;

@@ -1,0 +1,182 @@
+// Assertions for zl2_tagdir
+module zl2_tagdir_checker #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0,
+    parameter SLOT_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_take,
+    input logic trk_op_take,
+    input logic fill_op_take,
+    input logic [SLOT_W-1:0] slot_index,
+    input logic res_slot_valid,
+    input logic [SLOT_W-1:0] res_slot_index,
+    input logic rsp_push_valid,
+    input logic rsp_push_ready,
+    input logic fwd_push_valid,
+    input logic fwd_push_ready,
+    input logic dat_push_valid,
+    input logic [3:0] dat_count,
+    input logic ev_alloc_valid,
+    input logic [2:0] ev_alloc_index,
+    input logic [EVICT_ENTRIES-1:0] ev_busy,
+    input logic trk_cmd_valid,
+    input logic [3:0] trk_cmd_index,
+    input logic [3:0] trk_cmd_state,
+    input logic [TRACKER_ENTRIES-1:0] trk_busy,
+    input logic quarantined,
+    input logic tag_wr_valid,
+    input logic wbuf_write_placed,
+    input logic m_snp_valid,
+    input logic m_snp_ready,
+    input logic [CF_W-1:0] m_snp_flit,
+    input logic m_req_valid,
+    input logic m_req_ready,
+    input logic [CF_W-1:0] m_req_flit,
+    input logic m_rsp_valid,
+    input logic m_rsp_ready,
+    input logic [CF_W-1:0] m_rsp_flit,
+    input logic m_dat_valid,
+    input logic m_dat_ready,
+    input logic [DF_W-1:0] m_dat_flit,
+    input logic lk_valid,
+    input logic lk_rsp_valid,
+    input logic rd_rsp_valid,
+    input logic rd_valid,
+    input logic wr_valid,
+    input logic [SET_W-1:0] rd_set,
+    input logic [SET_W-1:0] wr_set
+);
+
+  `include "zl2_defs.vh"
+
+  localparam DAT_DEPTH = 6;
+
+  // One operation enters the pipeline per cycle
+  a_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({slot_take, trk_op_take, fill_op_take}));
+
+  // A slot request comes back from the decide stage two cycles after its pick
+  a_slot_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_slot_valid |-> $past(slot_take, 2) && $past(slot_index, 2) == res_slot_index);
+
+  a_slot_result_for_every_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_take |-> ##2 res_slot_valid);
+
+  // Queues are only pushed with room, the read data queue by reservation
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_push_valid |-> rsp_push_ready);
+
+  a_fwd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_push_valid |-> fwd_push_ready);
+
+  a_dat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_push_valid |-> dat_count < DAT_DEPTH);
+
+  // Entries are allocated only when free
+  a_evict_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_alloc_valid |-> !ev_busy[ev_alloc_index]);
+
+  a_tracker_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmd_valid && trk_cmd_state == 4'd1 |-> !trk_busy[trk_cmd_index]);
+
+  // The tag write buffer always has room for the decide stage
+  a_wbuf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_wr_valid |-> wbuf_write_placed);
+
+  // Data array rule: a read and a write in one cycle use different halves
+  a_data_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && wr_valid |-> rd_set[0] != wr_set[0]);
+
+  // The remap and data answers that C and E rely on arrive two cycles later
+  a_remap_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> ##2 lk_rsp_valid);
+
+  a_data_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##2 rd_rsp_valid);
+
+  // A quarantined set stays quarantined until reset
+  a_quarantine_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(quarantined) |-> quarantined);
+
+  // Outputs hold until taken
+  a_snp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_snp_valid && !m_snp_ready |=> m_snp_valid && $stable(m_snp_flit));
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && !m_req_ready |=> m_req_valid && $stable(m_req_flit));
+
+  a_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_valid && !m_rsp_ready |=> m_rsp_valid && $stable(m_rsp_flit));
+
+  a_dat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dat_valid && !m_dat_ready |=> m_dat_valid && $stable(m_dat_flit));
+
+endmodule
+
+bind zl2_tagdir zl2_tagdir_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .BANK_BYTES(BANK_BYTES),
+    .RING_DATA_W(RING_DATA_W),
+    .REMAP_ENTRIES(REMAP_ENTRIES),
+    .BANK_ID(BANK_ID),
+    .SLOT_W(SLOT_W)
+) u_tagdir_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_take(slot_take),
+    .trk_op_take(trk_op_take),
+    .fill_op_take(fill_op_take),
+    .slot_index(slot_index),
+    .res_slot_valid(res_slot_valid),
+    .res_slot_index(res_slot_index),
+    .rsp_push_valid(rsp_push_valid),
+    .rsp_push_ready(rsp_push_ready),
+    .fwd_push_valid(fwd_push_valid),
+    .fwd_push_ready(fwd_push_ready),
+    .dat_push_valid(dat_push_valid),
+    .dat_count(dat_count),
+    .ev_alloc_valid(ev_alloc_valid),
+    .ev_alloc_index(ev_alloc_index),
+    .ev_busy(ev_busy),
+    .trk_cmd_valid(trk_cmd_valid),
+    .trk_cmd_index(trk_cmd_index),
+    .trk_cmd_state(trk_cmd_state),
+    .trk_busy(trk_busy),
+    .quarantined(quarantined),
+    .tag_wr_valid(tag_wr_valid),
+    .wbuf_write_placed((|u_array.wr_hit) || u_array.wr_placed),
+    .m_snp_valid(m_snp_valid),
+    .m_snp_ready(m_snp_ready),
+    .m_snp_flit(m_snp_flit),
+    .m_req_valid(m_req_valid),
+    .m_req_ready(m_req_ready),
+    .m_req_flit(m_req_flit),
+    .m_rsp_valid(m_rsp_valid),
+    .m_rsp_ready(m_rsp_ready),
+    .m_rsp_flit(m_rsp_flit),
+    .m_dat_valid(m_dat_valid),
+    .m_dat_ready(m_dat_ready),
+    .m_dat_flit(m_dat_flit),
+    .lk_valid(lk_valid),
+    .lk_rsp_valid(lk_rsp_valid),
+    .rd_rsp_valid(rd_rsp_valid),
+    .rd_valid(rd_valid),
+    .wr_valid(wr_valid),
+    .rd_set(rd_set),
+    .wr_set(wr_set)
+);

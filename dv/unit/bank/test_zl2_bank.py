@@ -1,0 +1,46 @@
+"""Bank-level tests of zl2_bank."""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+from zl2_sim import ROOT, file_list, run  # noqa: E402
+
+SOURCES = file_list("common.f") + file_list("bank.f") + [
+    ROOT / "dv" / "sva" / "zl2_tagdir_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_bank_checker.sv",
+]
+
+BUILDS = {
+    "16x128k_512": {"NUM_BANKS": 16, "BANK_BYTES": 131072, "RING_DATA_W": 512, "BANK_ID": 5},
+    "4x64k_256": {"NUM_BANKS": 4, "BANK_BYTES": 65536, "RING_DATA_W": 256, "BANK_ID": 2},
+}
+
+
+def run_bank(build, testcase=None, seed=1):
+    parameters = dict(BUILDS[build])
+    parameters["REMAP_ENTRIES"] = min(1024, parameters["BANK_BYTES"] // 512)
+    env = {f"ZL2_{name}": str(value) for name, value in parameters.items()}
+    env["ZL2_SEED"] = str(seed)
+    run(
+        name=f"zl2_bank_{build}",
+        toplevel="zl2_bank",
+        sources=SOURCES,
+        test_module="zl2_bank_tb",
+        test_dir=HERE,
+        parameters=parameters,
+        testcase=testcase,
+        seed=seed,
+        extra_env=env,
+    )
+
+
+def test_zl2_bank_full_ring():
+    run_bank("16x128k_512")
+
+
+def test_zl2_bank_half_ring_small():
+    run_bank("4x64k_256", testcase=["random_traffic", "upgrades_and_writebacks", "reset_mid_traffic",
+                                    "fill_credit_deadlock", "ecc_errors", "tag_parity"])

@@ -1,0 +1,434 @@
+"""Bank-level tests: zl2_bank driven from its ring ports."""
+
+import os
+
+import cocotb
+
+from model.coherence import I, M, RD_SHARED, RD_UNIQUE, WRITEBACK
+from zl2_bank_bench import BankBench, Knobs, check
+
+SEED = int(os.environ.get("ZL2_SEED", "1"))
+
+# Side-band word offsets
+LOCAL_HITS = 0
+REMOTE_HITS = 1
+MISSES = 2
+ECC_CORRECTED = 5
+ECC_UNCORRECTABLE = 6
+PARITY = 7
+STATUS = 8
+
+ERR_ECC = 0
+ERR_TAG_PARITY = 1
+
+
+def request(bench, core, op, line):
+    """Issue from a core given modulo the build's core count."""
+    core %= bench.geometry.num_cores
+    return bench.agents[core // 2].new_request(core, op, line)
+
+
+async def started(dut, seed, **knobs):
+    bench = BankBench(dut, seed, Knobs(**knobs))
+    await bench.start()
+    await bench.wait_init()
+    return bench
+
+
+async def check_counters(bench):
+    """Hit and miss counters against what the models saw."""
+    local = await bench.sideband_read(LOCAL_HITS)
+    remote = await bench.sideband_read(REMOTE_HITS)
+    misses = await bench.sideband_read(MISSES)
+    status = await bench.sideband_read(STATUS)
+    check(status & 1 == 1, f"status {status:#x} without init done")
+    check(misses == bench.home.misses_taken, f"miss counter {misses}, home took {bench.home.misses_taken} misses")
+    served_by_fills = bench.home.fill_served
+    grants = bench.local_grants + bench.remote_grants
+    check(local + remote == grants - served_by_fills,
+          f"hit counters {local} + {remote}, expected {grants} grants less {served_by_fills} served by fills")
+    bench.dut._log.info(f"counters: local {local} remote {remote} misses {misses}")
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random requests from every core on lines that overflow their sets."""
+    bench = await started(dut, SEED)
+    bench.set_pool(bench.pages(24), 3)
+    bench.traffic = True
+    await bench.run(4000)
+    await bench.drain()
+    await check_counters(bench)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool)
+    log = dut._log
+    log.info(f"completed {bench.model.completed} requests, {bench.fills} fills, {bench.snoops} snoops "
+             f"({bench.evict_snoops} from evictions, {bench.snoop_data} with data), "
+             f"{bench.bridges.writes} memory writes, {bench.retries} retries, "
+             f"{bench.lost_upgrades} upgrades that lost their copy, {bench.home.merges} merges")
+    check(bench.model.completed > 500, "too few requests completed")
+    check(bench.evict_snoops > 0, "no back-invalidation seen")
+    check(bench.bridges.writes > 0, "no dirty eviction reached memory")
+    check(bench.home.merges > 0, "no merged miss seen")
+
+
+@cocotb.test()
+async def random_traffic_own_mshr(dut):
+    """Random traffic with the bank's own MSHR serving its misses through the stop's bypass."""
+    bench = await started(dut, SEED + 12, loopback=True, lookup_rate=0.03)
+    bench.set_pool(bench.pages(24), 3)
+    bench.traffic = True
+    await bench.run(2500)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool)
+    dut._log.info(f"own MSHR: {bench.model.completed} requests, {bench.fills} fills, "
+                  f"{bench.retries} retries, {bench.bridges.writes} memory writes, "
+                  f"{bench.lookups_done} remap lookups")
+    check(bench.fills > 60, "too few fills from the bank's own MSHR")
+    check(bench.lookups_done > 0, "no remap lookup answered")
+
+
+@cocotb.test()
+async def upgrades_and_writebacks(dut):
+    """Heavy upgrade and writeback traffic on a few shared lines."""
+    bench = await started(dut, SEED + 1, upgrade_rate=0.9, writeback_rate=0.6, drop_rate=0.02,
+                          issue_rate=0.6)
+    bench.set_pool(bench.pages(2), 2)
+    bench.traffic = True
+    await bench.run(2500)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool)
+    dut._log.info(f"{bench.model.completed} requests, {bench.lost_upgrades} upgrades answered with "
+                  f"data, {bench.snoop_data} snoops with data, {bench.retries} retries")
+    check(bench.lost_upgrades > 0, "no upgrade lost its copy")
+    check(bench.snoop_data > 0, "no snoop returned dirty data")
+
+
+@cocotb.test()
+async def writeback_races_snoop(dut):
+    """A core writes back a dirty line while another core asks for it."""
+    bench = await started(dut, SEED + 2, snoop_delay=(1, 3))
+    pages = bench.pages(4)
+    lines = [(page << 6) | 5 for page in pages]
+    raced = 0
+    for round_index in range(12):
+        line = lines[round_index % len(lines)]
+        owner = bench.agents[round_index % len(bench.agents)]
+        other = bench.agents[(round_index + 1) % len(bench.agents)]
+        owner_core = owner.cores[0]
+        other_core = other.cores[1]
+        owner.new_request(owner_core, RD_UNIQUE, line)
+        await bench.drain()
+        if bench.model.state(owner_core, line) != M:
+            bench.model.store(owner_core, line, bench.random_line())
+        for _ in range(round_index % 4):
+            await bench.step()
+        owner.new_request(owner_core, WRITEBACK, line)
+        for _ in range(round_index % 3):
+            await bench.step()
+        if bench.model.state(other_core, line) == I:
+            other.new_request(other_core, RD_UNIQUE if round_index & 1 else RD_SHARED, line)
+        await bench.drain()
+        raced += 1
+    await bench.flush_cores()
+    await bench.read_back(lines)
+    check(raced == 12, "race rounds did not all run")
+
+
+@cocotb.test()
+async def back_to_back_hits(dut):
+    """Hits to random sets from every agent must keep the pipeline at one request per cycle."""
+    bench = await started(dut, SEED + 3, ready_rate=1.0, eject_rate=1.0, ack_delay=(0, 0),
+                          credit_delay=(0, 0), snoop_delay=(1, 2), swap_beats=False)
+    geometry = bench.geometry
+    lines = []
+    pages = bench.pages(8, page_set=0)
+    for page in pages:
+        for offset in range(0, 64, 5):
+            lines.append((page << 6) | offset)
+    # Two sharers per line, so later reads hit in S without snoops
+    for index, line in enumerate(lines):
+        for core in (0, 1):
+            bench.agents[0].new_request(core, RD_SHARED, line)
+        if index % 8 == 7:
+            await bench.drain()
+    await bench.drain()
+    readers = [core for core in range(geometry.num_cores) if core >= 2]
+    issued = 0
+    rng = bench.rng
+    window_start = None
+    window_cycles = 0
+    stalled = 0
+    total = 600
+    while issued < total:
+        for core in readers:
+            agent = bench.agents[core // 2]
+            if len(agent.send_queue) < 3 and agent.free_ids[core]:
+                line = rng.choice(lines)
+                if bench.model.state(core, line) != I:
+                    bench.model.drop(core, line)
+                if line not in agent.busy_lines(core):
+                    agent.new_request(core, RD_SHARED, line)
+                    issued += 1
+        # Readers drop their copies at once, keeping every line shared
+        for core in readers:
+            for line in list(lines):
+                if bench.model.state(core, line) not in (I,) and line not in bench.agents[core // 2].busy_lines(core):
+                    bench.model.drop(core, line)
+        if window_start is None and issued > 100:
+            window_start = len(bench.grant_times)
+        await bench.step()
+        if window_start is not None:
+            waiting = int(dut.u_tagdir.slot_valid.value)
+            window_cycles += 1
+            stalled += waiting and not int(dut.u_tagdir.slot_take.value)
+    await bench.drain()
+    times = bench.grant_times[window_start:window_start + 300]
+    span = times[-1] - times[0]
+    rate = (len(times) - 1) / span
+    dut._log.info(f"back-to-back hits: {len(times)} read data in {span} cycles, {rate:.3f} per cycle; "
+                  f"a waiting request was not picked in {stalled} of {window_cycles} cycles")
+    check(rate >= 0.95, f"hit throughput {rate:.3f} per cycle, below one request per cycle")
+    check(stalled <= window_cycles // 50, f"pipeline refused a waiting request in {stalled} cycles")
+
+
+@cocotb.test()
+async def fill_credit_deadlock(dut):
+    """Every tracker entry holds a pending miss from one home, and each fill carries merges."""
+    bench = await started(dut, SEED + 4, memory_delay=(1, 2))
+    bench.home.hold_fills = True
+    pages = bench.pages(16)
+    lines = [(page << 6) | (index % 64) for index, page in enumerate(pages)]
+    cores = list(range(bench.geometry.num_cores))
+    for index, line in enumerate(lines):
+        core = cores[index % len(cores)]
+        bench.agents[core // 2].new_request(core, RD_SHARED if index & 1 else RD_UNIQUE, line)
+    await bench.run(200)
+    # Later misses to the same lines go as merges while the fills are held
+    for index, line in enumerate(lines):
+        for step in (1, 2, 3):
+            core = cores[(index + step * 5) % len(cores)]
+            agent = bench.agents[core // 2]
+            if (line not in agent.busy_lines(core) and bench.model.state(core, line) == I
+                    and len(agent.free_ids[core]) > 2):
+                agent.new_request(core, RD_UNIQUE if step == 2 else RD_SHARED, line)
+    # More work on other lines waits for tracker entries
+    for index in range(8):
+        extra = (bench.pages(1, page_set=0)[0] + 0x1000 * 97 * (index + 1)) << 6
+        request(bench, index, RD_SHARED, extra)
+    await bench.run(300)
+    check(bench.home.merges >= 16, f"only {bench.home.merges} merges collected")
+    tracker = dut.u_tagdir.u_tracker
+    records = sum(int(tracker.state_reg[index].value) == 1 for index in range(16))
+    check(records == 16, f"only {records} tracker entries hold pending misses, the case was not reached")
+    bench.home.hold_fills = False
+    await bench.drain(limit=6000)
+    dut._log.info(f"{bench.home.fill_acks} fills acked carrying {bench.home.merges} merges")
+
+
+@cocotb.test()
+async def forward_queue_full(dut):
+    """Slow bank-to-bank credits fill the forward queue, so misses are answered with RETRY."""
+    bench = await started(dut, SEED + 5, credit_delay=(40, 60), issue_rate=0.8)
+    bench.set_pool(bench.pages(40), 2)
+    bench.traffic = True
+    await bench.run(1500)
+    await bench.drain(limit=40000)
+    dut._log.info(f"{bench.retries} retries")
+    check(bench.retries > 0, "forward queue never filled")
+    await bench.flush_cores(limit=40000)
+    await bench.read_back(bench.pool[:20], limit=40000)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A clk reset during traffic, then an access in the first cycle after init."""
+    bench = await started(dut, SEED + 6)
+    bench.set_pool(bench.pages(20), 2)
+    for round_index in range(3):
+        bench.traffic = True
+        await bench.run(700 + 211 * round_index)
+        await bench.reset_mid_traffic()
+        # First request is ready to go the cycle init_done rises
+        line = bench.pool[round_index]
+        bench.agents[0].new_request(0, RD_UNIQUE, line)
+        await bench.wait_init()
+    await bench.drain()
+    bench.traffic = True
+    await bench.run(1000)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool)
+
+
+@cocotb.test()
+async def fill_errors(dut):
+    """A fill whose memory read failed answers its requesters with the error flag and is not kept."""
+    bench = await started(dut, SEED + 7)
+    pages = bench.pages(4)
+    bad = [(page << 6) | 9 for page in pages]
+    bench.knobs.fill_error_lines = set(bad)
+    bench.error_lines = set(bad)
+    for index, line in enumerate(bad):
+        for core in (0, 3, 5):
+            request(bench, core, RD_SHARED if core != 3 else RD_UNIQUE, line)
+    await bench.drain()
+    check(bench.error_answers >= len(bad), f"only {bench.error_answers} error answers")
+    bench.knobs.fill_error_lines = set()
+    bench.error_lines = set()
+    await bench.read_back(bad, core=2)
+
+
+def find_way(bench, line):
+    """Way of a line in the tag array, read through the hierarchy to place an error."""
+    geometry = bench.geometry
+    tag_w = 33 - geometry.bank_bits - geometry.page_set_bits
+    entry_w = 1 + tag_w + geometry.num_cores + 4
+    page = line >> 6
+    set_index = bench.model.pages.cache_set(line << 6)
+    tag = page >> (geometry.bank_bits + geometry.page_set_bits)
+    array = bench.dut.u_tagdir.u_array
+    word = array.g_sub[set_index & 3].u_ram.mem[set_index >> 2].value.to_unsigned()
+    for way in range(16):
+        entry = (word >> (way * entry_w)) & ((1 << entry_w) - 1)
+        if entry & 1 and ((entry >> 1) & ((1 << tag_w) - 1)) == tag:
+            return set_index, way, entry, entry_w
+    return set_index, None, None, entry_w
+
+
+def flip_data_bits(bench, set_index, way, bits):
+    ram = bench.dut.u_data.g_half[set_index & 1].u_ram
+    address = ((set_index >> 1) << 4) | way
+    value = ram.mem[address].value.to_unsigned()
+    for bit in bits:
+        value ^= 1 << bit
+    ram.mem[address].value = value
+
+
+@cocotb.test()
+async def ecc_errors(dut):
+    """Single and double bit errors in the data array on clean and dirty lines."""
+    bench = await started(dut, SEED + 8)
+    pages = bench.pages(4)
+    clean = (pages[0] << 6) | 1
+    dirty = (pages[1] << 6) | 2
+    single = (pages[2] << 6) | 3
+    writer = 4 % bench.geometry.num_cores
+    request(bench, 2, RD_SHARED, clean)
+    request(bench, 3, RD_SHARED, single)
+    request(bench, writer, RD_UNIQUE, dirty)
+    await bench.drain()
+    bench.model.store(writer, dirty, bench.random_line())
+    request(bench, writer, WRITEBACK, dirty)
+    await bench.drain()
+
+    # Single-bit error: corrected, counted, data intact
+    set_index, way, _, _ = find_way(bench, single)
+    check(way is not None, "line for the single-bit error is not in the tags")
+    flip_data_bits(bench, set_index, way, [13])
+    request(bench, 0, RD_SHARED, single)
+    await bench.drain()
+    corrected = await bench.sideband_read(ECC_CORRECTED)
+    check(corrected >= 1, f"ECC corrected counter {corrected}")
+
+    # Double-bit error on a clean line held by core 2: the line is evicted with
+    # back-invalidation, and the reader retries and gets the memory copy
+    set_index, way, _, _ = find_way(bench, clean)
+    flip_data_bits(bench, set_index, way, [3, 10])
+    retries = bench.retries
+    request(bench, 1, RD_SHARED, clean)
+    await bench.drain()
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers for the clean line")
+    check(bench.retries > retries, "the read that found the error was not retried")
+    check(bench.model.state(2, clean) == I, "sharer of the clean line was not invalidated")
+    check(any(cause == ERR_ECC for _, cause, _ in bench.errors_seen), "no ECC error reported")
+    bench.error_lines = {dirty}
+    await bench.read_back([clean], core=6 % bench.geometry.num_cores)
+
+    # Double-bit error on a dirty line: poisoned, every read flagged
+    set_index, way, _, _ = find_way(bench, dirty)
+    flip_data_bits(bench, set_index, way, [200, 201])
+    for core in (0, 5, 7):
+        request(bench, core, RD_SHARED, dirty)
+        await bench.drain()
+    check(bench.error_answers == 3, f"{bench.error_answers} error answers for the poisoned line")
+    uncorrectable = await bench.sideband_read(ECC_UNCORRECTABLE)
+    check(uncorrectable >= 2, f"ECC uncorrectable counter {uncorrectable}")
+
+
+@cocotb.test()
+async def tag_parity(dut):
+    """A tag parity error quarantines its set and flags every request to it."""
+    bench = await started(dut, SEED + 9)
+    pages = bench.pages(3)
+    line = (pages[0] << 6) | 7
+    neighbour = (pages[1] << 6) | 7
+    elsewhere = (pages[2] << 6) | 8
+    for core, target in ((0, line), (2, neighbour), (4, elsewhere)):
+        request(bench, core, RD_SHARED, target)
+    await bench.drain()
+    set_index, way, entry, entry_w = find_way(bench, line)
+    array = bench.dut.u_tagdir.u_array
+    ram = array.g_sub[set_index & 3].u_ram
+    word = ram.mem[set_index >> 2].value.to_unsigned()
+    ram.mem[set_index >> 2].value = word ^ (1 << (way * entry_w + 3))
+    bench.error_lines = {line, neighbour}
+    request(bench, 6, RD_SHARED, line)
+    await bench.drain()
+    request(bench, 7, RD_UNIQUE, neighbour)
+    await bench.drain()
+    check(bench.error_answers == 2, f"{bench.error_answers} error answers")
+    check(any(cause == ERR_TAG_PARITY for _, cause, _ in bench.errors_seen), "no parity error reported")
+    parity = await bench.sideband_read(PARITY)
+    status = await bench.sideband_read(STATUS)
+    check(parity == 1, f"parity counter {parity}")
+    check(status & 2, f"status {status:#x} shows no quarantined set")
+    request(bench, 6, RD_UNIQUE, elsewhere)
+    await bench.drain()
+    check(bench.error_answers == 2, "a request outside the quarantined set got the error flag")
+
+
+@cocotb.test()
+async def eviction_buffer_full(dut):
+    """Slow write acks fill the eviction buffer, so fills wait for a free entry."""
+    bench = await started(dut, SEED + 10, write_ack_delay=(150, 250), store_rate=1.0,
+                          writeback_rate=0.0, issue_rate=0.6)
+    bench.set_pool(bench.pages(40), 1)
+    bench.traffic = True
+    full_cycles = 0
+    for _ in range(3000):
+        await bench.step()
+        if int(dut.u_tagdir.ev_busy.value) == 0xFF:
+            full_cycles += 1
+    await bench.drain(limit=40000)
+    dut._log.info(f"eviction buffer full for {full_cycles} cycles, {bench.bridges.writes} writes")
+    check(full_cycles > 0, "eviction buffer never filled")
+    await bench.flush_cores(limit=40000)
+    await bench.read_back(bench.pool[:16], limit=40000)
+
+
+@cocotb.test()
+async def zero_load_latency(dut):
+    """A local read hit at zero load, from ejection at the bank to read data offered on the ring."""
+    bench = await started(dut, SEED + 11, ready_rate=1.0, eject_rate=1.0, ack_delay=(0, 0))
+    line = (bench.pages(1)[0] << 6) | 4
+    local_core = (bench.bank // 2) * 2
+    request(bench, local_core, RD_SHARED, line)
+    await bench.drain()
+    bench.model.drop(local_core, line)
+    request(bench, local_core, RD_SHARED, line)
+    start = len(bench.grant_times)
+    eject_cycle = None
+    for _ in range(100):
+        await bench.step()
+        if eject_cycle is None and bench.request_eject_cycle is not None:
+            eject_cycle = bench.request_eject_cycle
+        if len(bench.grant_times) > start:
+            break
+    check(eject_cycle is not None and len(bench.grant_times) > start, "zero-load hit never answered")
+    latency = bench.grant_times[start] - eject_cycle
+    dut._log.info(f"zero-load hit: read data offered {latency} cycles after ejection")
+    check(latency <= 6, f"zero-load hit took {latency} cycles from ejection to read data")
+    await bench.drain()

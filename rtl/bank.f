@@ -1,0 +1,16 @@
+// Bank, leaf modules first
+rtl/bank/zl2_data.v
+rtl/bank/zl2_mshr.v
+rtl/bank/zl2_remap.v
+rtl/bank/zl2_bank_arb.v
+rtl/bank/zl2_bank_landing.v
+rtl/bank/zl2_tagdir_array.v
+rtl/bank/zl2_tagdir_sched.v
+rtl/bank/zl2_tagdir_pipe.v
+rtl/bank/zl2_tracker.v
+rtl/bank/zl2_evict.v
+rtl/bank/zl2_fill_buffer.v
+rtl/bank/zl2_tagdir.v
+rtl/bank/zl2_bank_ingress.v
+rtl/bank/zl2_bank_csr.v
+rtl/bank/zl2_bank.v

@@ -1,0 +1,530 @@
+// An L2 bank with its ingress slots, tag and directory block, data array,
+// remap tables and the MSHR for the pages homed here. Flits from the ring are
+// sorted by lane and opcode, and the units' messages are merged onto the
+// five injection lanes.
+module zl2_bank #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = (BANK_BYTES / 512 < 1024) ? BANK_BYTES / 512 : 1024,
+    parameter BANK_ID = 0
+) (
+    input clk,
+    input rst_n,
+
+    output m_ring_req_valid,
+    input m_ring_req_ready,
+    output [CF_W-1:0] m_ring_req_flit,
+    output m_ring_snp_valid,
+    input m_ring_snp_ready,
+    output [CF_W-1:0] m_ring_snp_flit,
+    output m_ring_rsp_valid,
+    input m_ring_rsp_ready,
+    output [CF_W-1:0] m_ring_rsp_flit,
+    output m_ring_dat_valid,
+    input m_ring_dat_ready,
+    output [DF_W-1:0] m_ring_dat_flit,
+    output m_ring_mig_valid,
+    // Migration lane and thresholds are for the swap engine
+    // verilator lint_off UNUSEDSIGNAL
+    input m_ring_mig_ready,
+    // verilator lint_on UNUSEDSIGNAL
+    output [DF_W-1:0] m_ring_mig_flit,
+    input [1:0] s_ring_ctrl_valid,
+    input [2*CF_W-1:0] s_ring_ctrl_flit,
+    input [1:0] s_ring_data_valid,
+    input [2*DF_W-1:0] s_ring_data_flit,
+
+    input s_sb_valid,
+    input s_sb_write,
+    input [5:0] s_sb_addr,
+    input [31:0] s_sb_wdata,
+    output m_sb_valid,
+    output [31:0] m_sb_rdata,
+    input [31:0] cfg_ctrl,
+    // verilator lint_off UNUSEDSIGNAL
+    input [31:0] cfg_thresh,
+    input [15:0] cfg_rate_cap,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output m_err_valid,
+    output [3:0] m_err_cause,
+    output [LINE_ADDR_W-1:0] m_err_addr,
+    output init_done
+);
+
+  `include "zl2_defs.vh"
+
+  localparam SLOT_COUNT = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK;
+  localparam SLOT_W = $clog2(SLOT_COUNT);
+  localparam CTRL_SCRUB_BIT = 3;
+
+  // Ejection sorting
+
+  reg [1:0] req_valid;
+  reg [1:0] ctrl_other_valid;
+  reg [1:0] mshr_rsp_valid;
+  reg [1:0] mem_valid;
+  reg [1:0] tagdir_data_valid;
+
+  always @(*) begin : sort_flits
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin : sort
+      // Only the lane, opcode and credit class steer a flit
+      // verilator lint_off UNUSEDSIGNAL
+      reg [CF_W-1:0] cflit;
+      // verilator lint_on UNUSEDSIGNAL
+      reg [DF_W-1:0] dflit;
+      reg [OP_W-1:0] cop;
+      reg [OP_W-1:0] dop;
+      cflit = s_ring_ctrl_flit[p*CF_W+:CF_W];
+      dflit = s_ring_data_flit[p*DF_W+:DF_W];
+      cop = cflit[CF_OP_LSB+:OP_W];
+      dop = dflit[RING_DATA_W+DH_OP_LSB+:OP_W];
+      req_valid[p] = s_ring_ctrl_valid[p] && cflit[CF_LANE_LSB+:CTRL_LANE_W] == LANE_REQ;
+      mshr_rsp_valid[p] = s_ring_ctrl_valid[p] && (cop == OP_FILL_ACK || cop == OP_FILL_NACK
+          || (cop == OP_CREDIT
+              && cflit[CF_AUX_LSB+AUX_CREDIT_LSB+:CREDIT_CLASS_W] == CREDIT_MEM_RD));
+      ctrl_other_valid[p] = s_ring_ctrl_valid[p] && !req_valid[p] && !mshr_rsp_valid[p];
+      mem_valid[p] = s_ring_data_valid[p] && dop == OP_MEM_DATA;
+      tagdir_data_valid[p] = s_ring_data_valid[p] && !mem_valid[p]
+          && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_DAT;
+    end
+  end
+
+  // Responses and data into the tag block are registered once
+  reg [1:0] td_ctrl_valid_reg;
+  reg [2*CF_W-1:0] td_ctrl_flit_reg;
+  reg [1:0] td_data_valid_reg;
+  reg [2*DF_W-1:0] td_data_flit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      td_ctrl_valid_reg <= 2'b00;
+      td_data_valid_reg <= 2'b00;
+    end else begin
+      td_ctrl_valid_reg <= ctrl_other_valid;
+      td_data_valid_reg <= tagdir_data_valid;
+    end
+    td_ctrl_flit_reg <= s_ring_ctrl_flit;
+    td_data_flit_reg <= s_ring_data_flit;
+  end
+
+  // Units
+
+  wire slot_valid;
+  wire [SLOT_W-1:0] slot_index;
+  wire [CF_W-1:0] slot_flit;
+  wire slot_take;
+  wire res_slot_valid;
+  wire [SLOT_W-1:0] res_slot_index;
+  wire [2:0] res_slot_action;
+  wire [3:0] res_slot_wait;
+  wire [TRACKER_ENTRIES-1:0] tracker_retire;
+  wire [EVICT_ENTRIES-1:0] evict_release;
+  wire miss_valid;
+  wire miss_ready;
+  wire [CF_W-1:0] miss_flit;
+  wire credit_valid;
+  wire credit_ready;
+  wire [CF_W-1:0] credit_flit;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire maint_seen;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_bank_ingress #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID),
+      .SLOT_W(SLOT_W)
+  ) u_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(req_valid),
+      .s_req_flit(s_ring_ctrl_flit),
+      .slot_valid(slot_valid),
+      .slot_index(slot_index),
+      .slot_flit(slot_flit),
+      .slot_take(slot_take),
+      .res_valid(res_slot_valid),
+      .res_index(res_slot_index),
+      .res_action(res_slot_action),
+      .res_wait(res_slot_wait),
+      .tracker_retire(tracker_retire),
+      .evict_release(evict_release),
+      .m_miss_valid(miss_valid),
+      .m_miss_ready(miss_ready),
+      .m_miss_flit(miss_flit),
+      .m_credit_valid(credit_valid),
+      .m_credit_ready(credit_ready),
+      .m_credit_flit(credit_flit),
+      .maint_seen(maint_seen)
+  );
+
+  // Remap unit
+  wire remap_init_done;
+  wire lk_valid;
+  wire [PAGE_W-1:0] lk_page;
+  wire [CPN_W-1:0] lk_cpn;
+  wire lk_fwd;
+  wire lk_rsp_valid;
+  // The stale flag already compares the occupant
+  // verilator lint_off UNUSEDSIGNAL
+  wire [PAGE_W-1:0] lk_rsp_occupant;
+  wire lk_rsp_no_occupant;
+  // verilator lint_on UNUSEDSIGNAL
+  wire lk_rsp_stale;
+  wire [CPN_W-1:0] lk_rsp_fwd_cpn;
+  // Pins matter only to the swap engine
+  // verilator lint_off UNUSEDSIGNAL
+  wire lk_rsp_fwd_pin;
+  // verilator lint_on UNUSEDSIGNAL
+  wire lk_rsp_error;
+  wire fwd_valid;
+  wire fwd_ready;
+  wire [PAGE_W-1:0] fwd_page;
+  wire fwd_rsp_valid;
+  wire [CPN_W-1:0] fwd_rsp_cpn;
+  wire fwd_rsp_error;
+  wire inv_valid;
+  wire inv_ready;
+  wire [CPN_W-1:0] inv_cpn;
+  wire inv_rsp_valid;
+  wire [PAGE_W-1:0] inv_rsp_page;
+  wire inv_rsp_no_occupant;
+  wire inv_rsp_error;
+  wire remap_err_valid;
+  wire [3:0] remap_err_cause;
+  wire [LINE_ADDR_W-1:0] remap_err_addr;
+
+  zl2_remap #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_remap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(remap_init_done),
+      .lk_valid(lk_valid),
+      .lk_page(lk_page),
+      .lk_cpn(lk_cpn),
+      .lk_fwd(lk_fwd),
+      .lk_rsp_valid(lk_rsp_valid),
+      .lk_rsp_occupant(lk_rsp_occupant),
+      .lk_rsp_no_occupant(lk_rsp_no_occupant),
+      .lk_rsp_stale(lk_rsp_stale),
+      .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
+      .lk_rsp_fwd_pin(lk_rsp_fwd_pin),
+      .lk_rsp_error(lk_rsp_error),
+      .fwd_valid(fwd_valid),
+      .fwd_ready(fwd_ready),
+      .fwd_page(fwd_page),
+      .fwd_rsp_valid(fwd_rsp_valid),
+      .fwd_rsp_cpn(fwd_rsp_cpn),
+      .fwd_rsp_error(fwd_rsp_error),
+      .inv_valid(inv_valid),
+      .inv_ready(inv_ready),
+      .inv_cpn(inv_cpn),
+      .inv_rsp_valid(inv_rsp_valid),
+      .inv_rsp_page(inv_rsp_page),
+      .inv_rsp_no_occupant(inv_rsp_no_occupant),
+      .inv_rsp_error(inv_rsp_error),
+      .tbl_valid(1'b0),
+      // Table changes come from the swap engine, which is not present
+      // verilator lint_off PINCONNECTEMPTY
+      .tbl_ready(),
+      .tbl_op(2'd0),
+      .tbl_inverse(1'b0),
+      .tbl_key({CPN_W{1'b0}}),
+      .tbl_value({CPN_W{1'b0}}),
+      .tbl_pin(1'b0),
+      .tbl_rsp_valid(),
+      .tbl_rsp_ok(),
+      .tbl_rsp_victim_key(),
+      .tbl_rsp_victim_value(),
+      // verilator lint_on PINCONNECTEMPTY
+      .m_err_valid(remap_err_valid),
+      .m_err_cause(remap_err_cause),
+      .m_err_addr(remap_err_addr)
+  );
+
+  // Data array
+  wire rd_valid;
+  wire [SET_W-1:0] rd_set;
+  wire [WAY_W-1:0] rd_way;
+  wire rd_rsp_valid;
+  wire [LINE_BITS-1:0] rd_rsp_data;
+  // Corrections are counted from m_ecc_corrected
+  // verilator lint_off UNUSEDSIGNAL
+  wire rd_rsp_corrected;
+  // verilator lint_on UNUSEDSIGNAL
+  wire rd_rsp_uncorrectable;
+  wire wr_valid;
+  wire [SET_W-1:0] wr_set;
+  wire [WAY_W-1:0] wr_way;
+  wire [LINE_BITS-1:0] wr_data;
+  wire scrub_pending;
+  wire ecc_corrected;
+  wire ecc_uncorrectable;
+
+  zl2_data #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rd_valid),
+      .rd_set(rd_set),
+      .rd_way(rd_way),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_data(rd_rsp_data),
+      .rd_rsp_corrected(rd_rsp_corrected),
+      .rd_rsp_uncorrectable(rd_rsp_uncorrectable),
+      .wr_valid(wr_valid),
+      .wr_set(wr_set),
+      .wr_way(wr_way),
+      .wr_data(wr_data),
+      .scrub_enable(cfg_ctrl[CTRL_SCRUB_BIT]),
+      .scrub_pending(scrub_pending),
+      .m_ecc_corrected(ecc_corrected),
+      .m_ecc_uncorrectable(ecc_uncorrectable)
+  );
+
+  // MSHR
+  wire mshr_req_valid;
+  wire mshr_req_ready;
+  wire [CF_W-1:0] mshr_req_flit;
+  wire mshr_rsp_out_valid;
+  wire mshr_rsp_out_ready;
+  wire [CF_W-1:0] mshr_rsp_out_flit;
+  wire mshr_dat_valid;
+  wire mshr_dat_ready;
+  wire [DF_W-1:0] mshr_dat_flit;
+
+  zl2_mshr #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_miss_valid(miss_valid),
+      .s_miss_ready(miss_ready),
+      .s_miss_flit(miss_flit),
+      .s_mem_valid(mem_valid),
+      .s_mem_flit(s_ring_data_flit),
+      .s_rsp_valid(mshr_rsp_valid),
+      .s_rsp_flit(s_ring_ctrl_flit),
+      .m_req_valid(mshr_req_valid),
+      .m_req_ready(mshr_req_ready),
+      .m_req_flit(mshr_req_flit),
+      .m_rsp_valid(mshr_rsp_out_valid),
+      .m_rsp_ready(mshr_rsp_out_ready),
+      .m_rsp_flit(mshr_rsp_out_flit),
+      .m_dat_valid(mshr_dat_valid),
+      .m_dat_ready(mshr_dat_ready),
+      .m_dat_flit(mshr_dat_flit),
+      .fwd_valid(fwd_valid),
+      .fwd_ready(fwd_ready),
+      .fwd_page(fwd_page),
+      .fwd_rsp_valid(fwd_rsp_valid),
+      .fwd_rsp_cpn(fwd_rsp_cpn),
+      .fwd_rsp_error(fwd_rsp_error)
+  );
+
+  // Tag and directory block
+  wire tagdir_init_done;
+  wire td_req_valid;
+  wire td_req_ready;
+  wire [CF_W-1:0] td_req_flit;
+  wire td_rsp_valid;
+  wire td_rsp_ready;
+  wire [CF_W-1:0] td_rsp_flit;
+  wire td_dat_valid;
+  wire td_dat_ready;
+  wire [DF_W-1:0] td_dat_flit;
+  wire event_local_hit;
+  wire event_remote_hit;
+  wire event_miss;
+  wire event_parity;
+  wire quarantined;
+  wire td_err_valid;
+  wire [3:0] td_err_cause;
+  wire [LINE_ADDR_W-1:0] td_err_addr;
+
+  zl2_tagdir #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID),
+      .SLOT_W(SLOT_W)
+  ) u_tagdir (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(tagdir_init_done),
+      .slot_valid(slot_valid),
+      .slot_index(slot_index),
+      .slot_flit(slot_flit),
+      .slot_take(slot_take),
+      .res_slot_valid(res_slot_valid),
+      .res_slot_index(res_slot_index),
+      .res_slot_action(res_slot_action),
+      .res_slot_wait(res_slot_wait),
+      .tracker_retire(tracker_retire),
+      .evict_release(evict_release),
+      .s_ctrl_valid(td_ctrl_valid_reg),
+      .s_ctrl_flit(td_ctrl_flit_reg),
+      .s_data_valid(td_data_valid_reg),
+      .s_data_flit(td_data_flit_reg),
+      .lk_valid(lk_valid),
+      .lk_page(lk_page),
+      .lk_cpn(lk_cpn),
+      .lk_fwd(lk_fwd),
+      .lk_rsp_valid(lk_rsp_valid),
+      .lk_rsp_stale(lk_rsp_stale),
+      .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
+      .lk_rsp_error(lk_rsp_error),
+      .inv_valid(inv_valid),
+      .inv_ready(inv_ready),
+      .inv_cpn(inv_cpn),
+      .inv_rsp_valid(inv_rsp_valid),
+      .inv_rsp_page(inv_rsp_page),
+      .inv_rsp_no_occupant(inv_rsp_no_occupant),
+      .inv_rsp_error(inv_rsp_error),
+      .rd_valid(rd_valid),
+      .rd_set(rd_set),
+      .rd_way(rd_way),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_data(rd_rsp_data),
+      .rd_rsp_uncorrectable(rd_rsp_uncorrectable),
+      .wr_valid(wr_valid),
+      .wr_set(wr_set),
+      .wr_way(wr_way),
+      .wr_data(wr_data),
+      .scrub_pending(scrub_pending),
+      .m_req_valid(td_req_valid),
+      .m_req_ready(td_req_ready),
+      .m_req_flit(td_req_flit),
+      .m_snp_valid(m_ring_snp_valid),
+      .m_snp_ready(m_ring_snp_ready),
+      .m_snp_flit(m_ring_snp_flit),
+      .m_rsp_valid(td_rsp_valid),
+      .m_rsp_ready(td_rsp_ready),
+      .m_rsp_flit(td_rsp_flit),
+      .m_dat_valid(td_dat_valid),
+      .m_dat_ready(td_dat_ready),
+      .m_dat_flit(td_dat_flit),
+      .event_local_hit(event_local_hit),
+      .event_remote_hit(event_remote_hit),
+      .event_miss(event_miss),
+      .event_parity(event_parity),
+      .quarantined(quarantined),
+      .m_err_valid(td_err_valid),
+      .m_err_cause(td_err_cause),
+      .m_err_addr(td_err_addr)
+  );
+
+  assign init_done = tagdir_init_done && remap_init_done;
+
+  // Injection lanes
+
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(CF_W)
+  ) u_req_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({mshr_req_valid, td_req_valid}),
+      .s_ready({mshr_req_ready, td_req_ready}),
+      .s_data({mshr_req_flit, td_req_flit}),
+      .m_valid(m_ring_req_valid),
+      .m_ready(m_ring_req_ready),
+      .m_data(m_ring_req_flit)
+  );
+
+  zl2_bank_arb #(
+      .N(3),
+      .WIDTH(CF_W)
+  ) u_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({credit_valid, mshr_rsp_out_valid, td_rsp_valid}),
+      .s_ready({credit_ready, mshr_rsp_out_ready, td_rsp_ready}),
+      .s_data({credit_flit, mshr_rsp_out_flit, td_rsp_flit}),
+      .m_valid(m_ring_rsp_valid),
+      .m_ready(m_ring_rsp_ready),
+      .m_data(m_ring_rsp_flit)
+  );
+
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(DF_W)
+  ) u_dat_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({mshr_dat_valid, td_dat_valid}),
+      .s_ready({mshr_dat_ready, td_dat_ready}),
+      .s_data({mshr_dat_flit, td_dat_flit}),
+      .m_valid(m_ring_dat_valid),
+      .m_ready(m_ring_dat_ready),
+      .m_data(m_ring_dat_flit)
+  );
+
+  // The swap engine is not present, so the migration lane stays idle
+  assign m_ring_mig_valid = 1'b0;
+  assign m_ring_mig_flit = {DF_W{1'b0}};
+
+  // Counters and errors
+
+  zl2_bank_csr u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_sb_valid(s_sb_valid),
+      .s_sb_write(s_sb_write),
+      .s_sb_addr(s_sb_addr),
+      .s_sb_wdata(s_sb_wdata),
+      .m_sb_valid(m_sb_valid),
+      .m_sb_rdata(m_sb_rdata),
+      .event_local_hit(event_local_hit),
+      .event_remote_hit(event_remote_hit),
+      .event_miss(event_miss),
+      .event_ecc_corrected(ecc_corrected),
+      .event_ecc_uncorrectable(ecc_uncorrectable),
+      .event_tag_parity(event_parity),
+      .event_remap_parity(remap_err_valid),
+      .init_done(init_done),
+      .quarantined(quarantined)
+  );
+
+  reg err_valid_reg;
+  reg [3:0] err_cause_reg;
+  reg [LINE_ADDR_W-1:0] err_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_cause_reg <= 4'd0;
+      err_addr_reg <= {LINE_ADDR_W{1'b0}};
+    end else begin
+      err_valid_reg <= td_err_valid || remap_err_valid;
+      err_cause_reg <= td_err_valid ? td_err_cause : remap_err_cause;
+      err_addr_reg <= td_err_valid ? td_err_addr : remap_err_addr;
+    end
+  end
+
+  assign m_err_valid = err_valid_reg;
+  assign m_err_cause = err_cause_reg;
+  assign m_err_addr = err_addr_reg;
+
+endmodule

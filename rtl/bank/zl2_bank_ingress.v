@@ -1,0 +1,351 @@
+// Credited request slots of a bank. Every sender owns a fixed group of
+// slots (CREDITS_AGENT_BANK per agent, CREDITS_BANK_BANK per bank), so a
+// request always finds room on arrival. A slot holds its request until the
+// pipeline finishes with it or the MSHR takes it, and only then is a CREDIT
+// sent back to its sender.
+module zl2_bank_ingress #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0,
+    parameter SLOT_W = 5
+) (
+    input clk,
+    input rst_n,
+
+    // Request-lane flits as they eject
+    input [1:0] s_req_valid,
+    input [2*CF_W-1:0] s_req_flit,
+
+    // Pipeline
+    output slot_valid,
+    output [SLOT_W-1:0] slot_index,
+    output [CF_W-1:0] slot_flit,
+    input slot_take,
+    input res_valid,
+    input [SLOT_W-1:0] res_index,
+    input [2:0] res_action,
+    input [3:0] res_wait,
+    input [TRACKER_ENTRIES-1:0] tracker_retire,
+    input [EVICT_ENTRIES-1:0] evict_release,
+
+    // MSHR
+    output m_miss_valid,
+    input m_miss_ready,
+    output [CF_W-1:0] m_miss_flit,
+
+    // Credit returns
+    output m_credit_valid,
+    input m_credit_ready,
+    output [CF_W-1:0] m_credit_flit,
+
+    output maint_seen
+);
+
+  `include "zl2_defs.vh"
+
+  localparam AGENT_SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK;
+  localparam N = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;
+
+  localparam [2:0] S_FREE = 3'd0;
+  localparam [2:0] S_READY = 3'd1;
+  localparam [2:0] S_PIPE = 3'd2;
+  localparam [2:0] S_WAIT_LINE = 3'd3;
+  localparam [2:0] S_WAIT_ANY = 3'd4;
+  localparam [2:0] S_WAIT_EVICT = 3'd5;
+  localparam [2:0] S_MISS = 3'd6;
+  localparam [2:0] S_OWED = 3'd7;
+
+  localparam [2:0] A_FREE = 3'd0;
+  localparam [2:0] A_READY = 3'd1;
+  localparam [2:0] A_WAIT_LINE = 3'd2;
+  localparam [2:0] A_WAIT_ANY = 3'd3;
+  localparam [2:0] A_WAIT_EVICT = 3'd4;
+
+  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+
+  reg [2:0] state_reg[0:N-1];
+  reg [CF_W-1:0] flit_reg[0:N-1];
+  reg [3:0] wait_reg[0:N-1];
+
+
+  // Sender of each slot
+  function automatic [EP_W-1:0] slot_sender;
+    input integer slot;
+    // verilator lint_off UNUSEDSIGNAL
+    integer owner;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      if (slot < AGENT_SLOTS) begin
+        owner = slot / CREDITS_AGENT_BANK;
+        slot_sender = agent_ep(owner[STOP_W-1:0]);
+      end else begin
+        owner = (slot - AGENT_SLOTS) / CREDITS_BANK_BANK;
+        slot_sender = bank_ep(owner[STOP_W-1:0]);
+      end
+    end
+  endfunction
+
+  wire [EP_W-1:0] sender_ep[0:N-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_sender
+      assign sender_ep[g] = slot_sender(g);
+    end
+  endgenerate
+
+  // Slot group of an incoming flit, one bit per slot
+  reg [N-1:0] group_mask[0:1];
+  reg [N-1:0] free_vec;
+  reg [N-1:0] claim[0:1];
+  reg [N-1:0] claimed;
+  reg [1:0] placed;
+
+  always @(*) begin : claim_slots
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      free_vec[i] = state_reg[i] == S_FREE;
+    end
+    claimed = {N{1'b0}};
+    for (p = 0; p < 2; p = p + 1) begin
+      claim[p] = {N{1'b0}};
+      placed[p] = 1'b0;
+      for (i = 0; i < N; i = i + 1) begin
+        group_mask[p][i] = s_req_flit[p*CF_W+CF_SRC_LSB+:EP_W] == sender_ep[i];
+        if (s_req_valid[p] && group_mask[p][i] && free_vec[i] && !claimed[i] && !placed[p]) begin
+          claim[p][i] = 1'b1;
+          placed[p] = 1'b1;
+        end
+      end
+      claimed = claimed | claim[p];
+    end
+  end
+
+  // Pipeline pick
+  reg [N-1:0] ready_vec;
+  always @(*) begin : ready_slots
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      ready_vec[i] = state_reg[i] == S_READY;
+    end
+  end
+
+  wire [N-1:0] pick_vec;
+
+  zl2_rr_arb #(
+      .N(N)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(ready_vec),
+      .accept(slot_take),
+      .grant(pick_vec)
+  );
+
+  reg [SLOT_W-1:0] pick;
+  always @(*) begin : pick_index
+    integer i;
+    pick = {SLOT_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (pick_vec[i]) begin
+        pick = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign slot_valid = |ready_vec;
+  assign slot_index = pick;
+  assign slot_flit = flit_reg[pick];
+
+  // MSHR hand-over, held until taken
+  reg [N-1:0] miss_vec;
+  reg miss_hold_reg;
+  reg [SLOT_W-1:0] miss_slot_reg;
+  reg [SLOT_W-1:0] miss_pick;
+  wire [N-1:0] miss_grant;
+
+  zl2_rr_arb #(
+      .N(N)
+  ) u_miss_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(miss_vec),
+      .accept(m_miss_valid && m_miss_ready && !miss_hold_reg),
+      .grant(miss_grant)
+  );
+
+  always @(*) begin : miss_slots
+    integer i;
+    miss_pick = {SLOT_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      miss_vec[i] = state_reg[i] == S_MISS;
+      if (miss_grant[i]) begin
+        miss_pick = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire [SLOT_W-1:0] miss_slot = miss_hold_reg ? miss_slot_reg : miss_pick;
+  assign m_miss_valid = miss_hold_reg || |miss_vec;
+  assign m_miss_flit = flit_reg[miss_slot];
+  wire miss_fire = m_miss_valid && m_miss_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_hold_reg <= 1'b0;
+      miss_slot_reg <= {SLOT_W{1'b0}};
+    end else begin
+      miss_hold_reg <= m_miss_valid && !m_miss_ready;
+      miss_slot_reg <= miss_slot;
+    end
+  end
+
+  // Credit return
+  reg credit_valid_reg;
+  reg [SLOT_W-1:0] credit_slot_reg;
+  reg [N-1:0] owed_vec;
+  reg [SLOT_W-1:0] owed_pick;
+  wire [N-1:0] owed_grant;
+  wire credit_load;
+
+  // Credits go back in turn, so a busy agent cannot starve a bank's slot
+  zl2_rr_arb #(
+      .N(N)
+  ) u_credit_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(owed_vec),
+      .accept(credit_load),
+      .grant(owed_grant)
+  );
+
+  always @(*) begin : owed_slots
+    integer i;
+    owed_pick = {SLOT_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      owed_vec[i] = state_reg[i] == S_OWED;
+      if (owed_grant[i]) begin
+        owed_pick = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign credit_load = (!credit_valid_reg || m_credit_ready) && |owed_vec;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_valid_reg <= 1'b0;
+      credit_slot_reg <= {SLOT_W{1'b0}};
+    end else if (!credit_valid_reg || m_credit_ready) begin
+      credit_valid_reg <= |owed_vec;
+      credit_slot_reg <= owed_pick;
+    end
+  end
+
+  reg [EP_W-1:0] credit_dst;
+  always @(*) begin : credit_destination
+    integer i;
+    credit_dst = {EP_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (credit_slot_reg == i[SLOT_W-1:0]) begin
+        credit_dst = sender_ep[i];
+      end
+    end
+  end
+
+  assign m_credit_valid = credit_valid_reg;
+  assign m_credit_flit = {
+    LANE_RSP,
+    credit_dst,
+    own_ep,
+    OP_CREDIT,
+    {CORE_W{1'b0}},
+    {TXN_W{1'b0}},
+    {LINE_ADDR_W{1'b0}},
+    {CPN_W{1'b0}},
+    {{(CTRL_AUX_W - CREDIT_CLASS_W) {1'b0}}, CREDIT_REQ}
+  };
+
+  // Slot states
+  reg [1:0] maint_now;
+
+  always @(posedge clk) begin : slot_states
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        state_reg[i] <= S_FREE;
+        wait_reg[i] <= 4'd0;
+      end else begin
+        for (p = 0; p < 2; p = p + 1) begin
+          if (claim[p][i]) begin
+            case (s_req_flit[p*CF_W+CF_OP_LSB+:OP_W])
+              OP_MISS, OP_MERGE: state_reg[i] <= S_MISS;
+              OP_MAINT: state_reg[i] <= S_OWED;
+              default: state_reg[i] <= S_READY;
+            endcase
+          end
+        end
+
+        if (slot_take && pick == i[SLOT_W-1:0]) begin
+          state_reg[i] <= S_PIPE;
+        end
+
+        if (res_valid && res_index == i[SLOT_W-1:0]) begin
+          wait_reg[i] <= res_wait;
+          case (res_action)
+            A_FREE: state_reg[i] <= S_OWED;
+            A_WAIT_LINE: state_reg[i] <= tracker_retire[res_wait] ? S_READY : S_WAIT_LINE;
+            A_WAIT_ANY: state_reg[i] <= |tracker_retire ? S_READY : S_WAIT_ANY;
+            A_WAIT_EVICT: state_reg[i] <= evict_release[res_wait[2:0]] ? S_READY : S_WAIT_EVICT;
+            A_READY: state_reg[i] <= S_READY;
+            default: state_reg[i] <= S_READY;
+          endcase
+        end
+
+        if (state_reg[i] == S_WAIT_LINE && tracker_retire[wait_reg[i]]) begin
+          state_reg[i] <= S_READY;
+        end
+        if (state_reg[i] == S_WAIT_ANY && |tracker_retire) begin
+          state_reg[i] <= S_READY;
+        end
+        if (state_reg[i] == S_WAIT_EVICT && evict_release[wait_reg[i][2:0]]) begin
+          state_reg[i] <= S_READY;
+        end
+
+        if (miss_fire && miss_slot == i[SLOT_W-1:0]) begin
+          state_reg[i] <= S_OWED;
+        end
+        if (credit_load && owed_pick == i[SLOT_W-1:0]) begin
+          state_reg[i] <= S_FREE;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : slot_flits
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (claim[p][i]) begin
+          flit_reg[i] <= s_req_flit[p*CF_W+:CF_W];
+        end
+      end
+    end
+  end
+
+  always @(*) begin : maint_flits
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin
+      maint_now[p] = s_req_valid[p] && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] == OP_MAINT;
+    end
+  end
+
+  assign maint_seen = |maint_now;
+
+endmodule

@@ -1,0 +1,465 @@
+// Eviction buffer. A victim arrives with its directory from the decide stage
+// and its data two cycles later, and the inverse table gives its OS address.
+// Every sharer is then back-invalidated, dirty snoop data replaces the line,
+// and a dirty line goes to its bridge as MEM_WR under one writeback credit
+// per bridge. The entry frees on WR_ACK, or when the snoops are done for a
+// clean line.
+module zl2_evict #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    input clk,
+    input rst_n,
+
+    output free_valid,
+    output [EV_W-1:0] free_index,
+
+    // Lookup from the decide stage
+    input [SET_W-1:0] look_set,
+    input [TAG_W-1:0] look_tag,
+    output look_match,
+    output [EV_W-1:0] look_index,
+
+    // Victim from the decide stage, data from the response stage
+    input alloc_valid,
+    input [EV_W-1:0] alloc_index,
+    input [SET_W-1:0] alloc_set,
+    input [TAG_W-1:0] alloc_tag,
+    input [NUM_CORES-1:0] alloc_sharers,
+    input alloc_dirty,
+    input data_valid,
+    input [EV_W-1:0] data_index,
+    input [LINE_BITS-1:0] data_line,
+
+    // Inverse lookup
+    output inv_valid,
+    input inv_ready,
+    output [CPN_W-1:0] inv_cpn,
+    input inv_rsp_valid,
+    input [PAGE_W-1:0] inv_rsp_page,
+    input inv_rsp_no_occupant,
+    input inv_rsp_error,
+
+    // Snoop issue
+    input [NUM_CLUSTERS-1:0] snoop_credit,
+    output snoop_valid,
+    output [EV_W-1:0] snoop_index,
+    output [CORE_W-1:0] snoop_core,
+    output [LINE_ADDR_W-1:0] snoop_addr,
+    input snoop_take,
+
+    // Snoop answers
+    input [1:0] ack_valid,
+    input [2*EV_W-1:0] ack_index,
+    input [2*CORE_W-1:0] ack_core,
+    input [1:0] sdat_valid,
+    input [2*EV_W-1:0] sdat_index,
+    input [2*CORE_W-1:0] sdat_core,
+    input [1:0] sdat_beat,
+    input [2*RING_DATA_W-1:0] sdat_data,
+
+    // Memory writes
+    output m_dat_valid,
+    input m_dat_ready,
+    output [DF_W-1:0] m_dat_flit,
+    input [1:0] wr_ack_valid,
+    input [1:0] wr_ack_bridge,
+
+    // Errors
+    output m_err_valid,
+    output [LINE_ADDR_W-1:0] m_err_addr,
+
+    output [EVICT_ENTRIES-1:0] release_now,
+    output [EVICT_ENTRIES-1:0] busy
+);
+
+  `include "zl2_defs.vh"
+
+  localparam EV_W = 3;
+  localparam CORE_IDX_W = $clog2(NUM_CORES);
+  localparam N = EVICT_ENTRIES;
+
+  localparam [2:0] V_FREE = 3'd0;
+  localparam [2:0] V_ADDR = 3'd1;
+  localparam [2:0] V_SNOOP = 3'd2;
+  localparam [2:0] V_WRITE = 3'd3;
+  localparam [2:0] V_ACK = 3'd4;
+
+  reg [2:0] state_reg[0:N-1];
+  reg [SET_W-1:0] set_reg[0:N-1];
+  reg [TAG_W-1:0] tag_reg[0:N-1];
+  reg [LINE_ADDR_W-1:0] addr_reg[0:N-1];
+  reg [NUM_CORES-1:0] to_send_reg[0:N-1];
+  reg [NUM_CORES-1:0] pending_reg[0:N-1];
+  reg dirty_reg[0:N-1];
+  reg have_data_reg[0:N-1];
+  reg have_addr_reg[0:N-1];
+  reg inv_sent_reg[0:N-1];
+  reg [BEATS_PER_LINE-1:0] sdat_beats_reg[0:N-1];
+  reg [LINE_BITS-1:0] line_reg[0:N-1];
+
+
+  // Frame of a victim from its tag and set
+  wire [CPN_W-1:0] own_bank_cpn = {{(CPN_W - BANK_W) {1'b0}}, BANK_ID[BANK_W-1:0]};
+  wire [CPN_W-1:0] frame_cpn[0:N-1];
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_cpn
+      wire [CPN_W-1:0] tag_wide = {{(CPN_W - TAG_W) {1'b0}}, tag_reg[g]};
+      wire [CPN_W-1:0] set_wide = {{(CPN_W - SET_W) {1'b0}}, set_reg[g]};
+      assign frame_cpn[g] = (tag_wide << (BANK_W + PAGE_SET_W))
+          | ((set_wide >> LINE_IN_PAGE_W) << BANK_W) | own_bank_cpn;
+    end
+  endgenerate
+
+  // Free entry
+  reg [N-1:0] free_vec;
+  reg [EV_W-1:0] free_pick;
+
+  always @(*) begin : free_scan
+    integer i;
+    free_pick = {EV_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      free_vec[i] = state_reg[i] == V_FREE;
+      if (free_vec[i]) begin
+        free_pick = i[EV_W-1:0];
+      end
+    end
+  end
+
+  assign free_valid = |free_vec;
+  assign free_index = free_pick;
+
+  // Lookup
+  reg [N-1:0] busy_vec;
+  reg look_found;
+  reg [EV_W-1:0] look_pick;
+
+  always @(*) begin : line_lookup
+    integer i;
+    look_found = 1'b0;
+    look_pick = {EV_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      busy_vec[i] = state_reg[i] != V_FREE;
+      if (busy_vec[i] && set_reg[i] == look_set && tag_reg[i] == look_tag) begin
+        look_found = 1'b1;
+        look_pick = i[EV_W-1:0];
+      end
+    end
+  end
+
+  assign look_match = look_found;
+  assign look_index = look_pick;
+  assign busy = busy_vec;
+
+  // Inverse lookups
+  reg [N-1:0] inv_want;
+  reg [EV_W-1:0] inv_pick;
+  wire inv_fifo_ready;
+  // Inverse lookups are answered in order, so a response always has a waiting entry
+  // verilator lint_off UNUSEDSIGNAL
+  wire inv_fifo_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [EV_W-1:0] inv_fifo_index;
+
+  always @(*) begin : inverse_pick
+    integer i;
+    inv_pick = {EV_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      inv_want[i] = state_reg[i] == V_ADDR && !inv_sent_reg[i];
+      if (inv_want[i]) begin
+        inv_pick = i[EV_W-1:0];
+      end
+    end
+  end
+
+  assign inv_valid = |inv_want && inv_fifo_ready;
+  assign inv_cpn = frame_cpn[inv_pick];
+  wire inv_issue = inv_valid && inv_ready;
+
+  zl2_fifo #(
+      .WIDTH(EV_W),
+      .DEPTH(N)
+  ) u_inv_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(inv_issue),
+      .s_ready(inv_fifo_ready),
+      .s_data(inv_pick),
+      .m_valid(inv_fifo_valid),
+      .m_ready(inv_rsp_valid),
+      .m_data(inv_fifo_index),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // A victim whose occupant cannot be read has no safe memory address, so
+  // its data is dropped and the loss is reported.
+  wire inv_bad = inv_rsp_valid && (inv_rsp_error || inv_rsp_no_occupant);
+
+  assign m_err_valid = inv_bad && dirty_reg[inv_fifo_index];
+  assign m_err_addr = {inv_rsp_page, set_reg[inv_fifo_index][LINE_IN_PAGE_W-1:0]};
+
+  // Snoop choice
+  reg [NUM_CORES-1:0] core_credit;
+  reg [NUM_CORES-1:0] eligible[0:N-1];
+  reg [N-1:0] snoop_ready_vec;
+  reg [EV_W-1:0] snoop_pick;
+  reg [CORE_W-1:0] snoop_core_pick;
+
+  always @(*) begin : snoop_choice
+    integer i;
+    integer c;
+    for (c = 0; c < NUM_CORES; c = c + 1) begin
+      core_credit[c] = snoop_credit[c/2];
+    end
+    snoop_pick = {EV_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      eligible[i] = (state_reg[i] == V_SNOOP) ? (to_send_reg[i] & core_credit) : {NUM_CORES{1'b0}};
+      snoop_ready_vec[i] = |eligible[i];
+      if (snoop_ready_vec[i]) begin
+        snoop_pick = i[EV_W-1:0];
+      end
+    end
+    snoop_core_pick = {CORE_W{1'b0}};
+    for (c = NUM_CORES - 1; c >= 0; c = c - 1) begin
+      if (eligible[snoop_pick][c]) begin
+        snoop_core_pick = c[CORE_W-1:0];
+      end
+    end
+  end
+
+  assign snoop_valid = |snoop_ready_vec;
+  assign snoop_index = snoop_pick;
+  assign snoop_core = snoop_core_pick;
+  assign snoop_addr = addr_reg[snoop_pick];
+
+  // Memory write, one line at a time per bridge
+  reg [1:0] wb_credit_reg;
+  reg [EV_W-1:0] wb_owner_reg[0:1];
+  reg [N-1:0] write_want;
+  reg [EV_W-1:0] write_pick;
+  reg [BEATS_PER_LINE-1:0] write_beat_reg;
+  reg write_active_reg;
+  reg [EV_W-1:0] write_index_reg;
+
+  always @(*) begin : write_scan
+    integer i;
+    write_pick = {EV_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      write_want[i] = state_reg[i] == V_WRITE && wb_credit_reg[line_bridge(addr_reg[i])];
+      if (write_want[i]) begin
+        write_pick = i[EV_W-1:0];
+      end
+    end
+  end
+
+  // The chosen line is held from its first offer to its last beat
+  wire [EV_W-1:0] write_index = write_active_reg ? write_index_reg : write_pick;
+  wire [LINE_ADDR_W-1:0] write_addr = addr_reg[write_index];
+  wire write_bridge = line_bridge(write_addr);
+  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+
+  wire [DATA_AUX_W-1:0] write_aux = {DATA_AUX_W{1'b0}};
+  wire [RING_DATA_W-1:0] write_payload;
+  wire write_last;
+
+  generate
+    if (BEATS_PER_LINE == 1) begin : g_one_beat
+      assign write_payload = line_reg[write_index];
+      assign write_last = 1'b1;
+    end else begin : g_two_beats
+      assign write_payload = write_beat_reg[0] ? line_reg[write_index][RING_DATA_W+:RING_DATA_W]
+          : line_reg[write_index][0+:RING_DATA_W];
+      assign write_last = write_beat_reg[0];
+    end
+  endgenerate
+
+  wire [TXN_W-1:0] write_txn = {{(TXN_W - EV_W) {1'b0}}, write_index};
+  wire [0:0] write_beat_field = (BEATS_PER_LINE == 1) ? 1'b0 : write_beat_reg[0];
+
+  assign m_dat_valid = write_active_reg || |write_want;
+  assign m_dat_flit = {
+    LANE_DAT,
+    bridge_ep(write_bridge),
+    bank_ep(own_bank_wide),
+    OP_MEM_WR,
+    {CORE_W{1'b0}},
+    write_txn,
+    write_addr,
+    {CPN_W{1'b0}},
+    write_beat_field,
+    write_aux,
+    write_payload
+  };
+
+  wire write_fire = m_dat_valid && m_dat_ready;
+  wire write_done = write_fire && write_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_active_reg <= 1'b0;
+      write_beat_reg <= {BEATS_PER_LINE{1'b0}};
+      write_index_reg <= {EV_W{1'b0}};
+    end else if (m_dat_valid) begin
+      write_active_reg <= !write_done;
+      write_index_reg <= write_index;
+      if (write_fire) begin
+        write_beat_reg <= write_last ? {BEATS_PER_LINE{1'b0}} : write_beat_reg + 1'b1;
+      end
+    end
+  end
+
+  // Snoop data beats
+  reg [BEATS_PER_LINE-1:0] sdat_beats_now[0:N-1];
+  reg [N-1:0] sdat_complete;
+
+  always @(*) begin : snoop_data_beats
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      sdat_beats_now[i] = sdat_beats_reg[i];
+      for (p = 0; p < 2; p = p + 1) begin
+        if (sdat_valid[p] && sdat_index[p*EV_W+:EV_W] == i[EV_W-1:0]) begin
+          sdat_beats_now[i][sdat_beat[p]] = 1'b1;
+        end
+      end
+      sdat_complete[i] = sdat_beats_now[i] == {BEATS_PER_LINE{1'b1}};
+    end
+  end
+
+  // Entry updates
+  reg [N-1:0] release_vec;
+
+  always @(posedge clk) begin : write_credits
+    integer p;
+    if (!rst_n) begin
+      wb_credit_reg <= 2'b11;
+    end else begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (wr_ack_valid[p]) begin
+          wb_credit_reg[wr_ack_bridge[p]] <= 1'b1;
+        end
+      end
+      if (write_done) begin
+        wb_credit_reg[write_bridge] <= 1'b0;
+        wb_owner_reg[write_bridge] <= write_index;
+      end
+    end
+  end
+
+  always @(*) begin : releases
+    integer i;
+    integer p;
+    release_vec = {N{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (state_reg[i] == V_SNOOP && to_send_reg[i] == {NUM_CORES{1'b0}}
+          && pending_reg[i] == {NUM_CORES{1'b0}} && !dirty_reg[i]) begin
+        release_vec[i] = 1'b1;
+      end
+      if (state_reg[i] == V_ADDR && inv_bad && inv_fifo_index == i[EV_W-1:0]) begin
+        release_vec[i] = 1'b1;
+      end
+      for (p = 0; p < 2; p = p + 1) begin
+        if (wr_ack_valid[p] && state_reg[i] == V_ACK
+            && wb_owner_reg[wr_ack_bridge[p]] == i[EV_W-1:0]) begin
+          release_vec[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign release_now = release_vec;
+
+  always @(posedge clk) begin : entry_updates
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        state_reg[i] <= V_FREE;
+        have_data_reg[i] <= 1'b0;
+        have_addr_reg[i] <= 1'b0;
+        inv_sent_reg[i] <= 1'b0;
+        to_send_reg[i] <= {NUM_CORES{1'b0}};
+        pending_reg[i] <= {NUM_CORES{1'b0}};
+        sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
+        dirty_reg[i] <= 1'b0;
+      end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
+        state_reg[i] <= V_ADDR;
+        have_data_reg[i] <= 1'b0;
+        have_addr_reg[i] <= 1'b0;
+        inv_sent_reg[i] <= 1'b0;
+        to_send_reg[i] <= alloc_sharers;
+        pending_reg[i] <= {NUM_CORES{1'b0}};
+        sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
+        dirty_reg[i] <= alloc_dirty;
+      end else begin
+        if (release_vec[i]) begin
+          state_reg[i] <= V_FREE;
+        end else if (state_reg[i] == V_ADDR && have_data_reg[i] && have_addr_reg[i]) begin
+          state_reg[i] <= V_SNOOP;
+        end else if (state_reg[i] == V_SNOOP && to_send_reg[i] == {NUM_CORES{1'b0}}
+                     && pending_reg[i] == {NUM_CORES{1'b0}}) begin
+          state_reg[i] <= V_WRITE;
+        end else if (state_reg[i] == V_WRITE && write_done && write_index == i[EV_W-1:0]) begin
+          state_reg[i] <= V_ACK;
+        end
+
+        if (data_valid && data_index == i[EV_W-1:0]) begin
+          have_data_reg[i] <= 1'b1;
+        end
+        if (inv_issue && inv_pick == i[EV_W-1:0]) begin
+          inv_sent_reg[i] <= 1'b1;
+        end
+        if (inv_rsp_valid && inv_fifo_index == i[EV_W-1:0]) begin
+          have_addr_reg[i] <= 1'b1;
+        end
+
+        if (snoop_take && snoop_pick == i[EV_W-1:0]) begin
+          to_send_reg[i][snoop_core_pick[CORE_IDX_W-1:0]] <= 1'b0;
+          pending_reg[i][snoop_core_pick[CORE_IDX_W-1:0]] <= 1'b1;
+        end
+        for (p = 0; p < 2; p = p + 1) begin
+          if (ack_valid[p] && ack_index[p*EV_W+:EV_W] == i[EV_W-1:0]) begin
+            pending_reg[i][ack_core[p*CORE_W+:CORE_IDX_W]] <= 1'b0;
+          end
+          if (sdat_valid[p] && sdat_index[p*EV_W+:EV_W] == i[EV_W-1:0]) begin
+            dirty_reg[i] <= 1'b1;
+            if (sdat_complete[i]) begin
+              pending_reg[i][sdat_core[p*CORE_W+:CORE_IDX_W]] <= 1'b0;
+            end
+          end
+        end
+        sdat_beats_reg[i] <= sdat_complete[i] ? {BEATS_PER_LINE{1'b0}} : sdat_beats_now[i];
+      end
+    end
+  end
+
+  // Addresses and line data
+  always @(posedge clk) begin : entry_data
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
+        set_reg[i] <= alloc_set;
+        tag_reg[i] <= alloc_tag;
+      end
+      if (inv_rsp_valid && inv_fifo_index == i[EV_W-1:0]) begin
+        addr_reg[i] <= {inv_rsp_page, set_reg[i][LINE_IN_PAGE_W-1:0]};
+      end
+      if (data_valid && data_index == i[EV_W-1:0]) begin
+        line_reg[i] <= data_line;
+      end
+      for (p = 0; p < 2; p = p + 1) begin
+        if (sdat_valid[p] && sdat_index[p*EV_W+:EV_W] == i[EV_W-1:0]) begin
+          line_reg[i][sdat_beat[p]*RING_DATA_W+:RING_DATA_W] <= sdat_data[p*RING_DATA_W+:RING_DATA_W];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,991 @@
+// Tag and directory block of a bank. It holds the tag pipeline with its
+// array, the busy-line tracker, the eviction buffer, the fill buffer, the
+// landing buffer for incoming lines and the queues for its own messages.
+// Responses and data arrive here already ejected and registered by the bank.
+module zl2_tagdir #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0,
+    parameter SLOT_W = 5
+) (
+    input clk,
+    input rst_n,
+
+    output init_done,
+
+    // Ingress slots
+    input slot_valid,
+    input [SLOT_W-1:0] slot_index,
+    input [CF_W-1:0] slot_flit,
+    output slot_take,
+    output res_slot_valid,
+    output [SLOT_W-1:0] res_slot_index,
+    output [2:0] res_slot_action,
+    output [3:0] res_slot_wait,
+    output [TRACKER_ENTRIES-1:0] tracker_retire,
+    output [EVICT_ENTRIES-1:0] evict_release,
+
+    // Responses and data for this block
+    input [1:0] s_ctrl_valid,
+    input [2*CF_W-1:0] s_ctrl_flit,
+    input [1:0] s_data_valid,
+    input [2*DF_W-1:0] s_data_flit,
+
+    // Remap unit
+    output lk_valid,
+    output [PAGE_W-1:0] lk_page,
+    output [CPN_W-1:0] lk_cpn,
+    output lk_fwd,
+    input lk_rsp_valid,
+    input lk_rsp_stale,
+    input [CPN_W-1:0] lk_rsp_fwd_cpn,
+    input lk_rsp_error,
+    output inv_valid,
+    input inv_ready,
+    output [CPN_W-1:0] inv_cpn,
+    input inv_rsp_valid,
+    input [PAGE_W-1:0] inv_rsp_page,
+    input inv_rsp_no_occupant,
+    input inv_rsp_error,
+
+    // Data array
+    output rd_valid,
+    output [SET_W-1:0] rd_set,
+    output [WAY_W-1:0] rd_way,
+    input rd_rsp_valid,
+    input [LINE_BITS-1:0] rd_rsp_data,
+    input rd_rsp_uncorrectable,
+    output wr_valid,
+    output [SET_W-1:0] wr_set,
+    output [WAY_W-1:0] wr_way,
+    output [LINE_BITS-1:0] wr_data,
+    input scrub_pending,
+
+    // Injection
+    output m_req_valid,
+    input m_req_ready,
+    output [CF_W-1:0] m_req_flit,
+    output m_snp_valid,
+    input m_snp_ready,
+    output [CF_W-1:0] m_snp_flit,
+    output m_rsp_valid,
+    input m_rsp_ready,
+    output [CF_W-1:0] m_rsp_flit,
+    output m_dat_valid,
+    input m_dat_ready,
+    output [DF_W-1:0] m_dat_flit,
+
+    // Events
+    output event_local_hit,
+    output event_remote_hit,
+    output event_miss,
+    output event_parity,
+    output quarantined,
+    output m_err_valid,
+    output [3:0] m_err_cause,
+    output [LINE_ADDR_W-1:0] m_err_addr
+);
+
+  `include "zl2_defs.vh"
+
+  localparam TRK_W = 4;
+  localparam TRK_STATE_W = 4;
+  localparam EV_W = 3;
+  localparam FILL_IDX_W = BANK_W;
+  localparam ENTRY_W = 1 + TAG_W + NUM_CORES + 4;
+  localparam SET_WORD_W = WAYS * ENTRY_W + 15;
+  localparam WBUF_DEPTH = 8;
+  localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam LAND_W = $clog2(TRACKER_ENTRIES + NUM_BANKS);
+  localparam LAND_ENTRIES = 1 << LAND_W;
+  localparam DAT_DEPTH = 6;
+  localparam DAT_COUNT_W = $clog2(DAT_DEPTH + 1);
+  localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
+  localparam SNOOP_KIND_BIT = 4;
+
+  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+
+  // Endpoint numbers back to cluster and bank. The helpers take whole fields
+  // and use only some of their bits.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic [STOP_W-1:0] ep_cluster;
+    input [EP_W-1:0] ep;
+    reg [STOP_W-1:0] stop;
+    begin
+      stop = ep[EP_W-1:PORT_W];
+      if (stop < HALF_STOP) begin
+        ep_cluster = stop - 4'd1;
+      end else begin
+        ep_cluster = stop - 4'd2;
+      end
+    end
+  endfunction
+
+  function automatic [BANK_W-1:0] ep_bank;
+    input [EP_W-1:0] ep;
+    reg [STOP_W-1:0] cluster;
+    reg [STOP_W:0] bank_wide;
+    begin
+      cluster = ep_cluster(ep);
+      bank_wide = {cluster, ep[PORT_W-1:0] == PORT_BANK_ODD};
+      ep_bank = bank_wide[BANK_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Incoming responses
+
+  reg [1:0] trk_ack_valid;
+  reg [1:0] trk_ack_comp;
+  reg [1:0] ev_ack_valid;
+  reg [1:0] wr_ack_valid;
+  reg [1:0] wr_ack_bridge;
+  reg [1:0] snp_credit_valid;
+  reg [CLUSTER_W-1:0] snp_credit_cluster[0:1];
+  reg [1:0] req_credit_valid;
+  reg [BANK_W-1:0] req_credit_bank[0:1];
+  reg [2*CORE_W-1:0] ack_core;
+  reg [2*TXN_W-1:0] ack_txn;
+  reg [2*EV_W-1:0] ev_ack_index;
+
+  always @(*) begin : decode_responses
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin : decode_ctrl
+      reg [CF_W-1:0] flit;
+      reg [OP_W-1:0] op;
+      // verilator lint_off UNUSEDSIGNAL
+      reg [STOP_W-1:0] cluster_wide;
+      // verilator lint_on UNUSEDSIGNAL
+      flit = s_ctrl_flit[p*CF_W+:CF_W];
+      op = flit[CF_OP_LSB+:OP_W];
+      cluster_wide = ep_cluster(flit[CF_SRC_LSB+:EP_W]);
+      ack_core[p*CORE_W+:CORE_W] = flit[CF_CORE_LSB+:CORE_W];
+      ack_txn[p*TXN_W+:TXN_W] = flit[CF_TXN_LSB+:TXN_W];
+      ev_ack_index[p*EV_W+:EV_W] = flit[CF_TXN_LSB+:EV_W];
+      trk_ack_valid[p] = s_ctrl_valid[p] && ((op == OP_SNP_ACK && !flit[CF_TXN_LSB+SNOOP_KIND_BIT])
+                                             || op == OP_COMP_ACK);
+      trk_ack_comp[p] = op == OP_COMP_ACK;
+      ev_ack_valid[p] = s_ctrl_valid[p] && op == OP_SNP_ACK && flit[CF_TXN_LSB+SNOOP_KIND_BIT];
+      wr_ack_valid[p] = s_ctrl_valid[p] && op == OP_WR_ACK;
+      wr_ack_bridge[p] = flit[CF_SRC_LSB+PORT_W+:STOP_W] != 4'd0;
+      snp_credit_valid[p] = s_ctrl_valid[p] && op == OP_CREDIT
+          && flit[CF_AUX_LSB+AUX_CREDIT_LSB+:CREDIT_CLASS_W] == CREDIT_SNP;
+      snp_credit_cluster[p] = cluster_wide[CLUSTER_W-1:0];
+      req_credit_valid[p] = s_ctrl_valid[p] && op == OP_CREDIT
+          && flit[CF_AUX_LSB+AUX_CREDIT_LSB+:CREDIT_CLASS_W] == CREDIT_REQ;
+      req_credit_bank[p] = ep_bank(flit[CF_SRC_LSB+:EP_W]);
+    end
+  end
+
+  // Incoming data
+
+  wire [1:0] wb_match;
+  wire [2*TRK_W-1:0] wb_index;
+  reg [2*OP_W-1:0] dat_op;
+  reg [2*BANK_W-1:0] dat_src_bank;
+  reg [1:0] dat_kind;
+  reg [2*CORE_W-1:0] dat_core;
+  reg [2*TXN_W-1:0] dat_txn;
+  reg [1:0] land_wr_valid;
+  reg [2*LAND_W-1:0] land_wr_index;
+  reg [1:0] land_wr_beat;
+  reg [1:0] land_wr_snoop;
+  reg [2*RING_DATA_W-1:0] dat_payload;
+  reg [1:0] ev_sdat_valid;
+  reg [2*EV_W-1:0] ev_sdat_index;
+  reg [1:0] fill_hdr_valid;
+  reg [2*FILL_IDX_W-1:0] fill_hdr_index;
+  reg [2*LINE_ADDR_W-1:0] fill_hdr_addr;
+  reg [2*CPN_W-1:0] fill_hdr_cpn;
+  reg [2*DATA_AUX_W-1:0] fill_hdr_aux;
+
+  always @(*) begin : decode_data_headers
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin : decode_header
+      reg [DF_W-1:0] flit;
+      flit = s_data_flit[p*DF_W+:DF_W];
+      dat_op[p*OP_W+:OP_W] = flit[RING_DATA_W+DH_OP_LSB+:OP_W];
+      dat_src_bank[p*BANK_W+:BANK_W] = ep_bank(flit[RING_DATA_W+DH_SRC_LSB+:EP_W]);
+      dat_kind[p] = flit[RING_DATA_W+DH_TXN_LSB+SNOOP_KIND_BIT];
+      dat_core[p*CORE_W+:CORE_W] = flit[RING_DATA_W+DH_CORE_LSB+:CORE_W];
+      dat_txn[p*TXN_W+:TXN_W] = flit[RING_DATA_W+DH_TXN_LSB+:TXN_W];
+      dat_payload[p*RING_DATA_W+:RING_DATA_W] = flit[RING_DATA_W-1:0];
+      land_wr_beat[p] = flit[RING_DATA_W+DH_BEAT_LSB];
+      fill_hdr_addr[p*LINE_ADDR_W+:LINE_ADDR_W] = flit[RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W];
+      fill_hdr_cpn[p*CPN_W+:CPN_W] = flit[RING_DATA_W+DH_CPN_LSB+:CPN_W];
+      fill_hdr_aux[p*DATA_AUX_W+:DATA_AUX_W] = flit[RING_DATA_W+DH_AUX_LSB+:DATA_AUX_W];
+    end
+  end
+
+  always @(*) begin : route_data
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin : route_data
+      reg [OP_W-1:0] op;
+      reg [BANK_W-1:0] src_bank;
+      op = dat_op[p*OP_W+:OP_W];
+      src_bank = dat_src_bank[p*BANK_W+:BANK_W];
+      land_wr_snoop[p] = op == OP_SNP_DATA;
+      land_wr_valid[p] = 1'b0;
+      land_wr_index[p*LAND_W+:LAND_W] = {LAND_W{1'b0}};
+      ev_sdat_valid[p] = s_data_valid[p] && op == OP_SNP_DATA && dat_kind[p];
+      ev_sdat_index[p*EV_W+:EV_W] = dat_txn[p*TXN_W+:EV_W];
+      fill_hdr_valid[p] = s_data_valid[p] && op == OP_FILL;
+      fill_hdr_index[p*FILL_IDX_W+:FILL_IDX_W] = src_bank;
+      if (s_data_valid[p] && op == OP_WB_DATA && wb_match[p]) begin
+        land_wr_valid[p] = 1'b1;
+        land_wr_index[p*LAND_W+:LAND_W] = {{(LAND_W - TRK_W) {1'b0}}, wb_index[p*TRK_W+:TRK_W]};
+      end
+      if (s_data_valid[p] && op == OP_SNP_DATA && !dat_kind[p]) begin
+        land_wr_valid[p] = 1'b1;
+        land_wr_index[p*LAND_W+:LAND_W] = {{(LAND_W - TRK_W) {1'b0}}, dat_txn[p*TXN_W+:TRK_W]};
+      end
+      if (fill_hdr_valid[p]) begin
+        land_wr_valid[p] = 1'b1;
+        land_wr_index[p*LAND_W+:LAND_W] = TRACKER_ENTRIES[LAND_W-1:0]
+            + {{(LAND_W - FILL_IDX_W) {1'b0}}, src_bank};
+      end
+    end
+  end
+
+  wire [1:0] land_done_valid;
+  wire [2*LAND_W-1:0] land_done_index;
+  wire [2*CORE_W-1:0] land_done_core;
+  wire [1:0] land_done_snoop;
+  wire land_rd_valid;
+  wire [LAND_W-1:0] land_rd_index;
+  wire [LINE_BITS-1:0] land_rd_line;
+
+  zl2_bank_landing #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .ENTRIES(LAND_ENTRIES),
+      .INDEX_W(LAND_W)
+  ) u_landing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(land_wr_valid),
+      .wr_index(land_wr_index),
+      .wr_beat(land_wr_beat),
+      .wr_core(dat_core),
+      .wr_snoop(land_wr_snoop),
+      .wr_data(dat_payload),
+      .done_valid(land_done_valid),
+      .done_index(land_done_index),
+      .done_core(land_done_core),
+      .done_snoop(land_done_snoop),
+      .rd_valid(land_rd_valid),
+      .rd_index(land_rd_index),
+      .rd_line(land_rd_line)
+  );
+
+  // Landed lines go to the tracker or the fill buffer
+  reg [1:0] trk_land_valid;
+  reg [2*TRK_W-1:0] trk_land_index;
+  reg [1:0] fill_land_valid;
+  reg [2*FILL_IDX_W-1:0] fill_land_index;
+
+  always @(*) begin : route_landed
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin : route_land
+      reg [LAND_W-1:0] index;
+      // verilator lint_off UNUSEDSIGNAL
+      reg [LAND_W-1:0] fill_offset;
+      // verilator lint_on UNUSEDSIGNAL
+      index = land_done_index[p*LAND_W+:LAND_W];
+      fill_offset = index - TRACKER_ENTRIES[LAND_W-1:0];
+      trk_land_valid[p] = land_done_valid[p] && index < TRACKER_ENTRIES;
+      trk_land_index[p*TRK_W+:TRK_W] = index[TRK_W-1:0];
+      fill_land_valid[p] = land_done_valid[p] && index >= TRACKER_ENTRIES;
+      fill_land_index[p*FILL_IDX_W+:FILL_IDX_W] = fill_offset[FILL_IDX_W-1:0];
+    end
+  end
+
+  // Snoop credits and issue
+
+  reg [1:0] snoop_credit_reg[0:NUM_CLUSTERS-1];
+  reg [NUM_CLUSTERS-1:0] snoop_credit;
+
+  always @(*) begin : snoop_credit_flags
+    integer k;
+    for (k = 0; k < NUM_CLUSTERS; k = k + 1) begin
+      snoop_credit[k] = snoop_credit_reg[k] != 2'd0;
+    end
+  end
+
+  wire trk_snoop_valid;
+  wire [TRK_W-1:0] trk_snoop_index;
+  wire [CORE_W-1:0] trk_snoop_core;
+  wire trk_snoop_down;
+  wire [LINE_ADDR_W-1:0] trk_snoop_addr;
+  wire ev_snoop_valid;
+  wire [EV_W-1:0] ev_snoop_index;
+  wire [CORE_W-1:0] ev_snoop_core;
+  wire [LINE_ADDR_W-1:0] ev_snoop_addr;
+
+  reg snoop_out_valid_reg;
+  reg [CF_W-1:0] snoop_out_flit_reg;
+  reg snoop_turn_reg;
+
+  wire snoop_load = !snoop_out_valid_reg || m_snp_ready;
+  wire take_trk_snoop = snoop_load && trk_snoop_valid && (!ev_snoop_valid || !snoop_turn_reg);
+  wire take_ev_snoop = snoop_load && ev_snoop_valid && !take_trk_snoop;
+  wire [CORE_W-1:0] snoop_core = take_trk_snoop ? trk_snoop_core : ev_snoop_core;
+  wire [STOP_W-1:0] snoop_cluster = {{(STOP_W - CORE_W + 1) {1'b0}}, snoop_core[CORE_W-1:1]};
+  wire [TXN_W-1:0] snoop_txn = take_trk_snoop ? {{(TXN_W - TRK_W) {1'b0}}, trk_snoop_index}
+      : {{(TXN_W - SNOOP_KIND_BIT - 1) {1'b0}}, 1'b1, {(SNOOP_KIND_BIT - EV_W) {1'b0}},
+         ev_snoop_index};
+  wire [OP_W-1:0] snoop_op = (take_trk_snoop && trk_snoop_down) ? OP_SNP_DOWN : OP_SNP_INV;
+  wire [LINE_ADDR_W-1:0] snoop_addr = take_trk_snoop ? trk_snoop_addr : ev_snoop_addr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_out_valid_reg <= 1'b0;
+      snoop_turn_reg <= 1'b0;
+    end else if (snoop_load) begin
+      snoop_out_valid_reg <= take_trk_snoop || take_ev_snoop;
+      if (take_trk_snoop || take_ev_snoop) begin
+        snoop_turn_reg <= take_trk_snoop;
+      end
+    end
+    if (snoop_load) begin
+      snoop_out_flit_reg <= {LANE_SNP, agent_ep(snoop_cluster), own_ep, snoop_op, snoop_core,
+                             snoop_txn, snoop_addr, {CPN_W{1'b0}}, {CTRL_AUX_W{1'b0}}};
+    end
+  end
+
+  assign m_snp_valid = snoop_out_valid_reg;
+  assign m_snp_flit = snoop_out_flit_reg;
+
+  always @(posedge clk) begin : snoop_credits
+    integer k;
+    for (k = 0; k < NUM_CLUSTERS; k = k + 1) begin
+      if (!rst_n) begin
+        snoop_credit_reg[k] <= CREDITS_SNOOP[1:0];
+      end else begin
+        snoop_credit_reg[k] <= snoop_credit_reg[k]
+            + {1'b0, snp_credit_valid[0] && snp_credit_cluster[0] == k[CLUSTER_W-1:0]}
+            + {1'b0, snp_credit_valid[1] && snp_credit_cluster[1] == k[CLUSTER_W-1:0]}
+            - {1'b0, (take_trk_snoop || take_ev_snoop) && snoop_core[CORE_W-1:1] == k[CORE_W-2:0]};
+      end
+    end
+  end
+
+  // Units
+
+  wire array_ready;
+  wire [SET_W-1:0] tag_rd_set;
+  wire tag_rd_valid;
+  wire [SET_WORD_W-1:0] tag_rd_word;
+  wire tag_wr_valid;
+  wire [SET_W-1:0] tag_wr_set;
+  wire [SET_WORD_W-1:0] tag_wr_word;
+  wire [WBUF_COUNT_W-1:0] wbuf_count;
+
+  zl2_tagdir_array #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .SET_WORD_W(SET_WORD_W),
+      .WBUF_DEPTH(WBUF_DEPTH)
+  ) u_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(array_ready),
+      .rd_valid(tag_rd_valid),
+      .rd_set(tag_rd_set),
+      .rd_word(tag_rd_word),
+      .wr_valid(tag_wr_valid),
+      .wr_set(tag_wr_set),
+      .wr_word(tag_wr_word),
+      .wbuf_count(wbuf_count)
+  );
+
+  assign init_done = array_ready;
+
+  // Tracker
+  wire trk_free_valid;
+  wire [TRK_W-1:0] trk_free_index;
+  wire [SET_W-1:0] trk_look_set;
+  wire [TAG_W-1:0] trk_look_tag;
+  wire trk_look_match;
+  wire [TRK_W-1:0] trk_look_index;
+  wire trk_look_miss_record;
+  wire [CORE_W-1:0] trk_look_core;
+  wire [TXN_W-1:0] trk_look_txn;
+  wire [REQ_KIND_W-1:0] trk_look_kind;
+  wire [WAYS-1:0] trk_look_busy_ways;
+  wire trk_cmd_valid;
+  wire [TRK_W-1:0] trk_cmd_index;
+  wire [TRK_STATE_W-1:0] trk_cmd_state;
+  wire [SET_W-1:0] trk_cmd_set;
+  wire [TAG_W-1:0] trk_cmd_tag;
+  wire [WAY_W-1:0] trk_cmd_way;
+  wire [LINE_ADDR_W-1:0] trk_cmd_addr;
+  wire [CPN_W-1:0] trk_cmd_cpn;
+  wire [CORE_W-1:0] trk_cmd_core;
+  wire [TXN_W-1:0] trk_cmd_txn;
+  wire [OP_W-1:0] trk_cmd_op;
+  wire [STATE_W-1:0] trk_cmd_grant;
+  wire trk_cmd_err;
+  wire [NUM_CORES-1:0] trk_cmd_snoop_mask;
+  wire trk_cmd_snoop_down;
+  wire trk_cmd_link_valid;
+  wire [FILL_IDX_W-1:0] trk_cmd_link_fill;
+  wire trk_op_valid;
+  wire [TRK_W-1:0] trk_op_index;
+  wire trk_op_wbdata;
+  wire [WAY_W-1:0] trk_op_way;
+  wire [LINE_ADDR_W-1:0] trk_op_addr;
+  wire [CPN_W-1:0] trk_op_cpn;
+  wire [CORE_W-1:0] trk_op_core;
+  wire [TXN_W-1:0] trk_op_txn;
+  wire [OP_W-1:0] trk_op_op;
+  wire [STATE_W-1:0] trk_op_grant;
+  wire trk_op_err;
+  wire trk_op_dirty_data;
+  wire trk_op_link_valid;
+  wire [FILL_IDX_W-1:0] trk_op_link_fill;
+  wire trk_op_take;
+  wire [TRACKER_ENTRIES-1:0] trk_handoff;
+  wire [TRACKER_ENTRIES-1:0] trk_retire;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TRACKER_ENTRIES-1:0] trk_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_tracker #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_valid(trk_free_valid),
+      .free_index(trk_free_index),
+      .look_set(trk_look_set),
+      .look_tag(trk_look_tag),
+      .look_match(trk_look_match),
+      .look_index(trk_look_index),
+      .look_miss_record(trk_look_miss_record),
+      .look_core(trk_look_core),
+      .look_txn(trk_look_txn),
+      .look_kind(trk_look_kind),
+      .look_busy_ways(trk_look_busy_ways),
+      .cmd_valid(trk_cmd_valid),
+      .cmd_index(trk_cmd_index),
+      .cmd_state(trk_cmd_state),
+      .cmd_set(trk_cmd_set),
+      .cmd_tag(trk_cmd_tag),
+      .cmd_way(trk_cmd_way),
+      .cmd_addr(trk_cmd_addr),
+      .cmd_cpn(trk_cmd_cpn),
+      .cmd_core(trk_cmd_core),
+      .cmd_txn(trk_cmd_txn),
+      .cmd_op(trk_cmd_op),
+      .cmd_grant(trk_cmd_grant),
+      .cmd_err(trk_cmd_err),
+      .cmd_snoop_mask(trk_cmd_snoop_mask),
+      .cmd_snoop_down(trk_cmd_snoop_down),
+      .cmd_link_valid(trk_cmd_link_valid),
+      .cmd_link_fill(trk_cmd_link_fill),
+      .op_valid(trk_op_valid),
+      .op_index(trk_op_index),
+      .op_wbdata(trk_op_wbdata),
+      .op_way(trk_op_way),
+      .op_addr(trk_op_addr),
+      .op_cpn(trk_op_cpn),
+      .op_core(trk_op_core),
+      .op_txn(trk_op_txn),
+      .op_op(trk_op_op),
+      .op_grant(trk_op_grant),
+      .op_err(trk_op_err),
+      .op_dirty_data(trk_op_dirty_data),
+      .op_link_valid(trk_op_link_valid),
+      .op_link_fill(trk_op_link_fill),
+      .op_take(trk_op_take),
+      .ack_valid(trk_ack_valid),
+      .ack_comp(trk_ack_comp),
+      .ack_core(ack_core),
+      .ack_txn(ack_txn),
+      .wb_core(dat_core),
+      .wb_txn(dat_txn),
+      .wb_match(wb_match),
+      .wb_index(wb_index),
+      .land_valid(trk_land_valid),
+      .land_index(trk_land_index),
+      .land_core(land_done_core),
+      .land_snoop(land_done_snoop),
+      .snoop_credit(snoop_credit),
+      .snoop_valid(trk_snoop_valid),
+      .snoop_index(trk_snoop_index),
+      .snoop_core(trk_snoop_core),
+      .snoop_down(trk_snoop_down),
+      .snoop_addr(trk_snoop_addr),
+      .snoop_take(take_trk_snoop),
+      .handoff(trk_handoff),
+      .retire(trk_retire),
+      .busy(trk_busy)
+  );
+
+  assign tracker_retire = trk_retire;
+
+  // Eviction buffer
+  wire ev_free_valid;
+  wire [EV_W-1:0] ev_free_index;
+  wire [SET_W-1:0] ev_look_set;
+  wire [TAG_W-1:0] ev_look_tag;
+  wire ev_look_match;
+  wire [EV_W-1:0] ev_look_index;
+  wire ev_alloc_valid;
+  wire [EV_W-1:0] ev_alloc_index;
+  wire [SET_W-1:0] ev_alloc_set;
+  wire [TAG_W-1:0] ev_alloc_tag;
+  wire [NUM_CORES-1:0] ev_alloc_sharers;
+  wire ev_alloc_dirty;
+  wire ev_data_valid;
+  wire [EV_W-1:0] ev_data_index;
+  wire [LINE_BITS-1:0] ev_data_line;
+  wire ev_dat_valid;
+  wire ev_dat_ready;
+  wire [DF_W-1:0] ev_dat_flit;
+  wire ev_err_valid;
+  wire [LINE_ADDR_W-1:0] ev_err_addr;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [EVICT_ENTRIES-1:0] ev_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_evict #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_evict (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_valid(ev_free_valid),
+      .free_index(ev_free_index),
+      .look_set(ev_look_set),
+      .look_tag(ev_look_tag),
+      .look_match(ev_look_match),
+      .look_index(ev_look_index),
+      .alloc_valid(ev_alloc_valid),
+      .alloc_index(ev_alloc_index),
+      .alloc_set(ev_alloc_set),
+      .alloc_tag(ev_alloc_tag),
+      .alloc_sharers(ev_alloc_sharers),
+      .alloc_dirty(ev_alloc_dirty),
+      .data_valid(ev_data_valid),
+      .data_index(ev_data_index),
+      .data_line(ev_data_line),
+      .inv_valid(inv_valid),
+      .inv_ready(inv_ready),
+      .inv_cpn(inv_cpn),
+      .inv_rsp_valid(inv_rsp_valid),
+      .inv_rsp_page(inv_rsp_page),
+      .inv_rsp_no_occupant(inv_rsp_no_occupant),
+      .inv_rsp_error(inv_rsp_error),
+      .snoop_credit(snoop_credit),
+      .snoop_valid(ev_snoop_valid),
+      .snoop_index(ev_snoop_index),
+      .snoop_core(ev_snoop_core),
+      .snoop_addr(ev_snoop_addr),
+      .snoop_take(take_ev_snoop),
+      .ack_valid(ev_ack_valid),
+      .ack_index(ev_ack_index),
+      .ack_core(ack_core),
+      .sdat_valid(ev_sdat_valid),
+      .sdat_index(ev_sdat_index),
+      .sdat_core(dat_core),
+      .sdat_beat(land_wr_beat),
+      .sdat_data(dat_payload),
+      .m_dat_valid(ev_dat_valid),
+      .m_dat_ready(ev_dat_ready),
+      .m_dat_flit(ev_dat_flit),
+      .wr_ack_valid(wr_ack_valid),
+      .wr_ack_bridge(wr_ack_bridge),
+      .m_err_valid(ev_err_valid),
+      .m_err_addr(ev_err_addr),
+      .release_now(evict_release),
+      .busy(ev_busy)
+  );
+
+  // Fill buffer
+  wire fill_op_valid;
+  wire [FILL_IDX_W-1:0] fill_op_index;
+  wire fill_op_merged;
+  wire [LINE_ADDR_W-1:0] fill_op_addr;
+  wire [CPN_W-1:0] fill_op_cpn;
+  wire [CORE_W-1:0] fill_op_core;
+  wire [TXN_W-1:0] fill_op_txn;
+  wire [REQ_KIND_W-1:0] fill_op_kind;
+  wire fill_op_err;
+  wire [TRK_W-1:0] fill_op_tracker;
+  wire fill_op_more;
+  wire fill_op_take;
+  wire fill_res_valid;
+  wire [FILL_IDX_W-1:0] fill_res_index;
+  wire [1:0] fill_res_code;
+  wire [TRK_W-1:0] fill_res_tracker;
+  wire fill_rsp_valid;
+  wire fill_rsp_ready;
+  wire [CF_W-1:0] fill_rsp_flit;
+
+  zl2_fill_buffer #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_valid(fill_hdr_valid),
+      .hdr_index(fill_hdr_index),
+      .hdr_addr(fill_hdr_addr),
+      .hdr_cpn(fill_hdr_cpn),
+      .hdr_core(dat_core),
+      .hdr_txn(dat_txn),
+      .hdr_aux(fill_hdr_aux),
+      .land_valid(fill_land_valid),
+      .land_index(fill_land_index),
+      .op_valid(fill_op_valid),
+      .op_index(fill_op_index),
+      .op_merged(fill_op_merged),
+      .op_addr(fill_op_addr),
+      .op_cpn(fill_op_cpn),
+      .op_core(fill_op_core),
+      .op_txn(fill_op_txn),
+      .op_kind(fill_op_kind),
+      .op_err(fill_op_err),
+      .op_tracker(fill_op_tracker),
+      .op_more(fill_op_more),
+      .op_take(fill_op_take),
+      .res_valid(fill_res_valid),
+      .res_index(fill_res_index),
+      .res_code(fill_res_code),
+      .res_tracker(fill_res_tracker),
+      .handoff(trk_handoff),
+      .m_rsp_valid(fill_rsp_valid),
+      .m_rsp_ready(fill_rsp_ready),
+      .m_rsp_flit(fill_rsp_flit)
+  );
+
+  // Pipeline
+  wire fwd_push_valid;
+  wire fwd_push_ready;
+  wire [CF_W-1:0] fwd_push_flit;
+  wire rsp_push_valid;
+  wire rsp_push_ready;
+  wire [CF_W-1:0] rsp_push_flit;
+  wire dat_push_valid;
+  wire [DAT_ENTRY_W-1:0] dat_push_entry;
+  wire [DAT_COUNT_W-1:0] dat_count;
+  wire pipe_err_valid;
+  wire [3:0] pipe_err_cause;
+  wire [LINE_ADDR_W-1:0] pipe_err_addr;
+
+  zl2_tagdir_pipe #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID),
+      .SET_WORD_W(SET_WORD_W),
+      .WBUF_DEPTH(WBUF_DEPTH),
+      .SLOT_W(SLOT_W),
+      .LAND_W(LAND_W),
+      .DAT_DEPTH(DAT_DEPTH)
+  ) u_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .array_ready(array_ready),
+      .slot_valid(slot_valid),
+      .slot_index(slot_index),
+      .slot_flit(slot_flit),
+      .slot_take(slot_take),
+      .res_slot_valid(res_slot_valid),
+      .res_slot_index(res_slot_index),
+      .res_slot_action(res_slot_action),
+      .res_slot_wait(res_slot_wait),
+      .trk_op_valid(trk_op_valid),
+      .trk_op_index(trk_op_index),
+      .trk_op_wbdata(trk_op_wbdata),
+      .trk_op_way(trk_op_way),
+      .trk_op_addr(trk_op_addr),
+      .trk_op_cpn(trk_op_cpn),
+      .trk_op_core(trk_op_core),
+      .trk_op_txn(trk_op_txn),
+      .trk_op_op(trk_op_op),
+      .trk_op_grant(trk_op_grant),
+      .trk_op_err(trk_op_err),
+      .trk_op_dirty_data(trk_op_dirty_data),
+      .trk_op_link_valid(trk_op_link_valid),
+      .trk_op_link_fill(trk_op_link_fill),
+      .trk_op_take(trk_op_take),
+      .trk_look_set(trk_look_set),
+      .trk_look_tag(trk_look_tag),
+      .trk_look_match(trk_look_match),
+      .trk_look_index(trk_look_index),
+      .trk_look_miss_record(trk_look_miss_record),
+      .trk_look_core(trk_look_core),
+      .trk_look_txn(trk_look_txn),
+      .trk_look_kind(trk_look_kind),
+      .trk_look_busy_ways(trk_look_busy_ways),
+      .trk_free_valid(trk_free_valid),
+      .trk_free_index(trk_free_index),
+      .trk_cmd_valid(trk_cmd_valid),
+      .trk_cmd_index(trk_cmd_index),
+      .trk_cmd_state(trk_cmd_state),
+      .trk_cmd_set(trk_cmd_set),
+      .trk_cmd_tag(trk_cmd_tag),
+      .trk_cmd_way(trk_cmd_way),
+      .trk_cmd_addr(trk_cmd_addr),
+      .trk_cmd_cpn(trk_cmd_cpn),
+      .trk_cmd_core(trk_cmd_core),
+      .trk_cmd_txn(trk_cmd_txn),
+      .trk_cmd_op(trk_cmd_op),
+      .trk_cmd_grant(trk_cmd_grant),
+      .trk_cmd_err(trk_cmd_err),
+      .trk_cmd_snoop_mask(trk_cmd_snoop_mask),
+      .trk_cmd_snoop_down(trk_cmd_snoop_down),
+      .trk_cmd_link_valid(trk_cmd_link_valid),
+      .trk_cmd_link_fill(trk_cmd_link_fill),
+      .trk_retire(trk_retire),
+      .ev_release(evict_release),
+      .ev_look_set(ev_look_set),
+      .ev_look_tag(ev_look_tag),
+      .ev_look_match(ev_look_match),
+      .ev_look_index(ev_look_index),
+      .ev_free_valid(ev_free_valid),
+      .ev_free_index(ev_free_index),
+      .ev_alloc_valid(ev_alloc_valid),
+      .ev_alloc_index(ev_alloc_index),
+      .ev_alloc_set(ev_alloc_set),
+      .ev_alloc_tag(ev_alloc_tag),
+      .ev_alloc_sharers(ev_alloc_sharers),
+      .ev_alloc_dirty(ev_alloc_dirty),
+      .ev_data_valid(ev_data_valid),
+      .ev_data_index(ev_data_index),
+      .ev_data_line(ev_data_line),
+      .fill_op_valid(fill_op_valid),
+      .fill_op_index(fill_op_index),
+      .fill_op_merged(fill_op_merged),
+      .fill_op_addr(fill_op_addr),
+      .fill_op_cpn(fill_op_cpn),
+      .fill_op_core(fill_op_core),
+      .fill_op_txn(fill_op_txn),
+      .fill_op_kind(fill_op_kind),
+      .fill_op_err(fill_op_err),
+      .fill_op_tracker(fill_op_tracker),
+      .fill_op_more(fill_op_more),
+      .fill_op_take(fill_op_take),
+      .fill_res_valid(fill_res_valid),
+      .fill_res_index(fill_res_index),
+      .fill_res_code(fill_res_code),
+      .fill_res_tracker(fill_res_tracker),
+      .land_rd_valid(land_rd_valid),
+      .land_rd_index(land_rd_index),
+      .land_rd_line(land_rd_line),
+      .tag_rd_valid(tag_rd_valid),
+      .tag_rd_set(tag_rd_set),
+      .tag_rd_word(tag_rd_word),
+      .tag_wr_valid(tag_wr_valid),
+      .tag_wr_set(tag_wr_set),
+      .tag_wr_word(tag_wr_word),
+      .wbuf_count(wbuf_count),
+      .lk_valid(lk_valid),
+      .lk_page(lk_page),
+      .lk_cpn(lk_cpn),
+      .lk_fwd(lk_fwd),
+      .lk_rsp_valid(lk_rsp_valid),
+      .lk_rsp_stale(lk_rsp_stale),
+      .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
+      .lk_rsp_error(lk_rsp_error),
+      .rd_valid(rd_valid),
+      .rd_set(rd_set),
+      .rd_way(rd_way),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_data(rd_rsp_data),
+      .rd_rsp_uncorrectable(rd_rsp_uncorrectable),
+      .wr_valid(wr_valid),
+      .wr_set(wr_set),
+      .wr_way(wr_way),
+      .wr_data(wr_data),
+      .scrub_pending(scrub_pending),
+      .fwd_push_valid(fwd_push_valid),
+      .fwd_push_ready(fwd_push_ready),
+      .fwd_push_flit(fwd_push_flit),
+      .rsp_push_valid(rsp_push_valid),
+      .rsp_push_ready(rsp_push_ready),
+      .rsp_push_flit(rsp_push_flit),
+      .dat_push_valid(dat_push_valid),
+      .dat_push_entry(dat_push_entry),
+      .dat_count(dat_count),
+      .event_local_hit(event_local_hit),
+      .event_remote_hit(event_remote_hit),
+      .event_miss(event_miss),
+      .event_parity(event_parity),
+      .quarantined(quarantined),
+      .err_valid(pipe_err_valid),
+      .err_cause(pipe_err_cause),
+      .err_addr(pipe_err_addr)
+  );
+
+  assign m_err_valid = pipe_err_valid || ev_err_valid;
+  assign m_err_cause = pipe_err_valid ? pipe_err_cause : 4'd2;
+  assign m_err_addr = pipe_err_valid ? pipe_err_addr : ev_err_addr;
+
+  // Output queues
+
+  // Forward queue, one REQ credit per destination bank
+  wire fwd_head_valid;
+  wire [CF_W-1:0] fwd_head_flit;
+  wire [BANK_W-1:0] fwd_head_bank = ep_bank(fwd_head_flit[CF_DST_LSB+:EP_W]);
+  reg [1:0] req_credit_reg[0:NUM_BANKS-1];
+  wire fwd_send = fwd_head_valid && req_credit_reg[fwd_head_bank] != 2'd0;
+
+  zl2_fifo #(
+      .WIDTH(CF_W),
+      .DEPTH(FORWARD_ENTRIES)
+  ) u_forward (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(fwd_push_valid),
+      .s_ready(fwd_push_ready),
+      .s_data(fwd_push_flit),
+      .m_valid(fwd_head_valid),
+      .m_ready(fwd_send && m_req_ready),
+      .m_data(fwd_head_flit),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign m_req_valid = fwd_send;
+  assign m_req_flit = fwd_head_flit;
+
+  always @(posedge clk) begin : request_credits
+    integer k;
+    for (k = 0; k < NUM_BANKS; k = k + 1) begin
+      if (!rst_n) begin
+        req_credit_reg[k] <= CREDITS_BANK_BANK[1:0];
+      end else begin
+        req_credit_reg[k] <= req_credit_reg[k]
+            + {1'b0, req_credit_valid[0] && req_credit_bank[0] == k[BANK_W-1:0]}
+            + {1'b0, req_credit_valid[1] && req_credit_bank[1] == k[BANK_W-1:0]}
+            - {1'b0, fwd_send && m_req_ready && fwd_head_bank == k[BANK_W-1:0]};
+      end
+    end
+  end
+
+  // Response queue
+  wire rsp_head_valid;
+  wire rsp_head_ready;
+  wire [CF_W-1:0] rsp_head_flit;
+
+  zl2_fifo #(
+      .WIDTH(CF_W),
+      .DEPTH(4)
+  ) u_response (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(rsp_push_valid),
+      .s_ready(rsp_push_ready),
+      .s_data(rsp_push_flit),
+      .m_valid(rsp_head_valid),
+      .m_ready(rsp_head_ready),
+      .m_data(rsp_head_flit),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(CF_W)
+  ) u_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({fill_rsp_valid, rsp_head_valid}),
+      .s_ready({fill_rsp_ready, rsp_head_ready}),
+      .s_data({fill_rsp_flit, rsp_head_flit}),
+      .m_valid(m_rsp_valid),
+      .m_ready(m_rsp_ready),
+      .m_data(m_rsp_flit)
+  );
+
+  // Read data queue, whole lines sent as BEATS_PER_LINE flits
+  wire dat_head_valid;
+  wire dat_head_pop;
+  wire [DAT_ENTRY_W-1:0] dat_head;
+  reg dat_beat_reg;
+
+  zl2_fifo #(
+      .WIDTH(DAT_ENTRY_W),
+      .DEPTH(DAT_DEPTH)
+  ) u_read_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(dat_push_valid),
+      // The read data queue is pushed only under a reservation made at the pick
+      // verilator lint_off PINCONNECTEMPTY
+      .s_ready(),
+      // verilator lint_on PINCONNECTEMPTY
+      .s_data(dat_push_entry),
+      .m_valid(dat_head_valid),
+      .m_ready(dat_head_pop),
+      .m_data(dat_head),
+      .count(dat_count)
+  );
+
+  wire [LINE_BITS-1:0] dat_line = dat_head[LINE_BITS-1:0];
+  wire dat_err = dat_head[LINE_BITS];
+  wire [STATE_W-1:0] dat_state = dat_head[LINE_BITS+1+:STATE_W];
+  wire [CPN_W-1:0] dat_cpn = dat_head[LINE_BITS+1+STATE_W+:CPN_W];
+  wire [LINE_ADDR_W-1:0] dat_addr = dat_head[LINE_BITS+1+STATE_W+CPN_W+:LINE_ADDR_W];
+  wire [TXN_W-1:0] dat_head_txn = dat_head[LINE_BITS+1+STATE_W+CPN_W+LINE_ADDR_W+:TXN_W];
+  wire [CORE_W-1:0] dat_head_core = dat_head[LINE_BITS+1+STATE_W+CPN_W+LINE_ADDR_W+TXN_W+:CORE_W];
+  wire [STOP_W-1:0] dat_cluster = {{(STOP_W - CORE_W + 1) {1'b0}}, dat_head_core[CORE_W-1:1]};
+  wire [DATA_AUX_W-1:0] dat_aux = {{(DATA_AUX_W - 3) {1'b0}}, dat_err, dat_state};
+  wire dat_last = (BEATS_PER_LINE == 1) || dat_beat_reg;
+  wire [RING_DATA_W-1:0] dat_payload_out = dat_beat_reg ? dat_line[LINE_BITS-1-:RING_DATA_W]
+      : dat_line[RING_DATA_W-1:0];
+  wire [DF_W-1:0] rd_data_flit = {LANE_DAT, agent_ep(dat_cluster), own_ep, OP_RD_DATA,
+                                  dat_head_core, dat_head_txn, dat_addr, dat_cpn, dat_beat_reg,
+                                  dat_aux, dat_payload_out};
+  wire rd_data_ready;
+
+  assign dat_head_pop = dat_head_valid && rd_data_ready && dat_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_beat_reg <= 1'b0;
+    end else if (dat_head_valid && rd_data_ready) begin
+      dat_beat_reg <= !dat_last;
+    end
+  end
+
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(DF_W)
+  ) u_dat_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({ev_dat_valid, dat_head_valid}),
+      .s_ready({ev_dat_ready, rd_data_ready}),
+      .s_data({ev_dat_flit, rd_data_flit}),
+      .m_valid(m_dat_valid),
+      .m_ready(m_dat_ready),
+      .m_data(m_dat_flit)
+  );
+
+endmodule

@@ -1,0 +1,203 @@
+// Tag and directory array in four set-interleaved single-port sub-banks.
+// A read always wins its sub-bank. Writes go into a small write buffer that
+// drains into any sub-bank left idle by the read, and the read data is merged
+// with the buffer a cycle later. After reset the valid bits are cleared by a
+// sweep that writes one set in every sub-bank per cycle.
+module zl2_tagdir_array #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter SET_WORD_W = 736,
+    parameter WBUF_DEPTH = 8
+) (
+    input clk,
+    input rst_n,
+
+    output init_done,
+
+    input rd_valid,
+    input [SET_W-1:0] rd_set,
+    output [SET_WORD_W-1:0] rd_word,
+
+    input wr_valid,
+    input [SET_W-1:0] wr_set,
+    input [SET_WORD_W-1:0] wr_word,
+
+    output [WBUF_COUNT_W-1:0] wbuf_count
+);
+
+  `include "zl2_defs.vh"
+
+  localparam SUB_W = 2;
+  localparam SUB_DEPTH = SETS / TAG_SUBBANKS;
+  localparam SUB_ADDR_W = SET_W - SUB_W;
+  localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
+
+  // Init sweep
+  reg sweep_busy_reg;
+  reg [SUB_ADDR_W-1:0] sweep_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_busy_reg <= 1'b1;
+      sweep_addr_reg <= {SUB_ADDR_W{1'b0}};
+    end else if (sweep_busy_reg) begin
+      sweep_addr_reg <= sweep_addr_reg + 1'b1;
+      if (sweep_addr_reg == {SUB_ADDR_W{1'b1}}) begin
+        sweep_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !sweep_busy_reg;
+
+  // Write buffer
+  reg [WBUF_DEPTH-1:0] wbuf_valid_reg;
+  reg [SET_W-1:0] wbuf_set_reg[0:WBUF_DEPTH-1];
+  reg [SET_WORD_W-1:0] wbuf_word_reg[0:WBUF_DEPTH-1];
+
+  wire [SUB_W-1:0] rd_sub = rd_set[SUB_W-1:0];
+
+  // Drain choice, one entry per idle sub-bank
+  reg [WBUF_DEPTH-1:0] drain;
+  reg [TAG_SUBBANKS-1:0] sub_taken;
+  reg [WBUF_DEPTH-1:0] wr_hit;
+  reg [WBUF_DEPTH-1:0] free_pick;
+  reg wr_placed;
+
+  always @(*) begin : drain_choice
+    integer i;
+    drain = {WBUF_DEPTH{1'b0}};
+    sub_taken = {TAG_SUBBANKS{1'b0}};
+    if (rd_valid) begin
+      sub_taken[rd_sub] = 1'b1;
+    end
+    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+      if (wbuf_valid_reg[i] && !sub_taken[wbuf_set_reg[i][SUB_W-1:0]]) begin
+        drain[i] = 1'b1;
+        sub_taken[wbuf_set_reg[i][SUB_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // A new write to a set already buffered replaces that entry in place, so
+  // the buffer never holds two versions of one set.
+  always @(*) begin : write_placement
+    integer i;
+    wr_hit = {WBUF_DEPTH{1'b0}};
+    free_pick = {WBUF_DEPTH{1'b0}};
+    wr_placed = 1'b0;
+    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == wr_set) begin
+        wr_hit[i] = wr_valid;
+      end
+    end
+    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+      if (!wbuf_valid_reg[i] && !wr_placed && !(|wr_hit)) begin
+        free_pick[i] = wr_valid;
+        wr_placed = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : write_buffer
+    integer i;
+    if (!rst_n) begin
+      wbuf_valid_reg <= {WBUF_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+        if (wr_hit[i] || free_pick[i]) begin
+          wbuf_valid_reg[i] <= 1'b1;
+        end else if (drain[i]) begin
+          wbuf_valid_reg[i] <= 1'b0;
+        end
+      end
+    end
+    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+      if (wr_hit[i] || free_pick[i]) begin
+        wbuf_set_reg[i] <= wr_set;
+        wbuf_word_reg[i] <= wr_word;
+      end
+    end
+  end
+
+  reg [WBUF_COUNT_W-1:0] count;
+  always @(*) begin : buffer_count
+    integer i;
+    count = {WBUF_COUNT_W{1'b0}};
+    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+      count = count + {{(WBUF_COUNT_W - 1) {1'b0}}, wbuf_valid_reg[i]};
+    end
+  end
+
+  assign wbuf_count = count;
+
+  // Sub-bank ports
+  reg [TAG_SUBBANKS-1:0] sub_en;
+  reg [TAG_SUBBANKS-1:0] sub_we;
+  reg [SUB_ADDR_W-1:0] sub_addr[0:TAG_SUBBANKS-1];
+  reg [SET_WORD_W-1:0] sub_wdata[0:TAG_SUBBANKS-1];
+  wire [SET_WORD_W-1:0] sub_rdata[0:TAG_SUBBANKS-1];
+
+  always @(*) begin : sub_bank_ports
+    integer i;
+    integer s;
+    for (s = 0; s < TAG_SUBBANKS; s = s + 1) begin
+      sub_en[s] = sweep_busy_reg;
+      sub_we[s] = sweep_busy_reg;
+      sub_addr[s] = sweep_addr_reg;
+      sub_wdata[s] = {SET_WORD_W{1'b0}};
+      if (!sweep_busy_reg && rd_valid && rd_sub == s[SUB_W-1:0]) begin
+        sub_en[s] = 1'b1;
+        sub_addr[s] = rd_set[SET_W-1:SUB_W];
+      end
+      for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+        if (drain[i] && wbuf_set_reg[i][SUB_W-1:0] == s[SUB_W-1:0]) begin
+          sub_en[s] = 1'b1;
+          sub_we[s] = 1'b1;
+          sub_addr[s] = wbuf_set_reg[i][SET_W-1:SUB_W];
+          sub_wdata[s] = wbuf_word_reg[i];
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < TAG_SUBBANKS; g = g + 1) begin : g_sub
+      zl2_ram_sp #(
+          .WIDTH(SET_WORD_W),
+          .DEPTH(SUB_DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .en   (sub_en[g]),
+          .we   (sub_we[g]),
+          .addr (sub_addr[g]),
+          .wdata(sub_wdata[g]),
+          .rdata(sub_rdata[g])
+      );
+    end
+  endgenerate
+
+  // Read merge
+  reg [SET_W-1:0] rd_set_reg;
+  reg [SET_WORD_W-1:0] merged;
+
+  always @(posedge clk) begin
+    rd_set_reg <= rd_set;
+  end
+
+  always @(*) begin : read_merge
+    integer i;
+    merged = sub_rdata[rd_set_reg[SUB_W-1:0]];
+    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == rd_set_reg) begin
+        merged = wbuf_word_reg[i];
+      end
+    end
+  end
+
+  assign rd_word = merged;
+
+endmodule

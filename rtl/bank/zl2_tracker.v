@@ -1,0 +1,428 @@
+// Busy-line tracker. Every line with an action in flight holds one entry:
+// snoops outstanding, writeback data awaited, a completion ack awaited, or a
+// pending-miss record. The pipeline writes whole entries, and the entry then
+// moves on by itself as acks and data land, asking the pipeline for a pass
+// when it is ready to finish.
+module zl2_tracker #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024
+) (
+    input clk,
+    input rst_n,
+
+    // Free entry
+    output free_valid,
+    output [TRK_W-1:0] free_index,
+
+    // Line lookup from the decide stage
+    input [SET_W-1:0] look_set,
+    input [TAG_W-1:0] look_tag,
+    output look_match,
+    output [TRK_W-1:0] look_index,
+    output look_miss_record,
+    output [CORE_W-1:0] look_core,
+    output [TXN_W-1:0] look_txn,
+    output [REQ_KIND_W-1:0] look_kind,
+    output [WAYS-1:0] look_busy_ways,
+
+    // Whole-entry write from the decide stage
+    input cmd_valid,
+    input [TRK_W-1:0] cmd_index,
+    input [TRK_STATE_W-1:0] cmd_state,
+    input [SET_W-1:0] cmd_set,
+    input [TAG_W-1:0] cmd_tag,
+    input [WAY_W-1:0] cmd_way,
+    input [LINE_ADDR_W-1:0] cmd_addr,
+    input [CPN_W-1:0] cmd_cpn,
+    input [CORE_W-1:0] cmd_core,
+    input [TXN_W-1:0] cmd_txn,
+    input [OP_W-1:0] cmd_op,
+    input [STATE_W-1:0] cmd_grant,
+    input cmd_err,
+    input [NUM_CORES-1:0] cmd_snoop_mask,
+    input cmd_snoop_down,
+    input cmd_link_valid,
+    input [FILL_IDX_W-1:0] cmd_link_fill,
+
+    // Pass request to the scheduler
+    output op_valid,
+    output [TRK_W-1:0] op_index,
+    output op_wbdata,
+    output [WAY_W-1:0] op_way,
+    output [LINE_ADDR_W-1:0] op_addr,
+    output [CPN_W-1:0] op_cpn,
+    output [CORE_W-1:0] op_core,
+    output [TXN_W-1:0] op_txn,
+    output [OP_W-1:0] op_op,
+    output [STATE_W-1:0] op_grant,
+    output op_err,
+    output op_dirty_data,
+    output op_link_valid,
+    output [FILL_IDX_W-1:0] op_link_fill,
+    input op_take,
+
+    // Responses from agents, up to two a cycle
+    input [1:0] ack_valid,
+    input [1:0] ack_comp,
+    input [2*CORE_W-1:0] ack_core,
+    input [2*TXN_W-1:0] ack_txn,
+
+    // Writeback data owner lookup, one per data port
+    input [2*CORE_W-1:0] wb_core,
+    input [2*TXN_W-1:0] wb_txn,
+    output [1:0] wb_match,
+    output [2*TRK_W-1:0] wb_index,
+
+    // Lines landed for tracker entries
+    input [1:0] land_valid,
+    input [2*TRK_W-1:0] land_index,
+    input [2*CORE_W-1:0] land_core,
+    input [1:0] land_snoop,
+
+    // Snoop issue
+    input [NUM_CLUSTERS-1:0] snoop_credit,
+    output snoop_valid,
+    output [TRK_W-1:0] snoop_index,
+    output [CORE_W-1:0] snoop_core,
+    output snoop_down,
+    output [LINE_ADDR_W-1:0] snoop_addr,
+    input snoop_take,
+
+    output [TRACKER_ENTRIES-1:0] handoff,
+    output [TRACKER_ENTRIES-1:0] retire,
+    output [TRACKER_ENTRIES-1:0] busy
+);
+
+  `include "zl2_defs.vh"
+
+  localparam TRK_W = 4;
+  localparam TRK_STATE_W = 4;
+  localparam FILL_IDX_W = BANK_W;
+
+  localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
+  localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
+  localparam [TRK_STATE_W-1:0] T_SNOOP = 4'd2;
+  localparam [TRK_STATE_W-1:0] T_DONE = 4'd3;
+  localparam [TRK_STATE_W-1:0] T_WB_WAIT = 4'd4;
+  localparam [TRK_STATE_W-1:0] T_WB_READY = 4'd5;
+  localparam [TRK_STATE_W-1:0] T_ACK_WAIT = 4'd6;
+  localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
+  localparam [TRK_STATE_W-1:0] T_PASS = 4'd8;
+
+  localparam CORE_IDX_W = $clog2(NUM_CORES);
+  localparam N = TRACKER_ENTRIES;
+
+  reg [TRK_STATE_W-1:0] state_reg[0:N-1];
+  reg [SET_W-1:0] set_reg[0:N-1];
+  reg [TAG_W-1:0] tag_reg[0:N-1];
+  reg [WAY_W-1:0] way_reg[0:N-1];
+  reg [LINE_ADDR_W-1:0] addr_reg[0:N-1];
+  reg [CPN_W-1:0] cpn_reg[0:N-1];
+  reg [CORE_W-1:0] core_reg[0:N-1];
+  reg [TXN_W-1:0] txn_reg[0:N-1];
+  reg [OP_W-1:0] op_reg[0:N-1];
+  reg [STATE_W-1:0] grant_reg[0:N-1];
+  reg err_reg[0:N-1];
+  reg [NUM_CORES-1:0] to_send_reg[0:N-1];
+  reg [NUM_CORES-1:0] pending_reg[0:N-1];
+  reg down_reg[0:N-1];
+  reg dirty_data_reg[0:N-1];
+  reg link_valid_reg[0:N-1];
+  reg [FILL_IDX_W-1:0] link_fill_reg[0:N-1];
+
+
+  // Free entry and state vectors
+  reg [N-1:0] free_vec;
+  reg [N-1:0] op_ready_vec;
+  reg [N-1:0] handoff_vec;
+  reg [N-1:0] busy_vec;
+
+  always @(*) begin : state_vectors
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      free_vec[i] = state_reg[i] == T_FREE;
+      op_ready_vec[i] = state_reg[i] == T_DONE || state_reg[i] == T_WB_READY;
+      handoff_vec[i] = state_reg[i] == T_HANDOFF;
+      busy_vec[i] = state_reg[i] != T_FREE;
+    end
+  end
+
+  reg [TRK_W-1:0] free_pick;
+  always @(*) begin : free_scan
+    integer i;
+    free_pick = {TRK_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (free_vec[i]) begin
+        free_pick = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign free_valid = |free_vec;
+  assign free_index = free_pick;
+  assign handoff = handoff_vec;
+  assign busy = busy_vec;
+
+  // Line lookup
+  reg match_found;
+  reg [TRK_W-1:0] match_pick;
+  reg [WAYS-1:0] busy_ways;
+
+  always @(*) begin : line_lookup
+    integer i;
+    match_found = 1'b0;
+    match_pick = {TRK_W{1'b0}};
+    busy_ways = {WAYS{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (busy_vec[i] && set_reg[i] == look_set) begin
+        if (tag_reg[i] == look_tag) begin
+          match_found = 1'b1;
+          match_pick = i[TRK_W-1:0];
+        end
+        if (state_reg[i] != T_MISS) begin
+          busy_ways[way_reg[i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign look_match = match_found;
+  assign look_index = match_pick;
+  assign look_miss_record = match_found && state_reg[match_pick] == T_MISS;
+  assign look_busy_ways = busy_ways;
+  assign look_core = core_reg[match_pick];
+  assign look_txn = txn_reg[match_pick];
+  assign look_kind = op_reg[match_pick][REQ_KIND_W-1:0];
+
+  // Pass request
+  wire [N-1:0] op_grant_vec;
+
+  zl2_rr_arb #(
+      .N(N)
+  ) u_op_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(op_ready_vec),
+      .accept(op_take),
+      .grant(op_grant_vec)
+  );
+
+  reg [TRK_W-1:0] op_pick;
+  always @(*) begin : pass_index
+    integer i;
+    op_pick = {TRK_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (op_grant_vec[i]) begin
+        op_pick = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign op_valid = |op_ready_vec;
+  assign op_index = op_pick;
+  assign op_wbdata = state_reg[op_pick] == T_WB_READY;
+  assign op_way = way_reg[op_pick];
+  assign op_addr = addr_reg[op_pick];
+  assign op_cpn = cpn_reg[op_pick];
+  assign op_core = core_reg[op_pick];
+  assign op_txn = txn_reg[op_pick];
+  assign op_op = op_reg[op_pick];
+  assign op_grant = grant_reg[op_pick];
+  assign op_err = err_reg[op_pick];
+  assign op_dirty_data = dirty_data_reg[op_pick];
+  assign op_link_valid = link_valid_reg[op_pick];
+  assign op_link_fill = link_fill_reg[op_pick];
+
+  // Writeback data owner lookup
+  reg [1:0] wb_found;
+  reg [TRK_W-1:0] wb_pick[0:1];
+
+  always @(*) begin : writeback_lookup
+    integer i;
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin
+      wb_found[p] = 1'b0;
+      wb_pick[p] = {TRK_W{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (state_reg[i] == T_WB_WAIT && core_reg[i] == wb_core[p*CORE_W+:CORE_W]
+            && txn_reg[i] == wb_txn[p*TXN_W+:TXN_W]) begin
+          wb_found[p] = 1'b1;
+          wb_pick[p] = i[TRK_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign wb_match = wb_found;
+  assign wb_index = {wb_pick[1], wb_pick[0]};
+
+  // Snoop choice, first entry with a core whose agent holds a credit
+  reg [NUM_CORES-1:0] core_credit;
+  reg [NUM_CORES-1:0] eligible[0:N-1];
+  reg [N-1:0] snoop_ready_vec;
+
+  always @(*) begin : snoop_eligible
+    integer i;
+    integer c;
+    for (c = 0; c < NUM_CORES; c = c + 1) begin
+      core_credit[c] = snoop_credit[c/2];
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      eligible[i] = (state_reg[i] == T_SNOOP) ? (to_send_reg[i] & core_credit) : {NUM_CORES{1'b0}};
+      snoop_ready_vec[i] = |eligible[i];
+    end
+  end
+
+  wire [N-1:0] snoop_grant_vec;
+
+  zl2_rr_arb #(
+      .N(N)
+  ) u_snoop_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(snoop_ready_vec),
+      .accept(snoop_take),
+      .grant(snoop_grant_vec)
+  );
+
+  reg [TRK_W-1:0] snoop_pick;
+  reg [CORE_W-1:0] snoop_core_pick;
+
+  always @(*) begin : snoop_pick_index
+    integer i;
+    integer c;
+    snoop_pick = {TRK_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (snoop_grant_vec[i]) begin
+        snoop_pick = i[TRK_W-1:0];
+      end
+    end
+    snoop_core_pick = {CORE_W{1'b0}};
+    for (c = NUM_CORES - 1; c >= 0; c = c - 1) begin
+      if (eligible[snoop_pick][c]) begin
+        snoop_core_pick = c[CORE_W-1:0];
+      end
+    end
+  end
+
+  assign snoop_valid = |snoop_ready_vec;
+  assign snoop_index = snoop_pick;
+  assign snoop_core = snoop_core_pick;
+  assign snoop_down = down_reg[snoop_pick];
+  assign snoop_addr = addr_reg[snoop_pick];
+
+  // Entry updates
+  reg [N-1:0] retire_vec;
+  reg [NUM_CORES-1:0] pending_next[0:N-1];
+  reg [NUM_CORES-1:0] to_send_next[0:N-1];
+  reg [TRK_STATE_W-1:0] state_next[0:N-1];
+  reg dirty_data_next[0:N-1];
+
+  always @(*) begin : entry_next
+    integer i;
+    integer p;
+    retire_vec = {N{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      pending_next[i] = pending_reg[i];
+      to_send_next[i] = to_send_reg[i];
+      state_next[i] = state_reg[i];
+      dirty_data_next[i] = dirty_data_reg[i];
+
+      if (snoop_take && snoop_pick == i[TRK_W-1:0]) begin
+        to_send_next[i][snoop_core_pick[CORE_IDX_W-1:0]] = 1'b0;
+        pending_next[i][snoop_core_pick[CORE_IDX_W-1:0]] = 1'b1;
+      end
+
+      for (p = 0; p < 2; p = p + 1) begin
+        if (ack_valid[p] && !ack_comp[p] && ack_txn[p*TXN_W+:TRK_W] == i[TRK_W-1:0]) begin
+          pending_next[i][ack_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
+        end
+        if (land_valid[p] && land_index[p*TRK_W+:TRK_W] == i[TRK_W-1:0]) begin
+          if (land_snoop[p]) begin
+            pending_next[i][land_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
+            dirty_data_next[i] = 1'b1;
+          end else if (state_reg[i] == T_WB_WAIT) begin
+            state_next[i] = T_WB_READY;
+          end
+        end
+        if (ack_valid[p] && ack_comp[p] && state_reg[i] == T_ACK_WAIT
+            && core_reg[i] == ack_core[p*CORE_W+:CORE_W]
+            && txn_reg[i] == ack_txn[p*TXN_W+:TXN_W]) begin
+          if (link_valid_reg[i]) begin
+            state_next[i] = T_HANDOFF;
+          end else begin
+            state_next[i] = T_FREE;
+            retire_vec[i] = 1'b1;
+          end
+        end
+      end
+
+      if (state_reg[i] == T_SNOOP && to_send_next[i] == {NUM_CORES{1'b0}}
+          && pending_next[i] == {NUM_CORES{1'b0}}) begin
+        state_next[i] = T_DONE;
+      end
+
+      if (op_take && op_pick == i[TRK_W-1:0]) begin
+        state_next[i] = T_PASS;
+      end
+    end
+  end
+
+  // Entries the pipeline frees retire too
+  reg [N-1:0] retire_all;
+  always @(*) begin : retire_all_entries
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      retire_all[i] = retire_vec[i] || (cmd_valid && cmd_index == i[TRK_W-1:0] && cmd_state == T_FREE);
+    end
+  end
+
+  assign retire = retire_all;
+
+  always @(posedge clk) begin : entry_state
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        state_reg[i] <= T_FREE;
+        to_send_reg[i] <= {NUM_CORES{1'b0}};
+        pending_reg[i] <= {NUM_CORES{1'b0}};
+        dirty_data_reg[i] <= 1'b0;
+        link_valid_reg[i] <= 1'b0;
+      end else if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+        state_reg[i] <= cmd_state;
+        to_send_reg[i] <= cmd_snoop_mask;
+        pending_reg[i] <= {NUM_CORES{1'b0}};
+        dirty_data_reg[i] <= (cmd_state == T_DONE) && dirty_data_reg[i];
+        link_valid_reg[i] <= cmd_link_valid;
+      end else begin
+        state_reg[i] <= state_next[i];
+        to_send_reg[i] <= to_send_next[i];
+        pending_reg[i] <= pending_next[i];
+        dirty_data_reg[i] <= dirty_data_next[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : entry_fields
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+        set_reg[i] <= cmd_set;
+        tag_reg[i] <= cmd_tag;
+        way_reg[i] <= cmd_way;
+        addr_reg[i] <= cmd_addr;
+        cpn_reg[i] <= cmd_cpn;
+        core_reg[i] <= cmd_core;
+        txn_reg[i] <= cmd_txn;
+        op_reg[i] <= cmd_op;
+        grant_reg[i] <= cmd_grant;
+        err_reg[i] <= cmd_err;
+        down_reg[i] <= cmd_snoop_down;
+        link_fill_reg[i] <= cmd_link_fill;
+      end
+    end
+  end
+
+endmodule
