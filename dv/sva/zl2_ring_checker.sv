@@ -1,0 +1,625 @@
+// Ring stop checkers, bound to every zl2_ring
+
+module zl2_ring_offer_checker #(
+    parameter int FLIT_W = 118,
+    parameter int DST_LSB = 0,
+    parameter int SRC_LSB = 0,
+    parameter int LANE_LSB = 0,
+    parameter int LANE_W = 2,
+    parameter int STOP_W = 4,
+    parameter int PORT_W = 2,
+    parameter int NUM_STOPS = 10,
+    parameter int STOP_ID = 0,
+    parameter int ENDPOINT = 0,
+    parameter logic [1:0] LANE_CODE = 2'd0
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              valid,
+    input logic              ready,
+    input logic [FLIT_W-1:0] flit
+);
+
+  wire [STOP_W-1:0] src_stop = flit[SRC_LSB+PORT_W+:STOP_W];
+  wire [PORT_W-1:0] src_port = flit[SRC_LSB+:PORT_W];
+  wire [STOP_W-1:0] dst_stop = flit[DST_LSB+PORT_W+:STOP_W];
+  wire [PORT_W-1:0] dst_port = flit[DST_LSB+:PORT_W];
+  wire [LANE_W-1:0] lane = flit[LANE_LSB+:LANE_W];
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ready);
+
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(flit));
+
+  a_offer_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> lane == LANE_CODE[LANE_W-1:0]);
+
+  a_offer_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> src_stop == STOP_ID && src_port == ENDPOINT);
+
+  a_offer_destination :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> dst_stop < NUM_STOPS && dst_port < 3);
+
+endmodule
+
+module zl2_ring_direction_checker #(
+    parameter int FLIT_W = 118,
+    parameter int DST_LSB = 0,
+    parameter int SRC_LSB = 0,
+    parameter int STOP_W = 4,
+    parameter int PORT_W = 2,
+    parameter int NUM_STOPS = 10,
+    parameter int STOP_ID = 0,
+    parameter int DIRECTION = 0
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [FLIT_W+STOP_W+1:0] in_slot,
+    input  logic [FLIT_W+STOP_W+1:0] out_slot,
+    input  logic                     taken,
+    input  logic [       FLIT_W-1:0] taken_flit,
+    input  logic                     pending,
+    input  logic [              5:0] m_valid,
+    input  logic [     6*FLIT_W-1:0] m_flit,
+    output logic                     in_here,
+    output logic [       PORT_W-1:0] in_port
+);
+
+  localparam int SLOT_W = FLIT_W + STOP_W + 2;
+  localparam int EP_W = STOP_W + PORT_W;
+
+  function automatic int cw_distance(input int from_stop, input int to_stop);
+    return (to_stop >= from_stop) ? to_stop - from_stop : to_stop + NUM_STOPS - from_stop;
+  endfunction
+
+  function automatic logic [STOP_W-1:0] stop_of(input logic [EP_W-1:0] endpoint);
+    return endpoint[PORT_W+:STOP_W];
+  endfunction
+
+  function automatic logic [PORT_W-1:0] port_of(input logic [EP_W-1:0] endpoint);
+    return endpoint[PORT_W-1:0];
+  endfunction
+
+  wire in_valid = in_slot[SLOT_W-1];
+  wire in_reserved = in_slot[SLOT_W-2];
+  wire [STOP_W-1:0] in_reserver = in_slot[FLIT_W+:STOP_W];
+  wire [FLIT_W-1:0] in_flit = in_slot[FLIT_W-1:0];
+  wire out_valid = out_slot[SLOT_W-1];
+  wire out_reserved = out_slot[SLOT_W-2];
+  wire [STOP_W-1:0] out_reserver = out_slot[FLIT_W+:STOP_W];
+  wire [FLIT_W-1:0] out_flit = out_slot[FLIT_W-1:0];
+
+  assign in_here = in_valid && stop_of(in_flit[DST_LSB+:EP_W]) == STOP_ID;
+  assign in_port = port_of(in_flit[DST_LSB+:EP_W]);
+  wire               in_transit = in_valid && !in_here;
+  wire               in_ours = in_reserved && in_reserver == STOP_ID;
+
+  // Previous cycle, kept once for every check below
+  logic              past_live;
+  logic              past_transit;
+  logic              past_taken;
+  logic [FLIT_W-1:0] past_flit;
+  logic [  EP_W-1:0] past_taken_dst;
+
+  always_ff @(posedge clk) begin
+    past_live <= rst_n;
+    past_transit <= in_transit && rst_n;
+    past_taken <= taken && rst_n;
+    past_flit <= in_flit;
+    past_taken_dst <= taken_flit[DST_LSB+:EP_W];
+  end
+
+  wire [FLIT_W-1:0] ejected_flit = m_flit[(in_port*2+DIRECTION)*FLIT_W+:FLIT_W];
+
+  // Nothing dropped, duplicated or made up
+  a_transit_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_transit |-> out_valid && out_flit == past_flit);
+
+  a_injection_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_taken |-> out_valid && out_flit[DST_LSB+:EP_W] == past_taken_dst);
+
+  a_no_injection_over_transit :
+  assert property (@(posedge clk) disable iff (!rst_n) in_transit |-> !taken);
+
+  a_no_flit_from_nowhere :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_live && !past_transit && !past_taken |-> !out_valid);
+
+  a_ejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_here && in_port < 3 |-> m_valid[in_port*2+DIRECTION] && ejected_flit == in_flit);
+
+  a_arrival_port :
+  assert property (@(posedge clk) disable iff (!rst_n) in_here |-> port_of(
+      in_flit[DST_LSB+:EP_W]
+  ) < 3);
+
+  // Reservations
+  a_reserved_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_reserved && !in_ours |=> out_reserved && out_reserver == $past(
+      in_reserver
+  ));
+
+  a_reserved_not_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) in_reserved && !in_ours |-> !taken);
+
+  a_mark_only_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_reserved |=> !out_reserved || out_reserver == STOP_ID);
+
+  a_mark_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ours |=> !out_reserved);
+
+  a_mark_returns_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ours |-> !in_transit);
+
+  a_mark_known_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) in_reserved |-> in_reserver < NUM_STOPS);
+
+  a_mark_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ours |-> pending);
+
+  // A mark comes home exactly NUM_STOPS cycles after it was placed
+  int pending_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending) pending_cycles <= 0;
+    else pending_cycles <= pending_cycles + 1;
+  end
+
+  a_mark_not_orphaned :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> pending_cycles < NUM_STOPS);
+
+  // A transit flit lies on the short path from its source, so it makes
+  // at most NUM_STOPS / 2 hops
+  int from_source;
+  int source_to_destination;
+
+  always_comb begin
+    int source;
+    int destination;
+    source = stop_of(in_flit[SRC_LSB+:EP_W]);
+    destination = stop_of(in_flit[DST_LSB+:EP_W]);
+    if (DIRECTION == 0) begin
+      from_source = cw_distance(source, STOP_ID);
+      source_to_destination = cw_distance(source, destination);
+    end else begin
+      from_source = cw_distance(STOP_ID, source);
+      source_to_destination = cw_distance(destination, source);
+    end
+  end
+
+  a_transit_on_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_transit |-> from_source >= 1 && from_source < source_to_destination);
+
+  a_transit_short_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_transit |-> (DIRECTION == 0) ? (2 * source_to_destination <= NUM_STOPS)
+                              : (2 * source_to_destination < NUM_STOPS));
+
+endmodule
+
+module zl2_ring_bypass_checker #(
+    parameter int CANDIDATES = 9
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [CANDIDATES-1:0] taken,
+    input logic                  ring_cw,
+    input logic                  ring_ccw,
+    input logic                  eject_cw,
+    input logic                  eject_ccw
+);
+
+  // What was taken for an endpoint and not yet delivered stays between zero
+  // and two, and a waiting flit leaves whenever a slot is free
+  int queued;
+  int taken_now;
+  int delivered_now;
+
+  always_comb begin
+    taken_now = $countones(taken);
+    delivered_now = int'(eject_cw && !ring_cw) + int'(eject_ccw && !ring_ccw);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) queued <= 0;
+    else queued <= queued + taken_now - delivered_now;
+  end
+
+  a_bypass_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) delivered_now <= queued);
+
+  a_bypass_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) queued + taken_now - delivered_now <= 2);
+
+  a_bypass_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queued > 0 && !(ring_cw && ring_ccw) |-> delivered_now > 0);
+
+  a_bypass_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queued > 1 && !ring_cw && !ring_ccw |-> delivered_now == 2);
+
+endmodule
+
+module zl2_ring_channel_checker #(
+    parameter int FLIT_W = 118,
+    parameter int LANES = 3,
+    parameter int DST_LSB = 0,
+    parameter int SRC_LSB = 0,
+    parameter int LANE_LSB = 0,
+    parameter int LANE_W = 2,
+    parameter int STOP_W = 4,
+    parameter int PORT_W = 2,
+    parameter int NUM_STOPS = 10,
+    parameter int STOP_ID = 0,
+    parameter logic [LANES*2-1:0] LANE_CODES = '0
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [       LANES*3-1:0] s_valid,
+    input logic [       LANES*3-1:0] s_ready,
+    input logic [LANES*3*FLIT_W-1:0] s_flit,
+    input logic [               5:0] m_valid,
+    input logic [      6*FLIT_W-1:0] m_flit,
+    input logic [ FLIT_W+STOP_W+1:0] s_cw_slot,
+    input logic [ FLIT_W+STOP_W+1:0] m_cw_slot,
+    input logic [ FLIT_W+STOP_W+1:0] s_ccw_slot,
+    input logic [ FLIT_W+STOP_W+1:0] m_ccw_slot,
+    input logic                      cw_pending,
+    input logic                      ccw_pending
+);
+
+  localparam int CANDIDATES = LANES * 3;
+  localparam int SLOT_W = FLIT_W + STOP_W + 2;
+  localparam int EP_W = STOP_W + PORT_W;
+
+  function automatic int cw_distance(input int from_stop, input int to_stop);
+    return (to_stop >= from_stop) ? to_stop - from_stop : to_stop + NUM_STOPS - from_stop;
+  endfunction
+
+  function automatic logic [STOP_W-1:0] stop_of(input logic [EP_W-1:0] endpoint);
+    return endpoint[PORT_W+:STOP_W];
+  endfunction
+
+  function automatic logic [PORT_W-1:0] port_of(input logic [EP_W-1:0] endpoint);
+    return endpoint[PORT_W-1:0];
+  endfunction
+
+  // Direction each offered flit must take: 0 clockwise, 1 counter-clockwise, 2 bypass
+  logic [CANDIDATES-1:0] offer_local;
+  logic [CANDIDATES-1:0] offer_cw;
+  logic [CANDIDATES-1:0] offer_ccw;
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      int dst_stop;
+      dst_stop = stop_of(s_flit[c*FLIT_W+DST_LSB+:EP_W]);
+      offer_local[c] = (dst_stop == STOP_ID);
+      offer_cw[c] = !offer_local[c] && (2 * cw_distance(STOP_ID, dst_stop) <= NUM_STOPS);
+      offer_ccw[c] = !offer_local[c] && !offer_cw[c];
+    end
+  end
+
+  wire [CANDIDATES-1:0] taken = s_valid & s_ready;
+  wire [CANDIDATES-1:0] taken_cw = taken & offer_cw;
+  wire [CANDIDATES-1:0] taken_ccw = taken & offer_ccw;
+  wire [CANDIDATES-1:0] taken_local = taken & offer_local;
+
+  logic [FLIT_W-1:0] taken_cw_flit;
+  logic [FLIT_W-1:0] taken_ccw_flit;
+
+  always_comb begin
+    taken_cw_flit  = '0;
+    taken_ccw_flit = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (taken_cw[c]) taken_cw_flit = s_flit[c*FLIT_W+:FLIT_W];
+      if (taken_ccw[c]) taken_ccw_flit = s_flit[c*FLIT_W+:FLIT_W];
+    end
+  end
+
+  // Injection ports
+  generate
+    for (genvar c = 0; c < CANDIDATES; c++) begin : g_offer
+      zl2_ring_offer_checker #(
+          .FLIT_W(FLIT_W),
+          .DST_LSB(DST_LSB),
+          .SRC_LSB(SRC_LSB),
+          .LANE_LSB(LANE_LSB),
+          .LANE_W(LANE_W),
+          .STOP_W(STOP_W),
+          .PORT_W(PORT_W),
+          .NUM_STOPS(NUM_STOPS),
+          .STOP_ID(STOP_ID),
+          .ENDPOINT(c % 3),
+          .LANE_CODE(LANE_CODES[(c/3)*2+:2])
+      ) u_offer (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(s_valid[c]),
+          .ready(s_ready[c]),
+          .flit (s_flit[c*FLIT_W+:FLIT_W])
+      );
+    end
+  endgenerate
+
+  // At most one injection per direction
+  a_one_cw :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(taken_cw) <= 1);
+
+  a_one_ccw :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(taken_ccw) <= 1);
+
+  // Both directions
+  wire              in_here_cw;
+  wire              in_here_ccw;
+  wire [PORT_W-1:0] in_port_cw;
+  wire [PORT_W-1:0] in_port_ccw;
+
+  zl2_ring_direction_checker #(
+      .FLIT_W(FLIT_W),
+      .DST_LSB(DST_LSB),
+      .SRC_LSB(SRC_LSB),
+      .STOP_W(STOP_W),
+      .PORT_W(PORT_W),
+      .NUM_STOPS(NUM_STOPS),
+      .STOP_ID(STOP_ID),
+      .DIRECTION(0)
+  ) u_cw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_slot(s_cw_slot),
+      .out_slot(m_cw_slot),
+      .taken(|taken_cw),
+      .taken_flit(taken_cw_flit),
+      .pending(cw_pending),
+      .m_valid(m_valid),
+      .m_flit(m_flit),
+      .in_here(in_here_cw),
+      .in_port(in_port_cw)
+  );
+
+  zl2_ring_direction_checker #(
+      .FLIT_W(FLIT_W),
+      .DST_LSB(DST_LSB),
+      .SRC_LSB(SRC_LSB),
+      .STOP_W(STOP_W),
+      .PORT_W(PORT_W),
+      .NUM_STOPS(NUM_STOPS),
+      .STOP_ID(STOP_ID),
+      .DIRECTION(1)
+  ) u_ccw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_slot(s_ccw_slot),
+      .out_slot(m_ccw_slot),
+      .taken(|taken_ccw),
+      .taken_flit(taken_ccw_flit),
+      .pending(ccw_pending),
+      .m_valid(m_valid),
+      .m_flit(m_flit),
+      .in_here(in_here_ccw),
+      .in_port(in_port_ccw)
+  );
+
+  // Bypass queues
+  generate
+    for (genvar p = 0; p < 3; p++) begin : g_bypass
+      logic [CANDIDATES-1:0] taken_for_port;
+
+      always_comb begin
+        for (int c = 0; c < CANDIDATES; c++) begin
+          taken_for_port[c] = taken_local[c] && port_of(s_flit[c*FLIT_W+DST_LSB+:EP_W]) == p;
+        end
+      end
+
+      zl2_ring_bypass_checker #(
+          .CANDIDATES(CANDIDATES)
+      ) u_bypass (
+          .clk(clk),
+          .rst_n(rst_n),
+          .taken(taken_for_port),
+          .ring_cw(in_here_cw && in_port_cw == p),
+          .ring_ccw(in_here_ccw && in_port_ccw == p),
+          .eject_cw(m_valid[p*2]),
+          .eject_ccw(m_valid[p*2+1])
+      );
+    end
+  endgenerate
+
+  generate
+    for (genvar slot = 0; slot < 6; slot++) begin : g_slot
+      a_eject_destination :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_valid[slot] |-> m_flit[slot*FLIT_W+DST_LSB+:EP_W] == {STOP_ID[STOP_W-1:0], 2'(slot / 2)});
+    end
+  endgenerate
+
+endmodule
+
+module zl2_ring_checker (
+    clk,
+    rst_n,
+    s_req_valid,
+    s_req_ready,
+    s_req_flit,
+    s_snp_valid,
+    s_snp_ready,
+    s_snp_flit,
+    s_rsp_valid,
+    s_rsp_ready,
+    s_rsp_flit,
+    s_dat_valid,
+    s_dat_ready,
+    s_dat_flit,
+    s_mig_valid,
+    s_mig_ready,
+    s_mig_flit,
+    m_ctrl_valid,
+    m_ctrl_flit,
+    m_data_valid,
+    m_data_flit,
+    s_cw_ctrl_slot,
+    m_cw_ctrl_slot,
+    s_ccw_ctrl_slot,
+    m_ccw_ctrl_slot,
+    s_cw_data_slot,
+    m_cw_data_slot,
+    s_ccw_data_slot,
+    m_ccw_data_slot,
+    ctrl_cw_pending,
+    ctrl_ccw_pending,
+    data_cw_pending,
+    data_ccw_pending
+);
+  parameter NUM_BANKS = 16;
+  parameter BANK_BYTES = 2097152;
+  parameter RING_DATA_W = 512;
+  parameter REMAP_ENTRIES = 1024;
+  parameter STOP_ID = 0;
+
+  `include "zl2_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [2:0] s_req_valid;
+  input logic [2:0] s_req_ready;
+  input logic [3*CF_W-1:0] s_req_flit;
+  input logic [2:0] s_snp_valid;
+  input logic [2:0] s_snp_ready;
+  input logic [3*CF_W-1:0] s_snp_flit;
+  input logic [2:0] s_rsp_valid;
+  input logic [2:0] s_rsp_ready;
+  input logic [3*CF_W-1:0] s_rsp_flit;
+  input logic [2:0] s_dat_valid;
+  input logic [2:0] s_dat_ready;
+  input logic [3*DF_W-1:0] s_dat_flit;
+  input logic [2:0] s_mig_valid;
+  input logic [2:0] s_mig_ready;
+  input logic [3*DF_W-1:0] s_mig_flit;
+  input logic [5:0] m_ctrl_valid;
+  input logic [6*CF_W-1:0] m_ctrl_flit;
+  input logic [5:0] m_data_valid;
+  input logic [6*DF_W-1:0] m_data_flit;
+  input logic [CTRL_SLOT_W-1:0] s_cw_ctrl_slot;
+  input logic [CTRL_SLOT_W-1:0] m_cw_ctrl_slot;
+  input logic [CTRL_SLOT_W-1:0] s_ccw_ctrl_slot;
+  input logic [CTRL_SLOT_W-1:0] m_ccw_ctrl_slot;
+  input logic [DATA_SLOT_W-1:0] s_cw_data_slot;
+  input logic [DATA_SLOT_W-1:0] m_cw_data_slot;
+  input logic [DATA_SLOT_W-1:0] s_ccw_data_slot;
+  input logic [DATA_SLOT_W-1:0] m_ccw_data_slot;
+  input logic ctrl_cw_pending;
+  input logic ctrl_ccw_pending;
+  input logic data_cw_pending;
+  input logic data_ccw_pending;
+
+  // Control ring, lanes RSP, SNP, REQ
+  zl2_ring_channel_checker #(
+      .FLIT_W(CF_W),
+      .LANES(3),
+      .DST_LSB(CF_DST_LSB),
+      .SRC_LSB(CF_SRC_LSB),
+      .LANE_LSB(CF_LANE_LSB),
+      .LANE_W(CTRL_LANE_W),
+      .STOP_W(STOP_W),
+      .PORT_W(PORT_W),
+      .NUM_STOPS(NUM_STOPS),
+      .STOP_ID(STOP_ID),
+      .LANE_CODES({LANE_REQ, LANE_SNP, LANE_RSP})
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({s_req_valid, s_snp_valid, s_rsp_valid}),
+      .s_ready({s_req_ready, s_snp_ready, s_rsp_ready}),
+      .s_flit({s_req_flit, s_snp_flit, s_rsp_flit}),
+      .m_valid(m_ctrl_valid),
+      .m_flit(m_ctrl_flit),
+      .s_cw_slot(s_cw_ctrl_slot),
+      .m_cw_slot(m_cw_ctrl_slot),
+      .s_ccw_slot(s_ccw_ctrl_slot),
+      .m_ccw_slot(m_ccw_ctrl_slot),
+      .cw_pending(ctrl_cw_pending),
+      .ccw_pending(ctrl_ccw_pending)
+  );
+
+  // Data ring, lanes DAT, MIG
+  zl2_ring_channel_checker #(
+      .FLIT_W(DF_W),
+      .LANES(2),
+      .DST_LSB(RING_DATA_W + DH_DST_LSB),
+      .SRC_LSB(RING_DATA_W + DH_SRC_LSB),
+      .LANE_LSB(RING_DATA_W + DH_LANE_LSB),
+      .LANE_W(1),
+      .STOP_W(STOP_W),
+      .PORT_W(PORT_W),
+      .NUM_STOPS(NUM_STOPS),
+      .STOP_ID(STOP_ID),
+      .LANE_CODES({1'b0, LANE_MIG, 1'b0, LANE_DAT})
+  ) u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({s_mig_valid, s_dat_valid}),
+      .s_ready({s_mig_ready, s_dat_ready}),
+      .s_flit({s_mig_flit, s_dat_flit}),
+      .m_valid(m_data_valid),
+      .m_flit(m_data_flit),
+      .s_cw_slot(s_cw_data_slot),
+      .m_cw_slot(m_cw_data_slot),
+      .s_ccw_slot(s_ccw_data_slot),
+      .m_ccw_slot(m_ccw_data_slot),
+      .cw_pending(data_cw_pending),
+      .ccw_pending(data_ccw_pending)
+  );
+
+endmodule
+
+bind zl2_ring zl2_ring_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .BANK_BYTES(BANK_BYTES),
+    .RING_DATA_W(RING_DATA_W),
+    .REMAP_ENTRIES(REMAP_ENTRIES),
+    .STOP_ID(STOP_ID)
+) u_ring_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_req_valid(s_req_valid),
+    .s_req_ready(s_req_ready),
+    .s_req_flit(s_req_flit),
+    .s_snp_valid(s_snp_valid),
+    .s_snp_ready(s_snp_ready),
+    .s_snp_flit(s_snp_flit),
+    .s_rsp_valid(s_rsp_valid),
+    .s_rsp_ready(s_rsp_ready),
+    .s_rsp_flit(s_rsp_flit),
+    .s_dat_valid(s_dat_valid),
+    .s_dat_ready(s_dat_ready),
+    .s_dat_flit(s_dat_flit),
+    .s_mig_valid(s_mig_valid),
+    .s_mig_ready(s_mig_ready),
+    .s_mig_flit(s_mig_flit),
+    .m_ctrl_valid(m_ctrl_valid),
+    .m_ctrl_flit(m_ctrl_flit),
+    .m_data_valid(m_data_valid),
+    .m_data_flit(m_data_flit),
+    .s_cw_ctrl_slot(s_cw_ctrl_slot),
+    .m_cw_ctrl_slot(m_cw_ctrl_slot),
+    .s_ccw_ctrl_slot(s_ccw_ctrl_slot),
+    .m_ccw_ctrl_slot(m_ccw_ctrl_slot),
+    .s_cw_data_slot(s_cw_data_slot),
+    .m_cw_data_slot(m_cw_data_slot),
+    .s_ccw_data_slot(s_ccw_data_slot),
+    .m_ccw_data_slot(m_ccw_data_slot),
+    .ctrl_cw_pending(u_ctrl.u_cw.reserve_pending_reg),
+    .ctrl_ccw_pending(u_ctrl.u_ccw.reserve_pending_reg),
+    .data_cw_pending(u_data.u_cw.reserve_pending_reg),
+    .data_ccw_pending(u_data.u_ccw.reserve_pending_reg)
+);

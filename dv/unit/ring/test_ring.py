@@ -1,0 +1,31 @@
+"""Ring stop unit tests at every bank count and data ring width."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+import zl2_sim  # noqa: E402
+
+
+@pytest.mark.parametrize("ring_data_w", [256, 512])
+@pytest.mark.parametrize("num_banks", [4, 8, 16])
+def test_ring(num_banks, ring_data_w):
+    zl2_sim.run(
+        name=f"ring_{num_banks}_{ring_data_w}",
+        toplevel="zl2_ring_tb",
+        sources=zl2_sim.file_list("ring.f") + [
+            zl2_sim.ROOT / "dv" / "sva" / "zl2_ring_checker.sv",
+            HERE / "zl2_ring_tb.v",
+        ],
+        test_module="ring_tests",
+        test_dir=HERE,
+        parameters={"NUM_BANKS": num_banks, "RING_DATA_W": ring_data_w},
+        # The ten-stop model is tens of megabytes of C++, which takes many
+        # minutes at the default optimization level and a few at -O1.
+        build_args=["-CFLAGS", "-O1", "--output-split-cfuncs", "1000"],
+        seed=num_banks * 1000 + ring_data_w,
+    )
