@@ -9,51 +9,83 @@ module zl2_bank #(
     parameter REMAP_ENTRIES = (BANK_BYTES / 512 < 1024) ? BANK_BYTES / 512 : 1024,
     parameter BANK_ID = 0
 ) (
-    input clk,
-    input rst_n,
-
-    output m_ring_req_valid,
-    input m_ring_req_ready,
-    output [CF_W-1:0] m_ring_req_flit,
-    output m_ring_snp_valid,
-    input m_ring_snp_ready,
-    output [CF_W-1:0] m_ring_snp_flit,
-    output m_ring_rsp_valid,
-    input m_ring_rsp_ready,
-    output [CF_W-1:0] m_ring_rsp_flit,
-    output m_ring_dat_valid,
-    input m_ring_dat_ready,
-    output [DF_W-1:0] m_ring_dat_flit,
-    output m_ring_mig_valid,
-    // Migration lane and thresholds are for the swap engine
-    // verilator lint_off UNUSEDSIGNAL
-    input m_ring_mig_ready,
-    // verilator lint_on UNUSEDSIGNAL
-    output [DF_W-1:0] m_ring_mig_flit,
-    input [1:0] s_ring_ctrl_valid,
-    input [2*CF_W-1:0] s_ring_ctrl_flit,
-    input [1:0] s_ring_data_valid,
-    input [2*DF_W-1:0] s_ring_data_flit,
-
-    input s_sb_valid,
-    input s_sb_write,
-    input [5:0] s_sb_addr,
-    input [31:0] s_sb_wdata,
-    output m_sb_valid,
-    output [31:0] m_sb_rdata,
-    input [31:0] cfg_ctrl,
-    // verilator lint_off UNUSEDSIGNAL
-    input [31:0] cfg_thresh,
-    input [15:0] cfg_rate_cap,
-    // verilator lint_on UNUSEDSIGNAL
-
-    output m_err_valid,
-    output [3:0] m_err_cause,
-    output [LINE_ADDR_W-1:0] m_err_addr,
-    output init_done
+    clk,
+    rst_n,
+    m_ring_req_valid,
+    m_ring_req_ready,
+    m_ring_req_flit,
+    m_ring_snp_valid,
+    m_ring_snp_ready,
+    m_ring_snp_flit,
+    m_ring_rsp_valid,
+    m_ring_rsp_ready,
+    m_ring_rsp_flit,
+    m_ring_dat_valid,
+    m_ring_dat_ready,
+    m_ring_dat_flit,
+    m_ring_mig_valid,
+    m_ring_mig_ready,
+    m_ring_mig_flit,
+    s_ring_ctrl_valid,
+    s_ring_ctrl_flit,
+    s_ring_data_valid,
+    s_ring_data_flit,
+    s_sb_valid,
+    s_sb_write,
+    s_sb_addr,
+    s_sb_wdata,
+    m_sb_valid,
+    m_sb_rdata,
+    cfg_ctrl,
+    cfg_thresh,
+    cfg_rate_cap,
+    m_err_valid,
+    m_err_cause,
+    m_err_addr,
+    init_done
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  output m_ring_req_valid;
+  input m_ring_req_ready;
+  output [CF_W-1:0] m_ring_req_flit;
+  output m_ring_snp_valid;
+  input m_ring_snp_ready;
+  output [CF_W-1:0] m_ring_snp_flit;
+  output m_ring_rsp_valid;
+  input m_ring_rsp_ready;
+  output [CF_W-1:0] m_ring_rsp_flit;
+  output m_ring_dat_valid;
+  input m_ring_dat_ready;
+  output [DF_W-1:0] m_ring_dat_flit;
+  output m_ring_mig_valid;
+  // Migration lane and thresholds are for the swap engine
+  // verilator lint_off UNUSEDSIGNAL
+  input m_ring_mig_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  output [DF_W-1:0] m_ring_mig_flit;
+  input [1:0] s_ring_ctrl_valid;
+  input [2*CF_W-1:0] s_ring_ctrl_flit;
+  input [1:0] s_ring_data_valid;
+  input [2*DF_W-1:0] s_ring_data_flit;
+  input s_sb_valid;
+  input s_sb_write;
+  input [5:0] s_sb_addr;
+  input [31:0] s_sb_wdata;
+  output m_sb_valid;
+  output [31:0] m_sb_rdata;
+  input [31:0] cfg_ctrl;
+  // verilator lint_off UNUSEDSIGNAL
+  input [31:0] cfg_thresh;
+  input [15:0] cfg_rate_cap;
+  // verilator lint_on UNUSEDSIGNAL
+  output m_err_valid;
+  output [3:0] m_err_cause;
+  output [LINE_ADDR_W-1:0] m_err_addr;
+  output init_done;
 
   localparam SLOT_COUNT = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK;
   localparam SLOT_W = $clog2(SLOT_COUNT);

@@ -11,39 +11,56 @@ module zl2_bank_ingress #(
     parameter BANK_ID = 0,
     parameter SLOT_W = 5
 ) (
-    input clk,
-    input rst_n,
-
-    // Request-lane flits as they eject
-    input [1:0] s_req_valid,
-    input [2*CF_W-1:0] s_req_flit,
-
-    // Pipeline
-    output slot_valid,
-    output [SLOT_W-1:0] slot_index,
-    output [CF_W-1:0] slot_flit,
-    input slot_take,
-    input res_valid,
-    input [SLOT_W-1:0] res_index,
-    input [2:0] res_action,
-    input [3:0] res_wait,
-    input [TRACKER_ENTRIES-1:0] tracker_retire,
-    input [EVICT_ENTRIES-1:0] evict_release,
-
-    // MSHR
-    output m_miss_valid,
-    input m_miss_ready,
-    output [CF_W-1:0] m_miss_flit,
-
-    // Credit returns
-    output m_credit_valid,
-    input m_credit_ready,
-    output [CF_W-1:0] m_credit_flit,
-
-    output maint_seen
+    clk,
+    rst_n,
+    s_req_valid,
+    s_req_flit,
+    slot_valid,
+    slot_index,
+    slot_flit,
+    slot_take,
+    res_valid,
+    res_index,
+    res_action,
+    res_wait,
+    tracker_retire,
+    evict_release,
+    m_miss_valid,
+    m_miss_ready,
+    m_miss_flit,
+    m_credit_valid,
+    m_credit_ready,
+    m_credit_flit,
+    maint_seen
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  // Request-lane flits as they eject
+  input [1:0] s_req_valid;
+  input [2*CF_W-1:0] s_req_flit;
+  // Pipeline
+  output slot_valid;
+  output [SLOT_W-1:0] slot_index;
+  output [CF_W-1:0] slot_flit;
+  input slot_take;
+  input res_valid;
+  input [SLOT_W-1:0] res_index;
+  input [2:0] res_action;
+  input [3:0] res_wait;
+  input [TRACKER_ENTRIES-1:0] tracker_retire;
+  input [EVICT_ENTRIES-1:0] evict_release;
+  // MSHR
+  output m_miss_valid;
+  input m_miss_ready;
+  output [CF_W-1:0] m_miss_flit;
+  // Credit returns
+  output m_credit_valid;
+  input m_credit_ready;
+  output [CF_W-1:0] m_credit_flit;
+  output maint_seen;
 
   localparam AGENT_SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK;
   localparam N = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;

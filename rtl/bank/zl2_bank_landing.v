@@ -10,27 +10,40 @@ module zl2_bank_landing #(
     parameter ENTRIES = 32,
     parameter INDEX_W = 5
 ) (
-    input clk,
-    input rst_n,
-
-    input [1:0] wr_valid,
-    input [2*INDEX_W-1:0] wr_index,
-    input [1:0] wr_beat,
-    input [2*CORE_W-1:0] wr_core,
-    input [1:0] wr_snoop,
-    input [2*RING_DATA_W-1:0] wr_data,
-
-    output [1:0] done_valid,
-    output [2*INDEX_W-1:0] done_index,
-    output [2*CORE_W-1:0] done_core,
-    output [1:0] done_snoop,
-
-    input rd_valid,
-    input [INDEX_W-1:0] rd_index,
-    output [LINE_BITS-1:0] rd_line
+    clk,
+    rst_n,
+    wr_valid,
+    wr_index,
+    wr_beat,
+    wr_core,
+    wr_snoop,
+    wr_data,
+    done_valid,
+    done_index,
+    done_core,
+    done_snoop,
+    rd_valid,
+    rd_index,
+    rd_line
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  input [1:0] wr_valid;
+  input [2*INDEX_W-1:0] wr_index;
+  input [1:0] wr_beat;
+  input [2*CORE_W-1:0] wr_core;
+  input [1:0] wr_snoop;
+  input [2*RING_DATA_W-1:0] wr_data;
+  output [1:0] done_valid;
+  output [2*INDEX_W-1:0] done_index;
+  output [2*CORE_W-1:0] done_core;
+  output [1:0] done_snoop;
+  input rd_valid;
+  input [INDEX_W-1:0] rd_index;
+  output [LINE_BITS-1:0] rd_line;
 
   reg [BEATS_PER_LINE-1:0] arrived_reg[0:ENTRIES-1];
   reg [BEATS_PER_LINE-1:0] port_reg[0:ENTRIES-1];

@@ -11,74 +11,114 @@ module zl2_evict #(
     parameter REMAP_ENTRIES = 1024,
     parameter BANK_ID = 0
 ) (
-    input clk,
-    input rst_n,
-
-    output free_valid,
-    output [EV_W-1:0] free_index,
-
-    // Lookup from the decide stage
-    input [SET_W-1:0] look_set,
-    input [TAG_W-1:0] look_tag,
-    output look_match,
-    output [EV_W-1:0] look_index,
-
-    // Victim from the decide stage, data from the response stage
-    input alloc_valid,
-    input [EV_W-1:0] alloc_index,
-    input [SET_W-1:0] alloc_set,
-    input [TAG_W-1:0] alloc_tag,
-    input [NUM_CORES-1:0] alloc_sharers,
-    input alloc_dirty,
-    input data_valid,
-    input [EV_W-1:0] data_index,
-    input [LINE_BITS-1:0] data_line,
-
-    // Inverse lookup
-    output inv_valid,
-    input inv_ready,
-    output [CPN_W-1:0] inv_cpn,
-    input inv_rsp_valid,
-    input [PAGE_W-1:0] inv_rsp_page,
-    input inv_rsp_no_occupant,
-    input inv_rsp_error,
-
-    // Snoop issue
-    input [NUM_CLUSTERS-1:0] snoop_credit,
-    output snoop_valid,
-    output [EV_W-1:0] snoop_index,
-    output [CORE_W-1:0] snoop_core,
-    output [LINE_ADDR_W-1:0] snoop_addr,
-    input snoop_take,
-
-    // Snoop answers
-    input [1:0] ack_valid,
-    input [2*EV_W-1:0] ack_index,
-    input [2*CORE_W-1:0] ack_core,
-    input [1:0] sdat_valid,
-    input [2*EV_W-1:0] sdat_index,
-    input [2*CORE_W-1:0] sdat_core,
-    input [1:0] sdat_beat,
-    input [2*RING_DATA_W-1:0] sdat_data,
-
-    // Memory writes
-    output m_dat_valid,
-    input m_dat_ready,
-    output [DF_W-1:0] m_dat_flit,
-    input [1:0] wr_ack_valid,
-    input [1:0] wr_ack_bridge,
-
-    // Errors
-    output m_err_valid,
-    output [LINE_ADDR_W-1:0] m_err_addr,
-
-    output [EVICT_ENTRIES-1:0] release_now,
-    output [EVICT_ENTRIES-1:0] busy
+    clk,
+    rst_n,
+    free_valid,
+    free_index,
+    look_set,
+    look_tag,
+    look_match,
+    look_index,
+    alloc_valid,
+    alloc_index,
+    alloc_set,
+    alloc_tag,
+    alloc_sharers,
+    alloc_dirty,
+    data_valid,
+    data_index,
+    data_line,
+    inv_valid,
+    inv_ready,
+    inv_cpn,
+    inv_rsp_valid,
+    inv_rsp_page,
+    inv_rsp_no_occupant,
+    inv_rsp_error,
+    snoop_credit,
+    snoop_valid,
+    snoop_index,
+    snoop_core,
+    snoop_addr,
+    snoop_take,
+    ack_valid,
+    ack_index,
+    ack_core,
+    sdat_valid,
+    sdat_index,
+    sdat_core,
+    sdat_beat,
+    sdat_data,
+    m_dat_valid,
+    m_dat_ready,
+    m_dat_flit,
+    wr_ack_valid,
+    wr_ack_bridge,
+    m_err_valid,
+    m_err_addr,
+    release_now,
+    busy
 );
 
   `include "zl2_defs.vh"
 
   localparam EV_W = 3;
+
+  input clk;
+  input rst_n;
+  output free_valid;
+  output [EV_W-1:0] free_index;
+  // Lookup from the decide stage
+  input [SET_W-1:0] look_set;
+  input [TAG_W-1:0] look_tag;
+  output look_match;
+  output [EV_W-1:0] look_index;
+  // Victim from the decide stage, data from the response stage
+  input alloc_valid;
+  input [EV_W-1:0] alloc_index;
+  input [SET_W-1:0] alloc_set;
+  input [TAG_W-1:0] alloc_tag;
+  input [NUM_CORES-1:0] alloc_sharers;
+  input alloc_dirty;
+  input data_valid;
+  input [EV_W-1:0] data_index;
+  input [LINE_BITS-1:0] data_line;
+  // Inverse lookup
+  output inv_valid;
+  input inv_ready;
+  output [CPN_W-1:0] inv_cpn;
+  input inv_rsp_valid;
+  input [PAGE_W-1:0] inv_rsp_page;
+  input inv_rsp_no_occupant;
+  input inv_rsp_error;
+  // Snoop issue
+  input [NUM_CLUSTERS-1:0] snoop_credit;
+  output snoop_valid;
+  output [EV_W-1:0] snoop_index;
+  output [CORE_W-1:0] snoop_core;
+  output [LINE_ADDR_W-1:0] snoop_addr;
+  input snoop_take;
+  // Snoop answers
+  input [1:0] ack_valid;
+  input [2*EV_W-1:0] ack_index;
+  input [2*CORE_W-1:0] ack_core;
+  input [1:0] sdat_valid;
+  input [2*EV_W-1:0] sdat_index;
+  input [2*CORE_W-1:0] sdat_core;
+  input [1:0] sdat_beat;
+  input [2*RING_DATA_W-1:0] sdat_data;
+  // Memory writes
+  output m_dat_valid;
+  input m_dat_ready;
+  output [DF_W-1:0] m_dat_flit;
+  input [1:0] wr_ack_valid;
+  input [1:0] wr_ack_bridge;
+  // Errors
+  output m_err_valid;
+  output [LINE_ADDR_W-1:0] m_err_addr;
+  output [EVICT_ENTRIES-1:0] release_now;
+  output [EVICT_ENTRIES-1:0] busy;
+
   localparam CORE_IDX_W = $clog2(NUM_CORES);
   localparam N = EVICT_ENTRIES;
 

@@ -10,54 +10,81 @@ module zl2_fill_buffer #(
     parameter REMAP_ENTRIES = 1024,
     parameter BANK_ID = 0
 ) (
-    input clk,
-    input rst_n,
-
-    // Fill headers as flits eject
-    input [1:0] hdr_valid,
-    input [2*FILL_IDX_W-1:0] hdr_index,
-    input [2*LINE_ADDR_W-1:0] hdr_addr,
-    input [2*CPN_W-1:0] hdr_cpn,
-    input [2*CORE_W-1:0] hdr_core,
-    input [2*TXN_W-1:0] hdr_txn,
-    input [2*DATA_AUX_W-1:0] hdr_aux,
-
-    // Whole lines landed
-    input [1:0] land_valid,
-    input [2*FILL_IDX_W-1:0] land_index,
-
-    // Pass request to the scheduler
-    output op_valid,
-    output [FILL_IDX_W-1:0] op_index,
-    output op_merged,
-    output [LINE_ADDR_W-1:0] op_addr,
-    output [CPN_W-1:0] op_cpn,
-    output [CORE_W-1:0] op_core,
-    output [TXN_W-1:0] op_txn,
-    output [REQ_KIND_W-1:0] op_kind,
-    output op_err,
-    output [TRK_W-1:0] op_tracker,
-    output op_more,
-    input op_take,
-
-    // Outcome from the decide stage
-    input res_valid,
-    input [FILL_IDX_W-1:0] res_index,
-    input [1:0] res_code,
-    input [TRK_W-1:0] res_tracker,
-
-    input [TRACKER_ENTRIES-1:0] handoff,
-
-    // FILL_ACK and FILL_NACK
-    output m_rsp_valid,
-    input m_rsp_ready,
-    output [CF_W-1:0] m_rsp_flit
+    clk,
+    rst_n,
+    hdr_valid,
+    hdr_index,
+    hdr_addr,
+    hdr_cpn,
+    hdr_core,
+    hdr_txn,
+    hdr_aux,
+    land_valid,
+    land_index,
+    op_valid,
+    op_index,
+    op_merged,
+    op_addr,
+    op_cpn,
+    op_core,
+    op_txn,
+    op_kind,
+    op_err,
+    op_tracker,
+    op_more,
+    op_take,
+    res_valid,
+    res_index,
+    res_code,
+    res_tracker,
+    handoff,
+    m_rsp_valid,
+    m_rsp_ready,
+    m_rsp_flit
 );
 
   `include "zl2_defs.vh"
 
   localparam FILL_IDX_W = BANK_W;
   localparam TRK_W = 4;
+
+  input clk;
+  input rst_n;
+  // Fill headers as flits eject
+  input [1:0] hdr_valid;
+  input [2*FILL_IDX_W-1:0] hdr_index;
+  input [2*LINE_ADDR_W-1:0] hdr_addr;
+  input [2*CPN_W-1:0] hdr_cpn;
+  input [2*CORE_W-1:0] hdr_core;
+  input [2*TXN_W-1:0] hdr_txn;
+  input [2*DATA_AUX_W-1:0] hdr_aux;
+  // Whole lines landed
+  input [1:0] land_valid;
+  input [2*FILL_IDX_W-1:0] land_index;
+  // Pass request to the scheduler
+  output op_valid;
+  output [FILL_IDX_W-1:0] op_index;
+  output op_merged;
+  output [LINE_ADDR_W-1:0] op_addr;
+  output [CPN_W-1:0] op_cpn;
+  output [CORE_W-1:0] op_core;
+  output [TXN_W-1:0] op_txn;
+  output [REQ_KIND_W-1:0] op_kind;
+  output op_err;
+  output [TRK_W-1:0] op_tracker;
+  output op_more;
+  input op_take;
+  // Outcome from the decide stage
+  input res_valid;
+  input [FILL_IDX_W-1:0] res_index;
+  input [1:0] res_code;
+  input [TRK_W-1:0] res_tracker;
+  input [TRACKER_ENTRIES-1:0] handoff;
+  // FILL_ACK and FILL_NACK
+  output m_rsp_valid;
+  input m_rsp_ready;
+  output [CF_W-1:0] m_rsp_flit;
+
   localparam N = NUM_BANKS;
   localparam MERGE_COUNT_W = 3;
   localparam MERGE_IDX_W = 3;

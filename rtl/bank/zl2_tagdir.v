@@ -10,85 +10,142 @@ module zl2_tagdir #(
     parameter BANK_ID = 0,
     parameter SLOT_W = 5
 ) (
-    input clk,
-    input rst_n,
-
-    output init_done,
-
-    // Ingress slots
-    input slot_valid,
-    input [SLOT_W-1:0] slot_index,
-    input [CF_W-1:0] slot_flit,
-    output slot_take,
-    output res_slot_valid,
-    output [SLOT_W-1:0] res_slot_index,
-    output [2:0] res_slot_action,
-    output [3:0] res_slot_wait,
-    output [TRACKER_ENTRIES-1:0] tracker_retire,
-    output [EVICT_ENTRIES-1:0] evict_release,
-
-    // Responses and data for this block
-    input [1:0] s_ctrl_valid,
-    input [2*CF_W-1:0] s_ctrl_flit,
-    input [1:0] s_data_valid,
-    input [2*DF_W-1:0] s_data_flit,
-
-    // Remap unit
-    output lk_valid,
-    output [PAGE_W-1:0] lk_page,
-    output [CPN_W-1:0] lk_cpn,
-    output lk_fwd,
-    input lk_rsp_valid,
-    input lk_rsp_stale,
-    input [CPN_W-1:0] lk_rsp_fwd_cpn,
-    input lk_rsp_error,
-    output inv_valid,
-    input inv_ready,
-    output [CPN_W-1:0] inv_cpn,
-    input inv_rsp_valid,
-    input [PAGE_W-1:0] inv_rsp_page,
-    input inv_rsp_no_occupant,
-    input inv_rsp_error,
-
-    // Data array
-    output rd_valid,
-    output [SET_W-1:0] rd_set,
-    output [WAY_W-1:0] rd_way,
-    input rd_rsp_valid,
-    input [LINE_BITS-1:0] rd_rsp_data,
-    input rd_rsp_uncorrectable,
-    output wr_valid,
-    output [SET_W-1:0] wr_set,
-    output [WAY_W-1:0] wr_way,
-    output [LINE_BITS-1:0] wr_data,
-    input scrub_pending,
-
-    // Injection
-    output m_req_valid,
-    input m_req_ready,
-    output [CF_W-1:0] m_req_flit,
-    output m_snp_valid,
-    input m_snp_ready,
-    output [CF_W-1:0] m_snp_flit,
-    output m_rsp_valid,
-    input m_rsp_ready,
-    output [CF_W-1:0] m_rsp_flit,
-    output m_dat_valid,
-    input m_dat_ready,
-    output [DF_W-1:0] m_dat_flit,
-
-    // Events
-    output event_local_hit,
-    output event_remote_hit,
-    output event_miss,
-    output event_parity,
-    output quarantined,
-    output m_err_valid,
-    output [3:0] m_err_cause,
-    output [LINE_ADDR_W-1:0] m_err_addr
+    clk,
+    rst_n,
+    init_done,
+    slot_valid,
+    slot_index,
+    slot_flit,
+    slot_take,
+    res_slot_valid,
+    res_slot_index,
+    res_slot_action,
+    res_slot_wait,
+    tracker_retire,
+    evict_release,
+    s_ctrl_valid,
+    s_ctrl_flit,
+    s_data_valid,
+    s_data_flit,
+    lk_valid,
+    lk_page,
+    lk_cpn,
+    lk_fwd,
+    lk_rsp_valid,
+    lk_rsp_stale,
+    lk_rsp_fwd_cpn,
+    lk_rsp_error,
+    inv_valid,
+    inv_ready,
+    inv_cpn,
+    inv_rsp_valid,
+    inv_rsp_page,
+    inv_rsp_no_occupant,
+    inv_rsp_error,
+    rd_valid,
+    rd_set,
+    rd_way,
+    rd_rsp_valid,
+    rd_rsp_data,
+    rd_rsp_uncorrectable,
+    wr_valid,
+    wr_set,
+    wr_way,
+    wr_data,
+    scrub_pending,
+    m_req_valid,
+    m_req_ready,
+    m_req_flit,
+    m_snp_valid,
+    m_snp_ready,
+    m_snp_flit,
+    m_rsp_valid,
+    m_rsp_ready,
+    m_rsp_flit,
+    m_dat_valid,
+    m_dat_ready,
+    m_dat_flit,
+    event_local_hit,
+    event_remote_hit,
+    event_miss,
+    event_parity,
+    quarantined,
+    m_err_valid,
+    m_err_cause,
+    m_err_addr
 );
 
   `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  output init_done;
+  // Ingress slots
+  input slot_valid;
+  input [SLOT_W-1:0] slot_index;
+  input [CF_W-1:0] slot_flit;
+  output slot_take;
+  output res_slot_valid;
+  output [SLOT_W-1:0] res_slot_index;
+  output [2:0] res_slot_action;
+  output [3:0] res_slot_wait;
+  output [TRACKER_ENTRIES-1:0] tracker_retire;
+  output [EVICT_ENTRIES-1:0] evict_release;
+  // Responses and data for this block
+  input [1:0] s_ctrl_valid;
+  input [2*CF_W-1:0] s_ctrl_flit;
+  input [1:0] s_data_valid;
+  input [2*DF_W-1:0] s_data_flit;
+  // Remap unit
+  output lk_valid;
+  output [PAGE_W-1:0] lk_page;
+  output [CPN_W-1:0] lk_cpn;
+  output lk_fwd;
+  input lk_rsp_valid;
+  input lk_rsp_stale;
+  input [CPN_W-1:0] lk_rsp_fwd_cpn;
+  input lk_rsp_error;
+  output inv_valid;
+  input inv_ready;
+  output [CPN_W-1:0] inv_cpn;
+  input inv_rsp_valid;
+  input [PAGE_W-1:0] inv_rsp_page;
+  input inv_rsp_no_occupant;
+  input inv_rsp_error;
+  // Data array
+  output rd_valid;
+  output [SET_W-1:0] rd_set;
+  output [WAY_W-1:0] rd_way;
+  input rd_rsp_valid;
+  input [LINE_BITS-1:0] rd_rsp_data;
+  input rd_rsp_uncorrectable;
+  output wr_valid;
+  output [SET_W-1:0] wr_set;
+  output [WAY_W-1:0] wr_way;
+  output [LINE_BITS-1:0] wr_data;
+  input scrub_pending;
+  // Injection
+  output m_req_valid;
+  input m_req_ready;
+  output [CF_W-1:0] m_req_flit;
+  output m_snp_valid;
+  input m_snp_ready;
+  output [CF_W-1:0] m_snp_flit;
+  output m_rsp_valid;
+  input m_rsp_ready;
+  output [CF_W-1:0] m_rsp_flit;
+  output m_dat_valid;
+  input m_dat_ready;
+  output [DF_W-1:0] m_dat_flit;
+  // Events
+  output event_local_hit;
+  output event_remote_hit;
+  output event_miss;
+  output event_parity;
+  output quarantined;
+  output m_err_valid;
+  output [3:0] m_err_cause;
+  output [LINE_ADDR_W-1:0] m_err_addr;
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;

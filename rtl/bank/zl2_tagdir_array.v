@@ -11,28 +11,36 @@ module zl2_tagdir_array #(
     parameter SET_WORD_W = 736,
     parameter WBUF_DEPTH = 8
 ) (
-    input clk,
-    input rst_n,
-
-    output init_done,
-
-    input rd_valid,
-    input [SET_W-1:0] rd_set,
-    output [SET_WORD_W-1:0] rd_word,
-
-    input wr_valid,
-    input [SET_W-1:0] wr_set,
-    input [SET_WORD_W-1:0] wr_word,
-
-    output [WBUF_COUNT_W-1:0] wbuf_count
+    clk,
+    rst_n,
+    init_done,
+    rd_valid,
+    rd_set,
+    rd_word,
+    wr_valid,
+    wr_set,
+    wr_word,
+    wbuf_count
 );
 
   `include "zl2_defs.vh"
 
+  localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
+
+  input clk;
+  input rst_n;
+  output init_done;
+  input rd_valid;
+  input [SET_W-1:0] rd_set;
+  output [SET_WORD_W-1:0] rd_word;
+  input wr_valid;
+  input [SET_W-1:0] wr_set;
+  input [SET_WORD_W-1:0] wr_word;
+  output [WBUF_COUNT_W-1:0] wbuf_count;
+
   localparam SUB_W = 2;
   localparam SUB_DEPTH = SETS / TAG_SUBBANKS;
   localparam SUB_ADDR_W = SET_W - SUB_W;
-  localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
 
   // Init sweep
   reg sweep_busy_reg;

@@ -15,166 +15,139 @@ module zl2_tagdir_pipe #(
     parameter LAND_W = 5,
     parameter DAT_DEPTH = 6
 ) (
-    input clk,
-    input rst_n,
-    input array_ready,
-
-    // Requests in ingress slots
-    input slot_valid,
-    input [SLOT_W-1:0] slot_index,
-    input [CF_W-1:0] slot_flit,
-    output slot_take,
-    output res_slot_valid,
-    output [SLOT_W-1:0] res_slot_index,
-    output [2:0] res_slot_action,
-    output [TRK_W-1:0] res_slot_wait,
-
-    // Tracker passes
-    input trk_op_valid,
-    input [TRK_W-1:0] trk_op_index,
-    input trk_op_wbdata,
-    input [WAY_W-1:0] trk_op_way,
-    input [LINE_ADDR_W-1:0] trk_op_addr,
-    input [CPN_W-1:0] trk_op_cpn,
-    input [CORE_W-1:0] trk_op_core,
-    input [TXN_W-1:0] trk_op_txn,
-    input [OP_W-1:0] trk_op_op,
-    input [STATE_W-1:0] trk_op_grant,
-    input trk_op_err,
-    input trk_op_dirty_data,
-    input trk_op_link_valid,
-    input [FILL_IDX_W-1:0] trk_op_link_fill,
-    output trk_op_take,
-
-    // Tracker lookup and writes
-    output [SET_W-1:0] trk_look_set,
-    output [TAG_W-1:0] trk_look_tag,
-    input trk_look_match,
-    input [TRK_W-1:0] trk_look_index,
-    input trk_look_miss_record,
-    input [CORE_W-1:0] trk_look_core,
-    input [TXN_W-1:0] trk_look_txn,
-    input [REQ_KIND_W-1:0] trk_look_kind,
-    input [WAYS-1:0] trk_look_busy_ways,
-    input trk_free_valid,
-    input [TRK_W-1:0] trk_free_index,
-    output trk_cmd_valid,
-    output [TRK_W-1:0] trk_cmd_index,
-    output [TRK_STATE_W-1:0] trk_cmd_state,
-    output [SET_W-1:0] trk_cmd_set,
-    output [TAG_W-1:0] trk_cmd_tag,
-    output [WAY_W-1:0] trk_cmd_way,
-    output [LINE_ADDR_W-1:0] trk_cmd_addr,
-    output [CPN_W-1:0] trk_cmd_cpn,
-    output [CORE_W-1:0] trk_cmd_core,
-    output [TXN_W-1:0] trk_cmd_txn,
-    output [OP_W-1:0] trk_cmd_op,
-    output [STATE_W-1:0] trk_cmd_grant,
-    output trk_cmd_err,
-    output [NUM_CORES-1:0] trk_cmd_snoop_mask,
-    output trk_cmd_snoop_down,
-    output trk_cmd_link_valid,
-    output [FILL_IDX_W-1:0] trk_cmd_link_fill,
-    input [TRACKER_ENTRIES-1:0] trk_retire,
-    input [EVICT_ENTRIES-1:0] ev_release,
-
-    // Eviction buffer
-    output [SET_W-1:0] ev_look_set,
-    output [TAG_W-1:0] ev_look_tag,
-    input ev_look_match,
-    input [EV_W-1:0] ev_look_index,
-    input ev_free_valid,
-    input [EV_W-1:0] ev_free_index,
-    output ev_alloc_valid,
-    output [EV_W-1:0] ev_alloc_index,
-    output [SET_W-1:0] ev_alloc_set,
-    output [TAG_W-1:0] ev_alloc_tag,
-    output [NUM_CORES-1:0] ev_alloc_sharers,
-    output ev_alloc_dirty,
-    output ev_data_valid,
-    output [EV_W-1:0] ev_data_index,
-    output [LINE_BITS-1:0] ev_data_line,
-
-    // Fill buffer passes
-    input fill_op_valid,
-    input [FILL_IDX_W-1:0] fill_op_index,
-    input fill_op_merged,
-    input [LINE_ADDR_W-1:0] fill_op_addr,
-    input [CPN_W-1:0] fill_op_cpn,
-    input [CORE_W-1:0] fill_op_core,
-    input [TXN_W-1:0] fill_op_txn,
-    input [REQ_KIND_W-1:0] fill_op_kind,
-    input fill_op_err,
-    input [TRK_W-1:0] fill_op_tracker,
-    input fill_op_more,
-    output fill_op_take,
-    output fill_res_valid,
-    output [FILL_IDX_W-1:0] fill_res_index,
-    output [1:0] fill_res_code,
-    output [TRK_W-1:0] fill_res_tracker,
-
-    // Landing buffer read
-    output land_rd_valid,
-    output [LAND_W-1:0] land_rd_index,
-    input [LINE_BITS-1:0] land_rd_line,
-
-    // Tag array
-    output tag_rd_valid,
-    output [SET_W-1:0] tag_rd_set,
-    input [SET_WORD_W-1:0] tag_rd_word,
-    output tag_wr_valid,
-    output [SET_W-1:0] tag_wr_set,
-    output [SET_WORD_W-1:0] tag_wr_word,
-    input [WBUF_COUNT_W-1:0] wbuf_count,
-
-    // Remap lookup
-    output lk_valid,
-    output [PAGE_W-1:0] lk_page,
-    output [CPN_W-1:0] lk_cpn,
-    output lk_fwd,
-    // Both answers come at a fixed latency, which the checkers verify
-    // verilator lint_off UNUSEDSIGNAL
-    input lk_rsp_valid,
-    // verilator lint_on UNUSEDSIGNAL
-    input lk_rsp_stale,
-    input [CPN_W-1:0] lk_rsp_fwd_cpn,
-    input lk_rsp_error,
-
-    // Data array
-    output rd_valid,
-    output [SET_W-1:0] rd_set,
-    output [WAY_W-1:0] rd_way,
-    // verilator lint_off UNUSEDSIGNAL
-    input rd_rsp_valid,
-    // verilator lint_on UNUSEDSIGNAL
-    input [LINE_BITS-1:0] rd_rsp_data,
-    input rd_rsp_uncorrectable,
-    output wr_valid,
-    output [SET_W-1:0] wr_set,
-    output [WAY_W-1:0] wr_way,
-    output [LINE_BITS-1:0] wr_data,
-    input scrub_pending,
-
-    // Outputs
-    output fwd_push_valid,
-    input fwd_push_ready,
-    output [CF_W-1:0] fwd_push_flit,
-    output rsp_push_valid,
-    input rsp_push_ready,
-    output [CF_W-1:0] rsp_push_flit,
-    output dat_push_valid,
-    output [DAT_ENTRY_W-1:0] dat_push_entry,
-    input [DAT_COUNT_W-1:0] dat_count,
-
-    // Events
-    output event_local_hit,
-    output event_remote_hit,
-    output event_miss,
-    output event_parity,
-    output quarantined,
-    output err_valid,
-    output [3:0] err_cause,
-    output [LINE_ADDR_W-1:0] err_addr
+    clk,
+    rst_n,
+    array_ready,
+    slot_valid,
+    slot_index,
+    slot_flit,
+    slot_take,
+    res_slot_valid,
+    res_slot_index,
+    res_slot_action,
+    res_slot_wait,
+    trk_op_valid,
+    trk_op_index,
+    trk_op_wbdata,
+    trk_op_way,
+    trk_op_addr,
+    trk_op_cpn,
+    trk_op_core,
+    trk_op_txn,
+    trk_op_op,
+    trk_op_grant,
+    trk_op_err,
+    trk_op_dirty_data,
+    trk_op_link_valid,
+    trk_op_link_fill,
+    trk_op_take,
+    trk_look_set,
+    trk_look_tag,
+    trk_look_match,
+    trk_look_index,
+    trk_look_miss_record,
+    trk_look_core,
+    trk_look_txn,
+    trk_look_kind,
+    trk_look_busy_ways,
+    trk_free_valid,
+    trk_free_index,
+    trk_cmd_valid,
+    trk_cmd_index,
+    trk_cmd_state,
+    trk_cmd_set,
+    trk_cmd_tag,
+    trk_cmd_way,
+    trk_cmd_addr,
+    trk_cmd_cpn,
+    trk_cmd_core,
+    trk_cmd_txn,
+    trk_cmd_op,
+    trk_cmd_grant,
+    trk_cmd_err,
+    trk_cmd_snoop_mask,
+    trk_cmd_snoop_down,
+    trk_cmd_link_valid,
+    trk_cmd_link_fill,
+    trk_retire,
+    ev_release,
+    ev_look_set,
+    ev_look_tag,
+    ev_look_match,
+    ev_look_index,
+    ev_free_valid,
+    ev_free_index,
+    ev_alloc_valid,
+    ev_alloc_index,
+    ev_alloc_set,
+    ev_alloc_tag,
+    ev_alloc_sharers,
+    ev_alloc_dirty,
+    ev_data_valid,
+    ev_data_index,
+    ev_data_line,
+    fill_op_valid,
+    fill_op_index,
+    fill_op_merged,
+    fill_op_addr,
+    fill_op_cpn,
+    fill_op_core,
+    fill_op_txn,
+    fill_op_kind,
+    fill_op_err,
+    fill_op_tracker,
+    fill_op_more,
+    fill_op_take,
+    fill_res_valid,
+    fill_res_index,
+    fill_res_code,
+    fill_res_tracker,
+    land_rd_valid,
+    land_rd_index,
+    land_rd_line,
+    tag_rd_valid,
+    tag_rd_set,
+    tag_rd_word,
+    tag_wr_valid,
+    tag_wr_set,
+    tag_wr_word,
+    wbuf_count,
+    lk_valid,
+    lk_page,
+    lk_cpn,
+    lk_fwd,
+    lk_rsp_valid,
+    lk_rsp_stale,
+    lk_rsp_fwd_cpn,
+    lk_rsp_error,
+    rd_valid,
+    rd_set,
+    rd_way,
+    rd_rsp_valid,
+    rd_rsp_data,
+    rd_rsp_uncorrectable,
+    wr_valid,
+    wr_set,
+    wr_way,
+    wr_data,
+    scrub_pending,
+    fwd_push_valid,
+    fwd_push_ready,
+    fwd_push_flit,
+    rsp_push_valid,
+    rsp_push_ready,
+    rsp_push_flit,
+    dat_push_valid,
+    dat_push_entry,
+    dat_count,
+    event_local_hit,
+    event_remote_hit,
+    event_miss,
+    event_parity,
+    quarantined,
+    err_valid,
+    err_cause,
+    err_addr
 );
 
   `include "zl2_defs.vh"
@@ -186,6 +159,157 @@ module zl2_tagdir_pipe #(
   localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
   localparam DAT_COUNT_W = $clog2(DAT_DEPTH + 1);
   localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
+
+  input clk;
+  input rst_n;
+  input array_ready;
+  // Requests in ingress slots
+  input slot_valid;
+  input [SLOT_W-1:0] slot_index;
+  input [CF_W-1:0] slot_flit;
+  output slot_take;
+  output res_slot_valid;
+  output [SLOT_W-1:0] res_slot_index;
+  output [2:0] res_slot_action;
+  output [TRK_W-1:0] res_slot_wait;
+  // Tracker passes
+  input trk_op_valid;
+  input [TRK_W-1:0] trk_op_index;
+  input trk_op_wbdata;
+  input [WAY_W-1:0] trk_op_way;
+  input [LINE_ADDR_W-1:0] trk_op_addr;
+  input [CPN_W-1:0] trk_op_cpn;
+  input [CORE_W-1:0] trk_op_core;
+  input [TXN_W-1:0] trk_op_txn;
+  input [OP_W-1:0] trk_op_op;
+  input [STATE_W-1:0] trk_op_grant;
+  input trk_op_err;
+  input trk_op_dirty_data;
+  input trk_op_link_valid;
+  input [FILL_IDX_W-1:0] trk_op_link_fill;
+  output trk_op_take;
+  // Tracker lookup and writes
+  output [SET_W-1:0] trk_look_set;
+  output [TAG_W-1:0] trk_look_tag;
+  input trk_look_match;
+  input [TRK_W-1:0] trk_look_index;
+  input trk_look_miss_record;
+  input [CORE_W-1:0] trk_look_core;
+  input [TXN_W-1:0] trk_look_txn;
+  input [REQ_KIND_W-1:0] trk_look_kind;
+  input [WAYS-1:0] trk_look_busy_ways;
+  input trk_free_valid;
+  input [TRK_W-1:0] trk_free_index;
+  output trk_cmd_valid;
+  output [TRK_W-1:0] trk_cmd_index;
+  output [TRK_STATE_W-1:0] trk_cmd_state;
+  output [SET_W-1:0] trk_cmd_set;
+  output [TAG_W-1:0] trk_cmd_tag;
+  output [WAY_W-1:0] trk_cmd_way;
+  output [LINE_ADDR_W-1:0] trk_cmd_addr;
+  output [CPN_W-1:0] trk_cmd_cpn;
+  output [CORE_W-1:0] trk_cmd_core;
+  output [TXN_W-1:0] trk_cmd_txn;
+  output [OP_W-1:0] trk_cmd_op;
+  output [STATE_W-1:0] trk_cmd_grant;
+  output trk_cmd_err;
+  output [NUM_CORES-1:0] trk_cmd_snoop_mask;
+  output trk_cmd_snoop_down;
+  output trk_cmd_link_valid;
+  output [FILL_IDX_W-1:0] trk_cmd_link_fill;
+  input [TRACKER_ENTRIES-1:0] trk_retire;
+  input [EVICT_ENTRIES-1:0] ev_release;
+  // Eviction buffer
+  output [SET_W-1:0] ev_look_set;
+  output [TAG_W-1:0] ev_look_tag;
+  input ev_look_match;
+  input [EV_W-1:0] ev_look_index;
+  input ev_free_valid;
+  input [EV_W-1:0] ev_free_index;
+  output ev_alloc_valid;
+  output [EV_W-1:0] ev_alloc_index;
+  output [SET_W-1:0] ev_alloc_set;
+  output [TAG_W-1:0] ev_alloc_tag;
+  output [NUM_CORES-1:0] ev_alloc_sharers;
+  output ev_alloc_dirty;
+  output ev_data_valid;
+  output [EV_W-1:0] ev_data_index;
+  output [LINE_BITS-1:0] ev_data_line;
+  // Fill buffer passes
+  input fill_op_valid;
+  input [FILL_IDX_W-1:0] fill_op_index;
+  input fill_op_merged;
+  input [LINE_ADDR_W-1:0] fill_op_addr;
+  input [CPN_W-1:0] fill_op_cpn;
+  input [CORE_W-1:0] fill_op_core;
+  input [TXN_W-1:0] fill_op_txn;
+  input [REQ_KIND_W-1:0] fill_op_kind;
+  input fill_op_err;
+  input [TRK_W-1:0] fill_op_tracker;
+  input fill_op_more;
+  output fill_op_take;
+  output fill_res_valid;
+  output [FILL_IDX_W-1:0] fill_res_index;
+  output [1:0] fill_res_code;
+  output [TRK_W-1:0] fill_res_tracker;
+  // Landing buffer read
+  output land_rd_valid;
+  output [LAND_W-1:0] land_rd_index;
+  input [LINE_BITS-1:0] land_rd_line;
+  // Tag array
+  output tag_rd_valid;
+  output [SET_W-1:0] tag_rd_set;
+  input [SET_WORD_W-1:0] tag_rd_word;
+  output tag_wr_valid;
+  output [SET_W-1:0] tag_wr_set;
+  output [SET_WORD_W-1:0] tag_wr_word;
+  input [WBUF_COUNT_W-1:0] wbuf_count;
+  // Remap lookup
+  output lk_valid;
+  output [PAGE_W-1:0] lk_page;
+  output [CPN_W-1:0] lk_cpn;
+  output lk_fwd;
+  // Both answers come at a fixed latency, which the checkers verify
+  // verilator lint_off UNUSEDSIGNAL
+  input lk_rsp_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  input lk_rsp_stale;
+  input [CPN_W-1:0] lk_rsp_fwd_cpn;
+  input lk_rsp_error;
+  // Data array
+  output rd_valid;
+  output [SET_W-1:0] rd_set;
+  output [WAY_W-1:0] rd_way;
+  // verilator lint_off UNUSEDSIGNAL
+  input rd_rsp_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  input [LINE_BITS-1:0] rd_rsp_data;
+  input rd_rsp_uncorrectable;
+  output wr_valid;
+  output [SET_W-1:0] wr_set;
+  output [WAY_W-1:0] wr_way;
+  output [LINE_BITS-1:0] wr_data;
+  input scrub_pending;
+  // Outputs
+  output fwd_push_valid;
+  input fwd_push_ready;
+  output [CF_W-1:0] fwd_push_flit;
+  output rsp_push_valid;
+  input rsp_push_ready;
+  output [CF_W-1:0] rsp_push_flit;
+  output dat_push_valid;
+  output [DAT_ENTRY_W-1:0] dat_push_entry;
+  input [DAT_COUNT_W-1:0] dat_count;
+  // Events
+  output event_local_hit;
+  output event_remote_hit;
+  output event_miss;
+  output event_parity;
+  output quarantined;
+  output err_valid;
+  output [3:0] err_cause;
+  output [LINE_ADDR_W-1:0] err_addr;
+
   localparam SRC_W = 6;
 
   // Tag entry fields

@@ -12,88 +12,78 @@ module zl2_tagdir_sched #(
     parameter SLOT_W = 5,
     parameter DAT_DEPTH = 6
 ) (
-    input clk,
-    input rst_n,
-    input array_ready,
-    input scrub_pending,
-    input [WBUF_COUNT_W-1:0] wbuf_count,
-    input [DAT_COUNT_W-1:0] dat_count,
-
-    // Work behind the pick
-    input c_tag_writer,
-    input c_data,
-    input d_data,
-    input e_data,
-
-    // Sources
-    input ecc_valid,
-    input [LINE_ADDR_W-1:0] ecc_addr,
-    input [CPN_W-1:0] ecc_cpn,
-    input [WAY_W-1:0] ecc_way,
-    input [CORE_W-1:0] ecc_core,
-    input [TXN_W-1:0] ecc_txn,
-    output ecc_take,
-    input slot_valid,
-    input [SLOT_W-1:0] slot_index,
-    // verilator lint_off UNUSEDSIGNAL
-    input [CF_W-1:0] slot_flit,
-    // verilator lint_on UNUSEDSIGNAL
-    output slot_take,
-    input trk_op_valid,
-    input [TRK_W-1:0] trk_op_index,
-    input trk_op_wbdata,
-    input [WAY_W-1:0] trk_op_way,
-    input [LINE_ADDR_W-1:0] trk_op_addr,
-    input [CPN_W-1:0] trk_op_cpn,
-    input [CORE_W-1:0] trk_op_core,
-    input [TXN_W-1:0] trk_op_txn,
-    input [OP_W-1:0] trk_op_op,
-    input [STATE_W-1:0] trk_op_grant,
-    input trk_op_err,
-    input trk_op_dirty_data,
-    input trk_op_link_valid,
-    input [FILL_IDX_W-1:0] trk_op_link_fill,
-    output trk_op_take,
-    input fill_op_valid,
-    input [FILL_IDX_W-1:0] fill_op_index,
-    input fill_op_merged,
-    input [LINE_ADDR_W-1:0] fill_op_addr,
-    input [CPN_W-1:0] fill_op_cpn,
-    input [CORE_W-1:0] fill_op_core,
-    input [TXN_W-1:0] fill_op_txn,
-    input [REQ_KIND_W-1:0] fill_op_kind,
-    input fill_op_err,
-    input [TRK_W-1:0] fill_op_tracker,
-    input fill_op_more,
-    output fill_op_take,
-
-    // Reads started for the pick
-    output tag_rd_valid,
-    output [SET_W-1:0] tag_rd_set,
-    output lk_valid,
-    output [PAGE_W-1:0] lk_page,
-    output [CPN_W-1:0] lk_cpn,
-    output lk_fwd,
-
-    // The picked operation, registered
-    output b_valid,
-    output [2:0] b_kind,
-    output [SRC_W-1:0] b_src,
-    output [OP_W-1:0] b_op,
-    output [CORE_W-1:0] b_core,
-    output [TXN_W-1:0] b_txn,
-    output [LINE_ADDR_W-1:0] b_addr,
-    output [CPN_W-1:0] b_cpn,
-    output [CTRL_AUX_W-1:0] b_aux,
-    output [WAY_W-1:0] b_way,
-    output [STATE_W-1:0] b_grant,
-    output b_err,
-    output b_flag,
-    output b_link_valid,
-    output [FILL_IDX_W-1:0] b_link_fill,
-    output [TRK_W-1:0] b_tracker,
-    output b_may_data,
-    output b_writes_tag
+    clk,
+    rst_n,
+    array_ready,
+    scrub_pending,
+    wbuf_count,
+    dat_count,
+    c_tag_writer,
+    c_data,
+    d_data,
+    e_data,
+    ecc_valid,
+    ecc_addr,
+    ecc_cpn,
+    ecc_way,
+    ecc_core,
+    ecc_txn,
+    ecc_take,
+    slot_valid,
+    slot_index,
+    slot_flit,
+    slot_take,
+    trk_op_valid,
+    trk_op_index,
+    trk_op_wbdata,
+    trk_op_way,
+    trk_op_addr,
+    trk_op_cpn,
+    trk_op_core,
+    trk_op_txn,
+    trk_op_op,
+    trk_op_grant,
+    trk_op_err,
+    trk_op_dirty_data,
+    trk_op_link_valid,
+    trk_op_link_fill,
+    trk_op_take,
+    fill_op_valid,
+    fill_op_index,
+    fill_op_merged,
+    fill_op_addr,
+    fill_op_cpn,
+    fill_op_core,
+    fill_op_txn,
+    fill_op_kind,
+    fill_op_err,
+    fill_op_tracker,
+    fill_op_more,
+    fill_op_take,
+    tag_rd_valid,
+    tag_rd_set,
+    lk_valid,
+    lk_page,
+    lk_cpn,
+    lk_fwd,
+    b_valid,
+    b_kind,
+    b_src,
+    b_op,
+    b_core,
+    b_txn,
+    b_addr,
+    b_cpn,
+    b_aux,
+    b_way,
+    b_grant,
+    b_err,
+    b_flag,
+    b_link_valid,
+    b_link_fill,
+    b_tracker,
+    b_may_data,
+    b_writes_tag
 );
 
   `include "zl2_defs.vh"
@@ -103,6 +93,86 @@ module zl2_tagdir_sched #(
   localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
   localparam DAT_COUNT_W = $clog2(DAT_DEPTH + 1);
   localparam SRC_W = 6;
+
+  input clk;
+  input rst_n;
+  input array_ready;
+  input scrub_pending;
+  input [WBUF_COUNT_W-1:0] wbuf_count;
+  input [DAT_COUNT_W-1:0] dat_count;
+  // Work behind the pick
+  input c_tag_writer;
+  input c_data;
+  input d_data;
+  input e_data;
+  // Sources
+  input ecc_valid;
+  input [LINE_ADDR_W-1:0] ecc_addr;
+  input [CPN_W-1:0] ecc_cpn;
+  input [WAY_W-1:0] ecc_way;
+  input [CORE_W-1:0] ecc_core;
+  input [TXN_W-1:0] ecc_txn;
+  output ecc_take;
+  input slot_valid;
+  input [SLOT_W-1:0] slot_index;
+  // verilator lint_off UNUSEDSIGNAL
+  input [CF_W-1:0] slot_flit;
+  // verilator lint_on UNUSEDSIGNAL
+  output slot_take;
+  input trk_op_valid;
+  input [TRK_W-1:0] trk_op_index;
+  input trk_op_wbdata;
+  input [WAY_W-1:0] trk_op_way;
+  input [LINE_ADDR_W-1:0] trk_op_addr;
+  input [CPN_W-1:0] trk_op_cpn;
+  input [CORE_W-1:0] trk_op_core;
+  input [TXN_W-1:0] trk_op_txn;
+  input [OP_W-1:0] trk_op_op;
+  input [STATE_W-1:0] trk_op_grant;
+  input trk_op_err;
+  input trk_op_dirty_data;
+  input trk_op_link_valid;
+  input [FILL_IDX_W-1:0] trk_op_link_fill;
+  output trk_op_take;
+  input fill_op_valid;
+  input [FILL_IDX_W-1:0] fill_op_index;
+  input fill_op_merged;
+  input [LINE_ADDR_W-1:0] fill_op_addr;
+  input [CPN_W-1:0] fill_op_cpn;
+  input [CORE_W-1:0] fill_op_core;
+  input [TXN_W-1:0] fill_op_txn;
+  input [REQ_KIND_W-1:0] fill_op_kind;
+  input fill_op_err;
+  input [TRK_W-1:0] fill_op_tracker;
+  input fill_op_more;
+  output fill_op_take;
+  // Reads started for the pick
+  output tag_rd_valid;
+  output [SET_W-1:0] tag_rd_set;
+  output lk_valid;
+  output [PAGE_W-1:0] lk_page;
+  output [CPN_W-1:0] lk_cpn;
+  output lk_fwd;
+  // The picked operation, registered
+  output b_valid;
+  output [2:0] b_kind;
+  output [SRC_W-1:0] b_src;
+  output [OP_W-1:0] b_op;
+  output [CORE_W-1:0] b_core;
+  output [TXN_W-1:0] b_txn;
+  output [LINE_ADDR_W-1:0] b_addr;
+  output [CPN_W-1:0] b_cpn;
+  output [CTRL_AUX_W-1:0] b_aux;
+  output [WAY_W-1:0] b_way;
+  output [STATE_W-1:0] b_grant;
+  output b_err;
+  output b_flag;
+  output b_link_valid;
+  output [FILL_IDX_W-1:0] b_link_fill;
+  output [TRK_W-1:0] b_tracker;
+  output b_may_data;
+  output b_writes_tag;
+
 
   localparam [2:0] K_REQ = 3'd0;
   localparam [2:0] K_INSTALL = 3'd1;

@@ -9,90 +9,73 @@ module zl2_tracker #(
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024
 ) (
-    input clk,
-    input rst_n,
-
-    // Free entry
-    output free_valid,
-    output [TRK_W-1:0] free_index,
-
-    // Line lookup from the decide stage
-    input [SET_W-1:0] look_set,
-    input [TAG_W-1:0] look_tag,
-    output look_match,
-    output [TRK_W-1:0] look_index,
-    output look_miss_record,
-    output [CORE_W-1:0] look_core,
-    output [TXN_W-1:0] look_txn,
-    output [REQ_KIND_W-1:0] look_kind,
-    output [WAYS-1:0] look_busy_ways,
-
-    // Whole-entry write from the decide stage
-    input cmd_valid,
-    input [TRK_W-1:0] cmd_index,
-    input [TRK_STATE_W-1:0] cmd_state,
-    input [SET_W-1:0] cmd_set,
-    input [TAG_W-1:0] cmd_tag,
-    input [WAY_W-1:0] cmd_way,
-    input [LINE_ADDR_W-1:0] cmd_addr,
-    input [CPN_W-1:0] cmd_cpn,
-    input [CORE_W-1:0] cmd_core,
-    input [TXN_W-1:0] cmd_txn,
-    input [OP_W-1:0] cmd_op,
-    input [STATE_W-1:0] cmd_grant,
-    input cmd_err,
-    input [NUM_CORES-1:0] cmd_snoop_mask,
-    input cmd_snoop_down,
-    input cmd_link_valid,
-    input [FILL_IDX_W-1:0] cmd_link_fill,
-
-    // Pass request to the scheduler
-    output op_valid,
-    output [TRK_W-1:0] op_index,
-    output op_wbdata,
-    output [WAY_W-1:0] op_way,
-    output [LINE_ADDR_W-1:0] op_addr,
-    output [CPN_W-1:0] op_cpn,
-    output [CORE_W-1:0] op_core,
-    output [TXN_W-1:0] op_txn,
-    output [OP_W-1:0] op_op,
-    output [STATE_W-1:0] op_grant,
-    output op_err,
-    output op_dirty_data,
-    output op_link_valid,
-    output [FILL_IDX_W-1:0] op_link_fill,
-    input op_take,
-
-    // Responses from agents, up to two a cycle
-    input [1:0] ack_valid,
-    input [1:0] ack_comp,
-    input [2*CORE_W-1:0] ack_core,
-    input [2*TXN_W-1:0] ack_txn,
-
-    // Writeback data owner lookup, one per data port
-    input [2*CORE_W-1:0] wb_core,
-    input [2*TXN_W-1:0] wb_txn,
-    output [1:0] wb_match,
-    output [2*TRK_W-1:0] wb_index,
-
-    // Lines landed for tracker entries
-    input [1:0] land_valid,
-    input [2*TRK_W-1:0] land_index,
-    input [2*CORE_W-1:0] land_core,
-    input [1:0] land_snoop,
-
-    // Snoop issue
-    input [NUM_CLUSTERS-1:0] snoop_credit,
-    output snoop_valid,
-    output [TRK_W-1:0] snoop_index,
-    output [CORE_W-1:0] snoop_core,
-    output snoop_down,
-    output [LINE_ADDR_W-1:0] snoop_addr,
-    input snoop_take,
-
-    output [TRACKER_ENTRIES-1:0] handoff,
-    output [TRACKER_ENTRIES-1:0] retire,
-    output [TRACKER_ENTRIES-1:0] busy
+    clk,
+    rst_n,
+    free_valid,
+    free_index,
+    look_set,
+    look_tag,
+    look_match,
+    look_index,
+    look_miss_record,
+    look_core,
+    look_txn,
+    look_kind,
+    look_busy_ways,
+    cmd_valid,
+    cmd_index,
+    cmd_state,
+    cmd_set,
+    cmd_tag,
+    cmd_way,
+    cmd_addr,
+    cmd_cpn,
+    cmd_core,
+    cmd_txn,
+    cmd_op,
+    cmd_grant,
+    cmd_err,
+    cmd_snoop_mask,
+    cmd_snoop_down,
+    cmd_link_valid,
+    cmd_link_fill,
+    op_valid,
+    op_index,
+    op_wbdata,
+    op_way,
+    op_addr,
+    op_cpn,
+    op_core,
+    op_txn,
+    op_op,
+    op_grant,
+    op_err,
+    op_dirty_data,
+    op_link_valid,
+    op_link_fill,
+    op_take,
+    ack_valid,
+    ack_comp,
+    ack_core,
+    ack_txn,
+    wb_core,
+    wb_txn,
+    wb_match,
+    wb_index,
+    land_valid,
+    land_index,
+    land_core,
+    land_snoop,
+    snoop_credit,
+    snoop_valid,
+    snoop_index,
+    snoop_core,
+    snoop_down,
+    snoop_addr,
+    snoop_take,
+    handoff,
+    retire,
+    busy
 );
 
   `include "zl2_defs.vh"
@@ -100,6 +83,83 @@ module zl2_tracker #(
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
   localparam FILL_IDX_W = BANK_W;
+
+  input clk;
+  input rst_n;
+  // Free entry
+  output free_valid;
+  output [TRK_W-1:0] free_index;
+  // Line lookup from the decide stage
+  input [SET_W-1:0] look_set;
+  input [TAG_W-1:0] look_tag;
+  output look_match;
+  output [TRK_W-1:0] look_index;
+  output look_miss_record;
+  output [CORE_W-1:0] look_core;
+  output [TXN_W-1:0] look_txn;
+  output [REQ_KIND_W-1:0] look_kind;
+  output [WAYS-1:0] look_busy_ways;
+  // Whole-entry write from the decide stage
+  input cmd_valid;
+  input [TRK_W-1:0] cmd_index;
+  input [TRK_STATE_W-1:0] cmd_state;
+  input [SET_W-1:0] cmd_set;
+  input [TAG_W-1:0] cmd_tag;
+  input [WAY_W-1:0] cmd_way;
+  input [LINE_ADDR_W-1:0] cmd_addr;
+  input [CPN_W-1:0] cmd_cpn;
+  input [CORE_W-1:0] cmd_core;
+  input [TXN_W-1:0] cmd_txn;
+  input [OP_W-1:0] cmd_op;
+  input [STATE_W-1:0] cmd_grant;
+  input cmd_err;
+  input [NUM_CORES-1:0] cmd_snoop_mask;
+  input cmd_snoop_down;
+  input cmd_link_valid;
+  input [FILL_IDX_W-1:0] cmd_link_fill;
+  // Pass request to the scheduler
+  output op_valid;
+  output [TRK_W-1:0] op_index;
+  output op_wbdata;
+  output [WAY_W-1:0] op_way;
+  output [LINE_ADDR_W-1:0] op_addr;
+  output [CPN_W-1:0] op_cpn;
+  output [CORE_W-1:0] op_core;
+  output [TXN_W-1:0] op_txn;
+  output [OP_W-1:0] op_op;
+  output [STATE_W-1:0] op_grant;
+  output op_err;
+  output op_dirty_data;
+  output op_link_valid;
+  output [FILL_IDX_W-1:0] op_link_fill;
+  input op_take;
+  // Responses from agents, up to two a cycle
+  input [1:0] ack_valid;
+  input [1:0] ack_comp;
+  input [2*CORE_W-1:0] ack_core;
+  input [2*TXN_W-1:0] ack_txn;
+  // Writeback data owner lookup, one per data port
+  input [2*CORE_W-1:0] wb_core;
+  input [2*TXN_W-1:0] wb_txn;
+  output [1:0] wb_match;
+  output [2*TRK_W-1:0] wb_index;
+  // Lines landed for tracker entries
+  input [1:0] land_valid;
+  input [2*TRK_W-1:0] land_index;
+  input [2*CORE_W-1:0] land_core;
+  input [1:0] land_snoop;
+  // Snoop issue
+  input [NUM_CLUSTERS-1:0] snoop_credit;
+  output snoop_valid;
+  output [TRK_W-1:0] snoop_index;
+  output [CORE_W-1:0] snoop_core;
+  output snoop_down;
+  output [LINE_ADDR_W-1:0] snoop_addr;
+  input snoop_take;
+  output [TRACKER_ENTRIES-1:0] handoff;
+  output [TRACKER_ENTRIES-1:0] retire;
+  output [TRACKER_ENTRIES-1:0] busy;
+
 
   localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
   localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
