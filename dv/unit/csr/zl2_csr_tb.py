@@ -1,0 +1,537 @@
+"""cocotb testbench for zl2_csr: APB on pclk, a side-band model of the banks on clk."""
+
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+LINE_ADDR_W = 38
+IRQ_BITS = 7
+WATCHDOG_PCLK = 2000
+
+# Register offsets, from the interface specification (Registers)
+ID = 0x000
+VERSION = 0x004
+CONFIG = 0x008
+STATUS = 0x00C
+CTRL = 0x010
+THRESH = 0x014
+RATE_CAP = 0x018
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+ERR_INFO = 0x028
+ERR_ADDR_LO = 0x02C
+ERR_ADDR_HI = 0x030
+BANK_BASE = 0x100
+BANK_STRIDE = 0x40
+BANK_WORDS = 9
+
+ID_VALUE = 0x5A4C3200
+VERSION_VALUE = 0x00010000
+WRITABLE = {CTRL: 0xF, THRESH: 0xFF3F, RATE_CAP: 0xFFFF, IRQ_ENABLE: 0x7F}
+
+
+class RegisterModel:
+    """Reference model of the registers in the interface specification."""
+
+    def __init__(self, banks, bank_bytes, ring_width, remap_entries):
+        self.banks = banks
+        self.config = ((banks.bit_length() - 1) | ((bank_bytes.bit_length() - 1) << 8)
+                       | ((1 << 16) if ring_width == 512 else 0)
+                       | ((remap_entries // 8) << 20))
+        self.bank_values = [[0] * BANK_WORDS for _ in range(banks)]
+        self.reset()
+
+    def reset(self):
+        self.regs = {CTRL: 0xE, THRESH: (32 << 8) | 8, RATE_CAP: 256, IRQ_ENABLE: 0}
+        self.irq_status = 0
+        self.err_valid = False
+        self.err_source = 0
+        self.err_cause = 0
+        self.err_line = 0
+
+    def mapped(self, addr):
+        addr &= 0xFFFC
+        if addr in (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
+            return True
+        if addr in WRITABLE:
+            return True
+        return self.bank_of(addr) is not None
+
+    def bank_of(self, addr):
+        if addr < BANK_BASE:
+            return None
+        bank, offset = divmod(addr - BANK_BASE, BANK_STRIDE)
+        if bank >= self.banks or offset // 4 >= BANK_WORDS:
+            return None
+        return bank, offset // 4
+
+    def read(self, addr):
+        addr &= 0xFFFC
+        if addr == ID:
+            return ID_VALUE
+        if addr == VERSION:
+            return VERSION_VALUE
+        if addr == CONFIG:
+            return self.config
+        if addr == STATUS:
+            return 1
+        if addr in WRITABLE:
+            return self.regs[addr]
+        if addr == IRQ_STATUS:
+            return self.irq_status
+        if addr == ERR_INFO:
+            return (int(self.err_valid) << 31) | (self.err_source << 16) | self.err_cause
+        if addr == ERR_ADDR_LO:
+            return (self.err_line << 6) & 0xFFFFFFFF
+        if addr == ERR_ADDR_HI:
+            return (self.err_line << 6) >> 32
+        bank, word = self.bank_of(addr)
+        return self.bank_values[bank][word]
+
+    def write(self, addr, data):
+        addr &= 0xFFFC
+        if addr in WRITABLE:
+            self.regs[addr] = data & WRITABLE[addr]
+        elif addr == IRQ_STATUS:
+            self.irq_status &= ~data
+        elif addr == ERR_ADDR_HI:
+            self.err_valid = False
+            self.err_source = self.err_cause = self.err_line = 0
+
+    def error_events(self, events):
+        """events: (source, cause, line) raised in one clk cycle."""
+        for source, cause, line in sorted(events):
+            if cause < IRQ_BITS:
+                self.irq_status |= 1 << cause
+        if events and not self.err_valid:
+            source, cause, line = min(events)
+            self.err_valid = True
+            self.err_source = source if source < self.banks else 16 + source - self.banks
+            self.err_cause = cause
+            self.err_line = line
+
+    def irq(self):
+        return int(bool(self.irq_status & self.regs[IRQ_ENABLE]))
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.banks = int(dut.NUM_BANKS.value)
+        self.model = RegisterModel(self.banks, int(dut.BANK_BYTES.value),
+                                   int(dut.RING_DATA_W.value), int(dut.REMAP_ENTRIES.value))
+        for bank in range(self.banks):
+            for word in range(BANK_WORDS):
+                self.model.bank_values[bank][word] = self.rng.getrandbits(32)
+        self.bank_delay = (2, 12)
+        self.sideband_log = []
+        self.pending = {}
+
+    async def sideband(self):
+        """Bank side of the star: one answer per access, after a random delay."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if dut.rst_n.value == 0:
+                self.pending = {}
+                dut.s_sb_valid.value = 0
+                continue
+            requests = int(dut.m_sb_valid.value)
+            writes = int(dut.m_sb_write.value)
+            addrs = int(dut.m_sb_addr.value)
+            for bank in range(self.banks):
+                if requests >> bank & 1:
+                    assert bank not in self.pending, f"second side-band access to bank {bank}"
+                    word = (addrs >> (6 * bank)) & 0x3F
+                    assert word < BANK_WORDS, f"side-band word {word} outside the bank window"
+                    delay = self.rng.randint(*self.bank_delay)
+                    value = 0 if writes >> bank & 1 else self.model.bank_values[bank][word]
+                    self.pending[bank] = [delay, value]
+                    self.sideband_log.append((bank, word, writes >> bank & 1))
+            valid = 0
+            rdata = 0
+            for bank in list(self.pending):
+                self.pending[bank][0] -= 1
+                if self.pending[bank][0] <= 0:
+                    valid |= 1 << bank
+                    rdata |= self.pending[bank][1] << (32 * bank)
+                    del self.pending[bank]
+                else:
+                    rdata |= self.rng.getrandbits(32) << (32 * bank)
+            dut.s_sb_valid.value = valid
+            dut.s_sb_rdata.value = rdata
+
+    async def inject(self, events):
+        """Raise error events in one clk cycle and let them settle."""
+        dut = self.dut
+        sources = self.banks + 2
+        await FallingEdge(dut.clk)
+        valid = cause_bits = addr_bits = 0
+        for source, cause, line in events:
+            valid |= 1 << source
+            cause_bits |= cause << (4 * source)
+            addr_bits |= line << (LINE_ADDR_W * source)
+        dut.s_err_valid.value = valid
+        dut.s_err_cause.value = cause_bits
+        dut.s_err_addr.value = addr_bits
+        await FallingEdge(dut.clk)
+        dut.s_err_valid.value = 0
+        dut.s_err_cause.value = self.rng.getrandbits(4 * sources)
+        dut.s_err_addr.value = self.rng.getrandbits(LINE_ADDR_W * sources)
+        self.model.error_events(events)
+        await self.settle()
+
+    async def settle(self):
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+
+    def random_events(self):
+        events = []
+        for source in self.rng.sample(range(self.banks + 2), self.rng.randint(1, 3)):
+            events.append((source, self.rng.randrange(IRQ_BITS), self.rng.getrandbits(LINE_ADDR_W)))
+        return events
+
+    def check_config_outputs(self):
+        dut = self.dut
+        regs = self.model.regs
+        assert int(dut.cfg_ctrl.value) == regs[CTRL], "cfg_ctrl differs from CTRL"
+        assert int(dut.cfg_thresh.value) == regs[THRESH], "cfg_thresh differs from THRESH"
+        assert int(dut.cfg_rate_cap.value) == regs[RATE_CAP], "cfg_rate_cap differs"
+        assert int(dut.irq.value) == self.model.irq(), "irq differs from IRQ_STATUS & IRQ_ENABLE"
+
+
+async def raw_access(dut, addr, write=False, data=0, abandon=None):
+    """One APB transfer driven by hand; returns (pslverr, prdata) or None if abandoned."""
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = int(write)
+    dut.s_apb_paddr.value = addr
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = 0xF
+    await RisingEdge(dut.pclk)
+    dut.s_apb_penable.value = 1
+    for _ in range(WATCHDOG_PCLK):
+        await FallingEdge(dut.pclk)
+        if abandon is not None and abandon():
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+            return None
+        if dut.s_apb_pready.value == 1:
+            result = (int(dut.s_apb_pslverr.value), int(dut.s_apb_prdata.value))
+            await RisingEdge(dut.pclk)
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+            return result
+    raise AssertionError(f"APB access to {addr:#x} never completed (watchdog)")
+
+
+async def check_read(bench, addr, expect_error=None):
+    model = bench.model
+    error = (not model.mapped(addr)) if expect_error is None else expect_error
+    result = await raw_access(bench.dut, addr)
+    expected = (1, 0) if error else (0, model.read(addr))
+    assert result == expected, f"read {addr:#x}: got {result}, expected {expected}"
+
+
+async def check_write(bench, addr, data, expect_error=None):
+    model = bench.model
+    error = (not model.mapped(addr)) if expect_error is None else expect_error
+    result = await raw_access(bench.dut, addr, True, data)
+    assert result[0] == int(error), f"write {addr:#x}: PSLVERR {result[0]}, expected {int(error)}"
+    if not error:
+        model.write(addr, data)
+
+
+async def start(dut, seed, init_delay=20):
+    clk_ps = int(os.environ.get("ZL2_CLK_PS", "2500"))
+    pclk_ps = int(os.environ.get("ZL2_PCLK_PS", "7300"))
+    bench = Bench(dut, seed)
+    dut.rst_n.value = 0
+    dut.presetn.value = 0
+    dut.init_done.value = 0
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_paddr.value = 0
+    dut.s_apb_pwdata.value = 0
+    dut.s_apb_pstrb.value = 0
+    dut.s_apb_pprot.value = 0
+    dut.s_sb_valid.value = 0
+    dut.s_sb_rdata.value = 0
+    dut.s_err_valid.value = 0
+    dut.s_err_cause.value = 0
+    dut.s_err_addr.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, clk_ps, unit="ps").start())
+    cocotb.start_soon(Clock(dut.pclk, pclk_ps, unit="ps").start())
+    cocotb.start_soon(bench.sideband())
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.pclk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+    await release_init(bench, init_delay)
+    return bench
+
+
+async def release_init(bench, cycles):
+    for _ in range(cycles):
+        await FallingEdge(bench.dut.clk)
+    bench.dut.init_done.value = 1
+    for _ in range(4):
+        await RisingEdge(bench.dut.pclk)
+        await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_registers_through_apb_master(dut):
+    """Reset values, read/write registers and bank registers through cocotbext-apb."""
+    bench = await start(dut, 1)
+    master = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.pclk)
+    logging.getLogger(f"cocotb.{dut._name}.s_apb").setLevel(logging.WARNING)
+    model = bench.model
+
+    async def read(addr):
+        error = not model.mapped(addr)
+        value = int.from_bytes(await master.read(addr, error_expected=error), "little")
+        expected = 0 if error else model.read(addr)
+        assert value == expected, f"read {addr:#x}: {value:#x}, expected {expected:#x}"
+
+    for addr in (ID, VERSION, CONFIG, STATUS, CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE,
+                 ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
+        await read(addr)
+    bench.check_config_outputs()
+
+    for addr in WRITABLE:
+        for _ in range(3):
+            data = bench.rng.getrandbits(32)
+            await master.write(addr, data)
+            model.write(addr, data)
+            await read(addr)
+    await bench.settle()
+    bench.check_config_outputs()
+
+    # Read-only registers ignore writes
+    for addr in (ID, VERSION, CONFIG, STATUS, ERR_INFO, ERR_ADDR_LO):
+        await master.write(addr, bench.rng.getrandbits(32))
+        await read(addr)
+
+    for bank in range(bench.banks):
+        for word in range(BANK_WORDS):
+            await read(BANK_BASE + BANK_STRIDE * bank + 4 * word)
+    assert len(bench.sideband_log) == bench.banks * BANK_WORDS
+
+
+@cocotb.test()
+async def test_unmapped_addresses(dut):
+    """Every address that is not listed completes with PSLVERR and read data 0."""
+    bench = await start(dut, 2)
+    holes = [0x01C, 0x034, 0x03C, 0x0FC, 0xFFFC, BANK_BASE + BANK_STRIDE * bench.banks,
+             BANK_BASE + BANK_STRIDE * bench.banks + 8]
+    for bank in range(bench.banks):
+        holes.append(BANK_BASE + BANK_STRIDE * bank + 4 * bench.rng.randrange(BANK_WORDS, 16))
+    for _ in range(20):
+        addr = bench.rng.randrange(0x10000) & 0xFFFC
+        if not bench.model.mapped(addr):
+            holes.append(addr)
+    for addr in holes:
+        assert not bench.model.mapped(addr)
+        await check_read(bench, addr)
+        await check_write(bench, addr, bench.rng.getrandbits(32))
+    assert not bench.sideband_log, "an unmapped access reached a bank"
+    await check_read(bench, CTRL)
+
+
+@cocotb.test()
+async def test_error_log_and_irq(dut):
+    """Error events set IRQ_STATUS, the first is logged, RW1C and the ERR_INFO clear."""
+    bench = await start(dut, 3)
+    model = bench.model
+    await check_write(bench, IRQ_ENABLE, 0x7F)
+    for round_index in range(12):
+        events = bench.random_events()
+        if round_index == 3:
+            # bridge errors only, both bridges at once
+            events = [(bench.banks + 1, 4, 0x123), (bench.banks, 3, 0x3FFFFFFFFF)]
+        await bench.inject(events)
+        bench.check_config_outputs()
+        for addr in (IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
+            await check_read(bench, addr)
+        if round_index % 3 == 2:
+            await check_write(bench, ERR_ADDR_HI, 0)
+            await check_read(bench, ERR_INFO)
+        mask = bench.rng.getrandbits(IRQ_BITS)
+        await check_write(bench, IRQ_STATUS, mask)
+        await check_write(bench, IRQ_ENABLE, bench.rng.getrandbits(IRQ_BITS))
+        await bench.settle()
+        bench.check_config_outputs()
+        await check_read(bench, IRQ_STATUS)
+
+    # Cause outside IRQ_STATUS is logged but sets no bit
+    await check_write(bench, ERR_ADDR_HI, 0)
+    await check_write(bench, IRQ_STATUS, 0x7F)
+    await bench.inject([(1, 9, 0x55)])
+    await check_read(bench, IRQ_STATUS)
+    await check_read(bench, ERR_INFO)
+
+
+@cocotb.test()
+async def test_clk_reset_alone(dut):
+    """clk reset: PSLVERR during reset and init, reset in mid-access, access right after."""
+    bench = await start(dut, 4)
+    model = bench.model
+    await check_write(bench, CTRL, 0x5)
+    await check_write(bench, RATE_CAP, 77)
+    await bench.inject([(2, 0, 0x999)])
+
+    # Reset in the middle of a bank access that the bank answers slowly
+    bench.bank_delay = (400, 400)
+    task = cocotb.start_soon(raw_access(dut, BANK_BASE + 4))
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+    assert bench.pending, "the bank access did not reach the bank"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.init_done.value = 0
+    model.reset()
+    result = await task
+    assert result == (1, 0), f"access cut by clk reset returned {result}"
+    bench.bank_delay = (2, 12)
+
+    # During reset: ID and VERSION answer, everything else fails
+    await check_read(bench, ID)
+    await check_read(bench, VERSION)
+    await check_read(bench, CTRL, expect_error=True)
+    await check_write(bench, CTRL, 0xF, expect_error=True)
+    await check_read(bench, BANK_BASE, expect_error=True)
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+
+    # Access launched in the first pclk cycle after rst_n rises, still in the init sweep
+    await FallingEdge(dut.pclk)
+    dut.rst_n.value = 1
+    result = await raw_access(dut, CTRL)
+    assert result == (1, 0), f"access during the init sweep returned {result}"
+    await check_read(bench, ID)
+    await release_init(bench, 30)
+
+    # Registers are back at their reset values and the log is empty
+    for addr in (CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE, ERR_INFO, ERR_ADDR_LO):
+        await check_read(bench, addr)
+    bench.check_config_outputs()
+    await check_read(bench, BANK_BASE + 8)
+
+
+@cocotb.test()
+async def test_pclk_reset_alone(dut):
+    """pclk reset abandons the access in flight and leaves the clk side alone."""
+    bench = await start(dut, 5)
+    model = bench.model
+    await check_write(bench, CTRL, 0x3)
+    await check_write(bench, THRESH, 0x1234)
+    await check_write(bench, IRQ_ENABLE, 0x7F)
+    await bench.inject([(0, 1, 0x42)])
+
+    for round_index in range(4):
+        bench.bank_delay = (60, 200)
+        state = {"reset": False}
+        bank = round_index % bench.banks
+        task = cocotb.start_soon(raw_access(dut, BANK_BASE + BANK_STRIDE * bank,
+                                            abandon=lambda: state["reset"]))
+        for _ in range(10 + 7 * round_index):
+            await RisingEdge(dut.pclk)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        state["reset"] = True
+        assert await task is None
+        for _ in range(3):
+            await RisingEdge(dut.pclk)
+            assert dut.s_apb_pready.value == 0, "pready high in pclk reset"
+        bench.bank_delay = (2, 12)
+
+        # First access in the cycle presetn rises; it must see the new address
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+        other = (bank + 1) % bench.banks
+        await check_read(bench, BANK_BASE + BANK_STRIDE * other + 4 * (round_index + 1))
+        for addr in (CTRL, THRESH, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO):
+            await check_read(bench, addr)
+        bench.check_config_outputs()
+        assert dut.irq.value == 1, "irq lost across a pclk reset"
+
+    # A write in flight when pclk resets either lands whole or not at all
+    old = model.regs[RATE_CAP]
+    state = {"reset": False}
+    task = cocotb.start_soon(raw_access(dut, RATE_CAP, True, 0x4321, lambda: state["reset"]))
+    await RisingEdge(dut.pclk)
+    await RisingEdge(dut.pclk)
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 0
+    state["reset"] = True
+    await task
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+    result = await raw_access(dut, RATE_CAP)
+    assert result in ((0, old), (0, 0x4321)), f"RATE_CAP after a cut write: {result}"
+    model.regs[RATE_CAP] = result[1]
+    await check_read(bench, CTRL)
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random register, bank and unmapped accesses with error events in between."""
+    bench = await start(dut, 6)
+    rng = bench.rng
+    addrs = [ID, VERSION, CONFIG, STATUS, CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE,
+             ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, 0x01C, 0x040]
+    for _ in range(150):
+        choice = rng.random()
+        if choice < 0.1:
+            await bench.inject(bench.random_events())
+            bench.check_config_outputs()
+            continue
+        if choice < 0.45:
+            bank = rng.randrange(bench.banks + 1)
+            addr = BANK_BASE + BANK_STRIDE * bank + 4 * rng.randrange(12)
+        else:
+            addr = rng.choice(addrs) | rng.randrange(4)
+        if rng.random() < 0.4 and bench.model.bank_of(addr & 0xFFFC) is None:
+            await check_write(bench, addr, rng.getrandbits(32))
+        else:
+            await check_read(bench, addr)
+        if rng.random() < 0.2:
+            await bench.settle()
+            bench.check_config_outputs()
+
+
+@cocotb.test()
+async def test_short_clk_reset(dut):
+    """A one-cycle clk reset under a bank access, with init_done held, still fails the access."""
+    bench = await start(dut, 8)
+    bench.bank_delay = (300, 300)
+    task = cocotb.start_soon(raw_access(dut, BANK_BASE + BANK_STRIDE + 12))
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    assert bench.pending, "the bank access did not reach the bank"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    bench.model.reset()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.bank_delay = (2, 12)
+    result = await task
+    assert result == (1, 0), f"access cut by a short clk reset returned {result}"
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.pclk)
+    await check_read(bench, BANK_BASE + BANK_STRIDE + 12)
+    await check_read(bench, CTRL)

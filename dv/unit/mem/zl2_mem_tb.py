@@ -1,0 +1,601 @@
+"""cocotb testbench for zl2_mem: bank models on the ring ports, an AXI RAM on the memory port."""
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.memory import Memory
+
+# Flit layout, from the ring message list (Flits)
+PA_W = 44
+LINE_ADDR_W = 38
+CPN_W = 33
+TXN_W = 8
+CORE_W = 4
+OP_W = 5
+EP_W = 6
+PORT_W = 2
+
+CF_AUX = 0
+CF_CPN = CF_AUX + 16
+CF_ADDR = CF_CPN + CPN_W
+CF_TXN = CF_ADDR + LINE_ADDR_W
+CF_CORE = CF_TXN + TXN_W
+CF_OP = CF_CORE + CORE_W
+CF_SRC = CF_OP + OP_W
+CF_DST = CF_SRC + EP_W
+CF_LANE = CF_DST + EP_W
+CF_W = CF_LANE + 2
+
+DH_AUX = 0
+DH_BEAT = DH_AUX + 64
+DH_CPN = DH_BEAT + 1
+DH_ADDR = DH_CPN + CPN_W
+DH_TXN = DH_ADDR + LINE_ADDR_W
+DH_CORE = DH_TXN + TXN_W
+DH_OP = DH_CORE + CORE_W
+DH_SRC = DH_OP + OP_W
+DH_DST = DH_SRC + EP_W
+DH_LANE = DH_DST + EP_W
+DH_W = DH_LANE + 1
+
+LANE_RSP = 2
+LANE_REQ = 0
+LANE_DAT = 0
+OP_MEM_RD = 7
+OP_WR_ACK = 20
+OP_CREDIT = 21
+OP_MEM_DATA = 26
+OP_MEM_WR = 28
+CREDIT_MEM_RD = 4
+
+CREDITS_READ = 4
+MSHR_ENTRIES = 16
+CAUSE_READ = 3
+CAUSE_WRITE = 4
+
+LINE_BITS = 512
+HALF_MASK = (1 << 256) - 1
+RAM_SIZE = 1 << 20
+WATCHDOG_CYCLES = 4000
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def put(lsb, width, value):
+    return (value & ((1 << width) - 1)) << lsb
+
+
+class Geometry:
+    def __init__(self, banks, ring_width, bridge):
+        self.banks = banks
+        self.clusters = banks // 2
+        self.ring_width = ring_width
+        self.beats = LINE_BITS // ring_width
+        self.bridge = bridge
+        self.df_w = DH_W + ring_width
+        self.half_stop = self.clusters // 2 + 1
+
+    def cluster_stop(self, cluster):
+        return cluster + 1 if cluster < self.clusters // 2 else cluster + 2
+
+    def bank_ep(self, bank):
+        return (self.cluster_stop(bank // 2) << PORT_W) | (1 + bank % 2)
+
+    def bridge_ep(self):
+        return (self.half_stop if self.bridge else 0) << PORT_W
+
+
+class FaultyWrite(AxiRamWrite):
+    """AXI RAM write side that fails every write to a line in bad_lines."""
+
+    def __init__(self, *args, bad_lines=None, **kwargs):
+        self.bad_lines = bad_lines
+        super().__init__(*args, **kwargs)
+
+    async def _write(self, address, data):
+        if (address >> 6) in self.bad_lines:
+            raise ValueError("injected write error")
+        await super()._write(address, data)
+
+
+class FaultyRead(AxiRamRead):
+    """AXI RAM read side that fails every read of a line in bad_lines.
+
+    latency adds clock cycles before the first beat of every burst; the RAM
+    serves bursts in order, so later ARs queue up behind a slow one.
+    """
+
+    def __init__(self, *args, bad_lines=None, **kwargs):
+        self.bad_lines = bad_lines
+        self.latency = 0
+        super().__init__(*args, **kwargs)
+
+    async def _read(self, address, length):
+        if address % 64 == 0:
+            for _ in range(self.latency):
+                await RisingEdge(self.clock)
+        if (address >> 6) in self.bad_lines:
+            raise ValueError("injected read error")
+        return await super()._read(address, length)
+
+
+class FaultyRam(Memory):
+    def __init__(self, bus, clock, reset, bad_lines):
+        super().__init__(RAM_SIZE)
+        self.write_if = FaultyWrite(bus.write, clock, reset, reset_active_level=False,
+                                    mem=self.mem, size=RAM_SIZE, bad_lines=bad_lines)
+        self.read_if = FaultyRead(bus.read, clock, reset, reset_active_level=False,
+                                  mem=self.mem, size=RAM_SIZE, bad_lines=bad_lines)
+
+
+def pause_pattern(rng, busy):
+    while True:
+        yield rng.random() < busy
+
+
+class Read:
+    def __init__(self, bank, txn, line, core, sent):
+        self.bank = bank
+        self.txn = txn
+        self.line = line
+        self.core = core
+        self.sent = sent
+        self.expected = None
+        self.need_write = 0
+        self.beats = {}
+        self.error = 0
+        self.unblocks = None
+
+
+class Write:
+    def __init__(self, bank, txn, line, core, data):
+        self.bank = bank
+        self.txn = txn
+        self.line = line
+        self.core = core
+        self.data = data
+        self.delivered = False
+
+
+class Bench:
+    """Bank models, a reference model of memory contents and the checks."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.geo = Geometry(int(dut.NUM_BANKS.value), int(dut.RING_DATA_W.value),
+                            int(dut.BRIDGE_ID.value))
+        geo = self.geo
+        self.lines = []
+        for index in range(24):
+            high = self.rng.randrange(1 << (PA_W - 20))
+            page = (index * 2 + geo.bridge) << 12
+            self.lines.append(((high << 20) | page | (self.rng.randrange(64) << 6)) >> 6)
+        self.bad_lines = set(self.lines[-3:])
+        self.values = {line: {0} for line in self.lines}
+        self.generation = {line: 0 for line in self.lines}
+        self.cycle = 0
+        self.errors_seen = []
+        self.bad_reads = 0
+        self.bad_writes = 0
+        self.reads_done = 0
+        self.most_in_flight = 0
+        self.ack_latency = []
+        self.writes_done = 0
+        self.read_busy = 0.3
+        self.write_busy = 0.3
+        self.ring_busy = 0.3
+        self.reset_cycles = 0
+        self.clear_traffic()
+
+    def clear_traffic(self):
+        geo = self.geo
+        self.read_credits = [CREDITS_READ] * geo.banks
+        self.credits_owed = [0] * geo.banks
+        self.reads = {}
+        self.writes = {}
+        self.free_txn = [list(range(MSHR_ENTRIES)) for _ in range(geo.banks)]
+        self.ctrl_queue = []
+        self.data_queue = []
+        self.open_reads = {line: [] for line in self.lines}
+        self.delivered_reads = []
+        self.write_seq = {line: 0 for line in self.lines}
+        self.write_done_seq = {line: 0 for line in self.lines}
+        self.aw_lines = {}
+        self.blocked = {line: False for line in self.lines}
+        self.acked = {line: False for line in self.lines}
+        self.pending_write = {line: None for line in self.lines}
+        self.last_progress = self.cycle
+        self.unconfirmed = {}
+        self.reads_in_flight = 0
+
+    # ------------------------------------------------------------------
+    # Reset
+
+    def reset_model(self):
+        """Abandon every transaction, keeping the memory contents a write may have left."""
+        for line, (before, data) in self.unconfirmed.items():
+            if line in self.bad_lines:
+                continue
+            options = set()
+            for old in before:
+                options.update({old, data, (old & ~HALF_MASK) | (data & HALF_MASK)})
+            self.values[line] = options
+        self.clear_traffic()
+
+    # ------------------------------------------------------------------
+    # Stimulus
+
+    def new_read(self, bank, line=None):
+        unblockers = [l for l in self.lines if self.blocked[l] and self.acked[l]]
+        if line is not None:
+            pass
+        elif unblockers and self.rng.random() < 0.5:
+            line = self.rng.choice(unblockers)
+        else:
+            line = self.rng.choice(self.lines)
+        txn = self.free_txn[bank].pop(self.rng.randrange(len(self.free_txn[bank])))
+        read = Read(bank, txn, line, self.rng.randrange(16), self.cycle)
+        if self.blocked[line] and self.acked[line]:
+            read.unblocks = self.generation[line]
+        self.reads[(bank, txn)] = read
+        self.read_credits[bank] -= 1
+        flit = (put(CF_LANE, 2, LANE_REQ) | put(CF_DST, EP_W, self.geo.bridge_ep())
+                | put(CF_SRC, EP_W, self.geo.bank_ep(bank)) | put(CF_OP, OP_W, OP_MEM_RD)
+                | put(CF_CORE, CORE_W, read.core) | put(CF_TXN, TXN_W, txn)
+                | put(CF_ADDR, LINE_ADDR_W, line)
+                | put(CF_CPN, CPN_W, self.rng.randrange(1 << CPN_W)))
+        self.ctrl_queue.append((flit, read))
+
+    def new_write(self, bank, line=None):
+        free = [l for l in self.lines if not self.blocked[l]]
+        if line is None:
+            if not free:
+                return
+            line = self.rng.choice(free)
+        data = self.rng.getrandbits(LINE_BITS)
+        write = Write(bank, self.rng.randrange(256), line, self.rng.randrange(16), data)
+        self.writes[bank] = write
+        self.blocked[line] = True
+        self.acked[line] = False
+        self.generation[line] += 1
+        beats = list(range(self.geo.beats))
+        self.rng.shuffle(beats)
+        width = self.geo.ring_width
+        for beat in beats:
+            header = (put(DH_LANE, 1, LANE_DAT) | put(DH_DST, EP_W, self.geo.bridge_ep())
+                      | put(DH_SRC, EP_W, self.geo.bank_ep(bank)) | put(DH_OP, OP_W, OP_MEM_WR)
+                      | put(DH_CORE, CORE_W, write.core) | put(DH_TXN, TXN_W, write.txn)
+                      | put(DH_ADDR, LINE_ADDR_W, line) | put(DH_BEAT, 1, beat))
+            payload = (data >> (beat * width)) & ((1 << width) - 1)
+            self.data_queue.append(((header << width) | payload, write, beat == beats[-1]))
+
+    def generate(self, read_rate, write_rate):
+        for bank in range(self.geo.banks):
+            if (self.read_credits[bank] and self.free_txn[bank]
+                    and self.rng.random() < read_rate):
+                self.new_read(bank)
+            if bank not in self.writes and self.rng.random() < write_rate:
+                self.new_write(bank)
+
+    # ------------------------------------------------------------------
+    # Delivery events, taken at the rising edge after the flit was driven
+
+    def read_delivered(self, read):
+        line = read.line
+        read.expected = set(self.values[line])
+        read.need_write = self.write_seq[line]
+        self.open_reads[line].append(read)
+        self.delivered_reads.append(read)
+
+    def write_delivered(self, write):
+        line = write.line
+        write.delivered = True
+        write.delivered_cycle = self.cycle
+        self.write_seq[line] += 1
+        self.unconfirmed[line] = (set(self.values[line]), write.data)
+        if line not in self.bad_lines:
+            self.values[line] = {write.data}
+            for read in self.open_reads[line]:
+                read.expected.add(write.data)
+
+    # ------------------------------------------------------------------
+    # Checks on the ring outputs
+
+    def check_rsp(self, flit):
+        geo = self.geo
+        assert field(flit, CF_LANE, 2) == LANE_RSP, "response on the wrong lane"
+        assert field(flit, CF_SRC, EP_W) == geo.bridge_ep(), "response with a wrong source"
+        dst = field(flit, CF_DST, EP_W)
+        banks = [b for b in range(geo.banks) if geo.bank_ep(b) == dst]
+        assert banks, f"response to endpoint {dst:#x}, which is not a bank"
+        bank = banks[0]
+        op = field(flit, CF_OP, OP_W)
+        if op == OP_WR_ACK:
+            write = self.writes.get(bank)
+            assert write is not None and write.delivered, f"WR_ACK to bank {bank} without a write"
+            assert field(flit, CF_TXN, TXN_W) == write.txn, "WR_ACK with a wrong txn"
+            assert field(flit, CF_ADDR, LINE_ADDR_W) == write.line, "WR_ACK with a wrong line"
+            self.acked[write.line] = True
+            self.ack_latency.append(self.cycle - write.delivered_cycle)
+            del self.writes[bank]
+            self.writes_done += 1
+        elif op == OP_CREDIT:
+            assert field(flit, CF_AUX, 3) == CREDIT_MEM_RD, "credit of a wrong class"
+            assert self.credits_owed[bank] > 0, f"credit to bank {bank} before its read was issued"
+            self.credits_owed[bank] -= 1
+            self.read_credits[bank] += 1
+            assert self.read_credits[bank] <= CREDITS_READ, "more read credits than granted"
+        else:
+            raise AssertionError(f"unexpected response opcode {op}")
+        self.last_progress = self.cycle
+
+    def check_dat(self, flit):
+        geo = self.geo
+        width = geo.ring_width
+        header = flit >> width
+        payload = flit & ((1 << width) - 1)
+        assert field(header, DH_LANE, 1) == LANE_DAT, "data on the wrong lane"
+        assert field(header, DH_OP, OP_W) == OP_MEM_DATA, "data flit is not MEM_DATA"
+        assert field(header, DH_SRC, EP_W) == geo.bridge_ep(), "MEM_DATA with a wrong source"
+        dst = field(header, DH_DST, EP_W)
+        banks = [b for b in range(geo.banks) if geo.bank_ep(b) == dst]
+        assert banks, f"MEM_DATA to endpoint {dst:#x}, which is not a bank"
+        txn = field(header, DH_TXN, TXN_W)
+        read = self.reads.get((banks[0], txn))
+        assert read is not None and read.expected is not None, \
+            f"MEM_DATA for bank {banks[0]} txn {txn} that was never requested"
+        assert field(header, DH_ADDR, LINE_ADDR_W) == read.line, "MEM_DATA with a wrong line"
+        assert field(header, DH_CORE, CORE_W) == read.core, "MEM_DATA with a wrong core"
+        beat = field(header, DH_BEAT, 1)
+        assert beat not in read.beats, "beat delivered twice"
+        read.beats[beat] = payload
+        read.error |= field(header, DH_AUX, 1)
+        if len(read.beats) < geo.beats:
+            return
+        value = 0
+        for index in range(geo.beats):
+            value |= read.beats[index] << (index * width)
+        bad = read.line in self.bad_lines
+        assert read.error == int(bad), f"line {read.line:#x}: error flag {read.error}, expected {int(bad)}"
+        if bad:
+            self.bad_reads += 1
+        else:
+            assert value in read.expected, (
+                f"line {read.line:#x}: stale or wrong data {value:#x}, expected one of "
+                + ", ".join(f"{v:#x}" for v in read.expected))
+        del self.reads[(read.bank, read.txn)]
+        self.open_reads[read.line].remove(read)
+        self.free_txn[read.bank].append(read.txn)
+        if read.unblocks == self.generation[read.line]:
+            self.blocked[read.line] = False
+        self.reads_done += 1
+        self.last_progress = self.cycle
+
+    # ------------------------------------------------------------------
+    # AXI monitor
+
+    def check_ar(self, address, arlen, arsize, arburst):
+        assert (arlen, arsize, arburst) == (1, 5, 1), "AR is not one INCR line burst"
+        assert address % 64 == 0, "AR address not line aligned"
+        assert self.delivered_reads, "AR without a queued read"
+        read = self.delivered_reads.pop(0)
+        assert address >> 6 == read.line, "AR out of queue order or for a wrong line"
+        assert self.write_done_seq[read.line] >= read.need_write, \
+            f"read of line {read.line:#x} issued before the earlier write got its B response"
+        self.credits_owed[read.bank] += 1
+        self.reads_in_flight += 1
+        self.most_in_flight = max(self.most_in_flight, self.reads_in_flight)
+
+    def check_aw(self, awid, address, awlen, awsize, awburst):
+        assert (awlen, awsize, awburst) == (1, 5, 1), "AW is not one INCR line burst"
+        line = address >> 6
+        assert line in self.lines, "AW for a line nobody wrote"
+        assert awid not in self.aw_lines, "AW reuses an ID still waiting for B"
+        self.aw_lines[awid] = line
+
+    def check_b(self, bid, bresp):
+        assert bid in self.aw_lines, "B for an ID with no write"
+        line = self.aw_lines.pop(bid)
+        self.write_done_seq[line] = self.write_seq[line]
+        self.unconfirmed.pop(line, None)
+        if line in self.bad_lines:
+            assert bresp != 0
+            self.bad_writes += 1
+
+    def check_err(self, cause, address):
+        assert cause in (CAUSE_READ, CAUSE_WRITE), f"error cause {cause}"
+        assert address in self.bad_lines, f"error reported for good line {address:#x}"
+        self.errors_seen.append((cause, address))
+
+
+def drive_flits(bench, dut, probability):
+    """Put up to two queued flits on each ejection port for the next rising edge."""
+    rng = bench.rng
+    ctrl_valid = 0
+    ctrl_flit = 0
+    for port in range(2):
+        if bench.ctrl_queue and rng.random() < probability:
+            flit, read = bench.ctrl_queue.pop(0)
+            ctrl_valid |= 1 << port
+            ctrl_flit |= flit << (port * CF_W)
+            bench.read_delivered(read)
+    data_valid = 0
+    data_flit = 0
+    for port in range(2):
+        if bench.data_queue and rng.random() < probability:
+            flit, write, last = bench.data_queue.pop(0)
+            data_valid |= 1 << port
+            data_flit |= flit << (port * bench.geo.df_w)
+            if last:
+                bench.write_delivered(write)
+    dut.s_ring_ctrl_valid.value = ctrl_valid
+    dut.s_ring_ctrl_flit.value = ctrl_flit
+    dut.s_ring_data_valid.value = data_valid
+    dut.s_ring_data_flit.value = data_flit
+
+
+async def clock_bench(bench, dut, read_rate, write_rate, cycles):
+    """Run the bank models and monitors for a number of cycles."""
+    geo = bench.geo
+    rng = bench.rng
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        in_reset = dut.rst_n.value == 0
+        settled = in_reset and bench.reset_cycles > 0
+        bench.reset_cycles = bench.reset_cycles + 1 if in_reset else 0
+
+        # Outputs sampled mid-cycle, transfers happen at the next rising edge
+        rsp_ready = int(rng.random() >= bench.ring_busy) if not in_reset else 0
+        dat_ready = int(rng.random() >= bench.ring_busy) if not in_reset else 0
+        dut.m_ring_rsp_ready.value = rsp_ready
+        dut.m_ring_dat_ready.value = dat_ready
+
+        if settled:
+            assert dut.m_ring_rsp_valid.value == 0 and dut.m_ring_dat_valid.value == 0
+            assert dut.m_axi_arvalid.value == 0 and dut.m_axi_awvalid.value == 0
+            assert dut.m_axi_wvalid.value == 0
+            assert dut.m_axi_rready.value == 0 and dut.m_axi_bready.value == 0
+        if in_reset:
+            dut.s_ring_ctrl_valid.value = 0
+            dut.s_ring_data_valid.value = 0
+            continue
+
+        if dut.m_ring_rsp_valid.value == 1 and rsp_ready:
+            bench.check_rsp(int(dut.m_ring_rsp_flit.value))
+        if dut.m_ring_dat_valid.value == 1 and dat_ready:
+            bench.check_dat(int(dut.m_ring_dat_flit.value))
+        if dut.m_err_valid.value == 1:
+            bench.check_err(int(dut.m_err_cause.value), int(dut.m_err_addr.value))
+
+        # AXI handshakes in this cycle
+        if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
+            bench.check_ar(int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
+                           int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value))
+        if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
+            bench.check_aw(int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value),
+                           int(dut.m_axi_awlen.value), int(dut.m_axi_awsize.value),
+                           int(dut.m_axi_awburst.value))
+        if (dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1
+                and dut.m_axi_rlast.value == 1):
+            bench.reads_in_flight -= 1
+        if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1:
+            bench.check_b(int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value))
+
+        # New traffic and the flits for the next edge
+        bench.generate(read_rate, write_rate)
+        drive_flits(bench, dut, 0.7)
+
+        assert bench.cycle - bench.last_progress < WATCHDOG_CYCLES, "no progress (watchdog)"
+
+
+async def drain(bench, dut):
+    """Stop new traffic and wait until every request has been answered."""
+    for _ in range(WATCHDOG_CYCLES // 100):
+        await clock_bench(bench, dut, 0.0, 0.0, 100)
+        idle = (not bench.reads and not bench.writes and not bench.ctrl_queue
+                and not bench.data_queue and all(c == CREDITS_READ for c in bench.read_credits))
+        if idle:
+            return
+    raise AssertionError("traffic did not drain")
+
+
+async def start(dut, seed, busy):
+    bench = Bench(dut, seed)
+    dut.rst_n.value = 0
+    dut.s_ring_ctrl_valid.value = 0
+    dut.s_ring_data_valid.value = 0
+    dut.s_ring_ctrl_flit.value = 0
+    dut.s_ring_data_flit.value = 0
+    dut.m_ring_rsp_ready.value = 0
+    dut.m_ring_dat_ready.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    ram = FaultyRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, bench.bad_lines)
+    logging.getLogger(f"cocotb.{dut._name}.m_axi").setLevel(logging.ERROR)
+    pause_rng = random.Random(seed + 1)
+    for channel in (ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
+                    ram.read_if.ar_channel, ram.read_if.r_channel):
+        channel.set_pause_generator(pause_pattern(random.Random(pause_rng.random()), busy))
+    await clock_bench(bench, dut, 0.0, 0.0, 5)
+    dut.rst_n.value = 1
+    return bench, ram
+
+
+async def reset_pulse(bench, dut, cycles):
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    bench.reset_model()
+    await clock_bench(bench, dut, 0.0, 0.0, cycles)
+
+    # Traffic in the first cycle out of reset
+    dut.rst_n.value = 1
+    bench.new_read(0)
+    bench.new_write(1)
+    drive_flits(bench, dut, 1.0)
+
+
+@cocotb.test()
+async def test_read_after_write_hold(dut):
+    """A read queued right behind a write of the same line waits for its B response."""
+    bench, ram = await start(dut, 5, 0.0)
+    for channel in (ram.write_if.w_channel, ram.write_if.b_channel):
+        channel.set_pause_generator(pause_pattern(random.Random(9), 0.9))
+    bench.ring_busy = 0.0
+    for round_index in range(20):
+        line = bench.lines[round_index % 8]
+        bank = round_index % bench.geo.banks
+        bench.new_write(bank, line)
+        await clock_bench(bench, dut, 0.0, 0.0, 3)
+        bench.new_read((bank + 1) % bench.geo.banks, line)
+        await drain(bench, dut)
+        bench.blocked[line] = False
+    assert bench.reads_done == 20 and bench.writes_done == 20
+
+    # The buffer takes the line at once, while W and B are still stalled
+    assert max(bench.ack_latency) <= 4, f"WR_ACK latencies {bench.ack_latency}"
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random reads and writes with collisions, backpressure, AXI errors and resets."""
+    bench, _ = await start(dut, 17, 0.3)
+    for phase in range(6):
+        await clock_bench(bench, dut, 0.15, 0.1, 1500)
+        if phase in (1, 3):
+            await reset_pulse(bench, dut, 3 + phase)
+    await drain(bench, dut)
+    dut._log.info("reads %d (bad %d), writes %d (bad B %d), error events %d",
+                  bench.reads_done, bench.bad_reads, bench.writes_done, bench.bad_writes,
+                  len(bench.errors_seen))
+    assert bench.reads_done > 500 and bench.writes_done > 200
+    assert bench.bad_reads > 0 and bench.bad_writes > 0
+    causes = {cause for cause, _ in bench.errors_seen}
+    assert causes == {CAUSE_READ, CAUSE_WRITE}, f"error causes seen {causes}"
+
+
+@cocotb.test()
+async def test_saturation(dut):
+    """Every bank uses all its credits at once under heavy AXI backpressure."""
+    bench, ram = await start(dut, 23, 0.6)
+    bench.ring_busy = 0.5
+
+    # Reads alone against a slow memory keep many bursts in flight on AXI
+    ram.read_if.latency = 12
+    ram.read_if.ar_channel.queue_occupancy_limit = 16
+    await clock_bench(bench, dut, 1.0, 0.0, 1000)
+    await drain(bench, dut)
+    ram.read_if.latency = 0
+    assert bench.most_in_flight >= 8, f"at most {bench.most_in_flight} reads in flight on AXI"
+
+    await clock_bench(bench, dut, 1.0, 1.0, 3000)
+    await drain(bench, dut)
+    assert bench.reads_done > 300

@@ -1,0 +1,1 @@
+rtl/csr/zl2_csr.v

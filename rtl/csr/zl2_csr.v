@@ -1,0 +1,610 @@
+// APB register block and its crossing into the clk domain.
+// ID, VERSION and unmapped addresses are answered on pclk alone. Every other
+// access raises a request level that is synchronized into clk, served there
+// (global registers at once, bank registers over the side-band star) and
+// answered with an acknowledge level, in a four-phase handshake. The clk side
+// also reports whether it is alive (out of reset and past the init sweep), so
+// the APB side can fail accesses at once while it is not.
+module zl2_csr #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024
+) (
+    pclk,
+    presetn,
+    clk,
+    rst_n,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_pready,
+    s_apb_prdata,
+    s_apb_pslverr,
+    m_sb_valid,
+    m_sb_write,
+    m_sb_addr,
+    m_sb_wdata,
+    s_sb_valid,
+    s_sb_rdata,
+    cfg_ctrl,
+    cfg_thresh,
+    cfg_rate_cap,
+    s_err_valid,
+    s_err_cause,
+    s_err_addr,
+    init_done,
+    irq
+);
+
+  `include "zl2_defs.vh"
+
+  localparam APB_ADDR_W = 16;
+  localparam APB_DATA_W = 32;
+  localparam APB_STRB_W = 4;
+  localparam APB_PROT_W = 3;
+  localparam WORD_W = APB_ADDR_W - 2;
+  localparam SB_ADDR_W = 6;
+  localparam SB_DATA_W = 32;
+  localparam RATE_CAP_W = 16;
+  localparam ERR_CAUSE_W = 4;
+  localparam ERR_SOURCES = NUM_BANKS + NUM_BRIDGES;
+  localparam ERR_SOURCE_W = 5;
+  localparam IRQ_BITS = 7;
+  localparam integer BRIDGE_SOURCE_BASE = 16;
+
+  // Register words (byte offset / 4)
+  localparam [WORD_W-1:0] WORD_ID = 14'h000;
+  localparam [WORD_W-1:0] WORD_VERSION = 14'h001;
+  localparam [WORD_W-1:0] WORD_CONFIG = 14'h002;
+  localparam [WORD_W-1:0] WORD_STATUS = 14'h003;
+  localparam [WORD_W-1:0] WORD_CTRL = 14'h004;
+  localparam [WORD_W-1:0] WORD_THRESH = 14'h005;
+  localparam [WORD_W-1:0] WORD_RATE_CAP = 14'h006;
+  localparam [WORD_W-1:0] WORD_IRQ_STATUS = 14'h008;
+  localparam [WORD_W-1:0] WORD_IRQ_ENABLE = 14'h009;
+  localparam [WORD_W-1:0] WORD_ERR_INFO = 14'h00A;
+  localparam [WORD_W-1:0] WORD_ERR_ADDR_LO = 14'h00B;
+  localparam [WORD_W-1:0] WORD_ERR_ADDR_HI = 14'h00C;
+
+  // Bank windows: 0x100 + 0x40 * bank, nine words each
+  localparam BANK_WINDOW_W = 4;
+  localparam BANK_INDEX_W = WORD_W - BANK_WINDOW_W;
+  localparam [BANK_INDEX_W-1:0] BANK_WINDOW_BASE = 10'd4;
+  localparam [BANK_WINDOW_W-1:0] BANK_LAST_WORD = 4'd8;
+
+  localparam [APB_DATA_W-1:0] ID_VALUE = 32'h5A4C3200;
+  localparam [APB_DATA_W-1:0] VERSION_VALUE = 32'h00010000;
+
+  // Reset values
+  localparam [3:0] CTRL_RESET = 4'hE;
+  localparam [5:0] T1_RESET = 6'd8;
+  localparam [7:0] T2_RESET = 8'd32;
+  localparam [RATE_CAP_W-1:0] RATE_CAP_RESET = 16'd256;
+
+  // CONFIG fields
+  localparam integer LOG2_BANKS_I = $clog2(NUM_BANKS);
+  localparam integer LOG2_BANK_BYTES_I = $clog2(BANK_BYTES);
+  localparam integer REMAP_EIGHTHS_I = REMAP_ENTRIES / 8;
+  localparam [APB_DATA_W-1:0] CONFIG_VALUE = (LOG2_BANKS_I & 32'h1F)
+      | ((LOG2_BANK_BYTES_I & 32'h1F) << 8)
+      | ((RING_DATA_W == 512) ? 32'h0001_0000 : 32'h0)
+      | ((REMAP_EIGHTHS_I & 32'hFF) << 20);
+
+  input pclk;
+  input presetn;
+  input clk;
+  input rst_n;
+
+  // APB
+  input s_apb_psel;
+  input s_apb_penable;
+  input s_apb_pwrite;
+  input [APB_ADDR_W-1:0] s_apb_paddr;
+  input [APB_DATA_W-1:0] s_apb_pwdata;
+  // Writes are taken whole and protection is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [APB_STRB_W-1:0] s_apb_pstrb;
+  input [APB_PROT_W-1:0] s_apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output s_apb_pready;
+  output [APB_DATA_W-1:0] s_apb_prdata;
+  output s_apb_pslverr;
+
+  // Side-band star
+  output [NUM_BANKS-1:0] m_sb_valid;
+  output [NUM_BANKS-1:0] m_sb_write;
+  output [NUM_BANKS*SB_ADDR_W-1:0] m_sb_addr;
+  output [NUM_BANKS*SB_DATA_W-1:0] m_sb_wdata;
+  input [NUM_BANKS-1:0] s_sb_valid;
+  input [NUM_BANKS*SB_DATA_W-1:0] s_sb_rdata;
+
+  // Configuration copies
+  output [31:0] cfg_ctrl;
+  output [31:0] cfg_thresh;
+  output [RATE_CAP_W-1:0] cfg_rate_cap;
+
+  // Error events, banks first, then bridges 0 and 1
+  input [ERR_SOURCES-1:0] s_err_valid;
+  input [ERR_SOURCES*ERR_CAUSE_W-1:0] s_err_cause;
+  input [ERR_SOURCES*LINE_ADDR_W-1:0] s_err_addr;
+
+  input init_done;
+  output irq;
+
+  // Address decode shared by both sides
+  function is_bank_word;
+    input [WORD_W-1:0] word;
+    reg [BANK_INDEX_W-1:0] window;
+    begin
+      window = word[WORD_W-1:BANK_WINDOW_W];
+      is_bank_word = window >= BANK_WINDOW_BASE && window - BANK_WINDOW_BASE < NUM_BANKS
+          && word[BANK_WINDOW_W-1:0] <= BANK_LAST_WORD;
+    end
+  endfunction
+
+  function is_global_word;
+    input [WORD_W-1:0] word;
+    begin
+      case (word)
+        WORD_CONFIG, WORD_STATUS, WORD_CTRL, WORD_THRESH, WORD_RATE_CAP, WORD_IRQ_STATUS,
+            WORD_IRQ_ENABLE, WORD_ERR_INFO, WORD_ERR_ADDR_LO, WORD_ERR_ADDR_HI:
+        is_global_word = 1'b1;
+        default: is_global_word = 1'b0;
+      endcase
+    end
+  endfunction
+
+  // pclk side
+
+  localparam [1:0] P_IDLE = 2'd0;
+  localparam [1:0] P_REQUEST = 2'd1;
+  localparam [1:0] P_WAIT = 2'd2;
+  localparam [1:0] P_RECOVER = 2'd3;
+
+  reg [1:0] p_state_reg;
+  reg request_reg;
+  reg request_write_reg;
+  reg [WORD_W-1:0] request_word_reg;
+  reg [APB_DATA_W-1:0] request_wdata_reg;
+  reg pready_reg;
+  reg [APB_DATA_W-1:0] prdata_reg;
+  reg pslverr_reg;
+
+  // Status from the clk side: {pong, alive, ready, ack}
+  reg alive_reg;
+  reg ready_reg;
+  reg ack_reg;
+  reg [APB_DATA_W-1:0] answer_data_reg;
+  reg answer_error_reg;
+  reg ping_reg;
+  reg pong_reg;
+  wire [3:0] status_sync;
+  wire pong_sync = status_sync[3];
+  wire alive_sync = status_sync[2];
+  wire ready_sync = status_sync[1];
+  wire ack_sync = status_sync[0];
+
+  zl2_sync #(
+      .WIDTH (4),
+      .STAGES(2)
+  ) u_status_sync (
+      .clk(pclk),
+      .rst_n(presetn),
+      .d({pong_reg, alive_reg, ready_reg, ack_reg}),
+      .q(status_sync)
+  );
+
+  // The synchronizer flops come out of presetn at zero, which would read as
+  // clk being in reset, so the status is trusted only once they have refilled
+  localparam SETTLE_W = 2;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 2'd3;
+
+  reg [SETTLE_W-1:0] settle_count_reg;
+  wire status_valid = settle_count_reg == SETTLE_CYCLES;
+
+  always @(posedge pclk) begin
+    if (!presetn) begin
+      settle_count_reg <= {SETTLE_W{1'b0}};
+    end else if (!status_valid) begin
+      settle_count_reg <= settle_count_reg + 1'b1;
+    end
+  end
+
+  // After presetn the clk side may still hold an access from before the
+  // reset, and a short reset may not even have been seen there. We drop ping,
+  // wait until clk echoes it low (so it has seen our request low as well),
+  // and only then wait for the handshake to go idle.
+  reg [1:0] pong_low_count_reg;
+
+  always @(posedge pclk) begin
+    if (!presetn) begin
+      pong_low_count_reg <= 2'd0;
+    end else if (!status_valid || pong_sync) begin
+      pong_low_count_reg <= 2'd0;
+    end else if (pong_low_count_reg != 2'd2) begin
+      pong_low_count_reg <= pong_low_count_reg + 1'b1;
+    end
+  end
+
+  // Byte address bits [1:0] are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] apb_byte = s_apb_paddr[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W-1:0] apb_word = s_apb_paddr[APB_ADDR_W-1:2];
+  wire apb_access = s_apb_psel && s_apb_penable && !pready_reg;
+  wire apb_local = apb_word == WORD_ID || apb_word == WORD_VERSION;
+  wire apb_remote = is_global_word(apb_word) || is_bank_word(apb_word);
+
+  always @(posedge pclk) begin
+    if (!presetn) begin
+      p_state_reg <= P_RECOVER;
+      request_reg <= 1'b0;
+      ping_reg <= 1'b0;
+      pready_reg <= 1'b0;
+      pslverr_reg <= 1'b0;
+      prdata_reg <= {APB_DATA_W{1'b0}};
+    end else begin
+      pready_reg <= 1'b0;
+
+      case (p_state_reg)
+        P_REQUEST: begin
+          if (ack_sync) begin
+            request_reg <= 1'b0;
+            pready_reg  <= 1'b1;
+            pslverr_reg <= answer_error_reg;
+            prdata_reg  <= answer_error_reg ? {APB_DATA_W{1'b0}} : answer_data_reg;
+            p_state_reg <= P_WAIT;
+          end else if (!alive_sync) begin
+            request_reg <= 1'b0;
+            pready_reg  <= 1'b1;
+            pslverr_reg <= 1'b1;
+            prdata_reg  <= {APB_DATA_W{1'b0}};
+            p_state_reg <= P_WAIT;
+          end
+        end
+
+        default: begin
+          if (p_state_reg == P_RECOVER && pong_low_count_reg == 2'd2) begin
+            ping_reg <= 1'b1;
+            p_state_reg <= P_WAIT;
+          end
+          if (p_state_reg == P_WAIT && ready_sync && !ack_sync) begin
+            p_state_reg <= P_IDLE;
+          end
+
+          if (apb_access) begin
+            if (apb_local) begin
+              pready_reg  <= 1'b1;
+              pslverr_reg <= 1'b0;
+              prdata_reg  <= (apb_word == WORD_ID) ? ID_VALUE : VERSION_VALUE;
+            end else if (!apb_remote || (status_valid && !alive_sync)) begin
+              pready_reg  <= 1'b1;
+              pslverr_reg <= 1'b1;
+              prdata_reg  <= {APB_DATA_W{1'b0}};
+            end else if (p_state_reg == P_IDLE) begin
+              request_reg <= 1'b1;
+              p_state_reg <= P_REQUEST;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Request payload, stable while the request level is up
+  always @(posedge pclk) begin
+    if (p_state_reg == P_IDLE && apb_access) begin
+      request_write_reg <= s_apb_pwrite;
+      request_word_reg  <= apb_word;
+      request_wdata_reg <= s_apb_pwdata;
+    end
+  end
+
+  assign s_apb_pready  = pready_reg;
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pslverr = pslverr_reg;
+
+  // clk side
+
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_BANK = 2'd1;
+  localparam [1:0] C_ACK = 2'd2;
+  localparam [1:0] C_DROP = 2'd3;
+
+  wire ping_sync;
+  wire request_sync;
+
+  zl2_sync #(
+      .WIDTH (2),
+      .STAGES(2)
+  ) u_request_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({ping_reg, request_reg}),
+      .q({ping_sync, request_sync})
+  );
+
+  reg [1:0] c_state_reg;
+  reg [1:0] c_state_next;
+  reg armed_reg;
+  reg [BANK_W-1:0] target_bank_reg;
+
+  // Global registers
+  reg [3:0] ctrl_reg;
+  reg [5:0] t1_reg;
+  reg [7:0] t2_reg;
+  reg [RATE_CAP_W-1:0] rate_cap_reg;
+  reg [IRQ_BITS-1:0] irq_status_reg;
+  reg [IRQ_BITS-1:0] irq_enable_reg;
+  reg err_info_valid_reg;
+  reg [ERR_SOURCE_W-1:0] err_source_reg;
+  reg [ERR_CAUSE_W-1:0] err_cause_reg;
+  reg [LINE_ADDR_W-1:0] err_line_reg;
+
+  // Side-band registers at both ends
+  reg [NUM_BANKS-1:0] sb_valid_reg;
+  reg [NUM_BANKS-1:0] sb_write_reg;
+  reg [SB_ADDR_W-1:0] sb_addr_reg[0:NUM_BANKS-1];
+  reg [SB_DATA_W-1:0] sb_wdata_reg[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] sb_answer_valid_reg;
+  reg [SB_DATA_W-1:0] sb_answer_rdata_reg[0:NUM_BANKS-1];
+
+  wire [BANK_INDEX_W-1:0] request_window = request_word_reg[WORD_W-1:BANK_WINDOW_W];
+  wire [BANK_INDEX_W-1:0] request_bank_index = request_window - BANK_WINDOW_BASE;
+  wire [BANK_W-1:0] request_bank = request_bank_index[BANK_W-1:0];
+  wire request_is_bank = is_bank_word(request_word_reg);
+  wire request_is_global = is_global_word(request_word_reg);
+
+  wire accept = c_state_reg == C_IDLE && request_sync;
+  wire serve = accept && armed_reg && alive_reg;
+  wire global_write = serve && request_is_global && request_write_reg;
+  wire bank_start = serve && request_is_bank;
+  wire bank_answer = c_state_reg == C_BANK && sb_answer_valid_reg[target_bank_reg];
+
+  // Read value of the global registers
+  reg [APB_DATA_W-1:0] global_value;
+
+  always @(*) begin
+    global_value = {APB_DATA_W{1'b0}};
+    case (request_word_reg)
+      WORD_CONFIG: global_value = CONFIG_VALUE;
+      WORD_STATUS: global_value[0] = alive_reg;
+      WORD_CTRL: global_value[3:0] = ctrl_reg;
+      WORD_THRESH: global_value = {16'd0, t2_reg, 2'd0, t1_reg};
+      WORD_RATE_CAP: global_value[RATE_CAP_W-1:0] = rate_cap_reg;
+      WORD_IRQ_STATUS: global_value[IRQ_BITS-1:0] = irq_status_reg;
+      WORD_IRQ_ENABLE: global_value[IRQ_BITS-1:0] = irq_enable_reg;
+      WORD_ERR_INFO: begin
+        global_value[31] = err_info_valid_reg;
+        global_value[20:16] = err_source_reg;
+        global_value[3:0] = err_cause_reg;
+      end
+      WORD_ERR_ADDR_LO: global_value = {err_line_reg[25:0], {LINE_OFFSET_W{1'b0}}};
+      WORD_ERR_ADDR_HI: global_value[11:0] = err_line_reg[LINE_ADDR_W-1:26];
+      default: global_value = {APB_DATA_W{1'b0}};
+    endcase
+  end
+
+  // Handshake
+  always @(*) begin
+    c_state_next = c_state_reg;
+    case (c_state_reg)
+      C_IDLE: begin
+        if (bank_start) begin
+          c_state_next = C_BANK;
+        end else if (accept) begin
+          c_state_next = C_ACK;
+        end
+      end
+      C_BANK: begin
+        if (bank_answer) begin
+          c_state_next = C_ACK;
+        end
+      end
+      C_ACK: begin
+        if (!request_sync) begin
+          c_state_next = C_DROP;
+        end
+      end
+      default: c_state_next = C_IDLE;
+    endcase
+  end
+
+  // A request still up when we come out of reset was raised before the
+  // reset, so it is answered with an error rather than served. The request
+  // synchronizer restarts at zero, so we arm only once it has refilled.
+  reg [SETTLE_W-1:0] c_settle_count_reg;
+  wire request_valid = c_settle_count_reg == SETTLE_CYCLES;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_settle_count_reg <= {SETTLE_W{1'b0}};
+    end else if (!request_valid) begin
+      c_settle_count_reg <= c_settle_count_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_state_reg <= C_IDLE;
+      armed_reg <= 1'b0;
+      pong_reg <= 1'b0;
+      alive_reg <= 1'b0;
+      ready_reg <= 1'b0;
+      ack_reg <= 1'b0;
+      answer_error_reg <= 1'b0;
+      answer_data_reg <= {APB_DATA_W{1'b0}};
+    end else begin
+      c_state_reg <= c_state_next;
+      alive_reg <= init_done;
+      pong_reg <= ping_sync;
+      if (c_state_reg == C_IDLE && request_valid && !request_sync) begin
+        armed_reg <= 1'b1;
+      end
+      ready_reg <= c_state_next == C_IDLE && !request_sync;
+      ack_reg   <= c_state_next == C_ACK;
+
+      if (accept && !bank_start) begin
+        answer_error_reg <= !serve || !request_is_global;
+        answer_data_reg <= (serve && request_is_global && !request_write_reg) ? global_value
+                                                                              : {APB_DATA_W{1'b0}};
+      end else if (bank_answer) begin
+        answer_error_reg <= 1'b0;
+        answer_data_reg <= request_write_reg ? {APB_DATA_W{1'b0}}
+                                             : sb_answer_rdata_reg[target_bank_reg];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bank_start) begin
+      target_bank_reg <= request_bank;
+    end
+  end
+
+  // Side-band star
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_sideband
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sb_valid_reg[bank] <= 1'b0;
+          sb_answer_valid_reg[bank] <= 1'b0;
+        end else begin
+          sb_valid_reg[bank] <= bank_start && request_bank == bank;
+          sb_answer_valid_reg[bank] <= s_sb_valid[bank];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (bank_start && request_bank == bank) begin
+          sb_write_reg[bank] <= request_write_reg;
+          sb_addr_reg[bank] <= {
+            {(SB_ADDR_W - BANK_WINDOW_W) {1'b0}}, request_word_reg[BANK_WINDOW_W-1:0]
+          };
+          sb_wdata_reg[bank] <= request_wdata_reg;
+        end
+        if (s_sb_valid[bank]) begin
+          sb_answer_rdata_reg[bank] <= s_sb_rdata[bank*SB_DATA_W+:SB_DATA_W];
+        end
+      end
+
+      assign m_sb_valid[bank] = sb_valid_reg[bank];
+      assign m_sb_write[bank] = sb_write_reg[bank];
+      assign m_sb_addr[bank*SB_ADDR_W+:SB_ADDR_W] = sb_addr_reg[bank];
+      assign m_sb_wdata[bank*SB_DATA_W+:SB_DATA_W] = sb_wdata_reg[bank];
+    end
+  endgenerate
+
+  // Error events, registered on arrival
+  reg [ERR_SOURCES-1:0] err_valid_in_reg;
+  reg [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause_in_reg;
+  reg [ERR_SOURCES*LINE_ADDR_W-1:0] err_addr_in_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_in_reg <= {ERR_SOURCES{1'b0}};
+    end else begin
+      err_valid_in_reg <= s_err_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_cause_in_reg <= s_err_cause;
+    err_addr_in_reg  <= s_err_addr;
+  end
+
+  // IRQ_STATUS bits set this cycle, and the lowest source for the log
+  reg [IRQ_BITS-1:0] irq_set;
+  reg first_found;
+  reg [ERR_SOURCE_W-1:0] first_source;
+  reg [ERR_CAUSE_W-1:0] first_cause;
+  reg [LINE_ADDR_W-1:0] first_line;
+
+  always @(*) begin : error_pick
+    integer source;
+    integer number;
+    reg [ERR_CAUSE_W-1:0] cause;
+
+    irq_set = {IRQ_BITS{1'b0}};
+    number = 0;
+    first_found = 1'b0;
+    first_source = {ERR_SOURCE_W{1'b0}};
+    first_cause = {ERR_CAUSE_W{1'b0}};
+    first_line = {LINE_ADDR_W{1'b0}};
+    for (source = ERR_SOURCES - 1; source >= 0; source = source - 1) begin
+      cause = err_cause_in_reg[source*ERR_CAUSE_W+:ERR_CAUSE_W];
+      if (err_valid_in_reg[source]) begin
+        if (cause < IRQ_BITS) begin
+          irq_set = irq_set | ({{(IRQ_BITS - 1) {1'b0}}, 1'b1} << cause);
+        end
+        first_found = 1'b1;
+        number = (source < NUM_BANKS) ? source : BRIDGE_SOURCE_BASE + source - NUM_BANKS;
+        first_source = number[ERR_SOURCE_W-1:0];
+        first_cause = cause;
+        first_line = err_addr_in_reg[source*LINE_ADDR_W+:LINE_ADDR_W];
+      end
+    end
+  end
+
+  // Global register updates
+  wire write_irq_status = global_write && request_word_reg == WORD_IRQ_STATUS;
+  wire clear_err_info = global_write && request_word_reg == WORD_ERR_ADDR_HI;
+  wire err_info_kept = err_info_valid_reg && !clear_err_info;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_reg <= CTRL_RESET;
+      t1_reg <= T1_RESET;
+      t2_reg <= T2_RESET;
+      rate_cap_reg <= RATE_CAP_RESET;
+      irq_status_reg <= {IRQ_BITS{1'b0}};
+      irq_enable_reg <= {IRQ_BITS{1'b0}};
+      err_info_valid_reg <= 1'b0;
+      err_source_reg <= {ERR_SOURCE_W{1'b0}};
+      err_cause_reg <= {ERR_CAUSE_W{1'b0}};
+      err_line_reg <= {LINE_ADDR_W{1'b0}};
+    end else begin
+      if (global_write && request_word_reg == WORD_CTRL) begin
+        ctrl_reg <= request_wdata_reg[3:0];
+      end
+      if (global_write && request_word_reg == WORD_THRESH) begin
+        t1_reg <= request_wdata_reg[5:0];
+        t2_reg <= request_wdata_reg[15:8];
+      end
+      if (global_write && request_word_reg == WORD_RATE_CAP) begin
+        rate_cap_reg <= request_wdata_reg[RATE_CAP_W-1:0];
+      end
+      if (global_write && request_word_reg == WORD_IRQ_ENABLE) begin
+        irq_enable_reg <= request_wdata_reg[IRQ_BITS-1:0];
+      end
+
+      // An event in the cycle of a clear wins over the clear
+      irq_status_reg <= (write_irq_status ? irq_status_reg & ~request_wdata_reg[IRQ_BITS-1:0]
+                                          : irq_status_reg) | irq_set;
+
+      if (!err_info_kept && first_found) begin
+        err_info_valid_reg <= 1'b1;
+        err_source_reg <= first_source;
+        err_cause_reg <= first_cause;
+        err_line_reg <= first_line;
+      end else if (clear_err_info) begin
+        err_info_valid_reg <= 1'b0;
+        err_source_reg <= {ERR_SOURCE_W{1'b0}};
+        err_cause_reg <= {ERR_CAUSE_W{1'b0}};
+        err_line_reg <= {LINE_ADDR_W{1'b0}};
+      end
+    end
+  end
+
+  assign cfg_ctrl = {28'd0, ctrl_reg};
+  assign cfg_thresh = {16'd0, t2_reg, 2'd0, t1_reg};
+  assign cfg_rate_cap = rate_cap_reg;
+  assign irq = |(irq_status_reg & irq_enable_reg);
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/mem/zl2_mem_write.v
+rtl/mem/zl2_mem.v

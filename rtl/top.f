@@ -1,0 +1,1 @@
+rtl/top/zl2_top.v
