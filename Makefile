@@ -21,9 +21,7 @@ param = $(word $(2),$($(1)_PARAMS))
 verilator_params = -GNUM_BANKS=$(call param,$(1),1) -GBANK_BYTES=$(call param,$(1),2) -GRING_DATA_W=$(call param,$(1),3)
 slang_params = -G NUM_BANKS=$(call param,$(1),1) -G BANK_BYTES=$(call param,$(1),2) -G RING_DATA_W=$(call param,$(1),3)
 
-# Port widths use localparams from zl2_defs.vh, which is included in the
-# module body after the ports, so slang must accept use before declaration.
-SLANG_FLAGS := -Irtl/include --allow-use-before-declare
+SLANG_FLAGS := -Irtl/include
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt
 SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)

@@ -12,3 +12,44 @@ rtl/common/zl2_plru16.v
 rtl/common/zl2_rr_arb.v
 
 // Units, leaf modules before the modules that instantiate them
+
+// Ring stop
+rtl/ring/zl2_ring_pick.v
+rtl/ring/zl2_ring_dir.v
+rtl/ring/zl2_ring_channel.v
+rtl/ring/zl2_ring.v
+
+// Cluster agent
+rtl/agent/zl2_agent_remap.v
+rtl/agent/zl2_agent_lookup.v
+rtl/agent/zl2_agent_table.v
+rtl/agent/zl2_agent_rdata.v
+rtl/agent/zl2_agent_snoop.v
+rtl/agent/zl2_agent.v
+
+// Bank
+rtl/bank/zl2_data.v
+rtl/bank/zl2_mshr.v
+rtl/bank/zl2_remap.v
+rtl/bank/zl2_bank_arb.v
+rtl/bank/zl2_bank_landing.v
+rtl/bank/zl2_tagdir_array.v
+rtl/bank/zl2_tagdir_sched.v
+rtl/bank/zl2_tagdir_pipe.v
+rtl/bank/zl2_tracker.v
+rtl/bank/zl2_evict.v
+rtl/bank/zl2_fill_buffer.v
+rtl/bank/zl2_tagdir.v
+rtl/bank/zl2_bank_ingress.v
+rtl/bank/zl2_bank_csr.v
+rtl/bank/zl2_bank.v
+
+// Memory bridge
+rtl/mem/zl2_mem_write.v
+rtl/mem/zl2_mem.v
+
+// Register block
+rtl/csr/zl2_csr.v
+
+// Top level
+rtl/top/zl2_top.v

@@ -13,6 +13,13 @@ module zl2_fifo_checker #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
+  // Checks start at the first reset, because state is random before it
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   logic push;
   logic pop;
   logic [$clog2(DEPTH+1)-1:0] count_expected;
@@ -25,27 +32,27 @@ module zl2_fifo_checker #(
 
   // Occupancy
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count <= DEPTH);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(count_expected));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) 1'b1 |=> count == $past(count_expected));
 
   // Input side
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (count != DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_ready == (count != DEPTH));
 
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) push |-> count < DEPTH);
 
   // Output side
   a_valid_when_data :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (count != 0));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_valid == (count != 0));
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) pop |-> count != 0);
 
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) output_stalled |=> m_valid && $stable(
       m_data
   ));
 

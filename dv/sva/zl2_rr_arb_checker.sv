@@ -9,17 +9,24 @@ module zl2_rr_arb_checker #(
     input logic [N-1:0] grant
 );
 
+  // Checks start at the first reset, because state is random before it
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam WAIT_W = $clog2(N + 1);
 
   // Grant shape
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(grant));
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (grant & ~request) == '0);
 
   a_grant_when_request :
-  assert property (@(posedge clk) disable iff (!rst_n) |request |-> |grant);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) |request |-> |grant);
 
   // Accepts lost by each waiting requester. A requester that stays up is
   // passed over by at most N-1 accepts before its own grant is taken.
@@ -37,7 +44,7 @@ module zl2_rr_arb_checker #(
       end
 
       a_no_starvation :
-      assert property (@(posedge clk) disable iff (!rst_n) passed_reg <= N - 1);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) passed_reg <= N - 1);
     end
   endgenerate
 

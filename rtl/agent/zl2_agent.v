@@ -189,7 +189,7 @@ module zl2_agent #(
   // Bank behind a bank endpoint
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bits of the cluster number are zero in every build
-  function [BANK_W-1:0] endpoint_bank;
+  function automatic [BANK_W-1:0] endpoint_bank;
     input [EP_W-1:0] endpoint;
     reg [STOP_W-1:0] stop;
     reg [STOP_W-1:0] cluster;

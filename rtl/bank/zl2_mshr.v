@@ -86,7 +86,7 @@ module zl2_mshr #(
   localparam [EP_W-1:0] OWN_EP = bank_ep(OWN_BANK);
 
   // Data RAM address of a beat; a 512-bit ring has one beat per line
-  function [DATA_ADDR_W-1:0] data_addr;
+  function automatic [DATA_ADDR_W-1:0] data_addr;
     input [MSHR_W-1:0] index;
     input [BEAT_W-1:0] beat;
     /* verilator lint_off UNUSEDSIGNAL */

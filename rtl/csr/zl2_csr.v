@@ -75,6 +75,8 @@ module zl2_csr #(
   localparam BANK_WINDOW_W = 4;
   localparam BANK_INDEX_W = WORD_W - BANK_WINDOW_W;
   localparam [BANK_INDEX_W-1:0] BANK_WINDOW_BASE = 10'd4;
+  localparam integer BANK_COUNT_I = NUM_BANKS;
+  localparam [BANK_INDEX_W-1:0] BANK_COUNT = BANK_COUNT_I[BANK_INDEX_W-1:0];
   localparam [BANK_WINDOW_W-1:0] BANK_LAST_WORD = 4'd8;
 
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h5A4C3200;
@@ -137,17 +139,17 @@ module zl2_csr #(
   output irq;
 
   // Address decode shared by both sides
-  function is_bank_word;
+  function automatic is_bank_word;
     input [WORD_W-1:0] word;
     reg [BANK_INDEX_W-1:0] window;
     begin
       window = word[WORD_W-1:BANK_WINDOW_W];
-      is_bank_word = window >= BANK_WINDOW_BASE && window - BANK_WINDOW_BASE < NUM_BANKS
+      is_bank_word = window >= BANK_WINDOW_BASE && window - BANK_WINDOW_BASE < BANK_COUNT
           && word[BANK_WINDOW_W-1:0] <= BANK_LAST_WORD;
     end
   endfunction
 
-  function is_global_word;
+  function automatic is_global_word;
     input [WORD_W-1:0] word;
     begin
       case (word)
@@ -355,7 +357,10 @@ module zl2_csr #(
   reg [SB_DATA_W-1:0] sb_answer_rdata_reg[0:NUM_BANKS-1];
 
   wire [BANK_INDEX_W-1:0] request_window = request_word_reg[WORD_W-1:BANK_WINDOW_W];
+  // Only the low bits name a bank, the window check has covered the rest
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BANK_INDEX_W-1:0] request_bank_index = request_window - BANK_WINDOW_BASE;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BANK_W-1:0] request_bank = request_bank_index[BANK_W-1:0];
   wire request_is_bank = is_bank_word(request_word_reg);
   wire request_is_global = is_global_word(request_word_reg);
@@ -528,7 +533,9 @@ module zl2_csr #(
 
   always @(*) begin : error_pick
     integer source;
+    /* verilator lint_off UNUSEDSIGNAL */
     integer number;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg [ERR_CAUSE_W-1:0] cause;
 
     irq_set = {IRQ_BITS{1'b0}};

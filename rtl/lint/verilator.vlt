@@ -6,3 +6,7 @@
 // that includes the file.
 lint_off -rule UNUSEDPARAM -file "*/zl2_defs.vh" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*/zl2_defs.vh" -match "*"
+
+// The write bridge's drain-order and W queues are sized for every write slot
+// and beat that can be in flight, so their s_ready and count are not needed.
+lint_off -rule PINCONNECTEMPTY -file "*/zl2_mem_write.v"

@@ -166,10 +166,12 @@ module zl2_mem #(
   output [LINE_ADDR_W-1:0] m_err_addr;
 
   // Bank number of a bank endpoint
-  function [BANK_W-1:0] ep_bank;
+  function automatic [BANK_W-1:0] ep_bank;
     input [EP_W-1:0] endpoint;
     reg [STOP_W-1:0] stop;
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [STOP_W-1:0] cluster;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       stop = endpoint[EP_W-1:PORT_W];
       if (stop < HALF_STOP) cluster = stop - 4'd1;

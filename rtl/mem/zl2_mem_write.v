@@ -283,7 +283,9 @@ module zl2_mem_write #(
 
       assign line_done[bank] = |incoming && &(filling | incoming);
 
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [DH_W-1:0] header = from_port0 ? data_header[0] : data_header[1];
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign line_txn[bank*TXN_W+:TXN_W] = header[DH_TXN_LSB+:TXN_W];
       assign line_core[bank*CORE_W+:CORE_W] = header[DH_CORE_LSB+:CORE_W];

@@ -39,7 +39,7 @@ module zl2_ring_channel #(
   localparam [STOP_W-1:0] OWN_STOP = STOP_ID_I[STOP_W-1:0];
 
   // Stops reached counter-clockwise, with ties going clockwise
-  function [STOP_SPACE-1:0] ccw_stop_mask;
+  function automatic [STOP_SPACE-1:0] ccw_stop_mask;
     input integer own;
     integer stop;
     integer distance;
