@@ -1,0 +1,88 @@
+# Protocol and pipeline models (rumur)
+
+BUILD ?= ../build/models
+RUMUR ?= rumur
+ifeq ($(origin CC),default)
+CC := gcc
+endif
+CFLAGS ?= -O2 -mcx16
+LIMIT ?= 300
+
+MODELS := msg_demand msg_cross msg_swap pipe cases
+PLAN_CASES := msg_dbe_plan pipe_bypass_plan cases_fill_plan cases_record_plan
+
+# Each model is one source with its constants set here.
+SRC_msg_demand := zl2_msg.m
+SET_msg_demand := SWAP_ENABLE=false DBE_ENABLE=true ACTIVE_PAGES=1 START_MAP=1 DROP_ENABLE=false
+SRC_msg_cross := zl2_msg.m
+SET_msg_cross := SWAP_ENABLE=false DBE_ENABLE=false ACTIVE_PAGES=2 START_MAP=1 WB_ENABLE=false EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false
+SRC_msg_swap := zl2_msg.m
+SET_msg_swap := SWAP_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false
+SRC_msg_dbe_plan := zl2_msg.m
+SET_msg_dbe_plan := SWAP_ENABLE=false DBE_ENABLE=true ACTIVE_PAGES=1 START_MAP=2 PLAN_DBE_DROP=true
+SRC_pipe := zl2_pipe.m
+SET_pipe := ATOMIC=false MERGE_ENABLE=false SWAP_ENABLE=false
+SRC_pipe_bypass_plan := zl2_pipe.m
+SET_pipe_bypass_plan := ATOMIC=false MERGE_ENABLE=false SWAP_ENABLE=false PLAN_BYPASS=true
+SRC_cases := zl2_pipe.m
+SET_cases := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true
+SRC_cases_fill_plan := zl2_pipe.m
+SET_cases_fill_plan := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true PLAN_FILL_ENTRY=true
+SRC_cases_record_plan := zl2_pipe.m
+SET_cases_record_plan := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true PLAN_RECORD_MOVE=true
+
+.PHONY: all plan-cases clean
+.SECONDARY:
+.SECONDEXPANSION:
+
+# Models are compiled in parallel but run one at a time, so that each run gets
+# the whole machine within its time limit.
+all: $(MODELS:%=$(BUILD)/%.bin) .WAIT $(foreach model,$(MODELS),$(BUILD)/$(model).pass .WAIT)
+
+plan-cases: $(PLAN_CASES:%=$(BUILD)/%.bin) .WAIT $(foreach model,$(PLAN_CASES),$(BUILD)/$(model).fail .WAIT)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.m: $$(SRC_$$*) Makefile | $(BUILD)
+	cp $< $@
+	for setting in $(SET_$*); do \
+	  name=$${setting%%=*}; value=$${setting#*=}; \
+	  sed -i "s/^  $$name: .*;/  $$name: $$value;/" $@; \
+	  grep -q "^  $$name: $$value;" $@ || { echo "$@: no constant $$name"; exit 1; }; \
+	done
+
+# The state printers are only used for error traces and make up most of the
+# generated code, so they are built without optimization to keep gcc fast.
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) --output $@ $<
+	sed -i -e 's/^static void state_print(/__attribute__((optimize("O0"))) &/' \
+	  -e 's/^static void print_transition(/__attribute__((optimize("O0"))) &/' $@
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# A model passes when it finishes within the limit and reports no error.
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	@rm -f $@
+	@start=$$(date +%s); \
+	timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; status=$$?; \
+	end=$$(date +%s); \
+	states=$$(grep -o '[0-9]* states' $(BUILD)/$*.log | tail -1); \
+	echo "$*: exit $$status, $$states, $$((end - start)) s"; \
+	if [ $$status -eq 124 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
+	grep -q 'No error found' $(BUILD)/$*.log || { tail -60 $(BUILD)/$*.log; exit 1; }; \
+	[ $$status -eq 0 ] || exit 1; \
+	touch $@
+
+# A plan case passes when the model finds the expected error.
+$(BUILD)/%.fail: $(BUILD)/%.bin
+	@rm -f $@
+	@timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 124 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
+	if grep -q 'No error found' $(BUILD)/$*.log; then echo "$*: no counterexample"; exit 1; fi; \
+	echo "$*: $$(sed -n '/error trace for the error:/{n;n;p;q}' $(BUILD)/$*.log | tr -d '\t')"; \
+	touch $@
+
+clean:
+	rm -rf $(BUILD)
