@@ -1,0 +1,578 @@
+Zarasai-L2 architecture
+=======================
+
+Zarasai-L2 is a shared, inclusive, 16-way L2 cache built from banks on a
+bidirectional ring. Each cluster stop carries the agent of a two-core cluster
+and two banks, and two more stops carry the AXI memory bridges. Cores only
+ever see OS physical addresses. Inside the L2 every OS page lives in a frame
+named by a cache address, and a swap exchanges the contents of two frames so
+that a page can sit in a bank next to the cores that use it. The mechanism
+follows "PageNUCA: Selected Policies for Page-grain Locality Management in
+Large Shared CMP Caches" (slides "When to migrate a page", "Where to migrate a
+page" and "How to locate a cache block in L2$"), without its whole-bank stall.
+
+The ports and registers are specified in doc/interface.rst, the ring
+messages, their fields and the credits in doc/messages.rst, and the protocol
+rules found by model checking in doc/protocol_models.rst.
+
+Block diagram
+-------------
+
+The full build has eight cluster stops and two memory stops on one ring. Every
+stop has a clockwise and a counter-clockwise control ring and data ring.
+
+::
+
+          m_axi0                                           m_axi1
+            |                                                |
+       +---------+   +----------+          +----------+  +---------+
+   +-->|   M0    |-->|    C0    |--> ... -->|    C3    |->|   M1    |--+
+   |   | zl2_mem |   | zl2_ring |          | zl2_ring |  | zl2_mem |  |
+   |   +---------+   +----------+          +----------+  +---------+  |
+   |                  |    |    |                                     |
+   |          zl2_agent  bank 0  bank 1                               |
+   |         (cores 0, 1)                                             |
+   |   +----------+                        +----------+               |
+   +---|    C7    |<-------- ... <---------|    C4    |<--------------+
+       +----------+                        +----------+
+
+   zl2_bank:
+     ingress slots -> scheduler -> tags, directory, remap, heat, lock
+                         ^              |
+     fill buffer --------+              v
+     park buffer --------+        data array (SECDED)
+     handoff buffer -----+              |
+                                        v
+     zl2_mshr (misses whose OS home     response, snoops,
+     is this bank)                      forward queue, eviction buffer
+
+   zl2_csr: APB on pclk, side-band star to every bank, irq
+   zl2_mig_arb: migration permits, chip limit, rate cap, bank loads
+
+The ring is drawn one way only. Every link exists in both directions, and a
+flit always takes the shorter way.
+
+Builds and parameters
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cluster stops
+     - banks and cores
+     - bank size
+     - data ring
+     - remap entries per bank
+   * - full (default)
+     - 8
+     - 16
+     - 2 MiB
+     - 512
+     - 1024
+   * - migration performance
+     - 4
+     - 8
+     - 256 KiB
+     - 512
+     - 512
+   * - make pnr
+     - 2
+     - 4
+     - 64 KiB
+     - 512
+     - 128
+   * - sweeps
+     - 2, 4, 8
+     - 4, 8, 16
+     - 64 to 256 KiB
+     - 256, 512
+     - 128 to 1024
+
+The four top-level parameters are NUM_BANKS, BANK_BYTES, RING_DATA_W and
+REMAP_ENTRIES. REMAP_ENTRIES defaults to the smaller of 1024 and
+BANK_BYTES/512, which keeps the named builds inside the storage limit (see
+Budgets). Everything else is derived in rtl/include/zl2_defs.vh. Core k sits
+in cluster k/2, and banks 2c and 2c+1 sit at the stop of cluster c. The stops
+go bridge 0, the first half of the clusters, bridge 1, then the rest, so the
+full build reads M0 C0 C1 C2 C3 M1 C4 C5 C6 C7 around the ring.
+
+Addresses
+---------
+
+OS addresses are 44 bits, with 64-byte lines and 4 KiB pages. The OS page
+number is PA[43:12], and its home bank is the BB = log2(NUM_BANKS) bits just
+above the page offset, PA[12+BB-1:12].
+
+Inside the cache a page lives in a frame named by a 33-bit cache page number
+(CPN), which is the 32-bit page number with a phantom bit on top. The
+identity CPN of page Q is {0, Q}, so a page that never moved sits at its own
+home. The low BB bits of a CPN name the bank that holds the frame. A bank has
+BANK_BYTES/1024 sets of 16 ways, and the set of a line is {page set, line in
+page}, where the line in page is PA[11:6] and the page set is the next
+log2(sets/64) CPN bits above the bank bits. The rest of the CPN, phantom bit
+included, is the tag. The lines of one page therefore fill 64 consecutive
+sets, and all frames with the same page set compete for the same ways.
+
+A worked example in the full build (16 banks, 2048 sets, 5 page-set bits,
+24 tag bits):
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - value
+   * - OS address
+     - 0x0_1234_5A40
+   * - OS page, line in page
+     - 0x12345, 0x29 (PA[11:6])
+   * - OS home bank
+     - 5 (PA[15:12])
+   * - CPN before any move
+     - 0x0_0001_2345 (identity), frame in bank 5
+   * - page set, set, tag
+     - 0x14 (CPN[8:4]), 0x529, 0x91 (CPN[32:9])
+   * - after a swap into frame CPN 0x0_0004_567A
+     - bank 10, page set 0x07, set 0x1E9, tag 0x22B
+
+The forward table at bank 5 then maps page 0x12345 to CPN 0x0_0004_567A, and
+the inverse table at bank 10 maps that frame back to page 0x12345. The page
+that lived in frame 0x0_0004_567A before the swap now lives in frame
+0x0_0001_2345 in bank 5, with the two opposite entries.
+
+Every frame has exactly one occupant page, the page named by its inverse
+entry or, without one, the frame's own page. A phantom frame has the phantom
+bit set and no core ever addresses its own page, so its occupant is only ever
+a page that a swap put there.
+
+Every message toward memory carries the OS line address, taken from the MSHR
+entry or from the inverse table of the bank that evicts the line. The bridge
+for a line is chosen by PA[12], for reads and writes alike, so all memory
+traffic of one line goes through one bridge and its read-after-write hold.
+
+Ring
+----
+
+Each direction has a control ring carrying the REQ, SNP and RSP lanes, and a
+data ring carrying the DAT and MIG lanes. Both are slotted with one register
+per hop. A flit in transit never stalls, and its destination always takes it
+on arrival. A source sends each flit the shorter way round (clockwise on a
+tie), and endpoints of one stop talk through a bypass inside the stop. At
+RING_DATA_W = 256 a line takes two data flits, which the receiver reassembles
+by source and transaction, in either order.
+
+A stop injects into an empty slot, and transit flits go first. Among its own
+lanes a stop prefers RSP, then SNP, then REQ on the control ring, and DAT over
+MIG on the data ring, except that a MIG flit that has waited four cycles wins
+the next free slot. A stop that has waited STARVE_CYCLES (32) to inject
+reserves the next slot freed by a downstream ejection, and no other stop fills
+a reserved slot.
+
+Because nothing in the ring waits, every receiver must have room for every
+flit that can reach it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane
+     - carries
+     - why the receiver always has room
+   * - REQ
+     - core requests, remap lookups, forwarded requests, MISS and MERGE,
+       memory reads
+     - end-to-end credits per sender and receiver, each backed by an ingress
+       slot
+   * - SNP
+     - snoops and back-invalidations
+     - one credit per bank and agent
+   * - RSP
+     - snoop answers, completion acks, grants, retries, remap fills, fill
+       acks, write acks, credit returns
+     - each answers an entry that the receiver already holds
+   * - DAT
+     - read data, writeback and snoop data, memory data, fills, memory writes
+     - an entry reserved before the request went out, or a credit (fills and
+       memory writes)
+   * - MIG
+     - swap control, map broadcasts and acks, line transfers, handed-over
+       requests
+     - one swap per bank and four per chip bound the control messages, and a
+       16-line window bounds the transfers
+
+The lanes are ordered REQ, MIG, SNP, then RSP and DAT. A unit that takes a
+message from one lane may wait only on lanes later in that order, and RSP and
+DAT are consumed into tracker state at once. In the banks this gives two
+rules. A request never keeps its ingress slot while it waits for a REQ
+credit, so a request that must go to another bank (stale, or a miss to its OS
+home) moves to the four-entry forward queue, and the bank answers RETRY when
+that queue is full. A request that waits on a locked frame moves to the park
+buffer (RETRY when it is full). A request may keep its slot while it waits for
+a busy line, a tracker entry or an MSHR, because those clear through later
+lanes only. The MSHR sends nothing on the REQ lane except memory reads.
+
+We rely on one ordering property of the ring and no other. Messages on one
+lane from one source to one destination arrive in the order they were sent,
+because they take the same path and nothing overtakes in a slotted ring.
+Between lanes, and between different sources, any order is possible.
+
+Coherence protocol
+------------------
+
+The directory lives with each L2 line. It holds a sharer bit per core and an
+owner flag that marks the single sharer as holding E or M. The L2 line keeps
+its own dirty bit. A line with an action in flight is held in the busy-line
+tracker (16 entries), and requests to it wait.
+
+The normal sequences are below, with A the agent, L the bank where the page
+lives and H the OS home of the page. Arrows are ring messages.
+
+Read shared, hit, no owner::
+
+   A  -- RD_SHARED -->  L        tags hit, no other core holds E or M
+   A  <-- RD_DATA(E or S) -- L   E when no other core is a sharer
+   A  -- COMP_ACK -->  L         line leaves the tracker
+
+Read shared, hit, another core owns the line::
+
+   A  -- RD_SHARED -->  L
+   L  -- SNP_DOWN -->  owner
+   owner -- SNP_DATA (dirty) or SNP_ACK (clean) --> L
+   A  <-- RD_DATA(S) -- L        owner stays a sharer, owner flag cleared
+   A  -- COMP_ACK -->  L
+
+Read unique, and upgrade from a core that is no longer a sharer::
+
+   A  -- RD_UNIQUE -->  L
+   L  -- SNP_INV -->  every other sharer
+   sharers -- SNP_ACK or SNP_DATA --> L
+   A  <-- RD_DATA(M) -- L        sharers = {A's core}, owner flag set
+   A  -- COMP_ACK -->  L
+
+Upgrade from a core that still holds S::
+
+   A  -- UPGRADE -->  L
+   L  -- SNP_INV -->  every other sharer, answers as above
+   A  <-- GRANT -- L
+   A  -- COMP_ACK -->  L
+
+Writeback::
+
+   A  -- WRITEBACK -->  L
+   A  <-- WB_GO -- L             core is still the owner
+   A  -- WB_DATA -->  L          line written, dirty bit set, core removed
+
+   A  <-- WB_ACK -- L            core is no longer the owner, no data follows
+
+A grant leaves the line busy until the completion ack, so no snoop for the
+line reaches the core before the data it refers to. The protocol also
+depends on the cluster rules in doc/interface.rst, in particular that a
+cluster answers a snoop within 16 cycles without waiting for its own
+requests, does not request a line while its writeback of that line is
+unanswered, and answers snoops from its writeback buffer with the data.
+
+Miss::
+
+   A  -- RD_* -->  L             tags miss, pending-miss record opened
+   L  -- MISS -->  H             through L's forward queue
+   H  -- MEM_RD -->  bridge      MSHR entry opened
+   bridge -- MEM_DATA -->  H
+   H  (forward lookup again)
+   H  -- FILL -->  L'            L' is where the page lives now
+   L' installs the line, requester in the directory
+   A  <-- RD_DATA -- L'
+   L' -- FILL_ACK -->  H         MSHR entry retires
+   A  -- COMP_ACK -->  L'
+
+Because the home bank and the live bank are the same for a page that never
+moved, most misses send MISS and FILL to the bank's own endpoint through the
+stop bypass.
+
+MSHR and pending-miss records
+-----------------------------
+
+At most one miss per OS line is in flight in the whole L2. The first miss to
+a line at the live bank opens a pending-miss record in the busy-line tracker
+and goes to the OS home as MISS. A later miss to that line, while the record
+is open, goes as MERGE. A MERGE attaches to the MSHR entry (up to four per
+entry) and never opens one. The MSHR answers RETRY to the agent for a MERGE
+that arrives after the fill has left, that finds no entry, or that finds the
+entry full. A MISS for a line whose entry has already sent its fill waits in
+its ingress slot until the entry retires.
+
+When the memory data returns, the MSHR reads the forward table again and
+sends the fill to the bank where the page lives now, under a fill credit of
+one per home and live bank. The fill carries the first requester and the
+merged requests. The live bank installs the line only if the frame is
+unlocked, still holds that OS page, and has an open pending-miss record that
+matches the fill. Otherwise it answers FILL_NACK, and the MSHR retries after a
+fresh forward lookup. The MSHR keeps the entry and its data until the fill is
+acked.
+
+The merged requests wait in the fill buffer entry and enter the pipeline
+straight from it, where they now hit. Two rules from the protocol models keep
+this deadlock-free. FILL_ACK, and with it the fill credit, is sent only when
+the last merged request has left the fill buffer entry. When the first
+requester's completion ack retires the line's tracker entry while merged
+requests still wait, the entry passes straight to the first of them instead
+of returning to the free pool.
+
+A pending-miss record is line state, so a swap moves it with the frame. The
+destination engine reserves a tracker entry for each record before the line
+stream starts, so the stream never waits for one under the lock.
+
+The bridge acknowledges a memory write as soon as the line is in its write
+buffer and holds any later read of the line until the write response. The
+eviction buffer keeps the line, and requests to it wait, until that
+acknowledgment.
+
+Remapping and stale forwarding
+------------------------------
+
+The forward table at an OS page's home maps the page to its frame, and the
+inverse table at a frame's bank maps the frame to its occupant. Both hold
+REMAP_ENTRIES entries per bank, 8-way set associative, with parity on every
+entry, and the forward entry also mirrors the page's pin bit. An absent entry
+means identity. Outside a swap's commit window, Q maps to P at HOME(Q) exactly
+when P maps to Q at bank(P).
+
+The agent keeps a 64-entry remap cache per core, looked up in the cycle the
+request is accepted, so a hit adds no cycle. A miss uses the identity CPN,
+which sends the request to the OS home. A TLB-fill hint that misses the remap
+cache sends REMAP_LOOKUP to the OS home, which answers with REMAP_FILL. A map
+broadcast that arrives while a lookup for the same page is outstanding makes
+the agent drop that lookup's answer.
+
+Every request carries its OS line address and the CPN it was sent to. The
+receiving bank compares the frame's occupant with the OS page, and on a
+mismatch the request is stale. A stale request never touches cache state. If
+the bank is also the OS home, it reads its forward table in the same pass and
+sends the request on to the live bank. Any other bank forwards it to the OS
+home, which redirects it. A stale entry therefore costs at most two extra
+trips and never data.
+
+For example, core 3 holds a remap entry that sends page 0x12345 to bank 10,
+but the page has since been swapped back to bank 5. Bank 10 finds a different
+occupant in the frame, is not the home, and forwards the request to bank 5.
+Bank 5 is the home and also holds the page, so the request is served there,
+and the next map broadcast fixes core 3's entry.
+
+Migration
+---------
+
+Migration is designed as below. The heat counters (zl2_heat), the placement
+logic (zl2_place), the swap engine (zl2_mig) and the migration arbiter
+(zl2_mig_arb) are not built in this version, and the remap unit's table-change
+port is tied off in the bank. Until they land, every page stays in its own
+frame and the forward and inverse tables stay empty.
+
+Each bank keeps a counter table with one set per page set (32 in the full
+build) and 16 ways. An entry holds the valid bit, the frame tag, a 6-bit
+saturating counter per cluster, the maximum and second maximum, the maximum
+cluster, the cluster sharer vector, the accesses since the last sharer
+joined, and a pin bit. Every demand request served at the live bank updates
+its frame's entry. When the bank is not local to the requesting cluster, the
+triggers are checked. The sharer-mode trigger fires when the page has more
+than one sharer, the maximum less the second maximum is below T1 and the
+accesses since the last sharer joined exceed T2. The solo-mode trigger fires
+when the page has one sharer or the maximum less the second maximum is at
+least T1, and the requester is the maximum cluster.
+
+A solo page goes to the less loaded of the requester's two local banks. For a
+shared page, a proximity table indexed by the cluster sharer vector
+(2^clusters entries, built by a Verilog constant function) gives the four
+banks with the lowest summed ring distance to the sharers. The migration is
+cancelled if the page's current bank is among them, and otherwise goes to the
+least loaded of the four. A bank's load is its number of valid counter
+entries, and the arbiter broadcasts every bank's load.
+
+The arbiter grants a permit for a bank pair when migration is enabled,
+neither bank is in a swap, fewer than four swaps run and the rate cap allows
+another start. A refusal cancels the migration and is counted. With B
+holding frame P (occupant Q) and D the destination, the swap runs as follows.
+
+1. B asks D for a frame. D takes an invalid counter entry, naming a phantom
+   frame, or else the LRU entry of an LFSR-picked set that is not the most
+   recently used one. It skips pinned and locked entries, reserves the frame,
+   reads its occupant Q' from the inverse table and answers with P' and Q'.
+   A pinned occupant refuses the swap.
+2. B reserves the four table changes at HOME(Q), HOME(Q'), B and D. A new
+   entry in a full set is refused, the holder names a victim mapping that is
+   neither pinned nor locked, and its engine later runs a homing swap for it.
+   A forward victim Q to P sends page Q back to frame Q. An inverse victim F
+   to X brings page F back into frame F. A homing swap only replaces or
+   removes entries, so it never needs table space.
+3. Before anything is locked, B and D read their frames' 64 sets and exchange
+   presence vectors. Each reserves one way in every set where the partner has
+   a line and its own frame has none, evicting through the eviction buffer if
+   needed. Both pages are still served during this step.
+4. B and D lock P and P'. New requests to either frame park. Transactions
+   already in flight on their lines finish, and each engine reserves a
+   tracker entry for every pending-miss record of the partner frame. In
+   parallel the four table changes are committed and the new mappings go to
+   every agent, and B waits for every commit and every agent ack. The
+   commits start only once both frames are locked.
+5. Both engines move the 64 lines of their frame with state, dirty and poison
+   bits, directory and pending-miss records, one line per cycle each way
+   under a 16-line window. An incoming line takes the way its outgoing
+   partner left or the reserved way, and a line that still has no place is
+   evicted. The counter entries travel with their pages.
+6. Both frames unlock and unused reservations are released. Parked requests
+   for the page that arrived replay locally. The others go to the partner
+   engine on the MIG lane behind the last line and replay there from a
+   16-entry handoff buffer. The permit is released.
+
+A software pin runs the same swap with a fixed destination and sets the pin
+bit, which keeps the page out of triggers, replacement, destination choice
+and remap victim choice. A pin that cannot complete is reported in
+IRQ_STATUS. L1 copies keep their state across a swap, because the L1s only
+see OS addresses.
+
+Errors
+------
+
+The data array corrects single-bit errors in line, counts them and writes the
+corrected line back when scrub on correct is enabled. A double-bit error is
+logged and raises the interrupt. A dirty line with a double-bit error is
+poisoned. Poison travels with the line, every read of it returns the error
+flag, victim choice skips it, and it leaves the cache only through a
+maintenance flush, which writes it back and logs its address.
+
+A clean line with a double-bit error is never dropped in place, because an
+L1 may hold the line in M while the L2 copy is clean. The bank evicts it
+through the eviction buffer with back-invalidation, the owner's dirty data (if
+any) replaces the bad data and goes to memory, and the request that found the
+error waits and then misses. The protocol models show that dropping the line
+in place breaks inclusion while a core holds M (doc/protocol_models.rst).
+
+A fill whose AXI read failed is not installed, and its requesters get the
+error flag. AXI write errors are logged. A tag or remap parity error is never
+read as an invalid entry or as identity, because either reading can misplace
+dirty data. The bank logs it, raises the interrupt and quarantines the set.
+Requests that index a quarantined set are answered with the error flag, and
+nothing in it is filled, evicted or swapped until a clk reset.
+
+Clocks and resets
+-----------------
+
+Agents, ring, banks, bridges and the AXI ports run on clk with the
+synchronous reset rst_n. The APB port runs on pclk with presetn, and zl2_csr
+crosses between the two through wrapped synchronizers with a request and
+acknowledge handshake. After rst_n is released each bank clears the valid
+bits of its tag, counter and remap arrays, one set per cycle, and the agents
+hold their cluster ports not ready until every bank has finished. What each
+reset does alone is specified in doc/interface.rst.
+
+Budgets
+-------
+
+The clock is 400 MHz (2.5 ns) on ASAP7 at the slow corner. The latencies below
+are counted at zero load in the full build, from the cluster port's request
+handshake to the first read-data beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - planned cycles
+     - limit
+   * - local read hit: agent 1, stop bypass 1, slot and scheduler 2, tags 2,
+       data 2, response and stop 2, agent 1
+     - 11
+     - 12
+   * - farthest bank, 5 hops each way
+     - 21
+     - 28
+   * - request to a page being swapped, zero load
+     - about 170
+     - 300
+   * - the same with the engine held to one slot in two
+     - about 235
+     - 300
+
+The swap engine takes free pipeline slots and never more than one slot in two
+while demand waits, which keeps the added latency of other pages in a
+swapping bank within 8 cycles.
+
+The counter, remap and placement tables must stay within 3 percent of a
+bank's SRAM bits. We count a bank's SRAM as its data bits without check bits,
+plus its tag entries and pseudo-LRU bits, and the tables per bank as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits per entry
+     - formula
+   * - tag entry
+     - TAG_W + valid + dirty + poison + owner + NUM_CORES sharers + parity
+   * - forward entry
+     - valid + FWD_TAG_W + 33 (CPN) + pin + parity
+   * - inverse entry
+     - valid + INV_TAG_W + 32 (page) + parity
+   * - counter entry
+     - valid + TAG_W + 6 per cluster + 6 + 6 + CLUSTER_W + NUM_CLUSTERS
+       + 8 + pin, with 15 pseudo-LRU bits per counter set
+   * - proximity table
+     - 2^NUM_CLUSTERS x 4 candidates x BANK_W
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - bank SRAM bits
+     - forward
+     - inverse
+     - counters
+     - proximity
+     - tables
+     - share
+   * - full
+     - 18,282,496
+     - 58,368
+     - 57,344
+     - 54,240
+     - 4,096
+     - 174,048
+     - 0.95 %
+   * - migration performance
+     - 2,268,928
+     - 30,208
+     - 29,696
+     - 5,180
+     - 192
+     - 65,276
+     - 2.88 %
+   * - make pnr
+     - 566,208
+     - 7,936
+     - 7,808
+     - 1,103
+     - 32
+     - 16,879
+     - 2.98 %
+
+The make pnr build is only just inside the limit, so any field added to these
+tables must be costed there first. Some sweep points exceed it when every bank
+keeps its own copy of the proximity table: 16 banks of 64 KiB come to 3.66
+percent and 16 banks of 128 KiB to 3.26 percent, mostly from the 4,096-bit
+table. Because the table is a constant, it can be built once per chip or as
+logic, which brings those points to 2.95 and 2.90 percent.
+
+The smaller buffers use these default sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - size
+   * - REQ credits agent to bank, bank to bank, bank to bridge
+     - 2, 1, 4
+   * - SNP credits bank to agent, fill credits, writeback credits
+     - 1, 1, 1
+   * - MSHR, busy-line tracker, eviction buffer, park buffer, forward queue
+     - 16, 16, 8, 16, 4
+   * - merged requests per MSHR entry
+     - 4
+   * - outstanding requests per core
+     - 16
+   * - swap window each way, handoff buffer
+     - 16, 16
