@@ -48,8 +48,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) -f $(FILELIST) --top-module $(TOP) $(call verilator_params,$*)
 	$(SLANG_LINT) -f $(FILELIST) --top $(TOP) $(call slang_params,$*)
 
+# Tests run in parallel, each Verilator build with up to four compile jobs
+TEST_JOBS ?= 4
+
 test:
-	$(PYTHON) -m pytest -q dv
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) dv
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -496,6 +496,8 @@ swapping bank within 8 cycles.
 The counter, remap and placement tables must stay within 3 percent of a
 bank's SRAM bits. We count a bank's SRAM as its data bits without check bits,
 plus its tag entries and pseudo-LRU bits, and the tables per bank as below.
+The entry widths are the TAG_ENTRY_W, FWD_ENTRY_W, INV_ENTRY_W, HEAT_ENTRY_W
+and PROX_ENTRY_W localparams of zl2_defs.vh.
 
 .. list-table::
    :header-rows: 1
@@ -503,59 +505,59 @@ plus its tag entries and pseudo-LRU bits, and the tables per bank as below.
    * - bits per entry
      - formula
    * - tag entry
-     - TAG_W + valid + dirty + poison + owner + NUM_CORES sharers + parity
+     - valid + TAG_W + NUM_CORES sharers + owner + dirty + poison + parity
    * - forward entry
      - valid + FWD_TAG_W + 33 (CPN) + pin + parity
    * - inverse entry
      - valid + INV_TAG_W + 32 (page) + parity
    * - counter entry
      - valid + TAG_W + 6 per cluster + 6 + 6 + CLUSTER_W + NUM_CLUSTERS
-       + 8 + pin, with 15 pseudo-LRU bits per counter set
+       + 8 + pin + parity, with 15 pseudo-LRU bits per counter set
    * - proximity table
      - 2^NUM_CLUSTERS x 4 candidates x BANK_W
+
+The storage test of ``make test`` (dv/unit/storage) computes these from the
+parameters with the same localparams, prints them and fails above 3 percent.
+It gave these figures.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - bank SRAM bits
-     - forward
-     - inverse
-     - counters
-     - proximity
      - tables
      - share
    * - full
      - 18,282,496
-     - 58,368
-     - 57,344
-     - 54,240
-     - 4,096
-     - 174,048
+     - 174,560
      - 0.95 %
    * - migration performance
      - 2,268,928
-     - 30,208
-     - 29,696
-     - 5,180
-     - 192
-     - 65,276
+     - 65,340
      - 2.88 %
    * - make pnr
      - 566,208
-     - 7,936
-     - 7,808
-     - 1,103
-     - 32
-     - 16,879
+     - 16,895
      - 2.98 %
+   * - sweep, 16 banks of 64 KiB
+     - 576,448
+     - 21,119
+     - 3.66 %
+   * - sweep, 16 banks of 128 KiB
+     - 1,150,848
+     - 37,598
+     - 3.27 %
+   * - sweep, 16 banks of 256 KiB
+     - 2,297,600
+     - 70,012
+     - 3.05 %
 
 The make pnr build is only just inside the limit, so any field added to these
-tables must be costed there first. Some sweep points exceed it when every bank
-keeps its own copy of the proximity table: 16 banks of 64 KiB come to 3.66
-percent and 16 banks of 128 KiB to 3.26 percent, mostly from the 4,096-bit
-table. Because the table is a constant, it can be built once per chip or as
-logic, which brings those points to 2.95 and 2.90 percent.
+tables must be costed there first. The three 16-bank sweep points at small
+banks exceed it when every bank keeps its own copy of the 4,096-bit proximity
+table, and they are listed as a known issue. Because the table is a constant,
+it can be built once per chip or as logic, which would bring them under the
+limit.
 
 The smaller buffers use these default sizes.
 

@@ -13,8 +13,8 @@ module zl2_storage #(
   localparam integer PROX_BITS = PROX_ENTRIES * PROX_ENTRY_W;
   localparam integer TABLE_BITS = FWD_BITS + INV_BITS + HEAT_BITS + PROX_BITS;
 
-  // Data array counted as stored, check bits included
-  localparam integer DATA_BITS = SETS * WAYS * LINE_ECC_BITS;
+  // Data bits without their check bits, which is the stricter measure
+  localparam integer DATA_BITS = SETS * WAYS * LINE_BITS;
   localparam integer TAG_BITS = SETS * (WAYS * TAG_ENTRY_W + WAYS - 1);
   localparam integer BANK_SRAM_BITS = DATA_BITS + TAG_BITS;
 
