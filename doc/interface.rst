@@ -61,8 +61,8 @@ Clocks and resets
      - synchronous active-low reset of the pclk domain
 
 Every port's ready (and every AXI valid) is low while the logic behind it is
-in reset. After rst_n is released every bank clears its tag, remap and counter
-arrays, one set per cycle. Until every bank has finished, all cluster ports
+in reset. After rst_n is released every bank clears the valid bits of its tag, remap
+and counter arrays in one sweep. Until every bank has finished, all cluster ports
 hold their ready outputs low and STATUS.INIT_DONE reads 0. The first request
 can be accepted in the cycle after INIT_DONE rises.
 
@@ -424,8 +424,9 @@ Registers
    * - 0x028
      - ERR_INFO
      - RO
-     - first error since the last clear: [31] valid, [20:16] bank (16 for a
-       bridge), [3:0] cause, the bit number of IRQ_STATUS
+     - first error since the last clear: [31] valid, [20:16] source (the bank
+       number, or 16 plus the bridge number for a bridge), [3:0] cause, the
+       bit number of IRQ_STATUS
    * - 0x02C
      - ERR_ADDR_LO
      - RO

@@ -1,0 +1,420 @@
+Zarasai-L2 top-level verification
+=================================
+
+The top-level testbench drives zl2_top from its ports only. Python L1 models
+stand in for the cores, cocotbext-axi AXI RAMs stand in for memory on
+m_axi0 and m_axi1, and cocotbext-apb drives the register port. Every answer
+the L2 gives is checked against a transaction-level reference model written
+from the interface specification. The tests run in cocotb on Verilator, with
+assertions on and with Verilator's random initial state.
+
+Testbench
+---------
+
+The bench runs one cycle loop on clk. At each rising edge it samples every
+port (cocotb gives the values from before the edge), works out which
+transfers happened, updates the L1 models and the reference model, and then
+drives the next cycle's inputs. Doing everything in one loop keeps the
+order of events within a cycle fixed. When a snoop and a grant for the same
+line and core are first shown in one cycle, the bench takes the snoop as the
+earlier of the two.
+
+Each cluster has two L1 models. An L1 is a small fully associative cache
+(five to thirty-two lines, set per test) with MESI states and a writeback
+buffer. Loads are sent as read shared, stores as read unique from I or
+upgrade from S, and a store to E turns the line to M silently. A victim in M
+is written back, and a victim in S or E is dropped without a request. The
+L1s keep the cluster rules of the interface specification (section Coherence
+at the cluster port):
+
+* a snoop changes the core's state as soon as it is shown, and is answered
+  a random zero to six cycles after it was taken, never waiting for one of
+  the core's own requests;
+* a core never requests a line while its writeback of that line is
+  unanswered, and has at most one request per line;
+* a line in the writeback buffer answers snoops with its data, and the
+  writeback then finishes with whatever the L2 answers;
+* writeback and snoop data go out as two beats in order, and the beats of
+  one line are never interleaved with another line's.
+
+Backpressure is random on every channel. The bench holds back ready on rdat,
+rsp and snp (20 percent of cycles by default), leaves gaps before raising
+valid on req and wdat, and uses the AXI RAMs' pause generators on all five
+AXI channels. The AXI RAMs can be armed to answer the next read or write of
+a line with SLVERR. Memory pages used by a test are filled with random bytes
+before reset.
+
+Reference model
+---------------
+
+The model (dv/model) keeps, per 64-byte line, its latest value and every
+core's state. A core's state is one of I, S, E, M, W (dirty in the
+writeback buffer and still the owner) or D (in the writeback buffer after a
+snoop has taken the data). The latest value of a line is the last store by
+its owner, or the memory contents when no store has happened since the last
+clk reset. The page maps are kept as forward and inverse tables. They stay
+identity in this version, because no migration runs yet.
+
+The model checks the following at every event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - checks
+   * - read data, first beat shown
+     - the state suits the request (S or E for read shared, M otherwise),
+       an upgrade is answered with data only after the core lost its copy,
+       E and M only while no other core holds the line, S only while no
+       other core owns it
+   * - read data, last beat taken
+     - the data equals the latest value, m_rdat_err is set exactly when an
+       AXI read error was injected for that fill
+   * - upgrade grant
+     - the core still holds S and no other core holds the line
+   * - writeback go or acknowledgment
+     - go only while the core still owns the line, acknowledgment only after
+       a snoop has taken the data (an acknowledgment to an owner would lose
+       the line)
+   * - snoop shown
+     - no grant of that line to that core is between its first beat (or
+       rsp) and its completion
+   * - every state change
+     - one owner (E, M or W) and nothing else, or any number of S holders
+   * - AXI read or write address
+     - no core holds the line, which is how inclusion shows from outside:
+       a line that a core holds must never be fetched or written back
+   * - AXI write data
+     - the data equals the latest value of the line
+   * - AXI read
+     - no write of that line is waiting for its response
+   * - AXI attributes
+     - line-aligned INCR burst of two 32-byte beats, AxCACHE 4'b0011, no
+       lock, prot or qos, WSTRB all ones, and the bridge chosen by PA[12]
+   * - end of test
+     - every request has completed, and a read of every line returns its
+       latest value
+
+Ports are checked as well. A valid on rsp, rdat or snp must stay up with a
+stable payload until it is taken, rdat must send exactly two beats with
+last on the second, and during clk reset every cluster ready and every AXI
+valid must be low (from the second reset cycle, since the reset is
+synchronous). A cycle watchdog ends every test, and a request watchdog
+fails any request older than 20,000 cycles.
+
+Registers are checked against a small register model (dv/model/registers.py)
+that holds the reset values and field masks of the read-write registers.
+
+Running
+-------
+
+The tests are pytest entries in dv/top/test_top.py. Each entry builds one
+configuration through dv/zl2_sim.py and runs a group of cocotb tests from
+dv/top/zl2_top_tests.py in one simulation. The default entry, test_top_small,
+runs every directed, reset and demand-path test and random seeds 1 and 2 at
+4 banks of 64 KiB. The entries marked slow run only with ZL2_SLOW=1:
+test_top_small_long (the same tests four times longer, seeds 3 to 5),
+test_top_sweep (demand-path tests and seeds 6 and 7 on four other
+configurations), test_top_bank_throughput and test_top_latency_full.
+
+.. code-block:: sh
+
+   ZL2_BUILD=build/dv python3 -m pytest -q dv/model dv/top
+   ZL2_BUILD=build/dv ZL2_SLOW=1 python3 -m pytest -q dv/top
+
+The model's own checks (dv/model/test_model.py) feed it hand-written event
+sequences, legal ones that must pass and broken ones that it must reject.
+Coverage is written as YAML next to each build (coverage_<test>.yml), and
+the measured figures as figures_<test>.json.
+
+.. list-table:: Configurations
+   :header-rows: 1
+
+   * - name
+     - NUM_BANKS
+     - BANK_BYTES
+     - RING_DATA_W
+     - REMAP_ENTRIES
+   * - b4_64k
+     - 4
+     - 65536
+     - 512
+     - default (128)
+   * - b4_256k_remap128
+     - 4
+     - 262144
+     - 512
+     - 128 (default 512)
+   * - b8_256k_w256
+     - 8
+     - 262144
+     - 256
+     - default (512)
+   * - b8_64k_w512
+     - 8
+     - 65536
+     - 512
+     - default (128)
+   * - b16_64k_w256
+     - 16
+     - 65536
+     - 256
+     - default (128)
+   * - b16_64k_w512
+     - 16
+     - 65536
+     - 512
+     - default (128)
+   * - full
+     - 16
+     - 2097152
+     - 512
+     - default (1024)
+
+Test plan
+---------
+
+Every test runs from Verilator's random initial state with backpressure on
+all channels, under the cycle and request watchdogs, and checks every event
+against the model. The finding column names the design review finding that
+the test covers (see the design review page).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 8 12
+
+   * - test
+     - what it checks
+     - cover points
+     - finding
+     - status
+   * - test_read_miss_then_hit
+     - a first read makes one AXI read and is granted E; after a silent drop
+       the same core and then another core read the line without memory
+     - request hit and miss, grant E
+     -
+     - passed
+   * - test_read_shared_two_cores
+     - the first reader gets E, the second S while the first is downgraded
+     - grant S and E, snoop downgrade of E
+     -
+     - passed
+   * - test_read_unique_invalidates_sharers
+     - a read unique invalidates every sharer before M is granted, and a
+       later reader gets the writer's data
+     - snoop invalidate of S, snoop data from M
+     -
+     - passed
+   * - test_upgrade
+     - an upgrade from S is answered by an upgrade grant on rsp and the
+       other sharer is invalidated
+     - upgrade answered by grant
+     -
+     - passed
+   * - test_upgrade_after_losing_copy
+     - two sharers upgrade at once (zero to three cycles apart); the loser
+       is invalidated and gets M with the winner's data on rdat
+     - upgrade answered by data, snoop of a pending request
+     -
+     - passed
+   * - test_writeback_races_snoop
+     - a writeback of an M line meets a read or store by another core at
+       offsets of zero to seven cycles; go and ack are each checked against
+       ownership, and no data is lost
+     - writeback go and ack, snoop of a line in the writeback buffer
+     -
+     - passed
+   * - test_eviction_back_invalidate
+     - sixteen dirty lines held in M by four cores fill one set, then 32
+       more lines pass through it; every holder is back-invalidated, and
+       memory ends with every dirty value
+     - snoop invalidate of M, AXI writes on both bridges
+     - R13
+     - passed
+   * - test_axi_read_error
+     - a fill answered with SLVERR reaches the requester with m_rdat_err,
+       IRQ_STATUS bit 3, ERR_INFO and ERR_ADDR are set, irq follows
+       IRQ_ENABLE, and the next read fetches the line again
+     - error m_rdat_err, AXI read error, irq
+     - R9
+     - passed
+   * - test_axi_write_error
+     - a dirty eviction answered with SLVERR sets IRQ_STATUS bit 4, ERR_INFO
+       (bank 16, cause 4), ERR_ADDR and irq; clearing works
+     - AXI write error, irq
+     -
+     - fails (ERR_INFO bank)
+   * - test_registers
+     - ID, VERSION and CONFIG values, read-write reset values and field
+       masks, STATUS and BANK_STATUS init done, zero counters after reset,
+       PSLVERR on unmapped reads and writes
+     -
+     -
+     - passed
+   * - test_random_traffic
+     - loads, stores and evictions from every core over three lines in each
+       of six pages per bank, with collisions in every set; every line is
+       read back at the end
+     - all request, snoop and writeback points
+     - R13
+     - passed (seeds 1 to 7 at 4 banks, 6 and 7 at 8 banks)
+   * - test_clk_reset_mid_traffic
+     - clk reset alone in traffic; ID reads and CONFIG gives PSLVERR and
+       zero during it; a request held from reset is served once the ports
+       are ready, within the init bound; INIT_DONE, registers back to reset
+       values, traffic and read-back afterwards
+     - reset cases
+     -
+     - passed
+   * - test_pclk_reset_mid_access
+     - pclk reset during an APB read while traffic runs; the first access
+       after presetn rises works, clk-domain registers keep their values,
+       counters do not go back, traffic is unaffected
+     - reset cases
+     -
+     - passed
+   * - test_latency
+     - zero-load read hit from four cores to a bank at their stop and to the
+       farthest bank, at most 12 and 28 cycles from request taken to first
+       rdat beat
+     -
+     -
+     - passed at 16 banks of 64 KiB (10 and 18 cycles); full build not run
+   * - test_bank_throughput
+     - every core streams reads that hit in one bank, to random sets, 16
+       outstanding per core; the bank must serve at least 0.8 per cycle
+     -
+     - R5
+     - passed at 16 banks of 64 KiB (0.94 per cycle)
+   * - test_two_home_banks
+     - every core keeps 16 requests in flight to lines of two home banks,
+       far more misses than the two banks' MSHRs, under the watchdogs
+     - request miss, memory reads
+     - R6
+     - passed
+   * - test_second_miss_races_fill
+     - a second core reads or stores a line zero to 23 cycles after a first
+       core's miss, while six other misses load the same bank
+     - request miss
+     - R7
+     - passed
+   * - test_evict_and_reread
+     - 24 lines per bank in one set, stored, evicted and read again from
+       every core; every fill must come after the write response of the
+       same line, and memory must hold the latest value
+     - AXI write and read on both bridges
+     - R13
+     - passed
+
+Results
+-------
+
+The status column gives the result on the RTL in the working tree. The
+default entry, test_top_small, ran through rtl/zl2.f at 4 banks of 64 KiB
+with RING_DATA_W 512: 16 of its 17 tests passed. The same tests also passed
+at ZL2_SCALE 3 to 10 with random seeds 3 to 7, on a build made from the unit
+file lists before rtl/zl2.f listed the units. The latency and throughput
+tests ran on such a build at 16 banks of 64 KiB with RING_DATA_W 512. Of
+the sweeps, only test_top_sweep[b8_256k_w256] has run (8 banks of 256 KiB,
+RING_DATA_W 256), and all of its tests passed. The full build and the other
+three sweep configurations had not finished building when this page was
+written.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+
+   * - figure
+     - build
+     - value
+     - limit
+   * - local read hit, request taken to first rdat beat
+     - 16 banks of 64 KiB
+     - 10 cycles (cores 0, 7, 9 and 15)
+     - 12
+   * - farthest bank read hit (5 hops)
+     - 16 banks of 64 KiB
+     - 18 cycles
+     - 28
+   * - read hits served by one bank
+     - 16 banks of 64 KiB
+     - 0.94 per cycle (377 hits in 400 cycles)
+     - 0.8 per cycle
+
+One test fails on the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - expected
+     - seen
+   * - test_axi_write_error
+     - 11
+     - ERR_INFO 0x80100004 (bank field 16 for a bridge, cause 4) for a
+       write error on m_axi1
+     - ERR_INFO 0x80110004 (bank field 17)
+
+The interface specification gives 16 as the bank of every bridge error.
+The read error test uses a line on m_axi0 and sees 16, which suggests that
+the design reports 16 plus the bridge number.
+
+Simulation is slow. At 4 banks and -O1 the design runs about 450 cycles a
+second on an idle machine (about five times the speed at -O0), and the
+default entry takes about five and a half minutes, most of it compiling.
+At 16 banks and -O0 it ran about 5 cycles a second on a loaded machine. The
+default entry therefore keeps every test short (400 operations per random
+seed), and ZL2_SCALE stretches the iteration and cycle counts for the slow
+entries.
+
+The init sweep at 4 banks of 64 KiB ended 18 cycles after rst_n rose,
+fewer than the 64 tag sets that one set per cycle would take. Every request
+after it was served correctly, so the tests do not treat this as a failure.
+
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+   * - top.request.op_hit_local
+     - request type (read shared, read unique, upgrade, writeback) by hit or
+       miss by local or remote bank; a miss is a request during which an AXI
+       read of its line was seen
+   * - top.grant.state, top.grant.upgrade_answer
+     - S, E, M granted; upgrade answered by grant or by data
+   * - top.snoop.kind_state, top.snoop.answer
+     - invalidate or downgrade by the core's state (I, S, E, M, W, D, or a
+       request pending), answered by ack or data
+   * - top.writeback.answer, top.writeback.race
+     - go with no snoop of the writeback buffer, ack after such a snoop
+   * - top.error.kind
+     - m_rdat_err, m_rsp_err, AXI read error, AXI write error, irq
+   * - top.memory.kind_bridge
+     - reads and writes on each bridge
+   * - top.reset.case
+     - clk reset in traffic, pclk reset in an APB access, request in the
+       first cycle after init, first APB access after presetn, APB access
+       during clk reset
+
+Retries are not a cover point, because a RETRY never reaches the ports.
+Over all the runs so far, three kinds of bin were never hit: an upgrade
+that misses in the L2, a downgrade snoop of a core in S or D, and
+m_rsp_err, which needs an uncorrectable error that the ports cannot cause.
+
+Not tested yet
+--------------
+
+* Page migration, swaps, pins and remap fills. The model keeps the forward
+  and inverse maps, but they stay identity, so the review findings on
+  swaps, parked requests and remap victims have no top-level test.
+* Maintenance by address and by set and way, ECC errors, poison and parity
+  quarantine. None of them can be provoked from the cluster or AXI ports,
+  and the registers that would start them are not defined yet.
+* The counters are checked only for zero after reset and for not going
+  backwards across a pclk reset. Their exact counts are not predicted.
+* TLB-fill hints are sent at random and checked only for changing nothing.
+* The 300-cycle and 8-cycle bounds of requests meeting a swap.

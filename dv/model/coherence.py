@@ -1,0 +1,344 @@
+"""Transaction-level reference model of the L2 as seen from its ports.
+
+The model follows every line's value and every core's MESI state from the
+events that the cluster ports and the AXI ports show, and checks each event
+against the rules of the interface specification (sections Cluster port,
+Coherence at the cluster port, Where requests meet and Memory ports).
+"""
+
+from dataclasses import dataclass, field
+
+from .geometry import LINE_BYTES
+from .page_map import PageMap
+
+RD_SHARED = 0
+RD_UNIQUE = 1
+UPGRADE = 2
+WRITEBACK = 3
+OP_NAMES = {RD_SHARED: "read shared", RD_UNIQUE: "read unique", UPGRADE: "upgrade", WRITEBACK: "writeback"}
+
+STATE_S = 1
+STATE_E = 2
+STATE_M = 3
+GRANT_STATE = {STATE_S: "S", STATE_E: "E", STATE_M: "M"}
+
+SNOOP_INVALIDATE = 0
+SNOOP_DOWNGRADE = 1
+
+# Core states. W is a dirty line in the writeback buffer that the core still
+# owns, D one whose data a snoop has already taken.
+I, S, E, M, W, D = "I", "S", "E", "M", "W", "D"
+HOLDING = (S, E, M, W)
+OWNING = (E, M, W)
+
+
+class ModelError(AssertionError):
+    pass
+
+
+@dataclass
+class Request:
+    core: int
+    ident: int
+    op: int
+    line: int
+    issued: int
+    accepted: int = -1
+    granted: int = -1
+    state: int = 0
+    miss: bool = False
+    read_error: bool = False
+    refetched: bool = False
+    local: bool = False
+    snooped: bool = False
+    beats: list = field(default_factory=list)
+
+
+class ReferenceModel:
+    def __init__(self, geometry, memory_reader, log=None):
+        self.geometry = geometry
+        self.pages = PageMap(geometry)
+        self.memory_reader = memory_reader
+        self.log = log
+        self.cycle = 0
+        self.errors = []
+        self.reset()
+
+    # State
+
+    def reset(self):
+        """A clk reset: cache contents are gone, memory is what the RAM holds."""
+        self.values = {}
+        self.states = {}
+        self.requests = {}
+        self.open_grants = {}
+        self.writes_open = {}
+        self.read_error_lines = set()
+        self.completed = 0
+        self.pages.reset()
+
+    def value(self, line):
+        if line not in self.values:
+            self.values[line] = bytes(self.memory_reader(line << 6, LINE_BYTES))
+        return self.values[line]
+
+    def state(self, core, line):
+        return self.states.get(line, {}).get(core, I)
+
+    def _set_state(self, core, line, state):
+        cores = self.states.setdefault(line, {})
+        if state == I:
+            cores.pop(core, None)
+        else:
+            cores[core] = state
+
+    def holders(self, line, exclude=None):
+        return {core: state for core, state in self.states.get(line, {}).items()
+                if core != exclude and state in HOLDING}
+
+    def fail(self, message):
+        text = f"cycle {self.cycle}: {message}"
+        self.errors.append(text)
+        if self.log:
+            self.log.error(text)
+        raise ModelError(text)
+
+    def check_line(self, line):
+        holders = self.holders(line)
+        owners = [core for core, state in holders.items() if state in OWNING]
+        if len(owners) > 1 or (owners and len(holders) > 1):
+            self.fail(f"line {line << 6:#x}: single writer or many readers broken, holders {holders}")
+
+    # Requests from the cores
+
+    def issue(self, core, ident, op, line):
+        key = (core, ident)
+        if key in self.requests:
+            self.fail(f"core {core} reuses tag {ident} while it is outstanding")
+        for other in self.requests.values():
+            if other.core == core and other.line == line:
+                self.fail(f"core {core} has two requests for line {line << 6:#x}")
+        request = Request(core, ident, op, line, self.cycle)
+        request.local = self.geometry.is_local(core, self.pages.live_bank(line << 6))
+        self.requests[key] = request
+        if op == WRITEBACK:
+            if self.state(core, line) != M:
+                self.fail(f"core {core} writes back line {line << 6:#x} in state {self.state(core, line)}")
+            self._set_state(core, line, W)
+        return request
+
+    def accepted(self, core, ident):
+        self.requests[(core, ident)].accepted = self.cycle
+
+    def _request(self, core, ident, what):
+        request = self.requests.get((core, ident))
+        if request is None:
+            self.fail(f"{what} to core {core} tag {ident}, which has no request outstanding")
+        if request.accepted < 0:
+            self.fail(f"{what} to core {core} tag {ident} before the request was taken")
+        return request
+
+    def grant_begin(self, core, ident, state, err):
+        """First rdat beat of a grant is on the port."""
+        request = self._request(core, ident, "read data")
+        line = request.line
+        if request.op == WRITEBACK:
+            self.fail(f"read data answers the writeback of core {core} tag {ident}")
+        if state not in GRANT_STATE:
+            self.fail(f"read data to core {core} tag {ident} grants state code {state}")
+        expected = (STATE_S, STATE_E) if request.op == RD_SHARED else (STATE_M,)
+        if state not in expected:
+            self.fail(f"{OP_NAMES[request.op]} of line {line << 6:#x} by core {core} granted "
+                      f"{GRANT_STATE[state]}, expected {'/'.join(GRANT_STATE[s] for s in expected)}")
+        current = self.state(core, line)
+        if request.op == UPGRADE and current == S:
+            self.fail(f"upgrade of line {line << 6:#x} by core {core} answered with data "
+                      f"while the core still shares the line")
+        if current != I and not (request.op == UPGRADE and current == S):
+            self.fail(f"core {core} granted line {line << 6:#x} while it holds it in {current}")
+        others = self.holders(line, exclude=core)
+        if state in (STATE_E, STATE_M) and others:
+            self.fail(f"line {line << 6:#x} granted {GRANT_STATE[state]} to core {core} "
+                      f"while other cores hold it: {others}")
+        if state == STATE_S and any(s in OWNING for s in others.values()):
+            self.fail(f"line {line << 6:#x} granted S to core {core} while another core owns it: {others}")
+        request.granted = self.cycle
+        request.state = state
+        self._set_state(core, line, {STATE_S: S, STATE_E: E, STATE_M: M}[state])
+        self.open_grants[(core, line)] = request
+        self.check_line(line)
+        return request
+
+    def grant_end(self, core, ident, data, err):
+        """Last rdat beat taken by the cluster."""
+        request = self._request(core, ident, "read data")
+        line = request.line
+        if err:
+            if not request.read_error:
+                self.fail(f"read data for line {line << 6:#x} to core {core} has the error flag "
+                          f"but no error was injected")
+            self._set_state(core, line, I)
+        else:
+            if request.read_error and not request.refetched:
+                self.fail(f"read data for line {line << 6:#x} to core {core} lacks the error flag "
+                          f"after an AXI read error")
+            expected = self.value(line)
+            if bytes(data) != expected:
+                self.fail(f"read data for line {line << 6:#x} to core {core}: expected "
+                          f"{expected.hex()} seen {bytes(data).hex()}")
+        self.open_grants.pop((core, line), None)
+        self._complete(request)
+        return request
+
+    def upgrade_begin(self, core, ident, err):
+        request = self._request(core, ident, "upgrade grant")
+        line = request.line
+        if request.op != UPGRADE:
+            self.fail(f"upgrade grant answers {OP_NAMES[request.op]} of core {core} tag {ident}")
+        if err:
+            self.fail(f"upgrade grant of line {line << 6:#x} to core {core} carries the error flag")
+        if self.state(core, line) != S:
+            self.fail(f"upgrade grant of line {line << 6:#x} to core {core}, which holds "
+                      f"{self.state(core, line)} and so has no copy to upgrade")
+        others = self.holders(line, exclude=core)
+        if others:
+            self.fail(f"line {line << 6:#x} upgraded to M for core {core} while others hold it: {others}")
+        request.granted = self.cycle
+        request.state = STATE_M
+        self._set_state(core, line, M)
+        self.open_grants[(core, line)] = request
+        return request
+
+    def upgrade_end(self, core, ident):
+        request = self._request(core, ident, "upgrade grant")
+        self.open_grants.pop((core, request.line), None)
+        self._complete(request)
+        return request
+
+    def writeback_go(self, core, ident):
+        request = self._request(core, ident, "writeback go")
+        if request.op != WRITEBACK:
+            self.fail(f"writeback go answers {OP_NAMES[request.op]} of core {core} tag {ident}")
+        if self.state(core, request.line) != W:
+            self.fail(f"writeback go for line {request.line << 6:#x} to core {core}, which is no "
+                      f"longer the owner (state {self.state(core, request.line)})")
+        request.granted = self.cycle
+        return request
+
+    def writeback_data(self, core, ident, data):
+        request = self.requests[(core, ident)]
+        if self.state(core, request.line) == W and bytes(data) != self.value(request.line):
+            self.fail(f"testbench writeback data of line {request.line << 6:#x} differs from the model")
+        if self.state(core, request.line) in (W, D):
+            self._set_state(core, request.line, I)
+        self._complete(request)
+
+    def writeback_ack(self, core, ident):
+        request = self._request(core, ident, "writeback acknowledgment")
+        if request.op != WRITEBACK:
+            self.fail(f"writeback acknowledgment answers {OP_NAMES[request.op]} of core {core} tag {ident}")
+        if self.state(core, request.line) == W:
+            self.fail(f"writeback acknowledgment for line {request.line << 6:#x} to core {core}, "
+                      f"which still owns the dirty data: the line would be lost")
+        self._set_state(core, request.line, I)
+        request.granted = self.cycle
+        self._complete(request)
+        return request
+
+    def _complete(self, request):
+        self.requests.pop((request.core, request.ident), None)
+        self.completed += 1
+
+    # Snoops
+
+    def snoop(self, core, op, line):
+        """A snoop taken by the cluster. Returns the state the core held."""
+        grant = self.open_grants.get((core, line))
+        if grant is not None:
+            self.fail(f"snoop of line {line << 6:#x} to core {core} between the grant of tag "
+                      f"{grant.ident} and its completion")
+        state = self.state(core, line)
+        if state == W:
+            self._set_state(core, line, D)
+        elif state in (S, E, M):
+            self._set_state(core, line, I if op == SNOOP_INVALIDATE else S)
+        for request in self.requests.values():
+            if request.core == core and request.line == line:
+                request.snooped = True
+        self.check_line(line)
+        return state
+
+    # Core-side actions without traffic
+
+    def store(self, core, line, data):
+        state = self.state(core, line)
+        if state not in (E, M):
+            self.fail(f"testbench stores to line {line << 6:#x} on core {core} in state {state}")
+        self._set_state(core, line, M)
+        self.check_line(line)
+        self.values[line] = bytes(data)
+
+    def drop(self, core, line):
+        if self.state(core, line) not in (S, E):
+            self.fail(f"testbench drops line {line << 6:#x} on core {core} in state {self.state(core, line)}")
+        self._set_state(core, line, I)
+
+    def local_load(self, core, line, data):
+        if self.state(core, line) not in (S, E, M):
+            self.fail(f"testbench reads line {line << 6:#x} on core {core} in state {self.state(core, line)}")
+        if bytes(data) != self.value(line):
+            self.fail(f"core {core} copy of line {line << 6:#x} is stale: holds {bytes(data).hex()}, "
+                      f"latest value {self.value(line).hex()}")
+
+    # Memory side
+
+    def _check_inclusion(self, line, what):
+        holders = self.holders(line)
+        if holders:
+            self.fail(f"{what} of line {line << 6:#x} while cores hold it ({holders}): "
+                      f"the L2 no longer holds a line that a core holds")
+
+    def axi_read(self, line, error):
+        if self.writes_open.get(line):
+            self.fail(f"AXI read of line {line << 6:#x} before the write of that line has its response")
+        self._check_inclusion(line, "AXI read")
+        for request in self.requests.values():
+            if request.line == line and request.op != WRITEBACK:
+                request.miss = True
+                if error:
+                    request.read_error = True
+                elif request.read_error:
+                    request.refetched = True
+
+    def axi_write_address(self, line):
+        self._check_inclusion(line, "AXI write")
+        self.writes_open[line] = self.writes_open.get(line, 0) + 1
+
+    def axi_write(self, line, data):
+        expected = self.value(line)
+        if bytes(data) != expected:
+            self.fail(f"AXI write of line {line << 6:#x}: expected {expected.hex()} seen {bytes(data).hex()}")
+
+    def axi_write_response(self, line):
+        count = self.writes_open.get(line, 0)
+        if count <= 0:
+            self.fail(f"AXI write response for line {line << 6:#x} without a write")
+        if count == 1:
+            del self.writes_open[line]
+        else:
+            self.writes_open[line] = count - 1
+
+    def forget(self, line):
+        """The line's memory value is unknown (a write of it failed)."""
+        self.values.pop(line, None)
+
+    # End of test
+
+    def outstanding(self):
+        return list(self.requests.values())
+
+    def check_idle(self):
+        if self.requests:
+            pending = ", ".join(f"core {r.core} tag {r.ident} {OP_NAMES[r.op]} {r.line << 6:#x} "
+                                f"(issued {r.issued}, taken {r.accepted})" for r in self.requests.values())
+            self.fail(f"requests never completed: {pending}")

@@ -1,0 +1,104 @@
+"""Register map at the APB port."""
+
+ID = 0x000
+VERSION = 0x004
+CONFIG = 0x008
+STATUS = 0x00C
+CTRL = 0x010
+THRESH = 0x014
+RATE_CAP = 0x018
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+ERR_INFO = 0x028
+ERR_ADDR_LO = 0x02C
+ERR_ADDR_HI = 0x030
+
+BANK_BASE = 0x100
+BANK_STRIDE = 0x40
+BANK_LOCAL_HITS = 0x00
+BANK_REMOTE_HITS = 0x04
+BANK_MISSES = 0x08
+BANK_MIGRATIONS = 0x0C
+BANK_CANCELS = 0x10
+BANK_ECC_CORRECTED = 0x14
+BANK_ECC_UNCORRECTABLE = 0x18
+BANK_PARITY = 0x1C
+BANK_STATUS = 0x20
+BANK_COUNTERS = (BANK_LOCAL_HITS, BANK_REMOTE_HITS, BANK_MISSES, BANK_MIGRATIONS, BANK_CANCELS,
+                 BANK_ECC_CORRECTED, BANK_ECC_UNCORRECTABLE, BANK_PARITY)
+
+ID_VALUE = 0x5A4C3200
+VERSION_VALUE = 0x00010000
+
+IRQ_ECC = 0
+IRQ_TAG_PARITY = 1
+IRQ_REMAP_PARITY = 2
+IRQ_AXI_READ = 3
+IRQ_AXI_WRITE = 4
+IRQ_POISON_FLUSH = 5
+IRQ_PIN_FAILED = 6
+IRQ_BITS = 0x7F
+ERR_SOURCE_BRIDGE = 16
+
+
+def bridge_source(address):
+    """ERR_INFO source of a bridge error: 16 plus the bridge of the line (PA[12])."""
+    return ERR_SOURCE_BRIDGE + ((address >> 12) & 1)
+
+# offset: (reset value, field mask) of the read-write registers
+READ_WRITE = {
+    CTRL: (0x0000000E, 0x0000000F),
+    THRESH: (0x00002008, 0x0000FF3F),
+    RATE_CAP: (0x00000100, 0x0000FFFF),
+    IRQ_ENABLE: (0x00000000, IRQ_BITS),
+}
+
+
+def bank_register(bank, offset):
+    return BANK_BASE + BANK_STRIDE * bank + offset
+
+
+class RegisterModel:
+    def __init__(self, geometry):
+        self.geometry = geometry
+        self.reset_clk()
+
+    def reset_clk(self):
+        self.values = {offset: reset for offset, (reset, _) in READ_WRITE.items()}
+
+    def mapped(self, offset):
+        if offset & 3:
+            return False
+        if offset in (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
+            return True
+        if offset in READ_WRITE:
+            return True
+        if BANK_BASE <= offset < BANK_BASE + BANK_STRIDE * self.geometry.num_banks:
+            return (offset - BANK_BASE) % BANK_STRIDE <= BANK_STATUS
+        return False
+
+    @staticmethod
+    def clk_domain(offset):
+        return offset not in (ID, VERSION)
+
+    def write(self, offset, value):
+        if offset in READ_WRITE:
+            mask = READ_WRITE[offset][1]
+            self.values[offset] = value & mask
+
+    def expected(self, offset):
+        """Value a read must return within the field mask, or None when only traffic decides it."""
+        if offset == ID:
+            return ID_VALUE, 0xFFFFFFFF
+        if offset == VERSION:
+            return VERSION_VALUE, 0xFFFFFFFF
+        if offset == CONFIG:
+            return self.geometry.config_register(), 0x0FF11F1F
+        if offset in READ_WRITE:
+            return self.values[offset], READ_WRITE[offset][1]
+        return None
+
+    def unmapped_samples(self):
+        samples = [0x01C, 0x034, 0x03C, 0x080, 0x0FC, BANK_BASE + 0x24, BANK_BASE + 0x3C,
+                   bank_register(self.geometry.num_banks, 0), 0xFFFC]
+        return [offset for offset in samples if not self.mapped(offset)]

@@ -1,0 +1,234 @@
+"""Checks of the reference model on hand-written event sequences."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import (RD_SHARED, RD_UNIQUE, SNOOP_DOWNGRADE, SNOOP_INVALIDATE, STATE_E, STATE_M, STATE_S,  # noqa: E402
+                   UPGRADE, WRITEBACK, Geometry, ModelError, PageMap, ReferenceModel, RegisterModel)
+from model import registers as regs  # noqa: E402
+
+LINE = 0x5A3C0001240 >> 6
+
+
+class Memory:
+    def __init__(self):
+        self.data = {}
+
+    def read(self, address, length):
+        return self.data.get(address, bytes(length))
+
+
+def make_model(banks=4):
+    memory = Memory()
+    model = ReferenceModel(Geometry(banks, 65536), memory.read)
+    return model, memory
+
+
+def line_value(byte):
+    return bytes([byte]) * 64
+
+
+def request(model, core, tag, op, line=LINE):
+    model.issue(core, tag, op, line)
+    model.accepted(core, tag)
+
+
+def read(model, core, tag, op, state, data, line=LINE):
+    request(model, core, tag, op, line)
+    model.grant_begin(core, tag, state, 0)
+    model.grant_end(core, tag, data, 0)
+
+
+# Geometry and maps
+
+def test_geometry_full_build():
+    geometry = Geometry()
+    assert geometry.sets == 2048 and geometry.page_sets == 32
+    assert geometry.remap_entries == 1024
+    assert geometry.home_bank(0xF000) == 15
+    assert geometry.bridge_of(0x1000) == 1
+    assert [geometry.cluster_stop(c) for c in range(8)] == [1, 2, 3, 4, 6, 7, 8, 9]
+    assert geometry.hops(geometry.core_stop(0), geometry.bank_stop(geometry.farthest_bank(0))) == 5
+    assert geometry.config_register() == 4 | 21 << 8 | 1 << 16 | 128 << 20
+
+
+def test_geometry_small_build():
+    geometry = Geometry(4, 65536, 256)
+    assert geometry.remap_entries == 128 and geometry.page_sets == 1
+    assert geometry.config_register() == 2 | 16 << 8 | 16 << 20
+
+
+def test_page_map_identity_and_swap():
+    pages = PageMap(Geometry(4, 262144))
+    assert pages.live_bank(0x3000) == 3
+    pages.swap(0x10, 0x23)
+    assert pages.frame_of(0x10) == 0x23 and pages.occupant_of(0x10) == 0x23
+    assert pages.live_bank(0x10 << 12) == 3
+    pages.swap(0x10, 0x23)
+    assert not pages.forward and not pages.inverse
+
+
+# Legal sequences
+
+def test_miss_then_shared_readers():
+    model, memory = make_model()
+    memory.data[LINE << 6] = line_value(7)
+    read(model, 0, 1, RD_SHARED, STATE_E, line_value(7))
+    assert model.snoop(0, SNOOP_DOWNGRADE, LINE) == "E"
+    read(model, 1, 2, RD_SHARED, STATE_S, line_value(7))
+    assert model.state(0, LINE) == "S" and model.state(1, LINE) == "S"
+
+
+def test_store_then_snoop_data_reaches_reader():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(9))
+    assert model.snoop(0, SNOOP_INVALIDATE, LINE) == "M"
+    read(model, 1, 1, RD_SHARED, STATE_E, line_value(9))
+
+
+def test_upgrade_grant_and_upgrade_as_read_unique():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_S, bytes(64))
+    read(model, 1, 1, RD_SHARED, STATE_S, bytes(64))
+    request(model, 0, 2, UPGRADE)
+    request(model, 1, 2, UPGRADE)
+    model.snoop(1, SNOOP_INVALIDATE, LINE)
+    model.upgrade_begin(0, 2, 0)
+    model.upgrade_end(0, 2)
+    model.store(0, LINE, line_value(3))
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+    model.grant_begin(1, 2, STATE_M, 0)
+    model.grant_end(1, 2, line_value(3), 0)
+
+
+def test_writeback_go_and_ack():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(4))
+    request(model, 0, 2, WRITEBACK)
+    model.writeback_go(0, 2)
+    model.writeback_data(0, 2, line_value(4))
+    read(model, 1, 1, RD_UNIQUE, STATE_M, line_value(4))
+    model.store(1, LINE, line_value(5))
+    request(model, 1, 2, WRITEBACK)
+    assert model.snoop(1, SNOOP_DOWNGRADE, LINE) == "W"
+    model.writeback_ack(1, 2)
+    read(model, 2, 1, RD_SHARED, STATE_E, line_value(5))
+
+
+def test_eviction_to_memory():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(6))
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+    model.axi_write_address(LINE)
+    model.axi_write(LINE, line_value(6))
+    model.axi_write_response(LINE)
+    model.axi_read(LINE, False)
+    model.check_idle()
+
+
+def test_registers_map():
+    registers = RegisterModel(Geometry(4, 65536))
+    assert registers.mapped(regs.bank_register(3, regs.BANK_STATUS))
+    assert not registers.mapped(regs.bank_register(4, 0))
+    assert all(not registers.mapped(offset) for offset in registers.unmapped_samples())
+    registers.write(regs.THRESH, 0xFFFFFFFF)
+    assert registers.expected(regs.THRESH) == (0xFF3F, 0xFF3F)
+
+
+# Illegal sequences the model must reject
+
+def test_reject_exclusive_grant_with_sharer():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_S, bytes(64))
+    request(model, 1, 1, RD_SHARED)
+    with pytest.raises(ModelError, match="while other cores hold"):
+        model.grant_begin(1, 1, STATE_E, 0)
+
+
+def test_reject_stale_data():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(1))
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+    request(model, 1, 1, RD_SHARED)
+    model.grant_begin(1, 1, STATE_E, 0)
+    with pytest.raises(ModelError, match="expected"):
+        model.grant_end(1, 1, bytes(64), 0)
+
+
+def test_reject_snoop_inside_grant():
+    model, _ = make_model()
+    request(model, 0, 1, RD_SHARED)
+    model.grant_begin(0, 1, STATE_E, 0)
+    with pytest.raises(ModelError, match="between the grant"):
+        model.snoop(0, SNOOP_INVALIDATE, LINE)
+
+
+def test_reject_read_shared_granted_m():
+    model, _ = make_model()
+    request(model, 0, 1, RD_SHARED)
+    with pytest.raises(ModelError, match="granted M"):
+        model.grant_begin(0, 1, STATE_M, 0)
+
+
+def test_reject_upgrade_grant_without_copy():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_S, bytes(64))
+    request(model, 0, 2, UPGRADE)
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+    with pytest.raises(ModelError, match="no copy"):
+        model.upgrade_begin(0, 2, 0)
+
+
+def test_reject_writeback_ack_that_loses_data():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    request(model, 0, 2, WRITEBACK)
+    with pytest.raises(ModelError, match="would be lost"):
+        model.writeback_ack(0, 2)
+
+
+def test_reject_memory_read_of_held_line():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_E, bytes(64))
+    with pytest.raises(ModelError, match="no longer holds"):
+        model.axi_read(LINE, False)
+
+
+def test_reject_read_before_write_response():
+    model, _ = make_model()
+    model.axi_write_address(LINE)
+    with pytest.raises(ModelError, match="before the write"):
+        model.axi_read(LINE, False)
+
+
+def test_reject_wrong_memory_write():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(2))
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+    model.axi_write_address(LINE)
+    with pytest.raises(ModelError, match="AXI write"):
+        model.axi_write(LINE, bytes(64))
+
+
+def test_reject_lost_request():
+    model, _ = make_model()
+    request(model, 3, 4, RD_SHARED)
+    with pytest.raises(ModelError, match="never completed"):
+        model.check_idle()
+
+
+def test_reject_unexpected_error_flag():
+    model, _ = make_model()
+    request(model, 0, 1, RD_SHARED)
+    model.grant_begin(0, 1, STATE_E, 1)
+    with pytest.raises(ModelError, match="no error was injected"):
+        model.grant_end(0, 1, bytes(64), 1)

@@ -1,0 +1,98 @@
+"""Pytest entries for the top-level tests, one build per entry."""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+TOP = Path(__file__).resolve().parent
+
+# The simulator's Python path is taken from ours
+sys.path[:0] = [str(DV), str(TOP)]
+
+import zl2_sim  # noqa: E402
+
+MODULE = "zl2_top_tests"
+
+# Compile the generated C++ at -O1, which simulates this design about five
+# times faster than -O0
+BUILD_ARGS = ["-CFLAGS", "-O1"]
+
+CONFIGS = {
+    "b4_64k": (4, 65536, 512, None),
+    "b4_256k_remap128": (4, 262144, 512, 128),
+    "b8_256k_w256": (8, 262144, 256, None),
+    "b8_64k_w512": (8, 65536, 512, None),
+    "b16_64k_w256": (16, 65536, 256, None),
+    "b16_64k_w512": (16, 65536, 512, None),
+    "full": (16, 2097152, 512, None),
+}
+
+DIRECTED = [
+    "test_read_miss_then_hit",
+    "test_read_shared_two_cores",
+    "test_read_unique_invalidates_sharers",
+    "test_upgrade",
+    "test_upgrade_after_losing_copy",
+    "test_writeback_races_snoop",
+    "test_eviction_back_invalidate",
+    "test_axi_read_error",
+    "test_axi_write_error",
+    "test_registers",
+]
+RESETS = ["test_clk_reset_mid_traffic", "test_pclk_reset_mid_access"]
+DEMAND_PATH = ["test_two_home_banks", "test_second_miss_races_fill", "test_evict_and_reread"]
+
+slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
+
+
+def random_cases(seeds):
+    return [f"test_random_traffic/seed={seed}" for seed in seeds]
+
+
+def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
+    banks, bank_bytes, ring_width, remap = CONFIGS[config]
+    parameters = {"NUM_BANKS": banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": ring_width}
+    environment = {
+        "ZL2_NUM_BANKS": str(banks),
+        "ZL2_BANK_BYTES": str(bank_bytes),
+        "ZL2_RING_DATA_W": str(ring_width),
+        "ZL2_SEED": str(seed),
+        "ZL2_SEEDS": ",".join(str(s) for s in seeds) or str(seed),
+        "ZL2_OUT": str(zl2_sim.build_root() / name),
+    }
+    if remap is not None:
+        parameters["REMAP_ENTRIES"] = remap
+        environment["ZL2_REMAP_ENTRIES"] = str(remap)
+    if scale is not None:
+        environment["ZL2_SCALE"] = str(scale)
+    zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), MODULE, str(TOP), parameters=parameters,
+                build_args=BUILD_ARGS, testcase=testcases + random_cases(seeds), seed=seed,
+                extra_env=environment)
+
+
+def test_top_small():
+    run_top("top_small", "b4_64k", DIRECTED + RESETS + DEMAND_PATH, seed=11, seeds=(1, 2))
+
+
+@slow
+def test_top_small_long():
+    run_top("top_small_long", "b4_64k", DIRECTED + RESETS + DEMAND_PATH, seed=12, seeds=(3, 4, 5), scale=4)
+
+
+@slow
+@pytest.mark.parametrize("config", ["b4_256k_remap128", "b8_256k_w256", "b16_64k_w256", "b8_64k_w512"])
+def test_top_sweep(config):
+    run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
+
+
+@slow
+def test_top_bank_throughput():
+    run_top("top_throughput", "b16_64k_w512", ["test_bank_throughput"], seed=61)
+
+
+@slow
+def test_top_latency_full():
+    run_top("top_latency_full", "full", ["test_latency"], seed=71)
