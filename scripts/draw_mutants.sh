@@ -93,7 +93,7 @@ test_for() {
   module=$(basename "$file" .v)
   module=${module#zl2_}
   for name in "$module" "${module%_*}"; do
-    found=$(grep -oE "def test_[a-z0-9_]*${name}\\(" dv/unit/"$unit"/test_*.py 2>/dev/null | head -n 1 || true)
+    found=$(grep -HoE "def test_[a-z0-9_]*${name}\\(" dv/unit/"$unit"/test_*.py 2>/dev/null | head -n 1 || true)
     if [ -n "$found" ]; then
       found=${found%\(}
       echo "${found%%:*}::${found#*def }"

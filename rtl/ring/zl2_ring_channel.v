@@ -60,9 +60,10 @@ module zl2_ring_channel #(
   reg     [       CANDIDATES-1:0] want_ccw;
   reg     [CANDIDATES*PORT_W-1:0] dst_port;
   reg     [           STOP_W-1:0] dst_stop;
-  integer                         candidate;
 
-  always @* begin
+  always @* begin : route_candidates
+    integer candidate;
+
     for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
       dst_stop = s_flit[candidate*FLIT_W+DST_LSB+PORT_W+:STOP_W];
       dst_port[candidate*PORT_W+:PORT_W] = s_flit[candidate*FLIT_W+DST_LSB+:PORT_W];
@@ -77,14 +78,18 @@ module zl2_ring_channel #(
   reg     [      CANDIDATES-1:0] aged;
   integer                        lane;
 
-  always @* begin
+  always @* begin : age_candidates
+    integer candidate;
+
     for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
       lane = candidate / ENDPOINTS;
       aged[candidate] = (wait_reg[candidate*AGE_W+:AGE_W] >= AGE_CYCLES[lane*AGE_W+:AGE_W]);
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : count_waits
+    integer candidate;
+
     for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
       if (!rst_n || !s_valid[candidate] || s_ready[candidate]) begin
         wait_reg[candidate*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
@@ -173,9 +178,10 @@ module zl2_ring_channel #(
       reg     [    FLIT_W-1:0] second_flit;
       wire    [CANDIDATES-1:0] first;
       wire    [CANDIDATES-1:0] second;
-      integer                  index;
 
-      always @* begin
+      always @* begin : bypass_requests
+        integer index;
+
         for (index = 0; index < CANDIDATES; index = index + 1) begin
           request[index] = want_local[index] && (dst_port[index*PORT_W+:PORT_W] == PORT_NUMBER);
         end
@@ -203,7 +209,9 @@ module zl2_ring_channel #(
           .grant(second)
       );
 
-      always @* begin
+      always @* begin : bypass_flits
+        integer index;
+
         first_flit  = {FLIT_W{1'b0}};
         second_flit = {FLIT_W{1'b0}};
         for (index = 0; index < CANDIDATES; index = index + 1) begin
@@ -258,7 +266,9 @@ module zl2_ring_channel #(
       // Both pointers move past the last flit taken
       wire [CANDIDATES-1:0] last = take_second ? second : first;
 
-      always @* begin
+      always @* begin : bypass_pointers
+        integer index;
+
         last_served = {ENDPOINTS{1'b0}};
         last_next_index = 4'd0;
         for (index = 0; index < CANDIDATES; index = index + 1) begin
@@ -302,9 +312,10 @@ module zl2_ring_channel #(
   endgenerate
 
   reg     [CANDIDATES-1:0] bypass_any;
-  integer                  slot;
 
-  always @* begin
+  always @* begin : bypass_grants
+    integer slot;
+
     bypass_any = {CANDIDATES{1'b0}};
     for (slot = 0; slot < ENDPOINTS; slot = slot + 1) begin
       bypass_any = bypass_any | port_grant[slot*CANDIDATES+:CANDIDATES];
@@ -323,7 +334,9 @@ module zl2_ring_channel #(
   reg                          ring_eject;
   reg [            FLIT_W-1:0] ring_flit;
 
-  always @* begin
+  always @* begin : eject_slots
+    integer slot;
+
     for (slot = 0; slot < EJECT_SLOTS; slot = slot + 1) begin
       slot_port = slot[PORT_W:1];
       if (slot % DIRECTIONS == 0) begin
