@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Synthesize one module at the full-build parameters on ASAP7 RVT and time it
-# at the slow corner. Set UNIT, and optionally CLOCK_PS and BUILD_DIR.
+# at the slow corner. Set UNIT, and optionally PARAMS (extra NAME=VALUE
+# settings), CLOCK_PS, IO_DELAY_PCT and BUILD_DIR.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 unit=${UNIT:?set UNIT to a module name}
 clock_ps=${CLOCK_PS:-2500}
+io_delay_pct=${IO_DELAY_PCT:-30}
 out=${BUILD_DIR:-build/synth/$unit}
 lib_dir=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7/lib/NLDM
 export TMPDIR=/tmp
@@ -26,43 +28,71 @@ done
 liberty_args=$(printf -- '-liberty %s ' "${libs[@]}")
 dont_use='-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*'
 
-# Full-build values for the parameters this module declares
+# RAM macros, black boxes to Yosys and timed from their own Liberty files
+macro_libs=("$lib_dir"/fakeram7_*.lib "$lib_dir"/fakeregfile_*.lib)
+macro_read=$(printf -- 'read_liberty -lib %s; ' "${macro_libs[@]}")
+macro_stat=$(printf -- '-liberty %s ' "${macro_libs[@]}")
+
+# Sources: the common blocks and the list of the unit's own directory
+unit_file=$(grep -lE "^module $unit\b" rtl/*/*.v | head -n 1)
+unit_list=rtl/$(basename "$(dirname "$unit_file")").f
+file_args="-f rtl/common.f -f $unit_list"
+
+# Full-build values for the parameters this module declares, then PARAMS
 params=""
-header=$(sed -n "/^module $unit\b/,/);/p" $(grep -vE '^\s*(//|\+|$)' rtl/zl2.f))
-for setting in NUM_BANKS=16 BANK_BYTES=2097152 RING_DATA_W=512 REMAP_ENTRIES=1024; do
+header=$(sed -n "/^module $unit\b/,/);/p" "$unit_file")
+for setting in NUM_BANKS=16 BANK_BYTES=2097152 RING_DATA_W=512 REMAP_ENTRIES=1024 ${PARAMS:-}; do
   if grep -q "parameter ${setting%%=*}\b" <<<"$header"; then
     params+=" -G $setting"
   fi
 done
 
+# Driver and load that abc sizes and buffers against, as in the platform flow
+cat >"$out/abc.constr" <<CONSTR
+set_driving_cell BUFx2_ASAP7_75t_R
+set_load 3.898
+CONSTR
+
+# read_slang defines SYNTHESIS, which selects the macro path of the RAM wrappers
 yosys -q -l "$out/yosys.log" -p "
-  read_slang -Irtl/include --allow-use-before-declare -f rtl/zl2.f --top $unit $params
+  $macro_read
+  read_slang -Irtl/include $file_args --top $unit $params
   synth -flatten -top $unit
   dfflibmap $liberty_args $dont_use
-  abc -D $clock_ps $liberty_args $dont_use
+  abc -D $clock_ps -constr $out/abc.constr $liberty_args $dont_use
   opt_clean -purge
-  tee -o $out/cells.txt stat $liberty_args
+  tee -o $out/cells.txt stat $liberty_args $macro_stat
   write_verilog -noattr -noexpr $out/$unit.v
 "
 
+# Ports other than clk and rst_n get IO_DELAY_PCT of the period outside the
+# unit. The reset is left untimed because it is not buffered until placement.
+io_delay=$((clock_ps * io_delay_pct / 100))
 cat >"$out/sta.tcl" <<TCL
-foreach lib {${libs[*]}} { read_liberty \$lib }
+foreach lib {${libs[*]} ${macro_libs[*]}} { read_liberty \$lib }
 read_verilog $out/$unit.v
 link_design $unit
+set inputs [all_inputs]
 if {[llength [get_ports -quiet clk]]} {
   create_clock -name clk -period $clock_ps [get_ports clk]
-  set inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set inputs [delete_from_list \$inputs [get_ports clk]]
 } else {
   create_clock -name clk -period $clock_ps
-  set inputs [all_inputs]
 }
-set_input_delay 0 -clock clk \$inputs
-set_output_delay 0 -clock clk [all_outputs]
+set inputs [delete_from_list \$inputs [get_ports -quiet rst_n]]
+set_input_delay $io_delay -clock clk \$inputs
+set_output_delay $io_delay -clock clk [all_outputs]
 report_checks -path_delay max -group_path_count 3 -digits 1
 report_wns -digits 1
 report_tns -digits 1
 exit
 TCL
 sta -no_splash -exit "$out/sta.tcl" | tee "$out/timing.txt"
+
+# Logic depth of each reported path, in cells including buffers
+awk '/^Startpoint/ {start = $2} /^Endpoint/ {end = $2; depth = 0}
+  end != "" && / [v^] [^ ]+\/[A-Za-z0-9_]+ \(/ && !/DFF|fakeram|fakeregfile/ {depth++}
+  /data arrival time/ && end != "" {print start, "->", end, "depth", depth; end = ""}' \
+  "$out/timing.txt" | tee "$out/depth.txt"
 
 grep -E '^ +[0-9]+ +[0-9.]+ +cells$|Chip area' "$out/cells.txt"

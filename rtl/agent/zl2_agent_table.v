@@ -419,13 +419,15 @@ module zl2_agent_table #(
     end
   end
 
+  wire relookup_accept = |relookup_request;
+
   zl2_rr_arb #(
       .N(ENTRIES)
   ) u_relookup_arb (
       .clk(clk),
       .rst_n(rst_n),
       .request(relookup_request),
-      .accept(relookup_valid),
+      .accept(relookup_accept),
       .grant(relookup_grant)
   );
 
@@ -452,9 +454,24 @@ module zl2_agent_table #(
     end
   end
 
-  assign relookup_valid = |relookup_request;
-  assign relookup_core  = relookup_entry[ENTRY_W-1];
-  assign relookup_page  = addr_reg[relookup_entry][LINE_ADDR_W-1:LINE_IN_PAGE_W];
+  // The granted entry looks its page up in the next cycle, to keep the
+  // arbiter out of the remap-cache path. The entry is already in ST_ISSUE
+  // then, but joins the pick only a cycle later, once its CPN is written.
+  reg relookup_valid_reg;
+  reg [ENTRY_W-1:0] relookup_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      relookup_valid_reg <= 1'b0;
+    end else begin
+      relookup_valid_reg <= relookup_accept;
+    end
+    relookup_entry_reg <= relookup_entry;
+  end
+
+  assign relookup_valid = relookup_valid_reg;
+  assign relookup_core  = relookup_entry_reg[ENTRY_W-1];
+  assign relookup_page  = addr_reg[relookup_entry_reg][LINE_ADDR_W-1:LINE_IN_PAGE_W];
 
   // Cluster response register
   reg rsp_valid_reg;
@@ -678,7 +695,7 @@ module zl2_agent_table #(
         addr_reg[entry] <= request_line;
         cpn_reg[entry]  <= request_cpn;
       end
-      if (relookup_valid && relookup_grant[entry]) begin
+      if (relookup_valid_reg && relookup_entry_reg == entry[ENTRY_W-1:0]) begin
         cpn_reg[entry] <= relookup_cpn;
       end
       for (port = 0; port < PORTS; port = port + 1) begin

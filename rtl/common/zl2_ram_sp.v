@@ -1,4 +1,10 @@
 // Single-port RAM with registered read data.
+//
+// Simulation always uses the behavioural array. In synthesis an array over
+// 4,096 bits is tiled from the ASAP7 fakeram7 macro whose tiles, counted with
+// their 2 um placement halo, take the least area. The macros have no write
+// mask, so a tile column holds whole slices of every word and the spare top
+// bits of the last column are written as zero.
 module zl2_ram_sp #(
     parameter WIDTH = 64,
     parameter DEPTH = 256
@@ -11,19 +17,243 @@ module zl2_ram_sp #(
     output [WIDTH-1:0] rdata
 );
 
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam SHAPES = 9;
+
+  // Macro shapes and their footprint with halo, in square microns
+  function automatic integer shape_depth;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_depth = 2048;
+        1: shape_depth = 256;
+        2: shape_depth = 64;
+        3: shape_depth = 128;
+        4: shape_depth = 256;
+        5: shape_depth = 256;
+        6: shape_depth = 64;
+        7: shape_depth = 64;
+        default: shape_depth = 64;
+      endcase
+    end
+  endfunction
+
+  function automatic integer shape_width;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_width = 39;
+        1: shape_width = 256;
+        2: shape_width = 256;
+        3: shape_width = 64;
+        4: shape_width = 32;
+        5: shape_width = 34;
+        6: shape_width = 28;
+        7: shape_width = 25;
+        default: shape_width = 21;
+      endcase
+    end
+  endfunction
+
+  function automatic integer shape_area;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_area = 4151;
+        1: shape_area = 3278;
+        2: shape_area = 1892;
+        3: shape_area = 530;
+        4: shape_area = 569;
+        5: shape_area = 595;
+        6: shape_area = 186;
+        7: shape_area = 171;
+        default: shape_area = 145;
+      endcase
+    end
+  endfunction
+
+  function automatic integer best_shape;
+    input integer width;
+    input integer depth;
+    integer shape;
+    integer area;
+    integer best_area;
+    begin
+      best_shape = 0;
+      best_area  = 0;
+      for (shape = 0; shape < SHAPES; shape = shape + 1) begin
+        area = ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+            ((width + shape_width(shape) - 1) / shape_width(shape)) * shape_area(shape);
+        if (shape == 0 || area < best_area) begin
+          best_shape = shape;
+          best_area  = area;
+        end
+      end
+    end
+  endfunction
+
+  localparam SHAPE = best_shape(WIDTH, DEPTH);
+  localparam MACRO_DEPTH = shape_depth(SHAPE);
+  localparam MACRO_W = shape_width(SHAPE);
+  localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam WIDE_ADDR_W = (ADDR_W > MACRO_ADDR_W + ROW_W) ? ADDR_W : MACRO_ADDR_W + ROW_W;
+  localparam PADDED_W = COLS * MACRO_W;
+
+`ifdef SYNTHESIS
+  localparam USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam USE_MACRO = 0;
+`endif
+
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
-  assign rdata = rdata_reg;
+  genvar row;
+  genvar col;
+  generate
+    if (USE_MACRO) begin : g_macro
+      // Macro read data is valid in the cycle after the read only, because a
+      // write to the same tile row changes it.
+      wire [WIDE_ADDR_W-1:0] wide_addr = addr;
+      wire [MACRO_ADDR_W-1:0] tile_addr = wide_addr[MACRO_ADDR_W-1:0];
+      wire [ROW_W-1:0] tile_row = wide_addr[MACRO_ADDR_W+:ROW_W];
+      wire [PADDED_W-1:0] padded_wdata;
+      wire [PADDED_W-1:0] row_rdata[0:ROWS-1];
+      reg [ROW_W-1:0] read_row_reg;
 
-  always @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata_reg <= mem[addr];
+      assign padded_wdata[WIDTH-1:0] = wdata;
+      if (PADDED_W > WIDTH) begin : g_pad
+        assign padded_wdata[PADDED_W-1:WIDTH] = {(PADDED_W - WIDTH) {1'b0}};
+      end
+
+      always @(posedge clk) begin
+        if (en && !we) begin
+          read_row_reg <= tile_row;
+        end
+      end
+
+      assign rdata = row_rdata[read_row_reg][WIDTH-1:0];
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire tile_ce = en && tile_row == row;
+
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          wire [MACRO_W-1:0] tile_wdata = padded_wdata[col*MACRO_W+:MACRO_W];
+          wire [MACRO_W-1:0] tile_rdata;
+
+          assign row_rdata[row][col*MACRO_W+:MACRO_W] = tile_rdata;
+
+          case (SHAPE)
+            0: begin : g_2048x39
+              fakeram7_2048x39 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            1: begin : g_256x256
+              fakeram7_256x256 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            2: begin : g_64x256
+              fakeram7_64x256 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            3: begin : g_128x64
+              fakeram7_128x64 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            4: begin : g_256x32
+              fakeram7_256x32 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            5: begin : g_256x34
+              fakeram7_256x34 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            6: begin : g_64x28
+              fakeram7_64x28 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            7: begin : g_64x25
+              fakeram7_64x25 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+            default:
+            begin : g_64x21
+              fakeram7_64x21 u_macro (
+                  .clk(clk),
+                  .ce_in(tile_ce),
+                  .we_in(we),
+                  .addr_in(tile_addr),
+                  .wd_in(tile_wdata),
+                  .rd_out(tile_rdata)
+              );
+            end
+          endcase
+        end
+      end
+    end else begin : g_flops
+      assign rdata = rdata_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
       end
     end
-  end
+  endgenerate
 
 endmodule

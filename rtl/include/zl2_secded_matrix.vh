@@ -15,7 +15,7 @@ localparam [DATA_W-1:0] CHECK_ROW_5 = 64'h3eb65926488c9108;
 localparam [DATA_W-1:0] CHECK_ROW_6 = 64'h7cdaaa4a91152210;
 localparam [DATA_W-1:0] CHECK_ROW_7 = 64'hf8ed348d221a4420;
 
-function [DATA_W-1:0] check_row;
+function automatic [DATA_W-1:0] check_row;
   input integer row;
   begin
     case (row)
@@ -31,7 +31,7 @@ function [DATA_W-1:0] check_row;
   end
 endfunction
 
-function [CHECK_W-1:0] data_column;
+function automatic [CHECK_W-1:0] data_column;
   input integer bit_index;
   integer row;
   begin
