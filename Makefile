@@ -54,12 +54,18 @@ TEST_JOBS ?= 4
 test:
 	$(PYTHON) -m pytest -q -n $(TEST_JOBS) dv
 
+# read_slang defines SYNTHESIS, so the RAM wrappers take their macro path and
+# the ASAP7 macros are read as black boxes
+MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib)
+MACRO_READ = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);)
+
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
+	@test -n "$(MACRO_LIBS)" || { echo "elab: no ASAP7 macro libraries under FLOW_HOME" >&2; exit 1; }
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log \
-	  -p "read_slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP) $(call slang_params,$*); script syn/elab.ys"
+	  -p "$(MACRO_READ) read_slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP) $(call slang_params,$*); script syn/elab.ys"
 
 model:
 	$(MAKE) -C models
