@@ -4,7 +4,7 @@ import os
 
 import cocotb
 
-from model.coherence import I, M, RD_SHARED, RD_UNIQUE, WRITEBACK
+from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, S, WRITEBACK
 from zl2_bank_bench import BankBench, Knobs, check
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -356,6 +356,46 @@ async def ecc_errors(dut):
     check(bench.error_answers == 3, f"{bench.error_answers} error answers for the poisoned line")
     uncorrectable = await bench.sideband_read(ECC_UNCORRECTABLE)
     check(uncorrectable >= 2, f"ECC uncorrectable counter {uncorrectable}")
+
+
+@cocotb.test()
+async def ecc_error_with_dirty_owner(dut):
+    """A double-bit error on a clean L2 line whose only holder owns it, dirty and then clean."""
+    bench = await started(dut, SEED + 13)
+    lines = [(page << 6) | 6 for page in bench.pages(2)]
+    owner = 2 % bench.geometry.num_cores
+    reader = 5 % bench.geometry.num_cores
+    for line in lines:
+        request(bench, owner, RD_SHARED, line)
+    await bench.drain()
+    for line in lines:
+        check(bench.model.state(owner, line) == E, f"first reader holds {bench.model.state(owner, line)}, expected E")
+
+    # Silent store: the downgrade brings the owner's data, which replaces the
+    # bad copy before anything reads it, so no error is found
+    dirty_line, clean_line = lines
+    bench.model.store(owner, dirty_line, bench.random_line())
+    set_index, way, _, _ = find_way(bench, dirty_line)
+    check(way is not None, "line is not in the tags")
+    flip_data_bits(bench, set_index, way, [3, 10])
+    snoop_data = bench.snoop_data
+    request(bench, reader, RD_SHARED, dirty_line)
+    await bench.drain()
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers")
+    check(bench.snoop_data > snoop_data, "the owner's dirty data was never snooped")
+    check(bench.model.state(reader, dirty_line) == S, "second reader was not granted S")
+
+    # Clean owner: the bank reads the bad copy after the clean snoop answer,
+    # so it must evict with back-invalidation and refetch from memory
+    set_index, way, _, _ = find_way(bench, clean_line)
+    check(way is not None, "line is not in the tags")
+    flip_data_bits(bench, set_index, way, [3, 10])
+    request(bench, reader, RD_SHARED, clean_line)
+    await bench.drain()
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers")
+    check(bench.model.state(owner, clean_line) == I, f"owner left in {bench.model.state(owner, clean_line)}")
+    check(bench.model.state(reader, clean_line) != I, "second reader was not granted the line")
+    check(any(cause == ERR_ECC for _, cause, _ in bench.errors_seen), "no ECC error reported")
 
 
 @cocotb.test()
