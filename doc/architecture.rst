@@ -421,6 +421,28 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    engine on the MIG lane behind the last line and replay there from a
    16-entry handoff buffer. The permit is released.
 
+Three more rules cover cases that the steps above leave open.
+
+* Both frames can sit in one bank. A homing swap of page Q that lives in
+  frame Z of its own home bank, or a displaced occupant going back to its
+  home, exchanges two frames of the same bank. The engine runs such a
+  one-bank swap under a single permit, locks both frames, and exchanges the
+  lines through a local buffer of one line each way, one line per pipeline
+  slot it takes. Its lock time is budgeted like a two-bank swap with no ring
+  latency.
+* Two swaps never stream over the same ring link. The arbiter refuses a
+  permit for a pair whose shortest path shares a directed data-ring link with
+  a running swap, so the four swaps that may run at once use disjoint links,
+  and the MIG aging rule of the ring gives each its share of slots under
+  demand traffic. Four swaps between C0 and C2 and between C1 and C3 in the
+  full build would otherwise all cross the link from C1 to C2 and pass the
+  300-cycle limit.
+* A parity error in a set of a frame being swapped quarantines that set in
+  both banks. The engine marks the partner's set with the same index as
+  quarantined too, so that a line left behind in the bad set can never be
+  refilled from memory at the other bank. A frame whose page set holds a
+  quarantined set is never chosen for a swap.
+
 A software pin runs the same swap with a fixed destination and sets the pin
 bit, which keeps the page out of triggers, replacement, destination choice
 and remap victim choice. A pin that cannot complete is reported in

@@ -23,9 +23,10 @@ and beat 1, which may arrive in either order and need not be adjacent.
 * core is the global number of the core that issued the original request.
   Together with txn it names the agent's transaction.
 * txn is the requester's tag. For agent transactions it is the core's
-  request tag in bits [3:0]. For bank snoops it is {kind, index} of the
-  tracker (kind 0) or eviction buffer (kind 1) entry. For memory reads and
-  fills it is the MSHR index.
+  request tag in bits [3:0]. A remap lookup uses 0x80 plus the agent's lookup
+  slot. For bank snoops it is {3'b0, kind, index}, with kind at bit 4: the
+  tracker (kind 0) or the eviction buffer (kind 1). The agent echoes it
+  unchanged in the answer. For memory reads and fills it is the MSHR index.
 
 Endpoints are numbered {stop, port}. The stop order is bridge 0, the first
 half of the clusters, bridge 1, then the rest. Port 0 is the agent (or the
@@ -91,7 +92,8 @@ Messages
    * - RETRY
      - RSP
      - bank to agent
-     - re-issue the request after a backoff
+     - re-issue the request after a backoff; a retried remap lookup (txn bit
+       7 set) is dropped
    * - REMAP_FILL
      - RSP
      - OS home bank to agent
@@ -100,11 +102,14 @@ Messages
      - RSP
      - live bank to OS home bank
      - fill installed, or refused and to be retried; txn the MSHR index;
-       both return the fill credit
+       both return the fill credit. FILL_ACK leaves only once the last merged
+       request has left the fill buffer entry
    * - WR_ACK
      - RSP
      - bridge to bank
-     - memory write buffered; returns the writeback credit
+     - memory write buffered; returns the writeback credit. The bridge keeps
+       two line slots per bank and answers once the line is complete and the
+       bank's other slot is free
    * - CREDIT
      - RSP
      - any
@@ -134,10 +139,15 @@ Messages
      - DAT
      - bank to bridge
      - line write to memory at addr
-   * - MAP_UPDATE, MAP_ACK, MIG
+   * - MAP_UPDATE, MAP_ACK
      - MIG
-     - swap engines and agents
-     - migration messages
+     - swap engine to agent, and back
+     - one new mapping: addr holds the page at line 0, cpn the frame; the ack
+       echoes txn
+   * - MIG
+     - MIG
+     - swap engines
+     - swap messages (not used yet)
 
 Credits
 -------
@@ -160,7 +170,7 @@ Credits
    * - MEM_RD
      - bank to bridge
      - 4
-     - CREDIT when the bridge has issued the read
+     - CREDIT when AXI has accepted the read address
    * - SNP
      - bank to agent
      - 1
@@ -186,7 +196,9 @@ and a flit. The ejection ports are valid and a flit, with no ready, because a
 receiver always takes what reaches it: bit e*2+d carries what arrives from
 direction d (0 clockwise, 1 counter-clockwise) in this cycle, and a flit
 between two endpoints of the same stop is delivered in an ejection slot that
-is free in that cycle.
+is free in that cycle. Such a flit waits in a two-entry queue per
+destination endpoint and ring, so its injection is ready while that queue has
+room.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,200 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who saw only the
+requirements and the plan, and a second set of cases was raised later from a
+reading of the plan. The protocol models then found further faults in the
+plan (doc/protocol_models.rst). Each row gives the failing case, how bad it
+is, the fix taken into the design, and the test or run that covers it. Where
+the unit that needs the fix is not built yet, the rule is in the
+specification (doc/architecture.rst), the case is in the test plan
+(doc/verification.rst), and the row says so.
+
+Tests are named by their bench and cocotb test: "bank" is dv/unit/bank,
+"tagdir" dv/unit/tagdir, "remap" dv/unit/remap, "top" dv/top, "storage"
+dv/unit/storage. All of these run in ``make test``, except the top entries
+marked slow, which run with ``ZL2_SLOW=1``. Model checks run in
+``make model``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - A swap between stops five hops apart with a 4-line window moves 4 lines
+       per 15 to 17 cycles, so the lock alone passes 300 cycles.
+     - requirement missed
+     - 16-line window each way, commit and broadcast overlapped with the
+       drain, lock budget about 170 cycles at zero load.
+     - not built yet (swap engine); planned top test of the farthest pair
+   * - R2
+     - A swap into a phantom frame of a warm bank needs a victim for up to 64
+       incoming lines under the lock.
+     - requirement missed
+     - Presence vectors exchanged and ways reserved before the lock.
+     - not built yet (swap engine)
+   * - R3
+     - After unlock, 16 parked requests for the departed page go one by one
+       through the OS home on one bank-to-bank credit.
+     - requirement missed
+     - Parked requests handed to the partner and replayed from a 16-entry
+       handoff buffer.
+     - not built yet (park buffer, swap engine); model check msg_swap covers
+       the handoff order
+   * - R4
+     - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
+       smaller banks.
+     - requirement missed
+     - REMAP_ENTRIES defaults to min(1024, BANK_BYTES/512).
+     - storage test_storage_within_limit (full 0.95, migration 2.88, make pnr
+       2.98 percent); test_storage_sweep lists three 16-bank points over the
+       limit as a known issue
+   * - R5
+     - A tag array in two single-port halves is near 100 percent busy at one
+       request per cycle.
+     - requirement missed
+     - Four set-interleaved sub-banks with a write buffer and read bypass.
+     - bank back_to_back_hits (0.97 per cycle); top test_bank_throughput
+       (slow); the 8-cycle measure during a swap is not built yet
+   * - R6
+     - Two banks homing each other's pages deadlock when MSHRs replay merged
+       requests over the REQ lane.
+     - deadlock
+     - An MSHR sends only memory reads on REQ; merged requests travel inside
+       the fill.
+     - top test_two_home_banks; bank random_traffic_own_mshr; model check
+       msg_cross
+   * - R7
+     - A second miss behind the first fill opens a second MSHR entry and
+       installs a stale or duplicate line.
+     - data corruption
+     - Pending-miss record at the live bank, MISS then MERGE, late merges
+       retried.
+     - top test_second_miss_races_fill; model check msg_demand
+   * - R8
+     - A parity error read as an absent entry or a tag miss misplaces dirty
+       data.
+     - data corruption
+     - The set is quarantined and requests to it get the error flag.
+     - bank tag_parity; tagdir remap_errors and victim_without_address;
+       remap parity and quarantine tests
+   * - R9
+     - A dirty line with an uncorrectable error, or an AXI-error fill, is
+       returned later without a flag.
+     - data corruption
+     - Poison travels with the line, AXI-error fills are not installed.
+     - bank ecc_errors and fill_errors; top test_axi_read_error; the swap
+       part is not built yet
+   * - R10
+     - A page pinned away from home is homed again by a remap eviction.
+     - requirement missed
+     - Pin bit mirrored in the forward entry, pinned mappings never victims.
+     - remap pin protection test; the pin command is not built yet
+   * - R11
+     - A phantom frame reused after its counter entry left still holds a
+       real page.
+     - data corruption
+     - Every chosen frame has its occupant read and is swapped normally.
+     - not built yet (placement, swap engine)
+   * - R12
+     - Homing an inverse victim by sending its page home leaves the inverse
+       set full.
+     - livelock
+     - The homing swap brings the frame's own page back.
+     - remap full-set refusal names the victim; the homing swap is not built
+       yet
+   * - R13
+     - A dirty line evicted through one bridge and refilled through another
+       reaches memory out of order.
+     - data corruption
+     - The bridge is chosen from the OS line address for every access.
+     - top test_evict_and_reread and test_eviction_back_invalidate
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - Merged requests in a fill buffer wait for a tracker entry while every
+       entry waits for a fill from the same home, whose one fill credit the
+       buffer holds.
+     - deadlock
+     - The line's tracker entry passes to each merged request in turn, and
+       FILL_ACK returns the credit only when the fill buffer entry is empty.
+     - bank fill_credit_deadlock; model check cases (cases_fill_plan shows
+       the plan's deadlock)
+   * - S2
+     - A homing swap can need two frames of one bank, which the two-engine
+       swap cannot do.
+     - livelock
+     - One-bank swap under a single permit, lines exchanged through a local
+       buffer.
+     - not built yet (swap engine, arbiter); rule in the specification
+   * - S3
+     - Pending-miss records moved by a swap find the destination tracker
+       full, and the line stream waits under the lock on REQ work.
+     - deadlock
+     - A tracker entry is reserved for each of the partner frame's records
+       once both frames are locked, before the stream starts.
+     - model check cases (cases_record_plan shows the plan's failure); RTL
+       not built yet (swap engine)
+   * - S4
+     - Dropping a clean L2 line with a double-bit error loses a modified L1
+       copy and leaves two owners.
+     - data corruption
+     - The line is evicted with back-invalidation, the owner's dirty data
+       replaces it, and the request retries.
+     - bank ecc_errors (sharer in S); bank ecc_error_with_dirty_owner
+       (owner in E and in M); model check msg_demand (msg_dbe_plan shows the plan's
+       failure)
+   * - S5
+     - Four concurrent swaps can share one ring link and pass the 300-cycle
+       limit.
+     - requirement missed
+     - The arbiter refuses a permit for a pair whose path shares a directed
+       link with a running swap.
+     - not built yet (arbiter); rule in the specification
+   * - S6
+     - A tag parity error at the destination during a committed swap leaves a
+       dirty line behind, and the new bank refills it from memory.
+     - data corruption
+     - The partner's matching set is quarantined too, and frames with a
+       quarantined set are never swapped.
+     - not built yet (swap engine); rule in the specification
+
+Found by the protocol models
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - The write-buffer bypass taken at the tag read misses the write of the
+       operation one stage ahead, so a read after a write sees the old state.
+     - data corruption
+     - Bypass into the decide stage from the write buffer and from the next
+       stage's write, compared by set.
+     - model check pipe (pipe_bypass_plan shows the plan's failure); bank
+       back_to_back_hits and random_traffic
