@@ -456,6 +456,7 @@ module zl2_tagdir_pipe #(
   // Uncorrectable-error repair, one line at a time
   reg ecc_valid_reg;
   reg ecc_armed_reg;
+  reg ecc_pass_reg;
   reg [WAY_W-1:0] ecc_way_reg;
   reg [LINE_ADDR_W-1:0] ecc_addr_reg;
   reg [CPN_W-1:0] ecc_cpn_reg;
@@ -505,7 +506,7 @@ module zl2_tagdir_pipe #(
       .c_data(c_valid_reg && c_may_data_reg),
       .d_data(d_valid_reg && d_data_reg),
       .e_data(e_valid_reg && e_data_reg),
-      .ecc_valid(ecc_valid_reg && ecc_armed_reg),
+      .ecc_valid(ecc_valid_reg && ecc_armed_reg && !ecc_pass_reg),
       .ecc_addr(ecc_addr_reg),
       .ecc_cpn(ecc_cpn_reg),
       .ecc_way(ecc_way_reg),
@@ -1242,6 +1243,18 @@ module zl2_tagdir_pipe #(
   // with the requester, whose read data is then held back.
   wire ecc_capture = e_valid_reg && e_check_ecc_reg && rd_rsp_uncorrectable && !ecc_valid_reg;
   wire ecc_takes_requester = ecc_capture && !e_dirty_reg && e_data_reg;
+
+  // One repair pass at a time. A second pass picked before the first has
+  // decided would find the line gone and answer the requester twice.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_pass_reg <= 1'b0;
+    end else if (pick_ecc) begin
+      ecc_pass_reg <= 1'b1;
+    end else if (c_valid_reg && c_kind_reg == K_ECC) begin
+      ecc_pass_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
