@@ -526,6 +526,7 @@ class BankBench:
         self.local_grants = 0
         self.remote_grants = 0
         self.ready_override = None
+        self.held_lanes = set()
         self.page_offset = 0
         self.first_request_cycle = None
         self.request_eject_cycle = None
@@ -665,6 +666,8 @@ class BankBench:
             ready = self.rng.random() < self.knobs.ready_rate
             if self.ready_override is not None:
                 ready = self.ready_override
+            if lane in self.held_lanes:
+                ready = False
             getattr(dut, f"m_ring_{lane}_ready").value = int(ready)
             if ready and int(getattr(dut, f"m_ring_{lane}_valid").value):
                 check(lane != "mig", "migration lane used")

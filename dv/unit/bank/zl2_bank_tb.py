@@ -264,6 +264,37 @@ async def reset_mid_traffic(dut):
 
 
 @cocotb.test()
+async def one_cycle_reset(dut):
+    """A one-cycle clk reset lands while the pipeline is answering a hit with data."""
+    bench = await started(dut, SEED + 14)
+    bench.set_pool(bench.pages(20), 2)
+    pipe = dut.u_tagdir.u_pipe
+    resets = 0
+    for round_index in range(4):
+        bench.traffic = True
+        await bench.run(300 + 97 * round_index)
+
+        # Reset exactly when a read answer is committed, so a stage left valid would send it
+        for _ in range(2000):
+            await bench.step()
+            if int(pipe.go.value) and int(pipe.dec_respond_data.value):
+                break
+        else:
+            continue
+        await bench.reset_mid_traffic(cycles=1)
+        resets += 1
+
+        # Every model has forgotten its requests, so an answer now fails the bench
+        await bench.wait_init()
+    check(resets >= 3, f"only {resets} resets landed on a read answer")
+    bench.traffic = True
+    await bench.run(800)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool)
+
+
+@cocotb.test()
 async def fill_errors(dut):
     """A fill whose memory read failed answers its requesters with the error flag and is not kept."""
     bench = await started(dut, SEED + 7)
@@ -279,6 +310,81 @@ async def fill_errors(dut):
     bench.knobs.fill_error_lines = set()
     bench.error_lines = set()
     await bench.read_back(bad, core=2)
+
+
+@cocotb.test()
+async def refused_fill(dut):
+    """A fill that matches no pending-miss record is answered with FILL_NACK."""
+    bench = await started(dut, SEED + 15)
+    bench.home.hold_fills = True
+    line = (bench.pages(1)[0] << 6) | 11
+    request(bench, 1, RD_SHARED, line)
+    await bench.run(200)
+    entry = bench.home.entries.get(line)
+    check(entry is not None, "the miss never reached the home")
+
+    # Name another transaction than the record holds, so the bank must refuse the fill
+    first = entry["first"]
+    entry["first"] = dict(first, txn=first["txn"] ^ 1)
+    bench.home.hold_fills = False
+    for _ in range(400):
+        await bench.step()
+        if bench.home.fill_nacks >= 2:
+            break
+    check(bench.home.fill_nacks >= 2, f"{bench.home.fill_nacks} FILL_NACK for a fill with no record")
+    check(bench.home.fill_acks == 0, "a fill with no record was acked")
+
+    # The true fill is then installed
+    entry["first"] = first
+    await bench.drain()
+    check(bench.home.fill_acks == 1, f"{bench.home.fill_acks} fills acked")
+
+
+@cocotb.test()
+async def writeback_on_open_miss(dut):
+    """A writeback that lost its line to an eviction arrives while the line has a pending miss."""
+    bench = await started(dut, SEED + 16)
+    writer_agent = bench.agents[0]
+    writer = writer_agent.cores[0]
+    line = (bench.pages(1)[0] << 6) | 5
+    writer_agent.new_request(writer, RD_UNIQUE, line)
+    await bench.drain()
+    if bench.model.state(writer, line) != M:
+        bench.model.store(writer, line, bench.random_line())
+
+    # The writeback is held in the agent until the line has left and missed again
+    ident = writer_agent.new_request(writer, WRITEBACK, line)
+    writer_agent.requests[(writer, ident)]["due"] = bench.cycle + 100000
+
+    # Evict the line with reads to its set from the other agents
+    same_set = [(page << 6) | 5 for page in bench.pages(41)[1:]]
+    readers = [core for agent in bench.agents[1:] for core in agent.cores]
+    for index, other in enumerate(same_set):
+        if find_way(bench, line)[1] is None:
+            break
+        request(bench, readers[index % len(readers)], RD_SHARED, other)
+        await bench.run(60)
+    await bench.run(200)
+    check(find_way(bench, line)[1] is None, "the written-back line was never evicted")
+
+    # A new miss on the line opens its record, held at the home
+    bench.home.hold_fills = True
+    request(bench, readers[0], RD_SHARED, line)
+    for _ in range(400):
+        await bench.step()
+        if line in bench.home.entries:
+            break
+    check(line in bench.home.entries, "the second miss never reached the home")
+
+    # The stale writeback must now get WB_ACK on the response lane
+    writer_agent.requests[(writer, ident)]["due"] = bench.cycle
+    for _ in range(400):
+        await bench.step()
+        if (writer, ident) not in writer_agent.requests:
+            break
+    check((writer, ident) not in writer_agent.requests, "the stale writeback was not answered")
+    bench.home.hold_fills = False
+    await bench.drain()
 
 
 def find_way(bench, line):
@@ -356,6 +462,52 @@ async def ecc_errors(dut):
     check(bench.error_answers == 3, f"{bench.error_answers} error answers for the poisoned line")
     uncorrectable = await bench.sideband_read(ECC_UNCORRECTABLE)
     check(uncorrectable >= 2, f"ECC uncorrectable counter {uncorrectable}")
+
+
+@cocotb.test()
+async def ecc_repair_response_full(dut):
+    """A double-bit error on a shared clean line is repaired while the response lane is stalled."""
+    bench = await started(dut, SEED + 17)
+    pages = bench.pages(8)
+    clean = (pages[0] << 6) | 12
+    owned = [(page << 6) | 13 for page in pages[1:6]]
+    owners = [4, 5, 6, 7, 8]
+    for core in (2, 3):
+        request(bench, core, RD_SHARED, clean)
+    for core, line in zip(owners, owned):
+        request(bench, core, RD_UNIQUE, line)
+    await bench.drain()
+    for core, line in zip(owners, owned):
+        core %= bench.geometry.num_cores
+        if bench.model.state(core, line) != M:
+            bench.model.store(core, line, bench.random_line())
+
+    # Writebacks fill the response queue with WB_GO while the lane is held
+    set_index, way, _, _ = find_way(bench, clean)
+    check(way is not None, "the clean line is not in the tags")
+    flip_data_bits(bench, set_index, way, [3, 10])
+    bench.held_lanes = {"rsp"}
+    for core, line in zip(owners, owned):
+        request(bench, core, WRITEBACK, line)
+    full = False
+    for _ in range(200):
+        await bench.step()
+        if not int(dut.u_tagdir.rsp_push_ready.value):
+            full = True
+            break
+    check(full, "the response queue never filled")
+
+    # The repair must wait for room to send the reader its RETRY
+    retries = bench.retries
+    request(bench, 0, RD_SHARED, clean)
+    await bench.run(300)
+    bench.held_lanes = set()
+    await bench.drain()
+    check(bench.retries > retries, "the read that found the error was not retried")
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers for the clean line")
+    for core in (2, 3):
+        check(bench.model.state(core, clean) == I, f"sharer {core} of the clean line was not invalidated")
+    await bench.read_back([clean], core=1)
 
 
 @cocotb.test()
