@@ -233,9 +233,23 @@ module zl2_agent_checker #(
     end
   endgenerate
 
-  // Every answer matches an outstanding request, snoop or lookup
+  // Every answer matches an outstanding request, snoop or lookup. A testbench
+  // sets stray_expected while it sends a stray answer on purpose, so the
+  // violation is counted instead of stopping the simulation.
+  logic stray_expected;
+  int unsigned stray_count;
+
+  initial begin
+    stray_expected = 1'b0;
+    stray_count = 0;
+  end
+
   a_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !protocol_unexpected);
+  assert property (@(posedge clk) disable iff (!rst_n) !protocol_unexpected)
+  else begin
+    stray_count++;
+    if (!stray_expected) $error("zl2_agent: answer matches nothing outstanding");
+  end
 
   // Credits, snoop slots and buffers never overflow
   a_no_overflow :

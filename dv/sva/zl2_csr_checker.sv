@@ -15,6 +15,7 @@ module zl2_csr_checker #(
     input logic [NUM_BANKS-1:0] s_sb_valid,
     input logic request_reg,
     input logic request_sync,
+    input logic ready_reg,
     input logic ack_reg,
     input logic ack_sync,
     input logic alive_sync
@@ -72,6 +73,12 @@ module zl2_csr_checker #(
   a_ack_held :
   assert property (@(posedge clk) disable iff (c_off) $fell(ack_reg) |-> $past(!request_sync));
 
+  // A clk reset leaves the handshake idle, and the request synchronizer
+  // restarts low, so the clk side reports ready from its first cycle out of
+  // reset. The APB side waits for ready after an access cut by the reset.
+  a_ready_after_reset :
+  assert property (@(posedge clk) c_armed && !rst_n ##1 rst_n |=> ready_reg);
+
   // Side-band: one access at a time, exactly one answer each
   logic [NUM_BANKS-1:0] outstanding_reg;
 
@@ -108,6 +115,7 @@ bind zl2_csr zl2_csr_checker #(
     .s_sb_valid(s_sb_valid),
     .request_reg(request_reg),
     .request_sync(request_sync),
+    .ready_reg(ready_reg),
     .ack_reg(ack_reg),
     .ack_sync(ack_sync),
     .alive_sync(alive_sync)

@@ -151,6 +151,7 @@ class AgentBench:
         self.snoop_ids = {}
         self.srsp_queue = []
         self.srsp_presenting = None
+        self.stray_srsp = None
         self.wdat_queue = []
         self.wdat_presenting = None
         self.hint_presenting = None
@@ -327,10 +328,13 @@ class AgentBench:
         if self.srsp_presenting is None and self.srsp_queue and self.srsp_queue[0][0] <= self.cycle:
             self.srsp_presenting = self.srsp_queue.pop(0)[1]
         snoop = self.srsp_presenting
-        dut.s_srsp_valid.value = int(snoop is not None)
+        stray = self.stray_srsp if snoop is None else None
+        dut.s_srsp_valid.value = int(snoop is not None or stray is not None)
         if snoop is not None:
             dut.s_srsp_core.value = snoop.core
             dut.s_srsp_id.value = snoop.ident
+        elif stray is not None:
+            dut.s_srsp_core.value, dut.s_srsp_id.value = stray
 
         # Writeback and dirty snoop data, the two beats of a line back to back
         if self.wdat_presenting is None and self.wdat_queue and self.wdat_queue[0]["due"] <= self.cycle:
@@ -467,6 +471,8 @@ class AgentBench:
             snoop.answer = "clean"
             del self.snoop_ids[snoop.ident]
             self.srsp_presenting = None
+        elif self.stray_srsp is not None and int(dut.s_srsp_ready.value):
+            self.stray_srsp = None
         if self.wdat_presenting is not None and int(dut.s_wdat_ready.value):
             beat = self.wdat_presenting
             if beat["kind"] == 1 and beat["last"]:

@@ -4,6 +4,7 @@ import os
 import random
 
 import cocotb
+from cocotb.triggers import Timer
 from zl2_agent_bench import AgentBench, Knobs, check
 from zl2_agent_model import OP_RD_SHARED, OP_RD_UNIQUE, OP_UPGRADE, identity
 
@@ -235,6 +236,51 @@ async def snoops_per_bank(dut):
     await bench.run_until(lambda: again.taken is not None, 100)
     await bench.run_until(bench.quiet, 300)
     check(bench.stats["snoops"] == bench.cfg.num_banks + 1, "snoop count")
+
+
+async def stray_answer(bench, core, ident):
+    """Send one snoop answer that matches no waiting snoop and return how often it was flagged."""
+    checker = bench.dut.u_agent_checker
+    before = int(checker.stray_count.value)
+
+    # The bench leaves each cycle in the read-only phase
+    await Timer(1, unit="ns")
+    checker.stray_expected.value = 1
+    bench.stray_srsp = (core, ident)
+    await bench.run_until(lambda: bench.stray_srsp is None, 20)
+    await bench.run(2)
+    await Timer(1, unit="ns")
+    checker.stray_expected.value = 0
+    return int(checker.stray_count.value) - before
+
+
+@cocotb.test()
+async def stray_snoop_answers(dut):
+    """An answer whose tag no snoop holds is flagged by the checker, and the snoop that is
+    waiting meanwhile is still answered normally."""
+    knobs = quiet_knobs(snoop_answer_delay=(40, 40))
+    bench = await started(dut, knobs, 3000, 9)
+    checker = dut.u_agent_checker
+    start_count = int(checker.stray_count.value)
+
+    # No snoop outstanding at all
+    for core, ident in ((0, 0), (1, 5), (0, 15), (1, 0x23)):
+        flagged = await stray_answer(bench, core, ident)
+        check(flagged == 1, f"answer to idle tag {ident:#x} flagged {flagged} times")
+
+    # Tags next to a snoop that is waiting for its answer
+    snoop = bench.send_snoop(1 % bench.cfg.num_banks)
+    check(snoop is not None, "snoop not sent")
+    await bench.run_until(lambda: snoop.taken is not None, 100)
+    for ident in ((snoop.ident + 1) & 0xF, (snoop.ident - 1) & 0xF):
+        flagged = await stray_answer(bench, snoop.core, ident)
+        check(flagged == 1,
+              f"answer to tag {ident:#x} beside {snoop.ident:#x} flagged {flagged} times")
+
+    # The real answer still closes the snoop, and nothing else is flagged
+    await bench.run_until(bench.quiet, 300)
+    check(snoop.answer == "sent" and snoop not in bench.snoops, f"snoop left {snoop.answer}")
+    check(int(checker.stray_count.value) == start_count + 6, "a legal answer was flagged")
 
 
 async def random_traffic(dut, seed_offset, cycles, **values):
