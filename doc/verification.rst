@@ -309,16 +309,20 @@ the test covers (see the design review page).
 Results
 -------
 
-The status column gives the result on the RTL in the working tree. The
-default entry, test_top_small, ran through rtl/zl2.f at 4 banks of 64 KiB
-with RING_DATA_W 512: 16 of its 17 tests passed. The same tests also passed
-at ZL2_SCALE 3 to 10 with random seeds 3 to 7, on a build made from the unit
-file lists before rtl/zl2.f listed the units. The latency and throughput
-tests ran on such a build at 16 banks of 64 KiB with RING_DATA_W 512. Of
-the sweeps, only test_top_sweep[b8_256k_w256] has run (8 banks of 256 KiB,
-RING_DATA_W 256), and all of its tests passed. The full build and the other
-three sweep configurations had not finished building when this page was
-written.
+``make test`` ran every unit bench and the default top entry
+(test_top_small, 4 banks of 64 KiB, RING_DATA_W 512) on the integrated RTL:
+64 passed, 3 expected failures (the storage sweep points over the limit),
+7 skipped (the slow top entries below), and one failure, in
+ecc_error_with_dirty_owner of the bank bench. That failure came from the
+test's first version, which expected the error to be found on a line whose
+owner was dirty. The owner's data replaces the bad copy before anything
+reads it, so no error is found, and the specification asks for the eviction
+only when an error is found. The test now checks both cases (a dirty owner,
+and a clean owner whose bad copy must be evicted) and passes at both bank
+builds. The run took 24 minutes on 8 cores shared with other jobs.
+
+The slow entries ran with ``ZL2_SLOW=1 make test`` (dv/top/test_top.py).
+SLOW_RESULTS
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -339,38 +343,71 @@ written.
      - 16 banks of 64 KiB
      - 0.94 per cycle (377 hits in 400 cycles)
      - 0.8 per cycle
+FULL_ROWS
+Simulation is slow. At 4 banks the design runs about 450 cycles a second on
+an idle machine, and the top bench compiles at -O1, about five times faster
+to build than -O0. The default entry therefore keeps every test short (400
+operations per random seed), and ZL2_SCALE stretches the iteration and cycle
+counts for the slow entries.
 
-One test fails on the RTL:
+Mutants
+-------
+
+dv/mutants.tsv holds 30 one-line faults drawn by scripts/draw_mutants.sh
+across the units, each with the test that should catch it. They are
+deliberate test bugs, applied only to copies of the repository by
+scripts/run_mutants.py. After the runs below, 25 are killed.
 
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - seed
-     - expected
-     - seen
-   * - test_axi_write_error
-     - 11
-     - ERR_INFO 0x80100004 (bank field 16 for a bridge, cause 4) for a
-       write error on m_axi1
-     - ERR_INFO 0x80110004 (bank field 17)
+   * - unit
+     - rows
+     - killed
+     - not killed
+   * - common blocks
+     - M001 to M003
+     - 3
+     -
+   * - bank (tags, directory, data, MSHR, remap)
+     - M004 to M015
+     - 9
+     - M011, M012, M013
+   * - agent
+     - M016 to M020
+     - 4
+     - M018
+   * - ring
+     - M021 to M024
+     - 4
+     -
+   * - bridge
+     - M025 to M027
+     - 2
+     - M027
+   * - register block
+     - M028 to M030
+     - 3
+     -
 
-The interface specification gives 16 as the bank of every bridge error.
-The read error test uses a line on m_axi0 and sees 16, which suggests that
-the design reports 16 plus the bridge number.
+Eleven rows survived the first run of all 30. Six of them were then killed by new
+checks: M004 (one-cycle reset during traffic), M010 (ECC repair under
+response backpressure, which also found a double RETRY that is now fixed),
+M014 (refused fill), M015 (writeback on an open miss, with the lane of every
+flit checked), M019 (stray snoop answers) and M028 (register block ready in
+its first cycle out of reset). The five rows left are equivalent by reading
+the RTL, and no eqy or mcy proof has been run for them.
 
-Simulation is slow. At 4 banks and -O1 the design runs about 450 cycles a
-second on an idle machine (about five times the speed at -O0), and the
-default entry takes about five and a half minutes, most of it compiling.
-At 16 banks and -O0 it ran about 5 cycles a second on a loaded machine. The
-default entry therefore keeps every test short (400 operations per random
-seed), and ZL2_SCALE stretches the iteration and cycle counts for the slow
-entries.
+* M011 sets upper source bits that are read only for fill operations, which
+  take their source from another branch.
+* M012 drops the reset of a wait counter that is written in the same cycle
+  as every entry into the states that read it.
+* M013 changes a default that is only used when a tracker match is flagged.
+* M018 swaps STATE_E for STATE_W, which are both 2.
+* M027 changes a default ID that is overwritten whenever it is used.
 
-The init sweep at 4 banks of 64 KiB ended 18 cycles after rst_n rose,
-fewer than the 64 tag sets that one set per cycle would take. Every request
-after it was served correctly, so the tests do not treat this as a failure.
-
+Only the units whose rows are all killed run their mutants in CI
+(dv/mutants_enabled.txt: common and ring).
 
 Cover points
 ------------
@@ -418,3 +455,39 @@ Not tested yet
   backwards across a pclk reset. Their exact counts are not predicted.
 * TLB-fill hints are sent at random and checked only for changing nothing.
 * The 300-cycle and 8-cycle bounds of requests meeting a swap.
+
+Planned swap tests
+------------------
+
+These cases wait for the swap engine and the arbiter. Each is a directed top
+test, checked against the reference model with its page maps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what the test must show
+   * - a swap between the farthest bank pair
+     - lock time, and the service time of a request parked at lock start,
+       within 300 cycles
+   * - a swap into a full destination page set with dirty, shared victims
+     - lock time within budget, no line lost
+   * - a full park buffer during a swap
+     - the last parked request served within 300 cycles
+   * - a page pinned away from home, then its home's forward set filled
+     - the pinned mapping is never the victim
+   * - a phantom frame reused after its counter entry was vacated
+     - the page already in the frame keeps every line
+   * - an inverse set filled, then another migration
+     - one homing swap, then the migration succeeds
+   * - a homing swap whose two frames sit in one bank
+     - the one-bank swap completes within the lock budget
+   * - 16 pending misses to a page being swapped into a bank whose tracker
+       is full of other misses
+     - the swap completes and every miss is filled once
+   * - four swaps whose shortest paths share a ring link
+     - only one runs on the link at a time, and every lock stays within 300
+       cycles
+   * - a tag parity error in a set of a frame under a committed swap
+     - the partner's set is quarantined too, and a later read of the line
+       gets the error flag, never stale data
