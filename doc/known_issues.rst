@@ -48,9 +48,16 @@ Targets
    * - target
      - state
    * - zero-load latency in the full build (12 and 28 cycles)
-     - measured by the slow top entry test_top_latency_full, outside CI
-       because the full build takes long to compile; see the README for the
-       figure
+     - not measured in the full build, whose simulation model took more than
+       an hour to compile on a shared machine (slow entry
+       test_top_latency_full). On 16 banks of 64 KiB, with the same ring, it
+       was 10 and 18 cycles
+   * - slow top-level entries
+     - the sweeps, the 16-bank throughput and latency entry and the
+       full-build entry are skipped by ``make test`` unless ZL2_SLOW=1,
+       because their 16-bank builds compile for up to an hour. Three of the
+       four sweep configurations have passed; the 16-bank ones had not
+       finished compiling at this landing
    * - swap service within 300 cycles, other pages within 8 cycles
      - not measurable until the swap engine exists
    * - at least 75 percent local hits with migration

@@ -88,9 +88,11 @@ def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
 
 
+# The full build takes over an hour to compile on a shared machine, so the
+# latency is also measured on the same ring at 64 KiB banks
 @slow
 def test_top_bank_throughput():
-    run_top("top_throughput", "b16_64k_w512", ["test_bank_throughput"], seed=61)
+    run_top("top_throughput", "b16_64k_w512", ["test_bank_throughput", "test_latency"], seed=61)
 
 
 @slow
