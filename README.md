@@ -64,9 +64,14 @@ doc/known_issues.rst.
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.97 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 6 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop, and stop bypass, at zero load | one register per hop | 1 cycle each | `make test` (dv/unit/ring) |
-| local read hit at zero load, full build | 12 cycles | LATENCY_LOCAL | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
-| farthest bank at zero load, full build | 28 cycles | LATENCY_FAR | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
-| `.ci/run` wall time on 8 cores | 10 minutes | CI_TIME | `bash .ci/run` |
+| local read hit at zero load, full build | 12 cycles | 10 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
+| farthest bank (5 hops) at zero load, full build | 28 cycles | 18 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
+| read hits served by one bank, 16 banks of 64 KiB | | 0.94 per cycle | `ZL2_SLOW=1 make test` (dv/top, test_top_bank_throughput) |
+| `.ci/run` wall time on 8 cores shared with other jobs | 10 minutes | 38 minutes | `bash .ci/run` |
+
+The entries run with ZL2_SLOW=1 (the full build, the 16-bank builds and the
+parameter sweeps) all passed, in 78 minutes on a shared 8-core machine, most
+of it compiling the 16-bank models, so CI leaves them out.
 
 ## Using it
 
