@@ -435,6 +435,37 @@ Registers
      - ERR_ADDR_HI
      - RO
      - [11:0] PA[43:32]; writing any value clears ERR_INFO
+   * - 0x040
+     - PIN_PAGE
+     - RW
+     - [31:0] OS page number (PA[43:12]) for the next pin command; reset 0
+   * - 0x044
+     - PIN_CMD
+     - WO
+     - a write starts a command on PIN_PAGE: [3:0] destination bank, [8]
+       unpin instead of pin; completes with PSLVERR while PIN_STATUS.BUSY
+   * - 0x048
+     - PIN_STATUS
+     - RO
+     - [0] BUSY, [1] DONE, [2] FAILED, [7:4] cause of a failure (1 a bank
+       of the pair is in another swap, 2 no frame, 3 the page or the frame's
+       occupant is pinned elsewhere, 4 no table space, 5 quarantined set,
+       6 an error ended the swap); DONE and FAILED clear when a command
+       starts
+   * - 0x04C
+     - MAP_QUERY
+     - WO
+     - a write of an OS page number looks up where the page lives now
+   * - 0x050
+     - MAP_RESULT
+     - RO
+     - [0] DONE, [1] moved (the page has a forward entry), [2] pinned,
+       [3] parity error, [16] CPN[32]; DONE clears when a query starts
+   * - 0x054
+     - MAP_FRAME
+     - RO
+     - CPN[31:0] of the page's frame; its low log2(NUM_BANKS) bits are the
+       bank that holds the page
    * - 0x100 + 0x40*b
      - BANK_LOCAL_HITS
      - RO
@@ -474,3 +505,26 @@ Registers
 
 Counters are 32 bits, wrap, and are cleared by a clk reset only. A C header
 with these offsets is in sw/zl2_regs.h.
+
+Pins and page queries
+---------------------
+
+A pin moves one OS page to a chosen bank and keeps it there. Software writes
+the page to PIN_PAGE and the bank to PIN_CMD, and polls PIN_STATUS until BUSY
+falls. On DONE the page lives in the chosen bank and is pinned: no trigger,
+frame choice, counter replacement or remap victim choice moves it until an
+unpin (PIN_CMD with bit 8) clears the pin bit. Pinning a page to the bank
+that already holds it only sets the bit. A pin that cannot complete ends with
+FAILED and its cause, sets IRQ_STATUS bit 6, and leaves the page where it was
+and unpinned. Only one pin command runs at a time.
+
+A write to MAP_QUERY looks the page up at its OS home bank, and MAP_RESULT
+and MAP_FRAME give the answer once MAP_RESULT.DONE is set. The answer is
+exact between swaps. During a swap of that page it gives the old or the new
+frame.
+
+A swap changes no data, state or order that a core can see. Requests to a
+page that is being swapped are held and served after the move, in order per
+core and line, and each is served within 300 cycles of its arrival at the
+bank. Requests to other pages of the two banks take at most 8 cycles longer
+than they would without the swap.

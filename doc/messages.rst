@@ -147,7 +147,7 @@ Messages
    * - MIG
      - MIG
      - swap engines
-     - swap messages (not used yet)
+     - swap messages, the sub-operation in aux (see Migration messages)
 
 Credits
 -------
@@ -265,3 +265,247 @@ Side-band between zl2_csr and each bank
    * - init_done
      - 1
      - the bank's init sweep has finished
+
+Migration messages
+------------------
+
+Swap engines talk on the MIG lane with OP_MIG data flits. The sub-operation
+sits in aux[4:0] (MIG_SUB_LSB, MIG_SUB_W), and the txn field carries the
+number of the swap's source bank so that every message names its swap. Wide
+fields (table keys and values, presence vectors, counter entries, parked
+requests) travel in the payload. In a swap, B is the bank that holds frame P
+with occupant Q and starts the swap, and D the destination bank with frame
+P' and occupant Q'. A homing swap and a pin start the same way, with a fixed
+frame or a fixed bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-op
+     - from, to
+     - meaning
+   * - MIG_FRAME_REQ
+     - B to D
+     - ask for a frame; addr is page Q, cpn is P; aux flags a pin (fixed
+       bank) or a fixed frame (homing swap, frame in the payload)
+   * - MIG_FRAME_RSP
+     - D to B
+     - frame P' with occupant Q' (payload), or refused with a cause; D has
+       reserved the frame and its own inverse change
+   * - MIG_TBL_RESERVE
+     - B to a holder bank
+     - reserve one forward or inverse change (key, value, pin, remove) at
+       HOME(Q), HOME(Q') or D
+   * - MIG_TBL_RSP
+     - holder to B
+     - reserved, or refused with the victim mapping that the holder will
+       home later
+   * - MIG_TBL_COMMIT, MIG_TBL_RELEASE
+     - B to holder
+     - write the reserved change, or drop it
+   * - MIG_TBL_DONE
+     - holder to B
+     - the change is written
+   * - MIG_PRESENCE
+     - B to D and D to B
+     - the 64-bit line-presence vector of the sender's frame and its count
+       of pending-miss records
+   * - MIG_LOCK, MIG_LOCKED
+     - B to D, D to B
+     - lock P'; P' is locked and drained
+   * - MIG_STREAM
+     - B to D
+     - start moving lines
+   * - MIG_HEAT
+     - B to D and D to B
+     - the counter entry of the page that leaves the sender
+   * - MIG_UNLOCK, MIG_FINISH
+     - B to D, D to B
+     - unlock and hand over parked requests; D has finished
+   * - MIG_CANCEL
+     - B to D
+     - drop the swap before any lock; D releases its frame
+   * - MIG_PIN
+     - OS home to B
+     - software pin or unpin of page Q (addr) to bank aux[8 +: BANK_W],
+       forwarded from the page's home to the bank that holds it
+   * - MIG_LINE
+     - line mover to line mover
+     - one line: payload data, addr the OS line address, cpn the receiving
+       frame, aux the line in page, MESI directory, dirty and poison bits
+       and any pending-miss record
+   * - MIG_LINE_CREDIT
+     - line mover to line mover
+     - returns window credits, count in aux
+   * - MIG_HANDOFF
+     - line mover to line mover
+     - one parked request (its control flit in the payload) for the page
+       that left the sender's frame, sent behind the last line
+   * - MIG_XFER_END
+     - line mover to line mover
+     - last line and last handoff of this direction sent
+
+Every bank receives MIG flits into a control queue of MIG_CTRL_ENTRIES (16)
+and a line window of SWAP_WINDOW lines plus HANDOFF_ENTRIES requests. One
+swap per bank and four per chip bound the control messages that can be in
+flight to one bank, and the credits bound the rest, so a MIG flit is always
+taken on arrival. MAP_UPDATE and MAP_ACK carry the new mappings to the agents
+as before.
+
+Migration unit ports
+--------------------
+
+The swap is split between two units of each bank. zl2_mig runs the swap's
+steps and owns every MIG control message, the permit, the table changes, the
+map broadcast and the pin command. zl2_mig_xfer moves the lines. It owns the
+frame locks, the park and handoff buffers, the presence scan, the way
+reservations and the line stream, and it reaches the tag pipeline through
+engine operations of its own. zl2_heat keeps the page counters and makes the
+frame choice, zl2_place picks destinations, and zl2_mig_arb sits in zl2_top.
+Every port below is valid and ready where it has both, and a rsp or done
+port is a one-cycle pulse that is always taken.
+
+zl2_mig to zl2_mig_xfer, one command at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - xf_cmd_valid / xf_cmd_ready
+     - 1 / 1
+     - command handshake
+   * - xf_cmd_op
+     - XF_OP_W
+     - XF_SCAN, XF_RESERVE, XF_LOCK, XF_STREAM, XF_UNLOCK, XF_ABORT
+   * - xf_cmd_frame / xf_cmd_partner_frame
+     - CPN_W / CPN_W
+     - this bank's frame and the partner's frame
+   * - xf_cmd_partner_ep
+     - EP_W
+     - partner bank's endpoint; equal to the own endpoint for a one-bank swap
+   * - xf_cmd_page_out / xf_cmd_page_in
+     - PAGE_W / PAGE_W
+     - OS page that leaves this bank's frame, and the page that arrives
+   * - xf_cmd_vector / xf_cmd_count
+     - 64 / 5
+     - partner's presence vector (XF_RESERVE) and pending-miss record count
+       (XF_STREAM)
+   * - xf_done_valid
+     - 1
+     - the command has finished
+   * - xf_done_ok
+     - 1
+     - 0 when a scan finds a quarantined set in the frame's page set, or a
+       reservation cannot be made
+   * - xf_done_vector / xf_done_count
+     - 64 / 5
+     - own presence vector (XF_SCAN), own record count (XF_LOCK)
+
+XF_SCAN reads the 64 sets of the frame. XF_RESERVE reserves one way in every
+set where the partner has a line and the own frame has none. XF_LOCK locks
+the frame and finishes once every transaction in flight on its lines has
+drained. XF_STREAM reserves a tracker entry for each of the partner's
+records, sends the own 64 lines and installs the partner's, and finishes
+when both directions are complete. XF_UNLOCK unlocks, replays the parked
+requests for the arrived page and hands the others to the partner. XF_ABORT
+drops locks and reservations of a cancelled swap. In a one-bank swap the
+commands name both frames and the mover runs both sides itself.
+
+zl2_mig_xfer also sends and receives the sub-operations MIG_LINE and above
+on the MIG lane. zl2_bank sorts received MIG flits by sub-operation (below
+MIG_SUB_DATAPATH_MIN to zl2_mig, the rest to zl2_mig_xfer) and merges the
+two units' injections.
+
+zl2_heat and zl2_place to zl2_mig:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - mv_valid / mv_ready
+     - 1 / 1
+     - zl2_place asks for a migration
+   * - mv_frame / mv_dest
+     - CPN_W / BANK_W
+     - frame P in this bank and the destination bank
+   * - fc_valid / fc_ready
+     - 1 / 1
+     - zl2_mig, as destination, asks for a frame
+   * - fc_rsp_valid / fc_rsp_ok / fc_rsp_frame
+     - 1 / 1 / CPN_W
+     - the chosen frame P' (phantom for an invalid counter entry), or no
+       frame; pinned entries are never chosen
+   * - hx_rd_valid / hx_rd_frame
+     - 1 / CPN_W
+     - read and invalidate the counter entry of a frame that is leaving
+   * - hx_rd_rsp_valid / hx_rd_rsp_entry
+     - 1 / HEAT_ENTRY_W
+     - the entry, valid bit 0 when the frame had none
+   * - hx_wr_valid / hx_wr_frame / hx_wr_entry
+     - 1 / CPN_W / HEAT_ENTRY_W
+     - write the arriving page's entry under the new frame
+   * - hx_pin_valid / hx_pin_frame / hx_pin_value
+     - 1 / CPN_W / 1
+     - set or clear the pin bit of a frame's entry
+   * - load
+     - LOAD_W
+     - valid counter entries, to zl2_mig_arb
+
+zl2_heat takes the access events of the tag pipeline (acc_valid, acc_cpn,
+acc_core, acc_hit) and the configuration (CTRL, THRESH). zl2_place takes
+the load vector broadcast by the arbiter.
+
+zl2_mig to zl2_mig_arb (one set per bank b, at bit b or bits [b*W +: W]):
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - arb_req_valid / arb_req_partner
+     - 1 / BANK_W
+     - ask for a permit for the pair (b, partner), held until answered
+   * - arb_req_forced
+     - 1
+     - a pin or a homing swap, which the migration enable and the rate cap
+       do not hold back
+   * - arb_rsp_valid / arb_rsp_ok
+     - 1 / 1
+     - permit granted, or refused (counted as a cancellation at b)
+   * - arb_release
+     - 1
+     - the swap has finished or been cancelled, the permit returns
+
+The arbiter also takes every bank's load and CTRL, RATE_CAP, broadcasts the
+load vector (NUM_BANKS x LOAD_W) to every bank, and drives STATUS bit 1
+while any permit is held.
+
+zl2_csr to the banks, for the pin and page queries of doc/interface.rst:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port (bank side)
+     - width
+     - meaning
+   * - s_pin_valid
+     - 1
+     - one-cycle command to the page's OS home bank
+   * - s_pin_unpin / s_pin_page / s_pin_bank
+     - 1 / PAGE_W / BANK_W
+     - pin or unpin, the page, the destination bank
+   * - m_pin_done_valid / m_pin_done_ok / m_pin_done_cause
+     - 1 / 1 / PIN_CAUSE_W
+     - the pin finished, from the bank that ran it
+   * - s_query_valid / s_query_page
+     - 1 / PAGE_W
+     - look up a page at its OS home bank
+   * - m_query_valid / m_query_cpn / m_query_pin / m_query_err
+     - 1 / CPN_W / 1 / 1
+     - the page's frame (identity when it has no forward entry), its pin bit
+       and a parity error

@@ -16,6 +16,12 @@
 #define ZL2_ERR_INFO                0x028u
 #define ZL2_ERR_ADDR_LO             0x02Cu
 #define ZL2_ERR_ADDR_HI             0x030u
+#define ZL2_PIN_PAGE                0x040u
+#define ZL2_PIN_CMD                 0x044u
+#define ZL2_PIN_STATUS              0x048u
+#define ZL2_MAP_QUERY               0x04Cu
+#define ZL2_MAP_RESULT              0x050u
+#define ZL2_MAP_FRAME               0x054u
 
 /* Per-bank registers */
 #define ZL2_BANK_BASE(b)            (0x100u + 0x40u * (unsigned)(b))
@@ -88,5 +94,29 @@
 /* BANK_STATUS */
 #define ZL2_BANK_STATUS_INIT_DONE   (1u << 0)
 #define ZL2_BANK_STATUS_QUARANTINED (1u << 1)
+
+/* PIN_CMD */
+#define ZL2_PIN_CMD_BANK_MASK       0x0000000Fu
+#define ZL2_PIN_CMD_UNPIN           (1u << 8)
+
+/* PIN_STATUS */
+#define ZL2_PIN_STATUS_BUSY         (1u << 0)
+#define ZL2_PIN_STATUS_DONE         (1u << 1)
+#define ZL2_PIN_STATUS_FAILED       (1u << 2)
+#define ZL2_PIN_STATUS_CAUSE_SHIFT  4
+#define ZL2_PIN_STATUS_CAUSE_MASK   0x000000F0u
+#define ZL2_PIN_CAUSE_BUSY_BANK     1
+#define ZL2_PIN_CAUSE_NO_FRAME      2
+#define ZL2_PIN_CAUSE_PINNED        3
+#define ZL2_PIN_CAUSE_TABLE_FULL    4
+#define ZL2_PIN_CAUSE_QUARANTINE    5
+#define ZL2_PIN_CAUSE_ERROR         6
+
+/* MAP_RESULT */
+#define ZL2_MAP_RESULT_DONE         (1u << 0)
+#define ZL2_MAP_RESULT_MOVED        (1u << 1)
+#define ZL2_MAP_RESULT_PINNED       (1u << 2)
+#define ZL2_MAP_RESULT_ERROR        (1u << 3)
+#define ZL2_MAP_RESULT_PHANTOM      (1u << 16)
 
 #endif /* ZL2_REGS_H */

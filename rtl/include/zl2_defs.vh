@@ -144,6 +144,55 @@ localparam OP_MAP_UPDATE = 5'd29;
 localparam OP_MAP_ACK = 5'd30;
 localparam OP_MIG = 5'd31;
 
+// Migration-lane sub-operations, aux[MIG_SUB_LSB +: MIG_SUB_W] of an OP_MIG flit.
+// The first group goes to the swap engine's control, the second to its line mover.
+localparam MIG_SUB_W = 5;
+localparam MIG_SUB_LSB = 0;
+localparam MIG_FRAME_REQ = 5'd0;
+localparam MIG_FRAME_RSP = 5'd1;
+localparam MIG_TBL_RESERVE = 5'd2;
+localparam MIG_TBL_RSP = 5'd3;
+localparam MIG_TBL_COMMIT = 5'd4;
+localparam MIG_TBL_RELEASE = 5'd5;
+localparam MIG_TBL_DONE = 5'd6;
+localparam MIG_PRESENCE = 5'd7;
+localparam MIG_LOCK = 5'd8;
+localparam MIG_LOCKED = 5'd9;
+localparam MIG_STREAM = 5'd10;
+localparam MIG_HEAT = 5'd11;
+localparam MIG_UNLOCK = 5'd12;
+localparam MIG_FINISH = 5'd13;
+localparam MIG_CANCEL = 5'd14;
+localparam MIG_PIN = 5'd15;
+localparam MIG_LINE = 5'd16;
+localparam MIG_LINE_CREDIT = 5'd17;
+localparam MIG_HANDOFF = 5'd18;
+localparam MIG_XFER_END = 5'd19;
+localparam MIG_SUB_DATAPATH_MIN = 5'd16;
+localparam MIG_CTRL_ENTRIES = 16;
+
+// Line mover commands from the swap engine
+localparam XF_OP_W = 3;
+localparam XF_SCAN = 3'd0;
+localparam XF_RESERVE = 3'd1;
+localparam XF_LOCK = 3'd2;
+localparam XF_STREAM = 3'd3;
+localparam XF_UNLOCK = 3'd4;
+localparam XF_ABORT = 3'd5;
+
+// Bank loads: valid counter entries of a bank
+localparam LOAD_W = $clog2(HEAT_SETS * HEAT_WAYS + 1);
+
+// Pin failure causes, PIN_STATUS[7:4]
+localparam PIN_CAUSE_W = 4;
+localparam PIN_CAUSE_NONE = 4'd0;
+localparam PIN_CAUSE_BUSY_BANK = 4'd1;
+localparam PIN_CAUSE_NO_FRAME = 4'd2;
+localparam PIN_CAUSE_PINNED = 4'd3;
+localparam PIN_CAUSE_TABLE_FULL = 4'd4;
+localparam PIN_CAUSE_QUARANTINE = 4'd5;
+localparam PIN_CAUSE_ERROR = 4'd6;
+
 // Request kinds carried in MISS, MERGE and FILL (the low bits of the core opcode)
 localparam REQ_KIND_W = 2;
 localparam KIND_RD_SHARED = 2'd0;
