@@ -325,6 +325,51 @@ buffer and holds any later read of the line until the write response. The
 eviction buffer keeps the line, and requests to it wait, until that
 acknowledgment.
 
+Bank pipeline
+-------------
+
+A bank's tag pipeline takes one operation per cycle and never stalls after
+the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill or an
+ingress slot and starts the tag and remap reads. Stage B registers the tag
+word. Stage C merges it with the write buffer, decodes the ways, makes the
+directory decision and writes the tag, tracker and queue entries in the same
+cycle. Stage D writes the data array and stage E sends the read data. An
+operation that C cannot finish goes back to its source (a slot action, a fill
+code or a repair retry) and is offered again later.
+
+Each module below owns one part of this, and the signals named in the last
+column are the only ones that cross its boundary. Migration hooks are meant to
+join at the scheduler (a new source of operations) and at the decision (a new
+operation kind), so the other modules stay as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - owns
+     - boundary
+   * - zl2_tagdir_sched
+     - stage A pick and stage B registers
+     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``b_*``
+   * - zl2_tagdir_victim
+     - way decode, hit way, tag parity, pseudo-LRU victim
+     - tag word and tag in, ``victim_*``, ``hit*``, ``plru_next`` out
+   * - zl2_tagdir_decide
+     - stage C directory decision and message formation
+     - stage C registers and lookups in, ``dec_*`` out
+   * - zl2_tagdir_pipe
+     - stage C commit: tag write, quarantine, tracker, eviction and queue
+       pushes, slot and fill outcomes
+     - ports of the tag pipeline
+   * - zl2_tagdir_readout
+     - stages D and E, uncorrectable-error repair register
+     - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
+       ``ev_data_*`` out
+   * - zl2_tagdir_egress
+     - snoop issue and credits, forward queue and REQ credits, response and
+       read-data queues
+     - ``*_push_*`` in, ring injection out
+
 Remapping and stale forwarding
 ------------------------------
 

@@ -35,10 +35,14 @@ rtl/bank/zl2_bank_arb.v
 rtl/bank/zl2_bank_landing.v
 rtl/bank/zl2_tagdir_array.v
 rtl/bank/zl2_tagdir_sched.v
+rtl/bank/zl2_tagdir_victim.v
+rtl/bank/zl2_tagdir_decide.v
+rtl/bank/zl2_tagdir_readout.v
 rtl/bank/zl2_tagdir_pipe.v
 rtl/bank/zl2_tracker.v
 rtl/bank/zl2_evict.v
 rtl/bank/zl2_fill_buffer.v
+rtl/bank/zl2_tagdir_egress.v
 rtl/bank/zl2_tagdir.v
 rtl/bank/zl2_bank_ingress.v
 rtl/bank/zl2_bank_csr.v

@@ -162,9 +162,6 @@ module zl2_tagdir #(
   localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
   localparam SNOOP_KIND_BIT = 4;
 
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
-  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
-
   // Endpoint numbers back to cluster and bank. The helpers take whole fields
   // and use only some of their bits.
   // verilator lint_off UNUSEDSIGNAL
@@ -362,75 +359,19 @@ module zl2_tagdir #(
     end
   end
 
-  // Snoop credits and issue
-
-  reg [1:0] snoop_credit_reg[0:NUM_CLUSTERS-1];
-  reg [NUM_CLUSTERS-1:0] snoop_credit;
-
-  always @(*) begin : snoop_credit_flags
-    integer k;
-    for (k = 0; k < NUM_CLUSTERS; k = k + 1) begin
-      snoop_credit[k] = snoop_credit_reg[k] != 2'd0;
-    end
-  end
-
+  // Snoops, forwarded requests, responses and read data
+  wire [NUM_CLUSTERS-1:0] snoop_credit;
   wire trk_snoop_valid;
   wire [TRK_W-1:0] trk_snoop_index;
   wire [CORE_W-1:0] trk_snoop_core;
   wire trk_snoop_down;
   wire [LINE_ADDR_W-1:0] trk_snoop_addr;
+  wire take_trk_snoop;
   wire ev_snoop_valid;
   wire [EV_W-1:0] ev_snoop_index;
   wire [CORE_W-1:0] ev_snoop_core;
   wire [LINE_ADDR_W-1:0] ev_snoop_addr;
-
-  reg snoop_out_valid_reg;
-  reg [CF_W-1:0] snoop_out_flit_reg;
-  reg snoop_turn_reg;
-
-  wire snoop_load = !snoop_out_valid_reg || m_snp_ready;
-  wire take_trk_snoop = snoop_load && trk_snoop_valid && (!ev_snoop_valid || !snoop_turn_reg);
-  wire take_ev_snoop = snoop_load && ev_snoop_valid && !take_trk_snoop;
-  wire [CORE_W-1:0] snoop_core = take_trk_snoop ? trk_snoop_core : ev_snoop_core;
-  wire [STOP_W-1:0] snoop_cluster = {{(STOP_W - CORE_W + 1) {1'b0}}, snoop_core[CORE_W-1:1]};
-  wire [TXN_W-1:0] snoop_txn = take_trk_snoop ? {{(TXN_W - TRK_W) {1'b0}}, trk_snoop_index}
-      : {{(TXN_W - SNOOP_KIND_BIT - 1) {1'b0}}, 1'b1, {(SNOOP_KIND_BIT - EV_W) {1'b0}},
-         ev_snoop_index};
-  wire [OP_W-1:0] snoop_op = (take_trk_snoop && trk_snoop_down) ? OP_SNP_DOWN : OP_SNP_INV;
-  wire [LINE_ADDR_W-1:0] snoop_addr = take_trk_snoop ? trk_snoop_addr : ev_snoop_addr;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snoop_out_valid_reg <= 1'b0;
-      snoop_turn_reg <= 1'b0;
-    end else if (snoop_load) begin
-      snoop_out_valid_reg <= take_trk_snoop || take_ev_snoop;
-      if (take_trk_snoop || take_ev_snoop) begin
-        snoop_turn_reg <= take_trk_snoop;
-      end
-    end
-    if (snoop_load) begin
-      snoop_out_flit_reg <= {LANE_SNP, agent_ep(snoop_cluster), own_ep, snoop_op, snoop_core,
-                             snoop_txn, snoop_addr, {CPN_W{1'b0}}, {CTRL_AUX_W{1'b0}}};
-    end
-  end
-
-  assign m_snp_valid = snoop_out_valid_reg;
-  assign m_snp_flit = snoop_out_flit_reg;
-
-  always @(posedge clk) begin : snoop_credits
-    integer k;
-    for (k = 0; k < NUM_CLUSTERS; k = k + 1) begin
-      if (!rst_n) begin
-        snoop_credit_reg[k] <= CREDITS_SNOOP[1:0];
-      end else begin
-        snoop_credit_reg[k] <= snoop_credit_reg[k]
-            + {1'b0, snp_credit_valid[0] && snp_credit_cluster[0] == k[CLUSTER_W-1:0]}
-            + {1'b0, snp_credit_valid[1] && snp_credit_cluster[1] == k[CLUSTER_W-1:0]}
-            - {1'b0, (take_trk_snoop || take_ev_snoop) && snoop_core[CORE_W-1:1] == k[CORE_W-2:0]};
-      end
-    end
-  end
+  wire take_ev_snoop;
 
   // Units
 
@@ -901,148 +842,58 @@ module zl2_tagdir #(
   assign m_err_cause = pipe_err_valid ? pipe_err_cause : 4'd2;
   assign m_err_addr = pipe_err_valid ? pipe_err_addr : ev_err_addr;
 
-  // Output queues
-
-  // Forward queue, one REQ credit per destination bank
-  wire fwd_head_valid;
-  wire [CF_W-1:0] fwd_head_flit;
-  wire [BANK_W-1:0] fwd_head_bank = ep_bank(fwd_head_flit[CF_DST_LSB+:EP_W]);
-  reg [1:0] req_credit_reg[0:NUM_BANKS-1];
-  wire fwd_send = fwd_head_valid && req_credit_reg[fwd_head_bank] != 2'd0;
-
-  zl2_fifo #(
-      .WIDTH(CF_W),
-      .DEPTH(FORWARD_ENTRIES)
-  ) u_forward (
+  zl2_tagdir_egress #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_egress (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(fwd_push_valid),
-      .s_ready(fwd_push_ready),
-      .s_data(fwd_push_flit),
-      .m_valid(fwd_head_valid),
-      .m_ready(fwd_send && m_req_ready),
-      .m_data(fwd_head_flit),
-      // verilator lint_off PINCONNECTEMPTY
-      .count()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  assign m_req_valid = fwd_send;
-  assign m_req_flit = fwd_head_flit;
-
-  always @(posedge clk) begin : request_credits
-    integer k;
-    for (k = 0; k < NUM_BANKS; k = k + 1) begin
-      if (!rst_n) begin
-        req_credit_reg[k] <= CREDITS_BANK_BANK[1:0];
-      end else begin
-        req_credit_reg[k] <= req_credit_reg[k]
-            + {1'b0, req_credit_valid[0] && req_credit_bank[0] == k[BANK_W-1:0]}
-            + {1'b0, req_credit_valid[1] && req_credit_bank[1] == k[BANK_W-1:0]}
-            - {1'b0, fwd_send && m_req_ready && fwd_head_bank == k[BANK_W-1:0]};
-      end
-    end
-  end
-
-  // Response queue
-  wire rsp_head_valid;
-  wire rsp_head_ready;
-  wire [CF_W-1:0] rsp_head_flit;
-
-  zl2_fifo #(
-      .WIDTH(CF_W),
-      .DEPTH(4)
-  ) u_response (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(rsp_push_valid),
-      .s_ready(rsp_push_ready),
-      .s_data(rsp_push_flit),
-      .m_valid(rsp_head_valid),
-      .m_ready(rsp_head_ready),
-      .m_data(rsp_head_flit),
-      // verilator lint_off PINCONNECTEMPTY
-      .count()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  zl2_bank_arb #(
-      .N(2),
-      .WIDTH(CF_W)
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid({fill_rsp_valid, rsp_head_valid}),
-      .s_ready({fill_rsp_ready, rsp_head_ready}),
-      .s_data({fill_rsp_flit, rsp_head_flit}),
-      .m_valid(m_rsp_valid),
-      .m_ready(m_rsp_ready),
-      .m_data(m_rsp_flit)
-  );
-
-  // Read data queue, whole lines sent as BEATS_PER_LINE flits
-  wire dat_head_valid;
-  wire dat_head_pop;
-  wire [DAT_ENTRY_W-1:0] dat_head;
-  reg dat_beat_reg;
-
-  zl2_fifo #(
-      .WIDTH(DAT_ENTRY_W),
-      .DEPTH(DAT_DEPTH)
-  ) u_read_data (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(dat_push_valid),
-      // The read data queue is pushed only under a reservation made at the pick
-      // verilator lint_off PINCONNECTEMPTY
-      .s_ready(),
-      // verilator lint_on PINCONNECTEMPTY
-      .s_data(dat_push_entry),
-      .m_valid(dat_head_valid),
-      .m_ready(dat_head_pop),
-      .m_data(dat_head),
-      .count(dat_count)
-  );
-
-  wire [LINE_BITS-1:0] dat_line = dat_head[LINE_BITS-1:0];
-  wire dat_err = dat_head[LINE_BITS];
-  wire [STATE_W-1:0] dat_state = dat_head[LINE_BITS+1+:STATE_W];
-  wire [CPN_W-1:0] dat_cpn = dat_head[LINE_BITS+1+STATE_W+:CPN_W];
-  wire [LINE_ADDR_W-1:0] dat_addr = dat_head[LINE_BITS+1+STATE_W+CPN_W+:LINE_ADDR_W];
-  wire [TXN_W-1:0] dat_head_txn = dat_head[LINE_BITS+1+STATE_W+CPN_W+LINE_ADDR_W+:TXN_W];
-  wire [CORE_W-1:0] dat_head_core = dat_head[LINE_BITS+1+STATE_W+CPN_W+LINE_ADDR_W+TXN_W+:CORE_W];
-  wire [STOP_W-1:0] dat_cluster = {{(STOP_W - CORE_W + 1) {1'b0}}, dat_head_core[CORE_W-1:1]};
-  wire [DATA_AUX_W-1:0] dat_aux = {{(DATA_AUX_W - 3) {1'b0}}, dat_err, dat_state};
-  wire dat_last = (BEATS_PER_LINE == 1) || dat_beat_reg;
-  wire [RING_DATA_W-1:0] dat_payload_out = dat_beat_reg ? dat_line[LINE_BITS-1-:RING_DATA_W]
-      : dat_line[RING_DATA_W-1:0];
-  wire [DF_W-1:0] rd_data_flit = {LANE_DAT, agent_ep(dat_cluster), own_ep, OP_RD_DATA,
-                                  dat_head_core, dat_head_txn, dat_addr, dat_cpn, dat_beat_reg,
-                                  dat_aux, dat_payload_out};
-  wire rd_data_ready;
-
-  assign dat_head_pop = dat_head_valid && rd_data_ready && dat_last;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dat_beat_reg <= 1'b0;
-    end else if (dat_head_valid && rd_data_ready) begin
-      dat_beat_reg <= !dat_last;
-    end
-  end
-
-  zl2_bank_arb #(
-      .N(2),
-      .WIDTH(DF_W)
-  ) u_dat_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid({ev_dat_valid, dat_head_valid}),
-      .s_ready({ev_dat_ready, rd_data_ready}),
-      .s_data({ev_dat_flit, rd_data_flit}),
-      .m_valid(m_dat_valid),
-      .m_ready(m_dat_ready),
-      .m_data(m_dat_flit)
+      .snp_credit_valid(snp_credit_valid),
+      .snp_credit_clusters({snp_credit_cluster[1], snp_credit_cluster[0]}),
+      .req_credit_valid(req_credit_valid),
+      .req_credit_banks({req_credit_bank[1], req_credit_bank[0]}),
+      .snoop_credit(snoop_credit),
+      .trk_snoop_valid(trk_snoop_valid),
+      .trk_snoop_index(trk_snoop_index),
+      .trk_snoop_core(trk_snoop_core),
+      .trk_snoop_down(trk_snoop_down),
+      .trk_snoop_addr(trk_snoop_addr),
+      .take_trk_snoop(take_trk_snoop),
+      .ev_snoop_valid(ev_snoop_valid),
+      .ev_snoop_index(ev_snoop_index),
+      .ev_snoop_core(ev_snoop_core),
+      .ev_snoop_addr(ev_snoop_addr),
+      .take_ev_snoop(take_ev_snoop),
+      .fwd_push_valid(fwd_push_valid),
+      .fwd_push_ready(fwd_push_ready),
+      .fwd_push_flit(fwd_push_flit),
+      .rsp_push_valid(rsp_push_valid),
+      .rsp_push_ready(rsp_push_ready),
+      .rsp_push_flit(rsp_push_flit),
+      .fill_rsp_valid(fill_rsp_valid),
+      .fill_rsp_ready(fill_rsp_ready),
+      .fill_rsp_flit(fill_rsp_flit),
+      .dat_push_valid(dat_push_valid),
+      .dat_push_entry(dat_push_entry),
+      .dat_count(dat_count),
+      .ev_dat_valid(ev_dat_valid),
+      .ev_dat_ready(ev_dat_ready),
+      .ev_dat_flit(ev_dat_flit),
+      .m_req_valid(m_req_valid),
+      .m_req_ready(m_req_ready),
+      .m_req_flit(m_req_flit),
+      .m_snp_valid(m_snp_valid),
+      .m_snp_ready(m_snp_ready),
+      .m_snp_flit(m_snp_flit),
+      .m_rsp_valid(m_rsp_valid),
+      .m_rsp_ready(m_rsp_ready),
+      .m_rsp_flit(m_rsp_flit),
+      .m_dat_valid(m_dat_valid),
+      .m_dat_ready(m_dat_ready),
+      .m_dat_flit(m_dat_flit)
   );
 
 endmodule

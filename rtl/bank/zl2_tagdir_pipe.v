@@ -1,8 +1,8 @@
-// Tag pipeline behind the scheduler. B merges the tag word with the write
-// buffer, C compares tags, checks parity and staleness and makes the
-// directory decision, D writes the data array and E sends read data. Nothing
-// stalls after the pick, so C hands anything it cannot finish back to its
-// source, which offers it again later.
+// Tag pipeline behind the scheduler. B reads the tag word, C decodes the ways
+// and picks a victim (zl2_tagdir_victim), makes the directory decision
+// (zl2_tagdir_decide) and writes the tags, and D and E move the line data
+// (zl2_tagdir_readout). Nothing stalls after the pick, so C hands anything it
+// cannot finish back to its source, which offers it again later.
 module zl2_tagdir_pipe #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -313,7 +313,6 @@ module zl2_tagdir_pipe #(
   localparam SRC_W = 6;
 
   // Tag entry fields
-  localparam E_VALID = 0;
   localparam E_TAG_LSB = 1;
   localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
   localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
@@ -329,37 +328,17 @@ module zl2_tagdir_pipe #(
   localparam [2:0] K_INSTALL = 3'd1;
   localparam [2:0] K_MERGED = 3'd2;
   localparam [2:0] K_COMPLETE = 3'd3;
-  localparam [2:0] K_WBDATA = 3'd4;
   localparam [2:0] K_ECC = 3'd5;
 
   // Slot outcomes
   localparam [2:0] A_FREE = 3'd0;
-  localparam [2:0] A_READY = 3'd1;
-  localparam [2:0] A_WAIT_LINE = 3'd2;
-  localparam [2:0] A_WAIT_ANY = 3'd3;
-  localparam [2:0] A_WAIT_EVICT = 3'd4;
 
   // Tracker states written here
-  localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
-  localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
-  localparam [TRK_STATE_W-1:0] T_SNOOP = 4'd2;
   localparam [TRK_STATE_W-1:0] T_DONE = 4'd3;
-  localparam [TRK_STATE_W-1:0] T_WB_WAIT = 4'd4;
-  localparam [TRK_STATE_W-1:0] T_ACK_WAIT = 4'd6;
-  localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
 
   // Fill outcomes
   localparam [1:0] RES_REPLAY = 2'd0;
   localparam [1:0] RES_NACK = 2'd1;
-  localparam [1:0] RES_INSTALLED = 2'd2;
-  localparam [1:0] RES_MERGED = 2'd3;
-
-
-  localparam integer OWN_CLUSTER_I = BANK_ID / 2;
-  wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
-  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
-  wire [CORE_W-2:0] own_cluster = OWN_CLUSTER_I[CORE_W-2:0];
 
   // Cache set and tag of a line in a frame. The shifts keep these legal when
   // a page set is a single set (PAGE_SET_W of 0), and leave some input bits
@@ -381,13 +360,6 @@ module zl2_tagdir_pipe #(
     begin
       wide = cpn >> (BANK_W + PAGE_SET_W);
       tag_of = wide[TAG_W-1:0];
-    end
-  endfunction
-
-  function automatic [STOP_W-1:0] cluster_of;
-    input [CORE_W-1:0] core;
-    begin
-      cluster_of = {{(STOP_W - CORE_W + 1) {1'b0}}, core[CORE_W-1:1]};
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -415,56 +387,20 @@ module zl2_tagdir_pipe #(
   reg c_may_data_reg;
   reg c_writes_tag_reg;
   reg [SET_WORD_W-1:0] c_word_reg;
-
-  reg d_valid_reg;
-  reg d_data_reg;
-  reg d_write_reg;
-  reg d_from_land_reg;
-  reg d_victim_reg;
-  reg [EV_W-1:0] d_victim_index_reg;
-  reg [SET_W-1:0] d_set_reg;
-  reg [WAY_W-1:0] d_way_reg;
-  reg [CORE_W-1:0] d_core_reg;
-  reg [TXN_W-1:0] d_txn_reg;
-  reg [LINE_ADDR_W-1:0] d_addr_reg;
-  reg [CPN_W-1:0] d_cpn_reg;
-  reg [STATE_W-1:0] d_grant_reg;
-  reg d_err_reg;
-  reg d_check_ecc_reg;
-  reg d_dirty_reg;
-  reg [TRK_W-1:0] d_tracker_reg;
-  reg d_link_reg;
-
-  reg e_valid_reg;
-  reg e_data_reg;
-  reg e_from_land_reg;
-  reg e_victim_reg;
-  reg [EV_W-1:0] e_victim_index_reg;
-  reg [WAY_W-1:0] e_way_reg;
-  reg [CORE_W-1:0] e_core_reg;
-  reg [TXN_W-1:0] e_txn_reg;
-  reg [LINE_ADDR_W-1:0] e_addr_reg;
-  reg [CPN_W-1:0] e_cpn_reg;
-  reg [STATE_W-1:0] e_grant_reg;
-  reg e_err_reg;
-  reg e_check_ecc_reg;
-  reg e_dirty_reg;
-  reg [TRK_W-1:0] e_tracker_reg;
-  reg e_link_reg;
-  reg [LINE_BITS-1:0] e_land_line_reg;
-
-  // Uncorrectable-error repair, one line at a time
-  reg ecc_valid_reg;
-  reg ecc_armed_reg;
-  reg ecc_pass_reg;
-  reg [WAY_W-1:0] ecc_way_reg;
-  reg [LINE_ADDR_W-1:0] ecc_addr_reg;
-  reg [CPN_W-1:0] ecc_cpn_reg;
-  reg ecc_requester_reg;
-  reg [CORE_W-1:0] ecc_core_reg;
-  reg [TXN_W-1:0] ecc_txn_reg;
-  reg [TRK_W-1:0] ecc_tracker_reg;
-  reg ecc_link_reg;
+  // Repair register and data stages
+  wire d_data;
+  wire e_data;
+  wire e_err_valid;
+  wire [LINE_ADDR_W-1:0] e_err_addr;
+  wire ecc_valid;
+  wire [WAY_W-1:0] ecc_way;
+  wire [LINE_ADDR_W-1:0] ecc_addr;
+  wire [CPN_W-1:0] ecc_cpn;
+  wire [CORE_W-1:0] ecc_core;
+  wire [TXN_W-1:0] ecc_txn;
+  wire ecc_requester;
+  wire [TRK_W-1:0] ecc_tracker;
+  wire ecc_link;
 
   wire pick_ecc;
   wire b_valid;
@@ -504,14 +440,14 @@ module zl2_tagdir_pipe #(
       .dat_count(dat_count),
       .c_tag_writer(c_valid_reg && c_writes_tag_reg),
       .c_data(c_valid_reg && c_may_data_reg),
-      .d_data(d_valid_reg && d_data_reg),
-      .e_data(e_valid_reg && e_data_reg),
-      .ecc_valid(ecc_valid_reg && ecc_armed_reg && !ecc_pass_reg),
-      .ecc_addr(ecc_addr_reg),
-      .ecc_cpn(ecc_cpn_reg),
-      .ecc_way(ecc_way_reg),
-      .ecc_core(ecc_core_reg),
-      .ecc_txn(ecc_txn_reg),
+      .d_data(d_data),
+      .e_data(e_data),
+      .ecc_valid(ecc_valid),
+      .ecc_addr(ecc_addr),
+      .ecc_cpn(ecc_cpn),
+      .ecc_way(ecc_way),
+      .ecc_core(ecc_core),
+      .ecc_txn(ecc_txn),
       .ecc_take(pick_ecc),
       .slot_valid(slot_valid),
       .slot_index(slot_index),
@@ -610,78 +546,10 @@ module zl2_tagdir_pipe #(
   wire [SET_WORD_W-1:0] c_word = (last_wr_valid_reg && last_wr_set_reg == c_set)
       ? last_wr_word_reg : c_word_reg;
 
-  // Way fields
-  reg [WAYS-1:0] way_valid;
-  reg [WAYS-1:0] way_hit;
-  reg [WAYS-1:0] way_poison;
-  reg [WAYS-1:0] way_parity_bad;
-  reg [ENTRY_W-1:0] way_entry[0:WAYS-1];
-
-  always @(*) begin : way_fields
-    integer w;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      way_entry[w] = c_word[w*ENTRY_W+:ENTRY_W];
-      way_valid[w] = way_entry[w][E_VALID];
-      way_hit[w] = way_entry[w][E_VALID] && way_entry[w][E_TAG_LSB+:TAG_W] == c_tag;
-      way_poison[w] = way_entry[w][E_VALID] && way_entry[w][E_POISON];
-      way_parity_bad[w] = ^way_entry[w];
-    end
-  end
-
-  reg [WAY_W-1:0] hit_way;
-  reg [WAY_W-1:0] invalid_way;
-  always @(*) begin : way_choice
-    integer w;
-    hit_way = {WAY_W{1'b0}};
-    invalid_way = {WAY_W{1'b0}};
-    for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (way_hit[w]) begin
-        hit_way = w[WAY_W-1:0];
-      end
-      if (!way_valid[w]) begin
-        invalid_way = w[WAY_W-1:0];
-      end
-    end
-  end
-
-  wire hit = |way_hit;
-  wire [WAY_W-1:0] line_way = (c_kind_reg == K_COMPLETE || c_kind_reg == K_WBDATA
-      || c_kind_reg == K_ECC) ? c_way_reg : hit_way;
-  wire [ENTRY_W-1:0] line_entry = way_entry[line_way];
-  wire [NUM_CORES-1:0] line_sharers = line_entry[E_SHARERS_LSB+:NUM_CORES];
-  wire line_owner = line_entry[E_OWNER];
-  wire line_dirty = line_entry[E_DIRTY];
-  wire line_poison = line_entry[E_POISON];
-  wire [PLRU_W-1:0] plru_state = c_word[PLRU_LSB+:PLRU_W];
-
-  // Victim choice
-  wire [WAYS-1:0] victim_allowed = way_valid & ~way_poison & ~trk_look_busy_ways;
-  wire plru_victim_valid;
-  wire [WAY_W-1:0] plru_victim_way;
-  wire [PLRU_W-1:0] plru_next;
-  reg plru_touch;
-  reg [WAY_W-1:0] plru_touch_way;
-
-  zl2_plru16 u_plru (
-      .state(plru_state),
-      .touch_valid(plru_touch),
-      .touch_way(plru_touch_way),
-      .state_next(plru_next),
-      .allowed(victim_allowed),
-      .victim_valid(plru_victim_valid),
-      .victim_way(plru_victim_way)
-  );
-
-  wire any_invalid = ~&way_valid;
-  wire victim_found = any_invalid || plru_victim_valid;
-  wire [WAY_W-1:0] victim_way = any_invalid ? invalid_way : plru_victim_way;
-  wire [ENTRY_W-1:0] victim_entry = way_entry[victim_way];
-  wire victim_needs_evict = !any_invalid;
-
   // Quarantine flags
   reg [SETS-1:0] quarantine_reg;
   wire set_quarantined = quarantine_reg[c_set];
-  wire parity_error = |way_parity_bad;
+  wire parity_error;
   wire set_bad = set_quarantined || parity_error;
 
   assign trk_look_set = c_set;
@@ -689,450 +557,162 @@ module zl2_tagdir_pipe #(
   assign ev_look_set = c_set;
   assign ev_look_tag = c_tag;
 
-  // Stale check
-  wire wrong_bank = c_cpn_reg[BANK_W-1:0] != own_bank;
-  wire stale = lk_rsp_stale || wrong_bank;
-  wire is_home = home_bank(c_addr_reg) == own_bank;
-  wire [PAGE_W-1:0] c_page = c_addr_reg[LINE_ADDR_W-1:LINE_IN_PAGE_W];
-  wire [CPN_W-1:0] stale_cpn = is_home ? lk_rsp_fwd_cpn : {1'b0, c_page};
-  wire [BANK_W-1:0] stale_bank = is_home ? lk_rsp_fwd_cpn[BANK_W-1:0] : home_bank(c_addr_reg);
+  // Way decode and victim choice
+  wire [WAYS-1:0] way_valid;
+  wire hit;
+  wire [WAY_W-1:0] hit_way;
+  wire victim_found;
+  wire [WAY_W-1:0] victim_way;
+  wire [ENTRY_W-1:0] victim_entry;
+  wire victim_needs_evict;
+  wire [PLRU_W-1:0] plru_next;
+  wire plru_touch;
+  wire [WAY_W-1:0] plru_touch_way;
 
-  // Requester view of the line
-  wire [NUM_CORES-1:0] req_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << c_core_reg;
-  wire [NUM_CORES-1:0] others = line_sharers & ~req_bit;
-  wire is_sharer = |(line_sharers & req_bit);
-  wire is_owner = is_sharer && line_owner;
-  wire local_core = c_core_reg[CORE_W-1:1] == own_cluster;
+  zl2_tagdir_victim #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .SET_WORD_W(SET_WORD_W)
+  ) u_victim (
+      .word(c_word),
+      .tag(c_tag),
+      .busy_ways(trk_look_busy_ways),
+      .touch_valid(plru_touch),
+      .touch_way(plru_touch_way),
+      .way_valid(way_valid),
+      .hit(hit),
+      .hit_way(hit_way),
+      .parity_error(parity_error),
+      .victim_found(victim_found),
+      .victim_way(victim_way),
+      .victim_entry(victim_entry),
+      .victim_needs_evict(victim_needs_evict),
+      .plru_next(plru_next)
+  );
 
-  // Outgoing flits built in C
-  function automatic [CF_W-1:0] ctrl_flit;
-    input [CTRL_LANE_W-1:0] lane;
-    input [EP_W-1:0] dst;
-    input [OP_W-1:0] op;
-    input [CORE_W-1:0] core;
-    input [TXN_W-1:0] txn;
-    input [LINE_ADDR_W-1:0] addr;
-    input [CPN_W-1:0] cpn;
-    input [CTRL_AUX_W-1:0] aux;
-    begin
-      ctrl_flit = {lane, dst, own_ep, op, core, txn, addr, cpn, aux};
-    end
-  endfunction
+  // Directory decision
+  wire [WAY_W-1:0] line_way;
+  wire [ENTRY_W-1:0] line_entry;
+  wire dec_tag_write;
+  wire [ENTRY_W-1:0] dec_entry;
+  wire dec_entry_write;
+  wire [WAY_W-1:0] dec_entry_way;
+  wire dec_data_read;
+  wire [WAY_W-1:0] dec_data_way;
+  wire dec_data_write;
+  wire dec_from_land;
+  wire dec_respond_data;
+  wire [STATE_W-1:0] dec_grant;
+  wire dec_err;
+  wire dec_victim;
+  wire dec_trk;
+  wire [TRK_W-1:0] dec_trk_index;
+  wire [TRK_STATE_W-1:0] dec_trk_state;
+  wire [OP_W-1:0] dec_trk_op;
+  wire [NUM_CORES-1:0] dec_snoop_mask;
+  wire dec_snoop_down;
+  wire dec_link_valid;
+  wire dec_fwd;
+  wire [CF_W-1:0] dec_fwd_flit;
+  wire dec_rsp;
+  wire [CF_W-1:0] dec_rsp_flit;
+  wire [2:0] dec_action;
+  wire [TRK_W-1:0] dec_wait;
+  wire [1:0] dec_fill_code;
+  wire dec_local_hit;
+  wire dec_remote_hit;
+  wire dec_miss;
+  wire dec_ecc_done;
+  wire dec_ecc_retry;
 
-  wire [EP_W-1:0] agent_dst = agent_ep(cluster_of(c_core_reg));
-  wire [BANK_W-1:0] home = home_bank(c_addr_reg);
-  // Zero-extended to the width bank_ep takes
-  // verilator lint_off UNUSEDSIGNAL
-  wire [STOP_W+BANK_W-1:0] stale_bank_padded = {{STOP_W{1'b0}}, stale_bank};
-  wire [STOP_W+BANK_W-1:0] home_padded = {{STOP_W{1'b0}}, home};
-  // verilator lint_on UNUSEDSIGNAL
-  wire [STOP_W-1:0] stale_bank_wide = stale_bank_padded[STOP_W-1:0];
-  wire [STOP_W-1:0] home_wide = home_padded[STOP_W-1:0];
-  wire [CTRL_AUX_W-1:0] err_aux = {{(CTRL_AUX_W - 3) {1'b0}}, 3'b100};
-  wire [CTRL_AUX_W-1:0] kind_aux = {{(CTRL_AUX_W - REQ_KIND_W) {1'b0}}, c_op_reg[REQ_KIND_W-1:0]};
-
-  // Decision outputs
-  reg dec_tag_write;
-  reg [ENTRY_W-1:0] dec_entry;
-  reg dec_entry_write;
-  reg [WAY_W-1:0] dec_entry_way;
-  reg dec_data_read;
-  reg [WAY_W-1:0] dec_data_way;
-  reg dec_data_write;
-  reg dec_from_land;
-  reg dec_respond_data;
-  reg [STATE_W-1:0] dec_grant;
-  reg dec_err;
-  reg dec_victim;
-  reg dec_trk;
-  reg [TRK_W-1:0] dec_trk_index;
-  reg [TRK_STATE_W-1:0] dec_trk_state;
-  reg [OP_W-1:0] dec_trk_op;
-  reg [NUM_CORES-1:0] dec_snoop_mask;
-  reg dec_snoop_down;
-  reg dec_link_valid;
-  reg dec_fwd;
-  reg [CF_W-1:0] dec_fwd_flit;
-  reg dec_rsp;
-  reg [CF_W-1:0] dec_rsp_flit;
-  reg [2:0] dec_action;
-  reg [TRK_W-1:0] dec_wait;
-  reg [1:0] dec_fill_code;
-  reg dec_local_hit;
-  reg dec_remote_hit;
-  reg dec_miss;
-  reg dec_ecc_done;
-  reg dec_ecc_retry;
-
-  // A fill is taken only by the pending-miss record of its first requester
-  wire record_matches = trk_look_match && trk_look_miss_record && trk_look_core == c_core_reg
-      && trk_look_txn == c_txn_reg
-      && trk_look_kind == c_op_reg[REQ_KIND_W-1:0];
-
-  wire is_req = c_kind_reg == K_REQ;
-  wire is_merged = c_kind_reg == K_MERGED;
-  wire is_read = c_op_reg == OP_RD_SHARED || c_op_reg == OP_RD_UNIQUE || c_op_reg == OP_UPGRADE;
-  wire is_writeback = c_op_reg == OP_WRITEBACK;
-  wire own_line = is_merged && trk_look_match && trk_look_index == c_tracker_reg;
-  wire [TRK_W-1:0] tracker_index_for_req = is_merged ? c_tracker_reg : trk_free_index;
-
-  // Serve a request that hit, starting from the line entry. Shared by slot
-  // requests and the requests merged into a fill.
-  task serve_hit;
-    begin
-      dec_entry = line_entry;
-      dec_entry_way = hit_way;
-      dec_trk_index = tracker_index_for_req;
-      dec_link_valid = is_merged && c_flag_reg;
-      plru_touch = 1'b1;
-      plru_touch_way = hit_way;
-      if (line_poison && is_read) begin
-        dec_trk = 1'b1;
-        dec_trk_state = T_ACK_WAIT;
-        dec_err = 1'b1;
-        if (c_op_reg == OP_UPGRADE && is_sharer) begin
-          dec_rsp = 1'b1;
-          dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
-                                   c_addr_reg, c_cpn_reg, err_aux);
-        end else begin
-          dec_respond_data = 1'b1;
-          dec_grant = STATE_S;
-        end
-      end else if (c_op_reg == OP_RD_SHARED) begin
-        dec_trk = 1'b1;
-        dec_entry_write = 1'b1;
-        dec_entry[E_SHARERS_LSB+:NUM_CORES] = line_sharers | req_bit;
-        if (line_owner && others != {NUM_CORES{1'b0}}) begin
-          dec_trk_state = T_SNOOP;
-          dec_trk_op = OP_RD_SHARED;
-          dec_snoop_mask = others;
-          dec_snoop_down = 1'b1;
-          dec_grant = STATE_S;
-          dec_entry[E_OWNER] = 1'b0;
-        end else if (others == {NUM_CORES{1'b0}}) begin
-          dec_trk_state = T_ACK_WAIT;
-          dec_respond_data = 1'b1;
-          dec_data_read = 1'b1;
-          dec_grant = STATE_E;
-          dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-          dec_entry[E_OWNER] = 1'b1;
-        end else begin
-          dec_trk_state = T_ACK_WAIT;
-          dec_respond_data = 1'b1;
-          dec_data_read = 1'b1;
-          dec_grant = STATE_S;
-          dec_entry[E_OWNER] = 1'b0;
-        end
-      end else if (c_op_reg == OP_UPGRADE && is_sharer) begin
-        dec_trk = 1'b1;
-        dec_entry_write = 1'b1;
-        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-        dec_entry[E_OWNER] = 1'b1;
-        dec_grant = STATE_M;
-        if (others != {NUM_CORES{1'b0}}) begin
-          dec_trk_state = T_SNOOP;
-          dec_trk_op = OP_UPGRADE;
-          dec_snoop_mask = others;
-        end else begin
-          dec_trk_state = T_ACK_WAIT;
-          dec_rsp = 1'b1;
-          dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
-                                   c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
-        end
-      end else if (is_read) begin
-        dec_trk = 1'b1;
-        dec_entry_write = 1'b1;
-        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-        dec_entry[E_OWNER] = 1'b1;
-        dec_grant = STATE_M;
-        if (others != {NUM_CORES{1'b0}}) begin
-          dec_trk_state = T_SNOOP;
-          dec_trk_op = OP_RD_UNIQUE;
-          dec_snoop_mask = others;
-        end else begin
-          dec_trk_state = T_ACK_WAIT;
-          dec_respond_data = 1'b1;
-          dec_data_read = 1'b1;
-        end
-      end else if (is_owner) begin
-        dec_trk = 1'b1;
-        dec_trk_state = T_WB_WAIT;
-        dec_rsp = 1'b1;
-        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_GO, c_core_reg, c_txn_reg,
-                                 c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
-      end else begin
-        dec_rsp = 1'b1;
-        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
-                                 c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
-      end
-      dec_local_hit = is_read && !is_merged && local_core && !line_poison;
-      dec_remote_hit = is_read && !is_merged && !local_core && !line_poison;
-    end
-  endtask
-
-  // Answer a request with the error flag
-  task serve_error;
-    begin
-      dec_trk_index = tracker_index_for_req;
-      dec_link_valid = is_merged && c_flag_reg;
-      dec_err = 1'b1;
-      if (is_writeback) begin
-        dec_rsp = 1'b1;
-        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
-                                 c_addr_reg, c_cpn_reg, err_aux);
-      end else if (c_op_reg == OP_UPGRADE && !is_merged) begin
-        dec_trk = 1'b1;
-        dec_trk_state = T_ACK_WAIT;
-        dec_rsp = 1'b1;
-        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
-                                 c_addr_reg, c_cpn_reg, err_aux);
-      end else begin
-        dec_trk = 1'b1;
-        dec_trk_state = T_ACK_WAIT;
-        dec_respond_data = 1'b1;
-        dec_grant = STATE_S;
-      end
-    end
-  endtask
-
-  always @(*) begin
-    dec_tag_write = 1'b0;
-    dec_entry = line_entry;
-    dec_entry_write = 1'b0;
-    dec_entry_way = line_way;
-    dec_data_read = 1'b0;
-    dec_data_way = line_way;
-    dec_data_write = 1'b0;
-    dec_from_land = 1'b0;
-    dec_respond_data = 1'b0;
-    dec_grant = STATE_I;
-    dec_err = 1'b0;
-    dec_victim = 1'b0;
-    dec_trk = 1'b0;
-    dec_trk_index = c_tracker_reg;
-    dec_trk_state = T_FREE;
-    dec_trk_op = c_op_reg;
-    dec_snoop_mask = {NUM_CORES{1'b0}};
-    dec_snoop_down = 1'b0;
-    dec_link_valid = c_link_valid_reg;
-    dec_fwd = 1'b0;
-    dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(stale_bank_wide), c_op_reg, c_core_reg, c_txn_reg,
-                             c_addr_reg, stale_cpn, c_aux_reg);
-    dec_rsp = 1'b0;
-    dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_RETRY, c_core_reg, c_txn_reg, c_addr_reg,
-                             c_cpn_reg, {CTRL_AUX_W{1'b0}});
-    dec_action = A_FREE;
-    dec_wait = {TRK_W{1'b0}};
-    dec_fill_code = RES_REPLAY;
-    dec_local_hit = 1'b0;
-    dec_remote_hit = 1'b0;
-    dec_miss = 1'b0;
-    dec_ecc_done = 1'b0;
-    dec_ecc_retry = 1'b0;
-    plru_touch = 1'b0;
-    plru_touch_way = hit_way;
-
-    if (c_valid_reg) begin
-      case (c_kind_reg)
-        K_REQ: begin
-          if (c_op_reg == OP_REMAP_LOOKUP) begin
-            dec_rsp = 1'b1;
-            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_REMAP_FILL, c_core_reg, c_txn_reg,
-                                     c_addr_reg, lk_rsp_fwd_cpn,
-                                     lk_rsp_error ? err_aux : {CTRL_AUX_W{1'b0}});
-          end else if (lk_rsp_error) begin
-            serve_error();
-          end else if (stale) begin
-            if (fwd_push_ready) begin
-              dec_fwd = 1'b1;
-            end else begin
-              dec_rsp = 1'b1;
-            end
-          end else if (set_bad) begin
-            serve_error();
-          end else if (trk_look_match && trk_look_miss_record && is_writeback) begin
-            dec_rsp = 1'b1;
-            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
-                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
-          end else if (trk_look_match && trk_look_miss_record) begin
-            if (fwd_push_ready) begin
-              dec_fwd = 1'b1;
-              dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MERGE, c_core_reg,
-                                       c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
-            end else begin
-              dec_rsp = 1'b1;
-            end
-          end else if (trk_look_match) begin
-            dec_action = A_WAIT_LINE;
-            dec_wait = trk_look_index;
-          end else if (ev_look_match) begin
-            dec_action = A_WAIT_EVICT;
-            dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
-          end else if (hit) begin
-            serve_hit();
-          end else if (is_writeback) begin
-            dec_rsp = 1'b1;
-            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
-                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
-          end else if (!trk_free_valid) begin
-            dec_action = A_WAIT_ANY;
-          end else if (fwd_push_ready) begin
-            dec_fwd = 1'b1;
-            dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MISS, c_core_reg,
-                                     c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
-            dec_trk = 1'b1;
-            dec_trk_index = trk_free_index;
-            dec_trk_state = T_MISS;
-            dec_miss = 1'b1;
-          end else begin
-            dec_rsp = 1'b1;
-          end
-
-          // Resource check
-          if (dec_trk && dec_trk_state != T_MISS && !trk_free_valid) begin
-            dec_action = A_WAIT_ANY;
-          end
-          if (dec_rsp && !rsp_push_ready) begin
-            dec_action = A_READY;
-          end
-        end
-
-        K_MERGED: begin
-          if (set_bad || !hit || (trk_look_match && !own_line)) begin
-            serve_error();
-          end else begin
-            serve_hit();
-          end
-          dec_fill_code = RES_MERGED;
-          if (dec_rsp && !rsp_push_ready) begin
-            dec_fill_code = RES_REPLAY;
-          end
-        end
-
-        K_INSTALL: begin
-          dec_trk_index = trk_look_index;
-          dec_link_valid = c_flag_reg;
-          if (stale || !record_matches || hit) begin
-            dec_fill_code = RES_NACK;
-          end else if (c_err_reg || set_bad) begin
-            dec_trk = 1'b1;
-            dec_trk_state = T_ACK_WAIT;
-            dec_respond_data = 1'b1;
-            dec_err = 1'b1;
-            dec_grant = STATE_S;
-            dec_fill_code = RES_INSTALLED;
-          end else if (!victim_found || (victim_needs_evict && !ev_free_valid)) begin
-            dec_fill_code = RES_REPLAY;
-          end else begin
-            dec_victim = victim_needs_evict;
-            dec_data_read = victim_needs_evict;
-            dec_data_way = victim_way;
-            dec_data_write = 1'b1;
-            dec_from_land = 1'b1;
-            dec_entry_write = 1'b1;
-            dec_entry_way = victim_way;
-            dec_entry = {ENTRY_W{1'b0}};
-            dec_entry[E_VALID] = 1'b1;
-            dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
-            dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-            dec_entry[E_OWNER] = 1'b1;
-            plru_touch = 1'b1;
-            plru_touch_way = victim_way;
-            dec_trk = 1'b1;
-            dec_trk_state = T_ACK_WAIT;
-            dec_respond_data = 1'b1;
-            dec_grant = (c_op_reg[REQ_KIND_W-1:0] == KIND_RD_SHARED) ? STATE_E : STATE_M;
-            dec_fill_code = RES_INSTALLED;
-          end
-        end
-
-        K_COMPLETE: begin
-          dec_trk = 1'b1;
-          dec_entry_way = c_way_reg;
-          dec_trk_state = T_ACK_WAIT;
-          dec_grant = c_grant_reg;
-          if (c_flag_reg) begin
-            dec_entry_write = 1'b1;
-            dec_entry[E_DIRTY] = 1'b1;
-            dec_entry[E_POISON] = 1'b0;
-            dec_data_write = 1'b1;
-            dec_from_land = 1'b1;
-          end
-          if (c_op_reg == OP_UPGRADE) begin
-            dec_rsp = 1'b1;
-            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
-                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
-          end else begin
-            dec_respond_data = 1'b1;
-            dec_data_read = !c_flag_reg;
-          end
-          if (dec_rsp && !rsp_push_ready) begin
-            dec_trk_state = T_DONE;
-            dec_entry_write = 1'b0;
-            dec_data_write = 1'b0;
-            dec_data_read = 1'b0;
-            dec_respond_data = 1'b0;
-            dec_rsp = 1'b0;
-          end
-        end
-
-        K_WBDATA: begin
-          dec_trk = 1'b1;
-          dec_trk_state = T_FREE;
-          dec_entry_way = c_way_reg;
-          dec_entry_write = 1'b1;
-          dec_entry[E_SHARERS_LSB+:NUM_CORES] = line_sharers & ~req_bit;
-          dec_entry[E_OWNER] = 1'b0;
-          dec_entry[E_DIRTY] = 1'b1;
-          dec_entry[E_POISON] = 1'b0;
-          dec_data_write = 1'b1;
-          dec_from_land = 1'b1;
-        end
-
-        default: begin
-          // Repair after an uncorrectable read. A dirty line is poisoned. A
-          // clean one leaves through the eviction buffer, which invalidates
-          // every copy, and the read that found it is answered with RETRY and
-          // misses when it comes back.
-          dec_trk_index = ecc_tracker_reg;
-          dec_trk_state = ecc_link_reg ? T_HANDOFF : T_FREE;
-          dec_link_valid = ecc_link_reg;
-          if (!way_valid[c_way_reg] || way_entry[c_way_reg][E_TAG_LSB+:TAG_W] != c_tag
-              || set_bad) begin
-            dec_ecc_done = 1'b1;
-          end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
-            dec_ecc_retry = 1'b1;
-          end else if (line_dirty) begin
-            dec_entry_write = 1'b1;
-            dec_entry[E_POISON] = 1'b1;
-            dec_ecc_done = 1'b1;
-          end else if (!ev_free_valid) begin
-            dec_ecc_retry = 1'b1;
-          end else begin
-            dec_victim = 1'b1;
-            dec_data_read = 1'b1;
-            dec_data_way = c_way_reg;
-            dec_entry_write = 1'b1;
-            dec_entry = {ENTRY_W{1'b0}};
-            dec_ecc_done = 1'b1;
-          end
-          if (ecc_requester_reg && dec_ecc_done) begin
-            dec_trk = 1'b1;
-            dec_rsp = 1'b1;
-            if (!rsp_push_ready) begin
-              dec_ecc_done = 1'b0;
-              dec_ecc_retry = 1'b1;
-            end
-          end
-        end
-      endcase
-
-      // Write back any change
-      if (dec_entry_write || plru_touch) begin
-        dec_tag_write = 1'b1;
-      end
-    end
-  end
+  zl2_tagdir_decide #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID),
+      .SET_WORD_W(SET_WORD_W)
+  ) u_decide (
+      .c_valid_reg(c_valid_reg),
+      .c_kind_reg(c_kind_reg),
+      .c_op_reg(c_op_reg),
+      .c_core_reg(c_core_reg),
+      .c_txn_reg(c_txn_reg),
+      .c_addr_reg(c_addr_reg),
+      .c_cpn_reg(c_cpn_reg),
+      .c_aux_reg(c_aux_reg),
+      .c_way_reg(c_way_reg),
+      .c_grant_reg(c_grant_reg),
+      .c_err_reg(c_err_reg),
+      .c_flag_reg(c_flag_reg),
+      .c_link_valid_reg(c_link_valid_reg),
+      .c_tracker_reg(c_tracker_reg),
+      .c_tag(c_tag),
+      .c_word(c_word),
+      .way_valid(way_valid),
+      .hit(hit),
+      .hit_way(hit_way),
+      .victim_found(victim_found),
+      .victim_way(victim_way),
+      .victim_needs_evict(victim_needs_evict),
+      .set_bad(set_bad),
+      .trk_look_match(trk_look_match),
+      .trk_look_index(trk_look_index),
+      .trk_look_miss_record(trk_look_miss_record),
+      .trk_look_core(trk_look_core),
+      .trk_look_txn(trk_look_txn),
+      .trk_look_kind(trk_look_kind),
+      .trk_free_valid(trk_free_valid),
+      .trk_free_index(trk_free_index),
+      .ev_look_match(ev_look_match),
+      .ev_look_index(ev_look_index),
+      .ev_free_valid(ev_free_valid),
+      .lk_rsp_stale(lk_rsp_stale),
+      .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
+      .lk_rsp_error(lk_rsp_error),
+      .fwd_push_ready(fwd_push_ready),
+      .rsp_push_ready(rsp_push_ready),
+      .ecc_requester_reg(ecc_requester),
+      .ecc_tracker_reg(ecc_tracker),
+      .ecc_link_reg(ecc_link),
+      .line_way(line_way),
+      .line_entry(line_entry),
+      .plru_touch(plru_touch),
+      .plru_touch_way(plru_touch_way),
+      .dec_tag_write(dec_tag_write),
+      .dec_entry(dec_entry),
+      .dec_entry_write(dec_entry_write),
+      .dec_entry_way(dec_entry_way),
+      .dec_data_read(dec_data_read),
+      .dec_data_way(dec_data_way),
+      .dec_data_write(dec_data_write),
+      .dec_from_land(dec_from_land),
+      .dec_respond_data(dec_respond_data),
+      .dec_grant(dec_grant),
+      .dec_err(dec_err),
+      .dec_victim(dec_victim),
+      .dec_trk(dec_trk),
+      .dec_trk_index(dec_trk_index),
+      .dec_trk_state(dec_trk_state),
+      .dec_trk_op(dec_trk_op),
+      .dec_snoop_mask(dec_snoop_mask),
+      .dec_snoop_down(dec_snoop_down),
+      .dec_link_valid(dec_link_valid),
+      .dec_fwd(dec_fwd),
+      .dec_fwd_flit(dec_fwd_flit),
+      .dec_rsp(dec_rsp),
+      .dec_rsp_flit(dec_rsp_flit),
+      .dec_action(dec_action),
+      .dec_wait(dec_wait),
+      .dec_fill_code(dec_fill_code),
+      .dec_local_hit(dec_local_hit),
+      .dec_remote_hit(dec_remote_hit),
+      .dec_miss(dec_miss),
+      .dec_ecc_done(dec_ecc_done),
+      .dec_ecc_retry(dec_ecc_retry)
+  );
 
   // Set word to write back
   reg [SET_WORD_W-1:0] new_word;
@@ -1149,12 +729,13 @@ module zl2_tagdir_pipe #(
     new_word[PLRU_LSB+:PLRU_W] = plru_next;
   end
 
+  wire is_req = c_kind_reg == K_REQ;
+  wire is_merged = c_kind_reg == K_MERGED;
   wire slot_op = c_valid_reg && is_req;
   wire slot_done = slot_op && dec_action == A_FREE;
   wire fill_op = c_valid_reg && (c_kind_reg == K_INSTALL || is_merged);
   wire fill_done = fill_op && dec_fill_code != RES_REPLAY;
-  wire commit = c_valid_reg && (!slot_op || slot_done) && (!fill_op || fill_done)
-      && !dec_ecc_retry;
+  wire commit = c_valid_reg && (!slot_op || slot_done) && (!fill_op || fill_done) && !dec_ecc_retry;
   wire nack = fill_op && dec_fill_code == RES_NACK;
   wire go = commit && !nack;
 
@@ -1239,122 +820,64 @@ module zl2_tagdir_pipe #(
       ? TRACKER_ENTRIES[LAND_W-1:0] + {{(LAND_W - FILL_IDX_W) {1'b0}}, c_src_reg[FILL_IDX_W-1:0]}
       : {{(LAND_W - TRK_W) {1'b0}}, c_tracker_reg};
 
-  // ECC repair register. A clean line read for a requester is taken over
-  // with the requester, whose read data is then held back.
-  wire ecc_capture = e_valid_reg && e_check_ecc_reg && rd_rsp_uncorrectable && !ecc_valid_reg;
-  wire ecc_takes_requester = ecc_capture && !e_dirty_reg && e_data_reg;
-
-  // One repair pass at a time. A second pass picked before the first has
-  // decided would find the line gone and answer the requester twice.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_pass_reg <= 1'b0;
-    end else if (pick_ecc) begin
-      ecc_pass_reg <= 1'b1;
-    end else if (c_valid_reg && c_kind_reg == K_ECC) begin
-      ecc_pass_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_valid_reg <= 1'b0;
-      ecc_armed_reg <= 1'b0;
-    end else begin
-      if (pick_ecc) begin
-        ecc_armed_reg <= 1'b0;
-      end
-      if (c_valid_reg && c_kind_reg == K_ECC && dec_ecc_done) begin
-        ecc_valid_reg <= 1'b0;
-      end
-      if (|trk_retire || |ev_release) begin
-        ecc_armed_reg <= 1'b1;
-      end
-      if (ecc_capture) begin
-        ecc_valid_reg <= 1'b1;
-        ecc_armed_reg <= 1'b1;
-      end
-    end
-    if (ecc_capture) begin
-      ecc_way_reg <= e_way_reg;
-      ecc_addr_reg <= e_addr_reg;
-      ecc_cpn_reg <= e_cpn_reg;
-      ecc_requester_reg <= ecc_takes_requester;
-      ecc_core_reg <= e_core_reg;
-      ecc_txn_reg <= e_txn_reg;
-      ecc_tracker_reg <= e_tracker_reg;
-      ecc_link_reg <= e_link_reg;
-    end
-  end
-
-  // D: data write
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid_reg <= 1'b0;
-    end else begin
-      d_valid_reg <= go;
-    end
-    d_data_reg <= dec_respond_data;
-    d_write_reg <= dec_data_write;
-    d_from_land_reg <= dec_from_land;
-    d_victim_reg <= dec_victim;
-    d_victim_index_reg <= ev_free_index;
-    d_set_reg <= c_set;
-    d_way_reg <= dec_data_way;
-    d_core_reg <= c_core_reg;
-    d_txn_reg <= c_txn_reg;
-    d_addr_reg <= c_addr_reg;
-    d_cpn_reg <= c_cpn_reg;
-    d_grant_reg <= dec_grant;
-    d_err_reg <= dec_err;
-    d_check_ecc_reg <= dec_data_read && !dec_victim;
-    d_dirty_reg <= line_dirty;
-    d_tracker_reg <= dec_trk_index;
-    d_link_reg <= dec_link_valid;
-  end
-
-  assign wr_valid = d_valid_reg && d_write_reg;
-  assign wr_set = d_set_reg;
-  assign wr_way = d_way_reg;
-  assign wr_data = land_rd_line;
-
-  // E: read data and response
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      e_valid_reg <= 1'b0;
-    end else begin
-      e_valid_reg <= d_valid_reg;
-    end
-    e_data_reg <= d_data_reg;
-    e_from_land_reg <= d_from_land_reg;
-    e_victim_reg <= d_victim_reg;
-    e_victim_index_reg <= d_victim_index_reg;
-    e_way_reg <= d_way_reg;
-    e_core_reg <= d_core_reg;
-    e_txn_reg <= d_txn_reg;
-    e_addr_reg <= d_addr_reg;
-    e_cpn_reg <= d_cpn_reg;
-    e_grant_reg <= d_grant_reg;
-    e_err_reg <= d_err_reg;
-    e_check_ecc_reg <= d_check_ecc_reg;
-    e_dirty_reg <= d_dirty_reg;
-    e_tracker_reg <= d_tracker_reg;
-    e_link_reg <= d_link_reg;
-    e_land_line_reg <= land_rd_line;
-  end
-
-  wire e_uncorrectable = e_check_ecc_reg && rd_rsp_uncorrectable;
-  wire [LINE_BITS-1:0] e_line = e_from_land_reg ? e_land_line_reg : rd_rsp_data;
-
-  assign dat_push_valid = e_valid_reg && e_data_reg && !ecc_takes_requester;
-  assign dat_push_entry = {e_core_reg, e_txn_reg, e_addr_reg, e_cpn_reg, e_grant_reg,
-                           e_err_reg || e_uncorrectable, e_line};
-
-  assign ev_data_valid = e_valid_reg && e_victim_reg;
-  assign ev_data_index = e_victim_index_reg;
-  assign ev_data_line = rd_rsp_data;
+  // D and E stages
+  zl2_tagdir_readout #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_readout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .c_go(go),
+      .c_data(dec_respond_data),
+      .c_write(dec_data_write),
+      .c_from_land(dec_from_land),
+      .c_victim(dec_victim),
+      .c_victim_index(ev_free_index),
+      .c_set(c_set),
+      .c_way(dec_data_way),
+      .c_core(c_core_reg),
+      .c_txn(c_txn_reg),
+      .c_addr(c_addr_reg),
+      .c_cpn(c_cpn_reg),
+      .c_grant(dec_grant),
+      .c_err(dec_err),
+      .c_check_ecc(dec_data_read && !dec_victim),
+      .c_dirty(line_entry[E_DIRTY]),
+      .c_tracker(dec_trk_index),
+      .c_link(dec_link_valid),
+      .d_data(d_data),
+      .e_data(e_data),
+      .ecc_take(pick_ecc),
+      .ecc_decided(c_valid_reg && c_kind_reg == K_ECC),
+      .ecc_done(c_valid_reg && c_kind_reg == K_ECC && dec_ecc_done),
+      .trk_retire(trk_retire),
+      .ev_release(ev_release),
+      .ecc_valid(ecc_valid),
+      .ecc_way(ecc_way),
+      .ecc_addr(ecc_addr),
+      .ecc_cpn(ecc_cpn),
+      .ecc_requester(ecc_requester),
+      .ecc_core(ecc_core),
+      .ecc_txn(ecc_txn),
+      .ecc_tracker(ecc_tracker),
+      .ecc_link(ecc_link),
+      .land_rd_line(land_rd_line),
+      .rd_rsp_data(rd_rsp_data),
+      .rd_rsp_uncorrectable(rd_rsp_uncorrectable),
+      .wr_valid(wr_valid),
+      .wr_set(wr_set),
+      .wr_way(wr_way),
+      .wr_data(wr_data),
+      .dat_push_valid(dat_push_valid),
+      .dat_push_entry(dat_push_entry),
+      .ev_data_valid(ev_data_valid),
+      .ev_data_index(ev_data_index),
+      .ev_data_line(ev_data_line),
+      .e_err_valid(e_err_valid),
+      .e_err_addr(e_err_addr)
+  );
 
   // Events
   assign event_local_hit = go && dec_local_hit;
@@ -1362,8 +885,8 @@ module zl2_tagdir_pipe #(
   assign event_miss = go && dec_miss;
   assign event_parity = parity_new;
 
-  assign err_valid = event_parity || (e_valid_reg && e_uncorrectable);
+  assign err_valid = event_parity || e_err_valid;
   assign err_cause = event_parity ? 4'd1 : 4'd0;
-  assign err_addr = event_parity ? c_addr_reg : e_addr_reg;
+  assign err_addr = event_parity ? c_addr_reg : e_err_addr;
 
 endmodule

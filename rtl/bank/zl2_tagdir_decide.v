@@ -1,0 +1,694 @@
+// Directory decision of tag stage C. From the tag word, the tracker and
+// eviction buffer lookups and the remap answer we decide what one operation
+// does this cycle: which entry and data to write, which tracker state to set,
+// and which forward or response message to send. Whatever cannot finish now
+// goes back to its source with a slot action or a fill code.
+module zl2_tagdir_decide #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0,
+    parameter SET_WORD_W = 736
+) (
+    c_valid_reg,
+    c_kind_reg,
+    c_op_reg,
+    c_core_reg,
+    c_txn_reg,
+    c_addr_reg,
+    c_cpn_reg,
+    c_aux_reg,
+    c_way_reg,
+    c_grant_reg,
+    c_err_reg,
+    c_flag_reg,
+    c_link_valid_reg,
+    c_tracker_reg,
+    c_tag,
+    c_word,
+    way_valid,
+    hit,
+    hit_way,
+    victim_found,
+    victim_way,
+    victim_needs_evict,
+    set_bad,
+    trk_look_match,
+    trk_look_index,
+    trk_look_miss_record,
+    trk_look_core,
+    trk_look_txn,
+    trk_look_kind,
+    trk_free_valid,
+    trk_free_index,
+    ev_look_match,
+    ev_look_index,
+    ev_free_valid,
+    lk_rsp_stale,
+    lk_rsp_fwd_cpn,
+    lk_rsp_error,
+    fwd_push_ready,
+    rsp_push_ready,
+    ecc_requester_reg,
+    ecc_tracker_reg,
+    ecc_link_reg,
+    line_way,
+    line_entry,
+    plru_touch,
+    plru_touch_way,
+    dec_tag_write,
+    dec_entry,
+    dec_entry_write,
+    dec_entry_way,
+    dec_data_read,
+    dec_data_way,
+    dec_data_write,
+    dec_from_land,
+    dec_respond_data,
+    dec_grant,
+    dec_err,
+    dec_victim,
+    dec_trk,
+    dec_trk_index,
+    dec_trk_state,
+    dec_trk_op,
+    dec_snoop_mask,
+    dec_snoop_down,
+    dec_link_valid,
+    dec_fwd,
+    dec_fwd_flit,
+    dec_rsp,
+    dec_rsp_flit,
+    dec_action,
+    dec_wait,
+    dec_fill_code,
+    dec_local_hit,
+    dec_remote_hit,
+    dec_miss,
+    dec_ecc_done,
+    dec_ecc_retry
+);
+
+  `include "zl2_defs.vh"
+
+  localparam TRK_W = 4;
+  localparam TRK_STATE_W = 4;
+  localparam EV_W = 3;
+
+  // Tag entry fields
+  localparam E_VALID = 0;
+  localparam E_TAG_LSB = 1;
+  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
+  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
+  localparam E_DIRTY = E_OWNER + 1;
+  localparam E_POISON = E_DIRTY + 1;
+  localparam E_PARITY = E_POISON + 1;
+  localparam ENTRY_W = E_PARITY + 1;
+
+  // Operation types
+  localparam [2:0] K_REQ = 3'd0;
+  localparam [2:0] K_INSTALL = 3'd1;
+  localparam [2:0] K_MERGED = 3'd2;
+  localparam [2:0] K_COMPLETE = 3'd3;
+  localparam [2:0] K_WBDATA = 3'd4;
+  localparam [2:0] K_ECC = 3'd5;
+
+  // Slot outcomes
+  localparam [2:0] A_FREE = 3'd0;
+  localparam [2:0] A_READY = 3'd1;
+  localparam [2:0] A_WAIT_LINE = 3'd2;
+  localparam [2:0] A_WAIT_ANY = 3'd3;
+  localparam [2:0] A_WAIT_EVICT = 3'd4;
+
+  // Tracker states written here
+  localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
+  localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
+  localparam [TRK_STATE_W-1:0] T_SNOOP = 4'd2;
+  localparam [TRK_STATE_W-1:0] T_DONE = 4'd3;
+  localparam [TRK_STATE_W-1:0] T_WB_WAIT = 4'd4;
+  localparam [TRK_STATE_W-1:0] T_ACK_WAIT = 4'd6;
+  localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
+
+  // Fill outcomes
+  localparam [1:0] RES_REPLAY = 2'd0;
+  localparam [1:0] RES_NACK = 2'd1;
+  localparam [1:0] RES_INSTALLED = 2'd2;
+  localparam [1:0] RES_MERGED = 2'd3;
+
+  // Stage C registers
+  input c_valid_reg;
+  input [2:0] c_kind_reg;
+  input [OP_W-1:0] c_op_reg;
+  input [CORE_W-1:0] c_core_reg;
+  input [TXN_W-1:0] c_txn_reg;
+  input [LINE_ADDR_W-1:0] c_addr_reg;
+  input [CPN_W-1:0] c_cpn_reg;
+  input [CTRL_AUX_W-1:0] c_aux_reg;
+  input [WAY_W-1:0] c_way_reg;
+  input [STATE_W-1:0] c_grant_reg;
+  input c_err_reg;
+  input c_flag_reg;
+  input c_link_valid_reg;
+  input [TRK_W-1:0] c_tracker_reg;
+  input [TAG_W-1:0] c_tag;
+  input [SET_WORD_W-1:0] c_word;
+  // Tag word and victim choice
+  input [WAYS-1:0] way_valid;
+  input hit;
+  input [WAY_W-1:0] hit_way;
+  input victim_found;
+  input [WAY_W-1:0] victim_way;
+  input victim_needs_evict;
+  input set_bad;
+  // Tracker and eviction buffer lookups
+  input trk_look_match;
+  input [TRK_W-1:0] trk_look_index;
+  input trk_look_miss_record;
+  input [CORE_W-1:0] trk_look_core;
+  input [TXN_W-1:0] trk_look_txn;
+  input [REQ_KIND_W-1:0] trk_look_kind;
+  input trk_free_valid;
+  input [TRK_W-1:0] trk_free_index;
+  input ev_look_match;
+  input [EV_W-1:0] ev_look_index;
+  input ev_free_valid;
+  // Remap answer and queue space
+  input lk_rsp_stale;
+  input [CPN_W-1:0] lk_rsp_fwd_cpn;
+  input lk_rsp_error;
+  input fwd_push_ready;
+  input rsp_push_ready;
+  // Repair register
+  input ecc_requester_reg;
+  input [TRK_W-1:0] ecc_tracker_reg;
+  input ecc_link_reg;
+  // Decision
+  output [WAY_W-1:0] line_way;
+  output [ENTRY_W-1:0] line_entry;
+  output plru_touch;
+  output [WAY_W-1:0] plru_touch_way;
+  output dec_tag_write;
+  output [ENTRY_W-1:0] dec_entry;
+  output dec_entry_write;
+  output [WAY_W-1:0] dec_entry_way;
+  output dec_data_read;
+  output [WAY_W-1:0] dec_data_way;
+  output dec_data_write;
+  output dec_from_land;
+  output dec_respond_data;
+  output [STATE_W-1:0] dec_grant;
+  output dec_err;
+  output dec_victim;
+  output dec_trk;
+  output [TRK_W-1:0] dec_trk_index;
+  output [TRK_STATE_W-1:0] dec_trk_state;
+  output [OP_W-1:0] dec_trk_op;
+  output [NUM_CORES-1:0] dec_snoop_mask;
+  output dec_snoop_down;
+  output dec_link_valid;
+  output dec_fwd;
+  output [CF_W-1:0] dec_fwd_flit;
+  output dec_rsp;
+  output [CF_W-1:0] dec_rsp_flit;
+  output [2:0] dec_action;
+  output [TRK_W-1:0] dec_wait;
+  output [1:0] dec_fill_code;
+  output dec_local_hit;
+  output dec_remote_hit;
+  output dec_miss;
+  output dec_ecc_done;
+  output dec_ecc_retry;
+
+  localparam integer OWN_CLUSTER_I = BANK_ID / 2;
+  wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+  wire [CORE_W-2:0] own_cluster = OWN_CLUSTER_I[CORE_W-2:0];
+
+  // Cluster of a core, from all but its lowest bit
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic [STOP_W-1:0] cluster_of;
+    input [CORE_W-1:0] core;
+    begin
+      cluster_of = {{(STOP_W - CORE_W + 1) {1'b0}}, core[CORE_W-1:1]};
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Line entry
+  assign line_way = (c_kind_reg == K_COMPLETE || c_kind_reg == K_WBDATA
+      || c_kind_reg == K_ECC) ? c_way_reg : hit_way;
+  assign line_entry = c_word[line_way*ENTRY_W+:ENTRY_W];
+  wire [NUM_CORES-1:0] line_sharers = line_entry[E_SHARERS_LSB+:NUM_CORES];
+  wire line_owner = line_entry[E_OWNER];
+  wire line_dirty = line_entry[E_DIRTY];
+  wire line_poison = line_entry[E_POISON];
+
+  // Stale check
+  wire wrong_bank = c_cpn_reg[BANK_W-1:0] != own_bank;
+  wire stale = lk_rsp_stale || wrong_bank;
+  wire is_home = home_bank(c_addr_reg) == own_bank;
+  wire [PAGE_W-1:0] c_page = c_addr_reg[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+  wire [CPN_W-1:0] stale_cpn = is_home ? lk_rsp_fwd_cpn : {1'b0, c_page};
+  wire [BANK_W-1:0] stale_bank = is_home ? lk_rsp_fwd_cpn[BANK_W-1:0] : home_bank(c_addr_reg);
+
+  // Requester view of the line
+  wire [NUM_CORES-1:0] req_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << c_core_reg;
+  wire [NUM_CORES-1:0] others = line_sharers & ~req_bit;
+  wire is_sharer = |(line_sharers & req_bit);
+  wire is_owner = is_sharer && line_owner;
+  wire local_core = c_core_reg[CORE_W-1:1] == own_cluster;
+
+  // Outgoing flits built in C
+  function automatic [CF_W-1:0] ctrl_flit;
+    input [CTRL_LANE_W-1:0] lane;
+    input [EP_W-1:0] dst;
+    input [OP_W-1:0] op;
+    input [CORE_W-1:0] core;
+    input [TXN_W-1:0] txn;
+    input [LINE_ADDR_W-1:0] addr;
+    input [CPN_W-1:0] cpn;
+    input [CTRL_AUX_W-1:0] aux;
+    begin
+      ctrl_flit = {lane, dst, own_ep, op, core, txn, addr, cpn, aux};
+    end
+  endfunction
+
+  wire [EP_W-1:0] agent_dst = agent_ep(cluster_of(c_core_reg));
+  wire [BANK_W-1:0] home = home_bank(c_addr_reg);
+  // Zero-extended to the width bank_ep takes
+  // verilator lint_off UNUSEDSIGNAL
+  wire [STOP_W+BANK_W-1:0] stale_bank_padded = {{STOP_W{1'b0}}, stale_bank};
+  wire [STOP_W+BANK_W-1:0] home_padded = {{STOP_W{1'b0}}, home};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [STOP_W-1:0] stale_bank_wide = stale_bank_padded[STOP_W-1:0];
+  wire [STOP_W-1:0] home_wide = home_padded[STOP_W-1:0];
+  wire [CTRL_AUX_W-1:0] err_aux = {{(CTRL_AUX_W - 3) {1'b0}}, 3'b100};
+  wire [CTRL_AUX_W-1:0] kind_aux = {{(CTRL_AUX_W - REQ_KIND_W) {1'b0}}, c_op_reg[REQ_KIND_W-1:0]};
+
+  // Decision outputs
+  reg dec_tag_write;
+  reg [ENTRY_W-1:0] dec_entry;
+  reg dec_entry_write;
+  reg [WAY_W-1:0] dec_entry_way;
+  reg dec_data_read;
+  reg [WAY_W-1:0] dec_data_way;
+  reg dec_data_write;
+  reg dec_from_land;
+  reg dec_respond_data;
+  reg [STATE_W-1:0] dec_grant;
+  reg dec_err;
+  reg dec_victim;
+  reg dec_trk;
+  reg [TRK_W-1:0] dec_trk_index;
+  reg [TRK_STATE_W-1:0] dec_trk_state;
+  reg [OP_W-1:0] dec_trk_op;
+  reg [NUM_CORES-1:0] dec_snoop_mask;
+  reg dec_snoop_down;
+  reg dec_link_valid;
+  reg dec_fwd;
+  reg [CF_W-1:0] dec_fwd_flit;
+  reg dec_rsp;
+  reg [CF_W-1:0] dec_rsp_flit;
+  reg [2:0] dec_action;
+  reg [TRK_W-1:0] dec_wait;
+  reg [1:0] dec_fill_code;
+  reg dec_local_hit;
+  reg dec_remote_hit;
+  reg dec_miss;
+  reg dec_ecc_done;
+  reg dec_ecc_retry;
+  reg plru_touch;
+  reg [WAY_W-1:0] plru_touch_way;
+
+  // A fill is taken only by the pending-miss record of its first requester
+  wire record_matches = trk_look_match && trk_look_miss_record && trk_look_core == c_core_reg
+      && trk_look_txn == c_txn_reg
+      && trk_look_kind == c_op_reg[REQ_KIND_W-1:0];
+
+  wire is_merged = c_kind_reg == K_MERGED;
+  wire is_read = c_op_reg == OP_RD_SHARED || c_op_reg == OP_RD_UNIQUE || c_op_reg == OP_UPGRADE;
+  wire is_writeback = c_op_reg == OP_WRITEBACK;
+  wire own_line = is_merged && trk_look_match && trk_look_index == c_tracker_reg;
+  wire [TRK_W-1:0] tracker_index_for_req = is_merged ? c_tracker_reg : trk_free_index;
+
+  // Serve a request that hit, starting from the line entry. Shared by slot
+  // requests and the requests merged into a fill.
+  task serve_hit;
+    begin
+      dec_entry = line_entry;
+      dec_entry_way = hit_way;
+      dec_trk_index = tracker_index_for_req;
+      dec_link_valid = is_merged && c_flag_reg;
+      plru_touch = 1'b1;
+      plru_touch_way = hit_way;
+      if (line_poison && is_read) begin
+        dec_trk = 1'b1;
+        dec_trk_state = T_ACK_WAIT;
+        dec_err = 1'b1;
+        if (c_op_reg == OP_UPGRADE && is_sharer) begin
+          dec_rsp = 1'b1;
+          dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
+                                   c_addr_reg, c_cpn_reg, err_aux);
+        end else begin
+          dec_respond_data = 1'b1;
+          dec_grant = STATE_S;
+        end
+      end else if (c_op_reg == OP_RD_SHARED) begin
+        dec_trk = 1'b1;
+        dec_entry_write = 1'b1;
+        dec_entry[E_SHARERS_LSB+:NUM_CORES] = line_sharers | req_bit;
+        if (line_owner && others != {NUM_CORES{1'b0}}) begin
+          dec_trk_state = T_SNOOP;
+          dec_trk_op = OP_RD_SHARED;
+          dec_snoop_mask = others;
+          dec_snoop_down = 1'b1;
+          dec_grant = STATE_S;
+          dec_entry[E_OWNER] = 1'b0;
+        end else if (others == {NUM_CORES{1'b0}}) begin
+          dec_trk_state = T_ACK_WAIT;
+          dec_respond_data = 1'b1;
+          dec_data_read = 1'b1;
+          dec_grant = STATE_E;
+          dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
+          dec_entry[E_OWNER] = 1'b1;
+        end else begin
+          dec_trk_state = T_ACK_WAIT;
+          dec_respond_data = 1'b1;
+          dec_data_read = 1'b1;
+          dec_grant = STATE_S;
+          dec_entry[E_OWNER] = 1'b0;
+        end
+      end else if (c_op_reg == OP_UPGRADE && is_sharer) begin
+        dec_trk = 1'b1;
+        dec_entry_write = 1'b1;
+        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
+        dec_entry[E_OWNER] = 1'b1;
+        dec_grant = STATE_M;
+        if (others != {NUM_CORES{1'b0}}) begin
+          dec_trk_state = T_SNOOP;
+          dec_trk_op = OP_UPGRADE;
+          dec_snoop_mask = others;
+        end else begin
+          dec_trk_state = T_ACK_WAIT;
+          dec_rsp = 1'b1;
+          dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
+                                   c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+        end
+      end else if (is_read) begin
+        dec_trk = 1'b1;
+        dec_entry_write = 1'b1;
+        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
+        dec_entry[E_OWNER] = 1'b1;
+        dec_grant = STATE_M;
+        if (others != {NUM_CORES{1'b0}}) begin
+          dec_trk_state = T_SNOOP;
+          dec_trk_op = OP_RD_UNIQUE;
+          dec_snoop_mask = others;
+        end else begin
+          dec_trk_state = T_ACK_WAIT;
+          dec_respond_data = 1'b1;
+          dec_data_read = 1'b1;
+        end
+      end else if (is_owner) begin
+        dec_trk = 1'b1;
+        dec_trk_state = T_WB_WAIT;
+        dec_rsp = 1'b1;
+        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_GO, c_core_reg, c_txn_reg,
+                                 c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+      end else begin
+        dec_rsp = 1'b1;
+        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
+                                 c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+      end
+      dec_local_hit = is_read && !is_merged && local_core && !line_poison;
+      dec_remote_hit = is_read && !is_merged && !local_core && !line_poison;
+    end
+  endtask
+
+  // Answer a request with the error flag
+  task serve_error;
+    begin
+      dec_trk_index = tracker_index_for_req;
+      dec_link_valid = is_merged && c_flag_reg;
+      dec_err = 1'b1;
+      if (is_writeback) begin
+        dec_rsp = 1'b1;
+        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
+                                 c_addr_reg, c_cpn_reg, err_aux);
+      end else if (c_op_reg == OP_UPGRADE && !is_merged) begin
+        dec_trk = 1'b1;
+        dec_trk_state = T_ACK_WAIT;
+        dec_rsp = 1'b1;
+        dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
+                                 c_addr_reg, c_cpn_reg, err_aux);
+      end else begin
+        dec_trk = 1'b1;
+        dec_trk_state = T_ACK_WAIT;
+        dec_respond_data = 1'b1;
+        dec_grant = STATE_S;
+      end
+    end
+  endtask
+
+  always @(*) begin
+    dec_tag_write = 1'b0;
+    dec_entry = line_entry;
+    dec_entry_write = 1'b0;
+    dec_entry_way = line_way;
+    dec_data_read = 1'b0;
+    dec_data_way = line_way;
+    dec_data_write = 1'b0;
+    dec_from_land = 1'b0;
+    dec_respond_data = 1'b0;
+    dec_grant = STATE_I;
+    dec_err = 1'b0;
+    dec_victim = 1'b0;
+    dec_trk = 1'b0;
+    dec_trk_index = c_tracker_reg;
+    dec_trk_state = T_FREE;
+    dec_trk_op = c_op_reg;
+    dec_snoop_mask = {NUM_CORES{1'b0}};
+    dec_snoop_down = 1'b0;
+    dec_link_valid = c_link_valid_reg;
+    dec_fwd = 1'b0;
+    dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(stale_bank_wide), c_op_reg, c_core_reg, c_txn_reg,
+                             c_addr_reg, stale_cpn, c_aux_reg);
+    dec_rsp = 1'b0;
+    dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_RETRY, c_core_reg, c_txn_reg, c_addr_reg,
+                             c_cpn_reg, {CTRL_AUX_W{1'b0}});
+    dec_action = A_FREE;
+    dec_wait = {TRK_W{1'b0}};
+    dec_fill_code = RES_REPLAY;
+    dec_local_hit = 1'b0;
+    dec_remote_hit = 1'b0;
+    dec_miss = 1'b0;
+    dec_ecc_done = 1'b0;
+    dec_ecc_retry = 1'b0;
+    plru_touch = 1'b0;
+    plru_touch_way = hit_way;
+
+    if (c_valid_reg) begin
+      case (c_kind_reg)
+        K_REQ: begin
+          if (c_op_reg == OP_REMAP_LOOKUP) begin
+            dec_rsp = 1'b1;
+            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_REMAP_FILL, c_core_reg, c_txn_reg,
+                                     c_addr_reg, lk_rsp_fwd_cpn,
+                                     lk_rsp_error ? err_aux : {CTRL_AUX_W{1'b0}});
+          end else if (lk_rsp_error) begin
+            serve_error();
+          end else if (stale) begin
+            if (fwd_push_ready) begin
+              dec_fwd = 1'b1;
+            end else begin
+              dec_rsp = 1'b1;
+            end
+          end else if (set_bad) begin
+            serve_error();
+          end else if (trk_look_match && trk_look_miss_record && is_writeback) begin
+            dec_rsp = 1'b1;
+            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
+                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+          end else if (trk_look_match && trk_look_miss_record) begin
+            if (fwd_push_ready) begin
+              dec_fwd = 1'b1;
+              dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MERGE, c_core_reg,
+                                       c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
+            end else begin
+              dec_rsp = 1'b1;
+            end
+          end else if (trk_look_match) begin
+            dec_action = A_WAIT_LINE;
+            dec_wait = trk_look_index;
+          end else if (ev_look_match) begin
+            dec_action = A_WAIT_EVICT;
+            dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
+          end else if (hit) begin
+            serve_hit();
+          end else if (is_writeback) begin
+            dec_rsp = 1'b1;
+            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
+                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+          end else if (!trk_free_valid) begin
+            dec_action = A_WAIT_ANY;
+          end else if (fwd_push_ready) begin
+            dec_fwd = 1'b1;
+            dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MISS, c_core_reg,
+                                     c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
+            dec_trk = 1'b1;
+            dec_trk_index = trk_free_index;
+            dec_trk_state = T_MISS;
+            dec_miss = 1'b1;
+          end else begin
+            dec_rsp = 1'b1;
+          end
+
+          // Resource check
+          if (dec_trk && dec_trk_state != T_MISS && !trk_free_valid) begin
+            dec_action = A_WAIT_ANY;
+          end
+          if (dec_rsp && !rsp_push_ready) begin
+            dec_action = A_READY;
+          end
+        end
+
+        K_MERGED: begin
+          if (set_bad || !hit || (trk_look_match && !own_line)) begin
+            serve_error();
+          end else begin
+            serve_hit();
+          end
+          dec_fill_code = RES_MERGED;
+          if (dec_rsp && !rsp_push_ready) begin
+            dec_fill_code = RES_REPLAY;
+          end
+        end
+
+        K_INSTALL: begin
+          dec_trk_index = trk_look_index;
+          dec_link_valid = c_flag_reg;
+          if (stale || !record_matches || hit) begin
+            dec_fill_code = RES_NACK;
+          end else if (c_err_reg || set_bad) begin
+            dec_trk = 1'b1;
+            dec_trk_state = T_ACK_WAIT;
+            dec_respond_data = 1'b1;
+            dec_err = 1'b1;
+            dec_grant = STATE_S;
+            dec_fill_code = RES_INSTALLED;
+          end else if (!victim_found || (victim_needs_evict && !ev_free_valid)) begin
+            dec_fill_code = RES_REPLAY;
+          end else begin
+            dec_victim = victim_needs_evict;
+            dec_data_read = victim_needs_evict;
+            dec_data_way = victim_way;
+            dec_data_write = 1'b1;
+            dec_from_land = 1'b1;
+            dec_entry_write = 1'b1;
+            dec_entry_way = victim_way;
+            dec_entry = {ENTRY_W{1'b0}};
+            dec_entry[E_VALID] = 1'b1;
+            dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
+            dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
+            dec_entry[E_OWNER] = 1'b1;
+            plru_touch = 1'b1;
+            plru_touch_way = victim_way;
+            dec_trk = 1'b1;
+            dec_trk_state = T_ACK_WAIT;
+            dec_respond_data = 1'b1;
+            dec_grant = (c_op_reg[REQ_KIND_W-1:0] == KIND_RD_SHARED) ? STATE_E : STATE_M;
+            dec_fill_code = RES_INSTALLED;
+          end
+        end
+
+        K_COMPLETE: begin
+          dec_trk = 1'b1;
+          dec_entry_way = c_way_reg;
+          dec_trk_state = T_ACK_WAIT;
+          dec_grant = c_grant_reg;
+          if (c_flag_reg) begin
+            dec_entry_write = 1'b1;
+            dec_entry[E_DIRTY] = 1'b1;
+            dec_entry[E_POISON] = 1'b0;
+            dec_data_write = 1'b1;
+            dec_from_land = 1'b1;
+          end
+          if (c_op_reg == OP_UPGRADE) begin
+            dec_rsp = 1'b1;
+            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
+                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+          end else begin
+            dec_respond_data = 1'b1;
+            dec_data_read = !c_flag_reg;
+          end
+          if (dec_rsp && !rsp_push_ready) begin
+            dec_trk_state = T_DONE;
+            dec_entry_write = 1'b0;
+            dec_data_write = 1'b0;
+            dec_data_read = 1'b0;
+            dec_respond_data = 1'b0;
+            dec_rsp = 1'b0;
+          end
+        end
+
+        K_WBDATA: begin
+          dec_trk = 1'b1;
+          dec_trk_state = T_FREE;
+          dec_entry_way = c_way_reg;
+          dec_entry_write = 1'b1;
+          dec_entry[E_SHARERS_LSB+:NUM_CORES] = line_sharers & ~req_bit;
+          dec_entry[E_OWNER] = 1'b0;
+          dec_entry[E_DIRTY] = 1'b1;
+          dec_entry[E_POISON] = 1'b0;
+          dec_data_write = 1'b1;
+          dec_from_land = 1'b1;
+        end
+
+        default: begin
+          // Repair after an uncorrectable read. A dirty line is poisoned. A
+          // clean one leaves through the eviction buffer, which invalidates
+          // every copy, and the read that found it is answered with RETRY and
+          // misses when it comes back.
+          dec_trk_index = ecc_tracker_reg;
+          dec_trk_state = ecc_link_reg ? T_HANDOFF : T_FREE;
+          dec_link_valid = ecc_link_reg;
+          if (!way_valid[c_way_reg] || c_word[c_way_reg*ENTRY_W+E_TAG_LSB+:TAG_W] != c_tag
+              || set_bad) begin
+            dec_ecc_done = 1'b1;
+          end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
+            dec_ecc_retry = 1'b1;
+          end else if (line_dirty) begin
+            dec_entry_write = 1'b1;
+            dec_entry[E_POISON] = 1'b1;
+            dec_ecc_done = 1'b1;
+          end else if (!ev_free_valid) begin
+            dec_ecc_retry = 1'b1;
+          end else begin
+            dec_victim = 1'b1;
+            dec_data_read = 1'b1;
+            dec_data_way = c_way_reg;
+            dec_entry_write = 1'b1;
+            dec_entry = {ENTRY_W{1'b0}};
+            dec_ecc_done = 1'b1;
+          end
+          if (ecc_requester_reg && dec_ecc_done) begin
+            dec_trk = 1'b1;
+            dec_rsp = 1'b1;
+            if (!rsp_push_ready) begin
+              dec_ecc_done = 1'b0;
+              dec_ecc_retry = 1'b1;
+            end
+          end
+        end
+      endcase
+
+      // Write back any change
+      if (dec_entry_write || plru_touch) begin
+        dec_tag_write = 1'b1;
+      end
+    end
+  end
+
+endmodule

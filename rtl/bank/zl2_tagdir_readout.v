@@ -1,0 +1,308 @@
+// Data stages of the tag pipeline. D writes the data array, from the landing
+// buffer, and E sends the read data or a victim's line. A read that finds an
+// uncorrectable error is captured in the repair register, which offers one
+// repair pass at a time to the scheduler.
+module zl2_tagdir_readout #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024
+) (
+    clk,
+    rst_n,
+    c_go,
+    c_data,
+    c_write,
+    c_from_land,
+    c_victim,
+    c_victim_index,
+    c_set,
+    c_way,
+    c_core,
+    c_txn,
+    c_addr,
+    c_cpn,
+    c_grant,
+    c_err,
+    c_check_ecc,
+    c_dirty,
+    c_tracker,
+    c_link,
+    d_data,
+    e_data,
+    ecc_take,
+    ecc_decided,
+    ecc_done,
+    trk_retire,
+    ev_release,
+    ecc_valid,
+    ecc_way,
+    ecc_addr,
+    ecc_cpn,
+    ecc_requester,
+    ecc_core,
+    ecc_txn,
+    ecc_tracker,
+    ecc_link,
+    land_rd_line,
+    rd_rsp_data,
+    rd_rsp_uncorrectable,
+    wr_valid,
+    wr_set,
+    wr_way,
+    wr_data,
+    dat_push_valid,
+    dat_push_entry,
+    ev_data_valid,
+    ev_data_index,
+    ev_data_line,
+    e_err_valid,
+    e_err_addr
+);
+
+  `include "zl2_defs.vh"
+
+  localparam TRK_W = 4;
+  localparam EV_W = 3;
+  localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
+
+  input clk;
+  input rst_n;
+  // Operation leaving stage C
+  input c_go;
+  input c_data;
+  input c_write;
+  input c_from_land;
+  input c_victim;
+  input [EV_W-1:0] c_victim_index;
+  input [SET_W-1:0] c_set;
+  input [WAY_W-1:0] c_way;
+  input [CORE_W-1:0] c_core;
+  input [TXN_W-1:0] c_txn;
+  input [LINE_ADDR_W-1:0] c_addr;
+  input [CPN_W-1:0] c_cpn;
+  input [STATE_W-1:0] c_grant;
+  input c_err;
+  input c_check_ecc;
+  input c_dirty;
+  input [TRK_W-1:0] c_tracker;
+  input c_link;
+  // Data in flight, for the scheduler
+  output d_data;
+  output e_data;
+  // Repair register
+  input ecc_take;
+  input ecc_decided;
+  input ecc_done;
+  input [TRACKER_ENTRIES-1:0] trk_retire;
+  input [EVICT_ENTRIES-1:0] ev_release;
+  output ecc_valid;
+  output [WAY_W-1:0] ecc_way;
+  output [LINE_ADDR_W-1:0] ecc_addr;
+  output [CPN_W-1:0] ecc_cpn;
+  output ecc_requester;
+  output [CORE_W-1:0] ecc_core;
+  output [TXN_W-1:0] ecc_txn;
+  output [TRK_W-1:0] ecc_tracker;
+  output ecc_link;
+  // Landing buffer and data array
+  input [LINE_BITS-1:0] land_rd_line;
+  input [LINE_BITS-1:0] rd_rsp_data;
+  input rd_rsp_uncorrectable;
+  output wr_valid;
+  output [SET_W-1:0] wr_set;
+  output [WAY_W-1:0] wr_way;
+  output [LINE_BITS-1:0] wr_data;
+  // Read data and victims
+  output dat_push_valid;
+  output [DAT_ENTRY_W-1:0] dat_push_entry;
+  output ev_data_valid;
+  output [EV_W-1:0] ev_data_index;
+  output [LINE_BITS-1:0] ev_data_line;
+  output e_err_valid;
+  output [LINE_ADDR_W-1:0] e_err_addr;
+
+  reg d_valid_reg;
+  reg d_data_reg;
+  reg d_write_reg;
+  reg d_from_land_reg;
+  reg d_victim_reg;
+  reg [EV_W-1:0] d_victim_index_reg;
+  reg [SET_W-1:0] d_set_reg;
+  reg [WAY_W-1:0] d_way_reg;
+  reg [CORE_W-1:0] d_core_reg;
+  reg [TXN_W-1:0] d_txn_reg;
+  reg [LINE_ADDR_W-1:0] d_addr_reg;
+  reg [CPN_W-1:0] d_cpn_reg;
+  reg [STATE_W-1:0] d_grant_reg;
+  reg d_err_reg;
+  reg d_check_ecc_reg;
+  reg d_dirty_reg;
+  reg [TRK_W-1:0] d_tracker_reg;
+  reg d_link_reg;
+
+  reg e_valid_reg;
+  reg e_data_reg;
+  reg e_from_land_reg;
+  reg e_victim_reg;
+  reg [EV_W-1:0] e_victim_index_reg;
+  reg [WAY_W-1:0] e_way_reg;
+  reg [CORE_W-1:0] e_core_reg;
+  reg [TXN_W-1:0] e_txn_reg;
+  reg [LINE_ADDR_W-1:0] e_addr_reg;
+  reg [CPN_W-1:0] e_cpn_reg;
+  reg [STATE_W-1:0] e_grant_reg;
+  reg e_err_reg;
+  reg e_check_ecc_reg;
+  reg e_dirty_reg;
+  reg [TRK_W-1:0] e_tracker_reg;
+  reg e_link_reg;
+  reg [LINE_BITS-1:0] e_land_line_reg;
+
+  // Uncorrectable-error repair, one line at a time
+  reg ecc_valid_reg;
+  reg ecc_armed_reg;
+  reg ecc_pass_reg;
+  reg [WAY_W-1:0] ecc_way_reg;
+  reg [LINE_ADDR_W-1:0] ecc_addr_reg;
+  reg [CPN_W-1:0] ecc_cpn_reg;
+  reg ecc_requester_reg;
+  reg [CORE_W-1:0] ecc_core_reg;
+  reg [TXN_W-1:0] ecc_txn_reg;
+  reg [TRK_W-1:0] ecc_tracker_reg;
+  reg ecc_link_reg;
+
+
+  // ECC repair register. A clean line read for a requester is taken over
+  // with the requester, whose read data is then held back.
+  wire ecc_capture = e_valid_reg && e_check_ecc_reg && rd_rsp_uncorrectable && !ecc_valid_reg;
+  wire ecc_takes_requester = ecc_capture && !e_dirty_reg && e_data_reg;
+
+  // One repair pass at a time. A second pass picked before the first has
+  // decided would find the line gone and answer the requester twice.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_pass_reg <= 1'b0;
+    end else if (ecc_take) begin
+      ecc_pass_reg <= 1'b1;
+    end else if (ecc_decided) begin
+      ecc_pass_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_valid_reg <= 1'b0;
+      ecc_armed_reg <= 1'b0;
+    end else begin
+      if (ecc_take) begin
+        ecc_armed_reg <= 1'b0;
+      end
+      if (ecc_done) begin
+        ecc_valid_reg <= 1'b0;
+      end
+      if (|trk_retire || |ev_release) begin
+        ecc_armed_reg <= 1'b1;
+      end
+      if (ecc_capture) begin
+        ecc_valid_reg <= 1'b1;
+        ecc_armed_reg <= 1'b1;
+      end
+    end
+    if (ecc_capture) begin
+      ecc_way_reg <= e_way_reg;
+      ecc_addr_reg <= e_addr_reg;
+      ecc_cpn_reg <= e_cpn_reg;
+      ecc_requester_reg <= ecc_takes_requester;
+      ecc_core_reg <= e_core_reg;
+      ecc_txn_reg <= e_txn_reg;
+      ecc_tracker_reg <= e_tracker_reg;
+      ecc_link_reg <= e_link_reg;
+    end
+  end
+
+  // D: data write
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= c_go;
+    end
+    d_data_reg <= c_data;
+    d_write_reg <= c_write;
+    d_from_land_reg <= c_from_land;
+    d_victim_reg <= c_victim;
+    d_victim_index_reg <= c_victim_index;
+    d_set_reg <= c_set;
+    d_way_reg <= c_way;
+    d_core_reg <= c_core;
+    d_txn_reg <= c_txn;
+    d_addr_reg <= c_addr;
+    d_cpn_reg <= c_cpn;
+    d_grant_reg <= c_grant;
+    d_err_reg <= c_err;
+    d_check_ecc_reg <= c_check_ecc;
+    d_dirty_reg <= c_dirty;
+    d_tracker_reg <= c_tracker;
+    d_link_reg <= c_link;
+  end
+
+  assign wr_valid = d_valid_reg && d_write_reg;
+  assign wr_set = d_set_reg;
+  assign wr_way = d_way_reg;
+  assign wr_data = land_rd_line;
+
+  // E: read data and response
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid_reg <= 1'b0;
+    end else begin
+      e_valid_reg <= d_valid_reg;
+    end
+    e_data_reg <= d_data_reg;
+    e_from_land_reg <= d_from_land_reg;
+    e_victim_reg <= d_victim_reg;
+    e_victim_index_reg <= d_victim_index_reg;
+    e_way_reg <= d_way_reg;
+    e_core_reg <= d_core_reg;
+    e_txn_reg <= d_txn_reg;
+    e_addr_reg <= d_addr_reg;
+    e_cpn_reg <= d_cpn_reg;
+    e_grant_reg <= d_grant_reg;
+    e_err_reg <= d_err_reg;
+    e_check_ecc_reg <= d_check_ecc_reg;
+    e_dirty_reg <= d_dirty_reg;
+    e_tracker_reg <= d_tracker_reg;
+    e_link_reg <= d_link_reg;
+    e_land_line_reg <= land_rd_line;
+  end
+
+  wire e_uncorrectable = e_check_ecc_reg && rd_rsp_uncorrectable;
+  wire [LINE_BITS-1:0] e_line = e_from_land_reg ? e_land_line_reg : rd_rsp_data;
+
+  assign dat_push_valid = e_valid_reg && e_data_reg && !ecc_takes_requester;
+  assign dat_push_entry = {
+    e_core_reg, e_txn_reg, e_addr_reg, e_cpn_reg, e_grant_reg, e_err_reg || e_uncorrectable, e_line
+  };
+
+  assign ev_data_valid = e_valid_reg && e_victim_reg;
+  assign ev_data_index = e_victim_index_reg;
+  assign ev_data_line = rd_rsp_data;
+
+  assign d_data = d_valid_reg && d_data_reg;
+  assign e_data = e_valid_reg && e_data_reg;
+  assign ecc_valid = ecc_valid_reg && ecc_armed_reg && !ecc_pass_reg;
+  assign ecc_way = ecc_way_reg;
+  assign ecc_addr = ecc_addr_reg;
+  assign ecc_cpn = ecc_cpn_reg;
+  assign ecc_requester = ecc_requester_reg;
+  assign ecc_core = ecc_core_reg;
+  assign ecc_txn = ecc_txn_reg;
+  assign ecc_tracker = ecc_tracker_reg;
+  assign ecc_link = ecc_link_reg;
+  assign e_err_valid = e_valid_reg && e_uncorrectable;
+  assign e_err_addr = e_addr_reg;
+
+endmodule

@@ -1,0 +1,116 @@
+// Way decode and victim choice of tag stage C. We split the set word into its
+// ways, find the hit way and any bad parity, and pick a victim that is valid,
+// not poisoned and not busy in the tracker (an invalid way first, else the
+// pseudo-LRU choice). The decision block tells us which way it touches.
+module zl2_tagdir_victim #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter SET_WORD_W = 736
+) (
+    word,
+    tag,
+    busy_ways,
+    touch_valid,
+    touch_way,
+    way_valid,
+    hit,
+    hit_way,
+    parity_error,
+    victim_found,
+    victim_way,
+    victim_entry,
+    victim_needs_evict,
+    plru_next
+);
+
+  `include "zl2_defs.vh"
+
+  localparam E_VALID = 0;
+  localparam E_TAG_LSB = 1;
+  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
+  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
+  localparam E_DIRTY = E_OWNER + 1;
+  localparam E_POISON = E_DIRTY + 1;
+  localparam E_PARITY = E_POISON + 1;
+  localparam ENTRY_W = E_PARITY + 1;
+  localparam PLRU_LSB = WAYS * ENTRY_W;
+  localparam PLRU_W = 15;
+
+  input [SET_WORD_W-1:0] word;
+  input [TAG_W-1:0] tag;
+  input [WAYS-1:0] busy_ways;
+  input touch_valid;
+  input [WAY_W-1:0] touch_way;
+  output [WAYS-1:0] way_valid;
+  output hit;
+  output [WAY_W-1:0] hit_way;
+  output parity_error;
+  output victim_found;
+  output [WAY_W-1:0] victim_way;
+  output [ENTRY_W-1:0] victim_entry;
+  output victim_needs_evict;
+  output [PLRU_W-1:0] plru_next;
+
+  // Way fields
+  reg [WAYS-1:0] valid_vec;
+  reg [WAYS-1:0] way_hit;
+  reg [WAYS-1:0] way_poison;
+  reg [WAYS-1:0] way_parity_bad;
+  reg [ENTRY_W-1:0] way_entry[0:WAYS-1];
+
+  always @(*) begin : way_fields
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_entry[w] = word[w*ENTRY_W+:ENTRY_W];
+      valid_vec[w] = way_entry[w][E_VALID];
+      way_hit[w] = way_entry[w][E_VALID] && way_entry[w][E_TAG_LSB+:TAG_W] == tag;
+      way_poison[w] = way_entry[w][E_VALID] && way_entry[w][E_POISON];
+      way_parity_bad[w] = ^way_entry[w];
+    end
+  end
+
+  reg [WAY_W-1:0] hit_pick;
+  reg [WAY_W-1:0] invalid_way;
+  always @(*) begin : way_choice
+    integer w;
+    hit_pick = {WAY_W{1'b0}};
+    invalid_way = {WAY_W{1'b0}};
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (way_hit[w]) begin
+        hit_pick = w[WAY_W-1:0];
+      end
+      if (!valid_vec[w]) begin
+        invalid_way = w[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign way_valid = valid_vec;
+  assign hit = |way_hit;
+  assign hit_way = hit_pick;
+  assign parity_error = |way_parity_bad;
+
+  // Victim choice
+  wire [WAYS-1:0] victim_allowed = valid_vec & ~way_poison & ~busy_ways;
+  wire plru_victim_valid;
+  wire [WAY_W-1:0] plru_victim_way;
+
+  zl2_plru16 u_plru (
+      .state(word[PLRU_LSB+:PLRU_W]),
+      .touch_valid(touch_valid),
+      .touch_way(touch_way),
+      .state_next(plru_next),
+      .allowed(victim_allowed),
+      .victim_valid(plru_victim_valid),
+      .victim_way(plru_victim_way)
+  );
+
+  wire any_invalid = ~&valid_vec;
+  assign victim_found = any_invalid || plru_victim_valid;
+  assign victim_way = any_invalid ? invalid_way : plru_victim_way;
+  assign victim_entry = way_entry[victim_way];
+  assign victim_needs_evict = !any_invalid;
+
+endmodule
