@@ -202,13 +202,16 @@ flit that can reach it.
 The lanes are ordered REQ, MIG, SNP, then RSP and DAT. A unit that takes a
 message from one lane may wait only on lanes later in that order, and RSP and
 DAT are consumed into tracker state at once. In the banks this gives two
-rules. A request never keeps its ingress slot while it waits for a REQ
-credit, so a request that must go to another bank (stale, or a miss to its OS
-home) moves to the four-entry forward queue, and the bank answers RETRY when
-that queue is full. A request that waits on a locked frame moves to the park
-buffer (RETRY when it is full). A request may keep its slot while it waits for
-a busy line, a tracker entry or an MSHR, because those clear through later
-lanes only. The MSHR sends nothing on the REQ lane except memory reads.
+rules. A request never keeps its ingress slot while it waits for a REQ credit,
+so a request that must go to another bank (stale, or a miss to its OS home)
+moves to the four-entry forward queue, and the bank answers RETRY when that
+queue is full. A MISS or MERGE whose OS home is the bank itself takes no REQ
+credit. It moves to the four-entry home queue, which feeds the bank's own MSHR
+directly, and the bank answers RETRY when that queue is full. A request that
+waits on a locked frame moves to the park buffer (RETRY when it is full). A
+request may keep its slot while it waits for a busy line, a tracker entry or
+an MSHR, because those clear through later lanes only. The MSHR sends nothing
+on the REQ lane except memory reads.
 
 We rely on one ordering property of the ring and no other. Messages on one
 lane from one source to one destination arrive in the order they were sent,
@@ -284,8 +287,9 @@ Miss::
    A  -- COMP_ACK -->  L'
 
 Because the home bank and the live bank are the same for a page that never
-moved, most misses send MISS and FILL to the bank's own endpoint through the
-stop bypass.
+moved, most misses stay inside one bank. The MISS goes from the tag block to
+the bank's own MSHR through the home queue, and the FILL and FILL_ACK come
+back to the bank's own endpoint through the stop bypass.
 
 MSHR and pending-miss records
 -----------------------------

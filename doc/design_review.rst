@@ -198,3 +198,27 @@ Found by the protocol models
        stage's write, compared by set.
      - model check pipe (pipe_bypass_plan shows the plan's failure); bank
        back_to_back_hits and random_traffic
+
+Found in the bank pipeline
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - B1
+     - A bank sends MISS and MERGE for its own pages to itself through the
+       stop bypass on its single bank-to-bank credit, so a burst of 16
+       misses to pages at their own home gets 35 RETRY answers although
+       every MSHR entry is free.
+     - performance
+     - A four-entry home queue in the tag block feeds the bank's own MSHR
+       directly, beside the ingress slots, and takes no REQ credit. A
+       request leaves its slot when it enters the queue and is answered with
+       RETRY when the queue is full, so the lane rules still hold.
+     - bank own_home_miss_burst (fails before the fix with 35 RETRYs)

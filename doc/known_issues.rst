@@ -74,11 +74,6 @@ Weaknesses found
 
    * - weakness
      - detail
-   * - misses to a bank's own home serialize
-     - a bank sends its MISS and MERGE messages to itself through the stop
-       bypass on one bank-to-bank credit, so a burst of misses to the
-       bank's own pages is answered with many RETRYs (about three per request
-       in the bank's own-MSHR test)
    * - agent tail latency under overload
      - with two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
@@ -94,6 +89,9 @@ Weaknesses found
      - an eviction whose inverse lookup hits a parity error has no OS
        address, so its data is dropped and its sharers are not
        back-invalidated; the event is logged with cause 2
+   * - forward queue in the bank bench
+     - every page of the bank testbench is homed in the bank, so its forward
+       queue is filled only by stale requests (bank forward_queue_full)
    * - one error event per cycle
      - a tag and a remap error in the same cycle are both counted, but only
        one reaches the error log

@@ -55,11 +55,14 @@ Messages
    * - MISS
      - REQ
      - live bank to OS home bank
-     - first miss on a line; aux[1:0] request kind, cpn the live frame
+     - first miss on a line; aux[1:0] request kind, cpn the live frame. When
+       both banks are one, it goes through the bank's home queue and never
+       reaches the ring
    * - MERGE
      - REQ
      - live bank to OS home bank
-     - later miss on a line whose pending-miss record is open
+     - later miss on a line whose pending-miss record is open, through the
+       home queue like MISS
    * - MEM_RD
      - REQ
      - OS home bank to bridge

@@ -154,9 +154,9 @@ module zl2_bank #(
   wire [3:0] res_slot_wait;
   wire [TRACKER_ENTRIES-1:0] tracker_retire;
   wire [EVICT_ENTRIES-1:0] evict_release;
-  wire miss_valid;
-  wire miss_ready;
-  wire [CF_W-1:0] miss_flit;
+  wire slot_miss_valid;
+  wire slot_miss_ready;
+  wire [CF_W-1:0] slot_miss_flit;
   wire credit_valid;
   wire credit_ready;
   wire [CF_W-1:0] credit_flit;
@@ -187,9 +187,9 @@ module zl2_bank #(
       .res_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
       .evict_release(evict_release),
-      .m_miss_valid(miss_valid),
-      .m_miss_ready(miss_ready),
-      .m_miss_flit(miss_flit),
+      .m_miss_valid(slot_miss_valid),
+      .m_miss_ready(slot_miss_ready),
+      .m_miss_flit(slot_miss_flit),
       .m_credit_valid(credit_valid),
       .m_credit_ready(credit_ready),
       .m_credit_flit(credit_flit),
@@ -330,7 +330,28 @@ module zl2_bank #(
       .m_ecc_uncorrectable(ecc_uncorrectable)
   );
 
-  // MSHR
+  // MSHR, fed from the ingress slots and from the tag block's home queue
+  wire home_valid;
+  wire home_ready;
+  wire [CF_W-1:0] home_flit;
+  wire miss_valid;
+  wire miss_ready;
+  wire [CF_W-1:0] miss_flit;
+
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(CF_W)
+  ) u_miss_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({home_valid, slot_miss_valid}),
+      .s_ready({home_ready, slot_miss_ready}),
+      .s_data({home_flit, slot_miss_flit}),
+      .m_valid(miss_valid),
+      .m_ready(miss_ready),
+      .m_data(miss_flit)
+  );
+
   wire mshr_req_valid;
   wire mshr_req_ready;
   wire [CF_W-1:0] mshr_req_flit;
@@ -448,6 +469,9 @@ module zl2_bank #(
       .m_req_valid(td_req_valid),
       .m_req_ready(td_req_ready),
       .m_req_flit(td_req_flit),
+      .m_home_valid(home_valid),
+      .m_home_ready(home_ready),
+      .m_home_flit(home_flit),
       .m_snp_valid(m_ring_snp_valid),
       .m_snp_ready(m_ring_snp_ready),
       .m_snp_flit(m_ring_snp_flit),

@@ -56,6 +56,9 @@ module zl2_tagdir #(
     m_req_valid,
     m_req_ready,
     m_req_flit,
+    m_home_valid,
+    m_home_ready,
+    m_home_flit,
     m_snp_valid,
     m_snp_ready,
     m_snp_flit,
@@ -128,6 +131,10 @@ module zl2_tagdir #(
   output m_req_valid;
   input m_req_ready;
   output [CF_W-1:0] m_req_flit;
+  // MISS and MERGE for the own MSHR
+  output m_home_valid;
+  input m_home_ready;
+  output [CF_W-1:0] m_home_flit;
   output m_snp_valid;
   input m_snp_ready;
   output [CF_W-1:0] m_snp_flit;
@@ -681,6 +688,9 @@ module zl2_tagdir #(
   wire fwd_push_valid;
   wire fwd_push_ready;
   wire [CF_W-1:0] fwd_push_flit;
+  wire home_push_valid;
+  wire home_push_ready;
+  wire [CF_W-1:0] home_push_flit;
   wire rsp_push_valid;
   wire rsp_push_ready;
   wire [CF_W-1:0] rsp_push_flit;
@@ -822,6 +832,9 @@ module zl2_tagdir #(
       .fwd_push_valid(fwd_push_valid),
       .fwd_push_ready(fwd_push_ready),
       .fwd_push_flit(fwd_push_flit),
+      .home_push_valid(home_push_valid),
+      .home_push_ready(home_push_ready),
+      .home_push_flit(home_push_flit),
       .rsp_push_valid(rsp_push_valid),
       .rsp_push_ready(rsp_push_ready),
       .rsp_push_flit(rsp_push_flit),
@@ -870,6 +883,9 @@ module zl2_tagdir #(
       .fwd_push_valid(fwd_push_valid),
       .fwd_push_ready(fwd_push_ready),
       .fwd_push_flit(fwd_push_flit),
+      .home_push_valid(home_push_valid),
+      .home_push_ready(home_push_ready),
+      .home_push_flit(home_push_flit),
       .rsp_push_valid(rsp_push_valid),
       .rsp_push_ready(rsp_push_ready),
       .rsp_push_flit(rsp_push_flit),
@@ -885,6 +901,9 @@ module zl2_tagdir #(
       .m_req_valid(m_req_valid),
       .m_req_ready(m_req_ready),
       .m_req_flit(m_req_flit),
+      .m_home_valid(m_home_valid),
+      .m_home_ready(m_home_ready),
+      .m_home_flit(m_home_flit),
       .m_snp_valid(m_snp_valid),
       .m_snp_ready(m_snp_ready),
       .m_snp_flit(m_snp_flit),

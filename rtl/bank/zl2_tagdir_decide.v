@@ -49,6 +49,7 @@ module zl2_tagdir_decide #(
     lk_rsp_fwd_cpn,
     lk_rsp_error,
     fwd_push_ready,
+    home_push_ready,
     rsp_push_ready,
     ecc_requester_reg,
     ecc_tracker_reg,
@@ -77,6 +78,7 @@ module zl2_tagdir_decide #(
     dec_snoop_down,
     dec_link_valid,
     dec_fwd,
+    dec_home,
     dec_fwd_flit,
     dec_rsp,
     dec_rsp_flit,
@@ -178,6 +180,7 @@ module zl2_tagdir_decide #(
   input [CPN_W-1:0] lk_rsp_fwd_cpn;
   input lk_rsp_error;
   input fwd_push_ready;
+  input home_push_ready;
   input rsp_push_ready;
   // Repair register
   input ecc_requester_reg;
@@ -208,6 +211,7 @@ module zl2_tagdir_decide #(
   output dec_snoop_down;
   output dec_link_valid;
   output dec_fwd;
+  output dec_home;
   output [CF_W-1:0] dec_fwd_flit;
   output dec_rsp;
   output [CF_W-1:0] dec_rsp_flit;
@@ -284,6 +288,10 @@ module zl2_tagdir_decide #(
   // verilator lint_on UNUSEDSIGNAL
   wire [STOP_W-1:0] stale_bank_wide = stale_bank_padded[STOP_W-1:0];
   wire [STOP_W-1:0] home_wide = home_padded[STOP_W-1:0];
+
+  // MISS and MERGE for a page homed here go straight to the own MSHR
+  wire home_local = home == own_bank;
+  wire miss_push_ready = home_local ? home_push_ready : fwd_push_ready;
   wire [CTRL_AUX_W-1:0] err_aux = {{(CTRL_AUX_W - 3) {1'b0}}, 3'b100};
   wire [CTRL_AUX_W-1:0] kind_aux = {{(CTRL_AUX_W - REQ_KIND_W) {1'b0}}, c_op_reg[REQ_KIND_W-1:0]};
 
@@ -308,6 +316,7 @@ module zl2_tagdir_decide #(
   reg dec_snoop_down;
   reg dec_link_valid;
   reg dec_fwd;
+  reg dec_home;
   reg [CF_W-1:0] dec_fwd_flit;
   reg dec_rsp;
   reg [CF_W-1:0] dec_rsp_flit;
@@ -473,6 +482,7 @@ module zl2_tagdir_decide #(
     dec_snoop_down = 1'b0;
     dec_link_valid = c_link_valid_reg;
     dec_fwd = 1'b0;
+    dec_home = 1'b0;
     dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(stale_bank_wide), c_op_reg, c_core_reg, c_txn_reg,
                              c_addr_reg, stale_cpn, c_aux_reg);
     dec_rsp = 1'b0;
@@ -512,8 +522,9 @@ module zl2_tagdir_decide #(
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                      c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
           end else if (trk_look_match && trk_look_miss_record) begin
-            if (fwd_push_ready) begin
+            if (miss_push_ready) begin
               dec_fwd = 1'b1;
+              dec_home = home_local;
               dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MERGE, c_core_reg,
                                        c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
             end else begin
@@ -533,8 +544,9 @@ module zl2_tagdir_decide #(
                                      c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
           end else if (!trk_free_valid) begin
             dec_action = A_WAIT_ANY;
-          end else if (fwd_push_ready) begin
+          end else if (miss_push_ready) begin
             dec_fwd = 1'b1;
+            dec_home = home_local;
             dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MISS, c_core_reg,
                                      c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
             dec_trk = 1'b1;

@@ -30,6 +30,9 @@ module zl2_tagdir_egress #(
     fwd_push_valid,
     fwd_push_ready,
     fwd_push_flit,
+    home_push_valid,
+    home_push_ready,
+    home_push_flit,
     rsp_push_valid,
     rsp_push_ready,
     rsp_push_flit,
@@ -45,6 +48,9 @@ module zl2_tagdir_egress #(
     m_req_valid,
     m_req_ready,
     m_req_flit,
+    m_home_valid,
+    m_home_ready,
+    m_home_flit,
     m_snp_valid,
     m_snp_ready,
     m_snp_flit,
@@ -89,6 +95,9 @@ module zl2_tagdir_egress #(
   input fwd_push_valid;
   output fwd_push_ready;
   input [CF_W-1:0] fwd_push_flit;
+  input home_push_valid;
+  output home_push_ready;
+  input [CF_W-1:0] home_push_flit;
   input rsp_push_valid;
   output rsp_push_ready;
   input [CF_W-1:0] rsp_push_flit;
@@ -105,6 +114,9 @@ module zl2_tagdir_egress #(
   output m_req_valid;
   input m_req_ready;
   output [CF_W-1:0] m_req_flit;
+  output m_home_valid;
+  input m_home_ready;
+  output [CF_W-1:0] m_home_flit;
   output m_snp_valid;
   input m_snp_ready;
   output [CF_W-1:0] m_snp_flit;
@@ -264,6 +276,26 @@ module zl2_tagdir_egress #(
       end
     end
   end
+
+  // Home queue. MISS and MERGE for pages homed here bypass the ring and its
+  // single bank-to-bank credit, and go to the own MSHR. A request leaves its
+  // slot when it enters this queue, and is answered with RETRY when it is full.
+  zl2_fifo #(
+      .WIDTH(CF_W),
+      .DEPTH(FORWARD_ENTRIES)
+  ) u_home (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(home_push_valid),
+      .s_ready(home_push_ready),
+      .s_data(home_push_flit),
+      .m_valid(m_home_valid),
+      .m_ready(m_home_ready),
+      .m_data(m_home_flit),
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   // Response queue
   wire rsp_head_valid;

@@ -134,6 +134,9 @@ module zl2_tagdir_pipe #(
     fwd_push_valid,
     fwd_push_ready,
     fwd_push_flit,
+    home_push_valid,
+    home_push_ready,
+    home_push_flit,
     rsp_push_valid,
     rsp_push_ready,
     rsp_push_flit,
@@ -294,6 +297,9 @@ module zl2_tagdir_pipe #(
   output fwd_push_valid;
   input fwd_push_ready;
   output [CF_W-1:0] fwd_push_flit;
+  output home_push_valid;
+  input home_push_ready;
+  output [CF_W-1:0] home_push_flit;
   output rsp_push_valid;
   input rsp_push_ready;
   output [CF_W-1:0] rsp_push_flit;
@@ -615,6 +621,7 @@ module zl2_tagdir_pipe #(
   wire dec_snoop_down;
   wire dec_link_valid;
   wire dec_fwd;
+  wire dec_home;
   wire [CF_W-1:0] dec_fwd_flit;
   wire dec_rsp;
   wire [CF_W-1:0] dec_rsp_flit;
@@ -673,6 +680,7 @@ module zl2_tagdir_pipe #(
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
       .fwd_push_ready(fwd_push_ready),
+      .home_push_ready(home_push_ready),
       .rsp_push_ready(rsp_push_ready),
       .ecc_requester_reg(ecc_requester),
       .ecc_tracker_reg(ecc_tracker),
@@ -701,6 +709,7 @@ module zl2_tagdir_pipe #(
       .dec_snoop_down(dec_snoop_down),
       .dec_link_valid(dec_link_valid),
       .dec_fwd(dec_fwd),
+      .dec_home(dec_home),
       .dec_fwd_flit(dec_fwd_flit),
       .dec_rsp(dec_rsp),
       .dec_rsp_flit(dec_rsp_flit),
@@ -794,8 +803,10 @@ module zl2_tagdir_pipe #(
   assign ev_alloc_sharers = leaving_entry[E_SHARERS_LSB+:NUM_CORES];
   assign ev_alloc_dirty = leaving_entry[E_DIRTY];
 
-  assign fwd_push_valid = go && dec_fwd;
+  assign fwd_push_valid = go && dec_fwd && !dec_home;
   assign fwd_push_flit = dec_fwd_flit;
+  assign home_push_valid = go && dec_fwd && dec_home;
+  assign home_push_flit = dec_fwd_flit;
   assign rsp_push_valid = go && dec_rsp;
   assign rsp_push_flit = dec_rsp_flit;
 

@@ -55,9 +55,9 @@ class Knobs:
         self.drop_rate = 0.1
         self.store_rate = 0.7
         self.lookup_rate = 0.0
+        self.stale_rate = 0.0
         self.swap_beats = True
         self.fill_error_lines = set()
-        self.loopback = False
         self.cores = None
         for name, value in values.items():
             if not hasattr(self, name):
@@ -119,9 +119,13 @@ class Agent:
         self.credits -= 1
         line = request["line"]
         self.bench.model.accepted(core, ident)
+        cpn = self.bench.request_frame(line)
+        if self.bench.rng.random() < self.bench.knobs.stale_rate:
+            # A stale remap entry names another bank, so the request is forwarded back here
+            cpn ^= 1
         self.bench.to_bank_ctrl(self.bench.flits.ctrl(
             lane=LANE_REQ, dst=self.bench.bank_ep, src=self.ep, op=request["op"], core=core,
-            txn=ident, addr=line, cpn=self.bench.request_frame(line)))
+            txn=ident, addr=line, cpn=cpn))
 
     def finish(self, core, ident):
         del self.requests[(core, ident)]
@@ -317,6 +321,7 @@ class Home:
 
     def clear(self):
         self.entries = {}
+        self.credit_owed = {}
         self.free = list(range(MSHR_ENTRIES))
         self.waiting = deque()
         self.fill_credit = 1
@@ -329,7 +334,7 @@ class Home:
         self.fill_served = 0
         self.hold_fills = False
 
-    def request(self, fields):
+    def request(self, fields, credit=True):
         bench = self.bench
         if fields["op"] == OP_MERGE:
             entry = self.entries.get(fields["addr"])
@@ -340,10 +345,12 @@ class Home:
             else:
                 self.merges += 1
                 entry["merged"].append((fields["aux"] & 3, fields["core"], fields["txn"] & 15))
-            self.return_credit()
+            if credit:
+                self.return_credit()
             return
         check(fields["op"] == OP_MISS, f"home got {fields}")
         self.misses_taken += 1
+        self.credit_owed[fields["addr"]] = credit
         check(fields["addr"] not in self.entries or self.entries[fields["addr"]]["sent"],
               f"second MISS for line {fields['addr'] << 6:#x} while its entry is open")
         self.waiting.append(fields)
@@ -365,7 +372,8 @@ class Home:
             self.entries[fields["addr"]] = {"index": index, "first": fields, "merged": [],
                                            "sent": False, "due": bench.cycle
                                            + bench.rng.randint(*bench.knobs.memory_delay)}
-            self.return_credit()
+            if self.credit_owed.pop(fields["addr"], True):
+                self.return_credit()
         for line, entry in self.entries.items():
             if not entry["sent"] and not entry.get("queued") and entry["due"] <= bench.cycle:
                 entry["queued"] = True
@@ -409,6 +417,62 @@ class Home:
             entry["sent"] = False
             entry["queued"] = False
             entry["due"] = self.bench.cycle + 4
+
+
+class OwnHome:
+    """The bank's own MSHR seen from the stop's bypass: fills and their answers are counted, held or refused."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.clear()
+
+    def clear(self):
+        self.fills = {}
+        self.held = []
+        self.refuse = {}
+        self.hold_fills = False
+        self.fill_acks = 0
+        self.fill_nacks = 0
+        self.merges = 0
+        self.misses_taken = 0
+        self.fill_served = 0
+
+    def fill(self, flit, fields):
+        """A FILL beat on its way back into the bank. Returns the flit to pass on, or None to hold it."""
+        line = fields["addr"]
+        merged = (fields["aux"] >> FILL_MERGE_COUNT_LSB) & 7
+        self.fills[line] = {"merged": merged, "error": bool(fields["aux"] >> FILL_ERR_BIT & 1)}
+        if self.hold_fills:
+            self.held.append(flit)
+            return None
+        if self.refuse.get(line, 0) > 0:
+            # Another transaction than the record holds, so the bank must refuse the fill
+            fields = dict(fields, txn=fields["txn"] ^ 1)
+            payload = fields.pop("payload")
+            if fields["beat"] == self.bench.flits.beats - 1:
+                self.refuse[line] -= 1
+            return self.bench.flits.data(payload=payload, **fields)
+        return flit
+
+    def release(self):
+        self.hold_fills = False
+        self.bench.data_queue.extend(self.held)
+        self.held = []
+
+    def answer(self, fields):
+        line = fields["addr"]
+        if fields["op"] == OP_FILL_NACK:
+            self.fill_nacks += 1
+            return
+        self.fill_acks += 1
+        self.misses_taken += 1
+        fill = self.fills.pop(line, {"merged": 0, "error": False})
+        self.merges += fill["merged"]
+        if not fill["error"] and line not in self.bench.knobs.fill_error_lines:
+            self.fill_served += 1 + fill["merged"]
+
+    def holds(self, line):
+        return any(self.bench.flits.data_fields(flit)["addr"] == line for flit in self.held)
 
 
 class Bridges:
@@ -500,7 +564,7 @@ class BankBench:
         self.memory = {}
         self.model = ReferenceModel(self.geometry, self.memory_read, log=dut._log)
         self.agents = [Agent(self, c) for c in range(self.num_banks // 2)]
-        self.home = Home(self)
+        self.home = OwnHome(self)
         self.bridges = Bridges(self)
         self.data_assembler = LineAssembler(self.flits)
         self.cycle = 0
@@ -695,7 +759,6 @@ class BankBench:
                 self.first_request_cycle = self.cycle
             for agent in self.agents:
                 agent.send()
-        self.home.tick()
         self.bridges.tick()
 
         # Ejection
@@ -732,24 +795,23 @@ class BankBench:
             check(fields["lane"] == expected, f"{lane} flit with lane field {fields['lane']}")
         check(fields["src"] == self.bank_ep, f"{lane} flit with source {fields['src']}")
         kind, index = flits.endpoint(fields["dst"])
-        if kind == "bank" and self.knobs.loopback:
+        if kind == "bank":
             # The stop's bypass hands the bank its own flits, so its own MSHR serves the misses
             check(index == self.bank, f"flit to bank {index}: {fields}")
+            check(fields["op"] not in (OP_MISS, OP_MERGE), f"MISS or MERGE on the ring to the own MSHR: {fields}")
             if lane == "dat":
-                self.data_queue.append(flit)
+                if fields["op"] == OP_FILL:
+                    if fields["beat"] == 0:
+                        self.fills += 1
+                    flit = self.home.fill(flit, fields)
+                if flit is not None:
+                    self.data_queue.append(flit)
+            elif fields["op"] == OP_CREDIT:
+                self.later(self.rng.randint(*self.knobs.credit_delay), self.to_bank_ctrl, flit)
             else:
+                if fields["op"] in (OP_FILL_ACK, OP_FILL_NACK):
+                    self.home.answer(fields)
                 self.ctrl_queue.append(flit)
-            if fields["op"] == OP_FILL:
-                self.fills += 1
-            return
-        if kind == "bank":
-            check(index == self.bank, f"flit to bank {index}: {fields}")
-            if lane == "req":
-                self.home.request(fields)
-            elif lane == "rsp" and fields["op"] in (OP_FILL_ACK, OP_FILL_NACK):
-                self.home.response(fields)
-            else:
-                raise BenchError(f"bank sent itself {lane} {fields}")
             return
         if kind == "bridge":
             if lane == "req":
@@ -791,7 +853,7 @@ class BankBench:
             await self.step()
             busy = (self.model.requests or self.events or self.ctrl_queue or self.data_queue
                     or any(agent.send_queue or agent.lookups for agent in self.agents)
-                    or self.home.entries or self.home.waiting or self.bridges.held)
+                    or self.home.held or self.bridges.held)
             if not busy:
                 for _ in range(30):
                     await self.step()
@@ -799,7 +861,7 @@ class BankBench:
         pending = ", ".join(f"core {r.core} tag {r.ident} op {r.op} line {r.line << 6:#x} issued {r.issued}"
                             for r in self.model.requests.values())
         raise BenchError(f"watchdog: traffic did not drain in {limit} cycles; pending {pending}; "
-                         f"home {len(self.home.entries)} entries, {len(self.events)} events")
+                         f"{len(self.home.held)} fills held, {len(self.events)} events")
 
     async def flush_cores(self, limit=20000):
         """Write back every dirty L1 line and drop the clean ones."""

@@ -75,7 +75,7 @@ async def random_traffic(dut):
 @cocotb.test()
 async def random_traffic_own_mshr(dut):
     """Random traffic with the bank's own MSHR serving its misses through the stop's bypass."""
-    bench = await started(dut, SEED + 12, loopback=True, lookup_rate=0.03)
+    bench = await started(dut, SEED + 12, lookup_rate=0.03)
     bench.set_pool(bench.pages(24), 3)
     bench.traffic = True
     await bench.run(2500)
@@ -87,6 +87,21 @@ async def random_traffic_own_mshr(dut):
                   f"{bench.lookups_done} remap lookups")
     check(bench.fills > 60, "too few fills from the bank's own MSHR")
     check(bench.lookups_done > 0, "no remap lookup answered")
+
+
+@cocotb.test()
+async def own_home_miss_burst(dut):
+    """A burst of misses to pages homed and living here, with every MSHR entry free, is never retried."""
+    bench = await started(dut, SEED + 13, ready_rate=1.0, eject_rate=1.0)
+    pages = bench.pages(16)
+    lines = [(page << 6) | (index % 64) for index, page in enumerate(pages)]
+    for index, line in enumerate(lines):
+        request(bench, index, RD_SHARED, line)
+    await bench.drain()
+    dut._log.info(f"own-home burst: {bench.fills} fills, {bench.retries} retries")
+    check(bench.model.completed == len(lines), f"{bench.model.completed} of {len(lines)} misses completed")
+    check(bench.retries == 0, f"{bench.retries} RETRY answers to {len(lines)} misses with free MSHR entries")
+    check(bench.fills == len(lines), f"{bench.fills} fills for {len(lines)} misses")
 
 
 @cocotb.test()
@@ -219,19 +234,19 @@ async def fill_credit_deadlock(dut):
         extra = (bench.pages(1, page_set=0)[0] + 0x1000 * 97 * (index + 1)) << 6
         request(bench, index, RD_SHARED, extra)
     await bench.run(300)
-    check(bench.home.merges >= 16, f"only {bench.home.merges} merges collected")
     tracker = dut.u_tagdir.u_tracker
     records = sum(int(tracker.state_reg[index].value) == 1 for index in range(16))
     check(records == 16, f"only {records} tracker entries hold pending misses, the case was not reached")
-    bench.home.hold_fills = False
+    bench.home.release()
     await bench.drain(limit=6000)
     dut._log.info(f"{bench.home.fill_acks} fills acked carrying {bench.home.merges} merges")
+    check(bench.home.merges >= 16, f"only {bench.home.merges} merges carried by the fills")
 
 
 @cocotb.test()
 async def forward_queue_full(dut):
-    """Slow bank-to-bank credits fill the forward queue, so misses are answered with RETRY."""
-    bench = await started(dut, SEED + 5, credit_delay=(40, 60), issue_rate=0.8)
+    """Stale requests under slow bank-to-bank credits fill the forward queue and are answered with RETRY."""
+    bench = await started(dut, SEED + 5, credit_delay=(40, 60), issue_rate=0.8, stale_rate=0.5)
     bench.set_pool(bench.pages(40), 2)
     bench.traffic = True
     await bench.run(1500)
@@ -316,18 +331,10 @@ async def fill_errors(dut):
 async def refused_fill(dut):
     """A fill that matches no pending-miss record is answered with FILL_NACK."""
     bench = await started(dut, SEED + 15)
-    bench.home.hold_fills = True
     line = (bench.pages(1)[0] << 6) | 11
+    bench.home.refuse[line] = 2
     request(bench, 1, RD_SHARED, line)
-    await bench.run(200)
-    entry = bench.home.entries.get(line)
-    check(entry is not None, "the miss never reached the home")
-
-    # Name another transaction than the record holds, so the bank must refuse the fill
-    first = entry["first"]
-    entry["first"] = dict(first, txn=first["txn"] ^ 1)
-    bench.home.hold_fills = False
-    for _ in range(400):
+    for _ in range(600):
         await bench.step()
         if bench.home.fill_nacks >= 2:
             break
@@ -335,7 +342,6 @@ async def refused_fill(dut):
     check(bench.home.fill_acks == 0, "a fill with no record was acked")
 
     # The true fill is then installed
-    entry["first"] = first
     await bench.drain()
     check(bench.home.fill_acks == 1, f"{bench.home.fill_acks} fills acked")
 
@@ -372,9 +378,9 @@ async def writeback_on_open_miss(dut):
     request(bench, readers[0], RD_SHARED, line)
     for _ in range(400):
         await bench.step()
-        if line in bench.home.entries:
+        if bench.home.holds(line):
             break
-    check(line in bench.home.entries, "the second miss never reached the home")
+    check(bench.home.holds(line), "the second miss never reached the home")
 
     # The stale writeback must now get WB_ACK on the response lane
     writer_agent.requests[(writer, ident)]["due"] = bench.cycle
@@ -383,7 +389,7 @@ async def writeback_on_open_miss(dut):
         if (writer, ident) not in writer_agent.requests:
             break
     check((writer, ident) not in writer_agent.requests, "the stale writeback was not answered")
-    bench.home.hold_fills = False
+    bench.home.release()
     await bench.drain()
 
 

@@ -19,7 +19,7 @@ from zl2_bank_bench import CLOCK_NS, BankBench, BenchError, Home, Knobs, check  
 from zl2_bank_flits import (  # noqa: E402
     CREDIT_REQ, LANE_REQ, LANE_RSP, OP_CREDIT, OP_FILL_ACK, OP_FILL_NACK, OP_MERGE, OP_MISS)
 
-LANES = ("req", "snp", "rsp", "dat")
+LANES = ("req", "snp", "rsp", "dat", "home")
 A_FREE, A_READY, A_WAIT_LINE, A_WAIT_ANY, A_WAIT_EVICT = range(5)
 REMAP_LATENCY = 2
 DATA_LATENCY = 2
@@ -66,6 +66,7 @@ class TagdirBench(BankBench):
     def __init__(self, dut, seed, knobs=None):
         super().__init__(dut, seed, knobs)
         flits = self.flits
+        self.home = Home(self)
         self.homes = {self.bank: self.home}
         self.others = {}
         clusters = self.num_banks // 2
@@ -190,7 +191,7 @@ class TagdirBench(BankBench):
                      "lk_rsp_error", "inv_ready", "inv_rsp_valid", "inv_rsp_page",
                      "inv_rsp_no_occupant", "inv_rsp_error", "rd_rsp_valid", "rd_rsp_data",
                      "rd_rsp_uncorrectable", "scrub_pending", "m_req_ready", "m_snp_ready",
-                     "m_rsp_ready", "m_dat_ready"):
+                     "m_rsp_ready", "m_dat_ready", "m_home_ready"):
             getattr(dut, name).value = 0
 
     # One cycle
@@ -365,6 +366,14 @@ class TagdirBench(BankBench):
     # Flits from the tag block
 
     def injected(self, lane, flit):
+        if lane == "home":
+            # MISS and MERGE for the bank's own MSHR, which takes no REQ credit
+            fields = self.flits.ctrl_fields(flit)
+            check(fields["op"] in (OP_MISS, OP_MERGE), f"home queue carries {fields}")
+            check(fields["dst"] == self.bank_ep, f"home queue flit to another bank: {fields}")
+            check((fields["addr"] >> 6) & (self.num_banks - 1) == self.bank, f"home queue flit for another home: {fields}")
+            self.home.request(fields, credit=False)
+            return
         if lane in ("req", "rsp"):
             fields = self.flits.ctrl_fields(flit)
             kind, index = self.flits.endpoint(fields["dst"])
@@ -376,6 +385,7 @@ class TagdirBench(BankBench):
                 if fields["op"] in (OP_MISS, OP_MERGE):
                     home = (fields["addr"] >> 6) & (self.num_banks - 1)
                     check(index == home, f"miss sent to bank {index}, home is {home}")
+                    check(index != self.bank, f"miss for the own MSHR sent on the ring: {fields}")
                     self.home_for(index).request(fields)
                     return
                 self.forwarded += 1
