@@ -522,6 +522,22 @@ dirty data. The bank logs it, raises the interrupt and quarantines the set.
 Requests that index a quarantined set are answered with the error flag, and
 nothing in it is filled, evicted or swapped until a clk reset.
 
+The eviction buffer learns a victim's OS page from the inverse table only
+after the victim has left the tag array. If that lookup fails parity, the
+bank can address neither the writeback nor the back-invalidation snoops, yet
+cores may still hold the line. We therefore never drop such a victim. Its
+eviction entry is held, with the line, its sharers and its dirty bit, until a
+clk reset, and the event is logged with cause 2 and the line's cache address.
+A request that finds the held entry is answered with the error flag (the
+remap unit has quarantined the inverse set, so the stale check flags it too).
+The tag pipeline records the inverse set and never picks a victim in a frame
+of that set again, so one parity error holds at most the victims already in
+flight. A fill that finds no possible victim (every way poisoned or held, none
+busy) or an eviction buffer whose every entry is held is answered with the
+error flag instead of waiting, and a clean line with an uncorrectable error is
+then poisoned instead of evicted, so nothing waits for an entry that never
+frees.
+
 Clocks and resets
 -----------------
 

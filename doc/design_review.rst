@@ -222,3 +222,16 @@ Found in the bank pipeline
        request leaves its slot when it enters the queue and is answered with
        RETRY when the queue is full, so the lane rules still hold.
      - bank own_home_miss_burst (fails before the fix with 35 RETRYs)
+   * - B2
+     - A clean victim whose inverse entry fails parity is dropped from the
+       eviction buffer with no snoop and no error logged, while two cores
+       still hold it in S. The L2 no longer tracks a line an L1 keeps, and a
+       later reader can be granted E beside them.
+     - inclusion lost
+     - The eviction entry is held with the line and its sharers until a clk
+       reset and logged with cause 2. Requests that find it get the error
+       flag, the inverse set is recorded so no frame of it is chosen as a
+       victim again, and fills that find no possible victim or no free
+       eviction entry are answered with the error flag, so nothing hangs.
+     - tagdir victim_with_sharers_without_address (fails before the fix);
+       tagdir victim_without_address

@@ -334,6 +334,13 @@ Where requests meet
        write of that line has its AXI write response
    * - two AXI transactions to different lines
      - issued and completed in any order
+   * - a fill that needs the way of a line whose inverse entry fails parity
+     - the line is not written back or back-invalidated, because its PA is
+       unknown. It stays in the bank with its sharers until a clk reset, and
+       its L1 copies stay valid. The error is logged with cause 2 and the
+       line's cache address in ERR_ADDR. Every later request to the line is
+       answered with the error flag, and no other line of that inverse set is
+       chosen as a victim again
 
 Latency
 -------
@@ -430,7 +437,9 @@ Registers
    * - 0x02C
      - ERR_ADDR_LO
      - RO
-     - PA[31:0] of the first error's line
+     - PA[31:0] of the first error's line. For a victim held for an inverse
+       parity error it is the line's cache address (frame and line), because
+       the PA is unknown
    * - 0x030
      - ERR_ADDR_HI
      - RO

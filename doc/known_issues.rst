@@ -85,10 +85,11 @@ Weaknesses found
    * - one uncorrectable-error repair at a time
      - a second clean line with a double-bit error found while a repair is
        running is answered with the error flag and not repaired
-   * - victim with an unreadable inverse entry
-     - an eviction whose inverse lookup hits a parity error has no OS
-       address, so its data is dropped and its sharers are not
-       back-invalidated; the event is logged with cause 2
+   * - victims held for inverse parity errors
+     - each such victim keeps an eviction buffer entry until a clk reset.
+       Victims already in flight when the inverse set is recorded can each
+       take one more, and with all 8 held, fills that need an eviction are
+       answered with the error flag
    * - forward queue in the bank bench
      - every page of the bank testbench is homed in the bank, so its forward
        queue is filled only by stale requests (bank forward_queue_full)
@@ -96,8 +97,9 @@ Weaknesses found
      - a tag and a remap error in the same cycle are both counted, but only
        one reaches the error log
    * - a set with every way busy or poisoned
-     - refuses fills until a way frees; a set with 16 poisoned lines stays
-       unusable until a clk reset, because no flush exists yet
+     - refuses fills until a busy way frees. A fill to a set whose ways are
+       all poisoned or held is answered with the error flag, and the set
+       stays unusable until a clk reset, because no flush exists yet
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it

@@ -3,7 +3,9 @@
 // Every sharer is then back-invalidated, dirty snoop data replaces the line,
 // and a dirty line goes to its bridge as MEM_WR under one writeback credit
 // per bridge. The entry frees on WR_ACK, or when the snoops are done for a
-// clean line.
+// clean line. A victim whose inverse entry has a parity error is held here
+// with its sharers until reset, because neither a snoop nor a write can be
+// addressed without its OS page.
 module zl2_evict #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -19,6 +21,10 @@ module zl2_evict #(
     look_tag,
     look_match,
     look_index,
+    look_held,
+    all_held,
+    held_valid,
+    held_cpn,
     alloc_valid,
     alloc_index,
     alloc_set,
@@ -73,6 +79,10 @@ module zl2_evict #(
   input [TAG_W-1:0] look_tag;
   output look_match;
   output [EV_W-1:0] look_index;
+  output look_held;
+  output all_held;
+  output held_valid;
+  output [CPN_W-1:0] held_cpn;
   // Victim from the decide stage, data from the response stage
   input alloc_valid;
   input [EV_W-1:0] alloc_index;
@@ -127,6 +137,7 @@ module zl2_evict #(
   localparam [2:0] V_SNOOP = 3'd2;
   localparam [2:0] V_WRITE = 3'd3;
   localparam [2:0] V_ACK = 3'd4;
+  localparam [2:0] V_HELD = 3'd5;
 
   reg [2:0] state_reg[0:N-1];
   reg [SET_W-1:0] set_reg[0:N-1];
@@ -193,6 +204,17 @@ module zl2_evict #(
 
   assign look_match = look_found;
   assign look_index = look_pick;
+  assign look_held = state_reg[look_pick] == V_HELD;
+
+  reg [N-1:0] held_vec;
+  always @(*) begin : held_entries
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      held_vec[i] = state_reg[i] == V_HELD;
+    end
+  end
+
+  assign all_held = &held_vec;
   assign busy = busy_vec;
 
   // Inverse lookups
@@ -237,12 +259,19 @@ module zl2_evict #(
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // A victim whose occupant cannot be read has no safe memory address, so
-  // its data is dropped and the loss is reported.
-  wire inv_bad = inv_rsp_valid && (inv_rsp_error || inv_rsp_no_occupant);
+  // A frame with no occupant holds no OS page, so its data is dropped and a
+  // dirty loss is reported. A parity error leaves the occupant unknown while
+  // cores may still hold the line, so the entry is held and reported with its
+  // cache address (frame and line).
+  wire inv_none = inv_rsp_valid && inv_rsp_no_occupant && !inv_rsp_error;
+  wire inv_lost = inv_rsp_valid && inv_rsp_error;
+  wire [CPN_W-1:0] lost_cpn = frame_cpn[inv_fifo_index];
+  wire [LINE_IN_PAGE_W-1:0] lost_line = set_reg[inv_fifo_index][LINE_IN_PAGE_W-1:0];
 
-  assign m_err_valid = inv_bad && dirty_reg[inv_fifo_index];
-  assign m_err_addr = {inv_rsp_page, set_reg[inv_fifo_index][LINE_IN_PAGE_W-1:0]};
+  assign m_err_valid = (inv_none && dirty_reg[inv_fifo_index]) || inv_lost;
+  assign m_err_addr = inv_lost ? {lost_cpn[PAGE_W-1:0], lost_line} : {inv_rsp_page, lost_line};
+  assign held_valid = inv_lost;
+  assign held_cpn = lost_cpn;
 
   // Snoop choice
   reg [NUM_CORES-1:0] core_credit;
@@ -401,7 +430,7 @@ module zl2_evict #(
           && pending_reg[i] == {NUM_CORES{1'b0}} && !dirty_reg[i]) begin
         release_vec[i] = 1'b1;
       end
-      if (state_reg[i] == V_ADDR && inv_bad && inv_fifo_index == i[EV_W-1:0]) begin
+      if (state_reg[i] == V_ADDR && inv_none && inv_fifo_index == i[EV_W-1:0]) begin
         release_vec[i] = 1'b1;
       end
       for (p = 0; p < 2; p = p + 1) begin
@@ -440,6 +469,8 @@ module zl2_evict #(
       end else begin
         if (release_vec[i]) begin
           state_reg[i] <= V_FREE;
+        end else if (state_reg[i] == V_ADDR && inv_lost && inv_fifo_index == i[EV_W-1:0]) begin
+          state_reg[i] <= V_HELD;
         end else if (state_reg[i] == V_ADDR && have_data_reg[i] && have_addr_reg[i]) begin
           state_reg[i] <= V_SNOOP;
         end else if (state_reg[i] == V_SNOOP && to_send_reg[i] == {NUM_CORES{1'b0}}

@@ -548,6 +548,10 @@ module zl2_tagdir #(
   wire [TAG_W-1:0] ev_look_tag;
   wire ev_look_match;
   wire [EV_W-1:0] ev_look_index;
+  wire ev_look_held;
+  wire ev_all_held;
+  wire ev_held_valid;
+  wire [CPN_W-1:0] ev_held_cpn;
   wire ev_alloc_valid;
   wire [EV_W-1:0] ev_alloc_index;
   wire [SET_W-1:0] ev_alloc_set;
@@ -582,6 +586,10 @@ module zl2_tagdir #(
       .look_tag(ev_look_tag),
       .look_match(ev_look_match),
       .look_index(ev_look_index),
+      .look_held(ev_look_held),
+      .all_held(ev_all_held),
+      .held_valid(ev_held_valid),
+      .held_cpn(ev_held_cpn),
       .alloc_valid(ev_alloc_valid),
       .alloc_index(ev_alloc_index),
       .alloc_set(ev_alloc_set),
@@ -773,6 +781,10 @@ module zl2_tagdir #(
       .ev_look_tag(ev_look_tag),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
+      .ev_look_held(ev_look_held),
+      .ev_all_held(ev_all_held),
+      .ev_held_valid(ev_held_valid),
+      .ev_held_cpn(ev_held_cpn),
       .ev_free_valid(ev_free_valid),
       .ev_free_index(ev_free_index),
       .ev_alloc_valid(ev_alloc_valid),

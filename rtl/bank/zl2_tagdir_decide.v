@@ -33,6 +33,7 @@ module zl2_tagdir_decide #(
     victim_found,
     victim_way,
     victim_needs_evict,
+    victim_stuck,
     set_bad,
     trk_look_match,
     trk_look_index,
@@ -44,6 +45,8 @@ module zl2_tagdir_decide #(
     trk_free_index,
     ev_look_match,
     ev_look_index,
+    ev_look_held,
+    ev_all_held,
     ev_free_valid,
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
@@ -162,6 +165,7 @@ module zl2_tagdir_decide #(
   input victim_found;
   input [WAY_W-1:0] victim_way;
   input victim_needs_evict;
+  input victim_stuck;
   input set_bad;
   // Tracker and eviction buffer lookups
   input trk_look_match;
@@ -174,6 +178,8 @@ module zl2_tagdir_decide #(
   input [TRK_W-1:0] trk_free_index;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
+  input ev_look_held;
+  input ev_all_held;
   input ev_free_valid;
   // Remap answer and queue space
   input lk_rsp_stale;
@@ -533,6 +539,8 @@ module zl2_tagdir_decide #(
           end else if (trk_look_match) begin
             dec_action = A_WAIT_LINE;
             dec_wait = trk_look_index;
+          end else if (ev_look_match && ev_look_held) begin
+            serve_error();
           end else if (ev_look_match) begin
             dec_action = A_WAIT_EVICT;
             dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
@@ -583,7 +591,8 @@ module zl2_tagdir_decide #(
           dec_link_valid = c_flag_reg;
           if (stale || !record_matches || hit) begin
             dec_fill_code = RES_NACK;
-          end else if (c_err_reg || set_bad) begin
+          end else if (c_err_reg || set_bad || victim_stuck
+                       || (victim_needs_evict && ev_all_held)) begin
             dec_trk = 1'b1;
             dec_trk_state = T_ACK_WAIT;
             dec_respond_data = 1'b1;
@@ -671,7 +680,7 @@ module zl2_tagdir_decide #(
             dec_ecc_done = 1'b1;
           end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
             dec_ecc_retry = 1'b1;
-          end else if (line_dirty) begin
+          end else if (line_dirty || ev_all_held) begin
             dec_entry_write = 1'b1;
             dec_entry[E_POISON] = 1'b1;
             dec_ecc_done = 1'b1;

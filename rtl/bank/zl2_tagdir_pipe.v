@@ -75,6 +75,10 @@ module zl2_tagdir_pipe #(
     ev_look_tag,
     ev_look_match,
     ev_look_index,
+    ev_look_held,
+    ev_all_held,
+    ev_held_valid,
+    ev_held_cpn,
     ev_free_valid,
     ev_free_index,
     ev_alloc_valid,
@@ -227,6 +231,13 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] ev_look_tag;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
+  input ev_look_held;
+  input ev_all_held;
+  input ev_held_valid;
+  // Only the inverse set bits of a held frame are kept
+  // verilator lint_off UNUSEDSIGNAL
+  input [CPN_W-1:0] ev_held_cpn;
+  // verilator lint_on UNUSEDSIGNAL
   input ev_free_valid;
   input [EV_W-1:0] ev_free_index;
   output ev_alloc_valid;
@@ -563,6 +574,18 @@ module zl2_tagdir_pipe #(
   assign ev_look_set = c_set;
   assign ev_look_tag = c_tag;
 
+  // Inverse sets of held victims. Their frames are never chosen again, so each
+  // parity error costs at most a few eviction entries.
+  reg [REMAP_SETS-1:0] held_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_set_reg <= {REMAP_SETS{1'b0}};
+    end else if (ev_held_valid) begin
+      held_set_reg[ev_held_cpn[BANK_W+:REMAP_SET_W]] <= 1'b1;
+    end
+  end
+
   // Way decode and victim choice
   wire [WAYS-1:0] way_valid;
   wire hit;
@@ -571,6 +594,7 @@ module zl2_tagdir_pipe #(
   wire [WAY_W-1:0] victim_way;
   wire [ENTRY_W-1:0] victim_entry;
   wire victim_needs_evict;
+  wire victim_stuck;
   wire [PLRU_W-1:0] plru_next;
   wire plru_touch;
   wire [WAY_W-1:0] plru_touch_way;
@@ -583,7 +607,9 @@ module zl2_tagdir_pipe #(
       .SET_WORD_W(SET_WORD_W)
   ) u_victim (
       .word(c_word),
+      .set(c_set),
       .tag(c_tag),
+      .held_sets(held_set_reg),
       .busy_ways(trk_look_busy_ways),
       .touch_valid(plru_touch),
       .touch_way(plru_touch_way),
@@ -595,6 +621,7 @@ module zl2_tagdir_pipe #(
       .victim_way(victim_way),
       .victim_entry(victim_entry),
       .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
       .plru_next(plru_next)
   );
 
@@ -664,6 +691,7 @@ module zl2_tagdir_pipe #(
       .victim_found(victim_found),
       .victim_way(victim_way),
       .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
       .set_bad(set_bad),
       .trk_look_match(trk_look_match),
       .trk_look_index(trk_look_index),
@@ -675,6 +703,8 @@ module zl2_tagdir_pipe #(
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
+      .ev_look_held(ev_look_held),
+      .ev_all_held(ev_all_held),
       .ev_free_valid(ev_free_valid),
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),

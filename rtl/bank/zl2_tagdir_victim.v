@@ -1,7 +1,9 @@
 // Way decode and victim choice of tag stage C. We split the set word into its
 // ways, find the hit way and any bad parity, and pick a victim that is valid,
 // not poisoned and not busy in the tracker (an invalid way first, else the
-// pseudo-LRU choice). The decision block tells us which way it touches.
+// pseudo-LRU choice). A way whose frame falls in an inverse set held for a
+// parity error is never a victim. The decision block tells us which way it
+// touches.
 module zl2_tagdir_victim #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -10,7 +12,9 @@ module zl2_tagdir_victim #(
     parameter SET_WORD_W = 736
 ) (
     word,
+    set,
     tag,
+    held_sets,
     busy_ways,
     touch_valid,
     touch_way,
@@ -22,6 +26,7 @@ module zl2_tagdir_victim #(
     victim_way,
     victim_entry,
     victim_needs_evict,
+    victim_stuck,
     plru_next
 );
 
@@ -39,7 +44,9 @@ module zl2_tagdir_victim #(
   localparam PLRU_W = 15;
 
   input [SET_WORD_W-1:0] word;
+  input [SET_W-1:0] set;
   input [TAG_W-1:0] tag;
+  input [REMAP_SETS-1:0] held_sets;
   input [WAYS-1:0] busy_ways;
   input touch_valid;
   input [WAY_W-1:0] touch_way;
@@ -51,6 +58,7 @@ module zl2_tagdir_victim #(
   output [WAY_W-1:0] victim_way;
   output [ENTRY_W-1:0] victim_entry;
   output victim_needs_evict;
+  output victim_stuck;
   output [PLRU_W-1:0] plru_next;
 
   // Way fields
@@ -58,7 +66,12 @@ module zl2_tagdir_victim #(
   reg [WAYS-1:0] way_hit;
   reg [WAYS-1:0] way_poison;
   reg [WAYS-1:0] way_parity_bad;
+  reg [WAYS-1:0] way_held;
   reg [ENTRY_W-1:0] way_entry[0:WAYS-1];
+  // Frame of a way above its bank bits, of which the inverse set uses the lowest
+  // verilator lint_off UNUSEDSIGNAL
+  reg [TAG_W+SET_W-1:0] way_frame;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin : way_fields
     integer w;
@@ -68,6 +81,8 @@ module zl2_tagdir_victim #(
       way_hit[w] = way_entry[w][E_VALID] && way_entry[w][E_TAG_LSB+:TAG_W] == tag;
       way_poison[w] = way_entry[w][E_VALID] && way_entry[w][E_POISON];
       way_parity_bad[w] = ^way_entry[w];
+      way_frame = {way_entry[w][E_TAG_LSB+:TAG_W], set} >> LINE_IN_PAGE_W;
+      way_held[w] = held_sets[way_frame[REMAP_SET_W-1:0]];
     end
   end
 
@@ -93,7 +108,7 @@ module zl2_tagdir_victim #(
   assign parity_error = |way_parity_bad;
 
   // Victim choice
-  wire [WAYS-1:0] victim_allowed = valid_vec & ~way_poison & ~busy_ways;
+  wire [WAYS-1:0] victim_allowed = valid_vec & ~way_poison & ~way_held & ~busy_ways;
   wire plru_victim_valid;
   wire [WAY_W-1:0] plru_victim_way;
 
@@ -112,5 +127,9 @@ module zl2_tagdir_victim #(
   assign victim_way = any_invalid ? invalid_way : plru_victim_way;
   assign victim_entry = way_entry[victim_way];
   assign victim_needs_evict = !any_invalid;
+
+  // No way can ever be chosen, because none is busy and every one is
+  // poisoned or held, so waiting for one would hang the fill
+  assign victim_stuck = !victim_found && (valid_vec & busy_ways) == {WAYS{1'b0}};
 
 endmodule

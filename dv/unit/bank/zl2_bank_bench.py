@@ -240,6 +240,7 @@ class Agent:
         operation = 0 if fields["op"] == OP_SNP_INV else 1
         previous = bench.model.snoop(core, operation, line)
         bench.snoops += 1
+        bench.snooped.append(line)
         if fields["txn"] & 0x10:
             bench.evict_snoops += 1
         delay = bench.rng.randint(*bench.knobs.snoop_delay)
@@ -582,6 +583,7 @@ class BankBench:
         self.retries = 0
         self.lost_upgrades = 0
         self.evict_snoops = 0
+        self.snooped = []
         self.snoops = 0
         self.snoop_data = 0
         self.fills = 0

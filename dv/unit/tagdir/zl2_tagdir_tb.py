@@ -111,6 +111,36 @@ async def ecc_on_hits(dut):
 
 
 @cocotb.test()
+async def victim_with_sharers_without_address(dut):
+    """A clean victim whose inverse entry has a parity error stays tracked with its sharers and is reported."""
+    bench = await started(dut, SEED + 6)
+    pages = bench.pages(20)
+    offset = 13
+    kept = (pages[0] << 6) | offset
+    for core in (0, 2):
+        bench.agents[core // 2].new_request(core, RD_SHARED, kept)
+        await bench.drain()
+    bench.inv_error_frames = {pages[0]}
+    bench.error_lines = {kept}
+    snoops_before = len(bench.snooped)
+    for index, page in enumerate(pages[1:]):
+        core = 4 + index % 4
+        bench.agents[core // 2].new_request(core, RD_SHARED, (page << 6) | offset)
+        await bench.drain()
+    remap_errors = [entry for entry in bench.errors_seen if entry[1] == ERR_REMAP]
+    check(remap_errors, "a victim with sharers and an unreadable inverse entry was dropped silently")
+    check(kept not in bench.snooped[snoops_before:], "a snoop went out for the line without an address")
+    for core in (0, 2):
+        check(bench.model.state(core, kept) != "I", f"core {core} lost its copy")
+
+    # The line is still tracked, so a new reader gets the error flag and never a second copy
+    answers_before = bench.error_answers
+    bench.agents[3].new_request(6, RD_SHARED, kept)
+    await bench.drain()
+    check(bench.error_answers == answers_before + 1, "a read of the held line was not answered with the error flag")
+
+
+@cocotb.test()
 async def fill_to_moved_frame(dut):
     """A fill for a frame whose page has moved away is refused and retried."""
     bench = await started(dut, SEED + 3)
