@@ -90,6 +90,9 @@ Weaknesses found
        Victims already in flight when the inverse set is recorded can each
        take one more, and with all 8 held, fills that need an eviction are
        answered with the error flag
+   * - access events of merges
+     - a MERGE that the MSHR answers with RETRY is counted again when its
+       request returns
    * - forward queue in the bank bench
      - every page of the bank testbench is homed in the bank, so its forward
        queue is filled only by stale requests (bank forward_queue_full)

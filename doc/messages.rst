@@ -268,3 +268,35 @@ Side-band between zl2_csr and each bank
    * - init_done
      - 1
      - the bank's init sweep has finished
+
+Bank events
+-----------
+
+Besides its ring messages, a bank reports every demand request it serves as
+the live bank on an access-event output, which the page counters will take.
+A read shared, read unique, upgrade or writeback gives exactly one event, in
+the cycle its tag pass commits. A stale request gives its event only when it
+comes back to the bank where the page lives, and a request answered with
+RETRY or with the error flag gives none. A MERGE that the MSHR later answers
+with RETRY is counted again when the request returns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - m_acc_valid
+     - 1
+     - one-cycle pulse per served demand request
+   * - m_acc_cpn
+     - CPN_W
+     - the frame the line lives in
+   * - m_acc_core
+     - CORE_W
+     - the requesting core
+   * - m_acc_hit
+     - 1
+     - the tag lookup hit (0 for a miss sent to the OS home and for a
+       writeback of a line the bank no longer holds)
+

@@ -39,6 +39,10 @@ module zl2_bank #(
     cfg_ctrl,
     cfg_thresh,
     cfg_rate_cap,
+    m_acc_valid,
+    m_acc_cpn,
+    m_acc_core,
+    m_acc_hit,
     m_err_valid,
     m_err_cause,
     m_err_addr,
@@ -82,6 +86,11 @@ module zl2_bank #(
   input [31:0] cfg_thresh;
   input [15:0] cfg_rate_cap;
   // verilator lint_on UNUSEDSIGNAL
+  // Demand accesses served here, for the page counters
+  output m_acc_valid;
+  output [CPN_W-1:0] m_acc_cpn;
+  output [CORE_W-1:0] m_acc_core;
+  output m_acc_hit;
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
@@ -409,6 +418,10 @@ module zl2_bank #(
   wire event_local_hit;
   wire event_remote_hit;
   wire event_miss;
+  wire acc_valid;
+  wire [CPN_W-1:0] acc_cpn;
+  wire [CORE_W-1:0] acc_core;
+  wire acc_hit;
   wire event_parity;
   wire quarantined;
   wire td_err_valid;
@@ -484,6 +497,10 @@ module zl2_bank #(
       .event_local_hit(event_local_hit),
       .event_remote_hit(event_remote_hit),
       .event_miss(event_miss),
+      .m_acc_valid(acc_valid),
+      .m_acc_cpn(acc_cpn),
+      .m_acc_core(acc_core),
+      .m_acc_hit(acc_hit),
       .event_parity(event_parity),
       .quarantined(quarantined),
       .m_err_valid(td_err_valid),
@@ -578,6 +595,11 @@ module zl2_bank #(
       err_addr_reg <= td_err_valid ? td_err_addr : remap_err_addr;
     end
   end
+
+  assign m_acc_valid = acc_valid;
+  assign m_acc_cpn = acc_cpn;
+  assign m_acc_core = acc_core;
+  assign m_acc_hit = acc_hit;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;

@@ -71,6 +71,10 @@ module zl2_tagdir #(
     event_local_hit,
     event_remote_hit,
     event_miss,
+    m_acc_valid,
+    m_acc_cpn,
+    m_acc_core,
+    m_acc_hit,
     event_parity,
     quarantined,
     m_err_valid,
@@ -148,6 +152,10 @@ module zl2_tagdir #(
   output event_local_hit;
   output event_remote_hit;
   output event_miss;
+  output m_acc_valid;
+  output [CPN_W-1:0] m_acc_cpn;
+  output [CORE_W-1:0] m_acc_core;
+  output m_acc_hit;
   output event_parity;
   output quarantined;
   output m_err_valid;
@@ -856,6 +864,10 @@ module zl2_tagdir #(
       .event_local_hit(event_local_hit),
       .event_remote_hit(event_remote_hit),
       .event_miss(event_miss),
+      .acc_valid(m_acc_valid),
+      .acc_cpn(m_acc_cpn),
+      .acc_core(m_acc_core),
+      .acc_hit(m_acc_hit),
       .event_parity(event_parity),
       .quarantined(quarantined),
       .err_valid(pipe_err_valid),

@@ -91,6 +91,8 @@ module zl2_tagdir_decide #(
     dec_local_hit,
     dec_remote_hit,
     dec_miss,
+    dec_access,
+    dec_access_hit,
     dec_ecc_done,
     dec_ecc_retry
 );
@@ -227,6 +229,8 @@ module zl2_tagdir_decide #(
   output dec_local_hit;
   output dec_remote_hit;
   output dec_miss;
+  output dec_access;
+  output dec_access_hit;
   output dec_ecc_done;
   output dec_ecc_retry;
 
@@ -332,6 +336,8 @@ module zl2_tagdir_decide #(
   reg dec_local_hit;
   reg dec_remote_hit;
   reg dec_miss;
+  reg dec_access;
+  reg dec_access_hit;
   reg dec_ecc_done;
   reg dec_ecc_retry;
   reg plru_touch;
@@ -437,6 +443,8 @@ module zl2_tagdir_decide #(
         dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                  c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
       end
+      dec_access = !is_merged;
+      dec_access_hit = 1'b1;
       dec_local_hit = is_read && !is_merged && local_core && !line_poison;
       dec_remote_hit = is_read && !is_merged && !local_core && !line_poison;
     end
@@ -500,6 +508,8 @@ module zl2_tagdir_decide #(
     dec_local_hit = 1'b0;
     dec_remote_hit = 1'b0;
     dec_miss = 1'b0;
+    dec_access = 1'b0;
+    dec_access_hit = 1'b0;
     dec_ecc_done = 1'b0;
     dec_ecc_retry = 1'b0;
     plru_touch = 1'b0;
@@ -524,11 +534,13 @@ module zl2_tagdir_decide #(
           end else if (set_bad) begin
             serve_error();
           end else if (trk_look_match && trk_look_miss_record && is_writeback) begin
+            dec_access = 1'b1;
             dec_rsp = 1'b1;
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                      c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
           end else if (trk_look_match && trk_look_miss_record) begin
             if (miss_push_ready) begin
+              dec_access = 1'b1;
               dec_fwd = 1'b1;
               dec_home = home_local;
               dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MERGE, c_core_reg,
@@ -547,12 +559,14 @@ module zl2_tagdir_decide #(
           end else if (hit) begin
             serve_hit();
           end else if (is_writeback) begin
+            dec_access = 1'b1;
             dec_rsp = 1'b1;
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                      c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
           end else if (!trk_free_valid) begin
             dec_action = A_WAIT_ANY;
           end else if (miss_push_ready) begin
+            dec_access = 1'b1;
             dec_fwd = 1'b1;
             dec_home = home_local;
             dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MISS, c_core_reg,

@@ -150,6 +150,10 @@ module zl2_tagdir_pipe #(
     event_local_hit,
     event_remote_hit,
     event_miss,
+    acc_valid,
+    acc_cpn,
+    acc_core,
+    acc_hit,
     event_parity,
     quarantined,
     err_valid,
@@ -321,6 +325,10 @@ module zl2_tagdir_pipe #(
   output event_local_hit;
   output event_remote_hit;
   output event_miss;
+  output acc_valid;
+  output [CPN_W-1:0] acc_cpn;
+  output [CORE_W-1:0] acc_core;
+  output acc_hit;
   output event_parity;
   output quarantined;
   output err_valid;
@@ -658,6 +666,8 @@ module zl2_tagdir_pipe #(
   wire dec_local_hit;
   wire dec_remote_hit;
   wire dec_miss;
+  wire dec_access;
+  wire dec_access_hit;
   wire dec_ecc_done;
   wire dec_ecc_retry;
 
@@ -749,6 +759,8 @@ module zl2_tagdir_pipe #(
       .dec_local_hit(dec_local_hit),
       .dec_remote_hit(dec_remote_hit),
       .dec_miss(dec_miss),
+      .dec_access(dec_access),
+      .dec_access_hit(dec_access_hit),
       .dec_ecc_done(dec_ecc_done),
       .dec_ecc_retry(dec_ecc_retry)
   );
@@ -924,6 +936,12 @@ module zl2_tagdir_pipe #(
   assign event_local_hit = go && dec_local_hit;
   assign event_remote_hit = go && dec_remote_hit;
   assign event_miss = go && dec_miss;
+
+  // Demand access served here as the live bank, for the page counters
+  assign acc_valid = go && slot_op && dec_access;
+  assign acc_cpn = c_cpn_reg;
+  assign acc_core = c_core_reg;
+  assign acc_hit = dec_access_hit;
   assign event_parity = parity_new;
 
   assign err_valid = event_parity || e_err_valid;

@@ -552,6 +552,13 @@ module zl2_top #(
           .cfg_ctrl(cfg_ctrl),
           .cfg_thresh(cfg_thresh),
           .cfg_rate_cap(cfg_rate_cap),
+          // The page counters that take the access events are not built yet
+          // verilator lint_off PINCONNECTEMPTY
+          .m_acc_valid(),
+          .m_acc_cpn(),
+          .m_acc_core(),
+          .m_acc_hit(),
+          // verilator lint_on PINCONNECTEMPTY
           .m_err_valid(err_valid[bank]),
           .m_err_cause(err_cause[bank*ERR_CAUSE_W+:ERR_CAUSE_W]),
           .m_err_addr(err_addr[bank*LINE_ADDR_W+:LINE_ADDR_W]),

@@ -584,6 +584,7 @@ class BankBench:
         self.lost_upgrades = 0
         self.evict_snoops = 0
         self.snooped = []
+        self.accesses = []
         self.snoops = 0
         self.snoop_data = 0
         self.fills = 0
@@ -742,6 +743,9 @@ class BankBench:
 
         if int(dut.m_err_valid.value):
             self.errors_seen.append((self.cycle, int(dut.m_err_cause.value), int(dut.m_err_addr.value)))
+        if int(dut.m_acc_valid.value):
+            self.accesses.append((int(dut.m_acc_cpn.value), int(dut.m_acc_core.value),
+                                  int(dut.m_acc_hit.value)))
 
         # Events due now
         due = [event for event in self.events if event[0] <= self.cycle]

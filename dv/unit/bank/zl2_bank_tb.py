@@ -4,7 +4,7 @@ import os
 
 import cocotb
 
-from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, S, WRITEBACK
+from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, S, UPGRADE, WRITEBACK
 from zl2_bank_bench import BankBench, Knobs, check
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -102,6 +102,35 @@ async def own_home_miss_burst(dut):
     check(bench.model.completed == len(lines), f"{bench.model.completed} of {len(lines)} misses completed")
     check(bench.retries == 0, f"{bench.retries} RETRY answers to {len(lines)} misses with free MSHR entries")
     check(bench.fills == len(lines), f"{bench.fills} fills for {len(lines)} misses")
+
+
+@cocotb.test()
+async def access_events(dut):
+    """Every demand request served here as the live bank gives one access event with its frame, core and hit."""
+    bench = await started(dut, SEED + 14, ready_rate=1.0, eject_rate=1.0)
+    first, second, third = [(page << 6) | 3 for page in bench.pages(3)]
+    expected = []
+
+    async def served(core, op, line, hit):
+        request(bench, core, op, line)
+        await bench.drain()
+        expected.append((line >> 6, core, hit))
+
+    await served(0, RD_SHARED, first, 0)
+    await served(2, RD_SHARED, first, 1)
+    await served(2, UPGRADE, first, 1)
+    await served(2, WRITEBACK, first, 1)
+    await served(5, RD_UNIQUE, second, 0)
+    await served(4, RD_SHARED, second, 1)
+
+    # A stale request is counted once, when it comes back to this bank with its live frame
+    bench.knobs.stale_rate = 1.0
+    await served(7, RD_SHARED, third, 0)
+    bench.knobs.stale_rate = 0.0
+
+    dut._log.info(f"access events {bench.accesses}")
+    check(bench.retries == 0, f"{bench.retries} retries in a sequence that expects none")
+    check(bench.accesses == expected, f"access events {bench.accesses}, expected {expected}")
 
 
 @cocotb.test()
