@@ -334,8 +334,8 @@ Bank pipeline
 
 A bank's tag pipeline takes one operation per cycle and never stalls after
 the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill or an
-ingress slot and starts the tag and remap reads. Stage B registers the tag
-word. Stage C merges it with the write buffer, decodes the ways, makes the
+ingress slot and starts the tag and remap reads. Stage B reads the tag word
+and merges it with the write buffer. Stage C decodes the ways, makes the
 directory decision and writes the tag, tracker and queue entries in the same
 cycle. Stage D writes the data array and stage E sends the read data. An
 operation that C cannot finish goes back to its source (a slot action, a fill
@@ -356,7 +356,7 @@ operation kind), so the other modules stay as they are.
      - stage A pick and stage B registers
      - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``b_*``
    * - zl2_tagdir_victim
-     - way decode, hit way, tag parity, pseudo-LRU victim
+     - way decode, hit way, tag parity, pseudo-LRU victim, held inverse sets
      - tag word and tag in, ``victim_*``, ``hit*``, ``plru_next`` out
    * - zl2_tagdir_decide
      - stage C directory decision and message formation
@@ -370,8 +370,8 @@ operation kind), so the other modules stay as they are.
      - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
        ``ev_data_*`` out
    * - zl2_tagdir_egress
-     - snoop issue and credits, forward queue and REQ credits, response and
-       read-data queues
+     - snoop issue and credits, forward queue and REQ credits, home queue to
+       the own MSHR, response and read-data queues
      - ``*_push_*`` in, ring injection out
 
 Remapping and stale forwarding

@@ -65,6 +65,14 @@ Targets
        jobs, 22 of them in ``make test``
    * - 400 MHz on ASAP7
      - not closed; see doc/synthesis.rst
+   * - zl2_data macro inputs
+     - -4201.7 ps before placement (``make synth-unit UNIT=zl2_data``). The
+       register stage in front of the macros, with its extra read cycle
+       through the bank pipeline, is not made yet
+   * - tag stage C in one cycle
+     - -178.1 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
+       38 cells from a stage C register to the tag write word, measured
+       before the held-victim mask was added. Not pipelined yet
 
 Weaknesses found
 ----------------

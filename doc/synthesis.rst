@@ -297,6 +297,37 @@ Yosys also reports conflicting drivers on ``u_ctrl.candidate`` and
 ``u_data.slot`` in the ring channel. Both are module-level integers used as
 loop indices in more than one always block.
 
+Bank pipeline
+-------------
+
+These figures were taken after the tag pipeline was split into its own
+modules. The zl2_tagdir_pipe run holds stage C whole (way decode, parity,
+pseudo-LRU victim, tracker and eviction lookups, directory decision and
+commit) together with the scheduler, with its ports timed under the
+constraints above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst slack (ps)
+     - make target
+   * - zl2_data
+     - 31689
+     - -4201.7
+     - ``make synth-unit UNIT=zl2_data``
+   * - zl2_tagdir_pipe
+     - 24088
+     - -178.1
+     - ``make synth-unit UNIT=zl2_tagdir_pipe``
+
+The zl2_data path is the macro input fanout described above, unchanged. The
+worst stage C paths start at a stage C register and end at ``tag_wr_word``
+(the set word written back to the tag array), 38 cells deep. They were timed
+before the held-victim mask and the access events were added to stage C, so
+the current stage C is somewhat longer.
+
 Not run
 -------
 
