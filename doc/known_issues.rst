@@ -70,9 +70,9 @@ Targets
        register stage in front of the macros, with its extra read cycle
        through the bank pipeline, is not made yet
    * - tag stage C in one cycle
-     - -178.1 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
-       38 cells from a stage C register to the tag write word, measured
-       before the held-victim mask was added. Not pipelined yet
+     - -123.7 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
+       38 cells from a stage C register to the tag write word. Not pipelined
+       yet
 
 Weaknesses found
 ----------------

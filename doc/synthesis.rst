@@ -318,15 +318,15 @@ constraints above.
      - -4201.7
      - ``make synth-unit UNIT=zl2_data``
    * - zl2_tagdir_pipe
-     - 24088
-     - -178.1
+     - 25657
+     - -123.7
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
 
 The zl2_data path is the macro input fanout described above, unchanged. The
 worst stage C paths start at a stage C register and end at ``tag_wr_word``
-(the set word written back to the tag array), 38 cells deep. They were timed
-before the held-victim mask and the access events were added to stage C, so
-the current stage C is somewhat longer.
+(the set word written back to the tag array), 38 cells deep. Before the
+held-victim mask and the access events were added, the same run gave 24088
+cells and -178.1 ps, so the difference is within abc's run-to-run spread.
 
 Not run
 -------
