@@ -326,7 +326,7 @@ The zl2_data path is the macro input fanout described above, unchanged. The
 worst stage C paths start at a stage C register and end at ``tag_wr_word``
 (the set word written back to the tag array), 38 cells deep. Before the
 held-victim mask and the access events were added, the same run gave 24088
-cells and -178.1 ps, so the difference is within abc's run-to-run spread.
+cells and -178.1 ps.
 
 Not run
 -------

@@ -37,6 +37,11 @@ module zl2_tagdir_checker #(
     input logic m_req_valid,
     input logic m_req_ready,
     input logic [CF_W-1:0] m_req_flit,
+    input logic m_home_valid,
+    input logic m_home_ready,
+    input logic [CF_W-1:0] m_home_flit,
+    input logic m_acc_valid,
+    input logic res_slot_free,
     input logic m_rsp_valid,
     input logic m_rsp_ready,
     input logic [CF_W-1:0] m_rsp_flit,
@@ -118,6 +123,20 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_req_valid && !m_req_ready |=> m_req_valid && $stable(m_req_flit));
 
+  a_home_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_home_valid && !m_home_ready |=> m_home_valid && $stable(m_home_flit));
+
+  // The home queue carries only MISS and MERGE for this bank
+  a_home_to_self :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_home_valid |-> m_home_flit[CF_DST_LSB+:EP_W] == bank_ep(BANK_ID[STOP_W-1:0])
+      && (m_home_flit[CF_OP_LSB+:OP_W] == OP_MISS || m_home_flit[CF_OP_LSB+:OP_W] == OP_MERGE));
+
+  // An access event belongs to a slot request that leaves the pipeline
+  a_access_frees_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |-> res_slot_free);
+
   a_rsp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_valid && !m_rsp_ready |=> m_rsp_valid && $stable(m_rsp_flit));
@@ -166,6 +185,11 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .m_req_valid(m_req_valid),
     .m_req_ready(m_req_ready),
     .m_req_flit(m_req_flit),
+    .m_home_valid(m_home_valid),
+    .m_home_ready(m_home_ready),
+    .m_home_flit(m_home_flit),
+    .m_acc_valid(m_acc_valid),
+    .res_slot_free(res_slot_valid && res_slot_action == 3'd0),
     .m_rsp_valid(m_rsp_valid),
     .m_rsp_ready(m_rsp_ready),
     .m_rsp_flit(m_rsp_flit),
