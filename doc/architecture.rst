@@ -202,13 +202,16 @@ flit that can reach it.
 The lanes are ordered REQ, MIG, SNP, then RSP and DAT. A unit that takes a
 message from one lane may wait only on lanes later in that order, and RSP and
 DAT are consumed into tracker state at once. In the banks this gives two
-rules. A request never keeps its ingress slot while it waits for a REQ
-credit, so a request that must go to another bank (stale, or a miss to its OS
-home) moves to the four-entry forward queue, and the bank answers RETRY when
-that queue is full. A request that waits on a locked frame moves to the park
-buffer (RETRY when it is full). A request may keep its slot while it waits for
-a busy line, a tracker entry or an MSHR, because those clear through later
-lanes only. The MSHR sends nothing on the REQ lane except memory reads.
+rules. A request never keeps its ingress slot while it waits for a REQ credit,
+so a request that must go to another bank (stale, or a miss to its OS home)
+moves to the four-entry forward queue, and the bank answers RETRY when that
+queue is full. A MISS or MERGE whose OS home is the bank itself takes no REQ
+credit. It moves to the four-entry home queue, which feeds the bank's own MSHR
+directly, and the bank answers RETRY when that queue is full. A request that
+waits on a locked frame moves to the park buffer (RETRY when it is full). A
+request may keep its slot while it waits for a busy line, a tracker entry or
+an MSHR, because those clear through later lanes only. The MSHR sends nothing
+on the REQ lane except memory reads.
 
 We rely on one ordering property of the ring and no other. Messages on one
 lane from one source to one destination arrive in the order they were sent,
@@ -284,8 +287,9 @@ Miss::
    A  -- COMP_ACK -->  L'
 
 Because the home bank and the live bank are the same for a page that never
-moved, most misses send MISS and FILL to the bank's own endpoint through the
-stop bypass.
+moved, most misses stay inside one bank. The MISS goes from the tag block to
+the bank's own MSHR through the home queue, and the FILL and FILL_ACK come
+back to the bank's own endpoint through the stop bypass.
 
 MSHR and pending-miss records
 -----------------------------
@@ -324,6 +328,51 @@ The bridge acknowledges a memory write as soon as the line is in its write
 buffer and holds any later read of the line until the write response. The
 eviction buffer keeps the line, and requests to it wait, until that
 acknowledgment.
+
+Bank pipeline
+-------------
+
+A bank's tag pipeline takes one operation per cycle and never stalls after
+the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill or an
+ingress slot and starts the tag and remap reads. Stage B reads the tag word
+and merges it with the write buffer. Stage C decodes the ways, makes the
+directory decision and writes the tag, tracker and queue entries in the same
+cycle. Stage D writes the data array and stage E sends the read data. An
+operation that C cannot finish goes back to its source (a slot action, a fill
+code or a repair retry) and is offered again later.
+
+Each module below owns one part of this, and the signals named in the last
+column are the only ones that cross its boundary. Migration hooks are meant to
+join at the scheduler (a new source of operations) and at the decision (a new
+operation kind), so the other modules stay as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - owns
+     - boundary
+   * - zl2_tagdir_sched
+     - stage A pick and stage B registers
+     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``b_*``
+   * - zl2_tagdir_victim
+     - way decode, hit way, tag parity, pseudo-LRU victim, held inverse sets
+     - tag word and tag in, ``victim_*``, ``hit*``, ``plru_next`` out
+   * - zl2_tagdir_decide
+     - stage C directory decision and message formation
+     - stage C registers and lookups in, ``dec_*`` out
+   * - zl2_tagdir_pipe
+     - stage C commit: tag write, quarantine, tracker, eviction and queue
+       pushes, slot and fill outcomes
+     - ports of the tag pipeline
+   * - zl2_tagdir_readout
+     - stages D and E, uncorrectable-error repair register
+     - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
+       ``ev_data_*`` out
+   * - zl2_tagdir_egress
+     - snoop issue and credits, forward queue and REQ credits, home queue to
+       the own MSHR, response and read-data queues
+     - ``*_push_*`` in, ring injection out
 
 Remapping and stale forwarding
 ------------------------------
@@ -472,6 +521,22 @@ read as an invalid entry or as identity, because either reading can misplace
 dirty data. The bank logs it, raises the interrupt and quarantines the set.
 Requests that index a quarantined set are answered with the error flag, and
 nothing in it is filled, evicted or swapped until a clk reset.
+
+The eviction buffer learns a victim's OS page from the inverse table only
+after the victim has left the tag array. If that lookup fails parity, the
+bank can address neither the writeback nor the back-invalidation snoops, yet
+cores may still hold the line. We therefore never drop such a victim. Its
+eviction entry is held, with the line, its sharers and its dirty bit, until a
+clk reset, and the event is logged with cause 2 and the line's cache address.
+A request that finds the held entry is answered with the error flag (the
+remap unit has quarantined the inverse set, so the stale check flags it too).
+The tag pipeline records the inverse set and never picks a victim in a frame
+of that set again, so one parity error holds at most the victims already in
+flight. A fill that finds no possible victim (every way poisoned or held, none
+busy) or an eviction buffer whose every entry is held is answered with the
+error flag instead of waiting, and a clean line with an uncorrectable error is
+then poisoned instead of evicted, so nothing waits for an entry that never
+frees.
 
 Clocks and resets
 -----------------

@@ -65,6 +65,14 @@ Targets
        jobs, 22 of them in ``make test``
    * - 400 MHz on ASAP7
      - not closed; see doc/synthesis.rst
+   * - zl2_data macro inputs
+     - -4201.7 ps before placement (``make synth-unit UNIT=zl2_data``). The
+       register stage in front of the macros, with its extra read cycle
+       through the bank pipeline, is not made yet
+   * - tag stage C in one cycle
+     - -123.7 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
+       38 cells from a stage C register to the tag write word. Not pipelined
+       yet
 
 Weaknesses found
 ----------------
@@ -74,11 +82,6 @@ Weaknesses found
 
    * - weakness
      - detail
-   * - misses to a bank's own home serialize
-     - a bank sends its MISS and MERGE messages to itself through the stop
-       bypass on one bank-to-bank credit, so a burst of misses to the
-       bank's own pages is answered with many RETRYs (about three per request
-       in the bank's own-MSHR test)
    * - agent tail latency under overload
      - with two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
@@ -90,16 +93,24 @@ Weaknesses found
    * - one uncorrectable-error repair at a time
      - a second clean line with a double-bit error found while a repair is
        running is answered with the error flag and not repaired
-   * - victim with an unreadable inverse entry
-     - an eviction whose inverse lookup hits a parity error has no OS
-       address, so its data is dropped and its sharers are not
-       back-invalidated; the event is logged with cause 2
+   * - victims held for inverse parity errors
+     - each such victim keeps an eviction buffer entry until a clk reset.
+       Victims already in flight when the inverse set is recorded can each
+       take one more, and with all 8 held, fills that need an eviction are
+       answered with the error flag
+   * - access events of merges
+     - a MERGE that the MSHR answers with RETRY is counted again when its
+       request returns
+   * - forward queue in the bank bench
+     - every page of the bank testbench is homed in the bank, so its forward
+       queue is filled only by stale requests (bank forward_queue_full)
    * - one error event per cycle
      - a tag and a remap error in the same cycle are both counted, but only
        one reaches the error log
    * - a set with every way busy or poisoned
-     - refuses fills until a way frees; a set with 16 poisoned lines stays
-       unusable until a clk reset, because no flush exists yet
+     - refuses fills until a busy way frees. A fill to a set whose ways are
+       all poisoned or held is answered with the error flag, and the set
+       stays unusable until a clk reset, because no flush exists yet
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
