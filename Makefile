@@ -48,11 +48,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR_LINT) -f $(FILELIST) --top-module $(TOP) $(call verilator_params,$*)
 	$(SLANG_LINT) -f $(FILELIST) --top $(TOP) $(call slang_params,$*)
 
-# Tests run in parallel, each Verilator build with up to four compile jobs
-TEST_JOBS ?= 4
+# Tests run in parallel, one worker per core, and each Verilator build
+# compiles with two jobs. Longest entries start first (dv/conftest.py), and a
+# model already built from the same sources and parameters is reused.
+TEST_JOBS ?= $(shell nproc)
+TEST_BUILD_JOBS ?= 2
 
 test:
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) dv
+	ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest -q -n $(TEST_JOBS) dv
 
 # read_slang defines SYNTHESIS, so the RAM wrappers take their macro path and
 # the ASAP7 macros are read as black boxes
