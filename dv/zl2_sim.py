@@ -84,6 +84,13 @@ def build(name, toplevel, sources, parameters=None, build_args=()):
             shutil.copytree(Path(prebuilt) / name, build_dir, dirs_exist_ok=True,
                             ignore=shutil.ignore_patterns("zl2_build.*", "*_results.xml"))
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+        # Verilator rewrites every generated file, so a rebuild after a small
+        # change (a mutant, an edit) finds its unchanged objects through ccache
+        if shutil.which("ccache"):
+            os.environ.setdefault("OBJCACHE", "ccache")
+            os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+            os.environ.setdefault("CCACHE_NOHASHDIR", "1")
         start = time.monotonic()
         get_runner("verilator").build(
             sources=[str(s) for s in sources],

@@ -2,6 +2,7 @@
 """Apply each fault row of dv/mutants.tsv to its own copy of the repository and run its test."""
 
 import argparse
+import glob
 import os
 import re
 import shutil
@@ -14,11 +15,23 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 FIELDS = ["id", "unit", "file", "line", "old", "new", "test"]
 
+# How far from its recorded line a row's old text is looked for
+SEARCH_LINES = 60
+
 # A compile error names file:line:column. Assertion failures and $stop carry no column.
 BUILD_ERROR = re.compile(r"^%Error(-[A-Z0-9_]+)?: \S+:\d+:\d+: |^\S+\.(cpp|h):\d+:\d+: error:", re.M)
 
 # A kill needs a failed test case, a failed assertion or the cycle watchdog
 KILL = re.compile(r"\*\* \S+ +FAIL |Assertion failed|cycle watchdog expired|\d+ of \d+ tests failed")
+
+# A row whose test is "eqy TOP [NAME=VALUE ...]" is cleared by an equivalence
+# proof of TOP, flattened, at those parameters (run with --eqy). A row whose
+# test begins with "waived" has its reason in doc/verification.rst.
+EQY_TEST = re.compile(r"^eqy (\w+)((?: \w+=\d+)*)$")
+
+
+class TextGone(Exception):
+    pass
 
 
 def read_rows(table):
@@ -49,24 +62,124 @@ def copy_tree(destination):
                     ignore=shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build"))
 
 
+def locate(lines, row):
+    """Index of the row's old text, the occurrence nearest its recorded line within SEARCH_LINES."""
+    want = row["old"].strip()
+    recorded = int(row["line"]) - 1
+    hits = [index for index, text in enumerate(lines)
+            if text.strip() == want and abs(index - recorded) <= SEARCH_LINES]
+    if not hits:
+        raise TextGone(f"{row['id']}: '{want}' is not within {SEARCH_LINES} lines of "
+                       f"{row['file']}:{row['line']}")
+    hits.sort(key=lambda index: abs(index - recorded))
+    if len(hits) > 1 and abs(hits[0] - recorded) == abs(hits[1] - recorded):
+        raise TextGone(f"{row['id']}: '{want}' occurs at equal distance on both sides of "
+                       f"{row['file']}:{row['line']}")
+    return hits[0]
+
+
 def apply_fault(copy, row):
+    """Rewrite the row's line in the copy; return the line number used."""
     path = copy / row["file"]
+    if not path.exists():
+        raise TextGone(f"{row['id']}: {row['file']} does not exist")
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"].strip():
-        return False
+    index = locate(lines, row)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] if row["new"] else ""
     path.write_text("\n".join(lines))
-    return True
+    return index + 1
 
 
-def run_row(row, timeout):
+def source_files(unit):
+    files = []
+    for name in ("common.f", f"{unit}.f"):
+        for line in (ROOT / "rtl" / name).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line and not line.startswith(("+", "-")):
+                files.append(line)
+    return files
+
+
+def write_eqy(copy, row, top, parameters):
+    """Equivalence check of the unmutated tree (gold) against the copy (gate)."""
+    flow = os.environ.get("FLOW_HOME", "")
+    libs = sorted(glob.glob(f"{flow}/platforms/asap7/lib/NLDM/fakeram7_*.lib")
+                  + glob.glob(f"{flow}/platforms/asap7/lib/NLDM/fakeregfile_*.lib"))
+    if not libs:
+        raise TextGone(f"{row['id']}: no ASAP7 macro libraries under FLOW_HOME for the eqy run")
+    overrides = " ".join(f"-G {p}" for p in parameters)
+
+    def design(tree):
+        files = " ".join(str(tree / f) for f in source_files(row["unit"]))
+        return "\n".join([f"read_liberty -lib {lib}" for lib in libs] + [
+            f"read_slang -I {tree / 'rtl' / 'include'} --top {top} {overrides} {files}",
+            f"prep -top {top}",
+            "memory_map",
+            "opt_clean",
+        ])
+
+    config = copy / f"{row['id']}.eqy"
+    config.write_text(f"""[gold]
+{design(ROOT)}
+
+[gate]
+{design(copy)}
+
+# One partition per named signal rather than per bit
+[collect *]
+join *
+
+[strategy sat]
+use sat
+depth 2
+""")
+    return config
+
+
+def run_eqy(copy, row, match, timeout):
+    parameters = match.group(2).split()
+    config = write_eqy(copy, row, match.group(1), parameters)
+    start = time.monotonic()
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(copy / "eqy"), str(config)],
+                                cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", time.monotonic() - start
+    (copy / "mutant.log").write_text(result.stdout)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent", time.monotonic() - start
+    return "not-proved", time.monotonic() - start
+
+
+def run_row(row, timeout, eqy_only=False):
+    match = EQY_TEST.match(row["test"])
+    if row["test"].startswith("waived"):
+        return "waived", 0.0
+
+    # Equivalence proofs take minutes to an hour each, so they run only with --eqy
+    if match and not eqy_only:
+        return "eqy-row", 0.0
+
     copy = ROOT / "build" / "mutants" / row["id"]
     copy_tree(copy)
-    if not apply_fault(copy, row):
-        return "line-gone", 0.0
-    env = dict(os.environ, ZL2_BUILD=str(copy / "build" / "sim"))
+    try:
+        line = apply_fault(copy, row)
+    except TextGone as gone:
+        print(gone, file=sys.stderr)
+        return "text-gone", 0.0
+    if line != int(row["line"]):
+        print(f"{row['id']}: old text found at {row['file']}:{line}, recorded {row['line']}")
+
+    if match:
+        return run_eqy(copy, row, match, timeout)
+
+    # The mutant's model is compiled over a copy of the unmutated one, so only
+    # the generated files that change are compiled again. The bench stops at
+    # its first failed test case.
+    env = dict(os.environ, ZL2_BUILD=str(copy / "build" / "sim"),
+               ZL2_PREBUILT=str(ROOT / "build" / "sim"), COCOTB_MAX_FAILURES="1")
     start = time.monotonic()
     try:
         result = subprocess.run(
@@ -91,8 +204,11 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row of an enabled unit)")
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants.tsv")
     parser.add_argument("--enabled", type=Path, default=ROOT / "dv" / "mutants_enabled.txt")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="rows run side by side, each compiling with two jobs")
     parser.add_argument("--timeout", type=float, default=1200.0, help="wall-clock seconds per row")
+    parser.add_argument("--eqy", action="store_true",
+                        help="run only the rows cleared by an equivalence proof (eqy configs in build/mutants/<id>/)")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
@@ -101,23 +217,29 @@ def main():
     else:
         units = enabled_units(args.enabled)
         rows = [row for row in rows if row["unit"] in units]
+    if args.eqy:
+        rows = [row for row in rows if EQY_TEST.match(row["test"])]
     if not rows:
         print("no mutant rows selected")
         return 1
 
+    # Slow rows first, so the pool ends together
+    rows.sort(key=lambda row: ("bank" not in row["test"] and "top" not in row["test"], row["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.timeout), rows))
+        outcomes = list(pool.map(lambda row: run_row(row, args.timeout, args.eqy), rows))
+    order = sorted(range(len(rows)), key=lambda i: rows[i]["id"])
 
     report = ROOT / "build" / "mutants" / "results.tsv"
     report.parent.mkdir(parents=True, exist_ok=True)
     with report.open("w") as out:
         out.write("id\tunit\tresult\tseconds\ttest\n")
-        for row, (result, seconds) in zip(rows, outcomes):
+        for i in order:
+            row, (result, seconds) = rows[i], outcomes[i]
             out.write(f"{row['id']}\t{row['unit']}\t{result}\t{seconds:.0f}\t{row['test']}\n")
             print(f"{row['id']}  {row['unit']:8}  {result:11}  {seconds:6.0f} s  {row['file']}:{row['line']}")
-    killed = sum(1 for result, _ in outcomes if result == "killed")
-    print(f"{killed} killed, {len(rows) - killed} not killed, of {len(rows)}")
-    return 0 if killed == len(rows) else 1
+    cleared = sum(1 for result, _ in outcomes if result in ("killed", "equivalent", "eqy-row", "waived"))
+    print(f"{cleared} killed, proved equivalent by eqy or waived, {len(rows) - cleared} not, of {len(rows)}")
+    return 0 if cleared == len(rows) else 1
 
 
 if __name__ == "__main__":
