@@ -180,6 +180,10 @@ def run_row(row, timeout, eqy_only=False):
     # its first failed test case.
     env = dict(os.environ, ZL2_BUILD=str(copy / "build" / "sim"),
                ZL2_PREBUILT=str(ROOT / "build" / "sim"), COCOTB_MAX_FAILURES="1")
+    if shutil.which("ccache"):
+        env.setdefault("OBJCACHE", "ccache")
+        env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        env.setdefault("CCACHE_NOHASHDIR", "1")
     start = time.monotonic()
     try:
         result = subprocess.run(
