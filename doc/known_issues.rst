@@ -103,12 +103,6 @@ Weaknesses found
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
-   * - RAM read data hold
-     - the behavioural RAM models hold read data until the next read, while
-       the macros keep it for one cycle only. The single-port users take it
-       in that cycle, and the 1R1W users (agent read buffers, MSHR data, bank
-       landing buffers, bridge write buffer, remap tables) have not been
-       checked for a later use
    * - STATUS bit 1
      - always reads 0, because no migration runs
    * - top-level cover points never hit

@@ -57,12 +57,13 @@ The macros are black boxes to Yosys. The script reads their Liberty files with
 ``read_liberty -lib``, and OpenSTA times them from the same files.
 
 In the macro build, read data is valid only in the cycle after the read. On
-a single-port macro, a write to the same tile row changes it, whereas the
-behavioural model holds it. Both single-port users (zl2_data and the tag
-array) take the data in that cycle. The 1R1W users have not been checked for
-a later use. The Liberty models say nothing about a read and a write of one
-address in the same cycle, so the 1R1W mapping assumes that the old word is
-returned, as in the behavioural model.
+a single-port macro, a write to the same tile row changes it. The behavioural
+model behaves the same way in simulation: in every later cycle it returns the
+word XORed with a pattern that changes each cycle, so a design that uses the
+data late fails its tests. The flops that small arrays map to in synthesis
+hold the word, which is harmless. The Liberty models say nothing about a read
+and a write of one address in the same cycle, so the 1R1W mapping assumes
+that the old word is returned, as in the behavioural model.
 
 The table lists the arrays that map to macros.
 

@@ -208,7 +208,26 @@ module zl2_ram_sp #(
         end
       end
     end else begin : g_flops
+`ifdef SYNTHESIS
       assign rdata = rdata_reg;
+`else
+      // The macros keep read data for the cycle after the read only. Past
+      // that cycle the model returns the word XORed with a xorshift pattern
+      // that changes every cycle, so a late use fails in simulation.
+      localparam [WIDTH-1:0] SCRAMBLE_ONE = 1;
+
+      reg fresh_reg;
+      reg [WIDTH-1:0] scramble_reg;
+      wire [WIDTH-1:0] scramble_shift = scramble_reg ^ (scramble_reg << 13);
+      wire [WIDTH-1:0] scramble_mix = scramble_shift ^ (scramble_shift >> 7);
+
+      always @(posedge clk) begin
+        fresh_reg <= en && !we;
+        scramble_reg <= scramble_mix ^ (scramble_mix << 17) | SCRAMBLE_ONE;
+      end
+
+      assign rdata = fresh_reg ? rdata_reg : rdata_reg ^ scramble_reg;
+`endif
 
       always @(posedge clk) begin
         if (en) begin

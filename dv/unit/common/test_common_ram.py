@@ -1,4 +1,8 @@
-"""RAM wrappers against a dictionary of written words."""
+"""RAM wrappers against a dictionary of written words.
+
+Read data is valid in the cycle after the read only, as on the macros. In
+every later cycle the model must return another value, so a late use fails.
+"""
 
 import random
 
@@ -17,7 +21,9 @@ async def ram_sp_random(dut):
     start_clock(dut, CYCLES + 100)
     contents = {}
     pending = None
+    held = None
     reads = 0
+    stale = set()
     for cycle in range(CYCLES):
         await settle(dut)
         enable = int(rng.random() < 0.8)
@@ -30,17 +36,21 @@ async def ram_sp_random(dut):
         dut.wdata.value = data
         await sample()
 
-        # Read launched last cycle
+        # Read launched last cycle, else the last word read must be gone
         if pending is not None:
             assert int(dut.rdata.value) == pending, f"cycle {cycle}: rdata"
             reads += 1
+        elif held is not None:
+            assert int(dut.rdata.value) != held, f"cycle {cycle}: rdata held past its cycle"
+            stale.add(int(dut.rdata.value))
 
         pending = None
         if enable and write:
             contents[address] = data
-        elif enable and address in contents:
-            pending = contents[address]
-    assert reads > CYCLES // 4
+        elif enable:
+            pending = contents.get(address)
+            held = pending
+    assert reads > CYCLES // 4 and len(stale) > CYCLES // 10
 
 
 @cocotb.test()
@@ -49,7 +59,9 @@ async def ram_1r1w_random(dut):
     start_clock(dut, CYCLES + 100)
     contents = {}
     pending = None
+    held = None
     reads = 0
+    stale = set()
     collisions = 0
     for cycle in range(CYCLES):
         await settle(dut)
@@ -68,16 +80,20 @@ async def ram_1r1w_random(dut):
         if pending is not None:
             assert int(dut.rdata.value) == pending, f"cycle {cycle}: rdata"
             reads += 1
+        elif held is not None:
+            assert int(dut.rdata.value) != held, f"cycle {cycle}: rdata held past its cycle"
+            stale.add(int(dut.rdata.value))
 
         # A read of the word written in the same cycle sees the old word
         pending = None
-        if read and read_address in contents:
-            pending = contents[read_address]
-            if write and write_address == read_address:
+        if read:
+            pending = contents.get(read_address)
+            held = pending
+            if pending is not None and write and write_address == read_address:
                 collisions += 1
         if write:
             contents[write_address] = data
-    assert reads > CYCLES // 4 and collisions > 100
+    assert reads > CYCLES // 4 and collisions > 100 and len(stale) > CYCLES // 10
 
 
 def test_common_ram_sp():
