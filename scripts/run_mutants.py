@@ -2,7 +2,6 @@
 """Apply each fault row of dv/mutants.tsv to its own copy of the repository and run its test."""
 
 import argparse
-import glob
 import os
 import re
 import shutil
@@ -24,10 +23,13 @@ BUILD_ERROR = re.compile(r"^%Error(-[A-Z0-9_]+)?: \S+:\d+:\d+: |^\S+\.(cpp|h):\d
 # A kill needs a failed test case, a failed assertion or the cycle watchdog
 KILL = re.compile(r"\*\* \S+ +FAIL |Assertion failed|cycle watchdog expired|\d+ of \d+ tests failed")
 
-# A row whose test is "eqy TOP [NAME=VALUE ...]" is cleared by an equivalence
-# proof of TOP, flattened, at those parameters (run with --eqy). A row whose
-# test begins with "waived" has its reason in doc/verification.rst.
-EQY_TEST = re.compile(r"^eqy (\w+)((?: \w+=\d+)*)$")
+# A row whose test is "eqy TOP [FILE.v ...] [!SIGNAL ...] [NAME=VALUE ...]" is
+# cleared by an equivalence proof (run with --eqy) of TOP built from the
+# row's file and the files named, flattened, with every other module of the
+# unit as a black box, at those parameters. Signals marked ! are left
+# unmatched, so only their consumers are compared. A row whose test begins
+# with "waived" has its reason in doc/verification.rst.
+EQY_TEST = re.compile(r"^eqy (\w+)((?: \S+)*)$")
 
 
 class TextGone(Exception):
@@ -101,24 +103,23 @@ def source_files(unit):
     return files
 
 
-def write_eqy(copy, row, top, parameters):
+def write_eqy(copy, row, top, words):
     """Equivalence check of the unmutated tree (gold) against the copy (gate)."""
-    flow = os.environ.get("FLOW_HOME", "")
-    libs = sorted(glob.glob(f"{flow}/platforms/asap7/lib/NLDM/fakeram7_*.lib")
-                  + glob.glob(f"{flow}/platforms/asap7/lib/NLDM/fakeregfile_*.lib"))
-    if not libs:
-        raise TextGone(f"{row['id']}: no ASAP7 macro libraries under FLOW_HOME for the eqy run")
-    overrides = " ".join(f"-G {p}" for p in parameters)
+    files = [row["file"]] + [w for w in words if w.endswith(".v")]
+    unmatched = [w[1:] for w in words if w.startswith("!")]
+    parameters = [w.split("=") for w in words if "=" in w]
+    others = [f for f in source_files(row["unit"]) if f not in files]
+    chparam = " ".join(f"-set {name} {value}" for name, value in parameters)
 
     def design(tree):
-        files = " ".join(str(tree / f) for f in source_files(row["unit"]))
-        return "\n".join([f"read_liberty -lib {lib}" for lib in libs] + [
-            f"read_slang -I {tree / 'rtl' / 'include'} --top {top} {overrides} {files}",
-            f"prep -top {top}",
-            "memory_map",
-            "opt_clean",
-        ])
+        lines = [f"read_verilog -sv -lib -I {tree / 'rtl' / 'include'} " + " ".join(str(tree / f) for f in others)]
+        lines += [f"read_verilog -sv -I {tree / 'rtl' / 'include'} {tree / f}" for f in files]
+        if chparam:
+            lines.append(f"chparam {chparam} {top}")
+        lines += [f"prep -top {top}", "flatten", "memory_map", "opt_clean"]
+        return "\n".join(lines)
 
+    match = "".join(f"gold-nomatch *{name}\ngate-nomatch *{name}\n" for name in unmatched)
     config = copy / f"{row['id']}.eqy"
     config.write_text(f"""[gold]
 {design(ROOT)}
@@ -126,8 +127,13 @@ def write_eqy(copy, row, top, parameters):
 [gate]
 {design(copy)}
 
-# One partition per named signal rather than per bit
+[match *]
+{match}
+# Data buses in one partition each rather than one per bit
 [collect *]
+group *data*
+group *wdata*
+group *rdata*
 join *
 
 [strategy sat]
@@ -138,8 +144,7 @@ depth 2
 
 
 def run_eqy(copy, row, match, timeout):
-    parameters = match.group(2).split()
-    config = write_eqy(copy, row, match.group(1), parameters)
+    config = write_eqy(copy, row, match.group(1), match.group(2).split())
     start = time.monotonic()
     try:
         result = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(copy / "eqy"), str(config)],
