@@ -32,10 +32,16 @@ Features not built
    * - formal proofs (SymbiYosys) and coverage measurement
      - not started
    * - mutants in CI
-     - all 30 rows are drawn and were run once (doc/verification.rst,
-       Mutants). Only the units whose rows were all killed run in CI
-       (dv/mutants_enabled.txt); the survivors of the other units are listed
-       there
+     - the rows of the common blocks, ring, bank, agent and bridge run in CI
+       (dv/mutants_enabled.txt). The register block's rows are not enabled
+       yet. The eqy proofs of the equivalent rows run only with
+       ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
+       that makes one of them observable (doc/verification.rst, Mutants)
+   * - mutants M013 and M027
+     - neither killed nor proved. They change a value that no test can see
+       (a default that is overwritten before use), but the eqy proof of M027
+       stops at a register without reset and the proof of M013 was not run
+       to completion (doc/verification.rst, Mutants)
    * - make pnr and make synth
      - not written. Unit synthesis results so far are in doc/synthesis.rst.
 

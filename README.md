@@ -88,10 +88,14 @@ compile order, with rtl/include on the include path.
 | `make mutants` | the mutation runs of the enabled units |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 
-The test command is `make test`. `.ci/run` installs the Python packages it
-needs (cocotb 2.1, cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest,
-pytest-xdist) and runs lint, test and elab. Verilator, slang, Yosys and rumur
-come from the machine image.
+The test command is `make test`. It runs one pytest worker per core, longest
+entries first, and reuses a Verilator model already built from the same
+sources and parameters (a key file in each build folder under build/sim).
+`.ci/run` installs what it needs (ccache from Debian; cocotb 2.1,
+cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest and pytest-xdist from
+PyPI), runs lint and elab beside `make test`, and then the mutants of the
+enabled units, each compiled through ccache beside the model that the tests
+built. Verilator, slang, Yosys, eqy and rumur come from the machine image.
 
 ## Documents
 
