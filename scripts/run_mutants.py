@@ -129,11 +129,9 @@ def write_eqy(copy, row, top, words):
 
 [match *]
 {match}
-# Data buses in one partition each rather than one per bit
+# Data buses share one partition, rather than one per bit
 [collect *]
 group *data*
-group *wdata*
-group *rdata*
 join *
 
 [strategy sat]
