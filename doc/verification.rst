@@ -432,9 +432,11 @@ M018 is proved equivalent. Its gold and gate netlists of zl2_agent agree in
 all 128 partitions. For M027, all partitions of zl2_mem_write but one are
 proved. The exception is the AXI write ID register (aw_id_reg), which has no
 reset and holds its value between writes, so the induction cannot assume that
-the two copies start equal. The proof of M013 over zl2_tagdir (891 partitions)
-has not been run to completion. M013 and M027 stay open in
-doc/known_issues.rst.
+the two copies start equal. For M013, the first proof over zl2_tagdir failed
+on the pipe's fill result (fill_res_tracker), which does differ on a refused
+fill. The fill buffer reads that field only for an installed fill, so the row
+now leaves it unmatched as well, and that proof (891 partitions) has not been
+run to completion. M013 and M027 stay open in doc/known_issues.rst.
 
 Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
