@@ -67,8 +67,14 @@ Targets
        3.66, 3.27 and 3.05 percent with a proximity table per bank
        (storage test_storage_sweep, marked as expected failures)
    * - CI within ten minutes
-     - not met: ``bash .ci/run`` took 38 minutes on 8 cores shared with other
-       jobs, 22 of them in ``make test``
+     - not measured to the end. On the 8-core machine, shared with other
+       jobs at a load average of 37 to 77, ``bash .ci/run`` had finished 70
+       of the 75 test entries after 84 minutes, and the same run pinned to
+       two cores (``taskset -c 0,1``) 5 of them. The last entries to finish
+       are the 16-stop and 8-stop ring models and the top-level model. An
+       earlier run, before the model reuse and the scheduling of long
+       entries first, took 38 minutes. A figure on an idle machine is needed
+       to know whether the two-core run keeps within the 120-minute CI limit
    * - 400 MHz on ASAP7
      - not closed; see doc/synthesis.rst
 

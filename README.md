@@ -67,7 +67,8 @@ doc/known_issues.rst.
 | local read hit at zero load, full build | 12 cycles | 10 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
 | farthest bank (5 hops) at zero load, full build | 28 cycles | 18 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.94 per cycle | `ZL2_SLOW=1 make test` (dv/top, test_top_bank_throughput) |
-| `.ci/run` wall time on 8 cores shared with other jobs | 10 minutes | 38 minutes | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores shared with other jobs (load average 37 to 77) | 10 minutes | not finished: 70 of 75 test entries done after 84 minutes | `bash .ci/run` |
+| `.ci/run` wall time, pinned to 2 cores of the same shared machine | 10 minutes (CI limit 120) | not finished: 5 of 75 test entries done after 84 minutes | `taskset -c 0,1 bash .ci/run` |
 
 The entries run with ZL2_SLOW=1 (the full build, the 16-bank builds and the
 parameter sweeps) all passed, in 78 minutes on a shared 8-core machine, most
