@@ -32,10 +32,16 @@ Features not built
    * - formal proofs (SymbiYosys) and coverage measurement
      - not started
    * - mutants in CI
-     - all 30 rows are drawn and were run once (doc/verification.rst,
-       Mutants). Only the units whose rows were all killed run in CI
-       (dv/mutants_enabled.txt); the survivors of the other units are listed
-       there
+     - the rows of the common blocks, ring, bank, agent and bridge run in CI
+       (dv/mutants_enabled.txt). The register block's rows are not enabled
+       yet. The eqy proofs of the equivalent rows run only with
+       ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
+       that makes one of them observable (doc/verification.rst, Mutants)
+   * - mutants M013 and M027
+     - neither killed nor proved. They change a value that no test can see
+       (a default that is overwritten before use), but the eqy proof of M027
+       stops at a register without reset and the proof of M013 was not run
+       to completion (doc/verification.rst, Mutants)
    * - make pnr and make synth
      - not written. Unit synthesis results so far are in doc/synthesis.rst.
 
@@ -61,8 +67,14 @@ Targets
        3.66, 3.27 and 3.05 percent with a proximity table per bank
        (storage test_storage_sweep, marked as expected failures)
    * - CI within ten minutes
-     - not met: ``bash .ci/run`` took 38 minutes on 8 cores shared with other
-       jobs, 22 of them in ``make test``
+     - not measured to the end. On the 8-core machine, shared with other
+       jobs at a load average of 37 to 77, ``bash .ci/run`` had finished 70
+       of the 75 test entries after 84 minutes, and the same run pinned to
+       two cores (``taskset -c 0,1``) 5 of them. The last entries to finish
+       are the 16-stop and 8-stop ring models and the top-level model. An
+       earlier run, before the model reuse and the scheduling of long
+       entries first, took 38 minutes. A figure on an idle machine is needed
+       to know whether the two-core run keeps within the 120-minute CI limit
    * - 400 MHz on ASAP7
      - not closed; see doc/synthesis.rst
    * - zl2_data macro inputs
@@ -114,12 +126,6 @@ Weaknesses found
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
-   * - RAM read data hold
-     - the behavioural RAM models hold read data until the next read, while
-       the macros keep it for one cycle only. The single-port users take it
-       in that cycle, and the 1R1W users (agent read buffers, MSHR data, bank
-       landing buffers, bridge write buffer, remap tables) have not been
-       checked for a later use
    * - STATUS bit 1
      - always reads 0, because no migration runs
    * - top-level cover points never hit
