@@ -161,12 +161,33 @@ tie), and endpoints of one stop talk through a bypass inside the stop. At
 RING_DATA_W = 256 a line takes two data flits, which the receiver reassembles
 by source and transaction, in either order.
 
+Every lane of every endpoint enters its stop through a two-entry injection
+queue. The ready of an injection port is the room in that queue and nothing
+else, so an endpoint's handshake never waits on the ring arbitration, which
+looks at every lane of the stop. The queue heads then compete for the ring.
+A flit spends one cycle in its queue before it can leave, so it reaches a
+stop h hops away h + 1 cycles after its handshake.
+
 A stop injects into an empty slot, and transit flits go first. Among its own
-lanes a stop prefers RSP, then SNP, then REQ on the control ring, and DAT over
-MIG on the data ring, except that a MIG flit that has waited four cycles wins
-the next free slot. A stop that has waited STARVE_CYCLES (32) to inject
-reserves the next slot freed by a downstream ejection, and no other stop fills
-a reserved slot.
+queue heads a stop prefers RSP, then SNP, then REQ on the control ring, and
+DAT over MIG on the data ring, except that a MIG head that has waited four
+cycles wins the next free slot. A stop that has waited STARVE_CYCLES (32) to
+inject reserves the next slot freed by a downstream ejection, and no other
+stop fills a reserved slot.
+
+A head for an endpoint of its own stop skips the ring and leaves through one
+of that endpoint's two ejection slots that no arriving flit uses in that
+cycle, so at zero load it is delivered the cycle after its handshake. If both
+directions deliver to that endpoint in every cycle, no slot is ever free. A
+stop whose heads for one endpoint have waited STARVE_CYCLES without an
+ejection therefore marks the next slot it sends in each direction, unless
+another stop has reserved that slot. The mark works like a starvation
+reservation: nobody fills the slot, it comes home empty NUM_STOPS cycles
+later, and in that cycle every ejection slot of that direction is free. A
+head that leaves through such a slot keeps the count, so while heads wait the
+stop marks again as soon as a mark comes home, one slot per trip in each
+direction. With at most three heads for one endpoint, a bypass head waits at
+most STARVE_CYCLES + 1 + 3 (NUM_STOPS + 2) cycles.
 
 Because nothing in the ring waits, every receiver must have room for every
 flit that can reach it.
@@ -501,8 +522,8 @@ handshake to the first read-data beat.
        data 2, response and stop 2, agent 1
      - 11
      - 12
-   * - farthest bank, 5 hops each way
-     - 21
+   * - farthest bank, 5 hops and an injection queue each way
+     - 23
      - 28
    * - request to a page being swapped, zero load
      - about 170

@@ -198,3 +198,41 @@ Found by the protocol models
        stage's write, compared by set.
      - model check pipe (pipe_bypass_plan shows the plan's failure); bank
        back_to_back_hits and random_traffic
+
+Found in synthesis and in the ring bench
+----------------------------------------
+
+These cases came up after the RTL was written, the first from the unit
+synthesis and the second from a reading of the bypass. Both changed the ring
+stop, so they are held to the same standard as the rows above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - T1
+     - The injection ready of a stop came out of the arbitration over every
+       lane of the stop, so a request valid from one endpoint reached the
+       response ready of another through about 30 cells (672 ps short of
+       2.5 ns in the unit synthesis).
+     - requirement missed (400 MHz)
+     - Two-entry injection queue per lane and endpoint, whose ready is its
+       own room. Bypass heads eject straight from the queue, so the local
+       read hit keeps its latency, and a ring flit gains one cycle.
+     - ring, every test (the bench models the queues); make synth, cluster
+       timing
+   * - T2
+     - A bypass flit waited without bound when both ring directions ejected
+       to its endpoint in every cycle, because it may only use an ejection
+       slot that no ring flit takes.
+     - hang
+     - After STARVE_CYCLES the stop marks a slot in each direction, which
+       comes home empty and frees an ejection slot, once per trip while
+       heads wait.
+     - ring test_bypass_starvation (fails on the previous stop: no bypass
+       flit delivered during the flood)

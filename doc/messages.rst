@@ -196,9 +196,14 @@ and a flit. The ejection ports are valid and a flit, with no ready, because a
 receiver always takes what reaches it: bit e*2+d carries what arrives from
 direction d (0 clockwise, 1 counter-clockwise) in this cycle, and a flit
 between two endpoints of the same stop is delivered in an ejection slot that
-is free in that cycle. Such a flit waits in a two-entry queue per
-destination endpoint and ring, so its injection is ready while that queue has
-room.
+is free in that cycle. Every injection port feeds a two-entry queue, and its
+ready is asserted exactly while that queue has room, whatever the other ports
+offer. An endpoint must hold valid and the flit until ready.
+
+A flit for another endpoint of the same stop reaches it no later than
+STARVE_CYCLES + 1 + 3 (NUM_STOPS + 2) cycles after it becomes the head of its
+queue, even when ring flits arrive for that endpoint from both sides in every
+cycle (doc/architecture.rst, Ring).
 
 .. list-table::
    :header-rows: 1

@@ -211,6 +211,7 @@ module zl2_ring_bypass_checker #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic [CANDIDATES-1:0] waiting,
     input logic [CANDIDATES-1:0] taken,
     input logic                  ring_cw,
     input logic                  ring_ccw,
@@ -218,35 +219,31 @@ module zl2_ring_bypass_checker #(
     input logic                  eject_ccw
 );
 
-  // What was taken for an endpoint and not yet delivered stays between zero
-  // and two, and a waiting flit leaves whenever a slot is free
-  int queued;
+  // Heads for an endpoint leave exactly when and as often as the ring leaves
+  // its ejection slots free
+  int waiting_now;
   int taken_now;
   int delivered_now;
 
   always_comb begin
+    waiting_now = $countones(waiting);
     taken_now = $countones(taken);
     delivered_now = int'(eject_cw && !ring_cw) + int'(eject_ccw && !ring_ccw);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) queued <= 0;
-    else queued <= queued + taken_now - delivered_now;
-  end
+  a_bypass_taken_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken & ~waiting) == '0);
 
-  a_bypass_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) delivered_now <= queued);
-
-  a_bypass_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) queued + taken_now - delivered_now <= 2);
+  a_bypass_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n) delivered_now == taken_now);
 
   a_bypass_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queued > 0 && !(ring_cw && ring_ccw) |-> delivered_now > 0);
+      waiting_now > 0 && !(ring_cw && ring_ccw) |-> delivered_now > 0);
 
   a_bypass_both :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queued > 1 && !ring_cw && !ring_ccw |-> delivered_now == 2);
+      waiting_now > 1 && !ring_cw && !ring_ccw |-> delivered_now == 2);
 
 endmodule
 
@@ -275,7 +272,10 @@ module zl2_ring_channel_checker #(
     input logic [ FLIT_W+STOP_W+1:0] s_ccw_slot,
     input logic [ FLIT_W+STOP_W+1:0] m_ccw_slot,
     input logic                      cw_pending,
-    input logic                      ccw_pending
+    input logic                      ccw_pending,
+    input logic [       LANES*3-1:0] head_valid,
+    input logic [LANES*3*FLIT_W-1:0] head_flit,
+    input logic [       LANES*3-1:0] head_taken
 );
 
   localparam int CANDIDATES = LANES * 3;
@@ -294,25 +294,25 @@ module zl2_ring_channel_checker #(
     return endpoint[PORT_W-1:0];
   endfunction
 
-  // Direction each offered flit must take: 0 clockwise, 1 counter-clockwise, 2 bypass
-  logic [CANDIDATES-1:0] offer_local;
-  logic [CANDIDATES-1:0] offer_cw;
-  logic [CANDIDATES-1:0] offer_ccw;
+  // Direction each queue head must take: clockwise, counter-clockwise or bypass
+  logic [CANDIDATES-1:0] head_local;
+  logic [CANDIDATES-1:0] head_cw;
+  logic [CANDIDATES-1:0] head_ccw;
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
       int dst_stop;
-      dst_stop = stop_of(s_flit[c*FLIT_W+DST_LSB+:EP_W]);
-      offer_local[c] = (dst_stop == STOP_ID);
-      offer_cw[c] = !offer_local[c] && (2 * cw_distance(STOP_ID, dst_stop) <= NUM_STOPS);
-      offer_ccw[c] = !offer_local[c] && !offer_cw[c];
+      dst_stop = stop_of(head_flit[c*FLIT_W+DST_LSB+:EP_W]);
+      head_local[c] = head_valid[c] && (dst_stop == STOP_ID);
+      head_cw[c] = head_valid[c] && (dst_stop != STOP_ID) &&
+          (2 * cw_distance(STOP_ID, dst_stop) <= NUM_STOPS);
+      head_ccw[c] = head_valid[c] && (dst_stop != STOP_ID) && !head_cw[c];
     end
   end
 
-  wire [CANDIDATES-1:0] taken = s_valid & s_ready;
-  wire [CANDIDATES-1:0] taken_cw = taken & offer_cw;
-  wire [CANDIDATES-1:0] taken_ccw = taken & offer_ccw;
-  wire [CANDIDATES-1:0] taken_local = taken & offer_local;
+  wire [CANDIDATES-1:0] taken_cw = head_taken & head_cw;
+  wire [CANDIDATES-1:0] taken_ccw = head_taken & head_ccw;
+  wire [CANDIDATES-1:0] taken_local = head_taken & head_local;
 
   logic [FLIT_W-1:0] taken_cw_flit;
   logic [FLIT_W-1:0] taken_ccw_flit;
@@ -321,10 +321,18 @@ module zl2_ring_channel_checker #(
     taken_cw_flit  = '0;
     taken_ccw_flit = '0;
     for (int c = 0; c < CANDIDATES; c++) begin
-      if (taken_cw[c]) taken_cw_flit = s_flit[c*FLIT_W+:FLIT_W];
-      if (taken_ccw[c]) taken_ccw_flit = s_flit[c*FLIT_W+:FLIT_W];
+      if (taken_cw[c]) taken_cw_flit = head_flit[c*FLIT_W+:FLIT_W];
+      if (taken_ccw[c]) taken_ccw_flit = head_flit[c*FLIT_W+:FLIT_W];
     end
   end
+
+  // Only a waiting head is taken, and ready never depends on valid because
+  // an injection queue with room takes a flit whatever the ring does
+  a_taken_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_taken & ~head_valid) == '0);
+
+  a_empty_queue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (~head_valid & ~s_ready) == '0);
 
   // Injection ports
   generate
@@ -413,11 +421,11 @@ module zl2_ring_channel_checker #(
   // Bypass queues
   generate
     for (genvar p = 0; p < 3; p++) begin : g_bypass
-      logic [CANDIDATES-1:0] taken_for_port;
+      logic [CANDIDATES-1:0] waiting_for_port;
 
       always_comb begin
         for (int c = 0; c < CANDIDATES; c++) begin
-          taken_for_port[c] = taken_local[c] && port_of(s_flit[c*FLIT_W+DST_LSB+:EP_W]) == p;
+          waiting_for_port[c] = head_local[c] && port_of(head_flit[c*FLIT_W+DST_LSB+:EP_W]) == p;
         end
       end
 
@@ -426,7 +434,8 @@ module zl2_ring_channel_checker #(
       ) u_bypass (
           .clk(clk),
           .rst_n(rst_n),
-          .taken(taken_for_port),
+          .waiting(waiting_for_port),
+          .taken(taken_local & waiting_for_port),
           .ring_cw(in_here_cw && in_port_cw == p),
           .ring_ccw(in_here_ccw && in_port_ccw == p),
           .eject_cw(m_valid[p*2]),
@@ -478,7 +487,13 @@ module zl2_ring_checker (
     ctrl_cw_pending,
     ctrl_ccw_pending,
     data_cw_pending,
-    data_ccw_pending
+    data_ccw_pending,
+    ctrl_head_valid,
+    ctrl_head_flit,
+    ctrl_head_taken,
+    data_head_valid,
+    data_head_flit,
+    data_head_taken
 );
   parameter NUM_BANKS = 16;
   parameter BANK_BYTES = 2097152;
@@ -521,6 +536,12 @@ module zl2_ring_checker (
   input logic ctrl_ccw_pending;
   input logic data_cw_pending;
   input logic data_ccw_pending;
+  input logic [8:0] ctrl_head_valid;
+  input logic [9*CF_W-1:0] ctrl_head_flit;
+  input logic [8:0] ctrl_head_taken;
+  input logic [5:0] data_head_valid;
+  input logic [6*DF_W-1:0] data_head_flit;
+  input logic [5:0] data_head_taken;
 
   // Control ring, lanes RSP, SNP, REQ
   zl2_ring_channel_checker #(
@@ -548,7 +569,10 @@ module zl2_ring_checker (
       .s_ccw_slot(s_ccw_ctrl_slot),
       .m_ccw_slot(m_ccw_ctrl_slot),
       .cw_pending(ctrl_cw_pending),
-      .ccw_pending(ctrl_ccw_pending)
+      .ccw_pending(ctrl_ccw_pending),
+      .head_valid(ctrl_head_valid),
+      .head_flit(ctrl_head_flit),
+      .head_taken(ctrl_head_taken)
   );
 
   // Data ring, lanes DAT, MIG
@@ -577,7 +601,10 @@ module zl2_ring_checker (
       .s_ccw_slot(s_ccw_data_slot),
       .m_ccw_slot(m_ccw_data_slot),
       .cw_pending(data_cw_pending),
-      .ccw_pending(data_ccw_pending)
+      .ccw_pending(data_ccw_pending),
+      .head_valid(data_head_valid),
+      .head_flit(data_head_flit),
+      .head_taken(data_head_taken)
   );
 
 endmodule
@@ -621,5 +648,11 @@ bind zl2_ring zl2_ring_checker #(
     .ctrl_cw_pending(u_ctrl.u_cw.reserve_pending_reg),
     .ctrl_ccw_pending(u_ctrl.u_ccw.reserve_pending_reg),
     .data_cw_pending(u_data.u_cw.reserve_pending_reg),
-    .data_ccw_pending(u_data.u_ccw.reserve_pending_reg)
+    .data_ccw_pending(u_data.u_ccw.reserve_pending_reg),
+    .ctrl_head_valid(u_ctrl.head_valid),
+    .ctrl_head_flit(u_ctrl.head_flit),
+    .ctrl_head_taken(u_ctrl.head_taken),
+    .data_head_valid(u_data.head_valid),
+    .data_head_flit(u_data.head_flit),
+    .data_head_taken(u_data.head_taken)
 );

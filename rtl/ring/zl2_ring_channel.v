@@ -1,9 +1,10 @@
 // One ring (control or data) at a stop, both directions and the local bypass.
-// Each endpoint lane offers one flit, which goes clockwise, counter-clockwise
-// or into the bypass queue of its destination endpoint. A flit arriving for
-// this stop is ejected in the same cycle, and a bypass flit leaves its queue
-// through an ejection slot that no ring flit uses, one cycle after its
-// handshake when the ring leaves room.
+// Each endpoint lane offers its flits into a two-entry injection queue, so
+// its ready depends on nothing but that queue. The queue heads go clockwise,
+// counter-clockwise or, for this stop, straight into an ejection slot of
+// their endpoint that no ring flit uses. A bypass flit that has waited
+// STARVE_CYCLES has both directions reserve a slot, which comes back round
+// empty and so leaves an ejection slot free.
 
 module zl2_ring_channel #(
     parameter FLIT_W = 118,
@@ -54,47 +55,89 @@ module zl2_ring_channel #(
 
   localparam [STOP_SPACE-1:0] CCW_STOPS = ccw_stop_mask(STOP_ID);
 
-  // Candidate routing
-  reg     [       CANDIDATES-1:0] want_local;
-  reg     [       CANDIDATES-1:0] want_cw;
-  reg     [       CANDIDATES-1:0] want_ccw;
-  reg     [CANDIDATES*PORT_W-1:0] dst_port;
-  reg     [           STOP_W-1:0] dst_stop;
+  // Injection queues, each entry the flit and its route
+  localparam ROUTE_W = 3;
+  localparam ROUTE_CW = 0;
+  localparam ROUTE_CCW = 1;
+  localparam ROUTE_LOCAL = 2;
+  localparam STARVE_W = $clog2(STARVE_CYCLES + 1);
+  localparam [STARVE_W-1:0] STARVE_LIMIT = STARVE_CYCLES;
 
-  always @* begin : route_candidates
-    integer candidate;
+  wire [        CANDIDATES-1:0] queue_ready;
+  wire [        CANDIDATES-1:0] head_valid;
+  wire [ CANDIDATES*FLIT_W-1:0] head_flit;
+  wire [CANDIDATES*ROUTE_W-1:0] head_route;
+  wire [        CANDIDATES-1:0] head_taken;
 
-    for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
-      dst_stop = s_flit[candidate*FLIT_W+DST_LSB+PORT_W+:STOP_W];
-      dst_port[candidate*PORT_W+:PORT_W] = s_flit[candidate*FLIT_W+DST_LSB+:PORT_W];
-      want_local[candidate] = s_valid[candidate] && (dst_stop == OWN_STOP);
-      want_cw[candidate] = s_valid[candidate] && (dst_stop != OWN_STOP) && !CCW_STOPS[dst_stop];
-      want_ccw[candidate] = s_valid[candidate] && (dst_stop != OWN_STOP) && CCW_STOPS[dst_stop];
+  genvar candidate;
+  generate
+    for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin : g_queue
+      wire [STOP_W-1:0] offer_stop = s_flit[candidate*FLIT_W+DST_LSB+PORT_W+:STOP_W];
+      wire offer_local = offer_stop == OWN_STOP;
+      wire offer_ccw = !offer_local && CCW_STOPS[offer_stop];
+      wire offer_cw = !offer_local && !CCW_STOPS[offer_stop];
+
+      zl2_fifo #(
+          .WIDTH(FLIT_W + ROUTE_W),
+          .DEPTH(2)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(s_valid[candidate] && rst_n),
+          .s_ready(queue_ready[candidate]),
+          .s_data({offer_local, offer_ccw, offer_cw, s_flit[candidate*FLIT_W+:FLIT_W]}),
+          .m_valid(head_valid[candidate]),
+          .m_ready(head_taken[candidate]),
+          .m_data({head_route[candidate*ROUTE_W+:ROUTE_W], head_flit[candidate*FLIT_W+:FLIT_W]}),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .count()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  endgenerate
+
+  // Ready is held low in reset
+  assign s_ready = rst_n ? queue_ready : {CANDIDATES{1'b0}};
+
+  // Head routing
+  reg [       CANDIDATES-1:0] want_local;
+  reg [       CANDIDATES-1:0] want_cw;
+  reg [       CANDIDATES-1:0] want_ccw;
+  reg [CANDIDATES*PORT_W-1:0] dst_port;
+
+  always @* begin : route_heads
+    integer index;
+
+    for (index = 0; index < CANDIDATES; index = index + 1) begin
+      dst_port[index*PORT_W+:PORT_W] = head_flit[index*FLIT_W+DST_LSB+:PORT_W];
+      want_local[index] = head_valid[index] && head_route[index*ROUTE_W+ROUTE_LOCAL];
+      want_cw[index] = head_valid[index] && head_route[index*ROUTE_W+ROUTE_CW];
+      want_ccw[index] = head_valid[index] && head_route[index*ROUTE_W+ROUTE_CCW];
     end
   end
 
-  // Waiting time per candidate
-  reg     [CANDIDATES*AGE_W-1:0] wait_reg;
-  reg     [      CANDIDATES-1:0] aged;
-  integer                        lane;
+  // Waiting time of each head
+  reg [CANDIDATES*AGE_W-1:0] wait_reg;
+  reg [   CANDIDATES-1:0] aged;
 
-  always @* begin : age_candidates
-    integer candidate;
+  always @* begin : age_heads
+    integer index;
+    integer lane;
 
-    for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
-      lane = candidate / ENDPOINTS;
-      aged[candidate] = (wait_reg[candidate*AGE_W+:AGE_W] >= AGE_CYCLES[lane*AGE_W+:AGE_W]);
+    for (index = 0; index < CANDIDATES; index = index + 1) begin
+      lane = index / ENDPOINTS;
+      aged[index] = (wait_reg[index*AGE_W+:AGE_W] >= AGE_CYCLES[lane*AGE_W+:AGE_W]);
     end
   end
 
   always @(posedge clk) begin : count_waits
-    integer candidate;
+    integer index;
 
-    for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
-      if (!rst_n || !s_valid[candidate] || s_ready[candidate]) begin
-        wait_reg[candidate*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
-      end else if (!aged[candidate]) begin
-        wait_reg[candidate*AGE_W+:AGE_W] <= wait_reg[candidate*AGE_W+:AGE_W] + 1'b1;
+    for (index = 0; index < CANDIDATES; index = index + 1) begin
+      if (!rst_n || !head_valid[index] || head_taken[index]) begin
+        wait_reg[index*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+      end else if (!aged[index]) begin
+        wait_reg[index*AGE_W+:AGE_W] <= wait_reg[index*AGE_W+:AGE_W] + 1'b1;
       end
     end
   end
@@ -104,10 +147,13 @@ module zl2_ring_channel #(
   wire                  cw_eject_valid;
   wire [    PORT_W-1:0] cw_eject_port;
   wire [    FLIT_W-1:0] cw_eject_flit;
+  wire                  cw_mark_home;
   wire [CANDIDATES-1:0] ccw_grant;
   wire                  ccw_eject_valid;
   wire [    PORT_W-1:0] ccw_eject_port;
   wire [    FLIT_W-1:0] ccw_eject_flit;
+  wire                  ccw_mark_home;
+  wire                  bypass_reserve;
 
   zl2_ring_dir #(
       .FLIT_W(FLIT_W),
@@ -125,11 +171,13 @@ module zl2_ring_channel #(
       .m_slot(m_cw_slot),
       .request(want_cw),
       .aged(aged),
-      .flit(s_flit),
+      .flit(head_flit),
       .grant(cw_grant),
       .eject_valid(cw_eject_valid),
       .eject_port(cw_eject_port),
-      .eject_flit(cw_eject_flit)
+      .eject_flit(cw_eject_flit),
+      .reserve(bypass_reserve),
+      .mark_home(cw_mark_home)
   );
 
   zl2_ring_dir #(
@@ -148,36 +196,38 @@ module zl2_ring_channel #(
       .m_slot(m_ccw_slot),
       .request(want_ccw),
       .aged(aged),
-      .flit(s_flit),
+      .flit(head_flit),
       .grant(ccw_grant),
       .eject_valid(ccw_eject_valid),
       .eject_port(ccw_eject_port),
-      .eject_flit(ccw_eject_flit)
+      .eject_flit(ccw_eject_flit),
+      .reserve(bypass_reserve),
+      .mark_home(ccw_mark_home)
   );
 
-  // Local bypass. Each destination endpoint has a two-entry queue, which is
-  // emptied oldest first into the ejection slots that the ring leaves free.
-  wire [CANDIDATES-1:0] bypass_grant;
+  // Local bypass. The heads for one endpoint take the ejection slots that
+  // the ring leaves free, the first pick the clockwise slot when it can.
+  wire [ENDPOINTS*CANDIDATES-1:0] port_grant;
   wire [EJECT_SLOTS-1:0] bypass_valid;
   wire [EJECT_SLOTS*FLIT_W-1:0] bypass_flit;
-  wire [ENDPOINTS*CANDIDATES-1:0] port_grant;
+  wire [ENDPOINTS-1:0] bypass_starving;
 
   genvar port;
   generate
     for (port = 0; port < ENDPOINTS; port = port + 1) begin : g_bypass
       localparam [PORT_W-1:0] PORT_NUMBER = port;
 
-      reg     [CANDIDATES-1:0] request;
-      reg     [           1:0] pointer_reg;
-      reg     [           1:0] pointer_next;
-      reg     [           3:0] aged_pointer_reg;
-      reg     [           3:0] aged_pointer_next;
-      reg     [ ENDPOINTS-1:0] last_served;
-      reg     [           3:0] last_next_index;
-      reg     [    FLIT_W-1:0] first_flit;
-      reg     [    FLIT_W-1:0] second_flit;
-      wire    [CANDIDATES-1:0] first;
-      wire    [CANDIDATES-1:0] second;
+      reg  [CANDIDATES-1:0] request;
+      reg  [           1:0] pointer_reg;
+      reg  [           1:0] pointer_next;
+      reg  [           3:0] aged_pointer_reg;
+      reg  [           3:0] aged_pointer_next;
+      reg  [ ENDPOINTS-1:0] last_served;
+      reg  [           3:0] last_next_index;
+      reg  [    FLIT_W-1:0] first_flit;
+      reg  [    FLIT_W-1:0] second_flit;
+      wire [CANDIDATES-1:0] first;
+      wire [CANDIDATES-1:0] second;
 
       always @* begin : bypass_requests
         integer index;
@@ -216,52 +266,26 @@ module zl2_ring_channel #(
         second_flit = {FLIT_W{1'b0}};
         for (index = 0; index < CANDIDATES; index = index + 1) begin
           if (first[index]) begin
-            first_flit = first_flit | s_flit[index*FLIT_W+:FLIT_W];
+            first_flit = first_flit | head_flit[index*FLIT_W+:FLIT_W];
           end
           if (second[index]) begin
-            second_flit = second_flit | s_flit[index*FLIT_W+:FLIT_W];
+            second_flit = second_flit | head_flit[index*FLIT_W+:FLIT_W];
           end
         end
       end
 
       // Ejection slots the ring leaves free this cycle
-      wire              cw_free = !(cw_eject_valid && (cw_eject_port == PORT_NUMBER));
-      wire              ccw_free = !(ccw_eject_valid && (ccw_eject_port == PORT_NUMBER));
+      wire cw_free = !(cw_eject_valid && (cw_eject_port == PORT_NUMBER));
+      wire ccw_free = !(ccw_eject_valid && (ccw_eject_port == PORT_NUMBER));
+      wire take_first = (|first) && (cw_free || ccw_free);
+      wire take_second = (|second) && cw_free && ccw_free;
 
-      // Queue drain, the older entry into the clockwise slot when it is free
-      reg  [       1:0] count_reg;
-      reg  [       1:0] count_next;
-      reg  [FLIT_W-1:0] older_reg;
-      reg  [FLIT_W-1:0] older_next;
-      reg  [FLIT_W-1:0] newer_reg;
-      reg  [FLIT_W-1:0] newer_next;
-
-      wire              drain_older = (count_reg != 2'd0) && (cw_free || ccw_free);
-      wire              drain_newer = (count_reg == 2'd2) && cw_free && ccw_free;
-      wire [       1:0] drained = {1'b0, drain_older} + {1'b0, drain_newer};
-      wire [       1:0] kept = count_reg - drained;
-      wire              take_first = (kept != 2'd2) && (|first);
-      wire              take_second = (kept == 2'd0) && (|second);
-
-      assign bypass_valid[port*2] = drain_older && cw_free;
-      assign bypass_valid[port*2+1] = (drain_older && !cw_free) || drain_newer;
-      assign bypass_flit[(port*2)*FLIT_W+:FLIT_W] = older_reg;
-      assign bypass_flit[(port*2+1)*FLIT_W+:FLIT_W] = cw_free ? newer_reg : older_reg;
+      assign bypass_valid[port*2] = take_first && cw_free;
+      assign bypass_valid[port*2+1] = (take_first && !cw_free) || take_second;
+      assign bypass_flit[(port*2)*FLIT_W+:FLIT_W] = first_flit;
+      assign bypass_flit[(port*2+1)*FLIT_W+:FLIT_W] = cw_free ? second_flit : first_flit;
       assign port_grant[port*CANDIDATES+:CANDIDATES] =
           (take_first ? first : {CANDIDATES{1'b0}}) | (take_second ? second : {CANDIDATES{1'b0}});
-
-      always @* begin
-        older_next = older_reg;
-        newer_next = newer_reg;
-        count_next = kept + {1'b0, take_first} + {1'b0, take_second};
-        if (kept == 2'd0) begin
-          older_next = first_flit;
-          newer_next = second_flit;
-        end else if (kept == 2'd1) begin
-          older_next = (drained == 2'd1) ? newer_reg : older_reg;
-          newer_next = first_flit;
-        end
-      end
 
       // Both pointers move past the last flit taken
       wire [CANDIDATES-1:0] last = take_second ? second : first;
@@ -291,43 +315,54 @@ module zl2_ring_channel #(
         end
       end
 
+      // Ejection starvation. A slot freed by one of our own marks coming
+      // home keeps the count, so a starving endpoint goes on reserving one
+      // slot per trip round the ring until its heads are gone.
+      reg [STARVE_W-1:0] starve_count_reg;
+      reg [STARVE_W-1:0] starve_count_next;
+      wire mark_home = cw_mark_home || ccw_mark_home;
+
+      assign bypass_starving[port] = starve_count_reg == STARVE_LIMIT;
+
+      always @* begin
+        starve_count_next = starve_count_reg;
+        if (!(|request) || (take_first && !mark_home)) begin
+          starve_count_next = {STARVE_W{1'b0}};
+        end else if (!bypass_starving[port]) begin
+          starve_count_next = starve_count_reg + 1'b1;
+        end
+      end
+
       always @(posedge clk) begin
         if (!rst_n) begin
           pointer_reg      <= 2'd0;
           aged_pointer_reg <= 4'd0;
-          count_reg        <= 2'd0;
+          starve_count_reg <= {STARVE_W{1'b0}};
         end else begin
           pointer_reg      <= pointer_next;
           aged_pointer_reg <= aged_pointer_next;
-          count_reg        <= count_next;
+          starve_count_reg <= starve_count_next;
         end
-      end
-
-      // Payload is not reset
-      always @(posedge clk) begin
-        older_reg <= older_next;
-        newer_reg <= newer_next;
       end
     end
   endgenerate
 
-  reg     [CANDIDATES-1:0] bypass_any;
+  assign bypass_reserve = |bypass_starving;
+
+  reg [CANDIDATES-1:0] bypass_grant;
 
   always @* begin : bypass_grants
     integer slot;
 
-    bypass_any = {CANDIDATES{1'b0}};
+    bypass_grant = {CANDIDATES{1'b0}};
     for (slot = 0; slot < ENDPOINTS; slot = slot + 1) begin
-      bypass_any = bypass_any | port_grant[slot*CANDIDATES+:CANDIDATES];
+      bypass_grant = bypass_grant | port_grant[slot*CANDIDATES+:CANDIDATES];
     end
   end
 
-  assign bypass_grant = bypass_any;
+  assign head_taken = cw_grant | ccw_grant | bypass_grant;
 
-  // Ready is held low in reset
-  assign s_ready = rst_n ? (cw_grant | ccw_grant | bypass_grant) : {CANDIDATES{1'b0}};
-
-  // Ejection, straight from the arriving slot or the bypass queue
+  // Ejection, straight from the arriving slot or a bypass head
   reg [       EJECT_SLOTS-1:0] eject_valid;
   reg [EJECT_SLOTS*FLIT_W-1:0] eject_flit;
   reg [            PORT_W-1:0] slot_port;

@@ -4,7 +4,9 @@
 // arbiter fills a slot that is empty, or just ejected, unless another stop has
 // reserved it. After STARVE_CYCLES without an injection we mark one passing
 // flit's slot with our stop number so that, once that flit is ejected further
-// on, the slot comes back round empty and nobody else may fill it.
+// on, the slot comes back round empty and nobody else may fill it. The
+// bypass asks for the same mark on any slot with reserve, because the slot
+// that comes home empty leaves our ejection slots free for one cycle.
 
 module zl2_ring_dir #(
     parameter FLIT_W = 118,
@@ -26,7 +28,9 @@ module zl2_ring_dir #(
     output wire [       LANES*ENDPOINTS-1:0] grant,
     output wire                              eject_valid,
     output wire [                PORT_W-1:0] eject_port,
-    output wire [                FLIT_W-1:0] eject_flit
+    output wire [                FLIT_W-1:0] eject_flit,
+    input  wire                              reserve,
+    output wire                              mark_home
 );
 
   localparam CANDIDATES = LANES * ENDPOINTS;
@@ -112,13 +116,15 @@ module zl2_ring_dir #(
   end
 
   // Starvation count and reservation
-  reg  [STARVE_W-1:0] starve_count_reg;
-  reg  [STARVE_W-1:0] starve_count_next;
-  reg                 reserve_pending_reg;
-  reg                 reserve_pending_next;
+  reg [STARVE_W-1:0] starve_count_reg;
+  reg [STARVE_W-1:0] starve_count_next;
+  reg reserve_pending_reg;
+  reg reserve_pending_next;
 
-  wire                starving = (starve_count_reg == STARVE_LIMIT);
-  wire                place_mark = starving && !reserve_pending_reg && in_transit && !in_reserved;
+  wire starving = (starve_count_reg == STARVE_LIMIT);
+  wire place_mark = !reserve_pending_reg && !in_reserved && ((starving && in_transit) || reserve);
+
+  assign mark_home = in_ours;
 
   // Using our own reserved slot keeps the stop starving, so it marks the next
   // slot at once and gets one slot per trip round the ring until it catches up.

@@ -59,7 +59,7 @@ def route(num_stops, source, destination):
 
 
 def wait_bound(num_stops):
-    """Longest wait the arbitration allows for a flit offered under saturation.
+    """Longest wait the arbitration allows for a queue head under saturation.
 
     A flit is aged after at most STARVE_CYCLES. A stop without a free slot
     starts reserving after STARVE_CYCLES and then gets a slot at least once
@@ -68,6 +68,17 @@ def wait_bound(num_stops):
     candidates of its ring in the aged round robin.
     """
     return 2 * STARVE_CYCLES + (3 * ENDPOINTS + 1) * 2 * num_stops
+
+
+def bypass_bound(num_stops):
+    """Longest wait of a bypass head whose endpoint gets a ring flit from both sides every cycle.
+
+    The stop counts STARVE_CYCLES, then marks the next slot leaving in each
+    direction. A mark comes home empty after num_stops cycles and frees one
+    ejection slot, and while heads wait the next mark follows one cycle later.
+    A head shares the freed slots with at most two others for its endpoint.
+    """
+    return STARVE_CYCLES + 1 + 3 * (num_stops + 2)
 
 
 class Offer:
@@ -80,9 +91,10 @@ class Offer:
 
 
 class Flit:
-    __slots__ = ("src", "dst", "lane", "direction", "hops", "accepted", "offered")
+    __slots__ = ("src", "dst", "lane", "direction", "hops", "accepted", "offered",
+                 "mark", "head_since", "due")
 
-    def __init__(self, src, dst, lane, direction, hops, accepted, offered):
+    def __init__(self, src, dst, lane, direction, hops, accepted, offered, mark):
         self.src = src
         self.dst = dst
         self.lane = lane
@@ -90,6 +102,9 @@ class Flit:
         self.hops = hops
         self.accepted = accepted
         self.offered = offered
+        self.mark = mark
+        self.head_since = None
+        self.due = None
 
 
 class RingBench:
@@ -110,14 +125,16 @@ class RingBench:
         self.lost = set()
         self.ring_pointer = {}
         self.local_pointer = {}
-        self.bypass = {}
-        self.bypass_due = set()
+        self.queues = {}
+        self.due = {}
+        self.eject_log = []
         self.errors = []
         self.accepted_count = 0
         self.ejected_count = 0
         self.latency = {}
         self.pairs = set()
         self.max_wait = {"ring": 0, "local": 0}
+        self.max_offer_wait = 0
         self.marks_seen = 0
         self.first_cycle_accepts = 0
         self.just_released = False
@@ -149,6 +166,9 @@ class RingBench:
 
     def busy(self):
         return any(self.offers) or bool(self.outstanding)
+
+    def queue(self, port):
+        return self.queues.setdefault(port, deque())
 
     def drive(self):
         valid = 0
@@ -189,9 +209,9 @@ class RingBench:
         self.check_arbitration(ready, links)
         self.accept(ready)
         self.eject(eject_valid, eject_info)
-        if self.bypass_due:
-            self.error(f"bypass flits {sorted(self.bypass_due)} not delivered with a slot free")
-            self.bypass_due.clear()
+        missed = self.due.pop(self.cycle, None)
+        if missed:
+            self.error(f"flits {sorted(missed)} not delivered in their cycle")
         self.just_released = False
 
     async def run(self, cycles, traffic=None):
@@ -209,8 +229,8 @@ class RingBench:
         self.order.clear()
         self.ring_pointer.clear()
         self.local_pointer.clear()
-        self.bypass.clear()
-        self.bypass_due.clear()
+        self.queues.clear()
+        self.due.clear()
         for _ in range(cycles):
             await self.step()
         self.reset_active = False
@@ -264,10 +284,11 @@ class RingBench:
                 self.error(f"stop {reserver} holds two reservations on ring link kind {ring_direction}")
             owners.add(key)
 
-    # Arbitration model
+    # Arbitration model. Every offer port feeds a two-entry injection queue,
+    # and the queue heads compete for the ring slots and the ejection slots.
     def aged(self, port):
         _, lane, _ = self.split(port)
-        return self.cycle - self.offers[port].present >= AGE_LIMIT[lane]
+        return self.cycle - self.queue(port)[0].head_since >= AGE_LIMIT[lane]
 
     def candidate(self, port):
         _, lane, endpoint = self.split(port)
@@ -288,14 +309,31 @@ class RingBench:
             aged_pointer = (self.candidate(port) + 1) % candidates
         table[key] = (pointer, aged_pointer)
 
+    def take(self, port, delay, kind):
+        """Remove a head from its queue; it must leave the ring after delay cycles."""
+        queue = self.queue(port)
+        flit = queue.popleft()
+        if queue:
+            queue[0].head_since = self.cycle + 1
+        flit.due = self.cycle + delay
+        self.due.setdefault(flit.due, set()).add(flit.mark)
+        self.max_wait[kind] = max(self.max_wait[kind], self.cycle - flit.head_since)
+        self.max_offer_wait = max(self.max_offer_wait, self.cycle - flit.offered)
+
     def check_arbitration(self, ready, links):
-        valid_ports = 0
-        expected = 0
-        for port, offer in enumerate(self.offers):
-            if offer is not None:
-                valid_ports |= 1 << port
-        if ready & ~valid_ports:
-            self.error(f"ready without valid {ready & ~valid_ports:#x}")
+        expected_ready = 0
+        for port in range(self.ports):
+            if len(self.queue(port)) < 2:
+                expected_ready |= 1 << port
+        if ready != expected_ready:
+            diff = ready ^ expected_ready
+            details = []
+            for port in range(self.ports):
+                if (diff >> port) & 1:
+                    stop, lane, endpoint = self.split(port)
+                    details.append(f"stop {stop} {LANE_NAMES[lane]} ep {endpoint} "
+                                   f"ready {(ready >> port) & 1} queued {len(self.queue(port))}")
+            self.error("ready differs from the queue model: " + "; ".join(details[:6]))
 
         for stop in range(self.stops):
             for ring in (CTRL, DATA):
@@ -304,13 +342,12 @@ class RingBench:
                 for lane in RING_LANES[ring]:
                     for endpoint in range(ENDPOINTS):
                         port = self.port(stop, lane, endpoint)
-                        offer = self.offers[port]
-                        if offer is None:
-                            continue
-                        direction, _ = route(self.stops, stop, offer.dst >> 2)
-                        by_route[direction].append(port)
+                        queue = self.queue(port)
+                        if queue:
+                            by_route[queue[0].direction].append(port)
 
                 ring_ejects = set()
+                taken = []
                 for direction in (CW, CCW):
                     valid, reserved, reserver, dst, _ = self.incoming(links, stop, ring, direction)
                     here = valid and (dst >> 2) == stop
@@ -323,44 +360,28 @@ class RingBench:
                         key = (stop, ring, direction)
                         pointers = self.ring_pointer.get(key, (0, 0))
                         winner = min(candidates, key=lambda p: self.order_key(p, pointers, count))
-                        expected |= 1 << winner
-                        if (ready >> winner) & 1:
-                            self.advance(self.ring_pointer, key, winner, count)
+                        self.advance(self.ring_pointer, key, winner, count)
+                        taken.append((winner, self.queue(winner)[0].hops, "ring"))
 
-                # Bypass queues of two per endpoint, drained oldest first into
-                # the slots the ring leaves free
+                # Bypass heads take the ejection slots the ring leaves free
                 for dst_port in range(ENDPOINTS):
-                    key = (stop, ring, dst_port)
-                    queue = self.bypass.setdefault(key, deque())
                     free = sum((dst_port, d) not in ring_ejects for d in (CW, CCW))
-                    for _ in range(min(free, len(queue))):
-                        self.bypass_due.add(queue.popleft())
-                    candidates = [p for p in by_route[LOCAL] if self.offers[p].dst & 3 == dst_port]
-                    if not candidates:
+                    candidates = [p for p in by_route[LOCAL] if self.queue(p)[0].dst & 3 == dst_port]
+                    if not candidates or not free:
                         continue
+                    key = (stop, ring, dst_port)
                     pointers = self.local_pointer.get(key, (0, 0))
-                    room = 2 - len(queue)
-                    chosen = sorted(candidates, key=lambda p: self.order_key(p, pointers, count))[:room]
-                    for port in chosen:
-                        expected |= 1 << port
-                    if chosen and all((ready >> p) & 1 for p in chosen):
-                        self.advance(self.local_pointer, key, chosen[-1], count)
-                        queue.extend(self.offers[p].mark for p in chosen)
+                    chosen = sorted(candidates, key=lambda p: self.order_key(p, pointers, count))[:free]
+                    self.advance(self.local_pointer, key, chosen[-1], count)
+                    taken.extend((port, 0, "local") for port in chosen)
 
-        if ready != expected:
-            diff = ready ^ expected
-            details = []
-            for port in range(self.ports):
-                if (diff >> port) & 1:
-                    stop, lane, endpoint = self.split(port)
-                    details.append(f"stop {stop} {LANE_NAMES[lane]} ep {endpoint} "
-                                   f"ready {(ready >> port) & 1} expected {(expected >> port) & 1}")
-            self.error("arbitration differs from the model: " + "; ".join(details[:6]))
+                for port, delay, kind in taken:
+                    self.take(port, delay, kind)
 
     # Handshakes
     def accept(self, ready):
-        if self.just_released and ready:
-            self.first_cycle_accepts += bin(ready).count("1")
+        if self.just_released and ready & self.offered_mask():
+            self.first_cycle_accepts += bin(ready & self.offered_mask()).count("1")
         while ready:
             low = ready & -ready
             port = low.bit_length() - 1
@@ -371,13 +392,22 @@ class RingBench:
             stop, lane, endpoint = self.split(port)
             src = stop * 4 + endpoint
             direction, hops = route(self.stops, stop, offer.dst >> 2)
-            flit = Flit(src, offer.dst, lane, direction, hops, self.cycle, offer.present)
+            flit = Flit(src, offer.dst, lane, direction, hops, self.cycle, offer.present, offer.mark)
+            queue = self.queue(port)
+            if not queue:
+                flit.head_since = self.cycle + 1
+            queue.append(flit)
             self.outstanding[offer.mark] = flit
             self.order.setdefault((src, offer.dst, lane), deque()).append(offer.mark)
-            kind = "local" if direction == LOCAL else "ring"
-            self.max_wait[kind] = max(self.max_wait[kind], self.cycle - offer.present)
             self.accepted_count += 1
             self.offers[port] = None
+
+    def offered_mask(self):
+        mask = 0
+        for port, offer in enumerate(self.offers):
+            if offer is not None:
+                mask |= 1 << port
+        return mask
 
     # Ejections
     def eject(self, eject_valid, eject_info):
@@ -417,12 +447,14 @@ class RingBench:
                 self.error(f"{where}: flit {mark} arrived from direction {direction}, "
                            f"expected {flit.direction}")
             latency = self.cycle - flit.accepted
-            if flit.direction == LOCAL:
-                if mark not in self.bypass_due:
-                    self.error(f"{where}: bypass flit {mark} delivered out of turn")
-                self.bypass_due.discard(mark)
-            elif latency != flit.hops:
-                self.error(f"{where}: flit {mark} took {latency} cycles for {flit.hops} hops")
+            due = self.due.get(self.cycle, set())
+            if mark not in due:
+                self.error(f"{where}: flit {mark} delivered in cycle {self.cycle}, "
+                           f"expected {flit.due}")
+                if flit.due in self.due:
+                    self.due[flit.due].discard(mark)
+            due.discard(mark)
+            self.eject_log.append((self.cycle, mark, flit))
             self.latency.setdefault(flit.hops, set()).add(latency)
             self.pairs.add((ring, flit.src, flit.dst))
             queue = self.order.get((flit.src, flit.dst, flit.lane))
@@ -434,9 +466,6 @@ class RingBench:
                 queue.popleft()
 
     def finish(self):
-        pending = [self.cycle - o.present for o in self.offers if o is not None]
-        if pending:
-            self.max_wait["ring"] = max(self.max_wait["ring"], max(pending))
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
@@ -476,7 +505,9 @@ async def test_zero_load_latency(dut):
     """One flit at a time between every pair of stops on both rings.
 
     Within a stop every endpoint pair is sent, the sender itself included.
-    Between stops the endpoint pair rotates through all nine.
+    Between stops the endpoint pair rotates through all nine. A flit spends
+    one cycle in its injection queue, then one cycle per hop, and a bypass
+    flit leaves the cycle after it was offered.
     """
     bench = await start(dut, seed=11)
     measured = {}
@@ -505,7 +536,7 @@ async def test_zero_load_latency(dut):
                         continue
                     latency = bench.cycle - offered
                     measured.setdefault(hops, set()).add(latency)
-                    if latency != max(hops, 1):
+                    if latency != hops + 1:
                         bench.error(f"zero-load flit over {hops} hops took {latency} cycles")
     for hops in sorted(measured):
         dut._log.info("zero load, %d hops: %s cycles from valid to ejection",
@@ -516,55 +547,52 @@ async def test_zero_load_latency(dut):
 
 @cocotb.test()
 async def test_lane_priority(dut):
-    """All lanes of all endpoints of one stop offer to one far endpoint at once."""
+    """All lanes of all endpoints of one stop offer to one far endpoint at once.
+
+    The injection queues take every flit at once, and the order of the
+    injections is read from the ejections one hop further on.
+    """
     bench = await start(dut, seed=12)
     stop = 1
     dst_stop = (stop + 1) % bench.stops
-    accepted = []
 
-    def record(bench_ready_before):
-        for port in bench_ready_before:
-            if bench.offers[port] is None:
-                _, lane, endpoint = bench.split(port)
-                accepted.append((bench.cycle, LANE_NAMES[lane], endpoint))
+    def injection_order(first_log):
+        entries = bench.eject_log[first_log:]
+        first = entries[0][0]
+        return [(cycle - first, LANE_NAMES[flit.lane], flit.src & 3) for cycle, _, flit in entries]
 
     # Control ring: one flit per lane and endpoint
     ports = [bench.port(stop, lane, ep) for lane in (REQ, SNP, RSP) for ep in range(ENDPOINTS)]
     for port in ports:
         bench.offer(port, dst_stop, 0)
-    start_cycle = bench.cycle + 1
-    for _ in range(12):
-        waiting = [p for p in ports if bench.offers[p] is not None]
-        await bench.step()
-        record(waiting)
-    order = [(cycle - start_cycle, lane, ep) for cycle, lane, ep in accepted]
+    first_log = len(bench.eject_log)
+    await bench.step()
+    assert not any(bench.offers[p] for p in ports), "an empty injection queue refused a flit"
+    await bench.drain(4 * bench.stops)
+    order = injection_order(first_log)
     expected = [(0, "RSP", 0), (1, "RSP", 1), (2, "RSP", 2), (3, "SNP", 0), (4, "SNP", 1),
                 (5, "SNP", 2), (6, "REQ", 0), (7, "REQ", 1), (8, "REQ", 2)]
     dut._log.info("control ring order: %s", order)
     assert order == expected, f"control lane order {order}"
-    await bench.drain(4 * bench.stops)
 
     # Data ring: DAT offered back to back from every endpoint, one MIG flit per endpoint
-    accepted.clear()
     dat_ports = [bench.port(stop, DAT, ep) for ep in range(ENDPOINTS)]
     mig_ports = [bench.port(stop, MIG, ep) for ep in range(ENDPOINTS)]
     for port in mig_ports:
         bench.offer(port, dst_stop, 1)
-    start_cycle = bench.cycle + 1
-    for _ in range(10):
+    first_log = len(bench.eject_log)
+    for _ in range(12):
         for port in dat_ports:
             if bench.offers[port] is None:
                 bench.offer(port, dst_stop, 2)
-        waiting = [p for p in dat_ports + mig_ports if bench.offers[p] is not None]
         await bench.step()
-        record(waiting)
-    order = [(cycle - start_cycle, lane, ep) for cycle, lane, ep in accepted]
+    await bench.drain(4 * bench.stops)
+    order = [entry for entry in injection_order(first_log) if entry[0] < 10]
     dut._log.info("data ring order: %s", order)
     mig_cycles = [cycle for cycle, lane, _ in order if lane == "MIG"]
     assert [lane for _, lane, _ in order[:MIG_AGE_CYCLES]] == ["DAT"] * MIG_AGE_CYCLES, order
     assert mig_cycles == [MIG_AGE_CYCLES, MIG_AGE_CYCLES + 1, MIG_AGE_CYCLES + 2], order
-    assert len(order) == 10, "a free slot went unused"
-    await bench.drain(4 * bench.stops)
+    assert [cycle for cycle, _, _ in order] == list(range(10)), "a free slot went unused"
     bench.finish()
 
 
@@ -631,6 +659,71 @@ async def test_starvation(dut):
     bench.finish()
     assert bench.marks_seen > 0, "no slot was ever reserved"
     assert bench.max_wait["ring"] <= bound, f"ring injection waited {bench.max_wait['ring']}"
+
+
+def bypass_flood(victim, target):
+    """Both neighbours of the victim send to one of its endpoints on every lane."""
+    def traffic(bench):
+        for source in ((victim - 1) % bench.stops, (victim + 1) % bench.stops):
+            for lane in range(LANES):
+                for endpoint in range(ENDPOINTS):
+                    port = bench.port(source, lane, endpoint)
+                    if bench.offers[port] is None:
+                        bench.offer(port, victim, target)
+    return traffic
+
+
+@cocotb.test()
+async def test_bypass_starvation(dut):
+    """Bypass flits get out while both ring directions eject to their endpoint every cycle."""
+    bench = await start(dut, seed=17)
+    victim, target = 1, 0
+    flood = bypass_flood(victim, target)
+    bound = bypass_bound(bench.stops)
+    await bench.run(4 * bench.stops, flood)
+
+    # Bypass flits from the two other endpoints, three each on each ring
+    senders = [bench.port(victim, lane, endpoint) for lane in (REQ, DAT) for endpoint in (1, 2)]
+    remaining = {port: 3 for port in senders}
+    marks = {}
+    flood_start = bench.cycle
+    flood_cycles = 12 * bound
+
+    def traffic(bench):
+        flood(bench)
+        for port in senders:
+            if bench.offers[port] is None and remaining[port]:
+                bench.offer(port, victim, target)
+                marks[bench.offers[port].mark] = bench.cycle + 1
+                remaining[port] -= 1
+
+    first_log = len(bench.eject_log)
+    await bench.run(flood_cycles, traffic)
+    flood_end = bench.cycle
+
+    # Both directions must really have ejected to the target in nearly every
+    # cycle of the flood, or the test shows nothing
+    ring_ejections = {}
+    delivered = {}
+    for cycle, mark, flit in bench.eject_log[first_log:]:
+        if mark in marks:
+            delivered[mark] = cycle
+        elif flit.dst == victim * 4 + target:
+            key = (cycle, RING_OF_LANE[flit.lane])
+            ring_ejections[key] = ring_ejections.get(key, 0) + 1
+    both = sum(count == 2 for count in ring_ejections.values())
+    dut._log.info("bypass flood: both ring slots used in %d of %d ring-cycles, bypass flits "
+                  "delivered %d of %d, waits %s (bound %d)", both, 2 * flood_cycles,
+                  len(delivered), len(marks),
+                  sorted(delivered[m] - marks[m] for m in delivered), bound)
+    assert both >= 0.9 * 2 * flood_cycles, "the flood left ejection slots free"
+    assert len(marks) == 4 * 3, "not every bypass flit was offered during the flood"
+    late = [m for m in marks if m not in delivered]
+    assert not late, f"{len(late)} bypass flits not delivered in {flood_cycles} flooded cycles"
+    assert bench.max_wait["local"] <= bound, f"bypass head waited {bench.max_wait['local']}"
+    assert flood_end - flood_start == flood_cycles
+    await bench.drain(20 * wait_bound(bench.stops))
+    bench.finish()
 
 
 @cocotb.test()

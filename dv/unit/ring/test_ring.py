@@ -17,7 +17,8 @@ def test_ring(num_banks, ring_data_w):
     zl2_sim.run(
         name=f"ring_{num_banks}_{ring_data_w}",
         toplevel="zl2_ring_tb",
-        sources=zl2_sim.file_list("ring.f") + [
+        sources=zl2_sim.file_list("common.f") + zl2_sim.file_list("ring.f") + [
+            zl2_sim.ROOT / "dv" / "sva" / "zl2_fifo_checker.sv",
             zl2_sim.ROOT / "dv" / "sva" / "zl2_ring_checker.sv",
             HERE / "zl2_ring_tb.v",
         ],
