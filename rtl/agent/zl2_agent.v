@@ -329,8 +329,8 @@ module zl2_agent #(
   wire [PAGE_W-1:0] update_page;
   wire [CPN_W-1:0] update_cpn;
 
-  // Retries own the second port, so a hint waits while one looks up
-  assign s_hint_ready = ports_open && !relookup_valid;
+  // The second port serves a retry first, then a write, then a hint
+  assign s_hint_ready = ports_open && !relookup_valid && !update_valid && !install_valid;
 
   wire hint_take = s_hint_valid && s_hint_ready;
 
@@ -390,6 +390,7 @@ module zl2_agent #(
       .refuse_slot(refuse_slot),
       .update_valid(update_valid),
       .update_page(update_page),
+      .install_hold(relookup_valid),
       .install_valid(install_valid),
       .install_core(install_core),
       .install_page(install_page),
@@ -599,13 +600,13 @@ module zl2_agent #(
   assign m_ring_rsp_valid = rsp_valid_reg;
   assign m_ring_rsp_flit  = rsp_flit_reg;
 
-  // Write data to the DAT lane. A 512-bit flit waits for both beats.
-  wire dat_ready;
+  // Write data to the DAT lane. A 512-bit flit waits for both beats. The
+  // flit goes straight to the stop, whose injection queue gives a ready
+  // that depends on that queue alone.
   wire wdat_take = s_wdat_valid && s_wdat_ready;
-  wire wdat_send = wdat_take && (!WIDE || s_wdat_last);
   wire [RING_DATA_W-1:0] wdat_payload;
 
-  assign s_wdat_ready = ports_open && dat_ready;
+  assign s_wdat_ready = ports_open && m_ring_dat_ready;
   assign writeback_done = wdat_take && s_wdat_last && !s_wdat_kind;
   assign snoop_data_done = wdat_take && s_wdat_last && s_wdat_kind;
 
@@ -640,22 +641,8 @@ module zl2_agent #(
   };
 
 
-  zl2_fifo #(
-      .WIDTH(DF_W),
-      .DEPTH(2)
-  ) u_dat_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(wdat_send),
-      .s_ready(dat_ready),
-      .s_data(wdat_flit),
-      .m_valid(m_ring_dat_valid),
-      .m_ready(m_ring_dat_ready),
-      .m_data(m_ring_dat_flit),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  assign m_ring_dat_valid = ports_open && s_wdat_valid && (!WIDE || s_wdat_last);
+  assign m_ring_dat_flit  = wdat_flit;
 
   // Map updates, one queue per ejection port. An update carries one mapping,
   // the page in addr and its new frame in cpn, and leaves aux unused. A swap
@@ -699,7 +686,7 @@ module zl2_agent #(
   wire [LINE_ADDR_W-1:0] map_addr = map_apply[CPN_W+:LINE_ADDR_W];
   wire [CPN_W-1:0] map_cpn = map_apply[0+:CPN_W];
 
-  assign update_valid = mig_free && |map_head_valid;
+  assign update_valid = mig_free && |map_head_valid && !relookup_valid;
   assign update_page  = map_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
   assign update_cpn   = map_cpn;
   assign map_pop[0]   = update_valid && !map_pick;

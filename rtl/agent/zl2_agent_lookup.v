@@ -29,6 +29,7 @@ module zl2_agent_lookup #(
     refuse_slot,
     update_valid,
     update_page,
+    install_hold,
     install_valid,
     install_core,
     install_page,
@@ -75,7 +76,8 @@ module zl2_agent_lookup #(
   input update_valid;
   input [PAGE_W-1:0] update_page;
 
-  // Install into a remap cache
+  // Install into a remap cache, held while a retry owns the probe port
+  input install_hold;
   output install_valid;
   output install_core;
   output [PAGE_W-1:0] install_page;
@@ -134,7 +136,7 @@ module zl2_agent_lookup #(
     end
   end
 
-  assign install_valid = install_found && !update_valid;
+  assign install_valid = install_found && !update_valid && !install_hold;
   assign install_core  = core_reg[install_slot];
   assign install_page  = page_reg[install_slot];
   assign install_cpn   = cpn_reg[install_slot];

@@ -1,8 +1,10 @@
 // Remap caches of one cluster, one per core, 16 sets by 4 ways on registers.
-// Two read ports translate an OS page in the cycle it is presented (the
-// request port and a second port shared by retries and hints), and one
-// write port per core applies installs and map updates. A miss or an
-// identity mapping reads as the identity CPN, so we never store identity.
+// Two read ports translate an OS page in the cycle it is presented: the
+// request port, and a second port shared by retries, hints and writes. An
+// install or map update probes through the second port, so the caller holds
+// writes while a retry looks up and refuses hints while a write is made. A
+// miss or an identity mapping reads as the identity CPN, so we never store
+// identity.
 module zl2_agent_remap #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -102,21 +104,27 @@ module zl2_agent_remap #(
       assign lookup_hit_core[core] = lookup_match;
       assign lookup_cpn_core[core*CPN_W+:CPN_W] = lookup_match_cpn;
 
-      // Second port probe
-      wire [CACHE_SET_W-1:0] second_set = second_page[CACHE_SET_W-1:0];
-      wire [CACHE_TAG_W-1:0] second_tag = second_page[PAGE_W-1:CACHE_SET_W];
+      // Second port probe, on the page of a write when there is one
+      wire write_any = update_valid || install_valid;
+      wire [PAGE_W-1:0] write_page = update_valid ? update_page : install_page;
+      wire [PAGE_W-1:0] probe_page = write_any ? write_page : second_page;
+      wire [CACHE_SET_W-1:0] probe_set = probe_page[CACHE_SET_W-1:0];
+      wire [CACHE_TAG_W-1:0] probe_tag = probe_page[PAGE_W-1:CACHE_SET_W];
       reg second_match;
       reg [CPN_W-1:0] second_match_cpn;
+      reg [CACHE_WAY_W-1:0] second_match_way;
       integer second_way;
 
       always @(*) begin
         second_match = 1'b0;
         second_match_cpn = {CPN_W{1'b0}};
+        second_match_way = {CACHE_WAY_W{1'b0}};
         for (second_way = 0; second_way < CACHE_WAYS; second_way = second_way + 1) begin
-          if (valid_reg[second_set*CACHE_WAYS+second_way] &&
-              tag_reg[second_set*CACHE_WAYS+second_way] == second_tag) begin
+          if (valid_reg[probe_set*CACHE_WAYS+second_way] &&
+              tag_reg[probe_set*CACHE_WAYS+second_way] == probe_tag) begin
             second_match = 1'b1;
-            second_match_cpn = cpn_reg[second_set*CACHE_WAYS+second_way];
+            second_match_cpn = cpn_reg[probe_set*CACHE_WAYS+second_way];
+            second_match_way = second_way[CACHE_WAY_W-1:0];
           end
         end
       end
@@ -127,28 +135,20 @@ module zl2_agent_remap #(
       // Write port
       wire write_update = update_valid;
       wire write_install = install_valid && install_core == core && !update_valid;
-      wire [PAGE_W-1:0] write_page = update_valid ? update_page : install_page;
       wire [CPN_W-1:0] write_cpn = update_valid ? update_cpn : install_cpn;
       wire write_identity = write_cpn == {1'b0, write_page};
-      wire [CACHE_SET_W-1:0] write_set = write_page[CACHE_SET_W-1:0];
-      wire [CACHE_TAG_W-1:0] write_tag = write_page[PAGE_W-1:CACHE_SET_W];
-      reg write_match;
-      reg [CACHE_WAY_W-1:0] write_match_way;
+      wire [CACHE_SET_W-1:0] write_set = probe_set;
+      wire [CACHE_TAG_W-1:0] write_tag = probe_tag;
+      wire write_match = second_match;
+      wire [CACHE_WAY_W-1:0] write_match_way = second_match_way;
       reg write_free;
       reg [CACHE_WAY_W-1:0] write_free_way;
       integer write_way;
 
       always @(*) begin
-        write_match = 1'b0;
-        write_match_way = {CACHE_WAY_W{1'b0}};
         write_free = 1'b0;
         write_free_way = {CACHE_WAY_W{1'b0}};
         for (write_way = CACHE_WAYS - 1; write_way >= 0; write_way = write_way - 1) begin
-          if (valid_reg[write_set*CACHE_WAYS+write_way] &&
-              tag_reg[write_set*CACHE_WAYS+write_way] == write_tag) begin
-            write_match = 1'b1;
-            write_match_way = write_way[CACHE_WAY_W-1:0];
-          end
           if (!valid_reg[write_set*CACHE_WAYS+write_way]) begin
             write_free = 1'b1;
             write_free_way = write_way[CACHE_WAY_W-1:0];
