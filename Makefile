@@ -29,7 +29,7 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-.PHONY: help lint test elab model mutants synth-unit $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint test elab model mutants synth synth-unit $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every shipped build"
@@ -37,6 +37,7 @@ help:
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       protocol model checks in models/"
 	@echo "make mutants     fault injection runs for the enabled units"
+	@echo "make synth       synthesis and timing of every unique module of the full build"
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
 	@echo "FILELIST and TOP choose another source list and top for lint and elab"
 	@echo "Builds (NUM_BANKS BANK_BYTES RING_DATA_W):"
@@ -72,6 +73,14 @@ model:
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py
+
+# Units run two at a time, each in its own Yosys process
+SYNTH_JOBS ?= 2
+
+synth:
+	TMPDIR=/tmp SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_UNITS="$(SYNTH_UNITS)" CLOCK_PS=$(SYNTH_CLOCK_PS) \
+	  BUILD_DIR=$(BUILD)/synth/full \
+	  bash syn/synth.sh
 
 synth-unit:
 	TMPDIR=/tmp UNIT=$(UNIT) CLOCK_PS=$(SYNTH_CLOCK_PS) BUILD_DIR=$(BUILD)/synth/$(UNIT) \

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Synthesize one module at the full-build parameters on ASAP7 RVT and time it
 # at the slow corner. Set UNIT, and optionally PARAMS (extra NAME=VALUE
-# settings), CLOCK_PS, IO_DELAY_PCT and BUILD_DIR.
+# settings), CLOCK_PS, IO_DELAY_PCT and BUILD_DIR. BLACKBOX names modules
+# kept as empty instances, and HIER=1 keeps the unit's own hierarchy.
 set -euo pipefail
+shopt -s nullglob
 cd "$(dirname "$0")/.."
 
 unit=${UNIT:?set UNIT to a module name}
@@ -33,10 +35,19 @@ macro_libs=("$lib_dir"/fakeram7_*.lib "$lib_dir"/fakeregfile_*.lib)
 macro_read=$(printf -- 'read_liberty -lib %s; ' "${macro_libs[@]}")
 macro_stat=$(printf -- '-liberty %s ' "${macro_libs[@]}")
 
-# Sources: the common blocks and the list of the unit's own directory
-unit_file=$(grep -lE "^module $unit\b" rtl/*/*.v | head -n 1)
-unit_list=rtl/$(basename "$(dirname "$unit_file")").f
-file_args="-f rtl/common.f -f $unit_list"
+# Sources: the whole list, of which slang elaborates the unit's tree only
+unit_file=$(grep -lsE "^module $unit\b" rtl/*/*.v syn/*.v | head -n 1)
+file_args="-f rtl/zl2.f"
+case $unit_file in syn/*) file_args+=" $unit_file" ;; esac
+hier_args=""
+for module in ${BLACKBOX:-}; do
+  hier_args+=" --blackboxed-module $module"
+done
+flatten=-flatten
+if [ "${HIER:-0}" = 1 ]; then
+  hier_args+=" --keep-hierarchy"
+  flatten=""
+fi
 
 # Full-build values for the parameters this module declares, then PARAMS
 params=""
@@ -56,14 +67,17 @@ CONSTR
 # read_slang defines SYNTHESIS, which selects the macro path of the RAM wrappers
 yosys -q -l "$out/yosys.log" -p "
   $macro_read
-  read_slang -Irtl/include $file_args --top $unit $params
-  synth -flatten -top $unit
+  read_slang -Irtl/include $file_args --top $unit $params $hier_args
+  synth $flatten -top $unit
   dfflibmap $liberty_args $dont_use
   abc -D $clock_ps -constr $out/abc.constr $liberty_args $dont_use
   opt_clean -purge
-  tee -o $out/cells.txt stat $liberty_args $macro_stat
+  tee -o $out/cells.txt stat -top $unit $liberty_args $macro_stat
   write_verilog -noattr -noexpr $out/$unit.v
 "
+
+# Black boxes keep their parameters in the netlist, which OpenSTA cannot read
+perl -0pi -e 's/^(\s*[\w\\\$.]+) #\(.*?^\s*\) /$1 /gms' "$out/$unit.v"
 
 # Ports other than clk and rst_n get IO_DELAY_PCT of the period outside the
 # unit. The reset is left untimed because it is not buffered until placement.
