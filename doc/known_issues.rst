@@ -36,8 +36,9 @@ Features not built
        Mutants). Only the units whose rows were all killed run in CI
        (dv/mutants_enabled.txt); the survivors of the other units are listed
        there
-   * - make pnr and make synth
-     - not written. Unit synthesis results so far are in doc/synthesis.rst.
+   * - make pnr
+     - not written. The full build is synthesized and timed by make synth
+       (doc/synthesis.rst).
 
 Targets
 -------
@@ -83,10 +84,6 @@ Weaknesses found
      - with two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
        in the agent's random test
-   * - ring bypass wait
-     - a flit between two endpoints of one stop waits in a two-entry queue
-       for an ejection slot that no ring flit uses, and the wait has no bound
-       if both ring directions eject to that endpoint every cycle
    * - one uncorrectable-error repair at a time
      - a second clean line with a double-bit error found while a repair is
        running is answered with the error flag and not repaired

@@ -329,10 +329,30 @@ module zl2_agent #(
   wire [PAGE_W-1:0] update_page;
   wire [CPN_W-1:0] update_cpn;
 
-  // The second port serves a retry first, then a write, then a hint
-  assign s_hint_ready = ports_open && !relookup_valid && !update_valid && !install_valid;
+  // Remap probe ports, one per core. A request takes its core's port first,
+  // then a retry, a write and a hint. Anything held back in one cycle has the
+  // cluster's requests held back in the next, so nothing waits for long.
+  reg yield_reg;
+  wire install_pending;
+  wire relookup_ready;
+  wire request_claim = s_req_valid && !yield_reg;
+  wire map_pending;
+
+  assign relookup_ready = !(request_claim && s_req_core == relookup_core);
+  assign s_hint_ready = ports_open && !request_claim && !relookup_valid && !update_valid &&
+      !install_pending;
 
   wire hint_take = s_hint_valid && s_hint_ready;
+  wire port_blocked = (relookup_valid && !relookup_ready) || (map_pending && !update_valid) ||
+      (install_pending && !install_valid) || (ports_open && s_hint_valid && !s_hint_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yield_reg <= 1'b0;
+    end else begin
+      yield_reg <= port_blocked && !yield_reg;
+    end
+  end
 
   zl2_agent_remap #(
       .NUM_BANKS(NUM_BANKS),
@@ -342,6 +362,7 @@ module zl2_agent #(
   ) u_remap (
       .clk(clk),
       .rst_n(rst_n),
+      .lookup_valid(request_claim),
       .lookup_core(s_req_core),
       .lookup_page(s_req_addr[PA_W-1:PAGE_OFFSET_W]),
       .lookup_cpn(request_cpn),
@@ -390,7 +411,9 @@ module zl2_agent #(
       .refuse_slot(refuse_slot),
       .update_valid(update_valid),
       .update_page(update_page),
-      .install_hold(relookup_valid),
+      .install_hold((request_claim && s_req_core == install_core) ||
+                    (relookup_valid && relookup_core == install_core)),
+      .install_pending(install_pending),
       .install_valid(install_valid),
       .install_core(install_core),
       .install_page(install_page),
@@ -454,7 +477,9 @@ module zl2_agent #(
       .writeback_addr(writeback_addr),
       .writeback_cpn(writeback_cpn),
       .writeback_done(writeback_done),
+      .request_hold(yield_reg),
       .relookup_valid(relookup_valid),
+      .relookup_ready(relookup_ready),
       .relookup_core(relookup_core),
       .relookup_page(relookup_page),
       .relookup_cpn(second_cpn),
@@ -678,6 +703,8 @@ module zl2_agent #(
   reg [DF_W-1:0] mig_flit_reg;
   reg map_turn_reg;
   wire mig_free = !mig_valid_reg || m_ring_mig_ready;
+
+  assign map_pending = mig_free && |map_head_valid;
   wire map_pick = map_head_valid[1] && (!map_head_valid[0] || map_turn_reg);
   wire [MAP_W-1:0] map_apply = map_pick ? map_head[MAP_W+:MAP_W] : map_head[0+:MAP_W];
   wire [EP_W-1:0] map_src = map_apply[MAP_W-1-:EP_W];
@@ -686,7 +713,7 @@ module zl2_agent #(
   wire [LINE_ADDR_W-1:0] map_addr = map_apply[CPN_W+:LINE_ADDR_W];
   wire [CPN_W-1:0] map_cpn = map_apply[0+:CPN_W];
 
-  assign update_valid = mig_free && |map_head_valid && !relookup_valid;
+  assign update_valid = map_pending && !request_claim && !relookup_valid;
   assign update_page  = map_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
   assign update_cpn   = map_cpn;
   assign map_pop[0]   = update_valid && !map_pick;

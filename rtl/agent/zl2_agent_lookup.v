@@ -30,6 +30,7 @@ module zl2_agent_lookup #(
     update_valid,
     update_page,
     install_hold,
+    install_pending,
     install_valid,
     install_core,
     install_page,
@@ -76,8 +77,9 @@ module zl2_agent_lookup #(
   input update_valid;
   input [PAGE_W-1:0] update_page;
 
-  // Install into a remap cache, held while a retry owns the probe port
+  // Install into a remap cache, held while another user has the probe port
   input install_hold;
+  output install_pending;
   output install_valid;
   output install_core;
   output [PAGE_W-1:0] install_page;
@@ -136,10 +138,11 @@ module zl2_agent_lookup #(
     end
   end
 
+  assign install_pending = install_found;
   assign install_valid = install_found && !update_valid && !install_hold;
-  assign install_core  = core_reg[install_slot];
-  assign install_page  = page_reg[install_slot];
-  assign install_cpn   = cpn_reg[install_slot];
+  assign install_core = core_reg[install_slot];
+  assign install_page = page_reg[install_slot];
+  assign install_cpn = cpn_reg[install_slot];
 
   // Slot states
   reg [ PORTS-1:0] fill_bad;

@@ -1,10 +1,10 @@
 // Remap caches of one cluster, one per core, 16 sets by 4 ways on registers.
-// Two read ports translate an OS page in the cycle it is presented: the
-// request port, and a second port shared by retries, hints and writes. An
-// install or map update probes through the second port, so the caller holds
-// writes while a retry looks up and refuses hints while a write is made. A
-// miss or an identity mapping reads as the identity CPN, so we never store
-// identity.
+// Each cache has a single probe port that translates an OS page in the
+// cycle it is presented. A request of the core takes it first, then a retry,
+// then a write (install or map update), then a hint. The agent makes sure
+// that only one of them wants a cache in a cycle, and that a map update,
+// which writes both caches, comes alone. A miss or an identity mapping reads
+// as the identity CPN, so we never store identity.
 module zl2_agent_remap #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -13,6 +13,7 @@ module zl2_agent_remap #(
 ) (
     clk,
     rst_n,
+    lookup_valid,
     lookup_core,
     lookup_page,
     lookup_cpn,
@@ -35,6 +36,7 @@ module zl2_agent_remap #(
   input rst_n;
 
   // Request port
+  input lookup_valid;
   input lookup_core;
   input [PAGE_W-1:0] lookup_page;
   output [CPN_W-1:0] lookup_cpn;
@@ -64,14 +66,12 @@ module zl2_agent_remap #(
   localparam CACHE_TAG_W = PAGE_W - CACHE_SET_W;
   localparam CORES = 2;
 
-  wire [CORES-1:0] lookup_hit_core;
-  wire [CORES*CPN_W-1:0] lookup_cpn_core;
-  wire [CORES-1:0] second_hit_core;
-  wire [CORES*CPN_W-1:0] second_cpn_core;
+  wire [CORES-1:0] probe_hit;
+  wire [CORES*CPN_W-1:0] probe_cpn;
 
-  assign lookup_cpn = lookup_hit_core[lookup_core] ? lookup_cpn_core[lookup_core*CPN_W+:CPN_W] : {1'b0, lookup_page};
-  assign second_hit = second_hit_core[second_core];
-  assign second_cpn = second_hit ? second_cpn_core[second_core*CPN_W+:CPN_W] : {1'b0, second_page};
+  assign lookup_cpn = probe_hit[lookup_core] ? probe_cpn[lookup_core*CPN_W+:CPN_W] : {1'b0, lookup_page};
+  assign second_hit = probe_hit[second_core];
+  assign second_cpn = second_hit ? probe_cpn[second_core*CPN_W+:CPN_W] : {1'b0, second_page};
 
   genvar core;
   generate
@@ -82,55 +82,34 @@ module zl2_agent_remap #(
       reg [CPN_W-1:0] cpn_reg[0:CACHE_ENTRIES-1];
       reg [CACHE_WAY_W-1:0] victim_reg[0:CACHE_SETS-1];
 
-      // Request port probe
-      wire [CACHE_SET_W-1:0] lookup_set = lookup_page[CACHE_SET_W-1:0];
-      wire [CACHE_TAG_W-1:0] lookup_tag = lookup_page[PAGE_W-1:CACHE_SET_W];
-      reg lookup_match;
-      reg [CPN_W-1:0] lookup_match_cpn;
-      integer lookup_way;
-
-      always @(*) begin
-        lookup_match = 1'b0;
-        lookup_match_cpn = {CPN_W{1'b0}};
-        for (lookup_way = 0; lookup_way < CACHE_WAYS; lookup_way = lookup_way + 1) begin
-          if (valid_reg[lookup_set*CACHE_WAYS+lookup_way] &&
-              tag_reg[lookup_set*CACHE_WAYS+lookup_way] == lookup_tag) begin
-            lookup_match = 1'b1;
-            lookup_match_cpn = cpn_reg[lookup_set*CACHE_WAYS+lookup_way];
-          end
-        end
-      end
-
-      assign lookup_hit_core[core] = lookup_match;
-      assign lookup_cpn_core[core*CPN_W+:CPN_W] = lookup_match_cpn;
-
-      // Second port probe, on the page of a write when there is one
-      wire write_any = update_valid || install_valid;
+      // Probe port
+      wire use_lookup = lookup_valid && lookup_core == core;
+      wire write_any = update_valid || (install_valid && install_core == core);
       wire [PAGE_W-1:0] write_page = update_valid ? update_page : install_page;
-      wire [PAGE_W-1:0] probe_page = write_any ? write_page : second_page;
+      wire [PAGE_W-1:0] probe_page = use_lookup ? lookup_page : (write_any ? write_page : second_page);
       wire [CACHE_SET_W-1:0] probe_set = probe_page[CACHE_SET_W-1:0];
       wire [CACHE_TAG_W-1:0] probe_tag = probe_page[PAGE_W-1:CACHE_SET_W];
-      reg second_match;
-      reg [CPN_W-1:0] second_match_cpn;
-      reg [CACHE_WAY_W-1:0] second_match_way;
-      integer second_way;
+      reg probe_match;
+      reg [CPN_W-1:0] probe_match_cpn;
+      reg [CACHE_WAY_W-1:0] probe_match_way;
+      integer probe_way;
 
       always @(*) begin
-        second_match = 1'b0;
-        second_match_cpn = {CPN_W{1'b0}};
-        second_match_way = {CACHE_WAY_W{1'b0}};
-        for (second_way = 0; second_way < CACHE_WAYS; second_way = second_way + 1) begin
-          if (valid_reg[probe_set*CACHE_WAYS+second_way] &&
-              tag_reg[probe_set*CACHE_WAYS+second_way] == probe_tag) begin
-            second_match = 1'b1;
-            second_match_cpn = cpn_reg[probe_set*CACHE_WAYS+second_way];
-            second_match_way = second_way[CACHE_WAY_W-1:0];
+        probe_match = 1'b0;
+        probe_match_cpn = {CPN_W{1'b0}};
+        probe_match_way = {CACHE_WAY_W{1'b0}};
+        for (probe_way = 0; probe_way < CACHE_WAYS; probe_way = probe_way + 1) begin
+          if (valid_reg[probe_set*CACHE_WAYS+probe_way] &&
+              tag_reg[probe_set*CACHE_WAYS+probe_way] == probe_tag) begin
+            probe_match = 1'b1;
+            probe_match_cpn = cpn_reg[probe_set*CACHE_WAYS+probe_way];
+            probe_match_way = probe_way[CACHE_WAY_W-1:0];
           end
         end
       end
 
-      assign second_hit_core[core] = second_match;
-      assign second_cpn_core[core*CPN_W+:CPN_W] = second_match_cpn;
+      assign probe_hit[core] = probe_match;
+      assign probe_cpn[core*CPN_W+:CPN_W] = probe_match_cpn;
 
       // Write port
       wire write_update = update_valid;
@@ -139,8 +118,8 @@ module zl2_agent_remap #(
       wire write_identity = write_cpn == {1'b0, write_page};
       wire [CACHE_SET_W-1:0] write_set = probe_set;
       wire [CACHE_TAG_W-1:0] write_tag = probe_tag;
-      wire write_match = second_match;
-      wire [CACHE_WAY_W-1:0] write_match_way = second_match_way;
+      wire write_match = probe_match;
+      wire [CACHE_WAY_W-1:0] write_match_way = probe_match_way;
       reg write_free;
       reg [CACHE_WAY_W-1:0] write_free_way;
       integer write_way;

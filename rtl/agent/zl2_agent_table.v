@@ -44,7 +44,9 @@ module zl2_agent_table #(
     writeback_addr,
     writeback_cpn,
     writeback_done,
+    request_hold,
     relookup_valid,
+    relookup_ready,
     relookup_core,
     relookup_page,
     relookup_cpn,
@@ -150,8 +152,10 @@ module zl2_agent_table #(
   output [CPN_W-1:0] writeback_cpn;
   input writeback_done;
 
-  // Remap cache second port
+  // Remap cache probe for retries, and requests held off the cache
+  input request_hold;
   output relookup_valid;
+  input relookup_ready;
   output relookup_core;
   output [PAGE_W-1:0] relookup_page;
   input [CPN_W-1:0] relookup_cpn;
@@ -206,7 +210,7 @@ module zl2_agent_table #(
   wire [BANK_W-1:0] request_bank = request_cpn[BANK_W-1:0];
   wire request_take = s_req_valid && s_req_ready;
 
-  assign s_req_ready = init_done && state_reg[request_entry] == ST_IDLE;
+  assign s_req_ready = init_done && !request_hold && state_reg[request_entry] == ST_IDLE;
   assign allocate_valid = request_take;
   assign allocate_entry = request_entry;
 
@@ -245,8 +249,21 @@ module zl2_agent_table #(
   // waiting cycle, once its row is written.
   reg [REQUESTERS-1:0] waited_reg;
   reg [REQUESTERS-1:0] older_reg[0:REQUESTERS-1];
+  reg relookup_valid_reg;
+  reg [ENTRY_W-1:0] relookup_entry_reg;
+  reg [REQUESTERS-1:0] relookup_waiting;
+
+  always @(*) begin : p_relookup_waiting
+    integer requester;
+
+    for (requester = 0; requester < REQUESTERS; requester = requester + 1) begin
+      relookup_waiting[requester] = relookup_valid_reg && requester < ENTRIES &&
+          relookup_entry_reg == requester[ENTRY_W-1:0];
+    end
+  end
+
   wire [REQUESTERS-1:0] issue_entering = issue_waiting & ~waited_reg;
-  wire [REQUESTERS-1:0] issue_request = issue_waiting & waited_reg & issue_credit;
+  wire [REQUESTERS-1:0] issue_request = issue_waiting & waited_reg & issue_credit & ~relookup_waiting;
   reg [REQUESTERS-1:0] issue_grant;
 
   always @(*) begin : p_issue_grant
@@ -419,7 +436,9 @@ module zl2_agent_table #(
     end
   end
 
-  wire relookup_accept = |relookup_request;
+  // A new lookup is granted once the last one has had the probe port
+  wire relookup_take = !relookup_valid_reg || relookup_ready;
+  wire relookup_accept = relookup_take && |relookup_request;
 
   zl2_rr_arb #(
       .N(ENTRIES)
@@ -455,19 +474,21 @@ module zl2_agent_table #(
   end
 
   // The granted entry looks its page up in the next cycle, to keep the
-  // arbiter out of the remap-cache path. The entry is already in ST_ISSUE
-  // then, but joins the pick only a cycle later, once its CPN is written.
-  reg relookup_valid_reg;
-  reg [ENTRY_W-1:0] relookup_entry_reg;
-
+  // arbiter out of the remap-cache path, and again while a request of its
+  // core has the probe port. The entry is already in ST_ISSUE then, but
+  // stays out of the pick until its CPN is written.
   always @(posedge clk) begin
     if (!rst_n) begin
       relookup_valid_reg <= 1'b0;
-    end else begin
+    end else if (relookup_take) begin
       relookup_valid_reg <= relookup_accept;
     end
-    relookup_entry_reg <= relookup_entry;
+    if (relookup_take) begin
+      relookup_entry_reg <= relookup_entry;
+    end
   end
+
+  wire relookup_done = relookup_valid_reg && relookup_ready;
 
   assign relookup_valid = relookup_valid_reg;
   assign relookup_core  = relookup_entry_reg[ENTRY_W-1];
@@ -573,7 +594,7 @@ module zl2_agent_table #(
           end
         end
         ST_RELOOKUP: begin
-          if (relookup_grant[entry]) begin
+          if (relookup_take && relookup_grant[entry]) begin
             state_next[entry] = ST_ISSUE;
           end
         end
@@ -695,7 +716,7 @@ module zl2_agent_table #(
         addr_reg[entry] <= request_line;
         cpn_reg[entry]  <= request_cpn;
       end
-      if (relookup_valid_reg && relookup_entry_reg == entry[ENTRY_W-1:0]) begin
+      if (relookup_done && relookup_entry_reg == entry[ENTRY_W-1:0]) begin
         cpn_reg[entry] <= relookup_cpn;
       end
       for (port = 0; port < PORTS; port = port + 1) begin

@@ -717,9 +717,9 @@ async def test_bypass_starvation(dut):
                   len(delivered), len(marks),
                   sorted(delivered[m] - marks[m] for m in delivered), bound)
     assert both >= 0.9 * 2 * flood_cycles, "the flood left ejection slots free"
-    assert len(marks) == 4 * 3, "not every bypass flit was offered during the flood"
     late = [m for m in marks if m not in delivered]
     assert not late, f"{len(late)} bypass flits not delivered in {flood_cycles} flooded cycles"
+    assert len(marks) == 4 * 3, "not every bypass flit was offered during the flood"
     assert bench.max_wait["local"] <= bound, f"bypass head waited {bench.max_wait['local']}"
     assert flood_end - flood_start == flood_cycles
     await bench.drain(20 * wait_bound(bench.stops))
