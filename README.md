@@ -63,7 +63,7 @@ doc/known_issues.rst.
 | storage of the migration tables, full / migration / make pnr build | 3 % of bank SRAM | 0.95 / 2.88 / 2.98 % | `make test` (dv/unit/storage) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.97 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 6 cycles | `make test` (dv/unit/bank, zero_load_latency) |
-| ring hop, and stop bypass, at zero load | one register per hop | 1 cycle each | `make test` (dv/unit/ring) |
+| ring hop, and stop bypass, at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
 | local read hit at zero load, full build | 12 cycles | 10 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
 | farthest bank (5 hops) at zero load, full build | 28 cycles | 18 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.94 per cycle | `ZL2_SLOW=1 make test` (dv/top, test_top_bank_throughput) |
@@ -86,6 +86,7 @@ compile order, with rtl/include on the include path.
 | `make elab` | Yosys elaboration of each build, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | the rumur protocol models (outside CI) |
 | `make mutants` | the mutation runs of the enabled units |
+| `make synth` | synthesis and timing of every unique module of the full build on ASAP7 |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 
 The test command is `make test`. `.ci/run` installs the Python packages it
@@ -101,5 +102,5 @@ come from the machine image.
 - doc/protocol_models.rst: the rumur models and the rules they gave the RTL
 - doc/verification.rst: the test plan and its state
 - doc/design_review.rst: review findings, fixes and their tests
-- doc/synthesis.rst: unit synthesis results
+- doc/synthesis.rst: synthesis and timing results
 - doc/known_issues.rst: what is missing, failing or weak
