@@ -363,6 +363,13 @@ cache sends REMAP_LOOKUP to the OS home, which answers with REMAP_FILL. A map
 broadcast that arrives while a lookup for the same page is outstanding makes
 the agent drop that lookup's answer.
 
+Each remap cache has a single probe port. A request of its core has it
+first, then the lookup of a request that was answered RETRY, then a write
+(an install from REMAP_FILL, or a map update, which probes both caches at
+once), then a hint. Whatever is held back in one cycle holds the cluster's
+requests off in the next, so a stream of requests cannot keep the others out,
+and a retried entry is not issued until its new CPN is written.
+
 Every request carries its OS line address and the CPN it was sent to. The
 receiving bank compares the frame's occupant with the OS page, and on a
 mismatch the request is stale. A stale request never touches cache state. If

@@ -41,7 +41,8 @@ export out unit_timeout only
 printf '%s\n' "$units" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_unit "$1"' _ {}
 
 # Cluster stop, agent and two banks linked from the netlists above
-if [ "$(cut -d' ' -f1 "$out/ring/status")$(cut -d' ' -f1 "$out/agent/status")$(cut -d' ' -f1 "$out/bank/status")" = 000 ]; then
+unit_ok() { [ "$(cut -d' ' -f1 "$out/$1/status" 2>/dev/null)" = 0 ]; }
+if unit_ok ring && unit_ok agent && unit_ok bank; then
   CLOCK_PS=${CLOCK_PS:-2500} BUILD_DIR=$out bash syn/time_cluster.sh >"$out/cluster.log" 2>&1
   echo "$? 0" >"$out/cluster.status"
 else
@@ -54,6 +55,10 @@ fi
   printf '%-8s %-7s %9s %11s %9s %12s  %s\n' unit status cells area wns_ps tns_ps macros
   for line in $(printf '%s\n' "$units" | cut -d'|' -f1); do
     dir=$out/$line
+    if [ ! -s "$dir/status" ]; then
+      printf '%-8s %-7s\n' "$line" "not run"
+      continue
+    fi
     read -r code seconds <"$dir/status"
     if [ "$code" != 0 ]; then
       printf '%-8s %-7s after %s s (exit %s, 124 is the time limit)\n' "$line" failed "$seconds" "$code"
@@ -61,10 +66,8 @@ fi
     fi
     cells=$(awk '/^=== design hierarchy ===/ {h = 1} /cells$/ {c = $1} END {print c}' "$dir/cells.txt")
     area=$(awk '/Chip area/ {a = $NF} END {print a}' "$dir/cells.txt")
-    macros=$(awk '/^=== design hierarchy ===/ {h = 1} h && /fake(ram7|regfile)_/ {printf "%s%s x%s", sep, $NF, $1; sep = ", "}' "$dir/cells.txt")
-    if [ -z "$macros" ]; then
-      macros=$(awk '/fake(ram7|regfile)_/ {printf "%s%s x%s", sep, $NF, $1; sep = ", "}' "$dir/cells.txt")
-    fi
+    macros=$(awk '/^=== design hierarchy ===/ {exit} $NF ~ /^fake(ram7|regfile)_[0-9x]+$/ {n[$NF] += $1}
+      END {for (m in n) {printf "%s%d %s", sep, n[m], m; sep = ", "}}' "$dir/cells.txt")
     wns=$(awk '/^wns/ {print $2}' "$dir/timing.txt")
     tns=$(awk '/^tns/ {print $2}' "$dir/timing.txt")
     printf '%-8s %-7s %9s %11s %9s %12s  %s (%s s)\n' "$line" ok "$cells" "$area" "$wns" "$tns" "${macros:-none}" "$seconds"
