@@ -51,8 +51,15 @@ Targets
    * - slow top-level entries outside CI
      - the parameter sweeps, the 16-bank throughput entry and the full-build
        latency entry run only with ZL2_SLOW=1, because their 16-bank models
-       compile for up to an hour. All of them passed at this landing
-       (78 minutes on a shared 8-core machine)
+       compile for up to an hour. All of them passed before the ring stop got
+       its injection queues (78 minutes on a shared 8-core machine), and they
+       have not been run since
+   * - zero-load latency in the full build after the injection queues
+     - not measured again (test_top_latency_full was not run). A ring flit
+       now spends one cycle in the injection queue of its stop, and a bypass
+       flit none, so we expect the local read hit to stay at 10 cycles
+       (limit 12) and the farthest bank to go from 18 to 20 cycles (limit
+       28)
    * - swap service within 300 cycles, other pages within 8 cycles
      - not measurable until the swap engine exists
    * - at least 75 percent local hits with migration
