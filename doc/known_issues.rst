@@ -72,7 +72,15 @@ Targets
      - not met: ``bash .ci/run`` took 38 minutes on 8 cores shared with other
        jobs, 22 of them in ``make test``
    * - 400 MHz on ASAP7
-     - not closed; see doc/synthesis.rst
+     - not closed. make synth gives the bank -4706.0 ps on the inputs of the
+       data macros (zl2_data), the agent -477.7 ps from s_req_valid through
+       the remap probe select, the ring stop -173.0 ps on the bypass
+       ejection path and zl2_mem -129.5 ps. zl2_csr passes
+       (doc/synthesis.rst)
+   * - cluster stop timed with its agent and banks
+     - not measured: the linked run of make synth (syn/time_cluster.sh) did
+       not get past the wrapper in this landing's run, and the repeated run
+       had not finished when the results were written
 
 Weaknesses found
 ----------------

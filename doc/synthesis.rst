@@ -1,32 +1,76 @@
-Unit synthesis and timing
-=========================
+Synthesis and timing
+====================
 
-We synthesize each unit on its own at the full-build parameters
-(NUM_BANKS 16, BANK_BYTES 2097152, RING_DATA_W 512, REMAP_ENTRIES 1024) and
-time it at the 400 MHz target with OpenSTA at the ASAP7 slow corner. The
-numbers below are pre-placement estimates. They are useful for finding long
-logic cones early, but they are not a substitute for the layout run.
+We synthesize the full build (NUM_BANKS 16, BANK_BYTES 2097152,
+RING_DATA_W 512, REMAP_ENTRIES 1024) with Yosys onto the ASAP7 RVT cells and
+time it at the 400 MHz target with OpenSTA at the slow corner. The figures
+are pre-placement estimates. They find long logic cones and oversized units
+early, but they are no substitute for the layout run.
 
 Flow
 ----
 
-``make synth-unit UNIT=<module>`` runs ``syn/synth_unit.sh``. Extra parameters
-are passed as ``PARAMS`` (for example ``PARAMS=STOP_ID=1``). The script does
-the following:
+``make synth`` runs ``syn/synth.sh``, which synthesizes every unique module
+of the full build once, two Yosys processes at a time, each under a 90-minute
+limit. The modules differ between instances only in their ID parameters,
+which change constants, so one instance of each is enough:
 
-#. reads the common blocks and the file list of the unit's own directory with
-   ``read_slang``, which defines ``SYNTHESIS``;
-#. runs ``synth -flatten``, then ``dfflibmap`` and ``abc`` onto the RVT
-   slow-corner libraries (AO, OA, SIMPLE, INVBUF, SEQ), with the same
-   dont-use list as the platform flow;
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - module and parameters
+     - how
+   * - top
+     - zl2_top
+     - ring stops, agents, banks, bridges and the register block as black
+       boxes, so only the glue is left
+   * - ring
+     - zl2_ring, STOP_ID 1 (a cluster stop)
+     - flattened
+   * - agent
+     - zl2_agent, CLUSTER_ID 0
+     - hierarchy kept, so the report gives each submodule
+   * - bank
+     - zl2_bank, BANK_ID 0
+     - hierarchy kept (a flattened bank ran for more than 15 minutes in
+       generic mapping without finishing)
+   * - mem
+     - zl2_mem, BRIDGE_ID 0
+     - hierarchy kept
+   * - csr
+     - zl2_csr
+     - flattened
+
+Each run is ``syn/synth_unit.sh``, which ``make synth-unit UNIT=<module>``
+also runs on its own (``PARAMS`` adds parameters, ``HIER=1`` keeps the
+hierarchy, ``BLACKBOX`` names modules left empty). The script does the
+following:
+
+#. reads the whole file list with ``read_slang``, which defines
+   ``SYNTHESIS``, and elaborates the module's tree at the full-build
+   parameters;
+#. runs ``synth``, then ``dfflibmap`` and ``abc`` onto the RVT slow-corner
+   libraries (AO, OA, SIMPLE, INVBUF, SEQ), with the same dont-use list as
+   the platform flow;
 #. has abc size and buffer against a ``BUFx2_ASAP7_75t_R`` driver and a
    3.898 fF load, the values the platform flow uses;
 #. times the netlist in OpenSTA at a 2500 ps period and writes the three
    worst endpoints and their logic depth.
 
-Everything goes to ``build/synth/<module>/`` (``cells.txt``, ``timing.txt``,
-``depth.txt`` and the netlist). The logic depth counts every cell on the path,
-buffers included.
+After the units, ``syn/time_cluster.sh`` times cluster stop 1 with its real
+endpoints. The wrapper ``syn/zl2_cluster_timing.v`` connects a ring stop, an
+agent and two banks as the top level does. It is synthesized with the three
+units as black boxes, and OpenSTA links it to the ring, agent and bank
+netlists of the runs above (bank 1 uses the bank 0 netlist). The cluster and
+ring-link ports of the wrapper get the same port delays as a unit.
+
+Everything goes to ``build/synth/full/<run>/`` (``cells.txt``,
+``timing.txt``, ``depth.txt``, the netlist and ``status``), and
+``build/synth/full/summary.txt`` collects cells, area, macros, worst slack,
+TNS and the worst endpoints of every run. ``make synth SYNTH_UNITS="ring
+agent"`` runs the named units again and keeps the others. The logic depth
+counts every cell on the path, buffers included.
 
 Constraints
 -----------
@@ -126,135 +170,187 @@ macros are unknown modules.
 Results
 -------
 
-Each unit was measured with ``make synth-unit UNIT=<module>``, and the ring
-stop with ``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``. Area is in
-square microns and includes the macros. Slack is the worst setup slack.
+Every figure below was measured by ``make synth``, run by run as named. The
+bank run was started on its own ahead of the others, with the same script
+and settings (``UNIT=zl2_bank PARAMS=BANK_ID=0 HIER=1``), and took 64
+minutes on a machine shared with seven other engineers. The agent was run
+again with ``SYNTH_UNITS=agent`` after its last RTL change. Area
+is in square microns and includes the macros. Slack is the worst setup slack
+and TNS its sum over endpoints. Cells count standard cells and macros; in a
+run with hierarchy they are summed over every submodule.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Macros
-     - Area
-     - Worst slack (ps)
+   * - run
+     - cells
+     - macros
+     - area
+     - worst slack (ps)
      - TNS (ps)
-   * - zl2_agent
-     - 141531
-     - 24 fakeregfile_32x46
-     - 20811
-     - +242.3
-     - 0
-   * - zl2_data
-     - 31689
-     - 240 fakeram7_2048x39
-     - 808575
-     - -4201.7
-     - -5381582.5
-   * - zl2_remap
-     - 14332
-     - 15 fakeregfile_128x64
-     - 6176
-     - +879.4
-     - 0
-   * - zl2_mshr
-     - 27802
-     - 24 fakeregfile_32x46
-     - 5634
-     - +249.4
-     - 0
-   * - zl2_ring (STOP_ID 1)
-     - 71011
+   * - top (glue only)
+     - 43
      - none
-     - 9256
-     - -672.4
-     - -8686.9
+     - 0.9
+     - no path
+     - 0
+   * - ring
+     - 96,423
+     - none
+     - 12,932
+     - -173.0
+     - -31,103.8
+   * - agent
+     - 119,038
+     - 24 fakeregfile_32x46
+     - 18,417
+     - -477.7
+     - -52,829.7
+   * - bank
+     - 278,386
+     - 240 fakeram7_2048x39, 24 fakeram7_256x256, 48 fakeregfile_32x46,
+       15 fakeregfile_128x64
+     - 917,179
+     - -4,706.0
+     - -13,228,922
+   * - mem
+     - 77,300
+     - 24 fakeregfile_32x46
+     - 13,035
+     - -129.5
+     - -4,855.2
+   * - csr
+     - 7,429
+     - none
+     - 1,272
+     - +1,557.3
+     - 0
 
-The three worst endpoints of each unit follow.
+The three worst endpoints of each run follow, with their depth in cells.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Start
-     - End
-     - Depth
-     - Slack (ps)
-   * - zl2_agent
-     - ``s_req_addr[14]``
-     - ``u_table.credit_reg[0][15]``
-     - 31
-     - +242.3
-   * - zl2_agent
-     - ``s_req_addr[14]``
-     - ``u_table.credit_reg[0][3]``
-     - 31
-     - +258.6
-   * - zl2_agent
-     - ``s_req_addr[12]``
-     - ``u_table.credit_reg[0][13]``
-     - 30
-     - +261.7
-   * - zl2_data
-     - ``wr_valid``
-     - ``g_half[1].u_ram`` row 4, column 0, ``ce_in``
-     - 11
-     - -4201.7
-   * - zl2_data
-     - ``wr_valid``
-     - ``g_half[1].u_ram`` row 4, column 10, ``ce_in``
-     - 11
-     - -4201.7
-   * - zl2_data
-     - ``wr_valid``
-     - ``g_half[1].u_ram`` row 4, column 11, ``ce_in``
-     - 11
-     - -4201.7
-   * - zl2_remap
-     - ``lk_valid``
-     - ``inv_ready``
-     - 3
-     - +879.4
-   * - zl2_remap
-     - ``lk_valid``
-     - ``fwd_ready``
-     - 3
-     - +892.3
-   * - zl2_remap
-     - ``lk_valid``
-     - ``inv_stage_index[0]``
-     - 7
-     - +1166.9
-   * - zl2_mshr
-     - ``s_miss_flit[78]``
-     - ``s_miss_ready``
-     - 16
-     - +249.4
-   * - zl2_mshr
-     - ``s_miss_flit[55]``
-     - ``merge_reg[10][29]``
-     - 19
-     - +789.9
-   * - zl2_mshr
-     - ``s_miss_flit[55]``
-     - ``merge_reg[10][28]``
-     - 19
-     - +789.9
-   * - zl2_ring
-     - ``s_req_valid[2]``
-     - ``s_rsp_ready[0]``
-     - 31
-     - -672.4
-   * - zl2_ring
-     - ``s_req_valid[2]``
-     - ``s_rsp_ready[2]``
-     - 31
-     - -661.5
-   * - zl2_ring
-     - ``s_req_valid[2]``
-     - ``s_snp_ready[0]``
-     - 32
-     - -648.8
+   * - run
+     - start
+     - end
+     - depth
+     - slack (ps)
+   * - ring
+     - a bypass queue head (flop)
+     - ``m_ctrl_flit[200]``, ``[170]``, ``[177]``
+     - 33
+     - -173.0, -172.9, -172.9
+   * - agent
+     - ``s_req_valid``
+     - flops of ``u_table`` (the CPN and credit state of the new entry)
+     - 47
+     - -477.7, -472.2, -467.6
+   * - bank
+     - a flop of ``u_tagdir/u_pipe``
+     - ``ce_in`` of the data macros of ``u_data/g_half[1]``, row 1
+     - 39
+     - -4,706.0 (all three)
+   * - mem
+     - a flop of ``u_write``
+     - flops of ``u_write/u_drain_order``
+     - 50
+     - -129.5, -127.7, -105.3
+   * - csr
+     - a flop, and ``s_sb_valid[14]``
+     - ``irq``, and flops of the side-band answer
+     - 2 to 3
+     - +1,557.3, +1,626.4, +1,626.4
+
+Cluster stop with its endpoints
+-------------------------------
+
+``syn/time_cluster.sh`` links cluster stop 1 with the agent and the two
+banks. In this landing's ``make synth`` it stopped at the wrapper, because
+``syn/synth_unit.sh`` returned an error when the wrapper, which holds only
+black boxes, had no standard cell to report. The script was fixed and the
+linked run started again, but it had not finished when these results were
+written (OpenSTA on two banks, an agent and a stop, on a machine loaded
+about seven times over), so the stop has no figure with its real endpoints
+yet (doc/known_issues.rst).
+
+Ring stop
+---------
+
+The stop used to raise an injection ready from the arbitration over every
+lane of the stop, so a valid from one endpoint reached the ready of another
+through about 30 cells. ``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``
+measured 71,011 cells and -672.4 ps (TNS -8686.9 ps), the worst path running
+from ``s_req_valid[2]`` to ``s_rsp_ready[0]`` in 31 cells. Every lane of
+every endpoint now enters the stop through a two-entry injection queue, so a
+ready comes straight from a queue count and no path runs from an injection
+valid to a ready (doc/architecture.rst, Ring).
+
+After the change ``make synth`` (ring) measures 96,423 cells and -173.0 ps
+(TNS -31,103.8 ps). No path runs from an injection port to a ready any more.
+The worst paths now run from a queue head through the bypass pick and the
+ejection multiplexer to ``m_ctrl_flit``, 33 cells, against the 1750 ps that a
+register-to-output path has under the port delays. The stop grew by 25,412
+cells, most of them the flops of the two data-ring entries per lane and
+endpoint.
+
+Agent size
+----------
+
+Before this change zl2_agent came to 141,531 cells flattened
+(``make synth-unit UNIT=zl2_agent``). With its hierarchy kept, on the same
+RTL, it came to 147,732 cells, and the submodules split as below. The remap
+caches alone were 43 percent: two caches of 64 entries by 61 bits on flops,
+each read by three probe ports in the same cycle (the request, a second port
+for retries and hints, and the tag probe of the write port), and every flop
+with a write enable costs a multiplexer as well, since the library has no
+enable flop.
+
+We cut the agent to what it needs. Each remap cache now has a single probe
+port, which a request of its core takes first, then a retried lookup, a
+write and a hint (doc/architecture.rst, Remapping and stale forwarding). A request still reads
+its CPN in the cycle it is accepted, so a hit adds no cycle. The two-entry
+DAT queue in front of the stop is gone too, because the stop's own injection
+queue now gives a ready that depends on nothing else. The remaining flop
+arrays are all small (at most 32 entries) and read by several ports, or are
+queues of two entries, so the RAM wrappers would keep them as flops anyway.
+
+.. list-table::
+   :header-rows: 1
+
+   * - submodule (cells of its own)
+     - before
+     - after
+   * - remap caches (zl2_agent_remap)
+     - 63,459
+     - 40,855
+   * - request table (zl2_agent_table, with its arbiters)
+     - 34,350
+     - 34,437
+   * - snoop handling (zl2_agent_snoop, with its arbiters)
+     - 18,221
+     - 18,184
+   * - read data (zl2_agent_rdata, with its queues)
+     - 12,988
+     - 12,950
+   * - remap lookups (zl2_agent_lookup)
+     - 2,142
+     - 2,112
+   * - DAT queue to the stop
+     - 6,056
+     - none
+   * - map update queues
+     - 7,036
+     - 7,036
+   * - zl2_agent itself
+     - 3,480
+     - 3,464
+   * - total
+     - 147,732
+     - 119,038
+
+The before column was measured with ``syn/synth_unit.sh`` and ``HIER=1`` on
+the RTL of the previous landing, the after column by ``make synth`` (agent).
 
 Timing fixes
 ------------
@@ -264,43 +360,48 @@ ran from ``u_table.state_reg`` through the round-robin arbiter of the entries
 waiting to look their page up again after a RETRY, the 32-way index mux, the
 second port of the remap cache and into ``u_table.cpn_reg``, 48 cells deep.
 We now register the arbiter's choice in ``zl2_agent_table`` and look the page
-up in the following cycle. The entry still enters ``ST_ISSUE`` in the cycle of
-the grant, and since an entry joins the issue pick only in its second waiting
-cycle, the new CPN is written before the entry can be picked. A hint is
-refused in the lookup cycle instead of the grant cycle. The only change seen
-at the unit's ports is that a retried request leaves one cycle later, which
-its backoff already covers.
+up in the following cycle, or in a later one while a request of the same
+core holds the probe port. The entry enters ``ST_ISSUE`` in the cycle of the
+grant but stays out of the issue pick until its new CPN is written.
+
+The ring stop's valid-to-ready paths are gone, as described above.
 
 What still fails
 ----------------
 
-zl2_data misses timing on the inputs of the data macros. In the full build,
-each half is 120 macros, so every address bit, ``we_in`` and each row's
-``ce_in`` drives 120 or 15 macro pins. The synthesis netlist has no buffer
-tree on those nets, because abc does not see the macro pin loads, and a single
-gate drives them all (3.9 ns on one ``AO21x1``). The read side is not the
-problem. Timed on the same netlist with ``report_checks -from`` the macro
-instances, the worst path from a macro output through the row mux and SECDED
-correction has 984.2 ps of slack (28 cells). The fix is a buffer tree in
-placement, or a register stage in front of the macros. A register stage would
-lengthen the 2-cycle read of zl2_data, on which the bank pipeline relies, so
-it has not been made.
+zl2_data misses timing on the inputs of the data macros, and it is the worst
+path of the bank. In the full build each half is 120 macros, so every address
+bit, ``we_in`` and each row's ``ce_in`` drives 120 or 15 macro pins. The
+netlist has no buffer tree on those nets, because abc does not see the macro
+pin loads, and a single gate drives them all (3.9 ns on one ``AO21x1``). The
+read side is not the problem: timed on a netlist of zl2_data alone with
+``report_checks -from`` the macro instances, the worst path from a macro
+output through the row mux and SECDED correction had 984.2 ps of slack (28
+cells). The fix is a register stage in front of the macros, which adds a
+cycle to the bank's read, or a buffer tree in placement. Because these
+endpoints hide everything behind them, the bank's other paths are not ranked
+here.
 
-The ring stop fails on paths that enter as a valid and leave as a ready in
-the same cycle. The injection pick of a stop looks at every lane's valid, so
-``s_rsp_ready`` and ``s_snp_ready`` depend on ``s_req_valid`` through about 30
-cells, and such a path has only 1000 ps under the port delays above. The
-estimate is pessimistic where the endpoint drives its valid from a register,
-but the dependence of ready on valid is the thing to remove.
+The agent now fails by 477.7 ps, where it passed by 242.3 ps flattened
+before (the hierarchical run of the old RTL gave -34.0 ps). The probe port of
+each remap cache is chosen with ``s_req_valid`` and ``s_req_core``, so the
+request's path now runs from ``s_req_valid`` through the probe select, the
+cache (25 cells) and the new entry's CPN and credit logic in the table (19
+cells). The fix is to choose the probe page from the yield register alone,
+so that a request owns both probe ports in every cycle that does not yield,
+and the others use them in the yield cycle. It has not been made or
+measured.
 
-Yosys also reports conflicting drivers on ``u_ctrl.candidate`` and
-``u_data.slot`` in the ring channel. Both are module-level integers used as
-loop indices in more than one always block.
+The ring stop fails on the bypass ejection path described above. The
+bypass pick depends only on the queue state and the incoming slots, so it
+can be computed a cycle ahead, which we have not done yet.
+
+zl2_mem fails by 129.5 ps on a 50-cell path inside ``zl2_mem_write`` into its
+drain-order queue.
 
 Not run
 -------
 
-The whole bank (``make synth-unit UNIT=zl2_bank PARAMS=BANK_ID=0``) was
-started but stopped after 15 minutes, still in the generic mapping step, so
-there are no figures for it. No unit has been through placement, so none of
-the numbers above include wires or a buffered reset.
+No unit has been through placement, so none of the numbers above include
+wires or a buffered reset. The stop of the previous landing was not timed
+with its real endpoints, only on its own (above).

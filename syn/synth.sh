@@ -68,8 +68,8 @@ fi
     area=$(awk '/Chip area/ {a = $NF} END {print a}' "$dir/cells.txt")
     macros=$(awk '/^=== design hierarchy ===/ {exit} $NF ~ /^fake(ram7|regfile)_[0-9x]+$/ {n[$NF] += $1}
       END {for (m in n) {printf "%s%d %s", sep, n[m], m; sep = ", "}}' "$dir/cells.txt")
-    wns=$(awk '/^wns/ {print $2}' "$dir/timing.txt")
-    tns=$(awk '/^tns/ {print $2}' "$dir/timing.txt")
+    wns=$(awk '/^wns/ {print $3}' "$dir/timing.txt")
+    tns=$(awk '/^tns/ {print $3}' "$dir/timing.txt")
     printf '%-8s %-7s %9s %11s %9s %12s  %s (%s s)\n' "$line" ok "$cells" "$area" "$wns" "$tns" "${macros:-none}" "$seconds"
   done
   echo

@@ -109,4 +109,4 @@ awk '/^Startpoint/ {start = $2} /^Endpoint/ {end = $2; depth = 0}
   /data arrival time/ && end != "" {print start, "->", end, "depth", depth; end = ""}' \
   "$out/timing.txt" | tee "$out/depth.txt"
 
-grep -E '^ +[0-9]+ +[0-9.]+ +cells$|Chip area' "$out/cells.txt"
+grep -E '^ +[0-9]+ +[0-9.]+ +cells$|Chip area' "$out/cells.txt" || true
