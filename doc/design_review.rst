@@ -224,8 +224,8 @@ stop, so they are held to the same standard as the rows above.
      - Two-entry injection queue per lane and endpoint, whose ready is its
        own room. Bypass heads eject straight from the queue, so the local
        read hit keeps its latency, and a ring flit gains one cycle.
-     - ring, every test (the bench models the queues); make synth, cluster
-       timing
+     - ring, every test (the bench models the queues); make synth (ring),
+       where no path runs from a valid to a ready any more
    * - T2
      - A bypass flit waited without bound when both ring directions ejected
        to its endpoint in every cycle, because it may only use an ejection
