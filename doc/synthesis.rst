@@ -176,8 +176,8 @@ and settings (``UNIT=zl2_bank PARAMS=BANK_ID=0 HIER=1``), and took 64
 minutes on a machine shared with seven other engineers. The agent was run
 again with ``SYNTH_UNITS=agent`` after its last RTL change. Area
 is in square microns and includes the macros. Slack is the worst setup slack
-and TNS its sum over endpoints. Cells count standard cells and macros; in a
-run with hierarchy they are summed over every submodule.
+and TNS its sum over endpoints. Cells count standard cells and macros,
+summed over every submodule in a run with hierarchy.
 
 .. list-table::
    :header-rows: 1
