@@ -44,6 +44,13 @@ Features not built
        to completion (doc/verification.rst, Mutants)
    * - make pnr and make synth
      - not written. Unit synthesis results so far are in doc/synthesis.rst.
+     - all 30 rows are drawn and were run once (doc/verification.rst,
+       Mutants). Only the units whose rows were all killed run in CI
+       (dv/mutants_enabled.txt); the survivors of the other units are listed
+       there
+   * - make pnr
+     - not written. The full build is synthesized and timed by make synth
+       (doc/synthesis.rst).
 
 Targets
 -------
@@ -56,8 +63,15 @@ Targets
    * - slow top-level entries outside CI
      - the parameter sweeps, the 16-bank throughput entry and the full-build
        latency entry run only with ZL2_SLOW=1, because their 16-bank models
-       compile for up to an hour. All of them passed at this landing
-       (78 minutes on a shared 8-core machine)
+       compile for up to an hour. All of them passed before the ring stop got
+       its injection queues (78 minutes on a shared 8-core machine), and they
+       have not been run since
+   * - zero-load latency in the full build after the injection queues
+     - not measured again (test_top_latency_full was not run). A ring flit
+       now spends one cycle in the injection queue of its stop, and a bypass
+       flit none, so we expect the local read hit to stay at 10 cycles
+       (limit 12) and the farthest bank to go from 18 to 20 cycles (limit
+       28)
    * - swap service within 300 cycles, other pages within 8 cycles
      - not measurable until the swap engine exists
    * - at least 75 percent local hits with migration
@@ -85,6 +99,15 @@ Targets
      - -123.7 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
        38 cells from a stage C register to the tag write word. Not pipelined
        yet
+     - not closed. make synth gives the bank -4706.0 ps on the inputs of the
+       data macros (zl2_data), the agent -477.7 ps from s_req_valid through
+       the remap probe select, the ring stop -173.0 ps on the bypass
+       ejection path and zl2_mem -129.5 ps. zl2_csr passes
+       (doc/synthesis.rst)
+   * - cluster stop timed with its agent and banks
+     - not measured: the linked run of make synth (syn/time_cluster.sh) did
+       not get past the wrapper in this landing's run, and the repeated run
+       had not finished when the results were written
 
 Weaknesses found
 ----------------
@@ -98,10 +121,6 @@ Weaknesses found
      - with two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
        in the agent's random test
-   * - ring bypass wait
-     - a flit between two endpoints of one stop waits in a two-entry queue
-       for an ejection slot that no ring flit uses, and the wait has no bound
-       if both ring directions eject to that endpoint every cycle
    * - one uncorrectable-error repair at a time
      - a second clean line with a double-bit error found while a repair is
        running is answered with the error flag and not repaired
