@@ -57,11 +57,12 @@ class Request:
 class ReferenceModel:
     def __init__(self, geometry, memory_reader, log=None):
         self.geometry = geometry
-        self.pages = PageMap(geometry)
+        self.pages = PageMap(geometry, self.fail)
         self.memory_reader = memory_reader
         self.log = log
         self.cycle = 0
         self.errors = []
+        self.history = None
         self.reset()
 
     # State
@@ -248,6 +249,8 @@ class ReferenceModel:
     def _complete(self, request):
         self.requests.pop((request.core, request.ident), None)
         self.completed += 1
+        if self.history is not None:
+            self.history.append(request)
 
     # Snoops
 

@@ -12,6 +12,12 @@ IRQ_ENABLE = 0x024
 ERR_INFO = 0x028
 ERR_ADDR_LO = 0x02C
 ERR_ADDR_HI = 0x030
+PIN_PAGE = 0x040
+PIN_CMD = 0x044
+PIN_STATUS = 0x048
+MAP_QUERY = 0x04C
+MAP_RESULT = 0x050
+MAP_FRAME = 0x054
 
 BANK_BASE = 0x100
 BANK_STRIDE = 0x40
@@ -38,6 +44,28 @@ IRQ_AXI_WRITE = 4
 IRQ_POISON_FLUSH = 5
 IRQ_PIN_FAILED = 6
 IRQ_BITS = 0x7F
+
+PIN_CMD_UNPIN = 1 << 8
+PIN_BUSY = 1 << 0
+PIN_DONE = 1 << 1
+PIN_FAILED = 1 << 2
+PIN_CAUSE_SHIFT = 4
+PIN_CAUSE_BUSY_BANK = 1
+PIN_CAUSE_NO_FRAME = 2
+PIN_CAUSE_PINNED = 3
+PIN_CAUSE_TABLE_FULL = 4
+PIN_CAUSE_QUARANTINE = 5
+PIN_CAUSE_ERROR = 6
+PIN_CAUSE_NAMES = {PIN_CAUSE_BUSY_BANK: "bank in another swap", PIN_CAUSE_NO_FRAME: "no frame",
+                   PIN_CAUSE_PINNED: "pinned elsewhere", PIN_CAUSE_TABLE_FULL: "no table space",
+                   PIN_CAUSE_QUARANTINE: "quarantined set", PIN_CAUSE_ERROR: "error"}
+
+MAP_DONE = 1 << 0
+MAP_MOVED = 1 << 1
+MAP_PINNED = 1 << 2
+MAP_PARITY = 1 << 3
+MAP_PHANTOM_SHIFT = 16
+STATUS_MIGRATING = 1 << 1
 ERR_SOURCE_BRIDGE = 16
 
 
@@ -51,7 +79,12 @@ READ_WRITE = {
     THRESH: (0x00002008, 0x0000FF3F),
     RATE_CAP: (0x00000100, 0x0000FFFF),
     IRQ_ENABLE: (0x00000000, IRQ_BITS),
+    PIN_PAGE: (0x00000000, 0xFFFFFFFF),
 }
+
+WRITE_ONLY = (PIN_CMD, MAP_QUERY)
+READ_ONLY = (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, PIN_STATUS,
+             MAP_RESULT, MAP_FRAME)
 
 
 def bank_register(bank, offset):
@@ -69,7 +102,7 @@ class RegisterModel:
     def mapped(self, offset):
         if offset & 3:
             return False
-        if offset in (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
+        if offset in READ_ONLY or offset in WRITE_ONLY:
             return True
         if offset in READ_WRITE:
             return True

@@ -8,7 +8,8 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import (RD_SHARED, RD_UNIQUE, SNOOP_DOWNGRADE, SNOOP_INVALIDATE, STATE_E, STATE_M, STATE_S,  # noqa: E402
-                   UPGRADE, WRITEBACK, Geometry, ModelError, PageMap, ReferenceModel, RegisterModel)
+                   PHANTOM_BIT, UPGRADE, WRITEBACK, Geometry, MapAnswer, ModelError, PageMap, ReferenceModel,
+                   RegisterModel)
 from model import registers as regs  # noqa: E402
 
 LINE = 0x5A3C0001240 >> 6
@@ -70,6 +71,52 @@ def test_page_map_identity_and_swap():
     assert pages.live_bank(0x10 << 12) == 3
     pages.swap(0x10, 0x23)
     assert not pages.forward and not pages.inverse
+
+
+def test_page_map_pin_into_phantom_frame():
+    pages = PageMap(Geometry(4, 65536))
+    page = 0x5A3C0010
+    frame = PHANTOM_BIT | 0x1236
+    pages.pin_done(page, 2, MapAnswer(frame, True, True))
+    assert pages.frame_of(page) == frame and pages.live_bank(page << 12) == 2
+    assert pages.occupant_of(page) == frame
+    assert pages.sync({page: MapAnswer(frame, True, True)}) == []
+    pages.unpinned(page, MapAnswer(frame, True, False))
+    assert not pages.pins
+
+
+def test_page_map_displaced_page_is_asked_for():
+    pages = PageMap(Geometry(4, 65536))
+    page, other = 0x5A3C0010, 0x5A3C0022
+    pages.pin_done(page, 2, MapAnswer(other, True, True))
+    assert pages.frame_of(other) == page
+    assert pages.sync({page: MapAnswer(other, True, True)}) == [other]
+    assert pages.sync({page: MapAnswer(other, True, True), other: MapAnswer(page, True, False)}) == []
+
+
+def test_page_map_rejections():
+    def fresh():
+        pages = PageMap(Geometry(4, 65536), fail=lambda message: (_ for _ in ()).throw(ModelError(message)))
+        pages.pin_done(0x5A3C0010, 2, MapAnswer(PHANTOM_BIT | 0x1236, True, True))
+        return pages
+
+    cases = [
+        lambda p: p.pin_done(0x5A3C0021, 2, MapAnswer(0x5A3C0021 + 4, True, False)),
+        lambda p: p.pin_done(0x5A3C0021, 3, MapAnswer(0x5A3C0022, True, True)),
+        lambda p: p.pin_done(0x5A3C0021, 2, MapAnswer(PHANTOM_BIT | 0x1236, True, True)),
+        lambda p: p.sync({0x5A3C0010: MapAnswer(PHANTOM_BIT | 0x2236, True, True)}),
+        lambda p: p.sync({0x5A3C0010: MapAnswer(PHANTOM_BIT | 0x1236, True, False)}),
+        lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0031, False, True)}),
+        lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0032, True, False)}),
+        lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0032, False, False)}),
+        lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0031, False, False),
+                          0x5A3C0032: MapAnswer(0x5A3C0031, True, False)}),
+        lambda p: p.pin_failed(0x5A3C0031, MapAnswer(0x5A3C0032, True, False)),
+        lambda p: p.unpinned(0x5A3C0010, MapAnswer(PHANTOM_BIT | 0x1236, True, True)),
+    ]
+    for case in cases:
+        with pytest.raises(ModelError):
+            case(fresh())
 
 
 # Legal sequences
