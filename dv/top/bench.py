@@ -15,7 +15,8 @@ from cocotbext.axi.memory import Memory
 
 import cover_points
 from cluster import BEAT_MASK, RSP_UPGRADE, RSP_WB_ACK, RSP_WB_GO, Cluster
-from model import (LINE_BYTES, OP_NAMES, WRITEBACK, Geometry, ModelError, ReferenceModel, RegisterModel)
+from model import (LINE_BYTES, OP_NAMES, WRITEBACK, Geometry, MapAnswer, ModelError, ReferenceModel, RegisterModel)
+from model import registers as regs
 
 AXI_CACHE = 0b0011
 MEMORY_BYTES = 1 << 44
@@ -241,6 +242,8 @@ class Bench:
         self.ports_ready = None
         self.traffic = None
         self.write_errors = []
+        self.pin_log = []
+        self.pin_moves = 0
         self.signal = {}
         self.driven = {}
         self.inputs = {
@@ -364,6 +367,114 @@ class Bench:
             if value & mask != want & mask:
                 self.fail(f"register {offset:#05x}: expected {want:#010x} (mask {mask:#010x}) seen {value:#010x}")
         return value
+
+    # Pins and page queries
+
+    async def pin_start(self, page, bank, unpin=False):
+        """Write PIN_PAGE and PIN_CMD; PSLVERR is expected only while an earlier pin is busy."""
+        await self.reg_write(regs.PIN_PAGE, page)
+        await self.reg_write(regs.PIN_CMD, (bank & 0xF) | (regs.PIN_CMD_UNPIN if unpin else 0))
+        return self.cycle
+
+    async def pin_wait(self, limit=20000):
+        """Poll PIN_STATUS until BUSY falls, and give the final status."""
+        start = self.cycle
+        while True:
+            status = await self.reg_read(regs.PIN_STATUS)
+            if not status & regs.PIN_BUSY:
+                break
+            if self.cycle - start > limit:
+                self.fail(f"PIN_STATUS still BUSY {limit} cycles after polling began ({status:#x})")
+        done = bool(status & regs.PIN_DONE)
+        failed = bool(status & regs.PIN_FAILED)
+        if done == failed:
+            self.fail(f"PIN_STATUS {status:#x} after BUSY fell: expected exactly one of DONE and FAILED")
+        return status
+
+    async def pin(self, page, bank, unpin=False, limit=20000):
+        """Run one pin or unpin command and give (status, cycle written, cycle BUSY seen low)."""
+        written = await self.pin_start(page, bank, unpin)
+        status = await self.pin_wait(limit)
+        return status, written, self.cycle
+
+    async def map_query(self, page, limit=2000):
+        await self.reg_write(regs.MAP_QUERY, page)
+        start = self.cycle
+        while True:
+            result = await self.reg_read(regs.MAP_RESULT)
+            if result & regs.MAP_DONE:
+                break
+            if self.cycle - start > limit:
+                self.fail(f"MAP_RESULT.DONE not set {limit} cycles after a query of page {page:#x}")
+        low = await self.reg_read(regs.MAP_FRAME)
+        frame = ((result >> regs.MAP_PHANTOM_SHIFT) & 1) << 32 | low
+        return MapAnswer(frame, bool(result & regs.MAP_MOVED), bool(result & regs.MAP_PINNED),
+                         bool(result & regs.MAP_PARITY))
+
+    async def migration_idle(self, reads=2, limit=20000):
+        """Wait until STATUS shows no migration running in several reads in a row."""
+        start = self.cycle
+        quiet = 0
+        while quiet < reads:
+            status = await self.reg_read(regs.STATUS)
+            quiet = 0 if status & regs.STATUS_MIGRATING else quiet + 1
+            if self.cycle - start > limit:
+                self.fail(f"STATUS shows a migration running for {limit} cycles")
+            await self.clk_cycles(16)
+
+    async def sync_maps(self, pages=()):
+        """Query every page the model has seen move, plus the given ones, and rebuild its maps."""
+        await self.migration_idle()
+        model_pages = self.model.pages
+        wanted = set(pages) | set(model_pages.moved_pages()) | set(model_pages.pins)
+        answers = {}
+        while wanted:
+            for page in sorted(wanted):
+                answers[page] = await self.map_query(page)
+            wanted = set(model_pages.sync(answers)) - set(answers)
+        return answers
+
+    async def pin_checked(self, page, bank, unpin=False, expect=None, limit=20000):
+        """Run a pin or unpin, check the outcome against the model, and return the status.
+
+        expect is "done", "failed" or None (either). A pin that ends with DONE
+        must leave the page pinned in a frame of the bank, a failed one must
+        leave it where it was, and an unpin must leave it in place.
+        """
+        model_pages = self.model.pages
+        before = model_pages.frame_of(page)
+        if unpin:
+            bank = model_pages.bank_of_frame(before)
+        irq_before = await self.reg_read(regs.IRQ_STATUS)
+        status, written, ended = await self.pin(page, bank, unpin, limit)
+        self.pin_log.append({"page": page, "bank": bank, "unpin": unpin, "status": status,
+                             "written": written, "ended": ended})
+        done = bool(status & regs.PIN_DONE)
+        if expect == "done" and not done:
+            cause = (status >> regs.PIN_CAUSE_SHIFT) & 0xF
+            self.fail(f"{'unpin' if unpin else 'pin'} of page {page:#x} to bank {bank} failed with cause "
+                      f"{cause} ({regs.PIN_CAUSE_NAMES.get(cause, 'undefined')}), expected DONE")
+        if expect == "failed" and done:
+            self.fail(f"pin of page {page:#x} to bank {bank} ended with DONE, expected FAILED")
+        answer = await self.map_query(page)
+        if unpin:
+            if done:
+                model_pages.unpinned(page, answer)
+        elif done:
+            model_pages.pin_done(page, bank, answer)
+            if answer.frame != before:
+                self.pin_moves += 1
+        else:
+            cause = (status >> regs.PIN_CAUSE_SHIFT) & 0xF
+            if cause not in regs.PIN_CAUSE_NAMES:
+                self.fail(f"pin of page {page:#x} failed with undefined cause {cause}")
+            model_pages.pin_failed(page, answer)
+            irq = await self.reg_read(regs.IRQ_STATUS)
+            if not irq >> regs.IRQ_PIN_FAILED & 1:
+                self.fail(f"pin of page {page:#x} failed (cause {cause}) but IRQ_STATUS {irq:#x} lacks bit 6")
+            if not irq_before >> regs.IRQ_PIN_FAILED & 1:
+                await self.reg_write(regs.IRQ_STATUS, 1 << regs.IRQ_PIN_FAILED)
+        return status
 
     # Resets
 
