@@ -1,0 +1,141 @@
+"""Pytest entries for the page migration tests at the top level."""
+
+import fcntl
+import os
+import sys
+from pathlib import Path
+
+import cocotb_tools.runner
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+DV = Path(__file__).resolve().parents[1]
+TOP = Path(__file__).resolve().parent
+
+# The simulator's Python path is taken from ours
+sys.path[:0] = [str(DV), str(TOP)]
+
+import zl2_sim  # noqa: E402
+
+MODULE = "zl2_mig_tests"
+BUILD_ARGS = ["-CFLAGS", "-O1"]
+
+# Two compile jobs per build on the shared machine
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+CONFIGS = {
+    "b4_64k": (4, 65536, 512, None),
+    "b16_64k_w512": (16, 65536, 512, None),
+}
+
+slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
+
+# Every entry needs the swap engine, the arbiter and the pin registers,
+# which are not in the design yet
+NOT_BUILT = "page migration (swap engine, arbiter, pin registers) is not integrated yet"
+needs_migration = pytest.mark.xfail(strict=True, reason=NOT_BUILT)
+
+
+def build(config):
+    """Build one configuration once, whatever the number of entries or workers that use it."""
+    banks, bank_bytes, ring_width, remap = CONFIGS[config]
+    parameters = {"NUM_BANKS": banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": ring_width}
+    if remap is not None:
+        parameters["REMAP_ENTRIES"] = remap
+    build_dir = zl2_sim.build_root() / f"mig_{config}"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        # One build per pytest run, shared by the xdist workers of that run
+        session = os.environ.get("PYTEST_XDIST_TESTRUNUID") or str(os.getpid())
+        stamp = build_dir / f"built.{session}"
+        if not stamp.exists():
+            for old in build_dir.glob("built.*"):
+                old.unlink()
+            runner.build(
+                sources=[str(s) for s in zl2_sim.file_list("zl2.f")],
+                includes=[str(zl2_sim.INCLUDE)],
+                hdl_toplevel="zl2_top",
+                parameters=parameters,
+                build_args=zl2_sim.SIM_ARGS + BUILD_ARGS,
+                build_dir=build_dir,
+                always=True,
+            )
+            stamp.touch()
+    return runner, build_dir, parameters
+
+
+def run_mig(name, config, testcases, seed=1, seeds=(), scale=None):
+    banks, bank_bytes, ring_width, remap = CONFIGS[config]
+    runner, build_dir, parameters = build(config)
+    out = build_dir / name
+    out.mkdir(parents=True, exist_ok=True)
+    environment = {
+        "ZL2_NUM_BANKS": str(banks),
+        "ZL2_BANK_BYTES": str(bank_bytes),
+        "ZL2_RING_DATA_W": str(ring_width),
+        "ZL2_SEED": str(seed),
+        "ZL2_SEEDS": ",".join(str(s) for s in seeds) or str(seed),
+        "ZL2_OUT": str(out),
+    }
+    if remap is not None:
+        environment["ZL2_REMAP_ENTRIES"] = str(remap)
+    if scale is not None:
+        environment["ZL2_SCALE"] = str(scale)
+    cases = list(testcases) + [f"test_random_pins/seed={s}" for s in seeds]
+    results = runner.test(
+        test_module=MODULE,
+        hdl_toplevel="zl2_top",
+        build_dir=build_dir,
+        test_dir=str(TOP),
+        testcase=cases,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=environment,
+        results_xml=str(out / f"{name}_results.xml"),
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{name}: no test ran"
+    assert failed == 0, f"{name}: {failed} of {total} tests failed"
+
+
+@needs_migration
+def test_mig_pins():
+    run_mig("mig_pins", "b4_64k", ["test_pin_directed", "test_pin_same_bank_and_busy",
+                                   "test_partial_frame"], seed=21)
+
+
+@needs_migration
+def test_mig_corners():
+    run_mig("mig_corners", "b4_64k", ["test_refill_after_move", "test_writeback_races_transfer",
+                                      "test_two_swaps_same_destination"], seed=22)
+
+
+@needs_migration
+def test_mig_random():
+    run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 2, 3))
+
+
+@needs_migration
+def test_mig_resets():
+    run_mig("mig_resets", "b4_64k", ["test_clk_reset_mid_swap", "test_pclk_reset_during_pin"], seed=24)
+
+
+@needs_migration
+def test_mig_latency():
+    run_mig("mig_latency", "b4_64k", ["test_swap_latency", "test_r1_farthest_pair",
+                                      "test_r3_sixteen_parked"], seed=25)
+
+
+@needs_migration
+def test_mig_tables():
+    run_mig("mig_tables", "b4_64k", ["test_r10_pinned_not_homed", "test_r12_inverse_set_full"], seed=26)
+
+
+# The farthest pair at 16 banks is five hops apart, as in the design review
+@slow
+@needs_migration
+def test_mig_latency_b16():
+    run_mig("mig_latency_b16", "b16_64k_w512", ["test_swap_latency", "test_r1_farthest_pair",
+                                                "test_r3_sixteen_parked"], seed=27)

@@ -1,0 +1,988 @@
+"""Top-level cocotb tests of pins, swaps and page maps, checked against the reference model."""
+
+import itertools
+import os
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from bench import Bench
+from model import LINES_PER_PAGE
+from model import registers as regs
+from zl2_top_tests import address_set, page_in_bank, pages_of, record, scaled
+
+SEED = int(os.environ.get("ZL2_SEED", "1"))
+SEEDS = [int(seed) for seed in os.environ.get("ZL2_SEEDS", str(SEED)).split(",")]
+
+SWAP_SERVICE_LIMIT = 300
+OTHER_PAGE_GAIN_LIMIT = 8
+
+QUIET = {"rdat_stall": 0.0, "rsp_stall": 0.0, "snp_stall": 0.0, "req_gap": 0.0, "wdat_gap": 0.0,
+         "snoop_delay": 0, "data_delay": 0, "axi_stall": 0.0, "hints": 0.0}
+
+
+async def new_bench(dut, seed=SEED, pages=(), **options):
+    bench = Bench(dut, seed, **options)
+    await bench.start(memory_pages=pages)
+    bench.model.history = []
+    return bench
+
+
+def cause_of(status):
+    return (status >> regs.PIN_CAUSE_SHIFT) & 0xF
+
+
+def is_done(status):
+    return bool(status & regs.PIN_DONE)
+
+
+def line_address(page, line):
+    return page << 12 | line << 6
+
+
+def far_bank(bench, bank):
+    """A bank at the stop farthest from the given bank's stop."""
+    geometry = bench.geometry
+    stop = geometry.bank_stop(bank)
+    return max(range(geometry.num_banks), key=lambda other: (geometry.hops(stop, geometry.bank_stop(other)), -other))
+
+
+async def bank_counters(bench, offset):
+    return [await bench.reg_read(regs.bank_register(bank, offset)) for bank in range(bench.geometry.num_banks)]
+
+
+def service_times(bench, pages, start, end):
+    """Port service times of completed requests to the pages taken between start and end."""
+    pages = set(pages)
+    times = []
+    for request in bench.model.history:
+        if request.line >> 6 in pages and start <= request.accepted <= end and request.granted >= 0:
+            times.append(request.granted - request.accepted)
+    return times
+
+
+def check_service(bench, what, times, limit=SWAP_SERVICE_LIMIT):
+    if times and max(times) > limit:
+        bench.fail(f"{what}: a request to a page being swapped took {max(times)} cycles from the port "
+                   f"handshake to its answer, limit {limit}")
+
+
+async def flush_cores(bench):
+    for core in bench.cores:
+        for line in list(core.held_lines()):
+            core.evict(line << 6)
+    await bench.drain()
+
+
+async def touch_all(bench, addresses, stores=True):
+    """Read every line from every core, then store to each from every core in turn."""
+    cores = len(bench.cores)
+    for core in range(cores):
+        for address in addresses:
+            await bench.access(core, "load", address)
+    if stores:
+        for number, address in enumerate(addresses):
+            for step in range(cores):
+                await bench.access((number + step) % cores, "store", address)
+
+
+def snapshot_states(bench, lines):
+    return {(core.core, line): core.state(line) for core in bench.cores for line in lines}
+
+
+# Directed pins
+
+@cocotb.test()
+async def test_pin_directed(dut):
+    bench = await new_bench(dut, capacity=16)
+    geometry = bench.geometry
+    home = 0
+    far = far_bank(bench, home)
+    page = page_in_bank(bench, home, 5)
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    address = [line_address(page, line) for line in range(LINES_PER_PAGE)]
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+
+    # Every MESI state in several L1s, dirty and clean lines in the L2 alone
+    await bench.access(0, "store", address[0])
+    await bench.access(1, "load", address[1])
+    for core in (1, 2, 3):
+        await bench.access(core % len(bench.cores), "load", address[2])
+    await bench.access(2 % len(bench.cores), "store", address[3])
+    await bench.access(2 % len(bench.cores), "evict", address[3])
+    await bench.access(3 % len(bench.cores), "load", address[4])
+    await bench.access(3 % len(bench.cores), "evict", address[4])
+    await bench.access(0, "store", address[5])
+    await bench.access(1, "load", address[5])
+    await bench.access(3 % len(bench.cores), "store", address[6])
+    await bench.access(2 % len(bench.cores), "store", address[6])
+    await bench.access(1, "store", address[7])
+    await bench.access(1, "load", address[8])
+    touched = address[:9]
+    lines = [a >> 6 for a in address]
+    before = snapshot_states(bench, lines)
+    held = {(core.core, line): bytes(core.lines[line]) for core in bench.cores for line in core.lines
+            if line in lines}
+
+    # Pin to the far bank: L1 copies keep their state and data
+    await bench.pin_checked(page, far, expect="done")
+    after = snapshot_states(bench, lines)
+    changed = {key: (before[key], after[key]) for key in before if before[key] != after[key]}
+    if changed:
+        bench.fail(f"pin of page {page:#x} changed L1 states the cores can see: {changed}")
+    for (core, line), data in held.items():
+        bench.model.local_load(core, line, data)
+
+    # Every core reads and writes the moved page
+    await touch_all(bench, touched + address[9:12])
+
+    # Pin back while pinned elsewhere fails, then unpin and pin back
+    status = await bench.pin_checked(page, home, expect="failed")
+    if cause_of(status) != regs.PIN_CAUSE_PINNED:
+        bench.fail(f"pin of page {page:#x}, pinned to bank {far}, to bank {home}: cause {cause_of(status)}, "
+                   f"expected {regs.PIN_CAUSE_PINNED} (pinned elsewhere)")
+    if bench.model.pages.is_pinned(page):
+        await bench.pin_checked(page, far, unpin=True, expect="done")
+    await bench.pin_checked(page, home, expect="done")
+    await touch_all(bench, touched)
+    await bench.pin_checked(page, home, unpin=True, expect="done")
+
+    # Pin to the bank that already holds the page only sets the bit
+    frame = bench.model.pages.frame_of(page)
+    await bench.pin_checked(page, bench.model.pages.bank_of_frame(frame), expect="done")
+    if bench.model.pages.frame_of(page) != frame:
+        bench.fail(f"pin of page {page:#x} to the bank holding it moved it from {frame:#x}")
+    await touch_all(bench, touched, stores=False)
+    await bench.pin_checked(page, home, unpin=True, expect="done")
+
+    await flush_cores(bench)
+    await bench.sync_maps([page])
+    await bench.read_back(touched + address[9:12])
+    await bench.drain()
+    after_counts = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    for bank in (home, far):
+        if after_counts[bank] - migrations[bank] < 2:
+            bench.fail(f"BANK_MIGRATIONS of bank {bank} rose by {after_counts[bank] - migrations[bank]} "
+                       f"over two swaps between banks {home} and {far}")
+    status = await bench.reg_read(regs.STATUS)
+    if status & regs.STATUS_MIGRATING:
+        bench.fail(f"STATUS {status:#x} shows a migration running after every pin has ended")
+    record("pin_directed", {"build": geometry.parameters(), "pins": bench.pin_log,
+                            "migrations": [a - b for a, b in zip(after_counts, migrations)],
+                            "notes": bench.model.pages.notes})
+    bench.finish("pin_directed")
+
+
+@cocotb.test()
+async def test_pin_same_bank_and_busy(dut):
+    bench = await new_bench(dut, SEED + 1, capacity=8)
+    geometry = bench.geometry
+    pages = [page_in_bank(bench, bank, 90 + k) for bank in range(geometry.num_banks) for k in range(3)]
+    for page in pages:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    addresses = [line_address(page, line) for page in pages for line in (0, 9, 50)]
+
+    # A pin in place sets the bit and moves nothing
+    page = pages[0]
+    await bench.access(1, "store", addresses[0])
+    await bench.pin_checked(page, geometry.home_bank(page << 12), expect="done")
+    if bench.model.pages.frame_of(page) != page:
+        bench.fail(f"pin of page {page:#x} to its own home moved it")
+    await bench.pin_checked(page, 0, unpin=True, expect="done")
+
+    # A second command while the first is busy completes with PSLVERR
+    target = pages[1]
+    far = far_bank(bench, geometry.home_bank(target << 12))
+    await bench.pin_start(target, far)
+    await bench.reg_write(regs.PIN_CMD, far, error=True)
+    status = await bench.pin_wait()
+    if not is_done(status):
+        bench.fail(f"first pin of page {target:#x} failed (cause {cause_of(status)}) after a refused second command")
+    answer = await bench.map_query(target)
+    bench.model.pages.pin_done(target, far, answer)
+    await bench.pin_checked(target, far, unpin=True, expect="done")
+
+    # Pins while trigger migrations run in the same banks: any outcome, nothing lost
+    bench.model.pages.exact = False
+    await bench.reg_write(regs.THRESH, 0x0201)
+    await bench.reg_write(regs.RATE_CAP, 1)
+    await bench.reg_write(regs.CTRL, 0x7)
+    remote = [core for core in range(len(bench.cores)) if core // 2 != 0]
+    local_addresses = [a for a in addresses if geometry.home_bank(a) in (0, 1)]
+    bench.random_traffic(local_addresses, cores=remote, rate=0.5, stores=0.3, evictions=0.1)
+    causes = {}
+    for attempt in range(scaled(10)):
+        page = pages[bench.rng.randrange(len(pages))]
+        if bench.model.pages.is_pinned(page):
+            status = await bench.pin_checked(page, 0, unpin=True)
+        else:
+            status = await bench.pin_checked(page, 2 + attempt % (geometry.num_banks - 2))
+        key = "done" if is_done(status) else f"cause{cause_of(status)}"
+        causes[key] = causes.get(key, 0) + 1
+    bench.stop_traffic()
+    await bench.reg_write(regs.CTRL, 0x6)
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps(pages)
+    await bench.read_back(addresses)
+    await bench.drain()
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    cancels = await bank_counters(bench, regs.BANK_CANCELS)
+    bench.log.info("pin outcomes beside trigger migrations: %s, migrations %s, cancels %s", causes,
+                   migrations, cancels)
+    record("pin_same_bank_and_busy", {"build": geometry.parameters(), "outcomes": causes,
+                                      "migrations": migrations, "cancels": cancels,
+                                      "busy_bank_reached": causes.get(f"cause{regs.PIN_CAUSE_BUSY_BANK}", 0) > 0})
+    bench.finish("pin_same_bank_and_busy")
+
+
+@cocotb.test()
+async def test_partial_frame(dut):
+    bench = await new_bench(dut, SEED + 2, capacity=24)
+    geometry = bench.geometry
+    dest = far_bank(bench, 0)
+    other = (dest + 1) % geometry.num_banks
+    page_a = page_in_bank(bench, 0, 120)
+    page_b = page_in_bank(bench, 1, 121)
+    for page in (page_a, page_b):
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    half_a = [line_address(page_a, line) for line in range(0, LINES_PER_PAGE, 2)]
+    half_b = [line_address(page_b, line) for line in range(1, LINES_PER_PAGE, 3)]
+    cores = len(bench.cores)
+
+    async def stir(addresses, step):
+        for number, address in enumerate(addresses):
+            core = (number + step) % cores
+            await bench.access(core, "store" if (number + step) % 3 == 0 else "load", address)
+        for number, address in enumerate(addresses[::4]):
+            await bench.access((number + step + 1) % cores, "evict", address)
+
+    # Frames half full of each page, in different lines
+    await stir(half_a, 0)
+    await stir(half_b, 1)
+    await bench.pin_checked(page_a, dest, expect="done")
+    await stir(half_a + half_b, 2)
+    await bench.pin_checked(page_b, dest, expect="done")
+    await stir(half_b + half_a, 3)
+
+    # A back home, B elsewhere
+    await bench.pin_checked(page_a, dest, unpin=True, expect="done")
+    await bench.pin_checked(page_a, 0, expect="done")
+    await stir(half_a + half_b, 4)
+    await bench.pin_checked(page_b, dest, unpin=True, expect="done")
+    await bench.pin_checked(page_b, other, expect="done")
+    await stir(half_b + half_a, 5)
+    whole = [line_address(page, line) for page in (page_a, page_b) for line in range(LINES_PER_PAGE)]
+    await flush_cores(bench)
+    await bench.sync_maps([page_a, page_b])
+    await bench.read_back(whole, core_index=cores - 1)
+    await bench.drain()
+    bench.finish("partial_frame")
+
+
+# Corner cases of the requirements
+
+@cocotb.test()
+async def test_refill_after_move(dut):
+    bench = await new_bench(dut, SEED + 3, capacity=8, **QUIET)
+    geometry = bench.geometry
+    dest = far_bank(bench, 0)
+    outcomes = []
+    for variant in range(scaled(6)):
+        page = page_in_bank(bench, variant % 2, 140 + variant)
+        address = line_address(page, 5 + variant)
+        memory = bench.memories[page & 1]
+        memory.write(address, bench.rng.randbytes(64))
+        reads = sum(monitor.reads for monitor in bench.axi)
+
+        # Hold the read data of the line's bridge, then miss
+        memory.read_if.r_channel.set_pause_generator(itertools.repeat(True))
+        first = bench.cores[1].store(address) if variant % 3 == 1 else bench.cores[1].load(address)
+        second = bench.cores[2 % len(bench.cores)].load(address) if variant % 3 == 2 else None
+        start = bench.cycle
+        while first.request is None or not first.request.miss:
+            await RisingEdge(dut.clk)
+            if bench.cycle - start > 2000:
+                bench.fail(f"miss of {address:#x} reached no AXI read within 2000 cycles")
+
+        # Pin the page away while memory holds the answer back
+        await bench.pin_start(page, dest)
+        finished = None
+        while bench.cycle - start < 2500:
+            status = await bench.reg_read(regs.PIN_STATUS)
+            if not status & regs.PIN_BUSY:
+                finished = bench.cycle
+                break
+        if first.done.is_set():
+            bench.fail(f"miss of {address:#x} completed while its AXI read data was held")
+        memory.read_if.r_channel.clear_pause_generator()
+        await bench.wait_access(first)
+        if second is not None:
+            await bench.wait_access(second)
+        status = await bench.pin_wait()
+        if not is_done(status):
+            bench.fail(f"pin of page {page:#x} with a miss outstanding failed with cause {cause_of(status)}")
+        answer = await bench.map_query(page)
+        bench.model.pages.pin_done(page, dest, answer)
+        line_reads = sum(monitor.reads for monitor in bench.axi) - reads
+        if line_reads != 1:
+            bench.fail(f"miss of {address:#x} across a move of its page made {line_reads} AXI reads, expected 1")
+
+        # The fill must be in the page's new frame: another core hits
+        await bench.access(3 % len(bench.cores), "load", address)
+        if sum(monitor.reads for monitor in bench.axi) - reads != 1:
+            bench.fail(f"read of {address:#x} after the refill and the move went to memory")
+        outcomes.append({"page": page, "pin_before_data": finished is not None})
+        await bench.pin_checked(page, dest, unpin=True, expect="done")
+        await flush_cores(bench)
+    await bench.sync_maps()
+    record("refill_after_move", {"build": geometry.parameters(), "variants": outcomes})
+    bench.finish("refill_after_move")
+
+
+@cocotb.test()
+async def test_writeback_races_transfer(dut):
+    bench = await new_bench(dut, SEED + 4, capacity=12)
+    geometry = bench.geometry
+    delays = [-40, -10, 0, 3, 8, 15, 25, 40, 60, 80, 110, 140, 180, 230, 300]
+    delays = delays[:scaled(len(delays))]
+    cores = len(bench.cores)
+    checked = []
+    for number, delay in enumerate(delays):
+        home = number % geometry.num_banks
+        dest = far_bank(bench, home)
+        page = page_in_bank(bench, home, 160 + number)
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+        dirty = [line_address(page, line) for line in range(number % 4, 64, 9)]
+        for address in dirty:
+            await bench.access(0, "store", address)
+        await bench.access(1, "load", line_address(page, 63))
+        if delay < 0:
+            evictions = [bench.cores[0].evict(address) for address in dirty]
+            await bench.clk_cycles(-delay)
+            await bench.pin_start(page, dest)
+        else:
+            await bench.pin_start(page, dest)
+            await bench.clk_cycles(delay)
+            evictions = [bench.cores[0].evict(address) for address in dirty]
+        for eviction in evictions:
+            await bench.wait_access(eviction)
+        status = await bench.pin_wait()
+        answer = await bench.map_query(page)
+        if is_done(status):
+            bench.model.pages.pin_done(page, dest, answer)
+            await bench.pin_checked(page, dest, unpin=True, expect="done")
+        else:
+            bench.model.pages.pin_failed(page, answer)
+            bench.fail(f"pin of page {page:#x} racing a writeback failed with cause {cause_of(status)}")
+        for step, address in enumerate(dirty):
+            await bench.access(1 + step % (cores - 1), "load", address)
+        checked.append(delay)
+    await flush_cores(bench)
+    await bench.sync_maps()
+    record("writeback_races_transfer", {"build": geometry.parameters(), "delays": checked})
+    bench.finish("writeback_races_transfer")
+
+
+@cocotb.test()
+async def test_two_swaps_same_destination(dut):
+    bench = await new_bench(dut, SEED + 5, capacity=6)
+    geometry = bench.geometry
+    dest = geometry.num_banks - 2
+    sources = [bank for bank in range(geometry.num_banks) if bank // 2 != dest // 2]
+    pages = [page_in_bank(bench, bank, 180 + k) for bank in sources for k in range(4)]
+    for page in pages:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    addresses = [line_address(page, line) for page in pages for line in (0, 21, 42, 63)]
+
+    # Cores at the destination's stop make the sources' pages hot while pins go to the same bank
+    bench.model.pages.exact = False
+    await bench.reg_write(regs.THRESH, 0x0201)
+    await bench.reg_write(regs.RATE_CAP, 1)
+    await bench.reg_write(regs.CTRL, 0x3)
+    before = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    near = [core for core in range(len(bench.cores)) if core // 2 == dest // 2]
+    bench.random_traffic(addresses, cores=near, rate=0.5, stores=0.3, evictions=0.1)
+    outcomes = {}
+    pin_moves = 0
+    for attempt in range(scaled(8)):
+        page = pages[(attempt * 5) % len(pages)]
+        if bench.model.pages.is_pinned(page):
+            await bench.pin_checked(page, dest, unpin=True, expect="done")
+            continue
+        frame = bench.model.pages.frame_of(page)
+        status = await bench.pin_checked(page, dest)
+        key = "done" if is_done(status) else f"cause{cause_of(status)}"
+        outcomes[key] = outcomes.get(key, 0) + 1
+        if is_done(status) and bench.model.pages.frame_of(page) != frame:
+            pin_moves += 1
+    bench.stop_traffic()
+    await bench.reg_write(regs.CTRL, 0x6)
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps(pages)
+    await bench.read_back(addresses)
+    await bench.drain()
+    after = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if after[dest] - before[dest] < pin_moves:
+        bench.fail(f"BANK_MIGRATIONS of bank {dest} rose by {after[dest] - before[dest]}, "
+                   f"fewer than the {pin_moves} pins that moved a page into it")
+    record("two_swaps_same_destination", {"build": geometry.parameters(), "outcomes": outcomes,
+                                          "pin_moves": pin_moves,
+                                          "migrations": [a - b for a, b in zip(after, before)]})
+    bench.finish("two_swaps_same_destination")
+
+
+# Random traffic with pins
+
+@cocotb.test()
+@cocotb.parametrize(seed=SEEDS)
+async def test_random_pins(dut, seed):
+    bench = Bench(dut, seed, capacity=5)
+    geometry = bench.geometry
+    addresses = address_set(bench, pages_per_bank=4, lines=(0, 1, 37, 63))
+    pages = pages_of(addresses)
+    await bench.start(memory_pages=pages)
+    bench.model.history = []
+    rng = bench.rng
+    triggers = seed % 3 == 0
+    if triggers:
+        bench.model.pages.exact = False
+        await bench.reg_write(regs.THRESH, 0x0402)
+        await bench.reg_write(regs.RATE_CAP, 32)
+        await bench.reg_write(regs.CTRL, 0xF)
+    before = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    bench.random_traffic(addresses, rate=0.25, stores=0.45, evictions=0.08)
+    services = []
+    for number in range(scaled(12)):
+        page = rng.choice(pages)
+        if bench.model.pages.is_pinned(page):
+            bank = bench.model.pages.bank_of_frame(bench.model.pages.frame_of(page))
+            if rng.random() < 0.6:
+                await bench.pin_checked(page, bank, unpin=True, expect="done")
+            else:
+                await bench.pin_checked(page, bank, expect="done")
+            continue
+        frame = bench.model.pages.frame_of(page)
+        status = await bench.pin_checked(page, rng.randrange(geometry.num_banks))
+        entry = bench.pin_log[-1]
+        moved = [page, bench.model.pages.occupant_of(frame)] if is_done(status) else [page]
+        services.extend(service_times(bench, moved, entry["written"], entry["ended"]))
+        if number % 4 == 3:
+            await bench.sync_maps(pages if triggers else ())
+    bench.stop_traffic()
+    if triggers:
+        await bench.reg_write(regs.CTRL, 0xE)
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps(pages)
+    await bench.read_back(addresses, core_index=seed % len(bench.cores))
+    await bench.drain()
+    after = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if sum(after) - sum(before) < 2 * bench.pin_moves:
+        bench.fail(f"BANK_MIGRATIONS rose by {sum(after) - sum(before)} over {bench.pin_moves} pins that "
+                   f"moved a page between two banks")
+    outcomes = {}
+    for entry in bench.pin_log:
+        key = "unpin" if entry["unpin"] else ("done" if is_done(entry["status"]) else
+                                              f"cause{cause_of(entry['status'])}")
+        outcomes[key] = outcomes.get(key, 0) + 1
+    record(f"random_pins_seed{seed}", {"build": geometry.parameters(), "triggers": triggers,
+                                       "outcomes": outcomes, "pin_moves": bench.pin_moves,
+                                       "swap_service_max": max(services, default=None),
+                                       "swap_requests": len(services),
+                                       "migrations": [a - b for a, b in zip(after, before)]})
+    bench.finish(f"random_pins_seed{seed}")
+
+
+# Resets
+
+@cocotb.test()
+async def test_clk_reset_mid_swap(dut):
+    bench = Bench(dut, SEED + 6, capacity=5)
+    geometry = bench.geometry
+    addresses = address_set(bench, pages_per_bank=3)
+    pages = pages_of(addresses)
+    await bench.start(memory_pages=pages)
+    rng = bench.rng
+    bench.random_traffic(addresses, rate=0.3, stores=0.5)
+    resets = []
+    for round_number in range(2):
+        await bench.clk_cycles(200)
+        await bench.pin_checked(pages[round_number], far_bank(bench, geometry.home_bank(pages[round_number] << 12)))
+        page = pages[-1 - round_number]
+        dest = far_bank(bench, geometry.home_bank(page << 12))
+        await bench.pin_start(page, dest)
+        delay = rng.randrange(10, 250)
+        await bench.clk_cycles(delay)
+        seen = set(bench.model.pages.moved_pages()) | {page}
+
+        # clk reset alone while the swap runs
+        bench.dut.rst_n.value = 0
+        await bench.clk_cycles(4)
+        value = await bench.reg_read(regs.PIN_STATUS, error=True)
+        if value:
+            bench.fail(f"PIN_STATUS read during clk reset returned {value:#x}, expected zero with PSLVERR")
+        await bench.clk_cycles(4)
+        bench.dut.rst_n.value = 1
+        await bench.wait_init()
+        status = await bench.reg_read(regs.PIN_STATUS)
+        if status & 0xF7:
+            bench.fail(f"PIN_STATUS {status:#x} after a clk reset, expected every field cleared")
+
+        # Every page is back in its own frame, unpinned, and memory holds the data
+        for moved in sorted(seen):
+            answer = await bench.map_query(moved)
+            bench.model.pages.check_answer(moved, answer)
+        resets.append({"delay": delay, "pages_checked": len(seen)})
+        await bench.pin_checked(page, dest, expect="done")
+    await bench.clk_cycles(300)
+    bench.stop_traffic()
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps()
+    await bench.read_back(addresses)
+    await bench.drain()
+    record("clk_reset_mid_swap", {"build": geometry.parameters(), "resets": resets})
+    bench.finish("clk_reset_mid_swap")
+
+
+@cocotb.test()
+async def test_pclk_reset_during_pin(dut):
+    bench = Bench(dut, SEED + 7, capacity=5)
+    geometry = bench.geometry
+    addresses = address_set(bench, pages_per_bank=3)
+    pages = pages_of(addresses)
+    await bench.start(memory_pages=pages)
+    bench.random_traffic(addresses, rate=0.3, stores=0.5)
+    for round_number in range(2):
+        page = pages[round_number * 5 % len(pages)]
+        dest = far_bank(bench, geometry.home_bank(page << 12))
+        await bench.pin_start(page, dest)
+        await bench.clk_cycles(round_number * 60)
+
+        # pclk reset while a PIN_STATUS read waits for pready
+        bench.apb.read_nowait(regs.PIN_STATUS)
+        await bench.pclk_cycles(2)
+        bench.dut.presetn.value = 0
+        await bench.pclk_cycles(1)
+        bench.apb.clear()
+        bench.apb._restart()
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+            getattr(bench.dut, f"s_apb_{name}").value = 0
+        await bench.pclk_cycles(6)
+        bench.dut.presetn.value = 1
+
+        # The pin goes on in the clk domain and ends normally
+        status = await bench.pin_wait()
+        if not is_done(status):
+            bench.fail(f"pin of page {page:#x} across a pclk reset failed with cause {cause_of(status)}")
+        answer = await bench.map_query(page)
+        bench.model.pages.pin_done(page, dest, answer)
+        await bench.pin_checked(page, dest, unpin=True, expect="done")
+    await bench.clk_cycles(200)
+    bench.stop_traffic()
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps()
+    await bench.read_back(addresses)
+    await bench.drain()
+    bench.finish("pclk_reset_during_pin")
+
+
+# Latency
+
+class Schedule:
+    """Fixed loads from every core: each core takes a line of its own list every period cycles."""
+
+    def __init__(self, bench, lines, period, phase, count):
+        self.bench = bench
+        self.lines = lines
+        self.period = period
+        self.phase = phase
+        self.count = count
+        self.accesses = {}
+        self.start = None
+
+    def step(self):
+        bench = self.bench
+        offset = bench.cycle - self.start
+        for core_index, lines in self.lines.items():
+            core = bench.cores[core_index]
+            for line in core.held_lines():
+                if core.state(line) in ("S", "E"):
+                    core.evict(line << 6)
+            if offset % self.period != (self.phase + core_index) % self.period:
+                continue
+            slot = offset // self.period
+            if slot >= self.count:
+                continue
+            address = lines[slot % len(lines)]
+            if core.can_start(address >> 6):
+                self.accesses[(core_index, slot)] = core.load(address)
+
+    def latencies(self):
+        return {key: access.request.granted - access.request.accepted
+                for key, access in self.accesses.items()
+                if access.request is not None and access.request.granted >= 0}
+
+
+async def run_schedules(bench, schedules, cycles):
+    start = bench.cycle
+    for schedule in schedules:
+        schedule.start = start
+        schedule.accesses = {}
+
+    def step():
+        for schedule in schedules:
+            schedule.step()
+
+    bench.traffic = step
+    await bench.clk_cycles(cycles)
+    bench.stop_traffic()
+    await bench.drain()
+    for core in bench.cores:
+        for line in list(core.held_lines()):
+            core.evict(line << 6)
+    await bench.drain()
+    return start
+
+
+@cocotb.test()
+async def test_swap_latency(dut):
+    bench = await new_bench(dut, SEED + 8, capacity=32, **QUIET)
+    geometry = bench.geometry
+    source = 0
+    dest = far_bank(bench, source)
+    cores = list(range(len(bench.cores)))
+    page = page_in_bank(bench, source, 200)
+    others = [page_in_bank(bench, bank, 201 + k) for bank in (source, dest) for k in range(4)]
+    for p in [page] + others:
+        bench.memories[p & 1].write(p << 12, bench.rng.randbytes(4096))
+    swap_lines = {core: [line_address(page, 16 * core + k) for k in range(16)] for core in cores}
+    other_lines = {core: [line_address(others[(core + k) % len(others)], 4 * core + k) for k in range(16)]
+                   for core in cores}
+
+    # Every line into the L2
+    for core in cores:
+        for address in swap_lines[core] + other_lines[core]:
+            await bench.access(core, "load", address)
+            await bench.access(core, "evict", address)
+    cycles = scaled(1500)
+    count = cycles // 8
+
+    async def one_pass(pin):
+        swap = Schedule(bench, swap_lines, 8, 4, count)
+        other = Schedule(bench, other_lines, 8, 0, count)
+        task = cocotb.start_soon(bench.pin(page, dest)) if pin else None
+        start = await run_schedules(bench, [swap, other], cycles)
+        result = await task if task is not None else None
+        return swap, other, start, result
+
+    _, first, _, _ = await one_pass(False)
+    _, second, _, _ = await one_pass(False)
+    swap, other, start, result = await one_pass(True)
+    status, written, ended = result
+    if not is_done(status):
+        bench.fail(f"pin of page {page:#x} to bank {dest} failed with cause {cause_of(status)}")
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, dest, answer)
+    moved = set(bench.model.pages.moved_pages())
+
+    # Requests to the page while it is swapped
+    swap_times = [value for key, value in swap.latencies().items()
+                  if written <= swap.accesses[key].request.accepted <= ended]
+    check_service(bench, "test_swap_latency", swap_times)
+
+    # Requests to other pages of the two banks, against the same traffic without a swap
+    base_first = first.latencies()
+    base_second = second.latencies()
+    gains = []
+    jitter = 0
+    for key, value in other.latencies().items():
+        access = other.accesses[key]
+        if access.address >> 12 in moved or key not in base_first or key not in base_second:
+            continue
+        if not written <= access.request.accepted <= ended:
+            continue
+        jitter = max(jitter, abs(base_first[key] - base_second[key]))
+        gains.append(value - max(base_first[key], base_second[key]))
+    if not swap_times or not gains:
+        bench.fail(f"no requests fell inside the swap ({written} to {ended}): "
+                   f"{len(swap_times)} to the page, {len(gains)} to other pages")
+    figures = {
+        "build": geometry.parameters(),
+        "pair": [source, dest],
+        "hops": geometry.hops(geometry.bank_stop(source), geometry.bank_stop(dest)),
+        "pin_cycles": ended - written,
+        "swap_requests": len(swap_times),
+        "swap_service_max": max(swap_times),
+        "other_requests": len(gains),
+        "other_gain_max": max(gains),
+        "other_gain_mean": round(sum(gains) / len(gains), 2),
+        "baseline_jitter_max": jitter,
+    }
+    bench.log.info("swap latency figures: %s", figures)
+    record("swap_latency", figures)
+    if max(gains) > OTHER_PAGE_GAIN_LIMIT:
+        bench.fail(f"requests to other pages of banks {source} and {dest} gained up to {max(gains)} cycles "
+                   f"during the swap, limit {OTHER_PAGE_GAIN_LIMIT}")
+    await bench.pin_checked(page, dest, unpin=True, expect="done")
+    await bench.sync_maps()
+    bench.finish("swap_latency")
+
+
+async def keep_requests(bench, addresses_by_core, stop, outstanding=2):
+    """Keep each core loading lines of its list, a few at a time, until stop is set."""
+    position = {core: 0 for core in addresses_by_core}
+    while not stop["now"]:
+        for core_index, addresses in addresses_by_core.items():
+            core = bench.cores[core_index]
+            for line in core.held_lines():
+                if core.state(line) in ("S", "E") and line << 6 in addresses:
+                    core.evict(line << 6)
+            pending = sum(1 for line in core.pending if line << 6 in addresses)
+            tries = 0
+            while pending < outstanding and tries < len(addresses):
+                address = addresses[position[core_index] % len(addresses)]
+                position[core_index] += 1
+                tries += 1
+                if core.can_start(address >> 6):
+                    core.load(address)
+                    pending += 1
+        await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_r1_farthest_pair(dut):
+    bench = await new_bench(dut, SEED + 9, capacity=12, rdat_stall=0.1, rsp_stall=0.1, snp_stall=0.1,
+                            axi_stall=0.1)
+    geometry = bench.geometry
+    source = 0
+    dest = far_bank(bench, source)
+    page = page_in_bank(bench, source, 220)
+    background = address_set(bench, pages_per_bank=2, lines=(3, 30))
+    pages = pages_of(background) + [page]
+    for p in pages:
+        bench.memories[p & 1].write(p << 12, bench.rng.randbytes(4096))
+    cores = list(range(len(bench.cores)))
+    lines = [line_address(page, line) for line in range(LINES_PER_PAGE)]
+
+    # The whole page in the L2, half of it dirty
+    for number, address in enumerate(lines):
+        await bench.access(number % len(cores), "store" if number % 2 else "load", address)
+    await flush_cores(bench)
+    bench.random_traffic(background, rate=0.2, stores=0.4, evictions=0.05)
+    stop = {"now": False}
+    by_core = {core: lines[core::len(cores)] for core in cores}
+    requests = cocotb.start_soon(keep_requests(bench, by_core, stop))
+    await bench.clk_cycles(100)
+    status, written, ended = await bench.pin(page, dest)
+    await bench.clk_cycles(100)
+    stop["now"] = True
+    await requests
+    bench.stop_traffic()
+    await bench.drain()
+    if not is_done(status):
+        bench.fail(f"pin of page {page:#x} to bank {dest} failed with cause {cause_of(status)}")
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, dest, answer)
+    moved = [page] + [p for p in bench.model.pages.moved_pages() if p != page]
+    times = service_times(bench, moved, written, ended)
+    figures = {"build": geometry.parameters(), "pair": [source, dest],
+               "hops": geometry.hops(geometry.bank_stop(source), geometry.bank_stop(dest)),
+               "pin_cycles": ended - written, "swap_requests": len(times),
+               "swap_service_max": max(times, default=None)}
+    bench.log.info("farthest pair figures: %s", figures)
+    record("r1_farthest_pair", figures)
+    if not times:
+        bench.fail(f"no request to page {page:#x} was taken while it was swapped")
+    check_service(bench, "R1 farthest pair", times)
+    await flush_cores(bench)
+    await bench.sync_maps()
+    await bench.read_back(lines[::5])
+    await bench.drain()
+    bench.finish("r1_farthest_pair")
+
+
+@cocotb.test()
+async def test_r3_sixteen_parked(dut):
+    bench = await new_bench(dut, SEED + 10, capacity=12, **QUIET)
+    geometry = bench.geometry
+    source = 0
+    dest = far_bank(bench, source)
+    page = page_in_bank(bench, source, 240)
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    cores = len(bench.cores)
+    per_core = 16 // cores
+    lines = [line_address(page, line) for line in range(LINES_PER_PAGE)]
+    for number, address in enumerate(lines):
+        await bench.access(number % cores, "load", address)
+        await bench.access(number % cores, "evict", address)
+
+    # Waves of 16 requests to the page from every core, until the pin ends
+    pin = cocotb.start_soon(bench.pin(page, dest))
+    waves = []
+    wave = 0
+    while not pin.done() and wave < 200:
+        accesses = []
+        for core in range(cores):
+            for k in range(per_core):
+                address = lines[(wave * 16 + core * per_core + k) % LINES_PER_PAGE]
+                if bench.cores[core].can_start(address >> 6):
+                    accesses.append(bench.cores[core].load(address))
+        for access in accesses:
+            await bench.wait_access(access)
+        times = [a.request.granted - a.request.accepted for a in accesses if a.request is not None]
+        waves.append({"requests": len(times), "last": max(times, default=0),
+                      "accepted": min((a.request.accepted for a in accesses if a.request), default=0)})
+        for core in bench.cores:
+            for line in list(core.held_lines()):
+                core.evict(line << 6)
+        wave += 1
+    status, written, ended = await pin
+    if not is_done(status):
+        bench.fail(f"pin of page {page:#x} to bank {dest} failed with cause {cause_of(status)}")
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, dest, answer)
+    inside = [w for w in waves if written <= w["accepted"] <= ended and w["requests"] == 16]
+    if not inside:
+        bench.fail("no wave of 16 requests was taken while the page was swapped")
+    worst = max(w["last"] for w in inside)
+    figures = {"build": geometry.parameters(), "pair": [source, dest], "pin_cycles": ended - written,
+               "waves": len(inside), "last_of_16_max": worst}
+    bench.log.info("sixteen parked figures: %s", figures)
+    record("r3_sixteen_parked", figures)
+    if worst > SWAP_SERVICE_LIMIT:
+        bench.fail(f"the last of 16 requests to page {page:#x} during its swap took {worst} cycles, "
+                   f"limit {SWAP_SERVICE_LIMIT}")
+    await bench.drain()
+    await bench.sync_maps()
+    bench.finish("r3_sixteen_parked")
+
+
+# Remap tables
+
+def forward_set_family(bench, home, count, first=0):
+    """Pages of one OS home that agree in their low 16 page bits above the bank bits.
+
+    Whatever number of forward sets a bank has (at most 128), these pages all
+    index the same one.
+    """
+    stride = bench.geometry.num_banks << 16
+    return [page_in_bank(bench, home, 260) + (first + k) * stride for k in range(count)]
+
+
+@cocotb.test()
+async def test_r10_pinned_not_homed(dut):
+    bench = await new_bench(dut, SEED + 11, capacity=8, **QUIET)
+    geometry = bench.geometry
+    home = 0
+    away = [bank for bank in range(geometry.num_banks) if bank != home]
+    family = forward_set_family(bench, home, 16)
+    for page in family:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    anchor = family[0]
+    anchor_lines = [line_address(anchor, line) for line in (0, 17, 44)]
+    for address in anchor_lines:
+        await bench.access(0, "store", address)
+    await bench.pin_checked(anchor, away[-1], expect="done")
+    pinned_frame = bench.model.pages.frame_of(anchor)
+
+    async def check_anchor(step):
+        answer = await bench.map_query(anchor)
+        if answer.frame != pinned_frame or not answer.pinned:
+            bench.fail(f"{step}: pinned page {anchor:#x} answers frame {answer.frame:#x} pinned {answer.pinned}, "
+                       f"expected {pinned_frame:#x} pinned")
+
+    # Fill the anchor's forward set with unpinned mappings, then go past it
+    outcomes = []
+    busy_bank_seen = False
+    for number, page in enumerate(family[1:], 1):
+        await bench.access(number % len(bench.cores), "store", line_address(page, number))
+        status = await bench.pin_checked(page, away[number % len(away)])
+        outcomes.append("done" if is_done(status) else f"cause{cause_of(status)}")
+        if is_done(status):
+            await bench.pin_checked(page, 0, unpin=True, expect="done")
+        elif cause_of(status) == regs.PIN_CAUSE_TABLE_FULL:
+            # A homing swap at the home bank should now run: a pin out of that bank may find it busy
+            other = page_in_bank(bench, home, 300 + number)
+            probe = await bench.pin_checked(other, away[0])
+            outcomes.append("probe_done" if is_done(probe) else f"probe_cause{cause_of(probe)}")
+            busy_bank_seen |= not is_done(probe) and cause_of(probe) == regs.PIN_CAUSE_BUSY_BANK
+            if is_done(probe):
+                await bench.pin_checked(other, 0, unpin=True, expect="done")
+        await check_anchor(f"after pin {number} into the anchor's forward set")
+    await bench.migration_idle()
+    await check_anchor("after the homing swaps")
+    await bench.sync_maps(family)
+
+    # Pin every moved page of the set, and more, until eight pinned mappings fill it
+    moved = [page for page in family if page in bench.model.pages.forward]
+    for page in moved:
+        if not bench.model.pages.is_pinned(page):
+            bank = bench.model.pages.bank_of_frame(bench.model.pages.frame_of(page))
+            await bench.pin_checked(page, bank, expect="done")
+    spare = [page for page in forward_set_family(bench, home, 16, first=20)]
+    while len(moved) < 8 and spare:
+        page = spare.pop(0)
+        await bench.pin_checked(page, away[len(moved) % len(away)], expect="done")
+        moved.append(page)
+    if len(moved) != 8:
+        bench.fail(f"the anchor's forward set holds {len(moved)} moved pages, expected 8 ways")
+
+    # A full set of pinned mappings has no victim, so the next page of the set is refused
+    extra = forward_set_family(bench, home, 1, first=40)[0]
+    status = await bench.pin_checked(extra, away[0], expect="failed")
+    if cause_of(status) != regs.PIN_CAUSE_TABLE_FULL:
+        bench.fail(f"pin into a forward set of 8 pinned mappings failed with cause {cause_of(status)}, "
+                   f"expected {regs.PIN_CAUSE_TABLE_FULL}")
+    await check_anchor("after the set was filled with pinned mappings")
+    for page in list(bench.model.pages.pins):
+        await bench.pin_checked(page, 0, unpin=True, expect="done")
+    await flush_cores(bench)
+    await bench.sync_maps(family)
+    await bench.read_back(anchor_lines + [line_address(page, number) for number, page in enumerate(family[1:], 1)])
+    await bench.drain()
+    record("r10_pinned_not_homed", {"build": geometry.parameters(), "outcomes": outcomes,
+                                    "moved_in_set": len(moved),
+                                    "busy_bank_reached": busy_bank_seen})
+    bench.finish("r10_pinned_not_homed")
+
+
+@cocotb.test()
+async def test_r12_inverse_set_full(dut):
+    bench = await new_bench(dut, SEED + 12, capacity=8, **QUIET)
+    geometry = bench.geometry
+    dest = geometry.num_banks - 1
+    homes = [bank for bank in range(geometry.num_banks) if bank != dest]
+    count = geometry.remap_entries + 8
+    pages = [page_in_bank(bench, homes[k % len(homes)], 400 + k // len(homes)) for k in range(count)]
+    sample = pages[::17]
+    for page in sample:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+        await bench.access(0, "store", line_address(page, 7))
+    await flush_cores(bench)
+
+    # More unpinned mappings into one bank than its inverse table holds: every pin must still finish
+    retries = 0
+    refused = 0
+    for number, page in enumerate(pages):
+        for attempt in range(4):
+            status = await bench.pin_checked(page, dest)
+            if is_done(status):
+                break
+            if cause_of(status) != regs.PIN_CAUSE_TABLE_FULL:
+                bench.fail(f"pin {number} of page {page:#x} to bank {dest} failed with cause {cause_of(status)}")
+            refused += 1
+            retries += 1
+            await bench.migration_idle()
+        else:
+            bench.fail(f"pin {number} of page {page:#x} to bank {dest} still refused after homing swaps: livelock")
+        await bench.pin_checked(page, dest, unpin=True, expect="done")
+    await bench.sync_maps(sample)
+    await bench.read_back([line_address(page, 7) for page in sample])
+    await bench.drain()
+    record("r12_inverse_set_full", {"build": geometry.parameters(), "pins": count, "refused": refused,
+                                    "retries": retries, "pin_moves": bench.pin_moves})
+    bench.finish("r12_inverse_set_full")
