@@ -34,7 +34,9 @@ First review
      - requirement missed
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
-     - not built yet (swap engine); planned top test of the farthest pair
+     - top test_r1_farthest_pair (4 banks, and 16 banks in a slow entry);
+       written, not run on an integrated swap engine yet, marked as an
+       expected failure
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -47,8 +49,9 @@ First review
      - requirement missed
      - Parked requests handed to the partner and replayed from a 16-entry
        handoff buffer.
-     - not built yet (park buffer, swap engine); model check msg_swap covers
-       the handoff order
+     - top test_r3_sixteen_parked, not run on an integrated swap engine yet
+       and marked as an expected failure; model check msg_swap covers the
+       handoff order
    * - R4
      - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
        smaller banks.
@@ -97,7 +100,8 @@ First review
      - A page pinned away from home is homed again by a remap eviction.
      - requirement missed
      - Pin bit mirrored in the forward entry, pinned mappings never victims.
-     - remap pin protection test; the pin command is not built yet
+     - remap pin protection test; top test_r10_pinned_not_homed, not run on
+       an integrated swap engine yet and marked as an expected failure
    * - R11
      - A phantom frame reused after its counter entry left still holds a
        real page.
@@ -109,8 +113,9 @@ First review
        set full.
      - livelock
      - The homing swap brings the frame's own page back.
-     - remap full-set refusal names the victim; the homing swap is not built
-       yet
+     - remap full-set refusal names the victim; top
+       test_r12_inverse_set_full, not run on an integrated swap engine yet
+       and marked as an expected failure
    * - R13
      - A dirty line evicted through one bridge and refilled through another
        reaches memory out of order.

@@ -53,7 +53,9 @@ Targets
        compile for up to an hour. All of them passed at this landing
        (78 minutes on a shared 8-core machine)
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not measurable until the swap engine exists
+     - not measured yet. The tests are written (test_swap_latency,
+       test_r1_farthest_pair and test_r3_sixteen_parked in
+       dv/top/test_top_mig.py) and wait for the swap engine
    * - at least 75 percent local hits with migration
      - not measurable until migration exists
    * - storage within 3 percent at every sweep point
@@ -65,6 +67,22 @@ Targets
        jobs, 22 of them in ``make test``
    * - 400 MHz on ASAP7
      - not closed; see doc/synthesis.rst
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - every entry of dv/top/test_top_mig.py (test_mig_pins,
+       test_mig_corners, test_mig_random, test_mig_resets,
+       test_mig_latency, test_mig_tables, and the slow
+       test_mig_latency_b16)
+     - marked as expected failures (strict), because the swap engine, the
+       arbiter and the pin registers are not in zl2_top yet, so the first
+       pin command cannot complete
 
 Weaknesses found
 ----------------
@@ -111,6 +129,11 @@ Weaknesses found
        checked for a later use
    * - STATUS bit 1
      - always reads 0, because no migration runs
+   * - swap outcomes seen only through registers
+     - the page maps are learned from MAP_QUERY after each pin and after
+       the swaps have gone quiet, so a page that moves and comes back
+       between two queries is not seen, and the latency tests can only
+       bound the swap by the PIN_CMD write and the PIN_STATUS read
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

@@ -52,8 +52,10 @@ core's state. A core's state is one of I, S, E, M, W (dirty in the
 writeback buffer and still the owner) or D (in the writeback buffer after a
 snoop has taken the data). The latest value of a line is the last store by
 its owner, or the memory contents when no store has happened since the last
-clk reset. The page maps are kept as forward and inverse tables. They stay
-identity in this version, because no migration runs yet.
+clk reset. The page maps are kept as forward and inverse tables, which the
+model learns from the registers as described under Page migration tests
+below. Because the model keys every line by its OS address, the data, state
+and inclusion checks hold unchanged while pages move.
 
 The model checks the following at every event.
 
@@ -449,22 +451,179 @@ m_rsp_err, which needs an uncorrectable error that the ports cannot cause.
 Not tested yet
 --------------
 
-* Page migration, swaps, pins and remap fills. The model keeps the forward
-  and inverse maps, but they stay identity, so the review findings on
-  swaps, parked requests and remap victims have no top-level test.
+* Swaps started by the heat triggers are run beside pins in three tests,
+  but their outcome is checked only through the page maps and the data.
+  Remap fills after TLB-fill hints are not checked.
 * Maintenance by address and by set and way, ECC errors, poison and parity
   quarantine. None of them can be provoked from the cluster or AXI ports,
   and the registers that would start them are not defined yet.
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
 * TLB-fill hints are sent at random and checked only for changing nothing.
-* The 300-cycle and 8-cycle bounds of requests meeting a swap.
+
+Page migration tests
+--------------------
+
+Software sees a swap only through the pin and page-query registers, so the
+model learns the page maps from them. A pin of page Q to bank D that ends
+with DONE is followed by a MAP_QUERY of Q. Its frame must lie in bank D and
+be marked pinned, and no other pinned page may hold it. The model then moves
+Q into that frame and moves the page it had there into Q's old frame, which
+is the swap of the architecture description. An unpin must leave the page in
+place and clear the pin flag, and a failed pin must leave the page where it
+was and raise IRQ_STATUS bit 6.
+
+Homing swaps and trigger migrations are not announced at the ports. The
+bench therefore waits until STATUS shows no migration running, queries every
+page the model has seen move (plus, where triggers run, every page of the
+test), and rebuilds the maps from the answers (PageMap.sync). Such a set of
+answers must give every page its own frame, keep every pinned page in the
+frame it was pinned to, show the moved flag exactly on pages outside their
+own frame, and show no parity error. A page the model never saw move must
+answer its own frame, because homing only ever moves pages that have already
+moved. When an answer puts a page into the own frame of a page that was not
+asked about, that page is queried too, until the set is closed.
+
+The tests are in dv/top/zl2_mig_tests.py, with pytest entries in
+dv/top/test_top_mig.py that build each configuration once and run the tests
+in groups. Every entry uses the 4-bank build of 64 KiB banks (b4_64k), except
+test_mig_latency_b16, which runs the latency tests on 16 banks of 64 KiB at
+RING_DATA_W 512 with ``ZL2_SLOW=1``, where the farthest pair is five hops
+apart as in the design review.
+
+.. code-block:: sh
+
+   ZL2_BUILD=build/dv python3 -m pytest -q -n 2 dv/top/test_top_mig.py
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 10 24
+
+   * - test (entry)
+     - what it checks
+     - finding
+     - status
+   * - test_pin_directed (test_mig_pins)
+     - a page with lines in M, E, S in three L1s, dirty and clean in the L2
+       alone, is pinned to the far bank; every L1 keeps its state and data;
+       every core then reads and writes it; a pin back while pinned fails
+       with cause 3; unpin, pin back, unpin, a pin to the bank already
+       holding the page leaves its frame; BANK_MIGRATIONS rises by at least
+       two at both banks
+     -
+     - expected failure
+   * - test_pin_same_bank_and_busy (test_mig_pins)
+     - a pin in place moves nothing; a second PIN_CMD while BUSY completes
+       with PSLVERR and the first pin still ends with DONE; pins while
+       trigger migrations run in the same banks end legally and lose no
+       data; whether cause 1 was reached is reported
+     -
+     - expected failure
+   * - test_partial_frame (test_mig_pins)
+     - pages A and B, each with part of its lines, go to one bank, then A
+       home and B to a third bank, with reads and writes from every core
+       between the steps and a read of every line at the end
+     -
+     - expected failure
+   * - test_refill_after_move (test_mig_corners)
+     - with the AXI read data held back, a miss (read shared, read unique,
+       or two merged reads) is outstanding while its page is pinned away;
+       after the data is released the requester gets the right data, the
+       line was read from memory once, and another core then hits
+     -
+     - expected failure
+   * - test_writeback_races_transfer (test_mig_corners)
+     - dirty L1 lines of a page are written back from 40 cycles before to
+       300 cycles after the PIN_CMD write; every pin ends with DONE and
+       every line reads back its last value
+     -
+     - expected failure
+   * - test_two_swaps_same_destination (test_mig_corners)
+     - cores at the destination's stop make pages of two other banks hot,
+       so that solo-trigger migrations aim at the bank that the pins also
+       target; pin outcomes are legal, the maps close, no data is lost,
+       and the destination's BANK_MIGRATIONS covers the pins that moved a
+       page into it
+     -
+     - expected failure
+   * - test_random_pins (test_mig_random, seeds 1 to 3)
+     - random traffic with backpressure on every port, and pins and unpins
+       to random pages and banks one after another; seed 3 also runs the
+       triggers; maps synced every four pins, read-back of every line,
+       BANK_MIGRATIONS at least two per pin that moved a page
+     -
+     - expected failure
+   * - test_clk_reset_mid_swap (test_mig_resets)
+     - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
+       traffic; PIN_STATUS gives PSLVERR and zero during reset and reads 0
+       after it; every page seen moved answers its own frame, unpinned;
+       the next pin completes and every line reads back memory's value
+     -
+     - expected failure
+   * - test_pclk_reset_during_pin (test_mig_resets)
+     - pclk reset during a PIN_STATUS read while a pin runs under traffic;
+       the pin still ends with DONE in the page's new bank
+     -
+     - expected failure
+   * - test_swap_latency (test_mig_latency)
+     - one fixed schedule of L2 read hits from every core, run twice
+       without a swap and once with a pin of one page between the two
+       farthest banks; requests to the page taken during the pin are
+       answered within 300 cycles, and requests to other pages of the two
+       banks gain at most 8 cycles over the larger of the two runs without
+       a swap
+     -
+     - expected failure
+   * - test_r1_farthest_pair (test_mig_latency)
+     - a full page, half dirty, pinned between the farthest pair under
+       background traffic and 10 percent backpressure, while every core
+       keeps two reads of the page in flight; each is answered within
+       300 cycles, including the one parked at lock start
+     - R1
+     - expected failure
+   * - test_r3_sixteen_parked (test_mig_latency)
+     - waves of 16 reads of the page, four from each core, issued together
+       until the pin ends; the last of each wave is answered within 300
+       cycles
+     - R3
+     - expected failure
+   * - test_r10_pinned_not_homed (test_mig_tables)
+     - a page pinned away from home, then fifteen pages of the same home
+       and forward set pinned and unpinned, which forces homing swaps; the
+       first page keeps its frame and pin after every step; with eight
+       pinned mappings in the set the next pin fails with cause 4
+     - R10
+     - expected failure
+   * - test_r12_inverse_set_full (test_mig_tables)
+     - REMAP_ENTRIES + 8 pages from the other banks pinned into one bank and
+       unpinned, so an inverse set must fill; a pin refused with cause 4 is
+       retried after the homing swap and must then end with DONE, three
+       retries at most
+     - R12
+     - expected failure
+
+Forward sets are indexed by the page bits just above the bank bits
+(FWD_TAG_W in zl2_defs.vh). The R10 test takes pages that agree in the 16
+bits above the bank bits, so they share one set at every table size.
+
+Measured figures go to figures_<test>.json in the entry's folder under the
+build (build/sim/mig_b4_64k/<entry>/ by default): swap_latency gives the pin
+time, the longest service time of a request to the swapped page, and the
+largest and mean gain of requests to other pages with the baseline jitter;
+r1_farthest_pair and r3_sixteen_parked give the longest service times;
+random_pins_seed<n> gives the pin outcomes and the longest service time of a
+request to a page while it was swapped. No figure has been measured yet,
+because the swap engine is not integrated.
 
 Planned swap tests
 ------------------
 
-These cases wait for the swap engine and the arbiter. Each is a directed top
-test, checked against the reference model with its page maps.
+These cases were planned as directed top tests against the model with its
+page maps. Four of them are now written (above): the farthest pair as
+test_r1_farthest_pair, the full park buffer as test_r3_sixteen_parked, the
+pinned page as test_r10_pinned_not_homed and the full inverse set as
+test_r12_inverse_set_full. The others are not written yet, because the ports
+cannot choose the frame, the set or the ring links that they need.
 
 .. list-table::
    :header-rows: 1
