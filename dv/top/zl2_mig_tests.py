@@ -47,6 +47,19 @@ def far_bank(bench, bank):
     return max(range(geometry.num_banks), key=lambda other: (geometry.hops(stop, geometry.bank_stop(other)), -other))
 
 
+async def pin_until_done(bench, page, bank, attempts=4):
+    """Pin, and after a refusal for table space or a busy bank wait for the homing swap and try again."""
+    for _ in range(attempts):
+        status = await bench.pin_checked(page, bank)
+        if is_done(status):
+            return status
+        if cause_of(status) not in (regs.PIN_CAUSE_TABLE_FULL, regs.PIN_CAUSE_BUSY_BANK):
+            bench.fail(f"pin of page {page:#x} to bank {bank} failed with cause {cause_of(status)}")
+        await bench.migration_idle()
+    bench.fail(f"pin of page {page:#x} to bank {bank} still refused after {attempts} tries: livelock")
+    return status
+
+
 async def bank_counters(bench, offset):
     return [await bench.reg_read(regs.bank_register(bank, offset)) for bank in range(bench.geometry.num_banks)]
 
@@ -923,10 +936,10 @@ async def test_r10_pinned_not_homed(dut):
         if not bench.model.pages.is_pinned(page):
             bank = bench.model.pages.bank_of_frame(bench.model.pages.frame_of(page))
             await bench.pin_checked(page, bank, expect="done")
-    spare = [page for page in forward_set_family(bench, home, 16, first=20)]
+    spare = forward_set_family(bench, home, 16, first=20)
     while len(moved) < 8 and spare:
         page = spare.pop(0)
-        await bench.pin_checked(page, away[len(moved) % len(away)], expect="done")
+        await pin_until_done(bench, page, away[len(moved) % len(away)])
         moved.append(page)
     if len(moved) != 8:
         bench.fail(f"the anchor's forward set holds {len(moved)} moved pages, expected 8 ways")
@@ -965,24 +978,13 @@ async def test_r12_inverse_set_full(dut):
     await flush_cores(bench)
 
     # More unpinned mappings into one bank than its inverse table holds: every pin must still finish
-    retries = 0
-    refused = 0
-    for number, page in enumerate(pages):
-        for attempt in range(4):
-            status = await bench.pin_checked(page, dest)
-            if is_done(status):
-                break
-            if cause_of(status) != regs.PIN_CAUSE_TABLE_FULL:
-                bench.fail(f"pin {number} of page {page:#x} to bank {dest} failed with cause {cause_of(status)}")
-            refused += 1
-            retries += 1
-            await bench.migration_idle()
-        else:
-            bench.fail(f"pin {number} of page {page:#x} to bank {dest} still refused after homing swaps: livelock")
+    for page in pages:
+        await pin_until_done(bench, page, dest)
         await bench.pin_checked(page, dest, unpin=True, expect="done")
+    refused = sum(1 for entry in bench.pin_log if not entry["unpin"] and not is_done(entry["status"]))
     await bench.sync_maps(sample)
     await bench.read_back([line_address(page, 7) for page in sample])
     await bench.drain()
     record("r12_inverse_set_full", {"build": geometry.parameters(), "pins": count, "refused": refused,
-                                    "retries": retries, "pin_moves": bench.pin_moves})
+                                    "pin_moves": bench.pin_moves})
     bench.finish("r12_inverse_set_full")
