@@ -37,7 +37,7 @@ needs_migration = pytest.mark.xfail(strict=True, reason=NOT_BUILT)
 
 
 def build(config):
-    """Build one configuration once, whatever the number of entries or workers that use it."""
+    """Build one configuration, shared by every entry and worker that uses it."""
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
     parameters = {"NUM_BANKS": banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": ring_width}
     if remap is not None:
@@ -45,24 +45,19 @@ def build(config):
     build_dir = zl2_sim.build_root() / f"mig_{config}"
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
+    # Verilator skips a build whose sources have not changed, so the entries
+    # after the first one only wait for the lock
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        # One build per pytest run, shared by the xdist workers of that run
-        session = os.environ.get("PYTEST_XDIST_TESTRUNUID") or str(os.getpid())
-        stamp = build_dir / f"built.{session}"
-        if not stamp.exists():
-            for old in build_dir.glob("built.*"):
-                old.unlink()
-            runner.build(
-                sources=[str(s) for s in zl2_sim.file_list("zl2.f")],
-                includes=[str(zl2_sim.INCLUDE)],
-                hdl_toplevel="zl2_top",
-                parameters=parameters,
-                build_args=zl2_sim.SIM_ARGS + BUILD_ARGS,
-                build_dir=build_dir,
-                always=True,
-            )
-            stamp.touch()
+        runner.build(
+            sources=[str(s) for s in zl2_sim.file_list("zl2.f")],
+            includes=[str(zl2_sim.INCLUDE)],
+            hdl_toplevel="zl2_top",
+            parameters=parameters,
+            build_args=zl2_sim.SIM_ARGS + BUILD_ARGS,
+            build_dir=build_dir,
+            always=True,
+        )
     return runner, build_dir, parameters
 
 

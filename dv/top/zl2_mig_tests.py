@@ -6,6 +6,7 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge
 
+import cover_points
 from bench import Bench
 from model import LINES_PER_PAGE
 from model import registers as regs
@@ -467,8 +468,28 @@ async def test_random_pins(dut, seed):
     before = await bank_counters(bench, regs.BANK_MIGRATIONS)
     bench.random_traffic(addresses, rate=0.25, stores=0.45, evictions=0.08)
     services = []
-    for number in range(scaled(12)):
+    count = scaled(12)
+    resets = {}
+    for number in range(count):
         page = rng.choice(pages)
+        if number in (count // 2, 3 * count // 4) and not bench.model.pages.is_pinned(page):
+            dest = rng.randrange(geometry.num_banks)
+            delay = rng.randrange(10, 250)
+            if number == count // 2:
+                checked = await clk_reset_during_pin(bench, page, dest, delay, pages if triggers else ())
+                resets["clk"] = {"delay": delay, "pages_checked": checked}
+                before = [0] * geometry.num_banks
+                bench.pin_moves = 0
+                if triggers:
+                    await bench.reg_write(regs.THRESH, 0x0402)
+                    await bench.reg_write(regs.RATE_CAP, 32)
+                    await bench.reg_write(regs.CTRL, 0xF)
+            else:
+                frame = bench.model.pages.frame_of(page)
+                await pclk_reset_during_pin(bench, page, dest, delay)
+                bench.pin_moves += bench.model.pages.frame_of(page) != frame
+                resets["pclk"] = {"delay": delay}
+            continue
         if bench.model.pages.is_pinned(page):
             bank = bench.model.pages.bank_of_frame(bench.model.pages.frame_of(page))
             if rng.random() < 0.6:
@@ -500,7 +521,7 @@ async def test_random_pins(dut, seed):
         key = "unpin" if entry["unpin"] else ("done" if is_done(entry["status"]) else
                                               f"cause{cause_of(entry['status'])}")
         outcomes[key] = outcomes.get(key, 0) + 1
-    record(f"random_pins_seed{seed}", {"build": geometry.parameters(), "triggers": triggers,
+    record(f"random_pins_seed{seed}", {"build": geometry.parameters(), "triggers": triggers, "resets": resets,
                                        "outcomes": outcomes, "pin_moves": bench.pin_moves,
                                        "swap_service_max": max(services, default=None),
                                        "swap_requests": len(services),
@@ -509,6 +530,60 @@ async def test_random_pins(dut, seed):
 
 
 # Resets
+
+async def clk_reset_during_pin(bench, page, dest, delay, also=()):
+    """Start a pin, reset clk alone after delay cycles, and check that every map is identity again."""
+    await bench.pin_start(page, dest)
+    await bench.clk_cycles(delay)
+    seen = set(bench.model.pages.moved_pages()) | {page} | set(also)
+    bench.dut.rst_n.value = 0
+    await bench.clk_cycles(4)
+    value = await bench.reg_read(regs.PIN_STATUS, error=True)
+    if value:
+        bench.fail(f"PIN_STATUS read during clk reset returned {value:#x}, expected zero with PSLVERR")
+    await bench.clk_cycles(4)
+    bench.dut.rst_n.value = 1
+    await bench.wait_init()
+    cover_points.sample_reset("clk_mid_traffic")
+
+    # No pin state survives, every page is back in its own frame, and memory holds the data
+    status = await bench.reg_read(regs.PIN_STATUS)
+    if status & 0xF7:
+        bench.fail(f"PIN_STATUS {status:#x} after a clk reset, expected every field cleared")
+    exact = bench.model.pages.exact
+    bench.model.pages.exact = True
+    for moved in sorted(seen):
+        answer = await bench.map_query(moved)
+        bench.model.pages.check_answer(moved, answer)
+    bench.model.pages.exact = exact
+    return len(seen)
+
+
+async def pclk_reset_during_pin(bench, page, dest, delay):
+    """Start a pin, reset pclk alone during a PIN_STATUS read, and check that the pin still ends."""
+    await bench.pin_start(page, dest)
+    await bench.clk_cycles(delay)
+    bench.apb.read_nowait(regs.PIN_STATUS)
+    await bench.pclk_cycles(2)
+    bench.dut.presetn.value = 0
+    await bench.pclk_cycles(1)
+    bench.apb.clear()
+    bench.apb._restart()
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+        getattr(bench.dut, f"s_apb_{name}").value = 0
+    await bench.pclk_cycles(6)
+    bench.dut.presetn.value = 1
+    cover_points.sample_reset("pclk_mid_access")
+
+    # The first access after presetn polls the pin, which went on in the clk domain
+    status = await bench.pin_wait()
+    if not is_done(status):
+        bench.fail(f"pin of page {page:#x} across a pclk reset failed with cause {cause_of(status)}")
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, dest, answer)
+    bench.pin_log.append({"page": page, "bank": dest, "unpin": False, "status": status,
+                          "written": -1, "ended": bench.cycle})
+
 
 @cocotb.test()
 async def test_clk_reset_mid_swap(dut):
@@ -525,29 +600,9 @@ async def test_clk_reset_mid_swap(dut):
         await bench.pin_checked(pages[round_number], far_bank(bench, geometry.home_bank(pages[round_number] << 12)))
         page = pages[-1 - round_number]
         dest = far_bank(bench, geometry.home_bank(page << 12))
-        await bench.pin_start(page, dest)
         delay = rng.randrange(10, 250)
-        await bench.clk_cycles(delay)
-        seen = set(bench.model.pages.moved_pages()) | {page}
-
-        # clk reset alone while the swap runs
-        bench.dut.rst_n.value = 0
-        await bench.clk_cycles(4)
-        value = await bench.reg_read(regs.PIN_STATUS, error=True)
-        if value:
-            bench.fail(f"PIN_STATUS read during clk reset returned {value:#x}, expected zero with PSLVERR")
-        await bench.clk_cycles(4)
-        bench.dut.rst_n.value = 1
-        await bench.wait_init()
-        status = await bench.reg_read(regs.PIN_STATUS)
-        if status & 0xF7:
-            bench.fail(f"PIN_STATUS {status:#x} after a clk reset, expected every field cleared")
-
-        # Every page is back in its own frame, unpinned, and memory holds the data
-        for moved in sorted(seen):
-            answer = await bench.map_query(moved)
-            bench.model.pages.check_answer(moved, answer)
-        resets.append({"delay": delay, "pages_checked": len(seen)})
+        checked = await clk_reset_during_pin(bench, page, dest, delay)
+        resets.append({"delay": delay, "pages_checked": checked})
         await bench.pin_checked(page, dest, expect="done")
     await bench.clk_cycles(300)
     bench.stop_traffic()
@@ -571,27 +626,7 @@ async def test_pclk_reset_during_pin(dut):
     for round_number in range(2):
         page = pages[round_number * 5 % len(pages)]
         dest = far_bank(bench, geometry.home_bank(page << 12))
-        await bench.pin_start(page, dest)
-        await bench.clk_cycles(round_number * 60)
-
-        # pclk reset while a PIN_STATUS read waits for pready
-        bench.apb.read_nowait(regs.PIN_STATUS)
-        await bench.pclk_cycles(2)
-        bench.dut.presetn.value = 0
-        await bench.pclk_cycles(1)
-        bench.apb.clear()
-        bench.apb._restart()
-        for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
-            getattr(bench.dut, f"s_apb_{name}").value = 0
-        await bench.pclk_cycles(6)
-        bench.dut.presetn.value = 1
-
-        # The pin goes on in the clk domain and ends normally
-        status = await bench.pin_wait()
-        if not is_done(status):
-            bench.fail(f"pin of page {page:#x} across a pclk reset failed with cause {cause_of(status)}")
-        answer = await bench.map_query(page)
-        bench.model.pages.pin_done(page, dest, answer)
+        await pclk_reset_during_pin(bench, page, dest, round_number * 60)
         await bench.pin_checked(page, dest, unpin=True, expect="done")
     await bench.clk_cycles(200)
     bench.stop_traffic()
