@@ -548,9 +548,13 @@ apart as in the design review.
      - expected failure
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
-       to random pages and banks one after another; seed 3 also runs the
-       triggers; maps synced every four pins, read-back of every line,
-       BANK_MIGRATIONS at least two per pin that moved a page
+       to random pages and banks one after another; halfway through, a clk
+       reset lands 10 to 250 cycles into a pin (every page must then answer
+       its own frame, and data is memory's), and later a pclk reset hits a
+       PIN_STATUS read of a running pin, which must still end with DONE;
+       seed 3 also runs the triggers; maps synced every four pins,
+       read-back of every line, BANK_MIGRATIONS at least two per pin that
+       moved a page since the clk reset
      -
      - expected failure
    * - test_clk_reset_mid_swap (test_mig_resets)
