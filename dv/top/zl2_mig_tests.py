@@ -641,14 +641,19 @@ async def test_pclk_reset_during_pin(dut):
 # Latency
 
 class Schedule:
-    """Fixed loads from every core: each core takes a line of its own list every period cycles."""
+    """Fixed loads from every core: each core takes a line of its own list every period cycles.
 
-    def __init__(self, bench, lines, period, phase, count):
+    A core skips its slot while limit loads of the list are in flight, so that
+    requests parked by a swap cannot use up its tags.
+    """
+
+    def __init__(self, bench, lines, period, phase, count, limit=4):
         self.bench = bench
         self.lines = lines
         self.period = period
         self.phase = phase
         self.count = count
+        self.limit = limit
         self.accesses = {}
         self.start = None
 
@@ -666,6 +671,9 @@ class Schedule:
             if slot >= self.count:
                 continue
             address = lines[slot % len(lines)]
+            own = {line >> 6 for line in lines}
+            if sum(1 for line in core.pending if line in own) >= self.limit:
+                continue
             if core.can_start(address >> 6):
                 self.accesses[(core_index, slot)] = core.load(address)
 
