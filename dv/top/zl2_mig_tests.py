@@ -329,7 +329,9 @@ async def test_refill_after_move(dut):
                 break
         if first.done.is_set():
             bench.fail(f"miss of {address:#x} completed while its AXI read data was held")
+        # Clearing the generator leaves the channel paused, so release it too
         memory.read_if.r_channel.clear_pause_generator()
+        memory.read_if.r_channel.pause = False
         await bench.wait_access(first)
         if second is not None:
             await bench.wait_access(second)
