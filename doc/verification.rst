@@ -606,6 +606,9 @@ apart as in the design review.
      - R12
      - expected failure
 
+The cover point top.pin.outcome counts every pin command of these tests by
+its outcome: a move, a pin in place, an unpin, or a failure by cause.
+
 Forward sets are indexed by the page bits just above the bank bits
 (FWD_TAG_W in zl2_defs.vh). The R10 test takes pages that agree in the 16
 bits above the bank bits, so they share one set at every table size.

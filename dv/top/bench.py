@@ -464,6 +464,7 @@ class Bench:
             model_pages.pin_done(page, bank, answer)
             if answer.frame != before:
                 self.pin_moves += 1
+                self.pin_log[-1]["moved"] = True
         else:
             cause = (status >> regs.PIN_CAUSE_SHIFT) & 0xF
             if cause not in regs.PIN_CAUSE_NAMES:

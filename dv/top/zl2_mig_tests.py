@@ -5,6 +5,7 @@ import os
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb_coverage.coverage import CoverPoint
 
 import cover_points
 from bench import Bench
@@ -20,6 +21,28 @@ OTHER_PAGE_GAIN_LIMIT = 8
 
 QUIET = {"rdat_stall": 0.0, "rsp_stall": 0.0, "snp_stall": 0.0, "req_gap": 0.0, "wdat_gap": 0.0,
          "snoop_delay": 0, "data_delay": 0, "axi_stall": 0.0, "hints": 0.0}
+
+
+PIN_OUTCOMES = ["moved", "in_place", "unpin"] + [f"cause{cause}" for cause in sorted(regs.PIN_CAUSE_NAMES)]
+
+
+@CoverPoint("top.pin.outcome", bins=PIN_OUTCOMES)
+def sample_pin(outcome):
+    pass
+
+
+def finish(bench, name):
+    """Sample the pin outcomes of the test, then write coverage and raise the first model error."""
+    for entry in bench.pin_log:
+        status = entry["status"]
+        if entry["unpin"]:
+            outcome = "unpin"
+        elif not is_done(status):
+            outcome = f"cause{cause_of(status)}"
+        else:
+            outcome = "moved" if entry.get("moved") else "in_place"
+        sample_pin(outcome)
+    bench.finish(name)
 
 
 async def new_bench(dut, seed=SEED, pages=(), **options):
@@ -184,7 +207,7 @@ async def test_pin_directed(dut):
     record("pin_directed", {"build": geometry.parameters(), "pins": bench.pin_log,
                             "migrations": [a - b for a, b in zip(after_counts, migrations)],
                             "notes": bench.model.pages.notes})
-    bench.finish("pin_directed")
+    finish(bench, "pin_directed")
 
 
 @cocotb.test()
@@ -247,7 +270,7 @@ async def test_pin_same_bank_and_busy(dut):
     record("pin_same_bank_and_busy", {"build": geometry.parameters(), "outcomes": causes,
                                       "migrations": migrations, "cancels": cancels,
                                       "busy_bank_reached": causes.get(f"cause{regs.PIN_CAUSE_BUSY_BANK}", 0) > 0})
-    bench.finish("pin_same_bank_and_busy")
+    finish(bench, "pin_same_bank_and_busy")
 
 
 @cocotb.test()
@@ -291,7 +314,7 @@ async def test_partial_frame(dut):
     await bench.sync_maps([page_a, page_b])
     await bench.read_back(whole, core_index=cores - 1)
     await bench.drain()
-    bench.finish("partial_frame")
+    finish(bench, "partial_frame")
 
 
 # Corner cases of the requirements
@@ -353,7 +376,7 @@ async def test_refill_after_move(dut):
         await flush_cores(bench)
     await bench.sync_maps()
     record("refill_after_move", {"build": geometry.parameters(), "variants": outcomes})
-    bench.finish("refill_after_move")
+    finish(bench, "refill_after_move")
 
 
 @cocotb.test()
@@ -397,7 +420,7 @@ async def test_writeback_races_transfer(dut):
     await flush_cores(bench)
     await bench.sync_maps()
     record("writeback_races_transfer", {"build": geometry.parameters(), "delays": checked})
-    bench.finish("writeback_races_transfer")
+    finish(bench, "writeback_races_transfer")
 
 
 @cocotb.test()
@@ -446,7 +469,7 @@ async def test_two_swaps_same_destination(dut):
     record("two_swaps_same_destination", {"build": geometry.parameters(), "outcomes": outcomes,
                                           "pin_moves": pin_moves,
                                           "migrations": [a - b for a, b in zip(after, before)]})
-    bench.finish("two_swaps_same_destination")
+    finish(bench, "two_swaps_same_destination")
 
 
 # Random traffic with pins
@@ -487,9 +510,8 @@ async def test_random_pins(dut, seed):
                     await bench.reg_write(regs.RATE_CAP, 32)
                     await bench.reg_write(regs.CTRL, 0xF)
             else:
-                frame = bench.model.pages.frame_of(page)
                 await pclk_reset_during_pin(bench, page, dest, delay)
-                bench.pin_moves += bench.model.pages.frame_of(page) != frame
+                bench.pin_moves += bench.pin_log[-1]["moved"]
                 resets["pclk"] = {"delay": delay}
             continue
         if bench.model.pages.is_pinned(page):
@@ -528,7 +550,7 @@ async def test_random_pins(dut, seed):
                                        "swap_service_max": max(services, default=None),
                                        "swap_requests": len(services),
                                        "migrations": [a - b for a, b in zip(after, before)]})
-    bench.finish(f"random_pins_seed{seed}")
+    finish(bench, f"random_pins_seed{seed}")
 
 
 # Resets
@@ -582,9 +604,9 @@ async def pclk_reset_during_pin(bench, page, dest, delay):
     if not is_done(status):
         bench.fail(f"pin of page {page:#x} across a pclk reset failed with cause {cause_of(status)}")
     answer = await bench.map_query(page)
-    bench.model.pages.pin_done(page, dest, answer)
+    before = bench.model.pages.pin_done(page, dest, answer)
     bench.pin_log.append({"page": page, "bank": dest, "unpin": False, "status": status,
-                          "written": -1, "ended": bench.cycle})
+                          "written": -1, "ended": bench.cycle, "moved": answer.frame != before})
 
 
 @cocotb.test()
@@ -614,7 +636,7 @@ async def test_clk_reset_mid_swap(dut):
     await bench.read_back(addresses)
     await bench.drain()
     record("clk_reset_mid_swap", {"build": geometry.parameters(), "resets": resets})
-    bench.finish("clk_reset_mid_swap")
+    finish(bench, "clk_reset_mid_swap")
 
 
 @cocotb.test()
@@ -637,7 +659,7 @@ async def test_pclk_reset_during_pin(dut):
     await bench.sync_maps()
     await bench.read_back(addresses)
     await bench.drain()
-    bench.finish("pclk_reset_during_pin")
+    finish(bench, "pclk_reset_during_pin")
 
 
 # Latency
@@ -787,7 +809,7 @@ async def test_swap_latency(dut):
                    f"during the swap, limit {OTHER_PAGE_GAIN_LIMIT}")
     await bench.pin_checked(page, dest, unpin=True, expect="done")
     await bench.sync_maps()
-    bench.finish("swap_latency")
+    finish(bench, "swap_latency")
 
 
 async def keep_requests(bench, addresses_by_core, stop, outstanding=2):
@@ -860,7 +882,7 @@ async def test_r1_farthest_pair(dut):
     await bench.sync_maps()
     await bench.read_back(lines[::5])
     await bench.drain()
-    bench.finish("r1_farthest_pair")
+    finish(bench, "r1_farthest_pair")
 
 
 @cocotb.test()
@@ -916,7 +938,7 @@ async def test_r3_sixteen_parked(dut):
                    f"limit {SWAP_SERVICE_LIMIT}")
     await bench.drain()
     await bench.sync_maps()
-    bench.finish("r3_sixteen_parked")
+    finish(bench, "r3_sixteen_parked")
 
 
 # Remap tables
@@ -1005,7 +1027,7 @@ async def test_r10_pinned_not_homed(dut):
     record("r10_pinned_not_homed", {"build": geometry.parameters(), "outcomes": outcomes,
                                     "moved_in_set": len(moved),
                                     "busy_bank_reached": busy_bank_seen})
-    bench.finish("r10_pinned_not_homed")
+    finish(bench, "r10_pinned_not_homed")
 
 
 @cocotb.test()
@@ -1032,4 +1054,4 @@ async def test_r12_inverse_set_full(dut):
     await bench.drain()
     record("r12_inverse_set_full", {"build": geometry.parameters(), "pins": count, "refused": refused,
                                     "pin_moves": bench.pin_moves})
-    bench.finish("r12_inverse_set_full")
+    finish(bench, "r12_inverse_set_full")
