@@ -52,6 +52,7 @@ module zl2_remap #(
     tbl_rsp_ok,
     tbl_rsp_victim_key,
     tbl_rsp_victim_value,
+    tbl_rsp_pin,
     m_err_valid,
     m_err_cause,
     m_err_addr
@@ -97,6 +98,7 @@ module zl2_remap #(
   output tbl_rsp_ok;
   output [CPN_W-1:0] tbl_rsp_victim_key;
   output [CPN_W-1:0] tbl_rsp_victim_value;
+  output tbl_rsp_pin;
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
@@ -129,6 +131,7 @@ module zl2_remap #(
   localparam [1:0] TBL_RESERVE = 2'd0;
   localparam [1:0] TBL_COMMIT = 2'd1;
   localparam [1:0] TBL_RELEASE = 2'd2;
+  localparam [1:0] TBL_LOOKUP = 2'd3;
 
   localparam [2:0] TS_IDLE = 3'd0;
   localparam [2:0] TS_READ = 3'd1;
@@ -552,16 +555,19 @@ module zl2_remap #(
     end
   end
 
-  // A forward change to the page's own frame removes the entry. An inverse
-  // change with the top value bit set, or naming the frame's own page,
-  // removes the entry too.
+  // A forward change to the page's own frame removes the entry, unless it
+  // pins the page there. An inverse change with the top value bit set, or
+  // naming the frame's own page, removes the entry too.
   wire tbl_removal = tbl_inverse_reg
       ? (tbl_value_reg[CPN_W-1] || (!tbl_key_reg[CPN_W-1]
          && tbl_value_reg[PAGE_W-1:0] == tbl_key_reg[PAGE_W-1:0]))
-      : tbl_value_reg == {1'b0, tbl_key_reg[PAGE_W-1:0]};
+      : tbl_value_reg == {1'b0, tbl_key_reg[PAGE_W-1:0]} && !tbl_pin_reg;
 
   wire tbl_row_error = tbl_quarantined_reg || |row_bad;
-  wire hit_pinned = row_hit_found && row_pin[row_hit_way] && !tbl_pin_reg;
+  // A pinned entry keeps its value unless the change pins too, but its pin
+  // bit alone may be cleared
+  wire hit_pinned = row_hit_found && row_pin[row_hit_way] && !tbl_pin_reg
+      && row_value[row_hit_way] != tbl_value_reg;
   wire hit_reserved = row_hit_found && set_reserved[row_hit_way];
 
   reg reserve_ok;
@@ -627,6 +633,13 @@ module zl2_remap #(
   reg tbl_rsp_ok_reg;
   reg [CPN_W-1:0] tbl_rsp_victim_key_reg;
   reg [CPN_W-1:0] tbl_rsp_victim_value_reg;
+  reg tbl_rsp_pin_reg;
+
+  // A lookup answers the entry's value, or identity, or for a phantom frame
+  // without an entry a value with the top bit set (no occupant)
+  wire [CPN_W-1:0] lookup_value = row_hit_found ? row_value[row_hit_way]
+      : tbl_inverse_reg && tbl_key_reg[CPN_W-1] ? {1'b1, {PAGE_W{1'b0}}}
+      : {1'b0, tbl_key_reg[PAGE_W-1:0]};
 
   assign tbl_ready = init_done_reg && tbl_state_reg == TS_IDLE;
 
@@ -649,7 +662,7 @@ module zl2_remap #(
         end
 
         TS_READ: begin
-          if (tbl_op_reg == TBL_RESERVE || commit_writes) begin
+          if (tbl_op_reg == TBL_RESERVE || tbl_op_reg == TBL_LOOKUP || commit_writes) begin
             if (tbl_read_granted) begin
               tbl_state_reg <= TS_WAIT;
             end
@@ -667,7 +680,10 @@ module zl2_remap #(
         end
 
         TS_DECIDE: begin
-          if (tbl_op_reg == TBL_RESERVE) begin
+          if (tbl_op_reg == TBL_LOOKUP) begin
+            tbl_state_reg <= TS_RESPOND;
+            tbl_rsp_ok_reg <= !tbl_row_error;
+          end else if (tbl_op_reg == TBL_RESERVE) begin
             tbl_state_reg <= TS_RESPOND;
             tbl_rsp_ok_reg <= reserve_ok;
             if (reserve_ok) begin
@@ -719,10 +735,13 @@ module zl2_remap #(
     end
     if (tbl_state_reg == TS_DECIDE) begin
       tbl_rsp_victim_key_reg <= name_victim ? victim_key : tbl_key_reg;
-      tbl_rsp_victim_value_reg <= name_victim ? row_value[victim_way] : {CPN_W{1'b0}};
+      tbl_rsp_victim_value_reg <= tbl_op_reg == TBL_LOOKUP ? lookup_value
+          : name_victim ? row_value[victim_way] : {CPN_W{1'b0}};
+      tbl_rsp_pin_reg <= row_hit_found && row_pin[row_hit_way];
     end else if (tbl_state_reg == TS_READ) begin
       tbl_rsp_victim_key_reg <= tbl_key_reg;
       tbl_rsp_victim_value_reg <= {CPN_W{1'b0}};
+      tbl_rsp_pin_reg <= 1'b0;
     end
   end
 
@@ -730,5 +749,6 @@ module zl2_remap #(
   assign tbl_rsp_ok = tbl_rsp_ok_reg;
   assign tbl_rsp_victim_key = tbl_rsp_victim_key_reg;
   assign tbl_rsp_victim_value = tbl_rsp_victim_value_reg;
+  assign tbl_rsp_pin = tbl_rsp_pin_reg;
 
 endmodule

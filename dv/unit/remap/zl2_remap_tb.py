@@ -76,10 +76,10 @@ class RemapModel:
         return dict(error=int(error), occupant=occupant, none=none, stale=int(stale),
                     fwd_cpn=fwd_cpn, pin=pin)
 
-    def is_removal(self, inverse, key, value):
+    def is_removal(self, inverse, key, value, pin=0):
         if inverse:
             return bool(value >> PAGE_W) or (not key >> PAGE_W and value == key)
-        return value == key
+        return value == key and not pin
 
     def reserved_ways(self, inverse, index):
         return {r["way"] for r in self.reservations
@@ -99,10 +99,10 @@ class RemapModel:
             return refuse
         row = self.tables[inverse][index]
         reserved = self.reserved_ways(inverse, index)
-        removal = self.is_removal(inverse, key, value)
+        removal = self.is_removal(inverse, key, value, pin)
         way, slot = self.find(inverse, key)
         if slot is not None:
-            if way in reserved or (not inverse and slot[2] and not pin):
+            if way in reserved or (not inverse and slot[2] and not pin and value != slot[1]):
                 return refuse
             chosen = way
         elif removal:
