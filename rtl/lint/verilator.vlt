@@ -7,6 +7,9 @@
 lint_off -rule UNUSEDPARAM -file "*/zl2_defs.vh" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*/zl2_defs.vh" -match "*"
 
+// zl2_mig_msg.vh holds the MIG message fields of all three swap-engine parts
+lint_off -rule UNUSEDPARAM -file "*/zl2_mig_msg.vh" -match "*"
+
 // The write bridge's drain-order and W queues are sized for every write slot
 // and beat that can be in flight, so their s_ready and count are not needed.
 lint_off -rule PINCONNECTEMPTY -file "*/zl2_mem_write.v"

@@ -1,0 +1,596 @@
+"""cocotb testbench for the swap engines of four banks, with their remap tables and the arbiter.
+
+The testbench plays the ring (in order per source and destination), the agents
+(every MAP_UPDATE is acknowledged), the line movers and the counter units, and
+keeps its own model of the forward and inverse tables, written from the
+migration description: a swap of frame P (occupant Q) with frame P'
+(occupant Q') maps Q to P' and Q' to P.
+"""
+
+import random
+from collections import defaultdict, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+PAGE_W = 32
+CPN_W = 33
+PAGE_MASK = (1 << PAGE_W) - 1
+DATA_AUX_W = 64
+LINES = 64
+
+OP_MAP_UPDATE, OP_MAP_ACK, OP_MIG = 29, 30, 31
+(FRAME_REQ, FRAME_RSP, TBL_RESERVE, TBL_RSP, TBL_COMMIT, TBL_RELEASE, TBL_DONE, PRESENCE, LOCK,
+ LOCKED, STREAM, HEAT, UNLOCK, FINISH, CANCEL, PIN) = range(16)
+XF_SCAN, XF_RESERVE, XF_LOCK, XF_STREAM, XF_UNLOCK, XF_ABORT = range(6)
+OK_BIT, PIN_BIT, TO_SOURCE_BIT = 6, 7, 5
+CAUSE_BUSY, CAUSE_NO_FRAME, CAUSE_PINNED = 1, 2, 3
+CTRL_ENABLE = 1
+
+
+class Flit:
+    """Fields of a data-ring flit."""
+
+    def __init__(self, value, data_w):
+        h = value >> data_w
+        self.payload = value & ((1 << data_w) - 1)
+        self.aux = h & ((1 << 64) - 1)
+        h >>= 65
+        self.cpn = h & ((1 << CPN_W) - 1)
+        h >>= CPN_W
+        self.addr = h & ((1 << 38) - 1)
+        h >>= 38
+        self.txn = h & 0xFF
+        h >>= 8
+        self.core = h & 0xF
+        h >>= 4
+        self.op = h & 0x1F
+        h >>= 5
+        self.src = h & 0x3F
+        h >>= 6
+        self.dst = h & 0x3F
+        h >>= 6
+        self.lane = h & 1
+        self.sub = self.aux & 0x1F
+        self.value = value
+
+    @staticmethod
+    def build(data_w, lane, dst, src, op, core, txn, addr, cpn, aux, payload=0):
+        h = lane
+        h = (h << 6) | dst
+        h = (h << 6) | src
+        h = (h << 5) | op
+        h = (h << 4) | core
+        h = (h << 8) | txn
+        h = (h << 38) | addr
+        h = (h << CPN_W) | cpn
+        h = (h << 1)
+        h = (h << 64) | aux
+        return (h << data_w) | payload
+
+
+class TableModel:
+    """Forward and inverse maps of the whole chip; an absent entry is identity."""
+
+    def __init__(self):
+        self.fwd = {}
+        self.inv = {}
+        self.pinned = set()
+
+    def frame_of(self, page):
+        return self.fwd.get(page, page)
+
+    def occupant(self, frame):
+        if frame in self.inv:
+            return self.inv[frame]
+        return None if frame >> PAGE_W else frame
+
+    def set_fwd(self, page, frame):
+        if frame == page and page not in self.pinned:
+            self.fwd.pop(page, None)
+        else:
+            self.fwd[page] = frame
+
+    def set_inv(self, frame, page):
+        if page is None or (not frame >> PAGE_W and page == frame):
+            self.inv.pop(frame, None)
+        else:
+            self.inv[frame] = page
+
+    def swap(self, frame_out, page_out, frame_in, page_in):
+        self.set_fwd(page_out, frame_in)
+        if page_in is not None:
+            self.set_fwd(page_in, frame_out)
+        self.set_inv(frame_out, page_in)
+        self.set_inv(frame_in, page_out)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.nb = int(dut.NUM_BANKS.value)
+        self.data_w = int(dut.RING_DATA_W.value)
+        self.bank_w = max(1, (self.nb - 1).bit_length())
+        self.df_w = len(dut.m_ring_flit) // self.nb
+        self.heat_w = len(dut.hx_wr_entry) // self.nb
+        self.clusters = self.nb // 2
+        self.model = TableModel()
+        self.cycle = 0
+        self.ring = defaultdict(deque)  # (bank, port) -> deque of (due, flit value)
+        self.agent_q = deque()
+        self.ring_ready_rate = 1.0
+        self.xf_busy = {}
+        self.xf_done = {}
+        self.xf_fail = 0.0
+        self.fc_pending = {}
+        self.fc_fail = 0.0
+        self.hx_pending = {}
+        self.entries = {}
+        self.read_entries = {}
+        self.locked = defaultdict(int)
+        self.swaps = {}
+        self.finished = []
+        self.migration_events = defaultdict(int)
+        self.cancel_events = defaultdict(int)
+        self.expected_migrations = defaultdict(int)
+        self.pin_done = []
+        self.query_answers = []
+        self.inv_answers = []
+        self.maps = defaultdict(list)
+        self.mv_request = {}
+        self.frame_pool = {}
+        self.xf_log = defaultdict(list)
+        self.history = deque(maxlen=40)
+
+    # Endpoints
+    def cluster_stop(self, cluster):
+        return cluster + 1 if cluster < self.clusters // 2 else cluster + 2
+
+    def bank_ep(self, bank):
+        return (self.cluster_stop(bank >> 1) << 2) | (2 if bank & 1 else 1)
+
+    def agent_ep(self, cluster):
+        return self.cluster_stop(cluster) << 2
+
+    def ep_bank(self, ep):
+        stop, port = ep >> 2, ep & 3
+        for bank in range(self.nb):
+            if self.bank_ep(bank) == ep:
+                return bank
+        return None
+
+    def home(self, page):
+        return page & (self.nb - 1)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.cfg_ctrl.value = 0xE | CTRL_ENABLE
+        dut.cfg_rate_cap.value = 0
+        for name in ["s_ring_valid", "s_ring_flit", "xf_cmd_ready", "xf_done_valid", "xf_done_ok",
+                     "xf_done_vector", "xf_done_count", "mv_valid", "mv_frame", "mv_dest", "fc_ready",
+                     "fc_rsp_valid", "fc_rsp_ok", "fc_rsp_frame", "hx_rd_rsp_valid", "hx_rd_rsp_entry",
+                     "s_pin_valid", "s_pin_unpin", "s_pin_page", "s_pin_bank", "s_query_valid",
+                     "s_query_page", "inv_valid", "inv_cpn"]:
+            getattr(dut, name).value = 0
+        dut.m_ring_ready.value = (1 << self.nb) - 1
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        while int(dut.init_done.value) != (1 << self.nb) - 1:
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    # One clock of every model
+    async def step(self):
+        dut = self.dut
+        nb = self.nb
+        # Outputs of the last edge
+        ring_valid = int(dut.m_ring_valid.value)
+        ring_flits = int(dut.m_ring_flit.value)
+        ready = sum(1 << b for b in range(nb) if self.rng.random() < self.ring_ready_rate)
+        dut.m_ring_ready.value = ready
+        for bank in range(nb):
+            if ring_valid >> bank & 1 and ready >> bank & 1:
+                value = (ring_flits >> (bank * self.df_w)) & ((1 << self.df_w) - 1)
+                self.on_flit(bank, Flit(value, self.data_w))
+        migration = int(dut.event_migration.value)
+        cancel = int(dut.event_cancel.value)
+        for bank in range(nb):
+            self.migration_events[bank] += migration >> bank & 1
+            self.cancel_events[bank] += cancel >> bank & 1
+        done = int(dut.m_pin_done_valid.value)
+        if done:
+            assert done & (done - 1) == 0, "two pin results at once"
+            bank = done.bit_length() - 1
+            ok = int(dut.m_pin_done_ok.value) >> bank & 1
+            cause = (int(dut.m_pin_done_cause.value) >> (4 * bank)) & 0xF
+            self.pin_done.append((bank, ok, cause))
+        query = int(dut.m_query_valid.value)
+        if query:
+            bank = query.bit_length() - 1
+            cpn = (int(dut.m_query_cpn.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
+            self.query_answers.append((bank, cpn, int(dut.m_query_pin.value) >> bank & 1,
+                                       int(dut.m_query_err.value) >> bank & 1))
+        inv = int(dut.inv_rsp_valid.value)
+        if inv:
+            bank = inv.bit_length() - 1
+            page = (int(dut.inv_rsp_page.value) >> (PAGE_W * bank)) & PAGE_MASK
+            none = int(dut.inv_rsp_no_occupant.value) >> bank & 1
+            self.inv_answers.append((bank, None if none else page))
+
+        self.drive_ring()
+        self.drive_xf()
+        self.drive_fc()
+        self.drive_hx()
+        self.drive_mv()
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    def on_flit(self, bank, flit):
+        """A flit the engine of bank has sent."""
+        assert flit.lane == 1, "swap engine flit off the migration lane"
+        assert flit.src == self.bank_ep(bank)
+        if flit.op == OP_MAP_UPDATE:
+            page = flit.addr >> 6
+            self.maps[flit.txn].append((flit.dst, page, flit.cpn))
+            self.agent_q.append((self.cycle + 6, flit))
+            return
+        assert flit.op == OP_MIG, f"unexpected op {flit.op}"
+        sub = flit.sub
+        self.history.append((self.cycle, bank, self.ep_bank(flit.dst), sub, flit.txn, hex(flit.cpn), hex(flit.aux)))
+        if sub == FRAME_REQ:
+            self.swaps[bank] = dict(partner=self.ep_bank(flit.dst), frame=flit.cpn, page=flit.addr >> 6,
+                                    pin=flit.aux >> PIN_BIT & 1)
+            self.maps[bank] = []
+        elif sub == FRAME_RSP:
+            source = flit.txn
+            if flit.aux >> OK_BIT & 1:
+                word = flit.payload & ((1 << CPN_W) - 1)
+                self.swaps[source]["partner_frame"] = flit.cpn
+                self.swaps[source]["partner_page"] = None if word >> PAGE_W else word
+            else:
+                del self.swaps[source]
+        elif sub == CANCEL:
+            del self.swaps[bank]
+        elif sub == TBL_RELEASE:
+            assert bank not in self.swaps or not self.swaps[bank].get("live"), "release after the lock"
+        elif sub == TBL_COMMIT and bank in self.swaps:
+            # Commits go out only once both frames are locked
+            swap = self.swaps[bank]
+            assert self.locked[bank], f"cycle {self.cycle}: commit from bank {bank} before its lock"
+            assert self.locked[swap["partner"]], f"cycle {self.cycle}: commit before the partner lock"
+        elif sub == FINISH and flit.txn in self.swaps and self.swaps[flit.txn].get("live"):
+            self.finish(flit.txn)
+        elif sub == LOCK:
+            self.swaps[bank]["live"] = True
+        dst = self.ep_bank(flit.dst)
+        assert dst is not None, f"MIG flit to a non-bank endpoint {flit.dst:#x}"
+        # Each source reaches a destination through one ejection port and in order
+        port = (bank + dst) & 1
+        self.ring[(dst, port)].append((self.cycle + 3 + abs(bank - dst), flit.value))
+
+    def finish(self, source):
+        swap = self.swaps.pop(source)
+        partner = swap["partner"]
+        page_in = swap.get("partner_page")
+        self.model.swap(swap["frame"], swap["page"], swap["partner_frame"], page_in)
+        if swap["pin"]:
+            self.model.pinned.add(swap["page"])
+            self.model.fwd[swap["page"]] = swap["partner_frame"]
+        self.expected_migrations[source] += 1
+        if partner != source:
+            self.expected_migrations[partner] += 1
+        # Both new mappings went to every agent before the lines moved
+        sent = self.maps[source]
+        want = {(self.agent_ep(c), swap["page"], swap["partner_frame"]) for c in range(self.clusters)}
+        if page_in is not None:
+            want |= {(self.agent_ep(c), page_in, swap["frame"]) for c in range(self.clusters)}
+        assert set(sent) == want and len(sent) == len(want), f"map broadcast {sent} expected {want}"
+        self.finished.append(dict(swap, source=source))
+
+    def drive_ring(self):
+        dut = self.dut
+        valid = 0
+        flits = 0
+        while self.agent_q and self.agent_q[0][0] <= self.cycle:
+            _, update = self.agent_q.popleft()
+            ack = Flit.build(self.data_w, 1, update.src, update.dst, OP_MAP_ACK, update.core, update.txn,
+                             update.addr, update.cpn, 0)
+            self.ring[(self.ep_bank(update.src), 0)].append((self.cycle + 2, ack))
+        for bank in range(self.nb):
+            for port in range(2):
+                queue = self.ring[(bank, port)]
+                if queue and queue[0][0] <= self.cycle:
+                    _, value = queue.popleft()
+                    index = bank * 2 + port
+                    valid |= 1 << index
+                    flits |= value << (index * self.df_w)
+        dut.s_ring_valid.value = valid
+        dut.s_ring_flit.value = flits
+
+    def drive_xf(self):
+        dut = self.dut
+        valid = int(dut.xf_cmd_valid.value)
+        ready = 0
+        done_valid = done_ok = vector = count = 0
+        for bank in range(self.nb):
+            due = self.xf_done.get(bank)
+            if due and due[0] <= self.cycle:
+                _, ok, vec, cnt = due
+                done_valid |= 1 << bank
+                done_ok |= ok << bank
+                vector |= vec << (64 * bank)
+                count |= cnt << (5 * bank)
+                del self.xf_done[bank]
+                del self.xf_busy[bank]
+            if valid >> bank & 1 and bank not in self.xf_busy and self.rng.random() < 0.7:
+                ready |= 1 << bank
+                op = (int(dut.xf_cmd_op.value) >> (3 * bank)) & 7
+                frame = (int(dut.xf_cmd_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
+                self.xf_log[bank].append((op, frame))
+                ok = 1
+                if op == XF_SCAN and self.rng.random() < self.xf_fail:
+                    ok = 0
+                if op == XF_LOCK:
+                    self.locked[bank] += 1
+                if op in (XF_UNLOCK, XF_ABORT):
+                    self.locked[bank] = 0
+                self.xf_busy[bank] = op
+                self.xf_done[bank] = (self.cycle + self.rng.randint(2, 12), ok,
+                                      self.rng.getrandbits(LINES), self.rng.randint(0, 3))
+        dut.xf_cmd_ready.value = ready
+        dut.xf_done_valid.value = done_valid
+        dut.xf_done_ok.value = done_ok
+        dut.xf_done_vector.value = vector
+        dut.xf_done_count.value = count
+
+    def pick_frame(self, bank):
+        pool = self.frame_pool.setdefault(bank, [])
+        if len(pool) < 12:
+            low = self.rng.getrandbits(10) << self.bank_w | bank
+            pool.append(low | (1 << PAGE_W if self.rng.random() < 0.4 else 0))
+        return self.rng.choice(pool)
+
+    def drive_fc(self):
+        dut = self.dut
+        valid = int(dut.fc_valid.value)
+        rsp = ok = frames = 0
+        for bank in range(self.nb):
+            due = self.fc_pending.get(bank)
+            if due is not None and due[0] <= self.cycle:
+                rsp |= 1 << bank
+                ok |= due[1] << bank
+                frames |= due[2] << (CPN_W * bank)
+                del self.fc_pending[bank]
+            elif due is None and valid >> bank & 1:
+                self.fc_pending[bank] = (self.cycle + self.rng.randint(2, 5),
+                                         int(self.rng.random() >= self.fc_fail), self.pick_frame(bank))
+        dut.fc_ready.value = (1 << self.nb) - 1
+        dut.fc_rsp_valid.value = rsp
+        dut.fc_rsp_ok.value = ok
+        dut.fc_rsp_frame.value = frames
+
+    def entry_of(self, bank, frame):
+        if (bank, frame) not in self.entries:
+            self.entries[(bank, frame)] = self.rng.getrandbits(self.heat_w - 1) | 1
+        return self.entries[(bank, frame)]
+
+    def drive_hx(self):
+        dut = self.dut
+        rsp = entries = 0
+        for bank in range(self.nb):
+            due = self.hx_pending.get(bank)
+            if due is not None and due[0] <= self.cycle:
+                rsp |= 1 << bank
+                entries |= due[1] << (self.heat_w * bank)
+                del self.hx_pending[bank]
+        rd = int(dut.hx_rd_valid.value)
+        wr = int(dut.hx_wr_valid.value)
+        for bank in range(self.nb):
+            if rd >> bank & 1:
+                assert bank not in self.hx_pending, "second counter read in flight"
+                frame = (int(dut.hx_rd_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
+                entry = self.entry_of(bank, frame)
+                self.read_entries[entry] = (bank, frame)
+                del self.entries[(bank, frame)]
+                self.hx_pending[bank] = (self.cycle + 2, entry)
+            if wr >> bank & 1:
+                frame = (int(dut.hx_wr_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
+                entry = (int(dut.hx_wr_entry.value) >> (self.heat_w * bank)) & ((1 << self.heat_w) - 1)
+                assert entry in self.read_entries, f"bank {bank} wrote a counter entry nobody read"
+                self.entries[(bank, frame)] = entry
+        dut.hx_rd_rsp_valid.value = rsp
+        dut.hx_rd_rsp_entry.value = entries
+
+    def drive_mv(self):
+        dut = self.dut
+        ready = int(dut.mv_ready.value)
+        valid = frames = dests = 0
+        for bank in range(self.nb):
+            if bank in self.mv_request and ready >> bank & 1 and int(dut.mv_valid.value) >> bank & 1:
+                del self.mv_request[bank]
+            if bank in self.mv_request:
+                frame, dest = self.mv_request[bank]
+                valid |= 1 << bank
+                frames |= frame << (CPN_W * bank)
+                dests |= dest << (self.bank_w * bank)
+        dut.mv_valid.value = valid
+        dut.mv_frame.value = frames
+        dut.mv_dest.value = dests
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await self.step()
+
+    async def pin(self, page, bank, unpin=0, limit=3000):
+        dut = self.dut
+        home = self.home(page)
+        dut.s_pin_page.value = page
+        dut.s_pin_bank.value = bank
+        dut.s_pin_unpin.value = unpin
+        dut.s_pin_valid.value = 1 << home
+        await self.step()
+        dut.s_pin_valid.value = 0
+        start = len(self.pin_done)
+        for _ in range(limit):
+            if len(self.pin_done) > start:
+                return self.pin_done[-1]
+            await self.step()
+        raise AssertionError(f"pin of {page:#x} to bank {bank} did not finish")
+
+    async def query(self, page):
+        dut = self.dut
+        dut.s_query_page.value = page
+        dut.s_query_valid.value = 1 << self.home(page)
+        await self.step()
+        dut.s_query_valid.value = 0
+        start = len(self.query_answers)
+        for _ in range(200):
+            if len(self.query_answers) > start:
+                return self.query_answers[-1]
+            await self.step()
+        raise AssertionError("query unanswered")
+
+    async def occupant(self, frame):
+        dut = self.dut
+        bank = frame & (self.nb - 1)
+        dut.inv_cpn.value = frame
+        dut.inv_valid.value = 1 << bank
+        await self.step()
+        dut.inv_valid.value = 0
+        start = len(self.inv_answers)
+        for _ in range(50):
+            if len(self.inv_answers) > start:
+                return self.inv_answers[-1][1]
+            await self.step()
+        raise AssertionError("inverse read unanswered")
+
+    async def quiesce(self, limit=5000):
+        for _ in range(limit):
+            if (not self.mv_request and not int(self.dut.running.value) and not self.xf_busy
+                    and not any(self.ring.values()) and not self.agent_q):
+                await self.cycles(20)
+                if not int(self.dut.running.value):
+                    return
+            await self.step()
+        states = []
+        for bank in range(self.nb):
+            mig = self.dut.g_bank[bank].u_mig
+            states.append((bank, int(mig.u_source.state_reg.value), int(mig.u_dest.state_reg.value),
+                           int(mig.holder_state_reg.value), int(mig.tbl_owner_reg.value)))
+        raise AssertionError(f"swaps did not settle: {states} ring {dict(self.ring)} xf {self.xf_busy} {list(self.history)}")
+
+    async def check_tables(self, pages, frames):
+        for page in pages:
+            bank, cpn, pin, err = await self.query(page)
+            assert bank == self.home(page) and not err
+            assert cpn == self.model.frame_of(page), \
+                f"page {page:#x}: engine maps to {cpn:#x}, model {self.model.frame_of(page):#x}"
+            assert pin == int(page in self.model.pinned), f"page {page:#x}: pin {pin}"
+        for frame in frames:
+            got = await self.occupant(frame)
+            want = self.model.occupant(frame)
+            assert got == want, f"frame {frame:#x}: occupant {got} model {want}"
+        for bank in range(self.nb):
+            assert self.migration_events[bank] == self.expected_migrations[bank], \
+                f"bank {bank}: {self.migration_events[bank]} migrations, model {self.expected_migrations[bank]}"
+
+
+@cocotb.test()
+async def pins(dut):
+    """Pin a page to another bank, pin in place, refuse a pin elsewhere, unpin."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    nb = bench.nb
+    page = 0x1230 | 1
+    target = 2
+    bank, ok, cause = await bench.pin(page, target)
+    assert ok and cause == 0, (bank, ok, cause)
+    assert bank == 1, "pin reported by the wrong bank"
+    assert len(bench.finished) == 1
+    frame = bench.model.frame_of(page)
+    assert frame & (nb - 1) == target, f"page now in frame {frame:#x}"
+    await bench.quiesce()
+    await bench.check_tables([page, bench.finished[0].get("partner_page") or page], [frame, page])
+    assert bench.entries.get((target, frame)) is not None, "counter entry did not move"
+
+    # pinned elsewhere: refused, page stays
+    bank, ok, cause = await bench.pin(page, 3)
+    assert not ok and cause == CAUSE_PINNED
+    # pin in place: no swap
+    done = len(bench.finished)
+    bank, ok, cause = await bench.pin(page, target)
+    assert ok and len(bench.finished) == done
+    # unpin keeps the frame
+    bank, ok, cause = await bench.pin(page, 0, unpin=1)
+    assert ok
+    bench.model.pinned.discard(page)
+    await bench.check_tables([page], [frame])
+
+    # a page pinned in its own frame stays there and reads pinned
+    other = 0x4440 | 3
+    bank, ok, cause = await bench.pin(other, 3)
+    assert ok and bank == 3 and len(bench.finished) == done
+    bench.model.pinned.add(other)
+    bench.model.fwd[other] = other
+    await bench.check_tables([other], [other])
+    bank, ok, cause = await bench.pin(other, 0, unpin=1)
+    assert ok
+    bench.model.pinned.discard(other)
+    bench.model.fwd.pop(other)
+    await bench.check_tables([other], [other])
+
+    # page back home by a pin to its home bank, a one-bank swap when the home
+    # frame is chosen... any frame of bank 1 will do
+    bank, ok, cause = await bench.pin(page, 1)
+    assert ok
+    bench.model.pinned.discard(page)
+    bank, ok, cause = await bench.pin(page, 1, unpin=1)
+    assert ok
+    await bench.quiesce()
+    touched = {page} | {s.get("partner_page") for s in bench.finished if s.get("partner_page") is not None}
+    frames = {s["frame"] for s in bench.finished} | {s["partner_frame"] for s in bench.finished}
+    await bench.check_tables(sorted(touched), sorted(frames))
+    assert sum(bench.cancel_events.values()) == 0
+
+
+@cocotb.test()
+async def random_moves(dut):
+    """Placement requests at every bank, with refusals, quarantined scans, ring backpressure and one-bank swaps."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    nb = bench.nb
+    bench.xf_fail = 0.1
+    bench.fc_fail = 0.1
+    bench.ring_ready_rate = 0.7
+    pages = set()
+    frames = set()
+    for _ in range(4000):
+        for bank in range(nb):
+            if bank not in bench.mv_request and bench.rng.random() < 0.02:
+                frame = bench.pick_frame(bank)
+                bench.mv_request[bank] = (frame, bench.rng.randrange(nb))
+                frames.add(frame)
+        await bench.step()
+    await bench.quiesce()
+    for swap in bench.finished:
+        pages.add(swap["page"])
+        frames.update((swap["frame"], swap["partner_frame"]))
+        if swap.get("partner_page") is not None:
+            pages.add(swap["partner_page"])
+    assert len(bench.finished) > 20, f"only {len(bench.finished)} swaps"
+    assert sum(bench.cancel_events.values()) > 5
+    assert any(s["partner"] == s["source"] for s in bench.finished), "no one-bank swap ran"
+    dut._log.info("swaps %d cancels %d", len(bench.finished), sum(bench.cancel_events.values()))
+    await bench.check_tables(sorted(pages), sorted(frames))
+    for bank, log in bench.xf_log.items():
+        for (op, _), (next_op, _) in zip(log, log[1:]):
+            follows = {XF_SCAN: {XF_RESERVE, XF_ABORT, XF_SCAN}, XF_RESERVE: {XF_LOCK, XF_ABORT, XF_SCAN},
+                       XF_LOCK: {XF_STREAM}, XF_STREAM: {XF_UNLOCK}, XF_UNLOCK: {XF_SCAN},
+                       XF_ABORT: {XF_SCAN}}
+            assert next_op in follows[op], f"bank {bank}: line mover command {next_op} after {op}"

@@ -1,0 +1,1051 @@
+// Swap engine of one bank. MIG control flits are queued on arrival and handed
+// to the initiator side (zl2_mig_source), the partner side (zl2_mig_dest) or
+// the table holder, which applies another bank's reservations, commits and
+// releases to this bank's remap tables. The engine also forwards pins from
+// the page's home to the bank that holds the page, answers page queries, and
+// shares the remap table port, the line mover and the counter ports among
+// its parts.
+module zl2_mig #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    clk,
+    rst_n,
+    s_ring_valid,
+    s_ring_flit,
+    m_ring_valid,
+    m_ring_ready,
+    m_ring_flit,
+    xf_cmd_valid,
+    xf_cmd_ready,
+    xf_cmd_op,
+    xf_cmd_frame,
+    xf_cmd_partner_frame,
+    xf_cmd_partner_ep,
+    xf_cmd_page_out,
+    xf_cmd_page_in,
+    xf_cmd_vector,
+    xf_cmd_count,
+    xf_done_valid,
+    xf_done_ok,
+    xf_done_vector,
+    xf_done_count,
+    mv_valid,
+    mv_ready,
+    mv_frame,
+    mv_dest,
+    fc_valid,
+    fc_ready,
+    fc_rsp_valid,
+    fc_rsp_ok,
+    fc_rsp_frame,
+    hx_rd_valid,
+    hx_rd_frame,
+    hx_rd_rsp_valid,
+    hx_rd_rsp_entry,
+    hx_wr_valid,
+    hx_wr_frame,
+    hx_wr_entry,
+    hx_pin_valid,
+    hx_pin_frame,
+    hx_pin_value,
+    arb_req_valid,
+    arb_req_partner,
+    arb_req_forced,
+    arb_rsp_valid,
+    arb_rsp_ok,
+    arb_release,
+    tbl_valid,
+    tbl_ready,
+    tbl_op,
+    tbl_inverse,
+    tbl_key,
+    tbl_value,
+    tbl_pin,
+    tbl_rsp_valid,
+    tbl_rsp_ok,
+    tbl_rsp_victim_key,
+    tbl_rsp_victim_value,
+    tbl_rsp_pin,
+    s_pin_valid,
+    s_pin_unpin,
+    s_pin_page,
+    s_pin_bank,
+    m_pin_done_valid,
+    m_pin_done_ok,
+    m_pin_done_cause,
+    s_query_valid,
+    s_query_page,
+    m_query_valid,
+    m_query_cpn,
+    m_query_pin,
+    m_query_err,
+    event_migration,
+    event_cancel
+);
+
+  `include "zl2_defs.vh"
+  `include "zl2_mig_msg.vh"
+
+  localparam [EP_W-1:0] OWN_EP = bank_ep(BANK_ID[STOP_W-1:0]);
+  localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
+  localparam QUEUE_DEPTH = MIG_CTRL_ENTRIES / 2;
+  localparam REC_W = BANK_W + DATA_AUX_W + LINE_ADDR_W + CPN_W + MIG_PAY_W;
+  localparam KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_MOVE = 3'd0;
+  localparam [KIND_W-1:0] KIND_PIN = 3'd1;
+  localparam [KIND_W-1:0] KIND_UNPIN = 3'd2;
+  localparam [KIND_W-1:0] KIND_HOME_FWD = 3'd3;
+  localparam [KIND_W-1:0] KIND_HOME_INV = 3'd4;
+  localparam BACKOFF_W = 8;
+
+  input clk;
+  input rst_n;
+  input [1:0] s_ring_valid;
+  input [2*DF_W-1:0] s_ring_flit;
+  output m_ring_valid;
+  input m_ring_ready;
+  output [DF_W-1:0] m_ring_flit;
+  output xf_cmd_valid;
+  input xf_cmd_ready;
+  output [XF_OP_W-1:0] xf_cmd_op;
+  output [CPN_W-1:0] xf_cmd_frame;
+  output [CPN_W-1:0] xf_cmd_partner_frame;
+  output [EP_W-1:0] xf_cmd_partner_ep;
+  output [PAGE_W-1:0] xf_cmd_page_out;
+  output [PAGE_W-1:0] xf_cmd_page_in;
+  output [LINES_PER_PAGE-1:0] xf_cmd_vector;
+  output [MIG_COUNT_W-1:0] xf_cmd_count;
+  input xf_done_valid;
+  input xf_done_ok;
+  input [LINES_PER_PAGE-1:0] xf_done_vector;
+  input [MIG_COUNT_W-1:0] xf_done_count;
+  input mv_valid;
+  output mv_ready;
+  input [CPN_W-1:0] mv_frame;
+  input [BANK_W-1:0] mv_dest;
+  output fc_valid;
+  input fc_ready;
+  input fc_rsp_valid;
+  input fc_rsp_ok;
+  input [CPN_W-1:0] fc_rsp_frame;
+  output hx_rd_valid;
+  output [CPN_W-1:0] hx_rd_frame;
+  input hx_rd_rsp_valid;
+  input [HEAT_ENTRY_W-1:0] hx_rd_rsp_entry;
+  output hx_wr_valid;
+  output [CPN_W-1:0] hx_wr_frame;
+  output [HEAT_ENTRY_W-1:0] hx_wr_entry;
+  output hx_pin_valid;
+  output [CPN_W-1:0] hx_pin_frame;
+  output hx_pin_value;
+  output arb_req_valid;
+  output [BANK_W-1:0] arb_req_partner;
+  output arb_req_forced;
+  input arb_rsp_valid;
+  input arb_rsp_ok;
+  output arb_release;
+  output tbl_valid;
+  input tbl_ready;
+  output [1:0] tbl_op;
+  output tbl_inverse;
+  output [CPN_W-1:0] tbl_key;
+  output [CPN_W-1:0] tbl_value;
+  output tbl_pin;
+  input tbl_rsp_valid;
+  input tbl_rsp_ok;
+  input [CPN_W-1:0] tbl_rsp_victim_key;
+  input [CPN_W-1:0] tbl_rsp_victim_value;
+  input tbl_rsp_pin;
+  input s_pin_valid;
+  input s_pin_unpin;
+  input [PAGE_W-1:0] s_pin_page;
+  input [BANK_W-1:0] s_pin_bank;
+  output m_pin_done_valid;
+  output m_pin_done_ok;
+  output [PIN_CAUSE_W-1:0] m_pin_done_cause;
+  input s_query_valid;
+  input [PAGE_W-1:0] s_query_page;
+  output m_query_valid;
+  output [CPN_W-1:0] m_query_cpn;
+  output m_query_pin;
+  output m_query_err;
+  output event_migration;
+  output event_cancel;
+
+  // Receive: MAP_ACKs are counted, control flits queue per ejection port
+
+  reg [1:0] ack_in;
+  reg [1:0] ctrl_in;
+  reg [2*REC_W-1:0] rec_in;
+  integer port;
+
+  always @(*) begin
+    for (port = 0; port < 2; port = port + 1) begin
+      ack_in[port] = s_ring_valid[port]
+          && s_ring_flit[port*DF_W+RING_DATA_W+DH_OP_LSB+:OP_W] == OP_MAP_ACK;
+      ctrl_in[port] = s_ring_valid[port] && !ack_in[port];
+      rec_in[port*REC_W+:REC_W] = {
+        s_ring_flit[port*DF_W+RING_DATA_W+DH_TXN_LSB+:BANK_W],
+        s_ring_flit[port*DF_W+RING_DATA_W+DH_AUX_LSB+:DATA_AUX_W],
+        s_ring_flit[port*DF_W+RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W],
+        s_ring_flit[port*DF_W+RING_DATA_W+DH_CPN_LSB+:CPN_W],
+        s_ring_flit[port*DF_W+:MIG_PAY_W]
+      };
+    end
+  end
+
+  wire [1:0] ack_count = {1'b0, ack_in[0]} + {1'b0, ack_in[1]};
+
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] queue_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] queue_valid;
+  wire [2*REC_W-1:0] queue_rec;
+  wire [1:0] queue_pop;
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < 2; queue = queue + 1) begin : g_queue
+      // Bounded by one swap per bank and four per chip, so never full
+      // verilator lint_off PINCONNECTEMPTY
+      zl2_fifo #(
+          .WIDTH(REC_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(ctrl_in[queue]),
+          .s_ready(queue_ready[queue]),
+          .s_data(rec_in[queue*REC_W+:REC_W]),
+          .m_valid(queue_valid[queue]),
+          .m_ready(queue_pop[queue]),
+          .m_data(queue_rec[queue*REC_W+:REC_W]),
+          .count()
+      );
+      // verilator lint_on PINCONNECTEMPTY
+    end
+  endgenerate
+
+  // Head of each queue: holder messages wait for the holder, a pin for the
+  // pin register, everything else is taken at once
+  wire holder_free;
+  wire pin_free;
+  reg [1:0] head_ok;
+  integer head;
+
+  always @(*) begin
+    for (head = 0; head < 2; head = head + 1) begin : heads
+      reg [MIG_SUB_W-1:0] sub;
+      sub = queue_rec[head*REC_W+MIG_PAY_W+CPN_W+LINE_ADDR_W+MIG_SUB_LSB+:MIG_SUB_W];
+      head_ok[head] = queue_valid[head]
+          && (sub == MIG_TBL_RESERVE || sub == MIG_TBL_COMMIT || sub == MIG_TBL_RELEASE
+              ? holder_free : sub == MIG_PIN ? pin_free : 1'b1);
+    end
+  end
+
+  reg  turn_reg;
+  wire take_second = head_ok[1] && (!head_ok[0] || turn_reg);
+  assign queue_pop = {take_second, head_ok[0] && !take_second};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_reg <= 1'b0;
+    end else if (|queue_pop) begin
+      turn_reg <= !take_second;
+    end
+  end
+
+  wire msg_valid = |queue_pop;
+  wire [REC_W-1:0] msg_rec = take_second ? queue_rec[REC_W+:REC_W] : queue_rec[0+:REC_W];
+  wire [MIG_PAY_W-1:0] msg_pay = msg_rec[0+:MIG_PAY_W];
+  wire [CPN_W-1:0] msg_cpn = msg_rec[MIG_PAY_W+:CPN_W];
+  wire [LINE_ADDR_W-1:0] msg_addr = msg_rec[MIG_PAY_W+CPN_W+:LINE_ADDR_W];
+  wire [DATA_AUX_W-1:0] msg_aux = msg_rec[MIG_PAY_W+CPN_W+LINE_ADDR_W+:DATA_AUX_W];
+  wire [BANK_W-1:0] msg_txn = msg_rec[REC_W-1-:BANK_W];
+  wire [MIG_SUB_W-1:0] msg_sub = msg_aux[MIG_SUB_LSB+:MIG_SUB_W];
+
+  // Table-port owners
+  localparam OWNER_W = 3;
+  localparam [OWNER_W-1:0] OWN_NONE = 3'd0;
+  localparam [OWNER_W-1:0] OWN_HOLDER = 3'd1;
+  localparam [OWNER_W-1:0] OWN_DEST = 3'd2;
+  localparam [OWNER_W-1:0] OWN_SOURCE = 3'd3;
+  localparam [OWNER_W-1:0] OWN_PIN = 3'd4;
+  localparam [OWNER_W-1:0] OWN_QUERY = 3'd5;
+
+  reg [OWNER_W-1:0] tbl_owner_reg;
+  wire tbl_free = tbl_owner_reg == OWN_NONE;
+  wire grant_holder;
+  wire grant_dest;
+  wire grant_source;
+  wire grant_pin;
+  wire grant_query;
+  wire dest_tbl_valid;
+  wire source_tbl_valid;
+  reg [BANK_W-1:0] dest_source_bank;
+
+  // Holder of table changes
+
+  localparam [1:0] H_IDLE = 2'd0;
+  localparam [1:0] H_TABLE = 2'd1;
+  localparam [1:0] H_WAIT = 2'd2;
+  localparam [1:0] H_ANSWER = 2'd3;
+
+  reg [1:0] holder_state_reg;
+  reg [MIG_SUB_W-1:0] holder_sub_reg;
+  reg [BANK_W-1:0] holder_source_reg;
+  reg [DATA_AUX_W-1:0] holder_aux_reg;
+  reg [CPN_W-1:0] holder_key_reg;
+  reg [CPN_W-1:0] holder_value_reg;
+  reg holder_ok_reg;
+  reg holder_pinned_reg;
+  reg [CPN_W-1:0] holder_victim_key_reg;
+  reg [CPN_W-1:0] holder_victim_value_reg;
+
+  assign holder_free = holder_state_reg == H_IDLE;
+  wire holder_take = msg_valid && holder_free
+      && (msg_sub == MIG_TBL_RESERVE || msg_sub == MIG_TBL_COMMIT || msg_sub == MIG_TBL_RELEASE);
+  wire holder_tbl = holder_state_reg == H_TABLE;
+  wire holder_tx;
+  wire holder_sent;
+  wire holder_rsp = tbl_owner_reg == OWN_HOLDER && tbl_rsp_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holder_state_reg <= H_IDLE;
+    end else begin
+      case (holder_state_reg)
+        H_IDLE: begin
+          if (holder_take) begin
+            holder_state_reg <= H_TABLE;
+          end
+        end
+        H_TABLE: begin
+          if (tbl_ready && tbl_free && grant_holder) begin
+            holder_state_reg <= H_WAIT;
+          end
+        end
+        H_WAIT: begin
+          if (holder_rsp) begin
+            holder_state_reg <= H_ANSWER;
+          end
+        end
+        default: begin
+          if (holder_sent) begin
+            holder_state_reg <= H_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (holder_take) begin
+      holder_sub_reg <= msg_sub;
+      holder_source_reg <= msg_txn;
+      holder_aux_reg <= msg_aux;
+      holder_key_reg <= msg_pay[0+:CPN_W];
+      holder_value_reg <= msg_pay[CPN_W+:CPN_W];
+    end
+    if (holder_rsp) begin
+      holder_ok_reg <= tbl_rsp_ok;
+      holder_pinned_reg <= tbl_rsp_pin;
+      holder_victim_key_reg <= tbl_rsp_victim_key;
+      holder_victim_value_reg <= tbl_rsp_victim_value;
+    end
+  end
+
+  assign holder_tx = holder_state_reg == H_ANSWER;
+
+  reg [DATA_AUX_W-1:0] holder_tx_aux;
+
+  always @(*) begin
+    holder_tx_aux = {DATA_AUX_W{1'b0}};
+    holder_tx_aux[MIG_SUB_LSB+:MIG_SUB_W] = holder_sub_reg == MIG_TBL_RESERVE ? MIG_TBL_RSP
+                                                                               : MIG_TBL_DONE;
+    holder_tx_aux[MIG_TO_SOURCE_BIT] = 1'b1;
+    holder_tx_aux[MIG_OK_BIT] = holder_ok_reg;
+    holder_tx_aux[MIG_PINNED_BIT] = holder_pinned_reg;
+    holder_tx_aux[MIG_CHANGE_LSB+:MIG_CHANGE_W] = holder_aux_reg[MIG_CHANGE_LSB+:MIG_CHANGE_W];
+  end
+
+  // Homing victims named by a refusal here, one kept at a time
+  wire dest_victim;
+  wire holder_victim = holder_rsp && holder_sub_reg == MIG_TBL_RESERVE && !tbl_rsp_ok
+      && tbl_rsp_victim_key != holder_key_reg;
+  wire victim_inverse = holder_victim ? holder_aux_reg[MIG_INVERSE_BIT] : 1'b1;
+
+  reg victim_valid_reg;
+  reg victim_inverse_reg;
+  reg [CPN_W-1:0] victim_key_reg;
+  reg [CPN_W-1:0] victim_value_reg;
+  reg [BACKOFF_W-1:0] backoff_reg;
+
+  // Pins at the page's home
+
+  localparam [1:0] P_IDLE = 2'd0;
+  localparam [1:0] P_TABLE = 2'd1;
+  localparam [1:0] P_WAIT = 2'd2;
+  localparam [1:0] P_SEND = 2'd3;
+
+  reg [1:0] pin_state_reg;
+  reg pin_unpin_reg;
+  reg [PAGE_W-1:0] pin_page_reg;
+  reg [BANK_W-1:0] pin_bank_reg;
+  reg [CPN_W-1:0] pin_frame_reg;
+  reg pin_pinned_reg;
+  wire pin_rsp = tbl_owner_reg == OWN_PIN && tbl_rsp_valid;
+  wire pin_sent;
+  reg home_fail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_state_reg <= P_IDLE;
+      home_fail_reg <= 1'b0;
+    end else begin
+      home_fail_reg <= 1'b0;
+      case (pin_state_reg)
+        P_IDLE: begin
+          if (s_pin_valid) begin
+            pin_state_reg <= P_TABLE;
+          end
+        end
+        P_TABLE: begin
+          if (tbl_ready && tbl_free && grant_pin) begin
+            pin_state_reg <= P_WAIT;
+          end
+        end
+        P_WAIT: begin
+          if (pin_rsp) begin
+            home_fail_reg <= !tbl_rsp_ok;
+            pin_state_reg <= tbl_rsp_ok ? P_SEND : P_IDLE;
+          end
+        end
+        default: begin
+          if (pin_sent) begin
+            pin_state_reg <= P_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pin_state_reg == P_IDLE && s_pin_valid) begin
+      pin_unpin_reg <= s_pin_unpin;
+      pin_page_reg  <= s_pin_page;
+      pin_bank_reg  <= s_pin_bank;
+    end
+    if (pin_rsp) begin
+      pin_frame_reg  <= tbl_rsp_victim_value;
+      pin_pinned_reg <= tbl_rsp_pin;
+    end
+  end
+
+  reg [DATA_AUX_W-1:0] pin_tx_aux;
+
+  always @(*) begin
+    pin_tx_aux = {DATA_AUX_W{1'b0}};
+    pin_tx_aux[MIG_SUB_LSB+:MIG_SUB_W] = MIG_PIN;
+    pin_tx_aux[MIG_BANK_LSB+:BANK_W] = pin_bank_reg;
+    pin_tx_aux[MIG_UNPIN_BIT] = pin_unpin_reg;
+    pin_tx_aux[MIG_PINNED_BIT] = pin_pinned_reg;
+  end
+
+  // Pins forwarded to this bank, waiting for the initiator side
+  reg pin_wait_reg;
+  reg pin_wait_unpin_reg;
+  reg pin_wait_pinned_reg;
+  reg [PAGE_W-1:0] pin_wait_page_reg;
+  reg [CPN_W-1:0] pin_wait_frame_reg;
+  reg [BANK_W-1:0] pin_wait_bank_reg;
+
+  assign pin_free = !pin_wait_reg;
+  wire pin_arrived = msg_valid && msg_sub == MIG_PIN;
+
+  // Page queries at the page's home
+  localparam [1:0] Q_IDLE = 2'd0;
+  localparam [1:0] Q_TABLE = 2'd1;
+  localparam [1:0] Q_WAIT = 2'd2;
+
+  reg [1:0] query_state_reg;
+  reg [PAGE_W-1:0] query_page_reg;
+  wire query_rsp = tbl_owner_reg == OWN_QUERY && tbl_rsp_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      query_state_reg <= Q_IDLE;
+    end else begin
+      case (query_state_reg)
+        Q_IDLE: begin
+          if (s_query_valid) begin
+            query_state_reg <= Q_TABLE;
+          end
+        end
+        Q_TABLE: begin
+          if (tbl_ready && tbl_free && grant_query) begin
+            query_state_reg <= Q_WAIT;
+          end
+        end
+        default: begin
+          if (query_rsp) begin
+            query_state_reg <= Q_IDLE;
+          end
+        end
+      endcase
+    end
+    if (query_state_reg == Q_IDLE && s_query_valid) begin
+      query_page_reg <= s_query_page;
+    end
+  end
+
+  reg query_valid_reg;
+  reg [CPN_W-1:0] query_cpn_reg;
+  reg query_pin_reg;
+  reg query_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      query_valid_reg <= 1'b0;
+    end else begin
+      query_valid_reg <= query_rsp;
+    end
+    if (query_rsp) begin
+      query_cpn_reg <= tbl_rsp_victim_value;
+      query_pin_reg <= tbl_rsp_pin;
+      query_err_reg <= !tbl_rsp_ok;
+    end
+  end
+
+  assign m_query_valid = query_valid_reg;
+  assign m_query_cpn   = query_cpn_reg;
+  assign m_query_pin   = query_pin_reg;
+  assign m_query_err   = query_err_reg;
+
+  // Initiator and partner sides
+
+  wire source_start_valid;
+  wire source_start_ready;
+  reg [KIND_W-1:0] source_start_kind;
+  reg [CPN_W-1:0] source_start_frame;
+  reg [PAGE_W-1:0] source_start_page;
+  reg [BANK_W-1:0] source_start_bank;
+  reg source_start_pinned;
+  wire source_tx_valid;
+  wire source_tx_ready;
+  wire [EP_W-1:0] source_tx_dst;
+  wire [OP_W-1:0] source_tx_op;
+  wire [DATA_AUX_W-1:0] source_tx_aux;
+  wire [LINE_ADDR_W-1:0] source_tx_addr;
+  wire [CPN_W-1:0] source_tx_cpn;
+  wire [MIG_PAY_W-1:0] source_tx_pay;
+  wire source_tbl_inverse;
+  wire [CPN_W-1:0] source_tbl_key;
+  wire source_xf_valid;
+  wire [XF_OP_W-1:0] source_xf_op;
+  wire [CPN_W-1:0] source_xf_frame;
+  wire [CPN_W-1:0] source_xf_partner_frame;
+  wire [EP_W-1:0] source_xf_partner_ep;
+  wire [PAGE_W-1:0] source_xf_page_out;
+  wire [PAGE_W-1:0] source_xf_page_in;
+  wire [LINES_PER_PAGE-1:0] source_xf_vector;
+  wire [MIG_COUNT_W-1:0] source_xf_count;
+  wire source_hx_rd_valid;
+  wire [CPN_W-1:0] source_hx_rd_frame;
+  wire source_hx_wr_valid;
+  wire [CPN_W-1:0] source_hx_wr_frame;
+  wire [HEAT_ENTRY_W-1:0] source_hx_wr_entry;
+  wire source_hx_pin_valid;
+  wire [CPN_W-1:0] source_hx_pin_frame;
+  wire source_hx_pin_value;
+  wire source_done_valid;
+  wire source_done_pin;
+  wire source_done_ok;
+  wire [PIN_CAUSE_W-1:0] source_done_cause;
+  wire source_migration;
+
+  wire dest_tx_valid;
+  wire dest_tx_ready;
+  wire [EP_W-1:0] dest_tx_dst;
+  wire [DATA_AUX_W-1:0] dest_tx_aux;
+  wire [CPN_W-1:0] dest_tx_cpn;
+  wire [MIG_PAY_W-1:0] dest_tx_pay;
+  wire [1:0] dest_tbl_op;
+  wire [CPN_W-1:0] dest_tbl_key;
+  wire [CPN_W-1:0] dest_tbl_value;
+  wire dest_xf_valid;
+  wire [XF_OP_W-1:0] dest_xf_op;
+  wire [CPN_W-1:0] dest_xf_frame;
+  wire [CPN_W-1:0] dest_xf_partner_frame;
+  wire [EP_W-1:0] dest_xf_partner_ep;
+  wire [PAGE_W-1:0] dest_xf_page_out;
+  wire [PAGE_W-1:0] dest_xf_page_in;
+  wire [LINES_PER_PAGE-1:0] dest_xf_vector;
+  wire [MIG_COUNT_W-1:0] dest_xf_count;
+  wire dest_hx_rd_valid;
+  wire [CPN_W-1:0] dest_hx_rd_frame;
+  wire dest_hx_wr_valid;
+  wire [CPN_W-1:0] dest_hx_wr_frame;
+  wire [HEAT_ENTRY_W-1:0] dest_hx_wr_entry;
+  wire dest_hx_pin_valid;
+  wire [CPN_W-1:0] dest_hx_pin_frame;
+  wire dest_migration;
+
+  // Counter-port sharing: one entry read at a time
+  localparam [1:0] HX_NONE = 2'd0;
+  localparam [1:0] HX_SOURCE = 2'd1;
+  localparam [1:0] HX_DEST = 2'd2;
+
+  reg [1:0] hx_owner_reg;
+  wire hx_rd_source = hx_owner_reg == HX_NONE && source_hx_rd_valid;
+  wire hx_rd_dest = hx_owner_reg == HX_NONE && !source_hx_rd_valid && dest_hx_rd_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hx_owner_reg <= HX_NONE;
+    end else if (hx_rd_rsp_valid) begin
+      hx_owner_reg <= HX_NONE;
+    end else if (hx_rd_source) begin
+      hx_owner_reg <= HX_SOURCE;
+    end else if (hx_rd_dest) begin
+      hx_owner_reg <= HX_DEST;
+    end
+  end
+
+  assign hx_rd_valid = hx_rd_source || hx_rd_dest;
+  assign hx_rd_frame = hx_rd_source ? source_hx_rd_frame : dest_hx_rd_frame;
+  assign hx_wr_valid = source_hx_wr_valid || dest_hx_wr_valid;
+  assign hx_wr_frame = source_hx_wr_valid ? source_hx_wr_frame : dest_hx_wr_frame;
+  assign hx_wr_entry = source_hx_wr_valid ? source_hx_wr_entry : dest_hx_wr_entry;
+  assign hx_pin_valid = source_hx_pin_valid || dest_hx_pin_valid;
+  assign hx_pin_frame = source_hx_pin_valid ? source_hx_pin_frame : dest_hx_pin_frame;
+  assign hx_pin_value = source_hx_pin_valid ? source_hx_pin_value : 1'b1;
+
+  // Table-port sharing, one operation in flight
+  assign grant_holder = holder_tbl;
+  assign grant_dest = !holder_tbl && dest_tbl_valid;
+  assign grant_source = !holder_tbl && !dest_tbl_valid && source_tbl_valid;
+  assign grant_pin = !holder_tbl && !dest_tbl_valid && !source_tbl_valid
+      && pin_state_reg == P_TABLE;
+  assign grant_query = !holder_tbl && !dest_tbl_valid && !source_tbl_valid
+      && pin_state_reg != P_TABLE && query_state_reg == Q_TABLE;
+
+  reg [1:0] tbl_op_r;
+  reg tbl_inverse_r;
+  reg [CPN_W-1:0] tbl_key_r;
+  reg [CPN_W-1:0] tbl_value_r;
+  reg tbl_pin_r;
+  reg [OWNER_W-1:0] tbl_next_owner;
+
+  always @(*) begin
+    tbl_op_r = TBL_OP_LOOKUP;
+    tbl_inverse_r = 1'b0;
+    tbl_key_r = {1'b0, query_page_reg};
+    tbl_value_r = {CPN_W{1'b0}};
+    tbl_pin_r = 1'b0;
+    tbl_next_owner = OWN_QUERY;
+    if (grant_holder) begin
+      tbl_op_r = holder_sub_reg == MIG_TBL_RESERVE ? TBL_OP_RESERVE
+          : holder_sub_reg == MIG_TBL_COMMIT ? TBL_OP_COMMIT : TBL_OP_RELEASE;
+      tbl_inverse_r = holder_aux_reg[MIG_INVERSE_BIT];
+      tbl_key_r = holder_key_reg;
+      tbl_value_r = holder_value_reg;
+      tbl_pin_r = holder_aux_reg[MIG_PIN_BIT];
+      tbl_next_owner = OWN_HOLDER;
+    end else if (grant_dest) begin
+      tbl_op_r = dest_tbl_op;
+      tbl_inverse_r = 1'b1;
+      tbl_key_r = dest_tbl_key;
+      tbl_value_r = dest_tbl_value;
+      tbl_next_owner = OWN_DEST;
+    end else if (grant_source) begin
+      tbl_inverse_r = source_tbl_inverse;
+      tbl_key_r = source_tbl_key;
+      tbl_next_owner = OWN_SOURCE;
+    end else if (grant_pin) begin
+      tbl_key_r = {1'b0, pin_page_reg};
+      tbl_next_owner = OWN_PIN;
+    end
+  end
+
+  assign tbl_valid = tbl_free && (grant_holder || grant_dest || grant_source || grant_pin
+                                  || grant_query);
+  assign tbl_op = tbl_op_r;
+  assign tbl_inverse = tbl_inverse_r;
+  assign tbl_key = tbl_key_r;
+  assign tbl_value = tbl_value_r;
+  assign tbl_pin = tbl_pin_r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_owner_reg <= OWN_NONE;
+    end else if (tbl_rsp_valid) begin
+      tbl_owner_reg <= OWN_NONE;
+    end else if (tbl_valid && tbl_ready) begin
+      tbl_owner_reg <= tbl_next_owner;
+    end
+  end
+
+  wire source_tbl_ready = tbl_ready && tbl_free && grant_source;
+  wire dest_tbl_ready = tbl_ready && tbl_free && grant_dest;
+
+  // Ring injection, one flit register
+  localparam TX_SOURCES = 4;
+
+  reg out_valid_reg;
+  reg [DF_W-1:0] out_flit_reg;
+  wire out_load = !out_valid_reg || m_ring_ready;
+
+  wire pin_tx = pin_state_reg == P_SEND;
+  wire [TX_SOURCES-1:0] tx_request = {pin_tx, source_tx_valid, dest_tx_valid, holder_tx};
+  wire [TX_SOURCES-1:0] tx_grant = tx_request & (~tx_request + 1'b1);
+
+  assign holder_sent = out_load && tx_grant[0];
+  assign dest_tx_ready = out_load && tx_grant[1];
+  assign source_tx_ready = out_load && tx_grant[2];
+  assign pin_sent = out_load && tx_grant[3];
+
+  reg [EP_W-1:0] tx_dst;
+  reg [OP_W-1:0] tx_op;
+  reg [TXN_W-1:0] tx_txn;
+  reg [DATA_AUX_W-1:0] tx_aux;
+  reg [LINE_ADDR_W-1:0] tx_addr;
+  reg [CPN_W-1:0] tx_cpn;
+  reg [MIG_PAY_W-1:0] tx_pay;
+
+  always @(*) begin
+    tx_op   = OP_MIG;
+    tx_txn  = {{(TXN_W - BANK_W) {1'b0}}, OWN_BANK};
+    tx_addr = {LINE_ADDR_W{1'b0}};
+    tx_pay  = {MIG_PAY_W{1'b0}};
+    if (tx_grant[0]) begin
+      tx_dst = bank_ep({{(STOP_W - BANK_W) {1'b0}}, holder_source_reg});
+      tx_txn = {{(TXN_W - BANK_W) {1'b0}}, holder_source_reg};
+      tx_aux = holder_tx_aux;
+      tx_cpn = holder_key_reg;
+      tx_pay[0+:CPN_W] = holder_victim_key_reg;
+      tx_pay[CPN_W+:CPN_W] = holder_victim_value_reg;
+    end else if (tx_grant[1]) begin
+      tx_dst = dest_tx_dst;
+      tx_txn = {{(TXN_W - BANK_W) {1'b0}}, dest_source_bank};
+      tx_aux = dest_tx_aux;
+      tx_cpn = dest_tx_cpn;
+      tx_pay = dest_tx_pay;
+    end else if (tx_grant[2]) begin
+      tx_dst  = source_tx_dst;
+      tx_op   = source_tx_op;
+      tx_aux  = source_tx_aux;
+      tx_addr = source_tx_addr;
+      tx_cpn  = source_tx_cpn;
+      tx_pay  = source_tx_pay;
+    end else begin
+      tx_dst  = bank_ep({{(STOP_W - BANK_W) {1'b0}}, pin_frame_reg[BANK_W-1:0]});
+      tx_aux  = pin_tx_aux;
+      tx_addr = {pin_page_reg, {LINE_IN_PAGE_W{1'b0}}};
+      tx_cpn  = pin_frame_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (out_load) begin
+      out_valid_reg <= |tx_request;
+    end
+    if (out_load) begin
+      out_flit_reg <= {
+        LANE_MIG,
+        tx_dst,
+        OWN_EP,
+        tx_op,
+        {CORE_W{1'b0}},
+        tx_txn,
+        tx_addr,
+        tx_cpn,
+        1'b0,
+        tx_aux,
+        {(RING_DATA_W - MIG_PAY_W) {1'b0}},
+        tx_pay
+      };
+    end
+  end
+
+  assign m_ring_valid = out_valid_reg;
+  assign m_ring_flit  = out_flit_reg;
+
+  // Start of a swap or pin: a forwarded pin first, then a homing victim,
+  // then the placement unit
+  wire victim_ready = victim_valid_reg && backoff_reg == {BACKOFF_W{1'b0}};
+  wire start_pin = pin_wait_reg;
+  wire start_victim = !start_pin && victim_ready;
+  wire start_move = !start_pin && !victim_ready && mv_valid;
+
+  assign source_start_valid = start_pin || start_victim || start_move;
+  assign mv_ready = source_start_ready && start_move;
+
+  always @(*) begin
+    source_start_pinned = pin_wait_pinned_reg;
+    if (start_pin) begin
+      source_start_kind  = pin_wait_unpin_reg ? KIND_UNPIN : KIND_PIN;
+      source_start_frame = pin_wait_frame_reg;
+      source_start_page  = pin_wait_page_reg;
+      source_start_bank  = pin_wait_bank_reg;
+    end else if (start_victim) begin
+      source_start_kind  = victim_inverse_reg ? KIND_HOME_INV : KIND_HOME_FWD;
+      source_start_frame = victim_inverse_reg ? victim_key_reg : victim_value_reg;
+      source_start_page  = victim_key_reg[PAGE_W-1:0];
+      source_start_bank  = victim_value_reg[BANK_W-1:0];
+    end else begin
+      source_start_kind  = KIND_MOVE;
+      source_start_frame = mv_frame;
+      source_start_page  = mv_frame[PAGE_W-1:0];
+      source_start_bank  = mv_dest;
+    end
+  end
+
+  wire source_taken = source_start_valid && source_start_ready;
+  reg  homing_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_wait_reg <= 1'b0;
+      victim_valid_reg <= 1'b0;
+      backoff_reg <= {BACKOFF_W{1'b0}};
+      homing_reg <= 1'b0;
+    end else begin
+      if (pin_arrived) begin
+        pin_wait_reg <= 1'b1;
+      end else if (source_taken && start_pin) begin
+        pin_wait_reg <= 1'b0;
+      end
+
+      if (backoff_reg != {BACKOFF_W{1'b0}}) begin
+        backoff_reg <= backoff_reg - 1'b1;
+      end
+      if (source_taken) begin
+        homing_reg <= start_victim;
+      end
+      // A victim in a phantom frame has no own page to bring back
+      if (!victim_valid_reg && (holder_victim || dest_victim)
+          && !(victim_inverse && tbl_rsp_victim_key[CPN_W-1])) begin
+        victim_valid_reg <= 1'b1;
+      end
+      if (source_done_valid && homing_reg) begin
+        homing_reg <= 1'b0;
+        if (source_done_ok) begin
+          victim_valid_reg <= 1'b0;
+        end else begin
+          backoff_reg <= {BACKOFF_W{1'b1}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!victim_valid_reg && (holder_victim || dest_victim)) begin
+      victim_inverse_reg <= victim_inverse;
+      victim_key_reg <= tbl_rsp_victim_key;
+      victim_value_reg <= tbl_rsp_victim_value;
+    end
+    if (pin_arrived) begin
+      pin_wait_unpin_reg  <= msg_aux[MIG_UNPIN_BIT];
+      pin_wait_pinned_reg <= msg_aux[MIG_PINNED_BIT];
+      pin_wait_page_reg   <= msg_addr[LINE_IN_PAGE_W+:PAGE_W];
+      pin_wait_frame_reg  <= msg_cpn;
+      pin_wait_bank_reg   <= msg_aux[MIG_BANK_LSB+:BANK_W];
+    end
+  end
+
+  zl2_mig_source #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_source (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(source_start_valid),
+      .start_ready(source_start_ready),
+      .start_kind(source_start_kind),
+      .start_frame(source_start_frame),
+      .start_page(source_start_page),
+      .start_bank(source_start_bank),
+      .start_pinned(source_start_pinned),
+      .msg_valid(msg_valid),
+      .msg_sub(msg_sub),
+      .msg_aux(msg_aux),
+      .msg_cpn(msg_cpn),
+      .msg_pay(msg_pay),
+      .ack_count(ack_count),
+      .tx_valid(source_tx_valid),
+      .tx_ready(source_tx_ready),
+      .tx_dst(source_tx_dst),
+      .tx_op(source_tx_op),
+      .tx_aux(source_tx_aux),
+      .tx_addr(source_tx_addr),
+      .tx_cpn(source_tx_cpn),
+      .tx_pay(source_tx_pay),
+      .tbl_valid(source_tbl_valid),
+      .tbl_ready(source_tbl_ready),
+      .tbl_inverse(source_tbl_inverse),
+      .tbl_key(source_tbl_key),
+      .tbl_rsp_valid(tbl_owner_reg == OWN_SOURCE && tbl_rsp_valid),
+      .tbl_rsp_ok(tbl_rsp_ok),
+      .tbl_rsp_value(tbl_rsp_victim_value),
+      .xf_cmd_valid(source_xf_valid),
+      .xf_cmd_ready(xf_cmd_ready && source_xf_valid),
+      .xf_cmd_op(source_xf_op),
+      .xf_cmd_frame(source_xf_frame),
+      .xf_cmd_partner_frame(source_xf_partner_frame),
+      .xf_cmd_partner_ep(source_xf_partner_ep),
+      .xf_cmd_page_out(source_xf_page_out),
+      .xf_cmd_page_in(source_xf_page_in),
+      .xf_cmd_vector(source_xf_vector),
+      .xf_cmd_count(source_xf_count),
+      .xf_done_valid(xf_done_valid),
+      .xf_done_ok(xf_done_ok),
+      .xf_done_vector(xf_done_vector),
+      .xf_done_count(xf_done_count),
+      .hx_rd_valid(source_hx_rd_valid),
+      .hx_rd_ready(hx_rd_source),
+      .hx_rd_frame(source_hx_rd_frame),
+      .hx_rd_rsp_valid(hx_owner_reg == HX_SOURCE && hx_rd_rsp_valid),
+      .hx_rd_rsp_entry(hx_rd_rsp_entry),
+      .hx_wr_valid(source_hx_wr_valid),
+      .hx_wr_ready(1'b1),
+      .hx_wr_frame(source_hx_wr_frame),
+      .hx_wr_entry(source_hx_wr_entry),
+      .hx_pin_valid(source_hx_pin_valid),
+      .hx_pin_ready(1'b1),
+      .hx_pin_frame(source_hx_pin_frame),
+      .hx_pin_value(source_hx_pin_value),
+      .arb_req_valid(arb_req_valid),
+      .arb_req_partner(arb_req_partner),
+      .arb_req_forced(arb_req_forced),
+      .arb_rsp_valid(arb_rsp_valid),
+      .arb_rsp_ok(arb_rsp_ok),
+      .arb_release(arb_release),
+      .done_valid(source_done_valid),
+      .done_pin(source_done_pin),
+      .done_ok(source_done_ok),
+      .done_cause(source_done_cause),
+      .event_migration(source_migration),
+      .event_cancel(event_cancel)
+  );
+
+  always @(posedge clk) begin
+    if (msg_valid && msg_sub == MIG_FRAME_REQ && !msg_aux[MIG_TO_SOURCE_BIT]) begin
+      dest_source_bank <= msg_txn;
+    end
+  end
+
+  zl2_mig_dest #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_dest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_valid(msg_valid),
+      .msg_sub(msg_sub),
+      .msg_txn(msg_txn),
+      .msg_aux(msg_aux),
+      .msg_addr(msg_addr),
+      .msg_cpn(msg_cpn),
+      .msg_pay(msg_pay),
+      .tx_valid(dest_tx_valid),
+      .tx_ready(dest_tx_ready),
+      .tx_dst(dest_tx_dst),
+      .tx_aux(dest_tx_aux),
+      .tx_cpn(dest_tx_cpn),
+      .tx_pay(dest_tx_pay),
+      .tbl_valid(dest_tbl_valid),
+      .tbl_ready(dest_tbl_ready),
+      .tbl_op(dest_tbl_op),
+      .tbl_key(dest_tbl_key),
+      .tbl_value(dest_tbl_value),
+      .tbl_rsp_valid(tbl_owner_reg == OWN_DEST && tbl_rsp_valid),
+      .tbl_rsp_ok(tbl_rsp_ok),
+      .tbl_rsp_value(tbl_rsp_victim_value),
+      .tbl_rsp_victim_key(tbl_rsp_victim_key),
+      .tbl_rsp_pin(tbl_rsp_pin),
+      .fc_valid(fc_valid),
+      .fc_ready(fc_ready),
+      .fc_rsp_valid(fc_rsp_valid),
+      .fc_rsp_ok(fc_rsp_ok),
+      .fc_rsp_frame(fc_rsp_frame),
+      .xf_cmd_valid(dest_xf_valid),
+      .xf_cmd_ready(xf_cmd_ready && !source_xf_valid),
+      .xf_cmd_op(dest_xf_op),
+      .xf_cmd_frame(dest_xf_frame),
+      .xf_cmd_partner_frame(dest_xf_partner_frame),
+      .xf_cmd_partner_ep(dest_xf_partner_ep),
+      .xf_cmd_page_out(dest_xf_page_out),
+      .xf_cmd_page_in(dest_xf_page_in),
+      .xf_cmd_vector(dest_xf_vector),
+      .xf_cmd_count(dest_xf_count),
+      .xf_done_valid(xf_done_valid),
+      .xf_done_ok(xf_done_ok),
+      .xf_done_vector(xf_done_vector),
+      .xf_done_count(xf_done_count),
+      .hx_rd_valid(dest_hx_rd_valid),
+      .hx_rd_ready(hx_rd_dest),
+      .hx_rd_frame(dest_hx_rd_frame),
+      .hx_rd_rsp_valid(hx_owner_reg == HX_DEST && hx_rd_rsp_valid),
+      .hx_rd_rsp_entry(hx_rd_rsp_entry),
+      .hx_wr_valid(dest_hx_wr_valid),
+      .hx_wr_ready(!source_hx_wr_valid),
+      .hx_wr_frame(dest_hx_wr_frame),
+      .hx_wr_entry(dest_hx_wr_entry),
+      .hx_pin_valid(dest_hx_pin_valid),
+      .hx_pin_ready(!source_hx_pin_valid),
+      .hx_pin_frame(dest_hx_pin_frame),
+      .victim_valid(dest_victim),
+      .event_migration(dest_migration)
+  );
+
+  // Line mover: only one side of this bank drives it at a time
+  assign xf_cmd_valid = source_xf_valid || dest_xf_valid;
+  assign xf_cmd_op = source_xf_valid ? source_xf_op : dest_xf_op;
+  assign xf_cmd_frame = source_xf_valid ? source_xf_frame : dest_xf_frame;
+  assign xf_cmd_partner_frame = source_xf_valid ? source_xf_partner_frame : dest_xf_partner_frame;
+  assign xf_cmd_partner_ep = source_xf_valid ? source_xf_partner_ep : dest_xf_partner_ep;
+  assign xf_cmd_page_out = source_xf_valid ? source_xf_page_out : dest_xf_page_out;
+  assign xf_cmd_page_in = source_xf_valid ? source_xf_page_in : dest_xf_page_in;
+  assign xf_cmd_vector = source_xf_valid ? source_xf_vector : dest_xf_vector;
+  assign xf_cmd_count = source_xf_valid ? source_xf_count : dest_xf_count;
+
+  // Pin results and events
+  reg pin_done_valid_reg;
+  reg pin_done_ok_reg;
+  reg [PIN_CAUSE_W-1:0] pin_done_cause_reg;
+  reg migration_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_done_valid_reg <= 1'b0;
+      pin_done_ok_reg <= 1'b0;
+      pin_done_cause_reg <= PIN_CAUSE_NONE;
+      migration_reg <= 1'b0;
+    end else begin
+      pin_done_valid_reg <= home_fail_reg || (source_done_valid && source_done_pin);
+      pin_done_ok_reg <= !home_fail_reg && source_done_ok;
+      pin_done_cause_reg <= home_fail_reg ? PIN_CAUSE_ERROR : source_done_cause;
+      migration_reg <= source_migration || dest_migration;
+    end
+  end
+
+  assign m_pin_done_valid = pin_done_valid_reg;
+  assign m_pin_done_ok = pin_done_ok_reg;
+  assign m_pin_done_cause = pin_done_cause_reg;
+  assign event_migration = migration_reg;
+
+endmodule

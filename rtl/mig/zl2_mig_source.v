@@ -1,0 +1,948 @@
+// Initiator side of a swap: the bank whose frame holds the page that leaves.
+// It takes a pin, a homing victim or a placement request, gets the permit and
+// a partner frame, reserves the table changes, has both frames scanned and
+// locked, commits the changes and broadcasts the two mappings once both are
+// locked, then streams, unlocks and releases the permit. A refusal before the
+// lock releases everything reserved so far and counts as a cancellation.
+module zl2_mig_source #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    clk,
+    rst_n,
+    start_valid,
+    start_ready,
+    start_kind,
+    start_frame,
+    start_page,
+    start_bank,
+    start_pinned,
+    msg_valid,
+    msg_sub,
+    msg_aux,
+    msg_cpn,
+    msg_pay,
+    ack_count,
+    tx_valid,
+    tx_ready,
+    tx_dst,
+    tx_op,
+    tx_aux,
+    tx_addr,
+    tx_cpn,
+    tx_pay,
+    tbl_valid,
+    tbl_ready,
+    tbl_inverse,
+    tbl_key,
+    tbl_rsp_valid,
+    tbl_rsp_ok,
+    tbl_rsp_value,
+    xf_cmd_valid,
+    xf_cmd_ready,
+    xf_cmd_op,
+    xf_cmd_frame,
+    xf_cmd_partner_frame,
+    xf_cmd_partner_ep,
+    xf_cmd_page_out,
+    xf_cmd_page_in,
+    xf_cmd_vector,
+    xf_cmd_count,
+    xf_done_valid,
+    xf_done_ok,
+    xf_done_vector,
+    xf_done_count,
+    hx_rd_valid,
+    hx_rd_ready,
+    hx_rd_frame,
+    hx_rd_rsp_valid,
+    hx_rd_rsp_entry,
+    hx_wr_valid,
+    hx_wr_ready,
+    hx_wr_frame,
+    hx_wr_entry,
+    hx_pin_valid,
+    hx_pin_ready,
+    hx_pin_frame,
+    hx_pin_value,
+    arb_req_valid,
+    arb_req_partner,
+    arb_req_forced,
+    arb_rsp_valid,
+    arb_rsp_ok,
+    arb_release,
+    done_valid,
+    done_pin,
+    done_ok,
+    done_cause,
+    event_migration,
+    event_cancel
+);
+
+  `include "zl2_defs.vh"
+  `include "zl2_mig_msg.vh"
+
+  // Start kinds
+  localparam KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_MOVE = 3'd0;
+  localparam [KIND_W-1:0] KIND_PIN = 3'd1;
+  localparam [KIND_W-1:0] KIND_UNPIN = 3'd2;
+  localparam [KIND_W-1:0] KIND_HOME_FWD = 3'd3;
+  localparam [KIND_W-1:0] KIND_HOME_INV = 3'd4;
+
+  localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
+  localparam MAPS_W = $clog2(2 * NUM_CLUSTERS + 1);
+  localparam integer CLUSTER_LAST_I = NUM_CLUSTERS - 1;
+  localparam [CLUSTER_W-1:0] CLUSTER_LAST = CLUSTER_LAST_I[CLUSTER_W-1:0];
+
+  input clk;
+  input rst_n;
+  input start_valid;
+  output start_ready;
+  input [KIND_W-1:0] start_kind;
+  input [CPN_W-1:0] start_frame;
+  input [PAGE_W-1:0] start_page;
+  input [BANK_W-1:0] start_bank;
+  input start_pinned;
+  input msg_valid;
+  input [MIG_SUB_W-1:0] msg_sub;
+  input [DATA_AUX_W-1:0] msg_aux;
+  input [CPN_W-1:0] msg_cpn;
+  input [MIG_PAY_W-1:0] msg_pay;
+  input [1:0] ack_count;
+  output tx_valid;
+  input tx_ready;
+  output [EP_W-1:0] tx_dst;
+  output [OP_W-1:0] tx_op;
+  output [DATA_AUX_W-1:0] tx_aux;
+  output [LINE_ADDR_W-1:0] tx_addr;
+  output [CPN_W-1:0] tx_cpn;
+  output [MIG_PAY_W-1:0] tx_pay;
+  output tbl_valid;
+  input tbl_ready;
+  output tbl_inverse;
+  output [CPN_W-1:0] tbl_key;
+  input tbl_rsp_valid;
+  input tbl_rsp_ok;
+  input [CPN_W-1:0] tbl_rsp_value;
+  output xf_cmd_valid;
+  input xf_cmd_ready;
+  output [XF_OP_W-1:0] xf_cmd_op;
+  output [CPN_W-1:0] xf_cmd_frame;
+  output [CPN_W-1:0] xf_cmd_partner_frame;
+  output [EP_W-1:0] xf_cmd_partner_ep;
+  output [PAGE_W-1:0] xf_cmd_page_out;
+  output [PAGE_W-1:0] xf_cmd_page_in;
+  output [LINES_PER_PAGE-1:0] xf_cmd_vector;
+  output [MIG_COUNT_W-1:0] xf_cmd_count;
+  input xf_done_valid;
+  input xf_done_ok;
+  input [LINES_PER_PAGE-1:0] xf_done_vector;
+  input [MIG_COUNT_W-1:0] xf_done_count;
+  output hx_rd_valid;
+  input hx_rd_ready;
+  output [CPN_W-1:0] hx_rd_frame;
+  input hx_rd_rsp_valid;
+  input [HEAT_ENTRY_W-1:0] hx_rd_rsp_entry;
+  output hx_wr_valid;
+  input hx_wr_ready;
+  output [CPN_W-1:0] hx_wr_frame;
+  output [HEAT_ENTRY_W-1:0] hx_wr_entry;
+  output hx_pin_valid;
+  input hx_pin_ready;
+  output [CPN_W-1:0] hx_pin_frame;
+  output hx_pin_value;
+  output arb_req_valid;
+  output [BANK_W-1:0] arb_req_partner;
+  output arb_req_forced;
+  input arb_rsp_valid;
+  input arb_rsp_ok;
+  output arb_release;
+  output done_valid;
+  output done_pin;
+  output done_ok;
+  output [PIN_CAUSE_W-1:0] done_cause;
+  output event_migration;
+  output event_cancel;
+
+  // States
+  localparam FSM_W = 5;
+  localparam [FSM_W-1:0] S_IDLE = 5'd0;
+  localparam [FSM_W-1:0] S_HOME_LOOKUP = 5'd1;
+  localparam [FSM_W-1:0] S_OCCUPANT = 5'd2;
+  localparam [FSM_W-1:0] S_PERMIT = 5'd3;
+  localparam [FSM_W-1:0] S_FRAME = 5'd4;
+  localparam [FSM_W-1:0] S_FRAME_WAIT = 5'd5;
+  localparam [FSM_W-1:0] S_RESERVE = 5'd6;
+  localparam [FSM_W-1:0] S_RESERVE_WAIT = 5'd7;
+  localparam [FSM_W-1:0] S_SCAN = 5'd8;
+  localparam [FSM_W-1:0] S_PRESENCE = 5'd9;
+  localparam [FSM_W-1:0] S_PRESENCE_WAIT = 5'd10;
+  localparam [FSM_W-1:0] S_XRESERVE = 5'd11;
+  localparam [FSM_W-1:0] S_LOCK = 5'd12;
+  localparam [FSM_W-1:0] S_LOCK_MSG = 5'd13;
+  localparam [FSM_W-1:0] S_LOCK_WAIT = 5'd14;
+  localparam [FSM_W-1:0] S_COMMIT = 5'd15;
+  localparam [FSM_W-1:0] S_MAP = 5'd16;
+  localparam [FSM_W-1:0] S_COMMIT_WAIT = 5'd17;
+  localparam [FSM_W-1:0] S_STREAM = 5'd18;
+  localparam [FSM_W-1:0] S_STREAM_MSG = 5'd19;
+  localparam [FSM_W-1:0] S_HEAT_READ = 5'd20;
+  localparam [FSM_W-1:0] S_HEAT_SEND = 5'd21;
+  localparam [FSM_W-1:0] S_STREAM_WAIT = 5'd22;
+  localparam [FSM_W-1:0] S_UNLOCK = 5'd23;
+  localparam [FSM_W-1:0] S_UNLOCK_MSG = 5'd24;
+  localparam [FSM_W-1:0] S_UNLOCK_WAIT = 5'd25;
+  localparam [FSM_W-1:0] S_PIN_HEAT = 5'd26;
+  localparam [FSM_W-1:0] S_RELEASE = 5'd27;
+  localparam [FSM_W-1:0] S_CANCEL = 5'd28;
+  localparam [FSM_W-1:0] S_ABORT = 5'd29;
+  localparam [FSM_W-1:0] S_END = 5'd30;
+  localparam [FSM_W-1:0] S_CANCEL_WAIT = 5'd31;
+
+  reg [FSM_W-1:0] state_reg;
+
+  // Swap description
+  reg [KIND_W-1:0] kind_reg;
+  reg [CPN_W-1:0] own_frame_reg;
+  reg [PAGE_W-1:0] page_out_reg;
+  reg [BANK_W-1:0] partner_reg;
+  reg fixed_reg;
+  reg [CPN_W-1:0] partner_frame_reg;
+  reg [PAGE_W-1:0] page_in_reg;
+  reg page_in_none_reg;
+
+  // Progress
+  reg attempted_reg;
+  reg permit_reg;
+  reg frame_reg;
+  reg scanned_reg;
+  reg ok_reg;
+  reg [3:0] reserved_reg;
+  reg [3:0] commit_sent_reg;
+  reg [1:0] change_reg;
+  reg [PIN_CAUSE_W-1:0] cause_reg;
+  reg [MAPS_W-1:0] acks_reg;
+  reg [2:0] tbl_done_reg;
+  reg [2:0] releases_reg;
+  reg cancel_sent_reg;
+  reg [CLUSTER_W-1:0] map_cluster_reg;
+  reg map_second_reg;
+  reg lookup_sent_reg;
+  reg heat_asked_reg;
+  reg heat_written_reg;
+  reg [HEAT_ENTRY_W-1:0] own_entry_reg;
+
+  // Line mover results
+  reg xf_sent_reg;
+  reg xf_done_reg;
+  reg [LINES_PER_PAGE-1:0] own_vector_reg;
+  reg [MIG_COUNT_W-1:0] own_count_reg;
+  reg [LINES_PER_PAGE-1:0] partner_vector_reg;
+  reg [MIG_COUNT_W-1:0] partner_count_reg;
+
+  // Mailbox of the partner's and the holders' answers
+  reg frame_rsp_reg;
+  reg tbl_rsp_reg;
+  reg presence_reg;
+  reg locked_reg;
+  reg heat_reg;
+  reg finish_reg;
+  reg [DATA_AUX_W-1:0] rsp_aux_reg;
+  reg [CPN_W-1:0] rsp_cpn_reg;
+  reg [MIG_PAY_W-1:0] rsp_pay_reg;
+  reg [HEAT_ENTRY_W-1:0] partner_entry_reg;
+
+  wire [EP_W-1:0] partner_ep = bank_ep({{(STOP_W - BANK_W) {1'b0}}, partner_reg});
+  wire pin_only = kind_reg == KIND_UNPIN || (kind_reg == KIND_PIN && partner_reg == OWN_BANK);
+
+  // Changes this swap needs; the partner reserves its own inverse change
+  wire [3:0] needed = pin_only ? 4'b0001 : {1'b1, 1'b1, !page_in_none_reg, 1'b1};
+  wire [3:0] reserve_left = needed & ~reserved_reg & 4'b0111;
+  wire [3:0] commit_left = reserved_reg & ~commit_sent_reg;
+
+  function automatic [1:0] first_change;
+    input [2:0] mask;
+    begin
+      first_change = mask[0] ? 2'd0 : mask[1] ? 2'd1 : mask[2] ? 2'd2 : 2'd3;
+    end
+  endfunction
+
+  reg [1:0] change;
+
+  always @(*) begin
+    case (state_reg)
+      S_RESERVE: change = first_change(reserve_left[2:0]);
+      S_COMMIT:  change = first_change(commit_left[2:0]);
+      S_RELEASE: change = first_change(reserved_reg[2:0]);
+      default:   change = change_reg;
+    endcase
+  end
+
+  // Key, value, holder and pin of a table change
+  reg [CPN_W-1:0] change_key;
+  reg [CPN_W-1:0] change_value;
+  reg [BANK_W-1:0] change_holder;
+  reg change_pin;
+
+  always @(*) begin
+    change_pin = 1'b0;
+    case (change)
+      CHANGE_FWD_OUT: begin
+        change_key = {1'b0, page_out_reg};
+        change_value = pin_only ? own_frame_reg : partner_frame_reg;
+        change_holder = page_out_reg[BANK_W-1:0];
+        change_pin = kind_reg == KIND_PIN;
+      end
+      CHANGE_FWD_IN: begin
+        change_key = {1'b0, page_in_reg};
+        change_value = own_frame_reg;
+        change_holder = page_in_reg[BANK_W-1:0];
+      end
+      CHANGE_INV_OWN: begin
+        change_key = own_frame_reg;
+        change_value = {page_in_none_reg, page_in_reg};
+        change_holder = OWN_BANK;
+      end
+      default: begin
+        change_key = partner_frame_reg;
+        change_value = {1'b0, page_out_reg};
+        change_holder = partner_reg;
+      end
+    endcase
+  end
+
+  wire [MAPS_W-1:0] maps_expected = page_in_none_reg ? NUM_CLUSTERS[MAPS_W-1:0]
+      : 2 * NUM_CLUSTERS[MAPS_W-1:0];
+  wire [2:0] commits_expected = {2'b00, reserved_reg[0]} + {2'b00, reserved_reg[1]}
+      + {2'b00, reserved_reg[2]} + {2'b00, reserved_reg[3]};
+
+  // Message sends
+  reg tx_valid_r;
+  reg [EP_W-1:0] tx_dst_r;
+  reg [OP_W-1:0] tx_op_r;
+  reg [DATA_AUX_W-1:0] tx_aux_r;
+  reg [LINE_ADDR_W-1:0] tx_addr_r;
+  reg [CPN_W-1:0] tx_cpn_r;
+  reg [MIG_PAY_W-1:0] tx_pay_r;
+
+  always @(*) begin
+    tx_valid_r = 1'b0;
+    tx_dst_r = partner_ep;
+    tx_op_r = OP_MIG;
+    tx_aux_r = {DATA_AUX_W{1'b0}};
+    tx_addr_r = {page_out_reg, {LINE_IN_PAGE_W{1'b0}}};
+    tx_cpn_r = own_frame_reg;
+    tx_pay_r = {MIG_PAY_W{1'b0}};
+    case (state_reg)
+      S_FRAME: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_FRAME_REQ;
+        tx_aux_r[MIG_PIN_BIT] = kind_reg == KIND_PIN;
+        tx_aux_r[MIG_FIXED_BIT] = fixed_reg;
+        tx_pay_r[0+:CPN_W] = partner_frame_reg;
+        tx_pay_r[CPN_W+:CPN_W] = {1'b0, page_in_reg};
+      end
+      S_RESERVE, S_COMMIT, S_RELEASE: begin
+        tx_valid_r = state_reg == S_RESERVE ? |reserve_left
+            : state_reg == S_COMMIT ? |commit_left : |reserved_reg;
+        tx_dst_r = bank_ep({{(STOP_W - BANK_W) {1'b0}}, change_holder});
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = state_reg == S_RESERVE ? MIG_TBL_RESERVE
+            : state_reg == S_COMMIT ? MIG_TBL_COMMIT : MIG_TBL_RELEASE;
+        tx_aux_r[MIG_INVERSE_BIT] = change[1];
+        tx_aux_r[MIG_PIN_BIT] = change_pin;
+        tx_aux_r[MIG_CHANGE_LSB+:MIG_CHANGE_W] = change;
+        tx_pay_r[0+:CPN_W] = change_key;
+        tx_pay_r[CPN_W+:CPN_W] = change_value;
+      end
+      S_PRESENCE: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_PRESENCE;
+        tx_aux_r[MIG_OK_BIT] = 1'b1;
+        tx_pay_r[0+:LINES_PER_PAGE] = own_vector_reg;
+      end
+      S_LOCK_MSG: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_LOCK;
+      end
+      S_MAP: begin
+        tx_valid_r = 1'b1;
+        tx_dst_r = agent_ep({{(STOP_W - CLUSTER_W) {1'b0}}, map_cluster_reg});
+        tx_op_r = OP_MAP_UPDATE;
+        tx_addr_r = {map_second_reg ? page_in_reg : page_out_reg, {LINE_IN_PAGE_W{1'b0}}};
+        tx_cpn_r = map_second_reg ? own_frame_reg : partner_frame_reg;
+      end
+      S_STREAM_MSG: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_STREAM;
+        tx_aux_r[MIG_COUNT_LSB+:MIG_COUNT_W] = own_count_reg;
+      end
+      S_HEAT_SEND: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_HEAT;
+        tx_pay_r[0+:HEAT_ENTRY_W] = own_entry_reg;
+      end
+      S_UNLOCK_MSG: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_UNLOCK;
+      end
+      S_CANCEL: begin
+        tx_valid_r = 1'b1;
+        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_CANCEL;
+      end
+      default: begin
+        tx_valid_r = 1'b0;
+      end
+    endcase
+  end
+
+  wire sent = tx_valid_r && tx_ready;
+
+  assign tx_valid = tx_valid_r;
+  assign tx_dst = tx_dst_r;
+  assign tx_op = tx_op_r;
+  assign tx_aux = tx_aux_r;
+  assign tx_addr = tx_addr_r;
+  assign tx_cpn = tx_cpn_r;
+  assign tx_pay = tx_pay_r;
+
+  // Own table lookups: where a homing page lives, then a frame's occupant
+  wire lookup_state = state_reg == S_HOME_LOOKUP || state_reg == S_OCCUPANT;
+
+  assign tbl_valid = lookup_state && !lookup_sent_reg;
+  assign tbl_inverse = state_reg == S_OCCUPANT;
+  assign tbl_key = state_reg == S_OCCUPANT ? own_frame_reg : {1'b0, page_out_reg};
+
+  // Line mover commands
+  reg xf_wanted;
+  reg [XF_OP_W-1:0] xf_op;
+
+  always @(*) begin
+    xf_wanted = 1'b1;
+    case (state_reg)
+      S_SCAN: xf_op = XF_SCAN;
+      S_XRESERVE: xf_op = XF_RESERVE;
+      S_LOCK: xf_op = XF_LOCK;
+      S_STREAM: xf_op = XF_STREAM;
+      S_UNLOCK: xf_op = XF_UNLOCK;
+      S_ABORT: xf_op = XF_ABORT;
+      default: begin
+        xf_wanted = 1'b0;
+        xf_op = XF_SCAN;
+      end
+    endcase
+  end
+
+  assign xf_cmd_valid = xf_wanted && !xf_sent_reg;
+  assign xf_cmd_op = xf_op;
+  assign xf_cmd_frame = own_frame_reg;
+  assign xf_cmd_partner_frame = partner_frame_reg;
+  assign xf_cmd_partner_ep = partner_ep;
+  assign xf_cmd_page_out = page_out_reg;
+  assign xf_cmd_page_in = page_in_reg;
+  assign xf_cmd_vector = partner_vector_reg;
+  assign xf_cmd_count = partner_count_reg;
+
+  wire xf_issued = xf_cmd_valid && xf_cmd_ready;
+  wire xf_finished = xf_sent_reg && xf_done_valid;
+
+  // Counter entries
+  assign hx_rd_valid = state_reg == S_HEAT_READ && !heat_asked_reg;
+  assign hx_rd_frame = own_frame_reg;
+  assign hx_wr_valid = state_reg == S_STREAM_WAIT && heat_reg && !heat_written_reg;
+  assign hx_wr_frame = own_frame_reg;
+  assign hx_wr_entry = partner_entry_reg;
+  assign hx_pin_valid = state_reg == S_PIN_HEAT;
+  assign hx_pin_frame = own_frame_reg;
+  assign hx_pin_value = kind_reg == KIND_PIN;
+
+  // Permit
+  assign arb_req_valid = state_reg == S_PERMIT;
+  assign arb_req_partner = partner_reg;
+  assign arb_req_forced = kind_reg != KIND_MOVE;
+  assign arb_release = state_reg == S_END && permit_reg;
+
+  assign start_ready = state_reg == S_IDLE;
+
+  // Mailbox
+  wire msg_to_source = msg_valid && msg_aux[MIG_TO_SOURCE_BIT];
+  wire got_frame_rsp = msg_to_source && msg_sub == MIG_FRAME_RSP;
+  wire got_tbl_rsp = msg_to_source && msg_sub == MIG_TBL_RSP;
+  wire got_tbl_done = msg_to_source && msg_sub == MIG_TBL_DONE;
+  wire got_presence = msg_to_source && msg_sub == MIG_PRESENCE;
+  wire got_locked = msg_to_source && msg_sub == MIG_LOCKED;
+  wire got_heat = msg_to_source && msg_sub == MIG_HEAT;
+  wire got_finish = msg_to_source && msg_sub == MIG_FINISH;
+
+  // Outcome
+  reg done_valid_reg;
+  reg done_pin_reg;
+  reg done_ok_reg;
+  reg [PIN_CAUSE_W-1:0] done_cause_reg;
+  reg event_migration_reg;
+  reg event_cancel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= S_IDLE;
+      attempted_reg <= 1'b0;
+      permit_reg <= 1'b0;
+      frame_reg <= 1'b0;
+      scanned_reg <= 1'b0;
+      ok_reg <= 1'b0;
+      reserved_reg <= 4'b0000;
+      commit_sent_reg <= 4'b0000;
+      change_reg <= 2'd0;
+      cause_reg <= PIN_CAUSE_NONE;
+      acks_reg <= {MAPS_W{1'b0}};
+      tbl_done_reg <= 3'd0;
+      releases_reg <= 3'd0;
+      cancel_sent_reg <= 1'b0;
+      map_cluster_reg <= {CLUSTER_W{1'b0}};
+      map_second_reg <= 1'b0;
+      lookup_sent_reg <= 1'b0;
+      heat_asked_reg <= 1'b0;
+      heat_written_reg <= 1'b0;
+      xf_sent_reg <= 1'b0;
+      xf_done_reg <= 1'b0;
+      frame_rsp_reg <= 1'b0;
+      tbl_rsp_reg <= 1'b0;
+      presence_reg <= 1'b0;
+      locked_reg <= 1'b0;
+      heat_reg <= 1'b0;
+      finish_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      done_pin_reg <= 1'b0;
+      done_ok_reg <= 1'b0;
+      done_cause_reg <= PIN_CAUSE_NONE;
+      event_migration_reg <= 1'b0;
+      event_cancel_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= 1'b0;
+      event_migration_reg <= 1'b0;
+      event_cancel_reg <= 1'b0;
+
+      // Mailbox, cleared where consumed below
+      if (got_frame_rsp) frame_rsp_reg <= 1'b1;
+      if (got_tbl_rsp) tbl_rsp_reg <= 1'b1;
+      if (got_presence) presence_reg <= 1'b1;
+      if (got_locked) locked_reg <= 1'b1;
+      if (got_heat) heat_reg <= 1'b1;
+      if (got_finish) finish_reg <= 1'b1;
+      if (got_tbl_done) tbl_done_reg <= tbl_done_reg + 1'b1;
+      acks_reg <= acks_reg + {{(MAPS_W - 2) {1'b0}}, ack_count};
+
+      // Line mover handshake
+      if (xf_issued) begin
+        xf_sent_reg <= 1'b1;
+        xf_done_reg <= 1'b0;
+      end
+      if (xf_finished) begin
+        xf_sent_reg <= 1'b0;
+        xf_done_reg <= 1'b1;
+      end
+
+      if (tbl_valid && tbl_ready) lookup_sent_reg <= 1'b1;
+      if (hx_rd_valid && hx_rd_ready) heat_asked_reg <= 1'b1;
+      if (hx_wr_valid && hx_wr_ready) heat_written_reg <= 1'b1;
+
+      case (state_reg)
+        S_IDLE: begin
+          if (start_valid) begin
+            kind_reg <= start_kind;
+            own_frame_reg <= start_frame;
+            page_out_reg <= start_page;
+            partner_reg <= start_bank;
+            fixed_reg <= 1'b0;
+            page_in_reg <= start_page;
+            page_in_none_reg <= 1'b0;
+            attempted_reg <= 1'b0;
+            reserved_reg <= 4'b0000;
+            commit_sent_reg <= 4'b0000;
+            permit_reg <= 1'b0;
+            frame_reg <= 1'b0;
+            scanned_reg <= 1'b0;
+            ok_reg <= 1'b0;
+            cause_reg <= PIN_CAUSE_NONE;
+            frame_rsp_reg <= 1'b0;
+            tbl_rsp_reg <= 1'b0;
+            presence_reg <= 1'b0;
+            locked_reg <= 1'b0;
+            heat_reg <= 1'b0;
+            finish_reg <= 1'b0;
+            tbl_done_reg <= 3'd0;
+            releases_reg <= 3'd0;
+            cancel_sent_reg <= 1'b0;
+            acks_reg <= {MAPS_W{1'b0}};
+            xf_done_reg <= 1'b0;
+            lookup_sent_reg <= 1'b0;
+            case (start_kind)
+              KIND_PIN: begin
+                // A page pinned to another bank stays where it is
+                if (start_pinned && start_bank != OWN_BANK) begin
+                  cause_reg <= PIN_CAUSE_PINNED;
+                  state_reg <= S_END;
+                end else begin
+                  attempted_reg <= 1'b1;
+                  state_reg <= S_PERMIT;
+                end
+              end
+              KIND_UNPIN: begin
+                partner_reg <= OWN_BANK;
+                attempted_reg <= 1'b1;
+                state_reg <= S_PERMIT;
+              end
+              KIND_HOME_FWD: begin
+                // Page start_page lives in frame start_frame and goes back
+                // to its own frame, which is in this bank
+                fixed_reg <= 1'b1;
+                partner_frame_reg <= start_frame;
+                partner_reg <= start_frame[BANK_W-1:0];
+                own_frame_reg <= {1'b0, start_page};
+                attempted_reg <= 1'b1;
+                state_reg <= S_PERMIT;
+              end
+              KIND_HOME_INV: begin
+                // Frame start_frame of this bank gets its own page back
+                fixed_reg <= 1'b1;
+                page_out_reg <= start_frame[PAGE_W-1:0];
+                page_in_reg <= start_frame[PAGE_W-1:0];
+                state_reg <= S_HOME_LOOKUP;
+              end
+              default: begin
+                attempted_reg <= 1'b1;
+                state_reg <= S_PERMIT;
+              end
+            endcase
+          end
+        end
+
+        S_HOME_LOOKUP: begin
+          if (tbl_rsp_valid) begin
+            lookup_sent_reg <= 1'b0;
+            partner_frame_reg <= tbl_rsp_value;
+            partner_reg <= tbl_rsp_value[BANK_W-1:0];
+            if (!tbl_rsp_ok || tbl_rsp_value == own_frame_reg) begin
+              cause_reg <= PIN_CAUSE_ERROR;
+              state_reg <= S_END;
+            end else begin
+              attempted_reg <= 1'b1;
+              state_reg <= S_PERMIT;
+            end
+          end
+        end
+
+        // The occupant is read under the permit, when no other swap can
+        // change this bank's frames. A pinned page that has moved since its
+        // home looked it up is left alone.
+        S_OCCUPANT: begin
+          if (tbl_rsp_valid) begin
+            lookup_sent_reg <= 1'b0;
+            page_out_reg <= tbl_rsp_value[PAGE_W-1:0];
+            if (!tbl_rsp_ok || tbl_rsp_value[CPN_W-1]) begin
+              cause_reg <= PIN_CAUSE_ERROR;
+              state_reg <= S_END;
+            end else if ((kind_reg == KIND_PIN || kind_reg == KIND_UNPIN)
+                         && tbl_rsp_value[PAGE_W-1:0] != page_out_reg) begin
+              cause_reg <= PIN_CAUSE_BUSY_BANK;
+              state_reg <= S_END;
+            end else begin
+              state_reg <= pin_only ? S_RESERVE : S_FRAME;
+            end
+          end
+        end
+
+        S_PERMIT: begin
+          if (arb_rsp_valid) begin
+            if (arb_rsp_ok) begin
+              permit_reg <= 1'b1;
+              state_reg  <= S_OCCUPANT;
+            end else begin
+              cause_reg <= PIN_CAUSE_BUSY_BANK;
+              state_reg <= S_END;
+            end
+          end
+        end
+
+        S_FRAME: begin
+          if (sent) begin
+            state_reg <= S_FRAME_WAIT;
+          end
+        end
+
+        S_FRAME_WAIT: begin
+          if (frame_rsp_reg) begin
+            frame_rsp_reg <= 1'b0;
+            if (rsp_aux_reg[MIG_OK_BIT]) begin
+              frame_reg <= 1'b1;
+              reserved_reg[CHANGE_INV_PARTNER] <= 1'b1;
+              partner_frame_reg <= rsp_cpn_reg;
+              page_in_reg <= rsp_pay_reg[PAGE_W-1:0];
+              page_in_none_reg <= rsp_pay_reg[CPN_W-1];
+              state_reg <= S_RESERVE;
+            end else begin
+              cause_reg <= rsp_aux_reg[MIG_CAUSE_LSB+:PIN_CAUSE_W];
+              state_reg <= S_END;
+            end
+          end
+        end
+
+        S_RESERVE: begin
+          if (!(|reserve_left)) begin
+            state_reg <= pin_only ? S_COMMIT : S_SCAN;
+          end else if (sent) begin
+            change_reg <= change;
+            state_reg  <= S_RESERVE_WAIT;
+          end
+        end
+
+        S_RESERVE_WAIT: begin
+          if (tbl_rsp_reg) begin
+            tbl_rsp_reg <= 1'b0;
+            if (rsp_aux_reg[MIG_OK_BIT]) begin
+              reserved_reg[change_reg] <= 1'b1;
+              state_reg <= S_RESERVE;
+            end else begin
+              cause_reg <= rsp_aux_reg[MIG_PINNED_BIT] ? PIN_CAUSE_PINNED : PIN_CAUSE_TABLE_FULL;
+              state_reg <= S_RELEASE;
+            end
+          end
+        end
+
+        S_SCAN: begin
+          if (xf_finished) begin
+            scanned_reg <= 1'b1;
+            own_vector_reg <= xf_done_vector;
+            if (xf_done_ok) begin
+              state_reg <= S_PRESENCE;
+            end else begin
+              cause_reg <= PIN_CAUSE_QUARANTINE;
+              state_reg <= S_RELEASE;
+            end
+          end
+        end
+
+        S_PRESENCE: begin
+          if (sent) begin
+            state_reg <= S_PRESENCE_WAIT;
+          end
+        end
+
+        S_PRESENCE_WAIT: begin
+          if (presence_reg) begin
+            presence_reg <= 1'b0;
+            partner_vector_reg <= rsp_pay_reg[0+:LINES_PER_PAGE];
+            if (rsp_aux_reg[MIG_OK_BIT]) begin
+              state_reg <= S_XRESERVE;
+            end else begin
+              cause_reg <= PIN_CAUSE_QUARANTINE;
+              state_reg <= S_RELEASE;
+            end
+          end
+        end
+
+        S_XRESERVE: begin
+          if (xf_finished) begin
+            if (xf_done_ok) begin
+              state_reg <= S_LOCK;
+            end else begin
+              cause_reg <= PIN_CAUSE_QUARANTINE;
+              state_reg <= S_RELEASE;
+            end
+          end
+        end
+
+        S_LOCK: begin
+          if (xf_issued) begin
+            state_reg <= S_LOCK_MSG;
+          end
+        end
+
+        S_LOCK_MSG: begin
+          if (sent) begin
+            state_reg <= S_LOCK_WAIT;
+          end
+        end
+
+        S_LOCK_WAIT: begin
+          if (xf_finished) begin
+            own_count_reg <= xf_done_count;
+          end
+          if (locked_reg && (xf_done_reg || xf_finished)) begin
+            locked_reg <= 1'b0;
+            partner_count_reg <= rsp_aux_reg[MIG_COUNT_LSB+:MIG_COUNT_W];
+            commit_sent_reg <= 4'b0000;
+            state_reg <= S_COMMIT;
+          end
+        end
+
+        // The commits go out only once both frames are locked
+        S_COMMIT: begin
+          if (sent) begin
+            commit_sent_reg[change] <= 1'b1;
+          end
+          if (!(|commit_left) || (sent && commit_left == (4'b0001 << change))) begin
+            map_cluster_reg <= {CLUSTER_W{1'b0}};
+            map_second_reg <= 1'b0;
+            state_reg <= pin_only ? S_COMMIT_WAIT : S_MAP;
+          end
+        end
+
+        S_MAP: begin
+          if (sent) begin
+            if (map_second_reg || page_in_none_reg) begin
+              map_second_reg  <= 1'b0;
+              map_cluster_reg <= map_cluster_reg + 1'b1;
+              if (map_cluster_reg == CLUSTER_LAST) begin
+                state_reg <= S_COMMIT_WAIT;
+              end
+            end else begin
+              map_second_reg <= 1'b1;
+            end
+          end
+        end
+
+        S_COMMIT_WAIT: begin
+          if (tbl_done_reg == commits_expected && (pin_only || acks_reg == maps_expected)) begin
+            reserved_reg <= 4'b0000;
+            heat_asked_reg <= 1'b0;
+            heat_written_reg <= 1'b0;
+            state_reg <= pin_only ? S_PIN_HEAT : S_STREAM;
+          end
+        end
+
+        S_STREAM: begin
+          if (xf_issued) begin
+            state_reg <= S_STREAM_MSG;
+          end
+        end
+
+        S_STREAM_MSG: begin
+          if (sent) begin
+            state_reg <= S_HEAT_READ;
+          end
+        end
+
+        S_HEAT_READ: begin
+          if (heat_asked_reg && hx_rd_rsp_valid) begin
+            own_entry_reg <= hx_rd_rsp_entry;
+            state_reg <= S_HEAT_SEND;
+          end
+        end
+
+        S_HEAT_SEND: begin
+          if (sent) begin
+            state_reg <= S_STREAM_WAIT;
+          end
+        end
+
+        S_STREAM_WAIT: begin
+          if ((heat_written_reg || (hx_wr_valid && hx_wr_ready)) && (xf_done_reg || xf_finished)) begin
+            heat_reg  <= 1'b0;
+            state_reg <= S_UNLOCK;
+          end
+        end
+
+        S_UNLOCK: begin
+          if (xf_issued) begin
+            state_reg <= S_UNLOCK_MSG;
+          end
+        end
+
+        S_UNLOCK_MSG: begin
+          if (sent) begin
+            state_reg <= S_UNLOCK_WAIT;
+          end
+        end
+
+        S_UNLOCK_WAIT: begin
+          if (finish_reg && (xf_done_reg || xf_finished)) begin
+            finish_reg <= 1'b0;
+            ok_reg <= 1'b1;
+            event_migration_reg <= 1'b1;
+            state_reg <= S_END;
+          end
+        end
+
+        S_PIN_HEAT: begin
+          if (hx_pin_ready) begin
+            ok_reg <= 1'b1;
+            state_reg <= S_END;
+          end
+        end
+
+        // Cancellation: drop the reservations, then the partner frame and the
+        // line mover's scan and way reservations. The permit is kept until
+        // every holder and the partner have answered, because a later swap
+        // could otherwise meet a release or cancel still in flight.
+        S_RELEASE: begin
+          if (sent) begin
+            reserved_reg[change] <= 1'b0;
+            releases_reg <= releases_reg + 1'b1;
+          end
+          if (!(|reserved_reg) || (sent && reserved_reg == (4'b0001 << change))) begin
+            state_reg <= frame_reg ? S_CANCEL : scanned_reg ? S_ABORT : S_CANCEL_WAIT;
+          end
+        end
+
+        S_CANCEL: begin
+          if (sent) begin
+            cancel_sent_reg <= 1'b1;
+            state_reg <= scanned_reg ? S_ABORT : S_CANCEL_WAIT;
+          end
+        end
+
+        S_ABORT: begin
+          if (xf_finished) begin
+            scanned_reg <= 1'b0;
+            state_reg   <= S_CANCEL_WAIT;
+          end
+        end
+
+        S_CANCEL_WAIT: begin
+          if (tbl_done_reg == releases_reg && (!cancel_sent_reg || finish_reg)) begin
+            finish_reg <= 1'b0;
+            state_reg  <= S_END;
+          end
+        end
+
+        S_END: begin
+          done_valid_reg <= 1'b1;
+          done_pin_reg <= kind_reg == KIND_PIN || kind_reg == KIND_UNPIN;
+          done_ok_reg <= ok_reg;
+          done_cause_reg <= ok_reg ? PIN_CAUSE_NONE : cause_reg;
+          event_cancel_reg <= attempted_reg && !ok_reg;
+          permit_reg <= 1'b0;
+          state_reg <= S_IDLE;
+        end
+
+        default: begin
+          state_reg <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Answers captured with the mailbox flags
+  always @(posedge clk) begin
+    if (got_frame_rsp || got_tbl_rsp || got_presence || got_locked) begin
+      rsp_aux_reg <= msg_aux;
+      rsp_cpn_reg <= msg_cpn;
+      rsp_pay_reg <= msg_pay;
+    end
+    if (got_heat) begin
+      partner_entry_reg <= msg_pay[0+:HEAT_ENTRY_W];
+    end
+  end
+
+  assign done_valid = done_valid_reg;
+  assign done_pin = done_pin_reg;
+  assign done_ok = done_ok_reg;
+  assign done_cause = done_cause_reg;
+  assign event_migration = event_migration_reg;
+  assign event_cancel = event_cancel_reg;
+
+endmodule
