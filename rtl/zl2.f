@@ -27,6 +27,11 @@ rtl/agent/zl2_agent_rdata.v
 rtl/agent/zl2_agent_snoop.v
 rtl/agent/zl2_agent.v
 
+// Page counters and placement
+rtl/heat/zl2_heat_array.v
+rtl/heat/zl2_heat_update.v
+rtl/heat/zl2_heat.v
+
 // Bank
 rtl/bank/zl2_data.v
 rtl/bank/zl2_mshr.v

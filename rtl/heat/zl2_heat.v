@@ -1,0 +1,647 @@
+// Page access counters of one bank and the frame choice for incoming swaps.
+// Every operation takes one slot of a three-stage pipeline: read the page
+// set's row, decide on the registered row with the valid, pin and pseudo-LRU
+// bits held in flops, then write one way back. Demand accesses own the slot,
+// and counter commands and frame choices use the cycles without one, so the
+// bank pipeline is never held up. The last two writes are forwarded to the
+// decide stage, which lets accesses to one entry follow each other every cycle.
+module zl2_heat #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    clk,
+    rst_n,
+    cfg_ctrl,
+    cfg_thresh,
+    acc_valid,
+    acc_cpn,
+    acc_core,
+    acc_hit,
+    trig_valid,
+    trig_shared,
+    trig_frame,
+    trig_cluster,
+    trig_sharers,
+    fc_valid,
+    fc_ready,
+    fc_rsp_valid,
+    fc_rsp_ok,
+    fc_rsp_frame,
+    hx_rd_valid,
+    hx_rd_frame,
+    hx_rd_rsp_valid,
+    hx_rd_rsp_entry,
+    hx_wr_valid,
+    hx_wr_frame,
+    hx_wr_entry,
+    hx_pin_valid,
+    hx_pin_frame,
+    hx_pin_value,
+    load
+);
+
+  `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  // The registers' other fields and the core within its cluster are not
+  // needed here, and hits and misses count alike
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [31:0] cfg_ctrl;
+  input [31:0] cfg_thresh;
+  input acc_valid;
+  input [CPN_W-1:0] acc_cpn;
+  input [CORE_W-1:0] acc_core;
+  input acc_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output trig_valid;
+  output trig_shared;
+  output [CPN_W-1:0] trig_frame;
+  output [CLUSTER_W-1:0] trig_cluster;
+  output [NUM_CLUSTERS-1:0] trig_sharers;
+  input fc_valid;
+  output fc_ready;
+  output fc_rsp_valid;
+  output fc_rsp_ok;
+  output [CPN_W-1:0] fc_rsp_frame;
+  input hx_rd_valid;
+  input [CPN_W-1:0] hx_rd_frame;
+  output hx_rd_rsp_valid;
+  output [HEAT_ENTRY_W-1:0] hx_rd_rsp_entry;
+  input hx_wr_valid;
+  input [CPN_W-1:0] hx_wr_frame;
+  input [HEAT_ENTRY_W-1:0] hx_wr_entry;
+  input hx_pin_valid;
+  input [CPN_W-1:0] hx_pin_frame;
+  input hx_pin_value;
+  output [LOAD_W-1:0] load;
+
+  // Entry fields, valid at bit 0 and parity at the top
+  localparam ENTRY_VALID_BIT = 0;
+  localparam ENTRY_TAG_LSB = 1;
+  localparam ENTRY_PIN_BIT = HEAT_ENTRY_W - 2;
+
+  // Body: what the RAM keeps of an entry, tag at bit 0 and parity on top
+  localparam BODY_W = HEAT_ENTRY_W - 2;
+  localparam FIELDS_W = BODY_W - 1;
+  localparam BODY_MAX_LSB = TAG_W + NUM_CLUSTERS * HEAT_COUNT_W;
+  localparam BODY_SECOND_LSB = BODY_MAX_LSB + HEAT_COUNT_W;
+  localparam BODY_MAXCL_LSB = BODY_SECOND_LSB + HEAT_COUNT_W;
+  localparam BODY_SHARERS_LSB = BODY_MAXCL_LSB + CLUSTER_W;
+  localparam BODY_SINCE_LSB = BODY_SHARERS_LSB + NUM_CLUSTERS;
+
+  localparam SET_IDX_W = (PAGE_SET_W > 0) ? PAGE_SET_W : 1;
+  localparam HEAT_WAY_W = 4;
+  localparam LFSR_W = 16;
+  localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+  localparam [TAG_W-1:0] PHANTOM_TAG = {1'b1, {(TAG_W - 1) {1'b0}}};
+  localparam integer OWN_BANK_I = BANK_ID;
+  localparam integer OWN_CLUSTER_I = BANK_ID / 2;
+  localparam [BANK_W-1:0] OWN_BANK = OWN_BANK_I[BANK_W-1:0];
+  localparam [CLUSTER_W-1:0] OWN_CLUSTER = OWN_CLUSTER_I[CLUSTER_W-1:0];
+  localparam integer LAST_SET_I = HEAT_SETS - 1;
+  localparam [SET_IDX_W-1:0] LAST_SET = LAST_SET_I[SET_IDX_W-1:0];
+
+  // Operations
+  localparam OP_W_HEAT = 3;
+  localparam [OP_W_HEAT-1:0] HOP_ACCESS = 3'd0;
+  localparam [OP_W_HEAT-1:0] HOP_READ = 3'd1;
+  localparam [OP_W_HEAT-1:0] HOP_WRITE = 3'd2;
+  localparam [OP_W_HEAT-1:0] HOP_PIN = 3'd3;
+  localparam [OP_W_HEAT-1:0] HOP_CHOOSE = 3'd4;
+
+  localparam CMD_W = OP_W_HEAT + CPN_W + HEAT_ENTRY_W + 1;
+  localparam CMD_ENTRIES = 4;
+
+  // Frame fields. The bank bits are known, and a single page set has no index bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [SET_IDX_W-1:0] frame_set;
+    input [CPN_W-1:0] frame;
+    begin
+      if (PAGE_SET_W > 0) frame_set = frame[BANK_W+:SET_IDX_W];
+      else frame_set = {SET_IDX_W{1'b0}};
+    end
+  endfunction
+
+  function automatic [TAG_W-1:0] frame_tag;
+    input [CPN_W-1:0] frame;
+    begin
+      frame_tag = frame[BANK_W+PAGE_SET_W+:TAG_W];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic [CPN_W-1:0] make_frame;
+    input [TAG_W-1:0] tag;
+    input [SET_IDX_W-1:0] set;
+    reg [CPN_W-1:0] wide_tag;
+    reg [CPN_W-1:0] wide_set;
+    begin
+      wide_tag = {{(CPN_W - TAG_W) {1'b0}}, tag};
+      wide_set = {{(CPN_W - SET_IDX_W) {1'b0}}, set};
+      if (PAGE_SET_W > 0) begin
+        make_frame = (wide_tag << (BANK_W + PAGE_SET_W)) | (wide_set << BANK_W)
+            | {{(CPN_W - BANK_W) {1'b0}}, OWN_BANK};
+      end else begin
+        make_frame = (wide_tag << BANK_W) | {{(CPN_W - BANK_W) {1'b0}}, OWN_BANK};
+      end
+    end
+  endfunction
+
+  // Counter commands wait in a queue for a cycle without an access
+  wire cmd_push = hx_rd_valid || hx_wr_valid || hx_pin_valid;
+  reg [CMD_W-1:0] cmd_in;
+  wire cmd_valid;
+  wire cmd_pop;
+  wire [CMD_W-1:0] cmd_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cmd_in_ready;
+  wire [$clog2(CMD_ENTRIES+1)-1:0] cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    if (hx_rd_valid) begin
+      cmd_in = {HOP_READ, hx_rd_frame, {HEAT_ENTRY_W{1'b0}}, 1'b0};
+    end else if (hx_wr_valid) begin
+      cmd_in = {HOP_WRITE, hx_wr_frame, hx_wr_entry, 1'b0};
+    end else begin
+      cmd_in = {HOP_PIN, hx_pin_frame, {HEAT_ENTRY_W{1'b0}}, hx_pin_value};
+    end
+  end
+
+  zl2_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_ENTRIES)
+  ) u_cmd_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(cmd_push),
+      .s_ready(cmd_in_ready),
+      .s_data(cmd_in),
+      .m_valid(cmd_valid),
+      .m_ready(cmd_pop),
+      .m_data(cmd_out),
+      .count(cmd_count)
+  );
+
+  // Issue stage: access, then queued command, then frame choice
+  reg [LFSR_W-1:0] lfsr_reg;
+  reg [SET_IDX_W-1:0] mru_set_reg;
+
+  assign cmd_pop = !acc_valid && cmd_valid;
+  assign fc_ready = !acc_valid && !cmd_valid;
+  wire fc_take = fc_valid && fc_ready;
+
+  wire [OP_W_HEAT-1:0] cmd_op = cmd_out[CMD_W-1-:OP_W_HEAT];
+  wire [CPN_W-1:0] cmd_frame = cmd_out[1+HEAT_ENTRY_W+:CPN_W];
+  wire [HEAT_ENTRY_W-1:0] cmd_entry = cmd_out[1+:HEAT_ENTRY_W];
+  wire cmd_pin_value = cmd_out[0];
+
+  // The LFSR picks the frame choice's set, moved on by one from the MRU set
+  wire [SET_IDX_W-1:0] lfsr_set = (HEAT_SETS > 1) ? lfsr_reg[SET_IDX_W-1:0] : {SET_IDX_W{1'b0}};
+  wire [SET_IDX_W-1:0] choose_set = (HEAT_SETS > 1 && lfsr_set == mru_set_reg)
+      ? ((lfsr_set == LAST_SET) ? {SET_IDX_W{1'b0}} : lfsr_set + 1'b1) : lfsr_set;
+
+  reg issue_valid;
+  reg [OP_W_HEAT-1:0] issue_op;
+  reg [CPN_W-1:0] issue_frame;
+  reg [SET_IDX_W-1:0] issue_set;
+
+  always @(*) begin
+    issue_valid = acc_valid || cmd_valid || fc_take;
+    issue_op = HOP_ACCESS;
+    issue_frame = acc_cpn;
+    issue_set = frame_set(acc_cpn);
+    if (!acc_valid && cmd_valid) begin
+      issue_op = cmd_op;
+      issue_frame = cmd_frame;
+      issue_set = frame_set(cmd_frame);
+    end else if (!acc_valid) begin
+      issue_op = HOP_CHOOSE;
+      issue_frame = {CPN_W{1'b0}};
+      issue_set = choose_set;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_reg <= LFSR_SEED;
+      mru_set_reg <= {SET_IDX_W{1'b0}};
+    end else begin
+      if (fc_take) begin
+        lfsr_reg <= {
+          lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]
+        };
+      end
+      if (acc_valid) begin
+        mru_set_reg <= issue_set;
+      end
+    end
+  end
+
+  // Decide stage registers
+  reg s1_valid_reg;
+  reg [OP_W_HEAT-1:0] s1_op_reg;
+  reg [CPN_W-1:0] s1_frame_reg;
+  reg [SET_IDX_W-1:0] s1_set_reg;
+  reg [CLUSTER_W-1:0] s1_cluster_reg;
+  reg [HEAT_ENTRY_W-1:0] s1_entry_reg;
+  reg s1_pin_value_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue_valid;
+    end
+    s1_op_reg <= issue_op;
+    s1_frame_reg <= issue_frame;
+    s1_set_reg <= issue_set;
+    s1_cluster_reg <= acc_core[1+:CLUSTER_W];
+    s1_entry_reg <= cmd_entry;
+    s1_pin_value_reg <= cmd_pin_value;
+  end
+
+  // Table rows and write stage
+  wire [HEAT_WAYS*BODY_W-1:0] ram_rows;
+  reg w_valid_reg;
+  reg [HEAT_WAY_W-1:0] w_way_reg;
+  reg [SET_IDX_W-1:0] w_set_reg;
+  reg [BODY_W-1:0] w_body_reg;
+  reg p_valid_reg;
+  reg [HEAT_WAY_W-1:0] p_way_reg;
+  reg [SET_IDX_W-1:0] p_set_reg;
+  reg [BODY_W-1:0] p_body_reg;
+
+  zl2_heat_array #(
+      .WIDTH(BODY_W),
+      .SETS(HEAT_SETS),
+      .SET_IDX_W(SET_IDX_W),
+      .WAYS(HEAT_WAYS)
+  ) u_array (
+      .clk(clk),
+      .re(issue_valid),
+      .raddr(issue_set),
+      .rdata(ram_rows),
+      .we(w_valid_reg),
+      .wway(16'd1 << w_way_reg),
+      .waddr(w_set_reg),
+      .wdata(w_body_reg)
+  );
+
+  // Valid, pin and pseudo-LRU bits
+  reg [HEAT_WAYS-1:0] valid_reg[0:HEAT_SETS-1];
+  reg [HEAT_WAYS-1:0] pin_reg[0:HEAT_SETS-1];
+  reg [HEAT_LRU_W-1:0] lru_reg[0:HEAT_SETS-1];
+  reg [LOAD_W-1:0] load_reg;
+
+  wire [HEAT_WAYS-1:0] set_valid = valid_reg[s1_set_reg];
+  wire [HEAT_WAYS-1:0] set_pin = pin_reg[s1_set_reg];
+  wire [HEAT_LRU_W-1:0] set_lru = lru_reg[s1_set_reg];
+  wire [TAG_W-1:0] s1_tag = frame_tag(s1_frame_reg);
+
+  // Rows with the two writes the RAM has not yet returned
+  reg [BODY_W-1:0] row_body[0:HEAT_WAYS-1];
+  reg [HEAT_WAYS-1:0] way_hit;
+  reg [HEAT_WAYS-1:0] way_bad;
+  integer way;
+
+  always @(*) begin
+    for (way = 0; way < HEAT_WAYS; way = way + 1) begin
+      row_body[way] = ram_rows[way*BODY_W+:BODY_W];
+      if (w_valid_reg && w_set_reg == s1_set_reg && w_way_reg == way[HEAT_WAY_W-1:0]) begin
+        row_body[way] = w_body_reg;
+      end else if (p_valid_reg && p_set_reg == s1_set_reg && p_way_reg == way[HEAT_WAY_W-1:0]) begin
+        row_body[way] = p_body_reg;
+      end
+      way_hit[way] = set_valid[way] && row_body[way][TAG_W-1:0] == s1_tag;
+      way_bad[way] = ^row_body[way];
+    end
+  end
+
+  // Hit, first invalid way and pseudo-LRU victim
+  reg hit;
+  reg [HEAT_WAY_W-1:0] hit_way;
+  reg free;
+  reg [HEAT_WAY_W-1:0] free_way;
+
+  always @(*) begin
+    hit = 1'b0;
+    hit_way = {HEAT_WAY_W{1'b0}};
+    free = 1'b0;
+    free_way = {HEAT_WAY_W{1'b0}};
+    for (way = HEAT_WAYS - 1; way >= 0; way = way - 1) begin
+      if (way_hit[way]) begin
+        hit = 1'b1;
+        hit_way = way[HEAT_WAY_W-1:0];
+      end
+      if (!set_valid[way]) begin
+        free = 1'b1;
+        free_way = way[HEAT_WAY_W-1:0];
+      end
+    end
+  end
+
+  wire victim_valid;
+  wire [HEAT_WAY_W-1:0] victim_way;
+  reg touch;
+  reg [HEAT_WAY_W-1:0] touch_way;
+  wire [HEAT_LRU_W-1:0] lru_next;
+
+  zl2_plru16 u_plru (
+      .state(set_lru),
+      .touch_valid(touch),
+      .touch_way(touch_way),
+      .state_next(lru_next),
+      .allowed(~set_pin),
+      .victim_valid(victim_valid),
+      .victim_way(victim_way)
+  );
+
+  wire alloc_ok = free || victim_valid;
+  wire [HEAT_WAY_W-1:0] alloc_way = free ? free_way : victim_way;
+  wire hit_bad = way_bad[hit_way];
+  wire hit_pin = set_pin[hit_way];
+  wire [BODY_W-1:0] hit_body = row_body[hit_way];
+
+  // First set with an invalid entry, for a phantom frame
+  reg any_free;
+  reg [SET_IDX_W-1:0] free_set;
+  reg [HEAT_WAYS-1:0] free_set_valid;
+  integer set;
+
+  always @(*) begin
+    any_free = 1'b0;
+    free_set = {SET_IDX_W{1'b0}};
+    for (set = HEAT_SETS - 1; set >= 0; set = set - 1) begin
+      if (!(&valid_reg[set])) begin
+        any_free = 1'b1;
+        free_set = set[SET_IDX_W-1:0];
+      end
+    end
+    free_set_valid = valid_reg[free_set];
+  end
+
+  reg [HEAT_WAY_W-1:0] free_set_way;
+
+  always @(*) begin
+    free_set_way = {HEAT_WAY_W{1'b0}};
+    for (way = HEAT_WAYS - 1; way >= 0; way = way - 1) begin
+      if (!free_set_valid[way]) begin
+        free_set_way = way[HEAT_WAY_W-1:0];
+      end
+    end
+  end
+
+  // Access update
+  wire [BODY_W-1:0] access_body;
+
+  zl2_heat_update #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_update (
+      .fresh(!hit || hit_bad),
+      .tag(s1_tag),
+      .requester(s1_cluster_reg),
+      .body(hit_body),
+      .body_next(access_body)
+  );
+
+  // Entries written by a command take the frame's tag
+  wire [FIELDS_W-1:0] command_fields = {s1_entry_reg[ENTRY_PIN_BIT-1:ENTRY_TAG_LSB+TAG_W], s1_tag};
+  wire [FIELDS_W-1:0] empty_fields = {{(FIELDS_W - TAG_W) {1'b0}}, s1_tag};
+
+  // Decide
+  reg write;
+  reg [HEAT_WAY_W-1:0] write_way;
+  reg [BODY_W-1:0] write_body;
+  reg set_way_valid;
+  reg clear_way_valid;
+  reg [HEAT_WAY_W-1:0] flag_way;
+  reg flag_pin;
+  reg check;
+  reg read_rsp;
+  reg [HEAT_ENTRY_W-1:0] read_entry;
+  reg choose_rsp;
+  reg choose_ok;
+  reg [CPN_W-1:0] choose_frame;
+
+  always @(*) begin
+    write = 1'b0;
+    write_way = alloc_way;
+    write_body = access_body;
+    set_way_valid = 1'b0;
+    clear_way_valid = 1'b0;
+    flag_way = alloc_way;
+    flag_pin = 1'b0;
+    check = 1'b0;
+    touch = 1'b0;
+    touch_way = alloc_way;
+    read_rsp = 1'b0;
+    read_entry = {HEAT_ENTRY_W{1'b0}};
+    choose_rsp = 1'b0;
+    choose_ok = 1'b0;
+    choose_frame = {CPN_W{1'b0}};
+
+    if (s1_valid_reg) begin
+      case (s1_op_reg)
+        HOP_ACCESS: begin
+          if (hit) begin
+            write = 1'b1;
+            write_way = hit_way;
+            flag_way = hit_way;
+            flag_pin = hit_pin;
+            set_way_valid = 1'b1;
+            check = !hit_pin;
+          end else if (alloc_ok) begin
+            write = 1'b1;
+            set_way_valid = 1'b1;
+            check = 1'b1;
+          end
+          touch = write;
+          touch_way = write_way;
+        end
+
+        HOP_READ: begin
+          read_rsp = 1'b1;
+          if (hit) begin
+            clear_way_valid = 1'b1;
+            flag_way = hit_way;
+            if (!hit_bad) begin
+              read_entry = {hit_body[BODY_W-1], hit_pin, hit_body[FIELDS_W-1:0], 1'b1};
+            end
+          end
+        end
+
+        HOP_WRITE: begin
+          write_body = {^command_fields, command_fields};
+          flag_pin = s1_entry_reg[ENTRY_PIN_BIT];
+          if (!s1_entry_reg[ENTRY_VALID_BIT]) begin
+            clear_way_valid = hit;
+            flag_way = hit_way;
+          end else if (hit || alloc_ok) begin
+            write = 1'b1;
+            write_way = hit ? hit_way : alloc_way;
+            flag_way = write_way;
+            set_way_valid = 1'b1;
+            touch = 1'b1;
+            touch_way = write_way;
+          end
+        end
+
+        HOP_PIN: begin
+          write_body = {^empty_fields, empty_fields};
+          flag_pin = s1_pin_value_reg;
+          if (hit) begin
+            flag_way = hit_way;
+            set_way_valid = 1'b1;
+          end else if (s1_pin_value_reg && alloc_ok) begin
+            write = 1'b1;
+            set_way_valid = 1'b1;
+            touch = 1'b1;
+          end
+        end
+
+        default: begin
+          choose_rsp = 1'b1;
+          if (any_free) begin
+            choose_ok = 1'b1;
+            choose_frame = make_frame(PHANTOM_TAG | {{(TAG_W - HEAT_WAY_W) {1'b0}}, free_set_way},
+                                      free_set);
+          end else if (victim_valid && !way_bad[victim_way]) begin
+            choose_ok = 1'b1;
+            choose_frame = make_frame(row_body[victim_way][TAG_W-1:0], s1_set_reg);
+          end
+        end
+      endcase
+    end
+  end
+
+  // Flag and load updates
+  wire was_valid = set_valid[flag_way];
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < HEAT_SETS; index = index + 1) begin
+        valid_reg[index] <= {HEAT_WAYS{1'b0}};
+        pin_reg[index] <= {HEAT_WAYS{1'b0}};
+        lru_reg[index] <= {HEAT_LRU_W{1'b0}};
+      end
+      load_reg <= {LOAD_W{1'b0}};
+    end else begin
+      if (set_way_valid) begin
+        valid_reg[s1_set_reg][flag_way] <= 1'b1;
+        pin_reg[s1_set_reg][flag_way] <= flag_pin;
+        if (!was_valid) begin
+          load_reg <= load_reg + 1'b1;
+        end
+      end else if (clear_way_valid) begin
+        valid_reg[s1_set_reg][flag_way] <= 1'b0;
+        pin_reg[s1_set_reg][flag_way] <= 1'b0;
+        load_reg <= load_reg - 1'b1;
+      end
+      if (touch) begin
+        lru_reg[s1_set_reg] <= lru_next;
+      end
+    end
+  end
+
+  assign load = load_reg;
+
+  // Write stage and the write before it, both forwarded to the decide stage
+  reg w_check_reg;
+  reg [CLUSTER_W-1:0] w_cluster_reg;
+  reg [CPN_W-1:0] w_frame_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg <= 1'b0;
+      w_check_reg <= 1'b0;
+      p_valid_reg <= 1'b0;
+    end else begin
+      w_valid_reg <= write;
+      w_check_reg <= write && check;
+      p_valid_reg <= w_valid_reg;
+    end
+    w_way_reg <= write_way;
+    w_set_reg <= s1_set_reg;
+    w_body_reg <= write_body;
+    w_cluster_reg <= s1_cluster_reg;
+    w_frame_reg <= s1_frame_reg;
+    p_way_reg <= w_way_reg;
+    p_set_reg <= w_set_reg;
+    p_body_reg <= w_body_reg;
+  end
+
+  // Triggers, checked only away from the requester's own banks
+  wire [HEAT_COUNT_W-1:0] t1 = cfg_thresh[5:0];
+  wire [HEAT_SINCE_W-1:0] t2 = cfg_thresh[15:8];
+  wire [HEAT_COUNT_W-1:0] w_max = w_body_reg[BODY_MAX_LSB+:HEAT_COUNT_W];
+  wire [HEAT_COUNT_W-1:0] w_second = w_body_reg[BODY_SECOND_LSB+:HEAT_COUNT_W];
+  wire [CLUSTER_W-1:0] w_max_cluster = w_body_reg[BODY_MAXCL_LSB+:CLUSTER_W];
+  wire [NUM_CLUSTERS-1:0] w_sharers = w_body_reg[BODY_SHARERS_LSB+:NUM_CLUSTERS];
+  wire [HEAT_SINCE_W-1:0] w_since = w_body_reg[BODY_SINCE_LSB+:HEAT_SINCE_W];
+  wire [HEAT_COUNT_W-1:0] w_gap = w_max - w_second;
+  wire w_many = (w_sharers & (w_sharers - 1'b1)) != {NUM_CLUSTERS{1'b0}};
+  wire w_remote = w_cluster_reg != OWN_CLUSTER;
+
+  wire sharer_fire = cfg_ctrl[2] && w_many && w_gap < t1 && w_since > t2;
+  wire solo_fire = cfg_ctrl[1] && (!w_many || w_gap >= t1) && w_cluster_reg == w_max_cluster;
+
+  reg trig_valid_reg;
+  reg trig_shared_reg;
+  reg [CPN_W-1:0] trig_frame_reg;
+  reg [CLUSTER_W-1:0] trig_cluster_reg;
+  reg [NUM_CLUSTERS-1:0] trig_sharers_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trig_valid_reg <= 1'b0;
+    end else begin
+      trig_valid_reg <= w_check_reg && w_remote && (sharer_fire || solo_fire);
+    end
+    trig_shared_reg <= sharer_fire;
+    trig_frame_reg <= w_frame_reg;
+    trig_cluster_reg <= w_cluster_reg;
+    trig_sharers_reg <= w_sharers;
+  end
+
+  assign trig_valid = trig_valid_reg;
+  assign trig_shared = trig_shared_reg;
+  assign trig_frame = trig_frame_reg;
+  assign trig_cluster = trig_cluster_reg;
+  assign trig_sharers = trig_sharers_reg;
+
+  // Answers
+  reg fc_rsp_valid_reg;
+  reg fc_rsp_ok_reg;
+  reg [CPN_W-1:0] fc_rsp_frame_reg;
+  reg hx_rd_rsp_valid_reg;
+  reg [HEAT_ENTRY_W-1:0] hx_rd_rsp_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fc_rsp_valid_reg <= 1'b0;
+      hx_rd_rsp_valid_reg <= 1'b0;
+    end else begin
+      fc_rsp_valid_reg <= choose_rsp;
+      hx_rd_rsp_valid_reg <= read_rsp;
+    end
+    fc_rsp_ok_reg <= choose_ok;
+    fc_rsp_frame_reg <= choose_frame;
+    hx_rd_rsp_entry_reg <= read_entry;
+  end
+
+  assign fc_rsp_valid = fc_rsp_valid_reg;
+  assign fc_rsp_ok = fc_rsp_ok_reg;
+  assign fc_rsp_frame = fc_rsp_frame_reg;
+  assign hx_rd_rsp_valid = hx_rd_rsp_valid_reg;
+  assign hx_rd_rsp_entry = hx_rd_rsp_entry_reg;
+
+endmodule
