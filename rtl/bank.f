@@ -13,4 +13,10 @@ rtl/bank/zl2_fill_buffer.v
 rtl/bank/zl2_tagdir.v
 rtl/bank/zl2_bank_ingress.v
 rtl/bank/zl2_bank_csr.v
+rtl/heat/zl2_heat_array.v
+rtl/heat/zl2_heat_update.v
+rtl/heat/zl2_heat.v
+rtl/mig/zl2_mig_source.v
+rtl/mig/zl2_mig_dest.v
+rtl/mig/zl2_mig.v
 rtl/bank/zl2_bank.v

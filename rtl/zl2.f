@@ -47,14 +47,21 @@ rtl/bank/zl2_fill_buffer.v
 rtl/bank/zl2_tagdir.v
 rtl/bank/zl2_bank_ingress.v
 rtl/bank/zl2_bank_csr.v
+
+// Swap engine
+rtl/mig/zl2_mig_source.v
+rtl/mig/zl2_mig_dest.v
+rtl/mig/zl2_mig.v
+
 rtl/bank/zl2_bank.v
 
 // Memory bridge
 rtl/mem/zl2_mem_write.v
 rtl/mem/zl2_mem.v
 
-// Register block
+// Register block and migration arbiter
 rtl/csr/zl2_csr.v
+rtl/mig/zl2_mig_arb.v
 
 // Top level
 rtl/top/zl2_top.v

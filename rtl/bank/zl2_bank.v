@@ -42,10 +42,31 @@ module zl2_bank #(
     m_err_valid,
     m_err_cause,
     m_err_addr,
+    arb_req_valid,
+    arb_req_partner,
+    arb_req_forced,
+    arb_rsp_valid,
+    arb_rsp_ok,
+    arb_release,
+    load,
+    s_pin_valid,
+    s_pin_unpin,
+    s_pin_page,
+    s_pin_bank,
+    m_pin_done_valid,
+    m_pin_done_ok,
+    m_pin_done_cause,
+    s_query_valid,
+    s_query_page,
+    m_query_valid,
+    m_query_cpn,
+    m_query_pin,
+    m_query_err,
     init_done
 );
 
   `include "zl2_defs.vh"
+  `include "zl2_mig_msg.vh"
 
   input clk;
   input rst_n;
@@ -62,10 +83,7 @@ module zl2_bank #(
   input m_ring_dat_ready;
   output [DF_W-1:0] m_ring_dat_flit;
   output m_ring_mig_valid;
-  // Migration lane and thresholds are for the swap engine
-  // verilator lint_off UNUSEDSIGNAL
   input m_ring_mig_ready;
-  // verilator lint_on UNUSEDSIGNAL
   output [DF_W-1:0] m_ring_mig_flit;
   input [1:0] s_ring_ctrl_valid;
   input [2*CF_W-1:0] s_ring_ctrl_flit;
@@ -78,13 +96,34 @@ module zl2_bank #(
   output m_sb_valid;
   output [31:0] m_sb_rdata;
   input [31:0] cfg_ctrl;
-  // verilator lint_off UNUSEDSIGNAL
   input [31:0] cfg_thresh;
+  // The rate cap is applied by the migration arbiter
+  // verilator lint_off UNUSEDSIGNAL
   input [15:0] cfg_rate_cap;
   // verilator lint_on UNUSEDSIGNAL
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  output arb_req_valid;
+  output [BANK_W-1:0] arb_req_partner;
+  output arb_req_forced;
+  input arb_rsp_valid;
+  input arb_rsp_ok;
+  output arb_release;
+  output [LOAD_W-1:0] load;
+  input s_pin_valid;
+  input s_pin_unpin;
+  input [PAGE_W-1:0] s_pin_page;
+  input [BANK_W-1:0] s_pin_bank;
+  output m_pin_done_valid;
+  output m_pin_done_ok;
+  output [PIN_CAUSE_W-1:0] m_pin_done_cause;
+  input s_query_valid;
+  input [PAGE_W-1:0] s_query_page;
+  output m_query_valid;
+  output [CPN_W-1:0] m_query_cpn;
+  output m_query_pin;
+  output m_query_err;
   output init_done;
 
   localparam SLOT_COUNT = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK;
@@ -98,6 +137,7 @@ module zl2_bank #(
   reg [1:0] mshr_rsp_valid;
   reg [1:0] mem_valid;
   reg [1:0] tagdir_data_valid;
+  reg [1:0] mig_ctrl_valid;
 
   always @(*) begin : sort_flits
     integer p;
@@ -121,6 +161,11 @@ module zl2_bank #(
       mem_valid[p] = s_ring_data_valid[p] && dop == OP_MEM_DATA;
       tagdir_data_valid[p] = s_ring_data_valid[p] && !mem_valid[p]
           && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_DAT;
+      // Swap control and map acks go to the swap engine, line transfers to
+      // the line mover
+      mig_ctrl_valid[p] = s_ring_data_valid[p] && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_MIG
+          && (dop == OP_MAP_ACK || (dop == OP_MIG
+              && dflit[RING_DATA_W+DH_AUX_LSB+MIG_SUB_LSB+:MIG_SUB_W] < MIG_SUB_DATAPATH_MIN));
     end
   end
 
@@ -228,6 +273,18 @@ module zl2_bank #(
   wire [PAGE_W-1:0] inv_rsp_page;
   wire inv_rsp_no_occupant;
   wire inv_rsp_error;
+  wire tbl_valid;
+  wire tbl_ready;
+  wire [1:0] tbl_op;
+  wire tbl_inverse;
+  wire [CPN_W-1:0] tbl_key;
+  wire [CPN_W-1:0] tbl_value;
+  wire tbl_pin;
+  wire tbl_rsp_valid;
+  wire tbl_rsp_ok;
+  wire [CPN_W-1:0] tbl_rsp_victim_key;
+  wire [CPN_W-1:0] tbl_rsp_victim_value;
+  wire tbl_rsp_pin;
   wire remap_err_valid;
   wire [3:0] remap_err_cause;
   wire [LINE_ADDR_W-1:0] remap_err_addr;
@@ -266,20 +323,18 @@ module zl2_bank #(
       .inv_rsp_page(inv_rsp_page),
       .inv_rsp_no_occupant(inv_rsp_no_occupant),
       .inv_rsp_error(inv_rsp_error),
-      .tbl_valid(1'b0),
-      // Table changes come from the swap engine, which is not present
-      // verilator lint_off PINCONNECTEMPTY
-      .tbl_ready(),
-      .tbl_op(2'd0),
-      .tbl_inverse(1'b0),
-      .tbl_key({CPN_W{1'b0}}),
-      .tbl_value({CPN_W{1'b0}}),
-      .tbl_pin(1'b0),
-      .tbl_rsp_valid(),
-      .tbl_rsp_ok(),
-      .tbl_rsp_victim_key(),
-      .tbl_rsp_victim_value(),
-      // verilator lint_on PINCONNECTEMPTY
+      .tbl_valid(tbl_valid),
+      .tbl_ready(tbl_ready),
+      .tbl_op(tbl_op),
+      .tbl_inverse(tbl_inverse),
+      .tbl_key(tbl_key),
+      .tbl_value(tbl_value),
+      .tbl_pin(tbl_pin),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_ok(tbl_rsp_ok),
+      .tbl_rsp_victim_key(tbl_rsp_victim_key),
+      .tbl_rsp_victim_value(tbl_rsp_victim_value),
+      .tbl_rsp_pin(tbl_rsp_pin),
       .m_err_valid(remap_err_valid),
       .m_err_cause(remap_err_cause),
       .m_err_addr(remap_err_addr)
@@ -513,9 +568,165 @@ module zl2_bank #(
       .m_data(m_ring_dat_flit)
   );
 
-  // The swap engine is not present, so the migration lane stays idle
-  assign m_ring_mig_valid = 1'b0;
-  assign m_ring_mig_flit = {DF_W{1'b0}};
+  // Page counters
+  wire fc_valid;
+  wire fc_ready;
+  wire fc_rsp_valid;
+  wire fc_rsp_ok;
+  wire [CPN_W-1:0] fc_rsp_frame;
+  wire hx_rd_valid;
+  wire [CPN_W-1:0] hx_rd_frame;
+  wire hx_rd_rsp_valid;
+  wire [HEAT_ENTRY_W-1:0] hx_rd_rsp_entry;
+  wire hx_wr_valid;
+  wire [CPN_W-1:0] hx_wr_frame;
+  wire [HEAT_ENTRY_W-1:0] hx_wr_entry;
+  wire hx_pin_valid;
+  wire [CPN_W-1:0] hx_pin_frame;
+  wire hx_pin_value;
+
+  // The tag pipeline does not report accesses yet and the placement unit is
+  // not present, so the counters see no traffic and raise no trigger
+  // verilator lint_off PINCONNECTEMPTY
+  zl2_heat #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_heat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_ctrl(cfg_ctrl),
+      .cfg_thresh(cfg_thresh),
+      .acc_valid(1'b0),
+      .acc_cpn({CPN_W{1'b0}}),
+      .acc_core({CORE_W{1'b0}}),
+      .acc_hit(1'b0),
+      .trig_valid(),
+      .trig_shared(),
+      .trig_frame(),
+      .trig_cluster(),
+      .trig_sharers(),
+      .fc_valid(fc_valid),
+      .fc_ready(fc_ready),
+      .fc_rsp_valid(fc_rsp_valid),
+      .fc_rsp_ok(fc_rsp_ok),
+      .fc_rsp_frame(fc_rsp_frame),
+      .hx_rd_valid(hx_rd_valid),
+      .hx_rd_frame(hx_rd_frame),
+      .hx_rd_rsp_valid(hx_rd_rsp_valid),
+      .hx_rd_rsp_entry(hx_rd_rsp_entry),
+      .hx_wr_valid(hx_wr_valid),
+      .hx_wr_frame(hx_wr_frame),
+      .hx_wr_entry(hx_wr_entry),
+      .hx_pin_valid(hx_pin_valid),
+      .hx_pin_frame(hx_pin_frame),
+      .hx_pin_value(hx_pin_value),
+      .load(load)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Swap engine
+  wire event_migration;
+  wire event_cancel;
+  // The line mover is not present: its command port never takes a command,
+  // so a swap that needs lines moved waits at its first scan
+  // verilator lint_off UNUSEDSIGNAL
+  wire xf_cmd_valid;
+  wire [XF_OP_W-1:0] xf_cmd_op;
+  wire [CPN_W-1:0] xf_cmd_frame;
+  wire [CPN_W-1:0] xf_cmd_partner_frame;
+  wire [EP_W-1:0] xf_cmd_partner_ep;
+  wire [PAGE_W-1:0] xf_cmd_page_out;
+  wire [PAGE_W-1:0] xf_cmd_page_in;
+  wire [LINES_PER_PAGE-1:0] xf_cmd_vector;
+  wire [MIG_COUNT_W-1:0] xf_cmd_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_mig #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_mig (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_ring_valid(mig_ctrl_valid),
+      .s_ring_flit(s_ring_data_flit),
+      .m_ring_valid(m_ring_mig_valid),
+      .m_ring_ready(m_ring_mig_ready),
+      .m_ring_flit(m_ring_mig_flit),
+      .xf_cmd_valid(xf_cmd_valid),
+      .xf_cmd_ready(1'b0),
+      .xf_cmd_op(xf_cmd_op),
+      .xf_cmd_frame(xf_cmd_frame),
+      .xf_cmd_partner_frame(xf_cmd_partner_frame),
+      .xf_cmd_partner_ep(xf_cmd_partner_ep),
+      .xf_cmd_page_out(xf_cmd_page_out),
+      .xf_cmd_page_in(xf_cmd_page_in),
+      .xf_cmd_vector(xf_cmd_vector),
+      .xf_cmd_count(xf_cmd_count),
+      .xf_done_valid(1'b0),
+      .xf_done_ok(1'b0),
+      .xf_done_vector({LINES_PER_PAGE{1'b0}}),
+      .xf_done_count({MIG_COUNT_W{1'b0}}),
+      .mv_valid(1'b0),
+      // verilator lint_off PINCONNECTEMPTY
+      .mv_ready(),
+      // verilator lint_on PINCONNECTEMPTY
+      .mv_frame({CPN_W{1'b0}}),
+      .mv_dest({BANK_W{1'b0}}),
+      .fc_valid(fc_valid),
+      .fc_ready(fc_ready),
+      .fc_rsp_valid(fc_rsp_valid),
+      .fc_rsp_ok(fc_rsp_ok),
+      .fc_rsp_frame(fc_rsp_frame),
+      .hx_rd_valid(hx_rd_valid),
+      .hx_rd_frame(hx_rd_frame),
+      .hx_rd_rsp_valid(hx_rd_rsp_valid),
+      .hx_rd_rsp_entry(hx_rd_rsp_entry),
+      .hx_wr_valid(hx_wr_valid),
+      .hx_wr_frame(hx_wr_frame),
+      .hx_wr_entry(hx_wr_entry),
+      .hx_pin_valid(hx_pin_valid),
+      .hx_pin_frame(hx_pin_frame),
+      .hx_pin_value(hx_pin_value),
+      .arb_req_valid(arb_req_valid),
+      .arb_req_partner(arb_req_partner),
+      .arb_req_forced(arb_req_forced),
+      .arb_rsp_valid(arb_rsp_valid),
+      .arb_rsp_ok(arb_rsp_ok),
+      .arb_release(arb_release),
+      .tbl_valid(tbl_valid),
+      .tbl_ready(tbl_ready),
+      .tbl_op(tbl_op),
+      .tbl_inverse(tbl_inverse),
+      .tbl_key(tbl_key),
+      .tbl_value(tbl_value),
+      .tbl_pin(tbl_pin),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_ok(tbl_rsp_ok),
+      .tbl_rsp_victim_key(tbl_rsp_victim_key),
+      .tbl_rsp_victim_value(tbl_rsp_victim_value),
+      .tbl_rsp_pin(tbl_rsp_pin),
+      .s_pin_valid(s_pin_valid),
+      .s_pin_unpin(s_pin_unpin),
+      .s_pin_page(s_pin_page),
+      .s_pin_bank(s_pin_bank),
+      .m_pin_done_valid(m_pin_done_valid),
+      .m_pin_done_ok(m_pin_done_ok),
+      .m_pin_done_cause(m_pin_done_cause),
+      .s_query_valid(s_query_valid),
+      .s_query_page(s_query_page),
+      .m_query_valid(m_query_valid),
+      .m_query_cpn(m_query_cpn),
+      .m_query_pin(m_query_pin),
+      .m_query_err(m_query_err),
+      .event_migration(event_migration),
+      .event_cancel(event_cancel)
+  );
 
   // Counters and errors
 
@@ -535,6 +746,8 @@ module zl2_bank #(
       .event_ecc_uncorrectable(ecc_uncorrectable),
       .event_tag_parity(event_parity),
       .event_remap_parity(remap_err_valid),
+      .event_migration(event_migration),
+      .event_cancel(event_cancel),
       .init_done(init_done),
       .quarantined(quarantined)
   );

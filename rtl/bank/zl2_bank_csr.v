@@ -20,6 +20,8 @@ module zl2_bank_csr (
     input event_ecc_uncorrectable,
     input event_tag_parity,
     input event_remap_parity,
+    input event_migration,
+    input event_cancel,
     input init_done,
     input quarantined
 );
@@ -40,6 +42,8 @@ module zl2_bank_csr (
   reg [31:0] ecc_corrected_reg;
   reg [31:0] ecc_uncorrectable_reg;
   reg [31:0] parity_reg;
+  reg [31:0] migrations_reg;
+  reg [31:0] cancels_reg;
   reg rsp_valid_reg;
   reg [31:0] rsp_data_reg;
   reg [31:0] read_value;
@@ -54,7 +58,11 @@ module zl2_bank_csr (
       ecc_corrected_reg <= 32'd0;
       ecc_uncorrectable_reg <= 32'd0;
       parity_reg <= 32'd0;
+      migrations_reg <= 32'd0;
+      cancels_reg <= 32'd0;
     end else begin
+      migrations_reg <= migrations_reg + {31'd0, event_migration};
+      cancels_reg <= cancels_reg + {31'd0, event_cancel};
       local_hits_reg <= local_hits_reg + {31'd0, event_local_hit};
       remote_hits_reg <= remote_hits_reg + {31'd0, event_remote_hit};
       misses_reg <= misses_reg + {31'd0, event_miss};
@@ -69,8 +77,8 @@ module zl2_bank_csr (
       R_LOCAL_HITS: read_value = local_hits_reg;
       R_REMOTE_HITS: read_value = remote_hits_reg;
       R_MISSES: read_value = misses_reg;
-      R_MIGRATIONS: read_value = 32'd0;
-      R_CANCELS: read_value = 32'd0;
+      R_MIGRATIONS: read_value = migrations_reg;
+      R_CANCELS: read_value = cancels_reg;
       R_ECC_CORRECTED: read_value = ecc_corrected_reg;
       R_ECC_UNCORRECTABLE: read_value = ecc_uncorrectable_reg;
       R_PARITY: read_value = parity_reg;

@@ -37,6 +37,20 @@ module zl2_csr #(
     s_err_valid,
     s_err_cause,
     s_err_addr,
+    m_pin_valid,
+    m_pin_unpin,
+    m_pin_page,
+    m_pin_bank,
+    s_pin_done_valid,
+    s_pin_done_ok,
+    s_pin_done_cause,
+    m_query_valid,
+    m_query_page,
+    s_query_valid,
+    s_query_cpn,
+    s_query_pin,
+    s_query_err,
+    mig_running,
     init_done,
     irq
 );
@@ -70,6 +84,14 @@ module zl2_csr #(
   localparam [WORD_W-1:0] WORD_ERR_INFO = 14'h00A;
   localparam [WORD_W-1:0] WORD_ERR_ADDR_LO = 14'h00B;
   localparam [WORD_W-1:0] WORD_ERR_ADDR_HI = 14'h00C;
+  localparam [WORD_W-1:0] WORD_PIN_PAGE = 14'h010;
+  localparam [WORD_W-1:0] WORD_PIN_CMD = 14'h011;
+  localparam [WORD_W-1:0] WORD_PIN_STATUS = 14'h012;
+  localparam [WORD_W-1:0] WORD_MAP_QUERY = 14'h013;
+  localparam [WORD_W-1:0] WORD_MAP_RESULT = 14'h014;
+  localparam [WORD_W-1:0] WORD_MAP_FRAME = 14'h015;
+  localparam PIN_UNPIN_BIT = 8;
+  localparam IRQ_PIN_FAILED = 6;
 
   // Bank windows: 0x100 + 0x40 * bank, nine words each
   localparam BANK_WINDOW_W = 4;
@@ -135,6 +157,22 @@ module zl2_csr #(
   input [ERR_SOURCES*ERR_CAUSE_W-1:0] s_err_cause;
   input [ERR_SOURCES*LINE_ADDR_W-1:0] s_err_addr;
 
+  // Pins and page queries, to the page's OS home bank
+  output [NUM_BANKS-1:0] m_pin_valid;
+  output m_pin_unpin;
+  output [PAGE_W-1:0] m_pin_page;
+  output [BANK_W-1:0] m_pin_bank;
+  input [NUM_BANKS-1:0] s_pin_done_valid;
+  input [NUM_BANKS-1:0] s_pin_done_ok;
+  input [NUM_BANKS*PIN_CAUSE_W-1:0] s_pin_done_cause;
+  output [NUM_BANKS-1:0] m_query_valid;
+  output [PAGE_W-1:0] m_query_page;
+  input [NUM_BANKS-1:0] s_query_valid;
+  input [NUM_BANKS*CPN_W-1:0] s_query_cpn;
+  input [NUM_BANKS-1:0] s_query_pin;
+  input [NUM_BANKS-1:0] s_query_err;
+  input mig_running;
+
   input init_done;
   output irq;
 
@@ -154,7 +192,8 @@ module zl2_csr #(
     begin
       case (word)
         WORD_CONFIG, WORD_STATUS, WORD_CTRL, WORD_THRESH, WORD_RATE_CAP, WORD_IRQ_STATUS,
-            WORD_IRQ_ENABLE, WORD_ERR_INFO, WORD_ERR_ADDR_LO, WORD_ERR_ADDR_HI:
+            WORD_IRQ_ENABLE, WORD_ERR_INFO, WORD_ERR_ADDR_LO, WORD_ERR_ADDR_HI, WORD_PIN_PAGE,
+            WORD_PIN_CMD, WORD_PIN_STATUS, WORD_MAP_QUERY, WORD_MAP_RESULT, WORD_MAP_FRAME:
         is_global_word = 1'b1;
         default: is_global_word = 1'b0;
       endcase
@@ -313,10 +352,11 @@ module zl2_csr #(
 
   // clk side
 
-  localparam [1:0] C_IDLE = 2'd0;
-  localparam [1:0] C_BANK = 2'd1;
-  localparam [1:0] C_ACK = 2'd2;
-  localparam [1:0] C_DROP = 2'd3;
+  localparam [2:0] C_IDLE = 3'd0;
+  localparam [2:0] C_BANK = 3'd1;
+  localparam [2:0] C_ACK = 3'd2;
+  localparam [2:0] C_DROP = 3'd3;
+  localparam [2:0] C_QUERY = 3'd4;
 
   wire ping_sync;
   wire request_sync;
@@ -331,8 +371,8 @@ module zl2_csr #(
       .q({ping_sync, request_sync})
   );
 
-  reg [1:0] c_state_reg;
-  reg [1:0] c_state_next;
+  reg [2:0] c_state_reg;
+  reg [2:0] c_state_next;
   reg armed_reg;
   reg [BANK_W-1:0] target_bank_reg;
 
@@ -371,6 +411,27 @@ module zl2_csr #(
   wire bank_start = serve && request_is_bank;
   wire bank_answer = c_state_reg == C_BANK && sb_answer_valid_reg[target_bank_reg];
 
+  // A page query holds its APB write until the answer is in, so a read of
+  // MAP_RESULT right after it sees DONE. A pin command completes at once and
+  // is refused while one is running.
+  reg pin_busy_reg;
+  wire pin_fail_event;
+  reg [PAGE_W-1:0] pin_page_reg;
+  reg pin_done_reg;
+  reg pin_failed_reg;
+  reg [PIN_CAUSE_W-1:0] pin_cause_reg;
+  reg map_done_reg;
+  reg [PAGE_W-1:0] map_page_reg;
+  reg [CPN_W-1:0] map_cpn_reg;
+  reg map_pin_reg;
+  reg map_err_reg;
+  reg running_reg;
+  wire query_start = serve && request_write_reg && request_word_reg == WORD_MAP_QUERY;
+  wire pin_start = serve && request_write_reg && request_word_reg == WORD_PIN_CMD && !pin_busy_reg;
+  wire pin_refused = serve && request_write_reg && request_word_reg == WORD_PIN_CMD && pin_busy_reg;
+  reg query_answer_reg;
+  wire query_answer = c_state_reg == C_QUERY && query_answer_reg;
+
   // Read value of the global registers
   reg [APB_DATA_W-1:0] global_value;
 
@@ -378,7 +439,7 @@ module zl2_csr #(
     global_value = {APB_DATA_W{1'b0}};
     case (request_word_reg)
       WORD_CONFIG: global_value = CONFIG_VALUE;
-      WORD_STATUS: global_value[0] = alive_reg;
+      WORD_STATUS: global_value[1:0] = {running_reg, alive_reg};
       WORD_CTRL: global_value[3:0] = ctrl_reg;
       WORD_THRESH: global_value = {16'd0, t2_reg, 2'd0, t1_reg};
       WORD_RATE_CAP: global_value[RATE_CAP_W-1:0] = rate_cap_reg;
@@ -391,6 +452,21 @@ module zl2_csr #(
       end
       WORD_ERR_ADDR_LO: global_value = {err_line_reg[25:0], {LINE_OFFSET_W{1'b0}}};
       WORD_ERR_ADDR_HI: global_value[11:0] = err_line_reg[LINE_ADDR_W-1:26];
+      WORD_PIN_PAGE: global_value = pin_page_reg;
+      WORD_PIN_STATUS: begin
+        global_value[0] = pin_busy_reg;
+        global_value[1] = pin_done_reg;
+        global_value[2] = pin_failed_reg;
+        global_value[7:4] = pin_cause_reg;
+      end
+      WORD_MAP_RESULT: begin
+        global_value[0] = map_done_reg;
+        global_value[1] = map_done_reg && map_cpn_reg != {1'b0, map_page_reg};
+        global_value[2] = map_pin_reg;
+        global_value[3] = map_err_reg;
+        global_value[16] = map_cpn_reg[CPN_W-1];
+      end
+      WORD_MAP_FRAME: global_value = map_cpn_reg[PAGE_W-1:0];
       default: global_value = {APB_DATA_W{1'b0}};
     endcase
   end
@@ -402,7 +478,14 @@ module zl2_csr #(
       C_IDLE: begin
         if (bank_start) begin
           c_state_next = C_BANK;
+        end else if (query_start) begin
+          c_state_next = C_QUERY;
         end else if (accept) begin
+          c_state_next = C_ACK;
+        end
+      end
+      C_QUERY: begin
+        if (query_answer) begin
           c_state_next = C_ACK;
         end
       end
@@ -454,8 +537,11 @@ module zl2_csr #(
       ready_reg <= c_state_next == C_IDLE && !request_sync;
       ack_reg   <= c_state_next == C_ACK;
 
-      if (accept && !bank_start) begin
-        answer_error_reg <= !serve || !request_is_global;
+      if (query_answer) begin
+        answer_error_reg <= 1'b0;
+        answer_data_reg <= {APB_DATA_W{1'b0}};
+      end else if (accept && !bank_start && !query_start) begin
+        answer_error_reg <= !serve || !request_is_global || pin_refused;
         answer_data_reg <= (serve && request_is_global && !request_write_reg) ? global_value
                                                                               : {APB_DATA_W{1'b0}};
       end else if (bank_answer) begin
@@ -593,7 +679,8 @@ module zl2_csr #(
 
       // An event in the cycle of a clear wins over the clear
       irq_status_reg <= (write_irq_status ? irq_status_reg & ~request_wdata_reg[IRQ_BITS-1:0]
-                                          : irq_status_reg) | irq_set;
+                                          : irq_status_reg) | irq_set
+          | ({{(IRQ_BITS - 1) {1'b0}}, pin_fail_event} << IRQ_PIN_FAILED);
 
       if (!err_info_kept && first_found) begin
         err_info_valid_reg <= 1'b1;
@@ -608,6 +695,130 @@ module zl2_csr #(
       end
     end
   end
+
+  // Pin and page-query registers, and their side-band to the page's home
+
+  reg [NUM_BANKS-1:0] pin_valid_reg;
+  reg pin_unpin_reg;
+  reg [BANK_W-1:0] pin_bank_reg;
+  reg [NUM_BANKS-1:0] query_valid_reg;
+  reg [NUM_BANKS-1:0] pin_answer_valid_reg;
+  reg [NUM_BANKS-1:0] pin_answer_ok_reg;
+  reg [NUM_BANKS*PIN_CAUSE_W-1:0] pin_answer_cause_reg;
+  reg [NUM_BANKS-1:0] query_answer_valid_reg;
+  reg [NUM_BANKS*CPN_W-1:0] query_answer_cpn_reg;
+  reg [NUM_BANKS-1:0] query_answer_pin_reg;
+  reg [NUM_BANKS-1:0] query_answer_err_reg;
+
+  wire [BANK_W-1:0] pin_home = pin_page_reg[BANK_W-1:0];
+  wire [BANK_W-1:0] query_home = request_wdata_reg[BANK_W-1:0];
+
+  // Only one pin and one query run at a time, so at most one answer is up
+  reg pin_answer_ok;
+  reg [PIN_CAUSE_W-1:0] pin_answer_cause;
+  reg [CPN_W-1:0] query_answer_cpn;
+  reg query_answer_pin;
+  reg query_answer_err;
+
+  always @(*) begin : answers
+    integer answer;
+    pin_answer_ok = 1'b0;
+    pin_answer_cause = PIN_CAUSE_NONE;
+    query_answer_cpn = {CPN_W{1'b0}};
+    query_answer_pin = 1'b0;
+    query_answer_err = 1'b0;
+    for (answer = 0; answer < NUM_BANKS; answer = answer + 1) begin
+      if (pin_answer_valid_reg[answer]) begin
+        pin_answer_ok = pin_answer_ok_reg[answer];
+        pin_answer_cause = pin_answer_cause_reg[answer*PIN_CAUSE_W+:PIN_CAUSE_W];
+      end
+      if (query_answer_valid_reg[answer]) begin
+        query_answer_cpn = query_answer_cpn_reg[answer*CPN_W+:CPN_W];
+        query_answer_pin = query_answer_pin_reg[answer];
+        query_answer_err = query_answer_err_reg[answer];
+      end
+    end
+  end
+
+  wire pin_finished = pin_busy_reg && |pin_answer_valid_reg;
+  assign pin_fail_event = pin_finished && !pin_answer_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_page_reg <= {PAGE_W{1'b0}};
+      pin_busy_reg <= 1'b0;
+      pin_done_reg <= 1'b0;
+      pin_failed_reg <= 1'b0;
+      pin_cause_reg <= PIN_CAUSE_NONE;
+      map_done_reg <= 1'b0;
+      map_page_reg <= {PAGE_W{1'b0}};
+      map_cpn_reg <= {CPN_W{1'b0}};
+      map_pin_reg <= 1'b0;
+      map_err_reg <= 1'b0;
+      query_answer_reg <= 1'b0;
+      running_reg <= 1'b0;
+      pin_valid_reg <= {NUM_BANKS{1'b0}};
+      query_valid_reg <= {NUM_BANKS{1'b0}};
+      pin_answer_valid_reg <= {NUM_BANKS{1'b0}};
+      query_answer_valid_reg <= {NUM_BANKS{1'b0}};
+    end else begin
+      running_reg <= mig_running;
+      pin_answer_valid_reg <= s_pin_done_valid;
+      query_answer_valid_reg <= s_query_valid;
+      pin_valid_reg <= pin_start ? {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << pin_home
+                                 : {NUM_BANKS{1'b0}};
+      query_valid_reg <= query_start ? {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << query_home
+                                     : {NUM_BANKS{1'b0}};
+
+      if (global_write && request_word_reg == WORD_PIN_PAGE) begin
+        pin_page_reg <= request_wdata_reg;
+      end
+      if (pin_start) begin
+        pin_busy_reg <= 1'b1;
+        pin_done_reg <= 1'b0;
+        pin_failed_reg <= 1'b0;
+        pin_cause_reg <= PIN_CAUSE_NONE;
+      end else if (pin_finished) begin
+        pin_busy_reg <= 1'b0;
+        pin_done_reg <= pin_answer_ok;
+        pin_failed_reg <= !pin_answer_ok;
+        pin_cause_reg <= pin_answer_ok ? PIN_CAUSE_NONE : pin_answer_cause;
+      end
+
+      if (query_start) begin
+        map_done_reg <= 1'b0;
+        map_page_reg <= request_wdata_reg;
+      end
+      if (c_state_reg == C_QUERY && |query_answer_valid_reg) begin
+        query_answer_reg <= 1'b1;
+        map_done_reg <= 1'b1;
+        map_cpn_reg <= query_answer_cpn;
+        map_pin_reg <= query_answer_pin;
+        map_err_reg <= query_answer_err;
+      end else if (c_state_reg != C_QUERY) begin
+        query_answer_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pin_start) begin
+      pin_unpin_reg <= request_wdata_reg[PIN_UNPIN_BIT];
+      pin_bank_reg <= request_wdata_reg[BANK_W-1:0];
+    end
+    pin_answer_ok_reg <= s_pin_done_ok;
+    pin_answer_cause_reg <= s_pin_done_cause;
+    query_answer_cpn_reg <= s_query_cpn;
+    query_answer_pin_reg <= s_query_pin;
+    query_answer_err_reg <= s_query_err;
+  end
+
+  assign m_pin_valid = pin_valid_reg;
+  assign m_pin_unpin = pin_unpin_reg;
+  assign m_pin_page = pin_page_reg;
+  assign m_pin_bank = pin_bank_reg;
+  assign m_query_valid = query_valid_reg;
+  assign m_query_page = map_page_reg;
 
   assign cfg_ctrl = {28'd0, ctrl_reg};
   assign cfg_thresh = {16'd0, t2_reg, 2'd0, t1_reg};

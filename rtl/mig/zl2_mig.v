@@ -617,14 +617,23 @@ module zl2_mig #(
     end
   end
 
-  assign hx_rd_valid = hx_rd_source || hx_rd_dest;
+  // The counter unit takes one command per cycle: a read, then a write,
+  // then a pin
+  wire hx_any_read = hx_rd_source || hx_rd_dest;
+  wire hx_wr_source = !hx_any_read && source_hx_wr_valid;
+  wire hx_wr_dest = !hx_any_read && !source_hx_wr_valid && dest_hx_wr_valid;
+  wire hx_any_write = hx_wr_source || hx_wr_dest;
+  wire hx_pin_source = !hx_any_read && !hx_any_write && source_hx_pin_valid;
+  wire hx_pin_dest = !hx_any_read && !hx_any_write && !source_hx_pin_valid && dest_hx_pin_valid;
+
+  assign hx_rd_valid = hx_any_read;
   assign hx_rd_frame = hx_rd_source ? source_hx_rd_frame : dest_hx_rd_frame;
-  assign hx_wr_valid = source_hx_wr_valid || dest_hx_wr_valid;
-  assign hx_wr_frame = source_hx_wr_valid ? source_hx_wr_frame : dest_hx_wr_frame;
-  assign hx_wr_entry = source_hx_wr_valid ? source_hx_wr_entry : dest_hx_wr_entry;
-  assign hx_pin_valid = source_hx_pin_valid || dest_hx_pin_valid;
-  assign hx_pin_frame = source_hx_pin_valid ? source_hx_pin_frame : dest_hx_pin_frame;
-  assign hx_pin_value = source_hx_pin_valid ? source_hx_pin_value : 1'b1;
+  assign hx_wr_valid = hx_any_write;
+  assign hx_wr_frame = hx_wr_source ? source_hx_wr_frame : dest_hx_wr_frame;
+  assign hx_wr_entry = hx_wr_source ? source_hx_wr_entry : dest_hx_wr_entry;
+  assign hx_pin_valid = hx_pin_source || hx_pin_dest;
+  assign hx_pin_frame = hx_pin_source ? source_hx_pin_frame : dest_hx_pin_frame;
+  assign hx_pin_value = hx_pin_source ? source_hx_pin_value : 1'b1;
 
   // Table-port sharing, one operation in flight
   assign grant_holder = holder_tbl;
@@ -918,11 +927,11 @@ module zl2_mig #(
       .hx_rd_rsp_valid(hx_owner_reg == HX_SOURCE && hx_rd_rsp_valid),
       .hx_rd_rsp_entry(hx_rd_rsp_entry),
       .hx_wr_valid(source_hx_wr_valid),
-      .hx_wr_ready(1'b1),
+      .hx_wr_ready(hx_wr_source),
       .hx_wr_frame(source_hx_wr_frame),
       .hx_wr_entry(source_hx_wr_entry),
       .hx_pin_valid(source_hx_pin_valid),
-      .hx_pin_ready(1'b1),
+      .hx_pin_ready(hx_pin_source),
       .hx_pin_frame(source_hx_pin_frame),
       .hx_pin_value(source_hx_pin_value),
       .arb_req_valid(arb_req_valid),
@@ -1002,11 +1011,11 @@ module zl2_mig #(
       .hx_rd_rsp_valid(hx_owner_reg == HX_DEST && hx_rd_rsp_valid),
       .hx_rd_rsp_entry(hx_rd_rsp_entry),
       .hx_wr_valid(dest_hx_wr_valid),
-      .hx_wr_ready(!source_hx_wr_valid),
+      .hx_wr_ready(hx_wr_dest),
       .hx_wr_frame(dest_hx_wr_frame),
       .hx_wr_entry(dest_hx_wr_entry),
       .hx_pin_valid(dest_hx_pin_valid),
-      .hx_pin_ready(!source_hx_pin_valid),
+      .hx_pin_ready(hx_pin_dest),
       .hx_pin_frame(dest_hx_pin_frame),
       .victim_valid(dest_victim),
       .event_migration(dest_migration)

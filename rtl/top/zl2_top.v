@@ -365,6 +365,54 @@ module zl2_top #(
   wire [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
   wire [ERR_SOURCES*LINE_ADDR_W-1:0] err_addr;
 
+  // Migration permits, pins and page queries
+  wire [NUM_BANKS-1:0] arb_req_valid;
+  wire [NUM_BANKS*BANK_W-1:0] arb_req_partner;
+  wire [NUM_BANKS-1:0] arb_req_forced;
+  wire [NUM_BANKS-1:0] arb_rsp_valid;
+  wire [NUM_BANKS-1:0] arb_rsp_ok;
+  wire [NUM_BANKS-1:0] arb_release;
+  wire [NUM_BANKS*LOAD_W-1:0] bank_load;
+  // Read by the placement units, which are not present yet
+  // verilator lint_off UNUSEDSIGNAL
+  wire [NUM_BANKS*LOAD_W-1:0] load_vector;
+  // verilator lint_on UNUSEDSIGNAL
+  wire mig_running;
+  wire [NUM_BANKS-1:0] pin_valid;
+  wire pin_unpin;
+  wire [PAGE_W-1:0] pin_page;
+  wire [BANK_W-1:0] pin_bank;
+  wire [NUM_BANKS-1:0] pin_done_valid;
+  wire [NUM_BANKS-1:0] pin_done_ok;
+  wire [NUM_BANKS*PIN_CAUSE_W-1:0] pin_done_cause;
+  wire [NUM_BANKS-1:0] query_valid;
+  wire [PAGE_W-1:0] query_page;
+  wire [NUM_BANKS-1:0] query_answer_valid;
+  wire [NUM_BANKS*CPN_W-1:0] query_answer_cpn;
+  wire [NUM_BANKS-1:0] query_answer_pin;
+  wire [NUM_BANKS-1:0] query_answer_err;
+
+  zl2_mig_arb #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_mig_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(arb_req_valid),
+      .s_req_partner(arb_req_partner),
+      .s_req_forced(arb_req_forced),
+      .m_rsp_valid(arb_rsp_valid),
+      .m_rsp_ok(arb_rsp_ok),
+      .s_release(arb_release),
+      .s_load(bank_load),
+      .m_load(load_vector),
+      .cfg_ctrl(cfg_ctrl),
+      .cfg_rate_cap(cfg_rate_cap),
+      .running(mig_running)
+  );
+
   // Init sweep
   wire [NUM_BANKS-1:0] bank_init_done;
   reg init_done_all_reg;
@@ -555,6 +603,26 @@ module zl2_top #(
           .m_err_valid(err_valid[bank]),
           .m_err_cause(err_cause[bank*ERR_CAUSE_W+:ERR_CAUSE_W]),
           .m_err_addr(err_addr[bank*LINE_ADDR_W+:LINE_ADDR_W]),
+          .arb_req_valid(arb_req_valid[bank]),
+          .arb_req_partner(arb_req_partner[bank*BANK_W+:BANK_W]),
+          .arb_req_forced(arb_req_forced[bank]),
+          .arb_rsp_valid(arb_rsp_valid[bank]),
+          .arb_rsp_ok(arb_rsp_ok[bank]),
+          .arb_release(arb_release[bank]),
+          .load(bank_load[bank*LOAD_W+:LOAD_W]),
+          .s_pin_valid(pin_valid[bank]),
+          .s_pin_unpin(pin_unpin),
+          .s_pin_page(pin_page),
+          .s_pin_bank(pin_bank),
+          .m_pin_done_valid(pin_done_valid[bank]),
+          .m_pin_done_ok(pin_done_ok[bank]),
+          .m_pin_done_cause(pin_done_cause[bank*PIN_CAUSE_W+:PIN_CAUSE_W]),
+          .s_query_valid(query_valid[bank]),
+          .s_query_page(query_page),
+          .m_query_valid(query_answer_valid[bank]),
+          .m_query_cpn(query_answer_cpn[bank*CPN_W+:CPN_W]),
+          .m_query_pin(query_answer_pin[bank]),
+          .m_query_err(query_answer_err[bank]),
           .init_done(bank_init_done[bank])
       );
     end
@@ -740,6 +808,20 @@ module zl2_top #(
       .s_err_valid(err_valid),
       .s_err_cause(err_cause),
       .s_err_addr(err_addr),
+      .m_pin_valid(pin_valid),
+      .m_pin_unpin(pin_unpin),
+      .m_pin_page(pin_page),
+      .m_pin_bank(pin_bank),
+      .s_pin_done_valid(pin_done_valid),
+      .s_pin_done_ok(pin_done_ok),
+      .s_pin_done_cause(pin_done_cause),
+      .m_query_valid(query_valid),
+      .m_query_page(query_page),
+      .s_query_valid(query_answer_valid),
+      .s_query_cpn(query_answer_cpn),
+      .s_query_pin(query_answer_pin),
+      .s_query_err(query_answer_err),
+      .mig_running(mig_running),
       .init_done(init_done_all_reg),
       .irq(irq)
   );

@@ -26,13 +26,21 @@ IRQ_ENABLE = 0x024
 ERR_INFO = 0x028
 ERR_ADDR_LO = 0x02C
 ERR_ADDR_HI = 0x030
+PIN_PAGE = 0x040
+PIN_CMD = 0x044
+PIN_STATUS = 0x048
+MAP_QUERY = 0x04C
+MAP_RESULT = 0x050
+MAP_FRAME = 0x054
 BANK_BASE = 0x100
 BANK_STRIDE = 0x40
 BANK_WORDS = 9
 
 ID_VALUE = 0x5A4C3200
 VERSION_VALUE = 0x00010000
-WRITABLE = {CTRL: 0xF, THRESH: 0xFF3F, RATE_CAP: 0xFFFF, IRQ_ENABLE: 0x7F}
+WRITABLE = {CTRL: 0xF, THRESH: 0xFF3F, RATE_CAP: 0xFFFF, IRQ_ENABLE: 0x7F, PIN_PAGE: 0xFFFFFFFF}
+# Read as zero until a pin or a query has run; the random tests never start one
+PIN_QUERY_READS = {PIN_CMD, PIN_STATUS, MAP_QUERY, MAP_RESULT, MAP_FRAME}
 
 
 class RegisterModel:
@@ -47,7 +55,7 @@ class RegisterModel:
         self.reset()
 
     def reset(self):
-        self.regs = {CTRL: 0xE, THRESH: (32 << 8) | 8, RATE_CAP: 256, IRQ_ENABLE: 0}
+        self.regs = {CTRL: 0xE, THRESH: (32 << 8) | 8, RATE_CAP: 256, IRQ_ENABLE: 0, PIN_PAGE: 0}
         self.irq_status = 0
         self.err_valid = False
         self.err_source = 0
@@ -58,7 +66,7 @@ class RegisterModel:
         addr &= 0xFFFC
         if addr in (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
             return True
-        if addr in WRITABLE:
+        if addr in WRITABLE or addr in PIN_QUERY_READS:
             return True
         return self.bank_of(addr) is not None
 
@@ -90,6 +98,8 @@ class RegisterModel:
             return (self.err_line << 6) & 0xFFFFFFFF
         if addr == ERR_ADDR_HI:
             return (self.err_line << 6) >> 32
+        if addr in PIN_QUERY_READS:
+            return 0
         bank, word = self.bank_of(addr)
         return self.bank_values[bank][word]
 
@@ -268,6 +278,9 @@ async def start(dut, seed, init_delay=20):
     dut.s_err_valid.value = 0
     dut.s_err_cause.value = 0
     dut.s_err_addr.value = 0
+    for name in ("s_pin_done_valid", "s_pin_done_ok", "s_pin_done_cause", "s_query_valid", "s_query_cpn",
+                 "s_query_pin", "s_query_err", "mig_running"):
+        getattr(dut, name).value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, clk_ps, unit="ps").start())
     cocotb.start_soon(Clock(dut.pclk, pclk_ps, unit="ps").start())
@@ -492,7 +505,7 @@ async def test_random_mix(dut):
     bench = await start(dut, 6)
     rng = bench.rng
     addrs = [ID, VERSION, CONFIG, STATUS, CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE,
-             ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, 0x01C, 0x040]
+             ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, 0x01C, 0x03C, PIN_PAGE]
     for _ in range(150):
         choice = rng.random()
         if choice < 0.1:
@@ -535,3 +548,78 @@ async def test_short_clk_reset(dut):
         await RisingEdge(dut.pclk)
     await check_read(bench, BANK_BASE + BANK_STRIDE + 12)
     await check_read(bench, CTRL)
+
+
+async def pin_query_banks(bench, pins, queries, answers):
+    """Home banks of the pin and query side-band: record each command and answer it from answers."""
+    dut = bench.dut
+    banks = bench.banks
+    while True:
+        await FallingEdge(dut.clk)
+        dut.s_pin_done_valid.value = 0
+        dut.s_query_valid.value = 0
+        pin = int(dut.m_pin_valid.value)
+        if pin:
+            pins.append((pin, int(dut.m_pin_page.value), int(dut.m_pin_bank.value), int(dut.m_pin_unpin.value)))
+        query = int(dut.m_query_valid.value)
+        if query:
+            queries.append((query, int(dut.m_query_page.value)))
+            bank = query.bit_length() - 1
+            cpn, pinned, err = answers["query"]
+            for _ in range(3):
+                await FallingEdge(dut.clk)
+            dut.s_query_valid.value = 1 << bank
+            dut.s_query_cpn.value = cpn << (33 * bank)
+            dut.s_query_pin.value = pinned << bank
+            dut.s_query_err.value = err << bank
+        if answers.get("pin") is not None and pins:
+            bank, ok, cause = answers.pop("pin")
+            dut.s_pin_done_valid.value = 1 << bank
+            dut.s_pin_done_ok.value = ok << bank
+            dut.s_pin_done_cause.value = cause << (4 * bank)
+
+
+@cocotb.test()
+async def test_pins_and_queries(dut):
+    """PIN_CMD reaches the page's home bank, a second command waits for BUSY to fall, the answer sets
+    PIN_STATUS and on failure IRQ_STATUS bit 6; MAP_QUERY returns the home bank's answer."""
+    bench = await start(dut, 9)
+    banks = bench.banks
+    pins, queries, answers = [], [], {"query": (0, 0, 0)}
+    cocotb.start_soon(pin_query_banks(bench, pins, queries, answers))
+    page = 0x12345 | (banks - 1)
+    assert (await raw_access(dut, PIN_PAGE, True, page))[0] == 0
+    assert (await raw_access(dut, PIN_PAGE))[1] == page
+    assert (await raw_access(dut, PIN_CMD, True, 2 | (1 << 8)))[0] == 0
+    status = (await raw_access(dut, PIN_STATUS))[1]
+    assert status == 1, f"PIN_STATUS {status:#x} while busy"
+    assert len(pins) == 1 and pins[0] == (1 << (banks - 1), page, 2 % banks, 1), pins
+    # a second command while busy is refused and sends nothing
+    assert (await raw_access(dut, PIN_CMD, True, 1))[0] == 1
+    assert len(pins) == 1
+    answers["pin"] = (1, 0, 2)
+    for _ in range(20):
+        await RisingEdge(dut.pclk)
+    status = (await raw_access(dut, PIN_STATUS))[1]
+    assert status == (2 << 4) | 4, f"PIN_STATUS {status:#x} after a failure"
+    irq_status = (await raw_access(dut, IRQ_STATUS))[1]
+    assert irq_status >> 6 & 1, "pin failure did not set IRQ_STATUS bit 6"
+    # a pin that succeeds clears FAILED
+    assert (await raw_access(dut, PIN_CMD, True, 0))[0] == 0
+    assert (await raw_access(dut, PIN_STATUS))[1] == 1
+    answers["pin"] = (0, 1, 0)
+    for _ in range(20):
+        await RisingEdge(dut.pclk)
+    assert (await raw_access(dut, PIN_STATUS))[1] == 2
+
+    # queries: identity, moved and pinned, parity error
+    for cpn, pinned, err in [(page, 0, 0), ((1 << 32) | 0xABC1, 1, 0), (0, 0, 1)]:
+        answers["query"] = (cpn, pinned, err)
+        qpage = page if cpn != 0 else 0x777
+        assert (await raw_access(dut, MAP_QUERY, True, qpage))[0] == 0
+        assert queries[-1] == (1 << (qpage % banks), qpage)
+        result = (await raw_access(dut, MAP_RESULT))[1]
+        moved = int(cpn != qpage)
+        want = 1 | (moved << 1) | (pinned << 2) | (err << 3) | ((cpn >> 32) << 16)
+        assert result == want, f"MAP_RESULT {result:#x} expected {want:#x}"
+        assert (await raw_access(dut, MAP_FRAME))[1] == cpn & 0xFFFFFFFF
