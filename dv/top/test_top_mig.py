@@ -30,10 +30,10 @@ CONFIGS = {
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
-# Every entry needs the swap engine, the arbiter and the pin registers,
-# which are not in the design yet
-NOT_BUILT = "page migration (swap engine, arbiter, pin registers) is not integrated yet"
-needs_migration = pytest.mark.xfail(strict=True, reason=NOT_BUILT)
+# A pin to another bank stays BUSY for good in this version (the line mover
+# is not in the design yet), and each of these entries needs one
+SWAP_HANGS = "a pin that needs a swap between two banks never ends: PIN_STATUS stays BUSY"
+needs_migration = pytest.mark.xfail(strict=True, reason=SWAP_HANGS)
 
 
 def build(config):
@@ -93,6 +93,10 @@ def run_mig(name, config, testcases, seed=1, seeds=(), scale=None):
     total, failed = get_results(results)
     assert total > 0, f"{name}: no test ran"
     assert failed == 0, f"{name}: {failed} of {total} tests failed"
+
+
+def test_mig_in_place():
+    run_mig("mig_in_place", "b4_64k", ["test_pin_in_place"], seed=20)
 
 
 @needs_migration

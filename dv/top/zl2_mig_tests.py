@@ -274,6 +274,68 @@ async def test_pin_same_bank_and_busy(dut):
 
 
 @cocotb.test()
+async def test_pin_in_place(dut):
+    bench = Bench(dut, SEED + 13, capacity=5)
+    geometry = bench.geometry
+    addresses = address_set(bench, pages_per_bank=3)
+    pages = pages_of(addresses)
+    await bench.start(memory_pages=pages)
+    await bench.reg_write(regs.IRQ_ENABLE, 1 << regs.IRQ_PIN_FAILED)
+    bench.random_traffic(addresses, rate=0.3, stores=0.45, evictions=0.08)
+    for number, page in enumerate(pages[::2]):
+        home = geometry.home_bank(page << 12)
+        other = (home + 1 + number % (geometry.num_banks - 1)) % geometry.num_banks
+
+        # In place: the bit is set and nothing moves
+        if number % 2:
+            await bench.pin_start(page, home)
+            await bench.reg_write(regs.PIN_CMD, other, error=True)
+            status = await bench.pin_wait()
+            if not is_done(status):
+                bench.fail(f"pin of page {page:#x} in place failed with cause {cause_of(status)}")
+            bench.model.pages.pin_done(page, home, await bench.map_query(page))
+        else:
+            await bench.pin_checked(page, home, expect="done")
+        if bench.model.pages.frame_of(page) != page:
+            bench.fail(f"pin of page {page:#x} to its own bank moved it")
+
+        # Elsewhere while pinned: cause 3, the page stays, irq follows IRQ_ENABLE
+        if number == 0:
+            status, _, _ = await bench.pin(page, other)
+            bench.model.pages.pin_failed(page, await bench.map_query(page))
+            irq = await bench.reg_read(regs.IRQ_STATUS)
+            if is_done(status) or not irq >> regs.IRQ_PIN_FAILED & 1 or not int(dut.irq.value):
+                bench.fail(f"failed pin: PIN_STATUS {status:#x}, IRQ_STATUS {irq:#x}, irq {int(dut.irq.value)}, "
+                           f"expected FAILED, bit 6 and irq high")
+            await bench.reg_write(regs.IRQ_STATUS, 1 << regs.IRQ_PIN_FAILED)
+            await bench.clk_cycles(8)
+            if int(dut.irq.value):
+                bench.fail("irq still high after IRQ_STATUS bit 6 was cleared")
+        else:
+            status = await bench.pin_checked(page, other, expect="failed")
+        if cause_of(status) != regs.PIN_CAUSE_PINNED:
+            bench.fail(f"pin of page {page:#x}, pinned to bank {home}, to bank {other}: cause "
+                       f"{cause_of(status)}, expected {regs.PIN_CAUSE_PINNED}")
+        if bench.model.pages.is_pinned(page):
+            await bench.pin_checked(page, home, unpin=True, expect="done")
+        answer = await bench.map_query(page)
+        bench.model.pages.check_answer(page, answer)
+    await bench.clk_cycles(200)
+    bench.stop_traffic()
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps(pages)
+    await bench.read_back(addresses)
+    await bench.drain()
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if any(migrations):
+        bench.fail(f"BANK_MIGRATIONS {migrations} after pins that only set the bit, with migration disabled")
+    record("pin_in_place", {"build": geometry.parameters(), "pins": len(bench.pin_log),
+                            "notes": bench.model.pages.notes})
+    finish(bench, "pin_in_place")
+
+
+@cocotb.test()
 async def test_partial_frame(dut):
     bench = await new_bench(dut, SEED + 2, capacity=24)
     geometry = bench.geometry
