@@ -35,8 +35,8 @@ First review
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
      - top test_r1_farthest_pair (4 banks, and 16 banks in a slow entry);
-       written, not run on an integrated swap engine yet, marked as an
-       expected failure
+       fails at 4 banks because the pin never ends, marked as an expected
+       failure; not run at 16 banks
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -49,9 +49,9 @@ First review
      - requirement missed
      - Parked requests handed to the partner and replayed from a 16-entry
        handoff buffer.
-     - top test_r3_sixteen_parked, not run on an integrated swap engine yet
-       and marked as an expected failure; model check msg_swap covers the
-       handoff order
+     - top test_r3_sixteen_parked, fails because the pin never ends, marked
+       as an expected failure; model check msg_swap covers the handoff
+       order
    * - R4
      - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
        smaller banks.
@@ -100,8 +100,8 @@ First review
      - A page pinned away from home is homed again by a remap eviction.
      - requirement missed
      - Pin bit mirrored in the forward entry, pinned mappings never victims.
-     - remap pin protection test; top test_r10_pinned_not_homed, not run on
-       an integrated swap engine yet and marked as an expected failure
+     - remap pin protection test; top test_r10_pinned_not_homed fails
+       because its first pin never ends, marked as an expected failure
    * - R11
      - A phantom frame reused after its counter entry left still holds a
        real page.
@@ -114,8 +114,8 @@ First review
      - livelock
      - The homing swap brings the frame's own page back.
      - remap full-set refusal names the victim; top
-       test_r12_inverse_set_full, not run on an integrated swap engine yet
-       and marked as an expected failure
+       test_r12_inverse_set_full fails because its first pin never ends,
+       marked as an expected failure
    * - R13
      - A dirty line evicted through one bridge and refilled through another
        reaches memory out of order.

@@ -55,7 +55,8 @@ Targets
    * - swap service within 300 cycles, other pages within 8 cycles
      - not measured yet. The tests are written (test_swap_latency,
        test_r1_farthest_pair and test_r3_sixteen_parked in
-       dv/top/test_top_mig.py) and wait for the swap engine
+       dv/top/test_top_mig.py) and fail because no swap between two banks
+       completes
    * - at least 75 percent local hits with migration
      - not measurable until migration exists
    * - storage within 3 percent at every sweep point
@@ -76,13 +77,13 @@ Failing tests
 
    * - test
      - reason
-   * - every entry of dv/top/test_top_mig.py (test_mig_pins,
-       test_mig_corners, test_mig_random, test_mig_resets,
-       test_mig_latency, test_mig_tables, and the slow
-       test_mig_latency_b16)
-     - marked as expected failures (strict), because the swap engine, the
-       arbiter and the pin registers are not in zl2_top yet, so the first
-       pin command cannot complete
+   * - the entries test_mig_pins, test_mig_corners, test_mig_random,
+       test_mig_resets, test_mig_latency, test_mig_tables and the slow
+       test_mig_latency_b16 of dv/top/test_top_mig.py
+     - marked as expected failures (strict). A pin that needs a swap between
+       two banks never ends (PIN_STATUS stays BUSY and STATUS bit 1 stays
+       set, even for a page that was never accessed), and every one of these
+       tests needs such a pin. The line mover is not in the design yet
 
 Weaknesses found
 ----------------

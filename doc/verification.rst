@@ -503,6 +503,15 @@ apart as in the design review.
      - what it checks
      - finding
      - status
+   * - test_pin_in_place (test_mig_in_place)
+     - under random traffic with backpressure, pages are pinned to the bank
+       that holds them (DONE, own frame, pinned, once with a second PIN_CMD
+       refused with PSLVERR while BUSY); a pin of such a page to another
+       bank fails with cause 3, leaves the page in place, sets IRQ_STATUS
+       bit 6 and irq until cleared; an unpin clears the pin flag;
+       BANK_MIGRATIONS stays 0; every line reads back
+     -
+     - passed
    * - test_pin_directed (test_mig_pins)
      - a page with lines in M, E, S in three L1s, dirty and clean in the L2
        alone, is pinned to the far bank; every L1 keeps its state and data;
@@ -511,33 +520,33 @@ apart as in the design review.
        holding the page leaves its frame; BANK_MIGRATIONS rises by at least
        two at both banks
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_pin_same_bank_and_busy (test_mig_pins)
      - a pin in place moves nothing; a second PIN_CMD while BUSY completes
        with PSLVERR and the first pin still ends with DONE; pins while
        trigger migrations run in the same banks end legally and lose no
        data; whether cause 1 was reached is reported
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_partial_frame (test_mig_pins)
      - pages A and B, each with part of its lines, go to one bank, then A
        home and B to a third bank, with reads and writes from every core
        between the steps and a read of every line at the end
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_refill_after_move (test_mig_corners)
      - with the AXI read data held back, a miss (read shared, read unique,
        or two merged reads) is outstanding while its page is pinned away;
        after the data is released the requester gets the right data, the
        line was read from memory once, and another core then hits
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_writeback_races_transfer (test_mig_corners)
      - dirty L1 lines of a page are written back from 40 cycles before to
        300 cycles after the PIN_CMD write; every pin ends with DONE and
        every line reads back its last value
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_two_swaps_same_destination (test_mig_corners)
      - cores at the destination's stop make pages of two other banks hot,
        so that solo-trigger migrations aim at the bank that the pins also
@@ -545,7 +554,7 @@ apart as in the design review.
        and the destination's BANK_MIGRATIONS covers the pins that moved a
        page into it
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
@@ -556,19 +565,19 @@ apart as in the design review.
        read-back of every line, BANK_MIGRATIONS at least two per pin that
        moved a page since the clk reset
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset and reads 0
        after it; every page seen moved answers its own frame, unpinned;
        the next pin completes and every line reads back memory's value
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_pclk_reset_during_pin (test_mig_resets)
      - pclk reset during a PIN_STATUS read while a pin runs under traffic;
        the pin still ends with DONE in the page's new bank
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_swap_latency (test_mig_latency)
      - one fixed schedule of L2 read hits from every core, run twice
        without a swap and once with a pin of one page between the two
@@ -577,34 +586,34 @@ apart as in the design review.
        banks gain at most 8 cycles over the larger of the two runs without
        a swap
      -
-     - expected failure
+     - fails, marked as an expected failure
    * - test_r1_farthest_pair (test_mig_latency)
      - a full page, half dirty, pinned between the farthest pair under
        background traffic and 10 percent backpressure, while every core
        keeps two reads of the page in flight; each is answered within
        300 cycles, including the one parked at lock start
      - R1
-     - expected failure
+     - fails, marked as an expected failure
    * - test_r3_sixteen_parked (test_mig_latency)
      - waves of 16 reads of the page, four from each core, issued together
        until the pin ends; the last of each wave is answered within 300
        cycles
      - R3
-     - expected failure
+     - fails, marked as an expected failure
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
        first page keeps its frame and pin after every step; with eight
        pinned mappings in the set the next pin fails with cause 4
      - R10
-     - expected failure
+     - fails, marked as an expected failure
    * - test_r12_inverse_set_full (test_mig_tables)
      - REMAP_ENTRIES + 8 pages from the other banks pinned into one bank and
        unpinned, so an inverse set must fill; a pin refused with cause 4 is
        retried after the homing swap and must then end with DONE, three
        retries at most
      - R12
-     - expected failure
+     - fails, marked as an expected failure
 
 The cover point top.pin.outcome counts every pin command of these tests by
 its outcome: a move, a pin in place, an unpin, or a failure by cause.
@@ -620,7 +629,25 @@ largest and mean gain of requests to other pages with the baseline jitter;
 r1_farthest_pair and r3_sixteen_parked give the longest service times;
 random_pins_seed<n> gives the pin outcomes and the longest service time of a
 request to a page while it was swapped. No figure has been measured yet,
-because the swap engine is not integrated.
+because no swap between two banks has completed yet (see Results of the
+migration tests).
+
+Results of the migration tests
+------------------------------
+
+The tests ran on the first integration of the swap engine, the counters and
+the migration arbiter into the bank and the top, at b4_64k, one cocotb run
+per entry group (the same test lists and seeds as the pytest entries). The
+build took 31 minutes on the shared machine.
+
+test_pin_in_place passed. Every other test failed at its first pin to a
+bank other than the one holding the page: PIN_STATUS stayed at BUSY (0x1)
+and STATUS bit 1 stayed set for 20,000 cycles, the page kept its own frame,
+and no later pin could start. A directed run without traffic showed the same
+for a page that was never accessed, while pins in place and unpins ended
+with DONE about 52 cycles after the PIN_CMD write. These entries are marked
+as expected failures and listed in doc/known_issues.rst, and none of the
+latency figures could be measured.
 
 Planned swap tests
 ------------------
