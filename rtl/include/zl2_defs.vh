@@ -180,6 +180,37 @@ localparam XF_STREAM = 3'd3;
 localparam XF_UNLOCK = 3'd4;
 localparam XF_ABORT = 3'd5;
 
+// Engine operations of the line mover on the tag pipeline
+localparam EOP_KIND_W = 4;
+localparam EOP_SCAN = 4'd0;
+localparam EOP_RESERVE = 4'd1;
+localparam EOP_EXTRACT = 4'd2;
+localparam EOP_INSTALL = 4'd3;
+localparam EOP_EVICT = 4'd4;
+localparam EOP_QUARANTINE = 4'd5;
+localparam EOP_TRK_RESERVE = 4'd6;
+localparam EOP_TRK_RELEASE = 4'd7;
+localparam EOP_REPLAY = 4'd8;
+localparam EOP_ID_W = 7;
+
+// MIG_LINE aux fields above the sub-operation, and the MIG_LINE_CREDIT count
+localparam SWAP_SEQ_W = 4;
+localparam ML_LINE_BIT = 5;
+localparam ML_LAST_BIT = 6;
+localparam ML_QUARANTINE_BIT = 7;
+localparam ML_INDEX_LSB = 8;
+localparam ML_SEQ_LSB = 14;
+localparam ML_DIRTY_BIT = 18;
+localparam ML_POISON_BIT = 19;
+localparam ML_OWNER_BIT = 20;
+localparam ML_RECORD_BIT = 21;
+localparam ML_RECORD_KIND_LSB = 22;
+localparam ML_RECORD_CORE_LSB = 24;
+localparam ML_RECORD_TXN_LSB = 28;
+localparam ML_SHARERS_LSB = 36;
+localparam MIG_CREDIT_LSB = 8;
+localparam MIG_CREDIT_W = 5;
+
 // Bank loads: valid counter entries of a bank
 localparam LOAD_W = $clog2(HEAT_SETS * HEAT_WAYS + 1);
 

@@ -1,0 +1,226 @@
+// Receive window of the line mover. Incoming MIG_LINE flits land in the slot
+// named by their sequence number, so the two beats of a line may come in
+// either order. Slots are offered for installation in sequence order and
+// freed in that order too, because the sender reuses a slot number as soon as
+// its window credit comes back.
+module zl2_mig_window #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024
+) (
+    clk,
+    rst_n,
+    s_valid,
+    s_flit,
+    local_swap,
+    local_frame,
+    credit_valid,
+    credit_count,
+    handoff_valid,
+    handoff_flit,
+    end_valid,
+    head_valid,
+    head_slot,
+    head_marker,
+    head_take,
+    sel_slot,
+    sel_side,
+    sel_index,
+    sel_line_valid,
+    sel_quarantine,
+    sel_addr,
+    sel_sharers,
+    sel_owner,
+    sel_dirty,
+    sel_poison,
+    sel_record_valid,
+    sel_record_kind,
+    sel_record_core,
+    sel_record_txn,
+    rd_valid,
+    rd_slot,
+    rd_line,
+    done_valid,
+    done_slot,
+    done_side,
+    done_index,
+    done_line,
+    done_record,
+    freed,
+    empty
+);
+
+  `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  input s_valid;
+  input [DF_W-1:0] s_flit;
+  input local_swap;
+  input [CPN_W-1:0] local_frame;
+  output credit_valid;
+  output [MIG_CREDIT_W-1:0] credit_count;
+  output handoff_valid;
+  output [CF_W-1:0] handoff_flit;
+  output end_valid;
+  output head_valid;
+  output [SWAP_SEQ_W-1:0] head_slot;
+  output head_marker;
+  input head_take;
+  input [SWAP_SEQ_W-1:0] sel_slot;
+  output sel_side;
+  output [LINE_IN_PAGE_W-1:0] sel_index;
+  output sel_line_valid;
+  output sel_quarantine;
+  output [LINE_ADDR_W-1:0] sel_addr;
+  output [NUM_CORES-1:0] sel_sharers;
+  output sel_owner;
+  output sel_dirty;
+  output sel_poison;
+  output sel_record_valid;
+  output [REQ_KIND_W-1:0] sel_record_kind;
+  output [CORE_W-1:0] sel_record_core;
+  output [TXN_W-1:0] sel_record_txn;
+  input rd_valid;
+  input [SWAP_SEQ_W-1:0] rd_slot;
+  output [LINE_BITS-1:0] rd_line;
+  input done_valid;
+  input [SWAP_SEQ_W-1:0] done_slot;
+  output done_side;
+  output [LINE_IN_PAGE_W-1:0] done_index;
+  output done_line;
+  output done_record;
+  output freed;
+  output empty;
+
+  localparam BEAT_COUNT_W = 2;
+  localparam META_W = 1 + LINE_IN_PAGE_W + 1 + 1 + 1 + LINE_ADDR_W + NUM_CORES + 1 + 1 + 1 + 1
+      + REQ_KIND_W + CORE_W + TXN_W;
+
+  // Flit fields
+  wire [DATA_AUX_W-1:0] aux = s_flit[RING_DATA_W+DH_AUX_LSB+:DATA_AUX_W];
+  wire [MIG_SUB_W-1:0] sub = aux[MIG_SUB_LSB+:MIG_SUB_W];
+  wire [CPN_W-1:0] flit_cpn = s_flit[RING_DATA_W+DH_CPN_LSB+:CPN_W];
+  wire flit_beat = s_flit[RING_DATA_W+DH_BEAT_LSB];
+  wire [SWAP_SEQ_W-1:0] flit_slot = aux[ML_SEQ_LSB+:SWAP_SEQ_W];
+  wire flit_line = aux[ML_LINE_BIT];
+  wire line_flit = s_valid && sub == MIG_LINE;
+  wire [BEAT_COUNT_W-1:0] beats_needed = flit_line ? BEATS_PER_LINE[BEAT_COUNT_W-1:0] : 2'd1;
+
+  wire [META_W-1:0] flit_meta = {
+    local_swap && flit_cpn == local_frame,
+    aux[ML_INDEX_LSB+:LINE_IN_PAGE_W],
+    flit_line,
+    aux[ML_QUARANTINE_BIT],
+    aux[ML_LAST_BIT],
+    s_flit[RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W],
+    aux[ML_SHARERS_LSB+:NUM_CORES],
+    aux[ML_OWNER_BIT],
+    aux[ML_DIRTY_BIT],
+    aux[ML_POISON_BIT],
+    aux[ML_RECORD_BIT],
+    aux[ML_RECORD_KIND_LSB+:REQ_KIND_W],
+    aux[ML_RECORD_CORE_LSB+:CORE_W],
+    aux[ML_RECORD_TXN_LSB+:TXN_W]
+  };
+
+  assign credit_valid = s_valid && sub == MIG_LINE_CREDIT;
+  assign credit_count = aux[MIG_CREDIT_LSB+:MIG_CREDIT_W];
+  assign handoff_valid = s_valid && sub == MIG_HANDOFF;
+  assign handoff_flit = s_flit[CF_W-1:0];
+  assign end_valid = s_valid && sub == MIG_XFER_END;
+
+  // Slot state
+  reg [META_W-1:0] meta_reg[0:SWAP_WINDOW-1];
+  reg [BEAT_COUNT_W-1:0] beats_reg[0:SWAP_WINDOW-1];
+  reg [SWAP_WINDOW-1:0] full_reg;
+  reg [SWAP_WINDOW-1:0] done_reg;
+  reg [SWAP_SEQ_W-1:0] issue_ptr_reg;
+  reg [SWAP_SEQ_W-1:0] free_ptr_reg;
+  reg [SWAP_SEQ_W:0] pending_reg;
+
+  wire free_now = pending_reg != {(SWAP_SEQ_W + 1) {1'b0}} && done_reg[free_ptr_reg];
+  wire [BEAT_COUNT_W-1:0] beats_now = beats_reg[flit_slot] + 2'd1;
+  wire complete_now = line_flit && beats_now == beats_needed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_reg <= {SWAP_WINDOW{1'b0}};
+      done_reg <= {SWAP_WINDOW{1'b0}};
+      issue_ptr_reg <= {SWAP_SEQ_W{1'b0}};
+      free_ptr_reg <= {SWAP_SEQ_W{1'b0}};
+      pending_reg <= {(SWAP_SEQ_W + 1) {1'b0}};
+    end else begin
+      if (complete_now) begin
+        full_reg[flit_slot] <= 1'b1;
+      end
+      if (done_valid) begin
+        done_reg[done_slot] <= 1'b1;
+      end
+      if (head_take) begin
+        issue_ptr_reg <= issue_ptr_reg + 1'b1;
+      end
+      if (free_now) begin
+        full_reg[free_ptr_reg] <= 1'b0;
+        done_reg[free_ptr_reg] <= 1'b0;
+        free_ptr_reg <= free_ptr_reg + 1'b1;
+      end
+      pending_reg <= pending_reg + {{SWAP_SEQ_W{1'b0}}, head_take}
+          - {{SWAP_SEQ_W{1'b0}}, free_now};
+    end
+  end
+
+  always @(posedge clk) begin : slot_fill
+    integer k;
+    for (k = 0; k < SWAP_WINDOW; k = k + 1) begin
+      if (!rst_n) begin
+        beats_reg[k] <= {BEAT_COUNT_W{1'b0}};
+      end else if (line_flit && flit_slot == k[SWAP_SEQ_W-1:0]) begin
+        beats_reg[k] <= complete_now ? {BEAT_COUNT_W{1'b0}} : beats_now;
+      end
+    end
+    if (line_flit) begin
+      meta_reg[flit_slot] <= flit_meta;
+    end
+  end
+
+  // Head of the window
+  assign head_slot = issue_ptr_reg;
+  assign head_valid = full_reg[issue_ptr_reg] && pending_reg != SWAP_WINDOW[SWAP_SEQ_W:0];
+  assign head_marker = meta_reg[issue_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
+  assign freed = free_now;
+  assign empty = pending_reg == {(SWAP_SEQ_W + 1) {1'b0}} && full_reg == {SWAP_WINDOW{1'b0}};
+
+  // Selected slot, for the operation being built
+  assign {sel_side, sel_index, sel_line_valid, sel_quarantine} =
+      meta_reg[sel_slot][META_W-1-:LINE_IN_PAGE_W+3];
+  assign {sel_addr, sel_sharers, sel_owner, sel_dirty, sel_poison, sel_record_valid,
+          sel_record_kind, sel_record_core, sel_record_txn} =
+      meta_reg[sel_slot][META_W-LINE_IN_PAGE_W-5:0];
+
+  // Slot of an answered operation
+  wire [META_W-1:0] done_meta = meta_reg[done_slot];
+  assign {done_side, done_index, done_line} = done_meta[META_W-1-:LINE_IN_PAGE_W+2];
+  assign done_record = done_meta[REQ_KIND_W+CORE_W+TXN_W];
+
+  // Line data, one RAM per ring beat
+  genvar beat;
+  generate
+    for (beat = 0; beat < BEATS_PER_LINE; beat = beat + 1) begin : g_beat
+      zl2_ram_1r1w #(
+          .WIDTH(RING_DATA_W),
+          .DEPTH(SWAP_WINDOW)
+      ) u_ram (
+          .clk(clk),
+          .re(rd_valid),
+          .raddr(rd_slot),
+          .rdata(rd_line[beat*RING_DATA_W+:RING_DATA_W]),
+          .we(line_flit && flit_line && flit_beat == beat),
+          .waddr(flit_slot),
+          .wdata(s_flit[RING_DATA_W-1:0])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,1021 @@
+// Line mover of a bank's swap engine. It runs the commands of zl2_mig on
+// one frame (two frames in a one-bank swap): it scans the frame, reserves
+// ways, locks and drains it, streams its lines to the partner under a window
+// of line credits while installing the partner's lines, and at unlock replays
+// or hands over the requests that parked on the lock. Every access to the
+// cache arrays goes through engine operations that the tag pipeline runs in
+// its free slots and answers in order of its own choosing.
+module zl2_mig_xfer #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    clk,
+    rst_n,
+    xf_cmd_valid,
+    xf_cmd_ready,
+    xf_cmd_op,
+    xf_cmd_frame,
+    xf_cmd_partner_frame,
+    xf_cmd_partner_ep,
+    xf_cmd_page_out,
+    xf_cmd_page_in,
+    xf_cmd_vector,
+    xf_cmd_count,
+    xf_done_valid,
+    xf_done_ok,
+    xf_done_vector,
+    xf_done_count,
+    s_mig_valid,
+    s_mig_flit,
+    m_mig_valid,
+    m_mig_ready,
+    m_mig_flit,
+    eop_valid,
+    eop_ready,
+    eop_kind,
+    eop_id,
+    eop_set,
+    eop_tag,
+    eop_way,
+    eop_addr,
+    eop_cpn,
+    eop_sharers,
+    eop_owner,
+    eop_dirty,
+    eop_poison,
+    eop_record_valid,
+    eop_record_kind,
+    eop_record_core,
+    eop_record_txn,
+    eop_line_valid,
+    eop_line,
+    eop_flit,
+    eop_demand_wait,
+    eop_rsp_valid,
+    eop_rsp_kind,
+    eop_rsp_id,
+    eop_rsp_retry,
+    eop_rsp_ok,
+    eop_rsp_present,
+    eop_rsp_way,
+    eop_rsp_sharers,
+    eop_rsp_owner,
+    eop_rsp_dirty,
+    eop_rsp_poison,
+    eop_rsp_uncorrectable,
+    eop_rsp_quarantined,
+    eop_rsp_record_valid,
+    eop_rsp_record_kind,
+    eop_rsp_record_core,
+    eop_rsp_record_txn,
+    eop_rsp_line,
+    eop_rsp_flit,
+    lock_valid,
+    lock_frame,
+    lock_busy,
+    park_valid,
+    park_ready,
+    park_flit,
+    rsv_set,
+    rsv_ways
+);
+
+  `include "zl2_defs.vh"
+
+  input clk;
+  input rst_n;
+  // Commands from zl2_mig
+  input xf_cmd_valid;
+  output xf_cmd_ready;
+  input [XF_OP_W-1:0] xf_cmd_op;
+  input [CPN_W-1:0] xf_cmd_frame;
+  input [CPN_W-1:0] xf_cmd_partner_frame;
+  input [EP_W-1:0] xf_cmd_partner_ep;
+  input [PAGE_W-1:0] xf_cmd_page_out;
+  input [PAGE_W-1:0] xf_cmd_page_in;
+  input [LINES_PER_PAGE-1:0] xf_cmd_vector;
+  input [4:0] xf_cmd_count;
+  output xf_done_valid;
+  output xf_done_ok;
+  output [LINES_PER_PAGE-1:0] xf_done_vector;
+  output [4:0] xf_done_count;
+  // Migration lane, line mover sub-operations only
+  input [1:0] s_mig_valid;
+  input [2*DF_W-1:0] s_mig_flit;
+  output m_mig_valid;
+  input m_mig_ready;
+  output [DF_W-1:0] m_mig_flit;
+  // Engine operations
+  output eop_valid;
+  input eop_ready;
+  output [EOP_KIND_W-1:0] eop_kind;
+  output [EOP_ID_W-1:0] eop_id;
+  output [SET_W-1:0] eop_set;
+  output [TAG_W-1:0] eop_tag;
+  output [WAY_W-1:0] eop_way;
+  output [LINE_ADDR_W-1:0] eop_addr;
+  output [CPN_W-1:0] eop_cpn;
+  output [NUM_CORES-1:0] eop_sharers;
+  output eop_owner;
+  output eop_dirty;
+  output eop_poison;
+  output eop_record_valid;
+  output [REQ_KIND_W-1:0] eop_record_kind;
+  output [CORE_W-1:0] eop_record_core;
+  output [TXN_W-1:0] eop_record_txn;
+  output eop_line_valid;
+  output [LINE_BITS-1:0] eop_line;
+  output [CF_W-1:0] eop_flit;
+  input eop_demand_wait;
+  input eop_rsp_valid;
+  input [EOP_KIND_W-1:0] eop_rsp_kind;
+  input [EOP_ID_W-1:0] eop_rsp_id;
+  input eop_rsp_retry;
+  input eop_rsp_ok;
+  input eop_rsp_present;
+  input [WAY_W-1:0] eop_rsp_way;
+  input [NUM_CORES-1:0] eop_rsp_sharers;
+  input eop_rsp_owner;
+  input eop_rsp_dirty;
+  input eop_rsp_poison;
+  input eop_rsp_uncorrectable;
+  input eop_rsp_quarantined;
+  input eop_rsp_record_valid;
+  input [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  input [CORE_W-1:0] eop_rsp_record_core;
+  input [TXN_W-1:0] eop_rsp_record_txn;
+  input [LINE_BITS-1:0] eop_rsp_line;
+  input [CF_W-1:0] eop_rsp_flit;
+  // Demand side of the pipeline
+  output [1:0] lock_valid;
+  output [2*CPN_W-1:0] lock_frame;
+  input [1:0] lock_busy;
+  input park_valid;
+  output park_ready;
+  input [CF_W-1:0] park_flit;
+  input [SET_W-1:0] rsv_set;
+  output [WAYS-1:0] rsv_ways;
+
+  localparam LPP = LINES_PER_PAGE;
+  localparam INDEX_W = LINE_IN_PAGE_W;
+  localparam SEQ_W = INDEX_W + 1;
+  localparam CREDIT_W = SWAP_SEQ_W + 1;
+  localparam INFLIGHT_MAX = 8;
+  localparam INFLIGHT_W = 4;
+  localparam RETRY_W = EOP_KIND_W + EOP_ID_W;
+  localparam OUTQ_DEPTH = 8;
+  localparam OUTQ_COUNT_W = 4;
+  localparam OUTQ_W = 1 + 1 + 1 + 1 + REQ_KIND_W + CORE_W + TXN_W + NUM_CORES + 1 + 1 + 1 + 1
+      + INDEX_W + LINE_BITS;
+  localparam LOCK_SETTLE_CYCLES = 8;
+
+  // Phases
+  localparam PHASE_W = 4;
+  localparam PH_IDLE = 4'd0;
+  localparam PH_SCAN = 4'd1;
+  localparam PH_RESERVE = 4'd2;
+  localparam PH_LOCK_SETTLE = 4'd3;
+  localparam PH_LOCK_COUNT = 4'd4;
+  localparam PH_TRACKER = 4'd5;
+  localparam PH_STREAM = 4'd6;
+  localparam PH_RELEASE = 4'd7;
+  localparam PH_DRAIN = 4'd8;
+  localparam PH_DONE = 4'd9;
+
+  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+
+  // Set and tag of a line of a frame. The helpers take whole CPNs.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic [SET_W-1:0] frame_set;
+    input [CPN_W-1:0] frame;
+    input [INDEX_W-1:0] index;
+    reg [CPN_W-BANK_W+INDEX_W-1:0] wide;
+    begin
+      wide = {frame[CPN_W-1:BANK_W], index};
+      frame_set = wide[SET_W-1:0];
+    end
+  endfunction
+
+  function automatic [TAG_W-1:0] frame_tag;
+    input [CPN_W-1:0] frame;
+    begin
+      frame_tag = frame[CPN_W-1-:TAG_W];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Command
+  reg [PHASE_W-1:0] phase_reg;
+  reg [XF_OP_W-1:0] op_reg;
+  reg [CPN_W-1:0] frame_reg[0:1];
+  reg [EP_W-1:0] partner_ep_reg;
+  reg [PAGE_W-1:0] page_out_reg;
+  reg [PAGE_W-1:0] page_in_reg;
+  reg local_reg;
+  reg [LPP-1:0] partner_vector_reg;
+  reg [4:0] cmd_count_reg;
+  reg fail_reg;
+  reg [4:0] record_count_reg;
+  reg [3:0] settle_reg;
+
+  wire cmd_take = xf_cmd_valid && xf_cmd_ready;
+  assign xf_cmd_ready = phase_reg == PH_IDLE;
+
+  // Per-line state of both sides
+  reg [LPP-1:0] present_reg[0:1];
+  reg [LPP-1:0] vacated_reg[0:1];
+  reg [LPP-1:0] quarantine_reg[0:1];
+  reg [LPP-1:0] rsv_valid_reg[0:1];
+  reg [WAY_W-1:0] rsv_way_reg[0:1][0:LPP-1];
+  reg [1:0] lock_reg;
+  reg [1:0] lock_busy_reg;
+
+  // Item sequencer for scans, reservations and extractions
+  reg [SEQ_W:0] seq_reg;
+  wire [SEQ_W:0] seq_end = local_reg ? {1'b1, {SEQ_W{1'b0}}} : {2'b01, {INDEX_W{1'b0}}};
+  wire seq_running = seq_reg != seq_end;
+  wire seq_side = local_reg && seq_reg[0];
+  wire [INDEX_W-1:0] seq_index = local_reg ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
+  wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
+      : (local_reg ? present_reg[1] : partner_vector_reg);
+  wire seq_needed = phase_reg != PH_RESERVE
+      || (other_vector[seq_index] && !present_reg[seq_side][seq_index]);
+
+  // Tracker entries for the partner's pending-miss records
+  reg [4:0] trk_issued_reg;
+  reg [4:0] trk_reserved_reg;
+  reg [4:0] trk_used_reg;
+
+  // Outstanding operations, and operations handed back for another try
+  reg [INFLIGHT_W-1:0] inflight_reg;
+  wire retry_valid;
+  wire [RETRY_W-1:0] retry_data;
+  wire retry_pop;
+  wire retry_push = eop_rsp_valid && eop_rsp_retry && eop_rsp_kind != EOP_REPLAY;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [3:0] retry_count;
+  wire retry_room;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_fifo #(
+      .WIDTH(RETRY_W),
+      .DEPTH(INFLIGHT_MAX)
+  ) u_retry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(retry_push),
+      .s_ready(retry_room),
+      .s_data({eop_rsp_kind, eop_rsp_id}),
+      .m_valid(retry_valid),
+      .m_ready(retry_pop),
+      .m_data(retry_data),
+      .count(retry_count)
+  );
+
+  // Credits toward the receiving window and the outgoing queue
+  reg [CREDIT_W-1:0] credits_reg;
+  reg [OUTQ_COUNT_W-1:0] extract_pending_reg;
+  reg [1:0] markers_sent_reg;
+  wire [1:0] markers_needed = local_reg ? 2'd2 : 2'd1;
+  wire [OUTQ_COUNT_W-1:0] outq_count;
+
+  // Receive window
+  reg rx_valid_reg;
+  reg [DF_W-1:0] rx_flit_reg;
+  wire win_credit_valid;
+  wire [MIG_CREDIT_W-1:0] win_credit_count;
+  wire win_handoff_valid;
+  wire [CF_W-1:0] win_handoff_flit;
+  wire win_end_valid;
+  wire head_valid;
+  wire [SWAP_SEQ_W-1:0] head_slot;
+  wire head_marker;
+  wire head_take;
+  wire [SWAP_SEQ_W-1:0] sel_slot;
+  wire sel_side;
+  wire [INDEX_W-1:0] sel_index;
+  wire sel_line_valid;
+  wire sel_quarantine;
+  wire [LINE_ADDR_W-1:0] sel_addr;
+  wire [NUM_CORES-1:0] sel_sharers;
+  wire sel_owner;
+  wire sel_dirty;
+  wire sel_poison;
+  wire sel_record_valid;
+  wire [REQ_KIND_W-1:0] sel_record_kind;
+  wire [CORE_W-1:0] sel_record_core;
+  wire [TXN_W-1:0] sel_record_txn;
+  wire win_rd_valid;
+  wire win_done_valid;
+  wire [SWAP_SEQ_W-1:0] win_done_slot;
+  wire done_side;
+  wire [INDEX_W-1:0] done_index;
+  wire done_line;
+  wire done_record;
+  wire win_freed;
+  wire win_empty;
+  reg [1:0] rx_last_reg;
+  reg rx_end_reg;
+  reg install_enable_reg;
+  reg [CREDIT_W-1:0] credit_return_reg;
+
+  zl2_mig_window #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(rx_valid_reg),
+      .s_flit(rx_flit_reg),
+      .local_swap(local_reg),
+      .local_frame(frame_reg[1]),
+      .credit_valid(win_credit_valid),
+      .credit_count(win_credit_count),
+      .handoff_valid(win_handoff_valid),
+      .handoff_flit(win_handoff_flit),
+      .end_valid(win_end_valid),
+      .head_valid(head_valid),
+      .head_slot(head_slot),
+      .head_marker(head_marker),
+      .head_take(head_take),
+      .sel_slot(sel_slot),
+      .sel_side(sel_side),
+      .sel_index(sel_index),
+      .sel_line_valid(sel_line_valid),
+      .sel_quarantine(sel_quarantine),
+      .sel_addr(sel_addr),
+      .sel_sharers(sel_sharers),
+      .sel_owner(sel_owner),
+      .sel_dirty(sel_dirty),
+      .sel_poison(sel_poison),
+      .sel_record_valid(sel_record_valid),
+      .sel_record_kind(sel_record_kind),
+      .sel_record_core(sel_record_core),
+      .sel_record_txn(sel_record_txn),
+      .rd_valid(win_rd_valid),
+      .rd_slot(sel_slot),
+      .rd_line(eop_line),
+      .done_valid(win_done_valid),
+      .done_slot(win_done_slot),
+      .done_side(done_side),
+      .done_index(done_index),
+      .done_line(done_line),
+      .done_record(done_record),
+      .freed(win_freed),
+      .empty(win_empty)
+  );
+
+  // Park and handoff buffers
+  wire park_out_valid;
+  wire park_out_ready;
+  wire [CF_W-1:0] park_out_flit;
+  wire park_empty;
+  wire park_room;
+  wire hand_out_valid;
+  wire hand_out_ready;
+  wire [CF_W-1:0] hand_out_flit;
+  // Handoffs are bounded by the partner's park buffer
+  // verilator lint_off UNUSEDSIGNAL
+  wire hand_empty;
+  wire hand_room;
+  // verilator lint_on UNUSEDSIGNAL
+  wire park_to_partner;
+  wire replay_back = eop_rsp_valid && eop_rsp_kind == EOP_REPLAY && eop_rsp_retry;
+  wire replay_done = eop_rsp_valid && eop_rsp_kind == EOP_REPLAY && !eop_rsp_retry;
+
+  assign park_ready = park_room && lock_reg != 2'b00;
+
+  zl2_park #(
+      .WIDTH(CF_W),
+      .DEPTH(PARK_ENTRIES)
+  ) u_park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(park_valid && lock_reg != 2'b00),
+      .s_ready(park_room),
+      .s_data(park_flit),
+      .back_valid(replay_back && !eop_rsp_id[0]),
+      .back_data(eop_rsp_flit),
+      .done(replay_done && !eop_rsp_id[0]),
+      .pass(park_to_partner),
+      .m_valid(park_out_valid),
+      .m_ready(park_out_ready),
+      .m_data(park_out_flit),
+      .empty(park_empty)
+  );
+
+  zl2_park #(
+      .WIDTH(CF_W),
+      .DEPTH(HANDOFF_ENTRIES)
+  ) u_handoff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(win_handoff_valid),
+      .s_ready(hand_room),
+      .s_data(win_handoff_flit),
+      .back_valid(replay_back && eop_rsp_id[0]),
+      .back_data(eop_rsp_flit),
+      .done(replay_done && eop_rsp_id[0]),
+      .pass(1'b0),
+      .m_valid(hand_out_valid),
+      .m_ready(hand_out_ready),
+      .m_data(hand_out_flit),
+      .empty(hand_empty)
+  );
+
+  // A parked request for the page that left goes to the partner, or to the
+  // other frame of a one-bank swap. Anything else replays here unchanged.
+  reg abort_reg;
+  wire [PAGE_W-1:0] park_page = park_out_flit[CF_ADDR_LSB+INDEX_W+:PAGE_W];
+  wire park_leaving = park_page == page_out_reg;
+  wire park_arriving = park_page == page_in_reg;
+  wire park_draining = phase_reg == PH_DRAIN;
+  assign park_to_partner = park_draining && park_out_valid && park_leaving && !local_reg
+      && !abort_reg;
+  wire [CPN_W-1:0] park_new_frame = park_leaving ? frame_reg[1] : frame_reg[0];
+  wire [CF_W-1:0] park_moved_flit = (abort_reg || !(park_leaving || park_arriving))
+      ? park_out_flit
+      : {park_out_flit[CF_W-1:CF_CPN_LSB+CPN_W], park_new_frame, park_out_flit[CF_CPN_LSB-1:0]};
+
+  // Engine operation register
+  reg eop_valid_reg;
+  reg [EOP_KIND_W-1:0] eop_kind_reg;
+  reg [EOP_ID_W-1:0] eop_id_reg;
+  reg [SET_W-1:0] eop_set_reg;
+  reg [TAG_W-1:0] eop_tag_reg;
+  reg [WAY_W-1:0] eop_way_reg;
+  reg [LINE_ADDR_W-1:0] eop_addr_reg;
+  reg [CPN_W-1:0] eop_cpn_reg;
+  reg [NUM_CORES-1:0] eop_sharers_reg;
+  reg eop_owner_reg;
+  reg eop_dirty_reg;
+  reg eop_poison_reg;
+  reg eop_record_valid_reg;
+  reg [REQ_KIND_W-1:0] eop_record_kind_reg;
+  reg [CORE_W-1:0] eop_record_core_reg;
+  reg [TXN_W-1:0] eop_record_txn_reg;
+  reg eop_line_valid_reg;
+  reg [CF_W-1:0] eop_flit_reg;
+  reg took_reg;
+
+  // One slot in two while demand waits
+  wire throttle = took_reg && eop_demand_wait;
+  wire eop_take = eop_valid && eop_ready;
+  wire eop_load_ok = (!eop_valid_reg || eop_take)
+      && (retry_valid || inflight_reg != INFLIGHT_MAX[INFLIGHT_W-1:0]);
+
+  assign eop_valid = eop_valid_reg && !throttle;
+
+  // Source choice: operations handed back, window installs, the sequencer,
+  // then replays
+  wire [EOP_KIND_W-1:0] retry_kind = retry_data[EOP_ID_W+:EOP_KIND_W];
+  wire [EOP_ID_W-1:0] retry_id = retry_data[EOP_ID_W-1:0];
+  wire retry_window = retry_kind == EOP_INSTALL || retry_kind == EOP_EVICT
+      || retry_kind == EOP_QUARANTINE;
+  wire head_ready = head_valid && install_enable_reg && !head_marker
+      && vacated_reg[sel_side][sel_index];
+  wire marker_take = head_valid && install_enable_reg && head_marker;
+  wire take_retry = eop_load_ok && retry_valid;
+  wire take_head = eop_load_ok && !retry_valid && head_ready;
+  wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE || phase_reg == PH_LOCK_COUNT
+      || (phase_reg == PH_STREAM && install_enable_reg);
+  wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
+      < OUTQ_DEPTH[OUTQ_COUNT_W:0];
+  wire extract_credit = credits_reg > ((local_reg && !seq_side) ? 5'd1 : 5'd0);
+  wire seq_ok = seq_phase && seq_running
+      && (phase_reg != PH_STREAM || (extract_room && extract_credit));
+  wire seq_op = seq_ok && seq_needed;
+  wire seq_skip = seq_ok && !seq_needed;
+  wire take_seq = eop_load_ok && !retry_valid && !take_head && seq_op;
+  wire trk_phase = (phase_reg == PH_TRACKER && trk_issued_reg != cmd_count_reg)
+      || (phase_reg == PH_RELEASE && trk_issued_reg != trk_reserved_reg - trk_used_reg);
+  wire take_trk = eop_load_ok && !retry_valid && !take_head && !seq_op && trk_phase;
+  wire free_slot = eop_load_ok && !retry_valid && !take_head && !seq_op && !trk_phase;
+  wire take_hand = free_slot && hand_out_valid;
+  wire take_park = free_slot && !hand_out_valid && park_draining && park_out_valid
+      && !park_to_partner;
+
+  assign retry_pop = take_retry;
+  assign head_take = take_head || marker_take;
+  assign hand_out_ready = take_hand;
+  assign sel_slot = take_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
+
+  // Window operation for the selected slot
+  wire sel_place = rsv_valid_reg[sel_side][sel_index] && !quarantine_reg[sel_side][sel_index];
+  wire [EOP_KIND_W-1:0] window_kind = sel_quarantine ? EOP_QUARANTINE
+      : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
+  assign win_rd_valid = (take_retry && retry_window) || take_head;
+
+  // Item operation for an index of a side
+  wire item_side = take_retry ? retry_id[INDEX_W] : seq_side;
+  wire [INDEX_W-1:0] item_index = take_retry ? retry_id[INDEX_W-1:0] : seq_index;
+  wire [EOP_KIND_W-1:0] seq_kind = phase_reg == PH_RESERVE ? EOP_RESERVE
+      : (phase_reg == PH_STREAM ? EOP_EXTRACT : EOP_SCAN);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eop_valid_reg <= 1'b0;
+      took_reg <= 1'b0;
+    end else begin
+      took_reg <= eop_take;
+      if (!eop_valid_reg || eop_take) begin
+        eop_valid_reg <= take_retry || take_head || take_seq || take_trk || take_hand || take_park;
+      end
+    end
+
+    if (take_retry || take_head || take_seq || take_trk || take_hand || take_park) begin
+      eop_kind_reg <= EOP_SCAN;
+      eop_id_reg <= {EOP_ID_W{1'b0}};
+      eop_set_reg <= frame_set(frame_reg[item_side], item_index);
+      eop_tag_reg <= frame_tag(frame_reg[item_side]);
+      eop_way_reg <= rsv_way_reg[sel_side][sel_index];
+      eop_addr_reg <= sel_addr;
+      eop_cpn_reg <= frame_reg[item_side];
+      eop_sharers_reg <= sel_sharers;
+      eop_owner_reg <= sel_owner;
+      eop_dirty_reg <= sel_dirty;
+      eop_poison_reg <= sel_poison;
+      eop_record_valid_reg <= sel_record_valid;
+      eop_record_kind_reg <= sel_record_kind;
+      eop_record_core_reg <= sel_record_core;
+      eop_record_txn_reg <= sel_record_txn;
+      eop_line_valid_reg <= sel_line_valid;
+      eop_flit_reg <= hand_out_flit;
+
+      if ((take_retry && retry_window) || take_head) begin
+        eop_kind_reg <= window_kind;
+        eop_id_reg <= {{(EOP_ID_W - SWAP_SEQ_W) {1'b0}}, sel_slot};
+        eop_set_reg <= frame_set(frame_reg[sel_side], sel_index);
+        eop_tag_reg <= frame_tag(frame_reg[sel_side]);
+        eop_cpn_reg <= frame_reg[sel_side];
+      end else if (take_retry || take_seq) begin
+        eop_kind_reg <= take_retry ? retry_kind : seq_kind;
+        eop_id_reg <= {item_side, item_index};
+      end else if (take_trk) begin
+        eop_kind_reg <= phase_reg == PH_TRACKER ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
+      end else if (take_hand) begin
+        eop_kind_reg <= EOP_REPLAY;
+        eop_id_reg <= {{(EOP_ID_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        eop_kind_reg <= EOP_REPLAY;
+        eop_flit_reg <= park_moved_flit;
+      end
+    end
+  end
+
+  assign eop_kind = eop_kind_reg;
+  assign eop_id = eop_id_reg;
+  assign eop_set = eop_set_reg;
+  assign eop_tag = eop_tag_reg;
+  assign eop_way = eop_way_reg;
+  assign eop_addr = eop_addr_reg;
+  assign eop_cpn = eop_cpn_reg;
+  assign eop_sharers = eop_sharers_reg;
+  assign eop_owner = eop_owner_reg;
+  assign eop_dirty = eop_dirty_reg;
+  assign eop_poison = eop_poison_reg;
+  assign eop_record_valid = eop_record_valid_reg;
+  assign eop_record_kind = eop_record_kind_reg;
+  assign eop_record_core = eop_record_core_reg;
+  assign eop_record_txn = eop_record_txn_reg;
+  assign eop_line_valid = eop_line_valid_reg;
+  assign eop_flit = eop_flit_reg;
+
+  // Answers
+  wire rsp_final = eop_rsp_valid && !eop_rsp_retry;
+  wire rsp_side = eop_rsp_id[INDEX_W];
+  wire [INDEX_W-1:0] rsp_index = eop_rsp_id[INDEX_W-1:0];
+  wire rsp_scan = rsp_final && eop_rsp_kind == EOP_SCAN;
+  wire rsp_reserve = rsp_final && eop_rsp_kind == EOP_RESERVE;
+  wire rsp_extract = rsp_final && eop_rsp_kind == EOP_EXTRACT;
+  wire rsp_window = rsp_final && (eop_rsp_kind == EOP_INSTALL || eop_rsp_kind == EOP_EVICT
+      || eop_rsp_kind == EOP_QUARANTINE);
+  wire rsp_trk_reserve = rsp_final && eop_rsp_kind == EOP_TRK_RESERVE && eop_rsp_ok;
+  wire extract_line = eop_rsp_present && !eop_rsp_quarantined;
+  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined;
+  wire loaded = take_retry || take_head || take_seq || take_trk || take_hand || take_park;
+  wire loaded_extract = take_seq && phase_reg == PH_STREAM;
+
+  assign win_done_valid = rsp_window;
+  assign win_done_slot = eop_rsp_id[SWAP_SEQ_W-1:0];
+
+  // Outgoing line queue
+  wire outq_push = rsp_extract && extract_send;
+  wire marker_push;
+  wire outq_valid;
+  wire outq_ready;
+  wire [OUTQ_W-1:0] outq_data;
+  // verilator lint_off UNUSEDSIGNAL
+  wire outq_room;
+  // verilator lint_on UNUSEDSIGNAL
+  wire dirty_error = eop_rsp_uncorrectable && eop_rsp_dirty;
+
+  zl2_fifo #(
+      .WIDTH(OUTQ_W),
+      .DEPTH(OUTQ_DEPTH)
+  ) u_outq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(outq_push || marker_push),
+      .s_ready(outq_room),
+      .s_data(marker_push ? {1'b1, 3'b000, {(OUTQ_W - 5 - INDEX_W - LINE_BITS) {1'b0}},
+                             markers_sent_reg[0], {INDEX_W{1'b0}}, {LINE_BITS{1'b0}}}
+          : {1'b0, eop_rsp_quarantined, extract_line, eop_rsp_record_valid,
+             eop_rsp_record_kind, eop_rsp_record_core, eop_rsp_record_txn, eop_rsp_sharers,
+             eop_rsp_owner, eop_rsp_dirty, eop_rsp_poison || dirty_error, rsp_side, rsp_index,
+             eop_rsp_line}),
+      .m_valid(outq_valid),
+      .m_ready(outq_ready),
+      .m_data(outq_data),
+      .count(outq_count)
+  );
+
+  wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
+      && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid;
+  assign marker_push = extracts_done && markers_sent_reg != markers_needed && !outq_push
+      && credits_reg != {CREDIT_W{1'b0}} && outq_count != OUTQ_DEPTH[OUTQ_COUNT_W-1:0];
+
+  // Sender
+  wire q_marker;
+  wire q_quarantine;
+  wire q_line;
+  wire q_record;
+  wire [REQ_KIND_W-1:0] q_record_kind;
+  wire [CORE_W-1:0] q_record_core;
+  wire [TXN_W-1:0] q_record_txn;
+  wire [NUM_CORES-1:0] q_sharers;
+  wire q_owner;
+  wire q_dirty;
+  wire q_poison;
+  wire q_side;
+  wire [INDEX_W-1:0] q_index;
+  wire [LINE_BITS-1:0] q_data;
+
+  assign {q_marker, q_quarantine, q_line, q_record, q_record_kind, q_record_core, q_record_txn,
+          q_sharers, q_owner, q_dirty, q_poison, q_side, q_index, q_data} = outq_data;
+
+  reg tx_beat_reg;
+  reg [SWAP_SEQ_W-1:0] tx_seq_reg;
+  reg out_valid_reg;
+  reg [DF_W-1:0] out_flit_reg;
+  reg end_sent_reg;
+
+  wire out_to_loop = out_valid_reg && out_flit_reg[RING_DATA_W+DH_DST_LSB+:EP_W] == own_ep;
+  wire out_load = !out_valid_reg || out_to_loop || m_mig_ready;
+  wire [EP_W-1:0] dst_ep = local_reg ? own_ep : partner_ep_reg;
+  wire [DATA_AUX_W-1:0] line_aux;
+  wire [PAGE_W-1:0] q_page = q_side ? page_in_reg : page_out_reg;
+  wire last_beat = !q_line || BEATS_PER_LINE == 1 || tx_beat_reg;
+
+  assign line_aux = {
+    {(DATA_AUX_W - ML_SHARERS_LSB - NUM_CORES) {1'b0}},
+    q_sharers,
+    q_record_txn,
+    q_record_core,
+    q_record_kind,
+    q_record,
+    q_owner,
+    q_poison,
+    q_dirty,
+    tx_seq_reg,
+    q_index,
+    q_quarantine,
+    q_marker,
+    q_line,
+    MIG_LINE
+  };
+
+  wire send_credit = credit_return_reg != {CREDIT_W{1'b0}};
+  wire send_handoff = !send_credit && park_to_partner;
+  wire send_end = !send_credit && park_draining && !local_reg && !abort_reg && park_empty
+      && !end_sent_reg;
+  wire send_line = !send_credit && !send_handoff && !send_end && outq_valid;
+  wire tx_handoff_take = out_load && send_handoff;
+  wire tx_line_take = out_load && send_line;
+
+  assign outq_ready = tx_line_take && last_beat;
+  assign park_out_ready = take_park || tx_handoff_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+      tx_beat_reg <= 1'b0;
+      tx_seq_reg <= {SWAP_SEQ_W{1'b0}};
+      end_sent_reg <= 1'b0;
+    end else begin
+      if (out_load) begin
+        out_valid_reg <= send_credit || send_handoff || send_end || send_line;
+      end
+      if (tx_line_take) begin
+        tx_beat_reg <= !last_beat;
+        if (last_beat) begin
+          tx_seq_reg <= tx_seq_reg + 1'b1;
+        end
+      end
+      if (out_load && send_end) begin
+        end_sent_reg <= 1'b1;
+      end
+      if (phase_reg == PH_DONE) begin
+        end_sent_reg <= 1'b0;
+        tx_seq_reg <= {SWAP_SEQ_W{1'b0}};
+      end
+    end
+
+    if (out_load) begin
+      if (send_credit) begin
+        out_flit_reg <= {LANE_MIG, partner_ep_reg, own_ep, OP_MIG, {CORE_W{1'b0}},
+                         {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide}, {LINE_ADDR_W{1'b0}},
+                         {CPN_W{1'b0}}, 1'b0,
+                         {{(DATA_AUX_W - MIG_CREDIT_LSB - MIG_CREDIT_W) {1'b0}},
+                          credit_return_reg, {(MIG_CREDIT_LSB - MIG_SUB_W) {1'b0}},
+                          MIG_LINE_CREDIT}, {RING_DATA_W{1'b0}}};
+      end else if (send_handoff || send_end) begin
+        out_flit_reg <= {LANE_MIG, partner_ep_reg, own_ep, OP_MIG, {CORE_W{1'b0}},
+                         {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide}, {LINE_ADDR_W{1'b0}},
+                         frame_reg[1], 1'b0,
+                         {{(DATA_AUX_W - MIG_SUB_W) {1'b0}},
+                          send_handoff ? MIG_HANDOFF : MIG_XFER_END},
+                         {(RING_DATA_W - CF_W) {1'b0}}, park_moved_flit};
+      end else begin
+        out_flit_reg <= {LANE_MIG, dst_ep, own_ep, OP_MIG, {CORE_W{1'b0}},
+                         {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide}, {q_page, q_index},
+                         frame_reg[!q_side], tx_beat_reg, line_aux,
+                         q_data[tx_beat_reg*RING_DATA_W+:RING_DATA_W]};
+      end
+    end
+  end
+
+  assign m_mig_valid = out_valid_reg && !out_to_loop;
+  assign m_mig_flit = out_flit_reg;
+
+  // Receiver input, from the ring or looped back in a one-bank swap
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_valid_reg <= 1'b0;
+    end else begin
+      rx_valid_reg <= (|s_mig_valid) || out_to_loop;
+    end
+    if (s_mig_valid[0]) begin
+      rx_flit_reg <= s_mig_flit[0+:DF_W];
+    end else if (s_mig_valid[1]) begin
+      rx_flit_reg <= s_mig_flit[DF_W+:DF_W];
+    end else begin
+      rx_flit_reg <= out_flit_reg;
+    end
+  end
+
+  // Credits and counts
+  wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
+  wire credit_local = local_reg && win_freed;
+  wire credit_take = loaded_extract || marker_push;
+  wire credit_refund = rsp_extract && !extract_send;
+  wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credits_reg <= SWAP_WINDOW[CREDIT_W-1:0];
+      credit_return_reg <= {CREDIT_W{1'b0}};
+      extract_pending_reg <= {OUTQ_COUNT_W{1'b0}};
+      inflight_reg <= {INFLIGHT_W{1'b0}};
+      markers_sent_reg <= 2'd0;
+      rx_last_reg <= 2'd0;
+      rx_end_reg <= 1'b0;
+    end else begin
+      credits_reg <= credits_reg + credit_in + {{(CREDIT_W - 1) {1'b0}}, credit_local}
+          + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 1) {1'b0}}, credit_take};
+      credit_return_reg <= (out_load && send_credit ? {CREDIT_W{1'b0}} : credit_return_reg)
+          + {{(CREDIT_W - 1) {1'b0}}, win_freed && !local_reg};
+      extract_pending_reg <= extract_pending_reg + {{(OUTQ_COUNT_W - 1) {1'b0}}, loaded_extract}
+          - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_extract};
+      inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, loaded && !take_retry}
+          - {{(INFLIGHT_W - 1) {1'b0}}, rsp_final || replay_back};
+      if (marker_push) begin
+        markers_sent_reg <= markers_sent_reg + 2'd1;
+      end
+      if (marker_take) begin
+        rx_last_reg <= rx_last_reg + 2'd1;
+      end
+      if (win_end_valid) begin
+        rx_end_reg <= 1'b1;
+      end
+      if (swap_end) begin
+        markers_sent_reg <= 2'd0;
+        rx_last_reg <= 2'd0;
+        rx_end_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Per-line state of both sides
+  always @(posedge clk) begin : line_state
+    integer s;
+    for (s = 0; s < 2; s = s + 1) begin
+      if (!rst_n || (cmd_take && xf_cmd_op == XF_SCAN)) begin
+        present_reg[s] <= {LPP{1'b0}};
+      end else if (rsp_scan && phase_reg == PH_SCAN && rsp_side == s[0] && eop_rsp_present) begin
+        present_reg[s][rsp_index] <= 1'b1;
+      end
+
+      if (!rst_n || swap_end) begin
+        vacated_reg[s] <= {LPP{1'b0}};
+        quarantine_reg[s] <= {LPP{1'b0}};
+        rsv_valid_reg[s] <= {LPP{1'b0}};
+      end else begin
+        if (rsp_extract && rsp_side == s[0]) begin
+          vacated_reg[s][rsp_index] <= 1'b1;
+        end
+        if (((rsp_extract && extract_line) || (rsp_reserve && eop_rsp_ok))
+            && rsp_side == s[0]) begin
+          rsv_valid_reg[s][rsp_index] <= 1'b1;
+        end
+        if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_line && done_side == s[0]) begin
+          rsv_valid_reg[s][done_index] <= 1'b0;
+        end
+        if ((rsp_scan || rsp_reserve || rsp_extract) && eop_rsp_quarantined
+            && rsp_side == s[0]) begin
+          quarantine_reg[s][rsp_index] <= 1'b1;
+        end
+        if (rsp_window && eop_rsp_kind == EOP_QUARANTINE && done_side == s[0]) begin
+          quarantine_reg[s][done_index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : way_state
+    integer s;
+    for (s = 0; s < 2; s = s + 1) begin
+      if (((rsp_extract && extract_line) || (rsp_reserve && eop_rsp_ok))
+          && rsp_side == s[0]) begin
+        rsv_way_reg[s][rsp_index] <= eop_rsp_way;
+      end
+    end
+  end
+
+  // Phases
+  wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid_reg;
+  wire stream_done = extracts_done && markers_sent_reg == markers_needed && !outq_valid
+      && !out_valid_reg && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
+      && rx_last_reg == markers_needed && win_empty && ops_idle
+      && credit_return_reg == {CREDIT_W{1'b0}} && lock_busy_reg == 2'b00;
+  wire [4:0] trk_left = trk_reserved_reg - trk_used_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_busy_reg <= 2'b00;
+      phase_reg <= PH_IDLE;
+      op_reg <= XF_SCAN;
+      lock_reg <= 2'b00;
+      local_reg <= 1'b0;
+      abort_reg <= 1'b0;
+      install_enable_reg <= 1'b0;
+      fail_reg <= 1'b0;
+      record_count_reg <= 5'd0;
+      seq_reg <= {(SEQ_W + 1) {1'b0}};
+      settle_reg <= 4'd0;
+      trk_issued_reg <= 5'd0;
+      trk_reserved_reg <= 5'd0;
+      trk_used_reg <= 5'd0;
+      cmd_count_reg <= 5'd0;
+    end else begin
+      lock_busy_reg <= lock_busy & lock_reg;
+      if (take_seq || seq_skip) begin
+        seq_reg <= seq_reg + 1'b1;
+      end
+      if (take_trk) begin
+        trk_issued_reg <= trk_issued_reg + 5'd1;
+      end
+      if (swap_end) begin
+        trk_reserved_reg <= 5'd0;
+        trk_used_reg <= 5'd0;
+      end else begin
+        if (rsp_trk_reserve) begin
+          trk_reserved_reg <= trk_reserved_reg + 5'd1;
+        end
+        if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_record && eop_rsp_ok) begin
+          trk_used_reg <= trk_used_reg + 5'd1;
+        end
+      end
+      if ((rsp_scan && phase_reg == PH_SCAN && eop_rsp_quarantined)
+          || (rsp_reserve && !eop_rsp_ok)) begin
+        fail_reg <= 1'b1;
+      end
+      if (rsp_scan && phase_reg == PH_LOCK_COUNT && eop_rsp_record_valid) begin
+        record_count_reg <= record_count_reg + 5'd1;
+      end
+
+      case (phase_reg)
+        PH_IDLE: begin
+          if (cmd_take) begin
+            op_reg <= xf_cmd_op;
+            local_reg <= xf_cmd_partner_ep == own_ep;
+            fail_reg <= 1'b0;
+            seq_reg <= {(SEQ_W + 1) {1'b0}};
+            abort_reg <= xf_cmd_op == XF_ABORT;
+            case (xf_cmd_op)
+              XF_SCAN: phase_reg <= PH_SCAN;
+              XF_RESERVE: phase_reg <= PH_RESERVE;
+              XF_LOCK: begin
+                lock_reg <= {xf_cmd_partner_ep == own_ep, 1'b1};
+                settle_reg <= LOCK_SETTLE_CYCLES[3:0];
+                phase_reg <= PH_LOCK_SETTLE;
+              end
+              XF_STREAM: begin
+                cmd_count_reg <= xf_cmd_count;
+                trk_issued_reg <= 5'd0;
+                trk_reserved_reg <= 5'd0;
+                trk_used_reg <= 5'd0;
+                phase_reg <= PH_TRACKER;
+              end
+              XF_UNLOCK, XF_ABORT: begin
+                lock_reg <= 2'b00;
+                trk_issued_reg <= 5'd0;
+                phase_reg <= PH_RELEASE;
+              end
+              default: phase_reg <= PH_DONE;
+            endcase
+          end
+        end
+        PH_SCAN, PH_RESERVE, PH_LOCK_COUNT: begin
+          if (!seq_running && ops_idle) begin
+            phase_reg <= PH_DONE;
+          end
+        end
+        PH_LOCK_SETTLE: begin
+          if (settle_reg != 4'd0) begin
+            settle_reg <= settle_reg - 4'd1;
+          end else if (lock_busy_reg == 2'b00 && (lock_busy & lock_reg) == 2'b00) begin
+            record_count_reg <= 5'd0;
+            phase_reg <= PH_LOCK_COUNT;
+          end
+        end
+        PH_TRACKER: begin
+          if (trk_issued_reg == cmd_count_reg && ops_idle) begin
+            install_enable_reg <= 1'b1;
+            phase_reg <= PH_STREAM;
+          end
+        end
+        PH_STREAM: begin
+          if (stream_done) begin
+            install_enable_reg <= 1'b0;
+            phase_reg <= PH_DONE;
+          end
+        end
+        PH_RELEASE: begin
+          if (trk_issued_reg == trk_left && ops_idle) begin
+            phase_reg <= PH_DRAIN;
+          end
+        end
+        PH_DRAIN: begin
+          if (park_empty && ops_idle && !out_valid_reg
+              && (abort_reg || local_reg || (end_sent_reg && rx_end_reg))) begin
+            phase_reg <= PH_DONE;
+          end
+        end
+        default: phase_reg <= PH_IDLE;
+      endcase
+    end
+
+    if (cmd_take) begin
+      frame_reg[0] <= xf_cmd_frame;
+      frame_reg[1] <= xf_cmd_partner_frame;
+      partner_ep_reg <= xf_cmd_partner_ep;
+      page_out_reg <= xf_cmd_page_out;
+      page_in_reg <= xf_cmd_page_in;
+      if (xf_cmd_op == XF_RESERVE) begin
+        partner_vector_reg <= xf_cmd_vector;
+      end
+    end
+  end
+
+  assign xf_done_valid = phase_reg == PH_DONE;
+  assign xf_done_ok = !fail_reg;
+  assign xf_done_vector = present_reg[0];
+  assign xf_done_count = record_count_reg;
+
+  // Demand side
+  assign lock_valid = lock_reg;
+  assign lock_frame = {frame_reg[1], frame_reg[0]};
+
+  reg [WAYS-1:0] rsv_ways_mux;
+
+  always @(*) begin : reserved_ways
+    integer s;
+    rsv_ways_mux = {WAYS{1'b0}};
+    for (s = 0; s < 2; s = s + 1) begin
+      if (frame_set(frame_reg[s], rsv_set[INDEX_W-1:0]) == rsv_set
+          && rsv_valid_reg[s][rsv_set[INDEX_W-1:0]]) begin
+        rsv_ways_mux[rsv_way_reg[s][rsv_set[INDEX_W-1:0]]] = 1'b1;
+      end
+    end
+  end
+
+  assign rsv_ways = rsv_ways_mux;
+
+endmodule
