@@ -158,6 +158,9 @@ module zl2_mig_window #(
       if (done_valid) begin
         done_reg[done_slot] <= 1'b1;
       end
+      if (head_take && head_marker) begin
+        done_reg[issue_ptr_reg] <= 1'b1;
+      end
       if (head_take) begin
         issue_ptr_reg <= issue_ptr_reg + 1'b1;
       end

@@ -222,8 +222,9 @@ module zl2_mig_xfer #(
   reg [4:0] record_count_reg;
   reg [3:0] settle_reg;
 
+  reg running_reg;
   wire cmd_take = xf_cmd_valid && xf_cmd_ready;
-  assign xf_cmd_ready = phase_reg == PH_IDLE;
+  assign xf_cmd_ready = phase_reg == PH_IDLE && running_reg;
 
   // Per-line state of both sides
   reg [LPP-1:0] present_reg[0:1];
@@ -598,6 +599,7 @@ module zl2_mig_xfer #(
       || eop_rsp_kind == EOP_QUARANTINE);
   wire rsp_trk_reserve = rsp_final && eop_rsp_kind == EOP_TRK_RESERVE && eop_rsp_ok;
   wire extract_line = eop_rsp_present && !eop_rsp_quarantined;
+  wire extract_way = eop_rsp_ok && !eop_rsp_quarantined;
   wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined;
   wire loaded = take_retry || take_head || take_seq || take_trk || take_hand || take_park;
   wire loaded_extract = take_seq && phase_reg == PH_STREAM;
@@ -830,7 +832,7 @@ module zl2_mig_xfer #(
         if (rsp_extract && rsp_side == s[0]) begin
           vacated_reg[s][rsp_index] <= 1'b1;
         end
-        if (((rsp_extract && extract_line) || (rsp_reserve && eop_rsp_ok))
+        if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok))
             && rsp_side == s[0]) begin
           rsv_valid_reg[s][rsp_index] <= 1'b1;
         end
@@ -851,7 +853,7 @@ module zl2_mig_xfer #(
   always @(posedge clk) begin : way_state
     integer s;
     for (s = 0; s < 2; s = s + 1) begin
-      if (((rsp_extract && extract_line) || (rsp_reserve && eop_rsp_ok))
+      if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok))
           && rsp_side == s[0]) begin
         rsv_way_reg[s][rsp_index] <= eop_rsp_way;
       end
@@ -868,6 +870,7 @@ module zl2_mig_xfer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      running_reg <= 1'b0;
       lock_busy_reg <= 2'b00;
       phase_reg <= PH_IDLE;
       op_reg <= XF_SCAN;
@@ -884,6 +887,7 @@ module zl2_mig_xfer #(
       trk_used_reg <= 5'd0;
       cmd_count_reg <= 5'd0;
     end else begin
+      running_reg <= 1'b1;
       lock_busy_reg <= lock_busy & lock_reg;
       if (take_seq || seq_skip) begin
         seq_reg <= seq_reg + 1'b1;

@@ -1,0 +1,134 @@
+// Assertions for zl2_mig_xfer
+module zl2_mig_xfer_checker #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic xf_cmd_valid,
+    input logic xf_cmd_ready,
+    input logic xf_done_valid,
+    input logic m_mig_valid,
+    input logic m_mig_ready,
+    input logic [DF_W-1:0] m_mig_flit,
+    input logic eop_valid,
+    input logic eop_ready,
+    input logic [EOP_KIND_W-1:0] eop_kind,
+    input logic [EOP_ID_W-1:0] eop_id,
+    input logic [SET_W-1:0] eop_set,
+    input logic [WAY_W-1:0] eop_way,
+    input logic eop_line_valid,
+    input logic [CF_W-1:0] eop_flit,
+    input logic [1:0] lock_valid,
+    input logic [2*CPN_W-1:0] lock_frame,
+    input logic park_valid,
+    input logic park_ready,
+    input logic [1:0] s_mig_valid,
+    input logic local_reg,
+    input logic [4:0] credits_reg,
+    input logic credit_take,
+    input logic [3:0] inflight_reg,
+    input logic [3:0] extract_pending_reg,
+    input logic [3:0] outq_count
+);
+
+  `include "zl2_defs.vh"
+
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Handshakes hold until taken
+  a_eop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      eop_valid && !eop_ready |=> $stable(eop_kind) && $stable(eop_id) && $stable(eop_set)
+      && $stable(eop_way) && $stable(eop_flit));
+
+  a_mig_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      m_mig_valid && !m_mig_ready |=> m_mig_valid && $stable(m_mig_flit));
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      xf_done_valid |=> !xf_done_valid);
+
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      xf_done_valid |-> !xf_cmd_ready);
+
+  // Window credits never go below zero or above the window
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) credits_reg <= SWAP_WINDOW);
+
+  a_credit_available :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      credit_take |-> credits_reg != 0);
+
+  // Outstanding engine operations and outgoing lines stay within their room
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) inflight_reg <= 8);
+
+  a_outq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      outq_count + extract_pending_reg <= 8);
+
+  // Requests park only on a lock, and the second lock only in a one-bank swap
+  a_park_locked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      park_ready |-> lock_valid != 2'b00);
+
+  a_second_lock_local :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      lock_valid[1] |-> local_reg);
+
+  // A parked request replays only after its frame has unlocked
+  a_replay_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      eop_valid && eop_kind == EOP_REPLAY && !eop_id[0] |-> lock_valid == 2'b00);
+
+  // Line mover traffic comes from one partner, one flit per cycle
+  a_one_flit :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_mig_valid != 2'b11);
+
+endmodule
+
+bind zl2_mig_xfer zl2_mig_xfer_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .BANK_BYTES(BANK_BYTES),
+    .RING_DATA_W(RING_DATA_W),
+    .REMAP_ENTRIES(REMAP_ENTRIES),
+    .BANK_ID(BANK_ID)
+) u_mig_xfer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .xf_cmd_valid(xf_cmd_valid),
+    .xf_cmd_ready(xf_cmd_ready),
+    .xf_done_valid(xf_done_valid),
+    .m_mig_valid(m_mig_valid),
+    .m_mig_ready(m_mig_ready),
+    .m_mig_flit(m_mig_flit),
+    .eop_valid(eop_valid),
+    .eop_ready(eop_ready),
+    .eop_kind(eop_kind),
+    .eop_id(eop_id),
+    .eop_set(eop_set),
+    .eop_way(eop_way),
+    .eop_line_valid(eop_line_valid),
+    .eop_flit(eop_flit),
+    .lock_valid(lock_valid),
+    .lock_frame(lock_frame),
+    .park_valid(park_valid),
+    .park_ready(park_ready),
+    .s_mig_valid(s_mig_valid),
+    .local_reg(local_reg),
+    .credits_reg(credits_reg),
+    .credit_take(credit_take),
+    .inflight_reg(inflight_reg),
+    .extract_pending_reg(extract_pending_reg),
+    .outq_count(outq_count)
+);

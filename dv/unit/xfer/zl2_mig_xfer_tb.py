@@ -1,0 +1,343 @@
+"""cocotb tests of the line mover: two-bank and one-bank swaps, quarantine,
+data errors, late lines, parked requests, cancellation and reset."""
+
+import os
+from collections import Counter
+
+import cocotb
+from cocotb.clock import Clock
+
+from zl2_mig_xfer_bench import (CTRL, LINES, PAGE_W, XF_ABORT, XF_LOCK, XF_RESERVE, XF_SCAN,
+                                XF_STREAM, XF_UNLOCK, SwapBench, bank_ep, frame_set, frame_tag,
+                                make_cpn)
+
+
+SEED = int(os.environ.get("ZL2_SEED", "1"))
+
+
+def line_key(line):
+    return (line["addr"], line["data"])
+
+
+def expect_moved(original, page, poison_dirty_errors=True):
+    """Lines of a frame as they must arrive in the partner frame."""
+    moved = {}
+    for index, line in original.items():
+        if line.get("bad") and not line["dirty"]:
+            continue
+        poison = line["poison"] | int(bool(line.get("bad")) and poison_dirty_errors)
+        moved[index] = dict(addr=(page << 6) | index, sharers=line["sharers"],
+                            owner=line["owner"], dirty=line["dirty"], poison=poison,
+                            data=line["data"])
+    return moved
+
+
+def compare_frame(name, found, expected):
+    assert sorted(found) == sorted(expected), \
+        f"{name}: lines {sorted(set(found) ^ set(expected))} differ in presence" \
+        f" found {sorted(found)} expected {sorted(expected)}"
+    for index, line in expected.items():
+        got = {k: found[index][k] for k in line}
+        assert got == line, f"{name}: line {index} is {got}, expected {line}"
+
+
+def all_lines(bench):
+    lines = []
+    for bank in bench.banks.values():
+        for ways in bank.sets.values():
+            lines.extend(line_key(l) for l in ways if l is not None)
+        lines.extend(line_key(l) for l in bank.evicted)
+    return Counter(lines)
+
+
+def expected_replays(bench, parks, side, partner, leaving, arriving, own_frame, partner_frame):
+    """Each parked request replays once: at the partner with the partner's
+    frame when its page left, here otherwise."""
+    local, remote = [], []
+    for flit in parks:
+        fields = CTRL.unpack(flit)
+        page = fields["addr"] >> 6
+        if page == leaving:
+            fields["cpn"] = partner_frame
+            (remote if partner != side else local).append(CTRL.pack(**fields))
+        elif page == arriving:
+            fields["cpn"] = own_frame
+            local.append(CTRL.pack(**fields))
+        else:
+            local.append(flit)
+    return local, remote
+
+
+async def start(dut, **kwargs):
+    bench = SwapBench(dut, SEED, **kwargs)
+    bench.idle_inputs()
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await bench.reset()
+    return bench
+
+
+async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, parks=12,
+                        stream_reset=None):
+    rng = bench.rng
+    bank_a, bank_b = bench.banks["a"], bench.banks["b"]
+    frame_a = make_cpn(rng, bank_a.bank)
+    frame_b = make_cpn(rng, bank_b.bank)
+    page_a = rng.getrandbits(PAGE_W)
+    page_b = rng.getrandbits(PAGE_W)
+    bench.avoid_tags = {frame_tag(frame_a), frame_tag(frame_b)}
+    bench.rsv_focus = {"a": [frame_set(frame_a, i) for i in range(LINES)],
+                       "b": [frame_set(frame_b, i) for i in range(LINES)]}
+    bench.fill_frame(bank_a, frame_a, page_a, 0.6, 0.1, 0.6)
+    bench.fill_frame(bank_b, frame_b, page_b, 0.6, 0.1, 0.6)
+    if errors:
+        dirty = [l for l in bank_a.lines_of(frame_a).values() if l["dirty"]]
+        clean = [l for l in bank_b.lines_of(frame_b).values() if not l["dirty"]]
+        for line in dirty[:1] + clean[:1]:
+            bank = bank_a if line in dirty else bank_b
+            bank.sets[frame_set(frame_a if bank is bank_a else frame_b, line["addr"] & 63)][
+                line["way"]]["bad"] = True
+    orig_a = bank_a.lines_of(frame_a)
+    orig_b = bank_b.lines_of(frame_b)
+    rec_a = bank_a.records_of(frame_a)
+    rec_b = bank_b.records_of(frame_b)
+    ep_a, ep_b = bank_ep(bank_a.bank), bank_ep(bank_b.bank)
+    fields_a = dict(frame=frame_a, partner_frame=frame_b, partner_ep=ep_b, page_out=page_a,
+                    page_in=page_b)
+    fields_b = dict(frame=frame_b, partner_frame=frame_a, partner_ep=ep_a, page_out=page_b,
+                    page_in=page_a)
+
+    # presence scan
+    done = await bench.command("ab", XF_SCAN, a=fields_a, b=fields_b)
+    vector_a = sum(1 << i for i in orig_a)
+    vector_b = sum(1 << i for i in orig_b)
+    assert done["a"][:2] == (1, vector_a), f"scan a {done['a']}, expected {vector_a:#x}"
+    assert done["b"][:2] == (1, vector_b), f"scan b {done['b']}, expected {vector_b:#x}"
+
+    # way reservations
+    done = await bench.command("ab", XF_RESERVE, a=dict(fields_a, vector=vector_b),
+                               b=dict(fields_b, vector=vector_a))
+    assert done["a"][0] == 1 and done["b"][0] == 1, f"reserve {done}"
+
+    # a line of the frame filled after the scan, with no way reserved at the partner
+    late_index = None
+    if late_line:
+        free = [i for i in range(LINES) if i not in orig_a and i not in orig_b
+                and i not in rec_a and i not in rec_b]
+        late_index = rng.choice(free)
+        s = frame_set(frame_a, late_index)
+        ways = [w for w in range(16) if bank_a.sets[s][w] is None and (s, w) not in bank_a.reserved]
+        if not ways:
+            ways = [w for w in range(16) if (s, w) not in bank_a.reserved
+                    and bank_a.sets[s][w]["tag"] not in bench.avoid_tags]
+            bank_a.evicted.append(dict(bank_a.sets[s][ways[0]], why="victim"))
+        bank_a.sets[s][ways[0]] = bench.new_line(page_a, late_index, frame_tag(frame_a))
+        orig_a = bank_a.lines_of(frame_a)
+    before = all_lines(bench)
+
+    quarantine_index = None
+    if quarantine:
+        both = [i for i in orig_a if i in orig_b]
+        quarantine_index = rng.choice(both) if both else rng.choice(list(orig_a) or [5])
+        bank_a.quarantined.add(frame_set(frame_a, quarantine_index))
+
+    # lock, drain and count records
+    done = await bench.command("ab", XF_LOCK, a=fields_a, b=fields_b)
+    assert done["a"][2] == len(rec_a) and done["b"][2] == len(rec_b), \
+        f"record counts {done}, expected {len(rec_a)} {len(rec_b)}"
+    other = rng.getrandbits(PAGE_W)
+    bench.park_requests("a", [page_a, page_b, other], frame_a, parks)
+    bench.park_requests("b", [page_a, page_b, other], frame_b, parks // 2)
+    await bench.settle(60)
+    assert len(bench.parks["a"]) == min(parks, 16) and len(bench.parks["b"]) == parks // 2
+
+    if stream_reset is not None:
+        bench.commands["a"] = dict(op=XF_STREAM, count=len(rec_b), vector=0, **fields_a)
+        bench.commands["b"] = dict(op=XF_STREAM, count=len(rec_a), vector=0, **fields_b)
+        await bench.settle(stream_reset)
+        return None
+
+    # stream and unlock
+    await bench.command("ab", XF_STREAM, a=dict(fields_a, count=len(rec_b)),
+                        b=dict(fields_b, count=len(rec_a)))
+    await bench.command("ab", XF_UNLOCK, a=fields_a, b=fields_b)
+    await bench.settle(200)
+
+    # placement
+    moved_to_a = expect_moved(orig_b, page_b)
+    moved_to_b = expect_moved(orig_a, page_a)
+    stays_a = {}
+    if quarantine_index is not None:
+        moved_to_a.pop(quarantine_index, None)
+        moved_to_b.pop(quarantine_index, None)
+        if quarantine_index in orig_a:
+            stays_a[quarantine_index] = {k: orig_a[quarantine_index][k]
+                                         for k in ("addr", "data", "dirty", "poison")}
+    if late_index is not None:
+        moved_to_b.pop(late_index)
+        cocotb.log.info(f"late line {late_index}, b evicted "
+                        f"{[(l['addr'] & 63, l['why']) for l in bank_b.evicted]}")
+    found_a = bank_a.lines_of(frame_a)
+    expected_a = dict(moved_to_a)
+    for index, line in stays_a.items():
+        expected_a[index] = line
+    compare_frame("frame a", found_a, expected_a)
+    compare_frame("frame b", bank_b.lines_of(frame_b), moved_to_b)
+
+    # records moved with their frames
+    got_rec_a = bank_a.records_of(frame_a)
+    got_rec_b = bank_b.records_of(frame_b)
+    want_rec_a = {i: dict(r, addr=(page_b << 6) | i) for i, r in rec_b.items()}
+    want_rec_b = {i: dict(r, addr=(page_a << 6) | i) for i, r in rec_a.items()}
+    if quarantine_index is not None:
+        want_rec_a.pop(quarantine_index, None)
+        want_rec_b.pop(quarantine_index, None)
+    assert got_rec_a == want_rec_a, f"records at a {got_rec_a}, expected {want_rec_a}"
+    assert got_rec_b == want_rec_b, f"records at b {got_rec_b}, expected {want_rec_b}"
+    assert bank_a.tracker_reserved == 0 and bank_b.tracker_reserved == 0, "tracker entries left"
+
+    # nothing lost or duplicated, and evictions only where there was no place
+    after = all_lines(bench)
+    assert after == before, f"lines lost {before - after} or duplicated {after - before}"
+    for bank in (bank_a, bank_b):
+        for line in bank.evicted:
+            if line["why"] == "victim":
+                assert line["tag"] not in bench.avoid_tags
+    no_place_b = sorted(l["addr"] & 63 for l in bank_b.evicted if l["why"] == "no place")
+    no_place_a = sorted(l["addr"] & 63 for l in bank_a.evicted if l["why"] == "no place")
+    assert no_place_b == ([late_index] if late_index is not None else []), no_place_b
+    want_a = [quarantine_index] if quarantine_index is not None and quarantine_index in orig_b \
+        and not (orig_b[quarantine_index].get("bad") and not orig_b[quarantine_index]["dirty"]) \
+        else []
+    assert no_place_a == want_a, f"evicted at a {no_place_a}, expected {want_a}"
+    if quarantine_index is not None:
+        assert frame_set(frame_b, quarantine_index) in bank_b.quarantined, "partner set not quarantined"
+
+    # every parked request replayed exactly once, at the bank where its page is
+    local_a, remote_a = expected_replays(bench, bench.parks["a"], "a", "b", page_a, page_b,
+                                         frame_a, frame_b)
+    local_b, remote_b = expected_replays(bench, bench.parks["b"], "b", "a", page_b, page_a,
+                                         frame_b, frame_a)
+    assert Counter(bank_a.replays) == Counter(local_a + remote_b), "replays at a"
+    assert Counter(bank_b.replays) == Counter(local_b + remote_a), "replays at b"
+
+    for side in "ab":
+        assert int(getattr(bench.dut, f"{side}_lock_valid").value) == 0
+        assert int(getattr(bench.dut, f"{side}_xf_cmd_ready").value) == 1
+    return bench
+
+
+@cocotb.test()
+async def swap_two_banks(dut):
+    bench = await start(dut)
+    for _ in range(3):
+        await two_bank_swap(bench)
+        await bench.reset()
+
+
+@cocotb.test()
+async def swap_under_backpressure(dut):
+    bench = await start(dut, retry_rate=0.3, link_rate=0.4, eop_ready_rate=0.5, demand_rate=0.8)
+    await two_bank_swap(bench, parks=20)
+
+
+@cocotb.test()
+async def swap_late_line_and_errors(dut):
+    bench = await start(dut)
+    await two_bank_swap(bench, late_line=True, errors=True)
+
+
+@cocotb.test()
+async def swap_parity_quarantine(dut):
+    bench = await start(dut)
+    await two_bank_swap(bench, quarantine=True)
+
+
+@cocotb.test()
+async def swap_one_bank(dut):
+    bench = await start(dut)
+    rng = bench.rng
+    for _ in range(2):
+        bank = bench.banks["a"]
+        frame_out = make_cpn(rng, bank.bank)
+        frame_in = make_cpn(rng, bank.bank)
+        page_out = rng.getrandbits(PAGE_W)
+        page_in = rng.getrandbits(PAGE_W)
+        bench.avoid_tags = {frame_tag(frame_out), frame_tag(frame_in)}
+        bench.fill_frame(bank, frame_out, page_out, 0.6, 0.1, 0.5)
+        bench.fill_frame(bank, frame_in, page_in, 0.6, 0.1, 0.3)
+        orig_out = bank.lines_of(frame_out)
+        orig_in = bank.lines_of(frame_in)
+        rec_out = bank.records_of(frame_out)
+        rec_in = bank.records_of(frame_in)
+        fields = dict(a=dict(frame=frame_out, partner_frame=frame_in, partner_ep=bank_ep(bank.bank),
+                             page_out=page_out, page_in=page_in))
+        done = await bench.command("a", XF_SCAN, **fields)
+        assert done["a"][:2] == (1, sum(1 << i for i in orig_out)), done
+        done = await bench.command("a", XF_RESERVE, **fields)
+        assert done["a"][0] == 1, done
+        before = all_lines(bench)
+        done = await bench.command("a", XF_LOCK, **fields)
+        assert done["a"][2] == len(rec_out) + len(rec_in), done
+        bench.park_requests("a", [page_out, page_in, rng.getrandbits(PAGE_W)], frame_out, 10)
+        await bench.settle(40)
+        fields["a"]["count"] = done["a"][2]
+        await bench.command("a", XF_STREAM, **fields)
+        await bench.command("a", XF_UNLOCK, **fields)
+        await bench.settle(100)
+        compare_frame("frame out", bank.lines_of(frame_out), expect_moved(orig_in, page_in))
+        compare_frame("frame in", bank.lines_of(frame_in), expect_moved(orig_out, page_out))
+        assert bank.records_of(frame_out) == {i: dict(r, addr=(page_in << 6) | i)
+                                              for i, r in rec_in.items()}
+        assert bank.records_of(frame_in) == {i: dict(r, addr=(page_out << 6) | i)
+                                             for i, r in rec_out.items()}
+        assert bank.tracker_reserved == 0
+        assert all_lines(bench) == before
+        assert not [l for l in bank.evicted if l["why"] == "no place"]
+        local, remote = expected_replays(bench, bench.parks["a"], "a", "a", page_out, page_in,
+                                         frame_out, frame_in)
+        assert Counter(bank.replays) == Counter(local + remote)
+        assert int(dut.b_link_valid.value) == 0
+        await bench.reset()
+
+
+@cocotb.test()
+async def scan_quarantine_and_abort(dut):
+    bench = await start(dut)
+    rng = bench.rng
+    bank_a = bench.banks["a"]
+    frame_a = make_cpn(rng, bank_a.bank)
+    frame_b = make_cpn(rng, bench.banks["b"].bank)
+    page_a = rng.getrandbits(PAGE_W)
+    bench.avoid_tags = {frame_tag(frame_a)}
+    bench.fill_frame(bank_a, frame_a, page_a, 0.5, 0.0, 0.9)
+    bank_a.quarantined.add(frame_set(frame_a, 17))
+    fields = dict(a=dict(frame=frame_a, partner_frame=frame_b,
+                         partner_ep=bank_ep(bench.banks["b"].bank), page_out=page_a, page_in=1))
+    done = await bench.command("a", XF_SCAN, **fields)
+    assert done["a"][0] == 0, "a quarantined set must fail the scan"
+    bank_a.quarantined.clear()
+    done = await bench.command("a", XF_SCAN, **fields)
+    assert done["a"][0] == 1
+    fields["a"]["vector"] = (1 << 64) - 1
+    done = await bench.command("a", XF_RESERVE, **fields)
+    assert done["a"][0] == 1
+    assert bank_a.reserved, "no way reserved"
+    bench.rsv_focus["a"] = [frame_set(frame_a, i) for i in range(LINES)]
+    await bench.settle(20)
+    await bench.command("a", XF_ABORT, **fields)
+    assert not bank_a.reserved
+    await bench.settle(40)
+    assert int(dut.a_lock_valid.value) == 0
+    assert bench.rsv_checks["a"] > 20, "reserved ways never compared"
+
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    bench = await start(dut)
+    for cycles in (5, 40):
+        await two_bank_swap(bench, stream_reset=cycles)
+        await bench.reset(bench.rng.randrange(1, 4))
+        # a command in the first cycle after reset
+        await two_bank_swap(bench)
+        await bench.reset()
