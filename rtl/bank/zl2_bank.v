@@ -62,10 +62,7 @@ module zl2_bank #(
   input m_ring_dat_ready;
   output [DF_W-1:0] m_ring_dat_flit;
   output m_ring_mig_valid;
-  // Migration lane and thresholds are for the swap engine
-  // verilator lint_off UNUSEDSIGNAL
   input m_ring_mig_ready;
-  // verilator lint_on UNUSEDSIGNAL
   output [DF_W-1:0] m_ring_mig_flit;
   input [1:0] s_ring_ctrl_valid;
   input [2*CF_W-1:0] s_ring_ctrl_flit;
@@ -78,6 +75,7 @@ module zl2_bank #(
   output m_sb_valid;
   output [31:0] m_sb_rdata;
   input [31:0] cfg_ctrl;
+  // Thresholds and the rate cap are for the swap engine
   // verilator lint_off UNUSEDSIGNAL
   input [31:0] cfg_thresh;
   input [15:0] cfg_rate_cap;
@@ -98,6 +96,8 @@ module zl2_bank #(
   reg [1:0] mshr_rsp_valid;
   reg [1:0] mem_valid;
   reg [1:0] tagdir_data_valid;
+  reg [1:0] mig_ctrl_valid;
+  reg [1:0] mig_xfer_valid;
 
   always @(*) begin : sort_flits
     integer p;
@@ -121,6 +121,11 @@ module zl2_bank #(
       mem_valid[p] = s_ring_data_valid[p] && dop == OP_MEM_DATA;
       tagdir_data_valid[p] = s_ring_data_valid[p] && !mem_valid[p]
           && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_DAT;
+      mig_xfer_valid[p] = s_ring_data_valid[p] && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_MIG
+          && dop == OP_MIG
+          && dflit[RING_DATA_W+DH_AUX_LSB+MIG_SUB_LSB+:MIG_SUB_W] >= MIG_SUB_DATAPATH_MIN;
+      mig_ctrl_valid[p] = s_ring_data_valid[p] && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_MIG
+          && !mig_xfer_valid[p];
     end
   end
 
@@ -469,6 +474,197 @@ module zl2_bank #(
 
   assign init_done = tagdir_init_done && remap_init_done;
 
+  // Swap engine ports. The swap engine drives the commands and takes the
+  // migration control flits; until it is connected the mover stays idle.
+  wire xf_cmd_valid = 1'b0;
+  // verilator lint_off UNUSEDSIGNAL
+  wire xf_cmd_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [XF_OP_W-1:0] xf_cmd_op = XF_SCAN;
+  wire [CPN_W-1:0] xf_cmd_frame = {CPN_W{1'b0}};
+  wire [CPN_W-1:0] xf_cmd_partner_frame = {CPN_W{1'b0}};
+  wire [EP_W-1:0] xf_cmd_partner_ep = {EP_W{1'b0}};
+  wire [PAGE_W-1:0] xf_cmd_page_out = {PAGE_W{1'b0}};
+  wire [PAGE_W-1:0] xf_cmd_page_in = {PAGE_W{1'b0}};
+  wire [LINES_PER_PAGE-1:0] xf_cmd_vector = {LINES_PER_PAGE{1'b0}};
+  wire [4:0] xf_cmd_count = 5'd0;
+  // verilator lint_off UNUSEDSIGNAL
+  wire xf_done_valid;
+  wire xf_done_ok;
+  wire [LINES_PER_PAGE-1:0] xf_done_vector;
+  wire [4:0] xf_done_count;
+  wire [1:0] mig_ctrl_in_valid = mig_ctrl_valid;
+  wire [2*DF_W-1:0] mig_ctrl_in_flit = s_ring_data_flit;
+  // verilator lint_on UNUSEDSIGNAL
+  wire mig_ctrl_out_valid = 1'b0;
+  // verilator lint_off UNUSEDSIGNAL
+  wire mig_ctrl_out_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [DF_W-1:0] mig_ctrl_out_flit = {DF_W{1'b0}};
+
+  // Line mover. Its engine operations, locks, park input and reserved ways
+  // meet the tag pipeline here.
+  // The mover's requests to the pipeline wait for the pipeline side
+  // verilator lint_off UNUSEDSIGNAL
+  wire eop_valid;
+  wire [EOP_KIND_W-1:0] eop_kind;
+  wire [EOP_ID_W-1:0] eop_id;
+  wire [SET_W-1:0] eop_set;
+  wire [TAG_W-1:0] eop_tag;
+  wire [WAY_W-1:0] eop_way;
+  wire [LINE_ADDR_W-1:0] eop_addr;
+  wire [CPN_W-1:0] eop_cpn;
+  wire [NUM_CORES-1:0] eop_sharers;
+  wire eop_owner;
+  wire eop_dirty;
+  wire eop_poison;
+  wire eop_record_valid;
+  wire [REQ_KIND_W-1:0] eop_record_kind;
+  wire [CORE_W-1:0] eop_record_core;
+  wire [TXN_W-1:0] eop_record_txn;
+  wire eop_line_valid;
+  wire [LINE_BITS-1:0] eop_line;
+  wire [CF_W-1:0] eop_flit;
+  wire [1:0] lock_valid;
+  wire [2*CPN_W-1:0] lock_frame;
+  wire park_ready;
+  wire [WAYS-1:0] rsv_ways;
+  // verilator lint_on UNUSEDSIGNAL
+  wire eop_ready;
+  wire eop_demand_wait;
+  wire eop_rsp_valid;
+  wire [EOP_KIND_W-1:0] eop_rsp_kind;
+  wire [EOP_ID_W-1:0] eop_rsp_id;
+  wire eop_rsp_retry;
+  wire eop_rsp_ok;
+  wire eop_rsp_present;
+  wire [WAY_W-1:0] eop_rsp_way;
+  wire [NUM_CORES-1:0] eop_rsp_sharers;
+  wire eop_rsp_owner;
+  wire eop_rsp_dirty;
+  wire eop_rsp_poison;
+  wire eop_rsp_uncorrectable;
+  wire eop_rsp_quarantined;
+  wire eop_rsp_record_valid;
+  wire [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  wire [CORE_W-1:0] eop_rsp_record_core;
+  wire [TXN_W-1:0] eop_rsp_record_txn;
+  wire [LINE_BITS-1:0] eop_rsp_line;
+  wire [CF_W-1:0] eop_rsp_flit;
+  wire [1:0] lock_busy;
+  wire park_valid;
+  wire [CF_W-1:0] park_flit;
+  wire [SET_W-1:0] rsv_set;
+  wire xfer_mig_valid;
+  wire xfer_mig_ready;
+  wire [DF_W-1:0] xfer_mig_flit;
+
+  // The tag pipeline does not serve engine operations yet, so no operation is
+  // taken, no request parks and no reserved way is looked up.
+  assign eop_ready = 1'b0;
+  assign eop_demand_wait = 1'b0;
+  assign eop_rsp_valid = 1'b0;
+  assign eop_rsp_kind = EOP_SCAN;
+  assign eop_rsp_id = {EOP_ID_W{1'b0}};
+  assign eop_rsp_retry = 1'b0;
+  assign eop_rsp_ok = 1'b0;
+  assign eop_rsp_present = 1'b0;
+  assign eop_rsp_way = {WAY_W{1'b0}};
+  assign eop_rsp_sharers = {NUM_CORES{1'b0}};
+  assign eop_rsp_owner = 1'b0;
+  assign eop_rsp_dirty = 1'b0;
+  assign eop_rsp_poison = 1'b0;
+  assign eop_rsp_uncorrectable = 1'b0;
+  assign eop_rsp_quarantined = 1'b0;
+  assign eop_rsp_record_valid = 1'b0;
+  assign eop_rsp_record_kind = {REQ_KIND_W{1'b0}};
+  assign eop_rsp_record_core = {CORE_W{1'b0}};
+  assign eop_rsp_record_txn = {TXN_W{1'b0}};
+  assign eop_rsp_line = {LINE_BITS{1'b0}};
+  assign eop_rsp_flit = {CF_W{1'b0}};
+  assign lock_busy = 2'b00;
+  assign park_valid = 1'b0;
+  assign park_flit = {CF_W{1'b0}};
+  assign rsv_set = {SET_W{1'b0}};
+
+  zl2_mig_xfer #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_mig_xfer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xf_cmd_valid(xf_cmd_valid),
+      .xf_cmd_ready(xf_cmd_ready),
+      .xf_cmd_op(xf_cmd_op),
+      .xf_cmd_frame(xf_cmd_frame),
+      .xf_cmd_partner_frame(xf_cmd_partner_frame),
+      .xf_cmd_partner_ep(xf_cmd_partner_ep),
+      .xf_cmd_page_out(xf_cmd_page_out),
+      .xf_cmd_page_in(xf_cmd_page_in),
+      .xf_cmd_vector(xf_cmd_vector),
+      .xf_cmd_count(xf_cmd_count),
+      .xf_done_valid(xf_done_valid),
+      .xf_done_ok(xf_done_ok),
+      .xf_done_vector(xf_done_vector),
+      .xf_done_count(xf_done_count),
+      .s_mig_valid(mig_xfer_valid),
+      .s_mig_flit(s_ring_data_flit),
+      .m_mig_valid(xfer_mig_valid),
+      .m_mig_ready(xfer_mig_ready),
+      .m_mig_flit(xfer_mig_flit),
+      .eop_valid(eop_valid),
+      .eop_ready(eop_ready),
+      .eop_kind(eop_kind),
+      .eop_id(eop_id),
+      .eop_set(eop_set),
+      .eop_tag(eop_tag),
+      .eop_way(eop_way),
+      .eop_addr(eop_addr),
+      .eop_cpn(eop_cpn),
+      .eop_sharers(eop_sharers),
+      .eop_owner(eop_owner),
+      .eop_dirty(eop_dirty),
+      .eop_poison(eop_poison),
+      .eop_record_valid(eop_record_valid),
+      .eop_record_kind(eop_record_kind),
+      .eop_record_core(eop_record_core),
+      .eop_record_txn(eop_record_txn),
+      .eop_line_valid(eop_line_valid),
+      .eop_line(eop_line),
+      .eop_flit(eop_flit),
+      .eop_demand_wait(eop_demand_wait),
+      .eop_rsp_valid(eop_rsp_valid),
+      .eop_rsp_kind(eop_rsp_kind),
+      .eop_rsp_id(eop_rsp_id),
+      .eop_rsp_retry(eop_rsp_retry),
+      .eop_rsp_ok(eop_rsp_ok),
+      .eop_rsp_present(eop_rsp_present),
+      .eop_rsp_way(eop_rsp_way),
+      .eop_rsp_sharers(eop_rsp_sharers),
+      .eop_rsp_owner(eop_rsp_owner),
+      .eop_rsp_dirty(eop_rsp_dirty),
+      .eop_rsp_poison(eop_rsp_poison),
+      .eop_rsp_uncorrectable(eop_rsp_uncorrectable),
+      .eop_rsp_quarantined(eop_rsp_quarantined),
+      .eop_rsp_record_valid(eop_rsp_record_valid),
+      .eop_rsp_record_kind(eop_rsp_record_kind),
+      .eop_rsp_record_core(eop_rsp_record_core),
+      .eop_rsp_record_txn(eop_rsp_record_txn),
+      .eop_rsp_line(eop_rsp_line),
+      .eop_rsp_flit(eop_rsp_flit),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .lock_busy(lock_busy),
+      .park_valid(park_valid),
+      .park_ready(park_ready),
+      .park_flit(park_flit),
+      .rsv_set(rsv_set),
+      .rsv_ways(rsv_ways)
+  );
+
   // Injection lanes
 
   zl2_bank_arb #(
@@ -513,9 +709,19 @@ module zl2_bank #(
       .m_data(m_ring_dat_flit)
   );
 
-  // The swap engine is not present, so the migration lane stays idle
-  assign m_ring_mig_valid = 1'b0;
-  assign m_ring_mig_flit = {DF_W{1'b0}};
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(DF_W)
+  ) u_mig_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({mig_ctrl_out_valid, xfer_mig_valid}),
+      .s_ready({mig_ctrl_out_ready, xfer_mig_ready}),
+      .s_data({mig_ctrl_out_flit, xfer_mig_flit}),
+      .m_valid(m_ring_mig_valid),
+      .m_ready(m_ring_mig_ready),
+      .m_data(m_ring_mig_flit)
+  );
 
   // Counters and errors
 
