@@ -488,6 +488,121 @@ Three more rules cover cases that the steps above leave open.
   refilled from memory at the other bank. A frame whose page set holds a
   quarantined set is never chosen for a swap.
 
+Line mover
+~~~~~~~~~~
+
+The swap's data side is zl2_mig_xfer, one per bank. zl2_mig sends it one
+command at a time (doc/messages.rst, Migration unit ports), and it reaches the
+cache only through engine operations. The tag pipeline takes these as one
+more source of its scheduler, after demand, and answers each one once. An
+answer may come back in any order, and an operation that the pipeline cannot
+finish is answered with retry and offered again. The mover keeps at most
+eight operations outstanding, and after each taken operation it leaves the
+next slot free whenever the pipeline reports waiting demand, which gives the
+one-slot-in-two rule of Budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - the pipeline
+     - answers
+   * - EOP_SCAN
+     - reads the set and the tracker
+     - line of the frame present, open pending-miss record, set quarantined
+   * - EOP_RESERVE
+     - takes an invalid way that no reservation holds, or else evicts the
+       pseudo-LRU line through the eviction buffer
+     - ok and the way, or not ok when the set is quarantined or every way is
+       reserved or poisoned
+   * - EOP_EXTRACT
+     - invalidates the frame's line and reads its data, directory, dirty and
+       poison bits, and closes its pending-miss record
+     - ok and the way it vacated, the line, the record, uncorrectable
+   * - EOP_INSTALL
+     - writes a line into the given way, or a pending-miss record into a
+       reserved tracker entry
+     - ok
+   * - EOP_EVICT
+     - puts a line that has no place into the eviction buffer, with
+       back-invalidation of its sharers
+     - ok
+   * - EOP_QUARANTINE
+     - quarantines the set
+     - ok
+   * - EOP_TRK_RESERVE, EOP_TRK_RELEASE
+     - reserves or frees one tracker entry for an incoming record
+     - ok
+   * - EOP_REPLAY
+     - runs a parked or handed-over request as if it came from an ingress
+       slot
+     - ok, or retry with the request when it meets a busy line or a full
+       resource
+
+Besides the operations, the mover and the pipeline share four signals. The
+lock frames are compared with the frame of every request at stage C. A
+request to a locked frame moves to the park buffer, or is answered RETRY when
+the buffer has no room, and a fill for a locked frame is answered FILL_NACK.
+The pipeline reports, per lock, whether any tracker or eviction-buffer entry
+still holds a line of the frame (an open pending-miss record does not count).
+The mover waits eight cycles after setting a lock before it trusts that
+report, because a request that passed stage C before the lock can still open
+an entry. Finally the pipeline looks up the ways reserved in a set, and victim
+choice and fills skip them.
+
+XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
+XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
+own vector has none. XF_LOCK sets the lock, waits for the drain and scans
+again to count the open records. XF_STREAM first reserves a tracker entry for
+each of the partner's records, then extracts the 64 lines in order. An
+extraction that finds a line, a record or a quarantined set becomes one
+MIG_LINE, and a frame with nothing in a set sends nothing for it. A last
+MIG_LINE without data closes the direction. Every MIG_LINE takes one of the
+SWAP_WINDOW credits before its extraction is issued, and an extraction that
+sends nothing gives its credit back at once.
+
+The receiver keeps each MIG_LINE in the window slot named by the sequence
+number in its aux field, so the two beats of a line at RING_DATA_W = 256 may
+arrive in any order. Slots are installed in sequence order, each one only
+after the own line of the same index has been extracted, and they are freed
+in the same order, each freed slot returning one credit. A line goes into the
+way that the outgoing line vacated or into the way reserved for it. A line
+with neither, such as a line filled into the partner frame after the scan,
+is evicted through the eviction buffer. XF_STREAM finishes when both
+directions are closed, every credit is back and the lock report shows
+nothing in flight, so the evictions of the swap have their write
+acknowledgments before the frames unlock.
+
+At XF_UNLOCK the locks drop and the mover empties the park buffer in order.
+A request for the page that left the frame goes to the partner as
+MIG_HANDOFF with the partner's frame as its cpn, and every other request
+replays here, with the own frame as cpn if it is for the page that arrived.
+MIG_XFER_END follows the last handoff. The partner replays handoffs from its
+handoff buffer as free slots allow, and a handoff that finds the frame still
+locked simply parks again there. The command finishes when the park buffer is
+empty and the partner's MIG_XFER_END has arrived. XF_ABORT drops the locks and
+the reservations, releases any tracker reservation and replays parked
+requests here.
+
+In a one-bank swap the mover runs both frames itself. Its MIG_LINE flits loop
+back into its own window instead of the ring, the two frames' extractions
+alternate, and the extraction of the first frame's line waits for two free
+credits, so the partner line that it waits for can always be extracted. Each
+line index then costs four pipeline slots instead of two.
+
+Errors during a swap follow the bank's usual rules. A parity error found by a
+scan fails the scan (xf_done_ok = 0). A parity error found while extracting
+leaves the line in its set, which is quarantined, and the MIG_LINE for that
+index carries a quarantine flag instead of data. The partner quarantines its
+set of the same index once its own line has left it, and a line that arrives
+for a quarantined set is evicted. A dirty line with an uncorrectable data
+error moves with its poison bit set. A clean line with an uncorrectable error
+is evicted by the extraction itself, with back-invalidation, and the
+partner's line takes the vacated way.
+
+A clk reset clears the mover with the rest of the bank, including locks,
+reservations, parked and handed-over requests and the window.
+
 A software pin runs the same swap with a fixed destination and sets the pin
 bit, which keeps the page out of triggers, replacement, destination choice
 and remap victim choice. A pin that cannot complete is reported in

@@ -523,7 +523,14 @@ and MAP_FRAME give the answer once MAP_RESULT.DONE is set. The answer is
 exact between swaps. During a swap of that page it gives the old or the new
 frame.
 
-A swap changes no data, state or order that a core can see. Requests to a
+A swap changes no data, state or order that a core can see. An
+uncorrectable data error found on a line while it moves is treated as on any
+read. A dirty line arrives poisoned, so every later read of it returns
+m_rdat_err. A clean line is invalidated in every L1 that holds it (an L1 copy
+in M is written back) and the next request for it reads memory again. Both
+count in BANK_ECC_UNCORRECTABLE of the bank that held the line and set
+IRQ_STATUS bit 0. A tag parity error in a set of either frame quarantines the
+set with the same index in both banks, and BANK_STATUS bit 1 rises in both. Requests to a
 page that is being swapped are held and served after the move, in order per
 core and line, and each is served within 300 cycles of its arrival at the
 bank. Requests to other pages of the two banks take at most 8 cycles longer

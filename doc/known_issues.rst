@@ -18,8 +18,17 @@ Features not built
        stay empty, the MIG lane is idle and the migration and cancel counters
        read 0. The remap unit's table-change port and the agents' map-update
        handling are built and unit-tested only.
-   * - park buffer and frame locks
-     - they belong to the swap engine and are not built. No request parks.
+   * - engine operations in the tag pipeline
+     - the line mover (zl2_mig_xfer) is built and tested in its own bench
+       against a model of the pipeline, but the pipeline does not yet take
+       its engine operations, compare the lock frames, park requests, answer
+       FILL_NACK for a locked frame, report the lock drain or skip reserved
+       ways. zl2_bank ties that side off, so the mover stays idle and no
+       request parks
+   * - swap engine connection
+     - zl2_bank brings the mover's command ports and the migration control
+       flits out to wires for zl2_mig, which are tied off until it is
+       connected
    * - software pin and maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.
@@ -109,6 +118,16 @@ Weaknesses found
        in that cycle, and the 1R1W users (agent read buffers, MSHR data, bank
        landing buffers, bridge write buffer, remap tables) have not been
        checked for a later use
+   * - one-bank swap lock time
+     - a one-bank swap takes four pipeline slots per line index (two
+       extractions and two installs) against two in a two-bank swap, so at
+       one slot in two it can hold its frames about 512 cycles and miss the
+       300-cycle bound. Not measured, because swaps do not run at the top
+   * - line mover bench
+     - the pipeline model answers every reservation, so a reservation that
+       fails and the swap that zl2_mig then cancels are not exercised with
+       a real pipeline, and the window's RAM read hold is only modelled by
+       the behavioural RAM
    * - STATUS bit 1
      - always reads 0, because no migration runs
    * - top-level cover points never hit

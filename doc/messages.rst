@@ -271,7 +271,9 @@ Migration messages
 
 Swap engines talk on the MIG lane with OP_MIG data flits. The sub-operation
 sits in aux[4:0] (MIG_SUB_LSB, MIG_SUB_W), and the txn field carries the
-number of the swap's source bank so that every message names its swap. Wide
+number of the swap's source bank so that every message names its swap. The
+line mover's messages (MIG_LINE and above) carry the sending bank instead,
+which names the swap just as well because a bank runs one swap at a time. Wide
 fields (table keys and values, presence vectors, counter entries, parked
 requests) travel in the payload. In a swap, B is the bank that holds frame P
 with occupant Q and starts the swap, and D the destination bank with frame
@@ -332,8 +334,9 @@ frame or a fixed bank.
    * - MIG_LINE
      - line mover to line mover
      - one line: payload data, addr the OS line address, cpn the receiving
-       frame, aux the line in page, MESI directory, dirty and poison bits
-       and any pending-miss record
+       frame, aux the line in page, MESI directory, dirty and poison bits,
+       any pending-miss record, the window sequence number and three flags
+       (data present, last of this direction, set quarantined)
    * - MIG_LINE_CREDIT
      - line mover to line mover
      - returns window credits, count in aux

@@ -311,6 +311,7 @@ module zl2_mig_xfer #(
   wire [CORE_W-1:0] sel_record_core;
   wire [TXN_W-1:0] sel_record_txn;
   wire win_rd_valid;
+  wire [LINE_BITS-1:0] window_line;
   wire win_done_valid;
   wire [SWAP_SEQ_W-1:0] win_done_slot;
   wire done_side;
@@ -361,7 +362,7 @@ module zl2_mig_xfer #(
       .sel_record_txn(sel_record_txn),
       .rd_valid(win_rd_valid),
       .rd_slot(sel_slot),
-      .rd_line(eop_line),
+      .rd_line(window_line),
       .done_valid(win_done_valid),
       .done_slot(win_done_slot),
       .done_side(done_side),
@@ -570,6 +571,23 @@ module zl2_mig_xfer #(
     end
   end
 
+  // The RAM gives its read data for one cycle only, so a window line is kept
+  // here while its operation waits for the pipeline.
+  reg window_read_reg;
+  reg [LINE_BITS-1:0] line_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_read_reg <= 1'b0;
+    end else begin
+      window_read_reg <= win_rd_valid;
+    end
+    if (window_read_reg) begin
+      line_hold_reg <= window_line;
+    end
+  end
+
+  assign eop_line = window_read_reg ? window_line : line_hold_reg;
   assign eop_kind = eop_kind_reg;
   assign eop_id = eop_id_reg;
   assign eop_set = eop_set_reg;
