@@ -404,11 +404,13 @@ and the next map broadcast fixes core 3's entry.
 Migration
 ---------
 
-Migration is designed as below. The heat counters (zl2_heat), the placement
-logic (zl2_place), the swap engine (zl2_mig) and the migration arbiter
-(zl2_mig_arb) are not built in this version, and the remap unit's table-change
-port is tied off in the bank. Until they land, every page stays in its own
-frame and the forward and inverse tables stay empty.
+Migration is designed as below. The counters (zl2_heat), the swap engine
+(zl2_mig), the line mover (zl2_mig_xfer) and the migration arbiter
+(zl2_mig_arb) sit in the bank and the top. The placement logic (zl2_place)
+is not built, the tag pipeline does not yet report accesses to the counters
+or serve the line mover's operations, so at the top level a pin that only
+sets or clears the pin bit completes, and a swap that must move lines waits
+at its first scan (doc/known_issues.rst).
 
 Each bank keeps a counter table with one set per page set (32 in the full
 build) and 16 ways. An entry holds the valid bit, the frame tag, a 6-bit
@@ -608,6 +610,35 @@ bit, which keeps the page out of triggers, replacement, destination choice
 and remap victim choice. A pin that cannot complete is reported in
 IRQ_STATUS. L1 copies keep their state across a swap, because the L1s only
 see OS addresses.
+
+Swap engine
+~~~~~~~~~~~
+
+Each bank's zl2_mig has three parts that share its ports. The initiator side
+(zl2_mig_source) runs the steps above as B, the partner side (zl2_mig_dest)
+runs them as D, and the holder applies the table changes that any swap
+reserves in this bank's tables. In a one-bank swap both sides are active in
+the same engine and still talk by MIG messages, which the stop's bypass
+delivers back to the bank, and only the initiator drives the line mover.
+
+A pin goes from zl2_csr to the page's OS home, which reads the forward entry
+and sends MIG_PIN to the bank that holds the page. That bank's initiator side
+asks for a forced permit even when the page stays where it is, and reads its
+frame's occupant only under the permit. No other swap can change the bank's
+frames then, so a page that moved while the pin was on its way is caught
+there (cause 1). The occupant of a placement request is read the same way.
+
+Every reservation, commit and release goes to its holder as a message, the
+initiator's own tables included, and every one is answered. A cancelled swap
+keeps its permit until the answers to its releases and the partner's
+MIG_FINISH are in, so a late release can never drop a reservation of the next
+swap at that holder. A holder that refuses a reservation with a victim keeps
+one victim and runs its homing swap as a forced swap when its initiator side
+is free, retrying after 255 cycles when the permit is refused. A forward
+victim Q to P makes the holder (HOME(Q)) the initiator for its own frame Q
+and the fixed partner frame P. An inverse victim F to X first reads where
+page F lives and swaps that frame with F. An inverse victim in a phantom frame
+has no own page to bring back and is dropped.
 
 Errors
 ------

@@ -442,25 +442,29 @@ Registers
    * - 0x044
      - PIN_CMD
      - WO
-     - a write starts a command on PIN_PAGE: [3:0] destination bank, [8]
-       unpin instead of pin; completes with PSLVERR while PIN_STATUS.BUSY
+     - a write starts a command on PIN_PAGE: [3:0] destination bank (bits
+       at and above log2(NUM_BANKS) are ignored), [8] unpin instead of pin;
+       completes with PSLVERR while PIN_STATUS.BUSY
    * - 0x048
      - PIN_STATUS
      - RO
      - [0] BUSY, [1] DONE, [2] FAILED, [7:4] cause of a failure (1 a bank
-       of the pair is in another swap, 2 no frame, 3 the page or the frame's
-       occupant is pinned elsewhere, 4 no table space, 5 quarantined set,
-       6 an error ended the swap); DONE and FAILED clear when a command
-       starts
+       of the pair is in another swap, or the page moved while the command
+       was on its way, 2 no frame, 3 the page or the frame's occupant is
+       pinned elsewhere, 4 no table space or a quarantined table set,
+       5 quarantined set in a frame, 6 a remap parity error on the page or
+       its frame); DONE and FAILED clear when a command starts; reset 0
    * - 0x04C
      - MAP_QUERY
      - WO
-     - a write of an OS page number looks up where the page lives now
+     - a write of an OS page number looks up where the page lives now; the
+       write completes once the answer is in MAP_RESULT and MAP_FRAME
    * - 0x050
      - MAP_RESULT
      - RO
-     - [0] DONE, [1] moved (the page has a forward entry), [2] pinned,
-       [3] parity error, [16] CPN[32]; DONE clears when a query starts
+     - [0] DONE, [1] moved (the page's frame is not its own frame), [2]
+       pinned, [3] parity error, [16] CPN[32]; DONE clears when a query
+       starts; reset 0
    * - 0x054
      - MAP_FRAME
      - RO
@@ -521,7 +525,38 @@ and unpinned. Only one pin command runs at a time.
 A write to MAP_QUERY looks the page up at its OS home bank, and MAP_RESULT
 and MAP_FRAME give the answer once MAP_RESULT.DONE is set. The answer is
 exact between swaps. During a swap of that page it gives the old or the new
-frame.
+frame. A page pinned in its own frame keeps a forward entry for the pin bit,
+so it reads pinned and not moved.
+
+A pin runs as a forced swap. Neither the migration enable (CTRL bit 0) nor
+the rate cap holds it back, but it fails with cause 1 when either bank of the
+pair is already in a swap, because a pin never waits for another swap. A pin
+is counted in BANK_MIGRATIONS of both banks when it moves the page, and a pin
+that fails after asking for its swap counts in BANK_CANCELS of the bank that
+held the page. A pin that only sets or clears the pin bit is never counted
+in BANK_MIGRATIONS.
+
+The enable and the rate cap are read only when a swap asks for its permit.
+Clearing the enable or raising the rate cap while swaps run lets those swaps
+finish, and STATUS bit 1 stays high until the last of them has released its
+permit. The rate cap counts the cycles since the last swap start on the chip,
+forced ones included, and a swap asking earlier is refused and counted in
+BANK_CANCELS.
+
+Once both frames are locked the table changes are committed, so a swap always
+completes from there. An uncorrectable data error or a tag parity error on a
+line in transfer does not stop it. The line is handled as described below, and
+a pin that moved the page reports DONE. A parity error found in a remap table
+row before the lock cancels the swap, and a pin ends with FAILED (cause 4 or
+6).
+
+A clk reset abandons every swap in flight with the rest of the cache state.
+The remap tables come back empty, so every page is in its own frame again and
+unpinned, and PIN_STATUS and MAP_RESULT read 0. A pin in progress is lost
+without an interrupt. A pclk reset alone does not touch a pin or a query in
+progress, because their registers are in the clk domain. The pin runs to its
+end, and PIN_STATUS shows the outcome at the first read after presetn rises.
+A MAP_QUERY write abandoned by the pclk reset still completes its lookup.
 
 A swap changes no data, state or order that a core can see. An
 uncorrectable data error found on a line while it moves is treated as on any

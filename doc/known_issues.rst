@@ -13,11 +13,17 @@ Features not built
 
    * - item
      - reason and effect
-   * - page migration (zl2_heat, zl2_place, zl2_mig, zl2_mig_arb)
-     - not written yet. Every page stays in its own frame, the remap tables
-       stay empty, the MIG lane is idle and the migration and cancel counters
-       read 0. The remap unit's table-change port and the agents' map-update
-       handling are built and unit-tested only.
+   * - placement (zl2_place) and access events
+     - zl2_place is not written and the tag pipeline does not report
+       accesses to zl2_heat, so no trigger fires and no migration starts on
+       its own. zl2_mig's placement port is tied off in the bank
+   * - swaps at the top level
+     - zl2_mig, zl2_mig_arb and the pin and query registers are in the top,
+       but a swap that must move lines waits at its first scan, because the
+       tag pipeline does not serve the line mover yet (next row). A pin
+       command that needs a swap therefore stays BUSY. Pins and unpins of a
+       page in the bank that holds it, page queries, the permits and the
+       table changes run end to end only in the swap engine's unit bench
    * - engine operations in the tag pipeline
      - the line mover (zl2_mig_xfer) is built and tested in its own bench
        against a model of the pipeline, but the pipeline does not yet take
@@ -25,16 +31,16 @@ Features not built
        FILL_NACK for a locked frame, report the lock drain or skip reserved
        ways. zl2_bank ties that side off, so the mover stays idle and no
        request parks
-   * - swap engine connection
-     - zl2_bank brings the mover's command ports and the migration control
-       flits out to wires for zl2_mig, which are tied off until it is
-       connected
-   * - software pin and maintenance commands
+   * - maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.
-   * - the three review rules for swaps (one-bank swap, one swap per ring
-       link, partner quarantine)
-     - specified in doc/architecture.rst, waiting for the swap engine
+   * - partner quarantine
+     - the one-bank swap and the one swap per ring link are built (swap
+       engine and arbiter unit benches); quarantining the partner's set waits
+       for the tag pipeline side of the line mover
+   * - homing swaps
+     - built in zl2_mig, but no unit or top test fills a remap set, so no
+       victim is ever named and no homing swap has run
    * - stale forwarding at the top level
      - built and tested in the tag pipeline bench with moved pages, but no
        stale request can arise at the top until migration runs
@@ -129,7 +135,14 @@ Weaknesses found
        a real pipeline, and the window's RAM read hold is only modelled by
        the behavioural RAM
    * - STATUS bit 1
-     - always reads 0, because no migration runs
+     - driven by the arbiter, but at the top it rises only for the short
+       permit of a pin that sets or clears the pin bit, or stays up while a
+       swap waits at its scan
+   * - zl2_mig size
+     - zl2_mig.v holds the receive queues, the holder, the pin and query
+       logic and the sharing of the table, counter and mover ports, about
+       650 lines of logic, over the 600-line guide; the holder and the pin
+       and query logic are the natural split
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

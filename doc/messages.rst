@@ -289,44 +289,50 @@ frame or a fixed bank.
    * - MIG_FRAME_REQ
      - B to D
      - ask for a frame; addr is page Q, cpn is P; aux flags a pin (fixed
-       bank) or a fixed frame (homing swap, frame in the payload)
+       bank) or a fixed frame (homing swap, frame in payload word 0 and the
+       page expected in it in word 1)
    * - MIG_FRAME_RSP
      - D to B
-     - frame P' with occupant Q' (payload), or refused with a cause; D has
-       reserved the frame and its own inverse change
+     - frame P' (cpn) with occupant Q' (payload word 0, top bit set when
+       the frame has none), or refused with a cause; D has reserved its own
+       inverse change
    * - MIG_TBL_RESERVE
      - B to a holder bank
-     - reserve one forward or inverse change (key, value, pin, remove) at
-       HOME(Q), HOME(Q') or D
+     - reserve one forward or inverse change at HOME(Q), HOME(Q') or B;
+       key and value in payload words 0 and 1
    * - MIG_TBL_RSP
      - holder to B
-     - reserved, or refused with the victim mapping that the holder will
-       home later
+     - reserved, or refused with the victim mapping (words 0 and 1, the key
+       itself when there is none) that the holder will home later, and
+       whether the entry found is pinned
    * - MIG_TBL_COMMIT, MIG_TBL_RELEASE
      - B to holder
      - write the reserved change, or drop it
    * - MIG_TBL_DONE
      - holder to B
-     - the change is written
+     - the change is written or dropped
    * - MIG_PRESENCE
      - B to D and D to B
-     - the 64-bit line-presence vector of the sender's frame and its count
-       of pending-miss records
+     - the 64-bit line-presence vector of the sender's frame, and whether
+       its scan and way reservation succeeded
    * - MIG_LOCK, MIG_LOCKED
      - B to D, D to B
-     - lock P'; P' is locked and drained
+     - lock P'; P' is locked and drained, with D's count of pending-miss
+       records
    * - MIG_STREAM
      - B to D
-     - start moving lines
+     - start moving lines, with B's count of pending-miss records
    * - MIG_HEAT
      - B to D and D to B
      - the counter entry of the page that leaves the sender
    * - MIG_UNLOCK, MIG_FINISH
      - B to D, D to B
-     - unlock and hand over parked requests; D has finished
+     - unlock and hand over parked requests; D has finished (also the
+       answer to MIG_CANCEL)
    * - MIG_CANCEL
      - B to D
-     - drop the swap before any lock; D releases its frame
+     - drop the swap before any lock; D drops its scan and way
+       reservations and answers MIG_FINISH
    * - MIG_PIN
      - OS home to B
      - software pin or unpin of page Q (addr) to bank aux[8 +: BANK_W],
@@ -347,6 +353,41 @@ frame or a fixed bank.
    * - MIG_XFER_END
      - line mover to line mover
      - last line and last handoff of this direction sent
+
+The small fields sit in aux above the sub-operation, at the localparams of
+rtl/include/zl2_mig_msg.vh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - aux bits
+     - field
+   * - 5
+     - the message goes to the initiator side (B) of the receiving engine
+   * - 6
+     - ok (MIG_FRAME_RSP, MIG_TBL_RSP, MIG_TBL_DONE, MIG_PRESENCE)
+   * - 7
+     - pin (MIG_FRAME_REQ, MIG_TBL_RESERVE)
+   * - 8 to 11
+     - destination bank of MIG_PIN
+   * - 12
+     - fixed frame (MIG_FRAME_REQ), inverse table (MIG_TBL_*)
+   * - 13
+     - unpin (MIG_PIN)
+   * - 14, 15
+     - which of the four changes (MIG_TBL_*): the forward entries of Q and
+       Q', the inverse entries of P and P'
+   * - 16 to 19
+     - cause of a refusal (MIG_FRAME_RSP), as in PIN_STATUS
+   * - 20 to 24
+     - pending-miss record count (MIG_LOCKED, MIG_STREAM)
+   * - 25
+     - the entry is pinned (MIG_TBL_RSP), the page is pinned now (MIG_PIN)
+
+B keeps its permit until every MIG_TBL_DONE and the partner's MIG_FINISH
+have arrived, also when it cancels. A release or cancel still in flight
+could otherwise drop a reservation or a frame of the next swap at the same
+bank, because messages from different sources are not ordered.
 
 Every bank receives MIG flits into a control queue of MIG_CTRL_ENTRIES (16)
 and a line window of SWAP_WINDOW lines plus HANDOFF_ENTRIES requests. One
@@ -472,7 +513,8 @@ zl2_mig to zl2_mig_arb (one set per bank b, at bit b or bits [b*W +: W]):
      - meaning
    * - arb_req_valid / arb_req_partner
      - 1 / BANK_W
-     - ask for a permit for the pair (b, partner), held until answered
+     - ask for a permit for the pair (b, partner), held until answered and
+       low in the cycle after the answer
    * - arb_req_forced
      - 1
      - a pin or a homing swap, which the migration enable and the rate cap
@@ -486,7 +528,24 @@ zl2_mig to zl2_mig_arb (one set per bank b, at bit b or bits [b*W +: W]):
 
 The arbiter also takes every bank's load and CTRL, RATE_CAP, broadcasts the
 load vector (NUM_BANKS x LOAD_W) to every bank, and drives STATUS bit 1
-while any permit is held.
+while any permit is held. It decides one request per cycle, round-robin over
+the waiting banks, and answers in the next cycle. A pair is granted when
+neither bank holds or is partner of a permit, fewer than four permits are
+held, the directed data-ring links of both directions of the pair (each the
+shorter way, clockwise on a tie) are used by no held permit, and, unless the
+request is forced, CTRL bit 0 is set and at least RATE_CAP cycles have passed
+since the last grant. A one-bank pair, or two banks of one stop, uses no
+link. For example, in the full build C0 (stop 1) and C2 (stop 3) use the
+clockwise links out of stops 1 and 2 and the counter-clockwise links out of
+stops 3 and 2, so a pair between C1 and C3 is refused while it runs, as is
+any second pair between C0 and C2.
+
+The swap engine also uses the remap unit's table-change port for its
+lookups: tbl_op 3 reads the forward (or inverse) entry of tbl_key and answers
+its value in tbl_rsp_victim_value (identity when absent, top bit set for a
+phantom frame without an occupant), tbl_rsp_ok 0 on a parity error, and the
+entry's pin bit in tbl_rsp_pin. The counter unit takes one of hx_rd, hx_wr and
+hx_pin per cycle, so the engine never raises two in one cycle.
 
 zl2_csr to the banks, for the pin and page queries of doc/interface.rst:
 
