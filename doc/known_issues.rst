@@ -157,11 +157,6 @@ Weaknesses found
      - driven by the arbiter, but at the top it rises only for the short
        permit of a pin that sets or clears the pin bit, or stays up while a
        swap waits at its scan
-   * - zl2_mig size
-     - zl2_mig.v holds the receive queues, the holder, the pin and query
-       logic and the sharing of the table, counter and mover ports, about
-       650 lines of logic, over the 600-line guide; the holder and the pin
-       and query logic are the natural split
    * - swap outcomes seen only through registers
      - the page maps are learned from MAP_QUERY after each pin and after
        the swaps have gone quiet, so a page that moves and comes back

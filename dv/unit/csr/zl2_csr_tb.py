@@ -623,3 +623,26 @@ async def test_pins_and_queries(dut):
         want = 1 | (moved << 1) | (pinned << 2) | (err << 3) | ((cpn >> 32) << 16)
         assert result == want, f"MAP_RESULT {result:#x} expected {want:#x}"
         assert (await raw_access(dut, MAP_FRAME))[1] == cpn & 0xFFFFFFFF
+
+
+@cocotb.test()
+async def test_pclk_reset_during_pin(dut):
+    """A pclk reset while a pin runs leaves the pin running; its result shows after presetn rises."""
+    bench = await start(dut, 10)
+    banks = bench.banks
+    pins, queries, answers = [], [], {"query": (0, 0, 0)}
+    cocotb.start_soon(pin_query_banks(bench, pins, queries, answers))
+    page = 0x4000 | 1
+    assert (await raw_access(dut, PIN_PAGE, True, page))[0] == 0
+    assert (await raw_access(dut, PIN_CMD, True, 0))[0] == 0
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.pclk)
+    answers["pin"] = (page % banks, 1, 0)
+    dut.presetn.value = 1
+    for _ in range(30):
+        await RisingEdge(dut.pclk)
+    assert len(pins) == 1
+    assert (await raw_access(dut, PIN_STATUS))[1] == 2, "pin result lost across a pclk reset"
+    assert (await raw_access(dut, PIN_PAGE))[1] == page
