@@ -640,6 +640,16 @@ and the fixed partner frame P. An inverse victim F to X first reads where
 page F lives and swaps that frame with F. An inverse victim in a phantom frame
 has no own page to bring back and is dropped.
 
+A homing swap checks its victim again under the permit. The initiator drops
+it when its own frame already holds the page, and the partner refuses it when
+the fixed frame no longer holds the page, so a page that came home or moved
+while the homing swap waited is left alone. A homing swap also moves the
+occupant of the page's own frame, and that page may be pinned. The forward
+change of a pinned page is refused by its holder unless it keeps the frame,
+so such a homing swap is cancelled before anything is locked. In every case
+except a refused permit the victim is dropped, and the next refusal in that
+set names a victim again.
+
 Errors
 ------
 

@@ -157,6 +157,15 @@ Weaknesses found
      - driven by the arbiter, but at the top it rises only for the short
        permit of a pin that sets or clears the pin bit, or stays up while a
        swap waits at its scan
+   * - swap into an empty phantom frame
+     - when D gives a phantom frame with no occupant, the inverse change of
+       B's frame P is a removal, and a non-phantom frame without an inverse
+       entry reads as holding its own page Q, which has left. A stale
+       request for Q that still reaches P is then served there instead of
+       being forwarded, and a homing swap of Q finds Q in both frames and is
+       refused. The inverse entry needs a way to say that a non-phantom
+       frame is empty; the swap engine unit bench takes phantom frames, so
+       these swaps run there, but no test sends a stale request after one
    * - swap outcomes seen only through registers
      - the page maps are learned from MAP_QUERY after each pin and after
        the swaps have gone quiet, so a page that moves and comes back

@@ -844,12 +844,15 @@ module zl2_mig #(
           && !(victim_inverse && tbl_rsp_victim_key[CPN_W-1])) begin
         victim_valid_reg <= 1'b1;
       end
+      // A homing swap refused for a busy pair is retried later. One that
+      // finds its page home or moved, or a pinned page in the way, is
+      // dropped, and a later refusal names a victim again.
       if (source_done_valid && homing_reg) begin
         homing_reg <= 1'b0;
-        if (source_done_ok) begin
-          victim_valid_reg <= 1'b0;
-        end else begin
+        if (!source_done_ok && source_done_cause == PIN_CAUSE_BUSY_BANK) begin
           backoff_reg <= {BACKOFF_W{1'b1}};
+        end else begin
+          victim_valid_reg <= 1'b0;
         end
       end
     end

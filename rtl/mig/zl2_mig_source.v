@@ -649,6 +649,10 @@ module zl2_mig_source #(
                          && tbl_rsp_value[PAGE_W-1:0] != page_out_reg) begin
               cause_reg <= PIN_CAUSE_BUSY_BANK;
               state_reg <= S_END;
+            end else if (kind_reg == KIND_HOME_FWD && tbl_rsp_value == {1'b0, page_in_reg}) begin
+              // The page came home while the homing swap waited
+              cause_reg <= PIN_CAUSE_ERROR;
+              state_reg <= S_END;
             end else begin
               state_reg <= pin_only ? S_RESERVE : S_FRAME;
             end

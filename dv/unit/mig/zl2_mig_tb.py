@@ -334,7 +334,9 @@ class Bench:
                 frame = (int(dut.xf_cmd_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
                 self.xf_log[bank].append((op, frame))
                 ok = 1
-                if op == XF_SCAN and self.rng.random() < self.xf_fail:
+                # A failed scan cancels the swap; a stream with a bad line
+                # still finishes it, because the tables are committed by then
+                if op in (XF_SCAN, XF_STREAM) and self.rng.random() < self.xf_fail:
                     ok = 0
                 if op == XF_LOCK:
                     self.locked[bank] += 1
@@ -391,7 +393,10 @@ class Bench:
                 del self.hx_pending[bank]
         rd = int(dut.hx_rd_valid.value)
         wr = int(dut.hx_wr_valid.value)
+        pin = int(dut.hx_pin_valid.value)
         for bank in range(self.nb):
+            assert (rd >> bank & 1) + (wr >> bank & 1) + (pin >> bank & 1) <= 1, \
+                f"bank {bank}: two counter commands in one cycle"
             if rd >> bank & 1:
                 assert bank not in self.hx_pending, "second counter read in flight"
                 frame = (int(dut.hx_rd_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
@@ -594,3 +599,90 @@ async def random_moves(dut):
                        XF_LOCK: {XF_STREAM}, XF_STREAM: {XF_UNLOCK}, XF_UNLOCK: {XF_SCAN},
                        XF_ABORT: {XF_SCAN}}
             assert next_op in follows[op], f"bank {bank}: line mover command {next_op} after {op}"
+
+
+@cocotb.test()
+async def reset_mid_swap(dut):
+    """A clk reset in the middle of swaps empties the tables, and swaps and pins run again after it."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    nb = bench.nb
+    for bank in range(nb):
+        bench.mv_request[bank] = (bench.pick_frame(bank), (bank + 1) % nb)
+    for _ in range(400):
+        await bench.step()
+        if int(dut.running.value) and bench.locked and any(bench.locked.values()):
+            break
+    assert int(dut.running.value), "no swap was running at the reset"
+    started = list(bench.finished)
+    dut.rst_n.value = 0
+    await bench.step()
+    await bench.step()
+    dut.rst_n.value = 1
+    # The testbench's ring, line movers and counters lose their state too
+    bench.ring.clear()
+    bench.agent_q.clear()
+    bench.xf_busy.clear()
+    bench.xf_done.clear()
+    bench.fc_pending.clear()
+    bench.hx_pending.clear()
+    bench.mv_request.clear()
+    bench.locked.clear()
+    bench.swaps.clear()
+    bench.model = TableModel()
+    while int(dut.init_done.value) != (1 << nb) - 1:
+        await bench.step()
+    assert not int(dut.running.value)
+    touched = {s["page"] for s in started} | {s.get("partner_page") for s in started} - {None}
+    frames = {s["frame"] for s in started} | {s["partner_frame"] for s in started}
+    for page in sorted(touched):
+        _, cpn, pin, err = await bench.query(page)
+        assert cpn == page and not pin and not err, f"page {page:#x} kept frame {cpn:#x} across the reset"
+    for frame in sorted(frames):
+        assert await bench.occupant(frame) == bench.model.occupant(frame)
+    bench.migration_events.clear()
+    bench.expected_migrations.clear()
+    bench.finished.clear()
+    page = 0x5550 | 2
+    bank, ok, cause = await bench.pin(page, 0)
+    assert ok, (bank, ok, cause)
+    await bench.quiesce()
+    await bench.check_tables([page], [bench.model.frame_of(page)])
+
+
+@cocotb.test()
+async def homing_swap(dut):
+    """Moving nine pages of one forward set out of their home fills the set: the ninth swap is refused
+    with a victim, and the home bank later sends the victim page back to its own frame."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    nb = bench.nb
+    home = 1
+    set_bits = (128 // 8 - 1).bit_length()
+    index = 5
+    pages = [(k << (bench.bank_w + set_bits)) | (index << bench.bank_w) | home for k in range(1, 10)]
+    homing = []
+    original = bench.on_flit
+
+    def watch(bank, flit):
+        if flit.op == OP_MIG and flit.sub == FRAME_REQ and flit.aux >> 12 & 1:
+            homing.append((bank, flit.cpn, flit.addr >> 6))
+        original(bank, flit)
+
+    bench.on_flit = watch
+    # Partner frames hold their own pages, which come to the home in exchange
+    bench.frame_pool = {b: sorted({(bench.rng.getrandbits(12) << bench.bank_w) | b for _ in range(40)})
+                        for b in range(nb)}
+    for page in pages:
+        bench.mv_request[home] = (page, 2 + (page >> 8) % 2)
+        await bench.quiesce()
+    assert sum(bench.cancel_events.values()) >= 1, "the ninth swap was not refused"
+    await bench.cycles(600)
+    await bench.quiesce()
+    assert homing, "no homing swap ran"
+    assert homing[0][0] == home, "the homing swap did not start at the page's home"
+    moved = [s["page"] for s in bench.finished]
+    frames = {s["frame"] for s in bench.finished} | {s["partner_frame"] for s in bench.finished}
+    await bench.check_tables(sorted(set(pages) | set(moved)), sorted(frames))
+    back = [p for p in pages if bench.model.frame_of(p) == p]
+    assert back, "no page of the full set is back in its own frame"
