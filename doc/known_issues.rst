@@ -13,19 +13,34 @@ Features not built
 
    * - item
      - reason and effect
-   * - page migration (zl2_heat, zl2_place, zl2_mig, zl2_mig_arb)
-     - not written yet. Every page stays in its own frame, the remap tables
-       stay empty, the MIG lane is idle and the migration and cancel counters
-       read 0. The remap unit's table-change port and the agents' map-update
-       handling are built and unit-tested only.
-   * - park buffer and frame locks
-     - they belong to the swap engine and are not built. No request parks.
-   * - software pin and maintenance commands
+   * - placement (zl2_place) and access events
+     - zl2_place is not written and the tag pipeline does not report
+       accesses to zl2_heat, so no trigger fires and no migration starts on
+       its own. zl2_mig's placement port is tied off in the bank
+   * - swaps at the top level
+     - zl2_mig, zl2_mig_arb and the pin and query registers are in the top,
+       but a swap that must move lines waits at its first scan, because the
+       tag pipeline does not serve the line mover yet (next row). A pin
+       command that needs a swap therefore stays BUSY. Pins and unpins of a
+       page in the bank that holds it, page queries, the permits and the
+       table changes run end to end only in the swap engine's unit bench
+   * - engine operations in the tag pipeline
+     - the line mover (zl2_mig_xfer) is built and tested in its own bench
+       against a model of the pipeline, but the pipeline does not yet take
+       its engine operations, compare the lock frames, park requests, answer
+       FILL_NACK for a locked frame, report the lock drain or skip reserved
+       ways. zl2_bank ties that side off, so the mover stays idle and no
+       request parks
+   * - maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.
-   * - the three review rules for swaps (one-bank swap, one swap per ring
-       link, partner quarantine)
-     - specified in doc/architecture.rst, waiting for the swap engine
+   * - partner quarantine
+     - the one-bank swap and the one swap per ring link are built (swap
+       engine and arbiter unit benches); quarantining the partner's set waits
+       for the tag pipeline side of the line mover
+   * - homing swaps
+     - built in zl2_mig, but no unit or top test fills a remap set, so no
+       victim is ever named and no homing swap has run
    * - stale forwarding at the top level
      - built and tested in the tag pipeline bench with moved pages, but no
        stale request can arise at the top until migration runs
@@ -80,10 +95,12 @@ Failing tests
    * - the entries test_mig_pins, test_mig_corners, test_mig_random,
        test_mig_resets, test_mig_latency, test_mig_tables and the slow
        test_mig_latency_b16 of dv/top/test_top_mig.py
-     - marked as expected failures (strict). A pin that needs a swap between
-       two banks never ends (PIN_STATUS stays BUSY and STATUS bit 1 stays
-       set, even for a page that was never accessed), and every one of these
-       tests needs such a pin. The line mover is not in the design yet
+     - marked as expected failures (strict). The swap engine, the arbiter
+       and the pin registers are in zl2_top, but the tag pipeline does not
+       serve the line mover yet, so a pin that needs a swap between two
+       banks never ends (PIN_STATUS stays BUSY and STATUS bit 1 stays set,
+       even for a page that was never accessed), and every one of these
+       tests needs such a pin
 
 Weaknesses found
 ----------------
@@ -128,8 +145,29 @@ Weaknesses found
        in that cycle, and the 1R1W users (agent read buffers, MSHR data, bank
        landing buffers, bridge write buffer, remap tables) have not been
        checked for a later use
+   * - one-bank swap lock time
+     - a one-bank swap takes four pipeline slots per line index (two
+       extractions and two installs) against two in a two-bank swap, so at
+       one slot in two it can hold its frames about 512 cycles and miss the
+       300-cycle bound. Not measured, because swaps do not run at the top
+   * - line mover bench
+     - the pipeline model answers every reservation, so a reservation that
+       fails and the swap that zl2_mig then cancels are not exercised with
+       a real pipeline, and the window's RAM read hold is only modelled by
+       the behavioural RAM
    * - STATUS bit 1
-     - always reads 0, because no migration runs
+     - driven by the arbiter, but at the top it rises only for the short
+       permit of a pin that sets or clears the pin bit, or stays up while a
+       swap waits at its scan
+   * - swap into an empty phantom frame
+     - when D gives a phantom frame with no occupant, the inverse change of
+       B's frame P is a removal, and a non-phantom frame without an inverse
+       entry reads as holding its own page Q, which has left. A stale
+       request for Q that still reaches P is then served there instead of
+       being forwarded, and a homing swap of Q finds Q in both frames and is
+       refused. The inverse entry needs a way to say that a non-phantom
+       frame is empty; the swap engine unit bench takes phantom frames, so
+       these swaps run there, but no test sends a stale request after one
    * - swap outcomes seen only through registers
      - the page maps are learned from MAP_QUERY after each pin and after
        the swaps have gone quiet, so a page that moves and comes back
