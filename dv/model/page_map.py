@@ -101,6 +101,8 @@ class PageMap:
             self.fail(f"{where}: parity error flagged with no error injected")
         if answer.frame != page and not answer.moved:
             self.fail(f"{where}: frame {answer.frame:#x} without the moved flag")
+        if answer.frame == page and answer.moved:
+            self.fail(f"{where}: moved flag set on the page's own frame")
         if page in self.pins:
             frame = self.pins[page]
             if not answer.pinned:

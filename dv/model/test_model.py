@@ -107,6 +107,7 @@ def test_page_map_rejections():
         lambda p: p.sync({0x5A3C0010: MapAnswer(PHANTOM_BIT | 0x2236, True, True)}),
         lambda p: p.sync({0x5A3C0010: MapAnswer(PHANTOM_BIT | 0x1236, True, False)}),
         lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0031, False, True)}),
+        lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0031, True, False)}),
         lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0032, True, False)}),
         lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0032, False, False)}),
         lambda p: p.sync({0x5A3C0031: MapAnswer(0x5A3C0031, False, False),

@@ -634,8 +634,11 @@ async def clk_reset_during_pin(bench, page, dest, delay, also=()):
 
     # No pin state survives, every page is back in its own frame, and memory holds the data
     status = await bench.reg_read(regs.PIN_STATUS)
-    if status & 0xF7:
-        bench.fail(f"PIN_STATUS {status:#x} after a clk reset, expected every field cleared")
+    if status:
+        bench.fail(f"PIN_STATUS {status:#x} after a clk reset, expected 0")
+    result = await bench.reg_read(regs.MAP_RESULT)
+    if result:
+        bench.fail(f"MAP_RESULT {result:#x} after a clk reset, expected 0")
     exact = bench.model.pages.exact
     bench.model.pages.exact = True
     for moved in sorted(seen):
