@@ -639,6 +639,7 @@ async def clk_reset_during_pin(bench, page, dest, delay, also=()):
     result = await bench.reg_read(regs.MAP_RESULT)
     if result:
         bench.fail(f"MAP_RESULT {result:#x} after a clk reset, expected 0")
+    await bench.reg_check(regs.PIN_PAGE)
     exact = bench.model.pages.exact
     bench.model.pages.exact = True
     for moved in sorted(seen):
@@ -668,6 +669,7 @@ async def pclk_reset_during_pin(bench, page, dest, delay):
     status = await bench.pin_wait()
     if not is_done(status):
         bench.fail(f"pin of page {page:#x} across a pclk reset failed with cause {cause_of(status)}")
+    await bench.reg_check(regs.PIN_PAGE)
     answer = await bench.map_query(page)
     before = bench.model.pages.pin_done(page, dest, answer)
     bench.pin_log.append({"page": page, "bank": dest, "unpin": False, "status": status,
