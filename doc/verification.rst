@@ -568,14 +568,16 @@ apart as in the design review.
      - fails, marked as an expected failure
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
-       traffic; PIN_STATUS gives PSLVERR and zero during reset and reads 0
-       after it; every page seen moved answers its own frame, unpinned;
+       traffic; PIN_STATUS gives PSLVERR and zero during reset, and
+       PIN_STATUS, MAP_RESULT and PIN_PAGE read 0 after it; every page seen
+       moved answers its own frame, unpinned;
        the next pin completes and every line reads back memory's value
      -
      - fails, marked as an expected failure
    * - test_pclk_reset_during_pin (test_mig_resets)
      - pclk reset during a PIN_STATUS read while a pin runs under traffic;
-       the pin still ends with DONE in the page's new bank
+       the pin still ends with DONE in the page's new bank, and PIN_PAGE
+       keeps its value
      -
      - fails, marked as an expected failure
    * - test_swap_latency (test_mig_latency)
