@@ -509,7 +509,11 @@ apart as in the design review.
        refused with PSLVERR while BUSY); a pin of such a page to another
        bank fails with cause 3, leaves the page in place, sets IRQ_STATUS
        bit 6 and irq until cleared; an unpin clears the pin flag;
-       BANK_MIGRATIONS stays 0; every line reads back
+       BANK_MIGRATIONS stays 0; then a pin to another bank is cut by a clk
+       reset 10 to 250 cycles after its PIN_CMD write, after which
+       PIN_STATUS, MAP_RESULT and PIN_PAGE read 0, every page answers its
+       own frame unpinned, a pin in place works and every line reads back
+       memory's value
      -
      - passed
    * - test_pin_directed (test_mig_pins)
@@ -640,7 +644,9 @@ Results of the migration tests
 The tests ran on the first integration of the swap engine, the counters and
 the migration arbiter into the bank and the top, at b4_64k, one cocotb run
 per entry group (the same test lists and seeds as the pytest entries). The
-build took 31 minutes on the shared machine.
+build took 31 minutes on the shared machine. They ran again, except the
+random, reset and table groups, once the line mover was in the bank too
+(43 minutes to build), with the same results.
 
 test_pin_in_place passed. Every other test failed at its first pin to a
 bank other than the one holding the page: PIN_STATUS stayed at BUSY (0x1)

@@ -321,15 +321,23 @@ async def test_pin_in_place(dut):
         answer = await bench.map_query(page)
         bench.model.pages.check_answer(page, answer)
     await bench.clk_cycles(200)
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if any(migrations):
+        bench.fail(f"BANK_MIGRATIONS {migrations} after pins that only set the bit, with migration disabled")
+
+    # A pin to another bank cut by a clk reset, then a pin in place and every line from memory
+    page = pages[1]
+    home = geometry.home_bank(page << 12)
+    await clk_reset_during_pin(bench, page, far_bank(bench, home), bench.rng.randrange(10, 250), pages)
+    await bench.pin_checked(page, home, expect="done")
+    await bench.pin_checked(page, home, unpin=True, expect="done")
+    await bench.clk_cycles(200)
     bench.stop_traffic()
     await bench.drain()
     await flush_cores(bench)
     await bench.sync_maps(pages)
     await bench.read_back(addresses)
     await bench.drain()
-    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
-    if any(migrations):
-        bench.fail(f"BANK_MIGRATIONS {migrations} after pins that only set the bit, with migration disabled")
     record("pin_in_place", {"build": geometry.parameters(), "pins": len(bench.pin_log),
                             "notes": bench.model.pages.notes})
     finish(bench, "pin_in_place")
