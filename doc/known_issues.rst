@@ -22,8 +22,9 @@ Features not built
        but a swap that must move lines waits at its first scan, because the
        tag pipeline does not serve the line mover yet (next row). A pin
        command that needs a swap therefore stays BUSY. Pins and unpins of a
-       page in the bank that holds it, page queries, the permits and the
-       table changes run end to end only in the swap engine's unit bench
+       page in the bank that holds it and page queries also run at the top
+       (test_pin_in_place), while the permits and the table changes run end
+       to end only in the swap engine's unit bench
    * - engine operations in the tag pipeline
      - the line mover (zl2_mig_xfer) is built and tested in its own bench
        against a model of the pipeline, but the pipeline does not yet take
@@ -39,8 +40,9 @@ Features not built
        engine and arbiter unit benches); quarantining the partner's set waits
        for the tag pipeline side of the line mover
    * - homing swaps
-     - built in zl2_mig, but no unit or top test fills a remap set, so no
-       victim is ever named and no homing swap has run
+     - built in zl2_mig, but no homing swap has run. The top tests that fill
+       a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full)
+       stop at their first pin, and no unit test fills one
    * - stale forwarding at the top level
      - built and tested in the tag pipeline bench with moved pages, but no
        stale request can arise at the top until migration runs
