@@ -454,16 +454,16 @@ module zl2_csr #(
       WORD_ERR_ADDR_HI: global_value[11:0] = err_line_reg[LINE_ADDR_W-1:26];
       WORD_PIN_PAGE: global_value = pin_page_reg;
       WORD_PIN_STATUS: begin
-        global_value[0] = pin_busy_reg;
-        global_value[1] = pin_done_reg;
-        global_value[2] = pin_failed_reg;
+        global_value[0]   = pin_busy_reg;
+        global_value[1]   = pin_done_reg;
+        global_value[2]   = pin_failed_reg;
         global_value[7:4] = pin_cause_reg;
       end
       WORD_MAP_RESULT: begin
-        global_value[0] = map_done_reg;
-        global_value[1] = map_done_reg && map_cpn_reg != {1'b0, map_page_reg};
-        global_value[2] = map_pin_reg;
-        global_value[3] = map_err_reg;
+        global_value[0]  = map_done_reg;
+        global_value[1]  = map_done_reg && map_cpn_reg != {1'b0, map_page_reg};
+        global_value[2]  = map_pin_reg;
+        global_value[3]  = map_err_reg;
         global_value[16] = map_cpn_reg[CPN_W-1];
       end
       WORD_MAP_FRAME: global_value = map_cpn_reg[PAGE_W-1:0];
@@ -539,7 +539,7 @@ module zl2_csr #(
 
       if (query_answer) begin
         answer_error_reg <= 1'b0;
-        answer_data_reg <= {APB_DATA_W{1'b0}};
+        answer_data_reg  <= {APB_DATA_W{1'b0}};
       end else if (accept && !bank_start && !query_start) begin
         answer_error_reg <= !serve || !request_is_global || pin_refused;
         answer_data_reg <= (serve && request_is_global && !request_write_reg) ? global_value
@@ -765,8 +765,7 @@ module zl2_csr #(
       running_reg <= mig_running;
       pin_answer_valid_reg <= s_pin_done_valid;
       query_answer_valid_reg <= s_query_valid;
-      pin_valid_reg <= pin_start ? {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << pin_home
-                                 : {NUM_BANKS{1'b0}};
+      pin_valid_reg <= pin_start ? {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << pin_home : {NUM_BANKS{1'b0}};
       query_valid_reg <= query_start ? {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << query_home
                                      : {NUM_BANKS{1'b0}};
 
@@ -774,15 +773,15 @@ module zl2_csr #(
         pin_page_reg <= request_wdata_reg;
       end
       if (pin_start) begin
-        pin_busy_reg <= 1'b1;
-        pin_done_reg <= 1'b0;
+        pin_busy_reg   <= 1'b1;
+        pin_done_reg   <= 1'b0;
         pin_failed_reg <= 1'b0;
-        pin_cause_reg <= PIN_CAUSE_NONE;
+        pin_cause_reg  <= PIN_CAUSE_NONE;
       end else if (pin_finished) begin
-        pin_busy_reg <= 1'b0;
-        pin_done_reg <= pin_answer_ok;
+        pin_busy_reg   <= 1'b0;
+        pin_done_reg   <= pin_answer_ok;
         pin_failed_reg <= !pin_answer_ok;
-        pin_cause_reg <= pin_answer_ok ? PIN_CAUSE_NONE : pin_answer_cause;
+        pin_cause_reg  <= pin_answer_ok ? PIN_CAUSE_NONE : pin_answer_cause;
       end
 
       if (query_start) begin
@@ -804,7 +803,7 @@ module zl2_csr #(
   always @(posedge clk) begin
     if (pin_start) begin
       pin_unpin_reg <= request_wdata_reg[PIN_UNPIN_BIT];
-      pin_bank_reg <= request_wdata_reg[BANK_W-1:0];
+      pin_bank_reg  <= request_wdata_reg[BANK_W-1:0];
     end
     pin_answer_ok_reg <= s_pin_done_ok;
     pin_answer_cause_reg <= s_pin_done_cause;
