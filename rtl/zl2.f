@@ -31,6 +31,7 @@ rtl/agent/zl2_agent.v
 rtl/heat/zl2_heat_array.v
 rtl/heat/zl2_heat_update.v
 rtl/heat/zl2_heat.v
+rtl/heat/zl2_place.v
 
 // Bank
 rtl/bank/zl2_data.v

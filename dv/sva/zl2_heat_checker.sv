@@ -29,37 +29,47 @@ module zl2_heat_checker #(
 
   `include "zl2_defs.vh"
 
+  // Checks start at the first reset
+  logic armed = 1'b0;
+  logic off;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  assign off = !rst_n || !armed;
+
   localparam integer OWN_CLUSTER = BANK_ID / 2;
 
   // Counter commands come one at a time and always find room
   a_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       $onehot0({hx_rd_valid, hx_wr_valid, hx_pin_valid}));
 
   a_command_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_in_ready);
+  assert property (@(posedge clk) disable iff (off) cmd_push |-> cmd_in_ready);
 
   // Frame choice handshake and answer
   a_fc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_valid && !fc_ready |=> fc_valid);
+  assert property (@(posedge clk) disable iff (off) fc_valid && !fc_ready |=> fc_valid);
 
   a_fc_not_with_access :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !fc_ready);
+  assert property (@(posedge clk) disable iff (off) acc_valid |-> !fc_ready);
 
   a_fc_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_valid && fc_ready |-> ##2 fc_rsp_valid);
+  assert property (@(posedge clk) disable iff (off) fc_valid && fc_ready |-> ##2 fc_rsp_valid);
 
   a_fc_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       fc_rsp_valid |-> $past(fc_valid && fc_ready, 2));
 
   a_fc_own_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       fc_rsp_valid && fc_rsp_ok |-> fc_rsp_frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]);
 
   // Never triggers for the bank's own cluster
   a_trigger_remote :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       trig_valid |-> trig_cluster != OWN_CLUSTER[CLUSTER_W-1:0]);
 
   // A pinned entry is valid, and the load counts the valid entries
@@ -76,10 +86,10 @@ module zl2_heat_checker #(
   end
 
   a_pin_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !pin_without_entry);
+  assert property (@(posedge clk) disable iff (off) !pin_without_entry);
 
   a_load_count :
-  assert property (@(posedge clk) disable iff (!rst_n) load == valid_count[LOAD_W-1:0]);
+  assert property (@(posedge clk) disable iff (off) load == valid_count[LOAD_W-1:0]);
 
   // Every queued command is answered or applied; a read answers at most once each
   int reads_pending;
@@ -93,7 +103,7 @@ module zl2_heat_checker #(
   end
 
   a_read_answer_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) hx_rd_rsp_valid |-> reads_pending > 0);
+  assert property (@(posedge clk) disable iff (off) hx_rd_rsp_valid |-> reads_pending > 0);
 
 endmodule
 

@@ -1,0 +1,66 @@
+// Assertions for zl2_place
+module zl2_place_checker #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic trig_valid,
+    input logic mv_valid,
+    input logic mv_ready,
+    input logic [CPN_W-1:0] mv_frame,
+    input logic [BANK_W-1:0] mv_dest,
+    input logic cancel_valid
+);
+
+  `include "zl2_defs.vh"
+
+  // Checks start at the first reset
+  logic armed = 1'b0;
+  logic off;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  assign off = !rst_n || !armed;
+
+  // The request holds until taken
+  a_mv_hold :
+  assert property (@(posedge clk) disable iff (off)
+      mv_valid && !mv_ready |=> mv_valid && $stable(mv_frame) && $stable(mv_dest));
+
+  // A page never moves to the bank that holds it, and the frame is this bank's
+  a_mv_elsewhere :
+  assert property (@(posedge clk) disable iff (off)
+      mv_valid |-> mv_dest != BANK_ID[BANK_W-1:0] && mv_frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]);
+
+  // A trigger is answered by one request or one cancellation, two cycles on
+  a_cancel_alone :
+  assert property (@(posedge clk) disable iff (off) cancel_valid |-> !$rose(mv_valid));
+
+  a_answer_has_trigger :
+  assert property (@(posedge clk) disable iff (off)
+      cancel_valid || $rose(mv_valid) |-> $past(trig_valid, 2));
+
+endmodule
+
+bind zl2_place zl2_place_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .BANK_BYTES(BANK_BYTES),
+    .RING_DATA_W(RING_DATA_W),
+    .REMAP_ENTRIES(REMAP_ENTRIES),
+    .BANK_ID(BANK_ID)
+) u_place_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trig_valid(trig_valid),
+    .mv_valid(mv_valid),
+    .mv_ready(mv_ready),
+    .mv_frame(mv_frame),
+    .mv_dest(mv_dest),
+    .cancel_valid(cancel_valid)
+);
