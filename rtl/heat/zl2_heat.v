@@ -87,11 +87,13 @@ module zl2_heat #(
   // Body: what the RAM keeps of an entry, tag at bit 0 and parity on top
   localparam BODY_W = HEAT_ENTRY_W - 2;
   localparam FIELDS_W = BODY_W - 1;
+  localparam ROW_W = HEAT_WAYS * BODY_W;
   localparam BODY_MAX_LSB = TAG_W + NUM_CLUSTERS * HEAT_COUNT_W;
   localparam BODY_SECOND_LSB = BODY_MAX_LSB + HEAT_COUNT_W;
   localparam BODY_MAXCL_LSB = BODY_SECOND_LSB + HEAT_COUNT_W;
   localparam BODY_SHARERS_LSB = BODY_MAXCL_LSB + CLUSTER_W;
   localparam BODY_SINCE_LSB = BODY_SHARERS_LSB + NUM_CLUSTERS;
+  localparam STATS_W = BODY_SINCE_LSB + HEAT_SINCE_W - BODY_MAX_LSB;
 
   localparam SET_IDX_W = (PAGE_SET_W > 0) ? PAGE_SET_W : 1;
   localparam HEAT_WAY_W = 4;
@@ -266,30 +268,27 @@ module zl2_heat #(
   end
 
   // Table rows and write stage
-  wire [HEAT_WAYS*BODY_W-1:0] ram_rows;
+  wire [ROW_W-1:0] ram_row;
   reg w_valid_reg;
-  reg [HEAT_WAY_W-1:0] w_way_reg;
   reg [SET_IDX_W-1:0] w_set_reg;
-  reg [BODY_W-1:0] w_body_reg;
+  reg [ROW_W-1:0] w_row_reg;
+  reg [STATS_W-1:0] w_stats_reg;
   reg p_valid_reg;
-  reg [HEAT_WAY_W-1:0] p_way_reg;
   reg [SET_IDX_W-1:0] p_set_reg;
-  reg [BODY_W-1:0] p_body_reg;
+  reg [ROW_W-1:0] p_row_reg;
 
   zl2_heat_array #(
-      .WIDTH(BODY_W),
+      .WIDTH(ROW_W),
       .SETS(HEAT_SETS),
-      .SET_IDX_W(SET_IDX_W),
-      .WAYS(HEAT_WAYS)
+      .SET_IDX_W(SET_IDX_W)
   ) u_array (
       .clk(clk),
       .re(issue_valid),
       .raddr(issue_set),
-      .rdata(ram_rows),
-      .we(w_valid_reg),
-      .wway(16'd1 << w_way_reg),
       .waddr(w_set_reg),
-      .wdata(w_body_reg)
+      .rdata(ram_row),
+      .we(w_valid_reg),
+      .wdata(w_row_reg)
   );
 
   // Valid, pin and pseudo-LRU bits
@@ -303,7 +302,11 @@ module zl2_heat #(
   wire [HEAT_LRU_W-1:0] set_lru = lru_reg[s1_set_reg];
   wire [TAG_W-1:0] s1_tag = frame_tag(s1_frame_reg);
 
-  // Rows with the two writes the RAM has not yet returned
+  // The row, or one of the two rows written since the read, which the RAM
+  // has not returned yet
+  wire [ROW_W-1:0] row = (w_valid_reg && w_set_reg == s1_set_reg) ? w_row_reg
+      : (p_valid_reg && p_set_reg == s1_set_reg) ? p_row_reg : ram_row;
+
   reg [BODY_W-1:0] row_body[0:HEAT_WAYS-1];
   reg [HEAT_WAYS-1:0] way_hit;
   reg [HEAT_WAYS-1:0] way_bad;
@@ -311,12 +314,7 @@ module zl2_heat #(
 
   always @(*) begin
     for (way = 0; way < HEAT_WAYS; way = way + 1) begin
-      row_body[way] = ram_rows[way*BODY_W+:BODY_W];
-      if (w_valid_reg && w_set_reg == s1_set_reg && w_way_reg == way[HEAT_WAY_W-1:0]) begin
-        row_body[way] = w_body_reg;
-      end else if (p_valid_reg && p_set_reg == s1_set_reg && p_way_reg == way[HEAT_WAY_W-1:0]) begin
-        row_body[way] = p_body_reg;
-      end
+      row_body[way] = row[way*BODY_W+:BODY_W];
       way_hit[way] = set_valid[way] && row_body[way][TAG_W-1:0] == s1_tag;
       way_bad[way] = ^row_body[way];
     end
@@ -327,20 +325,21 @@ module zl2_heat #(
   reg [HEAT_WAY_W-1:0] hit_way;
   reg free;
   reg [HEAT_WAY_W-1:0] free_way;
+  integer scan_way;
 
   always @(*) begin
     hit = 1'b0;
     hit_way = {HEAT_WAY_W{1'b0}};
     free = 1'b0;
     free_way = {HEAT_WAY_W{1'b0}};
-    for (way = HEAT_WAYS - 1; way >= 0; way = way - 1) begin
-      if (way_hit[way]) begin
+    for (scan_way = HEAT_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
+      if (way_hit[scan_way]) begin
         hit = 1'b1;
-        hit_way = way[HEAT_WAY_W-1:0];
+        hit_way = scan_way[HEAT_WAY_W-1:0];
       end
-      if (!set_valid[way]) begin
+      if (!set_valid[scan_way]) begin
         free = 1'b1;
-        free_way = way[HEAT_WAY_W-1:0];
+        free_way = scan_way[HEAT_WAY_W-1:0];
       end
     end
   end
@@ -386,12 +385,13 @@ module zl2_heat #(
   end
 
   reg [HEAT_WAY_W-1:0] free_set_way;
+  integer phantom_way;
 
   always @(*) begin
     free_set_way = {HEAT_WAY_W{1'b0}};
-    for (way = HEAT_WAYS - 1; way >= 0; way = way - 1) begin
-      if (!free_set_valid[way]) begin
-        free_set_way = way[HEAT_WAY_W-1:0];
+    for (phantom_way = HEAT_WAYS - 1; phantom_way >= 0; phantom_way = phantom_way - 1) begin
+      if (!free_set_valid[phantom_way]) begin
+        free_set_way = phantom_way[HEAT_WAY_W-1:0];
       end
     end
   end
@@ -522,6 +522,14 @@ module zl2_heat #(
     end
   end
 
+  // The row to write back, with one way replaced
+  reg [ROW_W-1:0] write_row;
+
+  always @(*) begin
+    write_row = row;
+    write_row[write_way*BODY_W+:BODY_W] = write_body;
+  end
+
   // Flag and load updates
   wire was_valid = set_valid[flag_way];
   integer index;
@@ -569,24 +577,23 @@ module zl2_heat #(
       w_check_reg <= write && check;
       p_valid_reg <= w_valid_reg;
     end
-    w_way_reg <= write_way;
     w_set_reg <= s1_set_reg;
-    w_body_reg <= write_body;
+    w_row_reg <= write_row;
+    w_stats_reg <= write_body[BODY_MAX_LSB+:STATS_W];
     w_cluster_reg <= s1_cluster_reg;
     w_frame_reg <= s1_frame_reg;
-    p_way_reg <= w_way_reg;
     p_set_reg <= w_set_reg;
-    p_body_reg <= w_body_reg;
+    p_row_reg <= w_row_reg;
   end
 
   // Triggers, checked only away from the requester's own banks
   wire [HEAT_COUNT_W-1:0] t1 = cfg_thresh[5:0];
   wire [HEAT_SINCE_W-1:0] t2 = cfg_thresh[15:8];
-  wire [HEAT_COUNT_W-1:0] w_max = w_body_reg[BODY_MAX_LSB+:HEAT_COUNT_W];
-  wire [HEAT_COUNT_W-1:0] w_second = w_body_reg[BODY_SECOND_LSB+:HEAT_COUNT_W];
-  wire [CLUSTER_W-1:0] w_max_cluster = w_body_reg[BODY_MAXCL_LSB+:CLUSTER_W];
-  wire [NUM_CLUSTERS-1:0] w_sharers = w_body_reg[BODY_SHARERS_LSB+:NUM_CLUSTERS];
-  wire [HEAT_SINCE_W-1:0] w_since = w_body_reg[BODY_SINCE_LSB+:HEAT_SINCE_W];
+  wire [HEAT_COUNT_W-1:0] w_max = w_stats_reg[0+:HEAT_COUNT_W];
+  wire [HEAT_COUNT_W-1:0] w_second = w_stats_reg[BODY_SECOND_LSB-BODY_MAX_LSB+:HEAT_COUNT_W];
+  wire [CLUSTER_W-1:0] w_max_cluster = w_stats_reg[BODY_MAXCL_LSB-BODY_MAX_LSB+:CLUSTER_W];
+  wire [NUM_CLUSTERS-1:0] w_sharers = w_stats_reg[BODY_SHARERS_LSB-BODY_MAX_LSB+:NUM_CLUSTERS];
+  wire [HEAT_SINCE_W-1:0] w_since = w_stats_reg[BODY_SINCE_LSB-BODY_MAX_LSB+:HEAT_SINCE_W];
   wire [HEAT_COUNT_W-1:0] w_gap = w_max - w_second;
   wire w_many = (w_sharers & (w_sharers - 1'b1)) != {NUM_CLUSTERS{1'b0}};
   wire w_remote = w_cluster_reg != OWN_CLUSTER;

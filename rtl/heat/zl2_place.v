@@ -158,14 +158,15 @@ module zl2_place #(
   // Least loaded, the earlier candidate on a tie
   reg [BANK_W-1:0] pick;
   reg [LOAD_W-1:0] pick_load;
+  integer pick_rank;
 
   always @(*) begin
     pick = candidate[0];
     pick_load = candidate_load[0];
-    for (rank = 1; rank < PROX_CANDIDATES; rank = rank + 1) begin
-      if (candidate_valid[rank] && candidate_load[rank] < pick_load) begin
-        pick = candidate[rank];
-        pick_load = candidate_load[rank];
+    for (pick_rank = 1; pick_rank < PROX_CANDIDATES; pick_rank = pick_rank + 1) begin
+      if (candidate_valid[pick_rank] && candidate_load[pick_rank] < pick_load) begin
+        pick = candidate[pick_rank];
+        pick_load = candidate_load[pick_rank];
       end
     end
   end

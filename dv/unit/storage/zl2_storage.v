@@ -9,8 +9,15 @@ module zl2_storage #(
 
   localparam integer FWD_BITS = REMAP_ENTRIES * FWD_ENTRY_W;
   localparam integer INV_BITS = REMAP_ENTRIES * INV_ENTRY_W;
-  localparam integer HEAT_BITS = HEAT_SETS * (HEAT_WAYS * HEAT_ENTRY_W + HEAT_LRU_W);
-  localparam integer PROX_BITS = PROX_ENTRIES * PROX_ENTRY_W;
+  // Counter entries without valid and pin in the way RAMs, valid, pin and
+  // pseudo-LRU bits in flops
+  localparam integer HEAT_BITS = HEAT_SETS * (HEAT_WAYS * (HEAT_ENTRY_W - 2))
+                               + HEAT_SETS * (HEAT_WAYS * 2 + HEAT_LRU_W);
+
+  // zl2_place reads the proximity table from a constant, so it is logic and
+  // takes no SRAM. Its size as a ROM is printed beside the share.
+  localparam integer PROX_BITS = 0;
+  localparam integer PROX_ROM_BITS = PROX_ENTRIES * PROX_ENTRY_W;
   localparam integer TABLE_BITS = FWD_BITS + INV_BITS + HEAT_BITS + PROX_BITS;
 
   // Data bits without their check bits, which is the stricter measure
@@ -19,8 +26,8 @@ module zl2_storage #(
   localparam integer BANK_SRAM_BITS = DATA_BITS + TAG_BITS;
 
   initial begin
-    $display("STORAGE banks=%0d bank_bytes=%0d remap_entries=%0d forward=%0d inverse=%0d heat=%0d proximity=%0d tables=%0d data=%0d tags=%0d sram=%0d",
+    $display("STORAGE banks=%0d bank_bytes=%0d remap_entries=%0d forward=%0d inverse=%0d heat=%0d proximity=%0d proximity_rom=%0d tables=%0d data=%0d tags=%0d sram=%0d",
              NUM_BANKS, BANK_BYTES, REMAP_ENTRIES, FWD_BITS, INV_BITS, HEAT_BITS, PROX_BITS,
-             TABLE_BITS, DATA_BITS, TAG_BITS, BANK_SRAM_BITS);
+             PROX_ROM_BITS, TABLE_BITS, DATA_BITS, TAG_BITS, BANK_SRAM_BITS);
   end
 endmodule
