@@ -359,11 +359,12 @@ and the next map broadcast fixes core 3's entry.
 Migration
 ---------
 
-Migration is designed as below. The heat counters (zl2_heat), the placement
-logic (zl2_place), the swap engine (zl2_mig) and the migration arbiter
-(zl2_mig_arb) are not built in this version, and the remap unit's table-change
-port is tied off in the bank. Until they land, every page stays in its own
-frame and the forward and inverse tables stay empty.
+Migration is designed as below. The heat counters (zl2_heat) and the
+placement logic (zl2_place) are built and unit-tested but not yet connected in
+the bank. The swap engine (zl2_mig) and the migration arbiter (zl2_mig_arb)
+are not built in this version, and the remap unit's table-change port is tied
+off in the bank. Until they land, every page stays in its own frame and the
+forward and inverse tables stay empty.
 
 Each bank keeps a counter table with one set per page set (32 in the full
 build) and 16 ways. An entry holds the valid bit, the frame tag, a 6-bit
@@ -448,6 +449,138 @@ bit, which keeps the page out of triggers, replacement, destination choice
 and remap victim choice. A pin that cannot complete is reported in
 IRQ_STATUS. L1 copies keep their state across a swap, because the L1s only
 see OS addresses.
+
+Counter table and placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This part settles what the steps above leave open for zl2_heat and zl2_place.
+
+The counter table keeps one RAM row per page set with the 16 entries side by
+side, and the valid, pin and pseudo-LRU bits of every set in flops beside it.
+Every operation takes one slot of a three-stage pipeline. The issue stage
+reads the row, the decide stage compares the tags and builds the new entry,
+and the write stage writes the row back. The decide stage takes the row from
+the write stage, or from the write one cycle older, when either holds the
+same page set, so one entry can be updated in every cycle. The valid bits are
+flops cleared by rst_n, so the table needs no clearing pass after reset.
+
+An access takes the issue slot in the cycle it arrives and is never held
+back. Counter commands (hx_rd, hx_wr, hx_pin) wait in a four-entry queue and
+are issued in order in cycles without an access. A frame choice is taken
+(fc_ready) only in a cycle with no access and an empty queue. During a swap
+the engine takes tag pipeline slots for its own operations, and those cycles
+carry no access, so the commands of a swap find free slots.
+
+The entry has the layout below, from bit 0 up, on the hx ports and in MIG_HEAT
+payloads alike. The RAM keeps every field except valid and pin. Parity is even
+parity over the tag through the accesses since the last sharer joined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+   * - valid
+     - 1
+   * - frame tag
+     - TAG_W
+   * - counter of cluster 0, 1, ... NUM_CLUSTERS-1
+     - 6 each
+   * - maximum, second maximum
+     - 6, 6
+   * - maximum cluster
+     - CLUSTER_W
+   * - cluster sharer vector
+     - NUM_CLUSTERS
+   * - accesses since the last sharer joined
+     - 8
+   * - pin, parity
+     - 1, 1
+
+An access from core k counts for cluster k/2, and hits and misses count
+alike. An access that misses takes the lowest invalid way of its set, or else
+the pseudo-LRU way among the unpinned entries, and starts from an entry of
+zeros. If all 16 entries of the set are pinned, the access is not counted.
+The requester's counter saturates at 63. The maximum cluster changes only
+when another cluster's counter passes the maximum, so of two equal counters
+the one that got there first stays the maximum. A cluster that is not yet a
+sharer joins and sets the accesses since the last sharer joined to 0, and
+every later access adds one, up to 255. The triggers are checked on the
+updated entry, and a trigger reaches zl2_place three cycles after the access.
+
+For example, with T1 = 4 at bank 0, cluster 2 reads a page once and cluster 1
+then reads it five times. After the fifth read the counters are 5 and 1, the
+gap of 4 reaches T1 and the solo trigger fires for cluster 1. Note that a
+page with a single sharer fires the solo trigger at its first access from a
+remote cluster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port (zl2_heat to zl2_place)
+     - width
+     - meaning
+   * - trig_valid
+     - 1
+     - a trigger, one-cycle pulse
+   * - trig_shared
+     - 1
+     - 1 for the sharer-mode trigger, 0 for solo mode
+   * - trig_frame
+     - CPN_W
+     - the frame whose entry fired
+   * - trig_cluster
+     - CLUSTER_W
+     - the requesting cluster
+   * - trig_sharers
+     - NUM_CLUSTERS
+     - the cluster sharer vector after the access
+
+The counter commands behave as follows.
+
+* hx_rd answers two cycles after it is issued with the frame's entry (valid
+  bit 1) and invalidates it. A frame without an entry, or an entry with a
+  parity error, is answered with all zeros.
+* hx_wr with valid bit 1 writes the entry under the frame's tag, into the
+  frame's own way if it has one, or else into a way chosen as for an access.
+  Counters and pin bit are kept. With valid bit 0 it removes the frame's
+  entry.
+* hx_pin sets or clears the pin bit. Pinning a frame without an entry
+  allocates an entry of zeros with the pin bit set.
+
+A parity error found on an access restarts the entry from zeros. The
+counters are statistics only, so the error is not logged.
+
+The frame choice answers two cycles after the fc handshake. While any entry
+of the table is invalid, it names the phantom frame of the lowest page set
+with an invalid entry and of the lowest invalid way there, {1, zeros, way,
+page set, bank}. At bank 5 of the full build, way 3 of page set 2 gives CPN
+0x1_0000_0625. When every entry is valid, the set is taken from the low
+page-set bits of a 16-bit LFSR (x^16 + x^14 + x^13 + x^11 + 1, seed 0xACE1,
+shifted once per frame choice) and moved to the next set when it equals the
+set of the last access, which is the MRU set. The answer is the pseudo-LRU
+entry among the unpinned entries of that set, named by its tag, page set and
+bank. If all 16 are pinned, or the entry has a parity error, the answer is no
+frame. The choice reserves nothing, because the swap engine locks the frame.
+
+zl2_place takes a trigger only when it holds no other, that is when no
+proximity lookup is under way and no request waits for mv_ready. It drops
+any other trigger, and a later access to the page triggers again. The first
+stage reads the proximity entry for the sharer vector and the second picks
+the destination from the loads in that cycle, so mv_valid rises two cycles
+after the trigger and holds until mv_ready. On a tie in load, a solo page
+goes to the even bank of the pair and a shared page to the earlier candidate
+of the table entry, which lists the four banks by summed distance and then by
+bank number. A cancelled migration raises cancel_valid for one cycle instead,
+which counts in BANK_CANCELS.
+
+The proximity table is a localparam built by a constant function and indexed
+by the registered sharer vector, so it is synthesized as logic and takes no
+SRAM. For example, in the full build sharers C0 and C7 give banks 0, 1, 14
+and 15 (summed distance 2 each), and sharers C1 and C4 give banks 2 to 5
+(distance 4, which banks 2 to 9 share, so the lower banks win). In the
+four-bank build all four banks are candidates for every sharer vector, so
+every sharer-mode migration is cancelled there.
 
 Errors
 ------
@@ -536,11 +669,16 @@ and PROX_ENTRY_W localparams of zl2_defs.vh.
      - valid + TAG_W + 6 per cluster + 6 + 6 + CLUSTER_W + NUM_CLUSTERS
        + 8 + pin + parity, with 15 pseudo-LRU bits per counter set
    * - proximity table
-     - 2^NUM_CLUSTERS x 4 candidates x BANK_W
+     - none in SRAM; a constant of 2^NUM_CLUSTERS x 4 candidates x BANK_W
+       bits, synthesized as logic in every zl2_place
 
-The storage test of ``make test`` (dv/unit/storage) computes these from the
-parameters with the same localparams, prints them and fails above 3 percent.
-It gave these figures.
+The counter table keeps all its fields but valid and pin in RAM, and the
+valid, pin and pseudo-LRU bits in flops, which the count includes. The
+storage test of ``make test`` (dv/unit/storage, test_storage_within_limit
+and test_storage_sweep) computes these from the parameters with the same
+localparams, prints them and fails above 3 percent. It gave these figures.
+The last column adds the proximity constant as if it were stored, to show
+what keeping it in logic saves.
 
 .. list-table::
    :header-rows: 1
@@ -549,37 +687,59 @@ It gave these figures.
      - bank SRAM bits
      - tables
      - share
+     - share with the proximity constant
    * - full
      - 18,282,496
-     - 174,560
+     - 170,464
+     - 0.93 %
      - 0.95 %
    * - migration performance
      - 2,268,928
-     - 65,340
+     - 65,148
+     - 2.87 %
      - 2.88 %
    * - make pnr
      - 566,208
-     - 16,895
+     - 16,863
      - 2.98 %
+     - 2.98 %
+   * - sweep, 4 banks of 64 KiB
+     - 566,208
+     - 16,863
+     - 2.98 %
+     - 2.98 %
+   * - sweep, 4 banks of 256 KiB
+     - 2,256,640
+     - 65,276
+     - 2.89 %
+     - 2.89 %
+   * - sweep, 8 banks of 64 KiB
+     - 569,280
+     - 16,831
+     - 2.96 %
+     - 2.99 %
    * - sweep, 16 banks of 64 KiB
      - 576,448
-     - 21,119
+     - 17,023
+     - 2.95 %
      - 3.66 %
    * - sweep, 16 banks of 128 KiB
      - 1,150,848
-     - 37,598
+     - 33,502
+     - 2.91 %
      - 3.27 %
    * - sweep, 16 banks of 256 KiB
      - 2,297,600
-     - 70,012
+     - 65,916
+     - 2.87 %
      - 3.05 %
 
 The make pnr build is only just inside the limit, so any field added to these
-tables must be costed there first. The three 16-bank sweep points at small
-banks exceed it when every bank keeps its own copy of the 4,096-bit proximity
-table, and they are listed as a known issue. Because the table is a constant,
-it can be built once per chip or as logic, which would bring them under the
-limit.
+tables must be costed there first. A proximity table stored in every bank
+would put the three 16-bank sweep points at small banks over the limit. As
+logic it costs little, because the table is a constant: zl2_place of the full
+build came to 882 cells in a generic Yosys synthesis (synth -flatten, run by
+hand), 84 of them flops, with the load comparison included.
 
 The smaller buffers use these default sizes.
 

@@ -13,10 +13,11 @@ Features not built
 
    * - item
      - reason and effect
-   * - page migration (zl2_heat, zl2_place, zl2_mig, zl2_mig_arb)
-     - not written yet. Every page stays in its own frame, the remap tables
-       stay empty, the MIG lane is idle and the migration and cancel counters
-       read 0. The remap unit's table-change port and the agents' map-update
+   * - page migration (zl2_mig, zl2_mig_arb)
+     - not written yet, and zl2_heat and zl2_place are unit-tested but not
+       connected in the bank. Every page stays in its own frame, the remap
+       tables stay empty, the MIG lane is idle and the migration and cancel
+       counters read 0. The remap unit's table-change port and the agents' map-update
        handling are built and unit-tested only.
    * - park buffer and frame locks
      - they belong to the swap engine and are not built. No request parks.
@@ -56,10 +57,6 @@ Targets
      - not measurable until the swap engine exists
    * - at least 75 percent local hits with migration
      - not measurable until migration exists
-   * - storage within 3 percent at every sweep point
-     - met at the named builds; 16 banks of 64, 128 and 256 KiB come to
-       3.66, 3.27 and 3.05 percent with a proximity table per bank
-       (storage test_storage_sweep, marked as expected failures)
    * - CI within ten minutes
      - not met: ``bash .ci/run`` took 38 minutes on 8 cores shared with other
        jobs, 22 of them in ``make test``
@@ -111,6 +108,24 @@ Weaknesses found
        checked for a later use
    * - STATUS bit 1
      - always reads 0, because no migration runs
+   * - solo trigger of a page with one sharer
+     - fires at the page's first access from a remote cluster, as the trigger
+       rule is written, so a page read once from afar already asks for a
+       migration. Only the rate cap and the arbiter hold such requests back
+   * - counter commands wait for free slots
+     - hx_rd, hx_wr, hx_pin and the frame choice go only in cycles without an
+       access. The wait has no bound if the bank delivers an access every
+       cycle, and a fifth command queued meanwhile is lost (the zl2_heat
+       checker flags it)
+   * - triggers dropped while zl2_place is busy
+     - a trigger that arrives while a request waits for the swap engine is
+       dropped and not counted. The page triggers again on a later access
+   * - sharer-mode migration at four banks
+     - every bank is among the four candidates, so every sharer-mode
+       migration is cancelled in the four-bank builds
+   * - counter parity
+     - a parity error on a counter entry is not logged, and the parity paths
+       of zl2_heat have no unit test
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

@@ -141,6 +141,7 @@ class HeatModel:
 
     def reset(self):
         self.sets = [[None] * WAYS for _ in range(self.geo.page_sets)]
+        self.bad = set()
         self.lru = [0] * self.geo.page_sets
         self.lfsr = LFSR_SEED
         self.mru = 0
@@ -168,6 +169,14 @@ class HeatModel:
         allowed = sum(1 << w for w in range(WAYS) if not row[w].pin)
         return Plru.victim(self.lru[page_set], allowed)
 
+    def corrupt(self, page_set, way):
+        """The entry's stored bits fail their parity check."""
+        self.bad.add((page_set, way))
+
+    def place(self, page_set, way, entry):
+        self.sets[page_set][way] = entry
+        self.bad.discard((page_set, way))
+
     def touch(self, page_set, way):
         self.lru[page_set] = Plru.touch(self.lru[page_set], way)
 
@@ -180,7 +189,12 @@ class HeatModel:
             way = self.allocate(page_set)
             if way is None:
                 return None
-            self.sets[page_set][way] = Entry(self.geo.clusters, tag)
+            self.place(page_set, way, Entry(self.geo.clusters, tag))
+        elif (page_set, way) in self.bad:
+            # A parity error restarts the entry from zeros, pin bit kept
+            pin = self.sets[page_set][way].pin
+            self.place(page_set, way, Entry(self.geo.clusters, tag))
+            self.sets[page_set][way].pin = pin
         entry = self.sets[page_set][way]
         entry.access(cluster)
         self.touch(page_set, way)
@@ -198,8 +212,9 @@ class HeatModel:
         page_set, tag, way = self.find(cpn)
         if way is None:
             return 0
-        value = self.sets[page_set][way].pack(self.geo)
+        value = 0 if (page_set, way) in self.bad else self.sets[page_set][way].pack(self.geo)
         self.sets[page_set][way] = None
+        self.bad.discard((page_set, way))
         return value
 
     def write(self, cpn, value):
@@ -207,12 +222,13 @@ class HeatModel:
         if not value & 1:
             if way is not None:
                 self.sets[page_set][way] = None
+                self.bad.discard((page_set, way))
             return
         if way is None:
             way = self.allocate(page_set)
             if way is None:
                 return
-        self.sets[page_set][way] = Entry.unpack(self.geo, value, tag)
+        self.place(page_set, way, Entry.unpack(self.geo, value, tag))
         self.touch(page_set, way)
 
     def pin(self, cpn, value):
@@ -226,7 +242,7 @@ class HeatModel:
                 return
             entry = Entry(self.geo.clusters, tag)
             entry.pin = 1
-            self.sets[page_set][way] = entry
+            self.place(page_set, way, entry)
             self.touch(page_set, way)
 
     def choose(self):
@@ -243,6 +259,6 @@ class HeatModel:
         row = self.sets[pick]
         allowed = sum(1 << w for w in range(WAYS) if not row[w].pin)
         way = Plru.victim(self.lru[pick], allowed)
-        if way is None:
+        if way is None or (pick, way) in self.bad:
             return 0, None
         return 1, self.geo.frame(pick, row[way].tag)

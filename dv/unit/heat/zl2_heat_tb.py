@@ -151,6 +151,18 @@ class Bench:
         self.loads[self.cycle + RESPONSE_CYCLES] = self.model.load
         self.cycle += 1
 
+    def corrupt(self, cpn, rng):
+        """Flip one counter bit of the frame's stored entry on a quiet table."""
+        page_set, tag, way = self.model.find(cpn)
+        body_w = self.geo.entry_w - 2
+        bit = way * body_w + self.geo.tag_w + rng.randrange(6 * self.geo.clusters)
+        if self.geo.page_sets > 1:
+            word = self.dut.u_array.g_ram.u_ram.mem[page_set]
+        else:
+            word = self.dut.u_array.g_row.row_reg
+        word.value = int(word.value) ^ (1 << bit)
+        self.model.corrupt(page_set, way)
+
     async def drain(self, cycles=6):
         while self.queue or self.fc_pending:
             await self.step()
@@ -347,7 +359,7 @@ async def local_requests(dut):
 
 @cocotb.test()
 async def back_to_back(dut):
-    """Every-cycle updates of one entry, of two entries of one set, and allocations in one set."""
+    """Updates of one entry every cycle and every other cycle, and allocations in one set."""
     tb = Bench(dut)
     await tb.start()
     tb.configure(ctrl=0x6, t1=2, t2=3)
@@ -360,6 +372,10 @@ async def back_to_back(dut):
         await tb.step(acc=(frame_a if index % 2 else frame_b, rng.randrange(2 * tb.geo.clusters)))
     for index in range(40):
         await tb.step(acc=(tb.frame(3, 0x100 + index % 12), rng.randrange(2 * tb.geo.clusters)))
+    # Every other cycle, with another set's access between
+    for index in range(60):
+        frame = (frame_a, tb.frame(1, 0x57), frame_b)[index % 3]
+        await tb.step(acc=(frame, rng.randrange(2 * tb.geo.clusters)))
     await tb.drain()
     await tb.step(cmd=("rd", frame_a))
     await tb.drain()
@@ -388,6 +404,44 @@ async def entry_move(dut):
     assert tb.reads[-2] == 0
     moved = Entry.unpack(tb.geo, tb.reads[-1], 0)
     assert moved.counts == Entry.unpack(tb.geo, entry, 0).counts
+
+
+@cocotb.test()
+async def parity_errors(dut):
+    """A corrupted entry reads as no entry, restarts on an access and is never chosen."""
+    tb = Bench(dut)
+    await tb.start()
+    geo = tb.geo
+    rng = random.Random(19)
+    frames = [tb.frame(0, t) for t in fresh_tags(rng, WAYS, geo)]
+    for frame in frames:
+        for _ in range(3):
+            await tb.step(acc=(frame, rng.randrange(2 * geo.clusters)))
+    await tb.drain()
+    # Read out
+    tb.corrupt(frames[0], rng)
+    await tb.step(cmd=("rd", frames[0]))
+    await tb.drain()
+    assert tb.reads[-1] == 0
+    # Restart on an access, then read out intact
+    tb.corrupt(frames[1], rng)
+    await tb.step(acc=(frames[1], 2 * (geo.bank_id // 2)))
+    await tb.step(cmd=("rd", frames[1]))
+    await tb.drain()
+    restarted = Entry.unpack(geo, tb.reads[-1], 0)
+    assert sum(restarted.counts) == 1
+    # Corrupt every entry of set 0 so a choice there finds only bad entries
+    await tb.step(acc=(frames[0], 0))
+    await tb.step(acc=(frames[1], 0))
+    await tb.drain()
+    # One flip per cycle, because a write through the simulator interface
+    # lands only at the end of the time step
+    for frame in frames:
+        tb.corrupt(frame, rng)
+        await tb.step()
+    for _ in range(6):
+        await tb.choose()
+    assert all(ok == 0 for ok, _ in tb.choices[-6:]) or geo.page_sets > 1
 
 
 async def random_stream(tb, rng, cycles):

@@ -168,10 +168,10 @@ async def proximity_examples(dut):
     await tb.start()
     if tb.num_banks != 16:
         return
-    # M0 C0 C1 C2 C3 M1 C4 C5 C6 C7: sharers C0 and C7 meet at C0 and C7 (sum 3)
+    # M0 C0 C1 C2 C3 M1 C4 C5 C6 C7: sharers C0 and C7 are best served from C0 or C7 (sum 2)
     assert tb.model.table[0b10000001] == [0, 1, 14, 15]
-    # C1 and C4 are three stops apart, the stops between (C2, C3) and the ends tie at 3
-    assert tb.model.table[0b00010010][:2] == [2, 3]
+    # C1 and C4 are four stops apart, so banks 2 to 9 tie at 4 and the lower ones win
+    assert tb.model.table[0b00010010] == [2, 3, 4, 5]
     tb.set_loads([9] * 16)
     kind, dest = await tb.place((1, 16 | tb.bank_id, 0, 0b10000001))
     assert (kind, dest) == (("cancel", None) if tb.bank_id in (0, 1, 14, 15) else ("move", 0))
