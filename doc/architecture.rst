@@ -737,9 +737,10 @@ what keeping it in logic saves.
 The make pnr build is only just inside the limit, so any field added to these
 tables must be costed there first. A proximity table stored in every bank
 would put the three 16-bank sweep points at small banks over the limit. As
-logic it costs little, because the table is a constant: zl2_place of the full
-build came to 882 cells in a generic Yosys synthesis (synth -flatten, run by
-hand), 84 of them flops, with the load comparison included.
+logic it costs little, because the table is a constant. The whole zl2_place
+of the full build, load comparison included, came to 1,047 ASAP7 cells (123
+square microns) and met the 2.5 ns clock with 0.6 ns to spare
+(``make synth-unit UNIT=zl2_place``).
 
 The smaller buffers use these default sizes.
 

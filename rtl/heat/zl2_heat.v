@@ -1,10 +1,10 @@
 // Page access counters of one bank and the frame choice for incoming swaps.
 // Every operation takes one slot of a three-stage pipeline: read the page
-// set's row, decide on the registered row with the valid, pin and pseudo-LRU
-// bits held in flops, then write one way back. Demand accesses own the slot,
-// and counter commands and frame choices use the cycles without one, so the
-// bank pipeline is never held up. The last two writes are forwarded to the
-// decide stage, which lets accesses to one entry follow each other every cycle.
+// set's row, decide with the valid, pin and pseudo-LRU bits held in flops,
+// then write the row back with one entry changed. Demand accesses own the
+// slot and counter commands and frame choices use the cycles without one, so
+// the bank pipeline is never held up. The last two rows written are forwarded
+// to the decide stage, which lets one entry be updated in every cycle.
 module zl2_heat #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -159,6 +159,8 @@ module zl2_heat #(
   wire cmd_valid;
   wire cmd_pop;
   wire [CMD_W-1:0] cmd_out;
+  // The swap engine has one command out at a time, so the queue never fills
+  // (the checker asserts it)
   /* verilator lint_off UNUSEDSIGNAL */
   wire cmd_in_ready;
   wire [$clog2(CMD_ENTRIES+1)-1:0] cmd_count;

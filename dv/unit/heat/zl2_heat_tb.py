@@ -334,13 +334,13 @@ async def sharer_threshold(dut):
     frame = tb.frame(0, 0x778)
     await tb.step(acc=(frame, 2 * first))
     await tb.step(acc=(frame, 2 * second))
-    for _ in range(2):
+    for gap, fires in ((1, True), (2, True), (3, False)):
+        await tb.drain()
+        tb.triggers.clear()
         await tb.step(acc=(frame, 2 * first))
-    await tb.drain()
-    tb.triggers.clear()
-    await tb.step(acc=(frame, 2 * first))
-    await tb.drain()
-    assert not tb.triggers, "gap of T1 still fired sharer mode"
+        await tb.drain()
+        shared = [t for t in tb.triggers if t[0] == 1]
+        assert bool(shared) == fires, f"gap {gap}, T1 3"
 
 
 @cocotb.test()
