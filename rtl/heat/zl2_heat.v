@@ -93,7 +93,6 @@ module zl2_heat #(
   localparam BODY_MAXCL_LSB = BODY_SECOND_LSB + HEAT_COUNT_W;
   localparam BODY_SHARERS_LSB = BODY_MAXCL_LSB + CLUSTER_W;
   localparam BODY_SINCE_LSB = BODY_SHARERS_LSB + NUM_CLUSTERS;
-  localparam STATS_W = BODY_SINCE_LSB + HEAT_SINCE_W - BODY_MAX_LSB;
 
   localparam SET_IDX_W = (PAGE_SET_W > 0) ? PAGE_SET_W : 1;
   localparam HEAT_WAY_W = 4;
@@ -269,15 +268,25 @@ module zl2_heat #(
     s1_pin_value_reg <= cmd_pin_value;
   end
 
-  // Table rows and write stage
+  // Table rows and write stage. The write stage holds the decided row of
+  // every operation, written or not, with the parity of the changed entry
+  // still to add.
   wire [ROW_W-1:0] ram_row;
   reg w_valid_reg;
+  reg w_write_reg;
   reg [SET_IDX_W-1:0] w_set_reg;
+  reg [HEAT_WAY_W-1:0] w_way_reg;
   reg [ROW_W-1:0] w_row_reg;
-  reg [STATS_W-1:0] w_stats_reg;
-  reg p_valid_reg;
-  reg [SET_IDX_W-1:0] p_set_reg;
+  reg [FIELDS_W-1:0] w_fields_reg;
   reg [ROW_W-1:0] p_row_reg;
+  reg [ROW_W-1:0] ram_wdata;
+
+  always @(*) begin
+    ram_wdata = w_row_reg;
+    if (w_write_reg) begin
+      ram_wdata[w_way_reg*BODY_W+FIELDS_W] = ^w_fields_reg;
+    end
+  end
 
   zl2_heat_array #(
       .WIDTH(ROW_W),
@@ -289,8 +298,8 @@ module zl2_heat #(
       .raddr(issue_set),
       .waddr(w_set_reg),
       .rdata(ram_row),
-      .we(w_valid_reg),
-      .wdata(w_row_reg)
+      .we(w_write_reg),
+      .wdata(ram_wdata)
   );
 
   // Valid, pin and pseudo-LRU bits
@@ -299,15 +308,32 @@ module zl2_heat #(
   reg [HEAT_LRU_W-1:0] lru_reg[0:HEAT_SETS-1];
   reg [LOAD_W-1:0] load_reg;
 
-  wire [HEAT_WAYS-1:0] set_valid = valid_reg[s1_set_reg];
-  wire [HEAT_WAYS-1:0] set_pin = pin_reg[s1_set_reg];
-  wire [HEAT_LRU_W-1:0] set_lru = lru_reg[s1_set_reg];
+  // The set's flags are read at issue, from the decide stage's results when
+  // it holds the same set
+  reg [HEAT_WAYS-1:0] set_valid_reg;
+  reg [HEAT_WAYS-1:0] set_pin_reg;
+  reg [HEAT_LRU_W-1:0] set_lru_reg;
+  reg [HEAT_WAYS-1:0] set_valid_next;
+  reg [HEAT_WAYS-1:0] set_pin_next;
+  wire [HEAT_LRU_W-1:0] lru_next;
+  reg from_write_reg;
+  reg from_previous_reg;
+
+  wire same_as_decide = s1_valid_reg && s1_set_reg == issue_set;
+  wire same_as_write = w_valid_reg && w_set_reg == issue_set;
+
+  always @(posedge clk) begin
+    set_valid_reg <= same_as_decide ? set_valid_next : valid_reg[issue_set];
+    set_pin_reg <= same_as_decide ? set_pin_next : pin_reg[issue_set];
+    set_lru_reg <= same_as_decide ? lru_next : lru_reg[issue_set];
+    from_write_reg <= same_as_decide;
+    from_previous_reg <= same_as_write;
+  end
   wire [TAG_W-1:0] s1_tag = frame_tag(s1_frame_reg);
 
   // The row, or one of the two rows written since the read, which the RAM
   // has not returned yet
-  wire [ROW_W-1:0] row = (w_valid_reg && w_set_reg == s1_set_reg) ? w_row_reg
-      : (p_valid_reg && p_set_reg == s1_set_reg) ? p_row_reg : ram_row;
+  wire [ROW_W-1:0] row = from_write_reg ? w_row_reg : from_previous_reg ? p_row_reg : ram_row;
 
   reg [BODY_W-1:0] row_body[0:HEAT_WAYS-1];
   reg [HEAT_WAYS-1:0] way_hit;
@@ -317,8 +343,9 @@ module zl2_heat #(
   always @(*) begin
     for (way = 0; way < HEAT_WAYS; way = way + 1) begin
       row_body[way] = row[way*BODY_W+:BODY_W];
-      way_hit[way] = set_valid[way] && row_body[way][TAG_W-1:0] == s1_tag;
-      way_bad[way] = ^row_body[way];
+      way_hit[way] = set_valid_reg[way] && row_body[way][TAG_W-1:0] == s1_tag;
+      way_bad[way] = ^row_body[way]
+          && !(from_write_reg && w_write_reg && w_way_reg == way[HEAT_WAY_W-1:0]);
     end
   end
 
@@ -339,7 +366,7 @@ module zl2_heat #(
         hit = 1'b1;
         hit_way = scan_way[HEAT_WAY_W-1:0];
       end
-      if (!set_valid[scan_way]) begin
+      if (!set_valid_reg[scan_way]) begin
         free = 1'b1;
         free_way = scan_way[HEAT_WAY_W-1:0];
       end
@@ -350,14 +377,12 @@ module zl2_heat #(
   wire [HEAT_WAY_W-1:0] victim_way;
   reg touch;
   reg [HEAT_WAY_W-1:0] touch_way;
-  wire [HEAT_LRU_W-1:0] lru_next;
-
   zl2_plru16 u_plru (
-      .state(set_lru),
+      .state(set_lru_reg),
       .touch_valid(touch),
       .touch_way(touch_way),
       .state_next(lru_next),
-      .allowed(~set_pin),
+      .allowed(~set_pin_reg),
       .victim_valid(victim_valid),
       .victim_way(victim_way)
   );
@@ -365,8 +390,8 @@ module zl2_heat #(
   wire alloc_ok = free || victim_valid;
   wire [HEAT_WAY_W-1:0] alloc_way = free ? free_way : victim_way;
   wire hit_bad = way_bad[hit_way];
-  wire hit_pin = set_pin[hit_way];
-  wire [BODY_W-1:0] hit_body = row_body[hit_way];
+  wire hit_pin = set_pin_reg[hit_way];
+  wire [FIELDS_W-1:0] hit_body = row_body[hit_way][FIELDS_W-1:0];
 
   // First set with an invalid entry, for a phantom frame
   reg any_free;
@@ -399,7 +424,7 @@ module zl2_heat #(
   end
 
   // Access update
-  wire [BODY_W-1:0] access_body;
+  wire [FIELDS_W-1:0] access_fields;
 
   zl2_heat_update #(
       .NUM_BANKS(NUM_BANKS),
@@ -410,8 +435,8 @@ module zl2_heat #(
       .fresh(!hit || hit_bad),
       .tag(s1_tag),
       .requester(s1_cluster_reg),
-      .body(hit_body),
-      .body_next(access_body)
+      .body(hit_body[FIELDS_W-1:0]),
+      .fields_next(access_fields)
   );
 
   // Entries written by a command take the frame's tag
@@ -436,7 +461,7 @@ module zl2_heat #(
   always @(*) begin
     write = 1'b0;
     write_way = alloc_way;
-    write_body = access_body;
+    write_body = {1'b0, access_fields};
     set_way_valid = 1'b0;
     clear_way_valid = 1'b0;
     flag_way = alloc_way;
@@ -475,13 +500,13 @@ module zl2_heat #(
             clear_way_valid = 1'b1;
             flag_way = hit_way;
             if (!hit_bad) begin
-              read_entry = {hit_body[BODY_W-1], hit_pin, hit_body[FIELDS_W-1:0], 1'b1};
+              read_entry = {^hit_body[FIELDS_W-1:0], hit_pin, hit_body[FIELDS_W-1:0], 1'b1};
             end
           end
         end
 
         HOP_WRITE: begin
-          write_body = {^command_fields, command_fields};
+          write_body = {1'b0, command_fields};
           flag_pin = s1_entry_reg[ENTRY_PIN_BIT];
           if (!s1_entry_reg[ENTRY_VALID_BIT]) begin
             clear_way_valid = hit;
@@ -497,7 +522,7 @@ module zl2_heat #(
         end
 
         HOP_PIN: begin
-          write_body = {^empty_fields, empty_fields};
+          write_body = {1'b0, empty_fields};
           flag_pin = s1_pin_value_reg;
           if (hit) begin
             flag_way = hit_way;
@@ -524,17 +549,35 @@ module zl2_heat #(
     end
   end
 
-  // The row to write back, with one way replaced
+  // The row to write back, with one way replaced. A row taken from the write
+  // stage gets the parity that stage adds on its way to the RAM.
   reg [ROW_W-1:0] write_row;
 
   always @(*) begin
     write_row = row;
-    write_row[write_way*BODY_W+:BODY_W] = write_body;
+    if (from_write_reg && w_write_reg) begin
+      write_row[w_way_reg*BODY_W+FIELDS_W] = ^w_fields_reg;
+    end
+    if (write) begin
+      write_row[write_way*BODY_W+:BODY_W] = write_body;
+    end
   end
 
   // Flag and load updates
-  wire was_valid = set_valid[flag_way];
+  wire was_valid = set_valid_reg[flag_way];
   integer index;
+
+  always @(*) begin
+    set_valid_next = set_valid_reg;
+    set_pin_next = set_pin_reg;
+    if (set_way_valid) begin
+      set_valid_next[flag_way] = 1'b1;
+      set_pin_next[flag_way] = flag_pin;
+    end else if (clear_way_valid) begin
+      set_valid_next[flag_way] = 1'b0;
+      set_pin_next[flag_way] = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -545,19 +588,15 @@ module zl2_heat #(
       end
       load_reg <= {LOAD_W{1'b0}};
     end else begin
-      if (set_way_valid) begin
-        valid_reg[s1_set_reg][flag_way] <= 1'b1;
-        pin_reg[s1_set_reg][flag_way] <= flag_pin;
-        if (!was_valid) begin
-          load_reg <= load_reg + 1'b1;
-        end
-      end else if (clear_way_valid) begin
-        valid_reg[s1_set_reg][flag_way] <= 1'b0;
-        pin_reg[s1_set_reg][flag_way] <= 1'b0;
-        load_reg <= load_reg - 1'b1;
-      end
-      if (touch) begin
+      if (s1_valid_reg) begin
+        valid_reg[s1_set_reg] <= set_valid_next;
+        pin_reg[s1_set_reg] <= set_pin_next;
         lru_reg[s1_set_reg] <= lru_next;
+      end
+      if (set_way_valid && !was_valid) begin
+        load_reg <= load_reg + 1'b1;
+      end else if (clear_way_valid) begin
+        load_reg <= load_reg - 1'b1;
       end
     end
   end
@@ -572,30 +611,30 @@ module zl2_heat #(
   always @(posedge clk) begin
     if (!rst_n) begin
       w_valid_reg <= 1'b0;
+      w_write_reg <= 1'b0;
       w_check_reg <= 1'b0;
-      p_valid_reg <= 1'b0;
     end else begin
-      w_valid_reg <= write;
+      w_valid_reg <= s1_valid_reg;
+      w_write_reg <= write;
       w_check_reg <= write && check;
-      p_valid_reg <= w_valid_reg;
     end
     w_set_reg <= s1_set_reg;
+    w_way_reg <= write_way;
     w_row_reg <= write_row;
-    w_stats_reg <= write_body[BODY_MAX_LSB+:STATS_W];
+    w_fields_reg <= write_body[FIELDS_W-1:0];
     w_cluster_reg <= s1_cluster_reg;
     w_frame_reg <= s1_frame_reg;
-    p_set_reg <= w_set_reg;
-    p_row_reg <= w_row_reg;
+    p_row_reg <= ram_wdata;
   end
 
   // Triggers, checked only away from the requester's own banks
   wire [HEAT_COUNT_W-1:0] t1 = cfg_thresh[5:0];
   wire [HEAT_SINCE_W-1:0] t2 = cfg_thresh[15:8];
-  wire [HEAT_COUNT_W-1:0] w_max = w_stats_reg[0+:HEAT_COUNT_W];
-  wire [HEAT_COUNT_W-1:0] w_second = w_stats_reg[BODY_SECOND_LSB-BODY_MAX_LSB+:HEAT_COUNT_W];
-  wire [CLUSTER_W-1:0] w_max_cluster = w_stats_reg[BODY_MAXCL_LSB-BODY_MAX_LSB+:CLUSTER_W];
-  wire [NUM_CLUSTERS-1:0] w_sharers = w_stats_reg[BODY_SHARERS_LSB-BODY_MAX_LSB+:NUM_CLUSTERS];
-  wire [HEAT_SINCE_W-1:0] w_since = w_stats_reg[BODY_SINCE_LSB-BODY_MAX_LSB+:HEAT_SINCE_W];
+  wire [HEAT_COUNT_W-1:0] w_max = w_fields_reg[BODY_MAX_LSB+:HEAT_COUNT_W];
+  wire [HEAT_COUNT_W-1:0] w_second = w_fields_reg[BODY_SECOND_LSB+:HEAT_COUNT_W];
+  wire [CLUSTER_W-1:0] w_max_cluster = w_fields_reg[BODY_MAXCL_LSB+:CLUSTER_W];
+  wire [NUM_CLUSTERS-1:0] w_sharers = w_fields_reg[BODY_SHARERS_LSB+:NUM_CLUSTERS];
+  wire [HEAT_SINCE_W-1:0] w_since = w_fields_reg[BODY_SINCE_LSB+:HEAT_SINCE_W];
   wire [HEAT_COUNT_W-1:0] w_gap = w_max - w_second;
   wire w_many = (w_sharers & (w_sharers - 1'b1)) != {NUM_CLUSTERS{1'b0}};
   wire w_remote = w_cluster_reg != OWN_CLUSTER;

@@ -11,12 +11,12 @@ module zl2_heat_update #(
     tag,
     requester,
     body,
-    body_next
+    fields_next
 );
 
   `include "zl2_defs.vh"
 
-  // Body: the entry without valid and pin bits, parity on top
+  // Body: the entry without valid, pin and parity bits
   localparam BODY_TAG_LSB = 0;
   localparam BODY_COUNT_LSB = BODY_TAG_LSB + TAG_W;
   localparam BODY_MAX_LSB = BODY_COUNT_LSB + NUM_CLUSTERS * HEAT_COUNT_W;
@@ -24,21 +24,20 @@ module zl2_heat_update #(
   localparam BODY_MAXCL_LSB = BODY_SECOND_LSB + HEAT_COUNT_W;
   localparam BODY_SHARERS_LSB = BODY_MAXCL_LSB + CLUSTER_W;
   localparam BODY_SINCE_LSB = BODY_SHARERS_LSB + NUM_CLUSTERS;
-  localparam BODY_PARITY_BIT = BODY_SINCE_LSB + HEAT_SINCE_W;
-  localparam BODY_W = BODY_PARITY_BIT + 1;
+  localparam FIELDS_W = BODY_SINCE_LSB + HEAT_SINCE_W;
 
   input fresh;
   input [TAG_W-1:0] tag;
   input [CLUSTER_W-1:0] requester;
-  input [BODY_W-1:0] body;
-  output [BODY_W-1:0] body_next;
+  input [FIELDS_W-1:0] body;
+  output [FIELDS_W-1:0] fields_next;
 
   localparam [HEAT_COUNT_W-1:0] COUNT_MAX = {HEAT_COUNT_W{1'b1}};
   localparam [HEAT_SINCE_W-1:0] SINCE_MAX = {HEAT_SINCE_W{1'b1}};
 
-  // Old fields, zero for a fresh entry; tag and parity are rebuilt
+  // Old fields, zero for a fresh entry; the tag is rebuilt
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [BODY_W-1:0] old = fresh ? {{(BODY_W - TAG_W) {1'b0}}, tag} : body;
+  wire [FIELDS_W-1:0] old = fresh ? {{(FIELDS_W - TAG_W) {1'b0}}, tag} : body;
   wire [NUM_CLUSTERS*HEAT_COUNT_W-1:0] counts = old[BODY_COUNT_LSB+:NUM_CLUSTERS*HEAT_COUNT_W];
   wire [HEAT_COUNT_W-1:0] max_count = old[BODY_MAX_LSB+:HEAT_COUNT_W];
   wire [HEAT_COUNT_W-1:0] second_count = old[BODY_SECOND_LSB+:HEAT_COUNT_W];
@@ -52,13 +51,13 @@ module zl2_heat_update #(
   wire [HEAT_COUNT_W-1:0] count_next = (count == COUNT_MAX) ? count : count + 1'b1;
   wire joined = !sharers[requester];
 
+  reg [FIELDS_W-1:0] fields;
   reg [NUM_CLUSTERS*HEAT_COUNT_W-1:0] counts_next;
   reg [HEAT_COUNT_W-1:0] max_next;
   reg [HEAT_COUNT_W-1:0] second_next;
   reg [CLUSTER_W-1:0] max_cluster_next;
   reg [NUM_CLUSTERS-1:0] sharers_next;
   reg [HEAT_SINCE_W-1:0] since_next;
-  reg [BODY_PARITY_BIT-1:0] fields_next;
 
   always @(*) begin
     counts_next = counts;
@@ -89,11 +88,9 @@ module zl2_heat_update #(
       since_next = since + 1'b1;
     end
 
-    fields_next = {
-      since_next, sharers_next, max_cluster_next, second_next, max_next, counts_next, tag
-    };
+    fields = {since_next, sharers_next, max_cluster_next, second_next, max_next, counts_next, tag};
   end
 
-  assign body_next = {^fields_next, fields_next};
+  assign fields_next = fields;
 
 endmodule
