@@ -458,11 +458,13 @@ This part settles what the steps above leave open for zl2_heat and zl2_place.
 The counter table keeps one RAM row per page set with the 16 entries side by
 side, and the valid, pin and pseudo-LRU bits of every set in flops beside it.
 Every operation takes one slot of a three-stage pipeline. The issue stage
-reads the row, the decide stage compares the tags and builds the new entry,
-and the write stage writes the row back. The decide stage takes the row from
-the write stage, or from the write one cycle older, when either holds the
-same page set, so one entry can be updated in every cycle. The valid bits are
-flops cleared by rst_n, so the table needs no clearing pass after reset.
+reads the row and the set's flags, the decide stage compares the tags and
+builds the new entry, and the write stage adds the entry's parity and writes
+the row back. The decide stage takes the row (and the flags) from the
+operation ahead of it, or from the row written one cycle earlier, when either
+has the same page set, so one entry can be updated in every cycle. The valid
+bits are flops cleared by rst_n, so the table needs no clearing pass after
+reset.
 
 An access takes the issue slot in the cycle it arrives and is never held
 back. Counter commands (hx_rd, hx_wr, hx_pin) wait in a four-entry queue and
@@ -546,7 +548,8 @@ The counter commands behave as follows.
   Counters and pin bit are kept. With valid bit 0 it removes the frame's
   entry.
 * hx_pin sets or clears the pin bit. Pinning a frame without an entry
-  allocates an entry of zeros with the pin bit set.
+  allocates an entry of zeros with the pin bit set, if its set has an
+  invalid or unpinned entry to give up.
 
 A parity error found on an access restarts the entry from zeros. The
 counters are statistics only, so the error is not logged.
