@@ -1,10 +1,10 @@
 // Page access counters of one bank and the frame choice for incoming swaps.
 // Every operation takes one slot of a three-stage pipeline: read the page
-// set's row, decide on the registered row with the valid, pin and pseudo-LRU
-// bits held in flops, then write one way back. Demand accesses own the slot,
-// and counter commands and frame choices use the cycles without one, so the
-// bank pipeline is never held up. The last two writes are forwarded to the
-// decide stage, which lets accesses to one entry follow each other every cycle.
+// set's row, decide with the valid, pin and pseudo-LRU bits held in flops,
+// then write the row back with one entry changed. Demand accesses own the
+// slot and counter commands and frame choices use the cycles without one, so
+// the bank pipeline is never held up. The last two rows written are forwarded
+// to the decide stage, which lets one entry be updated in every cycle.
 module zl2_heat #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -87,6 +87,7 @@ module zl2_heat #(
   // Body: what the RAM keeps of an entry, tag at bit 0 and parity on top
   localparam BODY_W = HEAT_ENTRY_W - 2;
   localparam FIELDS_W = BODY_W - 1;
+  localparam ROW_W = HEAT_WAYS * BODY_W;
   localparam BODY_MAX_LSB = TAG_W + NUM_CLUSTERS * HEAT_COUNT_W;
   localparam BODY_SECOND_LSB = BODY_MAX_LSB + HEAT_COUNT_W;
   localparam BODY_MAXCL_LSB = BODY_SECOND_LSB + HEAT_COUNT_W;
@@ -157,6 +158,8 @@ module zl2_heat #(
   wire cmd_valid;
   wire cmd_pop;
   wire [CMD_W-1:0] cmd_out;
+  // The swap engine has one command out at a time, so the queue never fills
+  // (the checker asserts it)
   /* verilator lint_off UNUSEDSIGNAL */
   wire cmd_in_ready;
   wire [$clog2(CMD_ENTRIES+1)-1:0] cmd_count;
@@ -265,31 +268,38 @@ module zl2_heat #(
     s1_pin_value_reg <= cmd_pin_value;
   end
 
-  // Table rows and write stage
-  wire [HEAT_WAYS*BODY_W-1:0] ram_rows;
+  // Table rows and write stage. The write stage holds the decided row of
+  // every operation, written or not, with the parity of the changed entry
+  // still to add.
+  wire [ROW_W-1:0] ram_row;
   reg w_valid_reg;
-  reg [HEAT_WAY_W-1:0] w_way_reg;
+  reg w_write_reg;
   reg [SET_IDX_W-1:0] w_set_reg;
-  reg [BODY_W-1:0] w_body_reg;
-  reg p_valid_reg;
-  reg [HEAT_WAY_W-1:0] p_way_reg;
-  reg [SET_IDX_W-1:0] p_set_reg;
-  reg [BODY_W-1:0] p_body_reg;
+  reg [HEAT_WAY_W-1:0] w_way_reg;
+  reg [ROW_W-1:0] w_row_reg;
+  reg [FIELDS_W-1:0] w_fields_reg;
+  reg [ROW_W-1:0] p_row_reg;
+  reg [ROW_W-1:0] ram_wdata;
+
+  always @(*) begin
+    ram_wdata = w_row_reg;
+    if (w_write_reg) begin
+      ram_wdata[w_way_reg*BODY_W+FIELDS_W] = ^w_fields_reg;
+    end
+  end
 
   zl2_heat_array #(
-      .WIDTH(BODY_W),
+      .WIDTH(ROW_W),
       .SETS(HEAT_SETS),
-      .SET_IDX_W(SET_IDX_W),
-      .WAYS(HEAT_WAYS)
+      .SET_IDX_W(SET_IDX_W)
   ) u_array (
       .clk(clk),
       .re(issue_valid),
       .raddr(issue_set),
-      .rdata(ram_rows),
-      .we(w_valid_reg),
-      .wway(16'd1 << w_way_reg),
       .waddr(w_set_reg),
-      .wdata(w_body_reg)
+      .rdata(ram_row),
+      .we(w_write_reg),
+      .wdata(ram_wdata)
   );
 
   // Valid, pin and pseudo-LRU bits
@@ -298,12 +308,33 @@ module zl2_heat #(
   reg [HEAT_LRU_W-1:0] lru_reg[0:HEAT_SETS-1];
   reg [LOAD_W-1:0] load_reg;
 
-  wire [HEAT_WAYS-1:0] set_valid = valid_reg[s1_set_reg];
-  wire [HEAT_WAYS-1:0] set_pin = pin_reg[s1_set_reg];
-  wire [HEAT_LRU_W-1:0] set_lru = lru_reg[s1_set_reg];
+  // The set's flags are read at issue, from the decide stage's results when
+  // it holds the same set
+  reg [HEAT_WAYS-1:0] set_valid_reg;
+  reg [HEAT_WAYS-1:0] set_pin_reg;
+  reg [HEAT_LRU_W-1:0] set_lru_reg;
+  reg [HEAT_WAYS-1:0] set_valid_next;
+  reg [HEAT_WAYS-1:0] set_pin_next;
+  wire [HEAT_LRU_W-1:0] lru_next;
+  reg from_write_reg;
+  reg from_previous_reg;
+
+  wire same_as_decide = s1_valid_reg && s1_set_reg == issue_set;
+  wire same_as_write = w_valid_reg && w_set_reg == issue_set;
+
+  always @(posedge clk) begin
+    set_valid_reg <= same_as_decide ? set_valid_next : valid_reg[issue_set];
+    set_pin_reg <= same_as_decide ? set_pin_next : pin_reg[issue_set];
+    set_lru_reg <= same_as_decide ? lru_next : lru_reg[issue_set];
+    from_write_reg <= same_as_decide;
+    from_previous_reg <= same_as_write;
+  end
   wire [TAG_W-1:0] s1_tag = frame_tag(s1_frame_reg);
 
-  // Rows with the two writes the RAM has not yet returned
+  // The row, or one of the two rows written since the read, which the RAM
+  // has not returned yet
+  wire [ROW_W-1:0] row = from_write_reg ? w_row_reg : from_previous_reg ? p_row_reg : ram_row;
+
   reg [BODY_W-1:0] row_body[0:HEAT_WAYS-1];
   reg [HEAT_WAYS-1:0] way_hit;
   reg [HEAT_WAYS-1:0] way_bad;
@@ -311,14 +342,10 @@ module zl2_heat #(
 
   always @(*) begin
     for (way = 0; way < HEAT_WAYS; way = way + 1) begin
-      row_body[way] = ram_rows[way*BODY_W+:BODY_W];
-      if (w_valid_reg && w_set_reg == s1_set_reg && w_way_reg == way[HEAT_WAY_W-1:0]) begin
-        row_body[way] = w_body_reg;
-      end else if (p_valid_reg && p_set_reg == s1_set_reg && p_way_reg == way[HEAT_WAY_W-1:0]) begin
-        row_body[way] = p_body_reg;
-      end
-      way_hit[way] = set_valid[way] && row_body[way][TAG_W-1:0] == s1_tag;
-      way_bad[way] = ^row_body[way];
+      row_body[way] = row[way*BODY_W+:BODY_W];
+      way_hit[way] = set_valid_reg[way] && row_body[way][TAG_W-1:0] == s1_tag;
+      way_bad[way] = ^row_body[way]
+          && !(from_write_reg && w_write_reg && w_way_reg == way[HEAT_WAY_W-1:0]);
     end
   end
 
@@ -327,20 +354,21 @@ module zl2_heat #(
   reg [HEAT_WAY_W-1:0] hit_way;
   reg free;
   reg [HEAT_WAY_W-1:0] free_way;
+  integer scan_way;
 
   always @(*) begin
     hit = 1'b0;
     hit_way = {HEAT_WAY_W{1'b0}};
     free = 1'b0;
     free_way = {HEAT_WAY_W{1'b0}};
-    for (way = HEAT_WAYS - 1; way >= 0; way = way - 1) begin
-      if (way_hit[way]) begin
+    for (scan_way = HEAT_WAYS - 1; scan_way >= 0; scan_way = scan_way - 1) begin
+      if (way_hit[scan_way]) begin
         hit = 1'b1;
-        hit_way = way[HEAT_WAY_W-1:0];
+        hit_way = scan_way[HEAT_WAY_W-1:0];
       end
-      if (!set_valid[way]) begin
+      if (!set_valid_reg[scan_way]) begin
         free = 1'b1;
-        free_way = way[HEAT_WAY_W-1:0];
+        free_way = scan_way[HEAT_WAY_W-1:0];
       end
     end
   end
@@ -349,14 +377,12 @@ module zl2_heat #(
   wire [HEAT_WAY_W-1:0] victim_way;
   reg touch;
   reg [HEAT_WAY_W-1:0] touch_way;
-  wire [HEAT_LRU_W-1:0] lru_next;
-
   zl2_plru16 u_plru (
-      .state(set_lru),
+      .state(set_lru_reg),
       .touch_valid(touch),
       .touch_way(touch_way),
       .state_next(lru_next),
-      .allowed(~set_pin),
+      .allowed(~set_pin_reg),
       .victim_valid(victim_valid),
       .victim_way(victim_way)
   );
@@ -364,8 +390,8 @@ module zl2_heat #(
   wire alloc_ok = free || victim_valid;
   wire [HEAT_WAY_W-1:0] alloc_way = free ? free_way : victim_way;
   wire hit_bad = way_bad[hit_way];
-  wire hit_pin = set_pin[hit_way];
-  wire [BODY_W-1:0] hit_body = row_body[hit_way];
+  wire hit_pin = set_pin_reg[hit_way];
+  wire [FIELDS_W-1:0] hit_body = row_body[hit_way][FIELDS_W-1:0];
 
   // First set with an invalid entry, for a phantom frame
   reg any_free;
@@ -386,18 +412,19 @@ module zl2_heat #(
   end
 
   reg [HEAT_WAY_W-1:0] free_set_way;
+  integer phantom_way;
 
   always @(*) begin
     free_set_way = {HEAT_WAY_W{1'b0}};
-    for (way = HEAT_WAYS - 1; way >= 0; way = way - 1) begin
-      if (!free_set_valid[way]) begin
-        free_set_way = way[HEAT_WAY_W-1:0];
+    for (phantom_way = HEAT_WAYS - 1; phantom_way >= 0; phantom_way = phantom_way - 1) begin
+      if (!free_set_valid[phantom_way]) begin
+        free_set_way = phantom_way[HEAT_WAY_W-1:0];
       end
     end
   end
 
   // Access update
-  wire [BODY_W-1:0] access_body;
+  wire [FIELDS_W-1:0] access_fields;
 
   zl2_heat_update #(
       .NUM_BANKS(NUM_BANKS),
@@ -408,8 +435,8 @@ module zl2_heat #(
       .fresh(!hit || hit_bad),
       .tag(s1_tag),
       .requester(s1_cluster_reg),
-      .body(hit_body),
-      .body_next(access_body)
+      .body(hit_body[FIELDS_W-1:0]),
+      .fields_next(access_fields)
   );
 
   // Entries written by a command take the frame's tag
@@ -434,7 +461,7 @@ module zl2_heat #(
   always @(*) begin
     write = 1'b0;
     write_way = alloc_way;
-    write_body = access_body;
+    write_body = {1'b0, access_fields};
     set_way_valid = 1'b0;
     clear_way_valid = 1'b0;
     flag_way = alloc_way;
@@ -473,13 +500,13 @@ module zl2_heat #(
             clear_way_valid = 1'b1;
             flag_way = hit_way;
             if (!hit_bad) begin
-              read_entry = {hit_body[BODY_W-1], hit_pin, hit_body[FIELDS_W-1:0], 1'b1};
+              read_entry = {^hit_body[FIELDS_W-1:0], hit_pin, hit_body[FIELDS_W-1:0], 1'b1};
             end
           end
         end
 
         HOP_WRITE: begin
-          write_body = {^command_fields, command_fields};
+          write_body = {1'b0, command_fields};
           flag_pin = s1_entry_reg[ENTRY_PIN_BIT];
           if (!s1_entry_reg[ENTRY_VALID_BIT]) begin
             clear_way_valid = hit;
@@ -495,7 +522,7 @@ module zl2_heat #(
         end
 
         HOP_PIN: begin
-          write_body = {^empty_fields, empty_fields};
+          write_body = {1'b0, empty_fields};
           flag_pin = s1_pin_value_reg;
           if (hit) begin
             flag_way = hit_way;
@@ -522,9 +549,35 @@ module zl2_heat #(
     end
   end
 
+  // The row to write back, with one way replaced. A row taken from the write
+  // stage gets the parity that stage adds on its way to the RAM.
+  reg [ROW_W-1:0] write_row;
+
+  always @(*) begin
+    write_row = row;
+    if (from_write_reg && w_write_reg) begin
+      write_row[w_way_reg*BODY_W+FIELDS_W] = ^w_fields_reg;
+    end
+    if (write) begin
+      write_row[write_way*BODY_W+:BODY_W] = write_body;
+    end
+  end
+
   // Flag and load updates
-  wire was_valid = set_valid[flag_way];
+  wire was_valid = set_valid_reg[flag_way];
   integer index;
+
+  always @(*) begin
+    set_valid_next = set_valid_reg;
+    set_pin_next = set_pin_reg;
+    if (set_way_valid) begin
+      set_valid_next[flag_way] = 1'b1;
+      set_pin_next[flag_way] = flag_pin;
+    end else if (clear_way_valid) begin
+      set_valid_next[flag_way] = 1'b0;
+      set_pin_next[flag_way] = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -535,19 +588,15 @@ module zl2_heat #(
       end
       load_reg <= {LOAD_W{1'b0}};
     end else begin
-      if (set_way_valid) begin
-        valid_reg[s1_set_reg][flag_way] <= 1'b1;
-        pin_reg[s1_set_reg][flag_way] <= flag_pin;
-        if (!was_valid) begin
-          load_reg <= load_reg + 1'b1;
-        end
-      end else if (clear_way_valid) begin
-        valid_reg[s1_set_reg][flag_way] <= 1'b0;
-        pin_reg[s1_set_reg][flag_way] <= 1'b0;
-        load_reg <= load_reg - 1'b1;
-      end
-      if (touch) begin
+      if (s1_valid_reg) begin
+        valid_reg[s1_set_reg] <= set_valid_next;
+        pin_reg[s1_set_reg] <= set_pin_next;
         lru_reg[s1_set_reg] <= lru_next;
+      end
+      if (set_way_valid && !was_valid) begin
+        load_reg <= load_reg + 1'b1;
+      end else if (clear_way_valid) begin
+        load_reg <= load_reg - 1'b1;
       end
     end
   end
@@ -562,31 +611,30 @@ module zl2_heat #(
   always @(posedge clk) begin
     if (!rst_n) begin
       w_valid_reg <= 1'b0;
+      w_write_reg <= 1'b0;
       w_check_reg <= 1'b0;
-      p_valid_reg <= 1'b0;
     end else begin
-      w_valid_reg <= write;
+      w_valid_reg <= s1_valid_reg;
+      w_write_reg <= write;
       w_check_reg <= write && check;
-      p_valid_reg <= w_valid_reg;
     end
-    w_way_reg <= write_way;
     w_set_reg <= s1_set_reg;
-    w_body_reg <= write_body;
+    w_way_reg <= write_way;
+    w_row_reg <= write_row;
+    w_fields_reg <= write_body[FIELDS_W-1:0];
     w_cluster_reg <= s1_cluster_reg;
     w_frame_reg <= s1_frame_reg;
-    p_way_reg <= w_way_reg;
-    p_set_reg <= w_set_reg;
-    p_body_reg <= w_body_reg;
+    p_row_reg <= ram_wdata;
   end
 
   // Triggers, checked only away from the requester's own banks
   wire [HEAT_COUNT_W-1:0] t1 = cfg_thresh[5:0];
   wire [HEAT_SINCE_W-1:0] t2 = cfg_thresh[15:8];
-  wire [HEAT_COUNT_W-1:0] w_max = w_body_reg[BODY_MAX_LSB+:HEAT_COUNT_W];
-  wire [HEAT_COUNT_W-1:0] w_second = w_body_reg[BODY_SECOND_LSB+:HEAT_COUNT_W];
-  wire [CLUSTER_W-1:0] w_max_cluster = w_body_reg[BODY_MAXCL_LSB+:CLUSTER_W];
-  wire [NUM_CLUSTERS-1:0] w_sharers = w_body_reg[BODY_SHARERS_LSB+:NUM_CLUSTERS];
-  wire [HEAT_SINCE_W-1:0] w_since = w_body_reg[BODY_SINCE_LSB+:HEAT_SINCE_W];
+  wire [HEAT_COUNT_W-1:0] w_max = w_fields_reg[BODY_MAX_LSB+:HEAT_COUNT_W];
+  wire [HEAT_COUNT_W-1:0] w_second = w_fields_reg[BODY_SECOND_LSB+:HEAT_COUNT_W];
+  wire [CLUSTER_W-1:0] w_max_cluster = w_fields_reg[BODY_MAXCL_LSB+:CLUSTER_W];
+  wire [NUM_CLUSTERS-1:0] w_sharers = w_fields_reg[BODY_SHARERS_LSB+:NUM_CLUSTERS];
+  wire [HEAT_SINCE_W-1:0] w_since = w_fields_reg[BODY_SINCE_LSB+:HEAT_SINCE_W];
   wire [HEAT_COUNT_W-1:0] w_gap = w_max - w_second;
   wire w_many = (w_sharers & (w_sharers - 1'b1)) != {NUM_CLUSTERS{1'b0}};
   wire w_remote = w_cluster_reg != OWN_CLUSTER;
