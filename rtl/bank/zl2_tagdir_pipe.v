@@ -75,6 +75,10 @@ module zl2_tagdir_pipe #(
     ev_look_tag,
     ev_look_match,
     ev_look_index,
+    ev_look_held,
+    ev_all_held,
+    ev_held_valid,
+    ev_held_cpn,
     ev_free_valid,
     ev_free_index,
     ev_alloc_valid,
@@ -134,6 +138,9 @@ module zl2_tagdir_pipe #(
     fwd_push_valid,
     fwd_push_ready,
     fwd_push_flit,
+    home_push_valid,
+    home_push_ready,
+    home_push_flit,
     rsp_push_valid,
     rsp_push_ready,
     rsp_push_flit,
@@ -143,6 +150,10 @@ module zl2_tagdir_pipe #(
     event_local_hit,
     event_remote_hit,
     event_miss,
+    acc_valid,
+    acc_cpn,
+    acc_core,
+    acc_hit,
     event_parity,
     quarantined,
     err_valid,
@@ -224,6 +235,13 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] ev_look_tag;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
+  input ev_look_held;
+  input ev_all_held;
+  input ev_held_valid;
+  // Only the inverse set bits of a held frame are kept
+  // verilator lint_off UNUSEDSIGNAL
+  input [CPN_W-1:0] ev_held_cpn;
+  // verilator lint_on UNUSEDSIGNAL
   input ev_free_valid;
   input [EV_W-1:0] ev_free_index;
   output ev_alloc_valid;
@@ -294,6 +312,9 @@ module zl2_tagdir_pipe #(
   output fwd_push_valid;
   input fwd_push_ready;
   output [CF_W-1:0] fwd_push_flit;
+  output home_push_valid;
+  input home_push_ready;
+  output [CF_W-1:0] home_push_flit;
   output rsp_push_valid;
   input rsp_push_ready;
   output [CF_W-1:0] rsp_push_flit;
@@ -304,6 +325,10 @@ module zl2_tagdir_pipe #(
   output event_local_hit;
   output event_remote_hit;
   output event_miss;
+  output acc_valid;
+  output [CPN_W-1:0] acc_cpn;
+  output [CORE_W-1:0] acc_core;
+  output acc_hit;
   output event_parity;
   output quarantined;
   output err_valid;
@@ -557,6 +582,18 @@ module zl2_tagdir_pipe #(
   assign ev_look_set = c_set;
   assign ev_look_tag = c_tag;
 
+  // Inverse sets of held victims. Their frames are never chosen again, so each
+  // parity error costs at most a few eviction entries.
+  reg [REMAP_SETS-1:0] held_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_set_reg <= {REMAP_SETS{1'b0}};
+    end else if (ev_held_valid) begin
+      held_set_reg[ev_held_cpn[BANK_W+:REMAP_SET_W]] <= 1'b1;
+    end
+  end
+
   // Way decode and victim choice
   wire [WAYS-1:0] way_valid;
   wire hit;
@@ -565,6 +602,7 @@ module zl2_tagdir_pipe #(
   wire [WAY_W-1:0] victim_way;
   wire [ENTRY_W-1:0] victim_entry;
   wire victim_needs_evict;
+  wire victim_stuck;
   wire [PLRU_W-1:0] plru_next;
   wire plru_touch;
   wire [WAY_W-1:0] plru_touch_way;
@@ -577,7 +615,9 @@ module zl2_tagdir_pipe #(
       .SET_WORD_W(SET_WORD_W)
   ) u_victim (
       .word(c_word),
+      .set(c_set),
       .tag(c_tag),
+      .held_sets(held_set_reg),
       .busy_ways(trk_look_busy_ways),
       .touch_valid(plru_touch),
       .touch_way(plru_touch_way),
@@ -589,6 +629,7 @@ module zl2_tagdir_pipe #(
       .victim_way(victim_way),
       .victim_entry(victim_entry),
       .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
       .plru_next(plru_next)
   );
 
@@ -615,6 +656,7 @@ module zl2_tagdir_pipe #(
   wire dec_snoop_down;
   wire dec_link_valid;
   wire dec_fwd;
+  wire dec_home;
   wire [CF_W-1:0] dec_fwd_flit;
   wire dec_rsp;
   wire [CF_W-1:0] dec_rsp_flit;
@@ -624,6 +666,8 @@ module zl2_tagdir_pipe #(
   wire dec_local_hit;
   wire dec_remote_hit;
   wire dec_miss;
+  wire dec_access;
+  wire dec_access_hit;
   wire dec_ecc_done;
   wire dec_ecc_retry;
 
@@ -657,6 +701,7 @@ module zl2_tagdir_pipe #(
       .victim_found(victim_found),
       .victim_way(victim_way),
       .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
       .set_bad(set_bad),
       .trk_look_match(trk_look_match),
       .trk_look_index(trk_look_index),
@@ -668,11 +713,14 @@ module zl2_tagdir_pipe #(
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
+      .ev_look_held(ev_look_held),
+      .ev_all_held(ev_all_held),
       .ev_free_valid(ev_free_valid),
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
       .fwd_push_ready(fwd_push_ready),
+      .home_push_ready(home_push_ready),
       .rsp_push_ready(rsp_push_ready),
       .ecc_requester_reg(ecc_requester),
       .ecc_tracker_reg(ecc_tracker),
@@ -701,6 +749,7 @@ module zl2_tagdir_pipe #(
       .dec_snoop_down(dec_snoop_down),
       .dec_link_valid(dec_link_valid),
       .dec_fwd(dec_fwd),
+      .dec_home(dec_home),
       .dec_fwd_flit(dec_fwd_flit),
       .dec_rsp(dec_rsp),
       .dec_rsp_flit(dec_rsp_flit),
@@ -710,6 +759,8 @@ module zl2_tagdir_pipe #(
       .dec_local_hit(dec_local_hit),
       .dec_remote_hit(dec_remote_hit),
       .dec_miss(dec_miss),
+      .dec_access(dec_access),
+      .dec_access_hit(dec_access_hit),
       .dec_ecc_done(dec_ecc_done),
       .dec_ecc_retry(dec_ecc_retry)
   );
@@ -794,8 +845,10 @@ module zl2_tagdir_pipe #(
   assign ev_alloc_sharers = leaving_entry[E_SHARERS_LSB+:NUM_CORES];
   assign ev_alloc_dirty = leaving_entry[E_DIRTY];
 
-  assign fwd_push_valid = go && dec_fwd;
+  assign fwd_push_valid = go && dec_fwd && !dec_home;
   assign fwd_push_flit = dec_fwd_flit;
+  assign home_push_valid = go && dec_fwd && dec_home;
+  assign home_push_flit = dec_fwd_flit;
   assign rsp_push_valid = go && dec_rsp;
   assign rsp_push_flit = dec_rsp_flit;
 
@@ -883,6 +936,12 @@ module zl2_tagdir_pipe #(
   assign event_local_hit = go && dec_local_hit;
   assign event_remote_hit = go && dec_remote_hit;
   assign event_miss = go && dec_miss;
+
+  // Demand access served here as the live bank, for the page counters
+  assign acc_valid = go && slot_op && dec_access;
+  assign acc_cpn = c_cpn_reg;
+  assign acc_core = c_core_reg;
+  assign acc_hit = dec_access_hit;
   assign event_parity = parity_new;
 
   assign err_valid = event_parity || e_err_valid;
