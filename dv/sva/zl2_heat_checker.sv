@@ -9,6 +9,9 @@ module zl2_heat_checker #(
     input logic clk,
     input logic rst_n,
     input logic acc_valid,
+    input logic access_taken,
+    input logic cmd_valid,
+    input logic cmd_pop,
     input logic fc_valid,
     input logic fc_ready,
     input logic fc_rsp_valid,
@@ -54,7 +57,32 @@ module zl2_heat_checker #(
   assert property (@(posedge clk) disable iff (off) fc_valid && !fc_ready |=> fc_valid);
 
   a_fc_not_with_access :
-  assert property (@(posedge clk) disable iff (off) acc_valid |-> !fc_ready);
+  assert property (@(posedge clk) disable iff (off) access_taken |-> !fc_ready);
+
+  // An access loses its slot only to a command or choice that has waited
+  a_access_dropped_for_waiter :
+  assert property (@(posedge clk) disable iff (off)
+      acc_valid && !access_taken |-> cmd_pop || (fc_valid && fc_ready));
+
+  // Bounded waits: eight cycles at the head of the queue, and a frame choice
+  // behind at most four commands
+  localparam integer WAIT_LIMIT = 8;
+  localparam integer FC_WAIT_LIMIT = 5 * (WAIT_LIMIT + 1);
+  int head_wait;
+  int fc_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cmd_valid || cmd_pop) head_wait <= 0;
+    else head_wait <= head_wait + 1;
+    if (!rst_n || !fc_valid || fc_ready) fc_wait <= 0;
+    else fc_wait <= fc_wait + 1;
+  end
+
+  a_head_wait_bound :
+  assert property (@(posedge clk) disable iff (off) head_wait <= WAIT_LIMIT);
+
+  a_fc_wait_bound :
+  assert property (@(posedge clk) disable iff (off) fc_wait <= FC_WAIT_LIMIT);
 
   a_fc_answer :
   assert property (@(posedge clk) disable iff (off) fc_valid && fc_ready |-> ##2 fc_rsp_valid);
@@ -117,6 +145,9 @@ bind zl2_heat zl2_heat_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .acc_valid(acc_valid),
+    .access_taken(access_taken),
+    .cmd_valid(cmd_valid),
+    .cmd_pop(cmd_pop),
     .fc_valid(fc_valid),
     .fc_ready(fc_ready),
     .fc_rsp_valid(fc_rsp_valid),

@@ -2,9 +2,10 @@
 // Every operation takes one slot of a three-stage pipeline: read the page
 // set's row, decide with the valid, pin and pseudo-LRU bits held in flops,
 // then write the row back with one entry changed. Demand accesses own the
-// slot and counter commands and frame choices use the cycles without one, so
-// the bank pipeline is never held up. The last two rows written are forwarded
-// to the decide stage, which lets one entry be updated in every cycle.
+// slot and counter commands and frame choices use the cycles without one,
+// except that one kept waiting eight cycles takes the slot from an access.
+// The last two rows written are forwarded to the decide stage, which lets
+// one entry be updated in every cycle.
 module zl2_heat #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -116,6 +117,8 @@ module zl2_heat #(
 
   localparam CMD_W = OP_W_HEAT + CPN_W + HEAT_ENTRY_W + 1;
   localparam CMD_ENTRIES = 4;
+  localparam CMD_WAIT_LIMIT = 8;
+  localparam CMD_WAIT_W = 4;
 
   // Frame fields. The bank bits are known, and a single page set has no index bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -194,9 +197,26 @@ module zl2_heat #(
   reg [LFSR_W-1:0] lfsr_reg;
   reg [SET_IDX_W-1:0] mru_set_reg;
 
-  assign cmd_pop = !acc_valid && cmd_valid;
-  assign fc_ready = !acc_valid && !cmd_valid;
+  // A command or frame choice that has waited CMD_WAIT_LIMIT cycles behind
+  // accesses takes the next slot, and that cycle's access goes uncounted.
+  // Losing one access costs the counters nothing, and it bounds the wait.
+  reg [CMD_WAIT_W-1:0] wait_reg;
+  wire force_slot = wait_reg == CMD_WAIT_LIMIT[CMD_WAIT_W-1:0];
+  wire access_taken = acc_valid && !force_slot;
+
+  assign cmd_pop  = !access_taken && cmd_valid;
+  assign fc_ready = !access_taken && !cmd_valid;
   wire fc_take = fc_valid && fc_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= {CMD_WAIT_W{1'b0}};
+    end else if ((cmd_valid || fc_valid) && access_taken) begin
+      wait_reg <= wait_reg + 1'b1;
+    end else begin
+      wait_reg <= {CMD_WAIT_W{1'b0}};
+    end
+  end
 
   wire [OP_W_HEAT-1:0] cmd_op = cmd_out[CMD_W-1-:OP_W_HEAT];
   wire [CPN_W-1:0] cmd_frame = cmd_out[1+HEAT_ENTRY_W+:CPN_W];
@@ -214,15 +234,15 @@ module zl2_heat #(
   reg [SET_IDX_W-1:0] issue_set;
 
   always @(*) begin
-    issue_valid = acc_valid || cmd_valid || fc_take;
+    issue_valid = access_taken || cmd_valid || fc_take;
     issue_op = HOP_ACCESS;
     issue_frame = acc_cpn;
     issue_set = frame_set(acc_cpn);
-    if (!acc_valid && cmd_valid) begin
+    if (!access_taken && cmd_valid) begin
       issue_op = cmd_op;
       issue_frame = cmd_frame;
       issue_set = frame_set(cmd_frame);
-    end else if (!acc_valid) begin
+    end else if (!access_taken) begin
       issue_op = HOP_CHOOSE;
       issue_frame = {CPN_W{1'b0}};
       issue_set = choose_set;
@@ -239,7 +259,7 @@ module zl2_heat #(
           lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]
         };
       end
-      if (acc_valid) begin
+      if (access_taken) begin
         mru_set_reg <= issue_set;
       end
     end

@@ -10,6 +10,8 @@ from heat_model import WAYS, Entry, Geometry, HeatModel
 
 RESPONSE_CYCLES = 2
 TRIGGER_CYCLES = 3
+# Cycles a command or frame choice waits behind accesses before it takes the slot
+WAIT_LIMIT = 8
 
 
 class Bench:
@@ -23,6 +25,8 @@ class Bench:
         self.loads = {}
         self.cycle = 0
         self.fc_pending = False
+        self.wait = 0
+        self.dropped = 0
         self.triggers = []
         self.choices = []
         self.reads = []
@@ -59,6 +63,7 @@ class Bench:
         self.expect = {}
         self.loads = {}
         self.fc_pending = False
+        self.wait = 0
         self.cycle = 0
 
     def frame(self, page_set, tag):
@@ -127,7 +132,15 @@ class Bench:
         self.fc_pending = self.fc_pending or fc
         dut.fc_valid.value = int(self.fc_pending)
 
-        # Issue: access, then the oldest queued command, then a frame choice
+        # Issue: access, then the oldest queued command, then a frame choice.
+        # A command or choice that has waited WAIT_LIMIT cycles goes first and
+        # the access of that cycle is dropped.
+        waiting = bool(self.queue) or self.fc_pending
+        force = self.wait == WAIT_LIMIT
+        if acc is not None and force:
+            acc = None
+            self.dropped += 1
+        self.wait = self.wait + 1 if waiting and acc is not None else 0
         ready = acc is None and not self.queue
         await Timer(1, unit="ns")
         assert int(dut.fc_ready.value) == int(ready), f"cycle {self.cycle}: fc_ready"
@@ -482,3 +495,43 @@ async def random_streams(dut):
         await random_stream(tb, rng, 700)
         await tb.drain()
     assert tb.triggers and tb.choices and tb.reads
+
+
+@cocotb.test()
+async def commands_under_full_access_rate(dut):
+    """With an access in every cycle, each command and frame choice is served within its bound."""
+    tb = Bench(dut)
+    await tb.start()
+    geo = tb.geo
+    rng = random.Random(23)
+    frames = [tb.frame(rng.randrange(geo.page_sets), tag) for tag in fresh_tags(rng, 12, geo)]
+    bound = WAIT_LIMIT + 1 + RESPONSE_CYCLES
+
+    def access():
+        return (rng.choice(frames), rng.randrange(2 * geo.clusters))
+
+    for _ in range(40):
+        await tb.step(acc=access())
+    for round_ in range(12):
+        reads, choices, dropped = len(tb.reads), len(tb.choices), tb.dropped
+        kind = round_ % 4
+        if kind == 0:
+            await tb.step(acc=access(), cmd=("rd", rng.choice(frames)))
+        elif kind == 1:
+            await tb.step(acc=access(), cmd=("pin", rng.choice(frames), round_ % 3 == 1))
+        elif kind == 2:
+            await tb.step(acc=access(), fc=True)
+        else:
+            # Two commands queued: the second waits its own turn behind accesses
+            await tb.step(acc=access(), cmd=("rd", rng.choice(frames)))
+            await tb.step(acc=access(), cmd=("rd", rng.choice(frames)))
+        for _ in range(2 * bound):
+            await tb.step(acc=access())
+        assert not tb.queue and not tb.fc_pending
+        assert tb.dropped == dropped + (2 if kind == 3 else 1)
+        if kind in (0, 3):
+            assert len(tb.reads) == reads + (2 if kind == 3 else 1)
+        if kind == 2:
+            assert len(tb.choices) == choices + 1
+    await tb.drain()
+    assert tb.dropped == 15
