@@ -32,6 +32,7 @@ rtl/heat/zl2_heat_array.v
 rtl/heat/zl2_heat_update.v
 rtl/heat/zl2_heat.v
 rtl/heat/zl2_place.v
+rtl/heat/zl2_prox.v
 
 // Bank
 rtl/bank/zl2_data.v

@@ -9,6 +9,11 @@ module zl2_place_checker #(
     input logic clk,
     input logic rst_n,
     input logic trig_valid,
+    input logic take,
+    input logic busy_reg,
+    input logic prox_req_valid,
+    input logic [NUM_CLUSTERS-1:0] prox_req_sharers,
+    input logic prox_rsp_valid,
     input logic mv_valid,
     input logic mv_ready,
     input logic [CPN_W-1:0] mv_frame,
@@ -38,13 +43,39 @@ module zl2_place_checker #(
   assert property (@(posedge clk) disable iff (off)
       mv_valid |-> mv_dest != BANK_ID[BANK_W-1:0] && mv_frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]);
 
-  // A trigger is answered by one request or one cancellation, two cycles on
+  // The proximity request holds until answered
+  a_prox_hold :
+  assert property (@(posedge clk) disable iff (off)
+      prox_req_valid && !prox_rsp_valid |=> prox_req_valid && $stable(prox_req_sharers));
+
+  // A taken trigger is answered by one request or one cancellation, within
+  // two cycles for a solo page and a turn of the proximity table's arbiter
+  // for a shared one
+  localparam integer ANSWER_LIMIT = NUM_BANKS + 5;
+
+  logic mv_valid_last;
+  logic answer;
+  int age;
+
+  assign answer = cancel_valid || (mv_valid && !mv_valid_last);
+
+  always_ff @(posedge clk) begin
+    mv_valid_last <= rst_n && mv_valid;
+    if (!rst_n || answer) age <= 0;
+    else if (busy_reg && !mv_valid) age <= age + 1;
+  end
+
   a_cancel_alone :
   assert property (@(posedge clk) disable iff (off) cancel_valid |-> !$rose(mv_valid));
 
   a_answer_has_trigger :
-  assert property (@(posedge clk) disable iff (off)
-      cancel_valid || $rose(mv_valid) |-> $past(trig_valid, 2));
+  assert property (@(posedge clk) disable iff (off) answer |-> busy_reg);
+
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (off) age <= ANSWER_LIMIT);
+
+  a_take_when_idle :
+  assert property (@(posedge clk) disable iff (off) take |=> busy_reg && !prox_rsp_valid);
 
 endmodule
 
@@ -58,6 +89,11 @@ bind zl2_place zl2_place_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .trig_valid(trig_valid),
+    .take(take),
+    .busy_reg(busy_reg),
+    .prox_req_valid(prox_req_valid),
+    .prox_req_sharers(prox_req_sharers),
+    .prox_rsp_valid(prox_rsp_valid),
     .mv_valid(mv_valid),
     .mv_ready(mv_ready),
     .mv_frame(mv_frame),

@@ -1,9 +1,10 @@
 // Destination choice for the migrations that the bank's counters trigger.
 // A solo page goes to the less loaded of the requester's two banks. A shared
-// page takes the four banks nearest to its sharers from the proximity table,
-// is cancelled when it already sits in one of them, and otherwise goes to the
-// least loaded of the four. A trigger that arrives while a choice is under way
-// or waiting for the swap engine is dropped, because the next access retries.
+// page asks the chip's proximity table (zl2_prox) for the four banks nearest
+// to its sharers, is cancelled when it already sits in one of them, and
+// otherwise goes to the least loaded of the four. A trigger that arrives
+// while a choice is under way or waiting for the swap engine is dropped,
+// because the next access retries.
 module zl2_place #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -19,6 +20,10 @@ module zl2_place #(
     trig_cluster,
     trig_sharers,
     load,
+    prox_req_valid,
+    prox_req_sharers,
+    prox_rsp_valid,
+    prox_rsp_entry,
     mv_valid,
     mv_ready,
     mv_frame,
@@ -36,100 +41,60 @@ module zl2_place #(
   input [CLUSTER_W-1:0] trig_cluster;
   input [NUM_CLUSTERS-1:0] trig_sharers;
   input [NUM_BANKS*LOAD_W-1:0] load;
+  output prox_req_valid;
+  output [NUM_CLUSTERS-1:0] prox_req_sharers;
+  input prox_rsp_valid;
+  input [PROX_ENTRY_W-1:0] prox_rsp_entry;
   output mv_valid;
   input mv_ready;
   output [CPN_W-1:0] mv_frame;
   output [BANK_W-1:0] mv_dest;
   output cancel_valid;
 
-  localparam SUM_W = 8;
   localparam integer OWN_BANK_I = BANK_ID;
   localparam [BANK_W-1:0] OWN_BANK = OWN_BANK_I[BANK_W-1:0];
 
-  // Ring distance between two stops, the shorter way round
-  function automatic integer stop_distance;
-    input integer from_stop;
-    input integer to_stop;
-    integer forward;
-    begin
-      forward = (to_stop >= from_stop) ? to_stop - from_stop : from_stop - to_stop;
-      stop_distance = (forward <= NUM_STOPS - forward) ? forward : NUM_STOPS - forward;
-    end
-  endfunction
-
-  function automatic integer stop_of_cluster;
-    input integer cluster;
-    begin
-      stop_of_cluster = (cluster < NUM_CLUSTERS / 2) ? cluster + 1 : cluster + 2;
-    end
-  endfunction
-
-  // Proximity table: for every sharer vector, the four banks with the lowest
-  // summed distance to the sharers, nearest first and the lower bank first on
-  // a tie
-  function automatic [PROX_ENTRIES*PROX_ENTRY_W-1:0] proximity_table;
-    input integer unused;
-    integer sharers;
-    integer bank;
-    integer cluster;
-    integer rank;
-    integer best;
-    integer total;
-    reg [NUM_BANKS*SUM_W-1:0] sums;
-    reg [NUM_BANKS-1:0] taken;
-    reg [PROX_ENTRY_W-1:0] entry;
-    begin
-      proximity_table = {PROX_ENTRIES * PROX_ENTRY_W{1'b0}};
-      for (sharers = 0; sharers < PROX_ENTRIES; sharers = sharers + 1) begin
-        for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-          total = 0;
-          for (cluster = 0; cluster < NUM_CLUSTERS; cluster = cluster + 1) begin
-            if (((sharers >> cluster) & 1) == 1) begin
-              total = total + stop_distance(stop_of_cluster(bank / 2), stop_of_cluster(cluster));
-            end
-          end
-          sums[bank*SUM_W+:SUM_W] = total[SUM_W-1:0];
-        end
-        taken = {NUM_BANKS{1'b0}};
-        entry = {PROX_ENTRY_W{1'b0}};
-        for (rank = 0; rank < PROX_CANDIDATES; rank = rank + 1) begin
-          best = -1;
-          for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-            if (!taken[bank] && (best < 0 || sums[bank*SUM_W+:SUM_W] < sums[best*SUM_W+:SUM_W])) begin
-              best = bank;
-            end
-          end
-          taken[best] = 1'b1;
-          entry[rank*BANK_W+:BANK_W] = best[BANK_W-1:0];
-        end
-        proximity_table[sharers*PROX_ENTRY_W+:PROX_ENTRY_W] = entry;
-      end
-    end
-  endfunction
-
-  localparam [PROX_ENTRIES*PROX_ENTRY_W-1:0] PROXIMITY = proximity_table(0);
-
-  // Lookup stage
-  reg look_valid_reg;
+  // Trigger held while its destination is chosen
+  reg busy_reg;
   reg look_shared_reg;
   reg [CPN_W-1:0] look_frame_reg;
   reg [CLUSTER_W-1:0] look_cluster_reg;
+  reg [NUM_CLUSTERS-1:0] look_sharers_reg;
+  reg prox_req_valid_reg;
   reg [PROX_ENTRY_W-1:0] look_near_reg;
+  reg decide_reg;
   reg mv_valid_reg;
+  reg cancel_reg;
 
-  wire take = trig_valid && !look_valid_reg && !mv_valid_reg;
+  wire take = trig_valid && !busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      look_valid_reg <= 1'b0;
+      busy_reg <= 1'b0;
+      prox_req_valid_reg <= 1'b0;
+      decide_reg <= 1'b0;
     end else begin
-      look_valid_reg <= take;
+      if (take) begin
+        busy_reg <= 1'b1;
+      end else if (cancel_reg || (mv_valid_reg && mv_ready)) begin
+        busy_reg <= 1'b0;
+      end
+      prox_req_valid_reg <= take ? trig_shared : prox_req_valid_reg && !prox_rsp_valid;
+      decide_reg <= (take && !trig_shared) || (prox_req_valid_reg && prox_rsp_valid);
     end
-    look_shared_reg <= trig_shared;
-    look_frame_reg <= trig_frame;
-    look_cluster_reg <= trig_cluster;
-    look_near_reg <= PROXIMITY[trig_sharers*PROX_ENTRY_W+:PROX_ENTRY_W];
+    if (take) begin
+      look_shared_reg  <= trig_shared;
+      look_frame_reg   <= trig_frame;
+      look_cluster_reg <= trig_cluster;
+      look_sharers_reg <= trig_sharers;
+    end
+    if (prox_req_valid_reg && prox_rsp_valid) begin
+      look_near_reg <= prox_rsp_entry;
+    end
   end
+
+  assign prox_req_valid   = prox_req_valid_reg;
+  assign prox_req_sharers = look_sharers_reg;
 
   // Candidates and their loads
   reg [BANK_W-1:0] candidate[0:PROX_CANDIDATES-1];
@@ -172,25 +137,24 @@ module zl2_place #(
   end
 
   // Request to the swap engine, held until taken
-  reg [CPN_W-1:0] mv_frame_reg;
+  reg [ CPN_W-1:0] mv_frame_reg;
   reg [BANK_W-1:0] mv_dest_reg;
-  reg cancel_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mv_valid_reg <= 1'b0;
-      cancel_reg <= 1'b0;
+      cancel_reg   <= 1'b0;
     end else begin
-      cancel_reg <= look_valid_reg && already_near;
-      if (look_valid_reg && !already_near) begin
+      cancel_reg <= decide_reg && already_near;
+      if (decide_reg && !already_near) begin
         mv_valid_reg <= 1'b1;
       end else if (mv_ready) begin
         mv_valid_reg <= 1'b0;
       end
     end
-    if (look_valid_reg) begin
+    if (decide_reg) begin
       mv_frame_reg <= look_frame_reg;
-      mv_dest_reg <= pick;
+      mv_dest_reg  <= pick;
     end
   end
 

@@ -45,14 +45,17 @@ def storage(name, banks, bank_bytes):
 
 def check(name, banks, bank_bytes):
     figures = storage(name, banks, bank_bytes)
-    percent = 100.0 * figures["tables"] / figures["sram"]
-    with_rom = 100.0 * (figures["tables"] + figures["proximity_rom"]) / figures["sram"]
-    print(f"{name}: tables {figures['tables']} bits, bank SRAM {figures['sram']} bits, "
-          f"{percent:.2f} percent; proximity ROM in logic {figures['proximity_rom']} bits, "
-          f"{with_rom:.2f} percent if it were counted")
-    assert figures["tables"] == (figures["forward"] + figures["inverse"] + figures["heat"]
-                                 + figures["proximity"])
-    assert percent <= LIMIT_PERCENT
+    assert figures["banks"] == banks and figures["bank_bytes"] == bank_bytes
+    assert figures["per_bank"] == figures["forward"] + figures["inverse"] + figures["heat"]
+    # The chip's one proximity table is shared out over the banks
+    proximity = figures["proximity_chip"] / banks
+    tables = figures["per_bank"] + proximity
+    percent = 100.0 * tables / figures["sram"]
+    print(f"{name}: forward {figures['forward']}, inverse {figures['inverse']}, "
+          f"counters {figures['heat']}, proximity {proximity:g} of {figures['proximity_chip']} "
+          f"bits per chip; tables {tables:g} of {figures['sram']} bank SRAM bits, "
+          f"{percent:.3f} percent")
+    assert percent <= LIMIT_PERCENT, f"{name}: {percent:.2f} percent"
 
 
 @pytest.mark.parametrize("name", list(BUILDS))

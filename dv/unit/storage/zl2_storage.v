@@ -14,11 +14,9 @@ module zl2_storage #(
   localparam integer HEAT_BITS = HEAT_SETS * (HEAT_WAYS * (HEAT_ENTRY_W - 2))
                                + HEAT_SETS * (HEAT_WAYS * 2 + HEAT_LRU_W);
 
-  // zl2_place reads the proximity table from a constant, so it is logic and
-  // takes no SRAM. Its size as a ROM is printed beside the share.
-  localparam integer PROX_BITS = 0;
-  localparam integer PROX_ROM_BITS = PROX_ENTRIES * PROX_ENTRY_W;
-  localparam integer TABLE_BITS = FWD_BITS + INV_BITS + HEAT_BITS + PROX_BITS;
+  // One proximity table serves the chip, so a bank carries its share of it
+  localparam integer PROX_CHIP_BITS = PROX_ENTRIES * PROX_ENTRY_W;
+  localparam integer PER_BANK_BITS = FWD_BITS + INV_BITS + HEAT_BITS;
 
   // Data bits without their check bits, which is the stricter measure
   localparam integer DATA_BITS = SETS * WAYS * LINE_BITS;
@@ -26,8 +24,8 @@ module zl2_storage #(
   localparam integer BANK_SRAM_BITS = DATA_BITS + TAG_BITS;
 
   initial begin
-    $display("STORAGE banks=%0d bank_bytes=%0d remap_entries=%0d forward=%0d inverse=%0d heat=%0d proximity=%0d proximity_rom=%0d tables=%0d data=%0d tags=%0d sram=%0d",
-             NUM_BANKS, BANK_BYTES, REMAP_ENTRIES, FWD_BITS, INV_BITS, HEAT_BITS, PROX_BITS,
-             PROX_ROM_BITS, TABLE_BITS, DATA_BITS, TAG_BITS, BANK_SRAM_BITS);
+    $display("STORAGE banks=%0d bank_bytes=%0d remap_entries=%0d forward=%0d inverse=%0d heat=%0d proximity_chip=%0d per_bank=%0d data=%0d tags=%0d sram=%0d",
+             NUM_BANKS, BANK_BYTES, REMAP_ENTRIES, FWD_BITS, INV_BITS, HEAT_BITS, PROX_CHIP_BITS,
+             PER_BANK_BITS, DATA_BITS, TAG_BITS, BANK_SRAM_BITS);
   end
 endmodule
