@@ -23,6 +23,7 @@ rtl/bank/zl2_mig_xfer.v
 rtl/heat/zl2_heat_array.v
 rtl/heat/zl2_heat_update.v
 rtl/heat/zl2_heat.v
+rtl/heat/zl2_place.v
 rtl/mig/zl2_mig_source.v
 rtl/mig/zl2_mig_dest.v
 rtl/mig/zl2_mig.v

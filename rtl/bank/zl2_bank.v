@@ -53,6 +53,11 @@ module zl2_bank #(
     arb_rsp_ok,
     arb_release,
     load,
+    load_vector,
+    prox_req_valid,
+    prox_req_sharers,
+    prox_rsp_valid,
+    prox_rsp_entry,
     s_pin_valid,
     s_pin_unpin,
     s_pin_page,
@@ -120,6 +125,11 @@ module zl2_bank #(
   input arb_rsp_ok;
   output arb_release;
   output [LOAD_W-1:0] load;
+  input [NUM_BANKS*LOAD_W-1:0] load_vector;
+  output prox_req_valid;
+  output [NUM_CLUSTERS-1:0] prox_req_sharers;
+  input prox_rsp_valid;
+  input [PROX_ENTRY_W-1:0] prox_rsp_entry;
   input s_pin_valid;
   input s_pin_unpin;
   input [PAGE_W-1:0] s_pin_page;
@@ -811,9 +821,12 @@ module zl2_bank #(
   wire [CPN_W-1:0] hx_pin_frame;
   wire hx_pin_value;
 
-  // The tag pipeline does not report accesses yet and the placement unit is
-  // not present, so the counters see no traffic and raise no trigger
-  // verilator lint_off PINCONNECTEMPTY
+  wire trig_valid;
+  wire trig_shared;
+  wire [CPN_W-1:0] trig_frame;
+  wire [CLUSTER_W-1:0] trig_cluster;
+  wire [NUM_CLUSTERS-1:0] trig_sharers;
+
   zl2_heat #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -825,15 +838,15 @@ module zl2_bank #(
       .rst_n(rst_n),
       .cfg_ctrl(cfg_ctrl),
       .cfg_thresh(cfg_thresh),
-      .acc_valid(1'b0),
-      .acc_cpn({CPN_W{1'b0}}),
-      .acc_core({CORE_W{1'b0}}),
-      .acc_hit(1'b0),
-      .trig_valid(),
-      .trig_shared(),
-      .trig_frame(),
-      .trig_cluster(),
-      .trig_sharers(),
+      .acc_valid(acc_valid),
+      .acc_cpn(acc_cpn),
+      .acc_core(acc_core),
+      .acc_hit(acc_hit),
+      .trig_valid(trig_valid),
+      .trig_shared(trig_shared),
+      .trig_frame(trig_frame),
+      .trig_cluster(trig_cluster),
+      .trig_sharers(trig_sharers),
       .fc_valid(fc_valid),
       .fc_ready(fc_ready),
       .fc_rsp_valid(fc_rsp_valid),
@@ -851,7 +864,39 @@ module zl2_bank #(
       .hx_pin_value(hx_pin_value),
       .load(load)
   );
-  // verilator lint_on PINCONNECTEMPTY
+
+  // Placement
+  wire mv_valid;
+  wire mv_ready;
+  wire [CPN_W-1:0] mv_frame;
+  wire [BANK_W-1:0] mv_dest;
+  wire place_cancel;
+
+  zl2_place #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_place (
+      .clk(clk),
+      .rst_n(rst_n),
+      .trig_valid(trig_valid),
+      .trig_shared(trig_shared),
+      .trig_frame(trig_frame),
+      .trig_cluster(trig_cluster),
+      .trig_sharers(trig_sharers),
+      .load(load_vector),
+      .prox_req_valid(prox_req_valid),
+      .prox_req_sharers(prox_req_sharers),
+      .prox_rsp_valid(prox_rsp_valid),
+      .prox_rsp_entry(prox_rsp_entry),
+      .mv_valid(mv_valid),
+      .mv_ready(mv_ready),
+      .mv_frame(mv_frame),
+      .mv_dest(mv_dest),
+      .cancel_valid(place_cancel)
+  );
 
   // Swap engine
   wire event_migration;
@@ -884,12 +929,10 @@ module zl2_bank #(
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
       .xf_done_count(xf_done_count),
-      .mv_valid(1'b0),
-      // verilator lint_off PINCONNECTEMPTY
-      .mv_ready(),
-      // verilator lint_on PINCONNECTEMPTY
-      .mv_frame({CPN_W{1'b0}}),
-      .mv_dest({BANK_W{1'b0}}),
+      .mv_valid(mv_valid),
+      .mv_ready(mv_ready),
+      .mv_frame(mv_frame),
+      .mv_dest(mv_dest),
       .fc_valid(fc_valid),
       .fc_ready(fc_ready),
       .fc_rsp_valid(fc_rsp_valid),
@@ -974,6 +1017,7 @@ module zl2_bank #(
       .event_remap_parity(remap_err_valid),
       .event_migration(event_migration),
       .event_cancel(event_cancel),
+      .event_place_cancel(place_cancel),
       .init_done(init_done),
       .quarantined(quarantined)
   );

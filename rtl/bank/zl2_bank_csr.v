@@ -22,6 +22,7 @@ module zl2_bank_csr (
     input event_remap_parity,
     input event_migration,
     input event_cancel,
+    input event_place_cancel,
     input init_done,
     input quarantined
 );
@@ -49,6 +50,7 @@ module zl2_bank_csr (
   reg [31:0] read_value;
 
   wire [1:0] parity_events = {1'b0, event_tag_parity} + {1'b0, event_remap_parity};
+  wire [1:0] cancel_events = {1'b0, event_cancel} + {1'b0, event_place_cancel};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -62,7 +64,7 @@ module zl2_bank_csr (
       cancels_reg <= 32'd0;
     end else begin
       migrations_reg <= migrations_reg + {31'd0, event_migration};
-      cancels_reg <= cancels_reg + {31'd0, event_cancel};
+      cancels_reg <= cancels_reg + {30'd0, cancel_events};
       local_hits_reg <= local_hits_reg + {31'd0, event_local_hit};
       remote_hits_reg <= remote_hits_reg + {31'd0, event_remote_hit};
       misses_reg <= misses_reg + {31'd0, event_miss};

@@ -373,10 +373,11 @@ module zl2_top #(
   wire [NUM_BANKS-1:0] arb_rsp_ok;
   wire [NUM_BANKS-1:0] arb_release;
   wire [NUM_BANKS*LOAD_W-1:0] bank_load;
-  // Read by the placement units, which are not present yet
-  // verilator lint_off UNUSEDSIGNAL
   wire [NUM_BANKS*LOAD_W-1:0] load_vector;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [NUM_BANKS-1:0] prox_req_valid;
+  wire [NUM_BANKS*NUM_CLUSTERS-1:0] prox_req_sharers;
+  wire [NUM_BANKS-1:0] prox_rsp_valid;
+  wire [PROX_ENTRY_W-1:0] prox_rsp_entry;
   wire mig_running;
   wire [NUM_BANKS-1:0] pin_valid;
   wire pin_unpin;
@@ -411,6 +412,21 @@ module zl2_top #(
       .cfg_ctrl(cfg_ctrl),
       .cfg_rate_cap(cfg_rate_cap),
       .running(mig_running)
+  );
+
+  // Proximity table, one lookup per cycle for the placement units
+  zl2_prox #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_prox (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(prox_req_valid),
+      .s_req_sharers(prox_req_sharers),
+      .m_rsp_valid(prox_rsp_valid),
+      .m_rsp_entry(prox_rsp_entry)
   );
 
   // Init sweep
@@ -600,7 +616,7 @@ module zl2_top #(
           .cfg_ctrl(cfg_ctrl),
           .cfg_thresh(cfg_thresh),
           .cfg_rate_cap(cfg_rate_cap),
-          // The page counters that take the access events are not built yet
+          // The bank's own counters take the access events
           // verilator lint_off PINCONNECTEMPTY
           .m_acc_valid(),
           .m_acc_cpn(),
@@ -617,6 +633,11 @@ module zl2_top #(
           .arb_rsp_ok(arb_rsp_ok[bank]),
           .arb_release(arb_release[bank]),
           .load(bank_load[bank*LOAD_W+:LOAD_W]),
+          .load_vector(load_vector),
+          .prox_req_valid(prox_req_valid[bank]),
+          .prox_req_sharers(prox_req_sharers[bank*NUM_CLUSTERS+:NUM_CLUSTERS]),
+          .prox_rsp_valid(prox_rsp_valid[bank]),
+          .prox_rsp_entry(prox_rsp_entry),
           .s_pin_valid(pin_valid[bank]),
           .s_pin_unpin(pin_unpin),
           .s_pin_page(pin_page),

@@ -685,6 +685,10 @@ class BankBench:
         dut.cfg_ctrl.value = 0xE | 0x8
         dut.cfg_thresh.value = 0
         dut.cfg_rate_cap.value = 256
+        # No proximity table or bank loads here, so a shared trigger waits in placement
+        dut.load_vector.value = 0
+        dut.prox_rsp_valid.value = 0
+        dut.prox_rsp_entry.value = 0
 
     def check_reset_outputs(self):
         for lane in LANES:
