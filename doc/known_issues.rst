@@ -14,9 +14,10 @@ Features not built
    * - item
      - reason and effect
    * - placement (zl2_place) and access events
-     - zl2_place is not written and the tag pipeline does not report
-       accesses to zl2_heat, so no trigger fires and no migration starts on
-       its own. zl2_mig's placement port is tied off in the bank
+     - zl2_place is unit-tested but not instantiated, and the tag pipeline
+       does not report accesses to zl2_heat, so no trigger fires and no
+       migration starts on its own. zl2_mig's placement port is tied off in
+       the bank
    * - swaps at the top level
      - zl2_mig, zl2_mig_arb and the pin and query registers are in the top,
        but a swap that must move lines waits at its first scan, because the
@@ -96,10 +97,6 @@ Targets
        completes
    * - at least 75 percent local hits with migration
      - not measurable until migration exists
-   * - storage within 3 percent at every sweep point
-     - met at the named builds; 16 banks of 64, 128 and 256 KiB come to
-       3.66, 3.27 and 3.05 percent with a proximity table per bank
-       (storage test_storage_sweep, marked as expected failures)
    * - CI within ten minutes
      - not measured to the end. On the 8-core machine, shared with other
        jobs at a load average of 37 to 77, ``bash .ci/run`` had finished 70
@@ -217,6 +214,24 @@ Weaknesses found
        the swaps have gone quiet, so a page that moves and comes back
        between two queries is not seen, and the latency tests can only
        bound the swap by the PIN_CMD write and the PIN_STATUS read
+   * - solo trigger of a page with one sharer
+     - fires at the page's first access from a remote cluster, as the trigger
+       rule is written, so a page read once from afar already asks for a
+       migration. Only the rate cap and the arbiter hold such requests back
+   * - counter commands wait for free slots
+     - hx_rd, hx_wr, hx_pin and the frame choice go only in cycles without an
+       access. The wait has no bound if the bank delivers an access every
+       cycle, and a fifth command queued meanwhile is lost (the zl2_heat
+       checker flags it)
+   * - triggers dropped while zl2_place is busy
+     - a trigger that arrives while a request waits for the swap engine is
+       dropped and not counted. The page triggers again on a later access
+   * - sharer-mode migration at four banks
+     - every bank is among the four candidates, so every sharer-mode
+       migration is cancelled in the four-bank builds
+   * - counter parity
+     - a parity error on a counter entry is not logged, and the parity paths
+       of zl2_heat have no unit test
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

@@ -10,6 +10,8 @@ from heat_model import WAYS, Entry, Geometry, HeatModel
 
 RESPONSE_CYCLES = 2
 TRIGGER_CYCLES = 3
+# Cycles a command or frame choice waits behind accesses before it takes the slot
+WAIT_LIMIT = 8
 
 
 class Bench:
@@ -23,6 +25,8 @@ class Bench:
         self.loads = {}
         self.cycle = 0
         self.fc_pending = False
+        self.wait = 0
+        self.dropped = 0
         self.triggers = []
         self.choices = []
         self.reads = []
@@ -59,6 +63,7 @@ class Bench:
         self.expect = {}
         self.loads = {}
         self.fc_pending = False
+        self.wait = 0
         self.cycle = 0
 
     def frame(self, page_set, tag):
@@ -127,7 +132,15 @@ class Bench:
         self.fc_pending = self.fc_pending or fc
         dut.fc_valid.value = int(self.fc_pending)
 
-        # Issue: access, then the oldest queued command, then a frame choice
+        # Issue: access, then the oldest queued command, then a frame choice.
+        # A command or choice that has waited WAIT_LIMIT cycles goes first and
+        # the access of that cycle is dropped.
+        waiting = bool(self.queue) or self.fc_pending
+        force = self.wait == WAIT_LIMIT
+        if acc is not None and force:
+            acc = None
+            self.dropped += 1
+        self.wait = self.wait + 1 if waiting and acc is not None else 0
         ready = acc is None and not self.queue
         await Timer(1, unit="ns")
         assert int(dut.fc_ready.value) == int(ready), f"cycle {self.cycle}: fc_ready"
@@ -150,6 +163,18 @@ class Bench:
             self.queue.append(cmd)
         self.loads[self.cycle + RESPONSE_CYCLES] = self.model.load
         self.cycle += 1
+
+    def corrupt(self, cpn, rng):
+        """Flip one counter bit of the frame's stored entry on a quiet table."""
+        page_set, tag, way = self.model.find(cpn)
+        body_w = self.geo.entry_w - 2
+        bit = way * body_w + self.geo.tag_w + rng.randrange(6 * self.geo.clusters)
+        if self.geo.page_sets > 1:
+            word = self.dut.u_array.g_ram.u_ram.mem[page_set]
+        else:
+            word = self.dut.u_array.g_row.row_reg
+        word.value = int(word.value) ^ (1 << bit)
+        self.model.corrupt(page_set, way)
 
     async def drain(self, cycles=6):
         while self.queue or self.fc_pending:
@@ -322,13 +347,13 @@ async def sharer_threshold(dut):
     frame = tb.frame(0, 0x778)
     await tb.step(acc=(frame, 2 * first))
     await tb.step(acc=(frame, 2 * second))
-    for _ in range(2):
+    for gap, fires in ((1, True), (2, True), (3, False)):
+        await tb.drain()
+        tb.triggers.clear()
         await tb.step(acc=(frame, 2 * first))
-    await tb.drain()
-    tb.triggers.clear()
-    await tb.step(acc=(frame, 2 * first))
-    await tb.drain()
-    assert not tb.triggers, "gap of T1 still fired sharer mode"
+        await tb.drain()
+        shared = [t for t in tb.triggers if t[0] == 1]
+        assert bool(shared) == fires, f"gap {gap}, T1 3"
 
 
 @cocotb.test()
@@ -347,7 +372,7 @@ async def local_requests(dut):
 
 @cocotb.test()
 async def back_to_back(dut):
-    """Every-cycle updates of one entry, of two entries of one set, and allocations in one set."""
+    """Updates of one entry every cycle and every other cycle, and allocations in one set."""
     tb = Bench(dut)
     await tb.start()
     tb.configure(ctrl=0x6, t1=2, t2=3)
@@ -360,6 +385,10 @@ async def back_to_back(dut):
         await tb.step(acc=(frame_a if index % 2 else frame_b, rng.randrange(2 * tb.geo.clusters)))
     for index in range(40):
         await tb.step(acc=(tb.frame(3, 0x100 + index % 12), rng.randrange(2 * tb.geo.clusters)))
+    # Every other cycle, with another set's access between
+    for index in range(60):
+        frame = (frame_a, tb.frame(1, 0x57), frame_b)[index % 3]
+        await tb.step(acc=(frame, rng.randrange(2 * tb.geo.clusters)))
     await tb.drain()
     await tb.step(cmd=("rd", frame_a))
     await tb.drain()
@@ -388,6 +417,44 @@ async def entry_move(dut):
     assert tb.reads[-2] == 0
     moved = Entry.unpack(tb.geo, tb.reads[-1], 0)
     assert moved.counts == Entry.unpack(tb.geo, entry, 0).counts
+
+
+@cocotb.test()
+async def parity_errors(dut):
+    """A corrupted entry reads as no entry, restarts on an access and is never chosen."""
+    tb = Bench(dut)
+    await tb.start()
+    geo = tb.geo
+    rng = random.Random(19)
+    frames = [tb.frame(0, t) for t in fresh_tags(rng, WAYS, geo)]
+    for frame in frames:
+        for _ in range(3):
+            await tb.step(acc=(frame, rng.randrange(2 * geo.clusters)))
+    await tb.drain()
+    # Read out
+    tb.corrupt(frames[0], rng)
+    await tb.step(cmd=("rd", frames[0]))
+    await tb.drain()
+    assert tb.reads[-1] == 0
+    # Restart on an access, then read out intact
+    tb.corrupt(frames[1], rng)
+    await tb.step(acc=(frames[1], 2 * (geo.bank_id // 2)))
+    await tb.step(cmd=("rd", frames[1]))
+    await tb.drain()
+    restarted = Entry.unpack(geo, tb.reads[-1], 0)
+    assert sum(restarted.counts) == 1
+    # Corrupt every entry of set 0 so a choice there finds only bad entries
+    await tb.step(acc=(frames[0], 0))
+    await tb.step(acc=(frames[1], 0))
+    await tb.drain()
+    # One flip per cycle, because a write through the simulator interface
+    # lands only at the end of the time step
+    for frame in frames:
+        tb.corrupt(frame, rng)
+        await tb.step()
+    for _ in range(6):
+        await tb.choose()
+    assert all(ok == 0 for ok, _ in tb.choices[-6:]) or geo.page_sets > 1
 
 
 async def random_stream(tb, rng, cycles):
@@ -428,3 +495,43 @@ async def random_streams(dut):
         await random_stream(tb, rng, 700)
         await tb.drain()
     assert tb.triggers and tb.choices and tb.reads
+
+
+@cocotb.test()
+async def commands_under_full_access_rate(dut):
+    """With an access in every cycle, each command and frame choice is served within its bound."""
+    tb = Bench(dut)
+    await tb.start()
+    geo = tb.geo
+    rng = random.Random(23)
+    frames = [tb.frame(rng.randrange(geo.page_sets), tag) for tag in fresh_tags(rng, 12, geo)]
+    bound = WAIT_LIMIT + 1 + RESPONSE_CYCLES
+
+    def access():
+        return (rng.choice(frames), rng.randrange(2 * geo.clusters))
+
+    for _ in range(40):
+        await tb.step(acc=access())
+    for round_ in range(12):
+        reads, choices, dropped = len(tb.reads), len(tb.choices), tb.dropped
+        kind = round_ % 4
+        if kind == 0:
+            await tb.step(acc=access(), cmd=("rd", rng.choice(frames)))
+        elif kind == 1:
+            await tb.step(acc=access(), cmd=("pin", rng.choice(frames), round_ % 3 == 1))
+        elif kind == 2:
+            await tb.step(acc=access(), fc=True)
+        else:
+            # Two commands queued: the second waits its own turn behind accesses
+            await tb.step(acc=access(), cmd=("rd", rng.choice(frames)))
+            await tb.step(acc=access(), cmd=("rd", rng.choice(frames)))
+        for _ in range(2 * bound):
+            await tb.step(acc=access())
+        assert not tb.queue and not tb.fc_pending
+        assert tb.dropped == dropped + (2 if kind == 3 else 1)
+        if kind in (0, 3):
+            assert len(tb.reads) == reads + (2 if kind == 3 else 1)
+        if kind == 2:
+            assert len(tb.choices) == choices + 1
+    await tb.drain()
+    assert tb.dropped == 15
