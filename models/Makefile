@@ -6,18 +6,43 @@ ifeq ($(origin CC),default)
 CC := gcc
 endif
 CFLAGS ?= -O2 -mcx16
+# One thread, because the machine is shared. Unpacked states and no scalarset
+# schedules make the search about a quarter faster.
+RUMURFLAGS ?= --threads 1 --pack-state off --scalarset-schedules off
 LIMIT ?= 300
+SHELL := /bin/bash
 
-MODELS := msg_demand msg_cross msg_swap pipe cases
-PLAN_CASES := msg_dbe_plan pipe_bypass_plan cases_fill_plan cases_record_plan
+MODELS := msg_demand msg_cross msg_swap msg_wbrace msg_presence msg_quarantine mig pipe cases
+PLAN_CASES := msg_dbe_plan msg_quarantine_local msg_quarantine_record msg_quarantine_fill mig_victim_plan \
+  mig_homing_plan mig_no_pair_rule pipe_bypass_plan cases_fill_plan cases_record_plan
 
 # Each model is one source with its constants set here.
 SRC_msg_demand := zl2_msg.m
 SET_msg_demand := SWAP_ENABLE=false DBE_ENABLE=true ACTIVE_PAGES=1 START_MAP=1 DROP_ENABLE=false
 SRC_msg_cross := zl2_msg.m
-SET_msg_cross := SWAP_ENABLE=false DBE_ENABLE=false ACTIVE_PAGES=2 START_MAP=1 WB_ENABLE=false EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false
+SET_msg_cross := SWAP_ENABLE=false DBE_ENABLE=false ACTIVE_PAGES=2 START_MAP=1 WB_ENABLE=false EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false SHARED_ENABLE=false
 SRC_msg_swap := zl2_msg.m
-SET_msg_swap := SWAP_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false
+SET_msg_swap := SWAP_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false WB_ENABLE=false
+SRC_msg_wbrace := zl2_msg.m
+SET_msg_wbrace := SWAP_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false SHARED_ENABLE=false
+SRC_msg_presence := zl2_msg.m
+SET_msg_presence := SWAP_ENABLE=true PRESENCE_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 WB_ENABLE=false EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false WAYS=1
+SRC_msg_quarantine := zl2_msg.m
+SET_msg_quarantine := SWAP_ENABLE=true QUARANTINE_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false WB_ENABLE=false
+SRC_msg_quarantine_local := zl2_msg.m
+SET_msg_quarantine_local := $(SET_msg_quarantine) PLAN_LOCAL_QUARANTINE=true
+SRC_mig := zl2_mig.m
+SET_mig := FRAMES_PER_BANK=3 FWD_WAYS=2 INV_WAYS=2 MAX_MOVES=3 MAX_PINS=1
+SRC_mig_victim_plan := zl2_mig.m
+SET_mig_victim_plan := PLAN_VICTIM=true
+SRC_mig_homing_plan := zl2_mig.m
+SET_mig_homing_plan := PLAN_HOMING_EARLY=true
+SRC_mig_no_pair_rule := zl2_mig.m
+SET_mig_no_pair_rule := PAIR_RULE=false
+SRC_msg_quarantine_record := zl2_msg.m
+SET_msg_quarantine_record := $(SET_msg_quarantine) PLAN_QUARANTINE_RECORD=true
+SRC_msg_quarantine_fill := zl2_msg.m
+SET_msg_quarantine_fill := $(SET_msg_quarantine) PLAN_QUARANTINE_FILL=true
 SRC_msg_dbe_plan := zl2_msg.m
 SET_msg_dbe_plan := SWAP_ENABLE=false DBE_ENABLE=true ACTIVE_PAGES=1 START_MAP=2 PLAN_DBE_DROP=true
 SRC_pipe := zl2_pipe.m
@@ -55,22 +80,24 @@ $(BUILD)/%.m: $$(SRC_$$*) Makefile | $(BUILD)
 # The state printers are only used for error traces and make up most of the
 # generated code, so they are built without optimization to keep gcc fast.
 $(BUILD)/%.c: $(BUILD)/%.m
-	$(RUMUR) --output $@ $<
+	$(RUMUR) $(RUMURFLAGS) --output $@ $<
 	sed -i -e 's/^static void state_print(/__attribute__((optimize("O0"))) &/' \
 	  -e 's/^static void print_transition(/__attribute__((optimize("O0"))) &/' $@
 
 $(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
-# A model passes when it finishes within the limit and reports no error.
+# A model passes when it finishes within the limit and reports no error. The
+# limit counts the checker's CPU time, because wall time on the shared machine
+# depends on the load.
 $(BUILD)/%.pass: $(BUILD)/%.bin
 	@rm -f $@
-	@start=$$(date +%s); \
-	timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; status=$$?; \
+	@start=$$(date +%s); TIMEFORMAT=%U; \
+	{ time ( ulimit -t $(LIMIT); exec $< ) > $(BUILD)/$*.log 2>&1; } 2> $(BUILD)/$*.cpu; status=$$?; \
 	end=$$(date +%s); \
 	states=$$(grep -o '[0-9]* states' $(BUILD)/$*.log | tail -1); \
-	echo "$*: exit $$status, $$states, $$((end - start)) s"; \
-	if [ $$status -eq 124 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
+	echo "$*: exit $$status, $$states, $$(cut -d. -f1 $(BUILD)/$*.cpu) s CPU, $$((end - start)) s"; \
+	if [ $$status -gt 128 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
 	grep -q 'No error found' $(BUILD)/$*.log || { tail -60 $(BUILD)/$*.log; exit 1; }; \
 	[ $$status -eq 0 ] || exit 1; \
 	touch $@
@@ -78,8 +105,8 @@ $(BUILD)/%.pass: $(BUILD)/%.bin
 # A plan case passes when the model finds the expected error.
 $(BUILD)/%.fail: $(BUILD)/%.bin
 	@rm -f $@
-	@timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; status=$$?; \
-	if [ $$status -eq 124 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
+	@( ulimit -t $(LIMIT); exec $< ) > $(BUILD)/$*.log 2>&1; status=$$?; \
+	if [ $$status -gt 128 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
 	if grep -q 'No error found' $(BUILD)/$*.log; then echo "$*: no counterexample"; exit 1; fi; \
 	echo "$*: $$(sed -n '/error trace for the error:/{n;n;p;q}' $(BUILD)/$*.log | tr -d '\t')"; \
 	touch $@

@@ -4,7 +4,8 @@
 -- other frame when START_MAP says so. We explore the demand protocol
 -- (directory, snoops, writebacks, pending-miss records, MSHR merging, fills),
 -- evictions with back-invalidation, one swap of the two frames with stale
--- forwarding, and one double-bit error on a clean line.
+-- forwarding, presence exchange, way reservation and quarantine, and one
+-- double-bit error on a clean line.
 -- Data is tracked by freshness: a store marks the writer's copy current (1)
 -- and every other copy of the line, cached, buffered or in flight, stale (0).
 -- Every lane between one source and one destination keeps its order, and no
@@ -27,7 +28,14 @@ const
   EVICT_ENABLE: true;
   DROP_ENABLE: true;  -- silent drops and read unique from S
   UPGRADE_ENABLE: true;
+  SHARED_ENABLE: true;  -- read shared
   START_MAP: 2;  -- 0 identity, 1 crossed, 2 either
+  PRESENCE_ENABLE: false;  -- presence exchange, way reservation, other frames' lines
+  QUARANTINE_ENABLE: false;  -- one tag parity error in a locked frame's set
+  PLAN_LOCAL_QUARANTINE: false;
+  PLAN_QUARANTINE_RECORD: false;  -- a record stays behind with its quarantined line
+  PLAN_QUARANTINE_FILL: false;  -- a quarantined set refuses fills
+  WAYS: 2;
 
 type
   Core: scalarset(NUM_CORES);
@@ -77,7 +85,7 @@ type
     merged_kind: Kind;
   end;
 
-  Action: enum { A_WAIT, A_PARK, A_STALE, A_MERGE, A_MISS, A_HIT };
+  Action: enum { A_WAIT, A_PARK, A_STALE, A_ERROR, A_MERGE, A_MISS, A_HIT };
 
   LineEntry: record
     valid: boolean;
@@ -130,10 +138,11 @@ type
     msg: Msg;
   end;
 
-  SwapPhase: enum { P_IDLE, P_LOCKED, P_DONE };
+  SwapPhase: enum { P_IDLE, P_SCANNED, P_RESERVED, P_LOCKED, P_DONE };
 
   Transfer: record
     valid: boolean;
+    quarantine: boolean;
     line: LineEntry;
     miss_open: boolean;
     miss: Tracker;
@@ -154,7 +163,12 @@ type
     fill: array [Bank] of FillMsg;
     fill_credit: array [Bank] of boolean;
     wr_ack: boolean;
+    foreign: 0..WAYS;
+    reserved: boolean;
+    vacated: boolean;
+    quarantined: boolean;
     phase: SwapPhase;
+    presence: boolean;
     locked: boolean;
     committed: boolean;
     sent: boolean;
@@ -200,6 +214,8 @@ var
   transfer: array [Bank] of Transfer;
 
   dbe_used: boolean;
+  parity_used: boolean;
+  lost: array [Page] of boolean;
   draining: boolean;
 
 -- Channels
@@ -332,6 +348,12 @@ begin
   endif;
   if banks[b].occupant != p then
     return A_STALE;
+  endif;
+  if banks[b].quarantined then
+    if banks[b].tracker.busy != B_NONE then
+      return A_WAIT;
+    endif;
+    return A_ERROR;
   endif;
   if banks[b].evict.state != EV_FREE & banks[b].evict.page = p then
     return A_WAIT;
@@ -485,6 +507,19 @@ begin
         bk.tracker.core := m.core;
         bk.tracker.kind := m.kind;
       endif;
+    case A_ERROR:
+      -- a quarantined set answers with the error flag, and a writeback's
+      -- data is dropped
+      if m.kind = K_WB then
+        SendCore(rsp_agent[b][m.core], OP_WB_ACK, m.core, m.page);
+        lost[m.page] := true;
+      else
+        bk.tracker.busy := B_ACK;
+        bk.tracker.page := m.page;
+        bk.tracker.core := m.core;
+        bk.tracker.kind := m.kind;
+        SendData(dat_agent[b][m.core], OP_RD_DATA, m.core, m.page, 0, L1_I, true);
+      endif;
     case A_HIT:
       StartHit(b, m);
     else
@@ -612,6 +647,63 @@ begin
   end;
 end;
 
+-- Ways of the set taken by the own frame's line, other frames' lines, a
+-- reservation and the way that the outgoing line left, which stays reserved
+-- for the incoming one
+function Occupancy(b: Bank): 0..WAYS+3;
+var n: 0..WAYS+3;
+begin
+  n := banks[b].foreign;
+  if banks[b].line.valid then n := n + 1; endif;
+  if banks[b].reserved then n := n + 1; endif;
+  if banks[b].vacated then n := n + 1; endif;
+  return n;
+end;
+
+-- whether an arriving line has a way: the one its outgoing partner left or a
+-- reserved one, in a set that is not quarantined
+function Placed(b: Bank): boolean;
+begin
+  if banks[b].quarantined | transfer[Partner(b)].quarantine then
+    return false;
+  endif;
+  if PRESENCE_ENABLE then
+    return banks[b].vacated | banks[b].reserved;
+  endif;
+  return !banks[b].line.valid;
+end;
+
+-- Start the eviction of a line through the eviction buffer, with
+-- back-invalidation of every sharer.
+procedure Evict(b: Bank; ln: LineEntry);
+begin
+  alias ev: banks[b].evict do
+    if ev.state != EV_FREE then
+      error "eviction buffer busy";
+    endif;
+    ev.page := ln.page;
+    ev.dirty := ln.dirty;
+    if ln.bad then
+      undefine ev.val;
+    else
+      ev.val := ln.val;
+    endif;
+    for o: Core do
+      ev.need[o] := ln.sharer[o];
+      ev.wait[o] := false;
+    end;
+    if exists o: Core do ln.sharer[o] end then
+      ev.state := EV_SNOOP;
+    elsif ln.dirty then
+      SendMemory(b, ln.page, ln.val);
+      ev.state := EV_WRITE;
+    else
+      undefine ev;
+      ev.state := EV_FREE;
+    endif;
+  end;
+end;
+
 -- Invariant helpers
 
 function CopiesOf(p: Page): 0..8;
@@ -721,6 +813,10 @@ begin
       fill_rsp[b][h].full := false;
     end;
     banks[b].wr_ack := false;
+    banks[b].foreign := 0;
+    banks[b].reserved := false;
+    banks[b].vacated := false;
+    banks[b].quarantined := false;
     banks[b].phase := P_IDLE;
     banks[b].locked := false;
     banks[b].committed := false;
@@ -731,11 +827,13 @@ begin
   end;
   for p: Page do
     mem[p] := 1;
+    lost[p] := false;
   end;
   swap_running := false;
   swap_done := false;
   map_sent := false;
   dbe_used := false;
+  parity_used := false;
   draining := false;
 end;
 end;
@@ -745,7 +843,7 @@ end;
 ruleset c: Core; p: 0..ACTIVE_PAGES-1 do
 
   rule "core read shared"
-    !draining
+    !draining & SHARED_ENABLE
     & (cores[c].req_phase = R_IDLE & cores[c].l1[p] = L1_I
       & !(cores[c].wb_valid & cores[c].wb_page = p))
   ==>
@@ -1119,8 +1217,30 @@ ruleset s: Bank; b: Bank do
     alias t: banks[b].tracker; ln: banks[b].line; f: banks[b].fill[s] do
       if !banks[b].locked & banks[b].occupant = f.page
          & t.busy = B_MISS & t.page = f.page then
-        if ln.valid | t.core != f.core | t.kind != f.kind then
+        if ln.valid & !banks[b].quarantined | t.core != f.core | t.kind != f.kind then
           error "fill does not match the pending-miss record";
+        endif;
+      endif;
+      if !banks[b].locked & banks[b].occupant = f.page
+         & t.busy = B_MISS & t.page = f.page & banks[b].quarantined & !PLAN_QUARANTINE_FILL then
+        -- a quarantined set takes no fill: the record closes with the error flag
+        SendData(dat_agent[b][t.core], OP_RD_DATA, t.core, f.page, 0, L1_I, true);
+        t.busy := B_ACK;
+        if f.merged then
+          f.installed := true;
+        else
+          SendCore(fill_rsp[b][s], OP_FILL_ACK, f.core, f.page);
+          undefine f;
+          f.full := false;
+        endif;
+      elsif !banks[b].locked & banks[b].occupant = f.page
+         & t.busy = B_MISS & t.page = f.page & !banks[b].quarantined then
+        if Occupancy(b) = WAYS then
+          -- victim from another frame
+          if banks[b].foreign = 0 then
+            error "no victim way for the fill";
+          endif;
+          banks[b].foreign := banks[b].foreign - 1;
         endif;
         ln.valid := true;
         ln.page := f.page;
@@ -1140,6 +1260,10 @@ ruleset s: Bank; b: Bank do
           f.full := false;
         endif;
       else
+        -- the MSHR would send this fill back here for ever
+        if !banks[b].locked & banks[b].occupant = f.page then
+          error "a fill is refused by the unlocked frame that holds its page";
+        endif;
         SendCore(fill_rsp[b][s], OP_FILL_NACK, f.core, f.page);
         undefine f;
         f.full := false;
@@ -1221,30 +1345,11 @@ ruleset b: Bank do
   rule "bank evicts line"
     (!draining & EVICT_ENABLE | banks[b].line.bad)
     & (banks[b].line.valid & banks[b].tracker.busy = B_NONE & !banks[b].locked
-      & banks[b].evict.state = EV_FREE)
+      & banks[b].evict.state = EV_FREE & !banks[b].quarantined)
   ==>
   begin
-    alias ln: banks[b].line; ev: banks[b].evict do
-      ev.page := ln.page;
-      ev.dirty := ln.dirty;
-      if ln.bad then
-        undefine ev.val;
-      else
-        ev.val := ln.val;
-      endif;
-      for o: Core do
-        ev.need[o] := ln.sharer[o];
-        ev.wait[o] := false;
-      end;
-      if exists o: Core do ln.sharer[o] end then
-        ev.state := EV_SNOOP;
-      elsif ln.dirty then
-        SendMemory(b, ln.page, ln.val);
-        ev.state := EV_WRITE;
-      else
-        undefine ev;
-        ev.state := EV_FREE;
-      endif;
+    alias ln: banks[b].line do
+      Evict(b, ln);
       undefine ln;
       ln.valid := false;
       ln.owner := false;
@@ -1303,17 +1408,52 @@ ruleset b: Bank do
     swap_running := true;
   end;
 
+  -- presence exchange and way reservation, before anything is locked
+  rule "engine scans frame"
+    PRESENCE_ENABLE & swap_running & banks[b].phase = P_IDLE
+  ==>
+  begin
+    banks[b].presence := banks[b].line.valid;
+    banks[b].phase := P_SCANNED;
+  end;
+
+  rule "engine reserves way"
+    swap_running & banks[b].phase = P_SCANNED & banks[Partner(b)].phase != P_IDLE
+  ==>
+  begin
+    if banks[Partner(b)].presence & !banks[b].line.valid then
+      banks[b].reserved := true;
+      if Occupancy(b) > WAYS then
+        banks[b].foreign := banks[b].foreign - 1;
+      endif;
+    endif;
+    banks[b].phase := P_RESERVED;
+  end;
+
+  rule "other frame takes a way"
+    !draining
+    & (PRESENCE_ENABLE & Occupancy(b) < WAYS & !banks[b].quarantined)
+  ==>
+  begin
+    banks[b].foreign := banks[b].foreign + 1;
+  end;
+
   rule "engine locks frame"
-    swap_running & banks[b].phase = P_IDLE
+    swap_running
+    & (PRESENCE_ENABLE
+        -> banks[b].phase = P_RESERVED
+         & (banks[Partner(b)].phase = P_RESERVED | banks[Partner(b)].phase = P_LOCKED))
+    & (!PRESENCE_ENABLE -> banks[b].phase = P_IDLE)
   ==>
   begin
     banks[b].phase := P_LOCKED;
     banks[b].locked := true;
+    undefine banks[b].presence;
   end;
 
   rule "engine commits tables"
     swap_running & banks[b].phase = P_LOCKED & !banks[b].committed
-    & banks[Partner(b)].phase != P_IDLE
+    & (banks[Partner(b)].phase = P_LOCKED | banks[Partner(b)].phase = P_DONE)
   ==>
   begin
     banks[b].occupant := Partner(b);
@@ -1323,11 +1463,20 @@ ruleset b: Bank do
 
   rule "engine broadcasts map"
     swap_running & b = 0 & !map_sent
-    & banks[0].phase != P_IDLE & banks[1].phase != P_IDLE
+    & (banks[0].phase = P_LOCKED | banks[0].phase = P_DONE)
+    & (banks[1].phase = P_LOCKED | banks[1].phase = P_DONE)
   ==>
   begin
     for c: Core do cores[c].map_pending := true; end;
     map_sent := true;
+  end;
+
+  rule "tag parity error in a locked frame's set"
+    QUARANTINE_ENABLE & !parity_used & banks[b].locked
+  ==>
+  begin
+    banks[b].quarantined := true;
+    parity_used := true;
   end;
 
   rule "engine sends line"
@@ -1340,42 +1489,75 @@ ruleset b: Bank do
   begin
     alias tr: transfer[b] do
       tr.valid := true;
-      tr.line := banks[b].line;
-      tr.miss_open := (banks[b].tracker.busy = B_MISS);
+      tr.quarantine := banks[b].quarantined & !PLAN_LOCAL_QUARANTINE;
+      if banks[b].quarantined then
+        -- the line stays behind in the bad set
+        undefine tr.line;
+        tr.line.valid := false;
+      else
+        tr.line := banks[b].line;
+      endif;
+      tr.miss_open := (banks[b].tracker.busy = B_MISS)
+                    & !(PLAN_QUARANTINE_RECORD & banks[b].quarantined);
       if tr.miss_open then
         tr.miss := banks[b].tracker;
       else
         undefine tr.miss;
       endif;
     end;
-    undefine banks[b].line;
-    banks[b].line.valid := false;
-    banks[b].line.owner := false;
-    banks[b].line.bad := false;
-    for o: Core do banks[b].line.sharer[o] := false; end;
-    undefine banks[b].tracker;
-    banks[b].tracker.busy := B_NONE;
+    if !banks[b].quarantined then
+      banks[b].vacated := banks[b].line.valid & PRESENCE_ENABLE;
+      undefine banks[b].line;
+      banks[b].line.valid := false;
+      banks[b].line.owner := false;
+      banks[b].line.bad := false;
+      for o: Core do banks[b].line.sharer[o] := false; end;
+    endif;
+    if !(PLAN_QUARANTINE_RECORD & banks[b].quarantined) then
+      undefine banks[b].tracker;
+      banks[b].tracker.busy := B_NONE;
+    endif;
     banks[b].sent := true;
   end;
 
+  -- An incoming line takes the way its outgoing partner left or the reserved
+  -- way. Otherwise, or when the set is quarantined, it is evicted with
+  -- back-invalidation.
   rule "engine receives line"
     swap_running & transfer[Partner(b)].valid & banks[b].sent & !banks[b].received
+    & (transfer[Partner(b)].line.valid & !Placed(b)
+       -> banks[b].evict.state = EV_FREE)
   ==>
   begin
-    if banks[b].tracker.busy != B_NONE then
-      error "no tracker entry for the moved record";
-    endif;
-    banks[b].line := transfer[Partner(b)].line;
-    if transfer[Partner(b)].miss_open then
-      banks[b].tracker := transfer[Partner(b)].miss;
-    endif;
-    undefine transfer[Partner(b)];
-    transfer[Partner(b)].valid := false;
+    alias tr: transfer[Partner(b)] do
+      if banks[b].tracker.busy != B_NONE then
+        error "no tracker entry for the moved record";
+      endif;
+      if tr.quarantine then
+        banks[b].quarantined := true;
+      endif;
+      if tr.line.valid then
+        if Placed(b) then
+          banks[b].line := tr.line;
+        else
+          Evict(b, tr.line);
+        endif;
+      endif;
+      banks[b].reserved := false;
+      banks[b].vacated := false;
+      if tr.miss_open then
+        banks[b].tracker := tr.miss;
+      endif;
+      undefine tr;
+      tr.valid := false;
+    end;
     banks[b].received := true;
   end;
 
+  -- the evictions of the swap finish under the lock
   rule "engine unlocks frame"
     swap_running & banks[b].phase = P_LOCKED & banks[b].sent & banks[b].received
+    & !(banks[b].evict.state != EV_FREE & banks[b].evict.page = banks[b].occupant)
   ==>
   var keep: 0..PARK_SLOTS;
       kept: array [0..PARK_SLOTS-1] of Msg;
@@ -1457,7 +1639,7 @@ invariant "read value is the last written"
 
 invariant "memory holds the last written value when no copy is cached"
   forall p: Page do
-    (CopiesOf(p) = 0
+    (CopiesOf(p) = 0 & !lost[p]
      & (forall c: Core do cores[c].l1[p] = L1_I & !(cores[c].wb_valid & cores[c].wb_page = p) end)
      & (forall b: Bank do mem_wr[b].full = false end)
      & (forall b: Bank do forall c: Core do dat_bank[c][b].count = 0 end end)
@@ -1484,6 +1666,55 @@ invariant "owner flag names one sharer"
 invariant "no line in two banks"
   forall p: Page do CopiesOf(p) <= 1 end;
 
+invariant "a set holds at most its ways"
+  forall b: Bank do Occupancy(b) <= WAYS end;
+
 invariant "forward and inverse tables agree"
   banks[0].committed = banks[1].committed
   -> forall p: Page do banks[banks[Home(p)].forward].occupant = p end;
+
+-- Scenarios that a check must reach. Each one names the feature it needs
+-- and counts as reached in a check that leaves the feature out.
+
+cover "a fill reaches a frame its page has left"
+  !SWAP_ENABLE
+  | exists b: Bank do exists s: Bank do
+      banks[b].fill[s].full & !banks[b].fill[s].installed
+    & banks[b].occupant != banks[b].fill[s].page
+    end end;
+
+cover "a writeback parks on a locked frame"
+  !(SWAP_ENABLE & WB_ENABLE)
+  | exists b: Bank do exists i: 0..PARK_SLOTS-1 do
+      i < banks[b].park_count & banks[b].park[i].kind = K_WB
+    end end;
+
+cover "a parked writeback is handed to the partner"
+  !(SWAP_ENABLE & WB_ENABLE)
+  | exists b: Bank do exists i: 0..HANDOFF_SLOTS-1 do
+      i < banks[b].handoff_count & banks[b].handoff[i].kind = K_WB
+    end end;
+
+cover "a way is reserved for the partner's line"
+  !PRESENCE_ENABLE
+  | exists b: Bank do banks[b].reserved & banks[b].locked end;
+
+cover "an arriving line without a way is evicted under the lock"
+  !PRESENCE_ENABLE
+  | exists b: Bank do
+      banks[b].locked & !banks[b].quarantined & banks[b].evict.state != EV_FREE
+    & banks[b].evict.page != b
+    end;
+
+cover "a line stays behind in a quarantined set"
+  !QUARANTINE_ENABLE
+  | exists b: Bank do
+      banks[b].quarantined & banks[b].line.valid & banks[b].line.page != banks[b].occupant
+    & !banks[b].locked
+    end;
+
+cover "a quarantined set answers with the error flag"
+  !QUARANTINE_ENABLE
+  | exists b: Bank do exists c: Core do
+      banks[b].quarantined & dat_agent[b][c].full & dat_agent[b][c].msg.flag
+    end end;
