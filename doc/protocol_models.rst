@@ -1,14 +1,17 @@
 Protocol models
 ===============
 
-The coherence protocol and the bank pipeline are model-checked with rumur
-before their RTL is written. Two Murphi sources in models/ describe them at
-the smallest size where requests collide, and models/Makefile builds several
-checks from each by setting constants at the top of the source. ``make model``
-generates, compiles (``gcc -O2 -mcx16``) and runs every check, and fails when
-a check reports an error or does not finish within five minutes. The
-plan-as-written variants run with ``make -C models plan-cases`` and each must
-find its counterexample.
+The coherence protocol, the swap and the bank pipeline are model-checked
+with rumur. Three Murphi sources in models/ describe them at the smallest size
+where requests collide: the message model (zl2_msg.m), the swap control model
+(zl2_mig.m) and the pipeline model (zl2_pipe.m). models/Makefile builds
+several checks from each by setting constants at the top of the source.
+``make model`` generates, compiles (``gcc -O2 -mcx16``) and runs every check
+on one thread, and fails when a check reports an error, misses one of its
+cover points or does not finish within five minutes of CPU time. We limit CPU
+time rather than wall time because the machine is shared and wall time
+follows its load. The variants that must find a counterexample run with
+``make -C models plan-cases``.
 
 Message model
 -------------
@@ -21,7 +24,11 @@ one frame, so its tag array, directory and busy-line tracker each hold one
 line, and evictions are offered at any time instead of being forced by
 capacity.
 
-What it contains:
+The swap is modelled as the line mover runs it (doc/architecture.rst, Line
+mover). When the presence exchange is switched on, the set of each frame's
+line has WAYS ways, shared with lines of other frames that come and go as a
+count, and each engine reserves a way where the partner has a line and its
+own frame has none. What it contains:
 
 * read shared, read unique, upgrade and writeback from each core, one request
   outstanding per core, silent drops of S and E lines, and stores that turn E
@@ -46,14 +53,33 @@ What it contains:
   state, directory and pending-miss record, unlock, local replay of parked
   requests for the page that arrived, and handover of the others to the
   partner's handoff buffer
+* before the lock, the presence scan, the exchange and the way reservation,
+  which may evict another frame's line. The way that an outgoing line
+  vacates stays reserved for the incoming line, and an incoming line with
+  neither that way nor a reserved one (a line filled into the partner frame
+  after the scan) is evicted under the lock with back-invalidation. The
+  frames unlock only after that eviction has its write acknowledgment
+* one tag parity error in the set of a locked frame. The line stays in the
+  quarantined set and a quarantine flag travels in its place, its
+  pending-miss record moves with the frame, the partner quarantines its set
+  of the same index, and a line that arrives for a quarantined set is
+  evicted. Requests to a quarantined set are answered with the error flag, a
+  fill that finds its record there answers its requesters with the error
+  flag, and a writeback to it is acknowledged and its data dropped
 * one double-bit error on a clean L2 line
 
 The model leaves out remap lookups and remap fills (an agent's choice of bank
-stands for its remap cache), poison of dirty lines, AXI errors, parity
-quarantine, maintenance operations, phantom frames, homing swaps, victim
-choice by capacity, the second core of a cluster and more than one line per
-page. Credits that come back in a CREDIT message are taken as returned at
-once, because the RSP lane never blocks.
+stands for its remap cache), poison of dirty lines, AXI errors, parity errors
+outside a swap and the scan's refusal of a quarantined set, maintenance
+operations, phantom frames, victim choice by capacity (other than the count
+of other frames' lines when the presence exchange is on), a double-bit error
+found while a line moves, the window credits of the line stream, the second
+core of a cluster and more than one line per page. The table reservations,
+pins, homing swaps and one-bank swaps are in the swap control model below,
+which takes the line stream of a one-bank swap (its loopback and the
+alternating extractions) as given. Credits
+that come back in a CREDIT message are taken as returned at once, because the
+RSP lane never blocks.
 
 Data is tracked by freshness rather than by value. A store marks the writer's
 copy current and every other copy of the line stale, whether cached, in a
@@ -79,7 +105,8 @@ The checks are:
        and M) at the bank, in the eviction buffer or in a line transfer
    * - the value read is the last written
      - invariant: every L1 copy is current, and memory is current whenever no
-       copy of the line exists anywhere
+       copy of the line exists anywhere (unless a quarantined set has dropped
+       a writeback of the line, which is logged as an error)
    * - no line in two banks
      - invariant: cached copies, eviction-buffer entries, pending-miss records
        and lines in transfer of one OS line add up to at most one
@@ -90,12 +117,25 @@ The checks are:
      - rumur's deadlock check with a drain mode: once draining, no core starts
        a request and no eviction, error or swap starts, so a state that still
        has work and no enabled rule is reported. A livelock, where messages
-       keep moving and nothing completes, is not caught
+       keep moving and nothing completes, is not caught in general. The one
+       livelock we know of, a fill sent back for ever to the frame that holds
+       its page, is an error of its own
+   * - a swap ends with nothing lost
+     - the invariants above hold through the swap, the tracker of the
+       receiving bank is free for a moved record, and a set never holds more
+       than its ways
+
+Each check must also reach its cover points (a fill that reaches a frame its
+page has left, a writeback parked on a locked frame and handed to the
+partner, a reserved way, an arriving line evicted under the lock, a line left
+in a quarantined set, an error answer from one), or rumur reports an error.
+A cover point of a feature that the check switches off counts as reached.
 
 The two cores are a scalarset, so rumur's symmetry reduction treats a state
 and its copy with the cores exchanged as one. The full source with every
-feature switched on at once ran past five minutes (more than 4.5 million
-states and still growing), so it is checked in three cut-down configurations.
+feature switched on at once runs far past five minutes (more than 4.5
+million states before the swap steps were added), so it is checked in six
+cut-down configurations.
 
 .. list-table::
    :header-rows: 1
@@ -110,19 +150,104 @@ states and still growing), so it is checked in three cut-down configurations.
        silent drops of clean lines and read unique from S
    * - msg_cross
      - no swap, both pages in use, each living in the other page's bank,
-       read shared and read unique from I only
-     - swaps, upgrades, read unique from S, core writebacks, evictions,
-       silent drops, the double-bit error, and so any miss after the first
-       one on each line
+       read unique from I only
+     - swaps, read shared, upgrades, read unique from S, core writebacks,
+       evictions, silent drops, the double-bit error, and so any miss after
+       the first one on each line
    * - msg_swap
      - one swap, cores use page 0 only, both pages starting at their own home,
-       read shared, read unique from I and writeback
-     - evictions, upgrades, read unique from S, silent drops, the double-bit
-       error, traffic on page 1 during the swap (its frame moves empty), a
-       second swap
+       read shared and read unique from I
+     - core writebacks, evictions, upgrades, read unique from S, silent drops,
+       the double-bit error, traffic on page 1 during the swap (its frame
+       moves empty), a second swap, the presence exchange and quarantine
+   * - msg_wbrace
+     - msg_swap with core writebacks on and read shared off, so a writeback
+       of an M line races the lock, the line move and the handover
+     - read shared and what msg_swap leaves out
+   * - msg_presence
+     - msg_swap with the presence exchange and way reservation on, one way
+       per set (WAYS = 1) shared with other frames' lines
+     - core writebacks, evictions of the frame's own line between the scan
+       and the lock, two ways in a set, and what msg_swap leaves out
+   * - msg_quarantine
+     - msg_swap with one tag parity error in the set of either locked frame,
+       at any point of the swap
+     - core writebacks (so a writeback whose data a quarantined set drops),
+       a parity error before the lock (the scan refuses the swap) or outside
+       a swap, and what msg_swap leaves out
 
 A page living at its own home, with MISS and FILL going from a bank to
 itself, is covered by msg_swap before its swap.
+
+Swap control model
+------------------
+
+zl2_mig.m follows the control side of swaps (zl2_mig and zl2_mig_arb) over
+the remap tables, where the message model has a single swap with its table
+commits taken as given. There are two banks with three frames each. Frame f
+sits in bank f / 3, and page p has frame p as its own frame and that frame's
+bank as its OS home. Each bank has a forward and an inverse table of two
+entries in one set, so a third mapping at a bank is refused. The lines of a
+frame are one token, which the stream moves across at once, because the
+message model follows the lines themselves.
+
+What it contains:
+
+* migrations asked for by the placement logic (three in a run), for any
+  unpinned frame and the other bank, and software pins of any unpinned page
+  to either bank (one in a run), where a pin to the bank that already holds
+  the page only writes its forward entry with the pin bit
+* the arbiter's permits: one swap per bank, a migration may be refused at any
+  time (rate cap, enable), a pin and a homing swap wait for theirs. The
+  frame's occupant is read once the permit is held
+* the destination's frame choice among frames that are neither pinned nor
+  locked, and a fixed frame for a homing swap, refused when its occupant is
+  pinned or is no longer the page to bring home
+* the four table changes, reserved one holder at a time. A change that needs
+  a new entry in a full set is refused, and the holder names a victim
+  mapping that is neither pinned nor locked, or none. A change that moves a
+  pinned page is refused. A refused swap releases everything it holds
+* one kept victim per holder and its homing swap, forward and inverse, which
+  can be a one-bank swap
+* lock of both frames, commit of all four changes, the move, unlock and the
+  release of the permit
+
+It leaves out the line stream, the presence exchange, parked requests and
+the map broadcast (all in the message model), the rate cap's timing, the
+ring-link rule of the arbiter (a two-bank build has one link each way),
+phantom frames, counter entries, unpins and the retry delay of a refused
+homing permit. Deadlock freedom uses the same drain mode as the message
+model.
+
+The checks are that the forward and inverse tables agree with the frames'
+contents wherever a frame is not locked, that no set holds more entries than
+its ways (with reservations counted), that no frame is held by two swaps,
+that commits start only with both frames locked and only write new entries
+that were reserved, that a homing swap never needs a new entry, and that no
+swap other than its own pin moves a pinned page. Cover points make sure a
+refused change names a victim and that a homing swap, a one-bank swap and a
+pin swap each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - configuration
+     - what it leaves out
+   * - mig
+     - three frames per bank, two ways per table, three migrations and a pin
+     - what the model leaves out
+   * - mig_victim_plan
+     - two frames and one way per table, victims chosen as the plan says
+     - must fail: a homing swap moves a pinned page
+   * - mig_homing_plan
+     - two frames and one way per table, a homing swap that reads its frames
+       before its permit
+     - must fail: a homing swap needs a new table entry
+   * - mig_no_pair_rule
+     - two frames and one way per table, permits without the rule that a
+       bank is in one swap at a time
+     - expected to fail: two swaps pick the same frame
 
 Pipeline model
 --------------
@@ -181,46 +306,90 @@ Results
      - result
    * - msg_demand
      - 1,869,170
-     - 60 s
+     - 147 s
      - no error
    * - msg_cross
-     - 5,380,488
-     - 138 s
+     - 379,622
+     - 36 s
      - no error
    * - msg_swap
-     - 4,388,396
-     - 68 s
+     - 211,708
+     - 18 s
+     - no error
+   * - msg_wbrace
+     - 862,316
+     - 85 s
+     - no error
+   * - msg_presence
+     - 1,517,472
+     - 120 s
+     - no error
+   * - msg_quarantine
+     - 1,340,548
+     - 116 s
+     - no error
+   * - mig
+     - 973,108
+     - 57 s
      - no error
    * - pipe
      - 167,338
-     - 10 s
+     - 28 s
      - no error
    * - cases
      - 621,232
-     - 50 s
+     - 121 s
      - no error
    * - msg_dbe_plan
-     - 1,319
-     - under 1 s
+     - 2,837
+     - 1 s
      - inclusion fails (case 4)
+   * - msg_quarantine_local
+     - 236,449
+     - 21 s
+     - a line in two banks
+   * - msg_quarantine_record
+     - 161,544
+     - 15 s
+     - a fill refused for ever
+   * - msg_quarantine_fill
+     - 160,497
+     - 13 s
+     - a fill refused for ever
+   * - mig_victim_plan
+     - 12,931
+     - 1 s
+     - a pinned page moves
+   * - mig_homing_plan
+     - 13,292
+     - 1 s
+     - a homing swap needs table space
+   * - mig_no_pair_rule
+     - 385
+     - under 1 s
+     - a frame in two swaps
    * - pipe_bypass_plan
-     - 203
+     - 3,400
      - under 1 s
      - read after write sees an old state
    * - cases_fill_plan
-     - 101,623
-     - 6 s
+     - 137,674
+     - 19 s
      - deadlock (case 1)
    * - cases_record_plan
-     - 257
+     - 392
      - under 1 s
      - swap stream waits under lock (case 3)
 
-Run times were measured with ``make model`` on a shared eight-core machine
-with other jobs running, one check at a time, and vary with that load. One
-complete run of ``make model`` and ``make -C models plan-cases`` from a clean
-build folder took 568 s, generation and compilation included. Under the heaviest load msg_swap and msg_cross took up to about
-240 s, so any feature added to them needs another cut elsewhere.
+Run times were measured with ``make model`` and ``make -C models plan-cases``
+on a shared eight-core machine with a load average around 50, one check at a
+time on one thread. The CPU time of each check is below its run time, and
+the targets print both. For a plan case the states are those explored until
+the error was found. Before the swap steps were added, msg_swap (then with core
+writebacks) took 4,388,396 states and msg_cross (then with read shared)
+5,380,488 states, which ran past five minutes on one thread, so they were
+cut down to the configurations above and the writeback race moved to
+msg_wbrace.
 
 An earlier version of msg_demand reported a deadlock. A request waiting on a
 clean line with a double-bit error stalled for good once nothing else evicted
@@ -230,9 +399,16 @@ Counterexamples
 ---------------
 
 Each plan-as-written variant below fails, and the rule after it is what the
-passing checks assume. Each trace should become a directed test.
+passing checks assume. Each trace should become a directed test. Two more
+variants take out a rule that the design already has, to show that the rule
+is needed. In msg_quarantine_local the partner's set is not quarantined, and
+a miss at the new live bank refills a line that stayed in the bad set, so
+the line is in two banks. In mig_no_pair_rule a bank may be in more than one
+swap, and two swaps pick the same frame: bank 0 migrates frame 0 to bank 1
+while bank 1 migrates frame 2 to bank 0, and bank 1 gives bank 0 frame 2,
+which its own swap already holds.
 
-Read after write in the pipeline (pipe_bypass_plan, 203 states). The plan
+Read after write in the pipeline (pipe_bypass_plan, 3,400 states). The plan
 gives the tag sub-banks a write buffer with a read bypass, but a bypass taken
 at the read in S1 cannot see the write of the operation one stage ahead.
 
@@ -248,7 +424,7 @@ at the read in S1 cannot see the write of the operation one stage ahead.
 The fix is to bypass into S2 from the write buffer and from the S3 write.
 
 Merged requests in the fill buffer (case 1, cases_fill_plan, deadlock,
-101,623 states). The fill credit is one, so the fill buffer entry keeps the
+137,674 states). The fill credit is one, so the fill buffer entry keeps the
 credit until its merged requests have left.
 
 1. A miss on line 0 opens a pending-miss record in tracker entry 0. A second
@@ -264,7 +440,7 @@ credit until its merged requests have left.
 
 The fix is to hand the retiring entry straight to the merged request.
 
-Pending-miss records moved by a swap (case 3, cases_record_plan, 257
+Pending-miss records moved by a swap (case 3, cases_record_plan, 392
 states). The plan moves pending-miss records with the frame but does not say
 where they go when the destination tracker is full.
 
@@ -278,7 +454,7 @@ stream starts. No new record can open on a locked frame, so the count is
 exact at that point.
 
 Double-bit error on a clean line whose L1 holds M (case 4, msg_dbe_plan,
-1,319 states). The plan drops a clean line with an uncorrectable error so
+2,837 states). The plan drops a clean line with an uncorrectable error so
 that the next access refetches it.
 
 1. Core 1 reads unique on page 0, misses, and gets the line in M from bank 0.
@@ -291,6 +467,66 @@ that the next access refetches it.
 
 The fix is to evict the bad clean line with back-invalidation instead of
 dropping it.
+
+A homing swap moves a pinned page (mig_victim_plan, 12,931 states). The plan
+names as victim any mapping that is neither pinned nor locked, which looks
+only at the page of the victim entry. A homing swap moves two pages, page Q
+home and the occupant of frame Q to where Q was.
+
+1. Software pins page 2 to bank 0. Bank 1 runs the pin swap and bank 0 gives
+   frame 1, so page 2 (pinned) sits in frame 1 and page 1 in frame 2. Both
+   banks' forward and inverse sets are full.
+2. Bank 0 migrates frame 0 (page 0) to bank 1, which gives frame 2.
+3. The forward change for page 0 at bank 0 is refused, and bank 0 names the
+   victim 1 to 2, because page 1 is not pinned.
+4. The homing swap for page 1 exchanges frames 1 and 2 and moves the pinned
+   page 2 out of bank 0.
+
+The fix, as the swap engine now has it, is that the holder of a pinned
+page's forward entry refuses any change that moves the page, other than the
+page's own pin swap. Such a homing swap is then cancelled before anything is
+locked, and its victim is dropped.
+
+A homing swap from a mapping that has changed (mig_homing_plan, 13,292
+states). This is the remap eviction that forces home a page that is itself a
+migration candidate.
+
+1. Bank 0 migrates page 0 to frame 2 of bank 1 (page 2 comes to frame 0).
+2. Bank 1 asks to migrate frame 2 (page 0) back to bank 0 and waits for its
+   permit.
+3. A pin of page 1 in place needs a forward entry at bank 0, is refused, and
+   names the victim 0 to 2. Bank 0 starts the homing swap of frames 0 and 2
+   and waits for its permit.
+4. Bank 1's migration runs first and sends both pages home.
+5. The homing swap then exchanges frames 0 and 2 as it read them, moves two
+   pages away from home and needs new table entries.
+
+The fix, as the swap engine now has it, is to check the victim again under
+the permit. The initiator drops the homing swap when its own frame holds the
+page already, and the partner refuses it when the fixed frame no longer
+holds the page.
+
+A fill for a record in a quarantined set (msg_quarantine_fill, 160,497
+states, and msg_quarantine_record, 161,544 states). The plan says that
+nothing in a quarantined set is filled, and that a fill which does not match
+an open pending-miss record in an unlocked frame that holds its page gets
+FILL_NACK.
+
+1. Core 0 reads page 0 and misses at bank 0, which opens a pending-miss
+   record and sends MISS to the MSHR.
+2. The swap of frames 0 and 1 locks both frames, and a tag parity error hits
+   the set of frame 0. The record moves to bank 1 with the quarantine flag,
+   and bank 1 quarantines its set.
+3. The MSHR's fill goes to bank 1, the page's new live bank, which refuses
+   it because the set is quarantined. The MSHR looks up the forward table
+   again and sends the fill to bank 1 for ever, and core 0 never gets an
+   answer.
+
+When the record instead stays behind in the bad set with its line
+(msg_quarantine_record), bank 1 has no record and refuses the fill the same
+way. The fix is to move the record with the frame whatever the state of its
+set, and to let a fill that finds its record in a quarantined set close it:
+the requesters get the error flag and the MSHR gets FILL_ACK.
 
 Decisions
 ---------
@@ -358,6 +594,40 @@ for each, and the RTL must follow it.
   retires, one that found the tracker full wakes when any entry retires, and
   one that waits on the eviction buffer wakes when that entry frees. The
   tracker is read in S2, in the cycle it is updated, so no wake-up is lost.
+* Arriving lines. The way that an outgoing line vacates stays reserved for
+  the incoming line of the same index until it is installed, so a fill of
+  another frame cannot take it. An incoming line with neither that way nor a
+  reserved one is evicted with back-invalidation, and the frames unlock only
+  after every such eviction has its write acknowledgment. A line that the
+  partner frame gains after the scan arrives this way (msg_presence).
+* Quarantine in a swap. A line found in a quarantined set stays there and a
+  quarantine flag travels in its place, the partner quarantines its set of
+  the same index once its own line has left, and a line that arrives for a
+  quarantined set is evicted. A pending-miss record moves with its frame
+  whatever the state of its set (msg_quarantine_record).
+* Quarantined sets. A read is answered with the error flag through a tracker
+  entry and waits for its completion ack, and a writeback is answered with
+  WB_ACK and its data is dropped and logged. A fill that finds its record in
+  a quarantined set answers the requesters with the error flag and returns
+  FILL_ACK (msg_quarantine_fill).
+* Refused fills. A FILL_NACK from an unlocked frame that holds the fill's
+  page means the MSHR will send the fill there again for ever. The model
+  stops with an error on it, and the RTL must assert against it.
+* Occupant under the permit. A placement request, a pin and a homing swap
+  read their frame's occupant, and a homing swap where its page lives, only
+  once the permit is held, because until then another swap can move the
+  page.
+* Pinned pages (mig_victim_plan). A victim is any mapping that is neither
+  pinned nor locked, but a homing swap moves a second page, which can be
+  pinned. The holder of a pinned page's forward entry therefore refuses every
+  change that moves the page, other than its own pin swap, and the swap is
+  cancelled. A holder keeps one victim and names none while it has one.
+* Homing swaps (mig_homing_plan). A homing swap checks its victim once it
+  holds the permit: it is dropped when its own frame already holds the page,
+  and refused when the fixed frame no longer does.
+* One swap per bank. The permit rule that keeps a bank in one swap at a time
+  is what keeps every frame in at most one swap, so the destination's frame
+  choice need not look at other swaps (mig_no_pair_rule).
 
 Rules for the RTL
 -----------------
@@ -391,3 +661,18 @@ Rules for the RTL
 16. Bypass into the decide stage from the write buffer and the S3 write.
 17. Stall issue to a sub-bank whose write buffer could overflow, and drain it
     in cycles without a read.
+18. Keep the way an outgoing line vacates reserved for the incoming line,
+    evict an incoming line that has no vacated or reserved way, and unlock
+    only after those evictions are acknowledged.
+19. Move a pending-miss record with its frame even when its set is
+    quarantined, and quarantine the partner's set of the same index.
+20. Answer a fill whose record sits in a quarantined set with the error flag
+    to its requesters and FILL_ACK to the MSHR, and assert that no unlocked
+    frame that holds a fill's page refuses it.
+21. Read a frame's occupant for a placement request, a pin or a homing swap
+    only under the permit.
+22. Refuse, at its holder, every forward change that moves a pinned page,
+    except the page's own pin swap.
+23. Check a homing swap's victim under its permit, and drop the swap when
+    the page is already home or has moved.
+24. Grant a permit only to a pair of banks that are both out of any swap.

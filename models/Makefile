@@ -31,30 +31,40 @@ SRC_msg_quarantine := zl2_msg.m
 SET_msg_quarantine := SWAP_ENABLE=true QUARANTINE_ENABLE=true DBE_ENABLE=false ACTIVE_PAGES=1 START_MAP=0 EVICT_ENABLE=false DROP_ENABLE=false UPGRADE_ENABLE=false WB_ENABLE=false
 SRC_msg_quarantine_local := zl2_msg.m
 SET_msg_quarantine_local := $(SET_msg_quarantine) PLAN_LOCAL_QUARANTINE=true
+EXPECT_msg_quarantine_local := invariant "no line in two banks" failed
+SRC_msg_quarantine_record := zl2_msg.m
+SET_msg_quarantine_record := $(SET_msg_quarantine) PLAN_QUARANTINE_RECORD=true
+EXPECT_msg_quarantine_record := a fill is refused by the unlocked frame that holds its page
+SRC_msg_quarantine_fill := zl2_msg.m
+SET_msg_quarantine_fill := $(SET_msg_quarantine) PLAN_QUARANTINE_FILL=true
+EXPECT_msg_quarantine_fill := a fill is refused by the unlocked frame that holds its page
 SRC_mig := zl2_mig.m
 SET_mig := FRAMES_PER_BANK=3 FWD_WAYS=2 INV_WAYS=2 MAX_MOVES=3 MAX_PINS=1
 SRC_mig_victim_plan := zl2_mig.m
 SET_mig_victim_plan := PLAN_VICTIM=true
+EXPECT_mig_victim_plan := a swap moves a pinned page
 SRC_mig_homing_plan := zl2_mig.m
 SET_mig_homing_plan := PLAN_HOMING_EARLY=true
+EXPECT_mig_homing_plan := a homing swap needs table space
 SRC_mig_no_pair_rule := zl2_mig.m
 SET_mig_no_pair_rule := PAIR_RULE=false
-SRC_msg_quarantine_record := zl2_msg.m
-SET_msg_quarantine_record := $(SET_msg_quarantine) PLAN_QUARANTINE_RECORD=true
-SRC_msg_quarantine_fill := zl2_msg.m
-SET_msg_quarantine_fill := $(SET_msg_quarantine) PLAN_QUARANTINE_FILL=true
+EXPECT_mig_no_pair_rule := a frame is in two swaps
 SRC_msg_dbe_plan := zl2_msg.m
 SET_msg_dbe_plan := SWAP_ENABLE=false DBE_ENABLE=true ACTIVE_PAGES=1 START_MAP=2 PLAN_DBE_DROP=true
+EXPECT_msg_dbe_plan := invariant "inclusion" failed
 SRC_pipe := zl2_pipe.m
 SET_pipe := ATOMIC=false MERGE_ENABLE=false SWAP_ENABLE=false
 SRC_pipe_bypass_plan := zl2_pipe.m
 SET_pipe_bypass_plan := ATOMIC=false MERGE_ENABLE=false SWAP_ENABLE=false PLAN_BYPASS=true
+EXPECT_pipe_bypass_plan := read after write sees an old tag or directory state
 SRC_cases := zl2_pipe.m
 SET_cases := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true
 SRC_cases_fill_plan := zl2_pipe.m
 SET_cases_fill_plan := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true PLAN_FILL_ENTRY=true
+EXPECT_cases_fill_plan := deadlock
 SRC_cases_record_plan := zl2_pipe.m
 SET_cases_record_plan := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true PLAN_RECORD_MOVE=true
+EXPECT_cases_record_plan := swap stream waits under lock for a tracker entry
 
 .PHONY: all plan-cases clean
 .SECONDARY:
@@ -93,22 +103,25 @@ $(BUILD)/%.bin: $(BUILD)/%.c
 $(BUILD)/%.pass: $(BUILD)/%.bin
 	@rm -f $@
 	@start=$$(date +%s); TIMEFORMAT=%U; \
-	{ time ( ulimit -t $(LIMIT); exec $< ) > $(BUILD)/$*.log 2>&1; } 2> $(BUILD)/$*.cpu; status=$$?; \
+	{ time { ( ulimit -t $(LIMIT); exec $< ) > $(BUILD)/$*.log 2>&1; }; } 2> $(BUILD)/$*.cpu; status=$$?; \
 	end=$$(date +%s); \
 	states=$$(grep -o '[0-9]* states' $(BUILD)/$*.log | tail -1); \
-	echo "$*: exit $$status, $$states, $$(cut -d. -f1 $(BUILD)/$*.cpu) s CPU, $$((end - start)) s"; \
+	echo "$*: exit $$status, $$states, $$(tail -1 $(BUILD)/$*.cpu | cut -d. -f1) s CPU, $$((end - start)) s"; \
 	if [ $$status -gt 128 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
 	grep -q 'No error found' $(BUILD)/$*.log || { tail -60 $(BUILD)/$*.log; exit 1; }; \
 	[ $$status -eq 0 ] || exit 1; \
 	touch $@
 
-# A plan case passes when the model finds the expected error.
+# A plan case passes when the model finds the error it is expected to find.
 $(BUILD)/%.fail: $(BUILD)/%.bin
 	@rm -f $@
 	@( ulimit -t $(LIMIT); exec $< ) > $(BUILD)/$*.log 2>&1; status=$$?; \
 	if [ $$status -gt 128 ]; then echo "$*: did not finish in $(LIMIT) s"; exit 1; fi; \
 	if grep -q 'No error found' $(BUILD)/$*.log; then echo "$*: no counterexample"; exit 1; fi; \
-	echo "$*: $$(sed -n '/error trace for the error:/{n;n;p;q}' $(BUILD)/$*.log | tr -d '\t')"; \
+	grep -A2 'error trace for the error:' $(BUILD)/$*.log | grep -qF '$(EXPECT_$*)' \
+	  || { echo "$*: not the expected error ($(EXPECT_$*))"; exit 1; }; \
+	states=$$(grep -o '[0-9]* states' $(BUILD)/$*.log | tail -1); \
+	echo "$*: $$(sed -n '/error trace for the error:/{n;n;p;q}' $(BUILD)/$*.log | tr -d '\t'), $$states"; \
 	touch $@
 
 clean:

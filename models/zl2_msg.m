@@ -1530,7 +1530,7 @@ ruleset b: Bank do
   ==>
   begin
     alias tr: transfer[Partner(b)] do
-      if banks[b].tracker.busy != B_NONE then
+      if tr.miss_open & banks[b].tracker.busy != B_NONE then
         error "no tracker entry for the moved record";
       endif;
       if tr.quarantine then
