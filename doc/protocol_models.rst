@@ -238,7 +238,8 @@ pin swap each run.
      - three frames per bank, two ways per table, three migrations and a pin
      - what the model leaves out
    * - mig_victim_plan
-     - two frames and one way per table, victims chosen as the plan says
+     - two frames and one way per table, victims as the plan says and no
+       refusal of a change that moves a pinned page
      - must fail: a homing swap moves a pinned page
    * - mig_homing_plan
      - two frames and one way per table, a homing swap that reads its frames
@@ -247,7 +248,7 @@ pin swap each run.
    * - mig_no_pair_rule
      - two frames and one way per table, permits without the rule that a
        bank is in one swap at a time
-     - expected to fail: two swaps pick the same frame
+     - must fail: two swaps pick the same frame
 
 Pipeline model
 --------------
