@@ -78,9 +78,9 @@ Targets
        ejection path and zl2_mem -129.5 ps. zl2_csr passes
        (doc/synthesis.rst)
    * - cluster stop timed with its agent and banks
-     - not measured: the linked run of make synth (syn/time_cluster.sh) did
-       not get past the wrapper in this landing's run, and the repeated run
-       had not finished when the results were written
+     - the injection ready paths pass (+87.6 ps), and the bypass ejection
+       into a bank's ingress fails by 125.4 ps (syn/time_cluster.sh, run by
+       hand after make synth stopped at the wrapper, doc/synthesis.rst)
 
 Weaknesses found
 ----------------

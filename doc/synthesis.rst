@@ -268,11 +268,32 @@ Cluster stop with its endpoints
 ``syn/time_cluster.sh`` links cluster stop 1 with the agent and the two
 banks. In this landing's ``make synth`` it stopped at the wrapper, because
 ``syn/synth_unit.sh`` returned an error when the wrapper, which holds only
-black boxes, had no standard cell to report. The script was fixed and the
-linked run started again, but it had not finished when these results were
-written (OpenSTA on two banks, an agent and a stop, on a machine loaded
-about seven times over), so the stop has no figure with its real endpoints
-yet (doc/known_issues.rst).
+black boxes, had no standard cell to report. After the fix we ran the script
+again by hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``) on
+the netlists of the runs above. The linked design has the bank's own worst
+path (-4706.0 ps), and the paths that cross the stop are as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - worst path
+     - depth
+     - slack (ps)
+   * - through an injection ready of the stop
+     - a queue count in the stop (6 cells) to ``m_ring_mig_ready`` of the
+       agent, through the map-update probe select, the remap cache (24
+       cells) and the table (18 cells)
+     - 50
+     - +87.6
+   * - through an ejection valid of the stop
+     - a bypass queue head in the stop (37 cells, through the bypass pick)
+       to the ingress of bank 1 (21 cells)
+     - 55
+     - -125.4
+
+With real endpoints the injection side now passes. The ejection side fails
+by 125.4 ps for the same reason as the stop on its own.
 
 Ring stop
 ---------
@@ -392,7 +413,8 @@ so that a request owns both probe ports in every cycle that does not yield,
 and the others use them in the yield cycle. It has not been made or
 measured.
 
-The ring stop fails on the bypass ejection path described above. The
+The ring stop fails on the bypass ejection path described above, by 173.0 ps
+on its own and by 125.4 ps into a bank's ingress. The
 bypass pick depends only on the queue state and the incoming slots, so it
 can be computed a cycle ahead, which we have not done yet.
 
