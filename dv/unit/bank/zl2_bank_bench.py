@@ -685,10 +685,12 @@ class BankBench:
         dut.cfg_ctrl.value = 0xE | 0x8
         dut.cfg_thresh.value = 0
         dut.cfg_rate_cap.value = 256
-        # No proximity table or bank loads here, so a shared trigger waits in placement
-        dut.load_vector.value = 0
-        dut.prox_rsp_valid.value = 0
-        dut.prox_rsp_entry.value = 0
+        # No arbiter, proximity table or register block here: a trigger's swap
+        # never gets its permit, and no pin or page query arrives
+        for name in ("arb_rsp_valid", "arb_rsp_ok", "load_vector", "prox_rsp_valid", "prox_rsp_entry",
+                     "s_pin_valid", "s_pin_unpin", "s_pin_page", "s_pin_bank", "s_query_valid",
+                     "s_query_page"):
+            getattr(dut, name).value = 0
 
     def check_reset_outputs(self):
         for lane in LANES:
