@@ -29,7 +29,7 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-.PHONY: help lint test elab model mutants synth-unit $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint test elab model mutants synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every shipped build"
@@ -37,6 +37,7 @@ help:
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       protocol model checks in models/"
 	@echo "make mutants     fault injection runs for the enabled units"
+	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
 	@echo "FILELIST and TOP choose another source list and top for lint and elab"
 	@echo "Builds (NUM_BANKS BANK_BYTES RING_DATA_W):"
@@ -69,6 +70,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 model:
 	$(MAKE) -C models
+
+perf-migration:
+	ZL2_SLOW=1 $(PYTHON) -m pytest -q -s -rxX dv/top/test_perf_migration.py
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py

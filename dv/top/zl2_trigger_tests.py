@@ -1,0 +1,270 @@
+"""Top-level cocotb tests of the migration triggers: counters, placement and the swap engine's start."""
+
+import json
+import os
+import random
+
+import cocotb
+
+from bench import Bench
+from model import registers as regs
+from zl2_top_tests import page_in_bank
+
+SEED = int(os.environ.get("ZL2_SEED", "1"))
+
+CTRL_MIGRATE = 1 << 0
+CTRL_SOLO = 1 << 1
+CTRL_SHARER = 1 << 2
+CTRL_SCRUB = 1 << 3
+
+QUIET = {"rdat_stall": 0.0, "rsp_stall": 0.0, "snp_stall": 0.0, "req_gap": 0.0, "wdat_gap": 0.0,
+         "snoop_delay": 0, "data_delay": 0, "axi_stall": 0.0, "hints": 0.0}
+
+
+async def new_bench(dut, pages=(), **options):
+    bench = Bench(dut, SEED, **options)
+    await bench.start(memory_pages=pages)
+    bench.model.history = []
+    return bench
+
+
+async def bank_counters(bench, offset):
+    return [await bench.reg_read(regs.bank_register(bank, offset)) for bank in range(bench.geometry.num_banks)]
+
+
+def thresh(t1, t2):
+    return (t2 << 8) | t1
+
+
+def remote_page(bench, core, index=0):
+    """A page whose OS home is a bank of another cluster than the core's."""
+    geometry = bench.geometry
+    cluster = core // 2
+    home = next(bank for bank in range(geometry.num_banks) if bank // 2 != cluster)
+    return page_in_bank(bench, home, index * geometry.page_sets), home
+
+
+async def hammer(bench, core, page, lines=8, rounds=4):
+    """Loads of several lines of the page from one core, each line evicted again so the next load
+    reaches the L2."""
+    for _ in range(rounds):
+        for line in range(lines):
+            address = page << 12 | line << 6
+            await bench.access(core, "load", address)
+            await bench.access(core, "evict", address)
+
+
+async def write_lines(bench, core, page, lines=8):
+    for line in range(lines):
+        address = page << 12 | line << 6
+        await bench.access(core, "store", address, bench.rng.randbytes(64))
+        await bench.access(core, "evict", address)
+
+
+async def read_back(bench, core, page, lines=8):
+    await bench.read_back([page << 12 | line << 6 for line in range(lines)], core_index=core)
+
+
+@cocotb.test()
+async def test_disabled_no_move(dut):
+    """Triggers with migration disabled: the arbiter refuses every request and no page moves."""
+    bench = await new_bench(dut, **QUIET)
+    page, home = remote_page(bench, 0)
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    await write_lines(bench, 0, page)
+    await hammer(bench, 0, page)
+    await bench.clk_cycles(500)
+    status = await bench.reg_read(regs.STATUS)
+    if status & regs.STATUS_MIGRATING:
+        bench.fail(f"STATUS {status:#x} shows a migration with migration disabled")
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if any(migrations):
+        bench.fail(f"BANK_MIGRATIONS {migrations} with migration disabled")
+    cancels = await bank_counters(bench, regs.BANK_CANCELS)
+    # The page's single remote sharer fires the solo trigger, which the arbiter refuses
+    if cancels[home] == 0:
+        bench.fail(f"BANK_CANCELS {cancels}: no refused request at the page's bank {home}")
+    answer = await bench.map_query(page)
+    if answer.moved or answer.frame != page:
+        bench.fail(f"page {page:#x} mapped to {answer.frame:#x} with migration disabled")
+    await read_back(bench, 0, page)
+    await bench.drain()
+    bench.finish("trigger_disabled")
+
+
+@cocotb.test()
+async def test_solo_trigger_asks_permit(dut):
+    """A remote cluster reading a private page starts a swap: the arbiter grants a permit."""
+    bench = await new_bench(dut, **QUIET)
+    page, home = remote_page(bench, 0)
+    await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    await write_lines(bench, 0, page, lines=2)
+    seen = False
+    for _ in range(40):
+        status = await bench.reg_read(regs.STATUS)
+        if status & regs.STATUS_MIGRATING:
+            seen = True
+            break
+        await bench.access(0, "load", page << 12 | 5 << 6)
+        await bench.access(0, "evict", page << 12 | 5 << 6)
+    if not seen:
+        bench.fail(f"no permit seen in STATUS after a remote cluster read page {page:#x} of bank {home}")
+    bench.finish("trigger_permit")
+
+
+@cocotb.test()
+async def test_solo_trigger_moves_page(dut):
+    """A remote cluster hammering a private page moves it to one of its own banks, data unchanged."""
+    bench = await new_bench(dut, **QUIET)
+    page, home = remote_page(bench, 0)
+    cluster_banks = {0, 1}
+    await write_lines(bench, 0, page)
+    before = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    await hammer(bench, 0, page)
+    await bench.migration_idle()
+    answers = await bench.sync_maps([page])
+    frame = answers[page].frame
+    bank = bench.model.pages.bank_of_frame(frame)
+    if bank not in cluster_banks:
+        bench.fail(f"page {page:#x} of bank {home} is in frame {frame:#x} (bank {bank}), "
+                   f"expected a bank of cluster 0")
+    after = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if after[home] <= before[home] or after[bank] <= before[bank]:
+        bench.fail(f"BANK_MIGRATIONS {before} before, {after} after the move")
+    await read_back(bench, 0, page)
+    await read_back(bench, 2, page)
+    await bench.drain()
+    bench.finish("trigger_move")
+
+
+@cocotb.test()
+async def test_thresholds_mid_traffic(dut):
+    """T1 and T2 written while two clusters share a page: sharer triggers start and stop with them.
+
+    Only the sharer trigger is enabled, and at four banks every bank is a
+    candidate, so every sharer trigger is cancelled by placement and counted
+    in BANK_CANCELS of the page's bank without asking for a permit.
+    """
+    bench = await new_bench(dut, **QUIET)
+    page, home = remote_page(bench, 0)
+    addresses = [page << 12 | line << 6 for line in range(6)]
+    # T1 = 0 never fires: the gap between the two largest counters is never below 0
+    await bench.reg_write(regs.THRESH, thresh(0, 0))
+    await bench.reg_write(regs.CTRL, CTRL_SHARER | CTRL_SCRUB)
+    base = await bank_counters(bench, regs.BANK_CANCELS)
+    bench.random_traffic(addresses, cores=[0, 2], rate=0.2, stores=0.3, evictions=0.3)
+    await bench.clk_cycles(3000)
+    quiet = await bank_counters(bench, regs.BANK_CANCELS)
+    if quiet != base:
+        bench.fail(f"BANK_CANCELS {base} rose to {quiet} with T1 = 0")
+
+    # T1 = 63: the sharer trigger fires once the accesses since the last sharer exceed T2 = 0
+    await bench.reg_write(regs.THRESH, thresh(63, 0))
+    await bench.clk_cycles(3000)
+    firing = await bank_counters(bench, regs.BANK_CANCELS)
+    if firing[home] <= quiet[home]:
+        bench.fail(f"BANK_CANCELS of bank {home} stayed at {firing[home]} with T1 = 63, T2 = 0")
+    if any(firing[bank] != quiet[bank] for bank in range(bench.geometry.num_banks) if bank != home):
+        bench.fail(f"BANK_CANCELS {quiet} to {firing}: cancels away from the page's bank {home}")
+
+    # T2 = 255: the accesses since the last sharer joined never exceed it
+    await bench.reg_write(regs.THRESH, thresh(63, 255))
+    await bench.clk_cycles(200)
+    held = await bank_counters(bench, regs.BANK_CANCELS)
+    await bench.clk_cycles(3000)
+    stopped = await bank_counters(bench, regs.BANK_CANCELS)
+    if stopped != held:
+        bench.fail(f"BANK_CANCELS {held} rose to {stopped} with T2 = 255")
+
+    bench.stop_traffic()
+    await bench.drain()
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if any(migrations):
+        bench.fail(f"BANK_MIGRATIONS {migrations} with migration disabled")
+    await read_back(bench, 0, page, lines=6)
+    bench.finish("trigger_thresholds")
+
+
+# Migration pays off
+
+PERF_CYCLES = int(os.environ.get("ZL2_PERF_CYCLES", "100000"))
+PRIVATE_PAGES = 4
+SHARED_PAGES = 8
+PRIVATE_SHARE = 0.8
+
+
+def perf_traffic(bench, rng, rate=0.3, stores=0.3, evictions=0.3, max_outstanding=8):
+    """Private pages per core at random home banks plus a set shared by every core."""
+    geometry = bench.geometry
+    lines = range(0, 64, 4)
+    private = []
+    used = set()
+    for _core in bench.cores:
+        pages = []
+        while len(pages) < PRIVATE_PAGES:
+            page = page_in_bank(bench, rng.randrange(geometry.num_banks), rng.randrange(64) * geometry.page_sets)
+            if page not in used:
+                used.add(page)
+                pages.append(page)
+        private.append([page << 12 | line << 6 for page in pages for line in lines])
+    shared = []
+    while len(shared) < SHARED_PAGES:
+        page = page_in_bank(bench, rng.randrange(geometry.num_banks), (64 + rng.randrange(64)) * geometry.page_sets)
+        if page not in used:
+            used.add(page)
+            shared.append(page)
+    shared = [page << 12 | line << 6 for page in shared for line in lines]
+
+    def step():
+        for index, core in enumerate(bench.cores):
+            if rng.random() >= rate or core.outstanding() >= max_outstanding:
+                continue
+            choice = rng.random()
+            if choice < evictions:
+                held = core.held_lines()
+                if held:
+                    core.evict(rng.choice(held) << 6)
+                continue
+            pool = private[index] if rng.random() < PRIVATE_SHARE else shared
+            address = rng.choice(pool)
+            if not core.can_start(address >> 6):
+                continue
+            if choice < evictions + stores:
+                core.store(address)
+            else:
+                core.load(address)
+
+    bench.traffic = step
+    return sorted(used)
+
+
+@cocotb.test()
+async def test_local_share(dut):
+    """Local share of L2 hits after the perf traffic, with migration as ZL2_MIGRATE says."""
+    migrate = os.environ.get("ZL2_MIGRATE", "1") == "1"
+    bench = await new_bench(dut, cycle_limit=PERF_CYCLES + 200000, request_age=50000, **QUIET)
+    ctrl = CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB | (CTRL_MIGRATE if migrate else 0)
+    await bench.reg_write(regs.CTRL, ctrl)
+    rng = random.Random(SEED)
+    start = bench.cycle
+    perf_traffic(bench, rng)
+    while bench.cycle - start < PERF_CYCLES:
+        await bench.clk_cycles(1000)
+    local = await bank_counters(bench, regs.BANK_LOCAL_HITS)
+    remote = await bank_counters(bench, regs.BANK_REMOTE_HITS)
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    cancels = await bank_counters(bench, regs.BANK_CANCELS)
+    bench.stop_traffic()
+    hits = sum(local) + sum(remote)
+    share = sum(local) / hits if hits else 0.0
+    figures = {"migration": migrate, "cycles": bench.cycle - start, "local_hits": sum(local),
+               "remote_hits": sum(remote), "local_share": share, "migrations": sum(migrations) // 2,
+               "cancels": sum(cancels)}
+    dut._log.info(f"local share {100 * share:.1f} percent, {figures}")
+    out = os.environ.get("ZL2_OUT", ".")
+    with open(os.path.join(out, f"local_share_{int(migrate)}.json"), "w") as handle:
+        handle.write(json.dumps(figures, indent=1, sort_keys=True))
+    if hits == 0:
+        bench.fail("no L2 hits in the perf traffic")
+    bench.finish(f"local_share_{int(migrate)}")
