@@ -408,11 +408,12 @@ and the next map broadcast fixes core 3's entry.
 Migration
 ---------
 
-Migration is designed as below. The counters (zl2_heat), the swap engine
-(zl2_mig), the line mover (zl2_mig_xfer) and the migration arbiter
-(zl2_mig_arb) sit in the bank and the top. The placement logic (zl2_place)
-is built and unit-tested but not instantiated, and the tag pipeline does not
-yet report accesses to the counters or serve the line mover's operations, so
+Migration is designed as below. The counters (zl2_heat), the placement
+logic (zl2_place), the swap engine (zl2_mig) and the line mover
+(zl2_mig_xfer) sit in every bank, and the migration arbiter (zl2_mig_arb)
+and the proximity table (zl2_prox) once in the top. The tag pipeline reports
+its accesses to the counters, whose triggers reach the swap engine through
+placement. The pipeline does not yet serve the line mover's operations, so
 at the top level a pin that only sets or clears the pin bit completes, and a
 swap that must move lines waits at its first scan (doc/known_issues.rst).
 
@@ -429,7 +430,7 @@ when the page has one sharer or the maximum less the second maximum is at
 least T1, and the requester is the maximum cluster.
 
 A solo page goes to the less loaded of the requester's two local banks. For a
-shared page, a proximity table indexed by the cluster sharer vector
+shared page, the chip's proximity table indexed by the cluster sharer vector
 (2^clusters entries, built by a Verilog constant function) gives the four
 banks with the lowest summed ring distance to the sharers. The migration is
 cancelled if the page's current bank is among them, and otherwise goes to the
@@ -675,11 +676,22 @@ clock at the slow corner with 0.14 ns to spare in about 5,800 flops
 paths account for 3,328 of those flops.
 
 An access takes the issue slot in the cycle it arrives and is never held
-back. Counter commands (hx_rd, hx_wr, hx_pin) wait in a four-entry queue and
-are issued in order in cycles without an access. A frame choice is taken
-(fc_ready) only in a cycle with no access and an empty queue. During a swap
-the engine takes tag pipeline slots for its own operations, and those cycles
-carry no access, so the commands of a swap find free slots.
+back, with one exception below. Counter commands (hx_rd, hx_wr, hx_pin) wait
+in a four-entry queue and are issued in order in cycles without an access. A
+frame choice is taken (fc_ready) only in a cycle with no access and an empty
+queue. During a swap the engine takes tag pipeline slots for its own
+operations, and those cycles carry no access, so the commands of a swap
+usually find free slots at once.
+
+The hx ports have no ready, so the wait is bounded instead. When the queue's
+head command or a frame choice has waited eight cycles in a row behind
+accesses, it takes the ninth cycle's slot and the access of that cycle is
+dropped from the counts. A dropped access only delays a trigger by one
+access, so the counters need no replay. A command is therefore issued at
+most nine cycles after it reaches the head of the queue, and with the queue
+full a frame choice waits at most 45 cycles. For example, with an access in
+every cycle an hx_rd issued in cycle 0 takes the slot in cycle 8 and is
+answered in cycle 10.
 
 The entry has the layout below, from bit 0 up, on the hx ports and in MIG_HEAT
 payloads alike. The RAM keeps every field except valid and pin. Parity is even
@@ -774,24 +786,57 @@ entry among the unpinned entries of that set, named by its tag, page set and
 bank. If all 16 are pinned, or the entry has a parity error, the answer is no
 frame. The choice reserves nothing, because the swap engine locks the frame.
 
-zl2_place takes a trigger only when it holds no other, that is when no
-proximity lookup is under way and no request waits for mv_ready. It drops
-any other trigger, and a later access to the page triggers again. The first
-stage reads the proximity entry for the sharer vector and the second picks
-the destination from the loads in that cycle, so mv_valid rises two cycles
-after the trigger and holds until mv_ready. On a tie in load, a solo page
-goes to the even bank of the pair and a shared page to the earlier candidate
-of the table entry, which lists the four banks by summed distance and then by
-bank number. A cancelled migration raises cancel_valid for one cycle instead,
-which counts in BANK_CANCELS.
+zl2_place takes a trigger only when it holds no other, that is from the
+trigger until its cancellation or until the swap engine has taken its
+request. It drops any other trigger, and a later access to the page
+triggers again. A solo page needs no table, so its candidates are known in
+the cycle after the trigger, the destination is picked from the loads of
+that cycle and mv_valid rises two cycles after the trigger. It holds until
+mv_ready. On a tie in load, a solo page goes to the even bank of the pair and
+a shared page to the earlier candidate of the table entry, which lists the
+four banks by summed distance and then by bank number. A cancelled migration
+raises cancel_valid for one cycle instead, which counts in BANK_CANCELS
+beside the swap engine's own cancellations.
 
-The proximity table is a localparam built by a constant function and indexed
-by the registered sharer vector, so it is synthesized as logic and takes no
-SRAM. For example, in the full build sharers C0 and C7 give banks 0, 1, 14
-and 15 (summed distance 2 each), and sharers C1 and C4 give banks 2 to 5
-(distance 4, which banks 2 to 9 share, so the lower banks win). In the
-four-bank build all four banks are candidates for every sharer vector, so
-every sharer-mode migration is cancelled there.
+The chip has one proximity table (zl2_prox in zl2_top), and every bank's
+zl2_place looks its shared pages up there. The table is a registered ROM,
+built by the same kind of constant function from ring distance and indexed
+by the sharer vector. A bank raises prox_req_valid with the sharer vector
+and holds both until prox_rsp_valid returns the four candidates on the
+shared prox_rsp_entry bus. zl2_prox registers every bank's request as it
+arrives, grants one per cycle round-robin, reads the table in the next
+cycle and registers the answer, so no path crosses the chip in one cycle.
+A granted bank stays masked until its request has dropped. Without
+contention a shared page's cancellation or request comes six cycles after
+the trigger, and each other bank asking at the same time can add a cycle,
+so the wait is at most NUM_BANKS + 5 cycles. Triggers are rare next to
+accesses, so we accept that latency for one table per chip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port (bank side)
+     - width
+     - meaning
+   * - prox_req_valid
+     - 1
+     - a lookup, held until answered
+   * - prox_req_sharers
+     - NUM_CLUSTERS
+     - the sharer vector, stable while prox_req_valid is high
+   * - prox_rsp_valid
+     - 1
+     - the answer to this bank, one-cycle pulse
+   * - prox_rsp_entry
+     - PROX_ENTRY_W
+     - four candidate banks, BANK_W bits each, the nearest in the low bits,
+       shared by all banks
+
+For example, in the full build sharers C0 and C7 give banks 0, 1, 14 and 15
+(summed distance 2 each), and sharers C1 and C4 give banks 2 to 5 (distance
+4, which banks 2 to 9 share, so the lower banks win). In the four-bank build
+all four banks are candidates for every sharer vector, so every sharer-mode
+migration is cancelled there.
 
 Errors
 ------
@@ -878,6 +923,8 @@ swapping bank within 8 cycles.
 The counter, remap and placement tables must stay within 3 percent of a
 bank's SRAM bits. We count a bank's SRAM as its data bits without check bits,
 plus its tag entries and pseudo-LRU bits, and the tables per bank as below.
+The proximity table exists once per chip, so each bank carries
+1/NUM_BANKS of it.
 The entry widths are the TAG_ENTRY_W, FWD_ENTRY_W, INV_ENTRY_W, HEAT_ENTRY_W
 and PROX_ENTRY_W localparams of zl2_defs.vh.
 
@@ -895,79 +942,76 @@ and PROX_ENTRY_W localparams of zl2_defs.vh.
    * - counter entry
      - valid + TAG_W + 6 per cluster + 6 + 6 + CLUSTER_W + NUM_CLUSTERS
        + 8 + pin + parity, with 15 pseudo-LRU bits per counter set
-   * - proximity table
-     - none in SRAM; a constant of 2^NUM_CLUSTERS x 4 candidates x BANK_W
-       bits, synthesized as logic in every zl2_place
+   * - proximity entry
+     - 4 candidates x BANK_W, 2^NUM_CLUSTERS entries per chip
 
 The counter table keeps all its fields but valid and pin in RAM, and the
 valid, pin and pseudo-LRU bits in flops, which the count includes. The
-storage test of ``make test`` (dv/unit/storage, test_storage_within_limit
-and test_storage_sweep) computes these from the parameters with the same
-localparams, prints them and fails above 3 percent. It gave these figures.
-The last column adds the proximity constant as if it were stored, to show
-what keeping it in logic saves.
+proximity table is a registered ROM in zl2_prox and is counted like a
+stored table all the same. The storage test of ``make test``
+(dv/unit/storage, test_storage_within_limit and test_storage_sweep)
+computes these from the parameters with the same localparams, prints them
+and fails above 3 percent. It gave these figures.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - bank SRAM bits
-     - tables
+     - tables per bank
+     - of which proximity
      - share
-     - share with the proximity constant
    * - full
      - 18,282,496
-     - 170,464
-     - 0.93 %
-     - 0.95 %
+     - 170,720
+     - 256
+     - 0.934 %
    * - migration performance
      - 2,268,928
-     - 65,148
-     - 2.87 %
-     - 2.88 %
+     - 65,172
+     - 24
+     - 2.872 %
    * - make pnr
      - 566,208
-     - 16,863
-     - 2.98 %
-     - 2.98 %
+     - 16,871
+     - 8
+     - 2.980 %
    * - sweep, 4 banks of 64 KiB
      - 566,208
-     - 16,863
-     - 2.98 %
-     - 2.98 %
+     - 16,871
+     - 8
+     - 2.980 %
    * - sweep, 4 banks of 256 KiB
      - 2,256,640
-     - 65,276
-     - 2.89 %
-     - 2.89 %
+     - 65,284
+     - 8
+     - 2.893 %
    * - sweep, 8 banks of 64 KiB
      - 569,280
-     - 16,831
-     - 2.96 %
-     - 2.99 %
+     - 16,855
+     - 24
+     - 2.961 %
    * - sweep, 16 banks of 64 KiB
      - 576,448
-     - 17,023
-     - 2.95 %
-     - 3.66 %
+     - 17,279
+     - 256
+     - 2.997 %
    * - sweep, 16 banks of 128 KiB
      - 1,150,848
-     - 33,502
-     - 2.91 %
-     - 3.27 %
+     - 33,758
+     - 256
+     - 2.933 %
    * - sweep, 16 banks of 256 KiB
      - 2,297,600
-     - 65,916
-     - 2.87 %
-     - 3.05 %
+     - 66,172
+     - 256
+     - 2.880 %
 
-The make pnr build is only just inside the limit, so any field added to these
-tables must be costed there first. A proximity table stored in every bank
-would put the three 16-bank sweep points at small banks over the limit. As
-logic it costs little, because the table is a constant. The whole zl2_place
-of the full build, load comparison included, came to 1,047 ASAP7 cells (123
-square microns) and met the 2.5 ns clock with 0.6 ns to spare
-(``make synth-unit UNIT=zl2_place``).
+The make pnr build and the 16-bank build of 64 KiB banks are only just inside
+the limit, so any field added to these tables must be costed there first. A
+proximity table in every bank would put the three 16-bank sweep points at
+small banks over the limit (3.66, 3.27 and 3.05 percent), which is why the
+chip keeps a single copy.
 
 The smaller buffers use these default sizes.
 

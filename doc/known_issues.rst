@@ -13,18 +13,16 @@ Features not built
 
    * - item
      - reason and effect
-   * - placement (zl2_place) and access events
-     - zl2_place is unit-tested but not instantiated, and the tag pipeline
-       does not report accesses to zl2_heat, so no trigger fires and no
-       migration starts on its own. zl2_mig's placement port is tied off in
-       the bank
    * - swaps at the top level
      - zl2_mig, zl2_mig_arb and the pin and query registers are in the top,
        but a swap that must move lines waits at its first scan, because the
        tag pipeline does not serve the line mover yet (next row). A pin
-       command that needs a swap therefore stays BUSY. Pins and unpins of a
-       page in the bank that holds it, page queries, the permits and the
-       table changes run end to end only in the swap engine's unit bench
+       command that needs a swap therefore stays BUSY, and with CTRL bit 0
+       set the first trigger of a bank starts a swap that keeps its permit
+       for good (test_trigger_move in dv/top/test_top_trigger.py, an
+       expected failure). Pins and unpins of a page in the bank that holds
+       it, page queries, the permits and the table changes run end to end
+       only in the swap engine's unit bench
    * - engine operations in the tag pipeline
      - the line mover (zl2_mig_xfer) is built and tested in its own bench
        against a model of the pipeline, but the pipeline does not yet take
@@ -73,7 +71,11 @@ Targets
        test_r1_farthest_pair and test_r3_sixteen_parked in
        dv/top/test_top_mig.py) and wait for the swap engine
    * - at least 75 percent local hits with migration
-     - not measurable until migration exists
+     - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
+       runs the traffic on the migration build with and without migration
+       and is marked as an expected failure, because no swap finishes at
+       the top while the tag pipeline does not serve the line mover. It has
+       not been run to the end yet
    * - CI within ten minutes
      - not met: ``bash .ci/run`` took 38 minutes on 8 cores shared with other
        jobs, 22 of them in ``make test``
@@ -183,14 +185,14 @@ Weaknesses found
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a
        migration. Only the rate cap and the arbiter hold such requests back
-   * - counter commands wait for free slots
-     - hx_rd, hx_wr, hx_pin and the frame choice go only in cycles without an
-       access. The wait has no bound if the bank delivers an access every
-       cycle, and a fifth command queued meanwhile is lost (the zl2_heat
-       checker flags it)
    * - triggers dropped while zl2_place is busy
-     - a trigger that arrives while a request waits for the swap engine is
-       dropped and not counted. The page triggers again on a later access
+     - a trigger that arrives while a proximity lookup runs or a request
+       waits for the swap engine is dropped and not counted. The page
+       triggers again on a later access
+   * - accesses dropped from the counts
+     - a counter command or frame choice that has waited eight cycles behind
+       accesses takes the slot, and that cycle's access is not counted. The
+       counters then lag by one access, which can delay a trigger by one
    * - sharer-mode migration at four banks
      - every bank is among the four candidates, so every sharer-mode
        migration is cancelled in the four-bank builds

@@ -273,7 +273,7 @@ Bank events
 -----------
 
 Besides its ring messages, a bank reports every demand request it serves as
-the live bank on an access-event output, which the page counters will take.
+the live bank on an access-event output, which the bank's page counters take.
 A read shared, read unique, upgrade or writeback gives exactly one event, in
 the cycle its tag pass commits. A stale request gives its event only when it
 comes back to the bank where the page lives, and a request answered with
@@ -534,8 +534,12 @@ zl2_heat and zl2_place to zl2_mig:
      - valid counter entries, to zl2_mig_arb
 
 zl2_heat takes the access events of the tag pipeline (acc_valid, acc_cpn,
-acc_core, acc_hit) and the configuration (CTRL, THRESH). zl2_place takes
-the load vector broadcast by the arbiter.
+acc_core, acc_hit) and the configuration (CTRL, THRESH), and its triggers
+(trig_*) go to zl2_place. zl2_place takes the load vector broadcast by the
+arbiter and looks shared pages up in the chip's proximity table (zl2_prox in
+zl2_top) through its prox_req and prox_rsp ports, described in
+doc/architecture.rst. Its cancellations count in BANK_CANCELS with the swap
+engine's.
 
 zl2_mig to zl2_mig_arb (one set per bank b, at bit b or bits [b*W +: W]):
 

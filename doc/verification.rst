@@ -622,6 +622,67 @@ random_pins_seed<n> gives the pin outcomes and the longest service time of a
 request to a page while it was swapped. No figure has been measured yet,
 because the swap engine is not integrated.
 
+Migration trigger tests
+-----------------------
+
+These tests follow a trigger from the tag pipeline's access events through
+the counters, placement and the swap engine to the arbiter, on the 4-bank
+build of 64 KiB banks that the page migration tests also use (one build for
+both). They are in dv/top/zl2_trigger_tests.py with pytest entries in
+dv/top/test_top_trigger.py. Core 0 (cluster 0) reads a private page whose
+OS home is bank 2 of cluster 1, and each line is evicted after its load so
+that the next load reaches the L2 again.
+
+.. code-block:: sh
+
+   python3 -m pytest -q -rxX dv/top/test_top_trigger.py
+
+This run gave one pass (test_trigger_path) and one expected failure
+(test_trigger_move) in 58 minutes on a shared 8-core machine, nearly all of
+it compiling the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_disabled_no_move (test_trigger_path)
+     - with CTRL 0xE the solo trigger fires and the arbiter refuses the
+       request; BANK_CANCELS of bank 2 rises, STATUS bit 1 stays low,
+       BANK_MIGRATIONS stays 0, MAP_QUERY gives the page's own frame and
+       the data reads back unchanged
+     - passed
+   * - test_solo_trigger_asks_permit (test_trigger_path)
+     - with CTRL 0xF the same reads make the swap engine ask for a permit,
+       which STATUS bit 1 shows within 40 loads
+     - passed
+   * - test_thresholds_mid_traffic (test_trigger_path)
+     - cores 0 and 2 share a page with only the sharer trigger enabled, so
+       placement cancels every trigger at four banks; THRESH is rewritten
+       during the traffic: T1 = 0 gives no cancellation, T1 = 63 with T2 = 0
+       gives cancellations at the page's bank only, T2 = 255 stops them; no
+       migration and the data read back
+     - passed
+   * - test_solo_trigger_moves_page (test_trigger_move)
+     - with CTRL 0xF the page must move to bank 0 or 1, as MAP_QUERY and
+       BANK_MIGRATIONS of both banks show, with its data unchanged from
+       cores of both clusters
+     - expected failure: STATUS bit 1 stays high for 20,000 cycles, because
+       the swap waits at its first scan
+
+The migration-pays-off measurement, ``make perf-migration``
+(dv/top/test_perf_migration.py), runs the migration build (8 banks of 256
+KiB) twice with the same seed, once with CTRL 0xE and once with 0xF. Every
+core keeps four private pages at random home banks and shares eight pages
+with all others, and 80 percent of its accesses go to its private pages.
+After 100,000 cycles it reads BANK_LOCAL_HITS and BANK_REMOTE_HITS of every
+bank and prints the local share of both runs. The local share with
+migration must be at least 75 percent. The entry is an expected failure while swaps
+cannot finish at the top, and it has not been run to the end yet, so no
+figure is given.
+
 Planned swap tests
 ------------------
 

@@ -60,7 +60,8 @@ doc/known_issues.rst.
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| storage of the migration tables, full / migration / make pnr build | 3 % of bank SRAM | 0.95 / 2.88 / 2.98 % | `make test` (dv/unit/storage) |
+| storage of the migration tables, full / migration / make pnr build, one proximity table per chip | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 % (every sweep point within 3 %) | `make test` (dv/unit/storage) |
+| local share of L2 hits after 100,000 cycles, migration build, migration enabled / disabled | 75 % with migration | not measured yet | `make perf-migration` (dv/top/test_perf_migration.py) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.97 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 6 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop, and stop bypass, at zero load | one register per hop | 1 cycle each | `make test` (dv/unit/ring) |
@@ -87,6 +88,7 @@ compile order, with rtl/include on the include path.
 | `make model` | the rumur protocol models (outside CI) |
 | `make mutants` | the mutation runs of the enabled units |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
+| `make perf-migration` | local share of L2 hits in the migration build, with and without migration |
 
 The test command is `make test`. `.ci/run` installs the Python packages it
 needs (cocotb 2.1, cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest,
