@@ -29,11 +29,7 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-<<<<<<< HEAD
-.PHONY: help lint test elab model mutants synth synth-unit $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
-=======
-.PHONY: help lint test elab model mutants synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
->>>>>>> prox
+.PHONY: help lint test elab model mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every shipped build"
@@ -41,11 +37,8 @@ help:
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       protocol model checks in models/"
 	@echo "make mutants     fault injection runs for the enabled units"
-<<<<<<< HEAD
 	@echo "make synth       synthesis and timing of every unique module of the full build"
-=======
 	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
->>>>>>> prox
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
 	@echo "FILELIST and TOP choose another source list and top for lint and elab"
 	@echo "Builds (NUM_BANKS BANK_BYTES RING_DATA_W):"
