@@ -529,7 +529,11 @@ frame choice, counter replacement or remap victim choice moves it until an
 unpin (PIN_CMD with bit 8) clears the pin bit. Pinning a page to the bank
 that already holds it only sets the bit. A pin that cannot complete ends with
 FAILED and its cause, sets IRQ_STATUS bit 6, and leaves the page where it was
-and unpinned. Only one pin command runs at a time.
+with its pin bit as before. Only one pin command runs at a time. An unpin
+ignores the bank field and ends with DONE, also for a page that was not
+pinned. A pin refused for table space (cause 4) has made the full table set
+name a victim mapping, which is sent home by a homing swap, so software can
+retry the pin once STATUS bit 1 has fallen.
 
 A write to MAP_QUERY looks the page up at its OS home bank, and MAP_RESULT
 and MAP_FRAME give the answer once MAP_RESULT.DONE is set. The answer is
@@ -567,8 +571,12 @@ progress, because their registers are in the clk domain. The pin runs to its
 end, and PIN_STATUS shows the outcome at the first read after presetn rises.
 A MAP_QUERY write abandoned by the pclk reset still completes its lookup.
 
-A swap changes no data, state or order that a core can see. An
-uncorrectable data error found on a line while it moves is treated as on any
+A swap changes no data and no order that a core can see, and an L1 keeps
+its copies across it. The one exception is a line that finds no way in the
+destination set (the set gained lines after the presence exchange). It is
+evicted with back-invalidation, exactly as a capacity eviction would be, so
+the L1 copies of that line are invalidated and a dirty one is written back
+first. An uncorrectable data error found on a line while it moves is treated as on any
 read. A dirty line arrives poisoned, so every later read of it returns
 m_rdat_err. A clean line is invalidated in every L1 that holds it (an L1 copy
 in M is written back) and the next request for it reads memory again. Both
