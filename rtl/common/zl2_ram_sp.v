@@ -4,10 +4,13 @@
 // 4,096 bits is tiled from the ASAP7 fakeram7 macro whose tiles, counted with
 // their 2 um placement halo, take the least area. The macros have no write
 // mask, so a tile column holds whole slices of every word and the spare top
-// bits of the last column are written as zero.
+// bits of the last column are written as zero. With INPUT_REG set, every
+// macro row gets its own register stage in front of its macros, which adds a
+// cycle to every access.
 module zl2_ram_sp #(
     parameter WIDTH = 64,
-    parameter DEPTH = 256
+    parameter DEPTH = 256,
+    parameter INPUT_REG = 0
 ) (
     input clk,
     input en,
@@ -88,6 +91,8 @@ module zl2_ram_sp #(
       wire [ROW_W-1:0] tile_row = wide_addr[MACRO_ADDR_W+:ROW_W];
       wire [PADDED_W-1:0] padded_wdata;
       wire [PADDED_W-1:0] row_rdata[0:ROWS-1];
+      wire macro_read;
+      wire [ROW_W-1:0] macro_read_row;
       reg [ROW_W-1:0] read_row_reg;
 
       assign padded_wdata[WIDTH-1:0] = wdata;
@@ -95,19 +100,74 @@ module zl2_ram_sp #(
         assign padded_wdata[PADDED_W-1:WIDTH] = {(PADDED_W - WIDTH) {1'b0}};
       end
 
+      // Read row at the macros
+      if (INPUT_REG) begin : g_read_stage
+        reg read_stage_reg;
+        reg [ROW_W-1:0] read_stage_row_reg;
+
+        always @(posedge clk) begin
+          read_stage_reg <= en && !we;
+          if (en && !we) begin
+            read_stage_row_reg <= tile_row;
+          end
+        end
+
+        assign macro_read = read_stage_reg;
+        assign macro_read_row = read_stage_row_reg;
+      end else begin : g_read_direct
+        assign macro_read = en && !we;
+        assign macro_read_row = tile_row;
+      end
+
       always @(posedge clk) begin
-        if (en && !we) begin
-          read_row_reg <= tile_row;
+        if (macro_read) begin
+          read_row_reg <= macro_read_row;
         end
       end
 
       assign rdata = row_rdata[read_row_reg][WIDTH-1:0];
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        wire tile_ce = en && tile_row == row;
+        wire row_hit = en && tile_row == row;
+        wire tile_ce;
+        wire tile_we;
+        wire [MACRO_ADDR_W-1:0] row_addr;
+        wire [PADDED_W-1:0] row_wdata;
+
+        // Each row keeps its own copy of the controls, address and data, so
+        // no net drives more than one row of macro pins. The enable copy has
+        // no reset and is cleared by any cycle with en low, so the user must
+        // hold en low during reset.
+        if (INPUT_REG) begin : g_stage
+          reg ce_reg;
+          reg we_reg;
+          reg [MACRO_ADDR_W-1:0] addr_reg;
+          reg [PADDED_W-1:0] wdata_reg;
+
+          always @(posedge clk) begin
+            ce_reg <= row_hit;
+            if (row_hit) begin
+              we_reg   <= we;
+              addr_reg <= tile_addr;
+            end
+            if (row_hit && we) begin
+              wdata_reg <= padded_wdata;
+            end
+          end
+
+          assign tile_ce   = ce_reg;
+          assign tile_we   = we_reg;
+          assign row_addr  = addr_reg;
+          assign row_wdata = wdata_reg;
+        end else begin : g_direct
+          assign tile_ce   = row_hit;
+          assign tile_we   = we;
+          assign row_addr  = tile_addr;
+          assign row_wdata = padded_wdata;
+        end
 
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          wire [MACRO_W-1:0] tile_wdata = padded_wdata[col*MACRO_W+:MACRO_W];
+          wire [MACRO_W-1:0] tile_wdata = row_wdata[col*MACRO_W+:MACRO_W];
           wire [MACRO_W-1:0] tile_rdata;
 
           assign row_rdata[row][col*MACRO_W+:MACRO_W] = tile_rdata;
@@ -117,8 +177,8 @@ module zl2_ram_sp #(
               fakeram7_2048x39 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -127,8 +187,8 @@ module zl2_ram_sp #(
               fakeram7_256x256 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -137,8 +197,8 @@ module zl2_ram_sp #(
               fakeram7_64x256 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -147,8 +207,8 @@ module zl2_ram_sp #(
               fakeram7_128x64 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -157,8 +217,8 @@ module zl2_ram_sp #(
               fakeram7_256x32 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -167,8 +227,8 @@ module zl2_ram_sp #(
               fakeram7_256x34 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -177,8 +237,8 @@ module zl2_ram_sp #(
               fakeram7_64x28 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -187,8 +247,8 @@ module zl2_ram_sp #(
               fakeram7_64x25 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -198,8 +258,8 @@ module zl2_ram_sp #(
               fakeram7_64x21 u_macro (
                   .clk(clk),
                   .ce_in(tile_ce),
-                  .we_in(we),
-                  .addr_in(tile_addr),
+                  .we_in(tile_we),
+                  .addr_in(row_addr),
                   .wd_in(tile_wdata),
                   .rd_out(tile_rdata)
               );
@@ -208,14 +268,47 @@ module zl2_ram_sp #(
         end
       end
     end else begin : g_flops
+      wire array_en;
+      wire array_we;
+      wire [ADDR_W-1:0] array_addr;
+      wire [WIDTH-1:0] array_wdata;
+
+      if (INPUT_REG) begin : g_stage
+        reg en_reg;
+        reg we_reg;
+        reg [ADDR_W-1:0] addr_reg;
+        reg [WIDTH-1:0] wdata_reg;
+
+        always @(posedge clk) begin
+          en_reg <= en;
+          if (en) begin
+            we_reg   <= we;
+            addr_reg <= addr;
+          end
+          if (en && we) begin
+            wdata_reg <= wdata;
+          end
+        end
+
+        assign array_en = en_reg;
+        assign array_we = we_reg;
+        assign array_addr = addr_reg;
+        assign array_wdata = wdata_reg;
+      end else begin : g_direct
+        assign array_en = en;
+        assign array_we = we;
+        assign array_addr = addr;
+        assign array_wdata = wdata;
+      end
+
       assign rdata = rdata_reg;
 
       always @(posedge clk) begin
-        if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
+        if (array_en) begin
+          if (array_we) begin
+            mem[array_addr] <= array_wdata;
           end else begin
-            rdata_reg <= mem[addr];
+            rdata_reg <= mem[array_addr];
           end
         end
       end

@@ -1,8 +1,10 @@
 """RAM wrappers against a dictionary of written words."""
 
+import os
 import random
 
 import cocotb
+import pytest
 
 from common_bench import build_and_run, rtl, sample, settle, start_clock
 
@@ -15,8 +17,9 @@ CYCLES = 8000
 async def ram_sp_random(dut):
     rng = random.Random(51)
     start_clock(dut, CYCLES + 100)
+    latency = 1 + int(os.environ["RAM_INPUT_REG"])
     contents = {}
-    pending = None
+    pending = [None] * latency
     reads = 0
     for cycle in range(CYCLES):
         await settle(dut)
@@ -30,16 +33,18 @@ async def ram_sp_random(dut):
         dut.wdata.value = data
         await sample()
 
-        # Read launched last cycle
-        if pending is not None:
-            assert int(dut.rdata.value) == pending, f"cycle {cycle}: rdata"
+        # Read launched latency cycles ago
+        expected = pending.pop(0)
+        if expected is not None:
+            assert int(dut.rdata.value) == expected, f"cycle {cycle}: rdata"
             reads += 1
 
-        pending = None
+        launched = None
         if enable and write:
             contents[address] = data
         elif enable and address in contents:
-            pending = contents[address]
+            launched = contents[address]
+        pending.append(launched)
     assert reads > CYCLES // 4
 
 
@@ -80,14 +85,15 @@ async def ram_1r1w_random(dut):
     assert reads > CYCLES // 4 and collisions > 100
 
 
-def test_common_ram_sp():
+@pytest.mark.parametrize("input_reg", [0, 1])
+def test_common_ram_sp(input_reg):
     build_and_run(
-        "common_ram_sp",
+        f"common_ram_sp_{input_reg}",
         "zl2_ram_sp",
         rtl("zl2_ram_sp.v"),
         "test_common_ram",
-        parameters={"WIDTH": WIDTH, "DEPTH": DEPTH},
-        extra_env={"COCOTB_TEST_FILTER": "ram_sp_random"},
+        parameters={"WIDTH": WIDTH, "DEPTH": DEPTH, "INPUT_REG": input_reg},
+        extra_env={"COCOTB_TEST_FILTER": "ram_sp_random", "RAM_INPUT_REG": str(input_reg)},
     )
 
 
