@@ -47,11 +47,11 @@ module zl2_data_checker #(
   // Fixed read latency
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> ##2 rd_rsp_valid);
+      rd_valid |-> ##3 rd_rsp_valid);
 
   a_no_spurious_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rsp_valid |-> $past(rd_valid, 2));
+      rd_rsp_valid |-> $past(rd_valid, 3));
 
   // Response flags
   a_flags_with_response :

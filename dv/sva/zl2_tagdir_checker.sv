@@ -59,7 +59,7 @@ module zl2_tagdir_checker #(
 
   `include "zl2_defs.vh"
 
-  localparam DAT_DEPTH = 6;
+  localparam DAT_DEPTH = 7;
 
   // One operation enters the pipeline per cycle
   a_one_pick :
@@ -103,12 +103,13 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && wr_valid |-> rd_set[0] != wr_set[0]);
 
-  // The remap and data answers that C and E rely on arrive two cycles later
+  // The remap answer that C relies on arrives two cycles later, and the data
+  // answer that F relies on three cycles later
   a_remap_latency :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> ##2 lk_rsp_valid);
 
   a_data_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##2 rd_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##3 rd_rsp_valid);
 
   // A quarantined set stays quarantined until reset
   a_quarantine_sticks :

@@ -1,9 +1,11 @@
 // Bank data array.
 // The array is two set-interleaved halves on single-port RAMs, picked by set
 // bit 0, so a read and a write to different halves go in one cycle. Every
-// 64-bit word carries a SECDED code, and a read is corrected on its way out
-// two cycles later. A corrected line can be queued for a scrub write, which
-// takes a cycle where its half is otherwise unused.
+// access is registered in front of each macro row and reaches the RAM one
+// cycle later. Every 64-bit word carries a SECDED code, and a read is
+// corrected on its way out three cycles after the request. A corrected line
+// can be queued for a scrub write, which takes a cycle where its half is
+// otherwise unused.
 module zl2_data #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -93,7 +95,8 @@ module zl2_data #(
       wire wr_here = wr_valid && wr_half == h;
       wire scrub_here = scrub_issue && scrub_head_half == h;
 
-      assign half_en[h] = rd_here || wr_here || scrub_here;
+      // Held low in reset, which clears the RAM's row enables
+      assign half_en[h] = rst_n && (rd_here || wr_here || scrub_here);
       assign half_we[h] = wr_here || scrub_here;
       assign half_wdata_raw[h] = wr_here ? wr_data : scrub_data_reg[0];
       assign half_addr[h] = rd_here ? {rd_set[SET_W-1:1], rd_way}
@@ -109,7 +112,8 @@ module zl2_data #(
 
       zl2_ram_sp #(
           .WIDTH(LINE_ECC_BITS),
-          .DEPTH(HALF_DEPTH)
+          .DEPTH(HALF_DEPTH),
+          .INPUT_REG(1)
       ) u_ram (
           .clk  (clk),
           .en   (half_en[h]),
@@ -121,7 +125,27 @@ module zl2_data #(
     end
   endgenerate
 
-  // Read stage 1, RAM output
+  // Read stage 1, RAM access
+  reg rd_issue_valid_reg;
+  reg rd_issue_half_reg;
+  reg [LINE_ID_W-1:0] rd_issue_line_reg;
+  reg wr_issue_valid_reg;
+  reg [LINE_ID_W-1:0] wr_issue_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_issue_valid_reg <= 1'b0;
+      wr_issue_valid_reg <= 1'b0;
+    end else begin
+      rd_issue_valid_reg <= rd_valid;
+      wr_issue_valid_reg <= wr_valid;
+    end
+    rd_issue_half_reg <= rd_half;
+    rd_issue_line_reg <= rd_line;
+    wr_issue_line_reg <= wr_line;
+  end
+
+  // Read stage 2, RAM output
   reg rd_stage_valid_reg;
   reg rd_stage_half_reg;
   reg [LINE_ID_W-1:0] rd_stage_line_reg;
@@ -130,10 +154,10 @@ module zl2_data #(
     if (!rst_n) begin
       rd_stage_valid_reg <= 1'b0;
     end else begin
-      rd_stage_valid_reg <= rd_valid;
+      rd_stage_valid_reg <= rd_issue_valid_reg;
     end
-    rd_stage_half_reg <= rd_half;
-    rd_stage_line_reg <= rd_line;
+    rd_stage_half_reg <= rd_issue_half_reg;
+    rd_stage_line_reg <= rd_issue_line_reg;
   end
 
   // Correction
@@ -158,9 +182,11 @@ module zl2_data #(
   wire rd_uncorrectable = |word_uncorrectable;
   wire rd_corrected = |word_corrected && !rd_uncorrectable;
 
-  // A write to the line one cycle after its read would be overwritten by the scrub.
+  // A write to the line one or two cycles after its read would be overwritten
+  // by the scrub.
   wire scrub_offer = rd_stage_valid_reg && rd_corrected && scrub_enable
-      && !(wr_valid && wr_line == rd_stage_line_reg);
+      && !(wr_valid && wr_line == rd_stage_line_reg)
+      && !(wr_issue_valid_reg && wr_issue_line_reg == rd_stage_line_reg);
 
   // Read response
   reg rsp_valid_reg;

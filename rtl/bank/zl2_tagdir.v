@@ -172,7 +172,7 @@ module zl2_tagdir #(
   localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
   localparam LAND_W = $clog2(TRACKER_ENTRIES + NUM_BANKS);
   localparam LAND_ENTRIES = 1 << LAND_W;
-  localparam DAT_DEPTH = 6;
+  localparam DAT_DEPTH = 7;
   localparam DAT_COUNT_W = $clog2(DAT_DEPTH + 1);
   localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
   localparam SNOOP_KIND_BIT = 4;

@@ -66,7 +66,7 @@ module zl2_tagdir_egress #(
 
   localparam TRK_W = 4;
   localparam EV_W = 3;
-  localparam DAT_DEPTH = 6;
+  localparam DAT_DEPTH = 7;
   localparam DAT_COUNT_W = $clog2(DAT_DEPTH + 1);
   localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
   localparam SNOOP_KIND_BIT = 4;

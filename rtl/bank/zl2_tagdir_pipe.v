@@ -1,6 +1,6 @@
 // Tag pipeline behind the scheduler. B reads the tag word, C decodes the ways
 // and picks a victim (zl2_tagdir_victim), makes the directory decision
-// (zl2_tagdir_decide) and writes the tags, and D and E move the line data
+// (zl2_tagdir_decide) and writes the tags, and D to F move the line data
 // (zl2_tagdir_readout). Nothing stalls after the pick, so C hands anything it
 // cannot finish back to its source, which offers it again later.
 module zl2_tagdir_pipe #(
@@ -415,8 +415,9 @@ module zl2_tagdir_pipe #(
   // Repair register and data stages
   wire d_data;
   wire e_data;
-  wire e_err_valid;
-  wire [LINE_ADDR_W-1:0] e_err_addr;
+  wire f_data;
+  wire f_err_valid;
+  wire [LINE_ADDR_W-1:0] f_err_addr;
   wire ecc_valid;
   wire [WAY_W-1:0] ecc_way;
   wire [LINE_ADDR_W-1:0] ecc_addr;
@@ -467,6 +468,7 @@ module zl2_tagdir_pipe #(
       .c_data(c_valid_reg && c_may_data_reg),
       .d_data(d_data),
       .e_data(e_data),
+      .f_data(f_data),
       .ecc_valid(ecc_valid),
       .ecc_addr(ecc_addr),
       .ecc_cpn(ecc_cpn),
@@ -873,7 +875,7 @@ module zl2_tagdir_pipe #(
       ? TRACKER_ENTRIES[LAND_W-1:0] + {{(LAND_W - FILL_IDX_W) {1'b0}}, c_src_reg[FILL_IDX_W-1:0]}
       : {{(LAND_W - TRK_W) {1'b0}}, c_tracker_reg};
 
-  // D and E stages
+  // D, E and F stages
   zl2_tagdir_readout #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -902,6 +904,7 @@ module zl2_tagdir_pipe #(
       .c_link(dec_link_valid),
       .d_data(d_data),
       .e_data(e_data),
+      .f_data(f_data),
       .ecc_take(pick_ecc),
       .ecc_decided(c_valid_reg && c_kind_reg == K_ECC),
       .ecc_done(c_valid_reg && c_kind_reg == K_ECC && dec_ecc_done),
@@ -928,8 +931,8 @@ module zl2_tagdir_pipe #(
       .ev_data_valid(ev_data_valid),
       .ev_data_index(ev_data_index),
       .ev_data_line(ev_data_line),
-      .e_err_valid(e_err_valid),
-      .e_err_addr(e_err_addr)
+      .f_err_valid(f_err_valid),
+      .f_err_addr(f_err_addr)
   );
 
   // Events
@@ -944,8 +947,8 @@ module zl2_tagdir_pipe #(
   assign acc_hit = dec_access_hit;
   assign event_parity = parity_new;
 
-  assign err_valid = event_parity || e_err_valid;
+  assign err_valid = event_parity || f_err_valid;
   assign err_cause = event_parity ? 4'd1 : 4'd0;
-  assign err_addr = event_parity ? c_addr_reg : e_err_addr;
+  assign err_addr = event_parity ? c_addr_reg : f_err_addr;
 
 endmodule

@@ -1,5 +1,6 @@
 // Data stages of the tag pipeline. D writes the data array, from the landing
-// buffer, and E sends the read data or a victim's line. A read that finds an
+// buffer, E waits for the array, whose inputs are registered in front of the
+// macros, and F sends the read data or a victim's line. A read that finds an
 // uncorrectable error is captured in the repair register, which offers one
 // repair pass at a time to the scheduler.
 module zl2_tagdir_readout #(
@@ -30,6 +31,7 @@ module zl2_tagdir_readout #(
     c_link,
     d_data,
     e_data,
+    f_data,
     ecc_take,
     ecc_decided,
     ecc_done,
@@ -56,8 +58,8 @@ module zl2_tagdir_readout #(
     ev_data_valid,
     ev_data_index,
     ev_data_line,
-    e_err_valid,
-    e_err_addr
+    f_err_valid,
+    f_err_addr
 );
 
   `include "zl2_defs.vh"
@@ -90,6 +92,7 @@ module zl2_tagdir_readout #(
   // Data in flight, for the scheduler
   output d_data;
   output e_data;
+  output f_data;
   // Repair register
   input ecc_take;
   input ecc_decided;
@@ -119,8 +122,8 @@ module zl2_tagdir_readout #(
   output ev_data_valid;
   output [EV_W-1:0] ev_data_index;
   output [LINE_BITS-1:0] ev_data_line;
-  output e_err_valid;
-  output [LINE_ADDR_W-1:0] e_err_addr;
+  output f_err_valid;
+  output [LINE_ADDR_W-1:0] f_err_addr;
 
   reg d_valid_reg;
   reg d_data_reg;
@@ -159,6 +162,24 @@ module zl2_tagdir_readout #(
   reg e_link_reg;
   reg [LINE_BITS-1:0] e_land_line_reg;
 
+  reg f_valid_reg;
+  reg f_data_reg;
+  reg f_from_land_reg;
+  reg f_victim_reg;
+  reg [EV_W-1:0] f_victim_index_reg;
+  reg [WAY_W-1:0] f_way_reg;
+  reg [CORE_W-1:0] f_core_reg;
+  reg [TXN_W-1:0] f_txn_reg;
+  reg [LINE_ADDR_W-1:0] f_addr_reg;
+  reg [CPN_W-1:0] f_cpn_reg;
+  reg [STATE_W-1:0] f_grant_reg;
+  reg f_err_reg;
+  reg f_check_ecc_reg;
+  reg f_dirty_reg;
+  reg [TRK_W-1:0] f_tracker_reg;
+  reg f_link_reg;
+  reg [LINE_BITS-1:0] f_land_line_reg;
+
   // Uncorrectable-error repair, one line at a time
   reg ecc_valid_reg;
   reg ecc_armed_reg;
@@ -174,9 +195,11 @@ module zl2_tagdir_readout #(
 
 
   // ECC repair register. A clean line read for a requester is taken over
-  // with the requester, whose read data is then held back.
-  wire ecc_capture = e_valid_reg && e_check_ecc_reg && rd_rsp_uncorrectable && !ecc_valid_reg;
-  wire ecc_takes_requester = ecc_capture && !e_dirty_reg && e_data_reg;
+  // with the requester, whose read data is then held back. The register takes
+  // a new line already in the cycle its repair pass finishes at C.
+  wire ecc_free = !ecc_valid_reg || ecc_done;
+  wire ecc_capture = f_valid_reg && f_check_ecc_reg && rd_rsp_uncorrectable && ecc_free;
+  wire ecc_takes_requester = ecc_capture && !f_dirty_reg && f_data_reg;
 
   // One repair pass at a time. A second pass picked before the first has
   // decided would find the line gone and answer the requester twice.
@@ -210,14 +233,14 @@ module zl2_tagdir_readout #(
       end
     end
     if (ecc_capture) begin
-      ecc_way_reg <= e_way_reg;
-      ecc_addr_reg <= e_addr_reg;
-      ecc_cpn_reg <= e_cpn_reg;
+      ecc_way_reg <= f_way_reg;
+      ecc_addr_reg <= f_addr_reg;
+      ecc_cpn_reg <= f_cpn_reg;
       ecc_requester_reg <= ecc_takes_requester;
-      ecc_core_reg <= e_core_reg;
-      ecc_txn_reg <= e_txn_reg;
-      ecc_tracker_reg <= e_tracker_reg;
-      ecc_link_reg <= e_link_reg;
+      ecc_core_reg <= f_core_reg;
+      ecc_txn_reg <= f_txn_reg;
+      ecc_tracker_reg <= f_tracker_reg;
+      ecc_link_reg <= f_link_reg;
     end
   end
 
@@ -253,7 +276,7 @@ module zl2_tagdir_readout #(
   assign wr_way = d_way_reg;
   assign wr_data = land_rd_line;
 
-  // E: read data and response
+  // E: array access
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -279,20 +302,47 @@ module zl2_tagdir_readout #(
     e_land_line_reg <= land_rd_line;
   end
 
-  wire e_uncorrectable = e_check_ecc_reg && rd_rsp_uncorrectable;
-  wire [LINE_BITS-1:0] e_line = e_from_land_reg ? e_land_line_reg : rd_rsp_data;
+  // F: read data and response
 
-  assign dat_push_valid = e_valid_reg && e_data_reg && !ecc_takes_requester;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f_valid_reg <= 1'b0;
+    end else begin
+      f_valid_reg <= e_valid_reg;
+    end
+    f_data_reg <= e_data_reg;
+    f_from_land_reg <= e_from_land_reg;
+    f_victim_reg <= e_victim_reg;
+    f_victim_index_reg <= e_victim_index_reg;
+    f_way_reg <= e_way_reg;
+    f_core_reg <= e_core_reg;
+    f_txn_reg <= e_txn_reg;
+    f_addr_reg <= e_addr_reg;
+    f_cpn_reg <= e_cpn_reg;
+    f_grant_reg <= e_grant_reg;
+    f_err_reg <= e_err_reg;
+    f_check_ecc_reg <= e_check_ecc_reg;
+    f_dirty_reg <= e_dirty_reg;
+    f_tracker_reg <= e_tracker_reg;
+    f_link_reg <= e_link_reg;
+    f_land_line_reg <= e_land_line_reg;
+  end
+
+  wire f_uncorrectable = f_check_ecc_reg && rd_rsp_uncorrectable;
+  wire [LINE_BITS-1:0] f_line = f_from_land_reg ? f_land_line_reg : rd_rsp_data;
+
+  assign dat_push_valid = f_valid_reg && f_data_reg && !ecc_takes_requester;
   assign dat_push_entry = {
-    e_core_reg, e_txn_reg, e_addr_reg, e_cpn_reg, e_grant_reg, e_err_reg || e_uncorrectable, e_line
+    f_core_reg, f_txn_reg, f_addr_reg, f_cpn_reg, f_grant_reg, f_err_reg || f_uncorrectable, f_line
   };
 
-  assign ev_data_valid = e_valid_reg && e_victim_reg;
-  assign ev_data_index = e_victim_index_reg;
+  assign ev_data_valid = f_valid_reg && f_victim_reg;
+  assign ev_data_index = f_victim_index_reg;
   assign ev_data_line = rd_rsp_data;
 
   assign d_data = d_valid_reg && d_data_reg;
   assign e_data = e_valid_reg && e_data_reg;
+  assign f_data = f_valid_reg && f_data_reg;
   assign ecc_valid = ecc_valid_reg && ecc_armed_reg && !ecc_pass_reg;
   assign ecc_way = ecc_way_reg;
   assign ecc_addr = ecc_addr_reg;
@@ -302,7 +352,7 @@ module zl2_tagdir_readout #(
   assign ecc_txn = ecc_txn_reg;
   assign ecc_tracker = ecc_tracker_reg;
   assign ecc_link = ecc_link_reg;
-  assign e_err_valid = e_valid_reg && e_uncorrectable;
-  assign e_err_addr = e_addr_reg;
+  assign f_err_valid = f_valid_reg && f_uncorrectable;
+  assign f_err_addr = f_addr_reg;
 
 endmodule

@@ -22,6 +22,7 @@ module zl2_tagdir_sched #(
     c_data,
     d_data,
     e_data,
+    f_data,
     ecc_valid,
     ecc_addr,
     ecc_cpn,
@@ -105,6 +106,7 @@ module zl2_tagdir_sched #(
   input c_data;
   input d_data;
   input e_data;
+  input f_data;
   // Sources
   input ecc_valid;
   input [LINE_ADDR_W-1:0] ecc_addr;
@@ -224,7 +226,7 @@ module zl2_tagdir_sched #(
   wire wbuf_room = {{(8 - WBUF_COUNT_W) {1'b0}}, wbuf_count} + {4'd0, tag_writers}
       + 8'd1 <= WBUF_DEPTH;
   wire [3:0] data_inflight = {3'd0, b_valid_reg && b_may_data_reg}
-      + {3'd0, c_data} + {3'd0, d_data} + {3'd0, e_data};
+      + {3'd0, c_data} + {3'd0, d_data} + {3'd0, e_data} + {3'd0, f_data};
   wire dat_room = {{(8 - DAT_COUNT_W) {1'b0}}, dat_count} + {4'd0, data_inflight}
       + 8'd1 <= DAT_DEPTH;
 

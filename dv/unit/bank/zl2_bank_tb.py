@@ -657,5 +657,7 @@ async def zero_load_latency(dut):
     check(eject_cycle is not None and len(bench.grant_times) > start, "zero-load hit never answered")
     latency = bench.grant_times[start] - eject_cycle
     dut._log.info(f"zero-load hit: read data offered {latency} cycles after ejection")
-    check(latency <= 6, f"zero-load hit took {latency} cycles from ejection to read data")
+    # The bank's share of the 12-cycle local-hit limit is 7 cycles, one more
+    # than before the data array's input registers
+    check(latency <= 7, f"zero-load hit took {latency} cycles from ejection to read data, bank share 7")
     await bench.drain()

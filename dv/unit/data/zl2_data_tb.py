@@ -13,21 +13,33 @@ WORD_BITS = 64
 CODE_BITS = 72
 WORDS = LINE_BITS // WORD_BITS
 SCRUB_SLOTS = 2
+READ_LATENCY = 3
 WATCHDOG_CYCLES = 200000
 
 
 class DataModel:
-    """Cycle model of the data array: line values, injected bit flips and the scrub queue."""
+    """Cycle model of the data array: line values, injected bit flips and the scrub queue.
+
+    An access reaches the RAM one cycle after it is presented, and a read is
+    answered in the cycle after that.
+    """
 
     def __init__(self):
         self.data = {}
         self.flips = {}
         self.scrub = []
+        self.issued_read = None
+        self.issued_writes = []
+        self.issued_wr_line = None
         self.stage = None
         self.responses = []
 
     def reset(self):
+        # Accesses already registered in front of the RAM still complete
+        self.apply_writes()
         self.scrub = []
+        self.issued_read = None
+        self.issued_wr_line = None
         self.stage = None
         self.responses = []
 
@@ -39,6 +51,12 @@ class DataModel:
         corrected = any(c == 1 for c in counts) and not uncorrectable
         return self.data[line], corrected, uncorrectable
 
+    def apply_writes(self):
+        for line, value in self.issued_writes:
+            self.data[line] = value
+            self.flips[line] = set()
+        self.issued_writes = []
+
     def clock(self, rd, wr, scrub_enable):
         """Advance one rising edge with rd = line or None, wr = (line, value) or None."""
         wr_line = wr[0] if wr else None
@@ -48,34 +66,41 @@ class DataModel:
         if wr is not None:
             busy_halves.add(half_of(wr_line))
 
+        # answer from the read at the RAM one cycle ago, offered to the scrub
+        # queue unless the line was written since its request
+        response = None
+        offer = None
+        if self.stage is not None:
+            line, value, corrected, uncorrectable = self.stage
+            response = (line, value, corrected, uncorrectable)
+            written = line in (wr_line, self.issued_wr_line)
+            if corrected and scrub_enable and not written:
+                offer = (line, value)
+        self.responses.append(response)
+
+        # accesses presented last cycle reach the RAM
+        self.stage = None
+        if self.issued_read is not None:
+            self.stage = (self.issued_read,) + self.read_result(self.issued_read)
+        self.apply_writes()
+
         # scrub issue and cancel
         survivors = []
         for index, (line, value) in enumerate(self.scrub):
             if line == wr_line:
                 continue
             if index == 0 and half_of(line) not in busy_halves:
-                self.data[line] = value
-                self.flips[line] = set()
+                self.issued_writes.append((line, value))
                 continue
             survivors.append((line, value))
         self.scrub = survivors
-
-        # offer from the read one cycle old
-        response = None
-        if self.stage is not None:
-            line, value, corrected, uncorrectable = self.stage
-            response = (line, value, corrected, uncorrectable)
-            if corrected and scrub_enable and line != wr_line and len(self.scrub) < SCRUB_SLOTS:
-                self.scrub.append((line, value))
-        self.responses.append(response)
+        if offer is not None and len(self.scrub) < SCRUB_SLOTS:
+            self.scrub.append(offer)
 
         if wr is not None:
-            self.data[wr_line] = wr[1]
-            self.flips[wr_line] = set()
-
-        self.stage = None
-        if rd is not None:
-            self.stage = (rd,) + self.read_result(rd)
+            self.issued_writes.append(wr)
+        self.issued_read = rd
+        self.issued_wr_line = wr_line
 
     def pending(self):
         return len(self.scrub) > 0
@@ -198,13 +223,16 @@ class Bench:
     async def read(self, line, scrub_enable=1):
         """Read line and return (corrected, uncorrectable) once its response is out."""
         await self.step(rd=line, scrub_enable=scrub_enable)
-        await self.step(scrub_enable=scrub_enable)
+        for _ in range(READ_LATENCY - 1):
+            await self.step(scrub_enable=scrub_enable)
         assert int(self.dut.rd_rsp_valid.value) == 1
         return int(self.dut.rd_rsp_corrected.value), int(self.dut.rd_rsp_uncorrectable.value)
 
     async def fill(self, lines):
         for line in lines:
             await self.step(wr=(line, self.random_value()))
+        # the last write reaches the RAM one cycle later
+        await self.step()
 
     def inject(self, line, count):
         """Flip count bits in one random code word of line, in the RAM and in the model."""
@@ -331,14 +359,16 @@ async def scrub_queue_limits(dut):
     assert await bench.read(even[1], scrub_enable=0) == (0, 0)
     assert await bench.read(even[2], scrub_enable=0) == (1, 0), "the third scrub was dropped"
 
-    # a write one cycle after the read of a corrected line blocks its scrub
-    bench.inject(odd, 1)
-    await bench.step(rd=odd)
-    await bench.step(wr=(odd, bench.random_value()))
-    assert int(dut.rd_rsp_corrected.value) == 1
-    await bench.step()
-    assert int(dut.scrub_pending.value) == 0
-    assert await bench.read(odd) == (0, 0)
+    # a write one or two cycles after the read of a corrected line blocks its scrub
+    for delay in (1, 2):
+        bench.inject(odd, 1)
+        await bench.step(rd=odd)
+        for cycle in range(1, READ_LATENCY):
+            await bench.step(wr=(odd, bench.random_value()) if cycle == delay else None)
+        assert int(dut.rd_rsp_corrected.value) == 1
+        await bench.step()
+        assert int(dut.scrub_pending.value) == 0
+        assert await bench.read(odd) == (0, 0)
 
 
 @cocotb.test()
@@ -371,8 +401,8 @@ async def both_halves_one_cycle(dut):
         other = [line for line in pool if half_of(line) != half_of(rd)]
         wr_line = rng.choice(other)
         await bench.step(rd=rd, wr=(wr_line, bench.random_value()))
-    await bench.step()
-    await bench.step()
+    for _ in range(READ_LATENCY):
+        await bench.step()
     assert bench.checked >= 2000
 
 

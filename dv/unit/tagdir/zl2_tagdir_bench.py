@@ -22,7 +22,7 @@ from zl2_bank_flits import (  # noqa: E402
 LANES = ("req", "snp", "rsp", "dat", "home")
 A_FREE, A_READY, A_WAIT_LINE, A_WAIT_ANY, A_WAIT_EVICT = range(5)
 REMAP_LATENCY = 2
-DATA_LATENCY = 2
+DATA_LATENCY = 3
 
 
 class OtherBank:
