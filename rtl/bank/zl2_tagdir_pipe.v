@@ -563,15 +563,16 @@ module zl2_tagdir_pipe #(
 
   // C: decide
 
-  // The op one cycle ahead wrote its set after this op read the buffer
-  reg last_wr_valid_reg;
-  reg [SET_W-1:0] last_wr_set_reg;
+  // The op one cycle ahead wrote its set after this op read the buffer. The
+  // sets are compared while this op is at B, because a compare at C would sit
+  // in front of the whole decision.
+  reg last_wr_hit_reg;
   reg [SET_WORD_W-1:0] last_wr_word_reg;
 
   wire [SET_W-1:0] c_set = set_of(c_addr_reg, c_cpn_reg);
+  wire [SET_W-1:0] b_set = set_of(b_addr, b_cpn);
   wire [TAG_W-1:0] c_tag = tag_of(c_cpn_reg);
-  wire [SET_WORD_W-1:0] c_word = (last_wr_valid_reg && last_wr_set_reg == c_set)
-      ? last_wr_word_reg : c_word_reg;
+  wire [SET_WORD_W-1:0] c_word = last_wr_hit_reg ? last_wr_word_reg : c_word_reg;
 
   // Quarantine flags
   reg [SETS-1:0] quarantine_reg;
@@ -798,11 +799,10 @@ module zl2_tagdir_pipe #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_wr_valid_reg <= 1'b0;
+      last_wr_hit_reg <= 1'b0;
     end else begin
-      last_wr_valid_reg <= tag_wr_valid;
+      last_wr_hit_reg <= tag_wr_valid && b_set == c_set;
     end
-    last_wr_set_reg <= c_set;
     last_wr_word_reg <= new_word;
   end
 
