@@ -337,9 +337,12 @@ the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill or an
 ingress slot and starts the tag and remap reads. Stage B reads the tag word
 and merges it with the write buffer. Stage C decodes the ways, makes the
 directory decision and writes the tag, tracker and queue entries in the same
-cycle. Stage D writes the data array and stage E sends the read data. An
-operation that C cannot finish goes back to its source (a slot action, a fill
-code or a repair retry) and is offered again later.
+cycle, and starts the data read. Stage D writes the data array. The data
+array registers every access in front of its macro rows, so a read started at
+C reaches the macros at D and its corrected line arrives at F, which sends
+the read data or the victim's line. Stage E only carries the operation along.
+An operation that C cannot finish goes back to its source (a slot action, a
+fill code or a repair retry) and is offered again later.
 
 Each module below owns one part of this, and the signals named in the last
 column are the only ones that cross its boundary. Migration hooks are meant to
@@ -366,7 +369,7 @@ operation kind), so the other modules stay as they are.
        pushes, slot and fill outcomes
      - ports of the tag pipeline
    * - zl2_tagdir_readout
-     - stages D and E, uncorrectable-error repair register
+     - stages D, E and F, uncorrectable-error repair register
      - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
        ``ev_data_*`` out
    * - zl2_tagdir_egress
@@ -563,11 +566,11 @@ handshake to the first read-data beat.
      - planned cycles
      - limit
    * - local read hit: agent 1, stop bypass 1, slot and scheduler 2, tags 2,
-       data 2, response and stop 2, agent 1
-     - 11
+       data 3, response and stop 2, agent 1
+     - 12
      - 12
    * - farthest bank, 5 hops each way
-     - 21
+     - 22
      - 28
    * - request to a page being swapped, zero load
      - about 170

@@ -62,7 +62,7 @@ First review
        request per cycle.
      - requirement missed
      - Four set-interleaved sub-banks with a write buffer and read bypass.
-     - bank back_to_back_hits (0.97 per cycle); top test_bank_throughput
+     - bank back_to_back_hits (0.955 per cycle); top test_bank_throughput
        (slow); the 8-cycle measure during a swap is not built yet
    * - R6
      - Two banks homing each other's pages deadlock when MSHRs replay merged

@@ -66,13 +66,24 @@ Targets
    * - 400 MHz on ASAP7
      - not closed; see doc/synthesis.rst
    * - zl2_data macro inputs
-     - -4201.7 ps before placement (``make synth-unit UNIT=zl2_data``). The
-       register stage in front of the macros, with its extra read cycle
-       through the bank pipeline, is not made yet
+     - met before placement only. The macro inputs failed by 4201.7 ps and
+       pass at +896.3 ps with a register stage per macro row
+       (``make synth-unit UNIT=zl2_data``), at the cost of one read cycle.
+       No layout has been run, so wire load and the clock tree are not in
+       these figures
+   * - local read hit within 12 cycles
+     - the register stage adds a cycle, so the bank takes 7 cycles from
+       ejection to read data (dv/unit/bank, zero_load_latency) and the full
+       build is counted at 11 cycles (10 measured before, plus one). The
+       full-build entry (test_top_latency_full) was not rerun. One more cycle
+       anywhere on the path would reach the 12-cycle limit
    * - tag stage C in one cycle
-     - -123.7 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
-       38 cells from a stage C register to the tag write word. Not pipelined
-       yet
+     - -141.9 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
+       from the tracker's busy ways through victim choice to the tag write
+       word, 26 cells with 1000 ps between the unit's port delays. The paths
+       from a stage C register to the tag write word went from -186.0 ps to
+       +95.7 ps once the write-back bypass was compared at B. Looking the
+       tracker up at B is the next step and is not made
 
 Weaknesses found
 ----------------
@@ -92,7 +103,10 @@ Weaknesses found
        if both ring directions eject to that endpoint every cycle
    * - one uncorrectable-error repair at a time
      - a second clean line with a double-bit error found while a repair is
-       running is answered with the error flag and not repaired
+       running is answered with the error flag and not repaired. The tag
+       pipeline bench's ecc_on_hits reads a dirty and a clean bad line at
+       once and passes only because the clean line's read data arrives no
+       earlier than the cycle the dirty line's repair finishes
    * - victims held for inverse parity errors
      - each such victim keeps an eviction buffer entry until a clk reset.
        Victims already in flight when the inverse set is recorded can each

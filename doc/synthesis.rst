@@ -64,6 +64,14 @@ a later use. The Liberty models say nothing about a read and a write of one
 address in the same cycle, so the 1R1W mapping assumes that the old word is
 returned, as in the behavioural model.
 
+``zl2_ram_sp`` has the parameter INPUT_REG. When it is set, each macro row
+gets its own register for the chip enable, write enable, address and write
+data, loaded only when the row is addressed, and the macros take their inputs
+from those registers. A read then returns its data two cycles after the
+request, in the macro build and in the behavioural model alike. Only zl2_data
+sets it. The stage registers have no reset, so the user holds ``en`` low in
+reset, which clears the row enables.
+
 The table lists the arrays that map to macros.
 
 .. list-table::
@@ -146,11 +154,11 @@ square microns and includes the macros. Slack is the worst setup slack.
      - +242.3
      - 0
    * - zl2_data
-     - 31689
+     - 63100
      - 240 fakeram7_2048x39
-     - 808575
-     - -4201.7
-     - -5381582.5
+     - 813894
+     - +896.3
+     - 0
    * - zl2_remap
      - 14332
      - 15 fakeregfile_128x64
@@ -196,20 +204,20 @@ The three worst endpoints of each unit follow.
      - 30
      - +261.7
    * - zl2_data
-     - ``wr_valid``
-     - ``g_half[1].u_ram`` row 4, column 0, ``ce_in``
-     - 11
-     - -4201.7
+     - ``g_half[1].u_ram`` ``read_row_reg[0]``
+     - ``scrub_data_reg[0][481]``
+     - 28
+     - +896.3
    * - zl2_data
-     - ``wr_valid``
-     - ``g_half[1].u_ram`` row 4, column 10, ``ce_in``
-     - 11
-     - -4201.7
+     - ``g_half[1].u_ram`` ``read_row_reg[0]``
+     - ``scrub_data_reg[0][482]``
+     - 28
+     - +896.3
    * - zl2_data
-     - ``wr_valid``
-     - ``g_half[1].u_ram`` row 4, column 11, ``ce_in``
-     - 11
-     - -4201.7
+     - ``g_half[1].u_ram`` ``read_row_reg[0]``
+     - ``scrub_data_reg[0][483]``
+     - 28
+     - +896.3
    * - zl2_remap
      - ``lk_valid``
      - ``inv_ready``
@@ -271,20 +279,25 @@ refused in the lookup cycle instead of the grant cycle. The only change seen
 at the unit's ports is that a retried request leaves one cycle later, which
 its backoff already covers.
 
+zl2_data first failed by 4201.7 ps (TNS -5381582.5 ps, 31689 cells) on the
+inputs of the data macros. In the full build each half is 120 macros in 8
+rows of 15, so every address bit and ``we_in`` drove 120 macro pins and each
+row's ``ce_in`` 15, all from a single gate (3.9 ns on one ``AO21x1``), because
+abc does not see the macro pin loads and builds no buffer tree for them. The
+data array now sets INPUT_REG on its two RAMs, so every row has its own
+register for the enable, write enable, address and write data. Each of those
+registers drives one row of 15 macro pins (75.5 fF), and the worst path into
+a macro pin is now a single register at +2225.8 ps. The cost is about 9,500
+flops (31,400 cells with their load enables and buffers, 5,300 square microns
+beside 808,000 of macros) and one more cycle on every data read, which the
+bank pipeline carries in its stage F (see Bank pipeline below). The worst
+path is now on the read side, from the row select register through the row
+mux and SECDED correction into the scrub queue, 28 cells at +896.3 ps. Timed
+with ``report_checks -from`` the macro instances, the worst path from a macro
+output has +907.2 ps.
+
 What still fails
 ----------------
-
-zl2_data misses timing on the inputs of the data macros. In the full build,
-each half is 120 macros, so every address bit, ``we_in`` and each row's
-``ce_in`` drives 120 or 15 macro pins. The synthesis netlist has no buffer
-tree on those nets, because abc does not see the macro pin loads, and a single
-gate drives them all (3.9 ns on one ``AO21x1``). The read side is not the
-problem. Timed on the same netlist with ``report_checks -from`` the macro
-instances, the worst path from a macro output through the row mux and SECDED
-correction has 984.2 ps of slack (28 cells). The fix is a buffer tree in
-placement, or a register stage in front of the macros. A register stage would
-lengthen the 2-cycle read of zl2_data, on which the bank pipeline relies, so
-it has not been made.
 
 The ring stop fails on paths that enter as a valid and leave as a ready in
 the same cycle. The injection pick of a stop looks at every lane's valid, so
@@ -310,23 +323,57 @@ constraints above.
    :header-rows: 1
 
    * - unit
+     - version
      - cells
      - worst slack (ps)
      - make target
    * - zl2_data
+     - macros driven straight from the bank's inputs
      - 31689
      - -4201.7
      - ``make synth-unit UNIT=zl2_data``
+   * - zl2_data
+     - a register stage per macro row
+     - 63100
+     - +896.3
+     - ``make synth-unit UNIT=zl2_data``
    * - zl2_tagdir_pipe
-     - 25657
-     - -123.7
+     - write-back bypass compared at C
+     - 25782
+     - -186.0
+     - ``make synth-unit UNIT=zl2_tagdir_pipe``
+   * - zl2_tagdir_pipe
+     - write-back bypass compared at B
+     - 25947
+     - -141.9
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
 
-The zl2_data path is the macro input fanout described above, unchanged. The
-worst stage C paths start at a stage C register and end at ``tag_wr_word``
-(the set word written back to the tag array), 38 cells deep. Before the
-held-victim mask and the access events were added, the same run gave 24088
-cells and -178.1 ps.
+The zl2_data change is described under Timing fixes. Its extra cycle moves
+the read data from stage E to a new stage F in zl2_tagdir_readout. The
+scheduler counts F with B to E when it reserves room in the read-data queue,
+and the queue grew from 6 to 7 entries, so that a stream of hits still finds
+room at every pick. A local read hit at zero load therefore takes one cycle
+more than before, 7 cycles in the bank from ejection to read data on the ring
+(dv/unit/bank, zero_load_latency).
+
+Stage C used to start by comparing its set with the set written by the
+operation one cycle ahead, to pick either the word read from the array or
+that operation's new word. The compare and the select's fanout to 736 bits
+took 470 ps before the tag compare could start, and the worst paths ran from
+a stage C address register to ``tag_wr_word`` (the set word written back to
+the tag array), 39 cells at -186.0 ps. The same unit had measured -123.7 ps
+(25657 cells) before stage F and the scheduler's extra count were added.
+Neither is on these paths, and the difference was not looked into. The sets
+are now compared while the operation is at B, and C starts from one
+registered select (``last_wr_hit_reg``). The worst path from a
+register to ``tag_wr_word`` now has +95.7 ps. What still fails is a path from
+the input ``trk_look_busy_ways`` (the tracker's busy ways in the set, looked
+up at C) through the victim choice and the pseudo-LRU update to
+``tag_wr_word``, 26 cells at -141.9 ps. Under the unit's port delays it has
+1000 ps. In the bank it starts at the stage C registers and runs through the
+tracker's set compare, so its slack there is not known until the whole bank
+is timed. Before the held-victim mask and the access events were added, the
+same run gave 24088 cells and -178.1 ps.
 
 Not run
 -------
