@@ -73,10 +73,12 @@ Targets
        these figures
    * - local read hit within 12 cycles
      - the register stage adds a cycle, so the bank takes 7 cycles from
-       ejection to read data (dv/unit/bank, zero_load_latency) and the full
-       build is counted at 11 cycles (10 measured before, plus one). The
-       full-build entry (test_top_latency_full) was not rerun. One more cycle
-       anywhere on the path would reach the 12-cycle limit
+       ejection to read data (dv/unit/bank, zero_load_latency). test_latency,
+       run alone on the test_top_small build (4 banks of 64 KiB), measured
+       11 cycles for a local hit and 13 for the farthest bank (2 hops). The
+       full-build entry (test_top_latency_full), which measured 10 before,
+       was not rerun and is counted at 11. One more cycle anywhere on the
+       path would reach the 12-cycle limit
    * - tag stage C in one cycle
      - -141.9 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
        from the tracker's busy ways through victim choice to the tag write

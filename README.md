@@ -64,7 +64,7 @@ doc/known_issues.rst.
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop, and stop bypass, at zero load | one register per hop | 1 cycle each | `make test` (dv/unit/ring) |
-| local read hit at zero load, full build | 12 cycles | 10 cycles, before the data array's input registers added one | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
+| local read hit at zero load, full build | 12 cycles | 10 cycles, before the data array's input registers added one (11 since, measured at 4 banks of 64 KiB) | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
 | farthest bank (5 hops) at zero load, full build | 28 cycles | 18 cycles, before the data array's input registers added one | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.94 per cycle | `ZL2_SLOW=1 make test` (dv/top, test_top_bank_throughput) |
 | `.ci/run` wall time on 8 cores shared with other jobs | 10 minutes | 38 minutes | `bash .ci/run` |
