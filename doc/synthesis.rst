@@ -109,6 +109,14 @@ hold the word, which is harmless. The Liberty models say nothing about a read
 and a write of one address in the same cycle, so the 1R1W mapping assumes
 that the old word is returned, as in the behavioural model.
 
+``zl2_ram_sp`` has the parameter INPUT_REG. When it is set, each macro row
+gets its own register for the chip enable, write enable, address and write
+data, loaded only when the row is addressed, and the macros take their inputs
+from those registers. A read then returns its data two cycles after the
+request, in the macro build and in the behavioural model alike. Only zl2_data
+sets it. The stage registers have no reset, so the user holds ``en`` low in
+reset, which clears the row enables.
+
 The table lists the arrays that map to macros.
 
 .. list-table::
@@ -191,6 +199,32 @@ summed over every submodule in a run with hierarchy.
      - TNS (ps)
    * - top (glue only)
      - 43
+   * - zl2_agent
+     - 141531
+     - 24 fakeregfile_32x46
+     - 20811
+     - +242.3
+     - 0
+   * - zl2_data
+     - 63100
+     - 240 fakeram7_2048x39
+     - 813894
+     - +896.3
+     - 0
+   * - zl2_remap
+     - 14332
+     - 15 fakeregfile_128x64
+     - 6176
+     - +879.4
+     - 0
+   * - zl2_mshr
+     - 27802
+     - 24 fakeregfile_32x46
+     - 5634
+     - +249.4
+     - 0
+   * - zl2_ring (STOP_ID 1)
+     - 71011
      - none
      - 0.9
      - no path
@@ -373,6 +407,86 @@ queues of two entries, so the RAM wrappers would keep them as flops anyway.
 
 The before column was measured with ``syn/synth_unit.sh`` and ``HIER=1`` on
 the RTL of the previous landing, the after column by ``make synth`` (agent).
+   * - Unit
+     - Start
+     - End
+     - Depth
+     - Slack (ps)
+   * - zl2_agent
+     - ``s_req_addr[14]``
+     - ``u_table.credit_reg[0][15]``
+     - 31
+     - +242.3
+   * - zl2_agent
+     - ``s_req_addr[14]``
+     - ``u_table.credit_reg[0][3]``
+     - 31
+     - +258.6
+   * - zl2_agent
+     - ``s_req_addr[12]``
+     - ``u_table.credit_reg[0][13]``
+     - 30
+     - +261.7
+   * - zl2_data
+     - ``g_half[1].u_ram`` ``read_row_reg[0]``
+     - ``scrub_data_reg[0][481]``
+     - 28
+     - +896.3
+   * - zl2_data
+     - ``g_half[1].u_ram`` ``read_row_reg[0]``
+     - ``scrub_data_reg[0][482]``
+     - 28
+     - +896.3
+   * - zl2_data
+     - ``g_half[1].u_ram`` ``read_row_reg[0]``
+     - ``scrub_data_reg[0][483]``
+     - 28
+     - +896.3
+   * - zl2_remap
+     - ``lk_valid``
+     - ``inv_ready``
+     - 3
+     - +879.4
+   * - zl2_remap
+     - ``lk_valid``
+     - ``fwd_ready``
+     - 3
+     - +892.3
+   * - zl2_remap
+     - ``lk_valid``
+     - ``inv_stage_index[0]``
+     - 7
+     - +1166.9
+   * - zl2_mshr
+     - ``s_miss_flit[78]``
+     - ``s_miss_ready``
+     - 16
+     - +249.4
+   * - zl2_mshr
+     - ``s_miss_flit[55]``
+     - ``merge_reg[10][29]``
+     - 19
+     - +789.9
+   * - zl2_mshr
+     - ``s_miss_flit[55]``
+     - ``merge_reg[10][28]``
+     - 19
+     - +789.9
+   * - zl2_ring
+     - ``s_req_valid[2]``
+     - ``s_rsp_ready[0]``
+     - 31
+     - -672.4
+   * - zl2_ring
+     - ``s_req_valid[2]``
+     - ``s_rsp_ready[2]``
+     - 31
+     - -661.5
+   * - zl2_ring
+     - ``s_req_valid[2]``
+     - ``s_snp_ready[0]``
+     - 32
+     - -648.8
 
 Timing fixes
 ------------
@@ -387,6 +501,23 @@ core holds the probe port. The entry enters ``ST_ISSUE`` in the cycle of the
 grant but stays out of the issue pick until its new CPN is written.
 
 The ring stop's valid-to-ready paths are gone, as described above.
+
+zl2_data first failed by 4201.7 ps (TNS -5381582.5 ps, 31689 cells) on the
+inputs of the data macros. In the full build each half is 120 macros in 8
+rows of 15, so every address bit and ``we_in`` drove 120 macro pins and each
+row's ``ce_in`` 15, all from a single gate (3.9 ns on one ``AO21x1``), because
+abc does not see the macro pin loads and builds no buffer tree for them. The
+data array now sets INPUT_REG on its two RAMs, so every row has its own
+register for the enable, write enable, address and write data. Each of those
+registers drives one row of 15 macro pins (75.5 fF), and the worst path into
+a macro pin is now a single register at +2225.8 ps. The cost is about 9,500
+flops (31,400 cells with their load enables and buffers, 5,300 square microns
+beside 808,000 of macros) and one more cycle on every data read, which the
+bank pipeline carries in its stage F (see Bank pipeline below). The worst
+path is now on the read side, from the row select register through the row
+mux and SECDED correction into the scrub queue, 28 cells at +896.3 ps. Timed
+with ``report_checks -from`` the macro instances, the worst path from a macro
+output has +907.2 ps.
 
 What still fails
 ----------------
@@ -413,6 +544,12 @@ cells). The fix is to choose the probe page from the yield register alone,
 so that a request owns both probe ports in every cycle that does not yield,
 and the others use them in the yield cycle. It has not been made or
 measured.
+The ring stop fails on paths that enter as a valid and leave as a ready in
+the same cycle. The injection pick of a stop looks at every lane's valid, so
+``s_rsp_ready`` and ``s_snp_ready`` depend on ``s_req_valid`` through about 30
+cells, and such a path has only 1000 ps under the port delays above. The
+estimate is pessimistic where the endpoint drives its valid from a register,
+but the dependence of ready on valid is the thing to remove.
 
 The ring stop fails on the bypass ejection path described above, by 173.0 ps
 on its own and by 125.4 ps into a bank's ingress. The
@@ -435,23 +572,57 @@ constraints above.
    :header-rows: 1
 
    * - unit
+     - version
      - cells
      - worst slack (ps)
      - make target
    * - zl2_data
+     - macros driven straight from the bank's inputs
      - 31689
      - -4201.7
      - ``make synth-unit UNIT=zl2_data``
+   * - zl2_data
+     - a register stage per macro row
+     - 63100
+     - +896.3
+     - ``make synth-unit UNIT=zl2_data``
    * - zl2_tagdir_pipe
-     - 25657
-     - -123.7
+     - write-back bypass compared at C
+     - 25782
+     - -186.0
+     - ``make synth-unit UNIT=zl2_tagdir_pipe``
+   * - zl2_tagdir_pipe
+     - write-back bypass compared at B
+     - 25947
+     - -141.9
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
 
-The zl2_data path is the macro input fanout described above, unchanged. The
-worst stage C paths start at a stage C register and end at ``tag_wr_word``
-(the set word written back to the tag array), 38 cells deep. Before the
-held-victim mask and the access events were added, the same run gave 24088
-cells and -178.1 ps.
+The zl2_data change is described under Timing fixes. Its extra cycle moves
+the read data from stage E to a new stage F in zl2_tagdir_readout. The
+scheduler counts F with B to E when it reserves room in the read-data queue,
+and the queue grew from 6 to 7 entries, so that a stream of hits still finds
+room at every pick. A local read hit at zero load therefore takes one cycle
+more than before, 7 cycles in the bank from ejection to read data on the ring
+(dv/unit/bank, zero_load_latency).
+
+Stage C used to start by comparing its set with the set written by the
+operation one cycle ahead, to pick either the word read from the array or
+that operation's new word. The compare and the select's fanout to 736 bits
+took 470 ps before the tag compare could start, and the worst paths ran from
+a stage C address register to ``tag_wr_word`` (the set word written back to
+the tag array), 39 cells at -186.0 ps. The same unit had measured -123.7 ps
+(25657 cells) before stage F and the scheduler's extra count were added.
+Neither is on these paths, and the difference was not looked into. The sets
+are now compared while the operation is at B, and C starts from one
+registered select (``last_wr_hit_reg``). The worst path from a
+register to ``tag_wr_word`` now has +95.7 ps. What still fails is a path from
+the input ``trk_look_busy_ways`` (the tracker's busy ways in the set, looked
+up at C) through the victim choice and the pseudo-LRU update to
+``tag_wr_word``, 26 cells at -141.9 ps. Under the unit's port delays it has
+1000 ps. In the bank it starts at the stage C registers and runs through the
+tracker's set compare, so its slack there is not known until the whole bank
+is timed. Before the held-victim mask and the access events were added, the
+same run gave 24088 cells and -178.1 ps.
 
 Not run
 -------

@@ -4,9 +4,11 @@ Read data is valid in the cycle after the read only, as on the macros. In
 every later cycle the model must return another value, so a late use fails.
 """
 
+import os
 import random
 
 import cocotb
+import pytest
 
 from common_bench import build_and_run, rtl, sample, settle, start_clock
 
@@ -19,8 +21,9 @@ CYCLES = 8000
 async def ram_sp_random(dut):
     rng = random.Random(51)
     start_clock(dut, CYCLES + 100)
+    latency = 1 + int(os.environ["RAM_INPUT_REG"])
     contents = {}
-    pending = None
+    pending = [None] * latency
     held = None
     reads = 0
     stale = set()
@@ -36,20 +39,24 @@ async def ram_sp_random(dut):
         dut.wdata.value = data
         await sample()
 
-        # Read launched last cycle, else the last word read must be gone
-        if pending is not None:
-            assert int(dut.rdata.value) == pending, f"cycle {cycle}: rdata"
+        # Read launched latency cycles ago, else the last word read must be gone
+        launched_read, expected = pending.pop(0) or (False, None)
+        if expected is not None:
+            assert int(dut.rdata.value) == expected, f"cycle {cycle}: rdata"
             reads += 1
+            held = expected
+        elif launched_read:
+            held = None
         elif held is not None:
             assert int(dut.rdata.value) != held, f"cycle {cycle}: rdata held past its cycle"
             stale.add(int(dut.rdata.value))
 
-        pending = None
+        launch = None
         if enable and write:
             contents[address] = data
         elif enable:
-            pending = contents.get(address)
-            held = pending
+            launch = (True, contents.get(address))
+        pending.append(launch)
     assert reads > CYCLES // 4 and len(stale) > CYCLES // 10
 
 
@@ -96,14 +103,15 @@ async def ram_1r1w_random(dut):
     assert reads > CYCLES // 4 and collisions > 100 and len(stale) > CYCLES // 10
 
 
-def test_common_ram_sp():
+@pytest.mark.parametrize("input_reg", [0, 1])
+def test_common_ram_sp(input_reg):
     build_and_run(
-        "common_ram_sp",
+        f"common_ram_sp_{input_reg}",
         "zl2_ram_sp",
         rtl("zl2_ram_sp.v"),
         "test_common_ram",
-        parameters={"WIDTH": WIDTH, "DEPTH": DEPTH},
-        extra_env={"COCOTB_TEST_FILTER": "ram_sp_random"},
+        parameters={"WIDTH": WIDTH, "DEPTH": DEPTH, "INPUT_REG": input_reg},
+        extra_env={"COCOTB_TEST_FILTER": "ram_sp_random", "RAM_INPUT_REG": str(input_reg)},
     )
 
 
