@@ -388,7 +388,7 @@ change are compiled again, and the bench stops at its first failed case.
    * - bank (tags, directory, data, MSHR, remap)
      - M004 to M015
      - 9
-     - M013 (not proved)
+     - M013 (not yet proved)
      - M011, M012
    * - agent
      - M016 to M020
@@ -403,7 +403,7 @@ change are compiled again, and the bench stops at its first failed case.
    * - bridge
      - M025 to M027
      - 2
-     - M027 (not proved)
+     - M027
      -
    * - register block
      - M028 to M030
@@ -425,18 +425,59 @@ row's module is read with the row's file and any files it names, every other
 module of the unit is a black box, the design is flattened at the row's
 parameters (4 banks, 64 KiB, 256-bit ring, 128 remap entries), and the
 mutated signal is left unmatched so that only its consumers are compared.
-The proofs take from minutes to hours on a shared machine, so they run outside
-CI, and CI reports these rows as eqy rows without running them.
+Each partition is first tried by SAT k-induction of up to four steps, with
+two minutes per solver call. A partition still open after that goes to
+SymbiYosys with bitwuzla at the same depth, which settles wide address
+comparators that minisat does not finish in that time. The proofs take from minutes to hours on a
+shared machine, so they run outside CI, and CI reports these rows as eqy
+rows without running them.
+
+A matched net is a cut point, so a partition sees it as a free input. A
+mutated value that is ignored whenever its qualifier is false can therefore
+only be proved if the qualifier is left unmatched as well, so that both sit
+in one partition. eqy matches a net by any of its names, including the port
+names of flattened modules, so every name of such a net is listed in the row,
+and a black box must never read one (its inputs are always cut points).
 
 M018 is proved equivalent. Its gold and gate netlists of zl2_agent agree in
-all 128 partitions. For M027, all partitions of zl2_mem_write but one are
-proved. The exception is the AXI write ID register (aw_id_reg), which has no
-reset and holds its value between writes, so the induction cannot assume that
-the two copies start equal. For M013, the first proof over zl2_tagdir failed
-on the pipe's fill result (fill_res_tracker), which does differ on a refused
-fill. The fill buffer reads that field only for an installed fill, so the row
-now leaves it unmatched as well, and that proof (891 partitions) has not been
-run to completion. M013 and M027 stay open in doc/known_issues.rst.
+all 128 partitions.
+
+M027 sets the bridge's default write ID, taken when every ID is busy, to 15
+instead of 0. The ID is read only on an AW issue (the ID register, the busy
+table and the write address table), and an AW issues only when a free ID was
+found. The earlier proof stopped at the AW ID register (aw_id_reg), but the
+missing reset was not the cause. The issue strobe (aw_issue) also drives the
+drain-order FIFO and the AW arbiter, and with those as black boxes it was a
+cut point, so the solver could raise it with every ID busy. The row now
+flattens zl2_fifo and zl2_rr_arb too and leaves the strobe unmatched under
+its port names (u_drain_order.s_valid, u_aw_arb.accept). The ID register
+then needs no common initial value, because its next value depends only on
+the free-ID search and on its own output, which is matched at the port
+(m_axi_awid). All 186 partitions are proved (``scripts/run_mutants.py --eqy
+M027``, 379 s on the shared machine). 185 of them close by SAT induction of
+length one, the ID register among them, and the write-after-read hold
+(war_hold), which compares the AW address with 16 read addresses, closes by
+bitwuzla.
+
+M013 sets the tracker's lookup index, taken when no entry matches the line,
+to 15 instead of 0. zl2_tagdir_decide gates the index, core, transaction and
+kind of the lookup with its match bit everywhere but in an install, which
+passes the index on as its tracker index. Without a match the install is
+refused (RES_NACK). The tracker write is then not enabled, the fill buffer
+stores the index only for RES_INSTALLED, and the readout stage carries it to
+its ECC repair register only for a read checked for ECC, which an install
+never asks for. The proof is at zl2_tagdir with the tracker, the pipe, the
+decide stage, the readout stage and the fill buffer flattened, and the
+scheduler, victim choice, egress, tag array, landing and eviction buffer as
+black boxes. Left unmatched are the nets that carry the index (lookup index
+and fields, decided tracker index, tracker write index, fill result tracker,
+the readout's C, D and E tracker fields) and the qualifiers that make it
+harmless (lookup match and miss record, record match, tracker write valid
+and replay, fill result code, the ECC check bit through the readout's C, D
+and E stages and its capture strobe). The readout's fields reach the repair
+register two stages after the decision, so that partition needs induction
+of length three. This proof has not yet been run to completion, so M013
+stays open in doc/known_issues.rst.
 
 Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline

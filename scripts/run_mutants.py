@@ -134,9 +134,18 @@ def write_eqy(copy, row, top, words):
 group *data*
 join *
 
+# Induction up to four steps, so a field carried two stages past its
+# qualifier is still seen together with it. A partition that minisat does
+# not settle in two minutes (wide address comparators) goes to bitwuzla.
 [strategy sat]
 use sat
-depth 2
+depth 4
+timeout 120
+
+[strategy bitwuzla]
+use sby
+engine smtbmc bitwuzla
+depth 4
 """)
     return config
 
