@@ -37,11 +37,6 @@ Features not built
        yet. The eqy proofs of the equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable (doc/verification.rst, Mutants)
-   * - mutant M013
-     - neither killed nor proved. It changes the tracker's lookup index only
-       when no entry matches, and every reader ignores it then, but its eqy
-       proof over zl2_tagdir has not been run to completion
-       (doc/verification.rst, Mutants)
    * - make pnr and make synth
      - not written. Unit synthesis results so far are in doc/synthesis.rst.
 
