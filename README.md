@@ -34,25 +34,36 @@ Built and tested in this version:
   (doc/interface.rst).
 - Agent with a 64-entry remap cache per core that adds no cycle on a hit,
   16 outstanding requests per core, read-data buffers, REQ credits, RETRY
-  with backoff and completion acks.
+  with backoff, completion acks and map updates.
 - Bidirectional slotted ring with five lanes (REQ, SNP, RSP on the control
   ring, DAT and MIG on the data ring), shortest-direction routing, one
-  register per hop, local bypass, lane priorities and starvation
-  reservations, at 256- or 512-bit data width.
+  register per hop, a two-entry injection queue per lane, local bypass with
+  a bounded wait, lane priorities and starvation reservations, at 256- or
+  512-bit data width.
 - Banks with a four-way set-interleaved tag and directory array, 16-way
   pseudo-LRU, MESI directory with a sharer bit per core, inclusion with
   back-invalidation, busy-line tracker with pending-miss records, eviction
-  buffer, tag parity with set quarantine, and a data array with SECDED per
-  64 bits, in-line correction, scrub on correct and poison.
-- MSHR of 16 misses at the OS home bank with merging, fills to the live bank
-  and fill retry, and forward and inverse remap tables with parity (not yet
-  filled by migration).
+  buffer, tag parity with set quarantine, and a data array on registered
+  macro inputs with SECDED per 64 bits, in-line correction, scrub on correct
+  and poison.
+- MSHR of 16 misses at the OS home bank with merging, a direct queue for the
+  bank's own pages, fills to the live bank and fill retry, and forward and
+  inverse remap tables with parity.
+- Page migration units, each unit-tested and wired into the bank and the
+  top: page access counters with the solo and sharer triggers and the frame
+  choice (zl2_heat), placement with one proximity table per chip (zl2_place,
+  zl2_prox), the swap engine's control with table reservations, homing
+  swaps, map broadcast, pins and page queries (zl2_mig), the line mover with
+  frame locks, park and handoff buffers and the 16-line window
+  (zl2_mig_xfer), and the migration arbiter (zl2_mig_arb). At the top level
+  a pin to the bank that already holds a page, an unpin and the page query
+  work, and the trigger path reaches the arbiter. A swap that moves lines
+  does not yet complete at the top level (doc/known_issues.rst).
 - Two AXI4 256-bit bridges with 16 IDs each and a read-after-write hold per
-  line, and an APB4 register block with error log and interrupt
-  (sw/zl2_regs.h).
+  line, and an APB4 register block with error log, interrupt, pin and
+  page-query registers (sw/zl2_regs.h).
 
-Not built yet: page migration (counters, placement, swap engine, arbiter),
-software pin and maintenance commands, formal proofs, coverage and place and
+Not built yet: maintenance commands, formal proofs, coverage and place and
 route. The full list, with every missed target and known weakness, is in
 doc/known_issues.rst.
 
@@ -60,26 +71,20 @@ doc/known_issues.rst.
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| storage of the migration tables, full / migration / make pnr build, one proximity table per chip | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 % (every sweep point within 3 %) | `make test` (dv/unit/storage) |
-| local share of L2 hits after 100,000 cycles, migration build, migration enabled / disabled | 75 % with migration | not measured yet | `make perf-migration` (dv/top/test_perf_migration.py) |
-| read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.97 | `make test` (dv/unit/bank, back_to_back_hits) |
-| bank, ejection to read data on the ring at zero load | | 6 cycles | `make test` (dv/unit/bank, zero_load_latency) |
-| ring hop, and stop bypass, at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
-| local read hit at zero load, full build | 12 cycles | 10 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
-| farthest bank (5 hops) at zero load, full build | 28 cycles | 18 cycles | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
-| storage of the migration tables, full / migration / make pnr build | 3 % of bank SRAM | 0.95 / 2.88 / 2.98 % | `make test` (dv/unit/storage) |
+| storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, and at most 3.00 % (16 banks of 64 KiB) over the sweep, with one proximity table per chip | `make test` (dv/unit/storage) |
+| local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | not measured: no swap that moves lines completes at the top yet | `make perf-migration` |
+| request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not measured, for the same reason | `make test` (dv/top/test_top_mig.py, test_swap_latency) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
-| ring hop, and stop bypass, at zero load | one register per hop | 1 cycle each | `make test` (dv/unit/ring) |
-| local read hit at zero load, full build | 12 cycles | 10 cycles, before the data array's input registers added one (11 since, measured at 4 banks of 64 KiB) | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
-| farthest bank (5 hops) at zero load, full build | 28 cycles | 18 cycles, before the data array's input registers added one | `ZL2_SLOW=1 make test` (dv/top, test_top_latency_full) |
-| read hits served by one bank, 16 banks of 64 KiB | | 0.94 per cycle | `ZL2_SLOW=1 make test` (dv/top, test_top_bank_throughput) |
-| `.ci/run` wall time, 8 cores shared with other jobs (load average 37 to 77) | 10 minutes | not finished: 70 of 75 test entries done after 84 minutes | `bash .ci/run` |
-| `.ci/run` wall time, pinned to 2 cores of the same shared machine | 10 minutes (CI limit 120) | not finished: 5 of 75 test entries done after 84 minutes | `taskset -c 0,1 bash .ci/run` |
+| ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
+| local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `ZL2_SLOW=1 make test` (test_top_latency_full) |
+| farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `ZL2_SLOW=1 make test` (test_top_latency_full) |
+| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
+| `.ci/run` wall time | 10 minutes (CI limit 120) | see doc/known_issues.rst (Targets) | `bash .ci/run` |
 
-The entries run with ZL2_SLOW=1 (the full build, the 16-bank builds and the
-parameter sweeps) all passed, in 78 minutes on a shared 8-core machine, most
-of it compiling the 16-bank models, so CI leaves them out.
+The ZL2_SLOW=1 entries (the full build, the 16-bank builds and the parameter
+sweeps) passed before this version's ring, bank and migration changes, and
+were not run again, because their 16-bank models compile for up to an hour.
 
 ## Using it
 
