@@ -547,8 +547,10 @@ The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count).
 The mover waits eight cycles after setting a lock before it trusts that
 report, because a request that passed stage C before the lock can still open
-an entry. Finally the pipeline looks up the ways reserved in a set, and victim
-choice and fills skip them.
+an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
+victim choice and fills skip them. An answer reaches the mover's table two
+cycles after its stage C, so the pipeline must itself treat the way of each
+of its last two EOP_RESERVE and EOP_EXTRACT answers as reserved.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the

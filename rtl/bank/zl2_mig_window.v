@@ -169,8 +169,7 @@ module zl2_mig_window #(
         done_reg[free_ptr_reg] <= 1'b0;
         free_ptr_reg <= free_ptr_reg + 1'b1;
       end
-      pending_reg <= pending_reg + {{SWAP_SEQ_W{1'b0}}, head_take}
-          - {{SWAP_SEQ_W{1'b0}}, free_now};
+      pending_reg <= pending_reg + {{SWAP_SEQ_W{1'b0}}, head_take} - {{SWAP_SEQ_W{1'b0}}, free_now};
     end
   end
 

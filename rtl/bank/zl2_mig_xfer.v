@@ -186,7 +186,7 @@ module zl2_mig_xfer #(
   localparam PH_DONE = 4'd9;
 
   wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
-  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+  wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   // Set and tag of a line of a frame. The helpers take whole CPNs.
   // verilator lint_off UNUSEDSIGNAL
@@ -552,18 +552,18 @@ module zl2_mig_xfer #(
 
       if ((take_retry && retry_window) || take_head) begin
         eop_kind_reg <= window_kind;
-        eop_id_reg <= {{(EOP_ID_W - SWAP_SEQ_W) {1'b0}}, sel_slot};
-        eop_set_reg <= frame_set(frame_reg[sel_side], sel_index);
-        eop_tag_reg <= frame_tag(frame_reg[sel_side]);
-        eop_cpn_reg <= frame_reg[sel_side];
+        eop_id_reg   <= {{(EOP_ID_W - SWAP_SEQ_W) {1'b0}}, sel_slot};
+        eop_set_reg  <= frame_set(frame_reg[sel_side], sel_index);
+        eop_tag_reg  <= frame_tag(frame_reg[sel_side]);
+        eop_cpn_reg  <= frame_reg[sel_side];
       end else if (take_retry || take_seq) begin
         eop_kind_reg <= take_retry ? retry_kind : seq_kind;
-        eop_id_reg <= {item_side, item_index};
+        eop_id_reg   <= {item_side, item_index};
       end else if (take_trk) begin
         eop_kind_reg <= phase_reg == PH_TRACKER ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
       end else if (take_hand) begin
         eop_kind_reg <= EOP_REPLAY;
-        eop_id_reg <= {{(EOP_ID_W - 1) {1'b0}}, 1'b1};
+        eop_id_reg   <= {{(EOP_ID_W - 1) {1'b0}}, 1'b1};
       end else begin
         eop_kind_reg <= EOP_REPLAY;
         eop_flit_reg <= park_moved_flit;
@@ -623,7 +623,7 @@ module zl2_mig_xfer #(
   wire loaded_extract = take_seq && phase_reg == PH_STREAM;
 
   assign win_done_valid = rsp_window;
-  assign win_done_slot = eop_rsp_id[SWAP_SEQ_W-1:0];
+  assign win_done_slot  = eop_rsp_id[SWAP_SEQ_W-1:0];
 
   // Outgoing line queue
   wire outq_push = rsp_extract && extract_send;
@@ -743,36 +743,65 @@ module zl2_mig_xfer #(
       end
       if (phase_reg == PH_DONE) begin
         end_sent_reg <= 1'b0;
-        tx_seq_reg <= {SWAP_SEQ_W{1'b0}};
+        tx_seq_reg   <= {SWAP_SEQ_W{1'b0}};
       end
     end
 
     if (out_load) begin
       if (send_credit) begin
-        out_flit_reg <= {LANE_MIG, partner_ep_reg, own_ep, OP_MIG, {CORE_W{1'b0}},
-                         {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide}, {LINE_ADDR_W{1'b0}},
-                         {CPN_W{1'b0}}, 1'b0,
-                         {{(DATA_AUX_W - MIG_CREDIT_LSB - MIG_CREDIT_W) {1'b0}},
-                          credit_return_reg, {(MIG_CREDIT_LSB - MIG_SUB_W) {1'b0}},
-                          MIG_LINE_CREDIT}, {RING_DATA_W{1'b0}}};
+        out_flit_reg <= {
+          LANE_MIG,
+          partner_ep_reg,
+          own_ep,
+          OP_MIG,
+          {CORE_W{1'b0}},
+          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
+          {LINE_ADDR_W{1'b0}},
+          {CPN_W{1'b0}},
+          1'b0,
+          {
+            {(DATA_AUX_W - MIG_CREDIT_LSB - MIG_CREDIT_W) {1'b0}},
+            credit_return_reg,
+            {(MIG_CREDIT_LSB - MIG_SUB_W) {1'b0}},
+            MIG_LINE_CREDIT
+          },
+          {RING_DATA_W{1'b0}}
+        };
       end else if (send_handoff || send_end) begin
-        out_flit_reg <= {LANE_MIG, partner_ep_reg, own_ep, OP_MIG, {CORE_W{1'b0}},
-                         {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide}, {LINE_ADDR_W{1'b0}},
-                         frame_reg[1], 1'b0,
-                         {{(DATA_AUX_W - MIG_SUB_W) {1'b0}},
-                          send_handoff ? MIG_HANDOFF : MIG_XFER_END},
-                         {(RING_DATA_W - CF_W) {1'b0}}, park_moved_flit};
+        out_flit_reg <= {
+          LANE_MIG,
+          partner_ep_reg,
+          own_ep,
+          OP_MIG,
+          {CORE_W{1'b0}},
+          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
+          {LINE_ADDR_W{1'b0}},
+          frame_reg[1],
+          1'b0,
+          {{(DATA_AUX_W - MIG_SUB_W) {1'b0}}, send_handoff ? MIG_HANDOFF : MIG_XFER_END},
+          {(RING_DATA_W - CF_W) {1'b0}},
+          park_moved_flit
+        };
       end else begin
-        out_flit_reg <= {LANE_MIG, dst_ep, own_ep, OP_MIG, {CORE_W{1'b0}},
-                         {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide}, {q_page, q_index},
-                         frame_reg[!q_side], tx_beat_reg, line_aux,
-                         q_data[tx_beat_reg*RING_DATA_W+:RING_DATA_W]};
+        out_flit_reg <= {
+          LANE_MIG,
+          dst_ep,
+          own_ep,
+          OP_MIG,
+          {CORE_W{1'b0}},
+          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
+          {q_page, q_index},
+          frame_reg[!q_side],
+          tx_beat_reg,
+          line_aux,
+          q_data[tx_beat_reg*RING_DATA_W+:RING_DATA_W]
+        };
       end
     end
   end
 
   assign m_mig_valid = out_valid_reg && !out_to_loop;
-  assign m_mig_flit = out_flit_reg;
+  assign m_mig_flit  = out_flit_reg;
 
   // Receiver input, from the ring or looped back in a one-bank swap
   always @(posedge clk) begin
@@ -850,8 +879,7 @@ module zl2_mig_xfer #(
         if (rsp_extract && rsp_side == s[0]) begin
           vacated_reg[s][rsp_index] <= 1'b1;
         end
-        if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok))
-            && rsp_side == s[0]) begin
+        if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
           rsv_valid_reg[s][rsp_index] <= 1'b1;
         end
         if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_line && done_side == s[0]) begin
@@ -871,8 +899,7 @@ module zl2_mig_xfer #(
   always @(posedge clk) begin : way_state
     integer s;
     for (s = 0; s < 2; s = s + 1) begin
-      if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok))
-          && rsp_side == s[0]) begin
+      if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
         rsv_way_reg[s][rsp_index] <= eop_rsp_way;
       end
     end
@@ -905,7 +932,7 @@ module zl2_mig_xfer #(
       trk_used_reg <= 5'd0;
       cmd_count_reg <= 5'd0;
     end else begin
-      running_reg <= 1'b1;
+      running_reg   <= 1'b1;
       lock_busy_reg <= lock_busy & lock_reg;
       if (take_seq || seq_skip) begin
         seq_reg <= seq_reg + 1'b1;
@@ -944,9 +971,9 @@ module zl2_mig_xfer #(
               XF_SCAN: phase_reg <= PH_SCAN;
               XF_RESERVE: phase_reg <= PH_RESERVE;
               XF_LOCK: begin
-                lock_reg <= {xf_cmd_partner_ep == own_ep, 1'b1};
+                lock_reg   <= {xf_cmd_partner_ep == own_ep, 1'b1};
                 settle_reg <= LOCK_SETTLE_CYCLES[3:0];
-                phase_reg <= PH_LOCK_SETTLE;
+                phase_reg  <= PH_LOCK_SETTLE;
               end
               XF_STREAM: begin
                 cmd_count_reg <= xf_cmd_count;
@@ -1031,8 +1058,9 @@ module zl2_mig_xfer #(
     integer s;
     rsv_ways_mux = {WAYS{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
-      if (frame_set(frame_reg[s], rsv_set[INDEX_W-1:0]) == rsv_set
-          && rsv_valid_reg[s][rsv_set[INDEX_W-1:0]]) begin
+      if (frame_set(
+              frame_reg[s], rsv_set[INDEX_W-1:0]
+          ) == rsv_set && rsv_valid_reg[s][rsv_set[INDEX_W-1:0]]) begin
         rsv_ways_mux[rsv_way_reg[s][rsv_set[INDEX_W-1:0]]] = 1'b1;
       end
     end

@@ -40,8 +40,8 @@ module zl2_park #(
 
   assign s_ready = held < {1'b0, FULL_COUNT};
   assign m_valid = count_reg != {COUNT_W{1'b0}};
-  assign m_data = slot_reg[read_ptr_reg];
-  assign empty = held == {(COUNT_W + 1) {1'b0}};
+  assign m_data  = slot_reg[read_ptr_reg];
+  assign empty   = held == {(COUNT_W + 1) {1'b0}};
 
   // Pointers and counts
   always @(posedge clk) begin
@@ -66,7 +66,7 @@ module zl2_park #(
       slot_reg[write_ptr_reg] <= back_data;
     end
     if (push) begin
-      slot_reg[back_valid ? second_ptr : write_ptr_reg] <= s_data;
+      slot_reg[back_valid?second_ptr : write_ptr_reg] <= s_data;
     end
   end
 

@@ -302,9 +302,9 @@ module zl2_mig_xfer_tb #(
   end
 
   assign b_arrive_valid = a_pipe_valid_reg[LINK_DELAY-1];
-  assign b_arrive_flit = a_pipe_flit_reg[LINK_DELAY-1];
+  assign b_arrive_flit  = a_pipe_flit_reg[LINK_DELAY-1];
 
-  assign b_link_valid = b_mig_valid;
+  assign b_link_valid   = b_mig_valid;
 
   // Link from b to a
   reg [LINK_DELAY-1:0] b_pipe_valid_reg;
@@ -324,7 +324,7 @@ module zl2_mig_xfer_tb #(
   end
 
   assign a_arrive_valid = b_pipe_valid_reg[LINK_DELAY-1];
-  assign a_arrive_flit = b_pipe_flit_reg[LINK_DELAY-1];
+  assign a_arrive_flit  = b_pipe_flit_reg[LINK_DELAY-1];
 
   zl2_mig_xfer #(
       .NUM_BANKS(NUM_BANKS),
