@@ -20,11 +20,12 @@ Features not built
        handling are built and unit-tested only.
    * - engine operations in the tag pipeline
      - the line mover (zl2_mig_xfer) is built and tested in its own bench
-       against a model of the pipeline, but the pipeline does not yet take
-       its engine operations, compare the lock frames, park requests, answer
-       FILL_NACK for a locked frame, report the lock drain or skip reserved
-       ways. zl2_bank ties that side off, so the mover stays idle and no
-       request parks
+       against a model of the pipeline. The pipeline parks requests to a
+       locked frame, answers FILL_NACK for one, reports the lock drain and
+       skips reserved ways, but it does not take engine operations yet, so
+       zl2_bank ties the engine-operation port off. These demand hooks are
+       only run idle (no lock is ever set in the bank and tag pipeline
+       benches)
    * - swap engine connection
      - zl2_bank brings the mover's command ports and the migration control
        flits out to wires for zl2_mig, which are tied off until it is

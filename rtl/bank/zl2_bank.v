@@ -380,6 +380,14 @@ module zl2_bank #(
   );
 
   // Tag and directory block
+  wire [1:0] lock_valid;
+  wire [2*CPN_W-1:0] lock_frame;
+  wire [1:0] lock_busy;
+  wire park_valid;
+  wire park_ready;
+  wire [CF_W-1:0] park_flit;
+  wire [SET_W-1:0] rsv_set;
+  wire [WAYS-1:0] rsv_ways;
   wire tagdir_init_done;
   wire td_req_valid;
   wire td_req_ready;
@@ -469,7 +477,15 @@ module zl2_bank #(
       .quarantined(quarantined),
       .m_err_valid(td_err_valid),
       .m_err_cause(td_err_cause),
-      .m_err_addr(td_err_addr)
+      .m_err_addr(td_err_addr),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .lock_busy(lock_busy),
+      .park_valid(park_valid),
+      .park_ready(park_ready),
+      .park_flit(park_flit),
+      .rsv_set(rsv_set),
+      .rsv_ways(rsv_ways)
   );
 
   assign init_done = tagdir_init_done && remap_init_done;
@@ -525,10 +541,6 @@ module zl2_bank #(
   wire eop_line_valid;
   wire [LINE_BITS-1:0] eop_line;
   wire [CF_W-1:0] eop_flit;
-  wire [1:0] lock_valid;
-  wire [2*CPN_W-1:0] lock_frame;
-  wire park_ready;
-  wire [WAYS-1:0] rsv_ways;
   // verilator lint_on UNUSEDSIGNAL
   wire eop_ready;
   wire eop_demand_wait;
@@ -551,16 +563,11 @@ module zl2_bank #(
   wire [TXN_W-1:0] eop_rsp_record_txn;
   wire [LINE_BITS-1:0] eop_rsp_line;
   wire [CF_W-1:0] eop_rsp_flit;
-  wire [1:0] lock_busy;
-  wire park_valid;
-  wire [CF_W-1:0] park_flit;
-  wire [SET_W-1:0] rsv_set;
   wire xfer_mig_valid;
   wire xfer_mig_ready;
   wire [DF_W-1:0] xfer_mig_flit;
 
-  // The tag pipeline does not serve engine operations yet, so no operation is
-  // taken, no request parks and no reserved way is looked up.
+  // The tag pipeline does not serve engine operations yet, so none is taken
   assign eop_ready = 1'b0;
   assign eop_demand_wait = 1'b0;
   assign eop_rsp_valid = 1'b0;
@@ -582,10 +589,6 @@ module zl2_bank #(
   assign eop_rsp_record_txn = {TXN_W{1'b0}};
   assign eop_rsp_line = {LINE_BITS{1'b0}};
   assign eop_rsp_flit = {CF_W{1'b0}};
-  assign lock_busy = 2'b00;
-  assign park_valid = 1'b0;
-  assign park_flit = {CF_W{1'b0}};
-  assign rsv_set = {SET_W{1'b0}};
 
   zl2_mig_xfer #(
       .NUM_BANKS(NUM_BANKS),

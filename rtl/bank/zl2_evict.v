@@ -57,7 +57,9 @@ module zl2_evict #(
     m_err_valid,
     m_err_addr,
     release_now,
-    busy
+    busy,
+    lock_frame,
+    lock_busy
 );
 
   `include "zl2_defs.vh"
@@ -118,6 +120,8 @@ module zl2_evict #(
   output [LINE_ADDR_W-1:0] m_err_addr;
   output [EVICT_ENTRIES-1:0] release_now;
   output [EVICT_ENTRIES-1:0] busy;
+  input [2*CPN_W-1:0] lock_frame;
+  output [1:0] lock_busy;
 
   localparam CORE_IDX_W = $clog2(NUM_CORES);
   localparam N = EVICT_ENTRIES;
@@ -194,6 +198,24 @@ module zl2_evict #(
   assign look_match = look_found;
   assign look_index = look_pick;
   assign busy = busy_vec;
+
+  // Entries holding a line of a frame being swapped
+  reg [1:0] lock_busy_vec;
+
+  always @(*) begin : lock_lookup
+    integer f;
+    integer i;
+    lock_busy_vec = 2'b00;
+    for (f = 0; f < 2; f = f + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (busy_vec[i] && frame_cpn[i] == lock_frame[f*CPN_W+:CPN_W]) begin
+          lock_busy_vec[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lock_busy = lock_busy_vec;
 
   // Inverse lookups
   reg [N-1:0] inv_want;

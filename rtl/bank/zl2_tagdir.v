@@ -72,7 +72,15 @@ module zl2_tagdir #(
     quarantined,
     m_err_valid,
     m_err_cause,
-    m_err_addr
+    m_err_addr,
+    lock_valid,
+    lock_frame,
+    lock_busy,
+    park_valid,
+    park_ready,
+    park_flit,
+    rsv_set,
+    rsv_ways
 );
 
   `include "zl2_defs.vh"
@@ -146,6 +154,15 @@ module zl2_tagdir #(
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  // Line mover
+  input [1:0] lock_valid;
+  input [2*CPN_W-1:0] lock_frame;
+  output [1:0] lock_busy;
+  output park_valid;
+  input park_ready;
+  output [CF_W-1:0] park_flit;
+  output [SET_W-1:0] rsv_set;
+  input [WAYS-1:0] rsv_ways;
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
@@ -407,6 +424,8 @@ module zl2_tagdir #(
   assign init_done = array_ready;
 
   // Tracker
+  wire [1:0] trk_frame_busy;
+  wire [1:0] ev_frame_busy;
   wire trk_free_valid;
   wire [TRK_W-1:0] trk_free_index;
   wire [SET_W-1:0] trk_look_set;
@@ -529,7 +548,9 @@ module zl2_tagdir #(
       .snoop_take(take_trk_snoop),
       .handoff(trk_handoff),
       .retire(trk_retire),
-      .busy(trk_busy)
+      .busy(trk_busy),
+      .lock_frame(lock_frame),
+      .lock_busy(trk_frame_busy)
   );
 
   assign tracker_retire = trk_retire;
@@ -613,7 +634,9 @@ module zl2_tagdir #(
       .m_err_valid(ev_err_valid),
       .m_err_addr(ev_err_addr),
       .release_now(evict_release),
-      .busy(ev_busy)
+      .busy(ev_busy),
+      .lock_frame(lock_frame),
+      .lock_busy(ev_frame_busy)
   );
 
   // Fill buffer
@@ -835,8 +858,28 @@ module zl2_tagdir #(
       .quarantined(quarantined),
       .err_valid(pipe_err_valid),
       .err_cause(pipe_err_cause),
-      .err_addr(pipe_err_addr)
+      .err_addr(pipe_err_addr),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .park_valid(park_valid),
+      .park_ready(park_ready),
+      .park_flit(park_flit),
+      .rsv_set(rsv_set),
+      .rsv_ways(rsv_ways)
   );
+
+  // Lines of a locked frame still in flight
+  reg [1:0] lock_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_busy_reg <= 2'b00;
+    end else begin
+      lock_busy_reg <= (trk_frame_busy | ev_frame_busy) & lock_valid;
+    end
+  end
+
+  assign lock_busy = lock_busy_reg;
 
   assign m_err_valid = pipe_err_valid || ev_err_valid;
   assign m_err_cause = pipe_err_valid ? pipe_err_cause : 4'd2;

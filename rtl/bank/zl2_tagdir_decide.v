@@ -48,6 +48,8 @@ module zl2_tagdir_decide #(
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
     lk_rsp_error,
+    lock_hit,
+    park_ready,
     fwd_push_ready,
     rsp_push_ready,
     ecc_requester_reg,
@@ -80,6 +82,7 @@ module zl2_tagdir_decide #(
     dec_fwd_flit,
     dec_rsp,
     dec_rsp_flit,
+    dec_park,
     dec_action,
     dec_wait,
     dec_fill_code,
@@ -177,6 +180,8 @@ module zl2_tagdir_decide #(
   input lk_rsp_stale;
   input [CPN_W-1:0] lk_rsp_fwd_cpn;
   input lk_rsp_error;
+  input lock_hit;
+  input park_ready;
   input fwd_push_ready;
   input rsp_push_ready;
   // Repair register
@@ -211,6 +216,7 @@ module zl2_tagdir_decide #(
   output [CF_W-1:0] dec_fwd_flit;
   output dec_rsp;
   output [CF_W-1:0] dec_rsp_flit;
+  output dec_park;
   output [2:0] dec_action;
   output [TRK_W-1:0] dec_wait;
   output [1:0] dec_fill_code;
@@ -311,6 +317,7 @@ module zl2_tagdir_decide #(
   reg [CF_W-1:0] dec_fwd_flit;
   reg dec_rsp;
   reg [CF_W-1:0] dec_rsp_flit;
+  reg dec_park;
   reg [2:0] dec_action;
   reg [TRK_W-1:0] dec_wait;
   reg [1:0] dec_fill_code;
@@ -478,6 +485,7 @@ module zl2_tagdir_decide #(
     dec_rsp = 1'b0;
     dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_RETRY, c_core_reg, c_txn_reg, c_addr_reg,
                              c_cpn_reg, {CTRL_AUX_W{1'b0}});
+    dec_park = 1'b0;
     dec_action = A_FREE;
     dec_wait = {TRK_W{1'b0}};
     dec_fill_code = RES_REPLAY;
@@ -502,6 +510,14 @@ module zl2_tagdir_decide #(
           end else if (stale) begin
             if (fwd_push_ready) begin
               dec_fwd = 1'b1;
+            end else begin
+              dec_rsp = 1'b1;
+            end
+          end else if (lock_hit) begin
+            // A request to a frame being swapped leaves its slot for the park
+            // buffer, or is retried when the buffer has no room
+            if (park_ready) begin
+              dec_park = 1'b1;
             end else begin
               dec_rsp = 1'b1;
             end
@@ -569,7 +585,7 @@ module zl2_tagdir_decide #(
         K_INSTALL: begin
           dec_trk_index = trk_look_index;
           dec_link_valid = c_flag_reg;
-          if (stale || !record_matches || hit) begin
+          if (stale || !record_matches || hit || lock_hit) begin
             dec_fill_code = RES_NACK;
           end else if (c_err_reg || set_bad) begin
             dec_trk = 1'b1;

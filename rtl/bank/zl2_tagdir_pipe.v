@@ -147,7 +147,14 @@ module zl2_tagdir_pipe #(
     quarantined,
     err_valid,
     err_cause,
-    err_addr
+    err_addr,
+    lock_valid,
+    lock_frame,
+    park_valid,
+    park_ready,
+    park_flit,
+    rsv_set,
+    rsv_ways
 );
 
   `include "zl2_defs.vh"
@@ -309,6 +316,14 @@ module zl2_tagdir_pipe #(
   output err_valid;
   output [3:0] err_cause;
   output [LINE_ADDR_W-1:0] err_addr;
+  // Line mover
+  input [1:0] lock_valid;
+  input [2*CPN_W-1:0] lock_frame;
+  output park_valid;
+  input park_ready;
+  output [CF_W-1:0] park_flit;
+  output [SET_W-1:0] rsv_set;
+  input [WAYS-1:0] rsv_ways;
 
   localparam SRC_W = 6;
 
@@ -579,6 +594,7 @@ module zl2_tagdir_pipe #(
       .word(c_word),
       .tag(c_tag),
       .busy_ways(trk_look_busy_ways),
+      .reserved_ways(rsv_ways),
       .touch_valid(plru_touch),
       .touch_way(plru_touch_way),
       .way_valid(way_valid),
@@ -593,6 +609,7 @@ module zl2_tagdir_pipe #(
   );
 
   // Directory decision
+  wire lock_hit;
   wire [WAY_W-1:0] line_way;
   wire [ENTRY_W-1:0] line_entry;
   wire dec_tag_write;
@@ -618,6 +635,7 @@ module zl2_tagdir_pipe #(
   wire [CF_W-1:0] dec_fwd_flit;
   wire dec_rsp;
   wire [CF_W-1:0] dec_rsp_flit;
+  wire dec_park;
   wire [2:0] dec_action;
   wire [TRK_W-1:0] dec_wait;
   wire [1:0] dec_fill_code;
@@ -672,6 +690,8 @@ module zl2_tagdir_pipe #(
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
+      .lock_hit(lock_hit),
+      .park_ready(park_ready),
       .fwd_push_ready(fwd_push_ready),
       .rsp_push_ready(rsp_push_ready),
       .ecc_requester_reg(ecc_requester),
@@ -704,6 +724,7 @@ module zl2_tagdir_pipe #(
       .dec_fwd_flit(dec_fwd_flit),
       .dec_rsp(dec_rsp),
       .dec_rsp_flit(dec_rsp_flit),
+      .dec_park(dec_park),
       .dec_action(dec_action),
       .dec_wait(dec_wait),
       .dec_fill_code(dec_fill_code),
@@ -765,6 +786,18 @@ module zl2_tagdir_pipe #(
   end
 
   assign quarantined = |quarantine_reg;
+
+  // Requests to a locked frame park, and reserved ways of the set are skipped
+  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+
+  assign lock_hit = (lock_valid[0] && c_cpn_reg == lock_frame[0+:CPN_W])
+      || (lock_valid[1] && c_cpn_reg == lock_frame[CPN_W+:CPN_W]);
+
+  assign rsv_set = c_set;
+  assign park_valid = go && dec_park;
+  assign park_flit = {LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg,
+                      c_cpn_reg, c_aux_reg};
 
   // Tracker write. A replayed tracker pass goes back to T_DONE or T_WB_READY.
   wire trk_replay = c_valid_reg && (c_kind_reg == K_COMPLETE) && dec_trk_state == T_DONE;

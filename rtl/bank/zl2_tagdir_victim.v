@@ -1,7 +1,8 @@
 // Way decode and victim choice of tag stage C. We split the set word into its
 // ways, find the hit way and any bad parity, and pick a victim that is valid,
-// not poisoned and not busy in the tracker (an invalid way first, else the
-// pseudo-LRU choice). The decision block tells us which way it touches.
+// not poisoned, not busy in the tracker and not reserved for a swap (an
+// invalid way first, else the pseudo-LRU choice). The decision block tells us
+// which way it touches.
 module zl2_tagdir_victim #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -12,6 +13,7 @@ module zl2_tagdir_victim #(
     word,
     tag,
     busy_ways,
+    reserved_ways,
     touch_valid,
     touch_way,
     way_valid,
@@ -41,6 +43,7 @@ module zl2_tagdir_victim #(
   input [SET_WORD_W-1:0] word;
   input [TAG_W-1:0] tag;
   input [WAYS-1:0] busy_ways;
+  input [WAYS-1:0] reserved_ways;
   input touch_valid;
   input [WAY_W-1:0] touch_way;
   output [WAYS-1:0] way_valid;
@@ -81,7 +84,7 @@ module zl2_tagdir_victim #(
       if (way_hit[w]) begin
         hit_pick = w[WAY_W-1:0];
       end
-      if (!valid_vec[w]) begin
+      if (!valid_vec[w] && !reserved_ways[w]) begin
         invalid_way = w[WAY_W-1:0];
       end
     end
@@ -93,7 +96,7 @@ module zl2_tagdir_victim #(
   assign parity_error = |way_parity_bad;
 
   // Victim choice
-  wire [WAYS-1:0] victim_allowed = valid_vec & ~way_poison & ~busy_ways;
+  wire [WAYS-1:0] victim_allowed = valid_vec & ~way_poison & ~busy_ways & ~reserved_ways;
   wire plru_victim_valid;
   wire [WAY_W-1:0] plru_victim_way;
 
@@ -107,7 +110,7 @@ module zl2_tagdir_victim #(
       .victim_way(plru_victim_way)
   );
 
-  wire any_invalid = ~&valid_vec;
+  wire any_invalid = ~&(valid_vec | reserved_ways);
   assign victim_found = any_invalid || plru_victim_valid;
   assign victim_way = any_invalid ? invalid_way : plru_victim_way;
   assign victim_entry = way_entry[victim_way];

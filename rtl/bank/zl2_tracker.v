@@ -75,7 +75,9 @@ module zl2_tracker #(
     snoop_take,
     handoff,
     retire,
-    busy
+    busy,
+    lock_frame,
+    lock_busy
 );
 
   `include "zl2_defs.vh"
@@ -159,6 +161,8 @@ module zl2_tracker #(
   output [TRACKER_ENTRIES-1:0] handoff;
   output [TRACKER_ENTRIES-1:0] retire;
   output [TRACKER_ENTRIES-1:0] busy;
+  input [2*CPN_W-1:0] lock_frame;
+  output [1:0] lock_busy;
 
 
   localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
@@ -248,6 +252,25 @@ module zl2_tracker #(
     end
   end
 
+  // Entries on a line of a frame being swapped. An open pending-miss record
+  // travels with the frame, so it does not count.
+  reg [1:0] lock_busy_vec;
+
+  always @(*) begin : lock_lookup
+    integer f;
+    integer i;
+    lock_busy_vec = 2'b00;
+    for (f = 0; f < 2; f = f + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (busy_vec[i] && state_reg[i] != T_MISS
+            && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
+          lock_busy_vec[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lock_busy = lock_busy_vec;
   assign look_match = match_found;
   assign look_index = match_pick;
   assign look_miss_record = match_found && state_reg[match_pick] == T_MISS;

@@ -190,7 +190,8 @@ class TagdirBench(BankBench):
                      "lk_rsp_error", "inv_ready", "inv_rsp_valid", "inv_rsp_page",
                      "inv_rsp_no_occupant", "inv_rsp_error", "rd_rsp_valid", "rd_rsp_data",
                      "rd_rsp_uncorrectable", "scrub_pending", "m_req_ready", "m_snp_ready",
-                     "m_rsp_ready", "m_dat_ready"):
+                     "m_rsp_ready", "m_dat_ready", "lock_valid", "lock_frame", "park_ready",
+                     "rsv_ways"):
             getattr(dut, name).value = 0
 
     # One cycle
