@@ -39,6 +39,10 @@ module zl2_bank #(
     cfg_ctrl,
     cfg_thresh,
     cfg_rate_cap,
+    m_acc_valid,
+    m_acc_cpn,
+    m_acc_core,
+    m_acc_hit,
     m_err_valid,
     m_err_cause,
     m_err_addr,
@@ -80,6 +84,11 @@ module zl2_bank #(
   input [31:0] cfg_thresh;
   input [15:0] cfg_rate_cap;
   // verilator lint_on UNUSEDSIGNAL
+  // Demand accesses served here, for the page counters
+  output m_acc_valid;
+  output [CPN_W-1:0] m_acc_cpn;
+  output [CORE_W-1:0] m_acc_core;
+  output m_acc_hit;
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
@@ -159,9 +168,9 @@ module zl2_bank #(
   wire [3:0] res_slot_wait;
   wire [TRACKER_ENTRIES-1:0] tracker_retire;
   wire [EVICT_ENTRIES-1:0] evict_release;
-  wire miss_valid;
-  wire miss_ready;
-  wire [CF_W-1:0] miss_flit;
+  wire slot_miss_valid;
+  wire slot_miss_ready;
+  wire [CF_W-1:0] slot_miss_flit;
   wire credit_valid;
   wire credit_ready;
   wire [CF_W-1:0] credit_flit;
@@ -192,9 +201,9 @@ module zl2_bank #(
       .res_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
       .evict_release(evict_release),
-      .m_miss_valid(miss_valid),
-      .m_miss_ready(miss_ready),
-      .m_miss_flit(miss_flit),
+      .m_miss_valid(slot_miss_valid),
+      .m_miss_ready(slot_miss_ready),
+      .m_miss_flit(slot_miss_flit),
       .m_credit_valid(credit_valid),
       .m_credit_ready(credit_ready),
       .m_credit_flit(credit_flit),
@@ -335,7 +344,28 @@ module zl2_bank #(
       .m_ecc_uncorrectable(ecc_uncorrectable)
   );
 
-  // MSHR
+  // MSHR, fed from the ingress slots and from the tag block's home queue
+  wire home_valid;
+  wire home_ready;
+  wire [CF_W-1:0] home_flit;
+  wire miss_valid;
+  wire miss_ready;
+  wire [CF_W-1:0] miss_flit;
+
+  zl2_bank_arb #(
+      .N(2),
+      .WIDTH(CF_W)
+  ) u_miss_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid({home_valid, slot_miss_valid}),
+      .s_ready({home_ready, slot_miss_ready}),
+      .s_data({home_flit, slot_miss_flit}),
+      .m_valid(miss_valid),
+      .m_ready(miss_ready),
+      .m_data(miss_flit)
+  );
+
   wire mshr_req_valid;
   wire mshr_req_ready;
   wire [CF_W-1:0] mshr_req_flit;
@@ -401,6 +431,10 @@ module zl2_bank #(
   wire event_local_hit;
   wire event_remote_hit;
   wire event_miss;
+  wire acc_valid;
+  wire [CPN_W-1:0] acc_cpn;
+  wire [CORE_W-1:0] acc_core;
+  wire acc_hit;
   wire event_parity;
   wire quarantined;
   wire td_err_valid;
@@ -461,6 +495,9 @@ module zl2_bank #(
       .m_req_valid(td_req_valid),
       .m_req_ready(td_req_ready),
       .m_req_flit(td_req_flit),
+      .m_home_valid(home_valid),
+      .m_home_ready(home_ready),
+      .m_home_flit(home_flit),
       .m_snp_valid(m_ring_snp_valid),
       .m_snp_ready(m_ring_snp_ready),
       .m_snp_flit(m_ring_snp_flit),
@@ -473,6 +510,10 @@ module zl2_bank #(
       .event_local_hit(event_local_hit),
       .event_remote_hit(event_remote_hit),
       .event_miss(event_miss),
+      .m_acc_valid(acc_valid),
+      .m_acc_cpn(acc_cpn),
+      .m_acc_core(acc_core),
+      .m_acc_hit(acc_hit),
       .event_parity(event_parity),
       .quarantined(quarantined),
       .m_err_valid(td_err_valid),
@@ -763,6 +804,11 @@ module zl2_bank #(
       err_addr_reg <= td_err_valid ? td_err_addr : remap_err_addr;
     end
   end
+
+  assign m_acc_valid = acc_valid;
+  assign m_acc_cpn = acc_cpn;
+  assign m_acc_core = acc_core;
+  assign m_acc_hit = acc_hit;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;

@@ -56,6 +56,9 @@ module zl2_tagdir #(
     m_req_valid,
     m_req_ready,
     m_req_flit,
+    m_home_valid,
+    m_home_ready,
+    m_home_flit,
     m_snp_valid,
     m_snp_ready,
     m_snp_flit,
@@ -68,6 +71,10 @@ module zl2_tagdir #(
     event_local_hit,
     event_remote_hit,
     event_miss,
+    m_acc_valid,
+    m_acc_cpn,
+    m_acc_core,
+    m_acc_hit,
     event_parity,
     quarantined,
     m_err_valid,
@@ -136,6 +143,10 @@ module zl2_tagdir #(
   output m_req_valid;
   input m_req_ready;
   output [CF_W-1:0] m_req_flit;
+  // MISS and MERGE for the own MSHR
+  output m_home_valid;
+  input m_home_ready;
+  output [CF_W-1:0] m_home_flit;
   output m_snp_valid;
   input m_snp_ready;
   output [CF_W-1:0] m_snp_flit;
@@ -149,6 +160,10 @@ module zl2_tagdir #(
   output event_local_hit;
   output event_remote_hit;
   output event_miss;
+  output m_acc_valid;
+  output [CPN_W-1:0] m_acc_cpn;
+  output [CORE_W-1:0] m_acc_core;
+  output m_acc_hit;
   output event_parity;
   output quarantined;
   output m_err_valid;
@@ -562,6 +577,10 @@ module zl2_tagdir #(
   wire [TAG_W-1:0] ev_look_tag;
   wire ev_look_match;
   wire [EV_W-1:0] ev_look_index;
+  wire ev_look_held;
+  wire ev_all_held;
+  wire ev_held_valid;
+  wire [CPN_W-1:0] ev_held_cpn;
   wire ev_alloc_valid;
   wire [EV_W-1:0] ev_alloc_index;
   wire [SET_W-1:0] ev_alloc_set;
@@ -596,6 +615,10 @@ module zl2_tagdir #(
       .look_tag(ev_look_tag),
       .look_match(ev_look_match),
       .look_index(ev_look_index),
+      .look_held(ev_look_held),
+      .all_held(ev_all_held),
+      .held_valid(ev_held_valid),
+      .held_cpn(ev_held_cpn),
       .alloc_valid(ev_alloc_valid),
       .alloc_index(ev_alloc_index),
       .alloc_set(ev_alloc_set),
@@ -704,6 +727,9 @@ module zl2_tagdir #(
   wire fwd_push_valid;
   wire fwd_push_ready;
   wire [CF_W-1:0] fwd_push_flit;
+  wire home_push_valid;
+  wire home_push_ready;
+  wire [CF_W-1:0] home_push_flit;
   wire rsp_push_valid;
   wire rsp_push_ready;
   wire [CF_W-1:0] rsp_push_flit;
@@ -786,6 +812,10 @@ module zl2_tagdir #(
       .ev_look_tag(ev_look_tag),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
+      .ev_look_held(ev_look_held),
+      .ev_all_held(ev_all_held),
+      .ev_held_valid(ev_held_valid),
+      .ev_held_cpn(ev_held_cpn),
       .ev_free_valid(ev_free_valid),
       .ev_free_index(ev_free_index),
       .ev_alloc_valid(ev_alloc_valid),
@@ -845,6 +875,9 @@ module zl2_tagdir #(
       .fwd_push_valid(fwd_push_valid),
       .fwd_push_ready(fwd_push_ready),
       .fwd_push_flit(fwd_push_flit),
+      .home_push_valid(home_push_valid),
+      .home_push_ready(home_push_ready),
+      .home_push_flit(home_push_flit),
       .rsp_push_valid(rsp_push_valid),
       .rsp_push_ready(rsp_push_ready),
       .rsp_push_flit(rsp_push_flit),
@@ -854,6 +887,10 @@ module zl2_tagdir #(
       .event_local_hit(event_local_hit),
       .event_remote_hit(event_remote_hit),
       .event_miss(event_miss),
+      .acc_valid(m_acc_valid),
+      .acc_cpn(m_acc_cpn),
+      .acc_core(m_acc_core),
+      .acc_hit(m_acc_hit),
       .event_parity(event_parity),
       .quarantined(quarantined),
       .err_valid(pipe_err_valid),
@@ -913,6 +950,9 @@ module zl2_tagdir #(
       .fwd_push_valid(fwd_push_valid),
       .fwd_push_ready(fwd_push_ready),
       .fwd_push_flit(fwd_push_flit),
+      .home_push_valid(home_push_valid),
+      .home_push_ready(home_push_ready),
+      .home_push_flit(home_push_flit),
       .rsp_push_valid(rsp_push_valid),
       .rsp_push_ready(rsp_push_ready),
       .rsp_push_flit(rsp_push_flit),
@@ -928,6 +968,9 @@ module zl2_tagdir #(
       .m_req_valid(m_req_valid),
       .m_req_ready(m_req_ready),
       .m_req_flit(m_req_flit),
+      .m_home_valid(m_home_valid),
+      .m_home_ready(m_home_ready),
+      .m_home_flit(m_home_flit),
       .m_snp_valid(m_snp_valid),
       .m_snp_ready(m_snp_ready),
       .m_snp_flit(m_snp_flit),

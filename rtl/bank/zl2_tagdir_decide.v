@@ -33,6 +33,7 @@ module zl2_tagdir_decide #(
     victim_found,
     victim_way,
     victim_needs_evict,
+    victim_stuck,
     set_bad,
     trk_look_match,
     trk_look_index,
@@ -44,6 +45,8 @@ module zl2_tagdir_decide #(
     trk_free_index,
     ev_look_match,
     ev_look_index,
+    ev_look_held,
+    ev_all_held,
     ev_free_valid,
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
@@ -51,6 +54,7 @@ module zl2_tagdir_decide #(
     lock_hit,
     park_ready,
     fwd_push_ready,
+    home_push_ready,
     rsp_push_ready,
     ecc_requester_reg,
     ecc_tracker_reg,
@@ -79,6 +83,7 @@ module zl2_tagdir_decide #(
     dec_snoop_down,
     dec_link_valid,
     dec_fwd,
+    dec_home,
     dec_fwd_flit,
     dec_rsp,
     dec_rsp_flit,
@@ -89,6 +94,8 @@ module zl2_tagdir_decide #(
     dec_local_hit,
     dec_remote_hit,
     dec_miss,
+    dec_access,
+    dec_access_hit,
     dec_ecc_done,
     dec_ecc_retry
 );
@@ -163,6 +170,7 @@ module zl2_tagdir_decide #(
   input victim_found;
   input [WAY_W-1:0] victim_way;
   input victim_needs_evict;
+  input victim_stuck;
   input set_bad;
   // Tracker and eviction buffer lookups
   input trk_look_match;
@@ -175,6 +183,8 @@ module zl2_tagdir_decide #(
   input [TRK_W-1:0] trk_free_index;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
+  input ev_look_held;
+  input ev_all_held;
   input ev_free_valid;
   // Remap answer and queue space
   input lk_rsp_stale;
@@ -183,6 +193,7 @@ module zl2_tagdir_decide #(
   input lock_hit;
   input park_ready;
   input fwd_push_ready;
+  input home_push_ready;
   input rsp_push_ready;
   // Repair register
   input ecc_requester_reg;
@@ -213,6 +224,7 @@ module zl2_tagdir_decide #(
   output dec_snoop_down;
   output dec_link_valid;
   output dec_fwd;
+  output dec_home;
   output [CF_W-1:0] dec_fwd_flit;
   output dec_rsp;
   output [CF_W-1:0] dec_rsp_flit;
@@ -223,6 +235,8 @@ module zl2_tagdir_decide #(
   output dec_local_hit;
   output dec_remote_hit;
   output dec_miss;
+  output dec_access;
+  output dec_access_hit;
   output dec_ecc_done;
   output dec_ecc_retry;
 
@@ -290,6 +304,10 @@ module zl2_tagdir_decide #(
   // verilator lint_on UNUSEDSIGNAL
   wire [STOP_W-1:0] stale_bank_wide = stale_bank_padded[STOP_W-1:0];
   wire [STOP_W-1:0] home_wide = home_padded[STOP_W-1:0];
+
+  // MISS and MERGE for a page homed here go straight to the own MSHR
+  wire home_local = home == own_bank;
+  wire miss_push_ready = home_local ? home_push_ready : fwd_push_ready;
   wire [CTRL_AUX_W-1:0] err_aux = {{(CTRL_AUX_W - 3) {1'b0}}, 3'b100};
   wire [CTRL_AUX_W-1:0] kind_aux = {{(CTRL_AUX_W - REQ_KIND_W) {1'b0}}, c_op_reg[REQ_KIND_W-1:0]};
 
@@ -314,6 +332,7 @@ module zl2_tagdir_decide #(
   reg dec_snoop_down;
   reg dec_link_valid;
   reg dec_fwd;
+  reg dec_home;
   reg [CF_W-1:0] dec_fwd_flit;
   reg dec_rsp;
   reg [CF_W-1:0] dec_rsp_flit;
@@ -324,6 +343,8 @@ module zl2_tagdir_decide #(
   reg dec_local_hit;
   reg dec_remote_hit;
   reg dec_miss;
+  reg dec_access;
+  reg dec_access_hit;
   reg dec_ecc_done;
   reg dec_ecc_retry;
   reg plru_touch;
@@ -429,6 +450,8 @@ module zl2_tagdir_decide #(
         dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                  c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
       end
+      dec_access = !is_merged;
+      dec_access_hit = 1'b1;
       dec_local_hit = is_read && !is_merged && local_core && !line_poison;
       dec_remote_hit = is_read && !is_merged && !local_core && !line_poison;
     end
@@ -480,6 +503,7 @@ module zl2_tagdir_decide #(
     dec_snoop_down = 1'b0;
     dec_link_valid = c_link_valid_reg;
     dec_fwd = 1'b0;
+    dec_home = 1'b0;
     dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(stale_bank_wide), c_op_reg, c_core_reg, c_txn_reg,
                              c_addr_reg, stale_cpn, c_aux_reg);
     dec_rsp = 1'b0;
@@ -492,6 +516,8 @@ module zl2_tagdir_decide #(
     dec_local_hit = 1'b0;
     dec_remote_hit = 1'b0;
     dec_miss = 1'b0;
+    dec_access = 1'b0;
+    dec_access_hit = 1'b0;
     dec_ecc_done = 1'b0;
     dec_ecc_retry = 1'b0;
     plru_touch = 1'b0;
@@ -524,12 +550,15 @@ module zl2_tagdir_decide #(
           end else if (set_bad) begin
             serve_error();
           end else if (trk_look_match && trk_look_miss_record && is_writeback) begin
+            dec_access = 1'b1;
             dec_rsp = 1'b1;
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                      c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
           end else if (trk_look_match && trk_look_miss_record) begin
-            if (fwd_push_ready) begin
+            if (miss_push_ready) begin
+              dec_access = 1'b1;
               dec_fwd = 1'b1;
+              dec_home = home_local;
               dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MERGE, c_core_reg,
                                        c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
             end else begin
@@ -538,19 +567,24 @@ module zl2_tagdir_decide #(
           end else if (trk_look_match) begin
             dec_action = A_WAIT_LINE;
             dec_wait = trk_look_index;
+          end else if (ev_look_match && ev_look_held) begin
+            serve_error();
           end else if (ev_look_match) begin
             dec_action = A_WAIT_EVICT;
             dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
           end else if (hit) begin
             serve_hit();
           end else if (is_writeback) begin
+            dec_access = 1'b1;
             dec_rsp = 1'b1;
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_WB_ACK, c_core_reg, c_txn_reg,
                                      c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
           end else if (!trk_free_valid) begin
             dec_action = A_WAIT_ANY;
-          end else if (fwd_push_ready) begin
+          end else if (miss_push_ready) begin
+            dec_access = 1'b1;
             dec_fwd = 1'b1;
+            dec_home = home_local;
             dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(home_wide), OP_MISS, c_core_reg,
                                      c_txn_reg, c_addr_reg, c_cpn_reg, kind_aux);
             dec_trk = 1'b1;
@@ -587,7 +621,8 @@ module zl2_tagdir_decide #(
           dec_link_valid = c_flag_reg;
           if (stale || !record_matches || hit || lock_hit) begin
             dec_fill_code = RES_NACK;
-          end else if (c_err_reg || set_bad) begin
+          end else if (c_err_reg || set_bad || victim_stuck
+                       || (victim_needs_evict && ev_all_held)) begin
             dec_trk = 1'b1;
             dec_trk_state = T_ACK_WAIT;
             dec_respond_data = 1'b1;
@@ -675,7 +710,7 @@ module zl2_tagdir_decide #(
             dec_ecc_done = 1'b1;
           end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
             dec_ecc_retry = 1'b1;
-          end else if (line_dirty) begin
+          end else if (line_dirty || ev_all_held) begin
             dec_entry_write = 1'b1;
             dec_entry[E_POISON] = 1'b1;
             dec_ecc_done = 1'b1;
