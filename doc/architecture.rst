@@ -521,7 +521,8 @@ one-slot-in-two rule of Budgets.
        reserved or poisoned
    * - EOP_EXTRACT
      - invalidates the frame's line and reads its data, directory, dirty and
-       poison bits, and closes its pending-miss record
+       poison bits, and closes its pending-miss record (in a quarantined set
+       too)
      - ok and the way it vacated, the line, the record, uncorrectable
    * - EOP_INSTALL
      - writes a line into the given way, or a pending-miss record into a
@@ -532,7 +533,8 @@ one-slot-in-two rule of Budgets.
        back-invalidation of its sharers
      - ok
    * - EOP_QUARANTINE
-     - quarantines the set
+     - quarantines the set, and installs the pending-miss record it carries
+       into a reserved tracker entry
      - ok
    * - EOP_TRK_RESERVE, EOP_TRK_RELEASE
      - reserves or frees one tracker entry for an incoming record
@@ -599,7 +601,11 @@ line index then costs four pipeline slots instead of two.
 Errors during a swap follow the bank's usual rules. A parity error found by a
 scan fails the scan (xf_done_ok = 0). A parity error found while extracting
 leaves the line in its set, which is quarantined, and the MIG_LINE for that
-index carries a quarantine flag instead of data. The partner quarantines its
+index carries a quarantine flag instead of data. It still carries the
+line's pending-miss record, because a record travels with its frame whatever
+the state of its set. Otherwise the fill would find no record at the new live
+bank and be refused there for ever. The partner installs the record with the
+quarantine, and the fill for it is then answered with the error flag. The partner quarantines its
 set of the same index once its own line has left it, and a line that arrives
 for a quarantined set is evicted. A dirty line with an uncorrectable data
 error moves with its poison bit set. A clean line with an uncorrectable error

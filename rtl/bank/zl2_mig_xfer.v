@@ -947,7 +947,7 @@ module zl2_mig_xfer #(
         if (rsp_trk_reserve) begin
           trk_reserved_reg <= trk_reserved_reg + 5'd1;
         end
-        if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_record && eop_rsp_ok) begin
+        if (rsp_window && eop_rsp_kind != EOP_EVICT && done_record && eop_rsp_ok) begin
           trk_used_reg <= trk_used_reg + 5'd1;
         end
       end

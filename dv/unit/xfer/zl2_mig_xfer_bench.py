@@ -195,10 +195,11 @@ class BankModel:
                                    poison=line["poison"], line=line["data"],
                                    uncorrectable=int(bool(line.get("bad"))))
                         break
-                record = self.records.pop((s, tag), None)
-                if record is not None:
-                    rsp.update(record_valid=1, record_kind=record["kind"],
-                               record_core=record["core"], record_txn=record["txn"])
+            # a pending-miss record leaves with its frame even from a quarantined set
+            record = self.records.pop((s, tag), None)
+            if record is not None:
+                rsp.update(record_valid=1, record_kind=record["kind"],
+                           record_core=record["core"], record_txn=record["txn"])
         elif kind == EOP_INSTALL:
             if op["line_valid"]:
                 way = op["way"]
@@ -223,6 +224,12 @@ class BankModel:
                                      data=op["line"], why="no place"))
         elif kind == EOP_QUARANTINE:
             self.quarantined.add(s)
+            if op["record_valid"]:
+                assert self.tracker_reserved > 0, f"{self.prefix}: record without a tracker entry"
+                assert (s, tag) not in self.records
+                self.tracker_reserved -= 1
+                self.records[(s, tag)] = dict(kind=op["record_kind"], core=op["record_core"],
+                                              txn=op["record_txn"], addr=op["addr"])
         elif kind == EOP_TRK_RESERVE:
             self.tracker_reserved += 1
         elif kind == EOP_TRK_RELEASE:

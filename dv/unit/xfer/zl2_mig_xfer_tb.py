@@ -136,8 +136,14 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
 
     quarantine_index = None
     if quarantine:
+        # a record in the bad set must still move, so prefer an index that has one
         both = [i for i in orig_a if i in orig_b]
-        quarantine_index = rng.choice(both) if both else rng.choice(list(orig_a) or [5])
+        if not rec_a:
+            index = rng.choice([i for i in range(LINES) if i not in orig_a])
+            bank_a.records[(frame_set(frame_a, index), frame_tag(frame_a))] = dict(
+                kind=1, core=2, txn=9, addr=(page_a << 6) | index)
+            rec_a = bank_a.records_of(frame_a)
+        quarantine_index = rng.choice(sorted(rec_a) or both or list(orig_a) or [5])
         bank_a.quarantined.add(frame_set(frame_a, quarantine_index))
 
     # lock, drain and count records
@@ -188,9 +194,6 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
     got_rec_b = bank_b.records_of(frame_b)
     want_rec_a = {i: dict(r, addr=(page_b << 6) | i) for i, r in rec_b.items()}
     want_rec_b = {i: dict(r, addr=(page_a << 6) | i) for i, r in rec_a.items()}
-    if quarantine_index is not None:
-        want_rec_a.pop(quarantine_index, None)
-        want_rec_b.pop(quarantine_index, None)
     assert got_rec_a == want_rec_a, f"records at a {got_rec_a}, expected {want_rec_a}"
     assert got_rec_b == want_rec_b, f"records at b {got_rec_b}, expected {want_rec_b}"
     assert bank_a.tracker_reserved == 0 and bank_b.tracker_reserved == 0, "tracker entries left"
