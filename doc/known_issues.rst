@@ -23,7 +23,9 @@ Features not built
        against a model of the pipeline. The pipeline parks requests to a
        locked frame, answers FILL_NACK for one, reports the lock drain and
        skips reserved ways, but it does not take engine operations yet, so
-       zl2_bank ties the engine-operation port off. These demand hooks are
+       zl2_bank ties the engine-operation port off. A swap that zl2_mig
+       starts therefore waits for ever in its first mover command, and a pin
+       to another bank stays BUSY until a clk reset. The demand hooks are
        only run idle (no lock is ever set in the bank and tag pipeline
        benches)
    * - swap engine connection
