@@ -409,6 +409,56 @@ module zl2_bank #(
       .fwd_rsp_error(fwd_rsp_error)
   );
 
+  // Engine operations between the line mover and the tag pipeline. The
+  // pipeline takes the set and tag from the frame, so the mover's tag is
+  // left unused.
+  wire eop_valid;
+  wire [EOP_KIND_W-1:0] eop_kind;
+  wire [EOP_ID_W-1:0] eop_id;
+  wire [SET_W-1:0] eop_set;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TAG_W-1:0] eop_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [WAY_W-1:0] eop_way;
+  wire [LINE_ADDR_W-1:0] eop_addr;
+  wire [CPN_W-1:0] eop_cpn;
+  wire [NUM_CORES-1:0] eop_sharers;
+  wire eop_owner;
+  wire eop_dirty;
+  wire eop_poison;
+  wire eop_record_valid;
+  wire [REQ_KIND_W-1:0] eop_record_kind;
+  wire [CORE_W-1:0] eop_record_core;
+  wire [TXN_W-1:0] eop_record_txn;
+  wire eop_line_valid;
+  wire [LINE_BITS-1:0] eop_line;
+  wire [CF_W-1:0] eop_flit;
+  wire eop_ready;
+  wire eop_demand_wait;
+  wire eop_rsp_valid;
+  wire [EOP_KIND_W-1:0] eop_rsp_kind;
+  wire [EOP_ID_W-1:0] eop_rsp_id;
+  wire eop_rsp_retry;
+  wire eop_rsp_ok;
+  wire eop_rsp_present;
+  wire [WAY_W-1:0] eop_rsp_way;
+  wire [NUM_CORES-1:0] eop_rsp_sharers;
+  wire eop_rsp_owner;
+  wire eop_rsp_dirty;
+  wire eop_rsp_poison;
+  wire eop_rsp_uncorrectable;
+  wire eop_rsp_quarantined;
+  wire eop_rsp_record_valid;
+  wire [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  wire [CORE_W-1:0] eop_rsp_record_core;
+  wire [TXN_W-1:0] eop_rsp_record_txn;
+  wire [LINE_BITS-1:0] eop_rsp_line;
+  wire [CF_W-1:0] eop_rsp_flit;
+  wire xfer_mig_valid;
+  wire xfer_mig_ready;
+  wire [DF_W-1:0] xfer_mig_flit;
+
+
   // Tag and directory block
   wire [1:0] lock_valid;
   wire [2*CPN_W-1:0] lock_frame;
@@ -526,7 +576,46 @@ module zl2_bank #(
       .park_ready(park_ready),
       .park_flit(park_flit),
       .rsv_set(rsv_set),
-      .rsv_ways(rsv_ways)
+      .rsv_ways(rsv_ways),
+      .eop_valid(eop_valid),
+      .eop_ready(eop_ready),
+      .eop_kind(eop_kind),
+      .eop_id(eop_id),
+      .eop_set(eop_set),
+      .eop_way(eop_way),
+      .eop_addr(eop_addr),
+      .eop_cpn(eop_cpn),
+      .eop_sharers(eop_sharers),
+      .eop_owner(eop_owner),
+      .eop_dirty(eop_dirty),
+      .eop_poison(eop_poison),
+      .eop_record_valid(eop_record_valid),
+      .eop_record_kind(eop_record_kind),
+      .eop_record_core(eop_record_core),
+      .eop_record_txn(eop_record_txn),
+      .eop_line_valid(eop_line_valid),
+      .eop_line(eop_line),
+      .eop_flit(eop_flit),
+      .eop_demand_wait(eop_demand_wait),
+      .eop_rsp_valid(eop_rsp_valid),
+      .eop_rsp_kind(eop_rsp_kind),
+      .eop_rsp_id(eop_rsp_id),
+      .eop_rsp_retry(eop_rsp_retry),
+      .eop_rsp_ok(eop_rsp_ok),
+      .eop_rsp_present(eop_rsp_present),
+      .eop_rsp_way(eop_rsp_way),
+      .eop_rsp_sharers(eop_rsp_sharers),
+      .eop_rsp_owner(eop_rsp_owner),
+      .eop_rsp_dirty(eop_rsp_dirty),
+      .eop_rsp_poison(eop_rsp_poison),
+      .eop_rsp_uncorrectable(eop_rsp_uncorrectable),
+      .eop_rsp_quarantined(eop_rsp_quarantined),
+      .eop_rsp_record_valid(eop_rsp_record_valid),
+      .eop_rsp_record_kind(eop_rsp_record_kind),
+      .eop_rsp_record_core(eop_rsp_record_core),
+      .eop_rsp_record_txn(eop_rsp_record_txn),
+      .eop_rsp_line(eop_rsp_line),
+      .eop_rsp_flit(eop_rsp_flit)
   );
 
   assign init_done = tagdir_init_done && remap_init_done;
@@ -559,78 +648,7 @@ module zl2_bank #(
   // verilator lint_on UNUSEDSIGNAL
   wire [DF_W-1:0] mig_ctrl_out_flit = {DF_W{1'b0}};
 
-  // Line mover. Its engine operations, locks, park input and reserved ways
-  // meet the tag pipeline here.
-  // The mover's requests to the pipeline wait for the pipeline side
-  // verilator lint_off UNUSEDSIGNAL
-  wire eop_valid;
-  wire [EOP_KIND_W-1:0] eop_kind;
-  wire [EOP_ID_W-1:0] eop_id;
-  wire [SET_W-1:0] eop_set;
-  wire [TAG_W-1:0] eop_tag;
-  wire [WAY_W-1:0] eop_way;
-  wire [LINE_ADDR_W-1:0] eop_addr;
-  wire [CPN_W-1:0] eop_cpn;
-  wire [NUM_CORES-1:0] eop_sharers;
-  wire eop_owner;
-  wire eop_dirty;
-  wire eop_poison;
-  wire eop_record_valid;
-  wire [REQ_KIND_W-1:0] eop_record_kind;
-  wire [CORE_W-1:0] eop_record_core;
-  wire [TXN_W-1:0] eop_record_txn;
-  wire eop_line_valid;
-  wire [LINE_BITS-1:0] eop_line;
-  wire [CF_W-1:0] eop_flit;
-  // verilator lint_on UNUSEDSIGNAL
-  wire eop_ready;
-  wire eop_demand_wait;
-  wire eop_rsp_valid;
-  wire [EOP_KIND_W-1:0] eop_rsp_kind;
-  wire [EOP_ID_W-1:0] eop_rsp_id;
-  wire eop_rsp_retry;
-  wire eop_rsp_ok;
-  wire eop_rsp_present;
-  wire [WAY_W-1:0] eop_rsp_way;
-  wire [NUM_CORES-1:0] eop_rsp_sharers;
-  wire eop_rsp_owner;
-  wire eop_rsp_dirty;
-  wire eop_rsp_poison;
-  wire eop_rsp_uncorrectable;
-  wire eop_rsp_quarantined;
-  wire eop_rsp_record_valid;
-  wire [REQ_KIND_W-1:0] eop_rsp_record_kind;
-  wire [CORE_W-1:0] eop_rsp_record_core;
-  wire [TXN_W-1:0] eop_rsp_record_txn;
-  wire [LINE_BITS-1:0] eop_rsp_line;
-  wire [CF_W-1:0] eop_rsp_flit;
-  wire xfer_mig_valid;
-  wire xfer_mig_ready;
-  wire [DF_W-1:0] xfer_mig_flit;
-
-  // The tag pipeline does not serve engine operations yet, so none is taken
-  assign eop_ready = 1'b0;
-  assign eop_demand_wait = 1'b0;
-  assign eop_rsp_valid = 1'b0;
-  assign eop_rsp_kind = EOP_SCAN;
-  assign eop_rsp_id = {EOP_ID_W{1'b0}};
-  assign eop_rsp_retry = 1'b0;
-  assign eop_rsp_ok = 1'b0;
-  assign eop_rsp_present = 1'b0;
-  assign eop_rsp_way = {WAY_W{1'b0}};
-  assign eop_rsp_sharers = {NUM_CORES{1'b0}};
-  assign eop_rsp_owner = 1'b0;
-  assign eop_rsp_dirty = 1'b0;
-  assign eop_rsp_poison = 1'b0;
-  assign eop_rsp_uncorrectable = 1'b0;
-  assign eop_rsp_quarantined = 1'b0;
-  assign eop_rsp_record_valid = 1'b0;
-  assign eop_rsp_record_kind = {REQ_KIND_W{1'b0}};
-  assign eop_rsp_record_core = {CORE_W{1'b0}};
-  assign eop_rsp_record_txn = {TXN_W{1'b0}};
-  assign eop_rsp_line = {LINE_BITS{1'b0}};
-  assign eop_rsp_flit = {CF_W{1'b0}};
-
+  // Line mover
   zl2_mig_xfer #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),

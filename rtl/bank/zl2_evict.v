@@ -31,6 +31,8 @@ module zl2_evict #(
     alloc_tag,
     alloc_sharers,
     alloc_dirty,
+    alloc_addr_valid,
+    alloc_addr,
     data_valid,
     data_index,
     data_line,
@@ -92,6 +94,9 @@ module zl2_evict #(
   input [TAG_W-1:0] alloc_tag;
   input [NUM_CORES-1:0] alloc_sharers;
   input alloc_dirty;
+  // OS address given with the line, which skips the inverse lookup
+  input alloc_addr_valid;
+  input [LINE_ADDR_W-1:0] alloc_addr;
   input data_valid;
   input [EV_W-1:0] data_index;
   input [LINE_BITS-1:0] data_line;
@@ -482,8 +487,8 @@ module zl2_evict #(
       end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         state_reg[i] <= V_ADDR;
         have_data_reg[i] <= 1'b0;
-        have_addr_reg[i] <= 1'b0;
-        inv_sent_reg[i] <= 1'b0;
+        have_addr_reg[i] <= alloc_addr_valid;
+        inv_sent_reg[i] <= alloc_addr_valid;
         to_send_reg[i] <= alloc_sharers;
         pending_reg[i] <= {NUM_CORES{1'b0}};
         sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
@@ -540,6 +545,9 @@ module zl2_evict #(
       if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         set_reg[i] <= alloc_set;
         tag_reg[i] <= alloc_tag;
+      end
+      if (alloc_valid && alloc_addr_valid && alloc_index == i[EV_W-1:0]) begin
+        addr_reg[i] <= alloc_addr;
       end
       if (inv_rsp_valid && inv_fifo_index == i[EV_W-1:0]) begin
         addr_reg[i] <= {inv_rsp_page, set_reg[i][LINE_IN_PAGE_W-1:0]};

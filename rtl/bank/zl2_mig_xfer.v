@@ -559,6 +559,7 @@ module zl2_mig_xfer #(
       end else if (take_retry || take_seq) begin
         eop_kind_reg <= take_retry ? retry_kind : seq_kind;
         eop_id_reg   <= {item_side, item_index};
+        eop_addr_reg <= {item_side ? page_in_reg : page_out_reg, item_index};
       end else if (take_trk) begin
         eop_kind_reg <= phase_reg == PH_TRACKER ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
       end else if (take_hand) begin

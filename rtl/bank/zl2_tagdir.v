@@ -87,7 +87,46 @@ module zl2_tagdir #(
     park_ready,
     park_flit,
     rsv_set,
-    rsv_ways
+    rsv_ways,
+    eop_valid,
+    eop_kind,
+    eop_id,
+    eop_set,
+    eop_way,
+    eop_addr,
+    eop_cpn,
+    eop_sharers,
+    eop_owner,
+    eop_dirty,
+    eop_poison,
+    eop_record_valid,
+    eop_record_kind,
+    eop_record_core,
+    eop_record_txn,
+    eop_line_valid,
+    eop_line,
+    eop_flit,
+    eop_ready,
+    eop_demand_wait,
+    eop_rsp_valid,
+    eop_rsp_kind,
+    eop_rsp_id,
+    eop_rsp_retry,
+    eop_rsp_ok,
+    eop_rsp_present,
+    eop_rsp_way,
+    eop_rsp_sharers,
+    eop_rsp_owner,
+    eop_rsp_dirty,
+    eop_rsp_poison,
+    eop_rsp_uncorrectable,
+    eop_rsp_quarantined,
+    eop_rsp_record_valid,
+    eop_rsp_record_kind,
+    eop_rsp_record_core,
+    eop_rsp_record_txn,
+    eop_rsp_line,
+    eop_rsp_flit
 );
 
   `include "zl2_defs.vh"
@@ -178,6 +217,46 @@ module zl2_tagdir #(
   output [CF_W-1:0] park_flit;
   output [SET_W-1:0] rsv_set;
   input [WAYS-1:0] rsv_ways;
+  // Engine operations of the line mover
+  input eop_valid;
+  input [EOP_KIND_W-1:0] eop_kind;
+  input [EOP_ID_W-1:0] eop_id;
+  input [SET_W-1:0] eop_set;
+  input [WAY_W-1:0] eop_way;
+  input [LINE_ADDR_W-1:0] eop_addr;
+  input [CPN_W-1:0] eop_cpn;
+  input [NUM_CORES-1:0] eop_sharers;
+  input eop_owner;
+  input eop_dirty;
+  input eop_poison;
+  input eop_record_valid;
+  input [REQ_KIND_W-1:0] eop_record_kind;
+  input [CORE_W-1:0] eop_record_core;
+  input [TXN_W-1:0] eop_record_txn;
+  input eop_line_valid;
+  input [LINE_BITS-1:0] eop_line;
+  input [CF_W-1:0] eop_flit;
+  output eop_ready;
+  output eop_demand_wait;
+  output eop_rsp_valid;
+  output [EOP_KIND_W-1:0] eop_rsp_kind;
+  output [EOP_ID_W-1:0] eop_rsp_id;
+  output eop_rsp_retry;
+  output eop_rsp_ok;
+  output eop_rsp_present;
+  output [WAY_W-1:0] eop_rsp_way;
+  output [NUM_CORES-1:0] eop_rsp_sharers;
+  output eop_rsp_owner;
+  output eop_rsp_dirty;
+  output eop_rsp_poison;
+  output eop_rsp_uncorrectable;
+  output eop_rsp_quarantined;
+  output eop_rsp_record_valid;
+  output [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  output [CORE_W-1:0] eop_rsp_record_core;
+  output [TXN_W-1:0] eop_rsp_record_txn;
+  output [LINE_BITS-1:0] eop_rsp_line;
+  output [CF_W-1:0] eop_rsp_flit;
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
@@ -443,6 +522,8 @@ module zl2_tagdir #(
   wire [1:0] ev_frame_busy;
   wire trk_free_valid;
   wire [TRK_W-1:0] trk_free_index;
+  wire trk_resv_valid;
+  wire [TRK_W-1:0] trk_resv_index;
   wire [SET_W-1:0] trk_look_set;
   wire [TAG_W-1:0] trk_look_tag;
   wire trk_look_match;
@@ -501,6 +582,8 @@ module zl2_tagdir #(
       .rst_n(rst_n),
       .free_valid(trk_free_valid),
       .free_index(trk_free_index),
+      .resv_valid(trk_resv_valid),
+      .resv_index(trk_resv_index),
       .look_set(trk_look_set),
       .look_tag(trk_look_tag),
       .look_match(trk_look_match),
@@ -587,6 +670,8 @@ module zl2_tagdir #(
   wire [TAG_W-1:0] ev_alloc_tag;
   wire [NUM_CORES-1:0] ev_alloc_sharers;
   wire ev_alloc_dirty;
+  wire ev_alloc_addr_valid;
+  wire [LINE_ADDR_W-1:0] ev_alloc_addr;
   wire ev_data_valid;
   wire [EV_W-1:0] ev_data_index;
   wire [LINE_BITS-1:0] ev_data_line;
@@ -625,6 +710,8 @@ module zl2_tagdir #(
       .alloc_tag(ev_alloc_tag),
       .alloc_sharers(ev_alloc_sharers),
       .alloc_dirty(ev_alloc_dirty),
+      .alloc_addr_valid(ev_alloc_addr_valid),
+      .alloc_addr(ev_alloc_addr),
       .data_valid(ev_data_valid),
       .data_index(ev_data_index),
       .data_line(ev_data_line),
@@ -789,6 +876,8 @@ module zl2_tagdir #(
       .trk_look_busy_ways(trk_look_busy_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
+      .trk_resv_valid(trk_resv_valid),
+      .trk_resv_index(trk_resv_index),
       .trk_cmd_valid(trk_cmd_valid),
       .trk_cmd_index(trk_cmd_index),
       .trk_cmd_state(trk_cmd_state),
@@ -824,6 +913,8 @@ module zl2_tagdir #(
       .ev_alloc_tag(ev_alloc_tag),
       .ev_alloc_sharers(ev_alloc_sharers),
       .ev_alloc_dirty(ev_alloc_dirty),
+      .ev_alloc_addr_valid(ev_alloc_addr_valid),
+      .ev_alloc_addr(ev_alloc_addr),
       .ev_data_valid(ev_data_valid),
       .ev_data_index(ev_data_index),
       .ev_data_line(ev_data_line),
@@ -902,7 +993,46 @@ module zl2_tagdir #(
       .park_ready(park_ready),
       .park_flit(park_flit),
       .rsv_set(rsv_set),
-      .rsv_ways(rsv_ways)
+      .rsv_ways(rsv_ways),
+      .eop_valid(eop_valid),
+      .eop_kind(eop_kind),
+      .eop_id(eop_id),
+      .eop_set(eop_set),
+      .eop_way(eop_way),
+      .eop_addr(eop_addr),
+      .eop_cpn(eop_cpn),
+      .eop_sharers(eop_sharers),
+      .eop_owner(eop_owner),
+      .eop_dirty(eop_dirty),
+      .eop_poison(eop_poison),
+      .eop_record_valid(eop_record_valid),
+      .eop_record_kind(eop_record_kind),
+      .eop_record_core(eop_record_core),
+      .eop_record_txn(eop_record_txn),
+      .eop_line_valid(eop_line_valid),
+      .eop_line(eop_line),
+      .eop_flit(eop_flit),
+      .eop_ready(eop_ready),
+      .eop_demand_wait(eop_demand_wait),
+      .eop_rsp_valid(eop_rsp_valid),
+      .eop_rsp_kind(eop_rsp_kind),
+      .eop_rsp_id(eop_rsp_id),
+      .eop_rsp_retry(eop_rsp_retry),
+      .eop_rsp_ok(eop_rsp_ok),
+      .eop_rsp_present(eop_rsp_present),
+      .eop_rsp_way(eop_rsp_way),
+      .eop_rsp_sharers(eop_rsp_sharers),
+      .eop_rsp_owner(eop_rsp_owner),
+      .eop_rsp_dirty(eop_rsp_dirty),
+      .eop_rsp_poison(eop_rsp_poison),
+      .eop_rsp_uncorrectable(eop_rsp_uncorrectable),
+      .eop_rsp_quarantined(eop_rsp_quarantined),
+      .eop_rsp_record_valid(eop_rsp_record_valid),
+      .eop_rsp_record_kind(eop_rsp_record_kind),
+      .eop_rsp_record_core(eop_rsp_record_core),
+      .eop_rsp_record_txn(eop_rsp_record_txn),
+      .eop_rsp_line(eop_rsp_line),
+      .eop_rsp_flit(eop_rsp_flit)
   );
 
   // Lines of a locked frame still in flight

@@ -52,6 +52,8 @@ module zl2_tagdir_pipe #(
     trk_look_busy_ways,
     trk_free_valid,
     trk_free_index,
+    trk_resv_valid,
+    trk_resv_index,
     trk_cmd_valid,
     trk_cmd_index,
     trk_cmd_state,
@@ -87,6 +89,8 @@ module zl2_tagdir_pipe #(
     ev_alloc_tag,
     ev_alloc_sharers,
     ev_alloc_dirty,
+    ev_alloc_addr_valid,
+    ev_alloc_addr,
     ev_data_valid,
     ev_data_index,
     ev_data_line,
@@ -165,7 +169,46 @@ module zl2_tagdir_pipe #(
     park_ready,
     park_flit,
     rsv_set,
-    rsv_ways
+    rsv_ways,
+    eop_valid,
+    eop_ready,
+    eop_kind,
+    eop_id,
+    eop_set,
+    eop_way,
+    eop_addr,
+    eop_cpn,
+    eop_sharers,
+    eop_owner,
+    eop_dirty,
+    eop_poison,
+    eop_record_valid,
+    eop_record_kind,
+    eop_record_core,
+    eop_record_txn,
+    eop_line_valid,
+    eop_line,
+    eop_flit,
+    eop_demand_wait,
+    eop_rsp_valid,
+    eop_rsp_kind,
+    eop_rsp_id,
+    eop_rsp_retry,
+    eop_rsp_ok,
+    eop_rsp_present,
+    eop_rsp_way,
+    eop_rsp_sharers,
+    eop_rsp_owner,
+    eop_rsp_dirty,
+    eop_rsp_poison,
+    eop_rsp_uncorrectable,
+    eop_rsp_quarantined,
+    eop_rsp_record_valid,
+    eop_rsp_record_kind,
+    eop_rsp_record_core,
+    eop_rsp_record_txn,
+    eop_rsp_line,
+    eop_rsp_flit
 );
 
   `include "zl2_defs.vh"
@@ -218,6 +261,8 @@ module zl2_tagdir_pipe #(
   input [WAYS-1:0] trk_look_busy_ways;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
+  input trk_resv_valid;
+  input [TRK_W-1:0] trk_resv_index;
   output trk_cmd_valid;
   output [TRK_W-1:0] trk_cmd_index;
   output [TRK_STATE_W-1:0] trk_cmd_state;
@@ -257,6 +302,8 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] ev_alloc_tag;
   output [NUM_CORES-1:0] ev_alloc_sharers;
   output ev_alloc_dirty;
+  output ev_alloc_addr_valid;
+  output [LINE_ADDR_W-1:0] ev_alloc_addr;
   output ev_data_valid;
   output [EV_W-1:0] ev_data_index;
   output [LINE_BITS-1:0] ev_data_line;
@@ -349,6 +396,46 @@ module zl2_tagdir_pipe #(
   output [CF_W-1:0] park_flit;
   output [SET_W-1:0] rsv_set;
   input [WAYS-1:0] rsv_ways;
+  // Engine operations
+  input eop_valid;
+  output eop_ready;
+  input [EOP_KIND_W-1:0] eop_kind;
+  input [EOP_ID_W-1:0] eop_id;
+  input [SET_W-1:0] eop_set;
+  input [WAY_W-1:0] eop_way;
+  input [LINE_ADDR_W-1:0] eop_addr;
+  input [CPN_W-1:0] eop_cpn;
+  input [NUM_CORES-1:0] eop_sharers;
+  input eop_owner;
+  input eop_dirty;
+  input eop_poison;
+  input eop_record_valid;
+  input [REQ_KIND_W-1:0] eop_record_kind;
+  input [CORE_W-1:0] eop_record_core;
+  input [TXN_W-1:0] eop_record_txn;
+  input eop_line_valid;
+  input [LINE_BITS-1:0] eop_line;
+  input [CF_W-1:0] eop_flit;
+  output eop_demand_wait;
+  output eop_rsp_valid;
+  output [EOP_KIND_W-1:0] eop_rsp_kind;
+  output [EOP_ID_W-1:0] eop_rsp_id;
+  output eop_rsp_retry;
+  output eop_rsp_ok;
+  output eop_rsp_present;
+  output [WAY_W-1:0] eop_rsp_way;
+  output [NUM_CORES-1:0] eop_rsp_sharers;
+  output eop_rsp_owner;
+  output eop_rsp_dirty;
+  output eop_rsp_poison;
+  output eop_rsp_uncorrectable;
+  output eop_rsp_quarantined;
+  output eop_rsp_record_valid;
+  output [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  output [CORE_W-1:0] eop_rsp_record_core;
+  output [TXN_W-1:0] eop_rsp_record_txn;
+  output [LINE_BITS-1:0] eop_rsp_line;
+  output [CF_W-1:0] eop_rsp_flit;
 
   localparam SRC_W = 6;
 
@@ -442,6 +529,41 @@ module zl2_tagdir_pipe #(
   wire [TRK_W-1:0] ecc_tracker;
   wire ecc_link;
 
+  // Engine source and its stage C decision
+  wire eng_valid;
+  wire eng_replay;
+  wire [LINE_ADDR_W-1:0] eng_addr;
+  wire [CPN_W-1:0] eng_cpn;
+  wire [CF_W-1:0] eng_flit;
+  wire eng_may_write;
+  wire eng_take;
+  wire c_engine;
+  wire c_replay;
+  wire eng_entry_write;
+  wire [WAY_W-1:0] eng_entry_way;
+  wire [ENTRY_W-1:0] eng_entry;
+  wire eng_touch;
+  wire eng_quarantine;
+  wire eng_trk;
+  wire [TRK_W-1:0] eng_trk_index;
+  wire [TRK_STATE_W-1:0] eng_trk_state;
+  wire [CORE_W-1:0] eng_trk_core;
+  wire [TXN_W-1:0] eng_trk_txn;
+  wire [OP_W-1:0] eng_trk_op;
+  wire eng_victim;
+  wire [TAG_W-1:0] eng_ev_tag;
+  wire [NUM_CORES-1:0] eng_ev_sharers;
+  wire eng_ev_dirty;
+  wire eng_ev_addr_valid;
+  wire eng_data_read;
+  wire eng_data_write;
+  wire [WAY_W-1:0] eng_data_way;
+  wire [WAYS-1:0] eng_held_ways;
+  wire eng_d_write;
+  wire [LINE_BITS-1:0] eng_d_line;
+  wire eng_e_line_valid;
+  wire [LINE_BITS-1:0] eng_e_line;
+
   wire pick_ecc;
   wire b_valid;
   wire [2:0] b_kind;
@@ -520,6 +642,14 @@ module zl2_tagdir_pipe #(
       .fill_op_tracker(fill_op_tracker),
       .fill_op_more(fill_op_more),
       .fill_op_take(fill_op_take),
+      .eng_valid(eng_valid),
+      .eng_replay(eng_replay),
+      .eng_addr(eng_addr),
+      .eng_cpn(eng_cpn),
+      .eng_flit(eng_flit),
+      .eng_may_write(eng_may_write),
+      .eng_take(eng_take),
+      .demand_wait(eop_demand_wait),
       .tag_rd_valid(tag_rd_valid),
       .tag_rd_set(tag_rd_set),
       .lk_valid(lk_valid),
@@ -634,9 +764,9 @@ module zl2_tagdir_pipe #(
       .tag(c_tag),
       .held_sets(held_set_reg),
       .busy_ways(trk_look_busy_ways),
-      .reserved_ways(rsv_ways),
-      .touch_valid(plru_touch),
-      .touch_way(plru_touch_way),
+      .reserved_ways(rsv_ways | eng_held_ways),
+      .touch_valid(plru_touch || eng_touch),
+      .touch_way(eng_touch ? eng_entry_way : plru_touch_way),
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
@@ -697,7 +827,7 @@ module zl2_tagdir_pipe #(
       .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W)
   ) u_decide (
-      .c_valid_reg(c_valid_reg),
+      .c_valid_reg(c_valid_reg && !c_engine),
       .c_kind_reg(c_kind_reg),
       .c_op_reg(c_op_reg),
       .c_core_reg(c_core_reg),
@@ -794,24 +924,35 @@ module zl2_tagdir_pipe #(
     entry_with_parity = dec_entry;
     entry_with_parity[E_PARITY] = 1'b0;
     entry_with_parity[E_PARITY] = ^entry_with_parity;
+    if (eng_entry_write) begin
+      entry_with_parity = eng_entry;
+      entry_with_parity[E_PARITY] = 1'b0;
+      entry_with_parity[E_PARITY] = ^entry_with_parity;
+    end
     new_word = c_word;
     if (dec_entry_write) begin
       new_word[dec_entry_way*ENTRY_W+:ENTRY_W] = entry_with_parity;
+    end
+    if (eng_entry_write) begin
+      new_word[eng_entry_way*ENTRY_W+:ENTRY_W] = entry_with_parity;
     end
     new_word[PLRU_LSB+:PLRU_W] = plru_next;
   end
 
   wire is_req = c_kind_reg == K_REQ;
   wire is_merged = c_kind_reg == K_MERGED;
-  wire slot_op = c_valid_reg && is_req;
+  wire slot_op = c_valid_reg && is_req && !c_replay;
   wire slot_done = slot_op && dec_action == A_FREE;
   wire fill_op = c_valid_reg && (c_kind_reg == K_INSTALL || is_merged);
   wire fill_done = fill_op && dec_fill_code != RES_REPLAY;
-  wire commit = c_valid_reg && (!slot_op || slot_done) && (!fill_op || fill_done) && !dec_ecc_retry;
+  wire replay_op = c_valid_reg && c_replay;
+  wire replay_done = replay_op && dec_action == A_FREE;
+  wire commit = c_valid_reg && (!slot_op || slot_done) && (!fill_op || fill_done)
+      && (!replay_op || replay_done) && !dec_ecc_retry;
   wire nack = fill_op && dec_fill_code == RES_NACK;
   wire go = commit && !nack;
 
-  assign tag_wr_valid = go && dec_tag_write;
+  assign tag_wr_valid = go && (dec_tag_write || eng_entry_write || eng_touch);
   assign tag_wr_set = c_set;
   assign tag_wr_word = new_word;
 
@@ -831,7 +972,7 @@ module zl2_tagdir_pipe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       quarantine_reg <= {SETS{1'b0}};
-    end else if (parity_new) begin
+    end else if (parity_new || eng_quarantine) begin
       quarantine_reg[c_set] <= 1'b1;
     end
   end
@@ -852,31 +993,33 @@ module zl2_tagdir_pipe #(
 
   // Tracker write. A replayed tracker pass goes back to T_DONE or T_WB_READY.
   wire trk_replay = c_valid_reg && (c_kind_reg == K_COMPLETE) && dec_trk_state == T_DONE;
-  assign trk_cmd_valid = (go && dec_trk) || trk_replay;
-  assign trk_cmd_index = dec_trk_index;
-  assign trk_cmd_state = dec_trk_state;
+  assign trk_cmd_valid = (go && dec_trk) || trk_replay || eng_trk;
+  assign trk_cmd_index = eng_trk ? eng_trk_index : dec_trk_index;
+  assign trk_cmd_state = eng_trk ? eng_trk_state : dec_trk_state;
   assign trk_cmd_set = c_set;
   assign trk_cmd_tag = c_tag;
   assign trk_cmd_way = (c_kind_reg == K_INSTALL) ? victim_way : line_way;
   assign trk_cmd_addr = c_addr_reg;
   assign trk_cmd_cpn = c_cpn_reg;
-  assign trk_cmd_core = c_core_reg;
-  assign trk_cmd_txn = c_txn_reg;
-  assign trk_cmd_op = dec_trk_op;
-  assign trk_cmd_grant = dec_grant;
-  assign trk_cmd_err = dec_err;
-  assign trk_cmd_snoop_mask = dec_snoop_mask;
-  assign trk_cmd_snoop_down = dec_snoop_down;
-  assign trk_cmd_link_valid = dec_link_valid;
+  assign trk_cmd_core = eng_trk ? eng_trk_core : c_core_reg;
+  assign trk_cmd_txn = eng_trk ? eng_trk_txn : c_txn_reg;
+  assign trk_cmd_op = eng_trk ? eng_trk_op : dec_trk_op;
+  assign trk_cmd_grant = eng_trk ? STATE_I : dec_grant;
+  assign trk_cmd_err = dec_err && !eng_trk;
+  assign trk_cmd_snoop_mask = eng_trk ? {NUM_CORES{1'b0}} : dec_snoop_mask;
+  assign trk_cmd_snoop_down = dec_snoop_down && !eng_trk;
+  assign trk_cmd_link_valid = dec_link_valid && !eng_trk;
   assign trk_cmd_link_fill = fill_op ? c_src_reg[FILL_IDX_W-1:0] : c_link_fill_reg;
 
-  assign ev_alloc_valid = go && dec_victim;
+  assign ev_alloc_valid = go && (dec_victim || eng_victim);
   assign ev_alloc_index = ev_free_index;
   assign ev_alloc_set = c_set;
   wire [ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
-  assign ev_alloc_tag = leaving_entry[E_TAG_LSB+:TAG_W];
-  assign ev_alloc_sharers = leaving_entry[E_SHARERS_LSB+:NUM_CORES];
-  assign ev_alloc_dirty = leaving_entry[E_DIRTY];
+  assign ev_alloc_tag = c_engine ? eng_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
+  assign ev_alloc_sharers = c_engine ? eng_ev_sharers : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
+  assign ev_alloc_dirty = c_engine ? eng_ev_dirty : leaving_entry[E_DIRTY];
+  assign ev_alloc_addr_valid = c_engine && eng_ev_addr_valid;
+  assign ev_alloc_addr = c_addr_reg;
 
   assign fwd_push_valid = go && dec_fwd && !dec_home;
   assign fwd_push_flit = dec_fwd_flit;
@@ -895,9 +1038,11 @@ module zl2_tagdir_pipe #(
   assign fill_res_code = dec_fill_code;
   assign fill_res_tracker = dec_trk_index;
 
-  assign rd_valid = go && dec_data_read;
+  wire [WAY_W-1:0] data_way = c_engine ? eng_data_way : dec_data_way;
+
+  assign rd_valid = go && (dec_data_read || eng_data_read);
   assign rd_set = c_set;
-  assign rd_way = dec_data_way;
+  assign rd_way = data_way;
 
   // Fill data for an install lives at the fill entry, other data at the
   // tracker entry.
@@ -906,7 +1051,14 @@ module zl2_tagdir_pipe #(
       ? TRACKER_ENTRIES[LAND_W-1:0] + {{(LAND_W - FILL_IDX_W) {1'b0}}, c_src_reg[FILL_IDX_W-1:0]}
       : {{(LAND_W - TRK_W) {1'b0}}, c_tracker_reg};
 
-  // D and E stages
+  // D and E stages. An engine install writes the mover's line, and an engine
+  // eviction hands its own line to the eviction buffer.
+  wire [LINE_BITS-1:0] land_wr_data;
+  wire [LINE_BITS-1:0] read_ev_line;
+
+  assign wr_data = eng_d_write ? eng_d_line : land_wr_data;
+  assign ev_data_line = eng_e_line_valid ? eng_e_line : read_ev_line;
+
   zl2_tagdir_readout #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -917,12 +1069,12 @@ module zl2_tagdir_pipe #(
       .rst_n(rst_n),
       .c_go(go),
       .c_data(dec_respond_data),
-      .c_write(dec_data_write),
+      .c_write(dec_data_write || eng_data_write),
       .c_from_land(dec_from_land),
-      .c_victim(dec_victim),
+      .c_victim(dec_victim || eng_victim),
       .c_victim_index(ev_free_index),
       .c_set(c_set),
-      .c_way(dec_data_way),
+      .c_way(data_way),
       .c_core(c_core_reg),
       .c_txn(c_txn_reg),
       .c_addr(c_addr_reg),
@@ -955,14 +1107,125 @@ module zl2_tagdir_pipe #(
       .wr_valid(wr_valid),
       .wr_set(wr_set),
       .wr_way(wr_way),
-      .wr_data(wr_data),
+      .wr_data(land_wr_data),
       .dat_push_valid(dat_push_valid),
       .dat_push_entry(dat_push_entry),
       .ev_data_valid(ev_data_valid),
       .ev_data_index(ev_data_index),
-      .ev_data_line(ev_data_line),
+      .ev_data_line(read_ev_line),
       .e_err_valid(e_err_valid),
       .e_err_addr(e_err_addr)
+  );
+
+  // Engine operations
+  zl2_tagdir_engine #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eop_valid(eop_valid),
+      .eop_ready(eop_ready),
+      .eop_kind(eop_kind),
+      .eop_id(eop_id),
+      .eop_set(eop_set),
+      .eop_way(eop_way),
+      .eop_addr(eop_addr),
+      .eop_cpn(eop_cpn),
+      .eop_sharers(eop_sharers),
+      .eop_owner(eop_owner),
+      .eop_dirty(eop_dirty),
+      .eop_poison(eop_poison),
+      .eop_record_valid(eop_record_valid),
+      .eop_record_kind(eop_record_kind),
+      .eop_record_core(eop_record_core),
+      .eop_record_txn(eop_record_txn),
+      .eop_line_valid(eop_line_valid),
+      .eop_line(eop_line),
+      .eop_flit(eop_flit),
+      .eop_rsp_valid(eop_rsp_valid),
+      .eop_rsp_kind(eop_rsp_kind),
+      .eop_rsp_id(eop_rsp_id),
+      .eop_rsp_retry(eop_rsp_retry),
+      .eop_rsp_ok(eop_rsp_ok),
+      .eop_rsp_present(eop_rsp_present),
+      .eop_rsp_way(eop_rsp_way),
+      .eop_rsp_sharers(eop_rsp_sharers),
+      .eop_rsp_owner(eop_rsp_owner),
+      .eop_rsp_dirty(eop_rsp_dirty),
+      .eop_rsp_poison(eop_rsp_poison),
+      .eop_rsp_uncorrectable(eop_rsp_uncorrectable),
+      .eop_rsp_quarantined(eop_rsp_quarantined),
+      .eop_rsp_record_valid(eop_rsp_record_valid),
+      .eop_rsp_record_kind(eop_rsp_record_kind),
+      .eop_rsp_record_core(eop_rsp_record_core),
+      .eop_rsp_record_txn(eop_rsp_record_txn),
+      .eop_rsp_line(eop_rsp_line),
+      .eop_rsp_flit(eop_rsp_flit),
+      .eng_valid(eng_valid),
+      .eng_replay(eng_replay),
+      .eng_addr(eng_addr),
+      .eng_cpn(eng_cpn),
+      .eng_flit(eng_flit),
+      .eng_may_write(eng_may_write),
+      .eng_take(eng_take),
+      .c_set(c_set),
+      .c_tag(c_tag),
+      .c_addr(c_addr_reg),
+      .c_cpn(c_cpn_reg),
+      .hit(hit),
+      .hit_way(hit_way),
+      .hit_entry(line_entry),
+      .way_valid(way_valid),
+      .victim_found(victim_found),
+      .victim_way(victim_way),
+      .victim_entry(victim_entry),
+      .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
+      .set_bad(set_bad),
+      .trk_look_match(trk_look_match),
+      .trk_look_miss_record(trk_look_miss_record),
+      .trk_look_index(trk_look_index),
+      .trk_look_core(trk_look_core),
+      .trk_look_txn(trk_look_txn),
+      .trk_look_kind(trk_look_kind),
+      .trk_free_valid(trk_free_valid),
+      .trk_free_index(trk_free_index),
+      .trk_resv_valid(trk_resv_valid),
+      .trk_resv_index(trk_resv_index),
+      .ev_free_valid(ev_free_valid),
+      .ev_all_held(ev_all_held),
+      .replay_free(dec_action == A_FREE),
+      .c_engine(c_engine),
+      .c_replay(c_replay),
+      .eng_entry_write(eng_entry_write),
+      .eng_entry_way(eng_entry_way),
+      .eng_entry(eng_entry),
+      .eng_touch(eng_touch),
+      .eng_quarantine(eng_quarantine),
+      .eng_trk(eng_trk),
+      .eng_trk_index(eng_trk_index),
+      .eng_trk_state(eng_trk_state),
+      .eng_trk_core(eng_trk_core),
+      .eng_trk_txn(eng_trk_txn),
+      .eng_trk_op(eng_trk_op),
+      .eng_victim(eng_victim),
+      .eng_ev_tag(eng_ev_tag),
+      .eng_ev_sharers(eng_ev_sharers),
+      .eng_ev_dirty(eng_ev_dirty),
+      .eng_ev_addr_valid(eng_ev_addr_valid),
+      .eng_data_read(eng_data_read),
+      .eng_data_write(eng_data_write),
+      .eng_data_way(eng_data_way),
+      .held_ways(eng_held_ways),
+      .d_write(eng_d_write),
+      .d_line(eng_d_line),
+      .e_ev_line_valid(eng_e_line_valid),
+      .e_ev_line(eng_e_line),
+      .rd_rsp_data(rd_rsp_data),
+      .rd_rsp_uncorrectable(rd_rsp_uncorrectable)
   );
 
   // Events

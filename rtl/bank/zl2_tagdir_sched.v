@@ -60,6 +60,14 @@ module zl2_tagdir_sched #(
     fill_op_tracker,
     fill_op_more,
     fill_op_take,
+    eng_valid,
+    eng_replay,
+    eng_addr,
+    eng_cpn,
+    eng_flit,
+    eng_may_write,
+    eng_take,
+    demand_wait,
     tag_rd_valid,
     tag_rd_set,
     lk_valid,
@@ -146,6 +154,16 @@ module zl2_tagdir_sched #(
   input [TRK_W-1:0] fill_op_tracker;
   input fill_op_more;
   output fill_op_take;
+  input eng_valid;
+  input eng_replay;
+  input [LINE_ADDR_W-1:0] eng_addr;
+  input [CPN_W-1:0] eng_cpn;
+  // verilator lint_off UNUSEDSIGNAL
+  input [CF_W-1:0] eng_flit;
+  // verilator lint_on UNUSEDSIGNAL
+  input eng_may_write;
+  output eng_take;
+  output demand_wait;
   // Reads started for the pick
   output tag_rd_valid;
   output [SET_W-1:0] tag_rd_set;
@@ -180,6 +198,7 @@ module zl2_tagdir_sched #(
   localparam [2:0] K_COMPLETE = 3'd3;
   localparam [2:0] K_WBDATA = 3'd4;
   localparam [2:0] K_ECC = 3'd5;
+  localparam [2:0] K_ENGINE = 3'd6;
 
   wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
 
@@ -240,6 +259,12 @@ module zl2_tagdir_sched #(
   wire trk_half_busy = trk_op_addr[0] ? half_busy_1 : half_busy_0;
   wire fill_half_busy = fill_op_addr[0] ? half_busy_1 : half_busy_0;
   wire slot_half_busy = slot_addr[0] ? half_busy_1 : half_busy_0;
+  wire [LINE_ADDR_W-1:0] replay_addr = eng_flit[CF_ADDR_LSB+:LINE_ADDR_W];
+  wire eng_bit = eng_replay ? replay_addr[0] : eng_addr[0];
+  wire eng_half_busy = eng_bit ? half_busy_1 : half_busy_0;
+  wire replay_may_data = eng_flit[CF_OP_LSB+:OP_W] != OP_WRITEBACK
+      && eng_flit[CF_OP_LSB+:OP_W] != OP_REMAP_LOOKUP;
+  wire eng_may_data = eng_replay && replay_may_data;
 
   wire pick_open = array_ready && !scrub_pending && wbuf_room;
 
@@ -247,9 +272,15 @@ module zl2_tagdir_sched #(
   wire pick_trk = pick_open && !pick_ecc && trk_op_valid && !trk_half_busy && dat_room;
   wire pick_fill = pick_open && !pick_ecc && !pick_trk && fill_op_valid && !fill_half_busy
       && dat_room;
-  wire pick_slot = pick_open && !pick_ecc && !pick_trk && !pick_fill && slot_valid
+  // Engine operations go ahead of ingress slots. The mover leaves every
+  // other slot free while demand waits, so neither side starves.
+  wire pick_eng = pick_open && !pick_ecc && !pick_trk && !pick_fill && eng_valid
+      && !eng_half_busy && (dat_room || !eng_may_data);
+  wire pick_slot = pick_open && !pick_ecc && !pick_trk && !pick_fill && !pick_eng && slot_valid
       && !slot_half_busy && (dat_room || !slot_may_data);
 
+  assign eng_take = pick_eng;
+  assign demand_wait = slot_valid;
   assign ecc_take = pick_ecc;
   assign trk_op_take = pick_trk;
   assign fill_op_take = pick_fill;
@@ -276,7 +307,7 @@ module zl2_tagdir_sched #(
   reg a_stale_check;
 
   always @(*) begin
-    a_valid = pick_ecc || pick_trk || pick_fill || pick_slot;
+    a_valid = pick_ecc || pick_trk || pick_fill || pick_eng || pick_slot;
     a_kind = K_REQ;
     a_src = {SRC_W{1'b0}};
     a_op = slot_flit[CF_OP_LSB+:OP_W];
@@ -336,6 +367,21 @@ module zl2_tagdir_sched #(
       a_may_data = 1'b1;
       a_may_write = !fill_op_merged;
       a_stale_check = !fill_op_merged;
+    end else if (pick_eng && eng_replay) begin
+      a_op = eng_flit[CF_OP_LSB+:OP_W];
+      a_core = eng_flit[CF_CORE_LSB+:CORE_W];
+      a_txn = eng_flit[CF_TXN_LSB+:TXN_W];
+      a_addr = replay_addr;
+      a_cpn = eng_flit[CF_CPN_LSB+:CPN_W];
+      a_aux = eng_flit[CF_AUX_LSB+:CTRL_AUX_W];
+      a_may_data = replay_may_data;
+    end else if (pick_eng) begin
+      a_kind = K_ENGINE;
+      a_addr = eng_addr;
+      a_cpn = eng_cpn;
+      a_may_data = 1'b0;
+      a_may_write = eng_may_write;
+      a_stale_check = 1'b0;
     end else begin
       a_src = {{(SRC_W - SLOT_W) {1'b0}}, slot_index};
     end

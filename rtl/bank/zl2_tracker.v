@@ -13,6 +13,8 @@ module zl2_tracker #(
     rst_n,
     free_valid,
     free_index,
+    resv_valid,
+    resv_index,
     look_set,
     look_tag,
     look_match,
@@ -91,6 +93,9 @@ module zl2_tracker #(
   // Free entry
   output free_valid;
   output [TRK_W-1:0] free_index;
+  // Entry reserved for an incoming pending-miss record
+  output resv_valid;
+  output [TRK_W-1:0] resv_index;
   // Line lookup from the decide stage
   input [SET_W-1:0] look_set;
   input [TAG_W-1:0] look_tag;
@@ -174,6 +179,7 @@ module zl2_tracker #(
   localparam [TRK_STATE_W-1:0] T_ACK_WAIT = 4'd6;
   localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
   localparam [TRK_STATE_W-1:0] T_PASS = 4'd8;
+  localparam [TRK_STATE_W-1:0] T_RESV = 4'd9;
 
   localparam CORE_IDX_W = $clog2(NUM_CORES);
   localparam N = TRACKER_ENTRIES;
@@ -202,11 +208,15 @@ module zl2_tracker #(
   reg [N-1:0] op_ready_vec;
   reg [N-1:0] handoff_vec;
   reg [N-1:0] busy_vec;
+  reg [N-1:0] resv_vec;
+  reg [N-1:0] line_vec;
 
   always @(*) begin : state_vectors
     integer i;
     for (i = 0; i < N; i = i + 1) begin
       free_vec[i] = state_reg[i] == T_FREE;
+      resv_vec[i] = state_reg[i] == T_RESV;
+      line_vec[i] = state_reg[i] != T_FREE && state_reg[i] != T_RESV;
       op_ready_vec[i] = state_reg[i] == T_DONE || state_reg[i] == T_WB_READY;
       handoff_vec[i] = state_reg[i] == T_HANDOFF;
       busy_vec[i] = state_reg[i] != T_FREE;
@@ -226,6 +236,20 @@ module zl2_tracker #(
 
   assign free_valid = |free_vec;
   assign free_index = free_pick;
+
+  reg [TRK_W-1:0] resv_pick;
+  always @(*) begin : resv_scan
+    integer i;
+    resv_pick = {TRK_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (resv_vec[i]) begin
+        resv_pick = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign resv_valid = |resv_vec;
+  assign resv_index = resv_pick;
   assign handoff = handoff_vec;
   assign busy = busy_vec;
 
@@ -240,7 +264,7 @@ module zl2_tracker #(
     match_pick = {TRK_W{1'b0}};
     busy_ways = {WAYS{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (busy_vec[i] && set_reg[i] == look_set) begin
+      if (line_vec[i] && set_reg[i] == look_set) begin
         if (tag_reg[i] == look_tag) begin
           match_found = 1'b1;
           match_pick = i[TRK_W-1:0];
@@ -262,7 +286,7 @@ module zl2_tracker #(
     lock_busy_vec = 2'b00;
     for (f = 0; f < 2; f = f + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        if (busy_vec[i] && state_reg[i] != T_MISS
+        if (line_vec[i] && state_reg[i] != T_MISS
             && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
           lock_busy_vec[f] = 1'b1;
         end

@@ -1,0 +1,793 @@
+// Engine operations of the line mover in the tag pipeline. An operation
+// enters from the scheduler, is decided at stage C from the same lookups as
+// demand, and is answered at stage E, so one answer leaves per cycle. A
+// clean line whose extraction reads an uncorrectable error is evicted by a
+// second pass of our own before its answer goes out.
+module zl2_tagdir_engine #(
+    parameter NUM_BANKS = 16,
+    parameter BANK_BYTES = 2097152,
+    parameter RING_DATA_W = 512,
+    parameter REMAP_ENTRIES = 1024
+) (
+    clk,
+    rst_n,
+    eop_valid,
+    eop_ready,
+    eop_kind,
+    eop_id,
+    eop_set,
+    eop_way,
+    eop_addr,
+    eop_cpn,
+    eop_sharers,
+    eop_owner,
+    eop_dirty,
+    eop_poison,
+    eop_record_valid,
+    eop_record_kind,
+    eop_record_core,
+    eop_record_txn,
+    eop_line_valid,
+    eop_line,
+    eop_flit,
+    eop_rsp_valid,
+    eop_rsp_kind,
+    eop_rsp_id,
+    eop_rsp_retry,
+    eop_rsp_ok,
+    eop_rsp_present,
+    eop_rsp_way,
+    eop_rsp_sharers,
+    eop_rsp_owner,
+    eop_rsp_dirty,
+    eop_rsp_poison,
+    eop_rsp_uncorrectable,
+    eop_rsp_quarantined,
+    eop_rsp_record_valid,
+    eop_rsp_record_kind,
+    eop_rsp_record_core,
+    eop_rsp_record_txn,
+    eop_rsp_line,
+    eop_rsp_flit,
+    eng_valid,
+    eng_replay,
+    eng_addr,
+    eng_cpn,
+    eng_flit,
+    eng_may_write,
+    eng_take,
+    c_set,
+    c_tag,
+    c_addr,
+    c_cpn,
+    hit,
+    hit_way,
+    hit_entry,
+    way_valid,
+    victim_found,
+    victim_way,
+    victim_entry,
+    victim_needs_evict,
+    victim_stuck,
+    set_bad,
+    trk_look_match,
+    trk_look_miss_record,
+    trk_look_index,
+    trk_look_core,
+    trk_look_txn,
+    trk_look_kind,
+    trk_free_valid,
+    trk_free_index,
+    trk_resv_valid,
+    trk_resv_index,
+    ev_free_valid,
+    ev_all_held,
+    replay_free,
+    c_engine,
+    c_replay,
+    eng_entry_write,
+    eng_entry_way,
+    eng_entry,
+    eng_touch,
+    eng_quarantine,
+    eng_trk,
+    eng_trk_index,
+    eng_trk_state,
+    eng_trk_core,
+    eng_trk_txn,
+    eng_trk_op,
+    eng_victim,
+    eng_ev_tag,
+    eng_ev_sharers,
+    eng_ev_dirty,
+    eng_ev_addr_valid,
+    eng_data_read,
+    eng_data_write,
+    eng_data_way,
+    held_ways,
+    d_write,
+    d_line,
+    e_ev_line_valid,
+    e_ev_line,
+    rd_rsp_data,
+    rd_rsp_uncorrectable
+);
+
+  `include "zl2_defs.vh"
+
+  localparam TRK_W = 4;
+  localparam TRK_STATE_W = 4;
+
+  // Tag entry fields
+  localparam E_VALID = 0;
+  localparam E_TAG_LSB = 1;
+  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
+  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
+  localparam E_DIRTY = E_OWNER + 1;
+  localparam E_POISON = E_DIRTY + 1;
+  localparam E_PARITY = E_POISON + 1;
+  localparam ENTRY_W = E_PARITY + 1;
+
+  // Tracker states written here
+  localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
+  localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
+  localparam [TRK_STATE_W-1:0] T_RESV = 4'd9;
+
+  localparam REC_W = 1 + REQ_KIND_W + CORE_W + TXN_W;
+
+  input clk;
+  input rst_n;
+  // Operations from the line mover
+  input eop_valid;
+  output eop_ready;
+  input [EOP_KIND_W-1:0] eop_kind;
+  input [EOP_ID_W-1:0] eop_id;
+  input [SET_W-1:0] eop_set;
+  input [WAY_W-1:0] eop_way;
+  // The line bits come from the set
+  // verilator lint_off UNUSEDSIGNAL
+  input [LINE_ADDR_W-1:0] eop_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  input [CPN_W-1:0] eop_cpn;
+  input [NUM_CORES-1:0] eop_sharers;
+  input eop_owner;
+  input eop_dirty;
+  input eop_poison;
+  input eop_record_valid;
+  input [REQ_KIND_W-1:0] eop_record_kind;
+  input [CORE_W-1:0] eop_record_core;
+  input [TXN_W-1:0] eop_record_txn;
+  input eop_line_valid;
+  input [LINE_BITS-1:0] eop_line;
+  input [CF_W-1:0] eop_flit;
+  output eop_rsp_valid;
+  output [EOP_KIND_W-1:0] eop_rsp_kind;
+  output [EOP_ID_W-1:0] eop_rsp_id;
+  output eop_rsp_retry;
+  output eop_rsp_ok;
+  output eop_rsp_present;
+  output [WAY_W-1:0] eop_rsp_way;
+  output [NUM_CORES-1:0] eop_rsp_sharers;
+  output eop_rsp_owner;
+  output eop_rsp_dirty;
+  output eop_rsp_poison;
+  output eop_rsp_uncorrectable;
+  output eop_rsp_quarantined;
+  output eop_rsp_record_valid;
+  output [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  output [CORE_W-1:0] eop_rsp_record_core;
+  output [TXN_W-1:0] eop_rsp_record_txn;
+  output [LINE_BITS-1:0] eop_rsp_line;
+  output [CF_W-1:0] eop_rsp_flit;
+  // Scheduler source
+  output eng_valid;
+  output eng_replay;
+  output [LINE_ADDR_W-1:0] eng_addr;
+  output [CPN_W-1:0] eng_cpn;
+  output [CF_W-1:0] eng_flit;
+  output eng_may_write;
+  input eng_take;
+  // Stage C lookups
+  input [SET_W-1:0] c_set;
+  input [TAG_W-1:0] c_tag;
+  input [LINE_ADDR_W-1:0] c_addr;
+  input [CPN_W-1:0] c_cpn;
+  input hit;
+  input [WAY_W-1:0] hit_way;
+  input [ENTRY_W-1:0] hit_entry;
+  input [WAYS-1:0] way_valid;
+  input victim_found;
+  input [WAY_W-1:0] victim_way;
+  input [ENTRY_W-1:0] victim_entry;
+  input victim_needs_evict;
+  input victim_stuck;
+  input set_bad;
+  input trk_look_match;
+  input trk_look_miss_record;
+  input [TRK_W-1:0] trk_look_index;
+  input [CORE_W-1:0] trk_look_core;
+  input [TXN_W-1:0] trk_look_txn;
+  input [REQ_KIND_W-1:0] trk_look_kind;
+  input trk_free_valid;
+  input [TRK_W-1:0] trk_free_index;
+  input trk_resv_valid;
+  input [TRK_W-1:0] trk_resv_index;
+  input ev_free_valid;
+  input ev_all_held;
+  input replay_free;
+  // Stage C decision
+  output c_engine;
+  output c_replay;
+  output eng_entry_write;
+  output [WAY_W-1:0] eng_entry_way;
+  output [ENTRY_W-1:0] eng_entry;
+  output eng_touch;
+  output eng_quarantine;
+  output eng_trk;
+  output [TRK_W-1:0] eng_trk_index;
+  output [TRK_STATE_W-1:0] eng_trk_state;
+  output [CORE_W-1:0] eng_trk_core;
+  output [TXN_W-1:0] eng_trk_txn;
+  output [OP_W-1:0] eng_trk_op;
+  output eng_victim;
+  output [TAG_W-1:0] eng_ev_tag;
+  output [NUM_CORES-1:0] eng_ev_sharers;
+  output eng_ev_dirty;
+  output eng_ev_addr_valid;
+  output eng_data_read;
+  output eng_data_write;
+  output [WAY_W-1:0] eng_data_way;
+  output [WAYS-1:0] held_ways;
+  // Data stages
+  output d_write;
+  output [LINE_BITS-1:0] d_line;
+  output e_ev_line_valid;
+  output [LINE_BITS-1:0] e_ev_line;
+  input [LINE_BITS-1:0] rd_rsp_data;
+  input rd_rsp_uncorrectable;
+
+  // Repair pass for a clean line that extraction found uncorrectable
+  reg fix_valid_reg;
+  reg fix_issued_reg;
+  reg [EOP_ID_W-1:0] fix_id_reg;
+  reg [LINE_ADDR_W-1:0] fix_addr_reg;
+  reg [CPN_W-1:0] fix_cpn_reg;
+  reg [SET_W-1:0] fix_set_reg;
+  reg [WAY_W-1:0] fix_way_reg;
+  reg [NUM_CORES-1:0] fix_sharers_reg;
+  reg [REC_W-1:0] fix_record_reg;
+  reg [CF_W-1:0] fix_flit_reg;
+
+  wire fix_offer = fix_valid_reg && !fix_issued_reg;
+  wire eop_offer = eop_valid && !fix_valid_reg;
+  wire [LINE_ADDR_W-1:0] eop_line_addr = {
+    eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W], eop_set[LINE_IN_PAGE_W-1:0]
+  };
+
+  assign eng_valid = fix_offer || eop_offer;
+  assign eng_replay = !fix_valid_reg && eop_kind == EOP_REPLAY;
+  assign eng_addr = fix_valid_reg ? fix_addr_reg : eop_line_addr;
+  assign eng_cpn = fix_valid_reg ? fix_cpn_reg : eop_cpn;
+  assign eng_flit = eop_flit;
+  assign eng_may_write = !fix_valid_reg && eop_kind == EOP_INSTALL && eop_line_valid;
+  assign eop_ready = eng_take && !fix_valid_reg;
+
+  wire fix_take = eng_take && fix_valid_reg;
+  wire op_take = eng_take && !fix_valid_reg;
+
+  // B and C registers
+  reg b_valid_reg;
+  reg b_fix_reg;
+  reg [EOP_KIND_W-1:0] b_kind_reg;
+  reg [EOP_ID_W-1:0] b_id_reg;
+  reg [WAY_W-1:0] b_way_reg;
+  reg [NUM_CORES-1:0] b_sharers_reg;
+  reg b_owner_reg;
+  reg b_dirty_reg;
+  reg b_poison_reg;
+  reg [REC_W-1:0] b_record_reg;
+  reg b_line_valid_reg;
+  reg [LINE_BITS-1:0] b_line_reg;
+  reg [CF_W-1:0] b_flit_reg;
+
+  reg c_valid_reg;
+  reg c_fix_reg;
+  reg [EOP_KIND_W-1:0] c_kind_reg;
+  reg [EOP_ID_W-1:0] c_id_reg;
+  reg [WAY_W-1:0] c_way_reg;
+  reg [NUM_CORES-1:0] c_sharers_reg;
+  reg c_owner_reg;
+  reg c_dirty_reg;
+  reg c_poison_reg;
+  reg [REC_W-1:0] c_record_reg;
+  reg c_line_valid_reg;
+  reg [LINE_BITS-1:0] c_line_reg;
+  reg [CF_W-1:0] c_flit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= eng_take;
+      c_valid_reg <= b_valid_reg;
+    end
+    b_fix_reg <= fix_take;
+    if (fix_take) begin
+      b_kind_reg <= EOP_EXTRACT;
+      b_id_reg <= fix_id_reg;
+      b_way_reg <= fix_way_reg;
+      b_sharers_reg <= fix_sharers_reg;
+      b_owner_reg <= 1'b0;
+      b_dirty_reg <= 1'b0;
+      b_poison_reg <= 1'b0;
+      b_record_reg <= fix_record_reg;
+      b_line_valid_reg <= 1'b0;
+      b_flit_reg <= fix_flit_reg;
+    end else begin
+      b_kind_reg <= eop_kind;
+      b_id_reg <= eop_id;
+      b_way_reg <= eop_way;
+      b_sharers_reg <= eop_sharers;
+      b_owner_reg <= eop_owner;
+      b_dirty_reg <= eop_dirty;
+      b_poison_reg <= eop_poison;
+      b_record_reg <= {eop_record_valid, eop_record_kind, eop_record_core, eop_record_txn};
+      b_line_valid_reg <= eop_line_valid;
+      b_flit_reg <= eop_flit;
+    end
+    if (op_take) begin
+      b_line_reg <= eop_line;
+    end
+    c_fix_reg <= b_fix_reg;
+    c_kind_reg <= b_kind_reg;
+    c_id_reg <= b_id_reg;
+    c_way_reg <= b_way_reg;
+    c_sharers_reg <= b_sharers_reg;
+    c_owner_reg <= b_owner_reg;
+    c_dirty_reg <= b_dirty_reg;
+    c_poison_reg <= b_poison_reg;
+    c_record_reg <= b_record_reg;
+    c_line_valid_reg <= b_line_valid_reg;
+    c_line_reg <= b_line_reg;
+    c_flit_reg <= b_flit_reg;
+  end
+
+  // C: decide
+
+  wire c_record_valid = c_record_reg[REC_W-1];
+  wire [REQ_KIND_W-1:0] c_record_kind = c_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
+  wire [CORE_W-1:0] c_record_core = c_record_reg[TXN_W+:CORE_W];
+  wire [TXN_W-1:0] c_record_txn = c_record_reg[0+:TXN_W];
+  wire record_open = trk_look_match && trk_look_miss_record;
+
+  reg dec_retry;
+  reg dec_ok;
+  reg dec_present;
+  reg [WAY_W-1:0] dec_way;
+  reg dec_quarantined;
+  reg dec_holds_way;
+  reg dec_read;
+  reg dec_ev_line;
+  reg [REC_W-1:0] dec_record;
+  reg [NUM_CORES-1:0] dec_sharers;
+  reg dec_owner;
+  reg dec_dirty;
+  reg dec_poison;
+
+  reg dec_entry_write;
+  reg [WAY_W-1:0] dec_entry_way;
+  reg [ENTRY_W-1:0] dec_entry;
+  reg dec_touch;
+  reg dec_quarantine;
+  reg dec_trk;
+  reg [TRK_W-1:0] dec_trk_index;
+  reg [TRK_STATE_W-1:0] dec_trk_state;
+  reg dec_trk_record;
+  reg dec_victim;
+  reg [TAG_W-1:0] dec_ev_tag;
+  reg [NUM_CORES-1:0] dec_ev_sharers;
+  reg dec_ev_dirty;
+  reg dec_ev_addr_valid;
+  reg dec_data_read;
+  reg dec_data_write;
+  reg [WAY_W-1:0] dec_data_way;
+
+  // A moved line or one that has no place, put in the eviction buffer
+  task evict_line;
+    begin
+      dec_victim = 1'b1;
+      dec_ev_tag = c_tag;
+      dec_ev_sharers = c_sharers_reg;
+      dec_ev_dirty = c_dirty_reg;
+      dec_ev_addr_valid = 1'b1;
+      dec_ev_line = 1'b1;
+    end
+  endtask
+
+  // A moved pending-miss record takes a reserved tracker entry
+  task install_record;
+    begin
+      dec_trk = 1'b1;
+      dec_trk_index = trk_resv_index;
+      dec_trk_state = T_MISS;
+      dec_trk_record = 1'b1;
+    end
+  endtask
+
+  always @(*) begin
+    dec_retry = 1'b0;
+    dec_ok = 1'b1;
+    dec_present = 1'b0;
+    dec_way = c_way_reg;
+    dec_quarantined = 1'b0;
+    dec_holds_way = 1'b0;
+    dec_read = 1'b0;
+    dec_ev_line = 1'b0;
+    dec_record = {REC_W{1'b0}};
+    dec_sharers = {NUM_CORES{1'b0}};
+    dec_owner = 1'b0;
+    dec_dirty = 1'b0;
+    dec_poison = 1'b0;
+    dec_entry_write = 1'b0;
+    dec_entry_way = c_way_reg;
+    dec_entry = {ENTRY_W{1'b0}};
+    dec_touch = 1'b0;
+    dec_quarantine = 1'b0;
+    dec_trk = 1'b0;
+    dec_trk_index = trk_look_index;
+    dec_trk_state = T_FREE;
+    dec_trk_record = 1'b0;
+    dec_victim = 1'b0;
+    dec_ev_tag = victim_entry[E_TAG_LSB+:TAG_W];
+    dec_ev_sharers = victim_entry[E_SHARERS_LSB+:NUM_CORES];
+    dec_ev_dirty = victim_entry[E_DIRTY];
+    dec_ev_addr_valid = 1'b0;
+    dec_data_read = 1'b0;
+    dec_data_write = 1'b0;
+    dec_data_way = c_way_reg;
+
+    if (c_fix_reg) begin
+      // Repair pass: the line already left its way, so only its sharers
+      // are invalidated. The data is clean and never written.
+      dec_record = c_record_reg;
+      dec_present = 1'b0;
+      dec_holds_way = 1'b1;
+      if (!ev_free_valid) begin
+        dec_retry = 1'b1;
+      end else begin
+        dec_victim = 1'b1;
+        dec_ev_tag = c_tag;
+        dec_ev_sharers = c_sharers_reg;
+        dec_ev_dirty = 1'b0;
+        dec_ev_addr_valid = 1'b1;
+        dec_ev_line = 1'b1;
+      end
+    end else begin
+      case (c_kind_reg)
+        EOP_SCAN: begin
+          dec_present = hit && !set_bad;
+          dec_record[REC_W-1] = record_open;
+          dec_quarantined = set_bad;
+        end
+
+        EOP_RESERVE: begin
+          if (set_bad) begin
+            dec_ok = 1'b0;
+            dec_quarantined = 1'b1;
+          end else if (victim_stuck || (victim_needs_evict && ev_all_held)) begin
+            dec_ok = 1'b0;
+          end else if (!victim_found || (victim_needs_evict && !ev_free_valid)) begin
+            dec_retry = 1'b1;
+          end else begin
+            dec_way = victim_way;
+            dec_holds_way = 1'b1;
+            if (victim_needs_evict) begin
+              dec_victim = 1'b1;
+              dec_data_read = 1'b1;
+              dec_data_way = victim_way;
+              dec_entry_write = 1'b1;
+              dec_entry_way = victim_way;
+            end
+          end
+        end
+
+        EOP_EXTRACT: begin
+          if (trk_look_match && !trk_look_miss_record) begin
+            dec_retry = 1'b1;
+          end else begin
+            if (record_open) begin
+              dec_record = {1'b1, trk_look_kind, trk_look_core, trk_look_txn};
+              dec_trk = 1'b1;
+              dec_trk_index = trk_look_index;
+              dec_trk_state = T_FREE;
+            end
+            if (set_bad) begin
+              dec_ok = 1'b0;
+              dec_quarantined = 1'b1;
+            end else if (hit) begin
+              dec_present = 1'b1;
+              dec_way = hit_way;
+              dec_holds_way = 1'b1;
+              dec_read = 1'b1;
+              dec_sharers = hit_entry[E_SHARERS_LSB+:NUM_CORES];
+              dec_owner = hit_entry[E_OWNER];
+              dec_dirty = hit_entry[E_DIRTY];
+              dec_poison = hit_entry[E_POISON];
+              dec_data_read = 1'b1;
+              dec_data_way = hit_way;
+              dec_entry_write = 1'b1;
+              dec_entry_way = hit_way;
+            end else begin
+              dec_ok = 1'b0;
+            end
+          end
+        end
+
+        EOP_INSTALL, EOP_EVICT: begin
+          if (c_record_valid) begin
+            install_record();
+          end
+          if (c_line_valid_reg && c_kind_reg == EOP_INSTALL && !set_bad
+              && !way_valid[c_way_reg]) begin
+            dec_entry_write = 1'b1;
+            dec_entry[E_VALID] = 1'b1;
+            dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
+            dec_entry[E_SHARERS_LSB+:NUM_CORES] = c_sharers_reg;
+            dec_entry[E_OWNER] = c_owner_reg;
+            dec_entry[E_DIRTY] = c_dirty_reg;
+            dec_entry[E_POISON] = c_poison_reg;
+            dec_touch = 1'b1;
+            dec_data_write = 1'b1;
+          end else if (c_line_valid_reg) begin
+            // No way for it here, such as a set quarantined meanwhile
+            evict_line();
+          end
+          if ((c_record_valid && !trk_resv_valid) || (dec_victim && !ev_free_valid)) begin
+            dec_retry = 1'b1;
+          end
+        end
+
+        EOP_QUARANTINE: begin
+          dec_quarantine = 1'b1;
+          if (c_record_valid) begin
+            install_record();
+            dec_retry = !trk_resv_valid;
+          end
+        end
+
+        EOP_TRK_RESERVE: begin
+          dec_trk = 1'b1;
+          dec_trk_index = trk_free_index;
+          dec_trk_state = T_RESV;
+          dec_retry = !trk_free_valid;
+        end
+
+        EOP_TRK_RELEASE: begin
+          dec_trk = trk_resv_valid;
+          dec_trk_index = trk_resv_index;
+          dec_trk_state = T_FREE;
+        end
+
+        EOP_REPLAY: begin
+          dec_retry = !replay_free;
+        end
+
+        default: begin
+          dec_ok = 1'b0;
+        end
+      endcase
+    end
+    if (dec_retry) begin
+      dec_ok = 1'b0;
+      dec_holds_way = 1'b0;
+    end
+  end
+
+  wire c_replay_op = c_valid_reg && !c_fix_reg && c_kind_reg == EOP_REPLAY;
+  wire c_go = c_valid_reg && !c_replay_op && !dec_retry;
+
+  assign c_engine = c_valid_reg && !c_replay_op;
+  assign c_replay = c_replay_op;
+  assign eng_entry_write = c_go && dec_entry_write;
+  assign eng_entry_way = dec_entry_way;
+  assign eng_entry = dec_entry;
+  assign eng_touch = c_go && dec_touch;
+  assign eng_quarantine = c_go && dec_quarantine;
+  assign eng_trk = c_go && dec_trk;
+  assign eng_trk_index = dec_trk_index;
+  assign eng_trk_state = dec_trk_state;
+  assign eng_trk_core = c_record_core;
+  assign eng_trk_txn = c_record_txn;
+  assign eng_trk_op = {{(OP_W - REQ_KIND_W) {1'b0}}, c_record_kind};
+  assign eng_victim = c_go && dec_victim;
+  assign eng_ev_tag = dec_ev_tag;
+  assign eng_ev_sharers = dec_ev_sharers;
+  assign eng_ev_dirty = dec_ev_dirty;
+  assign eng_ev_addr_valid = dec_ev_addr_valid;
+  assign eng_data_read = c_go && dec_data_read;
+  assign eng_data_write = c_go && dec_data_write;
+  assign eng_data_way = dec_data_way;
+
+  // Record answered with an install or quarantine is not echoed
+  wire [REC_W-1:0] c_rsp_record = dec_trk_record ? {REC_W{1'b0}} : dec_record;
+
+  // D and E registers
+  reg d_valid_reg;
+  reg d_fix_reg;
+  reg [EOP_KIND_W-1:0] d_kind_reg;
+  reg [EOP_ID_W-1:0] d_id_reg;
+  reg d_retry_reg;
+  reg d_ok_reg;
+  reg d_present_reg;
+  reg [WAY_W-1:0] d_way_reg;
+  reg d_quarantined_reg;
+  reg d_holds_way_reg;
+  reg d_read_reg;
+  reg d_write_reg;
+  reg d_ev_line_reg;
+  reg [REC_W-1:0] d_record_reg;
+  reg [NUM_CORES-1:0] d_sharers_reg;
+  reg d_owner_reg;
+  reg d_dirty_reg;
+  reg d_poison_reg;
+  reg [SET_W-1:0] d_set_reg;
+  reg [LINE_ADDR_W-1:0] d_addr_reg;
+  reg [CPN_W-1:0] d_cpn_reg;
+  reg [LINE_BITS-1:0] d_line_reg;
+  reg [CF_W-1:0] d_flit_reg;
+
+  reg e_valid_reg;
+  reg e_fix_reg;
+  reg [EOP_KIND_W-1:0] e_kind_reg;
+  reg [EOP_ID_W-1:0] e_id_reg;
+  reg e_retry_reg;
+  reg e_ok_reg;
+  reg e_present_reg;
+  reg [WAY_W-1:0] e_way_reg;
+  reg e_quarantined_reg;
+  reg e_holds_way_reg;
+  reg e_read_reg;
+  reg e_ev_line_reg;
+  reg [REC_W-1:0] e_record_reg;
+  reg [NUM_CORES-1:0] e_sharers_reg;
+  reg e_owner_reg;
+  reg e_dirty_reg;
+  reg e_poison_reg;
+  reg [SET_W-1:0] e_set_reg;
+  reg [LINE_ADDR_W-1:0] e_addr_reg;
+  reg [CPN_W-1:0] e_cpn_reg;
+  reg [LINE_BITS-1:0] e_line_reg;
+  reg [CF_W-1:0] e_flit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+      e_valid_reg <= d_valid_reg;
+    end
+    d_fix_reg <= c_fix_reg;
+    d_kind_reg <= c_kind_reg;
+    d_id_reg <= c_id_reg;
+    d_retry_reg <= dec_retry;
+    d_ok_reg <= dec_ok;
+    d_present_reg <= dec_present;
+    d_way_reg <= dec_way;
+    d_quarantined_reg <= dec_quarantined;
+    d_holds_way_reg <= dec_holds_way;
+    d_read_reg <= c_go && dec_read;
+    d_write_reg <= c_go && dec_data_write;
+    d_ev_line_reg <= c_go && dec_ev_line;
+    d_record_reg <= c_rsp_record;
+    d_sharers_reg <= dec_sharers;
+    d_owner_reg <= dec_owner;
+    d_dirty_reg <= dec_dirty;
+    d_poison_reg <= dec_poison;
+    d_set_reg <= c_set;
+    d_addr_reg <= c_addr;
+    d_cpn_reg <= c_cpn;
+    d_line_reg <= c_line_reg;
+    d_flit_reg <= c_flit_reg;
+
+    e_fix_reg <= d_fix_reg;
+    e_kind_reg <= d_kind_reg;
+    e_id_reg <= d_id_reg;
+    e_retry_reg <= d_retry_reg;
+    e_ok_reg <= d_ok_reg;
+    e_present_reg <= d_present_reg;
+    e_way_reg <= d_way_reg;
+    e_quarantined_reg <= d_quarantined_reg;
+    e_holds_way_reg <= d_holds_way_reg;
+    e_read_reg <= d_read_reg;
+    e_ev_line_reg <= d_ev_line_reg;
+    e_record_reg <= d_record_reg;
+    e_sharers_reg <= d_sharers_reg;
+    e_owner_reg <= d_owner_reg;
+    e_dirty_reg <= d_dirty_reg;
+    e_poison_reg <= d_poison_reg;
+    e_set_reg <= d_set_reg;
+    e_addr_reg <= d_addr_reg;
+    e_cpn_reg <= d_cpn_reg;
+    e_line_reg <= d_line_reg;
+    e_flit_reg <= d_flit_reg;
+  end
+
+  assign d_write = d_valid_reg && d_write_reg;
+  assign d_line = d_line_reg;
+  assign e_ev_line_valid = e_valid_reg && e_ev_line_reg;
+  assign e_ev_line = e_line_reg;
+
+  // E: answer. A clean line with an uncorrectable error is answered after
+  // its repair pass instead.
+  wire e_clean_error = e_valid_reg && e_read_reg && rd_rsp_uncorrectable && !e_dirty_reg;
+
+  assign eop_rsp_valid = e_valid_reg && !e_clean_error;
+  assign eop_rsp_kind = e_kind_reg;
+  assign eop_rsp_id = e_id_reg;
+  assign eop_rsp_retry = e_retry_reg;
+  assign eop_rsp_ok = e_ok_reg;
+  assign eop_rsp_present = e_present_reg;
+  assign eop_rsp_way = e_way_reg;
+  assign eop_rsp_sharers = e_sharers_reg;
+  assign eop_rsp_owner = e_owner_reg;
+  assign eop_rsp_dirty = e_dirty_reg;
+  assign eop_rsp_poison = e_poison_reg;
+  assign eop_rsp_uncorrectable = e_fix_reg || (e_read_reg && rd_rsp_uncorrectable);
+  assign eop_rsp_quarantined = e_quarantined_reg;
+  assign eop_rsp_record_valid = e_record_reg[REC_W-1];
+  assign eop_rsp_record_kind = e_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
+  assign eop_rsp_record_core = e_record_reg[TXN_W+:CORE_W];
+  assign eop_rsp_record_txn = e_record_reg[0+:TXN_W];
+  assign eop_rsp_line = rd_rsp_data;
+  assign eop_rsp_flit = e_flit_reg;
+
+  // Repair register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fix_valid_reg  <= 1'b0;
+      fix_issued_reg <= 1'b0;
+    end else begin
+      if (e_clean_error) begin
+        fix_valid_reg  <= 1'b1;
+        fix_issued_reg <= 1'b0;
+      end else if (c_valid_reg && c_fix_reg) begin
+        fix_valid_reg  <= dec_retry;
+        fix_issued_reg <= 1'b0;
+      end else if (fix_take) begin
+        fix_issued_reg <= 1'b1;
+      end
+    end
+    if (e_clean_error) begin
+      fix_id_reg <= e_id_reg;
+      fix_addr_reg <= e_addr_reg;
+      fix_cpn_reg <= e_cpn_reg;
+      fix_set_reg <= e_set_reg;
+      fix_way_reg <= e_way_reg;
+      fix_sharers_reg <= e_sharers_reg;
+      fix_record_reg <= e_record_reg;
+      fix_flit_reg <= e_flit_reg;
+    end
+  end
+
+  // Ways the mover's table does not show yet: the last two reserved or
+  // vacated ways, and the way of a line waiting for its repair pass
+  reg [WAYS-1:0] held_mask;
+
+  always @(*) begin
+    held_mask = {WAYS{1'b0}};
+    if (d_valid_reg && d_holds_way_reg && d_set_reg == c_set) begin
+      held_mask[d_way_reg] = 1'b1;
+    end
+    if (e_valid_reg && e_holds_way_reg && e_set_reg == c_set) begin
+      held_mask[e_way_reg] = 1'b1;
+    end
+    if (fix_valid_reg && fix_set_reg == c_set) begin
+      held_mask[fix_way_reg] = 1'b1;
+    end
+  end
+
+  assign held_ways = held_mask;
+
+endmodule
