@@ -28,6 +28,10 @@ module zl2_tagdir_checker #(
     input logic [3:0] trk_cmd_index,
     input logic [3:0] trk_cmd_state,
     input logic [TRACKER_ENTRIES-1:0] trk_busy,
+    input logic [TRACKER_ENTRIES-1:0] trk_reserved,
+    input logic eop_valid,
+    input logic eop_ready,
+    input logic eop_rsp_valid,
     input logic quarantined,
     input logic tag_wr_valid,
     input logic wbuf_write_placed,
@@ -92,7 +96,17 @@ module zl2_tagdir_checker #(
 
   a_tracker_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmd_valid && trk_cmd_state == 4'd1 |-> !trk_busy[trk_cmd_index]);
+      trk_cmd_valid && trk_cmd_state == 4'd1
+      |-> !trk_busy[trk_cmd_index] || trk_reserved[trk_cmd_index]);
+
+  // A tracker reservation takes a free entry
+  a_tracker_reserve_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmd_valid && trk_cmd_state == 4'd9 |-> !trk_busy[trk_cmd_index]);
+
+  // Engine operations are taken only when offered
+  a_engine_take :
+  assert property (@(posedge clk) disable iff (!rst_n) eop_ready |-> eop_valid);
 
   // The tag write buffer always has room for the decide stage
   a_wbuf_room :
@@ -176,6 +190,10 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .trk_cmd_index(trk_cmd_index),
     .trk_cmd_state(trk_cmd_state),
     .trk_busy(trk_busy),
+    .trk_reserved(trk_reserved),
+    .eop_valid(eop_valid),
+    .eop_ready(eop_ready),
+    .eop_rsp_valid(eop_rsp_valid),
     .quarantined(quarantined),
     .tag_wr_valid(tag_wr_valid),
     .wbuf_write_placed((|u_array.wr_hit) || u_array.wr_placed),

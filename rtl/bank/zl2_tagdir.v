@@ -570,6 +570,7 @@ module zl2_tagdir #(
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire [TRACKER_ENTRIES-1:0] trk_busy;
+  wire [TRACKER_ENTRIES-1:0] trk_reserved;
   // verilator lint_on UNUSEDSIGNAL
 
   zl2_tracker #(
@@ -647,6 +648,7 @@ module zl2_tagdir #(
       .handoff(trk_handoff),
       .retire(trk_retire),
       .busy(trk_busy),
+      .reserved(trk_reserved),
       .lock_frame(lock_frame),
       .lock_busy(trk_frame_busy)
   );

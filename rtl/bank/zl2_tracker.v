@@ -78,6 +78,7 @@ module zl2_tracker #(
     handoff,
     retire,
     busy,
+    reserved,
     lock_frame,
     lock_busy
 );
@@ -166,6 +167,7 @@ module zl2_tracker #(
   output [TRACKER_ENTRIES-1:0] handoff;
   output [TRACKER_ENTRIES-1:0] retire;
   output [TRACKER_ENTRIES-1:0] busy;
+  output [TRACKER_ENTRIES-1:0] reserved;
   input [2*CPN_W-1:0] lock_frame;
   output [1:0] lock_busy;
 
@@ -252,6 +254,7 @@ module zl2_tracker #(
   assign resv_index = resv_pick;
   assign handoff = handoff_vec;
   assign busy = busy_vec;
+  assign reserved = resv_vec;
 
   // Line lookup
   reg match_found;

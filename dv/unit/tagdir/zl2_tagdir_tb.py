@@ -4,8 +4,10 @@ import os
 
 import cocotb
 
-from model.coherence import RD_SHARED, RD_UNIQUE
+from model.coherence import RD_SHARED, RD_UNIQUE, WRITEBACK
 from zl2_tagdir_bench import Knobs, TagdirBench, check
+from zl2_tagdir_engine import (EOP_EVICT, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTINE, EOP_RESERVE,
+                               EOP_SCAN, EOP_TRK_RELEASE, EOP_TRK_RESERVE, EngineBench)
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 ERR_ECC = 0
@@ -185,3 +187,229 @@ async def victim_without_address(dut):
     check(bench.memory_line(lost) != bench.model.value(lost), "the victim reached memory")
     dut._log.info(f"{len(remap_errors)} remap errors reported, "
                   f"{bench.bridges.writes - writes_before} other memory writes")
+
+
+# Engine operations of the line mover
+
+async def engine_started(dut, seed, **knobs):
+    bench = EngineBench(dut, seed, Knobs(**knobs))
+    await bench.start()
+    await bench.wait_init()
+    return bench
+
+
+def line_value(bench, line):
+    return int.from_bytes(bench.model.value(line), "little")
+
+
+def core_bits(cores):
+    return sum(1 << core for core in cores)
+
+
+async def access(bench, core, op, line):
+    bench.agents[core // 2].new_request(core, op, line)
+    await bench.drain()
+
+
+async def make_dirty(bench, core, line):
+    """The L2 copy of the line is dirty and no core holds it."""
+    await access(bench, core, RD_UNIQUE, line)
+    bench.model.store(core, line, bench.random_line())
+    await access(bench, core, WRITEBACK, line)
+
+
+async def scan(bench, frame, indices):
+    idents = {index: bench.issue(EOP_SCAN, frame, index) for index in indices}
+    return {index: await bench.answer(ident) for index, ident in idents.items()}
+
+
+@cocotb.test()
+async def engine_extract_install(dut):
+    """Lines in each directory state and a pending-miss record leave a frame and come back."""
+    bench = await engine_started(dut, SEED + 10)
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    line = [(page << 6) | index for index in range(8)]
+
+    # Directory states: E, S by two cores, dirty with no sharer, M in a core,
+    # dirty and shared, and an open pending-miss record
+    await access(bench, 0, RD_SHARED, line[0])
+    await access(bench, 0, RD_SHARED, line[1])
+    await access(bench, 2, RD_SHARED, line[1])
+    await make_dirty(bench, 1, line[2])
+    await access(bench, 3, RD_UNIQUE, line[3])
+    bench.model.store(3, line[3], bench.random_line())
+    await make_dirty(bench, 4, line[4])
+    await access(bench, 5, RD_SHARED, line[4])
+    await access(bench, 6, RD_SHARED, line[4])
+    expected = {
+        0: (core_bits([0]), 1, 0, line_value(bench, line[0])),
+        1: (core_bits([0, 2]), 0, 0, line_value(bench, line[1])),
+        2: (0, 0, 1, line_value(bench, line[2])),
+        3: (core_bits([3]), 1, 0, int.from_bytes(bench.memory_line(line[3]), "little")),
+        4: (core_bits([5, 6]), 0, 1, line_value(bench, line[4])),
+    }
+    bench.home.hold_fills = True
+    txn = bench.agents[3].new_request(7, RD_SHARED, line[5])
+    await bench.run(200)
+    check(line[5] in bench.home.entries, "the miss never reached the home")
+
+    # Scan: presence and the record
+    answers = await scan(bench, page, range(64))
+    for index, rsp in answers.items():
+        check(rsp["ok"] == 1 and rsp["quarantined"] == 0, f"scan of line {index}: {rsp}")
+        check(rsp["present"] == int(index in expected), f"scan of line {index}: present {rsp['present']}")
+        check(rsp["record_valid"] == int(index == 5), f"scan of line {index}: record {rsp['record_valid']}")
+
+    # Extract with the directory, dirty bit, data and record
+    extracted = {}
+    for index in range(7):
+        rsp = await bench.op(EOP_EXTRACT, page, index)
+        extracted[index] = rsp
+        if index in expected:
+            sharers, owner, dirty, value = expected[index]
+            check(rsp["ok"] and rsp["present"] and not rsp["uncorrectable"], f"extract {index}: {rsp}")
+            check((rsp["sharers"], rsp["owner"], rsp["dirty"], rsp["poison"]) == (sharers, owner, dirty, 0),
+                  f"extract {index}: directory {rsp['sharers']:#x} owner {rsp['owner']} dirty "
+                  f"{rsp['dirty']}, expected {sharers:#x} {owner} {dirty}")
+            check(rsp["line"] == value, f"extract {index}: wrong data")
+            check(rsp["record_valid"] == 0, f"extract {index}: record with a present line")
+        elif index == 5:
+            check(not rsp["ok"] and not rsp["present"], f"extract of the missing line: {rsp}")
+            check((rsp["record_valid"], rsp["record_kind"], rsp["record_core"], rsp["record_txn"])
+                  == (1, RD_SHARED, 7, txn), f"record not extracted: {rsp}")
+        else:
+            check(not rsp["ok"] and not rsp["present"] and not rsp["record_valid"],
+                  f"extract of an absent line: {rsp}")
+    answers = await scan(bench, page, range(7))
+    for index, rsp in answers.items():
+        check(not rsp["present"] and not rsp["record_valid"], f"line {index} still there after extract")
+
+    # The record goes into a reserved tracker entry, lines back into their
+    # vacated ways, and the dirty shared line leaves through the eviction
+    # buffer, which invalidates its sharers and writes it back
+    rsp = await bench.op(EOP_TRK_RESERVE, page, 0)
+    check(rsp["ok"], f"tracker reservation refused: {rsp}")
+    rsp = await bench.op(EOP_INSTALL, page, 5, record_valid=1, record_kind=RD_SHARED, record_core=7,
+                         record_txn=txn)
+    check(rsp["ok"], f"record install: {rsp}")
+    for index in range(4):
+        got = extracted[index]
+        rsp = await bench.op(EOP_INSTALL, page, index, way=got["way"], sharers=got["sharers"],
+                             owner=got["owner"], dirty=got["dirty"], line_valid=1, line=got["line"])
+        check(rsp["ok"], f"install {index}: {rsp}")
+    got = extracted[4]
+    writes = bench.bridges.writes
+    rsp = await bench.op(EOP_EVICT, page, 4, sharers=got["sharers"], owner=got["owner"],
+                         dirty=got["dirty"], line_valid=1, line=got["line"])
+    check(rsp["ok"], f"evict: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 4), got["way"]))
+    answers = await scan(bench, page, range(7))
+    for index, rsp in answers.items():
+        check(rsp["present"] == int(index < 4), f"after install, line {index} present {rsp['present']}")
+        check(rsp["record_valid"] == int(index == 5), f"after install, record of line {index}")
+    bench.home.hold_fills = False
+    await bench.drain()
+    check(bench.bridges.writes == writes + 1, "the evicted dirty line was not written back")
+    for core in (5, 6):
+        check(bench.model.state(core, line[4]) == "I", f"core {core} kept the evicted line")
+    check(bench.model.state(7, line[5]) != "I", "the fill for the moved record did not complete")
+    await bench.read_back(line, core=1)
+    await bench.flush_cores()
+    await bench.read_back(line, core=2)
+
+
+@cocotb.test()
+async def engine_reserve(dut):
+    """A reservation in a full set evicts a dirty shared line, and the reserved way stays free."""
+    bench = await engine_started(dut, SEED + 11)
+    cores = bench.num_banks
+    pages = bench.pages(18, page_set=bench.geometry.page_sets - 1)
+    index = 9
+    lines = [(page << 6) | index for page in pages[:16]]
+    for number, line in enumerate(lines):
+        await make_dirty(bench, number % cores, line)
+        await access(bench, (number + 1) % cores, RD_SHARED, line)
+        await access(bench, (number + 2) % cores, RD_SHARED, line)
+    frame = pages[16]
+    writes = bench.bridges.writes
+    rsp = await bench.op(EOP_RESERVE, frame, index)
+    check(rsp["ok"] and not rsp["quarantined"], f"reservation refused: {rsp}")
+    await bench.drain()
+    gone = []
+    for number, line in enumerate(lines):
+        present = (await bench.op(EOP_SCAN, pages[number], index))["present"]
+        if not present:
+            gone.append(line)
+    check(len(gone) == 1, f"{len(gone)} lines left the set for one reservation")
+    check(bench.bridges.writes == writes + 1, "the dirty victim was not written back")
+    check(not bench.model.holders(gone[0]), "a sharer of the victim kept its copy")
+
+    # A demand fill in the same set must leave the reserved way alone
+    await access(bench, 0, RD_SHARED, (pages[17] << 6) | index)
+    mine = (frame << 6) | index
+    value = int.from_bytes(bench.memory_line(mine), "little")
+    rsp = await bench.op(EOP_INSTALL, frame, index, way=rsp["way"], line_valid=1, line=value)
+    check(rsp["ok"], f"install into the reserved way: {rsp}")
+    check((await bench.op(EOP_SCAN, frame, index))["present"], "the reserved way was taken by a fill")
+    fills = bench.home.fill_acks
+    await bench.read_back([mine] + gone, core=1)
+    check(bench.home.fill_acks == fills + 1, "the installed line was not a hit")
+    await bench.flush_cores()
+
+
+@cocotb.test()
+async def engine_tracker_and_quarantine(dut):
+    """Tracker reservations hold their entries, and a quarantined set keeps its moved record."""
+    bench = await engine_started(dut, SEED + 12)
+    page = bench.pages(1)[0]
+    for _ in range(16):
+        check((await bench.op(EOP_TRK_RESERVE, page, 0))["ok"], "tracker reservation refused")
+    target = (page << 6) | 3
+    bench.agents[0].new_request(0, RD_SHARED, target)
+    await bench.run(300)
+    check(bench.model.requests, "a request was served with every tracker entry reserved")
+    for _ in range(15):
+        check((await bench.op(EOP_TRK_RELEASE, page, 0))["ok"], "tracker release refused")
+    await bench.drain()
+
+    rsp = await bench.op(EOP_QUARANTINE, page, 20, record_valid=1, record_kind=RD_UNIQUE,
+                         record_core=2, record_txn=5)
+    check(rsp["ok"], f"quarantine: {rsp}")
+    rsp = await bench.op(EOP_SCAN, page, 20)
+    check(rsp["quarantined"] and rsp["record_valid"], f"scan after quarantine: {rsp}")
+    rsp = await bench.op(EOP_RESERVE, page, 20)
+    check(not rsp["ok"] and rsp["quarantined"], f"reservation in a quarantined set: {rsp}")
+    rsp = await bench.op(EOP_EXTRACT, page, 20)
+    check(not rsp["ok"] and rsp["quarantined"], f"extract in a quarantined set: {rsp}")
+    check((rsp["record_valid"], rsp["record_kind"], rsp["record_core"], rsp["record_txn"])
+          == (1, RD_UNIQUE, 2, 5), f"record not extracted from the quarantined set: {rsp}")
+    errors = bench.error_answers
+    await access(bench, 1, RD_SHARED, (page << 6) | 20)
+    check(bench.error_answers == errors + 1, "a read in the quarantined set had no error flag")
+
+
+@cocotb.test()
+async def engine_replay(dut):
+    """Requests replayed by the mover are served, and a replay on a busy line comes back with its request."""
+    bench = await engine_started(dut, SEED + 13)
+    pages = bench.pages(2)
+    hot = [(pages[0] << 6) | 1, (pages[1] << 6) | 2]
+    bench.replay_sources = True
+    for round_number in range(6):
+        for core in range(min(8, bench.num_banks)):
+            op = RD_UNIQUE if (core + round_number) % 3 == 0 else RD_SHARED
+            if bench.model.state(core, hot[core % 2]) == "I":
+                bench.agents[core // 2].new_request(core, op, hot[core % 2])
+        await bench.drain()
+        for core in range(min(8, bench.num_banks)):
+            for line in hot:
+                if bench.model.state(core, line) == "M":
+                    bench.agents[core // 2].new_request(core, WRITEBACK, line)
+                elif bench.model.state(core, line) != "I":
+                    bench.model.drop(core, line)
+        await bench.drain()
+    check(bench.replay_flits, "no request went through a replay")
+    check(bench.eop_retries > 0, "no replay met a busy line")
+    check(bench.engine_idle(), "replays left behind")
+    bench.replay_sources = False
+    await bench.read_back(hot, core=3)
