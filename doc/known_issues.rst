@@ -13,31 +13,27 @@ Features not built
 
    * - item
      - reason and effect
-   * - page migration (zl2_heat, zl2_place, zl2_mig, zl2_mig_arb)
-     - not written yet. Every page stays in its own frame, the remap tables
-       stay empty, the MIG lane is idle and the migration and cancel counters
-       read 0. The remap unit's table-change port and the agents' map-update
-       handling are built and unit-tested only.
-   * - engine operations in the tag pipeline
-     - the line mover (zl2_mig_xfer) is built and tested in its own bench
-       against a model of the pipeline. The pipeline parks requests to a
-       locked frame, answers FILL_NACK for one, reports the lock drain and
-       skips reserved ways, but it does not take engine operations yet, so
-       zl2_bank ties the engine-operation port off. A swap that zl2_mig
-       starts therefore waits for ever in its first mover command, and a pin
-       to another bank stays BUSY until a clk reset. The demand hooks are
-       only run idle (no lock is ever set in the bank and tag pipeline
-       benches)
-   * - swap engine connection
-     - zl2_bank brings the mover's command ports and the migration control
-       flits out to wires for zl2_mig, which are tied off until it is
-       connected
-   * - software pin and maintenance commands
+   * - placement (zl2_place) and access events
+     - zl2_place is not written and the tag pipeline does not report
+       accesses to zl2_heat, so no trigger fires and no migration starts on
+       its own. zl2_mig's placement port is tied off in the bank
+   * - swaps at the top level
+     - zl2_mig, zl2_mig_arb and the pin and query registers are in the top,
+       but a swap that must move lines waits at its first scan, because the
+       tag pipeline does not serve the line mover yet (next row). A pin
+       command that needs a swap therefore stays BUSY. Pins and unpins of a
+       page in the bank that holds it, page queries, the permits and the
+       table changes run end to end only in the swap engine's unit bench
+   * - maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.
-   * - the three review rules for swaps (one-bank swap, one swap per ring
-       link, partner quarantine)
-     - specified in doc/architecture.rst, waiting for the swap engine
+   * - partner quarantine
+     - the one-bank swap and the one swap per ring link are built (swap
+       engine and arbiter unit benches); quarantining the partner's set waits
+       for the tag pipeline side of the line mover
+   * - homing swaps
+     - built in zl2_mig, but no unit or top test fills a remap set, so no
+       victim is ever named and no homing swap has run
    * - stale forwarding at the top level
      - built and tested in the tag pipeline bench with moved pages, but no
        stale request can arise at the top until migration runs
@@ -65,7 +61,9 @@ Targets
        compile for up to an hour. All of them passed at this landing
        (78 minutes on a shared 8-core machine)
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not measurable until the swap engine exists
+     - not measured yet. The tests are written (test_swap_latency,
+       test_r1_farthest_pair and test_r3_sixteen_parked in
+       dv/top/test_top_mig.py) and wait for the swap engine
    * - at least 75 percent local hits with migration
      - not measurable until migration exists
    * - storage within 3 percent at every sweep point
@@ -85,6 +83,23 @@ Targets
      - -123.7 ps before placement (``make synth-unit UNIT=zl2_tagdir_pipe``),
        38 cells from a stage C register to the tag write word. Not pipelined
        yet
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - every entry of dv/top/test_top_mig.py (test_mig_pins,
+       test_mig_corners, test_mig_random, test_mig_resets,
+       test_mig_latency, test_mig_tables, and the slow
+       test_mig_latency_b16)
+     - marked as expected failures (strict). The swap engine, the arbiter
+       and the pin registers are in zl2_top, but the tag pipeline does not
+       serve the line mover yet, so the first pin command that needs a swap
+       stays BUSY
 
 Weaknesses found
 ----------------
@@ -143,7 +158,23 @@ Weaknesses found
        a real pipeline, and the window's RAM read hold is only modelled by
        the behavioural RAM
    * - STATUS bit 1
-     - always reads 0, because no migration runs
+     - driven by the arbiter, but at the top it rises only for the short
+       permit of a pin that sets or clears the pin bit, or stays up while a
+       swap waits at its scan
+   * - swap into an empty phantom frame
+     - when D gives a phantom frame with no occupant, the inverse change of
+       B's frame P is a removal, and a non-phantom frame without an inverse
+       entry reads as holding its own page Q, which has left. A stale
+       request for Q that still reaches P is then served there instead of
+       being forwarded, and a homing swap of Q finds Q in both frames and is
+       refused. The inverse entry needs a way to say that a non-phantom
+       frame is empty; the swap engine unit bench takes phantom frames, so
+       these swaps run there, but no test sends a stale request after one
+   * - swap outcomes seen only through registers
+     - the page maps are learned from MAP_QUERY after each pin and after
+       the swaps have gone quiet, so a page that moves and comes back
+       between two queries is not seen, and the latency tests can only
+       bound the swap by the PIN_CMD write and the PIN_STATUS read
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
