@@ -384,6 +384,7 @@ async def engine_tracker_and_quarantine(dut):
     check((rsp["record_valid"], rsp["record_kind"], rsp["record_core"], rsp["record_txn"])
           == (1, RD_UNIQUE, 2, 5), f"record not extracted from the quarantined set: {rsp}")
     errors = bench.error_answers
+    bench.error_lines = {(page << 6) | 20}
     await access(bench, 1, RD_SHARED, (page << 6) | 20)
     check(bench.error_answers == errors + 1, "a read in the quarantined set had no error flag")
 
