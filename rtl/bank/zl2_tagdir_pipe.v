@@ -739,6 +739,32 @@ module zl2_tagdir_pipe #(
     end
   end
 
+  // Lines of a locked frame are never victims. After the commit the inverse
+  // table names the arriving page, so such a line would be written back to
+  // the wrong OS address.
+  reg [WAYS-1:0] locked_ways;
+
+  always @(*) begin : locked_lines
+    integer f;
+    integer w;
+    reg [CPN_W-1:0] frame;
+    reg [LINE_ADDR_W-1:0] index_addr;
+    locked_ways = {WAYS{1'b0}};
+    index_addr = {LINE_ADDR_W{1'b0}};
+    index_addr[LINE_IN_PAGE_W-1:0] = c_set[LINE_IN_PAGE_W-1:0];
+    for (f = 0; f < 2; f = f + 1) begin
+      frame = lock_frame[f*CPN_W+:CPN_W];
+      if (lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]
+          && set_of(index_addr, frame) == c_set) begin
+        for (w = 0; w < WAYS; w = w + 1) begin
+          if (c_word[w*ENTRY_W] && c_word[w*ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(frame)) begin
+            locked_ways[w] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Way decode and victim choice
   wire [WAYS-1:0] way_valid;
   wire hit;
@@ -764,7 +790,7 @@ module zl2_tagdir_pipe #(
       .tag(c_tag),
       .held_sets(held_set_reg),
       .busy_ways(trk_look_busy_ways),
-      .reserved_ways(rsv_ways | eng_held_ways),
+      .reserved_ways(rsv_ways | eng_held_ways | locked_ways),
       .touch_valid(plru_touch || eng_touch),
       .touch_way(eng_touch ? eng_entry_way : plru_touch_way),
       .way_valid(way_valid),
