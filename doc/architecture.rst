@@ -333,18 +333,22 @@ Bank pipeline
 -------------
 
 A bank's tag pipeline takes one operation per cycle and never stalls after
-the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill or an
-ingress slot and starts the tag and remap reads. Stage B reads the tag word
+the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill, an
+engine operation of the line mover or an ingress slot, in that order, and
+starts the tag and remap reads. Stage B reads the tag word
 and merges it with the write buffer. Stage C decodes the ways, makes the
 directory decision and writes the tag, tracker and queue entries in the same
 cycle. Stage D writes the data array and stage E sends the read data. An
 operation that C cannot finish goes back to its source (a slot action, a fill
-code or a repair retry) and is offered again later.
+code, a repair retry or an engine answer with retry) and is offered again
+later.
 
 Each module below owns one part of this, and the signals named in the last
-column are the only ones that cross its boundary. Migration hooks are meant to
-join at the scheduler (a new source of operations) and at the decision (a new
-operation kind), so the other modules stay as they are.
+column are the only ones that cross its boundary. Engine operations join at
+the scheduler as one more source and are decided at C by zl2_tagdir_engine
+instead of zl2_tagdir_decide, except EOP_REPLAY, which the scheduler turns
+into an ordinary request and zl2_tagdir_decide decides as if it came from a
+slot.
 
 .. list-table::
    :header-rows: 1
@@ -354,13 +358,20 @@ operation kind), so the other modules stay as they are.
      - boundary
    * - zl2_tagdir_sched
      - stage A pick and stage B registers
-     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``b_*``
+     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``eng_*``, ``b_*``
    * - zl2_tagdir_victim
      - way decode, hit way, tag parity, pseudo-LRU victim, held inverse sets
      - tag word and tag in, ``victim_*``, ``hit*``, ``plru_next`` out
    * - zl2_tagdir_decide
      - stage C directory decision and message formation
      - stage C registers and lookups in, ``dec_*`` out
+   * - zl2_tagdir_engine
+     - engine operations: their stage registers, stage C decision, answers
+       at stage E, the repair pass of a clean line extracted with an
+       uncorrectable error, and the ways held until the mover's table shows
+       them
+     - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit, stage C
+       lookups and read data in
    * - zl2_tagdir_pipe
      - stage C commit: tag write, quarantine, tracker, eviction and queue
        pushes, slot and fill outcomes
@@ -500,12 +511,27 @@ Line mover
 The swap's data side is zl2_mig_xfer, one per bank. zl2_mig sends it one
 command at a time (doc/messages.rst, Migration unit ports), and it reaches the
 cache only through engine operations. The tag pipeline takes these as one
-more source of its scheduler, after demand, and answers each one once. An
-answer may come back in any order, and an operation that the pipeline cannot
-finish is answered with retry and offered again. The mover keeps at most
-eight operations outstanding, and after each taken operation it leaves the
-next slot free whenever the pipeline reports waiting demand, which gives the
-one-slot-in-two rule of Budgets.
+more source of its scheduler, after repairs, tracker passes and fills and
+ahead of ingress slots, and answers each one once. An answer may come back
+in any order, and an operation that the pipeline cannot finish is answered
+with retry and offered again. The mover keeps at most eight operations
+outstanding, and after each taken operation it leaves the next slot free
+whenever the pipeline reports waiting demand (eop_demand_wait, an ingress
+slot offered), which gives the one-slot-in-two rule of Budgets.
+
+The pipeline decides an operation at stage C from the same tag word and
+tracker and eviction-buffer lookups as demand, and answers it at stage E,
+where an extraction's data arrives from the data array already corrected.
+Every answer therefore leaves exactly two cycles after its stage C, except
+for one case. When an extraction reads an uncorrectable error in a clean
+line, the pipeline holds the answer, runs a repair pass of its own that
+puts the line's sharers into the eviction buffer for back-invalidation, and
+answers after that pass with uncorrectable set and present clear. The
+eviction buffer gets the OS address with every line that an operation
+evicts for the mover (EOP_EVICT and the repair pass), because after the
+commit the inverse table names the arriving page. A victim chosen by
+EOP_RESERVE is addressed through the inverse table as usual, since the
+reservations end before the lock.
 
 .. list-table::
    :header-rows: 1
@@ -520,7 +546,8 @@ one-slot-in-two rule of Budgets.
      - takes an invalid way that no reservation holds, or else evicts the
        pseudo-LRU line through the eviction buffer
      - ok and the way, or not ok when the set is quarantined or every way is
-       reserved or poisoned
+       reserved or poisoned, or retry while the only candidates are busy in
+       the tracker or the eviction buffer is full
    * - EOP_EXTRACT
      - invalidates the frame's line and reads its data, directory, dirty and
        poison bits, and closes its pending-miss record (in a quarantined set
@@ -528,8 +555,9 @@ one-slot-in-two rule of Budgets.
      - ok and the way it vacated, the line, the record, uncorrectable
    * - EOP_INSTALL
      - writes a line into the given way, or a pending-miss record into a
-       reserved tracker entry
-     - ok
+       reserved tracker entry. A line whose set was quarantined meanwhile, or
+       whose way is no longer free, is evicted instead
+     - ok, or retry when the eviction buffer is full
    * - EOP_EVICT
      - puts a line that has no place into the eviction buffer, with
        back-invalidation of its sharers
@@ -558,7 +586,17 @@ report, because a request that passed stage C before the lock can still open
 an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
 victim choice and fills skip them. An answer reaches the mover's table two
 cycles after its stage C, so the pipeline must itself treat the way of each
-of its last two EOP_RESERVE and EOP_EXTRACT answers as reserved.
+of its last two EOP_RESERVE and EOP_EXTRACT answers as reserved, and it
+does so for the ways of the operations in stages D and E and of a line
+waiting for its repair pass. Victim choice also skips every line of a
+locked frame, because after the commit such a line would be written back
+under the arriving page's address.
+
+A record that moves with its frame needs a tracker entry at the receiver.
+EOP_TRK_RESERVE moves a free entry to a reserved state, in which it matches
+no line and holds no way, and EOP_INSTALL, EOP_EVICT or EOP_QUARANTINE with a
+record turns a reserved entry into an open pending-miss record. Demand cannot
+take a reserved entry, so a stream never waits for one under the lock.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the

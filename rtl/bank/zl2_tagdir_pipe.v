@@ -748,14 +748,15 @@ module zl2_tagdir_pipe #(
     integer f;
     integer w;
     reg [CPN_W-1:0] frame;
+    reg frame_here;
     reg [LINE_ADDR_W-1:0] index_addr;
     locked_ways = {WAYS{1'b0}};
     index_addr = {LINE_ADDR_W{1'b0}};
     index_addr[LINE_IN_PAGE_W-1:0] = c_set[LINE_IN_PAGE_W-1:0];
     for (f = 0; f < 2; f = f + 1) begin
       frame = lock_frame[f*CPN_W+:CPN_W];
-      if (lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]
-          && set_of(index_addr, frame) == c_set) begin
+      frame_here = lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0];
+      if (frame_here && set_of(index_addr, frame) == c_set) begin
         for (w = 0; w < WAYS; w = w + 1) begin
           if (c_word[w*ENTRY_W] && c_word[w*ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(frame)) begin
             locked_ways[w] = 1'b1;
