@@ -414,3 +414,41 @@ async def engine_replay(dut):
     check(bench.engine_idle(), "replays left behind")
     bench.replay_sources = False
     await bench.read_back(hot, core=3)
+
+
+@cocotb.test()
+async def engine_extract_errors(dut):
+    """An uncorrectable extraction evicts a clean line with its sharers and moves a dirty one."""
+    bench = await engine_started(dut, SEED + 14)
+    page = bench.pages(1)[0]
+    clean = (page << 6) | 12
+    dirty = (page << 6) | 13
+    await access(bench, 0, RD_SHARED, clean)
+    await access(bench, 2, RD_SHARED, clean)
+    await make_dirty(bench, 1, dirty)
+    for line in (clean, dirty):
+        for key, value in list(bench.data.items()):
+            if value == line_value(bench, line):
+                bench.ecc_double.add(key)
+    check(len(bench.ecc_double) == 2, f"lines not found in the data model: {bench.ecc_double}")
+
+    rsp = await bench.op(EOP_EXTRACT, page, 12)
+    check(rsp["ok"] and not rsp["present"] and rsp["uncorrectable"],
+          f"clean line with an uncorrectable error: {rsp}")
+    await bench.drain()
+    for core in (0, 2):
+        check(bench.model.state(core, clean) == "I", f"core {core} kept the clean line")
+
+    rsp = await bench.op(EOP_EXTRACT, page, 13)
+    check(rsp["ok"] and rsp["present"] and rsp["uncorrectable"] and rsp["dirty"],
+          f"dirty line with an uncorrectable error: {rsp}")
+    rsp = await bench.op(EOP_INSTALL, page, 13, way=rsp["way"], dirty=1, poison=1, line_valid=1,
+                         line=rsp["line"])
+    check(rsp["ok"], f"install of the poisoned line: {rsp}")
+    bench.ecc_double.clear()
+    bench.error_lines = {dirty}
+    errors = bench.error_answers
+    await access(bench, 3, RD_SHARED, dirty)
+    check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
+    bench.error_lines = set()
+    await bench.read_back([clean], core=4)
