@@ -18,19 +18,23 @@ Features not built
        accesses to zl2_heat, so no trigger fires and no migration starts on
        its own. zl2_mig's placement port is tied off in the bank
    * - swaps at the top level
-     - zl2_mig, zl2_mig_arb and the pin and query registers are in the top,
-       but a swap that must move lines waits at its first scan, because the
-       tag pipeline does not serve the line mover yet (next row). A pin
-       command that needs a swap therefore stays BUSY. Pins and unpins of a
-       page in the bank that holds it, page queries, the permits and the
-       table changes run end to end only in the swap engine's unit bench
+     - a pin to another bank now runs its swap to the end at the top (scan,
+       reservations, lock, stream, unlock and replay of parked and
+       handed-over requests). After a swap into an empty phantom frame,
+       however, a request that still names the vacated frame is served there
+       as a miss instead of being forwarded (see the phantom frame row
+       below), so a core's copy outlives the L2 line or a fill is refused for
+       ever at the new live bank. Every entry of dv/top/test_top_mig.py fails
+       this way
    * - maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.
    * - partner quarantine
      - the one-bank swap and the one swap per ring link are built (swap
-       engine and arbiter unit benches); quarantining the partner's set waits
-       for the tag pipeline side of the line mover
+       engine and arbiter unit benches), and the pipeline serves
+       EOP_QUARANTINE with a moved record (tag block bench,
+       engine_tracker_and_quarantine). No top-level test injects a parity
+       error during a swap
    * - homing swaps
      - built in zl2_mig, but no unit or top test fills a remap set, so no
        victim is ever named and no homing swap has run
@@ -96,10 +100,13 @@ Failing tests
        test_mig_corners, test_mig_random, test_mig_resets,
        test_mig_latency, test_mig_tables, and the slow
        test_mig_latency_b16)
-     - marked as expected failures (strict). The swap engine, the arbiter
-       and the pin registers are in zl2_top, but the tag pipeline does not
-       serve the line mover yet, so the first pin command that needs a swap
-       stays BUSY
+     - marked as expected failures (strict). Swaps run end to end, but a
+       request that names the frame a swap left empty is served there
+       (swap into an empty phantom frame, below): an AXI read of a line that
+       a core still holds, a WB_ACK to the owner of dirty data, or a fill
+       refused for ever at the new live bank (test_pin_directed,
+       test_random_pins, test_writeback_races_transfer, test_r3_sixteen_parked
+       and the others of the same entries)
 
 Weaknesses found
 ----------------
@@ -151,7 +158,16 @@ Weaknesses found
      - a one-bank swap takes four pipeline slots per line index (two
        extractions and two installs) against two in a two-bank swap, so at
        one slot in two it can hold its frames about 512 cycles and miss the
-       300-cycle bound. Not measured, because swaps do not run at the top
+       300-cycle bound. Not measured, because no top-level swap test passes
+       yet
+   * - poisoned line without a place
+     - EOP_EVICT of a dirty line with its poison bit set writes the data to
+       memory like any dirty line, because the eviction buffer and MEM_WR
+       carry no poison mark, so the error is lost at the memory boundary
+   * - engine answer timing
+     - the pipeline holds the ways of its last operations in D and E until
+       the mover's table shows them. No test forces a demand fill into that
+       two-cycle window, so the hold is checked only by reading
    * - line mover bench
      - the pipeline model answers every reservation, so a reservation that
        fails and the swap that zl2_mig then cancels are not exercised with
