@@ -11,6 +11,7 @@ module zl2_mig_window #(
 ) (
     clk,
     rst_n,
+    restart,
     s_valid,
     s_flit,
     local_swap,
@@ -55,6 +56,8 @@ module zl2_mig_window #(
 
   input clk;
   input rst_n;
+  // Sequence numbers start again at 0 with every swap
+  input restart;
   input s_valid;
   input [DF_W-1:0] s_flit;
   input local_swap;
@@ -145,7 +148,7 @@ module zl2_mig_window #(
   wire complete_now = line_flit && beats_now == beats_needed;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       full_reg <= {SWAP_WINDOW{1'b0}};
       done_reg <= {SWAP_WINDOW{1'b0}};
       issue_ptr_reg <= {SWAP_SEQ_W{1'b0}};
@@ -176,7 +179,7 @@ module zl2_mig_window #(
   always @(posedge clk) begin : slot_fill
     integer k;
     for (k = 0; k < SWAP_WINDOW; k = k + 1) begin
-      if (!rst_n) begin
+      if (!rst_n || restart) begin
         beats_reg[k] <= {BEAT_COUNT_W{1'b0}};
       end else if (line_flit && flit_slot == k[SWAP_SEQ_W-1:0]) begin
         beats_reg[k] <= complete_now ? {BEAT_COUNT_W{1'b0}} : beats_now;

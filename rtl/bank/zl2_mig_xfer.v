@@ -292,6 +292,7 @@ module zl2_mig_xfer #(
   wire win_handoff_valid;
   wire [CF_W-1:0] win_handoff_flit;
   wire win_end_valid;
+  wire window_restart;
   wire head_valid;
   wire [SWAP_SEQ_W-1:0] head_slot;
   wire head_marker;
@@ -333,6 +334,7 @@ module zl2_mig_xfer #(
   ) u_window (
       .clk(clk),
       .rst_n(rst_n),
+      .restart(window_restart),
       .s_valid(rx_valid_reg),
       .s_flit(rx_flit_reg),
       .local_swap(local_reg),
@@ -826,6 +828,10 @@ module zl2_mig_xfer #(
   wire credit_take = loaded_extract || marker_push;
   wire credit_refund = rsp_extract && !extract_send;
   wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
+
+  // The sender numbers each swap's lines from 0, so the window starts over
+  // at every swap end
+  assign window_restart = swap_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
