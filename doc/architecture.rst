@@ -611,7 +611,8 @@ sends nothing gives its credit back at once.
 
 The receiver keeps each MIG_LINE in the window slot named by the sequence
 number in its aux field, so the two beats of a line at RING_DATA_W = 256 may
-arrive in any order. Slots are installed in sequence order, each one only
+arrive in any order. Both ends number a swap's lines from 0, and the window
+starts over at the end of every swap. Slots are installed in sequence order, each one only
 after the own line of the same index has been extracted, and they are freed
 in the same order, each freed slot returning one credit. A line goes into the
 way that the outgoing line vacated or into the way reserved for it. A line

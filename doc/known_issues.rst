@@ -25,7 +25,10 @@ Features not built
        as a miss instead of being forwarded (see the phantom frame row
        below), so a core's copy outlives the L2 line or a fill is refused for
        ever at the new live bank. Every entry of dv/top/test_top_mig.py fails
-       this way
+       this way. test_r10_pinned_not_homed and test_r12_inverse_set_full
+       also stayed BUSY because the line mover's receive window kept its
+       sequence position across swaps. That is fixed (line mover bench,
+       swaps_back_to_back), but the top entries have not been run again
    * - maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.

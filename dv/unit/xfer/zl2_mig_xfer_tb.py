@@ -238,6 +238,14 @@ async def swap_two_banks(dut):
 
 
 @cocotb.test()
+async def swaps_back_to_back(dut):
+    """Swaps one after another without a reset, so each starts with the window where the last left it."""
+    bench = await start(dut)
+    for _ in range(3):
+        await two_bank_swap(bench)
+
+
+@cocotb.test()
 async def swap_under_backpressure(dut):
     bench = await start(dut, retry_rate=0.3, link_rate=0.4, eop_ready_rate=0.5, demand_rate=0.8)
     await two_bank_swap(bench, parks=20)
