@@ -239,9 +239,14 @@ async def swap_two_banks(dut):
 
 @cocotb.test()
 async def swaps_back_to_back(dut):
-    """Swaps one after another without a reset, so each starts with the window where the last left it."""
+    """Swaps one after another without a reset of the movers, so each starts with the window where the last
+    left it. Only the bank models start empty again."""
     bench = await start(dut)
     for _ in range(3):
+        for side in ("a", "b"):
+            bench.parks[side] = []
+            bench.park_queue[side] = []
+            bench.banks[side].clear()
         await two_bank_swap(bench)
 
 
