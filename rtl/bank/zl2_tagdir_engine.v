@@ -142,7 +142,10 @@ module zl2_tagdir_engine #(
   output eop_ready;
   input [EOP_KIND_W-1:0] eop_kind;
   input [EOP_ID_W-1:0] eop_id;
+  // The frame gives the set bits above the line bits
+  // verilator lint_off UNUSEDSIGNAL
   input [SET_W-1:0] eop_set;
+  // verilator lint_on UNUSEDSIGNAL
   input [WAY_W-1:0] eop_way;
   // The line bits come from the set
   // verilator lint_off UNUSEDSIGNAL
