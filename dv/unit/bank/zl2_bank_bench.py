@@ -685,6 +685,10 @@ class BankBench:
         dut.cfg_ctrl.value = 0xE | 0x8
         dut.cfg_thresh.value = 0
         dut.cfg_rate_cap.value = 256
+        # No permits, pins or page queries reach the swap engine here
+        for name in ("arb_rsp_valid", "arb_rsp_ok", "s_pin_valid", "s_pin_unpin", "s_pin_page",
+                     "s_pin_bank", "s_query_valid", "s_query_page"):
+            getattr(dut, name).value = 0
 
     def check_reset_outputs(self):
         for lane in LANES:
