@@ -338,10 +338,13 @@ engine operation of the line mover or an ingress slot, in that order, and
 starts the tag and remap reads. Stage B reads the tag word
 and merges it with the write buffer. Stage C decodes the ways, makes the
 directory decision and writes the tag, tracker and queue entries in the same
-cycle. Stage D writes the data array and stage E sends the read data. An
-operation that C cannot finish goes back to its source (a slot action, a fill
-code, a repair retry or an engine answer with retry) and is offered again
-later.
+cycle, and starts the data read. Stage D writes the data array. The data
+array registers every access in front of its macro rows, so a read started at
+C reaches the macros at D and its corrected line arrives at F, which sends
+the read data or the victim's line. Stage E only carries the operation along.
+An operation that C cannot finish goes back to its source (a slot action, a
+fill code, a repair retry or an engine answer with retry) and is offered
+again later.
 
 Each module below owns one part of this, and the signals named in the last
 column are the only ones that cross its boundary. Engine operations join at
@@ -367,7 +370,7 @@ slot.
      - stage C registers and lookups in, ``dec_*`` out
    * - zl2_tagdir_engine
      - engine operations: their stage registers, stage C decision, answers
-       at stage E, the repair pass of a clean line extracted with an
+       at stage F, the repair pass of a clean line extracted with an
        uncorrectable error, and the ways held until the mover's table shows
        them
      - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit, stage C
@@ -377,7 +380,7 @@ slot.
        pushes, slot and fill outcomes
      - ports of the tag pipeline
    * - zl2_tagdir_readout
-     - stages D and E, uncorrectable-error repair register
+     - stages D, E and F, uncorrectable-error repair register
      - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
        ``ev_data_*`` out
    * - zl2_tagdir_egress
@@ -520,9 +523,9 @@ whenever the pipeline reports waiting demand (eop_demand_wait, an ingress
 slot offered), which gives the one-slot-in-two rule of Budgets.
 
 The pipeline decides an operation at stage C from the same tag word and
-tracker and eviction-buffer lookups as demand, and answers it at stage E,
+tracker and eviction-buffer lookups as demand, and answers it at stage F,
 where an extraction's data arrives from the data array already corrected.
-Every answer therefore leaves exactly two cycles after its stage C, except
+Every answer therefore leaves exactly three cycles after its stage C, except
 for one case. When an extraction reads an uncorrectable error in a clean
 line, the pipeline holds the answer, runs a repair pass of its own that
 puts the line's sharers into the eviction buffer for back-invalidation, and
@@ -584,10 +587,10 @@ still holds a line of the frame (an open pending-miss record does not count).
 The mover waits eight cycles after setting a lock before it trusts that
 report, because a request that passed stage C before the lock can still open
 an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
-victim choice and fills skip them. An answer reaches the mover's table two
+victim choice and fills skip them. An answer reaches the mover's table three
 cycles after its stage C, so the pipeline must itself treat the way of each
-of its last two EOP_RESERVE and EOP_EXTRACT answers as reserved, and it
-does so for the ways of the operations in stages D and E and of a line
+of its last three EOP_RESERVE and EOP_EXTRACT answers as reserved, and it
+does so for the ways of the operations in stages D, E and F and of a line
 waiting for its repair pass. Victim choice also skips every line of a
 locked frame, because after the commit such a line would be written back
 under the arriving page's address.
@@ -766,11 +769,11 @@ handshake to the first read-data beat.
      - planned cycles
      - limit
    * - local read hit: agent 1, stop bypass 1, slot and scheduler 2, tags 2,
-       data 2, response and stop 2, agent 1
-     - 11
+       data 3, response and stop 2, agent 1
+     - 12
      - 12
    * - farthest bank, 5 hops each way
-     - 21
+     - 22
      - 28
    * - request to a page being swapped, zero load
      - about 170

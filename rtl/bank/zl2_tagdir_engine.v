@@ -1,8 +1,8 @@
 // Engine operations of the line mover in the tag pipeline. An operation
 // enters from the scheduler, is decided at stage C from the same lookups as
-// demand, and is answered at stage E, so one answer leaves per cycle. A
-// clean line whose extraction reads an uncorrectable error is evicted by a
-// second pass of our own before its answer goes out.
+// demand, and is answered at stage F with the read data, so one answer leaves
+// per cycle. A clean line whose extraction reads an uncorrectable error is
+// evicted by a second pass of our own before its answer goes out.
 module zl2_tagdir_engine #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -107,8 +107,8 @@ module zl2_tagdir_engine #(
     held_ways,
     d_write,
     d_line,
-    e_ev_line_valid,
-    e_ev_line,
+    f_ev_line_valid,
+    f_ev_line,
     rd_rsp_data,
     rd_rsp_uncorrectable
 );
@@ -244,8 +244,8 @@ module zl2_tagdir_engine #(
   // Data stages
   output d_write;
   output [LINE_BITS-1:0] d_line;
-  output e_ev_line_valid;
-  output [LINE_BITS-1:0] e_ev_line;
+  output f_ev_line_valid;
+  output [LINE_BITS-1:0] f_ev_line;
   input [LINE_BITS-1:0] rd_rsp_data;
   input rd_rsp_uncorrectable;
 
@@ -615,7 +615,7 @@ module zl2_tagdir_engine #(
   // Record answered with an install or quarantine is not echoed
   wire [REC_W-1:0] c_rsp_record = dec_trk_record ? {REC_W{1'b0}} : dec_record;
 
-  // D and E registers
+  // D, E and F registers
   reg d_valid_reg;
   reg d_fix_reg;
   reg [EOP_KIND_W-1:0] d_kind_reg;
@@ -663,13 +663,38 @@ module zl2_tagdir_engine #(
   reg [LINE_BITS-1:0] e_line_reg;
   reg [CF_W-1:0] e_flit_reg;
 
+  reg f_valid_reg;
+  reg f_fix_reg;
+  reg [EOP_KIND_W-1:0] f_kind_reg;
+  reg [EOP_ID_W-1:0] f_id_reg;
+  reg f_retry_reg;
+  reg f_ok_reg;
+  reg f_present_reg;
+  reg [WAY_W-1:0] f_way_reg;
+  reg f_quarantined_reg;
+  reg f_holds_way_reg;
+  reg f_read_reg;
+  reg f_ev_line_reg;
+  reg [REC_W-1:0] f_record_reg;
+  reg [NUM_CORES-1:0] f_sharers_reg;
+  reg f_owner_reg;
+  reg f_dirty_reg;
+  reg f_poison_reg;
+  reg [SET_W-1:0] f_set_reg;
+  reg [LINE_ADDR_W-1:0] f_addr_reg;
+  reg [CPN_W-1:0] f_cpn_reg;
+  reg [LINE_BITS-1:0] f_line_reg;
+  reg [CF_W-1:0] f_flit_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       d_valid_reg <= 1'b0;
       e_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
     end else begin
       d_valid_reg <= c_valid_reg;
       e_valid_reg <= d_valid_reg;
+      f_valid_reg <= e_valid_reg;
     end
     d_fix_reg <= c_fix_reg;
     d_kind_reg <= c_kind_reg;
@@ -715,36 +740,58 @@ module zl2_tagdir_engine #(
     e_cpn_reg <= d_cpn_reg;
     e_line_reg <= d_line_reg;
     e_flit_reg <= d_flit_reg;
+
+    f_fix_reg <= e_fix_reg;
+    f_kind_reg <= e_kind_reg;
+    f_id_reg <= e_id_reg;
+    f_retry_reg <= e_retry_reg;
+    f_ok_reg <= e_ok_reg;
+    f_present_reg <= e_present_reg;
+    f_way_reg <= e_way_reg;
+    f_quarantined_reg <= e_quarantined_reg;
+    f_holds_way_reg <= e_holds_way_reg;
+    f_read_reg <= e_read_reg;
+    f_ev_line_reg <= e_ev_line_reg;
+    f_record_reg <= e_record_reg;
+    f_sharers_reg <= e_sharers_reg;
+    f_owner_reg <= e_owner_reg;
+    f_dirty_reg <= e_dirty_reg;
+    f_poison_reg <= e_poison_reg;
+    f_set_reg <= e_set_reg;
+    f_addr_reg <= e_addr_reg;
+    f_cpn_reg <= e_cpn_reg;
+    f_line_reg <= e_line_reg;
+    f_flit_reg <= e_flit_reg;
   end
 
   assign d_write = d_valid_reg && d_write_reg;
   assign d_line = d_line_reg;
-  assign e_ev_line_valid = e_valid_reg && e_ev_line_reg;
-  assign e_ev_line = e_line_reg;
+  assign f_ev_line_valid = f_valid_reg && f_ev_line_reg;
+  assign f_ev_line = f_line_reg;
 
-  // E: answer. A clean line with an uncorrectable error is answered after
+  // F: answer. A clean line with an uncorrectable error is answered after
   // its repair pass instead.
-  wire e_clean_error = e_valid_reg && e_read_reg && rd_rsp_uncorrectable && !e_dirty_reg;
+  wire f_clean_error = f_valid_reg && f_read_reg && rd_rsp_uncorrectable && !f_dirty_reg;
 
-  assign eop_rsp_valid = e_valid_reg && !e_clean_error;
-  assign eop_rsp_kind = e_kind_reg;
-  assign eop_rsp_id = e_id_reg;
-  assign eop_rsp_retry = e_retry_reg;
-  assign eop_rsp_ok = e_ok_reg;
-  assign eop_rsp_present = e_present_reg;
-  assign eop_rsp_way = e_way_reg;
-  assign eop_rsp_sharers = e_sharers_reg;
-  assign eop_rsp_owner = e_owner_reg;
-  assign eop_rsp_dirty = e_dirty_reg;
-  assign eop_rsp_poison = e_poison_reg;
-  assign eop_rsp_uncorrectable = e_fix_reg || (e_read_reg && rd_rsp_uncorrectable);
-  assign eop_rsp_quarantined = e_quarantined_reg;
-  assign eop_rsp_record_valid = e_record_reg[REC_W-1];
-  assign eop_rsp_record_kind = e_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
-  assign eop_rsp_record_core = e_record_reg[TXN_W+:CORE_W];
-  assign eop_rsp_record_txn = e_record_reg[0+:TXN_W];
+  assign eop_rsp_valid = f_valid_reg && !f_clean_error;
+  assign eop_rsp_kind = f_kind_reg;
+  assign eop_rsp_id = f_id_reg;
+  assign eop_rsp_retry = f_retry_reg;
+  assign eop_rsp_ok = f_ok_reg;
+  assign eop_rsp_present = f_present_reg;
+  assign eop_rsp_way = f_way_reg;
+  assign eop_rsp_sharers = f_sharers_reg;
+  assign eop_rsp_owner = f_owner_reg;
+  assign eop_rsp_dirty = f_dirty_reg;
+  assign eop_rsp_poison = f_poison_reg;
+  assign eop_rsp_uncorrectable = f_fix_reg || (f_read_reg && rd_rsp_uncorrectable);
+  assign eop_rsp_quarantined = f_quarantined_reg;
+  assign eop_rsp_record_valid = f_record_reg[REC_W-1];
+  assign eop_rsp_record_kind = f_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
+  assign eop_rsp_record_core = f_record_reg[TXN_W+:CORE_W];
+  assign eop_rsp_record_txn = f_record_reg[0+:TXN_W];
   assign eop_rsp_line = rd_rsp_data;
-  assign eop_rsp_flit = e_flit_reg;
+  assign eop_rsp_flit = f_flit_reg;
 
   // Repair register
   always @(posedge clk) begin
@@ -752,7 +799,7 @@ module zl2_tagdir_engine #(
       fix_valid_reg  <= 1'b0;
       fix_issued_reg <= 1'b0;
     end else begin
-      if (e_clean_error) begin
+      if (f_clean_error) begin
         fix_valid_reg  <= 1'b1;
         fix_issued_reg <= 1'b0;
       end else if (c_valid_reg && c_fix_reg) begin
@@ -762,19 +809,19 @@ module zl2_tagdir_engine #(
         fix_issued_reg <= 1'b1;
       end
     end
-    if (e_clean_error) begin
-      fix_id_reg <= e_id_reg;
-      fix_addr_reg <= e_addr_reg;
-      fix_cpn_reg <= e_cpn_reg;
-      fix_set_reg <= e_set_reg;
-      fix_way_reg <= e_way_reg;
-      fix_sharers_reg <= e_sharers_reg;
-      fix_record_reg <= e_record_reg;
-      fix_flit_reg <= e_flit_reg;
+    if (f_clean_error) begin
+      fix_id_reg <= f_id_reg;
+      fix_addr_reg <= f_addr_reg;
+      fix_cpn_reg <= f_cpn_reg;
+      fix_set_reg <= f_set_reg;
+      fix_way_reg <= f_way_reg;
+      fix_sharers_reg <= f_sharers_reg;
+      fix_record_reg <= f_record_reg;
+      fix_flit_reg <= f_flit_reg;
     end
   end
 
-  // Ways the mover's table does not show yet: the last two reserved or
+  // Ways the mover's table does not show yet: the last three reserved or
   // vacated ways, and the way of a line waiting for its repair pass
   reg [WAYS-1:0] held_mask;
 
@@ -785,6 +832,9 @@ module zl2_tagdir_engine #(
     end
     if (e_valid_reg && e_holds_way_reg && e_set_reg == c_set) begin
       held_mask[e_way_reg] = 1'b1;
+    end
+    if (f_valid_reg && f_holds_way_reg && f_set_reg == c_set) begin
+      held_mask[f_way_reg] = 1'b1;
     end
     if (fix_valid_reg && fix_set_reg == c_set) begin
       held_mask[fix_way_reg] = 1'b1;
