@@ -354,8 +354,9 @@ Bank pipeline
 -------------
 
 A bank's tag pipeline takes one operation per cycle and never stalls after
-the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill or an
-ingress slot and starts the tag and remap reads. Stage B reads the tag word
+the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill, an
+engine operation of the line mover or an ingress slot, in that order, and
+starts the tag and remap reads. Stage B reads the tag word
 and merges it with the write buffer. Stage C decodes the ways, makes the
 directory decision and writes the tag, tracker and queue entries in the same
 cycle, and starts the data read. Stage D writes the data array. The data
@@ -363,12 +364,15 @@ array registers every access in front of its macro rows, so a read started at
 C reaches the macros at D and its corrected line arrives at F, which sends
 the read data or the victim's line. Stage E only carries the operation along.
 An operation that C cannot finish goes back to its source (a slot action, a
-fill code or a repair retry) and is offered again later.
+fill code, a repair retry or an engine answer with retry) and is offered
+again later.
 
 Each module below owns one part of this, and the signals named in the last
-column are the only ones that cross its boundary. Migration hooks are meant to
-join at the scheduler (a new source of operations) and at the decision (a new
-operation kind), so the other modules stay as they are.
+column are the only ones that cross its boundary. Engine operations join at
+the scheduler as one more source and are decided at C by zl2_tagdir_engine
+instead of zl2_tagdir_decide, except EOP_REPLAY, which the scheduler turns
+into an ordinary request and zl2_tagdir_decide decides as if it came from a
+slot.
 
 .. list-table::
    :header-rows: 1
@@ -378,13 +382,20 @@ operation kind), so the other modules stay as they are.
      - boundary
    * - zl2_tagdir_sched
      - stage A pick and stage B registers
-     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``b_*``
+     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``eng_*``, ``b_*``
    * - zl2_tagdir_victim
      - way decode, hit way, tag parity, pseudo-LRU victim, held inverse sets
      - tag word and tag in, ``victim_*``, ``hit*``, ``plru_next`` out
    * - zl2_tagdir_decide
      - stage C directory decision and message formation
      - stage C registers and lookups in, ``dec_*`` out
+   * - zl2_tagdir_engine
+     - engine operations: their stage registers, stage C decision, answers
+       at stage F, the repair pass of a clean line extracted with an
+       uncorrectable error, and the ways held until the mover's table shows
+       them
+     - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit, stage C
+       lookups and read data in
    * - zl2_tagdir_pipe
      - stage C commit: tag write, quarantine, tracker, eviction and queue
        pushes, slot and fill outcomes
@@ -532,12 +543,27 @@ Line mover
 The swap's data side is zl2_mig_xfer, one per bank. zl2_mig sends it one
 command at a time (doc/messages.rst, Migration unit ports), and it reaches the
 cache only through engine operations. The tag pipeline takes these as one
-more source of its scheduler, after demand, and answers each one once. An
-answer may come back in any order, and an operation that the pipeline cannot
-finish is answered with retry and offered again. The mover keeps at most
-eight operations outstanding, and after each taken operation it leaves the
-next slot free whenever the pipeline reports waiting demand, which gives the
-one-slot-in-two rule of Budgets.
+more source of its scheduler, after repairs, tracker passes and fills and
+ahead of ingress slots, and answers each one once. An answer may come back
+in any order, and an operation that the pipeline cannot finish is answered
+with retry and offered again. The mover keeps at most eight operations
+outstanding, and after each taken operation it leaves the next slot free
+whenever the pipeline reports waiting demand (eop_demand_wait, an ingress
+slot offered), which gives the one-slot-in-two rule of Budgets.
+
+The pipeline decides an operation at stage C from the same tag word and
+tracker and eviction-buffer lookups as demand, and answers it at stage F,
+where an extraction's data arrives from the data array already corrected.
+Every answer therefore leaves exactly three cycles after its stage C, except
+for one case. When an extraction reads an uncorrectable error in a clean
+line, the pipeline holds the answer, runs a repair pass of its own that
+puts the line's sharers into the eviction buffer for back-invalidation, and
+answers after that pass with uncorrectable set and present clear. The
+eviction buffer gets the OS address with every line that an operation
+evicts for the mover (EOP_EVICT and the repair pass), because after the
+commit the inverse table names the arriving page. A victim chosen by
+EOP_RESERVE is addressed through the inverse table as usual, since the
+reservations end before the lock.
 
 .. list-table::
    :header-rows: 1
@@ -552,21 +578,25 @@ one-slot-in-two rule of Budgets.
      - takes an invalid way that no reservation holds, or else evicts the
        pseudo-LRU line through the eviction buffer
      - ok and the way, or not ok when the set is quarantined or every way is
-       reserved or poisoned
+       reserved or poisoned, or retry while the only candidates are busy in
+       the tracker or the eviction buffer is full
    * - EOP_EXTRACT
      - invalidates the frame's line and reads its data, directory, dirty and
-       poison bits, and closes its pending-miss record
+       poison bits, and closes its pending-miss record (in a quarantined set
+       too)
      - ok and the way it vacated, the line, the record, uncorrectable
    * - EOP_INSTALL
      - writes a line into the given way, or a pending-miss record into a
-       reserved tracker entry
-     - ok
+       reserved tracker entry. A line whose set was quarantined meanwhile, or
+       whose way is no longer free, is evicted instead
+     - ok, or retry when the eviction buffer is full
    * - EOP_EVICT
      - puts a line that has no place into the eviction buffer, with
        back-invalidation of its sharers
      - ok
    * - EOP_QUARANTINE
-     - quarantines the set
+     - quarantines the set, and installs the pending-miss record it carries
+       into a reserved tracker entry
      - ok
    * - EOP_TRK_RESERVE, EOP_TRK_RELEASE
      - reserves or frees one tracker entry for an incoming record
@@ -585,8 +615,20 @@ The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count).
 The mover waits eight cycles after setting a lock before it trusts that
 report, because a request that passed stage C before the lock can still open
-an entry. Finally the pipeline looks up the ways reserved in a set, and victim
-choice and fills skip them.
+an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
+victim choice and fills skip them. An answer reaches the mover's table three
+cycles after its stage C, so the pipeline must itself treat the way of each
+of its last three EOP_RESERVE and EOP_EXTRACT answers as reserved, and it
+does so for the ways of the operations in stages D, E and F and of a line
+waiting for its repair pass. Victim choice also skips every line of a
+locked frame, because after the commit such a line would be written back
+under the arriving page's address.
+
+A record that moves with its frame needs a tracker entry at the receiver.
+EOP_TRK_RESERVE moves a free entry to a reserved state, in which it matches
+no line and holds no way, and EOP_INSTALL, EOP_EVICT or EOP_QUARANTINE with a
+record turns a reserved entry into an open pending-miss record. Demand cannot
+take a reserved entry, so a stream never waits for one under the lock.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
@@ -601,7 +643,8 @@ sends nothing gives its credit back at once.
 
 The receiver keeps each MIG_LINE in the window slot named by the sequence
 number in its aux field, so the two beats of a line at RING_DATA_W = 256 may
-arrive in any order. Slots are installed in sequence order, each one only
+arrive in any order. Both ends number a swap's lines from 0, and the window
+starts over at the end of every swap. Slots are installed in sequence order, each one only
 after the own line of the same index has been extracted, and they are freed
 in the same order, each freed slot returning one credit. A line goes into the
 way that the outgoing line vacated or into the way reserved for it. A line
@@ -631,7 +674,11 @@ line index then costs four pipeline slots instead of two.
 Errors during a swap follow the bank's usual rules. A parity error found by a
 scan fails the scan (xf_done_ok = 0). A parity error found while extracting
 leaves the line in its set, which is quarantined, and the MIG_LINE for that
-index carries a quarantine flag instead of data. The partner quarantines its
+index carries a quarantine flag instead of data. It still carries the
+line's pending-miss record, because a record travels with its frame whatever
+the state of its set. Otherwise the fill would find no record at the new live
+bank and be refused there for ever. The partner installs the record with the
+quarantine, and the fill for it is then answered with the error flag. The partner quarantines its
 set of the same index once its own line has left it, and a line that arrives
 for a quarantined set is evicted. A dirty line with an uncorrectable data
 error moves with its poison bit set. A clean line with an uncorrectable error

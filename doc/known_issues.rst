@@ -34,13 +34,26 @@ Features not built
        FILL_NACK for a locked frame, report the lock drain or skip reserved
        ways. zl2_bank ties that side off, so the mover stays idle and no
        request parks
+     - a pin to another bank now runs its swap to the end at the top (scan,
+       reservations, lock, stream, unlock and replay of parked and
+       handed-over requests). After a swap into an empty phantom frame,
+       however, a request that still names the vacated frame is served there
+       as a miss instead of being forwarded (see the phantom frame row
+       below), so a core's copy outlives the L2 line or a fill is refused for
+       ever at the new live bank. Every entry of dv/top/test_top_mig.py fails
+       this way. test_r10_pinned_not_homed and test_r12_inverse_set_full
+       also stayed BUSY because the line mover's receive window kept its
+       sequence position across swaps. That is fixed (line mover bench,
+       swaps_back_to_back), but the top entries have not been run again
    * - maintenance commands
      - no registers are defined for them yet, and a MAINT message is never
        sent. Poisoned lines therefore cannot be flushed.
    * - partner quarantine
      - the one-bank swap and the one swap per ring link are built (swap
-       engine and arbiter unit benches); quarantining the partner's set waits
-       for the tag pipeline side of the line mover
+       engine and arbiter unit benches), and the pipeline serves
+       EOP_QUARANTINE with a moved record (tag block bench,
+       engine_tracker_and_quarantine). No top-level test injects a parity
+       error during a swap
    * - homing swaps
      - built in zl2_mig, but no homing swap has run. The top tests that fill
        a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full)
@@ -159,6 +172,17 @@ Failing tests
        from a stage C register to the tag write word went from -186.0 ps to
        +95.7 ps once the write-back bypass was compared at B. Looking the
        tracker up at B is the next step and is not made
+   * - every entry of dv/top/test_top_mig.py (test_mig_pins,
+       test_mig_corners, test_mig_random, test_mig_resets,
+       test_mig_latency, test_mig_tables, and the slow
+       test_mig_latency_b16)
+     - marked as expected failures (strict). Swaps run end to end, but a
+       request that names the frame a swap left empty is served there
+       (swap into an empty phantom frame, below): an AXI read of a line that
+       a core still holds, a WB_ACK to the owner of dirty data, or a fill
+       refused for ever at the new live bank (test_pin_directed,
+       test_random_pins, test_writeback_races_transfer, test_r3_sixteen_parked
+       and the others of the same entries)
 
 Weaknesses found
 ----------------
@@ -209,7 +233,16 @@ Weaknesses found
      - a one-bank swap takes four pipeline slots per line index (two
        extractions and two installs) against two in a two-bank swap, so at
        one slot in two it can hold its frames about 512 cycles and miss the
-       300-cycle bound. Not measured, because swaps do not run at the top
+       300-cycle bound. Not measured, because no top-level swap test passes
+       yet
+   * - poisoned line without a place
+     - EOP_EVICT of a dirty line with its poison bit set writes the data to
+       memory like any dirty line, because the eviction buffer and MEM_WR
+       carry no poison mark, so the error is lost at the memory boundary
+   * - engine answer timing
+     - the pipeline holds the ways of its last operations in D, E and F
+       until the mover's table shows them. No test forces a demand fill into
+       that three-cycle window, so the hold is checked only by reading
    * - line mover bench
      - the pipeline model answers every reservation, so a reservation that
        fails and the swap that zl2_mig then cancels are not exercised with

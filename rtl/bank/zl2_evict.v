@@ -31,6 +31,8 @@ module zl2_evict #(
     alloc_tag,
     alloc_sharers,
     alloc_dirty,
+    alloc_addr_valid,
+    alloc_addr,
     data_valid,
     data_index,
     data_line,
@@ -63,7 +65,9 @@ module zl2_evict #(
     m_err_valid,
     m_err_addr,
     release_now,
-    busy
+    busy,
+    lock_frame,
+    lock_busy
 );
 
   `include "zl2_defs.vh"
@@ -90,6 +94,9 @@ module zl2_evict #(
   input [TAG_W-1:0] alloc_tag;
   input [NUM_CORES-1:0] alloc_sharers;
   input alloc_dirty;
+  // OS address given with the line, which skips the inverse lookup
+  input alloc_addr_valid;
+  input [LINE_ADDR_W-1:0] alloc_addr;
   input data_valid;
   input [EV_W-1:0] data_index;
   input [LINE_BITS-1:0] data_line;
@@ -128,6 +135,8 @@ module zl2_evict #(
   output [LINE_ADDR_W-1:0] m_err_addr;
   output [EVICT_ENTRIES-1:0] release_now;
   output [EVICT_ENTRIES-1:0] busy;
+  input [2*CPN_W-1:0] lock_frame;
+  output [1:0] lock_busy;
 
   localparam CORE_IDX_W = $clog2(NUM_CORES);
   localparam N = EVICT_ENTRIES;
@@ -216,6 +225,24 @@ module zl2_evict #(
 
   assign all_held = &held_vec;
   assign busy = busy_vec;
+
+  // Entries holding a line of a frame being swapped
+  reg [1:0] lock_busy_vec;
+
+  always @(*) begin : lock_lookup
+    integer f;
+    integer i;
+    lock_busy_vec = 2'b00;
+    for (f = 0; f < 2; f = f + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (busy_vec[i] && frame_cpn[i] == lock_frame[f*CPN_W+:CPN_W]) begin
+          lock_busy_vec[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lock_busy = lock_busy_vec;
 
   // Inverse lookups
   reg [N-1:0] inv_want;
@@ -460,8 +487,8 @@ module zl2_evict #(
       end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         state_reg[i] <= V_ADDR;
         have_data_reg[i] <= 1'b0;
-        have_addr_reg[i] <= 1'b0;
-        inv_sent_reg[i] <= 1'b0;
+        have_addr_reg[i] <= alloc_addr_valid;
+        inv_sent_reg[i] <= alloc_addr_valid;
         to_send_reg[i] <= alloc_sharers;
         pending_reg[i] <= {NUM_CORES{1'b0}};
         sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
@@ -518,6 +545,9 @@ module zl2_evict #(
       if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         set_reg[i] <= alloc_set;
         tag_reg[i] <= alloc_tag;
+      end
+      if (alloc_valid && alloc_addr_valid && alloc_index == i[EV_W-1:0]) begin
+        addr_reg[i] <= alloc_addr;
       end
       if (inv_rsp_valid && inv_fifo_index == i[EV_W-1:0]) begin
         addr_reg[i] <= {inv_rsp_page, set_reg[i][LINE_IN_PAGE_W-1:0]};

@@ -79,7 +79,54 @@ module zl2_tagdir #(
     quarantined,
     m_err_valid,
     m_err_cause,
-    m_err_addr
+    m_err_addr,
+    lock_valid,
+    lock_frame,
+    lock_busy,
+    park_valid,
+    park_ready,
+    park_flit,
+    rsv_set,
+    rsv_ways,
+    eop_valid,
+    eop_kind,
+    eop_id,
+    eop_set,
+    eop_way,
+    eop_addr,
+    eop_cpn,
+    eop_sharers,
+    eop_owner,
+    eop_dirty,
+    eop_poison,
+    eop_record_valid,
+    eop_record_kind,
+    eop_record_core,
+    eop_record_txn,
+    eop_line_valid,
+    eop_line,
+    eop_flit,
+    eop_ready,
+    eop_demand_wait,
+    eop_rsp_valid,
+    eop_rsp_kind,
+    eop_rsp_id,
+    eop_rsp_retry,
+    eop_rsp_ok,
+    eop_rsp_present,
+    eop_rsp_way,
+    eop_rsp_sharers,
+    eop_rsp_owner,
+    eop_rsp_dirty,
+    eop_rsp_poison,
+    eop_rsp_uncorrectable,
+    eop_rsp_quarantined,
+    eop_rsp_record_valid,
+    eop_rsp_record_kind,
+    eop_rsp_record_core,
+    eop_rsp_record_txn,
+    eop_rsp_line,
+    eop_rsp_flit
 );
 
   `include "zl2_defs.vh"
@@ -161,6 +208,55 @@ module zl2_tagdir #(
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  // Line mover
+  input [1:0] lock_valid;
+  input [2*CPN_W-1:0] lock_frame;
+  output [1:0] lock_busy;
+  output park_valid;
+  input park_ready;
+  output [CF_W-1:0] park_flit;
+  output [SET_W-1:0] rsv_set;
+  input [WAYS-1:0] rsv_ways;
+  // Engine operations of the line mover
+  input eop_valid;
+  input [EOP_KIND_W-1:0] eop_kind;
+  input [EOP_ID_W-1:0] eop_id;
+  input [SET_W-1:0] eop_set;
+  input [WAY_W-1:0] eop_way;
+  input [LINE_ADDR_W-1:0] eop_addr;
+  input [CPN_W-1:0] eop_cpn;
+  input [NUM_CORES-1:0] eop_sharers;
+  input eop_owner;
+  input eop_dirty;
+  input eop_poison;
+  input eop_record_valid;
+  input [REQ_KIND_W-1:0] eop_record_kind;
+  input [CORE_W-1:0] eop_record_core;
+  input [TXN_W-1:0] eop_record_txn;
+  input eop_line_valid;
+  input [LINE_BITS-1:0] eop_line;
+  input [CF_W-1:0] eop_flit;
+  output eop_ready;
+  output eop_demand_wait;
+  output eop_rsp_valid;
+  output [EOP_KIND_W-1:0] eop_rsp_kind;
+  output [EOP_ID_W-1:0] eop_rsp_id;
+  output eop_rsp_retry;
+  output eop_rsp_ok;
+  output eop_rsp_present;
+  output [WAY_W-1:0] eop_rsp_way;
+  output [NUM_CORES-1:0] eop_rsp_sharers;
+  output eop_rsp_owner;
+  output eop_rsp_dirty;
+  output eop_rsp_poison;
+  output eop_rsp_uncorrectable;
+  output eop_rsp_quarantined;
+  output eop_rsp_record_valid;
+  output [REQ_KIND_W-1:0] eop_rsp_record_kind;
+  output [CORE_W-1:0] eop_rsp_record_core;
+  output [TXN_W-1:0] eop_rsp_record_txn;
+  output [LINE_BITS-1:0] eop_rsp_line;
+  output [CF_W-1:0] eop_rsp_flit;
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
@@ -422,8 +518,12 @@ module zl2_tagdir #(
   assign init_done = array_ready;
 
   // Tracker
+  wire [1:0] trk_frame_busy;
+  wire [1:0] ev_frame_busy;
   wire trk_free_valid;
   wire [TRK_W-1:0] trk_free_index;
+  wire trk_resv_valid;
+  wire [TRK_W-1:0] trk_resv_index;
   wire [SET_W-1:0] trk_look_set;
   wire [TAG_W-1:0] trk_look_tag;
   wire trk_look_match;
@@ -470,6 +570,7 @@ module zl2_tagdir #(
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire [TRACKER_ENTRIES-1:0] trk_busy;
+  wire [TRACKER_ENTRIES-1:0] trk_reserved;
   // verilator lint_on UNUSEDSIGNAL
 
   zl2_tracker #(
@@ -482,6 +583,8 @@ module zl2_tagdir #(
       .rst_n(rst_n),
       .free_valid(trk_free_valid),
       .free_index(trk_free_index),
+      .resv_valid(trk_resv_valid),
+      .resv_index(trk_resv_index),
       .look_set(trk_look_set),
       .look_tag(trk_look_tag),
       .look_match(trk_look_match),
@@ -544,7 +647,10 @@ module zl2_tagdir #(
       .snoop_take(take_trk_snoop),
       .handoff(trk_handoff),
       .retire(trk_retire),
-      .busy(trk_busy)
+      .busy(trk_busy),
+      .reserved(trk_reserved),
+      .lock_frame(lock_frame),
+      .lock_busy(trk_frame_busy)
   );
 
   assign tracker_retire = trk_retire;
@@ -566,6 +672,8 @@ module zl2_tagdir #(
   wire [TAG_W-1:0] ev_alloc_tag;
   wire [NUM_CORES-1:0] ev_alloc_sharers;
   wire ev_alloc_dirty;
+  wire ev_alloc_addr_valid;
+  wire [LINE_ADDR_W-1:0] ev_alloc_addr;
   wire ev_data_valid;
   wire [EV_W-1:0] ev_data_index;
   wire [LINE_BITS-1:0] ev_data_line;
@@ -604,6 +712,8 @@ module zl2_tagdir #(
       .alloc_tag(ev_alloc_tag),
       .alloc_sharers(ev_alloc_sharers),
       .alloc_dirty(ev_alloc_dirty),
+      .alloc_addr_valid(ev_alloc_addr_valid),
+      .alloc_addr(ev_alloc_addr),
       .data_valid(ev_data_valid),
       .data_index(ev_data_index),
       .data_line(ev_data_line),
@@ -636,7 +746,9 @@ module zl2_tagdir #(
       .m_err_valid(ev_err_valid),
       .m_err_addr(ev_err_addr),
       .release_now(evict_release),
-      .busy(ev_busy)
+      .busy(ev_busy),
+      .lock_frame(lock_frame),
+      .lock_busy(ev_frame_busy)
   );
 
   // Fill buffer
@@ -766,6 +878,8 @@ module zl2_tagdir #(
       .trk_look_busy_ways(trk_look_busy_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
+      .trk_resv_valid(trk_resv_valid),
+      .trk_resv_index(trk_resv_index),
       .trk_cmd_valid(trk_cmd_valid),
       .trk_cmd_index(trk_cmd_index),
       .trk_cmd_state(trk_cmd_state),
@@ -801,6 +915,8 @@ module zl2_tagdir #(
       .ev_alloc_tag(ev_alloc_tag),
       .ev_alloc_sharers(ev_alloc_sharers),
       .ev_alloc_dirty(ev_alloc_dirty),
+      .ev_alloc_addr_valid(ev_alloc_addr_valid),
+      .ev_alloc_addr(ev_alloc_addr),
       .ev_data_valid(ev_data_valid),
       .ev_data_index(ev_data_index),
       .ev_data_line(ev_data_line),
@@ -872,8 +988,67 @@ module zl2_tagdir #(
       .quarantined(quarantined),
       .err_valid(pipe_err_valid),
       .err_cause(pipe_err_cause),
-      .err_addr(pipe_err_addr)
+      .err_addr(pipe_err_addr),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .park_valid(park_valid),
+      .park_ready(park_ready),
+      .park_flit(park_flit),
+      .rsv_set(rsv_set),
+      .rsv_ways(rsv_ways),
+      .eop_valid(eop_valid),
+      .eop_kind(eop_kind),
+      .eop_id(eop_id),
+      .eop_set(eop_set),
+      .eop_way(eop_way),
+      .eop_addr(eop_addr),
+      .eop_cpn(eop_cpn),
+      .eop_sharers(eop_sharers),
+      .eop_owner(eop_owner),
+      .eop_dirty(eop_dirty),
+      .eop_poison(eop_poison),
+      .eop_record_valid(eop_record_valid),
+      .eop_record_kind(eop_record_kind),
+      .eop_record_core(eop_record_core),
+      .eop_record_txn(eop_record_txn),
+      .eop_line_valid(eop_line_valid),
+      .eop_line(eop_line),
+      .eop_flit(eop_flit),
+      .eop_ready(eop_ready),
+      .eop_demand_wait(eop_demand_wait),
+      .eop_rsp_valid(eop_rsp_valid),
+      .eop_rsp_kind(eop_rsp_kind),
+      .eop_rsp_id(eop_rsp_id),
+      .eop_rsp_retry(eop_rsp_retry),
+      .eop_rsp_ok(eop_rsp_ok),
+      .eop_rsp_present(eop_rsp_present),
+      .eop_rsp_way(eop_rsp_way),
+      .eop_rsp_sharers(eop_rsp_sharers),
+      .eop_rsp_owner(eop_rsp_owner),
+      .eop_rsp_dirty(eop_rsp_dirty),
+      .eop_rsp_poison(eop_rsp_poison),
+      .eop_rsp_uncorrectable(eop_rsp_uncorrectable),
+      .eop_rsp_quarantined(eop_rsp_quarantined),
+      .eop_rsp_record_valid(eop_rsp_record_valid),
+      .eop_rsp_record_kind(eop_rsp_record_kind),
+      .eop_rsp_record_core(eop_rsp_record_core),
+      .eop_rsp_record_txn(eop_rsp_record_txn),
+      .eop_rsp_line(eop_rsp_line),
+      .eop_rsp_flit(eop_rsp_flit)
   );
+
+  // Lines of a locked frame still in flight
+  reg [1:0] lock_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_busy_reg <= 2'b00;
+    end else begin
+      lock_busy_reg <= (trk_frame_busy | ev_frame_busy) & lock_valid;
+    end
+  end
+
+  assign lock_busy = lock_busy_reg;
 
   assign m_err_valid = pipe_err_valid || ev_err_valid;
   assign m_err_cause = pipe_err_valid ? pipe_err_cause : 4'd2;

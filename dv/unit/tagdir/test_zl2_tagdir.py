@@ -18,6 +18,7 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_tagdir_sched.v",
     BANK / "zl2_tagdir_victim.v",
     BANK / "zl2_tagdir_decide.v",
+    BANK / "zl2_tagdir_engine.v",
     BANK / "zl2_tagdir_readout.v",
     BANK / "zl2_tagdir_pipe.v",
     BANK / "zl2_tracker.v",
@@ -26,6 +27,7 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_tagdir_egress.v",
     BANK / "zl2_tagdir.v",
     ROOT / "dv" / "sva" / "zl2_tagdir_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_mig_lock_checker.sv",
 ]
 
 BUILDS = {
