@@ -202,6 +202,7 @@ module zl2_mem_write #(
   reg drain_done;
   reg [SLOT_W-1:0] drain_slot;
   wire aw_issue;
+  wire aw_pick;
   wire [WB_SLOTS-1:0] aw_grant;
 
   always @(posedge clk) begin : slot_state
@@ -220,7 +221,7 @@ module zl2_mem_write #(
           slot_issued_reg[index] <= 1'b0;
           slot_beats_reg[index]  <= {BEATS_PER_LINE{1'b0}};
         end else begin
-          if (aw_issue && aw_grant[index]) begin
+          if (aw_pick && aw_grant[index]) begin
             slot_issued_reg[index] <= 1'b1;
           end
           if (s_write_arrive[0] && arrive_slot[0] == index[SLOT_W-1:0]) begin
@@ -301,7 +302,9 @@ module zl2_mem_write #(
     end
   end
 
-  // AW issue
+  // AW issue. The arbiter picks the next line into a candidate register, so
+  // its 32-way pick and address mux end at a flop and the issue only checks
+  // the candidate. A new candidate is picked in the cycle the last one issues.
 
   reg aw_valid_reg;
   reg [AXI_ID_W-1:0] aw_id_reg;
@@ -309,6 +312,9 @@ module zl2_mem_write #(
   reg write_id_found;
   reg [AXI_ID_W-1:0] write_id_free;
   reg [SLOT_W-1:0] aw_slot;
+  reg candidate_valid_reg;
+  reg [SLOT_W-1:0] candidate_slot_reg;
+  reg [LINE_ADDR_W-1:0] candidate_addr_reg;
 
   always @(*) begin : write_id_pick
     integer index;
@@ -344,14 +350,15 @@ module zl2_mem_write #(
     war_hold = 1'b0;
     for (index = 0; index < AXI_IDS; index = index + 1) begin
       if (s_read_busy[index]
-          && s_read_addr[index*LINE_ADDR_W+:LINE_ADDR_W] == slot_addr_reg[aw_slot]) begin
+          && s_read_addr[index*LINE_ADDR_W+:LINE_ADDR_W] == candidate_addr_reg) begin
         war_hold = 1'b1;
       end
     end
   end
 
   wire aw_slot_free = !aw_valid_reg || m_axi_awready;
-  assign aw_issue = active && |slot_ready && write_id_found && aw_slot_free && !war_hold;
+  assign aw_issue = active && candidate_valid_reg && write_id_found && aw_slot_free && !war_hold;
+  assign aw_pick  = active && |slot_ready && (!candidate_valid_reg || aw_issue);
 
   zl2_rr_arb #(
       .N(WB_SLOTS)
@@ -359,9 +366,26 @@ module zl2_mem_write #(
       .clk(clk),
       .rst_n(rst_n),
       .request(slot_ready),
-      .accept(aw_issue),
+      .accept(aw_pick),
       .grant(aw_grant)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_valid_reg <= 1'b0;
+    end else if (aw_pick) begin
+      candidate_valid_reg <= 1'b1;
+    end else if (aw_issue) begin
+      candidate_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_pick) begin
+      candidate_slot_reg <= aw_slot;
+      candidate_addr_reg <= slot_addr_reg[aw_slot];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -376,7 +400,7 @@ module zl2_mem_write #(
   always @(posedge clk) begin
     if (aw_issue) begin
       aw_id_reg   <= write_id_free;
-      aw_addr_reg <= slot_addr_reg[aw_slot];
+      aw_addr_reg <= candidate_addr_reg;
     end
   end
 
@@ -406,7 +430,7 @@ module zl2_mem_write #(
 
   always @(posedge clk) begin
     if (aw_issue) begin
-      write_addr_reg[write_id_free] <= slot_addr_reg[aw_slot];
+      write_addr_reg[write_id_free] <= candidate_addr_reg;
     end
   end
 
@@ -424,7 +448,7 @@ module zl2_mem_write #(
       .rst_n(rst_n),
       .s_valid(aw_issue),
       .s_ready(),
-      .s_data(aw_slot),
+      .s_data(candidate_slot_reg),
       .m_valid(drain_valid),
       .m_ready(drain_done),
       .m_data(drain_head),
