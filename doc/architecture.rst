@@ -363,12 +363,16 @@ cache sends REMAP_LOOKUP to the OS home, which answers with REMAP_FILL. A map
 broadcast that arrives while a lookup for the same page is outstanding makes
 the agent drop that lookup's answer.
 
-Each remap cache has a single probe port. A request of its core has it
-first, then the lookup of a request that was answered RETRY, then a write
-(an install from REMAP_FILL, or a map update, which probes both caches at
-once), then a hint. Whatever is held back in one cycle holds the cluster's
-requests off in the next, so a stream of requests cannot keep the others out,
-and a retried entry is not issued until its new CPN is written.
+Each remap cache has a single probe port. Outside a yield cycle the request
+port owns the probe ports of both caches, whether or not a request is
+presented, so the request's valid and core never steer the probe. In a yield
+cycle the cluster's requests are held off, and the ports go to the lookup of
+a request that was answered RETRY, then a write (an install from
+REMAP_FILL, or a map update, which probes both caches at once), then a hint.
+A yield cycle follows every cycle in which one of them waits, and it repeats
+while one still waits and no request is presented. A stream of requests
+therefore cannot keep the others out, and a retried entry is not issued
+until its new CPN is written.
 
 Every request carries its OS line address and the CPN it was sent to. The
 receiving bank compares the frame's occupant with the OS page, and on a

@@ -329,17 +329,18 @@ module zl2_agent #(
   wire [PAGE_W-1:0] update_page;
   wire [CPN_W-1:0] update_cpn;
 
-  // Remap probe ports, one per core. A request takes its core's port first,
-  // then a retry, a write and a hint. Anything held back in one cycle has the
-  // cluster's requests held back in the next, so nothing waits for long.
+  // Remap probe ports. Outside a yield cycle the request owns the probe port
+  // of both caches, presented or not, so s_req_valid and s_req_core never
+  // steer the probe. A retry, a write and a hint, in that order, use the
+  // ports in the yield cycle, which follows any cycle in which one of them
+  // waits. The yield repeats while one still waits and no request does.
   reg yield_reg;
   wire install_pending;
   wire relookup_ready;
-  wire request_claim = s_req_valid && !yield_reg;
   wire map_pending;
 
-  assign relookup_ready = !(request_claim && s_req_core == relookup_core);
-  assign s_hint_ready = ports_open && !request_claim && !relookup_valid && !update_valid &&
+  assign relookup_ready = yield_reg;
+  assign s_hint_ready = ports_open && yield_reg && !relookup_valid && !update_valid &&
       !install_pending;
 
   wire hint_take = s_hint_valid && s_hint_ready;
@@ -350,7 +351,7 @@ module zl2_agent #(
     if (!rst_n) begin
       yield_reg <= 1'b0;
     end else begin
-      yield_reg <= port_blocked && !yield_reg;
+      yield_reg <= port_blocked && (!yield_reg || !s_req_valid);
     end
   end
 
@@ -362,7 +363,7 @@ module zl2_agent #(
   ) u_remap (
       .clk(clk),
       .rst_n(rst_n),
-      .lookup_valid(request_claim),
+      .lookup_valid(!yield_reg),
       .lookup_core(s_req_core),
       .lookup_page(s_req_addr[PA_W-1:PAGE_OFFSET_W]),
       .lookup_cpn(request_cpn),
@@ -411,8 +412,7 @@ module zl2_agent #(
       .refuse_slot(refuse_slot),
       .update_valid(update_valid),
       .update_page(update_page),
-      .install_hold((request_claim && s_req_core == install_core) ||
-                    (relookup_valid && relookup_core == install_core)),
+      .install_hold(!yield_reg || (relookup_valid && relookup_core == install_core)),
       .install_pending(install_pending),
       .install_valid(install_valid),
       .install_core(install_core),
@@ -713,7 +713,7 @@ module zl2_agent #(
   wire [LINE_ADDR_W-1:0] map_addr = map_apply[CPN_W+:LINE_ADDR_W];
   wire [CPN_W-1:0] map_cpn = map_apply[0+:CPN_W];
 
-  assign update_valid = map_pending && !request_claim && !relookup_valid;
+  assign update_valid = map_pending && yield_reg && !relookup_valid;
   assign update_page  = map_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
   assign update_cpn   = map_cpn;
   assign map_pop[0]   = update_valid && !map_pick;

@@ -1,10 +1,11 @@
 // Remap caches of one cluster, one per core, 16 sets by 4 ways on registers.
 // Each cache has a single probe port that translates an OS page in the
-// cycle it is presented. A request of the core takes it first, then a retry,
-// then a write (install or map update), then a hint. The agent makes sure
-// that only one of them wants a cache in a cycle, and that a map update,
-// which writes both caches, comes alone. A miss or an identity mapping reads
-// as the identity CPN, so we never store identity.
+// cycle it is presented. While lookup_valid is high the request page takes
+// the port of both caches, and lookup_core only picks the answer. Otherwise
+// a write (install or map update) takes it, or else the second port. The
+// agent makes sure that only one of them wants a cache in a cycle, and that
+// a map update, which writes both caches, comes alone. A miss or an identity
+// mapping reads as the identity CPN, so we never store identity.
 module zl2_agent_remap #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -83,7 +84,7 @@ module zl2_agent_remap #(
       reg [CACHE_WAY_W-1:0] victim_reg[0:CACHE_SETS-1];
 
       // Probe port
-      wire use_lookup = lookup_valid && lookup_core == core;
+      wire use_lookup = lookup_valid;
       wire write_any = update_valid || (install_valid && install_core == core);
       wire [PAGE_W-1:0] write_page = update_valid ? update_page : install_page;
       wire [PAGE_W-1:0] probe_page = use_lookup ? lookup_page : (write_any ? write_page : second_page);
