@@ -326,6 +326,7 @@ module zl2_agent #(
   wire [PAGE_W-1:0] install_page;
   wire [CPN_W-1:0] install_cpn;
   wire update_valid;
+  wire update_select;
   wire [PAGE_W-1:0] update_page;
   wire [CPN_W-1:0] update_cpn;
 
@@ -340,7 +341,7 @@ module zl2_agent #(
   wire map_pending;
 
   assign relookup_ready = yield_reg;
-  assign s_hint_ready = ports_open && yield_reg && !relookup_valid && !update_valid &&
+  assign s_hint_ready = ports_open && yield_reg && !relookup_valid && !update_select &&
       !install_pending;
 
   wire hint_take = s_hint_valid && s_hint_ready;
@@ -376,6 +377,7 @@ module zl2_agent #(
       .install_page(install_page),
       .install_cpn(install_cpn),
       .update_valid(update_valid),
+      .update_select(update_select),
       .update_page(update_page),
       .update_cpn(update_cpn)
   );
@@ -412,7 +414,8 @@ module zl2_agent #(
       .refuse_slot(refuse_slot),
       .update_valid(update_valid),
       .update_page(update_page),
-      .install_hold(!yield_reg || (relookup_valid && relookup_core == install_core)),
+      .install_hold(!yield_reg || update_select ||
+                    (relookup_valid && relookup_core == install_core)),
       .install_pending(install_pending),
       .install_valid(install_valid),
       .install_core(install_core),
@@ -713,11 +716,15 @@ module zl2_agent #(
   wire [LINE_ADDR_W-1:0] map_addr = map_apply[CPN_W+:LINE_ADDR_W];
   wire [CPN_W-1:0] map_cpn = map_apply[0+:CPN_W];
 
-  assign update_valid = map_pending && yield_reg && !relookup_valid;
-  assign update_page  = map_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
-  assign update_cpn   = map_cpn;
-  assign map_pop[0]   = update_valid && !map_pick;
-  assign map_pop[1]   = update_valid && map_pick;
+  // The map update takes the probe ports whenever it is at the head in a
+  // yield cycle, and writes only when the MIG lane is free. The probe page
+  // therefore never depends on m_ring_mig_ready.
+  assign update_select = |map_head_valid && yield_reg && !relookup_valid;
+  assign update_valid = update_select && mig_free;
+  assign update_page = map_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+  assign update_cpn = map_cpn;
+  assign map_pop[0] = update_valid && !map_pick;
+  assign map_pop[1] = update_valid && map_pick;
 
   always @(posedge clk) begin
     if (!rst_n) begin

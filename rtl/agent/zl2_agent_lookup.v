@@ -139,7 +139,7 @@ module zl2_agent_lookup #(
   end
 
   assign install_pending = install_found;
-  assign install_valid = install_found && !update_valid && !install_hold;
+  assign install_valid = install_found && !install_hold;
   assign install_core = core_reg[install_slot];
   assign install_page = page_reg[install_slot];
   assign install_cpn = cpn_reg[install_slot];

@@ -27,6 +27,7 @@ module zl2_agent_remap #(
     install_page,
     install_cpn,
     update_valid,
+    update_select,
     update_page,
     update_cpn
 );
@@ -54,8 +55,9 @@ module zl2_agent_remap #(
   input [PAGE_W-1:0] install_page;
   input [CPN_W-1:0] install_cpn;
 
-  // Map update for both cores
+  // Map update for both cores, which takes the probe ports while selected
   input update_valid;
+  input update_select;
   input [PAGE_W-1:0] update_page;
   input [CPN_W-1:0] update_cpn;
 
@@ -85,8 +87,8 @@ module zl2_agent_remap #(
 
       // Probe port
       wire use_lookup = lookup_valid;
-      wire write_any = update_valid || (install_valid && install_core == core);
-      wire [PAGE_W-1:0] write_page = update_valid ? update_page : install_page;
+      wire write_any = update_select || (install_valid && install_core == core);
+      wire [PAGE_W-1:0] write_page = update_select ? update_page : install_page;
       wire [PAGE_W-1:0] probe_page = use_lookup ? lookup_page : (write_any ? write_page : second_page);
       wire [CACHE_SET_W-1:0] probe_set = probe_page[CACHE_SET_W-1:0];
       wire [CACHE_TAG_W-1:0] probe_tag = probe_page[PAGE_W-1:CACHE_SET_W];
@@ -114,8 +116,8 @@ module zl2_agent_remap #(
 
       // Write port
       wire write_update = update_valid;
-      wire write_install = install_valid && install_core == core && !update_valid;
-      wire [CPN_W-1:0] write_cpn = update_valid ? update_cpn : install_cpn;
+      wire write_install = install_valid && install_core == core && !update_select;
+      wire [CPN_W-1:0] write_cpn = update_select ? update_cpn : install_cpn;
       wire write_identity = write_cpn == {1'b0, write_page};
       wire [CACHE_SET_W-1:0] write_set = probe_set;
       wire [CACHE_TAG_W-1:0] write_tag = probe_tag;
