@@ -237,26 +237,16 @@ module zl2_ring_channel #(
         end
       end
 
-      zl2_ring_pick #(
+      zl2_ring_bypass_pick #(
           .LANES(LANES),
           .ENDPOINTS(ENDPOINTS)
-      ) u_first (
+      ) u_pick (
           .request(request),
           .aged(aged),
           .pointer(pointer_reg),
           .aged_pointer(aged_pointer_reg),
-          .grant(first)
-      );
-
-      zl2_ring_pick #(
-          .LANES(LANES),
-          .ENDPOINTS(ENDPOINTS)
-      ) u_second (
-          .request(request & ~first),
-          .aged(aged),
-          .pointer(pointer_reg),
-          .aged_pointer(aged_pointer_reg),
-          .grant(second)
+          .grant(first),
+          .second(second)
       );
 
       always @* begin : bypass_flits
