@@ -73,14 +73,19 @@ Targets
        jobs, 22 of them in ``make test``
    * - 400 MHz on ASAP7
      - not closed. make synth gives the bank -4706.0 ps on the inputs of the
-       data macros (zl2_data), the agent -477.7 ps from s_req_valid through
-       the remap probe select, the ring stop -173.0 ps on the bypass
-       ejection path and zl2_mem -129.5 ps. zl2_csr passes
-       (doc/synthesis.rst)
+       data macros (zl2_data) and the ring stop -173.0 ps on the bypass
+       ejection path. The agent fails by 135.2 ps from s_hint_page
+       through the remap cache into the request table, after two changes to
+       the probe select (make synth-unit UNIT=zl2_agent PARAMS=CLUSTER_ID=0
+       HIER=1; -477.7 ps in make synth). The ring stop's two bypass picks
+       are now made side by side, which has not been synthesized yet.
+       zl2_mem passes after its fix (+337.2 ps, make synth-unit
+       UNIT=zl2_mem HIER=1) and zl2_csr passes (doc/synthesis.rst)
    * - cluster stop timed with its agent and banks
      - the injection ready paths pass (+87.6 ps), and the bypass ejection
        into a bank's ingress fails by 125.4 ps (syn/time_cluster.sh, run by
-       hand after make synth stopped at the wrapper, doc/synthesis.rst)
+       hand after make synth stopped at the wrapper, doc/synthesis.rst). Not
+       run again after the agent and ring changes
 
 Weaknesses found
 ----------------

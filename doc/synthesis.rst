@@ -387,6 +387,78 @@ grant but stays out of the issue pick until its new CPN is written.
 
 The ring stop's valid-to-ready paths are gone, as described above.
 
+After ``make synth`` we fixed three of the failing paths outside the bank and
+ran each unit again on its own, with the settings of its ``make synth`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and make target
+     - before (make synth)
+     - after
+     - cells after
+   * - zl2_mem, ``make synth-unit UNIT=zl2_mem HIER=1``
+     - -129.5 ps
+     - +337.2 ps (TNS 0)
+     - 77,490
+   * - zl2_agent, first change, ``make synth-unit UNIT=zl2_agent
+       PARAMS=CLUSTER_ID=0 HIER=1``
+     - -477.7 ps
+     - -472.3 ps (TNS -54,321.6 ps)
+     - 120,326
+   * - zl2_agent, second change, same target
+     - -472.3 ps
+     - -135.2 ps (TNS -3,677.8 ps)
+     - 119,919
+
+zl2_mem failed inside ``zl2_mem_write``, from the slot state through the
+32-way round-robin arbiter of the full write slots, the slot address mux and
+the write-after-read compare into the AW issue and the drain-order queue, 50
+cells. The arbiter now picks the next line into a candidate register (slot
+and address), and the issue looks only at the candidate, so the arbiter and
+the address mux end at a flop. A new candidate is picked in the cycle the
+last one issues, so AW can still go out every cycle, but a line now waits one
+cycle more between its last beat and AW. The worst path of the unit is now an
+input, ``s_ring_data_flit`` into the slot state of ``u_write``, at +337.2 ps
+(17 cells).
+
+The agent failed from ``s_req_valid`` through the probe select of the remap
+caches. Outside a yield cycle the request now owns the probe ports of both
+caches, presented or not, and ``s_req_core`` only picks the answer, so the
+probe page is chosen by ``yield_reg`` alone (doc/architecture.rst, Remapping
+and stale forwarding). A retry, a write and a hint use the ports in the yield
+cycle only, which now repeats while one of them still waits and no request is
+presented. A hit still adds no cycle: the agent's zero-load test
+(``dv/unit/agent``, test zero_load_latency) checks one cycle from accept to
+injection, hit or miss. The run after this change failed by almost as much
+on the next input, ``m_ring_mig_ready``, which selected the map update (and,
+through the install hold, an install) as the probe page in the yield cycle.
+The map update at the head of its queue now takes the probe ports in a yield
+cycle whether or not the MIG lane is free, and it writes the caches only when
+the lane is free, so no input steers the probe select any more. An install
+or a hint waits behind a map update held up by the MIG lane.
+
+After the second change the agent fails by 135.2 ps. The worst paths now
+run from the hint page (``s_hint_page``) through the second probe port, the
+cache and into the request table, 42 cells. That path is never used, because
+the table takes a CPN from the cache only for a request or a retry, but the
+cache output is shared. The two attempts stop here. A register on the hint
+port would remove it, at one cycle on a hint. The request page
+(``s_req_addr``) runs the same way and is the next path to check.
+
+The ring stop's bypass took two picks per endpoint one after the other, the
+second over the requests that the first left, and the ejection slot and flit
+multiplexers came after both. ``zl2_ring_bypass_pick`` now makes both picks
+side by side. It counts, for each request, the requests ranked ahead of it
+in the same order as before (aged flits in round-robin order, then lanes with
+their endpoints in turn), and the first pick has none ahead and the second
+exactly one. The picks are the same as those of the two chained
+``zl2_ring_pick`` instances (a simulation of both over every request pattern
+and pointer value, with one in 37 of the aged patterns, gave no difference),
+and no cycle is added to the local path. The ring stop has not been
+synthesized again after this change, so its figure and that of the cluster
+run are still the ones above.
+
 What still fails
 ----------------
 
@@ -403,23 +475,18 @@ cycle to the bank's read, or a buffer tree in placement. Because these
 endpoints hide everything behind them, the bank's other paths are not ranked
 here.
 
-The agent now fails by 477.7 ps, where it passed by 242.3 ps flattened
-before (the hierarchical run of the old RTL gave -34.0 ps). The probe port of
-each remap cache is chosen with ``s_req_valid`` and ``s_req_core``, so the
-request's path now runs from ``s_req_valid`` through the probe select, the
-cache (25 cells) and the new entry's CPN and credit logic in the table (19
-cells). The fix is to choose the probe page from the yield register alone,
-so that a request owns both probe ports in every cycle that does not yield,
-and the others use them in the yield cycle. It has not been made or
-measured.
+The agent failed by 477.7 ps in ``make synth``, where it passed by 242.3 ps
+flattened before (the hierarchical run of the old RTL gave -34.0 ps). After
+the two changes under Timing fixes it fails by 135.2 ps, from the hint page
+through the remap cache into the request table.
 
-The ring stop fails on the bypass ejection path described above, by 173.0 ps
-on its own and by 125.4 ps into a bank's ingress. The
-bypass pick depends only on the queue state and the incoming slots, so it
-can be computed a cycle ahead, which we have not done yet.
-
-zl2_mem fails by 129.5 ps on a 50-cell path inside ``zl2_mem_write`` into its
-drain-order queue.
+The ring stop failed on the bypass ejection path described above, by 173.0
+ps on its own and by 125.4 ps into a bank's ingress. The two bypass picks are
+now made side by side (Timing fixes), which has not been timed yet. A pick
+registered a cycle ahead would need the queue heads of the next cycle, which
+depend on this cycle's ring and bypass grants, so it would either add a
+cycle to the local path (two on a local read hit, one on the control ring and
+one on the data ring) or put both picks behind the grants.
 
 Not run
 -------
