@@ -20,8 +20,8 @@ SEED = 41
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
-NO_LINE_MOVER = ("swaps never finish at the top because the tag pipeline does not serve the line "
-                 "mover, so no page moves and the local share stays at the unmigrated figure")
+NO_LINE_MOVER = ("a swap into an empty phantom frame leaves the vacated frame reading as "
+                 "holding the page that left, so migrated traffic is not served correctly")
 
 
 def build():

@@ -32,7 +32,8 @@ slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, s
 
 # A pin to another bank stays BUSY for good in this version (the line mover
 # is not in the design yet), and each of these entries needs one
-SWAP_HANGS = "a pin that needs a swap between two banks never ends: PIN_STATUS stays BUSY"
+SWAP_HANGS = ("a swap into an empty phantom frame leaves the vacated frame reading as holding "
+              "the page that left, so a request that still names it is served there")
 needs_migration = pytest.mark.xfail(strict=True, reason=SWAP_HANGS)
 
 

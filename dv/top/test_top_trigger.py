@@ -15,8 +15,8 @@ from test_top_mig import CONFIGS, build  # noqa: E402
 MODULE = "zl2_trigger_tests"
 CONFIG = "b4_64k"
 
-NO_LINE_MOVER = ("the tag pipeline does not serve the line mover's operations yet, so a swap "
-                 "waits at its first scan and the page never moves")
+NO_LINE_MOVER = ("a swap into an empty phantom frame leaves the vacated frame reading as "
+                 "holding the page that left, so a request that still names it is served there")
 
 
 def run_trigger(name, testcases, seed):
