@@ -988,10 +988,8 @@ handshake to the first read-data beat.
        data 3, response and stop 2, agent 1
      - 12
      - 12
-   * - farthest bank, 5 hops and an injection queue each way
-     - 23
-   * - farthest bank, 5 hops each way
-     - 22
+   * - farthest bank, 5 hops and an injection queue each way, data 3
+     - 24
      - 28
    * - request to a page being swapped, zero load
      - about 170

@@ -182,7 +182,7 @@ Results
 Every figure below was measured by ``make synth``, run by run as named. The
 bank run was started on its own ahead of the others, with the same script
 and settings (``UNIT=zl2_bank PARAMS=BANK_ID=0 HIER=1``), and took 64
-minutes on a machine shared with seven other engineers. The agent was run
+minutes on a shared machine. The agent was run
 again with ``SYNTH_UNITS=agent`` after its last RTL change. Area
 is in square microns and includes the macros. Slack is the worst setup slack
 and TNS its sum over endpoints. Cells count standard cells and macros,
@@ -199,32 +199,6 @@ summed over every submodule in a run with hierarchy.
      - TNS (ps)
    * - top (glue only)
      - 43
-   * - zl2_agent
-     - 141531
-     - 24 fakeregfile_32x46
-     - 20811
-     - +242.3
-     - 0
-   * - zl2_data
-     - 63100
-     - 240 fakeram7_2048x39
-     - 813894
-     - +896.3
-     - 0
-   * - zl2_remap
-     - 14332
-     - 15 fakeregfile_128x64
-     - 6176
-     - +879.4
-     - 0
-   * - zl2_mshr
-     - 27802
-     - 24 fakeregfile_32x46
-     - 5634
-     - +249.4
-     - 0
-   * - zl2_ring (STOP_ID 1)
-     - 71011
      - none
      - 0.9
      - no path
@@ -407,86 +381,6 @@ queues of two entries, so the RAM wrappers would keep them as flops anyway.
 
 The before column was measured with ``syn/synth_unit.sh`` and ``HIER=1`` on
 the RTL of the previous landing, the after column by ``make synth`` (agent).
-   * - Unit
-     - Start
-     - End
-     - Depth
-     - Slack (ps)
-   * - zl2_agent
-     - ``s_req_addr[14]``
-     - ``u_table.credit_reg[0][15]``
-     - 31
-     - +242.3
-   * - zl2_agent
-     - ``s_req_addr[14]``
-     - ``u_table.credit_reg[0][3]``
-     - 31
-     - +258.6
-   * - zl2_agent
-     - ``s_req_addr[12]``
-     - ``u_table.credit_reg[0][13]``
-     - 30
-     - +261.7
-   * - zl2_data
-     - ``g_half[1].u_ram`` ``read_row_reg[0]``
-     - ``scrub_data_reg[0][481]``
-     - 28
-     - +896.3
-   * - zl2_data
-     - ``g_half[1].u_ram`` ``read_row_reg[0]``
-     - ``scrub_data_reg[0][482]``
-     - 28
-     - +896.3
-   * - zl2_data
-     - ``g_half[1].u_ram`` ``read_row_reg[0]``
-     - ``scrub_data_reg[0][483]``
-     - 28
-     - +896.3
-   * - zl2_remap
-     - ``lk_valid``
-     - ``inv_ready``
-     - 3
-     - +879.4
-   * - zl2_remap
-     - ``lk_valid``
-     - ``fwd_ready``
-     - 3
-     - +892.3
-   * - zl2_remap
-     - ``lk_valid``
-     - ``inv_stage_index[0]``
-     - 7
-     - +1166.9
-   * - zl2_mshr
-     - ``s_miss_flit[78]``
-     - ``s_miss_ready``
-     - 16
-     - +249.4
-   * - zl2_mshr
-     - ``s_miss_flit[55]``
-     - ``merge_reg[10][29]``
-     - 19
-     - +789.9
-   * - zl2_mshr
-     - ``s_miss_flit[55]``
-     - ``merge_reg[10][28]``
-     - 19
-     - +789.9
-   * - zl2_ring
-     - ``s_req_valid[2]``
-     - ``s_rsp_ready[0]``
-     - 31
-     - -672.4
-   * - zl2_ring
-     - ``s_req_valid[2]``
-     - ``s_rsp_ready[2]``
-     - 31
-     - -661.5
-   * - zl2_ring
-     - ``s_req_valid[2]``
-     - ``s_snp_ready[0]``
-     - 32
-     - -648.8
 
 Timing fixes
 ------------
@@ -518,6 +412,7 @@ path is now on the read side, from the row select register through the row
 mux and SECDED correction into the scrub queue, 28 cells at +896.3 ps. Timed
 with ``report_checks -from`` the macro instances, the worst path from a macro
 output has +907.2 ps.
+
 After ``make synth`` we fixed three of the failing paths outside the bank and
 ran each unit again on its own, with the settings of its ``make synth`` run.
 
@@ -593,34 +488,12 @@ run are still the ones above.
 What still fails
 ----------------
 
-zl2_data misses timing on the inputs of the data macros, and it is the worst
-path of the bank. In the full build each half is 120 macros, so every address
-bit, ``we_in`` and each row's ``ce_in`` drives 120 or 15 macro pins. The
-netlist has no buffer tree on those nets, because abc does not see the macro
-pin loads, and a single gate drives them all (3.9 ns on one ``AO21x1``). The
-read side is not the problem: timed on a netlist of zl2_data alone with
-``report_checks -from`` the macro instances, the worst path from a macro
-output through the row mux and SECDED correction had 984.2 ps of slack (28
-cells). The fix is a register stage in front of the macros, which adds a
-cycle to the bank's read, or a buffer tree in placement. Because these
-endpoints hide everything behind them, the bank's other paths are not ranked
-here.
+The bank's ``make synth`` run (-4706.0 ps on the inputs of the data macros)
+was made before the data array got its register stage per macro row. That
+path now passes in the zl2_data run under Timing fixes, but the bank has not
+been synthesized whole again, so its next worst paths are not ranked here.
+The tag stage C fails by 141.9 ps (Bank pipeline, below).
 
-The agent now fails by 477.7 ps, where it passed by 242.3 ps flattened
-before (the hierarchical run of the old RTL gave -34.0 ps). The probe port of
-each remap cache is chosen with ``s_req_valid`` and ``s_req_core``, so the
-request's path now runs from ``s_req_valid`` through the probe select, the
-cache (25 cells) and the new entry's CPN and credit logic in the table (19
-cells). The fix is to choose the probe page from the yield register alone,
-so that a request owns both probe ports in every cycle that does not yield,
-and the others use them in the yield cycle. It has not been made or
-measured.
-The ring stop fails on paths that enter as a valid and leave as a ready in
-the same cycle. The injection pick of a stop looks at every lane's valid, so
-``s_rsp_ready`` and ``s_snp_ready`` depend on ``s_req_valid`` through about 30
-cells, and such a path has only 1000 ps under the port delays above. The
-estimate is pessimistic where the endpoint drives its valid from a register,
-but the dependence of ready on valid is the thing to remove.
 The agent failed by 477.7 ps in ``make synth``, where it passed by 242.3 ps
 flattened before (the hierarchical run of the old RTL gave -34.0 ps). After
 the two changes under Timing fixes it fails by 135.2 ps, from the hint page
