@@ -35,31 +35,32 @@ First review
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
      - top test_r1_farthest_pair (4 banks, and 16 banks in a slow entry);
-       fails at 4 banks because the pin never ends, marked as an expected
-       failure; not run at 16 banks
+       fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure; not run at 16 banks
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
      - requirement missed
      - Presence vectors exchanged and ways reserved before the lock.
-     - not built yet (swap engine)
+     - line mover bench swap_late_line_and_errors (a line gained after the
+       scan is evicted at the partner); tag block bench reserve with a dirty
+       shared victim; model check msg_presence. The lock time in a warm bank
+       is not measured at the top
    * - R3
      - After unlock, 16 parked requests for the departed page go one by one
        through the OS home on one bank-to-bank credit.
      - requirement missed
      - Parked requests handed to the partner and replayed from a 16-entry
        handoff buffer.
-     - top test_r3_sixteen_parked, fails because the pin never ends, marked
-       as an expected failure; model check msg_swap covers the handoff
-       order
+     - top test_r3_sixteen_parked, fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure; line mover bench (every parked request replayed
+       once); model check msg_swap covers the handoff order
    * - R4
      - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
        smaller banks.
      - requirement missed
      - REMAP_ENTRIES defaults to min(1024, BANK_BYTES/512).
-     - storage test_storage_within_limit (full 0.95, migration 2.88, make pnr
-       2.98 percent); test_storage_sweep lists three 16-bank points over the
-       limit as a known issue
+     - storage test_storage_within_limit (full 0.93, migration 2.87, make pnr
+       2.98 percent) and test_storage_sweep (every point within the limit,
+       one proximity table per chip)
    * - R5
      - A tag array in two single-port halves is near 100 percent busy at one
        request per cycle.
@@ -94,28 +95,32 @@ First review
        returned later without a flag.
      - data corruption
      - Poison travels with the line, AXI-error fills are not installed.
-     - bank ecc_errors and fill_errors; top test_axi_read_error; the swap
-       part is not built yet
+     - bank ecc_errors and fill_errors; top test_axi_read_error; line mover
+       bench swap_late_line_and_errors and tag block bench extraction with
+       uncorrectable errors for the swap part
    * - R10
      - A page pinned away from home is homed again by a remap eviction.
      - requirement missed
      - Pin bit mirrored in the forward entry, pinned mappings never victims.
-     - remap pin protection test; top test_r10_pinned_not_homed fails
-       because its first pin never ends, marked as an expected failure
+     - remap pin protection test; swap engine bench homing_swap; model
+       check mig (mig_victim_plan shows the failure without the rule); top
+       test_r10_pinned_not_homed fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure
    * - R11
      - A phantom frame reused after its counter entry left still holds a
        real page.
      - data corruption
      - Every chosen frame has its occupant read and is swapped normally.
-     - not built yet (placement, swap engine)
+     - swap engine bench random_moves (phantom frames taken from the counter
+       unit and their occupants read); no top test reuses a phantom frame
+       yet, and the vacated phantom frame fault in doc/known_issues.rst
+       belongs to this area
    * - R12
      - Homing an inverse victim by sending its page home leaves the inverse
        set full.
      - livelock
      - The homing swap brings the frame's own page back.
-     - remap full-set refusal names the victim; top
-       test_r12_inverse_set_full fails because its first pin never ends,
-       marked as an expected failure
+     - remap full-set refusal names the victim; swap engine bench
+       homing_swap; top test_r12_inverse_set_full fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure
    * - R13
      - A dirty line evicted through one bridge and refilled through another
        reaches memory out of order.
@@ -150,15 +155,18 @@ Second review
      - livelock
      - One-bank swap under a single permit, lines exchanged through a local
        buffer.
-     - not built yet (swap engine, arbiter); rule in the specification
+     - swap engine unit bench (dv/unit/mig, random_moves asserts that a
+       one-bank swap ran); line mover bench (dv/unit/xfer, swap_one_bank).
+       Lock time not measured at the top (doc/known_issues.rst)
    * - S3
      - Pending-miss records moved by a swap find the destination tracker
        full, and the line stream waits under the lock on REQ work.
      - deadlock
      - A tracker entry is reserved for each of the partner frame's records
        once both frames are locked, before the stream starts.
-     - model check cases (cases_record_plan shows the plan's failure); RTL
-       not built yet (swap engine)
+     - model check cases (cases_record_plan shows the plan's failure); tag
+       block bench engine_tracker_and_quarantine; line mover bench
+       swap_two_banks (records moved, tracker reservations back to zero)
    * - S4
      - Dropping a clean L2 line with a double-bit error loses a modified L1
        copy and leaves two owners.
@@ -174,14 +182,18 @@ Second review
      - requirement missed
      - The arbiter refuses a permit for a pair whose path shares a directed
        link with a running swap.
-     - not built yet (arbiter); rule in the specification
+     - arbiter unit bench (dv/unit/mig, shared_links: four swaps C0-C2 and
+       C1-C3 at the full build, one granted)
    * - S6
      - A tag parity error at the destination during a committed swap leaves a
        dirty line behind, and the new bank refills it from memory.
      - data corruption
      - The partner's matching set is quarantined too, and frames with a
        quarantined set are never swapped.
-     - not built yet (swap engine); rule in the specification
+     - line mover bench (dv/unit/xfer, swap_parity_quarantine,
+       scan_quarantine_and_abort); model check msg_quarantine
+       (msg_quarantine_local shows the failure without the rule). No
+       top-level test injects the error during a swap
 
 Found by the protocol models
 ----------------------------

@@ -4,9 +4,8 @@ Zarasai-L2 is a shared, inclusive L2 cache for a 16-core SoC: 32 MiB in 16
 banks of 16 ways, with a MESI directory for the cores' private L1s. Eight
 ring stops each carry a two-core cluster and two 2 MiB banks, and two more
 stops carry the AXI4 memory bridges. Cores only see OS physical addresses.
-Inside the cache every page lives in a frame named by a cache address, which
-is what will let the design move pages between banks toward the cores that
-use them. The RTL is hand-written Verilog-2005.
+Inside the cache every page lives in a frame named by a cache address, and a
+swap of two frames moves a page between banks toward the cores that use it. The RTL is hand-written Verilog-2005.
 
 ```
              clockwise ring (control and data, both directions)
