@@ -110,8 +110,8 @@ First review
        real page.
      - data corruption
      - Every chosen frame has its occupant read and is swapped normally.
-     - swap engine bench random_moves (phantom frames taken from the counter
-       unit and their occupants read); no top test reuses a phantom frame
+     - swap engine bench random_moves (phantom frames offered by the bench's
+       counter model and their occupants read); no top test reuses a phantom frame
        yet, and the vacated phantom frame fault in doc/known_issues.rst
        belongs to this area
    * - R12
