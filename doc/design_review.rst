@@ -252,6 +252,34 @@ Found in the bank pipeline
        eviction entry are answered with the error flag, so nothing hangs.
      - tagdir victim_with_sharers_without_address (fails before the fix);
        tagdir victim_without_address
+   * - B3
+     - The behavioural RAM models held read data until the next read, while
+       the macros keep it for one cycle, so a unit that used read data late
+       would pass every test and fail in silicon.
+     - data corruption (latent)
+     - The models return the word in the cycle after the read only and a
+       word scrambled by a changing pattern after it. No unit was found to
+       use read data late.
+     - common test_common_ram (fails on the old models); a late use planted
+       in a copy of the bridge's write buffer failed the bridge tests
+   * - B4
+     - Every data-macro input was driven by one gate through 120 pins
+       (-4.2 ns at 2.5 ns before placement).
+     - requirement missed (400 MHz)
+     - A register stage per macro row, and the extra read cycle carried in
+       a new stage F of the bank pipeline.
+     - ``make synth-unit UNIT=zl2_data`` (+896.3 ps); bank
+       zero_load_latency (7 cycles); test_latency by hand at 4 banks (11
+       cycles for a local hit)
+   * - B5
+     - A swap into an empty phantom frame removes the source frame's inverse
+       entry, so the vacated frame reads as still holding the page that
+       left, and a request that names it is served there as a miss.
+     - data corruption
+     - none yet. The inverse table needs a way to mark a non-phantom frame
+       as empty (doc/known_issues.rst)
+     - top test_pin_directed and the other dv/top/test_top_mig.py entries
+       fail on it (expected failures)
 
 Found in synthesis and in the ring bench
 ----------------------------------------
