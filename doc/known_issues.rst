@@ -210,6 +210,11 @@ Weaknesses found
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
+   * - module size
+     - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold 707,
+       654, 651 and 620 lines beyond their port lists and by-name
+       connections, declarations included, against the house limit of about
+       600 lines of logic. zl2_mig_xfer at least should be split
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
