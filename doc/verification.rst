@@ -311,6 +311,11 @@ the test covers (see the design review page).
 Results
 -------
 
+The paragraphs below give the run of the previous version. The present
+version's unit benches, the default top entry and the migration entries run
+in ``make test`` as listed in doc/known_issues.rst, and the migration results
+follow under Results of the migration tests.
+
 ``make test`` ran every unit bench and the default top entry
 (test_top_small, 4 banks of 64 KiB, RING_DATA_W 512) on the integrated RTL:
 64 passed, 3 expected failures (the storage sweep points over the limit),
@@ -741,6 +746,19 @@ for a page that was never accessed, while pins in place and unpins ended
 with DONE about 52 cycles after the PIN_CMD write. These entries are marked
 as expected failures and listed in doc/known_issues.rst, and none of the
 latency figures could be measured.
+
+Once the tag pipeline served the line mover's operations, the entries ran
+again (``python3 -m pytest --runxfail dv/top/test_top_mig.py``, b4_64k).
+Pins to another bank now ran their swaps to the end, and test_pin_in_place
+still passed, but the other six entries failed. The cause is a swap into an
+empty phantom frame, which leaves the vacated frame reading as holding the
+page that left (doc/known_issues.rst). In test_pin_directed (seed 21) a load
+that still named the vacated frame was served there as a miss and read
+memory while another core held the line in E. Other entries saw a WB_ACK to
+the owner of dirty data or a fill refused for ever at the new live bank.
+These entries stay expected failures. That run was made before the line
+mover's receive-window fix and the data array's extra read cycle, and the
+entries have not run to the end outside CI since.
 
 Migration trigger tests
 -----------------------
