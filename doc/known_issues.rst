@@ -100,10 +100,12 @@ Targets
        the tracker up at stage B is the next step), the agent at -135.2 ps
        from s_hint_page through the remap cache into the request table
        after two changes to the probe select (-477.7 ps before, make synth),
-       and the ring stop at -173.0 ps on the bypass ejection path (make
-       synth) with the side-by-side bypass picks not yet synthesized. In the
-       cluster timing (syn/time_cluster.sh, run by hand) the bypass ejection
-       into a bank's ingress failed by 125.4 ps before those picks. The data
+       and the cluster stop timed with its agent and banks
+       (syn/time_cluster.sh, run by hand), where the bypass ejection into a
+       bank's ingress failed by 125.4 ps before the ring stop's bypass picks
+       were made side by side. The ring stop alone now passes at +469.1 ps
+       (``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``, -173.0 ps before
+       in make synth), and the cluster run has not been repeated. The data
        macro inputs pass at +896.3 ps with a register stage per macro row
        (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2 ps and zl2_csr
        pass. No layout has been run, so wire load and the clock tree are in

@@ -481,9 +481,11 @@ their endpoints in turn), and the first pick has none ahead and the second
 exactly one. The picks are the same as those of the two chained
 ``zl2_ring_pick`` instances (a simulation of both over every request pattern
 and pointer value, with one in 37 of the aged patterns, gave no difference),
-and no cycle is added to the local path. The ring stop has not been
-synthesized again after this change, so its figure and that of the cluster
-run are still the ones above.
+and no cycle is added to the local path. After this change the ring stop
+alone passes at +469.1 ps (``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``,
+12,694 square microns); its worst path now runs from the counter-clockwise
+control slot input to the control ejection flit, 13 cells. The cluster run
+(syn/time_cluster.sh) has not been repeated.
 
 What still fails
 ----------------
@@ -500,8 +502,9 @@ the two changes under Timing fixes it fails by 135.2 ps, from the hint page
 through the remap cache into the request table.
 
 The ring stop failed on the bypass ejection path described above, by 173.0
-ps on its own and by 125.4 ps into a bank's ingress. The two bypass picks are
-now made side by side (Timing fixes), which has not been timed yet. A pick
+ps on its own and by 125.4 ps into a bank's ingress. With the two bypass
+picks made side by side (Timing fixes) the stop alone passes at +469.1 ps,
+and the cluster run has not been repeated. A pick
 registered a cycle ahead would need the queue heads of the next cycle, which
 depend on this cycle's ring and bypass grants, so it would either add a
 cycle to the local path (two on a local read hit, one on the control ring and
