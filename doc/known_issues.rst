@@ -24,9 +24,12 @@ Features not built or not working
        served there as a miss instead of being forwarded, so memory is read
        while a core holds the line, the owner of dirty data can get WB_ACK,
        or a fill is refused for ever at the new live bank. The inverse entry
-       needs a way to say that a non-phantom frame is empty. Migration is
-       off after reset (CTRL bit 0), but a pin to another bank is exposed to
-       this
+       needs a way to say that a non-phantom frame is empty. Because of it,
+       zl2_bank holds zl2_place's requests back from the swap engine, so no
+       triggered migration starts even with CTRL bit 0 set (with them
+       connected, the existing test_pclk_reset_mid_access, which sets CTRL
+       to 0x3, failed on an AXI read of a line a core held). A pin to
+       another bank is still exposed to the fault
    * - maintenance commands
      - not built. No registers are defined for them, and a MAINT message is
        never sent, so poisoned lines cannot be flushed
@@ -130,6 +133,11 @@ Failing tests
    * - test_trigger_move (dv/top/test_top_trigger.py) and
        test_perf_migration (``make perf-migration``)
      - marked as expected failures (strict), for the same reason
+   * - test_trigger_path (dv/top/test_top_trigger.py: a refused request
+       with migration disabled, and a permit asked for by a remote
+       cluster's reads)
+     - marked as an expected failure (strict), because placement requests
+       are held back from the swap engine, so none reaches the arbiter
 
 Weaknesses found
 ----------------
@@ -161,10 +169,6 @@ Weaknesses found
        after the swaps have gone quiet, so a page that moves and comes back
        between two queries is not seen, and the latency tests bound a swap
        only by the PIN_CMD write and the PIN_STATUS read
-   * - a triggered swap at the top
-     - with CTRL bit 0 set, test_trigger_path sees a permit from a remote
-       cluster's reads, but no triggered swap has been checked end to end
-       at the top
    * - solo trigger of a page with one sharer
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a

@@ -46,9 +46,17 @@ def run_trigger(name, testcases, seed):
     assert failed == 0, f"{name}: {failed} of {total} tests failed"
 
 
+HELD_BACK = ("placement requests are held back from the swap engine in zl2_bank until a swap "
+             "into an empty phantom frame is safe, so no triggered migration reaches the arbiter")
+
+
+@pytest.mark.xfail(strict=True, reason=HELD_BACK)
 def test_trigger_path():
-    run_trigger("trigger_path", ["test_disabled_no_move", "test_solo_trigger_asks_permit",
-                                 "test_thresholds_mid_traffic"], seed=31)
+    run_trigger("trigger_path", ["test_disabled_no_move", "test_solo_trigger_asks_permit"], seed=31)
+
+
+def test_trigger_thresholds():
+    run_trigger("trigger_thresholds", ["test_thresholds_mid_traffic"], seed=31)
 
 
 @pytest.mark.xfail(strict=True, reason=NO_LINE_MOVER)

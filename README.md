@@ -56,8 +56,9 @@ Built and tested in this version:
   frame locks, park and handoff buffers and the 16-line window
   (zl2_mig_xfer), and the migration arbiter (zl2_mig_arb). At the top level
   a pin to the bank that already holds a page, an unpin and the page query
-  work, and the trigger path reaches the arbiter. A swap that moves lines
-  does not yet complete at the top level (doc/known_issues.rst).
+  work, and a pin to another bank runs its swap to the end, but a swap into
+  an empty phantom frame still corrupts state, so placement requests are
+  held back from the swap engine (doc/known_issues.rst).
 - Two AXI4 256-bit bridges with 16 IDs each and a read-after-write hold per
   line, and an APB4 register block with error log, interrupt, pin and
   page-query registers (sw/zl2_regs.h).
