@@ -775,9 +775,14 @@ that the next load reaches the L2 again.
 
    python3 -m pytest -q -rxX dv/top/test_top_trigger.py
 
-This run gave one pass (test_trigger_path) and one expected failure
-(test_trigger_move) in 58 minutes on a shared 8-core machine, nearly all of
-it compiling the build.
+That run, with placement requests connected to the swap engine, gave one
+pass (test_trigger_path) and one expected failure (test_trigger_move) in 58
+minutes on a shared 8-core machine, nearly all of it compiling the build.
+Placement requests are now held back from the swap engine (doc/known_issues.rst,
+swaps at the top level), so the first two checks below no longer see a
+request at the arbiter. They form the entry test_trigger_path, which is now
+an expected failure, and the threshold check runs alone in
+test_trigger_thresholds. The status column gives the earlier run.
 
 .. list-table::
    :header-rows: 1
