@@ -92,10 +92,13 @@ Targets
        compile for up to an hour. They passed before this version's ring,
        bank and migration changes and have not been run since
    * - CI within ten minutes
-     - not met. See the CI row of the README's results for the last
-       measured run. Runs in this version were made on a machine shared
-       with other jobs, so no figure on an idle machine exists, and a run
-       pinned to two cores has not been finished
+     - not met, and not measured to the end in this version. The last
+       ``bash .ci/run`` on 8 cores, partly shared with other jobs, was still
+       in ``make test`` after 33 minutes, with the two four-bank top-level
+       models compiling for about 20 minutes each, when it was stopped to
+       fix the failure it found. The previous version's run took 38 minutes.
+       No run pinned to two cores has been finished, so whether CI keeps
+       within its 120-minute limit there is not known
    * - 400 MHz on ASAP7, before placement
      - not met. Worst paths by unit (doc/synthesis.rst): the tag stage C
        at -141.9 ps from the tracker's busy ways through victim choice to
