@@ -130,9 +130,9 @@ Failing tests
        test_mig_latency, test_mig_tables and the slow test_mig_latency_b16)
      - marked as expected failures (strict): the phantom frame row above
        (an AXI read of a line a core holds, a WB_ACK to the owner of dirty
-       data, or a fill refused for ever). The top entries were last run
-       before the line mover's receive-window fix and the data array's extra
-       read cycle
+       data, or a fill refused for ever), as read in a run before the line
+       mover's receive-window fix and the data array's extra read cycle. On
+       the final build they fail again, and their messages were not read
    * - test_trigger_move (dv/top/test_top_trigger.py) and
        test_perf_migration (``make perf-migration``)
      - marked as expected failures (strict), for the same reason

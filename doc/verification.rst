@@ -757,8 +757,10 @@ that still named the vacated frame was served there as a miss and read
 memory while another core held the line in E. Other entries saw a WB_ACK to
 the owner of dirty data or a fill refused for ever at the new live bank.
 These entries stay expected failures. That run was made before the line
-mover's receive-window fix and the data array's extra read cycle, and the
-entries have not run to the end outside CI since.
+mover's receive-window fix and the data array's extra read cycle. On the
+final build of this version the six entries failed again and
+test_mig_in_place passed (``python3 -m pytest dv/top/test_top_mig.py``), but
+their failure messages were not read again.
 
 Migration trigger tests
 -----------------------
