@@ -696,8 +696,6 @@ module zl2_bank #(
   wire xf_done_ok;
   wire [LINES_PER_PAGE-1:0] xf_done_vector;
   wire [MIG_COUNT_W-1:0] xf_done_count;
-  wire [1:0] mig_ctrl_in_valid = mig_ctrl_valid;
-  wire [2*DF_W-1:0] mig_ctrl_in_flit = s_ring_data_flit;
   wire mig_ctrl_out_valid;
   wire mig_ctrl_out_ready;
   wire [DF_W-1:0] mig_ctrl_out_flit;
@@ -937,8 +935,8 @@ module zl2_bank #(
   ) u_mig (
       .clk(clk),
       .rst_n(rst_n),
-      .s_ring_valid(mig_ctrl_in_valid),
-      .s_ring_flit(mig_ctrl_in_flit),
+      .s_ring_valid(mig_ctrl_valid),
+      .s_ring_flit(s_ring_data_flit),
       .m_ring_valid(mig_ctrl_out_valid),
       .m_ring_ready(mig_ctrl_out_ready),
       .m_ring_flit(mig_ctrl_out_flit),
