@@ -172,6 +172,12 @@ Weaknesses found
        after the swaps have gone quiet, so a page that moves and comes back
        between two queries is not seen, and the latency tests bound a swap
        only by the PIN_CMD write and the PIN_STATUS read
+   * - placement held back
+     - zl2_bank ties zl2_place's mv_ready low, so the first request that is
+       not cancelled waits for ever, and zl2_place drops every later
+       trigger of that bank, including sharer triggers that would otherwise
+       be cancelled and counted in BANK_CANCELS. Taking and dropping the
+       requests instead would keep the counts live, but it has not been run
    * - solo trigger of a page with one sharer
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a
