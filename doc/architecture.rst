@@ -140,10 +140,17 @@ the inverse table at bank 10 maps that frame back to page 0x12345. The page
 that lived in frame 0x0_0004_567A before the swap now lives in frame
 0x0_0001_2345 in bank 5, with the two opposite entries.
 
-Every frame has exactly one occupant page, the page named by its inverse
-entry or, without one, the frame's own page. A phantom frame has the phantom
-bit set and no core ever addresses its own page, so its occupant is only ever
-a page that a swap put there.
+Every frame has at most one occupant page. Without an inverse entry a
+frame holds its own page, and a phantom frame, whose own page no core ever
+addresses, holds none. An inverse entry names the occupant, except that an
+entry naming the frame's own page marks a non-phantom frame empty. Identity
+is never stored, so that value is free for the purpose. A frame becomes
+empty when a swap with an empty frame carries its page away. A phantom
+frame's inverse entry is then removed, and a non-phantom frame is given the
+empty entry, which takes table space like any other inverse entry and may be
+named as a victim, whose homing swap brings the frame's own page back. A
+request that names an empty frame is stale, like one that names a frame
+holding another page.
 
 Every message toward memory carries the OS line address, taken from the MSHR
 entry or from the inverse table of the bank that evicts the line. The bridge
@@ -724,8 +731,9 @@ one victim and runs its homing swap as a forced swap when its initiator side
 is free, retrying after 255 cycles when the permit is refused. A forward
 victim Q to P makes the holder (HOME(Q)) the initiator for its own frame Q
 and the fixed partner frame P. An inverse victim F to X first reads where
-page F lives and swaps that frame with F. An inverse victim in a phantom frame
-has no own page to bring back and is dropped.
+page F lives and swaps that frame with F, which also serves the empty entry
+of a non-phantom frame F. An inverse victim in a phantom frame has no own
+page to bring back and is dropped.
 
 A homing swap checks its victim again under the permit. The initiator drops
 it when its own frame already holds the page, and the partner refuses it when

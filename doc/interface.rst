@@ -423,7 +423,8 @@ Registers
      - IRQ_STATUS
      - RW1C
      - [0] ECC uncorrectable, [1] tag parity, [2] remap parity, [3] AXI read
-       error, [4] AXI write error, [5] poisoned line flushed, [6] pin failed
+       error, [4] AXI write error, [5] poisoned line flushed, [6] pin failed,
+       [7] maintenance command finished
    * - 0x024
      - IRQ_ENABLE
      - RW
@@ -479,6 +480,32 @@ Registers
      - RO
      - CPN[31:0] of the page's frame; its low log2(NUM_BANKS) bits are the
        bank that holds the page
+   * - 0x060
+     - MAINT_ADDR_LO
+     - RW
+     - [31:6] PA[31:6] of the line for a maintenance command by address;
+       reset 0
+   * - 0x064
+     - MAINT_ADDR_HI
+     - RW
+     - [11:0] PA[43:32]; reset 0
+   * - 0x068
+     - MAINT_CMD
+     - WO
+     - a write starts a maintenance command: [1:0] operation (1 clean,
+       2 invalidate, 3 flush), [2] by set and way instead of by address,
+       [7:4] way, [11:8] bank, [26:16] set (bank and set bits at and above
+       log2(NUM_BANKS) and log2(sets per bank) are ignored). Completes with
+       PSLVERR, starting nothing, while MAINT_STATUS.BUSY or for operation 0
+   * - 0x06C
+     - MAINT_STATUS
+     - RO
+     - [0] BUSY, [1] DONE, [2] ERROR, [3] FOUND (a valid line was there),
+       [4] WRITTEN (the command wrote the line to memory), [5] POISONED
+       (the line was poisoned), [11:8] cause of an error (1 uncorrectable data
+       error, 2 tag parity error in the set, 3 remap parity error, 4 AXI
+       write error); DONE, ERROR and the flags clear when a command starts;
+       reset 0
    * - 0x100 + 0x40*b
      - BANK_LOCAL_HITS
      - RO
@@ -570,6 +597,67 @@ without an interrupt. A pclk reset alone does not touch a pin or a query in
 progress, because their registers are in the clk domain. The pin runs to its
 end, and PIN_STATUS shows the outcome at the first read after presetn rises.
 A MAP_QUERY write abandoned by the pclk reset still completes its lookup.
+
+Maintenance
+-----------
+
+A maintenance command acts on one line of the L2 and every L1 copy of it.
+Software writes the line's PA to MAINT_ADDR_LO and MAINT_ADDR_HI (or names a
+bank, set and way in MAINT_CMD itself), writes the operation to MAINT_CMD and
+polls MAINT_STATUS until BUSY falls. Only one command runs at a time. Every
+finished command sets IRQ_STATUS bit 7, whatever its outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - effect on a line found in the L2
+   * - clean (1)
+     - an L1 that holds the line in E or M is snooped down to S and gives up
+       its dirty data; the line, if dirty, is written to memory and kept
+       clean. Every copy stays valid
+   * - invalidate (2)
+     - every L1 copy is invalidated and the line leaves the L2. No data is
+       written to memory, dirty data included
+   * - flush (3)
+     - every L1 copy is invalidated, a dirty L1 copy giving up its data, the
+       line is written to memory if dirty and leaves the L2
+
+By address, the command goes to the page's OS home bank, which reads its
+forward table and sends it on to the bank that holds the page now. A command
+that meets a frame being swapped waits for the swap and then acts on the
+page wherever the swap left it, and one that finds the page gone (a swap
+finished while it was on its way) is sent on again, as a stale request is.
+By set and way, the command acts on whatever line sits in that way of that
+set of that bank, and reads the line's PA from the inverse table of its
+frame. It also waits while the frame is being swapped. A line with a
+transaction in flight (a miss, a snoop, an eviction) is acted on once the
+transaction has finished. A line that is not there ends the command with DONE
+and FOUND clear.
+
+A command that writes a line waits for the AXI write response before it
+ends, so on DONE with WRITTEN set the line is in memory for every other
+master. A write response other than OKAY ends it with ERROR, cause 4, and
+is logged as any AXI write error. A poisoned line is never cleaned (clean
+leaves it as it is and reports POISONED). Flush writes its data to memory as
+it is and invalidate drops it; both set IRQ_STATUS bit 5 and log the line's
+PA, and these two commands are the only way a poisoned line leaves the
+cache. An uncorrectable data error found while the command reads a dirty
+line makes it poisoned, as on any read, and the command ends with ERROR,
+cause 1; a flush then still writes it and removes it. A set that is
+quarantined for a tag parity error is not touched, and the command ends with
+ERROR, cause 2. A remap parity error, at the OS home bank by address or in
+the frame's inverse entry by set and way, leaves the line where it is and
+ends the command with ERROR, cause 3. Each error is also logged in ERR_INFO
+with its own cause bit.
+
+A clk reset abandons a command in flight with the rest of the cache state,
+and MAINT_STATUS reads 0 afterwards. A pclk reset alone does not touch a
+command in progress: it runs to its end and MAINT_STATUS shows the outcome
+at the first read after presetn rises.
+
+Swaps and maintenance
+---------------------
 
 A swap changes no data and no order that a core can see, and an L1 keeps
 its copies across it. The one exception is a line that finds no way in the

@@ -70,8 +70,9 @@ Messages
    * - MAINT
      - REQ
      - bank to bank
-     - maintenance by address forwarded to the live bank (aux gives the
-       operation)
+     - maintenance command by address, from the OS home bank to the live bank
+       (cpn the frame), or sent back to the OS home by a bank that finds
+       itself stale; aux[1:0] the operation, txn 0
    * - SNP_INV, SNP_DOWN
      - SNP
      - bank to agent
@@ -110,7 +111,9 @@ Messages
    * - WR_ACK
      - RSP
      - bridge to bank
-     - memory write buffered; returns the writeback credit. The bridge keeps
+     - memory write buffered, or for a MEM_WR with aux[0] written, with
+       aux[2] set when the write response was not OKAY; returns the
+       writeback credit. The bridge keeps
        two line slots per bank and answers once the line is complete and the
        bank's other slot is free
    * - CREDIT
@@ -120,7 +123,9 @@ Messages
    * - MAINT_DONE
      - RSP
      - bank to bank
-     - maintenance by address finished
+     - maintenance by address finished, from the live bank to the OS home
+       bank; aux[2:0] the FOUND, WRITTEN and POISONED flags and txn[3:0] the
+       error cause of MAINT_STATUS
    * - RD_DATA
      - DAT
      - bank to agent
@@ -141,7 +146,8 @@ Messages
    * - MEM_WR
      - DAT
      - bank to bridge
-     - line write to memory at addr
+     - line write to memory at addr; aux[0] asks for WR_ACK only after the
+       AXI write response (a maintenance write)
    * - MAP_UPDATE, MAP_ACK
      - MIG
      - swap engine to agent, and back
@@ -585,9 +591,14 @@ any second pair between C0 and C2.
 
 The swap engine also uses the remap unit's table-change port for its
 lookups: tbl_op 3 reads the forward (or inverse) entry of tbl_key and answers
-its value in tbl_rsp_victim_value (identity when absent, top bit set for a
-phantom frame without an occupant), tbl_rsp_ok 0 on a parity error, and the
-entry's pin bit in tbl_rsp_pin. The counter unit takes one of hx_rd, hx_wr and
+its value in tbl_rsp_victim_value (identity when absent, top bit set for an
+empty frame: a phantom frame without an entry, or a non-phantom frame whose
+entry names its own page), tbl_rsp_ok 0 on a parity error, and the entry's
+pin bit in tbl_rsp_pin. An inverse change whose value has the top bit set
+(no occupant) removes the entry of a phantom frame and writes the empty
+entry (the frame's own page) for any other frame; one that names the frame's
+own page removes the entry. The pipeline lookup (lk_rsp_no_occupant) and the
+inverse port (inv_rsp_no_occupant) report an empty frame of either kind. The counter unit takes one of hx_rd, hx_wr and
 hx_pin per cycle, so the engine never raises two in one cycle.
 
 zl2_csr to the banks, for the pin and page queries of doc/interface.rst:
@@ -614,3 +625,23 @@ zl2_csr to the banks, for the pin and page queries of doc/interface.rst:
      - 1 / CPN_W / 1 / 1
      - the page's frame (identity when it has no forward entry), its pin bit
        and a parity error
+
+zl2_csr to the banks, for maintenance commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port (bank side)
+     - width
+     - meaning
+   * - s_maint_valid
+     - 1
+     - one-cycle command: by address to the line's OS home bank, by set and
+       way to the named bank
+   * - s_maint_op / s_maint_setway / s_maint_addr / s_maint_set / s_maint_way
+     - 2 / 1 / LINE_ADDR_W / SET_W / WAY_W
+     - the operation, by set and way, the line's PA[43:6], the set and way
+   * - m_maint_done_valid / m_maint_done_flags / m_maint_done_cause
+     - 1 / 3 / MAINT_CAUSE_W
+     - the command finished, from the bank that took it: FOUND, WRITTEN and
+       POISONED in flags [0], [1], [2], and the cause of an error (0 none)

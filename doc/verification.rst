@@ -404,9 +404,9 @@ change are compiled again, and the bench stops at its first failed case.
      -
    * - ring
      - M021 to M024
-     - 4
+     - 3
      -
-     -
+     - M023
    * - bridge
      - M025 to M027
      - 2
@@ -500,6 +500,14 @@ stages or across a reset.
 * M012 drops the reset of a slot's wait counter in the bank ingress. The
   counter is read only in the two wait states, and every entry into them
   writes it in the same cycle, so its value after reset is never read.
+* M023 drops the reset of a bypass port's aged pointer in the ring stop.
+  Since the bypass picks were made side by side from the ranks of the
+  requests (zl2_ring_bypass_pick), every value of the pointer gives a legal
+  round-robin order (a value at or above the number of candidates orders
+  them as 0 does), so the mutant changes only which of several aged flits
+  goes first after a reset, an order the ring does not promise. It was
+  killed by test_ring[4-256] before that change and survived the first CI
+  run after it.
 
 The mutant rows of common, ring, bank, agent and bridge run in CI
 (dv/mutants_enabled.txt). The register block's rows join when its unit is

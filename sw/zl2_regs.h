@@ -22,6 +22,10 @@
 #define ZL2_MAP_QUERY               0x04Cu
 #define ZL2_MAP_RESULT              0x050u
 #define ZL2_MAP_FRAME               0x054u
+#define ZL2_MAINT_ADDR_LO           0x060u
+#define ZL2_MAINT_ADDR_HI           0x064u
+#define ZL2_MAINT_CMD               0x068u
+#define ZL2_MAINT_STATUS            0x06Cu
 
 /* Per-bank registers */
 #define ZL2_BANK_BASE(b)            (0x100u + 0x40u * (unsigned)(b))
@@ -78,8 +82,9 @@
 #define ZL2_CAUSE_AXI_WRITE         4
 #define ZL2_CAUSE_POISON_FLUSHED    5
 #define ZL2_CAUSE_PIN_FAILED        6
+#define ZL2_CAUSE_MAINT_DONE        7
 #define ZL2_IRQ_BIT(cause)          (1u << (cause))
-#define ZL2_IRQ_ALL                 0x0000007Fu
+#define ZL2_IRQ_ALL                 0x000000FFu
 
 /* ERR_INFO; a write to ERR_ADDR_HI clears it */
 #define ZL2_ERR_INFO_VALID          (1u << 31)
@@ -118,5 +123,32 @@
 #define ZL2_MAP_RESULT_PINNED       (1u << 2)
 #define ZL2_MAP_RESULT_ERROR        (1u << 3)
 #define ZL2_MAP_RESULT_PHANTOM      (1u << 16)
+
+/* MAINT_CMD */
+#define ZL2_MAINT_CMD_OP_MASK       0x00000003u
+#define ZL2_MAINT_CLEAN             1u
+#define ZL2_MAINT_INVALIDATE        2u
+#define ZL2_MAINT_FLUSH             3u
+#define ZL2_MAINT_CMD_SETWAY        (1u << 2)
+#define ZL2_MAINT_CMD_WAY_SHIFT     4
+#define ZL2_MAINT_CMD_WAY_MASK      0x000000F0u
+#define ZL2_MAINT_CMD_BANK_SHIFT    8
+#define ZL2_MAINT_CMD_BANK_MASK     0x00000F00u
+#define ZL2_MAINT_CMD_SET_SHIFT     16
+#define ZL2_MAINT_CMD_SET_MASK      0x07FF0000u
+
+/* MAINT_STATUS */
+#define ZL2_MAINT_STATUS_BUSY       (1u << 0)
+#define ZL2_MAINT_STATUS_DONE       (1u << 1)
+#define ZL2_MAINT_STATUS_ERROR      (1u << 2)
+#define ZL2_MAINT_STATUS_FOUND      (1u << 3)
+#define ZL2_MAINT_STATUS_WRITTEN    (1u << 4)
+#define ZL2_MAINT_STATUS_POISONED   (1u << 5)
+#define ZL2_MAINT_STATUS_CAUSE_SHIFT 8
+#define ZL2_MAINT_STATUS_CAUSE_MASK 0x00000F00u
+#define ZL2_MAINT_CAUSE_DATA        1
+#define ZL2_MAINT_CAUSE_TAG_PARITY  2
+#define ZL2_MAINT_CAUSE_REMAP_PARITY 3
+#define ZL2_MAINT_CAUSE_AXI_WRITE   4
 
 #endif /* ZL2_REGS_H */

@@ -224,6 +224,23 @@ localparam PIN_CAUSE_TABLE_FULL = 4'd4;
 localparam PIN_CAUSE_QUARANTINE = 4'd5;
 localparam PIN_CAUSE_ERROR = 4'd6;
 
+// Maintenance operations (MAINT_CMD[1:0], MAINT aux[1:0]) and error causes
+// (MAINT_STATUS[11:8], MAINT_DONE txn[3:0])
+localparam MAINT_OP_W = 2;
+localparam MAINT_CLEAN = 2'd1;
+localparam MAINT_INVALIDATE = 2'd2;
+localparam MAINT_FLUSH = 2'd3;
+localparam MAINT_FLAGS_W = 3;
+localparam MAINT_FLAG_FOUND = 0;
+localparam MAINT_FLAG_WRITTEN = 1;
+localparam MAINT_FLAG_POISONED = 2;
+localparam MAINT_CAUSE_W = 4;
+localparam MAINT_CAUSE_NONE = 4'd0;
+localparam MAINT_CAUSE_DATA = 4'd1;
+localparam MAINT_CAUSE_TAG_PARITY = 4'd2;
+localparam MAINT_CAUSE_REMAP_PARITY = 4'd3;
+localparam MAINT_CAUSE_AXI_WRITE = 4'd4;
+
 // Request kinds carried in MISS, MERGE and FILL (the low bits of the core opcode)
 localparam REQ_KIND_W = 2;
 localparam KIND_RD_SHARED = 2'd0;
