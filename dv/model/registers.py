@@ -18,6 +18,10 @@ PIN_STATUS = 0x048
 MAP_QUERY = 0x04C
 MAP_RESULT = 0x050
 MAP_FRAME = 0x054
+MAINT_ADDR_LO = 0x060
+MAINT_ADDR_HI = 0x064
+MAINT_CMD = 0x068
+MAINT_STATUS = 0x06C
 
 BANK_BASE = 0x100
 BANK_STRIDE = 0x40
@@ -43,7 +47,8 @@ IRQ_AXI_READ = 3
 IRQ_AXI_WRITE = 4
 IRQ_POISON_FLUSH = 5
 IRQ_PIN_FAILED = 6
-IRQ_BITS = 0x7F
+IRQ_MAINT_DONE = 7
+IRQ_BITS = 0xFF
 
 PIN_CMD_UNPIN = 1 << 8
 PIN_BUSY = 1 << 0
@@ -65,6 +70,26 @@ MAP_MOVED = 1 << 1
 MAP_PINNED = 1 << 2
 MAP_PARITY = 1 << 3
 MAP_PHANTOM_SHIFT = 16
+MAINT_CLEAN = 1
+MAINT_INVALIDATE = 2
+MAINT_FLUSH = 3
+MAINT_CMD_SETWAY = 1 << 2
+MAINT_CMD_WAY_SHIFT = 4
+MAINT_CMD_BANK_SHIFT = 8
+MAINT_CMD_SET_SHIFT = 16
+MAINT_BUSY = 1 << 0
+MAINT_DONE = 1 << 1
+MAINT_ERROR = 1 << 2
+MAINT_FOUND = 1 << 3
+MAINT_WRITTEN = 1 << 4
+MAINT_POISONED = 1 << 5
+MAINT_FLAGS_SHIFT = 3
+MAINT_CAUSE_SHIFT = 8
+MAINT_CAUSE_DATA = 1
+MAINT_CAUSE_TAG_PARITY = 2
+MAINT_CAUSE_REMAP_PARITY = 3
+MAINT_CAUSE_AXI_WRITE = 4
+
 STATUS_MIGRATING = 1 << 1
 ERR_SOURCE_BRIDGE = 16
 
@@ -80,11 +105,13 @@ READ_WRITE = {
     RATE_CAP: (0x00000100, 0x0000FFFF),
     IRQ_ENABLE: (0x00000000, IRQ_BITS),
     PIN_PAGE: (0x00000000, 0xFFFFFFFF),
+    MAINT_ADDR_LO: (0x00000000, 0xFFFFFFC0),
+    MAINT_ADDR_HI: (0x00000000, 0x00000FFF),
 }
 
-WRITE_ONLY = (PIN_CMD, MAP_QUERY)
+WRITE_ONLY = (PIN_CMD, MAP_QUERY, MAINT_CMD)
 READ_ONLY = (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, PIN_STATUS,
-             MAP_RESULT, MAP_FRAME)
+             MAP_RESULT, MAP_FRAME, MAINT_STATUS)
 
 
 def bank_register(bank, offset):
@@ -132,6 +159,71 @@ class RegisterModel:
         return None
 
     def unmapped_samples(self):
-        samples = [0x01C, 0x034, 0x03C, 0x080, 0x0FC, BANK_BASE + 0x24, BANK_BASE + 0x3C,
+        samples = [0x01C, 0x034, 0x03C, 0x05C, 0x070, 0x080, 0x0FC, BANK_BASE + 0x24, BANK_BASE + 0x3C,
                    bank_register(self.geometry.num_banks, 0), 0xFFFC]
         return [offset for offset in samples if not self.mapped(offset)]
+
+
+class MaintCommand:
+    """One MAINT_CMD write, decoded for a build."""
+
+    def __init__(self, geometry, value, line):
+        self.op = value & 3
+        self.setway = bool(value & MAINT_CMD_SETWAY)
+        self.way = (value >> MAINT_CMD_WAY_SHIFT) & 0xF
+        self.set = (value >> MAINT_CMD_SET_SHIFT) & (geometry.sets - 1)
+        self.line = line
+        if self.setway:
+            self.bank = (value >> MAINT_CMD_BANK_SHIFT) & (geometry.num_banks - 1)
+        else:
+            self.bank = geometry.home_bank(line << 6)
+
+
+class MaintModel:
+    """MAINT_ADDR, MAINT_CMD and MAINT_STATUS in the clk domain, and IRQ_STATUS bit 7."""
+
+    def __init__(self, geometry):
+        self.geometry = geometry
+        self.reset_clk()
+
+    def reset_clk(self):
+        self.line = 0
+        self.busy = False
+        self.status = 0
+        self.running = None
+
+    def write(self, offset, value):
+        """Register write; returns (PSLVERR, the command sent to a bank or None)."""
+        if offset == MAINT_ADDR_LO:
+            self.line = (self.line & ~((1 << 26) - 1)) | (value >> 6)
+        elif offset == MAINT_ADDR_HI:
+            self.line = (self.line & ((1 << 26) - 1)) | ((value & 0xFFF) << 26)
+        elif offset == MAINT_CMD:
+            if self.busy or not value & 3:
+                return True, None
+            self.running = MaintCommand(self.geometry, value, self.line)
+            self.busy = True
+            self.status = MAINT_BUSY
+            return False, self.running
+        return False, None
+
+    def read(self, offset):
+        if offset == MAINT_ADDR_LO:
+            return (self.line << 6) & 0xFFFFFFFF
+        if offset == MAINT_ADDR_HI:
+            return self.line >> 26
+        if offset == MAINT_STATUS:
+            return self.status
+        if offset == MAINT_CMD:
+            return 0
+        raise KeyError(offset)
+
+    def finish(self, flags, cause):
+        """A bank answer; returns the IRQ_STATUS bits it sets (none while no command runs)."""
+        if not self.busy:
+            return 0
+        self.busy = False
+        self.running = None
+        self.status = ((MAINT_ERROR if cause else MAINT_DONE) | ((flags & 7) << MAINT_FLAGS_SHIFT)
+                       | (cause << MAINT_CAUSE_SHIFT))
+        return 1 << IRQ_MAINT_DONE

@@ -50,6 +50,15 @@ module zl2_csr #(
     s_query_cpn,
     s_query_pin,
     s_query_err,
+    m_maint_valid,
+    m_maint_op,
+    m_maint_setway,
+    m_maint_addr,
+    m_maint_set,
+    m_maint_way,
+    s_maint_done_valid,
+    s_maint_done_flags,
+    s_maint_done_cause,
     mig_running,
     init_done,
     irq
@@ -68,7 +77,7 @@ module zl2_csr #(
   localparam ERR_CAUSE_W = 4;
   localparam ERR_SOURCES = NUM_BANKS + NUM_BRIDGES;
   localparam ERR_SOURCE_W = 5;
-  localparam IRQ_BITS = 7;
+  localparam IRQ_BITS = 8;
   localparam integer BRIDGE_SOURCE_BASE = 16;
 
   // Register words (byte offset / 4)
@@ -90,8 +99,21 @@ module zl2_csr #(
   localparam [WORD_W-1:0] WORD_MAP_QUERY = 14'h013;
   localparam [WORD_W-1:0] WORD_MAP_RESULT = 14'h014;
   localparam [WORD_W-1:0] WORD_MAP_FRAME = 14'h015;
+  localparam [WORD_W-1:0] WORD_MAINT_ADDR_LO = 14'h018;
+  localparam [WORD_W-1:0] WORD_MAINT_ADDR_HI = 14'h019;
+  localparam [WORD_W-1:0] WORD_MAINT_CMD = 14'h01A;
+  localparam [WORD_W-1:0] WORD_MAINT_STATUS = 14'h01B;
   localparam PIN_UNPIN_BIT = 8;
   localparam IRQ_PIN_FAILED = 6;
+  localparam IRQ_MAINT_DONE = 7;
+
+  // MAINT_CMD fields
+  localparam MAINT_SETWAY_BIT = 2;
+  localparam MAINT_WAY_LSB = 4;
+  localparam MAINT_BANK_LSB = 8;
+  localparam MAINT_SET_LSB = 16;
+  localparam MAINT_ADDR_LO_W = 32 - LINE_OFFSET_W;
+  localparam MAINT_ADDR_HI_W = LINE_ADDR_W - MAINT_ADDR_LO_W;
 
   // Bank windows: 0x100 + 0x40 * bank, nine words each
   localparam BANK_WINDOW_W = 4;
@@ -173,6 +195,18 @@ module zl2_csr #(
   input [NUM_BANKS-1:0] s_query_err;
   input mig_running;
 
+  // Maintenance commands, by address to the line's OS home bank or by set
+  // and way to the named bank
+  output [NUM_BANKS-1:0] m_maint_valid;
+  output [MAINT_OP_W-1:0] m_maint_op;
+  output m_maint_setway;
+  output [LINE_ADDR_W-1:0] m_maint_addr;
+  output [SET_W-1:0] m_maint_set;
+  output [WAY_W-1:0] m_maint_way;
+  input [NUM_BANKS-1:0] s_maint_done_valid;
+  input [NUM_BANKS*MAINT_FLAGS_W-1:0] s_maint_done_flags;
+  input [NUM_BANKS*MAINT_CAUSE_W-1:0] s_maint_done_cause;
+
   input init_done;
   output irq;
 
@@ -193,7 +227,8 @@ module zl2_csr #(
       case (word)
         WORD_CONFIG, WORD_STATUS, WORD_CTRL, WORD_THRESH, WORD_RATE_CAP, WORD_IRQ_STATUS,
             WORD_IRQ_ENABLE, WORD_ERR_INFO, WORD_ERR_ADDR_LO, WORD_ERR_ADDR_HI, WORD_PIN_PAGE,
-            WORD_PIN_CMD, WORD_PIN_STATUS, WORD_MAP_QUERY, WORD_MAP_RESULT, WORD_MAP_FRAME:
+            WORD_PIN_CMD, WORD_PIN_STATUS, WORD_MAP_QUERY, WORD_MAP_RESULT, WORD_MAP_FRAME,
+            WORD_MAINT_ADDR_LO, WORD_MAINT_ADDR_HI, WORD_MAINT_CMD, WORD_MAINT_STATUS:
         is_global_word = 1'b1;
         default: is_global_word = 1'b0;
       endcase
@@ -432,6 +467,20 @@ module zl2_csr #(
   reg query_answer_reg;
   wire query_answer = c_state_reg == C_QUERY && query_answer_reg;
 
+  // A maintenance command completes at once like a pin, and is refused while
+  // one runs or for operation 0
+  reg maint_busy_reg;
+  reg maint_done_reg;
+  reg maint_error_reg;
+  reg [MAINT_FLAGS_W-1:0] maint_flags_reg;
+  reg [MAINT_CAUSE_W-1:0] maint_cause_reg;
+  reg [LINE_ADDR_W-1:0] maint_line_reg;
+  wire maint_finished;
+  wire maint_write = serve && request_write_reg && request_word_reg == WORD_MAINT_CMD;
+  wire maint_op_valid = request_wdata_reg[MAINT_OP_W-1:0] != {MAINT_OP_W{1'b0}};
+  wire maint_start = maint_write && !maint_busy_reg && maint_op_valid;
+  wire maint_refused = maint_write && (maint_busy_reg || !maint_op_valid);
+
   // Read value of the global registers
   reg [APB_DATA_W-1:0] global_value;
 
@@ -467,6 +516,17 @@ module zl2_csr #(
         global_value[16] = map_cpn_reg[CPN_W-1];
       end
       WORD_MAP_FRAME: global_value = map_cpn_reg[PAGE_W-1:0];
+      WORD_MAINT_ADDR_LO:
+      global_value = {maint_line_reg[MAINT_ADDR_LO_W-1:0], {LINE_OFFSET_W{1'b0}}};
+      WORD_MAINT_ADDR_HI:
+      global_value[MAINT_ADDR_HI_W-1:0] = maint_line_reg[LINE_ADDR_W-1:MAINT_ADDR_LO_W];
+      WORD_MAINT_STATUS: begin
+        global_value[0] = maint_busy_reg;
+        global_value[1] = maint_done_reg;
+        global_value[2] = maint_error_reg;
+        global_value[5:3] = maint_flags_reg;
+        global_value[11:8] = maint_cause_reg;
+      end
       default: global_value = {APB_DATA_W{1'b0}};
     endcase
   end
@@ -541,7 +601,7 @@ module zl2_csr #(
         answer_error_reg <= 1'b0;
         answer_data_reg  <= {APB_DATA_W{1'b0}};
       end else if (accept && !bank_start && !query_start) begin
-        answer_error_reg <= !serve || !request_is_global || pin_refused;
+        answer_error_reg <= !serve || !request_is_global || pin_refused || maint_refused;
         answer_data_reg <= (serve && request_is_global && !request_write_reg) ? global_value
                                                                               : {APB_DATA_W{1'b0}};
       end else if (bank_answer) begin
@@ -680,7 +740,8 @@ module zl2_csr #(
       // An event in the cycle of a clear wins over the clear
       irq_status_reg <= (write_irq_status ? irq_status_reg & ~request_wdata_reg[IRQ_BITS-1:0]
                                           : irq_status_reg) | irq_set
-          | ({{(IRQ_BITS - 1) {1'b0}}, pin_fail_event} << IRQ_PIN_FAILED);
+          | ({{(IRQ_BITS - 1) {1'b0}}, pin_fail_event} << IRQ_PIN_FAILED)
+          | ({{(IRQ_BITS - 1) {1'b0}}, maint_finished} << IRQ_MAINT_DONE);
 
       if (!err_info_kept && first_found) begin
         err_info_valid_reg <= 1'b1;
@@ -811,6 +872,95 @@ module zl2_csr #(
     query_answer_pin_reg <= s_query_pin;
     query_answer_err_reg <= s_query_err;
   end
+
+  // Maintenance registers and their side-band
+
+  reg [NUM_BANKS-1:0] maint_valid_reg;
+  reg [MAINT_OP_W-1:0] maint_op_reg;
+  reg maint_setway_reg;
+  reg [SET_W-1:0] maint_set_reg;
+  reg [WAY_W-1:0] maint_way_reg;
+  reg [NUM_BANKS-1:0] maint_answer_valid_reg;
+  reg [NUM_BANKS*MAINT_FLAGS_W-1:0] maint_answer_flags_reg;
+  reg [NUM_BANKS*MAINT_CAUSE_W-1:0] maint_answer_cause_reg;
+
+  wire maint_setway = request_wdata_reg[MAINT_SETWAY_BIT];
+  wire [BANK_W-1:0] maint_line_home = maint_line_reg[LINE_IN_PAGE_W+:BANK_W];
+  wire [BANK_W-1:0] maint_named_bank = request_wdata_reg[MAINT_BANK_LSB+:BANK_W];
+  wire [BANK_W-1:0] maint_bank = maint_setway ? maint_named_bank : maint_line_home;
+
+  reg [MAINT_FLAGS_W-1:0] maint_answer_flags;
+  reg [MAINT_CAUSE_W-1:0] maint_answer_cause;
+
+  always @(*) begin : maint_answers
+    integer answer;
+    maint_answer_flags = {MAINT_FLAGS_W{1'b0}};
+    maint_answer_cause = MAINT_CAUSE_NONE;
+    for (answer = 0; answer < NUM_BANKS; answer = answer + 1) begin
+      if (maint_answer_valid_reg[answer]) begin
+        maint_answer_flags = maint_answer_flags_reg[answer*MAINT_FLAGS_W+:MAINT_FLAGS_W];
+        maint_answer_cause = maint_answer_cause_reg[answer*MAINT_CAUSE_W+:MAINT_CAUSE_W];
+      end
+    end
+  end
+
+  assign maint_finished = maint_busy_reg && |maint_answer_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maint_line_reg <= {LINE_ADDR_W{1'b0}};
+      maint_busy_reg <= 1'b0;
+      maint_done_reg <= 1'b0;
+      maint_error_reg <= 1'b0;
+      maint_flags_reg <= {MAINT_FLAGS_W{1'b0}};
+      maint_cause_reg <= MAINT_CAUSE_NONE;
+      maint_valid_reg <= {NUM_BANKS{1'b0}};
+      maint_answer_valid_reg <= {NUM_BANKS{1'b0}};
+    end else begin
+      maint_answer_valid_reg <= s_maint_done_valid;
+      maint_valid_reg <= maint_start ? {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << maint_bank
+                                     : {NUM_BANKS{1'b0}};
+
+      if (global_write && request_word_reg == WORD_MAINT_ADDR_LO) begin
+        maint_line_reg[MAINT_ADDR_LO_W-1:0] <= request_wdata_reg[APB_DATA_W-1:LINE_OFFSET_W];
+      end
+      if (global_write && request_word_reg == WORD_MAINT_ADDR_HI) begin
+        maint_line_reg[LINE_ADDR_W-1:MAINT_ADDR_LO_W] <= request_wdata_reg[MAINT_ADDR_HI_W-1:0];
+      end
+
+      if (maint_start) begin
+        maint_busy_reg  <= 1'b1;
+        maint_done_reg  <= 1'b0;
+        maint_error_reg <= 1'b0;
+        maint_flags_reg <= {MAINT_FLAGS_W{1'b0}};
+        maint_cause_reg <= MAINT_CAUSE_NONE;
+      end else if (maint_finished) begin
+        maint_busy_reg  <= 1'b0;
+        maint_done_reg  <= maint_answer_cause == MAINT_CAUSE_NONE;
+        maint_error_reg <= maint_answer_cause != MAINT_CAUSE_NONE;
+        maint_flags_reg <= maint_answer_flags;
+        maint_cause_reg <= maint_answer_cause;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (maint_start) begin
+      maint_op_reg <= request_wdata_reg[MAINT_OP_W-1:0];
+      maint_setway_reg <= maint_setway;
+      maint_set_reg <= request_wdata_reg[MAINT_SET_LSB+:SET_W];
+      maint_way_reg <= request_wdata_reg[MAINT_WAY_LSB+:WAY_W];
+    end
+    maint_answer_flags_reg <= s_maint_done_flags;
+    maint_answer_cause_reg <= s_maint_done_cause;
+  end
+
+  assign m_maint_valid = maint_valid_reg;
+  assign m_maint_op = maint_op_reg;
+  assign m_maint_setway = maint_setway_reg;
+  assign m_maint_addr = maint_line_reg;
+  assign m_maint_set = maint_set_reg;
+  assign m_maint_way = maint_way_reg;
 
   assign m_pin_valid = pin_valid_reg;
   assign m_pin_unpin = pin_unpin_reg;

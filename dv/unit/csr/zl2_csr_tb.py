@@ -3,14 +3,20 @@
 import logging
 import os
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from model import Geometry  # noqa: E402
+from model import registers as regs  # noqa: E402
+
 LINE_ADDR_W = 38
-IRQ_BITS = 7
+IRQ_BITS = 8
 WATCHDOG_PCLK = 2000
 
 # Register offsets, from the interface specification (Registers)
@@ -38,7 +44,8 @@ BANK_WORDS = 9
 
 ID_VALUE = 0x5A4C3200
 VERSION_VALUE = 0x00010000
-WRITABLE = {CTRL: 0xF, THRESH: 0xFF3F, RATE_CAP: 0xFFFF, IRQ_ENABLE: 0x7F, PIN_PAGE: 0xFFFFFFFF}
+WRITABLE = {CTRL: 0xF, THRESH: 0xFF3F, RATE_CAP: 0xFFFF, IRQ_ENABLE: 0xFF, PIN_PAGE: 0xFFFFFFFF}
+MAINT_REGISTERS = (regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI, regs.MAINT_CMD, regs.MAINT_STATUS)
 # Read as zero until a pin or a query has run; the random tests never start one
 PIN_QUERY_READS = {PIN_CMD, PIN_STATUS, MAP_QUERY, MAP_RESULT, MAP_FRAME}
 
@@ -52,10 +59,12 @@ class RegisterModel:
                        | ((1 << 16) if ring_width == 512 else 0)
                        | ((remap_entries // 8) << 20))
         self.bank_values = [[0] * BANK_WORDS for _ in range(banks)]
+        self.maint = regs.MaintModel(Geometry(banks, bank_bytes, ring_width, remap_entries))
         self.reset()
 
     def reset(self):
         self.regs = {CTRL: 0xE, THRESH: (32 << 8) | 8, RATE_CAP: 256, IRQ_ENABLE: 0, PIN_PAGE: 0}
+        self.maint.reset_clk()
         self.irq_status = 0
         self.err_valid = False
         self.err_source = 0
@@ -66,7 +75,7 @@ class RegisterModel:
         addr &= 0xFFFC
         if addr in (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
             return True
-        if addr in WRITABLE or addr in PIN_QUERY_READS:
+        if addr in WRITABLE or addr in PIN_QUERY_READS or addr in MAINT_REGISTERS:
             return True
         return self.bank_of(addr) is not None
 
@@ -100,6 +109,8 @@ class RegisterModel:
             return (self.err_line << 6) >> 32
         if addr in PIN_QUERY_READS:
             return 0
+        if addr in MAINT_REGISTERS:
+            return self.maint.read(addr)
         bank, word = self.bank_of(addr)
         return self.bank_values[bank][word]
 
@@ -112,6 +123,11 @@ class RegisterModel:
         elif addr == ERR_ADDR_HI:
             self.err_valid = False
             self.err_source = self.err_cause = self.err_line = 0
+        elif addr in (regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI):
+            self.maint.write(addr, data)
+
+    def maint_finished(self, flags, cause):
+        self.irq_status |= self.maint.finish(flags, cause)
 
     def error_events(self, events):
         """events: (source, cause, line) raised in one clk cycle."""
@@ -142,6 +158,8 @@ class Bench:
         self.bank_delay = (2, 12)
         self.sideband_log = []
         self.pending = {}
+        self.maint_sent = []
+        self.maint_answers = []
 
     async def sideband(self):
         """Bank side of the star: one answer per access, after a random delay."""
@@ -177,6 +195,58 @@ class Bench:
             dut.s_sb_valid.value = valid
             dut.s_sb_rdata.value = rdata
 
+    async def maint_banks(self):
+        """Banks on the maintenance side-band: record every command, drive queued answers."""
+        dut = self.dut
+        flag_bits = 3 * self.banks
+        cause_bits = 4 * self.banks
+        while True:
+            await FallingEdge(dut.clk)
+            valid = int(dut.m_maint_valid.value)
+            if valid:
+                self.maint_sent.append((valid, int(dut.m_maint_op.value), int(dut.m_maint_setway.value),
+                                        int(dut.m_maint_addr.value), int(dut.m_maint_set.value),
+                                        int(dut.m_maint_way.value)))
+            # Fields of the banks that do not answer carry noise
+            flags = self.rng.getrandbits(flag_bits)
+            causes = self.rng.getrandbits(cause_bits)
+            answer = 0
+            if self.maint_answers:
+                bank, flag, cause = self.maint_answers.pop(0)
+                answer = 1 << bank
+                flags = (flags & ~(7 << (3 * bank))) | (flag << (3 * bank))
+                causes = (causes & ~(0xF << (4 * bank))) | (cause << (4 * bank))
+            dut.s_maint_done_valid.value = answer
+            dut.s_maint_done_flags.value = flags
+            dut.s_maint_done_cause.value = causes
+
+    async def maint_answer(self, bank, flags, cause, settle=True):
+        """One answer from a bank; the model takes it once it has been driven."""
+        self.maint_answers.append((bank, flags, cause))
+        while self.maint_answers:
+            await FallingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        if self.dut.rst_n.value == 1:
+            self.model.maint_finished(flags, cause)
+        if settle:
+            await self.settle()
+
+    def check_maint_sent(self, command, before):
+        """The command reached its bank exactly once, with the fields of the model."""
+        sent = self.maint_sent[before:]
+        if command is None:
+            assert not sent, f"a refused MAINT_CMD sent {sent}"
+            return
+        assert len(sent) == 1, f"MAINT_CMD sent {len(sent)} commands: {sent}"
+        valid, op, setway, addr, set_index, way = sent[0]
+        assert valid == 1 << command.bank, f"command to banks {valid:#x}, expected bank {command.bank}"
+        assert (op, setway) == (command.op, int(command.setway)), f"op {op} setway {setway}"
+        if command.setway:
+            assert (set_index, way) == (command.set, command.way), \
+                f"set {set_index} way {way}, expected {command.set} {command.way}"
+        else:
+            assert addr == command.line, f"line {addr:#x}, expected {command.line:#x}"
+
     async def inject(self, events):
         """Raise error events in one clk cycle and let them settle."""
         dut = self.dut
@@ -205,7 +275,8 @@ class Bench:
     def random_events(self):
         events = []
         for source in self.rng.sample(range(self.banks + 2), self.rng.randint(1, 3)):
-            events.append((source, self.rng.randrange(IRQ_BITS), self.rng.getrandbits(LINE_ADDR_W)))
+            events.append((source, self.rng.randrange(regs.IRQ_MAINT_DONE),
+                           self.rng.getrandbits(LINE_ADDR_W)))
         return events
 
     def check_config_outputs(self):
@@ -252,11 +323,24 @@ async def check_read(bench, addr, expect_error=None):
 
 async def check_write(bench, addr, data, expect_error=None):
     model = bench.model
+    if addr & 0xFFFC == regs.MAINT_CMD and expect_error is None:
+        await maint_command(bench, data)
+        return
     error = (not model.mapped(addr)) if expect_error is None else expect_error
     result = await raw_access(bench.dut, addr, True, data)
     assert result[0] == int(error), f"write {addr:#x}: PSLVERR {result[0]}, expected {int(error)}"
     if not error:
         model.write(addr, data)
+
+
+async def maint_command(bench, value):
+    """A MAINT_CMD write, its PSLVERR and the command it sends, against the model."""
+    before = len(bench.maint_sent)
+    error, command = bench.model.maint.write(regs.MAINT_CMD, value)
+    result = await raw_access(bench.dut, regs.MAINT_CMD, True, value)
+    assert result == (int(error), 0), f"MAINT_CMD {value:#x}: got {result}, expected PSLVERR {int(error)}"
+    bench.check_maint_sent(command, before)
+    return command
 
 
 async def start(dut, seed, init_delay=20):
@@ -279,12 +363,14 @@ async def start(dut, seed, init_delay=20):
     dut.s_err_cause.value = 0
     dut.s_err_addr.value = 0
     for name in ("s_pin_done_valid", "s_pin_done_ok", "s_pin_done_cause", "s_query_valid", "s_query_cpn",
-                 "s_query_pin", "s_query_err", "mig_running"):
+                 "s_query_pin", "s_query_err", "mig_running", "s_maint_done_valid", "s_maint_done_flags",
+                 "s_maint_done_cause"):
         getattr(dut, name).value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, clk_ps, unit="ps").start())
     cocotb.start_soon(Clock(dut.pclk, pclk_ps, unit="ps").start())
     cocotb.start_soon(bench.sideband())
+    cocotb.start_soon(bench.maint_banks())
     for _ in range(5):
         await RisingEdge(dut.clk)
         await RisingEdge(dut.pclk)
@@ -505,11 +591,17 @@ async def test_random_mix(dut):
     bench = await start(dut, 6)
     rng = bench.rng
     addrs = [ID, VERSION, CONFIG, STATUS, CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE,
-             ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, 0x01C, 0x03C, PIN_PAGE]
-    for _ in range(150):
+             ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, 0x01C, 0x03C, PIN_PAGE] + list(MAINT_REGISTERS)
+    for _ in range(200):
         choice = rng.random()
         if choice < 0.1:
             await bench.inject(bench.random_events())
+            bench.check_config_outputs()
+            continue
+        if choice < 0.18:
+            running = bench.model.maint.running
+            bank = running.bank if running is not None else rng.randrange(bench.banks)
+            await bench.maint_answer(bank, rng.getrandbits(3), rng.choice((0, 0, 1, 2, 3, 4)))
             bench.check_config_outputs()
             continue
         if choice < 0.45:
@@ -646,3 +738,180 @@ async def test_pclk_reset_during_pin(dut):
     assert len(pins) == 1
     assert (await raw_access(dut, PIN_STATUS))[1] == 2, "pin result lost across a pclk reset"
     assert (await raw_access(dut, PIN_PAGE))[1] == page
+
+
+def random_maint_command(bench, op=None):
+    """A MAINT_CMD value with noise in the ignored bits."""
+    rng = bench.rng
+    value = rng.getrandbits(32) & ~3
+    if op is None:
+        op = rng.randrange(1, 4)
+    if rng.random() < 0.5:
+        value &= ~regs.MAINT_CMD_SETWAY
+    return value | op
+
+
+async def random_maint_address(bench):
+    line = bench.rng.getrandbits(LINE_ADDR_W)
+    low = ((line << 6) & 0xFFFFFFFF) | bench.rng.getrandbits(6)
+    high = (line >> 26) | (bench.rng.getrandbits(20) << 12)
+    for addr, data in ((regs.MAINT_ADDR_LO, low), (regs.MAINT_ADDR_HI, high)):
+        await check_write(bench, addr, data)
+    for addr in (regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI):
+        await check_read(bench, addr)
+    assert bench.model.maint.line == line
+
+
+@cocotb.test()
+async def test_maintenance_commands(dut):
+    """MAINT registers against the register model: the command reaches its bank, BUSY refuses a
+    second one, operation 0 is refused, every answer sets MAINT_STATUS and IRQ_STATUS bit 7."""
+    bench = await start(dut, 12)
+    model = bench.model
+    for addr in MAINT_REGISTERS + (IRQ_STATUS,):
+        await check_read(bench, addr)
+
+    # Operation 0 is refused whatever else the write holds
+    for value in (0, regs.MAINT_CMD_SETWAY, 0xFFFFFFFC):
+        await maint_command(bench, value)
+    await check_read(bench, regs.MAINT_STATUS)
+    await check_read(bench, IRQ_STATUS)
+
+    # Answers of every shape, by address and by set and way
+    answers = [(0, 0), (1, 0), (3, 0), (7, 0), (0, 2), (1, 1), (3, 4), (5, 3), (7, 0xF)]
+    await check_write(bench, IRQ_ENABLE, 1 << regs.IRQ_MAINT_DONE)
+    for round_index in range(24):
+        await random_maint_address(bench)
+        command = await maint_command(bench, random_maint_command(bench))
+        assert command is not None
+        await check_read(bench, regs.MAINT_STATUS)
+
+        # Refused while busy
+        await maint_command(bench, random_maint_command(bench))
+        await check_read(bench, regs.MAINT_STATUS)
+        flags, cause = answers[round_index % len(answers)]
+        await bench.maint_answer(command.bank, flags, cause)
+        bench.check_config_outputs()
+        await check_read(bench, regs.MAINT_STATUS)
+        await check_read(bench, IRQ_STATUS)
+
+        # A stray answer while idle changes nothing
+        if round_index % 3 == 0:
+            await bench.maint_answer(bench.rng.randrange(bench.banks), 7, 4)
+            await check_read(bench, regs.MAINT_STATUS)
+
+        # Clear bit 7, sometimes, and mask it from irq
+        if round_index % 2:
+            await check_write(bench, IRQ_STATUS, 1 << regs.IRQ_MAINT_DONE)
+        if round_index % 5 == 4:
+            await check_write(bench, IRQ_ENABLE, bench.rng.getrandbits(IRQ_BITS))
+        await bench.settle()
+        bench.check_config_outputs()
+        await check_read(bench, IRQ_STATUS)
+
+    # The same set and way on every bank, with the ignored bank and set bits set
+    for bank in range(bench.banks):
+        value = regs.MAINT_CLEAN | regs.MAINT_CMD_SETWAY | (0xF << 4) | ((bank | 0xF0) << 8) | (0x7FF << 16)
+        command = await maint_command(bench, value)
+        assert command.bank == bank
+        await bench.maint_answer(bank, 1, 0)
+        await check_read(bench, regs.MAINT_STATUS)
+
+    # An error event and a finish in the same cycle both land
+    await check_write(bench, IRQ_STATUS, 0xFF)
+    command = await maint_command(bench, regs.MAINT_FLUSH)
+    bench.maint_answers.append((command.bank, 2, 0))
+    await bench.inject([(0, regs.IRQ_AXI_WRITE, 0x1234)])
+    model.maint_finished(2, 0)
+    await check_read(bench, IRQ_STATUS)
+    await check_read(bench, regs.MAINT_STATUS)
+
+
+@cocotb.test()
+async def test_maintenance_pclk_reset(dut):
+    """A pclk reset leaves a running command alone, also when its bank answers during the reset; the
+    outcome shows at the first read after presetn rises."""
+    bench = await start(dut, 13)
+    await check_write(bench, IRQ_ENABLE, 0xFF)
+    for round_index in range(4):
+        await random_maint_address(bench)
+        command = await maint_command(bench, random_maint_command(bench))
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        for _ in range(2 + round_index):
+            await FallingEdge(dut.pclk)
+        flags, cause = (round_index + 3) & 7, (0, 4, 1, 0)[round_index]
+        await bench.maint_answer(command.bank, flags, cause, settle=False)
+        for _ in range(3):
+            await FallingEdge(dut.pclk)
+            assert dut.s_apb_pready.value == 0, "pready high in pclk reset"
+        dut.presetn.value = 1
+        await check_read(bench, regs.MAINT_STATUS)
+        await check_read(bench, IRQ_STATUS)
+        await check_read(bench, regs.MAINT_ADDR_LO)
+        bench.check_config_outputs()
+        assert dut.irq.value == 1, "maintenance finish lost across a pclk reset"
+        await check_write(bench, IRQ_STATUS, 0xFF)
+
+    # A MAINT_CMD write cut by the pclk reset either starts its command or not
+    state = {"reset": False}
+    value = regs.MAINT_INVALIDATE
+    before = len(bench.maint_sent)
+    task = cocotb.start_soon(raw_access(dut, regs.MAINT_CMD, True, value, lambda: state["reset"]))
+    await RisingEdge(dut.pclk)
+    await RisingEdge(dut.pclk)
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 0
+    state["reset"] = True
+    await task
+    await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+    status = (await raw_access(dut, regs.MAINT_STATUS))[1]
+    if len(bench.maint_sent) > before:
+        _, command = bench.model.maint.write(regs.MAINT_CMD, value)
+        bench.check_maint_sent(command, before)
+        assert status == regs.MAINT_BUSY, f"MAINT_STATUS {status:#x} after a cut command write"
+        await bench.maint_answer(command.bank, 0, 0)
+    else:
+        assert status == bench.model.maint.status, f"MAINT_STATUS {status:#x} after a cut write"
+    await check_read(bench, regs.MAINT_STATUS)
+
+
+@cocotb.test()
+async def test_maintenance_clk_reset(dut):
+    """A clk reset abandons the command: MAINT registers and bit 7 read 0, an answer during or after
+    the reset is ignored, and the first command afterwards runs."""
+    bench = await start(dut, 14)
+    model = bench.model
+    await check_write(bench, IRQ_ENABLE, 0xFF)
+    await random_maint_address(bench)
+    command = await maint_command(bench, random_maint_command(bench))
+    await bench.maint_answer(command.bank, 3, 0)
+    await random_maint_address(bench)
+    command = await maint_command(bench, random_maint_command(bench))
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.init_done.value = 0
+    model.reset()
+    bench.maint_answers.append((command.bank, 7, 2))
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    assert int(dut.m_maint_valid.value) == 0, "maintenance command sent in clk reset"
+    await release_init(bench, 10)
+    for addr in MAINT_REGISTERS + (IRQ_STATUS,):
+        await check_read(bench, addr)
+    bench.check_config_outputs()
+
+    # An answer for the abandoned command arriving late is not taken
+    await bench.maint_answer(command.bank, 7, 4)
+    await check_read(bench, regs.MAINT_STATUS)
+    await check_read(bench, IRQ_STATUS)
+
+    command = await maint_command(bench, regs.MAINT_FLUSH)
+    assert command.bank == 0
+    await bench.maint_answer(0, 6, 0)
+    await check_read(bench, regs.MAINT_STATUS)
+    await check_read(bench, IRQ_STATUS)
