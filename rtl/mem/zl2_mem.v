@@ -4,8 +4,9 @@
 // bank once AR has taken the read, and the line returns as MEM_DATA. Each
 // bank owns two write-buffer slots, so a MEM_WR is acknowledged as soon as it
 // is complete while the bank's previous line may still be draining to AW and
-// W. A read whose line is in the write buffer, or written and not yet answered
-// on B, waits at the queue head.
+// W, except a maintenance write, whose WR_ACK waits for its B response. A read
+// whose line is in the write buffer, or written and not yet answered on B,
+// waits at the queue head.
 module zl2_mem #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -88,6 +89,7 @@ module zl2_mem #(
   localparam [AXI_BURST_W-1:0] BURST_INCR = 2'b01;
   localparam [AXI_CACHE_W-1:0] LINE_AXCACHE = 4'b0011;
   localparam [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam WR_ACK_ERROR_BIT = 2;
 
   // Error causes, the IRQ_STATUS bit numbers
   localparam ERR_CAUSE_W = 4;
@@ -270,6 +272,7 @@ module zl2_mem #(
   wire [NUM_BANKS*TXN_W-1:0] ack_txn;
   wire [NUM_BANKS*CORE_W-1:0] ack_core;
   wire [NUM_BANKS*LINE_ADDR_W-1:0] ack_addr;
+  wire [NUM_BANKS-1:0] ack_error;
   wire [NUM_BANKS-1:0] ack_taken;
   wire write_error;
   wire [LINE_ADDR_W-1:0] write_error_addr;
@@ -480,6 +483,7 @@ module zl2_mem #(
       .m_ack_txn(ack_txn),
       .m_ack_core(ack_core),
       .m_ack_addr(ack_addr),
+      .m_ack_error(ack_error),
       .s_ack_taken(ack_taken),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
@@ -567,6 +571,7 @@ module zl2_mem #(
       rsp_flit[CF_CORE_LSB+:CORE_W] = ack_core[rsp_bank*CORE_W+:CORE_W];
       rsp_flit[CF_TXN_LSB+:TXN_W] = ack_txn[rsp_bank*TXN_W+:TXN_W];
       rsp_flit[CF_ADDR_LSB+:LINE_ADDR_W] = ack_addr[rsp_bank*LINE_ADDR_W+:LINE_ADDR_W];
+      rsp_flit[CF_AUX_LSB+WR_ACK_ERROR_BIT] = ack_error[rsp_bank];
     end else begin
       rsp_flit[CF_OP_LSB+:OP_W] = OP_CREDIT;
       rsp_flit[CF_AUX_LSB+:CREDIT_CLASS_W] = CREDIT_MEM_RD;

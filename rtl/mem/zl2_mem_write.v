@@ -1,9 +1,10 @@
 // Write side of the AXI4 memory bridge.
 // Each bank owns two line slots in a pair of RAMs, one RAM per ejection port
 // so that two data flits can land in one cycle. A complete line is
-// acknowledged once the bank's other slot is empty. Lines leave on AW and W in
-// the order a round-robin arbiter picks them, and each line address stays on
-// record until its B response so that reads of the line can be held.
+// acknowledged once the bank's other slot is empty, or for a maintenance write
+// (aux[0]) once its B response is in. Lines leave on AW and W in the order a
+// round-robin arbiter picks them, and each line address stays on record until
+// its B response so that reads of the line can be held.
 module zl2_mem_write #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -24,6 +25,7 @@ module zl2_mem_write #(
     m_ack_txn,
     m_ack_core,
     m_ack_addr,
+    m_ack_error,
     s_ack_taken,
     m_axi_awid,
     m_axi_awaddr,
@@ -48,6 +50,7 @@ module zl2_mem_write #(
   localparam AXI_DATA_W = 256;
   localparam AXI_RESP_W = 2;
   localparam [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam MEM_WR_ANSWERED_BIT = 0;
 
   // Two slots per bank: one line waiting for its acknowledge, one draining
   localparam WB_SLOTS = 2 * NUM_BANKS;
@@ -80,6 +83,7 @@ module zl2_mem_write #(
   output [NUM_BANKS*TXN_W-1:0] m_ack_txn;
   output [NUM_BANKS*CORE_W-1:0] m_ack_core;
   output [NUM_BANKS*LINE_ADDR_W-1:0] m_ack_addr;
+  output [NUM_BANKS-1:0] m_ack_error;
   input [NUM_BANKS-1:0] s_ack_taken;
 
   // AXI4 write channels; the fixed fields are driven by the parent
@@ -118,12 +122,15 @@ module zl2_mem_write #(
   reg [BEATS_PER_LINE-1:0] slot_beats_reg[0:WB_SLOTS-1];
   reg [BEATS_PER_LINE-1:0] slot_port_reg[0:WB_SLOTS-1];
   reg [LINE_ADDR_W-1:0] slot_addr_reg[0:WB_SLOTS-1];
+  reg [WB_SLOTS-1:0] slot_answered_reg;
 
   // Slot half taking each bank's next line
   reg [NUM_BANKS-1:0] fill_half_reg;
 
   reg [AXI_IDS-1:0] write_busy_reg;
   reg [LINE_ADDR_W-1:0] write_addr_reg[0:AXI_IDS-1];
+  reg [AXI_IDS-1:0] write_answered_reg;
+  reg [BANK_W-1:0] write_bank_reg[0:AXI_IDS-1];
 
   wire [WB_SLOTS-1:0] slot_full;
   wire [WB_SLOTS-1:0] slot_ready;
@@ -244,8 +251,10 @@ module zl2_mem_write #(
     for (index = 0; index < WB_SLOTS; index = index + 1) begin
       if (s_write_arrive[0] && arrive_slot[0] == index[SLOT_W-1:0]) begin
         slot_addr_reg[index] <= data_header[0][DH_ADDR_LSB+:LINE_ADDR_W];
+        slot_answered_reg[index] <= data_header[0][DH_AUX_LSB+MEM_WR_ANSWERED_BIT];
       end else if (s_write_arrive[1] && arrive_slot[1] == index[SLOT_W-1:0]) begin
         slot_addr_reg[index] <= data_header[1][DH_ADDR_LSB+:LINE_ADDR_W];
+        slot_answered_reg[index] <= data_header[1][DH_AUX_LSB+MEM_WR_ANSWERED_BIT];
       end
     end
   end
@@ -271,6 +280,7 @@ module zl2_mem_write #(
   wire [NUM_BANKS*TXN_W-1:0] line_txn;
   wire [NUM_BANKS*CORE_W-1:0] line_core;
   wire [NUM_BANKS*LINE_ADDR_W-1:0] line_addr;
+  wire [NUM_BANKS-1:0] line_answered;
 
   genvar bank;
   generate
@@ -291,6 +301,7 @@ module zl2_mem_write #(
       assign line_txn[bank*TXN_W+:TXN_W] = header[DH_TXN_LSB+:TXN_W];
       assign line_core[bank*CORE_W+:CORE_W] = header[DH_CORE_LSB+:CORE_W];
       assign line_addr[bank*LINE_ADDR_W+:LINE_ADDR_W] = header[DH_ADDR_LSB+:LINE_ADDR_W];
+      assign line_answered[bank] = header[DH_AUX_LSB+MEM_WR_ANSWERED_BIT];
     end
   endgenerate
 
@@ -315,6 +326,7 @@ module zl2_mem_write #(
   reg candidate_valid_reg;
   reg [SLOT_W-1:0] candidate_slot_reg;
   reg [LINE_ADDR_W-1:0] candidate_addr_reg;
+  reg candidate_answered_reg;
 
   always @(*) begin : write_id_pick
     integer index;
@@ -384,6 +396,7 @@ module zl2_mem_write #(
     if (aw_pick) begin
       candidate_slot_reg <= aw_slot;
       candidate_addr_reg <= slot_addr_reg[aw_slot];
+      candidate_answered_reg <= slot_answered_reg[aw_slot];
     end
   end
 
@@ -431,8 +444,15 @@ module zl2_mem_write #(
   always @(posedge clk) begin
     if (aw_issue) begin
       write_addr_reg[write_id_free] <= candidate_addr_reg;
+      write_answered_reg[write_id_free] <= candidate_answered_reg;
+      write_bank_reg[write_id_free] <= candidate_slot_reg[SLOT_W-1:1];
     end
   end
+
+  // B of a maintenance write, for its bank's acknowledge
+  wire b_answered = b_fire && write_answered_reg[m_axi_bid];
+  wire [BANK_W-1:0] b_bank = write_bank_reg[m_axi_bid];
+  wire b_error = m_axi_bresp != RESP_OKAY;
 
   // W drain
 
@@ -533,9 +553,14 @@ module zl2_mem_write #(
   assign m_axi_wlast = w_head[AXI_DATA_W];
 
   // Acknowledges. A complete line is acknowledged once the bank's other slot
-  // is empty, so the bank's next line always finds a free slot.
+  // is empty, so the bank's next line always finds a free slot. A bank sends
+  // its next line only after the acknowledge, so the B of a maintenance write
+  // always finds that write's line as the bank's owed acknowledge.
   reg [NUM_BANKS-1:0] ack_owed_reg;
   reg [NUM_BANKS-1:0] ack_half_reg;
+  reg [NUM_BANKS-1:0] ack_answered_reg;
+  reg [NUM_BANKS-1:0] ack_written_reg;
+  reg [NUM_BANKS-1:0] ack_error_reg;
   reg [TXN_W-1:0] ack_txn_reg[0:NUM_BANKS-1];
   reg [CORE_W-1:0] ack_core_reg[0:NUM_BANKS-1];
   reg [LINE_ADDR_W-1:0] ack_addr_reg[0:NUM_BANKS-1];
@@ -543,7 +568,9 @@ module zl2_mem_write #(
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_ack
       assign m_ack_ready[bank] = ack_owed_reg[bank]
-          && !(ack_half_reg[bank] ? slot_valid_reg[2*bank] : slot_valid_reg[2*bank+1]);
+          && !(ack_half_reg[bank] ? slot_valid_reg[2*bank] : slot_valid_reg[2*bank+1])
+          && (!ack_answered_reg[bank] || ack_written_reg[bank]);
+      assign m_ack_error[bank] = ack_answered_reg[bank] && ack_error_reg[bank];
       assign m_ack_txn[bank*TXN_W+:TXN_W] = ack_txn_reg[bank];
       assign m_ack_core[bank*CORE_W+:CORE_W] = ack_core_reg[bank];
       assign m_ack_addr[bank*LINE_ADDR_W+:LINE_ADDR_W] = ack_addr_reg[bank];
@@ -558,21 +585,41 @@ module zl2_mem_write #(
     end
   end
 
+  always @(posedge clk) begin : ack_written
+    integer index;
+
+    if (!rst_n) begin
+      ack_written_reg <= {NUM_BANKS{1'b0}};
+    end else begin
+      for (index = 0; index < NUM_BANKS; index = index + 1) begin
+        if (line_done[index]) begin
+          ack_written_reg[index] <= 1'b0;
+        end else if (b_answered && b_bank == index[BANK_W-1:0]) begin
+          ack_written_reg[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin : ack_fields
     integer index;
 
     for (index = 0; index < NUM_BANKS; index = index + 1) begin
       if (line_done[index]) begin
         ack_half_reg[index] <= fill_half_reg[index];
-        ack_txn_reg[index]  <= line_txn[index*TXN_W+:TXN_W];
+        ack_txn_reg[index] <= line_txn[index*TXN_W+:TXN_W];
         ack_core_reg[index] <= line_core[index*CORE_W+:CORE_W];
         ack_addr_reg[index] <= line_addr[index*LINE_ADDR_W+:LINE_ADDR_W];
+        ack_answered_reg[index] <= line_answered[index];
+      end
+      if (b_answered && b_bank == index[BANK_W-1:0]) begin
+        ack_error_reg[index] <= b_error;
       end
     end
   end
 
   assign m_read_hold = hold;
-  assign m_write_error = b_fire && m_axi_bresp != RESP_OKAY;
+  assign m_write_error = b_fire && b_error;
   assign m_write_error_addr = write_addr_reg[m_axi_bid];
 
 endmodule

@@ -92,12 +92,65 @@ class Geometry:
         return (self.half_stop if self.bridge else 0) << PORT_W
 
 
-class FaultyWrite(AxiRamWrite):
-    """AXI RAM write side that fails every write to a line in bad_lines."""
+class HeldResponses:
+    """B channel front that holds every response for a while and releases them in any order.
 
-    def __init__(self, *args, bad_lines=None, **kwargs):
+    delay_of(bid) gives the cycles a response is held; of the responses due in a
+    cycle a random one goes first, so B can overtake B on another ID.
+    """
+
+    def __init__(self, source, clock, rng):
+        self.source = source
+        self.clock = clock
+        self.rng = rng
+        self.delay_of = lambda bid: 0
+        self.held = []
+        self.epoch = 0
+        self.sequence = 0
+        self.overtaken = 0
+        cocotb.start_soon(self._release())
+
+    def __getattr__(self, name):
+        return getattr(self.source, name)
+
+    async def send(self, response):
+        self.sequence += 1
+        self.held.append([self.delay_of(int(response.bid)), self.sequence, response, self.epoch])
+
+    def clear(self):
+        self.epoch += 1
+        self.held = []
+        self.source.clear()
+
+    def cleared(self, entry):
+        return entry[3] != self.epoch
+
+    async def _release(self):
+        while True:
+            await RisingEdge(self.clock)
+            for entry in self.held:
+                entry[0] -= 1
+            due = [entry for entry in self.held if entry[0] <= 0]
+            if not due:
+                continue
+            entry = self.rng.choice(due)
+            if entry[1] != min(other[1] for other in self.held):
+                self.overtaken += 1
+            self.held.remove(entry)
+            # A response must not slip out after a reset has cleared the channel
+            while self.source.full():
+                await RisingEdge(self.clock)
+            if not self.cleared(entry):
+                self.source.send_nowait(entry[2])
+
+
+class FaultyWrite(AxiRamWrite):
+    """AXI RAM write side that fails every write to a line in bad_lines and holds B responses."""
+
+    def __init__(self, *args, bad_lines=None, rng=None, **kwargs):
         self.bad_lines = bad_lines
         super().__init__(*args, **kwargs)
+        self.b_channel = HeldResponses(self.b_channel, self.clock, rng)
 
     async def _write(self, address, data):
         if (address >> 6) in self.bad_lines:
@@ -127,10 +180,10 @@ class FaultyRead(AxiRamRead):
 
 
 class FaultyRam(Memory):
-    def __init__(self, bus, clock, reset, bad_lines):
+    def __init__(self, bus, clock, reset, bad_lines, rng):
         super().__init__(RAM_SIZE)
         self.write_if = FaultyWrite(bus.write, clock, reset, reset_active_level=False,
-                                    mem=self.mem, size=RAM_SIZE, bad_lines=bad_lines)
+                                    mem=self.mem, size=RAM_SIZE, bad_lines=bad_lines, rng=rng)
         self.read_if = FaultyRead(bus.read, clock, reset, reset_active_level=False,
                                   mem=self.mem, size=RAM_SIZE, bad_lines=bad_lines)
 
@@ -155,13 +208,16 @@ class Read:
 
 
 class Write:
-    def __init__(self, bank, txn, line, core, data):
+    def __init__(self, bank, txn, line, core, data, answered):
         self.bank = bank
         self.txn = txn
         self.line = line
         self.core = core
         self.data = data
+        self.answered = answered
         self.delivered = False
+        self.b_cycle = None
+        self.b_error = None
 
 
 class Bench:
@@ -193,6 +249,11 @@ class Bench:
         self.write_busy = 0.3
         self.ring_busy = 0.3
         self.reset_cycles = 0
+        self.answered_rate = 0.25
+        self.answered_acks = 0
+        self.answered_errors = 0
+        self.slow_b = (0, 24)
+        self.fast_b = (0, 4)
         self.clear_traffic()
 
     def clear_traffic(self):
@@ -209,6 +270,8 @@ class Bench:
         self.write_seq = {line: 0 for line in self.lines}
         self.write_done_seq = {line: 0 for line in self.lines}
         self.aw_lines = {}
+        self.aw_writes = {}
+        self.awaiting_aw = {}
         self.blocked = {line: False for line in self.lines}
         self.acked = {line: False for line in self.lines}
         self.pending_write = {line: None for line in self.lines}
@@ -254,14 +317,18 @@ class Bench:
                 | put(CF_CPN, CPN_W, self.rng.randrange(1 << CPN_W)))
         self.ctrl_queue.append((flit, read))
 
-    def new_write(self, bank, line=None):
+    def new_write(self, bank, line=None, answered=None):
         free = [l for l in self.lines if not self.blocked[l]]
         if line is None:
             if not free:
                 return
             line = self.rng.choice(free)
         data = self.rng.getrandbits(LINE_BITS)
-        write = Write(bank, self.rng.randrange(256), line, self.rng.randrange(16), data)
+        if answered is None:
+            answered = self.rng.random() < self.answered_rate
+        write = Write(bank, self.rng.randrange(256), line, self.rng.randrange(16), data, answered)
+        # aux[0] asks for the answered WR_ACK, the other aux bits carry noise
+        aux = (self.rng.getrandbits(64) & ~1) | int(answered)
         self.writes[bank] = write
         self.blocked[line] = True
         self.acked[line] = False
@@ -273,7 +340,8 @@ class Bench:
             header = (put(DH_LANE, 1, LANE_DAT) | put(DH_DST, EP_W, self.geo.bridge_ep())
                       | put(DH_SRC, EP_W, self.geo.bank_ep(bank)) | put(DH_OP, OP_W, OP_MEM_WR)
                       | put(DH_CORE, CORE_W, write.core) | put(DH_TXN, TXN_W, write.txn)
-                      | put(DH_ADDR, LINE_ADDR_W, line) | put(DH_BEAT, 1, beat))
+                      | put(DH_ADDR, LINE_ADDR_W, line) | put(DH_BEAT, 1, beat)
+                      | put(DH_AUX, 64, aux))
             payload = (data >> (beat * width)) & ((1 << width) - 1)
             self.data_queue.append(((header << width) | payload, write, beat == beats[-1]))
 
@@ -299,6 +367,7 @@ class Bench:
         line = write.line
         write.delivered = True
         write.delivered_cycle = self.cycle
+        self.awaiting_aw.setdefault(line, []).append(write)
         self.write_seq[line] += 1
         self.unconfirmed[line] = (set(self.values[line]), write.data)
         if line not in self.bad_lines:
@@ -323,8 +392,19 @@ class Bench:
             assert write is not None and write.delivered, f"WR_ACK to bank {bank} without a write"
             assert field(flit, CF_TXN, TXN_W) == write.txn, "WR_ACK with a wrong txn"
             assert field(flit, CF_ADDR, LINE_ADDR_W) == write.line, "WR_ACK with a wrong line"
+            error = field(flit, CF_AUX, 16) >> 2 & 1
+            if write.answered:
+                # Due only once the model has seen its B response, with that response's result
+                assert write.b_cycle is not None and write.b_cycle < self.cycle, \
+                    f"WR_ACK of the maintenance write of line {write.line:#x} before its B response"
+                assert error == int(write.b_error), \
+                    f"WR_ACK error flag {error}, B response error {write.b_error}"
+                self.answered_acks += 1
+                self.answered_errors += error
+            else:
+                assert error == 0, "WR_ACK of a plain write with the error flag"
+                self.ack_latency.append(self.cycle - write.delivered_cycle)
             self.acked[write.line] = True
-            self.ack_latency.append(self.cycle - write.delivered_cycle)
             del self.writes[bank]
             self.writes_done += 1
         elif op == OP_CREDIT:
@@ -400,10 +480,21 @@ class Bench:
         assert line in self.lines, "AW for a line nobody wrote"
         assert awid not in self.aw_lines, "AW reuses an ID still waiting for B"
         self.aw_lines[awid] = line
+        assert self.awaiting_aw.get(line), f"AW for line {line:#x} that has no complete write"
+        self.aw_writes[awid] = self.awaiting_aw[line].pop(0)
+
+    def b_delay(self, bid):
+        """Cycles the memory holds the B response of a write, longer for maintenance writes."""
+        write = self.aw_writes.get(bid)
+        slow = write is not None and write.answered
+        return self.rng.randint(*(self.slow_b if slow else self.fast_b))
 
     def check_b(self, bid, bresp):
         assert bid in self.aw_lines, "B for an ID with no write"
         line = self.aw_lines.pop(bid)
+        write = self.aw_writes.pop(bid)
+        write.b_cycle = self.cycle
+        write.b_error = bresp != 0
         self.write_done_seq[line] = self.write_seq[line]
         self.unconfirmed.pop(line, None)
         if line in self.bad_lines:
@@ -519,7 +610,9 @@ async def start(dut, seed, busy):
     dut.m_ring_dat_ready.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
-    ram = FaultyRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, bench.bad_lines)
+    ram = FaultyRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, bench.bad_lines,
+                    random.Random(seed + 2))
+    ram.write_if.b_channel.delay_of = bench.b_delay
     logging.getLogger(f"cocotb.{dut._name}.m_axi").setLevel(logging.ERROR)
     pause_rng = random.Random(seed + 1)
     for channel in (ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
@@ -599,3 +692,39 @@ async def test_saturation(dut):
     await clock_bench(bench, dut, 1.0, 1.0, 3000)
     await drain(bench, dut)
     assert bench.reads_done > 300
+
+
+@cocotb.test()
+async def test_maintenance_writes(dut):
+    """A MEM_WR with aux[0] is answered only after its B response, which the memory holds long and
+    returns out of order, with aux[2] for an error; plain writes keep their WR_ACK timing."""
+    bench, ram = await start(dut, 29, 0.2)
+    bench.ring_busy = 0.0
+    # Plain writes too wait long for B, and their WR_ACK must not
+    bench.slow_b = (40, 160)
+    bench.fast_b = (40, 160)
+    banks = bench.geo.banks
+    good = [line for line in bench.lines if line not in bench.bad_lines]
+    bad = sorted(bench.bad_lines)
+    for round_index in range(12):
+        # Maintenance writes from half of the banks, plain writes from the rest
+        for bank in range(banks):
+            free = [line for line in bench.lines if not bench.blocked[line]]
+            answered = (bank + round_index) % 2 == 0
+            if answered and round_index % 3 == 0:
+                choices = [line for line in bad if line in free] or free
+            else:
+                choices = [line for line in good if line in free] or free
+            if choices:
+                bench.new_write(bank, bench.rng.choice(choices), answered)
+        await clock_bench(bench, dut, 0.1, 0.0, 30)
+        await drain(bench, dut)
+        for line in bench.lines:
+            bench.blocked[line] = False
+    held = ram.write_if.b_channel
+    dut._log.info("maintenance WR_ACKs %d (error %d), B responses overtaken %d, plain WR_ACK latency %d",
+                  bench.answered_acks, bench.answered_errors, held.overtaken, max(bench.ack_latency))
+    assert bench.answered_acks >= 6 * banks and bench.answered_errors >= 2
+    assert held.overtaken > 0, "no B response overtook another"
+    assert max(bench.ack_latency) <= 8, f"plain WR_ACK latencies {bench.ack_latency}"
+    assert any(cause == CAUSE_WRITE for cause, _ in bench.errors_seen), "no AXI write error logged"
