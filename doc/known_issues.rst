@@ -31,8 +31,11 @@ Features not built or not working
        to 0x3, failed on an AXI read of a line a core held). A pin to
        another bank is still exposed to the fault
    * - maintenance commands
-     - not built. No registers are defined for them, and a MAINT message is
-       never sent, so poisoned lines cannot be flushed
+     - the registers, the command ports of zl2_csr and the bridge's WR_ACK
+       after the write response are built and pass their unit benches, but
+       the banks do not act on a command yet and zl2_top does not connect
+       the ports, so no command can finish and poisoned lines cannot be
+       flushed
    * - homing swaps
      - built in zl2_mig and run in its unit bench, but the top tests that
        fill a remap set (test_r10_pinned_not_homed,
@@ -53,8 +56,7 @@ Features not built or not working
      - not written. The full build is synthesized and timed by make synth
        (doc/synthesis.rst)
    * - mutants in CI
-     - the rows of the common blocks, ring, bank, agent and bridge run in CI
-       (dv/mutants_enabled.txt), the register block's rows do not yet. The
+     - the rows of every unit run in CI (dv/mutants_enabled.txt). The
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M013 was proved before the line

@@ -361,6 +361,81 @@ to build than -O0. The default entry therefore keeps every test short (400
 operations per random seed), and ZL2_SCALE stretches the iteration and cycle
 counts for the slow entries.
 
+Register block and bridge benches
+---------------------------------
+
+The register side of maintenance and the bridge's answered write have no
+top-level test yet, because the banks do not act on MAINT. Two unit benches
+check them at their own ports, and both run in ``make test``.
+
+The register block bench (dv/unit/csr) drives APB by hand on pclk and stands
+in for the banks on clk. Its expected values come from the register model
+(dv/model/registers.py), which holds MAINT_ADDR_LO, MAINT_ADDR_HI, MAINT_CMD
+and MAINT_STATUS and a model of one maintenance command (MaintModel): the
+bank it goes to, when MAINT_CMD is refused, and what MAINT_STATUS and
+IRQ_STATUS bit 7 show after the bank's answer. The banks that do not answer
+drive noise on their flag and cause fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - test_maintenance_commands
+     - reset values and field masks of the address registers; MAINT_CMD with
+       operation 0, or while BUSY, completes with PSLVERR and sends nothing;
+       an accepted command reaches exactly one bank (the OS home bank of the
+       address, or the named bank with the ignored bank and set bits set)
+       with its operation and its line or set and way; nine shapes of answer
+       give DONE or ERROR with the flags and the cause; every finish sets
+       bit 7, which RW1C clears and IRQ_ENABLE masks from irq; an answer
+       while no command runs changes nothing; an error event and a finish
+       in one cycle both land
+   * - test_maintenance_pclk_reset
+     - presetn falls while a command runs and the bank answers during the
+       reset; the first reads after presetn rises show the outcome and bit
+       7, and irq stays high; a MAINT_CMD write cut by the reset starts its
+       command whole or not at all
+   * - test_maintenance_clk_reset
+     - no command leaves during a clk reset; afterwards the MAINT registers
+       and bit 7 read 0, answers for the abandoned command during and after
+       the reset are ignored, and the next command ends normally
+   * - test_random_mix
+     - the MAINT registers, random MAINT_CMD writes and bank answers among
+       the other register and bank accesses and error events
+
+In the bridge bench (dv/unit/mem) the AXI RAM's write side holds every B
+response for some cycles and, of those that are due, returns a random one
+first, so B responses overtake each other across IDs. Writes to three of the
+24 lines of a test end with SLVERR. A MEM_WR sets aux[0] with a probability
+of one in four, and its other aux bits carry noise. The bench's model makes a
+maintenance write's WR_ACK due at the write's B response and a plain one's
+once its last beat is in. Every WR_ACK must answer the bank's outstanding
+write, must not leave before it is due, and must carry aux[2] equal to the B
+result for a maintenance write and 0 for a plain one. The read-after-write
+hold is checked as before, so no read of a line goes to AXI before the B
+response of an earlier write of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - test_maintenance_writes
+     - twelve rounds in which half of the banks send maintenance writes and
+       the others plain ones, some to the failing lines, with every B
+       response held 40 to 160 cycles; plain WR_ACKs leave within 8 cycles
+       of the last beat while their own B is still held, at least one B
+       response overtakes another, and the write error is logged
+   * - test_random_traffic, test_saturation, test_read_after_write_hold
+     - as before, with maintenance writes mixed in and B responses held up
+       to 4 cycles for plain writes and up to 24 for maintenance writes
+
+``python3 -m pytest -q -n 2 dv/unit/csr dv/unit/mem`` passed at every build of
+both benches (2 and 3 entries).
+
 Mutants
 -------
 
@@ -509,9 +584,7 @@ stages or across a reset.
   killed by test_ring[4-256] before that change and survived the first CI
   run after it.
 
-The mutant rows of common, ring, bank, agent and bridge run in CI
-(dv/mutants_enabled.txt). The register block's rows join when its unit is
-enabled.
+The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 
 Cover points
 ------------
@@ -552,9 +625,11 @@ Not tested yet
 * Swaps started by the heat triggers are run beside pins in three tests,
   but their outcome is checked only through the page maps and the data.
   Remap fills after TLB-fill hints are not checked.
-* Maintenance by address and by set and way, ECC errors, poison and parity
-  quarantine. None of them can be provoked from the cluster or AXI ports,
-  and the registers that would start them are not defined yet.
+* Maintenance by address and by set and way at the top level, ECC errors,
+  poison and parity quarantine. ECC, poison and parity cannot be provoked
+  from the cluster or AXI ports. The maintenance registers and the bridge's
+  answered write are checked only in their unit benches (Register block and
+  bridge benches).
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
 * TLB-fill hints are sent at random and checked only for changing nothing.
