@@ -398,9 +398,10 @@ drive noise on their flag and cause fields.
        7, and irq stays high; a MAINT_CMD write cut by the reset starts its
        command whole or not at all
    * - test_maintenance_clk_reset
-     - no command leaves during a clk reset; afterwards the MAINT registers
-       and bit 7 read 0, answers for the abandoned command during and after
-       the reset are ignored, and the next command ends normally
+     - a clk reset while a command runs; afterwards the MAINT registers and
+       bit 7 read 0, answers for the abandoned command during and after the
+       reset are ignored, and the next command goes to bank 0 (the address
+       is 0 again) and ends normally
    * - test_random_mix
      - the MAINT registers, random MAINT_CMD writes and bank answers among
        the other register and bank accesses and error events

@@ -467,8 +467,8 @@ module zl2_csr #(
   reg query_answer_reg;
   wire query_answer = c_state_reg == C_QUERY && query_answer_reg;
 
-  // A maintenance command completes at once like a pin, and is refused while
-  // one runs or for operation 0
+  // A MAINT_CMD write completes at once, as a PIN_CMD write does, and is
+  // refused while a command runs or for operation 0
   reg maint_busy_reg;
   reg maint_done_reg;
   reg maint_error_reg;

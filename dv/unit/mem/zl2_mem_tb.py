@@ -666,10 +666,10 @@ async def test_random_traffic(dut):
         if phase in (1, 3):
             await reset_pulse(bench, dut, 3 + phase)
     await drain(bench, dut)
-    dut._log.info("reads %d (bad %d), writes %d (bad B %d), error events %d",
+    dut._log.info("reads %d (bad %d), writes %d (bad B %d, maintenance %d), error events %d",
                   bench.reads_done, bench.bad_reads, bench.writes_done, bench.bad_writes,
-                  len(bench.errors_seen))
-    assert bench.reads_done > 500 and bench.writes_done > 200
+                  bench.answered_acks, len(bench.errors_seen))
+    assert bench.reads_done > 500 and bench.writes_done > 200 and bench.answered_acks > 20
     assert bench.bad_reads > 0 and bench.bad_writes > 0
     causes = {cause for cause, _ in bench.errors_seen}
     assert causes == {CAUSE_READ, CAUSE_WRITE}, f"error causes seen {causes}"
