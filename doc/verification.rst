@@ -585,6 +585,11 @@ stages or across a reset.
   killed by test_ring[4-256] before that change and survived the first CI
   run after it.
 
+The bridge and register block rows ran again after the maintenance changes
+to both units (``scripts/run_mutants.py M025 M026 M028 M029 M030``), and all
+five were killed. The proof of M027 ran again with ``--eqy`` and still holds
+(425 s on the shared machine).
+
 The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 
 Cover points
