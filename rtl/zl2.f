@@ -56,6 +56,7 @@ rtl/bank/zl2_tagdir.v
 rtl/bank/zl2_bank_ingress.v
 rtl/bank/zl2_bank_csr.v
 rtl/bank/zl2_park.v
+rtl/bank/zl2_maint.v
 rtl/bank/zl2_mig_window.v
 rtl/bank/zl2_mig_xfer.v
 

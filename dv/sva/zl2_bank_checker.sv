@@ -11,7 +11,6 @@ module zl2_bank_checker #(
     input logic init_done,
     input logic [1:0] req_valid,
     input logic [1:0] slot_placed,
-    input logic maint_seen,
     input logic [4:0] inject_valid,
     input logic [4:0] inject_ready,
     input logic [CF_W-1:0] req_flit,
@@ -31,10 +30,6 @@ module zl2_bank_checker #(
   // Agents hold their requests until every bank has finished its sweep
   a_no_request_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid != 2'b00 |-> init_done);
-
-  // Maintenance by address is not part of this bank yet
-  a_no_maint :
-  assert property (@(posedge clk) disable iff (!rst_n) !maint_seen);
 
   // Nothing is offered while the bank is in reset
   a_quiet_in_reset :
@@ -78,7 +73,6 @@ bind zl2_bank zl2_bank_checker #(
     .init_done(init_done),
     .req_valid(req_valid),
     .slot_placed(u_ingress.placed),
-    .maint_seen(maint_seen),
     .inject_valid({m_ring_mig_valid, m_ring_dat_valid, m_ring_rsp_valid, m_ring_snp_valid,
                    m_ring_req_valid}),
     .inject_ready({m_ring_mig_ready, m_ring_dat_ready, m_ring_rsp_ready, m_ring_snp_ready,

@@ -71,6 +71,15 @@ module zl2_bank #(
     m_query_cpn,
     m_query_pin,
     m_query_err,
+    s_maint_valid,
+    s_maint_op,
+    s_maint_setway,
+    s_maint_addr,
+    s_maint_set,
+    s_maint_way,
+    m_maint_done_valid,
+    m_maint_done_flags,
+    m_maint_done_cause,
     init_done
 );
 
@@ -143,9 +152,19 @@ module zl2_bank #(
   output [CPN_W-1:0] m_query_cpn;
   output m_query_pin;
   output m_query_err;
+  input s_maint_valid;
+  input [MAINT_OP_W-1:0] s_maint_op;
+  input s_maint_setway;
+  input [LINE_ADDR_W-1:0] s_maint_addr;
+  input [SET_W-1:0] s_maint_set;
+  input [WAY_W-1:0] s_maint_way;
+  output m_maint_done_valid;
+  output [MAINT_FLAGS_W-1:0] m_maint_done_flags;
+  output [MAINT_CAUSE_W-1:0] m_maint_done_cause;
   output init_done;
 
-  localparam SLOT_COUNT = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK;
+  // Credited slots and the local maintenance slot
+  localparam SLOT_COUNT = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK + 1;
   localparam SLOT_W = $clog2(SLOT_COUNT);
   localparam CTRL_SCRUB_BIT = 3;
 
@@ -158,6 +177,7 @@ module zl2_bank #(
   reg [1:0] tagdir_data_valid;
   reg [1:0] mig_ctrl_valid;
   reg [1:0] mig_xfer_valid;
+  reg [1:0] maint_done_in_valid;
 
   always @(*) begin : sort_flits
     integer p;
@@ -177,7 +197,9 @@ module zl2_bank #(
       mshr_rsp_valid[p] = s_ring_ctrl_valid[p] && (cop == OP_FILL_ACK || cop == OP_FILL_NACK
           || (cop == OP_CREDIT
               && cflit[CF_AUX_LSB+AUX_CREDIT_LSB+:CREDIT_CLASS_W] == CREDIT_MEM_RD));
-      ctrl_other_valid[p] = s_ring_ctrl_valid[p] && !req_valid[p] && !mshr_rsp_valid[p];
+      maint_done_in_valid[p] = s_ring_ctrl_valid[p] && cop == OP_MAINT_DONE;
+      ctrl_other_valid[p] = s_ring_ctrl_valid[p] && !req_valid[p] && !mshr_rsp_valid[p]
+          && !maint_done_in_valid[p];
       mem_valid[p] = s_ring_data_valid[p] && dop == OP_MEM_DATA;
       tagdir_data_valid[p] = s_ring_data_valid[p] && !mem_valid[p]
           && dflit[RING_DATA_W+DH_LANE_LSB] == LANE_DAT;
@@ -225,10 +247,9 @@ module zl2_bank #(
   wire credit_valid;
   wire credit_ready;
   wire [CF_W-1:0] credit_flit;
-  // Read by the bound checker only
-  // verilator lint_off UNUSEDSIGNAL
-  wire maint_seen;
-  // verilator lint_on UNUSEDSIGNAL
+  wire local_valid;
+  wire local_ready;
+  wire [CF_W-1:0] local_flit;
 
   zl2_bank_ingress #(
       .NUM_BANKS(NUM_BANKS),
@@ -258,7 +279,9 @@ module zl2_bank #(
       .m_credit_valid(credit_valid),
       .m_credit_ready(credit_ready),
       .m_credit_flit(credit_flit),
-      .maint_seen(maint_seen)
+      .s_local_valid(local_valid),
+      .s_local_ready(local_ready),
+      .s_local_flit(local_flit)
   );
 
   // Remap unit
@@ -268,11 +291,8 @@ module zl2_bank #(
   wire [CPN_W-1:0] lk_cpn;
   wire lk_fwd;
   wire lk_rsp_valid;
-  // The stale flag already compares the occupant
-  // verilator lint_off UNUSEDSIGNAL
   wire [PAGE_W-1:0] lk_rsp_occupant;
   wire lk_rsp_no_occupant;
-  // verilator lint_on UNUSEDSIGNAL
   wire lk_rsp_stale;
   wire [CPN_W-1:0] lk_rsp_fwd_cpn;
   // Pins matter only to the swap engine
@@ -551,6 +571,21 @@ module zl2_bank #(
   wire td_err_valid;
   wire [3:0] td_err_cause;
   wire [LINE_ADDR_W-1:0] td_err_addr;
+  wire maint_res_valid;
+  wire [1:0] maint_res_code;
+  wire maint_res_found;
+  wire maint_res_poisoned;
+  wire [MAINT_CAUSE_W-1:0] maint_res_cause;
+  wire [LINE_ADDR_W-1:0] maint_res_addr;
+  wire [CPN_W-1:0] maint_res_cpn;
+  wire [CTRL_AUX_W-1:0] maint_res_aux;
+  wire maint_res_way_valid;
+  wire [TAG_W-1:0] maint_res_way_tag;
+  wire [PAGE_W-1:0] maint_res_occupant;
+  wire maint_res_no_occupant;
+  wire maint_ev_valid;
+  wire maint_ev_written;
+  wire [MAINT_CAUSE_W-1:0] maint_ev_cause;
 
   zl2_tagdir #(
       .NUM_BANKS(NUM_BANKS),
@@ -585,6 +620,8 @@ module zl2_bank #(
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
+      .lk_rsp_occupant(lk_rsp_occupant),
+      .lk_rsp_no_occupant(lk_rsp_no_occupant),
       .inv_valid(inv_valid),
       .inv_ready(inv_ready),
       .inv_cpn(inv_cpn),
@@ -676,10 +713,79 @@ module zl2_bank #(
       .eop_rsp_record_core(eop_rsp_record_core),
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
-      .eop_rsp_flit(eop_rsp_flit)
+      .eop_rsp_flit(eop_rsp_flit),
+      .maint_valid(maint_res_valid),
+      .maint_code(maint_res_code),
+      .maint_found(maint_res_found),
+      .maint_poisoned(maint_res_poisoned),
+      .maint_cause(maint_res_cause),
+      .maint_addr(maint_res_addr),
+      .maint_cpn(maint_res_cpn),
+      .maint_aux(maint_res_aux),
+      .maint_way_valid(maint_res_way_valid),
+      .maint_way_tag(maint_res_way_tag),
+      .maint_occupant(maint_res_occupant),
+      .maint_no_occupant(maint_res_no_occupant),
+      .maint_ev_valid(maint_ev_valid),
+      .maint_ev_written(maint_ev_written),
+      .maint_ev_cause(maint_ev_cause)
   );
 
   assign init_done = tagdir_init_done && remap_init_done;
+
+  // Maintenance commands
+  wire maint_done_out_valid;
+  wire maint_done_out_ready;
+  wire [CF_W-1:0] maint_done_out_flit;
+  wire maint_err_valid;
+  wire maint_err_ready;
+  wire [LINE_ADDR_W-1:0] maint_err_addr;
+
+  zl2_maint #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_maint_valid(s_maint_valid),
+      .s_maint_op(s_maint_op),
+      .s_maint_setway(s_maint_setway),
+      .s_maint_addr(s_maint_addr),
+      .s_maint_set(s_maint_set),
+      .s_maint_way(s_maint_way),
+      .m_maint_done_valid(m_maint_done_valid),
+      .m_maint_done_flags(m_maint_done_flags),
+      .m_maint_done_cause(m_maint_done_cause),
+      .m_slot_valid(local_valid),
+      .m_slot_ready(local_ready),
+      .m_slot_flit(local_flit),
+      .res_valid(maint_res_valid),
+      .res_code(maint_res_code),
+      .res_found(maint_res_found),
+      .res_poisoned(maint_res_poisoned),
+      .res_cause(maint_res_cause),
+      .res_addr(maint_res_addr),
+      .res_cpn(maint_res_cpn),
+      .res_aux(maint_res_aux),
+      .res_way_valid(maint_res_way_valid),
+      .res_way_tag(maint_res_way_tag),
+      .res_occupant(maint_res_occupant),
+      .res_no_occupant(maint_res_no_occupant),
+      .ev_valid(maint_ev_valid),
+      .ev_written(maint_ev_written),
+      .ev_cause(maint_ev_cause),
+      .s_done_valid(maint_done_in_valid),
+      .s_done_flit(s_ring_ctrl_flit),
+      .m_done_valid(maint_done_out_valid),
+      .m_done_ready(maint_done_out_ready),
+      .m_done_flit(maint_done_out_flit),
+      .m_err_valid(maint_err_valid),
+      .m_err_ready(maint_err_ready),
+      .m_err_addr(maint_err_addr)
+  );
 
   // Swap engine and line mover
   wire xf_cmd_valid;
@@ -796,14 +902,14 @@ module zl2_bank #(
   );
 
   zl2_bank_arb #(
-      .N(3),
+      .N(4),
       .WIDTH(CF_W)
   ) u_rsp_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid({credit_valid, mshr_rsp_out_valid, td_rsp_valid}),
-      .s_ready({credit_ready, mshr_rsp_out_ready, td_rsp_ready}),
-      .s_data({credit_flit, mshr_rsp_out_flit, td_rsp_flit}),
+      .s_valid({maint_done_out_valid, credit_valid, mshr_rsp_out_valid, td_rsp_valid}),
+      .s_ready({maint_done_out_ready, credit_ready, mshr_rsp_out_ready, td_rsp_ready}),
+      .s_data({maint_done_out_flit, credit_flit, mshr_rsp_out_flit, td_rsp_flit}),
       .m_valid(m_ring_rsp_valid),
       .m_ready(m_ring_rsp_ready),
       .m_data(m_ring_rsp_flit)
@@ -1050,6 +1156,10 @@ module zl2_bank #(
   reg err_valid_reg;
   reg [3:0] err_cause_reg;
   reg [LINE_ADDR_W-1:0] err_addr_reg;
+  localparam [3:0] ERR_CAUSE_POISON_REMOVED = 4'd5;
+
+  // A removed poisoned line waits for a cycle without another error
+  assign maint_err_ready = !td_err_valid && !remap_err_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1057,9 +1167,10 @@ module zl2_bank #(
       err_cause_reg <= 4'd0;
       err_addr_reg <= {LINE_ADDR_W{1'b0}};
     end else begin
-      err_valid_reg <= td_err_valid || remap_err_valid;
-      err_cause_reg <= td_err_valid ? td_err_cause : remap_err_cause;
-      err_addr_reg <= td_err_valid ? td_err_addr : remap_err_addr;
+      err_valid_reg <= td_err_valid || remap_err_valid || maint_err_valid;
+      err_cause_reg <= td_err_valid ? td_err_cause
+          : remap_err_valid ? remap_err_cause : ERR_CAUSE_POISON_REMOVED;
+      err_addr_reg <= td_err_valid ? td_err_addr : remap_err_valid ? remap_err_addr : maint_err_addr;
     end
   end
 

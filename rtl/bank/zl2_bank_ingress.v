@@ -2,7 +2,8 @@
 // slots (CREDITS_AGENT_BANK per agent, CREDITS_BANK_BANK per bank), so a
 // request always finds room on arrival. A slot holds its request until the
 // pipeline finishes with it or the MSHR takes it, and only then is a CREDIT
-// sent back to its sender.
+// sent back to its sender. One more slot, without a credit, takes the
+// maintenance commands that start or run again in this bank.
 module zl2_bank_ingress #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -31,7 +32,9 @@ module zl2_bank_ingress #(
     m_credit_valid,
     m_credit_ready,
     m_credit_flit,
-    maint_seen
+    s_local_valid,
+    s_local_ready,
+    s_local_flit
 );
 
   `include "zl2_defs.vh"
@@ -60,10 +63,15 @@ module zl2_bank_ingress #(
   output m_credit_valid;
   input m_credit_ready;
   output [CF_W-1:0] m_credit_flit;
-  output maint_seen;
+  // Maintenance command of this bank
+  input s_local_valid;
+  output s_local_ready;
+  input [CF_W-1:0] s_local_flit;
 
   localparam AGENT_SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK;
-  localparam N = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;
+  localparam RING_SLOTS = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;
+  localparam LOCAL = RING_SLOTS;
+  localparam N = RING_SLOTS + 1;
 
   localparam [2:0] S_FREE = 3'd0;
   localparam [2:0] S_READY = 3'd1;
@@ -109,10 +117,13 @@ module zl2_bank_ingress #(
 
   genvar g;
   generate
-    for (g = 0; g < N; g = g + 1) begin : g_sender
+    for (g = 0; g < RING_SLOTS; g = g + 1) begin : g_sender
       assign sender_ep[g] = slot_sender(g);
     end
   endgenerate
+
+  // The local slot never owes a credit
+  assign sender_ep[LOCAL] = own_ep;
 
   // Slot group of an incoming flit, one bit per slot
   reg [N-1:0] group_mask[0:1];
@@ -132,7 +143,7 @@ module zl2_bank_ingress #(
       claim[p] = {N{1'b0}};
       placed[p] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
-        group_mask[p][i] = s_req_flit[p*CF_W+CF_SRC_LSB+:EP_W] == sender_ep[i];
+        group_mask[p][i] = i < RING_SLOTS && s_req_flit[p*CF_W+CF_SRC_LSB+:EP_W] == sender_ep[i];
         if (s_req_valid[p] && group_mask[p][i] && free_vec[i] && !claimed[i] && !placed[p]) begin
           claim[p][i] = 1'b1;
           placed[p] = 1'b1;
@@ -287,9 +298,11 @@ module zl2_bank_ingress #(
     {{(CTRL_AUX_W - CREDIT_CLASS_W) {1'b0}}, CREDIT_REQ}
   };
 
-  // Slot states
-  reg [1:0] maint_now;
+  // Local slot
+  assign s_local_ready = state_reg[LOCAL] == S_FREE;
+  wire local_claim = s_local_valid && s_local_ready;
 
+  // Slot states
   always @(posedge clk) begin : slot_states
     integer i;
     integer p;
@@ -302,10 +315,12 @@ module zl2_bank_ingress #(
           if (claim[p][i]) begin
             case (s_req_flit[p*CF_W+CF_OP_LSB+:OP_W])
               OP_MISS, OP_MERGE: state_reg[i] <= S_MISS;
-              OP_MAINT: state_reg[i] <= S_OWED;
               default: state_reg[i] <= S_READY;
             endcase
           end
+        end
+        if (local_claim && i == LOCAL) begin
+          state_reg[i] <= S_READY;
         end
 
         if (slot_take && pick == i[SLOT_W-1:0]) begin
@@ -315,7 +330,7 @@ module zl2_bank_ingress #(
         if (res_valid && res_index == i[SLOT_W-1:0]) begin
           wait_reg[i] <= res_wait;
           case (res_action)
-            A_FREE: state_reg[i] <= S_OWED;
+            A_FREE: state_reg[i] <= (i == LOCAL) ? S_FREE : S_OWED;
             A_WAIT_LINE: state_reg[i] <= tracker_retire[res_wait] ? S_READY : S_WAIT_LINE;
             A_WAIT_ANY: state_reg[i] <= |tracker_retire ? S_READY : S_WAIT_ANY;
             A_WAIT_EVICT: state_reg[i] <= evict_release[res_wait[2:0]] ? S_READY : S_WAIT_EVICT;
@@ -353,16 +368,10 @@ module zl2_bank_ingress #(
           flit_reg[i] <= s_req_flit[p*CF_W+:CF_W];
         end
       end
+      if (local_claim && i == LOCAL) begin
+        flit_reg[i] <= s_local_flit;
+      end
     end
   end
-
-  always @(*) begin : maint_flits
-    integer p;
-    for (p = 0; p < 2; p = p + 1) begin
-      maint_now[p] = s_req_valid[p] && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] == OP_MAINT;
-    end
-  end
-
-  assign maint_seen = |maint_now;
 
 endmodule

@@ -33,9 +33,14 @@ module zl2_evict #(
     alloc_dirty,
     alloc_addr_valid,
     alloc_addr,
+    alloc_maint,
+    alloc_drop,
+    alloc_wake_valid,
+    alloc_wake_index,
     data_valid,
     data_index,
     data_line,
+    data_bad,
     inv_valid,
     inv_ready,
     inv_cpn,
@@ -62,6 +67,13 @@ module zl2_evict #(
     m_dat_flit,
     wr_ack_valid,
     wr_ack_bridge,
+    wr_ack_err,
+    maint_done_valid,
+    maint_done_written,
+    maint_done_cause,
+    wake_valid,
+    wake_index,
+    wake_err,
     m_err_valid,
     m_err_addr,
     release_now,
@@ -73,6 +85,7 @@ module zl2_evict #(
   `include "zl2_defs.vh"
 
   localparam EV_W = 3;
+  localparam TRK_W = 4;
 
   input clk;
   input rst_n;
@@ -97,9 +110,16 @@ module zl2_evict #(
   // OS address given with the line, which skips the inverse lookup
   input alloc_addr_valid;
   input [LINE_ADDR_W-1:0] alloc_addr;
+  // Maintenance entries: a flush or clean write, an invalidate that writes
+  // nothing, and the tracker entry that holds a cleaned line meanwhile
+  input alloc_maint;
+  input alloc_drop;
+  input alloc_wake_valid;
+  input [TRK_W-1:0] alloc_wake_index;
   input data_valid;
   input [EV_W-1:0] data_index;
   input [LINE_BITS-1:0] data_line;
+  input data_bad;
   // Inverse lookup
   output inv_valid;
   input inv_ready;
@@ -130,6 +150,14 @@ module zl2_evict #(
   output [DF_W-1:0] m_dat_flit;
   input [1:0] wr_ack_valid;
   input [1:0] wr_ack_bridge;
+  input [1:0] wr_ack_err;
+  // Maintenance entry finished
+  output maint_done_valid;
+  output maint_done_written;
+  output [MAINT_CAUSE_W-1:0] maint_done_cause;
+  output wake_valid;
+  output [TRK_W-1:0] wake_index;
+  output wake_err;
   // Errors
   output m_err_valid;
   output [LINE_ADDR_W-1:0] m_err_addr;
@@ -160,6 +188,11 @@ module zl2_evict #(
   reg inv_sent_reg[0:N-1];
   reg [BEATS_PER_LINE-1:0] sdat_beats_reg[0:N-1];
   reg [LINE_BITS-1:0] line_reg[0:N-1];
+  reg maint_reg[0:N-1];
+  reg drop_reg[0:N-1];
+  reg wake_reg[0:N-1];
+  reg [TRK_W-1:0] wake_index_reg[0:N-1];
+  reg bad_reg[0:N-1];
 
 
   // Frame of a victim from its tag and set
@@ -360,7 +393,7 @@ module zl2_evict #(
   wire write_bridge = line_bridge(write_addr);
   wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
 
-  wire [DATA_AUX_W-1:0] write_aux = {DATA_AUX_W{1'b0}};
+  wire [DATA_AUX_W-1:0] write_aux = {{(DATA_AUX_W - 1) {1'b0}}, maint_reg[write_index]};
   wire [RING_DATA_W-1:0] write_payload;
   wire write_last;
 
@@ -448,13 +481,22 @@ module zl2_evict #(
     end
   end
 
+  // An invalidate writes nothing, and a clean never writes a line that
+  // failed its ECC check, because that line stays in the cache poisoned.
+  reg [N-1:0] skip_write;
+  reg [N-1:0] acked_vec;
+  reg [N-1:0] ack_err_vec;
+
   always @(*) begin : releases
     integer i;
     integer p;
     release_vec = {N{1'b0}};
+    acked_vec = {N{1'b0}};
+    ack_err_vec = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
+      skip_write[i] = drop_reg[i] || (wake_reg[i] && bad_reg[i]);
       if (state_reg[i] == V_SNOOP && to_send_reg[i] == {NUM_CORES{1'b0}}
-          && pending_reg[i] == {NUM_CORES{1'b0}} && !dirty_reg[i]) begin
+          && pending_reg[i] == {NUM_CORES{1'b0}} && (!dirty_reg[i] || skip_write[i])) begin
         release_vec[i] = 1'b1;
       end
       if (state_reg[i] == V_ADDR && inv_none && inv_fifo_index == i[EV_W-1:0]) begin
@@ -464,12 +506,51 @@ module zl2_evict #(
         if (wr_ack_valid[p] && state_reg[i] == V_ACK
             && wb_owner_reg[wr_ack_bridge[p]] == i[EV_W-1:0]) begin
           release_vec[i] = 1'b1;
+          acked_vec[i] = 1'b1;
+          ack_err_vec[i] = wr_ack_err[p];
         end
       end
     end
   end
 
   assign release_now = release_vec;
+
+  // Maintenance report. One command runs at a time, so at most one entry
+  // carries the maintenance flag.
+  reg done_found;
+  reg done_written;
+  reg done_bad;
+  reg done_ack_err;
+  reg done_wake;
+  reg [TRK_W-1:0] done_wake_index;
+
+  always @(*) begin : maint_report
+    integer i;
+    done_found = 1'b0;
+    done_written = 1'b0;
+    done_bad = 1'b0;
+    done_ack_err = 1'b0;
+    done_wake = 1'b0;
+    done_wake_index = {TRK_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (release_vec[i] && maint_reg[i]) begin
+        done_found = 1'b1;
+        done_written = acked_vec[i] && !ack_err_vec[i];
+        done_bad = bad_reg[i];
+        done_ack_err = ack_err_vec[i];
+        done_wake = wake_reg[i];
+        done_wake_index = wake_index_reg[i];
+      end
+    end
+  end
+
+  assign maint_done_valid = done_found;
+  assign maint_done_written = done_written;
+  assign maint_done_cause = done_bad ? MAINT_CAUSE_DATA
+      : done_ack_err ? MAINT_CAUSE_AXI_WRITE : MAINT_CAUSE_NONE;
+  assign wake_valid = done_found && done_wake;
+  assign wake_index = done_wake_index;
+  assign wake_err = done_bad || done_ack_err;
 
   always @(posedge clk) begin : entry_updates
     integer i;
@@ -484,6 +565,10 @@ module zl2_evict #(
         pending_reg[i] <= {NUM_CORES{1'b0}};
         sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
         dirty_reg[i] <= 1'b0;
+        maint_reg[i] <= 1'b0;
+        drop_reg[i] <= 1'b0;
+        wake_reg[i] <= 1'b0;
+        bad_reg[i] <= 1'b0;
       end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         state_reg[i] <= V_ADDR;
         have_data_reg[i] <= 1'b0;
@@ -493,6 +578,10 @@ module zl2_evict #(
         pending_reg[i] <= {NUM_CORES{1'b0}};
         sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
         dirty_reg[i] <= alloc_dirty;
+        maint_reg[i] <= alloc_maint;
+        drop_reg[i] <= alloc_drop;
+        wake_reg[i] <= alloc_wake_valid;
+        bad_reg[i] <= 1'b0;
       end else begin
         if (release_vec[i]) begin
           state_reg[i] <= V_FREE;
@@ -509,6 +598,7 @@ module zl2_evict #(
 
         if (data_valid && data_index == i[EV_W-1:0]) begin
           have_data_reg[i] <= 1'b1;
+          bad_reg[i] <= data_bad && dirty_reg[i] && !drop_reg[i];
         end
         if (inv_issue && inv_pick == i[EV_W-1:0]) begin
           inv_sent_reg[i] <= 1'b1;
@@ -527,6 +617,7 @@ module zl2_evict #(
           end
           if (sdat_valid[p] && sdat_index[p*EV_W+:EV_W] == i[EV_W-1:0]) begin
             dirty_reg[i] <= 1'b1;
+            bad_reg[i] <= 1'b0;
             if (sdat_complete[i]) begin
               pending_reg[i][sdat_core[p*CORE_W+:CORE_IDX_W]] <= 1'b0;
             end
@@ -545,6 +636,7 @@ module zl2_evict #(
       if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         set_reg[i] <= alloc_set;
         tag_reg[i] <= alloc_tag;
+        wake_index_reg[i] <= alloc_wake_index;
       end
       if (alloc_valid && alloc_addr_valid && alloc_index == i[EV_W-1:0]) begin
         addr_reg[i] <= alloc_addr;

@@ -35,6 +35,8 @@ module zl2_tagdir #(
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
     lk_rsp_error,
+    lk_rsp_occupant,
+    lk_rsp_no_occupant,
     inv_valid,
     inv_ready,
     inv_cpn,
@@ -126,7 +128,22 @@ module zl2_tagdir #(
     eop_rsp_record_core,
     eop_rsp_record_txn,
     eop_rsp_line,
-    eop_rsp_flit
+    eop_rsp_flit,
+    maint_valid,
+    maint_code,
+    maint_found,
+    maint_poisoned,
+    maint_cause,
+    maint_addr,
+    maint_cpn,
+    maint_aux,
+    maint_way_valid,
+    maint_way_tag,
+    maint_occupant,
+    maint_no_occupant,
+    maint_ev_valid,
+    maint_ev_written,
+    maint_ev_cause
 );
 
   `include "zl2_defs.vh"
@@ -159,6 +176,8 @@ module zl2_tagdir #(
   input lk_rsp_stale;
   input [CPN_W-1:0] lk_rsp_fwd_cpn;
   input lk_rsp_error;
+  input [PAGE_W-1:0] lk_rsp_occupant;
+  input lk_rsp_no_occupant;
   output inv_valid;
   input inv_ready;
   output [CPN_W-1:0] inv_cpn;
@@ -257,6 +276,22 @@ module zl2_tagdir #(
   output [TXN_W-1:0] eop_rsp_record_txn;
   output [LINE_BITS-1:0] eop_rsp_line;
   output [CF_W-1:0] eop_rsp_flit;
+  // Maintenance outcomes of the pipeline and of the eviction buffer
+  output maint_valid;
+  output [1:0] maint_code;
+  output maint_found;
+  output maint_poisoned;
+  output [MAINT_CAUSE_W-1:0] maint_cause;
+  output [LINE_ADDR_W-1:0] maint_addr;
+  output [CPN_W-1:0] maint_cpn;
+  output [CTRL_AUX_W-1:0] maint_aux;
+  output maint_way_valid;
+  output [TAG_W-1:0] maint_way_tag;
+  output [PAGE_W-1:0] maint_occupant;
+  output maint_no_occupant;
+  output maint_ev_valid;
+  output maint_ev_written;
+  output [MAINT_CAUSE_W-1:0] maint_ev_cause;
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
@@ -292,7 +327,7 @@ module zl2_tagdir #(
   function automatic [BANK_W-1:0] ep_bank;
     input [EP_W-1:0] ep;
     reg [STOP_W-1:0] cluster;
-    reg [STOP_W:0] bank_wide;
+    reg [  STOP_W:0] bank_wide;
     begin
       cluster = ep_cluster(ep);
       bank_wide = {cluster, ep[PORT_W-1:0] == PORT_BANK_ODD};
@@ -308,6 +343,7 @@ module zl2_tagdir #(
   reg [1:0] ev_ack_valid;
   reg [1:0] wr_ack_valid;
   reg [1:0] wr_ack_bridge;
+  reg [1:0] wr_ack_err;
   reg [1:0] snp_credit_valid;
   reg [CLUSTER_W-1:0] snp_credit_cluster[0:1];
   reg [1:0] req_credit_valid;
@@ -319,8 +355,8 @@ module zl2_tagdir #(
   always @(*) begin : decode_responses
     integer p;
     for (p = 0; p < 2; p = p + 1) begin : decode_ctrl
-      reg [CF_W-1:0] flit;
-      reg [OP_W-1:0] op;
+      reg [  CF_W-1:0] flit;
+      reg [  OP_W-1:0] op;
       // verilator lint_off UNUSEDSIGNAL
       reg [STOP_W-1:0] cluster_wide;
       // verilator lint_on UNUSEDSIGNAL
@@ -336,6 +372,7 @@ module zl2_tagdir #(
       ev_ack_valid[p] = s_ctrl_valid[p] && op == OP_SNP_ACK && flit[CF_TXN_LSB+SNOOP_KIND_BIT];
       wr_ack_valid[p] = s_ctrl_valid[p] && op == OP_WR_ACK;
       wr_ack_bridge[p] = flit[CF_SRC_LSB+PORT_W+:STOP_W] != 4'd0;
+      wr_ack_err[p] = flit[CF_AUX_LSB+2];
       snp_credit_valid[p] = s_ctrl_valid[p] && op == OP_CREDIT
           && flit[CF_AUX_LSB+AUX_CREDIT_LSB+:CREDIT_CLASS_W] == CREDIT_SNP;
       snp_credit_cluster[p] = cluster_wide[CLUSTER_W-1:0];
@@ -388,7 +425,7 @@ module zl2_tagdir #(
   always @(*) begin : route_data
     integer p;
     for (p = 0; p < 2; p = p + 1) begin : route_data
-      reg [OP_W-1:0] op;
+      reg [  OP_W-1:0] op;
       reg [BANK_W-1:0] src_bank;
       op = dat_op[p*OP_W+:OP_W];
       src_bank = dat_src_bank[p*BANK_W+:BANK_W];
@@ -572,6 +609,9 @@ module zl2_tagdir #(
   wire [TRACKER_ENTRIES-1:0] trk_busy;
   wire [TRACKER_ENTRIES-1:0] trk_reserved;
   // verilator lint_on UNUSEDSIGNAL
+  wire trk_wake_valid;
+  wire [TRK_W-1:0] trk_wake_index;
+  wire trk_wake_err;
 
   zl2_tracker #(
       .NUM_BANKS(NUM_BANKS),
@@ -650,7 +690,10 @@ module zl2_tagdir #(
       .busy(trk_busy),
       .reserved(trk_reserved),
       .lock_frame(lock_frame),
-      .lock_busy(trk_frame_busy)
+      .lock_busy(trk_frame_busy),
+      .wake_valid(trk_wake_valid),
+      .wake_index(trk_wake_index),
+      .wake_err(trk_wake_err)
   );
 
   assign tracker_retire = trk_retire;
@@ -674,9 +717,14 @@ module zl2_tagdir #(
   wire ev_alloc_dirty;
   wire ev_alloc_addr_valid;
   wire [LINE_ADDR_W-1:0] ev_alloc_addr;
+  wire ev_alloc_maint;
+  wire ev_alloc_drop;
+  wire ev_alloc_wake_valid;
+  wire [TRK_W-1:0] ev_alloc_wake_index;
   wire ev_data_valid;
   wire [EV_W-1:0] ev_data_index;
   wire [LINE_BITS-1:0] ev_data_line;
+  wire ev_data_bad;
   wire ev_dat_valid;
   wire ev_dat_ready;
   wire [DF_W-1:0] ev_dat_flit;
@@ -714,9 +762,14 @@ module zl2_tagdir #(
       .alloc_dirty(ev_alloc_dirty),
       .alloc_addr_valid(ev_alloc_addr_valid),
       .alloc_addr(ev_alloc_addr),
+      .alloc_maint(ev_alloc_maint),
+      .alloc_drop(ev_alloc_drop),
+      .alloc_wake_valid(ev_alloc_wake_valid),
+      .alloc_wake_index(ev_alloc_wake_index),
       .data_valid(ev_data_valid),
       .data_index(ev_data_index),
       .data_line(ev_data_line),
+      .data_bad(ev_data_bad),
       .inv_valid(inv_valid),
       .inv_ready(inv_ready),
       .inv_cpn(inv_cpn),
@@ -743,6 +796,13 @@ module zl2_tagdir #(
       .m_dat_flit(ev_dat_flit),
       .wr_ack_valid(wr_ack_valid),
       .wr_ack_bridge(wr_ack_bridge),
+      .wr_ack_err(wr_ack_err),
+      .maint_done_valid(maint_ev_valid),
+      .maint_done_written(maint_ev_written),
+      .maint_done_cause(maint_ev_cause),
+      .wake_valid(trk_wake_valid),
+      .wake_index(trk_wake_index),
+      .wake_err(trk_wake_err),
       .m_err_valid(ev_err_valid),
       .m_err_addr(ev_err_addr),
       .release_now(evict_release),
@@ -917,9 +977,14 @@ module zl2_tagdir #(
       .ev_alloc_dirty(ev_alloc_dirty),
       .ev_alloc_addr_valid(ev_alloc_addr_valid),
       .ev_alloc_addr(ev_alloc_addr),
+      .ev_alloc_maint(ev_alloc_maint),
+      .ev_alloc_drop(ev_alloc_drop),
+      .ev_alloc_wake_valid(ev_alloc_wake_valid),
+      .ev_alloc_wake_index(ev_alloc_wake_index),
       .ev_data_valid(ev_data_valid),
       .ev_data_index(ev_data_index),
       .ev_data_line(ev_data_line),
+      .ev_data_bad(ev_data_bad),
       .fill_op_valid(fill_op_valid),
       .fill_op_index(fill_op_index),
       .fill_op_merged(fill_op_merged),
@@ -954,6 +1019,8 @@ module zl2_tagdir #(
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
+      .lk_rsp_occupant(lk_rsp_occupant),
+      .lk_rsp_no_occupant(lk_rsp_no_occupant),
       .rd_valid(rd_valid),
       .rd_set(rd_set),
       .rd_way(rd_way),
@@ -1034,7 +1101,19 @@ module zl2_tagdir #(
       .eop_rsp_record_core(eop_rsp_record_core),
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
-      .eop_rsp_flit(eop_rsp_flit)
+      .eop_rsp_flit(eop_rsp_flit),
+      .maint_valid(maint_valid),
+      .maint_code(maint_code),
+      .maint_found(maint_found),
+      .maint_poisoned(maint_poisoned),
+      .maint_cause(maint_cause),
+      .maint_addr(maint_addr),
+      .maint_cpn(maint_cpn),
+      .maint_aux(maint_aux),
+      .maint_way_valid(maint_way_valid),
+      .maint_way_tag(maint_way_tag),
+      .maint_occupant(maint_occupant),
+      .maint_no_occupant(maint_no_occupant)
   );
 
   // Lines of a locked frame still in flight

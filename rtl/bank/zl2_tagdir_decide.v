@@ -97,7 +97,16 @@ module zl2_tagdir_decide #(
     dec_access,
     dec_access_hit,
     dec_ecc_done,
-    dec_ecc_retry
+    dec_ecc_retry,
+    dec_maint,
+    dec_maint_code,
+    dec_maint_found,
+    dec_maint_poisoned,
+    dec_maint_cause,
+    dec_maint_copy,
+    dec_maint_drop,
+    dec_maint_way_valid,
+    dec_maint_way_tag
 );
 
   `include "zl2_defs.vh"
@@ -139,6 +148,19 @@ module zl2_tagdir_decide #(
   localparam [TRK_STATE_W-1:0] T_WB_WAIT = 4'd4;
   localparam [TRK_STATE_W-1:0] T_ACK_WAIT = 4'd6;
   localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
+  localparam [TRK_STATE_W-1:0] T_MAINT = 4'd10;
+
+  // Maintenance flits carry the operation in aux[1:0], and a command by set
+  // and way marks itself in the bits above
+  localparam MAINT_AUX_SETWAY = 2;
+  localparam MAINT_AUX_PROBE = 3;
+  localparam MAINT_AUX_WAY_LSB = 4;
+
+  // Maintenance outcomes
+  localparam [1:0] MC_DONE = 2'd0;
+  localparam [1:0] MC_EVICT = 2'd1;
+  localparam [1:0] MC_PROBE = 2'd2;
+  localparam [1:0] MC_REPASS = 2'd3;
 
   // Fill outcomes
   localparam [1:0] RES_REPLAY = 2'd0;
@@ -239,11 +261,21 @@ module zl2_tagdir_decide #(
   output dec_access_hit;
   output dec_ecc_done;
   output dec_ecc_retry;
+  // Maintenance outcome, registered by the pipeline
+  output dec_maint;
+  output [1:0] dec_maint_code;
+  output dec_maint_found;
+  output dec_maint_poisoned;
+  output [MAINT_CAUSE_W-1:0] dec_maint_cause;
+  output dec_maint_copy;
+  output dec_maint_drop;
+  output dec_maint_way_valid;
+  output [TAG_W-1:0] dec_maint_way_tag;
 
   localparam integer OWN_CLUSTER_I = BANK_ID / 2;
   wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
   wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
-  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+  wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
   wire [CORE_W-2:0] own_cluster = OWN_CLUSTER_I[CORE_W-2:0];
 
   // Cluster of a core, from all but its lowest bit
@@ -349,6 +381,22 @@ module zl2_tagdir_decide #(
   reg dec_ecc_retry;
   reg plru_touch;
   reg [WAY_W-1:0] plru_touch_way;
+  reg dec_maint;
+  reg [1:0] dec_maint_code;
+  reg dec_maint_found;
+  reg dec_maint_poisoned;
+  reg [MAINT_CAUSE_W-1:0] dec_maint_cause;
+  reg dec_maint_copy;
+  reg dec_maint_drop;
+
+  // Maintenance command fields
+  wire is_maint = c_op_reg == OP_MAINT;
+  wire [MAINT_OP_W-1:0] maint_op = c_aux_reg[MAINT_OP_W-1:0];
+  wire maint_setway = c_aux_reg[MAINT_AUX_SETWAY];
+  wire maint_probe = c_aux_reg[MAINT_AUX_PROBE];
+  wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
+  assign dec_maint_way_valid = c_word[maint_way*ENTRY_W+E_VALID];
+  assign dec_maint_way_tag = c_word[maint_way*ENTRY_W+E_TAG_LSB+:TAG_W];
 
   // A fill is taken only by the pending-miss record of its first requester
   wire record_matches = trk_look_match && trk_look_miss_record && trk_look_core == c_core_reg
@@ -482,6 +530,95 @@ module zl2_tagdir_decide #(
     end
   endtask
 
+  // Maintenance command. It finishes here, leaves its line to the eviction
+  // buffer, or snoops an owner down and then runs again from the local slot.
+  // Whatever waits keeps its slot and commits nothing.
+  task serve_maint;
+    begin
+      dec_maint = 1'b1;
+      if (maint_probe) begin
+        dec_maint_code = MC_PROBE;
+        dec_maint_cause = set_bad ? MAINT_CAUSE_TAG_PARITY
+            : lk_rsp_error ? MAINT_CAUSE_REMAP_PARITY : MAINT_CAUSE_NONE;
+      end else if (lk_rsp_error) begin
+        dec_maint_cause = MAINT_CAUSE_REMAP_PARITY;
+      end else if (stale && !maint_setway) begin
+        dec_maint = 1'b0;
+        if (fwd_push_ready) begin
+          dec_fwd = 1'b1;
+        end else begin
+          dec_action = A_READY;
+        end
+      end else if (stale) begin
+        dec_maint_found = 1'b0;
+      end else if (lock_hit) begin
+        dec_maint = 1'b0;
+        if (park_ready) begin
+          dec_park = 1'b1;
+        end else begin
+          dec_action = A_READY;
+        end
+      end else if (set_bad) begin
+        dec_maint_cause = MAINT_CAUSE_TAG_PARITY;
+      end else if (trk_look_match) begin
+        dec_maint = 1'b0;
+        dec_action = A_WAIT_LINE;
+        dec_wait = trk_look_index;
+      end else if (ev_look_match && ev_look_held) begin
+        dec_maint_cause = MAINT_CAUSE_REMAP_PARITY;
+      end else if (ev_look_match) begin
+        dec_maint = 1'b0;
+        dec_action = A_WAIT_EVICT;
+        dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
+      end else if (hit) begin
+        dec_maint_found = 1'b1;
+        dec_maint_poisoned = line_poison;
+        if (maint_op == MAINT_CLEAN) begin
+          if (line_poison || (!line_owner && !line_dirty)) begin
+            dec_maint_code = MC_DONE;
+          end else if (!trk_free_valid) begin
+            dec_maint = 1'b0;
+            dec_action = A_WAIT_ANY;
+          end else if (line_owner) begin
+            dec_maint_code = MC_REPASS;
+            dec_trk = 1'b1;
+            dec_trk_index = trk_free_index;
+            dec_trk_state = T_SNOOP;
+            dec_snoop_mask = line_sharers;
+            dec_snoop_down = 1'b1;
+            dec_grant = STATE_S;
+            dec_entry_write = 1'b1;
+            dec_entry[E_OWNER] = 1'b0;
+          end else if (!ev_free_valid) begin
+            dec_maint = 1'b0;
+            dec_action = A_READY;
+          end else begin
+            // The line stays dirty under a tracker entry until its write is
+            // acknowledged, so a bad read can still poison it
+            dec_maint_code = MC_EVICT;
+            dec_maint_copy = 1'b1;
+            dec_victim = 1'b1;
+            dec_data_read = 1'b1;
+            dec_trk = 1'b1;
+            dec_trk_index = trk_free_index;
+            dec_trk_state = T_MAINT;
+            dec_grant = STATE_I;
+          end
+        end else if (!ev_free_valid) begin
+          dec_maint = 1'b0;
+          dec_action = A_READY;
+        end else begin
+          dec_maint_code = MC_EVICT;
+          dec_maint_drop = maint_op == MAINT_INVALIDATE;
+          dec_victim = 1'b1;
+          dec_data_read = 1'b1;
+          dec_entry_write = 1'b1;
+          dec_entry = {ENTRY_W{1'b0}};
+        end
+      end
+    end
+  endtask
+
   always @(*) begin
     dec_tag_write = 1'b0;
     dec_entry = line_entry;
@@ -522,11 +659,20 @@ module zl2_tagdir_decide #(
     dec_ecc_retry = 1'b0;
     plru_touch = 1'b0;
     plru_touch_way = hit_way;
+    dec_maint = 1'b0;
+    dec_maint_code = MC_DONE;
+    dec_maint_found = 1'b0;
+    dec_maint_poisoned = 1'b0;
+    dec_maint_cause = MAINT_CAUSE_NONE;
+    dec_maint_copy = 1'b0;
+    dec_maint_drop = 1'b0;
 
     if (c_valid_reg) begin
       case (c_kind_reg)
         K_REQ: begin
-          if (c_op_reg == OP_REMAP_LOOKUP) begin
+          if (is_maint) begin
+            serve_maint();
+          end else if (c_op_reg == OP_REMAP_LOOKUP) begin
             dec_rsp = 1'b1;
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_REMAP_FILL, c_core_reg, c_txn_reg,
                                      c_addr_reg, lk_rsp_fwd_cpn,
@@ -656,31 +802,46 @@ module zl2_tagdir_decide #(
 
         K_COMPLETE: begin
           dec_trk = 1'b1;
-          dec_entry_way = c_way_reg;
-          dec_trk_state = T_ACK_WAIT;
-          dec_grant = c_grant_reg;
-          if (c_flag_reg) begin
+          if (is_maint) begin
+            // Owner snooped down for a clean, dirty data kept here, or the
+            // clean's write acknowledged, which leaves the line clean
+            dec_trk_state = T_FREE;
             dec_entry_write = 1'b1;
-            dec_entry[E_DIRTY] = 1'b1;
-            dec_entry[E_POISON] = 1'b0;
-            dec_data_write = 1'b1;
-            dec_from_land = 1'b1;
-          end
-          if (c_op_reg == OP_UPGRADE) begin
-            dec_rsp = 1'b1;
-            dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
-                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+            if (c_flag_reg) begin
+              dec_entry[E_DIRTY] = 1'b1;
+              dec_entry[E_POISON] = 1'b0;
+              dec_data_write = 1'b1;
+              dec_from_land = 1'b1;
+            end else if (c_grant_reg == STATE_I && !c_err_reg) begin
+              dec_entry[E_DIRTY] = 1'b0;
+            end
           end else begin
-            dec_respond_data = 1'b1;
-            dec_data_read = !c_flag_reg;
-          end
-          if (dec_rsp && !rsp_push_ready) begin
-            dec_trk_state = T_DONE;
-            dec_entry_write = 1'b0;
-            dec_data_write = 1'b0;
-            dec_data_read = 1'b0;
-            dec_respond_data = 1'b0;
-            dec_rsp = 1'b0;
+            dec_entry_way = c_way_reg;
+            dec_trk_state = T_ACK_WAIT;
+            dec_grant = c_grant_reg;
+            if (c_flag_reg) begin
+              dec_entry_write = 1'b1;
+              dec_entry[E_DIRTY] = 1'b1;
+              dec_entry[E_POISON] = 1'b0;
+              dec_data_write = 1'b1;
+              dec_from_land = 1'b1;
+            end
+            if (c_op_reg == OP_UPGRADE) begin
+              dec_rsp = 1'b1;
+              dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
+                                     c_addr_reg, c_cpn_reg, {CTRL_AUX_W{1'b0}});
+            end else begin
+              dec_respond_data = 1'b1;
+              dec_data_read = !c_flag_reg;
+            end
+            if (dec_rsp && !rsp_push_ready) begin
+              dec_trk_state = T_DONE;
+              dec_entry_write = 1'b0;
+              dec_data_write = 1'b0;
+              dec_data_read = 1'b0;
+              dec_respond_data = 1'b0;
+              dec_rsp = 1'b0;
+            end
           end
         end
 

@@ -91,9 +91,14 @@ module zl2_tagdir_pipe #(
     ev_alloc_dirty,
     ev_alloc_addr_valid,
     ev_alloc_addr,
+    ev_alloc_maint,
+    ev_alloc_drop,
+    ev_alloc_wake_valid,
+    ev_alloc_wake_index,
     ev_data_valid,
     ev_data_index,
     ev_data_line,
+    ev_data_bad,
     fill_op_valid,
     fill_op_index,
     fill_op_merged,
@@ -128,6 +133,8 @@ module zl2_tagdir_pipe #(
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
     lk_rsp_error,
+    lk_rsp_occupant,
+    lk_rsp_no_occupant,
     rd_valid,
     rd_set,
     rd_way,
@@ -208,7 +215,19 @@ module zl2_tagdir_pipe #(
     eop_rsp_record_core,
     eop_rsp_record_txn,
     eop_rsp_line,
-    eop_rsp_flit
+    eop_rsp_flit,
+    maint_valid,
+    maint_code,
+    maint_found,
+    maint_poisoned,
+    maint_cause,
+    maint_addr,
+    maint_cpn,
+    maint_aux,
+    maint_way_valid,
+    maint_way_tag,
+    maint_occupant,
+    maint_no_occupant
 );
 
   `include "zl2_defs.vh"
@@ -304,9 +323,14 @@ module zl2_tagdir_pipe #(
   output ev_alloc_dirty;
   output ev_alloc_addr_valid;
   output [LINE_ADDR_W-1:0] ev_alloc_addr;
+  output ev_alloc_maint;
+  output ev_alloc_drop;
+  output ev_alloc_wake_valid;
+  output [TRK_W-1:0] ev_alloc_wake_index;
   output ev_data_valid;
   output [EV_W-1:0] ev_data_index;
   output [LINE_BITS-1:0] ev_data_line;
+  output ev_data_bad;
   // Fill buffer passes
   input fill_op_valid;
   input [FILL_IDX_W-1:0] fill_op_index;
@@ -348,6 +372,8 @@ module zl2_tagdir_pipe #(
   input lk_rsp_stale;
   input [CPN_W-1:0] lk_rsp_fwd_cpn;
   input lk_rsp_error;
+  input [PAGE_W-1:0] lk_rsp_occupant;
+  input lk_rsp_no_occupant;
   // Data array
   output rd_valid;
   output [SET_W-1:0] rd_set;
@@ -436,6 +462,19 @@ module zl2_tagdir_pipe #(
   output [TXN_W-1:0] eop_rsp_record_txn;
   output [LINE_BITS-1:0] eop_rsp_line;
   output [CF_W-1:0] eop_rsp_flit;
+  // Maintenance outcome of an operation that left stage C
+  output maint_valid;
+  output [1:0] maint_code;
+  output maint_found;
+  output maint_poisoned;
+  output [MAINT_CAUSE_W-1:0] maint_cause;
+  output [LINE_ADDR_W-1:0] maint_addr;
+  output [CPN_W-1:0] maint_cpn;
+  output [CTRL_AUX_W-1:0] maint_aux;
+  output maint_way_valid;
+  output [TAG_W-1:0] maint_way_tag;
+  output [PAGE_W-1:0] maint_occupant;
+  output maint_no_occupant;
 
   localparam SRC_W = 6;
 
@@ -848,6 +887,15 @@ module zl2_tagdir_pipe #(
   wire dec_access_hit;
   wire dec_ecc_done;
   wire dec_ecc_retry;
+  wire dec_maint;
+  wire [1:0] dec_maint_code;
+  wire dec_maint_found;
+  wire dec_maint_poisoned;
+  wire [MAINT_CAUSE_W-1:0] dec_maint_cause;
+  wire dec_maint_copy;
+  wire dec_maint_drop;
+  wire dec_maint_way_valid;
+  wire [TAG_W-1:0] dec_maint_way_tag;
 
   zl2_tagdir_decide #(
       .NUM_BANKS(NUM_BANKS),
@@ -943,7 +991,16 @@ module zl2_tagdir_pipe #(
       .dec_access(dec_access),
       .dec_access_hit(dec_access_hit),
       .dec_ecc_done(dec_ecc_done),
-      .dec_ecc_retry(dec_ecc_retry)
+      .dec_ecc_retry(dec_ecc_retry),
+      .dec_maint(dec_maint),
+      .dec_maint_code(dec_maint_code),
+      .dec_maint_found(dec_maint_found),
+      .dec_maint_poisoned(dec_maint_poisoned),
+      .dec_maint_cause(dec_maint_cause),
+      .dec_maint_copy(dec_maint_copy),
+      .dec_maint_drop(dec_maint_drop),
+      .dec_maint_way_valid(dec_maint_way_valid),
+      .dec_maint_way_tag(dec_maint_way_tag)
   );
 
   // Set word to write back
@@ -1010,7 +1067,7 @@ module zl2_tagdir_pipe #(
 
   // Requests to a locked frame park, and reserved ways of the set are skipped
   wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
-  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+  wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   assign lock_hit = (lock_valid[0] && c_cpn_reg == lock_frame[0+:CPN_W])
       || (lock_valid[1] && c_cpn_reg == lock_frame[CPN_W+:CPN_W]);
@@ -1045,10 +1102,15 @@ module zl2_tagdir_pipe #(
   assign ev_alloc_set = c_set;
   wire [ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
   assign ev_alloc_tag = c_engine ? eng_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
-  assign ev_alloc_sharers = c_engine ? eng_ev_sharers : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
+  assign ev_alloc_sharers = c_engine ? eng_ev_sharers
+      : dec_maint_copy ? {NUM_CORES{1'b0}} : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
   assign ev_alloc_dirty = c_engine ? eng_ev_dirty : leaving_entry[E_DIRTY];
-  assign ev_alloc_addr_valid = c_engine && eng_ev_addr_valid;
+  assign ev_alloc_addr_valid = (c_engine && eng_ev_addr_valid) || dec_maint;
   assign ev_alloc_addr = c_addr_reg;
+  assign ev_alloc_maint = dec_maint;
+  assign ev_alloc_drop = dec_maint_drop;
+  assign ev_alloc_wake_valid = dec_maint_copy;
+  assign ev_alloc_wake_index = dec_trk_index;
 
   assign fwd_push_valid = go && dec_fwd && !dec_home;
   assign fwd_push_flit = dec_fwd_flit;
@@ -1084,9 +1146,11 @@ module zl2_tagdir_pipe #(
   // engine eviction hands its own line to the eviction buffer.
   wire [LINE_BITS-1:0] land_wr_data;
   wire [LINE_BITS-1:0] read_ev_line;
+  wire read_ev_bad;
 
   assign wr_data = eng_d_write ? eng_d_line : land_wr_data;
   assign ev_data_line = eng_f_line_valid ? eng_f_line : read_ev_line;
+  assign ev_data_bad = !eng_f_line_valid && read_ev_bad;
 
   zl2_tagdir_readout #(
       .NUM_BANKS(NUM_BANKS),
@@ -1110,7 +1174,7 @@ module zl2_tagdir_pipe #(
       .c_cpn(c_cpn_reg),
       .c_grant(dec_grant),
       .c_err(dec_err),
-      .c_check_ecc(dec_data_read && !dec_victim),
+      .c_check_ecc(dec_data_read && (!dec_victim || dec_maint_copy)),
       .c_dirty(line_entry[E_DIRTY]),
       .c_tracker(dec_trk_index),
       .c_link(dec_link_valid),
@@ -1143,6 +1207,7 @@ module zl2_tagdir_pipe #(
       .ev_data_valid(ev_data_valid),
       .ev_data_index(ev_data_index),
       .ev_data_line(read_ev_line),
+      .ev_data_bad(read_ev_bad),
       .f_err_valid(f_err_valid),
       .f_err_addr(f_err_addr)
   );
@@ -1269,6 +1334,52 @@ module zl2_tagdir_pipe #(
   assign acc_core = c_core_reg;
   assign acc_hit = dec_access_hit;
   assign event_parity = parity_new;
+
+  // Maintenance outcome, registered for the bank's maintenance unit
+  reg maint_valid_reg;
+  reg [1:0] maint_code_reg;
+  reg maint_found_reg;
+  reg maint_poisoned_reg;
+  reg [MAINT_CAUSE_W-1:0] maint_cause_reg;
+  reg [LINE_ADDR_W-1:0] maint_addr_reg;
+  reg [CPN_W-1:0] maint_cpn_reg;
+  reg [CTRL_AUX_W-1:0] maint_aux_reg;
+  reg maint_way_valid_reg;
+  reg [TAG_W-1:0] maint_way_tag_reg;
+  reg [PAGE_W-1:0] maint_occupant_reg;
+  reg maint_no_occupant_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maint_valid_reg <= 1'b0;
+    end else begin
+      maint_valid_reg <= go && dec_maint;
+    end
+    maint_code_reg <= dec_maint_code;
+    maint_found_reg <= dec_maint_found;
+    maint_poisoned_reg <= dec_maint_poisoned;
+    maint_cause_reg <= dec_maint_cause;
+    maint_addr_reg <= c_addr_reg;
+    maint_cpn_reg <= c_cpn_reg;
+    maint_aux_reg <= c_aux_reg;
+    maint_way_valid_reg <= dec_maint_way_valid;
+    maint_way_tag_reg <= dec_maint_way_tag;
+    maint_occupant_reg <= lk_rsp_occupant;
+    maint_no_occupant_reg <= lk_rsp_no_occupant;
+  end
+
+  assign maint_valid = maint_valid_reg;
+  assign maint_code = maint_code_reg;
+  assign maint_found = maint_found_reg;
+  assign maint_poisoned = maint_poisoned_reg;
+  assign maint_cause = maint_cause_reg;
+  assign maint_addr = maint_addr_reg;
+  assign maint_cpn = maint_cpn_reg;
+  assign maint_aux = maint_aux_reg;
+  assign maint_way_valid = maint_way_valid_reg;
+  assign maint_way_tag = maint_way_tag_reg;
+  assign maint_occupant = maint_occupant_reg;
+  assign maint_no_occupant = maint_no_occupant_reg;
 
   assign err_valid = event_parity || f_err_valid;
   assign err_cause = event_parity ? 4'd1 : 4'd0;

@@ -58,6 +58,7 @@ module zl2_tagdir_readout #(
     ev_data_valid,
     ev_data_index,
     ev_data_line,
+    ev_data_bad,
     f_err_valid,
     f_err_addr
 );
@@ -122,6 +123,7 @@ module zl2_tagdir_readout #(
   output ev_data_valid;
   output [EV_W-1:0] ev_data_index;
   output [LINE_BITS-1:0] ev_data_line;
+  output ev_data_bad;
   output f_err_valid;
   output [LINE_ADDR_W-1:0] f_err_addr;
 
@@ -339,6 +341,7 @@ module zl2_tagdir_readout #(
   assign ev_data_valid = f_valid_reg && f_victim_reg;
   assign ev_data_index = f_victim_index_reg;
   assign ev_data_line = rd_rsp_data;
+  assign ev_data_bad = rd_rsp_uncorrectable;
 
   assign d_data = d_valid_reg && d_data_reg;
   assign e_data = e_valid_reg && e_data_reg;

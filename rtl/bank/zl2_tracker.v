@@ -80,7 +80,10 @@ module zl2_tracker #(
     busy,
     reserved,
     lock_frame,
-    lock_busy
+    lock_busy,
+    wake_valid,
+    wake_index,
+    wake_err
 );
 
   `include "zl2_defs.vh"
@@ -170,6 +173,10 @@ module zl2_tracker #(
   output [TRACKER_ENTRIES-1:0] reserved;
   input [2*CPN_W-1:0] lock_frame;
   output [1:0] lock_busy;
+  // A maintenance write of this entry's line has finished
+  input wake_valid;
+  input [TRK_W-1:0] wake_index;
+  input wake_err;
 
 
   localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
@@ -182,6 +189,7 @@ module zl2_tracker #(
   localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
   localparam [TRK_STATE_W-1:0] T_PASS = 4'd8;
   localparam [TRK_STATE_W-1:0] T_RESV = 4'd9;
+  localparam [TRK_STATE_W-1:0] T_MAINT = 4'd10;
 
   localparam CORE_IDX_W = $clog2(NUM_CORES);
   localparam N = TRACKER_ENTRIES;
@@ -289,8 +297,7 @@ module zl2_tracker #(
     lock_busy_vec = 2'b00;
     for (f = 0; f < 2; f = f + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        if (line_vec[i] && state_reg[i] != T_MISS
-            && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
+        if (line_vec[i] && state_reg[i] != T_MISS && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
           lock_busy_vec[f] = 1'b1;
         end
       end
@@ -397,7 +404,7 @@ module zl2_tracker #(
       .grant(snoop_grant_vec)
   );
 
-  reg [TRK_W-1:0] snoop_pick;
+  reg [ TRK_W-1:0] snoop_pick;
   reg [CORE_W-1:0] snoop_core_pick;
 
   always @(*) begin : snoop_pick_index
@@ -474,6 +481,10 @@ module zl2_tracker #(
         state_next[i] = T_DONE;
       end
 
+      if (wake_valid && wake_index == i[TRK_W-1:0] && state_reg[i] == T_MAINT) begin
+        state_next[i] = T_DONE;
+      end
+
       if (op_take && op_pick == i[TRK_W-1:0]) begin
         state_next[i] = T_PASS;
       end
@@ -529,6 +540,10 @@ module zl2_tracker #(
         op_reg[i] <= cmd_op;
         grant_reg[i] <= cmd_grant;
         err_reg[i] <= cmd_err;
+      end else if (wake_valid && wake_index == i[TRK_W-1:0]) begin
+        err_reg[i] <= wake_err;
+      end
+      if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
         down_reg[i] <= cmd_snoop_down;
         link_fill_reg[i] <= cmd_link_fill;
       end

@@ -14,6 +14,7 @@ SOURCES = file_list("common.f") + file_list("bank.f") + [
     ROOT / "dv" / "sva" / "zl2_park_checker.sv",
     ROOT / "dv" / "sva" / "zl2_mig_xfer_checker.sv",
     ROOT / "dv" / "sva" / "zl2_bank_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_maint_checker.sv",
 ]
 
 BUILDS = {
@@ -22,7 +23,7 @@ BUILDS = {
 }
 
 
-def run_bank(build, testcase=None, seed=1):
+def run_bank(build, testcase=None, seed=1, module="zl2_bank_tb"):
     parameters = dict(BUILDS[build])
     parameters["REMAP_ENTRIES"] = min(1024, parameters["BANK_BYTES"] // 512)
     env = {f"ZL2_{name}": str(value) for name, value in parameters.items()}
@@ -31,7 +32,7 @@ def run_bank(build, testcase=None, seed=1):
         name=f"zl2_bank_{build}",
         toplevel="zl2_bank",
         sources=SOURCES,
-        test_module="zl2_bank_tb",
+        test_module=module,
         test_dir=HERE,
         parameters=parameters,
         testcase=testcase,
@@ -48,3 +49,11 @@ def test_zl2_bank_half_ring_small():
     run_bank("4x64k_256", testcase=["random_traffic", "upgrades_and_writebacks", "reset_mid_traffic",
                                     "fill_credit_deadlock", "ecc_errors", "ecc_error_with_dirty_owner",
                                     "tag_parity"])
+
+
+def test_zl2_bank_maint():
+    run_bank("16x128k_512", module="zl2_bank_maint_tb")
+
+
+def test_zl2_bank_maint_small():
+    run_bank("4x64k_256", module="zl2_bank_maint_tb")

@@ -241,6 +241,7 @@ class Agent:
         previous = bench.model.snoop(core, operation, line)
         bench.snoops += 1
         bench.snooped.append(line)
+        bench.snoop_log.append((core, fields["op"], line))
         if fields["txn"] & 0x10:
             bench.evict_snoops += 1
         delay = bench.rng.randint(*bench.knobs.snoop_delay)
@@ -502,10 +503,17 @@ class Bridges:
             return
         check(self.outstanding[bridge] == 0, f"second write to bridge {bridge} without its WR_ACK")
         self.outstanding[bridge] += 1
-        bench.model.axi_write_address(line)
-        bench.model.axi_write(line, data)
+        # A maintenance write (aux[0]) of a clean leaves the L1 copies in place,
+        # and a poisoned line is written as it is
+        maint_write = bool(fields["aux"] & 1)
+        bench.write_log.append((line, data, maint_write, dict(bench.model.holders(line))))
+        if not maint_write:
+            bench.model.axi_write_address(line)
+        if line not in bench.raw_write_lines:
+            bench.model.axi_write(line, data)
         bench.memory[line] = data
-        bench.model.axi_write_response(line)
+        if not maint_write:
+            bench.model.axi_write_response(line)
         self.writes += 1
         self.held.append((bridge, fields))
 
@@ -545,9 +553,11 @@ class Bridges:
     def ack(self, bridge, fields):
         bench = self.bench
         self.outstanding[bridge] -= 1
+        error = fields["addr"] in bench.write_error_lines
         bench.to_bank_ctrl(bench.flits.ctrl(lane=LANE_RSP, dst=bench.bank_ep,
                                             src=bench.flits.bridge_ep(bridge), op=OP_WR_ACK,
-                                            txn=fields["txn"], addr=fields["addr"]))
+                                            txn=fields["txn"], addr=fields["addr"],
+                                            aux=int(error) << AUX_ERR_BIT))
 
 
 class BankBench:
@@ -584,6 +594,12 @@ class BankBench:
         self.lost_upgrades = 0
         self.evict_snoops = 0
         self.snooped = []
+        self.snoop_log = []
+        self.write_log = []
+        self.raw_write_lines = set()
+        self.write_error_lines = set()
+        self.other_bank_flits = []
+        self.allow_other_banks = False
         self.accesses = []
         self.snoops = 0
         self.snoop_data = 0
@@ -689,7 +705,8 @@ class BankBench:
         # never gets its permit, and no pin or page query arrives
         for name in ("arb_rsp_valid", "arb_rsp_ok", "load_vector", "prox_rsp_valid", "prox_rsp_entry",
                      "s_pin_valid", "s_pin_unpin", "s_pin_page", "s_pin_bank", "s_query_valid",
-                     "s_query_page"):
+                     "s_query_page", "s_maint_valid", "s_maint_op", "s_maint_setway", "s_maint_addr",
+                     "s_maint_set", "s_maint_way"):
             getattr(dut, name).value = 0
 
     def check_reset_outputs(self):
@@ -807,6 +824,9 @@ class BankBench:
             check(fields["lane"] == expected, f"{lane} flit with lane field {fields['lane']}")
         check(fields["src"] == self.bank_ep, f"{lane} flit with source {fields['src']}")
         kind, index = flits.endpoint(fields["dst"])
+        if kind == "bank" and index != self.bank and self.allow_other_banks:
+            self.other_bank_flits.append((lane, fields))
+            return
         if kind == "bank":
             # The stop's bypass hands the bank its own flits, so its own MSHR serves the misses
             check(index == self.bank, f"flit to bank {index}: {fields}")

@@ -1,0 +1,420 @@
+"""Maintenance commands at one bank: expected outcomes from a model of each line's state."""
+
+import os
+
+import cocotb
+
+from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, WRITEBACK
+from zl2_bank_bench import BankBench, Knobs, check
+from zl2_bank_flits import LANE_REQ, LANE_RSP, OP_CREDIT, OP_MAINT, OP_MAINT_DONE, OP_SNP_DOWN, OP_SNP_INV
+from zl2_bank_tb import find_way, flip_data_bits, request
+
+SEED = int(os.environ.get("ZL2_SEED", "1"))
+
+CLEAN, INVALIDATE, FLUSH = 1, 2, 3
+OP_NAMES = {CLEAN: "clean", INVALIDATE: "invalidate", FLUSH: "flush"}
+FOUND, WRITTEN, POISONED = 1, 2, 4
+CAUSE_DATA, CAUSE_TAG, CAUSE_REMAP, CAUSE_AXI = 1, 2, 3, 4
+ERR_POISON_REMOVED = 5
+
+
+class LineState:
+    """What the testbench knows of one line in the L2 besides the L1 states: presence, the
+    dirty and poison bits, and the directory (the cores the L2 thinks hold it, which keeps a
+    core that dropped a clean copy silently)."""
+
+    def __init__(self, present=False, dirty=False, poisoned=False, sharers=(), owner=False):
+        self.present = present
+        self.dirty = dirty
+        self.poisoned = poisoned
+        self.sharers = set(sharers)
+        self.owner = owner
+
+
+def expected(bench, op, line, state):
+    """Flags, snoops and whether memory is written, from the line state and the core states."""
+    holders = bench.model.holders(line)
+    if not state.present:
+        return {"flags": 0, "snoops": set(), "write": False}
+    flags = FOUND
+    if state.poisoned:
+        flags |= POISONED
+    owner_dirty = any(holders.get(core) == M for core in state.sharers)
+    if op == CLEAN:
+        if state.poisoned:
+            return {"flags": flags, "snoops": set(), "write": False}
+        owners = state.sharers if state.owner else set()
+        write = state.dirty or owner_dirty
+        return {"flags": flags | (WRITTEN if write else 0), "snoops": {(core, OP_SNP_DOWN) for core in owners},
+                "write": write}
+    snoops = {(core, OP_SNP_INV) for core in state.sharers}
+    if op == INVALIDATE:
+        return {"flags": flags, "snoops": snoops, "write": False}
+    write = state.dirty or owner_dirty or state.poisoned
+    return {"flags": flags | (WRITTEN if write else 0), "snoops": snoops, "write": write}
+
+
+async def started(dut, seed, **knobs):
+    bench = BankBench(dut, seed, Knobs(**knobs))
+    await bench.start()
+    await bench.wait_init()
+    return bench
+
+
+async def command(bench, op, line=None, set_way=None, limit=4000, wait=True):
+    """One command on the register port. Returns flags and cause, or None when wait is False."""
+    dut = bench.dut
+    dut.s_maint_op.value = op
+    if set_way is None:
+        dut.s_maint_setway.value = 0
+        dut.s_maint_addr.value = line
+    else:
+        dut.s_maint_setway.value = 1
+        dut.s_maint_set.value = set_way[0]
+        dut.s_maint_way.value = set_way[1]
+    dut.s_maint_valid.value = 1
+    await bench.step()
+    dut.s_maint_valid.value = 0
+    dut.s_maint_setway.value = 0
+    if not wait:
+        return None
+    return await done(bench, limit)
+
+
+async def done(bench, limit=4000):
+    dut = bench.dut
+    for _ in range(limit):
+        await bench.step()
+        if int(dut.m_maint_done_valid.value):
+            return int(dut.m_maint_done_flags.value), int(dut.m_maint_done_cause.value)
+    raise AssertionError(f"maintenance command not finished in {limit} cycles")
+
+
+async def run_and_check(bench, op, line, state, set_way=None, cause=0):
+    """Run one command and check its answer, its snoops and its memory write against the model."""
+    want = expected(bench, op, line, state)
+    snoops_before = len(bench.snoop_log)
+    writes_before = len(bench.write_log)
+    errors_before = len(bench.errors_seen)
+    flags, seen_cause = await command(bench, op, line, set_way)
+    await bench.drain()
+    what = f"{OP_NAMES[op]} of {line << 6:#x}"
+    check(flags == want["flags"], f"{what}: flags {flags:#x}, expected {want['flags']:#x}")
+    check(seen_cause == cause, f"{what}: cause {seen_cause}, expected {cause}")
+    snoops = {(core, snoop_op) for core, snoop_op, snooped in bench.snoop_log[snoops_before:] if snooped == line}
+    check(snoops == want["snoops"], f"{what}: snoops {sorted(snoops)}, expected {sorted(want['snoops'])}")
+    writes = [entry for entry in bench.write_log[writes_before:] if entry[0] == line]
+    check(len(writes) == int(want["write"]), f"{what}: {len(writes)} memory writes, expected {int(want['write'])}")
+    for _, _, maint_write, holders in writes:
+        check(maint_write, f"{what}: memory write without the maintenance flag")
+        if op == FLUSH:
+            check(not holders, f"{what}: written while cores still hold it ({holders})")
+    logged = [entry for entry in bench.errors_seen[errors_before:] if entry[1] == ERR_POISON_REMOVED]
+    if state.present and state.poisoned and op != CLEAN:
+        check(logged and logged[0][2] == line, f"{what}: poisoned line removed without its log entry")
+    else:
+        check(not logged, f"{what}: unexpected poisoned-line log {logged}")
+
+    # The line's state after the command
+    if not state.present:
+        return flags
+    for core in range(bench.geometry.num_cores):
+        value = bench.model.state(core, line)
+        if op == CLEAN:
+            check(value not in (E, M), f"{what}: core {core} still owns the line in {value}")
+        else:
+            check(value == I, f"{what}: core {core} still holds the line in {value}")
+    if op == CLEAN and not state.poisoned and cause == 0:
+        state.dirty = False
+        state.owner = False
+    if op != CLEAN:
+        state.sharers = set()
+        if op == INVALIDATE:
+            bench.model.forget(line)
+        state.present = False
+        state.dirty = False
+        state.poisoned = False
+    return flags
+
+
+async def misses_for(bench, line, core):
+    """Read a line and tell whether the read went to memory."""
+    before = bench.home.misses_taken
+    if bench.model.state(core, line) == I:
+        request(bench, core, RD_SHARED, line)
+        await bench.drain()
+    return bench.home.misses_taken > before
+
+
+async def setup(bench, line, kind):
+    """Bring a line into one of the directed states. Returns its LineState."""
+    cores = bench.geometry.num_cores
+    if kind == "absent":
+        return LineState()
+    if kind == "l2_clean":
+        # Two readers that drop their copies silently stay in the directory
+        for core in (0, 3 % cores):
+            request(bench, core, RD_SHARED, line)
+            await bench.drain()
+        for core in (0, 3 % cores):
+            bench.model.drop(core, line)
+        return LineState(present=True, sharers={0, 3 % cores})
+    if kind == "exclusive":
+        request(bench, 1, RD_SHARED, line)
+        await bench.drain()
+        check(bench.model.state(1, line) == E, "first reader did not get E")
+        return LineState(present=True, sharers={1}, owner=True)
+    if kind == "sharers":
+        readers = {0, 3 % cores, 5 % cores}
+        for core in sorted(readers):
+            request(bench, core, RD_SHARED, line)
+            await bench.drain()
+        return LineState(present=True, sharers=readers)
+    if kind == "modified":
+        core = 2 % cores
+        request(bench, core, RD_UNIQUE, line)
+        await bench.drain()
+        bench.model.store(core, line, bench.random_line())
+        return LineState(present=True, sharers={core}, owner=True)
+    if kind == "l2_dirty":
+        core = 2 % cores
+        request(bench, core, RD_UNIQUE, line)
+        await bench.drain()
+        bench.model.store(core, line, bench.random_line())
+        request(bench, core, WRITEBACK, line)
+        await bench.drain()
+        return LineState(present=True, dirty=True)
+    if kind == "dirty_sharers":
+        state = await setup(bench, line, "l2_dirty")
+        for core in (1, 6 % cores):
+            request(bench, core, RD_SHARED, line)
+            await bench.drain()
+        state.sharers = {1, 6 % cores}
+        return state
+    if kind == "poisoned":
+        state = await setup(bench, line, "l2_dirty")
+        set_index, way, _, _ = find_way(bench, line)
+        check(way is not None, "dirty line is not in the tags")
+        flip_data_bits(bench, set_index, way, [3, 10])
+        bench.error_lines.add(line)
+        request(bench, 0, RD_SHARED, line)
+        await bench.drain()
+        check(bench.error_answers > 0, "the read of the corrupted dirty line was not flagged")
+        # The directory took the reader as owner before the data showed the error
+        state.poisoned = True
+        state.sharers = {0}
+        state.owner = True
+        return state
+    raise ValueError(kind)
+
+
+KINDS = ("absent", "l2_clean", "exclusive", "sharers", "modified", "l2_dirty", "dirty_sharers", "poisoned")
+
+
+@cocotb.test()
+async def by_address(dut):
+    """Every operation on a line in each directed state, then a read to see what stayed."""
+    bench = await started(dut, SEED + 40)
+    pages = bench.pages(3 * len(KINDS))
+    index = 0
+    for op in (CLEAN, INVALIDATE, FLUSH):
+        for kind in KINDS:
+            line = (pages[index] << 6) | (index % 64)
+            index += 1
+            state = await setup(bench, line, kind)
+            if state.poisoned and op == FLUSH:
+                bench.raw_write_lines.add(line)
+            was_present = state.present
+            await run_and_check(bench, op, line, state)
+            if kind == "poisoned":
+                continue
+            missed = await misses_for(bench, line, 7 % bench.geometry.num_cores)
+            if op == CLEAN:
+                check(missed == (not was_present), f"clean of a {kind} line: read after it missed {missed}")
+            else:
+                check(missed, f"{OP_NAMES[op]} of a {kind} line: the line is still in the L2")
+    await bench.read_back([line for line in bench.memory if line not in bench.error_lines])
+
+
+@cocotb.test()
+async def repeated_clean(dut):
+    """A clean twice: the second finds the line clean and writes nothing."""
+    bench = await started(dut, SEED + 41)
+    line = (bench.pages(1)[0] << 6) | 9
+    state = await setup(bench, line, "modified")
+    await run_and_check(bench, CLEAN, line, state)
+    await run_and_check(bench, CLEAN, line, state)
+    await run_and_check(bench, FLUSH, line, state)
+
+
+@cocotb.test()
+async def miss_in_flight(dut):
+    """A command on a line whose miss is open waits for the fill and its completion."""
+    bench = await started(dut, SEED + 42)
+    line = (bench.pages(1)[0] << 6) | 17
+    bench.home.hold_fills = True
+    request(bench, 0, RD_SHARED, line)
+    for _ in range(400):
+        await bench.step()
+        if bench.home.held:
+            break
+    check(bench.home.held, "the miss never produced a fill")
+    await command(bench, FLUSH, line, wait=False)
+    for _ in range(300):
+        await bench.step()
+        check(not int(dut.m_maint_done_valid.value), "the flush finished before the miss")
+    snoops_before = len(bench.snoop_log)
+    bench.home.release()
+    flags, cause = await done(bench)
+    await bench.drain()
+    check(flags == FOUND and cause == 0, f"flush after the fill: flags {flags:#x} cause {cause}")
+    snoops = {(core, op) for core, op, snooped in bench.snoop_log[snoops_before:] if snooped == line}
+    check(snoops == {(0, OP_SNP_INV)}, f"flush after the fill snooped {snoops}")
+    check(bench.model.state(0, line) == I, "the reader still holds the flushed line")
+
+
+@cocotb.test()
+async def by_set_and_way(dut):
+    """Commands by set and way on the way that holds a line and on an empty way."""
+    bench = await started(dut, SEED + 43)
+    pages = bench.pages(6, page_set=1)
+    for number, (op, kind) in enumerate(((FLUSH, "dirty_sharers"), (CLEAN, "modified"),
+                                         (INVALIDATE, "sharers"), (FLUSH, "exclusive"))):
+        line = (pages[number] << 6) | (20 + number)
+        state = await setup(bench, line, kind)
+        set_index, way, _, _ = find_way(bench, line)
+        check(way is not None, f"{kind} line is not in the tags")
+        empty = (way + 1 + number) % 16
+        # The set holds this page's line and lines of the earlier pages only where
+        # their line in page matches, which it never does here
+        await run_and_check(bench, op, line, LineState(), set_way=(set_index, empty))
+        await run_and_check(bench, op, line, state, set_way=(set_index, way))
+        if op != CLEAN:
+            check(find_way(bench, line)[1] is None, "the line is still in the tags")
+
+
+@cocotb.test()
+async def errors(dut):
+    """Write error, tag parity and an uncorrectable error found by the command itself."""
+    bench = await started(dut, SEED + 44)
+    pages = bench.pages(6)
+    cores = bench.geometry.num_cores
+
+    # AXI write error: the clean ends with cause 4 and the line stays dirty
+    line = (pages[0] << 6) | 4
+    state = await setup(bench, line, "l2_dirty")
+    bench.write_error_lines.add(line)
+    flags, cause = await command(bench, CLEAN, line)
+    await bench.drain()
+    check(cause == CAUSE_AXI and flags == FOUND, f"clean with a write error: flags {flags:#x} cause {cause}")
+    bench.write_error_lines.clear()
+    await run_and_check(bench, CLEAN, line, state)
+
+    # Uncorrectable data in a dirty line: a flush still writes and removes it
+    line = (pages[1] << 6) | 5
+    state = await setup(bench, line, "l2_dirty")
+    set_index, way, _, _ = find_way(bench, line)
+    flip_data_bits(bench, set_index, way, [100, 101])
+    bench.raw_write_lines.add(line)
+    writes_before = len(bench.write_log)
+    flags, cause = await command(bench, FLUSH, line)
+    await bench.drain()
+    check(cause == CAUSE_DATA and flags == FOUND | WRITTEN | POISONED,
+          f"flush of a corrupted dirty line: flags {flags:#x} cause {cause}")
+    check(any(entry[0] == line for entry in bench.write_log[writes_before:]), "the corrupted line was not written")
+    check(find_way(bench, line)[1] is None, "the flushed line is still in the tags")
+
+    # Uncorrectable data in a dirty line: a clean leaves it poisoned
+    line = (pages[2] << 6) | 6
+    state = await setup(bench, line, "l2_dirty")
+    set_index, way, _, _ = find_way(bench, line)
+    flip_data_bits(bench, set_index, way, [7, 8])
+    writes_before = len(bench.write_log)
+    flags, cause = await command(bench, CLEAN, line)
+    await bench.drain()
+    check(cause == CAUSE_DATA and flags == FOUND | POISONED,
+          f"clean of a corrupted dirty line: flags {flags:#x} cause {cause}")
+    check(not any(entry[0] == line for entry in bench.write_log[writes_before:]), "the corrupted line was written")
+    bench.error_lines.add(line)
+    answers = bench.error_answers
+    request(bench, 3 % cores, RD_SHARED, line)
+    await bench.drain()
+    check(bench.error_answers == answers + 1, "a read of the line the clean found corrupted was not flagged")
+
+    # Tag parity error in the set: nothing is touched
+    line = (pages[3] << 6) | 8
+    await setup(bench, line, "exclusive")
+    set_index, way, _, entry_w = find_way(bench, line)
+    ram = bench.dut.u_tagdir.u_array.g_sub[set_index & 3].u_ram
+    word = ram.mem[set_index >> 2].value.to_unsigned()
+    ram.mem[set_index >> 2].value = word ^ (1 << (way * entry_w + 3))
+    snoops_before = len(bench.snoop_log)
+    flags, cause = await command(bench, FLUSH, line)
+    await bench.drain()
+    check(cause == CAUSE_TAG and flags == 0, f"flush in a quarantined set: flags {flags:#x} cause {cause}")
+    check(len(bench.snoop_log) == snoops_before, "a command in a quarantined set snooped")
+    check(bench.model.state(1, line) == E, "the holder lost its copy")
+    flags, cause = await command(bench, INVALIDATE, line, set_way=(set_index, way))
+    check(cause == CAUSE_TAG and flags == 0, f"invalidate by set and way there: flags {flags:#x} cause {cause}")
+
+
+@cocotb.test()
+async def ring_commands(dut):
+    """A MAINT from another bank, a stale MAINT sent home, and a MAINT_DONE for this home."""
+    bench = await started(dut, SEED + 45)
+    bench.allow_other_banks = True
+    other = (bench.bank + 1) % bench.num_banks
+    other_ep = bench.flits.bank_ep(other)
+
+    # A MAINT for a line living here, from another bank: done here because this is
+    # the line's OS home, and the slot's credit goes back to the sender
+    line = (bench.pages(1)[0] << 6) | 30
+    state = await setup(bench, line, "modified")
+    want = expected(bench, FLUSH, line, state)
+    bench.to_bank_ctrl(bench.flits.ctrl(lane=LANE_REQ, dst=bench.bank_ep, src=other_ep, op=OP_MAINT,
+                                        addr=line, cpn=line >> 6, aux=FLUSH))
+    flags, cause = await done(bench)
+    await bench.drain()
+    check(flags == want["flags"] and cause == 0, f"ring flush: flags {flags:#x} cause {cause}")
+    credits = [fields for lane, fields in bench.other_bank_flits
+               if lane == "rsp" and fields["op"] == OP_CREDIT and fields["dst"] == other_ep]
+    check(len(credits) == 1, f"{len(credits)} credits back to bank {other}")
+
+    # A MAINT naming a frame of another bank is stale and goes to the page's OS home
+    page = (bench.pages(1)[0] & ~(bench.num_banks - 1)) | other
+    stale_line = (page << 6) | 3
+    bench.to_bank_ctrl(bench.flits.ctrl(lane=LANE_REQ, dst=bench.bank_ep, src=other_ep, op=OP_MAINT,
+                                        addr=stale_line, cpn=page, aux=CLEAN))
+    await bench.run(200)
+    sent = [fields for lane, fields in bench.other_bank_flits if lane == "req" and fields["op"] == OP_MAINT]
+    check(len(sent) == 1 and sent[0]["addr"] == stale_line and sent[0]["dst"] == other_ep
+          and sent[0]["aux"] & 3 == CLEAN and sent[0]["cpn"] == page,
+          f"stale MAINT forwarded as {sent}")
+    check(not int(dut.m_maint_done_valid.value), "the forwarded command finished here")
+    # The forward took the bank's one REQ credit toward that bank
+    bench.to_bank_ctrl(bench.flits.ctrl(lane=LANE_RSP, dst=bench.bank_ep, src=other_ep, op=OP_CREDIT, aux=0))
+
+    # MAINT_DONE from the live bank reaches the register port unchanged
+    bench.to_bank_ctrl(bench.flits.ctrl(lane=LANE_RSP, dst=bench.bank_ep, src=other_ep, op=OP_MAINT_DONE,
+                                        addr=stale_line, txn=CAUSE_REMAP, aux=FOUND | POISONED))
+    flags, cause = await done(bench, limit=100)
+    check(flags == FOUND | POISONED and cause == CAUSE_REMAP, f"MAINT_DONE gave flags {flags:#x} cause {cause}")
+
+
+@cocotb.test()
+async def under_traffic(dut):
+    """Commands on random lines while every core runs random traffic on the same lines."""
+    bench = await started(dut, SEED + 46, issue_rate=0.4)
+    bench.set_pool(bench.pages(6), 4)
+    bench.traffic = True
+    rng = bench.rng
+    for _ in range(12):
+        await bench.run(rng.randint(50, 300))
+        line = rng.choice(bench.pool)
+        op = rng.choice((CLEAN, FLUSH))
+        flags, cause = await command(bench, op, line)
+        check(cause == 0, f"{OP_NAMES[op]} under traffic ended with cause {cause}")
+        check(flags & POISONED == 0, f"{OP_NAMES[op]} under traffic flags {flags:#x}")
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool)
