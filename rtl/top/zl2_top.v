@@ -393,6 +393,17 @@ module zl2_top #(
   wire [NUM_BANKS-1:0] query_answer_pin;
   wire [NUM_BANKS-1:0] query_answer_err;
 
+  // Maintenance commands
+  wire [NUM_BANKS-1:0] maint_valid;
+  wire [MAINT_OP_W-1:0] maint_op;
+  wire maint_setway;
+  wire [LINE_ADDR_W-1:0] maint_addr;
+  wire [SET_W-1:0] maint_set;
+  wire [WAY_W-1:0] maint_way;
+  wire [NUM_BANKS-1:0] maint_done_valid;
+  wire [NUM_BANKS*MAINT_FLAGS_W-1:0] maint_done_flags;
+  wire [NUM_BANKS*MAINT_CAUSE_W-1:0] maint_done_cause;
+
   zl2_mig_arb #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -651,6 +662,15 @@ module zl2_top #(
           .m_query_cpn(query_answer_cpn[bank*CPN_W+:CPN_W]),
           .m_query_pin(query_answer_pin[bank]),
           .m_query_err(query_answer_err[bank]),
+          .s_maint_valid(maint_valid[bank]),
+          .s_maint_op(maint_op),
+          .s_maint_setway(maint_setway),
+          .s_maint_addr(maint_addr),
+          .s_maint_set(maint_set),
+          .s_maint_way(maint_way),
+          .m_maint_done_valid(maint_done_valid[bank]),
+          .m_maint_done_flags(maint_done_flags[bank*MAINT_FLAGS_W+:MAINT_FLAGS_W]),
+          .m_maint_done_cause(maint_done_cause[bank*MAINT_CAUSE_W+:MAINT_CAUSE_W]),
           .init_done(bank_init_done[bank])
       );
     end
@@ -849,6 +869,15 @@ module zl2_top #(
       .s_query_cpn(query_answer_cpn),
       .s_query_pin(query_answer_pin),
       .s_query_err(query_answer_err),
+      .m_maint_valid(maint_valid),
+      .m_maint_op(maint_op),
+      .m_maint_setway(maint_setway),
+      .m_maint_addr(maint_addr),
+      .m_maint_set(maint_set),
+      .m_maint_way(maint_way),
+      .s_maint_done_valid(maint_done_valid),
+      .s_maint_done_flags(maint_done_flags),
+      .s_maint_done_cause(maint_done_cause),
       .mig_running(mig_running),
       .init_done(init_done_all_reg),
       .irq(irq)
