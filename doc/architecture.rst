@@ -416,6 +416,83 @@ slot.
        the own MSHR, response and read-data queues
      - ``*_push_*`` in, ring injection out
 
+Maintenance
+~~~~~~~~~~~
+
+A maintenance command runs through the tag pipeline as a MAINT request, so
+it meets the same checks as a core request: the stale check and forwarding,
+the park buffer when its frame is locked, and a wait in its ingress slot
+while the line has an entry in the tracker or the eviction buffer. Besides
+the credited slots, every bank has one local slot without a credit, which
+zl2_maint fills with a command from zl2_csr or with one that must run again
+in this bank. One command runs at a time on the chip, so that slot, one
+tracker entry, one eviction entry and a few registers in zl2_maint are all
+it ever holds. Stage C only adds the MAINT case to its decision, and the
+outcome reaches zl2_maint one cycle later through a register.
+
+By address, zl2_csr hands the command to the line's OS home bank, which puts
+it in its local slot with the page's identity frame as cpn. A stale command
+is forwarded like a stale request, from the home to the live bank or from a
+bank that lost the page back to the home, and it waits or acts where the page
+lives. Stage C then decides as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line found at stage C
+     - stage C
+     - the command ends
+   * - remap parity error, or the line's eviction entry held for one
+     - nothing
+     - at once, cause 3
+   * - set quarantined
+     - nothing
+     - at once, cause 2
+   * - not in the set
+     - nothing
+     - at once, FOUND clear
+   * - clean of a poisoned line, or of a clean line that no L1 owns
+     - nothing
+     - at once
+   * - clean, an L1 owns the line
+     - takes a tracker entry that snoops the owner down (SNP_DOWN) and
+       clears the owner flag. The entry's pass stores dirty snoop data and
+       sets the dirty bit, and the command runs again from the local slot
+     - on a later pass
+   * - clean of a dirty line that no L1 owns
+     - copies the line into an eviction entry with no sharers to snoop, and
+       holds the line in a tracker entry (T_MAINT) meanwhile
+     - when the eviction entry frees. The tracker entry then makes a pass
+       that clears the dirty bit, or keeps it after an error
+   * - invalidate or flush
+     - removes the line into an eviction entry with its sharers, which are
+       back-invalidated (SNP_INV). A flush writes the line if it or a snoop
+       answer is dirty, and an invalidate drops everything
+     - when the eviction entry frees
+
+A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
+the AXI write response, and the eviction entry frees on it. WR_ACK with
+aux[2] ends the command with cause 4 and WRITTEN clear. The bank where the
+command ends sends MAINT_DONE to the line's OS home, and the home bank (or
+the bank that ends the command when it is the home) raises m_maint_done.
+
+By set and way, zl2_maint first runs two probe passes through the local slot.
+The first reads the named way of the set, and the second reads the inverse
+entry of the frame that the way's tag and the set name, and checks that the
+way still holds that frame. The command then runs by address with the frame
+as cpn and the occupant's PA. Such a command is never forwarded: a pass that
+finds the frame stale (a swap took the page away meanwhile) ends it with
+FOUND clear, and its end is always reported by this bank. A locked frame
+parks the last pass like any other.
+
+The clean's read of its line is checked like a demand read. A dirty line
+with an uncorrectable error is then not written, the command ends with cause
+1 and POISONED set, the tracker's pass keeps the dirty bit, and the usual
+repair pass poisons the line. A flush writes such a line as it is, with the
+same cause and flags. A flush or an invalidate that removes a line already
+poisoned reports POISONED and logs cause 5 with the line's PA through the
+bank's error port.
+
 Remapping and stale forwarding
 ------------------------------
 
@@ -936,7 +1013,8 @@ corrected line back when scrub on correct is enabled. A double-bit error is
 logged and raises the interrupt. A dirty line with a double-bit error is
 poisoned. Poison travels with the line, every read of it returns the error
 flag, victim choice skips it, and it leaves the cache only through a
-maintenance flush, which writes it back and logs its address.
+maintenance flush, which writes it back, or an invalidate, which drops it.
+Both log its address.
 
 A clean line with a double-bit error is never dropped in place, because an
 L1 may hold the line in M while the L2 copy is clean. The bank evicts it

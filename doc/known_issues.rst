@@ -30,9 +30,11 @@ Features not built or not working
        connected, the existing test_pclk_reset_mid_access, which sets CTRL
        to 0x3, failed on an AXI read of a line a core held). A pin to
        another bank is still exposed to the fault
-   * - maintenance commands
-     - not built. No registers are defined for them, and a MAINT message is
-       never sent, so poisoned lines cannot be flushed
+   * - maintenance commands at the top level
+     - the banks and the top-level wiring are built and the bank's unit
+       tests pass (dv/unit/bank, test_zl2_bank_maint and
+       test_zl2_bank_maint_small), but no top-level test of them has been
+       run here
    * - homing swaps
      - built in zl2_mig and run in its unit bench, but the top tests that
        fill a remap set (test_r10_pinned_not_homed,
@@ -220,8 +222,9 @@ Weaknesses found
        one reaches the error log
    * - a set with every way busy, poisoned or held
      - refuses fills until a busy way frees. A fill to a set whose ways are
-       all poisoned or held is answered with the error flag, and the set
-       stays unusable until a clk reset, because no flush exists yet
+       all poisoned or held is answered with the error flag until a
+       maintenance flush or invalidate removes a poisoned line, and a held
+       way stays until a clk reset
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
@@ -229,7 +232,29 @@ Weaknesses found
      - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold 707,
        654, 651 and 620 lines beyond their port lists and by-name
        connections, declarations included, against the house limit of about
-       600 lines of logic. zl2_mig_xfer at least should be split
+       600 lines of logic. zl2_mig_xfer at least should be split.
+       zl2_tagdir_decide holds about 610 with the maintenance decision
+   * - maintenance command spinning in its slot
+     - a command that finds no free eviction entry, a full forward queue or
+       a full park buffer goes back to its slot as ready and is offered
+       again at every scheduler slot that nothing else takes, until it fits
+   * - maintenance invalidate reads its line
+     - an invalidate reads the line's data like a flush, because the
+       eviction buffer waits for it, so an uncorrectable error in that data
+       is counted and raises IRQ_STATUS bit 0 although the command ignores it
+   * - clean that finds an uncorrectable error
+     - the line is poisoned by the usual repair pass, which takes one line
+       at a time. With the repair register busy the line stays dirty and
+       unpoisoned, though the command reports cause 1 and POISONED
+   * - directory after an error answer
+     - a read that hits a dirty line and then finds an uncorrectable error
+       leaves its core in the directory as owner, although the core got the
+       error flag and holds nothing, so a later clean or removal snoops it
+       (seen in the maintenance bank test). No data is affected
+   * - set and way command across a swap
+     - a swap that takes the page away between the probe passes and the
+       last pass ends the command with FOUND clear, although the line still
+       exists in the partner frame
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
