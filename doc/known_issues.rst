@@ -238,10 +238,6 @@ Weaknesses found
      - a command that finds no free eviction entry, a full forward queue or
        a full park buffer goes back to its slot as ready and is offered
        again at every scheduler slot that nothing else takes, until it fits
-   * - maintenance invalidate reads its line
-     - an invalidate reads the line's data like a flush, because the
-       eviction buffer waits for it, so an uncorrectable error in that data
-       is counted and raises IRQ_STATUS bit 0 although the command ignores it
    * - clean that finds an uncorrectable error
      - the line is poisoned by the usual repair pass, which takes one line
        at a time. With the repair register busy the line stays dirty and

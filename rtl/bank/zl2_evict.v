@@ -571,7 +571,7 @@ module zl2_evict #(
         bad_reg[i] <= 1'b0;
       end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         state_reg[i] <= V_ADDR;
-        have_data_reg[i] <= 1'b0;
+        have_data_reg[i] <= alloc_drop;
         have_addr_reg[i] <= alloc_addr_valid;
         inv_sent_reg[i] <= alloc_addr_valid;
         to_send_reg[i] <= alloc_sharers;

@@ -608,10 +608,11 @@ module zl2_tagdir_decide #(
           dec_maint = 1'b0;
           dec_action = A_READY;
         end else begin
+          // An invalidate needs no data, so it reads none
           dec_maint_code = MC_EVICT;
           dec_maint_drop = maint_op == MAINT_INVALIDATE;
           dec_victim = 1'b1;
-          dec_data_read = 1'b1;
+          dec_data_read = maint_op != MAINT_INVALIDATE;
           dec_entry_write = 1'b1;
           dec_entry = {ENTRY_W{1'b0}};
         end

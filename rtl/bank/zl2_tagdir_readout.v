@@ -26,6 +26,7 @@ module zl2_tagdir_readout #(
     c_grant,
     c_err,
     c_check_ecc,
+    c_log_ecc,
     c_dirty,
     c_tracker,
     c_link,
@@ -87,6 +88,8 @@ module zl2_tagdir_readout #(
   input [STATE_W-1:0] c_grant;
   input c_err;
   input c_check_ecc;
+  // Logged without a repair pass (a flush removes the line anyway)
+  input c_log_ecc;
   input c_dirty;
   input [TRK_W-1:0] c_tracker;
   input c_link;
@@ -142,6 +145,7 @@ module zl2_tagdir_readout #(
   reg [STATE_W-1:0] d_grant_reg;
   reg d_err_reg;
   reg d_check_ecc_reg;
+  reg d_log_ecc_reg;
   reg d_dirty_reg;
   reg [TRK_W-1:0] d_tracker_reg;
   reg d_link_reg;
@@ -159,6 +163,7 @@ module zl2_tagdir_readout #(
   reg [STATE_W-1:0] e_grant_reg;
   reg e_err_reg;
   reg e_check_ecc_reg;
+  reg e_log_ecc_reg;
   reg e_dirty_reg;
   reg [TRK_W-1:0] e_tracker_reg;
   reg e_link_reg;
@@ -177,6 +182,7 @@ module zl2_tagdir_readout #(
   reg [STATE_W-1:0] f_grant_reg;
   reg f_err_reg;
   reg f_check_ecc_reg;
+  reg f_log_ecc_reg;
   reg f_dirty_reg;
   reg [TRK_W-1:0] f_tracker_reg;
   reg f_link_reg;
@@ -268,6 +274,7 @@ module zl2_tagdir_readout #(
     d_grant_reg <= c_grant;
     d_err_reg <= c_err;
     d_check_ecc_reg <= c_check_ecc;
+    d_log_ecc_reg <= c_log_ecc;
     d_dirty_reg <= c_dirty;
     d_tracker_reg <= c_tracker;
     d_link_reg <= c_link;
@@ -298,6 +305,7 @@ module zl2_tagdir_readout #(
     e_grant_reg <= d_grant_reg;
     e_err_reg <= d_err_reg;
     e_check_ecc_reg <= d_check_ecc_reg;
+    e_log_ecc_reg <= d_log_ecc_reg;
     e_dirty_reg <= d_dirty_reg;
     e_tracker_reg <= d_tracker_reg;
     e_link_reg <= d_link_reg;
@@ -324,6 +332,7 @@ module zl2_tagdir_readout #(
     f_grant_reg <= e_grant_reg;
     f_err_reg <= e_err_reg;
     f_check_ecc_reg <= e_check_ecc_reg;
+    f_log_ecc_reg <= e_log_ecc_reg;
     f_dirty_reg <= e_dirty_reg;
     f_tracker_reg <= e_tracker_reg;
     f_link_reg <= e_link_reg;
@@ -355,7 +364,7 @@ module zl2_tagdir_readout #(
   assign ecc_txn = ecc_txn_reg;
   assign ecc_tracker = ecc_tracker_reg;
   assign ecc_link = ecc_link_reg;
-  assign f_err_valid = f_valid_reg && f_uncorrectable;
+  assign f_err_valid = f_valid_reg && (f_uncorrectable || (f_log_ecc_reg && rd_rsp_uncorrectable));
   assign f_err_addr = f_addr_reg;
 
 endmodule

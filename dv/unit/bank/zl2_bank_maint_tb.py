@@ -322,6 +322,8 @@ async def errors(dut):
     check(cause == CAUSE_DATA and flags == FOUND | WRITTEN | POISONED,
           f"flush of a corrupted dirty line: flags {flags:#x} cause {cause}")
     check(any(entry[0] == line for entry in bench.write_log[writes_before:]), "the corrupted line was not written")
+    check(any(cause == 0 and addr == line for _, cause, addr in bench.errors_seen),
+          "the error the flush found was not logged")
     check(find_way(bench, line)[1] is None, "the flushed line is still in the tags")
 
     # Uncorrectable data in a dirty line: a clean leaves it poisoned
