@@ -467,7 +467,8 @@ lives. Stage C then decides as below.
    * - invalidate or flush
      - removes the line into an eviction entry with its sharers, which are
        back-invalidated (SNP_INV). A flush writes the line if it or a snoop
-       answer is dirty, and an invalidate drops everything
+       answer is dirty, and an invalidate drops everything without reading
+       the line
      - when the eviction entry frees
 
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
@@ -489,7 +490,7 @@ The clean's read of its line is checked like a demand read. A dirty line
 with an uncorrectable error is then not written, the command ends with cause
 1 and POISONED set, the tracker's pass keeps the dirty bit, and the usual
 repair pass poisons the line. A flush writes such a line as it is, with the
-same cause and flags. A flush or an invalidate that removes a line already
+same cause and flags, and logs the error as any read does. A flush or an invalidate that removes a line already
 poisoned reports POISONED and logs cause 5 with the line's PA through the
 bank's error port.
 
