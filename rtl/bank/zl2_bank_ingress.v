@@ -143,8 +143,9 @@ module zl2_bank_ingress #(
       claim[p] = {N{1'b0}};
       placed[p] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
-        group_mask[p][i] = i < RING_SLOTS && s_req_flit[p*CF_W+CF_SRC_LSB+:EP_W] == sender_ep[i];
-        if (s_req_valid[p] && group_mask[p][i] && free_vec[i] && !claimed[i] && !placed[p]) begin
+        group_mask[p][i] = s_req_flit[p*CF_W+CF_SRC_LSB+:EP_W] == sender_ep[i];
+        if (s_req_valid[p] && group_mask[p][i] && free_vec[i] && !claimed[i] && !placed[p]
+            && i < RING_SLOTS) begin
           claim[p][i] = 1'b1;
           placed[p] = 1'b1;
         end
