@@ -35,6 +35,7 @@ module zl2_evict #(
     alloc_addr,
     alloc_maint,
     alloc_drop,
+    alloc_nodata,
     alloc_wake_valid,
     alloc_wake_index,
     data_valid,
@@ -114,6 +115,8 @@ module zl2_evict #(
   // nothing, and the tracker entry that holds a cleaned line meanwhile
   input alloc_maint;
   input alloc_drop;
+  // No line data follows (an invalidate, or a clean line with a bad copy)
+  input alloc_nodata;
   input alloc_wake_valid;
   input [TRK_W-1:0] alloc_wake_index;
   input data_valid;
@@ -571,7 +574,7 @@ module zl2_evict #(
         bad_reg[i] <= 1'b0;
       end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         state_reg[i] <= V_ADDR;
-        have_data_reg[i] <= alloc_drop;
+        have_data_reg[i] <= alloc_nodata;
         have_addr_reg[i] <= alloc_addr_valid;
         inv_sent_reg[i] <= alloc_addr_valid;
         to_send_reg[i] <= alloc_sharers;

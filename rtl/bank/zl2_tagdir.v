@@ -719,6 +719,7 @@ module zl2_tagdir #(
   wire [LINE_ADDR_W-1:0] ev_alloc_addr;
   wire ev_alloc_maint;
   wire ev_alloc_drop;
+  wire ev_alloc_nodata;
   wire ev_alloc_wake_valid;
   wire [TRK_W-1:0] ev_alloc_wake_index;
   wire ev_data_valid;
@@ -764,6 +765,7 @@ module zl2_tagdir #(
       .alloc_addr(ev_alloc_addr),
       .alloc_maint(ev_alloc_maint),
       .alloc_drop(ev_alloc_drop),
+      .alloc_nodata(ev_alloc_nodata),
       .alloc_wake_valid(ev_alloc_wake_valid),
       .alloc_wake_index(ev_alloc_wake_index),
       .data_valid(ev_data_valid),
@@ -979,6 +981,7 @@ module zl2_tagdir #(
       .ev_alloc_addr(ev_alloc_addr),
       .ev_alloc_maint(ev_alloc_maint),
       .ev_alloc_drop(ev_alloc_drop),
+      .ev_alloc_nodata(ev_alloc_nodata),
       .ev_alloc_wake_valid(ev_alloc_wake_valid),
       .ev_alloc_wake_index(ev_alloc_wake_index),
       .ev_data_valid(ev_data_valid),

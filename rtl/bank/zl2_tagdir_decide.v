@@ -106,7 +106,8 @@ module zl2_tagdir_decide #(
     dec_maint_copy,
     dec_maint_drop,
     dec_maint_way_valid,
-    dec_maint_way_tag
+    dec_maint_way_tag,
+    dec_victim_nodata
 );
 
   `include "zl2_defs.vh"
@@ -271,6 +272,8 @@ module zl2_tagdir_decide #(
   output dec_maint_drop;
   output dec_maint_way_valid;
   output [TAG_W-1:0] dec_maint_way_tag;
+  // The victim's data is not needed, so it is not read
+  output dec_victim_nodata;
 
   localparam integer OWN_CLUSTER_I = BANK_ID / 2;
   wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
@@ -388,6 +391,7 @@ module zl2_tagdir_decide #(
   reg [MAINT_CAUSE_W-1:0] dec_maint_cause;
   reg dec_maint_copy;
   reg dec_maint_drop;
+  reg dec_victim_nodata;
 
   // Maintenance command fields
   wire is_maint = c_op_reg == OP_MAINT;
@@ -612,6 +616,7 @@ module zl2_tagdir_decide #(
           dec_maint_code = MC_EVICT;
           dec_maint_drop = maint_op == MAINT_INVALIDATE;
           dec_victim = 1'b1;
+          dec_victim_nodata = maint_op == MAINT_INVALIDATE;
           dec_data_read = maint_op != MAINT_INVALIDATE;
           dec_entry_write = 1'b1;
           dec_entry = {ENTRY_W{1'b0}};
@@ -667,6 +672,7 @@ module zl2_tagdir_decide #(
     dec_maint_cause = MAINT_CAUSE_NONE;
     dec_maint_copy = 1'b0;
     dec_maint_drop = 1'b0;
+    dec_victim_nodata = 1'b0;
 
     if (c_valid_reg) begin
       case (c_kind_reg)
@@ -879,8 +885,10 @@ module zl2_tagdir_decide #(
           end else if (!ev_free_valid) begin
             dec_ecc_retry = 1'b1;
           end else begin
+            // The bad copy is not read again. A dirty snoop answer replaces
+            // the whole line, and without one nothing is written.
             dec_victim = 1'b1;
-            dec_data_read = 1'b1;
+            dec_victim_nodata = 1'b1;
             dec_data_way = c_way_reg;
             dec_entry_write = 1'b1;
             dec_entry = {ENTRY_W{1'b0}};

@@ -93,6 +93,7 @@ module zl2_tagdir_pipe #(
     ev_alloc_addr,
     ev_alloc_maint,
     ev_alloc_drop,
+    ev_alloc_nodata,
     ev_alloc_wake_valid,
     ev_alloc_wake_index,
     ev_data_valid,
@@ -325,6 +326,7 @@ module zl2_tagdir_pipe #(
   output [LINE_ADDR_W-1:0] ev_alloc_addr;
   output ev_alloc_maint;
   output ev_alloc_drop;
+  output ev_alloc_nodata;
   output ev_alloc_wake_valid;
   output [TRK_W-1:0] ev_alloc_wake_index;
   output ev_data_valid;
@@ -895,6 +897,7 @@ module zl2_tagdir_pipe #(
   wire dec_maint_copy;
   wire dec_maint_drop;
   wire dec_maint_way_valid;
+  wire dec_victim_nodata;
   wire [TAG_W-1:0] dec_maint_way_tag;
 
   zl2_tagdir_decide #(
@@ -1000,7 +1003,8 @@ module zl2_tagdir_pipe #(
       .dec_maint_copy(dec_maint_copy),
       .dec_maint_drop(dec_maint_drop),
       .dec_maint_way_valid(dec_maint_way_valid),
-      .dec_maint_way_tag(dec_maint_way_tag)
+      .dec_maint_way_tag(dec_maint_way_tag),
+      .dec_victim_nodata(dec_victim_nodata)
   );
 
   // Set word to write back
@@ -1109,6 +1113,7 @@ module zl2_tagdir_pipe #(
   assign ev_alloc_addr = c_addr_reg;
   assign ev_alloc_maint = dec_maint;
   assign ev_alloc_drop = dec_maint_drop;
+  assign ev_alloc_nodata = dec_victim_nodata && !c_engine;
   assign ev_alloc_wake_valid = dec_maint_copy;
   assign ev_alloc_wake_index = dec_trk_index;
 
@@ -1164,7 +1169,7 @@ module zl2_tagdir_pipe #(
       .c_data(dec_respond_data),
       .c_write(dec_data_write || eng_data_write),
       .c_from_land(dec_from_land),
-      .c_victim((dec_victim && !dec_maint_drop) || eng_victim),
+      .c_victim((dec_victim && !dec_victim_nodata) || eng_victim),
       .c_victim_index(ev_free_index),
       .c_set(c_set),
       .c_way(data_way),

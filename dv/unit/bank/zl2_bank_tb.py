@@ -661,3 +661,25 @@ async def zero_load_latency(dut):
     # than before the data array's input registers
     check(latency <= 7, f"zero-load hit took {latency} cycles from ejection to read data, bank share 7")
     await bench.drain()
+
+
+@cocotb.test()
+async def ecc_counted_once(dut):
+    """A double-bit error on a clean shared line counts once, though the line is then evicted."""
+    bench = await started(dut, SEED + 18)
+    line = (bench.pages(1)[0] << 6) | 21
+    for core in (0, 3):
+        request(bench, core, RD_SHARED, line)
+        await bench.drain()
+    before = await bench.sideband_read(ECC_UNCORRECTABLE)
+    set_index, way, _, _ = find_way(bench, line)
+    check(way is not None, "the shared line is not in the tags")
+    flip_data_bits(bench, set_index, way, [3, 10])
+    request(bench, 2, RD_SHARED, line)
+    await bench.drain()
+    after = await bench.sideband_read(ECC_UNCORRECTABLE)
+    check(after == before + 1, f"ECC uncorrectable counter went from {before} to {after}, expected one more")
+    for core in (0, 3):
+        check(bench.model.state(core, line) == I, f"sharer {core} of the bad line was not invalidated")
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers for a clean line")
+    await bench.read_back([line], core=1)
