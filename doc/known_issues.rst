@@ -33,8 +33,11 @@ Features not built or not working
    * - maintenance commands at the top level
      - the banks and the top-level wiring are built and the bank's unit
        tests pass (dv/unit/bank, test_zl2_bank_maint and
-       test_zl2_bank_maint_small), but no top-level test of them has been
-       run here
+       test_zl2_bank_maint_small). A command by address on a page that a pin
+       moved into an empty phantom frame is served at the page's old frame
+       at the OS home and ends with FOUND clear, leaving dirty data out of
+       memory, for the reason given in the swaps row above (demand loads of
+       such a page fail the same way)
    * - homing swaps
      - built in zl2_mig and run in its unit bench, but the top tests that
        fill a remap set (test_r10_pinned_not_homed,
@@ -117,7 +120,13 @@ Targets
        macro inputs pass at +896.3 ps with a register stage per macro row
        (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2 ps and zl2_csr
        pass. No layout has been run, so wire load and the clock tree are in
-       none of these figures
+       none of these figures. With the maintenance decision in stage C,
+       ``make synth-unit UNIT=zl2_tagdir_pipe`` gave 39,855 cells and
+       -574.6 ps, the worst path running from the lock_frame input through
+       a frame compare to the tag write word. The same run on the version
+       before the maintenance commands did not finish on the shared machine,
+       so how much of the change since the -141.9 ps run is theirs is not
+       known
 
 Failing tests
 -------------
