@@ -1130,6 +1130,17 @@ module zl2_bank #(
 
   // Counters and errors
 
+  // Every remap error event quarantines a table set until a clk reset
+  reg remap_quarantined_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      remap_quarantined_reg <= 1'b0;
+    end else if (remap_err_valid) begin
+      remap_quarantined_reg <= 1'b1;
+    end
+  end
+
   zl2_bank_csr u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -1150,7 +1161,7 @@ module zl2_bank #(
       .event_cancel(event_cancel),
       .event_place_cancel(place_cancel),
       .init_done(init_done),
-      .quarantined(quarantined)
+      .quarantined(quarantined || remap_quarantined_reg)
   );
 
   reg err_valid_reg;

@@ -15,7 +15,9 @@ CLEAN, INVALIDATE, FLUSH = 1, 2, 3
 OP_NAMES = {CLEAN: "clean", INVALIDATE: "invalidate", FLUSH: "flush"}
 FOUND, WRITTEN, POISONED = 1, 2, 4
 CAUSE_DATA, CAUSE_TAG, CAUSE_REMAP, CAUSE_AXI = 1, 2, 3, 4
+ERR_REMAP_PARITY = 2
 ERR_POISON_REMOVED = 5
+STATUS = 8
 
 
 class LineState:
@@ -358,6 +360,30 @@ async def errors(dut):
     check(bench.model.state(1, line) == E, "the holder lost its copy")
     flags, cause = await command(bench, INVALIDATE, line, set_way=(set_index, way))
     check(cause == CAUSE_TAG and flags == 0, f"invalidate by set and way there: flags {flags:#x} cause {cause}")
+
+
+@cocotb.test()
+async def remap_parity(dut):
+    """A remap parity error in the inverse set of the line's frame: nothing is touched, the
+    error is logged and the bank shows a quarantined set."""
+    bench = await started(dut, SEED + 47)
+    pages = bench.pages(6)
+    line = (pages[4] << 6) | 11
+    await setup(bench, line, "l2_dirty")
+    status = await bench.sideband_read(STATUS)
+    check(status & 2 == 0, f"BANK_STATUS {status:#x} before the remap error")
+    remap_sets = max(1, min(1024, bench.bank_bytes // 512) // 8)
+    index = (pages[4] >> bench.geometry.bank_bits) % remap_sets
+    row = bench.dut.u_remap.u_inv_ram.mem[index]
+    row.value = int(row.value) ^ 1
+    writes_before = len(bench.write_log)
+    flags, cause = await command(bench, CLEAN, line)
+    await bench.drain()
+    check(cause == CAUSE_REMAP and flags == 0, f"clean with a remap parity error: flags {flags:#x} cause {cause}")
+    check(len(bench.write_log) == writes_before, "a command that met a remap parity error wrote memory")
+    check(any(cause == ERR_REMAP_PARITY for _, cause, _ in bench.errors_seen), "no remap parity error logged")
+    status = await bench.sideband_read(STATUS)
+    check(status & 2, f"BANK_STATUS {status:#x} shows no quarantined set after the remap error")
 
 
 @cocotb.test()
