@@ -48,6 +48,10 @@ module zl2_remap_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lk_rsp_valid && lk_rsp_error |-> lk_rsp_stale && !lk_rsp_no_occupant);
 
+  a_empty_is_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_rsp_valid && lk_rsp_no_occupant |-> lk_rsp_stale);
+
   // Requests hold until taken
   a_fwd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,9 +64,6 @@ module zl2_remap_checker #(
   a_tbl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_valid && !tbl_ready |=> tbl_valid && $stable(tbl_op) && $stable(tbl_key));
-
-  a_tbl_op_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_valid |-> tbl_op != 2'd3);
 
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -113,6 +113,7 @@ module zl2_remap #(
   localparam [3:0] CAUSE_REMAP_PARITY = 4'd2;
   localparam integer LAST_SET_I = REMAP_SETS - 1;
   localparam [REMAP_SET_W-1:0] LAST_SET = LAST_SET_I[REMAP_SET_W-1:0];
+  localparam [CPN_W-1:0] NO_OCCUPANT = {1'b1, {PAGE_W{1'b0}}};
 
   // Entry fields, valid at bit 0 and parity at the top
   localparam FWD_TAG_LSB = 1;
@@ -280,6 +281,7 @@ module zl2_remap #(
   reg [REMAP_WAYS-1:0] inv_way_valid;
   reg [REMAP_WAYS-1:0] inv_way_hit;
   reg [REMAP_WAYS-1:0] inv_way_bad;
+  reg [REMAP_WAYS-1:0] inv_way_own;
   reg [CPN_W-1:0] fwd_hit_cpn;
   reg fwd_hit_pin;
   reg [PAGE_W-1:0] inv_hit_page;
@@ -304,6 +306,8 @@ module zl2_remap #(
       inv_way_hit[way] = inv_way_valid[way]
           && inv_row[way*INV_ENTRY_W+INV_TAG_LSB+:INV_TAG_W] == inv_stage_tag;
       inv_way_bad[way] = ^inv_row[way*INV_ENTRY_W+:INV_ENTRY_W];
+      inv_way_own[way] = inv_row[way*INV_ENTRY_W+INV_PAGE_LSB+:PAGE_W]
+          == inv_stage_key_reg[PAGE_W-1:0];
       if (inv_way_hit[way]) begin
         inv_hit_page = inv_row[way*INV_ENTRY_W+INV_PAGE_LSB+:PAGE_W];
       end
@@ -322,8 +326,10 @@ module zl2_remap #(
   // Answers of the compare stage
   wire [CPN_W-1:0] fwd_answer_cpn = fwd_error ? {CPN_W{1'b0}}
       : fwd_hit ? fwd_hit_cpn : {1'b0, fwd_stage_key_reg};
+  // An entry naming a non-phantom frame's own page marks the frame empty
   wire inv_phantom = inv_stage_key_reg[CPN_W-1];
-  wire inv_answer_none = !inv_error && !inv_hit && inv_phantom;
+  wire inv_empty = !inv_phantom && |(inv_way_hit & inv_way_own);
+  wire inv_answer_none = !inv_error && (inv_phantom ? !inv_hit : inv_empty);
   wire [PAGE_W-1:0] inv_answer_page = inv_error ? {PAGE_W{1'b0}}
       : inv_hit ? inv_hit_page : inv_stage_key_reg[PAGE_W-1:0];
 
@@ -496,6 +502,7 @@ module zl2_remap #(
   reg [REMAP_WAYS-1:0] row_bad;
   reg [INV_TAG_W-1:0] row_tag[0:REMAP_WAYS-1];
   reg [CPN_W-1:0] row_value[0:REMAP_WAYS-1];
+  reg [REMAP_WAYS-1:0] row_empty;
 
   integer row_way;
 
@@ -508,6 +515,9 @@ module zl2_remap #(
         row_value[row_way] = {1'b0, tbl_inv_row_reg[row_way*INV_ENTRY_W+INV_PAGE_LSB+:PAGE_W]};
         row_bad[row_way] = ^tbl_inv_row_reg[row_way*INV_ENTRY_W+:INV_ENTRY_W];
         row_hit[row_way] = row_valid[row_way] && row_tag[row_way] == tbl_key_reg[TAG_LSB+:INV_TAG_W];
+        row_empty[row_way] = !row_tag[row_way][INV_TAG_W-1]
+            && row_value[row_way][PAGE_W-1:0]
+            == {row_tag[row_way][INV_TAG_W-2:0], tbl_index_reg, tbl_key_reg[BANK_W-1:0]};
       end else begin
         row_valid[row_way] = tbl_fwd_row_reg[row_way*FWD_ENTRY_W];
         row_pin[row_way] = tbl_fwd_row_reg[row_way*FWD_ENTRY_W+FWD_PIN_BIT];
@@ -517,6 +527,7 @@ module zl2_remap #(
         row_bad[row_way] = ^tbl_fwd_row_reg[row_way*FWD_ENTRY_W+:FWD_ENTRY_W];
         row_hit[row_way] = row_valid[row_way]
             && row_tag[row_way][FWD_TAG_W-1:0] == tbl_key_reg[TAG_LSB+:FWD_TAG_W];
+        row_empty[row_way] = 1'b0;
       end
     end
   end
@@ -556,12 +567,19 @@ module zl2_remap #(
   end
 
   // A forward change to the page's own frame removes the entry, unless it
-  // pins the page there. An inverse change with the top value bit set, or
-  // naming the frame's own page, removes the entry too.
+  // pins the page there. An inverse change to no occupant (top value bit
+  // set) removes the entry of a phantom frame but gives any other frame the
+  // empty entry, which names the frame's own page, so it needs a way like an
+  // insertion. An inverse change naming a non-phantom frame's own page
+  // removes the entry.
+  wire tbl_key_phantom = tbl_key_reg[CPN_W-1];
+  wire tbl_value_none = tbl_value_reg[CPN_W-1];
   wire tbl_removal = tbl_inverse_reg
-      ? (tbl_value_reg[CPN_W-1] || (!tbl_key_reg[CPN_W-1]
-         && tbl_value_reg[PAGE_W-1:0] == tbl_key_reg[PAGE_W-1:0]))
+      ? (tbl_key_phantom ? tbl_value_none
+         : !tbl_value_none && tbl_value_reg[PAGE_W-1:0] == tbl_key_reg[PAGE_W-1:0])
       : tbl_value_reg == {1'b0, tbl_key_reg[PAGE_W-1:0]} && !tbl_pin_reg;
+  wire [CPN_W-1:0] tbl_store_value = tbl_inverse_reg && !tbl_key_phantom && tbl_value_none
+      ? {1'b0, tbl_key_reg[PAGE_W-1:0]} : tbl_value_reg;
 
   wire tbl_row_error = tbl_quarantined_reg || |row_bad;
   // A pinned entry keeps its value unless the change pins too, but its pin
@@ -635,10 +653,11 @@ module zl2_remap #(
   reg [CPN_W-1:0] tbl_rsp_victim_value_reg;
   reg tbl_rsp_pin_reg;
 
-  // A lookup answers the entry's value, or identity, or for a phantom frame
-  // without an entry a value with the top bit set (no occupant)
-  wire [CPN_W-1:0] lookup_value = row_hit_found ? row_value[row_hit_way]
-      : tbl_inverse_reg && tbl_key_reg[CPN_W-1] ? {1'b1, {PAGE_W{1'b0}}}
+  // A lookup answers the entry's value, or identity, or no occupant for an
+  // empty frame of either kind
+  wire [CPN_W-1:0] lookup_value = row_hit_found
+      ? (row_empty[row_hit_way] ? NO_OCCUPANT : row_value[row_hit_way])
+      : tbl_inverse_reg && tbl_key_phantom ? NO_OCCUPANT
       : {1'b0, tbl_key_reg[PAGE_W-1:0]};
 
   assign tbl_ready = init_done_reg && tbl_state_reg == TS_IDLE;
@@ -693,7 +712,7 @@ module zl2_remap #(
               res_remove_reg[res_free_index] <= tbl_removal;
               res_pin_reg[res_free_index] <= tbl_pin_reg;
               res_key_reg[res_free_index] <= tbl_key_reg;
-              res_value_reg[res_free_index] <= tbl_value_reg;
+              res_value_reg[res_free_index] <= tbl_store_value;
               res_way_reg[res_free_index] <= reserve_way;
             end
           end else begin
@@ -736,7 +755,8 @@ module zl2_remap #(
     if (tbl_state_reg == TS_DECIDE) begin
       tbl_rsp_victim_key_reg <= name_victim ? victim_key : tbl_key_reg;
       tbl_rsp_victim_value_reg <= tbl_op_reg == TBL_LOOKUP ? lookup_value
-          : name_victim ? row_value[victim_way] : {CPN_W{1'b0}};
+          : !name_victim ? {CPN_W{1'b0}}
+      : row_empty[victim_way] ? NO_OCCUPANT : row_value[victim_way];
       tbl_rsp_pin_reg <= row_hit_found && row_pin[row_hit_way];
     end else if (tbl_state_reg == TS_READ) begin
       tbl_rsp_victim_key_reg <= tbl_key_reg;

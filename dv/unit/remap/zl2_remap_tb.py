@@ -11,7 +11,8 @@ PAGE_W = 32
 CPN_W = 33
 WAYS = 8
 RESERVATIONS = 4
-RESERVE, COMMIT, RELEASE = 0, 1, 2
+RESERVE, COMMIT, RELEASE, LOOKUP = 0, 1, 2, 3
+NO_OCCUPANT = 1 << PAGE_W
 CAUSE_REMAP_PARITY = 2
 WATCHDOG_CYCLES = 100000
 
@@ -60,13 +61,23 @@ class RemapModel:
         return slot[1], slot[2]
 
     def inverse(self, cpn):
-        """(occupant, no_occupant) of frame cpn."""
+        """(occupant, no_occupant) of frame cpn. An entry naming a non-phantom
+        frame's own page marks the frame empty."""
         way, slot = self.find(True, cpn)
         if slot is not None:
+            if not cpn >> PAGE_W and slot[1] == cpn:
+                return None, 1
             return slot[1], 0
         if cpn >> PAGE_W:
             return None, 1
         return cpn & ((1 << PAGE_W) - 1), 0
+
+    def table_value(self, inverse, key):
+        """Value of a table lookup (operation 3): no occupant has the top bit set."""
+        if not inverse:
+            return self.forward(key)[0]
+        occupant, none = self.inverse(key)
+        return NO_OCCUPANT if none else occupant
 
     def lookup(self, page, cpn, use_fwd):
         error = self.error(True, cpn) or (use_fwd and self.error(False, page))
@@ -74,12 +85,20 @@ class RemapModel:
         stale = error or none or occupant != page
         fwd_cpn, pin = self.forward(page) if use_fwd else (None, None)
         return dict(error=int(error), occupant=occupant, none=none, stale=int(stale),
-                    fwd_cpn=fwd_cpn, pin=pin)
+                    fwd_cpn=fwd_cpn, pin=pin, empty=int(none and not error and not cpn >> PAGE_W))
 
     def is_removal(self, inverse, key, value, pin=0):
         if inverse:
-            return bool(value >> PAGE_W) or (not key >> PAGE_W and value == key)
+            if key >> PAGE_W:
+                return bool(value >> PAGE_W)
+            return value == key
         return value == key and not pin
+
+    def stored(self, inverse, key, value):
+        """No occupant of a non-phantom frame is kept as the frame's own page."""
+        if inverse and not key >> PAGE_W and value >> PAGE_W:
+            return key
+        return value
 
     def reserved_ways(self, inverse, index):
         return {r["way"] for r in self.reservations
@@ -115,10 +134,14 @@ class RemapModel:
                 if not victims:
                     return refuse
                 victim = victims[0]
-                return 0, self.key_of(row[victim][0], index), row[victim][1]
+                victim_key = self.key_of(row[victim][0], index)
+                victim_value = row[victim][1]
+                if inverse and not victim_key >> PAGE_W and victim_value == victim_key:
+                    victim_value = NO_OCCUPANT
+                return 0, victim_key, victim_value
             chosen = free[0]
-        self.reservations.append(dict(inverse=inverse, key=key, value=value, pin=pin,
-                                      way=chosen, removal=removal))
+        self.reservations.append(dict(inverse=inverse, key=key, value=self.stored(inverse, key, value),
+                                      pin=pin, way=chosen, removal=removal))
         return 1, None, None
 
     def commit(self, inverse, key):
@@ -163,7 +186,7 @@ class Bench:
         self.tbl_expect = None
         self.busy = None
         self.err_events = []
-        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0)
+        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0, empty=0)
 
     # keys
     def page(self, avoid=None):
@@ -261,6 +284,7 @@ class Bench:
             assert int(dut.lk_rsp_occupant.value) == expected["occupant"], f"cycle {self.cycle}: {expected}"
         assert int(dut.lk_rsp_stale.value) == expected["stale"], f"cycle {self.cycle}: {expected}"
         self.stats["stale"] += expected["stale"]
+        self.stats["empty"] += expected["empty"]
         if expected["fwd_cpn"] is not None:
             assert int(dut.lk_rsp_fwd_cpn.value) == expected["fwd_cpn"], f"cycle {self.cycle}: {expected}"
             assert int(dut.lk_rsp_fwd_pin.value) == expected["pin"], f"cycle {self.cycle}: {expected}"
@@ -293,7 +317,14 @@ class Bench:
         if int(dut.tbl_rsp_valid.value):
             assert self.tbl_expect is not None, f"cycle {self.cycle}: unexpected table response"
             op, inverse, key, value, pin = self.tbl_expect
-            if op == RESERVE:
+            if op == LOOKUP:
+                ok = int(not self.model.error(inverse, key))
+                if ok:
+                    got = int(dut.tbl_rsp_victim_value.value)
+                    want = self.model.table_value(inverse, key)
+                    assert got == want, f"cycle {self.cycle}: lookup {key:#x} gave {got:#x}, model {want:#x}"
+                victim_key = victim_value = None
+            elif op == RESERVE:
                 ok, victim_key, victim_value = self.model.reserve(inverse, key, value, pin)
             elif op == COMMIT:
                 ok, victim_key, victim_value = self.model.commit(inverse, key), None, None
@@ -330,6 +361,9 @@ class Bench:
         if roll < 0.44:
             key = self.frame() if inverse else self.page()
             return (rng.choice([COMMIT, RELEASE]), inverse, key, 0, 0)
+        if roll < 0.52:
+            key = self.frame() if inverse else self.page()
+            return (LOOKUP, inverse, key, 0, 0)
         key = self.frame() if inverse else self.page()
         if rng.random() < 0.08:
             value = (1 << PAGE_W) if inverse else key
@@ -542,6 +576,7 @@ async def random_traffic(dut):
         dut._log.info("fill %s", [sum(x is not None for x in bench.model.tables[inverse][i]) for i in bench.hot_sets])
     assert s["lookups"] > 1500 and s["errors"] == 0
     assert s["ok"] > 50 and s["refused"] > 5 and s["victims"] > 0 and s["stale"] > 100
+    assert s["empty"] > 0, "no lookup met an empty non-phantom frame"
 
 
 @cocotb.test()
@@ -657,3 +692,78 @@ async def pin_and_full_set(dut):
     ok, victim_key, _ = await bench.table_op(RESERVE, False, pages[WAYS + 1], 5)
     assert ok == 0 and victim_key == pages[WAYS + 1]
     assert bench.stats["refused"] >= 4
+
+
+@cocotb.test()
+async def empty_frame(dut):
+    """A non-phantom frame left without an occupant keeps an entry naming its own page: every
+    lookup reports it empty and stale, the entry takes a way, and it can be named as a victim."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    model = bench.model
+    index = bench.hot_sets[0]
+    tags = bench.rng.sample(range(1, 1 << 12), WAYS + 2)
+    frames = [model.key_of(t, index) for t in tags]
+    # in another set, so that the frame's entry takes way 0 of its own
+    phantom = model.key_of(tags[0] | (1 << (bench.inv_tag_w - 1)), bench.hot_sets[1])
+    frame = frames[0]
+    own_page = frame
+
+    # The frame's page leaves for an empty phantom frame: no occupant
+    await bench.insert(True, phantom, own_page)
+    await bench.insert(True, frame, NO_OCCUPANT)
+    response = await bench.lookup(own_page, frame, use_fwd=False)
+    assert response["none"] == 1 and response["stale"] == 1 and response["error"] == 0, response
+    response = await bench.lookup(own_page, phantom, use_fwd=False)
+    assert response["none"] == 0 and response["stale"] == 0, response
+    ok, _, value = await bench.table_op(LOOKUP, True, frame)
+    assert ok == 1 and value == NO_OCCUPANT, f"lookup of the empty frame gave {value:#x}"
+    ok, _, value = await bench.table_op(LOOKUP, True, phantom)
+    assert ok == 1 and value == own_page
+    dut.inv_valid.value = 1
+    dut.inv_cpn.value = frame
+    await RisingEdge(dut.clk)
+    bench.inv_expect.append(((frame, False, None, 1), bench.cycle + 2))
+    await FallingEdge(dut.clk)
+    dut.inv_valid.value = 0
+    bench.cycle += 1
+    bench.check_outputs()
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        bench.check_outputs()
+    assert not bench.inv_expect
+
+    # A phantom frame that loses its page has no entry left
+    await bench.insert(True, phantom, NO_OCCUPANT)
+    assert model.find(True, phantom)[1] is None
+    ok, _, value = await bench.table_op(LOOKUP, True, phantom)
+    assert ok == 1 and value == NO_OCCUPANT
+
+    # The empty entry holds a way: seven more entries fill the set, and an
+    # eighth insertion is refused with the empty entry (way 0) as its victim
+    for other in frames[1:WAYS]:
+        await bench.insert(True, other, other ^ 0x40)
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, True, frames[WAYS], 0x1234)
+    assert ok == 0 and victim_key == frame and victim_value == NO_OCCUPANT, \
+        f"victim {victim_key:#x} {victim_value:#x}"
+
+    # Emptying a frame of a full set needs a way too
+    ok, victim_key, _ = await bench.table_op(RESERVE, True, frames[WAYS + 1], NO_OCCUPANT)
+    assert ok == 0 and victim_key == frame
+
+    # The page coming home removes the entry and frees the way
+    await bench.insert(True, frame, own_page)
+    assert model.find(True, frame)[1] is None
+    response = await bench.lookup(own_page, frame, use_fwd=False)
+    assert response["none"] == 0 and response["stale"] == 0, response
+    await bench.insert(True, frames[WAYS], NO_OCCUPANT)
+    response = await bench.lookup(frames[WAYS], frames[WAYS], use_fwd=False)
+    assert response["none"] == 1 and response["stale"] == 1, response
+
+    # Another page arriving in an empty frame replaces its entry in place
+    await bench.insert(True, frames[WAYS], 0x777)
+    response = await bench.lookup(0x777, frames[WAYS], use_fwd=False)
+    assert response["none"] == 0 and response["stale"] == 0, response
+    await bench.run_random(1500)
