@@ -8,6 +8,7 @@ localparam MIG_BANK_LSB = 8;
 localparam MIG_FIXED_BIT = 12;
 localparam MIG_INVERSE_BIT = 12;
 localparam MIG_UNPIN_BIT = 13;
+localparam MIG_EMPTY_BIT = 13;
 localparam MIG_CHANGE_LSB = 14;
 localparam MIG_CAUSE_LSB = 16;
 localparam MIG_COUNT_LSB = 20;

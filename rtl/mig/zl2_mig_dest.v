@@ -170,6 +170,7 @@ module zl2_mig_dest #(
   reg [BANK_W-1:0] source_reg;
   reg [CPN_W-1:0] source_frame_reg;
   reg [PAGE_W-1:0] page_in_reg;
+  reg page_in_none_reg;
   reg pin_reg;
   reg fixed_reg;
   reg [CPN_W-1:0] frame_reg;
@@ -303,7 +304,7 @@ module zl2_mig_dest #(
   assign tbl_valid = (state_reg == D_OCCUPANT || state_reg == D_RESERVE) && !tbl_sent_reg;
   assign tbl_op = state_reg == D_OCCUPANT ? TBL_OP_LOOKUP : TBL_OP_RESERVE;
   assign tbl_key = frame_reg;
-  assign tbl_value = {1'b0, page_in_reg};
+  assign tbl_value = {page_in_none_reg, page_in_reg};
 
   // A refused reservation that names another mapping leaves it to be homed
   assign victim_valid = state_reg == D_RESERVE && tbl_rsp_valid && !tbl_rsp_ok
@@ -386,6 +387,7 @@ module zl2_mig_dest #(
             source_reg <= msg_txn;
             source_frame_reg <= msg_cpn;
             page_in_reg <= msg_addr[LINE_IN_PAGE_W+:PAGE_W];
+            page_in_none_reg <= msg_aux[MIG_EMPTY_BIT];
             pin_reg <= msg_aux[MIG_PIN_BIT];
             fixed_reg <= msg_aux[MIG_FIXED_BIT];
             frame_reg <= msg_pay[0+:CPN_W];

@@ -214,6 +214,7 @@ module zl2_mig_source #(
   reg [CPN_W-1:0] partner_frame_reg;
   reg [PAGE_W-1:0] page_in_reg;
   reg page_in_none_reg;
+  reg page_out_none_reg;
 
   // Progress
   reg attempted_reg;
@@ -260,7 +261,7 @@ module zl2_mig_source #(
   wire pin_only = kind_reg == KIND_UNPIN || (kind_reg == KIND_PIN && partner_reg == OWN_BANK);
 
   // Changes this swap needs; the partner reserves its own inverse change
-  wire [3:0] needed = pin_only ? 4'b0001 : {1'b1, 1'b1, !page_in_none_reg, 1'b1};
+  wire [3:0] needed = pin_only ? 4'b0001 : {1'b1, 1'b1, !page_in_none_reg, !page_out_none_reg};
   wire [3:0] reserve_left = needed & ~reserved_reg & 4'b0111;
   wire [3:0] commit_left = reserved_reg & ~commit_sent_reg;
 
@@ -309,14 +310,14 @@ module zl2_mig_source #(
       end
       default: begin
         change_key = partner_frame_reg;
-        change_value = {1'b0, page_out_reg};
+        change_value = {page_out_none_reg, page_out_reg};
         change_holder = partner_reg;
       end
     endcase
   end
 
-  wire [MAPS_W-1:0] maps_expected = page_in_none_reg ? NUM_CLUSTERS[MAPS_W-1:0]
-      : 2 * NUM_CLUSTERS[MAPS_W-1:0];
+  wire [MAPS_W-1:0] maps_expected = page_in_none_reg || page_out_none_reg
+      ? NUM_CLUSTERS[MAPS_W-1:0] : 2 * NUM_CLUSTERS[MAPS_W-1:0];
   wire [2:0] commits_expected = {2'b00, reserved_reg[0]} + {2'b00, reserved_reg[1]}
       + {2'b00, reserved_reg[2]} + {2'b00, reserved_reg[3]};
 
@@ -343,6 +344,7 @@ module zl2_mig_source #(
         tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_FRAME_REQ;
         tx_aux_r[MIG_PIN_BIT] = kind_reg == KIND_PIN;
         tx_aux_r[MIG_FIXED_BIT] = fixed_reg;
+        tx_aux_r[MIG_EMPTY_BIT] = page_out_none_reg;
         tx_pay_r[0+:CPN_W] = partner_frame_reg;
         tx_pay_r[CPN_W+:CPN_W] = {1'b0, page_in_reg};
       end
@@ -559,6 +561,7 @@ module zl2_mig_source #(
             fixed_reg <= 1'b0;
             page_in_reg <= start_page;
             page_in_none_reg <= 1'b0;
+            page_out_none_reg <= 1'b0;
             attempted_reg <= 1'b0;
             reserved_reg <= 4'b0000;
             commit_sent_reg <= 4'b0000;
@@ -637,12 +640,20 @@ module zl2_mig_source #(
 
         // The occupant is read under the permit, when no other swap can
         // change this bank's frames. A pinned page that has moved since its
-        // home looked it up is left alone.
+        // home looked it up is left alone. Only a homing swap takes an empty
+        // frame, and no page leaves it then. Its page_out is set apart from
+        // page_in, because the line movers sort parked requests by page and no
+        // request for an empty frame can park.
         S_OCCUPANT: begin
           if (tbl_rsp_valid) begin
             lookup_sent_reg <= 1'b0;
             page_out_reg <= tbl_rsp_value[PAGE_W-1:0];
-            if (!tbl_rsp_ok || tbl_rsp_value[CPN_W-1]) begin
+            if (tbl_rsp_ok && tbl_rsp_value[CPN_W-1]
+                && (kind_reg == KIND_HOME_FWD || kind_reg == KIND_HOME_INV)) begin
+              page_out_none_reg <= 1'b1;
+              page_out_reg <= ~page_in_reg;
+              state_reg <= S_FRAME;
+            end else if (!tbl_rsp_ok || tbl_rsp_value[CPN_W-1]) begin
               cause_reg <= PIN_CAUSE_ERROR;
               state_reg <= S_END;
             end else if ((kind_reg == KIND_PIN || kind_reg == KIND_UNPIN)
@@ -790,7 +801,7 @@ module zl2_mig_source #(
           end
           if (!(|commit_left) || (sent && commit_left == (4'b0001 << change))) begin
             map_cluster_reg <= {CLUSTER_W{1'b0}};
-            map_second_reg <= 1'b0;
+            map_second_reg <= page_out_none_reg;
             state_reg <= pin_only ? S_COMMIT_WAIT : S_MAP;
           end
         end
@@ -798,7 +809,7 @@ module zl2_mig_source #(
         S_MAP: begin
           if (sent) begin
             if (map_second_reg || page_in_none_reg) begin
-              map_second_reg  <= 1'b0;
+              map_second_reg  <= page_out_none_reg;
               map_cluster_reg <= map_cluster_reg + 1'b1;
               if (map_cluster_reg == CLUSTER_LAST) begin
                 state_reg <= S_COMMIT_WAIT;

@@ -4,7 +4,8 @@ The testbench plays the ring (in order per source and destination), the agents
 (every MAP_UPDATE is acknowledged), the line movers and the counter units, and
 keeps its own model of the forward and inverse tables, written from the
 migration description: a swap of frame P (occupant Q) with frame P'
-(occupant Q') maps Q to P' and Q' to P.
+(occupant Q') maps Q to P' and Q' to P. A non-phantom frame left without an
+occupant keeps an inverse entry naming its own page, which reads as empty.
 """
 
 import random
@@ -25,6 +26,7 @@ OP_MAP_UPDATE, OP_MAP_ACK, OP_MIG = 29, 30, 31
  LOCKED, STREAM, HEAT, UNLOCK, FINISH, CANCEL, PIN) = range(16)
 XF_SCAN, XF_RESERVE, XF_LOCK, XF_STREAM, XF_UNLOCK, XF_ABORT = range(6)
 OK_BIT, PIN_BIT, TO_SOURCE_BIT = 6, 7, 5
+FIXED_BIT, EMPTY_BIT = 12, 13
 CAUSE_BUSY, CAUSE_NO_FRAME, CAUSE_PINNED = 1, 2, 3
 CTRL_ENABLE = 1
 
@@ -83,7 +85,8 @@ class TableModel:
 
     def occupant(self, frame):
         if frame in self.inv:
-            return self.inv[frame]
+            page = self.inv[frame]
+            return None if page == frame else page
         return None if frame >> PAGE_W else frame
 
     def set_fwd(self, page, frame):
@@ -93,13 +96,18 @@ class TableModel:
             self.fwd[page] = frame
 
     def set_inv(self, frame, page):
-        if page is None or (not frame >> PAGE_W and page == frame):
+        phantom = frame >> PAGE_W
+        if (page is None and phantom) or (not phantom and page == frame):
             self.inv.pop(frame, None)
+        elif page is None:
+            # the empty entry names the frame's own page
+            self.inv[frame] = frame
         else:
             self.inv[frame] = page
 
     def swap(self, frame_out, page_out, frame_in, page_in):
-        self.set_fwd(page_out, frame_in)
+        if page_out is not None:
+            self.set_fwd(page_out, frame_in)
         if page_in is not None:
             self.set_fwd(page_in, frame_out)
         self.set_inv(frame_out, page_in)
@@ -141,6 +149,7 @@ class Bench:
         self.maps = defaultdict(list)
         self.mv_request = {}
         self.frame_pool = {}
+        self.next_frame = {}
         self.xf_log = defaultdict(list)
         self.history = deque(maxlen=40)
 
@@ -244,8 +253,10 @@ class Bench:
         sub = flit.sub
         self.history.append((self.cycle, bank, self.ep_bank(flit.dst), sub, flit.txn, hex(flit.cpn), hex(flit.aux)))
         if sub == FRAME_REQ:
-            self.swaps[bank] = dict(partner=self.ep_bank(flit.dst), frame=flit.cpn, page=flit.addr >> 6,
-                                    pin=flit.aux >> PIN_BIT & 1)
+            empty = flit.aux >> EMPTY_BIT & 1
+            self.swaps[bank] = dict(partner=self.ep_bank(flit.dst), frame=flit.cpn,
+                                    page=None if empty else flit.addr >> 6, pin=flit.aux >> PIN_BIT & 1,
+                                    fixed=flit.aux >> FIXED_BIT & 1)
             self.maps[bank] = []
         elif sub == FRAME_RSP:
             source = flit.txn
@@ -287,7 +298,9 @@ class Bench:
             self.expected_migrations[partner] += 1
         # Both new mappings went to every agent before the lines moved
         sent = self.maps[source]
-        want = {(self.agent_ep(c), swap["page"], swap["partner_frame"]) for c in range(self.clusters)}
+        want = set()
+        if swap["page"] is not None:
+            want |= {(self.agent_ep(c), swap["page"], swap["partner_frame"]) for c in range(self.clusters)}
         if page_in is not None:
             want |= {(self.agent_ep(c), page_in, swap["frame"]) for c in range(self.clusters)}
         assert set(sent) == want and len(sent) == len(want), f"map broadcast {sent} expected {want}"
@@ -352,6 +365,8 @@ class Bench:
         dut.xf_done_count.value = count
 
     def pick_frame(self, bank):
+        if bank in self.next_frame:
+            return self.next_frame[bank]
         pool = self.frame_pool.setdefault(bank, [])
         if len(pool) < 12:
             low = self.rng.getrandbits(10) << self.bank_w | bank
@@ -584,7 +599,8 @@ async def random_moves(dut):
         await bench.step()
     await bench.quiesce()
     for swap in bench.finished:
-        pages.add(swap["page"])
+        if swap["page"] is not None:
+            pages.add(swap["page"])
         frames.update((swap["frame"], swap["partner_frame"]))
         if swap.get("partner_page") is not None:
             pages.add(swap["partner_page"])
@@ -633,7 +649,7 @@ async def reset_mid_swap(dut):
     while int(dut.init_done.value) != (1 << nb) - 1:
         await bench.step()
     assert not int(dut.running.value)
-    touched = {s["page"] for s in started} | {s.get("partner_page") for s in started} - {None}
+    touched = ({s["page"] for s in started} | {s.get("partner_page") for s in started}) - {None}
     frames = {s["frame"] for s in started} | {s["partner_frame"] for s in started}
     for page in sorted(touched):
         _, cpn, pin, err = await bench.query(page)
@@ -681,8 +697,97 @@ async def homing_swap(dut):
     await bench.quiesce()
     assert homing, "no homing swap ran"
     assert homing[0][0] == home, "the homing swap did not start at the page's home"
-    moved = [s["page"] for s in bench.finished]
+    moved = [s["page"] for s in bench.finished if s["page"] is not None]
     frames = {s["frame"] for s in bench.finished} | {s["partner_frame"] for s in bench.finished}
     await bench.check_tables(sorted(set(pages) | set(moved)), sorted(frames))
     back = [p for p in pages if bench.model.frame_of(p) == p]
     assert back, "no page of the full set is back in its own frame"
+
+
+@cocotb.test()
+async def empty_frames(dut):
+    """A page that swaps into an empty phantom frame leaves its non-phantom frame empty: the frame
+    reads as having no occupant, a later swap fills it, and its empty entry, named as an inverse or
+    forward victim, is homed by a swap that brings the frame's own page back."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    nb = bench.nb
+    set_bits = (128 // 8 - 1).bit_length()
+    shift = bench.bank_w + set_bits
+    phantom = 1 << PAGE_W
+
+    def frame(bank, index, tag, is_phantom=False):
+        return (phantom if is_phantom else 0) | (tag << shift) | (index << bench.bank_w) | bank
+
+    homing = []
+    original = bench.on_flit
+
+    def watch(bank, flit):
+        if flit.op == OP_MIG and flit.sub == FRAME_REQ and flit.aux >> FIXED_BIT & 1:
+            homing.append((bank, flit.cpn, flit.aux >> EMPTY_BIT & 1, flit.payload & ((1 << CPN_W) - 1)))
+        original(bank, flit)
+
+    bench.on_flit = watch
+
+    async def move(source_frame, dest, dest_frame):
+        bench.next_frame[dest] = dest_frame
+        bench.mv_request[source_frame & (nb - 1)] = (source_frame, dest)
+        await bench.quiesce()
+        del bench.next_frame[dest]
+
+    # Frame F of bank 1 gives its page to an empty phantom frame of bank 2
+    vacated = frame(1, 3, 0x21)
+    target = frame(2, 3, 0x21, is_phantom=True)
+    await move(vacated, 2, target)
+    assert len(bench.finished) == 1 and bench.finished[0]["partner_page"] is None
+    assert await bench.occupant(vacated) is None, "the vacated frame still reads as holding its page"
+    await bench.check_tables([vacated], [vacated, target])
+
+    # A page from bank 3 then takes the empty frame, and its own frame is left empty
+    arriving = frame(3, 6, 0x15)
+    await move(arriving, 1, vacated)
+    assert bench.finished[-1]["partner_page"] is None, "an empty frame was answered with an occupant"
+    await bench.check_tables([vacated, arriving], [vacated, arriving, target])
+    assert await bench.occupant(vacated) == arriving and await bench.occupant(arriving) is None
+
+    # Inverse victim: an empty entry in way 0 of set 9 of bank 1, then seven
+    # pages of bank 0 moving into phantom frames of that set fill it
+    index = 9
+    empty = frame(1, index, 0x33)
+    await move(empty, 2, frame(2, 5, 0x33, is_phantom=True))
+    visitors = [frame(0, k, 0x40 + k) for k in range(8)]
+    slots = [frame(1, index, 0x50 + k, is_phantom=True) for k in range(8)]
+    for visitor, slot in zip(visitors[:7], slots[:7]):
+        await move(visitor, 1, slot)
+    done = len(bench.finished)
+    cancels = sum(bench.cancel_events.values())
+    await move(visitors[7], 1, slots[7])
+    await bench.cycles(300)
+    await bench.quiesce()
+    assert sum(bench.cancel_events.values()) > cancels, "the ninth inverse entry was not refused"
+    assert any(h[0] == 1 and h[2] and h[3] == frame(2, 5, 0x33, is_phantom=True) for h in homing), \
+        f"no homing swap of the empty frame ran: {homing}"
+    assert bench.model.frame_of(empty) == empty and await bench.occupant(empty) == empty
+    await move(visitors[7], 1, slots[7])
+    assert bench.model.frame_of(visitors[7]) == slots[7], "the set has no room after the homing swap"
+
+    # Forward victim: pages of set 12 of bank 1 leave for phantom frames, so
+    # both the forward set and the inverse set fill; the ninth is refused and
+    # the first page goes home into its empty frame
+    index = 12
+    pages = [frame(1, index, 0x60 + k) for k in range(9)]
+    away = [frame(2 + (k & 1), k, 0x70 + k, is_phantom=True) for k in range(9)]
+    for page, slot in zip(pages[:8], away[:8]):
+        await move(page, slot & (nb - 1), slot)
+    cancels = sum(bench.cancel_events.values())
+    await move(pages[8], away[8] & (nb - 1), away[8])
+    await bench.cycles(300)
+    await bench.quiesce()
+    assert sum(bench.cancel_events.values()) > cancels, "the ninth forward entry was not refused"
+    assert any(h[0] == 1 and h[2] and h[3] == away[0] for h in homing), \
+        f"no forward homing swap into the empty frame ran: {homing}"
+    assert bench.model.frame_of(pages[0]) == pages[0]
+
+    touched = {p for s in bench.finished for p in (s["page"], s.get("partner_page")) if p is not None}
+    frames = {s["frame"] for s in bench.finished} | {s["partner_frame"] for s in bench.finished}
+    await bench.check_tables(sorted(touched), sorted(frames))
