@@ -184,10 +184,13 @@ Swap control model
 
 zl2_mig.m follows the control side of swaps (zl2_mig and zl2_mig_arb) over
 the remap tables, where the message model has a single swap with its table
-commits taken as given. There are two banks with three frames each. Frame f
-sits in bank f / 3, and page p has frame p as its own frame and that frame's
-bank as its OS home. Each bank has a forward and an inverse table of two
-entries in one set, so a third mapping at a bank is refused. The lines of a
+commits taken as given. There are two banks with three frames and one
+phantom frame each. Frame f (0 to 5) sits in bank f / 3, and page p has
+frame p as its own frame and that frame's bank as its OS home. The phantom
+frames 6 and 7 start empty, so a swap into one of them leaves the other
+frame empty, and an empty non-phantom frame keeps an inverse entry naming
+its own page. Each bank has a forward and an inverse table of two entries in
+one set, so a third mapping at a bank is refused. The lines of a
 frame are one token, which the stream moves across at once, because the
 message model follows the lines themselves.
 
@@ -215,18 +218,18 @@ What it contains:
 It leaves out the line stream, the presence exchange, parked requests and
 the map broadcast (all in the message model), the rate cap's timing, the
 ring-link rule of the arbiter (a two-bank build has one link each way),
-phantom frames, counter entries, unpins and the retry delay of a refused
-homing permit. Deadlock freedom uses the same drain mode as the message
+counter entries, unpins and the retry delay of a refused homing permit. Deadlock freedom uses the same drain mode as the message
 model.
 
 The checks are that the forward and inverse tables agree with the frames'
-contents wherever a frame is not locked, that no set holds more entries than
+contents wherever a frame is not locked, empty frames included, that no set holds more entries than
 its ways (with reservations counted), that no frame is held by two swaps,
 that commits start only with both frames locked and only write new entries
 that were reserved, that a homing swap never needs a new entry, and that no
 swap other than its own pin moves a pinned page. Cover points make sure a
 refused change names a victim and that a homing swap, a one-bank swap and a
-pin swap each run.
+pin swap each run, that a swap leaves a non-phantom frame empty and that a
+homing swap fills an empty frame.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +238,8 @@ pin swap each run.
      - configuration
      - what it leaves out
    * - mig
-     - three frames per bank, two ways per table, three migrations and a pin
+     - three frames and a phantom frame per bank, two ways per table, three
+       migrations and a pin
      - what the model leaves out
    * - mig_victim_plan
      - two frames and one way per table, victims as the plan says and no
@@ -249,6 +253,10 @@ pin swap each run.
      - two frames and one way per table, permits without the rule that a
        bank is in one swap at a time
      - must fail: two swaps pick the same frame
+   * - mig_empty_plan
+     - two frames, a phantom frame and one way per table, an inverse change
+       to no occupant that removes the entry of a non-phantom frame
+     - must fail: the tables disagree with the frames
 
 Pipeline model
 --------------
@@ -330,8 +338,8 @@ Results
      - 116 s
      - no error
    * - mig
-     - 973,108
-     - 57 s
+     - 2,707,958
+     - 1,380 s (208 s CPU)
      - no error
    * - pipe
      - 167,338
@@ -369,6 +377,10 @@ Results
      - 385
      - under 1 s
      - a frame in two swaps
+   * - mig_empty_plan
+     - 4,264
+     - under 1 s
+     - the tables disagree with an empty frame
    * - pipe_bypass_plan
      - 3,400
      - under 1 s
@@ -384,7 +396,8 @@ Results
 
 Run times were measured with ``make model`` and ``make -C models plan-cases``
 on a shared eight-core machine with a load average around 50, one check at a
-time on one thread. The CPU time of each check is below its run time, and
+time on one thread. The mig check was run again alone once phantom frames
+were added, at a load average around 30. The CPU time of each check is below its run time, and
 the targets print both. For a plan case the states are those explored until
 the error was found. Before the swap steps were added, msg_swap (then with core
 writebacks) took 4,388,396 states and msg_cross (then with read shared)
@@ -506,6 +519,21 @@ The fix, as the swap engine now has it, is to check the victim again under
 the permit. The initiator drops the homing swap when its own frame holds the
 page already, and the partner refuses it when the fixed frame no longer
 holds the page.
+
+A frame emptied by a swap (mig_empty_plan, 4,264 states). An inverse
+change to no occupant removed the entry, which is right for a phantom frame
+only.
+
+1. Bank 0 migrates frame 0 (page 0) to bank 1, which gives its phantom
+   frame 5, empty.
+2. The swap maps page 0 to frame 5 and frame 5 to page 0, and removes the
+   inverse entry of frame 0, because no page arrives there.
+3. Frame 0 now reads as holding its own page 0, which lives in frame 5, so
+   a request that still names frame 0 would be served there.
+
+The fix is the empty entry. An inverse change to no occupant writes an entry
+naming the frame's own page for a non-phantom frame, which every lookup
+reads as empty, and removes the entry only of a phantom frame.
 
 A fill for a record in a quarantined set (msg_quarantine_fill, 160,497
 states, and msg_quarantine_record, 161,544 states). The plan says that
@@ -677,3 +705,5 @@ Rules for the RTL
 23. Check a homing swap's victim under its permit, and drop the swap when
     the page is already home or has moved.
 24. Grant a permit only to a pair of banks that are both out of any swap.
+25. Mark a non-phantom frame that a swap leaves without an occupant with an
+    inverse entry naming its own page, and treat a request to it as stale.

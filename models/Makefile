@@ -14,7 +14,7 @@ SHELL := /bin/bash
 
 MODELS := msg_demand msg_cross msg_swap msg_wbrace msg_presence msg_quarantine mig pipe cases
 PLAN_CASES := msg_dbe_plan msg_quarantine_local msg_quarantine_record msg_quarantine_fill mig_victim_plan \
-  mig_homing_plan mig_no_pair_rule pipe_bypass_plan cases_fill_plan cases_record_plan
+  mig_homing_plan mig_empty_plan mig_no_pair_rule pipe_bypass_plan cases_fill_plan cases_record_plan
 
 # Each model is one source with its constants set here.
 SRC_msg_demand := zl2_msg.m
@@ -39,13 +39,16 @@ SRC_msg_quarantine_fill := zl2_msg.m
 SET_msg_quarantine_fill := $(SET_msg_quarantine) PLAN_QUARANTINE_FILL=true
 EXPECT_msg_quarantine_fill := a fill is refused by the unlocked frame that holds its page
 SRC_mig := zl2_mig.m
-SET_mig := FRAMES_PER_BANK=3 FWD_WAYS=2 INV_WAYS=2 MAX_MOVES=3 MAX_PINS=1
+SET_mig := FRAMES_PER_BANK=3 PHANTOMS_PER_BANK=1 FWD_WAYS=2 INV_WAYS=2 MAX_MOVES=3 MAX_PINS=1
 SRC_mig_victim_plan := zl2_mig.m
 SET_mig_victim_plan := PLAN_VICTIM=true
 EXPECT_mig_victim_plan := a swap moves a pinned page
 SRC_mig_homing_plan := zl2_mig.m
 SET_mig_homing_plan := PLAN_HOMING_EARLY=true
 EXPECT_mig_homing_plan := a homing swap needs table space
+SRC_mig_empty_plan := zl2_mig.m
+SET_mig_empty_plan := PLAN_EMPTY_REMOVAL=true
+EXPECT_mig_empty_plan := invariant "forward and inverse tables agree with the frames" failed
 SRC_mig_no_pair_rule := zl2_mig.m
 SET_mig_no_pair_rule := PAIR_RULE=false
 EXPECT_mig_no_pair_rule := a frame is in two swaps

@@ -1,17 +1,21 @@
 -- Zarasai-L2 swap control: permits, frame choice, the four table changes
 -- with refusals and homing swaps, pins and one-bank swaps.
--- Frame f sits in bank f / FRAMES_PER_BANK, and page p has frame p as its
--- own frame and that frame's bank as its OS home. The forward table of a
--- bank holds entries for its home pages and the inverse table entries for
--- its frames, each with FWD_WAYS and INV_WAYS entries in one set. The lines
--- of a frame are one token (data), which the message model follows in
--- detail; here the stream moves the two tokens at once.
+-- Frame f below NUM_PAGES sits in bank f / FRAMES_PER_BANK, and page p has
+-- frame p as its own frame and that frame's bank as its OS home. The
+-- phantom frames above them have no own page and start empty, so a swap
+-- into one leaves the other frame empty. The forward table of a bank holds
+-- entries for its home pages and the inverse table entries for its frames,
+-- each with FWD_WAYS and INV_WAYS entries in one set, and an inverse entry
+-- naming a non-phantom frame's own page marks the frame empty. The lines of
+-- a frame are one token (data, NONE when empty), which the message model
+-- follows in detail; here the stream moves the two tokens at once.
 
 const
   NUM_BANKS: 2;
 
   -- configuration, set by the Makefile
   FRAMES_PER_BANK: 2;
+  PHANTOMS_PER_BANK: 1;
   FWD_WAYS: 1;
   INV_WAYS: 1;
   MAX_MOVES: 2;  -- migrations asked for by the placement logic
@@ -19,11 +23,17 @@ const
   PAIR_RULE: true;  -- a permit needs both banks out of any swap
   PLAN_VICTIM: false;  -- nothing but the victim's own pin bit keeps a pinned page in place
   PLAN_HOMING_EARLY: false;  -- a homing swap reads its frames before its permit
+  PLAN_EMPTY_REMOVAL: false;  -- emptying a non-phantom frame removes its inverse entry
+
+  NUM_PAGES: NUM_BANKS * FRAMES_PER_BANK;
+  NUM_FRAMES: NUM_BANKS * (FRAMES_PER_BANK + PHANTOMS_PER_BANK);
+  NONE: NUM_PAGES;  -- no occupant
 
 type
   Bank: 0..NUM_BANKS-1;
-  Frame: 0..NUM_BANKS*FRAMES_PER_BANK-1;
-  Page: 0..NUM_BANKS*FRAMES_PER_BANK-1;
+  Frame: 0..NUM_FRAMES-1;
+  Page: 0..NUM_PAGES-1;
+  Occupant: 0..NUM_PAGES;
   Holder: 0..NUM_BANKS;  -- NUM_BANKS for none
 
   Kind: enum { S_MOVE, S_PIN, S_PIN_HERE, S_HOME };
@@ -45,11 +55,11 @@ type
     phase: Phase;
     kind: Kind;
     own: Frame;  -- P, holding page Q
-    page: Page;
+    page: Occupant;
     dest: Bank;  -- D
     fixed: boolean;
     other: Frame;  -- P', holding page Q'
-    other_page: Page;
+    other_page: Occupant;
     step: 0..4;
     room: array [0..3] of Room;  -- fwd Q, fwd Q', inv P, inv P'
   end;
@@ -69,7 +79,7 @@ type
 var
   fwd: array [Page] of FwdEntry;
   inv: array [Frame] of InvEntry;
-  data: array [Frame] of Page;
+  data: array [Frame] of Occupant;
   locked: array [Frame] of boolean;
   held: array [Frame] of Holder;
   engine: array [Bank] of Engine;
@@ -79,8 +89,14 @@ var
   pins: 0..MAX_PINS;
   draining: boolean;
 
+function Phantom(f: Frame): boolean;
+begin
+  return f >= NUM_PAGES;
+end;
+
 function FrameBank(f: Frame): Bank;
 begin
+  if Phantom(f) then return (f - NUM_PAGES) / PHANTOMS_PER_BANK; endif;
   return f / FRAMES_PER_BANK;
 end;
 
@@ -95,15 +111,27 @@ begin
   return p;
 end;
 
-function InvPage(f: Frame): Page;
+function InvPage(f: Frame): Occupant;
 begin
-  if inv[f].valid then return inv[f].page; endif;
+  if inv[f].valid then
+    if !Phantom(f) & inv[f].page = f then return NONE; endif;
+    return inv[f].page;
+  endif;
+  if Phantom(f) then return NONE; endif;
   return f;
 end;
 
-function Pinned(p: Page): boolean;
+function Pinned(p: Occupant): boolean;
 begin
+  if p = NONE then return false; endif;
   return fwd[p].valid & fwd[p].pin;
+end;
+
+-- an inverse change to occupant p writes an entry, rather than removing one
+function WritesInverse(f: Frame; p: Occupant): boolean;
+begin
+  if p = NONE then return !Phantom(f) & !PLAN_EMPTY_REMOVAL; endif;
+  return p != f;
 end;
 
 -- Table changes: 0 forward entry of Q at HOME(Q), 1 forward entry of Q' at
@@ -126,6 +154,18 @@ begin
   return i < 2;
 end;
 
+-- no forward change for a page that does not exist
+function ChangeNeeded(b: Bank; i: 0..3): boolean;
+begin
+  alias e: engine[b] do
+    switch i
+    case 0: return e.page != NONE;
+    case 1: return e.other_page != NONE;
+    else return true;
+    endswitch;
+  end;
+end;
+
 -- a change that writes an entry where the key has none needs a free way
 function ChangeNew(b: Bank; i: 0..3): boolean;
 begin
@@ -133,22 +173,25 @@ begin
     if e.kind = S_PIN_HERE then
       return i = 0 & !fwd[e.page].valid;
     endif;
+    if !ChangeNeeded(b, i) then return false; endif;
     switch i
     case 0: return !fwd[e.page].valid & (e.other != e.page | e.kind = S_PIN);
     case 1: return !fwd[e.other_page].valid & e.own != e.other_page;
-    case 2: return !inv[e.own].valid & e.other_page != e.own;
-    else return !inv[e.other].valid & e.page != e.other;
+    case 2: return !inv[e.own].valid & WritesInverse(e.own, e.other_page);
+    else return !inv[e.other].valid & WritesInverse(e.other, e.page);
     endswitch;
   end;
 end;
 
-function Used(h: Bank; forward: boolean): 0..16;
-var n: 0..16;
+function Used(h: Bank; forward: boolean): 0..NUM_FRAMES+4;
+var n: 0..NUM_FRAMES+4;
 begin
   n := 0;
   for p: Page do
     if forward & Home(p) = h & fwd[p].valid then n := n + 1; endif;
-    if !forward & FrameBank(p) = h & inv[p].valid then n := n + 1; endif;
+  end;
+  for f: Frame do
+    if !forward & FrameBank(f) = h & inv[f].valid then n := n + 1; endif;
   end;
   for b: Bank do
     for i := 0 to 3 do
@@ -171,6 +214,7 @@ end;
 function VictimAllowed(h: Bank; forward: boolean; key: Frame): boolean;
 begin
   if forward then
+    if Phantom(key) then return false; endif;
     return Home(key) = h & fwd[key].valid & fwd[key].frame != key
          & !Pinned(key) & !locked[fwd[key].frame] & !locked[key];
   endif;
@@ -237,8 +281,9 @@ begin
   end;
 end;
 
-procedure WriteForward(p: Page; f: Frame; pin: boolean);
+procedure WriteForward(p: Occupant; f: Frame; pin: boolean);
 begin
+  if p = NONE then return; endif;
   if f = p & !pin then
     undefine fwd[p];
     fwd[p].valid := false;
@@ -249,11 +294,14 @@ begin
   endif;
 end;
 
-procedure WriteInverse(f: Frame; p: Page);
+procedure WriteInverse(f: Frame; p: Occupant);
 begin
-  if f = p then
+  if !WritesInverse(f, p) then
     undefine inv[f];
     inv[f].valid := false;
+  elsif p = NONE then
+    inv[f].valid := true;
+    inv[f].page := f;
   else
     inv[f].valid := true;
     inv[f].page := p;
@@ -279,10 +327,12 @@ begin
   undefine inv;
   undefine engine;
   undefine homing;
+  for p: Page do
+    fwd[p].valid := false;
+  end;
   for f: Frame do
-    fwd[f].valid := false;
     inv[f].valid := false;
-    data[f] := f;
+    data[f] := Phantom(f) ? NONE : f;
     locked[f] := false;
     held[f] := NUM_BANKS;
   end;
@@ -303,7 +353,7 @@ ruleset b: Bank; p: Frame; d: Bank do
   rule "placement asks for a migration"
     !draining & moves < MAX_MOVES
     & engine[b].phase = E_IDLE & homing[b].count = 0
-    & FrameBank(p) = b & d != b & held[p] = NUM_BANKS & !Pinned(InvPage(p))
+    & FrameBank(p) = b & d != b & held[p] = NUM_BANKS & InvPage(p) != NONE & !Pinned(InvPage(p))
   ==>
   begin
     moves := moves + 1;
@@ -313,7 +363,7 @@ ruleset b: Bank; p: Frame; d: Bank do
   -- the pin command reaches the bank that holds the page
   rule "software pins a page"
     !draining & pins < MAX_PINS
-    & engine[b].phase = E_IDLE & FrameBank(p) = b & !Pinned(InvPage(p))
+    & engine[b].phase = E_IDLE & FrameBank(p) = b & InvPage(p) != NONE & !Pinned(InvPage(p))
   ==>
   begin
     pins := pins + 1;
@@ -340,8 +390,12 @@ ruleset b: Bank do
     undefine homing[b];
     homing[b].count := 0;
 
-    there := FwdFrame(v.key);
-    go := there != v.key & (v.forward -> fwd[v.key].valid);
+    -- a phantom frame has no own page to bring back
+    go := !Phantom(v.key);
+    if go then
+      there := FwdFrame(v.key);
+      go := there != v.key & (v.forward -> fwd[v.key].valid);
+    endif;
     if go then
       Start(b, S_HOME, v.key, FrameBank(there));
       engine[b].fixed := true;
@@ -370,7 +424,7 @@ ruleset b: Bank do
         e.dest := FrameBank(e.other);
       endif;
       if (e.kind = S_PIN | e.kind = S_PIN_HERE) & InvPage(e.own) != e.page
-         | e.kind = S_MOVE & Pinned(InvPage(e.own))
+         | e.kind = S_MOVE & (InvPage(e.own) = NONE | Pinned(InvPage(e.own)))
          | e.kind = S_HOME & e.other = e.own then
         Release(b);
       else
@@ -547,7 +601,7 @@ ruleset b: Bank do
   rule "engines move lines"
     engine[b].phase = E_COMMITTED
   ==>
-  var t: Page;
+  var t: Occupant;
   begin
     alias e: engine[b] do
       if Pinned(data[e.other]) then
@@ -603,6 +657,12 @@ cover "a homing swap runs"
 
 cover "a one-bank swap runs"
   exists b: Bank do engine[b].phase = E_COMMITTED & engine[b].dest = b end;
+
+cover "a swap leaves a non-phantom frame empty"
+  exists f: Frame do !Phantom(f) & !locked[f] & data[f] = NONE end;
+
+cover "a homing swap fills an empty frame"
+  exists b: Bank do engine[b].phase = E_COMMITTED & engine[b].kind = S_HOME & engine[b].page = NONE end;
 
 cover "a pin swap runs"
   exists b: Bank do engine[b].phase = E_COMMITTED & engine[b].kind = S_PIN end;
