@@ -335,7 +335,9 @@ module zl2_mig_dest #(
   assign xf_cmd_frame = frame_reg;
   assign xf_cmd_partner_frame = source_frame_reg;
   assign xf_cmd_partner_ep = source_ep;
-  assign xf_cmd_page_out = occupant_reg[PAGE_W-1:0];
+  // The line mover sorts parked requests by page, so an empty frame's
+  // page_out is set apart from page_in. No request for it can park.
+  assign xf_cmd_page_out = occupant_reg[CPN_W-1] ? ~page_in_reg : occupant_reg[PAGE_W-1:0];
   assign xf_cmd_page_in = page_in_reg;
   assign xf_cmd_vector = partner_vector_reg;
   assign xf_cmd_count = partner_count_reg;

@@ -695,7 +695,9 @@ module zl2_mig_source #(
               frame_reg <= 1'b1;
               reserved_reg[CHANGE_INV_PARTNER] <= 1'b1;
               partner_frame_reg <= rsp_cpn_reg;
-              page_in_reg <= rsp_pay_reg[PAGE_W-1:0];
+              // An empty partner frame sends no page, and page_in is then
+              // set apart from page_out for the line mover
+              page_in_reg <= rsp_pay_reg[CPN_W-1] ? ~page_out_reg : rsp_pay_reg[PAGE_W-1:0];
               page_in_none_reg <= rsp_pay_reg[CPN_W-1];
               state_reg <= S_RESERVE;
             end else begin

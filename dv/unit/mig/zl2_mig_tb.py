@@ -345,6 +345,12 @@ class Bench:
                 ready |= 1 << bank
                 op = (int(dut.xf_cmd_op.value) >> (3 * bank)) & 7
                 frame = (int(dut.xf_cmd_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
+                # The mover hands a parked request to the partner when it is for
+                # page_out, so the two pages of a command must differ
+                page_out = (int(dut.xf_cmd_page_out.value) >> (PAGE_W * bank)) & PAGE_MASK
+                page_in = (int(dut.xf_cmd_page_in.value) >> (PAGE_W * bank)) & PAGE_MASK
+                assert page_out != page_in, \
+                    f"bank {bank}: line mover command {op} with page {page_out:#x} both leaving and arriving"
                 self.xf_log[bank].append((op, frame))
                 ok = 1
                 # A failed scan cancels the swap; a stream with a bad line
@@ -749,6 +755,11 @@ async def empty_frames(dut):
     assert bench.finished[-1]["partner_page"] is None, "an empty frame was answered with an occupant"
     await bench.check_tables([vacated, arriving], [vacated, arriving, target])
     assert await bench.occupant(vacated) == arriving and await bench.occupant(arriving) is None
+
+    # Page 0 into an empty phantom frame, and a page into the frame it left
+    await move(0, 1, frame(1, 2, 0x11, is_phantom=True))
+    await move(frame(2, 0, 0x9), 0, 0)
+    await bench.check_tables([0, frame(2, 0, 0x9)], [0, frame(1, 2, 0x11, is_phantom=True)])
 
     # Inverse victim: an empty entry in way 0 of set 9 of bank 1, then seven
     # pages of bank 0 moving into phantom frames of that set fill it
