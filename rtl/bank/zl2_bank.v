@@ -885,16 +885,10 @@ module zl2_bank #(
   );
 
   // Placement
-  // Placement requests are held back from the swap engine, because a swap
-  // into an empty phantom frame can still leave the vacated frame serving
-  // the page that left. Pins reach the engine on their own path.
-  // verilator lint_off UNUSEDSIGNAL
   wire mv_valid;
+  wire mv_ready;
   wire [CPN_W-1:0] mv_frame;
   wire [BANK_W-1:0] mv_dest;
-  wire mig_mv_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  wire mv_ready = 1'b0;
   wire place_cancel;
 
   zl2_place #(
@@ -954,10 +948,10 @@ module zl2_bank #(
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
       .xf_done_count(xf_done_count),
-      .mv_valid(1'b0),
-      .mv_ready(mig_mv_ready),
-      .mv_frame({CPN_W{1'b0}}),
-      .mv_dest({BANK_W{1'b0}}),
+      .mv_valid(mv_valid),
+      .mv_ready(mv_ready),
+      .mv_frame(mv_frame),
+      .mv_dest(mv_dest),
       .fc_valid(fc_valid),
       .fc_ready(fc_ready),
       .fc_rsp_valid(fc_rsp_valid),
