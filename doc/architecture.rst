@@ -735,6 +735,13 @@ page F lives and swaps that frame with F, which also serves the empty entry
 of a non-phantom frame F. An inverse victim in a phantom frame has no own
 page to bring back and is dropped.
 
+A homing swap is the only swap that starts from an empty frame. The frame
+of a forward victim Q to P can be empty too, when page Q left it for an
+empty frame. No page leaves the initiator's frame then, so the swap has no
+forward change for it and broadcasts one mapping, and MIG_FRAME_REQ tells
+the partner that its frame becomes empty. A placement request or a pin
+whose frame is found empty under the permit is dropped.
+
 A homing swap checks its victim again under the permit. The initiator drops
 it when its own frame already holds the page, and the partner refuses it when
 the fixed frame no longer holds the page, so a page that came home or moved

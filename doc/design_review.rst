@@ -276,10 +276,15 @@ Found in the bank pipeline
        entry, so the vacated frame reads as still holding the page that
        left, and a request that names it is served there as a miss.
      - data corruption
-     - none yet. The inverse table needs a way to mark a non-phantom frame
-       as empty (doc/known_issues.rst)
-     - top test_pin_directed and the other dv/top/test_top_mig.py entries
-       fail on it (expected failures)
+     - An inverse change to no occupant gives a non-phantom frame an entry
+       naming its own page, which every lookup reads as empty, so a request
+       that names the frame is stale. Only a phantom frame's entry is
+       removed. The empty entry takes a way like any other, and a homing
+       swap of it brings the frame's own page back.
+     - remap empty_frame and random_traffic, mig empty_frames, pins and
+       random_moves (all fail on the old RTL), model mig_empty_plan (must
+       fail); the top entries of dv/top/test_top_mig.py as in
+       doc/known_issues.rst
 
 Found in synthesis and in the ring bench
 ----------------------------------------

@@ -17,26 +17,20 @@ Features not built or not working
      - a pin to another bank, and a triggered migration with CTRL bit 0 set,
        run their swap to the end (scan, reservations, lock, commit, map
        broadcast, line stream, unlock, replay of parked and handed-over
-       requests). A swap into an empty phantom frame corrupts state, though.
-       The inverse change of the source frame is then a removal, and a
-       non-phantom frame without an inverse entry reads as holding its own
-       page, which has left. A request that still names the vacated frame is
-       served there as a miss instead of being forwarded, so memory is read
-       while a core holds the line, the owner of dirty data can get WB_ACK,
-       or a fill is refused for ever at the new live bank. The inverse entry
-       needs a way to say that a non-phantom frame is empty. Because of it,
-       zl2_bank holds zl2_place's requests back from the swap engine, so no
-       triggered migration starts even with CTRL bit 0 set (with them
-       connected, the existing test_pclk_reset_mid_access, which sets CTRL
-       to 0x3, failed on an AXI read of a line a core held). A pin to
-       another bank is still exposed to the fault
+       requests), and placement requests reach the swap engine again. A
+       frame that a swap leaves empty keeps an empty inverse entry, which
+       fixes the fault that held them back (doc/design_review.rst, B5). The
+       top-level migration tests have not been run to the end with the fix
+       (Failing tests below)
    * - maintenance commands
      - not built. No registers are defined for them, and a MAINT message is
        never sent, so poisoned lines cannot be flushed
    * - homing swaps
-     - built in zl2_mig and run in its unit bench, but the top tests that
-       fill a remap set (test_r10_pinned_not_homed,
-       test_r12_inverse_set_full) fail on the phantom frame row above. The
+     - built in zl2_mig and run in its unit bench (homing_swap, and
+       empty_frames for the homing of an empty entry and of a forward victim
+       into its empty frame), but the top tests that fill a remap set
+       (test_r10_pinned_not_homed, test_r12_inverse_set_full) have not been
+       run to the end with the empty entry. The
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
@@ -71,13 +65,14 @@ Targets
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
      - not measured. test_swap_latency, test_r1_farthest_pair and
-       test_r3_sixteen_parked (dv/top/test_top_mig.py) are written and fail
-       on the phantom frame row above
+       test_r3_sixteen_parked (dv/top/test_top_mig.py) are written and have
+       not been run to the end with the empty entry
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
-       runs the traffic on the migration build with and without migration
-       and is an expected failure for the same reason. It has not been run
-       to the end
+       runs the traffic on the migration build with and without migration.
+       With placement connected it was started once, and stopped after an
+       hour in which its eight-bank model had not finished compiling on the
+       shared machine, so it has not been run to the end
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -128,19 +123,23 @@ Failing tests
    * - every entry of dv/top/test_top_mig.py but test_mig_in_place
        (test_mig_pins, test_mig_corners, test_mig_random, test_mig_resets,
        test_mig_latency, test_mig_tables and the slow test_mig_latency_b16)
-     - marked as expected failures (strict): the phantom frame row above
-       (an AXI read of a line a core holds, a WB_ACK to the owner of dirty
-       data, or a fill refused for ever), as read in a run before the line
-       mover's receive-window fix and the data array's extra read cycle. On
-       the final build they fail again, and their messages were not read
+     - marked as expected failures (strict) for the swap into an empty
+       phantom frame (an AXI read of a line a core holds, a WB_ACK to the
+       owner of dirty data, or a fill refused for ever), which the empty
+       entry now fixes (doc/design_review.rst, B5). They were started on the
+       fixed swap engine, but the shared machine had not finished compiling
+       their model when this version was committed, so whether they pass now
+       is not known, and the markers stay until a run shows it
    * - test_trigger_move (dv/top/test_top_trigger.py) and
        test_perf_migration (``make perf-migration``)
-     - marked as expected failures (strict), for the same reason
+     - marked as expected failures (strict), for the same reason, and not
+       run to the end on this version either
    * - test_trigger_path (dv/top/test_top_trigger.py: a refused request
        with migration disabled, and a permit asked for by a remote
        cluster's reads)
      - marked as an expected failure (strict), because placement requests
-       are held back from the swap engine, so none reaches the arbiter
+       were held back from the swap engine. They reach it again, and the
+       entry has not been run to the end since
 
 Weaknesses found
 ----------------
@@ -172,12 +171,14 @@ Weaknesses found
        after the swaps have gone quiet, so a page that moves and comes back
        between two queries is not seen, and the latency tests bound a swap
        only by the PIN_CMD write and the PIN_STATUS read
-   * - placement held back
-     - zl2_bank ties zl2_place's mv_ready low, so the first request that is
-       not cancelled waits for ever, and zl2_place drops every later
-       trigger of that bank, including sharer triggers that would otherwise
-       be cancelled and counted in BANK_CANCELS. Taking and dropping the
-       requests instead would keep the counts live, but it has not been run
+   * - empty entries take inverse ways
+     - a non-phantom frame that a swap into a phantom frame leaves empty
+       keeps its empty entry until another page arrives or its own page
+       comes back, so such migrations fill inverse sets and cause refusals
+       and homing swaps that identity frames would not. How often this
+       happens under the migration traffic has not been measured. An empty
+       entry whose own page is pinned elsewhere can be named as a victim,
+       and its homing swap is then refused at the pinned page's holder
    * - solo trigger of a page with one sharer
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a

@@ -335,7 +335,8 @@ frame or a fixed bank.
      - B to D
      - ask for a frame; addr is page Q, cpn is P; aux flags a pin (fixed
        bank) or a fixed frame (homing swap, frame in payload word 0 and the
-       page expected in it in word 1)
+       page expected in it in word 1), and an empty P (a homing swap into
+       an empty frame, where no page leaves and addr names none)
    * - MIG_FRAME_RSP
      - D to B
      - frame P' (cpn) with occupant Q' (payload word 0, top bit set when
@@ -418,7 +419,7 @@ rtl/include/zl2_mig_msg.vh.
    * - 12
      - fixed frame (MIG_FRAME_REQ), inverse table (MIG_TBL_*)
    * - 13
-     - unpin (MIG_PIN)
+     - unpin (MIG_PIN), P is empty (MIG_FRAME_REQ)
    * - 14, 15
      - which of the four changes (MIG_TBL_*): the forward entries of Q and
        Q', the inverse entries of P and P'
@@ -598,7 +599,9 @@ pin bit in tbl_rsp_pin. An inverse change whose value has the top bit set
 (no occupant) removes the entry of a phantom frame and writes the empty
 entry (the frame's own page) for any other frame; one that names the frame's
 own page removes the entry. The pipeline lookup (lk_rsp_no_occupant) and the
-inverse port (inv_rsp_no_occupant) report an empty frame of either kind. The counter unit takes one of hx_rd, hx_wr and
+inverse port (inv_rsp_no_occupant) report an empty frame of either kind, and
+a refusal that names an empty entry as its victim gives the victim's value
+with the top bit set too. The counter unit takes one of hx_rd, hx_wr and
 hx_pin per cycle, so the engine never raises two in one cycle.
 
 zl2_csr to the banks, for the pin and page queries of doc/interface.rst:
