@@ -19,9 +19,11 @@ Features not built or not working
        broadcast, line stream, unlock, replay of parked and handed-over
        requests), and placement requests reach the swap engine again. A
        frame that a swap leaves empty keeps an empty inverse entry, which
-       fixes the fault that held them back (doc/design_review.rst, B5). The
-       top-level migration tests have not been run to the end with the fix
-       (Failing tests below)
+       fixes the fault that held them back (doc/design_review.rst, B5).
+       With placement connected, test_pclk_reset_mid_access (CTRL 0x3) passes
+       when run alone on the four-bank model, and test_trigger_path and
+       test_trigger_thresholds pass. The rest of test_top_small and the
+       migration tests are in Failing tests below
    * - maintenance commands
      - not built. No registers are defined for them, and a MAINT message is
        never sent, so poisoned lines cannot be flushed
@@ -130,16 +132,20 @@ Failing tests
        fixed swap engine, but the shared machine had not finished compiling
        their model when this version was committed, so whether they pass now
        is not known, and the markers stay until a run shows it
-   * - test_trigger_move (dv/top/test_top_trigger.py) and
-       test_perf_migration (``make perf-migration``)
-     - marked as expected failures (strict), for the same reason, and not
-       run to the end on this version either
+   * - test_trigger_move (dv/top/test_top_trigger.py)
+     - marked as an expected failure (strict). On this version the page
+       moves to bank 0 as the test expects, but the page model stops at the
+       MAP_QUERY answer, because it runs in exact mode and a triggered move
+       is not announced to it. We take this for a testbench fault
+   * - test_perf_migration (``make perf-migration``)
+     - marked as an expected failure (strict), and not run to the end on
+       this version (Targets above)
    * - test_trigger_path (dv/top/test_top_trigger.py: a refused request
        with migration disabled, and a permit asked for by a remote
        cluster's reads)
      - marked as an expected failure (strict), because placement requests
        were held back from the swap engine. They reach it again, and the
-       entry has not been run to the end since
+       entry passes on this version (XPASS), so its marker is out of date
 
 Weaknesses found
 ----------------
