@@ -66,9 +66,12 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not measured. test_swap_latency, test_r1_farthest_pair and
-       test_r3_sixteen_parked (dv/top/test_top_mig.py) are written and have
-       not been run to the end with the empty entry
+     - not met. On this version test_swap_latency, test_r1_farthest_pair
+       and test_r3_sixteen_parked (dv/top/test_top_mig.py, test_mig_latency,
+       four banks) run their swaps to the end with the data checked, and the
+       longest wait of a request to a page being swapped was 608, 390 and
+       308 cycles. The one-bank swap lock time below is one known cause, and
+       the others have not been analysed
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
        runs the traffic on the migration build with and without migration.
@@ -128,10 +131,12 @@ Failing tests
      - marked as expected failures (strict) for the swap into an empty
        phantom frame (an AXI read of a line a core holds, a WB_ACK to the
        owner of dirty data, or a fill refused for ever), which the empty
-       entry now fixes (doc/design_review.rst, B5). They were started on the
-       fixed swap engine, but the shared machine had not finished compiling
-       their model when this version was committed, so whether they pass now
-       is not known, and the markers stay until a run shows it
+       entry now fixes (doc/design_review.rst, B5). On this version, with
+       placement connected, test_mig_pins, test_mig_corners and
+       test_mig_resets pass (XPASS), so their markers are out of date.
+       test_mig_latency still fails, on the 300-cycle bound only (Targets
+       above). test_mig_tables, test_mig_random and the slow
+       test_mig_latency_b16 were not run to the end
    * - test_trigger_move (dv/top/test_top_trigger.py)
      - marked as an expected failure (strict). On this version the page
        moves to bank 0 as the test expects, but the page model stops at the
