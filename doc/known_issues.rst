@@ -30,9 +30,8 @@ Features not built or not working
    * - homing swaps
      - built in zl2_mig and run in its unit bench (homing_swap, and
        empty_frames for the homing of an empty entry and of a forward victim
-       into its empty frame), but the top tests that fill a remap set
-       (test_r10_pinned_not_homed, test_r12_inverse_set_full) have not been
-       run to the end with the empty entry. The
+       into its empty frame), and the top tests that fill a remap set
+       (test_r10_pinned_not_homed, test_r12_inverse_set_full) pass. The
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
@@ -132,11 +131,11 @@ Failing tests
        phantom frame (an AXI read of a line a core holds, a WB_ACK to the
        owner of dirty data, or a fill refused for ever), which the empty
        entry now fixes (doc/design_review.rst, B5). On this version, with
-       placement connected, test_mig_pins, test_mig_corners and
-       test_mig_resets pass (XPASS), so their markers are out of date.
-       test_mig_latency still fails, on the 300-cycle bound only (Targets
-       above). test_mig_tables, test_mig_random and the slow
-       test_mig_latency_b16 were not run to the end
+       placement connected, test_mig_pins, test_mig_corners,
+       test_mig_resets, test_mig_tables and test_mig_random pass (XPASS), so
+       their markers are out of date. test_mig_latency still fails, on the
+       300-cycle bound only (Targets above). The slow test_mig_latency_b16
+       was not run
    * - test_trigger_move (dv/top/test_top_trigger.py)
      - marked as an expected failure (strict). On this version the page
        moves to bank 0 as the test expects, but the page model stops at the
