@@ -283,7 +283,8 @@ Found in the bank pipeline
        swap of it brings the frame's own page back.
      - remap empty_frame and random_traffic, mig empty_frames, pins and
        random_moves (all fail on the old RTL), model mig_empty_plan (must
-       fail); top test_mig_pins, test_mig_corners and test_mig_resets, which
+       fail); top test_mig_pins, test_mig_corners, test_mig_resets,
+       test_mig_tables and test_mig_random, which
        failed on it, now pass
 
 Found in synthesis and in the ring bench
