@@ -49,6 +49,16 @@ else
   echo "skipped 0" >"$out/cluster.status"
 fi
 
+# Bank stages, each with the worst endpoint inside it
+bank_stages="u_ingress u_tagdir/u_pipe/u_sched u_tagdir/u_pipe/u_victim u_tagdir/u_pipe/u_decide
+u_tagdir/u_pipe/u_engine u_tagdir/u_pipe u_tagdir/u_pipe/u_readout u_tagdir/u_egress u_tagdir/u_array
+u_tagdir/u_tracker u_tagdir/u_evict u_tagdir/u_fill u_tagdir/u_landing u_data u_mshr u_remap
+u_mig_xfer u_mig u_heat u_place"
+if unit_ok bank && grep -qw bank <<<"${only:-bank}"; then
+  UNIT=zl2_bank BUILD_DIR=$out/bank STAGES=$bank_stages CLOCK_PS=${CLOCK_PS:-2500} \
+    bash syn/time_stages.sh >"$out/bank/stages.log" 2>&1
+fi
+
 # Summary: cells, area and macros from the top of each hierarchy, slack and
 # the worst endpoints from OpenSTA
 {
@@ -77,6 +87,7 @@ fi
     [ -s "$out/$line/depth.txt" ] && sed "s/^/$line: /" "$out/$line/depth.txt"
   done
   echo
+  [ -s "$out/bank/stages_summary.txt" ] && sed 's/^/bank stage: /' "$out/bank/stages_summary.txt" && echo
   echo "cluster timing: $(cat "$out/cluster.status")"
   [ -s "$out/cluster/depth.txt" ] && sed 's/^/cluster: /' "$out/cluster/depth.txt"
   [ -s "$out/cluster/timing.txt" ] && grep -E '^(wns|tns)' "$out/cluster/timing.txt" | sed 's/^/cluster: /'
