@@ -58,8 +58,10 @@ Features not built or not working
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M013 was proved before the line
-       mover's engine operations were added to the tag pipeline, and its
-       proof has not been run again since
+       mover's engine operations were added to the tag pipeline. Run again
+       on commit 6d58f23 it is not proved, because zl2_tagdir_engine, a
+       black box in the row, reads the mutated lookup index
+       (doc/verification.rst), so M013 counts as a survivor
 
 Targets
 -------
@@ -100,22 +102,27 @@ Targets
        No run pinned to two cores has been finished, so whether CI keeps
        within its 120-minute limit there is not known
    * - 400 MHz on ASAP7, before placement
-     - not met. Worst paths by unit (doc/synthesis.rst): the tag stage C
-       at -141.9 ps from the tracker's busy ways through victim choice to
-       the tag write word (``make synth-unit UNIT=zl2_tagdir_pipe``; looking
-       the tracker up at stage B is the next step), the agent at -135.2 ps
-       from s_hint_page through the remap cache into the request table
-       after two changes to the probe select (-477.7 ps before, make synth),
-       and the cluster stop timed with its agent and banks
-       (syn/time_cluster.sh, run by hand), where the bypass ejection into a
-       bank's ingress failed by 125.4 ps before the ring stop's bypass picks
-       were made side by side. The ring stop alone now passes at +469.1 ps
-       (``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``, -173.0 ps before
-       in make synth), and the cluster run has not been repeated. The data
-       macro inputs pass at +896.3 ps with a register stage per macro row
-       (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2 ps and zl2_csr
-       pass. No layout has been run, so wire load and the clock tree are in
-       none of these figures
+     - not met. The whole bank fails by 1,599.1 ps (``make synth``, bank, on
+       commit 6d58f23), from a tracker entry through the fill buffer's pick,
+       the stage A pick and the engine answer into the line mover's park
+       table. Paths from stage C into the request slots (-624.7 ps) and into
+       the page counters (-1,056.5 ps, on a net of high fanout) fail too,
+       and doc/synthesis.rst (Bank stages) lists the rest. The tag stage C
+       alone fails by 141.9 ps from the tracker's busy ways through victim
+       choice to the tag write word (``make synth-unit
+       UNIT=zl2_tagdir_pipe``, after two changes). Looking the tracker up at
+       stage B is the next step. The agent fails by 135.2 ps from
+       s_hint_page through the remap cache into the request table (``make
+       synth-unit UNIT=zl2_agent PARAMS=CLUSTER_ID=0 HIER=1``, and ``make
+       synth`` with ``SYNTH_UNITS=agent``), after two changes to the probe
+       select (-477.7 ps before). The ring stop passes alone at +469.1 ps
+       (``make synth``, ring), and with its agent and banks every path
+       through it passes, the worst at +4.4 ps (syn/time_cluster.sh in
+       ``make synth``, -125.4 ps before the bypass picks were made side by
+       side). The data macro inputs pass at +896.3 ps with a register stage
+       per macro row (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2
+       ps and zl2_csr pass. No layout has been run, so wire load and the
+       clock tree are in none of these figures
 
 Failing tests
 -------------

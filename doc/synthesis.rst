@@ -64,9 +64,13 @@ agent and two banks as the top level does. It is synthesized with the three
 units as black boxes, and OpenSTA links it to the ring, agent and bank
 netlists of the runs above (bank 1 uses the bank 0 netlist). The cluster and
 ring-link ports of the wrapper get the same port delays as a unit.
+Finally ``syn/time_stages.sh`` reads the bank netlist again and reports the
+cells, area and worst incoming path of each bank submodule (Bank stages).
+It runs only when the bank was part of the run.
 
 Everything goes to ``build/synth/full/<run>/`` (``cells.txt``,
-``timing.txt``, ``depth.txt``, the netlist and ``status``), and
+``timing.txt``, ``depth.txt``, the netlist and ``status``, and
+``stages_summary.txt`` for the bank), and
 ``build/synth/full/summary.txt`` collects cells, area, macros, worst slack,
 TNS and the worst endpoints of every run. ``make synth SYNTH_UNITS="ring
 agent"`` runs the named units again and keeps the others. The logic depth
@@ -179,14 +183,17 @@ macros are unknown modules.
 Results
 -------
 
-Every figure below was measured by ``make synth``, run by run as named. The
-bank run was started on its own ahead of the others, with the same script
-and settings (``UNIT=zl2_bank PARAMS=BANK_ID=0 HIER=1``), and took 64
-minutes on a shared machine. The agent was run
-again with ``SYNTH_UNITS=agent`` after its last RTL change. Area
-is in square microns and includes the macros. Slack is the worst setup slack
-and TNS its sum over endpoints. Cells count standard cells and macros,
-summed over every submodule in a run with hierarchy.
+Every figure below was measured by ``make synth``. The ring, the agent and
+the bank were run again on the tree of commit 6d58f23 (maintenance registers
+and bank ports), one unit at a time (``SYNTH_JOBS=1`` with ``SYNTH_UNITS``
+set to ``ring``, ``agent`` and then ``bank``), which also timed the cluster
+stop and the bank stages below. The bank run took 46 minutes on a shared
+machine. The other engineers were changing the bank at the time, so a later
+tree can differ. mem, csr and top are from the earlier full run of
+``make synth`` and have not been run again. zl2_mem has been fixed since
+(Timing fixes). Area is in square microns and includes the macros. Slack is
+the worst setup slack and TNS its sum over endpoints. Cells count standard
+cells and macros, summed over every submodule in a run with hierarchy.
 
 .. list-table::
    :header-rows: 1
@@ -204,24 +211,24 @@ summed over every submodule in a run with hierarchy.
      - no path
      - 0
    * - ring
-     - 96,423
+     - 94,442
      - none
-     - 12,932
-     - -173.0
-     - -31,103.8
+     - 12,694
+     - +469.1
+     - 0
    * - agent
-     - 119,038
+     - 119,919
      - 24 fakeregfile_32x46
-     - 18,417
-     - -477.7
-     - -52,829.7
+     - 18,480
+     - -135.2
+     - -3,677.8
    * - bank
-     - 278,386
-     - 240 fakeram7_2048x39, 24 fakeram7_256x256, 48 fakeregfile_32x46,
+     - 477,021
+     - 240 fakeram7_2048x39, 24 fakeram7_256x256, 97 fakeregfile_32x46,
        15 fakeregfile_128x64
-     - 917,179
-     - -4,706.0
-     - -13,228,922
+     - 950,336
+     - -1,599.1
+     - -9,964,148
    * - mem
      - 77,300
      - 24 fakeregfile_32x46
@@ -246,20 +253,20 @@ The three worst endpoints of each run follow, with their depth in cells.
      - depth
      - slack (ps)
    * - ring
-     - a bypass queue head (flop)
-     - ``m_ctrl_flit[200]``, ``[170]``, ``[177]``
-     - 33
-     - -173.0, -172.9, -172.9
+     - ``s_cw_ctrl_slot[123]``
+     - ``m_ctrl_flit[239]``, ``[240]``, ``[241]``
+     - 13
+     - +469.1 (all three)
    * - agent
-     - ``s_req_valid``
-     - flops of ``u_table`` (the CPN and credit state of the new entry)
-     - 47
-     - -477.7, -472.2, -467.6
+     - ``s_hint_page[1]``
+     - flops of ``u_table``
+     - 42 to 43
+     - -135.2, -131.9, -130.2
    * - bank
-     - a flop of ``u_tagdir/u_pipe``
-     - ``ce_in`` of the data macros of ``u_data/g_half[1]``, row 1
-     - 39
-     - -4,706.0 (all three)
+     - a tracker entry's state (``u_tagdir/u_tracker``)
+     - flops of ``u_mig_xfer/u_park``
+     - 79
+     - -1,599.1, -1,591.9, -1,590.4
    * - mem
      - a flop of ``u_write``
      - flops of ``u_write/u_drain_order``
@@ -271,16 +278,179 @@ The three worst endpoints of each run follow, with their depth in cells.
      - 2 to 3
      - +1,557.3, +1,626.4, +1,626.4
 
+The earlier full run measured the ring at 96,423 cells and -173.0 ps, the
+agent at 119,038 cells and -477.7 ps, and the bank at 278,386 cells and
+-4,706.0 ps. Timing fixes below explains the changes.
+
+Bank stages
+-----------
+
+``make synth`` also runs ``syn/time_stages.sh`` on the bank netlist. For each
+submodule it counts the cells and area below it and reports the worst path
+that ends inside it. The victim choice and the decision stage hold no
+register, so no path ends in them. Stage C is the tag pipeline's own logic
+(zl2_tagdir_pipe) with the victim choice, the decision, and the engine
+operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance (stage)
+     - cells
+     - area
+     - worst path into it
+     - depth
+     - slack (ps)
+   * - ``u_ingress`` (request slots)
+     - 30,117
+     - 4,016
+     - stage C through the decision and the tracker to a slot's state
+     - 72
+     - -624.7
+   * - ``u_tagdir/u_pipe/u_sched`` (A and B)
+     - 810
+     - 122
+     - a tracker entry through the fill buffer's pick to the stage B
+       registers
+     - 44
+     - +405.7
+   * - ``u_tagdir/u_pipe/u_victim`` (C)
+     - 3,207
+     - 357
+     - no register
+     -
+     -
+   * - ``u_tagdir/u_pipe/u_decide`` (C)
+     - 2,983
+     - 278
+     - no register
+     -
+     -
+   * - ``u_tagdir/u_pipe/u_engine`` (C)
+     - 6,779
+     - 1,677
+     - a tracker entry through the fill buffer's pick and the scheduler to
+       an engine register
+     - 46
+     - +324.6
+   * - ``u_tagdir/u_pipe`` (A to F, the ones above and below included)
+     - 38,688
+     - 6,182
+     - as for ``u_readout``
+     - 62
+     - -247.6
+   * - ``u_tagdir/u_pipe/u_readout`` (D, E and F)
+     - 2,822
+     - 645
+     - ``last_wr_hit_reg`` (stage C) through the victim choice, the
+       decision, the engine and the tracker to a stage D register
+     - 62
+     - -247.6
+   * - ``u_tagdir/u_egress``
+     - 29,962
+     - 4,309
+     - an ingress slot through the miss pick and the MSHR to the home queue
+     - 50
+     - -140.1
+   * - ``u_tagdir/u_array`` (tag macros)
+     - 55,863
+     - 73,227
+     - a tracker entry through the fill buffer's pick and the scheduler's
+       stage A pick to the input registers of the tag macros
+     - 72
+     - -1,230.4
+   * - ``u_tagdir/u_tracker``
+     - 19,593
+     - 2,713
+     - stage C to a tracker entry
+     - 58
+     - -44.4
+   * - ``u_tagdir/u_evict``
+     - 31,425
+     - 4,566
+     - stage C to the eviction buffer
+     - 60
+     - -79.8
+   * - ``u_tagdir/u_fill``
+     - 16,110
+     - 2,228
+     - a tracker entry through the scheduler back to the fill buffer
+     - 51
+     - +231.2
+   * - ``u_tagdir/u_landing``
+     - 1,503
+     - 2,119
+     - stage C to the landing buffer
+     - 44
+     - +17.0
+   * - ``u_data`` (data macros)
+     - 59,755
+     - 813,807
+     - stage C through the engine to a row's input registers
+     - 58
+     - -108.9
+   * - ``u_mshr``
+     - 28,186
+     - 5,725
+     - an ingress slot through the miss pick and the miss arbiter
+     - 47
+     - -51.9
+   * - ``u_remap``
+     - 15,665
+     - 6,303
+     - an ingress slot through its pick and the scheduler to the remap
+       lookup
+     - 46
+     - -129.5
+   * - ``u_mig_xfer`` (line mover)
+     - 72,144
+     - 11,083
+     - a tracker entry through the fill buffer's pick, the scheduler and the
+       engine answer, the mover's window to its park table
+     - 79
+     - -1,599.1
+   * - ``u_mig`` (swap engine)
+     - 29,928
+     - 4,318
+     - stage C through the page counters to the destination choice
+     - 48
+     - +367.9
+   * - ``u_heat`` (page counters)
+     - 38,519
+     - 8,202
+     - stage C through the access event to the counter table
+     - 50
+     - -1,056.5
+   * - ``u_place``
+     - 1,580
+     - 177
+     - ``load_vector`` in
+     - 28
+     - +614.8
+
+The bank fails on two kinds of path. Stage C starts from
+``last_wr_hit_reg`` and runs through the victim choice, the decision, the
+engine and the commit into nearly every unit that takes a stage C outcome
+(slot actions, tracker, eviction buffer, data rows, stage D). The other
+kind starts at a tracker entry and runs through the fill buffer's pick and
+the scheduler's stage A pick, which the tag macro registers and the line
+mover's window and park table take in the same cycle. ``u_heat`` fails by
+1,056.5 ps on only 50 cells, because one ``OR3x1`` on the path takes 1.2 ns.
+Its net has a high fanout and no buffer tree, as the data macro inputs had
+before. These paths have not been
+worked on, and the unit-level figure of stage C (-141.9 ps, Bank pipeline)
+is no longer its worst case in the bank.
+
 Cluster stop with its endpoints
 -------------------------------
 
 ``syn/time_cluster.sh`` links cluster stop 1 with the agent and the two
-banks. In this landing's ``make synth`` it stopped at the wrapper, because
-``syn/synth_unit.sh`` returned an error when the wrapper, which holds only
-black boxes, had no standard cell to report. After the fix we ran the script
-again by hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``) on
-the netlists of the runs above. The linked design has the bank's own worst
-path (-4706.0 ps), and the paths that cross the stop are as below.
+banks, and ``make synth`` runs it after the units. The figures below are
+from the run on commit 6d58f23 (Results). We ran the script once more by
+hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``) on the same
+netlists to add the last row, and the other rows came out the same. The
+linked design has the bank's own worst path (-1,599.1 ps). The paths that
+cross the stop are as below.
 
 .. list-table::
    :header-rows: 1
@@ -290,19 +460,27 @@ path (-4706.0 ps), and the paths that cross the stop are as below.
      - depth
      - slack (ps)
    * - through an injection ready of the stop
-     - a queue count in the stop (6 cells) to ``m_ring_mig_ready`` of the
-       agent, through the map-update probe select, the remap cache (24
-       cells) and the table (18 cells)
-     - 50
-     - +87.6
+     - a queue count in the stop to ``s_wdat_ready`` through the agent
+     - 4
+     - +1,532.7
    * - through an ejection valid of the stop
-     - a bypass queue head in the stop (37 cells, through the bypass pick)
-       to the ingress of bank 1 (21 cells)
-     - 55
-     - -125.4
+     - ``s_cw_data_slot`` (the ring link, with its 750 ps input delay)
+       through the data ejection of the stop (11 cells) to the read-data
+       descriptor queue of the agent
+     - 27
+     - +4.4
+   * - from a register of the stop through an ejection valid
+     - a register of the stop through its data ejection (12 cells) to
+       the same queue
+     - 28
+     - +603.2
 
-With real endpoints the injection side now passes. The ejection side fails
-by 125.4 ps for the same reason as the stop on its own.
+Every path through the stop now passes with its real endpoints. The
+bypass ejection into a bank's ingress, which failed by 125.4 ps before the
+bypass picks were made side by side, is no longer among the worst. Every
+path from a register of the stop has at least 603.2 ps to spare. The worst
+ejection path comes in from the ring link, and most of its delay is in the
+agent, where one ``AO21x1`` on a net of high fanout takes 417 ps.
 
 Ring stop
 ---------
@@ -483,32 +661,32 @@ exactly one. The picks are the same as those of the two chained
 and pointer value, with one in 37 of the aged patterns, gave no difference),
 and no cycle is added to the local path. After this change the ring stop
 alone passes at +469.1 ps (``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``,
-12,694 square microns); its worst path now runs from the counter-clockwise
-control slot input to the control ejection flit, 13 cells. The cluster run
-(syn/time_cluster.sh) has not been repeated.
+12,694 square microns), and ``make synth`` (ring) gives the same figure.
+Its worst path now runs from the control slot input ``s_cw_ctrl_slot`` to
+the control ejection flit, 13 cells. Timed with the agent and the banks
+(syn/time_cluster.sh in ``make synth``), every path through the stop passes,
+the worst at +4.4 ps (Cluster stop with its endpoints).
 
 What still fails
 ----------------
 
-The bank's ``make synth`` run (-4706.0 ps on the inputs of the data macros)
-was made before the data array got its register stage per macro row. That
-path now passes in the zl2_data run under Timing fixes, but the bank has not
-been synthesized whole again, so its next worst paths are not ranked here.
-The tag stage C fails by 141.9 ps (Bank pipeline, below).
+The bank fails by 1,599.1 ps (``make synth``, bank) on paths that no earlier
+run could rank, because the data macro inputs hid them. Bank stages lists
+the worst path into each submodule. The tag stage C alone fails by 141.9 ps
+(``make synth-unit UNIT=zl2_tagdir_pipe``, Bank pipeline).
 
-The agent failed by 477.7 ps in ``make synth``, where it passed by 242.3 ps
-flattened before (the hierarchical run of the old RTL gave -34.0 ps). After
-the two changes under Timing fixes it fails by 135.2 ps, from the hint page
-through the remap cache into the request table.
+The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
+by 242.3 ps flattened before (the hierarchical run of the old RTL gave -34.0
+ps). After the two changes under Timing fixes it fails by 135.2 ps, from the
+hint page through the remap cache into the request table
+(``make synth-unit UNIT=zl2_agent PARAMS=CLUSTER_ID=0 HIER=1``, and the same
+figure in ``make synth`` with ``SYNTH_UNITS=agent``).
 
 The ring stop failed on the bypass ejection path described above, by 173.0
 ps on its own and by 125.4 ps into a bank's ingress. With the two bypass
 picks made side by side (Timing fixes) the stop alone passes at +469.1 ps,
-and the cluster run has not been repeated. A pick
-registered a cycle ahead would need the queue heads of the next cycle, which
-depend on this cycle's ring and bypass grants, so it would either add a
-cycle to the local path (two on a local read hit, one on the control ring and
-one on the data ring) or put both picks behind the grants.
+and with its agent and banks every path through it passes (Cluster stop
+with its endpoints).
 
 Bank pipeline
 -------------
@@ -571,13 +749,15 @@ the input ``trk_look_busy_ways`` (the tracker's busy ways in the set, looked
 up at C) through the victim choice and the pseudo-LRU update to
 ``tag_wr_word``, 26 cells at -141.9 ps. Under the unit's port delays it has
 1000 ps. In the bank it starts at the stage C registers and runs through the
-tracker's set compare, so its slack there is not known until the whole bank
-is timed. Before the held-victim mask and the access events were added, the
+tracker's set compare. The whole bank has now been timed (Bank stages), but
+the worst path into the tag array there is another one, from a tracker entry
+through the stage A pick to the macro input registers (-1,230.4 ps), so the
+stage C write path is not ranked on its own. Before the held-victim mask and the access events were added, the
 same run gave 24088 cells and -178.1 ps.
 
 Not run
 -------
 
 No unit has been through placement, so none of the numbers above include
-wires or a buffered reset. The stop of the previous landing was not timed
-with its real endpoints, only on its own (above).
+wires or a buffered reset. mem, csr and top were not run again on the tree
+of the last ring, agent and bank runs (Results).

@@ -395,7 +395,7 @@ change are compiled again, and the bench stops at its first failed case.
    * - bank (tags, directory, data, MSHR, remap)
      - M004 to M015
      - 9
-     - M013
+     - M013 before the engine operations, not proved since (below)
      - M011, M012
    * - agent
      - M016 to M020
@@ -426,7 +426,8 @@ flit checked), M019 (stray snoop answers) and M028 (register block ready in
 its first cycle out of reset).
 
 The other five change nothing that a test can see, so they are proved
-equivalent or waived. ``scripts/run_mutants.py --eqy`` writes an eqy
+equivalent or waived, except that the proof of M013 no longer holds on the
+current tree (below). ``scripts/run_mutants.py --eqy`` writes an eqy
 configuration for each proved row into build/mutants/<id>/ and runs it. The
 row's module is read with the row's file and any files it names, every other
 module of the unit is a black box, the design is flattened at the row's
@@ -483,12 +484,23 @@ harmless (lookup match and miss record, record match, tracker write valid
 and replay, fill result code, the ECC check bit through the readout's C, D
 and E stages and its capture strobe). The readout's fields reach the repair
 register two stages after the decision, so that partition needs induction
-of length three. All 1,037 partitions are proved, in 1,404 s with two eqy
+of length three. Before the line mover's engine operations were added to
+the tag pipeline, all 1,037 partitions were proved, in 1,404 s with two eqy
 jobs on the shared machine, using the configuration that
-``scripts/run_mutants.py --eqy M013`` writes. SAT induction closes 1,036 of
-them (1,024 at length one, 2 at length two and 10 at length three, the ECC
-repair register among them), and bitwuzla closes the pipe's copy of the
-busy-way lookup.
+``scripts/run_mutants.py --eqy M013`` writes.
+
+On commit 6d58f23, which has the engine operations, the same command does
+not prove the row (``not-proved``, 4,075 s with one eqy job on a shared
+machine). Of 1,167 partitions, 1,163 are proved (1,162 by SAT induction and
+the pipe's copy of the busy-way lookup by bitwuzla), and the four bits of
+``trk_look_index`` fail, SAT finding a difference. zl2_tagdir_engine now
+reads the lookup index, and the row keeps it as a black box, so its input
+pins are compared and the mutated index reaches them. The engine uses the
+index only for an extraction with an open miss record, so the mutant is
+probably still equivalent. The row would have to flatten
+``rtl/bank/zl2_tagdir_engine.v`` and leave the engine's copies of the
+index (``dec_trk_index``, ``eng_trk_index``) and its qualifiers unmatched,
+which has not been tried. Until then M013 is a surviving mutant.
 
 Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline

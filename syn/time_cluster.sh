@@ -35,6 +35,9 @@ puts "== through the injection ready of the stop"
 report_checks -path_delay max -digits 1 -through [get_pins {u_ring/s_*_ready*}]
 puts "== through the ejection valid of the stop"
 report_checks -path_delay max -digits 1 -through [get_pins {u_ring/m_ctrl_valid* u_ring/m_data_valid*}]
+puts "== from a register of the stop through an ejection valid"
+report_checks -path_delay max -digits 1 -from [get_pins u_ring/*/CLK] \
+  -through [get_pins {u_ring/m_ctrl_valid* u_ring/m_data_valid*}]
 report_wns -digits 1
 report_tns -digits 1
 exit

@@ -51,5 +51,6 @@ sta -no_splash -exit "$dir/stages_sta.tcl" | grep -v '^Warning' >"$dir/stages.tx
 # One line per instance: cells, area, worst path and its depth
 awk '/^== / {stage = $2; cells = $4; area = $6} /^Startpoint/ {start = $2} /^Endpoint/ {end = $2; depth = 0}
   end != "" && / [v^] [^ ]+\/[A-Za-z0-9_]+ \(/ && !/DFF|fakeram|fakeregfile/ {depth++}
-  /slack/ && end != "" {print stage, "cells", cells, "area", area, start, "->", end, "depth", depth, "slack", $1; end = ""}' \
+  /slack/ && end != "" {print stage, "cells", cells, "area", area, start, "->", end, "depth", depth, "slack", $1; end = ""}
+  /^No paths found/ {print stage, "cells", cells, "area", area, "no endpoint inside"}' \
   "$dir/stages.txt" | tee "$dir/stages_summary.txt"
