@@ -449,7 +449,10 @@ banks, and ``make synth`` runs it after the units. The figures below are
 from the run on commit 6d58f23 (Results). We ran the script once more by
 hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``) on the same
 netlists to add the last row, and the other rows came out the same. The
-linked design has the bank's own worst path (-1,599.1 ps). The paths that
+wrapper leaves open the bank ports that were added after it (migration
+arbiter, load and proximity exchange, pins, page queries and access events).
+They run to chip-level blocks and never to the stop, so their paths are
+timed only in the bank's own run. The linked design has the bank's own worst path (-1,599.1 ps). The paths that
 cross the stop are as below.
 
 .. list-table::
