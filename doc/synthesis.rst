@@ -452,8 +452,8 @@ netlists to add the last row, and the other rows came out the same. The
 wrapper leaves open the bank ports that were added after it (migration
 arbiter, load and proximity exchange, pins, page queries and access events).
 They run to chip-level blocks and never to the stop, so their paths are
-timed only in the bank's own run. The linked design has the bank's own worst path (-1,599.1 ps). The paths that
-cross the stop are as below.
+timed only in the bank's own run. The linked design has the bank's own
+worst path (-1,599.1 ps). The paths that cross the stop are as below.
 
 .. list-table::
    :header-rows: 1
@@ -479,9 +479,10 @@ cross the stop are as below.
      - +603.2
 
 Every path through the stop now passes with its real endpoints. The
-bypass ejection into a bank's ingress, which failed by 125.4 ps before the
-bypass picks were made side by side, is no longer among the worst. Every
-path from a register of the stop has at least 603.2 ps to spare. The worst
+bypass ejection from a queue head into a bank's ingress, which failed by
+125.4 ps before the bypass picks were made side by side, now has at least
+603.2 ps to spare, like every path from a register of the stop through an
+ejection valid. The worst
 ejection path comes in from the ring link, and most of its delay is in the
 agent, where one ``AO21x1`` on a net of high fanout takes 417 ps.
 
