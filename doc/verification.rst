@@ -496,11 +496,19 @@ the pipe's copy of the busy-way lookup by bitwuzla), and the four bits of
 ``trk_look_index`` fail, SAT finding a difference. zl2_tagdir_engine now
 reads the lookup index, and the row keeps it as a black box, so its input
 pins are compared and the mutated index reaches them. The engine uses the
-index only for an extraction with an open miss record, so the mutant is
-probably still equivalent. The row would have to flatten
-``rtl/bank/zl2_tagdir_engine.v`` and leave the engine's copies of the
-index (``dec_trk_index``, ``eng_trk_index``) and its qualifiers unmatched,
-which has not been tried. Until then M013 is a surviving mutant.
+index only for an extraction with an open miss record, so the mutant may
+still be equivalent. We tried flattening the engine by hand, with a
+configuration written as the script does but with
+``rtl/bank/zl2_tagdir_engine.v`` flattened and ``eng_trk_index`` and
+``eng_trk`` left unmatched as well (the row in dv/mutants.tsv is unchanged).
+It did not prove the row either. Of its 1,425 partitions, 1,038 were proved
+and seven failed (the engine's record, the pipe's read data, the readout's
+F-stage tracker field and retire strobe, and the address and core of
+tracker entries 0 and 15) when we stopped it after 20 minutes, since it
+could no longer succeed. Entries 0 and
+15 are the two index values of the mutant, so at least part of that may be
+a real difference, and the failures were not looked into further. M013
+therefore counts as a surviving mutant.
 
 Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
