@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Cells, area and worst endpoint inside each named instance of a unit netlist
 # that syn/synth_unit.sh left with its hierarchy kept (HIER=1). STAGES lists
-# instance paths, for example "u_ingress u_tagdir/u_sched".
+# instance paths, for example "u_ingress u_tagdir/u_pipe/u_sched".
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
