@@ -63,6 +63,7 @@ class ReferenceModel:
         self.cycle = 0
         self.errors = []
         self.history = None
+        self.trace = None
         self.reset()
 
     # State
@@ -76,6 +77,9 @@ class ReferenceModel:
         self.writes_open = {}
         self.read_error_lines = set()
         self.completed = 0
+        self.poisoned = {}
+        self.dirty_maybe = set()
+        self.maint_lines = set()
         self.pages.reset()
 
     def value(self, line):
@@ -175,7 +179,7 @@ class ReferenceModel:
         request = self._request(core, ident, "read data")
         line = request.line
         if err:
-            if not request.read_error:
+            if not request.read_error and line not in self.poisoned:
                 self.fail(f"read data for line {line << 6:#x} to core {core} has the error flag "
                           f"but no error was injected")
             self._set_state(core, line, I)
@@ -183,6 +187,8 @@ class ReferenceModel:
             if request.read_error and not request.refetched:
                 self.fail(f"read data for line {line << 6:#x} to core {core} lacks the error flag "
                           f"after an AXI read error")
+            if line in self.poisoned:
+                self.fail(f"read data for poisoned line {line << 6:#x} to core {core} lacks the error flag")
             expected = self.value(line)
             if bytes(data) != expected:
                 self.fail(f"read data for line {line << 6:#x} to core {core}: expected "
@@ -230,6 +236,8 @@ class ReferenceModel:
         request = self.requests[(core, ident)]
         if self.state(core, request.line) == W and bytes(data) != self.value(request.line):
             self.fail(f"testbench writeback data of line {request.line << 6:#x} differs from the model")
+        if self.state(core, request.line) == W:
+            self.dirty_maybe.add(request.line)
         if self.state(core, request.line) in (W, D):
             self._set_state(core, request.line, I)
         self._complete(request)
@@ -256,11 +264,15 @@ class ReferenceModel:
 
     def snoop(self, core, op, line):
         """A snoop taken by the cluster. Returns the state the core held."""
+        if self.trace is not None:
+            self.trace.append((self.cycle, "snoop", line, core, op))
         grant = self.open_grants.get((core, line))
         if grant is not None:
             self.fail(f"snoop of line {line << 6:#x} to core {core} between the grant of tag "
                       f"{grant.ident} and its completion")
         state = self.state(core, line)
+        if state in (M, W):
+            self.dirty_maybe.add(line)
         if state == W:
             self._set_state(core, line, D)
         elif state in (S, E, M):
@@ -302,6 +314,8 @@ class ReferenceModel:
                       f"the L2 no longer holds a line that a core holds")
 
     def axi_read(self, line, error):
+        if self.trace is not None:
+            self.trace.append((self.cycle, "read", line, None, error))
         if self.writes_open.get(line):
             self.fail(f"AXI read of line {line << 6:#x} before the write of that line has its response")
         self._check_inclusion(line, "AXI read")
@@ -314,11 +328,29 @@ class ReferenceModel:
                     request.refetched = True
 
     def axi_write_address(self, line):
-        self._check_inclusion(line, "AXI write")
+        if self.trace is not None:
+            self.trace.append((self.cycle, "write", line, None, None))
+        if line in self.maint_lines:
+            # A clean writes the line while its readers keep their copies
+            owners = {core: state for core, state in self.holders(line).items() if state in OWNING}
+            if owners:
+                self.fail(f"maintenance write of line {line << 6:#x} while a core owns it ({owners})")
+        else:
+            self._check_inclusion(line, "AXI write")
         self.writes_open[line] = self.writes_open.get(line, 0) + 1
 
     def axi_write(self, line, data):
         expected = self.value(line)
+        self.dirty_maybe.discard(line)
+        if line in self.poisoned:
+            # Poisoned data goes out as it is, so only the bytes of the bad code words may differ
+            suspect = self.poisoned[line]
+            for offset in range(LINE_BYTES):
+                if offset not in suspect and data[offset] != expected[offset]:
+                    self.fail(f"AXI write of poisoned line {line << 6:#x}: byte {offset} outside the bad "
+                              f"code words differs, expected {expected.hex()} seen {bytes(data).hex()}")
+            self.values[line] = bytes(data)
+            return
         if bytes(data) != expected:
             self.fail(f"AXI write of line {line << 6:#x}: expected {expected.hex()} seen {bytes(data).hex()}")
 
@@ -332,8 +364,24 @@ class ReferenceModel:
             self.writes_open[line] = count - 1
 
     def forget(self, line):
-        """The line's memory value is unknown (a write of it failed)."""
+        """The line's memory value is unknown (a write of it failed), or the L2 dropped it."""
         self.values.pop(line, None)
+        self.dirty_maybe.discard(line)
+
+    # Errors and maintenance
+
+    def poison(self, line, suspect):
+        """Every read of the line must carry the error flag; suspect holds the byte offsets that may be bad."""
+        self.poisoned[line] = set(suspect)
+
+    def unpoison(self, line):
+        self.poisoned.pop(line, None)
+
+    def may_be_dirty(self, line):
+        """True when some copy of the line may differ from memory, as far as the ports showed."""
+        if line in self.dirty_maybe:
+            return True
+        return any(state in (M, W) for state in self.states.get(line, {}).values())
 
     # End of test
 

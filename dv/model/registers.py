@@ -18,6 +18,10 @@ PIN_STATUS = 0x048
 MAP_QUERY = 0x04C
 MAP_RESULT = 0x050
 MAP_FRAME = 0x054
+MAINT_ADDR_LO = 0x060
+MAINT_ADDR_HI = 0x064
+MAINT_CMD = 0x068
+MAINT_STATUS = 0x06C
 
 BANK_BASE = 0x100
 BANK_STRIDE = 0x40
@@ -43,7 +47,12 @@ IRQ_AXI_READ = 3
 IRQ_AXI_WRITE = 4
 IRQ_POISON_FLUSH = 5
 IRQ_PIN_FAILED = 6
-IRQ_BITS = 0x7F
+IRQ_MAINT_DONE = 7
+IRQ_BITS = 0xFF
+IRQ_NAMES = {IRQ_ECC: "ECC uncorrectable", IRQ_TAG_PARITY: "tag parity", IRQ_REMAP_PARITY: "remap parity",
+             IRQ_AXI_READ: "AXI read error", IRQ_AXI_WRITE: "AXI write error",
+             IRQ_POISON_FLUSH: "poisoned line flushed", IRQ_PIN_FAILED: "pin failed",
+             IRQ_MAINT_DONE: "maintenance command finished"}
 
 PIN_CMD_UNPIN = 1 << 8
 PIN_BUSY = 1 << 0
@@ -59,6 +68,29 @@ PIN_CAUSE_ERROR = 6
 PIN_CAUSE_NAMES = {PIN_CAUSE_BUSY_BANK: "bank in another swap", PIN_CAUSE_NO_FRAME: "no frame",
                    PIN_CAUSE_PINNED: "pinned elsewhere", PIN_CAUSE_TABLE_FULL: "no table space",
                    PIN_CAUSE_QUARANTINE: "quarantined set", PIN_CAUSE_ERROR: "error"}
+
+MAINT_CLEAN = 1
+MAINT_INVALIDATE = 2
+MAINT_FLUSH = 3
+MAINT_OP_NAMES = {MAINT_CLEAN: "clean", MAINT_INVALIDATE: "invalidate", MAINT_FLUSH: "flush"}
+MAINT_CMD_SETWAY = 1 << 2
+MAINT_WAY_SHIFT = 4
+MAINT_BANK_SHIFT = 8
+MAINT_SET_SHIFT = 16
+MAINT_BUSY = 1 << 0
+MAINT_DONE = 1 << 1
+MAINT_ERROR = 1 << 2
+MAINT_FOUND = 1 << 3
+MAINT_WRITTEN = 1 << 4
+MAINT_POISONED = 1 << 5
+MAINT_CAUSE_SHIFT = 8
+MAINT_CAUSE_ECC = 1
+MAINT_CAUSE_TAG_PARITY = 2
+MAINT_CAUSE_REMAP_PARITY = 3
+MAINT_CAUSE_AXI_WRITE = 4
+# The ERR_INFO cause (IRQ_STATUS bit) that logs each MAINT_STATUS error cause
+MAINT_CAUSE_IRQ = {MAINT_CAUSE_ECC: IRQ_ECC, MAINT_CAUSE_TAG_PARITY: IRQ_TAG_PARITY,
+                   MAINT_CAUSE_REMAP_PARITY: IRQ_REMAP_PARITY, MAINT_CAUSE_AXI_WRITE: IRQ_AXI_WRITE}
 
 MAP_DONE = 1 << 0
 MAP_MOVED = 1 << 1
@@ -80,15 +112,30 @@ READ_WRITE = {
     RATE_CAP: (0x00000100, 0x0000FFFF),
     IRQ_ENABLE: (0x00000000, IRQ_BITS),
     PIN_PAGE: (0x00000000, 0xFFFFFFFF),
+    MAINT_ADDR_LO: (0x00000000, 0xFFFFFFC0),
+    MAINT_ADDR_HI: (0x00000000, 0x00000FFF),
 }
 
-WRITE_ONLY = (PIN_CMD, MAP_QUERY)
+WRITE_ONLY = (PIN_CMD, MAP_QUERY, MAINT_CMD)
 READ_ONLY = (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, PIN_STATUS,
-             MAP_RESULT, MAP_FRAME)
+             MAP_RESULT, MAP_FRAME, MAINT_STATUS)
 
 
 def bank_register(bank, offset):
     return BANK_BASE + BANK_STRIDE * bank + offset
+
+
+def maint_command(op, setway=None):
+    """MAINT_CMD value: by address, or by (bank, set, way)."""
+    if setway is None:
+        return op
+    bank, set_index, way = setway
+    return (op | MAINT_CMD_SETWAY | way << MAINT_WAY_SHIFT | bank << MAINT_BANK_SHIFT
+            | set_index << MAINT_SET_SHIFT)
+
+
+def maint_cause(status):
+    return (status >> MAINT_CAUSE_SHIFT) & 0xF
 
 
 class RegisterModel:
