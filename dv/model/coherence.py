@@ -343,12 +343,12 @@ class ReferenceModel:
         expected = self.value(line)
         self.dirty_maybe.discard(line)
         if line in self.poisoned:
-            # Poisoned data goes out as it is, so only the bytes of the bad code words may differ
-            suspect = self.poisoned[line]
-            for offset in range(LINE_BYTES):
-                if offset not in suspect and data[offset] != expected[offset]:
-                    self.fail(f"AXI write of poisoned line {line << 6:#x}: byte {offset} outside the bad "
-                              f"code words differs, expected {expected.hex()} seen {bytes(data).hex()}")
+            # Poisoned data goes out as it is, so it differs from the latest value in the flipped bits only
+            flipped = bin(int.from_bytes(bytes(data), "little") ^ int.from_bytes(expected, "little")).count("1")
+            if flipped > self.poisoned[line]:
+                self.fail(f"AXI write of poisoned line {line << 6:#x}: {flipped} bits differ from the latest "
+                          f"value, at most {self.poisoned[line]} were flipped; expected {expected.hex()} "
+                          f"seen {bytes(data).hex()}")
             self.values[line] = bytes(data)
             return
         if bytes(data) != expected:
@@ -370,9 +370,9 @@ class ReferenceModel:
 
     # Errors and maintenance
 
-    def poison(self, line, suspect):
-        """Every read of the line must carry the error flag; suspect holds the byte offsets that may be bad."""
-        self.poisoned[line] = set(suspect)
+    def poison(self, line, flipped):
+        """Every read of the line must carry the error flag, and a write of it may differ in flipped bits."""
+        self.poisoned[line] = flipped
 
     def unpoison(self, line):
         self.poisoned.pop(line, None)

@@ -280,3 +280,49 @@ def test_reject_unexpected_error_flag():
     model.grant_begin(0, 1, STATE_E, 1)
     with pytest.raises(ModelError, match="no error was injected"):
         model.grant_end(0, 1, bytes(64), 1)
+
+
+# Poison and maintenance writes
+
+def test_poisoned_line_reads_carry_the_error_flag():
+    model, _ = make_model()
+    model.poison(LINE, 2)
+    request(model, 0, 1, RD_SHARED)
+    model.grant_begin(0, 1, STATE_E, 1)
+    model.grant_end(0, 1, bytes(64), 1)
+    request(model, 1, 2, RD_SHARED)
+    model.grant_begin(1, 2, STATE_E, 0)
+    with pytest.raises(ModelError):
+        model.grant_end(1, 2, bytes(64), 0)
+
+
+def test_poisoned_line_written_as_it_is():
+    model, memory = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(0x5A))
+    model.poison(LINE, 2)
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+    model.maint_lines.add(LINE)
+    model.axi_write_address(LINE)
+    bad = bytearray(line_value(0x5A))
+    bad[0] ^= 0x09
+    model.axi_write(LINE, bytes(bad))
+    assert model.value(LINE) == bytes(bad)
+    model.axi_write_address(LINE)
+    bad[40] ^= 0x07
+    with pytest.raises(ModelError):
+        model.axi_write(LINE, bytes(bad))
+
+
+def test_clean_write_with_readers_but_no_owner():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_E, bytes(64))
+    model.maint_lines.add(LINE)
+    with pytest.raises(ModelError):
+        model.axi_write_address(LINE)
+    model.snoop(0, SNOOP_DOWNGRADE, LINE)
+    model.axi_write_address(LINE)
+    model.maint_lines.discard(LINE)
+    with pytest.raises(ModelError):
+        model.axi_write_address(LINE)
+    assert model.may_be_dirty(LINE) is False
