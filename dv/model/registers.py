@@ -49,10 +49,6 @@ IRQ_POISON_FLUSH = 5
 IRQ_PIN_FAILED = 6
 IRQ_MAINT_DONE = 7
 IRQ_BITS = 0xFF
-IRQ_NAMES = {IRQ_ECC: "ECC uncorrectable", IRQ_TAG_PARITY: "tag parity", IRQ_REMAP_PARITY: "remap parity",
-             IRQ_AXI_READ: "AXI read error", IRQ_AXI_WRITE: "AXI write error",
-             IRQ_POISON_FLUSH: "poisoned line flushed", IRQ_PIN_FAILED: "pin failed",
-             IRQ_MAINT_DONE: "maintenance command finished"}
 
 PIN_CMD_UNPIN = 1 << 8
 PIN_BUSY = 1 << 0
@@ -69,34 +65,31 @@ PIN_CAUSE_NAMES = {PIN_CAUSE_BUSY_BANK: "bank in another swap", PIN_CAUSE_NO_FRA
                    PIN_CAUSE_PINNED: "pinned elsewhere", PIN_CAUSE_TABLE_FULL: "no table space",
                    PIN_CAUSE_QUARANTINE: "quarantined set", PIN_CAUSE_ERROR: "error"}
 
+MAP_DONE = 1 << 0
+MAP_MOVED = 1 << 1
+MAP_PINNED = 1 << 2
+MAP_PARITY = 1 << 3
+MAP_PHANTOM_SHIFT = 16
 MAINT_CLEAN = 1
 MAINT_INVALIDATE = 2
 MAINT_FLUSH = 3
-MAINT_OP_NAMES = {MAINT_CLEAN: "clean", MAINT_INVALIDATE: "invalidate", MAINT_FLUSH: "flush"}
 MAINT_CMD_SETWAY = 1 << 2
-MAINT_WAY_SHIFT = 4
-MAINT_BANK_SHIFT = 8
-MAINT_SET_SHIFT = 16
+MAINT_CMD_WAY_SHIFT = 4
+MAINT_CMD_BANK_SHIFT = 8
+MAINT_CMD_SET_SHIFT = 16
 MAINT_BUSY = 1 << 0
 MAINT_DONE = 1 << 1
 MAINT_ERROR = 1 << 2
 MAINT_FOUND = 1 << 3
 MAINT_WRITTEN = 1 << 4
 MAINT_POISONED = 1 << 5
+MAINT_FLAGS_SHIFT = 3
 MAINT_CAUSE_SHIFT = 8
-MAINT_CAUSE_ECC = 1
+MAINT_CAUSE_DATA = 1
 MAINT_CAUSE_TAG_PARITY = 2
 MAINT_CAUSE_REMAP_PARITY = 3
 MAINT_CAUSE_AXI_WRITE = 4
-# The ERR_INFO cause (IRQ_STATUS bit) that logs each MAINT_STATUS error cause
-MAINT_CAUSE_IRQ = {MAINT_CAUSE_ECC: IRQ_ECC, MAINT_CAUSE_TAG_PARITY: IRQ_TAG_PARITY,
-                   MAINT_CAUSE_REMAP_PARITY: IRQ_REMAP_PARITY, MAINT_CAUSE_AXI_WRITE: IRQ_AXI_WRITE}
 
-MAP_DONE = 1 << 0
-MAP_MOVED = 1 << 1
-MAP_PINNED = 1 << 2
-MAP_PARITY = 1 << 3
-MAP_PHANTOM_SHIFT = 16
 STATUS_MIGRATING = 1 << 1
 ERR_SOURCE_BRIDGE = 16
 
@@ -123,19 +116,6 @@ READ_ONLY = (ID, VERSION, CONFIG, STATUS, IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR
 
 def bank_register(bank, offset):
     return BANK_BASE + BANK_STRIDE * bank + offset
-
-
-def maint_command(op, setway=None):
-    """MAINT_CMD value: by address, or by (bank, set, way)."""
-    if setway is None:
-        return op
-    bank, set_index, way = setway
-    return (op | MAINT_CMD_SETWAY | way << MAINT_WAY_SHIFT | bank << MAINT_BANK_SHIFT
-            | set_index << MAINT_SET_SHIFT)
-
-
-def maint_cause(status):
-    return (status >> MAINT_CAUSE_SHIFT) & 0xF
 
 
 class RegisterModel:
@@ -179,6 +159,71 @@ class RegisterModel:
         return None
 
     def unmapped_samples(self):
-        samples = [0x01C, 0x034, 0x03C, 0x080, 0x0FC, BANK_BASE + 0x24, BANK_BASE + 0x3C,
+        samples = [0x01C, 0x034, 0x03C, 0x05C, 0x070, 0x080, 0x0FC, BANK_BASE + 0x24, BANK_BASE + 0x3C,
                    bank_register(self.geometry.num_banks, 0), 0xFFFC]
         return [offset for offset in samples if not self.mapped(offset)]
+
+
+class MaintCommand:
+    """One MAINT_CMD write, decoded for a build."""
+
+    def __init__(self, geometry, value, line):
+        self.op = value & 3
+        self.setway = bool(value & MAINT_CMD_SETWAY)
+        self.way = (value >> MAINT_CMD_WAY_SHIFT) & 0xF
+        self.set = (value >> MAINT_CMD_SET_SHIFT) & (geometry.sets - 1)
+        self.line = line
+        if self.setway:
+            self.bank = (value >> MAINT_CMD_BANK_SHIFT) & (geometry.num_banks - 1)
+        else:
+            self.bank = geometry.home_bank(line << 6)
+
+
+class MaintModel:
+    """MAINT_ADDR, MAINT_CMD and MAINT_STATUS in the clk domain, and IRQ_STATUS bit 7."""
+
+    def __init__(self, geometry):
+        self.geometry = geometry
+        self.reset_clk()
+
+    def reset_clk(self):
+        self.line = 0
+        self.busy = False
+        self.status = 0
+        self.running = None
+
+    def write(self, offset, value):
+        """Register write; returns (PSLVERR, the command sent to a bank or None)."""
+        if offset == MAINT_ADDR_LO:
+            self.line = (self.line & ~((1 << 26) - 1)) | (value >> 6)
+        elif offset == MAINT_ADDR_HI:
+            self.line = (self.line & ((1 << 26) - 1)) | ((value & 0xFFF) << 26)
+        elif offset == MAINT_CMD:
+            if self.busy or not value & 3:
+                return True, None
+            self.running = MaintCommand(self.geometry, value, self.line)
+            self.busy = True
+            self.status = MAINT_BUSY
+            return False, self.running
+        return False, None
+
+    def read(self, offset):
+        if offset == MAINT_ADDR_LO:
+            return (self.line << 6) & 0xFFFFFFFF
+        if offset == MAINT_ADDR_HI:
+            return self.line >> 26
+        if offset == MAINT_STATUS:
+            return self.status
+        if offset == MAINT_CMD:
+            return 0
+        raise KeyError(offset)
+
+    def finish(self, flags, cause):
+        """A bank answer; returns the IRQ_STATUS bits it sets (none while no command runs)."""
+        if not self.busy:
+            return 0
+        self.busy = False
+        self.running = None
+        self.status = ((MAINT_ERROR if cause else MAINT_DONE) | ((flags & 7) << MAINT_FLAGS_SHIFT)
+                       | (cause << MAINT_CAUSE_SHIFT))
+        return 1 << IRQ_MAINT_DONE

@@ -13,6 +13,26 @@ MODES = ["address", "setway"]
 STATES = ["absent", "l2_clean", "l2_dirty", "E", "M", "S3", "S3_dirty", "M_dirty", "poisoned", "ecc_found",
           "moved", "swapping"]
 
+MAINT_OP_NAMES = {regs.MAINT_CLEAN: "clean", regs.MAINT_INVALIDATE: "invalidate", regs.MAINT_FLUSH: "flush"}
+IRQ_NAMES = {regs.IRQ_ECC: "ECC uncorrectable", regs.IRQ_TAG_PARITY: "tag parity",
+             regs.IRQ_REMAP_PARITY: "remap parity", regs.IRQ_AXI_READ: "AXI read error",
+             regs.IRQ_AXI_WRITE: "AXI write error", regs.IRQ_POISON_FLUSH: "poisoned line flushed",
+             regs.IRQ_PIN_FAILED: "pin failed", regs.IRQ_MAINT_DONE: "maintenance command finished"}
+
+
+def maint_command(op, setway=None):
+    """MAINT_CMD value: by address, or by (bank, set, way)."""
+    if setway is None:
+        return op
+    bank, set_index, way = setway
+    return (op | regs.MAINT_CMD_SETWAY | way << regs.MAINT_CMD_WAY_SHIFT | bank << regs.MAINT_CMD_BANK_SHIFT
+            | set_index << regs.MAINT_CMD_SET_SHIFT)
+
+
+def maint_cause(status):
+    return (status >> regs.MAINT_CAUSE_SHIFT) & 0xF
+
+
 # Bits of code word 0 flipped for a double-bit error, and one for a single-bit error. A code
 # word is 72 bits of the data RAM row, so both of these fall in the first word of the line.
 DOUBLE_FLIP = (3, 10)
@@ -20,8 +40,8 @@ SINGLE_FLIP = (13,)
 CODE_BITS = 72
 
 
-@CoverPoint("top.maint.op", xf=lambda op, mode, state: regs.MAINT_OP_NAMES[op],
-            bins=list(regs.MAINT_OP_NAMES.values()))
+@CoverPoint("top.maint.op", xf=lambda op, mode, state: MAINT_OP_NAMES[op],
+            bins=list(MAINT_OP_NAMES.values()))
 @CoverPoint("top.maint.mode", xf=lambda op, mode, state: mode, bins=MODES)
 @CoverPoint("top.maint.state", xf=lambda op, mode, state: state, bins=STATES)
 @CoverCross("top.maint.op_mode_state", items=["top.maint.op", "top.maint.mode", "top.maint.state"])
@@ -40,14 +60,14 @@ def describe(status):
                                     (regs.MAINT_ERROR, "ERROR"), (regs.MAINT_FOUND, "FOUND"),
                                     (regs.MAINT_WRITTEN, "WRITTEN"), (regs.MAINT_POISONED, "POISONED"))
              if status & bit]
-    cause = regs.maint_cause(status)
+    cause = maint_cause(status)
     if cause:
         names.append(f"cause {cause}")
     return f"{status:#x} ({' '.join(names) or 'none'})"
 
 
 def command_text(op, address=None, setway=None):
-    name = regs.MAINT_OP_NAMES.get(op, f"op {op}")
+    name = MAINT_OP_NAMES.get(op, f"op {op}")
     if setway is None:
         return f"{name} of {address:#x}"
     bank, set_index, way = setway
@@ -59,7 +79,7 @@ async def maint_start(bench, op, address=None, setway=None, error=False):
     if address is not None:
         await bench.reg_write(regs.MAINT_ADDR_LO, address & 0xFFFFFFC0)
         await bench.reg_write(regs.MAINT_ADDR_HI, address >> 32)
-    await bench.reg_write(regs.MAINT_CMD, regs.maint_command(op, setway), error=error)
+    await bench.reg_write(regs.MAINT_CMD, maint_command(op, setway), error=error)
     return bench.cycle
 
 
@@ -241,10 +261,10 @@ class Check:
         if error_cause is None:
             if status & regs.MAINT_ERROR or not status & regs.MAINT_DONE:
                 self.fail(f"MAINT_STATUS {describe(status)}, expected DONE without ERROR")
-            if regs.maint_cause(status):
+            if maint_cause(status):
                 self.fail(f"MAINT_STATUS {describe(status)} gives a cause without an error")
         else:
-            if not status & regs.MAINT_ERROR or regs.maint_cause(status) != error_cause:
+            if not status & regs.MAINT_ERROR or maint_cause(status) != error_cause:
                 self.fail(f"MAINT_STATUS {describe(status)}, expected ERROR with cause {error_cause}")
         if bool(status & regs.MAINT_FOUND) != found:
             self.fail(f"MAINT_STATUS {describe(status)}, expected FOUND {int(found)}")
@@ -268,7 +288,7 @@ class Check:
         if self.events("read"):
             self.fail("the command read the line from memory")
         if status & regs.MAINT_ERROR:
-            sample_outcome(f"cause{regs.maint_cause(status)}")
+            sample_outcome(f"cause{maint_cause(status)}")
         elif not found:
             sample_outcome("not_found")
         elif status & regs.MAINT_POISONED:
@@ -316,7 +336,7 @@ async def expect_irq(bench, bits, what, enable=None, limit=32):
     status = await bench.reg_read(regs.IRQ_STATUS)
     for bit in bits:
         if not (status >> bit) & 1:
-            bench.fail(f"{what}: IRQ_STATUS {status:#x} lacks bit {bit} ({regs.IRQ_NAMES[bit]})")
+            bench.fail(f"{what}: IRQ_STATUS {status:#x} lacks bit {bit} ({IRQ_NAMES[bit]})")
     if enable is None:
         enable = bench.registers.values[regs.IRQ_ENABLE]
     start = bench.cycle
@@ -338,7 +358,7 @@ async def expect_no_irq_bits(bench, bits, what):
     status = await bench.reg_read(regs.IRQ_STATUS)
     for bit in bits:
         if (status >> bit) & 1:
-            bench.fail(f"{what}: IRQ_STATUS {status:#x} has bit {bit} ({regs.IRQ_NAMES[bit]}) set")
+            bench.fail(f"{what}: IRQ_STATUS {status:#x} has bit {bit} ({IRQ_NAMES[bit]}) set")
     return status
 
 

@@ -6,10 +6,10 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from bench import Bench
-from maint import (DOUBLE_FLIP, Check, Slots, check_in_l2, clear_error_log, command_text, counter, describe,
-                   expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_tag, hold_write_responses,
-                   holders, line_place, maint, maint_start, maint_wait, prepare, sample_command, sample_outcome,
-                   settle, spare_core)
+from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, check_in_l2, clear_error_log, command_text, counter,
+                   describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_tag,
+                   hold_write_responses, holders, line_place, maint, maint_cause, maint_command, maint_start,
+                   maint_wait, prepare, sample_command, sample_outcome, settle, spare_core)
 from model import registers as regs
 from model.geometry import WAYS
 
@@ -128,7 +128,7 @@ async def run_matrix(dut, op, seed):
             address = slots.line()
             await prepare(bench, address, state, core_order(bench, index))
             bank, set_index, _ = line_place(bench, address)
-            what = (f"{regs.MAINT_OP_NAMES[op]} by {mode} of {address:#x} (bank {bank}, set {set_index:#x}) "
+            what = (f"{MAINT_OP_NAMES[op]} by {mode} of {address:#x} (bank {bank}, set {set_index:#x}) "
                     f"in state {state} {holders(bench, address >> 6)}")
             sample_command(op, mode, state)
             present = state != "absent"
@@ -141,7 +141,7 @@ async def run_matrix(dut, op, seed):
                 continue
             await verify_found(bench, op, mode, address, way, status, check, what)
     await bench.drain()
-    bench.finish(f"maint_{regs.MAINT_OP_NAMES[op]}")
+    bench.finish(f"maint_{MAINT_OP_NAMES[op]}")
 
 
 @cocotb.test()
@@ -187,7 +187,7 @@ async def run_poison_case(bench, slots, op, mode, fresh, index):
     state = "ecc_found" if fresh else "poisoned"
     await prepare(bench, address, state, cores)
     bank, set_index, _ = line_place(bench, address)
-    what = f"{regs.MAINT_OP_NAMES[op]} by {mode} of {state} line {address:#x} (bank {bank}, set {set_index:#x})"
+    what = f"{MAINT_OP_NAMES[op]} by {mode} of {state} line {address:#x} (bank {bank}, set {set_index:#x})"
     sample_command(op, mode, state)
     if fresh:
         await settle(bench)
@@ -200,7 +200,7 @@ async def run_poison_case(bench, slots, op, mode, fresh, index):
     status, way, check = await command(bench, op, mode, address, what)
     if fresh:
         # The command finds the error as it reads the dirty line
-        check.status(status, error_cause=regs.MAINT_CAUSE_ECC, written=(op == FLUSH), poisoned="any")
+        check.status(status, error_cause=regs.MAINT_CAUSE_DATA, written=(op == FLUSH), poisoned="any")
         ecc_after = await counter(bench, bank, regs.BANK_ECC_UNCORRECTABLE)
         if ecc_after != ecc_before + 1:
             bench.fail(f"{what}: BANK_ECC_UNCORRECTABLE went from {ecc_before} to {ecc_after}, expected +1")
@@ -287,7 +287,7 @@ async def test_errors(dut):
         check = Check(bench, FLUSH, line, what)
         setway = None if mode == "address" else (bank, set_index, 0)
         status = await maint(bench, FLUSH, address=address if mode == "address" else None, setway=setway)
-        if not status & regs.MAINT_ERROR or regs.maint_cause(status) != regs.MAINT_CAUSE_TAG_PARITY:
+        if not status & regs.MAINT_ERROR or maint_cause(status) != regs.MAINT_CAUSE_TAG_PARITY:
             bench.fail(f"{what}: MAINT_STATUS {describe(status)}, expected ERROR with cause 2")
         if check.events():
             bench.fail(f"{what}: the command touched the quarantined set: {check.events()}")
@@ -350,8 +350,8 @@ async def test_registers_and_busy(dut):
     if not status & regs.MAINT_BUSY:
         bench.fail(f"{what}: MAINT_STATUS {describe(status)} before the write response, expected BUSY")
     other = slots.line()
-    await bench.reg_write(regs.MAINT_CMD, regs.maint_command(CLEAN), error=True)
-    await bench.reg_write(regs.MAINT_CMD, regs.maint_command(INVALIDATE, (0, 1, 2)), error=True)
+    await bench.reg_write(regs.MAINT_CMD, maint_command(CLEAN), error=True)
+    await bench.reg_write(regs.MAINT_CMD, maint_command(INVALIDATE, (0, 1, 2)), error=True)
     sample_outcome("refused_busy")
     status = await bench.reg_read(regs.MAINT_STATUS)
     if not status & regs.MAINT_BUSY:
@@ -387,9 +387,7 @@ async def test_registers_and_busy(dut):
     found = None
     for way in range(WAYS):
         check = Check(bench, INVALIDATE, address >> 6, what)
-        command_value = (INVALIDATE | regs.MAINT_CMD_SETWAY | way << regs.MAINT_WAY_SHIFT
-                         | (high_bank & 0xF) << regs.MAINT_BANK_SHIFT | (high_set & 0x7FF) << regs.MAINT_SET_SHIFT)
-        await bench.reg_write(regs.MAINT_CMD, command_value)
+        await bench.reg_write(regs.MAINT_CMD, maint_command(INVALIDATE, (high_bank & 0xF, high_set & 0x7FF, way)))
         status = await maint_wait(bench, what)
         if status & regs.MAINT_FOUND:
             found = way
@@ -555,7 +553,7 @@ async def test_moved_page(dut):
         op = ops[index % 3]
         mode = "address" if index % 2 == 0 else "setway"
         bank, set_index, _ = line_place(bench, address)
-        what = (f"{regs.MAINT_OP_NAMES[op]} by {mode} of {address:#x} in state {state} on a page pinned "
+        what = (f"{MAINT_OP_NAMES[op]} by {mode} of {address:#x} in state {state} on a page pinned "
                 f"to bank {target} (set {set_index:#x})")
         sample_command(op, mode, "moved")
         status, way, check = await command(bench, op, mode, address, what)
@@ -592,7 +590,7 @@ async def test_during_swap(dut):
         geometry = bench.geometry
         home = geometry.home_bank(address)
         target = (home + geometry.num_banks // 2) % geometry.num_banks
-        what = f"{regs.MAINT_OP_NAMES[op]} of {address:#x} issued during a pin of its page to bank {target}"
+        what = f"{MAINT_OP_NAMES[op]} of {address:#x} issued during a pin of its page to bank {target}"
         sample_command(op, "address", "swapping")
         check = Check(bench, op, address >> 6, what)
 
@@ -601,7 +599,7 @@ async def test_during_swap(dut):
         await bench.reg_write(regs.MAINT_ADDR_LO, address & 0xFFFFFFC0)
         await bench.reg_write(regs.MAINT_ADDR_HI, address >> 32)
         await bench.reg_write(regs.PIN_CMD, target)
-        await bench.reg_write(regs.MAINT_CMD, regs.maint_command(op))
+        await bench.reg_write(regs.MAINT_CMD, maint_command(op))
         status = await maint_wait(bench, what, limit=20000)
         pin_status = await bench.pin_wait()
         if not pin_status & regs.PIN_DONE:
