@@ -5,13 +5,14 @@ import itertools
 from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverCross, CoverPoint
 
+from bench import pause_pattern
 from model import E, I, LINES_PER_PAGE, M, S, W
 from model import registers as regs
 from model.geometry import WAYS
 
 MODES = ["address", "setway"]
 STATES = ["absent", "l2_clean", "l2_dirty", "E", "M", "S3", "S3_dirty", "M_dirty", "poisoned", "ecc_found",
-          "moved", "swapping"]
+          "moved", "swapping", "traffic"]
 
 MAINT_OP_NAMES = {regs.MAINT_CLEAN: "clean", regs.MAINT_INVALIDATE: "invalidate", regs.MAINT_FLUSH: "flush"}
 IRQ_NAMES = {regs.IRQ_ECC: "ECC uncorrectable", regs.IRQ_TAG_PARITY: "tag parity",
@@ -111,6 +112,8 @@ def hold_write_responses(bench, hold):
         channel = memory.write_if.b_channel
         if hold:
             channel.set_pause_generator(itertools.repeat(True))
+        elif bench.options["axi_stall"] > 0:
+            channel.set_pause_generator(pause_pattern(bench.rng, bench.options["axi_stall"]))
         else:
             channel.clear_pause_generator()
 

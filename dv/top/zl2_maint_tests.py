@@ -486,9 +486,10 @@ async def test_clk_reset(dut):
     while not check.events("write") and bench.cycle - start < 3000:
         await RisingEdge(bench.dut.clk)
     await bench.clk_cycles(10)
-    hold_write_responses(bench, False)
     bench.dut.rst_n.value = 0
-    await bench.clk_cycles(10)
+    await bench.clk_cycles(2)
+    hold_write_responses(bench, False)
+    await bench.clk_cycles(8)
     status = await bench.reg_read(regs.MAINT_STATUS, error=True)
     if status:
         bench.fail(f"{what}: MAINT_STATUS read during the clk reset gave {status:#x}, expected 0 with PSLVERR")
