@@ -836,6 +836,190 @@ migration must be at least 75 percent. The entry is an expected failure while sw
 cannot finish at the top, and it has not been run to the end yet, so no
 figure is given.
 
+Maintenance tests
+-----------------
+
+These tests drive MAINT_ADDR_LO, MAINT_ADDR_HI and MAINT_CMD through the APB
+port, poll MAINT_STATUS until BUSY falls and then check the command's outcome
+against the model: the flags and cause in MAINT_STATUS, IRQ_STATUS bits 5
+and 7 with irq under IRQ_ENABLE, ERR_INFO and ERR_ADDR, the snoops the L1
+models received, the AXI traffic of the line during the command, what memory
+holds afterwards and whether a later load finds the line in the L2 (no AXI
+read) or not (exactly one). They are in dv/top/zl2_maint_tests.py, with the
+helpers in dv/top/maint.py and pytest entries in dv/top/test_top_maint.py.
+Every entry reuses the test_top_small model (4 banks of 64 KiB, RING_DATA_W
+512), so ``make test`` builds it once.
+
+Each line under test sits alone in its set of its bank, so a command by set
+and way can find it as the interface specification allows: the command is
+sent to ways 0, 1, 2 and so on of the line's set (from the address mapping of
+the architecture description, with the page's frame from the model's page
+maps), and every way before the line's must end with DONE and FOUND clear,
+make no port traffic and still set IRQ_STATUS bit 7. The set of a line that
+was never read is tried in all 16 ways.
+
+The model adds three things for these tests. It keeps a poisoned set, whose
+lines must be read with m_rdat_err and may be written to memory only as they
+are (differing from the latest value in no more bits than were flipped). It
+notes whether any copy of a line may be dirty (a writeback or dirty snoop
+data since the last AXI write), which decides WRITTEN: the flag must be set
+when the latest value differs from memory and may be set only when some copy
+may be dirty. While a command runs on a line, an AXI write of it is allowed
+beside S copies (a clean keeps them), but never while a core owns the line.
+
+Errors are placed in a bank's arrays as the bank bench does it. A data error
+flips two bits (or one) of the first 72-bit code word in every way of the
+line's set, which only the line's own way notices. A tag parity error flips
+one tag bit of the way whose valid entry holds the line's frame, and the test
+fails if no such entry is there.
+
+The line states are: absent (never read), l2_clean (read and dropped),
+l2_dirty (stored and written back), E, M, S3 (three readers in both
+clusters), S3_dirty (written back, then three readers) and M_dirty (written
+back, then stored again by another core).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_clean, test_invalidate, test_flush (test_maint_commands)
+     - each operation by address and by set and way on a line in each state;
+       FOUND clear and nothing touched for an absent line. A clean snoops E
+       and M holders down to S and sends no invalidate, every holder keeps
+       S, memory holds the latest value, WRITTEN follows the rule above,
+       a second clean finds the line and writes nothing, and a later load
+       from another core hits. An invalidate sends every holder an
+       invalidate, writes nothing, and the next load reads memory's old
+       value. A flush invalidates every holder, leaves the latest value in
+       memory and the line out of the L2. IRQ_STATUS holds bit 7 alone, irq
+       follows it, and ERR_INFO stays empty
+     -
+   * - test_poisoned (test_maint_errors)
+     - a dirty line with a double-bit error is read by a core (m_rdat_err,
+       BANK_ECC_UNCORRECTABLE +1, bit 0, ERR_INFO cause 0 with the bank and
+       the line). Then by address and by set and way: a clean reports
+       POISONED, writes nothing and leaves the line poisoned; an invalidate
+       reports POISONED, writes nothing, sets bit 5 and logs cause 5 with the
+       line, and the next load reads memory; a flush does the same but
+       writes the line as it is. A clean and a flush of a dirty line whose
+       error they find themselves end with ERROR cause 1, count in
+       BANK_ECC_UNCORRECTABLE and log cause 0; the flush still writes the
+       line and removes it, the clean leaves it poisoned
+     -
+   * - test_errors (test_maint_errors)
+     - a flush whose AXI write gets SLVERR ends with ERROR cause 4, sets bit
+       4 and logs cause 4 with the bridge and the line; a flush of a line in
+       a set with a tag parity error ends with ERROR cause 2, touches
+       nothing, sets bit 1, logs cause 1 with the bank and raises
+       BANK_STATUS bit 1
+     -
+   * - test_registers_and_busy (test_maint_control)
+     - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
+       operation 0 refused with PSLVERR and starting nothing, a flush held on
+       its AXI write response reads BUSY and refuses two more commands with
+       PSLVERR, bit 7 with irq masked and then unmasked, and bank and set
+       bits above the build's fields ignored
+     -
+   * - test_pclk_reset (test_maint_control)
+     - a flush by address and one by set and way held on the write
+       response, presetn falling during a MAINT_STATUS read; the response is
+       released during the reset, and the first read after presetn rises
+       must show the finished flush; MAINT_ADDR_LO keeps its value
+     -
+   * - test_clk_reset (test_maint_control)
+     - a clk reset while a flush waits for its write response; MAINT_STATUS
+       reads 0 with PSLVERR during the reset and 0 afterwards, MAINT_ADDR and
+       IRQ_STATUS read 0, the same address is then not found and a new
+       flush works
+     -
+   * - test_traffic (test_maint_traffic)
+     - 24 cleans and flushes by address on lines that random traffic of all
+       four cores keeps loading, storing and evicting; every event of the
+       traffic and the commands is checked by the model, and every line
+       reads back its latest value
+     -
+   * - test_moved_page (test_maint_moved_page)
+     - a page with lines in six states is pinned to a bank of the other
+       cluster; then clean, flush and invalidate by address and by set and
+       way (in the new bank, at the set of the new frame) as in
+       test_maint_commands, and a flush of a poisoned line of the page,
+       logged with the bank that holds it
+     -
+   * - test_during_swap (test_maint_moved_page)
+     - a flush, a clean and an invalidate by address written one APB access
+       after the PIN_CMD that swaps the line's page to another bank; the pin
+       must end with DONE, the command as in test_maint_commands, and every
+       line of the page reads back
+     -
+
+.. code-block:: sh
+
+   python3 -m pytest -q -n 2 dv/top/test_top_maint.py dv/top/test_top_counters.py
+
+Counter and interrupt tests
+---------------------------
+
+These tests predict the exact change of each BANK counter from the traffic
+they drive, and check each IRQ_STATUS cause under IRQ_ENABLE and the first
+error capture of ERR_INFO. They are in dv/top/zl2_counter_tests.py with
+pytest entries in dv/top/test_top_counters.py, on the same model. Requests
+run one at a time, so each one is exactly a hit or a miss: the model calls a
+request a miss when an AXI read of its line was seen while it was
+outstanding, local when the requesting core sits at the stop of the page's
+live bank, and counts writebacks in neither.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_hit_miss_counts (test_counters)
+     - a miss, local and remote read hits, an upgrade grant, a read unique
+       hit and a writeback to one line, then 160 random loads, stores and
+       evictions from all cores over 36 lines; the change of every counter
+       of every bank equals the model's count (triggers off, so the others
+       stay 0)
+     -
+   * - test_ecc_counts (test_counters)
+     - a single-bit error read twice counts once in BANK_ECC_CORRECTED with
+       scrub on correct and twice without, and raises nothing; a double-bit
+       error on a clean line held in S invalidates the holders, refetches the
+       line once without m_rdat_err, counts once in BANK_ECC_UNCORRECTABLE,
+       sets bit 0 and logs cause 0 with the bank and the line; on a dirty line
+       it poisons the line, which every read returns with m_rdat_err
+     -
+   * - test_irq_causes (test_counters)
+     - an AXI read error with every cause masked (irq low), then an ECC error:
+       IRQ_STATUS holds bits 3 and 0, ERR_INFO and ERR_ADDR keep the first;
+       irq against five IRQ_ENABLE values; clearing bit 0 leaves bit 3 and
+       ERR_INFO; after ERR_INFO is cleared a tag parity error is captured
+       (bank, cause 1), counts once in BANK_PARITY and raises BANK_STATUS bit
+       1; a failed pin sets bit 6, masked and then unmasked
+     -
+   * - test_cancel_counts (test_counters)
+     - only the sharer trigger enabled (T1 63, T2 3), cluster 1 and then
+       cluster 0 read a page homed at bank 2, one access at a time; the
+       model applies the counter entry rules of the architecture description
+       to every access and counts the remote accesses that meet the sharer
+       trigger, each of which placement cancels at four banks. BANK_CANCELS
+       of bank 2 must rise by exactly that count (13), the other banks' by 0
+     -
+   * - test_migration_counts (test_counter_migrations)
+     - a pin in place and an unpin leave BANK_MIGRATIONS as it was; a pin
+       that moves a page from bank 1 to bank 3 adds one at both and nothing
+       elsewhere; the page's data reads back
+     -
+
+Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
+and remap parity errors (IRQ_STATUS bit 2, and MAINT_STATUS cause 3), whose
+table rows the bank bench does not place errors in, so no placement is known
+to these tests.
+
 Planned swap tests
 ------------------
 
