@@ -936,10 +936,11 @@ back, then stored again by another core).
        flush works
      -
    * - test_traffic (test_maint_traffic)
-     - 24 cleans and flushes by address on lines that random traffic of all
-       four cores keeps loading, storing and evicting; every event of the
-       traffic and the commands is checked by the model, and every line
-       reads back its latest value
+     - 32 cleans and flushes on lines that random traffic of all four cores
+       keeps loading, storing and evicting, half by address and half by set
+       and way at a random way of such a line's set (where any line may be
+       written meanwhile); every event of the traffic and the commands is
+       checked by the model, and every line reads back its latest value
      -
    * - test_moved_page (test_maint_moved_page)
      - a page with lines in six states is pinned to a bank of the other

@@ -80,6 +80,7 @@ class ReferenceModel:
         self.poisoned = {}
         self.dirty_maybe = set()
         self.maint_lines = set()
+        self.maint_any = False
         self.pages.reset()
 
     def value(self, line):
@@ -330,7 +331,7 @@ class ReferenceModel:
     def axi_write_address(self, line):
         if self.trace is not None:
             self.trace.append((self.cycle, "write", line, None, None))
-        if line in self.maint_lines:
+        if line in self.maint_lines or self.maint_any:
             # A clean writes the line while its readers keep their copies
             owners = {core: state for core, state in self.holders(line).items() if state in OWNING}
             if owners:

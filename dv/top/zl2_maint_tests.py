@@ -632,7 +632,7 @@ async def test_during_swap(dut):
 
 @cocotb.test()
 async def test_traffic(dut):
-    """Clean and flush by address on lines that random traffic keeps using, invalidate on lines it does not.
+    """Clean and flush, by address and by set and way, on lines that random traffic keeps using.
 
     No data may be lost: every AXI write is checked against the latest value, no core may own a line
     while a command writes it, and every line reads back at the end.
@@ -647,16 +647,27 @@ async def test_traffic(dut):
     bench.random_traffic(busy_lines, rate=0.25, stores=0.45, evictions=0.1)
     rng = bench.rng
     commands = 0
-    for step in range(24):
+    for step in range(32):
         address = rng.choice(busy_lines)
         op = CLEAN if step % 2 else FLUSH
-        sample_command(op, "address", "traffic")
         line = address >> 6
-        bench.model.maint_lines.add(line)
-        status = await maint(bench, op, address=address, limit=20000)
-        bench.model.maint_lines.discard(line)
+        if step % 4 < 2:
+            sample_command(op, "address", "traffic")
+            bench.model.maint_lines.add(line)
+            status = await maint(bench, op, address=address, limit=20000)
+            bench.model.maint_lines.discard(line)
+            what = command_text(op, address)
+        else:
+            # By set and way the line is whatever the way holds, so any line may be written meanwhile
+            bank, set_index, _ = line_place(bench, address)
+            setway = (bank, set_index, rng.randrange(WAYS))
+            sample_command(op, "setway", "traffic")
+            bench.model.maint_any = True
+            status = await maint(bench, op, setway=setway, limit=20000)
+            bench.model.maint_any = False
+            what = command_text(op, setway=setway)
         if status & regs.MAINT_ERROR:
-            bench.fail(f"{command_text(op, address)} under traffic ended with {describe(status)}")
+            bench.fail(f"{what} under traffic ended with {describe(status)}")
         commands += 1
         await bench.reg_write(regs.IRQ_STATUS, 1 << regs.IRQ_MAINT_DONE)
     bench.stop_traffic()
