@@ -381,6 +381,7 @@ async def test_migration_counts(dut):
     for line in (0, 7, 63):
         await bench.access(line % len(bench.cores), "store", page << 12 | line << 6, bench.rng.randbytes(64))
     before = await read_counters(bench)
+    bench.log.info("cycle %d: pin of page %#x in place, then unpin", bench.cycle, page)
     await bench.pin_checked(page, 1, expect="done")
     await bench.pin_checked(page, 1, unpin=True, expect="done")
     after = await read_counters(bench)
@@ -388,7 +389,9 @@ async def test_migration_counts(dut):
         if after[(bank, regs.BANK_MIGRATIONS)] != before[(bank, regs.BANK_MIGRATIONS)]:
             bench.fail(f"BANK_MIGRATIONS of bank {bank} moved for a pin in place and an unpin")
     target = 3
+    bench.log.info("cycle %d: pin of page %#x to bank %d", bench.cycle, page, target)
     await bench.pin_checked(page, target, expect="done")
+    bench.log.info("cycle %d: pin ended", bench.cycle)
     await bench.migration_idle()
     moved = await read_counters(bench)
     for bank in range(geometry.num_banks):

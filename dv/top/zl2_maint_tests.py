@@ -131,6 +131,7 @@ async def run_matrix(dut, op, seed):
             what = (f"{MAINT_OP_NAMES[op]} by {mode} of {address:#x} (bank {bank}, set {set_index:#x}) "
                     f"in state {state} {holders(bench, address >> 6)}")
             sample_command(op, mode, state)
+            bench.log.info("cycle %d: %s", bench.cycle, what)
             present = state != "absent"
             status, way, check = await command(bench, op, mode, address, what, present=present)
             if not present:
@@ -189,6 +190,7 @@ async def run_poison_case(bench, slots, op, mode, fresh, index):
     bank, set_index, _ = line_place(bench, address)
     what = f"{MAINT_OP_NAMES[op]} by {mode} of {state} line {address:#x} (bank {bank}, set {set_index:#x})"
     sample_command(op, mode, state)
+    bench.log.info("cycle %d: %s", bench.cycle, what)
     if fresh:
         await settle(bench)
         flip_data(bench, bank, set_index, DOUBLE_FLIP)
@@ -557,6 +559,7 @@ async def test_moved_page(dut):
         what = (f"{MAINT_OP_NAMES[op]} by {mode} of {address:#x} in state {state} on a page pinned "
                 f"to bank {target} (set {set_index:#x})")
         sample_command(op, mode, "moved")
+        bench.log.info("cycle %d: %s", bench.cycle, what)
         status, way, check = await command(bench, op, mode, address, what)
         await verify_found(bench, op, mode, address, way, status, check, what)
 
@@ -593,6 +596,7 @@ async def test_during_swap(dut):
         target = (home + geometry.num_banks // 2) % geometry.num_banks
         what = f"{MAINT_OP_NAMES[op]} of {address:#x} issued during a pin of its page to bank {target}"
         sample_command(op, "address", "swapping")
+        bench.log.info("cycle %d: %s", bench.cycle, what)
         check = Check(bench, op, address >> 6, what)
 
         # The command follows the PIN_CMD write as closely as the APB allows
