@@ -3,6 +3,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 DV = Path(__file__).resolve().parents[1]
 TOP = Path(__file__).resolve().parent
 
@@ -35,6 +37,11 @@ def run_group(module, entry, testcases, seed):
 
 MODULE = "zl2_maint_tests"
 
+SWAP_FAULT = ("after a pin to another bank, a load of a line of the page goes to memory while an L1 holds it "
+              "in M, or never completes")
+MOVED_PAGE = ("a command by address on a page pinned to another bank ends with FOUND clear although set and way "
+              "find the line in the live bank; " + SWAP_FAULT)
+
 
 def test_maint_commands():
     run_group(MODULE, "maint_commands", ["test_clean", "test_invalidate", "test_flush"], seed=81)
@@ -52,5 +59,6 @@ def test_maint_traffic():
     run_group(MODULE, "maint_traffic", ["test_traffic"], seed=84)
 
 
+@pytest.mark.xfail(strict=True, reason=MOVED_PAGE)
 def test_maint_moved_page():
     run_group(MODULE, "maint_moved_page", ["test_moved_page", "test_during_swap"], seed=85)

@@ -291,6 +291,7 @@ async def test_errors(dut):
         status = await maint(bench, FLUSH, address=address if mode == "address" else None, setway=setway)
         if not status & regs.MAINT_ERROR or maint_cause(status) != regs.MAINT_CAUSE_TAG_PARITY:
             bench.fail(f"{what}: MAINT_STATUS {describe(status)}, expected ERROR with cause 2")
+        sample_outcome("cause2")
         if check.events():
             bench.fail(f"{what}: the command touched the quarantined set: {check.events()}")
         check.done()
