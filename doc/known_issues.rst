@@ -141,6 +141,24 @@ Failing tests
        cluster's reads)
      - marked as an expected failure (strict), because placement requests
        are held back from the swap engine, so none reaches the arbiter
+   * - test_counter_ecc (dv/top/test_top_counters.py, test_ecc_counts)
+     - marked as an expected failure (strict): one double-bit error on a
+       clean line shared by two cores, found by one read, raises
+       BANK_ECC_UNCORRECTABLE by 2 instead of 1. The read itself is answered
+       correctly. The dirty-line part of the test does not run behind it
+   * - test_counter_migrations (dv/top/test_top_counters.py,
+       test_migration_counts)
+     - marked as an expected failure (strict): after a pin to another bank
+       (which counts correctly in BANK_MIGRATIONS), a load of a line that
+       an L1 holds in M is read from memory. The swap row above
+   * - test_maint_moved_page (dv/top/test_top_maint.py, test_moved_page and
+       test_during_swap)
+     - marked as an expected failure (strict): on a page pinned to another
+       bank, a clean by address ends with DONE and FOUND clear and touches
+       nothing, although set and way find the line in the live bank, so
+       dirty data of a moved page stays out of memory. Loads of the page's
+       lines after the pin never complete (the swap row above), which also
+       ends test_during_swap after its flush
 
 Weaknesses found
 ----------------
@@ -230,6 +248,16 @@ Weaknesses found
        654, 651 and 620 lines beyond their port lists and by-name
        connections, declarations included, against the house limit of about
        600 lines of logic. zl2_mig_xfer at least should be split
+   * - maintenance and counter cases not tested at the top
+     - a command that meets a remap parity error (cause 3), remap parity
+       errors in IRQ_STATUS and BANK_PARITY, and BANK_CANCELS for a refused
+       permit or a failed pin. No test places an error in a remap table at
+       the top level
+   * - errors placed through the bank's RAM rows
+     - the top-level tests flip bits in the data and tag RAM rows of a bank
+       by their hierarchical names, as the bank bench does, so a renamed
+       instance or a new row layout stops those tests (they fail, they do
+       not pass silently)
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

@@ -552,11 +552,12 @@ Not tested yet
 * Swaps started by the heat triggers are run beside pins in three tests,
   but their outcome is checked only through the page maps and the data.
   Remap fills after TLB-fill hints are not checked.
-* Maintenance by address and by set and way, ECC errors, poison and parity
-  quarantine. None of them can be provoked from the cluster or AXI ports,
-  and the registers that would start them are not defined yet.
-* The counters are checked only for zero after reset and for not going
-  backwards across a pclk reset. Their exact counts are not predicted.
+* Remap parity errors, and with them MAINT_STATUS cause 3, IRQ_STATUS bit 2
+  and the remap part of BANK_PARITY. Maintenance, ECC errors, poison and tag
+  parity are tested as described under Maintenance tests, with errors placed
+  in the bank's RAM rows.
+* BANK_CANCELS for a refused permit and for a failed pin. The other counters
+  are predicted exactly (Counter and interrupt tests).
 * TLB-fill hints are sent at random and checked only for changing nothing.
 
 Page migration tests
@@ -896,7 +897,7 @@ back, then stored again by another core).
        value. A flush invalidates every holder, leaves the latest value in
        memory and the line out of the L2. IRQ_STATUS holds bit 7 alone, irq
        follows it, and ERR_INFO stays empty
-     -
+     - passed
    * - test_poisoned (test_maint_errors)
      - a dirty line with a double-bit error is read by a core (m_rdat_err,
        BANK_ECC_UNCORRECTABLE +1, bit 0, ERR_INFO cause 0 with the bank and
@@ -908,53 +909,55 @@ back, then stored again by another core).
        error they find themselves end with ERROR cause 1, count in
        BANK_ECC_UNCORRECTABLE and log cause 0; the flush still writes the
        line and removes it, the clean leaves it poisoned
-     -
+     - passed
    * - test_errors (test_maint_errors)
      - a flush whose AXI write gets SLVERR ends with ERROR cause 4, sets bit
        4 and logs cause 4 with the bridge and the line; a flush of a line in
        a set with a tag parity error ends with ERROR cause 2, touches
        nothing, sets bit 1, logs cause 1 with the bank and raises
        BANK_STATUS bit 1
-     -
+     - passed
    * - test_registers_and_busy (test_maint_control)
      - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
        operation 0 refused with PSLVERR and starting nothing, a flush held on
        its AXI write response reads BUSY and refuses two more commands with
        PSLVERR, bit 7 with irq masked and then unmasked, and bank and set
        bits above the build's fields ignored
-     -
+     - passed
    * - test_pclk_reset (test_maint_control)
      - a flush by address and one by set and way held on the write
        response, presetn falling during a MAINT_STATUS read; the response is
        released during the reset, and the first read after presetn rises
        must show the finished flush; MAINT_ADDR_LO keeps its value
-     -
+     - passed
    * - test_clk_reset (test_maint_control)
      - a clk reset while a flush waits for its write response; MAINT_STATUS
        reads 0 with PSLVERR during the reset and 0 afterwards, MAINT_ADDR and
        IRQ_STATUS read 0, the same address is then not found and a new
        flush works
-     -
+     - passed
    * - test_traffic (test_maint_traffic)
      - 32 cleans and flushes on lines that random traffic of all four cores
        keeps loading, storing and evicting, half by address and half by set
        and way at a random way of such a line's set (where any line may be
        written meanwhile); every event of the traffic and the commands is
        checked by the model, and every line reads back its latest value
-     -
+     - passed
    * - test_moved_page (test_maint_moved_page)
      - a page with lines in six states is pinned to a bank of the other
        cluster; then clean, flush and invalidate by address and by set and
        way (in the new bank, at the set of the new frame) as in
        test_maint_commands, and a flush of a poisoned line of the page,
        logged with the bank that holds it
-     -
+     - expected failure: a clean by address of the moved line ends with FOUND
+       clear
    * - test_during_swap (test_maint_moved_page)
      - a flush, a clean and an invalidate by address written one APB access
        after the PIN_CMD that swaps the line's page to another bank; the pin
        must end with DONE, the command as in test_maint_commands, and every
        line of the page reads back
-     -
+     - expected failure: the pin and the flush end as specified, then a load
+       of the line never completes
 
 .. code-block:: sh
 
@@ -985,15 +988,16 @@ live bank, and counts writebacks in neither.
        evictions from all cores over 36 lines; the change of every counter
        of every bank equals the model's count (triggers off, so the others
        stay 0)
-     -
-   * - test_ecc_counts (test_counters)
+     - passed
+   * - test_ecc_counts (test_counter_ecc)
      - a single-bit error read twice counts once in BANK_ECC_CORRECTED with
        scrub on correct and twice without, and raises nothing; a double-bit
        error on a clean line held in S invalidates the holders, refetches the
        line once without m_rdat_err, counts once in BANK_ECC_UNCORRECTABLE,
        sets bit 0 and logs cause 0 with the bank and the line; on a dirty line
        it poisons the line, which every read returns with m_rdat_err
-     -
+     - expected failure (entry test_counter_ecc): BANK_ECC_UNCORRECTABLE +2
+       for the clean line
    * - test_irq_causes (test_counters)
      - an AXI read error with every cause masked (irq low), then an ECC error:
        IRQ_STATUS holds bits 3 and 0, ERR_INFO and ERR_ADDR keep the first;
@@ -1001,7 +1005,7 @@ live bank, and counts writebacks in neither.
        ERR_INFO; after ERR_INFO is cleared a tag parity error is captured
        (bank, cause 1), counts once in BANK_PARITY and raises BANK_STATUS bit
        1; a failed pin sets bit 6, masked and then unmasked
-     -
+     - passed
    * - test_cancel_counts (test_counters)
      - only the sharer trigger enabled (T1 63, T2 3), cluster 1 and then
        cluster 0 read a page homed at bank 2, one access at a time; the
@@ -1009,17 +1013,67 @@ live bank, and counts writebacks in neither.
        to every access and counts the remote accesses that meet the sharer
        trigger, each of which placement cancels at four banks. BANK_CANCELS
        of bank 2 must rise by exactly that count (13), the other banks' by 0
-     -
+     - passed
    * - test_migration_counts (test_counter_migrations)
      - a pin in place and an unpin leave BANK_MIGRATIONS as it was; a pin
        that moves a page from bank 1 to bank 3 adds one at both and nothing
        elsewhere; the page's data reads back
-     -
+     - expected failure: BANK_MIGRATIONS as specified, then a load goes to
+       memory while an L1 holds M
 
 Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
 and remap parity errors (IRQ_STATUS bit 2, and MAINT_STATUS cause 3), whose
 table rows the bank bench does not place errors in, so no placement is known
 to these tests.
+
+Results of the maintenance and counter tests
+--------------------------------------------
+
+The register block and the banks' maintenance logic are on their own
+branches, so the entries ran on a scratch merge of this version with the
+bank's maintenance commands and top connection and with the register block
+and bridge changes (4 banks of 64 KiB, the test_top_small model, built in 34
+minutes on the shared machine). Each entry ran alone with
+``python3 -m pytest -q dv/top/test_top_maint.py::<entry>`` and likewise for
+dv/top/test_top_counters.py. On this version alone the maintenance entries
+fail, because MAINT_CMD is not there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time
+   * - test_maint_commands
+     - passed
+     - 61 s
+   * - test_maint_errors
+     - passed
+     - 22 s
+   * - test_maint_control
+     - passed
+     - 14 s
+   * - test_maint_traffic
+     - passed
+     - 20 s
+   * - test_maint_moved_page
+     - expected failure
+     - 97 s (a load waits for the request watchdog)
+   * - test_counters
+     - passed
+     - 39 s
+   * - test_counter_ecc
+     - expected failure
+     - 17 s
+   * - test_counter_migrations
+     - expected failure
+     - 15 s
+
+The three expected failures are listed in doc/known_issues.rst. Two earlier
+builds without the bank's maintenance logic (one from an older main) gave the
+same results for the counter entries. test_hit_miss_counts,
+test_irq_causes and test_cancel_counts passed there too, with the exact
+counts above.
 
 Planned swap tests
 ------------------
