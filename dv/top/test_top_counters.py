@@ -16,12 +16,13 @@ ECC_TWICE = "one double-bit error on a clean line counts twice in BANK_ECC_UNCOR
 
 
 def test_counters():
-    run_group(MODULE, "counters", ["test_hit_miss_counts", "test_irq_causes", "test_cancel_counts"], seed=91)
+    run_group(MODULE, "counters", ["test_hit_miss_counts", "test_ecc_corrected", "test_ecc_dirty_line",
+                                   "test_irq_causes", "test_cancel_counts"], seed=91)
 
 
 @pytest.mark.xfail(strict=True, reason=ECC_TWICE)
 def test_counter_ecc():
-    run_group(MODULE, "counter_ecc", ["test_ecc_counts"], seed=91)
+    run_group(MODULE, "counter_ecc", ["test_ecc_clean_line"], seed=91)
 
 
 @pytest.mark.xfail(strict=True, reason=SWAP_FAULT)

@@ -132,8 +132,8 @@ async def test_hit_miss_counts(dut):
 
 
 @cocotb.test()
-async def test_ecc_counts(dut):
-    """BANK_ECC_CORRECTED with and without scrub on correct, BANK_ECC_UNCORRECTABLE on clean and dirty lines."""
+async def test_ecc_corrected(dut):
+    """BANK_ECC_CORRECTED with and without scrub on correct; a corrected error raises nothing."""
     bench = await new_bench(dut, SEED + 1, ctrl=CTRL_SCRUB)
     await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
     slots = Slots(bench, BASE_PAGE)
@@ -162,8 +162,18 @@ async def test_ecc_counts(dut):
         if irq or info >> 31:
             bench.fail(f"{what}: IRQ_STATUS {irq:#x} ERR_INFO {info:#x}, a corrected error raises nothing")
 
-    # Double-bit error on a clean line held in S: evicted with back-invalidation, read again from memory
-    await bench.reg_write(regs.CTRL, CTRL_SCRUB)
+    await bench.drain()
+    bench.finish("counter_ecc_corrected")
+
+
+@cocotb.test()
+async def test_ecc_clean_line(dut):
+    """A double-bit error on a clean line held in S: evicted with back-invalidation, read again from memory,
+    counted once in BANK_ECC_UNCORRECTABLE."""
+    bench = await new_bench(dut, SEED + 1, ctrl=CTRL_SCRUB)
+    await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
+    slots = Slots(bench, BASE_PAGE + 0x100)
+    counts = CounterModel(bench)
     address = slots.line()
     for core in (0, 3):
         await bench.access(core, "load", address)
@@ -189,7 +199,17 @@ async def test_ecc_counts(dut):
     await expect_irq(bench, [regs.IRQ_ECC], what)
     await expect_error_log(bench, regs.IRQ_ECC, bank, address, what)
 
-    # Double-bit error on a dirty line: poisoned, and every read carries the error flag
+    await bench.drain()
+    bench.finish("counter_ecc_clean")
+
+
+@cocotb.test()
+async def test_ecc_dirty_line(dut):
+    """A double-bit error on a dirty line poisons it: counted once, and every read carries the error flag."""
+    bench = await new_bench(dut, SEED + 5, ctrl=CTRL_SCRUB)
+    await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
+    slots = Slots(bench, BASE_PAGE + 0x200)
+    counts = CounterModel(bench)
     address = slots.line()
     await bench.access(1, "store", address, bench.rng.randbytes(64))
     await bench.access(1, "evict", address)
@@ -212,7 +232,7 @@ async def test_ecc_counts(dut):
     if not access.err:
         bench.fail(f"{what}: a second read of the poisoned line came back without m_rdat_err")
     await bench.drain()
-    bench.finish("counter_ecc")
+    bench.finish("counter_ecc_dirty")
 
 
 @cocotb.test()
