@@ -141,11 +141,11 @@ Failing tests
        cluster's reads)
      - marked as an expected failure (strict), because placement requests
        are held back from the swap engine, so none reaches the arbiter
-   * - test_counter_ecc (dv/top/test_top_counters.py, test_ecc_counts)
+   * - test_counter_ecc (dv/top/test_top_counters.py, test_ecc_clean_line)
      - marked as an expected failure (strict): one double-bit error on a
        clean line shared by two cores, found by one read, raises
        BANK_ECC_UNCORRECTABLE by 2 instead of 1. The read itself is answered
-       correctly. The dirty-line part of the test does not run behind it
+       correctly
    * - test_counter_migrations (dv/top/test_top_counters.py,
        test_migration_counts)
      - marked as an expected failure (strict): after a pin to another bank

@@ -989,15 +989,22 @@ live bank, and counts writebacks in neither.
        of every bank equals the model's count (triggers off, so the others
        stay 0)
      - passed
-   * - test_ecc_counts (test_counter_ecc)
+   * - test_ecc_corrected (test_counters)
      - a single-bit error read twice counts once in BANK_ECC_CORRECTED with
-       scrub on correct and twice without, and raises nothing; a double-bit
-       error on a clean line held in S invalidates the holders, refetches the
-       line once without m_rdat_err, counts once in BANK_ECC_UNCORRECTABLE,
-       sets bit 0 and logs cause 0 with the bank and the line; on a dirty line
-       it poisons the line, which every read returns with m_rdat_err
-     - expected failure (entry test_counter_ecc): BANK_ECC_UNCORRECTABLE +2
-       for the clean line
+       scrub on correct and twice without, the reads count as hits, and
+       nothing is raised or logged
+     - passed
+   * - test_ecc_clean_line (test_counter_ecc)
+     - a double-bit error on a clean line held in S invalidates the holders,
+       refetches the line once without m_rdat_err, counts once in
+       BANK_ECC_UNCORRECTABLE, sets bit 0 and logs cause 0 with the bank and
+       the line
+     - expected failure: BANK_ECC_UNCORRECTABLE rises by 2
+   * - test_ecc_dirty_line (test_counters)
+     - a double-bit error on a dirty line poisons it: one count in
+       BANK_ECC_UNCORRECTABLE, no miss, bit 0 and cause 0 logged, and every
+       read returns m_rdat_err
+     - passed
    * - test_irq_causes (test_counters)
      - an AXI read error with every cause masked (irq low), then an ECC error:
        IRQ_STATUS holds bits 3 and 0, ERR_INFO and ERR_ADDR keep the first;
@@ -1061,19 +1068,19 @@ fail, because MAINT_CMD is not there.
      - 97 s (a load waits for the request watchdog)
    * - test_counters
      - passed
-     - 39 s
+     - 59 s
    * - test_counter_ecc
      - expected failure
-     - 17 s
+     - 8 s
    * - test_counter_migrations
      - expected failure
      - 15 s
 
 The three expected failures are listed in doc/known_issues.rst. Two earlier
 builds without the bank's maintenance logic (one from an older main) gave the
-same results for the counter entries. test_hit_miss_counts,
-test_irq_causes and test_cancel_counts passed there too, with the exact
-counts above.
+same results for the counter tests: test_hit_miss_counts, test_irq_causes
+and test_cancel_counts passed there with the same exact counts, and the
+clean-line ECC count and the migration counts failed in the same way.
 
 Planned swap tests
 ------------------
