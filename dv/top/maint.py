@@ -397,11 +397,11 @@ async def counter(bench, bank, offset):
     return await bench.reg_read(regs.bank_register(bank, offset))
 
 
-async def check_in_l2(bench, address, core, what, expect_hit):
+async def check_in_l2(bench, address, core, what, expect_hit, limit=5000):
     """Load the line on a core that does not hold it: a hit makes no AXI read, a miss exactly one."""
     line = address >> 6
     mark = len(bench.model.trace)
-    access = await bench.access(core, "load", address)
+    access = await bench.access(core, "load", address, limit=limit)
     reads = [event for event in bench.model.trace[mark:] if event[1] == "read" and event[2] == line]
     if expect_hit and reads:
         bench.fail(f"{what}: a later load of {address:#x} went to memory, the line should have stayed in the L2")
