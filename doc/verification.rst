@@ -1053,7 +1053,7 @@ fail, because MAINT_CMD is not there.
      - wall time
    * - test_maint_commands
      - passed
-     - 61 s
+     - 61 s and 70 s in two runs
    * - test_maint_errors
      - passed
      - 22 s
@@ -1065,7 +1065,7 @@ fail, because MAINT_CMD is not there.
      - 20 s
    * - test_maint_moved_page
      - expected failure
-     - 97 s (a load waits for the request watchdog)
+     - 39 s (a load that is never answered is given 5,000 cycles)
    * - test_counters
      - passed
      - 59 s
@@ -1076,7 +1076,11 @@ fail, because MAINT_CMD is not there.
      - expected failure
      - 15 s
 
-The three expected failures are listed in doc/known_issues.rst. Two earlier
+The wall times are from a machine shared with other builds, at a load of
+about 25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also
+passed at two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the
+same model with the model changes of these tests. The three expected failures
+are listed in doc/known_issues.rst. Two earlier
 builds without the bank's maintenance logic (one from an older main) gave the
 same results for the counter tests: test_hit_miss_counts, test_irq_causes
 and test_cancel_counts passed there with the same exact counts, and the
