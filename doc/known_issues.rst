@@ -150,15 +150,15 @@ Failing tests
        test_migration_counts)
      - marked as an expected failure (strict): after a pin to another bank
        (which counts correctly in BANK_MIGRATIONS), a load of a line that
-       an L1 holds in M is read from memory. The swap row above
+       an L1 holds in M is read from memory (the row swaps at the top level)
    * - test_maint_moved_page (dv/top/test_top_maint.py, test_moved_page and
        test_during_swap)
      - marked as an expected failure (strict): on a page pinned to another
        bank, a clean by address ends with DONE and FOUND clear and touches
        nothing, although set and way find the line in the live bank, so
        dirty data of a moved page stays out of memory. Loads of the page's
-       lines after the pin never complete (the swap row above), which also
-       ends test_during_swap after its flush
+       lines after the pin never complete (the row swaps at the top level),
+       which also ends test_during_swap after its flush
 
 Weaknesses found
 ----------------
