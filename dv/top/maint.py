@@ -159,6 +159,20 @@ def flip_tag(bench, bank, set_index, frame):
     return None
 
 
+def flip_forward_set(bench, bank, page, bit=1):
+    """Flip one bit of every entry of the forward table row that holds the page's set at its home bank.
+    The row's entries are equal slices of the RAM word, as the remap bench lays them out."""
+    ram = bank_handle(bench, bank).u_remap.u_fwd_ram
+    rows = len(ram.mem)
+    row = ram.mem[(page >> bench.geometry.bank_bits) & (rows - 1)]
+    width = len(row)
+    entry_w = width // 8
+    value = row.value.to_unsigned()
+    for entry in range(8):
+        value ^= 1 << (entry * entry_w + bit)
+    row.value = value
+
+
 async def settle(bench, cycles=24):
     """Let the last array writes reach the RAM rows before a flip."""
     await bench.clk_cycles(cycles)

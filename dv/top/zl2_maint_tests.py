@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 
 from bench import Bench
 from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, check_in_l2, clear_error_log, command_text, counter,
-                   describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_tag,
+                   describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_forward_set, flip_tag,
                    hold_write_responses, holders, line_place, maint, maint_cause, maint_command, maint_start,
                    maint_wait, prepare, sample_command, sample_outcome, settle, spare_core)
 from model import registers as regs
@@ -304,6 +304,46 @@ async def test_errors(dut):
         if not status_bank & 2:
             bench.fail(f"{what}: BANK_STATUS {status_bank:#x} of bank {bank} shows no quarantined set")
     bench.finish("maint_errors")
+
+
+@cocotb.test()
+async def test_remap_parity(dut):
+    """A command by address whose page's forward set fails parity at the OS home bank: ERROR cause 3."""
+    bench = await new_bench(dut, seed=SEED + 11)
+    slots = Slots(bench, BASE_PAGE + 0x9800)
+    address = slots.line(bank=2)
+    line = address >> 6
+    page = address >> 12
+    home = bench.geometry.home_bank(address)
+    await prepare(bench, address, "l2_dirty", core_order(bench, 0))
+
+    # A pin in place gives the page a forward entry, so its row holds a valid entry
+    await bench.pin_checked(page, home, expect="done")
+    before = await counter(bench, home, regs.BANK_PARITY)
+    await settle(bench)
+    flip_forward_set(bench, home, page)
+    what = f"clean by address of dirty line {address:#x} whose forward set at bank {home} fails parity"
+    sample_command(CLEAN, "address", "l2_dirty")
+    bench.log.info("cycle %d: %s", bench.cycle, what)
+    check = Check(bench, CLEAN, line, what)
+    status = await maint(bench, CLEAN, address=address)
+    check.status(status, error_cause=regs.MAINT_CAUSE_REMAP_PARITY, written=False)
+    if check.events():
+        bench.fail(f"{what}: the command touched the line: {check.events()}")
+    check.done()
+    sample_outcome("cause3")
+    after = await counter(bench, home, regs.BANK_PARITY)
+    if after != before + 1:
+        bench.fail(f"{what}: BANK_PARITY of bank {home} went from {before} to {after}, expected +1")
+    status_bank = await counter(bench, home, regs.BANK_STATUS)
+    if not status_bank & 2:
+        bench.fail(f"{what}: BANK_STATUS {status_bank:#x} of bank {home} shows no quarantined set")
+    await expect_irq(bench, [regs.IRQ_MAINT_DONE, regs.IRQ_REMAP_PARITY], what)
+    info = await bench.reg_read(regs.ERR_INFO)
+    if info & 0x801F000F != (1 << 31) | (home << 16) | regs.IRQ_REMAP_PARITY:
+        bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {home} cause {regs.IRQ_REMAP_PARITY}")
+    await clear_error_log(bench)
+    bench.finish("maint_remap_parity")
 
 
 # Registers, busy refusal, interrupts and resets
