@@ -274,7 +274,8 @@ class Check:
 
     def status(self, status, found=True, error_cause=None, written=None, poisoned=None):
         """Check MAINT_STATUS. written None takes the rule from the line's dirtiness, and "any" for
-        written or poisoned leaves the flag unchecked (one AXI write is then still required)."""
+        found, written or poisoned leaves the flag unchecked (for written, one AXI write is then
+        still required)."""
         if error_cause is None:
             if status & regs.MAINT_ERROR or not status & regs.MAINT_DONE:
                 self.fail(f"MAINT_STATUS {describe(status)}, expected DONE without ERROR")
@@ -283,7 +284,7 @@ class Check:
         else:
             if not status & regs.MAINT_ERROR or maint_cause(status) != error_cause:
                 self.fail(f"MAINT_STATUS {describe(status)}, expected ERROR with cause {error_cause}")
-        if bool(status & regs.MAINT_FOUND) != found:
+        if found != "any" and bool(status & regs.MAINT_FOUND) != found:
             self.fail(f"MAINT_STATUS {describe(status)}, expected FOUND {int(found)}")
         is_written = bool(status & regs.MAINT_WRITTEN)
         writes = self.events("write")

@@ -327,7 +327,8 @@ async def test_remap_parity(dut):
     bench.log.info("cycle %d: %s", bench.cycle, what)
     check = Check(bench, CLEAN, line, what)
     status = await maint(bench, CLEAN, address=address)
-    check.status(status, error_cause=regs.MAINT_CAUSE_REMAP_PARITY, written=False)
+    # The home bank cannot tell where the line lives, so whether it reports FOUND is left open
+    check.status(status, found="any", error_cause=regs.MAINT_CAUSE_REMAP_PARITY, written=False)
     if check.events():
         bench.fail(f"{what}: the command touched the line: {check.events()}")
     check.done()
