@@ -336,14 +336,14 @@ async def test_remap_parity(dut):
     after = await counter(bench, home, regs.BANK_PARITY)
     if after != before + 1:
         bench.fail(f"{what}: BANK_PARITY of bank {home} went from {before} to {after}, expected +1")
-    status_bank = await counter(bench, home, regs.BANK_STATUS)
-    if not status_bank & 2:
-        bench.fail(f"{what}: BANK_STATUS {status_bank:#x} of bank {home} shows no quarantined set")
     await expect_irq(bench, [regs.IRQ_MAINT_DONE, regs.IRQ_REMAP_PARITY], what)
     info = await bench.reg_read(regs.ERR_INFO)
     if info & 0x801F000F != (1 << 31) | (home << 16) | regs.IRQ_REMAP_PARITY:
         bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {home} cause {regs.IRQ_REMAP_PARITY}")
     await clear_error_log(bench)
+    status_bank = await counter(bench, home, regs.BANK_STATUS)
+    if not status_bank & 2:
+        bench.fail(f"{what}: BANK_STATUS {status_bank:#x} of bank {home} shows no quarantined set")
     bench.finish("maint_remap_parity")
 
 
