@@ -151,6 +151,11 @@ Failing tests
      - marked as an expected failure (strict): after a pin to another bank
        (which counts correctly in BANK_MIGRATIONS), a load of a line that
        an L1 holds in M is read from memory (the row swaps at the top level)
+   * - test_maint_remap_parity (dv/top/test_top_maint.py, test_remap_parity)
+     - marked as an expected failure (strict): a clean by address whose
+       forward set fails parity at the OS home bank ends with ERROR cause 3
+       and is logged and counted as specified, but BANK_STATUS bit 1 stays
+       clear although the set is quarantined
    * - test_maint_moved_page (dv/top/test_top_maint.py, test_moved_page and
        test_during_swap)
      - marked as an expected failure (strict): on a page pinned to another
@@ -249,13 +254,14 @@ Weaknesses found
        connections, declarations included, against the house limit of about
        600 lines of logic. zl2_mig_xfer at least should be split
    * - maintenance and counter cases not tested at the top
-     - a command that meets a remap parity error (cause 3), remap parity
-       errors in IRQ_STATUS and BANK_PARITY, and BANK_CANCELS for a refused
-       permit or a failed pin. No test places an error in a remap table at
-       the top level
+     - a command by set and way that meets a parity error in its frame's
+       inverse entry (cause 3), because only pages that moved have inverse
+       entries and pins to another bank fail, and BANK_CANCELS for a refused
+       permit or a failed pin
    * - errors placed through the bank's RAM rows
-     - the top-level tests flip bits in the data and tag RAM rows of a bank
-       by their hierarchical names, as the bank bench does, so a renamed
+     - the top-level tests flip bits in the data, tag and forward table RAM
+       rows of a bank by their hierarchical names, as the bank and remap
+       benches do, so a renamed
        instance or a new row layout stops those tests (they fail, they do
        not pass silently)
    * - top-level cover points never hit

@@ -552,10 +552,9 @@ Not tested yet
 * Swaps started by the heat triggers are run beside pins in three tests,
   but their outcome is checked only through the page maps and the data.
   Remap fills after TLB-fill hints are not checked.
-* Remap parity errors, and with them MAINT_STATUS cause 3, IRQ_STATUS bit 2
-  and the remap part of BANK_PARITY. Maintenance, ECC errors, poison and tag
-  parity are tested as described under Maintenance tests, with errors placed
-  in the bank's RAM rows.
+* Parity errors in the inverse table. Maintenance, ECC errors, poison, tag
+  parity and forward table parity are tested as described under Maintenance
+  tests, with errors placed in the bank's RAM rows.
 * BANK_CANCELS for a refused permit and for a failed pin. The other counters
   are predicted exactly (Counter and interrupt tests).
 * TLB-fill hints are sent at random and checked only for changing nothing.
@@ -868,11 +867,12 @@ when the latest value differs from memory and may be set only when some copy
 may be dirty. While a command runs on a line, an AXI write of it is allowed
 beside S copies (a clean keeps them), but never while a core owns the line.
 
-Errors are placed in a bank's arrays as the bank bench does it. A data error
-flips two bits (or one) of the first 72-bit code word in every way of the
-line's set, which only the line's own way notices. A tag parity error flips
-one tag bit of the way whose valid entry holds the line's frame, and the test
-fails if no such entry is there.
+Errors are placed in a bank's arrays as the bank and remap benches do it. A
+data error flips two bits (or one) of the first 72-bit code word in every way
+of the line's set, which only the line's own way notices. A tag parity error
+flips one tag bit of the way whose valid entry holds the line's frame, and
+the test fails if no such entry is there. A forward table error flips one bit
+of each of the eight entries of the row that holds the page's forward set.
 
 The line states are: absent (never read), l2_clean (read and dropped),
 l2_dirty (stored and written back), E, M, S3 (three readers in both
@@ -917,6 +917,14 @@ back, then stored again by another core).
        nothing, sets bit 1, logs cause 1 with the bank and raises
        BANK_STATUS bit 1
      - passed
+   * - test_remap_parity (test_maint_remap_parity)
+     - a clean by address of a dirty line whose page (pinned in place, so
+       it has a forward entry) has its forward set fail parity at the OS
+       home bank ends with ERROR cause 3 and touches nothing; BANK_PARITY
+       +1, bits 2 and 7, ERR_INFO cause 2 with the bank, and BANK_STATUS
+       bit 1
+     - expected failure: BANK_STATUS bit 1 stays clear, all else as
+       specified
    * - test_registers_and_busy (test_maint_control)
      - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
        operation 0 refused with PSLVERR and starting nothing, a flush held on
@@ -1029,9 +1037,7 @@ live bank, and counts writebacks in neither.
        memory while an L1 holds M
 
 Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
-and remap parity errors (IRQ_STATUS bit 2, and MAINT_STATUS cause 3), whose
-table rows the bank bench does not place errors in, so no placement is known
-to these tests.
+and a parity error in an inverse entry met by a command by set and way.
 
 Results of the maintenance and counter tests
 --------------------------------------------
@@ -1057,6 +1063,9 @@ fail, because MAINT_CMD is not there.
    * - test_maint_errors
      - passed
      - 22 s
+   * - test_maint_remap_parity
+     - expected failure
+     - 8 s
    * - test_maint_control
      - passed
      - 14 s
@@ -1079,7 +1088,7 @@ fail, because MAINT_CMD is not there.
 The wall times are from a machine shared with other builds, at a load of
 about 25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also
 passed at two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the
-same model with the model changes of these tests. The three expected failures
+same model with the model changes of these tests. The four expected failures
 are listed in doc/known_issues.rst. Two earlier
 builds without the bank's maintenance logic (one from an older main) gave the
 same results for the counter tests: test_hit_miss_counts, test_irq_causes
