@@ -1085,15 +1085,15 @@ fail, because MAINT_CMD is not there.
      - expected failure
      - 15 s
 
-The wall times are from a machine shared with other builds, at a load of
-about 25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also
-passed at two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the
-same model with the model changes of these tests. The four expected failures
-are listed in doc/known_issues.rst. Two earlier
-builds without the bank's maintenance logic (one from an older main) gave the
-same results for the counter tests: test_hit_miss_counts, test_irq_causes
-and test_cancel_counts passed there with the same exact counts, and the
-clean-line ECC count and the migration counts failed in the same way.
+The wall times are from a machine shared with other builds, at a load of about
+25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also passed at
+two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the same model
+with the model changes of these tests. The four expected failures are listed
+in doc/known_issues.rst. Two earlier builds without the bank's maintenance
+logic (one from an older main) gave the same results for the counter tests:
+test_hit_miss_counts, test_irq_causes and test_cancel_counts passed there with
+the same exact counts, and the clean-line ECC count and the migration counts
+failed in the same way.
 
 Planned swap tests
 ------------------
