@@ -189,6 +189,30 @@ Failing tests
      - marked as an expected failure (strict), because placement requests
        were held back from the swap engine. They reach it again, and the
        entry passes on this version (XPASS), so its marker is out of date
+       are held back from the swap engine, so none reaches the arbiter
+   * - test_counter_ecc (dv/top/test_top_counters.py, test_ecc_clean_line)
+     - marked as an expected failure (strict): one double-bit error on a
+       clean line shared by two cores, found by one read, raises
+       BANK_ECC_UNCORRECTABLE by 2 instead of 1. The read itself is answered
+       correctly
+   * - test_counter_migrations (dv/top/test_top_counters.py,
+       test_migration_counts)
+     - marked as an expected failure (strict): after a pin to another bank
+       (which counts correctly in BANK_MIGRATIONS), a load of a line that
+       an L1 holds in M is read from memory (the row swaps at the top level)
+   * - test_maint_remap_parity (dv/top/test_top_maint.py, test_remap_parity)
+     - marked as an expected failure (strict): a clean by address whose
+       forward set fails parity at the OS home bank ends with ERROR cause 3
+       and is logged and counted as specified, but BANK_STATUS bit 1 stays
+       clear although the set is quarantined
+   * - test_maint_moved_page (dv/top/test_top_maint.py, test_moved_page and
+       test_during_swap)
+     - marked as an expected failure (strict): on a page pinned to another
+       bank, a clean by address ends with DONE and FOUND clear and touches
+       nothing, although set and way find the line in the live bank, so
+       dirty data of a moved page stays out of memory. Loads of the page's
+       lines after the pin never complete (the row swaps at the top level),
+       which also ends test_during_swap after its flush
 
 Weaknesses found
 ----------------
@@ -299,6 +323,18 @@ Weaknesses found
      - a swap that takes the page away between the probe passes and the
        last pass ends the command with FOUND clear, although the line still
        exists in the partner frame
+       600 lines of logic. zl2_mig_xfer at least should be split
+   * - maintenance and counter cases not tested at the top
+     - a command by set and way that meets a parity error in its frame's
+       inverse entry (cause 3), because only pages that moved have inverse
+       entries and pins to another bank fail, and BANK_CANCELS for a refused
+       permit or a failed pin
+   * - errors placed through the bank's RAM rows
+     - the top-level tests flip bits in the data, tag and forward table RAM
+       rows of a bank by their hierarchical names, as the bank and remap
+       benches do, so a renamed
+       instance or a new row layout stops those tests (they fail, they do
+       not pass silently)
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

@@ -658,6 +658,11 @@ Not tested yet
   bridge benches).
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
+* Parity errors in the inverse table. Maintenance, ECC errors, poison, tag
+  parity and forward table parity are tested as described under Maintenance
+  tests, with errors placed in the bank's RAM rows.
+* BANK_CANCELS for a refused permit and for a failed pin. The other counters
+  are predicted exactly (Counter and interrupt tests).
 * TLB-fill hints are sent at random and checked only for changing nothing.
 
 Page migration tests
@@ -936,6 +941,265 @@ bank and prints the local share of both runs. The local share with
 migration must be at least 75 percent. The entry is an expected failure while swaps
 cannot finish at the top, and it has not been run to the end yet, so no
 figure is given.
+
+Maintenance tests
+-----------------
+
+These tests drive MAINT_ADDR_LO, MAINT_ADDR_HI and MAINT_CMD through the APB
+port, poll MAINT_STATUS until BUSY falls and then check the command's outcome
+against the model: the flags and cause in MAINT_STATUS, IRQ_STATUS bits 5
+and 7 with irq under IRQ_ENABLE, ERR_INFO and ERR_ADDR, the snoops the L1
+models received, the AXI traffic of the line during the command, what memory
+holds afterwards and whether a later load finds the line in the L2 (no AXI
+read) or not (exactly one). They are in dv/top/zl2_maint_tests.py, with the
+helpers in dv/top/maint.py and pytest entries in dv/top/test_top_maint.py.
+Every entry reuses the test_top_small model (4 banks of 64 KiB, RING_DATA_W
+512), so ``make test`` builds it once.
+
+Each line under test sits alone in its set of its bank, so a command by set
+and way can find it as the interface specification allows: the command is
+sent to ways 0, 1, 2 and so on of the line's set (from the address mapping of
+the architecture description, with the page's frame from the model's page
+maps), and every way before the line's must end with DONE and FOUND clear,
+make no port traffic and still set IRQ_STATUS bit 7. The set of a line that
+was never read is tried in all 16 ways.
+
+The model adds three things for these tests. It keeps a poisoned set, whose
+lines must be read with m_rdat_err and may be written to memory only as they
+are (differing from the latest value in no more bits than were flipped). It
+notes whether any copy of a line may be dirty (a writeback or dirty snoop
+data since the last AXI write), which decides WRITTEN: the flag must be set
+when the latest value differs from memory and may be set only when some copy
+may be dirty. While a command runs on a line, an AXI write of it is allowed
+beside S copies (a clean keeps them), but never while a core owns the line.
+
+Errors are placed in a bank's arrays as the bank and remap benches do it. A
+data error flips two bits (or one) of the first 72-bit code word in every way
+of the line's set, which only the line's own way notices. A tag parity error
+flips one tag bit of the way whose valid entry holds the line's frame, and
+the test fails if no such entry is there. A forward table error flips one bit
+of each of the eight entries of the row that holds the page's forward set.
+
+The line states are: absent (never read), l2_clean (read and dropped),
+l2_dirty (stored and written back), E, M, S3 (three readers in both
+clusters), S3_dirty (written back, then three readers) and M_dirty (written
+back, then stored again by another core).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_clean, test_invalidate, test_flush (test_maint_commands)
+     - each operation by address and by set and way on a line in each state;
+       FOUND clear and nothing touched for an absent line. A clean snoops E
+       and M holders down to S and sends no invalidate, every holder keeps
+       S, memory holds the latest value, WRITTEN follows the rule above,
+       a second clean finds the line and writes nothing, and a later load
+       from another core hits. An invalidate sends every holder an
+       invalidate, writes nothing, and the next load reads memory's old
+       value. A flush invalidates every holder, leaves the latest value in
+       memory and the line out of the L2. IRQ_STATUS holds bit 7 alone, irq
+       follows it, and ERR_INFO stays empty
+     - passed
+   * - test_poisoned (test_maint_errors)
+     - a dirty line with a double-bit error is read by a core (m_rdat_err,
+       BANK_ECC_UNCORRECTABLE +1, bit 0, ERR_INFO cause 0 with the bank and
+       the line). Then by address and by set and way: a clean reports
+       POISONED, writes nothing and leaves the line poisoned; an invalidate
+       reports POISONED, writes nothing, sets bit 5 and logs cause 5 with the
+       line, and the next load reads memory; a flush does the same but
+       writes the line as it is. A clean and a flush of a dirty line whose
+       error they find themselves end with ERROR cause 1, count in
+       BANK_ECC_UNCORRECTABLE and log cause 0; the flush still writes the
+       line and removes it, the clean leaves it poisoned
+     - passed
+   * - test_errors (test_maint_errors)
+     - a flush whose AXI write gets SLVERR ends with ERROR cause 4, sets bit
+       4 and logs cause 4 with the bridge and the line; a flush of a line in
+       a set with a tag parity error ends with ERROR cause 2, touches
+       nothing, sets bit 1, logs cause 1 with the bank and raises
+       BANK_STATUS bit 1
+     - passed
+   * - test_remap_parity (test_maint_remap_parity)
+     - a clean by address of a dirty line whose page (pinned in place, so
+       it has a forward entry) has its forward set fail parity at the OS
+       home bank ends with ERROR cause 3 and touches nothing; BANK_PARITY
+       +1, bits 2 and 7, ERR_INFO cause 2 with the bank, and BANK_STATUS
+       bit 1
+     - expected failure: BANK_STATUS bit 1 stays clear, all else as
+       specified
+   * - test_registers_and_busy (test_maint_control)
+     - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
+       operation 0 refused with PSLVERR and starting nothing, a flush held on
+       its AXI write response reads BUSY and refuses two more commands with
+       PSLVERR, bit 7 with irq masked and then unmasked, and bank and set
+       bits above the build's fields ignored
+     - passed
+   * - test_pclk_reset (test_maint_control)
+     - a flush by address and one by set and way held on the write
+       response, presetn falling during a MAINT_STATUS read; the response is
+       released during the reset, and the first read after presetn rises
+       must show the finished flush; MAINT_ADDR_LO keeps its value
+     - passed
+   * - test_clk_reset (test_maint_control)
+     - a clk reset while a flush waits for its write response; MAINT_STATUS
+       reads 0 with PSLVERR during the reset and 0 afterwards, MAINT_ADDR and
+       IRQ_STATUS read 0, the same address is then not found and a new
+       flush works
+     - passed
+   * - test_traffic (test_maint_traffic)
+     - 32 cleans and flushes on lines that random traffic of all four cores
+       keeps loading, storing and evicting, half by address and half by set
+       and way at a random way of such a line's set (where any line may be
+       written meanwhile); every event of the traffic and the commands is
+       checked by the model, and every line reads back its latest value
+     - passed
+   * - test_moved_page (test_maint_moved_page)
+     - a page with lines in six states is pinned to a bank of the other
+       cluster; then clean, flush and invalidate by address and by set and
+       way (in the new bank, at the set of the new frame) as in
+       test_maint_commands, and a flush of a poisoned line of the page,
+       logged with the bank that holds it
+     - expected failure: a clean by address of the moved line ends with FOUND
+       clear
+   * - test_during_swap (test_maint_moved_page)
+     - a flush, a clean and an invalidate by address written one APB access
+       after the PIN_CMD that swaps the line's page to another bank; the pin
+       must end with DONE, the command as in test_maint_commands, and every
+       line of the page reads back
+     - expected failure: the pin and the flush end as specified, then a load
+       of the line never completes
+
+.. code-block:: sh
+
+   python3 -m pytest -q -n 2 dv/top/test_top_maint.py dv/top/test_top_counters.py
+
+Counter and interrupt tests
+---------------------------
+
+These tests predict the exact change of each BANK counter from the traffic
+they drive, and check each IRQ_STATUS cause under IRQ_ENABLE and the first
+error capture of ERR_INFO. They are in dv/top/zl2_counter_tests.py with
+pytest entries in dv/top/test_top_counters.py, on the same model. Requests
+run one at a time, so each one is exactly a hit or a miss: the model calls a
+request a miss when an AXI read of its line was seen while it was
+outstanding, local when the requesting core sits at the stop of the page's
+live bank, and counts writebacks in neither.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_hit_miss_counts (test_counters)
+     - a miss, local and remote read hits, an upgrade grant, a read unique
+       hit and a writeback to one line, then 160 random loads, stores and
+       evictions from all cores over 36 lines; the change of every counter
+       of every bank equals the model's count (triggers off, so the others
+       stay 0)
+     - passed
+   * - test_ecc_corrected (test_counters)
+     - a single-bit error read twice counts once in BANK_ECC_CORRECTED with
+       scrub on correct and twice without, the reads count as hits, and
+       nothing is raised or logged
+     - passed
+   * - test_ecc_clean_line (test_counter_ecc)
+     - a double-bit error on a clean line held in S invalidates the holders,
+       refetches the line once without m_rdat_err, counts once in
+       BANK_ECC_UNCORRECTABLE, sets bit 0 and logs cause 0 with the bank and
+       the line
+     - expected failure: BANK_ECC_UNCORRECTABLE rises by 2
+   * - test_ecc_dirty_line (test_counters)
+     - a double-bit error on a dirty line poisons it: one count in
+       BANK_ECC_UNCORRECTABLE, no miss, bit 0 and cause 0 logged, and every
+       read returns m_rdat_err
+     - passed
+   * - test_irq_causes (test_counters)
+     - an AXI read error with every cause masked (irq low), then an ECC error:
+       IRQ_STATUS holds bits 3 and 0, ERR_INFO and ERR_ADDR keep the first;
+       irq against five IRQ_ENABLE values; clearing bit 0 leaves bit 3 and
+       ERR_INFO; after ERR_INFO is cleared a tag parity error is captured
+       (bank, cause 1), counts once in BANK_PARITY and raises BANK_STATUS bit
+       1; a failed pin sets bit 6, masked and then unmasked
+     - passed
+   * - test_cancel_counts (test_counters)
+     - only the sharer trigger enabled (T1 63, T2 3), cluster 1 and then
+       cluster 0 read a page homed at bank 2, one access at a time; the
+       model applies the counter entry rules of the architecture description
+       to every access and counts the remote accesses that meet the sharer
+       trigger, each of which placement cancels at four banks. BANK_CANCELS
+       of bank 2 must rise by exactly that count (13), the other banks' by 0
+     - passed
+   * - test_migration_counts (test_counter_migrations)
+     - a pin in place and an unpin leave BANK_MIGRATIONS as it was; a pin
+       that moves a page from bank 1 to bank 3 adds one at both and nothing
+       elsewhere; the page's data reads back
+     - expected failure: BANK_MIGRATIONS as specified, then a load goes to
+       memory while an L1 holds M
+
+Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
+and a parity error in an inverse entry met by a command by set and way.
+
+Results of the maintenance and counter tests
+--------------------------------------------
+
+The register block and the banks' maintenance logic are on their own
+branches, so the entries ran on a scratch merge of this version with the
+bank's maintenance commands and top connection and with the register block
+and bridge changes (4 banks of 64 KiB, the test_top_small model, built in 34
+minutes on the shared machine). Each entry ran alone with
+``python3 -m pytest -q dv/top/test_top_maint.py::<entry>`` and likewise for
+dv/top/test_top_counters.py. On this version alone the maintenance entries
+fail, because MAINT_CMD is not there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time
+   * - test_maint_commands
+     - passed
+     - 61 s and 70 s in two runs
+   * - test_maint_errors
+     - passed
+     - 22 s
+   * - test_maint_remap_parity
+     - expected failure
+     - 8 s
+   * - test_maint_control
+     - passed
+     - 14 s
+   * - test_maint_traffic
+     - passed
+     - 20 s
+   * - test_maint_moved_page
+     - expected failure
+     - 39 s (a load that is never answered is given 5,000 cycles)
+   * - test_counters
+     - passed
+     - 59 s
+   * - test_counter_ecc
+     - expected failure
+     - 8 s
+   * - test_counter_migrations
+     - expected failure
+     - 15 s
+
+The wall times are from a machine shared with other builds, at a load of about
+25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also passed at
+two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the same model
+with the model changes of these tests. The four expected failures are listed
+in doc/known_issues.rst. Two earlier builds without the bank's maintenance
+logic (one from an older main) gave the same results for the counter tests:
+test_hit_miss_counts, test_irq_causes and test_cancel_counts passed there with
+the same exact counts, and the clean-line ECC count and the migration counts
+failed in the same way.
 
 Planned swap tests
 ------------------
