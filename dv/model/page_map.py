@@ -20,11 +20,16 @@ class MapAnswer:
 class PageMap:
     """An OS page Q lives in frame CPN {0, Q} unless a mapping says otherwise.
 
+    Every frame has at most one occupant. A frame without an inverse entry
+    holds its own page, or nothing if it is phantom, and an inverse entry of
+    None marks a non-phantom frame whose page left in a swap with an empty
+    frame.
+
     The model learns moves from the registers: a pin that ends with DONE puts
-    its page in the frame that MAP_QUERY names, and the page that the model
-    had in that frame takes the page's old frame. Homing swaps and trigger
-    migrations are not announced, so sync() takes a set of answers read while
-    no swap runs and rebuilds the maps from them.
+    its page in the frame that MAP_QUERY names, and whatever the model had in
+    that frame (a page, or nothing) takes the page's old frame. Homing swaps
+    and trigger migrations are not announced, so sync() takes a set of
+    answers read while no swap runs and rebuilds the maps from them.
     """
 
     def __init__(self, geometry, fail=None):
@@ -51,7 +56,18 @@ class PageMap:
         return self.forward.get(page, page)
 
     def occupant_of(self, frame):
-        return self.inverse.get(frame, frame)
+        """The page in the frame, or None for an empty frame."""
+        if frame in self.inverse:
+            return self.inverse[frame]
+        if frame & PHANTOM_BIT:
+            return None
+        return frame
+
+    def is_empty(self, frame):
+        return self.occupant_of(frame) is None
+
+    def empty_frames(self):
+        return sorted(frame for frame, page in self.inverse.items() if page is None)
 
     def bank_of_frame(self, frame):
         return frame & (self.geometry.num_banks - 1)
@@ -64,33 +80,64 @@ class PageMap:
         page_set = (frame >> self.geometry.bank_bits) & (self.geometry.page_sets - 1)
         return page_set * LINES_PER_PAGE + ((address >> 6) & (LINES_PER_PAGE - 1))
 
+    def is_stale(self, page, frame):
+        """A request for the page that names the frame must be forwarded."""
+        return self.occupant_of(frame) != page
+
     def moved_pages(self):
-        return sorted(page for page in self.forward if not page & PHANTOM_BIT)
+        return sorted(self.forward)
 
     def is_pinned(self, page):
         return page in self.pins
 
     # Moves
 
-    def swap(self, page_a, page_b):
-        frame_a = self.frame_of(page_a)
-        frame_b = self.frame_of(page_b)
-        for page, frame in ((page_a, frame_b), (page_b, frame_a)):
-            if page == frame:
-                self.forward.pop(page, None)
+    def _place(self, frame, page):
+        if page is None:
+            if frame & PHANTOM_BIT:
                 self.inverse.pop(frame, None)
             else:
-                self.forward[page] = frame
-                self.inverse[frame] = page
+                self.inverse[frame] = None
+        elif page == frame:
+            self.inverse.pop(frame, None)
+            self.forward.pop(page, None)
+        else:
+            self.inverse[frame] = page
+            self.forward[page] = frame
+
+    def swap_frames(self, frame_a, frame_b):
+        """Exchange the occupants of two frames, either of which may be empty."""
+        if frame_a == frame_b:
+            return
+        page_a = self.occupant_of(frame_a)
+        page_b = self.occupant_of(frame_b)
+        self._place(frame_a, page_b)
+        self._place(frame_b, page_a)
         self.check()
+
+    def swap(self, page_a, page_b):
+        """Exchange the frames of two pages."""
+        self.swap_frames(self.frame_of(page_a), self.frame_of(page_b))
 
     def check(self):
         for page, frame in self.forward.items():
+            if page & PHANTOM_BIT:
+                self.fail(f"model: phantom frame number {page:#x} used as a page")
+            if frame == page:
+                self.fail(f"model: page {page:#x} has an identity forward entry")
             if self.inverse.get(frame) != page:
                 self.fail(f"model: page {page:#x} maps to {frame:#x} without its inverse")
         for frame, page in self.inverse.items():
-            if self.forward.get(page) != frame:
+            if page is None:
+                if frame & PHANTOM_BIT:
+                    self.fail(f"model: phantom frame {frame:#x} keeps an empty entry")
+                if frame not in self.forward:
+                    self.fail(f"model: frame {frame:#x} is marked empty while its own page is at home")
+            elif self.forward.get(page) != frame:
                 self.fail(f"model: frame {frame:#x} holds {page:#x} without its forward entry")
+        for page in self.forward:
+            if page not in self.inverse:
+                self.fail(f"model: page {page:#x} left its frame, which has no inverse entry")
 
     # Answers of MAP_QUERY
 
@@ -124,11 +171,11 @@ class PageMap:
             return old
         if answer.frame != old:
             displaced = self.occupant_of(answer.frame)
-            if displaced in self.pins:
+            if displaced is not None and displaced in self.pins:
                 self.fail(f"pin of page {page:#x} took frame {answer.frame:#x} of pinned page {displaced:#x}")
             if displaced == page:
                 self.fail(f"pin of page {page:#x}: model has the page in {old:#x} and in {answer.frame:#x}")
-            self.swap(page, displaced)
+            self.swap_frames(old, answer.frame)
         self.pins[page] = answer.frame
         return old
 
@@ -172,8 +219,11 @@ class PageMap:
     def sync(self, answers):
         """Rebuild the maps from answers read while no swap ran.
 
-        Returns the pages that the answers show must have moved but were not
-        asked about: the own pages of frames that another page now holds.
+        Returns the pages that must be asked about before the maps close: a
+        page that the model had in a frame that an answer gives to another
+        page, and the own page of every non-phantom frame that an answer
+        fills. The maps change only once nothing is returned, so the caller
+        asks again with every answer so far until then.
         """
         frames = {}
         for page, answer in answers.items():
@@ -182,21 +232,30 @@ class PageMap:
                 self.fail(f"pages {other:#x} and {page:#x} both answer frame {answer.frame:#x}")
             frames[answer.frame] = page
             self.check_answer(page, answer)
-        for page in answers:
-            frame = self.forward.pop(page, None)
-            if frame is not None:
-                self.inverse.pop(frame, None)
-        for frame, page in frames.items():
-            holder = self.inverse.pop(frame, None)
-            if holder is not None:
-                self.forward.pop(holder, None)
-        for frame, page in frames.items():
-            if frame != page:
-                self.forward[page] = frame
-                self.inverse[frame] = page
-        self.check()
-        missing = []
+
+        location = dict(self.forward)
+        for page, answer in answers.items():
+            location.pop(page, None)
+            if answer.frame != page:
+                location[page] = answer.frame
+        missing = set()
+        for page, frame in list(location.items()):
+            if page not in answers and frame in frames:
+                missing.add(page)
+                del location[page]
         for frame, page in frames.items():
             if frame != page and not frame & PHANTOM_BIT and frame not in answers:
-                missing.append(frame)
-        return sorted(missing)
+                missing.add(frame)
+                location.pop(frame, None)
+
+        if missing:
+            return sorted(missing)
+
+        # Inverse entries follow from where every page is
+        self.forward = location
+        self.inverse = {frame: page for page, frame in location.items()}
+        for page in location:
+            if page not in self.inverse:
+                self.inverse[page] = None
+        self.check()
+        return []

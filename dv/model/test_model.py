@@ -79,7 +79,8 @@ def test_page_map_pin_into_phantom_frame():
     frame = PHANTOM_BIT | 0x1236
     pages.pin_done(page, 2, MapAnswer(frame, True, True))
     assert pages.frame_of(page) == frame and pages.live_bank(page << 12) == 2
-    assert pages.occupant_of(page) == frame
+    assert pages.occupant_of(page) is None and pages.occupant_of(frame) == page
+    assert pages.is_stale(page, page) and pages.empty_frames() == [page]
     assert pages.sync({page: MapAnswer(frame, True, True)}) == []
     pages.unpinned(page, MapAnswer(frame, True, False))
     assert not pages.pins

@@ -594,7 +594,8 @@ async def test_random_pins(dut, seed):
         frame = bench.model.pages.frame_of(page)
         status = await bench.pin_checked(page, rng.randrange(geometry.num_banks))
         entry = bench.pin_log[-1]
-        moved = [page, bench.model.pages.occupant_of(frame)] if is_done(status) else [page]
+        displaced = bench.model.pages.occupant_of(frame)
+        moved = [page] + ([displaced] if is_done(status) and displaced is not None else [])
         services.extend(service_times(bench, moved, entry["written"], entry["ended"]))
         if number % 4 == 3:
             await bench.sync_maps(pages if triggers else ())
@@ -606,6 +607,7 @@ async def test_random_pins(dut, seed):
     await bench.sync_maps(pages)
     await bench.read_back(addresses, core_index=seed % len(bench.cores))
     await bench.drain()
+    check_service(bench, f"random pins, seed {seed}", services)
     after = await bank_counters(bench, regs.BANK_MIGRATIONS)
     if sum(after) - sum(before) < 2 * bench.pin_moves:
         bench.fail(f"BANK_MIGRATIONS rose by {sum(after) - sum(before)} over {bench.pin_moves} pins that "

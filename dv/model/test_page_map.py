@@ -1,0 +1,95 @@
+"""Page maps with empty frames, checked on hand-written sequences."""
+
+import pytest
+
+from model import PHANTOM_BIT, Geometry, MapAnswer, ModelError, PageMap
+
+PAGE = 0x5A3C0010
+OTHER = 0x5A3C0022
+THIRD = 0x5A3C0031
+PHANTOM = PHANTOM_BIT | 0x1236
+
+
+def strict():
+    return PageMap(Geometry(4, 65536), fail=lambda message: (_ for _ in ()).throw(ModelError(message)))
+
+
+def test_swap_into_empty_phantom_frame_empties_the_source():
+    pages = strict()
+    pages.pin_done(PAGE, 2, MapAnswer(PHANTOM, True, True))
+    assert pages.frame_of(PAGE) == PHANTOM
+    assert pages.occupant_of(PAGE) is None and pages.is_stale(PAGE, PAGE)
+    assert not pages.is_stale(PAGE, PHANTOM)
+    assert pages.empty_frames() == [PAGE]
+    assert pages.inverse == {PHANTOM: PAGE, PAGE: None}
+
+
+def test_empty_frame_filled_and_emptied_again():
+    pages = strict()
+    pages.swap_frames(PAGE, PHANTOM)
+    # A page swapped into the empty frame leaves its own frame empty
+    pages.swap_frames(OTHER, PAGE)
+    assert pages.frame_of(OTHER) == PAGE and pages.occupant_of(OTHER) is None
+    assert pages.empty_frames() == [OTHER]
+
+    # Homing brings PAGE back, and the occupant of its frame takes the phantom one
+    pages.swap_frames(PHANTOM, PAGE)
+    assert pages.frame_of(PAGE) == PAGE and pages.frame_of(OTHER) == PHANTOM
+    assert pages.empty_frames() == [OTHER]
+
+    # OTHER home again: the phantom frame holds nothing and keeps no entry
+    pages.swap(OTHER, OTHER)
+    pages.swap_frames(PHANTOM, OTHER)
+    assert not pages.forward and not pages.inverse
+
+
+def test_two_empty_frames_swap_to_nothing():
+    pages = strict()
+    pages.swap_frames(PAGE, PHANTOM)
+    pages.swap_frames(PHANTOM | 0x4000, PAGE)
+    assert pages.frame_of(PAGE) == PHANTOM and pages.empty_frames() == [PAGE]
+
+
+def test_sync_learns_an_unannounced_move_into_a_phantom_frame():
+    pages = strict()
+    pages.exact = False
+    assert pages.sync({PAGE: MapAnswer(PHANTOM, True, False)}) == []
+    assert pages.occupant_of(PAGE) is None and pages.occupant_of(PHANTOM) == PAGE
+
+
+def test_sync_asks_for_the_page_of_a_filled_frame():
+    pages = strict()
+    pages.exact = False
+    answers = {PAGE: MapAnswer(OTHER, True, False)}
+    assert pages.sync(answers) == [OTHER]
+    assert not pages.forward
+    answers[OTHER] = MapAnswer(PHANTOM, True, False)
+    assert pages.sync(answers) == []
+    assert pages.frame_of(PAGE) == OTHER and pages.frame_of(OTHER) == PHANTOM
+    assert pages.occupant_of(PAGE) is None
+
+
+def test_sync_drops_a_page_whose_frame_another_answer_takes():
+    pages = strict()
+    pages.swap_frames(PAGE, PHANTOM)
+    pages.exact = False
+    answers = {THIRD: MapAnswer(PHANTOM, True, False)}
+    assert pages.sync(answers) == [PAGE]
+    answers[PAGE] = MapAnswer(PAGE, False, False)
+    assert pages.sync(answers) == []
+    assert pages.forward == {THIRD: PHANTOM} and pages.empty_frames() == [THIRD]
+
+
+@pytest.mark.parametrize("case", [
+    lambda p: p.sync({PAGE: MapAnswer(PHANTOM, True, False), OTHER: MapAnswer(PHANTOM, True, False)}),
+    lambda p: p.sync({PAGE: MapAnswer(PAGE, True, False)}),
+    lambda p: p.inverse.__setitem__(PHANTOM, None) or p.check(),
+    lambda p: p.inverse.__setitem__(OTHER, None) or p.check(),
+    lambda p: p.forward.__setitem__(OTHER, PHANTOM | 8) or p.check(),
+    lambda p: p.inverse.pop(PAGE) or p.check(),
+])
+def test_rejections(case):
+    pages = strict()
+    pages.swap_frames(PAGE, PHANTOM)
+    with pytest.raises(ModelError):
+        case(pages)
