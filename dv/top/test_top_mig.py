@@ -1,7 +1,9 @@
 """Pytest entries for the page migration tests at the top level."""
 
 import fcntl
+import json
 import os
+import shutil
 import sys
 from pathlib import Path
 
@@ -25,7 +27,9 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 CONFIGS = {
     "b4_64k": (4, 65536, 512, None),
+    "b8_256k": (8, 262144, 512, None),
     "b16_64k_w512": (16, 65536, 512, None),
+    "full": (16, 2097152, 512, None),
 }
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
@@ -46,6 +50,10 @@ def build(config):
     build_dir = zl2_sim.build_root() / f"mig_{config}"
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(zl2_sim.ROOT / "build" / "ccache"))
+        os.environ.setdefault("CCACHE_NOHASHDIR", "1")
     # Verilator skips a build whose sources have not changed, so the entries
     # after the first one only wait for the lock
     with open(build_dir / "build.lock", "w") as lock:
@@ -62,7 +70,7 @@ def build(config):
     return runner, build_dir, parameters
 
 
-def run_mig(name, config, testcases, seed=1, seeds=(), scale=None):
+def run_mig(name, config, testcases, seed=1, seeds=(), scale=None, migration_seeds=()):
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
     runner, build_dir, parameters = build(config)
     out = build_dir / name
@@ -79,7 +87,10 @@ def run_mig(name, config, testcases, seed=1, seeds=(), scale=None):
         environment["ZL2_REMAP_ENTRIES"] = str(remap)
     if scale is not None:
         environment["ZL2_SCALE"] = str(scale)
+    if migration_seeds:
+        environment["ZL2_MIGRATION_SEEDS"] = ",".join(str(s) for s in migration_seeds)
     cases = list(testcases) + [f"test_random_pins/seed={s}" for s in seeds]
+    cases += [f"test_random_migration/seed={s}" for s in migration_seeds]
     results = runner.test(
         test_module=MODULE,
         hdl_toplevel="zl2_top",
@@ -92,50 +103,72 @@ def run_mig(name, config, testcases, seed=1, seeds=(), scale=None):
         results_xml=str(out / f"{name}_results.xml"),
     )
     total, failed = get_results(results)
-    assert total > 0, f"{name}: no test ran"
+    assert total == len(cases), f"{name}: {total} of {len(cases)} tests ran"
     assert failed == 0, f"{name}: {failed} of {total} tests failed"
+    return out
+
+
+def print_figures(out, names):
+    for name in names:
+        path = out / f"figures_{name}.json"
+        if not path.exists():
+            raise AssertionError(f"{path} was not written")
+        figures = json.loads(path.read_text())
+        print(f"{out.name} {name}: " + ", ".join(f"{key} {value}" for key, value in sorted(figures.items())))
 
 
 def test_mig_in_place():
     run_mig("mig_in_place", "b4_64k", ["test_pin_in_place"], seed=20)
 
 
-@needs_migration
 def test_mig_pins():
     run_mig("mig_pins", "b4_64k", ["test_pin_directed", "test_pin_same_bank_and_busy",
                                    "test_partial_frame"], seed=21)
 
 
-@needs_migration
 def test_mig_corners():
     run_mig("mig_corners", "b4_64k", ["test_refill_after_move", "test_writeback_races_transfer",
                                       "test_two_swaps_same_destination"], seed=22)
 
 
-@needs_migration
+def test_mig_frames():
+    run_mig("mig_frames", "b4_64k", ["test_swap_into_occupied_frame", "test_homing_of_hot_page"], seed=28)
+
+
 def test_mig_random():
     run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 2, 3))
 
 
-@needs_migration
+def test_mig_random_triggers():
+    run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4, 5))
+
+
 def test_mig_resets():
     run_mig("mig_resets", "b4_64k", ["test_clk_reset_mid_swap", "test_pclk_reset_during_pin"], seed=24)
 
 
-@needs_migration
 def test_mig_latency():
-    run_mig("mig_latency", "b4_64k", ["test_swap_latency", "test_r1_farthest_pair",
-                                      "test_r3_sixteen_parked"], seed=25)
+    out = run_mig("mig_latency", "b4_64k", ["test_swap_latency", "test_r1_farthest_pair",
+                                            "test_r3_sixteen_parked"], seed=25)
+    print_figures(out, ["swap_latency", "r1_farthest_pair", "r3_sixteen_parked"])
 
 
-@needs_migration
 def test_mig_tables():
     run_mig("mig_tables", "b4_64k", ["test_r10_pinned_not_homed", "test_r12_inverse_set_full"], seed=26)
 
 
 # The farthest pair at 16 banks is five hops apart, as in the design review
 @slow
-@needs_migration
 def test_mig_latency_b16():
-    run_mig("mig_latency_b16", "b16_64k_w512", ["test_swap_latency", "test_r1_farthest_pair",
-                                                "test_r3_sixteen_parked"], seed=27)
+    out = run_mig("mig_latency_b16", "b16_64k_w512", ["test_swap_latency", "test_r1_farthest_pair",
+                                                      "test_r3_sixteen_parked"], seed=27)
+    print_figures(out, ["swap_latency", "r1_farthest_pair", "r3_sixteen_parked"])
+
+
+# The latency targets at the full build (farthest pair, five hops) and at
+# the migration performance build
+@slow
+@pytest.mark.parametrize("config", ["full", "b8_256k"])
+def test_mig_latency_targets(config):
+    out = run_mig(f"mig_latency_{config}", config, ["test_swap_latency", "test_r1_farthest_pair"], seed=30)
+    print_figures(out, ["swap_latency", "r1_farthest_pair"])

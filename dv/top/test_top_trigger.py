@@ -3,7 +3,6 @@
 import sys
 from pathlib import Path
 
-import pytest
 from cocotb_tools.runner import get_results
 
 TOP = Path(__file__).resolve().parent
@@ -14,10 +13,6 @@ from test_top_mig import CONFIGS, build  # noqa: E402
 
 MODULE = "zl2_trigger_tests"
 CONFIG = "b4_64k"
-
-NO_LINE_MOVER = ("a swap into an empty phantom frame leaves the vacated frame reading as "
-                 "holding the page that left, so a request that still names it is served there")
-
 
 def run_trigger(name, testcases, seed):
     banks, bank_bytes, ring_width, _ = CONFIGS[CONFIG]
@@ -46,19 +41,18 @@ def run_trigger(name, testcases, seed):
     assert failed == 0, f"{name}: {failed} of {total} tests failed"
 
 
-HELD_BACK = ("placement requests are held back from the swap engine in zl2_bank until a swap "
-             "into an empty phantom frame is safe, so no triggered migration reaches the arbiter")
-
-
-@pytest.mark.xfail(strict=True, reason=HELD_BACK)
 def test_trigger_path():
     run_trigger("trigger_path", ["test_disabled_no_move", "test_solo_trigger_asks_permit"], seed=31)
 
 
 def test_trigger_thresholds():
-    run_trigger("trigger_thresholds", ["test_thresholds_mid_traffic"], seed=31)
+    run_trigger("trigger_thresholds", ["test_thresholds_mid_traffic", "test_solo_threshold",
+                                       "test_sharer_threshold"], seed=31)
 
 
-@pytest.mark.xfail(strict=True, reason=NO_LINE_MOVER)
 def test_trigger_move():
     run_trigger("trigger_move", ["test_solo_trigger_moves_page"], seed=32)
+
+
+def test_trigger_placement():
+    run_trigger("trigger_placement", ["test_least_loaded_choice", "test_pinned_pages_stay"], seed=33)

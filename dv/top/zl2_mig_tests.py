@@ -9,12 +9,13 @@ from cocotb_coverage.coverage import CoverPoint
 
 import cover_points
 from bench import Bench
-from model import LINES_PER_PAGE
+from model import LINES_PER_PAGE, PHANTOM_BIT
 from model import registers as regs
 from zl2_top_tests import address_set, page_in_bank, pages_of, record, scaled
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 SEEDS = [int(seed) for seed in os.environ.get("ZL2_SEEDS", str(SEED)).split(",")]
+MIGRATION_SEEDS = [int(seed) for seed in os.environ.get("ZL2_MIGRATION_SEEDS", str(SEED)).split(",")]
 
 SWAP_SERVICE_LIMIT = 300
 OTHER_PAGE_GAIN_LIMIT = 8
@@ -387,6 +388,71 @@ async def test_partial_frame(dut):
     finish(bench, "partial_frame")
 
 
+@cocotb.test()
+async def test_swap_into_occupied_frame(dut):
+    """A pin lands in a frame that holds part of another page's lines.
+
+    At 64 KiB a bank has one counter set of 16 ways. Once 16 pages of the
+    destination have entries, frame choice names the LRU one of them, so the
+    pinned page takes a real frame and that frame's page moves to the pinned
+    page's old frame. Both pages have lines in the L2 only, in L1s in every
+    state, and absent.
+    """
+    bench = await new_bench(dut, SEED + 14, capacity=24)
+    geometry = bench.geometry
+    dest = far_bank(bench, 0)
+    near = [core for core in range(len(bench.cores)) if core // 2 == dest // 2]
+    cores = len(bench.cores)
+    fillers = [page_in_bank(bench, dest, 500 + k) for k in range(16)]
+    movers = [page_in_bank(bench, 0, 520 + k) for k in range(2)]
+    for page in fillers + movers:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+
+    async def partial(page, step):
+        lines = [line_address(page, line) for line in range(step % 3, LINES_PER_PAGE, 3 + step % 2)]
+        for number, address in enumerate(lines):
+            core = near[number % len(near)] if page in fillers else (number + step) % cores
+            await bench.access(core, "store" if number % 3 == 0 else "load", address)
+            if number % 4 == 1:
+                await bench.access(core, "evict", address)
+        return lines
+
+    touched = {}
+    for step, page in enumerate(fillers):
+        touched[page] = await partial(page, step)
+    outcomes = []
+    for number, mover in enumerate(movers):
+        touched[mover] = await partial(mover, number)
+        lines = [address >> 6 for page in fillers + [mover] for address in touched[page]]
+        before = snapshot_states(bench, lines)
+        old = bench.model.pages.frame_of(mover)
+        await bench.pin_checked(mover, dest, expect="done")
+        frame = bench.model.pages.frame_of(mover)
+        displaced = bench.model.pages.occupant_of(old)
+        if frame & PHANTOM_BIT or frame not in fillers:
+            bench.fail(f"pin of page {mover:#x} into bank {dest}, whose 16 counter entries are all valid, took "
+                       f"frame {frame:#x}, expected the frame of one of the 16 pages there")
+        after = snapshot_states(bench, lines)
+        changed = {key: (before[key], after[key]) for key in before if before[key] != after[key]}
+        if changed:
+            bench.fail(f"swap of page {mover:#x} with page {displaced:#x} changed L1 states: {changed}")
+        await bench.sync_maps(fillers + movers)
+        outcomes.append({"page": mover, "frame": frame, "displaced": displaced})
+
+        # Every core reads and writes both pages in their new frames
+        both = touched[mover] + touched[displaced]
+        for step, address in enumerate(both):
+            await bench.access((step + number) % cores, "store" if step % 5 == 0 else "load", address)
+    for mover in movers:
+        await bench.pin_checked(mover, dest, unpin=True, expect="done")
+    await flush_cores(bench)
+    await bench.sync_maps(fillers + movers)
+    await bench.read_back([address for lines in touched.values() for address in lines], core_index=cores - 1)
+    await bench.drain()
+    record("swap_into_occupied_frame", {"build": geometry.parameters(), "swaps": outcomes})
+    finish(bench, "swap_into_occupied_frame")
+
+
 # Corner cases of the requirements
 
 @cocotb.test()
@@ -542,6 +608,68 @@ async def test_two_swaps_same_destination(dut):
     finish(bench, "two_swaps_same_destination")
 
 
+@cocotb.test()
+async def test_homing_of_hot_page(dut):
+    """A full forward set sends home a mapping whose page is itself a migration candidate.
+
+    Eight pages of one home bank and forward set are pinned away and
+    unpinned, which fills the set. Cores of other clusters then read those
+    pages with the solo trigger armed at a low threshold, and a pin of a
+    ninth page of the set must make room by a homing swap of one of them.
+    """
+    bench = await new_bench(dut, SEED + 15, capacity=8)
+    geometry = bench.geometry
+    home = 0
+    away = [bank for bank in range(geometry.num_banks) if bank // 2 != home // 2]
+    family = forward_set_family(bench, home, 10)
+    for page in family:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    hot = family[:8]
+    for number, page in enumerate(hot):
+        await bench.access(number % len(bench.cores), "store", line_address(page, number))
+        await pin_until_done(bench, page, away[number % len(away)])
+        await bench.pin_checked(page, 0, unpin=True, expect="done")
+    await bench.sync_maps(family)
+    mapped = [page for page in hot if page in bench.model.pages.forward]
+    if len(mapped) != 8:
+        bench.fail(f"{len(mapped)} of 8 pages pinned away and unpinned keep a mapping, expected 8")
+
+    # Hot from afar, so that the triggers fire on them, while the ninth page
+    # asks for an entry in the full set. The first pin runs with the enable
+    # clear, so no triggered swap can free the entry before the pin asks.
+    bench.model.pages.exact = False
+    await bench.reg_write(regs.THRESH, 0x0401)
+    await bench.reg_write(regs.RATE_CAP, 400)
+    await bench.reg_write(regs.CTRL, 0xE)
+    addresses = [line_address(page, line) for page in hot for line in (0, 9, 33)]
+    bench.random_traffic(addresses, rate=0.3, stores=0.3, evictions=0.2)
+    await bench.clk_cycles(600)
+    cancels = await bank_counters(bench, regs.BANK_CANCELS)
+    if not sum(cancels):
+        bench.fail("no trigger fired on the pages of the full forward set before the pin")
+    for number, page in enumerate(family[8:]):
+        await pin_until_done(bench, page, away[number % len(away)])
+        await bench.reg_write(regs.CTRL, 0xF)
+        await bench.clk_cycles(600)
+    bench.stop_traffic()
+    await bench.reg_write(regs.CTRL, 0xE)
+    await bench.drain()
+    refused = sum(1 for entry in bench.pin_log if not entry["unpin"] and not is_done(entry["status"]) and
+                  cause_of(entry["status"]) == regs.PIN_CAUSE_TABLE_FULL)
+    await flush_cores(bench)
+    await bench.sync_maps(family)
+    for page in family[8:]:
+        await bench.pin_checked(page, 0, unpin=True, expect="done")
+    await bench.read_back(addresses + [line_address(page, number) for number, page in enumerate(hot)])
+    await bench.drain()
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    record("homing_of_hot_page", {"build": geometry.parameters(), "refused_table_full": refused,
+                                  "migrations": migrations})
+    if refused == 0:
+        bench.fail("no pin into the full forward set was refused for table space, so no homing swap was forced")
+    finish(bench, "homing_of_hot_page")
+
+
 # Random traffic with pins
 
 @cocotb.test()
@@ -623,6 +751,72 @@ async def test_random_pins(dut, seed):
                                        "swap_requests": len(services),
                                        "migrations": [a - b for a, b in zip(after, before)]})
     finish(bench, f"random_pins_seed{seed}")
+
+
+# Random traffic with triggered migrations
+
+@cocotb.test()
+@cocotb.parametrize(seed=MIGRATION_SEEDS)
+async def test_random_migration(dut, seed):
+    """Random traffic with the triggers on, and THRESH, CTRL and RATE_CAP rewritten in mid-traffic.
+
+    Every fourth period the enable is cleared, STATUS bit 1 must fall, and
+    the page maps are read back and must close.
+    """
+    bench = Bench(dut, seed, capacity=6)
+    geometry = bench.geometry
+    addresses = address_set(bench, pages_per_bank=4, lines=(0, 2, 41, 63))
+    pages = pages_of(addresses)
+    await bench.start(memory_pages=pages)
+    bench.model.pages.exact = False
+    rng = bench.rng
+    await bench.reg_write(regs.THRESH, 0x0402)
+    await bench.reg_write(regs.RATE_CAP, 32)
+    await bench.reg_write(regs.CTRL, 0xF)
+    bench.random_traffic(addresses, rate=0.3, stores=0.4, evictions=0.1)
+    writes = []
+    previous = [0] * geometry.num_banks
+    for period in range(scaled(12)):
+        await bench.clk_cycles(rng.randrange(200, 700))
+        if period % 4 == 3:
+            await bench.reg_write(regs.CTRL, 0xE)
+            await bench.migration_idle()
+            await bench.sync_maps(pages)
+            await bench.reg_write(regs.CTRL, 0xF)
+            writes.append(("sync", bench.cycle))
+            continue
+        choice = rng.randrange(3)
+        if choice == 0:
+            value = rng.randrange(1, 16) | rng.randrange(0, 64) << 8
+            await bench.reg_write(regs.THRESH, value)
+        elif choice == 1:
+            value = 0x8 | rng.choice((0x7, 0x7, 0x3, 0x5, 0x6))
+            await bench.reg_write(regs.CTRL, value)
+        else:
+            value = rng.choice((1, 8, 64, 300, 2000))
+            await bench.reg_write(regs.RATE_CAP, value)
+        writes.append((("THRESH", "CTRL", "RATE_CAP")[choice], value))
+        await bench.reg_check(regs.THRESH)
+        counts = await bank_counters(bench, regs.BANK_MIGRATIONS)
+        if any(now < then for now, then in zip(counts, previous)):
+            bench.fail(f"BANK_MIGRATIONS went back from {previous} to {counts}")
+        previous = counts
+    bench.stop_traffic()
+    await bench.reg_write(regs.CTRL, 0xE)
+    await bench.drain()
+    await bench.migration_idle()
+    await flush_cores(bench)
+    await bench.sync_maps(pages)
+    await bench.read_back(addresses, core_index=seed % len(bench.cores))
+    await bench.drain()
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    cancels = await bank_counters(bench, regs.BANK_CANCELS)
+    record(f"random_migration_seed{seed}", {"build": geometry.parameters(), "writes": writes,
+                                            "migrations": migrations, "cancels": cancels,
+                                            "moved_at_end": len(bench.model.pages.moved_pages())})
+    if not sum(migrations):
+        bench.fail(f"no swap ran in random traffic with the triggers on (BANK_CANCELS {cancels})")
+    finish(bench, f"random_migration_seed{seed}")
 
 
 # Resets

@@ -186,6 +186,249 @@ async def test_thresholds_mid_traffic(dut):
     bench.finish("trigger_thresholds")
 
 
+# Thresholds, placement and pins, one access at a time
+
+SETTLE = 80
+
+
+async def counter_of(bench, bank, offset):
+    return await bench.reg_read(regs.bank_register(bank, offset))
+
+
+async def one_access(bench, core, address):
+    """A load that reaches the L2, dropped again at once, then time for a trigger to be counted."""
+    await bench.access(core, "load", address)
+    await bench.access(core, "evict", address)
+    await bench.clk_cycles(SETTLE)
+
+
+async def cancels_per_access(bench, core, address, bank, count):
+    """BANK_CANCELS of the bank after each of count accesses, as increments."""
+    steps = []
+    before = await counter_of(bench, bank, regs.BANK_CANCELS)
+    for _ in range(count):
+        await one_access(bench, core, address)
+        after = await counter_of(bench, bank, regs.BANK_CANCELS)
+        steps.append(after - before)
+        before = after
+    return steps
+
+
+def fresh_page(bench, bank, used):
+    index = len(used) + 1
+    page = page_in_bank(bench, bank, index * bench.geometry.page_sets)
+    used.append(page)
+    return page
+
+
+@cocotb.test()
+async def test_solo_threshold(dut):
+    """The solo trigger fires when the gap between the two largest counters reaches T1, not one before.
+
+    Cluster 1 reads the page once at its own bank 2, then cluster 0 reads it
+    again and again. From its second read cluster 0 holds the maximum, and
+    after read k the gap is k - 1, so the trigger fires first at read T1 + 1
+    and again at every read after it. Migration is disabled, so the arbiter
+    refuses each request and BANK_CANCELS of bank 2 counts it.
+    """
+    bench = await new_bench(dut, **QUIET)
+    geometry = bench.geometry
+    home = 2
+    used = []
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SCRUB)
+    results = {}
+    for t1 in (2, 5):
+        await bench.reg_write(regs.THRESH, thresh(t1, 255))
+        page = fresh_page(bench, home, used)
+        address = page << 12 | 3 << 6
+        await one_access(bench, 2, address)
+        steps = await cancels_per_access(bench, 0, address, home, t1 + 2)
+        results[t1] = steps
+        expected = [0] * t1 + [1, 1]
+        if steps != expected:
+            bench.fail(f"T1 = {t1}: BANK_CANCELS of bank {home} rose by {steps} over cluster 0's reads, "
+                       f"expected {expected} (first trigger at read {t1 + 1})")
+
+    # A page with one sharer fires at the first remote access
+    page = fresh_page(bench, home, used)
+    steps = await cancels_per_access(bench, 0, page << 12, home, 2)
+    if steps != [1, 1]:
+        bench.fail(f"single remote sharer: BANK_CANCELS of bank {home} rose by {steps}, expected [1, 1]")
+
+    # Local reads never check the triggers
+    page = fresh_page(bench, 0, used)
+    steps = await cancels_per_access(bench, 0, page << 12, 0, 3)
+    if any(steps):
+        bench.fail(f"local reads of a page at bank 0 raised BANK_CANCELS by {steps}")
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if any(migrations):
+        bench.fail(f"BANK_MIGRATIONS {migrations} with migration disabled")
+    for page in used:
+        answer = await bench.map_query(page)
+        bench.model.pages.check_answer(page, answer)
+    await bench.drain()
+    bench.log.info("solo threshold steps: %s", results)
+    bench.finish("solo_threshold")
+
+
+@cocotb.test()
+async def test_sharer_threshold(dut):
+    """The sharer trigger fires once the accesses since the last sharer joined exceed T2.
+
+    Cluster 1 reads the page at its own bank 2, and cluster 0 joins with its
+    first read, which sets the count to 0. Each later read of cluster 0 adds
+    one, so the trigger fires first at cluster 0's read T2 + 2. At four banks
+    every bank is a candidate, so placement cancels the migration, which
+    counts in BANK_CANCELS, whether or not migration is enabled, and the page
+    never moves.
+    """
+    bench = await new_bench(dut, **QUIET)
+    home = 2
+    used = []
+    results = {}
+    for t2, ctrl in ((3, CTRL_SHARER | CTRL_SCRUB), (6, CTRL_MIGRATE | CTRL_SHARER | CTRL_SCRUB)):
+        await bench.reg_write(regs.CTRL, ctrl)
+        await bench.reg_write(regs.THRESH, thresh(63, t2))
+        page = fresh_page(bench, home, used)
+        address = page << 12 | 9 << 6
+        await one_access(bench, 2, address)
+        steps = await cancels_per_access(bench, 0, address, home, t2 + 3)
+        results[(t2, ctrl)] = steps
+        expected = [0] * (t2 + 1) + [1, 1]
+        if steps != expected:
+            bench.fail(f"T2 = {t2}, CTRL {ctrl:#x}: BANK_CANCELS of bank {home} rose by {steps}, "
+                       f"expected {expected} (first trigger at cluster 0's read {t2 + 2})")
+        status = await bench.reg_read(regs.STATUS)
+        if status & regs.STATUS_MIGRATING:
+            bench.fail(f"STATUS {status:#x}: a sharer trigger at four banks started a swap")
+    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
+    if any(migrations):
+        bench.fail(f"BANK_MIGRATIONS {migrations}: a cancelled sharer migration moved a page")
+    for page in used:
+        answer = await bench.map_query(page)
+        bench.model.pages.check_answer(page, answer)
+        await read_back(bench, 3, page, lines=1)
+    await bench.drain()
+    bench.log.info("sharer threshold steps: %s", results)
+    bench.finish("sharer_threshold")
+
+
+async def hot_until_moved(bench, core, page, limit=60):
+    """Remote loads of the page until MAP_QUERY shows it moved, then wait for the swap to end."""
+    for number in range(limit):
+        await bench.access(core, "load", page << 12 | (number % 8) << 6)
+        await bench.access(core, "evict", page << 12 | (number % 8) << 6)
+        if number % 4 == 3:
+            answer = await bench.map_query(page)
+            if answer.moved:
+                break
+    await bench.migration_idle()
+    answers = await bench.sync_maps([page])
+    return answers[page].frame
+
+
+async def load_bank(bench, bank, count, used):
+    """Counter entries at a bank: one local read of each of count fresh pages."""
+    core = (bank // 2) * 2
+    for _ in range(count):
+        page = fresh_page(bench, bank, used)
+        await bench.access(core, "load", page << 12)
+        await bench.access(core, "evict", page << 12)
+
+
+@cocotb.test()
+async def test_least_loaded_choice(dut):
+    """A solo page moves to the less loaded of the requester's two banks, the even one on a tie."""
+    bench = await new_bench(dut, **QUIET)
+    bench.model.pages.exact = False
+    used = []
+    await bench.reg_write(regs.RATE_CAP, 1)
+    await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SCRUB)
+    chosen = []
+
+    # Loads 0 and 0, then 4 and 1, then 4 and 8 (counter entries at banks 0 and 1)
+    for extra, expected in (((0, 0), 0), ((3, 0), 1), ((0, 6), 0)):
+        await load_bank(bench, 0, extra[0], used)
+        await load_bank(bench, 1, extra[1], used)
+        page = fresh_page(bench, 2 + len(chosen) % 2, used)
+        await write_lines(bench, 2, page, lines=2)
+        frame = await hot_until_moved(bench, 0, page)
+        bank = bench.model.pages.bank_of_frame(frame)
+        chosen.append(bank)
+        if bank != expected:
+            bench.fail(f"hot page {page:#x} went to bank {bank} (frame {frame:#x}), expected bank {expected}, "
+                       f"the less loaded bank of cluster 0 after {extra} more entries")
+        await read_back(bench, 1, page, lines=2)
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    await bench.migration_idle()
+    await bench.sync_maps(used)
+    await bench.drain()
+    bench.log.info("least loaded choices: %s", chosen)
+    bench.finish("least_loaded_choice")
+
+
+@cocotb.test()
+async def test_pinned_pages_stay(dut):
+    """Pinned pages never trigger, and are never the frame that a pin or a trigger takes.
+
+    Bank 0 of the four-bank build has one counter set of 16 ways. Sixteen
+    pages of bank 0 fill it, and fifteen of them are pinned in place, so a
+    pin into bank 0 must take the one unpinned page's frame. Once that frame
+    holds a pinned page too, a further pin into bank 0 finds no frame.
+    """
+    bench = await new_bench(dut, **QUIET)
+    geometry = bench.geometry
+    used = []
+
+    # A page pinned in place at bank 2 and read from cluster 0 never triggers
+    page = fresh_page(bench, 2, used)
+    await bench.pin_checked(page, 2, expect="done")
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    steps = await cancels_per_access(bench, 0, page << 12, 2, 4)
+    if any(steps):
+        bench.fail(f"pinned page {page:#x}: BANK_CANCELS of bank 2 rose by {steps}, it must never trigger")
+    await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    for _ in range(3):
+        await one_access(bench, 0, page << 12)
+    await bench.migration_idle()
+    answer = await bench.map_query(page)
+    if answer.moved or not answer.pinned:
+        bench.fail(f"pinned page {page:#x} answers frame {answer.frame:#x}, pinned {answer.pinned}")
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+
+    # Sixteen counter entries at bank 0, fifteen of them pinned
+    fillers = []
+    for _ in range(16):
+        filler = fresh_page(bench, 0, used)
+        await bench.access(1, "store", filler << 12 | 5 << 6)
+        await bench.access(1, "evict", filler << 12 | 5 << 6)
+        fillers.append(filler)
+    for filler in fillers[1:]:
+        await bench.pin_checked(filler, 0, expect="done")
+    mover = fresh_page(bench, 3, used)
+    await write_lines(bench, 2, mover, lines=2)
+    await bench.pin_checked(mover, 0, expect="done")
+    frame = bench.model.pages.frame_of(mover)
+    if frame != fillers[0]:
+        bench.fail(f"pin into bank 0 took frame {frame:#x}, expected {fillers[0]:#x}, the only unpinned entry")
+    await bench.sync_maps(fillers + [mover])
+
+    # Every entry of bank 0 pinned now: no frame for a pin or a trigger
+    second = fresh_page(bench, 3, used)
+    await write_lines(bench, 2, second, lines=1)
+    status = await bench.pin_checked(second, 0, expect="failed")
+    cause = (status >> regs.PIN_CAUSE_SHIFT) & 0xF
+    if cause != regs.PIN_CAUSE_NO_FRAME:
+        bench.fail(f"pin into bank 0 with every counter entry pinned failed with cause {cause}, "
+                   f"expected {regs.PIN_CAUSE_NO_FRAME} (no frame)")
+    await bench.sync_maps(used)
+    for filler in fillers + [mover]:
+        await read_back(bench, 3, filler, lines=6)
+    await read_back(bench, 0, second, lines=1)
+    await bench.drain()
+    bench.finish("pinned_pages_stay")
+
+
 # Migration pays off
 
 PERF_CYCLES = int(os.environ.get("ZL2_PERF_CYCLES", "100000"))
