@@ -408,21 +408,22 @@ async def test_swap_into_occupied_frame(dut):
     for page in fillers + movers:
         bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
 
-    async def partial(page, step):
-        lines = [line_address(page, line) for line in range(step % 3, LINES_PER_PAGE, 3 + step % 2)]
+    # Lines in M and in S or E in an L1, dirty and clean in the L2 alone
+    async def partial(page, step, count):
+        lines = [line_address(page, (step * 7 + 13 * k) % LINES_PER_PAGE) for k in range(count)]
         for number, address in enumerate(lines):
             core = near[number % len(near)] if page in fillers else (number + step) % cores
-            await bench.access(core, "store" if number % 3 == 0 else "load", address)
-            if number % 4 == 1:
+            await bench.access(core, "store" if number % 2 == 0 else "load", address)
+            if number % 4 >= 2:
                 await bench.access(core, "evict", address)
         return lines
 
     touched = {}
     for step, page in enumerate(fillers):
-        touched[page] = await partial(page, step)
+        touched[page] = await partial(page, step, 4)
     outcomes = []
     for number, mover in enumerate(movers):
-        touched[mover] = await partial(mover, number)
+        touched[mover] = await partial(mover, number, 8)
         lines = [address >> 6 for page in fillers + [mover] for address in touched[page]]
         before = snapshot_states(bench, lines)
         old = bench.model.pages.frame_of(mover)

@@ -346,7 +346,7 @@ async def test_least_loaded_choice(dut):
     await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SCRUB)
     chosen = []
 
-    # Loads 0 and 0, then 4 and 1, then 4 and 8 (counter entries at banks 0 and 1)
+    # Loads 0 and 0, then 4 and 0, then 4 and 7 (counter entries at banks 0 and 1)
     for extra, expected in (((0, 0), 0), ((3, 0), 1), ((0, 6), 0)):
         await load_bank(bench, 0, extra[0], used)
         await load_bank(bench, 1, extra[1], used)
@@ -355,6 +355,8 @@ async def test_least_loaded_choice(dut):
         frame = await hot_until_moved(bench, 0, page)
         bank = bench.model.pages.bank_of_frame(frame)
         chosen.append(bank)
+        if frame == page:
+            bench.fail(f"hot page {page:#x} of bank {bank} did not move while cluster 0 read it")
         if bank != expected:
             bench.fail(f"hot page {page:#x} went to bank {bank} (frame {frame:#x}), expected bank {expected}, "
                        f"the less loaded bank of cluster 0 after {extra} more entries")
