@@ -553,8 +553,9 @@ Not tested yet
   but their outcome is checked only through the page maps and the data.
   Remap fills after TLB-fill hints are not checked.
 * Maintenance by address and by set and way, ECC errors, poison and parity
-  quarantine. None of them can be provoked from the cluster or AXI ports,
-  and the registers that would start them are not defined yet.
+  quarantine, a parity error during a swap included. The errors cannot be
+  provoked from the cluster, AXI or APB ports, and maintenance has no top
+  test yet.
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
 * TLB-fill hints are sent at random and checked only for changing nothing.
@@ -566,10 +567,24 @@ Software sees a swap only through the pin and page-query registers, so the
 model learns the page maps from them. A pin of page Q to bank D that ends
 with DONE is followed by a MAP_QUERY of Q. Its frame must lie in bank D and
 be marked pinned, and no other pinned page may hold it. The model then moves
-Q into that frame and moves the page it had there into Q's old frame, which
-is the swap of the architecture description. An unpin must leave the page in
-place and clear the pin flag, and a failed pin must leave the page where it
-was and raise IRQ_STATUS bit 6.
+Q into that frame and moves whatever it had there (a page, or nothing) into
+Q's old frame, which is the swap of the architecture description. An unpin
+must leave the page in place and clear the pin flag, and a failed pin must
+leave the page where it was and raise IRQ_STATUS bit 6.
+
+A frame holds at most one page (architecture description, Addresses). The
+model keeps an inverse entry of None for a non-phantom frame whose page left
+in a swap with an empty frame, and no entry for an empty phantom frame. So a
+pin of page Q into an empty phantom frame leaves frame Q empty, and a later
+swap that takes frame Q moves nothing back. Every request that names an
+empty frame is stale. The tests reach that case whenever a core without a
+remap entry for a moved page sends a request, because the request then names
+the page's own frame, which the swap emptied. After every change the model
+checks its own maps: a forward entry exactly where an inverse entry names
+the page, an empty entry only in a non-phantom frame whose page lives
+elsewhere, and a page outside its own frame only while that frame has an
+inverse entry. dv/model/test_page_map.py runs these rules on hand-written
+sequences.
 
 Homing swaps and trigger migrations are not announced at the ports. The
 bench therefore waits until STATUS shows no migration running, queries every
@@ -580,14 +595,44 @@ frame it was pinned to, show the moved flag exactly on pages outside their
 own frame, and show no parity error. A page the model never saw move must
 answer its own frame, because homing only ever moves pages that have already
 moved. When an answer puts a page into the own frame of a page that was not
-asked about, that page is queried too, until the set is closed.
+asked about, that page is queried too, and so is a page that the model had
+in a frame that an answer gives to another page. The maps change only once
+the set is closed, and a frame that no page answers is then empty.
+
+The invariants of the requirements show at the ports as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - how the tests check it
+   * - each OS line lives in at most one bank
+     - a second copy would show as stale data at a later read (every read
+       data, AXI write and read-back is compared with the model), as an AXI
+       read of a line that a core holds, or as two pages answering one frame
+   * - P maps to Q at P's home exactly when Q maps to P at Q's home
+     - MAP_QUERY reads the forward table at the page's home, and the
+       answers must close as above. The inverse table cannot be read at the
+       ports, so it is checked only through its effect, a stale request that
+       must be forwarded and served with the right data
+   * - single writer or many readers, with inclusion
+     - the model at every grant, snoop and AXI transfer
+   * - every swap within its bound, nothing lost or duplicated
+     - the service time of requests to a page being swapped (300 cycles)
+       in the latency tests and in test_random_pins, every pin polled to
+       its end within 20,000 cycles, and the data checks above
 
 The tests are in dv/top/zl2_mig_tests.py, with pytest entries in
 dv/top/test_top_mig.py that build each configuration once and run the tests
 in groups. Every entry uses the 4-bank build of 64 KiB banks (b4_64k), except
-test_mig_latency_b16, which runs the latency tests on 16 banks of 64 KiB at
-RING_DATA_W 512 with ``ZL2_SLOW=1``, where the farthest pair is five hops
-apart as in the design review.
+three slow ones that run only with ``ZL2_SLOW=1`` (``ZL2_SLOW=1 make test``
+runs them with the rest). test_mig_latency_b16 runs the three latency tests
+on 16 banks of 64 KiB at RING_DATA_W 512, where the farthest pair is five
+hops apart as in the design review. test_mig_latency_targets runs
+test_swap_latency and test_r1_farthest_pair on the full build (bank 0 and
+the farthest bank, five hops apart) and on the migration performance build
+(8 banks of 256 KiB), and prints their figures. Each builds its own model,
+the full build for well over an hour on a shared machine.
 
 .. code-block:: sh
 
@@ -636,6 +681,16 @@ apart as in the design review.
        between the steps and a read of every line at the end
      -
      - fails, marked as an expected failure
+   * - test_swap_into_occupied_frame (test_mig_frames)
+     - sixteen pages of the destination bank, four lines each (in M and in
+       S or E in L1s near the bank, dirty and clean in the L2 alone), give
+       every one of its 16 counter entries a frame, so a pin of a page with
+       eight such lines must take one of those sixteen frames, never a
+       phantom one; that frame's page must then answer the pinned page's old
+       frame, no L1 state may change, every core reads and writes both
+       pages, twice, and every line reads back
+     -
+     - STATUS_OCCUPIED
    * - test_refill_after_move (test_mig_corners)
      - with the AXI read data held back, a miss (read shared, read unique,
        or two merged reads) is outstanding while its page is pinned away;
@@ -657,6 +712,16 @@ apart as in the design review.
        page into it
      -
      - fails, marked as an expected failure
+   * - test_homing_of_hot_page (test_mig_frames)
+     - eight pages of one home and forward set are pinned away and
+       unpinned, which fills the set; cores of every cluster then read and
+       write them with the solo trigger at T1 = 1, so they are migration
+       candidates (BANK_CANCELS must rise while the enable is clear); two
+       more pages of the set are pinned, the first with the enable clear,
+       so that a refusal for table space and the homing swap of a candidate
+       must come first; the maps close and every line reads back
+     -
+     - STATUS_HOMING
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
@@ -665,9 +730,20 @@ apart as in the design review.
        PIN_STATUS read of a running pin, which must still end with DONE;
        seed 3 also runs the triggers; maps synced every four pins,
        read-back of every line, BANK_MIGRATIONS at least two per pin that
-       moved a page since the clk reset
+       moved a page since the clk reset, and every request to the two pages
+       of a pin, taken while the pin ran, answered within 300 cycles
      -
      - fails, marked as an expected failure
+   * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
+     - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
+       rate cap 32 to start); twelve periods of 200 to 700 cycles, each
+       ending with a write of THRESH, CTRL (enable on or off, trigger enables
+       mixed) or RATE_CAP (1 to 2,000), or every fourth one with the enable
+       cleared, STATUS bit 1 awaited low, and the maps read back and closed;
+       BANK_MIGRATIONS never goes back, at least one swap runs, and every
+       line reads back
+     -
+     - STATUS_RANDOMMIG
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -811,7 +887,7 @@ test_trigger_thresholds. The status column gives the earlier run.
      - with CTRL 0xF the same reads make the swap engine ask for a permit,
        which STATUS bit 1 shows within 40 loads
      - passed
-   * - test_thresholds_mid_traffic (test_trigger_path)
+   * - test_thresholds_mid_traffic (test_trigger_thresholds)
      - cores 0 and 2 share a page with only the sharer trigger enabled, so
        placement cancels every trigger at four banks; THRESH is rewritten
        during the traffic: T1 = 0 gives no cancellation, T1 = 63 with T2 = 0
@@ -824,6 +900,39 @@ test_trigger_thresholds. The status column gives the earlier run.
        cores of both clusters
      - expected failure: STATUS bit 1 stays high for 20,000 cycles, because
        the swap waits at its first scan
+   * - test_solo_threshold (test_trigger_thresholds)
+     - solo trigger only, enable clear: cluster 1 reads a page at its own
+       bank 2 once, then cluster 0 reads it one line load at a time, and
+       BANK_CANCELS of bank 2 is read after each. At T1 = 2 and T1 = 5 it
+       must stay on reads 1 to T1 and rise by one on reads T1 + 1 and
+       T1 + 2 (the gap reaches T1, and one above). A page with one remote
+       sharer fires on the first remote read, and local reads of a page at
+       bank 0 never count; no migration, no page moves
+     - STATUS_SOLO
+   * - test_sharer_threshold (test_trigger_thresholds)
+     - sharer trigger only, T1 = 63: cluster 1 reads a page at bank 2, then
+       cluster 0 joins and reads on; at T2 = 3 (enable clear) and T2 = 6
+       (enable set) BANK_CANCELS of bank 2 must stay on cluster 0's reads 1
+       to T2 + 1 and rise by one on reads T2 + 2 and T2 + 3. At four banks
+       every bank is a candidate, so this is the cancellation for a page
+       whose bank is among the candidates: STATUS bit 1 stays low,
+       BANK_MIGRATIONS stays 0 and the page keeps its frame
+     - STATUS_SHARER
+   * - test_least_loaded_choice (test_trigger_placement)
+     - solo trigger with the enable set: a page at bank 2 or 3 that cluster
+       0 reads must move to bank 0 with both loads equal (a tie goes to the
+       even bank), to bank 1 after three more pages have counter entries at
+       bank 0, and to bank 0 after six more at bank 1; data read back from
+       cluster 0
+     - STATUS_LEAST
+   * - test_pinned_pages_stay (test_trigger_placement)
+     - a page pinned in place at bank 2 and read by cluster 0 raises no
+       BANK_CANCELS with the enable clear and does not move with it set;
+       with bank 0's 16 counter entries given to 16 pages and 15 of them
+       pinned in place, a pin into bank 0 must take the one unpinned page's
+       frame, and the next pin into bank 0 must fail with cause 2 (no
+       frame); the pinned pages keep their frames and every line reads back
+     - STATUS_PINNED
 
 The migration-pays-off measurement, ``make perf-migration``
 (dv/top/test_perf_migration.py), runs the migration build (8 banks of 256
@@ -844,7 +953,11 @@ page maps. Four of them are now written (above): the farthest pair as
 test_r1_farthest_pair, the full park buffer as test_r3_sixteen_parked, the
 pinned page as test_r10_pinned_not_homed and the full inverse set as
 test_r12_inverse_set_full. The others are not written yet, because the ports
-cannot choose the frame, the set or the ring links that they need.
+cannot choose the frame, the set or the ring links that they need. The last
+one in particular needs a tag parity error, and no port or register of the
+interface specification can inject one, so a parity error during a swap is
+tested only in the tag block bench (engine_tracker_and_quarantine) and not
+at the top.
 
 .. list-table::
    :header-rows: 1
