@@ -100,9 +100,10 @@ def service_times(bench, pages, start, end):
 
 
 def check_service(bench, what, times, limit=SWAP_SERVICE_LIMIT):
-    if times and max(times) > limit:
-        bench.fail(f"{what}: a request to a page being swapped took {max(times)} cycles from the port "
-                   f"handshake to its answer, limit {limit}")
+    late = [time for time in times if time > limit]
+    if late:
+        bench.fail(f"{what}: {len(late)} of {len(times)} requests to a page being swapped took more than "
+                   f"{limit} cycles from the port handshake to the answer, the longest {max(times)}")
 
 
 async def flush_cores(bench):
@@ -736,11 +737,7 @@ async def test_random_pins(dut, seed):
     await bench.sync_maps(pages)
     await bench.read_back(addresses, core_index=seed % len(bench.cores))
     await bench.drain()
-    check_service(bench, f"random pins, seed {seed}", services)
     after = await bank_counters(bench, regs.BANK_MIGRATIONS)
-    if sum(after) - sum(before) < 2 * bench.pin_moves:
-        bench.fail(f"BANK_MIGRATIONS rose by {sum(after) - sum(before)} over {bench.pin_moves} pins that "
-                   f"moved a page between two banks")
     outcomes = {}
     for entry in bench.pin_log:
         key = "unpin" if entry["unpin"] else ("done" if is_done(entry["status"]) else
@@ -751,6 +748,10 @@ async def test_random_pins(dut, seed):
                                        "swap_service_max": max(services, default=None),
                                        "swap_requests": len(services),
                                        "migrations": [a - b for a, b in zip(after, before)]})
+    if sum(after) - sum(before) < 2 * bench.pin_moves:
+        bench.fail(f"BANK_MIGRATIONS rose by {sum(after) - sum(before)} over {bench.pin_moves} pins that "
+                   f"moved a page between two banks")
+    check_service(bench, f"random pins, seed {seed}", services)
     finish(bench, f"random_pins_seed{seed}")
 
 
@@ -1044,7 +1045,6 @@ async def test_swap_latency(dut):
     # Requests to the page while it is swapped
     swap_times = [value for key, value in swap.latencies().items()
                   if written <= swap.accesses[key].request.accepted <= ended]
-    check_service(bench, "test_swap_latency", swap_times)
 
     # Requests to other pages of the two banks, against the same traffic without a swap
     base_first = first.latencies()
@@ -1076,6 +1076,7 @@ async def test_swap_latency(dut):
     }
     bench.log.info("swap latency figures: %s", figures)
     record("swap_latency", figures)
+    check_service(bench, "test_swap_latency", swap_times)
     if max(gains) > OTHER_PAGE_GAIN_LIMIT:
         bench.fail(f"requests to other pages of banks {source} and {dest} gained up to {max(gains)} cycles "
                    f"during the swap, limit {OTHER_PAGE_GAIN_LIMIT}")
