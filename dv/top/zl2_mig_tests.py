@@ -722,7 +722,9 @@ async def test_random_pins(dut, seed):
                 await bench.pin_checked(page, bank, expect="done")
             continue
         frame = bench.model.pages.frame_of(page)
-        status = await bench.pin_checked(page, rng.randrange(geometry.num_banks))
+        bank = rng.randrange(geometry.num_banks)
+        bench.log.info("pin of page %#x in frame %#x to bank %d at cycle %d", page, frame, bank, bench.cycle)
+        status = await bench.pin_checked(page, bank)
         entry = bench.pin_log[-1]
         displaced = bench.model.pages.occupant_of(frame)
         moved = [page] + ([displaced] if is_done(status) and displaced is not None else [])
