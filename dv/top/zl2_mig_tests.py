@@ -672,6 +672,38 @@ async def test_homing_of_hot_page(dut):
     finish(bench, "homing_of_hot_page")
 
 
+@cocotb.test()
+async def test_pin_beside_trigger(dut):
+    """Pins run while triggered migrations of the same banks ask for their permits.
+
+    A pin is a forced swap, so neither the triggers nor the enable may hold
+    it back: each pin must end, with DONE or a cause, within the poll limit.
+    """
+    bench = await new_bench(dut, SEED + 16, capacity=8, **QUIET)
+    geometry = bench.geometry
+    bench.model.pages.exact = False
+    await bench.reg_write(regs.CTRL, 0xF)
+    outcomes = []
+    for number, home in enumerate(range(2, geometry.num_banks)):
+        hot = page_in_bank(bench, home, 600 + number)
+        pinned = page_in_bank(bench, home, 610 + number)
+        await bench.access(0, "load", line_address(hot, 1))
+        await bench.access(0, "evict", line_address(hot, 1))
+        await bench.access(3 % len(bench.cores), "store", line_address(pinned, 2))
+        await bench.clk_cycles(100)
+        status = await bench.pin_checked(pinned, number % 2, limit=5000)
+        outcomes.append((hot, pinned, status))
+    await bench.reg_write(regs.CTRL, 0xE)
+    await bench.migration_idle()
+    await flush_cores(bench)
+    await bench.sync_maps([page for entry in outcomes for page in entry[:2]])
+    await bench.read_back([line_address(entry[1], 2) for entry in outcomes])
+    await bench.drain()
+    record("pin_beside_trigger", {"build": geometry.parameters(),
+                                  "pins": [[hex(hot), hex(pinned), status] for hot, pinned, status in outcomes]})
+    finish(bench, "pin_beside_trigger")
+
+
 # Random traffic with pins
 
 @cocotb.test()
