@@ -20,8 +20,8 @@ SEED = 41
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
-NO_LINE_MOVER = ("a swap into an empty phantom frame leaves the vacated frame reading as "
-                 "holding the page that left, so migrated traffic is not served correctly")
+NO_LINE_MOVER = ("placement requests are held back from the swap engine, so no triggered migration "
+                 "runs and the local share stays that of the run without migration")
 
 
 def build():
