@@ -34,16 +34,19 @@ Features not built or not working
      - not built. No registers are defined for them, and a MAINT message is
        never sent, so poisoned lines cannot be flushed
    * - homing swaps
-     - built in zl2_mig and run in its unit bench, but the top tests that
-       fill a remap set (test_r10_pinned_not_homed,
-       test_r12_inverse_set_full) fail on the phantom frame row above. The
+     - built in zl2_mig and run in its unit bench. The top tests that fill
+       a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full)
+       pass once a swap into an empty frame is handled, but a homing swap
+       of a page that the triggers want to move is not tested, because no
+       trigger reaches the swap engine (placement held back, below). The
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
    * - partner quarantine
      - built in the line mover and the pipeline (tag block bench,
-       engine_tracker_and_quarantine), but no top-level test injects a
-       parity error during a swap
+       engine_tracker_and_quarantine). No top-level test injects a parity
+       error during a swap, because no port or register of the interface
+       specification can cause a tag or remap parity error
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
@@ -70,14 +73,20 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not measured. test_swap_latency, test_r1_farthest_pair and
-       test_r3_sixteen_parked (dv/top/test_top_mig.py) are written and fail
-       on the phantom frame row above
+     - not met at 4 banks of 64 KiB. In test_mig_latency
+       (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
+       (2 hops) took 741 to 871 cycles, requests to the page were answered
+       up to 608 cycles after their port handshake (20 of 116 over 300),
+       and requests to other pages of the two banks gained up to 29 cycles.
+       The same tests on the full build and on the migration build
+       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16 banks
+       of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
-       runs the traffic on the migration build with and without migration
-       and is an expected failure for the same reason. It has not been run
-       to the end
+       runs the traffic on the migration build with and without migration.
+       It is an expected failure, because no triggered migration reaches the
+       swap engine (placement held back), and it has not been run to the
+       end
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -125,22 +134,29 @@ Failing tests
 
    * - test
      - reason
-   * - every entry of dv/top/test_top_mig.py but test_mig_in_place
-       (test_mig_pins, test_mig_corners, test_mig_random, test_mig_resets,
-       test_mig_latency, test_mig_tables and the slow test_mig_latency_b16)
-     - marked as expected failures (strict): the phantom frame row above
-       (an AXI read of a line a core holds, a WB_ACK to the owner of dirty
-       data, or a fill refused for ever), as read in a run before the line
-       mover's receive-window fix and the data array's extra read cycle. On
-       the final build they fail again, and their messages were not read
-   * - test_trigger_move (dv/top/test_top_trigger.py) and
+   * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
+       test_r1_farthest_pair, test_r3_sixteen_parked)
+     - strict expected failure: requests to a page being swapped are
+       answered up to 608 cycles after their port handshake,
+       above the 300-cycle limit (Targets above)
+   * - test_mig_random (test_random_pins, seeds 1 to 3)
+     - strict expected failure: in seeds 1 and 2 a request to a page being
+       swapped waits 401 and 354 cycles, above the 300-cycle limit. In
+       seed 3, which also runs the triggers, the first pin (page 0x5a3c0006
+       of bank 2 to bank 0, under traffic) stays BUSY for 20,000 cycles,
+       which is a hang
+   * - test_trigger_path, test_trigger_solo_threshold, test_trigger_move
+       (dv/top/test_top_trigger.py), test_mig_homing_hot_page and
+       test_mig_random_triggers (dv/top/test_top_mig.py), and
        test_perf_migration (``make perf-migration``)
-     - marked as expected failures (strict), for the same reason
-   * - test_trigger_path (dv/top/test_top_trigger.py: a refused request
-       with migration disabled, and a permit asked for by a remote
-       cluster's reads)
-     - marked as an expected failure (strict), because placement requests
-       are held back from the swap engine, so none reaches the arbiter
+     - strict expected failures: zl2_bank holds zl2_place's requests back
+       from the swap engine, so no solo trigger is refused and counted in
+       BANK_CANCELS, no permit is asked for and no triggered migration runs.
+       Sharer triggers, which placement cancels by itself at four banks,
+       are counted
+   * - test_mig_latency_b16, test_mig_latency_targets (slow)
+     - not run on this version, marked as expected failures (not strict)
+       because the 4-bank entry misses the same bound
 
 Weaknesses found
 ----------------

@@ -35,7 +35,8 @@ CONFIGS = {
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
 SLOW_SERVICE = ("requests to a page being swapped are answered up to 608 cycles after their port "
-                "handshake, above the 300-cycle limit")
+                "handshake, above the 300-cycle limit, and other pages of the two banks gain up to 29 "
+                "cycles, above 8")
 RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (seeds 1 and 2), and with the "
                "triggers on a pin to another bank stays BUSY for good (seed 3)")
 HELD_BACK = ("placement requests are held back from the swap engine, so no trigger reaches the arbiter "
