@@ -549,8 +549,10 @@ m_rsp_err, which needs an uncorrectable error that the ports cannot cause.
 Not tested yet
 --------------
 
-* Swaps started by the heat triggers are run beside pins in three tests,
-  but their outcome is checked only through the page maps and the data.
+* Swaps started by the heat triggers do not run on this version, so the
+  tests that need them (trigger path, least-loaded choice, homing of a
+  candidate, random triggered migration) are expected failures. Where they
+  run, their outcome is checked only through the page maps and the data.
   Remap fills after TLB-fill hints are not checked.
 * Maintenance by address and by set and way, ECC errors, poison and parity
   quarantine, a parity error during a swap included. The errors cannot be
@@ -658,7 +660,7 @@ the full build for well over an hour on a shared machine.
        own frame unpinned, a pin in place works and every line reads back
        memory's value
      -
-     - passed
+     - passed (seeds 20 and 121)
    * - test_pin_directed (test_mig_pins)
      - a page with lines in M, E, S in three L1s, dirty and clean in the L2
        alone, is pinned to the far bank; every L1 keeps its state and data;
@@ -667,21 +669,21 @@ the full build for well over an hour on a shared machine.
        holding the page leaves its frame; BANK_MIGRATIONS rises by at least
        two at both banks
      -
-     - fails, marked as an expected failure
+     - passed (seeds 21 and 121)
    * - test_pin_same_bank_and_busy (test_mig_pins)
      - a pin in place moves nothing; a second PIN_CMD while BUSY completes
        with PSLVERR and the first pin still ends with DONE; pins while
        trigger migrations run in the same banks end legally and lose no
        data; whether cause 1 was reached is reported
      -
-     - fails, marked as an expected failure
+     - passed (seeds 21 and 121)
    * - test_partial_frame (test_mig_pins)
      - pages A and B, each with part of its lines, go to one bank, then A
        home and B to a third bank, with reads and writes from every core
        between the steps and a read of every line at the end
      -
-     - fails, marked as an expected failure
-   * - test_swap_into_occupied_frame (test_mig_frames)
+     - passed (seeds 21 and 121)
+   * - test_swap_into_occupied_frame (test_mig_occupied_frame)
      - sixteen pages of the destination bank, four lines each (in M and in
        S or E in L1s near the bank, dirty and clean in the L2 alone), give
        every one of its 16 counter entries a frame, so a pin of a page with
@@ -690,20 +692,20 @@ the full build for well over an hour on a shared machine.
        frame, no L1 state may change, every core reads and writes both
        pages, twice, and every line reads back
      -
-     - STATUS_OCCUPIED
+     - passed (seeds 28 and 121)
    * - test_refill_after_move (test_mig_corners)
      - with the AXI read data held back, a miss (read shared, read unique,
        or two merged reads) is outstanding while its page is pinned away;
        after the data is released the requester gets the right data, the
        line was read from memory once, and another core then hits
      -
-     - fails, marked as an expected failure
+     - passed (seeds 22 and 121)
    * - test_writeback_races_transfer (test_mig_corners)
      - dirty L1 lines of a page are written back from 40 cycles before to
        300 cycles after the PIN_CMD write; every pin ends with DONE and
        every line reads back its last value
      -
-     - fails, marked as an expected failure
+     - passed (seeds 22 and 121)
    * - test_two_swaps_same_destination (test_mig_corners)
      - cores at the destination's stop make pages of two other banks hot,
        so that solo-trigger migrations aim at the bank that the pins also
@@ -711,8 +713,8 @@ the full build for well over an hour on a shared machine.
        and the destination's BANK_MIGRATIONS covers the pins that moved a
        page into it
      -
-     - fails, marked as an expected failure
-   * - test_homing_of_hot_page (test_mig_frames)
+     - passed (seeds 22 and 121)
+   * - test_homing_of_hot_page (test_mig_homing_hot_page)
      - eight pages of one home and forward set are pinned away and
        unpinned, which fills the set; cores of every cluster then read and
        write them with the solo trigger at T1 = 1, so they are migration
@@ -721,7 +723,16 @@ the full build for well over an hour on a shared machine.
        so that a refusal for table space and the homing swap of a candidate
        must come first; the maps close and every line reads back
      -
-     - STATUS_HOMING
+     - strict expected failure: no trigger reaches the arbiter, so
+       BANK_CANCELS stays 0 before the pin
+   * - test_pin_beside_trigger (test_mig_pin_beside_trigger)
+     - with CTRL 0xF and no backpressure, cluster 0 reads a page of bank 2
+       (then of bank 3) once, so that its solo trigger fires, and a store
+       puts a line of another page of the same bank in the L2; that page is
+       then pinned to bank 0 (then 1), which must end within 5,000 cycles;
+       the maps close and the lines read back
+     -
+     - passed (seeds 40 and 126)
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
@@ -733,7 +744,8 @@ the full build for well over an hour on a shared machine.
        moved a page since the clk reset, and every request to the two pages
        of a pin, taken while the pin ran, answered within 300 cycles
      -
-     - fails, marked as an expected failure
+     - strict expected failure: seeds 1 and 2 answer a request to a swapped
+       page after 401 and 354 cycles, and in seed 3 the first pin stays BUSY
    * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
        rate cap 32 to start); twelve periods of 200 to 700 cycles, each
@@ -743,7 +755,8 @@ the full build for well over an hour on a shared machine.
        BANK_MIGRATIONS never goes back, at least one swap runs, and every
        line reads back
      -
-     - STATUS_RANDOMMIG
+     - strict expected failure: no swap runs and BANK_CANCELS stays 0,
+       because no trigger reaches the arbiter
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -751,13 +764,13 @@ the full build for well over an hour on a shared machine.
        moved answers its own frame, unpinned;
        the next pin completes and every line reads back memory's value
      -
-     - fails, marked as an expected failure
+     - passed (seeds 24 and 121)
    * - test_pclk_reset_during_pin (test_mig_resets)
      - pclk reset during a PIN_STATUS read while a pin runs under traffic;
        the pin still ends with DONE in the page's new bank, and PIN_PAGE
        keeps its value
      -
-     - fails, marked as an expected failure
+     - passed (seeds 24 and 121)
    * - test_swap_latency (test_mig_latency)
      - one fixed schedule of L2 read hits from every core, run twice
        without a swap and once with a pin of one page between the two
@@ -766,34 +779,36 @@ the full build for well over an hour on a shared machine.
        banks gain at most 8 cycles over the larger of the two runs without
        a swap
      -
-     - fails, marked as an expected failure
+     - strict expected failure: 20 of 116 requests over 300 cycles (608 the
+       longest), other pages gain up to 29 cycles
    * - test_r1_farthest_pair (test_mig_latency)
      - a full page, half dirty, pinned between the farthest pair under
        background traffic and 10 percent backpressure, while every core
        keeps two reads of the page in flight; each is answered within
        300 cycles, including the one parked at lock start
      - R1
-     - fails, marked as an expected failure
+     - strict expected failure: 8 of 96 requests over 300 cycles (390 the
+       longest)
    * - test_r3_sixteen_parked (test_mig_latency)
      - waves of 16 reads of the page, four from each core, issued together
        until the pin ends; the last of each wave is answered within 300
        cycles
      - R3
-     - fails, marked as an expected failure
+     - strict expected failure: the last of a wave after 308 cycles
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
        first page keeps its frame and pin after every step; with eight
        pinned mappings in the set the next pin fails with cause 4
      - R10
-     - fails, marked as an expected failure
-   * - test_r12_inverse_set_full (test_mig_tables)
+     - passed (seeds 26 and 126)
+   * - test_r12_inverse_set_full (test_mig_tables_inverse_full)
      - REMAP_ENTRIES + 8 pages from the other banks pinned into one bank and
        unpinned, so an inverse set must fill; a pin refused with cause 4 is
        retried after the homing swap and must then end with DONE, three
        retries at most
      - R12
-     - fails, marked as an expected failure
+     - passed (seed 26), slow entry
 
 The cover point top.pin.outcome counts every pin command of these tests by
 its outcome: a move, a pin in place, an unpin, or a failure by cause.
@@ -808,43 +823,121 @@ time, the longest service time of a request to the swapped page, and the
 largest and mean gain of requests to other pages with the baseline jitter;
 r1_farthest_pair and r3_sixteen_parked give the longest service times;
 random_pins_seed<n> gives the pin outcomes and the longest service time of a
-request to a page while it was swapped. No figure has been measured yet,
-because no swap between two banks has completed yet (see Results of the
-migration tests).
+request to a page while it was swapped. The latency entries print their
+figures with ``pytest -s``. The 4-bank figures are under Results of the
+migration tests below.
 
 Results of the migration tests
 ------------------------------
 
-The tests ran on the first integration of the swap engine, the counters and
-the migration arbiter into the bank and the top, at b4_64k, one cocotb run
-per entry group (the same test lists and seeds as the pytest entries). The
-build took 31 minutes on the shared machine. They ran again, except the
-random, reset and table groups, once the line mover was in the bank too
-(43 minutes to build), with the same results.
+Earlier versions of these tests failed in two ways. First every pin to
+another bank stayed BUSY, because the tag pipeline did not yet serve the line
+mover. Then the swaps ran, but a swap into an empty phantom frame left the
+vacated frame reading as holding the page that left, so a request that named
+the frame was served there (a memory read while a core held the line, a
+WB_ACK to the owner of dirty data, or a fill refused for ever).
 
-test_pin_in_place passed. Every other test failed at its first pin to a
-bank other than the one holding the page: PIN_STATUS stayed at BUSY (0x1)
-and STATUS bit 1 stayed set for 20,000 cycles, the page kept its own frame,
-and no later pin could start. A directed run without traffic showed the same
-for a page that was never accessed, while pins in place and unpins ended
-with DONE about 52 cycles after the PIN_CMD write. These entries are marked
-as expected failures and listed in doc/known_issues.rst, and none of the
-latency figures could be measured.
+The run below is on the RTL with empty frames as the architecture description
+now defines them (Addresses), at b4_64k, with
+``python3 -m pytest -q -n 2 -rA dv/top/test_top_mig.py dv/top/test_top_trigger.py``
+before the entries were marked. The model took 44 minutes of CPU time to
+compile, and the run took 17 minutes on the shared 8-core machine, which was
+loaded to about 30 runnable jobs, so the times in the table are about three
+times those of an idle machine. The passing tests were run again with
+ZL2_SEED 121 (pins, corners, resets, the occupied frame and pin in place),
+126 (test_r10_pinned_not_homed and test_pin_beside_trigger) and 131 (the
+passing trigger tests), and passed.
 
-Once the tag pipeline served the line mover's operations, the entries ran
-again (``python3 -m pytest --runxfail dv/top/test_top_mig.py``, b4_64k).
-Pins to another bank now ran their swaps to the end, and test_pin_in_place
-still passed, but the other six entries failed. The cause is a swap into an
-empty phantom frame, which leaves the vacated frame reading as holding the
-page that left (doc/known_issues.rst). In test_pin_directed (seed 21) a load
-that still named the vacated frame was served there as a miss and read
-memory while another core held the line in E. Other entries saw a WB_ACK to
-the owner of dirty data or a fill refused for ever at the new live bank.
-These entries stay expected failures. That run was made before the line
-mover's receive-window fix and the data array's extra read cycle. On the
-final build of this version the six entries failed again and
-test_mig_in_place passed (``python3 -m pytest dv/top/test_top_mig.py``), but
-their failure messages were not read again.
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time (s)
+   * - test_mig_in_place
+     - passed
+     - 36
+   * - test_mig_pins
+     - passed
+     - 194
+   * - test_mig_corners
+     - passed
+     - 198
+   * - test_mig_occupied_frame
+     - passed
+     - 51
+   * - test_mig_homing_hot_page
+     - failed, no trigger reaches the arbiter
+     - 42
+   * - test_mig_pin_beside_trigger
+     - passed (seed 40, run alone)
+     - 20
+   * - test_mig_random
+     - failed, swap service above 300 cycles (seeds 1 and 2), a pin that
+       never ends (seed 3)
+     - 236
+   * - test_mig_random_triggers
+     - failed, no swap runs
+     - 146
+   * - test_mig_resets
+     - passed
+     - 56
+   * - test_mig_latency
+     - failed, swap service above 300 cycles, other pages above 8
+     - 95
+   * - test_mig_tables
+     - passed
+     - 128
+   * - test_mig_tables_inverse_full (slow)
+     - passed
+     - 423
+   * - test_trigger_path, test_trigger_move, test_trigger_solo_threshold
+     - failed, no trigger reaches the arbiter
+     - 35
+   * - test_trigger_thresholds
+     - passed
+     - 60
+   * - test_trigger_pinned
+     - passed
+     - 46
+
+The swaps themselves now keep every line. Pins into empty phantom frames
+and into occupied frames, a miss outstanding across a move, dirty
+write-backs racing the transfer, pins and triggers aimed at one bank, clk
+and pclk resets during a pin, and the homing swaps of a full forward or
+inverse set all finish with the data, states and maps the model expects.
+What still fails is the swap latency and the trigger path.
+
+.. list-table:: Swap latency at 4 banks of 64 KiB (test_mig_latency, ZL2_SEED 25)
+   :header-rows: 1
+
+   * - test
+     - pin, PIN_CMD write to BUSY low
+     - requests to the page during the pin
+     - longest answer
+     - limit
+   * - test_swap_latency
+     - 871 cycles
+     - 116, of which 20 over 300 cycles
+     - 608 cycles
+     - 300
+   * - test_r1_farthest_pair
+     - 832 cycles
+     - 96, of which 8 over 300 cycles
+     - 390 cycles
+     - 300
+   * - test_r3_sixteen_parked
+     - 741 cycles
+     - 5 waves of 16
+     - 308 cycles (last of a wave)
+     - 300
+
+In test_swap_latency the 227 requests to other pages of banks 0 and 2 taken
+during the pin gained up to 29 cycles (mean -10.4) over the larger of the
+two runs without a swap, which agreed to the cycle, against a limit of 8.
+The pair is 2 hops apart at four banks. The same tests at 16 banks of
+64 KiB, on the full build and on the migration build are slow entries that
+were not run.
 
 Migration trigger tests
 -----------------------
@@ -861,14 +954,15 @@ that the next load reaches the L2 again.
 
    python3 -m pytest -q -rxX dv/top/test_top_trigger.py
 
-That run, with placement requests connected to the swap engine, gave one
-pass (test_trigger_path) and one expected failure (test_trigger_move) in 58
-minutes on a shared 8-core machine, nearly all of it compiling the build.
-Placement requests are now held back from the swap engine (doc/known_issues.rst,
-swaps at the top level), so the first two checks below no longer see a
-request at the arbiter. They form the entry test_trigger_path, which is now
-an expected failure, and the threshold check runs alone in
-test_trigger_thresholds. The status column gives the earlier run.
+The counter checks read BANK_CANCELS after every access. A solo trigger
+with the enable clear is refused by the arbiter, and at four banks every
+sharer trigger is cancelled by placement, because the page's bank is always
+among the four candidates, so both count there and the exact access at which
+a trigger fires can be seen. The tests that need a solo trigger to reach the
+arbiter fail on this version, because zl2_bank holds placement requests back
+from the swap engine (doc/known_issues.rst), and are strict expected
+failures. The status column gives the run described under Results of the
+migration tests.
 
 .. list-table::
    :header-rows: 1
@@ -882,25 +976,24 @@ test_trigger_thresholds. The status column gives the earlier run.
        request; BANK_CANCELS of bank 2 rises, STATUS bit 1 stays low,
        BANK_MIGRATIONS stays 0, MAP_QUERY gives the page's own frame and
        the data reads back unchanged
-     - passed
+     - strict expected failure: BANK_CANCELS stays 0
    * - test_solo_trigger_asks_permit (test_trigger_path)
      - with CTRL 0xF the same reads make the swap engine ask for a permit,
        which STATUS bit 1 shows within 40 loads
-     - passed
+     - strict expected failure: STATUS bit 1 never rises
    * - test_thresholds_mid_traffic (test_trigger_thresholds)
      - cores 0 and 2 share a page with only the sharer trigger enabled, so
        placement cancels every trigger at four banks; THRESH is rewritten
        during the traffic: T1 = 0 gives no cancellation, T1 = 63 with T2 = 0
        gives cancellations at the page's bank only, T2 = 255 stops them; no
        migration and the data read back
-     - passed
+     - passed (seeds 31 and 131)
    * - test_solo_trigger_moves_page (test_trigger_move)
      - with CTRL 0xF the page must move to bank 0 or 1, as MAP_QUERY and
        BANK_MIGRATIONS of both banks show, with its data unchanged from
        cores of both clusters
-     - expected failure: STATUS bit 1 stays high for 20,000 cycles, because
-       the swap waits at its first scan
-   * - test_solo_threshold (test_trigger_thresholds)
+     - strict expected failure: the page never moves
+   * - test_solo_threshold (test_trigger_solo_threshold)
      - solo trigger only, enable clear: cluster 1 reads a page at its own
        bank 2 once, then cluster 0 reads it one line load at a time, and
        BANK_CANCELS of bank 2 is read after each. At T1 = 2 and T1 = 5 it
@@ -908,7 +1001,7 @@ test_trigger_thresholds. The status column gives the earlier run.
        T1 + 2 (the gap reaches T1, and one above). A page with one remote
        sharer fires on the first remote read, and local reads of a page at
        bank 0 never count; no migration, no page moves
-     - STATUS_SOLO
+     - strict expected failure: BANK_CANCELS stays 0
    * - test_sharer_threshold (test_trigger_thresholds)
      - sharer trigger only, T1 = 63: cluster 1 reads a page at bank 2, then
        cluster 0 joins and reads on; at T2 = 3 (enable clear) and T2 = 6
@@ -917,22 +1010,22 @@ test_trigger_thresholds. The status column gives the earlier run.
        every bank is a candidate, so this is the cancellation for a page
        whose bank is among the candidates: STATUS bit 1 stays low,
        BANK_MIGRATIONS stays 0 and the page keeps its frame
-     - STATUS_SHARER
-   * - test_least_loaded_choice (test_trigger_placement)
+     - passed (seeds 31 and 131)
+   * - test_least_loaded_choice (test_trigger_move)
      - solo trigger with the enable set: a page at bank 2 or 3 that cluster
        0 reads must move to bank 0 with both loads equal (a tie goes to the
        even bank), to bank 1 after three more pages have counter entries at
        bank 0, and to bank 0 after six more at bank 1; data read back from
        cluster 0
-     - STATUS_LEAST
-   * - test_pinned_pages_stay (test_trigger_placement)
+     - strict expected failure: the page never moves
+   * - test_pinned_pages_stay (test_trigger_pinned)
      - a page pinned in place at bank 2 and read by cluster 0 raises no
        BANK_CANCELS with the enable clear and does not move with it set;
        with bank 0's 16 counter entries given to 16 pages and 15 of them
        pinned in place, a pin into bank 0 must take the one unpinned page's
        frame, and the next pin into bank 0 must fail with cause 2 (no
        frame); the pinned pages keep their frames and every line reads back
-     - STATUS_PINNED
+     - passed (seeds 33 and 131)
 
 The migration-pays-off measurement, ``make perf-migration``
 (dv/top/test_perf_migration.py), runs the migration build (8 banks of 256
@@ -941,9 +1034,9 @@ core keeps four private pages at random home banks and shares eight pages
 with all others, and 80 percent of its accesses go to its private pages.
 After 100,000 cycles it reads BANK_LOCAL_HITS and BANK_REMOTE_HITS of every
 bank and prints the local share of both runs. The local share with
-migration must be at least 75 percent. The entry is an expected failure while swaps
-cannot finish at the top, and it has not been run to the end yet, so no
-figure is given.
+migration must be at least 75 percent. The entry is an expected failure
+while no trigger reaches the swap engine, and it has not been run to the end
+yet, so no figure is given.
 
 Planned swap tests
 ------------------

@@ -154,7 +154,6 @@ def test_mig_random_triggers():
     run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4, 5))
 
 
-@pytest.mark.xfail(strict=True, reason=RANDOM_PINS)
 def test_mig_pin_beside_trigger():
     run_mig("mig_pin_beside_trigger", "b4_64k", ["test_pin_beside_trigger"], seed=40)
 
