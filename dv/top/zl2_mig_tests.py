@@ -588,6 +588,7 @@ async def test_two_swaps_same_destination(dut):
             await bench.pin_checked(page, dest, unpin=True, expect="done")
             continue
         frame = bench.model.pages.frame_of(page)
+        bench.log.info("pin of page %#x to bank %d at cycle %d", page, dest, bench.cycle)
         status = await bench.pin_checked(page, dest)
         key = "done" if is_done(status) else f"cause{cause_of(status)}"
         outcomes[key] = outcomes.get(key, 0) + 1
