@@ -39,6 +39,7 @@ SLOW_SERVICE = ("requests to a page being swapped are answered up to 608 cycles 
                 "cycles, above 8")
 RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (seeds 1 and 2), and with the "
                "triggers on a pin to another bank stays BUSY for good (seed 3)")
+PIN_HANG = ("with triggers enabled under traffic, a pin to another bank stays BUSY for good")
 HELD_BACK = ("placement requests are held back from the swap engine, so no trigger reaches the arbiter "
              "and no triggered migration runs")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound for requests to a page "
@@ -131,8 +132,13 @@ def test_mig_pins():
 
 
 def test_mig_corners():
-    run_mig("mig_corners", "b4_64k", ["test_refill_after_move", "test_writeback_races_transfer",
-                                      "test_two_swaps_same_destination"], seed=22)
+    run_mig("mig_corners", "b4_64k", ["test_refill_after_move", "test_writeback_races_transfer"], seed=22)
+
+
+# Seed 22 passes, seed 121 hangs
+@pytest.mark.xfail(strict=True, reason=PIN_HANG)
+def test_mig_same_destination():
+    run_mig("mig_same_destination", "b4_64k", ["test_two_swaps_same_destination"], seed=121)
 
 
 def test_mig_occupied_frame():

@@ -705,6 +705,33 @@ async def test_pin_beside_trigger(dut):
     finish(bench, "pin_beside_trigger")
 
 
+@cocotb.test()
+async def test_pin_of_triggered_page(dut):
+    """A pin of the very page whose solo trigger has just fired must end like any pin."""
+    bench = await new_bench(dut, SEED + 17, capacity=8, **QUIET)
+    geometry = bench.geometry
+    bench.model.pages.exact = False
+    await bench.reg_write(regs.CTRL, 0xF)
+    pins = []
+    for number, home in enumerate(range(2, geometry.num_banks)):
+        page = page_in_bank(bench, home, 620 + number)
+        await bench.access(3 % len(bench.cores), "store", line_address(page, 4))
+        await bench.access(3 % len(bench.cores), "evict", line_address(page, 4))
+        await bench.access(0, "load", line_address(page, 4))
+        await bench.access(0, "evict", line_address(page, 4))
+        await bench.clk_cycles(100)
+        bench.log.info("pin of page %#x to bank %d at cycle %d", page, number % 2, bench.cycle)
+        status = await bench.pin_checked(page, number % 2, limit=5000)
+        pins.append([hex(page), status])
+    await bench.reg_write(regs.CTRL, 0xE)
+    await bench.migration_idle()
+    await bench.sync_maps([int(page, 16) for page, _ in pins])
+    await bench.read_back([line_address(int(page, 16), 4) for page, _ in pins])
+    await bench.drain()
+    record("pin_of_triggered_page", {"build": geometry.parameters(), "pins": pins})
+    finish(bench, "pin_of_triggered_page")
+
+
 # Random traffic with pins
 
 @cocotb.test()
