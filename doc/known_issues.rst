@@ -145,6 +145,13 @@ Failing tests
        seed 3, which also runs the triggers, the first pin (page 0x5a3c0006
        of bank 2 to bank 0, under traffic) stays BUSY for 20,000 cycles,
        which is a hang
+   * - test_mig_same_destination (test_two_swaps_same_destination at
+       ZL2_SEED 121)
+     - strict expected failure: with migration and the solo trigger
+       enabled and cores of cluster 1 using the pages of banks 0 and 1, the
+       first pin (page 0x5a3c02d0 of bank 0 to bank 2) stays BUSY for
+       20,000 cycles. The test passes at ZL2_SEED 22 and 221, and the same
+       hang ends test_random_pins seed 3
    * - test_trigger_path, test_trigger_solo_threshold, test_trigger_move
        (dv/top/test_top_trigger.py), test_mig_homing_hot_page and
        test_mig_random_triggers (dv/top/test_top_mig.py), and

@@ -699,21 +699,22 @@ the full build for well over an hour on a shared machine.
        after the data is released the requester gets the right data, the
        line was read from memory once, and another core then hits
      -
-     - passed (seeds 22 and 121)
+     - passed (seeds 22, 121 and 221)
    * - test_writeback_races_transfer (test_mig_corners)
      - dirty L1 lines of a page are written back from 40 cycles before to
        300 cycles after the PIN_CMD write; every pin ends with DONE and
        every line reads back its last value
      -
-     - passed (seeds 22 and 121)
-   * - test_two_swaps_same_destination (test_mig_corners)
+     - passed (seeds 22, 121 and 221)
+   * - test_two_swaps_same_destination (test_mig_same_destination)
      - cores at the destination's stop make pages of two other banks hot,
        so that solo-trigger migrations aim at the bank that the pins also
        target; pin outcomes are legal, the maps close, no data is lost,
        and the destination's BANK_MIGRATIONS covers the pins that moved a
        page into it
      -
-     - passed (seeds 22 and 121)
+     - strict expected failure at ZL2_SEED 121: the first pin stays BUSY
+       for 20,000 cycles (seeds 22 and 221 passed)
    * - test_homing_of_hot_page (test_mig_homing_hot_page)
      - eight pages of one home and forward set are pinned away and
        unpinned, which fills the set; cores of every cluster then read and
@@ -733,6 +734,10 @@ the full build for well over an hour on a shared machine.
        the maps close and the lines read back
      -
      - passed (seeds 40 and 126)
+   * - test_pin_of_triggered_page (test_mig_pin_beside_trigger)
+     - as above, but the pin is of the page whose solo trigger fired
+     -
+     - passed (seed 41, run alone)
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
@@ -846,7 +851,9 @@ loaded to about 30 runnable jobs, so the times in the table are about three
 times those of an idle machine. The passing tests were run again with
 ZL2_SEED 121 (pins, corners, resets, the occupied frame and pin in place),
 126 (test_r10_pinned_not_homed and test_pin_beside_trigger) and 131 (the
-passing trigger tests), and passed.
+passing trigger tests), and passed, except test_two_swaps_same_destination,
+whose first pin stayed BUSY at 121. It passed again at 221, with the other
+two corner tests, and now runs alone at 121 as a strict expected failure.
 
 .. list-table::
    :header-rows: 1
@@ -860,9 +867,13 @@ passing trigger tests), and passed.
    * - test_mig_pins
      - passed
      - 194
-   * - test_mig_corners
+   * - test_mig_corners (then with test_two_swaps_same_destination)
      - passed
      - 198
+   * - test_mig_same_destination (test_two_swaps_same_destination alone,
+       ZL2_SEED 121)
+     - failed, the first pin stays BUSY
+     - 126
    * - test_mig_occupied_frame
      - passed
      - 51

@@ -161,7 +161,8 @@ def test_mig_random_triggers():
 
 
 def test_mig_pin_beside_trigger():
-    run_mig("mig_pin_beside_trigger", "b4_64k", ["test_pin_beside_trigger"], seed=40)
+    run_mig("mig_pin_beside_trigger", "b4_64k", ["test_pin_beside_trigger", "test_pin_of_triggered_page"],
+            seed=40)
 
 
 def test_mig_resets():
