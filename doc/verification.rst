@@ -551,9 +551,11 @@ Not tested yet
 
 * Swaps started by the heat triggers do not run on this version, so the
   tests that need them (trigger path, least-loaded choice, homing of a
-  candidate, random triggered migration) are expected failures. Where they
-  run, their outcome is checked only through the page maps and the data.
-  Remap fills after TLB-fill hints are not checked.
+  candidate, random triggered migration) are expected failures. For the
+  same reason only the pins of test_two_swaps_same_destination run, one at
+  a time, so two banks never compete for one destination frame. Where
+  triggered swaps run, their outcome is checked only through the page maps
+  and the data. Remap fills after TLB-fill hints are not checked.
 * Maintenance by address and by set and way, ECC errors, poison and parity
   quarantine, a parity error during a swap included. The errors cannot be
   provoked from the cluster, AXI or APB ports, and maintenance has no top
@@ -627,8 +629,9 @@ The invariants of the requirements show at the ports as follows.
 The tests are in dv/top/zl2_mig_tests.py, with pytest entries in
 dv/top/test_top_mig.py that build each configuration once and run the tests
 in groups. Every entry uses the 4-bank build of 64 KiB banks (b4_64k), except
-three slow ones that run only with ``ZL2_SLOW=1`` (``ZL2_SLOW=1 make test``
-runs them with the rest). test_mig_latency_b16 runs the three latency tests
+the two slow latency entries. These and test_mig_tables_inverse_full, which
+takes several minutes, run only with ``ZL2_SLOW=1`` (``ZL2_SLOW=1 make
+test`` runs them with the rest). test_mig_latency_b16 runs the three latency tests
 on 16 banks of 64 KiB at RING_DATA_W 512, where the farthest pair is five
 hops apart as in the design review. test_mig_latency_targets runs
 test_swap_latency and test_r1_farthest_pair on the full build (bank 0 and
