@@ -137,8 +137,9 @@ Failing tests
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
      - strict expected failure: requests to a page being swapped are
-       answered up to 608 cycles after their port handshake,
-       above the 300-cycle limit (Targets above)
+       answered up to 608 cycles after their port handshake, above the
+       300-cycle limit, and requests to other pages of the two banks gain
+       up to 29 cycles, above 8 (Targets above)
    * - test_mig_random (test_random_pins, seeds 1 to 3)
      - strict expected failure: in seeds 1 and 2 a request to a page being
        swapped waits 401 and 354 cycles, above the 300-cycle limit. In
