@@ -116,6 +116,7 @@ async def test_solo_trigger_asks_permit(dut):
 async def test_solo_trigger_moves_page(dut):
     """A remote cluster hammering a private page moves it to one of its own banks, data unchanged."""
     bench = await new_bench(dut, **QUIET)
+    bench.model.pages.exact = False
     page, home = remote_page(bench, 0)
     cluster_banks = {0, 1}
     await write_lines(bench, 0, page)
