@@ -35,10 +35,8 @@ Features not built or not working
        never sent, so poisoned lines cannot be flushed
    * - homing swaps
      - built in zl2_mig and run in its unit bench. The top tests that fill
-       a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full)
-       pass once a swap into an empty frame is handled, but a homing swap
-       of a page that the triggers want to move is not tested, because no
-       trigger reaches the swap engine (placement held back, below). The
+       a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full,
+       test_homing_of_hot_page) pass with the empty inverse entry. The
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
@@ -84,9 +82,8 @@ Targets
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
        runs the traffic on the migration build with and without migration.
-       It is an expected failure, because no triggered migration reaches the
-       swap engine (placement held back), and it has not been run to the
-       end
+       It has not been run to the end, and it is marked as an expected
+       failure (not strict) until it has
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -141,27 +138,19 @@ Failing tests
        300-cycle limit, and requests to other pages of the two banks gain
        up to 29 cycles, above 8 (Targets above)
    * - test_mig_random (test_random_pins, seeds 1 to 3)
-     - strict expected failure: in seeds 1 and 2 a request to a page being
-       swapped waits 401 and 354 cycles, above the 300-cycle limit. In
-       seed 3, which also runs the triggers, the first pin (page 0x5a3c0006
-       of bank 2 to bank 0, under traffic) stays BUSY for 20,000 cycles,
-       which is a hang
-   * - test_mig_same_destination (test_two_swaps_same_destination at
-       ZL2_SEED 121)
-     - strict expected failure: with migration and the solo trigger
-       enabled and cores of cluster 1 using the pages of banks 0 and 1, the
-       first pin (page 0x5a3c02d0 of bank 0 to bank 2) stays BUSY for
-       20,000 cycles. The test passes at ZL2_SEED 22 and 221, and the same
-       hang ends test_random_pins seed 3
-   * - test_trigger_path, test_trigger_solo_threshold, test_trigger_move
-       (dv/top/test_top_trigger.py), test_mig_homing_hot_page and
-       test_mig_random_triggers (dv/top/test_top_mig.py), and
-       test_perf_migration (``make perf-migration``)
-     - strict expected failures: zl2_bank holds zl2_place's requests back
-       from the swap engine, so no solo trigger is refused and counted in
-       BANK_CANCELS, no permit is asked for and no triggered migration runs.
-       Sharer triggers, which placement cancels by itself at four banks,
-       are counted
+     - strict expected failure: a request to a page being swapped waits up
+       to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle
+       limit. Before placement requests reached the swap engine again, seed
+       3 and test_two_swaps_same_destination at ZL2_SEED 121 also ended on
+       a pin that stayed BUSY for 20,000 cycles. Both run to the end now
+   * - test_mig_random_triggers (test_random_migration, seeds 4 and 5)
+     - strict expected failure: in seed 4, with triggered migrations
+       running under random traffic, a writeback of core 0 (line
+       0x5a3c0003000, taken at cycle 474) is never answered and the request
+       watchdog ends the test. Seed 5 passes. It is a hang, and no data was
+       found wrong before it
+   * - test_perf_migration (``make perf-migration``)
+     - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)
        because the 4-bank entry misses the same bound

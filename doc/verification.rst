@@ -549,13 +549,12 @@ m_rsp_err, which needs an uncorrectable error that the ports cannot cause.
 Not tested yet
 --------------
 
-* Swaps started by the heat triggers do not run on this version, so the
-  tests that need them (trigger path, least-loaded choice, homing of a
-  candidate, random triggered migration) are expected failures. For the
-  same reason only the pins of test_two_swaps_same_destination run, one at
-  a time, so two banks never compete for one destination frame. Where
-  triggered swaps run, their outcome is checked only through the page maps
-  and the data. Remap fills after TLB-fill hints are not checked.
+* Swaps started by the heat triggers are checked only through the page
+  maps, the counters and the data. Whether two of them ever competed for
+  one destination frame in test_two_swaps_same_destination is not seen at
+  the ports. The sharer-mode placement that does not cancel needs more than
+  four banks and is not run. Remap fills after TLB-fill hints are not
+  checked.
 * Maintenance by address and by set and way, ECC errors, poison and parity
   quarantine, a parity error during a swap included. The errors cannot be
   provoked from the cluster, AXI or APB ports, and maintenance has no top
@@ -716,8 +715,8 @@ the full build for well over an hour on a shared machine.
        and the destination's BANK_MIGRATIONS covers the pins that moved a
        page into it
      -
-     - strict expected failure at ZL2_SEED 121: the first pin stays BUSY
-       for 20,000 cycles (seeds 22 and 221 passed)
+     - passed (seeds 22, 121, 221 and 228). At 121 the first pin stayed BUSY
+       before placement requests reached the swap engine
    * - test_homing_of_hot_page (test_mig_homing_hot_page)
      - eight pages of one home and forward set are pinned away and
        unpinned, which fills the set; cores of every cluster then read and
@@ -727,8 +726,7 @@ the full build for well over an hour on a shared machine.
        so that a refusal for table space and the homing swap of a candidate
        must come first; the maps close and every line reads back
      -
-     - strict expected failure: no trigger reaches the arbiter, so
-       BANK_CANCELS stays 0 before the pin
+     - passed (seeds 28 and 228)
    * - test_pin_beside_trigger (test_mig_pin_beside_trigger)
      - with CTRL 0xF and no backpressure, cluster 0 reads a page of bank 2
        (then of bank 3) once, so that its solo trigger fires, and a store
@@ -736,11 +734,11 @@ the full build for well over an hour on a shared machine.
        then pinned to bank 0 (then 1), which must end within 5,000 cycles;
        the maps close and the lines read back
      -
-     - passed (seeds 40 and 126)
+     - passed (seeds 40, 126 and 228)
    * - test_pin_of_triggered_page (test_mig_pin_beside_trigger)
      - as above, but the pin is of the page whose solo trigger fired
      -
-     - passed (seed 41, run alone)
+     - passed (seeds 40 and 228)
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
@@ -752,8 +750,8 @@ the full build for well over an hour on a shared machine.
        moved a page since the clk reset, and every request to the two pages
        of a pin, taken while the pin ran, answered within 300 cycles
      -
-     - strict expected failure: seeds 1 and 2 answer a request to a swapped
-       page after 401 and 354 cycles, and in seed 3 the first pin stays BUSY
+     - strict expected failure: requests to a swapped page answered after up
+       to 401, 397 and 302 cycles in seeds 1 to 3
    * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
        rate cap 32 to start); twelve periods of 200 to 700 cycles, each
@@ -763,8 +761,8 @@ the full build for well over an hour on a shared machine.
        BANK_MIGRATIONS never goes back, at least one swap runs, and every
        line reads back
      -
-     - strict expected failure: no swap runs and BANK_CANCELS stays 0,
-       because no trigger reaches the arbiter
+     - strict expected failure: in seed 4 a writeback of core 0 is never
+       answered (request watchdog), seed 5 passes
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -845,18 +843,30 @@ vacated frame reading as holding the page that left, so a request that named
 the frame was served there (a memory read while a core held the line, a
 WB_ACK to the owner of dirty data, or a fill refused for ever).
 
-The run below is on the RTL with empty frames as the architecture description
-now defines them (Addresses), at b4_64k, with
+Two runs were made on the RTL with empty frames as the architecture
+description now defines them (Addresses), both at b4_64k. In the first,
+zl2_bank still held placement requests back from the swap engine, so every
+test that needs a solo trigger to reach the arbiter failed, and
+test_two_swaps_same_destination at ZL2_SEED 121 and test_random_pins seed 3
+ended on a pin that stayed BUSY. It ran with
 ``python3 -m pytest -q -n 2 -rA dv/top/test_top_mig.py dv/top/test_top_trigger.py``
-before the entries were marked. The model took 44 minutes of CPU time to
-compile, and the run took 17 minutes on the shared 8-core machine, which was
-loaded to about 30 runnable jobs, so the times in the table are about three
-times those of an idle machine. The passing tests were run again with
-ZL2_SEED 121 (pins, corners, resets, the occupied frame and pin in place),
-126 (test_r10_pinned_not_homed and test_pin_beside_trigger) and 131 (the
-passing trigger tests), and passed, except test_two_swaps_same_destination,
-whose first pin stayed BUSY at 121. It passed again at 221, with the other
-two corner tests, and now runs alone at 121 as a strict expected failure.
+in 17 minutes, after 44 minutes of CPU time to compile the model, on the
+shared 8-core machine loaded to about 30 runnable jobs, so these times are
+about three times those of an idle machine. With the entries marked as in
+that run, the same command gave 44 passed, 4 skipped (slow) and 8 expected
+failures in 15 minutes.
+
+The second run is on the RTL with placement requests connected again. Each
+entry's test list and seed were run in one cocotb simulation, two at a time,
+on a model built from the same RTL files. The table gives its results and
+wall times. The passing tests were also run with other seeds: ZL2_SEED 121
+(pins, corners, resets, the occupied frame and pin in place, in the first
+run), 126 (test_r10_pinned_not_homed and test_pin_beside_trigger, first
+run), 131 (every trigger test) and 228 (the homing of a candidate, the two
+swaps to one destination and both pins beside a trigger), and they passed.
+test_solo_trigger_moves_page first failed in the second run because it
+expected exact maps, although its page moves unannounced, and passed once
+the model learned the move from the page queries.
 
 .. list-table::
    :header-rows: 1
@@ -866,51 +876,55 @@ two corner tests, and now runs alone at 121 as a strict expected failure.
      - wall time (s)
    * - test_mig_in_place
      - passed
-     - 36
+     - 34
    * - test_mig_pins
      - passed
-     - 194
-   * - test_mig_corners (then with test_two_swaps_same_destination)
+     - 152
+   * - test_mig_corners
      - passed
-     - 198
-   * - test_mig_same_destination (test_two_swaps_same_destination alone,
-       ZL2_SEED 121)
-     - failed, the first pin stays BUSY
-     - 126
+     - 137
+   * - test_mig_same_destination (ZL2_SEED 121)
+     - passed
+     - 32
    * - test_mig_occupied_frame
      - passed
-     - 51
+     - 53
    * - test_mig_homing_hot_page
-     - failed, no trigger reaches the arbiter
-     - 42
+     - passed
+     - 100
    * - test_mig_pin_beside_trigger
-     - passed (seed 40, run alone)
-     - 20
+     - passed
+     - 23
    * - test_mig_random
-     - failed, swap service above 300 cycles (seeds 1 and 2), a pin that
-       never ends (seed 3)
-     - 236
+     - failed, swap service above 300 cycles in all three seeds
+     - 160
    * - test_mig_random_triggers
-     - failed, no swap runs
-     - 146
+     - failed, a writeback never answered in seed 4 (seed 5 passed)
+     - 184
    * - test_mig_resets
      - passed
-     - 56
+     - 49
    * - test_mig_latency
      - failed, swap service above 300 cycles, other pages above 8
-     - 95
+     - 87
    * - test_mig_tables
      - passed
-     - 128
-   * - test_mig_tables_inverse_full (slow)
+     - 115
+   * - test_mig_tables_inverse_full (slow, first run)
      - passed
      - 423
-   * - test_trigger_path, test_trigger_move, test_trigger_solo_threshold
-     - failed, no trigger reaches the arbiter
-     - 35
+   * - test_trigger_path
+     - passed
+     - 12
    * - test_trigger_thresholds
      - passed
-     - 60
+     - 53
+   * - test_trigger_solo_threshold
+     - passed
+     - 9
+   * - test_trigger_move
+     - passed
+     - 30
    * - test_trigger_pinned
      - passed
      - 46
@@ -918,9 +932,11 @@ two corner tests, and now runs alone at 121 as a strict expected failure.
 The swaps themselves now keep every line. Pins into empty phantom frames
 and into occupied frames, a miss outstanding across a move, dirty
 write-backs racing the transfer, pins and triggers aimed at one bank, clk
-and pclk resets during a pin, and the homing swaps of a full forward or
-inverse set all finish with the data, states and maps the model expects.
-What still fails is the swap latency and the trigger path.
+and pclk resets during a pin, the homing swaps of a full forward or inverse
+set, including one of a migration candidate, and triggered moves to the
+less loaded bank all finish with the data, states and maps the model
+expects. What still fails is the swap latency, and a writeback left
+unanswered in one seed of random triggered migration.
 
 .. list-table:: Swap latency at 4 banks of 64 KiB (test_mig_latency, ZL2_SEED 25)
    :header-rows: 1
@@ -972,11 +988,10 @@ The counter checks read BANK_CANCELS after every access. A solo trigger
 with the enable clear is refused by the arbiter, and at four banks every
 sharer trigger is cancelled by placement, because the page's bank is always
 among the four candidates, so both count there and the exact access at which
-a trigger fires can be seen. The tests that need a solo trigger to reach the
-arbiter fail on this version, because zl2_bank holds placement requests back
-from the swap engine (doc/known_issues.rst), and are strict expected
-failures. The status column gives the run described under Results of the
-migration tests.
+a trigger fires can be seen. The status column gives the second run
+described under Results of the migration tests. In the first, with
+placement requests held back from the swap engine, every test here that
+needs a solo trigger to reach the arbiter failed.
 
 .. list-table::
    :header-rows: 1
@@ -990,11 +1005,11 @@ migration tests.
        request; BANK_CANCELS of bank 2 rises, STATUS bit 1 stays low,
        BANK_MIGRATIONS stays 0, MAP_QUERY gives the page's own frame and
        the data reads back unchanged
-     - strict expected failure: BANK_CANCELS stays 0
+     - passed (seeds 31 and 131)
    * - test_solo_trigger_asks_permit (test_trigger_path)
      - with CTRL 0xF the same reads make the swap engine ask for a permit,
        which STATUS bit 1 shows within 40 loads
-     - strict expected failure: STATUS bit 1 never rises
+     - passed (seeds 31 and 131)
    * - test_thresholds_mid_traffic (test_trigger_thresholds)
      - cores 0 and 2 share a page with only the sharer trigger enabled, so
        placement cancels every trigger at four banks; THRESH is rewritten
@@ -1006,7 +1021,7 @@ migration tests.
      - with CTRL 0xF the page must move to bank 0 or 1, as MAP_QUERY and
        BANK_MIGRATIONS of both banks show, with its data unchanged from
        cores of both clusters
-     - strict expected failure: the page never moves
+     - passed (seeds 32 and 131), to bank 0
    * - test_solo_threshold (test_trigger_solo_threshold)
      - solo trigger only, enable clear: cluster 1 reads a page at its own
        bank 2 once, then cluster 0 reads it one line load at a time, and
@@ -1015,7 +1030,7 @@ migration tests.
        T1 + 2 (the gap reaches T1, and one above). A page with one remote
        sharer fires on the first remote read, and local reads of a page at
        bank 0 never count; no migration, no page moves
-     - strict expected failure: BANK_CANCELS stays 0
+     - passed (seeds 31 and 131)
    * - test_sharer_threshold (test_trigger_thresholds)
      - sharer trigger only, T1 = 63: cluster 1 reads a page at bank 2, then
        cluster 0 joins and reads on; at T2 = 3 (enable clear) and T2 = 6
@@ -1031,7 +1046,7 @@ migration tests.
        even bank), to bank 1 after three more pages have counter entries at
        bank 0, and to bank 0 after six more at bank 1; data read back from
        cluster 0
-     - strict expected failure: the page never moves
+     - passed (seeds 32 and 131)
    * - test_pinned_pages_stay (test_trigger_pinned)
      - a page pinned in place at bank 2 and read by cluster 0 raises no
        BANK_CANCELS with the enable clear and does not move with it set;
@@ -1048,9 +1063,9 @@ core keeps four private pages at random home banks and shares eight pages
 with all others, and 80 percent of its accesses go to its private pages.
 After 100,000 cycles it reads BANK_LOCAL_HITS and BANK_REMOTE_HITS of every
 bank and prints the local share of both runs. The local share with
-migration must be at least 75 percent. The entry is an expected failure
-while no trigger reaches the swap engine, and it has not been run to the end
-yet, so no figure is given.
+migration must be at least 75 percent. It has not been run to the end yet,
+so no figure is given, and it stays marked as an expected failure (not
+strict) until it has.
 
 Planned swap tests
 ------------------

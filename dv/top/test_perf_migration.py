@@ -20,8 +20,8 @@ SEED = 41
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
-NO_LINE_MOVER = ("placement requests are held back from the swap engine, so no triggered migration "
-                 "runs and the local share stays that of the run without migration")
+NOT_RUN = ("not run to the end on this version; triggered migrations run at four banks, but a writeback "
+           "was left unanswered in one random seed there")
 
 
 def build():
@@ -66,7 +66,7 @@ def run_share(runner, build_dir, migrate):
 
 
 @pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, make perf-migration")
-@pytest.mark.xfail(strict=True, reason=NO_LINE_MOVER)
+@pytest.mark.xfail(strict=False, reason=NOT_RUN)
 def test_perf_migration():
     runner, build_dir = build()
     disabled = run_share(runner, build_dir, 0)

@@ -37,11 +37,9 @@ slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, s
 SLOW_SERVICE = ("requests to a page being swapped are answered up to 608 cycles after their port "
                 "handshake, above the 300-cycle limit, and other pages of the two banks gain up to 29 "
                 "cycles, above 8")
-RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (seeds 1 and 2), and with the "
-               "triggers on a pin to another bank stays BUSY for good (seed 3)")
-PIN_HANG = ("with triggers enabled under traffic, a pin to another bank stays BUSY for good")
-HELD_BACK = ("placement requests are held back from the swap engine, so no trigger reaches the arbiter "
-             "and no triggered migration runs")
+RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (401, 397 and 302 cycles in "
+               "seeds 1 to 3)")
+LOST_WRITEBACK = ("with triggered migrations running, a writeback is never answered (seed 4; seed 5 passes)")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound for requests to a page "
            "being swapped")
 
@@ -135,8 +133,6 @@ def test_mig_corners():
     run_mig("mig_corners", "b4_64k", ["test_refill_after_move", "test_writeback_races_transfer"], seed=22)
 
 
-# Seed 22 passes, seed 121 hangs
-@pytest.mark.xfail(strict=True, reason=PIN_HANG)
 def test_mig_same_destination():
     run_mig("mig_same_destination", "b4_64k", ["test_two_swaps_same_destination"], seed=121)
 
@@ -145,7 +141,6 @@ def test_mig_occupied_frame():
     run_mig("mig_occupied_frame", "b4_64k", ["test_swap_into_occupied_frame"], seed=28)
 
 
-@pytest.mark.xfail(strict=True, reason=HELD_BACK)
 def test_mig_homing_hot_page():
     run_mig("mig_homing_hot_page", "b4_64k", ["test_homing_of_hot_page"], seed=28)
 
@@ -155,7 +150,7 @@ def test_mig_random():
     run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 2, 3))
 
 
-@pytest.mark.xfail(strict=True, reason=HELD_BACK)
+@pytest.mark.xfail(strict=True, reason=LOST_WRITEBACK)
 def test_mig_random_triggers():
     run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4, 5))
 

@@ -3,7 +3,6 @@
 import sys
 from pathlib import Path
 
-import pytest
 from cocotb_tools.runner import get_results
 
 TOP = Path(__file__).resolve().parent
@@ -42,11 +41,6 @@ def run_trigger(name, testcases, seed):
     assert failed == 0, f"{name}: {failed} of {total} tests failed"
 
 
-HELD_BACK = ("placement requests are held back from the swap engine, so no trigger reaches the arbiter: "
-             "no refusal is counted, no permit is asked for and no page moves")
-
-
-@pytest.mark.xfail(strict=True, reason=HELD_BACK)
 def test_trigger_path():
     run_trigger("trigger_path", ["test_disabled_no_move", "test_solo_trigger_asks_permit"], seed=31)
 
@@ -55,12 +49,10 @@ def test_trigger_thresholds():
     run_trigger("trigger_thresholds", ["test_thresholds_mid_traffic", "test_sharer_threshold"], seed=31)
 
 
-@pytest.mark.xfail(strict=True, reason=HELD_BACK)
 def test_trigger_solo_threshold():
     run_trigger("trigger_solo_threshold", ["test_solo_threshold"], seed=31)
 
 
-@pytest.mark.xfail(strict=True, reason=HELD_BACK)
 def test_trigger_move():
     run_trigger("trigger_move", ["test_solo_trigger_moves_page", "test_least_loaded_choice"], seed=32)
 
