@@ -862,7 +862,8 @@ on a model built from the same RTL files. The table gives its results and
 wall times. The passing tests were also run with other seeds: ZL2_SEED 121
 (pins, corners, resets, the occupied frame and pin in place, in the first
 run), 126 (test_r10_pinned_not_homed and test_pin_beside_trigger, first
-run), 131 (every trigger test) and 228 (the homing of a candidate, the two
+run), 131 (the trigger tests that need a solo trigger in the second run,
+the others in the first) and 228 (the homing of a candidate, the two
 swaps to one destination and both pins beside a trigger), and they passed.
 test_solo_trigger_moves_page first failed in the second run because it
 expected exact maps, although its page moves unannounced, and passed once
