@@ -43,13 +43,17 @@ Features not built or not working
        empty_frames for the homing of an empty entry and of a forward victim
        into its empty frame), and the top tests that fill a remap set
        (test_r10_pinned_not_homed, test_r12_inverse_set_full) pass. The
+     - built in zl2_mig and run in its unit bench. The top tests that fill
+       a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full,
+       test_homing_of_hot_page) pass with the empty inverse entry. The
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
    * - partner quarantine
      - built in the line mover and the pipeline (tag block bench,
-       engine_tracker_and_quarantine), but no top-level test injects a
-       parity error during a swap
+       engine_tracker_and_quarantine). No top-level test injects a parity
+       error during a swap, because no port or register of the interface
+       specification can cause a tag or remap parity error
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
@@ -89,6 +93,19 @@ Targets
        With placement connected it was started once, and stopped after an
        hour in which its eight-bank model had not finished compiling on the
        shared machine, so it has not been run to the end
+     - not met at 4 banks of 64 KiB. In test_mig_latency
+       (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
+       (2 hops) took 741 to 871 cycles, requests to the page were answered
+       up to 608 cycles after their port handshake (20 of 116 over 300),
+       and requests to other pages of the two banks gained up to 29 cycles.
+       The same tests on the full build and on the migration build
+       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16 banks
+       of 64 KiB (test_mig_latency_b16) have not been run
+   * - at least 75 percent local hits with migration
+     - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
+       runs the traffic on the migration build with and without migration.
+       It has not been run to the end, and it is marked as an expected
+       failure (not strict) until it has
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -213,6 +230,29 @@ Failing tests
        dirty data of a moved page stays out of memory. Loads of the page's
        lines after the pin never complete (the row swaps at the top level),
        which also ends test_during_swap after its flush
+   * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
+       test_r1_farthest_pair, test_r3_sixteen_parked)
+     - strict expected failure: requests to a page being swapped are
+       answered up to 608 cycles after their port handshake, above the
+       300-cycle limit, and requests to other pages of the two banks gain
+       up to 29 cycles, above 8 (Targets above)
+   * - test_mig_random (test_random_pins, seeds 1 to 3)
+     - strict expected failure: a request to a page being swapped waits up
+       to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle
+       limit. Before placement requests reached the swap engine again, seed
+       3 and test_two_swaps_same_destination at ZL2_SEED 121 also ended on
+       a pin that stayed BUSY for 20,000 cycles. Both run to the end now
+   * - test_mig_random_triggers (test_random_migration, seeds 4 and 5)
+     - strict expected failure: in seed 4, with triggered migrations
+       running under random traffic, a writeback of core 0 (line
+       0x5a3c0003000, taken at cycle 474) is never answered and the request
+       watchdog ends the test. Seed 5 passes. It is a hang, and no data was
+       found wrong before it
+   * - test_perf_migration (``make perf-migration``)
+     - marked as an expected failure (not strict): not run to the end
+   * - test_mig_latency_b16, test_mig_latency_targets (slow)
+     - not run on this version, marked as expected failures (not strict)
+       because the 4-bank entry misses the same bound
 
 Weaknesses found
 ----------------
