@@ -29,11 +29,12 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-.PHONY: help lint test elab model mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint test test-long elab model mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every shipped build"
-	@echo "make test        unit and top-level tests (pytest on dv/)"
+	@echo "make test        unit and top-level tests (pytest on dv/), as run in CI"
+	@echo "make test-long   the same and the long entries (ZL2_SLOW=1): more configurations, seeds and cycles"
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       protocol model checks in models/"
 	@echo "make mutants     fault injection runs for the enabled units"
@@ -51,13 +52,19 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(SLANG_LINT) -f $(FILELIST) --top $(TOP) $(call slang_params,$*)
 
 # Tests run in parallel, one worker per core, and each Verilator build
-# compiles with two jobs. Longest entries start first (dv/conftest.py), and a
-# model already built from the same sources and parameters is reused.
+# compiles with two jobs. Workers take one entry at a time, longest first
+# (dv/conftest.py), and a model already built from the same sources and
+# parameters is reused. Build and run times of every model go to
+# build/sim/timing.tsv.
 TEST_JOBS ?= $(shell nproc)
 TEST_BUILD_JOBS ?= 2
+PYTEST_FLAGS := -q -rfE -n $(TEST_JOBS) --maxschedchunk 1 --durations=0 --durations-min=5
 
 test:
-	ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest -q -n $(TEST_JOBS) dv
+	ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+
+test-long:
+	ZL2_SLOW=1 ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
 
 # read_slang defines SYNTHESIS, so the RAM wrappers take their macro path and
 # the ASAP7 macros are read as black boxes

@@ -110,14 +110,15 @@ that holds the reset values and field masks of the read-write registers.
 Running
 -------
 
-The tests are pytest entries in dv/top/test_top.py. Each entry builds one
-configuration through dv/zl2_sim.py and runs a group of cocotb tests from
-dv/top/zl2_top_tests.py in one simulation. The default entry, test_top_small,
-runs every directed, reset and demand-path test and random seeds 1 and 2 at
-4 banks of 64 KiB. The entries marked slow run only with ZL2_SLOW=1:
-test_top_small_long (the same tests four times longer, seeds 3 to 5),
-test_top_sweep (demand-path tests and seeds 6 and 7 on four other
-configurations), test_top_bank_throughput and test_top_latency_full.
+The tests are pytest entries in dv/top/test_top.py. Each configuration is
+built once through dv/zl2_sim.py, and each entry runs a group of cocotb tests
+from dv/top/zl2_top_tests.py in one simulation of it. The default entry,
+test_top_small, runs every directed, reset and demand-path test and random
+seeds 1 and 2 at 4 banks of 64 KiB. The entries marked slow run only in
+``make test-long`` (ZL2_SLOW=1): test_top_small_long (the same tests four
+times longer, seeds 3 to 5), test_top_sweep (demand-path tests and seeds 6
+and 7 on four other configurations), test_top_bank_throughput and
+test_top_latency_full.
 
 .. code-block:: sh
 
@@ -512,6 +513,63 @@ stages or across a reset.
 The mutant rows of common, ring, bank, agent and bridge run in CI
 (dv/mutants_enabled.txt). The register block's rows join when its unit is
 enabled.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages, starts ``make lint`` and ``make
+elab`` at low priority, runs ``make test`` beside them and then ``make
+mutants``. The requirements aim at ten minutes for the whole run. The CI
+machine stops a run after 120 minutes, and it may have only two cores, so
+the run is planned for two.
+
+``make test`` runs one pytest worker per core. The workers take one entry at
+a time (``--maxschedchunk 1``), longest first by the weights in
+dv/conftest.py, so the largest models start compiling at once and the small
+unit benches fill the other cores around them. A model is compiled once per
+configuration. dv/zl2_sim.py keys each build folder by its sources,
+parameters and arguments and reuses it, and the top-level entries of one
+configuration share one folder (top_small for 4 banks of 64 KiB, which the
+maintenance and counter entries use as well). The migration and trigger
+entries still build the same model in a folder of their own (mig_b4_64k), so
+dv/conftest.py builds top_small before them, and their build then takes
+every object from ccache.
+
+Every compile goes through ccache in build/ccache, also in the mutant runs.
+A mutant's model starts from a copy of the unmutated one, so only the
+generated files that the fault changes are compiled again. The unit benches
+compile the code that runs every cycle at -O1 (Verilator's OPT_FAST) and
+leave the code that runs once at -O0. The top model keeps ``-CFLAGS -O1``
+for all of its code, because the migration entries build it with that
+argument. Tracing is off. ``--x-assign unique`` and ``--x-initial unique``
+stay, because every bench starts from Verilator's random initial state.
+dv/zl2_sim.py writes the wall and CPU time of every build and run to
+build/sim/timing.tsv, and ``.ci/run`` prints the longest of them, the CPU
+total, the ccache hits and the load average at its start and end.
+
+The entries below run only in ``make test-long`` (ZL2_SLOW=1), which runs
+everything that ``make test`` runs as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - entry
+     - why it is not in make test
+   * - test_ring[8-256], test_ring[16-256] (dv/unit/ring)
+     - the 256-bit ring is shipped at four banks only (the narrow build),
+       which test_ring[4-256] covers
+   * - test_zl2_agent[16-256-5] (dv/unit/agent)
+     - the same, with test_zl2_agent[4-256-1] in make test
+   * - test_top_small_long, test_top_sweep, test_top_bank_throughput,
+       test_top_latency_full (dv/top/test_top.py)
+     - four times the cycles, and the 8- and 16-bank and full builds, which
+       compile for up to an hour each
+   * - test_mig_latency_b16 (dv/top/test_top_mig.py)
+     - a 16-bank build
+   * - test_perf_migration (dv/top/test_perf_migration.py)
+     - 100,000 cycles twice on the migration build; ``make perf-migration``
+       runs it alone
 
 Cover points
 ------------

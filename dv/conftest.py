@@ -2,10 +2,15 @@ import re
 import sys
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
+import pytest
+
+DV = Path(__file__).resolve().parent
+sys.path.insert(0, str(DV))
 
 # Entries whose model takes longest to compile and run start first, so that
-# the parallel workers finish together. Weights are rough minutes on one core.
+# the parallel workers finish together. make test hands the workers one entry
+# at a time (--maxschedchunk 1), so this order holds. Weights are rough
+# minutes of CPU time.
 WEIGHTS = [
     (r"test_ring\[16-", 12),
     (r"test_top_small\b", 10),
@@ -21,6 +26,10 @@ WEIGHTS = [
     (r"test_zl2_(remap|mshr|data|csr)", 1),
 ]
 
+# Entries that build the four-bank top in a folder of their own, with the
+# same sources, parameters and arguments as test_top_small
+SAME_MODEL_AS_TOP_SMALL = ("test_top_mig.py", "test_top_trigger.py")
+
 
 def weight(item):
     for pattern, minutes in WEIGHTS:
@@ -29,5 +38,25 @@ def weight(item):
     return 0
 
 
+def pytest_configure(config):
+    # One timing table per run, written by zl2_sim in every worker
+    if not hasattr(config, "workerinput"):
+        import zl2_sim
+
+        (zl2_sim.build_root() / "timing.tsv").unlink(missing_ok=True)
+
+
 def pytest_collection_modifyitems(items):
     items.sort(key=weight, reverse=True)
+
+
+@pytest.fixture(autouse=True)
+def shared_top_model(request):
+    """Build (or wait for) the test_top_small model before an entry that builds the same model
+    elsewhere, so that its own build takes every object from ccache."""
+    if request.node.path.name in SAME_MODEL_AS_TOP_SMALL and "b16" not in request.node.name:
+        sys.path.insert(0, str(DV / "top"))
+        import test_top
+
+        test_top.build_model("b4_64k")
+    yield

@@ -4,12 +4,14 @@ import fcntl
 import hashlib
 import json
 import os
+import resource
 import shutil
 import subprocess
 import time
 from pathlib import Path
 
 import cocotb_tools.runner
+import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -26,8 +28,26 @@ SIM_ARGS = [
     "unique",
 ]
 
+# Entries that run only in make test-long (ZL2_SLOW=1)
+SLOW = os.environ.get("ZL2_SLOW") == "1"
+long_run = pytest.mark.skipif(not SLOW, reason="long run, make test-long")
+
+# Generated code that runs every cycle is compiled at -O1, which builds
+# faster than Verilator's -Os. The code that runs once (construction,
+# initial values, the VPI tables) keeps Verilator's -O0.
+OPT_FAST = "-O1"
+
 # Compile jobs of one Verilator build (make -j)
 BUILD_JOBS = int(os.environ.get("ZL2_BUILD_JOBS", "2"))
+
+# Every build of this process compiles through ccache, also the ones that
+# call the cocotb runner directly. Verilator rewrites every generated file, so
+# a rebuild after a small change (a mutant, an edit) and a second folder of
+# the same configuration find their unchanged objects there.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
 
 
 def file_list(name):
@@ -49,11 +69,37 @@ def tool_version():
                           check=True).stdout.strip()
 
 
-def build_key(toplevel, sources, parameters, build_args):
+class Verilator(cocotb_tools.runner.Verilator):
+    """The cocotb runner, with make variables for the compile of the generated code."""
+
+    def __init__(self, make_variables=()):
+        super().__init__()
+        self.make_variables = list(make_variables)
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] = commands[-1] + self.make_variables
+        return commands
+
+
+def child_cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def log_time(name, step, wall, cpu):
+    """Print a build or run time and add it to timing.tsv under the build root."""
+    print(f"{name}: {step} {wall:.0f} s, {cpu:.0f} s of CPU")
+    build_root().mkdir(parents=True, exist_ok=True)
+    with open(build_root() / "timing.tsv", "a") as out:
+        out.write(f"{name}\t{step}\t{wall:.1f}\t{cpu:.1f}\t{os.getpid()}\t{time.time():.0f}\n")
+
+
+def build_key(toplevel, sources, parameters, build_args, make_variables=()):
     """Digest of everything a compiled model depends on."""
     digest = hashlib.sha256()
     digest.update(json.dumps([toplevel, sorted((k, str(v)) for k, v in parameters.items()),
-                              list(build_args), tool_version(),
+                              list(build_args), list(make_variables), tool_version(),
                               cocotb_tools.runner.__file__]).encode())
     for path in [Path(s) for s in sources] + sorted(INCLUDE.iterdir()):
         digest.update(str(path.name).encode())
@@ -61,13 +107,19 @@ def build_key(toplevel, sources, parameters, build_args):
     return digest.hexdigest()
 
 
-def build(name, toplevel, sources, parameters=None, build_args=()):
-    """Compile a model into build_root()/name unless the same sources and parameters are built there."""
+def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_FAST):
+    """Compile a model into build_root()/name unless the same sources and parameters are built there.
+
+    opt_fast sets the optimization of the code that runs every cycle. Arguments with -CFLAGS
+    keep their own, so that the build matches one of the same model made with the cocotb
+    runner alone.
+    """
     parameters = parameters or {}
+    make_variables = [f"OPT_FAST={opt_fast}"] if opt_fast and "-CFLAGS" not in build_args else []
     build_args = SIM_ARGS + list(build_args)
     build_dir = build_root() / name
     build_dir.mkdir(parents=True, exist_ok=True)
-    key = build_key(toplevel, sources, parameters, build_args)
+    key = build_key(toplevel, sources, parameters, build_args, make_variables)
     stamp = build_dir / "zl2_build.key"
 
     # Parallel pytest workers may ask for one model at the same time
@@ -85,14 +137,9 @@ def build(name, toplevel, sources, parameters=None, build_args=()):
                             ignore=shutil.ignore_patterns("zl2_build.*", "*_results.xml"))
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
-        # Verilator rewrites every generated file, so a rebuild after a small
-        # change (a mutant, an edit) finds its unchanged objects through ccache
-        if shutil.which("ccache"):
-            os.environ.setdefault("OBJCACHE", "ccache")
-            os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-            os.environ.setdefault("CCACHE_NOHASHDIR", "1")
         start = time.monotonic()
-        get_runner("verilator").build(
+        cpu = child_cpu_seconds()
+        Verilator(make_variables).build(
             sources=[str(s) for s in sources],
             includes=[str(INCLUDE)],
             hdl_toplevel=toplevel,
@@ -102,14 +149,17 @@ def build(name, toplevel, sources, parameters=None, build_args=()):
             always=True,
         )
         stamp.write_text(key)
-        print(f"{name}: built in {time.monotonic() - start:.0f} s")
+        log_time(name, "build", time.monotonic() - start, child_cpu_seconds() - cpu)
     return build_dir
 
 
 def run(name, toplevel, sources, test_module, test_dir, parameters=None,
-        build_args=(), testcase=None, seed=1, extra_env=None):
-    """Build toplevel from sources (or reuse the model) and run test_module; fail unless every test passed."""
-    build_dir = build(name, toplevel, sources, parameters, build_args)
+        build_args=(), testcase=None, seed=1, extra_env=None, model=None, opt_fast=OPT_FAST):
+    """Build toplevel from sources (or reuse the model) and run test_module; fail unless every test passed.
+
+    model names the build folder when several entries share one model (default: name).
+    """
+    build_dir = build(model or name, toplevel, sources, parameters, build_args, opt_fast)
 
     # A mutant run may narrow the bench to the test cases that kill it
     only = os.environ.get("ZL2_TESTCASES")
@@ -117,6 +167,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         testcase = only.split(",")
 
     start = time.monotonic()
+    cpu = child_cpu_seconds()
     results = get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -129,7 +180,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         extra_env=extra_env or {},
         results_xml=str(build_dir / f"{name}_{os.getpid()}_results.xml"),
     )
-    print(f"{name}: ran in {time.monotonic() - start:.0f} s")
+    log_time(name, "run", time.monotonic() - start, child_cpu_seconds() - cpu)
     total, failed = get_results(results)
     assert total > 0, f"{name}: no test ran"
     assert failed == 0, f"{name}: {failed} of {total} tests failed"

@@ -220,7 +220,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row of an enabled unit)")
     parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants.tsv")
     parser.add_argument("--enabled", type=Path, default=ROOT / "dv" / "mutants_enabled.txt")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2),
                         help="rows run side by side, each compiling with two jobs")
     parser.add_argument("--timeout", type=float, default=1200.0, help="wall-clock seconds per row")
     parser.add_argument("--eqy", action="store_true",

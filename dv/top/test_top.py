@@ -1,6 +1,5 @@
-"""Pytest entries for the top-level tests, one build per entry."""
+"""Pytest entries for the top-level tests, one build per configuration."""
 
-import os
 import sys
 from pathlib import Path
 
@@ -17,7 +16,8 @@ import zl2_sim  # noqa: E402
 MODULE = "zl2_top_tests"
 
 # Compile the generated C++ at -O1, which simulates this design about five
-# times faster than -O0
+# times faster than -O0. The migration entries build the same model with
+# these arguments, so the two builds share their objects through ccache.
 BUILD_ARGS = ["-CFLAGS", "-O1"]
 
 CONFIGS = {
@@ -45,16 +45,34 @@ DIRECTED = [
 RESETS = ["test_clk_reset_mid_traffic", "test_pclk_reset_mid_access"]
 DEMAND_PATH = ["test_two_home_banks", "test_second_miss_races_fill", "test_evict_and_reread"]
 
-slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
+slow = zl2_sim.long_run
 
 
 def random_cases(seeds):
     return [f"test_random_traffic/seed={seed}" for seed in seeds]
 
 
-def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
+def model_name(config):
+    """Build folder of a configuration, shared by every entry that uses it."""
+    return "top_small" if config == "b4_64k" else f"top_{config}"
+
+
+def model_parameters(config):
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
     parameters = {"NUM_BANKS": banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": ring_width}
+    if remap is not None:
+        parameters["REMAP_ENTRIES"] = remap
+    return parameters
+
+
+def build_model(config):
+    return zl2_sim.build(model_name(config), "zl2_top", zl2_sim.file_list("zl2.f"),
+                         model_parameters(config), BUILD_ARGS)
+
+
+def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
+    banks, bank_bytes, ring_width, remap = CONFIGS[config]
+    parameters = model_parameters(config)
     environment = {
         "ZL2_NUM_BANKS": str(banks),
         "ZL2_BANK_BYTES": str(bank_bytes),
@@ -64,13 +82,13 @@ def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
         "ZL2_OUT": str(zl2_sim.build_root() / name),
     }
     if remap is not None:
-        parameters["REMAP_ENTRIES"] = remap
         environment["ZL2_REMAP_ENTRIES"] = str(remap)
     if scale is not None:
         environment["ZL2_SCALE"] = str(scale)
+    (zl2_sim.build_root() / name).mkdir(parents=True, exist_ok=True)
     zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), MODULE, str(TOP), parameters=parameters,
                 build_args=BUILD_ARGS, testcase=testcases + random_cases(seeds), seed=seed,
-                extra_env=environment)
+                extra_env=environment, model=model_name(config))
 
 
 def test_top_small():

@@ -13,7 +13,7 @@ import zl2_sim  # noqa: E402
 BUILDS = [
     (4, 256, 1),
     (4, 512, 0),
-    (16, 256, 5),
+    pytest.param(16, 256, 5, marks=zl2_sim.long_run),
     (16, 512, 2),
 ]
 

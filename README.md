@@ -96,7 +96,8 @@ compile order, with rtl/include on the include path.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the full, migration, make-pnr and 256-bit builds |
-| `make test` | every unit and top-level test (pytest over dv/, cocotb 2.1 on Verilator) |
+| `make test` | the unit and top-level tests that CI runs (pytest over dv/, cocotb 2.1 on Verilator) |
+| `make test-long` | the same and the long entries: more configurations, seeds and cycles (ZL2_SLOW=1, outside CI) |
 | `make elab` | Yosys elaboration of each build, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | the rumur protocol models (outside CI) |
 | `make mutants` | the mutation runs of the enabled units |
@@ -104,9 +105,13 @@ compile order, with rtl/include on the include path.
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 | `make perf-migration` | local share of L2 hits in the migration build, with and without migration |
 
-The test command is `make test`. It runs one pytest worker per core, longest
-entries first, and reuses a Verilator model already built from the same
-sources and parameters (a key file in each build folder under build/sim).
+The test command is `make test`. It runs one pytest worker per core, hands
+out the entries one at a time, longest first, and builds each Verilator model
+once per configuration (a key file in each build folder under build/sim).
+Every compile goes through ccache in build/ccache, and the build and run
+times of each model go to build/sim/timing.tsv. The entries that only
+`make test-long` runs are listed in doc/verification.rst (Continuous
+integration).
 `.ci/run` installs what it needs (ccache from Debian; cocotb 2.1,
 cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest and pytest-xdist from
 PyPI), runs lint and elab beside `make test`, and then the mutants of the
