@@ -82,15 +82,18 @@ Targets
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
        (2 hops) after the data array's input registers. The full-build entry
-       (``ZL2_SLOW=1 make test``, test_top_latency_full) measured 10 and 18
+       (``make test-long``, test_top_latency_full) measured 10 and 18
        before the ring's injection queues and the data array's input
        registers and has not been run since. One more cycle on the local
        path would reach the limit
-   * - slow top-level entries outside CI
+   * - long entries outside CI
      - the parameter sweeps, the 16-bank throughput entry and the full-build
-       latency entry run only with ZL2_SLOW=1, because their 16-bank models
-       compile for up to an hour. They passed before this version's ring,
-       bank and migration changes and have not been run since
+       latency entry run only in ``make test-long`` (ZL2_SLOW=1), because
+       their 16-bank models compile for up to an hour. They passed before
+       this version's ring, bank and migration changes and have not been run
+       since. The 256-bit ring and agent benches at 8 and 16 banks moved to
+       ``make test-long`` as well and were last run by ``make test`` before
+       that move
    * - CI within ten minutes
      - not met, and not measured to the end in this version. The last
        ``bash .ci/run`` on 8 cores, partly shared with other jobs, was still

@@ -77,15 +77,16 @@ doc/known_issues.rst.
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
-| local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `ZL2_SLOW=1 make test` (test_top_latency_full) |
-| farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `ZL2_SLOW=1 make test` (test_top_latency_full) |
+| local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `make test-long` (test_top_latency_full) |
+| farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
 | `.ci/run` wall time, 8 cores | 10 minutes (CI limit 120) | not finished: still in `make test` after 33 minutes (38 minutes for the previous version) | `bash .ci/run` |
 | `.ci/run` wall time, pinned to 2 cores | 10 minutes (CI limit 120) | not measured | `taskset -c 0,1 bash .ci/run` |
 
-The ZL2_SLOW=1 entries (the full build, the 16-bank builds and the parameter
-sweeps) passed before this version's ring, bank and migration changes, and
-were not run again, because their 16-bank models compile for up to an hour.
+The long top-level entries of `make test-long` (the full build, the 16-bank
+builds and the parameter sweeps) passed before this version's ring, bank and
+migration changes, and were not run again, because their 16-bank models
+compile for up to an hour.
 
 ## Using it
 
