@@ -1,3 +1,4 @@
+import os
 import re
 import sys
 from pathlib import Path
@@ -36,6 +37,11 @@ SAME_MODEL_AS_TOP_SMALL = ("test_top_mig.py", "test_top_trigger.py")
 
 
 def weight(item):
+    # Skipped entries and the model's own checks take no simulator time
+    if any(mark.args and mark.args[0] is True for mark in item.iter_markers("skipif")):
+        return -2
+    if item.nodeid.startswith("dv/model/"):
+        return -1
     for pattern, minutes in WEIGHTS:
         if re.search(pattern, item.nodeid):
             return minutes
@@ -52,6 +58,15 @@ def pytest_configure(config):
 
 def pytest_collection_modifyitems(items):
     items.sort(key=weight, reverse=True)
+
+    # pytest-xdist starts each worker with two entries, the first two for the
+    # first worker and so on, and a worker runs them in turn. Each worker
+    # therefore starts with one of the longest entries and one of the
+    # shortest, rather than with two long ones.
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    if 1 < workers and 2 * workers <= len(items):
+        longest, shortest = items[:workers], items[-workers:][::-1]
+        items[:] = [item for pair in zip(longest, shortest) for item in pair] + items[workers:-workers]
 
 
 @pytest.fixture(autouse=True)
