@@ -10,24 +10,20 @@ sys.path.insert(0, str(DV))
 
 # Entries whose model takes longest to compile and run start first, so that
 # the parallel workers finish together. make test hands the workers one entry
-# at a time (--maxschedchunk 1), so this order holds. Weights are rough
-# minutes of CPU time. The top-level entries after test_top_small share its
-# model, so their weight is the simulation alone.
+# at a time (--maxschedchunk 1), so this order holds. Weights are minutes of
+# CPU time for build and run, from build/sim/timing.tsv and the cocotb
+# results of a make test on two cores. The top-level entries after
+# test_top_small share its model, so their weight is the simulation alone.
 WEIGHTS = [
-    (r"test_ring\[16-", 12),
-    (r"test_top_small\b", 10),
-    (r"test_zl2_bank_full_ring", 9),
+    (r"test_top_small\b", 52),
+    (r"test_ring\[16-", 13),
     (r"test_mig_tables\b", 9),
-    (r"test_mig_latency\b", 4),
     (r"test_ring\[8-", 6),
-    (r"test_zl2_bank_half_ring_small", 5),
-    (r"test_zl2_tagdir", 4),
-    (r"test_zl2_agent\[16-", 4),
-    (r"test_ring\[4-", 3),
-    (r"test_zl2_agent", 3),
-    (r"test_zl2_mem\[", 2),
-    (r"test_zl2_remap\[16-", 2),
-    (r"test_zl2_(remap|mshr|data|csr)", 1),
+    (r"test_mig_latency\b", 4),
+    (r"test_ring\[4-", 4),
+    (r"test_zl2_bank_", 2),
+    (r"test_zl2_(tagdir|agent)", 1),
+    (r"test_zl2_(mem|remap|mshr|data|csr)", 0.5),
     (r"test_mig_(random|corners)\b", 1),
 ]
 
