@@ -95,13 +95,17 @@ Targets
        ``make test-long`` as well and were last run by ``make test`` before
        that move
    * - CI within ten minutes
-     - not met, and not measured to the end in this version. The last
-       ``bash .ci/run`` on 8 cores, partly shared with other jobs, was still
-       in ``make test`` after 33 minutes, with the two four-bank top-level
-       models compiling for about 20 minutes each, when it was stopped to
-       fix the failure it found. The previous version's run took 38 minutes.
-       No run pinned to two cores has been finished, so whether CI keeps
-       within its 120-minute limit there is not known
+     - not met. The last complete run on the 8-core CI machine, before this
+       version's CI changes, took 2185 s. Pinned to two cores on a machine
+       loaded by other jobs (load average 18 to 33), ``make test`` took
+       6714 s, and the whole ``.ci/run`` had not finished when this was
+       written (doc/verification.rst, CI time). Its builds and simulations
+       need about two hours of CPU time, so on an idle two-core machine
+       ``make test`` would take about an hour and the whole run should stay
+       within the 120-minute limit, but not well within it. That was not
+       measured. Half of the CPU time is the four-bank top model's build
+       (3013 s), most of it the VPI tables of --public-flat-rw compiled at
+       -O1, which ``-CFLAGS -O1`` forces on all of the model's code
    * - 400 MHz on ASAP7, before placement
      - not met. Worst paths by unit (doc/synthesis.rst): the tag stage C
        at -141.9 ps from the tracker's busy ways through victim choice to

@@ -571,6 +571,73 @@ everything that ``make test`` runs as well.
      - 100,000 cycles twice on the migration build; ``make perf-migration``
        runs it alone
 
+CI time
+~~~~~~~
+
+The last complete ``bash .ci/run`` before this version's changes, on the
+8-core CI machine, took 2185 s: ``make test`` 1880 s (86 passed, 9 skipped,
+8 expected failures) and the mutants about 290 s, with lint and elab beside
+the tests.
+
+This version's ``.ci/run`` was started with an empty HOME in a fresh clone,
+pinned to two cores (``taskset -c 0,1``, nice 5 for its first 18 minutes
+and 0 after that) on an 8-core machine whose load average stayed between 18
+and 33 from other jobs. Under that load each compile or simulation got only
+a quarter to a third of a core. ``make test`` inside it took 6714 s (83
+passed, 12 skipped, 8 expected failures, the three more skipped than before
+being the entries moved to ``make test-long``). Lint and elab, at lower
+priority, had made little progress by then, and the run had not finished
+when these figures were written. The builds took 5424 s of CPU time and the
+runs that dv/zl2_sim.py logs 675 s. The migration and trigger simulations,
+which are not in timing.tsv, took about 1,400 s of wall time. On an idle
+two-core machine ``make test`` would therefore take about an hour, which
+was not measured.
+
+.. list-table:: Builds and runs of make test on two cores (build/sim/timing.tsv)
+   :header-rows: 1
+
+   * - model
+     - build, CPU s
+     - run, CPU s
+     - build, wall s
+   * - top_small (4 banks of 64 KiB)
+     - 3013
+     - 120
+     - 5552
+   * - ring_16_512
+     - 697
+     - 95
+     - 1561
+   * - ring_8_512
+     - 294
+     - 64
+     - 615
+   * - ring_4_512, ring_4_256
+     - 214, 187
+     - 45, 45
+     - 396, 338
+   * - zl2_bank_16x128k_512, zl2_bank_4x64k_256
+     - 108, 106
+     - 29, 10
+     - 91, 189
+   * - the other 42 unit models together
+     - 806
+     - 265
+     -
+
+The four-bank top is most of the cost, and most of its build is code that
+runs once. Compiled one file at a time on one core, the 8.6 MB class header
+takes 250 s at -O0 and 281 s at -O1 to become a precompiled header (the
+build makes two, for the per-cycle and the run-once code). One of the nine
+VPI table files (Vtop__Syms__ctor, 1.3 MB each, written because the cocotb
+runner passes --public-flat-rw) takes 203 s at -O1 and 3 s at -O0, and one
+2.9 MB file of initial-value code 48 s and 6 s. ``-CFLAGS -O1`` compiles all
+of them at -O1. The migration entries' second build of the same model took
+about three minutes, because every object came from ccache. Without
+--public-flat-rw the generated code of the same model shrinks from 94 MB to
+64 MB and the header to 2.8 MB (Verilator alone, not compiled), but the
+maintenance tests read tag RAMs inside the banks, so the top keeps it.
+
 Cover points
 ------------
 
