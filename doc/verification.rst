@@ -614,7 +614,7 @@ was not measured.
      - 615
    * - ring_4_512, ring_4_256
      - 214, 187
-     - 45, 45
+     - 46, 45
      - 396, 338
    * - zl2_bank_16x128k_512, zl2_bank_4x64k_256
      - 108, 106
@@ -628,8 +628,8 @@ was not measured.
 The four-bank top is most of the cost, and most of its build is code that
 runs once. Compiled one file at a time on one core, the 8.6 MB class header
 takes 250 s at -O0 and 281 s at -O1 to become a precompiled header (the
-build makes two, for the per-cycle and the run-once code). One of the nine
-VPI table files (Vtop__Syms__ctor, 1.3 MB each, written because the cocotb
+build makes two, for the per-cycle and the run-once code). One of the twelve
+VPI table files (Vtop__Syms__ctor, up to 1.3 MB each, written because the cocotb
 runner passes --public-flat-rw) takes 203 s at -O1 and 3 s at -O0, and one
 2.9 MB file of initial-value code 48 s and 6 s. ``-CFLAGS -O1`` compiles all
 of them at -O1. The migration entries' second build of the same model took
