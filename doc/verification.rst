@@ -110,14 +110,15 @@ that holds the reset values and field masks of the read-write registers.
 Running
 -------
 
-The tests are pytest entries in dv/top/test_top.py. Each entry builds one
-configuration through dv/zl2_sim.py and runs a group of cocotb tests from
-dv/top/zl2_top_tests.py in one simulation. The default entry, test_top_small,
-runs every directed, reset and demand-path test and random seeds 1 and 2 at
-4 banks of 64 KiB. The entries marked slow run only with ZL2_SLOW=1:
-test_top_small_long (the same tests four times longer, seeds 3 to 5),
-test_top_sweep (demand-path tests and seeds 6 and 7 on four other
-configurations), test_top_bank_throughput and test_top_latency_full.
+The tests are pytest entries in dv/top/test_top.py. Each configuration is
+built once through dv/zl2_sim.py, and each entry runs a group of cocotb tests
+from dv/top/zl2_top_tests.py in one simulation of it. The default entry,
+test_top_small, runs every directed, reset and demand-path test and random
+seeds 1 and 2 at 4 banks of 64 KiB. The entries marked slow run only in
+``make test-long`` (ZL2_SLOW=1): test_top_small_long (the same tests four
+times longer, seeds 3 to 5), test_top_sweep (demand-path tests and seeds 6
+and 7 on four other configurations), test_top_bank_throughput and
+test_top_latency_full.
 
 .. code-block:: sh
 
@@ -611,6 +612,130 @@ five were killed. The proof of M027 ran again with ``--eqy`` and still holds
 (425 s on the shared machine).
 
 The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages, starts ``make lint`` and ``make
+elab`` at low priority, runs ``make test`` beside them and then ``make
+mutants``. The requirements aim at ten minutes for the whole run. The CI
+machine stops a run after 120 minutes, and it may have only two cores, so
+the run is planned for two.
+
+``make test`` runs one pytest worker per core. The workers take one entry at
+a time (``--maxschedchunk 1``), longest first by the weights in
+dv/conftest.py, so the largest models start compiling at once and the small
+unit benches fill the other cores around them. A model is compiled once per
+configuration. dv/zl2_sim.py keys each build folder by its sources,
+parameters and arguments and reuses it, and the top-level entries of one
+configuration share one folder (top_small for 4 banks of 64 KiB, which the
+maintenance and counter entries use as well). The migration and trigger
+entries still build the same model in a folder of their own (mig_b4_64k), so
+dv/conftest.py builds top_small before them, and their build then takes
+every object from ccache.
+
+Every compile goes through ccache in build/ccache, also in the mutant runs.
+A mutant's model starts from a copy of the unmutated one, so only the
+generated files that the fault changes are compiled again. The unit benches
+compile the code that runs every cycle at -O1 (Verilator's OPT_FAST) and
+leave the code that runs once at -O0. The top model keeps ``-CFLAGS -O1``
+for all of its code, because the migration entries build it with that
+argument. Tracing is off. ``--x-assign unique`` and ``--x-initial unique``
+stay, because every bench starts from Verilator's random initial state.
+dv/zl2_sim.py writes the wall and CPU time of every build and run to
+build/sim/timing.tsv, and ``.ci/run`` prints the longest of them, the CPU
+total, the ccache hits and the load average at its start and end.
+
+The entries below run only in ``make test-long`` (ZL2_SLOW=1), which runs
+everything that ``make test`` runs as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - entry
+     - why it is not in make test
+   * - test_ring[8-256], test_ring[16-256] (dv/unit/ring)
+     - the 256-bit ring is shipped at four banks only (the narrow build),
+       which test_ring[4-256] covers
+   * - test_zl2_agent[16-256-5] (dv/unit/agent)
+     - the same, with test_zl2_agent[4-256-1] in make test
+   * - test_top_small_long, test_top_sweep, test_top_bank_throughput,
+       test_top_latency_full (dv/top/test_top.py)
+     - four times the cycles, and the 8- and 16-bank and full builds, which
+       compile for up to an hour each
+   * - test_mig_latency_b16 (dv/top/test_top_mig.py)
+     - a 16-bank build
+   * - test_perf_migration (dv/top/test_perf_migration.py)
+     - 100,000 cycles twice on the migration build; ``make perf-migration``
+       runs it alone
+
+CI time
+~~~~~~~
+
+The last complete ``bash .ci/run`` before this version's changes, on the
+8-core CI machine, took 2185 s: ``make test`` 1880 s (86 passed, 9 skipped,
+8 expected failures) and the mutants about 290 s, with lint and elab beside
+the tests.
+
+This version's ``.ci/run`` was started with an empty HOME in a fresh clone,
+pinned to two cores (``taskset -c 0,1``, nice 5 for its first 18 minutes
+and 0 after that) on an 8-core machine whose load average stayed between 18
+and 33 from other jobs. Under that load each compile or simulation got only
+a quarter to a third of a core. ``make test`` inside it took 6714 s (83
+passed, 12 skipped, 8 expected failures, the three more skipped than before
+being the entries moved to ``make test-long``). Lint and elab, at lower
+priority, had made little progress by then, and the run had not finished
+when these figures were written. The builds took 5424 s of CPU time and the
+runs that dv/zl2_sim.py logs 675 s. The migration and trigger simulations,
+which are not in timing.tsv, took about 1,400 s of wall time. On an idle
+two-core machine ``make test`` would therefore take about an hour, which
+was not measured.
+
+.. list-table:: Builds and runs of make test on two cores (build/sim/timing.tsv)
+   :header-rows: 1
+
+   * - model
+     - build, CPU s
+     - run, CPU s
+     - build, wall s
+   * - top_small (4 banks of 64 KiB)
+     - 3013
+     - 120
+     - 5552
+   * - ring_16_512
+     - 697
+     - 95
+     - 1561
+   * - ring_8_512
+     - 294
+     - 64
+     - 615
+   * - ring_4_512, ring_4_256
+     - 214, 187
+     - 46, 45
+     - 396, 338
+   * - zl2_bank_16x128k_512, zl2_bank_4x64k_256
+     - 108, 106
+     - 29, 10
+     - 91, 189
+   * - the other 42 unit models together
+     - 806
+     - 265
+     -
+
+The four-bank top is most of the cost, and most of its build is code that
+runs once. Compiled one file at a time on one core, the 8.6 MB class header
+takes 250 s at -O0 and 281 s at -O1 to become a precompiled header (the
+build makes two, for the per-cycle and the run-once code). One of the twelve
+VPI table files (Vtop__Syms__ctor, up to 1.3 MB each, written because the cocotb
+runner passes --public-flat-rw) takes 203 s at -O1 and 3 s at -O0, and one
+2.9 MB file of initial-value code 48 s and 6 s. ``-CFLAGS -O1`` compiles all
+of them at -O1. The migration entries' second build of the same model took
+about three minutes, because every object came from ccache. Without
+--public-flat-rw the generated code of the same model shrinks from 94 MB to
+64 MB and the header to 2.8 MB (Verilator alone, not compiled), but the
+maintenance tests read tag RAMs inside the banks, so the top keeps it.
 
 Cover points
 ------------

@@ -77,15 +77,16 @@ doc/known_issues.rst.
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
-| local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `ZL2_SLOW=1 make test` (test_top_latency_full) |
-| farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `ZL2_SLOW=1 make test` (test_top_latency_full) |
+| local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `make test-long` (test_top_latency_full) |
+| farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
-| `.ci/run` wall time, 8 cores | 10 minutes (CI limit 120) | not finished: still in `make test` after 33 minutes (38 minutes for the previous version) | `bash .ci/run` |
-| `.ci/run` wall time, pinned to 2 cores | 10 minutes (CI limit 120) | not measured | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` wall time, 8-core CI machine | 10 minutes (CI limit 120) | not met: 2185 s (`make test` 1880 s, mutants about 290 s) before the changes of this version, not run since | `bash .ci/run` |
+| `make test` wall time, pinned to 2 cores | 10 minutes for all of CI (limit 120) | not met: 6714 s under a load average of 18 to 33 from other jobs; 6099 s of CPU time in the builds and runs that build/sim/timing.tsv lists; the whole `.ci/run` had not finished when this was written | `taskset -c 0,1 bash .ci/run` (empty HOME, fresh clone) |
 
-The ZL2_SLOW=1 entries (the full build, the 16-bank builds and the parameter
-sweeps) passed before this version's ring, bank and migration changes, and
-were not run again, because their 16-bank models compile for up to an hour.
+The long top-level entries of `make test-long` (the full build, the 16-bank
+builds and the parameter sweeps) passed before this version's ring, bank and
+migration changes, and were not run again, because their 16-bank models
+compile for up to an hour.
 
 ## Using it
 
@@ -96,7 +97,8 @@ compile order, with rtl/include on the include path.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the full, migration, make-pnr and 256-bit builds |
-| `make test` | every unit and top-level test (pytest over dv/, cocotb 2.1 on Verilator) |
+| `make test` | the unit and top-level tests that CI runs (pytest over dv/, cocotb 2.1 on Verilator) |
+| `make test-long` | the same and the long entries: more configurations, seeds and cycles (ZL2_SLOW=1, outside CI) |
 | `make elab` | Yosys elaboration of each build, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | the rumur protocol models (outside CI) |
 | `make mutants` | the mutation runs of the enabled units |
@@ -104,9 +106,13 @@ compile order, with rtl/include on the include path.
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 | `make perf-migration` | local share of L2 hits in the migration build, with and without migration |
 
-The test command is `make test`. It runs one pytest worker per core, longest
-entries first, and reuses a Verilator model already built from the same
-sources and parameters (a key file in each build folder under build/sim).
+The test command is `make test`. It runs one pytest worker per core, hands
+out the entries one at a time, longest first, and builds each Verilator model
+once per configuration (a key file in each build folder under build/sim).
+Every compile goes through ccache in build/ccache, and the build and run
+times of each model go to build/sim/timing.tsv. The entries that only
+`make test-long` runs are listed in doc/verification.rst (Continuous
+integration).
 `.ci/run` installs what it needs (ccache from Debian; cocotb 2.1,
 cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest and pytest-xdist from
 PyPI), runs lint and elab beside `make test`, and then the mutants of the
