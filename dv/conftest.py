@@ -3,7 +3,6 @@ import re
 import sys
 from pathlib import Path
 
-import pytest
 
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
@@ -26,11 +25,6 @@ WEIGHTS = [
     (r"test_zl2_(mem|remap|mshr|data|csr)", 0.5),
     (r"test_mig_(random|corners)\b", 1),
 ]
-
-# Entries that build the four-bank top in a folder of their own, with the
-# same sources, parameters and arguments as test_top_small
-SAME_MODEL_AS_TOP_SMALL = ("test_top_mig.py", "test_top_trigger.py")
-
 
 def weight(item):
     # Skipped entries and the model's own checks take no simulator time
@@ -65,13 +59,3 @@ def pytest_collection_modifyitems(items):
         items[:] = [item for pair in zip(longest, shortest) for item in pair] + items[workers:-workers]
 
 
-@pytest.fixture(autouse=True)
-def shared_top_model(request):
-    """Build (or wait for) the test_top_small model before an entry that builds the same model
-    elsewhere, so that its own build takes every object from ccache."""
-    if request.node.path.name in SAME_MODEL_AS_TOP_SMALL and "b16" not in request.node.name:
-        sys.path.insert(0, str(DV / "top"))
-        import test_top
-
-        test_top.build_model("b4_64k")
-    yield

@@ -183,4 +183,6 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
     log_time(name, "run", time.monotonic() - start, child_cpu_seconds() - cpu)
     total, failed = get_results(results)
     assert total > 0, f"{name}: no test ran"
+    if testcase:
+        assert total == len(testcase), f"{name}: {total} of {len(testcase)} tests ran"
     assert failed == 0, f"{name}: {failed} of {total} tests failed"

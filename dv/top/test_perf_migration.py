@@ -5,7 +5,6 @@ import os
 import sys
 from pathlib import Path
 
-import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import get_results, get_runner
 
@@ -18,25 +17,13 @@ TARGET = 0.75
 PARAMETERS = {"NUM_BANKS": 8, "BANK_BYTES": 262144, "RING_DATA_W": 512}
 SEED = 41
 
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
-
 NOT_RUN = ("not run to the end on this version; triggered migrations run at four banks, but a writeback "
            "was left unanswered in one random seed there")
 
 
 def build():
-    build_dir = zl2_sim.build_root() / "perf_migration"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=[str(s) for s in zl2_sim.file_list("zl2.f")],
-        includes=[str(zl2_sim.INCLUDE)],
-        hdl_toplevel="zl2_top",
-        parameters=PARAMETERS,
-        build_args=zl2_sim.SIM_ARGS + ["-CFLAGS", "-O1"],
-        build_dir=build_dir,
-        always=True,
-    )
-    return runner, build_dir
+    build_dir = zl2_sim.build("perf_migration", "zl2_top", zl2_sim.file_list("zl2.f"), PARAMETERS)
+    return get_runner("verilator"), build_dir
 
 
 def run_share(runner, build_dir, migrate):

@@ -15,10 +15,10 @@ import zl2_sim  # noqa: E402
 
 MODULE = "zl2_top_tests"
 
-# Compile the generated C++ at -O1, which simulates this design about five
-# times faster than -O0. The migration entries build the same model with
-# these arguments, so the two builds share their objects through ccache.
-BUILD_ARGS = ["-CFLAGS", "-O1"]
+# No -CFLAGS, so zl2_sim compiles the code that runs every cycle at its
+# OPT_FAST level and the run-once code without optimization. Every top-level
+# entry of the four-bank build uses these arguments and one model.
+BUILD_ARGS = []
 
 CONFIGS = {
     "b4_64k": (4, 65536, 512, None),

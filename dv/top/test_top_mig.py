@@ -1,15 +1,11 @@
 """Pytest entries for the page migration tests at the top level."""
 
-import fcntl
 import json
 import os
-import shutil
 import sys
 from pathlib import Path
 
-import cocotb_tools.runner
 import pytest
-from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parents[1]
 TOP = Path(__file__).resolve().parent
@@ -18,12 +14,9 @@ TOP = Path(__file__).resolve().parent
 sys.path[:0] = [str(DV), str(TOP)]
 
 import zl2_sim  # noqa: E402
+from test_top import BUILD_ARGS  # noqa: E402
 
 MODULE = "zl2_mig_tests"
-BUILD_ARGS = ["-CFLAGS", "-O1"]
-
-# Two compile jobs per build on the shared machine
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 CONFIGS = {
     "b4_64k": (4, 65536, 512, None),
@@ -44,71 +37,53 @@ NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound
            "being swapped")
 
 
-def build(config):
-    """Build one configuration, shared by every entry and worker that uses it."""
+def model_name(config):
+    """The four-bank model is the one test_top_small builds; the others have their own."""
+    return "top_small" if config == "b4_64k" else f"mig_{config}"
+
+
+def model_parameters(config):
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
     parameters = {"NUM_BANKS": banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": ring_width}
     if remap is not None:
         parameters["REMAP_ENTRIES"] = remap
-    build_dir = zl2_sim.build_root() / f"mig_{config}"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
-    if shutil.which("ccache"):
-        os.environ.setdefault("OBJCACHE", "ccache")
-        os.environ.setdefault("CCACHE_DIR", str(zl2_sim.ROOT / "build" / "ccache"))
-        os.environ.setdefault("CCACHE_NOHASHDIR", "1")
-    # Verilator skips a build whose sources have not changed, so the entries
-    # after the first one only wait for the lock
-    with open(build_dir / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=[str(s) for s in zl2_sim.file_list("zl2.f")],
-            includes=[str(zl2_sim.INCLUDE)],
-            hdl_toplevel="zl2_top",
-            parameters=parameters,
-            build_args=zl2_sim.SIM_ARGS + BUILD_ARGS,
-            build_dir=build_dir,
-            always=True,
-        )
-    return runner, build_dir, parameters
+    return parameters
 
 
-def run_mig(name, config, testcases, seed=1, seeds=(), scale=None, migration_seeds=()):
+def environment(config, seed, out):
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
-    runner, build_dir, parameters = build(config)
-    out = build_dir / name
-    out.mkdir(parents=True, exist_ok=True)
-    environment = {
+    values = {
         "ZL2_NUM_BANKS": str(banks),
         "ZL2_BANK_BYTES": str(bank_bytes),
         "ZL2_RING_DATA_W": str(ring_width),
         "ZL2_SEED": str(seed),
-        "ZL2_SEEDS": ",".join(str(s) for s in seeds) or str(seed),
         "ZL2_OUT": str(out),
     }
     if remap is not None:
-        environment["ZL2_REMAP_ENTRIES"] = str(remap)
+        values["ZL2_REMAP_ENTRIES"] = str(remap)
+    return values
+
+
+def run_cases(name, config, module, testcases, seed, extra_env=None):
+    """Run testcases of module on the shared model of config; return the output folder."""
+    out = zl2_sim.build_root() / f"mig_{config}" / name
+    out.mkdir(parents=True, exist_ok=True)
+    zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), module, str(TOP),
+                parameters=model_parameters(config), build_args=BUILD_ARGS, testcase=testcases, seed=seed,
+                extra_env={**environment(config, seed, out), **(extra_env or {})},
+                model=model_name(config))
+    return out
+
+
+def run_mig(name, config, testcases, seed=1, seeds=(), scale=None, migration_seeds=()):
+    extra = {"ZL2_SEEDS": ",".join(str(s) for s in seeds) or str(seed)}
     if scale is not None:
-        environment["ZL2_SCALE"] = str(scale)
+        extra["ZL2_SCALE"] = str(scale)
     if migration_seeds:
-        environment["ZL2_MIGRATION_SEEDS"] = ",".join(str(s) for s in migration_seeds)
+        extra["ZL2_MIGRATION_SEEDS"] = ",".join(str(s) for s in migration_seeds)
     cases = list(testcases) + [f"test_random_pins/seed={s}" for s in seeds]
     cases += [f"test_random_migration/seed={s}" for s in migration_seeds]
-    results = runner.test(
-        test_module=MODULE,
-        hdl_toplevel="zl2_top",
-        build_dir=build_dir,
-        test_dir=str(TOP),
-        testcase=cases,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env=environment,
-        results_xml=str(out / f"{name}_results.xml"),
-    )
-    total, failed = get_results(results)
-    assert total == len(cases), f"{name}: {total} of {len(cases)} tests ran"
-    assert failed == 0, f"{name}: {failed} of {total} tests failed"
-    return out
+    return run_cases(name, config, MODULE, cases, seed, extra)
 
 
 def print_figures(out, names):
