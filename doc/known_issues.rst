@@ -33,11 +33,12 @@ Features not built or not working
    * - maintenance commands at the top level
      - the banks and the top-level wiring are built and the bank's unit
        tests pass (dv/unit/bank, test_zl2_bank_maint and
-       test_zl2_bank_maint_small). A command by address on a page that a pin
-       moved into an empty phantom frame is served at the page's old frame
-       at the OS home and ends with FOUND clear, leaving dirty data out of
-       memory, for the reason given in the swaps row above (demand loads of
-       such a page fail the same way)
+       test_zl2_bank_maint_small). test_top_small passes with them, but no
+       top-level test of the commands is part of this tree. A command by
+       address on a page that a pin moved into an empty phantom frame is
+       served at the page's old frame at the OS home and ends with FOUND
+       clear, leaving dirty data out of memory, for the reason given in the
+       swaps row above (demand loads of such a page fail the same way)
    * - homing swaps
      - built in zl2_mig and run in its unit bench, but the top tests that
        fill a remap set (test_r10_pinned_not_homed,
