@@ -98,8 +98,8 @@ Targets
      - not met. The last complete run on the 8-core CI machine, before this
        version's CI changes, took 2185 s. Pinned to two cores on a machine
        loaded by other jobs (load average 18 to 33), ``make test`` took
-       6714 s, and the whole ``.ci/run`` had not finished when this was
-       written (doc/verification.rst, CI time). Its builds and simulations
+       6714 s, lint and elab ended after 7541 s, and the mutants were still
+       running when this was written (doc/verification.rst, CI time). Its builds and simulations
        need about two hours of CPU time, so on an idle two-core machine
        ``make test`` would take about an hour and the whole run should stay
        within the 120-minute limit, but not well within it. That was not

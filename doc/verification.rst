@@ -586,8 +586,9 @@ and 33 from other jobs. Under that load each compile or simulation got only
 a quarter to a third of a core. ``make test`` inside it took 6714 s (83
 passed, 12 skipped, 8 expected failures, the three more skipped than before
 being the entries moved to ``make test-long``). Lint and elab, at lower
-priority, had made little progress by then, and the run had not finished
-when these figures were written. The builds took 5424 s of CPU time and the
+priority, passed after 7541 s. The mutants, one row at a time on two cores
+and every object from ccache but the changed ones, had cleared 17 of their
+21 test rows 580 s later, when these figures were written. The builds took 5424 s of CPU time and the
 runs that dv/zl2_sim.py logs 675 s. The migration and trigger simulations,
 which are not in timing.tsv, took about 1,400 s of wall time. On an idle
 two-core machine ``make test`` would therefore take about an hour, which

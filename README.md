@@ -81,7 +81,7 @@ doc/known_issues.rst.
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
 | `.ci/run` wall time, 8-core CI machine | 10 minutes (CI limit 120) | not met: 2185 s (`make test` 1880 s, mutants about 290 s) before the changes of this version, not run since | `bash .ci/run` |
-| `make test` wall time, pinned to 2 cores | 10 minutes for all of CI (limit 120) | not met: 6714 s under a load average of 18 to 33 from other jobs; 6099 s of CPU time in the builds and runs that build/sim/timing.tsv lists; the whole `.ci/run` had not finished when this was written | `taskset -c 0,1 bash .ci/run` (empty HOME, fresh clone) |
+| `make test` wall time, pinned to 2 cores | 10 minutes for all of CI (limit 120) | not met: 6714 s under a load average of 18 to 33 from other jobs; 6099 s of CPU time in the builds and runs that build/sim/timing.tsv lists; lint and elab passed after 7541 s, and the mutants had cleared 17 of 21 rows 580 s later, when this was written | `taskset -c 0,1 bash .ci/run` (empty HOME, fresh clone) |
 
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
