@@ -3,7 +3,6 @@
 import sys
 from pathlib import Path
 
-import pytest
 
 DV = Path(__file__).resolve().parents[1]
 TOP = Path(__file__).resolve().parent
@@ -37,12 +36,6 @@ def run_group(module, entry, testcases, seed):
 
 MODULE = "zl2_maint_tests"
 
-SWAP_FAULT = ("after a pin to another bank, a load of a line of the page goes to memory while an L1 holds it "
-              "in M, or never completes")
-REMAP_QUARANTINE = "BANK_STATUS bit 1 stays clear after a remap parity error has quarantined a forward set"
-MOVED_PAGE = ("a command by address on a page pinned to another bank ends with FOUND clear although set and way "
-              "find the line in the live bank; " + SWAP_FAULT)
-
 
 def test_maint_commands():
     run_group(MODULE, "maint_commands", ["test_clean", "test_invalidate", "test_flush"], seed=81)
@@ -52,7 +45,6 @@ def test_maint_errors():
     run_group(MODULE, "maint_errors", ["test_poisoned", "test_errors"], seed=82)
 
 
-@pytest.mark.xfail(strict=True, reason=REMAP_QUARANTINE)
 def test_maint_remap_parity():
     run_group(MODULE, "maint_remap_parity", ["test_remap_parity"], seed=82)
 
@@ -65,6 +57,5 @@ def test_maint_traffic():
     run_group(MODULE, "maint_traffic", ["test_traffic"], seed=84)
 
 
-@pytest.mark.xfail(strict=True, reason=MOVED_PAGE)
 def test_maint_moved_page():
     run_group(MODULE, "maint_moved_page", ["test_moved_page", "test_during_swap"], seed=85)

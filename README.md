@@ -55,16 +55,18 @@ Built and tested in this version:
   swaps, map broadcast, pins and page queries (zl2_mig), the line mover with
   frame locks, park and handoff buffers and the 16-line window
   (zl2_mig_xfer), and the migration arbiter (zl2_mig_arb). At the top level
-  a pin to the bank that already holds a page, an unpin and the page query
-  work, and a pin to another bank runs its swap to the end, but a swap into
-  an empty phantom frame still corrupts state, so placement requests are
-  held back from the swap engine (doc/known_issues.rst).
+  pins, unpins, page queries and triggered migrations run their swaps to
+  the end with the data checked, and a frame that a swap leaves empty keeps
+  an empty inverse entry. The swap service bound is not met yet, and one
+  random seed with triggered migrations hangs (doc/known_issues.rst).
+- Maintenance commands (clean, invalidate, flush) by address and by set and
+  way, with back-invalidation, write-back answered after the AXI write
+  response, and removal of poisoned lines.
 - Two AXI4 256-bit bridges with 16 IDs each and a read-after-write hold per
-  line, and an APB4 register block with error log, interrupt, pin and
-  page-query registers (sw/zl2_regs.h).
+  line, and an APB4 register block with error log, interrupt, pin,
+  page-query and maintenance registers (sw/zl2_regs.h).
 
-Not built yet: maintenance commands, formal proofs, coverage and place and
-route. The full list, with every missed target and known weakness, is in
+Not built yet: formal proofs, coverage and place and route. The full list, with every missed target and known weakness, is in
 doc/known_issues.rst.
 
 ## Measured results
@@ -72,8 +74,8 @@ doc/known_issues.rst.
 | figure | target | result | measured by |
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, and at most 3.00 % (16 banks of 64 KiB) over the sweep, with one proximity table per chip | `make test` (dv/unit/storage) |
-| local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | not measured: no swap that moves lines completes at the top yet | `make perf-migration` |
-| request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not measured, for the same reason | `make test` (dv/top/test_top_mig.py, test_swap_latency) |
+| local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | not measured: the run has not finished on this version | `make perf-migration` |
+| request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not met at 4 banks of 64 KiB: up to 608 cycles, and up to 29 cycles more; the full and migration builds not run | `make test` (dv/top/test_top_mig.py, test_mig_latency); `make test-long` (test_mig_latency_targets) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
