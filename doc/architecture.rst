@@ -749,7 +749,10 @@ MIG_HANDOFF with the partner's frame as its cpn, and every other request
 replays here, with the own frame as cpn if it is for the page that arrived.
 MIG_XFER_END follows the last handoff. The partner replays handoffs from its
 handoff buffer as free slots allow, and a handoff that finds the frame still
-locked simply parks again there. The command finishes when the park buffer is
+locked simply parks again there. The frame is often still locked, because the
+initiator unlocks once its own stream is done while the partner may still be
+installing the last lines. The partner's engine keeps the MIG_UNLOCK until its
+own XF_STREAM has finished and only then unlocks. The command finishes when the park buffer is
 empty and the partner's MIG_XFER_END has arrived. XF_ABORT drops the locks and
 the reservations, releases any tracker reservation and replays parked
 requests here.

@@ -206,6 +206,8 @@ module zl2_mig_dest #(
   wire one_bank = source_reg == OWN_BANK;
 
   wire msg_to_dest = msg_valid && !msg_aux[MIG_TO_SOURCE_BIT];
+  wire xf_finished = xf_sent_reg && xf_done_valid;
+  wire xf_complete = one_bank || xf_done_reg || xf_finished;
   wire got_frame_req = msg_to_dest && msg_sub == MIG_FRAME_REQ;
 
   always @(posedge clk) begin
@@ -233,7 +235,9 @@ module zl2_mig_dest #(
       if (state_reg == D_PRESENCE_WAIT && presence_reg) presence_reg <= 1'b0;
       if (state_reg == D_LOCK_WAIT && lock_reg) lock_reg <= 1'b0;
       if (state_reg == D_STREAM_WAIT && stream_reg) stream_reg <= 1'b0;
-      if (state_reg == D_UNLOCK_WAIT && unlock_reg) unlock_reg <= 1'b0;
+      // The initiator's unlock can come while our stream still runs, so it
+      // is kept until the stream is done and the state moves on
+      if (state_reg == D_UNLOCK_WAIT && unlock_reg && xf_complete) unlock_reg <= 1'b0;
       if (state_reg == D_IDLE) cancel_reg <= 1'b0;
     end
   end
@@ -343,8 +347,6 @@ module zl2_mig_dest #(
   assign xf_cmd_count = partner_count_reg;
 
   wire xf_issued = xf_cmd_valid && xf_cmd_ready;
-  wire xf_finished = xf_sent_reg && xf_done_valid;
-  wire xf_complete = one_bank || xf_done_reg || xf_finished;
 
   // Counter entries
   assign hx_rd_valid  = state_reg == D_HEAT_READ && !heat_asked_reg;

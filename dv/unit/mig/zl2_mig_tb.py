@@ -132,6 +132,7 @@ class Bench:
         self.xf_busy = {}
         self.xf_done = {}
         self.xf_fail = 0.0
+        self.stream_delay = {}
         self.fc_pending = {}
         self.fc_fail = 0.0
         self.hx_pending = {}
@@ -362,7 +363,8 @@ class Bench:
                 if op in (XF_UNLOCK, XF_ABORT):
                     self.locked[bank] = 0
                 self.xf_busy[bank] = op
-                self.xf_done[bank] = (self.cycle + self.rng.randint(2, 12), ok,
+                delay = self.stream_delay.get(bank, 0) if op == XF_STREAM else 0
+                self.xf_done[bank] = (self.cycle + delay + self.rng.randint(2, 12), ok,
                                       self.rng.getrandbits(LINES), self.rng.randint(0, 3))
         dut.xf_cmd_ready.value = ready
         dut.xf_done_valid.value = done_valid
@@ -621,6 +623,37 @@ async def random_moves(dut):
                        XF_LOCK: {XF_STREAM}, XF_STREAM: {XF_UNLOCK}, XF_UNLOCK: {XF_SCAN},
                        XF_ABORT: {XF_SCAN}}
             assert next_op in follows[op], f"bank {bank}: line mover command {next_op} after {op}"
+
+
+@cocotb.test()
+async def partner_stream_outlasts_unlock(dut):
+    """The partner's line mover is still streaming when the initiator's MIG_UNLOCK arrives, as when the
+    partner installs the last lines after its own have left. The partner must unlock once its stream is
+    done, and the pin must finish."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    page = 0x2460 | 1
+    target = 2
+    bench.stream_delay[target] = 300
+    unlock_seen = []
+    original = bench.on_flit
+
+    def watch(bank, flit):
+        if flit.op == OP_MIG and flit.sub == UNLOCK and bench.ep_bank(flit.dst) == target:
+            unlock_seen.append(bench.xf_busy.get(target))
+        original(bank, flit)
+
+    bench.on_flit = watch
+    bank, ok, cause = await bench.pin(page, target, limit=2000)
+    assert ok and cause == 0, (bank, ok, cause)
+    assert unlock_seen == [XF_STREAM], f"MIG_UNLOCK did not reach the partner during its stream: {unlock_seen}"
+    ops = [op for op, _ in bench.xf_log[target]]
+    assert ops[-2:] == [XF_STREAM, XF_UNLOCK], f"partner line mover commands {ops}"
+    await bench.quiesce()
+    frame = bench.model.frame_of(page)
+    assert frame & (bench.nb - 1) == target, f"page now in frame {frame:#x}"
+    await bench.check_tables([page, bench.finished[0].get("partner_page") or page],
+                             [frame, page])
 
 
 @cocotb.test()
