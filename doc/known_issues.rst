@@ -250,12 +250,6 @@ Failing tests
        limit. Before placement requests reached the swap engine again, seed
        3 and test_two_swaps_same_destination at ZL2_SEED 121 also ended on
        a pin that stayed BUSY for 20,000 cycles. Both run to the end now
-   * - test_mig_random_triggers (test_random_migration, seeds 4 and 5)
-     - strict expected failure: in seed 4, with triggered migrations
-       running under random traffic, a writeback of core 0 (line
-       0x5a3c0003000, taken at cycle 474) is never answered and the request
-       watchdog ends the test. Seed 5 passes. It is a hang, and no data was
-       found wrong before it
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)

@@ -999,8 +999,7 @@ the full build for well over an hour on a shared machine.
        BANK_MIGRATIONS never goes back, at least one swap runs, and every
        line reads back
      -
-     - strict expected failure: in seed 4 a writeback of core 0 is never
-       answered (request watchdog), seed 5 passes
+     - passed (seeds 4 and 5)
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -1174,8 +1173,16 @@ write-backs racing the transfer, pins and triggers aimed at one bank, clk
 and pclk resets during a pin, the homing swaps of a full forward or inverse
 set, including one of a migration candidate, and triggered moves to the
 less loaded bank all finish with the data, states and maps the model
-expects. What still fails is the swap latency, and a writeback left
-unanswered in one seed of random triggered migration.
+expects. What still fails is the swap latency.
+
+A writeback left unanswered in seed 4 of test_mig_random_triggers came
+from a swap whose partner never unlocked. The initiator's MIG_UNLOCK
+reached the partner's engine while the partner's line mover was still
+installing the last lines, and the engine dropped the message, so the
+partner frame stayed locked with the writeback parked in it. The engine now
+keeps the message until its stream is done (partner_stream_outlasts_unlock
+in dv/unit/mig, which failed before the change), and test_mig_random_triggers
+then passed in seeds 4 and 5.
 
 .. list-table:: Swap latency at 4 banks of 64 KiB (test_mig_latency, ZL2_SEED 25)
    :header-rows: 1

@@ -32,7 +32,6 @@ SLOW_SERVICE = ("requests to a page being swapped are answered up to 608 cycles 
                 "cycles, above 8")
 RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (401, 397 and 302 cycles in "
                "seeds 1 to 3)")
-LOST_WRITEBACK = ("with triggered migrations running, a writeback is never answered (seed 4; seed 5 passes)")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound for requests to a page "
            "being swapped")
 
@@ -125,7 +124,6 @@ def test_mig_random():
     run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 2, 3))
 
 
-@pytest.mark.xfail(strict=True, reason=LOST_WRITEBACK)
 def test_mig_random_triggers():
     run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4, 5))
 
