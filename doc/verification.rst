@@ -1182,7 +1182,10 @@ installing the last lines, and the engine dropped the message, so the
 partner frame stayed locked with the writeback parked in it. The engine now
 keeps the message until its stream is done (partner_stream_outlasts_unlock
 in dv/unit/mig, which failed before the change), and test_mig_random_triggers
-then passed in seeds 4 and 5.
+then passed in seeds 4 and 5. On the same RTL test_mig_random still failed on
+the 300-cycle bound alone (401, 397 and 302 cycles), and test_mig_pins,
+test_mig_corners, the five entries of test_top_trigger.py and test_top_small
+passed.
 
 .. list-table:: Swap latency at 4 banks of 64 KiB (test_mig_latency, ZL2_SEED 25)
    :header-rows: 1
