@@ -752,8 +752,8 @@ handoff buffer as free slots allow, and a handoff that finds the frame still
 locked simply parks again there. The frame is often still locked, because the
 initiator unlocks once its own stream is done while the partner may still be
 installing the last lines. The partner's engine keeps the MIG_UNLOCK until its
-own XF_STREAM has finished and only then unlocks. The command finishes when the park buffer is
-empty and the partner's MIG_XFER_END has arrived. XF_ABORT drops the locks and
+own XF_STREAM has finished and only then unlocks. The command finishes when
+the park buffer is empty and the partner's MIG_XFER_END has arrived. XF_ABORT drops the locks and
 the reservations, releases any tracker reservation and replays parked
 requests here.
 
