@@ -14,36 +14,11 @@ Features not built or not working
    * - item
      - reason and effect
    * - swaps at the top level
-     - a pin to another bank, and a triggered migration with CTRL bit 0 set,
-       run their swap to the end (scan, reservations, lock, commit, map
-       broadcast, line stream, unlock, replay of parked and handed-over
-       requests), and placement requests reach the swap engine again. A
-       frame that a swap leaves empty keeps an empty inverse entry, which
-       fixes the fault that held them back (doc/design_review.rst, B5).
-       With placement connected, test_pclk_reset_mid_access (CTRL 0x3) passes
-       when run alone on the four-bank model, and test_trigger_path and
-       test_trigger_thresholds pass. The rest of test_top_small and the
-       migration tests are in Failing tests below
-   * - maintenance commands
-     - the registers, the command ports of zl2_csr and the bridge's WR_ACK
-       after the write response are built and pass their unit benches, but
-       the banks do not act on a command yet and zl2_top does not connect
-       the ports, so no command can finish and poisoned lines cannot be
-       flushed
-   * - maintenance commands at the top level
-     - the banks and the top-level wiring are built and the bank's unit
-       tests pass (dv/unit/bank, test_zl2_bank_maint and
-       test_zl2_bank_maint_small). test_top_small passes with them, but no
-       top-level test of the commands is part of this tree. A command by
-       address on a page that a pin moved into an empty phantom frame is
-       served at the page's old frame at the OS home and ends with FOUND
-       clear, leaving dirty data out of memory, for the reason given in the
-       swaps row above (demand loads of such a page fail the same way)
+     - pins, unpins, page queries and triggered migrations run their swaps
+       to the end at the top level with the data checked, and a frame that a
+       swap leaves empty keeps an empty inverse entry (doc/design_review.rst,
+       B5). The service bound of a swap is not met (Targets)
    * - homing swaps
-     - built in zl2_mig and run in its unit bench (homing_swap, and
-       empty_frames for the homing of an empty entry and of a forward victim
-       into its empty frame), and the top tests that fill a remap set
-       (test_r10_pinned_not_homed, test_r12_inverse_set_full) pass. The
      - built in zl2_mig and run in its unit bench. The top tests that fill
        a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full,
        test_homing_of_hot_page) pass with the empty inverse entry. The
@@ -82,18 +57,6 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not met. On this version test_swap_latency, test_r1_farthest_pair
-       and test_r3_sixteen_parked (dv/top/test_top_mig.py, test_mig_latency,
-       four banks) run their swaps to the end with the data checked, and the
-       longest wait of a request to a page being swapped was 608, 390 and
-       308 cycles. The one-bank swap lock time below is one known cause, and
-       the others have not been analysed
-   * - at least 75 percent local hits with migration
-     - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
-       runs the traffic on the migration build with and without migration.
-       With placement connected it was started once, and stopped after an
-       hour in which its eight-bank model had not finished compiling on the
-       shared machine, so it has not been run to the end
      - not met at 4 banks of 64 KiB. In test_mig_latency
        (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
        (2 hops) took 741 to 871 cycles, requests to the page were answered
@@ -136,28 +99,6 @@ Targets
        (3013 s), most of it the VPI tables of --public-flat-rw compiled at
        -O1, which ``-CFLAGS -O1`` forces on all of the model's code
    * - 400 MHz on ASAP7, before placement
-     - not met. Worst paths by unit (doc/synthesis.rst): the tag stage C
-       at -141.9 ps from the tracker's busy ways through victim choice to
-       the tag write word (``make synth-unit UNIT=zl2_tagdir_pipe``; looking
-       the tracker up at stage B is the next step), the agent at -135.2 ps
-       from s_hint_page through the remap cache into the request table
-       after two changes to the probe select (-477.7 ps before, make synth),
-       and the cluster stop timed with its agent and banks
-       (syn/time_cluster.sh, run by hand), where the bypass ejection into a
-       bank's ingress failed by 125.4 ps before the ring stop's bypass picks
-       were made side by side. The ring stop alone now passes at +469.1 ps
-       (``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``, -173.0 ps before
-       in make synth), and the cluster run has not been repeated. The data
-       macro inputs pass at +896.3 ps with a register stage per macro row
-       (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2 ps and zl2_csr
-       pass. No layout has been run, so wire load and the clock tree are in
-       none of these figures. With the maintenance decision in stage C,
-       ``make synth-unit UNIT=zl2_tagdir_pipe`` gave 39,855 cells and
-       -574.6 ps, the worst path running from the lock_frame input through
-       a frame compare to the tag write word. The same run on the version
-       before the maintenance commands did not finish on the shared machine,
-       so how much of the change since the -141.9 ps run is theirs is not
-       known
      - not met. The whole bank fails by 1,599.1 ps (``make synth``, bank, on
        commit 6d58f23), from a tracker entry through the fill buffer's pick,
        the stage A pick and the engine answer into the line mover's park
@@ -177,8 +118,12 @@ Targets
        ``make synth``, -125.4 ps before the bypass picks were made side by
        side). The data macro inputs pass at +896.3 ps with a register stage
        per macro row (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2
-       ps and zl2_csr pass. No layout has been run, so wire load and the
-       clock tree are in none of these figures
+       ps and zl2_csr pass. With the maintenance decision in stage C, ``make
+       synth-unit UNIT=zl2_tagdir_pipe`` gave 39,855 cells and -574.6 ps, the
+       worst path running from the lock_frame input through a frame compare
+       to the tag write word, and the bank has not been synthesized whole
+       since. No layout has been run, so wire load and the clock tree are in
+       none of these figures
 
 Failing tests
 -------------
@@ -188,56 +133,6 @@ Failing tests
 
    * - test
      - reason
-   * - every entry of dv/top/test_top_mig.py but test_mig_in_place
-       (test_mig_pins, test_mig_corners, test_mig_random, test_mig_resets,
-       test_mig_latency, test_mig_tables and the slow test_mig_latency_b16)
-     - marked as expected failures (strict) for the swap into an empty
-       phantom frame (an AXI read of a line a core holds, a WB_ACK to the
-       owner of dirty data, or a fill refused for ever), which the empty
-       entry now fixes (doc/design_review.rst, B5). On this version, with
-       placement connected, test_mig_pins, test_mig_corners,
-       test_mig_resets, test_mig_tables and test_mig_random pass (XPASS), so
-       their markers are out of date. test_mig_latency still fails, on the
-       300-cycle bound only (Targets above). The slow test_mig_latency_b16
-       was not run
-   * - test_trigger_move (dv/top/test_top_trigger.py)
-     - marked as an expected failure (strict). On this version the page
-       moves to bank 0 as the test expects, but the page model stops at the
-       MAP_QUERY answer, because it runs in exact mode and a triggered move
-       is not announced to it. We take this for a testbench fault
-   * - test_perf_migration (``make perf-migration``)
-     - marked as an expected failure (strict), and not run to the end on
-       this version (Targets above)
-   * - test_trigger_path (dv/top/test_top_trigger.py: a refused request
-       with migration disabled, and a permit asked for by a remote
-       cluster's reads)
-     - marked as an expected failure (strict), because placement requests
-       were held back from the swap engine. They reach it again, and the
-       entry passes on this version (XPASS), so its marker is out of date
-       are held back from the swap engine, so none reaches the arbiter
-   * - test_counter_ecc (dv/top/test_top_counters.py, test_ecc_clean_line)
-     - marked as an expected failure (strict): one double-bit error on a
-       clean line shared by two cores, found by one read, raises
-       BANK_ECC_UNCORRECTABLE by 2 instead of 1. The read itself is answered
-       correctly
-   * - test_counter_migrations (dv/top/test_top_counters.py,
-       test_migration_counts)
-     - marked as an expected failure (strict): after a pin to another bank
-       (which counts correctly in BANK_MIGRATIONS), a load of a line that
-       an L1 holds in M is read from memory (the row swaps at the top level)
-   * - test_maint_remap_parity (dv/top/test_top_maint.py, test_remap_parity)
-     - marked as an expected failure (strict): a clean by address whose
-       forward set fails parity at the OS home bank ends with ERROR cause 3
-       and is logged and counted as specified, but BANK_STATUS bit 1 stays
-       clear although the set is quarantined
-   * - test_maint_moved_page (dv/top/test_top_maint.py, test_moved_page and
-       test_during_swap)
-     - marked as an expected failure (strict): on a page pinned to another
-       bank, a clean by address ends with DONE and FOUND clear and touches
-       nothing, although set and way find the line in the live bank, so
-       dirty data of a moved page stays out of memory. Loads of the page's
-       lines after the pin never complete (the row swaps at the top level),
-       which also ends test_during_swap after its flush
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
      - strict expected failure: requests to a page being swapped are
@@ -247,9 +142,7 @@ Failing tests
    * - test_mig_random (test_random_pins, seeds 1 to 3)
      - strict expected failure: a request to a page being swapped waits up
        to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle
-       limit. Before placement requests reached the swap engine again, seed
-       3 and test_two_swaps_same_destination at ZL2_SEED 121 also ended on
-       a pin that stayed BUSY for 20,000 cycles. Both run to the end now
+       limit. No other check fails
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
@@ -365,7 +258,6 @@ Weaknesses found
      - a swap that takes the page away between the probe passes and the
        last pass ends the command with FOUND clear, although the line still
        exists in the partner frame
-       600 lines of logic. zl2_mig_xfer at least should be split
    * - maintenance and counter cases not tested at the top
      - a command by set and way that meets a parity error in its frame's
        inverse entry (cause 3), because only pages that moved have inverse

@@ -312,10 +312,19 @@ the test covers (see the design review page).
 Results
 -------
 
-The paragraphs below give the run of the previous version. The present
-version's unit benches, the default top entry and the migration entries run
-in ``make test`` as listed in doc/known_issues.rst, and the migration results
-follow under Results of the migration tests.
+``make test`` on this version, before the lost-writeback fix of the swap
+engine's partner side was merged, ran 139 entries on 8 cores shared with
+other jobs (load average 11 to 22) in 3569 s: 117 passed, 15 skipped (the
+long entries), 3 expected failures (test_mig_latency, test_mig_random and
+test_mig_random_triggers) and 4 failures, which were the strict expected
+failures test_counter_ecc, test_counter_migrations, test_maint_remap_parity
+and test_maint_moved_page passing (XPASS). Their faults had been fixed in
+the same integration, so their markers were removed. The fix for
+test_mig_random_triggers was then merged and run on its own branch with
+seeds 4 and 5 (Results of the migration tests). The four-bank top model took
+2,279 s to build in that run.
+
+The paragraphs below give the run of the previous version.
 
 ``make test`` ran every unit bench and the default top entry
 (test_top_small, 4 banks of 64 KiB, RING_DATA_W 512) on the integrated RTL:
