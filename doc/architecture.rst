@@ -594,12 +594,17 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    parallel the four table changes are committed and the new mappings go to
    every agent, and B waits for every commit and every agent ack. The
    commits start only once both frames are locked.
-5. Both engines move the 64 lines of their frame with state, dirty and poison
+5. Both engines move the lines of their frame with state, dirty and poison
    bits, directory and pending-miss records, one line per cycle each way
    under a 16-line window. An incoming line takes the way its outgoing
    partner left or the reserved way, and a line that still has no place is
-   evicted. The counter entries travel with their pages.
-6. Both frames unlock and unused reservations are released. Parked requests
+   evicted. The counter entries travel with their pages. The stream starts
+   as soon as both frames are locked, while the commits and the broadcast
+   of step 4 are still on their way, because nothing in it reads the remap
+   tables. A page's requests wait for the whole lock, so the lock must not
+   also wait for the table round trips.
+6. Once the stream has ended and B has every commit and agent ack, both
+   frames unlock and unused reservations are released. Parked requests
    for the page that arrived replay locally. The others go to the partner
    engine on the MIG lane behind the last line and replay there from a
    16-entry handoff buffer. The permit is released.
@@ -722,10 +727,15 @@ take a reserved entry, so a stream never waits for one under the lock.
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
 own vector has none. XF_LOCK sets the lock, waits for the drain and scans
-again to count the open records. XF_STREAM first reserves a tracker entry for
-each of the partner's records, then extracts the 64 lines in order. An
-extraction that finds a line, a record or a quarantined set becomes one
-MIG_LINE, and a frame with nothing in a set sends nothing for it. A last
+again to count the open records. That scan also notes every index with a
+line, a record or a quarantined set. XF_STREAM first reserves a tracker
+entry for each of the partner's records, then extracts the noted indexes in
+order. Under the lock no line or record can enter the frame, so an index the
+lock scan found empty has nothing to send and is skipped without a pipeline
+slot, which saves up to 64 slots when the frame is sparse or empty (a phantom
+frame, say). An extraction that finds a line, a record or a quarantined set
+becomes one MIG_LINE, and a frame with nothing in a set sends nothing for
+it. A last
 MIG_LINE without data closes the direction. Every MIG_LINE takes one of the
 SWAP_WINDOW credits before its extraction is issued, and an extraction that
 sends nothing gives its credit back at once.

@@ -228,6 +228,7 @@ module zl2_mig_xfer #(
 
   // Per-line state of both sides
   reg [LPP-1:0] present_reg[0:1];
+  reg [LPP-1:0] movable_reg[0:1];
   reg [LPP-1:0] vacated_reg[0:1];
   reg [LPP-1:0] quarantine_reg[0:1];
   reg [LPP-1:0] rsv_valid_reg[0:1];
@@ -243,8 +244,11 @@ module zl2_mig_xfer #(
   wire [INDEX_W-1:0] seq_index = local_reg ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
   wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
       : (local_reg ? present_reg[1] : partner_vector_reg);
-  wire seq_needed = phase_reg != PH_RESERVE
-      || (other_vector[seq_index] && !present_reg[seq_side][seq_index]);
+  // Under the lock nothing new enters the frame, so an index that the lock
+  // scan found empty is not extracted
+  wire seq_needed = phase_reg == PH_RESERVE
+      ? other_vector[seq_index] && !present_reg[seq_side][seq_index]
+      : phase_reg != PH_STREAM || movable_reg[seq_side][seq_index];
 
   // Tracker entries for the partner's pending-miss records
   reg [4:0] trk_issued_reg;
@@ -878,6 +882,13 @@ module zl2_mig_xfer #(
         present_reg[s][rsp_index] <= 1'b1;
       end
 
+      if (!rst_n || (cmd_take && xf_cmd_op == XF_LOCK)) begin
+        movable_reg[s] <= {LPP{1'b0}};
+      end else if (rsp_scan && phase_reg == PH_LOCK_COUNT && rsp_side == s[0]
+                   && (eop_rsp_present || eop_rsp_record_valid || eop_rsp_quarantined)) begin
+        movable_reg[s][rsp_index] <= 1'b1;
+      end
+
       if (!rst_n || swap_end) begin
         vacated_reg[s] <= {LPP{1'b0}};
         quarantine_reg[s] <= {LPP{1'b0}};
@@ -885,6 +896,9 @@ module zl2_mig_xfer #(
       end else begin
         if (rsp_extract && rsp_side == s[0]) begin
           vacated_reg[s][rsp_index] <= 1'b1;
+        end
+        if (seq_skip && phase_reg == PH_STREAM && seq_side == s[0]) begin
+          vacated_reg[s][seq_index] <= 1'b1;
         end
         if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
           rsv_valid_reg[s][rsp_index] <= 1'b1;

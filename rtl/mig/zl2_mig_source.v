@@ -1,8 +1,9 @@
 // Initiator side of a swap: the bank whose frame holds the page that leaves.
 // It takes a pin, a homing victim or a placement request, gets the permit and
 // a partner frame, reserves the table changes, has both frames scanned and
-// locked, commits the changes and broadcasts the two mappings once both are
-// locked, then streams, unlocks and releases the permit. A refusal before the
+// locked, starts the stream once both are locked and commits the changes and
+// broadcasts the two mappings while the lines move, then unlocks and releases
+// the permit. A refusal before the
 // lock releases everything reserved so far and counts as a cancellation.
 module zl2_mig_source #(
     parameter NUM_BANKS = 16,
@@ -792,11 +793,12 @@ module zl2_mig_source #(
             locked_reg <= 1'b0;
             partner_count_reg <= rsp_aux_reg[MIG_COUNT_LSB+:MIG_COUNT_W];
             commit_sent_reg <= 4'b0000;
-            state_reg <= S_COMMIT;
+            state_reg <= S_STREAM;
           end
         end
 
-        // The commits go out only once both frames are locked
+        // The commits go out only once both frames are locked. The lines
+        // already move then, because nothing in the stream reads the tables.
         S_COMMIT: begin
           if (sent) begin
             commit_sent_reg[change] <= 1'b1;
@@ -827,7 +829,7 @@ module zl2_mig_source #(
             reserved_reg <= 4'b0000;
             heat_asked_reg <= 1'b0;
             heat_written_reg <= 1'b0;
-            state_reg <= pin_only ? S_PIN_HEAT : S_STREAM;
+            state_reg <= pin_only ? S_PIN_HEAT : S_HEAT_READ;
           end
         end
 
@@ -839,7 +841,7 @@ module zl2_mig_source #(
 
         S_STREAM_MSG: begin
           if (sent) begin
-            state_reg <= S_HEAT_READ;
+            state_reg <= S_COMMIT;
           end
         end
 

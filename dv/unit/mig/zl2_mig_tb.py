@@ -128,6 +128,7 @@ class Bench:
         self.cycle = 0
         self.ring = defaultdict(deque)  # (bank, port) -> deque of (due, flit value)
         self.agent_q = deque()
+        self.acks_due = defaultdict(list)  # source bank -> cycles its map acks reach it
         self.ring_ready_rate = 1.0
         self.xf_busy = {}
         self.xf_done = {}
@@ -315,6 +316,7 @@ class Bench:
             ack = Flit.build(self.data_w, 1, update.src, update.dst, OP_MAP_ACK, update.core, update.txn,
                              update.addr, update.cpn, 0)
             self.ring[(self.ep_bank(update.src), 0)].append((self.cycle + 2, ack))
+            self.acks_due[self.ep_bank(update.src)].append(self.cycle + 2)
         for bank in range(self.nb):
             for port in range(2):
                 queue = self.ring[(bank, port)]
@@ -359,6 +361,8 @@ class Bench:
                     ok = 0
                 if op == XF_LOCK:
                     self.locked[bank] += 1
+                if op == XF_UNLOCK and bank in self.swaps and self.swaps[bank].get("live"):
+                    self.check_broadcast_before_unlock(bank)
                 if op in (XF_UNLOCK, XF_ABORT):
                     self.locked[bank] = 0
                 self.xf_busy[bank] = op
@@ -369,6 +373,18 @@ class Bench:
         dut.xf_done_ok.value = done_ok
         dut.xf_done_vector.value = vector
         dut.xf_done_count.value = count
+
+    def check_broadcast_before_unlock(self, source):
+        """The stream may overlap the broadcast, but the frames unlock only after every agent acked."""
+        swap = self.swaps[source]
+        pages = (swap["page"] is not None) + (swap.get("partner_page") is not None)
+        sent = len(self.maps[source])
+        assert sent == pages * self.clusters, \
+            f"cycle {self.cycle}: bank {source} unlocks after {sent} of {pages * self.clusters} map updates"
+        assert not any(update.src == self.bank_ep(source) for _, update in self.agent_q) \
+            and all(due < self.cycle for due in self.acks_due[source]), \
+            f"cycle {self.cycle}: bank {source} unlocks before every map update was acked"
+        self.acks_due[source] = []
 
     def pick_frame(self, bank):
         if bank in self.next_frame:
@@ -644,6 +660,7 @@ async def reset_mid_swap(dut):
     # The testbench's ring, line movers and counters lose their state too
     bench.ring.clear()
     bench.agent_q.clear()
+    bench.acks_due.clear()
     bench.xf_busy.clear()
     bench.xf_done.clear()
     bench.fc_pending.clear()
