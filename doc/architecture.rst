@@ -594,7 +594,7 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    parallel the four table changes are committed and the new mappings go to
    every agent, and B waits for every commit and every agent ack. The
    commits start only once both frames are locked.
-5. Both engines move the lines of their frame with state, dirty and poison
+5. Both engines move the 64 lines of their frame with state, dirty and poison
    bits, directory and pending-miss records, one line per cycle each way
    under a 16-line window. An incoming line takes the way its outgoing
    partner left or the reserved way, and a line that still has no place is
@@ -706,7 +706,13 @@ lock frames are compared with the frame of every request at stage C. A
 request to a locked frame moves to the park buffer, or is answered RETRY when
 the buffer has no room, and a fill for a locked frame is answered FILL_NACK.
 The pipeline reports, per lock, whether any tracker or eviction-buffer entry
-still holds a line of the frame (an open pending-miss record does not count).
+still holds a line of the frame (an open pending-miss record does not count),
+and how many open pending-miss records of the frame the tracker holds. Once
+the frame is drained no record can open or close on it, so that count is the
+number of tracker entries the partner must reserve. A second scan of the 64
+sets under the lock would give the same count, but it costs 64 pipeline slots,
+about 100 cycles of lock time at the four-bank build under the traffic of
+test_mig_latency, while the page's requests are parked.
 The mover waits eight cycles after setting a lock before it trusts that
 report, because a request that passed stage C before the lock can still open
 an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
@@ -726,19 +732,14 @@ take a reserved entry, so a stream never waits for one under the lock.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
-own vector has none. XF_LOCK sets the lock, waits for the drain and scans
-again to count the open records. That scan also notes every index with a
-line, a record or a quarantined set. XF_STREAM first reserves a tracker
-entry for each of the partner's records, then extracts the noted indexes in
-order. Under the lock no line or record can enter the frame, so an index the
-lock scan found empty has nothing to send and is skipped without a pipeline
-slot, which saves up to 64 slots when the frame is sparse or empty (a phantom
-frame, say). An extraction that finds a line, a record or a quarantined set
-becomes one MIG_LINE, and a frame with nothing in a set sends nothing for
-it. A last
-MIG_LINE without data closes the direction. Every MIG_LINE takes one of the
-SWAP_WINDOW credits before its extraction is issued, and an extraction that
-sends nothing gives its credit back at once.
+own vector has none. XF_LOCK sets the lock, waits for the drain and takes
+the frame's count of open records from the lock report. XF_STREAM first
+reserves a tracker entry for each of the partner's records, then extracts
+the 64 lines in order. An extraction that finds a line, a record or a
+quarantined set becomes one MIG_LINE, and a frame with nothing in a set
+sends nothing for it. A last MIG_LINE without data closes the direction.
+Every MIG_LINE takes one of the SWAP_WINDOW credits before its extraction is
+issued, and an extraction that sends nothing gives its credit back at once.
 
 The receiver keeps each MIG_LINE in the window slot named by the sequence
 number in its aux field, so the two beats of a line at RING_DATA_W = 256 may

@@ -544,6 +544,7 @@ module zl2_bank #(
   wire [1:0] lock_valid;
   wire [2*CPN_W-1:0] lock_frame;
   wire [1:0] lock_busy;
+  wire [2*LOCK_RECORDS_W-1:0] lock_records;
   wire park_valid;
   wire park_ready;
   wire [CF_W-1:0] park_flit;
@@ -670,6 +671,7 @@ module zl2_bank #(
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
+      .lock_records(lock_records),
       .park_valid(park_valid),
       .park_ready(park_ready),
       .park_flit(park_flit),
@@ -878,6 +880,7 @@ module zl2_bank #(
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
+      .lock_records(lock_records),
       .park_valid(park_valid),
       .park_ready(park_ready),
       .park_flit(park_flit),

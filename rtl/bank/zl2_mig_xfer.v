@@ -76,6 +76,7 @@ module zl2_mig_xfer #(
     lock_valid,
     lock_frame,
     lock_busy,
+    lock_records,
     park_valid,
     park_ready,
     park_flit,
@@ -153,6 +154,7 @@ module zl2_mig_xfer #(
   output [1:0] lock_valid;
   output [2*CPN_W-1:0] lock_frame;
   input [1:0] lock_busy;
+  input [2*LOCK_RECORDS_W-1:0] lock_records;
   input park_valid;
   output park_ready;
   input [CF_W-1:0] park_flit;
@@ -178,7 +180,6 @@ module zl2_mig_xfer #(
   localparam PH_SCAN = 4'd1;
   localparam PH_RESERVE = 4'd2;
   localparam PH_LOCK_SETTLE = 4'd3;
-  localparam PH_LOCK_COUNT = 4'd4;
   localparam PH_TRACKER = 4'd5;
   localparam PH_STREAM = 4'd6;
   localparam PH_RELEASE = 4'd7;
@@ -228,7 +229,6 @@ module zl2_mig_xfer #(
 
   // Per-line state of both sides
   reg [LPP-1:0] present_reg[0:1];
-  reg [LPP-1:0] movable_reg[0:1];
   reg [LPP-1:0] vacated_reg[0:1];
   reg [LPP-1:0] quarantine_reg[0:1];
   reg [LPP-1:0] rsv_valid_reg[0:1];
@@ -244,11 +244,8 @@ module zl2_mig_xfer #(
   wire [INDEX_W-1:0] seq_index = local_reg ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
   wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
       : (local_reg ? present_reg[1] : partner_vector_reg);
-  // Under the lock nothing new enters the frame, so an index that the lock
-  // scan found empty is not extracted
-  wire seq_needed = phase_reg == PH_RESERVE
-      ? other_vector[seq_index] && !present_reg[seq_side][seq_index]
-      : phase_reg != PH_STREAM || movable_reg[seq_side][seq_index];
+  wire seq_needed = phase_reg != PH_RESERVE
+      || (other_vector[seq_index] && !present_reg[seq_side][seq_index]);
 
   // Tracker entries for the partner's pending-miss records
   reg [4:0] trk_issued_reg;
@@ -491,7 +488,7 @@ module zl2_mig_xfer #(
   wire marker_take = head_valid && install_enable_reg && head_marker;
   wire take_retry = eop_load_ok && retry_valid;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
-  wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE || phase_reg == PH_LOCK_COUNT
+  wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
   wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
       < OUTQ_DEPTH[OUTQ_COUNT_W:0];
@@ -882,13 +879,6 @@ module zl2_mig_xfer #(
         present_reg[s][rsp_index] <= 1'b1;
       end
 
-      if (!rst_n || (cmd_take && xf_cmd_op == XF_LOCK)) begin
-        movable_reg[s] <= {LPP{1'b0}};
-      end else if (rsp_scan && phase_reg == PH_LOCK_COUNT && rsp_side == s[0]
-                   && (eop_rsp_present || eop_rsp_record_valid || eop_rsp_quarantined)) begin
-        movable_reg[s][rsp_index] <= 1'b1;
-      end
-
       if (!rst_n || swap_end) begin
         vacated_reg[s] <= {LPP{1'b0}};
         quarantine_reg[s] <= {LPP{1'b0}};
@@ -896,9 +886,6 @@ module zl2_mig_xfer #(
       end else begin
         if (rsp_extract && rsp_side == s[0]) begin
           vacated_reg[s][rsp_index] <= 1'b1;
-        end
-        if (seq_skip && phase_reg == PH_STREAM && seq_side == s[0]) begin
-          vacated_reg[s][seq_index] <= 1'b1;
         end
         if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
           rsv_valid_reg[s][rsp_index] <= 1'b1;
@@ -976,9 +963,6 @@ module zl2_mig_xfer #(
           || (rsp_reserve && !eop_rsp_ok)) begin
         fail_reg <= 1'b1;
       end
-      if (rsp_scan && phase_reg == PH_LOCK_COUNT && eop_rsp_record_valid) begin
-        record_count_reg <= record_count_reg + 5'd1;
-      end
 
       case (phase_reg)
         PH_IDLE: begin
@@ -1012,7 +996,7 @@ module zl2_mig_xfer #(
             endcase
           end
         end
-        PH_SCAN, PH_RESERVE, PH_LOCK_COUNT: begin
+        PH_SCAN, PH_RESERVE: begin
           if (!seq_running && ops_idle) begin
             phase_reg <= PH_DONE;
           end
@@ -1021,8 +1005,9 @@ module zl2_mig_xfer #(
           if (settle_reg != 4'd0) begin
             settle_reg <= settle_reg - 4'd1;
           end else if (lock_busy_reg == 2'b00 && (lock_busy & lock_reg) == 2'b00) begin
-            record_count_reg <= 5'd0;
-            phase_reg <= PH_LOCK_COUNT;
+            record_count_reg <= lock_records[0+:LOCK_RECORDS_W]
+                + (lock_reg[1] ? lock_records[LOCK_RECORDS_W+:LOCK_RECORDS_W] : 5'd0);
+            phase_reg <= PH_DONE;
           end
         end
         PH_TRACKER: begin

@@ -85,6 +85,7 @@ module zl2_tagdir #(
     lock_valid,
     lock_frame,
     lock_busy,
+    lock_records,
     park_valid,
     park_ready,
     park_flit,
@@ -231,6 +232,7 @@ module zl2_tagdir #(
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
   output [1:0] lock_busy;
+  output [2*LOCK_RECORDS_W-1:0] lock_records;
   output park_valid;
   input park_ready;
   output [CF_W-1:0] park_flit;
@@ -556,6 +558,7 @@ module zl2_tagdir #(
 
   // Tracker
   wire [1:0] trk_frame_busy;
+  wire [2*LOCK_RECORDS_W-1:0] trk_frame_records;
   wire [1:0] ev_frame_busy;
   wire trk_free_valid;
   wire [TRK_W-1:0] trk_free_index;
@@ -691,6 +694,7 @@ module zl2_tagdir #(
       .reserved(trk_reserved),
       .lock_frame(lock_frame),
       .lock_busy(trk_frame_busy),
+      .lock_records(trk_frame_records),
       .wake_valid(trk_wake_valid),
       .wake_index(trk_wake_index),
       .wake_err(trk_wake_err)
@@ -1119,18 +1123,22 @@ module zl2_tagdir #(
       .maint_no_occupant(maint_no_occupant)
   );
 
-  // Lines of a locked frame still in flight
+  // Lines of a locked frame still in flight, and its open records
   reg [1:0] lock_busy_reg;
+  reg [2*LOCK_RECORDS_W-1:0] lock_records_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_busy_reg <= 2'b00;
+      lock_records_reg <= {(2 * LOCK_RECORDS_W) {1'b0}};
     end else begin
       lock_busy_reg <= (trk_frame_busy | ev_frame_busy) & lock_valid;
+      lock_records_reg <= trk_frame_records;
     end
   end
 
   assign lock_busy = lock_busy_reg;
+  assign lock_records = lock_records_reg;
 
   assign m_err_valid = pipe_err_valid || ev_err_valid;
   assign m_err_cause = pipe_err_valid ? pipe_err_cause : 4'd2;

@@ -81,6 +81,7 @@ module zl2_tracker #(
     reserved,
     lock_frame,
     lock_busy,
+    lock_records,
     wake_valid,
     wake_index,
     wake_err
@@ -173,6 +174,7 @@ module zl2_tracker #(
   output [TRACKER_ENTRIES-1:0] reserved;
   input [2*CPN_W-1:0] lock_frame;
   output [1:0] lock_busy;
+  output [2*LOCK_RECORDS_W-1:0] lock_records;
   // A maintenance write of this entry's line has finished
   input wake_valid;
   input [TRK_W-1:0] wake_index;
@@ -288,23 +290,32 @@ module zl2_tracker #(
   end
 
   // Entries on a line of a frame being swapped. An open pending-miss record
-  // travels with the frame, so it does not count.
+  // travels with the frame, so it does not count as busy. The records are
+  // counted instead, so that the partner can reserve a tracker entry for
+  // each before the stream.
   reg [1:0] lock_busy_vec;
+  reg [LOCK_RECORDS_W-1:0] lock_records_count[0:1];
 
   always @(*) begin : lock_lookup
     integer f;
     integer i;
     lock_busy_vec = 2'b00;
     for (f = 0; f < 2; f = f + 1) begin
+      lock_records_count[f] = {LOCK_RECORDS_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
-        if (line_vec[i] && state_reg[i] != T_MISS && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
-          lock_busy_vec[f] = 1'b1;
+        if (line_vec[i] && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
+          if (state_reg[i] == T_MISS) begin
+            lock_records_count[f] = lock_records_count[f] + 1'b1;
+          end else begin
+            lock_busy_vec[f] = 1'b1;
+          end
         end
       end
     end
   end
 
   assign lock_busy = lock_busy_vec;
+  assign lock_records = {lock_records_count[1], lock_records_count[0]};
   assign look_match = match_found;
   assign look_index = match_pick;
   assign look_miss_record = match_found && state_reg[match_pick] == T_MISS;

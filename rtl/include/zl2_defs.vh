@@ -65,6 +65,8 @@ localparam PROX_ENTRY_W = PROX_CANDIDATES * BANK_W;
 // Queue and tracker sizes
 localparam MSHR_ENTRIES = 16;
 localparam TRACKER_ENTRIES = 16;
+// Open pending-miss records of one locked frame, 0 to TRACKER_ENTRIES
+localparam LOCK_RECORDS_W = 5;
 localparam EVICT_ENTRIES = 8;
 localparam PARK_ENTRIES = 16;
 localparam FORWARD_ENTRIES = 4;

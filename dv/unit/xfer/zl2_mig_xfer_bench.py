@@ -271,6 +271,15 @@ class BankModel:
         if self.busy_cycles:
             self.busy_cycles -= 1
 
+        # Open records of each locked frame, as the tracker counts them
+        frames = int(self.sig("lock_frame").value)
+        counts = 0
+        for f in range(2):
+            if locked >> f & 1:
+                cpn = frames >> (f * CPN_W) & ((1 << CPN_W) - 1)
+                counts |= len(self.records_of(cpn)) << (f * 5)
+        self.sig("lock_records").value = counts
+
     def after_edge(self, cycle, sampled, avoid_tags):
         if sampled["eop_valid"] and sampled["eop_ready"]:
             rsp = self.take(sampled["op"], avoid_tags)
@@ -309,7 +318,7 @@ class SwapBench:
             for name in ("xf_cmd_valid", "xf_cmd_op", "xf_cmd_frame", "xf_cmd_partner_frame",
                          "xf_cmd_partner_ep", "xf_cmd_page_out", "xf_cmd_page_in",
                          "xf_cmd_vector", "xf_cmd_count", "link_ready", "eop_ready",
-                         "eop_demand_wait", "eop_rsp_valid", "lock_busy", "park_valid",
+                         "eop_demand_wait", "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
                          "park_flit", "rsv_set"):
                 getattr(dut, f"{side}_{name}").value = 0
             for name in ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner",

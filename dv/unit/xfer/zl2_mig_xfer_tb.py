@@ -132,6 +132,11 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
             bank_a.evicted.append(dict(bank_a.sets[s][ways[0]], why="victim"))
         bank_a.sets[s][ways[0]] = bench.new_line(page_a, late_index, frame_tag(frame_a))
         orig_a = bank_a.lines_of(frame_a)
+        # and a miss opened at b after its scan, which the lock count must include
+        record_index = rng.choice([i for i in free if i != late_index])
+        bank_b.records[(frame_set(frame_b, record_index), frame_tag(frame_b))] = dict(
+            kind=1, core=1, txn=5, addr=(page_b << 6) | record_index)
+        rec_b = bank_b.records_of(frame_b)
     before = all_lines(bench)
 
     quarantine_index = None

@@ -42,6 +42,7 @@ module zl2_mig_xfer_tb #(
     a_eop_rsp_line,
     a_eop_rsp_flit,
     a_lock_busy,
+    a_lock_records,
     a_park_valid,
     a_park_flit,
     a_rsv_set,
@@ -106,6 +107,7 @@ module zl2_mig_xfer_tb #(
     b_eop_rsp_line,
     b_eop_rsp_flit,
     b_lock_busy,
+    b_lock_records,
     b_park_valid,
     b_park_flit,
     b_rsv_set,
@@ -176,6 +178,7 @@ module zl2_mig_xfer_tb #(
   input [LINE_BITS-1:0] a_eop_rsp_line;
   input [CF_W-1:0] a_eop_rsp_flit;
   input [2-1:0] a_lock_busy;
+  input [2*LOCK_RECORDS_W-1:0] a_lock_records;
   input a_park_valid;
   input [CF_W-1:0] a_park_flit;
   input [SET_W-1:0] a_rsv_set;
@@ -240,6 +243,7 @@ module zl2_mig_xfer_tb #(
   input [LINE_BITS-1:0] b_eop_rsp_line;
   input [CF_W-1:0] b_eop_rsp_flit;
   input [2-1:0] b_lock_busy;
+  input [2*LOCK_RECORDS_W-1:0] b_lock_records;
   input b_park_valid;
   input [CF_W-1:0] b_park_flit;
   input [SET_W-1:0] b_rsv_set;
@@ -366,6 +370,7 @@ module zl2_mig_xfer_tb #(
       .eop_rsp_line(a_eop_rsp_line),
       .eop_rsp_flit(a_eop_rsp_flit),
       .lock_busy(a_lock_busy),
+      .lock_records(a_lock_records),
       .park_valid(a_park_valid),
       .park_flit(a_park_flit),
       .rsv_set(a_rsv_set),
@@ -444,6 +449,7 @@ module zl2_mig_xfer_tb #(
       .eop_rsp_line(b_eop_rsp_line),
       .eop_rsp_flit(b_eop_rsp_flit),
       .lock_busy(b_lock_busy),
+      .lock_records(b_lock_records),
       .park_valid(b_park_valid),
       .park_flit(b_park_flit),
       .rsv_set(b_rsv_set),
