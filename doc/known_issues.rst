@@ -82,31 +82,35 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not met. On this version test_swap_latency, test_r1_farthest_pair
-       and test_r3_sixteen_parked (dv/top/test_top_mig.py, test_mig_latency,
-       four banks) run their swaps to the end with the data checked, and the
-       longest wait of a request to a page being swapped was 608, 390 and
-       308 cycles. The one-bank swap lock time below is one known cause, and
-       the others have not been analysed
+     - not met at 4 banks of 64 KiB. In test_mig_latency
+       (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
+       (2 hops) took 663 to 741 cycles from PIN_CMD to BUSY low.
+       test_r1_farthest_pair and test_r3_sixteen_parked stay within the
+       bound (longest 292 and 235 cycles), but in test_swap_latency requests
+       to the page were answered up to 437 cycles after their port handshake
+       (12 of 115 over 300), and requests to other pages of the two banks
+       gained up to 31 cycles. The frames stay locked for about 240 cycles
+       there. About 210 of them are the line stream, because the partner's
+       pipeline runs 64 extractions (of an empty frame) and 64 installs
+       while it leaves every other slot to demand, and requests already wait
+       up to 70 cycles in front of the bank before they park. The longest
+       waits are not parked requests (at most 331 cycles) but requests that
+       reach the page after the unlock, before BUSY falls. Requests to the
+       moved page take 50 to 560 cycles for several hundred cycles after
+       the unlock, and why has not been analysed. The other-page gain comes
+       from the engine's share of pipeline slots while several demand
+       requests queue, which the one-slot-in-two rule does not hold to 8
+       cycles, and it already reaches 20 cycles during the presence scan
+       before the lock. The same tests on the full build and on the
+       migration build (test_mig_latency_targets, ``ZL2_SLOW=1 make test``)
+       and at 16 banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
        runs the traffic on the migration build with and without migration.
        With placement connected it was started once, and stopped after an
        hour in which its eight-bank model had not finished compiling on the
-       shared machine, so it has not been run to the end
-     - not met at 4 banks of 64 KiB. In test_mig_latency
-       (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
-       (2 hops) took 741 to 871 cycles, requests to the page were answered
-       up to 608 cycles after their port handshake (20 of 116 over 300),
-       and requests to other pages of the two banks gained up to 29 cycles.
-       The same tests on the full build and on the migration build
-       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16 banks
-       of 64 KiB (test_mig_latency_b16) have not been run
-   * - at least 75 percent local hits with migration
-     - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
-       runs the traffic on the migration build with and without migration.
-       It has not been run to the end, and it is marked as an expected
-       failure (not strict) until it has
+       shared machine, so it has not been run to the end. It is marked as an
+       expected failure (not strict) until it has
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -240,10 +244,10 @@ Failing tests
        which also ends test_during_swap after its flush
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
-     - strict expected failure: requests to a page being swapped are
-       answered up to 608 cycles after their port handshake, above the
-       300-cycle limit, and requests to other pages of the two banks gain
-       up to 29 cycles, above 8 (Targets above)
+     - strict expected failure: in test_swap_latency requests to a page
+       being swapped are answered up to 437 cycles after their port
+       handshake, above the 300-cycle limit, and requests to other pages of
+       the two banks gain up to 31 cycles, above 8 (Targets above)
    * - test_mig_random (test_random_pins, seeds 1 to 3)
      - strict expected failure: a request to a page being swapped waits up
        to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle

@@ -1023,8 +1023,8 @@ the full build for well over an hour on a shared machine.
        banks gain at most 8 cycles over the larger of the two runs without
        a swap
      -
-     - strict expected failure: 20 of 116 requests over 300 cycles (608 the
-       longest), other pages gain up to 29 cycles
+     - strict expected failure: 12 of 115 requests over 300 cycles (437 the
+       longest), other pages gain up to 31 cycles
    * - test_r1_farthest_pair (test_mig_latency)
      - a full page, half dirty, pinned between the farthest pair under
        background traffic and 10 percent backpressure, while every core
@@ -1186,24 +1186,30 @@ unanswered in one seed of random triggered migration.
      - longest answer
      - limit
    * - test_swap_latency
-     - 871 cycles
-     - 116, of which 20 over 300 cycles
-     - 608 cycles
+     - 741 cycles
+     - 115, of which 12 over 300 cycles
+     - 437 cycles
      - 300
    * - test_r1_farthest_pair
-     - 832 cycles
-     - 96, of which 8 over 300 cycles
-     - 390 cycles
+     - 741 cycles
+     - 97, none over 300 cycles
+     - 292 cycles
      - 300
    * - test_r3_sixteen_parked
-     - 741 cycles
+     - 663 cycles
      - 5 waves of 16
-     - 308 cycles (last of a wave)
+     - 235 cycles (last of a wave)
      - 300
 
-In test_swap_latency the 227 requests to other pages of banks 0 and 2 taken
-during the pin gained up to 29 cycles (mean -10.4) over the larger of the
+In test_swap_latency the 187 requests to other pages of banks 0 and 2 taken
+during the pin gained up to 31 cycles (mean -8.0) over the larger of the
 two runs without a swap, which agreed to the cycle, against a limit of 8.
+These figures are from the version whose stream starts as soon as both
+frames are locked and whose record count comes from the tracker. On an
+earlier version without those two changes the same tests gave pins of 871,
+832 and 741 cycles and
+longest answers of 608, 390 and 308 cycles, and other pages gained up to 29
+cycles.
 The pair is 2 hops apart at four banks. The same tests at 16 banks of
 64 KiB, on the full build and on the migration build are slow entries that
 were not run.

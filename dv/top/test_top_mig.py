@@ -27,9 +27,9 @@ CONFIGS = {
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
-SLOW_SERVICE = ("requests to a page being swapped are answered up to 608 cycles after their port "
-                "handshake, above the 300-cycle limit, and other pages of the two banks gain up to 29 "
-                "cycles, above 8")
+SLOW_SERVICE = ("in test_swap_latency requests to a page being swapped are answered up to 437 cycles "
+                "after their port handshake, above the 300-cycle limit, and other pages of the two banks "
+                "gain up to 31 cycles, above 8")
 RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (401, 397 and 302 cycles in "
                "seeds 1 to 3)")
 LOST_WRITEBACK = ("with triggered migrations running, a writeback is never answered (seed 4; seed 5 passes)")
