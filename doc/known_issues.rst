@@ -249,9 +249,9 @@ Failing tests
        handshake, above the 300-cycle limit, and requests to other pages of
        the two banks gain up to 31 cycles, above 8 (Targets above)
    * - test_mig_random (test_random_pins, seeds 1 to 3)
-     - strict expected failure: a request to a page being swapped waits up
-       to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle
-       limit. Before placement requests reached the swap engine again, seed
+     - strict expected failure: in seed 3 one of 45 requests to a page
+       being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
+       and 2 stay within it on this version. Before placement requests reached the swap engine again, seed
        3 and test_two_swaps_same_destination at ZL2_SEED 121 also ended on
        a pin that stayed BUSY for 20,000 cycles. Both run to the end now
    * - test_mig_random_triggers (test_random_migration, seeds 4 and 5)

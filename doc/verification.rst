@@ -988,8 +988,8 @@ the full build for well over an hour on a shared machine.
        moved a page since the clk reset, and every request to the two pages
        of a pin, taken while the pin ran, answered within 300 cycles
      -
-     - strict expected failure: requests to a swapped page answered after up
-       to 401, 397 and 302 cycles in seeds 1 to 3
+     - strict expected failure: in seed 3 a request to a swapped page
+       answered after 483 cycles (1 of 45), seeds 1 and 2 within 300
    * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
        rate cap 32 to start); twelve periods of 200 to 700 cycles, each

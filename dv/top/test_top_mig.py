@@ -30,8 +30,8 @@ slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, s
 SLOW_SERVICE = ("in test_swap_latency requests to a page being swapped are answered up to 437 cycles "
                 "after their port handshake, above the 300-cycle limit, and other pages of the two banks "
                 "gain up to 31 cycles, above 8")
-RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles (401, 397 and 302 cycles in "
-               "seeds 1 to 3)")
+RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles in seed 3 (483 cycles, 1 of 45); "
+               "seeds 1 and 2 stay within the bound")
 LOST_WRITEBACK = ("with triggered migrations running, a writeback is never answered (seed 4; seed 5 passes)")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound for requests to a page "
            "being swapped")
