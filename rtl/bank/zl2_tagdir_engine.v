@@ -438,7 +438,7 @@ module zl2_tagdir_engine #(
     dec_touch = 1'b0;
     dec_quarantine = 1'b0;
     dec_trk = 1'b0;
-    dec_trk_index = trk_look_index;
+    dec_trk_index = trk_resv_index;
     dec_trk_state = T_FREE;
     dec_trk_record = 1'b0;
     dec_victim = 1'b0;
