@@ -68,10 +68,12 @@ Features not built or not working
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M013 was proved before the line
-       mover's engine operations were added to the tag pipeline. Run again
-       on commit 6d58f23 it is not proved, because zl2_tagdir_engine, a
-       black box in the row, reads the mutated lookup index
-       (doc/verification.rst), so M013 counts as a survivor
+       mover's engine operations were added to the tag pipeline. No
+       operation uses the lookup index without a match, so no test can kill
+       it, but its proof with the engine and the eviction buffer flattened
+       (commit 91b8582) had not finished when this was written, with 353 of
+       1,584 partitions proved and none failed. Until it finishes with every
+       partition proved, M013 counts as a survivor (doc/verification.rst)
 
 Targets
 -------

@@ -472,7 +472,8 @@ change are compiled again, and the bench stops at its first failed case.
    * - bank (tags, directory, data, MSHR, remap)
      - M004 to M015
      - 9
-     - M013 before the engine operations, not proved since (below)
+     - none on this tree (M013 before the engine operations, its proof
+       since then not finished, below)
      - M011, M012
    * - agent
      - M016 to M020
@@ -503,7 +504,7 @@ flit checked), M019 (stray snoop answers) and M028 (register block ready in
 its first cycle out of reset).
 
 The other five change nothing that a test can see, so they are proved
-equivalent or waived, except that the proof of M013 no longer holds on the
+equivalent or waived, except that the proof of M013 has not finished on the
 current tree (below). ``scripts/run_mutants.py --eqy`` writes an eqy
 configuration for each proved row into build/mutants/<id>/ and runs it. The
 row's module is read with the row's file and any files it names, every other
@@ -545,47 +546,80 @@ length one, the ID register among them, and the write-after-read hold
 bitwuzla.
 
 M013 sets the tracker's lookup index, taken when no entry matches the line,
-to 15 instead of 0. zl2_tagdir_decide gates the index, core, transaction and
-kind of the lookup with its match bit everywhere but in an install, which
-passes the index on as its tracker index. Without a match the install is
-refused (RES_NACK). The tracker write is then not enabled, the fill buffer
-stores the index only for RES_INSTALLED, and the readout stage carries it to
-its ECC repair register only for a read checked for ECC, which an install
-never asks for. The proof is at zl2_tagdir with the tracker, the pipe, the
-decide stage, the readout stage and the fill buffer flattened, and the
-scheduler, victim choice, egress, tag array, landing and eviction buffer as
-black boxes. Left unmatched are the nets that carry the index (lookup index
-and fields, decided tracker index, tracker write index, fill result tracker,
-the readout's C, D and E tracker fields) and the qualifiers that make it
-harmless (lookup match and miss record, record match, tracker write valid
-and replay, fill result code, the ECC check bit through the readout's C, D
-and E stages and its capture strobe). The readout's fields reach the repair
-register two stages after the decision, so that partition needs induction
-of length three. Before the line mover's engine operations were added to
-the tag pipeline, all 1,037 partitions were proved, in 1,404 s with two eqy
-jobs on the shared machine, using the configuration that
-``scripts/run_mutants.py --eqy M013`` writes.
+to 15 instead of 0. The core, transaction and kind read out beside the index
+then come from entry 15 as well. Every reader in the tag pipeline qualifies
+them with the lookup's match bit:
 
-On commit 6d58f23, which has the engine operations, the same command does
-not prove the row (``not-proved``, 4,075 s with one eqy job on a shared
-machine). Of 1,167 partitions, 1,163 are proved (1,162 by SAT induction and
-the pipe's copy of the busy-way lookup by bitwuzla), and the four bits of
-``trk_look_index`` fail, SAT finding a difference. zl2_tagdir_engine now
-reads the lookup index, and the row keeps it as a black box, so its input
-pins are compared and the mutated index reaches them. The engine uses the
-index only for an extraction with an open miss record, so the mutant may
-still be equivalent. We tried flattening the engine by hand, with a
-configuration written as the script does but with
-``rtl/bank/zl2_tagdir_engine.v`` flattened and ``eng_trk_index`` and
-``eng_trk`` left unmatched as well (the row in dv/mutants.tsv is unchanged).
-It did not prove the row either. Of its 1,425 partitions, 1,038 were proved
-and seven failed (the engine's record, the pipe's read data, the readout's
-F-stage tracker field and retire strobe, and the address and core of
-tracker entries 0 and 15) when we stopped it after 20 minutes, since it
-could no longer succeed. Entries 0 and
-15 are the two index values of the mutant, so at least part of that may be
-a real difference, and the failures were not looked into further. M013
-therefore counts as a surviving mutant.
+* zl2_tagdir_decide gates them with the match everywhere but in an install,
+  which passes the index on as its tracker index. Without a match the
+  install is refused (RES_NACK). The tracker write is then not enabled, the
+  fill buffer stores the index only for RES_INSTALLED, and the readout stage
+  carries it to its ECC repair register only for a read checked for ECC,
+  which an install never asks for. A maintenance command reads the index
+  only to wait on the matching entry.
+* zl2_tagdir_engine reads them only for an extraction that finds an open
+  miss record, which needs the match. Its tracker index used to default to
+  the lookup index in every other operation, but the pipe reads that index
+  only with the engine's own tracker write, which those operations either
+  do not ask for or give an index of their own. The default is now the
+  reserved entry's index, so the engine's tracker index no longer follows an
+  unmatched lookup. No value that the pipe reads changes, and the tag block
+  bench passes on both of its builds.
+
+No operation uses an unmatched index, so no test can kill M013, and the row
+is cleared by a proof. The proof is at zl2_tagdir with the tracker, the pipe,
+the decide stage, the engine, the readout stage, the fill buffer and the
+eviction buffer flattened, and the scheduler, victim choice, egress, tag
+array and landing as black boxes. The eviction buffer has to be flattened
+because the decided tracker index also goes to it, as the entry to wake
+after a maintenance clean. A refused install drives that pin with the
+unmatched index, which the buffer ignores because nothing is allocated, but
+the inputs of a black box are always compared.
+Left unmatched are the nets that carry the index (lookup index and fields,
+both decided tracker indices, tracker write index, fill result tracker, the
+eviction buffer's wake index, the readout's tracker field at C, D, E and F)
+and the qualifiers that make it harmless (lookup match and miss record, the
+engine's open-record bit, record match, tracker write valid and replay, fill
+result code, eviction allocation and the victim bits behind it, the valid
+bits with which the engine and the decide stage share stage C, the engine's
+go, the ECC check bit at C, D, E and F and its capture strobe).
+The readout's fields reach the repair register three stages after the
+decision, so that partition needs induction of length four, the longest the
+script tries.
+
+On commit 91b8582 the row's proof (``scripts/run_mutants.py --eqy M013``,
+one eqy job) writes 1,584 partitions. It had not finished when this was
+written. After 13 minutes on a heavily loaded shared machine, 353 partitions
+were proved and none had failed. Until it finishes with every partition
+proved, M013 counts as a survivor. The partitions that failed in the earlier
+runs (below) were also run one by one on the partitions it wrote, with the
+script's SAT settings, and each was proved: the readout's repair tracker
+field (induction of length four), the engine's record, the readout's retire
+strobe, the fill buffer's tracker field, the address of tracker entry 0, the
+core of entry 15, and two of the eviction buffer's wake index registers.
+
+Before the line mover's engine operations were added to the tag pipeline,
+the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
+commit 6d58f23 it still kept the engine as a black box, whose inputs are
+always compared, so the mutated index reached them and the four bits of
+``trk_look_index`` failed (``not-proved``, 4,075 s with one eqy job). A
+configuration written by hand with the engine flattened failed as well, in
+seven partitions, for two faults of the configuration rather than the
+design. The engine's open-record bit (``record_open``) was matched, so a
+partition could raise it with no entry matching and pass the mutated fields
+on, which is the difference SAT showed in the engine's record. The readout's
+F-stage tracker field and check bit, added when the bank's read data moved
+to stage F, were matched too, although the field takes the decided index in
+every cycle. The row now leaves those three nets unmatched. A first run
+with them unmatched but the eviction buffer still a black box failed in the
+partition of its wake index pin (``ev_alloc_wake_index``, SAT finding a
+difference), and we stopped it with 1,027 of 1,508 partitions proved, so
+the row now flattens the eviction buffer as well. In the next run the wake
+index registers of the eviction buffer failed by induction (tried one by one
+on the partitions it wrote), because the decide stage's valid input and the
+engine's go were matched and so let SAT have both decide in one cycle, which
+the pipe never does. We stopped that run too, and those two nets are now
+unmatched.
 
 Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
