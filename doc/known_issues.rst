@@ -107,17 +107,14 @@ Targets
        ``make test-long`` as well and were last run by ``make test`` before
        that move
    * - CI within ten minutes
-     - not met. The last complete run on the 8-core CI machine, before this
-       version's CI changes, took 2185 s. Pinned to two cores on a machine
-       loaded by other jobs (load average 18 to 33), ``make test`` took
-       6714 s, lint and elab ended after 7541 s, and the mutants were still
-       running when this was written (doc/verification.rst, CI time). Its builds and simulations
-       need about two hours of CPU time, so on an idle two-core machine
-       ``make test`` would take about an hour and the whole run should stay
-       within the 120-minute limit, but not well within it. That was not
-       measured. Half of the CPU time is the four-bank top model's build
-       (3013 s), most of it the VPI tables of --public-flat-rw compiled at
-       -O1, which ``-CFLAGS -O1`` forces on all of the model's code
+     - not met. ``bash .ci/run`` with an empty HOME took 1464 s on the
+       8-core machine shared with other jobs (load average 12 to 17), of
+       which ``make test`` took 1164 s, on the tree before the swap
+       lock-time change. Its builds took 1380 s of CPU time and its
+       simulations 1541 s, so an idle two-core machine should run
+       ``make test`` in about 25 minutes, but no pinned run of this version
+       was finished. The last pinned run, before the top-level entries
+       shared one model, took 6714 s under a load average of 18 to 33
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 1,599.1 ps (``make synth``, bank, on
        commit 6d58f23), from a tracker entry through the fill buffer's pick,

@@ -324,6 +324,19 @@ test_mig_random_triggers was then merged and run on its own branch with
 seeds 4 and 5 (Results of the migration tests). The four-bank top model took
 2,279 s to build in that run.
 
+``bash .ci/run`` (empty HOME) then ran on that tree with the markers
+removed and the fix merged: ``make test`` 122 passed, 15 skipped and 2
+expected failures in 1164 s, lint passed, the 30 mutant rows were killed,
+proved or waived, and the whole run took 1464 s on 8 cores shared with other
+jobs. Its elab step failed only because the run was started without
+FLOW_HOME, and ``make elab`` was run again on its own. After the swap
+lock-time change and the M013 clean-up were merged, the affected entries
+(dv/unit/xfer, mig, bank and tagdir, and every entry of dv/top/test_top.py,
+test_top_mig.py, test_top_trigger.py, test_top_maint.py and
+test_top_counters.py) ran again: 37 passed, 11 skipped and 2 expected
+failures (test_mig_latency, test_mig_random) in 2392 s, and lint passed. The
+other unit benches and the mutants were not run again on that tree.
+
 The paragraphs below give the run of the previous version.
 
 ``make test`` ran every unit bench and the default top entry

@@ -82,8 +82,8 @@ doc/known_issues.rst.
 | local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
-| `.ci/run` wall time, 8-core CI machine | 10 minutes (CI limit 120) | not met: 2185 s (`make test` 1880 s, mutants about 290 s) before the changes of this version, not run since | `bash .ci/run` |
-| `make test` wall time, pinned to 2 cores | 10 minutes for all of CI (limit 120) | not met: 6714 s under a load average of 18 to 33 from other jobs; 6099 s of CPU time in the builds and runs that build/sim/timing.tsv lists; lint and elab passed after 7541 s, and the mutants had cleared 17 of 21 rows 580 s later, when this was written | `taskset -c 0,1 bash .ci/run` (empty HOME, fresh clone) |
+| `.ci/run` wall time, 8 cores | 10 minutes (CI limit 120) | not met: 1464 s on a machine shared with other jobs (load average 12 to 17): `make test` 1164 s (122 passed, 15 skipped, 2 expected failures), lint beside it, mutants 30 of 30 killed, proved or waived; elab failed in that run because it was started without FLOW_HOME and was run again with `make elab`. That run was of the tree before the swap lock-time change | `bash .ci/run` (empty HOME) |
+| `make test` wall time, pinned to 2 cores | 10 minutes for all of CI (limit 120) | not met: 6714 s under a load average of 18 to 33 from other jobs, before the top-level entries shared one model; the 8-core run above took 1380 s of CPU time in builds and 1541 s in runs, so about 25 minutes of `make test` on an idle 2-core machine is expected, but a pinned run of this version was not finished | `taskset -c 0,1 bash .ci/run` (empty HOME, fresh clone) |
 
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
