@@ -72,12 +72,15 @@ def tool_version():
 class Verilator(cocotb_tools.runner.Verilator):
     """The cocotb runner, with make variables for the compile of the generated code."""
 
-    def __init__(self, make_variables=()):
+    def __init__(self, make_variables=(), public_flat_rw=True):
         super().__init__()
         self.make_variables = list(make_variables)
+        self.public_flat_rw = public_flat_rw
 
     def _build_command(self):
         commands = super()._build_command()
+        if not self.public_flat_rw:
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
         commands[-1] = commands[-1] + self.make_variables
         return commands
 
@@ -95,31 +98,35 @@ def log_time(name, step, wall, cpu):
         out.write(f"{name}\t{step}\t{wall:.1f}\t{cpu:.1f}\t{os.getpid()}\t{time.time():.0f}\n")
 
 
-def build_key(toplevel, sources, parameters, build_args, make_variables=()):
+def build_key(toplevel, sources, parameters, build_args, make_variables=(), public_flat_rw=True):
     """Digest of everything a compiled model depends on."""
     digest = hashlib.sha256()
-    digest.update(json.dumps([toplevel, sorted((k, str(v)) for k, v in parameters.items()),
-                              list(build_args), list(make_variables), tool_version(),
-                              cocotb_tools.runner.__file__]).encode())
+    fields = [toplevel, sorted((k, str(v)) for k, v in parameters.items()), list(build_args),
+              list(make_variables), tool_version(), cocotb_tools.runner.__file__]
+    if not public_flat_rw:
+        fields.append("public_flat_rw=0")
+    digest.update(json.dumps(fields).encode())
     for path in [Path(s) for s in sources] + sorted(INCLUDE.iterdir()):
         digest.update(str(path.name).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
-def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_FAST):
+def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_FAST,
+          public_flat_rw=True):
     """Compile a model into build_root()/name unless the same sources and parameters are built there.
 
     opt_fast sets the optimization of the code that runs every cycle. Arguments with -CFLAGS
     keep their own, so that the build matches one of the same model made with the cocotb
-    runner alone.
+    runner alone. With public_flat_rw false the runner's --public-flat-rw is left out, and
+    a control file among the sources names the signals that the bench reads.
     """
     parameters = parameters or {}
     make_variables = [f"OPT_FAST={opt_fast}"] if opt_fast and "-CFLAGS" not in build_args else []
     build_args = SIM_ARGS + list(build_args)
     build_dir = build_root() / name
     build_dir.mkdir(parents=True, exist_ok=True)
-    key = build_key(toplevel, sources, parameters, build_args, make_variables)
+    key = build_key(toplevel, sources, parameters, build_args, make_variables, public_flat_rw)
     stamp = build_dir / "zl2_build.key"
 
     # Parallel pytest workers may ask for one model at the same time
@@ -139,7 +146,7 @@ def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_
 
         start = time.monotonic()
         cpu = child_cpu_seconds()
-        Verilator(make_variables).build(
+        Verilator(make_variables, public_flat_rw).build(
             sources=[str(s) for s in sources],
             includes=[str(INCLUDE)],
             hdl_toplevel=toplevel,

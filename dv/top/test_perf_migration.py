@@ -21,8 +21,17 @@ NOT_RUN = ("not run to the end on this version; triggered migrations run at four
            "was left unanswered in one random seed there")
 
 
+# The bench reads only the top's ports and the permit answers, so only zl2_top is
+# made public. With every signal public (the runner's --public-flat-rw) the eight
+# banks generate 173 MB of C++ instead of 132 MB. Functions are cut at 1,000
+# statements, because gcc spends longest on the 20,000-line ones of the default.
+SOURCES = zl2_sim.file_list("zl2.f") + [TOP / "zl2_top_public.vlt"]
+BUILD_ARGS = ["--output-split-cfuncs", "1000"]
+
+
 def build():
-    build_dir = zl2_sim.build("perf_migration", "zl2_top", zl2_sim.file_list("zl2.f"), PARAMETERS)
+    build_dir = zl2_sim.build("perf_migration", "zl2_top", SOURCES, PARAMETERS, BUILD_ARGS,
+                              public_flat_rw=False)
     return get_runner("verilator"), build_dir
 
 
@@ -32,6 +41,7 @@ def run_share(runner, build_dir, migrate):
     results = runner.test(
         test_module="zl2_trigger_tests",
         hdl_toplevel="zl2_top",
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=str(TOP),
         testcase=["test_local_share"],
@@ -48,8 +58,21 @@ def run_share(runner, build_dir, migrate):
         results_xml=str(out / "results.xml"),
     )
     total, failed = get_results(results)
+    figures = out / f"local_share_{migrate}.json"
+    assert figures.exists(), f"local share run with ZL2_MIGRATE={migrate} ended without figures"
+    figures = json.loads(figures.read_text())
+    report(migrate, figures)
     assert total == 1 and failed == 0, f"local share run with ZL2_MIGRATE={migrate} failed"
-    return json.loads((out / f"local_share_{migrate}.json").read_text())
+    return figures
+
+
+def report(migrate, figures):
+    name = "migration enabled" if migrate else "migration disabled"
+    print(f"{name}: {figures['local_hits']} local and {figures['remote_hits']} remote L2 hits in "
+          f"{figures['cycles']} cycles, local share {100 * figures['local_share']:.1f} percent "
+          f"({100 * figures['second_half_share']:.1f} in the second half), {figures['migrations']} swaps, "
+          f"{figures['cancels']} cancellations, {figures['refusals']} refused permits, "
+          f"{figures['cycles_per_second']:.0f} cycles per second")
 
 
 @pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, make perf-migration")
@@ -58,9 +81,6 @@ def test_perf_migration():
     runner, build_dir = build()
     disabled = run_share(runner, build_dir, 0)
     enabled = run_share(runner, build_dir, 1)
-    for name, figures in (("migration disabled", disabled), ("migration enabled", enabled)):
-        print(f"{name}: {figures['local_hits']} local and {figures['remote_hits']} remote L2 hits in "
-              f"{figures['cycles']} cycles, local share {100 * figures['local_share']:.1f} percent, "
-              f"{figures['migrations']} swaps, {figures['cancels']} cancellations")
+    print(f"local share without migration {100 * disabled['local_share']:.1f} percent")
     assert enabled["local_share"] >= TARGET, \
         f"local share {100 * enabled['local_share']:.1f} percent with migration, target 75 percent"

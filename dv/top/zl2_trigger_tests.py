@@ -3,8 +3,10 @@
 import json
 import os
 import random
+import time
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from bench import Bench
 from model import registers as regs
@@ -485,6 +487,28 @@ def perf_traffic(bench, rng, rate=0.3, stores=0.3, evictions=0.3, max_outstandin
     return sorted(used)
 
 
+async def count_refusals(dut, tally):
+    """Swap permits answered without a grant, from the top's arbiter answer wires."""
+    edge = RisingEdge(dut.clk)
+    while True:
+        await edge
+        answered = int(dut.arb_rsp_valid.value)
+        if answered:
+            tally["refusals"] += bin(answered & ~int(dut.arb_rsp_ok.value)).count("1")
+
+
+async def share_counters(bench):
+    return {"local_hits": sum(await bank_counters(bench, regs.BANK_LOCAL_HITS)),
+            "remote_hits": sum(await bank_counters(bench, regs.BANK_REMOTE_HITS)),
+            "migrations": sum(await bank_counters(bench, regs.BANK_MIGRATIONS)) // 2,
+            "cancels": sum(await bank_counters(bench, regs.BANK_CANCELS))}
+
+
+def local_share(counters):
+    hits = counters["local_hits"] + counters["remote_hits"]
+    return counters["local_hits"] / hits if hits else 0.0
+
+
 @cocotb.test()
 async def test_local_share(dut):
     """Local share of L2 hits after the perf traffic, with migration as ZL2_MIGRATE says."""
@@ -492,25 +516,40 @@ async def test_local_share(dut):
     bench = await new_bench(dut, cycle_limit=PERF_CYCLES + 200000, request_age=50000, **QUIET)
     ctrl = CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB | (CTRL_MIGRATE if migrate else 0)
     await bench.reg_write(regs.CTRL, ctrl)
+    if "ZL2_THRESH" in os.environ:
+        await bench.reg_write(regs.THRESH, int(os.environ["ZL2_THRESH"], 0))
+    if "ZL2_RATE_CAP" in os.environ:
+        await bench.reg_write(regs.RATE_CAP, int(os.environ["ZL2_RATE_CAP"], 0))
+    thresh = await bench.reg_read(regs.THRESH)
+    rate_cap = await bench.reg_read(regs.RATE_CAP)
+    tally = {"refusals": 0}
+    cocotb.start_soon(count_refusals(dut, tally))
     rng = random.Random(SEED)
     start = bench.cycle
+    wall = time.monotonic()
     perf_traffic(bench, rng)
+
+    # Counters at the half-way point too, for the share of the second half
+    half = None
     while bench.cycle - start < PERF_CYCLES:
         await bench.clk_cycles(1000)
-    local = await bank_counters(bench, regs.BANK_LOCAL_HITS)
-    remote = await bank_counters(bench, regs.BANK_REMOTE_HITS)
-    migrations = await bank_counters(bench, regs.BANK_MIGRATIONS)
-    cancels = await bank_counters(bench, regs.BANK_CANCELS)
+        if half is None and bench.cycle - start >= PERF_CYCLES // 2:
+            half = await share_counters(bench)
+    counters = await share_counters(bench)
+    cycles = bench.cycle - start
+    seconds = time.monotonic() - wall
     bench.stop_traffic()
-    hits = sum(local) + sum(remote)
-    share = sum(local) / hits if hits else 0.0
-    figures = {"migration": migrate, "cycles": bench.cycle - start, "local_hits": sum(local),
-               "remote_hits": sum(remote), "local_share": share, "migrations": sum(migrations) // 2,
-               "cancels": sum(cancels)}
-    dut._log.info(f"local share {100 * share:.1f} percent, {figures}")
+
+    second_half = {key: counters[key] - half[key] for key in counters}
+    figures = dict(counters, migration=migrate, cycles=cycles, local_share=local_share(counters),
+                   second_half_share=local_share(second_half), refusals=tally["refusals"],
+                   cycles_per_second=cycles / seconds, t1=thresh & 0x3F, t2=(thresh >> 8) & 0xFF,
+                   rate_cap=rate_cap)
+    dut._log.info(f"local share {100 * figures['local_share']:.1f} percent, {figures}")
     out = os.environ.get("ZL2_OUT", ".")
     with open(os.path.join(out, f"local_share_{int(migrate)}.json"), "w") as handle:
         handle.write(json.dumps(figures, indent=1, sort_keys=True))
-    if hits == 0:
+    if counters["local_hits"] + counters["remote_hits"] == 0:
         bench.fail("no L2 hits in the perf traffic")
+    await bench.drain(limit=50000)
     bench.finish(f"local_share_{int(migrate)}")
