@@ -86,10 +86,18 @@ Targets
        migration build (test_mig_latency_targets, ``ZL2_SLOW=1 make test``)
        and at 16 banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
-     - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
-       runs the traffic on the migration build with and without migration.
-       It has not been run to the end, and it is marked as an expected
-       failure (not strict) until it has
+     - met on the migration build, seed 41. ``make perf-migration``
+       (dv/top/test_perf_migration.py) counted 81.0 percent of L2 hits
+       local with migration and 30.8 percent without, over 101,098 cycles
+       (85.1 and 30.9 percent in the second half). With migration there
+       were 32 swaps and 11,455 cancellations, 2,747 of them refused
+       permits, at T1 8, T2 32 and a rate cap of 256. The counters count a
+       hit where it is served, and the traffic sends no TLB-fill hints, so
+       requests to a moved page still go to its OS home first (weakness
+       below). With ``ZL2_PERF_HINTS=0.002`` (a hint for one of its own
+       pages every 500 cycles per core) the same traffic gave 81.8 percent
+       with migration and 30.7 percent without. Other seeds have not been
+       run
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -160,8 +168,6 @@ Failing tests
      - strict expected failure: in seed 3 one of 45 requests to a page
        being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
        and 2 stay within it on this version. No other check fails
-   * - test_perf_migration (``make perf-migration``)
-     - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)
        because the 4-bank entry misses the same bound
@@ -208,6 +214,15 @@ Weaknesses found
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a
        migration. Only the rate cap and the arbiter hold such requests back
+   * - map broadcasts reach cached entries only
+     - a remap cache never stores an identity mapping, so a swap's map
+       broadcast updates only the cores that already hold an entry for the
+       page. A core that used the page at identity keeps sending to the OS
+       home, which forwards the request, until a TLB-fill hint for the page
+       brings the new frame, and BANK_LOCAL_HITS counts the forwarded hit as
+       local. In ``make perf-migration`` without hints the banks served
+       53,773 hits with migration against 102,737 without it in the same
+       cycles. With a hint per core every 500 cycles they served 114,890
    * - triggers dropped while zl2_place is busy
      - a trigger that arrives while a proximity lookup runs or a request
        waits for the swap engine is dropped and not counted. The page

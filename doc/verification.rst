@@ -1374,9 +1374,20 @@ core keeps four private pages at random home banks and shares eight pages
 with all others, and 80 percent of its accesses go to its private pages.
 After 100,000 cycles it reads BANK_LOCAL_HITS and BANK_REMOTE_HITS of every
 bank and prints the local share of both runs. The local share with
-migration must be at least 75 percent. It has not been run to the end yet,
-so no figure is given, and it stays marked as an expected failure (not
-strict) until it has.
+migration must be at least 75 percent. Each run also prints the share of the
+second half, the swaps, the cancellations, the permits that the migration
+arbiter refused (counted on its answer wires, which the bench reads in
+zl2_top) and the simulated cycles per second. ZL2_PERF_HINTS sets a rate of
+TLB-fill hints for each core's own pages, which is 0 by default.
+
+The model is built with only zl2_top public (dv/top/zl2_top_public.vlt)
+instead of the runner's --public-flat-rw, and with functions cut at 1,000
+statements. That build took 1306 s (682 s of CPU time, 299 s of it
+Verilator) under a load average of about 35 from other jobs. With seed 41 the
+local share was 81.0 percent with migration and 30.8 percent without
+(doc/known_issues.rst, Targets), and with ``ZL2_PERF_HINTS=0.002`` 81.8 and
+30.7 percent. The bench ran at 250 to 290 cycles per second, so each run of
+100,000 cycles takes about six minutes.
 
 Maintenance tests
 -----------------

@@ -17,9 +17,6 @@ TARGET = 0.75
 PARAMETERS = {"NUM_BANKS": 8, "BANK_BYTES": 262144, "RING_DATA_W": 512}
 SEED = 41
 
-NOT_RUN = ("not run to the end on this version; triggered migrations run at four banks, but a writeback "
-           "was left unanswered in one random seed there")
-
 
 # The bench reads only the top's ports and the permit answers, so only zl2_top is
 # made public. With every signal public (the runner's --public-flat-rw) the eight
@@ -76,7 +73,6 @@ def report(migrate, figures):
 
 
 @pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, make perf-migration")
-@pytest.mark.xfail(strict=False, reason=NOT_RUN)
 def test_perf_migration():
     runner, build_dir = build()
     disabled = run_share(runner, build_dir, 0)

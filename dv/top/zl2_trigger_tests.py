@@ -442,8 +442,12 @@ SHARED_PAGES = 8
 PRIVATE_SHARE = 0.8
 
 
-def perf_traffic(bench, rng, rate=0.3, stores=0.3, evictions=0.3, max_outstanding=8):
-    """Private pages per core at random home banks plus a set shared by every core."""
+def perf_traffic(bench, rng, rate=0.3, stores=0.3, evictions=0.3, max_outstanding=8, hint_rate=0.0):
+    """Private pages per core at random home banks plus a set shared by every core.
+
+    With hint_rate above zero each core also sends TLB-fill hints for its own pages, at that
+    rate per cycle, from a random stream of its own so that the accesses stay the same.
+    """
     geometry = bench.geometry
     lines = range(0, 64, 4)
     private = []
@@ -462,10 +466,16 @@ def perf_traffic(bench, rng, rate=0.3, stores=0.3, evictions=0.3, max_outstandin
         if page not in used:
             used.add(page)
             shared.append(page)
+    shared_pages = shared
     shared = [page << 12 | line << 6 for page in shared for line in lines]
+    hint_pages = [sorted({address >> 12 for address in own}) + shared_pages for own in private]
+    hint_rng = random.Random(bench.seed + 1)
 
     def step():
         for index, core in enumerate(bench.cores):
+            cluster = bench.clusters[index // 2]
+            if hint_rate and cluster.hint is None and hint_rng.random() < hint_rate:
+                cluster.hint = (index % 2, hint_rng.choice(hint_pages[index]))
             if rng.random() >= rate or core.outstanding() >= max_outstanding:
                 continue
             choice = rng.random()
@@ -527,7 +537,7 @@ async def test_local_share(dut):
     rng = random.Random(SEED)
     start = bench.cycle
     wall = time.monotonic()
-    perf_traffic(bench, rng)
+    perf_traffic(bench, rng, hint_rate=float(os.environ.get("ZL2_PERF_HINTS", "0")))
 
     # Counters at the half-way point too, for the share of the second half
     half = None
@@ -544,7 +554,7 @@ async def test_local_share(dut):
     figures = dict(counters, migration=migrate, cycles=cycles, local_share=local_share(counters),
                    second_half_share=local_share(second_half), refusals=tally["refusals"],
                    cycles_per_second=cycles / seconds, t1=thresh & 0x3F, t2=(thresh >> 8) & 0xFF,
-                   rate_cap=rate_cap)
+                   rate_cap=rate_cap, hint_rate=float(os.environ.get("ZL2_PERF_HINTS", "0")))
     dut._log.info(f"local share {100 * figures['local_share']:.1f} percent, {figures}")
     out = os.environ.get("ZL2_OUT", ".")
     with open(os.path.join(out, f"local_share_{int(migrate)}.json"), "w") as handle:
