@@ -96,8 +96,9 @@ Targets
        requests to a moved page still go to its OS home first (weakness
        below). With ``ZL2_PERF_HINTS=0.002`` (a hint for one of its own
        pages every 500 cycles per core) the same traffic gave 81.8 percent
-       with migration and 30.7 percent without. Other seeds have not been
-       run
+       with migration and 30.7 percent without. With the test's SEED set to
+       42 by hand it gave 81.4 percent with migration (25 swaps) and 34.4
+       percent without. No other seed has been run
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank

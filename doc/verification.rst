@@ -1377,8 +1377,11 @@ bank and prints the local share of both runs. The local share with
 migration must be at least 75 percent. Each run also prints the share of the
 second half, the swaps, the cancellations, the permits that the migration
 arbiter refused (counted on its answer wires, which the bench reads in
-zl2_top) and the simulated cycles per second. ZL2_PERF_HINTS sets a rate of
-TLB-fill hints for each core's own pages, which is 0 by default.
+zl2_top) and the simulated cycles per second. Then it stops the traffic and
+drains the L1 models, so every answer is still checked against the model.
+ZL2_PERF_HINTS sets a rate of TLB-fill hints for each core's own pages, which
+is 0 by default, and ZL2_PERF_CYCLES the length. A run cut to 2,000 cycles
+gave 41.0 percent with migration and failed.
 
 The model is built with only zl2_top public (dv/top/zl2_top_public.vlt)
 instead of the runner's --public-flat-rw, and with functions cut at 1,000
@@ -1386,8 +1389,9 @@ statements. That build took 1306 s (682 s of CPU time, 299 s of it
 Verilator) under a load average of about 35 from other jobs. With seed 41 the
 local share was 81.0 percent with migration and 30.8 percent without
 (doc/known_issues.rst, Targets), and with ``ZL2_PERF_HINTS=0.002`` 81.8 and
-30.7 percent. The bench ran at 250 to 290 cycles per second, so each run of
-100,000 cycles takes about six minutes.
+30.7 percent. Seed 42 gave 81.4 and 34.4 percent. The bench ran at 105 to 290
+cycles per second, depending on the load from other jobs, so each run of
+100,000 cycles takes 6 to 16 minutes.
 
 Maintenance tests
 -----------------
