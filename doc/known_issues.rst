@@ -171,8 +171,6 @@ Failing tests
        that held the line, and the line is poisoned or dropped as
        specified, but neither IRQ_STATUS bit 0 nor ERR_INFO is set, in the
        source bank and in the partner bank alike
-   * - test_perf_migration (``make perf-migration``)
-     - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)
        because the 4-bank entry misses the same bound
