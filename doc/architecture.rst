@@ -544,9 +544,7 @@ logic (zl2_place), the swap engine (zl2_mig) and the line mover
 (zl2_mig_xfer) sit in every bank, and the migration arbiter (zl2_mig_arb)
 and the proximity table (zl2_prox) once in the top. The tag pipeline reports
 its accesses to the counters, whose triggers reach the swap engine through
-placement. The pipeline does not yet serve the line mover's operations, so
-at the top level a pin that only sets or clears the pin bit completes, and a
-swap that must move lines waits at its first scan (doc/known_issues.rst).
+placement.
 
 Each bank keeps a counter table with one set per page set (32 in the full
 build) and 16 ways. An entry holds the valid bit, the frame tag, a 6-bit
