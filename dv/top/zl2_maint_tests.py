@@ -255,6 +255,17 @@ async def test_poisoned(dut):
     bench.finish("maint_poisoned")
 
 
+async def expect_logged_error(bench, bank, cause, what):
+    """A parity error logged by the bank, which then shows a quarantined set (BANK_STATUS bit 1)."""
+    info = await bench.reg_read(regs.ERR_INFO)
+    if info & 0x801F000F != (1 << 31) | (bank << 16) | cause:
+        bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {bank} cause {cause}")
+    await clear_error_log(bench)
+    status = await counter(bench, bank, regs.BANK_STATUS)
+    if not status & 2:
+        bench.fail(f"{what}: BANK_STATUS {status:#x} of bank {bank} shows no quarantined set")
+
+
 @cocotb.test()
 async def test_errors(dut):
     """An AXI write error ends a flush with cause 4; a quarantined set ends a command with cause 2."""
@@ -296,13 +307,7 @@ async def test_errors(dut):
             bench.fail(f"{what}: the command touched the quarantined set: {check.events()}")
         check.done()
         await expect_irq(bench, [regs.IRQ_MAINT_DONE, regs.IRQ_TAG_PARITY], what)
-        info = await bench.reg_read(regs.ERR_INFO)
-        if info & 0x801F000F != (1 << 31) | (bank << 16) | regs.IRQ_TAG_PARITY:
-            bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {bank} cause 1")
-        await clear_error_log(bench)
-        status_bank = await counter(bench, bank, regs.BANK_STATUS)
-        if not status_bank & 2:
-            bench.fail(f"{what}: BANK_STATUS {status_bank:#x} of bank {bank} shows no quarantined set")
+        await expect_logged_error(bench, bank, regs.IRQ_TAG_PARITY, what)
     bench.finish("maint_errors")
 
 
@@ -337,13 +342,7 @@ async def test_remap_parity(dut):
     if after != before + 1:
         bench.fail(f"{what}: BANK_PARITY of bank {home} went from {before} to {after}, expected +1")
     await expect_irq(bench, [regs.IRQ_MAINT_DONE, regs.IRQ_REMAP_PARITY], what)
-    info = await bench.reg_read(regs.ERR_INFO)
-    if info & 0x801F000F != (1 << 31) | (home << 16) | regs.IRQ_REMAP_PARITY:
-        bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {home} cause {regs.IRQ_REMAP_PARITY}")
-    await clear_error_log(bench)
-    status_bank = await counter(bench, home, regs.BANK_STATUS)
-    if not status_bank & 2:
-        bench.fail(f"{what}: BANK_STATUS {status_bank:#x} of bank {home} shows no quarantined set")
+    await expect_logged_error(bench, home, regs.IRQ_REMAP_PARITY, what)
     bench.finish("maint_remap_parity")
 
 
