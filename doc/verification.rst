@@ -494,8 +494,7 @@ change are compiled again, and the bench stops at its first failed case.
    * - bank (tags, directory, data, MSHR, remap)
      - M004 to M015
      - 9
-     - none on this tree (M013 before the engine operations, its proof
-       since then not finished, below)
+     - M013
      - M011, M012
    * - agent
      - M016 to M020
@@ -526,8 +525,7 @@ flit checked), M019 (stray snoop answers) and M028 (register block ready in
 its first cycle out of reset).
 
 The other five change nothing that a test can see, so they are proved
-equivalent or waived, except that the proof of M013 has not finished on the
-current tree (below). ``scripts/run_mutants.py --eqy`` writes an eqy
+equivalent or waived. ``scripts/run_mutants.py --eqy`` writes an eqy
 configuration for each proved row into build/mutants/<id>/ and runs it. The
 row's module is read with the row's file and any files it names, every other
 module of the unit is a black box, the design is flattened at the row's
@@ -538,7 +536,11 @@ two minutes per solver call. A partition still open after that goes to
 SymbiYosys with bitwuzla at the same depth, which settles wide address
 comparators that minisat does not finish in that time. The proofs take from minutes to hours on a
 shared machine, so they run outside CI, and CI reports these rows as eqy
-rows without running them.
+rows without running them. ``--eqy-jobs`` sets how many partitions a proof
+runs side by side. A proof that was stopped can be carried on with
+``--resume``, which keeps the partitions already settled as long as the
+committed RTL, the row and its configuration are the ones the proof was set
+up from, and otherwise starts again.
 
 A matched net is a cut point, so a partition sees it as a free input. A
 mutated value that is ignored whenever its qualifier is false can therefore
@@ -609,16 +611,16 @@ The readout's fields reach the repair register three stages after the
 decision, so that partition needs induction of length four, the longest the
 script tries.
 
-On commit 91b8582 the row's proof (``scripts/run_mutants.py --eqy M013``,
-one eqy job) writes 1,584 partitions. It had not finished when this was
-written. After 13 minutes on a heavily loaded shared machine, 353 partitions
-were proved and none had failed. Until it finishes with every partition
-proved, M013 counts as a survivor. The partitions that failed in the earlier
-runs (below) were also run one by one on the partitions it wrote, with the
-script's SAT settings, and each was proved: the readout's repair tracker
-field (induction of length four), the engine's record, the readout's retire
-strobe, the fill buffer's tracker field, the address of tracker entry 0, the
-core of entry 15, and two of the eviction buffer's wake index registers.
+On commit f5dfd4b the row's proof (``scripts/run_mutants.py --eqy
+--eqy-jobs 2 --timeout 7200 M013``) writes 1,815 partitions and proves every
+one of them, in 6,211 s on a shared machine whose load average was 20 to 37
+while it ran. SAT induction closes 1,814 partitions, 1,802 of them at length one.
+The readout's ECC repair registers need length four, and two of its
+signals (``ecc_takes_requester``, ``f_uncorrectable``) length three. The tracker's busy ways as the pipe reads them
+(``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
+by bitwuzla. M013 therefore counts as proved equivalent. The proof holds
+only for the RTL it ran on, so it must be run again after any change to the
+tracker or to the tag pipeline, and CI will not notice such a change.
 
 Before the line mover's engine operations were added to the tag pipeline,
 the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
@@ -643,7 +645,7 @@ engine's go were matched and so let SAT have both decide in one cycle, which
 the pipe never does. We stopped that run too, and those two nets are now
 unmatched.
 
-Two rows are waived, because the fault lives in a state or value that an
+Three rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
 stages or across a reset.
 
