@@ -611,16 +611,17 @@ The readout's fields reach the repair register three stages after the
 decision, so that partition needs induction of length four, the longest the
 script tries.
 
-On commit f5dfd4b the row's proof (``scripts/run_mutants.py --eqy
---eqy-jobs 2 --timeout 7200 M013``) writes 1,815 partitions and proves every
-one of them, in 6,211 s on a shared machine whose load average was 20 to 37
-while it ran. SAT induction closes 1,814 partitions, 1,802 of them at length one.
-The readout's ECC repair registers need length four, and two of its
-signals (``ecc_takes_requester``, ``f_uncorrectable``) length three. The tracker's busy ways as the pipe reads them
-(``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
-by bitwuzla. M013 therefore counts as proved equivalent. The proof holds
-only for the RTL it ran on, so it must be run again after any change to the
-tracker or to the tag pipeline, and CI will not notice such a change.
+On commit f5dfd4b the row's proof (``scripts/run_mutants.py --eqy --eqy-jobs
+2 --timeout 7200 M013``) writes 1,815 partitions and proves every one of
+them, in 6,211 s on a shared machine whose load average was 20 to 37 while
+it ran. SAT induction closes 1,814 partitions, 1,802 of them at length one.
+The readout's ECC repair registers need length four, and two of its signals
+(``ecc_takes_requester``, ``f_uncorrectable``) length three. The tracker's
+busy ways as the pipe reads them (``trk_look_busy_ways``) ran past the
+two-minute SAT limit and were proved by bitwuzla. M013 therefore counts as
+proved equivalent. The proof holds only for the RTL it ran on, so it must be
+run again after any change to the tracker or to the tag pipeline, and CI
+will not notice such a change.
 
 Before the line mover's engine operations were added to the tag pipeline,
 the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
