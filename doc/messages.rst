@@ -482,6 +482,10 @@ zl2_mig to zl2_mig_xfer, one command at a time:
      - 64 / 5
      - partner's presence vector (XF_RESERVE) and pending-miss record count
        (XF_STREAM)
+   * - xf_cmd_empty
+     - 2
+     - (XF_STREAM) bit 0 set when this bank's frame holds no page, bit 1 when
+       the partner's frame holds none
    * - xf_done_valid
      - 1
      - the command has finished
@@ -498,7 +502,8 @@ set where the partner has a line and the own frame has none. XF_LOCK locks
 the frame and finishes once every transaction in flight on its lines has
 drained. XF_STREAM reserves a tracker entry for each of the partner's
 records, sends the own 64 lines and installs the partner's, and finishes
-when both directions are complete. XF_UNLOCK unlocks, replays the parked
+when both directions are complete. A frame marked empty is not extracted,
+and its direction carries only the closing MIG_LINE. XF_UNLOCK unlocks, replays the parked
 requests for the arrived page and hands the others to the partner. XF_ABORT
 drops locks and reservations of a cancelled swap. In a one-bank swap the
 commands name both frames and the mover runs both sides itself.

@@ -800,6 +800,7 @@ module zl2_bank #(
   wire [PAGE_W-1:0] xf_cmd_page_in;
   wire [LINES_PER_PAGE-1:0] xf_cmd_vector;
   wire [MIG_COUNT_W-1:0] xf_cmd_count;
+  wire [1:0] xf_cmd_empty;
   wire xf_done_valid;
   wire xf_done_ok;
   wire [LINES_PER_PAGE-1:0] xf_done_vector;
@@ -828,6 +829,7 @@ module zl2_bank #(
       .xf_cmd_page_in(xf_cmd_page_in),
       .xf_cmd_vector(xf_cmd_vector),
       .xf_cmd_count(xf_cmd_count),
+      .xf_cmd_empty(xf_cmd_empty),
       .xf_done_valid(xf_done_valid),
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
@@ -1053,6 +1055,7 @@ module zl2_bank #(
       .xf_cmd_page_in(xf_cmd_page_in),
       .xf_cmd_vector(xf_cmd_vector),
       .xf_cmd_count(xf_cmd_count),
+      .xf_cmd_empty(xf_cmd_empty),
       .xf_done_valid(xf_done_valid),
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),

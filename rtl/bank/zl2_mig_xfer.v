@@ -24,6 +24,7 @@ module zl2_mig_xfer #(
     xf_cmd_page_in,
     xf_cmd_vector,
     xf_cmd_count,
+    xf_cmd_empty,
     xf_done_valid,
     xf_done_ok,
     xf_done_vector,
@@ -99,6 +100,7 @@ module zl2_mig_xfer #(
   input [PAGE_W-1:0] xf_cmd_page_in;
   input [LINES_PER_PAGE-1:0] xf_cmd_vector;
   input [4:0] xf_cmd_count;
+  input [1:0] xf_cmd_empty;
   output xf_done_valid;
   output xf_done_ok;
   output [LINES_PER_PAGE-1:0] xf_done_vector;
@@ -173,6 +175,7 @@ module zl2_mig_xfer #(
   localparam OUTQ_W = 1 + 1 + 1 + 1 + REQ_KIND_W + CORE_W + TXN_W + NUM_CORES + 1 + 1 + 1 + 1
       + INDEX_W + LINE_BITS;
   localparam LOCK_SETTLE_CYCLES = 8;
+  localparam HOLD_LIMIT = 8;
 
   // Phases
   localparam PHASE_W = 4;
@@ -244,8 +247,11 @@ module zl2_mig_xfer #(
   wire [INDEX_W-1:0] seq_index = local_reg ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
   wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
       : (local_reg ? present_reg[1] : partner_vector_reg);
-  wire seq_needed = phase_reg != PH_RESERVE
-      || (other_vector[seq_index] && !present_reg[seq_side][seq_index]);
+  // An empty frame holds no line and no record, so it is not extracted
+  reg [1:0] empty_reg;
+  wire seq_needed = phase_reg == PH_RESERVE
+      ? other_vector[seq_index] && !present_reg[seq_side][seq_index]
+      : phase_reg != PH_STREAM || !empty_reg[seq_side];
 
   // Tracker entries for the partner's pending-miss records
   reg [4:0] trk_issued_reg;
@@ -469,8 +475,13 @@ module zl2_mig_xfer #(
   reg [CF_W-1:0] eop_flit_reg;
   reg took_reg;
 
-  // One slot in two while demand waits
-  wire throttle = took_reg && eop_demand_wait;
+  // While the frames are locked we take one slot in two when demand
+  // waits. Before the lock nothing waits for us, so the scan and the
+  // reservations take only slots that demand leaves, except one after
+  // HOLD_LIMIT cycles held, which keeps the swap moving under full load.
+  reg [3:0] hold_reg;
+  wire before_lock = phase_reg == PH_SCAN || phase_reg == PH_RESERVE;
+  wire throttle = eop_demand_wait && (before_lock ? hold_reg != HOLD_LIMIT[3:0] : took_reg);
   wire eop_take = eop_valid && eop_ready;
   wire eop_load_ok = (!eop_valid_reg || eop_take)
       && (retry_valid || inflight_reg != INFLIGHT_MAX[INFLIGHT_W-1:0]);
@@ -496,7 +507,7 @@ module zl2_mig_xfer #(
   wire seq_ok = seq_phase && seq_running
       && (phase_reg != PH_STREAM || (extract_room && extract_credit));
   wire seq_op = seq_ok && seq_needed;
-  wire seq_skip = seq_ok && !seq_needed;
+  wire seq_skip = seq_phase && seq_running && !seq_needed;
   wire take_seq = eop_load_ok && !retry_valid && !take_head && seq_op;
   wire trk_phase = (phase_reg == PH_TRACKER && trk_issued_reg != cmd_count_reg)
       || (phase_reg == PH_RELEASE && trk_issued_reg != trk_reserved_reg - trk_used_reg);
@@ -527,8 +538,14 @@ module zl2_mig_xfer #(
     if (!rst_n) begin
       eop_valid_reg <= 1'b0;
       took_reg <= 1'b0;
+      hold_reg <= 4'd0;
     end else begin
       took_reg <= eop_take;
+      if (eop_take || !eop_valid_reg) begin
+        hold_reg <= 4'd0;
+      end else if (throttle) begin
+        hold_reg <= hold_reg + 4'd1;
+      end
       if (!eop_valid_reg || eop_take) begin
         eop_valid_reg <= take_retry || take_head || take_seq || take_trk || take_hand || take_park;
       end
@@ -887,6 +904,9 @@ module zl2_mig_xfer #(
         if (rsp_extract && rsp_side == s[0]) begin
           vacated_reg[s][rsp_index] <= 1'b1;
         end
+        if (seq_skip && phase_reg == PH_STREAM && seq_side == s[0]) begin
+          vacated_reg[s][seq_index] <= 1'b1;
+        end
         if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
           rsv_valid_reg[s][rsp_index] <= 1'b1;
         end
@@ -939,6 +959,7 @@ module zl2_mig_xfer #(
       trk_reserved_reg <= 5'd0;
       trk_used_reg <= 5'd0;
       cmd_count_reg <= 5'd0;
+      empty_reg <= 2'b00;
     end else begin
       running_reg   <= 1'b1;
       lock_busy_reg <= lock_busy & lock_reg;
@@ -982,6 +1003,7 @@ module zl2_mig_xfer #(
               end
               XF_STREAM: begin
                 cmd_count_reg <= xf_cmd_count;
+                empty_reg <= xf_cmd_empty;
                 trk_issued_reg <= 5'd0;
                 trk_reserved_reg <= 5'd0;
                 trk_used_reg <= 5'd0;

@@ -29,6 +29,7 @@ module zl2_mig #(
     xf_cmd_page_in,
     xf_cmd_vector,
     xf_cmd_count,
+    xf_cmd_empty,
     xf_done_valid,
     xf_done_ok,
     xf_done_vector,
@@ -119,6 +120,7 @@ module zl2_mig #(
   output [PAGE_W-1:0] xf_cmd_page_in;
   output [LINES_PER_PAGE-1:0] xf_cmd_vector;
   output [MIG_COUNT_W-1:0] xf_cmd_count;
+  output [1:0] xf_cmd_empty;
   input xf_done_valid;
   input xf_done_ok;
   input [LINES_PER_PAGE-1:0] xf_done_vector;
@@ -555,6 +557,7 @@ module zl2_mig #(
   wire [PAGE_W-1:0] source_xf_page_in;
   wire [LINES_PER_PAGE-1:0] source_xf_vector;
   wire [MIG_COUNT_W-1:0] source_xf_count;
+  wire [1:0] source_xf_empty;
   wire source_hx_rd_valid;
   wire [CPN_W-1:0] source_hx_rd_frame;
   wire source_hx_wr_valid;
@@ -587,6 +590,7 @@ module zl2_mig #(
   wire [PAGE_W-1:0] dest_xf_page_in;
   wire [LINES_PER_PAGE-1:0] dest_xf_vector;
   wire [MIG_COUNT_W-1:0] dest_xf_count;
+  wire [1:0] dest_xf_empty;
   wire dest_hx_rd_valid;
   wire [CPN_W-1:0] dest_hx_rd_frame;
   wire dest_hx_wr_valid;
@@ -920,6 +924,7 @@ module zl2_mig #(
       .xf_cmd_page_in(source_xf_page_in),
       .xf_cmd_vector(source_xf_vector),
       .xf_cmd_count(source_xf_count),
+      .xf_cmd_empty(source_xf_empty),
       .xf_done_valid(xf_done_valid),
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
@@ -1004,6 +1009,7 @@ module zl2_mig #(
       .xf_cmd_page_in(dest_xf_page_in),
       .xf_cmd_vector(dest_xf_vector),
       .xf_cmd_count(dest_xf_count),
+      .xf_cmd_empty(dest_xf_empty),
       .xf_done_valid(xf_done_valid),
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
@@ -1034,6 +1040,7 @@ module zl2_mig #(
   assign xf_cmd_page_in = source_xf_valid ? source_xf_page_in : dest_xf_page_in;
   assign xf_cmd_vector = source_xf_valid ? source_xf_vector : dest_xf_vector;
   assign xf_cmd_count = source_xf_valid ? source_xf_count : dest_xf_count;
+  assign xf_cmd_empty = source_xf_valid ? source_xf_empty : dest_xf_empty;
 
   // Pin results and events
   reg pin_done_valid_reg;

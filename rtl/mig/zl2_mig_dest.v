@@ -51,6 +51,7 @@ module zl2_mig_dest #(
     xf_cmd_page_in,
     xf_cmd_vector,
     xf_cmd_count,
+    xf_cmd_empty,
     xf_done_valid,
     xf_done_ok,
     xf_done_vector,
@@ -119,6 +120,7 @@ module zl2_mig_dest #(
   output [PAGE_W-1:0] xf_cmd_page_in;
   output [LINES_PER_PAGE-1:0] xf_cmd_vector;
   output [MIG_COUNT_W-1:0] xf_cmd_count;
+  output [1:0] xf_cmd_empty;
   input xf_done_valid;
   input xf_done_ok;
   input [LINES_PER_PAGE-1:0] xf_done_vector;
@@ -345,6 +347,7 @@ module zl2_mig_dest #(
   assign xf_cmd_page_in = page_in_reg;
   assign xf_cmd_vector = partner_vector_reg;
   assign xf_cmd_count = partner_count_reg;
+  assign xf_cmd_empty = {page_in_none_reg, occupant_reg[CPN_W-1]};
 
   wire xf_issued = xf_cmd_valid && xf_cmd_ready;
 

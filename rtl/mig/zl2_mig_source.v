@@ -52,6 +52,7 @@ module zl2_mig_source #(
     xf_cmd_page_in,
     xf_cmd_vector,
     xf_cmd_count,
+    xf_cmd_empty,
     xf_done_valid,
     xf_done_ok,
     xf_done_vector,
@@ -139,6 +140,7 @@ module zl2_mig_source #(
   output [PAGE_W-1:0] xf_cmd_page_in;
   output [LINES_PER_PAGE-1:0] xf_cmd_vector;
   output [MIG_COUNT_W-1:0] xf_cmd_count;
+  output [1:0] xf_cmd_empty;
   input xf_done_valid;
   input xf_done_ok;
   input [LINES_PER_PAGE-1:0] xf_done_vector;
@@ -448,6 +450,7 @@ module zl2_mig_source #(
   assign xf_cmd_page_in = page_in_reg;
   assign xf_cmd_vector = partner_vector_reg;
   assign xf_cmd_count = partner_count_reg;
+  assign xf_cmd_empty = {page_in_none_reg, page_out_none_reg};
 
   wire xf_issued = xf_cmd_valid && xf_cmd_ready;
   wire xf_finished = xf_sent_reg && xf_done_valid;

@@ -153,6 +153,7 @@ class Bench:
         self.frame_pool = {}
         self.next_frame = {}
         self.xf_log = defaultdict(list)
+        self.stream_empty = defaultdict(list)
         self.history = deque(maxlen=40)
 
     # Endpoints
@@ -355,6 +356,8 @@ class Bench:
                 assert page_out != page_in, \
                     f"bank {bank}: line mover command {op} with page {page_out:#x} both leaving and arriving"
                 self.xf_log[bank].append((op, frame))
+                if op == XF_STREAM:
+                    self.stream_empty[bank].append((frame, (int(dut.xf_cmd_empty.value) >> (2 * bank)) & 3))
                 ok = 1
                 # A failed scan cancels the swap; a stream with a bad line
                 # still finishes it, because the tables are committed by then
@@ -796,6 +799,10 @@ async def empty_frames(dut):
     target = frame(2, 3, 0x21, is_phantom=True)
     await move(vacated, 2, target)
     assert len(bench.finished) == 1 and bench.finished[0]["partner_page"] is None
+    # the empty frame is marked to its line mover, and the leaving page's frame is not
+    assert bench.stream_empty[2][-1] == (target, 0b01), \
+        f"stream of the empty frame at bank 2: {bench.stream_empty[2]}"
+    assert bench.stream_empty[1][-1] == (vacated, 0b10), f"stream at bank 1: {bench.stream_empty[1]}"
     assert await bench.occupant(vacated) is None, "the vacated frame still reads as holding its page"
     await bench.check_tables([vacated], [vacated, target])
 

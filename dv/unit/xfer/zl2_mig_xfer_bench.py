@@ -2,6 +2,7 @@
 
 import os
 import random
+from collections import Counter
 
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
@@ -111,6 +112,7 @@ class BankModel:
         self.lock_seen = 0
         self.quiet = 0
         self.ops = 0
+        self.kinds = Counter()
         self.retries = 0
 
     def sig(self, name):
@@ -152,6 +154,7 @@ class BankModel:
                    dirty=0, poison=0, uncorrectable=0, quarantined=0, record_valid=0,
                    record_kind=0, record_core=0, record_txn=0, line=0, flit=op["flit"])
         self.ops += 1
+        self.kinds[kind] += 1
         if kind in RETRYABLE and self.rng.random() < self.retry_rate:
             rsp["retry"] = 1
             self.retries += 1
@@ -317,7 +320,7 @@ class SwapBench:
         for side in "ab":
             for name in ("xf_cmd_valid", "xf_cmd_op", "xf_cmd_frame", "xf_cmd_partner_frame",
                          "xf_cmd_partner_ep", "xf_cmd_page_out", "xf_cmd_page_in",
-                         "xf_cmd_vector", "xf_cmd_count", "link_ready", "eop_ready",
+                         "xf_cmd_vector", "xf_cmd_count", "xf_cmd_empty", "link_ready", "eop_ready",
                          "eop_demand_wait", "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
                          "park_flit", "rsv_set"):
                 getattr(dut, f"{side}_{name}").value = 0
@@ -457,7 +460,7 @@ class SwapBench:
         """Issue one command on each of sides and wait for every done."""
         for side in sides:
             cmd = dict(op=op, frame=0, partner_frame=0, partner_ep=0, page_out=0, page_in=0,
-                       vector=0, count=0)
+                       vector=0, count=0, empty=0)
             cmd.update(fields[side])
             self.commands[side] = cmd
             self.active_op[side] = op

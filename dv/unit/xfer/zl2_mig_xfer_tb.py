@@ -7,7 +7,7 @@ from collections import Counter
 import cocotb
 from cocotb.clock import Clock
 
-from zl2_mig_xfer_bench import (CTRL, LINES, PAGE_W, XF_ABORT, XF_LOCK, XF_RESERVE, XF_SCAN,
+from zl2_mig_xfer_bench import (CTRL, EOP_EXTRACT, LINES, PAGE_W, XF_ABORT, XF_LOCK, XF_RESERVE, XF_SCAN,
                                 XF_STREAM, XF_UNLOCK, SwapBench, bank_ep, frame_set, frame_tag,
                                 make_cpn)
 
@@ -77,7 +77,7 @@ async def start(dut, **kwargs):
 
 
 async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, parks=12,
-                        stream_reset=None):
+                        stream_reset=None, empty_b=False):
     rng = bench.rng
     bank_a, bank_b = bench.banks["a"], bench.banks["b"]
     frame_a = make_cpn(rng, bank_a.bank)
@@ -88,7 +88,10 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
     bench.rsv_focus = {"a": [frame_set(frame_a, i) for i in range(LINES)],
                        "b": [frame_set(frame_b, i) for i in range(LINES)]}
     bench.fill_frame(bank_a, frame_a, page_a, 0.6, 0.1, 0.6)
-    bench.fill_frame(bank_b, frame_b, page_b, 0.6, 0.1, 0.6)
+    if empty_b:
+        bench.fill_frame(bank_b, frame_b, page_b, 0.0, 0.0, 0.6)
+    else:
+        bench.fill_frame(bank_b, frame_b, page_b, 0.6, 0.1, 0.6)
     if errors:
         dirty = [l for l in bank_a.lines_of(frame_a).values() if l["dirty"]]
         clean = [l for l in bank_b.lines_of(frame_b).values() if not l["dirty"]]
@@ -168,8 +171,11 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
         return None
 
     # stream and unlock
-    await bench.command("ab", XF_STREAM, a=dict(fields_a, count=len(rec_b)),
-                        b=dict(fields_b, count=len(rec_a)))
+    extracts_b = bank_b.kinds[EOP_EXTRACT]
+    await bench.command("ab", XF_STREAM, a=dict(fields_a, count=len(rec_b), empty=2 if empty_b else 0),
+                        b=dict(fields_b, count=len(rec_a), empty=1 if empty_b else 0))
+    if empty_b:
+        assert bank_b.kinds[EOP_EXTRACT] == extracts_b, "the empty frame was extracted"
     await bench.command("ab", XF_UNLOCK, a=fields_a, b=fields_b)
     await bench.settle(200)
 
@@ -232,6 +238,18 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
         assert int(getattr(bench.dut, f"{side}_lock_valid").value) == 0
         assert int(getattr(bench.dut, f"{side}_xf_cmd_ready").value) == 1
     return bench
+
+
+@cocotb.test()
+async def swap_into_empty_frame(dut):
+    """The partner frame holds no page, so its mover extracts nothing and only installs."""
+    bench = await start(dut)
+    for _ in range(2):
+        for side in ("a", "b"):
+            bench.parks[side] = []
+            bench.park_queue[side] = []
+            bench.banks[side].clear()
+        await two_bank_swap(bench, empty_b=True)
 
 
 @cocotb.test()

@@ -19,6 +19,7 @@ module zl2_mig_xfer_tb #(
     a_xf_cmd_page_in,
     a_xf_cmd_vector,
     a_xf_cmd_count,
+    a_xf_cmd_empty,
     a_link_ready,
     a_eop_ready,
     a_eop_demand_wait,
@@ -84,6 +85,7 @@ module zl2_mig_xfer_tb #(
     b_xf_cmd_page_in,
     b_xf_cmd_vector,
     b_xf_cmd_count,
+    b_xf_cmd_empty,
     b_link_ready,
     b_eop_ready,
     b_eop_demand_wait,
@@ -155,6 +157,7 @@ module zl2_mig_xfer_tb #(
   input [PAGE_W-1:0] a_xf_cmd_page_in;
   input [LINES_PER_PAGE-1:0] a_xf_cmd_vector;
   input [5-1:0] a_xf_cmd_count;
+  input [1:0] a_xf_cmd_empty;
   input a_link_ready;
   input a_eop_ready;
   input a_eop_demand_wait;
@@ -220,6 +223,7 @@ module zl2_mig_xfer_tb #(
   input [PAGE_W-1:0] b_xf_cmd_page_in;
   input [LINES_PER_PAGE-1:0] b_xf_cmd_vector;
   input [5-1:0] b_xf_cmd_count;
+  input [1:0] b_xf_cmd_empty;
   input b_link_ready;
   input b_eop_ready;
   input b_eop_demand_wait;
@@ -348,6 +352,7 @@ module zl2_mig_xfer_tb #(
       .xf_cmd_page_in(a_xf_cmd_page_in),
       .xf_cmd_vector(a_xf_cmd_vector),
       .xf_cmd_count(a_xf_cmd_count),
+      .xf_cmd_empty(a_xf_cmd_empty),
       .eop_ready(a_eop_ready),
       .eop_demand_wait(a_eop_demand_wait),
       .eop_rsp_valid(a_eop_rsp_valid),
@@ -427,6 +432,7 @@ module zl2_mig_xfer_tb #(
       .xf_cmd_page_in(b_xf_cmd_page_in),
       .xf_cmd_vector(b_xf_cmd_vector),
       .xf_cmd_count(b_xf_cmd_count),
+      .xf_cmd_empty(b_xf_cmd_empty),
       .eop_ready(b_eop_ready),
       .eop_demand_wait(b_eop_demand_wait),
       .eop_rsp_valid(b_eop_rsp_valid),
