@@ -138,10 +138,12 @@ module zl2_agent_remap #(
         end
       end
 
-      // A present page is rewritten in place. An install that misses takes a
-      // free way, or else the set's round-robin victim.
+      // A present page is rewritten in place. An install or a map update
+      // that misses takes a free way, or else the set's round-robin victim.
+      // A moved page whose update found no entry would otherwise be sent to
+      // its home and forwarded there on every request.
       wire write_existing = (write_update || write_install) && write_match;
-      wire write_allocate = write_install && !write_match && !write_identity;
+      wire write_allocate = (write_update || write_install) && !write_match && !write_identity;
       wire [CACHE_WAY_W-1:0] allocate_way = write_free ? write_free_way : victim_reg[write_set];
       wire [CACHE_WAY_W-1:0] write_way_index = write_existing ? write_match_way : allocate_way;
       wire [CACHE_SET_W+CACHE_WAY_W-1:0] write_index = {write_set, write_way_index};

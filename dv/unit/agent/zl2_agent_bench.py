@@ -788,9 +788,8 @@ class AgentBench:
             page = update["page"]
             self.update_delivered.setdefault(page, []).append(self.cycle)
             for core in (0, 1):
-                if self.remap.present(core, page):
-                    if self.remap.change(core, page, update["cpn"], self.cycle, INF):
-                        update["changed"].append(core)
+                if self.remap.change(core, page, update["cpn"], self.cycle, INF):
+                    update["changed"].append(core)
 
     # Banks
 

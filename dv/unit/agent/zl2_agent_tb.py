@@ -123,8 +123,8 @@ async def credits_and_blocking(dut):
 
 @cocotb.test()
 async def remap_lookups_and_map_updates(dut):
-    """Lookups fill the cache, map updates change or remove entries, and a lookup answered
-    after a map update for its page is dropped."""
+    """Lookups fill the cache, map updates change, install or remove entries, and a lookup
+    answered after a map update for its page is dropped."""
     bench = await started(dut, quiet_knobs(), 6000, 3)
     cfg = bench.cfg
     other = (2 * cfg.cluster + 3) & cfg.bank_mask
@@ -150,15 +150,19 @@ async def remap_lookups_and_map_updates(dut):
     await bench.run(20)
     check(bench.stats["lookups"] == lookups, "lookup for a page the cache holds")
 
-    # Map update moves the page, and the agent acks it
+    # Map update moves the page, rewrites core 1's entry and installs one for
+    # core 0, and the agent acks it
     frame_b = (0x777 << 4) | ((other + 1) & cfg.bank_mask)
     update = bench.send_update(5 % cfg.num_banks, page_a, frame_b, force=True)
     await bench.run_until(lambda: not bench.updates, 100)
-    check(update["changed"] == [1], "update not applied where the page is cached")
+    check(sorted(update["changed"]) == [0, 1], "update not applied to both caches")
     await bench.run(5)
     request = await issue(bench, bench.new_request(core=1, op=OP_UPGRADE, page=page_a))
     await bench.run_until(bench.quiet, 100)
     check(request.sent_cpn == frame_b, "updated mapping not used")
+    request = await issue(bench, bench.new_request(core=0, op=OP_RD_SHARED, page=page_a))
+    await bench.run_until(bench.quiet, 100)
+    check(request.sent_cpn == frame_b, "mapping of the update not installed for core 0")
 
     # Map update back to identity removes the entry
     bench.send_update(0, page_a, identity(page_a), force=True)
@@ -173,7 +177,8 @@ async def remap_lookups_and_map_updates(dut):
     bench.hold_lookups = True
     bench.hint_presenting = (0, page_c)
     await bench.run_until(lambda: bench.held_fills, 100)
-    bench.send_update(3 % cfg.num_banks, page_c, (0x55 << 4) | other, force=True)
+    frame_c = (0x55 << 4) | other
+    bench.send_update(3 % cfg.num_banks, page_c, frame_c, force=True)
     await bench.run_until(lambda: not bench.updates, 100)
     bank, slot = bench.held_fills.pop()
     bench.hold_lookups = False
@@ -184,7 +189,7 @@ async def remap_lookups_and_map_updates(dut):
     await bench.run(20)
     request = await issue(bench, bench.new_request(core=0, op=OP_RD_SHARED, page=page_c))
     await bench.run_until(bench.quiet, 100)
-    check(request.sent_cpn == identity(page_c), "stale remap fill was installed")
+    check(request.sent_cpn == frame_c, "stale remap fill was installed over the map update")
 
 
 @cocotb.test()
