@@ -508,8 +508,15 @@ The agent keeps a 64-entry remap cache per core, looked up in the cycle the
 request is accepted, so a hit adds no cycle. A miss uses the identity CPN,
 which sends the request to the OS home. A TLB-fill hint that misses the remap
 cache sends REMAP_LOOKUP to the OS home, which answers with REMAP_FILL. A map
-broadcast that arrives while a lookup for the same page is outstanding makes
-the agent drop that lookup's answer.
+broadcast rewrites the page's entry in both remap caches of the cluster, and
+installs it where the page is absent, taking a free way or the set's
+round-robin victim. Without that install every request of a core that never
+hinted the page would go to its home and be forwarded from there over the
+single bank-to-bank REQ credit, and at a few requests per ten cycles that
+path backs up into RETRY loops that last as long as the traffic. A mapping
+back to identity removes the entry. A map broadcast that arrives while a
+lookup for the same page is outstanding makes the agent drop that lookup's
+answer.
 
 Each remap cache has a single probe port. Outside a yield cycle the request
 port owns the probe ports of both caches, whether or not a request is
@@ -641,9 +648,13 @@ more source of its scheduler, after repairs, tracker passes and fills and
 ahead of ingress slots, and answers each one once. An answer may come back
 in any order, and an operation that the pipeline cannot finish is answered
 with retry and offered again. The mover keeps at most eight operations
-outstanding, and after each taken operation it leaves the next slot free
-whenever the pipeline reports waiting demand (eop_demand_wait, an ingress
-slot offered), which gives the one-slot-in-two rule of Budgets.
+outstanding. While its frames are locked it leaves the slot after each taken
+operation free whenever the pipeline reports waiting demand
+(eop_demand_wait, an ingress slot offered), which gives the one-slot-in-two
+rule of Budgets. Before the lock nothing waits for the scan and the
+reservations, so they take a slot only when no demand waits, except that an
+operation held back for eight cycles is offered anyway, which keeps a swap
+moving in a bank that demand saturates.
 
 The pipeline decides an operation at stage C from the same tag word and
 tracker and eviction-buffer lookups as demand, and answers it at stage F,
@@ -705,6 +716,13 @@ Besides the operations, the mover and the pipeline share four signals. The
 lock frames are compared with the frame of every request at stage C. A
 request to a locked frame moves to the park buffer, or is answered RETRY when
 the buffer has no room, and a fill for a locked frame is answered FILL_NACK.
+The ingress slots compare their core requests (RD_SHARED to WRITEBACK) with
+the lock frames too, one cycle after the request arrives, and while the park
+buffer has room such a request is kept from the scheduler and goes from its
+slot to the park buffer in a cycle in which stage C parks nothing. Its slot
+then owes its credit as if the pipeline had parked it. A request to the page
+being swapped therefore takes no pipeline slot while the frames are locked,
+which leaves the slots that the mover does not take to the other pages.
 The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count),
 and how many open pending-miss records of the frame the tracker holds. Once
@@ -735,7 +753,11 @@ XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
 own vector has none. XF_LOCK sets the lock, waits for the drain and takes
 the frame's count of open records from the lock report. XF_STREAM first
 reserves a tracker entry for each of the partner's records, then extracts
-the 64 lines in order. An extraction that finds a line, a record or a
+the 64 lines in order. A frame that the engine found empty (an empty inverse
+entry, or a phantom frame without one) holds no line and no record, so
+XF_STREAM marks it and the mover skips all 64 extractions of that frame and
+only installs. In a swap of a page into an empty frame this halves the
+partner's pipeline work under the lock. An extraction that finds a line, a record or a
 quarantined set becomes one MIG_LINE, and a frame with nothing in a set
 sends nothing for it. A last MIG_LINE without data closes the direction.
 Every MIG_LINE takes one of the SWAP_WINDOW credits before its extraction is
@@ -1106,9 +1128,12 @@ handshake to the first read-data beat.
      - about 235
      - 300
 
-The swap engine takes free pipeline slots and never more than one slot in two
-while demand waits, which keeps the added latency of other pages in a
-swapping bank within 8 cycles.
+The swap engine takes free pipeline slots. While its frames are locked it
+takes at most one slot in two while demand waits, and before the lock it
+takes a slot that demand wants only after an operation has waited eight
+cycles. Other pages of a swapping bank therefore lose at most one slot in
+two for the length of the lock, which stays within 8 cycles of added latency
+only while demand leaves the pipeline about half free.
 
 The counter, remap and placement tables must stay within 3 percent of a
 bank's SRAM bits. We count a bank's SRAM as its data bits without check bits,

@@ -250,6 +250,19 @@ module zl2_bank #(
   wire local_valid;
   wire local_ready;
   wire [CF_W-1:0] local_flit;
+  wire [1:0] lock_valid;
+  wire [2*CPN_W-1:0] lock_frame;
+  wire park_valid;
+  wire park_ready;
+  wire [CF_W-1:0] park_flit;
+  wire slot_park_valid;
+  wire [CF_W-1:0] slot_park_flit;
+
+  // The pipeline decides a park at stage C and cannot wait, so a request
+  // that parks from its slot goes in only when the pipeline parks nothing
+  wire slot_park_ready = park_ready && !park_valid;
+  wire mover_park_valid = park_valid || slot_park_valid;
+  wire [CF_W-1:0] mover_park_flit = park_valid ? park_flit : slot_park_flit;
 
   zl2_bank_ingress #(
       .NUM_BANKS(NUM_BANKS),
@@ -281,7 +294,13 @@ module zl2_bank #(
       .m_credit_flit(credit_flit),
       .s_local_valid(local_valid),
       .s_local_ready(local_ready),
-      .s_local_flit(local_flit)
+      .s_local_flit(local_flit),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .park_room(park_ready),
+      .m_park_valid(slot_park_valid),
+      .m_park_ready(slot_park_ready),
+      .m_park_flit(slot_park_flit)
   );
 
   // Remap unit
@@ -541,13 +560,8 @@ module zl2_bank #(
 
 
   // Tag and directory block
-  wire [1:0] lock_valid;
-  wire [2*CPN_W-1:0] lock_frame;
   wire [1:0] lock_busy;
   wire [2*LOCK_RECORDS_W-1:0] lock_records;
-  wire park_valid;
-  wire park_ready;
-  wire [CF_W-1:0] park_flit;
   wire [SET_W-1:0] rsv_set;
   wire [WAYS-1:0] rsv_ways;
   wire tagdir_init_done;
@@ -883,9 +897,9 @@ module zl2_bank #(
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
       .lock_records(lock_records),
-      .park_valid(park_valid),
+      .park_valid(mover_park_valid),
       .park_ready(park_ready),
-      .park_flit(park_flit),
+      .park_flit(mover_park_flit),
       .rsv_set(rsv_set),
       .rsv_ways(rsv_ways)
   );

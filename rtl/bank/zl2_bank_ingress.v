@@ -3,7 +3,9 @@
 // request always finds room on arrival. A slot holds its request until the
 // pipeline finishes with it or the MSHR takes it, and only then is a CREDIT
 // sent back to its sender. One more slot, without a credit, takes the
-// maintenance commands that start or run again in this bank.
+// maintenance commands that start or run again in this bank. A core request
+// to a frame that a swap has locked goes from its slot straight to the
+// park buffer, without a pass through the pipeline.
 module zl2_bank_ingress #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -34,7 +36,13 @@ module zl2_bank_ingress #(
     m_credit_flit,
     s_local_valid,
     s_local_ready,
-    s_local_flit
+    s_local_flit,
+    lock_valid,
+    lock_frame,
+    park_room,
+    m_park_valid,
+    m_park_ready,
+    m_park_flit
 );
 
   `include "zl2_defs.vh"
@@ -67,6 +75,13 @@ module zl2_bank_ingress #(
   input s_local_valid;
   output s_local_ready;
   input [CF_W-1:0] s_local_flit;
+  // Frame locks of the line mover and its park buffer
+  input [1:0] lock_valid;
+  input [2*CPN_W-1:0] lock_frame;
+  input park_room;
+  output m_park_valid;
+  input m_park_ready;
+  output [CF_W-1:0] m_park_flit;
 
   localparam AGENT_SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK;
   localparam RING_SLOTS = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;
@@ -154,14 +169,67 @@ module zl2_bank_ingress #(
     end
   end
 
-  // Pipeline pick
+  // Core requests to a locked frame. The compare is registered, so a slot
+  // qualifies only from its second ready cycle, once the compare has seen
+  // its flit.
+  reg [N-1:0] lock_hit_reg;
+  reg [N-1:0] was_ready_reg;
+  reg [N-1:0] park_vec;
+
+  always @(posedge clk) begin : lock_compare
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        lock_hit_reg[i]  <= 1'b0;
+        was_ready_reg[i] <= 1'b0;
+      end else begin
+        lock_hit_reg[i] <= i < RING_SLOTS
+            && flit_reg[i][CF_OP_LSB+:OP_W] <= OP_WRITEBACK
+            && ((lock_valid[0] && flit_reg[i][CF_CPN_LSB+:CPN_W] == lock_frame[0+:CPN_W])
+                || (lock_valid[1] && flit_reg[i][CF_CPN_LSB+:CPN_W] == lock_frame[CPN_W+:CPN_W]));
+        was_ready_reg[i] <= state_reg[i] == S_READY;
+      end
+    end
+  end
+
+  // Pipeline pick. A slot that can park is kept from the pipeline while
+  // the park buffer has room.
   reg [N-1:0] ready_vec;
   always @(*) begin : ready_slots
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      ready_vec[i] = state_reg[i] == S_READY;
+      park_vec[i]  = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i];
+      ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room);
     end
   end
+
+  // Park pick
+  wire [N-1:0] park_grant;
+  reg [SLOT_W-1:0] park_pick;
+  wire park_fire = m_park_valid && m_park_ready;
+
+  zl2_rr_arb #(
+      .N(N)
+  ) u_park_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(park_vec),
+      .accept(park_fire),
+      .grant(park_grant)
+  );
+
+  always @(*) begin : park_index
+    integer i;
+    park_pick = {SLOT_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (park_grant[i]) begin
+        park_pick = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign m_park_valid = |park_vec && park_room;
+  assign m_park_flit  = flit_reg[park_pick];
 
   wire [N-1:0] pick_vec;
 
@@ -326,6 +394,9 @@ module zl2_bank_ingress #(
 
         if (slot_take && pick == i[SLOT_W-1:0]) begin
           state_reg[i] <= S_PIPE;
+        end
+        if (park_fire && park_pick == i[SLOT_W-1:0]) begin
+          state_reg[i] <= S_OWED;
         end
 
         if (res_valid && res_index == i[SLOT_W-1:0]) begin
