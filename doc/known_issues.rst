@@ -59,32 +59,45 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not met at 4 banks of 64 KiB, after one attempt (the line stream
-       starts once both frames are locked, with the commits and map updates
-       alongside, and the partner's pending-miss count comes from the
-       tracker instead of a second scan). In test_mig_latency
-       (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
-       (2 hops) took 663 to 741 cycles from PIN_CMD to BUSY low, against
-       741 to 871 before. test_r1_farthest_pair and test_r3_sixteen_parked
-       stay within the bound (longest 292 and 235 cycles, 390 and 308
-       before), but in test_swap_latency requests to the page were answered
-       up to 437 cycles after their port handshake (12 of 115 over 300, 608
-       before), and requests to other pages of the two banks gained up to
-       31 cycles (29 before). The frames stay locked for about 240 cycles
-       there. About 210 of them are the line stream, because the partner's
-       pipeline runs 64 extractions (of an empty frame) and 64 installs
-       while it leaves every other slot to demand, and requests already wait
-       up to 70 cycles in front of the bank before they park. The longest
-       waits are not parked requests (at most 331 cycles) but requests that
-       reach the page after the unlock, before BUSY falls. Requests to the
-       moved page take 50 to 560 cycles for several hundred cycles after
-       the unlock, and why has not been analysed. The other-page gain comes
-       from the engine's share of pipeline slots while several demand
-       requests queue, which the one-slot-in-two rule does not hold to 8
-       cycles, and it already reaches 20 cycles during the presence scan
-       before the lock. The same tests on the full build and on the
-       migration build (test_mig_latency_targets, ``ZL2_SLOW=1 make test``)
-       and at 16 banks of 64 KiB (test_mig_latency_b16) have not been run
+     - service met and other-page gain not met at 4 banks of 64 KiB, after
+       a second attempt. In test_mig_latency (dv/top/test_top_mig.py,
+       ``make test``) requests to the page in test_swap_latency were
+       answered within 262 cycles of their port handshake (437 before),
+       test_r1_farthest_pair within 214 (292) and the last of a wave in
+       test_r3_sixteen_parked within 185 (235). The frames stayed locked
+       167 cycles in test_swap_latency (240), and the pin between banks 0
+       and 2 took 663 cycles from PIN_CMD to BUSY low (741). Requests to
+       other pages of the two banks gained up to 42 cycles (31 before).
+       These figures are from one run of each test.
+
+       The post-unlock delay of the first attempt came from the agents.
+       A map broadcast only rewrote remap cache entries that were present,
+       and the cores of this test never hint, so after the swap every
+       request to the moved page went to bank 0 as its home, which
+       forwarded it over its single REQ credit to bank 2 and answered the
+       rest RETRY once its forward queue was full. A log of the top level
+       showed 72 forwards and 88 RETRYs in the 1,100 cycles after the
+       unlock, and single requests were answered RETRY up to six times
+       (the 437-cycle request among them). The second attempt
+       installs the mapping on a map broadcast, parks requests to a locked
+       frame straight from their ingress slots, skips the extractions of
+       an empty frame, and keeps the presence scan and reservations to
+       slots that demand leaves.
+
+       The same log of the second attempt shows no gain during the scan any
+       more (20 cycles before). The gain is at bank 2, the destination,
+       and it is spent in the agent. The cluster of cores 0 and 1 keeps its
+       two REQ credits toward bank 2 almost always in use at this traffic,
+       and while bank 2 installs the page its requests there waited up to
+       19 cycles for a credit before injection, against up to 8 without a
+       swap (22 cycles gained). After the unlock the moved page, which kept
+       the credits to bank 0 busy in the runs without a swap, shares the
+       credits to bank 2 with its other pages, and those gain up to 42
+       cycles before BUSY falls and up to 89 after it. The engine's slot
+       rules cannot change that part. The
+       same tests on the full build and on the migration build
+       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16
+       banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
        runs the traffic on the migration build with and without migration.
@@ -152,19 +165,15 @@ Failing tests
      - reason
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
-     - strict expected failure: in test_swap_latency requests to a page
-       being swapped are answered up to 437 cycles after their port
-       handshake, above the 300-cycle limit, and requests to other pages of
-       the two banks gain up to 31 cycles, above 8 (Targets above)
-   * - test_mig_random (test_random_pins, seeds 1 to 3)
-     - strict expected failure: in seed 3 one of 45 requests to a page
-       being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
-       and 2 stay within it on this version. No other check fails
+     - strict expected failure: in test_swap_latency requests to other
+       pages of the two banks gain up to 42 cycles, above 8 (Targets
+       above). Requests to the page being swapped are answered within 262
+       cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)
-       because the 4-bank entry misses the same bound
+       because the 4-bank entry misses the other-page bound
 
 Weaknesses found
 ----------------
@@ -204,6 +213,17 @@ Weaknesses found
        happens under the migration traffic has not been measured. An empty
        entry whose own page is pinned elsewhere can be named as a victim,
        and its homing swap is then refused at the pinned page's holder
+   * - map updates fill the remap caches
+     - a map broadcast installs both mappings of a swap in both remap caches
+       of every cluster, also in cores that never touch the pages, and each
+       install can push out a hinted entry of its set. How much this costs
+       in forwarded requests under the migration traffic has not been
+       measured
+   * - parking from the ingress slots
+     - a request parked from its slot skips stage C, so a request to a
+       locked frame that is also stale (its page is no longer the frame's
+       occupant) parks until the unlock instead of being forwarded at once.
+       It replays then and is forwarded as before
    * - solo trigger of a page with one sharer
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a
@@ -253,10 +273,11 @@ Weaknesses found
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
    * - module size
-     - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold 707,
-       654, 651 and 620 lines beyond their port lists and by-name
+     - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold
+       about 730, 655, 655 and 620 lines beyond their port lists and by-name
        connections, declarations included, against the house limit of about
-       600 lines of logic. zl2_mig_xfer at least should be split.
+       600 lines of logic. zl2_mig_xfer at least should be split, and has
+       not been.
        zl2_tagdir_decide holds about 610 with the maintenance decision
    * - maintenance command spinning in its slot
      - a command that finds no free eviction entry, a full forward queue or

@@ -1042,10 +1042,13 @@ the full build for well over an hour on a shared machine.
        seed 3 also runs the triggers; maps synced every four pins,
        read-back of every line, BANK_MIGRATIONS at least two per pin that
        moved a page since the clk reset, and every request to the two pages
-       of a pin, taken while the pin ran, answered within 300 cycles
+       of a pin, taken while the pin ran, answered within 300 cycles; with
+       the triggers on (seed 3) a pin, also the one across the pclk reset,
+       may end FAILED with cause 1, because a triggered swap can hold one
+       of its banks
      -
-     - strict expected failure: in seed 3 a request to a swapped page
-       answered after 483 cycles (1 of 45), seeds 1 and 2 within 300
+     - passed, requests to a swapped page answered within 226, 217 and 130
+       cycles in seeds 1 to 3 (seed 3 had five pins refused with cause 1)
    * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
        rate cap 32 to start); twelve periods of 200 to 700 cycles, each
@@ -1078,22 +1081,23 @@ the full build for well over an hour on a shared machine.
        banks gain at most 8 cycles over the larger of the two runs without
        a swap
      -
-     - strict expected failure: 12 of 115 requests over 300 cycles (437 the
-       longest), other pages gain up to 31 cycles
+     - strict expected failure: other pages gain up to 42 cycles; every
+       request to the page within 300 cycles (262 the longest of 118)
    * - test_r1_farthest_pair (test_mig_latency)
      - a full page, half dirty, pinned between the farthest pair under
        background traffic and 10 percent backpressure, while every core
        keeps two reads of the page in flight; each is answered within
        300 cycles, including the one parked at lock start
      - R1
-     - strict expected failure: 8 of 96 requests over 300 cycles (390 the
-       longest)
+     - passed, 214 cycles the longest of 116 requests (run inside the strict
+       expected failure of test_mig_latency)
    * - test_r3_sixteen_parked (test_mig_latency)
      - waves of 16 reads of the page, four from each core, issued together
        until the pin ends; the last of each wave is answered within 300
        cycles
      - R3
-     - strict expected failure: the last of a wave after 308 cycles
+     - passed, the last of a wave after 185 cycles at most (run inside the
+       strict expected failure of test_mig_latency)
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
@@ -1252,30 +1256,42 @@ passed.
      - longest answer
      - limit
    * - test_swap_latency
-     - 741 cycles
-     - 115, of which 12 over 300 cycles
-     - 437 cycles
+     - 663 cycles
+     - 118, none over 300 cycles
+     - 262 cycles
      - 300
    * - test_r1_farthest_pair
-     - 741 cycles
-     - 97, none over 300 cycles
-     - 292 cycles
+     - 676 cycles
+     - 116, none over 300 cycles
+     - 214 cycles
      - 300
    * - test_r3_sixteen_parked
-     - 663 cycles
+     - 624 cycles
      - 5 waves of 16
-     - 235 cycles (last of a wave)
+     - 185 cycles (last of a wave)
      - 300
 
 In test_swap_latency the 187 requests to other pages of banks 0 and 2 taken
-during the pin gained up to 31 cycles (mean -8.0) over the larger of the
-two runs without a swap, which agreed to the cycle, against a limit of 8.
-These figures are from the version whose stream starts as soon as both
-frames are locked and whose record count comes from the tracker. On an
-earlier version without those two changes the same tests gave pins of 871,
-832 and 741 cycles and
-longest answers of 608, 390 and 308 cycles, and other pages gained up to 29
-cycles.
+during the pin gained up to 42 cycles (mean -5.2) over the larger of the
+two runs without a swap, which agreed to the cycle, against a limit of 8,
+and the frames were locked for 167 cycles. These figures are from the
+version whose map broadcasts install the page in the remap caches, whose
+ingress slots park requests to a locked frame, and whose line mover skips an
+empty frame and scans only in slots that demand leaves. They were taken with
+``python3 -m pytest -rxXs --runxfail -s dv/top/test_top_mig.py -k
+test_mig_latency``. The version before those changes gave pins of 741, 741
+and 663 cycles, longest answers of 437 (12 of 115 over 300), 292 and 235
+cycles, a lock of 240 cycles and other-page gains up to 31 cycles, and one
+before that 871, 832 and 741 cycles, 608, 390 and 308 cycles and up to 29
+cycles. Why the other pages still gain, and why the moved page's requests
+were slow after the unlock before, is in doc/known_issues.rst (Targets).
+On the same version ``python3 -m pytest -n 2 -rxXs dv/top/test_top_mig.py
+-k "not test_mig_latency"`` gave 10 passed, 1 skipped (the slow entry) and
+test_mig_random as an expected failure in 1626 s. That failure was the pin
+across the pclk reset in seed 3, refused with cause 1 while a triggered
+swap held one of its banks, which the interface specification allows.
+With the test taking that outcome when the triggers are on, test_mig_random
+passed on its own in 323 s, and its expected-failure marker was removed.
 The pair is 2 hops apart at four banks. The same tests at 16 banks of
 64 KiB, on the full build and on the migration build are slow entries that
 were not run.

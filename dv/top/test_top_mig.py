@@ -27,13 +27,10 @@ CONFIGS = {
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
-SLOW_SERVICE = ("in test_swap_latency requests to a page being swapped are answered up to 437 cycles "
-                "after their port handshake, above the 300-cycle limit, and other pages of the two banks "
-                "gain up to 31 cycles, above 8")
-RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles in seed 3 (483 cycles, 1 of 45); "
-               "seeds 1 and 2 stay within the bound")
-NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound for requests to a page "
-           "being swapped")
+SLOW_SERVICE = ("in test_swap_latency requests to other pages of the two banks gain up to 42 cycles, "
+                "above 8; requests to the page being swapped stay within 300 cycles (262)")
+NOT_RUN = ("not run on this version; the 4-bank entry misses the 8-cycle bound for requests to other "
+           "pages of the two banks")
 
 
 def model_name(config):
@@ -119,7 +116,6 @@ def test_mig_homing_hot_page():
     run_mig("mig_homing_hot_page", "b4_64k", ["test_homing_of_hot_page"], seed=28)
 
 
-@pytest.mark.xfail(strict=True, reason=RANDOM_PINS)
 def test_mig_random():
     run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 2, 3))
 

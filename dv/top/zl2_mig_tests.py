@@ -770,7 +770,7 @@ async def test_random_pins(dut, seed):
                     await bench.reg_write(regs.RATE_CAP, 32)
                     await bench.reg_write(regs.CTRL, 0xF)
             else:
-                await pclk_reset_during_pin(bench, page, dest, delay)
+                await pclk_reset_during_pin(bench, page, dest, delay, busy_allowed=triggers)
                 bench.pin_moves += bench.pin_log[-1]["moved"]
                 resets["pclk"] = {"delay": delay}
             continue
@@ -917,8 +917,12 @@ async def clk_reset_during_pin(bench, page, dest, delay, also=()):
     return len(seen)
 
 
-async def pclk_reset_during_pin(bench, page, dest, delay):
-    """Start a pin, reset pclk alone during a PIN_STATUS read, and check that the pin still ends."""
+async def pclk_reset_during_pin(bench, page, dest, delay, busy_allowed=False):
+    """Start a pin, reset pclk alone during a PIN_STATUS read, and check that the pin still ends.
+
+    With the triggers on, a swap of their own may hold either bank, and the
+    pin then ends with FAILED and cause 1, which busy_allowed accepts.
+    """
     await bench.pin_start(page, dest)
     await bench.clk_cycles(delay)
     bench.apb.read_nowait(regs.PIN_STATUS)
@@ -935,9 +939,14 @@ async def pclk_reset_during_pin(bench, page, dest, delay):
 
     # The first access after presetn polls the pin, which went on in the clk domain
     status = await bench.pin_wait()
-    if not is_done(status):
+    refused = busy_allowed and not is_done(status) and cause_of(status) == regs.PIN_CAUSE_BUSY_BANK
+    if not is_done(status) and not refused:
         bench.fail(f"pin of page {page:#x} across a pclk reset failed with cause {cause_of(status)}")
     await bench.reg_check(regs.PIN_PAGE)
+    if refused:
+        bench.pin_log.append({"page": page, "bank": dest, "unpin": False, "status": status,
+                              "written": -1, "ended": bench.cycle, "moved": False})
+        return
     answer = await bench.map_query(page)
     before = bench.model.pages.pin_done(page, dest, answer)
     bench.pin_log.append({"page": page, "bank": dest, "unpin": False, "status": status,

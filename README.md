@@ -57,8 +57,9 @@ Built and tested in this version:
   (zl2_mig_xfer), and the migration arbiter (zl2_mig_arb). At the top level
   pins, unpins, page queries and triggered migrations run their swaps to
   the end with the data checked, and a frame that a swap leaves empty keeps
-  an empty inverse entry. The swap service bound is not met yet, and one
-  random seed with triggered migrations hangs (doc/known_issues.rst).
+  an empty inverse entry. Requests to a page being swapped are served within
+  the 300-cycle bound at 4 banks, but other pages of the two banks gain
+  more than 8 cycles (doc/known_issues.rst).
 - Maintenance commands (clean, invalidate, flush) by address and by set and
   way, with back-invalidation, write-back answered after the AXI write
   response, and removal of poisoned lines.
@@ -75,7 +76,7 @@ doc/known_issues.rst.
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, and at most 3.00 % (16 banks of 64 KiB) over the sweep, with one proximity table per chip | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | not measured: the run has not finished on this version | `make perf-migration` |
-| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: 437 cycles and 31 more in test_swap_latency; 292 and 235 cycles in test_r1_farthest_pair and test_r3_sixteen_parked; the full and migration builds not run | `make test` (dv/top/test_top_mig.py, test_mig_latency); `make test-long` (test_mig_latency_targets) |
+| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | 300 cycles met, 8 cycles not: 262 cycles and 42 more in test_swap_latency; 214 and 185 cycles in test_r1_farthest_pair and test_r3_sixteen_parked; the full and migration builds not run | `make test` (dv/top/test_top_mig.py, test_mig_latency); `make test-long` (test_mig_latency_targets) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
