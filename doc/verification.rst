@@ -1292,6 +1292,10 @@ across the pclk reset in seed 3, refused with cause 1 while a triggered
 swap held one of its banks, which the interface specification allows.
 With the test taking that outcome when the triggers are on, test_mig_random
 passed on its own in 323 s, and its expected-failure marker was removed.
+test_top_small and the entries of test_top_trigger.py, test_top_counters.py
+and test_top_maint.py, which share the same model, passed on that version
+(15 passed in 774 s). The other top-level configurations were not run on
+it.
 The pair is 2 hops apart at four banks. The same tests at 16 banks of
 64 KiB, on the full build and on the migration build are slow entries that
 were not run.
