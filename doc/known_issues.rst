@@ -166,14 +166,10 @@ Failing tests
      - reason
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
-     - strict expected failure: in test_swap_latency requests to a page
-       being swapped are answered up to 437 cycles after their port
-       handshake, above the 300-cycle limit, and requests to other pages of
-       the two banks gain up to 31 cycles, above 8 (Targets above)
-   * - test_mig_random (test_random_pins, seeds 1 to 3)
-     - strict expected failure: in seed 3 one of 45 requests to a page
-       being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
-       and 2 stay within it on this version. No other check fails
+     - strict expected failure: in test_swap_latency requests to other
+       pages of the two banks gain up to 42 cycles, above 8 (Targets
+       above). Requests to the page being swapped are answered within 262
+       cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
    * - test_swap_ecc_uncorrectable (dv/top/test_top_swap_errors.py:
        test_uncorrectable_source, test_uncorrectable_partner)
      - strict expected failure: an uncorrectable data error that a swap's
@@ -181,12 +177,6 @@ Failing tests
        that held the line, and the line is poisoned or dropped as
        specified, but neither IRQ_STATUS bit 0 nor ERR_INFO is set, in the
        source bank and in the partner bank alike
-     - strict expected failure: in test_swap_latency requests to other
-       pages of the two banks gain up to 42 cycles, above 8 (Targets
-       above). Requests to the page being swapped are answered within 262
-       cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
-   * - test_perf_migration (``make perf-migration``)
-     - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)
        because the 4-bank entry misses the other-page bound
