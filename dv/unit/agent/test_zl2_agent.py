@@ -10,9 +10,10 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import zl2_sim  # noqa: E402
 
+# The four-bank agent at 512 bits is the one of every top-level entry
 BUILDS = [
     (4, 256, 1),
-    (4, 512, 0),
+    pytest.param(4, 512, 0, marks=zl2_sim.long_run),
     pytest.param(16, 256, 5, marks=zl2_sim.long_run),
     (16, 512, 2),
 ]

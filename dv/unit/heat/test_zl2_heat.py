@@ -4,7 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from zl2_sim import ROOT, run
+from zl2_sim import ROOT, long_run, run
 
 HERE = Path(__file__).resolve().parent
 
@@ -18,10 +18,11 @@ SOURCES = [
     ROOT / "dv" / "sva" / "zl2_heat_checker.sv",
 ]
 
-# NUM_BANKS, BANK_BYTES, BANK_ID: 32, 4 and 1 page sets
+# NUM_BANKS, BANK_BYTES, BANK_ID: 32, 4 and 1 page sets, the middle one in
+# make test-long
 BUILDS = [
     (16, 2097152, 5),
-    (8, 262144, 6),
+    pytest.param(8, 262144, 6, marks=long_run),
     (4, 65536, 1),
 ]
 

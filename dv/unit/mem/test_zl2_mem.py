@@ -8,7 +8,7 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from zl2_sim import ROOT, file_list, run  # noqa: E402
+from zl2_sim import ROOT, file_list, long_run, run  # noqa: E402
 
 # The common-block checkers are left out: they evaluate at time zero on
 # random state, before the testbench can drive rst_n low.
@@ -26,7 +26,12 @@ BUILDS = {
 }
 
 
-@pytest.mark.parametrize("build", list(BUILDS))
+# Eight banks lie between the other two and run in make test-long
+@pytest.mark.parametrize("build", [
+    "b16_w512",
+    "b4_w256",
+    pytest.param("b8_w512", marks=long_run),
+])
 def test_zl2_mem(build):
     run(
         name=f"zl2_mem_{build}",

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from zl2_sim import ROOT, run
+from zl2_sim import ROOT, long_run, run
 
 HERE = Path(__file__).resolve().parent
 
@@ -15,7 +15,8 @@ SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("num_banks", [4, 8, 16])
+# Eight banks in make test-long
+@pytest.mark.parametrize("num_banks", [4, pytest.param(8, marks=long_run), 16])
 def test_zl2_mig_arb(num_banks):
     run(
         name=f"zl2_mig_arb_{num_banks}",

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from zl2_sim import ROOT, run
+from zl2_sim import ROOT, long_run, run
 
 HERE = Path(__file__).resolve().parent
 
@@ -17,10 +17,10 @@ SOURCES = [
     HERE / "zl2_place_harness.v",
 ]
 
-# NUM_BANKS, BANK_BYTES
+# NUM_BANKS, BANK_BYTES, eight banks in make test-long
 BUILDS = [
     (16, 2097152),
-    (8, 262144),
+    pytest.param(8, 262144, marks=long_run),
     (4, 65536),
 ]
 

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from zl2_sim import ROOT, run
+from zl2_sim import ROOT, long_run, run
 
 HERE = Path(__file__).resolve().parent
 
@@ -14,13 +14,14 @@ SOURCES = [
     ROOT / "dv" / "sva" / "zl2_remap_checker.sv",
 ]
 
-# Each remap size and each bank count appears at least once; two banks is the
-# size the proofs run at.
+# Each remap size and each bank count appears at least once in make test,
+# and the other two pairings in make test-long. Two banks is the size the
+# proofs run at.
 BUILDS = [
     (2, 128, 1),
-    (2, 1024, 0),
+    pytest.param(2, 1024, 0, marks=long_run),
     (4, 512, 3),
-    (16, 128, 5),
+    pytest.param(16, 128, 5, marks=long_run),
     (16, 1024, 14),
 ]
 

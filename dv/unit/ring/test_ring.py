@@ -12,12 +12,14 @@ import zl2_sim  # noqa: E402
 
 
 # The 256-bit ring is shipped at four banks only (the narrow build), so at
-# 8 and 16 banks it runs in the long run
+# 8 and 16 banks it runs in the long run. make test keeps the smallest ring
+# at 256 bits and the largest at 512. The four-bank 512-bit ring is the one
+# of every top-level entry, and eight banks lie between the two.
 @pytest.mark.parametrize("num_banks,ring_data_w", [
     (4, 256),
-    (4, 512),
+    pytest.param(4, 512, marks=zl2_sim.long_run),
     pytest.param(8, 256, marks=zl2_sim.long_run),
-    (8, 512),
+    pytest.param(8, 512, marks=zl2_sim.long_run),
     pytest.param(16, 256, marks=zl2_sim.long_run),
     (16, 512),
 ])
