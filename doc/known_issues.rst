@@ -156,10 +156,11 @@ Failing tests
        being swapped are answered up to 437 cycles after their port
        handshake, above the 300-cycle limit, and requests to other pages of
        the two banks gain up to 31 cycles, above 8 (Targets above)
-   * - test_mig_random (test_random_pins, seeds 1 to 3)
+   * - test_mig_random (test_random_pins, seeds 1 and 3)
      - strict expected failure: in seed 3 one of 45 requests to a page
        being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
-       and 2 stay within it on this version. No other check fails
+       and 2 (seed 2 in test_mig_random_more_seeds, make test-long) stay
+       within it on this version. No other check fails
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)

@@ -114,9 +114,10 @@ The tests are pytest entries in dv/top/test_top.py. Each configuration is
 built once through dv/zl2_sim.py, and each entry runs a group of cocotb tests
 from dv/top/zl2_top_tests.py in one simulation of it. The default entry,
 test_top_small, runs every directed, reset and demand-path test and random
-seeds 1 and 2 at 4 banks of 64 KiB. The entries marked slow run only in
-``make test-long`` (ZL2_SLOW=1): test_top_small_long (the same tests four
-times longer, seeds 3 to 5), test_top_sweep (demand-path tests and seeds 6
+seed 1 at 4 banks of 64 KiB. The entries marked slow run only in
+``make test-long`` (ZL2_SLOW=1): test_top_small_more_seeds (seed 2),
+test_top_small_long (the same tests four times longer, seeds 3 to 5),
+test_top_sweep (demand-path tests and seeds 6
 and 7 on four other configurations), test_top_bank_throughput and
 test_top_latency_full.
 
@@ -1033,7 +1034,8 @@ the full build for well over an hour on a shared machine.
      - as above, but the pin is of the page whose solo trigger fired
      -
      - passed (seeds 40 and 228)
-   * - test_random_pins (test_mig_random, seeds 1 to 3)
+   * - test_random_pins (test_mig_random, seeds 1 and 3, and
+       test_mig_random_more_seeds, seed 2, in make test-long)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
        reset lands 10 to 250 cycles into a pin (every page must then answer
@@ -1046,7 +1048,8 @@ the full build for well over an hour on a shared machine.
      -
      - strict expected failure: in seed 3 a request to a swapped page
        answered after 483 cycles (1 of 45), seeds 1 and 2 within 300
-   * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
+   * - test_random_migration (test_mig_random_triggers, seed 4, and
+       test_mig_random_triggers_more_seeds, seed 5, in make test-long)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
        rate cap 32 to start); twelve periods of 200 to 700 cycles, each
        ending with a write of THRESH, CTRL (enable on or off, trigger enables

@@ -92,7 +92,13 @@ def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
 
 
 def test_top_small():
-    run_top("top_small", "b4_64k", DIRECTED + RESETS + DEMAND_PATH, seed=11, seeds=(1, 2))
+    run_top("top_small", "b4_64k", DIRECTED + RESETS + DEMAND_PATH, seed=11, seeds=(1,))
+
+
+# The second random seed of test_top_small
+@slow
+def test_top_small_more_seeds():
+    run_top("top_small_more_seeds", "b4_64k", [], seed=11, seeds=(2,))
 
 
 @slow

@@ -119,13 +119,25 @@ def test_mig_homing_hot_page():
     run_mig("mig_homing_hot_page", "b4_64k", ["test_homing_of_hot_page"], seed=28)
 
 
+# Seed 1 runs pins alone and seed 3 pins beside triggered migrations. Seed 2,
+# pins alone again, runs in make test-long.
 @pytest.mark.xfail(strict=True, reason=RANDOM_PINS)
 def test_mig_random():
-    run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 2, 3))
+    run_mig("mig_random", "b4_64k", [], seed=23, seeds=(1, 3))
+
+
+@slow
+def test_mig_random_more_seeds():
+    run_mig("mig_random_more_seeds", "b4_64k", [], seed=23, seeds=(2,))
 
 
 def test_mig_random_triggers():
-    run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4, 5))
+    run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4,))
+
+
+@slow
+def test_mig_random_triggers_more_seeds():
+    run_mig("mig_random_triggers_more_seeds", "b4_64k", [], seed=29, migration_seeds=(5,))
 
 
 def test_mig_pin_beside_trigger():
