@@ -27,7 +27,7 @@ def test_ring(num_banks, ring_data_w):
     zl2_sim.run(
         name=f"ring_{num_banks}_{ring_data_w}",
         toplevel="zl2_ring_tb",
-        sources=zl2_sim.file_list("common.f") + zl2_sim.file_list("ring.f") + [
+        sources=[HERE / "zl2_ring_tb.vlt"] + zl2_sim.file_list("common.f") + zl2_sim.file_list("ring.f") + [
             zl2_sim.ROOT / "dv" / "sva" / "zl2_fifo_checker.sv",
             zl2_sim.ROOT / "dv" / "sva" / "zl2_ring_checker.sv",
             HERE / "zl2_ring_tb.v",
@@ -37,6 +37,8 @@ def test_ring(num_banks, ring_data_w):
         parameters={"NUM_BANKS": num_banks, "RING_DATA_W": ring_data_w},
         # The ten-stop model is tens of megabytes of C++. Small functions keep
         # each compile short, and zl2_sim compiles the per-cycle code at -O1.
-        build_args=["--output-split-cfuncs", "1000"],
+        # Only the harness ports are public (zl2_ring_tb.vlt), which takes a
+        # third off the generated code and lets Verilator inline the rest.
+        build_args=["--output-split-cfuncs", "1000", "--no-public-flat-rw"],
         seed=num_banks * 1000 + ring_data_w,
     )
