@@ -18,7 +18,9 @@ MODULE = "zl2_top_tests"
 # No -CFLAGS, so zl2_sim compiles the code that runs every cycle at its
 # OPT_FAST level and the run-once code without optimization. Every top-level
 # entry of the four-bank build uses these arguments and one model.
-BUILD_ARGS = []
+# Only the signals in zl2_top_bench.vlt are public, rather than every net of
+# the design, which shrinks the generated code and its VPI tables.
+BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
 
 CONFIGS = {
     "b4_64k": (4, 65536, 512, None),
