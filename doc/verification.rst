@@ -674,37 +674,46 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Python packages, starts ``make lint`` and ``make
-elab`` at low priority, runs ``make test`` beside them and then ``make
-mutants``. The requirements aim at ten minutes for the whole run. The CI
-machine stops a run after 120 minutes, and it may have only two cores, so
-the run is planned for two.
+elab`` at low priority, runs ``make test`` beside them, and starts ``make
+mutants`` as soon as the tests end, beside whatever is left of lint and
+elab. The requirements aim at ten minutes for the whole run. The CI machine
+stops a run after 120 minutes, and it may have only two cores, so the run is
+planned for two.
 
 ``make test`` runs one pytest worker per core. The workers take one entry at
 a time (``--maxschedchunk 1``), longest first by the weights in
 dv/conftest.py, so the largest models start compiling at once and the small
 unit benches fill the other cores around them. A model is compiled once per
 configuration. dv/zl2_sim.py keys each build folder by its sources,
-parameters and arguments and reuses it, and the top-level entries of one
-configuration share one folder (top_small for 4 banks of 64 KiB, which the
-maintenance and counter entries use as well). The migration and trigger
-entries still build the same model in a folder of their own (mig_b4_64k), so
-dv/conftest.py builds top_small before them, and their build then takes
-every object from ccache.
+parameters and arguments and reuses it, and every top-level entry of the
+four-bank build (test_top_small and the maintenance, counter, migration and
+trigger entries) runs on the one model in top_small.
 
 Every compile goes through ccache in build/ccache, also in the mutant runs.
 A mutant's model starts from a copy of the unmutated one, so only the
-generated files that the fault changes are compiled again. The unit benches
-compile the code that runs every cycle at -O1 (Verilator's OPT_FAST) and
-leave the code that runs once at -O0. The top model keeps ``-CFLAGS -O1``
-for all of its code, because the migration entries build it with that
-argument. Tracing is off. ``--x-assign unique`` and ``--x-initial unique``
-stay, because every bench starts from Verilator's random initial state.
+generated files that the fault changes are compiled again. The code that
+runs every cycle is compiled at -O1 (Verilator's OPT_FAST) and the code that
+runs once at -O0. Tracing is off. ``--x-assign unique`` and ``--x-initial
+unique`` stay, because every bench starts from Verilator's random initial
+state.
+
+The cocotb runner passes ``--public-flat-rw``, which keeps every net of the
+design visible to VPI. The ring and top-level benches turn it off again
+(``--no-public-flat-rw``) and name what they touch in a Verilator control
+file: the harness ports in dv/unit/ring/zl2_ring_tb.vlt, and the top's ports
+and the RAM arrays that the error tests flip in dv/top/zl2_top_bench.vlt. A
+top-level test that reads another internal signal must add it there. The
+other unit benches keep the runner's default.
+
 dv/zl2_sim.py writes the wall and CPU time of every build and run to
-build/sim/timing.tsv, and ``.ci/run`` prints the longest of them, the CPU
-total, the ccache hits and the load average at its start and end.
+build/sim/timing.tsv. ``.ci/run`` prints the longest of them, the CPU total,
+the ccache hits, the end times of test, lint, elab and mutants, and the load
+average at its start and end.
 
 The entries below run only in ``make test-long`` (ZL2_SLOW=1), which runs
-everything that ``make test`` runs as well.
+everything that ``make test`` runs as well. Each case that they check is
+also checked in ``make test`` at one configuration or seed, and the test of
+every mutant row stays in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -712,17 +721,39 @@ everything that ``make test`` runs as well.
 
    * - entry
      - why it is not in make test
+   * - test_ring[4-512], test_ring[8-512] (dv/unit/ring)
+     - make test keeps the smallest ring at 256 bits (test_ring[4-256], the
+       narrow build) and the largest at 512 (test_ring[16-512], the full
+       build). The four-bank 512-bit ring is also the ring of every
+       top-level entry, and eight banks lie between the two
    * - test_ring[8-256], test_ring[16-256] (dv/unit/ring)
      - the 256-bit ring is shipped at four banks only (the narrow build),
        which test_ring[4-256] covers
+   * - test_zl2_agent[4-512-0] (dv/unit/agent)
+     - the agent of every top-level entry, with test_zl2_agent[4-256-1] and
+       test_zl2_agent[16-512-2] in make test
    * - test_zl2_agent[16-256-5] (dv/unit/agent)
-     - the same, with test_zl2_agent[4-256-1] in make test
+     - a 256-bit ring at 16 banks, as for the ring
+   * - test_zl2_mem[b8_w512], test_zl2_heat[8-262144-6],
+       test_zl2_place[8-262144], test_zl2_mig_arb[8]
+     - eight banks, between the four and sixteen that make test runs
+   * - test_zl2_remap[2-1024-0], test_zl2_remap[16-128-5]
+     - make test runs every remap size and every bank count once (2 banks
+       with 128 entries, 4 with 512, 16 with 1,024)
+   * - test_top_small_more_seeds, test_mig_random_more_seeds,
+       test_mig_random_triggers_more_seeds (dv/top)
+     - the second random seed of test_top_small (seed 2),
+       test_mig_random (seed 2, pins alone, as seed 1) and
+       test_mig_random_triggers (seed 5)
    * - test_top_small_long, test_top_sweep, test_top_bank_throughput,
        test_top_latency_full (dv/top/test_top.py)
      - four times the cycles, and the 8- and 16-bank and full builds, which
        compile for up to an hour each
-   * - test_mig_latency_b16 (dv/top/test_top_mig.py)
-     - a 16-bank build
+   * - test_mig_tables_inverse_full (dv/top/test_top_mig.py)
+     - more pins than one bank's inverse table holds, several minutes
+   * - test_mig_latency_b16, test_mig_latency_targets
+       (dv/top/test_top_mig.py)
+     - the 16-bank, full and migration builds
    * - test_perf_migration (dv/top/test_perf_migration.py)
      - 100,000 cycles twice on the migration build; ``make perf-migration``
        runs it alone
@@ -730,70 +761,81 @@ everything that ``make test`` runs as well.
 CI time
 ~~~~~~~
 
-The last complete ``bash .ci/run`` before this version's changes, on the
-8-core CI machine, took 2185 s: ``make test`` 1880 s (86 passed, 9 skipped,
-8 expected failures) and the mutants about 290 s, with lint and elab beside
-the tests.
+The run of ``.ci/run`` on main before these changes, in a fresh clone on
+two cores kept free for it (cores 0 and 1 of the shared machine), spent its
+time as below. ``make test`` took 3350 s there (122 passed, 15 skipped, 2
+expected failures), and lint and elab ended after 3708 s.
 
-This version's ``.ci/run`` was started with an empty HOME in a fresh clone,
-pinned to two cores (``taskset -c 0,1``, nice 5 for its first 18 minutes
-and 0 after that) on an 8-core machine whose load average stayed between 18
-and 33 from other jobs. Under that load each compile or simulation got only
-a quarter to a third of a core. ``make test`` inside it took 6714 s (83
-passed, 12 skipped, 8 expected failures, the three more skipped than before
-being the entries moved to ``make test-long``). Lint and elab, at lower
-priority, passed after 7541 s. The mutants, one row at a time on two cores
-and every object from ccache but the changed ones, had cleared 17 of their
-21 test rows 580 s later, when these figures were written. The builds took 5424 s of CPU time and the
-runs that dv/zl2_sim.py logs 675 s. The migration and trigger simulations,
-which are not in timing.tsv, took about 1,400 s of wall time. On an idle
-two-core machine ``make test`` would therefore take about an hour, which
-was not measured.
-
-.. list-table:: Builds and runs of make test on two cores (build/sim/timing.tsv)
+.. list-table:: CPU time of one CI run on two cores, before the changes
    :header-rows: 1
 
-   * - model
-     - build, CPU s
-     - run, CPU s
-     - build, wall s
-   * - top_small (4 banks of 64 KiB)
-     - 3013
-     - 120
-     - 5552
-   * - ring_16_512
-     - 697
-     - 95
-     - 1561
-   * - ring_8_512
-     - 294
-     - 64
-     - 615
-   * - ring_4_512, ring_4_256
-     - 214, 187
-     - 46, 45
-     - 396, 338
-   * - zl2_bank_16x128k_512, zl2_bank_4x64k_256
-     - 108, 106
-     - 29, 10
-     - 91, 189
-   * - the other 42 unit models together
-     - 806
-     - 265
-     -
+   * - step
+     - CPU s
+     - largest parts
+   * - make test, model builds
+     - 3304
+     - top_small 1135, the four ring models 1147, the two bank models 203,
+       42 other unit models 820
+   * - make test, runs
+     - 1653
+     - 25 top-level entries 1078, ring 258, bank 57, other units 260
+   * - make lint (Verilator)
+     - 371
+     - full 186, migration 90, pnr 48, narrow 47
+   * - make elab (Yosys)
+     - 1318
+     - full 699 (10.4 GB), migration 301, pnr 163, narrow 155
 
-The four-bank top is most of the cost, and most of its build is code that
-runs once. Compiled one file at a time on one core, the 8.6 MB class header
-takes 250 s at -O0 and 281 s at -O1 to become a precompiled header (the
-build makes two, for the per-cycle and the run-once code). One of the twelve
-VPI table files (Vtop__Syms__ctor, up to 1.3 MB each, written because the cocotb
-runner passes --public-flat-rw) takes 203 s at -O1 and 3 s at -O0, and one
-2.9 MB file of initial-value code 48 s and 6 s. ``-CFLAGS -O1`` compiles all
-of them at -O1. The migration entries' second build of the same model took
-about three minutes, because every object came from ccache. Without
---public-flat-rw the generated code of the same model shrinks from 94 MB to
-64 MB and the header to 2.8 MB (Verilator alone, not compiled), but the
-maintenance tests read tag RAMs inside the banks, so the top keeps it.
+The mutants then took 584 s, one row at a time: 94 s each for the ring rows
+M021 and M022, 27 to 54 s for the bank rows on test_zl2_bank_full_ring, and
+5 to 12 s for the others. The whole run took 4292 s and 7750 s of CPU time.
+Elab of the full build is the largest single step after the top model's
+build, and it runs on one core.
+
+After these changes ``make test`` ran on cores 2 to 7 of the shared
+8-core machine (``taskset -c 2-7 make test TEST_JOBS=6``) with an empty
+build/sim. ccache held the objects of most unchanged unit models and part of
+the new top and ring models from an interrupted build. It took 2706 s (113
+passed, 27 skipped, 2 expected failures) under a load average of 19 to 31
+from other jobs, which left it 1932 s of CPU time, about 0.7 of a core. The
+same measurement of the tree before the changes was stopped after 77 minutes,
+still in the top model's build, so the comparison below is by CPU time
+against the two-core run above.
+
+.. list-table:: CPU time of make test (build/sim/timing.tsv)
+   :header-rows: 1
+
+   * - part
+     - before, CPU s
+     - after, CPU s
+   * - runs of the 25 top-level entries
+     - 1078
+     - 323
+   * - runs of the ring benches
+     - 258 (four models)
+     - 70 (two models)
+   * - runs of every entry
+     - 1653
+     - 655
+   * - top model build
+     - 1135
+     - 411 (some objects from ccache)
+   * - ring model builds
+     - 1147 (four models)
+     - 249 (two models, some objects from ccache)
+
+The runs are not affected by ccache, so their 1000 s is the firm part of
+the saving. The top-level and ring runs fell to a third and a half of their
+CPU time once Verilator no longer kept every net public, and the entries
+moved to ``make test-long`` took about 900 s of build and run time (the two
+ring models 579 s, the four-bank 512-bit agent 62 s, the eight-bank bridge
+40 s, the second seeds about 140 s of wall time). Lint and elab (about 1,700 s of
+CPU time) and the mutants (about 600 s of wall time) are unchanged, so on
+two free cores the whole run should now take about 50 minutes, which has not
+been measured.
+The ten-minute aim is not met. The largest remaining parts are the elab of
+the full build (699 s on one core), the top model's build and the top-level
+runs.
 
 Cover points
 ------------

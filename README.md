@@ -82,8 +82,8 @@ doc/known_issues.rst.
 | local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
-| `.ci/run` wall time, 8 cores | 10 minutes (CI limit 120) | not met: 1464 s on a machine shared with other jobs (load average 12 to 17): `make test` 1164 s (122 passed, 15 skipped, 2 expected failures), lint beside it, mutants 30 of 30 killed, proved or waived; elab failed in that run because it was started without FLOW_HOME and was run again with `make elab`. That run was of the tree before the swap lock-time change | `bash .ci/run` (empty HOME) |
-| `make test` wall time, pinned to 2 cores | 10 minutes for all of CI (limit 120) | not met: 6714 s under a load average of 18 to 33 from other jobs, before the top-level entries shared one model; the 8-core run above took 1380 s of CPU time in builds and 1541 s in runs, so about 25 minutes of `make test` on an idle 2-core machine is expected, but a pinned run of this version was not finished | `taskset -c 0,1 bash .ci/run` (empty HOME, fresh clone) |
+| `.ci/run` wall time, 2 cores | 10 minutes (CI limit 120) | not met: 4292 s for the tree before the CI time changes (doc/verification.rst, CI time), in a fresh clone on two cores kept free for it: `make test` 3350 s (122 passed, 15 skipped, 2 expected failures), lint and elab until 3708 s, mutants 30 of 30 killed, proved or waived, 7750 s of CPU time. Not run again after the changes, about 50 minutes expected from their CPU time | `bash .ci/run` (fresh clone, cores 0 and 1) |
+| `make test` wall time, 6 of 8 shared cores | 10 minutes for all of CI (limit 120) | not met: 2706 s (113 passed, 27 skipped, 2 expected failures) with an empty build/sim, ccache holding most unchanged unit models, under a load average of 19 to 31 from other jobs, which left it 1932 s of CPU time. Its runs took 655 s of CPU time, against 1653 s in the two-core run above. The same measurement of the tree before the changes was stopped after 77 minutes, still in the top model's build | `taskset -c 2-7 make test TEST_JOBS=6` |
 
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
@@ -117,9 +117,9 @@ times of each model go to build/sim/timing.tsv. The entries that only
 integration).
 `.ci/run` installs what it needs (ccache from Debian; cocotb 2.1,
 cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest and pytest-xdist from
-PyPI), runs lint and elab beside `make test`, and then the mutants of the
-enabled units, each compiled through ccache beside the model that the tests
-built. Verilator, slang, Yosys, eqy and rumur come from the machine image.
+PyPI), runs lint and elab beside `make test`, and starts the mutants of the
+enabled units when the tests end, each compiled through ccache beside the
+model that the tests built. Verilator, slang, Yosys, eqy and rumur come from the machine image.
 
 ## Documents
 
