@@ -686,7 +686,8 @@ reservations end before the lock.
      - ok, or retry when the eviction buffer is full
    * - EOP_EVICT
      - puts a line that has no place into the eviction buffer, with
-       back-invalidation of its sharers
+       back-invalidation of its sharers. A poisoned line is reported with
+       cause 5 (Errors)
      - ok
    * - EOP_QUARANTINE
      - quarantines the set, and installs the pending-miss record it carries
@@ -1034,9 +1035,19 @@ The data array corrects single-bit errors in line, counts them and writes the
 corrected line back when scrub on correct is enabled. A double-bit error is
 logged and raises the interrupt. A dirty line with a double-bit error is
 poisoned. Poison travels with the line, every read of it returns the error
-flag, victim choice skips it, and it leaves the cache only through a
+flag, victim choice skips it, and software removes it only through a
 maintenance flush, which writes it back, or an invalidate, which drops it.
-Both log its address.
+Both log its address with cause 5.
+
+A swap can still evict a poisoned line, when the line arrives for a set that
+has no way left for it or that was quarantined meanwhile. The engine then
+hands the poison bit to the eviction entry along with the OS address, and
+the entry reports cause 5 with that address through the bank's error port
+before its snoops and its write start, so the line is logged as a flushed
+poisoned line would be. We need the report because MEM_WR and the AXI write
+carry no poison, and without it the error would be lost at the memory
+boundary. The report waits in its entry for a cycle in which the tag pipeline
+reports no error of its own, so the two never collide.
 
 A clean line with a double-bit error is never dropped in place, because an
 L1 may hold the line in M while the L2 copy is clean. The bank evicts it

@@ -94,10 +94,14 @@ First review
      - A dirty line with an uncorrectable error, or an AXI-error fill, is
        returned later without a flag.
      - data corruption
-     - Poison travels with the line, AXI-error fills are not installed.
+     - Poison travels with the line, AXI-error fills are not installed. A
+       poisoned line that a swap cannot place is written as it is and
+       reported with cause 5, as a flush of it would be, because the memory
+       write carries no poison.
      - bank ecc_errors and fill_errors; top test_axi_read_error; line mover
        bench swap_late_line_and_errors and tag block bench extraction with
-       uncorrectable errors for the swap part
+       uncorrectable errors for the swap part; tagdir engine_evict_poisoned
+       (fails before the fix: no report)
    * - R10
      - A page pinned away from home is homed again by a remap eviction.
      - requirement missed

@@ -423,8 +423,9 @@ Registers
      - IRQ_STATUS
      - RW1C
      - [0] ECC uncorrectable, [1] tag parity, [2] remap parity, [3] AXI read
-       error, [4] AXI write error, [5] poisoned line flushed, [6] pin failed,
-       [7] maintenance command finished
+       error, [4] AXI write error, [5] poisoned line left the cache (flushed,
+       invalidated, or evicted by a swap), [6] pin failed, [7] maintenance
+       command finished
    * - 0x024
      - IRQ_ENABLE
      - RW
@@ -641,8 +642,9 @@ master. A write response other than OKAY ends it with ERROR, cause 4, and
 is logged as any AXI write error. A poisoned line is never cleaned (clean
 leaves it as it is and reports POISONED). Flush writes its data to memory as
 it is and invalidate drops it; both set IRQ_STATUS bit 5 and log the line's
-PA, and these two commands are the only way a poisoned line leaves the
-cache. An uncorrectable data error found while the command reads a dirty
+PA. These two commands are the only way software can remove a poisoned line,
+and the only other way out of the cache is an eviction by a swap (Swaps and
+maintenance), which is reported in the same way. An uncorrectable data error found while the command reads a dirty
 line makes it poisoned, as on any read, and the command ends with ERROR,
 cause 1; a flush then still writes it and removes it. A set that is
 quarantined for a tag parity error is not touched, and the command ends with
@@ -664,7 +666,13 @@ its copies across it. The one exception is a line that finds no way in the
 destination set (the set gained lines after the presence exchange). It is
 evicted with back-invalidation, exactly as a capacity eviction would be, so
 the L1 copies of that line are invalidated and a dirty one is written back
-first. An uncorrectable data error found on a line while it moves is treated as on any
+first. A poisoned line evicted this way is treated as a flush of it. A dirty
+one is written to memory as it is (unless an L1 gives up dirty data, which
+replaces it), IRQ_STATUS bit 5 is set, and the bank that evicts it logs cause
+5 with the line's PA. The AXI write carries no poison, so a later read of the
+line returns the written data without m_rdat_err, and the interrupt is how
+software learns that the line was bad.
+An uncorrectable data error found on a line while it moves is treated as on any
 read. A dirty line arrives poisoned, so every later read of it returns
 m_rdat_err. A clean line is invalidated in every L1 that holds it (an L1 copy
 in M is written back) and the next request for it reads memory again. Both

@@ -179,10 +179,12 @@ Weaknesses found
        extractions and two installs) against two in a two-bank swap, so at
        one slot in two it can hold its frames about 512 cycles and miss the
        300-cycle bound
-   * - poisoned line without a place
-     - an engine eviction of a dirty poisoned line writes its data to memory
-       like any dirty line, because the eviction buffer and MEM_WR carry no
-       poison mark, so the error is lost at the memory boundary
+   * - poisoned line evicted by a swap
+     - written as it is and reported with cause 5, as a flush would be, and
+       tested only in the tag block bench (engine_evict_poisoned). No
+       top-level test reaches it, because a dirty line must meet an
+       uncorrectable error while it moves and then find its set filled after
+       the presence exchange
    * - engine answer timing
      - the pipeline holds the ways of its last engine operations in stages
        D, E and F until the mover's table shows them. No test forces a

@@ -24,6 +24,11 @@ module zl2_tagdir_checker #(
     input logic ev_alloc_valid,
     input logic [2:0] ev_alloc_index,
     input logic [EVICT_ENTRIES-1:0] ev_busy,
+    input logic ev_alloc_poison,
+    input logic ev_alloc_addr_valid,
+    input logic ev_poison_valid,
+    input logic ev_poison_ready,
+    input logic [LINE_ADDR_W-1:0] ev_poison_addr,
     input logic trk_cmd_valid,
     input logic [3:0] trk_cmd_index,
     input logic [3:0] trk_cmd_state,
@@ -93,6 +98,15 @@ module zl2_tagdir_checker #(
   a_evict_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_alloc_valid |-> !ev_busy[ev_alloc_index]);
+
+  // A poisoned line is reported by its OS address, which must come with it
+  a_poison_with_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_alloc_valid && ev_alloc_poison |-> ev_alloc_addr_valid);
+
+  a_poison_report_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_poison_valid && !ev_poison_ready |=> ev_poison_valid && $stable(ev_poison_addr));
 
   a_tracker_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,6 +201,11 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .ev_alloc_valid(ev_alloc_valid),
     .ev_alloc_index(ev_alloc_index),
     .ev_busy(ev_busy),
+    .ev_alloc_poison(ev_alloc_poison),
+    .ev_alloc_addr_valid(ev_alloc_addr_valid),
+    .ev_poison_valid(ev_poison_valid),
+    .ev_poison_ready(ev_poison_ready),
+    .ev_poison_addr(ev_poison_addr),
     .trk_cmd_valid(trk_cmd_valid),
     .trk_cmd_index(trk_cmd_index),
     .trk_cmd_state(trk_cmd_state),

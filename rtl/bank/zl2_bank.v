@@ -668,6 +668,7 @@ module zl2_bank #(
       .m_err_valid(td_err_valid),
       .m_err_cause(td_err_cause),
       .m_err_addr(td_err_addr),
+      .err_busy(remap_err_valid),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),

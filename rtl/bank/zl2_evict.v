@@ -5,7 +5,8 @@
 // per bridge. The entry frees on WR_ACK, or when the snoops are done for a
 // clean line. A victim whose inverse entry has a parity error is held here
 // with its sharers until reset, because neither a snoop nor a write can be
-// addressed without its OS page.
+// addressed without its OS page. A poisoned line from the line mover is
+// reported with its OS address before anything else happens to it.
 module zl2_evict #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -31,6 +32,7 @@ module zl2_evict #(
     alloc_tag,
     alloc_sharers,
     alloc_dirty,
+    alloc_poison,
     alloc_addr_valid,
     alloc_addr,
     alloc_maint,
@@ -77,6 +79,9 @@ module zl2_evict #(
     wake_err,
     m_err_valid,
     m_err_addr,
+    poison_valid,
+    poison_ready,
+    poison_addr,
     release_now,
     busy,
     lock_frame,
@@ -108,6 +113,8 @@ module zl2_evict #(
   input [TAG_W-1:0] alloc_tag;
   input [NUM_CORES-1:0] alloc_sharers;
   input alloc_dirty;
+  // Poisoned line, given with its OS address
+  input alloc_poison;
   // OS address given with the line, which skips the inverse lookup
   input alloc_addr_valid;
   input [LINE_ADDR_W-1:0] alloc_addr;
@@ -164,6 +171,9 @@ module zl2_evict #(
   // Errors
   output m_err_valid;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  output poison_valid;
+  input poison_ready;
+  output [LINE_ADDR_W-1:0] poison_addr;
   output [EVICT_ENTRIES-1:0] release_now;
   output [EVICT_ENTRIES-1:0] busy;
   input [2*CPN_W-1:0] lock_frame;
@@ -196,6 +206,7 @@ module zl2_evict #(
   reg wake_reg[0:N-1];
   reg [TRK_W-1:0] wake_index_reg[0:N-1];
   reg bad_reg[0:N-1];
+  reg report_reg[0:N-1];
 
 
   // Frame of a victim from its tag and set
@@ -335,6 +346,40 @@ module zl2_evict #(
   assign m_err_addr = inv_lost ? {lost_cpn[PAGE_W-1:0], lost_line} : {inv_rsp_page, lost_line};
   assign held_valid = inv_lost;
   assign held_cpn = lost_cpn;
+
+  // Poisoned line report
+  reg [N-1:0] report_vec;
+  reg [EV_W-1:0] report_pick;
+
+  always @(*) begin : report_scan
+    integer i;
+    report_pick = {EV_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      report_vec[i] = report_reg[i];
+      if (report_vec[i]) begin
+        report_pick = i[EV_W-1:0];
+      end
+    end
+  end
+
+  // The offered entry is held until it is taken
+  reg report_active_reg;
+  reg [EV_W-1:0] report_index_reg;
+  wire [EV_W-1:0] report_index = report_active_reg ? report_index_reg : report_pick;
+
+  assign poison_valid = |report_vec;
+  assign poison_addr = addr_reg[report_index];
+  wire report_done = poison_valid && poison_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_active_reg <= 1'b0;
+      report_index_reg <= {EV_W{1'b0}};
+    end else if (poison_valid) begin
+      report_active_reg <= !poison_ready;
+      report_index_reg <= report_index;
+    end
+  end
 
   // Snoop choice
   reg [NUM_CORES-1:0] core_credit;
@@ -572,6 +617,7 @@ module zl2_evict #(
         drop_reg[i] <= 1'b0;
         wake_reg[i] <= 1'b0;
         bad_reg[i] <= 1'b0;
+        report_reg[i] <= 1'b0;
       end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
         state_reg[i] <= V_ADDR;
         have_data_reg[i] <= alloc_nodata;
@@ -585,12 +631,14 @@ module zl2_evict #(
         drop_reg[i] <= alloc_drop;
         wake_reg[i] <= alloc_wake_valid;
         bad_reg[i] <= 1'b0;
+        report_reg[i] <= alloc_poison && alloc_addr_valid;
       end else begin
         if (release_vec[i]) begin
           state_reg[i] <= V_FREE;
         end else if (state_reg[i] == V_ADDR && inv_lost && inv_fifo_index == i[EV_W-1:0]) begin
           state_reg[i] <= V_HELD;
-        end else if (state_reg[i] == V_ADDR && have_data_reg[i] && have_addr_reg[i]) begin
+        end else if (state_reg[i] == V_ADDR && have_data_reg[i] && have_addr_reg[i]
+                     && !report_reg[i]) begin
           state_reg[i] <= V_SNOOP;
         end else if (state_reg[i] == V_SNOOP && to_send_reg[i] == {NUM_CORES{1'b0}}
                      && pending_reg[i] == {NUM_CORES{1'b0}}) begin
@@ -605,6 +653,9 @@ module zl2_evict #(
         end
         if (inv_issue && inv_pick == i[EV_W-1:0]) begin
           inv_sent_reg[i] <= 1'b1;
+        end
+        if (report_done && report_index == i[EV_W-1:0]) begin
+          report_reg[i] <= 1'b0;
         end
         if (inv_rsp_valid && inv_fifo_index == i[EV_W-1:0]) begin
           have_addr_reg[i] <= 1'b1;

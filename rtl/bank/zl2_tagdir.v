@@ -82,6 +82,7 @@ module zl2_tagdir #(
     m_err_valid,
     m_err_cause,
     m_err_addr,
+    err_busy,
     lock_valid,
     lock_frame,
     lock_busy,
@@ -228,6 +229,8 @@ module zl2_tagdir #(
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  // Another unit takes the bank's error log this cycle
+  input err_busy;
   // Line mover
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
@@ -719,6 +722,7 @@ module zl2_tagdir #(
   wire [TAG_W-1:0] ev_alloc_tag;
   wire [NUM_CORES-1:0] ev_alloc_sharers;
   wire ev_alloc_dirty;
+  wire ev_alloc_poison;
   wire ev_alloc_addr_valid;
   wire [LINE_ADDR_W-1:0] ev_alloc_addr;
   wire ev_alloc_maint;
@@ -735,6 +739,9 @@ module zl2_tagdir #(
   wire [DF_W-1:0] ev_dat_flit;
   wire ev_err_valid;
   wire [LINE_ADDR_W-1:0] ev_err_addr;
+  wire ev_poison_valid;
+  wire ev_poison_ready;
+  wire [LINE_ADDR_W-1:0] ev_poison_addr;
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire [EVICT_ENTRIES-1:0] ev_busy;
@@ -765,6 +772,7 @@ module zl2_tagdir #(
       .alloc_tag(ev_alloc_tag),
       .alloc_sharers(ev_alloc_sharers),
       .alloc_dirty(ev_alloc_dirty),
+      .alloc_poison(ev_alloc_poison),
       .alloc_addr_valid(ev_alloc_addr_valid),
       .alloc_addr(ev_alloc_addr),
       .alloc_maint(ev_alloc_maint),
@@ -811,6 +819,9 @@ module zl2_tagdir #(
       .wake_err(trk_wake_err),
       .m_err_valid(ev_err_valid),
       .m_err_addr(ev_err_addr),
+      .poison_valid(ev_poison_valid),
+      .poison_ready(ev_poison_ready),
+      .poison_addr(ev_poison_addr),
       .release_now(evict_release),
       .busy(ev_busy),
       .lock_frame(lock_frame),
@@ -981,6 +992,7 @@ module zl2_tagdir #(
       .ev_alloc_tag(ev_alloc_tag),
       .ev_alloc_sharers(ev_alloc_sharers),
       .ev_alloc_dirty(ev_alloc_dirty),
+      .ev_alloc_poison(ev_alloc_poison),
       .ev_alloc_addr_valid(ev_alloc_addr_valid),
       .ev_alloc_addr(ev_alloc_addr),
       .ev_alloc_maint(ev_alloc_maint),
@@ -1140,9 +1152,16 @@ module zl2_tagdir #(
   assign lock_busy = lock_busy_reg;
   assign lock_records = lock_records_reg;
 
-  assign m_err_valid = pipe_err_valid || ev_err_valid;
-  assign m_err_cause = pipe_err_valid ? pipe_err_cause : 4'd2;
-  assign m_err_addr = pipe_err_valid ? pipe_err_addr : ev_err_addr;
+  // Error port. A poisoned line from the eviction buffer waits for a cycle
+  // without another error in the bank, the others are one-cycle events.
+  localparam [3:0] ERR_CAUSE_REMAP = 4'd2;
+  localparam [3:0] ERR_CAUSE_POISON_REMOVED = 4'd5;
+
+  assign ev_poison_ready = !pipe_err_valid && !ev_err_valid && !err_busy;
+  assign m_err_valid = pipe_err_valid || ev_err_valid || (ev_poison_valid && ev_poison_ready);
+  assign m_err_cause = pipe_err_valid ? pipe_err_cause
+      : ev_err_valid ? ERR_CAUSE_REMAP : ERR_CAUSE_POISON_REMOVED;
+  assign m_err_addr = pipe_err_valid ? pipe_err_addr : ev_err_valid ? ev_err_addr : ev_poison_addr;
 
   zl2_tagdir_egress #(
       .NUM_BANKS(NUM_BANKS),

@@ -100,6 +100,7 @@ module zl2_tagdir_engine #(
     eng_ev_tag,
     eng_ev_sharers,
     eng_ev_dirty,
+    eng_ev_poison,
     eng_ev_addr_valid,
     eng_data_read,
     eng_data_write,
@@ -236,6 +237,7 @@ module zl2_tagdir_engine #(
   output [TAG_W-1:0] eng_ev_tag;
   output [NUM_CORES-1:0] eng_ev_sharers;
   output eng_ev_dirty;
+  output eng_ev_poison;
   output eng_ev_addr_valid;
   output eng_data_read;
   output eng_data_write;
@@ -607,6 +609,7 @@ module zl2_tagdir_engine #(
   assign eng_ev_tag = dec_ev_tag;
   assign eng_ev_sharers = dec_ev_sharers;
   assign eng_ev_dirty = dec_ev_dirty;
+  assign eng_ev_poison = dec_ev_line && !c_fix_reg && c_poison_reg;
   assign eng_ev_addr_valid = dec_ev_addr_valid;
   assign eng_data_read = c_go && dec_data_read;
   assign eng_data_write = c_go && dec_data_write;

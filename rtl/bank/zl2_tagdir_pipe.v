@@ -89,6 +89,7 @@ module zl2_tagdir_pipe #(
     ev_alloc_tag,
     ev_alloc_sharers,
     ev_alloc_dirty,
+    ev_alloc_poison,
     ev_alloc_addr_valid,
     ev_alloc_addr,
     ev_alloc_maint,
@@ -322,6 +323,7 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] ev_alloc_tag;
   output [NUM_CORES-1:0] ev_alloc_sharers;
   output ev_alloc_dirty;
+  output ev_alloc_poison;
   output ev_alloc_addr_valid;
   output [LINE_ADDR_W-1:0] ev_alloc_addr;
   output ev_alloc_maint;
@@ -596,6 +598,7 @@ module zl2_tagdir_pipe #(
   wire [TAG_W-1:0] eng_ev_tag;
   wire [NUM_CORES-1:0] eng_ev_sharers;
   wire eng_ev_dirty;
+  wire eng_ev_poison;
   wire eng_ev_addr_valid;
   wire eng_data_read;
   wire eng_data_write;
@@ -1109,6 +1112,7 @@ module zl2_tagdir_pipe #(
   assign ev_alloc_sharers = c_engine ? eng_ev_sharers
       : dec_maint_copy ? {NUM_CORES{1'b0}} : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
   assign ev_alloc_dirty = c_engine ? eng_ev_dirty : leaving_entry[E_DIRTY];
+  assign ev_alloc_poison = c_engine && eng_ev_poison;
   assign ev_alloc_addr_valid = (c_engine && eng_ev_addr_valid) || dec_maint;
   assign ev_alloc_addr = c_addr_reg;
   assign ev_alloc_maint = dec_maint;
@@ -1316,6 +1320,7 @@ module zl2_tagdir_pipe #(
       .eng_ev_tag(eng_ev_tag),
       .eng_ev_sharers(eng_ev_sharers),
       .eng_ev_dirty(eng_ev_dirty),
+      .eng_ev_poison(eng_ev_poison),
       .eng_ev_addr_valid(eng_ev_addr_valid),
       .eng_data_read(eng_data_read),
       .eng_data_write(eng_data_write),

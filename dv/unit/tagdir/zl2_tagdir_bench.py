@@ -23,6 +23,7 @@ LANES = ("req", "snp", "rsp", "dat", "home")
 A_FREE, A_READY, A_WAIT_LINE, A_WAIT_ANY, A_WAIT_EVICT = range(5)
 REMAP_LATENCY = 2
 DATA_LATENCY = 3
+ERR_POISON_REMOVED = 5
 
 
 class OtherBank:
@@ -88,6 +89,8 @@ class TagdirBench(BankBench):
         self.ecc_double = set()
         self.stale_rate = 0.0
         self.scrub_rate = 0.0
+        # Cycles in which another unit takes the bank's error log
+        self.err_busy_rate = 0.0
         self.forwarded = 0
         self.self_forwarded = 0
         self.stale_sent = 0
@@ -192,7 +195,7 @@ class TagdirBench(BankBench):
                      "inv_rsp_no_occupant", "inv_rsp_error", "rd_rsp_valid", "rd_rsp_data",
                      "rd_rsp_uncorrectable", "scrub_pending", "m_req_ready", "m_snp_ready",
                      "m_rsp_ready", "m_dat_ready", "m_home_ready", "lock_valid", "lock_frame",
-                     "park_ready", "rsv_ways"):
+                     "park_ready", "rsv_ways", "err_busy"):
             getattr(dut, name).value = 0
 
     # One cycle
@@ -212,6 +215,8 @@ class TagdirBench(BankBench):
         self.drive_inverse()
         self.drive_data()
         dut.scrub_pending.value = int(self.rng.random() < self.scrub_rate)
+        err_busy = self.rng.random() < self.err_busy_rate
+        dut.err_busy.value = int(err_busy)
 
         due = [event for event in self.events if event[0] <= self.cycle]
         if due:
@@ -255,7 +260,10 @@ class TagdirBench(BankBench):
         self.sample_inverse()
         self.sample_data()
         if int(dut.m_err_valid.value):
-            self.errors_seen.append((self.cycle, int(dut.m_err_cause.value), int(dut.m_err_addr.value)))
+            cause = int(dut.m_err_cause.value)
+            check(not (err_busy and cause == ERR_POISON_REMOVED),
+                  "a poisoned line was reported in a cycle that another unit's error takes")
+            self.errors_seen.append((self.cycle, cause, int(dut.m_err_addr.value)))
         for lane in LANES:
             if readies[lane] and int(getattr(dut, f"m_{lane}_valid").value):
                 self.injected(lane, getattr(dut, f"m_{lane}_flit").value.to_unsigned())

@@ -12,6 +12,7 @@ from zl2_tagdir_engine import (EOP_EVICT, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTI
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 ERR_ECC = 0
 ERR_REMAP = 2
+ERR_POISON_REMOVED = 5
 
 
 async def started(dut, seed, **knobs):
@@ -452,3 +453,68 @@ async def engine_extract_errors(dut):
     check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
     bench.error_lines = set()
     await bench.read_back([clean], core=4)
+
+
+@cocotb.test()
+async def engine_evict_poisoned(dut):
+    """A poisoned line that a swap cannot place is written as it is and reported with cause 5."""
+    bench = await engine_started(dut, SEED + 15)
+    bench.err_busy_rate = 0.3
+    page = bench.pages(1)[0]
+    evicted, quarantined, plain = ((page << 6) | index for index in (20, 21, 22))
+    await make_dirty(bench, 1, evicted)
+    await access(bench, 2, RD_SHARED, evicted)
+    await make_dirty(bench, 3, quarantined)
+    await make_dirty(bench, 4, plain)
+    extracted = {}
+    for line in (evicted, quarantined, plain):
+        extracted[line] = rsp = await bench.op(EOP_EXTRACT, page, line & 63)
+        check(rsp["ok"] and rsp["present"] and rsp["dirty"] and not rsp["poison"], f"extract: {rsp}")
+
+    # Two flipped bits stand in for the uncorrectable error that poisoned
+    # the lines at the partner. The data must reach memory as it is.
+    def send_poisoned(line):
+        bench.model.poison(line, 2)
+        return extracted[line]["line"] ^ 0b11
+
+    errors = len(bench.errors_seen)
+    writes = bench.bridges.writes
+    got = extracted[evicted]
+    rsp = await bench.op(EOP_EVICT, page, 20, sharers=got["sharers"], owner=got["owner"], dirty=1,
+                         poison=1, line_valid=1, line=send_poisoned(evicted))
+    check(rsp["ok"], f"evict of the poisoned line: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 20), got["way"]))
+
+    # A line whose set was quarantined after its extraction is evicted by its install
+    rsp = await bench.op(EOP_QUARANTINE, page, 21)
+    check(rsp["ok"], f"quarantine: {rsp}")
+    got = extracted[quarantined]
+    rsp = await bench.op(EOP_INSTALL, page, 21, way=got["way"], dirty=1, poison=1, line_valid=1,
+                         line=send_poisoned(quarantined))
+    check(rsp["ok"], f"install into the quarantined set: {rsp}")
+
+    # A line without poison leaves silently
+    got = extracted[plain]
+    rsp = await bench.op(EOP_EVICT, page, 22, dirty=1, line_valid=1, line=got["line"])
+    check(rsp["ok"], f"evict of the clean-data line: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 22), got["way"]))
+    await bench.drain()
+
+    reports = bench.errors_seen[errors:]
+    check(sorted((cause, line) for _, cause, line in reports)
+          == [(ERR_POISON_REMOVED, evicted), (ERR_POISON_REMOVED, quarantined)],
+          f"errors reported: {[(cycle, cause, hex(line << 6)) for cycle, cause, line in reports]}, "
+          f"expected cause {ERR_POISON_REMOVED} for {evicted << 6:#x} and {quarantined << 6:#x}")
+    check(bench.bridges.writes == writes + 3, f"{bench.bridges.writes - writes} writes for three dirty lines")
+    for line in (evicted, quarantined):
+        check(bench.memory_line(line) == bytes(bench.model.value(line)), "model and memory disagree")
+        check(int.from_bytes(bench.memory_line(line), "little") == extracted[line]["line"] ^ 0b11,
+              f"line {line << 6:#x} did not reach memory as it was sent")
+    check(bench.model.state(2, evicted) == "I", "the sharer kept the evicted poisoned line")
+
+    # Memory holds no poison, so the line reads back without the error flag
+    bench.model.unpoison(evicted)
+    bench.model.unpoison(quarantined)
+    errors = bench.error_answers
+    await bench.read_back([evicted, plain], core=5)
+    check(bench.error_answers == errors, "a line read back from memory carried the error flag")
