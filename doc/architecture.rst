@@ -396,6 +396,11 @@ slot.
    * - zl2_tagdir_decide
      - stage C directory decision and message formation
      - stage C registers and lookups in, ``dec_*`` out
+   * - zl2_tagdir_maint_decide
+     - stage C decision of a maintenance command, instantiated in
+       zl2_tagdir_decide
+     - the same lookups in, ``maint_*`` out, of which zl2_tagdir_decide
+       passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
      - engine operations: their stage registers, stage C decision, answers
        at stage F, the repair pass of a clean line extracted with an

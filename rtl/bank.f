@@ -7,6 +7,7 @@ rtl/bank/zl2_bank_landing.v
 rtl/bank/zl2_tagdir_array.v
 rtl/bank/zl2_tagdir_sched.v
 rtl/bank/zl2_tagdir_victim.v
+rtl/bank/zl2_tagdir_maint_decide.v
 rtl/bank/zl2_tagdir_decide.v
 rtl/bank/zl2_tagdir_engine.v
 rtl/bank/zl2_tagdir_readout.v

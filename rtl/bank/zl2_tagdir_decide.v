@@ -2,7 +2,9 @@
 // eviction buffer lookups and the remap answer we decide what one operation
 // does this cycle: which entry and data to write, which tracker state to set,
 // and which forward or response message to send. Whatever cannot finish now
-// goes back to its source with a slot action or a fill code.
+// goes back to its source with a slot action or a fill code. A maintenance
+// command is decided in zl2_tagdir_maint_decide, and only its outcome is
+// merged here.
 module zl2_tagdir_decide #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -149,19 +151,6 @@ module zl2_tagdir_decide #(
   localparam [TRK_STATE_W-1:0] T_WB_WAIT = 4'd4;
   localparam [TRK_STATE_W-1:0] T_ACK_WAIT = 4'd6;
   localparam [TRK_STATE_W-1:0] T_HANDOFF = 4'd7;
-  localparam [TRK_STATE_W-1:0] T_MAINT = 4'd10;
-
-  // Maintenance flits carry the operation in aux[1:0], and a command by set
-  // and way marks itself in the bits above
-  localparam MAINT_AUX_SETWAY = 2;
-  localparam MAINT_AUX_PROBE = 3;
-  localparam MAINT_AUX_WAY_LSB = 4;
-
-  // Maintenance outcomes
-  localparam [1:0] MC_DONE = 2'd0;
-  localparam [1:0] MC_EVICT = 2'd1;
-  localparam [1:0] MC_PROBE = 2'd2;
-  localparam [1:0] MC_REPASS = 2'd3;
 
   // Fill outcomes
   localparam [1:0] RES_REPLAY = 2'd0;
@@ -384,23 +373,75 @@ module zl2_tagdir_decide #(
   reg dec_ecc_retry;
   reg plru_touch;
   reg [WAY_W-1:0] plru_touch_way;
-  reg dec_maint;
-  reg [1:0] dec_maint_code;
-  reg dec_maint_found;
-  reg dec_maint_poisoned;
-  reg [MAINT_CAUSE_W-1:0] dec_maint_cause;
-  reg dec_maint_copy;
-  reg dec_maint_drop;
   reg dec_victim_nodata;
 
-  // Maintenance command fields
+  // Maintenance decision
   wire is_maint = c_op_reg == OP_MAINT;
-  wire [MAINT_OP_W-1:0] maint_op = c_aux_reg[MAINT_OP_W-1:0];
-  wire maint_setway = c_aux_reg[MAINT_AUX_SETWAY];
-  wire maint_probe = c_aux_reg[MAINT_AUX_PROBE];
-  wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
-  assign dec_maint_way_valid = c_word[maint_way*ENTRY_W+E_VALID];
-  assign dec_maint_way_tag = c_word[maint_way*ENTRY_W+E_TAG_LSB+:TAG_W];
+  wire maint_valid = c_valid_reg && c_kind_reg == K_REQ && is_maint;
+  wire maint_fwd;
+  wire maint_park;
+  wire [2:0] maint_action;
+  wire [TRK_W-1:0] maint_wait;
+  wire maint_trk;
+  wire [TRK_STATE_W-1:0] maint_trk_state;
+  wire [NUM_CORES-1:0] maint_snoop_mask;
+  wire maint_snoop_down;
+  wire [STATE_W-1:0] maint_grant;
+  wire maint_entry_write;
+  wire [ENTRY_W-1:0] maint_entry;
+  wire maint_victim;
+  wire maint_data_read;
+  wire maint_victim_nodata;
+
+  zl2_tagdir_maint_decide #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .SET_WORD_W(SET_WORD_W)
+  ) u_maint_decide (
+      .valid(maint_valid),
+      .c_aux_reg(c_aux_reg),
+      .c_word(c_word),
+      .line_entry(line_entry),
+      .stale(stale),
+      .lk_rsp_error(lk_rsp_error),
+      .lock_hit(lock_hit),
+      .park_ready(park_ready),
+      .fwd_push_ready(fwd_push_ready),
+      .set_bad(set_bad),
+      .hit(hit),
+      .trk_look_match(trk_look_match),
+      .trk_look_index(trk_look_index),
+      .trk_free_valid(trk_free_valid),
+      .ev_look_match(ev_look_match),
+      .ev_look_index(ev_look_index),
+      .ev_look_held(ev_look_held),
+      .ev_free_valid(ev_free_valid),
+      .maint(dec_maint),
+      .maint_code(dec_maint_code),
+      .maint_found(dec_maint_found),
+      .maint_poisoned(dec_maint_poisoned),
+      .maint_cause(dec_maint_cause),
+      .maint_copy(dec_maint_copy),
+      .maint_drop(dec_maint_drop),
+      .maint_way_valid(dec_maint_way_valid),
+      .maint_way_tag(dec_maint_way_tag),
+      .maint_fwd(maint_fwd),
+      .maint_park(maint_park),
+      .maint_action(maint_action),
+      .maint_wait(maint_wait),
+      .maint_trk(maint_trk),
+      .maint_trk_state(maint_trk_state),
+      .maint_snoop_mask(maint_snoop_mask),
+      .maint_snoop_down(maint_snoop_down),
+      .maint_grant(maint_grant),
+      .maint_entry_write(maint_entry_write),
+      .maint_entry(maint_entry),
+      .maint_victim(maint_victim),
+      .maint_data_read(maint_data_read),
+      .maint_victim_nodata(maint_victim_nodata)
+  );
 
   // A fill is taken only by the pending-miss record of its first requester
   wire record_matches = trk_look_match && trk_look_miss_record && trk_look_core == c_core_reg
@@ -534,97 +575,6 @@ module zl2_tagdir_decide #(
     end
   endtask
 
-  // Maintenance command. It finishes here, leaves its line to the eviction
-  // buffer, or snoops an owner down and then runs again from the local slot.
-  // Whatever waits keeps its slot and commits nothing.
-  task serve_maint;
-    begin
-      dec_maint = 1'b1;
-      if (maint_probe) begin
-        dec_maint_code = MC_PROBE;
-        dec_maint_cause = set_bad ? MAINT_CAUSE_TAG_PARITY
-            : lk_rsp_error ? MAINT_CAUSE_REMAP_PARITY : MAINT_CAUSE_NONE;
-      end else if (lk_rsp_error) begin
-        dec_maint_cause = MAINT_CAUSE_REMAP_PARITY;
-      end else if (stale && !maint_setway) begin
-        dec_maint = 1'b0;
-        if (fwd_push_ready) begin
-          dec_fwd = 1'b1;
-        end else begin
-          dec_action = A_READY;
-        end
-      end else if (stale) begin
-        dec_maint_found = 1'b0;
-      end else if (lock_hit) begin
-        dec_maint = 1'b0;
-        if (park_ready) begin
-          dec_park = 1'b1;
-        end else begin
-          dec_action = A_READY;
-        end
-      end else if (set_bad) begin
-        dec_maint_cause = MAINT_CAUSE_TAG_PARITY;
-      end else if (trk_look_match) begin
-        dec_maint = 1'b0;
-        dec_action = A_WAIT_LINE;
-        dec_wait = trk_look_index;
-      end else if (ev_look_match && ev_look_held) begin
-        dec_maint_cause = MAINT_CAUSE_REMAP_PARITY;
-      end else if (ev_look_match) begin
-        dec_maint = 1'b0;
-        dec_action = A_WAIT_EVICT;
-        dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
-      end else if (hit) begin
-        dec_maint_found = 1'b1;
-        dec_maint_poisoned = line_poison;
-        if (maint_op == MAINT_CLEAN) begin
-          if (line_poison || (!line_owner && !line_dirty)) begin
-            dec_maint_code = MC_DONE;
-          end else if (!trk_free_valid) begin
-            dec_maint = 1'b0;
-            dec_action = A_WAIT_ANY;
-          end else if (line_owner) begin
-            dec_maint_code = MC_REPASS;
-            dec_trk = 1'b1;
-            dec_trk_index = trk_free_index;
-            dec_trk_state = T_SNOOP;
-            dec_snoop_mask = line_sharers;
-            dec_snoop_down = 1'b1;
-            dec_grant = STATE_S;
-            dec_entry_write = 1'b1;
-            dec_entry[E_OWNER] = 1'b0;
-          end else if (!ev_free_valid) begin
-            dec_maint = 1'b0;
-            dec_action = A_READY;
-          end else begin
-            // The line stays dirty under a tracker entry until its write is
-            // acknowledged, so a bad read can still poison it
-            dec_maint_code = MC_EVICT;
-            dec_maint_copy = 1'b1;
-            dec_victim = 1'b1;
-            dec_data_read = 1'b1;
-            dec_trk = 1'b1;
-            dec_trk_index = trk_free_index;
-            dec_trk_state = T_MAINT;
-            dec_grant = STATE_I;
-          end
-        end else if (!ev_free_valid) begin
-          dec_maint = 1'b0;
-          dec_action = A_READY;
-        end else begin
-          // An invalidate needs no data, so it reads none
-          dec_maint_code = MC_EVICT;
-          dec_maint_drop = maint_op == MAINT_INVALIDATE;
-          dec_victim = 1'b1;
-          dec_victim_nodata = maint_op == MAINT_INVALIDATE;
-          dec_data_read = maint_op != MAINT_INVALIDATE;
-          dec_entry_write = 1'b1;
-          dec_entry = {ENTRY_W{1'b0}};
-        end
-      end
-    end
-  endtask
-
   always @(*) begin
     dec_tag_write = 1'b0;
     dec_entry = line_entry;
@@ -665,20 +615,29 @@ module zl2_tagdir_decide #(
     dec_ecc_retry = 1'b0;
     plru_touch = 1'b0;
     plru_touch_way = hit_way;
-    dec_maint = 1'b0;
-    dec_maint_code = MC_DONE;
-    dec_maint_found = 1'b0;
-    dec_maint_poisoned = 1'b0;
-    dec_maint_cause = MAINT_CAUSE_NONE;
-    dec_maint_copy = 1'b0;
-    dec_maint_drop = 1'b0;
     dec_victim_nodata = 1'b0;
 
     if (c_valid_reg) begin
       case (c_kind_reg)
         K_REQ: begin
           if (is_maint) begin
-            serve_maint();
+            dec_fwd = maint_fwd;
+            dec_park = maint_park;
+            dec_action = maint_action;
+            dec_wait = maint_wait;
+            dec_trk = maint_trk;
+            if (maint_trk) begin
+              dec_trk_index = trk_free_index;
+            end
+            dec_trk_state = maint_trk_state;
+            dec_snoop_mask = maint_snoop_mask;
+            dec_snoop_down = maint_snoop_down;
+            dec_grant = maint_grant;
+            dec_entry_write = maint_entry_write;
+            dec_entry = maint_entry;
+            dec_victim = maint_victim;
+            dec_data_read = maint_data_read;
+            dec_victim_nodata = maint_victim_nodata;
           end else if (c_op_reg == OP_REMAP_LOOKUP) begin
             dec_rsp = 1'b1;
             dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_REMAP_FILL, c_core_reg, c_txn_reg,

@@ -17,6 +17,7 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_tagdir_array.v",
     BANK / "zl2_tagdir_sched.v",
     BANK / "zl2_tagdir_victim.v",
+    BANK / "zl2_tagdir_maint_decide.v",
     BANK / "zl2_tagdir_decide.v",
     BANK / "zl2_tagdir_engine.v",
     BANK / "zl2_tagdir_readout.v",
