@@ -1051,8 +1051,8 @@ the entry reports cause 5 with that address through the bank's error port
 before its snoops and its write start, so the line is logged as a flushed
 poisoned line would be. We need the report because MEM_WR and the AXI write
 carry no poison, and without it the error would be lost at the memory
-boundary. The report waits in its entry for a cycle in which the tag pipeline
-reports no error of its own, so the two never collide.
+boundary. The report waits in its entry for a cycle in which neither the tag
+pipeline nor the remap unit reports an error, so it never displaces one.
 
 A clean line with a double-bit error is never dropped in place, because an
 L1 may hold the line in M while the L2 copy is clean. The bank evicts it

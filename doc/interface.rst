@@ -644,9 +644,10 @@ leaves it as it is and reports POISONED). Flush writes its data to memory as
 it is and invalidate drops it; both set IRQ_STATUS bit 5 and log the line's
 PA. These two commands are the only way software can remove a poisoned line,
 and the only other way out of the cache is an eviction by a swap (Swaps and
-maintenance), which is reported in the same way. An uncorrectable data error found while the command reads a dirty
-line makes it poisoned, as on any read, and the command ends with ERROR,
-cause 1; a flush then still writes it and removes it. A set that is
+maintenance), which is reported in the same way. An uncorrectable data error
+found while the command reads a dirty line makes it poisoned, as on any
+read, and the command ends with ERROR, cause 1; a flush then still writes it
+and removes it. A set that is
 quarantined for a tag parity error is not touched, and the command ends with
 ERROR, cause 2. A remap parity error, at the OS home bank by address or in
 the frame's inverse entry by set and way, leaves the line where it is and
