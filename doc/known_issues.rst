@@ -294,10 +294,7 @@ Weaknesses found
        about 730, 655, 655 and 620 lines beyond their port lists and by-name
        connections, declarations included, against the house limit of about
        600 lines of logic. zl2_mig_xfer at least should be split, and has
-       not been.
-       zl2_tagdir_decide holds about 610 with the maintenance decision
-       600 lines of logic. zl2_mig_xfer at least should be split.
-       zl2_tagdir_decide is within the limit at about 530, because its
+       not been. zl2_tagdir_decide is within the limit at about 530, because its
        maintenance decision is a module of its own (zl2_tagdir_maint_decide,
        about 160)
    * - maintenance command spinning in its slot

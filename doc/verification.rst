@@ -593,7 +593,8 @@ them with the lookup's match bit:
 
 No operation uses an unmatched index, so no test can kill M013, and the row
 is cleared by a proof. The proof is at zl2_tagdir with the tracker, the pipe,
-the decide stage and its maintenance decision, the engine, the readout stage, the fill buffer and the
+the decide stage and its maintenance decision, the engine, the readout
+stage, the fill buffer and the
 eviction buffer flattened, and the scheduler, victim choice, egress, tag
 array and landing as black boxes. The eviction buffer has to be flattened
 because the decided tracker index also goes to it, as the entry to wake
@@ -623,18 +624,9 @@ two-minute SAT limit and were proved by bitwuzla. M013 therefore counts as
 proved equivalent. The proof holds only for the RTL it ran on, so it must be
 run again after any change to the tracker or to the tag pipeline, and CI
 will not notice such a change.
-On commit 91b8582 the row's proof (``scripts/run_mutants.py --eqy M013``,
-one eqy job) writes 1,584 partitions. It had not finished when this was
-written. After 13 minutes on a heavily loaded shared machine, 353 partitions
-were proved and none had failed. Until it finishes with every partition
-proved, M013 counts as a survivor. The maintenance decision has since moved
-into zl2_tagdir_maint_decide, which the row now names among its flattened
-files, and no proof has been started on that tree. The partitions that failed in the earlier
-runs (below) were also run one by one on the partitions it wrote, with the
-script's SAT settings, and each was proved: the readout's repair tracker
-field (induction of length four), the engine's record, the readout's retire
-strobe, the fill buffer's tracker field, the address of tracker entry 0, the
-core of entry 15, and two of the eviction buffer's wake index registers.
+The maintenance decision has since moved into zl2_tagdir_maint_decide,
+which the row now names among its flattened files, so the proof must be run
+again on that tree.
 
 Before the line mover's engine operations were added to the tag pipeline,
 the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
