@@ -25,11 +25,6 @@ Features not built or not working
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
-   * - partner quarantine
-     - built in the line mover and the pipeline (tag block bench,
-       engine_tracker_and_quarantine). No top-level test injects a parity
-       error during a swap, because no port or register of the interface
-       specification can cause a tag or remap parity error
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
@@ -160,6 +155,13 @@ Failing tests
      - strict expected failure: in seed 3 one of 45 requests to a page
        being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
        and 2 stay within it on this version. No other check fails
+   * - test_swap_ecc_uncorrectable (dv/top/test_top_swap_errors.py:
+       test_uncorrectable_source, test_uncorrectable_partner)
+     - strict expected failure: an uncorrectable data error that a swap's
+       extraction finds is counted in BANK_ECC_UNCORRECTABLE of the bank
+       that held the line, and the line is poisoned or dropped as
+       specified, but neither IRQ_STATUS bit 0 nor ERR_INFO is set, in the
+       source bank and in the partner bank alike
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
@@ -285,7 +287,20 @@ Weaknesses found
        rows of a bank by their hierarchical names, as the bank and remap
        benches do, so a renamed
        instance or a new row layout stops those tests (they fail, they do
-       not pass silently)
+       not pass silently). The swap error tests find the rows by walking the
+       simulator's hierarchy and check every bank's row count and width
+       before they place an error
+   * - errors during a swap
+     - dv/top/test_top_swap_errors.py runs one pin per case at 4 banks of
+       64 KiB, where a bank has one page set, so a quarantined set takes a
+       line index out of every frame of both banks, and the destination
+       always gave up the same filler frame. The interface specification
+       does not say what a remap parity error found after the lock does
+       besides letting the swap complete, so test_remap_parity_after_lock
+       checks only the completion, the partner page's frame and the other
+       pages' data, and it does not read the pinned page through its bad
+       row. Inverse-table parity, errors in a one-bank swap and an error
+       that a demand read finds on a line during its swap are not tested
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
