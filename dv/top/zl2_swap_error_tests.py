@@ -29,8 +29,10 @@ CLASSES = {
     "shared_dirty": 48,
 }
 PLAIN = ("l2_dirty", "l2_clean")
-# Further lines of the pin's page, in no set that an error here can quarantine
+# Further lines of the pin's page, and the lines of the pages that take traffic during the swap, in no set
+# that an error here can quarantine
 SOURCE_EXTRA = (2, 5, 9, 13)
+BYSTANDER_LINES = (1, 3, 7, 11, 15, 62)
 
 COUNTERS = (regs.BANK_MIGRATIONS, regs.BANK_ECC_CORRECTED, regs.BANK_ECC_UNCORRECTABLE, regs.BANK_PARITY)
 COUNTER_NAMES = {regs.BANK_MIGRATIONS: "BANK_MIGRATIONS", regs.BANK_ECC_CORRECTED: "BANK_ECC_CORRECTED",
@@ -112,7 +114,7 @@ class SwapCase:
             rotation = [(number + k) % cores for k in range(3)]
             await self.prepare_line(line_address(self.page, line), "shared" if number % 2 else "l2_dirty", rotation)
             self.lines[self.page].append(line)
-        self.traffic = [line_address(page, line) for page in self.bystanders for line in (1, 3, 7, 11, 15, 62)]
+        self.traffic = [line_address(page, line) for page in self.bystanders for line in BYSTANDER_LINES]
         for address in self.traffic[::3]:
             await bench.access(0, "load", address)
 
@@ -358,7 +360,7 @@ async def ecc_case(dut, seed, index, sides, count):
 def case_addresses(case):
     addresses = []
     for page in [case.page] + case.fillers + case.bystanders:
-        lines = case.lines.get(page, []) + ([1, 3, 7, 11, 15, 62] if page in case.bystanders else [])
+        lines = case.lines.get(page, []) + (list(BYSTANDER_LINES) if page in case.bystanders else [])
         addresses.extend(line_address(page, line) for line in sorted(set(lines)))
     return addresses
 
