@@ -786,7 +786,9 @@ set of the same index once its own line has left it, and a line that arrives
 for a quarantined set is evicted. A dirty line with an uncorrectable data
 error moves with its poison bit set. A clean line with an uncorrectable error
 is evicted by the extraction itself, with back-invalidation, and the
-partner's line takes the vacated way.
+partner's line takes the vacated way. In both cases the bank that held the
+line logs the error, with the OS address that the mover gave the extraction,
+as a demand read would.
 
 A clk reset clears the mover with the rest of the bank, including locks,
 reservations, parked and handed-over requests and the window.

@@ -1157,6 +1157,11 @@ module zl2_tagdir_pipe #(
   assign ev_data_line = eng_f_line_valid ? eng_f_line : read_ev_line;
   assign ev_data_bad = !eng_f_line_valid && read_ev_bad;
 
+  // Uncorrectable errors logged without a repair pass of the readout. An
+  // extraction is logged here because the engine runs its own repair.
+  wire log_ecc = (dec_maint && dec_victim && !dec_maint_copy && !line_entry[E_POISON])
+      || (eng_data_read && !eng_victim);
+
   zl2_tagdir_readout #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -1180,7 +1185,7 @@ module zl2_tagdir_pipe #(
       .c_grant(dec_grant),
       .c_err(dec_err),
       .c_check_ecc(dec_data_read && (!dec_victim || dec_maint_copy)),
-      .c_log_ecc(dec_maint && dec_victim && !dec_maint_copy && !line_entry[E_POISON]),
+      .c_log_ecc(log_ecc),
       .c_dirty(line_entry[E_DIRTY]),
       .c_tracker(dec_trk_index),
       .c_link(dec_link_valid),

@@ -452,3 +452,54 @@ async def engine_extract_errors(dut):
     check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
     bench.error_lines = set()
     await bench.read_back([clean], core=4)
+
+
+@cocotb.test()
+async def engine_extract_errors_logged(dut):
+    """Every uncorrectable extraction is logged once, with cause 0 and the line's OS address."""
+    bench = await engine_started(dut, SEED + 15)
+    page = foreign_pages(bench, 1)[0]
+    frame = bench.mapped[page]
+    clean = (page << 6) | 20
+    dirty = (page << 6) | 21
+    good = (page << 6) | 22
+    await access(bench, 0, RD_SHARED, clean)
+    await access(bench, 3, RD_SHARED, clean)
+    await make_dirty(bench, 2, dirty)
+    await make_dirty(bench, 5, good)
+    for line in (clean, dirty):
+        for key, value in list(bench.data.items()):
+            if value == line_value(bench, line):
+                bench.ecc_double.add(key)
+    check(len(bench.ecc_double) == 2, f"lines not found in the data model: {bench.ecc_double}")
+
+    # The mover addresses the line by its OS page and the frame it sits in
+    logged = []
+    for line in (clean, dirty, good):
+        seen = len(bench.errors_seen)
+        rsp = await bench.op(EOP_EXTRACT, frame, line & 63, addr=line)
+        await bench.drain()
+        check(rsp["ok"] and rsp["uncorrectable"] == int(line != good), f"extract of {line:#x}: {rsp}")
+        logged.append([(cause, address) for _, cause, address in bench.errors_seen[seen:]])
+        if line == dirty:
+            rsp = await bench.op(EOP_INSTALL, frame, line & 63, way=rsp["way"], dirty=1, poison=1,
+                                 line_valid=1, line=rsp["line"])
+            check(rsp["ok"], f"install of the poisoned line: {rsp}")
+        elif line == good:
+            rsp = await bench.op(EOP_INSTALL, frame, line & 63, way=rsp["way"], dirty=1, line_valid=1,
+                                 line=rsp["line"])
+            check(rsp["ok"], f"install of the good line: {rsp}")
+    check(logged[0] == [(ERR_ECC, clean)], f"clean line's extraction logged {logged[0]}, expected "
+          f"cause {ERR_ECC} at {clean:#x}")
+    check(logged[1] == [(ERR_ECC, dirty)], f"dirty line's extraction logged {logged[1]}, expected "
+          f"cause {ERR_ECC} at {dirty:#x}")
+    check(logged[2] == [], f"extraction without an error logged {logged[2]}")
+
+    # The dropped clean line comes again from memory, the poisoned one stays flagged
+    bench.ecc_double.clear()
+    bench.error_lines = {dirty}
+    errors = bench.error_answers
+    await access(bench, 4, RD_SHARED, dirty)
+    check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
+    bench.error_lines = set()
+    await bench.read_back([clean, good], core=6)
