@@ -155,13 +155,6 @@ Failing tests
      - strict expected failure: in seed 3 one of 45 requests to a page
        being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
        and 2 stay within it on this version. No other check fails
-   * - test_swap_ecc_uncorrectable (dv/top/test_top_swap_errors.py:
-       test_uncorrectable_source, test_uncorrectable_partner)
-     - strict expected failure: an uncorrectable data error that a swap's
-       extraction finds is counted in BANK_ECC_UNCORRECTABLE of the bank
-       that held the line, and the line is poisoned or dropped as
-       specified, but neither IRQ_STATUS bit 0 nor ERR_INFO is set, in the
-       source bank and in the partner bank alike
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
@@ -244,8 +237,10 @@ Weaknesses found
      - every page of the bank testbench is homed in the bank, so its forward
        queue is filled only by stale requests (bank forward_queue_full)
    * - one error event per cycle
-     - a tag and a remap error in the same cycle are both counted, but only
-       one reaches the error log
+     - two error events of one bank in the same cycle, such as a tag and a
+       remap parity error, or a tag parity error and an uncorrectable data
+       error, are both counted, but only one reaches the error log and
+       IRQ_STATUS
    * - a set with every way busy, poisoned or held
      - refuses fills until a busy way frees. A fill to a set whose ways are
        all poisoned or held is answered with the error flag until a

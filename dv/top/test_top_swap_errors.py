@@ -3,8 +3,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 DV = Path(__file__).resolve().parents[1]
 TOP = Path(__file__).resolve().parent
 
@@ -15,15 +13,11 @@ from test_top_mig import run_cases  # noqa: E402
 
 MODULE = "zl2_swap_error_tests"
 
-NO_ECC_CAUSE = ("an uncorrectable data error found by a swap's extraction counts in BANK_ECC_UNCORRECTABLE "
-                "but sets neither IRQ_STATUS bit 0 nor ERR_INFO, in the source and in the partner bank")
-
 
 def test_swap_ecc_corrected():
     run_cases("swap_errors_corrected", "b4_64k", MODULE, ["test_corrected_both_banks"], seed=81)
 
 
-@pytest.mark.xfail(strict=True, reason=NO_ECC_CAUSE)
 def test_swap_ecc_uncorrectable():
     run_cases("swap_errors_uncorrectable", "b4_64k", MODULE,
               ["test_uncorrectable_source", "test_uncorrectable_partner"], seed=81)
