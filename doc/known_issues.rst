@@ -279,8 +279,10 @@ Weaknesses found
      - every page of the bank testbench is homed in the bank, so its forward
        queue is filled only by stale requests (bank forward_queue_full)
    * - one error event per cycle
-     - a tag and a remap error in the same cycle are both counted, but only
-       one reaches the error log
+     - two error events of one bank in the same cycle, such as a tag and a
+       remap parity error, or a tag parity error and an uncorrectable data
+       error, are both counted, but only one reaches the error log and
+       IRQ_STATUS
    * - a set with every way busy, poisoned or held
      - refuses fills until a busy way frees. A fill to a set whose ways are
        all poisoned or held is answered with the error flag until a
