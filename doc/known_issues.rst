@@ -170,13 +170,6 @@ Failing tests
        pages of the two banks gain up to 42 cycles, above 8 (Targets
        above). Requests to the page being swapped are answered within 262
        cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
-   * - test_swap_ecc_uncorrectable (dv/top/test_top_swap_errors.py:
-       test_uncorrectable_source, test_uncorrectable_partner)
-     - strict expected failure: an uncorrectable data error that a swap's
-       extraction finds is counted in BANK_ECC_UNCORRECTABLE of the bank
-       that held the line, and the line is poisoned or dropped as
-       specified, but neither IRQ_STATUS bit 0 nor ERR_INFO is set, in the
-       source bank and in the partner bank alike
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)
        because the 4-bank entry misses the other-page bound
