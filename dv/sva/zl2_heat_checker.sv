@@ -144,7 +144,7 @@ bind zl2_heat zl2_heat_checker #(
 ) u_heat_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .acc_valid(acc_valid),
+    .acc_valid(access_valid_reg),
     .access_taken(access_taken),
     .cmd_valid(cmd_valid),
     .cmd_pop(cmd_pop),

@@ -197,12 +197,28 @@ module zl2_heat #(
   reg [LFSR_W-1:0] lfsr_reg;
   reg [SET_IDX_W-1:0] mru_set_reg;
 
+  // Access events are registered before they issue. They come late in the
+  // tag pipeline's stage C cycle, and one cycle more costs the counters nothing.
+  reg access_valid_reg;
+  reg [CPN_W-1:0] access_cpn_reg;
+  reg [CORE_W-1:0] access_core_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_valid_reg <= 1'b0;
+    end else begin
+      access_valid_reg <= acc_valid;
+    end
+    access_cpn_reg  <= acc_cpn;
+    access_core_reg <= acc_core;
+  end
+
   // A command or frame choice that has waited CMD_WAIT_LIMIT cycles behind
   // accesses takes the next slot, and that cycle's access goes uncounted.
   // Losing one access costs the counters nothing, and it bounds the wait.
   reg [CMD_WAIT_W-1:0] wait_reg;
   wire force_slot = wait_reg == CMD_WAIT_LIMIT[CMD_WAIT_W-1:0];
-  wire access_taken = acc_valid && !force_slot;
+  wire access_taken = access_valid_reg && !force_slot;
 
   assign cmd_pop  = !access_taken && cmd_valid;
   assign fc_ready = !access_taken && !cmd_valid;
@@ -236,8 +252,8 @@ module zl2_heat #(
   always @(*) begin
     issue_valid = access_taken || cmd_valid || fc_take;
     issue_op = HOP_ACCESS;
-    issue_frame = acc_cpn;
-    issue_set = frame_set(acc_cpn);
+    issue_frame = access_cpn_reg;
+    issue_set = frame_set(access_cpn_reg);
     if (!access_taken && cmd_valid) begin
       issue_op = cmd_op;
       issue_frame = cmd_frame;
@@ -283,7 +299,7 @@ module zl2_heat #(
     s1_op_reg <= issue_op;
     s1_frame_reg <= issue_frame;
     s1_set_reg <= issue_set;
-    s1_cluster_reg <= acc_core[1+:CLUSTER_W];
+    s1_cluster_reg <= access_core_reg[1+:CLUSTER_W];
     s1_entry_reg <= cmd_entry;
     s1_pin_value_reg <= cmd_pin_value;
   end

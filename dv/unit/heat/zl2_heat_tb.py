@@ -30,6 +30,7 @@ class Bench:
         self.triggers = []
         self.choices = []
         self.reads = []
+        self.registered_acc = None
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -65,6 +66,7 @@ class Bench:
         self.fc_pending = False
         self.wait = 0
         self.cycle = 0
+        self.registered_acc = None
 
     def frame(self, page_set, tag):
         return self.geo.frame(page_set % self.geo.page_sets, tag)
@@ -134,7 +136,9 @@ class Bench:
 
         # Issue: access, then the oldest queued command, then a frame choice.
         # A command or choice that has waited WAIT_LIMIT cycles goes first and
-        # the access of that cycle is dropped.
+        # the access of that cycle is dropped. An access issues in the cycle
+        # after it is presented.
+        acc, self.registered_acc = self.registered_acc, acc
         waiting = bool(self.queue) or self.fc_pending
         force = self.wait == WAIT_LIMIT
         if acc is not None and force:
@@ -177,7 +181,7 @@ class Bench:
         self.model.corrupt(page_set, way)
 
     async def drain(self, cycles=6):
-        while self.queue or self.fc_pending:
+        while self.queue or self.fc_pending or self.registered_acc is not None:
             await self.step()
         for _ in range(cycles):
             await self.step()
