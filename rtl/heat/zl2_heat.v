@@ -201,7 +201,7 @@ module zl2_heat #(
   // tag pipeline's stage C cycle, and one cycle more costs the counters nothing.
   reg access_valid_reg;
   reg [CPN_W-1:0] access_cpn_reg;
-  reg [CORE_W-1:0] access_core_reg;
+  reg [CLUSTER_W-1:0] access_cluster_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -209,8 +209,8 @@ module zl2_heat #(
     end else begin
       access_valid_reg <= acc_valid;
     end
-    access_cpn_reg  <= acc_cpn;
-    access_core_reg <= acc_core;
+    access_cpn_reg <= acc_cpn;
+    access_cluster_reg <= acc_core[1+:CLUSTER_W];
   end
 
   // A command or frame choice that has waited CMD_WAIT_LIMIT cycles behind
@@ -299,7 +299,7 @@ module zl2_heat #(
     s1_op_reg <= issue_op;
     s1_frame_reg <= issue_frame;
     s1_set_reg <= issue_set;
-    s1_cluster_reg <= access_core_reg[1+:CLUSTER_W];
+    s1_cluster_reg <= access_cluster_reg;
     s1_entry_reg <= cmd_entry;
     s1_pin_value_reg <= cmd_pin_value;
   end
