@@ -129,7 +129,37 @@ module zl2_fill_buffer #(
     end
   end
 
-  // Pass request
+  // Pass request. The next entry to pass is chosen a cycle ahead into a
+  // candidate register, so the arbiter ends at a flop and the scheduler sees
+  // only the candidate. A candidate is offered while its entry still wants
+  // to pass, and a new one is chosen when it is taken or no longer wants.
+  reg cand_valid_reg;
+  reg [FILL_IDX_W-1:0] cand_index_reg;
+  reg cand_merged_reg;
+  reg [LINE_ADDR_W-1:0] cand_addr_reg;
+  reg [CPN_W-1:0] cand_cpn_reg;
+  reg [CORE_W-1:0] cand_core_reg;
+  reg [TXN_W-1:0] cand_txn_reg;
+  reg [REQ_KIND_W-1:0] cand_kind_reg;
+  reg cand_err_reg;
+  reg [TRK_W-1:0] cand_tracker_reg;
+  reg cand_more_reg;
+
+  wire cand_live = cand_valid_reg && (cand_merged_reg
+      ? state_reg[cand_index_reg] == F_MERGE && handoff[cand_tracker_reg]
+      : state_reg[cand_index_reg] == F_INSTALL);
+  wire cand_load = !cand_live || op_take;
+
+  // The taken candidate still shows as wanting in this cycle
+  reg [N-1:0] cand_mask;
+  always @(*) begin : candidate_mask
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      cand_mask[i] = cand_valid_reg && cand_index_reg == i[FILL_IDX_W-1:0];
+    end
+  end
+
+  wire [N-1:0] pick_request = want & ~cand_mask;
   wire [N-1:0] grant_vec;
 
   zl2_rr_arb #(
@@ -137,8 +167,8 @@ module zl2_fill_buffer #(
   ) u_op_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(want),
-      .accept(op_take),
+      .request(pick_request),
+      .accept(cand_load),
       .grant(grant_vec)
   );
 
@@ -157,18 +187,39 @@ module zl2_fill_buffer #(
   wire [FILL_MERGE_ENTRY_W-1:0] pick_entry = merge_entry[pick];
   wire [MERGE_IDX_W-1:0] pick_next_plus = next_reg[pick] + 1'b1;
 
-  assign op_valid = |want;
-  assign op_index = pick;
-  assign op_merged = pick_merged;
-  assign op_addr = addr_reg[pick];
-  assign op_cpn = cpn_reg[pick];
-  assign op_core = pick_merged ? pick_entry[4+:CORE_W] : core_reg[pick];
-  assign op_txn = pick_merged ? {{(TXN_W - 4) {1'b0}}, pick_entry[3:0]} : txn_reg[pick];
-  assign op_kind = pick_merged ? pick_entry[4+CORE_W+:REQ_KIND_W]
-      : aux_reg[pick][FILL_KIND_LSB+:REQ_KIND_W];
-  assign op_err = aux_reg[pick][FILL_ERR_BIT];
-  assign op_tracker = tracker_reg[pick];
-  assign op_more = pick_merged ? (pick_next_plus < merge_count[pick]) : (merge_count[pick] != 0);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_reg <= 1'b0;
+    end else if (cand_load) begin
+      cand_valid_reg <= |pick_request;
+    end
+    if (cand_load) begin
+      cand_index_reg <= pick;
+      cand_merged_reg <= pick_merged;
+      cand_addr_reg <= addr_reg[pick];
+      cand_cpn_reg <= cpn_reg[pick];
+      cand_core_reg <= pick_merged ? pick_entry[4+:CORE_W] : core_reg[pick];
+      cand_txn_reg <= pick_merged ? {{(TXN_W - 4) {1'b0}}, pick_entry[3:0]} : txn_reg[pick];
+      cand_kind_reg <= pick_merged ? pick_entry[4+CORE_W+:REQ_KIND_W]
+          : aux_reg[pick][FILL_KIND_LSB+:REQ_KIND_W];
+      cand_err_reg <= aux_reg[pick][FILL_ERR_BIT];
+      cand_tracker_reg <= tracker_reg[pick];
+      cand_more_reg <= pick_merged ? (pick_next_plus < merge_count[pick])
+          : (merge_count[pick] != 0);
+    end
+  end
+
+  assign op_valid = cand_live;
+  assign op_index = cand_index_reg;
+  assign op_merged = cand_merged_reg;
+  assign op_addr = cand_addr_reg;
+  assign op_cpn = cand_cpn_reg;
+  assign op_core = cand_core_reg;
+  assign op_txn = cand_txn_reg;
+  assign op_kind = cand_kind_reg;
+  assign op_err = cand_err_reg;
+  assign op_tracker = cand_tracker_reg;
+  assign op_more = cand_more_reg;
 
   // Replies to the home bank, the offered one held until taken
   reg [FILL_IDX_W-1:0] reply_first;
@@ -244,7 +295,7 @@ module zl2_fill_buffer #(
             state_reg[i] <= F_INSTALL;
           end
         end
-        if (op_take && pick == i[FILL_IDX_W-1:0]) begin
+        if (op_take && cand_index_reg == i[FILL_IDX_W-1:0]) begin
           state_reg[i] <= F_PASS;
         end
         if (res_valid && res_index == i[FILL_IDX_W-1:0]) begin
