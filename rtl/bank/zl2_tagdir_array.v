@@ -67,24 +67,33 @@ module zl2_tagdir_array #(
 
   wire [SUB_W-1:0] rd_sub = rd_set[SUB_W-1:0];
 
-  // Drain choice, one entry per idle sub-bank
+  // Drain choice, the first buffered entry of each sub-bank. It is made from
+  // the buffer alone and the read only masks its own sub-bank at the end, to
+  // keep the read set off the long select chain into the macro inputs.
+  reg [TAG_SUBBANKS*WBUF_DEPTH-1:0] drain_first;
+  reg [TAG_SUBBANKS-1:0] sub_has;
+  reg [TAG_SUBBANKS-1:0] sub_read;
   reg [WBUF_DEPTH-1:0] drain;
-  reg [TAG_SUBBANKS-1:0] sub_taken;
   reg [WBUF_DEPTH-1:0] wr_hit;
   reg [WBUF_DEPTH-1:0] free_pick;
   reg wr_placed;
 
   always @(*) begin : drain_choice
     integer i;
+    integer s;
     drain = {WBUF_DEPTH{1'b0}};
-    sub_taken = {TAG_SUBBANKS{1'b0}};
-    if (rd_valid) begin
-      sub_taken[rd_sub] = 1'b1;
-    end
-    for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-      if (wbuf_valid_reg[i] && !sub_taken[wbuf_set_reg[i][SUB_W-1:0]]) begin
-        drain[i] = 1'b1;
-        sub_taken[wbuf_set_reg[i][SUB_W-1:0]] = 1'b1;
+    drain_first = {(TAG_SUBBANKS * WBUF_DEPTH) {1'b0}};
+    for (s = 0; s < TAG_SUBBANKS; s = s + 1) begin
+      sub_has[s] = 1'b0;
+      sub_read[s] = rd_valid && rd_sub == s[SUB_W-1:0];
+      for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+        if (wbuf_valid_reg[i] && wbuf_set_reg[i][SUB_W-1:0] == s[SUB_W-1:0] && !sub_has[s]) begin
+          drain_first[s*WBUF_DEPTH+i] = 1'b1;
+          sub_has[s] = 1'b1;
+        end
+      end
+      if (!sub_read[s]) begin
+        drain = drain | drain_first[s*WBUF_DEPTH+:WBUF_DEPTH];
       end
     end
   end
@@ -156,16 +165,23 @@ module zl2_tagdir_array #(
       sub_we[s] = sweep_busy_reg;
       sub_addr[s] = sweep_addr_reg;
       sub_wdata[s] = {SET_WORD_W{1'b0}};
-      if (!sweep_busy_reg && rd_valid && rd_sub == s[SUB_W-1:0]) begin
-        sub_en[s] = 1'b1;
-        sub_addr[s] = rd_set[SET_W-1:SUB_W];
-      end
       for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-        if (drain[i] && wbuf_set_reg[i][SUB_W-1:0] == s[SUB_W-1:0]) begin
-          sub_en[s] = 1'b1;
-          sub_we[s] = 1'b1;
-          sub_addr[s] = wbuf_set_reg[i][SET_W-1:SUB_W];
+        if (drain_first[s*WBUF_DEPTH+i] && (!sweep_busy_reg || !sub_read[s])) begin
           sub_wdata[s] = wbuf_word_reg[i];
+        end
+      end
+      if (sub_read[s]) begin
+        if (!sweep_busy_reg) begin
+          sub_en[s]   = 1'b1;
+          sub_addr[s] = rd_set[SET_W-1:SUB_W];
+        end
+      end else begin
+        for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
+          if (drain_first[s*WBUF_DEPTH+i]) begin
+            sub_en[s]   = 1'b1;
+            sub_we[s]   = 1'b1;
+            sub_addr[s] = wbuf_set_reg[i][SET_W-1:SUB_W];
+          end
         end
       end
     end
