@@ -104,9 +104,9 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_cmd_valid && trk_cmd_state == 4'd9 |-> !trk_busy[trk_cmd_index]);
 
-  // Engine operations are taken only when offered
-  a_engine_take :
-  assert property (@(posedge clk) disable iff (!rst_n) eop_ready |-> eop_valid);
+  // The engine's ready drops only when it takes an operation
+  a_engine_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) eop_ready && !eop_valid |=> eop_ready);
 
   // The tag write buffer always has room for the decide stage
   a_wbuf_room :

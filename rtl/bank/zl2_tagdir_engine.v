@@ -261,19 +261,79 @@ module zl2_tagdir_engine #(
   reg [REC_W-1:0] fix_record_reg;
   reg [CF_W-1:0] fix_flit_reg;
 
-  wire fix_offer = fix_valid_reg && !fix_issued_reg;
-  wire eop_offer = eop_valid && !fix_valid_reg;
-  wire [LINE_ADDR_W-1:0] eop_line_addr = {
-    eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W], eop_set[LINE_IN_PAGE_W-1:0]
-  };
+  // Operations queue here before the scheduler sees them. The queue's ready
+  // comes from its count alone, so the mover's state never waits on this
+  // cycle's scheduler pick. Two entries keep one operation per cycle.
+  localparam QUEUE_W = EOP_KIND_W + EOP_ID_W + LINE_ADDR_W + WAY_W + CPN_W + NUM_CORES + 3 + REC_W
+      + 1 + LINE_BITS + CF_W;
 
-  assign eng_valid = fix_offer || eop_offer;
-  assign eng_replay = !fix_valid_reg && eop_kind == EOP_REPLAY;
-  assign eng_addr = fix_valid_reg ? fix_addr_reg : eop_line_addr;
-  assign eng_cpn = fix_valid_reg ? fix_cpn_reg : eop_cpn;
-  assign eng_flit = eop_flit;
-  assign eng_may_write = !fix_valid_reg && eop_kind == EOP_INSTALL && eop_line_valid;
-  assign eop_ready = eng_take && !fix_valid_reg;
+  wire queue_valid;
+  wire [QUEUE_W-1:0] queue_data;
+  wire queue_take;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] queue_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(2)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(eop_valid),
+      .s_ready(eop_ready),
+      .s_data({
+        eop_kind,
+        eop_id,
+        eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+        eop_set[LINE_IN_PAGE_W-1:0],
+        eop_way,
+        eop_cpn,
+        eop_sharers,
+        eop_owner,
+        eop_dirty,
+        eop_poison,
+        eop_record_valid,
+        eop_record_kind,
+        eop_record_core,
+        eop_record_txn,
+        eop_line_valid,
+        eop_line,
+        eop_flit
+      }),
+      .m_valid(queue_valid),
+      .m_ready(queue_take),
+      .m_data(queue_data),
+      .count(queue_count)
+  );
+
+  wire [EOP_KIND_W-1:0] op_kind;
+  wire [EOP_ID_W-1:0] op_id;
+  wire [LINE_ADDR_W-1:0] op_line_addr;
+  wire [WAY_W-1:0] op_way;
+  wire [CPN_W-1:0] op_cpn;
+  wire [NUM_CORES-1:0] op_sharers;
+  wire op_owner;
+  wire op_dirty;
+  wire op_poison;
+  wire [REC_W-1:0] op_record;
+  wire op_line_valid;
+  wire [LINE_BITS-1:0] op_line;
+  wire [CF_W-1:0] op_flit;
+
+  assign {op_kind, op_id, op_line_addr, op_way, op_cpn, op_sharers, op_owner, op_dirty, op_poison,
+          op_record, op_line_valid, op_line, op_flit} = queue_data;
+
+  wire fix_offer = fix_valid_reg && !fix_issued_reg;
+  wire op_offer = queue_valid && !fix_valid_reg;
+
+  assign eng_valid = fix_offer || op_offer;
+  assign eng_replay = !fix_valid_reg && op_kind == EOP_REPLAY;
+  assign eng_addr = fix_valid_reg ? fix_addr_reg : op_line_addr;
+  assign eng_cpn = fix_valid_reg ? fix_cpn_reg : op_cpn;
+  assign eng_flit = op_flit;
+  assign eng_may_write = !fix_valid_reg && op_kind == EOP_INSTALL && op_line_valid;
+  assign queue_take = eng_take && !fix_valid_reg;
 
   wire fix_take = eng_take && fix_valid_reg;
   wire op_take = eng_take && !fix_valid_reg;
@@ -328,19 +388,19 @@ module zl2_tagdir_engine #(
       b_line_valid_reg <= 1'b0;
       b_flit_reg <= fix_flit_reg;
     end else begin
-      b_kind_reg <= eop_kind;
-      b_id_reg <= eop_id;
-      b_way_reg <= eop_way;
-      b_sharers_reg <= eop_sharers;
-      b_owner_reg <= eop_owner;
-      b_dirty_reg <= eop_dirty;
-      b_poison_reg <= eop_poison;
-      b_record_reg <= {eop_record_valid, eop_record_kind, eop_record_core, eop_record_txn};
-      b_line_valid_reg <= eop_line_valid;
-      b_flit_reg <= eop_flit;
+      b_kind_reg <= op_kind;
+      b_id_reg <= op_id;
+      b_way_reg <= op_way;
+      b_sharers_reg <= op_sharers;
+      b_owner_reg <= op_owner;
+      b_dirty_reg <= op_dirty;
+      b_poison_reg <= op_poison;
+      b_record_reg <= op_record;
+      b_line_valid_reg <= op_line_valid;
+      b_flit_reg <= op_flit;
     end
     if (op_take) begin
-      b_line_reg <= eop_line;
+      b_line_reg <= op_line;
     end
     c_fix_reg <= b_fix_reg;
     c_kind_reg <= b_kind_reg;

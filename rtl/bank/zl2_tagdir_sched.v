@@ -270,13 +270,18 @@ module zl2_tagdir_sched #(
 
   wire pick_open = array_ready && !scrub_pending && wbuf_room;
 
+  // The engine queues up to two operations, so the pick itself leaves every
+  // other slot to demand while a slot waits.
+  reg eng_took_reg;
+  wire eng_turn = !(eng_took_reg && slot_valid);
+
   wire pick_ecc = pick_open && ecc_valid && !ecc_half_busy;
   wire pick_trk = pick_open && !pick_ecc && trk_op_valid && !trk_half_busy && dat_room;
   wire pick_fill = pick_open && !pick_ecc && !pick_trk && fill_op_valid && !fill_half_busy
       && dat_room;
   // Engine operations go ahead of ingress slots. The mover leaves every
   // other slot free while demand waits, so neither side starves.
-  wire pick_eng = pick_open && !pick_ecc && !pick_trk && !pick_fill && eng_valid
+  wire pick_eng = pick_open && !pick_ecc && !pick_trk && !pick_fill && eng_valid && eng_turn
       && !eng_half_busy && (dat_room || !eng_may_data);
   wire pick_slot = pick_open && !pick_ecc && !pick_trk && !pick_fill && !pick_eng && slot_valid
       && !slot_half_busy && (dat_room || !slot_may_data);
@@ -401,9 +406,11 @@ module zl2_tagdir_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_valid_reg <= 1'b0;
+      b_valid_reg  <= 1'b0;
+      eng_took_reg <= 1'b0;
     end else begin
-      b_valid_reg <= a_valid;
+      b_valid_reg  <= a_valid;
+      eng_took_reg <= pick_eng;
     end
     b_kind_reg <= a_kind;
     b_src_reg <= a_src;
