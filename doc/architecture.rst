@@ -374,6 +374,16 @@ An operation that C cannot finish goes back to its source (a slot action, a
 fill code, a repair retry or an engine answer with retry) and is offered
 again later.
 
+Two sources offer their operation from a register, so that their own choice
+never runs into the stage A pick. The fill buffer chooses the next entry to
+pass a cycle ahead into a candidate register. The candidate is offered while
+its entry still wants to pass (for a merged request, while the line's
+tracker entry waits for the handoff), and a new one is chosen in the cycle
+it is taken or drops out. A landed fill therefore reaches stage A one cycle
+after it could be picked. Engine operations wait in a two-entry queue in
+zl2_tagdir_engine, whose ready to the mover depends on its count only, so
+the mover loads its next operation without waiting for the pick.
+
 Each module below owns one part of this, and the signals named in the last
 column are the only ones that cross its boundary. Engine operations join at
 the scheduler as one more source and are decided at C by zl2_tagdir_engine
@@ -560,7 +570,9 @@ in any order, and an operation that the pipeline cannot finish is answered
 with retry and offered again. The mover keeps at most eight operations
 outstanding, and after each taken operation it leaves the next slot free
 whenever the pipeline reports waiting demand (eop_demand_wait, an ingress
-slot offered), which gives the one-slot-in-two rule of Budgets.
+slot offered), which gives the one-slot-in-two rule of Budgets. The engine's
+two-entry queue could otherwise let two operations through back to back, so
+the scheduler applies the same rule to its own engine pick.
 
 The pipeline decides an operation at stage C from the same tag word and
 tracker and eviction-buffer lookups as demand, and answers it at stage F,
@@ -765,8 +777,9 @@ clock at the slow corner with 0.14 ns to spare in about 5,800 flops
 (``make synth-unit UNIT=zl2_heat``). Two row registers of the forwarding
 paths account for 3,328 of those flops.
 
-An access takes the issue slot in the cycle it arrives and is never held
-back, with one exception below. Counter commands (hx_rd, hx_wr, hx_pin) wait
+An access is registered on arrival, because the tag pipeline raises it late
+in its stage C cycle, and it takes the issue slot in the next cycle. It is
+never held back, with one exception below. Counter commands (hx_rd, hx_wr, hx_pin) wait
 in a four-entry queue and are issued in order in cycles without an access. A
 frame choice is taken (fc_ready) only in a cycle with no access and an empty
 queue. During a swap the engine takes tag pipeline slots for its own
