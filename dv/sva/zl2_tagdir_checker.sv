@@ -196,7 +196,7 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .eop_ready(eop_ready),
     .eop_rsp_valid(eop_rsp_valid),
     .quarantined(quarantined),
-    .tag_wr_valid(tag_wr_valid),
+    .tag_wr_valid(u_array.stage_valid_reg),
     .wbuf_write_placed((|u_array.wr_hit) || u_array.wr_placed),
     .m_snp_valid(m_snp_valid),
     .m_snp_ready(m_snp_ready),

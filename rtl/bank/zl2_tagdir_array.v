@@ -98,6 +98,23 @@ module zl2_tagdir_array #(
     end
   end
 
+  // A write is registered before it is placed, because it comes at the end
+  // of stage C. The staged write counts as a buffer entry and is merged into
+  // reads like one.
+  reg stage_valid_reg;
+  reg [SET_W-1:0] stage_set_reg;
+  reg [SET_WORD_W-1:0] stage_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= wr_valid;
+    end
+    stage_set_reg  <= wr_set;
+    stage_word_reg <= wr_word;
+  end
+
   // A new write to a set already buffered replaces that entry in place, so
   // the buffer never holds two versions of one set.
   always @(*) begin : write_placement
@@ -106,13 +123,13 @@ module zl2_tagdir_array #(
     free_pick = {WBUF_DEPTH{1'b0}};
     wr_placed = 1'b0;
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == wr_set) begin
-        wr_hit[i] = wr_valid;
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == stage_set_reg) begin
+        wr_hit[i] = stage_valid_reg;
       end
     end
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       if (!wbuf_valid_reg[i] && !wr_placed && !(|wr_hit)) begin
-        free_pick[i] = wr_valid;
+        free_pick[i] = stage_valid_reg;
         wr_placed = 1'b1;
       end
     end
@@ -133,8 +150,8 @@ module zl2_tagdir_array #(
     end
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       if (wr_hit[i] || free_pick[i]) begin
-        wbuf_set_reg[i] <= wr_set;
-        wbuf_word_reg[i] <= wr_word;
+        wbuf_set_reg[i]  <= stage_set_reg;
+        wbuf_word_reg[i] <= stage_word_reg;
       end
     end
   end
@@ -142,7 +159,7 @@ module zl2_tagdir_array #(
   reg [WBUF_COUNT_W-1:0] count;
   always @(*) begin : buffer_count
     integer i;
-    count = {WBUF_COUNT_W{1'b0}};
+    count = {{(WBUF_COUNT_W - 1) {1'b0}}, stage_valid_reg};
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       count = count + {{(WBUF_COUNT_W - 1) {1'b0}}, wbuf_valid_reg[i]};
     end
@@ -219,6 +236,9 @@ module zl2_tagdir_array #(
       if (wbuf_valid_reg[i] && wbuf_set_reg[i] == rd_set_reg) begin
         merged = wbuf_word_reg[i];
       end
+    end
+    if (stage_valid_reg && stage_set_reg == rd_set_reg) begin
+      merged = stage_word_reg;
     end
   end
 
