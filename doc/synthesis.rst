@@ -441,6 +441,109 @@ before. These paths have not been
 worked on, and the unit-level figure of stage C (-141.9 ps, Bank pipeline)
 is no longer its worst case in the bank.
 
+Bank long paths
+---------------
+
+Four changes took the paths from a tracker entry through the stage A pick
+off the critical list, and the access events off the page counters' worst
+path. None of them is on the demand path of a read hit.
+
+#. zl2_heat registers each access event (valid, frame and cluster) before
+   it issues, so stage C ends at a flop. The access issues one cycle later
+   and the counters and triggers are otherwise unchanged.
+#. zl2_fill_buffer chooses the next entry to pass a cycle ahead into a
+   candidate register. The arbiter and the field select now end at that
+   register, and the scheduler sees the candidate and one check that it
+   still wants to pass (its state, and for a merged request the handoff bit
+   of its tracker entry). A landed fill reaches stage A one cycle later.
+#. zl2_tagdir_array makes the drain choice of each sub-bank from the write
+   buffer alone, and the read only masks its own sub-bank at the end.
+   Before, the read's sub-bank started a chain through all eight buffer
+   entries that ran into the macro input registers.
+#. zl2_tagdir_engine takes the mover's operations into a two-entry queue
+   whose ready depends on its count only, so the mover's operation register,
+   window and park table no longer wait for the scheduler's grant. The
+   scheduler leaves the slot after an engine pick to a waiting ingress slot,
+   which keeps the one-slot-in-two rule that the mover applied alone before.
+
+``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on commit 5044b19 (the four
+changes, without the maintenance and remap work landing at the same time)
+took 40 minutes. The bank came to 485,480 cells (+8,459) and fails by
+627.2 ps (TNS -2,719,661 ps), against 1,599.1 ps (TNS -9,964,148 ps) before.
+The bank stages compare as below (worst path into each instance, in ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - before
+     - after
+     - worst path after
+   * - ``u_mig_xfer``
+     - -1,599.1
+     - +54.4
+     - an ingress slot through the scheduler into the park table
+   * - ``u_tagdir/u_array``
+     - -1,230.4
+     - -330.0
+     - stage C through the decision and the engine to the write buffer
+   * - ``u_heat``
+     - -1,056.5
+     - -144.5
+     - inside the counters, from a decide-stage flag register through the
+       row forwarding and the counter update to the write-stage row
+   * - ``u_ingress``
+     - -624.7
+     - -627.2
+     - unchanged, stage C through the tracker's retire to a slot's state
+   * - ``u_tagdir/u_pipe/u_readout``
+     - -247.6
+     - -247.5
+     - unchanged, stage C through the tracker's retire to a stage D register
+   * - ``u_tagdir/u_egress``
+     - -140.1
+     - -140.1
+     - unchanged
+   * - ``u_remap``
+     - -129.5
+     - -72.8
+     - an ingress slot through the scheduler to the remap lookup
+   * - ``u_data``
+     - -108.9
+     - -108.9
+     - unchanged
+   * - ``u_tagdir/u_evict``
+     - -79.8
+     - -50.4
+     - stage C to the eviction buffer
+   * - ``u_mshr``
+     - -51.9
+     - -51.9
+     - unchanged
+   * - ``u_tagdir/u_tracker``
+     - -44.4
+     - -47.6
+     - stage C to a tracker entry
+   * - ``u_tagdir/u_fill``
+     - +231.2
+     - +460.3
+     - stage C to a fill buffer entry
+   * - ``u_tagdir/u_pipe/u_engine``
+     - +324.6
+     - +444.8
+     - stage C to an engine register
+   * - ``u_tagdir/u_pipe/u_sched``
+     - +405.7
+     - +503.5
+     - an ingress slot to the stage B registers
+
+The new worst path into the tag array is the tag write itself, which came
+at the end of stage C and was placed into the write buffer in the same
+cycle. The counters' own decide stage shows up now that the access no
+longer hides it, 60 cells with two high-fanout nets of five and seven
+buffers. The unit alone passed (Page counters, doc/architecture.rst), and
+the path has not been worked on.
+
 Cluster stop with its endpoints
 -------------------------------
 
