@@ -102,12 +102,18 @@ Targets
        No run pinned to two cores has been finished, so whether CI keeps
        within its 120-minute limit there is not known
    * - 400 MHz on ASAP7, before placement
-     - not met. The whole bank fails by 1,599.1 ps (``make synth``, bank, on
-       commit 6d58f23), from a tracker entry through the fill buffer's pick,
-       the stage A pick and the engine answer into the line mover's park
-       table. Paths from stage C into the request slots (-624.7 ps) and into
-       the page counters (-1,056.5 ps, on a net of high fanout) fail too,
-       and doc/synthesis.rst (Bank stages) lists the rest. The tag stage C
+     - not met. The whole bank fails by 627.2 ps (``make synth``, bank, on
+       commit 5044b19), from stage C through the decision, the engine and
+       the tracker's retire into a request slot's state, and by 247.5 ps
+       the same way into a stage D register. Other bank paths still
+       failing there are stage C into the tag write buffer (-330.0 ps,
+       since moved behind a register and not yet timed in the bank), inside
+       the page counters' decide stage (-144.5 ps), a slot through the miss
+       pick and the MSHR to the home queue (-140.1 ps), stage C into the
+       data rows (-108.9 ps), the remap lookup (-72.8 ps), the MSHR
+       (-51.9 ps), the eviction buffer (-50.4 ps) and the tracker
+       (-47.6 ps). The run before the fill, array, engine and counter
+       changes failed by 1,599.1 ps (doc/synthesis.rst, Bank long paths). The tag stage C
        alone fails by 141.9 ps from the tracker's busy ways through victim
        choice to the tag write word (``make synth-unit
        UNIT=zl2_tagdir_pipe``, after two changes). Looking the tracker up at
