@@ -14,36 +14,22 @@ Features not built or not working
    * - item
      - reason and effect
    * - swaps at the top level
-     - a pin to another bank, and a triggered migration with CTRL bit 0 set,
-       run their swap to the end (scan, reservations, lock, commit, map
-       broadcast, line stream, unlock, replay of parked and handed-over
-       requests). A swap into an empty phantom frame corrupts state, though.
-       The inverse change of the source frame is then a removal, and a
-       non-phantom frame without an inverse entry reads as holding its own
-       page, which has left. A request that still names the vacated frame is
-       served there as a miss instead of being forwarded, so memory is read
-       while a core holds the line, the owner of dirty data can get WB_ACK,
-       or a fill is refused for ever at the new live bank. The inverse entry
-       needs a way to say that a non-phantom frame is empty. Because of it,
-       zl2_bank holds zl2_place's requests back from the swap engine, so no
-       triggered migration starts even with CTRL bit 0 set (with them
-       connected, the existing test_pclk_reset_mid_access, which sets CTRL
-       to 0x3, failed on an AXI read of a line a core held). A pin to
-       another bank is still exposed to the fault
-   * - maintenance commands
-     - not built. No registers are defined for them, and a MAINT message is
-       never sent, so poisoned lines cannot be flushed
+     - pins, unpins, page queries and triggered migrations run their swaps
+       to the end at the top level with the data checked, and a frame that a
+       swap leaves empty keeps an empty inverse entry (doc/design_review.rst,
+       B5). The service bound of a swap is not met (Targets)
    * - homing swaps
-     - built in zl2_mig and run in its unit bench, but the top tests that
-       fill a remap set (test_r10_pinned_not_homed,
-       test_r12_inverse_set_full) fail on the phantom frame row above. The
+     - built in zl2_mig and run in its unit bench. The top tests that fill
+       a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full,
+       test_homing_of_hot_page) pass with the empty inverse entry. The
        remap unit can still name a victim whose homing swap would move a
        pinned page; the holder then refuses the change and the homing swap
        is dropped, which costs a cancelled attempt
    * - partner quarantine
      - built in the line mover and the pipeline (tag block bench,
-       engine_tracker_and_quarantine), but no top-level test injects a
-       parity error during a swap
+       engine_tracker_and_quarantine). No top-level test injects a parity
+       error during a swap, because no port or register of the interface
+       specification can cause a tag or remap parity error
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
@@ -53,8 +39,7 @@ Features not built or not working
      - not written. The full build is synthesized and timed by make synth
        (doc/synthesis.rst)
    * - mutants in CI
-     - the rows of the common blocks, ring, bank, agent and bridge run in CI
-       (dv/mutants_enabled.txt), the register block's rows do not yet. The
+     - the rows of every unit run in CI (dv/mutants_enabled.txt). The
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M013 was proved before the line
@@ -72,35 +57,47 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not measured. test_swap_latency, test_r1_farthest_pair and
-       test_r3_sixteen_parked (dv/top/test_top_mig.py) are written and fail
-       on the phantom frame row above
+     - not met at 4 banks of 64 KiB. In test_mig_latency
+       (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
+       (2 hops) took 741 to 871 cycles, requests to the page were answered
+       up to 608 cycles after their port handshake (20 of 116 over 300),
+       and requests to other pages of the two banks gained up to 29 cycles.
+       The same tests on the full build and on the migration build
+       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16 banks
+       of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
-       runs the traffic on the migration build with and without migration
-       and is an expected failure for the same reason. It has not been run
-       to the end
+       runs the traffic on the migration build with and without migration.
+       It has not been run to the end, and it is marked as an expected
+       failure (not strict) until it has
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
        (2 hops) after the data array's input registers. The full-build entry
-       (``ZL2_SLOW=1 make test``, test_top_latency_full) measured 10 and 18
+       (``make test-long``, test_top_latency_full) measured 10 and 18
        before the ring's injection queues and the data array's input
        registers and has not been run since. One more cycle on the local
        path would reach the limit
-   * - slow top-level entries outside CI
+   * - long entries outside CI
      - the parameter sweeps, the 16-bank throughput entry and the full-build
-       latency entry run only with ZL2_SLOW=1, because their 16-bank models
-       compile for up to an hour. They passed before this version's ring,
-       bank and migration changes and have not been run since
+       latency entry run only in ``make test-long`` (ZL2_SLOW=1), because
+       their 16-bank models compile for up to an hour. They passed before
+       this version's ring, bank and migration changes and have not been run
+       since. The 256-bit ring and agent benches at 8 and 16 banks moved to
+       ``make test-long`` as well and were last run by ``make test`` before
+       that move
    * - CI within ten minutes
-     - not met, and not measured to the end in this version. The last
-       ``bash .ci/run`` on 8 cores, partly shared with other jobs, was still
-       in ``make test`` after 33 minutes, with the two four-bank top-level
-       models compiling for about 20 minutes each, when it was stopped to
-       fix the failure it found. The previous version's run took 38 minutes.
-       No run pinned to two cores has been finished, so whether CI keeps
-       within its 120-minute limit there is not known
+     - not met. The last complete run on the 8-core CI machine, before this
+       version's CI changes, took 2185 s. Pinned to two cores on a machine
+       loaded by other jobs (load average 18 to 33), ``make test`` took
+       6714 s, lint and elab ended after 7541 s, and the mutants were still
+       running when this was written (doc/verification.rst, CI time). Its builds and simulations
+       need about two hours of CPU time, so on an idle two-core machine
+       ``make test`` would take about an hour and the whole run should stay
+       within the 120-minute limit, but not well within it. That was not
+       measured. Half of the CPU time is the four-bank top model's build
+       (3013 s), most of it the VPI tables of --public-flat-rw compiled at
+       -O1, which ``-CFLAGS -O1`` forces on all of the model's code
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 627.2 ps (``make synth``, bank, on
        commit 5044b19), from stage C through the decision, the engine and
@@ -127,8 +124,12 @@ Targets
        ``make synth``, -125.4 ps before the bypass picks were made side by
        side). The data macro inputs pass at +896.3 ps with a register stage
        per macro row (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2
-       ps and zl2_csr pass. No layout has been run, so wire load and the
-       clock tree are in none of these figures
+       ps and zl2_csr pass. With the maintenance decision in stage C, ``make
+       synth-unit UNIT=zl2_tagdir_pipe`` gave 39,855 cells and -574.6 ps, the
+       worst path running from the lock_frame input through a frame compare
+       to the tag write word, and the bank has not been synthesized whole
+       since. No layout has been run, so wire load and the clock tree are in
+       none of these figures
 
 Failing tests
 -------------
@@ -138,22 +139,21 @@ Failing tests
 
    * - test
      - reason
-   * - every entry of dv/top/test_top_mig.py but test_mig_in_place
-       (test_mig_pins, test_mig_corners, test_mig_random, test_mig_resets,
-       test_mig_latency, test_mig_tables and the slow test_mig_latency_b16)
-     - marked as expected failures (strict): the phantom frame row above
-       (an AXI read of a line a core holds, a WB_ACK to the owner of dirty
-       data, or a fill refused for ever), as read in a run before the line
-       mover's receive-window fix and the data array's extra read cycle. On
-       the final build they fail again, and their messages were not read
-   * - test_trigger_move (dv/top/test_top_trigger.py) and
-       test_perf_migration (``make perf-migration``)
-     - marked as expected failures (strict), for the same reason
-   * - test_trigger_path (dv/top/test_top_trigger.py: a refused request
-       with migration disabled, and a permit asked for by a remote
-       cluster's reads)
-     - marked as an expected failure (strict), because placement requests
-       are held back from the swap engine, so none reaches the arbiter
+   * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
+       test_r1_farthest_pair, test_r3_sixteen_parked)
+     - strict expected failure: requests to a page being swapped are
+       answered up to 608 cycles after their port handshake, above the
+       300-cycle limit, and requests to other pages of the two banks gain
+       up to 29 cycles, above 8 (Targets above)
+   * - test_mig_random (test_random_pins, seeds 1 to 3)
+     - strict expected failure: a request to a page being swapped waits up
+       to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle
+       limit. No other check fails
+   * - test_perf_migration (``make perf-migration``)
+     - marked as an expected failure (not strict): not run to the end
+   * - test_mig_latency_b16, test_mig_latency_targets (slow)
+     - not run on this version, marked as expected failures (not strict)
+       because the 4-bank entry misses the same bound
 
 Weaknesses found
 ----------------
@@ -185,12 +185,14 @@ Weaknesses found
        after the swaps have gone quiet, so a page that moves and comes back
        between two queries is not seen, and the latency tests bound a swap
        only by the PIN_CMD write and the PIN_STATUS read
-   * - placement held back
-     - zl2_bank ties zl2_place's mv_ready low, so the first request that is
-       not cancelled waits for ever, and zl2_place drops every later
-       trigger of that bank, including sharer triggers that would otherwise
-       be cancelled and counted in BANK_CANCELS. Taking and dropping the
-       requests instead would keep the counts live, but it has not been run
+   * - empty entries take inverse ways
+     - a non-phantom frame that a swap into a phantom frame leaves empty
+       keeps its empty entry until another page arrives or its own page
+       comes back, so such migrations fill inverse sets and cause refusals
+       and homing swaps that identity frames would not. How often this
+       happens under the migration traffic has not been measured. An empty
+       entry whose own page is pinned elsewhere can be named as a victim,
+       and its homing swap is then refused at the pinned page's holder
    * - solo trigger of a page with one sharer
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a
@@ -233,8 +235,9 @@ Weaknesses found
        one reaches the error log
    * - a set with every way busy, poisoned or held
      - refuses fills until a busy way frees. A fill to a set whose ways are
-       all poisoned or held is answered with the error flag, and the set
-       stays unusable until a clk reset, because no flush exists yet
+       all poisoned or held is answered with the error flag until a
+       maintenance flush or invalidate removes a poisoned line, and a held
+       way stays until a clk reset
    * - bridge read queue
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
@@ -242,7 +245,36 @@ Weaknesses found
      - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold 707,
        654, 651 and 620 lines beyond their port lists and by-name
        connections, declarations included, against the house limit of about
-       600 lines of logic. zl2_mig_xfer at least should be split
+       600 lines of logic. zl2_mig_xfer at least should be split.
+       zl2_tagdir_decide holds about 610 with the maintenance decision
+   * - maintenance command spinning in its slot
+     - a command that finds no free eviction entry, a full forward queue or
+       a full park buffer goes back to its slot as ready and is offered
+       again at every scheduler slot that nothing else takes, until it fits
+   * - clean that finds an uncorrectable error
+     - the line is poisoned by the usual repair pass, which takes one line
+       at a time. With the repair register busy the line stays dirty and
+       unpoisoned, though the command reports cause 1 and POISONED
+   * - directory after an error answer
+     - a read that hits a dirty line and then finds an uncorrectable error
+       leaves its core in the directory as owner, although the core got the
+       error flag and holds nothing, so a later clean or removal snoops it
+       (seen in the maintenance bank test). No data is affected
+   * - set and way command across a swap
+     - a swap that takes the page away between the probe passes and the
+       last pass ends the command with FOUND clear, although the line still
+       exists in the partner frame
+   * - maintenance and counter cases not tested at the top
+     - a command by set and way that meets a parity error in its frame's
+       inverse entry (cause 3), because only pages that moved have inverse
+       entries and pins to another bank fail, and BANK_CANCELS for a refused
+       permit or a failed pin
+   * - errors placed through the bank's RAM rows
+     - the top-level tests flip bits in the data, tag and forward table RAM
+       rows of a bank by their hierarchical names, as the bank and remap
+       benches do, so a renamed
+       instance or a new row layout stops those tests (they fail, they do
+       not pass silently)
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

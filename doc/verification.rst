@@ -110,14 +110,15 @@ that holds the reset values and field masks of the read-write registers.
 Running
 -------
 
-The tests are pytest entries in dv/top/test_top.py. Each entry builds one
-configuration through dv/zl2_sim.py and runs a group of cocotb tests from
-dv/top/zl2_top_tests.py in one simulation. The default entry, test_top_small,
-runs every directed, reset and demand-path test and random seeds 1 and 2 at
-4 banks of 64 KiB. The entries marked slow run only with ZL2_SLOW=1:
-test_top_small_long (the same tests four times longer, seeds 3 to 5),
-test_top_sweep (demand-path tests and seeds 6 and 7 on four other
-configurations), test_top_bank_throughput and test_top_latency_full.
+The tests are pytest entries in dv/top/test_top.py. Each configuration is
+built once through dv/zl2_sim.py, and each entry runs a group of cocotb tests
+from dv/top/zl2_top_tests.py in one simulation of it. The default entry,
+test_top_small, runs every directed, reset and demand-path test and random
+seeds 1 and 2 at 4 banks of 64 KiB. The entries marked slow run only in
+``make test-long`` (ZL2_SLOW=1): test_top_small_long (the same tests four
+times longer, seeds 3 to 5), test_top_sweep (demand-path tests and seeds 6
+and 7 on four other configurations), test_top_bank_throughput and
+test_top_latency_full.
 
 .. code-block:: sh
 
@@ -311,10 +312,19 @@ the test covers (see the design review page).
 Results
 -------
 
-The paragraphs below give the run of the previous version. The present
-version's unit benches, the default top entry and the migration entries run
-in ``make test`` as listed in doc/known_issues.rst, and the migration results
-follow under Results of the migration tests.
+``make test`` on this version, before the lost-writeback fix of the swap
+engine's partner side was merged, ran 139 entries on 8 cores shared with
+other jobs (load average 11 to 22) in 3569 s: 117 passed, 15 skipped (the
+long entries), 3 expected failures (test_mig_latency, test_mig_random and
+test_mig_random_triggers) and 4 failures, which were the strict expected
+failures test_counter_ecc, test_counter_migrations, test_maint_remap_parity
+and test_maint_moved_page passing (XPASS). Their faults had been fixed in
+the same integration, so their markers were removed. The fix for
+test_mig_random_triggers was then merged and run on its own branch with
+seeds 4 and 5 (Results of the migration tests). The four-bank top model took
+2,279 s to build in that run.
+
+The paragraphs below give the run of the previous version.
 
 ``make test`` ran every unit bench and the default top entry
 (test_top_small, 4 banks of 64 KiB, RING_DATA_W 512) on the integrated RTL:
@@ -360,6 +370,82 @@ an idle machine, and the top bench compiles at -O1, about five times faster
 to build than -O0. The default entry therefore keeps every test short (400
 operations per random seed), and ZL2_SCALE stretches the iteration and cycle
 counts for the slow entries.
+
+Register block and bridge benches
+---------------------------------
+
+The register side of maintenance and the bridge's answered write have no
+top-level test yet, because the banks do not act on MAINT. Two unit benches
+check them at their own ports, and both run in ``make test``.
+
+The register block bench (dv/unit/csr) drives APB by hand on pclk and stands
+in for the banks on clk. Its expected values come from the register model
+(dv/model/registers.py), which holds MAINT_ADDR_LO, MAINT_ADDR_HI, MAINT_CMD
+and MAINT_STATUS and a model of one maintenance command (MaintModel): the
+bank it goes to, when MAINT_CMD is refused, and what MAINT_STATUS and
+IRQ_STATUS bit 7 show after the bank's answer. The banks that do not answer
+drive noise on their flag and cause fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - test_maintenance_commands
+     - reset values and field masks of the address registers; MAINT_CMD with
+       operation 0, or while BUSY, completes with PSLVERR and sends nothing;
+       an accepted command reaches exactly one bank (the OS home bank of the
+       address, or the named bank with the ignored bank and set bits set)
+       with its operation and its line or set and way; nine shapes of answer
+       give DONE or ERROR with the flags and the cause; every finish sets
+       bit 7, which RW1C clears and IRQ_ENABLE masks from irq; an answer
+       while no command runs changes nothing; an error event and a finish
+       in one cycle both land
+   * - test_maintenance_pclk_reset
+     - presetn falls while a command runs and the bank answers during the
+       reset; the first reads after presetn rises show the outcome and bit
+       7, and irq stays high; a MAINT_CMD write cut by the reset starts its
+       command whole or not at all
+   * - test_maintenance_clk_reset
+     - a clk reset while a command runs; afterwards the MAINT registers and
+       bit 7 read 0, answers for the abandoned command during and after the
+       reset are ignored, and the next command goes to bank 0 (the address
+       is 0 again) and ends normally
+   * - test_random_mix
+     - the MAINT registers, random MAINT_CMD writes and bank answers among
+       the other register and bank accesses and error events
+
+In the bridge bench (dv/unit/mem) the AXI RAM's write side holds every B
+response for some cycles and, of those that are due, returns a random one
+first, so B responses overtake each other across IDs. Writes to three of the
+24 lines of a test end with SLVERR. A MEM_WR sets aux[0] with a probability
+of one in four, and its other aux bits carry noise. The bench's model makes a
+maintenance write's WR_ACK due at the write's B response and a plain one's
+once its last beat is in. Every WR_ACK must answer the bank's outstanding
+write, must not leave before it is due, and must carry aux[2] equal to the B
+result for a maintenance write and 0 for a plain one. The read-after-write
+hold is checked as before, so no read of a line goes to AXI before the B
+response of an earlier write of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - test_maintenance_writes
+     - twelve rounds in which half of the banks send maintenance writes and
+       the others plain ones, some to the failing lines, with every B
+       response held 40 to 160 cycles; plain WR_ACKs leave within 8 cycles
+       of the last beat while their own B is still held, at least one B
+       response overtakes another, and the write error is logged
+   * - test_random_traffic, test_saturation, test_read_after_write_hold
+     - as before, with maintenance writes mixed in and B responses held up
+       to 4 cycles for plain writes and up to 24 for maintenance writes
+
+``python3 -m pytest -q -n 2 dv/unit/csr dv/unit/mem`` passed at every build of
+both benches (2 and 3 entries).
 
 Mutants
 -------
@@ -529,9 +615,137 @@ stages or across a reset.
   killed by test_ring[4-256] before that change and survived the first CI
   run after it.
 
-The mutant rows of common, ring, bank, agent and bridge run in CI
-(dv/mutants_enabled.txt). The register block's rows join when its unit is
-enabled.
+The bridge and register block rows ran again after the maintenance changes
+to both units (``scripts/run_mutants.py M025 M026 M028 M029 M030``), and all
+five were killed. The proof of M027 ran again with ``--eqy`` and still holds
+(425 s on the shared machine).
+
+The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages, starts ``make lint`` and ``make
+elab`` at low priority, runs ``make test`` beside them and then ``make
+mutants``. The requirements aim at ten minutes for the whole run. The CI
+machine stops a run after 120 minutes, and it may have only two cores, so
+the run is planned for two.
+
+``make test`` runs one pytest worker per core. The workers take one entry at
+a time (``--maxschedchunk 1``), longest first by the weights in
+dv/conftest.py, so the largest models start compiling at once and the small
+unit benches fill the other cores around them. A model is compiled once per
+configuration. dv/zl2_sim.py keys each build folder by its sources,
+parameters and arguments and reuses it, and the top-level entries of one
+configuration share one folder (top_small for 4 banks of 64 KiB, which the
+maintenance and counter entries use as well). The migration and trigger
+entries still build the same model in a folder of their own (mig_b4_64k), so
+dv/conftest.py builds top_small before them, and their build then takes
+every object from ccache.
+
+Every compile goes through ccache in build/ccache, also in the mutant runs.
+A mutant's model starts from a copy of the unmutated one, so only the
+generated files that the fault changes are compiled again. The unit benches
+compile the code that runs every cycle at -O1 (Verilator's OPT_FAST) and
+leave the code that runs once at -O0. The top model keeps ``-CFLAGS -O1``
+for all of its code, because the migration entries build it with that
+argument. Tracing is off. ``--x-assign unique`` and ``--x-initial unique``
+stay, because every bench starts from Verilator's random initial state.
+dv/zl2_sim.py writes the wall and CPU time of every build and run to
+build/sim/timing.tsv, and ``.ci/run`` prints the longest of them, the CPU
+total, the ccache hits and the load average at its start and end.
+
+The entries below run only in ``make test-long`` (ZL2_SLOW=1), which runs
+everything that ``make test`` runs as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - entry
+     - why it is not in make test
+   * - test_ring[8-256], test_ring[16-256] (dv/unit/ring)
+     - the 256-bit ring is shipped at four banks only (the narrow build),
+       which test_ring[4-256] covers
+   * - test_zl2_agent[16-256-5] (dv/unit/agent)
+     - the same, with test_zl2_agent[4-256-1] in make test
+   * - test_top_small_long, test_top_sweep, test_top_bank_throughput,
+       test_top_latency_full (dv/top/test_top.py)
+     - four times the cycles, and the 8- and 16-bank and full builds, which
+       compile for up to an hour each
+   * - test_mig_latency_b16 (dv/top/test_top_mig.py)
+     - a 16-bank build
+   * - test_perf_migration (dv/top/test_perf_migration.py)
+     - 100,000 cycles twice on the migration build; ``make perf-migration``
+       runs it alone
+
+CI time
+~~~~~~~
+
+The last complete ``bash .ci/run`` before this version's changes, on the
+8-core CI machine, took 2185 s: ``make test`` 1880 s (86 passed, 9 skipped,
+8 expected failures) and the mutants about 290 s, with lint and elab beside
+the tests.
+
+This version's ``.ci/run`` was started with an empty HOME in a fresh clone,
+pinned to two cores (``taskset -c 0,1``, nice 5 for its first 18 minutes
+and 0 after that) on an 8-core machine whose load average stayed between 18
+and 33 from other jobs. Under that load each compile or simulation got only
+a quarter to a third of a core. ``make test`` inside it took 6714 s (83
+passed, 12 skipped, 8 expected failures, the three more skipped than before
+being the entries moved to ``make test-long``). Lint and elab, at lower
+priority, passed after 7541 s. The mutants, one row at a time on two cores
+and every object from ccache but the changed ones, had cleared 17 of their
+21 test rows 580 s later, when these figures were written. The builds took 5424 s of CPU time and the
+runs that dv/zl2_sim.py logs 675 s. The migration and trigger simulations,
+which are not in timing.tsv, took about 1,400 s of wall time. On an idle
+two-core machine ``make test`` would therefore take about an hour, which
+was not measured.
+
+.. list-table:: Builds and runs of make test on two cores (build/sim/timing.tsv)
+   :header-rows: 1
+
+   * - model
+     - build, CPU s
+     - run, CPU s
+     - build, wall s
+   * - top_small (4 banks of 64 KiB)
+     - 3013
+     - 120
+     - 5552
+   * - ring_16_512
+     - 697
+     - 95
+     - 1561
+   * - ring_8_512
+     - 294
+     - 64
+     - 615
+   * - ring_4_512, ring_4_256
+     - 214, 187
+     - 46, 45
+     - 396, 338
+   * - zl2_bank_16x128k_512, zl2_bank_4x64k_256
+     - 108, 106
+     - 29, 10
+     - 91, 189
+   * - the other 42 unit models together
+     - 806
+     - 265
+     -
+
+The four-bank top is most of the cost, and most of its build is code that
+runs once. Compiled one file at a time on one core, the 8.6 MB class header
+takes 250 s at -O0 and 281 s at -O1 to become a precompiled header (the
+build makes two, for the per-cycle and the run-once code). One of the twelve
+VPI table files (Vtop__Syms__ctor, up to 1.3 MB each, written because the cocotb
+runner passes --public-flat-rw) takes 203 s at -O1 and 3 s at -O0, and one
+2.9 MB file of initial-value code 48 s and 6 s. ``-CFLAGS -O1`` compiles all
+of them at -O1. The migration entries' second build of the same model took
+about three minutes, because every object came from ccache. Without
+--public-flat-rw the generated code of the same model shrinks from 94 MB to
+64 MB and the header to 2.8 MB (Verilator alone, not compiled), but the
+maintenance tests read tag RAMs inside the banks, so the top keeps it.
 
 Cover points
 ------------
@@ -572,11 +786,28 @@ Not tested yet
 * Swaps started by the heat triggers are run beside pins in three tests,
   but their outcome is checked only through the page maps and the data.
   Remap fills after TLB-fill hints are not checked.
+* Maintenance by address and by set and way at the top level, ECC errors,
+  poison and parity quarantine. ECC, poison and parity cannot be provoked
+  from the cluster or AXI ports. The maintenance registers and the bridge's
+  answered write are checked only in their unit benches (Register block and
+  bridge benches).
+* Swaps started by the heat triggers are checked only through the page
+  maps, the counters and the data. Whether two of them ever competed for
+  one destination frame in test_two_swaps_same_destination is not seen at
+  the ports. The sharer-mode placement that does not cancel needs more than
+  four banks and is not run. Remap fills after TLB-fill hints are not
+  checked.
 * Maintenance by address and by set and way, ECC errors, poison and parity
-  quarantine. None of them can be provoked from the cluster or AXI ports,
-  and the registers that would start them are not defined yet.
+  quarantine, a parity error during a swap included. The errors cannot be
+  provoked from the cluster, AXI or APB ports, and maintenance has no top
+  test yet.
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
+* Parity errors in the inverse table. Maintenance, ECC errors, poison, tag
+  parity and forward table parity are tested as described under Maintenance
+  tests, with errors placed in the bank's RAM rows.
+* BANK_CANCELS for a refused permit and for a failed pin. The other counters
+  are predicted exactly (Counter and interrupt tests).
 * TLB-fill hints are sent at random and checked only for changing nothing.
 
 Page migration tests
@@ -586,10 +817,24 @@ Software sees a swap only through the pin and page-query registers, so the
 model learns the page maps from them. A pin of page Q to bank D that ends
 with DONE is followed by a MAP_QUERY of Q. Its frame must lie in bank D and
 be marked pinned, and no other pinned page may hold it. The model then moves
-Q into that frame and moves the page it had there into Q's old frame, which
-is the swap of the architecture description. An unpin must leave the page in
-place and clear the pin flag, and a failed pin must leave the page where it
-was and raise IRQ_STATUS bit 6.
+Q into that frame and moves whatever it had there (a page, or nothing) into
+Q's old frame, which is the swap of the architecture description. An unpin
+must leave the page in place and clear the pin flag, and a failed pin must
+leave the page where it was and raise IRQ_STATUS bit 6.
+
+A frame holds at most one page (architecture description, Addresses). The
+model keeps an inverse entry of None for a non-phantom frame whose page left
+in a swap with an empty frame, and no entry for an empty phantom frame. So a
+pin of page Q into an empty phantom frame leaves frame Q empty, and a later
+swap that takes frame Q moves nothing back. Every request that names an
+empty frame is stale. The tests reach that case whenever a core without a
+remap entry for a moved page sends a request, because the request then names
+the page's own frame, which the swap emptied. After every change the model
+checks its own maps: a forward entry exactly where an inverse entry names
+the page, an empty entry only in a non-phantom frame whose page lives
+elsewhere, and a page outside its own frame only while that frame has an
+inverse entry. dv/model/test_page_map.py runs these rules on hand-written
+sequences.
 
 Homing swaps and trigger migrations are not announced at the ports. The
 bench therefore waits until STATUS shows no migration running, queries every
@@ -600,14 +845,45 @@ frame it was pinned to, show the moved flag exactly on pages outside their
 own frame, and show no parity error. A page the model never saw move must
 answer its own frame, because homing only ever moves pages that have already
 moved. When an answer puts a page into the own frame of a page that was not
-asked about, that page is queried too, until the set is closed.
+asked about, that page is queried too, and so is a page that the model had
+in a frame that an answer gives to another page. The maps change only once
+the set is closed, and a frame that no page answers is then empty.
+
+The invariants of the requirements show at the ports as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - how the tests check it
+   * - each OS line lives in at most one bank
+     - a second copy would show as stale data at a later read (every read
+       data, AXI write and read-back is compared with the model), as an AXI
+       read of a line that a core holds, or as two pages answering one frame
+   * - P maps to Q at P's home exactly when Q maps to P at Q's home
+     - MAP_QUERY reads the forward table at the page's home, and the
+       answers must close as above. The inverse table cannot be read at the
+       ports, so it is checked only through its effect, a stale request that
+       must be forwarded and served with the right data
+   * - single writer or many readers, with inclusion
+     - the model at every grant, snoop and AXI transfer
+   * - every swap within its bound, nothing lost or duplicated
+     - the service time of requests to a page being swapped (300 cycles)
+       in the latency tests and in test_random_pins, every pin polled to
+       its end within 20,000 cycles, and the data checks above
 
 The tests are in dv/top/zl2_mig_tests.py, with pytest entries in
 dv/top/test_top_mig.py that build each configuration once and run the tests
 in groups. Every entry uses the 4-bank build of 64 KiB banks (b4_64k), except
-test_mig_latency_b16, which runs the latency tests on 16 banks of 64 KiB at
-RING_DATA_W 512 with ``ZL2_SLOW=1``, where the farthest pair is five hops
-apart as in the design review.
+the two slow latency entries. These and test_mig_tables_inverse_full, which
+takes several minutes, run only with ``ZL2_SLOW=1`` (``ZL2_SLOW=1 make
+test`` runs them with the rest). test_mig_latency_b16 runs the three latency tests
+on 16 banks of 64 KiB at RING_DATA_W 512, where the farthest pair is five
+hops apart as in the design review. test_mig_latency_targets runs
+test_swap_latency and test_r1_farthest_pair on the full build (bank 0 and
+the farthest bank, five hops apart) and on the migration performance build
+(8 banks of 256 KiB), and prints their figures. Each builds its own model,
+the full build for well over an hour on a shared machine.
 
 .. code-block:: sh
 
@@ -633,7 +909,7 @@ apart as in the design review.
        own frame unpinned, a pin in place works and every line reads back
        memory's value
      -
-     - passed
+     - passed (seeds 20 and 121)
    * - test_pin_directed (test_mig_pins)
      - a page with lines in M, E, S in three L1s, dirty and clean in the L2
        alone, is pinned to the far bank; every L1 keeps its state and data;
@@ -642,41 +918,74 @@ apart as in the design review.
        holding the page leaves its frame; BANK_MIGRATIONS rises by at least
        two at both banks
      -
-     - fails, marked as an expected failure
+     - passed (seeds 21 and 121)
    * - test_pin_same_bank_and_busy (test_mig_pins)
      - a pin in place moves nothing; a second PIN_CMD while BUSY completes
        with PSLVERR and the first pin still ends with DONE; pins while
        trigger migrations run in the same banks end legally and lose no
        data; whether cause 1 was reached is reported
      -
-     - fails, marked as an expected failure
+     - passed (seeds 21 and 121)
    * - test_partial_frame (test_mig_pins)
      - pages A and B, each with part of its lines, go to one bank, then A
        home and B to a third bank, with reads and writes from every core
        between the steps and a read of every line at the end
      -
-     - fails, marked as an expected failure
+     - passed (seeds 21 and 121)
+   * - test_swap_into_occupied_frame (test_mig_occupied_frame)
+     - sixteen pages of the destination bank, four lines each (in M and in
+       S or E in L1s near the bank, dirty and clean in the L2 alone), give
+       every one of its 16 counter entries a frame, so a pin of a page with
+       eight such lines must take one of those sixteen frames, never a
+       phantom one; that frame's page must then answer the pinned page's old
+       frame, no L1 state may change, every core reads and writes both
+       pages, twice, and every line reads back
+     -
+     - passed (seeds 28 and 121)
    * - test_refill_after_move (test_mig_corners)
      - with the AXI read data held back, a miss (read shared, read unique,
        or two merged reads) is outstanding while its page is pinned away;
        after the data is released the requester gets the right data, the
        line was read from memory once, and another core then hits
      -
-     - fails, marked as an expected failure
+     - passed (seeds 22, 121 and 221)
    * - test_writeback_races_transfer (test_mig_corners)
      - dirty L1 lines of a page are written back from 40 cycles before to
        300 cycles after the PIN_CMD write; every pin ends with DONE and
        every line reads back its last value
      -
-     - fails, marked as an expected failure
-   * - test_two_swaps_same_destination (test_mig_corners)
+     - passed (seeds 22, 121 and 221)
+   * - test_two_swaps_same_destination (test_mig_same_destination)
      - cores at the destination's stop make pages of two other banks hot,
        so that solo-trigger migrations aim at the bank that the pins also
        target; pin outcomes are legal, the maps close, no data is lost,
        and the destination's BANK_MIGRATIONS covers the pins that moved a
        page into it
      -
-     - fails, marked as an expected failure
+     - passed (seeds 22, 121, 221 and 228). At 121 the first pin stayed BUSY
+       before placement requests reached the swap engine
+   * - test_homing_of_hot_page (test_mig_homing_hot_page)
+     - eight pages of one home and forward set are pinned away and
+       unpinned, which fills the set; cores of every cluster then read and
+       write them with the solo trigger at T1 = 1, so they are migration
+       candidates (BANK_CANCELS must rise while the enable is clear); two
+       more pages of the set are pinned, the first with the enable clear,
+       so that a refusal for table space and the homing swap of a candidate
+       must come first; the maps close and every line reads back
+     -
+     - passed (seeds 28 and 228)
+   * - test_pin_beside_trigger (test_mig_pin_beside_trigger)
+     - with CTRL 0xF and no backpressure, cluster 0 reads a page of bank 2
+       (then of bank 3) once, so that its solo trigger fires, and a store
+       puts a line of another page of the same bank in the L2; that page is
+       then pinned to bank 0 (then 1), which must end within 5,000 cycles;
+       the maps close and the lines read back
+     -
+     - passed (seeds 40, 126 and 228)
+   * - test_pin_of_triggered_page (test_mig_pin_beside_trigger)
+     - as above, but the pin is of the page whose solo trigger fired
+     -
+     - passed (seeds 40 and 228)
    * - test_random_pins (test_mig_random, seeds 1 to 3)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another; halfway through, a clk
@@ -685,9 +994,21 @@ apart as in the design review.
        PIN_STATUS read of a running pin, which must still end with DONE;
        seed 3 also runs the triggers; maps synced every four pins,
        read-back of every line, BANK_MIGRATIONS at least two per pin that
-       moved a page since the clk reset
+       moved a page since the clk reset, and every request to the two pages
+       of a pin, taken while the pin ran, answered within 300 cycles
      -
-     - fails, marked as an expected failure
+     - strict expected failure: requests to a swapped page answered after up
+       to 401, 397 and 302 cycles in seeds 1 to 3
+   * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
+     - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
+       rate cap 32 to start); twelve periods of 200 to 700 cycles, each
+       ending with a write of THRESH, CTRL (enable on or off, trigger enables
+       mixed) or RATE_CAP (1 to 2,000), or every fourth one with the enable
+       cleared, STATUS bit 1 awaited low, and the maps read back and closed;
+       BANK_MIGRATIONS never goes back, at least one swap runs, and every
+       line reads back
+     -
+     - passed (seeds 4 and 5)
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -695,13 +1016,13 @@ apart as in the design review.
        moved answers its own frame, unpinned;
        the next pin completes and every line reads back memory's value
      -
-     - fails, marked as an expected failure
+     - passed (seeds 24 and 121)
    * - test_pclk_reset_during_pin (test_mig_resets)
      - pclk reset during a PIN_STATUS read while a pin runs under traffic;
        the pin still ends with DONE in the page's new bank, and PIN_PAGE
        keeps its value
      -
-     - fails, marked as an expected failure
+     - passed (seeds 24 and 121)
    * - test_swap_latency (test_mig_latency)
      - one fixed schedule of L2 read hits from every core, run twice
        without a swap and once with a pin of one page between the two
@@ -710,34 +1031,36 @@ apart as in the design review.
        banks gain at most 8 cycles over the larger of the two runs without
        a swap
      -
-     - fails, marked as an expected failure
+     - strict expected failure: 20 of 116 requests over 300 cycles (608 the
+       longest), other pages gain up to 29 cycles
    * - test_r1_farthest_pair (test_mig_latency)
      - a full page, half dirty, pinned between the farthest pair under
        background traffic and 10 percent backpressure, while every core
        keeps two reads of the page in flight; each is answered within
        300 cycles, including the one parked at lock start
      - R1
-     - fails, marked as an expected failure
+     - strict expected failure: 8 of 96 requests over 300 cycles (390 the
+       longest)
    * - test_r3_sixteen_parked (test_mig_latency)
      - waves of 16 reads of the page, four from each core, issued together
        until the pin ends; the last of each wave is answered within 300
        cycles
      - R3
-     - fails, marked as an expected failure
+     - strict expected failure: the last of a wave after 308 cycles
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
        first page keeps its frame and pin after every step; with eight
        pinned mappings in the set the next pin fails with cause 4
      - R10
-     - fails, marked as an expected failure
-   * - test_r12_inverse_set_full (test_mig_tables)
+     - passed (seeds 26 and 126)
+   * - test_r12_inverse_set_full (test_mig_tables_inverse_full)
      - REMAP_ENTRIES + 8 pages from the other banks pinned into one bank and
        unpinned, so an inverse set must fill; a pin refused with cause 4 is
        retried after the homing swap and must then end with DONE, three
        retries at most
      - R12
-     - fails, marked as an expected failure
+     - passed (seed 26), slow entry
 
 The cover point top.pin.outcome counts every pin command of these tests by
 its outcome: a move, a pin in place, an unpin, or a failure by cause.
@@ -752,43 +1075,157 @@ time, the longest service time of a request to the swapped page, and the
 largest and mean gain of requests to other pages with the baseline jitter;
 r1_farthest_pair and r3_sixteen_parked give the longest service times;
 random_pins_seed<n> gives the pin outcomes and the longest service time of a
-request to a page while it was swapped. No figure has been measured yet,
-because no swap between two banks has completed yet (see Results of the
-migration tests).
+request to a page while it was swapped. The latency entries print their
+figures with ``pytest -s``. The 4-bank figures are under Results of the
+migration tests below.
 
 Results of the migration tests
 ------------------------------
 
-The tests ran on the first integration of the swap engine, the counters and
-the migration arbiter into the bank and the top, at b4_64k, one cocotb run
-per entry group (the same test lists and seeds as the pytest entries). The
-build took 31 minutes on the shared machine. They ran again, except the
-random, reset and table groups, once the line mover was in the bank too
-(43 minutes to build), with the same results.
+Earlier versions of these tests failed in two ways. First every pin to
+another bank stayed BUSY, because the tag pipeline did not yet serve the line
+mover. Then the swaps ran, but a swap into an empty phantom frame left the
+vacated frame reading as holding the page that left, so a request that named
+the frame was served there (a memory read while a core held the line, a
+WB_ACK to the owner of dirty data, or a fill refused for ever).
 
-test_pin_in_place passed. Every other test failed at its first pin to a
-bank other than the one holding the page: PIN_STATUS stayed at BUSY (0x1)
-and STATUS bit 1 stayed set for 20,000 cycles, the page kept its own frame,
-and no later pin could start. A directed run without traffic showed the same
-for a page that was never accessed, while pins in place and unpins ended
-with DONE about 52 cycles after the PIN_CMD write. These entries are marked
-as expected failures and listed in doc/known_issues.rst, and none of the
-latency figures could be measured.
+Two runs were made on the RTL with empty frames as the architecture
+description now defines them (Addresses), both at b4_64k. In the first,
+zl2_bank still held placement requests back from the swap engine, so every
+test that needs a solo trigger to reach the arbiter failed, and
+test_two_swaps_same_destination at ZL2_SEED 121 and test_random_pins seed 3
+ended on a pin that stayed BUSY. It ran with
+``python3 -m pytest -q -n 2 -rA dv/top/test_top_mig.py dv/top/test_top_trigger.py``
+in 17 minutes, after 44 minutes of CPU time to compile the model, on the
+shared 8-core machine loaded to about 30 runnable jobs, so these times are
+about three times those of an idle machine. With the entries marked as in
+that run, the same command gave 44 passed, 4 skipped (slow) and 8 expected
+failures in 15 minutes.
 
-Once the tag pipeline served the line mover's operations, the entries ran
-again (``python3 -m pytest --runxfail dv/top/test_top_mig.py``, b4_64k).
-Pins to another bank now ran their swaps to the end, and test_pin_in_place
-still passed, but the other six entries failed. The cause is a swap into an
-empty phantom frame, which leaves the vacated frame reading as holding the
-page that left (doc/known_issues.rst). In test_pin_directed (seed 21) a load
-that still named the vacated frame was served there as a miss and read
-memory while another core held the line in E. Other entries saw a WB_ACK to
-the owner of dirty data or a fill refused for ever at the new live bank.
-These entries stay expected failures. That run was made before the line
-mover's receive-window fix and the data array's extra read cycle. On the
-final build of this version the six entries failed again and
-test_mig_in_place passed (``python3 -m pytest dv/top/test_top_mig.py``), but
-their failure messages were not read again.
+The second run is on the RTL with placement requests connected again. Each
+entry's test list and seed were run in one cocotb simulation, two at a time,
+on a model built from the same RTL files. The table gives its results and
+wall times. The passing tests were also run with other seeds: ZL2_SEED 121
+(pins, corners, resets, the occupied frame and pin in place, in the first
+run), 126 (test_r10_pinned_not_homed and test_pin_beside_trigger, first
+run), 131 (the trigger tests that need a solo trigger in the second run,
+the others in the first) and 228 (the homing of a candidate, the two
+swaps to one destination and both pins beside a trigger), and they passed.
+test_solo_trigger_moves_page first failed in the second run because it
+expected exact maps, although its page moves unannounced, and passed once
+the model learned the move from the page queries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time (s)
+   * - test_mig_in_place
+     - passed
+     - 34
+   * - test_mig_pins
+     - passed
+     - 152
+   * - test_mig_corners
+     - passed
+     - 137
+   * - test_mig_same_destination (ZL2_SEED 121)
+     - passed
+     - 32
+   * - test_mig_occupied_frame
+     - passed
+     - 53
+   * - test_mig_homing_hot_page
+     - passed
+     - 100
+   * - test_mig_pin_beside_trigger
+     - passed
+     - 23
+   * - test_mig_random
+     - failed, swap service above 300 cycles in all three seeds
+     - 160
+   * - test_mig_random_triggers
+     - failed, a writeback never answered in seed 4 (seed 5 passed)
+     - 184
+   * - test_mig_resets
+     - passed
+     - 49
+   * - test_mig_latency
+     - failed, swap service above 300 cycles, other pages above 8
+     - 87
+   * - test_mig_tables
+     - passed
+     - 115
+   * - test_mig_tables_inverse_full (slow, first run)
+     - passed
+     - 423
+   * - test_trigger_path
+     - passed
+     - 12
+   * - test_trigger_thresholds
+     - passed
+     - 53
+   * - test_trigger_solo_threshold
+     - passed
+     - 9
+   * - test_trigger_move
+     - passed
+     - 30
+   * - test_trigger_pinned
+     - passed
+     - 46
+
+The swaps themselves now keep every line. Pins into empty phantom frames
+and into occupied frames, a miss outstanding across a move, dirty
+write-backs racing the transfer, pins and triggers aimed at one bank, clk
+and pclk resets during a pin, the homing swaps of a full forward or inverse
+set, including one of a migration candidate, and triggered moves to the
+less loaded bank all finish with the data, states and maps the model
+expects. What still fails is the swap latency.
+
+A writeback left unanswered in seed 4 of test_mig_random_triggers came
+from a swap whose partner never unlocked. The initiator's MIG_UNLOCK
+reached the partner's engine while the partner's line mover was still
+installing the last lines, and the engine dropped the message, so the
+partner frame stayed locked with the writeback parked in it. The engine now
+keeps the message until its stream is done (partner_stream_outlasts_unlock
+in dv/unit/mig, which failed before the change), and test_mig_random_triggers
+then passed in seeds 4 and 5. On the same RTL test_mig_random still failed on
+the 300-cycle bound alone (401, 397 and 302 cycles), and test_mig_pins,
+test_mig_corners, the five entries of test_top_trigger.py and test_top_small
+passed.
+
+.. list-table:: Swap latency at 4 banks of 64 KiB (test_mig_latency, ZL2_SEED 25)
+   :header-rows: 1
+
+   * - test
+     - pin, PIN_CMD write to BUSY low
+     - requests to the page during the pin
+     - longest answer
+     - limit
+   * - test_swap_latency
+     - 871 cycles
+     - 116, of which 20 over 300 cycles
+     - 608 cycles
+     - 300
+   * - test_r1_farthest_pair
+     - 832 cycles
+     - 96, of which 8 over 300 cycles
+     - 390 cycles
+     - 300
+   * - test_r3_sixteen_parked
+     - 741 cycles
+     - 5 waves of 16
+     - 308 cycles (last of a wave)
+     - 300
+
+In test_swap_latency the 227 requests to other pages of banks 0 and 2 taken
+during the pin gained up to 29 cycles (mean -10.4) over the larger of the
+two runs without a swap, which agreed to the cycle, against a limit of 8.
+The pair is 2 hops apart at four banks. The same tests at 16 banks of
+64 KiB, on the full build and on the migration build are slow entries that
+were not run.
 
 Migration trigger tests
 -----------------------
@@ -805,14 +1242,14 @@ that the next load reaches the L2 again.
 
    python3 -m pytest -q -rxX dv/top/test_top_trigger.py
 
-That run, with placement requests connected to the swap engine, gave one
-pass (test_trigger_path) and one expected failure (test_trigger_move) in 58
-minutes on a shared 8-core machine, nearly all of it compiling the build.
-Placement requests are now held back from the swap engine (doc/known_issues.rst,
-swaps at the top level), so the first two checks below no longer see a
-request at the arbiter. They form the entry test_trigger_path, which is now
-an expected failure, and the threshold check runs alone in
-test_trigger_thresholds. The status column gives the earlier run.
+The counter checks read BANK_CANCELS after every access. A solo trigger
+with the enable clear is refused by the arbiter, and at four banks every
+sharer trigger is cancelled by placement, because the page's bank is always
+among the four candidates, so both count there and the exact access at which
+a trigger fires can be seen. The status column gives the second run
+described under Results of the migration tests. In the first, with
+placement requests held back from the swap engine, every test here that
+needs a solo trigger to reach the arbiter failed.
 
 .. list-table::
    :header-rows: 1
@@ -826,24 +1263,56 @@ test_trigger_thresholds. The status column gives the earlier run.
        request; BANK_CANCELS of bank 2 rises, STATUS bit 1 stays low,
        BANK_MIGRATIONS stays 0, MAP_QUERY gives the page's own frame and
        the data reads back unchanged
-     - passed
+     - passed (seeds 31 and 131)
    * - test_solo_trigger_asks_permit (test_trigger_path)
      - with CTRL 0xF the same reads make the swap engine ask for a permit,
        which STATUS bit 1 shows within 40 loads
-     - passed
-   * - test_thresholds_mid_traffic (test_trigger_path)
+     - passed (seeds 31 and 131)
+   * - test_thresholds_mid_traffic (test_trigger_thresholds)
      - cores 0 and 2 share a page with only the sharer trigger enabled, so
        placement cancels every trigger at four banks; THRESH is rewritten
        during the traffic: T1 = 0 gives no cancellation, T1 = 63 with T2 = 0
        gives cancellations at the page's bank only, T2 = 255 stops them; no
        migration and the data read back
-     - passed
+     - passed (seeds 31 and 131)
    * - test_solo_trigger_moves_page (test_trigger_move)
      - with CTRL 0xF the page must move to bank 0 or 1, as MAP_QUERY and
        BANK_MIGRATIONS of both banks show, with its data unchanged from
        cores of both clusters
-     - expected failure: STATUS bit 1 stays high for 20,000 cycles, because
-       the swap waits at its first scan
+     - passed (seeds 32 and 131), to bank 0
+   * - test_solo_threshold (test_trigger_solo_threshold)
+     - solo trigger only, enable clear: cluster 1 reads a page at its own
+       bank 2 once, then cluster 0 reads it one line load at a time, and
+       BANK_CANCELS of bank 2 is read after each. At T1 = 2 and T1 = 5 it
+       must stay on reads 1 to T1 and rise by one on reads T1 + 1 and
+       T1 + 2 (the gap reaches T1, and one above). A page with one remote
+       sharer fires on the first remote read, and local reads of a page at
+       bank 0 never count; no migration, no page moves
+     - passed (seeds 31 and 131)
+   * - test_sharer_threshold (test_trigger_thresholds)
+     - sharer trigger only, T1 = 63: cluster 1 reads a page at bank 2, then
+       cluster 0 joins and reads on; at T2 = 3 (enable clear) and T2 = 6
+       (enable set) BANK_CANCELS of bank 2 must stay on cluster 0's reads 1
+       to T2 + 1 and rise by one on reads T2 + 2 and T2 + 3. At four banks
+       every bank is a candidate, so this is the cancellation for a page
+       whose bank is among the candidates: STATUS bit 1 stays low,
+       BANK_MIGRATIONS stays 0 and the page keeps its frame
+     - passed (seeds 31 and 131)
+   * - test_least_loaded_choice (test_trigger_move)
+     - solo trigger with the enable set: a page at bank 2 or 3 that cluster
+       0 reads must move to bank 0 with both loads equal (a tie goes to the
+       even bank), to bank 1 after three more pages have counter entries at
+       bank 0, and to bank 0 after six more at bank 1; data read back from
+       cluster 0
+     - passed (seeds 32 and 131)
+   * - test_pinned_pages_stay (test_trigger_pinned)
+     - a page pinned in place at bank 2 and read by cluster 0 raises no
+       BANK_CANCELS with the enable clear and does not move with it set;
+       with bank 0's 16 counter entries given to 16 pages and 15 of them
+       pinned in place, a pin into bank 0 must take the one unpinned page's
+       frame, and the next pin into bank 0 must fail with cause 2 (no
+       frame); the pinned pages keep their frames and every line reads back
+     - passed (seeds 33 and 131)
 
 The migration-pays-off measurement, ``make perf-migration``
 (dv/top/test_perf_migration.py), runs the migration build (8 banks of 256
@@ -852,9 +1321,268 @@ core keeps four private pages at random home banks and shares eight pages
 with all others, and 80 percent of its accesses go to its private pages.
 After 100,000 cycles it reads BANK_LOCAL_HITS and BANK_REMOTE_HITS of every
 bank and prints the local share of both runs. The local share with
-migration must be at least 75 percent. The entry is an expected failure while swaps
-cannot finish at the top, and it has not been run to the end yet, so no
-figure is given.
+migration must be at least 75 percent. It has not been run to the end yet,
+so no figure is given, and it stays marked as an expected failure (not
+strict) until it has.
+
+Maintenance tests
+-----------------
+
+These tests drive MAINT_ADDR_LO, MAINT_ADDR_HI and MAINT_CMD through the APB
+port, poll MAINT_STATUS until BUSY falls and then check the command's outcome
+against the model: the flags and cause in MAINT_STATUS, IRQ_STATUS bits 5
+and 7 with irq under IRQ_ENABLE, ERR_INFO and ERR_ADDR, the snoops the L1
+models received, the AXI traffic of the line during the command, what memory
+holds afterwards and whether a later load finds the line in the L2 (no AXI
+read) or not (exactly one). They are in dv/top/zl2_maint_tests.py, with the
+helpers in dv/top/maint.py and pytest entries in dv/top/test_top_maint.py.
+Every entry reuses the test_top_small model (4 banks of 64 KiB, RING_DATA_W
+512), so ``make test`` builds it once.
+
+Each line under test sits alone in its set of its bank, so a command by set
+and way can find it as the interface specification allows: the command is
+sent to ways 0, 1, 2 and so on of the line's set (from the address mapping of
+the architecture description, with the page's frame from the model's page
+maps), and every way before the line's must end with DONE and FOUND clear,
+make no port traffic and still set IRQ_STATUS bit 7. The set of a line that
+was never read is tried in all 16 ways.
+
+The model adds three things for these tests. It keeps a poisoned set, whose
+lines must be read with m_rdat_err and may be written to memory only as they
+are (differing from the latest value in no more bits than were flipped). It
+notes whether any copy of a line may be dirty (a writeback or dirty snoop
+data since the last AXI write), which decides WRITTEN: the flag must be set
+when the latest value differs from memory and may be set only when some copy
+may be dirty. While a command runs on a line, an AXI write of it is allowed
+beside S copies (a clean keeps them), but never while a core owns the line.
+
+Errors are placed in a bank's arrays as the bank and remap benches do it. A
+data error flips two bits (or one) of the first 72-bit code word in every way
+of the line's set, which only the line's own way notices. A tag parity error
+flips one tag bit of the way whose valid entry holds the line's frame, and
+the test fails if no such entry is there. A forward table error flips one bit
+of each of the eight entries of the row that holds the page's forward set.
+
+The line states are: absent (never read), l2_clean (read and dropped),
+l2_dirty (stored and written back), E, M, S3 (three readers in both
+clusters), S3_dirty (written back, then three readers) and M_dirty (written
+back, then stored again by another core).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_clean, test_invalidate, test_flush (test_maint_commands)
+     - each operation by address and by set and way on a line in each state;
+       FOUND clear and nothing touched for an absent line. A clean snoops E
+       and M holders down to S and sends no invalidate, every holder keeps
+       S, memory holds the latest value, WRITTEN follows the rule above,
+       a second clean finds the line and writes nothing, and a later load
+       from another core hits. An invalidate sends every holder an
+       invalidate, writes nothing, and the next load reads memory's old
+       value. A flush invalidates every holder, leaves the latest value in
+       memory and the line out of the L2. IRQ_STATUS holds bit 7 alone, irq
+       follows it, and ERR_INFO stays empty
+     - passed
+   * - test_poisoned (test_maint_errors)
+     - a dirty line with a double-bit error is read by a core (m_rdat_err,
+       BANK_ECC_UNCORRECTABLE +1, bit 0, ERR_INFO cause 0 with the bank and
+       the line). Then by address and by set and way: a clean reports
+       POISONED, writes nothing and leaves the line poisoned; an invalidate
+       reports POISONED, writes nothing, sets bit 5 and logs cause 5 with the
+       line, and the next load reads memory; a flush does the same but
+       writes the line as it is. A clean and a flush of a dirty line whose
+       error they find themselves end with ERROR cause 1, count in
+       BANK_ECC_UNCORRECTABLE and log cause 0; the flush still writes the
+       line and removes it, the clean leaves it poisoned
+     - passed
+   * - test_errors (test_maint_errors)
+     - a flush whose AXI write gets SLVERR ends with ERROR cause 4, sets bit
+       4 and logs cause 4 with the bridge and the line; a flush of a line in
+       a set with a tag parity error ends with ERROR cause 2, touches
+       nothing, sets bit 1, logs cause 1 with the bank and raises
+       BANK_STATUS bit 1
+     - passed
+   * - test_remap_parity (test_maint_remap_parity)
+     - a clean by address of a dirty line whose page (pinned in place, so
+       it has a forward entry) has its forward set fail parity at the OS
+       home bank ends with ERROR cause 3 and touches nothing; BANK_PARITY
+       +1, bits 2 and 7, ERR_INFO cause 2 with the bank, and BANK_STATUS
+       bit 1
+     - expected failure: BANK_STATUS bit 1 stays clear, all else as
+       specified
+   * - test_registers_and_busy (test_maint_control)
+     - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
+       operation 0 refused with PSLVERR and starting nothing, a flush held on
+       its AXI write response reads BUSY and refuses two more commands with
+       PSLVERR, bit 7 with irq masked and then unmasked, and bank and set
+       bits above the build's fields ignored
+     - passed
+   * - test_pclk_reset (test_maint_control)
+     - a flush by address and one by set and way held on the write
+       response, presetn falling during a MAINT_STATUS read; the response is
+       released during the reset, and the first read after presetn rises
+       must show the finished flush; MAINT_ADDR_LO keeps its value
+     - passed
+   * - test_clk_reset (test_maint_control)
+     - a clk reset while a flush waits for its write response; MAINT_STATUS
+       reads 0 with PSLVERR during the reset and 0 afterwards, MAINT_ADDR and
+       IRQ_STATUS read 0, the same address is then not found and a new
+       flush works
+     - passed
+   * - test_traffic (test_maint_traffic)
+     - 32 cleans and flushes on lines that random traffic of all four cores
+       keeps loading, storing and evicting, half by address and half by set
+       and way at a random way of such a line's set (where any line may be
+       written meanwhile); every event of the traffic and the commands is
+       checked by the model, and every line reads back its latest value
+     - passed
+   * - test_moved_page (test_maint_moved_page)
+     - a page with lines in six states is pinned to a bank of the other
+       cluster; then clean, flush and invalidate by address and by set and
+       way (in the new bank, at the set of the new frame) as in
+       test_maint_commands, and a flush of a poisoned line of the page,
+       logged with the bank that holds it
+     - expected failure: a clean by address of the moved line ends with FOUND
+       clear
+   * - test_during_swap (test_maint_moved_page)
+     - a flush, a clean and an invalidate by address written one APB access
+       after the PIN_CMD that swaps the line's page to another bank; the pin
+       must end with DONE, the command as in test_maint_commands, and every
+       line of the page reads back
+     - expected failure: the pin and the flush end as specified, then a load
+       of the line never completes
+
+.. code-block:: sh
+
+   python3 -m pytest -q -n 2 dv/top/test_top_maint.py dv/top/test_top_counters.py
+
+Counter and interrupt tests
+---------------------------
+
+These tests predict the exact change of each BANK counter from the traffic
+they drive, and check each IRQ_STATUS cause under IRQ_ENABLE and the first
+error capture of ERR_INFO. They are in dv/top/zl2_counter_tests.py with
+pytest entries in dv/top/test_top_counters.py, on the same model. Requests
+run one at a time, so each one is exactly a hit or a miss: the model calls a
+request a miss when an AXI read of its line was seen while it was
+outstanding, local when the requesting core sits at the stop of the page's
+live bank, and counts writebacks in neither.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_hit_miss_counts (test_counters)
+     - a miss, local and remote read hits, an upgrade grant, a read unique
+       hit and a writeback to one line, then 160 random loads, stores and
+       evictions from all cores over 36 lines; the change of every counter
+       of every bank equals the model's count (triggers off, so the others
+       stay 0)
+     - passed
+   * - test_ecc_corrected (test_counters)
+     - a single-bit error read twice counts once in BANK_ECC_CORRECTED with
+       scrub on correct and twice without, the reads count as hits, and
+       nothing is raised or logged
+     - passed
+   * - test_ecc_clean_line (test_counter_ecc)
+     - a double-bit error on a clean line held in S invalidates the holders,
+       refetches the line once without m_rdat_err, counts once in
+       BANK_ECC_UNCORRECTABLE, sets bit 0 and logs cause 0 with the bank and
+       the line
+     - expected failure: BANK_ECC_UNCORRECTABLE rises by 2
+   * - test_ecc_dirty_line (test_counters)
+     - a double-bit error on a dirty line poisons it: one count in
+       BANK_ECC_UNCORRECTABLE, no miss, bit 0 and cause 0 logged, and every
+       read returns m_rdat_err
+     - passed
+   * - test_irq_causes (test_counters)
+     - an AXI read error with every cause masked (irq low), then an ECC error:
+       IRQ_STATUS holds bits 3 and 0, ERR_INFO and ERR_ADDR keep the first;
+       irq against five IRQ_ENABLE values; clearing bit 0 leaves bit 3 and
+       ERR_INFO; after ERR_INFO is cleared a tag parity error is captured
+       (bank, cause 1), counts once in BANK_PARITY and raises BANK_STATUS bit
+       1; a failed pin sets bit 6, masked and then unmasked
+     - passed
+   * - test_cancel_counts (test_counters)
+     - only the sharer trigger enabled (T1 63, T2 3), cluster 1 and then
+       cluster 0 read a page homed at bank 2, one access at a time; the
+       model applies the counter entry rules of the architecture description
+       to every access and counts the remote accesses that meet the sharer
+       trigger, each of which placement cancels at four banks. BANK_CANCELS
+       of bank 2 must rise by exactly that count (13), the other banks' by 0
+     - passed
+   * - test_migration_counts (test_counter_migrations)
+     - a pin in place and an unpin leave BANK_MIGRATIONS as it was; a pin
+       that moves a page from bank 1 to bank 3 adds one at both and nothing
+       elsewhere; the page's data reads back
+     - expected failure: BANK_MIGRATIONS as specified, then a load goes to
+       memory while an L1 holds M
+
+Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
+and a parity error in an inverse entry met by a command by set and way.
+
+Results of the maintenance and counter tests
+--------------------------------------------
+
+The register block and the banks' maintenance logic are on their own
+branches, so the entries ran on a scratch merge of this version with the
+bank's maintenance commands and top connection and with the register block
+and bridge changes (4 banks of 64 KiB, the test_top_small model, built in 34
+minutes on the shared machine). Each entry ran alone with
+``python3 -m pytest -q dv/top/test_top_maint.py::<entry>`` and likewise for
+dv/top/test_top_counters.py. On this version alone the maintenance entries
+fail, because MAINT_CMD is not there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time
+   * - test_maint_commands
+     - passed
+     - 61 s and 70 s in two runs
+   * - test_maint_errors
+     - passed
+     - 22 s
+   * - test_maint_remap_parity
+     - expected failure
+     - 8 s
+   * - test_maint_control
+     - passed
+     - 14 s
+   * - test_maint_traffic
+     - passed
+     - 20 s
+   * - test_maint_moved_page
+     - expected failure
+     - 39 s (a load that is never answered is given 5,000 cycles)
+   * - test_counters
+     - passed
+     - 59 s
+   * - test_counter_ecc
+     - expected failure
+     - 8 s
+   * - test_counter_migrations
+     - expected failure
+     - 15 s
+
+The wall times are from a machine shared with other builds, at a load of about
+25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also passed at
+two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the same model
+with the model changes of these tests. The four expected failures are listed
+in doc/known_issues.rst. Two earlier builds without the bank's maintenance
+logic (one from an older main) gave the same results for the counter tests:
+test_hit_miss_counts, test_irq_causes and test_cancel_counts passed there with
+the same exact counts, and the clean-line ECC count and the migration counts
+failed in the same way.
 
 Planned swap tests
 ------------------
@@ -864,7 +1592,11 @@ page maps. Four of them are now written (above): the farthest pair as
 test_r1_farthest_pair, the full park buffer as test_r3_sixteen_parked, the
 pinned page as test_r10_pinned_not_homed and the full inverse set as
 test_r12_inverse_set_full. The others are not written yet, because the ports
-cannot choose the frame, the set or the ring links that they need.
+cannot choose the frame, the set or the ring links that they need. The last
+one in particular needs a tag parity error, and no port or register of the
+interface specification can inject one, so a parity error during a swap is
+tested only in the tag block bench (engine_tracker_and_quarantine) and not
+at the top.
 
 .. list-table::
    :header-rows: 1

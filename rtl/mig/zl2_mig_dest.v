@@ -170,6 +170,7 @@ module zl2_mig_dest #(
   reg [BANK_W-1:0] source_reg;
   reg [CPN_W-1:0] source_frame_reg;
   reg [PAGE_W-1:0] page_in_reg;
+  reg page_in_none_reg;
   reg pin_reg;
   reg fixed_reg;
   reg [CPN_W-1:0] frame_reg;
@@ -205,6 +206,8 @@ module zl2_mig_dest #(
   wire one_bank = source_reg == OWN_BANK;
 
   wire msg_to_dest = msg_valid && !msg_aux[MIG_TO_SOURCE_BIT];
+  wire xf_finished = xf_sent_reg && xf_done_valid;
+  wire xf_complete = one_bank || xf_done_reg || xf_finished;
   wire got_frame_req = msg_to_dest && msg_sub == MIG_FRAME_REQ;
 
   always @(posedge clk) begin
@@ -232,7 +235,9 @@ module zl2_mig_dest #(
       if (state_reg == D_PRESENCE_WAIT && presence_reg) presence_reg <= 1'b0;
       if (state_reg == D_LOCK_WAIT && lock_reg) lock_reg <= 1'b0;
       if (state_reg == D_STREAM_WAIT && stream_reg) stream_reg <= 1'b0;
-      if (state_reg == D_UNLOCK_WAIT && unlock_reg) unlock_reg <= 1'b0;
+      // The initiator's unlock can come while our stream still runs, so it
+      // is kept until the stream is done and the state moves on
+      if (state_reg == D_UNLOCK_WAIT && unlock_reg && xf_complete) unlock_reg <= 1'b0;
       if (state_reg == D_IDLE) cancel_reg <= 1'b0;
     end
   end
@@ -303,7 +308,7 @@ module zl2_mig_dest #(
   assign tbl_valid = (state_reg == D_OCCUPANT || state_reg == D_RESERVE) && !tbl_sent_reg;
   assign tbl_op = state_reg == D_OCCUPANT ? TBL_OP_LOOKUP : TBL_OP_RESERVE;
   assign tbl_key = frame_reg;
-  assign tbl_value = {1'b0, page_in_reg};
+  assign tbl_value = {page_in_none_reg, page_in_reg};
 
   // A refused reservation that names another mapping leaves it to be homed
   assign victim_valid = state_reg == D_RESERVE && tbl_rsp_valid && !tbl_rsp_ok
@@ -334,14 +339,14 @@ module zl2_mig_dest #(
   assign xf_cmd_frame = frame_reg;
   assign xf_cmd_partner_frame = source_frame_reg;
   assign xf_cmd_partner_ep = source_ep;
-  assign xf_cmd_page_out = occupant_reg[PAGE_W-1:0];
+  // The line mover sorts parked requests by page, so an empty frame's
+  // page_out is set apart from page_in. No request for it can park.
+  assign xf_cmd_page_out = occupant_reg[CPN_W-1] ? ~page_in_reg : occupant_reg[PAGE_W-1:0];
   assign xf_cmd_page_in = page_in_reg;
   assign xf_cmd_vector = partner_vector_reg;
   assign xf_cmd_count = partner_count_reg;
 
   wire xf_issued = xf_cmd_valid && xf_cmd_ready;
-  wire xf_finished = xf_sent_reg && xf_done_valid;
-  wire xf_complete = one_bank || xf_done_reg || xf_finished;
 
   // Counter entries
   assign hx_rd_valid  = state_reg == D_HEAT_READ && !heat_asked_reg;
@@ -386,6 +391,7 @@ module zl2_mig_dest #(
             source_reg <= msg_txn;
             source_frame_reg <= msg_cpn;
             page_in_reg <= msg_addr[LINE_IN_PAGE_W+:PAGE_W];
+            page_in_none_reg <= msg_aux[MIG_EMPTY_BIT];
             pin_reg <= msg_aux[MIG_PIN_BIT];
             fixed_reg <= msg_aux[MIG_FIXED_BIT];
             frame_reg <= msg_pay[0+:CPN_W];
