@@ -491,16 +491,21 @@ module zl2_tracker #(
     end
   end
 
-  // Entries the pipeline frees retire too
-  reg [N-1:0] retire_all;
-  always @(*) begin : retire_all_entries
+  // Entries the pipeline frees retire too, a cycle later. The free comes at
+  // the end of stage C, and a waiting slot or repair only wakes later for it.
+  reg [N-1:0] freed_reg;
+  always @(posedge clk) begin : freed_entries
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      retire_all[i] = retire_vec[i] || (cmd_valid && cmd_index == i[TRK_W-1:0] && cmd_state == T_FREE);
+      if (!rst_n) begin
+        freed_reg[i] <= 1'b0;
+      end else begin
+        freed_reg[i] <= cmd_valid && cmd_index == i[TRK_W-1:0] && cmd_state == T_FREE;
+      end
     end
   end
 
-  assign retire = retire_all;
+  assign retire = retire_vec | freed_reg;
 
   always @(posedge clk) begin : entry_state
     integer i;
