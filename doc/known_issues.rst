@@ -99,19 +99,20 @@ Targets
        (3013 s), most of it the VPI tables of --public-flat-rw compiled at
        -O1, which ``-CFLAGS -O1`` forces on all of the model's code
    * - 400 MHz on ASAP7, before placement
-     - not met. The whole bank fails by 627.2 ps (``make synth``, bank, on
-       commit 5044b19), from stage C through the decision, the engine and
+     - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
+       commit f8d2eaf), from stage C through the decision, the engine and
        the tracker's retire into a request slot's state, and by 247.5 ps
-       the same way into a stage D register. Other bank paths still
-       failing there are stage C into the tag write buffer (-330.0 ps,
-       since moved behind a register and not yet timed in the bank), inside
-       the page counters' decide stage (-144.5 ps), a slot through the miss
-       pick and the MSHR to the home queue (-140.1 ps), stage C into the
-       data rows (-108.9 ps), the remap lookup (-72.8 ps), the MSHR
-       (-51.9 ps), the eviction buffer (-50.4 ps) and the tracker
-       (-47.6 ps). The run before the fill, array, engine and counter
-       changes failed by 1,599.1 ps (doc/synthesis.rst, Bank long paths). The tag stage C
-       alone fails by 141.9 ps from the tracker's busy ways through victim
+       the same way into a stage D register. The tracker's retire has been
+       registered since, and the bank has not been synthesized again with
+       that change or with the maintenance and remap work. Other bank paths
+       failing in that run are inside the page counters' decide stage
+       (-144.5 ps), a slot through the miss pick and the MSHR to the home
+       queue (-140.1 ps), stage C into the data rows (-108.9 ps), stage C
+       into the eviction buffer (-80.6 ps), the remap lookup (-72.8 ps), a
+       slot through the scheduler to a tag macro address (-56.2 ps), the
+       MSHR (-51.9 ps) and the tracker (-34.0 ps). The run before the fill,
+       array, engine and counter changes failed by 1,599.1 ps
+       (doc/synthesis.rst, Bank long paths). The tag stage C alone fails by 141.9 ps from the tracker's busy ways through victim
        choice to the tag write word (``make synth-unit
        UNIT=zl2_tagdir_pipe``, after two changes). Looking the tracker up at
        stage B is the next step. The agent fails by 135.2 ps from

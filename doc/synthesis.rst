@@ -544,6 +544,24 @@ longer hides it, 60 cells with two high-fanout nets of five and seven
 buffers. The unit alone passed (Page counters, doc/architecture.rst), and
 the path has not been worked on.
 
+The tag write is now registered in zl2_tagdir_array before it is placed in
+the write buffer. The staged write counts as an entry in ``wbuf_count`` and
+is merged into a read of its set like one, so the scheduler's room check
+and the read merge see the same contents as before. ``make synth
+SYNTH_UNITS=bank SYNTH_JOBS=1`` on commit f8d2eaf took 31 minutes. The bank
+came to 487,982 cells and fails by 625.3 ps, with TNS down to -956,759 ps.
+The worst path into the tag array is now an ingress slot through the
+scheduler to a macro's address pin, at -56.2 ps. The eviction buffer went
+from -50.4 ps to -80.6 ps and the tracker from -47.6 ps to -34.0 ps, and
+every other stage gave the same figure as in the first run.
+
+The two worst paths, into the request slots and into stage D, run through
+the tracker's retire vector, which took an entry freed by stage C in the
+same cycle. The tracker now registers that part of the vector, so a slot
+or the repair register waiting for the entry wakes one cycle later. That
+change came after the maintenance work landed and has not been through
+``make synth``.
+
 Cluster stop with its endpoints
 -------------------------------
 
@@ -777,9 +795,11 @@ the worst at +4.4 ps (Cluster stop with its endpoints).
 What still fails
 ----------------
 
-The bank fails by 1,599.1 ps (``make synth``, bank) on paths that no earlier
-run could rank, because the data macro inputs hid them. Bank stages lists
-the worst path into each submodule. The tag stage C alone fails by 141.9 ps
+The bank failed by 1,599.1 ps (``make synth``, bank) on paths that no
+earlier run could rank, because the data macro inputs hid them. Bank stages
+lists the worst path into each submodule. After the changes under Bank long
+paths it fails by 625.3 ps (``make synth``, bank, on commit f8d2eaf), from
+stage C through the tracker's retire into a request slot's state. The tag stage C alone fails by 141.9 ps
 (``make synth-unit UNIT=zl2_tagdir_pipe``, Bank pipeline).
 
 The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
