@@ -43,10 +43,12 @@ Features not built or not working
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M013 was proved before the line
-       mover's engine operations were added to the tag pipeline. Run again
-       on commit 6d58f23 it is not proved, because zl2_tagdir_engine, a
-       black box in the row, reads the mutated lookup index
-       (doc/verification.rst), so M013 counts as a survivor
+       mover's engine operations were added to the tag pipeline. No
+       operation uses the lookup index without a match, so no test can kill
+       it, but its proof with the engine and the eviction buffer flattened
+       (commit 91b8582) had not finished when this was written, with 353 of
+       1,584 partitions proved and none failed. Until it finishes with every
+       partition proved, M013 counts as a survivor (doc/verification.rst)
 
 Targets
 -------
@@ -57,14 +59,32 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not met at 4 banks of 64 KiB. In test_mig_latency
+     - not met at 4 banks of 64 KiB, after one attempt (the line stream
+       starts once both frames are locked, with the commits and map updates
+       alongside, and the partner's pending-miss count comes from the
+       tracker instead of a second scan). In test_mig_latency
        (dv/top/test_top_mig.py, ``make test``) a pin between banks 0 and 2
-       (2 hops) took 741 to 871 cycles, requests to the page were answered
-       up to 608 cycles after their port handshake (20 of 116 over 300),
-       and requests to other pages of the two banks gained up to 29 cycles.
-       The same tests on the full build and on the migration build
-       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16 banks
-       of 64 KiB (test_mig_latency_b16) have not been run
+       (2 hops) took 663 to 741 cycles from PIN_CMD to BUSY low, against
+       741 to 871 before. test_r1_farthest_pair and test_r3_sixteen_parked
+       stay within the bound (longest 292 and 235 cycles, 390 and 308
+       before), but in test_swap_latency requests to the page were answered
+       up to 437 cycles after their port handshake (12 of 115 over 300, 608
+       before), and requests to other pages of the two banks gained up to
+       31 cycles (29 before). The frames stay locked for about 240 cycles
+       there. About 210 of them are the line stream, because the partner's
+       pipeline runs 64 extractions (of an empty frame) and 64 installs
+       while it leaves every other slot to demand, and requests already wait
+       up to 70 cycles in front of the bank before they park. The longest
+       waits are not parked requests (at most 331 cycles) but requests that
+       reach the page after the unlock, before BUSY falls. Requests to the
+       moved page take 50 to 560 cycles for several hundred cycles after
+       the unlock, and why has not been analysed. The other-page gain comes
+       from the engine's share of pipeline slots while several demand
+       requests queue, which the one-slot-in-two rule does not hold to 8
+       cycles, and it already reaches 20 cycles during the presence scan
+       before the lock. The same tests on the full build and on the
+       migration build (test_mig_latency_targets, ``ZL2_SLOW=1 make test``)
+       and at 16 banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
      - not measured. ``make perf-migration`` (dv/top/test_perf_migration.py)
        runs the traffic on the migration build with and without migration.
@@ -87,17 +107,14 @@ Targets
        ``make test-long`` as well and were last run by ``make test`` before
        that move
    * - CI within ten minutes
-     - not met. The last complete run on the 8-core CI machine, before this
-       version's CI changes, took 2185 s. Pinned to two cores on a machine
-       loaded by other jobs (load average 18 to 33), ``make test`` took
-       6714 s, lint and elab ended after 7541 s, and the mutants were still
-       running when this was written (doc/verification.rst, CI time). Its builds and simulations
-       need about two hours of CPU time, so on an idle two-core machine
-       ``make test`` would take about an hour and the whole run should stay
-       within the 120-minute limit, but not well within it. That was not
-       measured. Half of the CPU time is the four-bank top model's build
-       (3013 s), most of it the VPI tables of --public-flat-rw compiled at
-       -O1, which ``-CFLAGS -O1`` forces on all of the model's code
+     - not met. ``bash .ci/run`` with an empty HOME took 1464 s on the
+       8-core machine shared with other jobs (load average 12 to 17), of
+       which ``make test`` took 1164 s, on the tree before the swap
+       lock-time change. Its builds took 1380 s of CPU time and its
+       simulations 1541 s, so an idle two-core machine should run
+       ``make test`` in about 25 minutes, but no pinned run of this version
+       was finished. The last pinned run, before the top-level entries
+       shared one model, took 6714 s under a load average of 18 to 33
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
        commit f8d2eaf), from stage C through the decision, the engine and
@@ -142,14 +159,14 @@ Failing tests
      - reason
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
-     - strict expected failure: requests to a page being swapped are
-       answered up to 608 cycles after their port handshake, above the
-       300-cycle limit, and requests to other pages of the two banks gain
-       up to 29 cycles, above 8 (Targets above)
+     - strict expected failure: in test_swap_latency requests to a page
+       being swapped are answered up to 437 cycles after their port
+       handshake, above the 300-cycle limit, and requests to other pages of
+       the two banks gain up to 31 cycles, above 8 (Targets above)
    * - test_mig_random (test_random_pins, seeds 1 to 3)
-     - strict expected failure: a request to a page being swapped waits up
-       to 401, 397 and 302 cycles in seeds 1 to 3, above the 300-cycle
-       limit. No other check fails
+     - strict expected failure: in seed 3 one of 45 requests to a page
+       being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
+       and 2 stay within it on this version. No other check fails
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)

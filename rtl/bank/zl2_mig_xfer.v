@@ -76,6 +76,7 @@ module zl2_mig_xfer #(
     lock_valid,
     lock_frame,
     lock_busy,
+    lock_records,
     park_valid,
     park_ready,
     park_flit,
@@ -153,6 +154,7 @@ module zl2_mig_xfer #(
   output [1:0] lock_valid;
   output [2*CPN_W-1:0] lock_frame;
   input [1:0] lock_busy;
+  input [2*LOCK_RECORDS_W-1:0] lock_records;
   input park_valid;
   output park_ready;
   input [CF_W-1:0] park_flit;
@@ -178,7 +180,6 @@ module zl2_mig_xfer #(
   localparam PH_SCAN = 4'd1;
   localparam PH_RESERVE = 4'd2;
   localparam PH_LOCK_SETTLE = 4'd3;
-  localparam PH_LOCK_COUNT = 4'd4;
   localparam PH_TRACKER = 4'd5;
   localparam PH_STREAM = 4'd6;
   localparam PH_RELEASE = 4'd7;
@@ -487,7 +488,7 @@ module zl2_mig_xfer #(
   wire marker_take = head_valid && install_enable_reg && head_marker;
   wire take_retry = eop_load_ok && retry_valid;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
-  wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE || phase_reg == PH_LOCK_COUNT
+  wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
   wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
       < OUTQ_DEPTH[OUTQ_COUNT_W:0];
@@ -962,9 +963,6 @@ module zl2_mig_xfer #(
           || (rsp_reserve && !eop_rsp_ok)) begin
         fail_reg <= 1'b1;
       end
-      if (rsp_scan && phase_reg == PH_LOCK_COUNT && eop_rsp_record_valid) begin
-        record_count_reg <= record_count_reg + 5'd1;
-      end
 
       case (phase_reg)
         PH_IDLE: begin
@@ -998,7 +996,7 @@ module zl2_mig_xfer #(
             endcase
           end
         end
-        PH_SCAN, PH_RESERVE, PH_LOCK_COUNT: begin
+        PH_SCAN, PH_RESERVE: begin
           if (!seq_running && ops_idle) begin
             phase_reg <= PH_DONE;
           end
@@ -1007,8 +1005,9 @@ module zl2_mig_xfer #(
           if (settle_reg != 4'd0) begin
             settle_reg <= settle_reg - 4'd1;
           end else if (lock_busy_reg == 2'b00 && (lock_busy & lock_reg) == 2'b00) begin
-            record_count_reg <= 5'd0;
-            phase_reg <= PH_LOCK_COUNT;
+            record_count_reg <= lock_records[0+:LOCK_RECORDS_W]
+                + (lock_reg[1] ? lock_records[LOCK_RECORDS_W+:LOCK_RECORDS_W] : 5'd0);
+            phase_reg <= PH_DONE;
           end
         end
         PH_TRACKER: begin
