@@ -120,8 +120,12 @@ Targets
        commit f8d2eaf), from stage C through the decision, the engine and
        the tracker's retire into a request slot's state, and by 247.5 ps
        the same way into a stage D register. The tracker's retire has been
-       registered since, and the bank has not been synthesized again with
-       that change or with the maintenance and remap work. Other bank paths
+       registered since, which takes the stage C free off the retire
+       outputs in the tracker alone (``make synth-unit UNIT=zl2_tracker``,
+       doc/synthesis.rst, Bank long paths). The bank has not been
+       synthesized again with that change, the swap lock-time change or the
+       maintenance and remap work, so its worst slack on this tree is not
+       known. Other bank paths
        failing in that run are inside the page counters' decide stage
        (-144.5 ps), a slot through the miss pick and the MSHR to the home
        queue (-140.1 ps), stage C into the data rows (-108.9 ps), stage C

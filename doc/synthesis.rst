@@ -558,9 +558,47 @@ every other stage gave the same figure as in the first run.
 The two worst paths, into the request slots and into stage D, run through
 the tracker's retire vector, which took an entry freed by stage C in the
 same cycle. The tracker now registers that part of the vector, so a slot
-or the repair register waiting for the entry wakes one cycle later. That
-change came after the maintenance work landed and has not been through
-``make synth``.
+or the repair register waiting for the entry wakes one cycle later. The
+whole bank has not been synthesized with this change. A run of ``make synth
+SYNTH_UNITS=bank SYNTH_JOBS=1`` on the tree after the merge with the swap
+lock-time change (commit 2b20c7f) waited for the machine's lock for large
+jobs and was ended before it started. We timed the tracker alone instead
+(``make synth-unit UNIT=zl2_tracker``), on the tree just before the change
+(commit 5483ecc) and on commit 2b20c7f, and looked at the paths through
+its ports with OpenSTA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - before (ps)
+     - after (ps)
+   * - tracker write (``cmd_*``) to ``retire``
+     - +723.5
+     - no path
+   * - tracker write to a register
+     - +1,424.0
+     - +1,414.9
+   * - worst path to ``retire`` (completion acks, ``ack_txn``)
+     - +601.8
+     - +569.1
+   * - worst path of the unit
+     - -365.0, ``snoop_credit`` to ``snoop_core``
+     - -423.0, ``lock_frame`` to ``lock_records``
+   * - cells
+     - 21,932
+     - 21,656
+
+These figures are under the unit's port delays, where a path from an input
+straight to an output has 1000 ps, so only the change in the paths counts.
+The stage C free no longer reaches ``retire`` at all, and in the bank the
+slot state and stage D now start from the register. A completion ack still
+retires its entry in the same cycle, as before. The unit's new worst path
+is the open-record count of the swap lock-time change, which compares the
+locked frames with every entry and adds up the matches (32 cells). It runs
+from input to output only at the unit's ports, because in the bank
+``lock_frame`` comes from a register of the line mover and zl2_tagdir
+registers ``lock_records``.
 
 Cluster stop with its endpoints
 -------------------------------
@@ -799,7 +837,10 @@ The bank failed by 1,599.1 ps (``make synth``, bank) on paths that no
 earlier run could rank, because the data macro inputs hid them. Bank stages
 lists the worst path into each submodule. After the changes under Bank long
 paths it fails by 625.3 ps (``make synth``, bank, on commit f8d2eaf), from
-stage C through the tracker's retire into a request slot's state. The tag stage C alone fails by 141.9 ps
+stage C through the tracker's retire into a request slot's state. That
+retire is now registered, which removes the path from the tracker
+(``make synth-unit UNIT=zl2_tracker``, Bank long paths), but the bank has
+not been synthesized again, so its worst slack on this tree is not known. The tag stage C alone fails by 141.9 ps
 (``make synth-unit UNIT=zl2_tagdir_pipe``, Bank pipeline).
 
 The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
