@@ -82,7 +82,12 @@ Targets
        from the engine's share of pipeline slots while several demand
        requests queue, which the one-slot-in-two rule does not hold to 8
        cycles, and it already reaches 20 cycles during the presence scan
-       before the lock. The same tests on the full build and on the
+       before the lock. After the bank timing changes (the engine's
+       operation queue and the scheduler's own one-slot-in-two rule) were
+       merged, the same entry gave up to 496 cycles in test_swap_latency (13
+       of 113 over 300) and up to 349 in test_r1_farthest_pair (3 of 98
+       over 300). Each test stops at its first failed check, so the
+       other-page gain was not reported in that run. The same tests on the full build and on the
        migration build (test_mig_latency_targets, ``ZL2_SLOW=1 make test``)
        and at 16 banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
@@ -163,14 +168,17 @@ Failing tests
      - reason
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
-     - strict expected failure: in test_swap_latency requests to a page
-       being swapped are answered up to 437 cycles after their port
-       handshake, above the 300-cycle limit, and requests to other pages of
-       the two banks gain up to 31 cycles, above 8 (Targets above)
+     - strict expected failure: requests to a page being swapped are
+       answered up to 496 cycles after their port handshake in
+       test_swap_latency and up to 349 in test_r1_farthest_pair, above the
+       300-cycle limit (Targets above)
    * - test_mig_random (test_random_pins, seeds 1 to 3)
-     - strict expected failure: in seed 3 one of 45 requests to a page
-       being swapped waits 483 cycles, above the 300-cycle limit. Seeds 1
-       and 2 stay within it on this version. No other check fails
+     - strict expected failure: in seed 3 a pin across a pclk reset ends
+       with FAILED and cause 6 (a remap parity error on the page or its
+       frame), although the test injects no error. Before the bank timing
+       changes were merged the same seed failed only on a 483-cycle wait.
+       Whether the bank's new timing exposes a fault of the swap order or
+       is itself at fault has not been analysed. Seeds 1 and 2 pass
    * - test_perf_migration (``make perf-migration``)
      - marked as an expected failure (not strict): not run to the end
    * - test_mig_latency_b16, test_mig_latency_targets (slow)

@@ -337,6 +337,18 @@ test_top_counters.py) ran again: 37 passed, 11 skipped and 2 expected
 failures (test_mig_latency, test_mig_random) in 2392 s, and lint passed. The
 other unit benches and the mutants were not run again on that tree.
 
+The bank timing changes (registered access events, fill candidate, engine
+operation queue, registered tag write and the tracker's registered retire)
+were then merged with that tree (commit 2b20c7f). ``make test
+TEST_JOBS=3`` on it ran 139 entries in 6473 s on a shared machine (load
+average about 35): 122 passed, 15 skipped and 2 expected failures. The
+expected failures do not fail as before. test_mig_latency now misses the
+bound in test_r1_farthest_pair as well (349 cycles), and test_mig_random
+fails in seed 3 on a pin across a pclk reset that ends with cause 6, not on
+a wait (doc/known_issues.rst, Failing tests). ``make lint`` passed. The
+mutant rows were not run on that tree, and six of them (M004, M006, M008,
+M009, M011 and M012) were moved to the lines where their text now is.
+
 The paragraphs below give the run of the previous version.
 
 ``make test`` ran every unit bench and the default top entry

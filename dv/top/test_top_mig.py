@@ -27,11 +27,11 @@ CONFIGS = {
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
-SLOW_SERVICE = ("in test_swap_latency requests to a page being swapped are answered up to 437 cycles "
-                "after their port handshake, above the 300-cycle limit, and other pages of the two banks "
-                "gain up to 31 cycles, above 8")
-RANDOM_PINS = ("a request to a page being swapped waits over 300 cycles in seed 3 (483 cycles, 1 of 45); "
-               "seeds 1 and 2 stay within the bound")
+SLOW_SERVICE = ("in test_swap_latency requests to a page being swapped are answered up to 496 cycles "
+                "after their port handshake and in test_r1_farthest_pair up to 349 cycles, above the "
+                "300-cycle limit")
+RANDOM_PINS = ("in seed 3 a pin across a pclk reset ends FAILED with cause 6 (remap parity error), "
+               "although no error is injected; not analysed")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 300-cycle bound for requests to a page "
            "being swapped")
 
