@@ -387,7 +387,7 @@ the mover loads its next operation without waiting for the pick.
 Each module below owns one part of this, and the signals named in the last
 column are the only ones that cross its boundary. Engine operations join at
 the scheduler as one more source and are decided at C by zl2_tagdir_engine
-instead of zl2_tagdir_decide, except EOP_REPLAY, which the scheduler turns
+(its zl2_tagdir_engine_decide) instead of zl2_tagdir_decide, except EOP_REPLAY, which the scheduler turns
 into an ordinary request and zl2_tagdir_decide decides as if it came from a
 slot.
 
@@ -407,12 +407,15 @@ slot.
      - stage C directory decision and message formation
      - stage C registers and lookups in, ``dec_*`` out
    * - zl2_tagdir_engine
-     - engine operations: their stage registers, stage C decision, answers
+     - engine operations: their two-entry queue, stage registers, answers
        at stage F, the repair pass of a clean line extracted with an
        uncorrectable error, and the ways held until the mover's table shows
        them
      - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit, stage C
        lookups and read data in
+   * - zl2_tagdir_engine_decide
+     - stage C decision of an engine operation, inside zl2_tagdir_engine
+     - the operation's C fields and the stage C lookups in, ``dec_*`` out
    * - zl2_tagdir_pipe
      - stage C commit: tag write, quarantine, tracker, eviction and queue
        pushes, slot and fill outcomes

@@ -272,11 +272,14 @@ Weaknesses found
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
    * - module size
-     - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold 707,
-       654, 651 and 620 lines beyond their port lists and by-name
-       connections, declarations included, against the house limit of about
-       600 lines of logic. zl2_mig_xfer at least should be split.
-       zl2_tagdir_decide holds about 610 with the maintenance decision
+     - zl2_mig_xfer, zl2_mig_source and zl2_mig hold 707, 654 and 651
+       lines beyond their port lists and by-name connections, declarations
+       included, against the house limit of about 600 lines of logic.
+       zl2_mig_xfer at least should be split. zl2_tagdir_decide holds about
+       610 with the maintenance decision. zl2_tagdir_engine grew to about 600
+       lines of logic with its operation queue (port declarations, blank
+       lines and comments not counted), so its stage C decision moved to
+       zl2_tagdir_engine_decide, which leaves about 420 and 230
    * - maintenance command spinning in its slot
      - a command that finds no free eviction entry, a full forward queue or
        a full park buffer goes back to its slot as ready and is offered

@@ -348,6 +348,10 @@ fails in seed 3 on a pin across a pclk reset that ends with cause 6, not on
 a wait (doc/known_issues.rst, Failing tests). ``make lint`` passed. The
 mutant rows were not run on that tree, and six of them (M004, M006, M008,
 M009, M011 and M012) were moved to the lines where their text now is.
+After the engine's stage C decision moved into zl2_tagdir_engine_decide, the
+tag block bench (dv/unit/tagdir, both builds) and the bank bench
+(dv/unit/bank, all four entries) passed and ``make lint`` passed. The rest
+of ``make test`` and the M013 proof were not run on that change.
 
 The paragraphs below give the run of the previous version.
 
@@ -591,8 +595,9 @@ them with the lookup's match bit:
   carries it to its ECC repair register only for a read checked for ECC,
   which an install never asks for. A maintenance command reads the index
   only to wait on the matching entry.
-* zl2_tagdir_engine reads them only for an extraction that finds an open
-  miss record, which needs the match. Its tracker index used to default to
+* zl2_tagdir_engine (its decision, zl2_tagdir_engine_decide) reads them
+  only for an extraction that finds an open miss record, which needs the
+  match. Its tracker index used to default to
   the lookup index in every other operation, but the pipe reads that index
   only with the engine's own tracker write, which those operations either
   do not ask for or give an index of their own. The default is now the
@@ -602,8 +607,8 @@ them with the lookup's match bit:
 
 No operation uses an unmatched index, so no test can kill M013, and the row
 is cleared by a proof. The proof is at zl2_tagdir with the tracker, the pipe,
-the decide stage, the engine, the readout stage, the fill buffer and the
-eviction buffer flattened, and the scheduler, victim choice, egress, tag
+the decide stage, the engine with its decision, the readout stage, the fill
+buffer and the eviction buffer flattened, and the scheduler, victim choice, egress, tag
 array and landing as black boxes. The eviction buffer has to be flattened
 because the decided tracker index also goes to it, as the entry to wake
 after a maintenance clean. A refused install drives that pin with the

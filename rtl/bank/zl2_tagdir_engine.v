@@ -1,8 +1,9 @@
 // Engine operations of the line mover in the tag pipeline. An operation
-// enters from the scheduler, is decided at stage C from the same lookups as
-// demand, and is answered at stage F with the read data, so one answer leaves
-// per cycle. A clean line whose extraction reads an uncorrectable error is
-// evicted by a second pass of our own before its answer goes out.
+// waits in a two-entry queue for the scheduler, is decided at stage C by
+// zl2_tagdir_engine_decide from the same lookups as demand, and is answered
+// at stage F with the read data, so one answer leaves per cycle. A clean line
+// whose extraction reads an uncorrectable error is evicted by a second pass of
+// our own before its answer goes out.
 module zl2_tagdir_engine #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -118,20 +119,8 @@ module zl2_tagdir_engine #(
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
 
-  // Tag entry fields
-  localparam E_VALID = 0;
-  localparam E_TAG_LSB = 1;
-  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
-  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
-  localparam E_DIRTY = E_OWNER + 1;
-  localparam E_POISON = E_DIRTY + 1;
-  localparam E_PARITY = E_POISON + 1;
-  localparam ENTRY_W = E_PARITY + 1;
-
-  // Tracker states written here
-  localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
-  localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
-  localparam [TRK_STATE_W-1:0] T_RESV = 4'd9;
+  // Tag entry: valid, tag, sharers, owner, dirty, poison and parity
+  localparam ENTRY_W = TAG_W + NUM_CORES + 5;
 
   localparam REC_W = 1 + REQ_KIND_W + CORE_W + TXN_W;
 
@@ -418,234 +407,111 @@ module zl2_tagdir_engine #(
 
   // C: decide
 
-  wire c_record_valid = c_record_reg[REC_W-1];
   wire [REQ_KIND_W-1:0] c_record_kind = c_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
   wire [CORE_W-1:0] c_record_core = c_record_reg[TXN_W+:CORE_W];
   wire [TXN_W-1:0] c_record_txn = c_record_reg[0+:TXN_W];
-  wire record_open = trk_look_match && trk_look_miss_record;
 
-  reg dec_retry;
-  reg dec_ok;
-  reg dec_present;
-  reg [WAY_W-1:0] dec_way;
-  reg dec_quarantined;
-  reg dec_holds_way;
-  reg dec_read;
-  reg dec_ev_line;
-  reg [REC_W-1:0] dec_record;
-  reg [NUM_CORES-1:0] dec_sharers;
-  reg dec_owner;
-  reg dec_dirty;
-  reg dec_poison;
+  wire dec_retry;
+  wire dec_ok;
+  wire dec_present;
+  wire [WAY_W-1:0] dec_way;
+  wire dec_quarantined;
+  wire dec_holds_way;
+  wire dec_read;
+  wire dec_ev_line;
+  wire [REC_W-1:0] dec_record;
+  wire [NUM_CORES-1:0] dec_sharers;
+  wire dec_owner;
+  wire dec_dirty;
+  wire dec_poison;
+  wire dec_entry_write;
+  wire [WAY_W-1:0] dec_entry_way;
+  wire [ENTRY_W-1:0] dec_entry;
+  wire dec_touch;
+  wire dec_quarantine;
+  wire dec_trk;
+  wire [TRK_W-1:0] dec_trk_index;
+  wire [TRK_STATE_W-1:0] dec_trk_state;
+  wire dec_trk_record;
+  wire dec_victim;
+  wire [TAG_W-1:0] dec_ev_tag;
+  wire [NUM_CORES-1:0] dec_ev_sharers;
+  wire dec_ev_dirty;
+  wire dec_ev_addr_valid;
+  wire dec_data_read;
+  wire dec_data_write;
+  wire [WAY_W-1:0] dec_data_way;
 
-  reg dec_entry_write;
-  reg [WAY_W-1:0] dec_entry_way;
-  reg [ENTRY_W-1:0] dec_entry;
-  reg dec_touch;
-  reg dec_quarantine;
-  reg dec_trk;
-  reg [TRK_W-1:0] dec_trk_index;
-  reg [TRK_STATE_W-1:0] dec_trk_state;
-  reg dec_trk_record;
-  reg dec_victim;
-  reg [TAG_W-1:0] dec_ev_tag;
-  reg [NUM_CORES-1:0] dec_ev_sharers;
-  reg dec_ev_dirty;
-  reg dec_ev_addr_valid;
-  reg dec_data_read;
-  reg dec_data_write;
-  reg [WAY_W-1:0] dec_data_way;
-
-  // A moved line or one that has no place, put in the eviction buffer
-  task evict_line;
-    begin
-      dec_victim = 1'b1;
-      dec_ev_tag = c_tag;
-      dec_ev_sharers = c_sharers_reg;
-      dec_ev_dirty = c_dirty_reg;
-      dec_ev_addr_valid = 1'b1;
-      dec_ev_line = 1'b1;
-    end
-  endtask
-
-  // A moved pending-miss record takes a reserved tracker entry
-  task install_record;
-    begin
-      dec_trk = 1'b1;
-      dec_trk_index = trk_resv_index;
-      dec_trk_state = T_MISS;
-      dec_trk_record = 1'b1;
-    end
-  endtask
-
-  always @(*) begin
-    dec_retry = 1'b0;
-    dec_ok = 1'b1;
-    dec_present = 1'b0;
-    dec_way = c_way_reg;
-    dec_quarantined = 1'b0;
-    dec_holds_way = 1'b0;
-    dec_read = 1'b0;
-    dec_ev_line = 1'b0;
-    dec_record = {REC_W{1'b0}};
-    dec_sharers = {NUM_CORES{1'b0}};
-    dec_owner = 1'b0;
-    dec_dirty = 1'b0;
-    dec_poison = 1'b0;
-    dec_entry_write = 1'b0;
-    dec_entry_way = c_way_reg;
-    dec_entry = {ENTRY_W{1'b0}};
-    dec_touch = 1'b0;
-    dec_quarantine = 1'b0;
-    dec_trk = 1'b0;
-    dec_trk_index = trk_resv_index;
-    dec_trk_state = T_FREE;
-    dec_trk_record = 1'b0;
-    dec_victim = 1'b0;
-    dec_ev_tag = victim_entry[E_TAG_LSB+:TAG_W];
-    dec_ev_sharers = victim_entry[E_SHARERS_LSB+:NUM_CORES];
-    dec_ev_dirty = victim_entry[E_DIRTY];
-    dec_ev_addr_valid = 1'b0;
-    dec_data_read = 1'b0;
-    dec_data_write = 1'b0;
-    dec_data_way = c_way_reg;
-
-    if (c_fix_reg) begin
-      // Repair pass: the line already left its way, so only its sharers
-      // are invalidated. The data is clean and never written.
-      dec_record = c_record_reg;
-      dec_present = 1'b0;
-      dec_holds_way = 1'b1;
-      if (!ev_free_valid) begin
-        dec_retry = 1'b1;
-      end else begin
-        dec_victim = 1'b1;
-        dec_ev_tag = c_tag;
-        dec_ev_sharers = c_sharers_reg;
-        dec_ev_dirty = 1'b0;
-        dec_ev_addr_valid = 1'b1;
-        dec_ev_line = 1'b1;
-      end
-    end else begin
-      case (c_kind_reg)
-        EOP_SCAN: begin
-          dec_present = hit && !set_bad;
-          dec_record[REC_W-1] = record_open;
-          dec_quarantined = set_bad;
-        end
-
-        EOP_RESERVE: begin
-          if (set_bad) begin
-            dec_ok = 1'b0;
-            dec_quarantined = 1'b1;
-          end else if (victim_stuck || (victim_needs_evict && ev_all_held)) begin
-            dec_ok = 1'b0;
-          end else if (!victim_found || (victim_needs_evict && !ev_free_valid)) begin
-            dec_retry = 1'b1;
-          end else begin
-            dec_way = victim_way;
-            dec_holds_way = 1'b1;
-            if (victim_needs_evict) begin
-              dec_victim = 1'b1;
-              dec_data_read = 1'b1;
-              dec_data_way = victim_way;
-              dec_entry_write = 1'b1;
-              dec_entry_way = victim_way;
-            end
-          end
-        end
-
-        EOP_EXTRACT: begin
-          if (trk_look_match && !trk_look_miss_record) begin
-            dec_retry = 1'b1;
-          end else begin
-            if (record_open) begin
-              dec_record = {1'b1, trk_look_kind, trk_look_core, trk_look_txn};
-              dec_trk = 1'b1;
-              dec_trk_index = trk_look_index;
-              dec_trk_state = T_FREE;
-            end
-            if (set_bad) begin
-              dec_ok = 1'b0;
-              dec_quarantined = 1'b1;
-            end else if (hit) begin
-              dec_present = 1'b1;
-              dec_way = hit_way;
-              dec_holds_way = 1'b1;
-              dec_read = 1'b1;
-              dec_sharers = hit_entry[E_SHARERS_LSB+:NUM_CORES];
-              dec_owner = hit_entry[E_OWNER];
-              dec_dirty = hit_entry[E_DIRTY];
-              dec_poison = hit_entry[E_POISON];
-              dec_data_read = 1'b1;
-              dec_data_way = hit_way;
-              dec_entry_write = 1'b1;
-              dec_entry_way = hit_way;
-            end else begin
-              dec_ok = 1'b0;
-            end
-          end
-        end
-
-        EOP_INSTALL, EOP_EVICT: begin
-          if (c_record_valid) begin
-            install_record();
-          end
-          if (c_line_valid_reg && c_kind_reg == EOP_INSTALL && !set_bad
-              && !way_valid[c_way_reg]) begin
-            dec_entry_write = 1'b1;
-            dec_entry[E_VALID] = 1'b1;
-            dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
-            dec_entry[E_SHARERS_LSB+:NUM_CORES] = c_sharers_reg;
-            dec_entry[E_OWNER] = c_owner_reg;
-            dec_entry[E_DIRTY] = c_dirty_reg;
-            dec_entry[E_POISON] = c_poison_reg;
-            dec_touch = 1'b1;
-            dec_data_write = 1'b1;
-          end else if (c_line_valid_reg) begin
-            // No way for it here, such as a set quarantined meanwhile
-            evict_line();
-          end
-          if ((c_record_valid && !trk_resv_valid) || (dec_victim && !ev_free_valid)) begin
-            dec_retry = 1'b1;
-          end
-        end
-
-        EOP_QUARANTINE: begin
-          dec_quarantine = 1'b1;
-          if (c_record_valid) begin
-            install_record();
-            dec_retry = !trk_resv_valid;
-          end
-        end
-
-        EOP_TRK_RESERVE: begin
-          dec_trk = 1'b1;
-          dec_trk_index = trk_free_index;
-          dec_trk_state = T_RESV;
-          dec_retry = !trk_free_valid;
-        end
-
-        EOP_TRK_RELEASE: begin
-          dec_trk = trk_resv_valid;
-          dec_trk_index = trk_resv_index;
-          dec_trk_state = T_FREE;
-        end
-
-        EOP_REPLAY: begin
-          dec_retry = !replay_free;
-        end
-
-        default: begin
-          dec_ok = 1'b0;
-        end
-      endcase
-    end
-    if (dec_retry) begin
-      dec_ok = 1'b0;
-      dec_holds_way = 1'b0;
-    end
-  end
+  zl2_tagdir_engine_decide #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_decide (
+      .c_fix(c_fix_reg),
+      .c_kind(c_kind_reg),
+      .c_way(c_way_reg),
+      .c_sharers(c_sharers_reg),
+      .c_owner(c_owner_reg),
+      .c_dirty(c_dirty_reg),
+      .c_poison(c_poison_reg),
+      .c_record(c_record_reg),
+      .c_line_valid(c_line_valid_reg),
+      .c_tag(c_tag),
+      .hit(hit),
+      .hit_way(hit_way),
+      .hit_entry(hit_entry),
+      .way_valid(way_valid),
+      .victim_found(victim_found),
+      .victim_way(victim_way),
+      .victim_entry(victim_entry),
+      .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
+      .set_bad(set_bad),
+      .trk_look_match(trk_look_match),
+      .trk_look_miss_record(trk_look_miss_record),
+      .trk_look_index(trk_look_index),
+      .trk_look_core(trk_look_core),
+      .trk_look_txn(trk_look_txn),
+      .trk_look_kind(trk_look_kind),
+      .trk_free_valid(trk_free_valid),
+      .trk_free_index(trk_free_index),
+      .trk_resv_valid(trk_resv_valid),
+      .trk_resv_index(trk_resv_index),
+      .ev_free_valid(ev_free_valid),
+      .ev_all_held(ev_all_held),
+      .replay_free(replay_free),
+      .dec_retry(dec_retry),
+      .dec_ok(dec_ok),
+      .dec_present(dec_present),
+      .dec_way(dec_way),
+      .dec_quarantined(dec_quarantined),
+      .dec_holds_way(dec_holds_way),
+      .dec_read(dec_read),
+      .dec_ev_line(dec_ev_line),
+      .dec_record(dec_record),
+      .dec_sharers(dec_sharers),
+      .dec_owner(dec_owner),
+      .dec_dirty(dec_dirty),
+      .dec_poison(dec_poison),
+      .dec_entry_write(dec_entry_write),
+      .dec_entry_way(dec_entry_way),
+      .dec_entry(dec_entry),
+      .dec_touch(dec_touch),
+      .dec_quarantine(dec_quarantine),
+      .dec_trk(dec_trk),
+      .dec_trk_index(dec_trk_index),
+      .dec_trk_state(dec_trk_state),
+      .dec_trk_record(dec_trk_record),
+      .dec_victim(dec_victim),
+      .dec_ev_tag(dec_ev_tag),
+      .dec_ev_sharers(dec_ev_sharers),
+      .dec_ev_dirty(dec_ev_dirty),
+      .dec_ev_addr_valid(dec_ev_addr_valid),
+      .dec_data_read(dec_data_read),
+      .dec_data_write(dec_data_write),
+      .dec_data_way(dec_data_way)
+  );
 
   wire c_replay_op = c_valid_reg && !c_fix_reg && c_kind_reg == EOP_REPLAY;
   wire c_go = c_valid_reg && !c_replay_op && !dec_retry;

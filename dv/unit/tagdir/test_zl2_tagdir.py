@@ -18,6 +18,7 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_tagdir_sched.v",
     BANK / "zl2_tagdir_victim.v",
     BANK / "zl2_tagdir_decide.v",
+    BANK / "zl2_tagdir_engine_decide.v",
     BANK / "zl2_tagdir_engine.v",
     BANK / "zl2_tagdir_readout.v",
     BANK / "zl2_tagdir_pipe.v",
