@@ -1062,7 +1062,9 @@ the full build for well over an hour on a shared machine.
        of a pin, taken while the pin ran, answered within 300 cycles
      -
      - strict expected failure: in seed 3 a request to a swapped page
-       answered after 483 cycles (1 of 45), seeds 1 and 2 within 300
+       answered after 483 cycles (1 of 45), seeds 1 and 2 within 300.
+       After the bank timing changes were merged, seed 3 fails earlier, on
+       the pin across the pclk reset, which ends with cause 6
    * - test_random_migration (test_mig_random_triggers, seeds 4 and 5)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
        rate cap 32 to start); twelve periods of 200 to 700 cycles, each
@@ -1246,7 +1248,9 @@ write-backs racing the transfer, pins and triggers aimed at one bank, clk
 and pclk resets during a pin, the homing swaps of a full forward or inverse
 set, including one of a migration candidate, and triggered moves to the
 less loaded bank all finish with the data, states and maps the model
-expects. What still fails is the swap latency.
+expects. What still fails is the swap latency, and on the tree with the
+bank timing changes a pin across a pclk reset in seed 3 of
+test_random_pins (cause 6, above).
 
 A writeback left unanswered in seed 4 of test_mig_random_triggers came
 from a swap whose partner never unlocked. The initiator's MIG_UNLOCK
@@ -1293,6 +1297,12 @@ earlier version without those two changes the same tests gave pins of 871,
 832 and 741 cycles and
 longest answers of 608, 390 and 308 cycles, and other pages gained up to 29
 cycles.
+After the bank timing changes were merged (engine operation queue and
+the scheduler's one-slot-in-two rule), the longest answers became 496
+cycles in test_swap_latency (13 of 113 over 300) and 349 cycles in
+test_r1_farthest_pair (3 of 98 over 300), in ``make test``. The pin times,
+test_r3_sixteen_parked and the other-page gain were not reported in that
+run, because each test stops at its first failed check.
 The pair is 2 hops apart at four banks. The same tests at 16 banks of
 64 KiB, on the full build and on the migration build are slow entries that
 were not run.
