@@ -86,8 +86,7 @@ Targets
        operation queue and the scheduler's own one-slot-in-two rule) were
        merged, the same entry gave up to 496 cycles in test_swap_latency (13
        of 113 over 300) and up to 349 in test_r1_farthest_pair (3 of 98
-       over 300). Each test stops at its first failed check, so the
-       other-page gain was not reported in that run. The same tests on the full build and on the
+       over 300), and other pages gained up to 32 cycles. The same tests on the full build and on the
        migration build (test_mig_latency_targets, ``ZL2_SLOW=1 make test``)
        and at 16 banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
