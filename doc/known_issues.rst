@@ -130,12 +130,26 @@ Targets
        was finished. The last pinned run, before the top-level entries
        shared one model, took 6714 s under a load average of 18 to 33
    * - 400 MHz on ASAP7, before placement
-     - not met. The whole bank fails by 1,599.1 ps (``make synth``, bank, on
-       commit 6d58f23), from a tracker entry through the fill buffer's pick,
-       the stage A pick and the engine answer into the line mover's park
-       table. Paths from stage C into the request slots (-624.7 ps) and into
-       the page counters (-1,056.5 ps, on a net of high fanout) fail too,
-       and doc/synthesis.rst (Bank stages) lists the rest. The tag stage C
+     - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
+       commit f8d2eaf), from stage C through the decision, the engine and
+       the tracker's retire into a request slot's state, and by 247.5 ps
+       the same way into a stage D register. The tracker's retire has been
+       registered since, which takes the stage C free off the retire
+       outputs in the tracker alone (``make synth-unit UNIT=zl2_tracker``,
+       doc/synthesis.rst, Bank long paths). The bank has not been
+       synthesized again with that change, the swap lock-time change, the
+       maintenance and remap work or the swap latency changes, so its worst
+       slack on this tree is not known. In the tracker alone the per-frame
+       record count of the swap engine (lock_frame to lock_records) fails
+       by 423.0 ps. Other bank paths failing in that run are inside the
+       page counters' decide stage (-144.5 ps), a slot through the miss
+       pick and the MSHR to the home queue (-140.1 ps), stage C into the
+       data rows (-108.9 ps), stage C into the eviction buffer (-80.6 ps),
+       the remap lookup (-72.8 ps), a slot through the scheduler to a tag
+       macro address (-56.2 ps), the MSHR (-51.9 ps) and the tracker
+       (-34.0 ps). The run before the fill, array, engine and counter
+       changes failed by 1,599.1 ps (doc/synthesis.rst, Bank long paths).
+       The tag stage C
        alone fails by 141.9 ps from the tracker's busy ways through victim
        choice to the tag write word (``make synth-unit
        UNIT=zl2_tagdir_pipe``, after two changes). Looking the tracker up at
@@ -285,13 +299,15 @@ Weaknesses found
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
    * - module size
-     - zl2_mig_xfer, zl2_mig_source, zl2_mig and zl2_tagdir_engine hold
-       about 730, 655, 655 and 620 lines beyond their port lists and by-name
+     - zl2_mig_xfer, zl2_mig_source and zl2_mig hold about 730, 655 and 655
+       lines beyond their port lists and by-name
        connections, declarations included, against the house limit of about
        600 lines of logic. zl2_mig_xfer at least should be split, and has
-       not been. zl2_tagdir_decide is within the limit at about 530, because its
-       maintenance decision is a module of its own (zl2_tagdir_maint_decide,
-       about 160)
+       not been. zl2_tagdir_decide is within the limit at about 530, because
+       its maintenance decision is a module of its own
+       (zl2_tagdir_maint_decide, about 160). zl2_tagdir_engine grew to about
+       600 with its operation queue, so its stage C decision is a module of
+       its own too (zl2_tagdir_engine_decide), which leaves about 420 and 230
    * - maintenance command spinning in its slot
      - a command that finds no free eviction entry, a full forward queue or
        a full park buffer goes back to its slot as ready and is offered

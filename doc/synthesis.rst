@@ -441,6 +441,165 @@ before. These paths have not been
 worked on, and the unit-level figure of stage C (-141.9 ps, Bank pipeline)
 is no longer its worst case in the bank.
 
+Bank long paths
+---------------
+
+Four changes took the paths from a tracker entry through the stage A pick
+off the critical list, and the access events off the page counters' worst
+path. None of them is on the demand path of a read hit.
+
+#. zl2_heat registers each access event (valid, frame and cluster) before
+   it issues, so stage C ends at a flop. The access issues one cycle later
+   and the counters and triggers are otherwise unchanged.
+#. zl2_fill_buffer chooses the next entry to pass a cycle ahead into a
+   candidate register. The arbiter and the field select now end at that
+   register, and the scheduler sees the candidate and one check that it
+   still wants to pass (its state, and for a merged request the handoff bit
+   of its tracker entry). A landed fill reaches stage A one cycle later.
+#. zl2_tagdir_array makes the drain choice of each sub-bank from the write
+   buffer alone, and the read only masks its own sub-bank at the end.
+   Before, the read's sub-bank started a chain through all eight buffer
+   entries that ran into the macro input registers.
+#. zl2_tagdir_engine takes the mover's operations into a two-entry queue
+   whose ready depends on its count only, so the mover's operation register,
+   window and park table no longer wait for the scheduler's grant. The
+   scheduler leaves the slot after an engine pick to a waiting ingress slot,
+   which keeps the one-slot-in-two rule that the mover applied alone before.
+
+``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on commit 5044b19 (the four
+changes, without the maintenance and remap work landing at the same time)
+took 40 minutes. The bank came to 485,480 cells (+8,459) and fails by
+627.2 ps (TNS -2,719,661 ps), against 1,599.1 ps (TNS -9,964,148 ps) before.
+The bank stages compare as below (worst path into each instance, in ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - before
+     - after
+     - worst path after
+   * - ``u_mig_xfer``
+     - -1,599.1
+     - +54.4
+     - an ingress slot through the scheduler into the park table
+   * - ``u_tagdir/u_array``
+     - -1,230.4
+     - -330.0
+     - stage C through the decision and the engine to the write buffer
+   * - ``u_heat``
+     - -1,056.5
+     - -144.5
+     - inside the counters, from a decide-stage flag register through the
+       row forwarding and the counter update to the write-stage row
+   * - ``u_ingress``
+     - -624.7
+     - -627.2
+     - unchanged, stage C through the tracker's retire to a slot's state
+   * - ``u_tagdir/u_pipe/u_readout``
+     - -247.6
+     - -247.5
+     - unchanged, stage C through the tracker's retire to a stage D register
+   * - ``u_tagdir/u_egress``
+     - -140.1
+     - -140.1
+     - unchanged
+   * - ``u_remap``
+     - -129.5
+     - -72.8
+     - an ingress slot through the scheduler to the remap lookup
+   * - ``u_data``
+     - -108.9
+     - -108.9
+     - unchanged
+   * - ``u_tagdir/u_evict``
+     - -79.8
+     - -50.4
+     - stage C to the eviction buffer
+   * - ``u_mshr``
+     - -51.9
+     - -51.9
+     - unchanged
+   * - ``u_tagdir/u_tracker``
+     - -44.4
+     - -47.6
+     - stage C to a tracker entry
+   * - ``u_tagdir/u_fill``
+     - +231.2
+     - +460.3
+     - stage C to a fill buffer entry
+   * - ``u_tagdir/u_pipe/u_engine``
+     - +324.6
+     - +444.8
+     - stage C to an engine register
+   * - ``u_tagdir/u_pipe/u_sched``
+     - +405.7
+     - +503.5
+     - an ingress slot to the stage B registers
+
+The new worst path into the tag array is the tag write itself, which came
+at the end of stage C and was placed into the write buffer in the same
+cycle. The counters' own decide stage shows up now that the access no
+longer hides it, 60 cells with two high-fanout nets of five and seven
+buffers. The unit alone passed (Page counters, doc/architecture.rst), and
+the path has not been worked on.
+
+The tag write is now registered in zl2_tagdir_array before it is placed in
+the write buffer. The staged write counts as an entry in ``wbuf_count`` and
+is merged into a read of its set like one, so the scheduler's room check
+and the read merge see the same contents as before. ``make synth
+SYNTH_UNITS=bank SYNTH_JOBS=1`` on commit f8d2eaf took 31 minutes. The bank
+came to 487,982 cells and fails by 625.3 ps, with TNS down to -956,759 ps.
+The worst path into the tag array is now an ingress slot through the
+scheduler to a macro's address pin, at -56.2 ps. The eviction buffer went
+from -50.4 ps to -80.6 ps and the tracker from -47.6 ps to -34.0 ps, and
+every other stage gave the same figure as in the first run.
+
+The two worst paths, into the request slots and into stage D, run through
+the tracker's retire vector, which took an entry freed by stage C in the
+same cycle. The tracker now registers that part of the vector, so a slot
+or the repair register waiting for the entry wakes one cycle later. The
+whole bank has not been synthesized with this change. A run of ``make synth
+SYNTH_UNITS=bank SYNTH_JOBS=1`` on the tree after the merge with the swap
+lock-time change (commit 2b20c7f) waited for the machine's lock for large
+jobs and was ended before it started. We timed the tracker alone instead
+(``make synth-unit UNIT=zl2_tracker``), on the tree just before the change
+(commit 5483ecc) and on commit 2b20c7f, and looked at the paths through
+its ports with OpenSTA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - before (ps)
+     - after (ps)
+   * - tracker write (``cmd_*``) to ``retire``
+     - +723.5
+     - no path
+   * - tracker write to a register
+     - +1,424.0
+     - +1,414.9
+   * - worst path to ``retire`` (completion acks, ``ack_txn``)
+     - +601.8
+     - +569.1
+   * - worst path of the unit
+     - -365.0, ``snoop_credit`` to ``snoop_core``
+     - -423.0, ``lock_frame`` to ``lock_records``
+   * - cells
+     - 21,932
+     - 21,656
+
+These figures are under the unit's port delays, where a path from an input
+straight to an output has 1000 ps, so only the change in the paths counts.
+The stage C free no longer reaches ``retire`` at all, and in the bank the
+slot state and stage D now start from the register. A completion ack still
+retires its entry in the same cycle, as before. The unit's new worst path
+is the open-record count of the swap lock-time change, which compares the
+locked frames with every entry and adds up the matches (32 cells). It runs
+from input to output only at the unit's ports, because in the bank
+``lock_frame`` comes from a register of the line mover and zl2_tagdir
+registers ``lock_records``.
+
 Cluster stop with its endpoints
 -------------------------------
 
@@ -674,9 +833,14 @@ the worst at +4.4 ps (Cluster stop with its endpoints).
 What still fails
 ----------------
 
-The bank fails by 1,599.1 ps (``make synth``, bank) on paths that no earlier
-run could rank, because the data macro inputs hid them. Bank stages lists
-the worst path into each submodule. The tag stage C alone fails by 141.9 ps
+The bank failed by 1,599.1 ps (``make synth``, bank) on paths that no
+earlier run could rank, because the data macro inputs hid them. Bank stages
+lists the worst path into each submodule. After the changes under Bank long
+paths it fails by 625.3 ps (``make synth``, bank, on commit f8d2eaf), from
+stage C through the tracker's retire into a request slot's state. That
+retire is now registered, which removes the path from the tracker
+(``make synth-unit UNIT=zl2_tracker``, Bank long paths), but the bank has
+not been synthesized again, so its worst slack on this tree is not known. The tag stage C alone fails by 141.9 ps
 (``make synth-unit UNIT=zl2_tagdir_pipe``, Bank pipeline).
 
 The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
