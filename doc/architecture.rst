@@ -387,7 +387,8 @@ the mover loads its next operation without waiting for the pick.
 Each module below owns one part of this, and the signals named in the last
 column are the only ones that cross its boundary. Engine operations join at
 the scheduler as one more source and are decided at C by zl2_tagdir_engine
-(its zl2_tagdir_engine_decide) instead of zl2_tagdir_decide, except EOP_REPLAY, which the scheduler turns
+(its zl2_tagdir_engine_decide) instead of zl2_tagdir_decide, except
+EOP_REPLAY, which the scheduler turns
 into an ordinary request and zl2_tagdir_decide decides as if it came from a
 slot.
 
@@ -670,12 +671,9 @@ operation free whenever the pipeline reports waiting demand
 rule of Budgets. Before the lock nothing waits for the scan and the
 reservations, so they take a slot only when no demand waits, except that an
 operation held back for eight cycles is offered anyway, which keeps a swap
-moving in a bank that demand saturates.
-outstanding, and after each taken operation it leaves the next slot free
-whenever the pipeline reports waiting demand (eop_demand_wait, an ingress
-slot offered), which gives the one-slot-in-two rule of Budgets. The engine's
-two-entry queue could otherwise let two operations through back to back, so
-the scheduler applies the same rule to its own engine pick.
+moving in a bank that demand saturates. The engine's two-entry queue
+could otherwise let two operations through back to back, so the scheduler
+applies the one-slot-in-two rule to its own engine pick as well.
 
 The pipeline decides an operation at stage C from the same tag word and
 tracker and eviction-buffer lookups as demand, and answers it at stage F,
