@@ -150,11 +150,11 @@ depth 4
     return config
 
 
-def run_eqy(copy, row, match, timeout):
+def run_eqy(copy, row, match, timeout, jobs):
     config = write_eqy(copy, row, match.group(1), match.group(2).split())
     start = time.monotonic()
     try:
-        result = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(copy / "eqy"), str(config)],
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(copy / "eqy"), str(config)],
                                 cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -165,7 +165,7 @@ def run_eqy(copy, row, match, timeout):
     return "not-proved", time.monotonic() - start
 
 
-def run_row(row, timeout, eqy_only=False):
+def run_row(row, timeout, eqy_only=False, eqy_jobs=1):
     match = EQY_TEST.match(row["test"])
     if row["test"].startswith("waived"):
         return "waived", 0.0
@@ -185,7 +185,7 @@ def run_row(row, timeout, eqy_only=False):
         print(f"{row['id']}: old text found at {row['file']}:{line}, recorded {row['line']}")
 
     if match:
-        return run_eqy(copy, row, match, timeout)
+        return run_eqy(copy, row, match, timeout, eqy_jobs)
 
     # The mutant's model is compiled over a copy of the unmutated one, so only
     # the generated files that change are compiled again. The bench stops at
@@ -225,6 +225,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=1200.0, help="wall-clock seconds per row")
     parser.add_argument("--eqy", action="store_true",
                         help="run only the rows cleared by an equivalence proof (eqy configs in build/mutants/<id>/)")
+    parser.add_argument("--eqy-jobs", type=int, default=1,
+                        help="partitions each eqy proof runs side by side")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
@@ -242,7 +244,7 @@ def main():
     # Slow rows first, so the pool ends together
     rows.sort(key=lambda row: ("bank" not in row["test"] and "top" not in row["test"], row["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.timeout, args.eqy), rows))
+        outcomes = list(pool.map(lambda row: run_row(row, args.timeout, args.eqy, args.eqy_jobs), rows))
     order = sorted(range(len(rows)), key=lambda i: rows[i]["id"])
 
     report = ROOT / "build" / "mutants" / "results.tsv"
