@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -150,22 +151,47 @@ depth 4
     return config
 
 
-def run_eqy(copy, row, match, timeout, jobs):
+def source_key(row, config):
+    """The RTL tree, row and configuration a proof was set up from, or None if the RTL has uncommitted changes."""
+    def git(*words):
+        return subprocess.run(["git", *words], cwd=ROOT, capture_output=True, text=True).stdout.strip()
+    tree = git("rev-parse", "HEAD:rtl")
+    if not tree or git("status", "--porcelain", "--", "rtl"):
+        return None
+    return "\n".join([tree, "\t".join(row[field] for field in FIELDS), config.read_text()])
+
+
+def run_eqy(copy, row, match, timeout, jobs, resume=False):
     config = write_eqy(copy, row, match.group(1), match.group(2).split())
+    key = source_key(row, config)
+    saved = copy / "source.key"
+    if resume:
+        if key is None or not saved.exists() or saved.read_text() != key or not (copy / "eqy").is_dir():
+            return None
+        print(f"{row['id']}: resuming the proof in {copy / 'eqy'}")
+    elif key is not None:
+        saved.write_text(key)
+    else:
+        saved.unlink(missing_ok=True)
     start = time.monotonic()
+
+    # eqy runs its partitions under make, so a time-out stops the whole group
+    process = subprocess.Popen(["eqy", "-c" if resume else "-f", "-j", str(jobs), "-d", str(copy / "eqy"),
+                                str(config)], cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
     try:
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(copy / "eqy"), str(config)],
-                                cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        process.communicate()
         return "timeout", time.monotonic() - start
-    (copy / "mutant.log").write_text(result.stdout)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+    (copy / "mutant.log").write_text(output)
+    if process.returncode == 0 and "Successfully proved designs equivalent" in output:
         return "equivalent", time.monotonic() - start
     return "not-proved", time.monotonic() - start
 
 
-def run_row(row, timeout, eqy_only=False, eqy_jobs=1):
+def run_row(row, timeout, eqy_only=False, eqy_jobs=1, resume=False):
     match = EQY_TEST.match(row["test"])
     if row["test"].startswith("waived"):
         return "waived", 0.0
@@ -175,6 +201,15 @@ def run_row(row, timeout, eqy_only=False, eqy_jobs=1):
         return "eqy-row", 0.0
 
     copy = ROOT / "build" / "mutants" / row["id"]
+
+    # A proof that was stopped goes on from the partitions it settled, if the
+    # RTL and the row are those it was set up from
+    if match and resume and (copy / "eqy").is_dir():
+        outcome = run_eqy(copy, row, match, timeout, eqy_jobs, resume=True)
+        if outcome:
+            return outcome
+        print(f"{row['id']}: the RTL, the row or its configuration changed, so the proof starts again")
+
     copy_tree(copy)
     try:
         line = apply_fault(copy, row)
@@ -227,6 +262,8 @@ def main():
                         help="run only the rows cleared by an equivalence proof (eqy configs in build/mutants/<id>/)")
     parser.add_argument("--eqy-jobs", type=int, default=1,
                         help="partitions each eqy proof runs side by side")
+    parser.add_argument("--resume", action="store_true",
+                        help="go on with a stopped eqy proof if the RTL (committed) and the row are unchanged")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
@@ -244,7 +281,7 @@ def main():
     # Slow rows first, so the pool ends together
     rows.sort(key=lambda row: ("bank" not in row["test"] and "top" not in row["test"], row["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.timeout, args.eqy, args.eqy_jobs), rows))
+        outcomes = list(pool.map(lambda row: run_row(row, args.timeout, args.eqy, args.eqy_jobs, args.resume), rows))
     order = sorted(range(len(rows)), key=lambda i: rows[i]["id"])
 
     report = ROOT / "build" / "mutants" / "results.tsv"
