@@ -48,7 +48,12 @@ Features not built or not working
        it, but its proof with the engine and the eviction buffer flattened
        (commit 91b8582) had not finished when this was written, with 353 of
        1,584 partitions proved and none failed. Until it finishes with every
-       partition proved, M013 counts as a survivor (doc/verification.rst)
+       partition proved, M013 counts as a survivor (doc/verification.rst).
+       M011 is proved on commit 7569f5d in all 565 partitions (239 s with
+       two eqy jobs), at 4 banks only, where the fault sets source bits
+       that nothing reads. Its proof must be run again after a change to
+       the scheduler or the tag pipeline. M012 and M023 stay waived, which
+       is within the limit of two
 
 Targets
 -------

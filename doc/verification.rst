@@ -494,9 +494,9 @@ change are compiled again, and the bench stops at its first failed case.
    * - bank (tags, directory, data, MSHR, remap)
      - M004 to M015
      - 9
-     - none on this tree (M013 before the engine operations, its proof
-       since then not finished, below)
-     - M011, M012
+     - M011 (M013 before the engine operations, its proof since then not
+       finished, below)
+     - M012
    * - agent
      - M016 to M020
      - 4
@@ -566,6 +566,41 @@ M027``, 379 s on the shared machine). 185 of them close by SAT induction of
 length one, the ID register among them, and the write-after-read hold
 (war_hold), which compares the AW address with 16 read addresses, closes by
 bitwuzla.
+
+M011 sets the upper bits of the source field that the tag scheduler gives a
+ring request to ones instead of zeros. The field is six bits wide and a
+request fills only its slot index into the low bits. The pipe reads the
+field at stage C as the slot index of the ingress response
+(res_slot_index) and, for fills, as the fill index (the fill result, the
+tracker's link and the landing read). The bank always has more slots than
+banks, so the fill index is never wider than the slot index and nothing
+reads the upper bits. At 4 banks the slot index has four bits (9 slots) and
+the fault sets bits 4 and 5. At 16 banks it has six bits, the replication is
+empty and the fault changes nothing.
+
+The proof is at zl2_tagdir at the 4-bank parameters, with the bank's slot
+index width of four, the scheduler and the pipe flattened, and every other
+module as a black box. The source field (a_src, b_src and its register,
+c_src_reg) and the operation kind that goes with it (a_kind, b_kind and its
+register, c_kind_reg) are unmatched. The pipe's fill and slot qualifiers
+are named after ports (fill_res_valid, res_slot_valid), so they stay
+matched. That does no harm here, because no logic reads the upper bits of
+the source field, and the inputs of the tracker, the fill buffer and the
+landing buffer, which are black boxes, are compared in every cycle. On commit
+7569f5d the row's proof (``scripts/run_mutants.py --eqy --eqy-jobs 2
+--timeout 5400 M011``) writes 565 partitions and proves every one of them
+by SAT induction, in 239 s on a shared machine with a load average of
+about 15. Two partitions need length two, the block's slot index output and
+the kind as the decide stage reads it, both through the unmatched
+registers. M011 therefore counts as proved equivalent. The proof holds only
+for the RTL it ran on, so it must be run again after any change to the
+scheduler or the pipe.
+
+We also checked the 16-bank case by hand with Yosys (equiv_make,
+equiv_simple and equiv_induct on zl2_tagdir_sched alone, slot index of six
+bits), which proves the mutated scheduler equivalent at its ports. The same
+check at 4 banks fails on bits 4 and 5 of b_src and its register, as
+expected.
 
 M013 sets the tracker's lookup index, taken when no entry matches the line,
 to 15 instead of 0. The core, transaction and kind read out beside the index
@@ -647,9 +682,6 @@ Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
 stages or across a reset.
 
-* M011 sets the upper source bits of a ring request in the tag scheduler.
-  Those bits are read only for fill operations, which take their source from
-  the fill branch, so a request never carries them to an output.
 * M012 drops the reset of a slot's wait counter in the bank ingress. The
   counter is read only in the two wait states, and every entry into them
   writes it in the same cycle, so its value after reset is never read.
