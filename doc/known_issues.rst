@@ -41,6 +41,18 @@ Features not built or not working
        was last proved on commit f5dfd4b in all 1,815 partitions (6,211 s
        with two eqy jobs, doc/verification.rst). Its proof must be run
        again after a change to the tracker or the tag pipeline
+       that makes one of them observable. M013 was proved before the line
+       mover's engine operations were added to the tag pipeline. No
+       operation uses the lookup index without a match, so no test can kill
+       it, but its proof with the engine and the eviction buffer flattened
+       (commit 91b8582) had not finished when this was written, with 353 of
+       1,584 partitions proved and none failed. Until it finishes with every
+       partition proved, M013 counts as a survivor (doc/verification.rst).
+       M011 is proved on commit 7569f5d in all 565 partitions (239 s with
+       two eqy jobs), at 4 banks only, where the fault sets source bits
+       that nothing reads. Its proof must be run again after a change to
+       the scheduler or the tag pipeline. M012 and M023 stay waived, which
+       is within the limit of two
 
 Targets
 -------
