@@ -37,22 +37,12 @@ Features not built or not working
      - the rows of every unit run in CI (dv/mutants_enabled.txt). The
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
-       that makes one of them observable. M013, which no test can kill,
-       was last proved on commit f5dfd4b in all 1,815 partitions (6,211 s
-       with two eqy jobs, doc/verification.rst). Its proof must be run
-       again after a change to the tracker or the tag pipeline
-       that makes one of them observable. M013 was proved before the line
-       mover's engine operations were added to the tag pipeline. No
-       operation uses the lookup index without a match, so no test can kill
-       it, but its proof with the engine and the eviction buffer flattened
-       (commit 91b8582) had not finished when this was written, with 353 of
-       1,584 partitions proved and none failed. Until it finishes with every
-       partition proved, M013 counts as a survivor (doc/verification.rst).
-       M011 is proved on commit 7569f5d in all 565 partitions (239 s with
-       two eqy jobs), at 4 banks only, where the fault sets source bits
-       that nothing reads. Its proof must be run again after a change to
-       the scheduler or the tag pipeline. M012 and M023 stay waived, which
-       is within the limit of two
+       that makes one of them observable. M011 and M013, which no test can
+       kill, were proved on commits 7569f5d and f5dfd4b (doc/verification.rst),
+       before the engine split, the maintenance decision split and the other
+       changes of this version to the tag pipeline, and their proofs must be
+       run again on this tree. M012 and M023 stay waived, which is within
+       the limit of two
 
 Targets
 -------

@@ -495,10 +495,7 @@ change are compiled again, and the bench stops at its first failed case.
    * - bank (tags, directory, data, MSHR, remap)
      - M004 to M015
      - 9
-     - M013
-     - M011, M012
-     - M011 (M013 before the engine operations, its proof since then not
-       finished, below)
+     - M011, M013
      - M012
    * - agent
      - M016 to M020
