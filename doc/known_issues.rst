@@ -56,13 +56,16 @@ Targets
      - service met and other-page gain not met at 4 banks of 64 KiB, after
        a second attempt. In test_mig_latency (dv/top/test_top_mig.py,
        ``make test``) requests to the page in test_swap_latency were
-       answered within 262 cycles of their port handshake (437 before),
-       test_r1_farthest_pair within 214 (292) and the last of a wave in
-       test_r3_sixteen_parked within 185 (235). The frames stayed locked
-       167 cycles in test_swap_latency (240), and the pin between banks 0
-       and 2 took 663 cycles from PIN_CMD to BUSY low (741). Requests to
-       other pages of the two banks gained up to 42 cycles (31 before).
-       These figures are from one run of each test.
+       answered within 284 cycles of their port handshake (437 before),
+       test_r1_farthest_pair within 219 (292) and the last of a wave in
+       test_r3_sixteen_parked within 199 (235). The pin between banks 0
+       and 2 took 702 cycles from PIN_CMD to BUSY low (741). Requests to
+       other pages of the two banks gained up to 37 cycles (31 before).
+       These figures are from one run of each test in the ``make test`` of
+       this version. Without the bank timing changes (engine operation
+       queue, fill candidate, registered counter events) the same entry gave
+       262, 214 and 185 cycles, a lock of 167 cycles in test_swap_latency
+       (240 before), a pin of 663 cycles and a gain of up to 42 cycles.
 
        The post-unlock delay of the first attempt came from the agents.
        A map broadcast only rewrote remap cache entries that were present,
@@ -183,8 +186,8 @@ Failing tests
    * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
        test_r1_farthest_pair, test_r3_sixteen_parked)
      - strict expected failure: in test_swap_latency requests to other
-       pages of the two banks gain up to 42 cycles, above 8 (Targets
-       above). Requests to the page being swapped are answered within 262
+       pages of the two banks gain up to 37 cycles, above 8 (Targets
+       above). Requests to the page being swapped are answered within 284
        cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
    * - test_mig_latency_b16, test_mig_latency_targets (slow)
      - not run on this version, marked as expected failures (not strict)

@@ -1166,22 +1166,22 @@ the full build for well over an hour on a shared machine.
        banks gain at most 8 cycles over the larger of the two runs without
        a swap
      -
-     - strict expected failure: other pages gain up to 42 cycles; every
-       request to the page within 300 cycles (262 the longest of 118)
+     - strict expected failure: other pages gain up to 37 cycles; every
+       request to the page within 300 cycles (284 the longest of 120)
    * - test_r1_farthest_pair (test_mig_latency)
      - a full page, half dirty, pinned between the farthest pair under
        background traffic and 10 percent backpressure, while every core
        keeps two reads of the page in flight; each is answered within
        300 cycles, including the one parked at lock start
      - R1
-     - passed, 214 cycles the longest of 116 requests (run inside the strict
+     - passed, 219 cycles the longest of 123 requests (run inside the strict
        expected failure of test_mig_latency)
    * - test_r3_sixteen_parked (test_mig_latency)
      - waves of 16 reads of the page, four from each core, issued together
        until the pin ends; the last of each wave is answered within 300
        cycles
      - R3
-     - passed, the last of a wave after 185 cycles at most (run inside the
+     - passed, the last of a wave after 199 cycles at most (run inside the
        strict expected failure of test_mig_latency)
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
@@ -1341,20 +1341,26 @@ passed.
      - longest answer
      - limit
    * - test_swap_latency
-     - 663 cycles
-     - 118, none over 300 cycles
-     - 262 cycles
+     - 702 cycles
+     - 120, none over 300 cycles
+     - 284 cycles
      - 300
    * - test_r1_farthest_pair
-     - 676 cycles
-     - 116, none over 300 cycles
-     - 214 cycles
+     - 702 cycles
+     - 123, none over 300 cycles
+     - 219 cycles
      - 300
    * - test_r3_sixteen_parked
-     - 624 cycles
+     - 637 cycles
      - 5 waves of 16
-     - 185 cycles (last of a wave)
+     - 199 cycles (last of a wave)
      - 300
+
+The table gives the figure files of test_mig_latency in the ``make test``
+of this version. There the 180 requests to other pages of banks 0 and 2
+taken during the pin in test_swap_latency gained up to 37 cycles (mean
+-7.1), against a limit of 8. Before the bank timing changes were merged, the
+same entry gave the figures below.
 
 In test_swap_latency the 187 requests to other pages of banks 0 and 2 taken
 during the pin gained up to 42 cycles (mean -5.2) over the larger of the

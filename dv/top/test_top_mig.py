@@ -27,8 +27,8 @@ CONFIGS = {
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
-SLOW_SERVICE = ("in test_swap_latency requests to other pages of the two banks gain up to 42 cycles, "
-                "above 8; requests to the page being swapped stay within 300 cycles (262)")
+SLOW_SERVICE = ("in test_swap_latency requests to other pages of the two banks gain up to 37 cycles, "
+                "above 8; requests to the page being swapped stay within 300 cycles (284)")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 8-cycle bound for requests to other "
            "pages of the two banks")
 
