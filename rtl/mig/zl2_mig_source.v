@@ -644,7 +644,8 @@ module zl2_mig_source #(
 
         // The occupant is read under the permit, when no other swap can
         // change this bank's frames. A pinned page that has moved since its
-        // home looked it up is left alone. Only a homing swap takes an empty
+        // home looked it up is left alone, also when it left the frame empty,
+        // and the pin fails as busy. Only a homing swap takes an empty
         // frame, and no page leaves it then. Its page_out is set apart from
         // page_in, because the line movers sort parked requests by page and no
         // request for an empty frame can park.
@@ -657,12 +658,15 @@ module zl2_mig_source #(
               page_out_none_reg <= 1'b1;
               page_out_reg <= ~page_in_reg;
               state_reg <= S_FRAME;
-            end else if (!tbl_rsp_ok || tbl_rsp_value[CPN_W-1]) begin
+            end else if (!tbl_rsp_ok) begin
               cause_reg <= PIN_CAUSE_ERROR;
               state_reg <= S_END;
             end else if ((kind_reg == KIND_PIN || kind_reg == KIND_UNPIN)
-                         && tbl_rsp_value[PAGE_W-1:0] != page_out_reg) begin
+                         && (tbl_rsp_value[CPN_W-1] || tbl_rsp_value[PAGE_W-1:0] != page_out_reg)) begin
               cause_reg <= PIN_CAUSE_BUSY_BANK;
+              state_reg <= S_END;
+            end else if (tbl_rsp_value[CPN_W-1]) begin
+              cause_reg <= PIN_CAUSE_ERROR;
               state_reg <= S_END;
             end else if (kind_reg == KIND_HOME_FWD && tbl_rsp_value == {1'b0, page_in_reg}) begin
               // The page came home while the homing swap waited

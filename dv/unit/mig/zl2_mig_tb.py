@@ -607,6 +607,27 @@ async def pins(dut):
 
 
 @cocotb.test()
+async def pin_of_page_leaving_for_empty_frame(dut):
+    """A pin is asked for a page while the page's own bank swaps it into an empty phantom frame. The
+    home looks the page up before the swap commits, so the pin reaches a frame the page has left
+    empty. It must fail with cause 1, as for a page that moved, and not with the parity cause."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    page = 0x3570 | 1
+    phantom = (1 << PAGE_W) | 0x2460 | 2
+    bench.next_frame[2] = phantom
+    bench.mv_request[1] = (page, 2)
+    bank, ok, cause = await bench.pin(page, 3)
+    await bench.quiesce()
+    assert [(s["page"], s["partner_frame"], s.get("partner_page")) for s in bench.finished] == \
+        [(page, phantom, None)], f"the swap into the empty frame did not run alone: {bench.finished}"
+    assert bank == 1 and not ok and cause == CAUSE_BUSY, \
+        f"pin of a page that left for an empty frame: bank {bank} ok {ok} cause {cause}"
+    assert await bench.occupant(page) is None
+    await bench.check_tables([page], [page, phantom])
+
+
+@cocotb.test()
 async def random_moves(dut):
     """Placement requests at every bank, with refusals, quarantined scans, ring backpressure and one-bank swaps."""
     bench = Bench(dut, 22)
