@@ -875,8 +875,9 @@ A homing swap is the only swap that starts from an empty frame. The frame
 of a forward victim Q to P can be empty too, when page Q left it for an
 empty frame. No page leaves the initiator's frame then, so the swap has no
 forward change for it and broadcasts one mapping, and MIG_FRAME_REQ tells
-the partner that its frame becomes empty. A placement request or a pin
-whose frame is found empty under the permit is dropped.
+the partner that its frame becomes empty. A placement request whose frame
+is found empty under the permit is dropped. A pin that finds its frame
+empty fails with cause 1, because its page left the frame on the way.
 
 A homing swap checks its victim again under the permit. The initiator drops
 it when its own frame already holds the page, and the partner refuses it when

@@ -1385,6 +1385,25 @@ The pair is 2 hops apart at four banks. The same tests at 16 banks of
 64 KiB, on the full build and on the migration build are slow entries that
 were not run.
 
+A pin across the pclk reset in seed 3 of test_mig_random once failed with
+cause 6 (a remap parity error) on a version with the bank timing changes but
+not the swap latency changes, although the test injects no error. On the
+version with both, the entry passed, but seeds 6, 9 and 12 of
+test_random_pins, run on the same model outside the pytest entry, each had
+one ordinary pin end with cause 6. IRQ_STATUS bit 2 stayed clear and ERR_INFO
+read 0, so no parity error was behind it. Traced with displays in a copy of
+the RTL, the pin in seed 12 had its frame read at the page's home before a
+triggered swap carried the page away into an empty frame, and the occupant
+lookup under the permit then found the old frame empty, which the swap
+source reported as cause 6. Such a pin now fails with cause 1, as for any
+page that moved while the pin was on its way.
+pin_of_page_leaving_for_empty_frame in dv/unit/mig failed with cause 6
+before the change and passes after it. After the change test_mig_random and
+test_mig_random_triggers passed (``python3 -m pytest -x -s
+dv/top/test_top_mig.py -k "test_mig_random and not more"``), seeds 6, 9,
+12, 15, 18 and 21 of test_random_pins passed with no cause 6, and
+dv/unit/mig and ``make lint`` passed.
+
 Migration trigger tests
 -----------------------
 
