@@ -1402,7 +1402,10 @@ before the change and passes after it. After the change test_mig_random and
 test_mig_random_triggers passed (``python3 -m pytest -x -s
 dv/top/test_top_mig.py -k "test_mig_random and not more"``), seeds 6, 9,
 12, 15, 18 and 21 of test_random_pins passed with no cause 6, and
-dv/unit/mig and ``make lint`` passed.
+test_mig_pins, test_mig_pin_beside_trigger, test_mig_resets, the three
+entries of test_top_swap_errors.py, dv/unit/mig, dv/unit/bank,
+dv/unit/tagdir, dv/unit/remap (its two slow entries not run) and ``make
+lint`` passed.
 
 Migration trigger tests
 -----------------------
