@@ -97,18 +97,21 @@ Targets
        banks of 64 KiB (test_mig_latency_b16) have not been run
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
-       (dv/top/test_perf_migration.py) counted 81.0 percent of L2 hits
-       local with migration and 30.8 percent without, over 101,098 cycles
-       (85.1 and 30.9 percent in the second half). With migration there
-       were 32 swaps and 11,455 cancellations, 2,747 of them refused
-       permits, at T1 8, T2 32 and a rate cap of 256. The counters count a
-       hit where it is served, and the traffic sends no TLB-fill hints, so
-       requests to a moved page still go to its OS home first (weakness
-       below). With ``ZL2_PERF_HINTS=0.002`` (a hint for one of its own
-       pages every 500 cycles per core) the same traffic gave 81.8 percent
-       with migration and 30.7 percent without. With the test's SEED set to
-       42 by hand it gave 81.4 percent with migration (25 swaps) and 34.4
-       percent without. No other seed has been run
+       (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
+       local with migration (89,264 local and 19,585 remote) and 30.7
+       percent without (31,502 and 71,090), over 101,098 cycles (84.1 and
+       30.8 percent in the second half). With migration there were 28 swaps
+       and 17,510 cancellations, 2,884 of them refused permits, at T1 8, T2
+       32 and a rate cap of 256. The counters count a hit where it is
+       served. The traffic sends no TLB-fill hints, and map broadcasts
+       install the moved pages in every remap cache. Before that install
+       was built, the same run gave 81.0 and 30.8 percent, but with
+       migration the banks served only 53,773 hits, because requests to a
+       moved page went to its OS home first and were forwarded. On that
+       version ``ZL2_PERF_HINTS=0.002`` (a hint for one of its own pages
+       every 500 cycles per core) gave 81.8 and 30.7 percent, and the
+       test's SEED set to 42 by hand 81.4 and 34.4 percent. Other seeds
+       have not been run
    * - local read hit within 12 cycles, farthest bank within 28, full build
      - test_latency, run by hand on the test_top_small build (4 banks of
        64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
@@ -248,15 +251,21 @@ Weaknesses found
      - fires at the page's first access from a remote cluster, as the trigger
        rule is written, so a page read once from afar already asks for a
        migration. Only the rate cap and the arbiter hold such requests back
-   * - map broadcasts reach cached entries only
-     - a remap cache never stores an identity mapping, so a swap's map
-       broadcast updates only the cores that already hold an entry for the
-       page. A core that used the page at identity keeps sending to the OS
-       home, which forwards the request, until a TLB-fill hint for the page
-       brings the new frame, and BANK_LOCAL_HITS counts the forwarded hit as
-       local. In ``make perf-migration`` without hints the banks served
-       53,773 hits with migration against 102,737 without it in the same
-       cycles. With a hint per core every 500 cycles they served 114,890
+   * - forwarded hits counted as local
+     - BANK_LOCAL_HITS counts a hit where it is served, so a request that a
+       stale remap entry sent to the OS home and that was forwarded to a
+       bank local to its core counts as local, although it took two more
+       trips. Since map broadcasts install the moved pages, such requests
+       are rare in ``make perf-migration``, which served 108,849 hits with
+       migration and 102,592 without
+   * - pin outcomes in the random pin test
+     - test_random_pins accepts any failure cause for a pin other than the
+       one across the pclk reset, so a pin that fails with a wrong cause
+       there is not noticed. A pin whose page left for an empty frame while
+       the pin was on its way ended with cause 6 in seeds 6, 9 and 12 run
+       by hand, and passed. That fault is fixed (cause 1 now, unit test
+       pin_of_page_leaving_for_empty_frame), but the test still does not
+       check causes
    * - triggers dropped while zl2_place is busy
      - a trigger that arrives while a proximity lookup runs or a request
        waits for the swap engine is dropped and not counted. The page

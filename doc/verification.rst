@@ -1519,10 +1519,13 @@ gave 41.0 percent with migration and failed.
 The model is built with only zl2_top public (dv/top/zl2_top_public.vlt)
 instead of the runner's --public-flat-rw, and with functions cut at 1,000
 statements. That build took 1306 s (682 s of CPU time, 299 s of it
-Verilator) under a load average of about 35 from other jobs. With seed 41 the
-local share was 81.0 percent with migration and 30.8 percent without
-(doc/known_issues.rst, Targets), and with ``ZL2_PERF_HINTS=0.002`` 81.8 and
-30.7 percent. Seed 42 gave 81.4 and 34.4 percent. The bench ran at 105 to 290
+Verilator) under a load average of about 35 from other jobs. On this
+version, whose map broadcasts install the moved pages in the remap caches,
+``make perf-migration`` passed in 1697 s with the build, and with seed 41
+the local share was 82.0 percent with migration and 30.7 percent without
+(doc/known_issues.rst, Targets). Before that install, seed 41 gave 81.0 and
+30.8 percent, with ``ZL2_PERF_HINTS=0.002`` 81.8 and 30.7 percent, and seed
+42 81.4 and 34.4 percent. The bench ran at 105 to 290
 cycles per second, depending on the load from other jobs, so each run of
 100,000 cycles takes 6 to 16 minutes.
 
