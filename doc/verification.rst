@@ -313,30 +313,24 @@ the test covers (see the design review page).
 Results
 -------
 
-``make test`` on this version, before the lost-writeback fix of the swap
-engine's partner side was merged, ran 139 entries on 8 cores shared with
-other jobs (load average 11 to 22) in 3569 s: 117 passed, 15 skipped (the
-long entries), 3 expected failures (test_mig_latency, test_mig_random and
-test_mig_random_triggers) and 4 failures, which were the strict expected
-failures test_counter_ecc, test_counter_migrations, test_maint_remap_parity
-and test_maint_moved_page passing (XPASS). Their faults had been fixed in
-the same integration, so their markers were removed. The fix for
-test_mig_random_triggers was then merged and run on its own branch with
-seeds 4 and 5 (Results of the migration tests). The four-bank top model took
-2,279 s to build in that run.
+This version merges the bank timing changes, the second swap latency
+attempt, the poison report of a swap eviction, the decide and engine
+splits, the swap error tests and the CI time changes. On the merged tree
+before the pin cause fix, ``make test TEST_JOBS=5`` ran 145 entries on 8
+cores in 790 s with little other load: 117 passed, 27 skipped (the long
+entries) and 1 expected failure (test_mig_latency, on the other-page gain).
+``make mutants`` killed, proved or waived all 30 rows, ``make lint`` passed,
+and the eqy proof of M011 passed on it (265 s). The pin cause fix
+(zl2_mig_source) was then merged after its own runs (dv/unit/mig,
+test_mig_random, test_mig_random_triggers, test_mig_pins,
+test_mig_pin_beside_trigger, test_mig_resets, the swap error entries, and
+dv/unit/bank, tagdir and remap), and ``make perf-migration`` ran on the
+tree before it. The whole of ``make test`` runs again in the ``.ci/run``
+of the landing.
 
-``bash .ci/run`` (empty HOME) then ran on that tree with the markers
-removed and the fix merged: ``make test`` 122 passed, 15 skipped and 2
-expected failures in 1164 s, lint passed, the 30 mutant rows were killed,
-proved or waived, and the whole run took 1464 s on 8 cores shared with other
-jobs. Its elab step failed only because the run was started without
-FLOW_HOME, and ``make elab`` was run again on its own. After the swap
-lock-time change and the M013 clean-up were merged, the affected entries
-(dv/unit/xfer, mig, bank and tagdir, and every entry of dv/top/test_top.py,
-test_top_mig.py, test_top_trigger.py, test_top_maint.py and
-test_top_counters.py) ran again: 37 passed, 11 skipped and 2 expected
-failures (test_mig_latency, test_mig_random) in 2392 s, and lint passed. The
-other unit benches and the mutants were not run again on that tree.
+Before this version, ``make test`` ran 139 entries in 3569 s, with four
+strict expected failures passing after their faults were fixed in the same
+integration, and ``bash .ci/run`` then passed in 1464 s on 8 shared cores.
 
 The paragraphs below give the run of the previous version.
 
