@@ -320,7 +320,7 @@ before the pin cause fix, ``make test TEST_JOBS=5`` ran 145 entries on 8
 cores in 790 s with little other load: 117 passed, 27 skipped (the long
 entries) and 1 expected failure (test_mig_latency, on the other-page gain).
 ``make mutants`` killed, proved or waived all 30 rows, ``make lint`` passed,
-and the eqy proof of M011 passed on it (265 s). The pin cause fix
+and the eqy proof of M011 passed on it (260 s). The pin cause fix
 (zl2_mig_source) was then merged after its own runs (dv/unit/mig,
 test_mig_random, test_mig_random_triggers, test_mig_pins,
 test_mig_pin_beside_trigger, test_mig_resets, the swap error entries, and
@@ -589,9 +589,11 @@ landing buffer, which are black boxes, are compared in every cycle. On commit
 by SAT induction, in 239 s on a shared machine with a load average of
 about 15. Two partitions need length two, the block's slot index output and
 the kind as the decide stage reads it, both through the unmatched
-registers. M011 therefore counts as proved equivalent. The proof holds only
-for the RTL it ran on, so it must be run again after any change to the
-scheduler or the pipe.
+registers. M011 therefore counts as proved equivalent. The same command
+proved it again on commit fed5fae, after the engine and decide splits and
+the other tag pipeline changes of this version were merged (260 s with one
+eqy job). The proof holds only for the RTL it ran on, so it must be run
+again after any change to the scheduler or the pipe.
 
 We also checked the 16-bank case by hand with Yosys (equiv_make,
 equiv_simple and equiv_induct on zl2_tagdir_sched alone, slot index of six
