@@ -57,7 +57,9 @@ Built and tested in this version:
   (zl2_mig_xfer), and the migration arbiter (zl2_mig_arb). At the top level
   pins, unpins, page queries and triggered migrations run their swaps to
   the end with the data checked, and a frame that a swap leaves empty keeps
-  an empty inverse entry. Requests to a page being swapped are served within
+  an empty inverse entry. Data and parity errors that a swap meets are
+  tested at the top with errors placed in the RAM models, and a poisoned
+  line that a swap must evict is reported like a flushed one. Requests to a page being swapped are served within
   the 300-cycle bound at 4 banks, but other pages of the two banks gain
   more than 8 cycles (doc/known_issues.rst).
 - Maintenance commands (clean, invalidate, flush) by address and by set and
