@@ -112,20 +112,13 @@ Targets
        every 500 cycles per core) gave 81.8 and 30.7 percent, and the
        test's SEED set to 42 by hand 81.4 and 34.4 percent. Other seeds
        have not been run
-   * - local read hit within 12 cycles, farthest bank within 28, full build
-     - test_latency, run by hand on the test_top_small build (4 banks of
-       64 KiB), gave 11 cycles for a local hit and 13 for the farthest bank
-       (2 hops) after the data array's input registers. The full-build entry
-       (``make test-long``, test_top_latency_full) measured 10 and 18
-       before the ring's injection queues and the data array's input
-       registers and has not been run since. One more cycle on the local
-       path would reach the limit
    * - long entries outside CI
      - the parameter sweeps, the 16-bank throughput entry and the full-build
        latency entry run only in ``make test-long`` (ZL2_SLOW=1), because
        their 16-bank models compile for up to an hour. They passed before
        this version's ring, bank and migration changes and have not been run
-       since. The 256-bit ring and agent benches at 8 and 16 banks moved to
+       since, except the full-build latency entry, which passed on this
+       version (11 and 21 cycles, README). The 256-bit ring and agent benches at 8 and 16 banks moved to
        ``make test-long`` as well and were last run by ``make test`` before
        that move
    * - CI within ten minutes

@@ -82,8 +82,8 @@ doc/known_issues.rst.
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
-| local read hit at zero load | 12 cycles | 11 cycles at 4 banks of 64 KiB; the full build measured 10 before the data array's input registers and was not run again | test_latency of dv/top/zl2_top_tests.py on the test_top_small build, run by hand; `make test-long` (test_top_latency_full) |
-| farthest bank at zero load, full build (5 hops) | 28 cycles | 18 cycles before the ring's injection queues and the data array's input registers, not run since | `make test-long` (test_top_latency_full) |
+| local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
+| farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
 | `.ci/run` wall time, 2 cores | 10 minutes (CI limit 120) | not met: 4292 s for the tree before the CI time changes (doc/verification.rst, CI time), in a fresh clone on two cores kept free for it: `make test` 3350 s (122 passed, 15 skipped, 2 expected failures), lint and elab until 3708 s, mutants 30 of 30 killed, proved or waived, 7750 s of CPU time. Not run again after the changes, about 50 minutes expected from their CPU time | `bash .ci/run` (fresh clone, cores 0 and 1) |
 | `make test` wall time, 6 of 8 shared cores | 10 minutes for all of CI (limit 120) | not met: 2706 s (113 passed, 27 skipped, 2 expected failures) with an empty build/sim, ccache holding most unchanged unit models, under a load average of 19 to 31 from other jobs, which left it 1932 s of CPU time. Its runs took 655 s of CPU time, against 1653 s in the two-core run above. The same measurement of the tree before the changes was stopped after 77 minutes, still in the top model's build | `taskset -c 2-7 make test TEST_JOBS=6` |
