@@ -283,7 +283,7 @@ the test covers (see the design review page).
        rdat beat
      -
      -
-     - passed on the full build (10 and 18 cycles)
+     - passed on the full build (11 and 21 cycles on this version)
    * - test_bank_throughput
      - every core streams reads that hit in one bank, to random sets, 16
        outstanding per core; the bank must serve at least 0.8 per cycle
@@ -351,7 +351,12 @@ All six passed, in 78 minutes on a shared 8-core machine, most of it
 compiling the 16-bank models: the four sweep configurations (4 banks of 256
 KiB with 128 remap entries, 8 banks of 256 KiB at RING_DATA_W 256, 8 banks of
 64 KiB at 512, 16 banks of 64 KiB at 256), the throughput entry at 16 banks
-of 64 KiB, and test_latency on the full build.
+of 64 KiB, and test_latency on the full build. On this version only
+test_top_latency_full was run again (``ZL2_SLOW=1 python3 -m pytest
+dv/top/test_top.py -k test_top_latency_full``, 1888 s with the build), and
+the table gives its figures. The one more cycle on the local path and three
+on the farthest come from the data array's input registers and the ring's
+injection queues added since the earlier run.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -362,11 +367,11 @@ of 64 KiB, and test_latency on the full build.
      - limit
    * - local read hit, request taken to first rdat beat
      - full
-     - 10 cycles (cores 0, 7, 9 and 15)
+     - 11 cycles (cores 0, 7, 9 and 15)
      - 12
    * - farthest bank read hit (5 hops)
      - full
-     - 18 cycles
+     - 21 cycles
      - 28
    * - read hits served by one bank
      - 16 banks of 64 KiB
