@@ -354,9 +354,9 @@ KiB with 128 remap entries, 8 banks of 256 KiB at RING_DATA_W 256, 8 banks of
 of 64 KiB, and test_latency on the full build. On this version only
 test_top_latency_full was run again (``ZL2_SLOW=1 python3 -m pytest
 dv/top/test_top.py -k test_top_latency_full``, 1888 s with the build), and
-the table gives its figures. The one more cycle on the local path and three
-on the farthest come from the data array's input registers and the ring's
-injection queues added since the earlier run.
+the table gives its figures. The earlier run, which gave 10 and 18 cycles,
+came before the data array's input registers and the ring's injection
+queues.
 
 .. list-table:: Measured figures
    :header-rows: 1
