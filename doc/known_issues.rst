@@ -38,11 +38,9 @@ Features not built or not working
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M011 and M013, which no test can
-       kill, were proved on commits 7569f5d and f5dfd4b (doc/verification.rst),
-       before the engine split, the maintenance decision split and the other
-       changes of this version to the tag pipeline, and their proofs must be
-       run again on this tree. M012 and M023 stay waived, which is within
-       the limit of two
+       kill, were proved again on this version's tag pipeline (commit
+       fed5fae, doc/verification.rst). M012 and M023 stay waived, which is
+       within the limit of two
 
 Targets
 -------

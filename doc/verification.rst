@@ -661,9 +661,12 @@ two-minute SAT limit and were proved by bitwuzla. M013 therefore counts as
 proved equivalent. The proof holds only for the RTL it ran on, so it must be
 run again after any change to the tracker or to the tag pipeline, and CI
 will not notice such a change.
-The maintenance decision has since moved into zl2_tagdir_maint_decide,
-which the row now names among its flattened files, so the proof must be run
-again on that tree.
+On commit fed5fae, after the maintenance decision moved into
+zl2_tagdir_maint_decide and the engine's decision into
+zl2_tagdir_engine_decide (both named among the row's flattened files) and
+the bank timing changes were merged, the same command proved all 1,974
+partitions in 2,280 s with two eqy jobs on a lightly loaded machine. Again
+only the tracker's busy ways as the pipe reads them needed bitwuzla.
 
 Before the line mover's engine operations were added to the tag pipeline,
 the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
