@@ -691,7 +691,7 @@ engine's go were matched and so let SAT have both decide in one cycle, which
 the pipe never does. We stopped that run too, and those two nets are now
 unmatched.
 
-Three rows are waived, because the fault lives in a state or value that an
+Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
 stages or across a reset.
 
