@@ -89,10 +89,21 @@ Targets
        the credits to bank 0 busy in the runs without a swap, shares the
        credits to bank 2 with its other pages, and those gain up to 42
        cycles before BUSY falls and up to 89 after it. The engine's slot
-       rules cannot change that part. The
-       same tests on the full build and on the migration build
-       (test_mig_latency_targets, ``ZL2_SLOW=1 make test``) and at 16
-       banks of 64 KiB (test_mig_latency_b16) have not been run
+       rules cannot change that part.
+
+       On the full build (test_mig_latency_targets[full], ``make
+       test-long``, banks 0 and 8, five hops) the bound is not met either.
+       In test_swap_latency 13 of 549 requests to the page took more than
+       300 cycles (412 the longest), and other pages gained up to 81 cycles,
+       although the two runs without a swap already differed by up to 107.
+       In test_r1_farthest_pair 14 of 250 requests took more than 300
+       cycles (609 the longest). The pins took 897 and 845 cycles. On the
+       migration build (test_mig_latency_targets[b8_256k], banks 0 and 4,
+       three hops) every request to the page was answered within 279 and
+       257 cycles, and other pages gained up to 83 cycles. Why the full
+       build is slower has not been analysed. The 16-bank entry of 64 KiB
+       banks (test_mig_latency_b16) has not been run. After these two
+       attempts the bound stays a missed target of this version
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -183,8 +194,14 @@ Failing tests
        pages of the two banks gain up to 37 cycles, above 8 (Targets
        above). Requests to the page being swapped are answered within 284
        cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
-   * - test_mig_latency_b16, test_mig_latency_targets (slow)
-     - not run on this version, marked as expected failures (not strict)
+   * - test_mig_latency_targets[full], test_mig_latency_targets[b8_256k]
+       (slow)
+     - strict expected failures: on the full build requests to the page
+       take up to 412 cycles in test_swap_latency and 609 in
+       test_r1_farthest_pair, and other pages gain up to 81 cycles. On the
+       migration build other pages gain up to 83 cycles (Targets above)
+   * - test_mig_latency_b16 (slow)
+     - not run on this version, marked as an expected failure (not strict)
        because the 4-bank entry misses the other-page bound
 
 Weaknesses found

@@ -1017,7 +1017,13 @@ hops apart as in the design review. test_mig_latency_targets runs
 test_swap_latency and test_r1_farthest_pair on the full build (bank 0 and
 the farthest bank, five hops apart) and on the migration performance build
 (8 banks of 256 KiB), and prints their figures. Each builds its own model,
-the full build for well over an hour on a shared machine.
+the full build for well over an hour on a shared machine. On this version
+``ZL2_SLOW=1 python3 -m pytest -s dv/top/test_top_mig.py -k
+test_mig_latency_targets`` ran both configurations (doc/known_issues.rst,
+Targets, for the figures). Both miss the bound and are strict expected
+failures. The full-build model took its objects from ccache after
+test_top_latency_full had built the same parameters, and the run took 425
+s. The migration build took 680 s with its build.
 
 .. code-block:: sh
 

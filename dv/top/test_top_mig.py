@@ -31,6 +31,11 @@ SLOW_SERVICE = ("in test_swap_latency requests to other pages of the two banks g
                 "above 8; requests to the page being swapped stay within 300 cycles (284)")
 NOT_RUN = ("not run on this version; the 4-bank entry misses the 8-cycle bound for requests to other "
            "pages of the two banks")
+SLOW_SERVICE_FULL = ("full build, banks 0 and 8: requests to the page being swapped answered up to 412 cycles "
+                     "in test_swap_latency and 609 in test_r1_farthest_pair, above 300, and other pages gain "
+                     "up to 81 cycles, above 8")
+SLOW_SERVICE_MIGRATION = ("migration build, banks 0 and 4: other pages gain up to 83 cycles in "
+                          "test_swap_latency, above 8; the page being swapped stays within 300 cycles (279)")
 
 
 def model_name(config):
@@ -174,8 +179,10 @@ def test_mig_latency_b16():
 # The latency targets at the full build (farthest pair, five hops) and at
 # the migration performance build
 @slow
-@pytest.mark.xfail(strict=False, reason=NOT_RUN)
-@pytest.mark.parametrize("config", ["full", "b8_256k"])
+@pytest.mark.parametrize("config", [
+    pytest.param("full", marks=pytest.mark.xfail(strict=True, reason=SLOW_SERVICE_FULL)),
+    pytest.param("b8_256k", marks=pytest.mark.xfail(strict=True, reason=SLOW_SERVICE_MIGRATION)),
+])
 def test_mig_latency_targets(config):
     out = run_mig(f"mig_latency_{config}", config, ["test_swap_latency", "test_r1_farthest_pair"], seed=30)
     print_figures(out, ["swap_latency", "r1_farthest_pair"])

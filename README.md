@@ -78,7 +78,7 @@ doc/known_issues.rst.
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, and at most 3.00 % (16 banks of 64 KiB) over the sweep, with one proximity table per chip | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % with migration (28 swaps), 30.7 % without, seed 41, counted where each hit is served, with no TLB-fill hints (doc/known_issues.rst) | `make perf-migration` (dv/top/test_perf_migration.py) |
-| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | 300 cycles met, 8 cycles not: 284 cycles and 37 more in test_swap_latency; 219 and 199 cycles in test_r1_farthest_pair and test_r3_sixteen_parked; the full and migration builds not run | `make test` (dv/top/test_top_mig.py, test_mig_latency); `make test-long` (test_mig_latency_targets) |
+| request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not met. 4 banks of 64 KiB: 284 cycles and 37 more in test_swap_latency, 219 and 199 cycles in test_r1_farthest_pair and test_r3_sixteen_parked. Full build, banks 0 and 8: 412 cycles and 81 more, and 609 cycles in test_r1_farthest_pair. Migration build, banks 0 and 4: 279 cycles and 83 more, and 257 cycles | `make test` (dv/top/test_top_mig.py, test_mig_latency); `make test-long` (test_mig_latency_targets) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
