@@ -59,9 +59,10 @@ Built and tested in this version:
   the end with the data checked, and a frame that a swap leaves empty keeps
   an empty inverse entry. Data and parity errors that a swap meets are
   tested at the top with errors placed in the RAM models, and a poisoned
-  line that a swap must evict is reported like a flushed one. Requests to a page being swapped are served within
-  the 300-cycle bound at 4 banks, but other pages of the two banks gain
-  more than 8 cycles (doc/known_issues.rst).
+  line that a swap must evict is reported like a flushed one. Requests to
+  a page being swapped are served within the 300-cycle bound at 4 banks and
+  at the migration build but not at the full build, and other pages of the
+  two banks gain more than 8 cycles (doc/known_issues.rst).
 - Maintenance commands (clean, invalidate, flush) by address and by set and
   way, with back-invalidation, write-back answered after the AXI write
   response, and removal of poisoned lines.
