@@ -502,22 +502,26 @@ async def test_directory_parity_partner(dut):
 
 # Remap parity
 
-@cocotb.test()
-async def test_remap_parity_before_lock(dut):
-    """A forward-table row at the page's home bank fails parity once the pin has started: the swap is
-    cancelled before the lock and the pin fails with cause 4 or 6."""
-    bench = await new_bench(dut, SEED + 5)
+async def remap_case(dut, index):
+    """A case whose page already has a forward entry at its home: a first pin gives it one and the unpin
+    keeps it there. Returns the bench, its RAMs, the case, the home bank and the counters before."""
+    bench = await new_bench(dut, SEED + index)
     rams = BankRams(bench)
-    case = SwapCase(bench, 5, list(PLAIN), rich_fillers=False)
+    case = SwapCase(bench, index, list(PLAIN), rich_fillers=False)
     await case.prepare()
     home = bench.geometry.home_bank(case.page << 12)
-
-    # A first pin gives the page a forward entry at its home, and the unpin keeps it there
     await bench.pin_checked(case.page, case.third, expect="done")
     await bench.pin_checked(case.page, case.third, unpin=True, expect="done")
     await flush_cores(bench)
     before = await read_counters(bench)
     await clear_causes(bench)
+    return bench, rams, case, home, before
+
+@cocotb.test()
+async def test_remap_parity_before_lock(dut):
+    """A forward-table row at the page's home bank fails parity once the pin has started: the swap is
+    cancelled before the lock and the pin fails with cause 4 or 6."""
+    bench, rams, case, home, before = await remap_case(dut, 5)
     what = f"pin of page {case.page:#x} to bank {case.dest} with a forward-table parity error at bank {home}"
 
     bench.random_traffic(case.traffic, rate=0.1, evictions=0.0, max_outstanding=2)
@@ -559,16 +563,7 @@ async def test_remap_parity_after_lock(dut):
     """The page's forward row at its home fails parity once both frames stream. The specification says that
     a swap always completes once both frames are locked and no more about this error, so the test checks
     the completion, the partner page's new place and the data of every other page."""
-    bench = await new_bench(dut, SEED + 6)
-    rams = BankRams(bench)
-    case = SwapCase(bench, 6, list(PLAIN), rich_fillers=False)
-    await case.prepare()
-    home = bench.geometry.home_bank(case.page << 12)
-    await bench.pin_checked(case.page, case.third, expect="done")
-    await bench.pin_checked(case.page, case.third, unpin=True, expect="done")
-    await flush_cores(bench)
-    before = await read_counters(bench)
-    await clear_causes(bench)
+    bench, rams, case, home, before = await remap_case(dut, 6)
     old = case.frame(case.page)
     holder = bench.model.pages.bank_of_frame(old)
 
