@@ -131,14 +131,14 @@ Targets
        ``make test-long`` as well and were last run by ``make test`` before
        that move
    * - CI within ten minutes
-     - not met. ``bash .ci/run`` with an empty HOME took 1464 s on the
-       8-core machine shared with other jobs (load average 12 to 17), of
-       which ``make test`` took 1164 s, on the tree before the swap
-       lock-time change. Its builds took 1380 s of CPU time and its
-       simulations 1541 s, so an idle two-core machine should run
-       ``make test`` in about 25 minutes, but no pinned run of this version
-       was finished. The last pinned run, before the top-level entries
-       shared one model, took 6714 s under a load average of 18 to 33
+     - not met after two attempts (one shared top model for the four-bank
+       entries, then the CI time changes of this version). ``bash .ci/run``
+       with an empty HOME, in a fresh clone pinned to two cores kept free
+       for it, passed in 2643 s on commit 99acf5a, within the hour asked
+       for a two-core machine but far from ten minutes. ``make test`` took
+       1694 s of it, and the elab of the full build (about 700 s on one
+       core) ended last (doc/verification.rst, CI time). On 8 cores with
+       little other load ``make test TEST_JOBS=5`` took 790 s
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
        commit f8d2eaf), from stage C through the decision, the engine and

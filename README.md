@@ -86,8 +86,8 @@ doc/known_issues.rst.
 | local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: worst paths in doc/synthesis.rst | `make synth`, `make synth-unit` |
-| `.ci/run` wall time, 2 cores | 10 minutes (CI limit 120) | not met: 4292 s for the tree before the CI time changes (doc/verification.rst, CI time), in a fresh clone on two cores kept free for it: `make test` 3350 s (122 passed, 15 skipped, 2 expected failures), lint and elab until 3708 s, mutants 30 of 30 killed, proved or waived, 7750 s of CPU time. Not run again after the changes, about 50 minutes expected from their CPU time | `bash .ci/run` (fresh clone, cores 0 and 1) |
-| `make test` wall time, 6 of 8 shared cores | 10 minutes for all of CI (limit 120) | not met: 2706 s (113 passed, 27 skipped, 2 expected failures) with an empty build/sim, ccache holding most unchanged unit models, under a load average of 19 to 31 from other jobs, which left it 1932 s of CPU time. Its runs took 655 s of CPU time, against 1653 s in the two-core run above. The same measurement of the tree before the changes was stopped after 77 minutes, still in the top model's build | `taskset -c 2-7 make test TEST_JOBS=6` |
+| `.ci/run` wall time, 2 cores | 10 minutes (CI limit 120) | not met: passed in 2643 s (44 minutes) on commit 99acf5a, in a fresh clone with an empty HOME on two cores kept free for it: `make test` 1694 s (117 passed, 27 skipped, 1 expected failure), lint until 1919 s, mutants 30 of 30 killed, proved or waived until 2378 s, elab until 2643 s, 5228 s of CPU time. The tree before the CI time changes took 4292 s | `bash .ci/run` (fresh clone, cores 0 and 1) |
+| `make test` wall time, 8 cores | 10 minutes for all of CI (limit 120) | not met: 790 s (117 passed, 27 skipped, 1 expected failure) with `TEST_JOBS=5` and little other load, on the merged tree before the pin cause fix | `make test TEST_JOBS=5` |
 
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
