@@ -266,6 +266,12 @@ Weaknesses found
        trips. Since map broadcasts install the moved pages, such requests
        are rare in ``make perf-migration``, which served 108,849 hits with
        migration and 102,592 without
+   * - poisoned line moved again
+     - a swap that extracts a line which is already poisoned and whose check
+       bits are still bad logs cause 0 and counts an uncorrectable error
+       again, at every swap of its page. Whether a later read of a poisoned
+       line is a new error event is not settled by the interface
+       specification, and no test moves a poisoned line twice
    * - pin outcomes in the random pin test
      - test_random_pins accepts any failure cause for a pin other than the
        one across the pclk reset, so a pin that fails with a wrong cause
