@@ -267,11 +267,12 @@ Weaknesses found
        are rare in ``make perf-migration``, which served 108,849 hits with
        migration and 102,592 without
    * - poisoned line moved again
-     - a swap that extracts a line which is already poisoned and whose check
-       bits are still bad logs cause 0 and counts an uncorrectable error
-       again, at every swap of its page. Whether a later read of a poisoned
-       line is a new error event is not settled by the interface
-       specification, and no test moves a poisoned line twice
+     - by reading of the extraction path, a swap that extracts a line which
+       is already poisoned and whose check bits are still bad (poisoned in
+       place, not written since) logs cause 0 and counts an uncorrectable
+       error again. Whether a later read of a poisoned line is a new error
+       event is not settled by the interface specification, and no test
+       moves such a line
    * - pin outcomes in the random pin test
      - test_random_pins accepts any failure cause for a pin other than the
        one across the pclk reset, so a pin that fails with a wrong cause
