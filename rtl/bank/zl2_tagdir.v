@@ -302,8 +302,7 @@ module zl2_tagdir #(
   localparam TRK_STATE_W = 4;
   localparam EV_W = 3;
   localparam FILL_IDX_W = BANK_W;
-  localparam ENTRY_W = 1 + TAG_W + NUM_CORES + 4;
-  localparam SET_WORD_W = WAYS * ENTRY_W + 15;
+  localparam SET_WORD_W = WAYS * TAG_ENTRY_W + 15;
   localparam WBUF_DEPTH = 8;
   localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
   localparam LAND_W = $clog2(TRACKER_ENTRIES + NUM_BANKS);

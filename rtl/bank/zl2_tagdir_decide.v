@@ -118,16 +118,6 @@ module zl2_tagdir_decide #(
   localparam TRK_STATE_W = 4;
   localparam EV_W = 3;
 
-  // Tag entry fields
-  localparam E_VALID = 0;
-  localparam E_TAG_LSB = 1;
-  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
-  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
-  localparam E_DIRTY = E_OWNER + 1;
-  localparam E_POISON = E_DIRTY + 1;
-  localparam E_PARITY = E_POISON + 1;
-  localparam ENTRY_W = E_PARITY + 1;
-
   // Operation types
   localparam [2:0] K_REQ = 3'd0;
   localparam [2:0] K_INSTALL = 3'd1;
@@ -213,11 +203,11 @@ module zl2_tagdir_decide #(
   input ecc_link_reg;
   // Decision
   output [WAY_W-1:0] line_way;
-  output [ENTRY_W-1:0] line_entry;
+  output [TAG_ENTRY_W-1:0] line_entry;
   output plru_touch;
   output [WAY_W-1:0] plru_touch_way;
   output dec_tag_write;
-  output [ENTRY_W-1:0] dec_entry;
+  output [TAG_ENTRY_W-1:0] dec_entry;
   output dec_entry_write;
   output [WAY_W-1:0] dec_entry_way;
   output dec_data_read;
@@ -283,7 +273,7 @@ module zl2_tagdir_decide #(
   // Line entry
   assign line_way = (c_kind_reg == K_COMPLETE || c_kind_reg == K_WBDATA
       || c_kind_reg == K_ECC) ? c_way_reg : hit_way;
-  assign line_entry = c_word[line_way*ENTRY_W+:ENTRY_W];
+  assign line_entry = c_word[line_way*TAG_ENTRY_W+:TAG_ENTRY_W];
   wire [NUM_CORES-1:0] line_sharers = line_entry[E_SHARERS_LSB+:NUM_CORES];
   wire line_owner = line_entry[E_OWNER];
   wire line_dirty = line_entry[E_DIRTY];
@@ -337,7 +327,7 @@ module zl2_tagdir_decide #(
 
   // Decision outputs
   reg dec_tag_write;
-  reg [ENTRY_W-1:0] dec_entry;
+  reg [TAG_ENTRY_W-1:0] dec_entry;
   reg dec_entry_write;
   reg [WAY_W-1:0] dec_entry_way;
   reg dec_data_read;
@@ -388,7 +378,7 @@ module zl2_tagdir_decide #(
   wire maint_snoop_down;
   wire [STATE_W-1:0] maint_grant;
   wire maint_entry_write;
-  wire [ENTRY_W-1:0] maint_entry;
+  wire [TAG_ENTRY_W-1:0] maint_entry;
   wire maint_victim;
   wire maint_data_read;
   wire maint_victim_nodata;
@@ -751,7 +741,7 @@ module zl2_tagdir_decide #(
             dec_from_land = 1'b1;
             dec_entry_write = 1'b1;
             dec_entry_way = victim_way;
-            dec_entry = {ENTRY_W{1'b0}};
+            dec_entry = {TAG_ENTRY_W{1'b0}};
             dec_entry[E_VALID] = 1'b1;
             dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
             dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
@@ -832,7 +822,7 @@ module zl2_tagdir_decide #(
           dec_trk_index = ecc_tracker_reg;
           dec_trk_state = ecc_link_reg ? T_HANDOFF : T_FREE;
           dec_link_valid = ecc_link_reg;
-          if (!way_valid[c_way_reg] || c_word[c_way_reg*ENTRY_W+E_TAG_LSB+:TAG_W] != c_tag
+          if (!way_valid[c_way_reg] || c_word[c_way_reg*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] != c_tag
               || set_bad) begin
             dec_ecc_done = 1'b1;
           end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
@@ -850,7 +840,7 @@ module zl2_tagdir_decide #(
             dec_victim_nodata = 1'b1;
             dec_data_way = c_way_reg;
             dec_entry_write = 1'b1;
-            dec_entry = {ENTRY_W{1'b0}};
+            dec_entry = {TAG_ENTRY_W{1'b0}};
             dec_ecc_done = 1'b1;
           end
           if (ecc_requester_reg && dec_ecc_done) begin

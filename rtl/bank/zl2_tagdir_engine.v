@@ -120,9 +120,6 @@ module zl2_tagdir_engine #(
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
 
-  // Tag entry: valid, tag, sharers, owner, dirty, poison and parity
-  localparam ENTRY_W = TAG_W + NUM_CORES + 5;
-
   localparam REC_W = 1 + REQ_KIND_W + CORE_W + TXN_W;
 
   input clk;
@@ -187,11 +184,11 @@ module zl2_tagdir_engine #(
   input [CPN_W-1:0] c_cpn;
   input hit;
   input [WAY_W-1:0] hit_way;
-  input [ENTRY_W-1:0] hit_entry;
+  input [TAG_ENTRY_W-1:0] hit_entry;
   input [WAYS-1:0] way_valid;
   input victim_found;
   input [WAY_W-1:0] victim_way;
-  input [ENTRY_W-1:0] victim_entry;
+  input [TAG_ENTRY_W-1:0] victim_entry;
   input victim_needs_evict;
   input victim_stuck;
   input set_bad;
@@ -213,7 +210,7 @@ module zl2_tagdir_engine #(
   output c_replay;
   output eng_entry_write;
   output [WAY_W-1:0] eng_entry_way;
-  output [ENTRY_W-1:0] eng_entry;
+  output [TAG_ENTRY_W-1:0] eng_entry;
   output eng_touch;
   output eng_quarantine;
   output eng_trk;
@@ -428,7 +425,7 @@ module zl2_tagdir_engine #(
   wire dec_poison;
   wire dec_entry_write;
   wire [WAY_W-1:0] dec_entry_way;
-  wire [ENTRY_W-1:0] dec_entry;
+  wire [TAG_ENTRY_W-1:0] dec_entry;
   wire dec_touch;
   wire dec_quarantine;
   wire dec_trk;

@@ -78,16 +78,6 @@ module zl2_tagdir_engine_decide #(
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
 
-  // Tag entry fields
-  localparam E_VALID = 0;
-  localparam E_TAG_LSB = 1;
-  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
-  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
-  localparam E_DIRTY = E_OWNER + 1;
-  localparam E_POISON = E_DIRTY + 1;
-  localparam E_PARITY = E_POISON + 1;
-  localparam ENTRY_W = E_PARITY + 1;
-
   // Tracker states written here
   localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
   localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
@@ -109,11 +99,11 @@ module zl2_tagdir_engine_decide #(
   // Stage C lookups
   input hit;
   input [WAY_W-1:0] hit_way;
-  input [ENTRY_W-1:0] hit_entry;
+  input [TAG_ENTRY_W-1:0] hit_entry;
   input [WAYS-1:0] way_valid;
   input victim_found;
   input [WAY_W-1:0] victim_way;
-  input [ENTRY_W-1:0] victim_entry;
+  input [TAG_ENTRY_W-1:0] victim_entry;
   input victim_needs_evict;
   input victim_stuck;
   input set_bad;
@@ -146,7 +136,7 @@ module zl2_tagdir_engine_decide #(
   output dec_poison;
   output dec_entry_write;
   output [WAY_W-1:0] dec_entry_way;
-  output [ENTRY_W-1:0] dec_entry;
+  output [TAG_ENTRY_W-1:0] dec_entry;
   output dec_touch;
   output dec_quarantine;
   output dec_trk;
@@ -181,7 +171,7 @@ module zl2_tagdir_engine_decide #(
 
   reg dec_entry_write;
   reg [WAY_W-1:0] dec_entry_way;
-  reg [ENTRY_W-1:0] dec_entry;
+  reg [TAG_ENTRY_W-1:0] dec_entry;
   reg dec_touch;
   reg dec_quarantine;
   reg dec_trk;
@@ -235,7 +225,7 @@ module zl2_tagdir_engine_decide #(
     dec_poison = 1'b0;
     dec_entry_write = 1'b0;
     dec_entry_way = c_way;
-    dec_entry = {ENTRY_W{1'b0}};
+    dec_entry = {TAG_ENTRY_W{1'b0}};
     dec_touch = 1'b0;
     dec_quarantine = 1'b0;
     dec_trk = 1'b0;

@@ -58,16 +58,6 @@ module zl2_tagdir_maint_decide #(
   localparam TRK_STATE_W = 4;
   localparam EV_W = 3;
 
-  // Tag entry fields
-  localparam E_VALID = 0;
-  localparam E_TAG_LSB = 1;
-  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
-  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
-  localparam E_DIRTY = E_OWNER + 1;
-  localparam E_POISON = E_DIRTY + 1;
-  localparam E_PARITY = E_POISON + 1;
-  localparam ENTRY_W = E_PARITY + 1;
-
   // Slot outcomes
   localparam [2:0] A_FREE = 3'd0;
   localparam [2:0] A_READY = 3'd1;
@@ -96,7 +86,7 @@ module zl2_tagdir_maint_decide #(
   input valid;
   input [CTRL_AUX_W-1:0] c_aux_reg;
   input [SET_WORD_W-1:0] c_word;
-  input [ENTRY_W-1:0] line_entry;
+  input [TAG_ENTRY_W-1:0] line_entry;
   // Remap answer, lock and queue space
   input stale;
   input lk_rsp_error;
@@ -134,7 +124,7 @@ module zl2_tagdir_maint_decide #(
   output maint_snoop_down;
   output [STATE_W-1:0] maint_grant;
   output maint_entry_write;
-  output [ENTRY_W-1:0] maint_entry;
+  output [TAG_ENTRY_W-1:0] maint_entry;
   output maint_victim;
   output maint_data_read;
   output maint_victim_nodata;
@@ -144,8 +134,8 @@ module zl2_tagdir_maint_decide #(
   wire maint_setway = c_aux_reg[MAINT_AUX_SETWAY];
   wire maint_probe = c_aux_reg[MAINT_AUX_PROBE];
   wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
-  assign maint_way_valid = c_word[maint_way*ENTRY_W+E_VALID];
-  assign maint_way_tag   = c_word[maint_way*ENTRY_W+E_TAG_LSB+:TAG_W];
+  assign maint_way_valid = c_word[maint_way*TAG_ENTRY_W+E_VALID];
+  assign maint_way_tag   = c_word[maint_way*TAG_ENTRY_W+E_TAG_LSB+:TAG_W];
 
   // Line entry
   wire [NUM_CORES-1:0] line_sharers = line_entry[E_SHARERS_LSB+:NUM_CORES];
@@ -170,7 +160,7 @@ module zl2_tagdir_maint_decide #(
   reg maint_snoop_down;
   reg [STATE_W-1:0] maint_grant;
   reg maint_entry_write;
-  reg [ENTRY_W-1:0] maint_entry;
+  reg [TAG_ENTRY_W-1:0] maint_entry;
   reg maint_victim;
   reg maint_data_read;
   reg maint_victim_nodata;
@@ -277,7 +267,7 @@ module zl2_tagdir_maint_decide #(
           maint_victim_nodata = maint_op == MAINT_INVALIDATE;
           maint_data_read = maint_op != MAINT_INVALIDATE;
           maint_entry_write = 1'b1;
-          maint_entry = {ENTRY_W{1'b0}};
+          maint_entry = {TAG_ENTRY_W{1'b0}};
         end
       end
     end

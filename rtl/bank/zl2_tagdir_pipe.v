@@ -482,15 +482,8 @@ module zl2_tagdir_pipe #(
 
   localparam SRC_W = 6;
 
-  // Tag entry fields
-  localparam E_TAG_LSB = 1;
-  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
-  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
-  localparam E_DIRTY = E_OWNER + 1;
-  localparam E_POISON = E_DIRTY + 1;
-  localparam E_PARITY = E_POISON + 1;
-  localparam ENTRY_W = E_PARITY + 1;
-  localparam PLRU_LSB = WAYS * ENTRY_W;
+  // Set word: ways, then pseudo-LRU
+  localparam PLRU_LSB = WAYS * TAG_ENTRY_W;
   localparam PLRU_W = 15;
 
   // Operation types
@@ -585,7 +578,7 @@ module zl2_tagdir_pipe #(
   wire c_replay;
   wire eng_entry_write;
   wire [WAY_W-1:0] eng_entry_way;
-  wire [ENTRY_W-1:0] eng_entry;
+  wire [TAG_ENTRY_W-1:0] eng_entry;
   wire eng_touch;
   wire eng_quarantine;
   wire eng_trk;
@@ -805,7 +798,7 @@ module zl2_tagdir_pipe #(
       frame_here = lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0];
       if (frame_here && set_of(index_addr, frame) == c_set) begin
         for (w = 0; w < WAYS; w = w + 1) begin
-          if (c_word[w*ENTRY_W] && c_word[w*ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(frame)) begin
+          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(frame)) begin
             locked_ways[w] = 1'b1;
           end
         end
@@ -819,7 +812,7 @@ module zl2_tagdir_pipe #(
   wire [WAY_W-1:0] hit_way;
   wire victim_found;
   wire [WAY_W-1:0] victim_way;
-  wire [ENTRY_W-1:0] victim_entry;
+  wire [TAG_ENTRY_W-1:0] victim_entry;
   wire victim_needs_evict;
   wire victim_stuck;
   wire [PLRU_W-1:0] plru_next;
@@ -856,9 +849,9 @@ module zl2_tagdir_pipe #(
   // Directory decision
   wire lock_hit;
   wire [WAY_W-1:0] line_way;
-  wire [ENTRY_W-1:0] line_entry;
+  wire [TAG_ENTRY_W-1:0] line_entry;
   wire dec_tag_write;
-  wire [ENTRY_W-1:0] dec_entry;
+  wire [TAG_ENTRY_W-1:0] dec_entry;
   wire dec_entry_write;
   wire [WAY_W-1:0] dec_entry_way;
   wire dec_data_read;
@@ -1012,7 +1005,7 @@ module zl2_tagdir_pipe #(
 
   // Set word to write back
   reg [SET_WORD_W-1:0] new_word;
-  reg [ENTRY_W-1:0] entry_with_parity;
+  reg [TAG_ENTRY_W-1:0] entry_with_parity;
 
   always @(*) begin
     entry_with_parity = dec_entry;
@@ -1025,10 +1018,10 @@ module zl2_tagdir_pipe #(
     end
     new_word = c_word;
     if (dec_entry_write) begin
-      new_word[dec_entry_way*ENTRY_W+:ENTRY_W] = entry_with_parity;
+      new_word[dec_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W] = entry_with_parity;
     end
     if (eng_entry_write) begin
-      new_word[eng_entry_way*ENTRY_W+:ENTRY_W] = entry_with_parity;
+      new_word[eng_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W] = entry_with_parity;
     end
     new_word[PLRU_LSB+:PLRU_W] = plru_next;
   end
@@ -1107,7 +1100,7 @@ module zl2_tagdir_pipe #(
   assign ev_alloc_valid = go && (dec_victim || eng_victim);
   assign ev_alloc_index = ev_free_index;
   assign ev_alloc_set = c_set;
-  wire [ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
+  wire [TAG_ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
   assign ev_alloc_tag = c_engine ? eng_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
   assign ev_alloc_sharers = c_engine ? eng_ev_sharers
       : dec_maint_copy ? {NUM_CORES{1'b0}} : leaving_entry[E_SHARERS_LSB+:NUM_CORES];

@@ -33,15 +33,7 @@ module zl2_tagdir_victim #(
 
   `include "zl2_defs.vh"
 
-  localparam E_VALID = 0;
-  localparam E_TAG_LSB = 1;
-  localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
-  localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
-  localparam E_DIRTY = E_OWNER + 1;
-  localparam E_POISON = E_DIRTY + 1;
-  localparam E_PARITY = E_POISON + 1;
-  localparam ENTRY_W = E_PARITY + 1;
-  localparam PLRU_LSB = WAYS * ENTRY_W;
+  localparam PLRU_LSB = WAYS * TAG_ENTRY_W;
   localparam PLRU_W = 15;
 
   input [SET_WORD_W-1:0] word;
@@ -58,7 +50,7 @@ module zl2_tagdir_victim #(
   output parity_error;
   output victim_found;
   output [WAY_W-1:0] victim_way;
-  output [ENTRY_W-1:0] victim_entry;
+  output [TAG_ENTRY_W-1:0] victim_entry;
   output victim_needs_evict;
   output victim_stuck;
   output [PLRU_W-1:0] plru_next;
@@ -69,7 +61,7 @@ module zl2_tagdir_victim #(
   reg [WAYS-1:0] way_poison;
   reg [WAYS-1:0] way_parity_bad;
   reg [WAYS-1:0] way_held;
-  reg [ENTRY_W-1:0] way_entry[0:WAYS-1];
+  reg [TAG_ENTRY_W-1:0] way_entry[0:WAYS-1];
   // Frame of a way above its bank bits, of which the inverse set uses the lowest
   // verilator lint_off UNUSEDSIGNAL
   reg [TAG_W+SET_W-1:0] way_frame;
@@ -78,7 +70,7 @@ module zl2_tagdir_victim #(
   always @(*) begin : way_fields
     integer w;
     for (w = 0; w < WAYS; w = w + 1) begin
-      way_entry[w] = word[w*ENTRY_W+:ENTRY_W];
+      way_entry[w] = word[w*TAG_ENTRY_W+:TAG_ENTRY_W];
       valid_vec[w] = way_entry[w][E_VALID];
       way_hit[w] = way_entry[w][E_VALID] && way_entry[w][E_TAG_LSB+:TAG_W] == tag;
       way_poison[w] = way_entry[w][E_VALID] && way_entry[w][E_POISON];

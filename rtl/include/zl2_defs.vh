@@ -53,8 +53,15 @@ localparam HEAT_SINCE_W = 8;
 localparam PROX_ENTRIES = 1 << NUM_CLUSTERS;
 localparam PROX_CANDIDATES = 4;
 
-// Table entries
-localparam TAG_ENTRY_W = 1 + TAG_W + NUM_CORES + 1 + 1 + 1 + 1;
+// Table entries, tag entry fields first
+localparam E_VALID = 0;
+localparam E_TAG_LSB = 1;
+localparam E_SHARERS_LSB = E_TAG_LSB + TAG_W;
+localparam E_OWNER = E_SHARERS_LSB + NUM_CORES;
+localparam E_DIRTY = E_OWNER + 1;
+localparam E_POISON = E_DIRTY + 1;
+localparam E_PARITY = E_POISON + 1;
+localparam TAG_ENTRY_W = E_PARITY + 1;
 localparam FWD_ENTRY_W = 1 + FWD_TAG_W + CPN_W + 1 + 1;
 localparam INV_ENTRY_W = 1 + INV_TAG_W + PAGE_W + 1;
 localparam HEAT_ENTRY_W = 1 + TAG_W + NUM_CLUSTERS * HEAT_COUNT_W + 2 * HEAT_COUNT_W + CLUSTER_W
