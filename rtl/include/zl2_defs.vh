@@ -200,6 +200,7 @@ localparam EOP_QUARANTINE = 4'd5;
 localparam EOP_TRK_RESERVE = 4'd6;
 localparam EOP_TRK_RELEASE = 4'd7;
 localparam EOP_REPLAY = 4'd8;
+localparam EOP_EXCHANGE = 4'd9;
 localparam EOP_ID_W = 7;
 
 // MIG_LINE aux fields above the sub-operation, and the MIG_LINE_CREDIT count
