@@ -18,7 +18,11 @@ module zl2_place_checker #(
     input logic mv_ready,
     input logic [CPN_W-1:0] mv_frame,
     input logic [BANK_W-1:0] mv_dest,
-    input logic cancel_valid
+    input logic cancel_valid,
+    input logic cancel_reg,
+    input logic drop,
+    input logic drop_reg,
+    input logic drop_held_reg
 );
 
   `include "zl2_defs.vh"
@@ -35,8 +39,11 @@ module zl2_place_checker #(
 
   // The request holds until taken
   a_mv_hold :
-  assert property (@(posedge clk) disable iff (off)
-      mv_valid && !mv_ready |=> mv_valid && $stable(mv_frame) && $stable(mv_dest));
+  assert property (@(posedge clk) disable iff (off) mv_valid && !mv_ready |=> mv_valid && $stable(
+      mv_frame
+  ) && $stable(
+      mv_dest
+  ));
 
   // A page never moves to the bank that holds it, and the frame is this bank's
   a_mv_elsewhere :
@@ -46,7 +53,9 @@ module zl2_place_checker #(
   // The proximity request holds until answered
   a_prox_hold :
   assert property (@(posedge clk) disable iff (off)
-      prox_req_valid && !prox_rsp_valid |=> prox_req_valid && $stable(prox_req_sharers));
+      prox_req_valid && !prox_rsp_valid |=> prox_req_valid && $stable(
+      prox_req_sharers
+  ));
 
   // A taken trigger is answered by one request or one cancellation, within
   // two cycles for a solo page and a turn of the proximity table's arbiter
@@ -55,9 +64,9 @@ module zl2_place_checker #(
 
   logic mv_valid_last;
   logic answer;
-  int age;
+  int   age;
 
-  assign answer = cancel_valid || (mv_valid && !mv_valid_last);
+  assign answer = cancel_reg || (mv_valid && !mv_valid_last);
 
   always_ff @(posedge clk) begin
     mv_valid_last <= rst_n && mv_valid;
@@ -66,7 +75,7 @@ module zl2_place_checker #(
   end
 
   a_cancel_alone :
-  assert property (@(posedge clk) disable iff (off) cancel_valid |-> !$rose(mv_valid));
+  assert property (@(posedge clk) disable iff (off) cancel_reg |-> !$rose(mv_valid));
 
   a_answer_has_trigger :
   assert property (@(posedge clk) disable iff (off) answer |-> busy_reg);
@@ -76,6 +85,16 @@ module zl2_place_checker #(
 
   a_take_when_idle :
   assert property (@(posedge clk) disable iff (off) take |=> busy_reg && !prox_rsp_valid);
+
+  // Every dropped trigger is counted, one pulse each, within two cycles
+  a_drop_no_overflow :
+  assert property (@(posedge clk) disable iff (off) !(cancel_reg && drop_reg && drop_held_reg));
+
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (off) drop |-> ##[1:2] cancel_valid);
+
+  a_no_drop_after_cancel :
+  assert property (@(posedge clk) disable iff (off) cancel_reg |=> !drop);
 
 endmodule
 
@@ -98,5 +117,9 @@ bind zl2_place zl2_place_checker #(
     .mv_ready(mv_ready),
     .mv_frame(mv_frame),
     .mv_dest(mv_dest),
-    .cancel_valid(cancel_valid)
+    .cancel_valid(cancel_valid),
+    .cancel_reg(cancel_reg),
+    .drop(drop),
+    .drop_reg(drop_reg),
+    .drop_held_reg(drop_held_reg)
 );

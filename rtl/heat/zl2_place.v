@@ -3,8 +3,8 @@
 // page asks the chip's proximity table (zl2_prox) for the four banks nearest
 // to its sharers, is cancelled when it already sits in one of them, and
 // otherwise goes to the least loaded of the four. A trigger that arrives
-// while a choice is under way or waiting for the swap engine is dropped,
-// because the next access retries.
+// while a choice is under way or waiting for the swap engine is dropped and
+// counted as a cancellation, because the next access retries.
 module zl2_place #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -67,6 +67,7 @@ module zl2_place #(
   reg cancel_reg;
 
   wire take = trig_valid && !busy_reg;
+  wire drop = trig_valid && busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,9 +159,26 @@ module zl2_place #(
     end
   end
 
+  // Dropped triggers count as cancellations in the next cycle. One that
+  // meets the held trigger's cancellation is held back, at most one cycle,
+  // because no trigger is dropped in the cycle after a cancellation.
+  reg  drop_reg;
+  reg  drop_held_reg;
+  wire drop_report = drop_reg || drop_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg <= 1'b0;
+      drop_held_reg <= 1'b0;
+    end else begin
+      drop_reg <= drop;
+      drop_held_reg <= (cancel_reg && drop_report) || (drop_reg && drop_held_reg);
+    end
+  end
+
   assign mv_valid = mv_valid_reg;
   assign mv_frame = mv_frame_reg;
   assign mv_dest = mv_dest_reg;
-  assign cancel_valid = cancel_reg;
+  assign cancel_valid = cancel_reg || drop_report;
 
 endmodule

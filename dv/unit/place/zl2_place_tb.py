@@ -12,6 +12,9 @@ from place_model import PlaceModel
 # page waits for the table's arbiter, one lookup per cycle
 SOLO_LATENCY = 2
 SHARED_LATENCY = 6
+# A dropped trigger counts as a cancellation in the next cycle, or up to two
+# cycles later when it meets the cancellation of the held trigger
+DROP_LATENCY = 3
 
 
 def field(value, index, width):
@@ -23,6 +26,7 @@ class Flight:
         self.shared, self.frame, self.cluster, self.sharers = trigger
         self.cycle = cycle
         self.loads_seen = [list(loads)]
+        self.answer_at = None
 
 
 class Bench:
@@ -41,6 +45,8 @@ class Bench:
         self.moves = []
         self.cancels = []
         self.dropped = 0
+        self.drops_counted = 0
+        self.drops_lost = 0
         self.latencies = []
         self.clear()
 
@@ -48,6 +54,8 @@ class Bench:
         self.flight = [None] * self.banks
         self.request = [None] * self.banks
         self.busy_until = [0] * self.banks
+        self.owed = [[] for _ in range(self.banks)]
+        self.prox_last = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -75,6 +83,7 @@ class Bench:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
         self.dut.rst_n.value = 1
+        self.drops_lost += sum(len(owed) for owed in self.owed)
         self.clear()
 
     def idle(self, bank):
@@ -82,7 +91,7 @@ class Bench:
             and self.busy_until[bank] <= self.cycle
 
     def all_idle(self):
-        return all(self.idle(bank) for bank in range(self.banks))
+        return all(self.idle(bank) and not self.owed[bank] for bank in range(self.banks))
 
     def frame_of(self, rng, bank):
         return (rng.getrandbits(self.cpn_w - self.bank_w) << self.bank_w) | bank
@@ -93,17 +102,28 @@ class Bench:
         valid = int(dut.mv_valid.value)
         frames = int(dut.mv_frame.value)
         dests = int(dut.mv_dest.value)
+        prox = int(dut.prox_req_valid.value)
         for bank in range(self.banks):
             flight = self.flight[bank]
             model = self.models[bank]
+            # The table answer ends the lookup, and a cancellation follows a cycle later
+            if flight is not None and flight.shared and (self.prox_last >> bank) & 1 \
+                    and not (prox >> bank) & 1:
+                flight.answer_at = self.cycle + 1
             if (cancel >> bank) & 1:
-                assert flight is not None, f"bank {bank}: cancel without a trigger"
-                assert flight.shared and bank in model.table[flight.sharers], \
-                    f"bank {bank}: cancel of {flight.sharers:#x}"
-                self.answered(bank, flight)
-                self.cancels.append(bank)
-                self.flight[bank] = None
-                self.busy_until[bank] = self.cycle + 1
+                if flight is not None and flight.answer_at == self.cycle \
+                        and bank in model.table[flight.sharers]:
+                    self.answered(bank, flight)
+                    self.cancels.append(bank)
+                    self.flight[bank] = None
+                    self.busy_until[bank] = self.cycle + 1
+                else:
+                    assert self.owed[bank], f"bank {bank}: cancel without a trigger"
+                    self.owed[bank].pop(0)
+                    self.drops_counted += 1
+            if self.owed[bank]:
+                assert self.cycle - self.owed[bank][0] < DROP_LATENCY, \
+                    f"bank {bank}: trigger dropped in cycle {self.owed[bank][0]} not counted"
             if (valid >> bank) & 1:
                 got = (field(frames, bank, self.cpn_w), field(dests, bank, self.bank_w))
                 if self.request[bank] is None:
@@ -124,6 +144,7 @@ class Bench:
             if flight is not None and self.flight[bank] is flight:
                 limit = SOLO_LATENCY if not flight.shared else SHARED_LATENCY + self.banks - 1
                 assert self.cycle - flight.cycle < limit, f"bank {bank}: no answer after {limit} cycles"
+        self.prox_last = prox
 
     def answered(self, bank, flight):
         latency = self.cycle - flight.cycle
@@ -159,6 +180,7 @@ class Bench:
                 self.flight[bank] = Flight(trigger, self.cycle, self.loads)
             else:
                 self.dropped += 1
+                self.owed[bank].append(self.cycle)
         dut.trig_valid.value = valid
         dut.trig_shared.value = shared
         dut.trig_frame.value = frame
@@ -295,6 +317,7 @@ async def backpressure_and_drops(dut):
         assert tb.dropped == dropped + 30
         assert len(tb.moves) + len(tb.cancels) > moves
         await tb.settle()
+        assert tb.drops_counted == tb.dropped
     assert int(tb.dut.mv_valid.value) == 0
 
 
@@ -320,4 +343,6 @@ async def random_triggers(dut):
                         triggers[bank] = (shared, tb.frame_of(rng, bank), cluster, sharers)
                 await tb.step(triggers, ready=rng.getrandbits(tb.banks), loads=loads)
             await tb.reset(cycles=1 + phase)
+    # Each drop is counted within DROP_LATENCY cycles, except those the resets cut short
+    assert tb.drops_counted + tb.drops_lost == tb.dropped, (tb.drops_counted, tb.drops_lost, tb.dropped)
     assert tb.moves and tb.cancels and tb.dropped
