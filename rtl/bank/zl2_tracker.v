@@ -274,13 +274,13 @@ module zl2_tracker #(
   always @(*) begin : line_lookup
     integer i;
     match_found = 1'b0;
-    match_pick = {TRK_W{1'b0}};
-    busy_ways = {WAYS{1'b0}};
+    match_pick  = {TRK_W{1'b0}};
+    busy_ways   = {WAYS{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       if (line_vec[i] && set_reg[i] == look_set) begin
         if (tag_reg[i] == look_tag) begin
           match_found = 1'b1;
-          match_pick = i[TRK_W-1:0];
+          match_pick  = i[TRK_W-1:0];
         end
         if (state_reg[i] != T_MISS) begin
           busy_ways[way_reg[i]] = 1'b1;
@@ -294,22 +294,49 @@ module zl2_tracker #(
   // counted instead, so that the partner can reserve a tracker entry for
   // each before the stream.
   reg [1:0] lock_busy_vec;
-  reg [LOCK_RECORDS_W-1:0] lock_records_count[0:1];
 
   always @(*) begin : lock_lookup
     integer f;
     integer i;
     lock_busy_vec = 2'b00;
     for (f = 0; f < 2; f = f + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (line_vec[i] && state_reg[i] != T_MISS && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
+          lock_busy_vec[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Records are counted from a registered mark per entry and lock, so the
+  // count starts at flops and not at the lock frame compare. It follows a
+  // record that opens or closes, or a new lock frame, one cycle late, well
+  // within the eight cycles the line mover waits after setting a lock.
+  reg [N-1:0] record_mark_reg[0:1];
+  reg [LOCK_RECORDS_W-1:0] lock_records_count[0:1];
+
+  always @(posedge clk) begin : record_marks
+    integer f;
+    integer i;
+    for (f = 0; f < 2; f = f + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (!rst_n) begin
+          record_mark_reg[f][i] <= 1'b0;
+        end else begin
+          record_mark_reg[f][i] <= state_reg[i] == T_MISS
+              && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W];
+        end
+      end
+    end
+  end
+
+  always @(*) begin : record_count
+    integer f;
+    integer i;
+    for (f = 0; f < 2; f = f + 1) begin
       lock_records_count[f] = {LOCK_RECORDS_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
-        if (line_vec[i] && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W]) begin
-          if (state_reg[i] == T_MISS) begin
-            lock_records_count[f] = lock_records_count[f] + 1'b1;
-          end else begin
-            lock_busy_vec[f] = 1'b1;
-          end
-        end
+        lock_records_count[f] = lock_records_count[f] + {{(LOCK_RECORDS_W - 1) {1'b0}}, record_mark_reg[f][i]};
       end
     end
   end
@@ -372,12 +399,12 @@ module zl2_tracker #(
     integer p;
     for (p = 0; p < 2; p = p + 1) begin
       wb_found[p] = 1'b0;
-      wb_pick[p] = {TRK_W{1'b0}};
+      wb_pick[p]  = {TRK_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         if (state_reg[i] == T_WB_WAIT && core_reg[i] == wb_core[p*CORE_W+:CORE_W]
             && txn_reg[i] == wb_txn[p*TXN_W+:TXN_W]) begin
           wb_found[p] = 1'b1;
-          wb_pick[p] = i[TRK_W-1:0];
+          wb_pick[p]  = i[TRK_W-1:0];
         end
       end
     end
@@ -415,31 +442,49 @@ module zl2_tracker #(
       .grant(snoop_grant_vec)
   );
 
-  reg [ TRK_W-1:0] snoop_pick;
+  // Each entry's first eligible core is found beside the arbiter, so the
+  // grant only selects it
+  reg [CORE_W-1:0] first_core[0:N-1];
+
+  always @(*) begin : snoop_first_core
+    integer i;
+    integer c;
+    for (i = 0; i < N; i = i + 1) begin
+      first_core[i] = {CORE_W{1'b0}};
+      for (c = NUM_CORES - 1; c >= 0; c = c - 1) begin
+        if (eligible[i][c]) begin
+          first_core[i] = c[CORE_W-1:0];
+        end
+      end
+    end
+  end
+
+  reg [TRK_W-1:0] snoop_pick;
   reg [CORE_W-1:0] snoop_core_pick;
+  reg snoop_down_pick;
+  reg [LINE_ADDR_W-1:0] snoop_addr_pick;
 
   always @(*) begin : snoop_pick_index
     integer i;
-    integer c;
     snoop_pick = {TRK_W{1'b0}};
+    snoop_core_pick = {CORE_W{1'b0}};
+    snoop_down_pick = 1'b0;
+    snoop_addr_pick = {LINE_ADDR_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       if (snoop_grant_vec[i]) begin
         snoop_pick = i[TRK_W-1:0];
       end
-    end
-    snoop_core_pick = {CORE_W{1'b0}};
-    for (c = NUM_CORES - 1; c >= 0; c = c - 1) begin
-      if (eligible[snoop_pick][c]) begin
-        snoop_core_pick = c[CORE_W-1:0];
-      end
+      snoop_core_pick = snoop_core_pick | (first_core[i] & {CORE_W{snoop_grant_vec[i]}});
+      snoop_down_pick = snoop_down_pick | (down_reg[i] & snoop_grant_vec[i]);
+      snoop_addr_pick = snoop_addr_pick | (addr_reg[i] & {LINE_ADDR_W{snoop_grant_vec[i]}});
     end
   end
 
   assign snoop_valid = |snoop_ready_vec;
   assign snoop_index = snoop_pick;
-  assign snoop_core = snoop_core_pick;
-  assign snoop_down = down_reg[snoop_pick];
-  assign snoop_addr = addr_reg[snoop_pick];
+  assign snoop_core  = snoop_core_pick;
+  assign snoop_down  = snoop_down_pick;
+  assign snoop_addr  = snoop_addr_pick;
 
   // Entry updates
   reg [N-1:0] retire_vec;
