@@ -11,6 +11,8 @@ module zl2_mshr_checker #(
     input logic s_miss_valid,
     input logic s_miss_ready,
     input logic [CF_W-1:0] s_miss_flit,
+    input logic miss_valid,
+    input logic [CF_W-1:0] miss_flit,
     input logic m_req_valid,
     input logic m_req_ready,
     input logic [CF_W-1:0] m_req_flit,
@@ -68,11 +70,12 @@ module zl2_mshr_checker #(
   a_fill_room :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid_reg |-> dat_ready_in);
 
-  // A MISS only ever meets an entry whose fill is on its way, because the
-  // pending-miss record at the live bank stays open until the fill is acked
+  // A MISS at the head of the input queue only ever meets an entry whose
+  // fill is on its way, because the pending-miss record at the live bank
+  // stays open until the fill is acked
   a_miss_meets_sent_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_miss_valid && s_miss_flit[CF_OP_LSB+:OP_W] == OP_MISS |-> (line_match & ~fill_sent_reg) == '0);
+      miss_valid && miss_flit[CF_OP_LSB+:OP_W] == OP_MISS |-> (line_match & ~fill_sent_reg) == '0);
 
   // Memory read credits
   for (genvar b = 0; b < 2; b++) begin : g_bridge
@@ -103,6 +106,8 @@ bind zl2_mshr zl2_mshr_checker #(
     .s_miss_valid(s_miss_valid),
     .s_miss_ready(s_miss_ready),
     .s_miss_flit(s_miss_flit),
+    .miss_valid(miss_valid),
+    .miss_flit(miss_flit),
     .m_req_valid(m_req_valid),
     .m_req_ready(m_req_ready),
     .m_req_flit(m_req_flit),

@@ -4,7 +4,8 @@
 // lives now and sends the fill there, carrying up to MERGE_MAX merged
 // requests. The entry is held, data included, until the live bank acks the
 // fill, and a nack sends it back for a fresh lookup. Only one entry per OS
-// line is ever open, so a line is never filled twice.
+// line is ever open, so a line is never filled twice. MISS and MERGE enter
+// through a two-entry queue, and the entries are checked against its head.
 module zl2_mshr #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -123,13 +124,41 @@ module zl2_mshr #(
   reg [MSHR_ENTRIES-1:0] fill_sent_reg;
   reg [MSHR_ENTRIES-1:0] error_reg;
 
-  // Incoming MISS or MERGE
-  wire [OP_W-1:0] miss_op = s_miss_flit[CF_OP_LSB+:OP_W];
-  wire [LINE_ADDR_W-1:0] miss_addr = s_miss_flit[CF_ADDR_LSB+:LINE_ADDR_W];
-  wire [CORE_W-1:0] miss_core = s_miss_flit[CF_CORE_LSB+:CORE_W];
-  wire [TXN_W-1:0] miss_txn = s_miss_flit[CF_TXN_LSB+:TXN_W];
-  wire [CPN_W-1:0] miss_cpn = s_miss_flit[CF_CPN_LSB+:CPN_W];
-  wire [REQ_KIND_W-1:0] miss_kind = s_miss_flit[CF_AUX_LSB+AUX_KIND_LSB+:REQ_KIND_W];
+  // Incoming MISS and MERGE queue. Its ready comes from its count alone, so
+  // no path runs from the ingress slots or the home queue through the entry
+  // compares and back to a ready.
+  wire miss_in_ready;
+  wire miss_valid;
+  wire miss_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CF_W-1:0] miss_flit;
+  wire [1:0] miss_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  zl2_fifo #(
+      .WIDTH(CF_W),
+      .DEPTH(2)
+  ) u_miss_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_miss_valid && rst_n),
+      .s_ready(miss_in_ready),
+      .s_data(s_miss_flit),
+      .m_valid(miss_valid),
+      .m_ready(miss_take),
+      .m_data(miss_flit),
+      .count(miss_count)
+  );
+
+  assign s_miss_ready = rst_n && miss_in_ready;
+
+  // Queue head
+  wire [OP_W-1:0] miss_op = miss_flit[CF_OP_LSB+:OP_W];
+  wire [LINE_ADDR_W-1:0] miss_addr = miss_flit[CF_ADDR_LSB+:LINE_ADDR_W];
+  wire [CORE_W-1:0] miss_core = miss_flit[CF_CORE_LSB+:CORE_W];
+  wire [TXN_W-1:0] miss_txn = miss_flit[CF_TXN_LSB+:TXN_W];
+  wire [CPN_W-1:0] miss_cpn = miss_flit[CF_CPN_LSB+:CPN_W];
+  wire [REQ_KIND_W-1:0] miss_kind = miss_flit[CF_AUX_LSB+AUX_KIND_LSB+:REQ_KIND_W];
   wire miss_is_merge = miss_op == OP_MERGE;
 
   reg [MSHR_ENTRIES-1:0] line_match;
@@ -154,18 +183,17 @@ module zl2_mshr #(
   end
 
   wire [MSHR_ENTRIES-1:0] free_pick = entry_free & (~entry_free + 1'b1);
-  wire merge_attach = s_miss_valid && miss_is_merge && |(line_match & entry_mergeable);
+  wire merge_attach = miss_valid && miss_is_merge && |(line_match & entry_mergeable);
 
   reg m_rsp_valid_reg;
   reg [CF_W-1:0] m_rsp_flit_reg;
   wire retry_slot_free = !m_rsp_valid_reg || m_rsp_ready;
-  wire merge_retry = s_miss_valid && miss_is_merge && !merge_attach && retry_slot_free;
-  wire miss_open = s_miss_valid && !miss_is_merge && !(|line_match) && |entry_free;
+  wire merge_retry = miss_valid && miss_is_merge && !merge_attach && retry_slot_free;
+  wire miss_open = miss_valid && !miss_is_merge && !(|line_match) && |entry_free;
 
-  // A MISS for a line with an open entry waits for it to retire. The live
-  // bank's record keeps such a MISS back until the fill is on its way.
-  assign s_miss_ready = rst_n && (miss_is_merge ? (merge_attach || retry_slot_free)
-                                                : (!(|line_match) && |entry_free));
+  // A MISS for a line with an open entry waits at the head for it to retire.
+  // The live bank's record keeps such a MISS back until the fill is on its way.
+  assign miss_take = miss_is_merge ? (merge_attach || retry_slot_free) : miss_open;
 
   // RETRY to the merging request's agent
   wire [STOP_W-1:0] retry_cluster = {{(STOP_W - CORE_W + 1) {1'b0}}, miss_core[CORE_W-1:1]};
@@ -195,7 +223,7 @@ module zl2_mshr #(
   end
 
   assign m_rsp_valid = m_rsp_valid_reg;
-  assign m_rsp_flit = m_rsp_flit_reg;
+  assign m_rsp_flit  = m_rsp_flit_reg;
 
   // Memory reads under CREDITS_BANK_BRIDGE credits per bridge
   reg [CREDIT_W-1:0] mem_credit_reg[0:NUM_BRIDGES-1];
@@ -235,8 +263,8 @@ module zl2_mshr #(
   wire [MSHR_ENTRIES-1:0] fill_grant;
 
   always @(*) begin
-    read_index = {MSHR_W{1'b0}};
-    fill_index = {MSHR_W{1'b0}};
+    read_index   = {MSHR_W{1'b0}};
+    fill_index   = {MSHR_W{1'b0}};
     lookup_index = {MSHR_W{1'b0}};
     for (pick_entry = 0; pick_entry < MSHR_ENTRIES; pick_entry = pick_entry + 1) begin
       if (read_grant[pick_entry]) read_index = pick_entry[MSHR_W-1:0];
@@ -273,7 +301,7 @@ module zl2_mshr #(
   end
 
   assign m_req_valid = m_req_valid_reg;
-  assign m_req_flit = m_req_flit_reg;
+  assign m_req_flit  = m_req_flit_reg;
 
   // Responses: FILL_ACK, FILL_NACK and CREDIT
   reg [MSHR_ENTRIES-1:0] fill_acked;
@@ -426,13 +454,13 @@ module zl2_mshr #(
     end
     if (fill_start) begin
       send_index_reg <= fill_index;
-      send_beat_reg <= {BEAT_W{1'b0}};
+      send_beat_reg  <= {BEAT_W{1'b0}};
     end else if (send_read) begin
       send_beat_reg <= send_beat_reg + 1'b1;
     end
     stage_index_reg <= send_index_reg;
-    stage_beat_reg <= send_beat_reg;
-    stage_port_reg <= beat_port_reg[send_index_reg][send_beat_reg];
+    stage_beat_reg  <= send_beat_reg;
+    stage_port_reg  <= beat_port_reg[send_index_reg][send_beat_reg];
   end
 
   // Fill flit
@@ -521,7 +549,7 @@ module zl2_mshr #(
   end
 
   assign fwd_valid = fwd_valid_reg;
-  assign fwd_page = line_reg[fwd_index_reg][LINE_ADDR_W-1:LINE_IN_PAGE_W];
+  assign fwd_page  = line_reg[fwd_index_reg][LINE_ADDR_W-1:LINE_IN_PAGE_W];
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -552,8 +580,10 @@ module zl2_mshr #(
   always @(*) begin
     for (beat_entry = 0; beat_entry < MSHR_ENTRIES; beat_entry = beat_entry + 1) begin
       beats_after[beat_entry] = beat_have_reg[beat_entry];
-      if (s_mem_valid[0] && mem_index_0 == beat_entry[MSHR_W-1:0]) beats_after[beat_entry][mem_beat_0] = 1'b1;
-      if (s_mem_valid[1] && mem_index_1 == beat_entry[MSHR_W-1:0]) beats_after[beat_entry][mem_beat_1] = 1'b1;
+      if (s_mem_valid[0] && mem_index_0 == beat_entry[MSHR_W-1:0])
+        beats_after[beat_entry][mem_beat_0] = 1'b1;
+      if (s_mem_valid[1] && mem_index_1 == beat_entry[MSHR_W-1:0])
+        beats_after[beat_entry][mem_beat_1] = 1'b1;
     end
   end
 

@@ -114,6 +114,7 @@ class Bench:
         self.records = {}
         self.installed = set()
         self.open_lines = {}
+        self.waiting = {}
         self.miss_cpn = {}
         self.miss_queue = deque()
         self.retry_wait = []
@@ -236,9 +237,8 @@ class Bench:
             if sampled["miss_ready"]:
                 line = self.requests[token]["line"]
                 if op == OP_MISS:
-                    assert line not in self.open_lines, f"cycle {now}: MISS for {line:#x} taken while an entry is open"
-                    self.open_lines[line] = token
-                    self.miss_cpn[line] = CTRL.unpack(flit)["cpn"]
+                    # The MISS opens its entry from the input queue, seen at its memory read
+                    self.waiting.setdefault(line, []).append((token, CTRL.unpack(flit)["cpn"]))
                     self.stats["misses"] += 1
                 else:
                     self.stats["merges"] += 1
@@ -248,7 +248,7 @@ class Bench:
                 self.miss_wait_cycles += 1
                 if self.miss_wait_cycles == 1:
                     self.stats["miss_waits"] += 1
-                if len(self.open_lines) == MSHR_ENTRIES:
+                if len(self.open_lines) + sum(len(w) for w in self.waiting.values()) >= MSHR_ENTRIES:
                     self.stats["full_waits"] += 1
 
         # acks and nacks delivered at this edge free the credit and the line
@@ -268,8 +268,14 @@ class Bench:
             bridge = (line >> LINE_IN_PAGE_W) & 1
             assert f["op"] == OP_MEM_RD and f["lane"] == LANE_REQ, f"cycle {now}: {f}"
             assert f["dst"] == self.ep.bridge(bridge) and f["src"] == self.own_ep, f"cycle {now}: {f}"
-            assert line in self.open_lines, f"cycle {now}: memory read for {line:#x} with no open miss"
+            assert self.waiting.get(line), f"cycle {now}: memory read for {line:#x} with no MISS taken"
+            assert line not in self.open_lines, f"cycle {now}: second entry opened for {line:#x}"
             assert line not in self.read_seen, f"cycle {now}: second read for {line:#x}"
+            token, cpn = self.waiting[line].pop(0)
+            if not self.waiting[line]:
+                del self.waiting[line]
+            self.open_lines[line] = token
+            self.miss_cpn[line] = cpn
             self.read_seen.add(line)
             self.outstanding_reads[bridge] += 1
             assert self.outstanding_reads[bridge] <= MEM_RD_CREDITS, f"cycle {now}: bridge credits exceeded"
@@ -436,7 +442,7 @@ class Bench:
         while True:
             generating = step < cycles
             if not generating and not self.requests and not self.miss_queue and self.miss_flit is None \
-                    and not self.rsp_events and not self.open_lines:
+                    and not self.rsp_events and not self.open_lines and not self.waiting:
                 break
             step += 1
             if step in resets:
