@@ -371,7 +371,12 @@ module zl2_heat #(
   // has not returned yet
   wire [ROW_W-1:0] row = from_write_reg ? w_row_reg : from_previous_reg ? p_row_reg : ram_row;
 
+  // Tags are compared in each of the three rows, so the forwarding select
+  // drives the hit vector alone and not the 1,664 bits ahead of a compare
   reg [BODY_W-1:0] row_body[0:HEAT_WAYS-1];
+  reg [HEAT_WAYS-1:0] ram_hit;
+  reg [HEAT_WAYS-1:0] write_hit;
+  reg [HEAT_WAYS-1:0] previous_hit;
   reg [HEAT_WAYS-1:0] way_hit;
   reg [HEAT_WAYS-1:0] way_bad;
   integer way;
@@ -379,7 +384,11 @@ module zl2_heat #(
   always @(*) begin
     for (way = 0; way < HEAT_WAYS; way = way + 1) begin
       row_body[way] = row[way*BODY_W+:BODY_W];
-      way_hit[way] = set_valid_reg[way] && row_body[way][TAG_W-1:0] == s1_tag;
+      ram_hit[way] = ram_row[way*BODY_W+:TAG_W] == s1_tag;
+      write_hit[way] = w_row_reg[way*BODY_W+:TAG_W] == s1_tag;
+      previous_hit[way] = p_row_reg[way*BODY_W+:TAG_W] == s1_tag;
+      way_hit[way] = set_valid_reg[way]
+          && (from_write_reg ? write_hit[way] : from_previous_reg ? previous_hit[way] : ram_hit[way]);
       way_bad[way] = ^row_body[way]
           && !(from_write_reg && w_write_reg && w_way_reg == way[HEAT_WAY_W-1:0]);
     end
@@ -425,8 +434,9 @@ module zl2_heat #(
 
   wire alloc_ok = free || victim_valid;
   wire [HEAT_WAY_W-1:0] alloc_way = free ? free_way : victim_way;
-  wire hit_bad = way_bad[hit_way];
-  wire hit_pin = set_pin_reg[hit_way];
+  wire [HEAT_WAYS-1:0] hit_onehot = way_hit & (~way_hit + 1'b1);
+  wire hit_bad = |(hit_onehot & way_bad);
+  wire hit_pin = |(hit_onehot & set_pin_reg);
   wire [FIELDS_W-1:0] hit_body = row_body[hit_way][FIELDS_W-1:0];
 
   // First set with an invalid entry, for a phantom frame
@@ -459,21 +469,54 @@ module zl2_heat #(
     end
   end
 
-  // Access update
-  wire [FIELDS_W-1:0] access_fields;
+  // Access update. Every way is updated side by side with the tag compare,
+  // and the hit way only selects its result, which keeps the compare and the
+  // counter arithmetic off one path.
+  wire [FIELDS_W-1:0] way_fields[0:HEAT_WAYS-1];
+  wire [FIELDS_W-1:0] fresh_fields;
+
+  genvar update_way;
+  generate
+    for (update_way = 0; update_way < HEAT_WAYS; update_way = update_way + 1) begin : g_update
+      zl2_heat_update #(
+          .NUM_BANKS(NUM_BANKS),
+          .BANK_BYTES(BANK_BYTES),
+          .RING_DATA_W(RING_DATA_W),
+          .REMAP_ENTRIES(REMAP_ENTRIES)
+      ) u_update (
+          .fresh(1'b0),
+          .tag(s1_tag),
+          .requester(s1_cluster_reg),
+          .body(row_body[update_way][FIELDS_W-1:0]),
+          .fields_next(way_fields[update_way])
+      );
+    end
+  endgenerate
 
   zl2_heat_update #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES)
-  ) u_update (
-      .fresh(!hit || hit_bad),
+  ) u_fresh_update (
+      .fresh(1'b1),
       .tag(s1_tag),
       .requester(s1_cluster_reg),
-      .body(hit_body[FIELDS_W-1:0]),
-      .fields_next(access_fields)
+      .body({FIELDS_W{1'b0}}),
+      .fields_next(fresh_fields)
   );
+
+  reg [FIELDS_W-1:0] hit_fields;
+  integer select_way;
+
+  always @(*) begin
+    hit_fields = {FIELDS_W{1'b0}};
+    for (select_way = 0; select_way < HEAT_WAYS; select_way = select_way + 1) begin
+      hit_fields = hit_fields | (way_fields[select_way] & {FIELDS_W{hit_onehot[select_way]}});
+    end
+  end
+
+  wire [FIELDS_W-1:0] access_fields = (hit && !hit_bad) ? hit_fields : fresh_fields;
 
   // Entries written by a command take the frame's tag
   wire [FIELDS_W-1:0] command_fields = {s1_entry_reg[ENTRY_PIN_BIT-1:ENTRY_TAG_LSB+TAG_W], s1_tag};
@@ -543,7 +586,7 @@ module zl2_heat #(
 
         HOP_WRITE: begin
           write_body = {1'b0, command_fields};
-          flag_pin = s1_entry_reg[ENTRY_PIN_BIT];
+          flag_pin   = s1_entry_reg[ENTRY_PIN_BIT];
           if (!s1_entry_reg[ENTRY_VALID_BIT]) begin
             clear_way_valid = hit;
             flag_way = hit_way;
@@ -559,7 +602,7 @@ module zl2_heat #(
 
         HOP_PIN: begin
           write_body = {1'b0, empty_fields};
-          flag_pin = s1_pin_value_reg;
+          flag_pin   = s1_pin_value_reg;
           if (hit) begin
             flag_way = hit_way;
             set_way_valid = 1'b1;
@@ -574,8 +617,8 @@ module zl2_heat #(
           choose_rsp = 1'b1;
           if (any_free) begin
             choose_ok = 1'b1;
-            choose_frame = make_frame(PHANTOM_TAG | {{(TAG_W - HEAT_WAY_W) {1'b0}}, free_set_way},
-                                      free_set);
+            choose_frame =
+                make_frame(PHANTOM_TAG | {{(TAG_W - HEAT_WAY_W) {1'b0}}, free_set_way}, free_set);
           end else if (victim_valid && !way_bad[victim_way]) begin
             choose_ok = 1'b1;
             choose_frame = make_frame(row_body[victim_way][TAG_W-1:0], s1_set_reg);
@@ -605,13 +648,13 @@ module zl2_heat #(
 
   always @(*) begin
     set_valid_next = set_valid_reg;
-    set_pin_next = set_pin_reg;
+    set_pin_next   = set_pin_reg;
     if (set_way_valid) begin
       set_valid_next[flag_way] = 1'b1;
-      set_pin_next[flag_way] = flag_pin;
+      set_pin_next[flag_way]   = flag_pin;
     end else if (clear_way_valid) begin
       set_valid_next[flag_way] = 1'b0;
-      set_pin_next[flag_way] = 1'b0;
+      set_pin_next[flag_way]   = 1'b0;
     end
   end
 
@@ -619,15 +662,15 @@ module zl2_heat #(
     if (!rst_n) begin
       for (index = 0; index < HEAT_SETS; index = index + 1) begin
         valid_reg[index] <= {HEAT_WAYS{1'b0}};
-        pin_reg[index] <= {HEAT_WAYS{1'b0}};
-        lru_reg[index] <= {HEAT_LRU_W{1'b0}};
+        pin_reg[index]   <= {HEAT_WAYS{1'b0}};
+        lru_reg[index]   <= {HEAT_LRU_W{1'b0}};
       end
       load_reg <= {LOAD_W{1'b0}};
     end else begin
       if (s1_valid_reg) begin
         valid_reg[s1_set_reg] <= set_valid_next;
-        pin_reg[s1_set_reg] <= set_pin_next;
-        lru_reg[s1_set_reg] <= lru_next;
+        pin_reg[s1_set_reg]   <= set_pin_next;
+        lru_reg[s1_set_reg]   <= lru_next;
       end
       if (set_way_valid && !was_valid) begin
         load_reg <= load_reg + 1'b1;
@@ -690,15 +733,15 @@ module zl2_heat #(
     end else begin
       trig_valid_reg <= w_check_reg && w_remote && (sharer_fire || solo_fire);
     end
-    trig_shared_reg <= sharer_fire;
-    trig_frame_reg <= w_frame_reg;
+    trig_shared_reg  <= sharer_fire;
+    trig_frame_reg   <= w_frame_reg;
     trig_cluster_reg <= w_cluster_reg;
     trig_sharers_reg <= w_sharers;
   end
 
-  assign trig_valid = trig_valid_reg;
-  assign trig_shared = trig_shared_reg;
-  assign trig_frame = trig_frame_reg;
+  assign trig_valid   = trig_valid_reg;
+  assign trig_shared  = trig_shared_reg;
+  assign trig_frame   = trig_frame_reg;
   assign trig_cluster = trig_cluster_reg;
   assign trig_sharers = trig_sharers_reg;
 
