@@ -147,7 +147,7 @@ module zl2_remap #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_done_reg <= 1'b0;
+      init_done_reg  <= 1'b0;
       init_index_reg <= {REMAP_SET_W{1'b0}};
     end else if (!init_done_reg) begin
       init_index_reg <= init_index_reg + 1'b1;
@@ -173,7 +173,14 @@ module zl2_remap #(
   wire lookup_uses_fwd = lk_valid && lk_fwd;
   wire lookup_uses_inv = lk_valid;
 
-  assign fwd_ready = init_done_reg && !lookup_uses_fwd;
+  // An inverse reservation also reads the forward row of the same index,
+  // which holds the pin bits of the frames' own pages. The fwd port waits
+  // while it does, so that both reads can go in one cycle. The forward read
+  // checks no parity, because the row only steers the victim choice.
+  wire tbl_needs_pins = tbl_inverse_reg && tbl_op_reg == TBL_RESERVE;
+  wire tbl_pins_wait = tbl_read_request && tbl_needs_pins;
+
+  assign fwd_ready = init_done_reg && !lookup_uses_fwd && !tbl_pins_wait;
   assign inv_ready = init_done_reg && !lookup_uses_inv;
 
   wire fwd_port_read = fwd_valid && fwd_ready;
@@ -182,10 +189,20 @@ module zl2_remap #(
   wire tbl_inv_read = tbl_read_request && tbl_inverse_reg && !lookup_uses_inv && !inv_port_read;
   wire tbl_read_granted = tbl_fwd_read || tbl_inv_read;
 
-  wire [PAGE_W-1:0] fwd_key = lookup_uses_fwd ? lk_page
-      : fwd_port_read ? fwd_page : tbl_key_reg[PAGE_W-1:0];
-  wire [CPN_W-1:0] inv_key = lookup_uses_inv ? lk_cpn
-      : inv_port_read ? inv_cpn : tbl_key_reg;
+  // The lookup is selected last and the other keys are chosen without it,
+  // so lk_valid and the lookup key pass one multiplexer on their way to the
+  // RAM address, which drives every macro of the table
+  wire fwd_port_wants = fwd_valid && init_done_reg && !tbl_pins_wait;
+  wire inv_port_wants = inv_valid && init_done_reg;
+  wire [PAGE_W-1:0] fwd_other_key = fwd_port_wants ? fwd_page : tbl_key_reg[PAGE_W-1:0];
+  wire [CPN_W-1:0] inv_other_key = inv_port_wants ? inv_cpn : tbl_key_reg;
+  wire [PAGE_W-1:0] fwd_key = lookup_uses_fwd ? lk_page : fwd_other_key;
+  wire [CPN_W-1:0] inv_key = lookup_uses_inv ? lk_cpn : inv_other_key;
+
+  // The RAMs may read in a cycle that needs no answer, which keeps the
+  // port and table grants off the read enables
+  wire fwd_read_enable = lookup_uses_fwd || fwd_port_wants || tbl_read_request;
+  wire inv_read_enable = lookup_uses_inv || inv_port_wants || tbl_read_request;
   wire [1:0] fwd_source = lookup_uses_fwd ? SRC_LOOKUP
       : fwd_port_read ? SRC_PORT : tbl_fwd_read ? SRC_TABLE : SRC_NONE;
   wire [1:0] inv_source = lookup_uses_inv ? SRC_LOOKUP
@@ -219,7 +236,7 @@ module zl2_remap #(
       .DEPTH(REMAP_SETS)
   ) u_fwd_ram (
       .clk  (clk),
-      .re   (fwd_source != SRC_NONE),
+      .re   (fwd_read_enable),
       .raddr(fwd_key[INDEX_LSB+:REMAP_SET_W]),
       .rdata(fwd_row),
       .we   (fwd_write),
@@ -232,7 +249,7 @@ module zl2_remap #(
       .DEPTH(REMAP_SETS)
   ) u_inv_ram (
       .clk  (clk),
-      .re   (inv_source != SRC_NONE),
+      .re   (inv_read_enable),
       .raddr(inv_key[INDEX_LSB+:REMAP_SET_W]),
       .rdata(inv_row),
       .we   (inv_write),
@@ -253,16 +270,16 @@ module zl2_remap #(
     if (!rst_n) begin
       fwd_stage_source_reg <= SRC_NONE;
       inv_stage_source_reg <= SRC_NONE;
-      lk_stage_valid_reg <= 1'b0;
+      lk_stage_valid_reg   <= 1'b0;
     end else begin
       fwd_stage_source_reg <= fwd_source;
       inv_stage_source_reg <= inv_source;
-      lk_stage_valid_reg <= lk_valid;
+      lk_stage_valid_reg   <= lk_valid;
     end
     fwd_stage_key_reg <= fwd_key;
     inv_stage_key_reg <= inv_key;
     lk_stage_page_reg <= lk_page;
-    lk_stage_fwd_reg <= lk_fwd;
+    lk_stage_fwd_reg  <= lk_fwd;
   end
 
   wire [REMAP_SET_W-1:0] fwd_stage_index = fwd_stage_key_reg[INDEX_LSB+:REMAP_SET_W];
@@ -288,8 +305,8 @@ module zl2_remap #(
   integer way;
 
   always @(*) begin
-    fwd_hit_cpn = {CPN_W{1'b0}};
-    fwd_hit_pin = 1'b0;
+    fwd_hit_cpn  = {CPN_W{1'b0}};
+    fwd_hit_pin  = 1'b0;
     inv_hit_page = {PAGE_W{1'b0}};
     for (way = 0; way < REMAP_WAYS; way = way + 1) begin
       fwd_way_valid[way] = fwd_row[way*FWD_ENTRY_W];
@@ -451,7 +468,7 @@ module zl2_remap #(
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = CAUSE_REMAP_PARITY;
-  assign m_err_addr = {err_page_reg, {LINE_IN_PAGE_W{1'b0}}};
+  assign m_err_addr  = {err_page_reg, {LINE_IN_PAGE_W{1'b0}}};
 
   // Reservations, at most RESERVE_ENTRIES held at once
   reg [RESERVE_ENTRIES-1:0] res_valid_reg;
@@ -521,8 +538,10 @@ module zl2_remap #(
       end else begin
         row_valid[row_way] = tbl_fwd_row_reg[row_way*FWD_ENTRY_W];
         row_pin[row_way] = tbl_fwd_row_reg[row_way*FWD_ENTRY_W+FWD_PIN_BIT];
-        row_tag[row_way] = {{(INV_TAG_W - FWD_TAG_W) {1'b0}},
-                        tbl_fwd_row_reg[row_way*FWD_ENTRY_W+FWD_TAG_LSB+:FWD_TAG_W]};
+        row_tag[row_way] = {
+          {(INV_TAG_W - FWD_TAG_W) {1'b0}},
+          tbl_fwd_row_reg[row_way*FWD_ENTRY_W+FWD_TAG_LSB+:FWD_TAG_W]
+        };
         row_value[row_way] = tbl_fwd_row_reg[row_way*FWD_ENTRY_W+FWD_CPN_LSB+:CPN_W];
         row_bad[row_way] = ^tbl_fwd_row_reg[row_way*FWD_ENTRY_W+:FWD_ENTRY_W];
         row_hit[row_way] = row_valid[row_way]
@@ -533,6 +552,35 @@ module zl2_remap #(
   end
 
   reg tbl_quarantined_reg;
+  reg tbl_pins_quarantined_reg;
+
+  // A victim's homing swap brings the frame's own page back. If that page
+  // is pinned elsewhere, its holder would refuse the swap, so such a frame,
+  // an empty one included, is not named. A forward row with a parity error
+  // tells nothing, and then every frame may be named as before.
+  reg [REMAP_WAYS-1:0] own_page_pinned;
+  reg [REMAP_WAYS-1:0] pin_way_bad;
+  integer own_way;
+  integer pin_way;
+
+  always @(*) begin
+    for (pin_way = 0; pin_way < REMAP_WAYS; pin_way = pin_way + 1) begin
+      pin_way_bad[pin_way] = ^tbl_fwd_row_reg[pin_way*FWD_ENTRY_W+:FWD_ENTRY_W];
+    end
+    for (own_way = 0; own_way < REMAP_WAYS; own_way = own_way + 1) begin
+      own_page_pinned[own_way] = 1'b0;
+      for (pin_way = 0; pin_way < REMAP_WAYS; pin_way = pin_way + 1) begin
+        if (tbl_fwd_row_reg[pin_way*FWD_ENTRY_W]
+            && tbl_fwd_row_reg[pin_way*FWD_ENTRY_W+FWD_PIN_BIT]
+            && tbl_fwd_row_reg[pin_way*FWD_ENTRY_W+FWD_TAG_LSB+:FWD_TAG_W]
+            == row_tag[own_way][FWD_TAG_W-1:0]) begin
+          own_page_pinned[own_way] = 1'b1;
+        end
+      end
+      own_page_pinned[own_way] = own_page_pinned[own_way] && tbl_inverse_reg
+          && !row_tag[own_way][INV_TAG_W-1] && !tbl_pins_quarantined_reg && !(|pin_way_bad);
+    end
+  end
 
   // Victims and free ways are taken lowest way first.
   reg row_hit_found;
@@ -553,15 +601,15 @@ module zl2_remap #(
     for (pick = REMAP_WAYS - 1; pick >= 0; pick = pick - 1) begin
       if (row_hit[pick]) begin
         row_hit_found = 1'b1;
-        row_hit_way = pick[REMAP_WAY_W-1:0];
+        row_hit_way   = pick[REMAP_WAY_W-1:0];
       end
       if (!row_valid[pick] && !set_reserved[pick]) begin
         free_found = 1'b1;
-        free_way = pick[REMAP_WAY_W-1:0];
+        free_way   = pick[REMAP_WAY_W-1:0];
       end
-      if (row_valid[pick] && !set_reserved[pick] && !row_pin[pick]) begin
+      if (row_valid[pick] && !set_reserved[pick] && !row_pin[pick] && !own_page_pinned[pick]) begin
         victim_found = 1'b1;
-        victim_way = pick[REMAP_WAY_W-1:0];
+        victim_way   = pick[REMAP_WAY_W-1:0];
       end
     end
   end
@@ -624,10 +672,12 @@ module zl2_remap #(
   wire [CPN_W-1:0] commit_value = res_value_reg[commit_entry];
   wire commit_pin = res_pin_reg[commit_entry];
 
-  wire [FWD_ENTRY_W-2:0] fwd_new_body = {commit_pin, commit_value,
-                                         tbl_key_reg[TAG_LSB+:FWD_TAG_W], 1'b1};
-  wire [INV_ENTRY_W-2:0] inv_new_body = {commit_value[PAGE_W-1:0],
-                                         tbl_key_reg[TAG_LSB+:INV_TAG_W], 1'b1};
+  wire [FWD_ENTRY_W-2:0] fwd_new_body = {
+    commit_pin, commit_value, tbl_key_reg[TAG_LSB+:FWD_TAG_W], 1'b1
+  };
+  wire [INV_ENTRY_W-2:0] inv_new_body = {
+    commit_value[PAGE_W-1:0], tbl_key_reg[TAG_LSB+:INV_TAG_W], 1'b1
+  };
   wire [FWD_ENTRY_W-1:0] fwd_new_entry = commit_remove ? {FWD_ENTRY_W{1'b0}}
       : {^fwd_new_body, fwd_new_body};
   wire [INV_ENTRY_W-1:0] inv_new_entry = commit_remove ? {INV_ENTRY_W{1'b0}}
@@ -686,7 +736,7 @@ module zl2_remap #(
               tbl_state_reg <= TS_WAIT;
             end
           end else begin
-            tbl_state_reg <= TS_RESPOND;
+            tbl_state_reg  <= TS_RESPOND;
             tbl_rsp_ok_reg <= drop_found;
             if (drop_found) begin
               res_valid_reg[res_found_index] <= 1'b0;
@@ -700,10 +750,10 @@ module zl2_remap #(
 
         TS_DECIDE: begin
           if (tbl_op_reg == TBL_LOOKUP) begin
-            tbl_state_reg <= TS_RESPOND;
+            tbl_state_reg  <= TS_RESPOND;
             tbl_rsp_ok_reg <= !tbl_row_error;
           end else if (tbl_op_reg == TBL_RESERVE) begin
-            tbl_state_reg <= TS_RESPOND;
+            tbl_state_reg  <= TS_RESPOND;
             tbl_rsp_ok_reg <= reserve_ok;
             if (reserve_ok) begin
               res_valid_reg[res_free_index] <= 1'b1;
@@ -751,6 +801,7 @@ module zl2_remap #(
     end
     if (tbl_state_reg == TS_WAIT) begin
       tbl_quarantined_reg <= tbl_inverse_reg ? inv_error : fwd_error;
+      tbl_pins_quarantined_reg <= fwd_quarantine_reg[tbl_index_reg];
     end
     if (tbl_state_reg == TS_DECIDE) begin
       tbl_rsp_victim_key_reg <= name_victim ? victim_key : tbl_key_reg;

@@ -110,6 +110,15 @@ class RemapModel:
                 return r
         return None
 
+    def own_page_pinned(self, tag, index):
+        """A non-phantom frame whose own page is pinned elsewhere, as its home's
+        forward table shows. A forward set with a parity error shows nothing."""
+        frame = self.key_of(tag, index)
+        if frame >> PAGE_W or (False, index) in self.corrupt:
+            return False
+        _, slot = self.find(False, frame)
+        return slot is not None and bool(slot[2])
+
     def reserve(self, inverse, key, value, pin):
         """Returns (ok, victim_key, victim_value) and records the reservation."""
         refuse = (0, key, 0)
@@ -130,7 +139,8 @@ class RemapModel:
             free = [w for w in range(WAYS) if row[w] is None and w not in reserved]
             if not free:
                 victims = [w for w in range(WAYS)
-                           if row[w] is not None and w not in reserved and not row[w][2]]
+                           if row[w] is not None and w not in reserved and not row[w][2]
+                           and not (inverse and self.own_page_pinned(row[w][0], index))]
                 if not victims:
                     return refuse
                 victim = victims[0]
@@ -179,6 +189,10 @@ class Bench:
         self.hot_sets = self.rng.sample(range(m.sets), 2)
         self.fwd_tags = {s: [self.rng.getrandbits(self.fwd_tag_w) for _ in range(12)] for s in self.hot_sets}
         self.inv_tags = {s: [self.rng.getrandbits(self.inv_tag_w) for _ in range(12)] for s in self.hot_sets}
+        # Half the hot frames are the own frames of hot pages, so that pinned
+        # pages steer the inverse victim choice
+        for s in self.hot_sets:
+            self.inv_tags[s][:6] = self.fwd_tags[s][:6]
         self.cycle = 0
         self.lookups = deque()
         self.fwd_expect = deque()
@@ -261,7 +275,7 @@ class Bench:
     def corrupt(self, inverse):
         """Flip one bit of one row of a table, outside the set a table change is using."""
         index = self.rng.choice(self.hot_sets + [self.rng.randrange(self.model.sets)])
-        if self.busy == (inverse, index):
+        if self.busy is not None and self.busy[1] == index:
             return
         ram = self.dut.u_inv_ram if inverse else self.dut.u_fwd_ram
         word = ram.mem[index]
@@ -767,3 +781,44 @@ async def empty_frame(dut):
     response = await bench.lookup(0x777, frames[WAYS], use_fwd=False)
     assert response["none"] == 0 and response["stale"] == 0, response
     await bench.run_random(1500)
+
+
+@cocotb.test()
+async def homing_victims_skip_pinned_pages(dut):
+    """An inverse victim whose own page is pinned elsewhere is not named, an empty entry
+    included, because its homing swap would be refused. A forward row with a parity error
+    shows no pins, and every frame may be named again."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    model = bench.model
+    index = bench.hot_sets[0]
+    tags = bench.rng.sample(range(1, 1 << 12), WAYS + 1)
+    frames = [model.key_of(t, index) for t in tags]
+
+    # Pages of frames 0 and 1 pinned in other banks, frame 1 left empty
+    await bench.insert(False, frames[0], frames[0] ^ 1, pin=1)
+    await bench.insert(False, frames[1], frames[1] ^ 1, pin=1)
+    await bench.insert(True, frames[0], frames[0] ^ 0x40)
+    await bench.insert(True, frames[1], NO_OCCUPANT)
+    for frame in frames[2:WAYS]:
+        await bench.insert(True, frame, frame ^ 0x40)
+
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, True, frames[WAYS], 0x1234)
+    assert ok == 0 and victim_key == frames[2] and victim_value == frames[2] ^ 0x40, \
+        f"victim {victim_key:#x} {victim_value:#x}"
+
+    # Unpinning the empty frame's page makes it the victim again
+    await bench.insert(False, frames[1], frames[1] ^ 1, pin=0)
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, True, frames[WAYS], 0x1234)
+    assert ok == 0 and victim_key == frames[1] and victim_value == NO_OCCUPANT, \
+        f"victim {victim_key:#x} {victim_value:#x}"
+
+    # A phantom frame has no own page and stays a candidate
+    assert not model.own_page_pinned(frames[0] >> (model.bank_w + model.set_w) | 1 << (bench.inv_tag_w - 1), index)
+
+    # A bad forward row hides the pin of frame 0's page
+    word = dut.u_fwd_ram.mem[index]
+    word.value = int(word.value) ^ (1 << bench.rng.randrange(len(word)))
+    model.corrupt.add((False, index))
+    ok, victim_key, _ = await bench.table_op(RESERVE, True, frames[WAYS], 0x1234)
+    assert ok == 0 and victim_key == frames[0], f"victim {victim_key:#x}"
