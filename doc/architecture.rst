@@ -326,10 +326,13 @@ At most one miss per OS line is in flight in the whole L2. The first miss to
 a line at the live bank opens a pending-miss record in the busy-line tracker
 and goes to the OS home as MISS. A later miss to that line, while the record
 is open, goes as MERGE. A MERGE attaches to the MSHR entry (up to four per
-entry) and never opens one. The MSHR answers RETRY to the agent for a MERGE
-that arrives after the fill has left, that finds no entry, or that finds the
-entry full. A MISS for a line whose entry has already sent its fill waits in
-its ingress slot until the entry retires.
+entry) and never opens one. MISS and MERGE enter the MSHR through a two-entry
+queue, whose ready depends on its count alone, and are handled at its head one
+cycle after they are taken. The MSHR answers RETRY to the agent for a MERGE
+that reaches the head after the fill has left, that finds no entry, or that
+finds the entry full. A MISS for a line whose entry has already sent its fill
+waits at the head of the queue until the entry retires, and the requests
+behind it wait too.
 
 When the memory data returns, the MSHR reads the forward table again and
 sends the fill to the bank where the page lives now, under a fill credit of
@@ -753,7 +756,9 @@ about 100 cycles of lock time at the four-bank build under the traffic of
 test_mig_latency, while the page's requests are parked.
 The mover waits eight cycles after setting a lock before it trusts that
 report, because a request that passed stage C before the lock can still open
-an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
+an entry. The tracker counts the records from a mark per entry and lock that
+it registers, so the count follows a record that opens or closes, and a new
+lock frame, one cycle late, which those eight cycles cover. Finally the pipeline looks up the ways reserved in the set at stage C, and
 victim choice and fills skip them. An answer reaches the mover's table three
 cycles after its stage C, so the pipeline must itself treat the way of each
 of its last three EOP_RESERVE and EOP_EXTRACT answers as reserved, and it
@@ -889,6 +894,18 @@ so such a homing swap is cancelled before anything is locked. In every case
 except a refused permit the victim is dropped, and the next refusal in that
 set names a victim again.
 
+To avoid such cancelled attempts, the remap unit never names an inverse
+victim F to X whose own page F is pinned, which its forward table shows
+because frame F and page F share a home bank and a set index. An inverse
+reservation therefore reads the forward row of the same index with the
+inverse row, and the fwd port waits for that read. An empty entry of a frame
+whose page is pinned elsewhere is skipped in the same way. A forward row with
+a parity error shows no pins, so then every inverse entry may be named, as
+before. The remap unit cannot see a pin held at another bank, so a forward
+victim Q to P whose frame Q holds a page pinned there, or an inverse victim
+whose occupant X is pinned at X's home, is still named and its homing swap
+refused.
+
 Counter table and placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1023,8 +1040,11 @@ frame. The choice reserves nothing, because the swap engine locks the frame.
 
 zl2_place takes a trigger only when it holds no other, that is from the
 trigger until its cancellation or until the swap engine has taken its
-request. It drops any other trigger, and a later access to the page
-triggers again. A solo page needs no table, so its candidates are known in
+request. It drops any other trigger and counts it as a cancellation, with a
+cancel_valid pulse in the next cycle. A dropped trigger that meets the
+cancellation of the held one is counted one cycle later, which is always
+free, because no trigger is dropped in the cycle after a cancellation. A
+later access to the page triggers again. A solo page needs no table, so its candidates are known in
 the cycle after the trigger, the destination is picked from the loads of
 that cycle and mv_valid rises two cycles after the trigger. It holds until
 mv_ready. On a tie in load, a solo page goes to the even bank of the pair and

@@ -526,7 +526,8 @@ Registers
    * - 0x110 + 0x40*b
      - BANK_CANCELS
      - RO
-     - migrations started at bank b and cancelled
+     - migrations started at bank b and cancelled, and triggers at bank b
+       dropped because placement held an earlier one
    * - 0x114 + 0x40*b
      - BANK_ECC_CORRECTED
      - RO
@@ -583,6 +584,12 @@ finish, and STATUS bit 1 stays high until the last of them has released its
 permit. The rate cap counts the cycles since the last swap start on the chip,
 forced ones included, and a swap asking earlier is refused and counted in
 BANK_CANCELS.
+
+A bank's placement logic holds one trigger at a time, from the access that
+fires it until its cancellation or until the bank's swap engine takes its
+request. A trigger that fires at the bank in that time is dropped and counted
+in BANK_CANCELS of the bank, so a burst of accesses to a hot page counts one
+cancellation for every trigger that placement could not take.
 
 Once both frames are locked the table changes are committed, so a swap always
 completes from there. An uncorrectable data error or a tag parity error on a

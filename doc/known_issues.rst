@@ -22,9 +22,15 @@ Features not built or not working
      - built in zl2_mig and run in its unit bench. The top tests that fill
        a remap set (test_r10_pinned_not_homed, test_r12_inverse_set_full,
        test_homing_of_hot_page) pass with the empty inverse entry. The
-       remap unit can still name a victim whose homing swap would move a
-       pinned page; the holder then refuses the change and the homing swap
-       is dropped, which costs a cancelled attempt
+       remap unit skips an inverse victim whose own page is pinned, but it
+       cannot see a pin that another bank holds. A forward victim whose
+       frame holds a pinned page, or an inverse victim whose occupant is
+       pinned, is still named when that page's pin bit lives at another
+       bank, and its homing swap is refused there, which costs a cancelled
+       attempt.
+       The skipped victims are tested in the remap unit bench only
+       (homing_victims_skip_pinned_pages), because no top-level test fills
+       an inverse set around a pinned page
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
@@ -241,9 +247,7 @@ Weaknesses found
        keeps its empty entry until another page arrives or its own page
        comes back, so such migrations fill inverse sets and cause refusals
        and homing swaps that identity frames would not. How often this
-       happens under the migration traffic has not been measured. An empty
-       entry whose own page is pinned elsewhere can be named as a victim,
-       and its homing swap is then refused at the pinned page's holder
+       happens under the migration traffic has not been measured
    * - map updates fill the remap caches
      - a map broadcast installs both mappings of a swap in both remap caches
        of every cluster, also in cores that never touch the pages, and each
@@ -281,10 +285,6 @@ Weaknesses found
        by hand, and passed. That fault is fixed (cause 1 now, unit test
        pin_of_page_leaving_for_empty_frame), but the test still does not
        check causes
-   * - triggers dropped while zl2_place is busy
-     - a trigger that arrives while a proximity lookup runs or a request
-       waits for the swap engine is dropped and not counted. The page
-       triggers again on a later access
    * - accesses dropped from the counts
      - a counter command or frame choice that has waited eight cycles behind
        accesses takes the slot, and that cycle's access is not counted
@@ -357,8 +357,10 @@ Weaknesses found
    * - maintenance and counter cases not tested at the top
      - a command by set and way that meets a parity error in its frame's
        inverse entry (cause 3), because only pages that moved have inverse
-       entries and pins to another bank fail, and BANK_CANCELS for a refused
-       permit or a failed pin
+       entries and pins to another bank fail, BANK_CANCELS for a refused
+       permit or a failed pin, and a trigger dropped while placement holds
+       another, which is checked against the placement model in the zl2_place
+       bench only
    * - errors placed through the bank's RAM rows
      - the top-level tests flip bits in the data, tag and forward table RAM
        rows of a bank by their hierarchical names, as the bank and remap
