@@ -1094,6 +1094,11 @@ carry no poison, and without it the error would be lost at the memory
 boundary. The report waits in its entry for a cycle in which neither the tag
 pipeline nor the remap unit reports an error, so it never displaces one.
 
+The directory took the reader in at stage C, before the data showed the
+error. The repair pass that poisons a dirty line therefore also clears the
+reader's sharer bit (and the owner bit with it), and a read that finds a line
+already poisoned leaves the directory without the reader as well.
+
 A clean line with a double-bit error is never dropped in place, because an
 L1 may hold the line in M while the L2 copy is clean. The bank evicts it
 through the eviction buffer with back-invalidation, the owner's dirty data (if

@@ -285,6 +285,10 @@ two beats on wdat with kind 1 and the snoop tag (dirty data). An invalidate
 leaves the core in I. A downgrade leaves it in S, and a core that held E or M
 keeps reading its copy.
 
+Read data with m_rdat_err leaves the core in I, whatever state the beat
+carries, and the L2 takes the core out of its directory. It sends that core no
+snoop for the line until the core requests the line again.
+
 The cluster must keep four rules, which the L2 relies on:
 
 * It answers a snoop within 16 cycles of taking it, and never waits for one of

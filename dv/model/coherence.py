@@ -78,6 +78,7 @@ class ReferenceModel:
         self.read_error_lines = set()
         self.completed = 0
         self.poisoned = {}
+        self.error_answers = set()
         self.dirty_maybe = set()
         self.maint_lines = set()
         self.maint_any = False
@@ -124,6 +125,7 @@ class ReferenceModel:
         for other in self.requests.values():
             if other.core == core and other.line == line:
                 self.fail(f"core {core} has two requests for line {line << 6:#x}")
+        self.error_answers.discard((core, line))
         request = Request(core, ident, op, line, self.cycle)
         request.local = self.geometry.is_local(core, self.pages.live_bank(line << 6))
         self.requests[key] = request
@@ -184,6 +186,7 @@ class ReferenceModel:
                 self.fail(f"read data for line {line << 6:#x} to core {core} has the error flag "
                           f"but no error was injected")
             self._set_state(core, line, I)
+            self.error_answers.add((core, line))
         else:
             if request.read_error and not request.refetched:
                 self.fail(f"read data for line {line << 6:#x} to core {core} lacks the error flag "
@@ -267,6 +270,9 @@ class ReferenceModel:
         """A snoop taken by the cluster. Returns the state the core held."""
         if self.trace is not None:
             self.trace.append((self.cycle, "snoop", line, core, op))
+        if (core, line) in self.error_answers:
+            self.fail(f"snoop of line {line << 6:#x} to core {core}, which was answered with the error "
+                      f"flag and has not asked for the line since: the directory still names it")
         grant = self.open_grants.get((core, line))
         if grant is not None:
             self.fail(f"snoop of line {line << 6:#x} to core {core} between the grant of tag "

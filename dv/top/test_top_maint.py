@@ -42,7 +42,7 @@ def test_maint_commands():
 
 
 def test_maint_errors():
-    run_group(MODULE, "maint_errors", ["test_poisoned", "test_errors"], seed=82)
+    run_group(MODULE, "maint_errors", ["test_poisoned", "test_errors", "test_error_answer_directory"], seed=82)
 
 
 def test_maint_remap_parity():

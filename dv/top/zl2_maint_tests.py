@@ -255,6 +255,51 @@ async def test_poisoned(dut):
     bench.finish("maint_poisoned")
 
 
+@cocotb.test()
+async def test_error_answer_directory(dut):
+    """A core answered with the error flag is taken out of the directory, so no command snoops it."""
+    bench = await new_bench(dut, seed=SEED + 5)
+    slots = Slots(bench, BASE_PAGE + 0xA000)
+    for index, (state, op) in enumerate((("l2_dirty", INVALIDATE), ("S3_dirty", FLUSH), ("l2_dirty", CLEAN))):
+        address = slots.line()
+        line = address >> 6
+        cores = core_order(bench, index)
+        await prepare(bench, address, state, cores)
+        bank, set_index, _ = line_place(bench, address)
+        what = f"{MAINT_OP_NAMES[op]} of {state} line {address:#x} (bank {bank}) after an error answer"
+        sample_command(op, "address", "poisoned")
+        reader = spare_core(bench, line, avoid=cores[:3])
+        await poison_line(bench, address, what, reader)
+
+        # A second reader finds the line poisoned and is not added either
+        second = spare_core(bench, line, avoid=[reader])
+        access = await bench.access(second, "load", address)
+        if not access.err:
+            bench.fail(f"{what}: a read of the poisoned line by core {second} came back without m_rdat_err")
+
+        check = Check(bench, op, line, what)
+        status = await maint(bench, op, address=address)
+        check.status(status, written=(op == FLUSH), poisoned=True)
+        snooped = {event[3] for event in check.events("snoop")}
+        if snooped & {reader, second}:
+            bench.fail(f"{what}: cores {sorted(snooped & {reader, second})} got the error flag and were "
+                       f"snooped by the command")
+        if op != CLEAN:
+            check.snoops(keep=False)
+        check.done()
+        if op == CLEAN:
+            await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
+            await clear_error_log(bench)
+            continue
+        await expect_irq(bench, [regs.IRQ_MAINT_DONE, regs.IRQ_POISON_FLUSH], what)
+        await expect_error_log(bench, regs.IRQ_POISON_FLUSH, bank, address, what)
+        bench.model.unpoison(line)
+        if op == INVALIDATE:
+            bench.model.forget(line)
+    await bench.drain()
+    bench.finish("maint_error_answer")
+
+
 async def expect_logged_error(bench, bank, cause, what):
     """A parity error logged by the bank, which then shows a quarantined set (BANK_STATUS bit 1)."""
     info = await bench.reg_read(regs.ERR_INFO)

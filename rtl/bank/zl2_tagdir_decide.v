@@ -59,6 +59,7 @@ module zl2_tagdir_decide #(
     home_push_ready,
     rsp_push_ready,
     ecc_requester_reg,
+    ecc_reader_reg,
     ecc_tracker_reg,
     ecc_link_reg,
     line_way,
@@ -199,6 +200,8 @@ module zl2_tagdir_decide #(
   input rsp_push_ready;
   // Repair register
   input ecc_requester_reg;
+  // The read was given the line at C, so its core is in the directory
+  input ecc_reader_reg;
   input [TRK_W-1:0] ecc_tracker_reg;
   input ecc_link_reg;
   // Decision
@@ -463,8 +466,12 @@ module zl2_tagdir_decide #(
           dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
                                    c_addr_reg, c_cpn_reg, err_aux);
         end else begin
+          // A core answered with the error flag holds nothing
           dec_respond_data = 1'b1;
           dec_grant = STATE_S;
+          dec_entry_write = 1'b1;
+          dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
+          dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
         end
       end else if (c_op_reg == OP_RD_SHARED) begin
         dec_trk = 1'b1;
@@ -828,8 +835,13 @@ module zl2_tagdir_decide #(
           end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
             dec_ecc_retry = 1'b1;
           end else if (line_dirty || ev_all_held) begin
+            // The reader got the error flag and holds nothing
             dec_entry_write = 1'b1;
             dec_entry[E_POISON] = 1'b1;
+            if (ecc_reader_reg) begin
+              dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
+              dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
+            end
             dec_ecc_done = 1'b1;
           end else if (!ev_free_valid) begin
             dec_ecc_retry = 1'b1;

@@ -563,6 +563,7 @@ module zl2_tagdir_pipe #(
   wire [CORE_W-1:0] ecc_core;
   wire [TXN_W-1:0] ecc_txn;
   wire ecc_requester;
+  wire ecc_reader;
   wire [TRK_W-1:0] ecc_tracker;
   wire ecc_link;
 
@@ -950,6 +951,7 @@ module zl2_tagdir_pipe #(
       .home_push_ready(home_push_ready),
       .rsp_push_ready(rsp_push_ready),
       .ecc_requester_reg(ecc_requester),
+      .ecc_reader_reg(ecc_reader),
       .ecc_tracker_reg(ecc_tracker),
       .ecc_link_reg(ecc_link),
       .line_way(line_way),
@@ -1199,6 +1201,7 @@ module zl2_tagdir_pipe #(
       .ecc_addr(ecc_addr),
       .ecc_cpn(ecc_cpn),
       .ecc_requester(ecc_requester),
+      .ecc_reader(ecc_reader),
       .ecc_core(ecc_core),
       .ecc_txn(ecc_txn),
       .ecc_tracker(ecc_tracker),

@@ -43,6 +43,7 @@ module zl2_tagdir_readout #(
     ecc_addr,
     ecc_cpn,
     ecc_requester,
+    ecc_reader,
     ecc_core,
     ecc_txn,
     ecc_tracker,
@@ -108,6 +109,7 @@ module zl2_tagdir_readout #(
   output [LINE_ADDR_W-1:0] ecc_addr;
   output [CPN_W-1:0] ecc_cpn;
   output ecc_requester;
+  output ecc_reader;
   output [CORE_W-1:0] ecc_core;
   output [TXN_W-1:0] ecc_txn;
   output [TRK_W-1:0] ecc_tracker;
@@ -196,6 +198,7 @@ module zl2_tagdir_readout #(
   reg [LINE_ADDR_W-1:0] ecc_addr_reg;
   reg [CPN_W-1:0] ecc_cpn_reg;
   reg ecc_requester_reg;
+  reg ecc_reader_reg;
   reg [CORE_W-1:0] ecc_core_reg;
   reg [TXN_W-1:0] ecc_txn_reg;
   reg [TRK_W-1:0] ecc_tracker_reg;
@@ -245,6 +248,7 @@ module zl2_tagdir_readout #(
       ecc_addr_reg <= f_addr_reg;
       ecc_cpn_reg <= f_cpn_reg;
       ecc_requester_reg <= ecc_takes_requester;
+      ecc_reader_reg <= f_data_reg;
       ecc_core_reg <= f_core_reg;
       ecc_txn_reg <= f_txn_reg;
       ecc_tracker_reg <= f_tracker_reg;
@@ -360,6 +364,7 @@ module zl2_tagdir_readout #(
   assign ecc_addr = ecc_addr_reg;
   assign ecc_cpn = ecc_cpn_reg;
   assign ecc_requester = ecc_requester_reg;
+  assign ecc_reader = ecc_reader_reg;
   assign ecc_core = ecc_core_reg;
   assign ecc_txn = ecc_txn_reg;
   assign ecc_tracker = ecc_tracker_reg;

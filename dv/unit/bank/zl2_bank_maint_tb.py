@@ -202,10 +202,10 @@ async def setup(bench, line, kind):
         request(bench, 0, RD_SHARED, line)
         await bench.drain()
         check(bench.error_answers > 0, "the read of the corrupted dirty line was not flagged")
-        # The directory took the reader as owner before the data showed the error
+        # The reader got the error flag, so the repair pass takes it out of the directory
         state.poisoned = True
-        state.sharers = {0}
-        state.owner = True
+        state.sharers = set()
+        state.owner = False
         return state
     raise ValueError(kind)
 
