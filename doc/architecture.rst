@@ -1092,7 +1092,16 @@ before its snoops and its write start, so the line is logged as a flushed
 poisoned line would be. We need the report because MEM_WR and the AXI write
 carry no poison, and without it the error would be lost at the memory
 boundary. The report waits in its entry for a cycle in which neither the tag
-pipeline nor the remap unit reports an error, so it never displaces one.
+pipeline nor the remap unit reports an error, so that its address is the one
+logged when the log is empty.
+
+The bank's error port carries every event of a cycle: the first in full
+(cause and line) and all of them as a cause mask and a count, which zl2_csr
+adds to IRQ_STATUS and to the count in ERR_INFO. In zl2_tagdir the port
+takes the tag pipeline's two events (tag parity at stage C and an
+uncorrectable error at stage F), the eviction buffer's, and a second input
+(s_err) for the events of a second issue lane, which zl2_bank ties off in
+this version.
 
 The directory took the reader in at stage C, before the data showed the
 error. The repair pass that poisons a dirty line therefore also clears the

@@ -437,9 +437,11 @@ Registers
    * - 0x028
      - ERR_INFO
      - RO
-     - first error since the last clear: [31] valid, [20:16] source (the bank
-       number, or 16 plus the bridge number for a bridge), [3:0] cause, the
-       bit number of IRQ_STATUS
+     - first error since the last clear: [31] valid, [30] MULTIPLE (more
+       than one error since the last clear), [20:16] source (the bank
+       number, or 16 plus the bridge number for a bridge), [15:8] errors
+       since the last clear, saturating at 255, [3:0] cause, the bit number
+       of IRQ_STATUS
    * - 0x02C
      - ERR_ADDR_LO
      - RO
@@ -550,6 +552,18 @@ Registers
 
 Counters are 32 bits, wrap, and are cleared by a clk reset only. A C header
 with these offsets is in sw/zl2_regs.h.
+
+Every error event sets its IRQ_STATUS bit and adds one to the count in
+ERR_INFO, also when several events arrive in the same cycle, from one bank or
+from several. ERR_INFO and ERR_ADDR keep the first event since the last
+clear, and any later one sets MULTIPLE. Of the events of one cycle, the one
+logged comes from the lowest source (banks before bridges). Within a bank
+the order is tag parity, uncorrectable data error, an error of the bank's
+second issue lane, inverse-table parity of a victim, remap parity, and a
+removed poisoned line last. For example, a tag parity error and an
+uncorrectable data error found by one bank in the same cycle set IRQ_STATUS
+bits 0 and 1, log the tag parity error, and leave ERR_INFO with MULTIPLE set
+and a count of 2.
 
 Pins and page queries
 ---------------------

@@ -88,8 +88,11 @@
 
 /* ERR_INFO; a write to ERR_ADDR_HI clears it */
 #define ZL2_ERR_INFO_VALID          (1u << 31)
+#define ZL2_ERR_INFO_MULTIPLE       (1u << 30)
 #define ZL2_ERR_INFO_SOURCE_SHIFT   16
 #define ZL2_ERR_INFO_SOURCE_MASK    0x001F0000u
+#define ZL2_ERR_INFO_COUNT_SHIFT    8
+#define ZL2_ERR_INFO_COUNT_MASK     0x0000FF00u
 #define ZL2_ERR_INFO_CAUSE_MASK     0x0000000Fu
 #define ZL2_ERR_SOURCE_BRIDGE(n)    (16u + (unsigned)(n))
 

@@ -268,6 +268,9 @@ async def test_irq_causes(dut):
     first = (1 << 31) | (regs.bridge_source(read_error) << 16) | regs.IRQ_AXI_READ
     if info & 0x801F000F != first:
         bench.fail(f"ERR_INFO {info:#010x} after two errors, expected the first one {first:#010x}")
+    count = (info & regs.ERR_INFO_COUNT_MASK) >> regs.ERR_INFO_COUNT_SHIFT
+    if not info & regs.ERR_INFO_MULTIPLE or count != 2:
+        bench.fail(f"ERR_INFO {info:#010x} after two errors, expected MULTIPLE set and a count of 2")
     low = await bench.reg_read(regs.ERR_ADDR_LO)
     if low != read_error & 0xFFFFFFFF:
         bench.fail(f"ERR_ADDR_LO {low:#x} after two errors, expected the first error's {read_error:#x}")
@@ -317,6 +320,8 @@ async def test_irq_causes(dut):
     info = await bench.reg_read(regs.ERR_INFO)
     if info & 0x801F000F != (1 << 31) | (bank << 16) | regs.IRQ_TAG_PARITY:
         bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {bank} cause {regs.IRQ_TAG_PARITY}")
+    if info & (regs.ERR_INFO_MULTIPLE | regs.ERR_INFO_COUNT_MASK) != 1 << regs.ERR_INFO_COUNT_SHIFT:
+        bench.fail(f"{what}: ERR_INFO {info:#010x}, expected one error and MULTIPLE clear after the clear")
     await clear_error_log(bench)
 
     # A failed pin (a page pinned in place, pinned again elsewhere) raises bit 6 under its enable

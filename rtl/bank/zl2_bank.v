@@ -46,6 +46,8 @@ module zl2_bank #(
     m_err_valid,
     m_err_cause,
     m_err_addr,
+    m_err_causes,
+    m_err_count,
     arb_req_valid,
     arb_req_partner,
     arb_req_forced,
@@ -127,6 +129,8 @@ module zl2_bank #(
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  output [ERR_CAUSES-1:0] m_err_causes;
+  output [ERR_COUNT_W-1:0] m_err_count;
   output arb_req_valid;
   output [BANK_W-1:0] arb_req_partner;
   output arb_req_forced;
@@ -586,6 +590,8 @@ module zl2_bank #(
   wire td_err_valid;
   wire [3:0] td_err_cause;
   wire [LINE_ADDR_W-1:0] td_err_addr;
+  wire [ERR_CAUSES-1:0] td_err_causes;
+  wire [ERR_COUNT_W-1:0] td_err_count;
   wire maint_res_valid;
   wire [1:0] maint_res_code;
   wire maint_res_found;
@@ -682,7 +688,12 @@ module zl2_bank #(
       .m_err_valid(td_err_valid),
       .m_err_cause(td_err_cause),
       .m_err_addr(td_err_addr),
+      .m_err_causes(td_err_causes),
+      .m_err_count(td_err_count),
       .err_busy(remap_err_valid),
+      .s_err_valid(1'b0),
+      .s_err_cause(4'd0),
+      .s_err_addr({LINE_ADDR_W{1'b0}}),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
@@ -1182,21 +1193,33 @@ module zl2_bank #(
   reg err_valid_reg;
   reg [3:0] err_cause_reg;
   reg [LINE_ADDR_W-1:0] err_addr_reg;
+  reg [ERR_CAUSES-1:0] err_causes_reg;
+  reg [ERR_COUNT_W-1:0] err_count_reg;
   localparam [3:0] ERR_CAUSE_POISON_REMOVED = 4'd5;
 
   // A removed poisoned line waits for a cycle without another error
   assign maint_err_ready = !td_err_valid && !remap_err_valid;
+
+  wire [ERR_CAUSES-1:0] remap_err_bit = remap_err_valid
+      ? {{(ERR_CAUSES - 1) {1'b0}}, 1'b1} << remap_err_cause : {ERR_CAUSES{1'b0}};
+  wire [ERR_CAUSES-1:0] maint_err_bit = maint_err_valid
+      ? {{(ERR_CAUSES - 1) {1'b0}}, 1'b1} << ERR_CAUSE_POISON_REMOVED : {ERR_CAUSES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
       err_cause_reg <= 4'd0;
       err_addr_reg <= {LINE_ADDR_W{1'b0}};
+      err_causes_reg <= {ERR_CAUSES{1'b0}};
+      err_count_reg <= {ERR_COUNT_W{1'b0}};
     end else begin
       err_valid_reg <= td_err_valid || remap_err_valid || maint_err_valid;
       err_cause_reg <= td_err_valid ? td_err_cause
           : remap_err_valid ? remap_err_cause : ERR_CAUSE_POISON_REMOVED;
       err_addr_reg <= td_err_valid ? td_err_addr : remap_err_valid ? remap_err_addr : maint_err_addr;
+      err_causes_reg <= td_err_causes | remap_err_bit | maint_err_bit;
+      err_count_reg <= td_err_count + {{(ERR_COUNT_W - 1) {1'b0}}, remap_err_valid}
+          + {{(ERR_COUNT_W - 1) {1'b0}}, maint_err_valid};
     end
   end
 
@@ -1208,5 +1231,7 @@ module zl2_bank #(
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;
   assign m_err_addr = err_addr_reg;
+  assign m_err_causes = err_causes_reg;
+  assign m_err_count = err_count_reg;
 
 endmodule

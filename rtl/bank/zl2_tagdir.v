@@ -82,7 +82,12 @@ module zl2_tagdir #(
     m_err_valid,
     m_err_cause,
     m_err_addr,
+    m_err_causes,
+    m_err_count,
     err_busy,
+    s_err_valid,
+    s_err_cause,
+    s_err_addr,
     lock_valid,
     lock_frame,
     lock_busy,
@@ -229,8 +234,14 @@ module zl2_tagdir #(
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
-  // Another unit takes the bank's error log this cycle
+  output [ERR_CAUSES-1:0] m_err_causes;
+  output [ERR_COUNT_W-1:0] m_err_count;
+  // Another unit reports an error this cycle
   input err_busy;
+  // Second error input, for events of a second issue lane
+  input s_err_valid;
+  input [3:0] s_err_cause;
+  input [LINE_ADDR_W-1:0] s_err_addr;
   // Line mover
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
@@ -904,6 +915,8 @@ module zl2_tagdir #(
   wire pipe_err_valid;
   wire [3:0] pipe_err_cause;
   wire [LINE_ADDR_W-1:0] pipe_err_addr;
+  wire pipe_ecc_err_valid;
+  wire [LINE_ADDR_W-1:0] pipe_ecc_err_addr;
 
   zl2_tagdir_pipe #(
       .NUM_BANKS(NUM_BANKS),
@@ -1074,6 +1087,8 @@ module zl2_tagdir #(
       .err_valid(pipe_err_valid),
       .err_cause(pipe_err_cause),
       .err_addr(pipe_err_addr),
+      .ecc_err_valid(pipe_ecc_err_valid),
+      .ecc_err_addr(pipe_ecc_err_addr),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .park_valid(park_valid),
@@ -1151,16 +1166,41 @@ module zl2_tagdir #(
   assign lock_busy = lock_busy_reg;
   assign lock_records = lock_records_reg;
 
-  // Error port. A poisoned line from the eviction buffer waits for a cycle
-  // without another error in the bank, the others are one-cycle events.
+  // Error port. Every event of a cycle is passed on, the first of them in
+  // full and the others as a cause mask and a count, so two sources that
+  // report in one cycle both reach the interrupt. A poisoned line from the
+  // eviction buffer still waits for a cycle without another error in the
+  // bank, so that its address is the one logged.
+  localparam [3:0] ERR_CAUSE_ECC = 4'd0;
   localparam [3:0] ERR_CAUSE_REMAP = 4'd2;
   localparam [3:0] ERR_CAUSE_POISON_REMOVED = 4'd5;
 
-  assign ev_poison_ready = !pipe_err_valid && !ev_err_valid && !err_busy;
-  assign m_err_valid = pipe_err_valid || ev_err_valid || (ev_poison_valid && ev_poison_ready);
+  function automatic [ERR_CAUSES-1:0] cause_bit;
+    input valid;
+    input [3:0] cause;
+    begin
+      cause_bit = (valid && cause < ERR_CAUSES) ? ({{(ERR_CAUSES - 1) {1'b0}}, 1'b1} << cause)
+                                                : {ERR_CAUSES{1'b0}};
+    end
+  endfunction
+
+  wire poison_event = ev_poison_valid && ev_poison_ready;
+
+  assign ev_poison_ready = !pipe_err_valid && !pipe_ecc_err_valid && !s_err_valid && !ev_err_valid
+      && !err_busy;
+  assign m_err_valid = pipe_err_valid || pipe_ecc_err_valid || s_err_valid || ev_err_valid
+      || poison_event;
   assign m_err_cause = pipe_err_valid ? pipe_err_cause
-      : ev_err_valid ? ERR_CAUSE_REMAP : ERR_CAUSE_POISON_REMOVED;
-  assign m_err_addr = pipe_err_valid ? pipe_err_addr : ev_err_valid ? ev_err_addr : ev_poison_addr;
+      : pipe_ecc_err_valid ? ERR_CAUSE_ECC
+      : s_err_valid ? s_err_cause : ev_err_valid ? ERR_CAUSE_REMAP : ERR_CAUSE_POISON_REMOVED;
+  assign m_err_addr = pipe_err_valid ? pipe_err_addr
+      : pipe_ecc_err_valid ? pipe_ecc_err_addr
+      : s_err_valid ? s_err_addr : ev_err_valid ? ev_err_addr : ev_poison_addr;
+  assign m_err_causes = cause_bit(pipe_err_valid, pipe_err_cause)
+      | cause_bit(pipe_ecc_err_valid, ERR_CAUSE_ECC) | cause_bit(s_err_valid, s_err_cause)
+      | cause_bit(ev_err_valid, ERR_CAUSE_REMAP) | cause_bit(poison_event, ERR_CAUSE_POISON_REMOVED);
+  assign m_err_count = {2'd0, pipe_err_valid} + {2'd0, pipe_ecc_err_valid} + {2'd0, s_err_valid}
+      + {2'd0, ev_err_valid} + {2'd0, poison_event};
 
   zl2_tagdir_egress #(
       .NUM_BANKS(NUM_BANKS),

@@ -172,6 +172,8 @@ module zl2_tagdir_pipe #(
     err_valid,
     err_cause,
     err_addr,
+    ecc_err_valid,
+    ecc_err_addr,
     lock_valid,
     lock_frame,
     park_valid,
@@ -418,6 +420,8 @@ module zl2_tagdir_pipe #(
   output err_valid;
   output [3:0] err_cause;
   output [LINE_ADDR_W-1:0] err_addr;
+  output ecc_err_valid;
+  output [LINE_ADDR_W-1:0] ecc_err_addr;
   // Line mover
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
@@ -1393,8 +1397,10 @@ module zl2_tagdir_pipe #(
   assign maint_occupant = maint_occupant_reg;
   assign maint_no_occupant = maint_no_occupant_reg;
 
-  assign err_valid = event_parity || f_err_valid;
-  assign err_cause = event_parity ? 4'd1 : 4'd0;
-  assign err_addr = event_parity ? c_addr_reg : f_err_addr;
+  assign err_valid = event_parity;
+  assign err_cause = 4'd1;
+  assign err_addr = c_addr_reg;
+  assign ecc_err_valid = f_err_valid;
+  assign ecc_err_addr = f_err_addr;
 
 endmodule

@@ -37,6 +37,8 @@ module zl2_csr #(
     s_err_valid,
     s_err_cause,
     s_err_addr,
+    s_err_causes,
+    s_err_count,
     m_pin_valid,
     m_pin_unpin,
     m_pin_page,
@@ -79,6 +81,7 @@ module zl2_csr #(
   localparam ERR_SOURCE_W = 5;
   localparam IRQ_BITS = 8;
   localparam integer BRIDGE_SOURCE_BASE = 16;
+  localparam ERR_TOTAL_W = 8;
 
   // Register words (byte offset / 4)
   localparam [WORD_W-1:0] WORD_ID = 14'h000;
@@ -178,6 +181,9 @@ module zl2_csr #(
   input [ERR_SOURCES-1:0] s_err_valid;
   input [ERR_SOURCES*ERR_CAUSE_W-1:0] s_err_cause;
   input [ERR_SOURCES*LINE_ADDR_W-1:0] s_err_addr;
+  // Every event of a bank in that cycle, the first one included
+  input [NUM_BANKS*ERR_CAUSES-1:0] s_err_causes;
+  input [NUM_BANKS*ERR_COUNT_W-1:0] s_err_count;
 
   // Pins and page queries, to the page's OS home bank
   output [NUM_BANKS-1:0] m_pin_valid;
@@ -419,6 +425,8 @@ module zl2_csr #(
   reg [IRQ_BITS-1:0] irq_status_reg;
   reg [IRQ_BITS-1:0] irq_enable_reg;
   reg err_info_valid_reg;
+  reg err_multiple_reg;
+  reg [ERR_TOTAL_W-1:0] err_total_reg;
   reg [ERR_SOURCE_W-1:0] err_source_reg;
   reg [ERR_CAUSE_W-1:0] err_cause_reg;
   reg [LINE_ADDR_W-1:0] err_line_reg;
@@ -496,7 +504,9 @@ module zl2_csr #(
       WORD_IRQ_ENABLE: global_value[IRQ_BITS-1:0] = irq_enable_reg;
       WORD_ERR_INFO: begin
         global_value[31] = err_info_valid_reg;
+        global_value[30] = err_multiple_reg;
         global_value[20:16] = err_source_reg;
+        global_value[15:8] = err_total_reg;
         global_value[3:0] = err_cause_reg;
       end
       WORD_ERR_ADDR_LO: global_value = {err_line_reg[25:0], {LINE_OFFSET_W{1'b0}}};
@@ -656,6 +666,8 @@ module zl2_csr #(
   reg [ERR_SOURCES-1:0] err_valid_in_reg;
   reg [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause_in_reg;
   reg [ERR_SOURCES*LINE_ADDR_W-1:0] err_addr_in_reg;
+  reg [NUM_BANKS*ERR_CAUSES-1:0] err_causes_in_reg;
+  reg [NUM_BANKS*ERR_COUNT_W-1:0] err_count_in_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -666,12 +678,17 @@ module zl2_csr #(
   end
 
   always @(posedge clk) begin
-    err_cause_in_reg <= s_err_cause;
-    err_addr_in_reg  <= s_err_addr;
+    err_cause_in_reg  <= s_err_cause;
+    err_addr_in_reg   <= s_err_addr;
+    err_causes_in_reg <= s_err_causes;
+    err_count_in_reg  <= s_err_count;
   end
 
-  // IRQ_STATUS bits set this cycle, and the lowest source for the log
+  // IRQ_STATUS bits set this cycle, the number of events, and the lowest
+  // source for the log. A bank gives every cause and the count of its events,
+  // a bridge has one event at a time.
   reg [IRQ_BITS-1:0] irq_set;
+  reg [ERR_TOTAL_W-1:0] err_events;
   reg first_found;
   reg [ERR_SOURCE_W-1:0] first_source;
   reg [ERR_CAUSE_W-1:0] first_cause;
@@ -685,6 +702,7 @@ module zl2_csr #(
     reg [ERR_CAUSE_W-1:0] cause;
 
     irq_set = {IRQ_BITS{1'b0}};
+    err_events = {ERR_TOTAL_W{1'b0}};
     number = 0;
     first_found = 1'b0;
     first_source = {ERR_SOURCE_W{1'b0}};
@@ -693,8 +711,15 @@ module zl2_csr #(
     for (source = ERR_SOURCES - 1; source >= 0; source = source - 1) begin
       cause = err_cause_in_reg[source*ERR_CAUSE_W+:ERR_CAUSE_W];
       if (err_valid_in_reg[source]) begin
-        if (cause < IRQ_BITS) begin
-          irq_set = irq_set | ({{(IRQ_BITS - 1) {1'b0}}, 1'b1} << cause);
+        if (source < NUM_BANKS) begin
+          irq_set = irq_set | err_causes_in_reg[source*ERR_CAUSES+:ERR_CAUSES];
+          err_events = err_events
+              + {{(ERR_TOTAL_W - ERR_COUNT_W) {1'b0}}, err_count_in_reg[source*ERR_COUNT_W+:ERR_COUNT_W]};
+        end else begin
+          if (cause < IRQ_BITS) begin
+            irq_set = irq_set | ({{(IRQ_BITS - 1) {1'b0}}, 1'b1} << cause);
+          end
+          err_events = err_events + {{(ERR_TOTAL_W - 1) {1'b0}}, 1'b1};
         end
         first_found = 1'b1;
         number = (source < NUM_BANKS) ? source : BRIDGE_SOURCE_BASE + source - NUM_BANKS;
@@ -704,6 +729,11 @@ module zl2_csr #(
       end
     end
   end
+
+  // Events since the log was cleared, saturating
+  wire [ERR_TOTAL_W:0] err_total_sum = {1'b0, err_total_reg} + {1'b0, err_events};
+  wire [ERR_TOTAL_W-1:0] err_total_next = err_total_sum[ERR_TOTAL_W] ? {ERR_TOTAL_W{1'b1}}
+      : err_total_sum[ERR_TOTAL_W-1:0];
 
   // Global register updates
   wire write_irq_status = global_write && request_word_reg == WORD_IRQ_STATUS;
@@ -719,6 +749,8 @@ module zl2_csr #(
       irq_status_reg <= {IRQ_BITS{1'b0}};
       irq_enable_reg <= {IRQ_BITS{1'b0}};
       err_info_valid_reg <= 1'b0;
+      err_multiple_reg <= 1'b0;
+      err_total_reg <= {ERR_TOTAL_W{1'b0}};
       err_source_reg <= {ERR_SOURCE_W{1'b0}};
       err_cause_reg <= {ERR_CAUSE_W{1'b0}};
       err_line_reg <= {LINE_ADDR_W{1'b0}};
@@ -745,11 +777,18 @@ module zl2_csr #(
 
       if (!err_info_kept && first_found) begin
         err_info_valid_reg <= 1'b1;
+        err_multiple_reg <= err_events > {{(ERR_TOTAL_W - 1) {1'b0}}, 1'b1};
+        err_total_reg <= err_events;
         err_source_reg <= first_source;
         err_cause_reg <= first_cause;
         err_line_reg <= first_line;
+      end else if (err_info_kept && first_found) begin
+        err_multiple_reg <= 1'b1;
+        err_total_reg <= err_total_next;
       end else if (clear_err_info) begin
         err_info_valid_reg <= 1'b0;
+        err_multiple_reg <= 1'b0;
+        err_total_reg <= {ERR_TOTAL_W{1'b0}};
         err_source_reg <= {ERR_SOURCE_W{1'b0}};
         err_cause_reg <= {ERR_CAUSE_W{1'b0}};
         err_line_reg <= {LINE_ADDR_W{1'b0}};

@@ -364,6 +364,8 @@ module zl2_top #(
   wire [ERR_SOURCES-1:0] err_valid;
   wire [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
   wire [ERR_SOURCES*LINE_ADDR_W-1:0] err_addr;
+  wire [NUM_BANKS*ERR_CAUSES-1:0] err_causes;
+  wire [NUM_BANKS*ERR_COUNT_W-1:0] err_count;
 
   // Migration permits, pins and page queries
   wire [NUM_BANKS-1:0] arb_req_valid;
@@ -637,6 +639,8 @@ module zl2_top #(
           .m_err_valid(err_valid[bank]),
           .m_err_cause(err_cause[bank*ERR_CAUSE_W+:ERR_CAUSE_W]),
           .m_err_addr(err_addr[bank*LINE_ADDR_W+:LINE_ADDR_W]),
+          .m_err_causes(err_causes[bank*ERR_CAUSES+:ERR_CAUSES]),
+          .m_err_count(err_count[bank*ERR_COUNT_W+:ERR_COUNT_W]),
           .arb_req_valid(arb_req_valid[bank]),
           .arb_req_partner(arb_req_partner[bank*BANK_W+:BANK_W]),
           .arb_req_forced(arb_req_forced[bank]),
@@ -856,6 +860,8 @@ module zl2_top #(
       .s_err_valid(err_valid),
       .s_err_cause(err_cause),
       .s_err_addr(err_addr),
+      .s_err_causes(err_causes),
+      .s_err_count(err_count),
       .m_pin_valid(pin_valid),
       .m_pin_unpin(pin_unpin),
       .m_pin_page(pin_page),

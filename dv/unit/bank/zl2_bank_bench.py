@@ -587,6 +587,7 @@ class BankBench:
         self.pool = []
         self.error_lines = set()
         self.errors_seen = []
+        self.error_records = []
         self.latencies = []
         self.grant_times = []
         self.request_starts = {}
@@ -766,6 +767,7 @@ class BankBench:
 
         if int(dut.m_err_valid.value):
             self.errors_seen.append((self.cycle, int(dut.m_err_cause.value), int(dut.m_err_addr.value)))
+            self.error_records.append((self.cycle, int(dut.m_err_causes.value), int(dut.m_err_count.value)))
         if int(dut.m_acc_valid.value):
             self.accesses.append((int(dut.m_acc_cpn.value), int(dut.m_acc_core.value),
                                   int(dut.m_acc_hit.value)))

@@ -683,3 +683,56 @@ async def ecc_counted_once(dut):
         check(bench.model.state(core, line) == I, f"sharer {core} of the bad line was not invalidated")
     check(bench.error_answers == 0, f"{bench.error_answers} error answers for a clean line")
     await bench.read_back([line], core=1)
+
+
+@cocotb.test()
+async def two_errors_one_cycle(dut):
+    """A tag parity error and an uncorrectable data error reported in one cycle both reach the port."""
+    bench = await started(dut, SEED + 19, ready_rate=1.0, eject_rate=1.0, ack_delay=(0, 0))
+    cores = bench.geometry.num_cores
+    pages = bench.pages(2)
+    met = 0
+    events = 0
+    for offset in range(8):
+        # A dirty line with a double-bit error, and a line whose tag entry fails parity
+        dirty = (pages[0] << 6) | offset
+        parity = (pages[1] << 6) | (32 + offset)
+        request(bench, 1, RD_UNIQUE, dirty)
+        request(bench, 3 % cores, RD_SHARED, parity)
+        await bench.drain()
+        bench.model.store(1, dirty, bench.random_line())
+        request(bench, 1, WRITEBACK, dirty)
+        await bench.drain()
+        set_index, way, _, _ = find_way(bench, dirty)
+        check(way is not None, "the dirty line is not in the tags")
+        flip_data_bits(bench, set_index, way, [3, 10])
+        set_index, way, _, entry_w = find_way(bench, parity)
+        check(way is not None, "the line for the parity error is not in the tags")
+        ram = bench.dut.u_tagdir.u_array.g_sub[set_index & 3].u_ram
+        ram.mem[set_index >> 2].value = ram.mem[set_index >> 2].value.to_unsigned() ^ (1 << (way * entry_w + 3))
+        bench.error_lines |= {dirty, parity}
+        start = len(bench.error_records)
+
+        # The read of the dirty line reaches F three cycles after its C, so the
+        # second request follows it by a few cycles
+        request(bench, 0, RD_SHARED, dirty)
+        for _ in range(offset):
+            await bench.step()
+        request(bench, 2, RD_SHARED, parity)
+        await bench.drain()
+        records = bench.error_records[start:]
+        causes = 0
+        for _, mask, count in records:
+            causes |= mask
+            events += count
+            if count == 2 and mask == (1 << ERR_ECC) | (1 << ERR_TAG_PARITY):
+                met += 1
+        check(causes & (1 << ERR_ECC) and causes & (1 << ERR_TAG_PARITY),
+              f"offset {offset}: causes {causes:#x} reported, expected the uncorrectable and the parity error")
+    uncorrectable = await bench.sideband_read(ECC_UNCORRECTABLE)
+    parity_count = await bench.sideband_read(PARITY)
+    check(events == uncorrectable + parity_count,
+          f"{events} events at the error port, counters {uncorrectable} uncorrectable and {parity_count} parity")
+    check(parity_count == 8, f"parity counter {parity_count}, expected one per quarantined set")
+    check(met > 0, "no offset made the two errors meet in one cycle")
+    dut._log.info(f"the two errors met in one cycle at {met} of 8 offsets")

@@ -17,6 +17,7 @@ from model import registers as regs  # noqa: E402
 
 LINE_ADDR_W = 38
 IRQ_BITS = 8
+ERR_COUNT_W = 3
 WATCHDOG_PCLK = 2000
 
 # Register offsets, from the interface specification (Registers)
@@ -67,6 +68,8 @@ class RegisterModel:
         self.maint.reset_clk()
         self.irq_status = 0
         self.err_valid = False
+        self.err_multiple = False
+        self.err_total = 0
         self.err_source = 0
         self.err_cause = 0
         self.err_line = 0
@@ -102,7 +105,8 @@ class RegisterModel:
         if addr == IRQ_STATUS:
             return self.irq_status
         if addr == ERR_INFO:
-            return (int(self.err_valid) << 31) | (self.err_source << 16) | self.err_cause
+            return ((int(self.err_valid) << 31) | (int(self.err_multiple) << 30) | (self.err_source << 16)
+                    | (self.err_total << 8) | self.err_cause)
         if addr == ERR_ADDR_LO:
             return (self.err_line << 6) & 0xFFFFFFFF
         if addr == ERR_ADDR_HI:
@@ -121,8 +125,8 @@ class RegisterModel:
         elif addr == IRQ_STATUS:
             self.irq_status &= ~data
         elif addr == ERR_ADDR_HI:
-            self.err_valid = False
-            self.err_source = self.err_cause = self.err_line = 0
+            self.err_valid = self.err_multiple = False
+            self.err_source = self.err_cause = self.err_line = self.err_total = 0
         elif addr in (regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI):
             self.maint.write(addr, data)
 
@@ -130,16 +134,27 @@ class RegisterModel:
         self.irq_status |= self.maint.finish(flags, cause)
 
     def error_events(self, events):
-        """events: (source, cause, line) raised in one clk cycle."""
-        for source, cause, line in sorted(events):
-            if cause < IRQ_BITS:
-                self.irq_status |= 1 << cause
-        if events and not self.err_valid:
-            source, cause, line = min(events)
+        """events: (source, cause, line, more) raised in one clk cycle, where more holds the causes of
+        the bank's other events of that cycle."""
+        count = 0
+        for source, cause, line, more in sorted(events):
+            for each in [cause] + list(more):
+                if each < IRQ_BITS:
+                    self.irq_status |= 1 << each
+            count += 1 + len(more)
+        if not events:
+            return
+        if not self.err_valid:
+            source, cause, line, _ = min(events)
             self.err_valid = True
             self.err_source = source if source < self.banks else 16 + source - self.banks
             self.err_cause = cause
             self.err_line = line
+            self.err_total = min(count, 255)
+            self.err_multiple = count > 1
+        else:
+            self.err_total = min(self.err_total + count, 255)
+            self.err_multiple = True
 
     def irq(self):
         return int(bool(self.irq_status & self.regs[IRQ_ENABLE]))
@@ -248,22 +263,37 @@ class Bench:
             assert addr == command.line, f"line {addr:#x}, expected {command.line:#x}"
 
     async def inject(self, events):
-        """Raise error events in one clk cycle and let them settle."""
+        """Raise error events in one clk cycle and let them settle. An event is (source, cause, line)
+        or, for a bank, (source, cause, line, more) with the causes of its other events."""
         dut = self.dut
         sources = self.banks + 2
+        events = [event if len(event) == 4 else (*event, ()) for event in events]
         await FallingEdge(dut.clk)
-        valid = cause_bits = addr_bits = 0
-        for source, cause, line in events:
+        valid = cause_bits = addr_bits = causes_bits = count_bits = 0
+        for source, cause, line, more in events:
             valid |= 1 << source
             cause_bits |= cause << (4 * source)
             addr_bits |= line << (LINE_ADDR_W * source)
+            if source < self.banks:
+                mask = 0
+                for each in [cause] + list(more):
+                    if each < IRQ_BITS:
+                        mask |= 1 << each
+                causes_bits |= mask << (IRQ_BITS * source)
+                count_bits |= (1 + len(more)) << (ERR_COUNT_W * source)
+            else:
+                assert not more, "a bridge has one event at a time"
         dut.s_err_valid.value = valid
         dut.s_err_cause.value = cause_bits
         dut.s_err_addr.value = addr_bits
+        dut.s_err_causes.value = causes_bits
+        dut.s_err_count.value = count_bits
         await FallingEdge(dut.clk)
         dut.s_err_valid.value = 0
         dut.s_err_cause.value = self.rng.getrandbits(4 * sources)
         dut.s_err_addr.value = self.rng.getrandbits(LINE_ADDR_W * sources)
+        dut.s_err_causes.value = self.rng.getrandbits(IRQ_BITS * self.banks)
+        dut.s_err_count.value = self.rng.getrandbits(ERR_COUNT_W * self.banks)
         self.model.error_events(events)
         await self.settle()
 
@@ -275,8 +305,11 @@ class Bench:
     def random_events(self):
         events = []
         for source in self.rng.sample(range(self.banks + 2), self.rng.randint(1, 3)):
+            more = ()
+            if source < self.banks and self.rng.random() < 0.3:
+                more = tuple(self.rng.randrange(regs.IRQ_PIN_FAILED) for _ in range(self.rng.randint(1, 3)))
             events.append((source, self.rng.randrange(regs.IRQ_MAINT_DONE),
-                           self.rng.getrandbits(LINE_ADDR_W)))
+                           self.rng.getrandbits(LINE_ADDR_W), more))
         return events
 
     def check_config_outputs(self):
@@ -362,6 +395,8 @@ async def start(dut, seed, init_delay=20):
     dut.s_err_valid.value = 0
     dut.s_err_cause.value = 0
     dut.s_err_addr.value = 0
+    dut.s_err_causes.value = 0
+    dut.s_err_count.value = 0
     for name in ("s_pin_done_valid", "s_pin_done_ok", "s_pin_done_cause", "s_query_valid", "s_query_cpn",
                  "s_query_pin", "s_query_err", "mig_running", "s_maint_done_valid", "s_maint_done_flags",
                  "s_maint_done_cause"):
@@ -480,6 +515,38 @@ async def test_error_log_and_irq(dut):
     await check_write(bench, IRQ_STATUS, 0x7F)
     await bench.inject([(1, 9, 0x55)])
     await check_read(bench, IRQ_STATUS)
+    await check_read(bench, ERR_INFO)
+
+
+@cocotb.test()
+async def test_two_events_of_one_bank(dut):
+    """Two events of one bank in one cycle: the first is logged, both are counted and raise their bits."""
+    bench = await start(dut, 5)
+    await check_write(bench, IRQ_ENABLE, 0x07)
+    # Tag parity and an uncorrectable data error, then a remap parity error alone
+    await bench.inject([(1, regs.IRQ_TAG_PARITY, 0x1234, (regs.IRQ_ECC,))])
+    for addr in (IRQ_STATUS, ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI):
+        await check_read(bench, addr)
+    bench.check_config_outputs()
+    await bench.inject([(0, regs.IRQ_REMAP_PARITY, 0x77)])
+    await check_read(bench, ERR_INFO)
+    await check_read(bench, ERR_ADDR_LO)
+    # After a clear, one event alone is not multiple
+    await check_write(bench, ERR_ADDR_HI, 0)
+    await check_write(bench, IRQ_STATUS, 0xFF)
+    await bench.inject([(bench.banks - 1, regs.IRQ_ECC, 0x99)])
+    await check_read(bench, ERR_INFO)
+    await check_read(bench, IRQ_STATUS)
+    # Two banks and a bridge in one cycle, with more than one event in each bank
+    await check_write(bench, ERR_ADDR_HI, 0)
+    await bench.inject([(0, regs.IRQ_ECC, 0x10, (regs.IRQ_TAG_PARITY, regs.IRQ_ECC)),
+                        (bench.banks - 1, regs.IRQ_POISON_FLUSH, 0x20, (regs.IRQ_REMAP_PARITY,)),
+                        (bench.banks, regs.IRQ_AXI_READ, 0x30)])
+    for addr in (IRQ_STATUS, ERR_INFO, ERR_ADDR_LO):
+        await check_read(bench, addr)
+    # The count saturates at 255
+    for _ in range(40):
+        await bench.inject([(source, regs.IRQ_ECC, 0x40, (regs.IRQ_ECC,) * 6) for source in range(bench.banks)][:2])
     await check_read(bench, ERR_INFO)
 
 
