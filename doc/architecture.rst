@@ -461,7 +461,7 @@ lives. Stage C then decides as below.
    * - line found at stage C
      - stage C
      - the command ends
-   * - remap parity error, or the line's eviction entry held for one
+   * - remap parity error
      - nothing
      - at once, cause 3
    * - set quarantined
@@ -1125,18 +1125,16 @@ nothing in it is filled, evicted or swapped until a clk reset.
 The eviction buffer learns a victim's OS page from the inverse table only
 after the victim has left the tag array. If that lookup fails parity, the
 bank can address neither the writeback nor the back-invalidation snoops, yet
-cores may still hold the line. We therefore never drop such a victim. Its
-eviction entry is held, with the line, its sharers and its dirty bit, until a
-clk reset, and the event is logged with cause 2 and the line's cache address.
-A request that finds the held entry is answered with the error flag (the
-remap unit has quarantined the inverse set, so the stale check flags it too).
+cores may still hold the line. The line is then lost. Its entry logs the loss
+as an uncorrectable error (cause 0) with the line's cache address and frees at
+once, so no parity error keeps an entry. Dropping the line is safe for
+coherence because the remap unit has quarantined the inverse set: every
+request to a page of that set fails the stale check and is answered with the
+error flag, so no core can take the line again while another may still hold
+it, and a writeback of it is acknowledged with the error flag and dropped.
 The tag pipeline records the inverse set and never picks a victim in a frame
-of that set again, so one parity error holds at most the victims already in
-flight. A fill that finds no possible victim (every way poisoned or held, none
-busy) or an eviction buffer whose every entry is held is answered with the
-error flag instead of waiting, and a clean line with an uncorrectable error is
-then poisoned instead of evicted, so nothing waits for an entry that never
-frees.
+of that set again. A fill that finds no possible victim (every way poisoned
+or held, none busy) is answered with the error flag instead of waiting.
 
 Clocks and resets
 -----------------

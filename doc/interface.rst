@@ -339,12 +339,15 @@ Where requests meet
    * - two AXI transactions to different lines
      - issued and completed in any order
    * - a fill that needs the way of a line whose inverse entry fails parity
-     - the line is not written back or back-invalidated, because its PA is
-       unknown. It stays in the bank with its sharers until a clk reset, and
-       its L1 copies stay valid. The error is logged with cause 2 and the
-       line's cache address in ERR_ADDR. Every later request to the line is
-       answered with the error flag, and no other line of that inverse set is
-       chosen as a victim again
+     - the line is lost. It is not written back or back-invalidated, because
+       its PA is unknown, so dirty data in the L2 is dropped and L1 copies are
+       left where they are. The loss is logged with cause 0 and the line's
+       cache address (frame and line) in ERR_ADDR, besides the remap parity
+       error (cause 2). The inverse set is quarantined, so every later request
+       to a page of it, the lost line included, is answered with the error
+       flag and a writeback of such a line is acknowledged without being
+       written. No other line of that inverse set is chosen as a victim
+       again
 
 Latency
 -------
@@ -445,7 +448,7 @@ Registers
    * - 0x02C
      - ERR_ADDR_LO
      - RO
-     - PA[31:0] of the first error's line. For a victim held for an inverse
+     - PA[31:0] of the first error's line. For a victim lost to an inverse
        parity error it is the line's cache address (frame and line), because
        the PA is unknown
    * - 0x030
@@ -559,8 +562,8 @@ from several. ERR_INFO and ERR_ADDR keep the first event since the last
 clear, and any later one sets MULTIPLE. Of the events of one cycle, the one
 logged comes from the lowest source (banks before bridges). Within a bank
 the order is tag parity, uncorrectable data error, an error of the bank's
-second issue lane, inverse-table parity of a victim, remap parity, and a
-removed poisoned line last. For example, a tag parity error and an
+second issue lane, a victim lost to an inverse-table parity error, remap
+parity, and a removed poisoned line last. For example, a tag parity error and an
 uncorrectable data error found by one bank in the same cycle set IRQ_STATUS
 bits 0 and 1, log the tag parity error, and leave ERR_INFO with MULTIPLE set
 and a count of 2.

@@ -3,9 +3,9 @@
 // Every sharer is then back-invalidated, dirty snoop data replaces the line,
 // and a dirty line goes to its bridge as MEM_WR under one writeback credit
 // per bridge. The entry frees on WR_ACK, or when the snoops are done for a
-// clean line. A victim whose inverse entry has a parity error is held here
-// with its sharers until reset, because neither a snoop nor a write can be
-// addressed without its OS page. A poisoned line from the line mover is
+// clean line. A victim whose inverse entry has a parity error can be neither
+// snooped nor written without its OS page, so it is reported as lost with its
+// cache address and its entry frees. A poisoned line from the line mover is
 // reported with its OS address before anything else happens to it.
 module zl2_evict #(
     parameter NUM_BANKS = 16,
@@ -22,8 +22,6 @@ module zl2_evict #(
     look_tag,
     look_match,
     look_index,
-    look_held,
-    all_held,
     held_valid,
     held_cpn,
     alloc_valid,
@@ -78,6 +76,7 @@ module zl2_evict #(
     wake_index,
     wake_err,
     m_err_valid,
+    m_err_cause,
     m_err_addr,
     poison_valid,
     poison_ready,
@@ -102,8 +101,6 @@ module zl2_evict #(
   input [TAG_W-1:0] look_tag;
   output look_match;
   output [EV_W-1:0] look_index;
-  output look_held;
-  output all_held;
   output held_valid;
   output [CPN_W-1:0] held_cpn;
   // Victim from the decide stage, data from the response stage
@@ -170,6 +167,7 @@ module zl2_evict #(
   output wake_err;
   // Errors
   output m_err_valid;
+  output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
   output poison_valid;
   input poison_ready;
@@ -187,7 +185,9 @@ module zl2_evict #(
   localparam [2:0] V_SNOOP = 3'd2;
   localparam [2:0] V_WRITE = 3'd3;
   localparam [2:0] V_ACK = 3'd4;
-  localparam [2:0] V_HELD = 3'd5;
+
+  localparam [3:0] ERR_CAUSE_LOST = 4'd0;
+  localparam [3:0] ERR_CAUSE_REMAP = 4'd2;
 
   reg [2:0] state_reg[0:N-1];
   reg [SET_W-1:0] set_reg[0:N-1];
@@ -260,17 +260,6 @@ module zl2_evict #(
 
   assign look_match = look_found;
   assign look_index = look_pick;
-  assign look_held = state_reg[look_pick] == V_HELD;
-
-  reg [N-1:0] held_vec;
-  always @(*) begin : held_entries
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      held_vec[i] = state_reg[i] == V_HELD;
-    end
-  end
-
-  assign all_held = &held_vec;
   assign busy = busy_vec;
 
   // Entries holding a line of a frame being swapped
@@ -334,15 +323,18 @@ module zl2_evict #(
   );
 
   // A frame with no occupant holds no OS page, so its data is dropped and a
-  // dirty loss is reported. A parity error leaves the occupant unknown while
-  // cores may still hold the line, so the entry is held and reported with its
-  // cache address (frame and line).
+  // dirty loss is reported. A parity error leaves the occupant unknown, so the
+  // line is dropped as lost and reported with its cache address (frame and
+  // line). Cores may still hold it, but the remap unit has quarantined the
+  // inverse set, so every request to the page is answered with the error flag
+  // and no core can take the line again.
   wire inv_none = inv_rsp_valid && inv_rsp_no_occupant && !inv_rsp_error;
   wire inv_lost = inv_rsp_valid && inv_rsp_error;
   wire [CPN_W-1:0] lost_cpn = frame_cpn[inv_fifo_index];
   wire [LINE_IN_PAGE_W-1:0] lost_line = set_reg[inv_fifo_index][LINE_IN_PAGE_W-1:0];
 
   assign m_err_valid = (inv_none && dirty_reg[inv_fifo_index]) || inv_lost;
+  assign m_err_cause = inv_lost ? ERR_CAUSE_LOST : ERR_CAUSE_REMAP;
   assign m_err_addr = inv_lost ? {lost_cpn[PAGE_W-1:0], lost_line} : {inv_rsp_page, lost_line};
   assign held_valid = inv_lost;
   assign held_cpn = lost_cpn;
@@ -547,7 +539,7 @@ module zl2_evict #(
           && pending_reg[i] == {NUM_CORES{1'b0}} && (!dirty_reg[i] || skip_write[i])) begin
         release_vec[i] = 1'b1;
       end
-      if (state_reg[i] == V_ADDR && inv_none && inv_fifo_index == i[EV_W-1:0]) begin
+      if (state_reg[i] == V_ADDR && (inv_none || inv_lost) && inv_fifo_index == i[EV_W-1:0]) begin
         release_vec[i] = 1'b1;
       end
       for (p = 0; p < 2; p = p + 1) begin
@@ -635,8 +627,6 @@ module zl2_evict #(
       end else begin
         if (release_vec[i]) begin
           state_reg[i] <= V_FREE;
-        end else if (state_reg[i] == V_ADDR && inv_lost && inv_fifo_index == i[EV_W-1:0]) begin
-          state_reg[i] <= V_HELD;
         end else if (state_reg[i] == V_ADDR && have_data_reg[i] && have_addr_reg[i]
                      && !report_reg[i]) begin
           state_reg[i] <= V_SNOOP;

@@ -722,8 +722,6 @@ module zl2_tagdir #(
   wire [TAG_W-1:0] ev_look_tag;
   wire ev_look_match;
   wire [EV_W-1:0] ev_look_index;
-  wire ev_look_held;
-  wire ev_all_held;
   wire ev_held_valid;
   wire [CPN_W-1:0] ev_held_cpn;
   wire ev_alloc_valid;
@@ -748,6 +746,7 @@ module zl2_tagdir #(
   wire ev_dat_ready;
   wire [DF_W-1:0] ev_dat_flit;
   wire ev_err_valid;
+  wire [3:0] ev_err_cause;
   wire [LINE_ADDR_W-1:0] ev_err_addr;
   wire ev_poison_valid;
   wire ev_poison_ready;
@@ -772,8 +771,6 @@ module zl2_tagdir #(
       .look_tag(ev_look_tag),
       .look_match(ev_look_match),
       .look_index(ev_look_index),
-      .look_held(ev_look_held),
-      .all_held(ev_all_held),
       .held_valid(ev_held_valid),
       .held_cpn(ev_held_cpn),
       .alloc_valid(ev_alloc_valid),
@@ -828,6 +825,7 @@ module zl2_tagdir #(
       .wake_index(trk_wake_index),
       .wake_err(trk_wake_err),
       .m_err_valid(ev_err_valid),
+      .m_err_cause(ev_err_cause),
       .m_err_addr(ev_err_addr),
       .poison_valid(ev_poison_valid),
       .poison_ready(ev_poison_ready),
@@ -992,8 +990,6 @@ module zl2_tagdir #(
       .ev_look_tag(ev_look_tag),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_look_held(ev_look_held),
-      .ev_all_held(ev_all_held),
       .ev_held_valid(ev_held_valid),
       .ev_held_cpn(ev_held_cpn),
       .ev_free_valid(ev_free_valid),
@@ -1172,7 +1168,6 @@ module zl2_tagdir #(
   // eviction buffer still waits for a cycle without another error in the
   // bank, so that its address is the one logged.
   localparam [3:0] ERR_CAUSE_ECC = 4'd0;
-  localparam [3:0] ERR_CAUSE_REMAP = 4'd2;
   localparam [3:0] ERR_CAUSE_POISON_REMOVED = 4'd5;
 
   function automatic [ERR_CAUSES-1:0] cause_bit;
@@ -1192,13 +1187,13 @@ module zl2_tagdir #(
       || poison_event;
   assign m_err_cause = pipe_err_valid ? pipe_err_cause
       : pipe_ecc_err_valid ? ERR_CAUSE_ECC
-      : s_err_valid ? s_err_cause : ev_err_valid ? ERR_CAUSE_REMAP : ERR_CAUSE_POISON_REMOVED;
+      : s_err_valid ? s_err_cause : ev_err_valid ? ev_err_cause : ERR_CAUSE_POISON_REMOVED;
   assign m_err_addr = pipe_err_valid ? pipe_err_addr
       : pipe_ecc_err_valid ? pipe_ecc_err_addr
       : s_err_valid ? s_err_addr : ev_err_valid ? ev_err_addr : ev_poison_addr;
   assign m_err_causes = cause_bit(pipe_err_valid, pipe_err_cause)
       | cause_bit(pipe_ecc_err_valid, ERR_CAUSE_ECC) | cause_bit(s_err_valid, s_err_cause)
-      | cause_bit(ev_err_valid, ERR_CAUSE_REMAP) | cause_bit(poison_event, ERR_CAUSE_POISON_REMOVED);
+      | cause_bit(ev_err_valid, ev_err_cause) | cause_bit(poison_event, ERR_CAUSE_POISON_REMOVED);
   assign m_err_count = {2'd0, pipe_err_valid} + {2'd0, pipe_ecc_err_valid} + {2'd0, s_err_valid}
       + {2'd0, ev_err_valid} + {2'd0, poison_event};
 

@@ -47,8 +47,6 @@ module zl2_tagdir_decide #(
     trk_free_index,
     ev_look_match,
     ev_look_index,
-    ev_look_held,
-    ev_all_held,
     ev_free_valid,
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
@@ -186,8 +184,6 @@ module zl2_tagdir_decide #(
   input [TRK_W-1:0] trk_free_index;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
-  input ev_look_held;
-  input ev_all_held;
   input ev_free_valid;
   // Remap answer and queue space
   input lk_rsp_stale;
@@ -409,7 +405,6 @@ module zl2_tagdir_decide #(
       .trk_free_valid(trk_free_valid),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_look_held(ev_look_held),
       .ev_free_valid(ev_free_valid),
       .maint(dec_maint),
       .maint_code(dec_maint_code),
@@ -676,8 +671,6 @@ module zl2_tagdir_decide #(
           end else if (trk_look_match) begin
             dec_action = A_WAIT_LINE;
             dec_wait = trk_look_index;
-          end else if (ev_look_match && ev_look_held) begin
-            serve_error();
           end else if (ev_look_match) begin
             dec_action = A_WAIT_EVICT;
             dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
@@ -730,8 +723,7 @@ module zl2_tagdir_decide #(
           dec_link_valid = c_flag_reg;
           if (stale || !record_matches || hit || lock_hit) begin
             dec_fill_code = RES_NACK;
-          end else if (c_err_reg || set_bad || victim_stuck
-                       || (victim_needs_evict && ev_all_held)) begin
+          end else if (c_err_reg || set_bad || victim_stuck) begin
             dec_trk = 1'b1;
             dec_trk_state = T_ACK_WAIT;
             dec_respond_data = 1'b1;
@@ -834,7 +826,7 @@ module zl2_tagdir_decide #(
             dec_ecc_done = 1'b1;
           end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
             dec_ecc_retry = 1'b1;
-          end else if (line_dirty || ev_all_held) begin
+          end else if (line_dirty) begin
             // The reader got the error flag and holds nothing
             dec_entry_write = 1'b1;
             dec_entry[E_POISON] = 1'b1;

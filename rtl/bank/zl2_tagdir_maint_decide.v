@@ -25,7 +25,6 @@ module zl2_tagdir_maint_decide #(
     trk_free_valid,
     ev_look_match,
     ev_look_index,
-    ev_look_held,
     ev_free_valid,
     maint,
     maint_code,
@@ -101,7 +100,6 @@ module zl2_tagdir_maint_decide #(
   input trk_free_valid;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
-  input ev_look_held;
   input ev_free_valid;
   // Outcome, registered by the pipeline
   output maint;
@@ -218,8 +216,6 @@ module zl2_tagdir_maint_decide #(
         maint = 1'b0;
         maint_action = A_WAIT_LINE;
         maint_wait = trk_look_index;
-      end else if (ev_look_match && ev_look_held) begin
-        maint_cause = MAINT_CAUSE_REMAP_PARITY;
       end else if (ev_look_match) begin
         maint = 1'b0;
         maint_action = A_WAIT_EVICT;

@@ -77,8 +77,6 @@ module zl2_tagdir_pipe #(
     ev_look_tag,
     ev_look_match,
     ev_look_index,
-    ev_look_held,
-    ev_all_held,
     ev_held_valid,
     ev_held_cpn,
     ev_free_valid,
@@ -310,8 +308,6 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] ev_look_tag;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
-  input ev_look_held;
-  input ev_all_held;
   input ev_held_valid;
   // Only the inverse set bits of a held frame are kept
   // verilator lint_off UNUSEDSIGNAL
@@ -943,8 +939,6 @@ module zl2_tagdir_pipe #(
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_look_held(ev_look_held),
-      .ev_all_held(ev_all_held),
       .ev_free_valid(ev_free_valid),
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
@@ -1306,7 +1300,7 @@ module zl2_tagdir_pipe #(
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
       .ev_free_valid(ev_free_valid),
-      .ev_all_held(ev_all_held),
+      .ev_all_held(1'b0),
       .replay_free(dec_action == A_FREE),
       .c_engine(c_engine),
       .c_replay(c_replay),

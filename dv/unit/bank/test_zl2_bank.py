@@ -48,7 +48,8 @@ def test_zl2_bank_full_ring():
 def test_zl2_bank_half_ring_small():
     run_bank("4x64k_256", testcase=["random_traffic", "upgrades_and_writebacks", "reset_mid_traffic",
                                     "fill_credit_deadlock", "ecc_errors", "ecc_error_with_dirty_owner",
-                                    "tag_parity", "ecc_counted_once", "two_errors_one_cycle"])
+                                    "tag_parity", "ecc_counted_once", "two_errors_one_cycle",
+                                    "lost_victims_free_their_entries"])
 
 
 def test_zl2_bank_maint():

@@ -20,6 +20,7 @@ STATUS = 8
 
 ERR_ECC = 0
 ERR_TAG_PARITY = 1
+ERR_REMAP_PARITY = 2
 
 
 def request(bench, core, op, line):
@@ -736,3 +737,59 @@ async def two_errors_one_cycle(dut):
     check(parity_count == 8, f"parity counter {parity_count}, expected one per quarantined set")
     check(met > 0, "no offset made the two errors meet in one cycle")
     dut._log.info(f"the two errors met in one cycle at {met} of 8 offsets")
+
+
+@cocotb.test()
+async def lost_victims_free_their_entries(dut):
+    """Victims whose inverse entry fails parity are logged as lost and free their eviction entries,
+    so fills go on after more such victims than the buffer has entries."""
+    bench = await started(dut, SEED + 20)
+    geometry = bench.geometry
+    remap_sets = max(1, min(1024, bench.bank_bytes // 512) // 8)
+    rounds = min(10, remap_sets - 4)
+
+    def inverse_set(page):
+        return (page >> geometry.bank_bits) % remap_sets
+
+    # One victim page per inverse set, and fillers from the sets left clean
+    candidates = bench.pages(12 * remap_sets)
+    victims = {}
+    for page in candidates:
+        victims.setdefault(inverse_set(page), page)
+    victim_sets = sorted(victims)[:rounds]
+    fillers = [page for page in candidates if inverse_set(page) not in victim_sets][:16]
+    check(len(fillers) == 16, f"only {len(fillers)} filler pages outside the victims' inverse sets")
+
+    lost = []
+    for index, remap_set in enumerate(victim_sets):
+        victim = (victims[remap_set] << 6) | index
+        for core in (0, 2):
+            request(bench, core, RD_SHARED, victim)
+            await bench.drain()
+        row = bench.dut.u_remap.u_inv_ram.mem[remap_set]
+        row.value = int(row.value) ^ 1
+        snoops_before = len(bench.snoop_log)
+        errors_before = len(bench.errors_seen)
+        for number, page in enumerate(fillers):
+            request(bench, 4 + number % 4, RD_SHARED, (page << 6) | index)
+            await bench.drain()
+        check(not any(line == victim for _, _, line in bench.snoop_log[snoops_before:]),
+              f"round {index}: a snoop went out for the victim without an address")
+        reported = [(cause, addr) for _, cause, addr in bench.errors_seen[errors_before:]]
+        check((ERR_ECC, victim) in reported,
+              f"round {index}: the lost victim {victim:#x} was not logged as uncorrectable, saw {reported}")
+        check(any(cause == ERR_REMAP_PARITY for cause, _ in reported),
+              f"round {index}: the inverse parity error was not logged, saw {reported}")
+        lost.append(victim)
+
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers to fills")
+    busy = int(dut.u_tagdir.ev_busy.value)
+    check(busy == 0, f"eviction entries {busy:#x} still busy after every victim was lost")
+
+    # The inverse sets are quarantined, so a read of a lost line is answered with the error flag
+    bench.error_lines |= set(lost)
+    request(bench, 6 % geometry.num_cores, RD_SHARED, lost[0])
+    await bench.drain()
+    check(bench.error_answers == 1, "a read of a lost line was not answered with the error flag")
+    parity = await bench.sideband_read(PARITY)
+    check(parity >= rounds, f"parity counter {parity} after {rounds} inverse parity errors")

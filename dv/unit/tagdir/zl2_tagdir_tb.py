@@ -11,7 +11,6 @@ from zl2_tagdir_engine import (EOP_EVICT, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTI
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 ERR_ECC = 0
-ERR_REMAP = 2
 ERR_POISON_REMOVED = 5
 
 
@@ -115,7 +114,7 @@ async def ecc_on_hits(dut):
 
 @cocotb.test()
 async def victim_with_sharers_without_address(dut):
-    """A clean victim whose inverse entry has a parity error stays tracked with its sharers and is reported."""
+    """A clean victim whose inverse entry has a parity error is logged as lost and frees its entry."""
     bench = await started(dut, SEED + 6)
     pages = bench.pages(20)
     offset = 13
@@ -130,17 +129,19 @@ async def victim_with_sharers_without_address(dut):
         core = 4 + index % 4
         bench.agents[core // 2].new_request(core, RD_SHARED, (page << 6) | offset)
         await bench.drain()
-    remap_errors = [entry for entry in bench.errors_seen if entry[1] == ERR_REMAP]
-    check(remap_errors, "a victim with sharers and an unreadable inverse entry was dropped silently")
+    lost = [entry for entry in bench.errors_seen if entry[1] == ERR_ECC and entry[2] == kept]
+    check(lost, "a victim with sharers and an unreadable inverse entry was dropped without a report")
     check(kept not in bench.snooped[snoops_before:], "a snoop went out for the line without an address")
-    for core in (0, 2):
-        check(bench.model.state(core, kept) != "I", f"core {core} lost its copy")
+    busy = int(dut.ev_busy.value)
+    check(busy == 0, f"eviction entries {busy:#x} still busy after the victim was lost")
 
-    # The line is still tracked, so a new reader gets the error flag and never a second copy
+    # The remap unit has quarantined the inverse set, so a new reader gets the
+    # error flag from the stale check and never a second copy
+    bench.remap_error_pages = {pages[0]}
     answers_before = bench.error_answers
     bench.agents[3].new_request(6, RD_SHARED, kept)
     await bench.drain()
-    check(bench.error_answers == answers_before + 1, "a read of the held line was not answered with the error flag")
+    check(bench.error_answers == answers_before + 1, "a read of the lost line was not answered with the error flag")
 
 
 @cocotb.test()
@@ -183,11 +184,10 @@ async def victim_without_address(dut):
         core = 2 + index % 4
         bench.agents[core // 2].new_request(core, RD_SHARED, (page << 6) | offset)
         await bench.drain()
-    remap_errors = [entry for entry in bench.errors_seen if entry[1] == ERR_REMAP]
-    check(remap_errors, "victim with an unreadable inverse entry was not reported")
+    reports = [entry for entry in bench.errors_seen if entry[1] == ERR_ECC and entry[2] == lost]
+    check(reports, "victim with an unreadable inverse entry was not reported as lost")
     check(bench.memory_line(lost) != bench.model.value(lost), "the victim reached memory")
-    dut._log.info(f"{len(remap_errors)} remap errors reported, "
-                  f"{bench.bridges.writes - writes_before} other memory writes")
+    dut._log.info(f"{len(reports)} loss reports, {bench.bridges.writes - writes_before} other memory writes")
 
 
 # Engine operations of the line mover
