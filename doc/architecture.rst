@@ -490,6 +490,12 @@ lives. Stage C then decides as below.
        the line
      - when the eviction entry frees
 
+A command that finds no free eviction entry, a full forward queue or a full
+park buffer goes back to its slot, which then stays out of the pipeline pick
+for 15 cycles, or until a tracker entry retires or an eviction entry frees.
+The command therefore takes at most one pass in 16 cycles while it cannot
+proceed, and the slots behind it keep their share of the pipeline.
+
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
 the AXI write response, and the eviction entry frees on it. WR_ACK with
 aux[2] ends the command with cause 4 and WRITTEN clear. The bank where the

@@ -192,6 +192,27 @@ module zl2_bank_ingress #(
     end
   end
 
+  // A maintenance command sent back for a full eviction buffer, forward
+  // queue or park buffer stays out of the pick for up to BACKOFF cycles, or
+  // until a tracker entry retires or an eviction entry frees, so that it
+  // never takes every free pipeline slot while it cannot proceed.
+  localparam BACKOFF_W = 4;
+  localparam [BACKOFF_W-1:0] BACKOFF = {BACKOFF_W{1'b1}};
+  reg [BACKOFF_W-1:0] backoff_reg;
+  wire local_refused = res_valid && res_index == LOCAL[SLOT_W-1:0] && res_action == A_READY;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backoff_reg <= {BACKOFF_W{1'b0}};
+    end else if (local_refused) begin
+      backoff_reg <= BACKOFF;
+    end else if (|tracker_retire || |evict_release) begin
+      backoff_reg <= {BACKOFF_W{1'b0}};
+    end else if (backoff_reg != {BACKOFF_W{1'b0}}) begin
+      backoff_reg <= backoff_reg - {{(BACKOFF_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
   // Pipeline pick. A slot that can park is kept from the pipeline while
   // the park buffer has room.
   reg [N-1:0] ready_vec;
@@ -199,7 +220,8 @@ module zl2_bank_ingress #(
     integer i;
     for (i = 0; i < N; i = i + 1) begin
       park_vec[i]  = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i];
-      ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room);
+      ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room)
+          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}});
     end
   end
 

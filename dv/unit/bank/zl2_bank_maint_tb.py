@@ -446,3 +446,59 @@ async def under_traffic(dut):
     await bench.drain()
     await bench.flush_cores()
     await bench.read_back(bench.pool)
+
+
+@cocotb.test()
+async def full_eviction_buffer(dut):
+    """A command that needs an eviction entry while every entry waits for its write acknowledgment
+    backs off: it takes at most one pipeline pass in 16 cycles, and requests behind it are served."""
+    bench = await started(dut, SEED + 48, store_rate=1.0, writeback_rate=0.0, issue_rate=0.6, drop_rate=0.0,
+                          cores=(0, 1))
+    pages = bench.pages(48)
+    target = (pages[40] << 6) | 5
+    state = await setup(bench, target, "l2_dirty")
+    reader = (pages[41] << 6) | 9
+    request(bench, 2, RD_SHARED, reader)
+    await bench.drain()
+
+    # Dirty victims of one set, from cores 0 and 1, fill the buffer, and their
+    # writes are never acknowledged
+    bench.bridges.hold_acks = True
+    bench.set_pool(pages[:40], 1)
+    bench.traffic = True
+    full = False
+    for _ in range(6000):
+        await bench.step()
+        if int(dut.u_tagdir.ev_busy.value) == 0xFF:
+            full = True
+            break
+    check(full, "the eviction buffer never filled")
+    bench.traffic = False
+    await bench.run(200)
+
+    # The flush needs an entry and is sent back at every pass
+    local = bench.geometry.num_banks // 2 * 2 + bench.geometry.num_banks
+    ingress = dut.u_ingress
+    await command(bench, FLUSH, target, wait=False)
+    passes = 0
+    cycles = 800
+    served_before = len(bench.grant_times)
+    request(bench, 3, RD_SHARED, reader)
+    for _ in range(cycles):
+        await bench.step()
+        if int(ingress.res_valid.value) and int(ingress.res_index.value) == local:
+            passes += 1
+        check(not int(dut.m_maint_done_valid.value), "the flush finished without an eviction entry")
+    check(int(dut.u_tagdir.ev_busy.value) == 0xFF, "an eviction entry freed while its acknowledgment was held")
+    dut._log.info(f"{passes} passes of the blocked command in {cycles} cycles")
+    check(passes <= cycles // 16 + 4, f"the blocked command took {passes} passes in {cycles} cycles")
+    check(len(bench.grant_times) > served_before, "a read hit behind the blocked command was not served")
+
+    # Once the writes are acknowledged the flush goes ahead as usual
+    want = expected(bench, FLUSH, target, state)
+    writes_before = len(bench.write_log)
+    bench.bridges.hold_acks = False
+    flags, cause = await done(bench, limit=20000)
+    check(flags == want["flags"] and cause == 0, f"flush after the buffer drained: flags {flags:#x} cause {cause}")
+    await bench.drain(limit=40000)
+    check(any(entry[0] == target for entry in bench.write_log[writes_before:]), "the flushed line was not written")
