@@ -464,7 +464,7 @@ lives. Stage C then decides as below.
    * - line found at stage C
      - stage C
      - the command ends
-   * - remap parity error, or the line's eviction entry held for one
+   * - remap parity error
      - nothing
      - at once, cause 3
    * - set quarantined
@@ -492,6 +492,12 @@ lives. Stage C then decides as below.
        answer is dirty, and an invalidate drops everything without reading
        the line
      - when the eviction entry frees
+
+A command that finds no free eviction entry, a full forward queue or a full
+park buffer goes back to its slot, which then stays out of the pipeline pick
+for 15 cycles, or until a tracker entry retires or an eviction entry frees.
+The command therefore takes at most one pass in 16 cycles while it cannot
+proceed, and the slots behind it keep their share of the pipeline.
 
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
 the AXI write response, and the eviction entry frees on it. WR_ACK with
@@ -1112,7 +1118,21 @@ before its snoops and its write start, so the line is logged as a flushed
 poisoned line would be. We need the report because MEM_WR and the AXI write
 carry no poison, and without it the error would be lost at the memory
 boundary. The report waits in its entry for a cycle in which neither the tag
-pipeline nor the remap unit reports an error, so it never displaces one.
+pipeline nor the remap unit reports an error, so that its address is the one
+logged when the log is empty.
+
+The bank's error port carries every event of a cycle: the first in full
+(cause and line) and all of them as a cause mask and a count, which zl2_csr
+adds to IRQ_STATUS and to the count in ERR_INFO. In zl2_tagdir the port
+takes the tag pipeline's two events (tag parity at stage C and an
+uncorrectable error at stage F), the eviction buffer's, and a second input
+(s_err) for the events of a second issue lane, which zl2_bank ties off in
+this version.
+
+The directory took the reader in at stage C, before the data showed the
+error. The repair pass that poisons a dirty line therefore also clears the
+reader's sharer bit (and the owner bit with it), and a read that finds a line
+already poisoned leaves the directory without the reader as well.
 
 A clean line with a double-bit error is never dropped in place, because an
 L1 may hold the line in M while the L2 copy is clean. The bank evicts it
@@ -1131,18 +1151,16 @@ nothing in it is filled, evicted or swapped until a clk reset.
 The eviction buffer learns a victim's OS page from the inverse table only
 after the victim has left the tag array. If that lookup fails parity, the
 bank can address neither the writeback nor the back-invalidation snoops, yet
-cores may still hold the line. We therefore never drop such a victim. Its
-eviction entry is held, with the line, its sharers and its dirty bit, until a
-clk reset, and the event is logged with cause 2 and the line's cache address.
-A request that finds the held entry is answered with the error flag (the
-remap unit has quarantined the inverse set, so the stale check flags it too).
+cores may still hold the line. The line is then lost. Its entry logs the loss
+as an uncorrectable error (cause 0) with the line's cache address and frees at
+once, so no parity error keeps an entry. Dropping the line is safe for
+coherence because the remap unit has quarantined the inverse set: every
+request to a page of that set fails the stale check and is answered with the
+error flag, so no core can take the line again while another may still hold
+it, and a writeback of it is acknowledged with the error flag and dropped.
 The tag pipeline records the inverse set and never picks a victim in a frame
-of that set again, so one parity error holds at most the victims already in
-flight. A fill that finds no possible victim (every way poisoned or held, none
-busy) or an eviction buffer whose every entry is held is answered with the
-error flag instead of waiting, and a clean line with an uncorrectable error is
-then poisoned instead of evicted, so nothing waits for an entry that never
-frees.
+of that set again. A fill that finds no possible victim (every way poisoned
+or held, none busy) is answered with the error flag instead of waiting.
 
 Clocks and resets
 -----------------

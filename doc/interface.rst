@@ -285,6 +285,10 @@ two beats on wdat with kind 1 and the snoop tag (dirty data). An invalidate
 leaves the core in I. A downgrade leaves it in S, and a core that held E or M
 keeps reading its copy.
 
+Read data with m_rdat_err leaves the core in I, whatever state the beat
+carries, and the L2 takes the core out of its directory. It sends that core no
+snoop for the line until the core requests the line again.
+
 The cluster must keep four rules, which the L2 relies on:
 
 * It answers a snoop within 16 cycles of taking it, and never waits for one of
@@ -335,12 +339,15 @@ Where requests meet
    * - two AXI transactions to different lines
      - issued and completed in any order
    * - a fill that needs the way of a line whose inverse entry fails parity
-     - the line is not written back or back-invalidated, because its PA is
-       unknown. It stays in the bank with its sharers until a clk reset, and
-       its L1 copies stay valid. The error is logged with cause 2 and the
-       line's cache address in ERR_ADDR. Every later request to the line is
-       answered with the error flag, and no other line of that inverse set is
-       chosen as a victim again
+     - the line is lost. It is not written back or back-invalidated, because
+       its PA is unknown, so dirty data in the L2 is dropped and L1 copies are
+       left where they are. The loss is logged with cause 0 and the line's
+       cache address (frame and line) in ERR_ADDR, besides the remap parity
+       error (cause 2). The inverse set is quarantined, so every later request
+       to a page of it, the lost line included, is answered with the error
+       flag and a writeback of such a line is acknowledged without being
+       written. No other line of that inverse set is chosen as a victim
+       again
 
 Latency
 -------
@@ -433,13 +440,15 @@ Registers
    * - 0x028
      - ERR_INFO
      - RO
-     - first error since the last clear: [31] valid, [20:16] source (the bank
-       number, or 16 plus the bridge number for a bridge), [3:0] cause, the
-       bit number of IRQ_STATUS
+     - first error since the last clear: [31] valid, [30] MULTIPLE (more
+       than one error since the last clear), [20:16] source (the bank
+       number, or 16 plus the bridge number for a bridge), [15:8] errors
+       since the last clear, saturating at 255, [3:0] cause, the bit number
+       of IRQ_STATUS
    * - 0x02C
      - ERR_ADDR_LO
      - RO
-     - PA[31:0] of the first error's line. For a victim held for an inverse
+     - PA[31:0] of the first error's line. For a victim lost to an inverse
        parity error it is the line's cache address (frame and line), because
        the PA is unknown
    * - 0x030
@@ -547,6 +556,18 @@ Registers
 
 Counters are 32 bits, wrap, and are cleared by a clk reset only. A C header
 with these offsets is in sw/zl2_regs.h.
+
+Every error event sets its IRQ_STATUS bit and adds one to the count in
+ERR_INFO, also when several events arrive in the same cycle, from one bank or
+from several. ERR_INFO and ERR_ADDR keep the first event since the last
+clear, and any later one sets MULTIPLE. Of the events of one cycle, the one
+logged comes from the lowest source (banks before bridges). Within a bank
+the order is tag parity, uncorrectable data error, an error of the bank's
+second issue lane, a victim lost to an inverse-table parity error, remap
+parity, and a removed poisoned line last. For example, a tag parity error and an
+uncorrectable data error found by one bank in the same cycle set IRQ_STATUS
+bits 0 and 1, log the tag parity error, and leave ERR_INFO with MULTIPLE set
+and a count of 2.
 
 Pins and page queries
 ---------------------

@@ -47,8 +47,6 @@ module zl2_tagdir_decide #(
     trk_free_index,
     ev_look_match,
     ev_look_index,
-    ev_look_held,
-    ev_all_held,
     ev_free_valid,
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
@@ -59,6 +57,7 @@ module zl2_tagdir_decide #(
     home_push_ready,
     rsp_push_ready,
     ecc_requester_reg,
+    ecc_reader_reg,
     ecc_tracker_reg,
     ecc_link_reg,
     line_way,
@@ -185,8 +184,6 @@ module zl2_tagdir_decide #(
   input [TRK_W-1:0] trk_free_index;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
-  input ev_look_held;
-  input ev_all_held;
   input ev_free_valid;
   // Remap answer and queue space
   input lk_rsp_stale;
@@ -199,6 +196,8 @@ module zl2_tagdir_decide #(
   input rsp_push_ready;
   // Repair register
   input ecc_requester_reg;
+  // The read was given the line at C, so its core is in the directory
+  input ecc_reader_reg;
   input [TRK_W-1:0] ecc_tracker_reg;
   input ecc_link_reg;
   // Decision
@@ -406,7 +405,6 @@ module zl2_tagdir_decide #(
       .trk_free_valid(trk_free_valid),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_look_held(ev_look_held),
       .ev_free_valid(ev_free_valid),
       .maint(dec_maint),
       .maint_code(dec_maint_code),
@@ -463,8 +461,12 @@ module zl2_tagdir_decide #(
           dec_rsp_flit = ctrl_flit(LANE_RSP, agent_dst, OP_GRANT, c_core_reg, c_txn_reg,
                                    c_addr_reg, c_cpn_reg, err_aux);
         end else begin
+          // A core answered with the error flag holds nothing
           dec_respond_data = 1'b1;
           dec_grant = STATE_S;
+          dec_entry_write = 1'b1;
+          dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
+          dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
         end
       end else if (c_op_reg == OP_RD_SHARED) begin
         dec_trk = 1'b1;
@@ -669,8 +671,6 @@ module zl2_tagdir_decide #(
           end else if (trk_look_match) begin
             dec_action = A_WAIT_LINE;
             dec_wait = trk_look_index;
-          end else if (ev_look_match && ev_look_held) begin
-            serve_error();
           end else if (ev_look_match) begin
             dec_action = A_WAIT_EVICT;
             dec_wait = {{(TRK_W - EV_W) {1'b0}}, ev_look_index};
@@ -723,8 +723,7 @@ module zl2_tagdir_decide #(
           dec_link_valid = c_flag_reg;
           if (stale || !record_matches || hit || lock_hit) begin
             dec_fill_code = RES_NACK;
-          end else if (c_err_reg || set_bad || victim_stuck
-                       || (victim_needs_evict && ev_all_held)) begin
+          end else if (c_err_reg || set_bad || victim_stuck) begin
             dec_trk = 1'b1;
             dec_trk_state = T_ACK_WAIT;
             dec_respond_data = 1'b1;
@@ -827,9 +826,14 @@ module zl2_tagdir_decide #(
             dec_ecc_done = 1'b1;
           end else if (trk_look_match && !(ecc_requester_reg && trk_look_index == ecc_tracker_reg)) begin
             dec_ecc_retry = 1'b1;
-          end else if (line_dirty || ev_all_held) begin
+          end else if (line_dirty) begin
+            // The reader got the error flag and holds nothing
             dec_entry_write = 1'b1;
             dec_entry[E_POISON] = 1'b1;
+            if (ecc_reader_reg) begin
+              dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
+              dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
+            end
             dec_ecc_done = 1'b1;
           end else if (!ev_free_valid) begin
             dec_ecc_retry = 1'b1;

@@ -77,8 +77,6 @@ module zl2_tagdir_pipe #(
     ev_look_tag,
     ev_look_match,
     ev_look_index,
-    ev_look_held,
-    ev_all_held,
     ev_held_valid,
     ev_held_cpn,
     ev_free_valid,
@@ -172,6 +170,8 @@ module zl2_tagdir_pipe #(
     err_valid,
     err_cause,
     err_addr,
+    ecc_err_valid,
+    ecc_err_addr,
     lock_valid,
     lock_frame,
     park_valid,
@@ -308,8 +308,6 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] ev_look_tag;
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
-  input ev_look_held;
-  input ev_all_held;
   input ev_held_valid;
   // Only the inverse set bits of a held frame are kept
   // verilator lint_off UNUSEDSIGNAL
@@ -418,6 +416,8 @@ module zl2_tagdir_pipe #(
   output err_valid;
   output [3:0] err_cause;
   output [LINE_ADDR_W-1:0] err_addr;
+  output ecc_err_valid;
+  output [LINE_ADDR_W-1:0] ecc_err_addr;
   // Line mover
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
@@ -563,6 +563,7 @@ module zl2_tagdir_pipe #(
   wire [CORE_W-1:0] ecc_core;
   wire [TXN_W-1:0] ecc_txn;
   wire ecc_requester;
+  wire ecc_reader;
   wire [TRK_W-1:0] ecc_tracker;
   wire ecc_link;
 
@@ -938,8 +939,6 @@ module zl2_tagdir_pipe #(
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_look_held(ev_look_held),
-      .ev_all_held(ev_all_held),
       .ev_free_valid(ev_free_valid),
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
@@ -950,6 +949,7 @@ module zl2_tagdir_pipe #(
       .home_push_ready(home_push_ready),
       .rsp_push_ready(rsp_push_ready),
       .ecc_requester_reg(ecc_requester),
+      .ecc_reader_reg(ecc_reader),
       .ecc_tracker_reg(ecc_tracker),
       .ecc_link_reg(ecc_link),
       .line_way(line_way),
@@ -1199,6 +1199,7 @@ module zl2_tagdir_pipe #(
       .ecc_addr(ecc_addr),
       .ecc_cpn(ecc_cpn),
       .ecc_requester(ecc_requester),
+      .ecc_reader(ecc_reader),
       .ecc_core(ecc_core),
       .ecc_txn(ecc_txn),
       .ecc_tracker(ecc_tracker),
@@ -1299,7 +1300,7 @@ module zl2_tagdir_pipe #(
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
       .ev_free_valid(ev_free_valid),
-      .ev_all_held(ev_all_held),
+      .ev_all_held(1'b0),
       .replay_free(dec_action == A_FREE),
       .c_engine(c_engine),
       .c_replay(c_replay),
@@ -1390,8 +1391,10 @@ module zl2_tagdir_pipe #(
   assign maint_occupant = maint_occupant_reg;
   assign maint_no_occupant = maint_no_occupant_reg;
 
-  assign err_valid = event_parity || f_err_valid;
-  assign err_cause = event_parity ? 4'd1 : 4'd0;
-  assign err_addr = event_parity ? c_addr_reg : f_err_addr;
+  assign err_valid = event_parity;
+  assign err_cause = 4'd1;
+  assign err_addr = c_addr_reg;
+  assign ecc_err_valid = f_err_valid;
+  assign ecc_err_addr = f_err_addr;
 
 endmodule
