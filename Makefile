@@ -29,12 +29,13 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-.PHONY: help lint test test-long elab model mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint test test-long coverage elab model mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every shipped build"
 	@echo "make test        unit and top-level tests (pytest on dv/), as run in CI"
 	@echo "make test-long   the same and the long entries (ZL2_SLOW=1): more configurations, seeds and cycles"
+	@echo "make coverage    line and branch coverage of rtl/ and the cover points, from the last make test"
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       protocol model checks in models/"
 	@echo "make mutants     fault injection runs for the enabled units"
@@ -60,11 +61,22 @@ TEST_JOBS ?= $(shell nproc)
 TEST_BUILD_JOBS ?= 2
 PYTEST_FLAGS := -q -rfE -n $(TEST_JOBS) --maxschedchunk 1 --durations=0 --durations-min=5
 
+# Every model is built with Verilator line and branch coverage, and each run
+# writes its own file under build/sim/coverage, which make coverage merges.
+# COVERAGE=0 builds without it, and make coverage then fails.
+COVERAGE ?= 1
+COVERAGE_TARGET ?= 90
+
 test:
-	ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+	ZL2_COVERAGE=$(COVERAGE) ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
 
 test-long:
-	ZL2_SLOW=1 ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+	ZL2_COVERAGE=$(COVERAGE) ZL2_SLOW=1 ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+
+# Exclusions, each with its reason, are in dv/coverage_exclusions.txt
+coverage:
+	$(PYTHON) scripts/coverage_report.py --runs $(BUILD)/sim/coverage --out $(BUILD)/coverage \
+	  --target $(COVERAGE_TARGET)
 
 # read_slang defines SYNTHESIS, so the RAM wrappers take their macro path and
 # the ASAP7 macros are read as black boxes
@@ -85,8 +97,10 @@ model:
 perf-migration:
 	ZL2_SLOW=1 $(PYTHON) -m pytest -q -s -rxX dv/top/test_perf_migration.py
 
+# Mutant models are built as make test builds them, so that they compile over
+# its models and objects
 mutants:
-	$(PYTHON) scripts/run_mutants.py
+	ZL2_COVERAGE=$(COVERAGE) $(PYTHON) scripts/run_mutants.py
 
 # Units run two at a time, each in its own Yosys process
 SYNTH_JOBS ?= 2

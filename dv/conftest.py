@@ -39,11 +39,15 @@ def weight(item):
 
 
 def pytest_configure(config):
-    # One timing table per run, written by zl2_sim in every worker
+    # One timing table and one set of coverage files per run, written by
+    # zl2_sim in every worker
     if not hasattr(config, "workerinput"):
+        import shutil
+
         import zl2_sim
 
         (zl2_sim.build_root() / "timing.tsv").unlink(missing_ok=True)
+        shutil.rmtree(zl2_sim.coverage_root(), ignore_errors=True)
 
 
 def pytest_collection_modifyitems(items):

@@ -40,6 +40,13 @@ OPT_FAST = "-O1"
 # Compile jobs of one Verilator build (make -j)
 BUILD_JOBS = int(os.environ.get("ZL2_BUILD_JOBS", "2"))
 
+# Line and branch coverage of every model (ZL2_COVERAGE=1, as make test sets
+# it). Each run writes its own .dat file under build_root()/coverage and names
+# it in the manifest there first, so make coverage notices a run that wrote
+# nothing.
+COVERAGE = os.environ.get("ZL2_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line"]
+
 # Every build of this process compiles through ccache, also the ones that
 # call the cocotb runner directly. Verilator rewrites every generated file, so
 # a rebuild after a small change (a mutant, an edit) and a second folder of
@@ -62,6 +69,20 @@ def file_list(name):
 
 def build_root():
     return Path(os.environ.get("ZL2_BUILD", ROOT / "build" / "sim"))
+
+
+def coverage_root():
+    return build_root() / "coverage"
+
+
+def coverage_file(name):
+    """A fresh .dat path for one run of name, listed in the manifest before the run starts."""
+    folder = coverage_root()
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"{name}_{os.getpid()}_{time.monotonic_ns()}.dat"
+    with open(folder / "manifest.txt", "a") as manifest:
+        manifest.write(f"{path.name}\n")
+    return path
 
 
 def tool_version():
@@ -123,7 +144,7 @@ def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_
     """
     parameters = parameters or {}
     make_variables = [f"OPT_FAST={opt_fast}"] if opt_fast and "-CFLAGS" not in build_args else []
-    build_args = SIM_ARGS + list(build_args)
+    build_args = SIM_ARGS + (COVERAGE_ARGS if COVERAGE else []) + list(build_args)
     build_dir = build_root() / name
     build_dir.mkdir(parents=True, exist_ok=True)
     key = build_key(toplevel, sources, parameters, build_args, make_variables, public_flat_rw)
@@ -166,6 +187,12 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
 
     model names the build folder when several entries share one model (default: name).
     """
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    extra_env = dict(extra_env or {})
+    if COVERAGE:
+        coverage = coverage_file(name)
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
+        extra_env["ZL2_COVER_POINTS"] = str(coverage.with_suffix(".yml"))
     build_dir = build(model or name, toplevel, sources, parameters, build_args, opt_fast)
 
     # A mutant run may narrow the bench to the test cases that kill it
@@ -183,8 +210,8 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         test_dir=test_dir,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env=extra_env or {},
+        plusargs=plusargs,
+        extra_env=extra_env,
         results_xml=str(build_dir / f"{name}_{os.getpid()}_results.xml"),
     )
     log_time(name, "run", time.monotonic() - start, child_cpu_seconds() - cpu)

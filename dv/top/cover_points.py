@@ -1,5 +1,7 @@
 """Cover points of the top-level tests."""
 
+import os
+
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 REQUEST_OPS = ["read shared", "read unique", "upgrade", "writeback"]
@@ -71,3 +73,7 @@ def export(path, log=None):
     if log:
         coverage_db.report_coverage(log.info, bins=False)
     coverage_db.export_to_yaml(str(path))
+
+    # The copy that make coverage merges, when the model was built for it
+    if os.environ.get("ZL2_COVER_POINTS"):
+        coverage_db.export_to_yaml(os.environ["ZL2_COVER_POINTS"])
