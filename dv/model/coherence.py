@@ -78,6 +78,7 @@ class ReferenceModel:
         self.read_error_lines = set()
         self.completed = 0
         self.poisoned = {}
+        self.quarantined = set()
         self.dirty_maybe = set()
         self.maint_lines = set()
         self.maint_any = False
@@ -180,11 +181,14 @@ class ReferenceModel:
         request = self._request(core, ident, "read data")
         line = request.line
         if err:
-            if not request.read_error and line not in self.poisoned:
+            if not request.read_error and line not in self.poisoned and line not in self.quarantined:
                 self.fail(f"read data for line {line << 6:#x} to core {core} has the error flag "
                           f"but no error was injected")
             self._set_state(core, line, I)
         else:
+            if line in self.quarantined:
+                self.fail(f"read data for line {line << 6:#x} in a quarantined set to core {core} "
+                          f"lacks the error flag")
             if request.read_error and not request.refetched:
                 self.fail(f"read data for line {line << 6:#x} to core {core} lacks the error flag "
                           f"after an AXI read error")
@@ -203,6 +207,8 @@ class ReferenceModel:
         line = request.line
         if request.op != UPGRADE:
             self.fail(f"upgrade grant answers {OP_NAMES[request.op]} of core {core} tag {ident}")
+        if line in self.quarantined:
+            return self._failed_upgrade(request, err)
         if err:
             self.fail(f"upgrade grant of line {line << 6:#x} to core {core} carries the error flag")
         if self.state(core, line) != S:
@@ -215,6 +221,19 @@ class ReferenceModel:
         request.state = STATE_M
         self._set_state(core, line, M)
         self.open_grants[(core, line)] = request
+        return request
+
+    def _failed_upgrade(self, request, err):
+        """An upgrade of a quarantined line: the error flag, and the core keeps no copy."""
+        line = request.line
+        if not err:
+            self.fail(f"upgrade of line {line << 6:#x} in a quarantined set answered without the error flag")
+        if self.state(request.core, line) != S:
+            self.fail(f"upgrade answer of line {line << 6:#x} to core {request.core}, which holds "
+                      f"{self.state(request.core, line)}")
+        request.granted = self.cycle
+        self._set_state(request.core, line, I)
+        self.open_grants[(request.core, line)] = request
         return request
 
     def upgrade_end(self, core, ident):
@@ -377,6 +396,10 @@ class ReferenceModel:
 
     def unpoison(self, line):
         self.poisoned.pop(line, None)
+
+    def quarantine(self, line):
+        """The line's set failed tag parity: every request for it must carry the error flag."""
+        self.quarantined.add(line)
 
     def may_be_dirty(self, line):
         """True when some copy of the line may differ from memory, as far as the ports showed."""

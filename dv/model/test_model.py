@@ -327,3 +327,30 @@ def test_clean_write_with_readers_but_no_owner():
     with pytest.raises(ModelError):
         model.axi_write_address(LINE)
     assert model.may_be_dirty(LINE) is False
+
+
+# Quarantined sets
+
+def test_upgrade_of_quarantined_line_must_fail():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_E, line_value(0))
+    model.snoop(0, SNOOP_DOWNGRADE, LINE)
+    read(model, 2, 1, RD_SHARED, STATE_S, line_value(0))
+    model.quarantine(LINE)
+    request(model, 0, 2, UPGRADE)
+    model.upgrade_begin(0, 2, 1)
+    model.upgrade_end(0, 2)
+    assert model.state(0, LINE) == "I" and model.state(2, LINE) == "S"
+
+    request(model, 2, 3, UPGRADE)
+    with pytest.raises(ModelError, match="without the error flag"):
+        model.upgrade_begin(2, 3, 0)
+
+
+def test_read_of_quarantined_line_needs_the_error_flag():
+    model, _ = make_model()
+    model.quarantine(LINE)
+    request(model, 1, 4, RD_SHARED)
+    model.grant_begin(1, 4, STATE_S, 1)
+    with pytest.raises(ModelError, match="lacks the error flag"):
+        model.grant_end(1, 4, line_value(0), 0)
