@@ -302,9 +302,9 @@ taken. Requests of one core to different lines complete in any order.
 
 Every request is answered exactly once, and never with a retry. A bank that
 cannot take a request at once (a full forward, home or park queue, or a merge
-that came after its fill) answers
-the cluster's agent with RETRY inside the L2, and the agent sends the request
-again after a backoff, so the cluster sees only a longer wait.
+that came after its fill) answers the cluster's agent with RETRY inside the
+L2, and the agent sends the request again after a backoff, so the cluster
+sees only a longer wait.
 
 Where requests meet
 -------------------
