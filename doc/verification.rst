@@ -309,6 +309,34 @@ the test covers (see the design review page).
      - AXI write and read on both bridges
      - R13
      - passed
+   * - test_upgrade_miss
+     - two cores share a line, and a third refills its set with 24 lines
+       until the line is evicted; as soon as one sharer has been
+       back-invalidated, the other stores, so that its upgrade reaches the
+       bank during the eviction. The upgrade must be served as a read
+       unique that misses (one AXI read, M on rdat with the latest data),
+       from a core at the bank's stop and from one at the other stop
+     - upgrade that misses, local and remote
+     -
+     - passed
+   * - test_upgrade_error
+     - two cores share a line, one tag bit of its way is flipped, and one of
+       them stores; the upgrade must be answered on rsp with m_rsp_err, the
+       core keeps no copy, and BANK_STATUS shows the quarantined set. Run at
+       the bank of each cluster
+     - m_rsp_err
+     -
+     - passed
+   * - test_owner_reads_again
+     - the only holder of an E line drops it silently and reads it again;
+       it must get E again, and a later reader downgrades it to S
+     - snoop downgrade of E
+     -
+     - passed
+
+The last three tests are in dv/top/zl2_cover_tests.py, and the entry
+test_cover_upgrades (dv/top/test_top_cover.py) runs them on the
+test_top_small model.
 
 Results
 -------
