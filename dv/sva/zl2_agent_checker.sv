@@ -373,3 +373,46 @@ bind zl2_agent_remap zl2_agent_remap_checker u_remap_checker (
     .install_core(install_core),
     .update_valid(update_valid)
 );
+
+// Hint register: a held hint keeps its page until it probes, and it probes
+// only in a yield cycle
+module zl2_agent_hint_checker #(
+    parameter WIDTH = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_hint_valid,
+    input logic s_hint_ready,
+    input logic yield_reg,
+    input logic hint_valid_reg,
+    input logic hint_take,
+    input logic [WIDTH-1:0] hint_word
+);
+
+  a_hint_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_valid_reg && !hint_take |=> hint_valid_reg && $stable(
+      hint_word
+  ));
+
+  a_hint_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_hint_valid && s_hint_ready |=> hint_valid_reg);
+
+  a_hint_yield :
+  assert property (@(posedge clk) disable iff (!rst_n) hint_take |-> yield_reg);
+
+endmodule
+
+bind zl2_agent zl2_agent_hint_checker #(
+    .WIDTH(PAGE_W + 1)
+) u_hint_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_hint_valid(s_hint_valid),
+    .s_hint_ready(s_hint_ready),
+    .yield_reg(yield_reg),
+    .hint_valid_reg(hint_valid_reg),
+    .hint_take(hint_take),
+    .hint_word({hint_core_reg, hint_page_reg})
+);

@@ -341,12 +341,38 @@ module zl2_agent #(
   wire map_pending;
 
   assign relookup_ready = yield_reg;
-  assign s_hint_ready = ports_open && yield_reg && !relookup_valid && !update_select &&
-      !install_pending;
 
-  wire hint_take = s_hint_valid && s_hint_ready;
+  // Hints are registered before they probe, so that the probe, the remap
+  // cache and the retry path behind it start from a flop rather than the
+  // cluster port. A hint then waits there for its yield cycle.
+  reg hint_valid_reg;
+  reg hint_core_reg;
+  reg [PAGE_W-1:0] hint_page_reg;
+
+  wire hint_port_free = yield_reg && !relookup_valid && !update_select && !install_pending;
+  wire hint_take = hint_valid_reg && hint_port_free;
+
+  assign s_hint_ready = ports_open && (!hint_valid_reg || hint_take);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hint_valid_reg <= 1'b0;
+    end else if (s_hint_valid && s_hint_ready) begin
+      hint_valid_reg <= 1'b1;
+    end else if (hint_take) begin
+      hint_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_hint_valid && s_hint_ready) begin
+      hint_core_reg <= s_hint_core;
+      hint_page_reg <= s_hint_page;
+    end
+  end
+
   wire port_blocked = (relookup_valid && !relookup_ready) || (map_pending && !update_valid) ||
-      (install_pending && !install_valid) || (ports_open && s_hint_valid && !s_hint_ready);
+      (install_pending && !install_valid) || (hint_valid_reg && !hint_take);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -368,8 +394,8 @@ module zl2_agent #(
       .lookup_core(s_req_core),
       .lookup_page(s_req_addr[PA_W-1:PAGE_OFFSET_W]),
       .lookup_cpn(request_cpn),
-      .second_core(relookup_valid ? relookup_core : s_hint_core),
-      .second_page(relookup_valid ? relookup_page : s_hint_page),
+      .second_core(relookup_valid ? relookup_core : hint_core_reg),
+      .second_page(relookup_valid ? relookup_page : hint_page_reg),
       .second_hit(second_hit),
       .second_cpn(second_cpn),
       .install_valid(install_valid),
@@ -399,8 +425,8 @@ module zl2_agent #(
       .clk(clk),
       .rst_n(rst_n),
       .hint_valid(hint_take),
-      .hint_core(s_hint_core),
-      .hint_page(s_hint_page),
+      .hint_core(hint_core_reg),
+      .hint_page(hint_page_reg),
       .hint_hit(second_hit),
       .pending(lookup_pending),
       .pending_page(lookup_page),
