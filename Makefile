@@ -39,6 +39,7 @@ help:
 	@echo "make model       protocol model checks in models/"
 	@echo "make mutants     fault injection runs for the enabled units"
 	@echo "make synth       synthesis and timing of every unique module of the full build"
+	@echo "make pnr         layout of the make pnr build, unit by unit (UNIT=<unit> for one)"
 	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
 	@echo "FILELIST and TOP choose another source list and top for lint and elab"
@@ -99,3 +100,27 @@ synth:
 synth-unit:
 	TMPDIR=/tmp UNIT=$(UNIT) CLOCK_PS=$(SYNTH_CLOCK_PS) BUILD_DIR=$(BUILD)/synth/$(UNIT) \
 	  bash syn/synth_unit.sh
+
+# Layout of the make pnr build, one unit at a time: UNIT (agent or
+# zl2_agent, or a list), or all of them in the order of syn/pnr/config.mk.
+# The flow's work folders go to build/pnr/<unit>, and the unit's figures to
+# summary.txt there (syn/pnr/report.py reads any set of them).
+PNR_DIR ?= $(abspath $(BUILD)/pnr)
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_ALL := $(shell sed -n '/^PNR_UNITS/,/[^\\]$$/p' syn/pnr/config.mk | sed -e 's/^PNR_UNITS *=//' -e 's/\\//')
+PNR_UNIT ?= $(if $(filter command line environment,$(origin UNIT)),$(patsubst zl2_%,%,$(UNIT)),$(PNR_ALL))
+
+.PHONY: pnr
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not point at the OpenROAD flow" >&2; exit 1; }
+	@status=0; for unit in $(PNR_UNIT); do \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
+	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$$unit WORK_HOME=$(PNR_DIR)/$$unit"; \
+	  MAKEFLAGS= TMPDIR=/tmp nice -n 19 $$flow >$(PNR_DIR)/$$unit/flow.log 2>&1 && \
+	  MAKEFLAGS= nice -n 19 $$flow RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=zl2_corners run \
+	    >$(PNR_DIR)/$$unit/corners.log 2>&1 || status=1; \
+	  $(PYTHON) syn/pnr/report.py $(PNR_DIR)/$$unit >$(PNR_DIR)/$$unit/summary.txt || status=1; \
+	  cat $(PNR_DIR)/$$unit/summary.txt; \
+	done; exit $$status

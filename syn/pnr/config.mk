@@ -1,0 +1,102 @@
+# One config for every unit of make pnr. PNR_UNIT picks the unit (see the
+# table below), and every unit takes the make pnr build's parameters.
+
+PNR_UNIT ?= csr
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_HOME := $(abspath $(PNR_HOME)/../..)
+
+# make pnr build
+PNR_BUILD_PARAMS = NUM_BANKS 4 BANK_BYTES 65536 RING_DATA_W 512 REMAP_ENTRIES 128
+
+# Units: module and its own parameters
+csr_MODULE = zl2_csr
+mem_MODULE = zl2_mem
+mem_PARAMS = BRIDGE_ID 0
+ring_MODULE = zl2_ring
+ring_PARAMS = STOP_ID 1
+agent_MODULE = zl2_agent
+agent_PARAMS = CLUSTER_ID 0
+
+# Bank units, as bank 0 instantiates them
+bank_ingress_MODULE = zl2_bank_ingress
+bank_ingress_PARAMS = BANK_ID 0 SLOT_W $(BANK_SLOT_W)
+remap_MODULE = zl2_remap
+remap_PARAMS = BANK_ID 0
+data_MODULE = zl2_data
+data_PARAMS = BANK_ID 0
+mshr_MODULE = zl2_mshr
+mshr_PARAMS = BANK_ID 0
+maint_MODULE = zl2_maint
+maint_PARAMS = BANK_ID 0
+mig_xfer_MODULE = zl2_mig_xfer
+mig_xfer_PARAMS = BANK_ID 0
+heat_MODULE = zl2_heat
+heat_PARAMS = BANK_ID 0
+place_MODULE = zl2_place
+place_PARAMS = BANK_ID 0
+mig_MODULE = zl2_mig
+mig_PARAMS = BANK_ID 0
+tagdir_array_MODULE = zl2_tagdir_array
+tagdir_array_PARAMS = SET_WORD_W $(BANK_SET_WORD_W) WBUF_DEPTH $(BANK_WBUF_DEPTH)
+tagdir_pipe_MODULE = zl2_tagdir_pipe
+tagdir_pipe_PARAMS = BANK_ID 0 SET_WORD_W $(BANK_SET_WORD_W) WBUF_DEPTH $(BANK_WBUF_DEPTH) \
+  SLOT_W $(BANK_SLOT_W) LAND_W $(BANK_LAND_W) DAT_DEPTH $(BANK_DAT_DEPTH)
+tracker_MODULE = zl2_tracker
+evict_MODULE = zl2_evict
+evict_PARAMS = BANK_ID 0
+fill_buffer_MODULE = zl2_fill_buffer
+fill_buffer_PARAMS = BANK_ID 0
+tagdir_egress_MODULE = zl2_tagdir_egress
+tagdir_egress_PARAMS = BANK_ID 0
+bank_landing_MODULE = zl2_bank_landing
+bank_landing_PARAMS = ENTRIES $(BANK_LAND_ENTRIES) INDEX_W $(BANK_LAND_W)
+
+# Local parameters of zl2_bank and zl2_tagdir at the make pnr build, which
+# their submodules take as parameters
+BANK_SLOT_W = 4
+BANK_SET_WORD_W = 655
+BANK_WBUF_DEPTH = 8
+BANK_LAND_W = 5
+BANK_LAND_ENTRIES = 32
+BANK_DAT_DEPTH = 7
+
+PNR_UNITS = csr mem ring agent place bank_landing tracker fill_buffer remap maint \
+  mshr tagdir_egress evict bank_ingress mig heat tagdir_pipe tagdir_array data mig_xfer
+
+ifeq ($($(PNR_UNIT)_MODULE),)
+$(error PNR_UNIT $(PNR_UNIT) is not a make pnr unit: $(PNR_UNITS))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $($(PNR_UNIT)_MODULE)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_TOP_PARAMS = $(PNR_BUILD_PARAMS) $($(PNR_UNIT)_PARAMS)
+
+# Sources from the project's file list, in its order
+export VERILOG_FILES = $(addprefix $(REPO_HOME)/,$(shell sed -e 's,//.*,,' -e '/^+/d' $(REPO_HOME)/rtl/zl2.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_HOME)/rtl/include
+export SDC_FILE = $(PNR_HOME)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Both corners, with the RAM macros' Liberty files in each
+MACRO_NAMES = fakeram7_128x64 fakeram7_64x28 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# Threads per flow step, to share the machine
+export NUM_CORES ?= 2

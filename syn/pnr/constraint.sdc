@@ -1,0 +1,137 @@
+# make pnr constraints, shared by every unit of the make pnr build.
+#
+# Every port belongs to one class below. A link between two units of the
+# assembled block is budgeted once: the driving unit must have its output
+# settled a given time after the clock edge (its arrival), which is the
+# loading unit's maximum input delay, and the loading unit keeps the rest of
+# the period, which is the driving unit's maximum output delay. The minimum
+# input delay is the fast clock-to-Q of the driving flop with no logic after
+# it, and the minimum output delay is the negated hold time of a loading
+# flop with no logic in front of it. Times are in picoseconds.
+#
+# Port delays are taken from the clock at one of the unit's own flops
+# (-reference_pin), because the unit at the other end of a port is clocked
+# through a tree of the same depth. Without this, every input that goes
+# straight to a flop fails hold by the unit's own clock insertion delay
+# after clock tree synthesis.
+
+set period 2500
+set clock_q_min 20
+set flop_hold 20
+
+create_clock -name clk -period $period [get_ports clk]
+set clock_ports [get_ports clk]
+
+# The register block's APB side runs on pclk, which the specification leaves
+# unrated, so we time it at the core clock. Only levels cross between the
+# two clocks, through zl2_sync, and the data they qualify is held by the
+# four-phase handshake, so the clocks are asynchronous to each other.
+if {[llength [get_ports -quiet pclk]]} {
+  create_clock -name pclk -period $period [get_ports pclk]
+  lappend clock_ports [get_ports pclk]
+  set_clock_groups -asynchronous -group clk -group pclk
+}
+
+# The ring stop's injection ports share the names of the cluster port, so
+# they are told apart by the ring link ports.
+# Class: clock, arrival in, arrival out (driving side of an output), port
+# names. An input's maximum delay is its arrival, and an output's maximum
+# delay is the period less the arrival that the loading side expects.
+set injection_data {}
+set injection_ready {}
+if {[llength [get_ports -quiet s_cw_ctrl_slot*]]} {
+  set injection_data {s_*_valid s_*_flit}
+  set injection_ready {s_*_ready}
+}
+set port_classes [subst -nocommands {
+  {clk 500 1250 {rst_n init_done}}
+  {pclk 500 {} {presetn}}
+  {clk 400 400 {s_cw_* s_ccw_* m_cw_* m_ccw_*}}
+  {clk 1100 1100 {s_ring_ctrl_* s_ring_data_* m_ctrl_* m_data_*}}
+  {clk 1250 1250 {$injection_data m_ring_*_valid m_ring_*_flit}}
+  {clk 1000 1000 {$injection_ready m_ring_*_ready}}
+  {clk 750 1750 {s_req_* m_rsp_* m_rdat_* m_snp_* s_srsp_* s_wdat_* s_hint_*}}
+  {clk 750 1750 {m_axi_* irq}}
+  {pclk 750 1750 {s_apb_*}}
+  {clk 1000 1000 {m_sb_* s_sb_* cfg_* m_pin_* s_pin_* m_query_* s_query_* m_maint_* s_maint_*
+    m_err_* s_err_* m_pin_done_* s_pin_done_* m_maint_done_* s_maint_done_*}}
+  {clk 1250 1250 {mig_running arb_* load load_vector prox_* m_acc_*}}
+  {clk 1250 1250 {*}}
+}]
+
+# Reasons, in the order of the classes above:
+# - Resets come from the chip's reset synchronizer flop over a wire to the
+#   unit, and the buffer tree after the port is the unit's own. An agent's
+#   or the register block's init_done comes from zl2_top's own flop, and a
+#   bank's init_done goes through the AND of all banks into that flop.
+# - Ring slots go from one stop's hop register straight to the next stop,
+#   so they arrive after clock-to-Q and one stop pitch of repeated wire.
+# - Ejection flits leave the stop through its bypass and ejection select,
+#   combinational from the slot inputs, so they arrive after the slot (400)
+#   and that select. The agent, bank or bridge registers them in its
+#   ingress.
+# - Injection valid and flit come from the agent's, bank's or bridge's lane
+#   arbiter and are loaded into the stop's two-entry injection queue, so we
+#   split the cycle in half.
+# - Injection ready is the stop's queue state gated by the reset, and it
+#   drives the unit's lane arbiter and queue pop.
+# - The cluster port is driven and loaded by the cores' L1 controllers
+#   outside the block. We give each side 30 percent of the cycle, the same
+#   share as make synth, and the remaining 70 percent to the agent.
+# - The AXI masters and the interrupt face the SoC interconnect and the
+#   interrupt controller, with the same 30 percent share outside.
+# - The APB port faces the SoC's APB bridge, also with 30 percent outside.
+# - The side-band, configuration, pin, query, maintenance and error links
+#   run between the register block and every bank across the die. Both
+#   ends register them, so most of the budget goes to the wire.
+# - Migration arbitration, load, proximity and access-event links run
+#   between a bank and the top-level arbiter and proximity table, with logic
+#   at both ends, so we split the cycle in half.
+# - Every other port is internal to a bank and joins two of its units. We
+#   split the cycle in half. The bank run of make synth times the paths
+#   that cross units.
+
+proc delay_class {name} {
+  global port_classes
+  set base [regsub {\[[0-9]+\]$} $name {}]
+  foreach class $port_classes {
+    foreach pattern [lindex $class 3] {
+      if {[string match $pattern $base]} {
+        return $class
+      }
+    }
+  }
+  error "port $name has no delay class"
+}
+
+proc reference_pin {clock} {
+  global reference_pins
+  if {![info exists reference_pins($clock)]} {
+    set pins [all_registers -clock $clock -clock_pins]
+    if {![llength $pins]} {
+      error "no flop on clock $clock to take port delays from"
+    }
+    set reference_pins($clock) [lindex $pins 0]
+  }
+  return $reference_pins($clock)
+}
+
+foreach port [all_inputs] {
+  if {[lsearch -exact $clock_ports $port] >= 0} {
+    continue
+  }
+  lassign [delay_class [get_full_name $port]] clock arrival_in
+  set pin [reference_pin $clock]
+  set_input_delay -max $arrival_in -clock $clock -reference_pin $pin $port
+  set_input_delay -min $clock_q_min -clock $clock -reference_pin $pin $port
+}
+
+foreach port [all_outputs] {
+  lassign [delay_class [get_full_name $port]] clock arrival_in arrival_out
+  if {$arrival_out == {}} {
+    error "output [get_full_name $port] is in an input-only class"
+  }
+  set pin [reference_pin $clock]
+  set_output_delay -max [expr {$period - $arrival_out}] -clock $clock -reference_pin $pin $port
+  set_output_delay -min [expr {-$flop_hold}] -clock $clock -reference_pin $pin $port
+}
