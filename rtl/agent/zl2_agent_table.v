@@ -378,28 +378,52 @@ module zl2_agent_table #(
   assign m_ring_req_valid = req_valid_reg;
   assign m_ring_req_flit  = req_flit_reg;
 
-  // Credit counters
+  // Credit counters. The returns of a cycle are counted for both outcomes
+  // ahead of the request's bank, which comes late from the remap cache, so
+  // the bank only picks one of the two counts.
+  reg [CREDIT_W-1:0] credit_kept[0:NUM_BANKS-1];
+  reg [CREDIT_W-1:0] credit_taken[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] over_kept;
+  reg [NUM_BANKS-1:0] over_taken;
+  reg [NUM_BANKS-1:0] credit_take;
   reg credit_over;
 
-  always @(*) begin : p_credit_next
+  wire bypass_ready = req_free && !(|issue_request) && request_take;
+  wire [BANK_W-1:0] pick_bank = pick_cpn[BANK_W-1:0];
+
+  always @(*) begin : p_credit_returns
     integer port;
     integer bank;
 
-    credit_over = 1'b0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      credit_next[bank] = credit_reg[bank];
-      if (send_load && send_bank == bank[BANK_W-1:0]) begin
-        credit_next[bank] = credit_next[bank] - 1'b1;
-      end
+      credit_kept[bank] = credit_reg[bank];
+      credit_taken[bank] = credit_reg[bank] - 1'b1;
+      over_kept[bank] = 1'b0;
+      over_taken[bank] = 1'b0;
       for (port = 0; port < PORTS; port = port + 1) begin
         if (credit_valid[port] && credit_bank[port*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
-          if (credit_next[bank] == CREDITS_FULL) begin
-            credit_over = 1'b1;
+          if (credit_kept[bank] == CREDITS_FULL) begin
+            over_kept[bank] = 1'b1;
           end
-          credit_next[bank] = credit_next[bank] + 1'b1;
+          if (credit_taken[bank] == CREDITS_FULL) begin
+            over_taken[bank] = 1'b1;
+          end
+          credit_kept[bank]  = credit_kept[bank] + 1'b1;
+          credit_taken[bank] = credit_taken[bank] + 1'b1;
         end
       end
     end
+  end
+
+  always @(*) begin : p_credit_next
+    integer bank;
+
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      credit_take[bank] = (issue_pick && pick_bank == bank[BANK_W-1:0]) ||
+          (bypass_ready && request_bank == bank[BANK_W-1:0] && credit_ok[bank]);
+      credit_next[bank] = credit_take[bank] ? credit_taken[bank] : credit_kept[bank];
+    end
+    credit_over = |((credit_take & over_taken) | (~credit_take & over_kept));
   end
 
   assign credit_overflow = credit_over;
