@@ -27,15 +27,12 @@ CONFIGS = {
 
 slow = pytest.mark.skipif(os.environ.get("ZL2_SLOW") != "1", reason="long run, set ZL2_SLOW=1")
 
-SLOW_SERVICE = ("in test_swap_latency requests to other pages of the two banks gain up to 37 cycles, "
-                "above 8; requests to the page being swapped stay within 300 cycles (284)")
-NOT_RUN = ("not run on this version; the 4-bank entry misses the 8-cycle bound for requests to other "
-           "pages of the two banks")
-SLOW_SERVICE_FULL = ("full build, banks 0 and 8: requests to the page being swapped answered up to 412 cycles "
-                     "in test_swap_latency and 609 in test_r1_farthest_pair, above 300, and other pages gain "
-                     "up to 81 cycles, above 8")
-SLOW_SERVICE_MIGRATION = ("migration build, banks 0 and 4: other pages gain up to 83 cycles in "
-                          "test_swap_latency, above 8; the page being swapped stays within 300 cycles (279)")
+LATENCY_MODULE = "zl2_latency_tests"
+LATENCY_TESTS = ["swap_latency", "r1_farthest_pair", "r3_sixteen_parked", "one_bank_sixteen_parked"]
+
+
+class LatencyMiss(AssertionError):
+    """A latency test whose every check passed but which missed a target."""
 
 
 def model_name(config):
@@ -85,15 +82,6 @@ def run_mig(name, config, testcases, seed=1, seeds=(), scale=None, migration_see
     cases = list(testcases) + [f"test_random_pins/seed={s}" for s in seeds]
     cases += [f"test_random_migration/seed={s}" for s in migration_seeds]
     return run_cases(name, config, MODULE, cases, seed, extra)
-
-
-def print_figures(out, names):
-    for name in names:
-        path = out / f"figures_{name}.json"
-        if not path.exists():
-            raise AssertionError(f"{path} was not written")
-        figures = json.loads(path.read_text())
-        print(f"{out.name} {name}: " + ", ".join(f"{key} {value}" for key, value in sorted(figures.items())))
 
 
 def test_mig_in_place():
@@ -150,13 +138,6 @@ def test_mig_resets():
     run_mig("mig_resets", "b4_64k", ["test_clk_reset_mid_swap", "test_pclk_reset_during_pin"], seed=24)
 
 
-@pytest.mark.xfail(strict=True, reason=SLOW_SERVICE)
-def test_mig_latency():
-    out = run_mig("mig_latency", "b4_64k", ["test_swap_latency", "test_r1_farthest_pair",
-                                            "test_r3_sixteen_parked"], seed=25)
-    print_figures(out, ["swap_latency", "r1_farthest_pair", "r3_sixteen_parked"])
-
-
 def test_mig_tables():
     run_mig("mig_tables", "b4_64k", ["test_r10_pinned_not_homed"], seed=26)
 
@@ -167,22 +148,75 @@ def test_mig_tables_inverse_full():
     run_mig("mig_tables_inverse_full", "b4_64k", ["test_r12_inverse_set_full"], seed=26)
 
 
-# The farthest pair at 16 banks is five hops apart, as in the design review
-@slow
-@pytest.mark.xfail(strict=False, reason=NOT_RUN)
-def test_mig_latency_b16():
-    out = run_mig("mig_latency_b16", "b16_64k_w512", ["test_swap_latency", "test_r1_farthest_pair",
-                                                      "test_r3_sixteen_parked"], seed=27)
-    print_figures(out, ["swap_latency", "r1_farthest_pair", "r3_sixteen_parked"])
+def run_latency(config, test, seed=25):
+    """Run one latency test; a run that fails only on its targets raises LatencyMiss."""
+    name = f"latency_{test}"
+    out = zl2_sim.build_root() / f"mig_{config}" / name
+    figures_path = out / f"figures_{test}.json"
+    figures_path.unlink(missing_ok=True)
+    try:
+        run_cases(name, config, LATENCY_MODULE, [f"test_{test}"], seed)
+    except (AssertionError, SystemExit):
+        figures = json.loads(figures_path.read_text()) if figures_path.exists() else {}
+        if figures.get("checks_passed") and figures.get("misses"):
+            print_latency(config, test, figures)
+            raise LatencyMiss(f"{config} {test}: " + "; ".join(figures["misses"])) from None
+        raise
+    figures = json.loads(figures_path.read_text())
+    print_latency(config, test, figures)
+    assert figures.get("checks_passed") and not figures.get("misses"), f"{figures_path} does not show a pass"
 
 
-# The latency targets at the full build (farthest pair, five hops) and at
-# the migration performance build
+def print_latency(config, test, figures):
+    for load in ("test_load", "high_load"):
+        part = figures[load]
+        print(f"{config} {test} {load}: load {part['load']}, page serve max {part['page_serve_max']} "
+              f"({part['page_requests']} requests), other gain max {part['other_gain_max']} "
+              f"(mean {part['other_gain_mean']}, {part['other_requests']} requests), evicted "
+              f"{part['evicted_requests']} (serve max {part['evicted_serve_max']}), port wait gain max "
+              f"{part['other_port_wait_gain_max']}, most outstanding {part['page_most_outstanding']}, "
+              f"phases {part['phases']}")
+
+
+def latency_params(config, misses=None, strict=True):
+    """One parameter per latency test of config; misses names the tests expected to miss a target."""
+    misses = misses or {}
+    params = []
+    for test in LATENCY_TESTS:
+        marks = [pytest.mark.xfail(strict=strict, raises=LatencyMiss, reason=misses[test])] if test in misses else []
+        params.append(pytest.param(config, test, marks=marks, id=f"{config}-{test}"))
+    return params
+
+
+# The swap latency measurement of the verification plan (Swap latency
+# measurement), at 4 banks of 64 KiB
+LATENCY_MISSES_B4 = {
+    "swap_latency": "other pages of banks 0 and 2 gain up to 72 cycles (44 of 168 over 8); the page stays within "
+                    "300 cycles (256)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 361 cycles (3 of 45 over "
+                        "300), and other pages gain up to 59 cycles",
+    "r3_sixteen_parked": "with 16 requests held, the page is answered in up to 377 cycles (3 of 72 over 300), and "
+                         "other pages gain up to 54 cycles",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 416 cycles (9 of 82 over 300), "
+                               "and other pages of bank 0 gain up to 57 cycles",
+}
+
+
+@pytest.mark.parametrize("config,test", latency_params("b4_64k", LATENCY_MISSES_B4))
+def test_mig_latency(config, test):
+    run_latency(config, test)
+
+
+# The migration build on its farthest pair (banks 0 and 4), the full build
+# on banks 0 and 8, and 16 banks of 64 KiB, all five hops apart but the first
+NOT_RUN = "not run on this version; every 4-bank entry misses a bound"
+LATENCY_MISSES_LONG = {config: {test: NOT_RUN for test in LATENCY_TESTS} for config in ("b8_256k", "full",
+                                                                                        "b16_64k_w512")}
+
+
 @slow
-@pytest.mark.parametrize("config", [
-    pytest.param("full", marks=pytest.mark.xfail(strict=True, reason=SLOW_SERVICE_FULL)),
-    pytest.param("b8_256k", marks=pytest.mark.xfail(strict=True, reason=SLOW_SERVICE_MIGRATION)),
-])
-def test_mig_latency_targets(config):
-    out = run_mig(f"mig_latency_{config}", config, ["test_swap_latency", "test_r1_farthest_pair"], seed=30)
-    print_figures(out, ["swap_latency", "r1_farthest_pair"])
+@pytest.mark.parametrize("config,test", [param for config in LATENCY_MISSES_LONG
+                                         for param in latency_params(config, LATENCY_MISSES_LONG[config],
+                                                                     strict=False)])
+def test_mig_latency_long(config, test):
+    run_latency(config, test)
