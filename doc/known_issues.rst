@@ -51,59 +51,32 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - service met and other-page gain not met at 4 banks of 64 KiB, after
-       a second attempt. In test_mig_latency (dv/top/test_top_mig.py,
-       ``make test``) requests to the page in test_swap_latency were
-       answered within 284 cycles of their port handshake (437 before),
-       test_r1_farthest_pair within 219 (292) and the last of a wave in
-       test_r3_sixteen_parked within 199 (235). The pin between banks 0
-       and 2 took 702 cycles from PIN_CMD to BUSY low (741). Requests to
-       other pages of the two banks gained up to 37 cycles (31 before).
-       These figures are from one run of each test in the ``make test`` of
-       this version. Without the bank timing changes (engine operation
-       queue, fill candidate, registered counter events) the same entry gave
-       262, 214 and 185 cycles, a lock of 167 cycles in test_swap_latency
-       (240 before), a pin of 663 cycles and a gain of up to 42 cycles.
+     - not met at 4 banks of 64 KiB, in any of the four latency tests of
+       test_mig_latency (dv/top/test_top_mig.py, ``make test``), measured
+       as doc/verification.rst describes (Swap latency measurement). With
+       the pair's banks at 0.41 to 0.46 operations per cycle, requests to
+       the swapped pages were answered in up to 256 cycles in
+       test_swap_latency, 361 in test_r1_farthest_pair, 377 in
+       test_r3_sixteen_parked and 416 in the one-bank homing swap of
+       test_one_bank_sixteen_parked, and requests to other pages of the
+       pair's banks gained up to 72, 59, 54 and 57 cycles. The passes
+       without the swap agreed cycle for cycle in every test, so these
+       gains are the swap's own.
 
-       The post-unlock delay of the first attempt came from the agents.
-       A map broadcast only rewrote remap cache entries that were present,
-       and the cores of this test never hint, so after the swap every
-       request to the moved page went to bank 0 as its home, which
-       forwarded it over its single REQ credit to bank 2 and answered the
-       rest RETRY once its forward queue was full. A log of the top level
-       showed 72 forwards and 88 RETRYs in the 1,100 cycles after the
-       unlock, and single requests were answered RETRY up to six times
-       (the 437-cycle request among them). The second attempt
-       installs the mapping on a map broadcast, parks requests to a locked
-       frame straight from their ingress slots, skips the extractions of
-       an empty frame, and keeps the presence scan and reservations to
-       slots that demand leaves.
+       The 4-bank build cannot take the specified load below saturation.
+       Each cluster has two REQ credits per bank, and in the passes without
+       a swap the two-bank tests already waited 92 to 118 cycles on average
+       at the cluster port, and a request to the remote bank of the pair
+       then took 119 to 197 cycles on average and up to 394 cycles from
+       its handshake to its data. Asked for 0.8 operations per cycle, the banks took only
+       0.43 to 0.48. A gain measured there includes time spent in queues
+       that the swap lengthened, which the one-bank test, with a port wait
+       of 9 cycles on average, shows less of.
 
-       The same log of the second attempt shows no gain during the scan any
-       more (20 cycles before). The gain is at bank 2, the destination,
-       and it is spent in the agent. The cluster of cores 0 and 1 keeps its
-       two REQ credits toward bank 2 almost always in use at this traffic,
-       and while bank 2 installs the page its requests there waited up to
-       19 cycles for a credit before injection, against up to 8 without a
-       swap (22 cycles gained). After the unlock the moved page, which kept
-       the credits to bank 0 busy in the runs without a swap, shares the
-       credits to bank 2 with its other pages, and those gain up to 42
-       cycles before BUSY falls and up to 89 after it. The engine's slot
-       rules cannot change that part.
-
-       On the full build (test_mig_latency_targets[full], ``make
-       test-long``, banks 0 and 8, five hops) the bound is not met either.
-       In test_swap_latency 13 of 549 requests to the page took more than
-       300 cycles (412 the longest), and other pages gained up to 81 cycles,
-       although the two runs without a swap already differed by up to 107.
-       In test_r1_farthest_pair 14 of 250 requests took more than 300
-       cycles (609 the longest). The pins took 897 and 845 cycles. On the
-       migration build (test_mig_latency_targets[b8_256k], banks 0 and 4,
-       three hops) every request to the page was answered within 279 and
-       257 cycles, and other pages gained up to 83 cycles. Why the full
-       build is slower has not been analysed. The 16-bank entry of 64 KiB
-       banks (test_mig_latency_b16) has not been run. After these two
-       attempts the bound stays a missed target of this version
+       On the full build, the migration build and 16 banks of 64 KiB
+       (test_mig_latency_long, ``make test-long``) these tests have not
+       been run. The figures of the earlier closed-loop measurement (up
+       to 412 cycles and 81 cycles on the full build) are not comparable
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -188,21 +161,15 @@ Failing tests
 
    * - test
      - reason
-   * - test_mig_latency (dv/top/test_top_mig.py: test_swap_latency,
-       test_r1_farthest_pair, test_r3_sixteen_parked)
-     - strict expected failure: in test_swap_latency requests to other
-       pages of the two banks gain up to 37 cycles, above 8 (Targets
-       above). Requests to the page being swapped are answered within 284
-       cycles, and test_r1_farthest_pair and test_r3_sixteen_parked pass
-   * - test_mig_latency_targets[full], test_mig_latency_targets[b8_256k]
-       (slow)
-     - strict expected failures: on the full build requests to the page
-       take up to 412 cycles in test_swap_latency and 609 in
-       test_r1_farthest_pair, and other pages gain up to 81 cycles. On the
-       migration build other pages gain up to 83 cycles (Targets above)
-   * - test_mig_latency_b16 (slow)
-     - not run on this version, marked as an expected failure (not strict)
-       because the 4-bank entry misses the other-page bound
+   * - test_mig_latency[b4_64k-swap_latency],
+       test_mig_latency[b4_64k-r1_farthest_pair],
+       test_mig_latency[b4_64k-r3_sixteen_parked],
+       test_mig_latency[b4_64k-one_bank_sixteen_parked]
+     - strict expected failures on the two swap latency bounds (Targets
+       above). Every other check of these tests passes
+   * - test_mig_latency_long (slow, twelve entries)
+     - not run on this version, marked as expected failures (not strict)
+       on the latency bounds alone, because every 4-bank entry misses them
 
 Weaknesses found
 ----------------

@@ -795,9 +795,9 @@ every mutant row stays in ``make test``.
        compile for up to an hour each
    * - test_mig_tables_inverse_full (dv/top/test_top_mig.py)
      - more pins than one bank's inverse table holds, several minutes
-   * - test_mig_latency_b16, test_mig_latency_targets
-       (dv/top/test_top_mig.py)
-     - the 16-bank, full and migration builds
+   * - test_mig_latency_long (dv/top/test_top_mig.py)
+     - the four latency tests on the migration build, the full build and 16
+       banks of 64 KiB
    * - test_perf_migration (dv/top/test_perf_migration.py)
      - 100,000 cycles twice on the migration build; ``make perf-migration``
        runs it alone
@@ -1015,22 +1015,16 @@ The invariants of the requirements show at the ports as follows.
 
 The tests are in dv/top/zl2_mig_tests.py, with pytest entries in
 dv/top/test_top_mig.py that build each configuration once and run the tests
-in groups. Every entry uses the 4-bank build of 64 KiB banks (b4_64k), except
-the two slow latency entries. These and test_mig_tables_inverse_full, which
-takes several minutes, run only with ``ZL2_SLOW=1`` (``ZL2_SLOW=1 make
-test`` runs them with the rest). test_mig_latency_b16 runs the three latency tests
-on 16 banks of 64 KiB at RING_DATA_W 512, where the farthest pair is five
-hops apart as in the design review. test_mig_latency_targets runs
-test_swap_latency and test_r1_farthest_pair on the full build (bank 0 and
-the farthest bank, five hops apart) and on the migration performance build
-(8 banks of 256 KiB), and prints their figures. Each builds its own model,
-the full build for well over an hour on a shared machine. On this version
-``ZL2_SLOW=1 python3 -m pytest -s dv/top/test_top_mig.py -k
-test_mig_latency_targets`` ran both configurations (doc/known_issues.rst,
-Targets, for the figures). Both miss the bound and are strict expected
-failures. The full-build model took its objects from ccache after
-test_top_latency_full had built the same parameters, and the run took 425
-s. The migration build took 680 s with its build.
+in groups. The latency tests are in dv/top/zl2_latency_tests.py and follow
+Swap latency measurement below. Every entry uses the 4-bank build of 64 KiB
+banks (b4_64k), except the slow latency entries. These and
+test_mig_tables_inverse_full, which takes several minutes, run only with
+``ZL2_SLOW=1`` (``ZL2_SLOW=1 make test`` runs them with the rest).
+test_mig_latency_long runs the four latency tests on the migration
+performance build (8 banks of 256 KiB, banks 0 and 4, three hops apart), on
+the full build (banks 0 and 8) and on 16 banks of 64 KiB at RING_DATA_W 512,
+both five hops apart as in the design review. Each builds its own model, the
+full build for well over an hour on a shared machine.
 
 .. code-block:: sh
 
@@ -1176,30 +1170,35 @@ s. The migration build took 680 s with its build.
      -
      - passed (seeds 24 and 121)
    * - test_swap_latency (test_mig_latency)
-     - one fixed schedule of L2 read hits from every core, run twice
-       without a swap and once with a pin of one page between the two
-       farthest banks; requests to the page taken during the pin are
-       answered within 300 cycles, and requests to other pages of the two
-       banks gain at most 8 cycles over the larger of the two runs without
-       a swap
+     - a page of bank 0, all 64 lines clean in the L2, pinned to the
+       farthest bank, whose frame choice gives an empty frame, under the
+       traffic of Swap latency measurement
      -
-     - strict expected failure: other pages gain up to 37 cycles; every
-       request to the page within 300 cycles (284 the longest of 120)
+     - strict expected failure (Swap latency results)
    * - test_r1_farthest_pair (test_mig_latency)
-     - a full page, half dirty, pinned between the farthest pair under
-       background traffic and 10 percent backpressure, while every core
-       keeps two reads of the page in flight; each is answered within
-       300 cycles, including the one parked at lock start
+     - as above with half the page dirty, and the destination's counter
+       table filled first, so that the page takes a frame that holds
+       another page and both pages move
      - R1
-     - passed, 219 cycles the longest of 123 requests (run inside the strict
-       expected failure of test_mig_latency)
+     - strict expected failure (Swap latency results)
    * - test_r3_sixteen_parked (test_mig_latency)
-     - waves of 16 reads of the page, four from each core, issued together
-       until the pin ends; the last of each wave is answered within 300
-       cycles
+     - as test_swap_latency with the page read by every core at 0.03 per
+       cycle, four outstanding per core (one at 16 banks), so that 16
+       requests wait on the locked frame; the test fails unless 16 were
+       outstanding at once
      - R3
-     - passed, the last of a wave after 199 cycles at most (run inside the
-       strict expected failure of test_mig_latency)
+     - strict expected failure (Swap latency results)
+   * - test_one_bank_sixteen_parked (test_mig_latency)
+     - a one-bank swap with 16 requests waiting: the setup of every pass
+       pins the page away and back into another frame of its own home,
+       unpins it, and pins seven pages of its forward set in place; the
+       pin in place of an eighth page must then fail with cause 4 and send
+       the page home to its own frame by a homing swap inside bank 0, which
+       a page query afterwards confirms. A pin of a page to the bank that
+       holds it only sets the pin bit, so a homing swap is the only one-bank
+       swap the ports can start
+     -
+     - strict expected failure (Swap latency results)
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
@@ -1223,14 +1222,224 @@ Forward sets are indexed by the page bits just above the bank bits
 bits above the bank bits, so they share one set at every table size.
 
 Measured figures go to figures_<test>.json in the entry's folder under the
-build (build/sim/mig_b4_64k/<entry>/ by default): swap_latency gives the pin
-time, the longest service time of a request to the swapped page, and the
-largest and mean gain of requests to other pages with the baseline jitter;
-r1_farthest_pair and r3_sixteen_parked give the longest service times;
-random_pins_seed<n> gives the pin outcomes and the longest service time of a
-request to a page while it was swapped. The latency entries print their
-figures with ``pytest -s``. The 4-bank figures are under Results of the
-migration tests below.
+build (build/sim/mig_b4_64k/<entry>/ by default). random_pins_seed<n> gives
+the pin outcomes and the longest service time of a request to a page while
+it was swapped, and the latency figures are described below.
+
+Swap latency measurement
+------------------------
+
+Every latency test measures a swap the same way. We run the same planned
+traffic three times from reset, once with the swap and twice without it,
+and compare the pass with the swap with a pass without it request by request.
+
+Traffic
+~~~~~~~
+
+Every core gets its own schedule of loads and stores, each at a planned
+cycle from the start of the traffic, drawn once from the test's seed
+(dv/model/traffic.py). The schedule is open loop. A request is handed to its
+core at its planned cycle whatever happened to earlier ones, and waits only
+while its core has fewer than two free tags or has a request or writeback
+outstanding on that line. Later requests of the core do not wait behind it.
+The cores of a cluster share one request channel, so a request handed over
+while s_req_ready is low waits in the cluster's queue, in order, and goes
+when the port takes it. The schedule does not slow down meanwhile, and that
+wait is reported as port wait. The L1 models keep no line. A clean line is
+dropped as soon as its data arrives and a dirty one is written back, so
+every request reaches the L2 and stores add a writeback.
+
+Each bank of the swapping pair has six traffic pages and every other bank
+two, with 16 random lines of each page in use. Half of the requests are
+stores, and half of the requests go instead to lines of other pages that no
+request has used before, so they miss. The planned rate per bank is set from
+a target number of bank operations per cycle (0.55 at the test load, 0.8 at
+the high load, 0.1 on banks outside the pair). The page being swapped has
+its own schedule. Every core asks for one of its 64 lines with a fixed
+probability per cycle (0.02, or 0.03 in the tests with 16 waiting), and a
+request to the page is dropped, not delayed, when its core already has its
+limit of them outstanding (two, or 16 divided by the cores). The page's
+requests therefore never hold the tags that other pages' requests need,
+however long they wait. Drops are counted.
+
+Load
+~~~~
+
+The load of a bank is its tag pipeline operations per cycle, counted from
+the ports over the traffic of a pass without the swap. Every request taken
+at a cluster port counts one operation at the bank that holds its line in
+the model's page map. A request that saw an AXI read of its line while it
+was outstanding counts one more for the fill, and a writeback one more for
+its data. Snoop answers, completion acknowledgments and retries cannot be
+seen and are not counted, so the figure is a lower bound. At the test load
+each bank of the pair must take 0.40 to 0.60 operations per cycle, or the
+test fails. The test also prints the load the schedule offered.
+
+Passes
+~~~~~~
+
+Each pass starts with a clk reset of ten cycles at the same phase of pclk
+(the two clocks line up every 130 ns), with the bench's random state set
+back to the test's seed. It then runs the same setup and warm-up: the pins
+of its setup if any, a write of PIN_PAGE, and a load of every traffic line
+and every line of the page (with the fillers of the destination's counter
+table in test_r1_farthest_pair), after which every L1 line is dropped.
+The pass with the swap runs first. Its PIN_CMD write starts 200 cycles into
+the traffic, the bench polls PIN_STATUS until BUSY falls and then STATUS
+until bit 1 reads low, and the traffic stops 100 cycles after that read.
+The two passes without the swap run the same traffic to the same cycle.
+They must agree cycle for cycle: every request's issue, port handshake and
+answer, counted from the traffic start, and its path. The test fails
+otherwise.
+
+Comparison
+~~~~~~~~~~
+
+A request belongs to the swap when the port takes it between the start of
+the PIN_CMD write and the STATUS read that shows bit 1 low. The permit
+cannot be seen at the ports, so the write is the start. The permit is
+released at the end of the swap, after the unlock and the hand-over of the
+parked requests (architecture description, Migration, step 6), so the read
+falls after the swap. A handed-over request may still replay at the
+partner after that read. It arrived earlier and is compared, but a request
+to another page that arrives after the read is not. For the homing swap,
+which starts after its refused pin has ended, bit 1 must first be seen
+high.
+
+Serve time is counted from the cluster port handshake to the first rdat
+beat. Requests to the swapped pages (the page, and the page that held its
+new frame) must be served within 300 cycles. A request to another page whose
+bank in the pass without the swap is one of the pair is compared with the
+same request of that pass. When both took the same path (both a hit or both
+a miss, the model marking a miss when an AXI read of the line was seen
+while it was outstanding), its gain is the difference of the two serve
+times and must be at most 8 cycles. A request that hit without the swap and
+missed with it went to a line that the swap evicted. These are counted and
+their longest serve time is reported, and they are not held to the 8-cycle
+bound. Writebacks are answered on rsp and are not timed.
+
+Every pass checks every answer, AXI write and L1 state against the model,
+so a wrong answer fails however fast it is. The swap pass also reads back
+every fourth line of the page, and checks the page maps and
+BANK_MIGRATIONS afterwards.
+
+The same three passes then run at the high load, and their figures are
+reported beside the others with no bound. The swap's phases are given as
+far as the ports and registers show them: the PIN_STATUS read with BUSY low
+and the STATUS read with bit 1 low, and for the requests to the swapped
+pages that took more than 8 cycles longer than without the swap (held),
+the first one's arrival, the first answer to one and the last, all counted
+from the PIN_CMD write. The figures go to figures_<test>.json, and the
+pytest entry prints them. With ZL2_LATENCY_DUMP=1 every request of the
+swap pass and of the first pass without it also goes to
+passes_<test>_<load>.json. An entry that fails only on the two bounds
+raises LatencyMiss, which is what its expected-failure marker takes, so a
+failure of any other check still fails the entry.
+
+.. code-block:: sh
+
+   python3 -m pytest -n 2 -s dv/top/test_top_mig.py -k test_mig_latency
+
+Swap latency results
+~~~~~~~~~~~~~~~~~~~~
+
+The four tests ran at 4 banks of 64 KiB, banks 0 and 2 (two hops apart),
+with ``python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py -k
+test_mig_latency`` (ZL2_SEED 25): four strict expected failures in 263 s on
+the shared machine under a load average of about 30, and in 99 s in an
+earlier run of the same tests under less load. Every check other than the
+two bounds passed, the passes without the swap agreed cycle for cycle in
+every test and at both loads, and no request went to a line that the swap
+evicted. Times are in cycles. The phases are counted from the start of the
+PIN_CMD write, and the one-bank swap's pin is the refused one.
+
+.. list-table:: Swap latency at the test load, 4 banks of 64 KiB
+   :header-rows: 1
+
+   * - test
+     - load of banks 0, 2
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - PIN_STATUS not busy, STATUS bit 1 low
+     - port wait without the swap (mean), largest port wait gain
+   * - test_swap_latency
+     - 0.411, 0.424
+     - 42, 0, 256
+     - 168, 44, 72 (-0.3)
+     - 1011, 1024
+     - 92, 77
+   * - test_r1_farthest_pair
+     - 0.407, 0.423
+     - 45, 3, 361
+     - 181, 49, 59 (-2.7)
+     - 1130, 1143
+     - 103, 67
+   * - test_r3_sixteen_parked
+     - 0.407, 0.451
+     - 72, 3, 377 (16 outstanding at once)
+     - 169, 28, 54 (-1.9)
+     - 1037, 1050
+     - 118, 79
+   * - test_one_bank_sixteen_parked
+     - 0.455 (bank 0)
+     - 82, 9, 416 (16 outstanding at once)
+     - 85, 42, 57 (10.7)
+     - 64, 1091
+     - 9, 54
+
+.. list-table:: The same tests at the high load (planned 0.8), no bound
+   :header-rows: 1
+
+   * - test
+     - load of banks 0, 2
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - port wait without the swap (mean)
+   * - test_swap_latency
+     - 0.451, 0.444
+     - 18, 0, 241
+     - 148, 40, 40 (1.5)
+     - 477
+   * - test_r1_farthest_pair
+     - 0.426, 0.443
+     - 22, 8, 471
+     - 175, 41, 55 (-2.0)
+     - 568
+   * - test_r3_sixteen_parked
+     - 0.470, 0.435
+     - 43, 2, 377
+     - 149, 33, 69 (2.6)
+     - 498
+   * - test_one_bank_sixteen_parked
+     - 0.479 (bank 0)
+     - 38, 6, 481
+     - 93, 29, 37 (-3.6)
+     - 320
+
+The held requests to the swapped page show the lock. In test_r3_sixteen_parked
+the first of them arrived 48 cycles after the PIN_CMD write and the first
+answer to one came at 170, and in the one-bank swap at 143 and 222, with the
+last answers at 1031 and 1066. At this load the passes without the swap
+already queue at the ports, so a request can be held by queueing alone, and
+the first held arrival is only an upper bound on the lock's start.
+
+The 4-bank build does not reach the high load. Asked for 0.8 operations per
+cycle, its banks took 0.43 to 0.48, and the port wait grew through the
+pass. Even at the test load the two-bank tests wait about 100 cycles at the
+port on average without a swap, and a request to the remote bank of the
+pair then takes 119 to 197 cycles on average, and up to 394, from its
+handshake to its data, while it waits in the agent for one of its
+cluster's two REQ credits to that bank. The test load is therefore at the
+capacity of the cluster ports, and a gain can be time spent in an agent
+queue that the swap made longer. The one-bank test loads one bank only and
+queues least, and it still gains up to 57 cycles.
+
+A few requests to the swapped page that arrived after the window also took
+more than 8 cycles longer than without the swap (1 to 8 per test). After the
+pin the page lives in the remote bank of cluster 0, whose path is the
+slower one. The earlier closed-loop measurement of these tests, which ran
+the banks past saturation with a different schedule, gave figures that are
+not comparable with these.
 
 Results of the migration tests
 ------------------------------
@@ -1349,51 +1558,12 @@ the 300-cycle bound alone (401, 397 and 302 cycles), and test_mig_pins,
 test_mig_corners, the five entries of test_top_trigger.py and test_top_small
 passed.
 
-.. list-table:: Swap latency at 4 banks of 64 KiB (test_mig_latency, ZL2_SEED 25)
-   :header-rows: 1
+The latency tests of that version ran closed loop with the banks past
+saturation and gave answers to the page within 284, 219 and 199 cycles and
+other-page gains up to 37 cycles. They were replaced by the measurement
+above (Swap latency results), whose figures are not comparable with these.
 
-   * - test
-     - pin, PIN_CMD write to BUSY low
-     - requests to the page during the pin
-     - longest answer
-     - limit
-   * - test_swap_latency
-     - 702 cycles
-     - 120, none over 300 cycles
-     - 284 cycles
-     - 300
-   * - test_r1_farthest_pair
-     - 702 cycles
-     - 123, none over 300 cycles
-     - 219 cycles
-     - 300
-   * - test_r3_sixteen_parked
-     - 637 cycles
-     - 5 waves of 16
-     - 199 cycles (last of a wave)
-     - 300
-
-The table gives the figure files of test_mig_latency in the ``make test``
-of this version. There the 180 requests to other pages of banks 0 and 2
-taken during the pin in test_swap_latency gained up to 37 cycles (mean
--7.1), against a limit of 8. Before the bank timing changes were merged, the
-same entry gave the figures below.
-
-In test_swap_latency the 187 requests to other pages of banks 0 and 2 taken
-during the pin gained up to 42 cycles (mean -5.2) over the larger of the
-two runs without a swap, which agreed to the cycle, against a limit of 8,
-and the frames were locked for 167 cycles. These figures are from the
-version whose map broadcasts install the page in the remap caches, whose
-ingress slots park requests to a locked frame, and whose line mover skips an
-empty frame and scans only in slots that demand leaves. They were taken with
-``python3 -m pytest -rxXs --runxfail -s dv/top/test_top_mig.py -k
-test_mig_latency``. The version before those changes gave pins of 741, 741
-and 663 cycles, longest answers of 437 (12 of 115 over 300), 292 and 235
-cycles, a lock of 240 cycles and other-page gains up to 31 cycles, and one
-before that 871, 832 and 741 cycles, 608, 390 and 308 cycles and up to 29
-cycles. Why the other pages still gain, and why the moved page's requests
-were slow after the unlock before, is in doc/known_issues.rst (Targets).
-On the same version ``python3 -m pytest -n 2 -rxXs dv/top/test_top_mig.py
+On that version ``python3 -m pytest -n 2 -rxXs dv/top/test_top_mig.py
 -k "not test_mig_latency"`` gave 10 passed, 1 skipped (the slow entry) and
 test_mig_random as an expected failure in 1626 s. That failure was the pin
 across the pclk reset in seed 3, refused with cause 1 while a triggered
@@ -1404,9 +1574,6 @@ test_top_small and the entries of test_top_trigger.py, test_top_counters.py
 and test_top_maint.py, which share the same model, passed on that version
 (15 passed in 774 s). The other top-level configurations were not run on
 it.
-The pair is 2 hops apart at four banks. The same tests at 16 banks of
-64 KiB, on the full build and on the migration build are slow entries that
-were not run.
 
 A pin across the pclk reset in seed 3 of test_mig_random once failed with
 cause 6 (a remap parity error) on a version with the bank timing changes but
