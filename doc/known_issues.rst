@@ -54,24 +54,34 @@ Targets
      - not met at 4 banks of 64 KiB, in any of the four latency tests of
        test_mig_latency (dv/top/test_top_mig.py, ``make test``), measured
        as doc/verification.rst describes (Swap latency measurement). With
-       the pair's banks at 0.41 to 0.46 operations per cycle, requests to
-       the swapped pages were answered in up to 256 cycles in
-       test_swap_latency, 361 in test_r1_farthest_pair, 377 in
+       the pair's banks at 0.41 to 0.45 operations per cycle, requests to
+       the swapped pages were answered in up to 336 cycles in
+       test_swap_latency, 363 in test_r1_farthest_pair, 388 in
        test_r3_sixteen_parked and 416 in the one-bank homing swap of
        test_one_bank_sixteen_parked, and requests to other pages of the
-       pair's banks gained up to 72, 59, 54 and 57 cycles. The passes
+       pair's banks gained up to 68, 58, 62 and 57 cycles. The passes
        without the swap agreed cycle for cycle in every test, so these
        gains are the swap's own.
 
        The 4-bank build cannot take the specified load below saturation.
        Each cluster has two REQ credits per bank, and in the passes without
-       a swap the two-bank tests already waited 92 to 118 cycles on average
+       a swap the two-bank tests already waited 88 to 120 cycles on average
        at the cluster port, and a request to the remote bank of the pair
-       then took 119 to 197 cycles on average and up to 394 cycles from
-       its handshake to its data. Asked for 0.8 operations per cycle, the banks took only
-       0.43 to 0.48. A gain measured there includes time spent in queues
+       then took 119 to 197 cycles on average and up to 392 cycles from
+       its handshake to its data. Asked for 0.8 operations per cycle, the
+       banks took only 0.43 to 0.48. A gain measured there includes time spent in queues
        that the swap lengthened, which the one-bank test, with a port wait
        of 9 cycles on average, shows less of.
+
+       A clk reset leaves some state in place that changes the timing of
+       later traffic. The same setup, warm-up and traffic run straight after
+       the power-on reset and run after an earlier pass differ (a read
+       answered at 280 cycles against 276 into the traffic, with the setup
+       of test_r1_farthest_pair at ZL2_SEED 25), while every pass after the first agrees cycle for cycle,
+       also when Verilator's random initial state changes. The interface
+       specification says that a clk reset clears all cache state. The
+       latency tests therefore run their setup and warm-up once before the
+       passes they compare.
 
        On the full build, the migration build and 16 banks of 64 KiB
        (test_mig_latency_long, ``make test-long``) these tests have not

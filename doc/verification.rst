@@ -1284,13 +1284,21 @@ back to the test's seed. It then runs the same setup and warm-up: the pins
 of its setup if any, a write of PIN_PAGE, and a load of every traffic line
 and every line of the page (with the fillers of the destination's counter
 table in test_r1_farthest_pair), after which every L1 line is dropped.
-The pass with the swap runs first. Its PIN_CMD write starts 200 cycles into
-the traffic, the bench polls PIN_STATUS until BUSY falls and then STATUS
+Before the first pass the test runs the setup and warm-up once without
+traffic. A pass run straight after the power-on reset is not identical to
+the same pass run after another one (with the setup of
+test_r1_farthest_pair at ZL2_SEED 25 a request was answered 4 cycles
+later), so some state that changes the timing is left
+in place by a clk reset and set by the warm-up (doc/known_issues.rst,
+Targets). The pass with the swap runs next. Its PIN_CMD write starts 200
+cycles into the traffic, the bench polls PIN_STATUS until BUSY falls and then STATUS
 until bit 1 reads low, and the traffic stops 100 cycles after that read.
 The two passes without the swap run the same traffic to the same cycle.
 They must agree cycle for cycle: every request's issue, port handshake and
-answer, counted from the traffic start, and its path. The test fails
-otherwise.
+answer, counted from the traffic start, and its path. The pass with the
+swap must agree with them before its PIN_CMD write, in the handshake of
+every request taken before the write and in the answer of every request
+answered before it. The test fails otherwise.
 
 Comparison
 ~~~~~~~~~~
@@ -1345,13 +1353,13 @@ Swap latency results
 
 The four tests ran at 4 banks of 64 KiB, banks 0 and 2 (two hops apart),
 with ``python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py -k
-test_mig_latency`` (ZL2_SEED 25): four strict expected failures in 263 s on
-the shared machine under a load average of about 30, and in 99 s in an
-earlier run of the same tests under less load. Every check other than the
-two bounds passed, the passes without the swap agreed cycle for cycle in
-every test and at both loads, and no request went to a line that the swap
-evicted. Times are in cycles. The phases are counted from the start of the
-PIN_CMD write, and the one-bank swap's pin is the refused one.
+test_mig_latency`` (ZL2_SEED 25): four strict expected failures in 133 s on
+the shared machine under a load average of about 30. Every check other than
+the two bounds passed, the passes without the swap agreed cycle for cycle
+with each other, and with the pass with the swap up to its PIN_CMD write,
+in every test and at both loads, and no request went to a line that the
+swap evicted. Times are in cycles. The phases are counted from the start of
+the PIN_CMD write, and the one-bank swap's pin is the refused one.
 
 .. list-table:: Swap latency at the test load, 4 banks of 64 KiB
    :header-rows: 1
@@ -1363,28 +1371,28 @@ PIN_CMD write, and the one-bank swap's pin is the refused one.
      - PIN_STATUS not busy, STATUS bit 1 low
      - port wait without the swap (mean), largest port wait gain
    * - test_swap_latency
-     - 0.411, 0.424
-     - 42, 0, 256
-     - 168, 44, 72 (-0.3)
-     - 1011, 1024
-     - 92, 77
+     - 0.416, 0.432
+     - 41, 1, 336
+     - 159, 48, 68 (2.2)
+     - 947, 960
+     - 88, 73
    * - test_r1_farthest_pair
-     - 0.407, 0.423
-     - 45, 3, 361
-     - 181, 49, 59 (-2.7)
-     - 1130, 1143
-     - 103, 67
+     - 0.407, 0.421
+     - 44, 3, 363
+     - 182, 47, 58 (-0.9)
+     - 1154, 1167
+     - 105, 106
    * - test_r3_sixteen_parked
-     - 0.407, 0.451
-     - 72, 3, 377 (16 outstanding at once)
-     - 169, 28, 54 (-1.9)
-     - 1037, 1050
-     - 118, 79
+     - 0.411, 0.449
+     - 70, 5, 388 (16 outstanding at once)
+     - 171, 32, 62 (-1.9)
+     - 1051, 1064
+     - 120, 130
    * - test_one_bank_sixteen_parked
-     - 0.455 (bank 0)
+     - 0.454 (bank 0)
      - 82, 9, 416 (16 outstanding at once)
-     - 85, 42, 57 (10.7)
-     - 64, 1091
+     - 85, 42, 57 (10.6)
+     - 62, 1089
      - 9, 54
 
 .. list-table:: The same tests at the high load (planned 0.8), no bound
@@ -1419,7 +1427,7 @@ PIN_CMD write, and the one-bank swap's pin is the refused one.
 The held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 48 cycles after the PIN_CMD write and the first
 answer to one came at 170, and in the one-bank swap at 143 and 222, with the
-last answers at 1031 and 1066. At this load the passes without the swap
+last answers at 1044 and 1066. At this load the passes without the swap
 already queue at the ports, so a request can be held by queueing alone, and
 the first held arrival is only an upper bound on the lock's start.
 
@@ -1427,7 +1435,7 @@ The 4-bank build does not reach the high load. Asked for 0.8 operations per
 cycle, its banks took 0.43 to 0.48, and the port wait grew through the
 pass. Even at the test load the two-bank tests wait about 100 cycles at the
 port on average without a swap, and a request to the remote bank of the
-pair then takes 119 to 197 cycles on average, and up to 394, from its
+pair then takes 119 to 197 cycles on average, and up to 392, from its
 handshake to its data, while it waits in the agent for one of its
 cluster's two REQ credits to that bank. The test load is therefore at the
 capacity of the cluster ports, and a gain can be time spent in an agent
@@ -1435,7 +1443,7 @@ queue that the swap made longer. The one-bank test loads one bank only and
 queues least, and it still gains up to 57 cycles.
 
 A few requests to the swapped page that arrived after the window also took
-more than 8 cycles longer than without the swap (1 to 8 per test). After the
+more than 8 cycles longer than without the swap (none to 10 per test). After the
 pin the page lives in the remote bank of cluster 0, whose path is the
 slower one. The earlier closed-loop measurement of these tests, which ran
 the banks past saturation with a different schedule, gave figures that are

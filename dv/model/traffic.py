@@ -70,6 +70,8 @@ def operations(request):
 def bank_load(requests, bank_of_line, start, cycles):
     """Operations per cycle at every bank for the requests taken in [start, start + cycles)."""
     counts = {}
+    if not cycles:
+        return counts
     for request in requests:
         if start <= request.accepted < start + cycles:
             bank = bank_of_line(request.line)
@@ -91,6 +93,12 @@ def first_difference(first, second):
     if len(first) != len(second):
         return f"{len(first)} requests", f"{len(second)} requests"
     return None
+
+
+def relative(served):
+    """A request's issue, handshake and answer counted from its planned cycle, and its path."""
+    planned = served.planned
+    return served.issued - planned, served.accepted - planned, served.granted - planned, served.miss
 
 
 def serve_time(served):

@@ -191,12 +191,12 @@ def latency_params(config, misses=None, strict=True):
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "other pages of banks 0 and 2 gain up to 72 cycles (44 of 168 over 8); the page stays within "
-                    "300 cycles (256)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 361 cycles (3 of 45 over "
-                        "300), and other pages gain up to 59 cycles",
-    "r3_sixteen_parked": "with 16 requests held, the page is answered in up to 377 cycles (3 of 72 over 300), and "
-                         "other pages gain up to 54 cycles",
+    "swap_latency": "the page is answered in up to 336 cycles (1 of 41 over 300), and other pages of banks 0 and 2 "
+                    "gain up to 68 cycles (48 of 159 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 363 cycles (3 of 44 over "
+                        "300), and other pages gain up to 58 cycles",
+    "r3_sixteen_parked": "with 16 requests held, the page is answered in up to 388 cycles (5 of 70 over 300), and "
+                         "other pages gain up to 62 cycles",
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 416 cycles (9 of 82 over 300), "
                                "and other pages of bank 0 gain up to 57 cycles",
 }

@@ -13,7 +13,7 @@ from cocotb.utils import get_sim_time
 from model import LINES_PER_PAGE
 from model import registers as regs
 from model.traffic import (LOAD, STORE, Planned, Served, bank_load, compare_passes, first_difference, fingerprint,
-                           held_phases, most_outstanding, operations_per_request, plan_traffic)
+                           held_phases, most_outstanding, operations_per_request, plan_traffic, relative)
 from zl2_mig_tests import (OTHER_PAGE_GAIN_LIMIT, QUIET, SWAP_SERVICE_LIMIT, bank_counters, cause_of, far_bank,
                            forward_set_family, is_done, line_address, new_bench)
 from zl2_top_tests import OUT, page_in_bank, record
@@ -380,6 +380,20 @@ async def measure(bench, case, load, label):
     first = await run_pass(bench, case, plan, swap=None)
     second = await run_pass(bench, case, plan, swap=None)
     check_identical(bench, case, first, second, label)
+    # Before the PIN_CMD write the passes must agree, and an answer that comes after it may differ
+    written = swapped["swap"]["written"]
+    early = []
+    for key, request in swapped["served"].items():
+        if request.accepted >= written:
+            continue
+        before = first["served"].get(key)
+        fields = 4 if request.granted < written else 2
+        if before is None or relative(request)[:fields] != relative(before)[:fields]:
+            early.append(key)
+    if early:
+        bench.fail(f"{case.name} at {label} load: {len(early)} requests taken before the PIN_CMD write differ "
+                   f"between the passes with and without the swap, first {swapped['served'][early[0]]} against "
+                   f"{first['served'].get(early[0])}")
 
     swap = swapped["swap"]
     window = (swap["written"], swap["idle"])
@@ -426,6 +440,10 @@ async def latency_case(dut, name, **options):
     figures = {"build": geometry.parameters(), "pair": [case.source, case.dest],
                "hops": geometry.hops(geometry.bank_stop(case.source), geometry.bank_stop(case.dest)),
                "one_bank": case.one_bank, "page": f"{case.page:#x}"}
+    # A pass run straight after the power-on reset differs from the same pass run after another one, so a
+    # setup and warm-up without traffic goes first
+    case.stop = 0
+    await run_pass(bench, case, {core: [] for core in range(len(bench.cores))}, None)
     test = await measure(bench, case, TEST_LOAD, "test")
     high = await measure(bench, case, HIGH_LOAD, "high")
     figures["test_load"] = test
