@@ -1172,7 +1172,7 @@ full build for well over an hour on a shared machine.
    * - test_swap_latency (test_mig_latency)
      - a page of bank 0, all 64 lines clean in the L2, pinned to the
        farthest bank, whose frame choice gives an empty frame, under the
-       traffic of Swap latency measurement
+       traffic of Swap latency measurement (below)
      -
      - strict expected failure (Swap latency results)
    * - test_r1_farthest_pair (test_mig_latency)
@@ -1288,11 +1288,11 @@ Before the first pass the test runs the setup and warm-up once without
 traffic. A pass run straight after the power-on reset is not identical to
 the same pass run after another one (with the setup of
 test_r1_farthest_pair at ZL2_SEED 25 a request was answered 4 cycles
-later), so some state that changes the timing is left
-in place by a clk reset and set by the warm-up (doc/known_issues.rst,
-Targets). The pass with the swap runs next. Its PIN_CMD write starts 200
-cycles into the traffic, the bench polls PIN_STATUS until BUSY falls and then STATUS
-until bit 1 reads low, and the traffic stops 100 cycles after that read.
+later), so some state that changes the timing is left in place by a clk
+reset and set by the warm-up (doc/known_issues.rst, Targets). The pass
+with the swap runs next. Its PIN_CMD write starts 200 cycles into the
+traffic, the bench polls PIN_STATUS until BUSY falls and then STATUS until
+bit 1 reads low, and the traffic stops 100 cycles after that read.
 The two passes without the swap run the same traffic to the same cycle.
 They must agree cycle for cycle: every request's issue, port handshake and
 answer, counted from the traffic start, and its path. The pass with the
