@@ -1182,10 +1182,10 @@ full build for well over an hour on a shared machine.
      - R1
      - strict expected failure (Swap latency results)
    * - test_r3_sixteen_parked (test_mig_latency)
-     - as test_swap_latency with the page read by every core at 0.03 per
-       cycle, four outstanding per core (one at 16 banks), so that 16
-       requests wait on the locked frame; the test fails unless 16 were
-       outstanding at once
+     - as test_swap_latency with the page read by every core, 0.12 reads
+       per cycle in all, and 16 divided by the cores outstanding per core,
+       so that 16 requests wait on the locked frame; the test fails unless
+       16 were outstanding at once
      - R3
      - strict expected failure (Swap latency results)
    * - test_one_bank_sixteen_parked (test_mig_latency)
@@ -1256,8 +1256,9 @@ request has used before, so they miss. The planned rate per bank is set from
 a target number of bank operations per cycle (0.55 at the test load, 0.8 at
 the high load, 0.1 on banks outside the pair). The page being swapped has
 its own schedule. Every core asks for one of its 64 lines with a fixed
-probability per cycle (0.02, or 0.03 in the tests with 16 waiting), and a
-request to the page is dropped, not delayed, when its core already has its
+probability per cycle, 0.08 requests per cycle in all (0.12 in the tests
+with 16 waiting) spread evenly over the cores, and a request to the page
+is dropped, not delayed, when its core already has its
 limit of them outstanding (two, or 16 divided by the cores). The page's
 requests therefore never hold the tags that other pages' requests need,
 however long they wait. Drops are counted.

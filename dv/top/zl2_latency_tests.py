@@ -111,14 +111,14 @@ class Runner:
 class Case:
     """One latency test: its pages, its setup and the swap it makes."""
 
-    def __init__(self, bench, name, seed, one_bank=False, page_rate=0.02, page_stores=0.3, page_limit=2,
+    def __init__(self, bench, name, seed, one_bank=False, page_rate=0.08, page_stores=0.3, page_limit=2,
                  dirty_page=False, fill_destination=False, parked=0):
         geometry = bench.geometry
         self.bench = bench
         self.name = name
         self.seed = seed
         self.one_bank = one_bank
-        self.page_rate = page_rate
+        self.page_rate = page_rate / len(bench.cores)
         self.page_stores = page_stores
         self.page_limit = max(1, parked // len(bench.cores)) if parked else page_limit
         self.dirty_page = dirty_page
@@ -495,11 +495,11 @@ async def test_r1_farthest_pair(dut):
 
 @cocotb.test()
 async def test_r3_sixteen_parked(dut):
-    await latency_case(dut, "r3_sixteen_parked", page_rate=0.03, page_stores=0.0, parked=16)
+    await latency_case(dut, "r3_sixteen_parked", page_rate=0.12, page_stores=0.0, parked=16)
 
 
 @cocotb.test()
 async def test_one_bank_sixteen_parked(dut):
-    await latency_case(dut, "one_bank_sixteen_parked", one_bank=True, page_rate=0.03, page_stores=0.0,
+    await latency_case(dut, "one_bank_sixteen_parked", one_bank=True, page_rate=0.12, page_stores=0.0,
                        parked=16)
 
