@@ -83,10 +83,16 @@ Targets
        latency tests therefore run their setup and warm-up once before the
        passes they compare.
 
-       On the full build, the migration build and 16 banks of 64 KiB
-       (test_mig_latency_long, ``make test-long``) these tests have not
-       been run. The figures of the earlier closed-loop measurement (up
-       to 412 cycles and 81 cycles on the full build) are not comparable
+       On the migration build (test_mig_latency_long[b8_256k-...],
+       ``make test-long``, banks 0 and 4) the swapped pages' requests took
+       up to 440, 466, 337 and 528 cycles in the same four tests and other
+       pages gained up to 171, 204, 104 and 44 cycles, at 0.45 to 0.50
+       operations per cycle. There the one-bank test's ports did not queue
+       without the swap (1 cycle on average), so its 44 cycles are the
+       swap's alone. The full build and 16 banks of 64 KiB have not been
+       run with this measurement. The figures of the earlier closed-loop
+       measurement (up to 412 cycles and 81 cycles on the full build) are
+       not comparable
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -177,9 +183,13 @@ Failing tests
        test_mig_latency[b4_64k-one_bank_sixteen_parked]
      - strict expected failures on the two swap latency bounds (Targets
        above). Every other check of these tests passes
-   * - test_mig_latency_long (slow, twelve entries)
+   * - test_mig_latency_long[b8_256k-...] (slow, four entries)
+     - strict expected failures on the two bounds (Targets above)
+   * - test_mig_latency_long[full-...], test_mig_latency_long[b16_64k_w512-...]
+       (slow, eight entries)
      - not run on this version, marked as expected failures (not strict)
-       on the latency bounds alone, because every 4-bank entry misses them
+       on the latency bounds alone, because every 4-bank and 8-bank entry
+       misses them
 
 Weaknesses found
 ----------------

@@ -1425,6 +1425,52 @@ the PIN_CMD write, and the one-bank swap's pin is the refused one.
      - 93, 29, 37 (-3.6)
      - 320
 
+On the migration build (8 banks of 256 KiB, banks 0 and 4, three hops
+apart) ``ZL2_SLOW=1 python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py
+-k "test_mig_latency_long and b8_256k"`` gave four strict expected failures
+in 323 s after a model build of 867 s, with the same checks passing.
+
+.. list-table:: Swap latency at the test load, migration build
+   :header-rows: 1
+
+   * - test
+     - load of banks 0, 4
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - PIN_STATUS not busy, STATUS bit 1 low
+     - port wait without the swap (mean), largest port wait gain
+   * - test_swap_latency
+     - 0.451, 0.458
+     - 84, 6, 440
+     - 234, 72, 171 (-1.9)
+     - 1273, 1286
+     - 38, 92
+   * - test_r1_farthest_pair
+     - 0.456, 0.453
+     - 87, 11, 466
+     - 249, 98, 204 (6.4)
+     - 1444, 1457
+     - 44, 184
+   * - test_r3_sixteen_parked
+     - 0.488, 0.453
+     - 103, 4, 337 (16 outstanding at once)
+     - 247, 97, 104 (2.9)
+     - 1260, 1273
+     - 21, 48
+   * - test_one_bank_sixteen_parked
+     - 0.496 (bank 0)
+     - 118, 15, 528 (16 outstanding at once)
+     - 107, 36, 44 (3.3)
+     - 63, 1389
+     - 1, 1
+
+At the high load the migration build's banks took 0.42 to 0.46, the
+swapped pages' requests up to 583 cycles (the one-bank swap) and other
+pages gained up to 224 cycles. The one-bank test at the test load is the
+cleanest case we have: its ports barely queue without the swap (1 cycle on
+average), and other pages of bank 0 still gain up to 44 cycles while the
+page waits up to 528. The full build and 16 banks of 64 KiB were not run.
+
 The held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 48 cycles after the PIN_CMD write and the first
 answer to one came at 170, and in the one-bank swap at 143 and 222, with the

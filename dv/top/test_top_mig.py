@@ -207,16 +207,25 @@ def test_mig_latency(config, test):
     run_latency(config, test)
 
 
-# The migration build on its farthest pair (banks 0 and 4), the full build
-# on banks 0 and 8, and 16 banks of 64 KiB, all five hops apart but the first
-NOT_RUN = "not run on this version; every 4-bank entry misses a bound"
-LATENCY_MISSES_LONG = {config: {test: NOT_RUN for test in LATENCY_TESTS} for config in ("b8_256k", "full",
-                                                                                        "b16_64k_w512")}
+# The migration build on its farthest pair (banks 0 and 4, three hops), the
+# full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
+LATENCY_MISSES_B8 = {
+    "swap_latency": "the page is answered in up to 440 cycles (6 of 84 over 300), and other pages of banks 0 and 4 "
+                    "gain up to 171 cycles (72 of 234 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 466 cycles (11 of 87 over "
+                        "300), and other pages gain up to 204 cycles",
+    "r3_sixteen_parked": "with 16 requests held, the page is answered in up to 337 cycles (4 of 103 over 300), and "
+                         "other pages gain up to 104 cycles",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 528 cycles (15 of 118 over 300), "
+                               "and other pages of bank 0 gain up to 44 cycles",
+}
+NOT_RUN = "not run on this version; every 4-bank and 8-bank entry misses a bound"
+LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
+for config in ("full", "b16_64k_w512"):
+    LATENCY_LONG += latency_params(config, {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)
 
 
 @slow
-@pytest.mark.parametrize("config,test", [param for config in LATENCY_MISSES_LONG
-                                         for param in latency_params(config, LATENCY_MISSES_LONG[config],
-                                                                     strict=False)])
+@pytest.mark.parametrize("config,test", LATENCY_LONG)
 def test_mig_latency_long(config, test):
     run_latency(config, test)
