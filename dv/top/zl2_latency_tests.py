@@ -380,6 +380,7 @@ async def measure(bench, case, load, label):
     first = await run_pass(bench, case, plan, swap=None)
     second = await run_pass(bench, case, plan, swap=None)
     check_identical(bench, case, first, second, label)
+
     # Before the PIN_CMD write the passes must agree, and an answer that comes after it may differ
     written = swapped["swap"]["written"]
     early = []
