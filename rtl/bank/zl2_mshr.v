@@ -512,10 +512,12 @@ module zl2_mshr #(
       .count  (dat_count)
   );
 
-  // Forward lookup, one request register and the indices in flight in order
+  // Forward lookup, one request register and the indices in flight in order.
+  // A lookup issues only from an empty request register, at most one in two
+  // cycles, so fwd_ready, which comes late from the remap arbitration, reaches
+  // only that register and the answer queue. Lookups come once per fill.
   reg fwd_valid_reg;
   reg [MSHR_W-1:0] fwd_index_reg;
-  wire fwd_slot_free = !fwd_valid_reg || fwd_ready;
 
   always @(*) begin
     for (lookup_entry = 0; lookup_entry < MSHR_ENTRIES; lookup_entry = lookup_entry + 1) begin
@@ -523,7 +525,7 @@ module zl2_mshr #(
     end
   end
 
-  wire lookup_issue = fwd_slot_free && |lookup_request;
+  wire lookup_issue = !fwd_valid_reg && |lookup_request;
 
   zl2_rr_arb #(
       .N(MSHR_ENTRIES)

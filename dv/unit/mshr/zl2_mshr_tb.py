@@ -237,7 +237,10 @@ class Bench:
             if sampled["miss_ready"]:
                 line = self.requests[token]["line"]
                 if op == OP_MISS:
-                    # The MISS opens its entry from the input queue, seen at its memory read
+                    # The MISS opens its entry from the input queue, seen at its memory read.
+                    # Taken while every entry is spoken for, it waits there for a free one.
+                    if len(self.open_lines) + sum(len(w) for w in self.waiting.values()) >= MSHR_ENTRIES:
+                        self.stats["miss_waits"] += 1
                     self.waiting.setdefault(line, []).append((token, CTRL.unpack(flit)["cpn"]))
                     self.stats["misses"] += 1
                 else:
