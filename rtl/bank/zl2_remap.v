@@ -196,8 +196,10 @@ module zl2_remap #(
   wire inv_port_wants = inv_valid && init_done_reg;
   wire [PAGE_W-1:0] fwd_other_key = fwd_port_wants ? fwd_page : tbl_key_reg[PAGE_W-1:0];
   wire [CPN_W-1:0] inv_other_key = inv_port_wants ? inv_cpn : tbl_key_reg;
-  wire [PAGE_W-1:0] fwd_key = lookup_uses_fwd ? lk_page : fwd_other_key;
-  wire [CPN_W-1:0] inv_key = lookup_uses_inv ? lk_cpn : inv_other_key;
+  wire [REMAP_SET_W-1:0] fwd_read_index = lookup_uses_fwd ? lk_page[INDEX_LSB+:REMAP_SET_W]
+      : fwd_other_key[INDEX_LSB+:REMAP_SET_W];
+  wire [REMAP_SET_W-1:0] inv_read_index = lookup_uses_inv ? lk_cpn[INDEX_LSB+:REMAP_SET_W]
+      : inv_other_key[INDEX_LSB+:REMAP_SET_W];
 
   // The RAMs may read in a cycle that needs no answer, which keeps the
   // port and table grants off the read enables
@@ -237,7 +239,7 @@ module zl2_remap #(
   ) u_fwd_ram (
       .clk  (clk),
       .re   (fwd_read_enable),
-      .raddr(fwd_key[INDEX_LSB+:REMAP_SET_W]),
+      .raddr(fwd_read_index),
       .rdata(fwd_row),
       .we   (fwd_write),
       .waddr(write_index),
@@ -250,19 +252,22 @@ module zl2_remap #(
   ) u_inv_ram (
       .clk  (clk),
       .re   (inv_read_enable),
-      .raddr(inv_key[INDEX_LSB+:REMAP_SET_W]),
+      .raddr(inv_read_index),
       .rdata(inv_row),
       .we   (inv_write),
       .waddr(write_index),
       .wdata(inv_write_row)
   );
 
-  // Compare stage registers
+  // Compare stage registers. The lookup key and the other key are registered
+  // apart and chosen again here, so the RAM address net drives the macros
+  // alone.
   reg [1:0] fwd_stage_source_reg;
   reg [1:0] inv_stage_source_reg;
-  reg [PAGE_W-1:0] fwd_stage_key_reg;
-  reg [CPN_W-1:0] inv_stage_key_reg;
+  reg [PAGE_W-1:0] fwd_stage_other_reg;
+  reg [CPN_W-1:0] inv_stage_other_reg;
   reg [PAGE_W-1:0] lk_stage_page_reg;
+  reg [CPN_W-1:0] lk_stage_cpn_reg;
   reg lk_stage_valid_reg;
   reg lk_stage_fwd_reg;
 
@@ -276,16 +281,21 @@ module zl2_remap #(
       inv_stage_source_reg <= inv_source;
       lk_stage_valid_reg   <= lk_valid;
     end
-    fwd_stage_key_reg <= fwd_key;
-    inv_stage_key_reg <= inv_key;
+    fwd_stage_other_reg <= fwd_other_key;
+    inv_stage_other_reg <= inv_other_key;
     lk_stage_page_reg <= lk_page;
-    lk_stage_fwd_reg  <= lk_fwd;
+    lk_stage_cpn_reg <= lk_cpn;
+    lk_stage_fwd_reg <= lk_fwd;
   end
 
-  wire [REMAP_SET_W-1:0] fwd_stage_index = fwd_stage_key_reg[INDEX_LSB+:REMAP_SET_W];
-  wire [REMAP_SET_W-1:0] inv_stage_index = inv_stage_key_reg[INDEX_LSB+:REMAP_SET_W];
-  wire [FWD_TAG_W-1:0] fwd_stage_tag = fwd_stage_key_reg[TAG_LSB+:FWD_TAG_W];
-  wire [INV_TAG_W-1:0] inv_stage_tag = inv_stage_key_reg[TAG_LSB+:INV_TAG_W];
+  wire [PAGE_W-1:0] fwd_stage_key = fwd_stage_source_reg == SRC_LOOKUP ? lk_stage_page_reg
+      : fwd_stage_other_reg;
+  wire [CPN_W-1:0] inv_stage_key = inv_stage_source_reg == SRC_LOOKUP ? lk_stage_cpn_reg
+      : inv_stage_other_reg;
+  wire [REMAP_SET_W-1:0] fwd_stage_index = fwd_stage_key[INDEX_LSB+:REMAP_SET_W];
+  wire [REMAP_SET_W-1:0] inv_stage_index = inv_stage_key[INDEX_LSB+:REMAP_SET_W];
+  wire [FWD_TAG_W-1:0] fwd_stage_tag = fwd_stage_key[TAG_LSB+:FWD_TAG_W];
+  wire [INV_TAG_W-1:0] inv_stage_tag = inv_stage_key[TAG_LSB+:INV_TAG_W];
 
   // Tag compare and parity
   reg [REMAP_SETS-1:0] fwd_quarantine_reg;
@@ -323,8 +333,7 @@ module zl2_remap #(
       inv_way_hit[way] = inv_way_valid[way]
           && inv_row[way*INV_ENTRY_W+INV_TAG_LSB+:INV_TAG_W] == inv_stage_tag;
       inv_way_bad[way] = ^inv_row[way*INV_ENTRY_W+:INV_ENTRY_W];
-      inv_way_own[way] = inv_row[way*INV_ENTRY_W+INV_PAGE_LSB+:PAGE_W]
-          == inv_stage_key_reg[PAGE_W-1:0];
+      inv_way_own[way] = inv_row[way*INV_ENTRY_W+INV_PAGE_LSB+:PAGE_W] == inv_stage_key[PAGE_W-1:0];
       if (inv_way_hit[way]) begin
         inv_hit_page = inv_row[way*INV_ENTRY_W+INV_PAGE_LSB+:PAGE_W];
       end
@@ -342,13 +351,13 @@ module zl2_remap #(
 
   // Answers of the compare stage
   wire [CPN_W-1:0] fwd_answer_cpn = fwd_error ? {CPN_W{1'b0}}
-      : fwd_hit ? fwd_hit_cpn : {1'b0, fwd_stage_key_reg};
+      : fwd_hit ? fwd_hit_cpn : {1'b0, fwd_stage_key};
   // An entry naming a non-phantom frame's own page marks the frame empty
-  wire inv_phantom = inv_stage_key_reg[CPN_W-1];
+  wire inv_phantom = inv_stage_key[CPN_W-1];
   wire inv_empty = !inv_phantom && |(inv_way_hit & inv_way_own);
   wire inv_answer_none = !inv_error && (inv_phantom ? !inv_hit : inv_empty);
   wire [PAGE_W-1:0] inv_answer_page = inv_error ? {PAGE_W{1'b0}}
-      : inv_hit ? inv_hit_page : inv_stage_key_reg[PAGE_W-1:0];
+      : inv_hit ? inv_hit_page : inv_stage_key[PAGE_W-1:0];
 
   // Quarantine, reset only by rst_n
   always @(posedge clk) begin
@@ -436,7 +445,7 @@ module zl2_remap #(
   wire fwd_new_error = fwd_parity_error && !fwd_quarantine_reg[fwd_stage_index];
   wire inv_new_error = inv_parity_error && !inv_quarantine_reg[inv_stage_index];
   wire [PAGE_W-1:0] inv_error_page = inv_stage_source_reg == SRC_LOOKUP ? lk_stage_page_reg
-      : inv_stage_key_reg[PAGE_W-1:0];
+      : inv_stage_key[PAGE_W-1:0];
 
   reg fwd_event_reg;
   reg inv_event_reg;
@@ -458,7 +467,7 @@ module zl2_remap #(
       err_valid_reg <= fwd_event_reg || inv_event_reg;
     end
     if (fwd_new_error) begin
-      fwd_event_page_reg <= fwd_stage_key_reg;
+      fwd_event_page_reg <= fwd_stage_key;
     end
     if (inv_new_error && !inv_event_held) begin
       inv_event_page_reg <= inv_error_page;
