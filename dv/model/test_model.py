@@ -297,6 +297,28 @@ def test_poisoned_line_reads_carry_the_error_flag():
         model.grant_end(1, 2, bytes(64), 0)
 
 
+def test_no_snoop_after_an_error_answer():
+    model, _ = make_model()
+    model.poison(LINE, 2)
+    request(model, 0, 1, RD_SHARED)
+    model.grant_begin(0, 1, STATE_E, 1)
+    model.grant_end(0, 1, bytes(64), 1)
+    with pytest.raises(ModelError):
+        model.snoop(0, SNOOP_INVALIDATE, LINE)
+
+    # Asking for the line again lets the L2 name the core once more
+    model, _ = make_model()
+    model.poison(LINE, 2)
+    request(model, 0, 1, RD_SHARED)
+    model.grant_begin(0, 1, STATE_E, 1)
+    model.grant_end(0, 1, bytes(64), 1)
+    model.unpoison(LINE)
+    request(model, 0, 2, RD_SHARED)
+    model.grant_begin(0, 2, STATE_E, 0)
+    model.grant_end(0, 2, model.value(LINE), 0)
+    model.snoop(0, SNOOP_INVALIDATE, LINE)
+
+
 def test_poisoned_line_written_as_it_is():
     model, memory = make_model()
     read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))

@@ -271,11 +271,12 @@ async def test_error_answer_directory(dut):
         reader = spare_core(bench, line, avoid=cores[:3])
         await poison_line(bench, address, what, reader)
 
-        # A second reader finds the line poisoned and is not added either
+        # A second reader, where a core is left, finds the line poisoned and is not added either
         second = spare_core(bench, line, avoid=[reader])
-        access = await bench.access(second, "load", address)
-        if not access.err:
-            bench.fail(f"{what}: a read of the poisoned line by core {second} came back without m_rdat_err")
+        if second is not None:
+            access = await bench.access(second, "load", address)
+            if not access.err:
+                bench.fail(f"{what}: a read of the poisoned line by core {second} came back without m_rdat_err")
 
         check = Check(bench, op, line, what)
         status = await maint(bench, op, address=address)
