@@ -506,10 +506,11 @@ By set and way, zl2_maint first runs two probe passes through the local slot.
 The first reads the named way of the set, and the second reads the inverse
 entry of the frame that the way's tag and the set name, and checks that the
 way still holds that frame. The command then runs by address with the frame
-as cpn and the occupant's PA. Such a command is never forwarded: a pass that
-finds the frame stale (a swap took the page away meanwhile) ends it with
-FOUND clear, and its end is always reported by this bank. A locked frame
-parks the last pass like any other.
+as cpn and the occupant's PA. A pass that finds the frame stale (a swap took
+the page away after the probes) is forwarded like a stale command by address,
+with the set-and-way bit cleared, so the command follows its line to the new
+frame and ends where the line is, reported through the OS home as any command
+by address. A locked frame parks the last pass like any other.
 
 The clean's read of its line is checked like a demand read. A dirty line
 with an uncorrectable error is then not written, the command ends with cause

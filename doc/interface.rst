@@ -652,7 +652,10 @@ page wherever the swap left it, and one that finds the page gone (a swap
 finished while it was on its way) is sent on again, as a stale request is.
 By set and way, the command acts on whatever line sits in that way of that
 set of that bank, and reads the line's PA from the inverse table of its
-frame. It also waits while the frame is being swapped. A line with a
+frame. It also waits while the frame is being swapped. Once the command has
+read the way and the inverse entry, it follows that line: if a swap moves the
+line before the command has acted on it, the command goes after the line to
+its new frame as a command by address and acts on it there. A line with a
 transaction in flight (a miss, a snoop, an eviction) is acted on once the
 transaction has finished. A line that is not there ends the command with DONE
 and FOUND clear.

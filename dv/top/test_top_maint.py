@@ -58,4 +58,4 @@ def test_maint_traffic():
 
 
 def test_maint_moved_page():
-    run_group(MODULE, "maint_moved_page", ["test_moved_page", "test_during_swap"], seed=85)
+    run_group(MODULE, "maint_moved_page", ["test_moved_page", "test_during_swap", "test_setway_across_swap"], seed=85)

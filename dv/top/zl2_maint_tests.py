@@ -6,10 +6,10 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from bench import Bench
-from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, check_in_l2, clear_error_log, command_text, counter,
-                   describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_forward_set, flip_tag,
-                   hold_write_responses, holders, line_place, maint, maint_cause, maint_command, maint_start,
-                   maint_wait, prepare, sample_command, sample_outcome, settle, spare_core)
+from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, bank_handle, check_in_l2, clear_error_log, command_text,
+                   counter, describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_forward_set,
+                   flip_tag, hold_write_responses, holders, line_place, maint, maint_cause, maint_command, maint_start,
+                   maint_wait, prepare, sample_command, sample_outcome, settle, spare_core, tag_entry_width)
 from model import registers as regs
 from model.geometry import WAYS
 
@@ -771,3 +771,147 @@ async def test_traffic(dut):
     await bench.drain()
     bench.log.info("%d commands beside %d operations of traffic", commands, bench.issued)
     bench.finish("maint_traffic")
+
+
+class SwapTiming:
+    """Cycles of a command's probe results, of its last pass's outcome (none when the pass was
+    forwarded) and of the swap lock in one bank."""
+
+    def __init__(self, bench, bank):
+        self.bench = bench
+        self.handle = bank_handle(bench, bank)
+        self.way = None
+        self.frame = None
+        self.last = None
+        self.lock = None
+        self.running = True
+        self.task = cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        maint = self.handle.u_maint
+        while self.running:
+            await RisingEdge(self.bench.dut.clk)
+            if self.way is None and int(maint.way_result.value):
+                self.way = self.bench.cycle
+            if self.frame is None and int(maint.frame_result.value):
+                self.frame = self.bench.cycle
+            elif self.frame is not None and self.last is None and int(maint.res_valid.value):
+                self.last = self.bench.cycle
+            if self.lock is None and int(self.handle.lock_valid.value):
+                self.lock = self.bench.cycle
+
+    def stop(self):
+        self.running = False
+
+
+def way_of(bench, bank, set_index, frame):
+    """Way of the set that holds a line of the frame, read from the tag RAM row."""
+    geometry = bench.geometry
+    tag_w, entry_w = tag_entry_width(geometry)
+    tag = frame >> (geometry.bank_bits + geometry.page_set_bits)
+    word = bank_handle(bench, bank).u_tagdir.u_array.g_sub[set_index & 3].u_ram.mem[set_index >> 2]
+    word = word.value.to_unsigned()
+    for way in range(WAYS):
+        entry = (word >> (way * entry_w)) & ((1 << entry_w) - 1)
+        if entry & 1 and ((entry >> 1) & ((1 << tag_w) - 1)) == tag:
+            return way
+    bench.fail(f"no way of set {set_index:#x} of bank {bank} holds frame {frame:#x}")
+    return None
+
+
+async def setway_round(bench, slots, index, delay):
+    """Pin a dirty line's page away and flush the line by set and way delay cycles after PIN_CMD.
+    Gives the timing seen and whether the command acted on the line."""
+    address = slots.line(bank=1, line_in_page=index)
+    line = address >> 6
+    page = address >> 12
+    await prepare(bench, address, "l2_dirty", core_order(bench, index))
+    bank, set_index, frame = line_place(bench, address)
+    way = way_of(bench, bank, set_index, frame)
+    geometry = bench.geometry
+    target = (bank + geometry.num_banks // 2) % geometry.num_banks
+    what = f"flush by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) {delay} cycles " \
+           f"after a pin of its page to bank {target}"
+    sample_command(FLUSH, "setway", "swapping")
+    check = Check(bench, FLUSH, line, what)
+    timing = SwapTiming(bench, bank)
+    if delay is not None:
+        await bench.reg_write(regs.PIN_PAGE, page)
+        await bench.reg_write(regs.PIN_CMD, target)
+        await bench.clk_cycles(delay)
+    issued = bench.cycle
+    await bench.reg_write(regs.MAINT_CMD, maint_command(FLUSH, (bank, set_index, way)))
+    status = await maint_wait(bench, what, limit=20000)
+    if delay is not None:
+        pin_status = await bench.pin_wait()
+        if not pin_status & regs.PIN_DONE:
+            bench.fail(f"{what}: the pin ended with PIN_STATUS {pin_status:#x}, expected DONE")
+        answer = await bench.map_query(page)
+        bench.model.pages.pin_done(page, target, answer)
+    await bench.clk_cycles(8)
+    timing.stop()
+    bench.log.info("cycle %d: %s: probes at %s and %s, last pass at %s, lock at %s, %s", bench.cycle, what,
+                   timing.way, timing.frame, timing.last, timing.lock, describe(status))
+    if timing.way is None or timing.frame is None:
+        bench.fail(f"{what}: the probe passes were not seen (way {timing.way}, frame {timing.frame})")
+    acted = timing.lock is None or timing.frame < timing.lock
+    if acted:
+        # The probes found the line, so the command acts on it wherever the swap took it
+        check.status(status, written=True)
+        check.memory_holds_latest()
+        check.done()
+        await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
+        await check_in_l2(bench, address, spare_core(bench, line), what, expect_hit=False)
+    else:
+        check.done()
+        if status & regs.MAINT_ERROR:
+            bench.fail(f"{what}: MAINT_STATUS {describe(status)} for a command that met the swap in its probes")
+        await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
+        await bench.read_back([address], core_index=index % len(bench.cores))
+    return {"issued": issued, "timing": timing, "acted": acted}
+
+
+@cocotb.test()
+async def test_setway_across_swap(dut):
+    """A command by set and way whose page a swap takes away after the probes follows the line."""
+    bench = await new_bench(dut, seed=SEED + 10)
+    slots = Slots(bench, BASE_PAGE + 0x10000)
+
+    # Calibration: the probes of a command alone, then the lock of a pin alone
+    alone = await setway_round(bench, slots, 0, None)
+    frame_offset = alone["timing"].frame - alone["issued"]
+    page = slots.line(bank=1, line_in_page=1) >> 12
+    target = 1 + bench.geometry.num_banks // 2
+    timing = SwapTiming(bench, 1)
+    await bench.reg_write(regs.PIN_PAGE, page)
+    await bench.reg_write(regs.PIN_CMD, target)
+    start = bench.cycle
+    await bench.pin_wait()
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, target, answer)
+    timing.stop()
+    if timing.lock is None:
+        bench.fail("calibration pin: no lock seen in bank 1")
+    lock_delay = timing.lock - start
+    bench.log.info("calibration: frame probe %d cycles after the MAINT_CMD write, lock %d cycles after PIN_CMD",
+                   frame_offset, lock_delay)
+
+    # Delays that put the lock just after the frame probe, and others around them. The last
+    # pass reaches stage C a cycle before its outcome, and a forwarded one has none here.
+    aim = lock_delay - frame_offset
+    window = 0
+    acted = 0
+    rounds = 24
+    for index, delay in enumerate(range(max(0, aim - 16), max(0, aim - 16) + rounds)):
+        result = await setway_round(bench, slots, index + 2, delay)
+        timing = result["timing"]
+        acted += result["acted"]
+        if timing.lock is not None and timing.frame < timing.lock and (timing.last is None
+                                                                       or timing.lock < timing.last):
+            window += 1
+    bench.log.info("%d of %d rounds had the lock between the probes and the last pass, %d acted on the line",
+                   window, rounds, acted)
+    if not window:
+        bench.fail("no round had the swap lock fall between the probe passes and the last pass")
+    await bench.drain()
+    bench.finish("maint_setway_swap")

@@ -368,6 +368,7 @@ module zl2_tagdir_decide #(
   wire is_maint = c_op_reg == OP_MAINT;
   wire maint_valid = c_valid_reg && c_kind_reg == K_REQ && is_maint;
   wire maint_fwd;
+  wire [CTRL_AUX_W-1:0] maint_fwd_aux;
   wire maint_park;
   wire [2:0] maint_action;
   wire [TRK_W-1:0] maint_wait;
@@ -416,6 +417,7 @@ module zl2_tagdir_decide #(
       .maint_way_valid(dec_maint_way_valid),
       .maint_way_tag(dec_maint_way_tag),
       .maint_fwd(maint_fwd),
+      .maint_fwd_aux(maint_fwd_aux),
       .maint_park(maint_park),
       .maint_action(maint_action),
       .maint_wait(maint_wait),
@@ -614,6 +616,8 @@ module zl2_tagdir_decide #(
         K_REQ: begin
           if (is_maint) begin
             dec_fwd = maint_fwd;
+            dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(stale_bank_wide), c_op_reg, c_core_reg,
+                                     c_txn_reg, c_addr_reg, stale_cpn, maint_fwd_aux);
             dec_park = maint_park;
             dec_action = maint_action;
             dec_wait = maint_wait;

@@ -36,6 +36,7 @@ module zl2_tagdir_maint_decide #(
     maint_way_valid,
     maint_way_tag,
     maint_fwd,
+    maint_fwd_aux,
     maint_park,
     maint_action,
     maint_wait,
@@ -69,9 +70,8 @@ module zl2_tagdir_maint_decide #(
   localparam [TRK_STATE_W-1:0] T_SNOOP = 4'd2;
   localparam [TRK_STATE_W-1:0] T_MAINT = 4'd10;
 
-  // Maintenance flits carry the operation in aux[1:0], and a command by set
-  // and way marks itself in the bits above
-  localparam MAINT_AUX_SETWAY = 2;
+  // Maintenance flits carry the operation in aux[1:0], and a probe of a
+  // command by set and way marks itself in the bits above
   localparam MAINT_AUX_PROBE = 3;
   localparam MAINT_AUX_WAY_LSB = 4;
 
@@ -113,6 +113,7 @@ module zl2_tagdir_maint_decide #(
   output [TAG_W-1:0] maint_way_tag;
   // Slot action and the pipeline's part of the command
   output maint_fwd;
+  output [CTRL_AUX_W-1:0] maint_fwd_aux;
   output maint_park;
   output [2:0] maint_action;
   output [TRK_W-1:0] maint_wait;
@@ -129,9 +130,12 @@ module zl2_tagdir_maint_decide #(
 
   // Command fields
   wire [MAINT_OP_W-1:0] maint_op = c_aux_reg[MAINT_OP_W-1:0];
-  wire maint_setway = c_aux_reg[MAINT_AUX_SETWAY];
   wire maint_probe = c_aux_reg[MAINT_AUX_PROBE];
   wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
+
+  // A command by set and way whose page a swap took away after the probes
+  // follows the line as a command by address
+  assign maint_fwd_aux   = {{(CTRL_AUX_W - MAINT_OP_W) {1'b0}}, maint_op};
   assign maint_way_valid = c_word[maint_way*TAG_ENTRY_W+E_VALID];
   assign maint_way_tag   = c_word[maint_way*TAG_ENTRY_W+E_TAG_LSB+:TAG_W];
 
@@ -194,15 +198,13 @@ module zl2_tagdir_maint_decide #(
             : lk_rsp_error ? MAINT_CAUSE_REMAP_PARITY : MAINT_CAUSE_NONE;
       end else if (lk_rsp_error) begin
         maint_cause = MAINT_CAUSE_REMAP_PARITY;
-      end else if (stale && !maint_setway) begin
+      end else if (stale) begin
         maint = 1'b0;
         if (fwd_push_ready) begin
           maint_fwd = 1'b1;
         end else begin
           maint_action = A_READY;
         end
-      end else if (stale) begin
-        maint_found = 1'b0;
       end else if (lock_hit) begin
         maint = 1'b0;
         if (park_ready) begin
