@@ -427,7 +427,7 @@ slot.
        pushes, slot and fill outcomes
      - ports of the tag pipeline
    * - zl2_tagdir_readout
-     - stages D, E and F, uncorrectable-error repair register
+     - stages D, E and F, uncorrectable-error repair queue
      - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
        ``ev_data_*`` out
    * - zl2_tagdir_egress
@@ -512,10 +512,11 @@ with the set-and-way bit cleared, so the command follows its line to the new
 frame and ends where the line is, reported through the OS home as any command
 by address. A locked frame parks the last pass like any other.
 
-The clean's read of its line is checked like a demand read. A dirty line
-with an uncorrectable error is then not written, the command ends with cause
-1 and POISONED set, the tracker's pass keeps the dirty bit, and the usual
-repair pass poisons the line. A flush writes such a line as it is, with the
+The clean's read of its line is checked like a demand read, and it starts
+only when the repair queue has an entry for it. A dirty line with an
+uncorrectable error is then not written, the command ends with cause 1 and
+POISONED set, the tracker's pass keeps the dirty bit, and the line's repair
+pass poisons it, so the line holds what the command reported. A flush writes such a line as it is, with the
 same cause and flags, and logs the error as any read does. A flush or an invalidate that removes a line already
 poisoned reports POISONED and logs cause 5 with the line's PA through the
 bank's error port.
@@ -1109,6 +1110,21 @@ takes the tag pipeline's two events (tag parity at stage C and an
 uncorrectable error at stage F), the eviction buffer's, and a second input
 (s_err) for the events of a second issue lane, which zl2_bank ties off in
 this version.
+
+Each line found with a double-bit error at stage F takes an entry of a
+four-entry repair queue in zl2_tagdir_readout, with its way, address and
+reader, so that every such line gets its repair pass. The queue offers one
+pass at a time at the top of the stage A pick. A pass that cannot finish (the
+line has another tracker entry, no eviction entry is free, or the reader's
+RETRY finds the response queue full) keeps its entry and is offered again
+once a tracker or eviction entry frees. The queue must never be full when an
+error arrives, so stage C sends a request's data read (a demand hit or the
+copy of a clean command) back to its slot unless the queue has an entry for
+it and for every read that checks ECC in stages D to F. Reads that finish a
+transaction already in the tracker (a snoop's completion, a merged fill) are
+not held back, because a repair can be waiting for that very transaction.
+Such a read that finds the queue full is answered with the error flag and
+its line is not repaired, which takes four other repairs held up at once.
 
 The directory took the reader in at stage C, before the data showed the
 error. The repair pass that poisons a dirty line therefore also clears the

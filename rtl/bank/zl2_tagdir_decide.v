@@ -60,6 +60,7 @@ module zl2_tagdir_decide #(
     ecc_reader_reg,
     ecc_tracker_reg,
     ecc_link_reg,
+    ecc_room,
     line_way,
     line_entry,
     plru_touch,
@@ -200,6 +201,8 @@ module zl2_tagdir_decide #(
   input ecc_reader_reg;
   input [TRK_W-1:0] ecc_tracker_reg;
   input ecc_link_reg;
+  // The repair queue can take an error from one more read
+  input ecc_room;
   // Decision
   output [WAY_W-1:0] line_way;
   output [TAG_ENTRY_W-1:0] line_entry;
@@ -701,9 +704,13 @@ module zl2_tagdir_decide #(
             dec_rsp = 1'b1;
           end
 
-          // Resource check
+          // Resource check. A read that may find an uncorrectable error waits
+          // until the repair queue has an entry for it.
           if (dec_trk && dec_trk_state != T_MISS && !trk_free_valid) begin
             dec_action = A_WAIT_ANY;
+          end
+          if (dec_data_read && (!dec_victim || dec_maint_copy) && !ecc_room) begin
+            dec_action = A_READY;
           end
           if (dec_rsp && !rsp_push_ready) begin
             dec_action = A_READY;

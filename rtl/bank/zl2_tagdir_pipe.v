@@ -564,6 +564,7 @@ module zl2_tagdir_pipe #(
   wire [TXN_W-1:0] ecc_txn;
   wire ecc_requester;
   wire ecc_reader;
+  wire ecc_room;
   wire [TRK_W-1:0] ecc_tracker;
   wire ecc_link;
 
@@ -950,6 +951,7 @@ module zl2_tagdir_pipe #(
       .rsp_push_ready(rsp_push_ready),
       .ecc_requester_reg(ecc_requester),
       .ecc_reader_reg(ecc_reader),
+      .ecc_room(ecc_room),
       .ecc_tracker_reg(ecc_tracker),
       .ecc_link_reg(ecc_link),
       .line_way(line_way),
@@ -1204,6 +1206,7 @@ module zl2_tagdir_pipe #(
       .ecc_txn(ecc_txn),
       .ecc_tracker(ecc_tracker),
       .ecc_link(ecc_link),
+      .ecc_room(ecc_room),
       .land_rd_line(land_rd_line),
       .rd_rsp_data(rd_rsp_data),
       .rd_rsp_uncorrectable(rd_rsp_uncorrectable),

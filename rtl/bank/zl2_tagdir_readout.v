@@ -1,7 +1,7 @@
 // Data stages of the tag pipeline. D writes the data array, from the landing
 // buffer, E waits for the array, whose inputs are registered in front of the
 // macros, and F sends the read data or a victim's line. A read that finds an
-// uncorrectable error is captured in the repair register, which offers one
+// uncorrectable error takes an entry of the repair queue, which offers one
 // repair pass at a time to the scheduler.
 module zl2_tagdir_readout #(
     parameter NUM_BANKS = 16,
@@ -48,6 +48,7 @@ module zl2_tagdir_readout #(
     ecc_txn,
     ecc_tracker,
     ecc_link,
+    ecc_room,
     land_rd_line,
     rd_rsp_data,
     rd_rsp_uncorrectable,
@@ -69,6 +70,8 @@ module zl2_tagdir_readout #(
 
   localparam TRK_W = 4;
   localparam EV_W = 3;
+  localparam ECC_ENTRIES = 4;
+  localparam ECC_IDX_W = 2;
   localparam DAT_ENTRY_W = CORE_W + TXN_W + LINE_ADDR_W + CPN_W + STATE_W + 1 + LINE_BITS;
 
   input clk;
@@ -114,6 +117,7 @@ module zl2_tagdir_readout #(
   output [TXN_W-1:0] ecc_txn;
   output [TRK_W-1:0] ecc_tracker;
   output ecc_link;
+  output ecc_room;
   // Landing buffer and data array
   input [LINE_BITS-1:0] land_rd_line;
   input [LINE_BITS-1:0] rd_rsp_data;
@@ -190,69 +194,107 @@ module zl2_tagdir_readout #(
   reg f_link_reg;
   reg [LINE_BITS-1:0] f_land_line_reg;
 
-  // Uncorrectable-error repair, one line at a time
-  reg ecc_valid_reg;
-  reg ecc_armed_reg;
+  // Uncorrectable-error repair queue
+  reg [ECC_ENTRIES-1:0] ecc_valid_reg;
+  reg [ECC_ENTRIES-1:0] ecc_armed_reg;
   reg ecc_pass_reg;
-  reg [WAY_W-1:0] ecc_way_reg;
-  reg [LINE_ADDR_W-1:0] ecc_addr_reg;
-  reg [CPN_W-1:0] ecc_cpn_reg;
-  reg ecc_requester_reg;
-  reg ecc_reader_reg;
-  reg [CORE_W-1:0] ecc_core_reg;
-  reg [TXN_W-1:0] ecc_txn_reg;
-  reg [TRK_W-1:0] ecc_tracker_reg;
-  reg ecc_link_reg;
+  reg [ECC_IDX_W-1:0] ecc_pass_index_reg;
+  reg [WAY_W-1:0] ecc_way_reg[0:ECC_ENTRIES-1];
+  reg [LINE_ADDR_W-1:0] ecc_addr_reg[0:ECC_ENTRIES-1];
+  reg [CPN_W-1:0] ecc_cpn_reg[0:ECC_ENTRIES-1];
+  reg ecc_requester_reg[0:ECC_ENTRIES-1];
+  reg ecc_reader_reg[0:ECC_ENTRIES-1];
+  reg [CORE_W-1:0] ecc_core_reg[0:ECC_ENTRIES-1];
+  reg [TXN_W-1:0] ecc_txn_reg[0:ECC_ENTRIES-1];
+  reg [TRK_W-1:0] ecc_tracker_reg[0:ECC_ENTRIES-1];
+  reg ecc_link_reg[0:ECC_ENTRIES-1];
 
+  // Repair queue. Every read that finds an uncorrectable error takes an
+  // entry, and a clean line read for a requester is taken over with the
+  // requester, whose read data is then held back. An entry is offered once
+  // armed, and after a retry again only when a tracker or eviction entry has
+  // freed. The pass in flight keeps its entry selected, because stage C reads
+  // the requester fields straight from here.
+  reg [ECC_ENTRIES-1:0] ecc_free_vec;
+  reg [ECC_IDX_W-1:0] ecc_alloc;
+  reg [ECC_IDX_W-1:0] ecc_pick;
+  reg [ECC_IDX_W:0] ecc_free_count;
 
-  // ECC repair register. A clean line read for a requester is taken over
-  // with the requester, whose read data is then held back. The register takes
-  // a new line already in the cycle its repair pass finishes at C.
-  wire ecc_free = !ecc_valid_reg || ecc_done;
-  wire ecc_capture = f_valid_reg && f_check_ecc_reg && rd_rsp_uncorrectable && ecc_free;
+  always @(*) begin : ecc_scan
+    integer i;
+    ecc_alloc = {ECC_IDX_W{1'b0}};
+    ecc_pick = {ECC_IDX_W{1'b0}};
+    ecc_free_count = {(ECC_IDX_W + 1) {1'b0}};
+    for (i = ECC_ENTRIES - 1; i >= 0; i = i - 1) begin
+      ecc_free_vec[i] = !ecc_valid_reg[i] || (ecc_done && ecc_pass_index_reg == i[ECC_IDX_W-1:0]);
+      if (ecc_free_vec[i]) begin
+        ecc_alloc = i[ECC_IDX_W-1:0];
+      end
+      if (ecc_valid_reg[i] && ecc_armed_reg[i]) begin
+        ecc_pick = i[ECC_IDX_W-1:0];
+      end
+      if (!ecc_valid_reg[i]) begin
+        ecc_free_count = ecc_free_count + {{ECC_IDX_W{1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  wire ecc_capture = f_valid_reg && f_check_ecc_reg && rd_rsp_uncorrectable && |ecc_free_vec;
   wire ecc_takes_requester = ecc_capture && !f_dirty_reg && f_data_reg;
+  wire [ECC_IDX_W-1:0] ecc_sel = ecc_pass_reg ? ecc_pass_index_reg : ecc_pick;
+
+  // A read that checks ECC may start at C only while it and every such read
+  // in D, E and F can still take an entry
+  wire [1:0] checks_in_flight = {1'b0, d_valid_reg && d_check_ecc_reg}
+      + {1'b0, e_valid_reg && e_check_ecc_reg} + {1'b0, f_valid_reg && f_check_ecc_reg};
+  assign ecc_room = ecc_free_count > {1'b0, checks_in_flight};
 
   // One repair pass at a time. A second pass picked before the first has
-  // decided would find the line gone and answer the requester twice.
+  // decided could meet the same line and answer its requester twice.
   always @(posedge clk) begin
     if (!rst_n) begin
       ecc_pass_reg <= 1'b0;
+      ecc_pass_index_reg <= {ECC_IDX_W{1'b0}};
     end else if (ecc_take) begin
       ecc_pass_reg <= 1'b1;
+      ecc_pass_index_reg <= ecc_pick;
     end else if (ecc_decided) begin
       ecc_pass_reg <= 1'b0;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_valid_reg <= 1'b0;
-      ecc_armed_reg <= 1'b0;
-    end else begin
-      if (ecc_take) begin
-        ecc_armed_reg <= 1'b0;
+  always @(posedge clk) begin : ecc_entries
+    integer i;
+    for (i = 0; i < ECC_ENTRIES; i = i + 1) begin
+      if (!rst_n) begin
+        ecc_valid_reg[i] <= 1'b0;
+        ecc_armed_reg[i] <= 1'b0;
+      end else begin
+        if (ecc_take && ecc_pick == i[ECC_IDX_W-1:0]) begin
+          ecc_armed_reg[i] <= 1'b0;
+        end
+        if (ecc_done && ecc_pass_index_reg == i[ECC_IDX_W-1:0]) begin
+          ecc_valid_reg[i] <= 1'b0;
+        end
+        if (|trk_retire || |ev_release) begin
+          ecc_armed_reg[i] <= 1'b1;
+        end
+        if (ecc_capture && ecc_alloc == i[ECC_IDX_W-1:0]) begin
+          ecc_valid_reg[i] <= 1'b1;
+          ecc_armed_reg[i] <= 1'b1;
+        end
       end
-      if (ecc_done) begin
-        ecc_valid_reg <= 1'b0;
+      if (ecc_capture && ecc_alloc == i[ECC_IDX_W-1:0]) begin
+        ecc_way_reg[i] <= f_way_reg;
+        ecc_addr_reg[i] <= f_addr_reg;
+        ecc_cpn_reg[i] <= f_cpn_reg;
+        ecc_requester_reg[i] <= ecc_takes_requester;
+        ecc_reader_reg[i] <= f_data_reg;
+        ecc_core_reg[i] <= f_core_reg;
+        ecc_txn_reg[i] <= f_txn_reg;
+        ecc_tracker_reg[i] <= f_tracker_reg;
+        ecc_link_reg[i] <= f_link_reg;
       end
-      if (|trk_retire || |ev_release) begin
-        ecc_armed_reg <= 1'b1;
-      end
-      if (ecc_capture) begin
-        ecc_valid_reg <= 1'b1;
-        ecc_armed_reg <= 1'b1;
-      end
-    end
-    if (ecc_capture) begin
-      ecc_way_reg <= f_way_reg;
-      ecc_addr_reg <= f_addr_reg;
-      ecc_cpn_reg <= f_cpn_reg;
-      ecc_requester_reg <= ecc_takes_requester;
-      ecc_reader_reg <= f_data_reg;
-      ecc_core_reg <= f_core_reg;
-      ecc_txn_reg <= f_txn_reg;
-      ecc_tracker_reg <= f_tracker_reg;
-      ecc_link_reg <= f_link_reg;
     end
   end
 
@@ -359,16 +401,16 @@ module zl2_tagdir_readout #(
   assign d_data = d_valid_reg && d_data_reg;
   assign e_data = e_valid_reg && e_data_reg;
   assign f_data = f_valid_reg && f_data_reg;
-  assign ecc_valid = ecc_valid_reg && ecc_armed_reg && !ecc_pass_reg;
-  assign ecc_way = ecc_way_reg;
-  assign ecc_addr = ecc_addr_reg;
-  assign ecc_cpn = ecc_cpn_reg;
-  assign ecc_requester = ecc_requester_reg;
-  assign ecc_reader = ecc_reader_reg;
-  assign ecc_core = ecc_core_reg;
-  assign ecc_txn = ecc_txn_reg;
-  assign ecc_tracker = ecc_tracker_reg;
-  assign ecc_link = ecc_link_reg;
+  assign ecc_valid = |(ecc_valid_reg & ecc_armed_reg) && !ecc_pass_reg;
+  assign ecc_way = ecc_way_reg[ecc_sel];
+  assign ecc_addr = ecc_addr_reg[ecc_sel];
+  assign ecc_cpn = ecc_cpn_reg[ecc_sel];
+  assign ecc_requester = ecc_requester_reg[ecc_sel];
+  assign ecc_reader = ecc_reader_reg[ecc_sel];
+  assign ecc_core = ecc_core_reg[ecc_sel];
+  assign ecc_txn = ecc_txn_reg[ecc_sel];
+  assign ecc_tracker = ecc_tracker_reg[ecc_sel];
+  assign ecc_link = ecc_link_reg[ecc_sel];
   assign f_err_valid = f_valid_reg && (f_uncorrectable || (f_log_ecc_reg && rd_rsp_uncorrectable));
   assign f_err_addr = f_addr_reg;
 

@@ -18,6 +18,7 @@ CAUSE_DATA, CAUSE_TAG, CAUSE_REMAP, CAUSE_AXI = 1, 2, 3, 4
 ERR_REMAP_PARITY = 2
 ERR_POISON_REMOVED = 5
 STATUS = 8
+ECC_UNCORRECTABLE = 6
 
 
 class LineState:
@@ -502,3 +503,63 @@ async def full_eviction_buffer(dut):
     check(flags == want["flags"] and cause == 0, f"flush after the buffer drained: flags {flags:#x} cause {cause}")
     await bench.drain(limit=40000)
     check(any(entry[0] == target for entry in bench.write_log[writes_before:]), "the flushed line was not written")
+
+
+@cocotb.test()
+async def repairs_queued(dut):
+    """While one uncorrectable-error repair waits, a clean line with a double-bit error is repaired
+    too, and a clean that finds an error in a dirty line leaves it poisoned as it reports."""
+    bench = await started(dut, SEED + 49)
+    cores = bench.geometry.num_cores
+    pages = bench.pages(4)
+    waiting = (pages[0] << 6) | 12
+    clean = (pages[1] << 6) | 14
+    dirty = (pages[2] << 6) | 15
+    for line in (waiting, dirty):
+        await setup(bench, line, "l2_dirty")
+    request(bench, 2, RD_SHARED, clean)
+    await bench.drain()
+    for line, bits in ((waiting, [3, 10]), (clean, [5, 40]), (dirty, [7, 20])):
+        set_index, way, _, _ = find_way(bench, line)
+        check(way is not None, f"line {line << 6:#x} is not in the tags")
+        flip_data_bits(bench, set_index, way, bits)
+    bench.error_lines |= {waiting, dirty}
+    ecc_before = await bench.sideband_read(ECC_UNCORRECTABLE)
+
+    # The repair that poisons the first dirty line waits while its reader has
+    # not acknowledged the error answer
+    bench.knobs.ack_delay = (500, 500)
+    request(bench, 0, RD_SHARED, waiting)
+    await bench.run(60)
+    check(bench.error_answers == 1, f"{bench.error_answers} error answers after the read of the dirty line")
+
+    # A clean line with a double-bit error meanwhile: evicted and its reader retried
+    retries = bench.retries
+    request(bench, 1, RD_SHARED, clean)
+    await bench.run(150)
+    check(bench.retries > retries, "the read of the clean line was not retried while the first repair waited")
+
+    # A clean finds the error in another dirty line meanwhile
+    flags, cause = await command(bench, CLEAN, dirty)
+    check(cause == CAUSE_DATA and flags == FOUND | POISONED,
+          f"clean of a corrupted dirty line: flags {flags:#x} cause {cause}")
+    bench.knobs.ack_delay = (0, 6)
+    await bench.drain()
+
+    check(bench.error_answers == 1, f"{bench.error_answers} error answers, only the first dirty line's read "
+          f"expected")
+    check(bench.model.state(2, clean) == I, "the sharer of the clean line was not invalidated")
+    await bench.read_back([clean], core=3 % cores)
+    ecc_after = await bench.sideband_read(ECC_UNCORRECTABLE)
+    check(ecc_after == ecc_before + 3, f"ECC uncorrectable counter went from {ecc_before} to {ecc_after}, "
+          f"expected three errors")
+
+    # Both dirty lines were poisoned by their repairs: reads are flagged and find no new error
+    for line in (waiting, dirty):
+        answers = bench.error_answers
+        request(bench, 3 % cores, RD_SHARED, line)
+        await bench.drain()
+        check(bench.error_answers == answers + 1, f"a read of poisoned line {line << 6:#x} was not flagged")
+    ecc_last = await bench.sideband_read(ECC_UNCORRECTABLE)
+    check(ecc_last == ecc_after, f"ECC uncorrectable counter went from {ecc_after} to {ecc_last}: a line "
+          f"reported as poisoned was found bad again")
