@@ -219,7 +219,7 @@ module zl2_bank_ingress #(
   always @(*) begin : ready_slots
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      park_vec[i]  = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i];
+      park_vec[i] = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i];
       ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room)
           && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}});
     end

@@ -1191,9 +1191,13 @@ module zl2_tagdir #(
   assign m_err_addr = pipe_err_valid ? pipe_err_addr
       : pipe_ecc_err_valid ? pipe_ecc_err_addr
       : s_err_valid ? s_err_addr : ev_err_valid ? ev_err_addr : ev_poison_addr;
-  assign m_err_causes = cause_bit(pipe_err_valid, pipe_err_cause)
-      | cause_bit(pipe_ecc_err_valid, ERR_CAUSE_ECC) | cause_bit(s_err_valid, s_err_cause)
-      | cause_bit(ev_err_valid, ev_err_cause) | cause_bit(poison_event, ERR_CAUSE_POISON_REMOVED);
+  wire [ERR_CAUSES-1:0] parity_bit = cause_bit(pipe_err_valid, pipe_err_cause);
+  wire [ERR_CAUSES-1:0] ecc_bit = cause_bit(pipe_ecc_err_valid, ERR_CAUSE_ECC);
+  wire [ERR_CAUSES-1:0] lane_bit = cause_bit(s_err_valid, s_err_cause);
+  wire [ERR_CAUSES-1:0] evict_bit = cause_bit(ev_err_valid, ev_err_cause);
+  wire [ERR_CAUSES-1:0] poison_bit = cause_bit(poison_event, ERR_CAUSE_POISON_REMOVED);
+
+  assign m_err_causes = parity_bit | ecc_bit | lane_bit | evict_bit | poison_bit;
   assign m_err_count = {2'd0, pipe_err_valid} + {2'd0, pipe_ecc_err_valid} + {2'd0, s_err_valid}
       + {2'd0, ev_err_valid} + {2'd0, poison_event};
 
