@@ -328,3 +328,72 @@ stop, so they are held to the same standard as the rows above.
        heads wait.
      - ring test_bypass_starvation (fails on the previous stop: no bypass
        flit delivered during the flood)
+
+Faults closed from the known-issues list
+----------------------------------------
+
+These weaknesses were found after the RTL was written and stood in
+doc/known_issues.rst until the test named here passed on the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - K1
+     - Two error events of one bank in one cycle (a tag parity error at
+       stage C and an uncorrectable data error at stage F, or a tag and a
+       remap parity error) reached the error log and IRQ_STATUS as one
+       event, so the second cause was lost.
+     - error lost
+     - The bank's error port carries the first event and a cause mask and
+       count of all of them. ERR_INFO gains MULTIPLE and a count of the
+       errors since the last clear, and zl2_tagdir takes a second input for
+       the events of a second issue lane.
+     - bank two_errors_one_cycle, csr test_two_events_of_one_bank, top
+       test_irq_causes (MULTIPLE and count after two errors)
+   * - K2
+     - A victim whose inverse entry failed parity kept its eviction entry
+       until a clk reset. With eight such victims every fill that needed an
+       eviction was answered with the error flag.
+     - resource leak
+     - The victim is logged as lost (cause 0, cache address) and its entry
+       frees at once. The quarantined inverse set keeps every request to the
+       line answered with the error flag.
+     - bank lost_victims_free_their_entries (ten such victims at four banks
+       of 64 KiB), tagdir victim_with_sharers_without_address and
+       victim_without_address
+   * - K3
+     - A read that hit a dirty line and then found an uncorrectable error
+       left its core in the directory as owner, so a later clean or removal
+       snooped a core that held nothing.
+     - wrong state after an error
+     - The repair pass that poisons the line clears the reader's sharer and
+       owner bits, and a read of a poisoned line no longer adds its core.
+       The reference model fails any snoop to a core whose last answer for
+       the line carried the error flag.
+     - top test_error_answer_directory and test_poisoned, bank by_address
+       (poisoned lines)
+   * - K4
+     - A maintenance command refused for a full eviction buffer, forward
+       queue or park buffer was offered again at every free scheduler slot,
+       and could starve the slots behind it.
+     - starvation
+     - The local slot backs off for 15 cycles after a refusal, or until a
+       tracker entry retires or an eviction entry frees.
+     - bank full_eviction_buffer (45 passes in 800 cycles with the eviction
+       buffer held full, 200 before)
+   * - K6
+     - A second clean line with a double-bit error found while a repair
+       waited was answered with the error flag and never repaired, and a
+       clean that found an error in a dirty line then reported POISONED for
+       a line that stayed dirty and unpoisoned.
+     - error not repaired, wrong report
+     - A four-entry repair queue, with demand reads and clean copies held
+       at stage C until it has an entry for them.
+     - bank repairs_queued (fails on the single register with an error flag
+       on the clean line)

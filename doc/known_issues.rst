@@ -301,24 +301,21 @@ Weaknesses found
      - with two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
        in the agent's random test
-   * - one uncorrectable-error repair at a time
-     - a second clean line with a double-bit error found while a repair is
-       running is answered with the error flag and not repaired
-   * - victims held for inverse parity errors
-     - each such victim keeps an eviction buffer entry until a clk reset.
-       With all 8 held, fills that need an eviction are answered with the
-       error flag
+   * - repair queue full
+     - the uncorrectable-error repair queue holds four lines. Demand reads
+       and the copies of clean commands wait for an entry, but a read that
+       finishes a snoop or serves a merged fill does not, so if four repairs
+       are held up at once (each waiting for a tracker entry, an eviction
+       entry or room for its RETRY) such a read that finds an error is
+       answered with the error flag and its line is not repaired. A dirty
+       line then stays unpoisoned and keeps the reader in its directory
+       until a later read finds the error again. No test reaches it
    * - access events of merges
      - a MERGE that the MSHR answers with RETRY is counted again when its
        request returns
    * - forward queue in the bank bench
      - every page of the bank testbench is homed in the bank, so its forward
        queue is filled only by stale requests (bank forward_queue_full)
-   * - one error event per cycle
-     - two error events of one bank in the same cycle, such as a tag and a
-       remap parity error, or a tag parity error and an uncorrectable data
-       error, are both counted, but only one reaches the error log and
-       IRQ_STATUS
    * - a set with every way busy, poisoned or held
      - refuses fills until a busy way frees. A fill to a set whose ways are
        all poisoned or held is answered with the error flag until a
@@ -337,19 +334,6 @@ Weaknesses found
        (zl2_tagdir_maint_decide, about 160). zl2_tagdir_engine grew to about
        600 with its operation queue, so its stage C decision is a module of
        its own too (zl2_tagdir_engine_decide), which leaves about 420 and 230
-   * - maintenance command spinning in its slot
-     - a command that finds no free eviction entry, a full forward queue or
-       a full park buffer goes back to its slot as ready and is offered
-       again at every scheduler slot that nothing else takes, until it fits
-   * - clean that finds an uncorrectable error
-     - the line is poisoned by the usual repair pass, which takes one line
-       at a time. With the repair register busy the line stays dirty and
-       unpoisoned, though the command reports cause 1 and POISONED
-   * - directory after an error answer
-     - a read that hits a dirty line and then finds an uncorrectable error
-       leaves its core in the directory as owner, although the core got the
-       error flag and holds nothing, so a later clean or removal snoops it
-       (seen in the maintenance bank test). No data is affected
    * - set and way command across a swap
      - a swap that takes the page away between the probe passes and the
        last pass ends the command with FOUND clear, although the line still
