@@ -775,20 +775,27 @@ async def test_traffic(dut):
 
 class SwapTiming:
     """Cycles of a command's probe results, of its last pass's outcome (none when the pass was
-    forwarded) and of the swap lock in one bank."""
+    forwarded), of the swap lock in one bank and of the change of a frame's inverse table row
+    there, which is when the stale check starts to see the swap."""
 
-    def __init__(self, bench, bank):
+    def __init__(self, bench, bank, frame=None):
         self.bench = bench
         self.handle = bank_handle(bench, bank)
+        self.row = None
+        if frame is not None:
+            sets = max(1, min(1024, bench.geometry.bank_bytes // 512) // 8)
+            self.row = self.handle.u_remap.u_inv_ram.mem[(frame >> bench.geometry.bank_bits) % sets]
         self.way = None
         self.frame = None
         self.last = None
         self.lock = None
+        self.commit = None
         self.running = True
         self.task = cocotb.start_soon(self.watch())
 
     async def watch(self):
         maint = self.handle.u_maint
+        row = self.row.value.to_unsigned() if self.row is not None else None
         while self.running:
             await RisingEdge(self.bench.dut.clk)
             if self.way is None and int(maint.way_result.value):
@@ -799,6 +806,8 @@ class SwapTiming:
                 self.last = self.bench.cycle
             if self.lock is None and int(self.handle.lock_valid.value):
                 self.lock = self.bench.cycle
+            if self.commit is None and row is not None and self.row.value.to_unsigned() != row:
+                self.commit = self.bench.cycle
 
     def stop(self):
         self.running = False
@@ -819,22 +828,24 @@ def way_of(bench, bank, set_index, frame):
     return None
 
 
-async def setway_round(bench, slots, index, delay):
+async def setway_round(bench, slots, line_in_page, delay, target=None):
     """Pin a dirty line's page away and flush the line by set and way delay cycles after PIN_CMD.
     Gives the timing seen and whether the command acted on the line."""
-    address = slots.line(bank=1, line_in_page=index)
+    index = line_in_page
+    address = slots.line(bank=1, line_in_page=line_in_page)
     line = address >> 6
     page = address >> 12
     await prepare(bench, address, "l2_dirty", core_order(bench, index))
     bank, set_index, frame = line_place(bench, address)
     way = way_of(bench, bank, set_index, frame)
     geometry = bench.geometry
-    target = (bank + geometry.num_banks // 2) % geometry.num_banks
+    if target is None:
+        target = (bank + geometry.num_banks // 2) % geometry.num_banks
     what = f"flush by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) {delay} cycles " \
            f"after a pin of its page to bank {target}"
     sample_command(FLUSH, "setway", "swapping")
     check = Check(bench, FLUSH, line, what)
-    timing = SwapTiming(bench, bank)
+    timing = SwapTiming(bench, bank, frame)
     if delay is not None:
         await bench.reg_write(regs.PIN_PAGE, page)
         await bench.reg_write(regs.PIN_CMD, target)
@@ -850,12 +861,19 @@ async def setway_round(bench, slots, index, delay):
         bench.model.pages.pin_done(page, target, answer)
     await bench.clk_cycles(8)
     timing.stop()
-    bench.log.info("cycle %d: %s: probes at %s and %s, last pass at %s, lock at %s, %s", bench.cycle, what,
-                   timing.way, timing.frame, timing.last, timing.lock, describe(status))
+    bench.log.info("cycle %d: %s: probes at %s and %s, last pass at %s, lock at %s, tables at %s, %s",
+                   bench.cycle, what, timing.way, timing.frame, timing.last, timing.lock, timing.commit,
+                   describe(status))
     if timing.way is None or timing.frame is None:
         bench.fail(f"{what}: the probe passes were not seen (way {timing.way}, frame {timing.frame})")
-    acted = timing.lock is None or timing.frame < timing.lock
-    if acted:
+    if delay is not None and timing.commit is None:
+        bench.fail(f"{what}: the inverse table row of frame {frame:#x} never changed during the pin")
+    # Probes before the lock found the line, which the command must then act on wherever the
+    # swap takes it. Probes during the lock may find the way already changed, because the
+    # lines start to move at the lock, and then end the command with FOUND clear.
+    must_act = timing.lock is None or timing.lock > timing.frame
+    acted = bool(status & regs.MAINT_FOUND)
+    if must_act or acted:
         # The probes found the line, so the command acts on it wherever the swap took it
         check.status(status, written=True)
         check.memory_holds_latest()
@@ -876,13 +894,16 @@ async def test_setway_across_swap(dut):
     """A command by set and way whose page a swap takes away after the probes follows the line."""
     bench = await new_bench(dut, seed=SEED + 10)
     slots = Slots(bench, BASE_PAGE + 0x10000)
+    geometry = bench.geometry
 
-    # Calibration: the probes of a command alone, then the lock of a pin alone
+    # Calibration: the probes of a command alone, then the table change of a pin alone
     alone = await setway_round(bench, slots, 0, None)
     frame_offset = alone["timing"].frame - alone["issued"]
-    page = slots.line(bank=1, line_in_page=1) >> 12
-    target = 1 + bench.geometry.num_banks // 2
-    timing = SwapTiming(bench, 1)
+    address = slots.line(bank=1, line_in_page=1)
+    page = address >> 12
+    _, _, frame = line_place(bench, address)
+    target = 1 + geometry.num_banks // 2
+    timing = SwapTiming(bench, 1, frame)
     await bench.reg_write(regs.PIN_PAGE, page)
     await bench.reg_write(regs.PIN_CMD, target)
     start = bench.cycle
@@ -890,28 +911,29 @@ async def test_setway_across_swap(dut):
     answer = await bench.map_query(page)
     bench.model.pages.pin_done(page, target, answer)
     timing.stop()
-    if timing.lock is None:
-        bench.fail("calibration pin: no lock seen in bank 1")
-    lock_delay = timing.lock - start
-    bench.log.info("calibration: frame probe %d cycles after the MAINT_CMD write, lock %d cycles after PIN_CMD",
-                   frame_offset, lock_delay)
+    if timing.commit is None:
+        bench.fail("calibration pin: the inverse table of bank 1 never changed")
+    commit_delay = timing.commit - start
+    bench.log.info("calibration: frame probe %d cycles after the MAINT_CMD write, tables %d cycles after PIN_CMD",
+                   frame_offset, commit_delay)
 
-    # Delays that put the lock just after the frame probe, and others around them. The last
-    # pass reaches stage C a cycle before its outcome, and a forwarded one has none here.
-    aim = lock_delay - frame_offset
-    window = 0
-    acted = 0
-    rounds = 24
-    for index, delay in enumerate(range(max(0, aim - 16), max(0, aim - 16) + rounds)):
-        result = await setway_round(bench, slots, index + 2, delay)
+    # Delays that put the table change between the frame probe and the last pass, and a few
+    # around them. Lines high in the page move late in the lock, so the probes can still
+    # find them after the lock. The pins alternate between the two banks of the other
+    # cluster, whose frames they use up.
+    aim = commit_delay - frame_offset
+    followed = 0
+    rounds = 12
+    for index, delay in enumerate(range(max(0, aim - 7), max(0, aim - 7) + rounds)):
+        result = await setway_round(bench, slots, 50 + index, delay, target=target - index % 2)
         timing = result["timing"]
-        acted += result["acted"]
-        if timing.lock is not None and timing.frame < timing.lock and (timing.last is None
-                                                                       or timing.lock < timing.last):
-            window += 1
-    bench.log.info("%d of %d rounds had the lock between the probes and the last pass, %d acted on the line",
-                   window, rounds, acted)
-    if not window:
-        bench.fail("no round had the swap lock fall between the probe passes and the last pass")
+        # The last pass reads the tables at stage A, two cycles after the frame probe's outcome
+        if (result["acted"] and timing.lock is not None and timing.lock <= timing.frame
+                and timing.commit <= timing.frame + 2):
+            followed += 1
+    bench.log.info("%d of %d rounds probed the line during the lock, met the new tables in the last pass and "
+                   "acted on the line", followed, rounds)
+    if not followed:
+        bench.fail("no command whose probes ran before the table change acted on its line after it")
     await bench.drain()
     bench.finish("maint_setway_swap")

@@ -195,7 +195,7 @@ module zl2_tagdir_decide #(
   input fwd_push_ready;
   input home_push_ready;
   input rsp_push_ready;
-  // Repair register
+  // Repair queue entry of the pass at C
   input ecc_requester_reg;
   // The read was given the line at C, so its core is in the directory
   input ecc_reader_reg;
