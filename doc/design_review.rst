@@ -387,6 +387,15 @@ doc/known_issues.rst until the test named here passed on the fix.
        tracker entry retires or an eviction entry frees.
      - bank full_eviction_buffer (45 passes in 800 cycles with the eviction
        buffer held full, 200 before)
+   * - K5
+     - A swap that took the page away between the probe passes of a command
+       by set and way and its last pass ended the command with FOUND clear,
+       although the line existed in the partner frame.
+     - wrong outcome
+     - The last pass that finds its frame stale is forwarded as a command by
+       address and acts on the line where the swap put it. Probes that run
+       while the frame is locked are not covered (doc/known_issues.rst).
+     - top test_setway_across_swap
    * - K6
      - A second clean line with a double-bit error found while a repair
        waited was answered with the error flag and never repaired, and a

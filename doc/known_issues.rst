@@ -335,9 +335,12 @@ Weaknesses found
        600 with its operation queue, so its stage C decision is a module of
        its own too (zl2_tagdir_engine_decide), which leaves about 420 and 230
    * - set and way command across a swap
-     - a swap that takes the page away between the probe passes and the
-       last pass ends the command with FOUND clear, although the line still
-       exists in the partner frame
+     - the probe passes do not wait for a locked frame. A swap that has
+       locked the frame when the probes run can move the line before the
+       second probe checks the way, or commit its tables before that probe
+       reads the inverse entry, and the command then ends with FOUND clear
+       although the line exists in the partner frame. A swap that changes
+       the tables after the probes is followed
    * - maintenance and counter cases not tested at the top
      - a command by set and way that meets a parity error in its frame's
        inverse entry (cause 3), because only pages that moved have inverse
