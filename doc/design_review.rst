@@ -254,6 +254,9 @@ Found in the bank pipeline
        flag, the inverse set is recorded so no frame of it is chosen as a
        victim again, and fills that find no possible victim or no free
        eviction entry are answered with the error flag, so nothing hangs.
+       Since K2 below the entry frees once the loss is logged, and the
+       quarantined inverse set keeps the line's requests answered with the
+       error flag.
      - tagdir victim_with_sharers_without_address (fails before the fix);
        tagdir victim_without_address
    * - B3
