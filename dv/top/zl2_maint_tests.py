@@ -6,10 +6,10 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from bench import Bench
-from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, check_in_l2, clear_error_log, command_text, counter,
-                   describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_forward_set, flip_tag,
-                   hold_write_responses, holders, line_place, maint, maint_cause, maint_command, maint_start,
-                   maint_wait, prepare, sample_command, sample_outcome, settle, spare_core)
+from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, bank_handle, check_in_l2, clear_error_log, command_text,
+                   counter, describe, expect_error_log, expect_irq, expect_no_error_log, flip_data, flip_forward_set,
+                   flip_tag, hold_write_responses, holders, line_place, maint, maint_cause, maint_command, maint_start,
+                   maint_wait, prepare, sample_command, sample_outcome, settle, spare_core, tag_entry_width)
 from model import registers as regs
 from model.geometry import WAYS
 
@@ -271,11 +271,12 @@ async def test_error_answer_directory(dut):
         reader = spare_core(bench, line, avoid=cores[:3])
         await poison_line(bench, address, what, reader)
 
-        # A second reader finds the line poisoned and is not added either
+        # A second reader, where a core is left, finds the line poisoned and is not added either
         second = spare_core(bench, line, avoid=[reader])
-        access = await bench.access(second, "load", address)
-        if not access.err:
-            bench.fail(f"{what}: a read of the poisoned line by core {second} came back without m_rdat_err")
+        if second is not None:
+            access = await bench.access(second, "load", address)
+            if not access.err:
+                bench.fail(f"{what}: a read of the poisoned line by core {second} came back without m_rdat_err")
 
         check = Check(bench, op, line, what)
         status = await maint(bench, op, address=address)
@@ -770,3 +771,169 @@ async def test_traffic(dut):
     await bench.drain()
     bench.log.info("%d commands beside %d operations of traffic", commands, bench.issued)
     bench.finish("maint_traffic")
+
+
+class SwapTiming:
+    """Cycles of a command's probe results, of its last pass's outcome (none when the pass was
+    forwarded), of the swap lock in one bank and of the change of a frame's inverse table row
+    there, which is when the stale check starts to see the swap."""
+
+    def __init__(self, bench, bank, frame=None):
+        self.bench = bench
+        self.handle = bank_handle(bench, bank)
+        self.row = None
+        if frame is not None:
+            sets = max(1, min(1024, bench.geometry.bank_bytes // 512) // 8)
+            self.row = self.handle.u_remap.u_inv_ram.mem[(frame >> bench.geometry.bank_bits) % sets]
+        self.way = None
+        self.frame = None
+        self.last = None
+        self.lock = None
+        self.commit = None
+        self.running = True
+        self.task = cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        maint = self.handle.u_maint
+        row = self.row.value.to_unsigned() if self.row is not None else None
+        while self.running:
+            await RisingEdge(self.bench.dut.clk)
+            if self.way is None and int(maint.way_result.value):
+                self.way = self.bench.cycle
+            if self.frame is None and int(maint.frame_result.value):
+                self.frame = self.bench.cycle
+            elif self.frame is not None and self.last is None and int(maint.res_valid.value):
+                self.last = self.bench.cycle
+            if self.lock is None and int(self.handle.lock_valid.value):
+                self.lock = self.bench.cycle
+            if self.commit is None and row is not None and self.row.value.to_unsigned() != row:
+                self.commit = self.bench.cycle
+
+    def stop(self):
+        self.running = False
+
+
+def way_of(bench, bank, set_index, frame):
+    """Way of the set that holds a line of the frame, read from the tag RAM row."""
+    geometry = bench.geometry
+    tag_w, entry_w = tag_entry_width(geometry)
+    tag = frame >> (geometry.bank_bits + geometry.page_set_bits)
+    word = bank_handle(bench, bank).u_tagdir.u_array.g_sub[set_index & 3].u_ram.mem[set_index >> 2]
+    word = word.value.to_unsigned()
+    for way in range(WAYS):
+        entry = (word >> (way * entry_w)) & ((1 << entry_w) - 1)
+        if entry & 1 and ((entry >> 1) & ((1 << tag_w) - 1)) == tag:
+            return way
+    bench.fail(f"no way of set {set_index:#x} of bank {bank} holds frame {frame:#x}")
+    return None
+
+
+async def setway_round(bench, slots, line_in_page, delay, target=None):
+    """Pin a dirty line's page away and flush the line by set and way delay cycles after PIN_CMD.
+    Gives the timing seen and whether the command acted on the line."""
+    index = line_in_page
+    address = slots.line(bank=1, line_in_page=line_in_page)
+    line = address >> 6
+    page = address >> 12
+    await prepare(bench, address, "l2_dirty", core_order(bench, index))
+    bank, set_index, frame = line_place(bench, address)
+    way = way_of(bench, bank, set_index, frame)
+    geometry = bench.geometry
+    if target is None:
+        target = (bank + geometry.num_banks // 2) % geometry.num_banks
+    what = f"flush by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) {delay} cycles " \
+           f"after a pin of its page to bank {target}"
+    sample_command(FLUSH, "setway", "swapping")
+    check = Check(bench, FLUSH, line, what)
+    timing = SwapTiming(bench, bank, frame)
+    if delay is not None:
+        await bench.reg_write(regs.PIN_PAGE, page)
+        await bench.reg_write(regs.PIN_CMD, target)
+        await bench.clk_cycles(delay)
+    issued = bench.cycle
+    await bench.reg_write(regs.MAINT_CMD, maint_command(FLUSH, (bank, set_index, way)))
+    status = await maint_wait(bench, what, limit=20000)
+    if delay is not None:
+        pin_status = await bench.pin_wait()
+        if not pin_status & regs.PIN_DONE:
+            bench.fail(f"{what}: the pin ended with PIN_STATUS {pin_status:#x}, expected DONE")
+        answer = await bench.map_query(page)
+        bench.model.pages.pin_done(page, target, answer)
+    await bench.clk_cycles(8)
+    timing.stop()
+    bench.log.info("cycle %d: %s: probes at %s and %s, last pass at %s, lock at %s, tables at %s, %s",
+                   bench.cycle, what, timing.way, timing.frame, timing.last, timing.lock, timing.commit,
+                   describe(status))
+    if timing.way is None or timing.frame is None:
+        bench.fail(f"{what}: the probe passes were not seen (way {timing.way}, frame {timing.frame})")
+    if delay is not None and timing.commit is None:
+        bench.fail(f"{what}: the inverse table row of frame {frame:#x} never changed during the pin")
+    # Probes before the lock found the line, which the command must then act on wherever the
+    # swap takes it. Probes during the lock may find the way already changed, because the
+    # lines start to move at the lock, and then end the command with FOUND clear.
+    must_act = timing.lock is None or timing.lock > timing.frame
+    acted = bool(status & regs.MAINT_FOUND)
+    if must_act or acted:
+        # The probes found the line, so the command acts on it wherever the swap took it
+        check.status(status, written=True)
+        check.memory_holds_latest()
+        check.done()
+        await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
+        await check_in_l2(bench, address, spare_core(bench, line), what, expect_hit=False)
+    else:
+        check.done()
+        if status & regs.MAINT_ERROR:
+            bench.fail(f"{what}: MAINT_STATUS {describe(status)} for a command that met the swap in its probes")
+        await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
+        await bench.read_back([address], core_index=index % len(bench.cores))
+    return {"issued": issued, "timing": timing, "acted": acted}
+
+
+@cocotb.test()
+async def test_setway_across_swap(dut):
+    """A command by set and way whose page a swap takes away after the probes follows the line."""
+    bench = await new_bench(dut, seed=SEED + 10)
+    slots = Slots(bench, BASE_PAGE + 0x10000)
+    geometry = bench.geometry
+
+    # Calibration: the probes of a command alone, then the table change of a pin alone
+    alone = await setway_round(bench, slots, 0, None)
+    frame_offset = alone["timing"].frame - alone["issued"]
+    address = slots.line(bank=1, line_in_page=1)
+    page = address >> 12
+    _, _, frame = line_place(bench, address)
+    target = 1 + geometry.num_banks // 2
+    timing = SwapTiming(bench, 1, frame)
+    await bench.reg_write(regs.PIN_PAGE, page)
+    await bench.reg_write(regs.PIN_CMD, target)
+    start = bench.cycle
+    await bench.pin_wait()
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, target, answer)
+    timing.stop()
+    if timing.commit is None:
+        bench.fail("calibration pin: the inverse table of bank 1 never changed")
+    commit_delay = timing.commit - start
+    bench.log.info("calibration: frame probe %d cycles after the MAINT_CMD write, tables %d cycles after PIN_CMD",
+                   frame_offset, commit_delay)
+
+    # Delays that put the table change between the frame probe and the last pass, and a few
+    # around them. Lines high in the page move late in the lock, so the probes can still
+    # find them after the lock. The pins alternate between the two banks of the other
+    # cluster, whose frames they use up.
+    aim = commit_delay - frame_offset
+    followed = 0
+    rounds = 12
+    for index, delay in enumerate(range(max(0, aim - 7), max(0, aim - 7) + rounds)):
+        result = await setway_round(bench, slots, 50 + index, delay, target=target - index % 2)
+        timing = result["timing"]
+        # The last pass reads the tables at stage A, two cycles after the frame probe's outcome
+        if (result["acted"] and timing.lock is not None and timing.lock <= timing.frame
+                and timing.commit <= timing.frame + 2):
+            followed += 1
+    bench.log.info("%d of %d rounds probed the line during the lock, met the new tables in the last pass and "
+                   "acted on the line", followed, rounds)
+    if not followed:
+        bench.fail("no command whose probes ran before the table change acted on its line after it")
+    await bench.drain()
+    bench.finish("maint_setway_swap")

@@ -60,6 +60,7 @@ module zl2_tagdir_decide #(
     ecc_reader_reg,
     ecc_tracker_reg,
     ecc_link_reg,
+    ecc_room,
     line_way,
     line_entry,
     plru_touch,
@@ -194,12 +195,14 @@ module zl2_tagdir_decide #(
   input fwd_push_ready;
   input home_push_ready;
   input rsp_push_ready;
-  // Repair register
+  // Repair queue entry of the pass at C
   input ecc_requester_reg;
   // The read was given the line at C, so its core is in the directory
   input ecc_reader_reg;
   input [TRK_W-1:0] ecc_tracker_reg;
   input ecc_link_reg;
+  // The repair queue can take an error from one more read
+  input ecc_room;
   // Decision
   output [WAY_W-1:0] line_way;
   output [TAG_ENTRY_W-1:0] line_entry;
@@ -368,6 +371,7 @@ module zl2_tagdir_decide #(
   wire is_maint = c_op_reg == OP_MAINT;
   wire maint_valid = c_valid_reg && c_kind_reg == K_REQ && is_maint;
   wire maint_fwd;
+  wire [CTRL_AUX_W-1:0] maint_fwd_aux;
   wire maint_park;
   wire [2:0] maint_action;
   wire [TRK_W-1:0] maint_wait;
@@ -416,6 +420,7 @@ module zl2_tagdir_decide #(
       .maint_way_valid(dec_maint_way_valid),
       .maint_way_tag(dec_maint_way_tag),
       .maint_fwd(maint_fwd),
+      .maint_fwd_aux(maint_fwd_aux),
       .maint_park(maint_park),
       .maint_action(maint_action),
       .maint_wait(maint_wait),
@@ -614,6 +619,8 @@ module zl2_tagdir_decide #(
         K_REQ: begin
           if (is_maint) begin
             dec_fwd = maint_fwd;
+            dec_fwd_flit = ctrl_flit(LANE_REQ, bank_ep(stale_bank_wide), c_op_reg, c_core_reg,
+                                     c_txn_reg, c_addr_reg, stale_cpn, maint_fwd_aux);
             dec_park = maint_park;
             dec_action = maint_action;
             dec_wait = maint_wait;
@@ -697,9 +704,13 @@ module zl2_tagdir_decide #(
             dec_rsp = 1'b1;
           end
 
-          // Resource check
+          // Resource check. A read that may find an uncorrectable error waits
+          // until the repair queue has an entry for it.
           if (dec_trk && dec_trk_state != T_MISS && !trk_free_valid) begin
             dec_action = A_WAIT_ANY;
+          end
+          if (dec_data_read && (!dec_victim || dec_maint_copy) && !ecc_room) begin
+            dec_action = A_READY;
           end
           if (dec_rsp && !rsp_push_ready) begin
             dec_action = A_READY;
