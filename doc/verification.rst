@@ -745,12 +745,16 @@ The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Python packages, starts ``make lint`` and ``make
-elab`` at low priority, runs ``make test`` beside them, and starts ``make
-mutants`` as soon as the tests end, beside whatever is left of lint and
-elab. The requirements aim at ten minutes for the whole run. The CI machine
-stops a run after 120 minutes, and it may have only two cores, so the run is
-planned for two.
+``.ci/run`` runs six make targets. It installs the Debian and Python
+packages it needs, starts ``make lint``, ``make elab`` (two builds at a
+time) and ``make formal`` at low priority, and runs ``make test`` beside
+them. When the tests end it runs ``make coverage`` on the tests' coverage
+files and then ``make mutants``, beside whatever is left of lint, elab and
+formal. A target that fails or is missing fails the run, and the run's last
+line repeats pytest's summary. Now that every unit runs at the top level the
+requirements aim at half an hour for the whole run. The CI machine stops a
+run after 120 minutes, and it may have only two cores, so the run is planned
+for two.
 
 ``make test`` runs one pytest worker per core. The workers take one entry at
 a time (``--maxschedchunk 1``), longest first by the weights in
@@ -779,8 +783,8 @@ other unit benches keep the runner's default.
 
 dv/zl2_sim.py writes the wall and CPU time of every build and run to
 build/sim/timing.tsv. ``.ci/run`` prints the longest of them, the CPU total,
-the ccache hits, the end times of test, lint, elab and mutants, and the load
-average at its start and end.
+the ccache hits, the end time of every target, and the load average at its
+start and end.
 
 The entries below run only in ``make test-long`` (ZL2_SLOW=1), which runs
 everything that ``make test`` runs as well. Each case that they check is

@@ -47,13 +47,18 @@ def read_points(path):
 
 
 def normalize(fields):
-    """One key per source point: the parameter suffix and the instance path are dropped."""
+    """One key per source point, named after the rtl/ folder of its file. The instance path and
+    the module go, so a point counts once over every instance, parameter set and includer."""
     fields = dict(fields)
-    kind, _, module = fields["page"].partition("/")
-    module = module.split("__")[0]
-    fields["page"] = f"{kind}/{module}"
-    fields["h"] = module
-    return module, fields
+    kind = fields["page"].partition("/")[0]
+    unit = Path(fields["f"]).parent.name
+    fields["page"] = f"{kind}/{unit}"
+    fields["h"] = unit
+    return fields
+
+
+def module_of(fields):
+    return fields["page"].partition("/")[2].split("__")[0]
 
 
 def read_exclusions(path):
@@ -112,14 +117,6 @@ def verilator_report(path):
     return total, units
 
 
-def unit_of(module, files):
-    """rtl/ subfolder of the module, from its file name."""
-    folder = files.get(module)
-    if folder is None:
-        raise ReportError(f"module {module} has no file under rtl/")
-    return folder
-
-
 def percent(hit, size):
     return 100.0 * hit / size if size else 100.0
 
@@ -135,15 +132,18 @@ def rtl_coverage(args, exclusions, report):
     if missing:
         raise ReportError(f"{len(missing)} of {len(names)} runs wrote no coverage file: " + ", ".join(missing))
 
-    # Merge every run, keeping the points of rtl/ once per source point
+    # Merge every run, keeping the points of rtl/ once per source point. The
+    # functions of rtl/include count only where an RTL module calls them,
+    # never in a checker.
     rtl = str(ROOT / "rtl") + "/"
+    modules = {path.stem for path in (ROOT / "rtl").glob("*/*.v")}
     merged = {}
     for name in names:
         for fields, count in read_points(args.runs / name).items():
             fields = dict(fields)
-            if not fields["f"].startswith(rtl):
+            if not fields["f"].startswith(rtl) or module_of(fields) not in modules:
                 continue
-            _, fields = normalize(fields)
+            fields = normalize(fields)
             key = tuple(sorted(fields.items()))
             merged[key] = merged.get(key, 0) + count
     if not merged:
@@ -179,16 +179,8 @@ def rtl_coverage(args, exclusions, report):
             text = "".join(f"\x01{name}\x02{value}" for name, value in key)
             out.write(f"C '{text}' {count}\n")
 
-    # Figures from verilator_coverage, per module and summed per rtl/ folder
-    total, modules = verilator_report(kept_path)
-    files = {path.stem: path.parent.name for path in (ROOT / "rtl").glob("*/*.v")}
-    units = {}
-    for module, figures in modules.items():
-        unit = units.setdefault(unit_of(module, files), {"line": [0, 0], "branch": [0, 0]})
-        for kind in ("line", "branch"):
-            hit, size = figures.get(kind, (0, 0))
-            unit[kind][0] += hit
-            unit[kind][1] += size
+    # Figures from verilator_coverage, in total and per rtl/ folder
+    total, units = verilator_report(kept_path)
 
     # A cross-check of the tool's totals against the points we wrote
     for kind in ("line", "branch"):
@@ -197,7 +189,8 @@ def rtl_coverage(args, exclusions, report):
             raise ReportError(f"verilator_coverage counts {total[kind]} {kind} points, the merged file "
                               f"holds {sum(1 for count in points if count)} of {len(points)}")
 
-    rows = [(unit, figures["line"], figures["branch"]) for unit, figures in sorted(units.items())]
+    rows = [(unit, figures.get("line", (0, 0)), figures.get("branch", (0, 0)))
+            for unit, figures in sorted(units.items())]
     rows.append(("total", list(total["line"]), list(total["branch"])))
     report.append(f"RTL coverage of {len(names)} runs, {len(excluded)} points excluded")
     report.append(f"{'unit':10} {'line':>22} {'branch':>22}")
