@@ -742,6 +742,38 @@ five were killed. The proof of M027 ran again with ``--eqy`` and still holds
 
 The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 
+Coverage
+--------
+
+Every model that ``make test`` builds is compiled with Verilator's
+``--coverage-line``, so the test run itself collects the coverage and no
+test runs twice. Verilator counts two kinds of point. A line point is a
+block of statements, such as the body of an always block or a case item,
+and a branch point is one arm of an if, else or ?: operator. dv/zl2_sim.py
+gives each simulation its own coverage file in build/sim/coverage and names
+it in manifest.txt there before the simulation starts. A top-level run also
+writes its cover point file beside it. A new pytest session clears the
+folder, so ``make coverage`` always reports the last session.
+
+``make coverage`` (scripts/coverage_report.py) fails when a file named in
+the manifest is missing, cannot be read, holds a line it cannot parse or
+holds no point. It keeps the points of the files in rtl/, and merges each
+source point over every model, instance and parameter set, so a point is
+covered when any bench reaches it. The functions of rtl/include count only
+where an RTL module calls them, never in a checker. After the exclusions
+it writes build/coverage/rtl.dat, lets ``verilator_coverage --report``
+count the line and branch points per rtl/ folder and in total, and writes
+annotated sources to build/coverage/annotate. It fails when the total of
+either kind is below 90 percent (COVERAGE_TARGET). The cover point files
+are merged with cocotb-coverage, and every bin must be hit or excluded.
+
+Every exclusion is one line of dv/coverage_exclusions.txt with its reason.
+A point is excluded by the text of its line, or by the name of the function
+that holds it, and a bin by its name. A point may be excluded only when no
+legal stimulus at the block's ports reaches it. The report fails when an
+excluded point or bin was hit, when an exclusion matches nothing, and when
+the text of a line exclusion no longer occurs exactly once in its file.
+
 Continuous integration
 ----------------------
 

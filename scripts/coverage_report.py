@@ -72,24 +72,36 @@ def read_exclusions(path):
         if parts[0] == "line" and len(parts) == 5 and all(parts[1:]):
             lines.append({"where": where, "file": parts[1], "text": parts[2],
                           "points": set(parts[3].split(",")), "reason": parts[4], "used": 0})
+        elif parts[0] == "function" and len(parts) == 4 and all(parts[1:]):
+            lines.append({"where": where, "file": parts[1], "function": parts[2],
+                          "points": {"*"}, "reason": parts[3], "used": 0})
         elif parts[0] == "bin" and len(parts) == 4 and all(parts[1:]):
             bins.append({"where": where, "item": parts[1], "bin": parts[2], "reason": parts[3], "used": 0})
         else:
-            raise ReportError(f"{where}: expected 'line | file | text | points | reason' "
-                              f"or 'bin | cover point | bin | reason'")
+            raise ReportError(f"{where}: expected 'line | file | text | points | reason', "
+                              f"'function | file | name | reason' or 'bin | cover point | bin | reason'")
     return lines, bins
 
 
 def locate(exclusion):
-    """Line number of the exclusion's text, which must occur exactly once in its file."""
+    """Line numbers of the exclusion: the one line holding its text, which must occur exactly
+    once in the file, or every line of the named function."""
     path = ROOT / exclusion["file"]
     if not path.is_file():
         raise ReportError(f"{exclusion['where']}: {exclusion['file']} does not exist")
-    found = [number for number, line in enumerate(path.read_text().splitlines(), start=1)
-             if exclusion["text"] in line]
+    text = path.read_text().splitlines()
+    if "function" in exclusion:
+        pattern = re.compile(rf"\bfunction\b.*\b{re.escape(exclusion['function'])}\s*[;(]")
+        found = [number for number, line in enumerate(text, start=1) if pattern.search(line)]
+    else:
+        found = [number for number, line in enumerate(text, start=1) if exclusion["text"] in line]
     if len(found) != 1:
-        raise ReportError(f"{exclusion['where']}: the text occurs {len(found)} times in {exclusion['file']}")
-    return str(path), str(found[0])
+        raise ReportError(f"{exclusion['where']}: found {len(found)} times in {exclusion['file']}")
+    first = last = found[0]
+    if "function" in exclusion:
+        while last <= len(text) and "endfunction" not in text[last - 1]:
+            last += 1
+    return [(str(path), str(number)) for number in range(first, last + 1)]
 
 
 def verilator_report(path):
@@ -152,7 +164,8 @@ def rtl_coverage(args, exclusions, report):
     # Exclusions
     places = {}
     for exclusion in exclusions:
-        places.setdefault(locate(exclusion), []).append(exclusion)
+        for place in locate(exclusion):
+            places.setdefault(place, []).append(exclusion)
     kept, excluded = {}, []
     for key, count in merged.items():
         fields = dict(key)
