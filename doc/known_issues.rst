@@ -28,8 +28,9 @@ Features not built or not working
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
-   * - formal proofs (SymbiYosys) and coverage measurement
-     - not started
+   * - formal proofs (SymbiYosys)
+     - not started. ``make formal`` does not exist yet, so the formal step
+       of ``.ci/run`` fails
    * - make pnr
      - not written. The full build is synthesized and timed by make synth
        (doc/synthesis.rst)
@@ -378,6 +379,25 @@ Weaknesses found
        pages' data, and it does not read the pinned page through its bad
        row. Inverse-table parity, errors in a one-bank swap and an error
        that a demand read finds on a line during its swap are not tested
-   * - top-level cover points never hit
-     - an upgrade that misses in the L2, a downgrade snoop to a core in S,
-       m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
+   * - top-level cover points not hit
+     - a pin that fails with cause 6 (a remap parity error before the
+       lock) is not known to be reached by any test, and an invalidate
+       under random traffic is not run. Pin failures with cause 2 and 5
+       are checked by tests that do not sample top.pin.outcome. These bins
+       and the ones that cannot be reached are listed with their reasons in
+       dv/coverage_exclusions.txt (doc/verification.rst, Cover points)
+   * - coverage of the last session only
+     - ``make coverage`` reports the coverage files of the last pytest
+       session, because every session clears build/sim/coverage. After a
+       partial run it reports that run's coverage, which falls short of the
+       target, so CI must run it right after the whole of ``make test``
+   * - coverage cost
+     - every model of ``make test`` is built with line coverage, which adds
+       about a quarter to the CPU time of the builds and a quarter to a half
+       to that of the runs (doc/verification.rst, Coverage). ``COVERAGE=0
+       make test`` builds without it, and ``make coverage`` then fails
+   * - unreachable case default left in the coverage figures
+     - the default arm of the swap source's state case (zl2_mig_source)
+       can never be taken, because the case names all 32 encodings of the
+       state register. It is counted as an unhit line point rather than
+       excluded

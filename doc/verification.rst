@@ -774,6 +774,102 @@ legal stimulus at the block's ports reaches it. The report fails when an
 excluded point or bin was hit, when an exclusion matches nothing, and when
 the text of a line exclusion no longer occurs exactly once in its file.
 
+The RTL exclusions are the constant functions of the RAM wrappers' macro
+tiling, the ring channel's stop mask and the proximity table, 68 points
+that Verilator evaluates at elaboration and never at run time. The excluded
+bins are listed under Cover points below.
+
+The figures below come from the ``make test`` of ``bash .ci/run`` on
+commit 775c38d (72 simulations, every entry of ``make test``), reported by
+``make coverage`` on commit 42e4021, which changed only the report script
+and the exclusions. Both figures are above the target of 90 percent in
+every unit and in total.
+
+.. list-table:: Line and branch coverage of rtl/ (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - line points hit
+     - line
+     - branch points hit
+     - branch
+   * - agent
+     - 145 of 146
+     - 99.3 %
+     - 276 of 276
+     - 100.0 %
+   * - bank
+     - 487 of 499
+     - 97.6 %
+     - 989 of 1004
+     - 98.5 %
+   * - common
+     - 20 of 20
+     - 100.0 %
+     - 42 of 42
+     - 100.0 %
+   * - csr
+     - 68 of 68
+     - 100.0 %
+     - 107 of 108
+     - 99.1 %
+   * - heat
+     - 64 of 64
+     - 100.0 %
+     - 113 of 114
+     - 99.1 %
+   * - include
+     - 18 of 18
+     - 100.0 %
+     - 4 of 4
+     - 100.0 %
+   * - mem
+     - 79 of 79
+     - 100.0 %
+     - 124 of 124
+     - 100.0 %
+   * - mig
+     - 187 of 189
+     - 98.9 %
+     - 407 of 424
+     - 96.0 %
+   * - ring
+     - 52 of 52
+     - 100.0 %
+     - 66 of 66
+     - 100.0 %
+   * - top
+     - 1 of 1
+     - 100.0 %
+     - 2 of 2
+     - 100.0 %
+   * - total
+     - 1121 of 1136
+     - 98.7 %
+     - 2130 of 2164
+     - 98.4 %
+
+Without the exclusions the totals are 94.2 percent of 1,190 line points
+and 97.8 percent of 2,178 branch points. The points left unhit are mostly
+arms of the swap engine's state machines (zl2_mig_source, zl2_mig_dest)
+and of the tag pipeline's decisions (zl2_tagdir_decide,
+zl2_tagdir_maint_decide) for rare combinations such as an abort or a
+maintenance command meeting a busy line. None is excluded, and
+build/coverage/annotate shows each of them. The default of the swap
+source's state case is among them, although its case names all 32
+encodings of the state register.
+
+Collecting coverage costs the test run time. We measured it with ccache
+off on the shared machine, so the figures vary by a few seconds between
+runs. Four unit benches (zl2_mshr, zl2_data, zl2_csr and zl2_mem at one
+configuration each), built and run one after the other, took 108 s of CPU
+time to build and 13.9 s to run without coverage, and 142 s and 17.4 s with
+it. The top model of the four-bank build took 337 s of CPU time to build
+without coverage and 405 s with it. test_top_small took 23, 37 and 31 s of
+CPU time in three runs without coverage and 41 and 50 s in two runs with
+it. So builds take about a quarter more CPU time, and runs a quarter to a
+half more. ``make coverage`` itself read the 72 files (61 MB) in 16 s.
+
 Continuous integration
 ----------------------
 
@@ -980,10 +1076,37 @@ Cover points
        first cycle after init, first APB access after presetn, APB access
        during clk reset
 
-Retries are not a cover point, because a RETRY never reaches the ports.
-Over all the runs so far, three kinds of bin were never hit: an upgrade
-that misses in the L2, a downgrade snoop of a core in S or D, and
-m_rsp_err, which needs an uncorrectable error that the ports cannot cause.
+The maintenance tests add top.maint.op_mode_state (operation by mode by
+line state) and top.maint.outcome, and the migration tests top.pin.outcome
+(a move, a pin in place, an unpin, or a failure by cause).
+
+Retries are not a cover point, because a RETRY never reaches the cluster
+port. The agent sends a retried request again itself (interface
+specification, Coherence at the cluster port).
+
+``make coverage`` merges the cover point files of every top-level run and
+fails on any bin that no run hit and dv/coverage_exclusions.txt does not
+list. In the run of the Coverage section, 179 of 191 bins were hit and the
+other 12 are listed there with their reasons:
+
+* a downgrade snoop of a core in S or D, which the protocol never sends,
+  because a downgrade goes only to the owner and a core in S or D is not
+  the owner;
+* an invalidate by address or by set and way that finds an uncorrectable
+  error, which cannot happen because an invalidate never reads the line;
+* a command by set and way on a line being swapped, which no test can aim,
+  because the line leaves the named way during the swap;
+* an invalidate under traffic, which test_traffic leaves out because the
+  model cannot order the memory value it leaves against stores in flight;
+* pin failures with cause 2 and 5, which test_pinned_pages_stay and the swap
+  error tests check without sampling the cover point, and cause 6, which no
+  test is known to reach (the swap error test of a remap parity error
+  accepts cause 4 or 6).
+
+The upgrade that misses in the L2 and m_rsp_err, which no earlier test
+reached, are hit by test_upgrade_miss and test_upgrade_error (Test plan).
+m_rsp_err needs a tag parity error, which the test places in the bank's tag
+RAM row as the maintenance tests do.
 
 Not tested yet
 --------------
