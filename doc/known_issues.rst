@@ -396,8 +396,3 @@ Weaknesses found
        about a quarter to the CPU time of the builds and a quarter to a half
        to that of the runs (doc/verification.rst, Coverage). ``COVERAGE=0
        make test`` builds without it, and ``make coverage`` then fails
-   * - unreachable case default left in the coverage figures
-     - the default arm of the swap source's state case (zl2_mig_source)
-       can never be taken, because the case names all 32 encodings of the
-       state register. It is counted as an unhit line point rather than
-       excluded
