@@ -131,15 +131,16 @@ Targets
        version (11 and 21 cycles, README). The 256-bit ring and agent benches at 8 and 16 banks moved to
        ``make test-long`` as well and were last run by ``make test`` before
        that move
-   * - CI within ten minutes
-     - not met after two attempts (one shared top model for the four-bank
-       entries, then the CI time changes of this version). ``bash .ci/run``
-       with an empty HOME, in a fresh clone pinned to two cores kept free
-       for it, passed in 2643 s on commit 99acf5a, within the hour asked
-       for a two-core machine but far from ten minutes. ``make test`` took
-       1694 s of it, and the elab of the full build (about 700 s on one
-       core) ended last (doc/verification.rst, CI time). On 8 cores with
-       little other load ``make test TEST_JOBS=5`` took 790 s
+   * - CI within half an hour
+     - not met and not measured on free cores. With coverage and the six
+       targets, ``bash .ci/run`` on commit 775c38d took 3797 s on the
+       shared 8-core machine under a load average of 20 to 40 from other
+       jobs, and failed on elab (stopped by hand for memory), formal (not
+       there yet) and coverage (a report fault, since fixed)
+       (doc/verification.rst, CI time). Before coverage, ``bash .ci/run``
+       passed in 2643 s on commit 99acf5a on two cores kept free for it, and
+       ``make test TEST_JOBS=5`` took 790 s on 8 cores with little other
+       load
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
        commit f8d2eaf), from stage C through the decision, the engine and

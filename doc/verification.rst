@@ -781,8 +781,8 @@ bins are listed under Cover points below.
 
 The figures below come from the ``make test`` of ``bash .ci/run`` on
 commit 775c38d (72 simulations, every entry of ``make test``), reported by
-``make coverage`` on commit 42e4021, which changed only the report script
-and the exclusions. Both figures are above the target of 90 percent in
+``make coverage`` on commit 30bbb75, which changed only the report script,
+the exclusions and the documents. Both figures are above the target of 90 percent in
 every unit and in total.
 
 .. list-table:: Line and branch coverage of rtl/ (``make coverage``)
@@ -868,7 +868,7 @@ it. The top model of the four-bank build took 337 s of CPU time to build
 without coverage and 405 s with it. test_top_small took 23, 37 and 31 s of
 CPU time in three runs without coverage and 41 and 50 s in two runs with
 it. So builds take about a quarter more CPU time, and runs a quarter to a
-half more. ``make coverage`` itself read the 72 files (61 MB) in 16 s.
+half more. ``make coverage`` itself read the 72 files (61 MB) in 10 s.
 
 Continuous integration
 ----------------------
@@ -1047,6 +1047,54 @@ or waived) and elab after 2643 s. The full build's elab peaked at 10.7 GB.
 The ten-minute aim is not met. The largest remaining parts are the elab of
 the full build (699 s on one core), the top model's build and the top-level
 runs.
+
+With coverage and the six targets, ``bash .ci/run`` ran on commit 775c38d
+in a fresh clone with an empty HOME on the shared 8-core machine. It could
+not have the machine to itself. The load average from other jobs was 11 at
+the start and 20 to 40 during the run, and the run itself ran at nice 19,
+raised to 10 after 15 minutes. It ended after 3797 s and failed on three
+targets, for the reasons in the table. The times are from the start of the
+run.
+
+.. list-table:: Targets of one ``.ci/run`` on commit 775c38d, shared machine
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - target
+     - ended after
+     - result
+   * - lint
+     - 1870 s
+     - passed
+   * - elab
+     - 1887 s
+     - failed, because we stopped the elaboration of the full build after
+       about eight minutes, when the machine's free memory fell to 6 GB.
+       Four elaborations at once had taken 8 GB, and the full build alone
+       needs 11 GB. The other three builds passed. ``.ci/run`` now
+       elaborates two builds at a time
+   * - formal
+     - 1 s
+     - failed, because ``make formal`` does not exist on this branch
+   * - test
+     - 3202 s
+     - passed: 120 passed, 27 skipped, 1 expected failure. CPU time of the
+       builds 2019 s and of the runs 864 s, with 28 percent ccache hits
+   * - coverage
+     - 3212 s
+     - failed on a fault of the report script, which took a function of
+       rtl/include called from a checker for an RTL module. With the fix,
+       ``make coverage`` on commit 30bbb75 passed on the same files in 10 s
+   * - mutants
+     - 3797 s
+     - passed, 30 of 30 killed, proved equivalent or waived, in 585 s
+
+The half-hour aim is not met on the shared machine, and we could not
+measure the run on free cores. On two free cores the run of commit 99acf5a
+took 2643 s. Coverage adds about 700 s of CPU time to ``make test``, or
+about 350 s on two cores, and the report 10 s, so we expect about 3,000 s
+there before the formal proofs are added, well inside the 120-minute
+limit. That figure is an estimate and was not measured.
 
 Cover points
 ------------
