@@ -73,10 +73,10 @@ test:
 test-long:
 	ZL2_COVERAGE=$(COVERAGE) ZL2_SLOW=1 ZL2_BUILD_JOBS=$(TEST_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
 
-# Exclusions, each with its reason, are in dv/coverage_exclusions.txt
+# Reads build/sim/coverage, where make test writes whatever BUILD says.
+# Exclusions, each with its reason, are in dv/coverage_exclusions.txt.
 coverage:
-	$(PYTHON) scripts/coverage_report.py --runs $(BUILD)/sim/coverage --out $(BUILD)/coverage \
-	  --target $(COVERAGE_TARGET)
+	$(PYTHON) scripts/coverage_report.py --out $(BUILD)/coverage --target $(COVERAGE_TARGET)
 
 # read_slang defines SYNTHESIS, so the RAM wrappers take their macro path and
 # the ASAP7 macros are read as black boxes
