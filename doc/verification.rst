@@ -318,7 +318,7 @@ the test covers (see the design review page).
        from a core at the bank's stop and from one at the other stop
      - upgrade that misses, local and remote
      -
-     - passed
+     - passed (seeds 91 to 94)
    * - test_upgrade_error
      - two cores share a line, one tag bit of its way is flipped, and one of
        them stores; the upgrade must be answered on rsp with m_rsp_err, the
@@ -326,17 +326,19 @@ the test covers (see the design review page).
        the bank of each cluster
      - m_rsp_err
      -
-     - passed
+     - passed (seeds 91 to 94)
    * - test_owner_reads_again
      - the only holder of an E line drops it silently and reads it again;
        it must get E again, and a later reader downgrades it to S
      - snoop downgrade of E
      -
-     - passed
+     - passed (seeds 91 to 94)
 
 The last three tests are in dv/top/zl2_cover_tests.py, and the entry
 test_cover_upgrades (dv/top/test_top_cover.py) runs them on the
-test_top_small model.
+test_top_small model at seed 91. Seeds 92 to 94 were run by hand through
+the same entry function. In every run the first local and the first remote
+trial of test_upgrade_miss already missed.
 
 Results
 -------
