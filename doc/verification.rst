@@ -755,7 +755,11 @@ and a branch point is one arm of an if, else or ?: operator. dv/zl2_sim.py
 gives each simulation its own coverage file in build/sim/coverage and names
 it in manifest.txt there before the simulation starts. A top-level run also
 writes its cover point file beside it. A new pytest session clears the
-folder, so ``make coverage`` always reports the last session.
+folder, so ``make coverage`` always reports the last session. ``make
+mutants`` builds with the same setting (ZL2_COVERAGE=1), so a mutant's model
+compiles over the coverage model that the tests left, and
+scripts/run_mutants.py needs ZL2_COVERAGE=1 for that when it is called by
+hand.
 
 ``make coverage`` (scripts/coverage_report.py) fails when a file named in
 the manifest is missing, cannot be read, holds a line it cannot parse or
