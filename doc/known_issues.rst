@@ -137,7 +137,7 @@ Targets
        shared 8-core machine under a load average of 20 to 40 from other
        jobs, and failed on elab (stopped by hand for memory), formal (not
        there yet) and coverage (a report fault, since fixed)
-       (doc/verification.rst, CI time). Before coverage, ``bash .ci/run``
+       (top-level verification, CI time). Before coverage, ``bash .ci/run``
        passed in 2643 s on commit 99acf5a on two cores kept free for it, and
        ``make test TEST_JOBS=5`` took 790 s on 8 cores with little other
        load
@@ -386,7 +386,7 @@ Weaknesses found
        under random traffic is not run. Pin failures with cause 2 and 5
        are checked by tests that do not sample top.pin.outcome. These bins
        and the ones that cannot be reached are listed with their reasons in
-       dv/coverage_exclusions.txt (doc/verification.rst, Cover points)
+       dv/coverage_exclusions.txt (top-level verification, Cover points)
    * - coverage of the last session only
      - ``make coverage`` reports the coverage files of the last pytest
        session, because every session clears build/sim/coverage. After a
@@ -395,5 +395,5 @@ Weaknesses found
    * - coverage cost
      - every model of ``make test`` is built with line coverage, which adds
        about a quarter to the CPU time of the builds and a quarter to a half
-       to that of the runs (doc/verification.rst, Coverage). ``COVERAGE=0
+       to that of the runs (top-level verification, Coverage). ``COVERAGE=0
        make test`` builds without it, and ``make coverage`` then fails
