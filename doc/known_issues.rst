@@ -34,8 +34,9 @@ Features not built or not working
    * - homing of a phantom inverse victim
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
-   * - formal proofs (SymbiYosys) and coverage measurement
-     - not started
+   * - formal proofs (SymbiYosys)
+     - not started. ``make formal`` does not exist yet, so the formal step
+       of ``.ci/run`` fails
    * - make pnr
      - not written. The full build is synthesized and timed by make synth
        (doc/synthesis.rst)
@@ -125,15 +126,16 @@ Targets
        version (11 and 21 cycles, README). The 256-bit ring and agent benches at 8 and 16 banks moved to
        ``make test-long`` as well and were last run by ``make test`` before
        that move
-   * - CI within ten minutes
-     - not met after two attempts (one shared top model for the four-bank
-       entries, then the CI time changes of this version). ``bash .ci/run``
-       with an empty HOME, in a fresh clone pinned to two cores kept free
-       for it, passed in 2643 s on commit 99acf5a, within the hour asked
-       for a two-core machine but far from ten minutes. ``make test`` took
-       1694 s of it, and the elab of the full build (about 700 s on one
-       core) ended last (doc/verification.rst, CI time). On 8 cores with
-       little other load ``make test TEST_JOBS=5`` took 790 s
+   * - CI within half an hour
+     - not met and not measured on free cores. With coverage and the six
+       targets, ``bash .ci/run`` on commit 775c38d took 3797 s on the
+       shared 8-core machine under a load average of 20 to 40 from other
+       jobs, and failed on elab (stopped by hand for memory), formal (not
+       there yet) and coverage (a report fault, since fixed)
+       (top-level verification, CI time). Before coverage, ``bash .ci/run``
+       passed in 2643 s on commit 99acf5a on two cores kept free for it, and
+       ``make test TEST_JOBS=5`` took 790 s on 8 cores with little other
+       load
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
        commit f8d2eaf), from stage C through the decision, the engine and
@@ -354,6 +356,20 @@ Weaknesses found
        pages' data, and it does not read the pinned page through its bad
        row. Inverse-table parity, errors in a one-bank swap and an error
        that a demand read finds on a line during its swap are not tested
-   * - top-level cover points never hit
-     - an upgrade that misses in the L2, a downgrade snoop to a core in S,
-       m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
+   * - top-level cover points not hit
+     - a pin that fails with cause 6 (a remap parity error before the
+       lock) is not known to be reached by any test, and an invalidate
+       under random traffic is not run. Pin failures with cause 2 and 5
+       are checked by tests that do not sample top.pin.outcome. These bins
+       and the ones that cannot be reached are listed with their reasons in
+       dv/coverage_exclusions.txt (top-level verification, Cover points)
+   * - coverage of the last session only
+     - ``make coverage`` reports the coverage files of the last pytest
+       session, because every session clears build/sim/coverage. After a
+       partial run it reports that run's coverage, which falls short of the
+       target, so CI must run it right after the whole of ``make test``
+   * - coverage cost
+     - every model of ``make test`` is built with line coverage, which adds
+       about a quarter to the CPU time of the builds and a quarter to a half
+       to that of the runs (top-level verification, Coverage). ``COVERAGE=0
+       make test`` builds without it, and ``make coverage`` then fails

@@ -318,7 +318,7 @@ the test covers (see the design review page).
        from a core at the bank's stop and from one at the other stop
      - upgrade that misses, local and remote
      -
-     - passed
+     - passed (seeds 91 to 94)
    * - test_upgrade_error
      - two cores share a line, one tag bit of its way is flipped, and one of
        them stores; the upgrade must be answered on rsp with m_rsp_err, the
@@ -326,17 +326,19 @@ the test covers (see the design review page).
        the bank of each cluster
      - m_rsp_err
      -
-     - passed
+     - passed (seeds 91 to 94)
    * - test_owner_reads_again
      - the only holder of an E line drops it silently and reads it again;
        it must get E again, and a later reader downgrades it to S
      - snoop downgrade of E
      -
-     - passed
+     - passed (seeds 91 to 94)
 
 The last three tests are in dv/top/zl2_cover_tests.py, and the entry
 test_cover_upgrades (dv/top/test_top_cover.py) runs them on the
-test_top_small model.
+test_top_small model at seed 91. Seeds 92 to 94 were run by hand through
+the same entry function. In every run the first local and the first remote
+trial of test_upgrade_miss already missed.
 
 Results
 -------
@@ -742,15 +744,151 @@ five were killed. The proof of M027 ran again with ``--eqy`` and still holds
 
 The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 
+Coverage
+--------
+
+Every model that ``make test`` builds is compiled with Verilator's
+``--coverage-line``, so the test run itself collects the coverage and no
+test runs twice. Verilator counts two kinds of point. A line point is a
+block of statements, such as the body of an always block or a case item,
+and a branch point is one arm of an if, else or ?: operator. dv/zl2_sim.py
+gives each simulation its own coverage file in build/sim/coverage and names
+it in manifest.txt there before the simulation starts. A top-level run also
+writes its cover point file beside it. A new pytest session clears the
+folder, so ``make coverage`` always reports the last session. ``make
+mutants`` builds with the same setting (ZL2_COVERAGE=1), so a mutant's model
+compiles over the coverage model that the tests left, and
+scripts/run_mutants.py needs ZL2_COVERAGE=1 for that when it is called by
+hand.
+
+``make coverage`` (scripts/coverage_report.py) fails when a file named in
+the manifest is missing, cannot be read, holds a line it cannot parse or
+holds no point. It keeps the points of the files in rtl/, and merges each
+source point over every model, instance and parameter set, so a point is
+covered when any bench reaches it. The functions of rtl/include count only
+where an RTL module calls them, never in a checker. After the exclusions
+it writes build/coverage/rtl.dat, lets ``verilator_coverage --report``
+count the line and branch points per rtl/ folder and in total, and writes
+annotated sources to build/coverage/annotate. It fails when the total of
+either kind is below 90 percent (COVERAGE_TARGET). The cover point files
+are merged with cocotb-coverage, and every bin must be hit or excluded.
+
+Every exclusion is one line of dv/coverage_exclusions.txt with its reason.
+A point is excluded by the text of its line, or by the name of the function
+that holds it, and a bin by its name. A point may be excluded only when no
+legal stimulus at the block's ports reaches it. The report fails when an
+excluded point or bin was hit, when an exclusion matches nothing, and when
+the text of a line exclusion no longer occurs exactly once in its file.
+
+The RTL exclusions are the constant functions of the RAM wrappers' macro
+tiling, the ring channel's stop mask and the proximity table, 68 points
+that Verilator evaluates at elaboration and never at run time. The excluded
+bins are listed under Cover points below.
+
+The figures below come from the ``make test`` of ``bash .ci/run`` on
+commit 775c38d (72 simulations, every entry of ``make test``), reported by
+``make coverage`` on commit 30bbb75, which changed no RTL and no test.
+Both figures are above the target of 90 percent in every unit and in
+total.
+
+.. list-table:: Line and branch coverage of rtl/ (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - line points hit
+     - line
+     - branch points hit
+     - branch
+   * - agent
+     - 145 of 146
+     - 99.3 %
+     - 276 of 276
+     - 100.0 %
+   * - bank
+     - 487 of 499
+     - 97.6 %
+     - 989 of 1004
+     - 98.5 %
+   * - common
+     - 20 of 20
+     - 100.0 %
+     - 42 of 42
+     - 100.0 %
+   * - csr
+     - 68 of 68
+     - 100.0 %
+     - 107 of 108
+     - 99.1 %
+   * - heat
+     - 64 of 64
+     - 100.0 %
+     - 113 of 114
+     - 99.1 %
+   * - include
+     - 18 of 18
+     - 100.0 %
+     - 4 of 4
+     - 100.0 %
+   * - mem
+     - 79 of 79
+     - 100.0 %
+     - 124 of 124
+     - 100.0 %
+   * - mig
+     - 187 of 189
+     - 98.9 %
+     - 407 of 424
+     - 96.0 %
+   * - ring
+     - 52 of 52
+     - 100.0 %
+     - 66 of 66
+     - 100.0 %
+   * - top
+     - 1 of 1
+     - 100.0 %
+     - 2 of 2
+     - 100.0 %
+   * - total
+     - 1121 of 1136
+     - 98.7 %
+     - 2130 of 2164
+     - 98.4 %
+
+Without the exclusions the totals are 94.2 percent of 1,190 line points
+and 97.8 percent of 2,178 branch points. The points left unhit are mostly
+arms of the swap engine's state machines (zl2_mig_source, zl2_mig_dest)
+and of the tag pipeline's decisions (zl2_tagdir_decide,
+zl2_tagdir_maint_decide) for rare combinations such as an abort or a
+maintenance command meeting a busy line. None is excluded, and
+build/coverage/annotate shows each of them. The default of the swap
+source's state case is among them, although its case names all 32
+encodings of the state register.
+
+Collecting coverage costs the test run time. We measured it with ccache
+off on the shared machine, so the figures vary by a few seconds between
+runs. Four unit benches (zl2_mshr, zl2_data, zl2_csr and zl2_mem at one
+configuration each), built and run one after the other, took 108 s of CPU
+time to build and 13.9 s to run without coverage, and 142 s and 17.4 s with
+it. The top model of the four-bank build took 337 s of CPU time to build
+without coverage and 405 s with it. test_top_small took 23, 37 and 31 s of
+CPU time in three runs without coverage and 41 and 50 s in two runs with
+it. So builds take about a quarter more CPU time, and runs a quarter to a
+half more. ``make coverage`` itself read the 72 files (61 MB) in 10 s.
+
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Python packages, starts ``make lint`` and ``make
-elab`` at low priority, runs ``make test`` beside them, and starts ``make
-mutants`` as soon as the tests end, beside whatever is left of lint and
-elab. The requirements aim at ten minutes for the whole run. The CI machine
-stops a run after 120 minutes, and it may have only two cores, so the run is
-planned for two.
+``.ci/run`` runs six make targets. It installs the Debian and Python
+packages it needs, starts ``make lint``, ``make elab`` (two builds at a
+time) and ``make formal`` at low priority, and runs ``make test`` beside
+them. When the tests end it runs ``make coverage`` on the tests' coverage
+files and then ``make mutants``, beside whatever is left of lint, elab and
+formal. A target that fails or is missing fails the run, and the run's last
+line repeats pytest's summary. Now that every unit runs at the top level the
+requirements aim at half an hour for the whole run. The CI machine stops a
+run after 120 minutes, and it may have only two cores, so the run is planned
+for two.
 
 ``make test`` runs one pytest worker per core. The workers take one entry at
 a time (``--maxschedchunk 1``), longest first by the weights in
@@ -779,8 +917,8 @@ other unit benches keep the runner's default.
 
 dv/zl2_sim.py writes the wall and CPU time of every build and run to
 build/sim/timing.tsv. ``.ci/run`` prints the longest of them, the CPU total,
-the ccache hits, the end times of test, lint, elab and mutants, and the load
-average at its start and end.
+the ccache hits, the end time of every target, and the load average at its
+start and end.
 
 The entries below run only in ``make test-long`` (ZL2_SLOW=1), which runs
 everything that ``make test`` runs as well. Each case that they check is
@@ -916,6 +1054,54 @@ The ten-minute aim is not met. The largest remaining parts are the elab of
 the full build (699 s on one core), the top model's build and the top-level
 runs.
 
+With coverage and the six targets, ``bash .ci/run`` ran on commit 775c38d
+in a fresh clone with an empty HOME on the shared 8-core machine. It could
+not have the machine to itself. The load average from other jobs was 11 at
+the start and 20 to 40 during the run, and the run itself ran at nice 19,
+raised to 10 after 15 minutes. It ended after 3797 s and failed on three
+targets, for the reasons in the table. The times are from the start of the
+run.
+
+.. list-table:: Targets of one ``.ci/run`` on commit 775c38d, shared machine
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - target
+     - ended after
+     - result
+   * - lint
+     - 1870 s
+     - passed
+   * - elab
+     - 1887 s
+     - failed, because we stopped the elaboration of the full build after
+       about eight minutes, when the machine's free memory fell to 6 GB.
+       Four elaborations at once had taken 8 GB, and the full build alone
+       needs 11 GB. The other three builds passed. ``.ci/run`` now
+       elaborates two builds at a time
+   * - formal
+     - 1 s
+     - failed, because ``make formal`` does not exist on this branch
+   * - test
+     - 3202 s
+     - passed: 120 passed, 27 skipped, 1 expected failure. CPU time of the
+       builds 2019 s and of the runs 864 s, with 28 percent ccache hits
+   * - coverage
+     - 3212 s
+     - failed on a fault of the report script, which took a function of
+       rtl/include called from a checker for an RTL module. With the fix,
+       ``make coverage`` on commit 30bbb75 passed on the same files in 10 s
+   * - mutants
+     - 3797 s
+     - passed, 30 of 30 killed, proved equivalent or waived, in 585 s
+
+The half-hour aim is not met on the shared machine, and we could not
+measure the run on free cores. On two free cores the run of commit 99acf5a
+took 2643 s. Coverage adds about 700 s of CPU time to ``make test``, or
+about 350 s on two cores, and the report 10 s, so we expect about 3,000 s
+there before the formal proofs are added, well inside the 120-minute
+limit. That figure is an estimate and was not measured.
+
 Cover points
 ------------
 
@@ -944,10 +1130,37 @@ Cover points
        first cycle after init, first APB access after presetn, APB access
        during clk reset
 
-Retries are not a cover point, because a RETRY never reaches the ports.
-Over all the runs so far, three kinds of bin were never hit: an upgrade
-that misses in the L2, a downgrade snoop of a core in S or D, and
-m_rsp_err, which needs an uncorrectable error that the ports cannot cause.
+The maintenance tests add top.maint.op_mode_state (operation by mode by
+line state) and top.maint.outcome, and the migration tests top.pin.outcome
+(a move, a pin in place, an unpin, or a failure by cause).
+
+Retries are not a cover point, because a RETRY never reaches the cluster
+port. The agent sends a retried request again itself (interface
+specification, Coherence at the cluster port).
+
+``make coverage`` merges the cover point files of every top-level run and
+fails on any bin that no run hit and dv/coverage_exclusions.txt does not
+list. In the run of the Coverage section, 179 of 191 bins were hit and the
+other 12 are listed there with their reasons:
+
+* a downgrade snoop of a core in S or D, which the protocol never sends,
+  because a downgrade goes only to the owner and a core in S or D is not
+  the owner;
+* an invalidate by address or by set and way that finds an uncorrectable
+  error, which cannot happen because an invalidate never reads the line;
+* a command by set and way on a line being swapped, which no test can aim,
+  because the line leaves the named way during the swap;
+* an invalidate under traffic, which test_traffic leaves out because the
+  model cannot order the memory value it leaves against stores in flight;
+* pin failures with cause 2 and 5, which test_pinned_pages_stay and the swap
+  error tests check without sampling the cover point, and cause 6, which no
+  test is known to reach (the swap error test of a remap parity error
+  accepts cause 4 or 6).
+
+The upgrade that misses in the L2 and m_rsp_err, which no earlier test
+reached, are hit by test_upgrade_miss and test_upgrade_error (Test plan).
+m_rsp_err needs a tag parity error, which the test places in the bank's tag
+RAM row as the maintenance tests do.
 
 Not tested yet
 --------------
