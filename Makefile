@@ -40,6 +40,7 @@ help:
 	@echo "make mutants     fault injection runs for the enabled units"
 	@echo "make synth       synthesis and timing of every unique module of the full build"
 	@echo "make pnr         layout of the make pnr build, unit by unit (UNIT=<unit> for one)"
+	@echo "make netlist     reset-from-X check of the make pnr netlists in Icarus (after make pnr)"
 	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
 	@echo "FILELIST and TOP choose another source list and top for lint and elab"
@@ -135,3 +136,9 @@ pnr:
 	  $(PYTHON) syn/pnr/report.py $(PNR_DIR)/$$unit >$(PNR_DIR)/$$unit/summary.txt || status=1; \
 	  cat $(PNR_DIR)/$$unit/summary.txt; \
 	done; exit $$status
+
+# Netlist checks in Icarus on the make pnr netlists (build/pnr), outside CI
+.PHONY: netlist
+
+netlist:
+	$(PYTHON) -m pytest -q -rfE dv/netlist/netlist_checks.py
