@@ -137,8 +137,9 @@ pnr:
 	  cat $(PNR_DIR)/$$unit/summary.txt; \
 	done; exit $$status
 
-# Netlist checks in Icarus on the make pnr netlists (build/pnr), outside CI
+# Netlist checks in Icarus on the make pnr netlists (build/pnr), outside CI,
+# for the same units as make pnr
 .PHONY: netlist
 
 netlist:
-	$(PYTHON) -m pytest -q -rfE dv/netlist/netlist_checks.py
+	$(PYTHON) -m pytest -q -rfE $(foreach unit,$(PNR_UNIT),"dv/netlist/netlist_checks.py::test_reset_from_x[$(unit)]")

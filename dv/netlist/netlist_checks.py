@@ -19,8 +19,16 @@ sys.path.insert(0, str(HERE.parent))
 
 import zl2_sim  # noqa: E402
 
-# Units whose netlist we check, with their module
-UNITS = {"csr": "zl2_csr"}
+
+def pnr_units():
+    """Units of make pnr and their modules, from its flow config."""
+    config = (ROOT / "syn" / "pnr" / "config.mk").read_text()
+    units = dict(re.findall(r"^(\w+)_MODULE = (zl2_\w+)$", config, re.M))
+    assert units, "no units in syn/pnr/config.mk"
+    return units
+
+
+UNITS = pnr_units()
 
 CONTROL = re.compile(r"(valid|ready|pslverr|irq)(\[\d+\])?$")
 
