@@ -113,6 +113,7 @@ PNR_ALL := $(shell sed -n '/^PNR_UNITS/,/[^\\]$$/p' syn/pnr/config.mk | sed -e '
 # would need more memory than a 24 GiB machine has (about 18 GB for 60,000
 # cells on ASAP7).
 PNR_MAX_CELLS ?= 60000
+PNR_NICE ?= 10
 PNR_UNIT ?= $(if $(filter command line environment,$(origin UNIT)),$(patsubst zl2_%,%,$(UNIT)),$(PNR_ALL))
 
 .PHONY: pnr
@@ -123,15 +124,15 @@ pnr:
 	  mkdir -p $(PNR_DIR)/$$unit; \
 	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
 	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$$unit WORK_HOME=$(PNR_DIR)/$$unit"; \
-	  MAKEFLAGS= TMPDIR=/tmp nice -n 19 $$flow synth >$(PNR_DIR)/$$unit/flow.log 2>&1 || status=1; \
+	  MAKEFLAGS= TMPDIR=/tmp nice -n $(PNR_NICE) $$flow synth >$(PNR_DIR)/$$unit/flow.log 2>&1 || status=1; \
 	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $(PNR_DIR)/$$unit/reports/asap7/$$unit/base/synth_stat.txt 2>/dev/null); \
 	  if [ "$${cells:-0}" -gt $(PNR_MAX_CELLS) ]; then \
 	    echo "pnr: $$unit has $$cells cells, past PNR_MAX_CELLS ($(PNR_MAX_CELLS)), not laid out" | \
 	      tee $(PNR_DIR)/$$unit/summary.txt; \
 	    status=1; continue; \
 	  fi; \
-	  MAKEFLAGS= TMPDIR=/tmp nice -n 19 $$flow >>$(PNR_DIR)/$$unit/flow.log 2>&1 && \
-	  MAKEFLAGS= nice -n 19 $$flow RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=zl2_corners run \
+	  MAKEFLAGS= TMPDIR=/tmp nice -n $(PNR_NICE) $$flow >>$(PNR_DIR)/$$unit/flow.log 2>&1 && \
+	  MAKEFLAGS= nice -n $(PNR_NICE) $$flow RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=zl2_corners run \
 	    >$(PNR_DIR)/$$unit/corners.log 2>&1 || status=1; \
 	  $(PYTHON) syn/pnr/report.py $(PNR_DIR)/$$unit >$(PNR_DIR)/$$unit/summary.txt || status=1; \
 	  cat $(PNR_DIR)/$$unit/summary.txt; \
