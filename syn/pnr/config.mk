@@ -91,8 +91,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
+# Floorplan. The macro placer finds no tiling for the units with RAM macros
+# at 40 percent (bank_landing, MPL-0003), so those get a larger core.
+MACRO_UNITS = agent mem bank_landing remap mshr heat data tagdir_array mig_xfer
+export CORE_UTILIZATION ?= $(if $(filter $(PNR_UNIT),$(MACRO_UNITS)),25,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
