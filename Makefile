@@ -41,6 +41,7 @@ help:
 	@echo "make mutants     fault injection runs for the enabled units"
 	@echo "make synth       synthesis and timing of every unique module of the full build"
 	@echo "make pnr         layout of the make pnr build, unit by unit (UNIT=<unit> for one)"
+	@echo "make netlist     reset-from-X check of the make pnr netlists in Icarus (after make pnr)"
 	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
 	@echo "FILELIST and TOP choose another source list and top for lint and elab"
@@ -126,6 +127,7 @@ PNR_ALL := $(shell sed -n '/^PNR_UNITS/,/[^\\]$$/p' syn/pnr/config.mk | sed -e '
 # would need more memory than a 24 GiB machine has (about 18 GB for 60,000
 # cells on ASAP7).
 PNR_MAX_CELLS ?= 60000
+PNR_NICE ?= 10
 PNR_UNIT ?= $(if $(filter command line environment,$(origin UNIT)),$(patsubst zl2_%,%,$(UNIT)),$(PNR_ALL))
 
 .PHONY: pnr
@@ -136,16 +138,23 @@ pnr:
 	  mkdir -p $(PNR_DIR)/$$unit; \
 	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
 	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$$unit WORK_HOME=$(PNR_DIR)/$$unit"; \
-	  MAKEFLAGS= TMPDIR=/tmp nice -n 19 $$flow synth >$(PNR_DIR)/$$unit/flow.log 2>&1 || status=1; \
+	  MAKEFLAGS= TMPDIR=/tmp nice -n $(PNR_NICE) $$flow synth >$(PNR_DIR)/$$unit/flow.log 2>&1 || status=1; \
 	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $(PNR_DIR)/$$unit/reports/asap7/$$unit/base/synth_stat.txt 2>/dev/null); \
 	  if [ "$${cells:-0}" -gt $(PNR_MAX_CELLS) ]; then \
 	    echo "pnr: $$unit has $$cells cells, past PNR_MAX_CELLS ($(PNR_MAX_CELLS)), not laid out" | \
 	      tee $(PNR_DIR)/$$unit/summary.txt; \
 	    status=1; continue; \
 	  fi; \
-	  MAKEFLAGS= TMPDIR=/tmp nice -n 19 $$flow >>$(PNR_DIR)/$$unit/flow.log 2>&1 && \
-	  MAKEFLAGS= nice -n 19 $$flow RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=zl2_corners run \
+	  MAKEFLAGS= TMPDIR=/tmp nice -n $(PNR_NICE) $$flow >>$(PNR_DIR)/$$unit/flow.log 2>&1 && \
+	  MAKEFLAGS= nice -n $(PNR_NICE) $$flow RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=zl2_corners run \
 	    >$(PNR_DIR)/$$unit/corners.log 2>&1 || status=1; \
 	  $(PYTHON) syn/pnr/report.py $(PNR_DIR)/$$unit >$(PNR_DIR)/$$unit/summary.txt || status=1; \
 	  cat $(PNR_DIR)/$$unit/summary.txt; \
 	done; exit $$status
+
+# Netlist checks in Icarus on the make pnr netlists (build/pnr), outside CI,
+# for the same units as make pnr
+.PHONY: netlist
+
+netlist:
+	$(PYTHON) -m pytest -q -rfE $(foreach unit,$(PNR_UNIT),"dv/netlist/netlist_checks.py::test_reset_from_x[$(unit)]")
