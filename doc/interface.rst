@@ -345,9 +345,9 @@ Where requests meet
        cache address (frame and line) in ERR_ADDR, besides the remap parity
        error (cause 2). The inverse set is quarantined, so every later request
        to a page of it, the lost line included, is answered with the error
-       flag and a writeback of such a line is acknowledged without being
-       written. No other line of that inverse set is chosen as a victim
-       again
+       flag, and a writeback of such a line is acknowledged with the error
+       flag and dropped. No other line of that inverse set is chosen as a
+       victim again
 
 Latency
 -------
@@ -563,8 +563,8 @@ clear, and any later one sets MULTIPLE. Of the events of one cycle, the one
 logged comes from the lowest source (banks before bridges). Within a bank
 the order is tag parity, uncorrectable data error, an error of the bank's
 second issue lane, a victim lost to an inverse-table parity error, remap
-parity, and a removed poisoned line last. For example, a tag parity error and an
-uncorrectable data error found by one bank in the same cycle set IRQ_STATUS
+parity, and a removed poisoned line last. For example, a tag parity error
+and an uncorrectable data error found by one bank in the same cycle set IRQ_STATUS
 bits 0 and 1, log the tag parity error, and leave ERR_INFO with MULTIPLE set
 and a count of 2.
 
