@@ -40,6 +40,8 @@ class PageMap:
         self.pins = {}
         self.exact = True
         self.notes = []
+        self.entered_forward = {}
+        self.entered_inverse = {}
 
     @staticmethod
     def _raise(message):
@@ -49,6 +51,8 @@ class PageMap:
         self.forward.clear()
         self.inverse.clear()
         self.pins.clear()
+        self.entered_forward.clear()
+        self.entered_inverse.clear()
 
     # Lookups
 
@@ -92,7 +96,15 @@ class PageMap:
 
     # Moves
 
+    def _enter(self, page, frame):
+        """Keep the keys that have had a remap entry since the clk reset, per bank that holds them."""
+        if page is not None and page != frame:
+            self.entered_forward.setdefault(self.geometry.home_bank(page << 12), set()).add(page)
+        if page != frame and not (page is None and frame & PHANTOM_BIT):
+            self.entered_inverse.setdefault(self.bank_of_frame(frame), set()).add(frame)
+
     def _place(self, frame, page):
+        self._enter(page, frame)
         if page is None:
             if frame & PHANTOM_BIT:
                 self.inverse.pop(frame, None)
@@ -177,6 +189,7 @@ class PageMap:
                 self.fail(f"pin of page {page:#x}: model has the page in {old:#x} and in {answer.frame:#x}")
             self.swap_frames(old, answer.frame)
         self.pins[page] = answer.frame
+        self.entered_forward.setdefault(self.geometry.home_bank(page << 12), set()).add(page)
         return old
 
     def check_pinned_answer(self, page, bank, answer):
@@ -252,6 +265,8 @@ class PageMap:
             return sorted(missing)
 
         # Inverse entries follow from where every page is
+        for page, frame in location.items():
+            self._enter(page, frame)
         self.forward = location
         self.inverse = {frame: page for page, frame in location.items()}
         for page in location:
@@ -259,3 +274,35 @@ class PageMap:
                 self.inverse[page] = None
         self.check()
         return []
+
+    # Causes of a failed pin
+
+    def pin_causes(self, page, bank, busy=False):
+        """The causes a pin of page to bank may fail with, from the maps alone.
+
+        busy says that another swap may hold a bank of the pair or move the
+        page on its way (triggers on, or a homing swap after a refusal). A
+        remap table set can only be full when its bank has had at least 8
+        keys since the clk reset, so cause 4 needs one bank whose tables
+        have seen 6 or more, the pin adding up to two keys to a table.
+        Frame choice skips pinned frames, so cause 2 needs every frame of the
+        destination to hold a pinned page. No error is injected, so causes 5
+        and 6 are never expected.
+        """
+        frame = self.frame_of(page)
+        if page in self.pins and self.bank_of_frame(frame) != bank:
+            return {3}
+        causes = set()
+        if busy:
+            causes.add(1)
+        if self.bank_of_frame(frame) == bank:
+            return causes
+        if not self.exact:
+            causes.add(4)
+        crowded = [len(keys) for table in (self.entered_forward, self.entered_inverse) for keys in table.values()]
+        if max(crowded, default=0) >= 6:
+            causes.add(4)
+        pinned = sum(1 for held in self.pins.values() if self.bank_of_frame(held) == bank)
+        if pinned >= self.geometry.page_sets * 16:
+            causes.add(2)
+        return causes

@@ -93,3 +93,22 @@ def test_rejections(case):
     pages.swap_frames(PAGE, PHANTOM)
     with pytest.raises(ModelError):
         case(pages)
+
+
+def test_pin_causes_follow_the_maps():
+    pages = strict()
+    # A quiet pin between two banks cannot fail
+    assert pages.pin_causes(PAGE, 2) == set()
+    assert pages.pin_causes(PAGE, 2, busy=True) == {1}
+
+    # Pinned elsewhere: cause 3 and nothing else; pinned where it lives: only a busy bank
+    pages.pin_done(PAGE, 2, MapAnswer(0x5A3C0002 | 0x100, True, True))
+    assert pages.pin_causes(PAGE, 1) == {3}
+    assert pages.pin_causes(PAGE, 2) == set()
+
+    # Six keys in one bank's inverse table make a full set possible
+    for number in range(6):
+        pages.swap_frames(0x5A3D0001 + 4 * number, 0x5A3E0003 + 4 * number)
+    assert 4 in pages.pin_causes(OTHER, 3)
+    pages.reset()
+    assert pages.pin_causes(OTHER, 3) == set()
