@@ -734,6 +734,14 @@ async def test_pin_of_triggered_page(dut):
 
 # Random traffic with pins
 
+def check_pin_cause(bench, page, bank, status, allowed):
+    cause = cause_of(status)
+    if cause not in allowed:
+        names = ", ".join(f"{c} ({regs.PIN_CAUSE_NAMES[c]})" for c in sorted(allowed)) or "none, DONE"
+        bench.fail(f"pin of page {page:#x} to bank {bank} failed with cause {cause} "
+                   f"({regs.PIN_CAUSE_NAMES.get(cause, 'undefined')}), the model allows {names}")
+
+
 @cocotb.test()
 @cocotb.parametrize(seed=SEEDS)
 async def test_random_pins(dut, seed):
@@ -755,6 +763,8 @@ async def test_random_pins(dut, seed):
     services = []
     count = scaled(12)
     resets = {}
+    # A refusal for table space sends a victim home, and that swap can hold a bank of the next pins
+    homing = False
     for number in range(count):
         page = rng.choice(pages)
         if number in (count // 2, 3 * count // 4) and not bench.model.pages.is_pinned(page):
@@ -765,6 +775,7 @@ async def test_random_pins(dut, seed):
                 resets["clk"] = {"delay": delay, "pages_checked": checked}
                 before = [0] * geometry.num_banks
                 bench.pin_moves = 0
+                homing = False
                 if triggers:
                     await bench.reg_write(regs.THRESH, 0x0402)
                     await bench.reg_write(regs.RATE_CAP, 32)
@@ -784,13 +795,18 @@ async def test_random_pins(dut, seed):
         frame = bench.model.pages.frame_of(page)
         bank = rng.randrange(geometry.num_banks)
         bench.log.info("pin of page %#x in frame %#x to bank %d at cycle %d", page, frame, bank, bench.cycle)
+        allowed = bench.model.pages.pin_causes(page, bank, busy=triggers or homing)
         status = await bench.pin_checked(page, bank)
         entry = bench.pin_log[-1]
+        if not is_done(status):
+            check_pin_cause(bench, page, bank, status, allowed)
+            homing |= cause_of(status) == regs.PIN_CAUSE_TABLE_FULL
         displaced = bench.model.pages.occupant_of(frame)
         moved = [page] + ([displaced] if is_done(status) and displaced is not None else [])
         services.extend(service_times(bench, moved, entry["written"], entry["ended"]))
         if number % 4 == 3:
             await bench.sync_maps(pages if triggers else ())
+            homing = False
     bench.stop_traffic()
     if triggers:
         await bench.reg_write(regs.CTRL, 0xE)
