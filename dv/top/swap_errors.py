@@ -19,6 +19,7 @@ RAM_KINDS = {
     "data": ("u_data", "u_ram"),
     "tag": ("u_tagdir", "u_array", "u_ram"),
     "forward": ("u_remap", "u_fwd_ram"),
+    "inverse": ("u_remap", "u_inv_ram"),
 }
 INDEX = re.compile(r"^(.*)\[(\d+)\]$")
 
@@ -106,6 +107,7 @@ class BankRams:
             "data": (2, geometry.sets // 2 * WAYS, DATA_ROW_BITS),
             "tag": (4, geometry.sets // 4, WAYS * self.entry_w + PLRU_BITS),
             "forward": (1, geometry.remap_entries // 8, None),
+            "inverse": (1, geometry.remap_entries // 8, None),
         }
         listing = "\n".join(f"  {_text(path)}: {len(handle)} rows" for path, handle in found)
         for kind, (subs, rows, width) in shapes.items():
@@ -188,6 +190,29 @@ class BankRams:
         for entry in range(8):
             value ^= 1 << (entry * entry_w + bit)
         row.value = value
+
+
+    # Inverse table rows
+
+    def inverse_rows(self, bank):
+        ram = self.rams["inverse"][bank][0][1]
+        return [ram[index].value.to_unsigned() for index in range(len(ram))]
+
+    def changed_inverse_rows(self, bank, before):
+        """Rows of the bank's inverse table that differ from an earlier copy."""
+        return [index for index, value in enumerate(self.inverse_rows(bank)) if value != before[index]]
+
+    def flip_inverse_rows(self, bank, rows, bit=1):
+        """Flip one bit of every entry of the given rows. We find a frame's row by the write that gave
+        it its entry, so the row's index function is not needed here."""
+        ram = self.rams["inverse"][bank][0][1]
+        for index in rows:
+            row = ram[index]
+            entry_w = len(row) // 8
+            value = row.value.to_unsigned()
+            for entry in range(8):
+                value ^= 1 << (entry * entry_w + bit)
+            row.value = value
 
 
 def frame_set(geometry, frame, line):
