@@ -1,0 +1,581 @@
+"""Top-level cocotb tests of inverse-table parity, cancel counts and single-domain resets."""
+
+import os
+
+import cocotb
+
+import cover_points
+from bench import Bench
+from maint import (Check, clear_error_log, counter, describe, expect_error_log, expect_irq, maint, maint_start,
+                   maint_wait, prepare)
+from model import registers as regs
+from swap_errors import BankRams, frame_set
+from zl2_mig_tests import cause_of, far_bank, flush_cores, is_done, line_address
+from zl2_top_tests import address_set, page_in_bank, pages_of, record, scaled
+
+SEED = int(os.environ.get("ZL2_SEED", "1"))
+
+CTRL_MIGRATE = 1 << 0
+CTRL_SOLO = 1 << 1
+CTRL_SHARER = 1 << 2
+CTRL_SCRUB = 1 << 3
+
+QUIET = {"rdat_stall": 0.0, "rsp_stall": 0.0, "snp_stall": 0.0, "req_gap": 0.0, "wdat_gap": 0.0,
+         "snoop_delay": 0, "data_delay": 0, "axi_stall": 0.0, "hints": 0.0}
+
+BASE_INDEX = 900
+SETTLE = 80
+
+
+async def new_bench(dut, seed, **options):
+    bench = Bench(dut, seed, **options)
+    await bench.start()
+    bench.model.history = []
+    bench.model.trace = []
+    await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
+    return bench
+
+
+async def all_counters(bench, offset):
+    return [await counter(bench, bank, offset) for bank in range(bench.geometry.num_banks)]
+
+
+def compare(bench, what, name, before, after, expected):
+    """Counter deltas per bank against the expected ones (banks not named must not move)."""
+    for bank, (then, now) in enumerate(zip(before, after)):
+        want = expected.get(bank, 0)
+        if (now - then) & 0xFFFFFFFF != want:
+            bench.fail(f"{what}: {name} of bank {bank} went from {then} to {now}, expected +{want}")
+
+
+async def pin_with_inverse_row(bench, rams, page, dest):
+    """Pin the page to dest and give its new frame and the rows of dest's inverse table the pin wrote."""
+    before = rams.inverse_rows(dest)
+    await bench.pin_checked(page, dest, expect="done")
+    await bench.clk_cycles(24)
+    frame = bench.model.pages.frame_of(page)
+    rows = rams.changed_inverse_rows(dest, before)
+    if not rows:
+        bench.fail(f"pin of page {page:#x} into frame {frame:#x} wrote no row of bank {dest}'s inverse table, "
+                   f"so the error cannot be placed")
+    return frame, rows
+
+
+# Set and way command on a frame whose inverse entry fails parity
+
+@cocotb.test()
+async def test_setway_inverse_parity(dut):
+    """A clean by set and way of a moved page's line whose inverse entry fails parity: ERROR cause 3."""
+    bench = await new_bench(dut, SEED, **QUIET)
+    rams = BankRams(bench)
+    geometry = bench.geometry
+    page = page_in_bank(bench, 0, BASE_INDEX)
+    dest = far_bank(bench, 0)
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    line = 9
+    address = line_address(page, line)
+    await prepare(bench, address, "l2_dirty", [1, 2, 3, 0])
+
+    frame, rows = await pin_with_inverse_row(bench, rams, page, dest)
+    set_index = frame_set(geometry, frame, line)
+    way = rams.way_of(dest, set_index, frame)
+    if way is None:
+        bench.fail(f"line {address:#x} is not in set {set_index:#x} of bank {dest} after the pin")
+    parity = await all_counters(bench, regs.BANK_PARITY)
+    await clear_error_log(bench)
+    await bench.reg_write(regs.IRQ_STATUS, regs.IRQ_BITS)
+    rams.flip_inverse_rows(dest, rows)
+    what = (f"clean by set and way (bank {dest}, set {set_index:#x}, way {way}) of dirty line {address:#x} "
+            f"in frame {frame:#x}, inverse rows {rows} failing parity")
+    bench.log.info("cycle %d: %s", bench.cycle, what)
+
+    check = Check(bench, regs.MAINT_CLEAN, address >> 6, what)
+    status = await maint(bench, regs.MAINT_CLEAN, setway=(dest, set_index, way))
+    check.status(status, found="any", error_cause=regs.MAINT_CAUSE_REMAP_PARITY, written=False)
+    if check.events():
+        bench.fail(f"{what}: the command touched the line: {check.events()}")
+    check.done()
+    compare(bench, what, "BANK_PARITY", parity, await all_counters(bench, regs.BANK_PARITY), {dest: 1})
+    await expect_irq(bench, [regs.IRQ_MAINT_DONE, regs.IRQ_REMAP_PARITY], what)
+    await expect_error_log(bench, regs.IRQ_REMAP_PARITY, dest, None, what)
+
+    # The line stays where it was, dirty, so memory still holds the old value
+    if bench.memory_line(address) == bench.model.value(address >> 6):
+        bench.fail(f"{what}: memory holds the line's latest value, so it was written back")
+    await bench.drain()
+    bench.finish("gap_setway_inverse_parity")
+
+
+# Inverse-table parity met by a swap
+
+@cocotb.test()
+async def test_inverse_parity_in_swap(dut):
+    """The inverse entry of a moved page's frame fails parity as a pin of that page to a third bank
+    starts: the swap is cancelled before the lock and the pin fails with cause 4 or 6."""
+    bench = await new_bench(dut, SEED + 1, **QUIET)
+    rams = BankRams(bench)
+    geometry = bench.geometry
+    page = page_in_bank(bench, 0, BASE_INDEX + 1)
+    holder = far_bank(bench, 0)
+    target = next(bank for bank in range(geometry.num_banks) if bank not in (0, holder))
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    for line in (2, 17):
+        await prepare(bench, line_address(page, line), "l2_dirty", [1, 2, 3, 0])
+
+    frame, rows = await pin_with_inverse_row(bench, rams, page, holder)
+    await bench.pin_checked(page, holder, unpin=True, expect="done")
+    await flush_cores(bench)
+    parity = await all_counters(bench, regs.BANK_PARITY)
+    cancels = await all_counters(bench, regs.BANK_CANCELS)
+    migrations = await all_counters(bench, regs.BANK_MIGRATIONS)
+    await clear_error_log(bench)
+    await bench.reg_write(regs.IRQ_STATUS, regs.IRQ_BITS)
+    what = (f"pin of page {page:#x} from frame {frame:#x} (bank {holder}) to bank {target}, inverse rows {rows} "
+            f"of bank {holder} failing parity")
+
+    await bench.pin_start(page, target)
+    rams.flip_inverse_rows(holder, rows)
+    status = await bench.pin_wait()
+    await bench.drain()
+    bench.log.info("cycle %d: %s ended with PIN_STATUS %#x", bench.cycle, what, status)
+    if is_done(status) or cause_of(status) not in (regs.PIN_CAUSE_TABLE_FULL, regs.PIN_CAUSE_ERROR):
+        bench.fail(f"{what}: PIN_STATUS {status:#x}, expected FAILED with cause 4 or 6")
+    compare(bench, what, "BANK_PARITY", parity, await all_counters(bench, regs.BANK_PARITY), {holder: 1})
+    compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {holder: 1})
+    await expect_irq(bench, [regs.IRQ_REMAP_PARITY, regs.IRQ_PIN_FAILED], what)
+    await expect_error_log(bench, regs.IRQ_REMAP_PARITY, holder, None, what)
+    bench.finish("gap_inverse_parity_in_swap")
+
+
+# BANK_CANCELS
+
+@cocotb.test()
+async def test_cancel_refused_permit(dut):
+    """Solo triggers refused by the rate cap count in BANK_CANCELS of the page's bank, one per trigger.
+
+    A pin starts a swap, which the rate cap counts, and RATE_CAP is at its largest, so every trigger
+    that follows within 65,535 cycles is refused its permit. The trigger rule (cluster 1 reads once,
+    then cluster 0 reads again and again) fires first at cluster 0's read T1 + 1.
+    """
+    bench = await new_bench(dut, SEED + 2, **QUIET)
+    geometry = bench.geometry
+    home = 2
+    t1 = 3
+    pinned = page_in_bank(bench, 1, BASE_INDEX + 2)
+    page = page_in_bank(bench, home, BASE_INDEX + 3)
+    address = line_address(page, 4)
+    await bench.reg_write(regs.RATE_CAP, 0xFFFF)
+    await bench.reg_write(regs.THRESH, 255 << 8 | t1)
+    await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SCRUB)
+    await bench.pin_checked(pinned, far_bank(bench, 1), expect="done")
+    start = bench.cycle
+    cancels = await all_counters(bench, regs.BANK_CANCELS)
+    migrations = await all_counters(bench, regs.BANK_MIGRATIONS)
+
+    steps = []
+    readers = [2] + [0] * (t1 + 2)
+    for number, core in enumerate(readers):
+        before = await counter(bench, home, regs.BANK_CANCELS)
+        await bench.access(core, "load", address)
+        await bench.access(core, "evict", address)
+        await bench.clk_cycles(SETTLE)
+        steps.append(await counter(bench, home, regs.BANK_CANCELS) - before)
+    expected = [0] * (t1 + 1) + [1, 1]
+    what = f"solo triggers of page {page:#x} at bank {home} within the rate cap after a pin"
+    if steps != expected:
+        bench.fail(f"{what}: BANK_CANCELS of bank {home} rose by {steps} over the reads {readers}, "
+                   f"expected {expected}")
+    if bench.cycle - start > 0xFFFF:
+        bench.fail(f"{what}: the reads took {bench.cycle - start} cycles, beyond the rate cap")
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {home: 2})
+    compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
+    answer = await bench.map_query(page)
+    bench.model.pages.check_answer(page, answer)
+    await bench.reg_write(regs.CTRL, CTRL_SCRUB)
+    await bench.read_back([address], core_index=3)
+    await bench.drain()
+    record("gap_cancel_refused_permit", {"steps": steps})
+    bench.finish("gap_cancel_refused_permit")
+
+
+@cocotb.test()
+async def test_cancel_failed_pin(dut):
+    """A pin that finds no frame counts once in BANK_CANCELS of the bank that holds the page.
+
+    Bank 0's counter set of 16 entries is given to 16 pages, all pinned in place (which counts
+    nowhere), so a pin into bank 0 fails with cause 2 after its swap has asked for a permit.
+    """
+    bench = await new_bench(dut, SEED + 3, **QUIET)
+    geometry = bench.geometry
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+    fillers = [page_in_bank(bench, 0, (BASE_INDEX + 10 + k) * geometry.page_sets) for k in range(16)]
+    for filler in fillers:
+        await bench.access(1, "store", line_address(filler, 5))
+        await bench.access(1, "evict", line_address(filler, 5))
+    cancels = await all_counters(bench, regs.BANK_CANCELS)
+    migrations = await all_counters(bench, regs.BANK_MIGRATIONS)
+    for filler in fillers:
+        await bench.pin_checked(filler, 0, expect="done")
+    what = "16 pins in place at bank 0"
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {})
+    compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
+
+    page = page_in_bank(bench, 3, BASE_INDEX + 40)
+    await bench.access(2, "store", line_address(page, 1))
+    await bench.access(2, "evict", line_address(page, 1))
+    what = f"pin of page {page:#x} (bank 3) into bank 0, every counter entry of which is pinned"
+    allowed = bench.model.pages.pin_causes(page, 0)
+    status = await bench.pin_checked(page, 0, expect="failed")
+    if cause_of(status) != regs.PIN_CAUSE_NO_FRAME or cause_of(status) not in allowed:
+        bench.fail(f"{what}: cause {cause_of(status)}, expected {regs.PIN_CAUSE_NO_FRAME} (model allows "
+                   f"{sorted(allowed)})")
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {3: 1})
+    compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
+    await bench.sync_maps(fillers + [page])
+    await bench.read_back([line_address(filler, 5) for filler in fillers] + [line_address(page, 1)],
+                          core_index=3)
+    await bench.drain()
+    bench.finish("gap_cancel_failed_pin")
+
+
+# Each reset alone, with swaps and maintenance running
+
+RESET_CTRL = CTRL_MIGRATE | CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB
+RESET_THRESH = 4 << 8 | 2
+RESET_RATE_CAP = 48
+
+
+async def busy_setup(bench, seed):
+    """Traffic with the triggers on, then a pin and a maintenance command started and left running."""
+    addresses = address_set(bench, pages_per_bank=3, lines=(0, 1, 37, 63))
+    pages = pages_of(addresses)
+    for page in pages:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    bench.model.pages.exact = False
+    await bench.reg_write(regs.THRESH, RESET_THRESH)
+    await bench.reg_write(regs.RATE_CAP, RESET_RATE_CAP)
+    await bench.reg_write(regs.CTRL, RESET_CTRL)
+    bench.random_traffic(addresses, rate=0.3, stores=0.45, evictions=0.08)
+    await bench.clk_cycles(scaled(600))
+    rng = bench.rng
+    page = rng.choice(pages)
+    dest = far_bank(bench, bench.geometry.home_bank(page << 12))
+    allowed = bench.model.pages.pin_causes(page, dest, busy=True)
+    await bench.pin_start(page, dest)
+    bench.model.maint_any = True
+    victim = rng.choice(addresses)
+    await maint_start(bench, regs.MAINT_FLUSH, address=victim)
+    return addresses, pages, page, dest, allowed
+
+
+async def first_request(bench, address):
+    """A load presented while the port is held, which must be taken in the first cycle ready rises."""
+    bench.options["req_gap"] = 0.0
+    access = bench.cores[0].load(address)
+    return access
+
+
+def check_first_taken(bench, access, ready_cycle, what):
+    request = access.request
+    if request is None or request.accepted < 0:
+        bench.fail(f"{what}: the load presented through the reset was never taken")
+    elif request.accepted != ready_cycle:
+        bench.fail(f"{what}: the load presented through the reset was taken at cycle {request.accepted}, "
+                   f"expected {ready_cycle}, the first cycle the cluster ports were ready")
+
+
+@cocotb.test()
+async def test_clk_reset_alone(dut):
+    """clk reset in mid-traffic with a pin, triggered swaps and a flush running: everything of the clk
+    domain comes back at its reset state, and a load waiting at the port is taken at once after init."""
+    bench = Bench(dut, SEED + 4, capacity=5)
+    geometry = bench.geometry
+    await bench.start()
+    bench.model.history = []
+    await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
+    addresses, pages, page, dest, _ = await busy_setup(bench, SEED + 4)
+    await bench.clk_cycles(bench.rng.randrange(10, 120))
+    what = "clk reset alone in mid-traffic"
+
+    bench.dut.rst_n.value = 0
+    bench.stop_traffic()
+    await bench.clk_cycles(4)
+    for offset, name in ((regs.PIN_STATUS, "PIN_STATUS"), (regs.MAINT_STATUS, "MAINT_STATUS"),
+                         (regs.bank_register(0, regs.BANK_MIGRATIONS), "BANK_MIGRATIONS")):
+        value = await bench.reg_read(offset, error=True)
+        if value:
+            bench.fail(f"{what}: {name} read during the reset returned {value:#x}, expected 0 with PSLVERR")
+    access = await first_request(bench, addresses[1])
+    await bench.clk_cycles(4)
+    bench.dut.rst_n.value = 1
+    ready_cycle = await bench.wait_init()
+    await bench.wait_access(access)
+    check_first_taken(bench, access, ready_cycle, what)
+    cover_points.sample_reset("clk_mid_traffic")
+    bench.model.maint_any = False
+    bench.options["req_gap"] = 0.2
+
+    # Registers of the clk domain, counters, interrupts and page maps at their reset state
+    for offset in (regs.CTRL, regs.THRESH, regs.RATE_CAP, regs.IRQ_ENABLE, regs.PIN_PAGE, regs.MAINT_ADDR_LO,
+                   regs.MAINT_ADDR_HI):
+        await bench.reg_check(offset)
+    for offset, name in ((regs.PIN_STATUS, "PIN_STATUS"), (regs.MAINT_STATUS, "MAINT_STATUS"),
+                         (regs.MAP_RESULT, "MAP_RESULT"), (regs.IRQ_STATUS, "IRQ_STATUS"),
+                         (regs.ERR_INFO, "ERR_INFO")):
+        value = await bench.reg_read(offset)
+        if value:
+            bench.fail(f"{what}: {name} {value:#x} after the reset, expected 0")
+    status = await bench.reg_read(regs.STATUS)
+    if status != 1:
+        bench.fail(f"{what}: STATUS {status:#x} after init, expected INIT_DONE alone")
+    for offset in regs.BANK_COUNTERS:
+        values = await all_counters(bench, offset)
+        # The first load may have been counted already
+        if offset in (regs.BANK_MISSES, regs.BANK_LOCAL_HITS, regs.BANK_REMOTE_HITS):
+            if sum(values) > 1:
+                bench.fail(f"{what}: counter {offset:#x} reads {values} after the reset and one load")
+        elif any(values):
+            bench.fail(f"{what}: counter {offset:#x} reads {values} after the reset, expected 0")
+    bench.model.pages.exact = True
+    for moved in pages:
+        bench.model.pages.check_answer(moved, await bench.map_query(moved))
+
+    # Traffic again from the reset state, and every line reads back
+    bench.random_traffic(addresses, rate=0.3, stores=0.45, evictions=0.08)
+    await bench.clk_cycles(scaled(500))
+    bench.stop_traffic()
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.read_back(addresses)
+    await bench.drain()
+    bench.finish("gap_clk_reset_alone")
+
+
+@cocotb.test()
+async def test_pclk_reset_alone(dut):
+    """pclk reset in mid-traffic, during an APB read, with a pin, triggered swaps and a flush running:
+    the clk domain goes on untouched, and the APB access in the first cycle after presetn rises works."""
+    bench = Bench(dut, SEED + 5, capacity=5)
+    geometry = bench.geometry
+    await bench.start()
+    bench.model.history = []
+    await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
+    addresses, pages, page, dest, allowed = await busy_setup(bench, SEED + 5)
+    await bench.clk_cycles(bench.rng.randrange(10, 120))
+    what = "pclk reset alone in mid-traffic"
+
+    counts = await all_counters(bench, regs.BANK_MIGRATIONS)
+    bench.apb.read_nowait(regs.MAINT_STATUS)
+    await bench.pclk_cycles(2)
+    bench.dut.presetn.value = 0
+    reset_start = bench.cycle
+    await bench.pclk_cycles(1)
+    bench.apb.clear()
+    bench.apb._restart()
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+        getattr(bench.dut, f"s_apb_{name}").value = 0
+    await bench.pclk_cycles(12)
+    bench.dut.presetn.value = 1
+    reset_end = bench.cycle
+    cover_points.sample_reset("pclk_mid_access")
+
+    # The first access after presetn reads a clk-domain register written before the reset
+    thresh = await bench.reg_read(regs.THRESH)
+    if thresh != RESET_THRESH:
+        bench.fail(f"{what}: THRESH read in the first cycle after presetn gave {thresh:#x}, "
+                   f"expected {RESET_THRESH:#x}")
+    # The flush and the pin run to their end
+    status = await maint_wait(bench, f"{what}: flush")
+    if status & regs.MAINT_ERROR:
+        bench.fail(f"{what}: the flush ended with {describe(status)}")
+    bench.model.maint_any = False
+    status = await bench.pin_wait()
+    if not is_done(status) and cause_of(status) not in allowed:
+        bench.fail(f"{what}: the pin of page {page:#x} to bank {dest} ended with cause {cause_of(status)}, "
+                   f"the model allows {sorted(allowed)}")
+    irq = await bench.reg_read(regs.IRQ_STATUS)
+    if not irq >> regs.IRQ_MAINT_DONE & 1:
+        bench.fail(f"{what}: IRQ_STATUS {irq:#x} lacks bit 7 after the flush ended")
+    for offset in (regs.CTRL, regs.RATE_CAP, regs.IRQ_ENABLE, regs.PIN_PAGE):
+        await bench.reg_check(offset)
+    migrations = await all_counters(bench, regs.BANK_MIGRATIONS)
+    if any(now < then for now, then in zip(migrations, counts)):
+        bench.fail(f"{what}: BANK_MIGRATIONS went from {counts} before the reset to {migrations}")
+    requests = list(bench.model.history) + list(bench.model.requests.values())
+    taken = sum(1 for request in requests if reset_start <= request.accepted <= reset_end)
+    if not taken:
+        bench.fail(f"{what}: no request was taken on the cluster ports during the {reset_end - reset_start} "
+                   f"cycles of the reset")
+
+    await bench.clk_cycles(scaled(300))
+    bench.stop_traffic()
+    await bench.reg_write(regs.CTRL, CTRL_SCRUB)
+    await bench.drain()
+    await flush_cores(bench)
+    await bench.sync_maps(pages)
+    await bench.read_back(addresses)
+    await bench.drain()
+    bench.finish("gap_pclk_reset_alone")
+
+
+# Port events after power-on and after a clk reset
+
+PROBE_WARM = os.environ.get("ZL2_PROBE_WARM", "none")
+PROBE_BANK = 2
+
+
+def probe_lines(bench, bank, line_in_page=7, count=20, first=0):
+    """Lines of count pages that share one set of the bank."""
+    stride = bench.geometry.page_sets
+    return [page_in_bank(bench, bank, (BASE_INDEX + 100 + first + k) * stride) << 12 | line_in_page << 6
+            for k in range(count)]
+
+
+async def probe_traffic(bench, lines):
+    """Stores to every line but the last two, then loads of all, one at a time from core 0; gives every
+    port event with its cycle counted from the start."""
+    bench.model.trace = []
+    bench.model.history = []
+    start = bench.cycle
+    for address in lines[:-2]:
+        await bench.access(0, "store", address, bytes(64))
+    for address in lines:
+        await bench.access(0, "load", address)
+    await bench.drain()
+    events = [(cycle - start, kind, line, core, op) for cycle, kind, line, core, op in bench.model.trace]
+    events += [(request.accepted - start, "request", request.line, request.core, request.op)
+               for request in bench.model.history]
+    events += [(request.granted - start, "answer", request.line, request.core, request.op)
+               for request in bench.model.history]
+    return sorted(events)
+
+
+async def probe_warm_up(bench, mode):
+    if mode == "none":
+        return
+    if mode == "other_bank":
+        await probe_traffic(bench, probe_lines(bench, PROBE_BANK + 1))
+    elif mode == "other_set":
+        await probe_traffic(bench, probe_lines(bench, PROBE_BANK, line_in_page=30))
+    elif mode == "same_set_loads":
+        for address in probe_lines(bench, PROBE_BANK, first=40):
+            await bench.access(0, "load", address)
+    elif mode == "remote_cluster":
+        for address in probe_lines(bench, PROBE_BANK, line_in_page=30):
+            await bench.access(6, "load", address)
+    else:
+        raise ValueError(f"ZL2_PROBE_WARM {mode}")
+    await flush_cores(bench)
+
+
+@cocotb.test()
+async def test_reset_repeats_power_on(dut):
+    """The same traffic straight after power-on and after a clk reset shows the same port events, because
+    a clk reset clears all cache state. ZL2_PROBE_WARM chooses traffic that runs between the two."""
+    bench = Bench(dut, SEED, capacity=5, **QUIET)
+    await bench.start()
+    lines = probe_lines(bench, PROBE_BANK)
+    first = await probe_traffic(bench, lines)
+    await flush_cores(bench)
+    await probe_warm_up(bench, PROBE_WARM)
+    await bench.clk_reset()
+    await bench.wait_init()
+    second = await probe_traffic(bench, lines)
+    what = f"traffic to one set of bank {PROBE_BANK} after power-on and after a clk reset (warm-up {PROBE_WARM})"
+    bench.log.info("%s: %d and %d events", what, len(first), len(second))
+    for number, (expected, seen) in enumerate(zip(first, second)):
+        if expected != seen:
+            bench.fail(f"{what}: event {number} differs, expected {expected} as after power-on, seen {seen}")
+            break
+    else:
+        if len(first) != len(second):
+            bench.fail(f"{what}: {len(second)} events after the reset, {len(first)} after power-on")
+    await bench.drain()
+    bench.finish(f"gap_reset_repeats_power_on_{PROBE_WARM}")
+
+
+# A demand read that finds an uncorrectable error on a line of a page being swapped
+
+@cocotb.test()
+async def test_demand_read_uncorrectable_in_swap(dut):
+    """A load of a dirty line of the page being pinned is parked during the swap. Two bits of the line
+    are flipped in the destination once the line is installed there, so the parked load is the first
+    read of it: it must come back with m_rdat_err, and the destination counts and logs the error."""
+    from zl2_swap_error_tests import PLAIN, SwapCase, clear_causes, read_counters, start_watch
+    from zl2_swap_error_tests import new_bench as swap_bench
+    bench = await swap_bench(dut, SEED + 6)
+    rams = BankRams(bench)
+    geometry = bench.geometry
+    case = SwapCase(bench, 5, list(PLAIN), rich_fillers=False)
+    await case.prepare()
+    await clear_causes(bench)
+    before = await read_counters(bench)
+    line = case.class_line(case.page, "l2_dirty")
+    address = line_address(case.page, line)
+    reader = len(bench.cores) - 1
+    placed = {}
+
+    async def inject():
+        own_task, partner_task = start_watch(bench, rams, case)
+        partner_frame = await partner_task
+        await own_task
+        placed["load"] = bench.cores[reader].load(address)
+        set_index = frame_set(geometry, partner_frame, line)
+        start = bench.cycle
+        while rams.way_of(case.dest, set_index, partner_frame) is not None:
+            await bench.clk_cycles(1)
+            if bench.cycle - start > 6000:
+                bench.fail(f"the partner's line of set {set_index:#x} never left bank {case.dest}")
+                return partner_frame
+        while rams.way_of(case.dest, set_index, partner_frame) is None:
+            await bench.clk_cycles(1)
+            if bench.cycle - start > 6000:
+                bench.fail(f"line {address:#x} was never installed in set {set_index:#x} of bank {case.dest}")
+                return partner_frame
+        if placed["load"].done.is_set():
+            bench.fail(f"the load of {address:#x} was answered before its line was installed at bank {case.dest}")
+        rams.flip_data(case.dest, set_index, partner_frame, (3, 10))
+        bench.model.poison(address >> 6, 2)
+        placed["cycle"] = bench.cycle
+        return partner_frame
+
+    task = cocotb.start_soon(inject())
+    await bench.pin_start(case.page, case.dest)
+    status = await bench.pin_wait()
+    if not task.done():
+        task.cancel()
+        bench.fail(f"pin of page {case.page:#x} ended (PIN_STATUS {status:#x}) before the error was placed")
+    partner_frame = task.result()
+    what = f"load of dirty line {address:#x} parked while page {case.page:#x} moved to bank {case.dest}"
+    if not is_done(status):
+        bench.fail(f"{what}: PIN_STATUS {status:#x}, expected DONE")
+    answer = await bench.map_query(case.page)
+    bench.model.pages.pin_done(case.page, case.dest, answer)
+    if answer.frame != partner_frame:
+        bench.fail(f"{what}: the page took frame {answer.frame:#x}, but frame {partner_frame:#x} streamed")
+    access = placed["load"]
+    await bench.wait_access(access)
+    if not access.err:
+        bench.fail(f"{what}: the load came back without m_rdat_err after two bits of the line were flipped")
+    await bench.drain()
+    after = await read_counters(bench)
+    for key, value in after.items():
+        bank, offset = key
+        want = before[key]
+        if offset == regs.BANK_MIGRATIONS and bank in (case.source, case.dest):
+            want += 1
+        if offset == regs.BANK_ECC_UNCORRECTABLE and bank == case.dest:
+            want += 1
+        if value != want:
+            bench.fail(f"{what}: counter {offset:#x} of bank {bank} went from {before[key]} to {value}, "
+                       f"expected {want}")
+    await expect_irq(bench, [regs.IRQ_ECC], what)
+    await expect_error_log(bench, regs.IRQ_ECC, case.dest, address, what)
+
+    # The line stays poisoned for every later reader
+    again = await bench.access(0, "load", address)
+    if not again.err:
+        bench.fail(f"{what}: a later load of the poisoned line came back without m_rdat_err")
+    await bench.drain()
+    bench.finish("gap_demand_read_uncorrectable_in_swap")
