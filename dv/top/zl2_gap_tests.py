@@ -394,6 +394,11 @@ async def test_pclk_reset_alone(dut):
     if not is_done(status) and cause_of(status) not in allowed:
         bench.fail(f"{what}: the pin of page {page:#x} to bank {dest} ended with cause {cause_of(status)}, "
                    f"the model allows {sorted(allowed)}")
+    answer = await bench.map_query(page)
+    if is_done(status):
+        bench.model.pages.pin_done(page, dest, answer)
+    else:
+        bench.model.pages.pin_failed(page, answer)
     irq = await bench.reg_read(regs.IRQ_STATUS)
     if not irq >> regs.IRQ_MAINT_DONE & 1:
         bench.fail(f"{what}: IRQ_STATUS {irq:#x} lacks bit 7 after the flush ended")
