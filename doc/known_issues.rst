@@ -273,14 +273,16 @@ Weaknesses found
        error again. Whether a later read of a poisoned line is a new error
        event is not settled by the interface specification, and no test
        moves such a line
-   * - pin outcomes in the random pin test
-     - test_random_pins accepts any failure cause for a pin other than the
-       one across the pclk reset, so a pin that fails with a wrong cause
-       there is not noticed. A pin whose page left for an empty frame while
-       the pin was on its way ended with cause 6 in seeds 6, 9 and 12 run
-       by hand, and passed. That fault is fixed (cause 1 now, unit test
-       pin_of_page_leaving_for_empty_frame), but the test still does not
-       check causes
+   * - pin causes in the random pin test
+     - the model gives the set of causes a pin may fail with, not one
+       cause, because the frame the destination picks and the state of the
+       remap sets are not seen at the ports. It allows cause 1 while
+       triggered or homing swaps may hold a bank, cause 4 only once some
+       bank's remap table has had six keys since the clk reset, cause 2
+       only when every frame of the destination holds a pinned page and
+       cause 3 only for a page pinned in another bank. Seeds 1 and 3 of
+       test_random_pins met no failure outside those sets (seed 3 had four
+       pins refused with cause 1)
    * - triggers dropped while zl2_place is busy
      - a trigger that arrives while a proximity lookup runs or a request
        waits for the swap engine is dropped and not counted. The page
@@ -354,11 +356,6 @@ Weaknesses found
      - a swap that takes the page away between the probe passes and the
        last pass ends the command with FOUND clear, although the line still
        exists in the partner frame
-   * - maintenance and counter cases not tested at the top
-     - a command by set and way that meets a parity error in its frame's
-       inverse entry (cause 3), because only pages that moved have inverse
-       entries and pins to another bank fail, and BANK_CANCELS for a refused
-       permit or a failed pin
    * - errors placed through the bank's RAM rows
      - the top-level tests flip bits in the data, tag and forward table RAM
        rows of a bank by their hierarchical names, as the bank and remap
@@ -376,8 +373,10 @@ Weaknesses found
        besides letting the swap complete, so test_remap_parity_after_lock
        checks only the completion, the partner page's frame and the other
        pages' data, and it does not read the pinned page through its bad
-       row. Inverse-table parity, errors in a one-bank swap and an error
-       that a demand read finds on a line during its swap are not tested
+       row. An inverse-table parity error is placed only before the lock
+       (test_inverse_parity_in_swap), and the one-bank swap with errors
+       is a homing swap from an empty frame, so only one of its frames
+       streams
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)

@@ -944,11 +944,9 @@ Not tested yet
   test yet.
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
-* Parity errors in the inverse table. Maintenance, ECC errors, poison, tag
-  parity and forward table parity are tested as described under Maintenance
-  tests, with errors placed in the bank's RAM rows.
-* BANK_CANCELS for a refused permit and for a failed pin. The other counters
-  are predicted exactly (Counter and interrupt tests).
+* Inverse-table parity after a swap's lock, and a one-bank swap in which
+  both frames stream. The cases that are tested are under Inverse parity,
+  cancel, one-bank swap and reset tests.
 * TLB-fill hints are sent at random and checked only for changing nothing.
 
 Page migration tests
@@ -1146,7 +1144,9 @@ s. The migration build took 680 s with its build.
        of a pin, taken while the pin ran, answered within 300 cycles; with
        the triggers on (seed 3) a pin, also the one across the pclk reset,
        may end FAILED with cause 1, because a triggered swap can hold one
-       of its banks
+       of its banks; the cause of every other failed pin must be one that
+       the model allows from its page maps (PageMap.pin_causes in
+       dv/model/page_map.py)
      -
      - passed, requests to a swapped page answered within 226, 217 and 130
        cycles in seeds 1 to 3 (seed 3 had five pins refused with cause 1)
@@ -1804,6 +1804,111 @@ logic (one from an older main) gave the same results for the counter tests:
 test_hit_miss_counts, test_irq_causes and test_cancel_counts passed there with
 the same exact counts, and the clean-line ECC count and the migration counts
 failed in the same way.
+
+Inverse parity, cancel, one-bank swap and reset tests
+------------------------------------------------------
+
+These tests close cases that the earlier top tests left open. They are in
+dv/top/zl2_gap_tests.py with pytest entries in dv/top/test_top_gaps.py, on
+the four-bank model of test_top_small. An inverse-table error is placed in
+the rows that the pin of its page wrote, found by comparing the bank's
+inverse RAM before and after the pin, so the test needs no index function
+of the table. Every expected count, cause and flag comes from the interface
+specification and the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - test (entry)
+     - what it checks
+     - status
+   * - test_setway_inverse_parity (test_gap_inverse_parity)
+     - a dirty line of a page pinned to the far bank, cleaned by set and way
+       after its frame's inverse rows are flipped: ERROR cause 3, no snoop
+       and no AXI write of the line, BANK_PARITY +1 at that bank only,
+       IRQ_STATUS bits 2 and 7, ERR_INFO cause 2 from that bank, and memory
+       still without the line's latest value
+     - passed (seed 140)
+   * - test_inverse_parity_in_swap (test_gap_inverse_parity)
+     - a page pinned away and unpinned is pinned to a third bank, and its
+       frame's inverse rows are flipped as the PIN_CMD write completes: the
+       pin fails with cause 4 or 6, BANK_PARITY +1 and BANK_CANCELS +1 at
+       the holder only, BANK_MIGRATIONS unchanged, IRQ_STATUS bits 2 and 6,
+       ERR_INFO cause 2 from the holder
+     - passed (seed 140, cause 6)
+   * - test_cancel_refused_permit (test_gap_cancels)
+     - a pin starts a swap, RATE_CAP is 0xFFFF and the enable is set;
+       cluster 1 reads a page of bank 2 once and cluster 0 then reads it
+       T1 + 2 times (T1 = 3): each solo trigger from read T1 + 1 on is
+       refused its permit, so BANK_CANCELS of bank 2 rises by 0, 0, 0, 0,
+       1, 1 over the reads and nowhere else, and BANK_MIGRATIONS stays
+     - passed (seed 141)
+   * - test_cancel_failed_pin (test_gap_cancels)
+     - 16 pages of bank 0 take its 16 counter entries and are pinned in
+       place (no count anywhere); a pin of a bank-3 page into bank 0 then
+       fails with cause 2, which the model allows, and counts +1 in
+       BANK_CANCELS of bank 3 only; data read back
+     - passed (seed 141)
+   * - test_homing_swap_ecc (test_gap_homing_errors)
+     - a page of bank 0 is pinned away, unpinned, pinned back into another
+       frame of bank 0 and unpinned, and seven pages of its forward set are
+       pinned away, so the next pin into the set fails with cause 4 and the
+       page's homing swap exchanges two frames of bank 0. Once that frame
+       streams, a single-bit error is placed in a dirty line and double-bit
+       errors in a dirty and a clean line: the page ends in its own frame,
+       BANK_MIGRATIONS +1, BANK_ECC_CORRECTED +1 and BANK_ECC_UNCORRECTABLE
+       +2 at bank 0 only, IRQ_STATUS bit 0, ERR_INFO cause 0 from bank 0 at
+       one of the two lines, the dirty line reads back with m_rdat_err, the
+       clean one without it after one AXI read, and every other line with
+       its latest value
+     - passed (seed 145)
+   * - test_homing_swap_tag_parity (test_gap_homing_errors)
+     - the same swap with a tag bit flipped in a line of the streaming
+       frame: BANK_PARITY +1 and BANK_STATUS bit 1 at bank 0 only,
+       IRQ_STATUS bit 1, ERR_INFO cause 1 from bank 0, a read of the line
+       gets m_rdat_err, and the other lines read back
+     - passed (seed 145)
+   * - test_demand_read_uncorrectable_in_swap (test_gap_swap_read_error)
+     - a load of a dirty line of the page being pinned is issued once both
+       frames stream and is parked; two bits of the line are flipped in the
+       destination after its install there, before the load is answered:
+       the pin ends DONE, the load and a later one get m_rdat_err,
+       BANK_ECC_UNCORRECTABLE +1 at the destination only, IRQ_STATUS bit 0,
+       ERR_INFO cause 0 from the destination with the line's PA
+     - passed (seed 143)
+   * - test_clk_reset_alone (test_gap_resets, and
+       test_gap_resets_migration_build in make test-long)
+     - random traffic with the triggers on (T1 2, T2 4, rate cap 48), a pin
+       and a flush by address running; rst_n alone falls 10 to 120 cycles
+       after the flush is written. During the reset PIN_STATUS, MAINT_STATUS
+       and a counter read 0 with PSLVERR. A load presented through the
+       reset must be taken in the cycle the cluster ports first show ready.
+       Afterwards every read-write register is at its reset value,
+       PIN_STATUS, MAINT_STATUS, MAP_RESULT, IRQ_STATUS and ERR_INFO read 0,
+       STATUS reads INIT_DONE alone, every counter reads 0 (the hit and miss
+       counters at most 1, for the first load), every page answers its own
+       frame, and new traffic reads back memory's data
+     - passed (seed 142)
+   * - test_pclk_reset_alone (test_gap_resets, and
+       test_gap_resets_migration_build in make test-long)
+     - the same traffic, pin and flush; presetn alone falls during an APB
+       read of MAINT_STATUS and is held 12 pclk cycles. The first access
+       after presetn rises reads THRESH as written before; cluster requests
+       were taken during the reset; the flush ends without ERROR and sets
+       IRQ_STATUS bit 7; the pin ends DONE or with a cause the model allows;
+       CTRL, RATE_CAP, IRQ_ENABLE and PIN_PAGE keep their values;
+       BANK_MIGRATIONS never goes back; the maps close and every line reads
+       back
+     - passed (seed 142)
+   * - test_reset_repeats_power_on (test_gap_reset_power_on)
+     - the same one-core traffic to 20 lines of one set of bank 2, run right
+       after power-on and again after a clk reset, gives the same port
+       events (cluster requests and answers, snoops, AXI reads and writes)
+       at the same cycles, counted from the first request taken.
+       ZL2_PROBE_TRAFFIC and ZL2_PROBE_WARM choose other traffic and what
+       runs between the two (Results of these tests)
+     - passed (seed 144)
 
 Planned swap tests
 ------------------

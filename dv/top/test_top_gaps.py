@@ -41,3 +41,8 @@ def test_gap_swap_read_error():
 
 def test_gap_reset_power_on():
     run_cases("gap_reset_power_on", "b4_64k", MODULE, ["test_reset_repeats_power_on"], seed=144)
+
+
+def test_gap_homing_errors():
+    run_cases("gap_homing_errors", "b4_64k", MODULE, ["test_homing_swap_ecc", "test_homing_swap_tag_parity"],
+              seed=145)

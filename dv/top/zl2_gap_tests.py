@@ -427,6 +427,8 @@ async def test_pclk_reset_alone(dut):
 # Port events after power-on and after a clk reset
 
 PROBE_WARM = os.environ.get("ZL2_PROBE_WARM", "none")
+PROBE_TRAFFIC = os.environ.get("ZL2_PROBE_TRAFFIC", "one_set")
+PROBE_PRERESET = os.environ.get("ZL2_PROBE_PRERESET") == "1"
 PROBE_BANK = 2
 
 
@@ -445,8 +447,10 @@ async def probe_traffic(bench, lines):
     start = bench.cycle
     for address in lines[:-2]:
         await bench.access(0, "store", address, bytes(64))
+        await bench.access(0, "evict", address)
     for address in lines:
         await bench.access(0, "load", address)
+        await bench.access(0, "evict", address)
     await bench.drain()
     events = [(cycle - start, kind, line, core, op) for cycle, kind, line, core, op in bench.model.trace]
     events += [(request.accepted - start, "request", request.line, request.core, request.op)
@@ -454,6 +458,37 @@ async def probe_traffic(bench, lines):
     events += [(request.granted - start, "answer", request.line, request.core, request.op)
                for request in bench.model.history]
     return sorted(events)
+
+
+async def probe_script(bench, seed=7, count=24):
+    """A fixed list of loads and stores per core over pages of every bank, all cores at once, every line
+    dropped again at once; gives every port event with its cycle counted from the start."""
+    import random
+    rng = random.Random(seed)
+    addresses = address_set(bench, pages_per_bank=2, lines=(0, 5, 33))
+    scripts = [[(rng.choice(("load", "store")), rng.choice(addresses)) for _ in range(count)]
+               for _ in bench.cores]
+    bench.model.trace = []
+    bench.model.history = []
+    start = bench.cycle
+
+    async def run(core, script):
+        for kind, address in script:
+            await bench.access(core, kind, address, bytes(64) if kind == "store" else None)
+            await bench.access(core, "evict", address)
+
+    tasks = [cocotb.start_soon(run(core, script)) for core, script in enumerate(scripts)]
+    for task in tasks:
+        await task
+    await bench.drain()
+    events = [(cycle - start, kind, line, core, op) for cycle, kind, line, core, op in bench.model.trace]
+    events += [(request.accepted - start, "request", request.line, request.core, request.op)
+               for request in bench.model.history]
+    events += [(request.granted - start, "answer", request.line, request.core, request.op)
+               for request in bench.model.history]
+    # Cycles count from the first request taken, because the tasks start a cycle apart in the two runs
+    first = min(event[0] for event in events if event[1] == "request")
+    return sorted((event[0] - first,) + event[1:] for event in events)
 
 
 async def probe_warm_up(bench, mode):
@@ -466,9 +501,55 @@ async def probe_warm_up(bench, mode):
     elif mode == "same_set_loads":
         for address in probe_lines(bench, PROBE_BANK, first=40):
             await bench.access(0, "load", address)
+            await bench.access(0, "evict", address)
     elif mode == "remote_cluster":
         for address in probe_lines(bench, PROBE_BANK, line_in_page=30):
             await bench.access(6, "load", address)
+            await bench.access(6, "evict", address)
+    elif mode == "script":
+        await probe_script(bench, seed=8)
+    elif mode == "random":
+        addresses = address_set(bench, pages_per_bank=2, lines=(0, 5, 33))
+        bench.random_traffic(addresses, rate=0.3, stores=0.4, evictions=0.1)
+        await bench.clk_cycles(1500)
+        bench.stop_traffic()
+        await bench.drain()
+    elif mode == "hints":
+        bench.options["hints"] = 0.3
+        await bench.clk_cycles(1500)
+        bench.options["hints"] = 0.0
+    elif mode == "pin":
+        page = page_in_bank(bench, 1, 0)
+        await bench.pin_checked(page, 3, expect="done")
+        await bench.pin_checked(page, 3, unpin=True, expect="done")
+    elif mode == "counters":
+        await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SHARER | CTRL_SCRUB)
+        addresses = address_set(bench, pages_per_bank=2, lines=(0, 5, 33))
+        for number, address in enumerate(addresses):
+            core = number % len(bench.cores)
+            await bench.access(core, "load", address)
+            await bench.access(core, "evict", address)
+    elif mode == "busy":
+        # Backpressure, hints, triggered swaps and a pin, and then the quiet options again for the run
+        quiet = dict(bench.options)
+        bench.options.update({"rdat_stall": 0.2, "rsp_stall": 0.2, "snp_stall": 0.2, "req_gap": 0.2,
+                              "wdat_gap": 0.2, "snoop_delay": 6, "data_delay": 3, "hints": 0.02})
+        for memory in bench.memories:
+            memory.set_backpressure(bench.rng, 0.2)
+        addresses = address_set(bench, pages_per_bank=2, lines=(0, 5, 33))
+        bench.model.pages.exact = False
+        await bench.reg_write(regs.THRESH, RESET_THRESH)
+        await bench.reg_write(regs.RATE_CAP, RESET_RATE_CAP)
+        await bench.reg_write(regs.CTRL, RESET_CTRL)
+        bench.random_traffic(addresses, rate=0.3, stores=0.4, evictions=0.1)
+        await bench.pin_checked(page_in_bank(bench, 1, 0), 3)
+        await bench.clk_cycles(3000)
+        bench.stop_traffic()
+        await bench.reg_write(regs.CTRL, CTRL_SCRUB)
+        await bench.drain()
+        bench.options.update(quiet)
+        for memory in bench.memories:
+            memory.set_backpressure(bench.rng, 0.0)
     else:
         raise ValueError(f"ZL2_PROBE_WARM {mode}")
     await flush_cores(bench)
@@ -478,26 +559,41 @@ async def probe_warm_up(bench, mode):
 async def test_reset_repeats_power_on(dut):
     """The same traffic straight after power-on and after a clk reset shows the same port events, because
     a clk reset clears all cache state. ZL2_PROBE_WARM chooses traffic that runs between the two."""
-    bench = Bench(dut, SEED, capacity=5, **QUIET)
+    # With backpressure, both runs restart the bench's random stream, which also drives the AXI pauses
+    backpressure = PROBE_TRAFFIC == "script_backpressure"
+    bench = Bench(dut, SEED, capacity=64, **({} if backpressure else QUIET))
     await bench.start()
     lines = probe_lines(bench, PROBE_BANK)
-    first = await probe_traffic(bench, lines)
+
+    async def traffic(bench):
+        if backpressure:
+            bench.rng.seed(SEED)
+        if PROBE_TRAFFIC == "one_set":
+            return await probe_traffic(bench, lines)
+        return await probe_script(bench)
+
+    if PROBE_PRERESET:
+        await bench.clk_reset()
+        await bench.wait_init()
+    first = await traffic(bench)
     await flush_cores(bench)
     await probe_warm_up(bench, PROBE_WARM)
     await bench.clk_reset()
     await bench.wait_init()
-    second = await probe_traffic(bench, lines)
-    what = f"traffic to one set of bank {PROBE_BANK} after power-on and after a clk reset (warm-up {PROBE_WARM})"
+    second = await traffic(bench)
+    what = f"{PROBE_TRAFFIC} traffic after power-on and after a clk reset (warm-up {PROBE_WARM})"
     bench.log.info("%s: %d and %d events", what, len(first), len(second))
     for number, (expected, seen) in enumerate(zip(first, second)):
         if expected != seen:
+            bench.log.info("after power-on: %s", first[max(0, number - 4):number + 12])
+            bench.log.info("after the reset: %s", second[max(0, number - 4):number + 12])
             bench.fail(f"{what}: event {number} differs, expected {expected} as after power-on, seen {seen}")
             break
     else:
         if len(first) != len(second):
             bench.fail(f"{what}: {len(second)} events after the reset, {len(first)} after power-on")
     await bench.drain()
-    bench.finish(f"gap_reset_repeats_power_on_{PROBE_WARM}")
+    bench.finish(f"gap_reset_repeats_power_on_{PROBE_TRAFFIC}_{PROBE_WARM}")
 
 
 # A demand read that finds an uncorrectable error on a line of a page being swapped
@@ -584,3 +680,156 @@ async def test_demand_read_uncorrectable_in_swap(dut):
         bench.fail(f"{what}: a later load of the poisoned line came back without m_rdat_err")
     await bench.drain()
     bench.finish("gap_demand_read_uncorrectable_in_swap")
+
+
+# Errors met by a one-bank homing swap
+
+HOMING_LINES = {"corrected": 20, "uncorrectable_dirty": 26, "uncorrectable_clean": 32, "plain": 40}
+
+
+async def one_bank_homing_setup(bench, seed_index):
+    """A page of bank 0 that lives in another frame of bank 0, and seven pinned pages of its forward set.
+
+    The page is pinned away, unpinned, pinned back to bank 0 and unpinned, so its own frame is left
+    and its mapping stays. With the seven others pinned away the set is full, and the next pin into
+    it is refused for table space with the page's mapping as the only victim that can be named.
+    Its homing swap then exchanges two frames of bank 0.
+    """
+    from zl2_mig_tests import forward_set_family
+    family = forward_set_family(bench, 0, 9, first=20 + seed_index * 16)
+    for page in family:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    page = family[0]
+    away = far_bank(bench, 0)
+    await bench.pin_checked(page, away, expect="done")
+    await bench.pin_checked(page, away, unpin=True, expect="done")
+    await bench.pin_checked(page, 0, expect="done")
+    frame = bench.model.pages.frame_of(page)
+    if frame == page:
+        bench.fail(f"page {page:#x} pinned back to bank 0 took its own frame, so no one-bank homing swap "
+                   f"can follow")
+    await bench.pin_checked(page, 0, unpin=True, expect="done")
+    await prepare(bench, line_address(page, 0), "l2_clean", [1, 2, 3, 0])
+    for name, line in HOMING_LINES.items():
+        state = "l2_clean" if name in ("uncorrectable_clean", "plain") else "l2_dirty"
+        await prepare(bench, line_address(page, line), state, [1, 2, 3, 0])
+    for number, other in enumerate(family[1:8]):
+        await bench.pin_checked(other, 2 + number % 2, expect="done")
+    await flush_cores(bench)
+    return family, page, frame
+
+
+async def homing_case(dut, seed, kind):
+    from zl2_swap_error_tests import clear_causes, read_counters
+    from zl2_swap_error_tests import new_bench as swap_bench
+    from swap_errors import wait_stream
+    bench = await swap_bench(dut, seed)
+    rams = BankRams(bench)
+    geometry = bench.geometry
+    family, page, frame = await one_bank_homing_setup(bench, 0 if kind == "ecc" else 1)
+    await clear_causes(bench)
+    before = await read_counters(bench)
+    status_before = [await counter(bench, bank, regs.BANK_STATUS) for bank in range(geometry.num_banks)]
+    placed = {}
+
+    async def inject():
+        await wait_stream(bench, rams, 0, {frame: 0}, limit=20000)
+        for name, line in HOMING_LINES.items():
+            address = line_address(page, line)
+            set_index = frame_set(geometry, frame, line)
+            if kind == "ecc" and name != "plain":
+                bits = (13,) if name == "corrected" else (3, 10)
+                rams.flip_data(0, set_index, frame, tuple(((line * 5) % 8) * 72 + bit for bit in bits))
+                placed[name] = address
+                if name == "uncorrectable_dirty":
+                    bench.model.poison(address >> 6, 2)
+            elif kind == "tag" and name == "corrected":
+                rams.flip_entry_bit(0, set_index, frame, rams.tag_bit())
+                placed[name] = (address, set_index)
+        bench.log.info("cycle %d: %s errors placed in frame %#x of bank 0: %s", bench.cycle, kind, frame, placed)
+
+    task = cocotb.start_soon(inject())
+    status = await bench.pin_checked(family[8], far_bank(bench, 0), expect="failed")
+    what = f"one-bank homing swap of page {page:#x} from frame {frame:#x} with {kind} errors"
+    if cause_of(status) != regs.PIN_CAUSE_TABLE_FULL:
+        bench.fail(f"{what}: the pin into the full forward set failed with cause {cause_of(status)}, expected 4")
+    start = bench.cycle
+    while not task.done():
+        await bench.clk_cycles(16)
+        if bench.cycle - start > 20000:
+            task.cancel()
+            bench.fail(f"{what}: frame {frame:#x} never streamed after the refusal")
+            return
+    await bench.migration_idle()
+    await bench.sync_maps(family)
+    if bench.model.pages.frame_of(page) != page:
+        bench.fail(f"{what}: page {page:#x} answers frame {bench.model.pages.frame_of(page):#x} after the homing "
+                   f"swap, expected its own frame")
+
+    after = await read_counters(bench)
+    expected = {(0, regs.BANK_MIGRATIONS): 1}
+    if kind == "ecc":
+        expected[(0, regs.BANK_ECC_CORRECTED)] = 1
+        expected[(0, regs.BANK_ECC_UNCORRECTABLE)] = 2
+    else:
+        expected[(0, regs.BANK_PARITY)] = 1
+    for key, value in after.items():
+        want = (before[key] + expected.get(key, 0)) & 0xFFFFFFFF
+        if value != want:
+            bench.fail(f"{what}: counter {key[1]:#x} of bank {key[0]} went from {before[key]} to {value}, "
+                       f"expected {want}")
+    if kind == "ecc":
+        first = {placed["uncorrectable_dirty"], placed["uncorrectable_clean"]}
+        await expect_irq(bench, [regs.IRQ_ECC], what)
+        info = await bench.reg_read(regs.ERR_INFO)
+        low = await bench.reg_read(regs.ERR_ADDR_LO)
+        high = await bench.reg_read(regs.ERR_ADDR_HI)
+        logged = (high & 0xFFF) << 32 | (low & ~63 & 0xFFFFFFFF)
+        if info & 0x801F000F != 1 << 31 | regs.IRQ_ECC or logged not in first:
+            bench.fail(f"{what}: ERR_INFO {info:#010x} ERR_ADDR {logged:#x}, expected cause 0 from bank 0 at "
+                       f"one of {sorted(hex(a) for a in first)}")
+        await clear_error_log(bench)
+
+        # Reads: corrected data, the poisoned dirty line, and the clean line fetched again
+        mark = len(bench.model.trace)
+        access = await bench.access(3, "load", placed["uncorrectable_dirty"])
+        if not access.err:
+            bench.fail(f"{what}: the dirty line with two flipped bits reads back without m_rdat_err")
+        access = await bench.access(3, "load", placed["uncorrectable_clean"])
+        reads = [event for event in bench.model.trace[mark:] if event[1] == "read"
+                 and event[2] == placed["uncorrectable_clean"] >> 6]
+        if access.err or len(reads) != 1:
+            bench.fail(f"{what}: the clean line with two flipped bits read back with error flag {access.err} "
+                       f"after {len(reads)} AXI reads, expected no flag and one read")
+        skip = {placed["uncorrectable_dirty"]}
+    else:
+        address, set_index = placed["corrected"]
+        await expect_irq(bench, [regs.IRQ_TAG_PARITY], what)
+        await expect_error_log(bench, regs.IRQ_TAG_PARITY, 0, None, what)
+        status_after = [await counter(bench, bank, regs.BANK_STATUS) for bank in range(geometry.num_banks)]
+        for bank, value in enumerate(status_after):
+            if bool(value & 2) != (bank == 0) or status_before[bank] & 2:
+                bench.fail(f"{what}: BANK_STATUS of bank {bank} went from {status_before[bank]:#x} to "
+                           f"{value:#x}, expected a quarantined set in bank 0 only")
+        bench.model.poison(address >> 6, 0)
+        access = await bench.access(3, "load", address)
+        if not access.err:
+            bench.fail(f"{what}: a read of {address:#x} in the quarantined set came back without m_rdat_err")
+        skip = {address}
+    await flush_cores(bench)
+    others = [line_address(page, line) for line in [0] + list(HOMING_LINES.values())]
+    await bench.read_back([address for address in others if address not in skip], core_index=2)
+    await bench.drain()
+    bench.finish(f"gap_homing_{kind}")
+
+
+@cocotb.test()
+async def test_homing_swap_ecc(dut):
+    """A corrected error and uncorrectable errors on a dirty and a clean line, met by a one-bank swap."""
+    await homing_case(dut, SEED + 7, "ecc")
+
+
+@cocotb.test()
+async def test_homing_swap_tag_parity(dut):
+    """A tag parity error on a line of the frame that a one-bank swap streams."""
+    await homing_case(dut, SEED + 8, "tag")
