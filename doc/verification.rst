@@ -1149,7 +1149,11 @@ s. The migration build took 680 s with its build.
        dv/model/page_map.py)
      -
      - passed, requests to a swapped page answered within 226, 217 and 130
-       cycles in seeds 1 to 3 (seed 3 had five pins refused with cause 1)
+       cycles in seeds 1 to 3 (seed 3 had five pins refused with cause 1).
+       With the cause check, seeds 1 and 3 passed in test_mig_random, and
+       seeds 2, 6, 9 and 12 passed in one run of the same model outside the
+       entries. Seed 2 had no failed pin, and seeds 6, 9 and 12, with the
+       triggers on, had 7, 7 and 2 pins refused with cause 1
    * - test_random_migration (test_mig_random_triggers, seed 4, and
        test_mig_random_triggers_more_seeds, seed 5, in make test-long)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,

@@ -531,22 +531,31 @@ async def probe_warm_up(bench, mode):
             await bench.access(core, "evict", address)
     elif mode == "busy":
         # Backpressure, hints, triggered swaps and a pin, and then the quiet options again for the run
+        parts = os.environ.get("ZL2_PROBE_BUSY", "stalls,axi,hints,triggers,pin").split(",")
         quiet = dict(bench.options)
-        bench.options.update({"rdat_stall": 0.2, "rsp_stall": 0.2, "snp_stall": 0.2, "req_gap": 0.2,
-                              "wdat_gap": 0.2, "snoop_delay": 6, "data_delay": 3, "hints": 0.02})
-        for memory in bench.memories:
-            memory.set_backpressure(bench.rng, 0.2)
+        if "stalls" in parts:
+            bench.options.update({"rdat_stall": 0.2, "rsp_stall": 0.2, "snp_stall": 0.2, "req_gap": 0.2,
+                                  "wdat_gap": 0.2, "snoop_delay": 6, "data_delay": 3})
+        if "hints" in parts:
+            bench.options["hints"] = 0.02
+        if "axi" in parts:
+            for memory in bench.memories:
+                memory.set_backpressure(bench.rng, 0.2)
         addresses = address_set(bench, pages_per_bank=2, lines=(0, 5, 33))
         bench.model.pages.exact = False
-        await bench.reg_write(regs.THRESH, RESET_THRESH)
-        await bench.reg_write(regs.RATE_CAP, RESET_RATE_CAP)
-        await bench.reg_write(regs.CTRL, RESET_CTRL)
+        if "triggers" in parts:
+            await bench.reg_write(regs.THRESH, RESET_THRESH)
+            await bench.reg_write(regs.RATE_CAP, RESET_RATE_CAP)
+            await bench.reg_write(regs.CTRL, RESET_CTRL)
         bench.random_traffic(addresses, rate=0.3, stores=0.4, evictions=0.1)
-        await bench.pin_checked(page_in_bank(bench, 1, 0), 3)
+        if "pin" in parts:
+            await bench.pin_checked(page_in_bank(bench, 1, 0), 3)
         await bench.clk_cycles(3000)
         bench.stop_traffic()
         await bench.reg_write(regs.CTRL, CTRL_SCRUB)
         await bench.drain()
+        if "idle" in parts:
+            await bench.migration_idle()
         bench.options.update(quiet)
         for memory in bench.memories:
             memory.set_backpressure(bench.rng, 0.0)
@@ -580,7 +589,12 @@ async def test_reset_repeats_power_on(dut):
     await probe_warm_up(bench, PROBE_WARM)
     await bench.clk_reset()
     await bench.wait_init()
-    second = await traffic(bench)
+    try:
+        second = await traffic(bench)
+    except Exception:
+        for event in bench.model.trace[-24:]:
+            bench.log.info("port event after the reset: %s", event)
+        raise
     what = f"{PROBE_TRAFFIC} traffic after power-on and after a clk reset (warm-up {PROBE_WARM})"
     bench.log.info("%s: %d and %d events", what, len(first), len(second))
     for number, (expected, seen) in enumerate(zip(first, second)):
