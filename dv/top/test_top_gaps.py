@@ -46,3 +46,10 @@ def test_gap_reset_power_on():
 def test_gap_homing_errors():
     run_cases("gap_homing_errors", "b4_64k", MODULE, ["test_homing_swap_ecc", "test_homing_swap_tag_parity"],
               seed=145)
+
+
+# Backpressure, hints, triggered swaps and a pin before the reset, and the same quiet traffic of every
+# core after power-on and after the reset
+def test_gap_reset_power_on_busy():
+    run_cases("gap_reset_power_on_busy", "b4_64k", MODULE, ["test_reset_repeats_power_on"], seed=144,
+              extra_env={"ZL2_PROBE_TRAFFIC": "script", "ZL2_PROBE_WARM": "busy"})

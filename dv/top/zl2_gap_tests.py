@@ -1,6 +1,7 @@
 """Top-level cocotb tests of inverse-table parity, cancel counts and single-domain resets."""
 
 import os
+import random
 
 import cocotb
 
@@ -9,8 +10,10 @@ from bench import Bench
 from maint import (Check, clear_error_log, counter, describe, expect_error_log, expect_irq, maint, maint_start,
                    maint_wait, prepare)
 from model import registers as regs
-from swap_errors import BankRams, frame_set
-from zl2_mig_tests import cause_of, far_bank, flush_cores, is_done, line_address
+from swap_errors import BankRams, frame_set, wait_stream
+from zl2_mig_tests import cause_of, far_bank, flush_cores, forward_set_family, is_done, line_address
+from zl2_swap_error_tests import PLAIN, SwapCase, clear_causes, read_counters, start_watch
+from zl2_swap_error_tests import new_bench as swap_bench
 from zl2_top_tests import address_set, page_in_bank, pages_of, record, scaled
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -159,7 +162,6 @@ async def test_cancel_refused_permit(dut):
     then cluster 0 reads again and again) fires first at cluster 0's read T1 + 1.
     """
     bench = await new_bench(dut, SEED + 2, **QUIET)
-    geometry = bench.geometry
     home = 2
     t1 = 3
     pinned = page_in_bank(bench, 1, BASE_INDEX + 2)
@@ -246,7 +248,7 @@ RESET_THRESH = 4 << 8 | 2
 RESET_RATE_CAP = 48
 
 
-async def busy_setup(bench, seed):
+async def busy_setup(bench):
     """Traffic with the triggers on, then a pin and a maintenance command started and left running."""
     addresses = address_set(bench, pages_per_bank=3, lines=(0, 1, 37, 63))
     pages = pages_of(addresses)
@@ -290,11 +292,10 @@ async def test_clk_reset_alone(dut):
     """clk reset in mid-traffic with a pin, triggered swaps and a flush running: everything of the clk
     domain comes back at its reset state, and a load waiting at the port is taken at once after init."""
     bench = Bench(dut, SEED + 4, capacity=5)
-    geometry = bench.geometry
     await bench.start()
     bench.model.history = []
     await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
-    addresses, pages, page, dest, _ = await busy_setup(bench, SEED + 4)
+    addresses, pages, page, dest, _ = await busy_setup(bench)
     await bench.clk_cycles(bench.rng.randrange(10, 120))
     what = "clk reset alone in mid-traffic"
 
@@ -357,11 +358,10 @@ async def test_pclk_reset_alone(dut):
     """pclk reset in mid-traffic, during an APB read, with a pin, triggered swaps and a flush running:
     the clk domain goes on untouched, and the APB access in the first cycle after presetn rises works."""
     bench = Bench(dut, SEED + 5, capacity=5)
-    geometry = bench.geometry
     await bench.start()
     bench.model.history = []
     await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
-    addresses, pages, page, dest, allowed = await busy_setup(bench, SEED + 5)
+    addresses, pages, page, dest, allowed = await busy_setup(bench)
     await bench.clk_cycles(bench.rng.randrange(10, 120))
     what = "pclk reset alone in mid-traffic"
 
@@ -439,12 +439,22 @@ def probe_lines(bench, bank, line_in_page=7, count=20, first=0):
             for k in range(count)]
 
 
+def port_events(bench):
+    """Every port event since the trace was cleared, with its cycle counted from the first request taken.
+    The count starts there because the traffic tasks of the two runs can start a cycle apart."""
+    events = [(cycle, kind, line, core, op) for cycle, kind, line, core, op in bench.model.trace]
+    events += [(request.accepted, "request", request.line, request.core, request.op)
+               for request in bench.model.history]
+    events += [(request.granted, "answer", request.line, request.core, request.op)
+               for request in bench.model.history]
+    first = min(event[0] for event in events if event[1] == "request")
+    return sorted((event[0] - first,) + event[1:] for event in events)
+
+
 async def probe_traffic(bench, lines):
-    """Stores to every line but the last two, then loads of all, one at a time from core 0; gives every
-    port event with its cycle counted from the start."""
+    """Stores to every line but the last two, then loads of all, one at a time from core 0."""
     bench.model.trace = []
     bench.model.history = []
-    start = bench.cycle
     for address in lines[:-2]:
         await bench.access(0, "store", address, bytes(64))
         await bench.access(0, "evict", address)
@@ -452,25 +462,18 @@ async def probe_traffic(bench, lines):
         await bench.access(0, "load", address)
         await bench.access(0, "evict", address)
     await bench.drain()
-    events = [(cycle - start, kind, line, core, op) for cycle, kind, line, core, op in bench.model.trace]
-    events += [(request.accepted - start, "request", request.line, request.core, request.op)
-               for request in bench.model.history]
-    events += [(request.granted - start, "answer", request.line, request.core, request.op)
-               for request in bench.model.history]
-    return sorted(events)
+    return port_events(bench)
 
 
 async def probe_script(bench, seed=7, count=24):
     """A fixed list of loads and stores per core over pages of every bank, all cores at once, every line
-    dropped again at once; gives every port event with its cycle counted from the start."""
-    import random
+    dropped again at once."""
     rng = random.Random(seed)
     addresses = address_set(bench, pages_per_bank=2, lines=(0, 5, 33))
     scripts = [[(rng.choice(("load", "store")), rng.choice(addresses)) for _ in range(count)]
                for _ in bench.cores]
     bench.model.trace = []
     bench.model.history = []
-    start = bench.cycle
 
     async def run(core, script):
         for kind, address in script:
@@ -481,14 +484,7 @@ async def probe_script(bench, seed=7, count=24):
     for task in tasks:
         await task
     await bench.drain()
-    events = [(cycle - start, kind, line, core, op) for cycle, kind, line, core, op in bench.model.trace]
-    events += [(request.accepted - start, "request", request.line, request.core, request.op)
-               for request in bench.model.history]
-    events += [(request.granted - start, "answer", request.line, request.core, request.op)
-               for request in bench.model.history]
-    # Cycles count from the first request taken, because the tasks start a cycle apart in the two runs
-    first = min(event[0] for event in events if event[1] == "request")
-    return sorted((event[0] - first,) + event[1:] for event in events)
+    return port_events(bench)
 
 
 async def probe_warm_up(bench, mode):
@@ -557,8 +553,12 @@ async def probe_warm_up(bench, mode):
         if "idle" in parts:
             await bench.migration_idle()
         bench.options.update(quiet)
+        # Clearing a pause generator leaves its channel as it last was, possibly paused for good
         for memory in bench.memories:
             memory.set_backpressure(bench.rng, 0.0)
+            for channel in (memory.write_if.aw_channel, memory.write_if.w_channel, memory.write_if.b_channel,
+                            memory.read_if.ar_channel, memory.read_if.r_channel):
+                channel.pause = False
     else:
         raise ValueError(f"ZL2_PROBE_WARM {mode}")
     await flush_cores(bench)
@@ -566,17 +566,15 @@ async def probe_warm_up(bench, mode):
 
 @cocotb.test()
 async def test_reset_repeats_power_on(dut):
-    """The same traffic straight after power-on and after a clk reset shows the same port events, because
-    a clk reset clears all cache state. ZL2_PROBE_WARM chooses traffic that runs between the two."""
-    # With backpressure, both runs restart the bench's random stream, which also drives the AXI pauses
-    backpressure = PROBE_TRAFFIC == "script_backpressure"
-    bench = Bench(dut, SEED, capacity=64, **({} if backpressure else QUIET))
+    """The same quiet traffic straight after power-on and after a clk reset shows the same port events,
+    because a clk reset clears all cache state. ZL2_PROBE_TRAFFIC chooses the traffic (one_set or
+    script), ZL2_PROBE_WARM what runs between the two, and ZL2_PROBE_PRERESET=1 puts a clk reset
+    before the first run as well."""
+    bench = Bench(dut, SEED, capacity=64, **QUIET)
     await bench.start()
     lines = probe_lines(bench, PROBE_BANK)
 
     async def traffic(bench):
-        if backpressure:
-            bench.rng.seed(SEED)
         if PROBE_TRAFFIC == "one_set":
             return await probe_traffic(bench, lines)
         return await probe_script(bench)
@@ -589,12 +587,7 @@ async def test_reset_repeats_power_on(dut):
     await probe_warm_up(bench, PROBE_WARM)
     await bench.clk_reset()
     await bench.wait_init()
-    try:
-        second = await traffic(bench)
-    except Exception:
-        for event in bench.model.trace[-24:]:
-            bench.log.info("port event after the reset: %s", event)
-        raise
+    second = await traffic(bench)
     what = f"{PROBE_TRAFFIC} traffic after power-on and after a clk reset (warm-up {PROBE_WARM})"
     bench.log.info("%s: %d and %d events", what, len(first), len(second))
     for number, (expected, seen) in enumerate(zip(first, second)):
@@ -617,8 +610,6 @@ async def test_demand_read_uncorrectable_in_swap(dut):
     """A load of a dirty line of the page being pinned is parked during the swap. Two bits of the line
     are flipped in the destination once the line is installed there, so the parked load is the first
     read of it: it must come back with m_rdat_err, and the destination counts and logs the error."""
-    from zl2_swap_error_tests import PLAIN, SwapCase, clear_causes, read_counters, start_watch
-    from zl2_swap_error_tests import new_bench as swap_bench
     bench = await swap_bench(dut, SEED + 6)
     rams = BankRams(bench)
     geometry = bench.geometry
@@ -709,7 +700,6 @@ async def one_bank_homing_setup(bench, seed_index):
     it is refused for table space with the page's mapping as the only victim that can be named.
     Its homing swap then exchanges two frames of bank 0.
     """
-    from zl2_mig_tests import forward_set_family
     family = forward_set_family(bench, 0, 9, first=20 + seed_index * 16)
     for page in family:
         bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
@@ -734,9 +724,6 @@ async def one_bank_homing_setup(bench, seed_index):
 
 
 async def homing_case(dut, seed, kind):
-    from zl2_swap_error_tests import clear_causes, read_counters
-    from zl2_swap_error_tests import new_bench as swap_bench
-    from swap_errors import wait_stream
     bench = await swap_bench(dut, seed)
     rams = BankRams(bench)
     geometry = bench.geometry
