@@ -1911,8 +1911,32 @@ specification and the model.
        events (cluster requests and answers, snoops, AXI reads and writes)
        at the same cycles, counted from the first request taken.
        ZL2_PROBE_TRAFFIC and ZL2_PROBE_WARM choose other traffic and what
-       runs between the two (Results of these tests)
+       runs between the two
      - passed (seed 144)
+   * - test_reset_repeats_power_on (test_gap_reset_power_on_busy)
+     - the same with every core running a fixed list of loads and stores
+       at once, and between the runs random traffic with backpressure on
+       every channel, TLB-fill hints, the triggers on (so swaps run) and a
+       pin, after which the quiet options are restored
+     - passed (seed 144)
+
+All entries of dv/top/test_top_gaps.py were run with ``python3 -m pytest -q
+-n 2 dv/top/test_top_gaps.py`` on the four-bank model: 7 passed and 1
+skipped (the migration-build entry) in 50 s. That entry,
+test_gap_resets_migration_build (8 banks of 256 KiB), passed on its own with
+``ZL2_SLOW=1``. test_mig_random (seeds 1 and 3 of test_random_pins) passed
+with the cause check, and test_top_swap_errors.py was run again for the
+inverse table rows that BankRams now also finds. test_homing_swap_ecc and
+test_homing_swap_tag_parity reach the one-bank swap as a homing swap from
+the page's empty own frame, so only the frame it lives in streams.
+
+The power-on comparison was also run by hand with other traffic and warm-up
+runs (doc/known_issues.rst, Weaknesses). Two things in the testbench had to
+be allowed for. The traffic tasks of the two runs can start one cycle apart,
+so event cycles count from the first request taken. Clearing an AXI pause
+generator of cocotbext-axi leaves its channel paused if it was paused at
+that moment, which held arready low after the reset in one of the first
+attempts, so the busy warm-up clears every channel's pause itself.
 
 Planned swap tests
 ------------------
