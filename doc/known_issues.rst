@@ -373,10 +373,12 @@ Weaknesses found
        besides letting the swap complete, so test_remap_parity_after_lock
        checks only the completion, the partner page's frame and the other
        pages' data, and it does not read the pinned page through its bad
-       row. An inverse-table parity error is placed only before the lock
-       (test_inverse_parity_in_swap), and the one-bank swap with errors
-       is a homing swap from an empty frame, so only one of its frames
-       streams
+       row. test_inverse_parity_after_lock, the same case for the inverse
+       entry of the page's frame, likewise checks only the completion, the
+       page maps, the counters and the data of every line but the partner
+       page's (BANK_PARITY of the holder rose by one in its run). The
+       one-bank swap with errors is a homing swap from an empty frame, so
+       only one of its frames streams
    * - run after a clk reset against the same run after power-on
      - a difference was reported from another test at 4 banks, seed 25,
        a read answered 280 cycles into the traffic instead of 276, with the

@@ -944,9 +944,10 @@ Not tested yet
   test yet.
 * The counters are checked only for zero after reset and for not going
   backwards across a pclk reset. Their exact counts are not predicted.
-* Inverse-table parity after a swap's lock, and a one-bank swap in which
-  both frames stream. The cases that are tested are under Inverse parity,
-  cancel, one-bank swap and reset tests.
+* A one-bank swap in which both frames stream, and the interrupt and log of
+  an inverse-table parity error found after a swap's lock. The cases that
+  are tested are under Inverse parity, cancel, one-bank swap and reset
+  tests.
 * TLB-fill hints are sent at random and checked only for changing nothing.
 
 Page migration tests
@@ -1841,6 +1842,15 @@ specification and the model.
        the holder only, BANK_MIGRATIONS unchanged, IRQ_STATUS bits 2 and 6,
        ERR_INFO cause 2 from the holder
      - passed (seed 140, cause 6)
+   * - test_inverse_parity_after_lock (test_gap_inverse_parity)
+     - a page pinned away and unpinned is pinned to the far bank, and its
+       frame's inverse rows are flipped once both frames stream: the pin
+       ends DONE, the partner page answers the page's old frame and the page
+       its new one, pinned; every counter moves as for a plain swap except
+       BANK_PARITY of the holder, which may rise by one (the specification
+       does not say whether the commit finds the error); every line but the
+       partner's reads back
+     - passed (seed 140, BANK_PARITY rose by one)
    * - test_cancel_refused_permit (test_gap_cancels)
      - a pin starts a swap, RATE_CAP is 0xFFFF and the enable is set;
        cluster 1 reads a page of bank 2 once and cluster 0 then reads it
@@ -1922,7 +1932,8 @@ specification and the model.
 
 All entries of dv/top/test_top_gaps.py were run with ``python3 -m pytest -q
 -n 2 dv/top/test_top_gaps.py`` on the four-bank model: 7 passed and 1
-skipped (the migration-build entry) in 50 s. That entry,
+skipped (the migration-build entry) in 50 s. test_inverse_parity_after_lock
+was added after that run, and test_gap_inverse_parity passed with it. That entry,
 test_gap_resets_migration_build (8 banks of 256 KiB), passed on its own with
 ``ZL2_SLOW=1``. test_mig_random (seeds 1 and 3 of test_random_pins) passed
 with the cause check, and test_top_swap_errors.py was run again for the

@@ -17,8 +17,8 @@ MODULE = "zl2_gap_tests"
 
 
 def test_gap_inverse_parity():
-    run_cases("gap_inverse_parity", "b4_64k", MODULE, ["test_setway_inverse_parity",
-                                                       "test_inverse_parity_in_swap"], seed=140)
+    run_cases("gap_inverse_parity", "b4_64k", MODULE, ["test_setway_inverse_parity", "test_inverse_parity_in_swap",
+                                                       "test_inverse_parity_after_lock"], seed=140)
 
 
 def test_gap_cancels():

@@ -12,7 +12,7 @@ from maint import (Check, clear_error_log, counter, describe, expect_error_log, 
 from model import registers as regs
 from swap_errors import BankRams, frame_set, wait_stream
 from zl2_mig_tests import cause_of, far_bank, flush_cores, forward_set_family, is_done, line_address
-from zl2_swap_error_tests import PLAIN, SwapCase, clear_causes, read_counters, start_watch
+from zl2_swap_error_tests import PLAIN, SwapCase, clear_causes, finish_case, read_counters, start_watch
 from zl2_swap_error_tests import new_bench as swap_bench
 from zl2_top_tests import address_set, page_in_bank, pages_of, record, scaled
 
@@ -834,3 +834,76 @@ async def test_homing_swap_ecc(dut):
 async def test_homing_swap_tag_parity(dut):
     """A tag parity error on a line of the frame that a one-bank swap streams."""
     await homing_case(dut, SEED + 8, "tag")
+
+
+@cocotb.test()
+async def test_inverse_parity_after_lock(dut):
+    """The inverse entry of the pinned page's frame fails parity once both frames stream. A swap always
+    completes once both frames are locked, and the specification says no more about this error, so the
+    test checks the completion, the partner page's new frame and the data of every other page."""
+    bench = await swap_bench(dut, SEED + 9)
+    rams = BankRams(bench)
+    case = SwapCase(bench, 7, list(PLAIN), rich_fillers=False)
+    await case.prepare()
+    old, rows = await pin_with_inverse_row(bench, rams, case.page, case.third)
+    await bench.pin_checked(case.page, case.third, unpin=True, expect="done")
+    await flush_cores(bench)
+    holder = case.third
+    before = await read_counters(bench)
+    await clear_causes(bench)
+    case.marker[case.page] = 0
+    if rams.way_of(holder, frame_set(bench.geometry, old, 0), old) is None:
+        await bench.access(1, "load", line_address(case.page, 0))
+        await bench.access(1, "evict", line_address(case.page, 0))
+
+    async def inject():
+        own_task, partner_task = start_watch(bench, rams, case)
+        partner_frame = await partner_task
+        await own_task
+        rams.flip_inverse_rows(holder, rows)
+        bench.log.info("cycle %d: inverse rows %s of bank %d flipped", bench.cycle, rows, holder)
+        return partner_frame
+
+    task = cocotb.start_soon(inject())
+    bench.random_traffic(case.traffic, rate=0.1, evictions=0.0, max_outstanding=2)
+    await bench.pin_start(case.page, case.dest)
+    status = await bench.pin_wait()
+    bench.stop_traffic()
+    await bench.drain()
+    if not task.done():
+        task.cancel()
+        bench.fail(f"pin of page {case.page:#x} ended (PIN_STATUS {status:#x}) before its frames streamed")
+        return
+    partner_frame = task.result()
+    what = (f"pin of page {case.page:#x} from frame {old:#x} (bank {holder}) to bank {case.dest} with its "
+            f"inverse rows failing parity after the lock")
+    if not is_done(status):
+        bench.fail(f"{what}: PIN_STATUS {status:#x}, FAILED with cause {cause_of(status)}, expected DONE because "
+                   f"a swap completes once both frames are locked")
+    bench.model.pages.swap_frames(old, partner_frame)
+    bench.model.pages.pins[case.page] = partner_frame
+    answer = await bench.map_query(case.partner)
+    if answer.frame != old or not answer.moved:
+        bench.fail(f"{what}: partner page {case.partner:#x} answers frame {answer.frame:#x}, expected {old:#x}")
+    answer = await bench.map_query(case.page)
+    if answer.frame != partner_frame or not answer.pinned:
+        bench.fail(f"{what}: the page answers frame {answer.frame:#x} (pinned {answer.pinned}), expected "
+                   f"{partner_frame:#x} and pinned")
+
+    # The error may be overwritten by the commit before anything reads it, and then it is never counted
+    after = await read_counters(bench)
+    found = after[(holder, regs.BANK_PARITY)] - before[(holder, regs.BANK_PARITY)]
+    for key, value in after.items():
+        bank, offset = key
+        want = before[key] + (offset == regs.BANK_MIGRATIONS and bank in (holder, case.dest))
+        if offset == regs.BANK_PARITY and bank == holder and found in (0, 1):
+            continue
+        if value != want:
+            bench.fail(f"{what}: counter {offset:#x} of bank {bank} went from {before[key]} to {value}, "
+                       f"expected {want}")
+    bench.log.info("%s: BANK_PARITY of bank %d rose by %d", what, holder, found)
+    await clear_causes(bench)
+    # The partner now lives in the frame whose inverse rows were flipped, so its lines are not read
+    skip = {line_address(case.partner, line) for line in case.lines.get(case.partner, [])}
+    await finish_case(bench, case, what, skip=skip, sync=False)
+    bench.finish("gap_inverse_parity_after_lock")
