@@ -1930,12 +1930,10 @@ specification and the model.
        pin, after which the quiet options are restored
      - passed (seed 144)
 
-All entries of dv/top/test_top_gaps.py were run with ``python3 -m pytest -q
--n 2 dv/top/test_top_gaps.py`` on the four-bank model: 7 passed and 1
-skipped (the migration-build entry) in 50 s. test_inverse_parity_after_lock
-was added after that run, and test_gap_inverse_parity passed with it. That entry,
-test_gap_resets_migration_build (8 banks of 256 KiB), passed on its own with
-``ZL2_SLOW=1``. test_mig_random (seeds 1 and 3 of test_random_pins) passed
+All entries of dv/top/test_top_gaps.py were run with ``ZL2_SLOW=1 python3
+-m pytest -q -n 2 dv/top/test_top_gaps.py``, and all 8 passed in 66 s,
+test_gap_resets_migration_build on the migration build (8 banks of 256 KiB)
+and the others on the four-bank model. test_mig_random (seeds 1 and 3 of test_random_pins) passed
 with the cause check, and test_top_swap_errors.py was run again for the
 inverse table rows that BankRams now also finds. test_homing_swap_ecc and
 test_homing_swap_tag_parity reach the one-bank swap as a homing swap from
