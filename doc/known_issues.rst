@@ -280,9 +280,9 @@ Weaknesses found
        triggered or homing swaps may hold a bank, cause 4 only once some
        bank's remap table has had six keys since the clk reset, cause 2
        only when every frame of the destination holds a pinned page and
-       cause 3 only for a page pinned in another bank. Seeds 1 and 3 of
-       test_random_pins met no failure outside those sets (seed 3 had four
-       pins refused with cause 1)
+       cause 3 only for a page pinned in another bank. Seeds 1, 2, 3, 6, 9
+       and 12 of test_random_pins met no failure outside those sets, and
+       every failure they had was cause 1 with the triggers on
    * - triggers dropped while zl2_place is busy
      - a trigger that arrives while a proximity lookup runs or a request
        waits for the swap engine is dropped and not counted. The page
@@ -381,25 +381,24 @@ Weaknesses found
        only one of its frames streams
    * - run after a clk reset against the same run after power-on
      - a difference was reported from another test at 4 banks, seed 25,
-       a read answered 280 cycles into the traffic instead of 276, with the
-       same setup, warm-up and traffic after power-on and after a clk
-       reset. It has not been reproduced from the ports.
+       with the same setup, warm-up and traffic after power-on and after a
+       clk reset: a read answered 280 cycles into the traffic instead of
+       276. It has not been reproduced from the ports.
        test_reset_repeats_power_on (dv/top/test_top_gaps.py) runs quiet
        traffic after power-on and again after a clk reset and compares every
        cluster and AXI port event, counted from the first request taken.
-       No event differed with these runs in between, at seed 144 unless
-       said: nothing (one core on one set, and every core at once), the
-       same traffic, random traffic, TLB-fill hints, a pin and unpin, the
-       trigger counters, one other set of the same bank (seed 25), and
-       backpressure with hints, triggered swaps and a pin together (seeds
-       144 and 25). The
-       testbench cannot replay backpressured traffic exactly, because its
-       random stream drives the stalls and its traffic tasks can start a
-       cycle apart in the two runs, so a difference of a few cycles under
+       No event differed at seed 144 with only the first run before the
+       reset (one core on one set, and every core at once), or with random
+       traffic, TLB-fill hints, a pin and unpin, or the trigger counters
+       between the runs, nor at seeds 144 and 25 with backpressure, hints,
+       triggered swaps and a pin together between them. The testbench
+       cannot replay backpressured traffic exactly, because its random
+       stream drives the stalls and its traffic tasks can start a cycle
+       apart in the two runs, so a difference of a few cycles under
        backpressure can come from the testbench alone. State that the next
-       fills of a set overwrite, such as tree pseudo-LRU bits after 16 fills,
-       cannot be seen this way.
-       No failing test could be written, so the entries pass
+       fills of a set overwrite, such as tree pseudo-LRU bits after 16
+       fills, cannot be seen this way. No failing test could be written,
+       so the two entries pass
    * - top-level cover points never hit
      - an upgrade that misses in the L2, a downgrade snoop to a core in S,
        m_rsp_err, and RETRY at the ports (RETRY never reaches the cluster)
