@@ -266,14 +266,16 @@ Weaknesses found
        error again. Whether a later read of a poisoned line is a new error
        event is not settled by the interface specification, and no test
        moves such a line
-   * - pin outcomes in the random pin test
-     - test_random_pins accepts any failure cause for a pin other than the
-       one across the pclk reset, so a pin that fails with a wrong cause
-       there is not noticed. A pin whose page left for an empty frame while
-       the pin was on its way ended with cause 6 in seeds 6, 9 and 12 run
-       by hand, and passed. That fault is fixed (cause 1 now, unit test
-       pin_of_page_leaving_for_empty_frame), but the test still does not
-       check causes
+   * - pin causes in the random pin test
+     - the model gives the set of causes a pin may fail with, not one
+       cause, because the frame the destination picks and the state of the
+       remap sets are not seen at the ports. It allows cause 1 while
+       triggered or homing swaps may hold a bank, cause 4 only once some
+       bank's remap table has had six keys since the clk reset, cause 2
+       only when every frame of the destination holds a pinned page and
+       cause 3 only for a page pinned in another bank. Seeds 1, 2, 3, 6, 9
+       and 12 of test_random_pins met no failure outside those sets, and
+       every failure they had was cause 1 with the triggers on
    * - accesses dropped from the counts
      - a counter command or frame choice that has waited eight cycles behind
        accesses takes the slot, and that cycle's access is not counted
@@ -330,13 +332,6 @@ Weaknesses found
        reads the inverse entry, and the command then ends with FOUND clear
        although the line exists in the partner frame. A swap that changes
        the tables after the probes is followed
-   * - maintenance and counter cases not tested at the top
-     - a command by set and way that meets a parity error in its frame's
-       inverse entry (cause 3), because only pages that moved have inverse
-       entries and pins to another bank fail, BANK_CANCELS for a refused
-       permit or a failed pin, and a trigger dropped while placement holds
-       another, which is checked against the placement model in the zl2_place
-       bench only
    * - errors placed through the bank's RAM rows
      - the top-level tests flip bits in the data, tag and forward table RAM
        rows of a bank by their hierarchical names, as the bank and remap
@@ -354,8 +349,32 @@ Weaknesses found
        besides letting the swap complete, so test_remap_parity_after_lock
        checks only the completion, the partner page's frame and the other
        pages' data, and it does not read the pinned page through its bad
-       row. Inverse-table parity, errors in a one-bank swap and an error
-       that a demand read finds on a line during its swap are not tested
+       row. test_inverse_parity_after_lock, the same case for the inverse
+       entry of the page's frame, likewise checks only the completion, the
+       page maps, the counters and the data of every line but the partner
+       page's (BANK_PARITY of the holder rose by one in its run). The
+       one-bank swap with errors is a homing swap from an empty frame, so
+       only one of its frames streams
+   * - run after a clk reset against the same run after power-on
+     - a difference was reported from another test at 4 banks, seed 25,
+       with the same setup, warm-up and traffic after power-on and after a
+       clk reset: a read answered 280 cycles into the traffic instead of
+       276. It has not been reproduced from the ports.
+       test_reset_repeats_power_on (dv/top/test_top_gaps.py) runs quiet
+       traffic after power-on and again after a clk reset and compares every
+       cluster and AXI port event, counted from the first request taken.
+       No event differed at seed 144 with only the first run before the
+       reset (one core on one set, and every core at once), or with random
+       traffic, TLB-fill hints, a pin and unpin, or the trigger counters
+       between the runs, nor at seeds 144 and 25 with backpressure, hints,
+       triggered swaps and a pin together between them. The testbench
+       cannot replay backpressured traffic exactly, because its random
+       stream drives the stalls and its traffic tasks can start a cycle
+       apart in the two runs, so a difference of a few cycles under
+       backpressure can come from the testbench alone. State that the next
+       fills of a set overwrite, such as tree pseudo-LRU bits after 16
+       fills, cannot be seen this way. No failing test could be written,
+       so the two entries pass
    * - top-level cover points not hit
      - a pin that fails with cause 6 (a remap parity error before the
        lock) is not known to be reached by any test, and an invalidate
