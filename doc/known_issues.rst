@@ -331,7 +331,10 @@ Weaknesses found
        second probe checks the way, or commit its tables before that probe
        reads the inverse entry, and the command then ends with FOUND clear
        although the line exists in the partner frame. A swap that changes
-       the tables after the probes is followed
+       the tables after the probes is followed. test_maint_setway_during_lock
+       (dv/top/test_top_maint.py, ``make test``) flushes lines that move
+       early in the lock and is a strict expected failure: at seed 86 the
+       first round ended DONE with FOUND clear
    * - errors placed through the bank's RAM rows
      - the top-level tests flip bits in the data, tag and forward table RAM
        rows of a bank by their hierarchical names, as the bank and remap

@@ -828,9 +828,10 @@ def way_of(bench, bank, set_index, frame):
     return None
 
 
-async def setway_round(bench, slots, line_in_page, delay, target=None):
+async def setway_round(bench, slots, line_in_page, delay, target=None, always_act=False):
     """Pin a dirty line's page away and flush the line by set and way delay cycles after PIN_CMD.
-    Gives the timing seen and whether the command acted on the line."""
+    Gives the timing seen and whether the command acted on the line. With always_act, a
+    command must act on its line even when its probes ran during the lock."""
     index = line_in_page
     address = slots.line(bank=1, line_in_page=line_in_page)
     line = address >> 6
@@ -871,7 +872,7 @@ async def setway_round(bench, slots, line_in_page, delay, target=None):
     # Probes before the lock found the line, which the command must then act on wherever the
     # swap takes it. Probes during the lock may find the way already changed, because the
     # lines start to move at the lock, and then end the command with FOUND clear.
-    must_act = timing.lock is None or timing.lock > timing.frame
+    must_act = always_act or timing.lock is None or timing.lock > timing.frame
     acted = bool(status & regs.MAINT_FOUND)
     if must_act or acted:
         # The probes found the line, so the command acts on it wherever the swap took it
@@ -937,3 +938,36 @@ async def test_setway_across_swap(dut):
         bench.fail("no command whose probes ran before the table change acted on its line after it")
     await bench.drain()
     bench.finish("maint_setway_swap")
+
+
+@cocotb.test()
+async def test_setway_during_lock(dut):
+    """A command by set and way whose probes run while a swap holds the frame locked acts on the line."""
+    bench = await new_bench(dut, seed=SEED + 11)
+    slots = Slots(bench, BASE_PAGE + 0x20000)
+    geometry = bench.geometry
+
+    # Calibration as in test_setway_across_swap
+    alone = await setway_round(bench, slots, 0, None)
+    frame_offset = alone["timing"].frame - alone["issued"]
+    address = slots.line(bank=1, line_in_page=1)
+    page = address >> 12
+    _, _, frame = line_place(bench, address)
+    target = 1 + geometry.num_banks // 2
+    timing = SwapTiming(bench, 1, frame)
+    await bench.reg_write(regs.PIN_PAGE, page)
+    await bench.reg_write(regs.PIN_CMD, target)
+    start = bench.cycle
+    await bench.pin_wait()
+    answer = await bench.map_query(page)
+    bench.model.pages.pin_done(page, target, answer)
+    timing.stop()
+    if timing.commit is None:
+        bench.fail("calibration pin: the inverse table of bank 1 never changed")
+    aim = timing.commit - start - frame_offset
+
+    # Lines low in the page move early in the lock, so their probes meet the lock
+    for index, delay in enumerate(range(max(0, aim - 7), max(0, aim - 7) + 12)):
+        await setway_round(bench, slots, 2 + index, delay, target=target - index % 2, always_act=True)
+    await bench.drain()
+    bench.finish("maint_setway_lock")
