@@ -34,8 +34,12 @@ First review
      - requirement missed
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
-     - top test_r1_farthest_pair (4 banks, and 16 banks in a slow entry);
-       fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure; not run at 16 banks
+     - top test_r1_farthest_pair in test_mig_latency (4 banks, 219 cycles,
+       within 300); the entry is a strict expected failure because
+       test_swap_latency in it misses the other-page bound. At the full
+       build (test_mig_latency_targets[full], slow) it is a strict expected
+       failure at 609 cycles. Not run at 16 banks of 64 KiB. Not run with
+       lane E, which replaces this budget (L2)
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -51,8 +55,11 @@ First review
      - requirement missed
      - Parked requests handed to the partner and replayed from a 16-entry
        handoff buffer.
-     - top test_r3_sixteen_parked, fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure; line mover bench (every parked request replayed
-       once); model check msg_swap covers the handoff order
+     - top test_r3_sixteen_parked in test_mig_latency (last of the wave
+       answered within 199 cycles); the entry is a strict expected failure
+       for the other-page bound of test_swap_latency; line mover bench
+       (every parked request replayed once); model check msg_swap covers
+       the handoff order
    * - R4
      - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
        smaller banks.
@@ -67,7 +74,9 @@ First review
      - requirement missed
      - Four set-interleaved sub-banks with a write buffer and read bypass.
      - bank back_to_back_hits (0.955 per cycle); top test_bank_throughput
-       (slow); the 8-cycle measure during a swap is not built yet
+       (slow). The 8-cycle measure during a swap is test_swap_latency in
+       test_mig_latency, which misses it (37 cycles gained), a strict
+       expected failure
    * - R6
      - Two banks homing each other's pages deadlock when MSHRs replay merged
        requests over the REQ lane.
@@ -108,7 +117,7 @@ First review
      - Pin bit mirrored in the forward entry, pinned mappings never victims.
      - remap pin protection test; swap engine bench homing_swap; model
        check mig (mig_victim_plan shows the failure without the rule); top
-       test_r10_pinned_not_homed fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure
+       test_r10_pinned_not_homed (test_mig_tables) passes
    * - R11
      - A phantom frame reused after its counter entry left still holds a
        real page.
@@ -116,15 +125,15 @@ First review
      - Every chosen frame has its occupant read and is swapped normally.
      - swap engine bench random_moves (phantom frames offered by the bench's
        counter model and their occupants read); no top test reuses a phantom frame
-       yet, and the vacated phantom frame fault in doc/known_issues.rst
-       belongs to this area
+       yet. The vacated phantom frame fault of this area is B5
    * - R12
      - Homing an inverse victim by sending its page home leaves the inverse
        set full.
      - livelock
      - The homing swap brings the frame's own page back.
      - remap full-set refusal names the victim; swap engine bench
-       homing_swap; top test_r12_inverse_set_full fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure
+       homing_swap; top test_r12_inverse_set_full (test_mig_tables_inverse_full,
+       slow) passes
    * - R13
      - A dirty line evicted through one bridge and refilled through another
        reaches memory out of order.
@@ -328,3 +337,88 @@ stop, so they are held to the same standard as the rows above.
        heads wait.
      - ring test_bypass_starvation (fails on the previous stop: no bypass
        flit delivered during the flood)
+
+Second issue lane
+-----------------
+
+The change that gives the line mover its own issue lane in every bank
+(doc/architecture.rst, Bank pipeline, Line mover and Budgets) was reviewed
+in the same way, from the requirements, the plan of the change and the
+architecture. Rows that name a test not yet run say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - A one-bank swap of two full frames needs four lane-E picks per line
+       index (two extractions, two installs), 256 in all, so the unlock
+       comes at about 270 cycles and the 16th replay at the 50 percent load
+       at about 325.
+     - requirement missed
+     - EOP_EXCHANGE extracts a line and installs the carried line into the
+       vacated way in one pass, so a line index costs three operations, and
+       a one-bank swap has its own row in the lock budget. That row still
+       shows 331 cycles at the test load with the worst drain, because the
+       engine port takes one operation a cycle, so the case is not closed.
+     - tagdir engine_exchange (not yet written); a top-level one-bank swap
+       with 16 parked requests at the test load, not written on this
+       version
+   * - L2
+     - A two-bank swap at the full build's farthest pair is about 208 cycles
+       at zero load and about 305 at the test load in the worst case: a
+       drain that snoops a dirty owner five hops away, tracker reservations
+       serialized before the stream, and an unlock that waits for the write
+       acks of the swap's evictions.
+     - requirement missed
+     - Each bank streams from its own drain, partner-record reservations
+       run beside the stream, the unlock does not wait for eviction acks,
+       and the initiator extracts the even line indexes and the partner the
+       odd ones, each taking the other's lines by exchange, 96 operations
+       per bank. The phase table in Budgets gives 211 cycles at zero load
+       and 269 at the test load.
+     - top test_r1_farthest_pair and test_swap_latency at the full build
+       (test_mig_latency_targets[full], slow), not run with lane E
+   * - L3
+     - A lane-E install picked at t writes sub-bank 1 at D, and a demand
+       read of sub-bank 1 picked at t+1 reaches the same single-port macro
+       in the same cycle, so one access is lost. A demand fill against a
+       later lane-E extraction fails the same way.
+     - data corruption
+     - Each lane's pick masks the data sub-bank that the other lane's
+       operation at B may write, and lane E picks nothing in a cycle in
+       which that held back demand, so demand waits at most one cycle.
+     - tagdir lanes_random (both lanes every cycle, data checked line by
+       line) and the zl2_data_checker property that no two accesses reach
+       one sub-bank in a cycle, not yet written
+   * - L4
+     - A reservation evicts another page's line, which a core then misses
+       on, and closed-loop L1 models let a parked request shift a core's
+       later requests, so the request-by-request comparison pairs requests
+       that met different traffic.
+     - unsound test
+     - Open-loop per-core schedules with the page's requests limited apart
+       from the others. The 8-cycle bound applies to requests that take the
+       same path in both passes, and requests to lines that the swap
+       evicted are counted and reported separately.
+     - top test_swap_latency, measured on another branch, not run with
+       lane E
+   * - L5
+     - Lane E holds shared buffers without limit, so eight reservations
+       that evict dirty victims fill the eviction buffer and a demand fill
+       waits about 11 cycles. An extraction whose uncorrectable-error report
+       meets a demand report at F is retried after it has invalidated its
+       line, and the dirty line is lost.
+     - requirement missed; data corruption
+     - Lane E holds at most two eviction entries and two reserved tracker
+       entries, and is answered retry past them. Its answers are never
+       retried after C, and its error events wait in a holding register
+       for a free cycle of the error port.
+     - tagdir lanes_evict_quota (eviction buffer held near full during
+       reservations) and lanes_errors_same_cycle (an uncorrectable error on
+       an extraction in the same cycle as a demand error), not yet written
