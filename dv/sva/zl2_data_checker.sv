@@ -15,36 +15,60 @@ module zl2_data_checker #(
     input logic rd_rsp_uncorrectable,
     input logic wr_valid,
     input logic [SET_W-1:0] wr_set,
+    input logic le_rd_valid,
+    input logic [SET_W-1:0] le_rd_set,
+    input logic le_rd_rsp_valid,
+    input logic le_rd_rsp_corrected,
+    input logic le_rd_rsp_uncorrectable,
+    input logic le_wr_valid,
+    input logic [SET_W-1:0] le_wr_set,
     input logic scrub_pending,
     input logic [1:0] scrub_valid_reg
 );
 
   `include "zl2_defs.vh"
 
-  // A testbench sets same_half_expected while it provokes a same-half
-  // conflict on purpose, so the violation is counted instead of stopping
-  // the simulation.
-  logic same_half_expected;
-  int unsigned same_half_violations;
+  // A testbench sets same_sub_expected while it provokes a sub-bank conflict
+  // on purpose, so the violation is counted instead of stopping the
+  // simulation.
+  logic same_sub_expected;
+  int unsigned same_sub_violations;
 
   initial begin
-    same_half_expected = 1'b0;
-    same_half_violations = 0;
+    same_sub_expected = 1'b0;
+    same_sub_violations = 0;
   end
 
-  // Scheduler rule
-  property p_halves_differ;
-    @(posedge clk) disable iff (!rst_n) rd_valid && wr_valid |-> rd_set[0] != wr_set[0];
-  endproperty
+  // Scheduler rule: the lanes' reads and writes of one cycle use four
+  // different sub-banks
+  logic [3:0] access_valid;
+  logic [1:0] access_sub[4];
+  logic sub_clash;
 
-  a_halves_differ :
-  assert property (p_halves_differ)
+  always_comb begin
+    access_valid = {le_wr_valid, le_rd_valid, wr_valid, rd_valid};
+    access_sub[0] = rd_set[1:0];
+    access_sub[1] = wr_set[1:0];
+    access_sub[2] = le_rd_set[1:0];
+    access_sub[3] = le_wr_set[1:0];
+    sub_clash = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        if (access_valid[i] && access_valid[j] && access_sub[i] == access_sub[j]) begin
+          sub_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_sub_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) !sub_clash)
   else begin
-    same_half_violations++;
-    if (!same_half_expected) $error("zl2_data: read and write to the same half");
+    same_sub_violations++;
+    if (!same_sub_expected) $error("zl2_data: two accesses to one sub-bank");
   end
 
-  // Fixed read latency
+  // Fixed read latency of each lane
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid |-> ##3 rd_rsp_valid);
@@ -52,6 +76,14 @@ module zl2_data_checker #(
   a_no_spurious_response :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_rsp_valid |-> $past(rd_valid, 3));
+
+  a_le_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      le_rd_valid |-> ##3 le_rd_rsp_valid);
+
+  a_le_no_spurious_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      le_rd_rsp_valid |-> $past(le_rd_valid, 3));
 
   // Response flags
   a_flags_with_response :
@@ -61,6 +93,14 @@ module zl2_data_checker #(
   a_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rd_rsp_corrected && rd_rsp_uncorrectable));
+
+  a_le_flags_with_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (le_rd_rsp_corrected || le_rd_rsp_uncorrectable) |-> le_rd_rsp_valid);
+
+  a_le_flags_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(le_rd_rsp_corrected && le_rd_rsp_uncorrectable));
 
   // Scrub queue
   a_scrub_compact :
@@ -89,6 +129,13 @@ bind zl2_data zl2_data_checker #(
     .rd_rsp_uncorrectable(rd_rsp_uncorrectable),
     .wr_valid(wr_valid),
     .wr_set(wr_set),
+    .le_rd_valid(le_rd_valid),
+    .le_rd_set(le_rd_set),
+    .le_rd_rsp_valid(le_rd_rsp_valid),
+    .le_rd_rsp_corrected(le_rd_rsp_corrected),
+    .le_rd_rsp_uncorrectable(le_rd_rsp_uncorrectable),
+    .le_wr_valid(le_wr_valid),
+    .le_wr_set(le_wr_set),
     .scrub_pending(scrub_pending),
     .scrub_valid_reg(scrub_valid_reg)
 );

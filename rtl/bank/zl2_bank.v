@@ -414,6 +414,20 @@ module zl2_bank #(
   wire [SET_W-1:0] wr_set;
   wire [WAY_W-1:0] wr_way;
   wire [LINE_BITS-1:0] wr_data;
+  wire le_rd_valid = 1'b0;
+  wire [SET_W-1:0] le_rd_set = {SET_W{1'b0}};
+  wire [WAY_W-1:0] le_rd_way = {WAY_W{1'b0}};
+  wire le_rd_poisoned = 1'b0;
+  // verilator lint_off UNUSEDSIGNAL
+  wire le_rd_rsp_valid;
+  wire [LINE_BITS-1:0] le_rd_rsp_data;
+  wire le_rd_rsp_corrected;
+  wire le_rd_rsp_uncorrectable;
+  // verilator lint_on UNUSEDSIGNAL
+  wire le_wr_valid = 1'b0;
+  wire [SET_W-1:0] le_wr_set = {SET_W{1'b0}};
+  wire [WAY_W-1:0] le_wr_way = {WAY_W{1'b0}};
+  wire [LINE_BITS-1:0] le_wr_data = {LINE_BITS{1'b0}};
   wire scrub_pending;
   wire ecc_corrected;
   wire ecc_uncorrectable;
@@ -438,6 +452,18 @@ module zl2_bank #(
       .wr_set(wr_set),
       .wr_way(wr_way),
       .wr_data(wr_data),
+      .le_rd_valid(le_rd_valid),
+      .le_rd_set(le_rd_set),
+      .le_rd_way(le_rd_way),
+      .le_rd_poisoned(le_rd_poisoned),
+      .le_rd_rsp_valid(le_rd_rsp_valid),
+      .le_rd_rsp_data(le_rd_rsp_data),
+      .le_rd_rsp_corrected(le_rd_rsp_corrected),
+      .le_rd_rsp_uncorrectable(le_rd_rsp_uncorrectable),
+      .le_wr_valid(le_wr_valid),
+      .le_wr_set(le_wr_set),
+      .le_wr_way(le_wr_way),
+      .le_wr_data(le_wr_data),
       .scrub_enable(cfg_ctrl[CTRL_SCRUB_BIT]),
       .scrub_pending(scrub_pending),
       .m_ecc_corrected(ecc_corrected),

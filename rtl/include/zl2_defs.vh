@@ -203,6 +203,13 @@ localparam EOP_REPLAY = 4'd8;
 localparam EOP_EXCHANGE = 4'd9;
 localparam EOP_ID_W = 7;
 
+// Second issue lane (lane E) of the tag pipeline
+localparam DATA_SUBBANKS = 4;
+localparam ENGINE_QUEUE = 4;
+localparam LANE_E_EV_QUOTA = 2;
+localparam LANE_E_TRK_QUOTA = 2;
+localparam LANE_E_HOLD = 6;
+
 // MIG_LINE aux fields above the sub-operation, and the MIG_LINE_CREDIT count
 localparam SWAP_SEQ_W = 4;
 localparam ML_LINE_BIT = 5;

@@ -13,12 +13,15 @@ WORD_BITS = 64
 CODE_BITS = 72
 WORDS = LINE_BITS // WORD_BITS
 SCRUB_SLOTS = 2
+SUBBANKS = 4
+PENDING_MAX = 3
 READ_LATENCY = 3
 WATCHDOG_CYCLES = 200000
 
 
 class DataModel:
-    """Cycle model of the data array: line values, injected bit flips and the scrub queue.
+    """Cycle model of the data array: line values, injected bit flips, the scrub
+    queue and the lane-E event counts.
 
     An access reaches the RAM one cycle after it is presented, and a read is
     answered in the cycle after that.
@@ -29,19 +32,27 @@ class DataModel:
         self.flips = {}
         self.scrub = []
         self.issued_read = None
+        self.issued_le_read = None
         self.issued_writes = []
-        self.issued_wr_line = None
+        self.issued_wr_lines = ()
         self.stage = None
+        self.le_stage = None
         self.responses = []
+        self.le_responses = []
+        self.pending = [0, 0]
 
     def reset(self):
         # Accesses already registered in front of the RAM still complete
         self.apply_writes()
         self.scrub = []
         self.issued_read = None
-        self.issued_wr_line = None
+        self.issued_le_read = None
+        self.issued_wr_lines = ()
         self.stage = None
+        self.le_stage = None
         self.responses = []
+        self.le_responses = []
+        self.pending = [0, 0]
 
     def read_result(self, line):
         counts = [0] * WORDS
@@ -57,39 +68,60 @@ class DataModel:
             self.flips[line] = set()
         self.issued_writes = []
 
-    def clock(self, rd, wr, scrub_enable):
-        """Advance one rising edge with rd = line or None, wr = (line, value) or None."""
-        wr_line = wr[0] if wr else None
-        busy_halves = set()
-        if rd is not None:
-            busy_halves.add(half_of(rd))
-        if wr is not None:
-            busy_halves.add(half_of(wr_line))
+    def events(self):
+        """ECC event outputs in the current cycle: (corrected, uncorrectable, lane-E out pair)."""
+        demand = self.responses[-1] if self.responses else None
+        lane = self.le_responses[-1] if self.le_responses else None
+        d_corr = bool(demand and demand[2])
+        d_uncorr = bool(demand and demand[3])
+        e_new = (bool(lane and lane[2]), bool(lane and lane[3] and not lane[4]))
+        out = (not d_corr and (self.pending[0] > 0 or e_new[0]),
+               not d_uncorr and (self.pending[1] > 0 or e_new[1]))
+        return d_corr or out[0], d_uncorr or out[1], e_new, out
 
-        # answer from the read at the RAM one cycle ago, offered to the scrub
-        # queue unless the line was written since its request
+    def clock(self, rd, wr, scrub_enable, le_rd=None, le_wr=None, le_poisoned=False):
+        """Advance one rising edge. rd and le_rd are lines or None, wr and le_wr
+        (line, value) or None."""
+        _, _, e_new, out = self.events()
+        for kind in range(2):
+            if e_new[kind] and not out[kind]:
+                self.pending[kind] = min(self.pending[kind] + 1, PENDING_MAX)
+            elif out[kind] and not e_new[kind]:
+                self.pending[kind] -= 1
+
+        wr_lines = tuple(w[0] for w in (wr, le_wr) if w is not None)
+        busy_subs = {sub_of(line) for line in (rd, le_rd) if line is not None}
+        busy_subs |= {sub_of(line) for line in wr_lines}
+
+        # answers from the reads at the RAM one cycle ago; a corrected demand
+        # line is offered to the scrub queue unless it was written since
         response = None
         offer = None
         if self.stage is not None:
             line, value, corrected, uncorrectable = self.stage
             response = (line, value, corrected, uncorrectable)
-            written = line in (wr_line, self.issued_wr_line)
+            written = line in wr_lines or line in self.issued_wr_lines
             if corrected and scrub_enable and not written:
                 offer = (line, value)
         self.responses.append(response)
+        self.le_responses.append(self.le_stage)
 
         # accesses presented last cycle reach the RAM
         self.stage = None
         if self.issued_read is not None:
             self.stage = (self.issued_read,) + self.read_result(self.issued_read)
+        self.le_stage = None
+        if self.issued_le_read is not None:
+            line, poisoned = self.issued_le_read
+            self.le_stage = (line,) + self.read_result(line) + (poisoned,)
         self.apply_writes()
 
         # scrub issue and cancel
         survivors = []
         for index, (line, value) in enumerate(self.scrub):
-            if line == wr_line:
+            if line in wr_lines:
                 continue
-            if index == 0 and half_of(line) not in busy_halves:
+            if index == 0 and sub_of(line) not in busy_subs:
                 self.issued_writes.append((line, value))
                 continue
             survivors.append((line, value))
@@ -97,26 +129,28 @@ class DataModel:
         if offer is not None and len(self.scrub) < SCRUB_SLOTS:
             self.scrub.append(offer)
 
-        if wr is not None:
-            self.issued_writes.append(wr)
+        for write in (wr, le_wr):
+            if write is not None:
+                self.issued_writes.append(write)
         self.issued_read = rd
-        self.issued_wr_line = wr_line
+        self.issued_le_read = (le_rd, le_poisoned) if le_rd is not None else None
+        self.issued_wr_lines = wr_lines
 
-    def pending(self):
+    def scrub_pending(self):
         return len(self.scrub) > 0
 
 
-def half_of(line):
-    return (line >> WAY_W) & 1
+def sub_of(line):
+    return (line >> WAY_W) & (SUBBANKS - 1)
 
 
 def ram_index(line):
     set_index = line >> WAY_W
-    return (set_index >> 1) * WAYS + (line & (WAYS - 1))
+    return (set_index // SUBBANKS) * WAYS + (line & (WAYS - 1))
 
 
 def ram_word(dut, line):
-    return dut.g_half[half_of(line)].u_ram.mem[ram_index(line)]
+    return dut.g_sub[sub_of(line)].u_ram.mem[ram_index(line)]
 
 
 def flip_bits(dut, line, bits):
@@ -138,6 +172,8 @@ class Bench:
         self.checked = 0
         self.corrected_seen = 0
         self.uncorrectable_seen = 0
+        self.le_checked = 0
+        self.events = [0, 0]
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -145,13 +181,13 @@ class Bench:
         await self.reset()
 
     def idle(self):
-        self.dut.rd_valid.value = 0
-        self.dut.wr_valid.value = 0
-        self.dut.rd_set.value = 0
-        self.dut.rd_way.value = 0
-        self.dut.wr_set.value = 0
-        self.dut.wr_way.value = 0
+        for port in ("rd", "wr", "le_rd", "le_wr"):
+            getattr(self.dut, f"{port}_valid").value = 0
+            getattr(self.dut, f"{port}_set").value = 0
+            getattr(self.dut, f"{port}_way").value = 0
         self.dut.wr_data.value = 0
+        self.dut.le_wr_data.value = 0
+        self.dut.le_rd_poisoned.value = 0
         self.dut.scrub_enable.value = 0
 
     async def reset(self, cycles=3):
@@ -177,44 +213,59 @@ class Bench:
                 f"cycle {self.cycle}: line {line:#x} uncorrectable {got_uncorrectable}"
             assert got_corrected == int(corrected), \
                 f"cycle {self.cycle}: line {line:#x} corrected {got_corrected}"
-            assert int(dut.m_ecc_corrected.value) == int(corrected)
-            assert int(dut.m_ecc_uncorrectable.value) == int(uncorrectable)
             if not uncorrectable:
                 got = int(dut.rd_rsp_data.value)
                 assert got == value, f"cycle {self.cycle}: line {line:#x} data {got:#x} expected {value:#x}"
             self.checked += 1
             self.corrected_seen += int(corrected)
             self.uncorrectable_seen += int(uncorrectable)
-        else:
-            assert int(dut.m_ecc_corrected.value) == 0
-            assert int(dut.m_ecc_uncorrectable.value) == 0
-        assert int(dut.scrub_pending.value) == int(self.model.pending()), \
+        lane = self.model.le_responses[-1] if self.model.le_responses else None
+        valid = int(dut.le_rd_rsp_valid.value)
+        assert valid == (lane is not None), f"cycle {self.cycle}: le_rd_rsp_valid {valid}"
+        if lane is not None:
+            line, value, corrected, uncorrectable, _ = lane
+            assert int(dut.le_rd_rsp_uncorrectable.value) == int(uncorrectable), \
+                f"cycle {self.cycle}: lane E line {line:#x} uncorrectable"
+            assert int(dut.le_rd_rsp_corrected.value) == int(corrected), \
+                f"cycle {self.cycle}: lane E line {line:#x} corrected"
+            if not uncorrectable:
+                got = int(dut.le_rd_rsp_data.value)
+                assert got == value, f"cycle {self.cycle}: lane E line {line:#x} data {got:#x} expected {value:#x}"
+            self.le_checked += 1
+        corrected, uncorrectable, _, _ = self.model.events()
+        assert int(dut.m_ecc_corrected.value) == int(corrected), f"cycle {self.cycle}: m_ecc_corrected"
+        assert int(dut.m_ecc_uncorrectable.value) == int(uncorrectable), \
+            f"cycle {self.cycle}: m_ecc_uncorrectable"
+        self.events[0] += int(corrected)
+        self.events[1] += int(uncorrectable)
+        assert int(dut.scrub_pending.value) == int(self.model.scrub_pending()), \
             f"cycle {self.cycle}: scrub_pending"
 
-    async def step(self, rd=None, wr=None, scrub_enable=1):
+    async def step(self, rd=None, wr=None, scrub_enable=1, le_rd=None, le_wr=None, le_poisoned=False):
         """Drive one cycle (inputs set at the falling edge) and advance the model."""
         dut = self.dut
-        dut.rd_valid.value = int(rd is not None)
-        if rd is not None:
-            dut.rd_set.value = rd >> WAY_W
-            dut.rd_way.value = rd & (WAYS - 1)
-        dut.wr_valid.value = int(wr is not None)
+        for port, line in (("rd", rd), ("le_rd", le_rd), ("wr", wr and wr[0]), ("le_wr", le_wr and le_wr[0])):
+            getattr(dut, f"{port}_valid").value = int(line is not None)
+            if line is not None:
+                getattr(dut, f"{port}_set").value = line >> WAY_W
+                getattr(dut, f"{port}_way").value = line & (WAYS - 1)
         if wr is not None:
-            dut.wr_set.value = wr[0] >> WAY_W
-            dut.wr_way.value = wr[0] & (WAYS - 1)
             dut.wr_data.value = wr[1]
+        if le_wr is not None:
+            dut.le_wr_data.value = le_wr[1]
+        dut.le_rd_poisoned.value = int(le_poisoned)
         dut.scrub_enable.value = scrub_enable
         await RisingEdge(dut.clk)
-        self.model.clock(rd, wr, scrub_enable)
+        self.model.clock(rd, wr, scrub_enable, le_rd, le_wr, le_poisoned)
         await FallingEdge(dut.clk)
         self.cycle += 1
         assert self.cycle < WATCHDOG_CYCLES, "watchdog"
         self.check_outputs()
 
-    def random_line(self, half=None):
+    def random_line(self, sub=None):
         while True:
             line = self.rng.randrange(self.lines)
-            if half is None or half_of(line) == half:
+            if sub is None or sub_of(line) == sub:
                 return line
 
     def random_value(self):
@@ -283,7 +334,7 @@ async def random_traffic(dut):
         rd = rng.choice(pool) if rng.random() < 0.6 else None
         wr = None
         if rng.random() < 0.3:
-            candidates = [line for line in pool if rd is None or half_of(line) != half_of(rd)]
+            candidates = [line for line in pool if rd is None or sub_of(line) != sub_of(rd)]
             wr = (rng.choice(candidates), bench.random_value())
         await bench.step(rd=rd, wr=wr, scrub_enable=scrub_enable)
 
@@ -302,7 +353,7 @@ async def single_bit_scrub(dut):
     """A single flip is corrected, counted and scrubbed, so a second read is clean."""
     bench = Bench(dut, 12)
     await bench.start()
-    lines = [bench.random_line(half=h) for h in (0, 1, 0, 1)]
+    lines = [bench.random_line(sub=h) for h in (0, 1, 2, 3)]
     lines = list(dict.fromkeys(lines))
     await bench.fill(lines)
 
@@ -331,16 +382,16 @@ async def scrub_queue_limits(dut):
     await bench.start()
     even = []
     while len(even) < 4:
-        line = bench.random_line(half=0)
+        line = bench.random_line(sub=0)
         if line not in even:
             even.append(line)
-    odd = bench.random_line(half=1)
+    odd = bench.random_line(sub=1)
     await bench.fill(even + [odd])
 
     for line in even[:3]:
         bench.inject(line, 1)
 
-    # keep the even half busy so nothing drains
+    # keep sub-bank 0 busy so nothing drains
     for line in even[:3]:
         await bench.step(rd=line)
     for _ in range(4):
@@ -389,8 +440,8 @@ async def double_bit_flag(dut):
 
 
 @cocotb.test()
-async def both_halves_one_cycle(dut):
-    """A read and a write to different halves in one cycle, back to back."""
+async def two_subbanks_one_cycle(dut):
+    """A read and a write to different sub-banks in one cycle, back to back."""
     bench = Bench(dut, 15)
     await bench.start()
     pool = list(dict.fromkeys(bench.random_line() for _ in range(32)))
@@ -398,7 +449,7 @@ async def both_halves_one_cycle(dut):
     rng = bench.rng
     for _ in range(2000):
         rd = rng.choice(pool)
-        other = [line for line in pool if half_of(line) != half_of(rd)]
+        other = [line for line in pool if sub_of(line) != sub_of(rd)]
         wr_line = rng.choice(other)
         await bench.step(rd=rd, wr=(wr_line, bench.random_value()))
     for _ in range(READ_LATENCY):
@@ -407,17 +458,17 @@ async def both_halves_one_cycle(dut):
 
 
 @cocotb.test()
-async def same_half_conflict_assertion(dut):
-    """The checker flags a read and a write to the same half."""
+async def same_subbank_conflict_assertion(dut):
+    """The checker flags a read and a write to the same sub-bank."""
     bench = Bench(dut, 16)
     await bench.start()
     checker = dut.u_data_checker
-    checker.same_half_expected.value = 1
+    checker.same_sub_expected.value = 1
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
-    before = int(checker.same_half_violations.value)
-    line = bench.random_line(half=0)
-    other = bench.random_line(half=0)
+    before = int(checker.same_sub_violations.value)
+    line = bench.random_line(sub=0)
+    other = bench.random_line(sub=0)
     dut.rd_valid.value = 1
     dut.rd_set.value = line >> WAY_W
     dut.rd_way.value = line & (WAYS - 1)
@@ -429,6 +480,68 @@ async def same_half_conflict_assertion(dut):
     bench.idle()
     await RisingEdge(dut.clk)
     await Timer(1, unit="ns")
-    after = int(checker.same_half_violations.value)
-    checker.same_half_expected.value = 0
+    after = int(checker.same_sub_violations.value)
+    checker.same_sub_expected.value = 0
     assert after == before + 1, f"violations {before} -> {after}"
+
+
+@cocotb.test()
+async def both_lanes_random(dut):
+    """Both lanes read and write in every cycle on four different sub-banks,
+    with flips, scrub, poisoned lane-E reads and a reset, against the model."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    rng = bench.rng
+    pool = sorted(set(bench.random_line() for _ in range(64)))
+    await bench.fill(pool)
+    resets = 0
+
+    for cycle in range(10000):
+        if cycle == 5000:
+            await bench.reset(2)
+            resets += 1
+            await bench.step(rd=rng.choice(pool), le_rd=None)
+            continue
+        if rng.random() < 0.04:
+            bench.inject_random(rng.choice(pool), 1 if rng.random() < 0.7 else 2)
+
+        subs = list(range(SUBBANKS))
+        rng.shuffle(subs)
+        picks = {}
+        for port, sub in zip(("rd", "wr", "le_rd", "le_wr"), subs):
+            if rng.random() < 0.8:
+                choices = [line for line in pool if sub_of(line) == sub]
+                if choices:
+                    picks[port] = rng.choice(choices)
+        wr = (picks["wr"], bench.random_value()) if "wr" in picks else None
+        le_wr = (picks["le_wr"], bench.random_value()) if "le_wr" in picks else None
+        await bench.step(rd=picks.get("rd"), wr=wr, le_rd=picks.get("le_rd"), le_wr=le_wr,
+                         le_poisoned=rng.random() < 0.3)
+
+    for _ in range(8):
+        await bench.step()
+    assert resets == 1
+    assert bench.checked > 5000 and bench.le_checked > 5000
+    assert bench.events[0] > 20 and bench.events[1] > 5
+    dut._log.info("checked %d demand and %d lane-E reads, %d and %d ECC events",
+                  bench.checked, bench.le_checked, bench.events[0], bench.events[1])
+
+
+@cocotb.test()
+async def lane_e_poisoned_not_counted(dut):
+    """An uncorrectable lane-E read of a line marked poisoned is answered with
+    the flag but not counted; the same read unmarked is counted once."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    line = bench.random_line(sub=2)
+    await bench.fill([line])
+    bench.inject(line, 2)
+    for poisoned, counted in ((True, 0), (False, 1)):
+        before = bench.events[1]
+        await bench.step(le_rd=line, le_poisoned=poisoned)
+        for _ in range(READ_LATENCY - 1):
+            await bench.step()
+        assert int(dut.le_rd_rsp_uncorrectable.value) == 1
+        for _ in range(4):
+            await bench.step()
+        assert bench.events[1] - before == counted, f"poisoned {poisoned}"
