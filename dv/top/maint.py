@@ -127,9 +127,9 @@ def bank_handle(bench, bank):
 def flip_data(bench, bank, set_index, bits, ways=range(WAYS)):
     """Flip bits of the data RAM rows of a set. Only the ways that hold a line matter, so every
     way of a set that holds one line is flipped and the others are rewritten by their next fill."""
-    ram = bank_handle(bench, bank).u_data.g_half[set_index & 1].u_ram
+    ram = bank_handle(bench, bank).u_data.g_sub[set_index & 3].u_ram
     for way in ways:
-        row = ram.mem[(set_index >> 1) * WAYS + way]
+        row = ram.mem[(set_index >> 2) * WAYS + way]
         value = row.value.to_unsigned()
         for bit in bits:
             value ^= 1 << bit

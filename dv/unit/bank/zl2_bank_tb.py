@@ -440,8 +440,8 @@ def find_way(bench, line):
 
 
 def flip_data_bits(bench, set_index, way, bits):
-    ram = bench.dut.u_data.g_half[set_index & 1].u_ram
-    address = ((set_index >> 1) << 4) | way
+    ram = bench.dut.u_data.g_sub[set_index & 3].u_ram
+    address = ((set_index >> 2) << 4) | way
     value = ram.mem[address].value.to_unsigned()
     for bit in bits:
         value ^= 1 << bit

@@ -360,8 +360,8 @@ class TagdirBench(BankBench):
         read = int(dut.rd_valid.value)
         write = int(dut.wr_valid.value)
         if read and write:
-            check(int(dut.rd_set.value) & 1 != int(dut.wr_set.value) & 1,
-                  "data read and write to the same half in one cycle")
+            check(int(dut.rd_set.value) & 3 != int(dut.wr_set.value) & 3,
+                  "data read and write to the same sub-bank in one cycle")
         if write:
             key = (int(dut.wr_set.value), int(dut.wr_way.value))
             self.data[key] = dut.wr_data.value.to_unsigned()
