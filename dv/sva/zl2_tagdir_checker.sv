@@ -63,7 +63,32 @@ module zl2_tagdir_checker #(
     input logic rd_valid,
     input logic wr_valid,
     input logic [SET_W-1:0] rd_set,
-    input logic [SET_W-1:0] wr_set
+    input logic [SET_W-1:0] wr_set,
+    input logic le_rd_valid,
+    input logic le_wr_valid,
+    input logic [SET_W-1:0] le_rd_set,
+    input logic [SET_W-1:0] le_wr_set,
+    input logic le_wbuf_write_placed,
+    input logic le_tag_wr_staged,
+    input logic tag_rd_valid,
+    input logic [SET_W-1:0] tag_rd_set,
+    input logic tag_le_rd_valid,
+    input logic [SET_W-1:0] tag_le_rd_set,
+    input logic d_tag_wr_valid,
+    input logic [SET_W-1:0] d_tag_wr_set,
+    input logic le_tag_wr_valid,
+    input logic [SET_W-1:0] le_tag_wr_set,
+    input logic demand_fill_victim,
+    input logic [WAYS-1:0] lane_e_held,
+    input logic [WAY_W-1:0] demand_victim_way,
+    input logic [3:0] le_ev_count,
+    input logic le_err_valid,
+    input logic le_err_take,
+    input logic [LINE_ADDR_W-1:0] le_err_addr,
+    input logic replay_answer,
+    input logic lane_e_answer,
+    input logic demand_held_by_e,
+    input logic le_b_valid
 );
 
   `include "zl2_defs.vh"
@@ -126,10 +151,64 @@ module zl2_tagdir_checker #(
   a_wbuf_room :
   assert property (@(posedge clk) disable iff (!rst_n) tag_wr_valid |-> wbuf_write_placed);
 
-  // Data array rule: a read and a write in one cycle use different halves
-  a_data_halves :
+  a_wbuf_room_lane_e :
+  assert property (@(posedge clk) disable iff (!rst_n) le_tag_wr_staged |-> le_wbuf_write_placed);
+
+  // Data array rule: the lanes' reads and writes of one cycle use four
+  // different sub-banks
+  logic [3:0] data_valid;
+  logic [1:0] data_sub[4];
+  logic data_clash;
+
+  always_comb begin
+    data_valid = {le_wr_valid, le_rd_valid, wr_valid, rd_valid};
+    data_sub[0] = rd_set[1:0];
+    data_sub[1] = wr_set[1:0];
+    data_sub[2] = le_rd_set[1:0];
+    data_sub[3] = le_wr_set[1:0];
+    data_clash = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        if (data_valid[i] && data_valid[j] && data_sub[i] == data_sub[j]) begin
+          data_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_data_subbanks :
+  assert property (@(posedge clk) disable iff (!rst_n) !data_clash);
+
+  // Tag reads of the two lanes fall in different sub-banks
+  a_tag_read_subbanks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && wr_valid |-> rd_set[0] != wr_set[0]);
+      tag_rd_valid && tag_le_rd_valid |-> tag_rd_set[1:0] != tag_le_rd_set[1:0]);
+
+  // Same-set rule: the lanes never write one set in one cycle, and a demand
+  // fill never takes a way that lane E holds
+  a_lanes_other_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_tag_wr_valid && le_tag_wr_valid |-> d_tag_wr_set != le_tag_wr_set);
+
+  a_fill_victim_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      demand_fill_victim |-> !lane_e_held[demand_victim_way]);
+
+  // Lane E quota and its error events, which wait until the port takes them
+  a_lane_e_ev_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) le_ev_count <= LANE_E_EV_QUOTA);
+
+  // The engine port answers one lane per cycle
+  a_one_engine_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(replay_answer && lane_e_answer));
+
+  // Demand waits at most one cycle for a lane-E write at B
+  a_demand_waits_once :
+  assert property (@(posedge clk) disable iff (!rst_n) demand_held_by_e |=> !le_b_valid);
+
+  a_lane_e_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      le_err_valid && !le_err_take |=> le_err_valid && $stable(le_err_addr));
 
   // The remap answer that C relies on arrives two cycles later, and the data
   // answer that F relies on three cycles later
@@ -240,5 +319,30 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .rd_valid(rd_valid),
     .wr_valid(wr_valid),
     .rd_set(rd_set),
-    .wr_set(wr_set)
+    .wr_set(wr_set),
+    .le_rd_valid(le_rd_valid),
+    .le_wr_valid(le_wr_valid),
+    .le_rd_set(le_rd_set),
+    .le_wr_set(le_wr_set),
+    .le_wbuf_write_placed((|u_array.le_wr_hit) || u_array.le_wr_placed),
+    .le_tag_wr_staged(u_array.le_stage_valid_reg),
+    .tag_rd_valid(tag_rd_valid),
+    .tag_rd_set(tag_rd_set),
+    .tag_le_rd_valid(tag_le_rd_valid),
+    .tag_le_rd_set(tag_le_rd_set),
+    .d_tag_wr_valid(tag_wr_valid),
+    .d_tag_wr_set(tag_wr_set),
+    .le_tag_wr_valid(tag_le_wr_valid),
+    .le_tag_wr_set(tag_le_wr_set),
+    .demand_fill_victim(u_pipe.ev_alloc_valid && !u_pipe.le_ev_valid && u_pipe.c_kind_reg == 3'd1),
+    .lane_e_held(u_pipe.eng_held_ways),
+    .demand_victim_way(u_pipe.victim_way),
+    .le_ev_count(4'(u_pipe.u_engine.u_lane.ev_count)),
+    .le_err_valid(u_pipe.le_err_valid),
+    .le_err_take(u_pipe.le_err_take),
+    .le_err_addr(u_pipe.le_err_addr),
+    .replay_answer(u_pipe.u_engine.r_f_valid_reg),
+    .lane_e_answer(u_pipe.u_engine.f_valid_reg),
+    .demand_held_by_e(u_pipe.u_sched.demand_held_by_e),
+    .le_b_valid(u_pipe.le_b_valid)
 );

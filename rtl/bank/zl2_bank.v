@@ -414,20 +414,22 @@ module zl2_bank #(
   wire [SET_W-1:0] wr_set;
   wire [WAY_W-1:0] wr_way;
   wire [LINE_BITS-1:0] wr_data;
-  wire le_rd_valid = 1'b0;
-  wire [SET_W-1:0] le_rd_set = {SET_W{1'b0}};
-  wire [WAY_W-1:0] le_rd_way = {WAY_W{1'b0}};
-  wire le_rd_poisoned = 1'b0;
+  wire le_rd_valid;
+  wire [SET_W-1:0] le_rd_set;
+  wire [WAY_W-1:0] le_rd_way;
+  wire le_rd_poisoned;
+  // Lane E answers at fixed stages, and its corrections are counted from
+  // m_ecc_corrected
   // verilator lint_off UNUSEDSIGNAL
   wire le_rd_rsp_valid;
-  wire [LINE_BITS-1:0] le_rd_rsp_data;
   wire le_rd_rsp_corrected;
-  wire le_rd_rsp_uncorrectable;
   // verilator lint_on UNUSEDSIGNAL
-  wire le_wr_valid = 1'b0;
-  wire [SET_W-1:0] le_wr_set = {SET_W{1'b0}};
-  wire [WAY_W-1:0] le_wr_way = {WAY_W{1'b0}};
-  wire [LINE_BITS-1:0] le_wr_data = {LINE_BITS{1'b0}};
+  wire [LINE_BITS-1:0] le_rd_rsp_data;
+  wire le_rd_rsp_uncorrectable;
+  wire le_wr_valid;
+  wire [SET_W-1:0] le_wr_set;
+  wire [WAY_W-1:0] le_wr_way;
+  wire [LINE_BITS-1:0] le_wr_data;
   wire scrub_pending;
   wire ecc_corrected;
   wire ecc_uncorrectable;
@@ -560,7 +562,9 @@ module zl2_bank #(
   wire [LINE_BITS-1:0] eop_line;
   wire [CF_W-1:0] eop_flit;
   wire eop_ready;
-  wire eop_demand_wait;
+  // The line mover gives no second OS address yet, so an exchange is not
+  // issued in this build
+  wire [LINE_ADDR_W-1:0] eop_install_addr = {LINE_ADDR_W{1'b0}};
   wire eop_rsp_valid;
   wire [EOP_KIND_W-1:0] eop_rsp_kind;
   wire [EOP_ID_W-1:0] eop_rsp_id;
@@ -680,6 +684,16 @@ module zl2_bank #(
       .wr_set(wr_set),
       .wr_way(wr_way),
       .wr_data(wr_data),
+      .le_rd_valid(le_rd_valid),
+      .le_rd_set(le_rd_set),
+      .le_rd_way(le_rd_way),
+      .le_rd_poisoned(le_rd_poisoned),
+      .le_rd_rsp_data(le_rd_rsp_data),
+      .le_rd_rsp_uncorrectable(le_rd_rsp_uncorrectable),
+      .le_wr_valid(le_wr_valid),
+      .le_wr_set(le_wr_set),
+      .le_wr_way(le_wr_way),
+      .le_wr_data(le_wr_data),
       .scrub_pending(scrub_pending),
       .m_req_valid(td_req_valid),
       .m_req_ready(td_req_ready),
@@ -737,7 +751,7 @@ module zl2_bank #(
       .eop_line_valid(eop_line_valid),
       .eop_line(eop_line),
       .eop_flit(eop_flit),
-      .eop_demand_wait(eop_demand_wait),
+      .eop_install_addr(eop_install_addr),
       .eop_rsp_valid(eop_rsp_valid),
       .eop_rsp_kind(eop_rsp_kind),
       .eop_rsp_id(eop_rsp_id),
@@ -851,6 +865,9 @@ module zl2_bank #(
   wire [DF_W-1:0] mig_ctrl_out_flit;
 
   // Line mover
+  // The mover's eop_demand_wait input is left open, because the pipeline no
+  // longer asks the mover to leave slots to demand.
+  /* verilator lint_off PINMISSING */
   zl2_mig_xfer #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -900,7 +917,6 @@ module zl2_bank #(
       .eop_line_valid(eop_line_valid),
       .eop_line(eop_line),
       .eop_flit(eop_flit),
-      .eop_demand_wait(eop_demand_wait),
       .eop_rsp_valid(eop_rsp_valid),
       .eop_rsp_kind(eop_rsp_kind),
       .eop_rsp_id(eop_rsp_id),
@@ -930,6 +946,7 @@ module zl2_bank #(
       .rsv_set(rsv_set),
       .rsv_ways(rsv_ways)
   );
+  /* verilator lint_on PINMISSING */
 
   // Injection lanes
 
@@ -1217,7 +1234,7 @@ module zl2_bank #(
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
       err_cause_reg <= 4'd0;
-      err_addr_reg <= {LINE_ADDR_W{1'b0}};
+      err_addr_reg  <= {LINE_ADDR_W{1'b0}};
     end else begin
       err_valid_reg <= td_err_valid || remap_err_valid || maint_err_valid;
       err_cause_reg <= td_err_valid ? td_err_cause
@@ -1227,12 +1244,12 @@ module zl2_bank #(
   end
 
   assign m_acc_valid = acc_valid;
-  assign m_acc_cpn = acc_cpn;
-  assign m_acc_core = acc_core;
-  assign m_acc_hit = acc_hit;
+  assign m_acc_cpn   = acc_cpn;
+  assign m_acc_core  = acc_core;
+  assign m_acc_hit   = acc_hit;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;
-  assign m_err_addr = err_addr_reg;
+  assign m_err_addr  = err_addr_reg;
 
 endmodule

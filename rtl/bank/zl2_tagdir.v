@@ -54,6 +54,16 @@ module zl2_tagdir #(
     wr_set,
     wr_way,
     wr_data,
+    le_rd_valid,
+    le_rd_set,
+    le_rd_way,
+    le_rd_poisoned,
+    le_rd_rsp_data,
+    le_rd_rsp_uncorrectable,
+    le_wr_valid,
+    le_wr_set,
+    le_wr_way,
+    le_wr_data,
     scrub_pending,
     m_req_valid,
     m_req_ready,
@@ -111,7 +121,7 @@ module zl2_tagdir #(
     eop_line,
     eop_flit,
     eop_ready,
-    eop_demand_wait,
+    eop_install_addr,
     eop_rsp_valid,
     eop_rsp_kind,
     eop_rsp_id,
@@ -198,6 +208,16 @@ module zl2_tagdir #(
   output [SET_W-1:0] wr_set;
   output [WAY_W-1:0] wr_way;
   output [LINE_BITS-1:0] wr_data;
+  output le_rd_valid;
+  output [SET_W-1:0] le_rd_set;
+  output [WAY_W-1:0] le_rd_way;
+  output le_rd_poisoned;
+  input [LINE_BITS-1:0] le_rd_rsp_data;
+  input le_rd_rsp_uncorrectable;
+  output le_wr_valid;
+  output [SET_W-1:0] le_wr_set;
+  output [WAY_W-1:0] le_wr_way;
+  output [LINE_BITS-1:0] le_wr_data;
   input scrub_pending;
   // Injection
   output m_req_valid;
@@ -261,7 +281,7 @@ module zl2_tagdir #(
   input [LINE_BITS-1:0] eop_line;
   input [CF_W-1:0] eop_flit;
   output eop_ready;
-  output eop_demand_wait;
+  input [LINE_ADDR_W-1:0] eop_install_addr;
   output eop_rsp_valid;
   output [EOP_KIND_W-1:0] eop_rsp_kind;
   output [EOP_ID_W-1:0] eop_rsp_id;
@@ -303,7 +323,7 @@ module zl2_tagdir #(
   localparam EV_W = 3;
   localparam FILL_IDX_W = BANK_W;
   localparam SET_WORD_W = WAYS * TAG_ENTRY_W + 15;
-  localparam WBUF_DEPTH = 8;
+  localparam WBUF_DEPTH = 12;
   localparam WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
   localparam LAND_W = $clog2(TRACKER_ENTRIES + NUM_BANKS);
   localparam LAND_ENTRIES = 1 << LAND_W;
@@ -333,9 +353,9 @@ module zl2_tagdir #(
     reg [STOP_W-1:0] cluster;
     reg [  STOP_W:0] bank_wide;
     begin
-      cluster = ep_cluster(ep);
+      cluster   = ep_cluster(ep);
       bank_wide = {cluster, ep[PORT_W-1:0] == PORT_BANK_ODD};
-      ep_bank = bank_wide[BANK_W-1:0];
+      ep_bank   = bank_wide[BANK_W-1:0];
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -534,6 +554,15 @@ module zl2_tagdir #(
   wire tag_wr_valid;
   wire [SET_W-1:0] tag_wr_set;
   wire [SET_WORD_W-1:0] tag_wr_word;
+  // Lock report, registered
+  reg [1:0] lock_busy_reg;
+  reg [2*LOCK_RECORDS_W-1:0] lock_records_reg;
+  wire tag_le_rd_valid;
+  wire [SET_W-1:0] tag_le_rd_set;
+  wire [SET_WORD_W-1:0] tag_le_rd_word;
+  wire tag_le_wr_valid;
+  wire [SET_W-1:0] tag_le_wr_set;
+  wire [SET_WORD_W-1:0] tag_le_wr_word;
   wire [WBUF_COUNT_W-1:0] wbuf_count;
 
   zl2_tagdir_array #(
@@ -550,9 +579,15 @@ module zl2_tagdir #(
       .rd_valid(tag_rd_valid),
       .rd_set(tag_rd_set),
       .rd_word(tag_rd_word),
+      .le_rd_valid(tag_le_rd_valid),
+      .le_rd_set(tag_le_rd_set),
+      .le_rd_word(tag_le_rd_word),
       .wr_valid(tag_wr_valid),
       .wr_set(tag_wr_set),
       .wr_word(tag_wr_word),
+      .le_wr_valid(tag_le_wr_valid),
+      .le_wr_set(tag_le_wr_set),
+      .le_wr_word(tag_le_wr_word),
       .wbuf_count(wbuf_count)
   );
 
@@ -1028,6 +1063,12 @@ module zl2_tagdir #(
       .tag_wr_valid(tag_wr_valid),
       .tag_wr_set(tag_wr_set),
       .tag_wr_word(tag_wr_word),
+      .tag_le_rd_valid(tag_le_rd_valid),
+      .tag_le_rd_set(tag_le_rd_set),
+      .tag_le_rd_word(tag_le_rd_word),
+      .tag_le_wr_valid(tag_le_wr_valid),
+      .tag_le_wr_set(tag_le_wr_set),
+      .tag_le_wr_word(tag_le_wr_word),
       .wbuf_count(wbuf_count),
       .lk_valid(lk_valid),
       .lk_page(lk_page),
@@ -1049,6 +1090,16 @@ module zl2_tagdir #(
       .wr_set(wr_set),
       .wr_way(wr_way),
       .wr_data(wr_data),
+      .le_rd_valid(le_rd_valid),
+      .le_rd_set(le_rd_set),
+      .le_rd_way(le_rd_way),
+      .le_rd_poisoned(le_rd_poisoned),
+      .le_rd_rsp_data(le_rd_rsp_data),
+      .le_rd_rsp_uncorrectable(le_rd_rsp_uncorrectable),
+      .le_wr_valid(le_wr_valid),
+      .le_wr_set(le_wr_set),
+      .le_wr_way(le_wr_way),
+      .le_wr_data(le_wr_data),
       .scrub_pending(scrub_pending),
       .fwd_push_valid(fwd_push_valid),
       .fwd_push_ready(fwd_push_ready),
@@ -1076,6 +1127,11 @@ module zl2_tagdir #(
       .err_addr(pipe_err_addr),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
+      .lock_busy(lock_busy_reg),
+      .lock_records(lock_records_reg),
+      .trk_reserved(trk_reserved),
+      .ev_busy(ev_busy),
+      .err_port_busy(ev_err_valid || err_busy),
       .park_valid(park_valid),
       .park_ready(park_ready),
       .park_flit(park_flit),
@@ -1100,7 +1156,7 @@ module zl2_tagdir #(
       .eop_line(eop_line),
       .eop_flit(eop_flit),
       .eop_ready(eop_ready),
-      .eop_demand_wait(eop_demand_wait),
+      .eop_install_addr(eop_install_addr),
       .eop_rsp_valid(eop_rsp_valid),
       .eop_rsp_kind(eop_rsp_kind),
       .eop_rsp_id(eop_rsp_id),
@@ -1135,8 +1191,6 @@ module zl2_tagdir #(
   );
 
   // Lines of a locked frame still in flight, and its open records
-  reg [1:0] lock_busy_reg;
-  reg [2*LOCK_RECORDS_W-1:0] lock_records_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1,15 +1,16 @@
 // Tag and directory array in four set-interleaved single-port sub-banks.
-// A read always wins its sub-bank. Writes go into a small write buffer that
-// drains into any sub-bank left idle by the read, and the read data is merged
-// with the buffer a cycle later. After reset the valid bits are cleared by a
-// sweep that writes one set in every sub-bank per cycle.
+// It takes a read from each issue lane per cycle, in different sub-banks, and
+// reads always win their sub-bank. The writes of both lanes go into a write
+// buffer that drains into every sub-bank left idle by the reads, and each
+// read is merged with the buffer a cycle later. After reset the valid bits
+// are cleared by a sweep that writes one set in every sub-bank per cycle.
 module zl2_tagdir_array #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
     parameter SET_WORD_W = 736,
-    parameter WBUF_DEPTH = 8
+    parameter WBUF_DEPTH = 12
 ) (
     clk,
     rst_n,
@@ -17,9 +18,15 @@ module zl2_tagdir_array #(
     rd_valid,
     rd_set,
     rd_word,
+    le_rd_valid,
+    le_rd_set,
+    le_rd_word,
     wr_valid,
     wr_set,
     wr_word,
+    le_wr_valid,
+    le_wr_set,
+    le_wr_word,
     wbuf_count
 );
 
@@ -33,9 +40,15 @@ module zl2_tagdir_array #(
   input rd_valid;
   input [SET_W-1:0] rd_set;
   output [SET_WORD_W-1:0] rd_word;
+  input le_rd_valid;
+  input [SET_W-1:0] le_rd_set;
+  output [SET_WORD_W-1:0] le_rd_word;
   input wr_valid;
   input [SET_W-1:0] wr_set;
   input [SET_WORD_W-1:0] wr_word;
+  input le_wr_valid;
+  input [SET_W-1:0] le_wr_set;
+  input [SET_WORD_W-1:0] le_wr_word;
   output [WBUF_COUNT_W-1:0] wbuf_count;
 
   localparam SUB_W = 2;
@@ -66,6 +79,7 @@ module zl2_tagdir_array #(
   reg [SET_WORD_W-1:0] wbuf_word_reg[0:WBUF_DEPTH-1];
 
   wire [SUB_W-1:0] rd_sub = rd_set[SUB_W-1:0];
+  wire [SUB_W-1:0] le_rd_sub = le_rd_set[SUB_W-1:0];
 
   // Drain choice, the first buffered entry of each sub-bank. It is made from
   // the buffer alone and the read only masks its own sub-bank at the end, to
@@ -77,6 +91,9 @@ module zl2_tagdir_array #(
   reg [WBUF_DEPTH-1:0] wr_hit;
   reg [WBUF_DEPTH-1:0] free_pick;
   reg wr_placed;
+  reg [WBUF_DEPTH-1:0] le_wr_hit;
+  reg [WBUF_DEPTH-1:0] le_free_pick;
+  reg le_wr_placed;
 
   always @(*) begin : drain_choice
     integer i;
@@ -85,7 +102,7 @@ module zl2_tagdir_array #(
     drain_first = {(TAG_SUBBANKS * WBUF_DEPTH) {1'b0}};
     for (s = 0; s < TAG_SUBBANKS; s = s + 1) begin
       sub_has[s] = 1'b0;
-      sub_read[s] = rd_valid && rd_sub == s[SUB_W-1:0];
+      sub_read[s] = (rd_valid && rd_sub == s[SUB_W-1:0]) || (le_rd_valid && le_rd_sub == s[SUB_W-1:0]);
       for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
         if (wbuf_valid_reg[i] && wbuf_set_reg[i][SUB_W-1:0] == s[SUB_W-1:0] && !sub_has[s]) begin
           drain_first[s*WBUF_DEPTH+i] = 1'b1;
@@ -98,39 +115,57 @@ module zl2_tagdir_array #(
     end
   end
 
-  // A write is registered before it is placed, because it comes at the end
-  // of stage C. The staged write counts as a buffer entry and is merged into
-  // reads like one.
+  // Writes are registered before they are placed, because they come at the
+  // end of stage C. A staged write counts as a buffer entry and is merged
+  // into reads like one. The two lanes' writes of one cycle are always in
+  // different sets.
   reg stage_valid_reg;
   reg [SET_W-1:0] stage_set_reg;
   reg [SET_WORD_W-1:0] stage_word_reg;
+  reg le_stage_valid_reg;
+  reg [SET_W-1:0] le_stage_set_reg;
+  reg [SET_WORD_W-1:0] le_stage_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_reg <= 1'b0;
+      le_stage_valid_reg <= 1'b0;
     end else begin
       stage_valid_reg <= wr_valid;
+      le_stage_valid_reg <= le_wr_valid;
     end
-    stage_set_reg  <= wr_set;
+    stage_set_reg <= wr_set;
     stage_word_reg <= wr_word;
+    le_stage_set_reg <= le_wr_set;
+    le_stage_word_reg <= le_wr_word;
   end
 
   // A new write to a set already buffered replaces that entry in place, so
-  // the buffer never holds two versions of one set.
+  // the buffer never holds two versions of one set. The lane-E write takes
+  // the first free entry after the one that the lane-D write takes.
   always @(*) begin : write_placement
     integer i;
     wr_hit = {WBUF_DEPTH{1'b0}};
     free_pick = {WBUF_DEPTH{1'b0}};
     wr_placed = 1'b0;
+    le_wr_hit = {WBUF_DEPTH{1'b0}};
+    le_free_pick = {WBUF_DEPTH{1'b0}};
+    le_wr_placed = 1'b0;
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       if (wbuf_valid_reg[i] && wbuf_set_reg[i] == stage_set_reg) begin
         wr_hit[i] = stage_valid_reg;
       end
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == le_stage_set_reg) begin
+        le_wr_hit[i] = le_stage_valid_reg;
+      end
     end
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-      if (!wbuf_valid_reg[i] && !wr_placed && !(|wr_hit)) begin
-        free_pick[i] = stage_valid_reg;
+      if (stage_valid_reg && !wbuf_valid_reg[i] && !wr_placed && !(|wr_hit)) begin
+        free_pick[i] = 1'b1;
         wr_placed = 1'b1;
+      end else if (!wbuf_valid_reg[i] && !le_wr_placed && !(|le_wr_hit)) begin
+        le_free_pick[i] = le_stage_valid_reg;
+        le_wr_placed = 1'b1;
       end
     end
   end
@@ -141,7 +176,7 @@ module zl2_tagdir_array #(
       wbuf_valid_reg <= {WBUF_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-        if (wr_hit[i] || free_pick[i]) begin
+        if (wr_hit[i] || free_pick[i] || le_wr_hit[i] || le_free_pick[i]) begin
           wbuf_valid_reg[i] <= 1'b1;
         end else if (drain[i]) begin
           wbuf_valid_reg[i] <= 1'b0;
@@ -152,6 +187,9 @@ module zl2_tagdir_array #(
       if (wr_hit[i] || free_pick[i]) begin
         wbuf_set_reg[i]  <= stage_set_reg;
         wbuf_word_reg[i] <= stage_word_reg;
+      end else if (le_wr_hit[i] || le_free_pick[i]) begin
+        wbuf_set_reg[i]  <= le_stage_set_reg;
+        wbuf_word_reg[i] <= le_stage_word_reg;
       end
     end
   end
@@ -159,7 +197,8 @@ module zl2_tagdir_array #(
   reg [WBUF_COUNT_W-1:0] count;
   always @(*) begin : buffer_count
     integer i;
-    count = {{(WBUF_COUNT_W - 1) {1'b0}}, stage_valid_reg};
+    count = {{(WBUF_COUNT_W - 1) {1'b0}}, stage_valid_reg}
+        + {{(WBUF_COUNT_W - 1) {1'b0}}, le_stage_valid_reg};
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       count = count + {{(WBUF_COUNT_W - 1) {1'b0}}, wbuf_valid_reg[i]};
     end
@@ -168,11 +207,11 @@ module zl2_tagdir_array #(
   assign wbuf_count = count;
 
   // Sub-bank ports
-  reg [TAG_SUBBANKS-1:0] sub_en;
-  reg [TAG_SUBBANKS-1:0] sub_we;
-  reg [SUB_ADDR_W-1:0] sub_addr[0:TAG_SUBBANKS-1];
-  reg [SET_WORD_W-1:0] sub_wdata[0:TAG_SUBBANKS-1];
-  wire [SET_WORD_W-1:0] sub_rdata[0:TAG_SUBBANKS-1];
+  reg  [TAG_SUBBANKS-1:0] sub_en;
+  reg  [TAG_SUBBANKS-1:0] sub_we;
+  reg  [  SUB_ADDR_W-1:0] sub_addr [0:TAG_SUBBANKS-1];
+  reg  [  SET_WORD_W-1:0] sub_wdata[0:TAG_SUBBANKS-1];
+  wire [  SET_WORD_W-1:0] sub_rdata[0:TAG_SUBBANKS-1];
 
   always @(*) begin : sub_bank_ports
     integer i;
@@ -189,8 +228,9 @@ module zl2_tagdir_array #(
       end
       if (sub_read[s]) begin
         if (!sweep_busy_reg) begin
-          sub_en[s]   = 1'b1;
-          sub_addr[s] = rd_set[SET_W-1:SUB_W];
+          sub_en[s] = 1'b1;
+          sub_addr[s] = (rd_valid && rd_sub == s[SUB_W-1:0])
+              ? rd_set[SET_W-1:SUB_W] : le_rd_set[SET_W-1:SUB_W];
         end
       end else begin
         for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
@@ -221,27 +261,44 @@ module zl2_tagdir_array #(
     end
   endgenerate
 
-  // Read merge
+  // Read merge, one per lane
   reg [SET_W-1:0] rd_set_reg;
+  reg [SET_W-1:0] le_rd_set_reg;
   reg [SET_WORD_W-1:0] merged;
+  reg [SET_WORD_W-1:0] le_merged;
 
   always @(posedge clk) begin
     rd_set_reg <= rd_set;
+    le_rd_set_reg <= le_rd_set;
   end
 
   always @(*) begin : read_merge
     integer i;
     merged = sub_rdata[rd_set_reg[SUB_W-1:0]];
+    le_merged = sub_rdata[le_rd_set_reg[SUB_W-1:0]];
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       if (wbuf_valid_reg[i] && wbuf_set_reg[i] == rd_set_reg) begin
         merged = wbuf_word_reg[i];
+      end
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == le_rd_set_reg) begin
+        le_merged = wbuf_word_reg[i];
       end
     end
     if (stage_valid_reg && stage_set_reg == rd_set_reg) begin
       merged = stage_word_reg;
     end
+    if (le_stage_valid_reg && le_stage_set_reg == rd_set_reg) begin
+      merged = le_stage_word_reg;
+    end
+    if (stage_valid_reg && stage_set_reg == le_rd_set_reg) begin
+      le_merged = stage_word_reg;
+    end
+    if (le_stage_valid_reg && le_stage_set_reg == le_rd_set_reg) begin
+      le_merged = le_stage_word_reg;
+    end
   end
 
   assign rd_word = merged;
+  assign le_rd_word = le_merged;
 
 endmodule

@@ -1,14 +1,18 @@
-// Engine operations of the line mover in the tag pipeline. An operation
-// waits in a two-entry queue for the scheduler, is decided at stage C by
-// zl2_tagdir_engine_decide from the same lookups as demand, and is answered
-// at stage F with the read data, so one answer leaves per cycle. A clean line
-// whose extraction reads an uncorrectable error is evicted by a second pass of
-// our own before its answer goes out.
+// Engine operations of the line mover. An operation waits in a four-entry
+// queue, and replays of parked requests go from there down lane D while
+// every other operation runs in lane E beside demand. Lane E reads its own
+// set word, is decided at stage C by zl2_tagdir_engine_decide and answered at
+// stage F with the read data of its own corrector. A lane-E operation that
+// needs a port that lane D holds at C is answered retry before it changes
+// anything. A clean line whose extraction reads an uncorrectable error is
+// evicted by a second pass of our own before its answer goes out.
 module zl2_tagdir_engine #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024
+    parameter REMAP_ENTRIES = 1024,
+    parameter BANK_ID = 0,
+    parameter SET_WORD_W = 736
 ) (
     clk,
     rst_n,
@@ -19,6 +23,7 @@ module zl2_tagdir_engine #(
     eop_set,
     eop_way,
     eop_addr,
+    eop_install_addr,
     eop_cpn,
     eop_sharers,
     eop_owner,
@@ -52,75 +57,101 @@ module zl2_tagdir_engine #(
     eop_rsp_flit,
     eng_valid,
     eng_replay,
-    eng_addr,
-    eng_cpn,
     eng_flit,
-    eng_may_write,
     eng_take,
-    c_set,
-    c_tag,
-    c_addr,
-    c_cpn,
-    hit,
-    hit_way,
-    hit_entry,
-    way_valid,
-    victim_found,
-    victim_way,
-    victim_entry,
-    victim_needs_evict,
-    victim_stuck,
-    set_bad,
+    c_replay,
+    replay_free,
+    le_valid,
+    le_addr,
+    le_cpn,
+    le_needs_idle,
+    le_room,
+    le_b_valid,
+    le_b_may_write,
+    le_b_sub,
+    le_c_valid,
+    le_take,
+    le_tag_rd_word,
+    d_c_valid,
+    d_c_set,
+    d_tag_wr_valid,
+    d_tag_wr_set,
+    d_tag_wr_word,
+    le_tag_wr_valid,
+    le_tag_wr_set,
+    le_tag_wr_word,
+    lock_valid,
+    lock_frame,
+    lock_busy,
+    lock_records,
+    quarantine,
+    held_sets,
+    le_quarantine,
+    le_c_set,
+    le_c_tag,
+    le_look,
     trk_look_match,
     trk_look_miss_record,
     trk_look_index,
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
+    trk_look_busy_ways,
+    rsv_ways,
     trk_free_valid,
     trk_free_index,
     trk_resv_valid,
     trk_resv_index,
+    trk_reserved,
     ev_free_valid,
+    ev_free_index,
     ev_all_held,
-    replay_free,
-    c_engine,
-    c_replay,
-    eng_entry_write,
-    eng_entry_way,
-    eng_entry,
-    eng_touch,
-    eng_quarantine,
-    eng_trk,
-    eng_trk_index,
-    eng_trk_state,
-    eng_trk_core,
-    eng_trk_txn,
-    eng_trk_op,
-    eng_victim,
-    eng_ev_tag,
-    eng_ev_sharers,
-    eng_ev_dirty,
-    eng_ev_poison,
-    eng_ev_addr_valid,
-    eng_data_read,
-    eng_data_write,
-    eng_data_way,
+    ev_busy,
+    le_trk_valid,
+    le_trk_index,
+    le_trk_state,
+    le_trk_way,
+    le_trk_addr,
+    le_trk_cpn,
+    le_trk_core,
+    le_trk_txn,
+    le_trk_op,
+    le_ev_valid,
+    le_ev_tag,
+    le_ev_sharers,
+    le_ev_dirty,
+    le_ev_poison,
+    le_ev_addr_valid,
+    le_ev_addr,
+    le_ev_data_valid,
+    le_ev_data_index,
+    le_ev_data_line,
+    le_ev_data_bad,
+    le_rd_valid,
+    le_rd_set,
+    le_rd_way,
+    le_rd_poisoned,
+    le_rd_rsp_data,
+    le_rd_rsp_uncorrectable,
+    le_wr_valid,
+    le_wr_set,
+    le_wr_way,
+    le_wr_data,
     held_ways,
-    d_write,
-    d_line,
-    f_ev_line_valid,
-    f_ev_line,
-    rd_rsp_data,
-    rd_rsp_uncorrectable
+    le_err_valid,
+    le_err_cause,
+    le_err_addr,
+    le_err_take
 );
 
   `include "zl2_defs.vh"
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
-
+  localparam EV_W = $clog2(EVICT_ENTRIES);
+  localparam TRK_COUNT_W = $clog2(TRACKER_ENTRIES + 1);
   localparam REC_W = 1 + REQ_KIND_W + CORE_W + TXN_W;
+  localparam PAGE_PART_W = LINE_ADDR_W - LINE_IN_PAGE_W;
 
   input clk;
   input rst_n;
@@ -137,6 +168,7 @@ module zl2_tagdir_engine #(
   // The line bits come from the set
   // verilator lint_off UNUSEDSIGNAL
   input [LINE_ADDR_W-1:0] eop_addr;
+  input [LINE_ADDR_W-1:0] eop_install_addr;
   // verilator lint_on UNUSEDSIGNAL
   input [CPN_W-1:0] eop_cpn;
   input [NUM_CORES-1:0] eop_sharers;
@@ -169,102 +201,155 @@ module zl2_tagdir_engine #(
   output [TXN_W-1:0] eop_rsp_record_txn;
   output [LINE_BITS-1:0] eop_rsp_line;
   output [CF_W-1:0] eop_rsp_flit;
-  // Scheduler source
+  // Replays in lane D
   output eng_valid;
   output eng_replay;
-  output [LINE_ADDR_W-1:0] eng_addr;
-  output [CPN_W-1:0] eng_cpn;
   output [CF_W-1:0] eng_flit;
-  output eng_may_write;
   input eng_take;
-  // Stage C lookups
-  input [SET_W-1:0] c_set;
-  input [TAG_W-1:0] c_tag;
-  input [LINE_ADDR_W-1:0] c_addr;
-  input [CPN_W-1:0] c_cpn;
-  input hit;
-  input [WAY_W-1:0] hit_way;
-  input [TAG_ENTRY_W-1:0] hit_entry;
-  input [WAYS-1:0] way_valid;
-  input victim_found;
-  input [WAY_W-1:0] victim_way;
-  input [TAG_ENTRY_W-1:0] victim_entry;
-  input victim_needs_evict;
-  input victim_stuck;
-  input set_bad;
+  output c_replay;
+  input replay_free;
+  // Lane E pick
+  output le_valid;
+  output [LINE_ADDR_W-1:0] le_addr;
+  output [CPN_W-1:0] le_cpn;
+  output le_needs_idle;
+  output le_room;
+  output le_b_valid;
+  output le_b_may_write;
+  output [1:0] le_b_sub;
+  output le_c_valid;
+  input le_take;
+  input [SET_WORD_W-1:0] le_tag_rd_word;
+  // Lane D at C
+  input d_c_valid;
+  input [SET_W-1:0] d_c_set;
+  input d_tag_wr_valid;
+  input [SET_W-1:0] d_tag_wr_set;
+  input [SET_WORD_W-1:0] d_tag_wr_word;
+  // Lane E tag write
+  output le_tag_wr_valid;
+  output [SET_W-1:0] le_tag_wr_set;
+  output [SET_WORD_W-1:0] le_tag_wr_word;
+  // Locks, quarantine and held sets
+  input [1:0] lock_valid;
+  input [2*CPN_W-1:0] lock_frame;
+  input [1:0] lock_busy;
+  input [2*LOCK_RECORDS_W-1:0] lock_records;
+  input [SETS-1:0] quarantine;
+  input [REMAP_SETS-1:0] held_sets;
+  output le_quarantine;
+  output [SET_W-1:0] le_c_set;
+  output [TAG_W-1:0] le_c_tag;
+  // Shared lookups, ours when lane D has nothing at C
+  output le_look;
   input trk_look_match;
   input trk_look_miss_record;
   input [TRK_W-1:0] trk_look_index;
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
+  input [WAYS-1:0] trk_look_busy_ways;
+  input [WAYS-1:0] rsv_ways;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
   input trk_resv_valid;
   input [TRK_W-1:0] trk_resv_index;
+  input [TRACKER_ENTRIES-1:0] trk_reserved;
   input ev_free_valid;
+  input [EV_W-1:0] ev_free_index;
   input ev_all_held;
-  input replay_free;
-  // Stage C decision
-  output c_engine;
-  output c_replay;
-  output eng_entry_write;
-  output [WAY_W-1:0] eng_entry_way;
-  output [TAG_ENTRY_W-1:0] eng_entry;
-  output eng_touch;
-  output eng_quarantine;
-  output eng_trk;
-  output [TRK_W-1:0] eng_trk_index;
-  output [TRK_STATE_W-1:0] eng_trk_state;
-  output [CORE_W-1:0] eng_trk_core;
-  output [TXN_W-1:0] eng_trk_txn;
-  output [OP_W-1:0] eng_trk_op;
-  output eng_victim;
-  output [TAG_W-1:0] eng_ev_tag;
-  output [NUM_CORES-1:0] eng_ev_sharers;
-  output eng_ev_dirty;
-  output eng_ev_poison;
-  output eng_ev_addr_valid;
-  output eng_data_read;
-  output eng_data_write;
-  output [WAY_W-1:0] eng_data_way;
+  input [EVICT_ENTRIES-1:0] ev_busy;
+  // Tracker and eviction buffer writes
+  output le_trk_valid;
+  output [TRK_W-1:0] le_trk_index;
+  output [TRK_STATE_W-1:0] le_trk_state;
+  output [WAY_W-1:0] le_trk_way;
+  output [LINE_ADDR_W-1:0] le_trk_addr;
+  output [CPN_W-1:0] le_trk_cpn;
+  output [CORE_W-1:0] le_trk_core;
+  output [TXN_W-1:0] le_trk_txn;
+  output [OP_W-1:0] le_trk_op;
+  output le_ev_valid;
+  output [TAG_W-1:0] le_ev_tag;
+  output [NUM_CORES-1:0] le_ev_sharers;
+  output le_ev_dirty;
+  output le_ev_poison;
+  output le_ev_addr_valid;
+  output [LINE_ADDR_W-1:0] le_ev_addr;
+  output le_ev_data_valid;
+  output [EV_W-1:0] le_ev_data_index;
+  output [LINE_BITS-1:0] le_ev_data_line;
+  output le_ev_data_bad;
+  // Data array, lane E ports
+  output le_rd_valid;
+  output [SET_W-1:0] le_rd_set;
+  output [WAY_W-1:0] le_rd_way;
+  output le_rd_poisoned;
+  input [LINE_BITS-1:0] le_rd_rsp_data;
+  input le_rd_rsp_uncorrectable;
+  output le_wr_valid;
+  output [SET_W-1:0] le_wr_set;
+  output [WAY_W-1:0] le_wr_way;
+  output [LINE_BITS-1:0] le_wr_data;
+  // Ways that lane D's victim choice must skip
   output [WAYS-1:0] held_ways;
-  // Data stages
-  output d_write;
-  output [LINE_BITS-1:0] d_line;
-  output f_ev_line_valid;
-  output [LINE_BITS-1:0] f_ev_line;
-  input [LINE_BITS-1:0] rd_rsp_data;
-  input rd_rsp_uncorrectable;
+  // Error events
+  output le_err_valid;
+  output [3:0] le_err_cause;
+  output [LINE_ADDR_W-1:0] le_err_addr;
+  input le_err_take;
+
+  // Cache set and tag of a line in a frame, as in zl2_tagdir_pipe
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic [SET_W-1:0] set_of;
+    input [LINE_ADDR_W-1:0] addr;
+    input [CPN_W-1:0] cpn;
+    reg [CPN_W+LINE_IN_PAGE_W-1:0] wide;
+    begin
+      wide   = {cpn >> BANK_W, addr[LINE_IN_PAGE_W-1:0]};
+      set_of = wide[SET_W-1:0];
+    end
+  endfunction
+
+  function automatic [TAG_W-1:0] tag_of;
+    input [CPN_W-1:0] cpn;
+    reg [CPN_W-1:0] wide;
+    begin
+      wide   = cpn >> (BANK_W + PAGE_SET_W);
+      tag_of = wide[TAG_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Repair pass for a clean line that extraction found uncorrectable
   reg fix_valid_reg;
   reg fix_issued_reg;
   reg [EOP_ID_W-1:0] fix_id_reg;
+  reg [EOP_KIND_W-1:0] fix_kind_reg;
   reg [LINE_ADDR_W-1:0] fix_addr_reg;
   reg [CPN_W-1:0] fix_cpn_reg;
   reg [SET_W-1:0] fix_set_reg;
   reg [WAY_W-1:0] fix_way_reg;
   reg [NUM_CORES-1:0] fix_sharers_reg;
   reg [REC_W-1:0] fix_record_reg;
-  reg [CF_W-1:0] fix_flit_reg;
 
   // Operations queue here before the scheduler sees them. The queue's ready
   // comes from its count alone, so the mover's state never waits on this
-  // cycle's scheduler pick. Two entries keep one operation per cycle.
-  localparam QUEUE_W = EOP_KIND_W + EOP_ID_W + LINE_ADDR_W + WAY_W + CPN_W + NUM_CORES + 3 + REC_W
-      + 1 + LINE_BITS + CF_W;
+  // cycle's pick.
+  localparam QUEUE_W = EOP_KIND_W + EOP_ID_W + 2 * PAGE_PART_W + LINE_IN_PAGE_W + WAY_W + CPN_W
+      + NUM_CORES + 3 + REC_W + 1 + LINE_BITS + CF_W;
+  localparam QUEUE_COUNT_W = $clog2(ENGINE_QUEUE + 1);
 
   wire queue_valid;
   wire [QUEUE_W-1:0] queue_data;
   wire queue_take;
   // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] queue_count;
+  wire [QUEUE_COUNT_W-1:0] queue_count;
   // verilator lint_on UNUSEDSIGNAL
 
   zl2_fifo #(
       .WIDTH(QUEUE_W),
-      .DEPTH(2)
+      .DEPTH(ENGINE_QUEUE)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -274,6 +359,7 @@ module zl2_tagdir_engine #(
         eop_kind,
         eop_id,
         eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+        eop_install_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
         eop_set[LINE_IN_PAGE_W-1:0],
         eop_way,
         eop_cpn,
@@ -297,7 +383,9 @@ module zl2_tagdir_engine #(
 
   wire [EOP_KIND_W-1:0] op_kind;
   wire [EOP_ID_W-1:0] op_id;
-  wire [LINE_ADDR_W-1:0] op_line_addr;
+  wire [PAGE_PART_W-1:0] op_page;
+  wire [PAGE_PART_W-1:0] op_install_page;
+  wire [LINE_IN_PAGE_W-1:0] op_index;
   wire [WAY_W-1:0] op_way;
   wire [CPN_W-1:0] op_cpn;
   wire [NUM_CORES-1:0] op_sharers;
@@ -309,28 +397,117 @@ module zl2_tagdir_engine #(
   wire [LINE_BITS-1:0] op_line;
   wire [CF_W-1:0] op_flit;
 
-  assign {op_kind, op_id, op_line_addr, op_way, op_cpn, op_sharers, op_owner, op_dirty, op_poison,
-          op_record, op_line_valid, op_line, op_flit} = queue_data;
+  assign {op_kind, op_id, op_page, op_install_page, op_index, op_way, op_cpn, op_sharers, op_owner,
+          op_dirty, op_poison, op_record, op_line_valid, op_line, op_flit} = queue_data;
 
+  wire [LINE_ADDR_W-1:0] op_addr = {op_page, op_index};
+  wire [LINE_ADDR_W-1:0] op_install_addr = {op_install_page, op_index};
+  wire op_replay = op_kind == EOP_REPLAY;
+  wire op_record_valid = op_record[REC_W-1];
+
+  // Replays go down lane D, everything else down lane E. The repair pass
+  // goes first.
   wire fix_offer = fix_valid_reg && !fix_issued_reg;
   wire op_offer = queue_valid && !fix_valid_reg;
 
-  assign eng_valid = fix_offer || op_offer;
-  assign eng_replay = !fix_valid_reg && op_kind == EOP_REPLAY;
-  assign eng_addr = fix_valid_reg ? fix_addr_reg : op_line_addr;
-  assign eng_cpn = fix_valid_reg ? fix_cpn_reg : op_cpn;
-  assign eng_flit = op_flit;
-  assign eng_may_write = !fix_valid_reg && op_kind == EOP_INSTALL && op_line_valid;
-  assign queue_take = eng_take && !fix_valid_reg;
+  assign eng_valid  = op_offer && op_replay;
+  assign eng_replay = 1'b1;
+  assign eng_flit   = op_flit;
 
-  wire fix_take = eng_take && fix_valid_reg;
-  wire op_take = eng_take && !fix_valid_reg;
+  // A drained locked frame without open records needs no tracker lookup
+  reg frame_clear;
 
-  // B and C registers
+  always @(*) begin : frame_clear_check
+    integer f;
+    frame_clear = 1'b0;
+    for (f = 0; f < 2; f = f + 1) begin
+      if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == op_cpn && !lock_busy[f]
+          && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == {LOCK_RECORDS_W{1'b0}}) begin
+        frame_clear = 1'b1;
+      end
+    end
+  end
+
+  reg op_needs_idle;
+
+  always @(*) begin
+    case (op_kind)
+      EOP_EXTRACT, EOP_EXCHANGE: op_needs_idle = !frame_clear || op_record_valid;
+      EOP_INSTALL: op_needs_idle = op_record_valid;
+      default: op_needs_idle = 1'b1;
+    endcase
+  end
+
+  assign le_valid = fix_offer || (op_offer && !op_replay);
+  assign le_addr  = fix_valid_reg ? fix_addr_reg : op_addr;
+  assign le_cpn   = fix_valid_reg ? fix_cpn_reg : op_cpn;
+  wire le_may_write = !fix_valid_reg && op_line_valid
+      && (op_kind == EOP_INSTALL || op_kind == EOP_EXCHANGE);
+  assign le_needs_idle = fix_valid_reg || op_needs_idle;
+
+  wire fix_take = le_take && fix_valid_reg;
+  wire op_take = le_take && !fix_valid_reg;
+  assign queue_take = op_take || eng_take;
+
+  // Replay stages, beside lane D
+  reg r_b_valid_reg;
+  reg r_c_valid_reg;
+  reg r_d_valid_reg;
+  reg r_e_valid_reg;
+  reg r_f_valid_reg;
+  reg [EOP_ID_W-1:0] r_b_id_reg;
+  reg [EOP_ID_W-1:0] r_c_id_reg;
+  reg [EOP_ID_W-1:0] r_d_id_reg;
+  reg [EOP_ID_W-1:0] r_e_id_reg;
+  reg [EOP_ID_W-1:0] r_f_id_reg;
+  reg [CF_W-1:0] r_b_flit_reg;
+  reg [CF_W-1:0] r_c_flit_reg;
+  reg [CF_W-1:0] r_d_flit_reg;
+  reg [CF_W-1:0] r_e_flit_reg;
+  reg [CF_W-1:0] r_f_flit_reg;
+  reg r_d_retry_reg;
+  reg r_e_retry_reg;
+  reg r_f_retry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_b_valid_reg <= 1'b0;
+      r_c_valid_reg <= 1'b0;
+      r_d_valid_reg <= 1'b0;
+      r_e_valid_reg <= 1'b0;
+      r_f_valid_reg <= 1'b0;
+    end else begin
+      r_b_valid_reg <= eng_take;
+      r_c_valid_reg <= r_b_valid_reg;
+      r_d_valid_reg <= r_c_valid_reg;
+      r_e_valid_reg <= r_d_valid_reg;
+      r_f_valid_reg <= r_e_valid_reg;
+    end
+    r_b_id_reg <= op_id;
+    r_c_id_reg <= r_b_id_reg;
+    r_d_id_reg <= r_c_id_reg;
+    r_e_id_reg <= r_d_id_reg;
+    r_f_id_reg <= r_e_id_reg;
+    r_b_flit_reg <= op_flit;
+    r_c_flit_reg <= r_b_flit_reg;
+    r_d_flit_reg <= r_c_flit_reg;
+    r_e_flit_reg <= r_d_flit_reg;
+    r_f_flit_reg <= r_e_flit_reg;
+    r_d_retry_reg <= !replay_free;
+    r_e_retry_reg <= r_d_retry_reg;
+    r_f_retry_reg <= r_e_retry_reg;
+  end
+
+  assign c_replay = r_c_valid_reg;
+
+  // Lane E, B and C registers
   reg b_valid_reg;
   reg b_fix_reg;
   reg [EOP_KIND_W-1:0] b_kind_reg;
   reg [EOP_ID_W-1:0] b_id_reg;
+  reg [LINE_ADDR_W-1:0] b_addr_reg;
+  reg [LINE_ADDR_W-1:0] b_install_addr_reg;
+  reg [CPN_W-1:0] b_cpn_reg;
   reg [WAY_W-1:0] b_way_reg;
   reg [NUM_CORES-1:0] b_sharers_reg;
   reg b_owner_reg;
@@ -338,13 +515,16 @@ module zl2_tagdir_engine #(
   reg b_poison_reg;
   reg [REC_W-1:0] b_record_reg;
   reg b_line_valid_reg;
+  reg b_may_write_reg;
   reg [LINE_BITS-1:0] b_line_reg;
-  reg [CF_W-1:0] b_flit_reg;
 
   reg c_valid_reg;
   reg c_fix_reg;
   reg [EOP_KIND_W-1:0] c_kind_reg;
   reg [EOP_ID_W-1:0] c_id_reg;
+  reg [LINE_ADDR_W-1:0] c_addr_reg;
+  reg [LINE_ADDR_W-1:0] c_install_addr_reg;
+  reg [CPN_W-1:0] c_cpn_reg;
   reg [WAY_W-1:0] c_way_reg;
   reg [NUM_CORES-1:0] c_sharers_reg;
   reg c_owner_reg;
@@ -353,20 +533,23 @@ module zl2_tagdir_engine #(
   reg [REC_W-1:0] c_record_reg;
   reg c_line_valid_reg;
   reg [LINE_BITS-1:0] c_line_reg;
-  reg [CF_W-1:0] c_flit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= eng_take;
+      b_valid_reg <= le_take;
       c_valid_reg <= b_valid_reg;
     end
     b_fix_reg <= fix_take;
+    b_may_write_reg <= le_may_write;
     if (fix_take) begin
-      b_kind_reg <= EOP_EXTRACT;
+      b_kind_reg <= fix_kind_reg;
       b_id_reg <= fix_id_reg;
+      b_addr_reg <= fix_addr_reg;
+      b_install_addr_reg <= fix_addr_reg;
+      b_cpn_reg <= fix_cpn_reg;
       b_way_reg <= fix_way_reg;
       b_sharers_reg <= fix_sharers_reg;
       b_owner_reg <= 1'b0;
@@ -374,10 +557,12 @@ module zl2_tagdir_engine #(
       b_poison_reg <= 1'b0;
       b_record_reg <= fix_record_reg;
       b_line_valid_reg <= 1'b0;
-      b_flit_reg <= fix_flit_reg;
     end else begin
       b_kind_reg <= op_kind;
       b_id_reg <= op_id;
+      b_addr_reg <= op_addr;
+      b_install_addr_reg <= op_install_addr;
+      b_cpn_reg <= op_cpn;
       b_way_reg <= op_way;
       b_sharers_reg <= op_sharers;
       b_owner_reg <= op_owner;
@@ -385,7 +570,6 @@ module zl2_tagdir_engine #(
       b_poison_reg <= op_poison;
       b_record_reg <= op_record;
       b_line_valid_reg <= op_line_valid;
-      b_flit_reg <= op_flit;
     end
     if (op_take) begin
       b_line_reg <= op_line;
@@ -393,6 +577,9 @@ module zl2_tagdir_engine #(
     c_fix_reg <= b_fix_reg;
     c_kind_reg <= b_kind_reg;
     c_id_reg <= b_id_reg;
+    c_addr_reg <= b_addr_reg;
+    c_install_addr_reg <= b_install_addr_reg;
+    c_cpn_reg <= b_cpn_reg;
     c_way_reg <= b_way_reg;
     c_sharers_reg <= b_sharers_reg;
     c_owner_reg <= b_owner_reg;
@@ -401,14 +588,39 @@ module zl2_tagdir_engine #(
     c_record_reg <= b_record_reg;
     c_line_valid_reg <= b_line_valid_reg;
     c_line_reg <= b_line_reg;
-    c_flit_reg <= b_flit_reg;
   end
 
-  // C: decide
+  wire [SET_W-1:0] b_set = set_of(b_addr_reg, b_cpn_reg);
+  wire [SET_W-1:0] c_set = set_of(c_addr_reg, c_cpn_reg);
+  wire [TAG_W-1:0] c_tag = tag_of(c_cpn_reg);
 
-  wire [REQ_KIND_W-1:0] c_record_kind = c_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
-  wire [CORE_W-1:0] c_record_core = c_record_reg[TXN_W+:CORE_W];
-  wire [TXN_W-1:0] c_record_txn = c_record_reg[0+:TXN_W];
+  assign le_b_valid = b_valid_reg;
+  assign le_b_may_write = b_may_write_reg;
+  assign le_b_sub = b_addr_reg[1:0];
+  assign le_c_valid = c_valid_reg;
+  assign le_c_set = c_set;
+  assign le_c_tag = c_tag;
+
+  // The shared lookups are ours only when lane D has nothing at C
+  wire own_ports = !d_c_valid;
+  assign le_look = c_valid_reg && own_ports;
+
+  // C: lookups
+  wire [WAYS-1:0] way_valid;
+  wire hit;
+  wire [WAY_W-1:0] hit_way;
+  wire [TAG_ENTRY_W-1:0] hit_entry;
+  wire victim_found;
+  wire [WAY_W-1:0] victim_way;
+  wire [TAG_ENTRY_W-1:0] victim_entry;
+  wire victim_needs_evict;
+  wire victim_stuck;
+  wire set_quarantined;
+  wire parity_error;
+  wire set_bad = set_quarantined || parity_error;
+  wire ev_quota_full;
+  wire [WAYS-1:0] own_held;
+  wire commit;
 
   wire dec_retry;
   wire dec_ok;
@@ -437,10 +649,78 @@ module zl2_tagdir_engine #(
   wire [NUM_CORES-1:0] dec_ev_sharers;
   wire dec_ev_dirty;
   wire dec_ev_addr_valid;
+  wire dec_ev_carried;
   wire dec_data_read;
   wire dec_data_write;
   wire [WAY_W-1:0] dec_data_way;
 
+  wire le_err_room;
+  wire parity_new;
+  wire f_new_error;
+  reg [LINE_ADDR_W-1:0] f_addr_reg;
+
+  zl2_tagdir_lane #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID),
+      .SET_WORD_W(SET_WORD_W)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .b_valid(b_valid_reg),
+      .b_set(b_set),
+      .rd_word(le_tag_rd_word),
+      .d_wr_valid(d_tag_wr_valid),
+      .d_wr_set(d_tag_wr_set),
+      .d_wr_word(d_tag_wr_word),
+      .c_valid(c_valid_reg),
+      .c_set(c_set),
+      .c_tag(c_tag),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .quarantine(quarantine),
+      .held_sets(held_sets),
+      .busy_ways(own_ports ? trk_look_busy_ways : {WAYS{1'b0}}),
+      .reserved_ways(own_held | (own_ports ? rsv_ways : {WAYS{1'b0}})),
+      .entry_write(dec_entry_write),
+      .entry_way(dec_entry_way),
+      .entry(dec_entry),
+      .touch(dec_touch),
+      .commit(commit),
+      .way_valid(way_valid),
+      .hit(hit),
+      .hit_way(hit_way),
+      .hit_entry(hit_entry),
+      .victim_found(victim_found),
+      .victim_way(victim_way),
+      .victim_entry(victim_entry),
+      .victim_needs_evict(victim_needs_evict),
+      .victim_stuck(victim_stuck),
+      .set_quarantined(set_quarantined),
+      .parity_error(parity_error),
+      .wr_valid(le_tag_wr_valid),
+      .wr_set(le_tag_wr_set),
+      .wr_word(le_tag_wr_word),
+      .ev_alloc_valid(le_ev_valid),
+      .ev_alloc_index(ev_free_index),
+      .ev_busy(ev_busy),
+      .ev_quota_full(ev_quota_full),
+      .err_push_c(parity_new),
+      .err_addr_c(c_addr_reg),
+      .err_push_f(f_new_error),
+      .err_addr_f(f_addr_reg),
+      .err_room(le_err_room),
+      .err_valid(le_err_valid),
+      .err_cause(le_err_cause),
+      .err_addr(le_err_addr),
+      .err_take(le_err_take)
+  );
+
+  assign le_room = le_err_room;
+
+  // C: decide
   zl2_tagdir_engine_decide #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -467,7 +747,7 @@ module zl2_tagdir_engine #(
       .victim_needs_evict(victim_needs_evict),
       .victim_stuck(victim_stuck),
       .set_bad(set_bad),
-      .trk_look_match(trk_look_match),
+      .trk_look_match(own_ports && trk_look_match),
       .trk_look_miss_record(trk_look_miss_record),
       .trk_look_index(trk_look_index),
       .trk_look_core(trk_look_core),
@@ -479,7 +759,7 @@ module zl2_tagdir_engine #(
       .trk_resv_index(trk_resv_index),
       .ev_free_valid(ev_free_valid),
       .ev_all_held(ev_all_held),
-      .replay_free(replay_free),
+      .replay_free(1'b1),
       .dec_retry(dec_retry),
       .dec_ok(dec_ok),
       .dec_present(dec_present),
@@ -507,36 +787,62 @@ module zl2_tagdir_engine #(
       .dec_ev_sharers(dec_ev_sharers),
       .dec_ev_dirty(dec_ev_dirty),
       .dec_ev_addr_valid(dec_ev_addr_valid),
+      .dec_ev_carried(dec_ev_carried),
       .dec_data_read(dec_data_read),
       .dec_data_write(dec_data_write),
       .dec_data_way(dec_data_way)
   );
 
-  wire c_replay_op = c_valid_reg && !c_fix_reg && c_kind_reg == EOP_REPLAY;
-  wire c_go = c_valid_reg && !c_replay_op && !dec_retry;
+  // Demand holds the tracker and the eviction buffer first, and lane E keeps
+  // to its quotas. Either makes the operation retry before it writes
+  // anything.
+  reg [TRK_COUNT_W-1:0] trk_reserved_count;
 
-  assign c_engine = c_valid_reg && !c_replay_op;
-  assign c_replay = c_replay_op;
-  assign eng_entry_write = c_go && dec_entry_write;
-  assign eng_entry_way = dec_entry_way;
-  assign eng_entry = dec_entry;
-  assign eng_touch = c_go && dec_touch;
-  assign eng_quarantine = c_go && dec_quarantine;
-  assign eng_trk = c_go && dec_trk;
-  assign eng_trk_index = dec_trk_index;
-  assign eng_trk_state = dec_trk_state;
-  assign eng_trk_core = c_record_core;
-  assign eng_trk_txn = c_record_txn;
-  assign eng_trk_op = {{(OP_W - REQ_KIND_W) {1'b0}}, c_record_kind};
-  assign eng_victim = c_go && dec_victim;
-  assign eng_ev_tag = dec_ev_tag;
-  assign eng_ev_sharers = dec_ev_sharers;
-  assign eng_ev_dirty = dec_ev_dirty;
-  assign eng_ev_poison = dec_ev_line && !c_fix_reg && c_poison_reg;
-  assign eng_ev_addr_valid = dec_ev_addr_valid;
-  assign eng_data_read = c_go && dec_data_read;
-  assign eng_data_write = c_go && dec_data_write;
-  assign eng_data_way = dec_data_way;
+  always @(*) begin : reserved_count
+    integer i;
+    trk_reserved_count = {TRK_COUNT_W{1'b0}};
+    for (i = 0; i < TRACKER_ENTRIES; i = i + 1) begin
+      trk_reserved_count = trk_reserved_count + {{(TRK_COUNT_W - 1) {1'b0}}, trk_reserved[i]};
+    end
+  end
+
+  wire trk_quota_full = trk_reserved_count >= LANE_E_TRK_QUOTA[TRK_COUNT_W-1:0];
+  wire port_busy = !own_ports && (dec_trk || dec_victim);
+  wire quota_busy = (dec_victim && ev_quota_full)
+      || (!c_fix_reg && c_kind_reg == EOP_TRK_RESERVE && trk_quota_full);
+  wire c_retry = dec_retry || port_busy || quota_busy;
+  wire c_go = c_valid_reg && !c_retry;
+
+  assign commit = !c_retry;
+
+  // Parity errors are logged and quarantine the set whatever the decision
+  assign parity_new = c_valid_reg && parity_error && !set_quarantined;
+  assign le_quarantine = parity_new || (c_go && dec_quarantine);
+
+  // Tracker and eviction buffer requests
+  assign le_trk_valid = c_go && dec_trk;
+  assign le_trk_index = dec_trk_index;
+  assign le_trk_state = dec_trk_state;
+  assign le_trk_way = dec_way;
+  assign le_trk_addr = c_addr_reg;
+  assign le_trk_cpn = c_cpn_reg;
+  assign le_trk_core = c_record_reg[TXN_W+:CORE_W];
+  assign le_trk_txn = c_record_reg[0+:TXN_W];
+  assign le_trk_op = {{(OP_W - REQ_KIND_W) {1'b0}}, c_record_reg[CORE_W+TXN_W+:REQ_KIND_W]};
+
+  assign le_ev_valid = c_go && dec_victim;
+  assign le_ev_tag = dec_ev_tag;
+  assign le_ev_sharers = dec_ev_sharers;
+  assign le_ev_dirty = dec_ev_dirty;
+  assign le_ev_poison = dec_ev_line && !c_fix_reg && c_poison_reg;
+  assign le_ev_addr_valid = dec_ev_addr_valid;
+  assign le_ev_addr = dec_ev_carried ? c_install_addr_reg : c_addr_reg;
+
+  // Data read at C
+  assign le_rd_valid = c_go && dec_data_read;
+  assign le_rd_set = c_set;
+  assign le_rd_way = dec_data_way;
+  assign le_rd_poisoned = dec_poison;
 
   // Record answered with an install or quarantine is not echoed
   wire [REC_W-1:0] c_rsp_record = dec_trk_record ? {REC_W{1'b0}} : dec_record;
@@ -554,7 +860,10 @@ module zl2_tagdir_engine #(
   reg d_holds_way_reg;
   reg d_read_reg;
   reg d_write_reg;
+  reg [WAY_W-1:0] d_data_way_reg;
+  reg d_ev_reg;
   reg d_ev_line_reg;
+  reg [EV_W-1:0] d_ev_index_reg;
   reg [REC_W-1:0] d_record_reg;
   reg [NUM_CORES-1:0] d_sharers_reg;
   reg d_owner_reg;
@@ -564,7 +873,6 @@ module zl2_tagdir_engine #(
   reg [LINE_ADDR_W-1:0] d_addr_reg;
   reg [CPN_W-1:0] d_cpn_reg;
   reg [LINE_BITS-1:0] d_line_reg;
-  reg [CF_W-1:0] d_flit_reg;
 
   reg e_valid_reg;
   reg e_fix_reg;
@@ -577,7 +885,9 @@ module zl2_tagdir_engine #(
   reg e_quarantined_reg;
   reg e_holds_way_reg;
   reg e_read_reg;
+  reg e_ev_reg;
   reg e_ev_line_reg;
+  reg [EV_W-1:0] e_ev_index_reg;
   reg [REC_W-1:0] e_record_reg;
   reg [NUM_CORES-1:0] e_sharers_reg;
   reg e_owner_reg;
@@ -587,7 +897,6 @@ module zl2_tagdir_engine #(
   reg [LINE_ADDR_W-1:0] e_addr_reg;
   reg [CPN_W-1:0] e_cpn_reg;
   reg [LINE_BITS-1:0] e_line_reg;
-  reg [CF_W-1:0] e_flit_reg;
 
   reg f_valid_reg;
   reg f_fix_reg;
@@ -600,17 +909,17 @@ module zl2_tagdir_engine #(
   reg f_quarantined_reg;
   reg f_holds_way_reg;
   reg f_read_reg;
+  reg f_ev_reg;
   reg f_ev_line_reg;
+  reg [EV_W-1:0] f_ev_index_reg;
   reg [REC_W-1:0] f_record_reg;
   reg [NUM_CORES-1:0] f_sharers_reg;
   reg f_owner_reg;
   reg f_dirty_reg;
   reg f_poison_reg;
   reg [SET_W-1:0] f_set_reg;
-  reg [LINE_ADDR_W-1:0] f_addr_reg;
   reg [CPN_W-1:0] f_cpn_reg;
   reg [LINE_BITS-1:0] f_line_reg;
-  reg [CF_W-1:0] f_flit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -625,25 +934,27 @@ module zl2_tagdir_engine #(
     d_fix_reg <= c_fix_reg;
     d_kind_reg <= c_kind_reg;
     d_id_reg <= c_id_reg;
-    d_retry_reg <= dec_retry;
-    d_ok_reg <= dec_ok;
+    d_retry_reg <= c_retry;
+    d_ok_reg <= dec_ok && !c_retry;
     d_present_reg <= dec_present;
     d_way_reg <= dec_way;
     d_quarantined_reg <= dec_quarantined;
-    d_holds_way_reg <= dec_holds_way;
+    d_holds_way_reg <= dec_holds_way && !c_retry;
     d_read_reg <= c_go && dec_read;
     d_write_reg <= c_go && dec_data_write;
-    d_ev_line_reg <= c_go && dec_ev_line;
+    d_data_way_reg <= dec_data_way;
+    d_ev_reg <= c_go && dec_victim;
+    d_ev_line_reg <= dec_ev_line;
+    d_ev_index_reg <= ev_free_index;
     d_record_reg <= c_rsp_record;
     d_sharers_reg <= dec_sharers;
     d_owner_reg <= dec_owner;
     d_dirty_reg <= dec_dirty;
     d_poison_reg <= dec_poison;
     d_set_reg <= c_set;
-    d_addr_reg <= c_addr;
-    d_cpn_reg <= c_cpn;
+    d_addr_reg <= c_addr_reg;
+    d_cpn_reg <= c_cpn_reg;
     d_line_reg <= c_line_reg;
-    d_flit_reg <= c_flit_reg;
 
     e_fix_reg <= d_fix_reg;
     e_kind_reg <= d_kind_reg;
@@ -655,7 +966,9 @@ module zl2_tagdir_engine #(
     e_quarantined_reg <= d_quarantined_reg;
     e_holds_way_reg <= d_holds_way_reg;
     e_read_reg <= d_read_reg;
+    e_ev_reg <= d_ev_reg;
     e_ev_line_reg <= d_ev_line_reg;
+    e_ev_index_reg <= d_ev_index_reg;
     e_record_reg <= d_record_reg;
     e_sharers_reg <= d_sharers_reg;
     e_owner_reg <= d_owner_reg;
@@ -665,7 +978,6 @@ module zl2_tagdir_engine #(
     e_addr_reg <= d_addr_reg;
     e_cpn_reg <= d_cpn_reg;
     e_line_reg <= d_line_reg;
-    e_flit_reg <= d_flit_reg;
 
     f_fix_reg <= e_fix_reg;
     f_kind_reg <= e_kind_reg;
@@ -677,7 +989,9 @@ module zl2_tagdir_engine #(
     f_quarantined_reg <= e_quarantined_reg;
     f_holds_way_reg <= e_holds_way_reg;
     f_read_reg <= e_read_reg;
+    f_ev_reg <= e_ev_reg;
     f_ev_line_reg <= e_ev_line_reg;
+    f_ev_index_reg <= e_ev_index_reg;
     f_record_reg <= e_record_reg;
     f_sharers_reg <= e_sharers_reg;
     f_owner_reg <= e_owner_reg;
@@ -687,37 +1001,47 @@ module zl2_tagdir_engine #(
     f_addr_reg <= e_addr_reg;
     f_cpn_reg <= e_cpn_reg;
     f_line_reg <= e_line_reg;
-    f_flit_reg <= e_flit_reg;
   end
 
-  assign d_write = d_valid_reg && d_write_reg;
-  assign d_line = d_line_reg;
-  assign f_ev_line_valid = f_valid_reg && f_ev_line_reg;
-  assign f_ev_line = f_line_reg;
+  // D: data write
+  assign le_wr_valid = d_valid_reg && d_write_reg;
+  assign le_wr_set = d_set_reg;
+  assign le_wr_way = d_data_way_reg;
+  assign le_wr_data = d_line_reg;
+
+  // F: eviction data, the operation's own line or the victim read at C
+  assign le_ev_data_valid = f_valid_reg && f_ev_reg;
+  assign le_ev_data_index = f_ev_index_reg;
+  assign le_ev_data_line = f_ev_line_reg ? f_line_reg : le_rd_rsp_data;
+  assign le_ev_data_bad = !f_ev_line_reg && le_rd_rsp_uncorrectable;
 
   // F: answer. A clean line with an uncorrectable error is answered after
-  // its repair pass instead.
-  wire f_clean_error = f_valid_reg && f_read_reg && rd_rsp_uncorrectable && !f_dirty_reg;
+  // its repair pass instead. A line that was already poisoned is not a new
+  // error, so it is neither logged nor answered as uncorrectable.
+  wire f_uncorrectable = f_read_reg && le_rd_rsp_uncorrectable;
+  wire f_clean_error = f_valid_reg && f_uncorrectable && !f_dirty_reg;
+  assign f_new_error = f_valid_reg && f_uncorrectable && !f_poison_reg;
 
-  assign eop_rsp_valid = f_valid_reg && !f_clean_error;
-  assign eop_rsp_kind = f_kind_reg;
-  assign eop_rsp_id = f_id_reg;
-  assign eop_rsp_retry = f_retry_reg;
-  assign eop_rsp_ok = f_ok_reg;
-  assign eop_rsp_present = f_present_reg;
+  assign eop_rsp_valid = (f_valid_reg && !f_clean_error) || r_f_valid_reg;
+  assign eop_rsp_kind = r_f_valid_reg ? EOP_REPLAY : f_kind_reg;
+  assign eop_rsp_id = r_f_valid_reg ? r_f_id_reg : f_id_reg;
+  assign eop_rsp_retry = r_f_valid_reg ? r_f_retry_reg : f_retry_reg;
+  assign eop_rsp_ok = r_f_valid_reg ? !r_f_retry_reg : f_ok_reg;
+  assign eop_rsp_present = !r_f_valid_reg && f_present_reg;
   assign eop_rsp_way = f_way_reg;
   assign eop_rsp_sharers = f_sharers_reg;
   assign eop_rsp_owner = f_owner_reg;
   assign eop_rsp_dirty = f_dirty_reg;
   assign eop_rsp_poison = f_poison_reg;
-  assign eop_rsp_uncorrectable = f_fix_reg || (f_read_reg && rd_rsp_uncorrectable);
-  assign eop_rsp_quarantined = f_quarantined_reg;
-  assign eop_rsp_record_valid = f_record_reg[REC_W-1];
+  assign eop_rsp_uncorrectable = !r_f_valid_reg
+      && (f_fix_reg || (f_uncorrectable && !f_poison_reg));
+  assign eop_rsp_quarantined = !r_f_valid_reg && f_quarantined_reg;
+  assign eop_rsp_record_valid = !r_f_valid_reg && f_record_reg[REC_W-1];
   assign eop_rsp_record_kind = f_record_reg[CORE_W+TXN_W+:REQ_KIND_W];
   assign eop_rsp_record_core = f_record_reg[TXN_W+:CORE_W];
   assign eop_rsp_record_txn = f_record_reg[0+:TXN_W];
-  assign eop_rsp_line = rd_rsp_data;
-  assign eop_rsp_flit = f_flit_reg;
+  assign eop_rsp_line = le_rd_rsp_data;
+  assign eop_rsp_flit = r_f_flit_reg;
 
   // Repair register
   always @(posedge clk) begin
@@ -729,7 +1053,7 @@ module zl2_tagdir_engine #(
         fix_valid_reg  <= 1'b1;
         fix_issued_reg <= 1'b0;
       end else if (c_valid_reg && c_fix_reg) begin
-        fix_valid_reg  <= dec_retry;
+        fix_valid_reg  <= c_retry;
         fix_issued_reg <= 1'b0;
       end else if (fix_take) begin
         fix_issued_reg <= 1'b1;
@@ -737,36 +1061,39 @@ module zl2_tagdir_engine #(
     end
     if (f_clean_error) begin
       fix_id_reg <= f_id_reg;
+      fix_kind_reg <= f_kind_reg;
       fix_addr_reg <= f_addr_reg;
       fix_cpn_reg <= f_cpn_reg;
       fix_set_reg <= f_set_reg;
       fix_way_reg <= f_way_reg;
       fix_sharers_reg <= f_sharers_reg;
       fix_record_reg <= f_record_reg;
-      fix_flit_reg <= f_flit_reg;
     end
   end
 
-  // Ways the mover's table does not show yet: the last three reserved or
-  // vacated ways, and the way of a line waiting for its repair pass
-  reg [WAYS-1:0] held_mask;
+  // Ways the mover's table does not show yet: the last three reserved,
+  // vacated or installed ways, and the way of a line waiting for its repair
+  // pass. One mask for each lane's set at C.
+  function automatic [WAYS-1:0] held_in;
+    input [SET_W-1:0] set;
+    begin
+      held_in = {WAYS{1'b0}};
+      if (d_valid_reg && d_holds_way_reg && d_set_reg == set) begin
+        held_in[d_way_reg] = 1'b1;
+      end
+      if (e_valid_reg && e_holds_way_reg && e_set_reg == set) begin
+        held_in[e_way_reg] = 1'b1;
+      end
+      if (f_valid_reg && f_holds_way_reg && f_set_reg == set) begin
+        held_in[f_way_reg] = 1'b1;
+      end
+      if (fix_valid_reg && fix_set_reg == set) begin
+        held_in[fix_way_reg] = 1'b1;
+      end
+    end
+  endfunction
 
-  always @(*) begin
-    held_mask = {WAYS{1'b0}};
-    if (d_valid_reg && d_holds_way_reg && d_set_reg == c_set) begin
-      held_mask[d_way_reg] = 1'b1;
-    end
-    if (e_valid_reg && e_holds_way_reg && e_set_reg == c_set) begin
-      held_mask[e_way_reg] = 1'b1;
-    end
-    if (f_valid_reg && f_holds_way_reg && f_set_reg == c_set) begin
-      held_mask[f_way_reg] = 1'b1;
-    end
-    if (fix_valid_reg && fix_set_reg == c_set) begin
-      held_mask[fix_way_reg] = 1'b1;
-    end
-  end
-
-  assign held_ways = held_mask;
+  assign held_ways = held_in(d_c_set);
+  assign own_held  = held_in(c_set);
 
 endmodule

@@ -68,6 +68,7 @@ module zl2_tagdir_engine_decide #(
     dec_ev_sharers,
     dec_ev_dirty,
     dec_ev_addr_valid,
+    dec_ev_carried,
     dec_data_read,
     dec_data_write,
     dec_data_way
@@ -148,6 +149,7 @@ module zl2_tagdir_engine_decide #(
   output [NUM_CORES-1:0] dec_ev_sharers;
   output dec_ev_dirty;
   output dec_ev_addr_valid;
+  output dec_ev_carried;
   output dec_data_read;
   output dec_data_write;
   output [WAY_W-1:0] dec_data_way;
@@ -183,6 +185,7 @@ module zl2_tagdir_engine_decide #(
   reg [NUM_CORES-1:0] dec_ev_sharers;
   reg dec_ev_dirty;
   reg dec_ev_addr_valid;
+  reg dec_ev_carried;
   reg dec_data_read;
   reg dec_data_write;
   reg [WAY_W-1:0] dec_data_way;
@@ -237,6 +240,7 @@ module zl2_tagdir_engine_decide #(
     dec_ev_sharers = victim_entry[E_SHARERS_LSB+:NUM_CORES];
     dec_ev_dirty = victim_entry[E_DIRTY];
     dec_ev_addr_valid = 1'b0;
+    dec_ev_carried = 1'b0;
     dec_data_read = 1'b0;
     dec_data_write = 1'b0;
     dec_data_way = c_way;
@@ -338,6 +342,63 @@ module zl2_tagdir_engine_decide #(
           end
           if ((c_record_valid && !trk_resv_valid) || (dec_victim && !ev_free_valid)) begin
             dec_retry = 1'b1;
+          end
+        end
+
+        // Extraction and install of the carried line in one pass. The
+        // carried record takes the tracker entry of the record it closes, or
+        // a reserved entry, so the pass writes the tracker once.
+        EOP_EXCHANGE: begin
+          if (trk_look_match && !trk_look_miss_record) begin
+            dec_retry = 1'b1;
+          end else begin
+            if (record_open) begin
+              dec_record = {1'b1, trk_look_kind, trk_look_core, trk_look_txn};
+              dec_trk = 1'b1;
+              dec_trk_index = trk_look_index;
+              dec_trk_state = T_FREE;
+            end
+            if (c_record_valid) begin
+              dec_trk = 1'b1;
+              dec_trk_index = record_open ? trk_look_index : trk_resv_index;
+              dec_trk_state = T_MISS;
+              dec_trk_record = 1'b1;
+            end
+            if (set_bad) begin
+              dec_ok = 1'b0;
+              dec_quarantined = 1'b1;
+            end else if (hit) begin
+              dec_present = 1'b1;
+              dec_way = hit_way;
+              dec_holds_way = 1'b1;
+              dec_read = 1'b1;
+              dec_sharers = hit_entry[E_SHARERS_LSB+:NUM_CORES];
+              dec_owner = hit_entry[E_OWNER];
+              dec_dirty = hit_entry[E_DIRTY];
+              dec_poison = hit_entry[E_POISON];
+              dec_data_read = 1'b1;
+              dec_data_way = hit_way;
+              dec_entry_write = 1'b1;
+              dec_entry_way = hit_way;
+            end
+            if (c_line_valid && !set_bad && (hit || !way_valid[c_way])) begin
+              dec_entry_write = 1'b1;
+              dec_entry[E_VALID] = 1'b1;
+              dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
+              dec_entry[E_SHARERS_LSB+:NUM_CORES] = c_sharers;
+              dec_entry[E_OWNER] = c_owner;
+              dec_entry[E_DIRTY] = c_dirty;
+              dec_entry[E_POISON] = c_poison;
+              dec_touch = 1'b1;
+              dec_data_write = 1'b1;
+            end else if (c_line_valid) begin
+              evict_line();
+              dec_ev_carried = 1'b1;
+            end
+            if ((c_record_valid && !record_open && !trk_resv_valid)
+                || (dec_victim && !ev_free_valid)) begin
+              dec_retry = 1'b1;
+            end
           end
         end
 

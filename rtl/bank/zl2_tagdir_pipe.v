@@ -1,8 +1,10 @@
-// Tag pipeline behind the scheduler. B reads the tag word, C decodes the ways
-// and picks a victim (zl2_tagdir_victim), makes the directory decision
-// (zl2_tagdir_decide) and writes the tags, and D to F move the line data
-// (zl2_tagdir_readout). Nothing stalls after the pick, so C hands anything it
-// cannot finish back to its source, which offers it again later.
+// Tag pipeline behind the scheduler, in two lanes. In lane D, B reads the tag
+// word, C decodes the ways and picks a victim (zl2_tagdir_victim), makes the
+// directory decision (zl2_tagdir_decide) and writes the tags, and D to F move
+// the line data (zl2_tagdir_readout). Lane E runs the line mover's operations
+// beside it in zl2_tagdir_engine, and we give it the shared ports that lane D
+// leaves free. Nothing stalls after the pick, so C hands anything it cannot
+// finish back to its source, which offers it again later.
 module zl2_tagdir_pipe #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -10,7 +12,7 @@ module zl2_tagdir_pipe #(
     parameter REMAP_ENTRIES = 1024,
     parameter BANK_ID = 0,
     parameter SET_WORD_W = 736,
-    parameter WBUF_DEPTH = 8,
+    parameter WBUF_DEPTH = 12,
     parameter SLOT_W = 5,
     parameter LAND_W = 5,
     parameter DAT_DEPTH = 6
@@ -126,6 +128,12 @@ module zl2_tagdir_pipe #(
     tag_wr_valid,
     tag_wr_set,
     tag_wr_word,
+    tag_le_rd_valid,
+    tag_le_rd_set,
+    tag_le_rd_word,
+    tag_le_wr_valid,
+    tag_le_wr_set,
+    tag_le_wr_word,
     wbuf_count,
     lk_valid,
     lk_page,
@@ -147,6 +155,16 @@ module zl2_tagdir_pipe #(
     wr_set,
     wr_way,
     wr_data,
+    le_rd_valid,
+    le_rd_set,
+    le_rd_way,
+    le_rd_poisoned,
+    le_rd_rsp_data,
+    le_rd_rsp_uncorrectable,
+    le_wr_valid,
+    le_wr_set,
+    le_wr_way,
+    le_wr_data,
     scrub_pending,
     fwd_push_valid,
     fwd_push_ready,
@@ -174,6 +192,11 @@ module zl2_tagdir_pipe #(
     err_addr,
     lock_valid,
     lock_frame,
+    lock_busy,
+    lock_records,
+    trk_reserved,
+    ev_busy,
+    err_port_busy,
     park_valid,
     park_ready,
     park_flit,
@@ -198,7 +221,7 @@ module zl2_tagdir_pipe #(
     eop_line_valid,
     eop_line,
     eop_flit,
-    eop_demand_wait,
+    eop_install_addr,
     eop_rsp_valid,
     eop_rsp_kind,
     eop_rsp_id,
@@ -363,6 +386,12 @@ module zl2_tagdir_pipe #(
   output tag_wr_valid;
   output [SET_W-1:0] tag_wr_set;
   output [SET_WORD_W-1:0] tag_wr_word;
+  output tag_le_rd_valid;
+  output [SET_W-1:0] tag_le_rd_set;
+  input [SET_WORD_W-1:0] tag_le_rd_word;
+  output tag_le_wr_valid;
+  output [SET_W-1:0] tag_le_wr_set;
+  output [SET_WORD_W-1:0] tag_le_wr_word;
   input [WBUF_COUNT_W-1:0] wbuf_count;
   // Remap lookup
   output lk_valid;
@@ -387,6 +416,16 @@ module zl2_tagdir_pipe #(
   // verilator lint_on UNUSEDSIGNAL
   input [LINE_BITS-1:0] rd_rsp_data;
   input rd_rsp_uncorrectable;
+  output le_rd_valid;
+  output [SET_W-1:0] le_rd_set;
+  output [WAY_W-1:0] le_rd_way;
+  output le_rd_poisoned;
+  input [LINE_BITS-1:0] le_rd_rsp_data;
+  input le_rd_rsp_uncorrectable;
+  output le_wr_valid;
+  output [SET_W-1:0] le_wr_set;
+  output [WAY_W-1:0] le_wr_way;
+  output [LINE_BITS-1:0] le_wr_data;
   output wr_valid;
   output [SET_W-1:0] wr_set;
   output [WAY_W-1:0] wr_way;
@@ -421,6 +460,11 @@ module zl2_tagdir_pipe #(
   // Line mover
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
+  input [1:0] lock_busy;
+  input [2*LOCK_RECORDS_W-1:0] lock_records;
+  input [TRACKER_ENTRIES-1:0] trk_reserved;
+  input [EVICT_ENTRIES-1:0] ev_busy;
+  input err_port_busy;
   output park_valid;
   input park_ready;
   output [CF_W-1:0] park_flit;
@@ -446,7 +490,7 @@ module zl2_tagdir_pipe #(
   input eop_line_valid;
   input [LINE_BITS-1:0] eop_line;
   input [CF_W-1:0] eop_flit;
-  output eop_demand_wait;
+  input [LINE_ADDR_W-1:0] eop_install_addr;
   output eop_rsp_valid;
   output [EOP_KIND_W-1:0] eop_rsp_kind;
   output [EOP_ID_W-1:0] eop_rsp_id;
@@ -512,7 +556,7 @@ module zl2_tagdir_pipe #(
     input [CPN_W-1:0] cpn;
     reg [CPN_W+LINE_IN_PAGE_W-1:0] wide;
     begin
-      wide = {cpn >> BANK_W, addr[LINE_IN_PAGE_W-1:0]};
+      wide   = {cpn >> BANK_W, addr[LINE_IN_PAGE_W-1:0]};
       set_of = wide[SET_W-1:0];
     end
   endfunction
@@ -521,7 +565,7 @@ module zl2_tagdir_pipe #(
     input [CPN_W-1:0] cpn;
     reg [CPN_W-1:0] wide;
     begin
-      wide = cpn >> (BANK_W + PAGE_SET_W);
+      wide   = cpn >> (BANK_W + PAGE_SET_W);
       tag_of = wide[TAG_W-1:0];
     end
   endfunction
@@ -566,41 +610,51 @@ module zl2_tagdir_pipe #(
   wire [TRK_W-1:0] ecc_tracker;
   wire ecc_link;
 
-  // Engine source and its stage C decision
+  // Replays in lane D, and lane E beside it
   wire eng_valid;
   wire eng_replay;
-  wire [LINE_ADDR_W-1:0] eng_addr;
-  wire [CPN_W-1:0] eng_cpn;
   wire [CF_W-1:0] eng_flit;
-  wire eng_may_write;
   wire eng_take;
-  wire c_engine;
   wire c_replay;
-  wire eng_entry_write;
-  wire [WAY_W-1:0] eng_entry_way;
-  wire [TAG_ENTRY_W-1:0] eng_entry;
-  wire eng_touch;
-  wire eng_quarantine;
-  wire eng_trk;
-  wire [TRK_W-1:0] eng_trk_index;
-  wire [TRK_STATE_W-1:0] eng_trk_state;
-  wire [CORE_W-1:0] eng_trk_core;
-  wire [TXN_W-1:0] eng_trk_txn;
-  wire [OP_W-1:0] eng_trk_op;
-  wire eng_victim;
-  wire [TAG_W-1:0] eng_ev_tag;
-  wire [NUM_CORES-1:0] eng_ev_sharers;
-  wire eng_ev_dirty;
-  wire eng_ev_poison;
-  wire eng_ev_addr_valid;
-  wire eng_data_read;
-  wire eng_data_write;
-  wire [WAY_W-1:0] eng_data_way;
+  wire le_valid;
+  wire [LINE_ADDR_W-1:0] le_addr;
+  wire [CPN_W-1:0] le_cpn;
+  wire le_needs_idle;
+  wire le_room;
+  wire le_b_valid;
+  wire le_b_may_write;
+  wire [1:0] le_b_sub;
+  wire le_c_valid;
+  wire le_take;
+  wire le_quarantine;
+  wire [SET_W-1:0] le_c_set;
+  wire [TAG_W-1:0] le_c_tag;
+  wire le_look;
+  wire le_trk_valid;
+  wire [TRK_W-1:0] le_trk_index;
+  wire [TRK_STATE_W-1:0] le_trk_state;
+  wire [WAY_W-1:0] le_trk_way;
+  wire [LINE_ADDR_W-1:0] le_trk_addr;
+  wire [CPN_W-1:0] le_trk_cpn;
+  wire [CORE_W-1:0] le_trk_core;
+  wire [TXN_W-1:0] le_trk_txn;
+  wire [OP_W-1:0] le_trk_op;
+  wire le_ev_valid;
+  wire [TAG_W-1:0] le_ev_tag;
+  wire [NUM_CORES-1:0] le_ev_sharers;
+  wire le_ev_dirty;
+  wire le_ev_poison;
+  wire le_ev_addr_valid;
+  wire [LINE_ADDR_W-1:0] le_ev_addr;
+  wire le_ev_data_valid;
+  wire [EV_W-1:0] le_ev_data_index;
+  wire [LINE_BITS-1:0] le_ev_data_line;
+  wire le_ev_data_bad;
   wire [WAYS-1:0] eng_held_ways;
-  wire eng_d_write;
-  wire [LINE_BITS-1:0] eng_d_line;
-  wire eng_f_line_valid;
-  wire [LINE_BITS-1:0] eng_f_line;
+  wire le_err_valid;
+  wire [3:0] le_err_cause;
+  wire [LINE_ADDR_W-1:0] le_err_addr;
+  wire le_err_take;
 
   wire pick_ecc;
   wire b_valid;
@@ -683,12 +737,20 @@ module zl2_tagdir_pipe #(
       .fill_op_take(fill_op_take),
       .eng_valid(eng_valid),
       .eng_replay(eng_replay),
-      .eng_addr(eng_addr),
-      .eng_cpn(eng_cpn),
       .eng_flit(eng_flit),
-      .eng_may_write(eng_may_write),
       .eng_take(eng_take),
-      .demand_wait(eop_demand_wait),
+      .le_valid(le_valid),
+      .le_addr(le_addr),
+      .le_cpn(le_cpn),
+      .le_needs_idle(le_needs_idle),
+      .le_room(le_room),
+      .le_b_valid(le_b_valid),
+      .le_b_may_write(le_b_may_write),
+      .le_b_sub(le_b_sub),
+      .le_c_valid(le_c_valid),
+      .le_take(le_take),
+      .le_rd_valid(tag_le_rd_valid),
+      .le_rd_set(tag_le_rd_set),
       .tag_rd_valid(tag_rd_valid),
       .tag_rd_set(tag_rd_set),
       .lk_valid(lk_valid),
@@ -762,10 +824,11 @@ module zl2_tagdir_pipe #(
   wire parity_error;
   wire set_bad = set_quarantined || parity_error;
 
-  assign trk_look_set = c_set;
-  assign trk_look_tag = c_tag;
-  assign ev_look_set = c_set;
-  assign ev_look_tag = c_tag;
+  // Lane E takes the tracker lookup when lane D has nothing at C
+  assign trk_look_set = le_look ? le_c_set : c_set;
+  assign trk_look_tag = le_look ? le_c_tag : c_tag;
+  assign ev_look_set  = c_set;
+  assign ev_look_tag  = c_tag;
 
   // Inverse sets of held victims. Their frames are never chosen again, so each
   // parity error costs at most a few eviction entries.
@@ -784,21 +847,40 @@ module zl2_tagdir_pipe #(
   // the wrong OS address.
   reg [WAYS-1:0] locked_ways;
 
+  // The lock frames are compared with the operation's frame and set at B,
+  // and C only ANDs the carried bits with the lock valids and compares the
+  // way tags. A lock set while the operation is at B is missed, as if the
+  // operation had passed C before it, which the drain wait covers.
+  reg [1:0] c_lock_frame_reg;
+  reg [1:0] c_lock_set_reg;
+
+  always @(posedge clk) begin : lock_compare
+    integer f;
+    reg [CPN_W-1:0] frame;
+    reg [LINE_ADDR_W-1:0] index_addr;
+    index_addr = {LINE_ADDR_W{1'b0}};
+    index_addr[LINE_IN_PAGE_W-1:0] = b_set[LINE_IN_PAGE_W-1:0];
+    for (f = 0; f < 2; f = f + 1) begin
+      frame = lock_frame[f*CPN_W+:CPN_W];
+      c_lock_frame_reg[f] <= b_cpn == frame;
+      c_lock_set_reg[f] <= frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
+          index_addr, frame
+      ) == b_set;
+    end
+  end
+
   always @(*) begin : locked_lines
     integer f;
     integer w;
     reg [CPN_W-1:0] frame;
-    reg frame_here;
-    reg [LINE_ADDR_W-1:0] index_addr;
     locked_ways = {WAYS{1'b0}};
-    index_addr = {LINE_ADDR_W{1'b0}};
-    index_addr[LINE_IN_PAGE_W-1:0] = c_set[LINE_IN_PAGE_W-1:0];
     for (f = 0; f < 2; f = f + 1) begin
       frame = lock_frame[f*CPN_W+:CPN_W];
-      frame_here = lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0];
-      if (frame_here && set_of(index_addr, frame) == c_set) begin
+      if (lock_valid[f] && c_lock_set_reg[f]) begin
         for (w = 0; w < WAYS; w = w + 1) begin
-          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(frame)) begin
+          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(
+                  frame
+              )) begin
             locked_ways[w] = 1'b1;
           end
         end
@@ -832,8 +914,8 @@ module zl2_tagdir_pipe #(
       .held_sets(held_set_reg),
       .busy_ways(trk_look_busy_ways),
       .reserved_ways(rsv_ways | eng_held_ways | locked_ways),
-      .touch_valid(plru_touch || eng_touch),
-      .touch_way(eng_touch ? eng_entry_way : plru_touch_way),
+      .touch_valid(plru_touch),
+      .touch_way(plru_touch_way),
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
@@ -904,7 +986,7 @@ module zl2_tagdir_pipe #(
       .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W)
   ) u_decide (
-      .c_valid_reg(c_valid_reg && !c_engine),
+      .c_valid_reg(c_valid_reg),
       .c_kind_reg(c_kind_reg),
       .c_op_reg(c_op_reg),
       .c_core_reg(c_core_reg),
@@ -1004,24 +1086,16 @@ module zl2_tagdir_pipe #(
   );
 
   // Set word to write back
-  reg [SET_WORD_W-1:0] new_word;
+  reg [ SET_WORD_W-1:0] new_word;
   reg [TAG_ENTRY_W-1:0] entry_with_parity;
 
   always @(*) begin
     entry_with_parity = dec_entry;
     entry_with_parity[E_PARITY] = 1'b0;
     entry_with_parity[E_PARITY] = ^entry_with_parity;
-    if (eng_entry_write) begin
-      entry_with_parity = eng_entry;
-      entry_with_parity[E_PARITY] = 1'b0;
-      entry_with_parity[E_PARITY] = ^entry_with_parity;
-    end
     new_word = c_word;
     if (dec_entry_write) begin
       new_word[dec_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W] = entry_with_parity;
-    end
-    if (eng_entry_write) begin
-      new_word[eng_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W] = entry_with_parity;
     end
     new_word[PLRU_LSB+:PLRU_W] = plru_next;
   end
@@ -1039,17 +1113,18 @@ module zl2_tagdir_pipe #(
   wire nack = fill_op && dec_fill_code == RES_NACK;
   wire go = commit && !nack;
 
-  assign tag_wr_valid = go && (dec_tag_write || eng_entry_write || eng_touch);
-  assign tag_wr_set = c_set;
-  assign tag_wr_word = new_word;
+  assign tag_wr_valid = go && dec_tag_write;
+  assign tag_wr_set   = c_set;
+  assign tag_wr_word  = new_word;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       last_wr_hit_reg <= 1'b0;
     end else begin
-      last_wr_hit_reg <= tag_wr_valid && b_set == c_set;
+      last_wr_hit_reg <= (tag_wr_valid && b_set == c_set)
+          || (tag_le_wr_valid && b_set == tag_le_wr_set);
     end
-    last_wr_word_reg <= new_word;
+    last_wr_word_reg <= (tag_wr_valid && b_set == c_set) ? new_word : tag_le_wr_word;
   end
 
   // Any parity error found in a set read quarantines that set
@@ -1058,8 +1133,13 @@ module zl2_tagdir_pipe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       quarantine_reg <= {SETS{1'b0}};
-    end else if (parity_new || eng_quarantine) begin
-      quarantine_reg[c_set] <= 1'b1;
+    end else begin
+      if (parity_new) begin
+        quarantine_reg[c_set] <= 1'b1;
+      end
+      if (le_quarantine) begin
+        quarantine_reg[le_c_set] <= 1'b1;
+      end
     end
   end
 
@@ -1069,49 +1149,52 @@ module zl2_tagdir_pipe #(
   wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
   wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
-  assign lock_hit = (lock_valid[0] && c_cpn_reg == lock_frame[0+:CPN_W])
-      || (lock_valid[1] && c_cpn_reg == lock_frame[CPN_W+:CPN_W]);
+  assign lock_hit = |(lock_valid & c_lock_frame_reg);
 
-  assign rsv_set = c_set;
+  assign rsv_set = le_look ? le_c_set : c_set;
   assign park_valid = go && dec_park;
-  assign park_flit = {LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg,
-                      c_cpn_reg, c_aux_reg};
+  assign park_flit = {
+    LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg, c_cpn_reg, c_aux_reg
+  };
 
   // Tracker write. A replayed tracker pass goes back to T_DONE or T_WB_READY.
   wire trk_replay = c_valid_reg && (c_kind_reg == K_COMPLETE) && dec_trk_state == T_DONE;
-  assign trk_cmd_valid = (go && dec_trk) || trk_replay || eng_trk;
-  assign trk_cmd_index = eng_trk ? eng_trk_index : dec_trk_index;
-  assign trk_cmd_state = eng_trk ? eng_trk_state : dec_trk_state;
-  assign trk_cmd_set = c_set;
-  assign trk_cmd_tag = c_tag;
-  assign trk_cmd_way = (c_kind_reg == K_INSTALL) ? victim_way : line_way;
-  assign trk_cmd_addr = c_addr_reg;
-  assign trk_cmd_cpn = c_cpn_reg;
-  assign trk_cmd_core = eng_trk ? eng_trk_core : c_core_reg;
-  assign trk_cmd_txn = eng_trk ? eng_trk_txn : c_txn_reg;
-  assign trk_cmd_op = eng_trk ? eng_trk_op : dec_trk_op;
-  assign trk_cmd_grant = eng_trk ? STATE_I : dec_grant;
-  assign trk_cmd_err = dec_err && !eng_trk;
-  assign trk_cmd_snoop_mask = eng_trk ? {NUM_CORES{1'b0}} : dec_snoop_mask;
-  assign trk_cmd_snoop_down = dec_snoop_down && !eng_trk;
-  assign trk_cmd_link_valid = dec_link_valid && !eng_trk;
+  // Lane E writes the tracker only in a cycle in which lane D has nothing
+  // at C, so le_trk_valid never meets a lane-D command.
+  assign trk_cmd_valid = (go && dec_trk) || trk_replay || le_trk_valid;
+  assign trk_cmd_index = le_trk_valid ? le_trk_index : dec_trk_index;
+  assign trk_cmd_state = le_trk_valid ? le_trk_state : dec_trk_state;
+  assign trk_cmd_set = le_trk_valid ? le_c_set : c_set;
+  assign trk_cmd_tag = le_trk_valid ? le_c_tag : c_tag;
+  assign trk_cmd_way = le_trk_valid ? le_trk_way : (c_kind_reg == K_INSTALL) ? victim_way : line_way;
+  assign trk_cmd_addr = le_trk_valid ? le_trk_addr : c_addr_reg;
+  assign trk_cmd_cpn = le_trk_valid ? le_trk_cpn : c_cpn_reg;
+  assign trk_cmd_core = le_trk_valid ? le_trk_core : c_core_reg;
+  assign trk_cmd_txn = le_trk_valid ? le_trk_txn : c_txn_reg;
+  assign trk_cmd_op = le_trk_valid ? le_trk_op : dec_trk_op;
+  assign trk_cmd_grant = le_trk_valid ? STATE_I : dec_grant;
+  assign trk_cmd_err = dec_err && !le_trk_valid;
+  assign trk_cmd_snoop_mask = le_trk_valid ? {NUM_CORES{1'b0}} : dec_snoop_mask;
+  assign trk_cmd_snoop_down = dec_snoop_down && !le_trk_valid;
+  assign trk_cmd_link_valid = dec_link_valid && !le_trk_valid;
   assign trk_cmd_link_fill = fill_op ? c_src_reg[FILL_IDX_W-1:0] : c_link_fill_reg;
 
-  assign ev_alloc_valid = go && (dec_victim || eng_victim);
+  // Lane E allocates only in a cycle in which lane D has nothing at C
+  assign ev_alloc_valid = (go && dec_victim) || le_ev_valid;
   assign ev_alloc_index = ev_free_index;
-  assign ev_alloc_set = c_set;
+  assign ev_alloc_set = le_ev_valid ? le_c_set : c_set;
   wire [TAG_ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
-  assign ev_alloc_tag = c_engine ? eng_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
-  assign ev_alloc_sharers = c_engine ? eng_ev_sharers
+  assign ev_alloc_tag = le_ev_valid ? le_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
+  assign ev_alloc_sharers = le_ev_valid ? le_ev_sharers
       : dec_maint_copy ? {NUM_CORES{1'b0}} : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
-  assign ev_alloc_dirty = c_engine ? eng_ev_dirty : leaving_entry[E_DIRTY];
-  assign ev_alloc_poison = c_engine && eng_ev_poison;
-  assign ev_alloc_addr_valid = (c_engine && eng_ev_addr_valid) || dec_maint;
-  assign ev_alloc_addr = c_addr_reg;
-  assign ev_alloc_maint = dec_maint;
-  assign ev_alloc_drop = dec_maint_drop;
-  assign ev_alloc_nodata = dec_victim_nodata && !c_engine;
-  assign ev_alloc_wake_valid = dec_maint_copy;
+  assign ev_alloc_dirty = le_ev_valid ? le_ev_dirty : leaving_entry[E_DIRTY];
+  assign ev_alloc_poison = le_ev_valid && le_ev_poison;
+  assign ev_alloc_addr_valid = (le_ev_valid && le_ev_addr_valid) || dec_maint;
+  assign ev_alloc_addr = le_ev_valid ? le_ev_addr : c_addr_reg;
+  assign ev_alloc_maint = dec_maint && !le_ev_valid;
+  assign ev_alloc_drop = dec_maint_drop && !le_ev_valid;
+  assign ev_alloc_nodata = dec_victim_nodata && !le_ev_valid;
+  assign ev_alloc_wake_valid = dec_maint_copy && !le_ev_valid;
   assign ev_alloc_wake_index = dec_trk_index;
 
   assign fwd_push_valid = go && dec_fwd && !dec_home;
@@ -1131,9 +1214,9 @@ module zl2_tagdir_pipe #(
   assign fill_res_code = dec_fill_code;
   assign fill_res_tracker = dec_trk_index;
 
-  wire [WAY_W-1:0] data_way = c_engine ? eng_data_way : dec_data_way;
+  wire [WAY_W-1:0] data_way = dec_data_way;
 
-  assign rd_valid = go && (dec_data_read || eng_data_read);
+  assign rd_valid = go && dec_data_read;
   assign rd_set = c_set;
   assign rd_way = data_way;
 
@@ -1144,20 +1227,22 @@ module zl2_tagdir_pipe #(
       ? TRACKER_ENTRIES[LAND_W-1:0] + {{(LAND_W - FILL_IDX_W) {1'b0}}, c_src_reg[FILL_IDX_W-1:0]}
       : {{(LAND_W - TRK_W) {1'b0}}, c_tracker_reg};
 
-  // D, E and F stages. An engine install writes the mover's line, and an
-  // engine eviction hands its own line to the eviction buffer.
+  // D, E and F stages. Lane E's eviction data comes at F only after a
+  // lane-E allocation, which lane D did not make in the same cycle.
   wire [LINE_BITS-1:0] land_wr_data;
+  wire read_ev_valid;
+  wire [EV_W-1:0] read_ev_index;
   wire [LINE_BITS-1:0] read_ev_line;
   wire read_ev_bad;
 
-  assign wr_data = eng_d_write ? eng_d_line : land_wr_data;
-  assign ev_data_line = eng_f_line_valid ? eng_f_line : read_ev_line;
-  assign ev_data_bad = !eng_f_line_valid && read_ev_bad;
+  assign wr_data = land_wr_data;
+  assign ev_data_valid = read_ev_valid || le_ev_data_valid;
+  assign ev_data_index = le_ev_data_valid ? le_ev_data_index : read_ev_index;
+  assign ev_data_line = le_ev_data_valid ? le_ev_data_line : read_ev_line;
+  assign ev_data_bad = le_ev_data_valid ? le_ev_data_bad : read_ev_bad;
 
-  // Uncorrectable errors logged without a repair pass of the readout. An
-  // extraction is logged here because the engine runs its own repair.
-  wire log_ecc = (dec_maint && dec_victim && !dec_maint_copy && !line_entry[E_POISON])
-      || (eng_data_read && !eng_victim);
+  // Uncorrectable errors logged without a repair pass of the readout
+  wire log_ecc = dec_maint && dec_victim && !dec_maint_copy && !line_entry[E_POISON];
 
   zl2_tagdir_readout #(
       .NUM_BANKS(NUM_BANKS),
@@ -1169,9 +1254,9 @@ module zl2_tagdir_pipe #(
       .rst_n(rst_n),
       .c_go(go),
       .c_data(dec_respond_data),
-      .c_write(dec_data_write || eng_data_write),
+      .c_write(dec_data_write),
       .c_from_land(dec_from_land),
-      .c_victim((dec_victim && !dec_victim_nodata) || eng_victim),
+      .c_victim(dec_victim && !dec_victim_nodata),
       .c_victim_index(ev_free_index),
       .c_set(c_set),
       .c_way(data_way),
@@ -1212,8 +1297,8 @@ module zl2_tagdir_pipe #(
       .wr_data(land_wr_data),
       .dat_push_valid(dat_push_valid),
       .dat_push_entry(dat_push_entry),
-      .ev_data_valid(ev_data_valid),
-      .ev_data_index(ev_data_index),
+      .ev_data_valid(read_ev_valid),
+      .ev_data_index(read_ev_index),
       .ev_data_line(read_ev_line),
       .ev_data_bad(read_ev_bad),
       .f_err_valid(f_err_valid),
@@ -1225,7 +1310,9 @@ module zl2_tagdir_pipe #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES)
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID),
+      .SET_WORD_W(SET_WORD_W)
   ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
@@ -1236,6 +1323,7 @@ module zl2_tagdir_pipe #(
       .eop_set(eop_set),
       .eop_way(eop_way),
       .eop_addr(eop_addr),
+      .eop_install_addr(eop_install_addr),
       .eop_cpn(eop_cpn),
       .eop_sharers(eop_sharers),
       .eop_owner(eop_owner),
@@ -1269,67 +1357,91 @@ module zl2_tagdir_pipe #(
       .eop_rsp_flit(eop_rsp_flit),
       .eng_valid(eng_valid),
       .eng_replay(eng_replay),
-      .eng_addr(eng_addr),
-      .eng_cpn(eng_cpn),
       .eng_flit(eng_flit),
-      .eng_may_write(eng_may_write),
       .eng_take(eng_take),
-      .c_set(c_set),
-      .c_tag(c_tag),
-      .c_addr(c_addr_reg),
-      .c_cpn(c_cpn_reg),
-      .hit(hit),
-      .hit_way(hit_way),
-      .hit_entry(line_entry),
-      .way_valid(way_valid),
-      .victim_found(victim_found),
-      .victim_way(victim_way),
-      .victim_entry(victim_entry),
-      .victim_needs_evict(victim_needs_evict),
-      .victim_stuck(victim_stuck),
-      .set_bad(set_bad),
+      .c_replay(c_replay),
+      .replay_free(dec_action == A_FREE),
+      .le_valid(le_valid),
+      .le_addr(le_addr),
+      .le_cpn(le_cpn),
+      .le_needs_idle(le_needs_idle),
+      .le_room(le_room),
+      .le_b_valid(le_b_valid),
+      .le_b_may_write(le_b_may_write),
+      .le_b_sub(le_b_sub),
+      .le_c_valid(le_c_valid),
+      .le_take(le_take),
+      .le_tag_rd_word(tag_le_rd_word),
+      .d_c_valid(c_valid_reg),
+      .d_c_set(c_set),
+      .d_tag_wr_valid(tag_wr_valid),
+      .d_tag_wr_set(tag_wr_set),
+      .d_tag_wr_word(tag_wr_word),
+      .le_tag_wr_valid(tag_le_wr_valid),
+      .le_tag_wr_set(tag_le_wr_set),
+      .le_tag_wr_word(tag_le_wr_word),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .lock_busy(lock_busy),
+      .lock_records(lock_records),
+      .quarantine(quarantine_reg),
+      .held_sets(held_set_reg),
+      .le_quarantine(le_quarantine),
+      .le_c_set(le_c_set),
+      .le_c_tag(le_c_tag),
+      .le_look(le_look),
       .trk_look_match(trk_look_match),
       .trk_look_miss_record(trk_look_miss_record),
       .trk_look_index(trk_look_index),
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
+      .trk_look_busy_ways(trk_look_busy_ways),
+      .rsv_ways(rsv_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
+      .trk_reserved(trk_reserved),
       .ev_free_valid(ev_free_valid),
+      .ev_free_index(ev_free_index),
       .ev_all_held(ev_all_held),
-      .replay_free(dec_action == A_FREE),
-      .c_engine(c_engine),
-      .c_replay(c_replay),
-      .eng_entry_write(eng_entry_write),
-      .eng_entry_way(eng_entry_way),
-      .eng_entry(eng_entry),
-      .eng_touch(eng_touch),
-      .eng_quarantine(eng_quarantine),
-      .eng_trk(eng_trk),
-      .eng_trk_index(eng_trk_index),
-      .eng_trk_state(eng_trk_state),
-      .eng_trk_core(eng_trk_core),
-      .eng_trk_txn(eng_trk_txn),
-      .eng_trk_op(eng_trk_op),
-      .eng_victim(eng_victim),
-      .eng_ev_tag(eng_ev_tag),
-      .eng_ev_sharers(eng_ev_sharers),
-      .eng_ev_dirty(eng_ev_dirty),
-      .eng_ev_poison(eng_ev_poison),
-      .eng_ev_addr_valid(eng_ev_addr_valid),
-      .eng_data_read(eng_data_read),
-      .eng_data_write(eng_data_write),
-      .eng_data_way(eng_data_way),
+      .ev_busy(ev_busy),
+      .le_trk_valid(le_trk_valid),
+      .le_trk_index(le_trk_index),
+      .le_trk_state(le_trk_state),
+      .le_trk_way(le_trk_way),
+      .le_trk_addr(le_trk_addr),
+      .le_trk_cpn(le_trk_cpn),
+      .le_trk_core(le_trk_core),
+      .le_trk_txn(le_trk_txn),
+      .le_trk_op(le_trk_op),
+      .le_ev_valid(le_ev_valid),
+      .le_ev_tag(le_ev_tag),
+      .le_ev_sharers(le_ev_sharers),
+      .le_ev_dirty(le_ev_dirty),
+      .le_ev_poison(le_ev_poison),
+      .le_ev_addr_valid(le_ev_addr_valid),
+      .le_ev_addr(le_ev_addr),
+      .le_ev_data_valid(le_ev_data_valid),
+      .le_ev_data_index(le_ev_data_index),
+      .le_ev_data_line(le_ev_data_line),
+      .le_ev_data_bad(le_ev_data_bad),
+      .le_rd_valid(le_rd_valid),
+      .le_rd_set(le_rd_set),
+      .le_rd_way(le_rd_way),
+      .le_rd_poisoned(le_rd_poisoned),
+      .le_rd_rsp_data(le_rd_rsp_data),
+      .le_rd_rsp_uncorrectable(le_rd_rsp_uncorrectable),
+      .le_wr_valid(le_wr_valid),
+      .le_wr_set(le_wr_set),
+      .le_wr_way(le_wr_way),
+      .le_wr_data(le_wr_data),
       .held_ways(eng_held_ways),
-      .d_write(eng_d_write),
-      .d_line(eng_d_line),
-      .f_ev_line_valid(eng_f_line_valid),
-      .f_ev_line(eng_f_line),
-      .rd_rsp_data(rd_rsp_data),
-      .rd_rsp_uncorrectable(rd_rsp_uncorrectable)
+      .le_err_valid(le_err_valid),
+      .le_err_cause(le_err_cause),
+      .le_err_addr(le_err_addr),
+      .le_err_take(le_err_take)
   );
 
   // Events
@@ -1390,8 +1502,11 @@ module zl2_tagdir_pipe #(
   assign maint_occupant = maint_occupant_reg;
   assign maint_no_occupant = maint_no_occupant_reg;
 
-  assign err_valid = event_parity || f_err_valid;
-  assign err_cause = event_parity ? 4'd1 : 4'd0;
-  assign err_addr = event_parity ? c_addr_reg : f_err_addr;
+  // Lane-E events wait for a cycle in which nothing else uses the error port
+  wire demand_err = event_parity || f_err_valid;
+  assign le_err_take = le_err_valid && !demand_err && !err_port_busy;
+  assign err_valid = demand_err || le_err_take;
+  assign err_cause = event_parity ? 4'd1 : f_err_valid ? 4'd0 : le_err_cause;
+  assign err_addr = event_parity ? c_addr_reg : f_err_valid ? f_err_addr : le_err_addr;
 
 endmodule

@@ -1,14 +1,16 @@
-// Scheduler, stage A of the tag pipeline. It picks one operation per cycle,
-// with repairs first, then tracker passes, fills and ingress slots, and
-// starts the tag and remap reads for it. We only pick what the later stages
-// are sure to take, because nothing stalls after the pick.
+// Scheduler, stage A of the tag pipeline. Each cycle it picks one demand
+// operation for lane D, with repairs first, then tracker passes, fills, and
+// replays taking turns with ingress slots, and one engine operation for lane
+// E in another sub-bank, and starts the tag and remap reads for them. We
+// only pick what the later stages are sure to take, because nothing stalls
+// after the pick.
 module zl2_tagdir_sched #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
     parameter BANK_ID = 0,
-    parameter WBUF_DEPTH = 8,
+    parameter WBUF_DEPTH = 12,
     parameter SLOT_W = 5,
     parameter DAT_DEPTH = 6
 ) (
@@ -63,12 +65,20 @@ module zl2_tagdir_sched #(
     fill_op_take,
     eng_valid,
     eng_replay,
-    eng_addr,
-    eng_cpn,
     eng_flit,
-    eng_may_write,
     eng_take,
-    demand_wait,
+    le_valid,
+    le_addr,
+    le_cpn,
+    le_needs_idle,
+    le_room,
+    le_b_valid,
+    le_b_may_write,
+    le_b_sub,
+    le_c_valid,
+    le_take,
+    le_rd_valid,
+    le_rd_set,
     tag_rd_valid,
     tag_rd_set,
     lk_valid,
@@ -158,14 +168,23 @@ module zl2_tagdir_sched #(
   output fill_op_take;
   input eng_valid;
   input eng_replay;
-  input [LINE_ADDR_W-1:0] eng_addr;
-  input [CPN_W-1:0] eng_cpn;
   // verilator lint_off UNUSEDSIGNAL
   input [CF_W-1:0] eng_flit;
   // verilator lint_on UNUSEDSIGNAL
-  input eng_may_write;
   output eng_take;
-  output demand_wait;
+  // Lane E
+  input le_valid;
+  input [LINE_ADDR_W-1:0] le_addr;
+  input [CPN_W-1:0] le_cpn;
+  input le_needs_idle;
+  input le_room;
+  input le_b_valid;
+  input le_b_may_write;
+  input [1:0] le_b_sub;
+  input le_c_valid;
+  output le_take;
+  output le_rd_valid;
+  output [SET_W-1:0] le_rd_set;
   // Reads started for the pick
   output tag_rd_valid;
   output [SET_W-1:0] tag_rd_set;
@@ -200,7 +219,6 @@ module zl2_tagdir_sched #(
   localparam [2:0] K_COMPLETE = 3'd3;
   localparam [2:0] K_WBDATA = 3'd4;
   localparam [2:0] K_ECC = 3'd5;
-  localparam [2:0] K_ENGINE = 3'd6;
 
   wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
 
@@ -211,7 +229,7 @@ module zl2_tagdir_sched #(
     input [CPN_W-1:0] cpn;
     reg [CPN_W+LINE_IN_PAGE_W-1:0] wide;
     begin
-      wide = {cpn >> BANK_W, addr[LINE_IN_PAGE_W-1:0]};
+      wide   = {cpn >> BANK_W, addr[LINE_IN_PAGE_W-1:0]};
       set_of = wide[SET_W-1:0];
     end
   endfunction
@@ -239,11 +257,14 @@ module zl2_tagdir_sched #(
 
 
 
-  // Room checks for whatever is in flight behind A
+  // Room checks for whatever is in flight behind A. Lane E needs room for
+  // three writes, its own and demand's in this cycle and the next, so it
+  // never takes a place that demand would need.
   wire [3:0] tag_writers = {3'd0, b_valid_reg && b_writes_tag_reg}
-      + {3'd0, c_tag_writer};
-  wire wbuf_room = {{(8 - WBUF_COUNT_W) {1'b0}}, wbuf_count} + {4'd0, tag_writers}
-      + 8'd1 <= WBUF_DEPTH;
+      + {3'd0, c_tag_writer} + {3'd0, le_b_valid} + {3'd0, le_c_valid};
+  wire [7:0] wbuf_used = {{(8 - WBUF_COUNT_W) {1'b0}}, wbuf_count} + {4'd0, tag_writers};
+  wire wbuf_room = wbuf_used + 8'd1 <= WBUF_DEPTH;
+  wire le_wbuf_room = wbuf_used + 8'd3 <= WBUF_DEPTH;
   wire [3:0] data_inflight = {3'd0, b_valid_reg && b_may_data_reg}
       + {3'd0, c_data} + {3'd0, d_data} + {3'd0, e_data} + {3'd0, f_data};
   wire dat_room = {{(8 - DAT_COUNT_W) {1'b0}}, dat_count} + {4'd0, data_inflight}
@@ -253,41 +274,55 @@ module zl2_tagdir_sched #(
       && slot_flit[CF_OP_LSB+:OP_W] != OP_REMAP_LOOKUP;
   wire [LINE_ADDR_W-1:0] slot_addr = slot_flit[CF_ADDR_LSB+:LINE_ADDR_W];
 
-  // A write at D and a read at C must use different data halves, and the op
-  // now in B is the one that will write at D when the pick reaches C.
-  wire half_busy_0 = b_valid_reg && b_may_write_reg && b_addr_reg[0] == 1'b0;
-  wire half_busy_1 = b_valid_reg && b_may_write_reg && b_addr_reg[0] == 1'b1;
-  wire ecc_half_busy = ecc_addr[0] ? half_busy_1 : half_busy_0;
-  wire trk_half_busy = trk_op_addr[0] ? half_busy_1 : half_busy_0;
-  wire fill_half_busy = fill_op_addr[0] ? half_busy_1 : half_busy_0;
-  wire slot_half_busy = slot_addr[0] ? half_busy_1 : half_busy_0;
+  // A write at D and a read at C must use different data sub-banks, and the
+  // ops now in B of both lanes are the ones that will write at D when the
+  // pick reaches C. The sub-bank is set bits 1:0, the low line bits.
+  reg [3:0] d_sub_busy;
+  reg [3:0] e_sub_busy;
+
+  always @(*) begin : sub_busy
+    integer k;
+    for (k = 0; k < 4; k = k + 1) begin
+      d_sub_busy[k] = b_valid_reg && b_may_write_reg && b_addr_reg[1:0] == k[1:0];
+      e_sub_busy[k] = le_b_valid && le_b_may_write && le_b_sub == k[1:0];
+    end
+  end
+
+  wire [3:0] sub_busy_any = d_sub_busy | e_sub_busy;
   wire [LINE_ADDR_W-1:0] replay_addr = eng_flit[CF_ADDR_LSB+:LINE_ADDR_W];
-  wire eng_bit = eng_replay ? replay_addr[0] : eng_addr[0];
-  wire eng_half_busy = eng_bit ? half_busy_1 : half_busy_0;
+  wire ecc_half_busy = sub_busy_any[ecc_addr[1:0]];
+  wire trk_half_busy = sub_busy_any[trk_op_addr[1:0]];
+  wire fill_half_busy = sub_busy_any[fill_op_addr[1:0]];
+  wire slot_half_busy = sub_busy_any[slot_addr[1:0]];
+  wire eng_half_busy = sub_busy_any[replay_addr[1:0]];
+
+  // Demand sources held back by lane E's stage B write. Lane E then picks
+  // nothing, so demand waits at most one cycle for it.
+  wire demand_held_by_e = (ecc_valid && e_sub_busy[ecc_addr[1:0]])
+      || (trk_op_valid && e_sub_busy[trk_op_addr[1:0]])
+      || (fill_op_valid && e_sub_busy[fill_op_addr[1:0]])
+      || (eng_valid && eng_replay && e_sub_busy[replay_addr[1:0]])
+      || (slot_valid && e_sub_busy[slot_addr[1:0]]);
   wire replay_may_data = eng_flit[CF_OP_LSB+:OP_W] != OP_WRITEBACK
       && eng_flit[CF_OP_LSB+:OP_W] != OP_REMAP_LOOKUP;
   wire eng_may_data = eng_replay && replay_may_data;
 
   wire pick_open = array_ready && !scrub_pending && wbuf_room;
 
-  // The engine queues up to two operations, so the pick itself leaves every
-  // other slot to demand while a slot waits.
-  reg eng_took_reg;
-  wire eng_turn = !(eng_took_reg && slot_valid);
+  // Replays and ingress slots take turns while both are offered
+  reg replay_turn_reg;
+  wire slot_ready = slot_valid && !slot_half_busy && (dat_room || !slot_may_data);
+  wire eng_turn = replay_turn_reg || !slot_ready;
 
   wire pick_ecc = pick_open && ecc_valid && !ecc_half_busy;
   wire pick_trk = pick_open && !pick_ecc && trk_op_valid && !trk_half_busy && dat_room;
   wire pick_fill = pick_open && !pick_ecc && !pick_trk && fill_op_valid && !fill_half_busy
       && dat_room;
-  // Engine operations go ahead of ingress slots. The mover leaves every
-  // other slot free while demand waits, so neither side starves.
-  wire pick_eng = pick_open && !pick_ecc && !pick_trk && !pick_fill && eng_valid && eng_turn
-      && !eng_half_busy && (dat_room || !eng_may_data);
-  wire pick_slot = pick_open && !pick_ecc && !pick_trk && !pick_fill && !pick_eng && slot_valid
-      && !slot_half_busy && (dat_room || !slot_may_data);
+  wire pick_eng = pick_open && !pick_ecc && !pick_trk && !pick_fill && eng_valid && eng_replay
+      && eng_turn && !eng_half_busy && (dat_room || !eng_may_data);
+  wire pick_slot = pick_open && !pick_ecc && !pick_trk && !pick_fill && !pick_eng && slot_ready;
 
   assign eng_take = pick_eng;
-  assign demand_wait = slot_valid;
   assign ecc_take = pick_ecc;
   assign trk_op_take = pick_trk;
   assign fill_op_take = pick_fill;
@@ -374,7 +409,7 @@ module zl2_tagdir_sched #(
       a_may_data = 1'b1;
       a_may_write = !fill_op_merged;
       a_stale_check = !fill_op_merged;
-    end else if (pick_eng && eng_replay) begin
+    end else if (pick_eng) begin
       a_op = eng_flit[CF_OP_LSB+:OP_W];
       a_core = eng_flit[CF_CORE_LSB+:CORE_W];
       a_txn = eng_flit[CF_TXN_LSB+:TXN_W];
@@ -382,13 +417,6 @@ module zl2_tagdir_sched #(
       a_cpn = eng_flit[CF_CPN_LSB+:CPN_W];
       a_aux = eng_flit[CF_AUX_LSB+:CTRL_AUX_W];
       a_may_data = replay_may_data;
-    end else if (pick_eng) begin
-      a_kind = K_ENGINE;
-      a_addr = eng_addr;
-      a_cpn = eng_cpn;
-      a_may_data = 1'b0;
-      a_may_write = eng_may_write;
-      a_stale_check = 1'b0;
     end else begin
       a_src = {{(SRC_W - SLOT_W) {1'b0}}, slot_index};
     end
@@ -397,7 +425,19 @@ module zl2_tagdir_sched #(
   wire [SET_W-1:0] a_set = set_of(a_addr, a_cpn);
 
   assign tag_rd_valid = a_valid;
-  assign tag_rd_set = a_set;
+  assign tag_rd_set   = a_set;
+
+  // Lane E pick. Both lanes' sub-banks are set bits 1:0 in both arrays, so
+  // the two picks of a cycle are in different sets.
+  wire [SET_W-1:0] le_set = set_of(le_addr, le_cpn);
+  wire le_sub_free = !(a_valid && a_addr[1:0] == le_addr[1:0]) && !sub_busy_any[le_addr[1:0]];
+  // A replay in lane D answers the mover at F, so lane E stays empty beside it
+  wire pick_le = array_ready && !scrub_pending && le_wbuf_room && le_valid && le_room && !pick_eng
+      && le_sub_free && (!le_needs_idle || !a_valid) && !demand_held_by_e;
+
+  assign le_take = pick_le;
+  assign le_rd_valid = pick_le;
+  assign le_rd_set = le_set;
 
   assign lk_valid = a_valid && a_stale_check;
   assign lk_page = a_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
@@ -406,11 +446,15 @@ module zl2_tagdir_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_valid_reg  <= 1'b0;
-      eng_took_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
+      replay_turn_reg <= 1'b1;
     end else begin
-      b_valid_reg  <= a_valid;
-      eng_took_reg <= pick_eng;
+      b_valid_reg <= a_valid;
+      if (pick_eng) begin
+        replay_turn_reg <= 1'b0;
+      end else if (pick_slot) begin
+        replay_turn_reg <= 1'b1;
+      end
     end
     b_kind_reg <= a_kind;
     b_src_reg <= a_src;

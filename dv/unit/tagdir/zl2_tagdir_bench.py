@@ -85,6 +85,9 @@ class TagdirBench(BankBench):
         self.inv_error_frames = set()
         self.inv_pending = deque()
         self.data_pending = deque()
+        self.le_data_pending = deque()
+        self.samplers = []
+        self.lane_e_data = 0
         self.data = {}
         self.ecc_double = set()
         self.stale_rate = 0.0
@@ -193,7 +196,8 @@ class TagdirBench(BankBench):
                      "s_data_valid", "s_data_flit", "lk_rsp_valid", "lk_rsp_stale", "lk_rsp_fwd_cpn",
                      "lk_rsp_error", "inv_ready", "inv_rsp_valid", "inv_rsp_page",
                      "inv_rsp_no_occupant", "inv_rsp_error", "rd_rsp_valid", "rd_rsp_data",
-                     "rd_rsp_uncorrectable", "scrub_pending", "m_req_ready", "m_snp_ready",
+                     "rd_rsp_uncorrectable", "le_rd_rsp_data",
+                     "le_rd_rsp_uncorrectable", "eop_install_addr", "scrub_pending", "m_req_ready", "m_snp_ready",
                      "m_rsp_ready", "m_dat_ready", "m_home_ready", "lock_valid", "lock_frame",
                      "park_ready", "rsv_ways", "err_busy"):
             getattr(dut, name).value = 0
@@ -259,6 +263,8 @@ class TagdirBench(BankBench):
         self.sample_remap()
         self.sample_inverse()
         self.sample_data()
+        for sampler in self.samplers:
+            sampler()
         if int(dut.m_err_valid.value):
             cause = int(dut.m_err_cause.value)
             check(not (err_busy and cause == ERR_POISON_REMOVED),
@@ -346,31 +352,43 @@ class TagdirBench(BankBench):
 
     def drive_data(self):
         dut = self.dut
-        if self.data_pending and self.data_pending[0][0] == self.cycle:
-            _, line, uncorrectable = self.data_pending.popleft()
-            dut.rd_rsp_valid.value = 1
-            dut.rd_rsp_data.value = line
-            dut.rd_rsp_uncorrectable.value = int(uncorrectable)
-        else:
-            dut.rd_rsp_valid.value = 0
-            dut.rd_rsp_uncorrectable.value = 0
+        # Lane E has no valid input: its reads are answered at a fixed stage
+        for prefix, pending in (("", self.data_pending), ("le_", self.le_data_pending)):
+            valid = bool(pending) and pending[0][0] == self.cycle
+            if valid:
+                _, line, uncorrectable = pending.popleft()
+                getattr(dut, f"{prefix}rd_rsp_data").value = line
+                getattr(dut, f"{prefix}rd_rsp_uncorrectable").value = int(uncorrectable)
+            else:
+                getattr(dut, f"{prefix}rd_rsp_uncorrectable").value = 0
+            if not prefix:
+                dut.rd_rsp_valid.value = int(valid)
 
     def sample_data(self):
+        """Both lanes' reads and writes; the four accesses of a cycle must use
+        four different sub-banks (set bits 1:0)."""
         dut = self.dut
-        read = int(dut.rd_valid.value)
-        write = int(dut.wr_valid.value)
-        if read and write:
-            check(int(dut.rd_set.value) & 3 != int(dut.wr_set.value) & 3,
-                  "data read and write to the same sub-bank in one cycle")
-        if write:
-            key = (int(dut.wr_set.value), int(dut.wr_way.value))
-            self.data[key] = dut.wr_data.value.to_unsigned()
-            self.ecc_double.discard(key)
-        if read:
-            self.data_reads += 1
-            key = (int(dut.rd_set.value), int(dut.rd_way.value))
-            line = self.data.get(key, self.rng.getrandbits(512))
-            self.data_pending.append((self.cycle + DATA_LATENCY, line, key in self.ecc_double))
+        accesses = []
+        for prefix in ("", "le_"):
+            for kind in ("rd", "wr"):
+                if int(getattr(dut, f"{prefix}{kind}_valid").value):
+                    key = (int(getattr(dut, f"{prefix}{kind}_set").value),
+                           int(getattr(dut, f"{prefix}{kind}_way").value))
+                    accesses.append((prefix, kind, key))
+        subs = [key[0] & 3 for _, _, key in accesses]
+        check(len(subs) == len(set(subs)), f"data accesses in one sub-bank in one cycle: {accesses}")
+        if any(prefix for prefix, _, _ in accesses):
+            self.lane_e_data += 1
+        for prefix, kind, key in accesses:
+            if kind == "wr":
+                self.data[key] = getattr(dut, f"{prefix}wr_data").value.to_unsigned()
+                self.ecc_double.discard(key)
+        for prefix, kind, key in accesses:
+            if kind == "rd":
+                self.data_reads += 1
+                line = self.data.get(key, self.rng.getrandbits(512))
+                pending = self.le_data_pending if prefix else self.data_pending
+                pending.append((self.cycle + DATA_LATENCY, line, key in self.ecc_double))
 
     # Flits from the tag block
 

@@ -4,8 +4,8 @@ mover's table of reserved ways and collects the answers."""
 from zl2_tagdir_bench import TagdirBench, check
 
 (EOP_SCAN, EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_QUARANTINE, EOP_TRK_RESERVE,
- EOP_TRK_RELEASE, EOP_REPLAY) = range(9)
-OP_FIELDS = ("set", "way", "addr", "cpn", "sharers", "owner", "dirty", "poison", "record_valid",
+ EOP_TRK_RELEASE, EOP_REPLAY, EOP_EXCHANGE) = range(10)
+OP_FIELDS = ("set", "way", "addr", "install_addr", "cpn", "sharers", "owner", "dirty", "poison", "record_valid",
              "record_kind", "record_core", "record_txn", "line_valid", "line", "flit")
 RSP_FIELDS = ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner", "dirty", "poison",
               "uncorrectable", "quarantined", "record_valid", "record_kind", "record_core",
@@ -120,4 +120,4 @@ class EngineBench(TagdirBench):
 
 
 __all__ = ["EngineBench", "EOP_SCAN", "EOP_RESERVE", "EOP_EXTRACT", "EOP_INSTALL", "EOP_EVICT",
-           "EOP_QUARANTINE", "EOP_TRK_RESERVE", "EOP_TRK_RELEASE", "EOP_REPLAY"]
+           "EOP_QUARANTINE", "EOP_TRK_RESERVE", "EOP_TRK_RELEASE", "EOP_REPLAY", "EOP_EXCHANGE"]

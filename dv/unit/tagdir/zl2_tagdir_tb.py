@@ -3,16 +3,18 @@
 import os
 
 import cocotb
+from cocotb.triggers import Timer
 
 from model.coherence import RD_SHARED, RD_UNIQUE, WRITEBACK
 from zl2_tagdir_bench import Knobs, TagdirBench, check
-from zl2_tagdir_engine import (EOP_EVICT, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTINE, EOP_RESERVE,
-                               EOP_SCAN, EOP_TRK_RELEASE, EOP_TRK_RESERVE, EngineBench)
+from zl2_tagdir_engine import (EOP_EVICT, EOP_EXCHANGE, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTINE, EOP_RESERVE, EOP_SCAN, EOP_TRK_RELEASE, EOP_TRK_RESERVE, EngineBench)
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 ERR_ECC = 0
+ERR_TAG_PARITY = 1
 ERR_REMAP = 2
 ERR_POISON_REMOVED = 5
+LANE_E_TRK_QUOTA = 2
 
 
 async def started(dut, seed, **knobs):
@@ -363,13 +365,23 @@ async def engine_tracker_and_quarantine(dut):
     """Tracker reservations hold their entries, and a quarantined set keeps its moved record."""
     bench = await engine_started(dut, SEED + 12)
     page = bench.pages(1)[0]
-    for _ in range(16):
+    for _ in range(LANE_E_TRK_QUOTA):
         check((await bench.op(EOP_TRK_RESERVE, page, 0))["ok"], "tracker reservation refused")
+
+    # Lane E holds at most its quota of reserved entries, so a further
+    # reservation is answered retry until one is released, and demand keeps
+    # the other entries
+    retries = bench.eop_retries
+    held = bench.issue(EOP_TRK_RESERVE, page, 0)
     target = (page << 6) | 3
     bench.agents[0].new_request(0, RD_SHARED, target)
     await bench.run(300)
-    check(bench.model.requests, "a request was served with every tracker entry reserved")
-    for _ in range(15):
+    check(held not in bench.eop_answers and bench.eop_retries > retries,
+          "a tracker reservation passed the lane-E quota")
+    check(not bench.model.requests, "a request was not served beside the lane-E reservations")
+    check((await bench.op(EOP_TRK_RELEASE, page, 0))["ok"], "tracker release refused")
+    check((await bench.answer(held))["ok"], "the reservation held at the quota was not served")
+    for _ in range(LANE_E_TRK_QUOTA - 1):
         check((await bench.op(EOP_TRK_RELEASE, page, 0))["ok"], "tracker release refused")
     await bench.drain()
 
@@ -569,3 +581,252 @@ async def engine_extract_errors_logged(dut):
     check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
     bench.error_lines = set()
     await bench.read_back([clean, good], core=6)
+
+
+# Lane E beside demand
+
+def lane_monitor(bench):
+    """Count cycles in which both lanes pick and lane-E error events that wait."""
+    dut = bench.dut
+    counts = {"both": 0, "lane_e": 0, "held_errors": 0}
+
+    def sample():
+        if int(dut.tag_rd_valid.value) and int(dut.tag_le_rd_valid.value):
+            counts["both"] += 1
+        if int(dut.tag_le_rd_valid.value):
+            counts["lane_e"] += 1
+        pipe = dut.u_pipe
+        if int(pipe.le_err_valid.value) and not int(pipe.le_err_take.value):
+            counts["held_errors"] += 1
+
+    bench.samplers.append(sample)
+    return counts
+
+
+async def set_lock(bench, frame, valid=1):
+    """Drive the lock as the mover would, outside the read-only phase of the step."""
+    await Timer(1, unit="ns")
+    bench.dut.lock_valid.value = valid
+    bench.dut.lock_frame.value = frame
+
+
+@cocotb.test()
+async def engine_exchange(dut):
+    """An exchange answers the frame's line and installs the carried line into the way it
+    vacated, or into the given way when the frame had no line there, in one operation."""
+    bench = await engine_started(dut, SEED + 20)
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    line = [(page << 6) | index for index in range(4)]
+    await access(bench, 0, RD_SHARED, line[0])
+    await access(bench, 2, RD_SHARED, line[0])
+    await make_dirty(bench, 1, line[1])
+    await make_dirty(bench, 3, line[2])
+    values = {index: line_value(bench, line[index]) for index in range(3)}
+
+    # Frame holds the line: the old line comes back and the carried one takes its way.
+    # The carried line is the same OS line with the same state, so the reference
+    # model stays right while the data goes through the lane-E write port.
+    writes = bench.lane_e_data
+    for index, sharers, owner, dirty in ((0, core_bits([0, 2]), 0, 0), (1, 0, 0, 1)):
+        rsp = await bench.op(EOP_EXCHANGE, page, index, sharers=sharers, owner=owner, dirty=dirty,
+                             line_valid=1, line=values[index], install_addr=line[index])
+        check(rsp["ok"] and rsp["present"] and not rsp["uncorrectable"], f"exchange {index}: {rsp}")
+        check((rsp["sharers"], rsp["owner"], rsp["dirty"]) == (sharers, owner, dirty),
+              f"exchange {index}: directory {rsp}")
+        check(rsp["line"] == values[index], f"exchange {index}: wrong old line")
+        bench.reserved.discard((bench.frame_set(page, index), rsp["way"]))
+    check(bench.lane_e_data > writes, "the exchanges never used the lane-E data port")
+
+    # Frame without the line: the carried line goes into the given way
+    rsp = await bench.op(EOP_EXTRACT, page, 2)
+    check(rsp["ok"] and rsp["present"] and rsp["dirty"], f"extract 2: {rsp}")
+    way = rsp["way"]
+    rsp = await bench.op(EOP_EXCHANGE, page, 2, way=way, dirty=1, line_valid=1, line=values[2],
+                         install_addr=line[2])
+    check(rsp["ok"] and not rsp["present"] and rsp["way"] == way, f"exchange into a given way: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 2), way))
+
+    answers = await scan(bench, page, range(4))
+    for index, rsp in answers.items():
+        check(rsp["present"] == int(index < 3), f"after exchange, line {index} present {rsp['present']}")
+    rsp = await bench.op(EOP_EXTRACT, page, 1)
+    check(rsp["present"] and rsp["dirty"] and rsp["line"] == values[1], f"extract after exchange: {rsp}")
+    rsp = await bench.op(EOP_INSTALL, page, 1, way=rsp["way"], dirty=1, line_valid=1, line=rsp["line"])
+    check(rsp["ok"], f"install back: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 1), rsp["way"]))
+    await bench.drain()
+    await bench.read_back(line[:3], core=4)
+
+
+@cocotb.test()
+async def engine_extract_poisoned(dut):
+    """A line poisoned in place and then extracted is not a new error: it answers poison
+    without uncorrectable and nothing is logged or counted again."""
+    bench = await engine_started(dut, SEED + 21)
+    page = bench.pages(1)[0]
+    dirty = (page << 6) | 30
+    await make_dirty(bench, 1, dirty)
+    for key, value in list(bench.data.items()):
+        if value == line_value(bench, dirty):
+            bench.ecc_double.add(key)
+    check(len(bench.ecc_double) == 1, f"line not found in the data model: {bench.ecc_double}")
+
+    # A demand read finds the error, logs it once and poisons the dirty line in place
+    bench.error_lines = {dirty}
+    seen = len(bench.errors_seen)
+    await access(bench, 2, RD_SHARED, dirty)
+    await bench.drain()
+    first = [(cause, address) for _, cause, address in bench.errors_seen[seen:]]
+    check(first == [(ERR_ECC, dirty)], f"demand read logged {first}")
+
+    seen = len(bench.errors_seen)
+    rsp = await bench.op(EOP_EXTRACT, page, 30, addr=dirty)
+    await bench.drain()
+    check(rsp["ok"] and rsp["present"] and rsp["dirty"] and rsp["poison"] and not rsp["uncorrectable"],
+          f"extraction of a poisoned line: {rsp}")
+    again = bench.errors_seen[seen:]
+    check(again == [], f"the poisoned line was logged again: {again}")
+    rsp = await bench.op(EOP_INSTALL, page, 30, way=rsp["way"], sharers=rsp["sharers"], dirty=1, poison=1,
+                         line_valid=1, line=rsp["line"])
+    check(rsp["ok"], f"install of the poisoned line: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 30), rsp["way"]))
+    errors = bench.error_answers
+    await access(bench, 3, RD_SHARED, dirty)
+    check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
+
+
+@cocotb.test()
+async def lanes_random(dut):
+    """Demand traffic on random sets while lane E extracts and installs the lines of a locked
+    frame, with both lanes picking in the same cycles; every line is checked."""
+    bench = await engine_started(dut, SEED + 22, ready_rate=0.8)
+    counts = lane_monitor(bench)
+    pages = bench.pages(13)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(0, 64, 3)]
+    for number, line in enumerate(frame_lines):
+        if number % 3 == 0:
+            await make_dirty(bench, number % bench.num_banks, line)
+        else:
+            await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    bench.pool = [(page << 6) | offset for page in local for offset in (0, 1, 2, 3, 17, 42)]
+    bench.traffic = True
+    for rounds in range(6):
+        idents = {line: bench.issue(EOP_EXTRACT, frame_page, line & 63) for line in frame_lines}
+        extracted = {}
+        for line, ident in idents.items():
+            rsp = await bench.answer(ident)
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: extract of {line:#x}: {rsp}")
+            extracted[line] = rsp
+        idents = {}
+        for line, got in extracted.items():
+            idents[line] = bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
+                                       sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
+                                       line_valid=1, line=got["line"])
+        for line, ident in idents.items():
+            rsp = await bench.answer(ident)
+            check(rsp["ok"] and not rsp["retry"], f"round {rounds}: install of {line:#x}: {rsp}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"{bench.model.completed} requests, lane E in {counts['lane_e']} cycles, "
+                  f"both lanes in {counts['both']}")
+    check(counts["both"] > 100, f"both lanes picked together in only {counts['both']} cycles")
+
+
+@cocotb.test()
+async def lanes_errors_same_cycle(dut):
+    """Uncorrectable extractions meet demand errors and a busy error port; every event is
+    logged exactly once, lane E's after waiting in its holding register."""
+    bench = await engine_started(dut, SEED + 23)
+    bench.err_busy_rate = 0.5
+    counts = lane_monitor(bench)
+    pages = bench.pages(3)
+    frame_page, demand_page = pages[0], pages[1]
+    frame_lines = [(frame_page << 6) | index for index in range(0, 32, 2)]
+    demand_lines = [(demand_page << 6) | index for index in range(1, 33, 2)]
+    for number, line in enumerate(frame_lines + demand_lines):
+        await make_dirty(bench, number % bench.num_banks, line)
+    await bench.drain()
+    for line in frame_lines + demand_lines:
+        for key, value in list(bench.data.items()):
+            if value == line_value(bench, line):
+                bench.ecc_double.add(key)
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    bench.error_lines = set(demand_lines)
+    seen = len(bench.errors_seen)
+    idents = [bench.issue(EOP_EXTRACT, frame_page, line & 63, addr=line) for line in frame_lines]
+    for number, line in enumerate(demand_lines):
+        bench.agents[(number % bench.num_banks) // 2].new_request(number % bench.num_banks, RD_SHARED, line)
+    answers = [await bench.answer(ident) for ident in idents]
+    await bench.drain()
+    for line, rsp in zip(frame_lines, answers):
+        check(rsp["ok"] and rsp["present"] and rsp["uncorrectable"] and rsp["dirty"],
+              f"extract of {line:#x}: {rsp}")
+    logged = sorted((cause, address) for _, cause, address in bench.errors_seen[seen:])
+    expected = sorted([(ERR_ECC, line) for line in frame_lines + demand_lines])
+    check(logged == expected, f"logged {len(logged)} events, expected {len(expected)}: "
+          f"missing {sorted(set(expected) - set(logged))}, extra {sorted(set(logged) - set(expected))}")
+    dut._log.info(f"lane-E events waited in {counts['held_errors']} cycles")
+    check(counts["held_errors"] > 0, "no lane-E error event had to wait for the port")
+    for line, rsp in zip(frame_lines, answers):
+        rsp2 = await bench.op(EOP_INSTALL, frame_page, line & 63, way=rsp["way"], dirty=1, poison=1,
+                              line_valid=1, line=rsp["line"])
+        check(rsp2["ok"], f"install of {line:#x}: {rsp2}")
+        bench.reserved.discard((bench.frame_set(frame_page, line & 63), rsp["way"]))
+    await set_lock(bench, 0, valid=0)
+
+
+def flip_tag_entry(bench, page, index):
+    """Flip one tag bit of the frame's line in the tag RAM; returns its set."""
+    geometry = bench.geometry
+    tag_w = 33 - geometry.bank_bits - geometry.page_set_bits
+    entry_w = 1 + tag_w + geometry.num_cores + 4
+    set_index = bench.frame_set(page, index)
+    tag = page >> (geometry.bank_bits + geometry.page_set_bits)
+    ram = bench.dut.u_array.g_sub[set_index & 3].u_ram
+    word = ram.mem[set_index >> 2].value.to_unsigned()
+    for way in range(16):
+        entry = (word >> (way * entry_w)) & ((1 << entry_w) - 1)
+        if entry & 1 and ((entry >> 1) & ((1 << tag_w) - 1)) == tag:
+            ram.mem[set_index >> 2].value = word ^ (1 << (way * entry_w + 3))
+            return set_index
+    check(False, f"line {index} of page {page:#x} not found in the tag RAM")
+
+
+@cocotb.test()
+async def lanes_tag_parity(dut):
+    """A tag parity error met by a lane-E extraction quarantines the set, is answered as
+    quarantined, and is logged once, while demand keeps the error port busy."""
+    bench = await engine_started(dut, SEED + 25)
+    bench.err_busy_rate = 0.5
+    page = bench.pages(1)[0]
+    line = (page << 6) | 7
+    await access(bench, 0, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.run(50)
+    await set_lock(bench, page)
+    flip_tag_entry(bench, page, 7)
+    seen = len(bench.errors_seen)
+    rsp = await bench.op(EOP_EXTRACT, page, 7, addr=line)
+    await bench.drain()
+    check(not rsp["ok"] and rsp["quarantined"] and not rsp["present"], f"extract on a parity error: {rsp}")
+    logged = [(cause, address) for _, cause, address in bench.errors_seen[seen:]]
+    check(logged == [(ERR_TAG_PARITY, line)], f"logged {logged}, expected cause {ERR_TAG_PARITY} at {line:#x}")
+    check(int(dut.quarantined.value) == 1, "no set quarantined")
+    await set_lock(bench, 0, valid=0)
+    errors = bench.error_answers
+    bench.error_lines = {line}
+    await access(bench, 3, RD_SHARED, line)
+    check(bench.error_answers == errors + 1, "a read in the quarantined set had no error flag")
