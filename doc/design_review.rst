@@ -366,9 +366,10 @@ architecture. Rows that name a test not yet run say so.
        a one-bank swap has its own row in the lock budget. That row still
        shows 331 cycles at the test load with the worst drain, because the
        engine port takes one operation a cycle, so the case is not closed.
-     - tagdir engine_exchange (not yet written); a top-level one-bank swap
-       with 16 parked requests at the test load, not written on this
-       version
+     - tagdir engine_exchange (an exchange over a present line and into a
+       given way, data through the lane-E port); a top-level one-bank swap
+       with 16 parked requests at the test load is not written, and the
+       mover does not issue the exchange yet
    * - L2
      - A two-bank swap at the full build's farthest pair is about 208 cycles
        at zero load and about 305 at the test load in the worst case: a
@@ -393,9 +394,11 @@ architecture. Rows that name a test not yet run say so.
      - Each lane's pick masks the data sub-bank that the other lane's
        operation at B may write, and lane E picks nothing in a cycle in
        which that held back demand, so demand waits at most one cycle.
-     - tagdir lanes_random (both lanes every cycle, data checked line by
-       line) and the zl2_data_checker property that no two accesses reach
-       one sub-bank in a cycle, not yet written
+     - tagdir lanes_random (demand traffic beside a stream of extractions
+       and installs of a locked frame, both lanes picking in one cycle,
+       every line checked against the model); data both_lanes_random; the
+       properties a_sub_banks_differ (zl2_data_checker), a_data_subbanks and
+       a_demand_waits_once (zl2_tagdir_checker)
    * - L4
      - A reservation evicts another page's line, which a core then misses
        on, and closed-loop L1 models let a parked request shift a core's
@@ -419,6 +422,9 @@ architecture. Rows that name a test not yet run say so.
        entries, and is answered retry past them. Its answers are never
        retried after C, and its error events wait in a holding register
        for a free cycle of the error port.
-     - tagdir lanes_evict_quota (eviction buffer held near full during
-       reservations) and lanes_errors_same_cycle (an uncorrectable error on
-       an extraction in the same cycle as a demand error), not yet written
+     - tagdir lanes_errors_same_cycle (uncorrectable extractions beside
+       demand errors and a busy error port, every event logged once) and
+       engine_tracker_and_quarantine (a reservation past the tracker quota
+       waits, demand is served); the property a_lane_e_ev_quota. A test
+       that holds the eviction buffer near full during reservations is not
+       written
