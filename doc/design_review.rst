@@ -396,7 +396,9 @@ architecture. Rows that name a test not yet run say so.
        which that held back demand, so demand waits at most one cycle.
      - tagdir lanes_random (demand traffic beside a stream of extractions
        and installs of a locked frame, both lanes picking in one cycle,
-       every line checked against the model); data both_lanes_random; the
+       every line checked against the model), lanes_same_set (fills choose
+       victims in the sets where lane E extracts, reserves and installs);
+       data both_lanes_random; the
        properties a_sub_banks_differ (zl2_data_checker), a_data_subbanks and
        a_demand_waits_once (zl2_tagdir_checker)
    * - L4
@@ -425,6 +427,6 @@ architecture. Rows that name a test not yet run say so.
      - tagdir lanes_errors_same_cycle (uncorrectable extractions beside
        demand errors and a busy error port, every event logged once) and
        engine_tracker_and_quarantine (a reservation past the tracker quota
-       waits, demand is served); the property a_lane_e_ev_quota. A test
-       that holds the eviction buffer near full during reservations is not
-       written
+       waits, demand is served), lanes_evict_quota (eight evicting
+       reservations with the write acks held take two entries and a demand
+       fill is served beside them); the property a_lane_e_ev_quota

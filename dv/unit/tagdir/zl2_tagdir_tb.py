@@ -830,3 +830,91 @@ async def lanes_tag_parity(dut):
     bench.error_lines = {line}
     await access(bench, 3, RD_SHARED, line)
     check(bench.error_answers == errors + 1, "a read in the quarantined set had no error flag")
+
+
+@cocotb.test()
+async def lanes_same_set(dut):
+    """Demand fills pick victims in the sets where lane E extracts, reserves and installs the
+    lines of a locked frame; no fill takes a way that lane E holds and every line is checked."""
+    bench = await engine_started(dut, SEED + 26, ready_rate=0.8)
+    counts = lane_monitor(bench)
+    page_set = bench.geometry.page_sets - 1
+    pages = bench.pages(22, page_set=page_set)
+    frame_page, local = pages[0], pages[1:]
+    indices = [5, 6, 7, 8]
+    frame_lines = [(frame_page << 6) | index for index in indices]
+    for number, line in enumerate(frame_lines):
+        await make_dirty(bench, number, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    # The other pages share the frame's sets, more of them than a set has ways
+    bench.pool = [(page << 6) | index for page in local for index in indices + [9]]
+    bench.traffic = True
+    reserved_ok = 0
+    for rounds in range(8):
+        extracted = {}
+        for line in frame_lines:
+            extracted[line] = rsp = await bench.op(EOP_EXTRACT, frame_page, line & 63)
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: extract of {line:#x}: {rsp}")
+        spare = await bench.op(EOP_RESERVE, frame_page, 9)
+        if spare["ok"]:
+            reserved_ok += 1
+            bench.reserved.discard((bench.frame_set(frame_page, 9), spare["way"]))
+        for line, got in extracted.items():
+            rsp = await bench.op(EOP_INSTALL, frame_page, line & 63, way=got["way"], sharers=got["sharers"],
+                                 owner=got["owner"], dirty=got["dirty"], line_valid=1, line=got["line"])
+            check(rsp["ok"], f"round {rounds}: install of {line:#x}: {rsp}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), got["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"{bench.model.completed} requests, {bench.bridges.writes} writes, "
+                  f"{reserved_ok} reservations, both lanes in {counts['both']} cycles")
+    check(bench.bridges.writes > 0, "no fill had to evict a victim in the shared sets")
+    check(reserved_ok > 0, "no reservation succeeded in the shared sets")
+
+
+@cocotb.test()
+async def lanes_evict_quota(dut):
+    """Reservations that evict dirty victims while the eviction buffer is held busy take at
+    most two entries, and a demand fill that needs an entry is still served."""
+    bench = await engine_started(dut, SEED + 27)
+    page_set = bench.geometry.page_sets - 1
+    pages = bench.pages(19, page_set=page_set)
+    frame_page, fillers, late = pages[0], pages[1:17], pages[17:]
+    indices = list(range(10, 18))
+    for number, page in enumerate(fillers):
+        for index in indices:
+            await make_dirty(bench, number % bench.num_banks, (page << 6) | index)
+    await bench.drain()
+    await bench.flush_cores()
+
+    mine = {"max": 0, "busy": 0}
+    lane = dut.u_pipe.u_engine.u_lane
+
+    def sample():
+        mine["max"] = max(mine["max"], int(lane.ev_count.value))
+        mine["busy"] = max(mine["busy"], bin(int(dut.ev_busy.value)).count("1"))
+
+    bench.samplers.append(sample)
+    bench.bridges.hold_acks = True
+    idents = [bench.issue(EOP_RESERVE, frame_page, index) for index in indices]
+    await bench.run(400)
+    served = sum(1 for ident in idents if ident in bench.eop_answers)
+    check(served <= 2, f"{served} evicting reservations went through with the write acks held")
+    demand = (late[0] << 6) | indices[0]
+    bench.agents[0].new_request(0, RD_SHARED, demand)
+    await bench.run(400)
+    check(not bench.model.requests, "a demand fill was not served beside the lane-E evictions")
+    bench.bridges.hold_acks = False
+    answers = [await bench.answer(ident) for ident in idents]
+    for index, rsp in zip(indices, answers):
+        check(rsp["ok"], f"reservation at line {index}: {rsp}")
+    await bench.drain()
+    dut._log.info(f"lane E held at most {mine['max']} eviction entries, {mine['busy']} busy at most")
+    check(mine["max"] == 2, f"lane E held at most {mine['max']} eviction entries, expected its quota of 2")
