@@ -429,4 +429,7 @@ architecture. Rows that name a test not yet run say so.
        engine_tracker_and_quarantine (a reservation past the tracker quota
        waits, demand is served), lanes_evict_quota (eight evicting
        reservations with the write acks held take two entries and a demand
-       fill is served beside them); the property a_lane_e_ev_quota
+       fill is served beside them); the property a_lane_e_ev_quota. The
+       tag write buffer is filled in lanes_write_buffer_full, where lane E
+       waits for room and the properties a_wbuf_room and a_wbuf_room_lane_e
+       hold

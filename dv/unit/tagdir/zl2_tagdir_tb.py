@@ -918,3 +918,51 @@ async def lanes_evict_quota(dut):
     await bench.drain()
     dut._log.info(f"lane E held at most {mine['max']} eviction entries, {mine['busy']} busy at most")
     check(mine["max"] == 2, f"lane E held at most {mine['max']} eviction entries, expected its quota of 2")
+
+
+@cocotb.test()
+async def lanes_write_buffer_full(dut):
+    """Both lanes read and write only two of the four tag sub-banks, so the write buffer
+    drains slowly and fills; the picks wait for room and every line is checked."""
+    bench = await engine_started(dut, SEED + 28, ready_rate=1.0, issue_rate=1.0)
+    pages = bench.pages(13)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(64) if index % 4 < 2]
+    for number, line in enumerate(frame_lines):
+        await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    pressure = {"max": 0, "lane_e_held": 0}
+    sched = dut.u_pipe.u_sched
+
+    def sample():
+        pressure["max"] = max(pressure["max"], int(dut.wbuf_count.value))
+        if int(sched.le_valid.value) and not int(sched.le_wbuf_room.value):
+            pressure["lane_e_held"] += 1
+
+    bench.samplers.append(sample)
+    bench.pool = [(page << 6) | index for page in local for index in range(64) if index % 4 < 2][:160]
+    bench.traffic = True
+    for rounds in range(3):
+        idents = {line: bench.issue(EOP_EXTRACT, frame_page, line & 63) for line in frame_lines}
+        extracted = {line: await bench.answer(ident) for line, ident in idents.items()}
+        for line, rsp in extracted.items():
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: extract of {line:#x}: {rsp}")
+        idents = {line: bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
+                                    sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
+                                    line_valid=1, line=got["line"])
+                  for line, got in extracted.items()}
+        for line, ident in idents.items():
+            check((await bench.answer(ident))["ok"], f"round {rounds}: install of {line:#x}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"write buffer held up to {pressure['max']} writes, lane E waited for room in "
+                  f"{pressure['lane_e_held']} cycles")
+    check(pressure["lane_e_held"] > 0, "lane E never waited for room in the write buffer")
