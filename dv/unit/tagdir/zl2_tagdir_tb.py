@@ -3,7 +3,7 @@
 import os
 
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import FallingEdge, Timer
 
 from model.coherence import RD_SHARED, RD_UNIQUE, WRITEBACK
 from zl2_tagdir_bench import Knobs, TagdirBench, check
@@ -966,3 +966,83 @@ async def lanes_write_buffer_full(dut):
     dut._log.info(f"write buffer held up to {pressure['max']} writes, lane E waited for room in "
                   f"{pressure['lane_e_held']} cycles")
     check(pressure["lane_e_held"] > 0, "lane E never waited for room in the write buffer")
+
+
+async def tagdir_reset(bench, cycles=4):
+    """A clk reset: the bench's models forget their state, memory keeps what was written."""
+    dut = bench.dut
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    bench.in_reset = True
+    bench.idle_inputs()
+    bench.events.clear()
+    bench.ctrl_queue.clear()
+    bench.data_queue.clear()
+    for agent in bench.agents:
+        agent.clear()
+    for home in bench.homes.values():
+        home.clear()
+    bench.others.clear()
+    bench.bridges.clear()
+    bench.data_assembler.partial.clear()
+    bench.model.reset()
+    bench.slots = [None] * len(bench.slot_source)
+    bench.slot_state = ["free"] * len(bench.slot_source)
+    bench.slot_wait = [0] * len(bench.slot_source)
+    for pending in (bench.remap_pending, bench.inv_pending, bench.data_pending, bench.le_data_pending):
+        pending.clear()
+    bench.eop_queue.clear()
+    bench.eop_offered = None
+    bench.eop_pending.clear()
+    bench.eop_answers.clear()
+    bench.reserved.clear()
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+    dut.rst_n.value = 1
+    bench.in_reset = False
+
+
+@cocotb.test()
+async def lanes_reset(dut):
+    """A clk reset in a cycle in which both lanes pick, then an access and an engine
+    operation ready in the first cycle after init."""
+    bench = await engine_started(dut, SEED + 29, ready_rate=0.8)
+    pages = bench.pages(9)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(0, 64, 4)]
+    bench.pool = [(page << 6) | offset for page in local for offset in (0, 1, 2, 3, 17, 42)]
+    resets = 0
+    for round_index in range(3):
+        for number, line in enumerate(frame_lines):
+            await access(bench, number % bench.num_banks, RD_SHARED, line)
+        await bench.drain()
+        await bench.flush_cores()
+        await set_lock(bench, frame_page)
+        await bench.run(20)
+        bench.traffic = True
+        for line in frame_lines:
+            bench.issue(EOP_EXTRACT, frame_page, line & 63)
+        for _ in range(3000):
+            await bench.step()
+            if int(dut.tag_rd_valid.value) and int(dut.tag_le_rd_valid.value):
+                break
+        else:
+            continue
+        await tagdir_reset(bench, cycles=1 + round_index)
+        resets += 1
+
+        # Both are waiting when init_done rises
+        bench.agents[0].new_request(0, RD_UNIQUE, bench.pool[round_index])
+        ident = bench.issue(EOP_SCAN, frame_page, frame_lines[0] & 63)
+        await bench.wait_init()
+        rsp = await bench.answer(ident)
+        check(rsp["ok"] and not rsp["present"] and not rsp["record_valid"],
+              f"scan after reset found the frame's line: {rsp}")
+        await bench.drain()
+    check(resets == 3, f"only {resets} resets landed with both lanes picking")
+    bench.traffic = True
+    await bench.run(800)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
