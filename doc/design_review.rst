@@ -34,12 +34,12 @@ First review
      - requirement missed
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
-     - top test_r1_farthest_pair in test_mig_latency (4 banks, 219 cycles,
-       within 300); the entry is a strict expected failure because
-       test_swap_latency in it misses the other-page bound. At the full
-       build (test_mig_latency_targets[full], slow) it is a strict expected
-       failure at 609 cycles. Not run at 16 banks of 64 KiB. Not run with
-       lane E, which replaces this budget (L2)
+     - top test_r1_farthest_pair in test_mig_latency (4 banks): with lane E
+       every request to the page is answered within 251 cycles. The entry
+       is still marked as a strict expected failure, so it reports XPASS.
+       At the full build (test_mig_latency_targets[full], slow) it was a
+       strict expected failure at 609 cycles before lane E and has not been
+       run with it. Not run at 16 banks of 64 KiB
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -55,11 +55,10 @@ First review
      - requirement missed
      - Parked requests handed to the partner and replayed from a 16-entry
        handoff buffer.
-     - top test_r3_sixteen_parked in test_mig_latency (last of the wave
-       answered within 199 cycles); the entry is a strict expected failure
-       for the other-page bound of test_swap_latency; line mover bench
-       (every parked request replayed once); model check msg_swap covers
-       the handoff order
+     - top test_r3_sixteen_parked in test_mig_latency (with lane E the last
+       of a wave is answered within 229 cycles; the entry reports XPASS, as
+       for R1); line mover bench (every parked request replayed once);
+       model check msg_swap covers the handoff order
    * - R4
      - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
        smaller banks.
@@ -75,8 +74,8 @@ First review
      - Four set-interleaved sub-banks with a write buffer and read bypass.
      - bank back_to_back_hits (0.955 per cycle); top test_bank_throughput
        (slow). The 8-cycle measure during a swap is test_swap_latency in
-       test_mig_latency, which misses it (37 cycles gained), a strict
-       expected failure
+       test_mig_latency, which with lane E passes at 4 banks (other pages
+       gain at most 1 cycle, the page is served within 272 cycles)
    * - R6
      - Two banks homing each other's pages deadlock when MSHRs replay merged
        requests over the REQ lane.
@@ -383,8 +382,10 @@ architecture. Rows that name a test not yet run say so.
        odd ones, each taking the other's lines by exchange, 96 operations
        per bank. The phase table in Budgets gives 211 cycles at zero load
        and 269 at the test load.
-     - top test_r1_farthest_pair and test_swap_latency at the full build
-       (test_mig_latency_targets[full], slow), not run with lane E
+     - top test_r1_farthest_pair and test_swap_latency at 4 banks
+       (test_mig_latency) pass with lane E, at 251 and 272 cycles. The full
+       build entry (test_mig_latency_targets[full], slow) has not been run
+       with lane E
    * - L3
      - A lane-E install picked at t writes sub-bank 1 at D, and a demand
        read of sub-bank 1 picked at t+1 reaches the same single-port macro
@@ -411,8 +412,9 @@ architecture. Rows that name a test not yet run say so.
        from the others. The 8-cycle bound applies to requests that take the
        same path in both passes, and requests to lines that the swap
        evicted are counted and reported separately.
-     - top test_swap_latency, measured on another branch, not run with
-       lane E
+     - top test_swap_latency with open-loop schedules, which is written on
+       another branch and has not been run with lane E. The closed-loop
+       version of this tree passes with lane E (R5)
    * - L5
      - Lane E holds shared buffers without limit, so eight reservations
        that evict dirty victims fill the eviction buffer and a demand fill

@@ -156,6 +156,7 @@ module zl2_tagdir_lane #(
   reg fwd_valid_reg;
   reg [SET_WORD_W-1:0] fwd_word_reg;
   reg [1:0] lock_match_reg;
+  reg [TAG_W-1:0] lock_tag_reg[0:1];
 
   wire own_hit_b = wr_valid && wr_set == b_set;
   wire d_hit_b = d_wr_valid && d_wr_set == b_set;
@@ -169,9 +170,13 @@ module zl2_tagdir_lane #(
   generate
     for (f = 0; f < 2; f = f + 1) begin : g_lock
       wire [CPN_W-1:0] frame = lock_frame[f*CPN_W+:CPN_W];
-      assign lock_match_b[f] = frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
+      assign lock_match_b[f] = lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
           b_index_addr, frame
       ) == b_set;
+
+      always @(posedge clk) begin
+        lock_tag_reg[f] <= tag_of(frame);
+      end
     end
   endgenerate
 
@@ -194,15 +199,11 @@ module zl2_tagdir_lane #(
   always @(*) begin : locked_lines
     integer k;
     integer w;
-    reg [CPN_W-1:0] frame;
     locked_ways = {WAYS{1'b0}};
     for (k = 0; k < 2; k = k + 1) begin
-      frame = lock_frame[k*CPN_W+:CPN_W];
-      if (lock_valid[k] && lock_match_reg[k]) begin
+      if (lock_match_reg[k]) begin
         for (w = 0; w < WAYS; w = w + 1) begin
-          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(
-                  frame
-              )) begin
+          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == lock_tag_reg[k]) begin
             locked_ways[w] = 1'b1;
           end
         end

@@ -848,11 +848,13 @@ module zl2_tagdir_pipe #(
   reg [WAYS-1:0] locked_ways;
 
   // The lock frames are compared with the operation's frame and set at B,
-  // and C only ANDs the carried bits with the lock valids and compares the
-  // way tags. A lock set while the operation is at B is missed, as if the
-  // operation had passed C before it, which the drain wait covers.
+  // and their tags registered, so C only compares the way tags with flops. A
+  // lock set while the operation is at B is missed, as if the operation had
+  // passed C before it, which the drain wait covers. Parking still checks
+  // the lock valid at C, so nothing parks after an unlock.
   reg [1:0] c_lock_frame_reg;
   reg [1:0] c_lock_set_reg;
+  reg [TAG_W-1:0] c_lock_tag_reg[0:1];
 
   always @(posedge clk) begin : lock_compare
     integer f;
@@ -863,24 +865,21 @@ module zl2_tagdir_pipe #(
     for (f = 0; f < 2; f = f + 1) begin
       frame = lock_frame[f*CPN_W+:CPN_W];
       c_lock_frame_reg[f] <= b_cpn == frame;
-      c_lock_set_reg[f] <= frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
+      c_lock_set_reg[f] <= lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
           index_addr, frame
       ) == b_set;
+      c_lock_tag_reg[f] <= tag_of(frame);
     end
   end
 
   always @(*) begin : locked_lines
     integer f;
     integer w;
-    reg [CPN_W-1:0] frame;
     locked_ways = {WAYS{1'b0}};
     for (f = 0; f < 2; f = f + 1) begin
-      frame = lock_frame[f*CPN_W+:CPN_W];
-      if (lock_valid[f] && c_lock_set_reg[f]) begin
+      if (c_lock_set_reg[f]) begin
         for (w = 0; w < WAYS; w = w + 1) begin
-          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == tag_of(
-                  frame
-              )) begin
+          if (c_word[w*TAG_ENTRY_W] && c_word[w*TAG_ENTRY_W+E_TAG_LSB+:TAG_W] == c_lock_tag_reg[f]) begin
             locked_ways[w] = 1'b1;
           end
         end
