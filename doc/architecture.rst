@@ -397,11 +397,9 @@ Picking the two lanes
 ~~~~~~~~~~~~~~~~~~~~~
 
 Demand is picked exactly as if lane E did not exist, except for the
-one-cycle data hazard below. Lane E then takes the oldest queued engine
-operation that fits beside it, so an operation blocked in one sub-bank does
-not hold back the ones behind it. Operations of one swap never depend on
-each other inside the queue, because the mover issues an operation only
-after the answers it needs. An operation fits when all of these hold:
+one-cycle data hazard below. Lane E then takes the engine operation at the
+head of the queue if it fits beside it. An operation fits when all of these
+hold:
 
 * its tag sub-bank differs from that of the lane-D pick,
 * its data sub-bank is not written at D by the operation of either lane now
@@ -409,15 +407,14 @@ after the answers it needs. An operation fits when all of these hold:
 * it needs a shared port (below) only when lane D picks nothing,
 * lane D picks no replay in the same cycle,
 * the write buffer has room for three more writes behind those in flight,
-* the lane-E holding register has room for every lane-E operation past A,
+* the lane-E holding register is empty and no repair pass waits,
 * no demand source was held back in this cycle by a lane-E write at B.
 
 Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
-cycle are always in different sets. A lane-D pick with no operation frees
-lane D for one engine operation (an engine operation may take lane D in a
-cycle for which no demand source offers one, and lane E then takes none, so
-the two lanes never answer the mover in the same cycle). EOP_REPLAY is
-demand and only goes down lane D. A replay and an ingress slot that are both
+cycle are always in different sets. EOP_REPLAY is demand and only goes down
+lane D, and lane E picks nothing beside a replay, so the two lanes never
+answer the mover in the same cycle. Engine operations other than replays
+never take lane D. A replay and an ingress slot that are both
 offered take turns, so a burst of 16 replays after an unlock costs any one
 request at most one cycle per replay that goes ahead of it.
 
@@ -503,9 +500,7 @@ has records) is picked only in a cycle in which lane D picks nothing, so it
 finds the ports free at C. An install or exchange that turns out at C to
 need an eviction entry is retried if lane D is busy at C. The eviction data
 of a lane-E operation then comes at F in a cycle in which lane D sends
-none, because both lanes take three cycles from C to F. Such an operation
-may also go down lane D in a cycle that demand leaves idle, where nothing
-competes with it.
+none, because both lanes take three cycles from C to F.
 
 Lane E holds at most LANE_E_EV_QUOTA (2) eviction entries and at most
 LANE_E_TRK_QUOTA (2) reserved tracker entries, and an operation that would
@@ -545,8 +540,10 @@ An operation at B in the cycle a lock is set is therefore treated as if it
 had passed C before the lock, which the mover's eight-cycle wait for the
 drain report already covers, and an operation compared at B before an
 unlock never parks after it. The match of a locked frame's set with the
-operation's set is computed at B too, so stage C only compares way tags,
-in parallel with the hit compare. Lane E's stage C reads only the lane-E
+operation's set, with the lock valid, and the frame's tag are registered at
+B too, so stage C only compares way tags with flops, in parallel with the
+hit compare. A victim in a frame locked while the operation was at B is
+tracked like any eviction, so the drain waits for it. Lane E's stage C reads only the lane-E
 registers and its own victim decode, so its decision does not pass through
 lane D's.
 
@@ -878,7 +875,11 @@ Every answer therefore leaves exactly three cycles after its stage C, except
 for one case. When an extraction reads an uncorrectable error in a clean
 line, the pipeline holds the answer, runs a repair pass of its own that
 puts the line's sharers into the eviction buffer for back-invalidation, and
-answers after that pass with uncorrectable set and present clear. The
+answers after that pass with uncorrectable set and present clear. Up to
+four operations picked before the first such error reached F can meet one
+too, so their repair passes wait in a four-entry backlog behind it, with
+their ways held, and no new operation is picked until the backlog is
+empty. The
 eviction buffer gets the OS address with every line that an operation
 evicts for the mover (EOP_EVICT, a carried line of EOP_INSTALL or
 EOP_EXCHANGE that finds no place, and the repair pass), because after the
@@ -1454,7 +1455,7 @@ handshake to the first read-data beat.
      - about 211
      - 300
    * - the same at the test load
-     - about 269
+     - about 291
      - 300
    * - request to another page of the two banks, added latency
      - at most 1 per lane-E write hazard, plus replays
@@ -1475,8 +1476,9 @@ apart, where a flit takes 6 cycles on the ring and 1 into its endpoint, 7
 per trip. At the test load each bank of the pair takes a demand operation in
 40 to 60 percent of its cycles, and we plan at 60 percent. There a flit
 waits about 3 cycles a trip for a slot (a MIG head at most 4), lane E loses
-about one cycle in ten to sub-bank conflicts, and the 16 replays take turns
-with ingress slots.
+about one cycle in four, when the head of its queue meets the lane-D pick's
+sub-bank (0.6 x 1/4) or a write at B, and the 16 replays take turns with
+ingress slots.
 
 The worst drain is a read unique that passed C just before the lock and
 snoops a dirty owner five hops away. Its snoop goes out (2 cycles to issue,
@@ -1504,7 +1506,7 @@ port.
      - 60
    * - partner's 96 lane-E operations (extractions, exchanges, installs)
      - 96
-     - 106
+     - 128
    * - last line to the initiator (answer at F 5, a trip), its install
        through A to F (6) and its credit back (a trip)
      - 25
@@ -1519,13 +1521,16 @@ port.
      - 50
    * - lock, handoff and replay
      - 211
-     - 269
+     - 291
 
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96
 operations run beside the partner's. Without the even and odd split each
-bank would issue 128 operations, 243 cycles at zero load and about 304 at
-the test load, so the split is part of the plan and not an option.
+bank would issue 128 operations, 243 cycles at zero load and about 334 at
+the test load, so the split is part of the plan and not an option. A lane E
+that took the oldest queued operation that fits, instead of only the head,
+would lose about one cycle in ten and bring the test-load total to about
+269.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
 three operations per line index (extraction, exchange, install) through
@@ -1542,7 +1547,7 @@ the same port, 192 for two full frames.
      - 60
    * - 192 lane-E operations
      - 192
-     - 211
+     - 256
    * - last install's answer and unlock
      - 8
      - 10
@@ -1551,15 +1556,15 @@ the same port, 192 for two full frames.
      - 50
    * - lock and replay
      - 275
-     - 331
+     - 376
 
 The one-bank swap of two full frames therefore misses 300 cycles at the
-test load when it also meets the worst drain, by about 31 cycles, and meets
-it with a drain of about 15 cycles (a request in flight without a remote
-dirty owner), at about 286. The engine port takes one operation a cycle,
-and three operations per line index is the least that single-set
-operations allow, so closing this needs a second operation a cycle on the
-engine port. A one-bank swap whose initiator frame is empty (a homing swap)
+test load, by about 76 cycles with the worst drain and about 31 with a
+drain of about 15 cycles (a request in flight without a remote dirty
+owner). The engine port takes one operation a cycle, and three operations
+per line index is the least that single-set operations allow, so closing
+this needs a second operation a cycle on the engine port as well as the
+oldest-fit pick. A one-bank swap whose initiator frame is empty (a homing swap)
 issues 64 installs and is well inside the bound.
 
 The window of each direction must cover the stream's round trip, or the

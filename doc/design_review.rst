@@ -363,7 +363,7 @@ architecture. Rows that name a test not yet run say so.
      - EOP_EXCHANGE extracts a line and installs the carried line into the
        vacated way in one pass, so a line index costs three operations, and
        a one-bank swap has its own row in the lock budget. That row still
-       shows 331 cycles at the test load with the worst drain, because the
+       shows 376 cycles at the test load with the worst drain, because the
        engine port takes one operation a cycle, so the case is not closed.
      - tagdir engine_exchange (an exchange over a present line and into a
        given way, data through the lane-E port); a top-level one-bank swap
@@ -381,7 +381,8 @@ architecture. Rows that name a test not yet run say so.
        and the initiator extracts the even line indexes and the partner the
        odd ones, each taking the other's lines by exchange, 96 operations
        per bank. The phase table in Budgets gives 211 cycles at zero load
-       and 269 at the test load.
+       and 291 at the test load (269 with an oldest-fit pick in lane E,
+       which is not built).
      - top test_r1_farthest_pair and test_swap_latency at 4 banks
        (test_mig_latency) pass with lane E, at 251 and 272 cycles. The full
        build entry (test_mig_latency_targets[full], slow) has not been run

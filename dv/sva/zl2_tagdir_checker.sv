@@ -88,7 +88,9 @@ module zl2_tagdir_checker #(
     input logic replay_answer,
     input logic lane_e_answer,
     input logic demand_held_by_e,
-    input logic le_b_valid
+    input logic le_b_valid,
+    input logic fix_backlog_push,
+    input logic fix_backlog_full
 );
 
   `include "zl2_defs.vh"
@@ -201,6 +203,10 @@ module zl2_tagdir_checker #(
   // The engine port answers one lane per cycle
   a_one_engine_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(replay_answer && lane_e_answer));
+
+  // A clean line found uncorrectable always finds room for its repair pass
+  a_fix_backlog_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_backlog_push |-> !fix_backlog_full);
 
   // Demand waits at most one cycle for a lane-E write at B
   a_demand_waits_once :
@@ -344,5 +350,7 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .replay_answer(u_pipe.u_engine.r_f_valid_reg),
     .lane_e_answer(u_pipe.u_engine.f_valid_reg),
     .demand_held_by_e(u_pipe.u_sched.demand_held_by_e),
-    .le_b_valid(u_pipe.le_b_valid)
+    .le_b_valid(u_pipe.le_b_valid),
+    .fix_backlog_push(u_pipe.u_engine.backlog_push),
+    .fix_backlog_full(u_pipe.u_engine.backlog_valid_reg[3] && !u_pipe.u_engine.head_from_backlog)
 );

@@ -97,7 +97,6 @@ module zl2_tagdir_engine #(
     trk_look_txn,
     trk_look_kind,
     trk_look_busy_ways,
-    rsv_ways,
     trk_free_valid,
     trk_free_index,
     trk_resv_valid,
@@ -249,7 +248,6 @@ module zl2_tagdir_engine #(
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
   input [WAYS-1:0] trk_look_busy_ways;
-  input [WAYS-1:0] rsv_ways;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
   input trk_resv_valid;
@@ -683,7 +681,7 @@ module zl2_tagdir_engine #(
       .quarantine(quarantine),
       .held_sets(held_sets),
       .busy_ways(own_ports ? trk_look_busy_ways : {WAYS{1'b0}}),
-      .reserved_ways(own_held | (own_ports ? rsv_ways : {WAYS{1'b0}})),
+      .reserved_ways(own_held),
       .entry_write(dec_entry_write),
       .entry_way(dec_entry_way),
       .entry(dec_entry),
@@ -1022,7 +1020,8 @@ module zl2_tagdir_engine #(
   wire f_clean_error = f_valid_reg && f_uncorrectable && !f_dirty_reg;
   assign f_new_error = f_valid_reg && f_uncorrectable && !f_poison_reg;
 
-  assign eop_rsp_valid = (f_valid_reg && !f_clean_error) || r_f_valid_reg;
+  // A repair pass that must retry stays in the repair register and answers nothing
+  assign eop_rsp_valid = (f_valid_reg && !f_clean_error && !(f_fix_reg && f_retry_reg)) || r_f_valid_reg;
   assign eop_rsp_kind = r_f_valid_reg ? EOP_REPLAY : f_kind_reg;
   assign eop_rsp_id = r_f_valid_reg ? r_f_id_reg : f_id_reg;
   assign eop_rsp_retry = r_f_valid_reg ? r_f_retry_reg : f_retry_reg;
@@ -1043,31 +1042,84 @@ module zl2_tagdir_engine #(
   assign eop_rsp_line = le_rd_rsp_data;
   assign eop_rsp_flit = r_f_flit_reg;
 
-  // Repair register
+  // Repair register. Operations picked before the first clean error reached
+  // F can meet one too, up to four behind it, so later ones wait in a backlog
+  // instead of overwriting the register.
+  localparam FIX_W = EOP_ID_W + EOP_KIND_W + LINE_ADDR_W + CPN_W + SET_W + WAY_W + NUM_CORES
+      + REC_W;
+  localparam BACKLOG = 4;
+
+  reg [BACKLOG-1:0] backlog_valid_reg;
+  reg [FIX_W-1:0] backlog_reg[0:BACKLOG-1];
+
+  wire [FIX_W-1:0] f_fix_entry = {
+    f_id_reg, f_kind_reg, f_addr_reg, f_cpn_reg, f_set_reg, f_way_reg, f_sharers_reg, f_record_reg
+  };
+  wire fix_done = c_valid_reg && c_fix_reg && !c_retry;
+  wire fix_retried = c_valid_reg && c_fix_reg && c_retry;
+  wire head_free = !fix_valid_reg || fix_done;
+  wire head_from_backlog = head_free && backlog_valid_reg[0];
+  wire head_from_f = head_free && !backlog_valid_reg[0] && f_clean_error;
+  wire backlog_push = f_clean_error && !head_from_f;
+
+  always @(posedge clk) begin : backlog_update
+    integer k;
+    reg [BACKLOG-1:0] valid_next;
+    reg [FIX_W-1:0] entry_next[0:BACKLOG-1];
+    integer fill;
+    valid_next = backlog_valid_reg;
+    for (k = 0; k < BACKLOG; k = k + 1) begin
+      entry_next[k] = backlog_reg[k];
+    end
+    if (head_from_backlog) begin
+      for (k = 0; k < BACKLOG - 1; k = k + 1) begin
+        entry_next[k] = backlog_reg[k+1];
+      end
+      valid_next = {1'b0, backlog_valid_reg[BACKLOG-1:1]};
+    end
+    fill = 0;
+    for (k = 0; k < BACKLOG; k = k + 1) begin
+      if (valid_next[k]) begin
+        fill = k + 1;
+      end
+    end
+    if (backlog_push && fill < BACKLOG) begin
+      entry_next[fill] = f_fix_entry;
+      valid_next[fill] = 1'b1;
+    end
+    if (!rst_n) begin
+      backlog_valid_reg <= {BACKLOG{1'b0}};
+    end else begin
+      backlog_valid_reg <= valid_next;
+    end
+    for (k = 0; k < BACKLOG; k = k + 1) begin
+      backlog_reg[k] <= entry_next[k];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fix_valid_reg  <= 1'b0;
       fix_issued_reg <= 1'b0;
     end else begin
-      if (f_clean_error) begin
+      if (head_from_backlog || head_from_f) begin
         fix_valid_reg  <= 1'b1;
         fix_issued_reg <= 1'b0;
-      end else if (c_valid_reg && c_fix_reg) begin
-        fix_valid_reg  <= c_retry;
+      end else if (fix_done) begin
+        fix_valid_reg  <= 1'b0;
+        fix_issued_reg <= 1'b0;
+      end else if (fix_retried) begin
         fix_issued_reg <= 1'b0;
       end else if (fix_take) begin
         fix_issued_reg <= 1'b1;
       end
     end
-    if (f_clean_error) begin
-      fix_id_reg <= f_id_reg;
-      fix_kind_reg <= f_kind_reg;
-      fix_addr_reg <= f_addr_reg;
-      fix_cpn_reg <= f_cpn_reg;
-      fix_set_reg <= f_set_reg;
-      fix_way_reg <= f_way_reg;
-      fix_sharers_reg <= f_sharers_reg;
-      fix_record_reg <= f_record_reg;
+    if (head_from_backlog) begin
+      {fix_id_reg, fix_kind_reg, fix_addr_reg, fix_cpn_reg, fix_set_reg, fix_way_reg, fix_sharers_reg,
+       fix_record_reg} <= backlog_reg[0];
+    end else if (head_from_f) begin
+      {fix_id_reg, fix_kind_reg, fix_addr_reg, fix_cpn_reg, fix_set_reg, fix_way_reg, fix_sharers_reg,
+       fix_record_reg} <= f_fix_entry;
     end
   end
 
@@ -1076,6 +1128,7 @@ module zl2_tagdir_engine #(
   // pass. One mask for each lane's set at C.
   function automatic [WAYS-1:0] held_in;
     input [SET_W-1:0] set;
+    integer k;
     begin
       held_in = {WAYS{1'b0}};
       if (d_valid_reg && d_holds_way_reg && d_set_reg == set) begin
@@ -1089,6 +1142,11 @@ module zl2_tagdir_engine #(
       end
       if (fix_valid_reg && fix_set_reg == set) begin
         held_in[fix_way_reg] = 1'b1;
+      end
+      for (k = 0; k < BACKLOG; k = k + 1) begin
+        if (backlog_valid_reg[k] && backlog_reg[k][WAY_W+NUM_CORES+REC_W+:SET_W] == set) begin
+          held_in[backlog_reg[k][NUM_CORES+REC_W+:WAY_W]] = 1'b1;
+        end
       end
     end
   endfunction

@@ -1150,7 +1150,7 @@ module zl2_tagdir_pipe #(
 
   assign lock_hit = |(lock_valid & c_lock_frame_reg);
 
-  assign rsv_set = le_look ? le_c_set : c_set;
+  assign rsv_set = c_set;
   assign park_valid = go && dec_park;
   assign park_flit = {
     LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg, c_cpn_reg, c_aux_reg
@@ -1396,7 +1396,6 @@ module zl2_tagdir_pipe #(
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
       .trk_look_busy_ways(trk_look_busy_ways),
-      .rsv_ways(rsv_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),

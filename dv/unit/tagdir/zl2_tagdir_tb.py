@@ -1046,3 +1046,39 @@ async def lanes_reset(dut):
     await bench.drain()
     await bench.flush_cores()
     await bench.read_back(bench.pool + frame_lines)
+
+
+@cocotb.test()
+async def lanes_clean_errors_back_to_back(dut):
+    """Clean shared lines extracted back to back all read uncorrectable errors; each waits for
+    its own repair pass, which invalidates its sharers, and is logged once."""
+    bench = await engine_started(dut, SEED + 30)
+    page = bench.pages(1)[0]
+    lines = [(page << 6) | index for index in range(24, 29)]
+    for number, line in enumerate(lines):
+        await access(bench, number, RD_SHARED, line)
+        await access(bench, number + 1, RD_SHARED, line)
+    await bench.drain()
+    for line in lines:
+        for key, value in list(bench.data.items()):
+            if value == line_value(bench, line):
+                bench.ecc_double.add(key)
+    check(len(bench.ecc_double) == len(lines), f"lines not found in the data model: {bench.ecc_double}")
+    await set_lock(bench, page)
+    await bench.run(20)
+
+    seen = len(bench.errors_seen)
+    idents = [bench.issue(EOP_EXTRACT, page, line & 63, addr=line) for line in lines]
+    answers = [await bench.answer(ident) for ident in idents]
+    await bench.drain()
+    for line, rsp in zip(lines, answers):
+        check(rsp["ok"] and not rsp["present"] and rsp["uncorrectable"], f"extract of {line:#x}: {rsp}")
+        bench.reserved.discard((bench.frame_set(page, line & 63), rsp["way"]))
+    for number, line in enumerate(lines):
+        for core in (number, number + 1):
+            check(bench.model.state(core, line) == "I", f"core {core} kept {line:#x}")
+    logged = sorted((cause, address) for _, cause, address in bench.errors_seen[seen:])
+    check(logged == sorted((ERR_ECC, line) for line in lines), f"logged {logged}")
+    await set_lock(bench, 0, valid=0)
+    bench.ecc_double.clear()
+    await bench.read_back(lines, core=7)
