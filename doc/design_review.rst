@@ -34,8 +34,12 @@ First review
      - requirement missed
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
-     - top test_r1_farthest_pair (4 banks, and 16 banks in a slow entry);
-       fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure; not run at 16 banks
+     - top test_r1_farthest_pair in test_mig_latency (4 banks): with lane E
+       every request to the page is answered within 251 cycles. The entry
+       is still marked as a strict expected failure, so it reports XPASS.
+       At the full build (test_mig_latency_targets[full], slow) it was a
+       strict expected failure at 609 cycles before lane E and has not been
+       run with it. Not run at 16 banks of 64 KiB
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -51,8 +55,10 @@ First review
      - requirement missed
      - Parked requests handed to the partner and replayed from a 16-entry
        handoff buffer.
-     - top test_r3_sixteen_parked, fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure; line mover bench (every parked request replayed
-       once); model check msg_swap covers the handoff order
+     - top test_r3_sixteen_parked in test_mig_latency (with lane E the last
+       of a wave is answered within 229 cycles; the entry reports XPASS, as
+       for R1); line mover bench (every parked request replayed once);
+       model check msg_swap covers the handoff order
    * - R4
      - 1024-entry remap tables exceed 3 percent of bank SRAM at 256 KiB and
        smaller banks.
@@ -67,7 +73,9 @@ First review
      - requirement missed
      - Four set-interleaved sub-banks with a write buffer and read bypass.
      - bank back_to_back_hits (0.955 per cycle); top test_bank_throughput
-       (slow); the 8-cycle measure during a swap is not built yet
+       (slow). The 8-cycle measure during a swap is test_swap_latency in
+       test_mig_latency, which with lane E passes at 4 banks (other pages
+       gain at most 1 cycle, the page is served within 272 cycles)
    * - R6
      - Two banks homing each other's pages deadlock when MSHRs replay merged
        requests over the REQ lane.
@@ -108,7 +116,7 @@ First review
      - Pin bit mirrored in the forward entry, pinned mappings never victims.
      - remap pin protection test; swap engine bench homing_swap; model
        check mig (mig_victim_plan shows the failure without the rule); top
-       test_r10_pinned_not_homed fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure
+       test_r10_pinned_not_homed (test_mig_tables) passes
    * - R11
      - A phantom frame reused after its counter entry left still holds a
        real page.
@@ -116,15 +124,15 @@ First review
      - Every chosen frame has its occupant read and is swapped normally.
      - swap engine bench random_moves (phantom frames offered by the bench's
        counter model and their occupants read); no top test reuses a phantom frame
-       yet, and the vacated phantom frame fault in doc/known_issues.rst
-       belongs to this area
+       yet. The vacated phantom frame fault of this area is B5
    * - R12
      - Homing an inverse victim by sending its page home leaves the inverse
        set full.
      - livelock
      - The homing swap brings the frame's own page back.
      - remap full-set refusal names the victim; swap engine bench
-       homing_swap; top test_r12_inverse_set_full fails on the vacated phantom frame (doc/known_issues.rst), marked as an expected failure
+       homing_swap; top test_r12_inverse_set_full (test_mig_tables_inverse_full,
+       slow) passes
    * - R13
      - A dirty line evicted through one bridge and refilled through another
        reaches memory out of order.
@@ -409,3 +417,103 @@ doc/known_issues.rst until the test named here passed on the fix.
        at stage C until it has an entry for them.
      - bank repairs_queued (fails on the single register with an error flag
        on the clean line)
+
+Second issue lane
+-----------------
+
+The change that gives the line mover its own issue lane in every bank
+(doc/architecture.rst, Bank pipeline, Line mover and Budgets) was reviewed
+in the same way, from the requirements, the plan of the change and the
+architecture. Rows that name a test not yet run say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - A one-bank swap of two full frames needs four lane-E picks per line
+       index (two extractions, two installs), 256 in all, so the unlock
+       comes at about 270 cycles and the 16th replay at the 50 percent load
+       at about 325.
+     - requirement missed
+     - EOP_EXCHANGE extracts a line and installs the carried line into the
+       vacated way in one pass, so a line index costs three operations, and
+       a one-bank swap has its own row in the lock budget. That row still
+       shows 376 cycles at the test load with the worst drain, because the
+       engine port takes one operation a cycle, so the case is not closed.
+     - tagdir engine_exchange (an exchange over a present line and into a
+       given way, data through the lane-E port); a top-level one-bank swap
+       with 16 parked requests at the test load is not written, and the
+       mover does not issue the exchange yet
+   * - L2
+     - A two-bank swap at the full build's farthest pair is about 208 cycles
+       at zero load and about 305 at the test load in the worst case: a
+       drain that snoops a dirty owner five hops away, tracker reservations
+       serialized before the stream, and an unlock that waits for the write
+       acks of the swap's evictions.
+     - requirement missed
+     - Each bank streams from its own drain, partner-record reservations
+       run beside the stream, the unlock does not wait for eviction acks,
+       and the initiator extracts the even line indexes and the partner the
+       odd ones, each taking the other's lines by exchange, 96 operations
+       per bank. The phase table in Budgets gives 211 cycles at zero load
+       and 291 at the test load (269 with an oldest-fit pick in lane E,
+       which is not built).
+     - top test_r1_farthest_pair and test_swap_latency at 4 banks
+       (test_mig_latency) pass with lane E, at 251 and 272 cycles. The full
+       build entry (test_mig_latency_targets[full], slow) has not been run
+       with lane E
+   * - L3
+     - A lane-E install picked at t writes sub-bank 1 at D, and a demand
+       read of sub-bank 1 picked at t+1 reaches the same single-port macro
+       in the same cycle, so one access is lost. A demand fill against a
+       later lane-E extraction fails the same way.
+     - data corruption
+     - Each lane's pick masks the data sub-bank that the other lane's
+       operation at B may write, and lane E picks nothing in a cycle in
+       which that held back demand, so demand waits at most one cycle.
+     - tagdir lanes_random (demand traffic beside a stream of extractions
+       and installs of a locked frame, both lanes picking in one cycle,
+       every line checked against the model), lanes_same_set (fills choose
+       victims in the sets where lane E extracts, reserves and installs);
+       data both_lanes_random; the
+       properties a_sub_banks_differ (zl2_data_checker), a_data_subbanks and
+       a_demand_waits_once (zl2_tagdir_checker)
+   * - L4
+     - A reservation evicts another page's line, which a core then misses
+       on, and closed-loop L1 models let a parked request shift a core's
+       later requests, so the request-by-request comparison pairs requests
+       that met different traffic.
+     - unsound test
+     - Open-loop per-core schedules with the page's requests limited apart
+       from the others. The 8-cycle bound applies to requests that take the
+       same path in both passes, and requests to lines that the swap
+       evicted are counted and reported separately.
+     - top test_swap_latency with open-loop schedules, which is written on
+       another branch and has not been run with lane E. The closed-loop
+       version of this tree passes with lane E (R5)
+   * - L5
+     - Lane E holds shared buffers without limit, so eight reservations
+       that evict dirty victims fill the eviction buffer and a demand fill
+       waits about 11 cycles. An extraction whose uncorrectable-error report
+       meets a demand report at F is retried after it has invalidated its
+       line, and the dirty line is lost.
+     - requirement missed; data corruption
+     - Lane E holds at most two eviction entries and two reserved tracker
+       entries, and is answered retry past them. Its answers are never
+       retried after C, and its error events wait in a holding register
+       for a free cycle of the error port.
+     - tagdir lanes_errors_same_cycle (uncorrectable extractions beside
+       demand errors and a busy error port, every event logged once) and
+       engine_tracker_and_quarantine (a reservation past the tracker quota
+       waits, demand is served), lanes_evict_quota (eight evicting
+       reservations with the write acks held take two entries and a demand
+       fill is served beside them); the property a_lane_e_ev_quota. The
+       tag write buffer is filled in lanes_write_buffer_full, where lane E
+       waits for room and the properties a_wbuf_room and a_wbuf_room_lane_e
+       hold

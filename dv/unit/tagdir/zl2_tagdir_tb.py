@@ -3,15 +3,17 @@
 import os
 
 import cocotb
+from cocotb.triggers import FallingEdge, Timer
 
 from model.coherence import RD_SHARED, RD_UNIQUE, WRITEBACK
 from zl2_tagdir_bench import Knobs, TagdirBench, check
-from zl2_tagdir_engine import (EOP_EVICT, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTINE, EOP_RESERVE,
-                               EOP_SCAN, EOP_TRK_RELEASE, EOP_TRK_RESERVE, EngineBench)
+from zl2_tagdir_engine import (EOP_EVICT, EOP_EXCHANGE, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTINE, EOP_RESERVE, EOP_SCAN, EOP_TRK_RELEASE, EOP_TRK_RESERVE, EngineBench)
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 ERR_ECC = 0
+ERR_TAG_PARITY = 1
 ERR_POISON_REMOVED = 5
+LANE_E_TRK_QUOTA = 2
 
 
 async def started(dut, seed, **knobs):
@@ -363,13 +365,23 @@ async def engine_tracker_and_quarantine(dut):
     """Tracker reservations hold their entries, and a quarantined set keeps its moved record."""
     bench = await engine_started(dut, SEED + 12)
     page = bench.pages(1)[0]
-    for _ in range(16):
+    for _ in range(LANE_E_TRK_QUOTA):
         check((await bench.op(EOP_TRK_RESERVE, page, 0))["ok"], "tracker reservation refused")
+
+    # Lane E holds at most its quota of reserved entries, so a further
+    # reservation is answered retry until one is released, and demand keeps
+    # the other entries
+    retries = bench.eop_retries
+    held = bench.issue(EOP_TRK_RESERVE, page, 0)
     target = (page << 6) | 3
     bench.agents[0].new_request(0, RD_SHARED, target)
     await bench.run(300)
-    check(bench.model.requests, "a request was served with every tracker entry reserved")
-    for _ in range(15):
+    check(held not in bench.eop_answers and bench.eop_retries > retries,
+          "a tracker reservation passed the lane-E quota")
+    check(not bench.model.requests, "a request was not served beside the lane-E reservations")
+    check((await bench.op(EOP_TRK_RELEASE, page, 0))["ok"], "tracker release refused")
+    check((await bench.answer(held))["ok"], "the reservation held at the quota was not served")
+    for _ in range(LANE_E_TRK_QUOTA - 1):
         check((await bench.op(EOP_TRK_RELEASE, page, 0))["ok"], "tracker release refused")
     await bench.drain()
 
@@ -569,3 +581,504 @@ async def engine_extract_errors_logged(dut):
     check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
     bench.error_lines = set()
     await bench.read_back([clean, good], core=6)
+
+
+# Lane E beside demand
+
+def lane_monitor(bench):
+    """Count cycles in which both lanes pick and lane-E error events that wait."""
+    dut = bench.dut
+    counts = {"both": 0, "lane_e": 0, "held_errors": 0}
+
+    def sample():
+        if int(dut.tag_rd_valid.value) and int(dut.tag_le_rd_valid.value):
+            counts["both"] += 1
+        if int(dut.tag_le_rd_valid.value):
+            counts["lane_e"] += 1
+        pipe = dut.u_pipe
+        if int(pipe.le_err_valid.value) and not int(pipe.le_err_take.value):
+            counts["held_errors"] += 1
+
+    bench.samplers.append(sample)
+    return counts
+
+
+async def set_lock(bench, frame, valid=1):
+    """Drive the lock as the mover would, outside the read-only phase of the step."""
+    await Timer(1, unit="ns")
+    bench.dut.lock_valid.value = valid
+    bench.dut.lock_frame.value = frame
+
+
+@cocotb.test()
+async def engine_exchange(dut):
+    """An exchange answers the frame's line and installs the carried line into the way it
+    vacated, or into the given way when the frame had no line there, in one operation."""
+    bench = await engine_started(dut, SEED + 20)
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    line = [(page << 6) | index for index in range(4)]
+    await access(bench, 0, RD_SHARED, line[0])
+    await access(bench, 2, RD_SHARED, line[0])
+    await make_dirty(bench, 1, line[1])
+    await make_dirty(bench, 3, line[2])
+    values = {index: line_value(bench, line[index]) for index in range(3)}
+
+    # Frame holds the line: the old line comes back and the carried one takes its way.
+    # The carried line is the same OS line with the same state, so the reference
+    # model stays right while the data goes through the lane-E write port.
+    writes = bench.lane_e_data
+    for index, sharers, owner, dirty in ((0, core_bits([0, 2]), 0, 0), (1, 0, 0, 1)):
+        rsp = await bench.op(EOP_EXCHANGE, page, index, sharers=sharers, owner=owner, dirty=dirty,
+                             line_valid=1, line=values[index], install_addr=line[index])
+        check(rsp["ok"] and rsp["present"] and not rsp["uncorrectable"], f"exchange {index}: {rsp}")
+        check((rsp["sharers"], rsp["owner"], rsp["dirty"]) == (sharers, owner, dirty),
+              f"exchange {index}: directory {rsp}")
+        check(rsp["line"] == values[index], f"exchange {index}: wrong old line")
+        bench.reserved.discard((bench.frame_set(page, index), rsp["way"]))
+    check(bench.lane_e_data > writes, "the exchanges never used the lane-E data port")
+
+    # Frame without the line: the carried line goes into the given way
+    rsp = await bench.op(EOP_EXTRACT, page, 2)
+    check(rsp["ok"] and rsp["present"] and rsp["dirty"], f"extract 2: {rsp}")
+    way = rsp["way"]
+    rsp = await bench.op(EOP_EXCHANGE, page, 2, way=way, dirty=1, line_valid=1, line=values[2],
+                         install_addr=line[2])
+    check(rsp["ok"] and not rsp["present"] and rsp["way"] == way, f"exchange into a given way: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 2), way))
+
+    answers = await scan(bench, page, range(4))
+    for index, rsp in answers.items():
+        check(rsp["present"] == int(index < 3), f"after exchange, line {index} present {rsp['present']}")
+    rsp = await bench.op(EOP_EXTRACT, page, 1)
+    check(rsp["present"] and rsp["dirty"] and rsp["line"] == values[1], f"extract after exchange: {rsp}")
+    rsp = await bench.op(EOP_INSTALL, page, 1, way=rsp["way"], dirty=1, line_valid=1, line=rsp["line"])
+    check(rsp["ok"], f"install back: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 1), rsp["way"]))
+    await bench.drain()
+    await bench.read_back(line[:3], core=4)
+
+
+@cocotb.test()
+async def engine_extract_poisoned(dut):
+    """A line poisoned in place and then extracted is not a new error: it answers poison
+    without uncorrectable and nothing is logged or counted again."""
+    bench = await engine_started(dut, SEED + 21)
+    page = bench.pages(1)[0]
+    dirty = (page << 6) | 30
+    await make_dirty(bench, 1, dirty)
+    for key, value in list(bench.data.items()):
+        if value == line_value(bench, dirty):
+            bench.ecc_double.add(key)
+    check(len(bench.ecc_double) == 1, f"line not found in the data model: {bench.ecc_double}")
+
+    # A demand read finds the error, logs it once and poisons the dirty line in place
+    bench.error_lines = {dirty}
+    seen = len(bench.errors_seen)
+    await access(bench, 2, RD_SHARED, dirty)
+    await bench.drain()
+    first = [(cause, address) for _, cause, address in bench.errors_seen[seen:]]
+    check(first == [(ERR_ECC, dirty)], f"demand read logged {first}")
+
+    seen = len(bench.errors_seen)
+    rsp = await bench.op(EOP_EXTRACT, page, 30, addr=dirty)
+    await bench.drain()
+    check(rsp["ok"] and rsp["present"] and rsp["dirty"] and rsp["poison"] and not rsp["uncorrectable"],
+          f"extraction of a poisoned line: {rsp}")
+    again = bench.errors_seen[seen:]
+    check(again == [], f"the poisoned line was logged again: {again}")
+    rsp = await bench.op(EOP_INSTALL, page, 30, way=rsp["way"], sharers=rsp["sharers"], dirty=1, poison=1,
+                         line_valid=1, line=rsp["line"])
+    check(rsp["ok"], f"install of the poisoned line: {rsp}")
+    bench.reserved.discard((bench.frame_set(page, 30), rsp["way"]))
+    errors = bench.error_answers
+    await access(bench, 3, RD_SHARED, dirty)
+    check(bench.error_answers == errors + 1, "the moved poisoned line was read without the error flag")
+
+
+@cocotb.test()
+async def lanes_random(dut):
+    """Demand traffic on random sets while lane E extracts and installs the lines of a locked
+    frame, with both lanes picking in the same cycles; every line is checked."""
+    bench = await engine_started(dut, SEED + 22, ready_rate=0.8)
+    counts = lane_monitor(bench)
+    pages = bench.pages(13)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(0, 64, 3)]
+    for number, line in enumerate(frame_lines):
+        if number % 3 == 0:
+            await make_dirty(bench, number % bench.num_banks, line)
+        else:
+            await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    bench.pool = [(page << 6) | offset for page in local for offset in (0, 1, 2, 3, 17, 42)]
+    bench.traffic = True
+    for rounds in range(6):
+        idents = {line: bench.issue(EOP_EXTRACT, frame_page, line & 63) for line in frame_lines}
+        extracted = {}
+        for line, ident in idents.items():
+            rsp = await bench.answer(ident)
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: extract of {line:#x}: {rsp}")
+            extracted[line] = rsp
+        idents = {}
+        for line, got in extracted.items():
+            idents[line] = bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
+                                       sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
+                                       line_valid=1, line=got["line"])
+        for line, ident in idents.items():
+            rsp = await bench.answer(ident)
+            check(rsp["ok"] and not rsp["retry"], f"round {rounds}: install of {line:#x}: {rsp}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"{bench.model.completed} requests, lane E in {counts['lane_e']} cycles, "
+                  f"both lanes in {counts['both']}")
+    check(counts["both"] > 100, f"both lanes picked together in only {counts['both']} cycles")
+
+
+@cocotb.test()
+async def lanes_errors_same_cycle(dut):
+    """Uncorrectable extractions meet demand errors and a busy error port; every event is
+    logged exactly once, lane E's after waiting in its holding register."""
+    bench = await engine_started(dut, SEED + 23)
+    bench.err_busy_rate = 0.5
+    counts = lane_monitor(bench)
+    pages = bench.pages(3)
+    frame_page, demand_page = pages[0], pages[1]
+    frame_lines = [(frame_page << 6) | index for index in range(0, 32, 2)]
+    demand_lines = [(demand_page << 6) | index for index in range(1, 33, 2)]
+    for number, line in enumerate(frame_lines + demand_lines):
+        await make_dirty(bench, number % bench.num_banks, line)
+    await bench.drain()
+    for line in frame_lines + demand_lines:
+        for key, value in list(bench.data.items()):
+            if value == line_value(bench, line):
+                bench.ecc_double.add(key)
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    bench.error_lines = set(demand_lines)
+    seen = len(bench.errors_seen)
+    idents = [bench.issue(EOP_EXTRACT, frame_page, line & 63, addr=line) for line in frame_lines]
+    for number, line in enumerate(demand_lines):
+        bench.agents[(number % bench.num_banks) // 2].new_request(number % bench.num_banks, RD_SHARED, line)
+    answers = [await bench.answer(ident) for ident in idents]
+    await bench.drain()
+    for line, rsp in zip(frame_lines, answers):
+        check(rsp["ok"] and rsp["present"] and rsp["uncorrectable"] and rsp["dirty"],
+              f"extract of {line:#x}: {rsp}")
+    logged = sorted((cause, address) for _, cause, address in bench.errors_seen[seen:])
+    expected = sorted([(ERR_ECC, line) for line in frame_lines + demand_lines])
+    check(logged == expected, f"logged {len(logged)} events, expected {len(expected)}: "
+          f"missing {sorted(set(expected) - set(logged))}, extra {sorted(set(logged) - set(expected))}")
+    dut._log.info(f"lane-E events waited in {counts['held_errors']} cycles")
+    check(counts["held_errors"] > 0, "no lane-E error event had to wait for the port")
+    for line, rsp in zip(frame_lines, answers):
+        rsp2 = await bench.op(EOP_INSTALL, frame_page, line & 63, way=rsp["way"], dirty=1, poison=1,
+                              line_valid=1, line=rsp["line"])
+        check(rsp2["ok"], f"install of {line:#x}: {rsp2}")
+        bench.reserved.discard((bench.frame_set(frame_page, line & 63), rsp["way"]))
+    await set_lock(bench, 0, valid=0)
+
+
+def flip_tag_entry(bench, page, index):
+    """Flip one tag bit of the frame's line in the tag RAM; returns its set."""
+    geometry = bench.geometry
+    tag_w = 33 - geometry.bank_bits - geometry.page_set_bits
+    entry_w = 1 + tag_w + geometry.num_cores + 4
+    set_index = bench.frame_set(page, index)
+    tag = page >> (geometry.bank_bits + geometry.page_set_bits)
+    ram = bench.dut.u_array.g_sub[set_index & 3].u_ram
+    word = ram.mem[set_index >> 2].value.to_unsigned()
+    for way in range(16):
+        entry = (word >> (way * entry_w)) & ((1 << entry_w) - 1)
+        if entry & 1 and ((entry >> 1) & ((1 << tag_w) - 1)) == tag:
+            ram.mem[set_index >> 2].value = word ^ (1 << (way * entry_w + 3))
+            return set_index
+    check(False, f"line {index} of page {page:#x} not found in the tag RAM")
+
+
+@cocotb.test()
+async def lanes_tag_parity(dut):
+    """A tag parity error met by a lane-E extraction quarantines the set, is answered as
+    quarantined, and is logged once, while demand keeps the error port busy."""
+    bench = await engine_started(dut, SEED + 25)
+    bench.err_busy_rate = 0.5
+    page = bench.pages(1)[0]
+    line = (page << 6) | 7
+    await access(bench, 0, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.run(50)
+    await set_lock(bench, page)
+    flip_tag_entry(bench, page, 7)
+    seen = len(bench.errors_seen)
+    rsp = await bench.op(EOP_EXTRACT, page, 7, addr=line)
+    await bench.drain()
+    check(not rsp["ok"] and rsp["quarantined"] and not rsp["present"], f"extract on a parity error: {rsp}")
+    logged = [(cause, address) for _, cause, address in bench.errors_seen[seen:]]
+    check(logged == [(ERR_TAG_PARITY, line)], f"logged {logged}, expected cause {ERR_TAG_PARITY} at {line:#x}")
+    check(int(dut.quarantined.value) == 1, "no set quarantined")
+    await set_lock(bench, 0, valid=0)
+    errors = bench.error_answers
+    bench.error_lines = {line}
+    await access(bench, 3, RD_SHARED, line)
+    check(bench.error_answers == errors + 1, "a read in the quarantined set had no error flag")
+
+
+@cocotb.test()
+async def lanes_same_set(dut):
+    """Demand fills pick victims in the sets where lane E extracts, reserves and installs the
+    lines of a locked frame; no fill takes a way that lane E holds and every line is checked."""
+    bench = await engine_started(dut, SEED + 26, ready_rate=0.8)
+    counts = lane_monitor(bench)
+    page_set = bench.geometry.page_sets - 1
+    pages = bench.pages(22, page_set=page_set)
+    frame_page, local = pages[0], pages[1:]
+    indices = [5, 6, 7, 8]
+    frame_lines = [(frame_page << 6) | index for index in indices]
+    for number, line in enumerate(frame_lines):
+        await make_dirty(bench, number, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    # The other pages share the frame's sets, more of them than a set has ways
+    bench.pool = [(page << 6) | index for page in local for index in indices + [9]]
+    bench.traffic = True
+    reserved_ok = 0
+    for rounds in range(8):
+        extracted = {}
+        for line in frame_lines:
+            extracted[line] = rsp = await bench.op(EOP_EXTRACT, frame_page, line & 63)
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: extract of {line:#x}: {rsp}")
+        spare = await bench.op(EOP_RESERVE, frame_page, 9)
+        if spare["ok"]:
+            reserved_ok += 1
+            bench.reserved.discard((bench.frame_set(frame_page, 9), spare["way"]))
+        for line, got in extracted.items():
+            rsp = await bench.op(EOP_INSTALL, frame_page, line & 63, way=got["way"], sharers=got["sharers"],
+                                 owner=got["owner"], dirty=got["dirty"], line_valid=1, line=got["line"])
+            check(rsp["ok"], f"round {rounds}: install of {line:#x}: {rsp}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), got["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"{bench.model.completed} requests, {bench.bridges.writes} writes, "
+                  f"{reserved_ok} reservations, both lanes in {counts['both']} cycles")
+    check(bench.bridges.writes > 0, "no fill had to evict a victim in the shared sets")
+    check(reserved_ok > 0, "no reservation succeeded in the shared sets")
+
+
+@cocotb.test()
+async def lanes_evict_quota(dut):
+    """Reservations that evict dirty victims while the eviction buffer is held busy take at
+    most two entries, and a demand fill that needs an entry is still served."""
+    bench = await engine_started(dut, SEED + 27)
+    page_set = bench.geometry.page_sets - 1
+    pages = bench.pages(19, page_set=page_set)
+    frame_page, fillers, late = pages[0], pages[1:17], pages[17:]
+    indices = list(range(10, 18))
+    for number, page in enumerate(fillers):
+        for index in indices:
+            await make_dirty(bench, number % bench.num_banks, (page << 6) | index)
+    await bench.drain()
+    await bench.flush_cores()
+
+    mine = {"max": 0, "busy": 0}
+    lane = dut.u_pipe.u_engine.u_lane
+
+    def sample():
+        mine["max"] = max(mine["max"], int(lane.ev_count.value))
+        mine["busy"] = max(mine["busy"], bin(int(dut.ev_busy.value)).count("1"))
+
+    bench.samplers.append(sample)
+    bench.bridges.hold_acks = True
+    idents = [bench.issue(EOP_RESERVE, frame_page, index) for index in indices]
+    await bench.run(400)
+    served = sum(1 for ident in idents if ident in bench.eop_answers)
+    check(served <= 2, f"{served} evicting reservations went through with the write acks held")
+    demand = (late[0] << 6) | indices[0]
+    bench.agents[0].new_request(0, RD_SHARED, demand)
+    await bench.run(400)
+    check(not bench.model.requests, "a demand fill was not served beside the lane-E evictions")
+    bench.bridges.hold_acks = False
+    answers = [await bench.answer(ident) for ident in idents]
+    for index, rsp in zip(indices, answers):
+        check(rsp["ok"], f"reservation at line {index}: {rsp}")
+    await bench.drain()
+    dut._log.info(f"lane E held at most {mine['max']} eviction entries, {mine['busy']} busy at most")
+    check(mine["max"] == 2, f"lane E held at most {mine['max']} eviction entries, expected its quota of 2")
+
+
+@cocotb.test()
+async def lanes_write_buffer_full(dut):
+    """Both lanes read and write only two of the four tag sub-banks, so the write buffer
+    drains slowly and fills; the picks wait for room and every line is checked."""
+    bench = await engine_started(dut, SEED + 28, ready_rate=1.0, issue_rate=1.0)
+    pages = bench.pages(13)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(64) if index % 4 < 2]
+    for number, line in enumerate(frame_lines):
+        await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    pressure = {"max": 0, "lane_e_held": 0}
+    sched = dut.u_pipe.u_sched
+
+    def sample():
+        pressure["max"] = max(pressure["max"], int(dut.wbuf_count.value))
+        if int(sched.le_valid.value) and not int(sched.le_wbuf_room.value):
+            pressure["lane_e_held"] += 1
+
+    bench.samplers.append(sample)
+    bench.pool = [(page << 6) | index for page in local for index in range(64) if index % 4 < 2][:160]
+    bench.traffic = True
+    for rounds in range(3):
+        idents = {line: bench.issue(EOP_EXTRACT, frame_page, line & 63) for line in frame_lines}
+        extracted = {line: await bench.answer(ident) for line, ident in idents.items()}
+        for line, rsp in extracted.items():
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: extract of {line:#x}: {rsp}")
+        idents = {line: bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
+                                    sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
+                                    line_valid=1, line=got["line"])
+                  for line, got in extracted.items()}
+        for line, ident in idents.items():
+            check((await bench.answer(ident))["ok"], f"round {rounds}: install of {line:#x}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"write buffer held up to {pressure['max']} writes, lane E waited for room in "
+                  f"{pressure['lane_e_held']} cycles")
+    check(pressure["lane_e_held"] > 0, "lane E never waited for room in the write buffer")
+
+
+async def tagdir_reset(bench, cycles=4):
+    """A clk reset: the bench's models forget their state, memory keeps what was written."""
+    dut = bench.dut
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    bench.in_reset = True
+    bench.idle_inputs()
+    bench.events.clear()
+    bench.ctrl_queue.clear()
+    bench.data_queue.clear()
+    for agent in bench.agents:
+        agent.clear()
+    for home in bench.homes.values():
+        home.clear()
+    bench.others.clear()
+    bench.bridges.clear()
+    bench.data_assembler.partial.clear()
+    bench.model.reset()
+    bench.slots = [None] * len(bench.slot_source)
+    bench.slot_state = ["free"] * len(bench.slot_source)
+    bench.slot_wait = [0] * len(bench.slot_source)
+    for pending in (bench.remap_pending, bench.inv_pending, bench.data_pending, bench.le_data_pending):
+        pending.clear()
+    bench.eop_queue.clear()
+    bench.eop_offered = None
+    bench.eop_pending.clear()
+    bench.eop_answers.clear()
+    bench.reserved.clear()
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+    dut.rst_n.value = 1
+    bench.in_reset = False
+
+
+@cocotb.test()
+async def lanes_reset(dut):
+    """A clk reset in a cycle in which both lanes pick, then an access and an engine
+    operation ready in the first cycle after init."""
+    bench = await engine_started(dut, SEED + 29, ready_rate=0.8)
+    pages = bench.pages(9)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(0, 64, 4)]
+    bench.pool = [(page << 6) | offset for page in local for offset in (0, 1, 2, 3, 17, 42)]
+    resets = 0
+    for round_index in range(3):
+        for number, line in enumerate(frame_lines):
+            await access(bench, number % bench.num_banks, RD_SHARED, line)
+        await bench.drain()
+        await bench.flush_cores()
+        await set_lock(bench, frame_page)
+        await bench.run(20)
+        bench.traffic = True
+        for line in frame_lines:
+            bench.issue(EOP_EXTRACT, frame_page, line & 63)
+        for _ in range(3000):
+            await bench.step()
+            if int(dut.tag_rd_valid.value) and int(dut.tag_le_rd_valid.value):
+                break
+        else:
+            continue
+        await tagdir_reset(bench, cycles=1 + round_index)
+        resets += 1
+
+        # Both are waiting when init_done rises
+        bench.agents[0].new_request(0, RD_UNIQUE, bench.pool[round_index])
+        ident = bench.issue(EOP_SCAN, frame_page, frame_lines[0] & 63)
+        await bench.wait_init()
+        rsp = await bench.answer(ident)
+        check(rsp["ok"] and not rsp["present"] and not rsp["record_valid"],
+              f"scan after reset found the frame's line: {rsp}")
+        await bench.drain()
+    check(resets == 3, f"only {resets} resets landed with both lanes picking")
+    bench.traffic = True
+    await bench.run(800)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+
+
+@cocotb.test()
+async def lanes_clean_errors_back_to_back(dut):
+    """Clean shared lines extracted back to back all read uncorrectable errors; each waits for
+    its own repair pass, which invalidates its sharers, and is logged once."""
+    bench = await engine_started(dut, SEED + 30)
+    page = bench.pages(1)[0]
+    lines = [(page << 6) | index for index in range(24, 29)]
+    for number, line in enumerate(lines):
+        await access(bench, number, RD_SHARED, line)
+        await access(bench, number + 1, RD_SHARED, line)
+    await bench.drain()
+    for line in lines:
+        for key, value in list(bench.data.items()):
+            if value == line_value(bench, line):
+                bench.ecc_double.add(key)
+    check(len(bench.ecc_double) == len(lines), f"lines not found in the data model: {bench.ecc_double}")
+    await set_lock(bench, page)
+    await bench.run(20)
+
+    seen = len(bench.errors_seen)
+    idents = [bench.issue(EOP_EXTRACT, page, line & 63, addr=line) for line in lines]
+    answers = [await bench.answer(ident) for ident in idents]
+    await bench.drain()
+    for line, rsp in zip(lines, answers):
+        check(rsp["ok"] and not rsp["present"] and rsp["uncorrectable"], f"extract of {line:#x}: {rsp}")
+        bench.reserved.discard((bench.frame_set(page, line & 63), rsp["way"]))
+    for number, line in enumerate(lines):
+        for core in (number, number + 1):
+            check(bench.model.state(core, line) == "I", f"core {core} kept {line:#x}")
+    logged = sorted((cause, address) for _, cause, address in bench.errors_seen[seen:])
+    check(logged == sorted((ERR_ECC, line) for line in lines), f"logged {logged}")
+    await set_lock(bench, 0, valid=0)
+    bench.ecc_double.clear()
+    await bench.read_back(lines, core=7)
