@@ -23,12 +23,18 @@ rtl/bank/zl2_bank_csr.v
 rtl/bank/zl2_park.v
 rtl/bank/zl2_maint.v
 rtl/bank/zl2_mig_window.v
+rtl/bank/zl2_mig_xfer_park.v
+rtl/bank/zl2_mig_xfer_send.v
 rtl/bank/zl2_mig_xfer.v
 rtl/heat/zl2_heat_array.v
 rtl/heat/zl2_heat_update.v
 rtl/heat/zl2_heat.v
 rtl/heat/zl2_place.v
+rtl/mig/zl2_mig_source_msg.v
 rtl/mig/zl2_mig_source.v
 rtl/mig/zl2_mig_dest.v
+rtl/mig/zl2_mig_holder.v
+rtl/mig/zl2_mig_home.v
+rtl/mig/zl2_mig_start.v
 rtl/mig/zl2_mig.v
 rtl/bank/zl2_bank.v

@@ -172,8 +172,6 @@ module zl2_mig_xfer #(
   localparam RETRY_W = EOP_KIND_W + EOP_ID_W;
   localparam OUTQ_DEPTH = 8;
   localparam OUTQ_COUNT_W = 4;
-  localparam OUTQ_W = 1 + 1 + 1 + 1 + REQ_KIND_W + CORE_W + TXN_W + NUM_CORES + 1 + 1 + 1 + 1
-      + INDEX_W + LINE_BITS;
   localparam LOCK_SETTLE_CYCLES = 8;
   localparam HOLD_LIMIT = 8;
 
@@ -227,6 +225,7 @@ module zl2_mig_xfer #(
   reg [3:0] settle_reg;
 
   reg running_reg;
+  wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
   wire cmd_take = xf_cmd_valid && xf_cmd_ready;
   assign xf_cmd_ready = phase_reg == PH_IDLE && running_reg;
 
@@ -287,13 +286,12 @@ module zl2_mig_xfer #(
   // Credits toward the receiving window and the outgoing queue
   reg [CREDIT_W-1:0] credits_reg;
   reg [OUTQ_COUNT_W-1:0] extract_pending_reg;
-  reg [1:0] markers_sent_reg;
   wire [1:0] markers_needed = local_reg ? 2'd2 : 2'd1;
   wire [OUTQ_COUNT_W-1:0] outq_count;
 
   // Receive window
-  reg rx_valid_reg;
-  reg [DF_W-1:0] rx_flit_reg;
+  wire rx_valid;
+  wire [DF_W-1:0] rx_flit;
   wire win_credit_valid;
   wire [MIG_CREDIT_W-1:0] win_credit_count;
   wire win_handoff_valid;
@@ -331,7 +329,6 @@ module zl2_mig_xfer #(
   reg [1:0] rx_last_reg;
   reg rx_end_reg;
   reg install_enable_reg;
-  reg [CREDIT_W-1:0] credit_return_reg;
 
   zl2_mig_window #(
       .NUM_BANKS(NUM_BANKS),
@@ -342,8 +339,8 @@ module zl2_mig_xfer #(
       .clk(clk),
       .rst_n(rst_n),
       .restart(window_restart),
-      .s_valid(rx_valid_reg),
-      .s_flit(rx_flit_reg),
+      .s_valid(rx_valid),
+      .s_flit(rx_flit),
       .local_swap(local_reg),
       .local_frame(frame_reg[1]),
       .credit_valid(win_credit_valid),
@@ -385,74 +382,50 @@ module zl2_mig_xfer #(
   // Park and handoff buffers
   wire park_out_valid;
   wire park_out_ready;
-  wire [CF_W-1:0] park_out_flit;
+  wire [CF_W-1:0] park_moved_flit;
   wire park_empty;
-  wire park_room;
   wire hand_out_valid;
   wire hand_out_ready;
   wire [CF_W-1:0] hand_out_flit;
-  // Handoffs are bounded by the partner's park buffer
-  // verilator lint_off UNUSEDSIGNAL
-  wire hand_empty;
-  wire hand_room;
-  // verilator lint_on UNUSEDSIGNAL
   wire park_to_partner;
+  wire park_draining = phase_reg == PH_DRAIN;
   wire replay_back = eop_rsp_valid && eop_rsp_kind == EOP_REPLAY && eop_rsp_retry;
-  wire replay_done = eop_rsp_valid && eop_rsp_kind == EOP_REPLAY && !eop_rsp_retry;
+  reg abort_reg;
 
-  assign park_ready = park_room && lock_reg != 2'b00;
-
-  zl2_park #(
-      .WIDTH(CF_W),
-      .DEPTH(PARK_ENTRIES)
+  zl2_mig_xfer_park #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_park (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(park_valid && lock_reg != 2'b00),
-      .s_ready(park_room),
-      .s_data(park_flit),
-      .back_valid(replay_back && !eop_rsp_id[0]),
-      .back_data(eop_rsp_flit),
-      .done(replay_done && !eop_rsp_id[0]),
-      .pass(park_to_partner),
-      .m_valid(park_out_valid),
-      .m_ready(park_out_ready),
-      .m_data(park_out_flit),
-      .empty(park_empty)
+      .locked(lock_reg != 2'b00),
+      .draining(park_draining),
+      .local_swap(local_reg),
+      .abort(abort_reg),
+      .frame(frame_reg[0]),
+      .partner_frame(frame_reg[1]),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .park_valid(park_valid),
+      .park_ready(park_ready),
+      .park_flit(park_flit),
+      .handoff_valid(win_handoff_valid),
+      .handoff_flit(win_handoff_flit),
+      .replay_valid(eop_rsp_valid && eop_rsp_kind == EOP_REPLAY),
+      .replay_retry(eop_rsp_retry),
+      .replay_handoff(eop_rsp_id[0]),
+      .replay_flit(eop_rsp_flit),
+      .park_out_valid(park_out_valid),
+      .park_out_ready(park_out_ready),
+      .park_out_flit(park_moved_flit),
+      .park_pass(park_to_partner),
+      .park_empty(park_empty),
+      .hand_out_valid(hand_out_valid),
+      .hand_out_ready(hand_out_ready),
+      .hand_out_flit(hand_out_flit)
   );
-
-  zl2_park #(
-      .WIDTH(CF_W),
-      .DEPTH(HANDOFF_ENTRIES)
-  ) u_handoff (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(win_handoff_valid),
-      .s_ready(hand_room),
-      .s_data(win_handoff_flit),
-      .back_valid(replay_back && eop_rsp_id[0]),
-      .back_data(eop_rsp_flit),
-      .done(replay_done && eop_rsp_id[0]),
-      .pass(1'b0),
-      .m_valid(hand_out_valid),
-      .m_ready(hand_out_ready),
-      .m_data(hand_out_flit),
-      .empty(hand_empty)
-  );
-
-  // A parked request for the page that left goes to the partner, or to the
-  // other frame of a one-bank swap. Anything else replays here unchanged.
-  reg abort_reg;
-  wire [PAGE_W-1:0] park_page = park_out_flit[CF_ADDR_LSB+INDEX_W+:PAGE_W];
-  wire park_leaving = park_page == page_out_reg;
-  wire park_arriving = park_page == page_in_reg;
-  wire park_draining = phase_reg == PH_DRAIN;
-  assign park_to_partner = park_draining && park_out_valid && park_leaving && !local_reg
-      && !abort_reg;
-  wire [CPN_W-1:0] park_new_frame = park_leaving ? frame_reg[1] : frame_reg[0];
-  wire [CF_W-1:0] park_moved_flit = (abort_reg || !(park_leaving || park_arriving))
-      ? park_out_flit
-      : {park_out_flit[CF_W-1:CF_CPN_LSB+CPN_W], park_new_frame, park_out_flit[CF_CPN_LSB-1:0]};
 
   // Engine operation register
   reg eop_valid_reg;
@@ -646,206 +619,83 @@ module zl2_mig_xfer #(
   assign win_done_valid = rsp_window;
   assign win_done_slot  = eop_rsp_id[SWAP_SEQ_W-1:0];
 
-  // Outgoing line queue
+  // Outgoing lines and flits
   wire outq_push = rsp_extract && extract_send;
-  wire marker_push;
-  wire outq_valid;
-  wire outq_ready;
-  wire [OUTQ_W-1:0] outq_data;
-  // verilator lint_off UNUSEDSIGNAL
-  wire outq_room;
-  // verilator lint_on UNUSEDSIGNAL
   wire dirty_error = eop_rsp_uncorrectable && eop_rsp_dirty;
-
-  zl2_fifo #(
-      .WIDTH(OUTQ_W),
-      .DEPTH(OUTQ_DEPTH)
-  ) u_outq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(outq_push || marker_push),
-      .s_ready(outq_room),
-      .s_data(marker_push ? {1'b1, 3'b000, {(OUTQ_W - 5 - INDEX_W - LINE_BITS) {1'b0}},
-                             markers_sent_reg[0], {INDEX_W{1'b0}}, {LINE_BITS{1'b0}}}
-          : {1'b0, eop_rsp_quarantined, extract_line, eop_rsp_record_valid,
-             eop_rsp_record_kind, eop_rsp_record_core, eop_rsp_record_txn, eop_rsp_sharers,
-             eop_rsp_owner, eop_rsp_dirty, eop_rsp_poison || dirty_error, rsp_side, rsp_index,
-             eop_rsp_line}),
-      .m_valid(outq_valid),
-      .m_ready(outq_ready),
-      .m_data(outq_data),
-      .count(outq_count)
-  );
+  wire outq_valid;
+  wire marker_push;
+  wire markers_done;
+  wire credit_return_idle;
+  wire tx_handoff_take;
+  wire out_valid;
+  wire end_sent;
 
   wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
       && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid;
-  assign marker_push = extracts_done && markers_sent_reg != markers_needed && !outq_push
-      && credits_reg != {CREDIT_W{1'b0}} && outq_count != OUTQ_DEPTH[OUTQ_COUNT_W-1:0];
 
-  // Sender
-  wire q_marker;
-  wire q_quarantine;
-  wire q_line;
-  wire q_record;
-  wire [REQ_KIND_W-1:0] q_record_kind;
-  wire [CORE_W-1:0] q_record_core;
-  wire [TXN_W-1:0] q_record_txn;
-  wire [NUM_CORES-1:0] q_sharers;
-  wire q_owner;
-  wire q_dirty;
-  wire q_poison;
-  wire q_side;
-  wire [INDEX_W-1:0] q_index;
-  wire [LINE_BITS-1:0] q_data;
+  zl2_mig_xfer_send #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_send (
+      .clk(clk),
+      .rst_n(rst_n),
+      .local_swap(local_reg),
+      .swap_done(phase_reg == PH_DONE),
+      .swap_end(swap_end),
+      .frame(frame_reg[0]),
+      .partner_frame(frame_reg[1]),
+      .partner_ep(partner_ep_reg),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .line_push(outq_push),
+      .line_quarantine(eop_rsp_quarantined),
+      .line_valid(extract_line),
+      .line_record_valid(eop_rsp_record_valid),
+      .line_record_kind(eop_rsp_record_kind),
+      .line_record_core(eop_rsp_record_core),
+      .line_record_txn(eop_rsp_record_txn),
+      .line_sharers(eop_rsp_sharers),
+      .line_owner(eop_rsp_owner),
+      .line_dirty(eop_rsp_dirty),
+      .line_poison(eop_rsp_poison || dirty_error),
+      .line_side(rsp_side),
+      .line_index(rsp_index),
+      .line_data(eop_rsp_line),
+      .outq_count(outq_count),
+      .outq_valid(outq_valid),
+      .extracts_done(extracts_done),
+      .credit_available(credits_reg != {CREDIT_W{1'b0}}),
+      .marker_push(marker_push),
+      .markers_done(markers_done),
+      .credit_freed(win_freed && !local_reg),
+      .credit_return_idle(credit_return_idle),
+      .handoff_pass(park_to_partner),
+      .handoff_flit(park_moved_flit),
+      .handoff_take(tx_handoff_take),
+      .draining(park_draining),
+      .abort(abort_reg),
+      .park_empty(park_empty),
+      .out_valid(out_valid),
+      .end_sent(end_sent),
+      .m_mig_valid(m_mig_valid),
+      .m_mig_ready(m_mig_ready),
+      .m_mig_flit(m_mig_flit),
+      .s_mig_valid(s_mig_valid),
+      .s_mig_flit(s_mig_flit),
+      .rx_valid(rx_valid),
+      .rx_flit(rx_flit)
+  );
 
-  assign {q_marker, q_quarantine, q_line, q_record, q_record_kind, q_record_core, q_record_txn,
-          q_sharers, q_owner, q_dirty, q_poison, q_side, q_index, q_data} = outq_data;
-
-  reg tx_beat_reg;
-  reg [SWAP_SEQ_W-1:0] tx_seq_reg;
-  reg out_valid_reg;
-  reg [DF_W-1:0] out_flit_reg;
-  reg end_sent_reg;
-
-  wire out_to_loop = out_valid_reg && out_flit_reg[RING_DATA_W+DH_DST_LSB+:EP_W] == own_ep;
-  wire out_load = !out_valid_reg || out_to_loop || m_mig_ready;
-  wire [EP_W-1:0] dst_ep = local_reg ? own_ep : partner_ep_reg;
-  wire [DATA_AUX_W-1:0] line_aux;
-  wire [PAGE_W-1:0] q_page = q_side ? page_in_reg : page_out_reg;
-  wire last_beat = !q_line || BEATS_PER_LINE == 1 || tx_beat_reg;
-
-  assign line_aux = {
-    {(DATA_AUX_W - ML_SHARERS_LSB - NUM_CORES) {1'b0}},
-    q_sharers,
-    q_record_txn,
-    q_record_core,
-    q_record_kind,
-    q_record,
-    q_owner,
-    q_poison,
-    q_dirty,
-    tx_seq_reg,
-    q_index,
-    q_quarantine,
-    q_marker,
-    q_line,
-    MIG_LINE
-  };
-
-  wire send_credit = credit_return_reg != {CREDIT_W{1'b0}};
-  wire send_handoff = !send_credit && park_to_partner;
-  wire send_end = !send_credit && park_draining && !local_reg && !abort_reg && park_empty
-      && !end_sent_reg;
-  wire send_line = !send_credit && !send_handoff && !send_end && outq_valid;
-  wire tx_handoff_take = out_load && send_handoff;
-  wire tx_line_take = out_load && send_line;
-
-  assign outq_ready = tx_line_take && last_beat;
   assign park_out_ready = take_park || tx_handoff_take;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      tx_beat_reg <= 1'b0;
-      tx_seq_reg <= {SWAP_SEQ_W{1'b0}};
-      end_sent_reg <= 1'b0;
-    end else begin
-      if (out_load) begin
-        out_valid_reg <= send_credit || send_handoff || send_end || send_line;
-      end
-      if (tx_line_take) begin
-        tx_beat_reg <= !last_beat;
-        if (last_beat) begin
-          tx_seq_reg <= tx_seq_reg + 1'b1;
-        end
-      end
-      if (out_load && send_end) begin
-        end_sent_reg <= 1'b1;
-      end
-      if (phase_reg == PH_DONE) begin
-        end_sent_reg <= 1'b0;
-        tx_seq_reg   <= {SWAP_SEQ_W{1'b0}};
-      end
-    end
-
-    if (out_load) begin
-      if (send_credit) begin
-        out_flit_reg <= {
-          LANE_MIG,
-          partner_ep_reg,
-          own_ep,
-          OP_MIG,
-          {CORE_W{1'b0}},
-          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
-          {LINE_ADDR_W{1'b0}},
-          {CPN_W{1'b0}},
-          1'b0,
-          {
-            {(DATA_AUX_W - MIG_CREDIT_LSB - MIG_CREDIT_W) {1'b0}},
-            credit_return_reg,
-            {(MIG_CREDIT_LSB - MIG_SUB_W) {1'b0}},
-            MIG_LINE_CREDIT
-          },
-          {RING_DATA_W{1'b0}}
-        };
-      end else if (send_handoff || send_end) begin
-        out_flit_reg <= {
-          LANE_MIG,
-          partner_ep_reg,
-          own_ep,
-          OP_MIG,
-          {CORE_W{1'b0}},
-          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
-          {LINE_ADDR_W{1'b0}},
-          frame_reg[1],
-          1'b0,
-          {{(DATA_AUX_W - MIG_SUB_W) {1'b0}}, send_handoff ? MIG_HANDOFF : MIG_XFER_END},
-          {(RING_DATA_W - CF_W) {1'b0}},
-          park_moved_flit
-        };
-      end else begin
-        out_flit_reg <= {
-          LANE_MIG,
-          dst_ep,
-          own_ep,
-          OP_MIG,
-          {CORE_W{1'b0}},
-          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
-          {q_page, q_index},
-          frame_reg[!q_side],
-          tx_beat_reg,
-          line_aux,
-          q_data[tx_beat_reg*RING_DATA_W+:RING_DATA_W]
-        };
-      end
-    end
-  end
-
-  assign m_mig_valid = out_valid_reg && !out_to_loop;
-  assign m_mig_flit  = out_flit_reg;
-
-  // Receiver input, from the ring or looped back in a one-bank swap
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rx_valid_reg <= 1'b0;
-    end else begin
-      rx_valid_reg <= (|s_mig_valid) || out_to_loop;
-    end
-    if (s_mig_valid[0]) begin
-      rx_flit_reg <= s_mig_flit[0+:DF_W];
-    end else if (s_mig_valid[1]) begin
-      rx_flit_reg <= s_mig_flit[DF_W+:DF_W];
-    end else begin
-      rx_flit_reg <= out_flit_reg;
-    end
-  end
 
   // Credits and counts
   wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
   wire credit_local = local_reg && win_freed;
   wire credit_take = loaded_extract || marker_push;
   wire credit_refund = rsp_extract && !extract_send;
-  wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
 
   // The sender numbers each swap's lines from 0, so the window starts over
   // at every swap end
@@ -854,24 +704,17 @@ module zl2_mig_xfer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       credits_reg <= SWAP_WINDOW[CREDIT_W-1:0];
-      credit_return_reg <= {CREDIT_W{1'b0}};
       extract_pending_reg <= {OUTQ_COUNT_W{1'b0}};
       inflight_reg <= {INFLIGHT_W{1'b0}};
-      markers_sent_reg <= 2'd0;
       rx_last_reg <= 2'd0;
       rx_end_reg <= 1'b0;
     end else begin
       credits_reg <= credits_reg + credit_in + {{(CREDIT_W - 1) {1'b0}}, credit_local}
           + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 1) {1'b0}}, credit_take};
-      credit_return_reg <= (out_load && send_credit ? {CREDIT_W{1'b0}} : credit_return_reg)
-          + {{(CREDIT_W - 1) {1'b0}}, win_freed && !local_reg};
       extract_pending_reg <= extract_pending_reg + {{(OUTQ_COUNT_W - 1) {1'b0}}, loaded_extract}
           - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_extract};
       inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, loaded && !take_retry}
           - {{(INFLIGHT_W - 1) {1'b0}}, rsp_final || replay_back};
-      if (marker_push) begin
-        markers_sent_reg <= markers_sent_reg + 2'd1;
-      end
       if (marker_take) begin
         rx_last_reg <= rx_last_reg + 2'd1;
       end
@@ -879,9 +722,8 @@ module zl2_mig_xfer #(
         rx_end_reg <= 1'b1;
       end
       if (swap_end) begin
-        markers_sent_reg <= 2'd0;
         rx_last_reg <= 2'd0;
-        rx_end_reg <= 1'b0;
+        rx_end_reg  <= 1'b0;
       end
     end
   end
@@ -935,10 +777,10 @@ module zl2_mig_xfer #(
 
   // Phases
   wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid_reg;
-  wire stream_done = extracts_done && markers_sent_reg == markers_needed && !outq_valid
-      && !out_valid_reg && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
+  wire stream_done = extracts_done && markers_done && !outq_valid
+      && !out_valid && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
       && rx_last_reg == markers_needed && win_empty && ops_idle
-      && credit_return_reg == {CREDIT_W{1'b0}} && lock_busy_reg == 2'b00;
+      && credit_return_idle && lock_busy_reg == 2'b00;
   wire [4:0] trk_left = trk_reserved_reg - trk_used_reg;
 
   always @(posedge clk) begin
@@ -1050,8 +892,8 @@ module zl2_mig_xfer #(
           end
         end
         PH_DRAIN: begin
-          if (park_empty && ops_idle && !out_valid_reg
-              && (abort_reg || local_reg || (end_sent_reg && rx_end_reg))) begin
+          if (park_empty && ops_idle && !out_valid
+              && (abort_reg || local_reg || (end_sent && rx_end_reg))) begin
             phase_reg <= PH_DONE;
           end
         end

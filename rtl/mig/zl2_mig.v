@@ -1,10 +1,9 @@
 // Swap engine of one bank. MIG control flits are queued on arrival and handed
 // to the initiator side (zl2_mig_source), the partner side (zl2_mig_dest) or
-// the table holder, which applies another bank's reservations, commits and
-// releases to this bank's remap tables. The engine also forwards pins from
-// the page's home to the bank that holds the page, answers page queries, and
-// shares the remap table port, the line mover and the counter ports among
-// its parts.
+// the table holder (zl2_mig_holder). zl2_mig_home serves pins and page
+// queries at the page's home, and zl2_mig_start picks the initiator's next
+// swap. This module shares the remap table port, the counter ports, the line
+// mover and the ring injection register among these parts.
 module zl2_mig #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -96,12 +95,6 @@ module zl2_mig #(
   localparam QUEUE_DEPTH = MIG_CTRL_ENTRIES / 2;
   localparam REC_W = BANK_W + DATA_AUX_W + LINE_ADDR_W + CPN_W + MIG_PAY_W;
   localparam KIND_W = 3;
-  localparam [KIND_W-1:0] KIND_MOVE = 3'd0;
-  localparam [KIND_W-1:0] KIND_PIN = 3'd1;
-  localparam [KIND_W-1:0] KIND_UNPIN = 3'd2;
-  localparam [KIND_W-1:0] KIND_HOME_FWD = 3'd3;
-  localparam [KIND_W-1:0] KIND_HOME_INV = 3'd4;
-  localparam BACKOFF_W = 8;
 
   input clk;
   input rst_n;
@@ -292,252 +285,118 @@ module zl2_mig #(
   reg [BANK_W-1:0] dest_source_bank;
 
   // Holder of table changes
-
-  localparam [1:0] H_IDLE = 2'd0;
-  localparam [1:0] H_TABLE = 2'd1;
-  localparam [1:0] H_WAIT = 2'd2;
-  localparam [1:0] H_ANSWER = 2'd3;
-
-  reg [1:0] holder_state_reg;
-  reg [MIG_SUB_W-1:0] holder_sub_reg;
-  reg [BANK_W-1:0] holder_source_reg;
-  reg [DATA_AUX_W-1:0] holder_aux_reg;
-  reg [CPN_W-1:0] holder_key_reg;
-  reg [CPN_W-1:0] holder_value_reg;
-  reg holder_ok_reg;
-  reg holder_pinned_reg;
-  reg [CPN_W-1:0] holder_victim_key_reg;
-  reg [CPN_W-1:0] holder_victim_value_reg;
-
-  assign holder_free = holder_state_reg == H_IDLE;
-  wire holder_take = msg_valid && holder_free
-      && (msg_sub == MIG_TBL_RESERVE || msg_sub == MIG_TBL_COMMIT || msg_sub == MIG_TBL_RELEASE);
-  wire holder_tbl = holder_state_reg == H_TABLE;
+  wire holder_tbl;
+  wire [1:0] holder_tbl_op;
+  wire holder_tbl_inverse;
+  wire [CPN_W-1:0] holder_tbl_key;
+  wire [CPN_W-1:0] holder_tbl_value;
+  wire holder_tbl_pin;
   wire holder_tx;
   wire holder_sent;
-  wire holder_rsp = tbl_owner_reg == OWN_HOLDER && tbl_rsp_valid;
+  wire [BANK_W-1:0] holder_tx_source;
+  wire [DATA_AUX_W-1:0] holder_tx_aux;
+  wire [CPN_W-1:0] holder_tx_cpn;
+  wire [MIG_PAY_W-1:0] holder_tx_pay;
+  wire holder_victim;
+  wire holder_victim_inverse;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      holder_state_reg <= H_IDLE;
-    end else begin
-      case (holder_state_reg)
-        H_IDLE: begin
-          if (holder_take) begin
-            holder_state_reg <= H_TABLE;
-          end
-        end
-        H_TABLE: begin
-          if (tbl_ready && tbl_free && grant_holder) begin
-            holder_state_reg <= H_WAIT;
-          end
-        end
-        H_WAIT: begin
-          if (holder_rsp) begin
-            holder_state_reg <= H_ANSWER;
-          end
-        end
-        default: begin
-          if (holder_sent) begin
-            holder_state_reg <= H_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  zl2_mig_holder #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_holder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_valid(msg_valid),
+      .msg_sub(msg_sub),
+      .msg_txn(msg_txn),
+      .msg_aux(msg_aux),
+      .msg_key(msg_pay[0+:CPN_W]),
+      .msg_value(msg_pay[CPN_W+:CPN_W]),
+      .free(holder_free),
+      .tbl_request(holder_tbl),
+      .tbl_taken(tbl_ready && tbl_free && grant_holder),
+      .tbl_op(holder_tbl_op),
+      .tbl_inverse(holder_tbl_inverse),
+      .tbl_key(holder_tbl_key),
+      .tbl_value(holder_tbl_value),
+      .tbl_pin(holder_tbl_pin),
+      .tbl_rsp_valid(tbl_owner_reg == OWN_HOLDER && tbl_rsp_valid),
+      .tbl_rsp_ok(tbl_rsp_ok),
+      .tbl_rsp_pin(tbl_rsp_pin),
+      .tbl_rsp_victim_key(tbl_rsp_victim_key),
+      .tbl_rsp_victim_value(tbl_rsp_victim_value),
+      .tx_valid(holder_tx),
+      .tx_ready(holder_sent),
+      .tx_source(holder_tx_source),
+      .tx_aux(holder_tx_aux),
+      .tx_cpn(holder_tx_cpn),
+      .tx_pay(holder_tx_pay),
+      .victim_valid(holder_victim),
+      .victim_inverse(holder_victim_inverse)
+  );
 
-  always @(posedge clk) begin
-    if (holder_take) begin
-      holder_sub_reg <= msg_sub;
-      holder_source_reg <= msg_txn;
-      holder_aux_reg <= msg_aux;
-      holder_key_reg <= msg_pay[0+:CPN_W];
-      holder_value_reg <= msg_pay[CPN_W+:CPN_W];
-    end
-    if (holder_rsp) begin
-      holder_ok_reg <= tbl_rsp_ok;
-      holder_pinned_reg <= tbl_rsp_pin;
-      holder_victim_key_reg <= tbl_rsp_victim_key;
-      holder_victim_value_reg <= tbl_rsp_victim_value;
-    end
-  end
-
-  assign holder_tx = holder_state_reg == H_ANSWER;
-
-  reg [DATA_AUX_W-1:0] holder_tx_aux;
-
-  always @(*) begin
-    holder_tx_aux = {DATA_AUX_W{1'b0}};
-    holder_tx_aux[MIG_SUB_LSB+:MIG_SUB_W] = holder_sub_reg == MIG_TBL_RESERVE ? MIG_TBL_RSP
-                                                                               : MIG_TBL_DONE;
-    holder_tx_aux[MIG_TO_SOURCE_BIT] = 1'b1;
-    holder_tx_aux[MIG_OK_BIT] = holder_ok_reg;
-    holder_tx_aux[MIG_PINNED_BIT] = holder_pinned_reg;
-    holder_tx_aux[MIG_CHANGE_LSB+:MIG_CHANGE_W] = holder_aux_reg[MIG_CHANGE_LSB+:MIG_CHANGE_W];
-  end
-
-  // Homing victims named by a refusal here, one kept at a time
-  wire dest_victim;
-  wire holder_victim = holder_rsp && holder_sub_reg == MIG_TBL_RESERVE && !tbl_rsp_ok
-      && tbl_rsp_victim_key != holder_key_reg;
-  wire victim_inverse = holder_victim ? holder_aux_reg[MIG_INVERSE_BIT] : 1'b1;
-
-  reg victim_valid_reg;
-  reg victim_inverse_reg;
-  reg [CPN_W-1:0] victim_key_reg;
-  reg [CPN_W-1:0] victim_value_reg;
-  reg [BACKOFF_W-1:0] backoff_reg;
-
-  // Pins at the page's home
-
-  localparam [1:0] P_IDLE = 2'd0;
-  localparam [1:0] P_TABLE = 2'd1;
-  localparam [1:0] P_WAIT = 2'd2;
-  localparam [1:0] P_SEND = 2'd3;
-
-  reg [1:0] pin_state_reg;
-  reg pin_unpin_reg;
-  reg [PAGE_W-1:0] pin_page_reg;
-  reg [BANK_W-1:0] pin_bank_reg;
-  reg [CPN_W-1:0] pin_frame_reg;
-  reg pin_pinned_reg;
-  wire pin_rsp = tbl_owner_reg == OWN_PIN && tbl_rsp_valid;
+  // Pins and page queries at the page's home
+  wire pin_tbl;
+  wire [PAGE_W-1:0] pin_page;
+  wire query_tbl;
+  wire [PAGE_W-1:0] query_page;
+  wire pin_tx;
   wire pin_sent;
-  reg home_fail_reg;
+  wire [EP_W-1:0] pin_tx_dst;
+  wire [DATA_AUX_W-1:0] pin_tx_aux;
+  wire [LINE_ADDR_W-1:0] pin_tx_addr;
+  wire [CPN_W-1:0] pin_tx_cpn;
+  wire home_fail;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pin_state_reg <= P_IDLE;
-      home_fail_reg <= 1'b0;
-    end else begin
-      home_fail_reg <= 1'b0;
-      case (pin_state_reg)
-        P_IDLE: begin
-          if (s_pin_valid) begin
-            pin_state_reg <= P_TABLE;
-          end
-        end
-        P_TABLE: begin
-          if (tbl_ready && tbl_free && grant_pin) begin
-            pin_state_reg <= P_WAIT;
-          end
-        end
-        P_WAIT: begin
-          if (pin_rsp) begin
-            home_fail_reg <= !tbl_rsp_ok;
-            pin_state_reg <= tbl_rsp_ok ? P_SEND : P_IDLE;
-          end
-        end
-        default: begin
-          if (pin_sent) begin
-            pin_state_reg <= P_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pin_state_reg == P_IDLE && s_pin_valid) begin
-      pin_unpin_reg <= s_pin_unpin;
-      pin_page_reg  <= s_pin_page;
-      pin_bank_reg  <= s_pin_bank;
-    end
-    if (pin_rsp) begin
-      pin_frame_reg  <= tbl_rsp_victim_value;
-      pin_pinned_reg <= tbl_rsp_pin;
-    end
-  end
-
-  reg [DATA_AUX_W-1:0] pin_tx_aux;
-
-  always @(*) begin
-    pin_tx_aux = {DATA_AUX_W{1'b0}};
-    pin_tx_aux[MIG_SUB_LSB+:MIG_SUB_W] = MIG_PIN;
-    pin_tx_aux[MIG_BANK_LSB+:BANK_W] = pin_bank_reg;
-    pin_tx_aux[MIG_UNPIN_BIT] = pin_unpin_reg;
-    pin_tx_aux[MIG_PINNED_BIT] = pin_pinned_reg;
-  end
-
-  // Pins forwarded to this bank, waiting for the initiator side
-  reg pin_wait_reg;
-  reg pin_wait_unpin_reg;
-  reg pin_wait_pinned_reg;
-  reg [PAGE_W-1:0] pin_wait_page_reg;
-  reg [CPN_W-1:0] pin_wait_frame_reg;
-  reg [BANK_W-1:0] pin_wait_bank_reg;
-
-  assign pin_free = !pin_wait_reg;
-  wire pin_arrived = msg_valid && msg_sub == MIG_PIN;
-
-  // Page queries at the page's home
-  localparam [1:0] Q_IDLE = 2'd0;
-  localparam [1:0] Q_TABLE = 2'd1;
-  localparam [1:0] Q_WAIT = 2'd2;
-
-  reg [1:0] query_state_reg;
-  reg [PAGE_W-1:0] query_page_reg;
-  wire query_rsp = tbl_owner_reg == OWN_QUERY && tbl_rsp_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      query_state_reg <= Q_IDLE;
-    end else begin
-      case (query_state_reg)
-        Q_IDLE: begin
-          if (s_query_valid) begin
-            query_state_reg <= Q_TABLE;
-          end
-        end
-        Q_TABLE: begin
-          if (tbl_ready && tbl_free && grant_query) begin
-            query_state_reg <= Q_WAIT;
-          end
-        end
-        default: begin
-          if (query_rsp) begin
-            query_state_reg <= Q_IDLE;
-          end
-        end
-      endcase
-    end
-    if (query_state_reg == Q_IDLE && s_query_valid) begin
-      query_page_reg <= s_query_page;
-    end
-  end
-
-  reg query_valid_reg;
-  reg [CPN_W-1:0] query_cpn_reg;
-  reg query_pin_reg;
-  reg query_err_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      query_valid_reg <= 1'b0;
-    end else begin
-      query_valid_reg <= query_rsp;
-    end
-    if (query_rsp) begin
-      query_cpn_reg <= tbl_rsp_victim_value;
-      query_pin_reg <= tbl_rsp_pin;
-      query_err_reg <= !tbl_rsp_ok;
-    end
-  end
-
-  assign m_query_valid = query_valid_reg;
-  assign m_query_cpn   = query_cpn_reg;
-  assign m_query_pin   = query_pin_reg;
-  assign m_query_err   = query_err_reg;
+  zl2_mig_home #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_home (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_pin_valid(s_pin_valid),
+      .s_pin_unpin(s_pin_unpin),
+      .s_pin_page(s_pin_page),
+      .s_pin_bank(s_pin_bank),
+      .s_query_valid(s_query_valid),
+      .s_query_page(s_query_page),
+      .m_query_valid(m_query_valid),
+      .m_query_cpn(m_query_cpn),
+      .m_query_pin(m_query_pin),
+      .m_query_err(m_query_err),
+      .pin_tbl_request(pin_tbl),
+      .pin_tbl_taken(tbl_ready && tbl_free && grant_pin),
+      .pin_tbl_rsp_valid(tbl_owner_reg == OWN_PIN && tbl_rsp_valid),
+      .pin_page(pin_page),
+      .query_tbl_request(query_tbl),
+      .query_tbl_taken(tbl_ready && tbl_free && grant_query),
+      .query_tbl_rsp_valid(tbl_owner_reg == OWN_QUERY && tbl_rsp_valid),
+      .query_page(query_page),
+      .tbl_rsp_ok(tbl_rsp_ok),
+      .tbl_rsp_value(tbl_rsp_victim_value),
+      .tbl_rsp_pin(tbl_rsp_pin),
+      .tx_valid(pin_tx),
+      .tx_ready(pin_sent),
+      .tx_dst(pin_tx_dst),
+      .tx_aux(pin_tx_aux),
+      .tx_addr(pin_tx_addr),
+      .tx_cpn(pin_tx_cpn),
+      .fail(home_fail)
+  );
 
   // Initiator and partner sides
 
   wire source_start_valid;
   wire source_start_ready;
-  reg [KIND_W-1:0] source_start_kind;
-  reg [CPN_W-1:0] source_start_frame;
-  reg [PAGE_W-1:0] source_start_page;
-  reg [BANK_W-1:0] source_start_bank;
-  reg source_start_pinned;
+  wire [KIND_W-1:0] source_start_kind;
+  wire [CPN_W-1:0] source_start_frame;
+  wire [PAGE_W-1:0] source_start_page;
+  wire [BANK_W-1:0] source_start_bank;
+  wire source_start_pinned;
   wire source_tx_valid;
   wire source_tx_ready;
   wire [EP_W-1:0] source_tx_dst;
@@ -643,10 +502,8 @@ module zl2_mig #(
   assign grant_holder = holder_tbl;
   assign grant_dest = !holder_tbl && dest_tbl_valid;
   assign grant_source = !holder_tbl && !dest_tbl_valid && source_tbl_valid;
-  assign grant_pin = !holder_tbl && !dest_tbl_valid && !source_tbl_valid
-      && pin_state_reg == P_TABLE;
-  assign grant_query = !holder_tbl && !dest_tbl_valid && !source_tbl_valid
-      && pin_state_reg != P_TABLE && query_state_reg == Q_TABLE;
+  assign grant_pin = !holder_tbl && !dest_tbl_valid && !source_tbl_valid && pin_tbl;
+  assign grant_query = !holder_tbl && !dest_tbl_valid && !source_tbl_valid && !pin_tbl && query_tbl;
 
   reg [1:0] tbl_op_r;
   reg tbl_inverse_r;
@@ -658,17 +515,16 @@ module zl2_mig #(
   always @(*) begin
     tbl_op_r = TBL_OP_LOOKUP;
     tbl_inverse_r = 1'b0;
-    tbl_key_r = {1'b0, query_page_reg};
+    tbl_key_r = {1'b0, query_page};
     tbl_value_r = {CPN_W{1'b0}};
     tbl_pin_r = 1'b0;
     tbl_next_owner = OWN_QUERY;
     if (grant_holder) begin
-      tbl_op_r = holder_sub_reg == MIG_TBL_RESERVE ? TBL_OP_RESERVE
-          : holder_sub_reg == MIG_TBL_COMMIT ? TBL_OP_COMMIT : TBL_OP_RELEASE;
-      tbl_inverse_r = holder_aux_reg[MIG_INVERSE_BIT];
-      tbl_key_r = holder_key_reg;
-      tbl_value_r = holder_value_reg;
-      tbl_pin_r = holder_aux_reg[MIG_PIN_BIT];
+      tbl_op_r = holder_tbl_op;
+      tbl_inverse_r = holder_tbl_inverse;
+      tbl_key_r = holder_tbl_key;
+      tbl_value_r = holder_tbl_value;
+      tbl_pin_r = holder_tbl_pin;
       tbl_next_owner = OWN_HOLDER;
     end else if (grant_dest) begin
       tbl_op_r = dest_tbl_op;
@@ -681,7 +537,7 @@ module zl2_mig #(
       tbl_key_r = source_tbl_key;
       tbl_next_owner = OWN_SOURCE;
     end else if (grant_pin) begin
-      tbl_key_r = {1'b0, pin_page_reg};
+      tbl_key_r = {1'b0, pin_page};
       tbl_next_owner = OWN_PIN;
     end
   end
@@ -714,7 +570,6 @@ module zl2_mig #(
   reg [DF_W-1:0] out_flit_reg;
   wire out_load = !out_valid_reg || m_ring_ready;
 
-  wire pin_tx = pin_state_reg == P_SEND;
   wire [TX_SOURCES-1:0] tx_request = {pin_tx, source_tx_valid, dest_tx_valid, holder_tx};
   wire [TX_SOURCES-1:0] tx_grant = tx_request & (~tx_request + 1'b1);
 
@@ -737,12 +592,11 @@ module zl2_mig #(
     tx_addr = {LINE_ADDR_W{1'b0}};
     tx_pay  = {MIG_PAY_W{1'b0}};
     if (tx_grant[0]) begin
-      tx_dst = bank_ep({{(STOP_W - BANK_W) {1'b0}}, holder_source_reg});
-      tx_txn = {{(TXN_W - BANK_W) {1'b0}}, holder_source_reg};
+      tx_dst = bank_ep({{(STOP_W - BANK_W) {1'b0}}, holder_tx_source});
+      tx_txn = {{(TXN_W - BANK_W) {1'b0}}, holder_tx_source};
       tx_aux = holder_tx_aux;
-      tx_cpn = holder_key_reg;
-      tx_pay[0+:CPN_W] = holder_victim_key_reg;
-      tx_pay[CPN_W+:CPN_W] = holder_victim_value_reg;
+      tx_cpn = holder_tx_cpn;
+      tx_pay = holder_tx_pay;
     end else if (tx_grant[1]) begin
       tx_dst = dest_tx_dst;
       tx_txn = {{(TXN_W - BANK_W) {1'b0}}, dest_source_bank};
@@ -757,10 +611,10 @@ module zl2_mig #(
       tx_cpn  = source_tx_cpn;
       tx_pay  = source_tx_pay;
     end else begin
-      tx_dst  = bank_ep({{(STOP_W - BANK_W) {1'b0}}, pin_frame_reg[BANK_W-1:0]});
+      tx_dst  = pin_tx_dst;
       tx_aux  = pin_tx_aux;
-      tx_addr = {pin_page_reg, {LINE_IN_PAGE_W{1'b0}}};
-      tx_cpn  = pin_frame_reg;
+      tx_addr = pin_tx_addr;
+      tx_cpn  = pin_tx_cpn;
     end
   end
 
@@ -791,91 +645,41 @@ module zl2_mig #(
   assign m_ring_valid = out_valid_reg;
   assign m_ring_flit  = out_flit_reg;
 
-  // Start of a swap or pin: a forwarded pin first, then a homing victim,
-  // then the placement unit
-  wire victim_ready = victim_valid_reg && backoff_reg == {BACKOFF_W{1'b0}};
-  wire start_pin = pin_wait_reg;
-  wire start_victim = !start_pin && victim_ready;
-  wire start_move = !start_pin && !victim_ready && mv_valid;
+  // Start of a swap or pin
+  wire dest_victim;
 
-  assign source_start_valid = start_pin || start_victim || start_move;
-  assign mv_ready = source_start_ready && start_move;
-
-  always @(*) begin
-    source_start_pinned = pin_wait_pinned_reg;
-    if (start_pin) begin
-      source_start_kind  = pin_wait_unpin_reg ? KIND_UNPIN : KIND_PIN;
-      source_start_frame = pin_wait_frame_reg;
-      source_start_page  = pin_wait_page_reg;
-      source_start_bank  = pin_wait_bank_reg;
-    end else if (start_victim) begin
-      source_start_kind  = victim_inverse_reg ? KIND_HOME_INV : KIND_HOME_FWD;
-      source_start_frame = victim_inverse_reg ? victim_key_reg : victim_value_reg;
-      source_start_page  = victim_key_reg[PAGE_W-1:0];
-      source_start_bank  = victim_value_reg[BANK_W-1:0];
-    end else begin
-      source_start_kind  = KIND_MOVE;
-      source_start_frame = mv_frame;
-      source_start_page  = mv_frame[PAGE_W-1:0];
-      source_start_bank  = mv_dest;
-    end
-  end
-
-  wire source_taken = source_start_valid && source_start_ready;
-  reg  homing_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pin_wait_reg <= 1'b0;
-      victim_valid_reg <= 1'b0;
-      backoff_reg <= {BACKOFF_W{1'b0}};
-      homing_reg <= 1'b0;
-    end else begin
-      if (pin_arrived) begin
-        pin_wait_reg <= 1'b1;
-      end else if (source_taken && start_pin) begin
-        pin_wait_reg <= 1'b0;
-      end
-
-      if (backoff_reg != {BACKOFF_W{1'b0}}) begin
-        backoff_reg <= backoff_reg - 1'b1;
-      end
-      if (source_taken) begin
-        homing_reg <= start_victim;
-      end
-      // A victim in a phantom frame has no own page to bring back
-      if (!victim_valid_reg && (holder_victim || dest_victim)
-          && !(victim_inverse && tbl_rsp_victim_key[CPN_W-1])) begin
-        victim_valid_reg <= 1'b1;
-      end
-      // A homing swap refused for a busy pair is retried later. One that
-      // finds its page home or moved, or a pinned page in the way, is
-      // dropped, and a later refusal names a victim again.
-      if (source_done_valid && homing_reg) begin
-        homing_reg <= 1'b0;
-        if (!source_done_ok && source_done_cause == PIN_CAUSE_BUSY_BANK) begin
-          backoff_reg <= {BACKOFF_W{1'b1}};
-        end else begin
-          victim_valid_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!victim_valid_reg && (holder_victim || dest_victim)) begin
-      victim_inverse_reg <= victim_inverse;
-      victim_key_reg <= tbl_rsp_victim_key;
-      victim_value_reg <= tbl_rsp_victim_value;
-    end
-    if (pin_arrived) begin
-      pin_wait_unpin_reg  <= msg_aux[MIG_UNPIN_BIT];
-      pin_wait_pinned_reg <= msg_aux[MIG_PINNED_BIT];
-      pin_wait_page_reg   <= msg_addr[LINE_IN_PAGE_W+:PAGE_W];
-      pin_wait_frame_reg  <= msg_cpn;
-      pin_wait_bank_reg   <= msg_aux[MIG_BANK_LSB+:BANK_W];
-    end
-  end
+  zl2_mig_start #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pin_valid(msg_valid && msg_sub == MIG_PIN),
+      .pin_free(pin_free),
+      .pin_aux(msg_aux),
+      .pin_page(msg_addr[LINE_IN_PAGE_W+:PAGE_W]),
+      .pin_cpn(msg_cpn),
+      .victim_found(holder_victim || dest_victim),
+      .victim_inverse(holder_victim ? holder_victim_inverse : 1'b1),
+      .victim_key(tbl_rsp_victim_key),
+      .victim_value(tbl_rsp_victim_value),
+      .mv_valid(mv_valid),
+      .mv_ready(mv_ready),
+      .mv_frame(mv_frame),
+      .mv_dest(mv_dest),
+      .start_valid(source_start_valid),
+      .start_ready(source_start_ready),
+      .start_kind(source_start_kind),
+      .start_frame(source_start_frame),
+      .start_page(source_start_page),
+      .start_bank(source_start_bank),
+      .start_pinned(source_start_pinned),
+      .done_valid(source_done_valid),
+      .done_ok(source_done_ok),
+      .done_cause(source_done_cause)
+  );
 
   zl2_mig_source #(
       .NUM_BANKS(NUM_BANKS),
@@ -1055,9 +859,9 @@ module zl2_mig #(
       pin_done_cause_reg <= PIN_CAUSE_NONE;
       migration_reg <= 1'b0;
     end else begin
-      pin_done_valid_reg <= home_fail_reg || (source_done_valid && source_done_pin);
-      pin_done_ok_reg <= !home_fail_reg && source_done_ok;
-      pin_done_cause_reg <= home_fail_reg ? PIN_CAUSE_ERROR : source_done_cause;
+      pin_done_valid_reg <= home_fail || (source_done_valid && source_done_pin);
+      pin_done_ok_reg <= !home_fail && source_done_ok;
+      pin_done_cause_reg <= home_fail ? PIN_CAUSE_ERROR : source_done_cause;
       migration_reg <= source_migration || dest_migration;
     end
   end

@@ -286,39 +286,6 @@ module zl2_mig_source #(
     endcase
   end
 
-  // Key, value, holder and pin of a table change
-  reg [CPN_W-1:0] change_key;
-  reg [CPN_W-1:0] change_value;
-  reg [BANK_W-1:0] change_holder;
-  reg change_pin;
-
-  always @(*) begin
-    change_pin = 1'b0;
-    case (change)
-      CHANGE_FWD_OUT: begin
-        change_key = {1'b0, page_out_reg};
-        change_value = pin_only ? own_frame_reg : partner_frame_reg;
-        change_holder = page_out_reg[BANK_W-1:0];
-        change_pin = kind_reg == KIND_PIN;
-      end
-      CHANGE_FWD_IN: begin
-        change_key = {1'b0, page_in_reg};
-        change_value = own_frame_reg;
-        change_holder = page_in_reg[BANK_W-1:0];
-      end
-      CHANGE_INV_OWN: begin
-        change_key = own_frame_reg;
-        change_value = {page_in_none_reg, page_in_reg};
-        change_holder = OWN_BANK;
-      end
-      default: begin
-        change_key = partner_frame_reg;
-        change_value = {page_out_none_reg, page_out_reg};
-        change_holder = partner_reg;
-      end
-    endcase
-  end
-
   wire [MAPS_W-1:0] maps_expected = page_in_none_reg || page_out_none_reg
       ? NUM_CLUSTERS[MAPS_W-1:0] : 2 * NUM_CLUSTERS[MAPS_W-1:0];
   wire [2:0] commits_expected = {2'b00, reserved_reg[0]} + {2'b00, reserved_reg[1]}
@@ -326,93 +293,80 @@ module zl2_mig_source #(
 
   // Message sends
   reg tx_valid_r;
-  reg [EP_W-1:0] tx_dst_r;
-  reg [OP_W-1:0] tx_op_r;
-  reg [DATA_AUX_W-1:0] tx_aux_r;
-  reg [LINE_ADDR_W-1:0] tx_addr_r;
-  reg [CPN_W-1:0] tx_cpn_r;
-  reg [MIG_PAY_W-1:0] tx_pay_r;
+  reg tx_map;
+  reg [MIG_SUB_W-1:0] tx_sub;
 
   always @(*) begin
-    tx_valid_r = 1'b0;
-    tx_dst_r = partner_ep;
-    tx_op_r = OP_MIG;
-    tx_aux_r = {DATA_AUX_W{1'b0}};
-    tx_addr_r = {page_out_reg, {LINE_IN_PAGE_W{1'b0}}};
-    tx_cpn_r = own_frame_reg;
-    tx_pay_r = {MIG_PAY_W{1'b0}};
+    tx_valid_r = 1'b1;
+    tx_map = 1'b0;
     case (state_reg)
-      S_FRAME: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_FRAME_REQ;
-        tx_aux_r[MIG_PIN_BIT] = kind_reg == KIND_PIN;
-        tx_aux_r[MIG_FIXED_BIT] = fixed_reg;
-        tx_aux_r[MIG_EMPTY_BIT] = page_out_none_reg;
-        tx_pay_r[0+:CPN_W] = partner_frame_reg;
-        tx_pay_r[CPN_W+:CPN_W] = {1'b0, page_in_reg};
+      S_FRAME: tx_sub = MIG_FRAME_REQ;
+      S_RESERVE: begin
+        tx_valid_r = |reserve_left;
+        tx_sub = MIG_TBL_RESERVE;
       end
-      S_RESERVE, S_COMMIT, S_RELEASE: begin
-        tx_valid_r = state_reg == S_RESERVE ? |reserve_left
-            : state_reg == S_COMMIT ? |commit_left : |reserved_reg;
-        tx_dst_r = bank_ep({{(STOP_W - BANK_W) {1'b0}}, change_holder});
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = state_reg == S_RESERVE ? MIG_TBL_RESERVE
-            : state_reg == S_COMMIT ? MIG_TBL_COMMIT : MIG_TBL_RELEASE;
-        tx_aux_r[MIG_INVERSE_BIT] = change[1];
-        tx_aux_r[MIG_PIN_BIT] = change_pin;
-        tx_aux_r[MIG_CHANGE_LSB+:MIG_CHANGE_W] = change;
-        tx_pay_r[0+:CPN_W] = change_key;
-        tx_pay_r[CPN_W+:CPN_W] = change_value;
+      S_COMMIT: begin
+        tx_valid_r = |commit_left;
+        tx_sub = MIG_TBL_COMMIT;
       end
-      S_PRESENCE: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_PRESENCE;
-        tx_aux_r[MIG_OK_BIT] = 1'b1;
-        tx_pay_r[0+:LINES_PER_PAGE] = own_vector_reg;
+      S_RELEASE: begin
+        tx_valid_r = |reserved_reg;
+        tx_sub = MIG_TBL_RELEASE;
       end
-      S_LOCK_MSG: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_LOCK;
-      end
+      S_PRESENCE: tx_sub = MIG_PRESENCE;
+      S_LOCK_MSG: tx_sub = MIG_LOCK;
       S_MAP: begin
-        tx_valid_r = 1'b1;
-        tx_dst_r = agent_ep({{(STOP_W - CLUSTER_W) {1'b0}}, map_cluster_reg});
-        tx_op_r = OP_MAP_UPDATE;
-        tx_addr_r = {map_second_reg ? page_in_reg : page_out_reg, {LINE_IN_PAGE_W{1'b0}}};
-        tx_cpn_r = map_second_reg ? own_frame_reg : partner_frame_reg;
+        tx_map = 1'b1;
+        tx_sub = MIG_LINE;
       end
-      S_STREAM_MSG: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_STREAM;
-        tx_aux_r[MIG_COUNT_LSB+:MIG_COUNT_W] = own_count_reg;
-      end
-      S_HEAT_SEND: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_HEAT;
-        tx_pay_r[0+:HEAT_ENTRY_W] = own_entry_reg;
-      end
-      S_UNLOCK_MSG: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_UNLOCK;
-      end
-      S_CANCEL: begin
-        tx_valid_r = 1'b1;
-        tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_CANCEL;
-      end
+      S_STREAM_MSG: tx_sub = MIG_STREAM;
+      S_HEAT_SEND: tx_sub = MIG_HEAT;
+      S_UNLOCK_MSG: tx_sub = MIG_UNLOCK;
+      S_CANCEL: tx_sub = MIG_CANCEL;
       default: begin
+        // MIG_LINE is never the initiator's, so it builds an empty message
         tx_valid_r = 1'b0;
+        tx_sub = MIG_LINE;
       end
     endcase
   end
 
+  zl2_mig_source_msg #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_msg (
+      .sub(tx_sub),
+      .map(tx_map),
+      .change(change),
+      .pin(kind_reg == KIND_PIN),
+      .pin_only(pin_only),
+      .fixed(fixed_reg),
+      .own_frame(own_frame_reg),
+      .partner_frame(partner_frame_reg),
+      .partner(partner_reg),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .page_out_none(page_out_none_reg),
+      .page_in_none(page_in_none_reg),
+      .own_vector(own_vector_reg),
+      .own_count(own_count_reg),
+      .own_entry(own_entry_reg),
+      .map_cluster(map_cluster_reg),
+      .map_second(map_second_reg),
+      .tx_dst(tx_dst),
+      .tx_op(tx_op),
+      .tx_aux(tx_aux),
+      .tx_addr(tx_addr),
+      .tx_cpn(tx_cpn),
+      .tx_pay(tx_pay)
+  );
+
   wire sent = tx_valid_r && tx_ready;
 
   assign tx_valid = tx_valid_r;
-  assign tx_dst = tx_dst_r;
-  assign tx_op = tx_op_r;
-  assign tx_aux = tx_aux_r;
-  assign tx_addr = tx_addr_r;
-  assign tx_cpn = tx_cpn_r;
-  assign tx_pay = tx_pay_r;
 
   // Own table lookups: where a homing page lives, then a frame's occupant
   wire lookup_state = state_reg == S_HOME_LOOKUP || state_reg == S_OCCUPANT;

@@ -529,7 +529,7 @@ class Bench:
         for bank in range(self.nb):
             mig = self.dut.g_bank[bank].u_mig
             states.append((bank, int(mig.u_source.state_reg.value), int(mig.u_dest.state_reg.value),
-                           int(mig.holder_state_reg.value), int(mig.tbl_owner_reg.value)))
+                           int(mig.u_holder.state_reg.value), int(mig.tbl_owner_reg.value)))
         raise AssertionError(f"swaps did not settle: {states} ring {dict(self.ring)} xf {self.xf_busy} {list(self.history)}")
 
     async def check_tables(self, pages, frames):

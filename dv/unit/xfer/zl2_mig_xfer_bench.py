@@ -476,9 +476,9 @@ class SwapBench:
         return results
 
     def state(self):
-        names = ("phase_reg", "seq_reg", "credits_reg", "extract_pending_reg", "markers_sent_reg",
-                 "rx_last_reg", "inflight_reg", "credit_return_reg", "install_enable_reg",
-                 "out_valid_reg", "lock_busy_reg", "eop_valid_reg", "win_empty", "outq_count",
+        names = ("phase_reg", "seq_reg", "credits_reg", "extract_pending_reg", "markers_done",
+                 "rx_last_reg", "inflight_reg", "credit_return_idle", "install_enable_reg",
+                 "out_valid", "lock_busy_reg", "eop_valid_reg", "win_empty", "outq_count",
                  "retry_valid", "trk_issued_reg", "trk_reserved_reg")
         text = []
         for side in "ab":
