@@ -49,7 +49,8 @@ module zl2_mig_window #(
     done_line,
     done_record,
     freed,
-    empty
+    empty,
+    record_arrived
 );
 
   `include "zl2_defs.vh"
@@ -96,6 +97,7 @@ module zl2_mig_window #(
   output done_record;
   output freed;
   output empty;
+  output record_arrived;
 
   localparam BEAT_COUNT_W = 2;
   localparam META_W = 1 + LINE_IN_PAGE_W + 1 + 1 + 1 + LINE_ADDR_W + NUM_CORES + 1 + 1 + 1 + 1
@@ -195,6 +197,7 @@ module zl2_mig_window #(
   assign head_valid = full_reg[issue_ptr_reg] && pending_reg != SWAP_WINDOW[SWAP_SEQ_W:0];
   assign head_marker = meta_reg[issue_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
   assign freed = free_now;
+  assign record_arrived = complete_now && aux[ML_RECORD_BIT];
   assign empty = pending_reg == {(SWAP_SEQ_W + 1) {1'b0}} && full_reg == {SWAP_WINDOW{1'b0}};
 
   // Selected slot, for the operation being built

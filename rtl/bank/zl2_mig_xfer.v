@@ -42,6 +42,7 @@ module zl2_mig_xfer #(
     eop_tag,
     eop_way,
     eop_addr,
+    eop_install_addr,
     eop_cpn,
     eop_sharers,
     eop_owner,
@@ -54,7 +55,6 @@ module zl2_mig_xfer #(
     eop_line_valid,
     eop_line,
     eop_flit,
-    eop_demand_wait,
     eop_rsp_valid,
     eop_rsp_kind,
     eop_rsp_id,
@@ -99,7 +99,11 @@ module zl2_mig_xfer #(
   input [PAGE_W-1:0] xf_cmd_page_out;
   input [PAGE_W-1:0] xf_cmd_page_in;
   input [LINES_PER_PAGE-1:0] xf_cmd_vector;
+  // Records are reserved as they arrive with their lines, so the partner's
+  // count is not needed here
+  // verilator lint_off UNUSEDSIGNAL
   input [4:0] xf_cmd_count;
+  // verilator lint_on UNUSEDSIGNAL
   input [1:0] xf_cmd_empty;
   output xf_done_valid;
   output xf_done_ok;
@@ -120,6 +124,7 @@ module zl2_mig_xfer #(
   output [TAG_W-1:0] eop_tag;
   output [WAY_W-1:0] eop_way;
   output [LINE_ADDR_W-1:0] eop_addr;
+  output [LINE_ADDR_W-1:0] eop_install_addr;
   output [CPN_W-1:0] eop_cpn;
   output [NUM_CORES-1:0] eop_sharers;
   output eop_owner;
@@ -132,7 +137,6 @@ module zl2_mig_xfer #(
   output eop_line_valid;
   output [LINE_BITS-1:0] eop_line;
   output [CF_W-1:0] eop_flit;
-  input eop_demand_wait;
   input eop_rsp_valid;
   input [EOP_KIND_W-1:0] eop_rsp_kind;
   input [EOP_ID_W-1:0] eop_rsp_id;
@@ -173,7 +177,10 @@ module zl2_mig_xfer #(
   localparam OUTQ_DEPTH = 8;
   localparam OUTQ_COUNT_W = 4;
   localparam LOCK_SETTLE_CYCLES = 8;
-  localparam HOLD_LIMIT = 8;
+  // Tracker entries reserved ahead of the records that need them, the
+  // lane-E quota of the pipeline
+  localparam TRK_AHEAD = 2;
+  localparam TRK_COUNT_W = 6;
 
   // Phases
   localparam PHASE_W = 4;
@@ -181,7 +188,6 @@ module zl2_mig_xfer #(
   localparam PH_SCAN = 4'd1;
   localparam PH_RESERVE = 4'd2;
   localparam PH_LOCK_SETTLE = 4'd3;
-  localparam PH_TRACKER = 4'd5;
   localparam PH_STREAM = 4'd6;
   localparam PH_RELEASE = 4'd7;
   localparam PH_DRAIN = 4'd8;
@@ -219,7 +225,6 @@ module zl2_mig_xfer #(
   reg [PAGE_W-1:0] page_in_reg;
   reg local_reg;
   reg [LPP-1:0] partner_vector_reg;
-  reg [4:0] cmd_count_reg;
   reg fail_reg;
   reg [4:0] record_count_reg;
   reg [3:0] settle_reg;
@@ -239,23 +244,51 @@ module zl2_mig_xfer #(
   reg [1:0] lock_busy_reg;
 
   // Item sequencer for scans, reservations and extractions
+  // A one-bank swap scans and reserves both frames, index by index. Its
+  // stream extracts only the partner frame's line of each index, and the
+  // exchange of that line takes out the own frame's line.
   reg [SEQ_W:0] seq_reg;
-  wire [SEQ_W:0] seq_end = local_reg ? {1'b1, {SEQ_W{1'b0}}} : {2'b01, {INDEX_W{1'b0}}};
+  reg [1:0] empty_reg;
+  wire seq_pairs = local_reg && phase_reg != PH_STREAM;
+  wire [SEQ_W:0] seq_end = seq_pairs ? {1'b1, {SEQ_W{1'b0}}} : {2'b01, {INDEX_W{1'b0}}};
   wire seq_running = seq_reg != seq_end;
-  wire seq_side = local_reg && seq_reg[0];
-  wire [INDEX_W-1:0] seq_index = local_reg ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
+  wire seq_side = seq_pairs ? seq_reg[0] : local_reg && !empty_reg[1];
+  wire [INDEX_W-1:0] seq_index = seq_pairs ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
   wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
       : (local_reg ? present_reg[1] : partner_vector_reg);
   // An empty frame holds no line and no record, so it is not extracted
-  reg [1:0] empty_reg;
   wire seq_needed = phase_reg == PH_RESERVE
       ? other_vector[seq_index] && !present_reg[seq_side][seq_index]
       : phase_reg != PH_STREAM || !empty_reg[seq_side];
+  // The partner line's exchange needs a second window slot for its answer
+  wire seq_exchange = local_reg && seq_side && !empty_reg[0];
 
-  // Tracker entries for the partner's pending-miss records
-  reg [4:0] trk_issued_reg;
-  reg [4:0] trk_reserved_reg;
-  reg [4:0] trk_used_reg;
+  // Own lines of a one-bank swap that the partner line of their index cannot
+  // be exchanged for, because that line is quarantined, or because the scan
+  // found no own line and no way is reserved for it. They are extracted on
+  // their own, and the partner line is then installed or evicted as in a
+  // two-bank swap.
+  reg [LPP-1:0] fix_reg;
+  reg [LPP-1:0] fixed_reg;
+  reg [INDEX_W-1:0] fix_index;
+
+  always @(*) begin : fix_pick
+    integer i;
+    fix_index = {INDEX_W{1'b0}};
+    for (i = LPP - 1; i >= 0; i = i - 1) begin
+      if (fix_reg[i]) begin
+        fix_index = i[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // Tracker entries for the partner's pending-miss records, reserved as the
+  // records arrive with their lines
+  reg [TRK_COUNT_W-1:0] trk_issued_reg;
+  reg [TRK_COUNT_W-1:0] trk_reserved_reg;
+  reg [TRK_COUNT_W-1:0] trk_used_reg;
+  reg [TRK_COUNT_W-1:0] trk_claimed_reg;
+  reg [TRK_COUNT_W-1:0] records_seen_reg;
 
   // Outstanding operations, and operations handed back for another try
   reg [INFLIGHT_W-1:0] inflight_reg;
@@ -326,6 +359,7 @@ module zl2_mig_xfer #(
   wire done_record;
   wire win_freed;
   wire win_empty;
+  wire win_record;
   reg [1:0] rx_last_reg;
   reg rx_end_reg;
   reg install_enable_reg;
@@ -376,7 +410,8 @@ module zl2_mig_xfer #(
       .done_line(done_line),
       .done_record(done_record),
       .freed(win_freed),
-      .empty(win_empty)
+      .empty(win_empty),
+      .record_arrived(win_record)
   );
 
   // Park and handoff buffers
@@ -446,46 +481,51 @@ module zl2_mig_xfer #(
   reg [TXN_W-1:0] eop_record_txn_reg;
   reg eop_line_valid_reg;
   reg [CF_W-1:0] eop_flit_reg;
-  reg took_reg;
+  reg [LINE_ADDR_W-1:0] eop_install_addr_reg;
 
-  // While the frames are locked we take one slot in two when demand
-  // waits. Before the lock nothing waits for us, so the scan and the
-  // reservations take only slots that demand leaves, except one after
-  // HOLD_LIMIT cycles held, which keeps the swap moving under full load.
-  reg [3:0] hold_reg;
-  wire before_lock = phase_reg == PH_SCAN || phase_reg == PH_RESERVE;
-  wire throttle = eop_demand_wait && (before_lock ? hold_reg != HOLD_LIMIT[3:0] : took_reg);
   wire eop_take = eop_valid && eop_ready;
   wire eop_load_ok = (!eop_valid_reg || eop_take)
       && (retry_valid || inflight_reg != INFLIGHT_MAX[INFLIGHT_W-1:0]);
 
-  assign eop_valid = eop_valid_reg && !throttle;
+  assign eop_valid = eop_valid_reg;
 
   // Source choice: operations handed back, window installs, the sequencer,
   // then replays
   wire [EOP_KIND_W-1:0] retry_kind = retry_data[EOP_ID_W+:EOP_KIND_W];
   wire [EOP_ID_W-1:0] retry_id = retry_data[EOP_ID_W-1:0];
   wire retry_window = retry_kind == EOP_INSTALL || retry_kind == EOP_EVICT
-      || retry_kind == EOP_QUARANTINE;
+      || retry_kind == EOP_QUARANTINE || retry_kind == EOP_EXCHANGE;
+  wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
+      < OUTQ_DEPTH[OUTQ_COUNT_W:0];
+  wire [TRK_COUNT_W-1:0] trk_left = trk_reserved_reg - trk_used_reg;
+
+  // A partner line of a one-bank swap is exchanged for the own line of its
+  // index, so it does not wait for that line to leave. Its answer has a
+  // window slot already, but it needs room in the outgoing queue.
+  wire sel_exchange = local_reg && !sel_side && !empty_reg[0] && !sel_quarantine
+      && !fixed_reg[sel_index];
   wire head_ready = head_valid && install_enable_reg && !head_marker
-      && vacated_reg[sel_side][sel_index];
+      && (sel_exchange ? extract_room : vacated_reg[sel_side][sel_index])
+      && (!sel_record_valid || trk_reserved_reg != trk_claimed_reg);
   wire marker_take = head_valid && install_enable_reg && head_marker;
   wire take_retry = eop_load_ok && retry_valid;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
   wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
-  wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
-      < OUTQ_DEPTH[OUTQ_COUNT_W:0];
-  wire extract_credit = credits_reg > ((local_reg && !seq_side) ? 5'd1 : 5'd0);
+  wire extract_credit = credits_reg > (seq_exchange ? 5'd1 : 5'd0);
+  wire fix_op = phase_reg == PH_STREAM && install_enable_reg && fix_reg != {LPP{1'b0}}
+      && extract_room;
   wire seq_ok = seq_phase && seq_running
       && (phase_reg != PH_STREAM || (extract_room && extract_credit));
-  wire seq_op = seq_ok && seq_needed;
-  wire seq_skip = seq_phase && seq_running && !seq_needed;
+  wire seq_op = !fix_op && seq_ok && seq_needed;
+  wire seq_skip = !fix_op && seq_phase && seq_running && !seq_needed;
+  wire take_fix = eop_load_ok && !retry_valid && !take_head && fix_op;
   wire take_seq = eop_load_ok && !retry_valid && !take_head && seq_op;
-  wire trk_phase = (phase_reg == PH_TRACKER && trk_issued_reg != cmd_count_reg)
-      || (phase_reg == PH_RELEASE && trk_issued_reg != trk_reserved_reg - trk_used_reg);
-  wire take_trk = eop_load_ok && !retry_valid && !take_head && !seq_op && trk_phase;
-  wire free_slot = eop_load_ok && !retry_valid && !take_head && !seq_op && !trk_phase;
+  wire trk_phase = (phase_reg == PH_STREAM && trk_issued_reg != records_seen_reg
+                    && trk_issued_reg - trk_used_reg < TRK_AHEAD[TRK_COUNT_W-1:0])
+      || (phase_reg == PH_RELEASE && trk_issued_reg != trk_left);
+  wire take_trk = eop_load_ok && !retry_valid && !take_head && !fix_op && !seq_op && trk_phase;
+  wire free_slot = eop_load_ok && !retry_valid && !take_head && !fix_op && !seq_op && !trk_phase;
   wire take_hand = free_slot && hand_out_valid;
   wire take_park = free_slot && !hand_out_valid && park_draining && park_out_valid
       && !park_to_partner;
@@ -497,40 +537,36 @@ module zl2_mig_xfer #(
 
   // Window operation for the selected slot
   wire sel_place = rsv_valid_reg[sel_side][sel_index] && !quarantine_reg[sel_side][sel_index];
-  wire [EOP_KIND_W-1:0] window_kind = sel_quarantine ? EOP_QUARANTINE
+  wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
+      : sel_quarantine ? EOP_QUARANTINE
       : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
   assign win_rd_valid = (take_retry && retry_window) || take_head;
 
   // Item operation for an index of a side
-  wire item_side = take_retry ? retry_id[INDEX_W] : seq_side;
-  wire [INDEX_W-1:0] item_index = take_retry ? retry_id[INDEX_W-1:0] : seq_index;
+  wire item_side = take_retry ? retry_id[INDEX_W] : (take_fix ? 1'b0 : seq_side);
+  wire [INDEX_W-1:0] item_index = take_retry ? retry_id[INDEX_W-1:0]
+      : (take_fix ? fix_index : seq_index);
   wire [EOP_KIND_W-1:0] seq_kind = phase_reg == PH_RESERVE ? EOP_RESERVE
       : (phase_reg == PH_STREAM ? EOP_EXTRACT : EOP_SCAN);
+
+  wire loaded = take_retry || take_head || take_fix || take_seq || take_trk || take_hand
+      || take_park;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       eop_valid_reg <= 1'b0;
-      took_reg <= 1'b0;
-      hold_reg <= 4'd0;
-    end else begin
-      took_reg <= eop_take;
-      if (eop_take || !eop_valid_reg) begin
-        hold_reg <= 4'd0;
-      end else if (throttle) begin
-        hold_reg <= hold_reg + 4'd1;
-      end
-      if (!eop_valid_reg || eop_take) begin
-        eop_valid_reg <= take_retry || take_head || take_seq || take_trk || take_hand || take_park;
-      end
+    end else if (!eop_valid_reg || eop_take) begin
+      eop_valid_reg <= loaded;
     end
 
-    if (take_retry || take_head || take_seq || take_trk || take_hand || take_park) begin
+    if (loaded) begin
       eop_kind_reg <= EOP_SCAN;
       eop_id_reg <= {EOP_ID_W{1'b0}};
       eop_set_reg <= frame_set(frame_reg[item_side], item_index);
       eop_tag_reg <= frame_tag(frame_reg[item_side]);
       eop_way_reg <= rsv_way_reg[sel_side][sel_index];
       eop_addr_reg <= sel_addr;
+      eop_install_addr_reg <= sel_addr;
       eop_cpn_reg <= frame_reg[item_side];
       eop_sharers_reg <= sel_sharers;
       eop_owner_reg <= sel_owner;
@@ -549,12 +585,21 @@ module zl2_mig_xfer #(
         eop_set_reg  <= frame_set(frame_reg[sel_side], sel_index);
         eop_tag_reg  <= frame_tag(frame_reg[sel_side]);
         eop_cpn_reg  <= frame_reg[sel_side];
-      end else if (take_retry || take_seq) begin
-        eop_kind_reg <= take_retry ? retry_kind : seq_kind;
+        // The way only counts when the own line has gone since the scan.
+        // Without a reservation we give way 0, where the carried line is
+        // placed if free and evicted otherwise.
+        if (sel_exchange) begin
+          eop_addr_reg <= {page_out_reg, sel_index};
+          if (!rsv_valid_reg[0][sel_index]) begin
+            eop_way_reg <= {WAY_W{1'b0}};
+          end
+        end
+      end else if (take_retry || take_fix || take_seq) begin
+        eop_kind_reg <= take_retry ? retry_kind : (take_fix ? EOP_EXTRACT : seq_kind);
         eop_id_reg   <= {item_side, item_index};
         eop_addr_reg <= {item_side ? page_in_reg : page_out_reg, item_index};
       end else if (take_trk) begin
-        eop_kind_reg <= phase_reg == PH_TRACKER ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
+        eop_kind_reg <= phase_reg == PH_STREAM ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
       end else if (take_hand) begin
         eop_kind_reg <= EOP_REPLAY;
         eop_id_reg   <= {{(EOP_ID_W - 1) {1'b0}}, 1'b1};
@@ -588,6 +633,7 @@ module zl2_mig_xfer #(
   assign eop_tag = eop_tag_reg;
   assign eop_way = eop_way_reg;
   assign eop_addr = eop_addr_reg;
+  assign eop_install_addr = eop_install_addr_reg;
   assign eop_cpn = eop_cpn_reg;
   assign eop_sharers = eop_sharers_reg;
   assign eop_owner = eop_owner_reg;
@@ -607,20 +653,34 @@ module zl2_mig_xfer #(
   wire rsp_scan = rsp_final && eop_rsp_kind == EOP_SCAN;
   wire rsp_reserve = rsp_final && eop_rsp_kind == EOP_RESERVE;
   wire rsp_extract = rsp_final && eop_rsp_kind == EOP_EXTRACT;
+  wire rsp_exchange = rsp_final && eop_rsp_kind == EOP_EXCHANGE;
   wire rsp_window = rsp_final && (eop_rsp_kind == EOP_INSTALL || eop_rsp_kind == EOP_EVICT
-      || eop_rsp_kind == EOP_QUARANTINE);
+      || eop_rsp_kind == EOP_QUARANTINE || eop_rsp_kind == EOP_EXCHANGE);
   wire rsp_trk_reserve = rsp_final && eop_rsp_kind == EOP_TRK_RESERVE && eop_rsp_ok;
+
+  // Lines taken out by an extraction or an exchange. An exchange is named
+  // by its window slot, which gives the side and index of the own line.
+  wire rsp_out = rsp_extract || rsp_exchange;
+  wire out_side = rsp_exchange ? done_side : rsp_side;
+  wire [INDEX_W-1:0] out_index = rsp_exchange ? done_index : rsp_index;
   wire extract_line = eop_rsp_present && !eop_rsp_quarantined;
   wire extract_way = eop_rsp_ok && !eop_rsp_quarantined;
-  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined;
-  wire loaded = take_retry || take_head || take_seq || take_trk || take_hand || take_park;
-  wire loaded_extract = take_seq && phase_reg == PH_STREAM;
+  // A partner line of a one-bank swap always goes round the window, empty
+  // or not, because its exchange is what takes out the own line
+  wire exchange_next = local_reg && rsp_side && !empty_reg[0] && !eop_rsp_quarantined;
+  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined
+      || (rsp_extract && exchange_next);
+  wire fix_found = rsp_extract && local_reg && rsp_side && !empty_reg[0]
+      && (eop_rsp_quarantined
+          || (extract_line && !rsv_valid_reg[0][rsp_index] && !present_reg[0][rsp_index]));
+  wire loaded_extract = (take_seq && phase_reg == PH_STREAM) || take_fix
+      || (take_head && sel_exchange);
 
   assign win_done_valid = rsp_window;
   assign win_done_slot  = eop_rsp_id[SWAP_SEQ_W-1:0];
 
   // Outgoing lines and flits
-  wire outq_push = rsp_extract && extract_send;
+  wire outq_push = rsp_out && extract_send;
   wire dirty_error = eop_rsp_uncorrectable && eop_rsp_dirty;
   wire outq_valid;
   wire marker_push;
@@ -631,7 +691,7 @@ module zl2_mig_xfer #(
   wire end_sent;
 
   wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
-      && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid;
+      && fix_reg == {LPP{1'b0}} && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid;
 
   zl2_mig_xfer_send #(
       .NUM_BANKS(NUM_BANKS),
@@ -661,8 +721,8 @@ module zl2_mig_xfer #(
       .line_owner(eop_rsp_owner),
       .line_dirty(eop_rsp_dirty),
       .line_poison(eop_rsp_poison || dirty_error),
-      .line_side(rsp_side),
-      .line_index(rsp_index),
+      .line_side(out_side),
+      .line_index(out_index),
       .line_data(eop_rsp_line),
       .outq_count(outq_count),
       .outq_valid(outq_valid),
@@ -694,8 +754,13 @@ module zl2_mig_xfer #(
   // Credits and counts
   wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
   wire credit_local = local_reg && win_freed;
-  wire credit_take = loaded_extract || marker_push;
-  wire credit_refund = rsp_extract && !extract_send;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire credit_take = (take_seq && phase_reg == PH_STREAM) || marker_push;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] credit_amount = {1'b0, marker_push}
+      + (take_seq && phase_reg == PH_STREAM ? (seq_exchange ? 2'd2 : 2'd1) : 2'd0);
+  wire credit_refund = rsp_out && !extract_send;
 
   // The sender numbers each swap's lines from 0, so the window starts over
   // at every swap end
@@ -710,9 +775,9 @@ module zl2_mig_xfer #(
       rx_end_reg <= 1'b0;
     end else begin
       credits_reg <= credits_reg + credit_in + {{(CREDIT_W - 1) {1'b0}}, credit_local}
-          + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 1) {1'b0}}, credit_take};
+          + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 2) {1'b0}}, credit_amount};
       extract_pending_reg <= extract_pending_reg + {{(OUTQ_COUNT_W - 1) {1'b0}}, loaded_extract}
-          - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_extract};
+          - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_out};
       inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, loaded && !take_retry}
           - {{(INFLIGHT_W - 1) {1'b0}}, rsp_final || replay_back};
       if (marker_take) begin
@@ -743,10 +808,10 @@ module zl2_mig_xfer #(
         quarantine_reg[s] <= {LPP{1'b0}};
         rsv_valid_reg[s] <= {LPP{1'b0}};
       end else begin
-        if (rsp_extract && rsp_side == s[0]) begin
-          vacated_reg[s][rsp_index] <= 1'b1;
+        if (rsp_out && out_side == s[0]) begin
+          vacated_reg[s][out_index] <= 1'b1;
         end
-        if (seq_skip && phase_reg == PH_STREAM && seq_side == s[0]) begin
+        if ((take_seq || seq_skip) && phase_reg == PH_STREAM && empty_reg[s]) begin
           vacated_reg[s][seq_index] <= 1'b1;
         end
         if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
@@ -755,9 +820,12 @@ module zl2_mig_xfer #(
         if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_line && done_side == s[0]) begin
           rsv_valid_reg[s][done_index] <= 1'b0;
         end
-        if ((rsp_scan || rsp_reserve || rsp_extract) && eop_rsp_quarantined
-            && rsp_side == s[0]) begin
-          quarantine_reg[s][rsp_index] <= 1'b1;
+        // The carried line of an exchange took a way, or was evicted
+        if (rsp_exchange && done_side == s[0]) begin
+          rsv_valid_reg[s][done_index] <= 1'b0;
+        end
+        if ((rsp_scan || rsp_reserve || rsp_out) && eop_rsp_quarantined && out_side == s[0]) begin
+          quarantine_reg[s][out_index] <= 1'b1;
         end
         if (rsp_window && eop_rsp_kind == EOP_QUARANTINE && done_side == s[0]) begin
           quarantine_reg[s][done_index] <= 1'b1;
@@ -780,8 +848,7 @@ module zl2_mig_xfer #(
   wire stream_done = extracts_done && markers_done && !outq_valid
       && !out_valid && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
       && rx_last_reg == markers_needed && win_empty && ops_idle
-      && credit_return_idle && lock_busy_reg == 2'b00;
-  wire [4:0] trk_left = trk_reserved_reg - trk_used_reg;
+      && credit_return_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -797,10 +864,13 @@ module zl2_mig_xfer #(
       record_count_reg <= 5'd0;
       seq_reg <= {(SEQ_W + 1) {1'b0}};
       settle_reg <= 4'd0;
-      trk_issued_reg <= 5'd0;
-      trk_reserved_reg <= 5'd0;
-      trk_used_reg <= 5'd0;
-      cmd_count_reg <= 5'd0;
+      trk_issued_reg <= {TRK_COUNT_W{1'b0}};
+      trk_reserved_reg <= {TRK_COUNT_W{1'b0}};
+      trk_used_reg <= {TRK_COUNT_W{1'b0}};
+      trk_claimed_reg <= {TRK_COUNT_W{1'b0}};
+      records_seen_reg <= {TRK_COUNT_W{1'b0}};
+      fix_reg <= {LPP{1'b0}};
+      fixed_reg <= {LPP{1'b0}};
       empty_reg <= 2'b00;
     end else begin
       running_reg   <= 1'b1;
@@ -809,17 +879,34 @@ module zl2_mig_xfer #(
         seq_reg <= seq_reg + 1'b1;
       end
       if (take_trk) begin
-        trk_issued_reg <= trk_issued_reg + 5'd1;
+        trk_issued_reg <= trk_issued_reg + 1'b1;
       end
       if (swap_end) begin
-        trk_reserved_reg <= 5'd0;
-        trk_used_reg <= 5'd0;
+        trk_reserved_reg <= {TRK_COUNT_W{1'b0}};
+        trk_used_reg <= {TRK_COUNT_W{1'b0}};
+        trk_claimed_reg <= {TRK_COUNT_W{1'b0}};
+        records_seen_reg <= {TRK_COUNT_W{1'b0}};
+        fix_reg <= {LPP{1'b0}};
+        fixed_reg <= {LPP{1'b0}};
       end else begin
         if (rsp_trk_reserve) begin
-          trk_reserved_reg <= trk_reserved_reg + 5'd1;
+          trk_reserved_reg <= trk_reserved_reg + 1'b1;
         end
-        if (rsp_window && eop_rsp_kind != EOP_EVICT && done_record && eop_rsp_ok) begin
-          trk_used_reg <= trk_used_reg + 5'd1;
+        if (rsp_window && done_record && eop_rsp_ok) begin
+          trk_used_reg <= trk_used_reg + 1'b1;
+        end
+        if (take_head && sel_record_valid) begin
+          trk_claimed_reg <= trk_claimed_reg + 1'b1;
+        end
+        if (win_record) begin
+          records_seen_reg <= records_seen_reg + 1'b1;
+        end
+        if (fix_found) begin
+          fix_reg[rsp_index]   <= 1'b1;
+          fixed_reg[rsp_index] <= 1'b1;
+        end
+        if (take_fix) begin
+          fix_reg[fix_index] <= 1'b0;
         end
       end
       if ((rsp_scan && phase_reg == PH_SCAN && eop_rsp_quarantined)
@@ -844,16 +931,14 @@ module zl2_mig_xfer #(
                 phase_reg  <= PH_LOCK_SETTLE;
               end
               XF_STREAM: begin
-                cmd_count_reg <= xf_cmd_count;
                 empty_reg <= xf_cmd_empty;
-                trk_issued_reg <= 5'd0;
-                trk_reserved_reg <= 5'd0;
-                trk_used_reg <= 5'd0;
-                phase_reg <= PH_TRACKER;
+                trk_issued_reg <= {TRK_COUNT_W{1'b0}};
+                install_enable_reg <= 1'b1;
+                phase_reg <= PH_STREAM;
               end
               XF_UNLOCK, XF_ABORT: begin
                 lock_reg <= 2'b00;
-                trk_issued_reg <= 5'd0;
+                trk_issued_reg <= {TRK_COUNT_W{1'b0}};
                 phase_reg <= PH_RELEASE;
               end
               default: phase_reg <= PH_DONE;
@@ -872,12 +957,6 @@ module zl2_mig_xfer #(
             record_count_reg <= lock_records[0+:LOCK_RECORDS_W]
                 + (lock_reg[1] ? lock_records[LOCK_RECORDS_W+:LOCK_RECORDS_W] : 5'd0);
             phase_reg <= PH_DONE;
-          end
-        end
-        PH_TRACKER: begin
-          if (trk_issued_reg == cmd_count_reg && ops_idle) begin
-            install_enable_reg <= 1'b1;
-            phase_reg <= PH_STREAM;
           end
         end
         PH_STREAM: begin

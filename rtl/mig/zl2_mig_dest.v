@@ -515,22 +515,24 @@ module zl2_mig_dest #(
           end
         end
 
+        // The stream starts as soon as our own frame has drained. The
+        // initiator's MIG_STREAM follows once it has both locks.
         D_LOCKED: begin
           if (sent) begin
-            state_reg <= D_STREAM_WAIT;
-          end
-        end
-
-        D_STREAM_WAIT: begin
-          if (stream_reg) begin
             xf_done_reg <= 1'b0;
             state_reg   <= D_STREAM;
           end
         end
 
+        D_STREAM_WAIT: begin
+          if (stream_reg) begin
+            state_reg <= D_HEAT_READ;
+          end
+        end
+
         D_STREAM: begin
           if (one_bank || xf_issued) begin
-            state_reg <= D_HEAT_READ;
+            state_reg <= D_STREAM_WAIT;
           end
         end
 

@@ -319,7 +319,10 @@ module zl2_mig_source #(
         tx_map = 1'b1;
         tx_sub = MIG_LINE;
       end
-      S_STREAM_MSG: tx_sub = MIG_STREAM;
+      S_STREAM_MSG: begin
+        tx_valid_r = locked_reg;
+        tx_sub = MIG_STREAM;
+      end
       S_HEAT_SEND: tx_sub = MIG_HEAT;
       S_UNLOCK_MSG: tx_sub = MIG_UNLOCK;
       S_CANCEL: tx_sub = MIG_CANCEL;
@@ -746,13 +749,14 @@ module zl2_mig_source #(
           end
         end
 
+        // Our stream starts once our own frame has drained, whether or not
+        // the partner has locked yet. Lines that reach the partner early wait
+        // in its window.
         S_LOCK_WAIT: begin
           if (xf_finished) begin
             own_count_reg <= xf_done_count;
           end
-          if (locked_reg && (xf_done_reg || xf_finished)) begin
-            locked_reg <= 1'b0;
-            partner_count_reg <= rsp_aux_reg[MIG_COUNT_LSB+:MIG_COUNT_W];
+          if (xf_done_reg || xf_finished) begin
             commit_sent_reg <= 4'b0000;
             state_reg <= S_STREAM;
           end
@@ -802,6 +806,8 @@ module zl2_mig_source #(
 
         S_STREAM_MSG: begin
           if (sent) begin
+            locked_reg <= 1'b0;
+            partner_count_reg <= rsp_aux_reg[MIG_COUNT_LSB+:MIG_COUNT_W];
             state_reg <= S_COMMIT;
           end
         end

@@ -27,8 +27,9 @@ WATCHDOG = 20000
 
 XF_SCAN, XF_RESERVE, XF_LOCK, XF_STREAM, XF_UNLOCK, XF_ABORT = range(6)
 (EOP_SCAN, EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_QUARANTINE, EOP_TRK_RESERVE,
- EOP_TRK_RELEASE, EOP_REPLAY) = range(9)
-RETRYABLE = {EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_TRK_RESERVE, EOP_REPLAY}
+ EOP_TRK_RELEASE, EOP_REPLAY, EOP_EXCHANGE) = range(10)
+RETRYABLE = {EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_TRK_RESERVE, EOP_REPLAY,
+             EOP_EXCHANGE}
 
 
 class Fields:
@@ -103,7 +104,8 @@ class BankModel:
         self.sets = {s: [None] * WAYS for s in range(SETS)}
         self.records = {}
         self.quarantined = set()
-        self.reserved = set()
+        self.reserved = {}
+        self.reserved_before = {}
         self.tracker_reserved = 0
         self.evicted = []
         self.replays = []
@@ -113,7 +115,9 @@ class BankModel:
         self.quiet = 0
         self.ops = 0
         self.kinds = Counter()
+        self.served = Counter()
         self.retries = 0
+        self.hold_busy = False
 
     def sig(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -159,6 +163,7 @@ class BankModel:
             rsp["retry"] = 1
             self.retries += 1
             return rsp
+        self.served[kind] += 1
         s, tag = op["set"], op["tag"]
         if kind == EOP_SCAN:
             rsp["present"] = int(any(l is not None and l["tag"] == tag for l in self.sets[s]))
@@ -176,7 +181,7 @@ class BankModel:
                     if victim is not None:
                         self.evicted.append(dict(victim, why="victim"))
                         self.sets[s][way] = None
-                    self.reserved.add((s, way))
+                    self.reserved[(s, way)] = tag
                     rsp["way"] = way
         elif kind == EOP_EXTRACT:
             rsp["ok"] = 0
@@ -186,7 +191,7 @@ class BankModel:
                 for way, line in enumerate(self.sets[s]):
                     if line is not None and line["tag"] == tag:
                         self.sets[s][way] = None
-                        self.reserved.add((s, way))
+                        self.reserved[(s, way)] = tag
                         rsp.update(ok=1, way=way)
                         if line.get("bad") and not line["dirty"]:
                             # clean line with a data error: evicted here with back-invalidation
@@ -213,7 +218,7 @@ class BankModel:
                 self.sets[s][way] = dict(tag=tag, addr=op["addr"], sharers=op["sharers"],
                                          owner=op["owner"], dirty=op["dirty"],
                                          poison=op["poison"], data=op["line"])
-                self.reserved.discard((s, way))
+                self.reserved.pop((s, way), None)
             else:
                 assert op["record_valid"], f"{self.prefix}: install of nothing"
                 assert self.tracker_reserved > 0, f"{self.prefix}: record without a tracker entry"
@@ -225,6 +230,10 @@ class BankModel:
             self.evicted.append(dict(tag=tag, addr=op["addr"], sharers=op["sharers"],
                                      owner=op["owner"], dirty=op["dirty"], poison=op["poison"],
                                      data=op["line"], why="no place"))
+            if op["record_valid"]:
+                self.install_record(s, tag, op, op["addr"])
+        elif kind == EOP_EXCHANGE:
+            self.exchange(op, rsp)
         elif kind == EOP_QUARANTINE:
             self.quarantined.add(s)
             if op["record_valid"]:
@@ -244,15 +253,70 @@ class BankModel:
             raise AssertionError(f"{self.prefix}: unknown engine operation {kind}")
         return rsp
 
+    def install_record(self, s, tag, op, addr):
+        assert self.tracker_reserved > 0, f"{self.prefix}: record without a tracker entry"
+        assert (s, tag) not in self.records, f"{self.prefix}: second record in set {s:#x}"
+        self.tracker_reserved -= 1
+        self.records[(s, tag)] = dict(kind=op["record_kind"], core=op["record_core"],
+                                      txn=op["record_txn"], addr=addr)
+
+    def exchange(self, op, rsp):
+        """EOP_EXCHANGE as the specification defines it: the frame's line of the
+        set is extracted as by EOP_EXTRACT, and the carried line goes into the
+        way it vacated, or into the given way when the frame had no line."""
+        s, tag = op["set"], op["tag"]
+        self.reserved_before = dict(self.reserved)
+        carried = dict(tag=tag, addr=op["install_addr"], sharers=op["sharers"],
+                       owner=op["owner"], dirty=op["dirty"], poison=op["poison"],
+                       data=op["line"])
+        record = self.records.pop((s, tag), None)
+        if record is not None:
+            rsp.update(record_valid=1, record_kind=record["kind"], record_core=record["core"],
+                       record_txn=record["txn"])
+        # the mover drops its reservation for the line once the exchange is done
+        if self.reserved.get((s, op["way"])) == tag:
+            del self.reserved[(s, op["way"])]
+        if s in self.quarantined:
+            # the old line stays and the carried one is evicted
+            rsp.update(ok=1, quarantined=1)
+            if op["line_valid"]:
+                self.evicted.append(dict(carried, why="no place"))
+        else:
+            vacated = None
+            for way, line in enumerate(self.sets[s]):
+                if line is not None and line["tag"] == tag:
+                    self.sets[s][way] = None
+                    vacated = way
+                    if line.get("bad") and not line["dirty"]:
+                        self.evicted.append(dict(line, why="clean error"))
+                        rsp["uncorrectable"] = 1
+                    else:
+                        rsp.update(present=1, sharers=line["sharers"], owner=line["owner"],
+                                   dirty=line["dirty"], poison=line["poison"], line=line["data"],
+                                   uncorrectable=int(bool(line.get("bad"))))
+                    break
+            way = op["way"] if vacated is None else vacated
+            rsp.update(ok=1, way=way)
+            if op["line_valid"]:
+                if vacated is None:
+                    assert self.reserved_before.get((s, way)) == tag, \
+                        f"{self.prefix}: exchange into way {way} of set {s:#x}, not reserved for the line"
+                if self.sets[s][way] is None:
+                    self.sets[s][way] = carried
+                else:
+                    self.evicted.append(dict(carried, why="no place"))
+        if op["record_valid"]:
+            self.install_record(s, tag, op, op["install_addr"])
+
     def sample_op(self):
-        names = ("kind", "id", "set", "tag", "way", "addr", "cpn", "sharers", "owner", "dirty",
+        names = ("kind", "id", "set", "tag", "way", "addr", "install_addr", "cpn", "sharers",
+                 "owner", "dirty",
                  "poison", "record_valid", "record_kind", "record_core", "record_txn",
                  "line_valid", "line", "flit")
         return {name: int(self.sig(f"eop_{name}").value) for name in names}
 
-    def drive(self, cycle, eop_ready_rate, demand_rate):
+    def drive(self, cycle, eop_ready_rate):
         self.sig("eop_ready").value = int(self.rng.random() < eop_ready_rate)
-        self.sig("eop_demand_wait").value = int(self.rng.random() < demand_rate)
         due = [p for p in self.pending if p[0] <= cycle]
         if due:
             due.sort(key=lambda p: (p[0], p[1]))
@@ -270,7 +334,8 @@ class BankModel:
         if locked and not self.lock_seen:
             self.busy_cycles = self.rng.randrange(0, 24)
         self.lock_seen = locked
-        self.sig("lock_busy").value = locked if self.busy_cycles else 0
+        # hold_busy keeps an eviction of the swap waiting for its write ack
+        self.sig("lock_busy").value = locked if self.busy_cycles or self.hold_busy else 0
         if self.busy_cycles:
             self.busy_cycles -= 1
 
@@ -293,14 +358,12 @@ class SwapBench:
     """Drives the swap commands that zl2_mig would send and checks the result
     against the contents that the two frames held before the swap."""
 
-    def __init__(self, dut, seed, retry_rate=0.1, link_rate=0.8, eop_ready_rate=0.8,
-                 demand_rate=0.3):
+    def __init__(self, dut, seed, retry_rate=0.1, link_rate=0.8, eop_ready_rate=0.8):
         self.dut = dut
         self.rng = random.Random(seed)
         self.retry_rate = retry_rate
         self.link_rate = link_rate
         self.eop_ready_rate = eop_ready_rate
-        self.demand_rate = demand_rate
         self.banks = {"a": BankModel(dut, "a", PARAMS["BANK_A"], self.rng, retry_rate),
                       "b": BankModel(dut, "b", PARAMS["BANK_B"], self.rng, retry_rate)}
         self.cycle = 0
@@ -321,7 +384,7 @@ class SwapBench:
             for name in ("xf_cmd_valid", "xf_cmd_op", "xf_cmd_frame", "xf_cmd_partner_frame",
                          "xf_cmd_partner_ep", "xf_cmd_page_out", "xf_cmd_page_in",
                          "xf_cmd_vector", "xf_cmd_count", "xf_cmd_empty", "link_ready", "eop_ready",
-                         "eop_demand_wait", "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
+                         "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
                          "park_flit", "rsv_set"):
                 getattr(dut, f"{side}_{name}").value = 0
             for name in ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner",
@@ -386,7 +449,7 @@ class SwapBench:
         dut = self.dut
         rng = self.rng
         for side, bank in self.banks.items():
-            bank.drive(self.cycle, self.eop_ready_rate, self.demand_rate)
+            bank.drive(self.cycle, self.eop_ready_rate)
             command = self.commands[side]
             getattr(dut, f"{side}_xf_cmd_valid").value = int(command is not None)
             if command is not None:

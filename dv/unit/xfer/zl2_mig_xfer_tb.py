@@ -7,9 +7,10 @@ from collections import Counter
 import cocotb
 from cocotb.clock import Clock
 
-from zl2_mig_xfer_bench import (CTRL, EOP_EXTRACT, LINES, PAGE_W, XF_ABORT, XF_LOCK, XF_RESERVE, XF_SCAN,
-                                XF_STREAM, XF_UNLOCK, SwapBench, bank_ep, frame_set, frame_tag,
-                                make_cpn)
+from zl2_mig_xfer_bench import (CTRL, EOP_EVICT, EOP_EXCHANGE, EOP_EXTRACT, EOP_INSTALL,
+                                EOP_QUARANTINE, LINES, PAGE_W, XF_ABORT, XF_LOCK, XF_RESERVE,
+                                XF_SCAN, XF_STREAM, XF_UNLOCK, SwapBench, bank_ep, frame_set,
+                                frame_tag, make_cpn)
 
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -77,7 +78,7 @@ async def start(dut, **kwargs):
 
 
 async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, parks=12,
-                        stream_reset=None, empty_b=False):
+                        stream_reset=None, empty_b=False, busy_stream=False):
     rng = bench.rng
     bank_a, bank_b = bench.banks["a"], bench.banks["b"]
     frame_a = make_cpn(rng, bank_a.bank)
@@ -170,12 +171,17 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
         await bench.settle(stream_reset)
         return None
 
-    # stream and unlock
+    # stream and unlock. With busy_stream the lock report stays busy through
+    # the stream, as it does while the swap's own evictions wait for their
+    # write acks, and the stream must end all the same.
+    if busy_stream:
+        bank_a.hold_busy = bank_b.hold_busy = True
     extracts_b = bank_b.kinds[EOP_EXTRACT]
     await bench.command("ab", XF_STREAM, a=dict(fields_a, count=len(rec_b), empty=2 if empty_b else 0),
                         b=dict(fields_b, count=len(rec_a), empty=1 if empty_b else 0))
     if empty_b:
         assert bank_b.kinds[EOP_EXTRACT] == extracts_b, "the empty frame was extracted"
+    bank_a.hold_busy = bank_b.hold_busy = False
     await bench.command("ab", XF_UNLOCK, a=fields_a, b=fields_b)
     await bench.settle(200)
 
@@ -275,7 +281,7 @@ async def swaps_back_to_back(dut):
 
 @cocotb.test()
 async def swap_under_backpressure(dut):
-    bench = await start(dut, retry_rate=0.3, link_rate=0.4, eop_ready_rate=0.5, demand_rate=0.8)
+    bench = await start(dut, retry_rate=0.3, link_rate=0.4, eop_ready_rate=0.5)
     await two_bank_swap(bench, parks=20)
 
 
@@ -286,57 +292,146 @@ async def swap_late_line_and_errors(dut):
 
 
 @cocotb.test()
+async def swap_ends_before_eviction_acks(dut):
+    """A line without a place is evicted under the lock, and the lock report
+    stays busy with it. XF_STREAM ends without waiting for that."""
+    bench = await start(dut)
+    await two_bank_swap(bench, late_line=True, busy_stream=True)
+
+
+@cocotb.test()
 async def swap_parity_quarantine(dut):
     bench = await start(dut)
     await two_bank_swap(bench, quarantine=True)
 
 
+async def one_bank_swap(bench, quarantine=False, late_line=False):
+    """Swap two frames of bank a with its own mover. With quarantine a set of
+    the partner frame fails its parity check, and with late_line the partner
+    frame gets a line after the scan where neither frame had one."""
+    rng = bench.rng
+    bank = bench.banks["a"]
+    frame_out = make_cpn(rng, bank.bank)
+    frame_in = make_cpn(rng, bank.bank)
+    page_out = rng.getrandbits(PAGE_W)
+    page_in = rng.getrandbits(PAGE_W)
+    bench.avoid_tags = {frame_tag(frame_out), frame_tag(frame_in)}
+    bench.rsv_focus["a"] = [frame_set(c, i) for c in (frame_out, frame_in) for i in range(LINES)]
+    bench.fill_frame(bank, frame_out, page_out, 0.6, 0.1, 0.5)
+    bench.fill_frame(bank, frame_in, page_in, 0.6, 0.1, 0.3)
+    orig_out = bank.lines_of(frame_out)
+    orig_in = bank.lines_of(frame_in)
+    rec_out = bank.records_of(frame_out)
+    rec_in = bank.records_of(frame_in)
+    fields = dict(a=dict(frame=frame_out, partner_frame=frame_in, partner_ep=bank_ep(bank.bank),
+                         page_out=page_out, page_in=page_in))
+    done = await bench.command("a", XF_SCAN, **fields)
+    assert done["a"][:2] == (1, sum(1 << i for i in orig_out)), done
+    done = await bench.command("a", XF_RESERVE, **fields)
+    assert done["a"][0] == 1, done
+
+    # a partner line that arrives after the scan finds no way in the own frame
+    late_index = None
+    if late_line:
+        free = [i for i in range(LINES) if i not in orig_out and i not in orig_in
+                and i not in rec_out and i not in rec_in]
+        late_index = rng.choice(free)
+        s = frame_set(frame_in, late_index)
+        ways = [w for w in range(16) if bank.sets[s][w] is None and (s, w) not in bank.reserved]
+        if not ways:
+            ways = [w for w in range(16) if (s, w) not in bank.reserved
+                    and bank.sets[s][w]["tag"] not in bench.avoid_tags]
+            bank.evicted.append(dict(bank.sets[s][ways[0]], why="victim"))
+        bank.sets[s][ways[0]] = bench.new_line(page_in, late_index, frame_tag(frame_in))
+        orig_in = bank.lines_of(frame_in)
+    quarantine_index = None
+    if quarantine:
+        both = [i for i in orig_in if i in orig_out and i not in rec_in and i not in rec_out
+                and i != late_index]
+        quarantine_index = rng.choice(both)
+        bank.quarantined.add(frame_set(frame_in, quarantine_index))
+    before = all_lines(bench)
+
+    done = await bench.command("a", XF_LOCK, **fields)
+    assert done["a"][2] == len(rec_out) + len(rec_in), done
+    bench.park_requests("a", [page_out, page_in, rng.getrandbits(PAGE_W)], frame_out, 10)
+    await bench.settle(40)
+    fields["a"]["count"] = done["a"][2]
+    served = Counter(bank.served)
+    await bench.command("a", XF_STREAM, **fields)
+    stream_ops = bank.served - served
+    await bench.command("a", XF_UNLOCK, **fields)
+    await bench.settle(100)
+
+    cocotb.log.info(f"one-bank swap: quarantine {quarantine_index}, late line {late_index},"
+                    f" operations {dict(stream_ops)}")
+    moved_to_out = expect_moved(orig_in, page_in)
+    moved_to_in = expect_moved(orig_out, page_out)
+    # at small banks both frames use the same sets, and then the own line
+    # stays in the quarantined set too
+    keep = ("addr", "data", "dirty", "poison")
+    shared = quarantine_index is not None \
+        and frame_set(frame_out, quarantine_index) == frame_set(frame_in, quarantine_index)
+    stays_in, stays_out = {}, {}
+    if quarantine_index is not None:
+        moved_to_out.pop(quarantine_index)
+        moved_to_in.pop(quarantine_index)
+        stays_in[quarantine_index] = {k: orig_in[quarantine_index][k] for k in keep}
+        if shared:
+            stays_out[quarantine_index] = {k: orig_out[quarantine_index][k] for k in keep}
+    if late_index is not None:
+        moved_to_out.pop(late_index)
+    compare_frame("frame out", bank.lines_of(frame_out), {**moved_to_out, **stays_out})
+    compare_frame("frame in", bank.lines_of(frame_in), {**moved_to_in, **stays_in})
+    assert bank.records_of(frame_out) == {i: dict(r, addr=(page_in << 6) | i)
+                                          for i, r in rec_in.items()}
+    assert bank.records_of(frame_in) == {i: dict(r, addr=(page_out << 6) | i)
+                                         for i, r in rec_out.items()}
+    assert bank.tracker_reserved == 0
+    assert all_lines(bench) == before
+    no_place = sorted(l["addr"] for l in bank.evicted if l["why"] == "no place")
+    want = []
+    if late_index is not None:
+        want.append((page_in << 6) | late_index)
+    if quarantine_index is not None and not shared:
+        want.append((page_out << 6) | quarantine_index)
+    assert no_place == sorted(want), f"evicted {no_place}, expected {sorted(want)}"
+    if quarantine_index is not None:
+        assert frame_set(frame_out, quarantine_index) in bank.quarantined, "own set not quarantined"
+    local, remote = expected_replays(bench, bench.parks["a"], "a", "a", page_out, page_in,
+                                     frame_out, frame_in)
+    assert Counter(bank.replays) == Counter(local + remote)
+    assert int(bench.dut.b_link_valid.value) == 0
+    return stream_ops, set(orig_out) | set(rec_out), shared
+
+
 @cocotb.test()
 async def swap_one_bank(dut):
+    """Three engine operations per line index: the partner frame's line is
+    extracted, exchanged for the own line, and the own line is installed."""
     bench = await start(dut)
-    rng = bench.rng
     for _ in range(2):
-        bank = bench.banks["a"]
-        frame_out = make_cpn(rng, bank.bank)
-        frame_in = make_cpn(rng, bank.bank)
-        page_out = rng.getrandbits(PAGE_W)
-        page_in = rng.getrandbits(PAGE_W)
-        bench.avoid_tags = {frame_tag(frame_out), frame_tag(frame_in)}
-        bench.fill_frame(bank, frame_out, page_out, 0.6, 0.1, 0.5)
-        bench.fill_frame(bank, frame_in, page_in, 0.6, 0.1, 0.3)
-        orig_out = bank.lines_of(frame_out)
-        orig_in = bank.lines_of(frame_in)
-        rec_out = bank.records_of(frame_out)
-        rec_in = bank.records_of(frame_in)
-        fields = dict(a=dict(frame=frame_out, partner_frame=frame_in, partner_ep=bank_ep(bank.bank),
-                             page_out=page_out, page_in=page_in))
-        done = await bench.command("a", XF_SCAN, **fields)
-        assert done["a"][:2] == (1, sum(1 << i for i in orig_out)), done
-        done = await bench.command("a", XF_RESERVE, **fields)
-        assert done["a"][0] == 1, done
-        before = all_lines(bench)
-        done = await bench.command("a", XF_LOCK, **fields)
-        assert done["a"][2] == len(rec_out) + len(rec_in), done
-        bench.park_requests("a", [page_out, page_in, rng.getrandbits(PAGE_W)], frame_out, 10)
-        await bench.settle(40)
-        fields["a"]["count"] = done["a"][2]
-        await bench.command("a", XF_STREAM, **fields)
-        await bench.command("a", XF_UNLOCK, **fields)
-        await bench.settle(100)
-        compare_frame("frame out", bank.lines_of(frame_out), expect_moved(orig_in, page_in))
-        compare_frame("frame in", bank.lines_of(frame_in), expect_moved(orig_out, page_out))
-        assert bank.records_of(frame_out) == {i: dict(r, addr=(page_in << 6) | i)
-                                              for i, r in rec_in.items()}
-        assert bank.records_of(frame_in) == {i: dict(r, addr=(page_out << 6) | i)
-                                             for i, r in rec_out.items()}
-        assert bank.tracker_reserved == 0
-        assert all_lines(bench) == before
-        assert not [l for l in bank.evicted if l["why"] == "no place"]
-        local, remote = expected_replays(bench, bench.parks["a"], "a", "a", page_out, page_in,
-                                         frame_out, frame_in)
-        assert Counter(bank.replays) == Counter(local + remote)
-        assert int(dut.b_link_valid.value) == 0
+        stream_ops, moving_out, _ = await one_bank_swap(bench)
+        assert stream_ops[EOP_EXTRACT] == LINES and stream_ops[EOP_EXCHANGE] == LINES, stream_ops
+        assert stream_ops[EOP_INSTALL] == len(moving_out), (stream_ops, len(moving_out))
+        assert stream_ops[EOP_EVICT] == 0 and stream_ops[EOP_QUARANTINE] == 0, stream_ops
+        line_ops = stream_ops[EOP_EXTRACT] + stream_ops[EOP_EXCHANGE] + stream_ops[EOP_INSTALL]
+        assert line_ops <= 3 * LINES, stream_ops
         await bench.reset()
+
+
+@cocotb.test()
+async def swap_one_bank_quarantine_and_late_line(dut):
+    """A quarantined partner set and a late partner line take the own line out
+    with an extraction of its own instead of an exchange."""
+    bench = await start(dut)
+    stream_ops, _, shared = await one_bank_swap(bench, quarantine=True, late_line=True)
+    assert stream_ops[EOP_EXCHANGE] == LINES - 2, stream_ops
+    assert stream_ops[EOP_EXTRACT] == LINES + 2, stream_ops
+    if shared:
+        assert stream_ops[EOP_QUARANTINE] == 2 and stream_ops[EOP_EVICT] == 1, stream_ops
+    else:
+        assert stream_ops[EOP_QUARANTINE] == 1 and stream_ops[EOP_EVICT] == 2, stream_ops
 
 
 @cocotb.test()

@@ -22,7 +22,6 @@ module zl2_mig_xfer_tb #(
     a_xf_cmd_empty,
     a_link_ready,
     a_eop_ready,
-    a_eop_demand_wait,
     a_eop_rsp_valid,
     a_eop_rsp_kind,
     a_eop_rsp_id,
@@ -59,6 +58,7 @@ module zl2_mig_xfer_tb #(
     a_eop_tag,
     a_eop_way,
     a_eop_addr,
+    a_eop_install_addr,
     a_eop_cpn,
     a_eop_sharers,
     a_eop_owner,
@@ -88,7 +88,6 @@ module zl2_mig_xfer_tb #(
     b_xf_cmd_empty,
     b_link_ready,
     b_eop_ready,
-    b_eop_demand_wait,
     b_eop_rsp_valid,
     b_eop_rsp_kind,
     b_eop_rsp_id,
@@ -125,6 +124,7 @@ module zl2_mig_xfer_tb #(
     b_eop_tag,
     b_eop_way,
     b_eop_addr,
+    b_eop_install_addr,
     b_eop_cpn,
     b_eop_sharers,
     b_eop_owner,
@@ -160,7 +160,6 @@ module zl2_mig_xfer_tb #(
   input [1:0] a_xf_cmd_empty;
   input a_link_ready;
   input a_eop_ready;
-  input a_eop_demand_wait;
   input a_eop_rsp_valid;
   input [EOP_KIND_W-1:0] a_eop_rsp_kind;
   input [EOP_ID_W-1:0] a_eop_rsp_id;
@@ -197,6 +196,7 @@ module zl2_mig_xfer_tb #(
   output [TAG_W-1:0] a_eop_tag;
   output [WAY_W-1:0] a_eop_way;
   output [LINE_ADDR_W-1:0] a_eop_addr;
+  output [LINE_ADDR_W-1:0] a_eop_install_addr;
   output [CPN_W-1:0] a_eop_cpn;
   output [NUM_CORES-1:0] a_eop_sharers;
   output a_eop_owner;
@@ -226,7 +226,6 @@ module zl2_mig_xfer_tb #(
   input [1:0] b_xf_cmd_empty;
   input b_link_ready;
   input b_eop_ready;
-  input b_eop_demand_wait;
   input b_eop_rsp_valid;
   input [EOP_KIND_W-1:0] b_eop_rsp_kind;
   input [EOP_ID_W-1:0] b_eop_rsp_id;
@@ -263,6 +262,7 @@ module zl2_mig_xfer_tb #(
   output [TAG_W-1:0] b_eop_tag;
   output [WAY_W-1:0] b_eop_way;
   output [LINE_ADDR_W-1:0] b_eop_addr;
+  output [LINE_ADDR_W-1:0] b_eop_install_addr;
   output [CPN_W-1:0] b_eop_cpn;
   output [NUM_CORES-1:0] b_eop_sharers;
   output b_eop_owner;
@@ -354,7 +354,6 @@ module zl2_mig_xfer_tb #(
       .xf_cmd_count(a_xf_cmd_count),
       .xf_cmd_empty(a_xf_cmd_empty),
       .eop_ready(a_eop_ready),
-      .eop_demand_wait(a_eop_demand_wait),
       .eop_rsp_valid(a_eop_rsp_valid),
       .eop_rsp_kind(a_eop_rsp_kind),
       .eop_rsp_id(a_eop_rsp_id),
@@ -396,6 +395,7 @@ module zl2_mig_xfer_tb #(
       .eop_tag(a_eop_tag),
       .eop_way(a_eop_way),
       .eop_addr(a_eop_addr),
+      .eop_install_addr(a_eop_install_addr),
       .eop_cpn(a_eop_cpn),
       .eop_sharers(a_eop_sharers),
       .eop_owner(a_eop_owner),
@@ -434,7 +434,6 @@ module zl2_mig_xfer_tb #(
       .xf_cmd_count(b_xf_cmd_count),
       .xf_cmd_empty(b_xf_cmd_empty),
       .eop_ready(b_eop_ready),
-      .eop_demand_wait(b_eop_demand_wait),
       .eop_rsp_valid(b_eop_rsp_valid),
       .eop_rsp_kind(b_eop_rsp_kind),
       .eop_rsp_id(b_eop_rsp_id),
@@ -476,6 +475,7 @@ module zl2_mig_xfer_tb #(
       .eop_tag(b_eop_tag),
       .eop_way(b_eop_way),
       .eop_addr(b_eop_addr),
+      .eop_install_addr(b_eop_install_addr),
       .eop_cpn(b_eop_cpn),
       .eop_sharers(b_eop_sharers),
       .eop_owner(b_eop_owner),
