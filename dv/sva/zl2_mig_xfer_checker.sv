@@ -32,7 +32,9 @@ module zl2_mig_xfer_checker #(
     input logic credit_take,
     input logic [3:0] inflight_reg,
     input logic [3:0] extract_pending_reg,
-    input logic [3:0] outq_count
+    input logic [3:0] outq_count,
+    input logic split,
+    input logic [4:0] own_out_reg
 );
 
   `include "zl2_defs.vh"
@@ -68,6 +70,20 @@ module zl2_mig_xfer_checker #(
   a_credit_available :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       credit_take |-> credits_reg != 0);
+
+  // A split stream keeps half of each window for the answers to its own
+  // extractions
+  a_split_credits :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      split |-> credits_reg >= SWAP_WINDOW / 2);
+
+  a_split_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) own_out_reg <= SWAP_WINDOW / 2);
+
+  // Exchanges only run on a locked frame
+  a_exchange_locked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      eop_valid && eop_kind == EOP_EXCHANGE |-> lock_valid[0]);
 
   // Outstanding engine operations and outgoing lines stay within their room
   a_inflight_bound :
@@ -130,5 +146,7 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .credit_take(credit_take),
     .inflight_reg(inflight_reg),
     .extract_pending_reg(extract_pending_reg),
-    .outq_count(outq_count)
+    .outq_count(outq_count),
+    .split(split),
+    .own_out_reg(own_out_reg)
 );

@@ -25,6 +25,7 @@ module zl2_mig_window #(
     head_slot,
     head_marker,
     head_take,
+    head_skip,
     sel_slot,
     sel_side,
     sel_index,
@@ -49,6 +50,8 @@ module zl2_mig_window #(
     done_line,
     done_record,
     freed,
+    freed_odd,
+    freed_marker,
     empty,
     record_arrived
 );
@@ -72,6 +75,8 @@ module zl2_mig_window #(
   output [SWAP_SEQ_W-1:0] head_slot;
   output head_marker;
   input head_take;
+  // Taken without an operation, as a marker is
+  input head_skip;
   input [SWAP_SEQ_W-1:0] sel_slot;
   output sel_side;
   output [LINE_IN_PAGE_W-1:0] sel_index;
@@ -96,6 +101,8 @@ module zl2_mig_window #(
   output done_line;
   output done_record;
   output freed;
+  output freed_odd;
+  output freed_marker;
   output empty;
   output record_arrived;
 
@@ -163,7 +170,7 @@ module zl2_mig_window #(
       if (done_valid) begin
         done_reg[done_slot] <= 1'b1;
       end
-      if (head_take && head_marker) begin
+      if (head_take && (head_marker || head_skip)) begin
         done_reg[issue_ptr_reg] <= 1'b1;
       end
       if (head_take) begin
@@ -197,6 +204,8 @@ module zl2_mig_window #(
   assign head_valid = full_reg[issue_ptr_reg] && pending_reg != SWAP_WINDOW[SWAP_SEQ_W:0];
   assign head_marker = meta_reg[issue_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
   assign freed = free_now;
+  assign freed_odd = meta_reg[free_ptr_reg][META_W-1-LINE_IN_PAGE_W];
+  assign freed_marker = meta_reg[free_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
   assign record_arrived = complete_now && aux[ML_RECORD_BIT];
   assign empty = pending_reg == {(SWAP_SEQ_W + 1) {1'b0}} && full_reg == {SWAP_WINDOW{1'b0}};
 

@@ -246,14 +246,24 @@ module zl2_mig_xfer #(
   // Item sequencer for scans, reservations and extractions
   // A one-bank swap scans and reserves both frames, index by index. Its
   // stream extracts only the partner frame's line of each index, and the
-  // exchange of that line takes out the own frame's line.
+  // exchange of that line takes out the own frame's line. When both frames
+  // of a two-bank swap hold a page, each bank extracts every second index
+  // (the bank with the lower endpoint the even ones) and exchanges the
+  // partner's lines for the others, so the stream takes 96 operations a
+  // bank instead of 128.
   reg [SEQ_W:0] seq_reg;
   reg [1:0] empty_reg;
   wire seq_pairs = local_reg && phase_reg != PH_STREAM;
-  wire [SEQ_W:0] seq_end = seq_pairs ? {1'b1, {SEQ_W{1'b0}}} : {2'b01, {INDEX_W{1'b0}}};
+  wire split = !local_reg && empty_reg == 2'b00;
+  wire split_parity = partner_ep_reg < own_ep;
+  wire [SEQ_W:0] seq_end = seq_pairs ? {1'b1, {SEQ_W{1'b0}}}
+      : (split && phase_reg == PH_STREAM) ? {3'b001, {(INDEX_W - 1) {1'b0}}}
+      : {2'b01, {INDEX_W{1'b0}}};
   wire seq_running = seq_reg != seq_end;
   wire seq_side = seq_pairs ? seq_reg[0] : local_reg && !empty_reg[1];
-  wire [INDEX_W-1:0] seq_index = seq_pairs ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] seq_index = seq_pairs ? seq_reg[SEQ_W-1:1]
+      : (split && phase_reg == PH_STREAM) ? {seq_reg[INDEX_W-2:0], split_parity}
+      : seq_reg[INDEX_W-1:0];
   wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
       : (local_reg ? present_reg[1] : partner_vector_reg);
   // An empty frame holds no line and no record, so it is not extracted
@@ -263,11 +273,10 @@ module zl2_mig_xfer #(
   // The partner line's exchange needs a second window slot for its answer
   wire seq_exchange = local_reg && seq_side && !empty_reg[0];
 
-  // Own lines of a one-bank swap that the partner line of their index cannot
-  // be exchanged for, because that line is quarantined, or because the scan
-  // found no own line and no way is reserved for it. They are extracted on
-  // their own, and the partner line is then installed or evicted as in a
-  // two-bank swap.
+  // Own lines that the partner line of their index cannot be exchanged for,
+  // because that line is quarantined, or because the scan found no own line
+  // and no way is reserved for it. They are extracted on their own, and the
+  // partner line is then installed or evicted as without an exchange.
   reg [LPP-1:0] fix_reg;
   reg [LPP-1:0] fixed_reg;
   reg [INDEX_W-1:0] fix_index;
@@ -358,6 +367,8 @@ module zl2_mig_xfer #(
   wire done_line;
   wire done_record;
   wire win_freed;
+  wire win_freed_odd;
+  wire win_freed_marker;
   wire win_empty;
   wire win_record;
   reg [1:0] rx_last_reg;
@@ -386,6 +397,7 @@ module zl2_mig_xfer #(
       .head_slot(head_slot),
       .head_marker(head_marker),
       .head_take(head_take),
+      .head_skip(empty_take),
       .sel_slot(sel_slot),
       .sel_side(sel_side),
       .sel_index(sel_index),
@@ -410,6 +422,8 @@ module zl2_mig_xfer #(
       .done_line(done_line),
       .done_record(done_record),
       .freed(win_freed),
+      .freed_odd(win_freed_odd),
+      .freed_marker(win_freed_marker),
       .empty(win_empty),
       .record_arrived(win_record)
   );
@@ -499,20 +513,38 @@ module zl2_mig_xfer #(
       < OUTQ_DEPTH[OUTQ_COUNT_W:0];
   wire [TRK_COUNT_W-1:0] trk_left = trk_reserved_reg - trk_used_reg;
 
-  // A partner line of a one-bank swap is exchanged for the own line of its
-  // index, so it does not wait for that line to leave. Its answer has a
-  // window slot already, but it needs room in the outgoing queue.
-  wire sel_exchange = local_reg && !sel_side && !empty_reg[0] && !sel_quarantine
-      && !fixed_reg[sel_index];
-  wire head_ready = head_valid && install_enable_reg && !head_marker
+  // A partner line that the own line of its index has not left for is
+  // exchanged for it, so it does not wait for that line. Its answer has a
+  // window slot already, but it needs room in the outgoing queue. An answer
+  // that carries nothing (a split stream sends one for every index) only
+  // frees its slot.
+  wire take_retry = eop_load_ok && retry_valid;
+  wire sel_candidate = (local_reg && !sel_side && !empty_reg[0])
+      || (split && sel_index[0] != split_parity);
+  wire sel_exchangeable = !sel_quarantine
+      && (!sel_line_valid || rsv_valid_reg[0][sel_index] || present_reg[0][sel_index]);
+  wire sel_exchange = sel_candidate && sel_exchangeable && !fixed_reg[sel_index];
+  wire sel_empty = !sel_candidate && !sel_line_valid && !sel_record_valid && !sel_quarantine;
+  wire head_open = head_valid && install_enable_reg && !head_marker;
+  wire head_ready = head_open && !sel_empty
       && (sel_exchange ? extract_room : vacated_reg[sel_side][sel_index])
       && (!sel_record_valid || trk_reserved_reg != trk_claimed_reg);
+  wire head_fix = head_open && !take_retry && sel_candidate && !sel_exchangeable
+      && !fixed_reg[sel_index];
+  wire empty_take = head_open && !take_retry && sel_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
-  wire take_retry = eop_load_ok && retry_valid;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
   wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
-  wire extract_credit = credits_reg > (seq_exchange ? 5'd1 : 5'd0);
+  // In a split stream half of each window is kept for the answers to the
+  // receiver's own extractions, which need no credit. The other half takes
+  // the extracted lines under credits, and each bank keeps at most half a
+  // window of its extractions waiting for their answers.
+  localparam [CREDIT_W-1:0] HALF_WINDOW = SWAP_WINDOW / 2;
+  reg [CREDIT_W-1:0] own_out_reg;
+  wire [CREDIT_W-1:0] credit_floor = split ? HALF_WINDOW : {CREDIT_W{1'b0}};
+  wire extract_credit = credits_reg > credit_floor + (seq_exchange ? 5'd1 : 5'd0)
+      && (!split || own_out_reg != HALF_WINDOW);
   wire fix_op = phase_reg == PH_STREAM && install_enable_reg && fix_reg != {LPP{1'b0}}
       && extract_room;
   wire seq_ok = seq_phase && seq_running
@@ -531,7 +563,7 @@ module zl2_mig_xfer #(
       && !park_to_partner;
 
   assign retry_pop = take_retry;
-  assign head_take = take_head || marker_take;
+  assign head_take = take_head || marker_take || empty_take;
   assign hand_out_ready = take_hand;
   assign sel_slot = take_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
 
@@ -667,12 +699,11 @@ module zl2_mig_xfer #(
   wire extract_way = eop_rsp_ok && !eop_rsp_quarantined;
   // A partner line of a one-bank swap always goes round the window, empty
   // or not, because its exchange is what takes out the own line
-  wire exchange_next = local_reg && rsp_side && !empty_reg[0] && !eop_rsp_quarantined;
-  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined
+  // and every line of a split stream goes to the partner, empty or not,
+  // because the partner counts on an answer for each index
+  wire exchange_next = local_reg && rsp_side && !empty_reg[0];
+  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined || split
       || (rsp_extract && exchange_next);
-  wire fix_found = rsp_extract && local_reg && rsp_side && !empty_reg[0]
-      && (eop_rsp_quarantined
-          || (extract_line && !rsv_valid_reg[0][rsp_index] && !present_reg[0][rsp_index]));
   wire loaded_extract = (take_seq && phase_reg == PH_STREAM) || take_fix
       || (take_head && sel_exchange);
 
@@ -690,8 +721,11 @@ module zl2_mig_xfer #(
   wire out_valid;
   wire end_sent;
 
+  // The closing marker follows the last line, which an exchange may send
+  // after the last extraction. Every own line has left by then.
   wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
-      && fix_reg == {LPP{1'b0}} && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid;
+      && fix_reg == {LPP{1'b0}} && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid
+      && (&vacated_reg[0]) && (!local_reg || (&vacated_reg[1]));
 
   zl2_mig_xfer_send #(
       .NUM_BANKS(NUM_BANKS),
@@ -727,10 +761,10 @@ module zl2_mig_xfer #(
       .outq_count(outq_count),
       .outq_valid(outq_valid),
       .extracts_done(extracts_done),
-      .credit_available(credits_reg != {CREDIT_W{1'b0}}),
+      .credit_available(credits_reg > credit_floor),
       .marker_push(marker_push),
       .markers_done(markers_done),
-      .credit_freed(win_freed && !local_reg),
+      .credit_freed(win_freed && !local_reg && !freed_answer),
       .credit_return_idle(credit_return_idle),
       .handoff_pass(park_to_partner),
       .handoff_flit(park_moved_flit),
@@ -754,6 +788,7 @@ module zl2_mig_xfer #(
   // Credits and counts
   wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
   wire credit_local = local_reg && win_freed;
+  wire freed_answer = split && win_freed && !win_freed_marker && win_freed_odd == split_parity;
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire credit_take = (take_seq && phase_reg == PH_STREAM) || marker_push;
@@ -871,6 +906,7 @@ module zl2_mig_xfer #(
       records_seen_reg <= {TRK_COUNT_W{1'b0}};
       fix_reg <= {LPP{1'b0}};
       fixed_reg <= {LPP{1'b0}};
+      own_out_reg <= {CREDIT_W{1'b0}};
       empty_reg <= 2'b00;
     end else begin
       running_reg   <= 1'b1;
@@ -888,7 +924,11 @@ module zl2_mig_xfer #(
         records_seen_reg <= {TRK_COUNT_W{1'b0}};
         fix_reg <= {LPP{1'b0}};
         fixed_reg <= {LPP{1'b0}};
+        own_out_reg <= {CREDIT_W{1'b0}};
       end else begin
+        own_out_reg <= own_out_reg
+            + {{(CREDIT_W - 1) {1'b0}}, split && take_seq && phase_reg == PH_STREAM}
+            - {{(CREDIT_W - 1) {1'b0}}, freed_answer};
         if (rsp_trk_reserve) begin
           trk_reserved_reg <= trk_reserved_reg + 1'b1;
         end
@@ -901,9 +941,9 @@ module zl2_mig_xfer #(
         if (win_record) begin
           records_seen_reg <= records_seen_reg + 1'b1;
         end
-        if (fix_found) begin
-          fix_reg[rsp_index]   <= 1'b1;
-          fixed_reg[rsp_index] <= 1'b1;
+        if (head_fix) begin
+          fix_reg[sel_index]   <= 1'b1;
+          fixed_reg[sel_index] <= 1'b1;
         end
         if (take_fix) begin
           fix_reg[fix_index] <= 1'b0;

@@ -177,10 +177,20 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
     if busy_stream:
         bank_a.hold_busy = bank_b.hold_busy = True
     extracts_b = bank_b.kinds[EOP_EXTRACT]
+    served = {side: Counter(bench.banks[side].served) for side in "ab"}
     await bench.command("ab", XF_STREAM, a=dict(fields_a, count=len(rec_b), empty=2 if empty_b else 0),
                         b=dict(fields_b, count=len(rec_a), empty=1 if empty_b else 0))
     if empty_b:
         assert bank_b.kinds[EOP_EXTRACT] == extracts_b, "the empty frame was extracted"
+    else:
+        # each bank extracts every second index and exchanges the partner's
+        # lines for the rest, except where a line cannot be exchanged
+        for side in "ab":
+            ops = bench.banks[side].served - served[side]
+            fixes = ops[EOP_EXTRACT] - LINES // 2
+            assert fixes >= 0 and ops[EOP_EXCHANGE] == LINES // 2 - fixes, f"{side}: {ops}"
+            if not (late_line or quarantine):
+                assert fixes == 0, f"{side}: {ops}"
     bank_a.hold_busy = bank_b.hold_busy = False
     await bench.command("ab", XF_UNLOCK, a=fields_a, b=fields_b)
     await bench.settle(200)
