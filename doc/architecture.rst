@@ -225,7 +225,7 @@ flit that can reach it.
      - swap control, map broadcasts and acks, line transfers, handed-over
        requests
      - one swap per bank and four per chip bound the control messages, and a
-       16-line window bounds the transfers
+       window of SWAP_WINDOW lines bounds the transfers
 
 The lanes are ordered REQ, MIG, SNP, then RSP and DAT. A unit that takes a
 message from one lane may wait only on lanes later in that order, and RSP and
@@ -360,18 +360,27 @@ acknowledgment.
 Bank pipeline
 -------------
 
-A bank's tag pipeline takes one operation per cycle and never stalls after
-the pick. Stage A (scheduler) picks a repair, a tracker pass, a fill, an
-engine operation of the line mover or an ingress slot, in that order, and
-starts the tag and remap reads. Stage B reads the tag word
-and merges it with the write buffer. Stage C decodes the ways, makes the
-directory decision and writes the tag, tracker and queue entries in the same
-cycle, and starts the data read. Stage D writes the data array. The data
-array registers every access in front of its macro rows, so a read started at
-C reaches the macros at D and its corrected line arrives at F, which sends
-the read data or the victim's line. Stage E only carries the operation along.
-An operation that C cannot finish goes back to its source (a slot action, a
-fill code, a repair retry or an engine answer with retry) and is offered
+A bank's tag pipeline has two issue lanes that run side by side through
+stages A to F and never stall after the pick. Lane D carries demand: repairs,
+tracker passes, fills, replays of parked and handed-over requests, and
+ingress slots. Lane E carries the line mover's engine operations. Each lane
+has its own stage registers and its own stage C decision
+(zl2_tagdir_decide for lane D, zl2_tagdir_engine_decide for lane E), and
+the two share the tag array, the data array and the structures listed under
+Shared structures below.
+
+Stage A (zl2_tagdir_sched) picks the lane-D operation in the order repair,
+tracker pass, fill, replay or ingress slot, and in the same cycle one engine
+operation for lane E. It starts the tag reads of both picks and the remap
+read of the lane-D pick. Stage B reads the tag words and merges each with
+the write buffer. Stage C decodes the ways, makes the decision, writes the
+tag, tracker and queue entries in the same cycle, and starts the data read.
+Stage D writes the data array. The data array registers every access in
+front of its macro rows, so a read started at C reaches the macros at D and
+its corrected line arrives at F, which sends the read data, the victim's
+line or the engine answer. Stage E only carries the operation along. An
+operation that C cannot finish goes back to its source (a slot action, a
+fill code, a repair retry, or an engine answer with retry) and is offered
 again later.
 
 Two sources offer their operation from a register, so that their own choice
@@ -380,17 +389,184 @@ pass a cycle ahead into a candidate register. The candidate is offered while
 its entry still wants to pass (for a merged request, while the line's
 tracker entry waits for the handoff), and a new one is chosen in the cycle
 it is taken or drops out. A landed fill therefore reaches stage A one cycle
-after it could be picked. Engine operations wait in a two-entry queue in
+after it could be picked. Engine operations wait in a four-entry queue in
 zl2_tagdir_engine, whose ready to the mover depends on its count only, so
 the mover loads its next operation without waiting for the pick.
 
+Picking the two lanes
+~~~~~~~~~~~~~~~~~~~~~
+
+Demand is picked exactly as if lane E did not exist, except for the
+one-cycle data hazard below. Lane E then takes the oldest queued engine
+operation that fits beside it, so an operation blocked in one sub-bank does
+not hold back the ones behind it. Operations of one swap never depend on
+each other inside the queue, because the mover issues an operation only
+after the answers it needs. An operation fits when all of these hold:
+
+* its tag sub-bank differs from that of the lane-D pick,
+* its data sub-bank is not written at D by the operation of either lane now
+  at stage B,
+* it needs the tracker lookup only when lane D picks nothing,
+* the write buffer has room for three more writes behind those in flight,
+* the lane-E holding register has room for every lane-E operation past A,
+* no demand source was held back in this cycle by a lane-E write at B.
+
+Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
+cycle are always in different sets. A lane-D pick with no operation frees
+lane D for one engine operation (an engine operation may take lane D in a
+cycle for which no demand source offers one, and lane E then takes none, so
+the two lanes never answer the mover in the same cycle). EOP_REPLAY is
+demand and only goes down lane D. A replay and an ingress slot that are both
+offered take turns, so a burst of 16 replays after an unlock costs any one
+request at most one cycle per replay that goes ahead of it.
+
+The data array is one single-port macro per sub-bank. A read started at C
+reaches its macro at D, and a write issued at D reaches it at E, so an
+operation that writes, picked at t, meets at its macro the read of an
+operation picked at t+1 in the same sub-bank. For example, a lane-E install
+picked at t writes sub-bank 1 at t+4, and a demand read of sub-bank 1 picked
+at t+1 reaches the macro in the same cycle. Each lane's pick therefore masks
+the data sub-bank that an operation of either lane at stage B may write. When
+lane E's stage B write holds back a demand source, lane E picks nothing in
+that cycle, so in the next cycle stage B has no lane-E write and demand goes
+ahead. Demand waits at most one cycle for lane E.
+
+Tracker lookups, the stage C compare of a line against the busy-line
+tracker, go through the one look port of zl2_tracker, which lane D may use
+for any operation. Lane E needs it for EOP_SCAN and EOP_RESERVE, which run
+before the lock, and for an EOP_EXTRACT or EOP_EXCHANGE in a locked frame
+whose lock report still counts an open pending-miss record. Such an
+operation is picked only in a cycle in which lane D picks nothing, so the
+port is never given to both lanes. Once a frame has drained, no record can
+open on it, so the extractions of a frame without records never need the
+port.
+
+Shared structures
+~~~~~~~~~~~~~~~~~
+
+Demand claims every shared structure first in every cycle. A lane-E
+operation that needs one that lane D takes in the same stage C is answered
+retry before it changes any state, and lane D never waits for lane E.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - lane D
+     - lane E
+   * - tag array
+     - one read a cycle
+     - one read in another sub-bank
+   * - tag write buffer
+     - one write a cycle, picked while the buffer has room for it
+     - one write a cycle, picked only while the buffer has room for three
+   * - data array
+     - one read and one write a cycle
+     - one read and one write in other sub-banks, own corrector
+   * - tracker lookup
+     - any operation
+     - only in a cycle in which lane D picks nothing
+   * - tracker command
+     - first
+     - retried when lane D writes the tracker in the same cycle, at most
+       LANE_E_TRK_QUOTA (2) reserved entries
+   * - eviction buffer
+     - first
+     - retried when lane D allocates in the same cycle, at most
+       LANE_E_EV_QUOTA (2) entries
+   * - error port
+     - first
+     - lane-E events wait in the holding register
+   * - reservation table lookup, remap lookup, ring queues
+     - only lane D
+     - not used
+
+The tag array takes two reads a cycle in different sub-banks. Each lane's
+tag write is registered and then placed in the write buffer, which now has
+WBUF_DEPTH = 12 entries and drains into every sub-bank that neither read
+uses, up to four entries a cycle. The buffer cannot overflow, because a pick
+is made only while the entries, the staged writes and the writes of both
+lanes at B and C leave room for it. Lane E needs room for three, its own
+write and demand's in this cycle and demand's in the next, so it never
+takes a place that demand would need, and demand is never held back by
+lane E's writes. A write to a set already buffered replaces that entry in
+place, so the buffer never holds two versions of one set. With four writes
+at B and C, lane E is held back only while more than five entries and
+staged writes wait.
+
+A rare engine operation that needs a port that lane D uses almost every
+cycle (a record install into the tracker, a reservation that evicts) is
+retried until it finds a free cycle, and with the mover's queue of several
+line indexes the stream goes on in the meantime. It may also go down lane D
+in a cycle that demand leaves idle, where nothing competes with it.
+
+Lane E holds at most LANE_E_EV_QUOTA (2) eviction entries and at most
+LANE_E_TRK_QUOTA (2) reserved tracker entries, and an operation that would
+pass its quota is answered retry. zl2_tagdir_lane counts its own eviction
+entries from the allocation index and the buffer's busy vector, and the
+reserved entries from the tracker's reserved vector. The quotas come from
+Budgets. A demand fill at the test load keeps six eviction entries, which
+its own victims do not fill, and fourteen tracker entries.
+
+Same-set rule
+~~~~~~~~~~~~~
+
+The two lanes meet only on the ways and the pseudo-LRU bits of a set, and
+the rule is that each lane sees every change the other made to a set before
+it decides on that set. The two operations in one stage are always in
+different sets, because they were picked in different sub-banks, so no two
+lanes write one set in the same cycle. An operation at B compares its set
+with the stage C writes of both lanes and takes the matching one at C (the
+bypass of the protocol models, now from two writers), and the write buffer
+and its staged writes cover every earlier write. Ways that lane E reserved,
+vacated or installed and that the mover's table does not show yet (the
+operations in lane E's stages D, E and F and a line waiting for its repair
+pass) are held from victim choice in both lanes. A demand fill writes its
+tag at C, so lane E sees it through the bypass in the next cycle. A demand
+victim is therefore never a way that lane E reserved, installed or vacated
+in this or the previous three cycles, and a lane-E reservation never takes
+a way that demand filled. zl2_tagdir_checker asserts that the stage C
+tag writes of the two lanes are never in one set, and that a demand victim
+is never a way that lane E holds.
+
+Stage C timing
+~~~~~~~~~~~~~~
+
+The lock frames are compared with the operation's frame at B, and stage C
+receives one bit per frame, which it only ANDs with the frame's lock valid.
+An operation at B in the cycle a lock is set is therefore treated as if it
+had passed C before the lock, which the mover's eight-cycle wait for the
+drain report already covers, and an operation compared at B before an
+unlock never parks after it. The match of a locked frame's set with the
+operation's set is computed at B too, so stage C only compares way tags,
+in parallel with the hit compare. Lane E's stage C reads only the lane-E
+registers and its own victim decode, so its decision does not pass through
+lane D's.
+
+Lane-E errors and answers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An extraction has invalidated its line by the time its data reaches F, so a
+lane-E answer is never retried after C. The answer leaves at F on the
+engine port, which only one lane uses in a cycle. An error event of a
+lane-E operation (an uncorrectable data error or a tag parity error) goes
+into the lane-E holding register in zl2_tagdir_lane, which has six entries,
+one for each lane-E operation that can be past stage A. The oldest entry
+goes to the bank's error port in a cycle in which no demand event takes it,
+so events are delayed but never dropped, and lane E picks only while the
+entries and its operations at B to F leave room for one more.
+
+A line that is already poisoned is not a new error. It was logged when it
+was poisoned, and the poison bit it carries is the record of that. An
+extraction or exchange of a poisoned line answers poison and leaves
+uncorrectable clear, logs nothing and counts no uncorrectable error, and the
+line moves with its poison as before.
+
+Modules
+~~~~~~~
+
 Each module below owns one part of this, and the signals named in the last
-column are the only ones that cross its boundary. Engine operations join at
-the scheduler as one more source and are decided at C by zl2_tagdir_engine
-(its zl2_tagdir_engine_decide) instead of zl2_tagdir_decide, except
-EOP_REPLAY, which the scheduler turns
-into an ordinary request and zl2_tagdir_decide decides as if it came from a
-slot.
+column are the only ones that cross its boundary.
 
 .. list-table::
    :header-rows: 1
@@ -399,13 +575,16 @@ slot.
      - owns
      - boundary
    * - zl2_tagdir_sched
-     - stage A pick and stage B registers
-     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``eng_*``, ``b_*``
+     - stage A picks of both lanes, the sub-bank, write-buffer and
+       tracker-lookup rules, the lane-D stage B registers
+     - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``eng_*``,
+       ``b_*``, ``lane_*``
    * - zl2_tagdir_victim
-     - way decode, hit way, tag parity, pseudo-LRU victim, held inverse sets
+     - way decode, hit way, tag parity, pseudo-LRU victim, held inverse
+       sets, one instance per lane
      - tag word and tag in, ``victim_*``, ``hit*``, ``plru_next`` out
    * - zl2_tagdir_decide
-     - stage C directory decision and message formation
+     - lane-D stage C directory decision and message formation
      - stage C registers and lookups in, ``dec_*`` out
    * - zl2_tagdir_maint_decide
      - stage C decision of a maintenance command, instantiated in
@@ -413,27 +592,38 @@ slot.
      - the same lookups in, ``maint_*`` out, of which zl2_tagdir_decide
        passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
-     - engine operations: their two-entry queue, stage registers, answers
-       at stage F, the repair pass of a clean line extracted with an
-       uncorrectable error, and the ways held until the mover's table shows
-       them
-     - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit, stage C
-       lookups and read data in
+     - engine operations: their four-entry queue, the repair pass of a
+       clean line extracted with an uncorrectable error, the answers at F,
+       and the ways held until the mover's table shows them
+     - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit
+   * - zl2_tagdir_lane
+     - lane-E stage registers B to F, tag word bypass, quotas, holding
+       register
+     - ``lane_*`` from the scheduler, lane-E lookups and read data in,
+       ``le_*`` to the commit and the arrays
    * - zl2_tagdir_engine_decide
-     - stage C decision of an engine operation, inside zl2_tagdir_engine
+     - stage C decision of an engine operation, in either lane
      - the operation's C fields and the stage C lookups in, ``dec_*`` out
    * - zl2_tagdir_pipe
-     - stage C commit: tag write, quarantine, tracker, eviction and queue
-       pushes, slot and fill outcomes
+     - stage C commit of both lanes: tag writes, quarantine, tracker,
+       eviction and queue pushes, slot and fill outcomes
      - ports of the tag pipeline
    * - zl2_tagdir_readout
-     - stages D, E and F, uncorrectable-error repair register
+     - lane-D stages D, E and F, uncorrectable-error repair register
      - ``c_*`` of a committed operation in, ``wr_*``, ``dat_push_*``,
        ``ev_data_*`` out
    * - zl2_tagdir_egress
      - snoop issue and credits, forward queue and REQ credits, home queue to
        the own MSHR, response and read-data queues
      - ``*_push_*`` in, ring injection out
+
+The data array (zl2_data) has four set-interleaved sub-banks on the tag's
+set bits, each a single-port RAM with its inputs registered in front of
+every macro row. It takes a lane-D read and write and a lane-E read and
+write in one cycle in four different sub-banks, and a scrub write in a
+sub-bank that none of them uses. Lane E's read has its own corrector, and
+its line goes to zl2_tagdir_engine only, never to the ring. The lane-D read
+path keeps its register stages, so the local read hit stays at 12 cycles.
 
 Maintenance
 ~~~~~~~~~~~
@@ -613,17 +803,19 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    a line and its own frame has none, evicting through the eviction buffer if
    needed. Both pages are still served during this step.
 4. B and D lock P and P'. New requests to either frame park. Transactions
-   already in flight on their lines finish, and each engine reserves a
-   tracker entry for every pending-miss record of the partner frame. In
+   already in flight on their lines finish (the drain). Each engine
+   reserves a tracker entry for every pending-miss record of the partner
+   frame, in parallel with the stream of step 5. In
    parallel the four table changes are committed and the new mappings go to
    every agent, and B waits for every commit and every agent ack. The
    commits start only once both frames are locked.
 5. Both engines move the 64 lines of their frame with state, dirty and poison
-   bits, directory and pending-miss records, one line per cycle each way
-   under a 16-line window. An incoming line takes the way its outgoing
-   partner left or the reserved way, and a line that still has no place is
-   evicted. The counter entries travel with their pages. The stream starts
-   as soon as both frames are locked, while the commits and the broadcast
+   bits, directory and pending-miss records, through lane E of each bank's
+   pipeline under a window of SWAP_WINDOW (32) lines each way. An incoming
+   line takes the way its outgoing partner left or the reserved way, and a
+   line that still has no place is evicted. The counter entries travel with
+   their pages. Each bank starts its stream as soon as its own frame has
+   drained, while the commits and the broadcast
    of step 4 are still on their way, because nothing in it reads the remap
    tables. A page's requests wait for the whole lock, so the lock must not
    also wait for the table round trips.
@@ -639,9 +831,8 @@ Three more rules cover cases that the steps above leave open.
   frame Z of its own home bank, or a displaced occupant going back to its
   home, exchanges two frames of the same bank. The engine runs such a
   one-bank swap under a single permit, locks both frames, and exchanges the
-  lines through a local buffer of one line each way, one line per pipeline
-  slot it takes. Its lock time is budgeted like a two-bank swap with no ring
-  latency.
+  lines through a local buffer with EOP_EXCHANGE (Line mover). Its lock time
+  has its own row in Budgets.
 * Two swaps never stream over the same ring link. The arbiter refuses a
   permit for a pair whose shortest path shares a directed data-ring link with
   a running swap, so the four swaps that may run at once use disjoint links,
@@ -660,23 +851,17 @@ Line mover
 
 The swap's data side is zl2_mig_xfer, one per bank. zl2_mig sends it one
 command at a time (doc/messages.rst, Migration unit ports), and it reaches the
-cache only through engine operations. The tag pipeline takes these as one
-more source of its scheduler, after repairs, tracker passes and fills and
-ahead of ingress slots, and answers each one once. An answer may come back
+cache only through engine operations, which the tag pipeline runs in lane E
+beside demand (Bank pipeline) and answers once each. An answer may come back
 in any order, and an operation that the pipeline cannot finish is answered
-with retry and offered again. The mover keeps at most eight operations
-outstanding. While its frames are locked it leaves the slot after each taken
-operation free whenever the pipeline reports waiting demand
-(eop_demand_wait, an ingress slot offered), which gives the one-slot-in-two
-rule of Budgets. Before the lock nothing waits for the scan and the
-reservations, so they take a slot only when no demand waits, except that an
-operation held back for eight cycles is offered anyway, which keeps a swap
-moving in a bank that demand saturates. The engine's two-entry queue
-could otherwise let two operations through back to back, so the scheduler
-applies the one-slot-in-two rule to its own engine pick as well.
+with retry and offered again. The mover issues at most one operation a cycle
+and keeps at most eight outstanding, taken from several line indexes, so an
+operation that waits for a busy sub-bank does not stop the stream. Demand
+never waits for the mover and the mover never throttles itself for demand,
+so the port has no demand-wait signal.
 
-The pipeline decides an operation at stage C from the same tag word and
-tracker and eviction-buffer lookups as demand, and answers it at stage F,
+The pipeline decides an operation at stage C from its own tag read and the
+stage C lookups of Bank pipeline, and answers it at stage F,
 where an extraction's data arrives from the data array already corrected.
 Every answer therefore leaves exactly three cycles after its stage C, except
 for one case. When an extraction reads an uncorrectable error in a clean
@@ -684,7 +869,8 @@ line, the pipeline holds the answer, runs a repair pass of its own that
 puts the line's sharers into the eviction buffer for back-invalidation, and
 answers after that pass with uncorrectable set and present clear. The
 eviction buffer gets the OS address with every line that an operation
-evicts for the mover (EOP_EVICT and the repair pass), because after the
+evicts for the mover (EOP_EVICT, a carried line of EOP_INSTALL or
+EOP_EXCHANGE that finds no place, and the repair pass), because after the
 commit the inverse table names the arriving page. A victim chosen by
 EOP_RESERVE is addressed through the inverse table as usual, since the
 reservations end before the lock.
@@ -708,12 +894,24 @@ reservations end before the lock.
      - invalidates the frame's line and reads its data, directory, dirty and
        poison bits, and closes its pending-miss record (in a quarantined set
        too)
-     - ok and the way it vacated, the line, the record, uncorrectable
+     - ok and the way it vacated, the line, the record, uncorrectable (only
+       for a new error, so a line already poisoned answers poison alone), or
+       retry when it must close a record and lane D takes the tracker
    * - EOP_INSTALL
      - writes a line into the given way, or a pending-miss record into a
        reserved tracker entry. A line whose set was quarantined meanwhile, or
        whose way is no longer free, is evicted instead
-     - ok, or retry when the eviction buffer is full
+     - ok, or retry when the eviction buffer is full, lane D takes the
+       eviction buffer or the tracker in the same cycle, or lane E holds its
+       quota of eviction entries
+   * - EOP_EXCHANGE
+     - extracts the frame's line of the set exactly as EOP_EXTRACT, and in
+       the same pass installs the carried line, as EOP_INSTALL would, into
+       the way it vacated, or into the given reserved way when the frame had
+       no line there
+     - as EOP_EXTRACT for the extracted line, with the way that the carried
+       line took, or retry under the conditions of both operations, with
+       nothing changed
    * - EOP_EVICT
      - puts a line that has no place into the eviction buffer, with
        back-invalidation of its sharers. A poisoned line is reported with
@@ -725,12 +923,76 @@ reservations end before the lock.
      - ok
    * - EOP_TRK_RESERVE, EOP_TRK_RELEASE
      - reserves or frees one tracker entry for an incoming record
-     - ok
+     - ok, or retry when lane D writes the tracker in the same cycle or
+       LANE_E_TRK_QUOTA entries are already reserved
    * - EOP_REPLAY
-     - runs a parked or handed-over request as if it came from an ingress
-       slot
+     - runs a parked or handed-over request in lane D as if it came from an
+       ingress slot
      - ok, or retry with the request when it meets a busy line or a full
        resource
+
+EOP_EXCHANGE uses the fields of the engine port as below. Only
+eop_install_addr is new, because the exchange needs the OS addresses of two
+lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - EOP_EXCHANGE
+   * - eop_cpn, eop_set
+     - the frame and the line index to extract, as for EOP_EXTRACT. The
+       carried line goes into the same set under the same frame tag
+   * - eop_addr
+     - OS line address of the extracted line, for its error log and its
+       repair pass
+   * - eop_install_addr
+     - OS line address of the carried line, for its eviction when it finds
+       no place
+   * - eop_way
+     - reserved way for the carried line, used when the frame has no line
+       in the set
+   * - eop_sharers, eop_owner, eop_dirty, eop_poison
+     - directory and state of the carried line
+   * - eop_record_valid, eop_record_kind, eop_record_core, eop_record_txn
+     - pending-miss record of the carried line, installed into a reserved
+       tracker entry
+   * - eop_line_valid, eop_line
+     - the carried line. With eop_line_valid clear the operation only
+       extracts and installs the record
+
+.. list-table::
+   :header-rows: 1
+
+   * - answer field
+     - EOP_EXCHANGE
+   * - eop_rsp_retry
+     - set when nothing was changed (tracker or eviction port taken by lane
+       D, quota reached, eviction buffer full for a carried line without a
+       place)
+   * - eop_rsp_ok
+     - set when both halves are done
+   * - eop_rsp_present
+     - the frame had a line in the set
+   * - eop_rsp_way
+     - the way that the carried line took, the vacated way or eop_way
+   * - eop_rsp_line, eop_rsp_sharers, eop_rsp_owner, eop_rsp_dirty,
+       eop_rsp_poison, eop_rsp_record_*
+     - the extracted line and its record, as for EOP_EXTRACT
+   * - eop_rsp_uncorrectable
+     - the extracted line had a new uncorrectable error
+   * - eop_rsp_quarantined
+     - the set is quarantined. A parity error leaves the old line in place
+       and the carried line is evicted
+
+The tag entry of the carried line is written at C with the frame's tag in
+the vacated way, and its data goes to the data array at D. The old line's
+read reaches the macro at D and the new line's write at E, so the answer
+carries the old line. eop_way is only used when the frame had no line, and
+if that way is no longer free the carried line is evicted, as for
+EOP_INSTALL. A clean old line with an uncorrectable error gets the repair
+pass of EOP_EXTRACT, which only allocates its eviction entry for the
+back-invalidation, so the carried line in the way is left alone.
 
 Besides the operations, the mover and the pipeline share four signals. The
 lock frames are compared with the frame of every request at stage C. A
@@ -741,8 +1003,7 @@ the lock frames too, one cycle after the request arrives, and while the park
 buffer has room such a request is kept from the scheduler and goes from its
 slot to the park buffer in a cycle in which stage C parks nothing. Its slot
 then owes its credit as if the pipeline had parked it. A request to the page
-being swapped therefore takes no pipeline slot while the frames are locked,
-which leaves the slots that the mover does not take to the other pages.
+being swapped therefore takes no pipeline slot while the frames are locked.
 The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count),
 and how many open pending-miss records of the frame the tracker holds. Once
@@ -756,9 +1017,12 @@ report, because a request that passed stage C before the lock can still open
 an entry. Finally the pipeline looks up the ways reserved in the set at stage C, and
 victim choice and fills skip them. An answer reaches the mover's table three
 cycles after its stage C, so the pipeline must itself treat the way of each
-of its last three EOP_RESERVE and EOP_EXTRACT answers as reserved, and it
-does so for the ways of the operations in stages D, E and F and of a line
-waiting for its repair pass. Victim choice also skips every line of a
+of its last three EOP_RESERVE, EOP_EXTRACT and EOP_EXCHANGE answers as
+reserved, and it does so for the ways of the lane-E operations in stages D,
+E and F and of a line waiting for its repair pass. Only lane D looks up the
+mover's table. The mover reserves at most one way in each set of its frame,
+so the set of an EOP_RESERVE holds no reservation yet, apart from the ways
+that the pipeline itself holds. Victim choice also skips every line of a
 locked frame, because after the commit such a line would be written back
 under the arriving page's address.
 
@@ -770,10 +1034,27 @@ take a reserved entry, so a stream never waits for one under the lock.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
-own vector has none. XF_LOCK sets the lock, waits for the drain and takes
-the frame's count of open records from the lock report. XF_STREAM first
-reserves a tracker entry for each of the partner's records, then extracts
-the 64 lines in order. A frame that the engine found empty (an empty inverse
+own vector has none. XF_LOCK sets the lock and takes the frame's count of
+open records from the lock report. Each bank's XF_STREAM starts its
+extractions as soon as its own frame has drained, whatever the partner's
+state. It reserves a tracker entry for each of the partner's records in
+parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the installs,
+each before the line that carries the record is installed, because records
+arrive with their lines. When both frames hold a page, the bank with the
+lower endpoint number extracts the even line indexes and the other bank the
+odd ones, each in order, and the other bank takes each such line with
+EOP_EXCHANGE, which answers its own line of that index, so every bank issues
+32 extractions, 32 exchanges and at most 32 installs, 96 operations in all
+instead of 128. The exchanges of a bank that drained late find their lines
+already waiting in its window. An exchange answers its line as an
+extraction would, and that line travels back as a MIG_LINE. In such a split
+stream every extraction and every exchange sends a MIG_LINE, empty or not,
+because the partner counts on one for each index, and the receiver frees an
+empty one without an operation. A partner line is not exchanged when it is
+quarantined, or when it carries a line for which the own frame had no line
+at the scan and has no reserved way. The own line of that index is then
+extracted on its own, and the partner line is quarantined, installed or
+evicted as it would be without the exchange. A frame that the engine found empty (an empty inverse
 entry, or a phantom frame without one) holds no line and no record, so
 XF_STREAM marks it and the mover skips all 64 extractions of that frame and
 only installs. In a swap of a page into an empty frame this halves the
@@ -782,19 +1063,31 @@ quarantined set becomes one MIG_LINE, and a frame with nothing in a set
 sends nothing for it. A last MIG_LINE without data closes the direction.
 Every MIG_LINE takes one of the SWAP_WINDOW credits before its extraction is
 issued, and an extraction that sends nothing gives its credit back at once.
+A split stream keeps half of each window for the answers to the receiver's
+own extractions. An extraction takes one of the other SWAP_WINDOW/2 credits,
+an exchange's answer takes none, and each bank keeps at most SWAP_WINDOW/2
+of its extractions waiting for their answers, so an answer always finds a
+slot and an exchange never waits for a credit. The receiver returns a credit
+only for a freed slot that held one of the partner's extractions or its
+closing MIG_LINE, which it tells by the parity of the line index. The
+closing MIG_LINE goes out once every own line has left the frame, so it
+follows the answer of the last exchange.
 
 The receiver keeps each MIG_LINE in the window slot named by the sequence
 number in its aux field, so the two beats of a line at RING_DATA_W = 256 may
 arrive in any order. Both ends number a swap's lines from 0, and the window
 starts over at the end of every swap. Slots are installed in sequence order, each one only
-after the own line of the same index has been extracted, and they are freed
-in the same order, each freed slot returning one credit. A line goes into the
+after the own line of the same index has been extracted or together with
+it by an exchange, and they are freed in the same order, each freed slot
+returning one credit. A line goes into the
 way that the outgoing line vacated or into the way reserved for it. A line
 with neither, such as a line filled into the partner frame after the scan,
 is evicted through the eviction buffer. XF_STREAM finishes when both
-directions are closed, every credit is back and the lock report shows
-nothing in flight, so the evictions of the swap have their write
-acknowledgments before the frames unlock.
+directions are closed and every credit is back. It does not look at the
+lock report, because after the drain only the swap's own evictions can hold
+a line of the frame, and it does not wait for their write acknowledgments.
+Such an entry still holds its line, so a request that meets the line after
+the unlock waits for the entry's release as any request does.
 
 At XF_UNLOCK the locks drop and the mover empties the park buffer in order.
 A request for the page that left the frame goes to the partner as
@@ -810,11 +1103,25 @@ the park buffer is empty and the partner's MIG_XFER_END has arrived. XF_ABORT dr
 the reservations, releases any tracker reservation and replays parked
 requests here.
 
-In a one-bank swap the mover runs both frames itself. Its MIG_LINE flits loop
-back into its own window instead of the ring, the two frames' extractions
-alternate, and the extraction of the first frame's line waits for two free
-credits, so the partner line that it waits for can always be extracted. Each
-line index then costs four pipeline slots instead of two.
+In a one-bank swap the mover runs both frames, P and P', itself, and its
+MIG_LINE flits loop back into its own window instead of the ring. For each
+line index it extracts the line of P' (EOP_EXTRACT), exchanges the line of
+P for it (EOP_EXCHANGE carrying the line of P', answered with the line of
+P), and installs that line into P' (EOP_INSTALL into the way that the first
+extraction vacated, or into the reserved way). A line index costs three
+lane-E operations instead of four, and two where P has neither a line nor a
+record at that index. The extraction of P' sends its MIG_LINE even when it
+finds nothing, because the exchange is what takes the line of P out, and it
+waits for two free credits, so the line that its exchange answers always has
+a slot. The exceptions of a split stream apply here too, with an extraction
+of the line of P instead of the exchange.
+
+An exchange without a reserved way carries way 0. The pipeline uses the way
+only when the own line has left the set since the scan (evicted by demand
+before the lock), and then places the carried line in way 0 if that way is
+free and evicts it otherwise. No line is lost, but a line placed there can
+take a way that a later install of the same swap expected, which that
+install then evicts.
 
 Errors during a swap follow the bank's usual rules. A parity error found by a
 scan fails the scan (xf_done_ok = 0). A parity error found while extracting
@@ -830,7 +1137,8 @@ error moves with its poison bit set. A clean line with an uncorrectable error
 is evicted by the extraction itself, with back-invalidation, and the
 partner's line takes the vacated way. In both cases the bank that held the
 line logs the error, with the OS address that the mover gave the extraction,
-as a demand read would.
+as a demand read would. A line that was already poisoned is not a new error
+and is not logged again (Bank pipeline).
 
 A clk reset clears the mover with the rest of the bank, including locks,
 reservations, parked and handed-over requests and the window.
@@ -845,11 +1153,21 @@ Swap engine
 ~~~~~~~~~~~
 
 Each bank's zl2_mig has three parts that share its ports. The initiator side
-(zl2_mig_source) runs the steps above as B, the partner side (zl2_mig_dest)
-runs them as D, and the holder applies the table changes that any swap
-reserves in this bank's tables. In a one-bank swap both sides are active in
-the same engine and still talk by MIG messages, which the stop's bypass
-delivers back to the bank, and only the initiator drives the line mover.
+(zl2_mig_source, which builds its messages in zl2_mig_source_msg) runs the
+steps above as B, the partner side (zl2_mig_dest) runs them as D, and the
+holder (zl2_mig_holder) applies the table changes that any swap reserves in
+this bank's tables. zl2_mig_home serves pins and page queries at a page's OS
+home, and zl2_mig_start chooses the initiator's next swap. In a one-bank swap
+both sides are active in the same engine and still talk by MIG messages,
+which the stop's bypass delivers back to the bank, and only the initiator
+drives the line mover.
+
+The initiator gives its mover XF_STREAM as soon as XF_LOCK reports its own
+frame drained, and sends MIG_STREAM and then the commits once the partner's
+MIG_LOCKED has arrived. The partner gives XF_STREAM right after its own drain
+and its MIG_LOCKED, without waiting for MIG_STREAM. The record counts of
+MIG_LOCKED and MIG_STREAM still travel, but the movers no longer use them,
+because they reserve tracker entries as the records arrive.
 
 A pin goes from zl2_csr to the page's OS home, which reads the forward entry
 and sends MIG_PIN to the bank that holds the page. That bank's initiator side
@@ -1155,19 +1473,163 @@ handshake to the first read-data beat.
    * - farthest bank, 5 hops and an injection queue each way, data 3
      - 24
      - 28
-   * - request to a page being swapped, zero load
-     - about 170
+   * - request to a page being swapped, two banks five hops apart, zero load
+     - about 211
      - 300
-   * - the same with the engine held to one slot in two
-     - about 235
+   * - the same at the test load
+     - about 269
      - 300
+   * - request to another page of the two banks, added latency
+     - at most 1 per lane-E write hazard, plus replays
+     - 8
 
-The swap engine takes free pipeline slots. While its frames are locked it
-takes at most one slot in two while demand waits, and before the lock it
-takes a slot that demand wants only after an operation has waited eight
-cycles. Other pages of a swapping bank therefore lose at most one slot in
-two for the length of the lock, which stays within 8 cycles of added latency
-only while demand leaves the pipeline about half free.
+Other pages of a swapping bank share nothing with lane E but the cycle in
+which lane E's stage B write holds back a demand source, and lane E then
+picks nothing, so no demand operation waits more than one cycle for it. The
+replays after an unlock are demand and take turns with ingress slots.
+
+Swap lock
+~~~~~~~~~
+
+A request to a page being swapped waits for the whole lock, the handoff and
+its replay, so its latency is the lock budget below plus its own response.
+We plan it at the full build's farthest pair, banks 0 and 8, five hops
+apart, where a flit takes 6 cycles on the ring and 1 into its endpoint, 7
+per trip. At the test load each bank of the pair takes a demand operation in
+40 to 60 percent of its cycles, and we plan at 60 percent. There a flit
+waits about 3 cycles a trip for a slot (a MIG head at most 4), lane E loses
+about one cycle in ten to sub-bank conflicts, and the 16 replays take turns
+with ingress slots.
+
+The worst drain is a read unique that passed C just before the lock and
+snoops a dirty owner five hops away. Its snoop goes out (2 cycles to issue,
+a trip), the owner's L1 answers (3) and the data comes back (a trip), the
+line lands and its tracker pass goes through A to F (6), the data goes to a
+requester five hops away (2, a trip), and the completion ack comes back (a
+trip) and clears the lock report (4). That is four trips and 17 cycles in
+the bank and the agents, 45 cycles at zero load and about 60 at the test
+load. Each bank starts its stream when its own frame has drained, so a
+worst drain delays only its own bank, and with the even and odd split of
+Line mover each bank issues 96 operations through the one-a-cycle engine
+port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase, two-bank swap, worst drain at the partner
+     - zero load
+     - test load
+   * - MIG_LOCK reaches the partner, which locks
+     - 7
+     - 10
+   * - worst drain at the partner
+     - 45
+     - 60
+   * - partner's 96 lane-E operations (extractions, exchanges, installs)
+     - 96
+     - 106
+   * - last line to the initiator (answer at F 5, a trip), its install
+       through A to F (6) and its credit back (a trip)
+     - 25
+     - 32
+   * - unlock, and the handoff of parked requests to the partner's handoff
+       buffer
+     - 8
+     - 11
+   * - 16 replays in lane D, the last one's pipeline (6) and response to a
+       core five hops away (8)
+     - 30
+     - 50
+   * - lock, handoff and replay
+     - 211
+     - 269
+
+When both banks meet a worst drain at once, the partner's phase starts at
+the same point and the total stays the same, because the initiator's 96
+operations run beside the partner's. Without the even and odd split each
+bank would issue 128 operations, 243 cycles at zero load and about 304 at
+the test load, so the split is part of the plan and not an option.
+
+A one-bank swap has no ring phase and no handoff, but its mover issues
+three operations per line index (extraction, exchange, install) through
+the same port, 192 for two full frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase, one-bank swap of two full frames, worst drain
+     - zero load
+     - test load
+   * - worst drain
+     - 45
+     - 60
+   * - 192 lane-E operations
+     - 192
+     - 211
+   * - last install's answer and unlock
+     - 8
+     - 10
+   * - 16 replays, the last one's pipeline and response
+     - 30
+     - 50
+   * - lock and replay
+     - 275
+     - 331
+
+The one-bank swap of two full frames therefore misses 300 cycles at the
+test load when it also meets the worst drain, by about 31 cycles, and meets
+it with a drain of about 15 cycles (a request in flight without a remote
+dirty owner), at about 286. The engine port takes one operation a cycle,
+and three operations per line index is the least that single-set
+operations allow, so closing this needs a second operation a cycle on the
+engine port. A one-bank swap whose initiator frame is empty (a homing swap)
+issues 64 installs and is well inside the bound.
+
+The window of each direction must cover the stream's round trip, or the
+stream waits for credits. A credit is taken when an extraction is queued,
+which then waits for its pick (1) and goes through A to F (5), the mover
+sends the MIG_LINE (2) over five hops (6) into the partner's window (1),
+the partner's install or exchange is queued (1) and goes through A to F
+(6), which frees the slot, and the MIG_LINE_CREDIT goes back (2 and 6) and
+is counted (1). That is 31 cycles at zero load and about 40 at the test
+load. With the even and odd split a bank sends 64 lines in 96 operations,
+two lines every three cycles, so the window must hold 40 x 2/3, about 27
+lines. SWAP_WINDOW is 32, the next power of two, so sequence numbers take
+five bits. The window of 16 used before would hold the stream to 16 lines
+per 40 cycles, 0.4 lines a cycle. A bank that drains late finds up to 32
+lines of the partner waiting, which its exchanges take one a cycle.
+
+The mover splits each window into halves (Line mover), and each half must
+cover its own flow. A bank's extractions leave at one every three cycles and
+their credits come back after the 31 to 40 cycles above, so about 13 of the
+16 credits are in use. An extraction's answer frees its slot at the
+extracting bank after its pick and pipeline (6), its MIG_LINE (2 and 6), the
+partner's exchange (1, 1 and 5), the answer's MIG_LINE (2 and 6) and the
+install (1 and 6), 36 cycles at zero load and about 48 at the test load. At
+one extraction every three cycles that is 12 and 16 extractions waiting for
+answers, so SWAP_WINDOW/2 = 16 leaves no margin at the test load.
+
+The MIG lane shares the data ring with DAT, which a stop prefers, except
+that a MIG head that has waited four cycles wins the next free slot. A split
+stream sends two lines every three cycles in each direction, so the stream
+row above assumes that the path toward the partner leaves MIG a slot in two
+cycles of three. The aging rule alone guarantees one slot in five, 0.2 lines
+a cycle, at which the 64 lines of a direction take about 320 cycles instead
+of 96. The lock budget at the test load therefore holds only while the DAT
+flits of the two banks' stops and the transit flits on the path leave MIG
+about two thirds of the slots. That share has not been measured.
+
+Lane E's quotas keep the shared buffers for demand. An eviction entry lives
+about 60 cycles at the full build (the back-invalidation snoops, the write
+to a bridge up to five hops away and its ack). At the test load a bank
+misses about one request in ten, so demand holds about three entries, with
+bursts to six, and a quota of two for lane E leaves it six of the eight.
+Demand's misses, snoops and completion acks hold about eight of the 16
+tracker entries at the test load, so two reserved entries for lane E leave
+fourteen. Two of each are also enough for lane E. Reservations that evict
+run before the lock, and two entries let them go on at one per 30 cycles.
+Under the lock the stream evicts only lines without a place and reserves a
+tracker entry only for a record that is about to arrive.
 
 The counter, remap and placement tables must stay within 3 percent of a
 bank's SRAM bits. We count a bank's SRAM as its data bits without check bits,
@@ -1279,5 +1741,12 @@ The smaller buffers use these default sizes.
      - 4
    * - outstanding requests per core
      - 16
-   * - swap window each way, handoff buffer
-     - 16, 16
+   * - swap window each way (SWAP_WINDOW), handoff buffer
+     - 32, 16
+   * - tag write buffer (WBUF_DEPTH), engine operation queue
+     - 12, 4
+   * - lane-E quota of eviction entries, of reserved tracker entries
+       (LANE_E_EV_QUOTA, LANE_E_TRK_QUOTA)
+     - 2, 2
+   * - lane-E holding register
+     - 6
