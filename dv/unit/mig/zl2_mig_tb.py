@@ -134,6 +134,8 @@ class Bench:
         self.xf_done = {}
         self.xf_fail = 0.0
         self.stream_delay = {}
+        self.lock_delay = {}
+        self.xf_times = defaultdict(list)
         self.fc_pending = {}
         self.fc_fail = 0.0
         self.hx_pending = {}
@@ -371,6 +373,9 @@ class Bench:
                     self.locked[bank] = 0
                 self.xf_busy[bank] = op
                 delay = self.stream_delay.get(bank, 0) if op == XF_STREAM else 0
+                if op == XF_LOCK:
+                    delay = self.lock_delay.get(bank, 0)
+                self.xf_times[bank].append((self.cycle, op))
                 self.xf_done[bank] = (self.cycle + delay + self.rng.randint(2, 12), ok,
                                       self.rng.getrandbits(LINES), self.rng.randint(0, 3))
         dut.xf_cmd_ready.value = ready
@@ -694,6 +699,51 @@ async def partner_stream_outlasts_unlock(dut):
     assert frame & (bench.nb - 1) == target, f"page now in frame {frame:#x}"
     await bench.check_tables([page, bench.finished[0].get("partner_page") or page],
                              [frame, page])
+
+
+@cocotb.test()
+async def stream_starts_at_own_drain(dut):
+    """The partner's frame takes long to drain. The initiator's line mover must
+    start its stream as soon as its own frame has drained, while the commits
+    still wait for the partner's MIG_LOCKED, and the partner must start its
+    own stream after its drain without waiting for MIG_STREAM."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    page = 0x3570 | 1
+    source = bench.home(page)
+    target = 2
+    drain = 200
+    bench.lock_delay[target] = drain
+    seen = defaultdict(list)
+    original = bench.on_flit
+
+    def watch(bank, flit):
+        if flit.op == OP_MIG and flit.sub in (LOCKED, TBL_COMMIT, STREAM):
+            seen[flit.sub].append(bench.cycle)
+        original(bank, flit)
+
+    bench.on_flit = watch
+    bank, ok, cause = await bench.pin(page, target, limit=3000)
+    assert ok and cause == 0, (bank, ok, cause)
+    await bench.quiesce()
+
+    def issued(bank, op):
+        times = [cycle for cycle, logged in bench.xf_times[bank] if logged == op]
+        assert times, f"bank {bank}: no line mover command {op}"
+        return times[-1]
+
+    source_lock, source_stream = issued(source, XF_LOCK), issued(source, XF_STREAM)
+    target_lock, target_stream = issued(target, XF_LOCK), issued(target, XF_STREAM)
+    assert source_stream < target_lock + drain, \
+        f"initiator stream at {source_stream}, partner drained at {target_lock + drain} or later"
+    assert source_stream - source_lock < drain, (source_lock, source_stream)
+    assert seen[LOCKED] and seen[TBL_COMMIT] and seen[STREAM], dict(seen)
+    assert min(seen[TBL_COMMIT]) > min(seen[LOCKED]), f"commits before the partner locked: {dict(seen)}"
+    assert target_stream - target_lock >= drain, (target_lock, target_stream)
+    assert target_stream < min(seen[STREAM]) + 2, \
+        f"partner stream at {target_stream} waited for MIG_STREAM at {min(seen[STREAM])}"
+    frame = bench.model.frame_of(page)
+    assert frame & (bench.nb - 1) == target, f"page now in frame {frame:#x}"
 
 
 @cocotb.test()
