@@ -28,13 +28,13 @@ module zl2_mig_xfer_checker #(
     input logic park_ready,
     input logic [1:0] s_mig_valid,
     input logic local_reg,
-    input logic [4:0] credits_reg,
+    input logic [SWAP_SEQ_W:0] credits_reg,
     input logic credit_take,
     input logic [3:0] inflight_reg,
     input logic [3:0] extract_pending_reg,
     input logic [3:0] outq_count,
     input logic split,
-    input logic [4:0] own_out_reg
+    input logic [SWAP_SEQ_W:0] own_out_reg
 );
 
   `include "zl2_defs.vh"

@@ -543,7 +543,7 @@ module zl2_mig_xfer #(
   localparam [CREDIT_W-1:0] HALF_WINDOW = SWAP_WINDOW / 2;
   reg [CREDIT_W-1:0] own_out_reg;
   wire [CREDIT_W-1:0] credit_floor = split ? HALF_WINDOW : {CREDIT_W{1'b0}};
-  wire extract_credit = credits_reg > credit_floor + (seq_exchange ? 5'd1 : 5'd0)
+  wire extract_credit = credits_reg > credit_floor + {{(CREDIT_W - 1) {1'b0}}, seq_exchange}
       && (!split || own_out_reg != HALF_WINDOW);
   wire fix_op = phase_reg == PH_STREAM && install_enable_reg && fix_reg != {LPP{1'b0}}
       && extract_room;

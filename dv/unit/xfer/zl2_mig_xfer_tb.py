@@ -431,6 +431,31 @@ async def swap_one_bank(dut):
 
 
 @cocotb.test()
+async def swap_one_bank_under_backpressure(dut):
+    """Retries, a slow engine port and a reset in the middle of a one-bank
+    stream, then a whole swap."""
+    bench = await start(dut, retry_rate=0.3, eop_ready_rate=0.5)
+    rng = bench.rng
+    bank = bench.banks["a"]
+    frame_out = make_cpn(rng, bank.bank)
+    frame_in = make_cpn(rng, bank.bank)
+    bench.fill_frame(bank, frame_out, 1, 0.6, 0.1, 0.5)
+    bench.fill_frame(bank, frame_in, 2, 0.6, 0.1, 0.3)
+    fields = dict(a=dict(frame=frame_out, partner_frame=frame_in, partner_ep=bank_ep(bank.bank),
+                         page_out=1, page_in=2))
+    await bench.command("a", XF_SCAN, **fields)
+    await bench.command("a", XF_RESERVE, **fields)
+    await bench.command("a", XF_LOCK, **fields)
+    bench.commands["a"] = dict(op=XF_STREAM, count=0, vector=0, empty=0, **fields["a"])
+    await bench.settle(rng.randrange(20, 120))
+    await bench.reset(rng.randrange(1, 4))
+    for side in "ab":
+        bench.banks[side].clear()
+    stream_ops, _, _ = await one_bank_swap(bench)
+    assert stream_ops[EOP_EXCHANGE] == LINES, stream_ops
+
+
+@cocotb.test()
 async def swap_one_bank_quarantine_and_late_line(dut):
     """A quarantined partner set and a late partner line take the own line out
     with an extraction of its own instead of an exchange."""
