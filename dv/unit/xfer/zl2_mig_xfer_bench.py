@@ -430,8 +430,8 @@ class SwapBench:
         tag = frame_tag(cpn)
         for index in range(LINES):
             s = frame_set(cpn, index)
-            if rng.random() < density:
-                free = [w for w in range(WAYS) if bank.sets[s][w] is None]
+            free = [w for w in range(WAYS) if bank.sets[s][w] is None]
+            if free and rng.random() < density:
                 bank.sets[s][rng.choice(free)] = self.new_line(page, index, tag)
             elif rng.random() < record_rate and len(bank.records) < 6:
                 bank.records[(s, tag)] = dict(kind=rng.randrange(3), core=rng.randrange(NUM_CORES),
