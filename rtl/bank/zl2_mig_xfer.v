@@ -4,7 +4,7 @@
 // of line credits while installing the partner's lines, and at unlock replays
 // or hands over the requests that parked on the lock. Every access to the
 // cache arrays goes through engine operations that the tag pipeline runs in
-// its free slots and answers in order of its own choosing.
+// its engine lane and answers in order of its own choosing.
 module zl2_mig_xfer #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -181,6 +181,7 @@ module zl2_mig_xfer #(
   // lane-E quota of the pipeline
   localparam TRK_AHEAD = 2;
   localparam TRK_COUNT_W = 6;
+  localparam [CREDIT_W-1:0] HALF_WINDOW = SWAP_WINDOW / 2;
 
   // Phases
   localparam PHASE_W = 4;
@@ -243,14 +244,13 @@ module zl2_mig_xfer #(
   reg [1:0] lock_reg;
   reg [1:0] lock_busy_reg;
 
-  // Item sequencer for scans, reservations and extractions
-  // A one-bank swap scans and reserves both frames, index by index. Its
-  // stream extracts only the partner frame's line of each index, and the
-  // exchange of that line takes out the own frame's line. When both frames
-  // of a two-bank swap hold a page, each bank extracts every second index
-  // (the bank with the lower endpoint the even ones) and exchanges the
-  // partner's lines for the others, so the stream takes 96 operations a
-  // bank instead of 128.
+  // Item sequencer for scans, reservations and extractions. A one-bank swap
+  // scans and reserves both frames, index by index. Its stream extracts only
+  // the partner frame's line of each index, and the exchange of that line
+  // takes out the own frame's line. When both frames of a two-bank swap hold
+  // a page, each bank extracts every second index (the bank with the lower
+  // endpoint the even ones) and exchanges the partner's lines for the
+  // others, so the stream takes 96 operations a bank instead of 128.
   reg [SEQ_W:0] seq_reg;
   reg [1:0] empty_reg;
   wire seq_pairs = local_reg && phase_reg != PH_STREAM;
@@ -540,7 +540,6 @@ module zl2_mig_xfer #(
   // receiver's own extractions, which need no credit. The other half takes
   // the extracted lines under credits, and each bank keeps at most half a
   // window of its extractions waiting for their answers.
-  localparam [CREDIT_W-1:0] HALF_WINDOW = SWAP_WINDOW / 2;
   reg [CREDIT_W-1:0] own_out_reg;
   wire [CREDIT_W-1:0] credit_floor = split ? HALF_WINDOW : {CREDIT_W{1'b0}};
   wire extract_credit = credits_reg > credit_floor + {{(CREDIT_W - 1) {1'b0}}, seq_exchange}
@@ -697,10 +696,10 @@ module zl2_mig_xfer #(
   wire [INDEX_W-1:0] out_index = rsp_exchange ? done_index : rsp_index;
   wire extract_line = eop_rsp_present && !eop_rsp_quarantined;
   wire extract_way = eop_rsp_ok && !eop_rsp_quarantined;
-  // A partner line of a one-bank swap always goes round the window, empty
-  // or not, because its exchange is what takes out the own line
-  // and every line of a split stream goes to the partner, empty or not,
-  // because the partner counts on an answer for each index
+  // A partner line of a one-bank swap goes round the window even when empty,
+  // because its exchange is what takes out the own line. Every line of a
+  // split stream goes to the partner even when empty, because the partner
+  // counts on one for each index.
   wire exchange_next = local_reg && rsp_side && !empty_reg[0];
   wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined || split
       || (rsp_extract && exchange_next);
