@@ -688,6 +688,10 @@ module zl2_mig_xfer #(
   wire rsp_window = rsp_final && (eop_rsp_kind == EOP_INSTALL || eop_rsp_kind == EOP_EVICT
       || eop_rsp_kind == EOP_QUARANTINE || eop_rsp_kind == EOP_EXCHANGE);
   wire rsp_trk_reserve = rsp_final && eop_rsp_kind == EOP_TRK_RESERVE && eop_rsp_ok;
+  // A record carried by an exchange takes the tracker entry of the record
+  // that the exchange closes, when there is one, and leaves its reserved
+  // entry for a later record
+  wire record_swapped = rsp_exchange && done_record && eop_rsp_record_valid;
 
   // Lines taken out by an extraction or an exchange. An exchange is named
   // by its window slot, which gives the side and index of the own line.
@@ -931,12 +935,12 @@ module zl2_mig_xfer #(
         if (rsp_trk_reserve) begin
           trk_reserved_reg <= trk_reserved_reg + 1'b1;
         end
-        if (rsp_window && done_record && eop_rsp_ok) begin
+        if (rsp_window && done_record && eop_rsp_ok && !record_swapped) begin
           trk_used_reg <= trk_used_reg + 1'b1;
         end
-        if (take_head && sel_record_valid) begin
-          trk_claimed_reg <= trk_claimed_reg + 1'b1;
-        end
+        trk_claimed_reg <= trk_claimed_reg
+            + {{(TRK_COUNT_W - 1) {1'b0}}, take_head && sel_record_valid}
+            - {{(TRK_COUNT_W - 1) {1'b0}}, record_swapped};
         if (win_record) begin
           records_seen_reg <= records_seen_reg + 1'b1;
         end

@@ -306,6 +306,9 @@ class BankModel:
                 else:
                     self.evicted.append(dict(carried, why="no place"))
         if op["record_valid"]:
+            if record is not None:
+                # the carried record takes the entry of the one just closed
+                self.tracker_reserved += 1
             self.install_record(s, tag, op, op["install_addr"])
 
     def sample_op(self):

@@ -77,8 +77,24 @@ async def start(dut, **kwargs):
     return bench
 
 
+def pair_records(bench, placements, count):
+    """Open a pending-miss record at the same index of both frames, at indexes
+    where neither frame has a line, so that exchanges carry a record into a
+    set whose own record they close."""
+    lines = [set(bank.lines_of(frame)) | set(bank.records_of(frame))
+             for bank, frame, _ in placements]
+    free = [i for i in range(LINES) if all(i not in used for used in lines)]
+    chosen = bench.rng.sample(free, min(count, len(free)))
+    for index in chosen:
+        for bank, frame, page in placements:
+            bank.records[(frame_set(frame, index), frame_tag(frame))] = dict(
+                kind=2, core=bench.rng.randrange(4), txn=bench.rng.randrange(16),
+                addr=(page << 6) | index)
+    return chosen
+
+
 async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, parks=12,
-                        stream_reset=None, empty_b=False, busy_stream=False):
+                        stream_reset=None, empty_b=False, busy_stream=False, paired=0):
     rng = bench.rng
     bank_a, bank_b = bench.banks["a"], bench.banks["b"]
     frame_a = make_cpn(rng, bank_a.bank)
@@ -100,6 +116,8 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
             bank = bank_a if line in dirty else bank_b
             bank.sets[frame_set(frame_a if bank is bank_a else frame_b, line["addr"] & 63)][
                 line["way"]]["bad"] = True
+    if paired:
+        pair_records(bench, [(bank_a, frame_a, page_a), (bank_b, frame_b, page_b)], paired)
     orig_a = bank_a.lines_of(frame_a)
     orig_b = bank_b.lines_of(frame_b)
     rec_a = bank_a.records_of(frame_a)
@@ -302,6 +320,20 @@ async def swap_late_line_and_errors(dut):
 
 
 @cocotb.test()
+async def swap_records_at_both_ends(dut):
+    """Both frames hold a pending-miss record at the same indexes, so the
+    exchanges carry a record into a set whose own record they close, and the
+    carried record takes the closed record's tracker entry."""
+    bench = await start(dut)
+    await two_bank_swap(bench, paired=3)
+    for side in ("a", "b"):
+        bench.parks[side] = []
+        bench.park_queue[side] = []
+        bench.banks[side].clear()
+    await one_bank_swap(bench, paired=3)
+
+
+@cocotb.test()
 async def swap_ends_before_eviction_acks(dut):
     """A line without a place is evicted under the lock, and the lock report
     stays busy with it. XF_STREAM ends without waiting for that."""
@@ -315,7 +347,7 @@ async def swap_parity_quarantine(dut):
     await two_bank_swap(bench, quarantine=True)
 
 
-async def one_bank_swap(bench, quarantine=False, late_line=False):
+async def one_bank_swap(bench, quarantine=False, late_line=False, paired=0):
     """Swap two frames of bank a with its own mover. With quarantine a set of
     the partner frame fails its parity check, and with late_line the partner
     frame gets a line after the scan where neither frame had one."""
@@ -333,6 +365,10 @@ async def one_bank_swap(bench, quarantine=False, late_line=False):
     orig_in = bank.lines_of(frame_in)
     rec_out = bank.records_of(frame_out)
     rec_in = bank.records_of(frame_in)
+    if paired:
+        pair_records(bench, [(bank, frame_out, page_out), (bank, frame_in, page_in)], paired)
+        rec_out = bank.records_of(frame_out)
+        rec_in = bank.records_of(frame_in)
     fields = dict(a=dict(frame=frame_out, partner_frame=frame_in, partner_ep=bank_ep(bank.bank),
                          page_out=page_out, page_in=page_in))
     done = await bench.command("a", XF_SCAN, **fields)
