@@ -406,7 +406,8 @@ after the answers it needs. An operation fits when all of these hold:
 * its tag sub-bank differs from that of the lane-D pick,
 * its data sub-bank is not written at D by the operation of either lane now
   at stage B,
-* it needs the tracker lookup only when lane D picks nothing,
+* it needs a shared port (below) only when lane D picks nothing,
+* lane D picks no replay in the same cycle,
 * the write buffer has room for three more writes behind those in flight,
 * the lane-E holding register has room for every lane-E operation past A,
 * no demand source was held back in this cycle by a lane-E write at B.
@@ -444,9 +445,11 @@ port.
 Shared structures
 ~~~~~~~~~~~~~~~~~
 
-Demand claims every shared structure first in every cycle. A lane-E
-operation that needs one that lane D takes in the same stage C is answered
-retry before it changes any state, and lane D never waits for lane E.
+Demand claims every shared structure first in every cycle. The tracker
+lookup and command port and the eviction buffer's allocation port are lane
+E's only in a cycle in which lane D has no operation at C. A lane-E
+operation that needs one of them otherwise is answered retry at C before it
+changes any state, and lane D never waits for lane E.
 
 .. list-table::
    :header-rows: 1
@@ -467,13 +470,12 @@ retry before it changes any state, and lane D never waits for lane E.
      - any operation
      - only in a cycle in which lane D picks nothing
    * - tracker command
-     - first
-     - retried when lane D writes the tracker in the same cycle, at most
-       LANE_E_TRK_QUOTA (2) reserved entries
-   * - eviction buffer
-     - first
-     - retried when lane D allocates in the same cycle, at most
-       LANE_E_EV_QUOTA (2) entries
+     - any operation
+     - only with lane D empty at C, at most LANE_E_TRK_QUOTA (2) reserved
+       entries
+   * - eviction buffer allocation and data
+     - any operation
+     - only with lane D empty at C, at most LANE_E_EV_QUOTA (2) entries
    * - error port
      - first
      - lane-E events wait in the holding register
@@ -494,11 +496,16 @@ place, so the buffer never holds two versions of one set. With four writes
 at B and C, lane E is held back only while more than five entries and
 staged writes wait.
 
-A rare engine operation that needs a port that lane D uses almost every
-cycle (a record install into the tracker, a reservation that evicts) is
-retried until it finds a free cycle, and with the mover's queue of several
-line indexes the stream goes on in the meantime. It may also go down lane D
-in a cycle that demand leaves idle, where nothing competes with it.
+An engine operation that is known at A to need one of these ports (a scan,
+a reservation, an eviction, a quarantine, a tracker reservation or release,
+an operation that carries a record, and an extraction of a frame that still
+has records) is picked only in a cycle in which lane D picks nothing, so it
+finds the ports free at C. An install or exchange that turns out at C to
+need an eviction entry is retried if lane D is busy at C. The eviction data
+of a lane-E operation then comes at F in a cycle in which lane D sends
+none, because both lanes take three cycles from C to F. Such an operation
+may also go down lane D in a cycle that demand leaves idle, where nothing
+competes with it.
 
 Lane E holds at most LANE_E_EV_QUOTA (2) eviction entries and at most
 LANE_E_TRK_QUOTA (2) reserved tracker entries, and an operation that would
@@ -552,9 +559,10 @@ engine port, which only one lane uses in a cycle. An error event of a
 lane-E operation (an uncorrectable data error or a tag parity error) goes
 into the lane-E holding register in zl2_tagdir_lane, which has six entries,
 one for each lane-E operation that can be past stage A. The oldest entry
-goes to the bank's error port in a cycle in which no demand event takes it,
-so events are delayed but never dropped, and lane E picks only while the
-entries and its operations at B to F leave room for one more.
+goes to the bank's error port in a cycle in which no demand event, remap
+event or busy log takes it, so events are delayed but never dropped. Lane E
+picks only while the register is empty, so its operations at B to F and the
+new pick never bring more than six events.
 
 A line that is already poisoned is not a new error. It was logged when it
 was poisoned, and the poison bit it carries is the record of that. An
@@ -576,9 +584,9 @@ column are the only ones that cross its boundary.
      - boundary
    * - zl2_tagdir_sched
      - stage A picks of both lanes, the sub-bank, write-buffer and
-       tracker-lookup rules, the lane-D stage B registers
+       shared-port rules, the lane-D stage B registers
      - ``slot_*``, ``trk_op_*``, ``fill_op_*``, ``ecc_*``, ``eng_*``,
-       ``b_*``, ``lane_*``
+       ``le_*``, ``b_*``
    * - zl2_tagdir_victim
      - way decode, hit way, tag parity, pseudo-LRU victim, held inverse
        sets, one instance per lane
@@ -592,17 +600,20 @@ column are the only ones that cross its boundary.
      - the same lookups in, ``maint_*`` out, of which zl2_tagdir_decide
        passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
-     - engine operations: their four-entry queue, the repair pass of a
-       clean line extracted with an uncorrectable error, the answers at F,
-       and the ways held until the mover's table shows them
-     - ``eop_*`` port, ``eng_*`` to the scheduler and to the commit
+     - engine operations: their four-entry queue, the replay stages beside
+       lane D, the lane-E stage registers B to F, the shared-port and quota
+       retries, the repair pass of a clean line extracted with an
+       uncorrectable error, the answers at F, and the ways held until the
+       mover's table shows them
+     - ``eop_*`` port, ``eng_*`` and ``le_*`` to the scheduler, the
+       commit and the arrays
    * - zl2_tagdir_lane
-     - lane-E stage registers B to F, tag word bypass, quotas, holding
-       register
-     - ``lane_*`` from the scheduler, lane-E lookups and read data in,
-       ``le_*`` to the commit and the arrays
+     - lane-E stage C set word with the bypass from both lanes, its victim
+       decode and lock compare, the set word it writes back, the
+       eviction-entry count and the holding register
+     - lane-E stage B and C fields in, lookups and ``wr_*``, ``err_*`` out
    * - zl2_tagdir_engine_decide
-     - stage C decision of an engine operation, in either lane
+     - stage C decision of a lane-E operation, inside zl2_tagdir_engine
      - the operation's C fields and the stage C lookups in, ``dec_*`` out
    * - zl2_tagdir_pipe
      - stage C commit of both lanes: tag writes, quarantine, tracker,
@@ -992,7 +1003,10 @@ carries the old line. eop_way is only used when the frame had no line, and
 if that way is no longer free the carried line is evicted, as for
 EOP_INSTALL. A clean old line with an uncorrectable error gets the repair
 pass of EOP_EXTRACT, which only allocates its eviction entry for the
-back-invalidation, so the carried line in the way is left alone.
+back-invalidation, so the carried line in the way is left alone. A carried
+record takes the tracker entry of the record that the extraction closes,
+or a reserved entry when the line had none, so the pass writes the tracker
+once.
 
 Besides the operations, the mover and the pipeline share four signals. The
 lock frames are compared with the frame of every request at stage C. A
@@ -1040,7 +1054,10 @@ extractions as soon as its own frame has drained, whatever the partner's
 state. It reserves a tracker entry for each of the partner's records in
 parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the installs,
 each before the line that carries the record is installed, because records
-arrive with their lines. When both frames hold a page, the bank with the
+arrive with their lines. A record that an exchange carries into a set whose
+own record it closes takes that record's entry, and the reserved entry then
+waits for a later record or is released at the unlock. When both frames hold
+a page, the bank with the
 lower endpoint number extracts the even line indexes and the other bank the
 odd ones, each in order, and the other bank takes each such line with
 EOP_EXCHANGE, which answers its own line of that index, so every bank issues
