@@ -371,6 +371,8 @@ module zl2_mig_xfer #(
   wire win_freed_marker;
   wire win_empty;
   wire win_record;
+  wire empty_take;
+  wire freed_answer;
   reg [1:0] rx_last_reg;
   reg rx_end_reg;
   reg install_enable_reg;
@@ -531,7 +533,7 @@ module zl2_mig_xfer #(
       && (!sel_record_valid || trk_reserved_reg != trk_claimed_reg);
   wire head_fix = head_open && !take_retry && sel_candidate && !sel_exchangeable
       && !fixed_reg[sel_index];
-  wire empty_take = head_open && !take_retry && sel_empty;
+  assign empty_take = head_open && !take_retry && sel_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
   wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
@@ -791,7 +793,7 @@ module zl2_mig_xfer #(
   // Credits and counts
   wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
   wire credit_local = local_reg && win_freed;
-  wire freed_answer = split && win_freed && !win_freed_marker && win_freed_odd == split_parity;
+  assign freed_answer = split && win_freed && !win_freed_marker && win_freed_odd == split_parity;
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire credit_take = (take_seq && phase_reg == PH_STREAM) || marker_push;
