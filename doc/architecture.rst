@@ -1068,13 +1068,24 @@ extractions as soon as its own frame has drained, whatever the partner's
 state. It reserves a tracker entry for each of the partner's records in
 parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the installs,
 each before the line that carries the record is installed, because records
-arrive with their lines. The initiator extracts the even line indexes and
-the partner the odd ones, each in order, and the other bank takes each such
-line with EOP_EXCHANGE, which answers its own line of that index, so every
-bank issues 32 extractions, 32 exchanges and 32 installs, 96 operations in
-all instead of 128. The exchanges of a bank that drained late find their
-lines already waiting in its window. An exchange answers its line as an
-extraction would, and that line travels back as a MIG_LINE. A frame that the engine found empty (an empty inverse
+arrive with their lines. A record that an exchange carries into a set whose
+own record it closes takes that record's entry, and the reserved entry then
+waits for a later record or is released at the unlock. When both frames hold
+a page, the bank with the
+lower endpoint number extracts the even line indexes and the other bank the
+odd ones, each in order, and the other bank takes each such line with
+EOP_EXCHANGE, which answers its own line of that index, so every bank issues
+32 extractions, 32 exchanges and at most 32 installs, 96 operations in all
+instead of 128. The exchanges of a bank that drained late find their lines
+already waiting in its window. An exchange answers its line as an
+extraction would, and that line travels back as a MIG_LINE. In such a split
+stream every extraction and every exchange sends a MIG_LINE, empty or not,
+because the partner counts on one for each index, and the receiver frees an
+empty one without an operation. A partner line is not exchanged when it is
+quarantined, or when it carries a line for which the own frame had no line
+at the scan and has no reserved way. The own line of that index is then
+extracted on its own, and the partner line is quarantined, installed or
+evicted as it would be without the exchange. A frame that the engine found empty (an empty inverse
 entry, or a phantom frame without one) holds no line and no record, so
 XF_STREAM marks it and the mover skips all 64 extractions of that frame and
 only installs. In a swap of a page into an empty frame this halves the
@@ -1083,6 +1094,15 @@ quarantined set becomes one MIG_LINE, and a frame with nothing in a set
 sends nothing for it. A last MIG_LINE without data closes the direction.
 Every MIG_LINE takes one of the SWAP_WINDOW credits before its extraction is
 issued, and an extraction that sends nothing gives its credit back at once.
+A split stream keeps half of each window for the answers to the receiver's
+own extractions. An extraction takes one of the other SWAP_WINDOW/2 credits,
+an exchange's answer takes none, and each bank keeps at most SWAP_WINDOW/2
+of its extractions waiting for their answers, so an answer always finds a
+slot and an exchange never waits for a credit. The receiver returns a credit
+only for a freed slot that held one of the partner's extractions or its
+closing MIG_LINE, which it tells by the parity of the line index. The
+closing MIG_LINE goes out once every own line has left the frame, so it
+follows the answer of the last exchange.
 
 The receiver keeps each MIG_LINE in the window slot named by the sequence
 number in its aux field, so the two beats of a line at RING_DATA_W = 256 may
@@ -1094,11 +1114,11 @@ returning one credit. A line goes into the
 way that the outgoing line vacated or into the way reserved for it. A line
 with neither, such as a line filled into the partner frame after the scan,
 is evicted through the eviction buffer. XF_STREAM finishes when both
-directions are closed, every credit is back and the lock report shows no
-tracker entry holding a line of the frame. It does not wait for the write
-acknowledgments of the swap's own evictions. Such an entry still holds its
-line, so a request that meets the line after the unlock waits for the
-entry's release as any request does.
+directions are closed and every credit is back. It does not look at the
+lock report, because after the drain only the swap's own evictions can hold
+a line of the frame, and it does not wait for their write acknowledgments.
+Such an entry still holds its line, so a request that meets the line after
+the unlock waits for the entry's release as any request does.
 
 At XF_UNLOCK the locks drop and the mover empties the park buffer in order.
 A request for the page that left the frame goes to the partner as
@@ -1120,9 +1140,19 @@ line index it extracts the line of P' (EOP_EXTRACT), exchanges the line of
 P for it (EOP_EXCHANGE carrying the line of P', answered with the line of
 P), and installs that line into P' (EOP_INSTALL into the way that the first
 extraction vacated, or into the reserved way). A line index costs three
-lane-E operations instead of four, and two where either frame has no line.
-The extraction of P' waits for two free credits, so the line that its
-exchange answers always has a slot.
+lane-E operations instead of four, and two where P has neither a line nor a
+record at that index. The extraction of P' sends its MIG_LINE even when it
+finds nothing, because the exchange is what takes the line of P out, and it
+waits for two free credits, so the line that its exchange answers always has
+a slot. The exceptions of a split stream apply here too, with an extraction
+of the line of P instead of the exchange.
+
+An exchange without a reserved way carries way 0. The pipeline uses the way
+only when the own line has left the set since the scan (evicted by demand
+before the lock), and then places the carried line in way 0 if that way is
+free and evicts it otherwise. No line is lost, but a line placed there can
+take a way that a later install of the same swap expected, which that
+install then evicts.
 
 Errors during a swap follow the bank's usual rules. A parity error found by a
 scan fails the scan (xf_done_ok = 0). A parity error found while extracting
@@ -1154,11 +1184,21 @@ Swap engine
 ~~~~~~~~~~~
 
 Each bank's zl2_mig has three parts that share its ports. The initiator side
-(zl2_mig_source) runs the steps above as B, the partner side (zl2_mig_dest)
-runs them as D, and the holder applies the table changes that any swap
-reserves in this bank's tables. In a one-bank swap both sides are active in
-the same engine and still talk by MIG messages, which the stop's bypass
-delivers back to the bank, and only the initiator drives the line mover.
+(zl2_mig_source, which builds its messages in zl2_mig_source_msg) runs the
+steps above as B, the partner side (zl2_mig_dest) runs them as D, and the
+holder (zl2_mig_holder) applies the table changes that any swap reserves in
+this bank's tables. zl2_mig_home serves pins and page queries at a page's OS
+home, and zl2_mig_start chooses the initiator's next swap. In a one-bank swap
+both sides are active in the same engine and still talk by MIG messages,
+which the stop's bypass delivers back to the bank, and only the initiator
+drives the line mover.
+
+The initiator gives its mover XF_STREAM as soon as XF_LOCK reports its own
+frame drained, and sends MIG_STREAM and then the commits once the partner's
+MIG_LOCKED has arrived. The partner gives XF_STREAM right after its own drain
+and its MIG_LOCKED, without waiting for MIG_STREAM. The record counts of
+MIG_LOCKED and MIG_STREAM still travel, but the movers no longer use them,
+because they reserve tracker entries as the records arrive.
 
 A pin goes from zl2_csr to the page's OS home, which reads the forward entry
 and sends MIG_PIN to the bank that holds the page. That bank's initiator side
@@ -1635,6 +1675,26 @@ lines. SWAP_WINDOW is 32, the next power of two, so sequence numbers take
 five bits. The window of 16 used before would hold the stream to 16 lines
 per 40 cycles, 0.4 lines a cycle. A bank that drains late finds up to 32
 lines of the partner waiting, which its exchanges take one a cycle.
+
+The mover splits each window into halves (Line mover), and each half must
+cover its own flow. A bank's extractions leave at one every three cycles and
+their credits come back after the 31 to 40 cycles above, so about 13 of the
+16 credits are in use. An extraction's answer frees its slot at the
+extracting bank after its pick and pipeline (6), its MIG_LINE (2 and 6), the
+partner's exchange (1, 1 and 5), the answer's MIG_LINE (2 and 6) and the
+install (1 and 6), 36 cycles at zero load and about 48 at the test load. At
+one extraction every three cycles that is 12 and 16 extractions waiting for
+answers, so SWAP_WINDOW/2 = 16 leaves no margin at the test load.
+
+The MIG lane shares the data ring with DAT, which a stop prefers, except
+that a MIG head that has waited four cycles wins the next free slot. A split
+stream sends two lines every three cycles in each direction, so the stream
+row above assumes that the path toward the partner leaves MIG a slot in two
+cycles of three. The aging rule alone guarantees one slot in five, 0.2 lines
+a cycle, at which the 64 lines of a direction take about 320 cycles instead
+of 96. The lock budget at the test load therefore holds only while the DAT
+flits of the two banks' stops and the transit flits on the path leave MIG
+about two thirds of the slots. That share has not been measured.
 
 Lane E's quotas keep the shared buffers for demand. An eviction entry lives
 about 60 cycles at the full build (the back-invalidation snoops, the write

@@ -4,7 +4,7 @@
 // of line credits while installing the partner's lines, and at unlock replays
 // or hands over the requests that parked on the lock. Every access to the
 // cache arrays goes through engine operations that the tag pipeline runs in
-// its free slots and answers in order of its own choosing.
+// its engine lane and answers in order of its own choosing.
 module zl2_mig_xfer #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -42,6 +42,7 @@ module zl2_mig_xfer #(
     eop_tag,
     eop_way,
     eop_addr,
+    eop_install_addr,
     eop_cpn,
     eop_sharers,
     eop_owner,
@@ -54,7 +55,6 @@ module zl2_mig_xfer #(
     eop_line_valid,
     eop_line,
     eop_flit,
-    eop_demand_wait,
     eop_rsp_valid,
     eop_rsp_kind,
     eop_rsp_id,
@@ -99,7 +99,11 @@ module zl2_mig_xfer #(
   input [PAGE_W-1:0] xf_cmd_page_out;
   input [PAGE_W-1:0] xf_cmd_page_in;
   input [LINES_PER_PAGE-1:0] xf_cmd_vector;
+  // Records are reserved as they arrive with their lines, so the partner's
+  // count is not needed here
+  // verilator lint_off UNUSEDSIGNAL
   input [4:0] xf_cmd_count;
+  // verilator lint_on UNUSEDSIGNAL
   input [1:0] xf_cmd_empty;
   output xf_done_valid;
   output xf_done_ok;
@@ -120,6 +124,7 @@ module zl2_mig_xfer #(
   output [TAG_W-1:0] eop_tag;
   output [WAY_W-1:0] eop_way;
   output [LINE_ADDR_W-1:0] eop_addr;
+  output [LINE_ADDR_W-1:0] eop_install_addr;
   output [CPN_W-1:0] eop_cpn;
   output [NUM_CORES-1:0] eop_sharers;
   output eop_owner;
@@ -132,7 +137,6 @@ module zl2_mig_xfer #(
   output eop_line_valid;
   output [LINE_BITS-1:0] eop_line;
   output [CF_W-1:0] eop_flit;
-  input eop_demand_wait;
   input eop_rsp_valid;
   input [EOP_KIND_W-1:0] eop_rsp_kind;
   input [EOP_ID_W-1:0] eop_rsp_id;
@@ -172,10 +176,12 @@ module zl2_mig_xfer #(
   localparam RETRY_W = EOP_KIND_W + EOP_ID_W;
   localparam OUTQ_DEPTH = 8;
   localparam OUTQ_COUNT_W = 4;
-  localparam OUTQ_W = 1 + 1 + 1 + 1 + REQ_KIND_W + CORE_W + TXN_W + NUM_CORES + 1 + 1 + 1 + 1
-      + INDEX_W + LINE_BITS;
   localparam LOCK_SETTLE_CYCLES = 8;
-  localparam HOLD_LIMIT = 8;
+  // Tracker entries reserved ahead of the records that need them, the
+  // lane-E quota of the pipeline
+  localparam TRK_AHEAD = 2;
+  localparam TRK_COUNT_W = 6;
+  localparam [CREDIT_W-1:0] HALF_WINDOW = SWAP_WINDOW / 2;
 
   // Phases
   localparam PHASE_W = 4;
@@ -183,7 +189,6 @@ module zl2_mig_xfer #(
   localparam PH_SCAN = 4'd1;
   localparam PH_RESERVE = 4'd2;
   localparam PH_LOCK_SETTLE = 4'd3;
-  localparam PH_TRACKER = 4'd5;
   localparam PH_STREAM = 4'd6;
   localparam PH_RELEASE = 4'd7;
   localparam PH_DRAIN = 4'd8;
@@ -221,12 +226,12 @@ module zl2_mig_xfer #(
   reg [PAGE_W-1:0] page_in_reg;
   reg local_reg;
   reg [LPP-1:0] partner_vector_reg;
-  reg [4:0] cmd_count_reg;
   reg fail_reg;
   reg [4:0] record_count_reg;
   reg [3:0] settle_reg;
 
   reg running_reg;
+  wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
   wire cmd_take = xf_cmd_valid && xf_cmd_ready;
   assign xf_cmd_ready = phase_reg == PH_IDLE && running_reg;
 
@@ -239,24 +244,60 @@ module zl2_mig_xfer #(
   reg [1:0] lock_reg;
   reg [1:0] lock_busy_reg;
 
-  // Item sequencer for scans, reservations and extractions
+  // Item sequencer for scans, reservations and extractions. A one-bank swap
+  // scans and reserves both frames, index by index. Its stream extracts only
+  // the partner frame's line of each index, and the exchange of that line
+  // takes out the own frame's line. When both frames of a two-bank swap hold
+  // a page, each bank extracts every second index (the bank with the lower
+  // endpoint the even ones) and exchanges the partner's lines for the
+  // others, so the stream takes 96 operations a bank instead of 128.
   reg [SEQ_W:0] seq_reg;
-  wire [SEQ_W:0] seq_end = local_reg ? {1'b1, {SEQ_W{1'b0}}} : {2'b01, {INDEX_W{1'b0}}};
+  reg [1:0] empty_reg;
+  wire seq_pairs = local_reg && phase_reg != PH_STREAM;
+  wire split = !local_reg && empty_reg == 2'b00;
+  wire split_parity = partner_ep_reg < own_ep;
+  wire [SEQ_W:0] seq_end = seq_pairs ? {1'b1, {SEQ_W{1'b0}}}
+      : (split && phase_reg == PH_STREAM) ? {3'b001, {(INDEX_W - 1) {1'b0}}}
+      : {2'b01, {INDEX_W{1'b0}}};
   wire seq_running = seq_reg != seq_end;
-  wire seq_side = local_reg && seq_reg[0];
-  wire [INDEX_W-1:0] seq_index = local_reg ? seq_reg[SEQ_W-1:1] : seq_reg[INDEX_W-1:0];
+  wire seq_side = seq_pairs ? seq_reg[0] : local_reg && !empty_reg[1];
+  wire [INDEX_W-1:0] seq_index = seq_pairs ? seq_reg[SEQ_W-1:1]
+      : (split && phase_reg == PH_STREAM) ? {seq_reg[INDEX_W-2:0], split_parity}
+      : seq_reg[INDEX_W-1:0];
   wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
       : (local_reg ? present_reg[1] : partner_vector_reg);
   // An empty frame holds no line and no record, so it is not extracted
-  reg [1:0] empty_reg;
   wire seq_needed = phase_reg == PH_RESERVE
       ? other_vector[seq_index] && !present_reg[seq_side][seq_index]
       : phase_reg != PH_STREAM || !empty_reg[seq_side];
+  // The partner line's exchange needs a second window slot for its answer
+  wire seq_exchange = local_reg && seq_side && !empty_reg[0];
 
-  // Tracker entries for the partner's pending-miss records
-  reg [4:0] trk_issued_reg;
-  reg [4:0] trk_reserved_reg;
-  reg [4:0] trk_used_reg;
+  // Own lines that the partner line of their index cannot be exchanged for,
+  // because that line is quarantined, or because the scan found no own line
+  // and no way is reserved for it. They are extracted on their own, and the
+  // partner line is then installed or evicted as without an exchange.
+  reg [LPP-1:0] fix_reg;
+  reg [LPP-1:0] fixed_reg;
+  reg [INDEX_W-1:0] fix_index;
+
+  always @(*) begin : fix_pick
+    integer i;
+    fix_index = {INDEX_W{1'b0}};
+    for (i = LPP - 1; i >= 0; i = i - 1) begin
+      if (fix_reg[i]) begin
+        fix_index = i[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // Tracker entries for the partner's pending-miss records, reserved as the
+  // records arrive with their lines
+  reg [TRK_COUNT_W-1:0] trk_issued_reg;
+  reg [TRK_COUNT_W-1:0] trk_reserved_reg;
+  reg [TRK_COUNT_W-1:0] trk_used_reg;
+  reg [TRK_COUNT_W-1:0] trk_claimed_reg;
+  reg [TRK_COUNT_W-1:0] records_seen_reg;
 
   // Outstanding operations, and operations handed back for another try
   reg [INFLIGHT_W-1:0] inflight_reg;
@@ -287,13 +328,12 @@ module zl2_mig_xfer #(
   // Credits toward the receiving window and the outgoing queue
   reg [CREDIT_W-1:0] credits_reg;
   reg [OUTQ_COUNT_W-1:0] extract_pending_reg;
-  reg [1:0] markers_sent_reg;
   wire [1:0] markers_needed = local_reg ? 2'd2 : 2'd1;
   wire [OUTQ_COUNT_W-1:0] outq_count;
 
   // Receive window
-  reg rx_valid_reg;
-  reg [DF_W-1:0] rx_flit_reg;
+  wire rx_valid;
+  wire [DF_W-1:0] rx_flit;
   wire win_credit_valid;
   wire [MIG_CREDIT_W-1:0] win_credit_count;
   wire win_handoff_valid;
@@ -327,11 +367,15 @@ module zl2_mig_xfer #(
   wire done_line;
   wire done_record;
   wire win_freed;
+  wire win_freed_odd;
+  wire win_freed_marker;
   wire win_empty;
+  wire win_record;
+  wire empty_take;
+  wire freed_answer;
   reg [1:0] rx_last_reg;
   reg rx_end_reg;
   reg install_enable_reg;
-  reg [CREDIT_W-1:0] credit_return_reg;
 
   zl2_mig_window #(
       .NUM_BANKS(NUM_BANKS),
@@ -342,8 +386,8 @@ module zl2_mig_xfer #(
       .clk(clk),
       .rst_n(rst_n),
       .restart(window_restart),
-      .s_valid(rx_valid_reg),
-      .s_flit(rx_flit_reg),
+      .s_valid(rx_valid),
+      .s_flit(rx_flit),
       .local_swap(local_reg),
       .local_frame(frame_reg[1]),
       .credit_valid(win_credit_valid),
@@ -355,6 +399,7 @@ module zl2_mig_xfer #(
       .head_slot(head_slot),
       .head_marker(head_marker),
       .head_take(head_take),
+      .head_skip(empty_take),
       .sel_slot(sel_slot),
       .sel_side(sel_side),
       .sel_index(sel_index),
@@ -379,80 +424,59 @@ module zl2_mig_xfer #(
       .done_line(done_line),
       .done_record(done_record),
       .freed(win_freed),
-      .empty(win_empty)
+      .freed_odd(win_freed_odd),
+      .freed_marker(win_freed_marker),
+      .empty(win_empty),
+      .record_arrived(win_record)
   );
 
   // Park and handoff buffers
   wire park_out_valid;
   wire park_out_ready;
-  wire [CF_W-1:0] park_out_flit;
+  wire [CF_W-1:0] park_moved_flit;
   wire park_empty;
-  wire park_room;
   wire hand_out_valid;
   wire hand_out_ready;
   wire [CF_W-1:0] hand_out_flit;
-  // Handoffs are bounded by the partner's park buffer
-  // verilator lint_off UNUSEDSIGNAL
-  wire hand_empty;
-  wire hand_room;
-  // verilator lint_on UNUSEDSIGNAL
   wire park_to_partner;
+  wire park_draining = phase_reg == PH_DRAIN;
   wire replay_back = eop_rsp_valid && eop_rsp_kind == EOP_REPLAY && eop_rsp_retry;
-  wire replay_done = eop_rsp_valid && eop_rsp_kind == EOP_REPLAY && !eop_rsp_retry;
+  reg abort_reg;
 
-  assign park_ready = park_room && lock_reg != 2'b00;
-
-  zl2_park #(
-      .WIDTH(CF_W),
-      .DEPTH(PARK_ENTRIES)
+  zl2_mig_xfer_park #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_park (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(park_valid && lock_reg != 2'b00),
-      .s_ready(park_room),
-      .s_data(park_flit),
-      .back_valid(replay_back && !eop_rsp_id[0]),
-      .back_data(eop_rsp_flit),
-      .done(replay_done && !eop_rsp_id[0]),
-      .pass(park_to_partner),
-      .m_valid(park_out_valid),
-      .m_ready(park_out_ready),
-      .m_data(park_out_flit),
-      .empty(park_empty)
+      .locked(lock_reg != 2'b00),
+      .draining(park_draining),
+      .local_swap(local_reg),
+      .abort(abort_reg),
+      .frame(frame_reg[0]),
+      .partner_frame(frame_reg[1]),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .park_valid(park_valid),
+      .park_ready(park_ready),
+      .park_flit(park_flit),
+      .handoff_valid(win_handoff_valid),
+      .handoff_flit(win_handoff_flit),
+      .replay_valid(eop_rsp_valid && eop_rsp_kind == EOP_REPLAY),
+      .replay_retry(eop_rsp_retry),
+      .replay_handoff(eop_rsp_id[0]),
+      .replay_flit(eop_rsp_flit),
+      .park_out_valid(park_out_valid),
+      .park_out_ready(park_out_ready),
+      .park_out_flit(park_moved_flit),
+      .park_pass(park_to_partner),
+      .park_empty(park_empty),
+      .hand_out_valid(hand_out_valid),
+      .hand_out_ready(hand_out_ready),
+      .hand_out_flit(hand_out_flit)
   );
-
-  zl2_park #(
-      .WIDTH(CF_W),
-      .DEPTH(HANDOFF_ENTRIES)
-  ) u_handoff (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(win_handoff_valid),
-      .s_ready(hand_room),
-      .s_data(win_handoff_flit),
-      .back_valid(replay_back && eop_rsp_id[0]),
-      .back_data(eop_rsp_flit),
-      .done(replay_done && eop_rsp_id[0]),
-      .pass(1'b0),
-      .m_valid(hand_out_valid),
-      .m_ready(hand_out_ready),
-      .m_data(hand_out_flit),
-      .empty(hand_empty)
-  );
-
-  // A parked request for the page that left goes to the partner, or to the
-  // other frame of a one-bank swap. Anything else replays here unchanged.
-  reg abort_reg;
-  wire [PAGE_W-1:0] park_page = park_out_flit[CF_ADDR_LSB+INDEX_W+:PAGE_W];
-  wire park_leaving = park_page == page_out_reg;
-  wire park_arriving = park_page == page_in_reg;
-  wire park_draining = phase_reg == PH_DRAIN;
-  assign park_to_partner = park_draining && park_out_valid && park_leaving && !local_reg
-      && !abort_reg;
-  wire [CPN_W-1:0] park_new_frame = park_leaving ? frame_reg[1] : frame_reg[0];
-  wire [CF_W-1:0] park_moved_flit = (abort_reg || !(park_leaving || park_arriving))
-      ? park_out_flit
-      : {park_out_flit[CF_W-1:CF_CPN_LSB+CPN_W], park_new_frame, park_out_flit[CF_CPN_LSB-1:0]};
 
   // Engine operation register
   reg eop_valid_reg;
@@ -473,91 +497,109 @@ module zl2_mig_xfer #(
   reg [TXN_W-1:0] eop_record_txn_reg;
   reg eop_line_valid_reg;
   reg [CF_W-1:0] eop_flit_reg;
-  reg took_reg;
+  reg [LINE_ADDR_W-1:0] eop_install_addr_reg;
 
-  // While the frames are locked we take one slot in two when demand
-  // waits. Before the lock nothing waits for us, so the scan and the
-  // reservations take only slots that demand leaves, except one after
-  // HOLD_LIMIT cycles held, which keeps the swap moving under full load.
-  reg [3:0] hold_reg;
-  wire before_lock = phase_reg == PH_SCAN || phase_reg == PH_RESERVE;
-  wire throttle = eop_demand_wait && (before_lock ? hold_reg != HOLD_LIMIT[3:0] : took_reg);
   wire eop_take = eop_valid && eop_ready;
   wire eop_load_ok = (!eop_valid_reg || eop_take)
       && (retry_valid || inflight_reg != INFLIGHT_MAX[INFLIGHT_W-1:0]);
 
-  assign eop_valid = eop_valid_reg && !throttle;
+  assign eop_valid = eop_valid_reg;
 
   // Source choice: operations handed back, window installs, the sequencer,
   // then replays
   wire [EOP_KIND_W-1:0] retry_kind = retry_data[EOP_ID_W+:EOP_KIND_W];
   wire [EOP_ID_W-1:0] retry_id = retry_data[EOP_ID_W-1:0];
   wire retry_window = retry_kind == EOP_INSTALL || retry_kind == EOP_EVICT
-      || retry_kind == EOP_QUARANTINE;
-  wire head_ready = head_valid && install_enable_reg && !head_marker
-      && vacated_reg[sel_side][sel_index];
-  wire marker_take = head_valid && install_enable_reg && head_marker;
+      || retry_kind == EOP_QUARANTINE || retry_kind == EOP_EXCHANGE;
+  wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
+      < OUTQ_DEPTH[OUTQ_COUNT_W:0];
+  wire [TRK_COUNT_W-1:0] trk_left = trk_reserved_reg - trk_used_reg;
+
+  // A partner line that the own line of its index has not left for is
+  // exchanged for it, so it does not wait for that line. Its answer has a
+  // window slot already, but it needs room in the outgoing queue. An answer
+  // that carries nothing (a split stream sends one for every index) only
+  // frees its slot.
   wire take_retry = eop_load_ok && retry_valid;
+  wire sel_candidate = (local_reg && !sel_side && !empty_reg[0])
+      || (split && sel_index[0] != split_parity);
+  wire sel_exchangeable = !sel_quarantine
+      && (!sel_line_valid || rsv_valid_reg[0][sel_index] || present_reg[0][sel_index]);
+  wire sel_exchange = sel_candidate && sel_exchangeable && !fixed_reg[sel_index];
+  wire sel_empty = !sel_candidate && !sel_line_valid && !sel_record_valid && !sel_quarantine;
+  wire head_open = head_valid && install_enable_reg && !head_marker;
+  wire head_ready = head_open && !sel_empty
+      && (sel_exchange ? extract_room : vacated_reg[sel_side][sel_index])
+      && (!sel_record_valid || trk_reserved_reg != trk_claimed_reg);
+  wire head_fix = head_open && !take_retry && sel_candidate && !sel_exchangeable
+      && !fixed_reg[sel_index];
+  assign empty_take = head_open && !take_retry && sel_empty;
+  wire marker_take = head_valid && install_enable_reg && head_marker;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
   wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
-  wire extract_room = ({1'b0, outq_count} + {1'b0, extract_pending_reg})
-      < OUTQ_DEPTH[OUTQ_COUNT_W:0];
-  wire extract_credit = credits_reg > ((local_reg && !seq_side) ? 5'd1 : 5'd0);
+  // In a split stream half of each window is kept for the answers to the
+  // receiver's own extractions, which need no credit. The other half takes
+  // the extracted lines under credits, and each bank keeps at most half a
+  // window of its extractions waiting for their answers.
+  reg [CREDIT_W-1:0] own_out_reg;
+  wire [CREDIT_W-1:0] credit_floor = split ? HALF_WINDOW : {CREDIT_W{1'b0}};
+  wire extract_credit = credits_reg > credit_floor + {{(CREDIT_W - 1) {1'b0}}, seq_exchange}
+      && (!split || own_out_reg != HALF_WINDOW);
+  wire fix_op = phase_reg == PH_STREAM && install_enable_reg && fix_reg != {LPP{1'b0}}
+      && extract_room;
   wire seq_ok = seq_phase && seq_running
       && (phase_reg != PH_STREAM || (extract_room && extract_credit));
-  wire seq_op = seq_ok && seq_needed;
-  wire seq_skip = seq_phase && seq_running && !seq_needed;
+  wire seq_op = !fix_op && seq_ok && seq_needed;
+  wire seq_skip = !fix_op && seq_phase && seq_running && !seq_needed;
+  wire take_fix = eop_load_ok && !retry_valid && !take_head && fix_op;
   wire take_seq = eop_load_ok && !retry_valid && !take_head && seq_op;
-  wire trk_phase = (phase_reg == PH_TRACKER && trk_issued_reg != cmd_count_reg)
-      || (phase_reg == PH_RELEASE && trk_issued_reg != trk_reserved_reg - trk_used_reg);
-  wire take_trk = eop_load_ok && !retry_valid && !take_head && !seq_op && trk_phase;
-  wire free_slot = eop_load_ok && !retry_valid && !take_head && !seq_op && !trk_phase;
+  wire trk_phase = (phase_reg == PH_STREAM && trk_issued_reg != records_seen_reg
+                    && trk_issued_reg - trk_used_reg < TRK_AHEAD[TRK_COUNT_W-1:0])
+      || (phase_reg == PH_RELEASE && trk_issued_reg != trk_left);
+  wire take_trk = eop_load_ok && !retry_valid && !take_head && !fix_op && !seq_op && trk_phase;
+  wire free_slot = eop_load_ok && !retry_valid && !take_head && !fix_op && !seq_op && !trk_phase;
   wire take_hand = free_slot && hand_out_valid;
   wire take_park = free_slot && !hand_out_valid && park_draining && park_out_valid
       && !park_to_partner;
 
   assign retry_pop = take_retry;
-  assign head_take = take_head || marker_take;
+  assign head_take = take_head || marker_take || empty_take;
   assign hand_out_ready = take_hand;
   assign sel_slot = take_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
 
   // Window operation for the selected slot
   wire sel_place = rsv_valid_reg[sel_side][sel_index] && !quarantine_reg[sel_side][sel_index];
-  wire [EOP_KIND_W-1:0] window_kind = sel_quarantine ? EOP_QUARANTINE
+  wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
+      : sel_quarantine ? EOP_QUARANTINE
       : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
   assign win_rd_valid = (take_retry && retry_window) || take_head;
 
   // Item operation for an index of a side
-  wire item_side = take_retry ? retry_id[INDEX_W] : seq_side;
-  wire [INDEX_W-1:0] item_index = take_retry ? retry_id[INDEX_W-1:0] : seq_index;
+  wire item_side = take_retry ? retry_id[INDEX_W] : (take_fix ? 1'b0 : seq_side);
+  wire [INDEX_W-1:0] item_index = take_retry ? retry_id[INDEX_W-1:0]
+      : (take_fix ? fix_index : seq_index);
   wire [EOP_KIND_W-1:0] seq_kind = phase_reg == PH_RESERVE ? EOP_RESERVE
       : (phase_reg == PH_STREAM ? EOP_EXTRACT : EOP_SCAN);
+
+  wire loaded = take_retry || take_head || take_fix || take_seq || take_trk || take_hand
+      || take_park;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       eop_valid_reg <= 1'b0;
-      took_reg <= 1'b0;
-      hold_reg <= 4'd0;
-    end else begin
-      took_reg <= eop_take;
-      if (eop_take || !eop_valid_reg) begin
-        hold_reg <= 4'd0;
-      end else if (throttle) begin
-        hold_reg <= hold_reg + 4'd1;
-      end
-      if (!eop_valid_reg || eop_take) begin
-        eop_valid_reg <= take_retry || take_head || take_seq || take_trk || take_hand || take_park;
-      end
+    end else if (!eop_valid_reg || eop_take) begin
+      eop_valid_reg <= loaded;
     end
 
-    if (take_retry || take_head || take_seq || take_trk || take_hand || take_park) begin
+    if (loaded) begin
       eop_kind_reg <= EOP_SCAN;
       eop_id_reg <= {EOP_ID_W{1'b0}};
       eop_set_reg <= frame_set(frame_reg[item_side], item_index);
       eop_tag_reg <= frame_tag(frame_reg[item_side]);
       eop_way_reg <= rsv_way_reg[sel_side][sel_index];
       eop_addr_reg <= sel_addr;
+      eop_install_addr_reg <= sel_addr;
       eop_cpn_reg <= frame_reg[item_side];
       eop_sharers_reg <= sel_sharers;
       eop_owner_reg <= sel_owner;
@@ -576,12 +618,21 @@ module zl2_mig_xfer #(
         eop_set_reg  <= frame_set(frame_reg[sel_side], sel_index);
         eop_tag_reg  <= frame_tag(frame_reg[sel_side]);
         eop_cpn_reg  <= frame_reg[sel_side];
-      end else if (take_retry || take_seq) begin
-        eop_kind_reg <= take_retry ? retry_kind : seq_kind;
+        // The way only counts when the own line has gone since the scan.
+        // Without a reservation we give way 0, where the carried line is
+        // placed if free and evicted otherwise.
+        if (sel_exchange) begin
+          eop_addr_reg <= {page_out_reg, sel_index};
+          if (!rsv_valid_reg[0][sel_index]) begin
+            eop_way_reg <= {WAY_W{1'b0}};
+          end
+        end
+      end else if (take_retry || take_fix || take_seq) begin
+        eop_kind_reg <= take_retry ? retry_kind : (take_fix ? EOP_EXTRACT : seq_kind);
         eop_id_reg   <= {item_side, item_index};
         eop_addr_reg <= {item_side ? page_in_reg : page_out_reg, item_index};
       end else if (take_trk) begin
-        eop_kind_reg <= phase_reg == PH_TRACKER ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
+        eop_kind_reg <= phase_reg == PH_STREAM ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
       end else if (take_hand) begin
         eop_kind_reg <= EOP_REPLAY;
         eop_id_reg   <= {{(EOP_ID_W - 1) {1'b0}}, 1'b1};
@@ -615,6 +666,7 @@ module zl2_mig_xfer #(
   assign eop_tag = eop_tag_reg;
   assign eop_way = eop_way_reg;
   assign eop_addr = eop_addr_reg;
+  assign eop_install_addr = eop_install_addr_reg;
   assign eop_cpn = eop_cpn_reg;
   assign eop_sharers = eop_sharers_reg;
   assign eop_owner = eop_owner_reg;
@@ -634,218 +686,121 @@ module zl2_mig_xfer #(
   wire rsp_scan = rsp_final && eop_rsp_kind == EOP_SCAN;
   wire rsp_reserve = rsp_final && eop_rsp_kind == EOP_RESERVE;
   wire rsp_extract = rsp_final && eop_rsp_kind == EOP_EXTRACT;
+  wire rsp_exchange = rsp_final && eop_rsp_kind == EOP_EXCHANGE;
   wire rsp_window = rsp_final && (eop_rsp_kind == EOP_INSTALL || eop_rsp_kind == EOP_EVICT
-      || eop_rsp_kind == EOP_QUARANTINE);
+      || eop_rsp_kind == EOP_QUARANTINE || eop_rsp_kind == EOP_EXCHANGE);
   wire rsp_trk_reserve = rsp_final && eop_rsp_kind == EOP_TRK_RESERVE && eop_rsp_ok;
+  // A record carried by an exchange takes the tracker entry of the record
+  // that the exchange closes, when there is one, and leaves its reserved
+  // entry for a later record
+  wire record_swapped = rsp_exchange && done_record && eop_rsp_record_valid;
+
+  // Lines taken out by an extraction or an exchange. An exchange is named
+  // by its window slot, which gives the side and index of the own line.
+  wire rsp_out = rsp_extract || rsp_exchange;
+  wire out_side = rsp_exchange ? done_side : rsp_side;
+  wire [INDEX_W-1:0] out_index = rsp_exchange ? done_index : rsp_index;
   wire extract_line = eop_rsp_present && !eop_rsp_quarantined;
   wire extract_way = eop_rsp_ok && !eop_rsp_quarantined;
-  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined;
-  wire loaded = take_retry || take_head || take_seq || take_trk || take_hand || take_park;
-  wire loaded_extract = take_seq && phase_reg == PH_STREAM;
+  // A partner line of a one-bank swap goes round the window even when empty,
+  // because its exchange is what takes out the own line. Every line of a
+  // split stream goes to the partner even when empty, because the partner
+  // counts on one for each index.
+  wire exchange_next = local_reg && rsp_side && !empty_reg[0];
+  wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined || split
+      || (rsp_extract && exchange_next);
+  wire loaded_extract = (take_seq && phase_reg == PH_STREAM) || take_fix
+      || (take_head && sel_exchange);
 
   assign win_done_valid = rsp_window;
   assign win_done_slot  = eop_rsp_id[SWAP_SEQ_W-1:0];
 
-  // Outgoing line queue
-  wire outq_push = rsp_extract && extract_send;
-  wire marker_push;
-  wire outq_valid;
-  wire outq_ready;
-  wire [OUTQ_W-1:0] outq_data;
-  // verilator lint_off UNUSEDSIGNAL
-  wire outq_room;
-  // verilator lint_on UNUSEDSIGNAL
+  // Outgoing lines and flits
+  wire outq_push = rsp_out && extract_send;
   wire dirty_error = eop_rsp_uncorrectable && eop_rsp_dirty;
+  wire outq_valid;
+  wire marker_push;
+  wire markers_done;
+  wire credit_return_idle;
+  wire tx_handoff_take;
+  wire out_valid;
+  wire end_sent;
 
-  zl2_fifo #(
-      .WIDTH(OUTQ_W),
-      .DEPTH(OUTQ_DEPTH)
-  ) u_outq (
+  // The closing marker follows the last line, which an exchange may send
+  // after the last extraction. Every own line has left by then.
+  wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
+      && fix_reg == {LPP{1'b0}} && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid
+      && (&vacated_reg[0]) && (!local_reg || (&vacated_reg[1]));
+
+  zl2_mig_xfer_send #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .BANK_ID(BANK_ID)
+  ) u_send (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(outq_push || marker_push),
-      .s_ready(outq_room),
-      .s_data(marker_push ? {1'b1, 3'b000, {(OUTQ_W - 5 - INDEX_W - LINE_BITS) {1'b0}},
-                             markers_sent_reg[0], {INDEX_W{1'b0}}, {LINE_BITS{1'b0}}}
-          : {1'b0, eop_rsp_quarantined, extract_line, eop_rsp_record_valid,
-             eop_rsp_record_kind, eop_rsp_record_core, eop_rsp_record_txn, eop_rsp_sharers,
-             eop_rsp_owner, eop_rsp_dirty, eop_rsp_poison || dirty_error, rsp_side, rsp_index,
-             eop_rsp_line}),
-      .m_valid(outq_valid),
-      .m_ready(outq_ready),
-      .m_data(outq_data),
-      .count(outq_count)
+      .local_swap(local_reg),
+      .swap_done(phase_reg == PH_DONE),
+      .swap_end(swap_end),
+      .frame(frame_reg[0]),
+      .partner_frame(frame_reg[1]),
+      .partner_ep(partner_ep_reg),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .line_push(outq_push),
+      .line_quarantine(eop_rsp_quarantined),
+      .line_valid(extract_line),
+      .line_record_valid(eop_rsp_record_valid),
+      .line_record_kind(eop_rsp_record_kind),
+      .line_record_core(eop_rsp_record_core),
+      .line_record_txn(eop_rsp_record_txn),
+      .line_sharers(eop_rsp_sharers),
+      .line_owner(eop_rsp_owner),
+      .line_dirty(eop_rsp_dirty),
+      .line_poison(eop_rsp_poison || dirty_error),
+      .line_side(out_side),
+      .line_index(out_index),
+      .line_data(eop_rsp_line),
+      .outq_count(outq_count),
+      .outq_valid(outq_valid),
+      .extracts_done(extracts_done),
+      .credit_available(credits_reg > credit_floor),
+      .marker_push(marker_push),
+      .markers_done(markers_done),
+      .credit_freed(win_freed && !local_reg && !freed_answer),
+      .credit_return_idle(credit_return_idle),
+      .handoff_pass(park_to_partner),
+      .handoff_flit(park_moved_flit),
+      .handoff_take(tx_handoff_take),
+      .draining(park_draining),
+      .abort(abort_reg),
+      .park_empty(park_empty),
+      .out_valid(out_valid),
+      .end_sent(end_sent),
+      .m_mig_valid(m_mig_valid),
+      .m_mig_ready(m_mig_ready),
+      .m_mig_flit(m_mig_flit),
+      .s_mig_valid(s_mig_valid),
+      .s_mig_flit(s_mig_flit),
+      .rx_valid(rx_valid),
+      .rx_flit(rx_flit)
   );
 
-  wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
-      && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid;
-  assign marker_push = extracts_done && markers_sent_reg != markers_needed && !outq_push
-      && credits_reg != {CREDIT_W{1'b0}} && outq_count != OUTQ_DEPTH[OUTQ_COUNT_W-1:0];
-
-  // Sender
-  wire q_marker;
-  wire q_quarantine;
-  wire q_line;
-  wire q_record;
-  wire [REQ_KIND_W-1:0] q_record_kind;
-  wire [CORE_W-1:0] q_record_core;
-  wire [TXN_W-1:0] q_record_txn;
-  wire [NUM_CORES-1:0] q_sharers;
-  wire q_owner;
-  wire q_dirty;
-  wire q_poison;
-  wire q_side;
-  wire [INDEX_W-1:0] q_index;
-  wire [LINE_BITS-1:0] q_data;
-
-  assign {q_marker, q_quarantine, q_line, q_record, q_record_kind, q_record_core, q_record_txn,
-          q_sharers, q_owner, q_dirty, q_poison, q_side, q_index, q_data} = outq_data;
-
-  reg tx_beat_reg;
-  reg [SWAP_SEQ_W-1:0] tx_seq_reg;
-  reg out_valid_reg;
-  reg [DF_W-1:0] out_flit_reg;
-  reg end_sent_reg;
-
-  wire out_to_loop = out_valid_reg && out_flit_reg[RING_DATA_W+DH_DST_LSB+:EP_W] == own_ep;
-  wire out_load = !out_valid_reg || out_to_loop || m_mig_ready;
-  wire [EP_W-1:0] dst_ep = local_reg ? own_ep : partner_ep_reg;
-  wire [DATA_AUX_W-1:0] line_aux;
-  wire [PAGE_W-1:0] q_page = q_side ? page_in_reg : page_out_reg;
-  wire last_beat = !q_line || BEATS_PER_LINE == 1 || tx_beat_reg;
-
-  assign line_aux = {
-    {(DATA_AUX_W - ML_SHARERS_LSB - NUM_CORES) {1'b0}},
-    q_sharers,
-    q_record_txn,
-    q_record_core,
-    q_record_kind,
-    q_record,
-    q_owner,
-    q_poison,
-    q_dirty,
-    tx_seq_reg,
-    q_index,
-    q_quarantine,
-    q_marker,
-    q_line,
-    MIG_LINE
-  };
-
-  wire send_credit = credit_return_reg != {CREDIT_W{1'b0}};
-  wire send_handoff = !send_credit && park_to_partner;
-  wire send_end = !send_credit && park_draining && !local_reg && !abort_reg && park_empty
-      && !end_sent_reg;
-  wire send_line = !send_credit && !send_handoff && !send_end && outq_valid;
-  wire tx_handoff_take = out_load && send_handoff;
-  wire tx_line_take = out_load && send_line;
-
-  assign outq_ready = tx_line_take && last_beat;
   assign park_out_ready = take_park || tx_handoff_take;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      tx_beat_reg <= 1'b0;
-      tx_seq_reg <= {SWAP_SEQ_W{1'b0}};
-      end_sent_reg <= 1'b0;
-    end else begin
-      if (out_load) begin
-        out_valid_reg <= send_credit || send_handoff || send_end || send_line;
-      end
-      if (tx_line_take) begin
-        tx_beat_reg <= !last_beat;
-        if (last_beat) begin
-          tx_seq_reg <= tx_seq_reg + 1'b1;
-        end
-      end
-      if (out_load && send_end) begin
-        end_sent_reg <= 1'b1;
-      end
-      if (phase_reg == PH_DONE) begin
-        end_sent_reg <= 1'b0;
-        tx_seq_reg   <= {SWAP_SEQ_W{1'b0}};
-      end
-    end
-
-    if (out_load) begin
-      if (send_credit) begin
-        out_flit_reg <= {
-          LANE_MIG,
-          partner_ep_reg,
-          own_ep,
-          OP_MIG,
-          {CORE_W{1'b0}},
-          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
-          {LINE_ADDR_W{1'b0}},
-          {CPN_W{1'b0}},
-          1'b0,
-          {
-            {(DATA_AUX_W - MIG_CREDIT_LSB - MIG_CREDIT_W) {1'b0}},
-            credit_return_reg,
-            {(MIG_CREDIT_LSB - MIG_SUB_W) {1'b0}},
-            MIG_LINE_CREDIT
-          },
-          {RING_DATA_W{1'b0}}
-        };
-      end else if (send_handoff || send_end) begin
-        out_flit_reg <= {
-          LANE_MIG,
-          partner_ep_reg,
-          own_ep,
-          OP_MIG,
-          {CORE_W{1'b0}},
-          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
-          {LINE_ADDR_W{1'b0}},
-          frame_reg[1],
-          1'b0,
-          {{(DATA_AUX_W - MIG_SUB_W) {1'b0}}, send_handoff ? MIG_HANDOFF : MIG_XFER_END},
-          {(RING_DATA_W - CF_W) {1'b0}},
-          park_moved_flit
-        };
-      end else begin
-        out_flit_reg <= {
-          LANE_MIG,
-          dst_ep,
-          own_ep,
-          OP_MIG,
-          {CORE_W{1'b0}},
-          {{(TXN_W - STOP_W) {1'b0}}, own_bank_wide},
-          {q_page, q_index},
-          frame_reg[!q_side],
-          tx_beat_reg,
-          line_aux,
-          q_data[tx_beat_reg*RING_DATA_W+:RING_DATA_W]
-        };
-      end
-    end
-  end
-
-  assign m_mig_valid = out_valid_reg && !out_to_loop;
-  assign m_mig_flit  = out_flit_reg;
-
-  // Receiver input, from the ring or looped back in a one-bank swap
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rx_valid_reg <= 1'b0;
-    end else begin
-      rx_valid_reg <= (|s_mig_valid) || out_to_loop;
-    end
-    if (s_mig_valid[0]) begin
-      rx_flit_reg <= s_mig_flit[0+:DF_W];
-    end else if (s_mig_valid[1]) begin
-      rx_flit_reg <= s_mig_flit[DF_W+:DF_W];
-    end else begin
-      rx_flit_reg <= out_flit_reg;
-    end
-  end
 
   // Credits and counts
   wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
   wire credit_local = local_reg && win_freed;
-  wire credit_take = loaded_extract || marker_push;
-  wire credit_refund = rsp_extract && !extract_send;
-  wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
+  assign freed_answer = split && win_freed && !win_freed_marker && win_freed_odd == split_parity;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire credit_take = (take_seq && phase_reg == PH_STREAM) || marker_push;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] credit_amount = {1'b0, marker_push}
+      + (take_seq && phase_reg == PH_STREAM ? (seq_exchange ? 2'd2 : 2'd1) : 2'd0);
+  wire credit_refund = rsp_out && !extract_send;
 
   // The sender numbers each swap's lines from 0, so the window starts over
   // at every swap end
@@ -854,24 +809,17 @@ module zl2_mig_xfer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       credits_reg <= SWAP_WINDOW[CREDIT_W-1:0];
-      credit_return_reg <= {CREDIT_W{1'b0}};
       extract_pending_reg <= {OUTQ_COUNT_W{1'b0}};
       inflight_reg <= {INFLIGHT_W{1'b0}};
-      markers_sent_reg <= 2'd0;
       rx_last_reg <= 2'd0;
       rx_end_reg <= 1'b0;
     end else begin
       credits_reg <= credits_reg + credit_in + {{(CREDIT_W - 1) {1'b0}}, credit_local}
-          + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 1) {1'b0}}, credit_take};
-      credit_return_reg <= (out_load && send_credit ? {CREDIT_W{1'b0}} : credit_return_reg)
-          + {{(CREDIT_W - 1) {1'b0}}, win_freed && !local_reg};
+          + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 2) {1'b0}}, credit_amount};
       extract_pending_reg <= extract_pending_reg + {{(OUTQ_COUNT_W - 1) {1'b0}}, loaded_extract}
-          - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_extract};
+          - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_out};
       inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, loaded && !take_retry}
           - {{(INFLIGHT_W - 1) {1'b0}}, rsp_final || replay_back};
-      if (marker_push) begin
-        markers_sent_reg <= markers_sent_reg + 2'd1;
-      end
       if (marker_take) begin
         rx_last_reg <= rx_last_reg + 2'd1;
       end
@@ -879,9 +827,8 @@ module zl2_mig_xfer #(
         rx_end_reg <= 1'b1;
       end
       if (swap_end) begin
-        markers_sent_reg <= 2'd0;
         rx_last_reg <= 2'd0;
-        rx_end_reg <= 1'b0;
+        rx_end_reg  <= 1'b0;
       end
     end
   end
@@ -901,10 +848,10 @@ module zl2_mig_xfer #(
         quarantine_reg[s] <= {LPP{1'b0}};
         rsv_valid_reg[s] <= {LPP{1'b0}};
       end else begin
-        if (rsp_extract && rsp_side == s[0]) begin
-          vacated_reg[s][rsp_index] <= 1'b1;
+        if (rsp_out && out_side == s[0]) begin
+          vacated_reg[s][out_index] <= 1'b1;
         end
-        if (seq_skip && phase_reg == PH_STREAM && seq_side == s[0]) begin
+        if ((take_seq || seq_skip) && phase_reg == PH_STREAM && empty_reg[s]) begin
           vacated_reg[s][seq_index] <= 1'b1;
         end
         if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
@@ -913,9 +860,12 @@ module zl2_mig_xfer #(
         if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_line && done_side == s[0]) begin
           rsv_valid_reg[s][done_index] <= 1'b0;
         end
-        if ((rsp_scan || rsp_reserve || rsp_extract) && eop_rsp_quarantined
-            && rsp_side == s[0]) begin
-          quarantine_reg[s][rsp_index] <= 1'b1;
+        // The carried line of an exchange took a way, or was evicted
+        if (rsp_exchange && done_side == s[0]) begin
+          rsv_valid_reg[s][done_index] <= 1'b0;
+        end
+        if ((rsp_scan || rsp_reserve || rsp_out) && eop_rsp_quarantined && out_side == s[0]) begin
+          quarantine_reg[s][out_index] <= 1'b1;
         end
         if (rsp_window && eop_rsp_kind == EOP_QUARANTINE && done_side == s[0]) begin
           quarantine_reg[s][done_index] <= 1'b1;
@@ -935,11 +885,10 @@ module zl2_mig_xfer #(
 
   // Phases
   wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid_reg;
-  wire stream_done = extracts_done && markers_sent_reg == markers_needed && !outq_valid
-      && !out_valid_reg && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
+  wire stream_done = extracts_done && markers_done && !outq_valid
+      && !out_valid && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
       && rx_last_reg == markers_needed && win_empty && ops_idle
-      && credit_return_reg == {CREDIT_W{1'b0}} && lock_busy_reg == 2'b00;
-  wire [4:0] trk_left = trk_reserved_reg - trk_used_reg;
+      && credit_return_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -955,10 +904,14 @@ module zl2_mig_xfer #(
       record_count_reg <= 5'd0;
       seq_reg <= {(SEQ_W + 1) {1'b0}};
       settle_reg <= 4'd0;
-      trk_issued_reg <= 5'd0;
-      trk_reserved_reg <= 5'd0;
-      trk_used_reg <= 5'd0;
-      cmd_count_reg <= 5'd0;
+      trk_issued_reg <= {TRK_COUNT_W{1'b0}};
+      trk_reserved_reg <= {TRK_COUNT_W{1'b0}};
+      trk_used_reg <= {TRK_COUNT_W{1'b0}};
+      trk_claimed_reg <= {TRK_COUNT_W{1'b0}};
+      records_seen_reg <= {TRK_COUNT_W{1'b0}};
+      fix_reg <= {LPP{1'b0}};
+      fixed_reg <= {LPP{1'b0}};
+      own_out_reg <= {CREDIT_W{1'b0}};
       empty_reg <= 2'b00;
     end else begin
       running_reg   <= 1'b1;
@@ -967,17 +920,38 @@ module zl2_mig_xfer #(
         seq_reg <= seq_reg + 1'b1;
       end
       if (take_trk) begin
-        trk_issued_reg <= trk_issued_reg + 5'd1;
+        trk_issued_reg <= trk_issued_reg + 1'b1;
       end
       if (swap_end) begin
-        trk_reserved_reg <= 5'd0;
-        trk_used_reg <= 5'd0;
+        trk_reserved_reg <= {TRK_COUNT_W{1'b0}};
+        trk_used_reg <= {TRK_COUNT_W{1'b0}};
+        trk_claimed_reg <= {TRK_COUNT_W{1'b0}};
+        records_seen_reg <= {TRK_COUNT_W{1'b0}};
+        fix_reg <= {LPP{1'b0}};
+        fixed_reg <= {LPP{1'b0}};
+        own_out_reg <= {CREDIT_W{1'b0}};
       end else begin
+        own_out_reg <= own_out_reg
+            + {{(CREDIT_W - 1) {1'b0}}, split && take_seq && phase_reg == PH_STREAM}
+            - {{(CREDIT_W - 1) {1'b0}}, freed_answer};
         if (rsp_trk_reserve) begin
-          trk_reserved_reg <= trk_reserved_reg + 5'd1;
+          trk_reserved_reg <= trk_reserved_reg + 1'b1;
         end
-        if (rsp_window && eop_rsp_kind != EOP_EVICT && done_record && eop_rsp_ok) begin
-          trk_used_reg <= trk_used_reg + 5'd1;
+        if (rsp_window && done_record && eop_rsp_ok && !record_swapped) begin
+          trk_used_reg <= trk_used_reg + 1'b1;
+        end
+        trk_claimed_reg <= trk_claimed_reg
+            + {{(TRK_COUNT_W - 1) {1'b0}}, take_head && sel_record_valid}
+            - {{(TRK_COUNT_W - 1) {1'b0}}, record_swapped};
+        if (win_record) begin
+          records_seen_reg <= records_seen_reg + 1'b1;
+        end
+        if (head_fix) begin
+          fix_reg[sel_index]   <= 1'b1;
+          fixed_reg[sel_index] <= 1'b1;
+        end
+        if (take_fix) begin
+          fix_reg[fix_index] <= 1'b0;
         end
       end
       if ((rsp_scan && phase_reg == PH_SCAN && eop_rsp_quarantined)
@@ -1002,16 +976,14 @@ module zl2_mig_xfer #(
                 phase_reg  <= PH_LOCK_SETTLE;
               end
               XF_STREAM: begin
-                cmd_count_reg <= xf_cmd_count;
                 empty_reg <= xf_cmd_empty;
-                trk_issued_reg <= 5'd0;
-                trk_reserved_reg <= 5'd0;
-                trk_used_reg <= 5'd0;
-                phase_reg <= PH_TRACKER;
+                trk_issued_reg <= {TRK_COUNT_W{1'b0}};
+                install_enable_reg <= 1'b1;
+                phase_reg <= PH_STREAM;
               end
               XF_UNLOCK, XF_ABORT: begin
                 lock_reg <= 2'b00;
-                trk_issued_reg <= 5'd0;
+                trk_issued_reg <= {TRK_COUNT_W{1'b0}};
                 phase_reg <= PH_RELEASE;
               end
               default: phase_reg <= PH_DONE;
@@ -1032,12 +1004,6 @@ module zl2_mig_xfer #(
             phase_reg <= PH_DONE;
           end
         end
-        PH_TRACKER: begin
-          if (trk_issued_reg == cmd_count_reg && ops_idle) begin
-            install_enable_reg <= 1'b1;
-            phase_reg <= PH_STREAM;
-          end
-        end
         PH_STREAM: begin
           if (stream_done) begin
             install_enable_reg <= 1'b0;
@@ -1050,8 +1016,8 @@ module zl2_mig_xfer #(
           end
         end
         PH_DRAIN: begin
-          if (park_empty && ops_idle && !out_valid_reg
-              && (abort_reg || local_reg || (end_sent_reg && rx_end_reg))) begin
+          if (park_empty && ops_idle && !out_valid
+              && (abort_reg || local_reg || (end_sent && rx_end_reg))) begin
             phase_reg <= PH_DONE;
           end
         end
