@@ -566,9 +566,7 @@ module zl2_bank #(
   wire [LINE_BITS-1:0] eop_line;
   wire [CF_W-1:0] eop_flit;
   wire eop_ready;
-  // The line mover gives no second OS address yet, so an exchange is not
-  // issued in this build
-  wire [LINE_ADDR_W-1:0] eop_install_addr = {LINE_ADDR_W{1'b0}};
+  wire [LINE_ADDR_W-1:0] eop_install_addr;
   wire eop_rsp_valid;
   wire [EOP_KIND_W-1:0] eop_rsp_kind;
   wire [EOP_ID_W-1:0] eop_rsp_id;
@@ -876,9 +874,6 @@ module zl2_bank #(
   wire [DF_W-1:0] mig_ctrl_out_flit;
 
   // Line mover
-  // The mover's eop_demand_wait input is left open, because the pipeline no
-  // longer asks the mover to leave slots to demand.
-  /* verilator lint_off PINMISSING */
   zl2_mig_xfer #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -928,6 +923,7 @@ module zl2_bank #(
       .eop_line_valid(eop_line_valid),
       .eop_line(eop_line),
       .eop_flit(eop_flit),
+      .eop_install_addr(eop_install_addr),
       .eop_rsp_valid(eop_rsp_valid),
       .eop_rsp_kind(eop_rsp_kind),
       .eop_rsp_id(eop_rsp_id),
@@ -957,7 +953,6 @@ module zl2_bank #(
       .rsv_set(rsv_set),
       .rsv_ways(rsv_ways)
   );
-  /* verilator lint_on PINMISSING */
 
   // Injection lanes
 

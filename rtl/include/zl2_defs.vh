@@ -85,7 +85,7 @@ localparam FORWARD_ENTRIES = 4;
 localparam MERGE_MAX = 4;
 localparam CORE_OUTSTANDING = 16;
 localparam REMAP_CACHE_ENTRIES = 64;
-localparam SWAP_WINDOW = 16;
+localparam SWAP_WINDOW = 32;
 localparam HANDOFF_ENTRIES = 16;
 
 // Credits per sender and receiver pair
@@ -216,22 +216,22 @@ localparam LANE_E_TRK_QUOTA = 2;
 localparam LANE_E_HOLD = 6;
 
 // MIG_LINE aux fields above the sub-operation, and the MIG_LINE_CREDIT count
-localparam SWAP_SEQ_W = 4;
+localparam SWAP_SEQ_W = 5;
 localparam ML_LINE_BIT = 5;
 localparam ML_LAST_BIT = 6;
 localparam ML_QUARANTINE_BIT = 7;
 localparam ML_INDEX_LSB = 8;
 localparam ML_SEQ_LSB = 14;
-localparam ML_DIRTY_BIT = 18;
-localparam ML_POISON_BIT = 19;
-localparam ML_OWNER_BIT = 20;
-localparam ML_RECORD_BIT = 21;
-localparam ML_RECORD_KIND_LSB = 22;
-localparam ML_RECORD_CORE_LSB = 24;
-localparam ML_RECORD_TXN_LSB = 28;
-localparam ML_SHARERS_LSB = 36;
+localparam ML_DIRTY_BIT = 19;
+localparam ML_POISON_BIT = 20;
+localparam ML_OWNER_BIT = 21;
+localparam ML_RECORD_BIT = 22;
+localparam ML_RECORD_KIND_LSB = 23;
+localparam ML_RECORD_CORE_LSB = 25;
+localparam ML_RECORD_TXN_LSB = 29;
+localparam ML_SHARERS_LSB = 37;
 localparam MIG_CREDIT_LSB = 8;
-localparam MIG_CREDIT_W = 5;
+localparam MIG_CREDIT_W = 6;
 
 // Bank loads: valid counter entries of a bank
 localparam LOAD_W = $clog2(HEAT_SETS * HEAT_WAYS + 1);
