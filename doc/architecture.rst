@@ -921,10 +921,14 @@ operation ahead of it, or from the row written one cycle earlier, when either
 has the same page set, so one entry can be updated in every cycle. The valid
 bits are flops cleared by rst_n, so the table needs no clearing pass after
 reset. In the full build the RAM is 32 rows of 1,664 bits, which
-the wrapper builds from 37 register-file macros, and the unit met the 2.5 ns
-clock at the slow corner with 0.14 ns to spare in about 5,800 flops
+the wrapper builds from 37 register-file macros, and the unit meets the
+2.5 ns clock at the slow corner with 0.21 ns to spare in about 5,900 flops
 (``make synth-unit UNIT=zl2_heat``). Two row registers of the forwarding
-paths account for 3,328 of those flops.
+paths account for 3,328 of those flops. The decide stage compares the tag
+in each of the three rows it may take (the RAM row and the two forwarded
+ones) and updates every way of the chosen row side by side, so the hit only
+selects a finished entry. This keeps the 1,664-bit row select and the
+counter arithmetic off the path of the tag compare.
 
 An access is registered on arrival, because the tag pipeline raises it late
 in its stage C cycle, and it takes the issue slot in the next cycle. It is

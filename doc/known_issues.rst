@@ -152,19 +152,26 @@ Targets
        the same way into a stage D register. The tracker's retire has been
        registered since, which takes the stage C free off the retire
        outputs in the tracker alone (``make synth-unit UNIT=zl2_tracker``,
-       doc/synthesis.rst, Bank long paths). The bank has not been
-       synthesized again with that change, the swap lock-time change, the
-       maintenance and remap work or the swap latency changes, so its worst
-       slack on this tree is not known. In the tracker alone the per-frame
-       record count of the swap engine (lock_frame to lock_records) fails
-       by 423.0 ps. Other bank paths failing in that run are inside the
-       page counters' decide stage (-144.5 ps), a slot through the miss
-       pick and the MSHR to the home queue (-140.1 ps), stage C into the
-       data rows (-108.9 ps), stage C into the eviction buffer (-80.6 ps),
-       the remap lookup (-72.8 ps), a slot through the scheduler to a tag
-       macro address (-56.2 ps), the MSHR (-51.9 ps) and the tracker
-       (-34.0 ps). The run before the fill, array, engine and counter
-       changes failed by 1,599.1 ps (doc/synthesis.rst, Bank long paths).
+       doc/synthesis.rst, Bank long paths). On commit 60876e3, which has
+       that change, the swap lock-time change, the maintenance and remap
+       work and the swap latency changes, the bank fails by 579.6 ps
+       (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``), from the line
+       mover's park table into the mover's own registers. Into the units
+       of doc/synthesis.rst (Counter, MSHR, remap and tracker paths), the
+       home queue, the counters' decide stage and the path from the request
+       slots into the MSHR now pass, and the tracker's record count passes
+       alone (-18.8 ps left in zl2_tracker on an input-to-output snoop path).
+       Still failing there: the park table through the scheduler to a remap
+       table macro address (-347.0 ps) and into the MSHR's lookup answer
+       queue (-264.1 ps), a request slot to the remap address (-56.5 ps),
+       and stage C to a tracker entry (-139.5 ps). The same run's bank
+       stages (syn/time_stages.sh) give these other failing stages, worst
+       path into each: the tag macros (-452.2 ps) and the eviction buffer
+       (-307.4 ps) from the park table, the data rows (-211.8 ps), the
+       request slots (-163.2 ps), the landing buffer (-106.3 ps) and the tag
+       pipeline's own registers (-24.0 ps), which have not been worked on.
+       The run before the fill, array, engine and counter changes failed
+       by 1,599.1 ps (doc/synthesis.rst, Bank long paths).
        The tag stage C
        alone fails by 141.9 ps from the tracker's busy ways through victim
        choice to the tag write word (``make synth-unit

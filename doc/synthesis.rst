@@ -600,6 +600,153 @@ from input to output only at the unit's ports, because in the bank
 ``lock_frame`` comes from a register of the line mover and zl2_tagdir
 registers ``lock_records``.
 
+Counter, MSHR, remap and tracker paths
+--------------------------------------
+
+Four changes in the bank's own units shorten the paths that failed into the
+counters, the MSHR, the home queue, the remap unit and the tracker. No clock
+was relaxed, and only the MSHR and the tracker's record count add a cycle,
+which the specification states (doc/architecture.rst, MSHR and
+pending-miss records, and Line mover).
+
+#. zl2_tracker counts a lock's open pending-miss records from a mark per
+   entry and lock that it registers, so the count starts at flops and not at
+   the ``lock_frame`` compare. The count follows a change one cycle late,
+   inside the eight cycles that the line mover waits after a lock. The snoop
+   choice now finds each entry's first eligible core beside the arbiter and
+   selects the core, the address and the downgrade bit with the grant.
+#. zl2_mshr takes MISS and MERGE into a two-entry queue whose ready depends
+   on its count only, and compares the entries with the queue head. A miss
+   reaches the MSHR one cycle later. A forward lookup is issued only from an
+   empty request register, so ``fwd_ready`` no longer reaches the lookup
+   arbiter and the entry states.
+#. zl2_heat compares the tag in each of the three rows that the decide stage
+   may take and updates all 16 ways side by side (16 zl2_heat_update
+   instances and one for a fresh entry). The hit selects a finished entry.
+#. zl2_remap chooses the port and table keys without the lookup and selects
+   the lookup last, and its read enables no longer wait for the grants. The
+   compare stage registers the lookup key and the other key apart, so the
+   address net drives the table macros alone.
+
+zl2_tagdir_egress needed no change. With the MSHR's ready taken from a
+register, a path from a request slot into the home queue runs through the
+miss arbiter's grant only.
+
+Each unit was synthesized alone with ``make synth-unit UNIT=<module>`` on
+commit f5c0151 (before) and on commit 60876e3 (after), one run at a time.
+The RTL of zl2_tracker, zl2_heat and zl2_tagdir_egress is the same on
+commit 34f3a84, where they were run. Under the unit's port delays a path
+from an input straight to an output has 1000 ps, so the worst path of a
+unit is not always one that the bank has.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst path before
+     - slack before (ps)
+     - worst path after
+     - slack after (ps)
+     - cells before, after
+   * - zl2_tracker
+     - ``lock_frame`` to ``lock_records``, 32 cells
+     - -423.0
+     - ``snoop_credit`` to ``snoop_core``, 21 cells
+     - -18.8
+     - 21,656, 21,232
+   * - zl2_mshr
+     - ``s_miss_flit`` to ``s_miss_ready``, 16 cells
+     - +249.4
+     - ``s_rsp_flit`` to an entry register, 15 cells
+     - +1,009.7
+     - 27,802, 29,000
+   * - zl2_heat
+     - ``fc_valid`` to a register (register to register +483.3)
+     - +211.9
+     - the same (register to register +597.9)
+     - +211.9
+     - 39,112, 41,738
+   * - zl2_tagdir_egress
+     - ``ev_dat_valid`` to ``m_dat_flit``
+     - +619.9
+     - unchanged
+     - +619.9
+     - 28,254, 28,254
+   * - zl2_remap
+     - ``lk_valid`` to ``fwd_ready`` (lookup to a macro address +1,232.1)
+     - +916.1
+     - a register to ``fwd_ready``, 16 cells (lookup to a macro address
+       +1,294.4)
+     - +842.2
+     - 17,269, 19,720
+
+The register-to-register and lookup figures were read from the same
+netlists with ``report_checks -from`` and ``-to`` in OpenSTA. The remap unit
+grew by about 2,500 cells for the victim check of doc/architecture.rst, Swap
+engine, which compares the inverse row's frames with the forward row's pinned
+pages.
+
+The bank paths were measured with ``make synth SYNTH_UNITS=bank
+SYNTH_JOBS=1`` on a copy of the tree of commit f5c0151 and on commit
+60876e3, and OpenSTA picked the worst path between the instances below
+out of each netlist (``report_checks -from`` the registers of the first
+instance ``-to`` the input pins of the second).
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - before (ps)
+     - after (ps)
+     - worst path after
+   * - request slots (``u_ingress``), home queue (``u_tagdir/u_egress``)
+     - -38.1
+     - +1,592.1
+     - the miss pick and the miss arbiter into the home queue
+   * - request slots, ``u_mshr``
+     - -18.4
+     - +28.7
+     - the scheduler and the remap unit's ``fwd_ready`` into the lookup
+       answer queue
+   * - line mover (``u_mig_xfer``), ``u_mshr``
+     - -294.0
+     - -264.1
+     - the same, starting at the park table
+   * - request slots and tag block, ``u_remap``
+     - -170.5
+     - -56.5
+     - the scheduler to a forward table macro's address
+   * - line mover, ``u_remap``
+     - -461.0
+     - -347.0
+     - the same, starting at the park table
+   * - ``u_heat``, ``u_heat``
+     - -149.7
+     - +619.2
+     - inside the decide stage
+   * - tag pipeline (``u_tagdir/u_pipe``), ``u_tagdir/u_tracker``
+     - -223.9
+     - -139.5
+     - stage C through the decision and the engine to a tracker entry
+   * - line mover, ``u_tagdir/u_tracker``
+     - +598.6
+     - +639.4
+     - the lock frame to the record marks
+
+The whole bank fails by 559.8 ps before and 579.6 ps after (TNS -5,874,468
+and -4,764,515 ps, 502,039 and 511,514 cells), both times from the line
+mover's park table into the mover's own registers, which none of these
+changes touches. The home queue, the counters and the path from the request
+slots into the MSHR now pass, and four of the paths above still fail. The
+line mover's park table reaches the remap unit and the MSHR through the
+request slots and the scheduler, and
+the remap unit's part of it is the address net of a table, where one
+``AO21x1`` drives the eight macros of the forward table in 276 ps, because
+abc sees no macro pin load and builds no buffer tree. In the MSHR the rest
+of the path is ``fwd_ready`` into the answer queue (six cells). Stage C
+reaches a tracker entry through the decision and the engine, and the
+tracker's own part is the write decode of the entry (four cells).
+
 Cluster stop with its endpoints
 -------------------------------
 
@@ -839,8 +986,11 @@ lists the worst path into each submodule. After the changes under Bank long
 paths it fails by 625.3 ps (``make synth``, bank, on commit f8d2eaf), from
 stage C through the tracker's retire into a request slot's state. That
 retire is now registered, which removes the path from the tracker
-(``make synth-unit UNIT=zl2_tracker``, Bank long paths), but the bank has
-not been synthesized again, so its worst slack on this tree is not known. The tag stage C alone fails by 141.9 ps
+(``make synth-unit UNIT=zl2_tracker``, Bank long paths). On commit 60876e3
+the bank fails by 579.6 ps (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``),
+from the line mover's park table, and the paths into the counters, the MSHR,
+the remap unit and the tracker are listed under Counter, MSHR, remap and
+tracker paths. The tag stage C alone fails by 141.9 ps
 (``make synth-unit UNIT=zl2_tagdir_pipe``, Bank pipeline).
 
 The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
