@@ -28,6 +28,7 @@ module zl2_mshr_checker #(
     input logic fwd_rsp_valid,
     input logic lookup_pending,
     input logic lookup_ready_in,
+    input logic lookup_issue,
     input logic stage_valid_reg,
     input logic dat_ready_in,
     input logic [2:0] mem_credit_reg[0:1],
@@ -65,7 +66,7 @@ module zl2_mshr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fwd_rsp_valid |-> lookup_pending);
 
   a_lookup_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fwd_valid && fwd_ready |-> lookup_ready_in);
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_issue |-> lookup_ready_in);
 
   a_fill_room :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid_reg |-> dat_ready_in);
@@ -123,6 +124,7 @@ bind zl2_mshr zl2_mshr_checker #(
     .fwd_rsp_valid(fwd_rsp_valid),
     .lookup_pending(lookup_pending),
     .lookup_ready_in(lookup_ready_in),
+    .lookup_issue(lookup_issue),
     .stage_valid_reg(stage_valid_reg),
     .dat_ready_in(dat_ready_in),
     .mem_credit_reg(mem_credit_reg),

@@ -515,7 +515,9 @@ module zl2_mshr #(
   // Forward lookup, one request register and the indices in flight in order.
   // A lookup issues only from an empty request register, at most one in two
   // cycles, so fwd_ready, which comes late from the remap arbitration, reaches
-  // only that register and the answer queue. Lookups come once per fill.
+  // only that register. Lookups come once per fill. The answer queue takes
+  // the index at issue, which keeps the order, because one lookup at a time
+  // waits in the register.
   reg fwd_valid_reg;
   reg [MSHR_W-1:0] fwd_index_reg;
 
@@ -567,9 +569,9 @@ module zl2_mshr #(
   ) u_lookup_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(fwd_valid_reg && fwd_ready),
+      .s_valid(lookup_issue),
       .s_ready(lookup_ready_in),
-      .s_data (fwd_index_reg),
+      .s_data (lookup_index),
       .m_valid(lookup_pending),
       .m_ready(fwd_rsp_valid),
       .m_data (lookup_answer_index),
