@@ -618,8 +618,9 @@ pending-miss records, and Line mover).
 #. zl2_mshr takes MISS and MERGE into a two-entry queue whose ready depends
    on its count only, and compares the entries with the queue head. A miss
    reaches the MSHR one cycle later. A forward lookup is issued only from an
-   empty request register, so ``fwd_ready`` no longer reaches the lookup
-   arbiter and the entry states.
+   empty request register, and the answer queue takes its index at issue, so
+   ``fwd_ready`` reaches that register alone and no longer the lookup
+   arbiter, the entry states or the answer queue.
 #. zl2_heat compares the tag in each of the three rows that the decide stage
    may take and updates all 16 ways side by side (16 zl2_heat_update
    instances and one for a fresh entry). The hit selects a finished entry.
@@ -633,9 +634,10 @@ register, a path from a request slot into the home queue runs through the
 miss arbiter's grant only.
 
 Each unit was synthesized alone with ``make synth-unit UNIT=<module>`` on
-commit f5c0151 (before) and on commit 60876e3 (after), one run at a time.
-The RTL of zl2_tracker, zl2_heat and zl2_tagdir_egress is the same on
-commit 34f3a84, where they were run. Under the unit's port delays a path
+commit f5c0151 (before) and after the changes, one run at a time: zl2_mshr
+on commit 6ba8930, zl2_remap on commit 60876e3, and zl2_tracker, zl2_heat
+and zl2_tagdir_egress on commit 34f3a84, whose RTL of those three is the
+same as on the later commits. Under the unit's port delays a path
 from an input straight to an output has 1000 ps, so the worst path of a
 unit is not always one that the bank has.
 
@@ -658,8 +660,8 @@ unit is not always one that the bank has.
      - ``s_miss_flit`` to ``s_miss_ready``, 16 cells
      - +249.4
      - ``s_rsp_flit`` to an entry register, 15 cells
-     - +1,009.7
-     - 27,802, 29,000
+     - +1,023.7
+     - 27,802, 28,609
    * - zl2_heat
      - ``fc_valid`` to a register (register to register +483.3)
      - +211.9
