@@ -749,6 +749,11 @@ of the path is ``fwd_ready`` into the answer queue (six cells). Stage C
 reaches a tracker entry through the decision and the engine, and the
 tracker's own part is the write decode of the entry (four cells).
 
+After that bank run the MSHR's answer queue was changed to take the lookup
+index at issue (commit 6ba8930), which leaves ``fwd_ready`` one register to
+reach in the MSHR. The bank has not been synthesized with that change, so
+the two MSHR rows above are those of commit 60876e3.
+
 Cluster stop with its endpoints
 -------------------------------
 
