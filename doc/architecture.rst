@@ -900,8 +900,8 @@ because frame F and page F share a home bank and a set index. An inverse
 reservation therefore reads the forward row of the same index with the
 inverse row, and the fwd port waits for that read. An empty entry of a frame
 whose page is pinned elsewhere is skipped in the same way. A forward row with
-a parity error shows no pins, so then every inverse entry may be named, as
-before. The remap unit cannot see a pin held at another bank, so a forward
+a parity error shows no pins, and then any inverse entry may be named. The
+remap unit cannot see a pin held at another bank, so a forward
 victim Q to P whose frame Q holds a page pinned there, or an inverse victim
 whose occupant X is pinned at X's home, is still named and its homing swap
 refused.
