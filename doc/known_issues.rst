@@ -163,8 +163,9 @@ Targets
        alone (-18.8 ps left in zl2_tracker on an input-to-output snoop path).
        Still failing there: the park table through the scheduler to a remap
        table macro address (-347.0 ps) and into the MSHR's lookup answer
-       queue (-264.1 ps, which the answer queue change of commit 6ba8930
-       ends at one register, not yet synthesized in the bank), a request slot to the remap address (-56.5 ps),
+       queue (-264.1 ps, and -43.4 ps into one register after the answer
+       queue change of commit 6ba8930, where the bank fails by 452.2 ps),
+       a request slot to the remap address (-56.5 ps),
        and stage C to a tracker entry (-139.5 ps). The same run's bank
        stages (syn/time_stages.sh) give these other failing stages, worst
        path into each: the tag macros (-452.2 ps) and the eviction buffer

@@ -751,8 +751,12 @@ tracker's own part is the write decode of the entry (four cells).
 
 After that bank run the MSHR's answer queue was changed to take the lookup
 index at issue (commit 6ba8930), which leaves ``fwd_ready`` one register to
-reach in the MSHR. The bank has not been synthesized with that change, so
-the two MSHR rows above are those of commit 60876e3.
+reach in the MSHR. The same bank run on commit 6ba8930 gives -43.4 ps for
+the worst path into ``u_mshr`` (syn/time_stages.sh), from the park table to
+that register, against -264.1 ps, and the whole bank fails by 452.2 ps (TNS
+-5,455,222 ps), from the park table to a tag macro. The other instances
+gave the same worst paths within the run-to-run spread of abc, the tracker
+at -185.3 ps.
 
 Cluster stop with its endpoints
 -------------------------------
