@@ -754,9 +754,10 @@ index at issue (commit 6ba8930), which leaves ``fwd_ready`` one register to
 reach in the MSHR. The same bank run on commit 6ba8930 gives -43.4 ps for
 the worst path into ``u_mshr`` (syn/time_stages.sh), from the park table to
 that register, against -264.1 ps, and the whole bank fails by 452.2 ps (TNS
--5,455,222 ps), from the park table to a tag macro. The other instances
-gave the same worst paths within the run-to-run spread of abc, the tracker
-at -185.3 ps.
+-5,455,222 ps), from the park table to a tag macro. The RTL of the other
+instances did not change between the two runs, and their worst incoming
+paths moved by up to 48 ps (the tracker to -185.3 ps, the remap unit stayed
+at -347.0 ps).
 
 Cluster stop with its endpoints
 -------------------------------
