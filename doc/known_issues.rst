@@ -31,8 +31,17 @@ Features not built or not working
    * - formal proofs (SymbiYosys) and coverage measurement
      - not started
    * - make pnr
-     - not written. The full build is synthesized and timed by make synth
-       (doc/synthesis.rst)
+     - written, and run on part of the build (doc/synthesis.rst, Layout).
+       csr and place meet every layout target. The agent (119,053 cells),
+       the ring stop (95,066) and the bridge (98,288) are past the 60,000
+       cells that a 24 GiB machine can lay out, and make pnr has no units
+       below them yet. The bank's units run one after another, and those
+       not listed under Layout results have not finished. The glue of
+       zl2_bank, zl2_tagdir and zl2_top is in no unit. The synthesized
+       netlist of the whole build has not been simulated. make netlist
+       checks each unit's netlist from X through reset in Icarus (csr,
+       ring and mem passed), but no top-level test has run on a netlist,
+       and the macro models in dv/netlist are compiled by no test yet
    * - mutants in CI
      - the rows of every unit run in CI (dv/mutants_enabled.txt). The
        eqy proofs of the four equivalent rows run only with
@@ -163,11 +172,12 @@ Targets
        alone fails by 141.9 ps from the tracker's busy ways through victim
        choice to the tag write word (``make synth-unit
        UNIT=zl2_tagdir_pipe``, after two changes). Looking the tracker up at
-       stage B is the next step. The agent fails by 135.2 ps from
-       s_hint_page through the remap cache into the request table (``make
-       synth-unit UNIT=zl2_agent PARAMS=CLUSTER_ID=0 HIER=1``, and ``make
-       synth`` with ``SYNTH_UNITS=agent``), after two changes to the probe
-       select (-477.7 ps before). The ring stop passes alone at +469.1 ps
+       stage B is the next step. The agent passes at +5.0 ps (``make
+       synth-unit UNIT=zl2_agent HIER=1``, commit b169900), with hints
+       registered before they probe the remap cache and the REQ credit
+       counts built for both outcomes ahead of the request's bank. It failed
+       by 135.2 ps from s_hint_page before (-477.7 ps before the probe
+       select changes), and its margin is thin, so wires will decide it. The ring stop passes alone at +469.1 ps
        (``make synth``, ring), and with its agent and banks every path
        through it passes, the worst at +4.4 ps (syn/time_cluster.sh in
        ``make synth``, -125.4 ps before the bypass picks were made side by

@@ -183,11 +183,13 @@ macros are unknown modules.
 Results
 -------
 
-Every figure below was measured by ``make synth``. The ring, the agent and
-the bank were run again on the tree of commit 6d58f23 (maintenance registers
-and bank ports), one unit at a time (``SYNTH_JOBS=1`` with ``SYNTH_UNITS``
-set to ``ring``, ``agent`` and then ``bank``), which also timed the cluster
-stop and the bank stages below. The bank run took 46 minutes on a shared
+Every figure below was measured by ``make synth``, except the agent's. The
+ring and the bank were run again on the tree of commit 6d58f23 (maintenance
+registers and bank ports), one unit at a time (``SYNTH_JOBS=1`` with
+``SYNTH_UNITS`` set to ``ring``, ``agent`` and then ``bank``), which also
+timed the cluster stop and the bank stages below. The agent's row is from
+``make synth-unit UNIT=zl2_agent HIER=1`` on commit b169900, which runs the
+agent as ``make synth`` does (Timing fixes). The bank run took 46 minutes on a shared
 machine. The other engineers were changing the bank at the time, so a later
 tree can differ. mem, csr and top are from the earlier full run of
 ``make synth`` and have not been run again. zl2_mem has been fixed since
@@ -217,11 +219,11 @@ cells and macros, summed over every submodule in a run with hierarchy.
      - +469.1
      - 0
    * - agent
-     - 119,919
+     - 118,849
      - 24 fakeregfile_32x46
-     - 18,480
-     - -135.2
-     - -3,677.8
+     - 18,443
+     - +5.0
+     - 0
    * - bank
      - 477,021
      - 240 fakeram7_2048x39, 24 fakeram7_256x256, 97 fakeregfile_32x46,
@@ -258,10 +260,10 @@ The three worst endpoints of each run follow, with their depth in cells.
      - 13
      - +469.1 (all three)
    * - agent
-     - ``s_hint_page[1]``
+     - ``s_req_addr[13]``
      - flops of ``u_table``
-     - 42 to 43
-     - -135.2, -131.9, -130.2
+     - 37
+     - +5.0 (all three)
    * - bank
      - a tracker entry's state (``u_tagdir/u_tracker``)
      - flops of ``u_mig_xfer/u_park``
@@ -777,6 +779,16 @@ ran each unit again on its own, with the settings of its ``make synth`` run.
      - -472.3 ps
      - -135.2 ps (TNS -3,677.8 ps)
      - 119,919
+   * - zl2_agent, hint register, ``make synth-unit UNIT=zl2_agent HIER=1``
+       (commit e142aa5)
+     - -161.6 ps on commit f5c0151
+     - -123.1 ps (TNS -1,185.8 ps)
+     - 119,326
+   * - zl2_agent, credit counts for both outcomes, same target (commit
+       b169900)
+     - -123.1 ps
+     - +5.0 ps (TNS 0)
+     - 118,849
 
 zl2_mem failed inside ``zl2_mem_write``, from the slot state through the
 32-way round-robin arbiter of the full write slots, the slot address mux and
@@ -805,13 +817,30 @@ cycle whether or not the MIG lane is free, and it writes the caches only when
 the lane is free, so no input steers the probe select any more. An install
 or a hint waits behind a map update held up by the MIG lane.
 
-After the second change the agent fails by 135.2 ps. The worst paths now
-run from the hint page (``s_hint_page``) through the second probe port, the
-cache and into the request table, 42 cells. That path is never used, because
-the table takes a CPN from the cache only for a request or a retry, but the
-cache output is shared. The two attempts stop here. A register on the hint
-port would remove it, at one cycle on a hint. The request page
-(``s_req_addr``) runs the same way and is the next path to check.
+After the second change the agent failed by 135.2 ps, and by 161.6 ps when
+we ran the same target again on commit f5c0151. The worst paths ran from the
+hint page (``s_hint_page``) through the second probe port, the cache and
+into the request table, 41 cells. The table never takes that CPN for a hint,
+only for a retry, but the cache output is shared. A hint is now taken into a
+one-entry register (``hint_valid_reg``, ``hint_core_reg``,
+``hint_page_reg``), and the register, not the port, probes the cache in the
+next yield cycle. The port takes a new hint in the cycle the held one
+probes, so hints still go at one per yield cycle, and each one waits one
+cycle more. Requests do not pass through the register, so a hit still adds
+no cycle (``dv/unit/agent``, zero_load_latency).
+
+The request page (``s_req_addr``) then failed by 123.1 ps on the same kind
+of path. The cache answer took 1,080 ps, and the request's bank then picked
+a credit flag, set the bypass into the injection register and went through
+the decrement and the two credit returns of its bank's counter, 40 cells.
+``zl2_agent_table`` now counts the returns of a cycle for both outcomes,
+with and without the request's credit, and the request's bank, decoded and
+ANDed with the bank's credit flag, only picks one of the two counts. The
+overflow flag is built the same way. The agent then passes at +5.0 ps
+with hierarchy, the worst path running from ``s_req_addr`` through the cache
+into the table, 37 cells. Flattened (``make synth-unit UNIT=zl2_agent``) it
+passes at +85.0 ps on commit f5c0151, +192.0 ps with the hint register and
++257.6 ps with both changes (114,623 cells).
 
 The ring stop's bypass took two picks per endpoint one after the other, the
 second over the requests that the first left, and the ejection slot and flit
@@ -845,10 +874,13 @@ not been synthesized again, so its worst slack on this tree is not known. The ta
 
 The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
 by 242.3 ps flattened before (the hierarchical run of the old RTL gave -34.0
-ps). After the two changes under Timing fixes it fails by 135.2 ps, from the
-hint page through the remap cache into the request table
+ps). After the two changes under Timing fixes it failed by 135.2 ps, from
+the hint page through the remap cache into the request table
 (``make synth-unit UNIT=zl2_agent PARAMS=CLUSTER_ID=0 HIER=1``, and the same
-figure in ``make synth`` with ``SYNTH_UNITS=agent``).
+figure in ``make synth`` with ``SYNTH_UNITS=agent``). With the hint register
+and the credit counts for both outcomes it passes at +5.0 ps with hierarchy
+(``make synth-unit UNIT=zl2_agent HIER=1``, the agent's row under Results).
+The cluster stop has not been timed again with this agent.
 
 The ring stop failed on the bypass ejection path described above, by 173.0
 ps on its own and by 125.4 ps into a bank's ingress. With the two bypass
@@ -923,9 +955,250 @@ through the stage A pick to the macro input registers (-1,230.4 ps), so the
 stage C write path is not ranked on its own. Before the held-victim mask and the access events were added, the
 same run gave 24088 cells and -178.1 ps.
 
+Layout
+------
+
+``make pnr`` lays out the make pnr build (NUM_BANKS 4, BANK_BYTES 65536,
+RING_DATA_W 512, REMAP_ENTRIES 128) with the stock OpenROAD flow on ASAP7.
+The whole build is far past what one flow run can take, so every unit goes
+through the flow on its own, from one config (``syn/pnr/config.mk``) and
+one SDC (``syn/pnr/constraint.sdc``). ``make pnr UNIT=csr`` (or
+``UNIT=zl2_csr``, or a list) runs the named units, and ``make pnr`` alone
+runs them all in turn. Each unit takes its parameters as the make pnr build
+instantiates it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - parameters besides the build's
+   * - csr
+     - zl2_csr
+     - none
+   * - mem
+     - zl2_mem
+     - BRIDGE_ID 0
+   * - ring
+     - zl2_ring
+     - STOP_ID 1 (a cluster stop)
+   * - agent
+     - zl2_agent
+     - CLUSTER_ID 0
+   * - place, bank_landing, tracker, fill_buffer, remap, maint, mshr,
+       tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
+       tagdir_array, data, mig_xfer
+     - the module of that name with the zl2\_ prefix, as bank 0 holds it
+     - BANK_ID 0, and the local parameters of zl2_bank and zl2_tagdir that
+       a unit takes: SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 8, LAND_W 5
+       (LAND_ENTRIES 32) and DAT_DEPTH 7
+
+The glue of zl2_bank and zl2_tagdir (their output arbiters and wiring) and
+of zl2_top (the migration arbiter, the proximity table and the init flop)
+is not laid out on its own.
+
+The flow reads the RTL with slang (SYNTH_HDL_FRONTEND) and skips abc in
+the generic synthesis (SYNTH_ARGS = -noabc, and an empty ADDER_MAP_FILE).
+Because the flow defines SYNTHESIS, the RAM wrappers take their macro path,
+and the fakeram7 and fakeregfile LEF and Liberty files are added to the flow
+and to both corners' libraries. The flow optimizes at the slow corner
+(CORNER WC) and times both (CORNERS WC BC). The core is filled to 40
+percent, placement density is 0.55, macros get a 2 um halo, the macros'
+empty GDS cells are allowed (GDS_ALLOW_EMPTY = fake.*), and every step runs
+on two threads.
+
+``make pnr`` runs the flow at nice 19 with its work folders in
+``build/pnr/<unit>``. It synthesizes first and stops a unit that is past
+PNR_MAX_CELLS (60,000 cells), because its layout would take more memory
+than a 24 GiB machine has. After the flow, ``syn/pnr/corners.tcl`` loads
+the final database with its extracted parasitics and writes the worst setup
+and hold slack at each corner and the number of routed signal nets
+(``zl2_corners.rpt`` beside the flow's reports). ``syn/pnr/report.py`` reads
+that report and the flow's metrics (cells and area after finishing, DRC
+count of the detailed router) into one table row, in
+``build/pnr/<unit>/summary.txt``. It fails on a missing report or metric, a
+missing corner or an unparsed line, and the target fails on an unrouted net,
+a DRC violation or a negative slack. ``python3 syn/pnr/report.py
+build/pnr/*/`` prints the table of every unit run so far.
+
+Layout constraints
+~~~~~~~~~~~~~~~~~~
+
+The clock is 2500 ps. The register block's pclk is timed at the same period,
+because the specification gives it no rate, and the two clocks are
+asynchronous to each other. Only levels cross between them, through
+zl2_sync, and the four-phase handshake holds the data that they qualify.
+
+Every port belongs to one class. A link between two units of the assembled
+block is budgeted once. The driving unit must settle its output by the
+class's arrival time, which is the loading unit's maximum input delay, and
+the loading unit keeps the rest of the period, which is the driving unit's
+maximum output delay. The minimum input delay is 20 ps, the clock-to-Q of a
+driving flop with no logic after it, and the minimum output delay is -20 ps,
+the hold time of a loading flop with no logic in front of it. Port delays
+refer to the clock at one of the unit's own flops (``-reference_pin``),
+because the unit at the other end is clocked through a tree of the same
+depth. The first zl2_csr run, with the delays taken from the ideal clock,
+failed hold at 696 inputs by the unit's own clock insertion delay and
+stopped at the flow's limit of hold buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - ports
+     - input max / min (ps)
+     - output max / min (ps)
+     - what drives or loads them in the assembled block
+   * - reset and init
+     - ``rst_n``, ``presetn``, ``init_done``
+     - 500 / 20
+     - 1250 / -20 (a bank's ``init_done``)
+     - the chip's reset synchronizer over a wire, and zl2_top's init flop.
+       A bank's own ``init_done`` goes through the AND of all banks into
+       that flop
+   * - ring slots
+     - ``s_cw_*``, ``s_ccw_*``, ``m_cw_*``, ``m_ccw_*``
+     - 400 / 20
+     - 2100 / -20
+     - the hop register of the neighbouring stop, straight over one stop
+       pitch of wire
+   * - ejection
+     - ``m_ctrl_*``, ``m_data_*`` of the stop, ``s_ring_ctrl_*``,
+       ``s_ring_data_*`` of a unit
+     - 1100 / 20
+     - 1400 / -20
+     - the stop's bypass and ejection select after its slot inputs, into
+       the agent's, bank's or bridge's ingress register
+   * - injection
+     - ``s_*_valid``, ``s_*_flit`` of the stop, ``m_ring_*_valid``,
+       ``m_ring_*_flit`` of a unit
+     - 1250 / 20
+     - 1250 / -20
+     - the unit's lane arbiter, into the stop's two-entry injection queue
+   * - injection ready
+     - ``s_*_ready`` of the stop, ``m_ring_*_ready`` of a unit
+     - 1000 / 20
+     - 1500 / -20
+     - the queue state gated by the reset, into the unit's lane arbiter
+   * - cluster port
+     - ``s_req_*``, ``m_rsp_*``, ``m_rdat_*``, ``m_snp_*``, ``s_srsp_*``,
+       ``s_wdat_*``, ``s_hint_*``
+     - 750 / 20
+     - 750 / -20
+     - the cores' L1 controllers outside the block, with 30 percent of the
+       cycle, as in ``make synth``
+   * - AXI and interrupt
+     - ``m_axi_*``, ``irq``
+     - 750 / 20
+     - 750 / -20
+     - the SoC interconnect and interrupt controller, likewise
+   * - APB (pclk)
+     - ``s_apb_*``
+     - 750 / 20
+     - 750 / -20
+     - the SoC's APB bridge, likewise
+   * - register links
+     - side-band (``m_sb_*``, ``s_sb_*``), ``cfg_*``, pin, query,
+       maintenance and error ports
+     - 1000 / 20
+     - 1500 / -20
+     - registered at both ends, between the register block and every bank
+       across the die, so most of the cycle is wire
+   * - migration links
+     - ``mig_running``, ``arb_*``, ``load``, ``load_vector``, ``prox_*``,
+       ``m_acc_*``
+     - 1250 / 20
+     - 1250 / -20
+     - logic at both ends, between a bank and the top-level migration
+       arbiter or proximity table
+   * - inside a bank
+     - every other port of a bank's unit
+     - 1250 / 20
+     - 1250 / -20
+     - another unit of the bank. The bank run of ``make synth`` times the
+       paths that cross units
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below come from ``syn/pnr/report.py`` after ``make pnr
+UNIT=<unit>``. Cells are the standard cells after the flow, with tap cells
+and clock and repair buffers but without fillers. Area is theirs and the
+macros', in square microns. Nets are the signal nets with two or more pins,
+and routed nets those of them with wires. DRC is the count of the detailed
+router. Slack is the worst over the clock groups at each corner, timed with
+the parasitics extracted from the routed layout. The runs took place on a
+shared machine, csr and place started at nice 19 and moved to nice 10, so
+their run times say little.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - make target (commit)
+     - cells
+     - area
+     - routed nets
+     - DRC
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+   * - csr
+     - ``make pnr UNIT=csr`` (da19dd6)
+     - 5,848
+     - 843.6
+     - 6,033 of 6,033
+     - 0
+     - +841.4 / +928.1
+     - +2.0 / +9.0
+   * - place
+     - ``make pnr UNIT=place`` (e13e628)
+     - 781
+     - 92.5
+     - 740 of 740
+     - 0
+     - +555.3 / +930.7
+     - +40.8 / +31.0
+
+Every unit in the table meets the layout targets: every net routed, no DRC
+violation and no negative slack at either corner. The first csr run, with
+port delays taken from the ideal clock, stopped in clock tree synthesis at
+the limit of hold buffers (Layout constraints). The first bank_landing run
+stopped in macro placement at 40 percent utilization (MPL-0003, no valid
+tiling for the root cluster), and the units with RAM macros now start at 25
+percent.
+
+These units were not laid out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells after synthesis
+     - reason
+   * - agent
+     - 119,053
+     - past PNR_MAX_CELLS. Its own submodules would fit (remap caches
+       40,035, request table 33,904, snoop unit 17,736 cells in ``make
+       synth-unit UNIT=zl2_agent HIER=1``), but make pnr has no units
+       below the agent yet
+   * - ring
+     - 95,066
+     - past PNR_MAX_CELLS, and make pnr has no units below the stop
+   * - mem
+     - 98,288
+     - past PNR_MAX_CELLS, and make pnr has no units below the bridge
+   * - bank_landing, tracker, fill_buffer, remap, maint, mshr,
+       tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
+       tagdir_array, data, mig_xfer
+     - 1,440 (bank_landing), 18,824 (tracker), the others not yet
+       synthesized
+     - running or queued, one at a time, when this table was written
+
 Not run
 -------
 
-No unit has been through placement, so none of the numbers above include
-wires or a buffered reset. mem, csr and top were not run again on the tree
-of the last ring, agent and bank runs (Results).
+None of the ``make synth`` figures above include wires or a buffered reset.
+Layout results lists the units of ``make pnr`` that have been through the
+flow. mem, csr and top were not run again by ``make synth`` on the tree of
+the last ring, agent and bank runs (Results).
