@@ -38,10 +38,12 @@ Features not built or not working
        below them yet. The bank's units run one after another, and those
        not listed under Layout results have not finished. The glue of
        zl2_bank, zl2_tagdir and zl2_top is in no unit. The synthesized
-       netlist of the whole build has not been simulated. make netlist
-       checks each unit's netlist from X through reset in Icarus (csr,
-       ring and mem passed), but no top-level test has run on a netlist,
-       and the macro models in dv/netlist are compiled by no test yet
+       netlist of the whole build has not been simulated, and no top-level
+       test has run on a netlist. make netlist checks each unit's netlist
+       from X through reset in Icarus. csr, ring, mem, agent, place,
+       tracker and bank_landing passed, the last two with the
+       fakeregfile_32x46 model. The fakeram7 models have run in no test,
+       because no unit with those macros has been synthesized by make pnr
    * - mutants in CI
      - the rows of every unit run in CI (dv/mutants_enabled.txt). The
        eqy proofs of the four equivalent rows run only with

@@ -1003,11 +1003,11 @@ Because the flow defines SYNTHESIS, the RAM wrappers take their macro path,
 and the fakeram7 and fakeregfile LEF and Liberty files are added to the flow
 and to both corners' libraries. The flow optimizes at the slow corner
 (CORNER WC) and times both (CORNERS WC BC). The core is filled to 40
-percent, placement density is 0.55, macros get a 2 um halo, the macros'
-empty GDS cells are allowed (GDS_ALLOW_EMPTY = fake.*), and every step runs
-on two threads.
+percent (25 percent for the units with RAM macros), placement density is
+0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
+(GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads.
 
-``make pnr`` runs the flow at nice 19 with its work folders in
+``make pnr`` runs the flow at nice 10 (PNR_NICE) with its work folders in
 ``build/pnr/<unit>``. It synthesizes first and stops a unit that is past
 PNR_MAX_CELLS (60,000 cells), because its layout would take more memory
 than a 24 GiB machine has. After the flow, ``syn/pnr/corners.tcl`` loads
@@ -1019,7 +1019,16 @@ count of the detailed router) into one table row, in
 ``build/pnr/<unit>/summary.txt``. It fails on a missing report or metric, a
 missing corner or an unparsed line, and the target fails on an unrouted net,
 a DRC violation or a negative slack. ``python3 syn/pnr/report.py
-build/pnr/*/`` prints the table of every unit run so far.
+build/pnr/<unit> ...`` prints the table of any units run so far.
+
+``make netlist`` (``UNIT`` as for ``make pnr``) simulates each unit's
+synthesized netlist from its make pnr run in Icarus, with the platform's
+RVT cell models and our models of the fakeram7 and fakeregfile macros
+(``dv/netlist/zl2_macro_models.v``). The netlist starts from X, with every
+input at zero and the resets low for 16 cycles, and the test fails if any
+control output (a valid, a ready, ``pslverr`` or ``irq``) is X or Z in the
+32 cycles after the resets rise. The macro models return read data only in
+the cycle after a read and X otherwise.
 
 Layout constraints
 ~~~~~~~~~~~~~~~~~~
