@@ -17,6 +17,17 @@ ring_PARAMS = STOP_ID 1
 agent_MODULE = zl2_agent
 agent_PARAMS = CLUSTER_ID 0
 
+# Agent units, as cluster 0 instantiates them, for an agent past
+# PNR_MAX_CELLS
+agent_remap_MODULE = zl2_agent_remap
+agent_lookup_MODULE = zl2_agent_lookup
+agent_lookup_PARAMS = LOOKUP_SLOTS 4
+agent_table_MODULE = zl2_agent_table
+agent_table_PARAMS = CLUSTER_ID 0 LOOKUP_SLOTS 4
+agent_rdata_MODULE = zl2_agent_rdata
+agent_snoop_MODULE = zl2_agent_snoop
+agent_snoop_PARAMS = CLUSTER_ID 0
+
 # Bank units, as bank 0 instantiates them
 bank_ingress_MODULE = zl2_bank_ingress
 bank_ingress_PARAMS = BANK_ID 0 SLOT_W $(BANK_SLOT_W)
@@ -60,8 +71,9 @@ BANK_LAND_W = 5
 BANK_LAND_ENTRIES = 32
 BANK_DAT_DEPTH = 7
 
-PNR_UNITS = csr mem ring agent place bank_landing tracker fill_buffer remap maint \
-  mshr tagdir_egress evict bank_ingress mig heat tagdir_pipe tagdir_array data mig_xfer
+PNR_UNITS = csr mem ring agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
+  place bank_landing tracker fill_buffer remap maint mshr tagdir_egress evict bank_ingress \
+  mig heat tagdir_pipe tagdir_array data mig_xfer
 
 ifeq ($($(PNR_UNIT)_MODULE),)
 $(error PNR_UNIT $(PNR_UNIT) is not a make pnr unit: $(PNR_UNITS))
@@ -93,7 +105,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. The macro placer finds no tiling for the units with RAM macros
 # at 40 percent (bank_landing, MPL-0003), so those get a larger core.
-MACRO_UNITS = agent mem bank_landing remap mshr heat data tagdir_array mig_xfer
+MACRO_UNITS = agent agent_rdata mem bank_landing remap mshr heat data tagdir_array mig_xfer
 export CORE_UTILIZATION ?= $(if $(filter $(PNR_UNIT),$(MACRO_UNITS)),25,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

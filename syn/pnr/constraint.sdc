@@ -87,9 +87,9 @@ set port_classes [subst -nocommands {
 # - Migration arbitration, load, proximity and access-event links run
 #   between a bank and the top-level arbiter and proximity table, with logic
 #   at both ends, so we split the cycle in half.
-# - Every other port is internal to a bank and joins two of its units. We
-#   split the cycle in half. The bank run of make synth times the paths
-#   that cross units.
+# - Every other port is internal to a bank or an agent and joins two of
+#   its units. We split the cycle in half. The bank and agent runs of make
+#   synth time the paths that cross units.
 
 proc delay_class {name} {
   global port_classes
