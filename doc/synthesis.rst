@@ -985,6 +985,11 @@ instantiates it:
    * - agent
      - zl2_agent
      - CLUSTER_ID 0
+   * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
+     - the module of that name with the zl2\_ prefix, as cluster 0 holds
+       it
+     - CLUSTER_ID 0 (table and snoop unit), LOOKUP_SLOTS 4 (table and
+       lookups)
    * - place, bank_landing, tracker, fill_buffer, remap, maint, mshr,
        tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
        tagdir_array, data, mig_xfer
@@ -993,9 +998,10 @@ instantiates it:
        a unit takes: SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 8, LAND_W 5
        (LAND_ENTRIES 32) and DAT_DEPTH 7
 
-The glue of zl2_bank and zl2_tagdir (their output arbiters and wiring) and
-of zl2_top (the migration arbiter, the proximity table and the init flop)
-is not laid out on its own.
+The agent's units stand in for the agent, which is past PNR_MAX_CELLS. The
+glue of zl2_agent (its map queues and ejection decode), of zl2_bank and
+zl2_tagdir (their output arbiters and wiring) and of zl2_top (the migration
+arbiter, the proximity table and the init flop) is not laid out on its own.
 
 The flow reads the RTL with slang (SYNTH_HDL_FRONTEND) and skips abc in
 the generic synthesis (SYNTH_ARGS = -noabc, and an empty ADDER_MAP_FILE).
@@ -1121,12 +1127,12 @@ stopped at the flow's limit of hold buffers.
      - 1250 / -20
      - logic at both ends, between a bank and the top-level migration
        arbiter or proximity table
-   * - inside a bank
-     - every other port of a bank's unit
+   * - inside a bank or an agent
+     - every other port of a bank's or an agent's unit
      - 1250 / 20
      - 1250 / -20
-     - another unit of the bank. The bank run of ``make synth`` times the
-       paths that cross units
+     - another unit of the bank or agent. The bank and agent runs of
+       ``make synth`` time the paths that cross units
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1187,16 +1193,18 @@ These units were not laid out:
      - reason
    * - agent
      - 119,053
-     - past PNR_MAX_CELLS. Its own submodules would fit (remap caches
+     - past PNR_MAX_CELLS. Its own units take its place (remap caches
        40,035, request table 33,904, snoop unit 17,736 cells in ``make
-       synth-unit UNIT=zl2_agent HIER=1``), but make pnr has no units
-       below the agent yet
+       synth-unit UNIT=zl2_agent HIER=1``, lookups 2,409 in make pnr)
    * - ring
      - 95,066
      - past PNR_MAX_CELLS, and make pnr has no units below the stop
    * - mem
      - 98,288
      - past PNR_MAX_CELLS, and make pnr has no units below the bridge
+   * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
+     - 2,409 (agent_lookup), the others not yet synthesized by make pnr
+     - added after the bank's units had been queued
    * - bank_landing, tracker, fill_buffer, remap, maint, mshr,
        tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
        tagdir_array, data, mig_xfer
