@@ -34,9 +34,11 @@ Features not built or not working
      - written, and run on part of the build (doc/synthesis.rst, Layout).
        csr and place meet every layout target. The agent (119,053 cells),
        the ring stop (95,066) and the bridge (98,288) are past the 60,000
-       cells that a 24 GiB machine can lay out, and make pnr has no units
-       below them yet. The bank's units run one after another, and those
-       not listed under Layout results have not finished. The glue of
+       cells that a 24 GiB machine can lay out. The agent's own units stand
+       in for it but have not been laid out, and make pnr has no units
+       below the ring stop or the bridge. The bank's units run one after
+       another, and those not listed under Layout results have not
+       finished. The glue of
        zl2_bank, zl2_tagdir and zl2_top is in no unit. The synthesized
        netlist of the whole build has not been simulated, and no top-level
        test has run on a netlist. make netlist checks each unit's netlist
