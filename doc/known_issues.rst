@@ -31,7 +31,7 @@ Features not built or not working
    * - formal proofs (SymbiYosys) and coverage measurement
      - not started
    * - make pnr
-     - written, and run on part of the build (doc/synthesis.rst, Layout).
+     - written, and run on part of the build (Synthesis and timing, Layout).
        csr and place meet every layout target. The agent (119,053 cells),
        the ring stop (95,066) and the bridge (98,288) are past the 60,000
        cells that a 24 GiB machine can lay out. The agent's own units stand
