@@ -825,9 +825,9 @@ only for a retry, but the cache output is shared. A hint is now taken into a
 one-entry register (``hint_valid_reg``, ``hint_core_reg``,
 ``hint_page_reg``), and the register, not the port, probes the cache in the
 next yield cycle. The port takes a new hint in the cycle the held one
-probes, so hints still go at one per yield cycle, and each one waits one
-cycle more. Requests do not pass through the register, so a hit still adds
-no cycle (``dv/unit/agent``, zero_load_latency).
+probes, so hints still go at one per yield cycle, and each one waits at
+least one cycle more. Requests do not pass through the register, so a hit
+still adds no cycle (``dv/unit/agent``, zero_load_latency).
 
 The request page (``s_req_addr``) then failed by 123.1 ps on the same kind
 of path. The cache answer took 1,080 ps, and the request's bank then picked
