@@ -56,7 +56,7 @@ set port_classes [subst -nocommands {
   {clk 1000 1000 {m_sb_* s_sb_* cfg_* m_pin_* s_pin_* m_query_* s_query_* m_maint_* s_maint_*
     m_err_* s_err_* m_pin_done_* s_pin_done_* m_maint_done_* s_maint_done_*}}
   {clk 1250 1250 {mig_running arb_* load load_vector prox_* m_acc_*}}
-  {clk 1250 1250 {*}}
+  {clk 750 1750 {*}}
 }]
 
 # Reasons, in the order of the classes above:
@@ -88,8 +88,11 @@ set port_classes [subst -nocommands {
 #   between a bank and the top-level arbiter and proximity table, with logic
 #   at both ends, so we split the cycle in half.
 # - Every other port is internal to a bank or an agent and joins two of
-#   its units. We split the cycle in half. The bank and agent runs of make
-#   synth time the paths that cross units.
+#   its units. Paths there run through several units in one cycle (stage C
+#   of the tag pipeline into the tracker and on), so a split in half would
+#   leave nothing for a path through a unit. We give each side 30 percent
+#   outside the unit, as make synth does, and the bank and agent runs of
+#   make synth time the paths that cross units.
 
 proc delay_class {name} {
   global port_classes
