@@ -1129,10 +1129,12 @@ stopped at the flow's limit of hold buffers.
        arbiter or proximity table
    * - inside a bank or an agent
      - every other port of a bank's or an agent's unit
-     - 1250 / 20
-     - 1250 / -20
-     - another unit of the bank or agent. The bank and agent runs of
-       ``make synth`` time the paths that cross units
+     - 750 / 20
+     - 750 / -20
+     - another unit of the bank or agent, with 30 percent of the cycle
+       outside the unit, as in ``make synth``. Paths there run through
+       several units in one cycle, and the bank and agent runs of ``make
+       synth`` time them
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1176,7 +1178,12 @@ their run times say little.
      - +40.8 / +31.0
 
 Every unit in the table meets the layout targets: every net routed, no DRC
-violation and no negative slack at either corner. The first csr run, with
+violation and no negative slack at either corner. place ran with 1250 ps
+for both delays of the class inside a bank, which was tighter on every
+path than the 750 ps of commit 744e12f. That class used to split the
+cycle in half, and the tracker's first run failed setup by some 970 ps
+before detailed routing, on a path through the unit from one port to
+another, which had no time left. The first csr run, with
 port delays taken from the ideal clock, stopped in clock tree synthesis at
 the limit of hold buffers (Layout constraints). The first bank_landing run
 stopped in macro placement at 40 percent utilization (MPL-0003, no valid
