@@ -1181,9 +1181,12 @@ Every unit in the table meets the layout targets: every net routed, no DRC
 violation and no negative slack at either corner. place ran with 1250 ps
 for both delays of the class inside a bank, which was tighter on every
 path than the 750 ps of commit 744e12f. That class used to split the
-cycle in half, and the tracker's first run failed setup by some 970 ps
-before detailed routing, on a path through the unit from one port to
-another, which had no time left. The first csr run, with
+cycle in half, and the tracker's first run, still under that split, was
+973.5 ps short after clock tree synthesis from ``lock_frame`` through the
+unit to ``lock_records``. The same path fails ``make synth-unit
+UNIT=zl2_tracker`` by 423.0 ps with 750 ps on both ports (Known issues,
+Targets), so the tracker will not pass with the new split either until
+that path is fixed in the RTL. The first csr run, with
 port delays taken from the ideal clock, stopped in clock tree synthesis at
 the limit of hold buffers (Layout constraints). The first bank_landing run
 stopped in macro placement at 40 percent utilization (MPL-0003, no valid
