@@ -42,8 +42,8 @@ Features not built or not working
        zl2_bank, zl2_tagdir and zl2_top is in no unit. The synthesized
        netlist of the whole build has not been simulated, and no top-level
        test has run on a netlist. make netlist checks each unit's netlist
-       from X through reset in Icarus. csr, ring, mem, agent, place,
-       tracker and bank_landing passed, the agent and bank_landing with
+       from X through reset in Icarus. csr, ring, mem, agent,
+       agent_lookup, place, tracker and bank_landing passed, the agent and bank_landing with
        the fakeregfile_32x46 model. The fakeram7 models have run in no test,
        because no unit with those macros has been synthesized by make pnr
    * - mutants in CI
