@@ -107,14 +107,21 @@ proc delay_class {name} {
   error "port $name has no delay class"
 }
 
+# A RAM macro's clock pin is no reference, because the tree reaches it at
+# another latency than the flops (212 ps against the flops' own in
+# bank_landing), so we take the first flop.
 proc reference_pin {clock} {
   global reference_pins
   if {![info exists reference_pins($clock)]} {
-    set pins [all_registers -clock $clock -clock_pins]
-    if {![llength $pins]} {
+    foreach pin [all_registers -clock $clock -clock_pins] {
+      if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+        set reference_pins($clock) $pin
+        break
+      }
+    }
+    if {![info exists reference_pins($clock)]} {
       error "no flop on clock $clock to take port delays from"
     }
-    set reference_pins($clock) [lindex $pins 0]
   }
   return $reference_pins($clock)
 }
