@@ -32,7 +32,11 @@ Features not built or not working
      - not started
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
-       csr and place meet every layout target. The agent (119,053 cells),
+       csr and place meet every layout target. bank_landing is routed with
+       no DRC violation but fails setup by 365.2 ps and hold by 2.7 ps
+       after two runs, and the tracker's first run is 973.5 ps short on
+       the lock_frame to lock_records path (Synthesis and timing, Layout
+       results). The agent (119,053 cells),
        the ring stop (95,066) and the bridge (98,288) are past the 60,000
        cells that a 24 GiB machine can lay out. The agent's own units stand
        in for it but have not been laid out, and make pnr has no units

@@ -1176,22 +1176,40 @@ their run times say little.
      - 0
      - +555.3 / +930.7
      - +40.8 / +31.0
+   * - bank_landing, second run
+     - ``make pnr UNIT=bank_landing`` (848e60c)
+     - 6,194 and 24 macros
+     - 2,874.2
+     - 7,189 of 7,189
+     - 0
+     - -365.2 / -187.1
+     - 0.0 / -2.7
 
-Every unit in the table meets the layout targets: every net routed, no DRC
-violation and no negative slack at either corner. place ran with 1250 ps
-for both delays of the class inside a bank, which was tighter on every
-path than the 750 ps of commit 744e12f. That class used to split the
-cycle in half, and the tracker's first run, still under that split, was
-973.5 ps short after clock tree synthesis from ``lock_frame`` through the
-unit to ``lock_records``. The same path fails ``make synth-unit
-UNIT=zl2_tracker`` by 423.0 ps with 750 ps on both ports (Known issues,
-Targets), so the tracker will not pass with the new split either until
-that path is fixed in the RTL. The first csr run, with
-port delays taken from the ideal clock, stopped in clock tree synthesis at
-the limit of hold buffers (Layout constraints). The first bank_landing run
-stopped in macro placement at 40 percent utilization (MPL-0003, no valid
-tiling for the root cluster), and the units with RAM macros now start at 25
-percent.
+csr and place meet the layout targets: every net routed, no DRC violation
+and no negative slack at either corner. The first csr run, with port
+delays taken from the ideal clock, stopped in clock tree synthesis at the
+limit of hold buffers (Layout constraints). place ran with 1250 ps for both
+delays of the class inside a bank, which was tighter on every path than the
+750 ps of commit 744e12f.
+
+bank_landing is routed without a DRC violation but fails timing after two
+runs. The first stopped in macro placement at 40 percent utilization
+(MPL-0003, no valid tiling for the root cluster), and the units with RAM
+macros now start at 25 percent. In the second, the worst setup path runs
+from the ``wr_index`` input through the unit to the ``done_valid`` output,
+which the even split of the class inside a bank, used until commit
+744e12f, left no time. It also misses hold at the fast corner by 2.7 ps
+from ``wr_data`` into a register file macro. Its port delays were taken
+from a macro's clock pin, which the tree reaches 212 ps late at the slow
+corner, and since commit dcf7b53 they are taken from a flop. It has not
+been run again.
+
+The tracker's first run, still under the even split, was 973.5 ps short
+after clock tree synthesis, from ``lock_frame`` through the unit to
+``lock_records``. The same path fails ``make synth-unit UNIT=zl2_tracker``
+by 423.0 ps with 750 ps on both ports (Known issues, Targets), so the
+tracker will not pass with the new split either until that path is fixed
+in the RTL.
 
 These units were not laid out:
 
@@ -1215,11 +1233,9 @@ These units were not laid out:
    * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
      - 2,409 (agent_lookup), the others not yet synthesized by make pnr
      - added after the bank's units had been queued
-   * - bank_landing, tracker, fill_buffer, remap, maint, mshr,
-       tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
-       tagdir_array, data, mig_xfer
-     - 1,440 (bank_landing), 18,824 (tracker), the others not yet
-       synthesized
+   * - tracker, fill_buffer, remap, maint, mshr, tagdir_egress, evict,
+       bank_ingress, mig, heat, tagdir_pipe, tagdir_array, data, mig_xfer
+     - 18,824 (tracker), the others not yet synthesized
      - running or queued, one at a time, when this table was written
 
 Not run
