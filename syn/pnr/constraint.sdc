@@ -56,7 +56,7 @@ set port_classes [subst -nocommands {
   {clk 1000 1000 {m_sb_* s_sb_* cfg_* m_pin_* s_pin_* m_query_* s_query_* m_maint_* s_maint_*
     m_err_* s_err_* m_pin_done_* s_pin_done_* m_maint_done_* s_maint_done_*}}
   {clk 1250 1250 {mig_running arb_* load load_vector prox_* m_acc_*}}
-  {clk 1250 1250 {*}}
+  {clk 750 1750 {*}}
 }]
 
 # Reasons, in the order of the classes above:
@@ -87,9 +87,12 @@ set port_classes [subst -nocommands {
 # - Migration arbitration, load, proximity and access-event links run
 #   between a bank and the top-level arbiter and proximity table, with logic
 #   at both ends, so we split the cycle in half.
-# - Every other port is internal to a bank and joins two of its units. We
-#   split the cycle in half. The bank run of make synth times the paths
-#   that cross units.
+# - Every other port is internal to a bank or an agent and joins two of
+#   its units. Paths there run through several units in one cycle (stage C
+#   of the tag pipeline into the tracker and on), so a split in half would
+#   leave nothing for a path through a unit. We give each side 30 percent
+#   outside the unit, as make synth does, and the bank and agent runs of
+#   make synth time the paths that cross units.
 
 proc delay_class {name} {
   global port_classes
@@ -104,14 +107,21 @@ proc delay_class {name} {
   error "port $name has no delay class"
 }
 
+# A RAM macro's clock pin is no reference, because the tree reaches it at
+# another latency than the flops (212 ps against the flops' own in
+# bank_landing), so we take the first flop.
 proc reference_pin {clock} {
   global reference_pins
   if {![info exists reference_pins($clock)]} {
-    set pins [all_registers -clock $clock -clock_pins]
-    if {![llength $pins]} {
+    foreach pin [all_registers -clock $clock -clock_pins] {
+      if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+        set reference_pins($clock) $pin
+        break
+      }
+    }
+    if {![info exists reference_pins($clock)]} {
       error "no flop on clock $clock to take port delays from"
     }
-    set reference_pins($clock) [lindex $pins 0]
   }
   return $reference_pins($clock)
 }
