@@ -74,6 +74,9 @@ rtl/mem/zl2_mem_write.v
 rtl/mem/zl2_mem.v
 
 // Register block and migration arbiter
+rtl/csr/zl2_csr_cross.v
+rtl/csr/zl2_csr_command.v
+rtl/csr/zl2_csr_error.v
 rtl/csr/zl2_csr.v
 rtl/mig/zl2_mig_arb.v
 

@@ -1,4 +1,4 @@
-// APB, handshake and side-band checks for zl2_csr.
+// APB, handshake and side-band checks for zl2_csr_cross.
 module zl2_csr_checker #(
     parameter NUM_BANKS = 16
 ) (
@@ -99,7 +99,7 @@ module zl2_csr_checker #(
 
 endmodule
 
-bind zl2_csr zl2_csr_checker #(
+bind zl2_csr_cross zl2_csr_checker #(
     .NUM_BANKS(NUM_BANKS)
 ) u_csr_checker (
     .pclk(pclk),

@@ -8,11 +8,11 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from zl2_sim import ROOT, run  # noqa: E402
+from zl2_sim import ROOT, file_list, run  # noqa: E402
 
 SOURCES = [
     ROOT / "rtl" / "common" / "zl2_sync.v",
-    ROOT / "rtl" / "csr" / "zl2_csr.v",
+] + file_list("csr.f") + [
     ROOT / "dv" / "sva" / "zl2_csr_checker.sv",
 ]
 
