@@ -1179,6 +1179,38 @@ The tag pipeline records the inverse set and never picks a victim in a frame
 of that set again. A fill that finds no possible victim (every way poisoned
 or held, none busy) is answered with the error flag instead of waiting.
 
+Register block
+--------------
+
+zl2_csr decodes every APB access and holds the global configuration
+registers. The rest of the block sits in the three modules below it, and the
+signals named in the last column are the only ones that cross their
+boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - owns
+     - boundary
+   * - zl2_csr
+     - address decode on both clocks, CTRL, THRESH and RATE_CAP, register
+       write strobes, read value of every global register
+     - ports of the register block
+   * - zl2_csr_cross
+     - APB slave on pclk, request and acknowledge handshake into clk,
+       side-band star to every bank
+     - ``s_apb_*``, ``request_*`` out, ``serve``, ``global_value`` and the
+       refusals in, ``m_sb_*`` and ``s_sb_*``
+   * - zl2_csr_command
+     - PIN, MAP and MAINT registers, each command to one bank and its answer
+     - write strobes in, register contents out, ``m_pin_*``, ``m_query_*``,
+       ``m_maint_*`` and their answers
+   * - zl2_csr_error
+     - ERR_INFO and ERR_ADDR log, IRQ_STATUS, IRQ_ENABLE and irq
+     - ``s_err_*``, IRQ and log write strobes, pin failure and maintenance
+       done events
+
 Clocks and resets
 -----------------
 
