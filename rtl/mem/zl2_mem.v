@@ -12,7 +12,9 @@ module zl2_mem #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BRIDGE_ID = 0
+    parameter BRIDGE_ID = 0,
+    // Narrowed only by the formal harness
+    parameter AXI_ID_W = 4
 ) (
     clk,
     rst_n,
@@ -71,7 +73,6 @@ module zl2_mem #(
   `include "zl2_defs.vh"
 
   // AXI geometry
-  localparam AXI_ID_W = 4;
   localparam AXI_IDS = 1 << AXI_ID_W;
   localparam AXI_DATA_W = 256;
   localparam AXI_STRB_W = AXI_DATA_W / 8;
@@ -467,7 +468,8 @@ module zl2_mem #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES)
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .AXI_ID_W(AXI_ID_W)
   ) u_write (
       .clk(clk),
       .rst_n(rst_n),

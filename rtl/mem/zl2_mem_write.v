@@ -9,7 +9,8 @@ module zl2_mem_write #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024
+    parameter REMAP_ENTRIES = 1024,
+    parameter AXI_ID_W = 4
 ) (
     clk,
     rst_n,
@@ -45,7 +46,6 @@ module zl2_mem_write #(
 
   `include "zl2_defs.vh"
 
-  localparam AXI_ID_W = 4;
   localparam AXI_IDS = 1 << AXI_ID_W;
   localparam AXI_DATA_W = 256;
   localparam AXI_RESP_W = 2;
