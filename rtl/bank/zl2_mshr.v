@@ -10,7 +10,9 @@ module zl2_mshr #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter BANK_ID = 0,
+    // Narrowed only by the formal harness
+    parameter ENTRIES = 16
 ) (
     clk,
     rst_n,
@@ -73,7 +75,7 @@ module zl2_mshr #(
   localparam MERGE_COUNT_W = 3;
   localparam MERGE_W = MERGE_MAX * FILL_MERGE_ENTRY_W;
   localparam BEAT_W = 1;
-  localparam DATA_DEPTH = MSHR_ENTRIES * BEATS_PER_LINE;
+  localparam DATA_DEPTH = ENTRIES * BEATS_PER_LINE;
   localparam BEAT_SHIFT = BEATS_PER_LINE - 1;
   localparam DATA_ADDR_W = MSHR_W + BEAT_SHIFT;
   localparam CREDIT_W = 3;
@@ -108,20 +110,20 @@ module zl2_mshr #(
   localparam [2:0] ST_ACK = 3'd6;
 
   // Entries
-  reg [2:0] state_reg[0:MSHR_ENTRIES-1];
-  reg [LINE_ADDR_W-1:0] line_reg[0:MSHR_ENTRIES-1];
-  reg [CPN_W-1:0] live_cpn_reg[0:MSHR_ENTRIES-1];
-  reg [CPN_W-1:0] target_cpn_reg[0:MSHR_ENTRIES-1];
-  reg [REQ_KIND_W-1:0] kind_reg[0:MSHR_ENTRIES-1];
-  reg [CORE_W-1:0] core_reg[0:MSHR_ENTRIES-1];
-  reg [ID_W-1:0] id_reg[0:MSHR_ENTRIES-1];
-  reg [MERGE_COUNT_W-1:0] merge_count_reg[0:MSHR_ENTRIES-1];
-  reg [MERGE_W-1:0] merge_reg[0:MSHR_ENTRIES-1];
-  reg [BEATS_PER_LINE-1:0] beat_have_reg[0:MSHR_ENTRIES-1];
-  reg [BEATS_PER_LINE-1:0] beat_port_reg[0:MSHR_ENTRIES-1];
-  reg [MSHR_ENTRIES-1:0] read_sent_reg;
-  reg [MSHR_ENTRIES-1:0] fill_sent_reg;
-  reg [MSHR_ENTRIES-1:0] error_reg;
+  reg [2:0] state_reg[0:ENTRIES-1];
+  reg [LINE_ADDR_W-1:0] line_reg[0:ENTRIES-1];
+  reg [CPN_W-1:0] live_cpn_reg[0:ENTRIES-1];
+  reg [CPN_W-1:0] target_cpn_reg[0:ENTRIES-1];
+  reg [REQ_KIND_W-1:0] kind_reg[0:ENTRIES-1];
+  reg [CORE_W-1:0] core_reg[0:ENTRIES-1];
+  reg [ID_W-1:0] id_reg[0:ENTRIES-1];
+  reg [MERGE_COUNT_W-1:0] merge_count_reg[0:ENTRIES-1];
+  reg [MERGE_W-1:0] merge_reg[0:ENTRIES-1];
+  reg [BEATS_PER_LINE-1:0] beat_have_reg[0:ENTRIES-1];
+  reg [BEATS_PER_LINE-1:0] beat_port_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] read_sent_reg;
+  reg [ENTRIES-1:0] fill_sent_reg;
+  reg [ENTRIES-1:0] error_reg;
 
   // Incoming MISS or MERGE
   wire [OP_W-1:0] miss_op = s_miss_flit[CF_OP_LSB+:OP_W];
@@ -132,9 +134,9 @@ module zl2_mshr #(
   wire [REQ_KIND_W-1:0] miss_kind = s_miss_flit[CF_AUX_LSB+AUX_KIND_LSB+:REQ_KIND_W];
   wire miss_is_merge = miss_op == OP_MERGE;
 
-  reg [MSHR_ENTRIES-1:0] line_match;
-  reg [MSHR_ENTRIES-1:0] entry_free;
-  reg [MSHR_ENTRIES-1:0] entry_mergeable;
+  reg [ENTRIES-1:0] line_match;
+  reg [ENTRIES-1:0] entry_free;
+  reg [ENTRIES-1:0] entry_mergeable;
   integer match_entry;
   integer read_entry;
   integer pick_entry;
@@ -146,14 +148,14 @@ module zl2_mshr #(
   integer update_entry;
 
   always @(*) begin
-    for (match_entry = 0; match_entry < MSHR_ENTRIES; match_entry = match_entry + 1) begin
+    for (match_entry = 0; match_entry < ENTRIES; match_entry = match_entry + 1) begin
       entry_free[match_entry] = state_reg[match_entry] == ST_FREE;
       line_match[match_entry] = !entry_free[match_entry] && line_reg[match_entry] == miss_addr;
       entry_mergeable[match_entry] = !fill_sent_reg[match_entry] && merge_count_reg[match_entry] != MERGE_FULL;
     end
   end
 
-  wire [MSHR_ENTRIES-1:0] free_pick = entry_free & (~entry_free + 1'b1);
+  wire [ENTRIES-1:0] free_pick = entry_free & (~entry_free + 1'b1);
   wire merge_attach = s_miss_valid && miss_is_merge && |(line_match & entry_mergeable);
 
   reg m_rsp_valid_reg;
@@ -199,11 +201,11 @@ module zl2_mshr #(
 
   // Memory reads under CREDITS_BANK_BRIDGE credits per bridge
   reg [CREDIT_W-1:0] mem_credit_reg[0:NUM_BRIDGES-1];
-  reg [MSHR_ENTRIES-1:0] read_request;
-  reg [MSHR_ENTRIES-1:0] entry_bridge;
+  reg [ENTRIES-1:0] read_request;
+  reg [ENTRIES-1:0] entry_bridge;
 
   always @(*) begin
-    for (read_entry = 0; read_entry < MSHR_ENTRIES; read_entry = read_entry + 1) begin
+    for (read_entry = 0; read_entry < ENTRIES; read_entry = read_entry + 1) begin
       entry_bridge[read_entry] = line_bridge(line_reg[read_entry]);
       read_request[read_entry] = state_reg[read_entry] == ST_MEMORY && !read_sent_reg[read_entry]
           && mem_credit_reg[entry_bridge[read_entry]] != {CREDIT_W{1'b0}};
@@ -214,10 +216,10 @@ module zl2_mshr #(
   reg [CF_W-1:0] m_req_flit_reg;
   wire req_slot_free = !m_req_valid_reg || m_req_ready;
   wire read_issue = req_slot_free && |read_request;
-  wire [MSHR_ENTRIES-1:0] read_grant;
+  wire [ENTRIES-1:0] read_grant;
 
   zl2_rr_arb #(
-      .N(MSHR_ENTRIES)
+      .N(ENTRIES)
   ) u_read_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -229,16 +231,16 @@ module zl2_mshr #(
   reg [MSHR_W-1:0] read_index;
   reg [MSHR_W-1:0] fill_index;
   reg [MSHR_W-1:0] lookup_index;
-  reg [MSHR_ENTRIES-1:0] lookup_request;
-  wire [MSHR_ENTRIES-1:0] lookup_grant;
-  reg [MSHR_ENTRIES-1:0] fill_request;
-  wire [MSHR_ENTRIES-1:0] fill_grant;
+  reg [ENTRIES-1:0] lookup_request;
+  wire [ENTRIES-1:0] lookup_grant;
+  reg [ENTRIES-1:0] fill_request;
+  wire [ENTRIES-1:0] fill_grant;
 
   always @(*) begin
     read_index = {MSHR_W{1'b0}};
     fill_index = {MSHR_W{1'b0}};
     lookup_index = {MSHR_W{1'b0}};
-    for (pick_entry = 0; pick_entry < MSHR_ENTRIES; pick_entry = pick_entry + 1) begin
+    for (pick_entry = 0; pick_entry < ENTRIES; pick_entry = pick_entry + 1) begin
       if (read_grant[pick_entry]) read_index = pick_entry[MSHR_W-1:0];
       if (fill_grant[pick_entry]) fill_index = pick_entry[MSHR_W-1:0];
       if (lookup_grant[pick_entry]) lookup_index = pick_entry[MSHR_W-1:0];
@@ -276,8 +278,8 @@ module zl2_mshr #(
   assign m_req_flit = m_req_flit_reg;
 
   // Responses: FILL_ACK, FILL_NACK and CREDIT
-  reg [MSHR_ENTRIES-1:0] fill_acked;
-  reg [MSHR_ENTRIES-1:0] fill_nacked;
+  reg [ENTRIES-1:0] fill_acked;
+  reg [ENTRIES-1:0] fill_nacked;
   reg [NUM_BRIDGES-1:0] credit_return_0;
   reg [NUM_BRIDGES-1:0] credit_return_1;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -289,8 +291,8 @@ module zl2_mshr #(
   integer port;
 
   always @(*) begin
-    fill_acked = {MSHR_ENTRIES{1'b0}};
-    fill_nacked = {MSHR_ENTRIES{1'b0}};
+    fill_acked = {ENTRIES{1'b0}};
+    fill_nacked = {ENTRIES{1'b0}};
     credit_return_0 = {NUM_BRIDGES{1'b0}};
     credit_return_1 = {NUM_BRIDGES{1'b0}};
     for (port = 0; port < 2; port = port + 1) begin
@@ -395,7 +397,7 @@ module zl2_mshr #(
   wire start_slot_free = !send_active_reg || send_last;
 
   always @(*) begin
-    for (fill_entry = 0; fill_entry < MSHR_ENTRIES; fill_entry = fill_entry + 1) begin
+    for (fill_entry = 0; fill_entry < ENTRIES; fill_entry = fill_entry + 1) begin
       fill_request[fill_entry] = state_reg[fill_entry] == ST_FILL && fill_credit_reg[target_cpn_reg[fill_entry][BANK_W-1:0]];
     end
   end
@@ -403,7 +405,7 @@ module zl2_mshr #(
   wire fill_start = start_slot_free && |fill_request;
 
   zl2_rr_arb #(
-      .N(MSHR_ENTRIES)
+      .N(ENTRIES)
   ) u_fill_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -490,7 +492,7 @@ module zl2_mshr #(
   wire fwd_slot_free = !fwd_valid_reg || fwd_ready;
 
   always @(*) begin
-    for (lookup_entry = 0; lookup_entry < MSHR_ENTRIES; lookup_entry = lookup_entry + 1) begin
+    for (lookup_entry = 0; lookup_entry < ENTRIES; lookup_entry = lookup_entry + 1) begin
       lookup_request[lookup_entry] = state_reg[lookup_entry] == ST_LOOKUP;
     end
   end
@@ -498,7 +500,7 @@ module zl2_mshr #(
   wire lookup_issue = fwd_slot_free && |lookup_request;
 
   zl2_rr_arb #(
-      .N(MSHR_ENTRIES)
+      .N(ENTRIES)
   ) u_lookup_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -533,7 +535,7 @@ module zl2_mshr #(
 
   zl2_fifo #(
       .WIDTH(MSHR_W),
-      .DEPTH(MSHR_ENTRIES)
+      .DEPTH(ENTRIES)
   ) u_lookup_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -547,10 +549,10 @@ module zl2_mshr #(
   );
 
   // Beats held once this cycle's memory data is in
-  reg [BEATS_PER_LINE-1:0] beats_after[0:MSHR_ENTRIES-1];
+  reg [BEATS_PER_LINE-1:0] beats_after[0:ENTRIES-1];
 
   always @(*) begin
-    for (beat_entry = 0; beat_entry < MSHR_ENTRIES; beat_entry = beat_entry + 1) begin
+    for (beat_entry = 0; beat_entry < ENTRIES; beat_entry = beat_entry + 1) begin
       beats_after[beat_entry] = beat_have_reg[beat_entry];
       if (s_mem_valid[0] && mem_index_0 == beat_entry[MSHR_W-1:0]) beats_after[beat_entry][mem_beat_0] = 1'b1;
       if (s_mem_valid[1] && mem_index_1 == beat_entry[MSHR_W-1:0]) beats_after[beat_entry][mem_beat_1] = 1'b1;
@@ -558,11 +560,11 @@ module zl2_mshr #(
   end
 
   // Entry updates
-  wire [MSHR_ENTRIES-1:0] merge_hit = merge_attach ? line_match : {MSHR_ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] merge_hit = merge_attach ? line_match : {ENTRIES{1'b0}};
   wire [FILL_MERGE_ENTRY_W-1:0] merge_record = {miss_kind, miss_core, miss_txn[ID_W-1:0]};
 
   always @(posedge clk) begin
-    for (state_entry = 0; state_entry < MSHR_ENTRIES; state_entry = state_entry + 1) begin
+    for (state_entry = 0; state_entry < ENTRIES; state_entry = state_entry + 1) begin
       if (!rst_n) begin
         state_reg[state_entry] <= ST_FREE;
       end else begin
@@ -617,12 +619,12 @@ module zl2_mshr #(
 
   always @(*) begin
     fill_credit_next = fill_credit_reg;
-    for (credit_entry = 0; credit_entry < MSHR_ENTRIES; credit_entry = credit_entry + 1) begin
+    for (credit_entry = 0; credit_entry < ENTRIES; credit_entry = credit_entry + 1) begin
       if (fill_acked[credit_entry] || fill_nacked[credit_entry]) begin
         fill_credit_next[target_cpn_reg[credit_entry][BANK_W-1:0]] = 1'b1;
       end
     end
-    for (credit_entry = 0; credit_entry < MSHR_ENTRIES; credit_entry = credit_entry + 1) begin
+    for (credit_entry = 0; credit_entry < ENTRIES; credit_entry = credit_entry + 1) begin
       if (fill_start && fill_grant[credit_entry]) begin
         fill_credit_next[target_cpn_reg[credit_entry][BANK_W-1:0]] = 1'b0;
       end
@@ -638,7 +640,7 @@ module zl2_mshr #(
   end
 
   always @(posedge clk) begin
-    for (update_entry = 0; update_entry < MSHR_ENTRIES; update_entry = update_entry + 1) begin
+    for (update_entry = 0; update_entry < ENTRIES; update_entry = update_entry + 1) begin
       if (miss_open && free_pick[update_entry]) begin
         line_reg[update_entry] <= miss_addr;
         live_cpn_reg[update_entry] <= miss_cpn;
