@@ -29,12 +29,15 @@ module zl2_mem_checker #(
     input logic m_axi_wlast,
     input logic m_axi_wvalid,
     input logic m_axi_wready,
+    input logic [3:0] m_axi_bid,
     input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [3:0] m_axi_arid,
     input logic [43:0] m_axi_araddr,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
+    input logic [3:0] m_axi_rid,
+    input logic m_axi_rlast,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
     input logic [QUEUE_COUNT_BITS-1:0] rq_count_reg
@@ -176,6 +179,111 @@ module zl2_mem_checker #(
     end
   endgenerate
 
+  // AXI ordering, also proved in dv/formal/zl2_mem_formal.sv. Every ID is
+  // used by one read and one write at a time, a line is never read and
+  // written on AXI at once, and a read never issues while a write of its line
+  // that came in two or more cycles earlier waits for its B.
+  localparam AXI_IDS = 16;
+
+  logic [AXI_IDS-1:0] axi_read_busy_reg;
+  logic [AXI_IDS-1:0] axi_write_busy_reg;
+  logic [LINE_ADDR_W-1:0] axi_read_line_reg[AXI_IDS];
+  logic [LINE_ADDR_W-1:0] axi_write_line_reg[AXI_IDS];
+  logic [LINE_ADDR_W-1:0] ar_line;
+  logic [LINE_ADDR_W-1:0] aw_line;
+  logic ar_fire;
+  logic aw_fire;
+
+  assign ar_line = m_axi_araddr[PA_W-1:LINE_OFFSET_W];
+  assign aw_line = m_axi_awaddr[PA_W-1:LINE_OFFSET_W];
+  assign ar_fire = m_axi_arvalid && m_axi_arready;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi_read_busy_reg  <= '0;
+      axi_write_busy_reg <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) axi_read_busy_reg[m_axi_rid] <= 1'b0;
+      if (ar_fire) begin
+        axi_read_busy_reg[m_axi_arid] <= 1'b1;
+        axi_read_line_reg[m_axi_arid] <= ar_line;
+      end
+      if (m_axi_bvalid && m_axi_bready) axi_write_busy_reg[m_axi_bid] <= 1'b0;
+      if (aw_fire) begin
+        axi_write_busy_reg[m_axi_awid] <= 1'b1;
+        axi_write_line_reg[m_axi_awid] <= aw_line;
+      end
+    end
+  end
+
+  function automatic logic line_on_axi(input logic [AXI_IDS-1:0] busy,
+                                       input logic [LINE_ADDR_W-1:0] lines[AXI_IDS],
+                                       input logic [LINE_ADDR_W-1:0] line);
+    line_on_axi = 1'b0;
+    for (int id = 0; id < AXI_IDS; id++) begin
+      if (busy[id] && lines[id] == line) line_on_axi = 1'b1;
+    end
+  endfunction
+
+  a_ar_id_unique :
+  assert property (@(posedge clk) disable iff (off) ar_fire |-> !axi_read_busy_reg[m_axi_arid]);
+
+  a_aw_id_unique :
+  assert property (@(posedge clk) disable iff (off) aw_fire |-> !axi_write_busy_reg[m_axi_awid]);
+
+  a_read_not_over_write :
+  assert property (@(posedge clk) disable iff (off)
+      m_axi_arvalid |-> !line_on_axi(axi_write_busy_reg, axi_write_line_reg, ar_line));
+
+  a_write_not_over_read :
+  assert property (@(posedge clk) disable iff (off)
+      m_axi_awvalid |-> !line_on_axi(axi_read_busy_reg, axi_read_line_reg, aw_line)
+      && !(m_axi_arvalid && ar_line == aw_line));
+
+  // The read-after-write hold watches one line at a time, taken from a
+  // MEM_WR that arrives while no write of the last watched line is held
+  logic [LINE_ADDR_W-1:0] watch_line_reg;
+  logic watch_arrive_reg;
+  logic old_write_reg;
+  logic ar_waiting_reg;
+  logic [1:0] watch_arrive;
+  logic [1:0] write_arrive;
+  logic watch_b;
+  logic watch_idle;
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      write_arrive[port] = s_ring_data_valid[port]
+          && s_ring_data_flit[port*DF_W+RING_DATA_W+DH_OP_LSB+:OP_W] == OP_MEM_WR;
+      watch_arrive[port] = write_arrive[port]
+          && s_ring_data_flit[port*DF_W+RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W] == watch_line_reg;
+    end
+    watch_b = m_axi_bvalid && m_axi_bready && axi_write_busy_reg[m_axi_bid]
+        && axi_write_line_reg[m_axi_bid] == watch_line_reg;
+    watch_idle = !old_write_reg && !watch_arrive_reg && !(|watch_arrive);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_arrive_reg <= 1'b0;
+      old_write_reg <= 1'b0;
+      ar_waiting_reg <= 1'b0;
+    end else begin
+      watch_arrive_reg <= |watch_arrive || (watch_idle && write_arrive[0]);
+      if (watch_arrive_reg) old_write_reg <= 1'b1;
+      else if (watch_b) old_write_reg <= 1'b0;
+      ar_waiting_reg <= m_axi_arvalid && !m_axi_arready;
+    end
+    if (watch_idle && write_arrive[0]) begin
+      watch_line_reg <= s_ring_data_flit[RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W];
+    end
+  end
+
+  a_read_after_write_hold :
+  assert property (@(posedge clk) disable iff (off)
+      m_axi_arvalid && !ar_waiting_reg && ar_line == watch_line_reg |-> !old_write_reg);
+
 endmodule
 
 bind zl2_mem zl2_mem_checker #(
@@ -208,12 +316,15 @@ bind zl2_mem zl2_mem_checker #(
     .m_axi_wlast(m_axi_wlast),
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
+    .m_axi_bid(m_axi_bid),
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_arid(m_axi_arid),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
     .rq_count_reg(rq_count_reg)
