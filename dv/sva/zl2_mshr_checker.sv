@@ -11,6 +11,8 @@ module zl2_mshr_checker #(
     input logic s_miss_valid,
     input logic s_miss_ready,
     input logic [CF_W-1:0] s_miss_flit,
+    input logic [1:0] s_rsp_valid,
+    input logic [2*CF_W-1:0] s_rsp_flit,
     input logic m_req_valid,
     input logic m_req_ready,
     input logic [CF_W-1:0] m_req_flit,
@@ -89,6 +91,55 @@ module zl2_mshr_checker #(
     end
   end
 
+  // One memory read per OS line in flight, from its MEM_RD to the FILL_ACK
+  // of its entry, and the entry's fill carries that line. Also proved in
+  // dv/formal/zl2_mshr_formal.sv.
+  logic [15:0] read_open_reg;
+  logic [LINE_ADDR_W-1:0] read_line_reg[16];
+  logic [15:0] fill_acked;
+  logic read_fire;
+  logic fill_fire;
+  logic [LINE_ADDR_W-1:0] read_line;
+  logic [3:0] read_index;
+  logic [3:0] fill_index;
+  logic read_line_open;
+
+  always_comb begin
+    read_fire = m_req_valid && m_req_ready && m_req_flit[CF_OP_LSB+:OP_W] == OP_MEM_RD;
+    read_line = m_req_flit[CF_ADDR_LSB+:LINE_ADDR_W];
+    read_index = m_req_flit[CF_TXN_LSB+:4];
+    fill_fire = m_dat_valid && m_dat_ready;
+    fill_index = m_dat_flit[RING_DATA_W+DH_AUX_LSB+FILL_MSHR_LSB+:4];
+    fill_acked = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (s_rsp_valid[port] && s_rsp_flit[port*CF_W+CF_OP_LSB+:OP_W] == OP_FILL_ACK) begin
+        fill_acked[s_rsp_flit[port*CF_W+CF_TXN_LSB+:4]] = 1'b1;
+      end
+    end
+    read_line_open = 1'b0;
+    for (int index = 0; index < 16; index++) begin
+      if (read_open_reg[index] && read_line_reg[index] == read_line) read_line_open = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open_reg <= '0;
+    end else begin
+      read_open_reg <= read_open_reg & ~fill_acked;
+      if (read_fire) read_open_reg[read_index] <= 1'b1;
+    end
+    if (read_fire) read_line_reg[read_index] <= read_line;
+  end
+
+  a_one_read_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_line_open);
+
+  a_fill_of_read_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && read_open_reg[fill_index]
+      |-> m_dat_flit[RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W] == read_line_reg[fill_index]);
+
 endmodule
 
 bind zl2_mshr zl2_mshr_checker #(
@@ -103,6 +154,8 @@ bind zl2_mshr zl2_mshr_checker #(
     .s_miss_valid(s_miss_valid),
     .s_miss_ready(s_miss_ready),
     .s_miss_flit(s_miss_flit),
+    .s_rsp_valid(s_rsp_valid),
+    .s_rsp_flit(s_rsp_flit),
     .m_req_valid(m_req_valid),
     .m_req_ready(m_req_ready),
     .m_req_flit(m_req_flit),
