@@ -25,8 +25,14 @@ module zl2_remap_checker #(
     input logic tbl_valid,
     input logic tbl_ready,
     input logic [1:0] tbl_op,
+    input logic tbl_inverse,
     input logic [CPN_W-1:0] tbl_key,
+    input logic [CPN_W-1:0] tbl_value,
+    input logic tbl_pin,
     input logic tbl_rsp_valid,
+    input logic tbl_rsp_ok,
+    input logic [CPN_W-1:0] fwd_rsp_cpn,
+    input logic fwd_rsp_error,
     input logic [3:0] res_valid_reg,
     input logic [3:0] res_inverse_reg,
     input logic [CPN_W-1:0] res_key_reg[0:3]
@@ -107,6 +113,88 @@ module zl2_remap_checker #(
     end
   end
 
+  // A forward lookup through the port answers the last committed change of
+  // its page, also proved in dv/formal/zl2_remap_formal.sv. One page is
+  // watched at a time, the page of the latest committed forward change, and
+  // only lookups taken while no change is under way are checked.
+  logic [1:0] change_op_reg;
+  logic change_inverse_reg;
+  logic [CPN_W-1:0] change_key_reg;
+  logic [CPN_W-1:0] change_value_reg;
+  logic [3:0] shadow_valid_reg;
+  logic [3:0] shadow_inverse_reg;
+  logic [CPN_W-1:0] shadow_key_reg[4];
+  logic [CPN_W-1:0] shadow_value_reg[4];
+  logic watch_valid_reg;
+  logic [PAGE_W-1:0] watch_page_reg;
+  logic [CPN_W-1:0] watch_value_reg;
+  logic [1:0] expect_reg;
+  logic [CPN_W-1:0] expect_value_reg[2];
+  logic shadow_found;
+  logic [1:0] shadow_index;
+  logic shadow_free_found;
+  logic [1:0] shadow_free;
+
+  always_comb begin
+    shadow_found = 1'b0;
+    shadow_index = '0;
+    shadow_free_found = 1'b0;
+    shadow_free = '0;
+    for (int entry = 3; entry >= 0; entry--) begin
+      if (shadow_valid_reg[entry] && shadow_inverse_reg[entry] == change_inverse_reg
+          && shadow_key_reg[entry] == change_key_reg) begin
+        shadow_found = 1'b1;
+        shadow_index = entry[1:0];
+      end
+      if (!shadow_valid_reg[entry]) begin
+        shadow_free_found = 1'b1;
+        shadow_free = entry[1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid_reg <= '0;
+      watch_valid_reg <= 1'b0;
+      expect_reg <= '0;
+    end else begin
+      if (tbl_rsp_valid && tbl_rsp_ok) begin
+        if (change_op_reg == 2'd0 && shadow_free_found) begin
+          shadow_valid_reg[shadow_free] <= 1'b1;
+          shadow_inverse_reg[shadow_free] <= change_inverse_reg;
+          shadow_key_reg[shadow_free] <= change_key_reg;
+          shadow_value_reg[shadow_free] <= change_value_reg;
+        end
+        if ((change_op_reg == 2'd1 || change_op_reg == 2'd2) && shadow_found) begin
+          shadow_valid_reg[shadow_index] <= 1'b0;
+        end
+        if (change_op_reg == 2'd1 && shadow_found && !change_inverse_reg) begin
+          watch_valid_reg <= 1'b1;
+          watch_page_reg <= change_key_reg[PAGE_W-1:0];
+          watch_value_reg <= shadow_value_reg[shadow_index];
+        end
+      end
+      expect_reg <= {
+        expect_reg[0],
+        fwd_valid && fwd_ready && tbl_ready && !tbl_rsp_valid && watch_valid_reg
+            && fwd_page == watch_page_reg
+      };
+    end
+    if (tbl_valid && tbl_ready) begin
+      change_op_reg <= tbl_op;
+      change_inverse_reg <= tbl_inverse;
+      change_key_reg <= tbl_key;
+      change_value_reg <= tbl_value;
+    end
+    expect_value_reg[0] <= watch_value_reg;
+    expect_value_reg[1] <= expect_value_reg[0];
+  end
+
+  a_fwd_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_rsp_valid && expect_reg[1] && !fwd_rsp_error |-> fwd_rsp_cpn == expect_value_reg[1]);
+
 endmodule
 
 bind zl2_remap zl2_remap_checker #(
@@ -135,8 +223,14 @@ bind zl2_remap zl2_remap_checker #(
     .tbl_valid(tbl_valid),
     .tbl_ready(tbl_ready),
     .tbl_op(tbl_op),
+    .tbl_inverse(tbl_inverse),
     .tbl_key(tbl_key),
+    .tbl_value(tbl_value),
+    .tbl_pin(tbl_pin),
     .tbl_rsp_valid(tbl_rsp_valid),
+    .tbl_rsp_ok(tbl_rsp_ok),
+    .fwd_rsp_cpn(fwd_rsp_cpn),
+    .fwd_rsp_error(fwd_rsp_error),
     .res_valid_reg(res_valid_reg),
     .res_inverse_reg(res_inverse_reg),
     .res_key_reg(res_key_reg)
