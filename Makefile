@@ -29,7 +29,9 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-.PHONY: help lint test test-long elab model mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+FORMAL_PROOFS := mem mshr
+
+.PHONY: help lint test test-long elab model formal mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every shipped build"
@@ -37,6 +39,7 @@ help:
 	@echo "make test-long   the same and the long entries (ZL2_SLOW=1): more configurations, seeds and cycles"
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       protocol model checks in models/"
+	@echo "make formal      SymbiYosys proofs in dv/formal/ at reduced sizes"
 	@echo "make mutants     fault injection runs for the enabled units"
 	@echo "make synth       synthesis and timing of every unique module of the full build"
 	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
@@ -84,6 +87,22 @@ model:
 
 perf-migration:
 	ZL2_SLOW=1 $(PYTHON) -m pytest -q -s -rxX dv/top/test_perf_migration.py
+
+# One sby file per harness, its tasks run one at a time and the files two at
+# a time. sby exits non-zero on a failed, undecided or timed-out proof and on
+# an unreached cover, so any of them fails the target. make formal-remap runs
+# the remap proof, which is not decided yet (doc/verification.rst, Formal
+# proofs).
+FORMAL_JOBS ?= 2
+
+formal:
+	$(MAKE) -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp sby -f --sequential --prefix $(BUILD)/formal/$* dv/formal/zl2_$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1 || { tail -n 30 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -E 'DONE|Elapsed clock' $(BUILD)/formal/$*.log
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py
