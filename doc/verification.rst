@@ -714,6 +714,196 @@ five were killed. The proof of M027 ran again with ``--eqy`` and still holds
 
 The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 
+Formal proofs
+-------------
+
+SymbiYosys proves ordering properties of the shipped RTL at reduced sizes.
+Each harness in dv/formal instantiates the module under proof by its ports
+only, drives every input with a free value, and constrains those values to
+what the neighbouring units (ring, banks, memory) may do. A property is an
+immediate assertion of one expression, the form that Yosys proves, and it is
+written again as a concurrent assertion in the module's bound checker in
+dv/sva, so that it runs in every simulation of the module (the unit benches
+of zl2_mem, zl2_mshr and zl2_remap).
+
+Yosys reads the RTL and the harnesses with ``read_verilog -formal``. With
+``read_slang`` instead, memory data never completed an MSHR entry in the
+proof model, so every cover point past the first memory read was
+unreachable, although the same RTL works in simulation. The cause is not
+narrowed down yet.
+
+``make formal`` runs one sby file per harness, two files at a time and the
+tasks of a file one after another. A failed, undecided or timed-out proof and
+an unreached cover point each fail the target. Every file has a cover task
+that reaches the situations its properties are about, so that an
+over-constrained harness cannot pass unnoticed.
+
+.. list-table:: Proofs run by make formal
+   :header-rows: 1
+   :widths: 16 22 30 16 16
+
+   * - harness, task
+     - module and ports driven
+     - properties
+     - engine
+     - result
+   * - zl2_mem_formal, ids
+     - zl2_mem: ring ejection (s_ring_ctrl, s_ring_data), ring injection
+       (m_ring_rsp, m_ring_dat), all five AXI channels
+     - ar_id_unique, aw_id_unique: AR and AW never carry an ID whose read or
+       write is still outstanding
+     - abc pdr (after scorr and dc2)
+     - proved, unbounded
+   * - zl2_mem_formal, order
+     - as above
+     - read_not_over_write (no AR of a line while a write of it waits for
+       B), write_not_over_read (no AW of a line while a read of it is
+       presented or waits for its last R beat) and read_after_write_hold (no
+       new AR of a line while a write of it that arrived two or more cycles
+       earlier waits for B)
+     - smtbmc yices
+     - passed to depth 15
+   * - zl2_mshr_formal, bmc
+     - zl2_mshr: s_miss, s_mem, s_rsp, m_req, m_rsp, m_dat, fwd and fwd_rsp
+     - one_read_per_line (no second MEM_RD of a line between the first and
+       the FILL_ACK of its entry) and fill_of_watched_line (that entry's
+       FILL carries the line)
+     - smtbmc yices
+     - passed to depth 25
+
+The watched line of every property is a free constant, so a proof holds for
+any line. ``make formal`` passed in 148 s of wall time and 175 s of CPU time
+at commit 09304ff, with two jobs on the shared 8-core machine.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - parameters
+     - other reductions
+   * - zl2_mem_formal
+     - NUM_BANKS 4, RING_DATA_W 512 (one flit per line), AXI_ID_W 2 (4 IDs
+       per direction instead of 16)
+     - Line addresses differ in bit 0 only, and the other 37 bits are tied
+       to zero. Reads and writes come from banks 0 and 1.
+   * - zl2_mshr_formal
+     - NUM_BANKS 4, RING_DATA_W 512, ENTRIES 2 (instead of 16)
+     - Line addresses differ in bit 0 and in the bridge bit (line bit 6,
+       PA[12]) only. Forward answers name frames of the four banks, and the
+       line data is zero.
+
+The bridge and the MSHR compare line addresses only for equality and read no
+other address bit, except the MSHR's bridge bit, which is kept free. So two
+lines, the watched one and one other, show every behaviour of the ordering
+logic. AXI_ID_W and ENTRIES are parameters of zl2_mem and zl2_mshr whose
+defaults are the shipped values, and no shipped build sets them.
+
+Assumptions
+~~~~~~~~~~~
+
+Every harness holds rst_n low in the first cycle and high afterwards.
+Registers without a reset start at zero (``setundef -zero -init``), which
+the proofs need in order to drop the tied address bits. The simulations start
+from random initial state and cover the other case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - assumptions on the inputs
+   * - zl2_mem_formal
+     - Every ejected control flit is a MEM_RD and every ejected data flit a
+       MEM_WR, sent by bank 0 or 1. A bank holds at most CREDITS_BANK_BRIDGE
+       reads between their arrival and their CREDIT, and at most one line of
+       write-back between its arrival and its WR_ACK, so the two ejection
+       ports never carry the same bank's line in one cycle. R and B answer
+       only IDs with an outstanding read or write, and R carries two beats
+       per read with RLAST on the second. Ready inputs and response codes
+       are free.
+   * - zl2_mshr_formal
+     - A MISS or MERGE is held with its payload until taken. MEM_DATA
+       answers only an index with an outstanding MEM_RD, once. FILL_ACK and
+       FILL_NACK answer only an index whose FILL was sent and not yet
+       answered, once. CREDIT returns only credits that were used, and fwd_rsp
+       answers only outstanding lookups. Ready inputs, merges and error flags
+       are free.
+
+Depth of the bounded proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bounded proof covers every trace of its depth from reset. The bridge's
+order task runs to depth 15. Its cover task reaches a read of the watched
+line arriving behind a write of it at step 4, the read going out on AR after
+the write's B at step 8, and a write arriving while a read of the line is on
+AXI at step 5. So depth 15 covers one write and one read of a line in either
+order with up to seven more cycles of backpressure or other traffic, but not
+a read queue or ID table filled before the line comes. The MSHR's bmc task runs to
+depth 25. Its cover task reaches the FILL of the watched line at step 12, its
+FILL_ACK at step 13 and a second MEM_RD of the line after the ack at step
+16, so depth 25 covers a full miss of the line, the next miss of the same
+line, and MISS requests of it that wait in between. Each extra step roughly
+doubles the run time, which is why the depths stop there.
+
+Not proved yet
+~~~~~~~~~~~~~~
+
+* The remap tables' symmetric mapping. dv/formal/zl2_remap_formal.sv drives
+  two zl2_remap instances (2 banks, REMAP_ENTRIES 16, pages and frames 0 and
+  1) from a model of the swap engine that reserves, then commits, the four
+  forward and inverse entries of a swap, and checks through the fwd and inv
+  ports, while the engine is idle, that P maps to Q at P's home exactly when
+  Q names P at Q's home (map_symmetric), that a forward lookup answers the
+  engine's map (fwd_after_commit) and that every commit is accepted. abc pdr
+  did not decide it in 15 minutes, and a bounded run took 37 s to reach step
+  8, far short of the 30 or more steps of one swap. ``make formal-remap``
+  runs it and fails. Its
+  forward half runs in simulation as a_fwd_after_commit in the remap
+  checker, one bank at a time. The cross-bank form has no simulation twin.
+* The bridge's ordering and the MSHR's one read per line without a bound.
+  abc pdr ran for up to 10 minutes on each without deciding them.
+* The swap engine (zl2_mig) and line mover (zl2_mig_xfer): no lost or
+  duplicated line and a bounded swap time, with two banks and two pages.
+* One bank per OS line, and exclusive ownership at the tag pipeline
+  (zl2_tagdir).
+
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof property
+     - checker assertion
+     - how the checker picks the watched line
+   * - ar_id_unique, aw_id_unique
+     - a_ar_id_unique, a_aw_id_unique (zl2_mem_checker)
+     - none needed
+   * - read_not_over_write, write_not_over_read
+     - a_read_not_over_write, a_write_not_over_read
+     - every ID's line is kept
+   * - read_after_write_hold
+     - a_read_after_write_hold
+     - the line of a MEM_WR that arrives while no write of the last watched
+       line is held
+   * - one_read_per_line, fill_of_watched_line
+     - a_one_read_per_line, a_fill_of_read_line (zl2_mshr_checker)
+     - every index's line is kept
+   * - fwd_after_commit (remap, not yet proved)
+     - a_fwd_after_commit (zl2_remap_checker)
+     - the page of the latest committed forward change
+
+One new assertion of each checker was broken by hand (its consequent
+negated), and the unit bench of its module failed on it before the checker
+was restored:
+test_zl2_mem[b4_w256] on a_read_after_write_hold, test_zl2_mshr[512] on
+a_one_read_per_line and test_zl2_remap[2-128-1] on a_fwd_after_commit. With
+the checkers as committed, the seven entries of these benches in ``make
+test`` passed (test_zl2_mem[b16_w512] and [b4_w256], test_zl2_mshr[512] and
+[256], test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14]).
+
 Continuous integration
 ----------------------
 
