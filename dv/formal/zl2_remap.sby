@@ -7,6 +7,7 @@ prove: mode prove
 prove: timeout 900
 cover: mode cover
 cover: depth 80
+cover: timeout 600
 
 [engines]
 prove: abc pdr
