@@ -796,9 +796,9 @@ Reduced sizes
        line data is zero.
 
 The bridge and the MSHR compare line addresses only for equality and read no
-other address bit, except the MSHR's bridge bit, which is kept free. So two
-lines, the watched one and one other, show every behaviour of the ordering
-logic. AXI_ID_W and ENTRIES are parameters of zl2_mem and zl2_mshr whose
+other address bit, except the MSHR's bridge bit, which is kept free. So the
+watched line and lines that differ from it in the free bits show every
+behaviour of the ordering logic. AXI_ID_W and ENTRIES are parameters of zl2_mem and zl2_mshr whose
 defaults are the shipped values, and no shipped build sets them.
 
 Assumptions
