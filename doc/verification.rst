@@ -763,13 +763,13 @@ over-constrained harness cannot pass unnoticed.
        earlier waits for B)
      - smtbmc yices
      - passed to depth 15
-   * - zl2_mshr_formal, bmc
+   * - zl2_mshr_formal, prove
      - zl2_mshr: s_miss, s_mem, s_rsp, m_req, m_rsp, m_dat, fwd and fwd_rsp
      - one_read_per_line (no second MEM_RD of a line between the first and
        the FILL_ACK of its entry) and fill_of_watched_line (that entry's
        FILL carries the line)
-     - smtbmc yices
-     - passed to depth 25
+     - abc pdr (after scorr and dc2)
+     - proved, unbounded
 
 The watched line of every property is a free constant, so a proof holds for
 any line. ``make formal`` passed in 148 s of wall time and 175 s of CPU time
@@ -790,7 +790,8 @@ Reduced sizes
      - Line addresses differ in bit 0 only, and the other 37 bits are tied
        to zero. Reads and writes come from banks 0 and 1.
    * - zl2_mshr_formal
-     - NUM_BANKS 4, RING_DATA_W 512, ENTRIES 2 (instead of 16)
+     - NUM_BANKS 4, RING_DATA_W 512, ENTRIES 2 (instead of 16, the fewest
+       in which two entries could hold one line)
      - Line addresses differ in bit 0 and in the bridge bit (line bit 6,
        PA[12]) only. Forward answers name frames of the four banks, and the
        line data is zero.
@@ -831,8 +832,8 @@ from random initial state and cover the other case.
        answers only outstanding lookups. Ready inputs, merges and error flags
        are free.
 
-Depth of the bounded proofs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Depth and cover points
+~~~~~~~~~~~~~~~~~~~~~~
 
 A bounded proof covers every trace of its depth from reset. The bridge's
 order task runs to depth 15. Its cover task reaches a read of the watched
@@ -840,12 +841,13 @@ line arriving behind a write of it at step 4, the read going out on AR after
 the write's B at step 8, and a write arriving while a read of the line is on
 AXI at step 5. So depth 15 covers one write and one read of a line in either
 order with up to seven more cycles of backpressure or other traffic, but not
-a read queue or ID table filled before the line comes. The MSHR's bmc task runs to
-depth 25. Its cover task reaches the FILL of the watched line at step 12, its
-FILL_ACK at step 13 and a second MEM_RD of the line after the ack at step
-16, so depth 25 covers a full miss of the line, the next miss of the same
-line, and MISS requests of it that wait in between. Each extra step roughly
-doubles the run time, which is why the depths stop there.
+a read queue or ID table filled before the line comes. Each extra step roughly
+doubles the run time, which is why the depth stops there.
+
+The MSHR proof is unbounded, and its cover task shows what it is about: the
+FILL of the watched line at step 12, its FILL_ACK at step 13, a second
+MEM_RD of the line after the ack at step 16, and a MISS of the line that
+waits behind its open entry at step 5.
 
 Not proved yet
 ~~~~~~~~~~~~~~
@@ -862,8 +864,10 @@ Not proved yet
   runs it and fails. Its
   forward half runs in simulation as a_fwd_after_commit in the remap
   checker, one bank at a time. The cross-bank form has no simulation twin.
-* The bridge's ordering and the MSHR's one read per line without a bound.
-  abc pdr ran for up to 10 minutes on each without deciding them.
+* The bridge's ordering without a bound. abc pdr ran for up to 10 minutes
+  without deciding it.
+* The MSHR at more than two entries. abc pdr did not decide four entries in
+  4 minutes.
 * The swap engine (zl2_mig) and line mover (zl2_mig_xfer): no lost or
   duplicated line and a bounded swap time, with two banks and two pages.
 * One bank per OS line, and exclusive ownership at the tag pipeline

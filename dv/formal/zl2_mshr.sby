@@ -1,16 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 25
+prove: mode prove
 cover: mode cover
 cover: depth 30
 
 [engines]
+prove: abc scorr; dc2; pdr
 cover: smtbmc yices
-bmc: smtbmc yices
 
 [script]
 read_verilog -formal -I include zl2_rr_arb.v zl2_fifo.v zl2_ram_1r1w.v zl2_mshr.v zl2_mshr_formal.sv
