@@ -187,8 +187,11 @@ module zl2_remap_formal #(
   wire check_inv_request = (check_state_reg == CK_FIRST && check_inverse_reg)
       || (check_state_reg == CK_SECOND && !check_inverse_reg);
   wire check_taken = check_fwd_request ? fwd_ready[check_bank] : inv_ready[check_bank];
-  wire check_fwd_answer = fwd_rsp_valid[check_bank];
-  wire check_inv_answer = inv_rsp_valid[check_bank];
+  // The port answers two cycles after it takes a read. Other users share the
+  // ports, so the checker takes the answer by its timing, not by the valid.
+  reg [1:0] check_pipe_reg;
+  wire check_fwd_answer = check_pipe_reg[1] && fwd_rsp_valid[check_bank];
+  wire check_inv_answer = check_pipe_reg[1] && inv_rsp_valid[check_bank];
 
   reg [1:0] fwd_valid;
   reg [1:0] inv_valid;
@@ -201,6 +204,17 @@ module zl2_remap_formal #(
     // Other port users of either bank, while no check wants the port
     if (port_busy[0] && !check_fwd_request) fwd_valid[0] = 1'b1;
     if (port_busy[1] && !check_inv_request) inv_valid[1] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_pipe_reg <= 2'b00;
+    end else begin
+      check_pipe_reg <= {
+        check_pipe_reg[0],
+        (check_state_reg == CK_FIRST || check_state_reg == CK_SECOND) && check_taken
+      };
+    end
   end
 
   always @(posedge clk) begin
