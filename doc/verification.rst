@@ -772,8 +772,8 @@ over-constrained harness cannot pass unnoticed.
      - proved, unbounded
 
 The watched line of every property is a free constant, so a proof holds for
-any line. ``make formal`` passed in 148 s of wall time and 175 s of CPU time
-at commit 09304ff, with two jobs on the shared 8-core machine.
+any line. ``make formal`` passed in 131 s of wall time and 156 s of CPU time
+at commit b90fb6d, with two jobs on the shared 8-core machine.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -859,7 +859,7 @@ Not proved yet
   ports, while the engine is idle, that P maps to Q at P's home exactly when
   Q names P at Q's home (map_symmetric), that a forward lookup answers the
   engine's map (fwd_after_commit) and that every commit is accepted. abc pdr
-  did not decide it in 15 minutes, and a bounded run took 37 s to reach step
+  timed out after 15 minutes at b90fb6d, and a bounded run took 37 s to reach step
   8, far short of the 30 or more steps of one swap. ``make formal-remap``
   runs it and fails. Its
   forward half runs in simulation as a_fwd_after_commit in the remap
