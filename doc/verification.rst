@@ -864,8 +864,9 @@ Not proved yet
   runs it and fails. Its
   forward half runs in simulation as a_fwd_after_commit in the remap
   checker, one bank at a time. The cross-bank form has no simulation twin.
-* The bridge's ordering without a bound. abc pdr ran for up to 10 minutes
-  without deciding it.
+* The bridge's ordering without a bound. abc pdr ran for 18 minutes on the
+  three properties, with the two ID properties taken as proved, without
+  deciding them.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
   4 minutes.
 * The swap engine (zl2_mig) and line mover (zl2_mig_xfer): no lost or
