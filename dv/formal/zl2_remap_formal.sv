@@ -187,11 +187,15 @@ module zl2_remap_formal #(
   wire check_inv_request = (check_state_reg == CK_FIRST && check_inverse_reg)
       || (check_state_reg == CK_SECOND && !check_inverse_reg);
   wire check_taken = check_fwd_request ? fwd_ready[check_bank] : inv_ready[check_bank];
-  // The port answers two cycles after it takes a read. Other users share the
-  // ports, so the checker takes the answer by its timing, not by the valid.
-  reg [1:0] check_pipe_reg;
-  wire check_fwd_answer = check_pipe_reg[1] && fwd_rsp_valid[check_bank];
-  wire check_inv_answer = check_pipe_reg[1] && inv_rsp_valid[check_bank];
+  // Other users of the ports read only while no check runs, and a check
+  // starts only once their answers are in, so every answer during a check is
+  // the check's own whatever the port latency
+  reg [1:0] other_fwd_pending_reg;
+  reg [1:0] other_inv_pending_reg;
+  wire others_quiet = other_fwd_pending_reg == 2'd0 && other_inv_pending_reg == 2'd0
+      && port_busy == 2'b00;
+  wire check_fwd_answer = fwd_rsp_valid[check_bank];
+  wire check_inv_answer = inv_rsp_valid[check_bank];
 
   reg [1:0] fwd_valid;
   reg [1:0] inv_valid;
@@ -201,19 +205,22 @@ module zl2_remap_formal #(
     inv_valid = 2'b00;
     if (check_fwd_request) fwd_valid[check_bank] = 1'b1;
     if (check_inv_request) inv_valid[check_bank] = 1'b1;
-    // Other port users of either bank, while no check wants the port
-    if (port_busy[0] && !check_fwd_request) fwd_valid[0] = 1'b1;
-    if (port_busy[1] && !check_inv_request) inv_valid[1] = 1'b1;
+    // Other port users, forward reads in bank 0 and inverse reads in bank 1
+    if (port_busy[0] && check_state_reg == CK_IDLE) fwd_valid[0] = 1'b1;
+    if (port_busy[1] && check_state_reg == CK_IDLE) inv_valid[1] = 1'b1;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      check_pipe_reg <= 2'b00;
+      other_fwd_pending_reg <= 2'd0;
+      other_inv_pending_reg <= 2'd0;
     end else begin
-      check_pipe_reg <= {
-        check_pipe_reg[0],
-        (check_state_reg == CK_FIRST || check_state_reg == CK_SECOND) && check_taken
-      };
+      other_fwd_pending_reg <= other_fwd_pending_reg
+          + (check_state_reg == CK_IDLE && fwd_valid[0] && fwd_ready[0])
+          - (fwd_rsp_valid[0] && other_fwd_pending_reg != 2'd0);
+      other_inv_pending_reg <= other_inv_pending_reg
+          + (check_state_reg == CK_IDLE && inv_valid[1] && inv_ready[1])
+          - (inv_rsp_valid[1] && other_inv_pending_reg != 2'd0);
     end
   end
 
@@ -227,7 +234,7 @@ module zl2_remap_formal #(
       model_mismatch_reg <= 1'b0;
       case (check_state_reg)
         CK_IDLE: begin
-          if (check_start && engine_state_reg == EN_IDLE && !swap_start) begin
+          if (check_start && engine_state_reg == EN_IDLE && !swap_start && others_quiet) begin
             check_state_reg <= CK_FIRST;
             check_inverse_reg <= check_inverse;
             check_key_reg <= {{(CPN_W - 1) {1'b0}}, check_pick};
