@@ -727,10 +727,11 @@ dv/sva, so that it runs in every simulation of the module (the unit benches
 of zl2_mem, zl2_mshr and zl2_remap).
 
 Yosys reads the RTL and the harnesses with ``read_verilog -formal``. With
-``read_slang`` instead, memory data never completed an MSHR entry in the
-proof model, so every cover point past the first memory read was
-unreachable, although the same RTL works in simulation. The cause is not
-narrowed down yet.
+``read_slang`` instead, the MSHR harness gave models that do not match the
+source: in one version no memory data ever completed an entry, and in the
+committed one a FILL_ACK of the watched entry is reached before its FILL is
+sent, which the harness's assumptions forbid. Whether the harness's
+assumptions or the RTL are read differently is not narrowed down yet.
 
 ``make formal`` runs one sby file per harness, two files at a time and the
 tasks of a file one after another. A failed, undecided or timed-out proof and
