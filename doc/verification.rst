@@ -860,12 +860,13 @@ Not proved yet
   ports, while the engine is idle, that P maps to Q at P's home exactly when
   Q names P at Q's home (map_symmetric), that a forward lookup answers the
   engine's map (fwd_after_commit) and that every commit is accepted. abc
-  pdr timed out after 15 minutes at b90fb6d, and a bounded run took 37 s to
-  reach step 8, far short of the 30 or more steps of one swap. ``make
+  pdr timed out after 15 minutes at b90fb6d and ran 33 minutes at dfba396
+  without deciding it, and a bounded run took 37 s to reach step 8, far
+  short of the 30 or more steps of one swap. ``make
   formal-remap`` runs it and fails. Its forward half runs in simulation as
   a_fwd_after_commit in the remap checker, one bank at a time. The
   cross-bank form has no simulation twin.
-* The bridge's ordering without a bound. abc pdr ran for 18 minutes on the
+* The bridge's ordering without a bound. abc pdr ran for 36 minutes on the
   three properties, with the two ID properties taken as proved, without
   deciding them.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
