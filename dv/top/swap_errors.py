@@ -104,7 +104,7 @@ class BankRams:
     def _check(self, found):
         geometry = self.geometry
         shapes = {
-            "data": (2, geometry.sets // 2 * WAYS, DATA_ROW_BITS),
+            "data": (4, geometry.sets // 4 * WAYS, DATA_ROW_BITS),
             "tag": (4, geometry.sets // 4, WAYS * self.entry_w + PLRU_BITS),
             "forward": (1, geometry.remap_entries // 8, None),
             "inverse": (1, geometry.remap_entries // 8, None),
@@ -172,7 +172,7 @@ class BankRams:
         if way is None:
             raise PlacementError(f"no valid tag entry of frame {frame:#x} in set {set_index:#x} of bank {bank}, "
                                  f"so the data row of its line is unknown")
-        row = self.rams["data"][bank][set_index & 1][1][(set_index >> 1) * WAYS + way]
+        row = self.rams["data"][bank][set_index & 3][1][(set_index >> 2) * WAYS + way]
         value = row.value.to_unsigned()
         for bit in bits:
             value ^= 1 << bit

@@ -496,7 +496,7 @@ async def test_r1_farthest_pair(dut):
 
 @cocotb.test()
 async def test_r3_sixteen_parked(dut):
-    await latency_case(dut, "r3_sixteen_parked", page_rate=0.12, page_stores=0.0, parked=16)
+    await latency_case(dut, "r3_sixteen_parked", page_rate=0.2, page_stores=0.0, parked=16)
 
 
 @cocotb.test()

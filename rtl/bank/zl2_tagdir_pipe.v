@@ -1504,9 +1504,9 @@ module zl2_tagdir_pipe #(
   assign maint_occupant = maint_occupant_reg;
   assign maint_no_occupant = maint_no_occupant_reg;
 
-  // Lane-E events wait for a cycle in which no parity event and nothing
-  // else uses the error port
-  assign le_err_take = le_err_valid && !event_parity && !err_port_busy;
+  // Lane-E events wait for a cycle in which no demand event and nothing else
+  // uses the error port, so every lane-E event gets a log entry of its own
+  assign le_err_take = le_err_valid && !event_parity && !f_err_valid && !err_port_busy;
   assign err_valid = event_parity || le_err_take;
   assign err_cause = event_parity ? 4'd1 : le_err_cause;
   assign err_addr = event_parity ? c_addr_reg : le_err_addr;
