@@ -417,6 +417,24 @@ doc/known_issues.rst until the test named here passed on the fix.
        at stage C until it has an entry for them.
      - bank repairs_queued (fails on the single register with an error flag
        on the clean line)
+   * - K7
+     - A swap that extracted a line already poisoned, with its check bits
+       still bad, logged a new uncorrectable error and counted it again.
+     - false error report
+     - A poisoned line is not a new error. An extraction or exchange of it
+       answers poison with uncorrectable clear, logs nothing and counts
+       nothing, and the line moves with its poison bit.
+     - tagdir engine_extract_poisoned, data lane_e_poisoned_not_counted
+   * - K8
+     - Two clean lines extracted with uncorrectable errors back to back: the
+       second overwrote the engine's single repair register, and a repair
+       pass that had to retry sent a retry answer to the mover for an
+       operation already answered.
+     - error not repaired, protocol error
+     - A repair backlog in the engine, and no answer for a retried repair
+       pass.
+     - tagdir lanes_clean_errors_back_to_back (seed SEED+30 gave "answer for
+       an engine operation never taken" before the fix)
 
 Second issue lane
 -----------------

@@ -35,8 +35,15 @@ Features not built or not working
      - an inverse victim whose frame is phantom has no page to bring home,
        and its homing swap is dropped
    * - formal proofs (SymbiYosys)
-     - not started. ``make formal`` does not exist yet, so the formal step
-       of ``.ci/run`` fails
+     - partly built. ``make formal`` proves that the bridge never reuses a
+       busy AXI ID and that the MSHR sends one memory read per line until
+       its fill is acknowledged (both unbounded, abc pdr), and the bridge's
+       read-after-write hold to depth 15 only (smtbmc, an unbounded run of
+       36 minutes did not decide it). Of the requirements' four invariants
+       none is proved yet. The remap symmetry harness (two zl2_remap under
+       a model of the swap engine, ``make formal-remap``) did not decide in
+       33 minutes, and the swap engine, line mover and tag block have no
+       harness (top-level verification, Formal proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
        csr and place meet every layout target. bank_landing is routed with
@@ -182,11 +189,7 @@ Targets
        pipeline's own registers (-24.0 ps), which have not been worked on.
        The run before the fill, array, engine and counter changes failed
        by 1,599.1 ps (doc/synthesis.rst, Bank long paths).
-       The tag stage C
-       alone fails by 141.9 ps from the tracker's busy ways through victim
-       choice to the tag write word (``make synth-unit
-       UNIT=zl2_tagdir_pipe``, after two changes). Looking the tracker up at
-       stage B is the next step. The agent passes at +5.0 ps (``make
+       The agent passes at +5.0 ps (``make
        synth-unit UNIT=zl2_agent HIER=1``, commit b169900), with hints
        registered before they probe the remap cache and the REQ credit
        counts built for both outcomes ahead of the request's bank. It failed
@@ -197,12 +200,15 @@ Targets
        ``make synth``, -125.4 ps before the bypass picks were made side by
        side). The data macro inputs pass at +896.3 ps with a register stage
        per macro row (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2
-       ps and zl2_csr pass. With the maintenance decision in stage C, ``make
-       synth-unit UNIT=zl2_tagdir_pipe`` gave 39,855 cells and -574.6 ps, the
-       worst path running from the lock_frame input through a frame compare
-       to the tag write word, and the bank has not been synthesized whole
-       since. No layout has been run, so wire load and the clock tree are in
-       none of these figures
+       ps and zl2_csr pass. With the second issue lane, ``make synth-unit
+       UNIT=zl2_tagdir_pipe`` fails by 210.8 ps, from the reserved-ways
+       input through lane D's victim choice to the tag write word. Lane E's
+       stage C meets 2.5 ns from its own registers (+78.6 ps) but fails by
+       198.6 ps from the tracker's busy-ways lookup into its tag write word.
+       The lock-frame compare (-574.6 ps before) now sits at stage B. The
+       bank has not been synthesized whole since the second issue lane.
+       These figures are before placement. The units laid out by make pnr
+       are listed under make pnr above
 
 Failing tests
 -------------
@@ -235,10 +241,46 @@ Weaknesses found
    * - weakness
      - detail
    * - one-bank swap lock time
-     - a one-bank swap takes four pipeline slots per line index (two
-       extractions and two installs) against two in a two-bank swap, so at
-       one slot in two it can hold its frames about 512 cycles and miss the
-       300-cycle bound
+     - a one-bank swap of two full frames takes three lane-E operations per
+       line index (extraction, exchange, install), 192 in all, through an
+       engine port that takes one operation a cycle. The lock budget plans
+       275 cycles at zero load and 376 at the test load with the worst
+       drain (Budgets), so the 300-cycle bound cannot be met that way.
+       Closing it needs a second engine operation a cycle, which is not
+       built. A homing swap from an empty frame, the one-bank swap the top
+       tests reach, streams only one frame
+   * - lane-E pick
+     - lane E takes only the operation at the head of its queue, not the
+       oldest one that fits beside the lane-D pick, and engine operations
+       other than replays never take an idle lane-D cycle. Budgets counts
+       the slots this loses (about one in four at the test load)
+   * - lane-E ECC counts
+     - the ECC events of lane-E reads join the bank's corrected and
+       uncorrectable counts through a two-bit saturating count, so under
+       demand ECC events in every cycle some lane-E counts can be lost. The
+       error log itself loses no event
+   * - exchange without a reserved way
+     - an EOP_EXCHANGE whose own line left the set after the scan carries
+       way 0. The carried line takes way 0 if it is free and is evicted
+       otherwise, so no line is lost, but a later install of the same swap
+       that expected that way then evicts its line. No test reaches it
+   * - MIG share of the data ring
+     - the lock budget at the test load assumes that the path toward the
+       partner leaves the MIG lane two slots in three. The aging rule alone
+       guarantees one in five, at which a direction's 64 lines take about
+       320 cycles instead of 96. The share has not been measured
+   * - swap window margin
+     - each half of the 32-line window covers 12 outstanding extractions at
+       zero load and about 16 at the test load (Budgets), so the window has
+       no margin left at the test load
+   * - unused swap message fields
+     - the line movers no longer read MIG_STREAM's record count or
+       xf_cmd_count since the partner-record reservations run beside the
+       stream, but both are still sent and carried
+   * - even and odd roles of a split stream
+     - the bank with the lower endpoint number extracts the even line
+       indexes, not the initiator, because the mover's command carries no
+       role bit. The specification says so in Line mover
    * - poisoned line evicted by a swap
      - written as it is and reported with cause 5, as a flush would be, and
        tested only in the tag block bench (engine_evict_poisoned). No
@@ -246,9 +288,11 @@ Weaknesses found
        uncorrectable error while it moves and then find its set filled after
        the presence exchange
    * - engine answer timing
-     - the pipeline holds the ways of its last engine operations in stages
-       D, E and F until the mover's table shows them. No test forces a
-       demand fill into that window, so the hold is checked only by reading
+     - the pipeline holds the ways of the lane-E operations in stages D, E
+       and F until the mover's table shows them. The tag block bench
+       (lanes_same_set) runs demand fills in the sets where lane E
+       extracts, reserves and installs, and checks that no fill takes a held
+       way, but no top-level test aims a fill at that window
    * - line mover bench
      - the pipeline model answers every reservation, so a reservation that
        fails and the swap that zl2_mig then cancels are not exercised with
@@ -286,13 +330,6 @@ Weaknesses found
        trips. Since map broadcasts install the moved pages, such requests
        are rare in ``make perf-migration``, which served 108,849 hits with
        migration and 102,592 without
-   * - poisoned line moved again
-     - by reading of the extraction path, a swap that extracts a line which
-       is already poisoned and whose check bits are still bad (poisoned in
-       place, not written since) logs cause 0 and counts an uncorrectable
-       error again. Whether a later read of a poisoned line is a new error
-       event is not settled by the interface specification, and no test
-       moves such a line
    * - pin causes in the random pin test
      - the model gives the set of causes a pin may fail with, not one
        cause, because the frame the destination picks and the state of the
@@ -343,15 +380,45 @@ Weaknesses found
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
    * - module size
-     - zl2_mig_xfer, zl2_mig_source and zl2_mig hold about 730, 655 and 655
-       lines beyond their port lists and by-name
-       connections, declarations included, against the house limit of about
-       600 lines of logic. zl2_mig_xfer at least should be split, and has
-       not been. zl2_tagdir_decide is within the limit at about 530, because
-       its maintenance decision is a module of its own
-       (zl2_tagdir_maint_decide, about 160). zl2_tagdir_engine grew to about
-       600 with its operation queue, so its stage C decision is a module of
-       its own too (zl2_tagdir_engine_decide), which leaves about 420 and 230
+     - the line mover and the swap engine were split (zl2_mig_xfer_park,
+       zl2_mig_xfer_send, zl2_mig_holder, zl2_mig_home, zl2_mig_start,
+       zl2_mig_source_msg), and the register block too (zl2_csr_cross,
+       zl2_csr_command, zl2_csr_error). Counting every line outside the
+       port lists, port declarations and by-name connections, zl2_mig_xfer
+       still holds about 729 lines, zl2_mig_source 707 and zl2_mig 649,
+       against the house limit of about 600 lines of logic. Without their
+       reg and wire declarations they hold about 578, 507 and 478.
+       zl2_remap is at about 587. The split register block repeats a few
+       widths (IRQ and error widths, MAINT_ADDR widths) in two modules
+   * - remap table changes behind lookups
+     - a table change of the swap engine can wait behind inverse-port and
+       lookup traffic, by the existing arbitration order. The random phase
+       of the remap bench's homing_victims_skip_pinned_pages met the bench's
+       40-cycle limit for a waiting table change, and that limit was taken
+       out of that one test. How long a change can wait is not bounded in
+       the specification
+   * - formal build read through read_slang
+     - Yosys's read_slang gave a model of the MSHR harness whose cover
+       traces disagree with its source (fill_acked reached at step 5 against
+       13 with read_verilog, although the harness forbids an ack before its
+       fill). The proofs therefore read the sources with read_verilog.
+       make elab and make synth also read through read_slang, and whether
+       the harness or the front end is at fault has not been narrowed down
+   * - new checkers outside their unit benches
+     - the bridge, MSHR and remap checkers that carry the formal
+       properties' twins are compiled only into their unit benches, not
+       into the bank or top-level tests
+   * - error flag of an upgrade in the L1 model
+     - the bench's L1 model (dv/top/cluster.py) ignores m_rsp_err on an
+       upgrade. The cover point tests of upgrades replace that handler per
+       core, and the reference model still fails any later use of such a
+       line, but other tests would not notice an unexpected error flag on an
+       upgrade at the port
+   * - layout margins
+     - the agent passes 2.5 ns with 5.0 ps to spare before placement, csr
+       holds at the slow corner with +2.0 ps after layout, and the port
+       delays of units inside a bank or an agent are a fixed share of the
+       cycle from make synth, not a budget per link
    * - set and way command across a swap
      - the probe passes do not wait for a locked frame. A swap that has
        locked the frame when the probes run can move the line before the
