@@ -2298,8 +2298,7 @@ back, then stored again by another core).
        home bank ends with ERROR cause 3 and touches nothing; BANK_PARITY
        +1, bits 2 and 7, ERR_INFO cause 2 with the bank, and BANK_STATUS
        bit 1
-     - expected failure: BANK_STATUS bit 1 stays clear, all else as
-       specified
+     - passed
    * - test_registers_and_busy (test_maint_control)
      - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
        operation 0 refused with PSLVERR and starting nothing, a flush held on
@@ -2332,15 +2331,25 @@ back, then stored again by another core).
        way (in the new bank, at the set of the new frame) as in
        test_maint_commands, and a flush of a poisoned line of the page,
        logged with the bank that holds it
-     - expected failure: a clean by address of the moved line ends with FOUND
-       clear
+     - passed
    * - test_during_swap (test_maint_moved_page)
      - a flush, a clean and an invalidate by address written one APB access
        after the PIN_CMD that swaps the line's page to another bank; the pin
        must end with DONE, the command as in test_maint_commands, and every
        line of the page reads back
-     - expected failure: the pin and the flush end as specified, then a load
-       of the line never completes
+     - passed
+   * - test_setway_across_swap (test_maint_moved_page)
+     - a flush by set and way of a dirty line written at twelve delays
+       around the moment a pin of its page changes the tables, on lines that
+       move late in the lock. A command whose probes ran before the lock
+       must act on the line wherever the swap took it, and at least one
+       command must have followed the line across the table change
+     - passed
+   * - test_setway_during_lock (test_maint_setway_during_lock)
+     - the same on lines that move early in the lock, so that the probes
+       meet the locked frame, and every command must act on its line
+     - strict expected failure: a command whose probes meet the lock can
+       end with FOUND clear (doc/known_issues.rst)
 
 .. code-block:: sh
 
