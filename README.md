@@ -42,9 +42,11 @@ Built and tested in this version:
 - Banks with a four-way set-interleaved tag and directory array, 16-way
   pseudo-LRU, MESI directory with a sharer bit per core, inclusion with
   back-invalidation, busy-line tracker with pending-miss records, eviction
-  buffer, tag parity with set quarantine, and a data array on registered
-  macro inputs with SECDED per 64 bits, in-line correction, scrub on correct
-  and poison.
+  buffer, tag parity with set quarantine, and a data array of four
+  set-interleaved sub-banks on registered macro inputs with SECDED per 64
+  bits, in-line correction, scrub on correct and poison. The tag pipeline
+  has two issue lanes: demand, and the line mover's engine operations with
+  their own stage registers, corrector, quotas and error holding register.
 - MSHR of 16 misses at the OS home bank with merging, a direct queue for the
   bank's own pages, fills to the live bank and fill retry, and forward and
   inverse remap tables with parity.
@@ -53,16 +55,17 @@ Built and tested in this version:
   choice (zl2_heat), placement with one proximity table per chip (zl2_place,
   zl2_prox), the swap engine's control with table reservations, homing
   swaps, map broadcast, pins and page queries (zl2_mig), the line mover with
-  frame locks, park and handoff buffers and the 16-line window
-  (zl2_mig_xfer), and the migration arbiter (zl2_mig_arb). At the top level
+  frame locks, park and handoff buffers, a 32-line window, streams that
+  start at each bank's own drain and split the line indexes between the two
+  banks, and an exchange operation that extracts a line and installs its
+  partner in one pass (zl2_mig_xfer), and the migration arbiter
+  (zl2_mig_arb). At the top level
   pins, unpins, page queries and triggered migrations run their swaps to
   the end with the data checked, and a frame that a swap leaves empty keeps
   an empty inverse entry. Data and parity errors that a swap meets are
   tested at the top with errors placed in the RAM models, and a poisoned
-  line that a swap must evict is reported like a flushed one. Requests to
-  a page being swapped are served within the 300-cycle bound at 4 banks and
-  at the migration build but not at the full build, and other pages of the
-  two banks gain more than 8 cycles (doc/known_issues.rst).
+  line that a swap must evict is reported like a flushed one. The two swap
+  latency bounds are not met yet (Measured results).
 - Maintenance commands (clean, invalidate, flush) by address and by set and
   way, with back-invalidation, write-back answered after the AXI write
   response, and removal of poisoned lines.
@@ -70,7 +73,10 @@ Built and tested in this version:
   line, and an APB4 register block with error log, interrupt, pin,
   page-query and maintenance registers (sw/zl2_regs.h).
 
-Not built yet: formal proofs, coverage and place and route. The full list, with every missed target and known weakness, is in
+Partly built: formal proofs (two bridge properties and one MSHR property
+proved, none of the four invariants yet) and layout (two units pass make
+pnr). Line and branch coverage and the cover points are measured by make
+coverage. The full list, with every missed target and known weakness, is in
 doc/known_issues.rst.
 
 ## Measured results
@@ -108,11 +114,15 @@ compile order, with rtl/include on the include path.
 | `make test` | the unit and top-level tests that CI runs (pytest over dv/, cocotb 2.1 on Verilator) |
 | `make test-long` | the same and the long entries: more configurations, seeds and cycles (ZL2_SLOW=1, outside CI) |
 | `make elab` | Yosys elaboration of each build, failing on latches, loops, undriven or multiply driven nets |
+| `make coverage` | line and branch coverage per unit and the cover points, from the coverage files of the last `make test` |
+| `make formal` | the SymbiYosys proofs of dv/formal at reduced sizes |
 | `make model` | the rumur protocol models (outside CI) |
 | `make mutants` | the mutation runs of the enabled units |
 | `make synth` | synthesis and timing of every unique module of the full build on ASAP7 |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 | `make perf-migration` | local share of L2 hits in the migration build, with and without migration |
+| `make pnr` | layout of the make pnr build on ASAP7, unit by unit (`UNIT=name` for one), outside CI |
+| `make netlist` | reset-from-X check of the make pnr netlists in Icarus, after `make pnr`, outside CI |
 
 The test command is `make test`. It runs one pytest worker per core, hands
 out the entries one at a time, longest first, and builds each Verilator model
