@@ -133,9 +133,10 @@ times of each model go to build/sim/timing.tsv. The entries that only
 integration).
 `.ci/run` installs what it needs (ccache from Debian; cocotb 2.1,
 cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest and pytest-xdist from
-PyPI), runs lint and elab beside `make test`, and starts the mutants of the
-enabled units when the tests end, each compiled through ccache beside the
-model that the tests built. Verilator, slang, Yosys, eqy and rumur come from the machine image.
+PyPI), runs lint, elab and the formal proofs beside `make test`, then the
+coverage report and the mutants of the enabled units, each mutant compiled
+through ccache beside the model that the tests built. Verilator, slang,
+Yosys, SymbiYosys, eqy and rumur come from the machine image.
 
 ## Documents
 
