@@ -82,48 +82,51 @@ Targets
    * - target
      - state
    * - swap service within 300 cycles, other pages within 8 cycles
-     - not met at 4 banks of 64 KiB, in any of the four latency tests of
-       test_mig_latency (dv/top/test_top_mig.py, ``make test``), measured
-       as doc/verification.rst describes (Swap latency measurement). With
-       the pair's banks at 0.41 to 0.45 operations per cycle, requests to
-       the swapped pages were answered in up to 336 cycles in
-       test_swap_latency, 363 in test_r1_farthest_pair, 388 in
-       test_r3_sixteen_parked and 416 in the one-bank homing swap of
-       test_one_bank_sixteen_parked, and requests to other pages of the
-       pair's banks gained up to 68, 58, 62 and 57 cycles. The passes
-       without the swap agreed cycle for cycle in every test, so these
-       gains are the swap's own.
+     - not met at 4 banks of 64 KiB, measured as doc/verification.rst
+       describes (Swap latency measurement) in the four entries of
+       test_mig_latency (dv/top/test_top_mig.py, ``make test``, seed 25)
+       on the tree with the second issue lane and the split line mover.
+       With the pair's banks at 0.42 to 0.46 operations per cycle:
 
-       The 4-bank build cannot take the specified load below saturation.
-       Each cluster has two REQ credits per bank, and in the passes without
-       a swap the two-bank tests already waited 88 to 120 cycles on average
-       at the cluster port, and a request to the remote bank of the pair
-       then took 119 to 197 cycles on average and up to 392 cycles from
-       its handshake to its data. Asked for 0.8 operations per cycle, the
-       banks took only 0.43 to 0.48. A gain measured there includes time spent in queues
-       that the swap lengthened, which the one-bank test, with a port wait
-       of 9 cycles on average, shows less of.
+       * test_swap_latency answered every request to the page within 295
+         cycles, and other pages of the two banks gained up to 39 cycles
+         (9 of 147 requests over 8);
+       * test_r1_farthest_pair answered the page within 263 cycles, and
+         other pages gained up to 39 (10 of 162 over 8);
+       * test_r3_sixteen_parked, with 20 requests to the page held at once,
+         answered the page in up to 309 cycles (1 of 89 over 300), and
+         other pages gained up to 98 (17 of 130 over 8);
+       * test_one_bank_sixteen_parked, a one-bank homing swap, answered the
+         page in up to 403 cycles (8 of 78 over 300), while other pages of
+         the bank gained at most 4 cycles.
 
-       A clk reset leaves some state in place that changes the timing of
-       later traffic. The same setup, warm-up and traffic run straight after
-       the power-on reset and run after an earlier pass differ (a read
-       answered at 280 cycles against 276 into the traffic, with the setup
-       of test_r1_farthest_pair at ZL2_SEED 25), while every pass after the first agrees cycle for cycle,
-       also when Verilator's random initial state changes. The interface
-       specification says that a clk reset clears all cache state. The
-       latency tests therefore run their setup and warm-up once before the
-       passes they compare.
+       Before the second issue lane the same entries gave 336, 363, 388 and
+       416 cycles for the page and gains of 68, 58, 62 and 57 cycles. The
+       lane takes the gains of the lock down, so what is left of the 8-cycle
+       miss comes mostly from queues around the swap: the 4-bank build
+       cannot take the specified load below saturation. Each cluster has two
+       REQ credits per bank, and in the passes without a swap the two-bank
+       tests already waited 88 to 120 cycles on average at the cluster port,
+       and a request to the remote bank of the pair took 119 to 197 cycles
+       on average from its handshake to its data, so a gain measured there
+       includes time spent in queues that the swap lengthened. The one-bank
+       swap misses the 300-cycle bound as its lock budget predicts (Budgets,
+       and the one-bank swap lock time below). After two attempts of the
+       earlier versions and this third change, the bounds stay missed
+       targets of this version.
 
-       On the migration build (test_mig_latency_long[b8_256k-...],
-       ``make test-long``, banks 0 and 4) the swapped pages' requests took
-       up to 440, 466, 337 and 528 cycles in the same four tests and other
-       pages gained up to 171, 204, 104 and 44 cycles, at 0.45 to 0.50
-       operations per cycle. There the one-bank test's ports did not queue
-       without the swap (1 cycle on average), so its 44 cycles are the
-       swap's alone. The full build and 16 banks of 64 KiB have not been
-       run with this measurement. The figures of the earlier closed-loop
-       measurement (up to 412 cycles and 81 cycles on the full build) are
-       not comparable
+       The setup and warm-up of every latency test run once before the
+       passes they compare, because a pass straight after the power-on
+       reset once differed from the same pass after a clk reset by 4 cycles
+       (Weaknesses, run after a clk reset). Every pass after the first
+       agreed cycle for cycle.
+
+       The migration build (test_mig_latency_long[b8_256k-...], ``make
+       test-long``) gave, before the second issue lane, 440, 466, 337 and
+       528 cycles for the page and gains of up to 171, 204, 104 and 44
+       cycles. It has not been run with the second issue lane, and the full
+       build and 16 banks of 64 KiB have not been run with this
+       measurement at all
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -224,13 +227,14 @@ Failing tests
        test_mig_latency[b4_64k-one_bank_sixteen_parked]
      - strict expected failures on the two swap latency bounds (Targets
        above). Every other check of these tests passes
-   * - test_mig_latency_long[b8_256k-...] (slow, four entries)
-     - strict expected failures on the two bounds (Targets above)
-   * - test_mig_latency_long[full-...], test_mig_latency_long[b16_64k_w512-...]
-       (slow, eight entries)
+   * - test_mig_latency_long[b8_256k-...], test_mig_latency_long[full-...],
+       test_mig_latency_long[b16_64k_w512-...] (slow, twelve entries)
      - not run on this version, marked as expected failures (not strict)
-       on the latency bounds alone, because every 4-bank and 8-bank entry
-       misses them
+       on the latency bounds alone
+   * - test_maint_setway_during_lock
+     - strict expected failure: the probe passes of a command by set and way
+       do not wait for a locked frame (Weaknesses, set and way command
+       across a swap)
 
 Weaknesses found
 ----------------
