@@ -618,17 +618,21 @@ register, c_kind_reg) are unmatched. The pipe's fill and slot qualifiers
 are named after ports (fill_res_valid, res_slot_valid), so they stay
 matched. That does no harm here, because no logic reads the upper bits of
 the source field, and the inputs of the tracker, the fill buffer and the
-landing buffer, which are black boxes, are compared in every cycle. On commit
-7569f5d the row's proof (``scripts/run_mutants.py --eqy --eqy-jobs 2
---timeout 5400 M011``) writes 565 partitions and proves every one of them
-by SAT induction, in 239 s on a shared machine with a load average of
-about 15. Two partitions need length two, the block's slot index output and
+landing buffer, which are black boxes, are compared in every cycle.
+
+The second issue lane left the row as it was. The lane sits inside the
+engine, which is a black box here, and no input of the engine carries the
+source field, so the lane file is not needed and the unmatched names are
+unchanged. On commit 0e0a5fc, with the scheduler and the pipe rebuilt for
+the lane, the row's proof (``scripts/run_mutants.py --eqy --eqy-jobs 2
+--timeout 1800 M011``) writes 613 partitions and proves every one of them
+by SAT induction, in 126 s on a shared machine with a load average of
+about 13. Two partitions need length two, the block's slot index output and
 the kind as the decide stage reads it, both through the unmatched
-registers. M011 therefore counts as proved equivalent. The same command
-proved it again on commit fed5fae, after the engine and decide splits and
-the other tag pipeline changes of this version were merged (260 s with one
-eqy job). The proof holds only for the RTL it ran on, so it must be run
-again after any change to the scheduler or the pipe.
+registers. M011 therefore counts as proved equivalent. Earlier versions
+were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
+with one eqy job). The proof holds only for the RTL it ran on, so it must
+be run again after any change to the scheduler or the pipe.
 
 We also checked the 16-bank case by hand with Yosys (equiv_make,
 equiv_simple and equiv_induct on zl2_tagdir_sched alone, slot index of six
@@ -648,55 +652,67 @@ them with the lookup's match bit:
   carries it to its ECC repair register only for a read checked for ECC,
   which an install never asks for. A maintenance command reads the index
   only to wait on the matching entry.
-* zl2_tagdir_engine (its decision, zl2_tagdir_engine_decide) reads them
-  only for an extraction that finds an open miss record, which needs the
-  match. Its tracker index used to default to
-  the lookup index in every other operation, but the pipe reads that index
-  only with the engine's own tracker write, which those operations either
-  do not ask for or give an index of their own. The default is now the
-  reserved entry's index, so the engine's tracker index no longer follows an
-  unmatched lookup. No value that the pipe reads changes, and the tag block
-  bench passes on both of its builds.
+* zl2_tagdir_engine runs its operations in lane E beside demand and
+  decides them at its own stage C (zl2_tagdir_engine_decide). It reads them
+  only for an extraction or an exchange that finds an open miss record,
+  which needs the match. The lookup serves lane E only while lane D leaves
+  stage C empty, so the engine takes the match bit only then. In every
+  other operation its tracker index is a reserved or free entry's. No value
+  that the pipe reads changes.
 
 No operation uses an unmatched index, so no test can kill M013, and the row
 is cleared by a proof. The proof is at zl2_tagdir with the tracker, the pipe,
-the decide stage and its maintenance decision, the engine with its
-decision, the readout stage, the fill buffer and the
+the decide stage and its maintenance decision, the engine with its decision
+and its lane (zl2_tagdir_lane), the readout stage, the fill buffer and the
 eviction buffer flattened, and the scheduler, victim choice, egress, tag
 array and landing as black boxes. The eviction buffer has to be flattened
 because the decided tracker index also goes to it, as the entry to wake
 after a maintenance clean. A refused install drives that pin with the
 unmatched index, which the buffer ignores because nothing is allocated, but
-the inputs of a black box are always compared.
+the inputs of a black box are always compared. The lane is flattened for the
+same reason, because lane E's eviction strobe is one of its inputs.
 Left unmatched are the nets that carry the index (lookup index and fields,
 both decided tracker indices, tracker write index, fill result tracker, the
 eviction buffer's wake index, the readout's tracker field at C, D, E and F)
 and the qualifiers that make it harmless (lookup match and miss record, the
 engine's open-record bit, record match, tracker write valid and replay, fill
-result code, eviction allocation and the victim bits behind it, the valid
-bits with which the engine and the decide stage share stage C, the engine's
-go, the ECC check bit at C, D, E and F and its capture strobe).
-The readout's fields reach the repair register three stages after the
-decision, so that partition needs induction of length four, the longest the
-script tries.
+result code, eviction allocation and the victim bits behind it, the ECC
+check bit at C, D, E and F and its capture strobe).
+The readout's fields reach the repair queue three stages after the
+decision, so those partitions need induction of length four, the longest
+the script tries.
 
-On commit f5dfd4b the row's proof (``scripts/run_mutants.py --eqy --eqy-jobs
-2 --timeout 7200 M013``) writes 1,815 partitions and proves every one of
-them, in 6,211 s on a shared machine whose load average was 20 to 37 while
-it ran. SAT induction closes 1,814 partitions, 1,802 of them at length one.
-The readout's ECC repair registers need length four, and two of its signals
-(``ecc_takes_requester``, ``f_uncorrectable``) length three. The tracker's
-busy ways as the pipe reads them (``trk_look_busy_ways``) ran past the
-two-minute SAT limit and were proved by bitwuzla. M013 therefore counts as
-proved equivalent. The proof holds only for the RTL it ran on, so it must be
-run again after any change to the tracker or to the tag pipeline, and CI
-will not notice such a change.
-On commit fed5fae, after the maintenance decision moved into
-zl2_tagdir_maint_decide and the engine's decision into
-zl2_tagdir_engine_decide (both named among the row's flattened files) and
-the bank timing changes were merged, the same command proved all 1,974
-partitions in 2,280 s with two eqy jobs on a lightly loaded machine. Again
-only the tracker's busy ways as the pipe reads them needed bitwuzla.
+Lane E adds one hazard. Its eviction strobe (``le_ev_valid``) joins lane D's
+in one allocation, whose wake index is always lane D's decided tracker
+index. If lane E allocated in the cycle in which lane D refused an install,
+the buffer would store the unmatched index in an entry that wakes nothing.
+That never happens, because lane E retries every operation that needs the
+tracker or the eviction buffer while lane D holds stage C (``port_busy``).
+For the proof to see this, the nets from lane D's valid bit to the strobe
+are unmatched too: the engine's ``own_ports``, ``port_busy``, ``c_retry``
+and ``c_go``, and ``commit`` under both of its names (``u_engine.commit``,
+``u_lane.commit``), because Yosys builds the go from the commit net. The
+engine no longer decides in lane D's stage C, and the decide stage now reads
+lane D's valid register directly, so the names of the shared stage
+(``c_engine``, ``eng_victim``, ``u_decide.c_valid_reg``) left the row.
+
+On commit 671efd6, with the second issue lane merged, the row's proof
+(``scripts/run_mutants.py --eqy --eqy-jobs 2 --timeout 3480 M013``) writes
+2,244 partitions and proves every one of them, in 1,812 s on a shared
+machine whose load average was 9 to 15 while it ran. SAT induction closes
+2,243 partitions, 2,202 of them at length one. The 38 partitions of the
+repair queue's registers need length four, and three of its signals
+(``checks_in_flight``, ``ecc_takes_requester``, ``f_uncorrectable``)
+length three. The tracker's busy ways as the pipe reads them
+(``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
+by bitwuzla, as in the earlier runs. M013 therefore counts as proved
+equivalent. The proof holds only for the RTL it ran on, so it must be run
+again after any change to the tracker or to the tag pipeline, and CI will
+not notice such a change.
+
+Earlier versions of the row were proved on commits f5dfd4b (1,815
+partitions, 6,211 s under a load average of 20 to 37) and fed5fae (1,974
+partitions, 2,280 s on a lightly loaded machine), both with two eqy jobs.
 
 Before the line mover's engine operations were added to the tag pipeline,
 the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
