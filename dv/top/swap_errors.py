@@ -167,6 +167,9 @@ class BankRams:
 
     # Data rows
 
+    def data_row(self, bank, set_index, way):
+        return self.rams["data"][bank][set_index & 3][1][(set_index >> 2) * WAYS + way].value.to_unsigned()
+
     def flip_data(self, bank, set_index, frame, bits):
         way = self.way_of(bank, set_index, frame)
         if way is None:
@@ -221,19 +224,24 @@ def frame_set(geometry, frame, line):
 
 
 async def wait_stream(bench, rams, bank, markers, limit=6000):
-    """Wait until the marker line of one of the frames leaves the bank's tag array, which its extraction
-    does, and give that frame. markers maps frame to line in page."""
+    """Wait until the marker line of one of the frames leaves its way, and give that frame. markers maps
+    frame to line in page. An extraction empties the way. An exchange writes the partner line into the
+    same way under the same frame tag, so the way's data row changing counts as leaving too."""
     geometry = bench.geometry
     places = {frame: frame_set(geometry, frame, line) for frame, line in markers.items()}
+    held = {}
     for frame, set_index in places.items():
-        if rams.way_of(bank, set_index, frame) is None:
+        way = rams.way_of(bank, set_index, frame)
+        if way is None:
             raise PlacementError(f"marker line {markers[frame]} of frame {frame:#x} is not in bank {bank} "
                                  f"before the swap")
+        held[frame] = (way, rams.data_row(bank, set_index, way))
     start = bench.cycle
     while True:
         await RisingEdge(bench.dut.clk)
         for frame, set_index in places.items():
-            if rams.way_of(bank, set_index, frame) is None:
+            way, row = held[frame]
+            if rams.way_of(bank, set_index, frame) != way or rams.data_row(bank, set_index, way) != row:
                 return frame
         if bench.cycle - start > limit:
             raise PlacementError(f"no marker line left bank {bank} within {limit} cycles: no stream seen "

@@ -120,7 +120,7 @@ class Case:
         self.one_bank = one_bank
         self.page_rate = page_rate / len(bench.cores)
         self.page_stores = page_stores
-        self.page_limit = max(1, parked // len(bench.cores)) if parked else page_limit
+        self.page_limit = parked // len(bench.cores) + 1 if parked else page_limit
         self.dirty_page = dirty_page
         self.parked = parked
         self.source = 0

@@ -1456,7 +1456,8 @@ module zl2_tagdir_pipe #(
   assign acc_cpn = c_cpn_reg;
   assign acc_core = c_core_reg;
   assign acc_hit = dec_access_hit;
-  assign event_parity = parity_new;
+  // A lane-E parity error counts when its event leaves the holding register
+  assign event_parity = parity_new || (le_err_take && le_err_cause == 4'd1);
 
   // Maintenance outcome, registered for the bank's maintenance unit
   reg maint_valid_reg;
@@ -1506,10 +1507,10 @@ module zl2_tagdir_pipe #(
 
   // Lane-E events wait for a cycle in which no demand event and nothing else
   // uses the error port, so every lane-E event gets a log entry of its own
-  assign le_err_take = le_err_valid && !event_parity && !f_err_valid && !err_port_busy;
-  assign err_valid = event_parity || le_err_take;
-  assign err_cause = event_parity ? 4'd1 : le_err_cause;
-  assign err_addr = event_parity ? c_addr_reg : le_err_addr;
+  assign le_err_take = le_err_valid && !parity_new && !f_err_valid && !err_port_busy;
+  assign err_valid = parity_new || le_err_take;
+  assign err_cause = parity_new ? 4'd1 : le_err_cause;
+  assign err_addr = parity_new ? c_addr_reg : le_err_addr;
   assign ecc_err_valid = f_err_valid;
   assign ecc_err_addr = f_err_addr;
 
