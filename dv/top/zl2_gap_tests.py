@@ -629,11 +629,10 @@ async def test_demand_read_uncorrectable_in_swap(dut):
         placed["load"] = bench.cores[reader].load(address)
         set_index = frame_set(geometry, partner_frame, line)
         start = bench.cycle
-        while rams.way_of(case.dest, set_index, partner_frame) is not None:
-            await bench.clk_cycles(1)
-            if bench.cycle - start > 6000:
-                bench.fail(f"the partner's line of set {set_index:#x} never left bank {case.dest}")
-                return partner_frame
+        # The partner's line of the set leaves either by an extraction, which empties its way, or by
+        # an exchange, which writes the page's line into the same way at once
+        if rams.way_of(case.dest, set_index, partner_frame) is not None:
+            await wait_stream(bench, rams, case.dest, {partner_frame: line}, limit=6000)
         while rams.way_of(case.dest, set_index, partner_frame) is None:
             await bench.clk_cycles(1)
             if bench.cycle - start > 6000:

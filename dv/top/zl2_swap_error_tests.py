@@ -17,9 +17,9 @@ SEED = int(os.environ.get("ZL2_SEED", "1"))
 BASE_INDEX = 700
 SOURCE_BANK = 0
 
-# Lines of every page, as offsets from its marker line, by what holds them before the swap. A frame
-# streams its lines in order with at most 16 in flight, so every offset is beyond that window, and the
-# last filler's marker (line 15) plus the largest offset stays within the page.
+# Lines of every page, as offsets from its marker line, by what holds them before the swap. A frame's
+# lines leave in index order, so the errors placed when its marker leaves reach these lines first, and
+# the last filler's marker (line 15) plus the largest offset stays within the page.
 CLASSES = {
     "l2_dirty": 18,
     "shared": 24,
@@ -251,28 +251,36 @@ async def ecc_case(dut, seed, index, sides, count):
     geometry = bench.geometry
     flipped = {}
 
+    async def place(side, watch):
+        # Each side is placed as soon as its own frame starts to stream, because the two frames' streams
+        # start at their own drains and move ahead of the other side
+        await watch
+        page = case.page if side == "source" else case.partner
+        bank = case.source if side == "source" else case.dest
+        frame = case.frame(page)
+        for name in CLASSES:
+            line = case.class_line(page, name)
+            set_index = frame_set(geometry, frame, line)
+            address = line_address(page, line)
+            try:
+                way = rams.flip_data(bank, set_index, frame, flip_bits(line, count))
+            except PlacementError as error:
+                bench.fail(f"{name} line {address:#x}: {error}, it left before the error could be placed")
+            bench.log.info("cycle %d: bits %s flipped in the data row of %s line %#x, way %d of set %#x of "
+                           "bank %d", bench.cycle, flip_bits(line, count), name, address, way, set_index, bank)
+            flipped[address] = {"class": name, "bank": bank, "holders": case.holders(address >> 6),
+                                "dirty": name in ("l2_dirty", "shared_dirty")}
+            if count == 2 and flipped[address]["dirty"]:
+                bench.model.poison(address >> 6, count)
+
     async def inject():
         source_task, partner_task = start_watch(bench, rams, case)
+        placing = [cocotb.start_soon(place(side, source_task if side == "source" else partner_task))
+                   for side in sides]
         partner_frame = await partner_task
         await source_task
-        for side in sides:
-            page = case.page if side == "source" else case.partner
-            bank = case.source if side == "source" else case.dest
-            frame = case.frame(page)
-            for name in CLASSES:
-                line = case.class_line(page, name)
-                set_index = frame_set(geometry, frame, line)
-                address = line_address(page, line)
-                try:
-                    way = rams.flip_data(bank, set_index, frame, flip_bits(line, count))
-                except PlacementError as error:
-                    bench.fail(f"{name} line {address:#x}: {error}, it left before the error could be placed")
-                bench.log.info("cycle %d: bits %s flipped in the data row of %s line %#x, way %d of set %#x of "
-                               "bank %d", bench.cycle, flip_bits(line, count), name, address, way, set_index, bank)
-                flipped[address] = {"class": name, "bank": bank, "holders": case.holders(address >> 6),
-                                    "dirty": name in ("l2_dirty", "shared_dirty")}
-                if count == 2 and flipped[address]["dirty"]:
-                    bench.model.poison(address >> 6, count)
+        for task in placing:
+            await task
         return {"partner": partner_frame, "what": f"{count}-bit errors in {' and '.join(sides)} lines"}
 
     await run_pin(bench, case, inject)
@@ -422,8 +430,12 @@ async def parity_case(dut, seed, index, side, field):
 
     async def inject():
         source_task, partner_task = start_watch(bench, rams, case)
-        partner_frame = await partner_task
-        await source_task
+        # The side's own frame starting to stream is the cue, as in ecc_case
+        if side == "source":
+            await source_task
+            partner_frame = None
+        else:
+            partner_frame = await partner_task
         page = case.page if side == "source" else case.partner
         bank = case.source if side == "source" else case.dest
         frame = case.frame(page)
@@ -437,6 +449,9 @@ async def parity_case(dut, seed, index, side, field):
         bench.log.info("cycle %d: %s bit %d flipped in way %d of set %#x of bank %d (%s), line %#x", bench.cycle,
                        field, bit, way, set_index, bank, rams.path("tag", bank, set_index & 3),
                        line_address(page, line))
+        if partner_frame is None:
+            partner_frame = await partner_task
+        await source_task
         return {"partner": partner_frame, "what": f"{field} parity error in a {side} line", "bank": bank,
                 "line": line, "set": set_index, "address": line_address(page, line)}
 
