@@ -191,14 +191,14 @@ def latency_params(config, misses=None, strict=True):
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "the page is answered in up to 336 cycles (1 of 41 over 300), and other pages of banks 0 and 2 "
-                    "gain up to 68 cycles (48 of 159 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 363 cycles (3 of 44 over "
-                        "300), and other pages gain up to 58 cycles",
-    "r3_sixteen_parked": "with 16 requests held, the page is answered in up to 388 cycles (5 of 70 over 300), and "
-                         "other pages gain up to 62 cycles",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 416 cycles (9 of 82 over 300), "
-                               "and other pages of bank 0 gain up to 57 cycles",
+    "swap_latency": "the page is answered within 295 cycles, but other pages of banks 0 and 2 gain up to 39 "
+                    "cycles (9 of 147 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 263 cycles, but other pages "
+                        "gain up to 39 cycles (10 of 162 over 8)",
+    "r3_sixteen_parked": "with 20 requests held, the page is answered in up to 309 cycles (1 of 89 over 300), and "
+                         "other pages gain up to 98 cycles (17 of 130 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 403 cycles (8 of 78 over 300); "
+                               "other pages of bank 0 gain at most 4 cycles",
 }
 
 
@@ -219,8 +219,10 @@ LATENCY_MISSES_B8 = {
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 528 cycles (15 of 118 over 300), "
                                "and other pages of bank 0 gain up to 44 cycles",
 }
-NOT_RUN = "not run on this version; every 4-bank and 8-bank entry misses a bound"
-LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
+NOT_RUN = "not run on this version; every 4-bank entry misses a bound"
+# The figures above are from the version before the second issue lane, so
+# these entries are not strict until they run on this one
+LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8, strict=False)
 for config in ("full", "b16_64k_w512"):
     LATENCY_LONG += latency_params(config, {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)
 
