@@ -890,14 +890,10 @@ async def setway_round(bench, slots, line_in_page, delay, target=None, always_ac
     return {"issued": issued, "timing": timing, "acted": acted}
 
 
-@cocotb.test()
-async def test_setway_across_swap(dut):
-    """A command by set and way whose page a swap takes away after the probes follows the line."""
-    bench = await new_bench(dut, seed=SEED + 10)
-    slots = Slots(bench, BASE_PAGE + 0x10000)
+async def setway_calibration(bench, slots):
+    """The probes of a command alone, then the table change of a pin alone. Gives the delay after
+    PIN_CMD that puts the table change at the frame probe, and the pin's target bank."""
     geometry = bench.geometry
-
-    # Calibration: the probes of a command alone, then the table change of a pin alone
     alone = await setway_round(bench, slots, 0, None)
     frame_offset = alone["timing"].frame - alone["issued"]
     address = slots.line(bank=1, line_in_page=1)
@@ -917,12 +913,20 @@ async def test_setway_across_swap(dut):
     commit_delay = timing.commit - start
     bench.log.info("calibration: frame probe %d cycles after the MAINT_CMD write, tables %d cycles after PIN_CMD",
                    frame_offset, commit_delay)
+    return commit_delay - frame_offset, target
+
+
+@cocotb.test()
+async def test_setway_across_swap(dut):
+    """A command by set and way whose page a swap takes away after the probes follows the line."""
+    bench = await new_bench(dut, seed=SEED + 10)
+    slots = Slots(bench, BASE_PAGE + 0x10000)
+    aim, target = await setway_calibration(bench, slots)
 
     # Delays that put the table change between the frame probe and the last pass, and a few
     # around them. Lines high in the page move late in the lock, so the probes can still
     # find them after the lock. The pins alternate between the two banks of the other
     # cluster, whose frames they use up.
-    aim = commit_delay - frame_offset
     followed = 0
     rounds = 12
     for index, delay in enumerate(range(max(0, aim - 7), max(0, aim - 7) + rounds)):
@@ -945,26 +949,7 @@ async def test_setway_during_lock(dut):
     """A command by set and way whose probes run while a swap holds the frame locked acts on the line."""
     bench = await new_bench(dut, seed=SEED + 11)
     slots = Slots(bench, BASE_PAGE + 0x20000)
-    geometry = bench.geometry
-
-    # Calibration as in test_setway_across_swap
-    alone = await setway_round(bench, slots, 0, None)
-    frame_offset = alone["timing"].frame - alone["issued"]
-    address = slots.line(bank=1, line_in_page=1)
-    page = address >> 12
-    _, _, frame = line_place(bench, address)
-    target = 1 + geometry.num_banks // 2
-    timing = SwapTiming(bench, 1, frame)
-    await bench.reg_write(regs.PIN_PAGE, page)
-    await bench.reg_write(regs.PIN_CMD, target)
-    start = bench.cycle
-    await bench.pin_wait()
-    answer = await bench.map_query(page)
-    bench.model.pages.pin_done(page, target, answer)
-    timing.stop()
-    if timing.commit is None:
-        bench.fail("calibration pin: the inverse table of bank 1 never changed")
-    aim = timing.commit - start - frame_offset
+    aim, target = await setway_calibration(bench, slots)
 
     # Lines low in the page move early in the lock, so their probes meet the lock
     for index, delay in enumerate(range(max(0, aim - 7), max(0, aim - 7) + 12)):
