@@ -118,8 +118,13 @@ seed 1 at 4 banks of 64 KiB. The entries marked slow run only in
 ``make test-long`` (ZL2_SLOW=1): test_top_small_more_seeds (seed 2),
 test_top_small_long (the same tests four times longer, seeds 3 to 5),
 test_top_sweep (demand-path tests and seeds 6
-and 7 on four other configurations), test_top_bank_throughput and
-test_top_latency_full.
+and 7 on four other configurations), test_top_sweep_migration (pins beside
+the triggers at seed 6 and triggered migrations at seed 7, from
+dv/top/zl2_mig_tests.py, on the same four configurations and on 16 banks of
+64 KiB at 512 bits), test_top_bank_throughput and test_top_latency_full.
+The 16-bank and full models keep only the top's ports public
+(dv/top/zl2_top_public.vlt) and are built without coverage, as described
+under Build time of the large models.
 
 .. code-block:: sh
 

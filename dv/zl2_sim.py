@@ -134,17 +134,19 @@ def build_key(toplevel, sources, parameters, build_args, make_variables=(), publ
 
 
 def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_FAST,
-          public_flat_rw=True):
+          public_flat_rw=True, coverage=None):
     """Compile a model into build_root()/name unless the same sources and parameters are built there.
 
     opt_fast sets the optimization of the code that runs every cycle. Arguments with -CFLAGS
     keep their own, so that the build matches one of the same model made with the cocotb
     runner alone. With public_flat_rw false the runner's --public-flat-rw is left out, and
-    a control file among the sources names the signals that the bench reads.
+    a control file among the sources names the signals that the bench reads. coverage false
+    builds without coverage even under ZL2_COVERAGE=1.
     """
     parameters = parameters or {}
+    coverage = COVERAGE if coverage is None else coverage and COVERAGE
     make_variables = [f"OPT_FAST={opt_fast}"] if opt_fast and "-CFLAGS" not in build_args else []
-    build_args = SIM_ARGS + (COVERAGE_ARGS if COVERAGE else []) + list(build_args)
+    build_args = SIM_ARGS + (COVERAGE_ARGS if coverage else []) + list(build_args)
     build_dir = build_root() / name
     build_dir.mkdir(parents=True, exist_ok=True)
     key = build_key(toplevel, sources, parameters, build_args, make_variables, public_flat_rw)
@@ -182,18 +184,21 @@ def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_
 
 
 def run(name, toplevel, sources, test_module, test_dir, parameters=None,
-        build_args=(), testcase=None, seed=1, extra_env=None, model=None, opt_fast=OPT_FAST):
+        build_args=(), testcase=None, seed=1, extra_env=None, model=None, opt_fast=OPT_FAST,
+        coverage=None):
     """Build toplevel from sources (or reuse the model) and run test_module; fail unless every test passed.
 
     model names the build folder when several entries share one model (default: name).
+    coverage false runs a model built without coverage, which writes no coverage file.
     """
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     extra_env = dict(extra_env or {})
-    if COVERAGE:
-        coverage = coverage_file(name)
-        plusargs.append(f"+verilator+coverage+file+{coverage}")
-        extra_env["ZL2_COVER_POINTS"] = str(coverage.with_suffix(".yml"))
-    build_dir = build(model or name, toplevel, sources, parameters, build_args, opt_fast)
+    if COVERAGE and coverage is not False:
+        path = coverage_file(name)
+        plusargs.append(f"+verilator+coverage+file+{path}")
+        extra_env["ZL2_COVER_POINTS"] = str(path.with_suffix(".yml"))
+    build_dir = build(model or name, toplevel, sources, parameters, build_args, opt_fast,
+                      coverage=coverage)
 
     # A mutant run may narrow the bench to the test cases that kill it
     only = os.environ.get("ZL2_TESTCASES")

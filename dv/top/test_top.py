@@ -14,6 +14,7 @@ sys.path[:0] = [str(DV), str(TOP)]
 import zl2_sim  # noqa: E402
 
 MODULE = "zl2_top_tests"
+MIGRATION_MODULE = "zl2_mig_tests"
 
 # No -CFLAGS, so zl2_sim compiles the code that runs every cycle at its
 # OPT_FAST level and the run-once code without optimization. Every top-level
@@ -21,6 +22,12 @@ MODULE = "zl2_top_tests"
 # Only the signals in zl2_top_bench.vlt are public, rather than every net of
 # the design, which shrinks the generated code and its VPI tables.
 BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
+
+# The 16-bank and full models keep only the top's ports public and are built
+# without coverage. Their entries drive the ports alone, and line coverage
+# grows the generated code of a 16-bank model by about a sixth.
+LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt")]
+LEAN = {"b16_64k_w256", "b16_64k_w512", "full"}
 
 CONFIGS = {
     "b4_64k": (4, 65536, 512, None),
@@ -67,12 +74,17 @@ def model_parameters(config):
     return parameters
 
 
+def build_arguments(config):
+    return LEAN_ARGS if config in LEAN else BUILD_ARGS
+
+
 def build_model(config):
     return zl2_sim.build(model_name(config), "zl2_top", zl2_sim.file_list("zl2.f"),
-                         model_parameters(config), BUILD_ARGS)
+                         model_parameters(config), build_arguments(config),
+                         coverage=config not in LEAN)
 
 
-def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
+def run_top(name, config, testcases, seed=1, seeds=(), scale=None, module=MODULE, migration_seeds=()):
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
     parameters = model_parameters(config)
     environment = {
@@ -87,10 +99,17 @@ def run_top(name, config, testcases, seed=1, seeds=(), scale=None):
         environment["ZL2_REMAP_ENTRIES"] = str(remap)
     if scale is not None:
         environment["ZL2_SCALE"] = str(scale)
+    if migration_seeds:
+        environment["ZL2_MIGRATION_SEEDS"] = ",".join(str(s) for s in migration_seeds)
+    if module == MODULE:
+        testcases = testcases + random_cases(seeds)
+    else:
+        testcases = (testcases + [f"test_random_pins/seed={s}" for s in seeds]
+                     + [f"test_random_migration/seed={s}" for s in migration_seeds])
     (zl2_sim.build_root() / name).mkdir(parents=True, exist_ok=True)
-    zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), MODULE, str(TOP), parameters=parameters,
-                build_args=BUILD_ARGS, testcase=testcases + random_cases(seeds), seed=seed,
-                extra_env=environment, model=model_name(config))
+    zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), module, str(TOP), parameters=parameters,
+                build_args=build_arguments(config), testcase=testcases, seed=seed, extra_env=environment,
+                model=model_name(config), coverage=config not in LEAN)
 
 
 def test_top_small():
@@ -108,10 +127,33 @@ def test_top_small_long():
     run_top("top_small_long", "b4_64k", DIRECTED + RESETS + DEMAND_PATH, seed=12, seeds=(3, 4, 5), scale=4)
 
 
+SWEEP = ["b4_256k_remap128", "b8_256k_w256", "b8_64k_w512", "b16_64k_w256"]
+
+
 @slow
-@pytest.mark.parametrize("config", ["b4_256k_remap128", "b8_256k_w256", "b16_64k_w256", "b8_64k_w512"])
+@pytest.mark.parametrize("config", SWEEP)
 def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
+
+
+# Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
+# pins pages beside the triggers (a multiple of three) and seed 7 runs the
+# triggers alone.
+SWEEP_MIGRATION_FAILS = {
+    "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
+                    "migration running 20,000 cycles after the pin at cycle 26057 (cycle 46792)",
+}
+
+
+@slow
+@pytest.mark.parametrize("config", [
+    pytest.param(config, marks=[pytest.mark.xfail(strict=True, reason=SWEEP_MIGRATION_FAILS[config])]
+                 if config in SWEEP_MIGRATION_FAILS else [])
+    for config in SWEEP + ["b16_64k_w512"]
+])
+def test_top_sweep_migration(config):
+    run_top(f"top_{config}_migration", config, [], seed=52, seeds=(6,), migration_seeds=(7,),
+            module=MIGRATION_MODULE)
 
 
 # The full build takes over an hour to compile on a shared machine, so the
