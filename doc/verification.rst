@@ -294,7 +294,7 @@ the test covers (see the design review page).
        outstanding per core; the bank must serve at least 0.8 per cycle
      -
      - R5
-     - passed at 16 banks of 64 KiB (0.94 per cycle)
+     - passed at 16 banks of 64 KiB (0.845 per cycle)
    * - test_two_home_banks
      - every core keeps 16 requests in flight to lines of two home banks,
        far more misses than the two banks' MSHRs, under the watchdogs
@@ -410,8 +410,53 @@ queues.
      - 28
    * - read hits served by one bank
      - 16 banks of 64 KiB
-     - 0.94 per cycle (377 hits in 400 cycles)
+     - 0.845 per cycle (338 hits in 400 cycles), 0.94 before the ring and
+       bank changes
      - 0.8 per cycle
+
+Sweep and 16-bank results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep and 16-bank entries ran again on this version, with the RTL of
+commit 17b48d9 and the entries of commit dbc387d. Each line of the table is
+one pytest entry with the outcome of every cocotb test in it. The 16-bank
+entries ran on both models of Build time of the large models, the first
+built before the lean flags from the same sources, with the same outcome.
+
+.. code-block:: sh
+
+   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py \
+       -k "test_top_bank_throughput or (test_top_sweep_migration and b16_64k_w512)"
+   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b4_256k_remap128
+
+.. list-table:: Sweep and 16-bank entries on this version
+   :header-rows: 1
+
+   * - entry
+     - tests (cocotb seed)
+     - result
+   * - test_top_bank_throughput
+     - test_latency, test_bank_throughput (61)
+     - passed, 11 and 21 cycles, 0.845 hits per cycle
+   * - test_top_sweep_migration[b16_64k_w512]
+     - test_random_pins seed 6, test_random_migration seed 7 (52)
+     - strict expected failure. test_random_pins failed at cycle 46792,
+       STATUS showing a migration running 20,000 cycles after the last
+       pin (Known issues). test_random_migration passed
+   * - test_top_sweep[b4_256k_remap128]
+     - test_two_home_banks, test_second_miss_races_fill,
+       test_evict_and_reread, test_random_traffic seeds 6 and 7, twice the
+       length (51)
+     - passed
+   * - test_top_sweep_migration[b4_256k_remap128]
+     - test_random_pins seed 6, test_random_migration seed 7 (52)
+     - passed
+
+The other entries of the sweep (test_top_sweep and test_top_sweep_migration
+at 8 banks of 256 KiB at 256 bits, 8 banks of 64 KiB at 512 bits and 16
+banks of 64 KiB at 256 bits) and test_top_latency_full were not run on this
+version, because each needs a model build of its own and we ran one build
+at a time.
 
 Simulation is slow. At 4 banks the design runs about 450 cycles a second on
 an idle machine, and the top bench compiles at -O1, about five times faster
@@ -960,10 +1005,11 @@ every mutant row stays in ``make test``.
      - the second random seed of test_top_small (seed 2),
        test_mig_random (seed 2, pins alone, as seed 1) and
        test_mig_random_triggers (seed 5)
-   * - test_top_small_long, test_top_sweep, test_top_bank_throughput,
-       test_top_latency_full (dv/top/test_top.py)
-     - four times the cycles, and the 8- and 16-bank and full builds, which
-       compile for up to an hour each
+   * - test_top_small_long, test_top_sweep, test_top_sweep_migration,
+       test_top_bank_throughput, test_top_latency_full (dv/top/test_top.py)
+     - four times the cycles, and a model of its own for each swept
+       configuration and for the 16-bank and full builds (Build time of the
+       large models)
    * - test_mig_tables_inverse_full (dv/top/test_top_mig.py)
      - more pins than one bank's inverse table holds, several minutes
    * - test_mig_latency_long (dv/top/test_top_mig.py)
@@ -1106,6 +1152,91 @@ took 2643 s. Coverage adds about 700 s of CPU time to ``make test``, or
 about 350 s on two cores, and the report 10 s, so we expect about 3,000 s
 there before the formal proofs are added, well inside the 120-minute
 limit. That figure is an estimate and was not measured.
+
+Build time of the large models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator flattens zl2_top into one class, so every bank, ring stop and
+agent gets its own copy of the generated code. A 16-bank model is therefore
+about four times the four-bank one. With the flags of test_top_small
+(zl2_top_bench.vlt, line coverage) the 16-bank model of 64 KiB banks at 512
+bits came to 477 MB of C++ in 344 files, from 31 MB of preprocessed source.
+Line coverage alone accounts for 71 MB of that text, and its counters and
+insert calls sit in every instance.
+
+The 16-bank and full models now keep only the top's ports public
+(dv/top/zl2_top_public.vlt rather than zl2_top_bench.vlt, which also opens
+the bank RAM arrays and a few maintenance signals) and are built without
+coverage (``coverage=False`` in dv/zl2_sim.py). Their entries drive the
+ports alone, and the modules they run are covered at four banks in
+``make test``. A run on such a model writes no coverage file, so ``make
+coverage`` does not wait for one. The simulation itself is unchanged, and
+the same test at the same seed gave the same outcome on both models (see
+below).
+
+Each build was the only model build of ours at the time, at nice 10 with
+two compile jobs, on the shared 8-core machine under a load average of 15 to
+18 from other work. The second ran beside the two simulations of the first
+model. ccache was empty at the first build and held only the first build's
+objects at the second. Peak memory is the largest resident set of one
+process, which was Verilator's in both builds.
+
+.. list-table:: Build of the 16-bank model, RTL of commit 17b48d9
+   :header-rows: 1
+
+   * - model
+     - flags
+     - C++
+     - Verilator wall
+     - build wall
+     - build CPU
+     - peak memory
+   * - 16 banks of 64 KiB, 512 bits
+     - zl2_top_bench.vlt, coverage
+     - 477 MB, 344 files
+     - 265 s
+     - 1625 s
+     - 2194 s
+     - 2.8 GB
+   * - 16 banks of 64 KiB, 512 bits
+     - zl2_top_public.vlt, no coverage
+     - 295 MB, 233 files
+     - 278 s
+     - 1194 s
+     - 1538 s
+     - 2.4 GB
+
+The leaner flags cut the generated code by 38 percent and the build's CPU
+time by 30 percent. Verilator's own time hardly changed, because most of it
+goes into the 16 copies of the design before the public and coverage
+choices matter. The runs on the two models agreed exactly. At seed 61,
+test_bank_throughput served 338 hits in 400 cycles (0.845 per cycle) and
+test_latency gave 11 and 21 cycles on both, and test_top_sweep_migration
+gave the same outcome on both (table of sweep results below). The run of
+test_top_bank_throughput took 30 s on the first model and 16 s on the
+second, and test_top_sweep_migration 860 s and 372 s, with the load from
+other work changing in between.
+
+The full build was not built on this version. It has the same code as the
+16-bank model of 64 KiB banks, with larger RAM arrays, and its earlier run
+of test_top_latency_full took 1888 s including the build.
+
+Verilator's hierarchical mode (``--hierarchical`` with ``hier_block`` on
+zl2_bank, zl2_agent and zl2_ring) compiles each block once per parameter
+set. Every bank, agent and ring stop has its own ID parameter (BANK_ID,
+CLUSTER_ID, STOP_ID), and most of their submodules take it too, so a
+16-bank build would have 16 bank blocks, 8 agent blocks and 10 ring stop
+blocks, one per instance. That splits the same code into 34 libraries and
+saves no compile time. One compile could serve every bank only if the IDs
+came in as inputs tied off at the top, which is an RTL change. The
+hierarchical build was therefore not tried on the design.
+
+No sweep or 16-bank entry moved into ``make test``. Each needs a model of
+its own, and ``make test`` already takes more than half an hour on two
+cores. The lean 16-bank build takes about 1,500 s of CPU time, and even the
+smallest swept model (4 banks of 256 KiB with 128 remap entries, built with
+coverage) took 295 s and 463 s of CPU time, against about 70 s of CPU time
+for its two runs.
 
 Cover points
 ------------
