@@ -24,8 +24,8 @@ MIGRATION_MODULE = "zl2_mig_tests"
 BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
 
 # The 16-bank and full models keep only the top's ports public and are built
-# without coverage. Their entries drive the ports alone, and line coverage
-# grows the generated code of a 16-bank model by about a sixth.
+# without coverage. Their entries drive the ports alone, and the two cut the
+# 16-bank build by about a third of its CPU time.
 LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt")]
 LEAN = {"b16_64k_w256", "b16_64k_w512", "full"}
 
@@ -136,15 +136,15 @@ def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
 
 
-# Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
-# pins pages beside the triggers (a multiple of three) and seed 7 runs the
-# triggers alone.
 SWEEP_MIGRATION_FAILS = {
     "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
                     "migration running 20,000 cycles after the pin at cycle 26057 (cycle 46792)",
 }
 
 
+# Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
+# pins pages beside the triggers (a multiple of three) and seed 7 runs the
+# triggers alone.
 @slow
 @pytest.mark.parametrize("config", [
     pytest.param(config, marks=[pytest.mark.xfail(strict=True, reason=SWEEP_MIGRATION_FAILS[config])]
@@ -156,7 +156,7 @@ def test_top_sweep_migration(config):
             module=MIGRATION_MODULE)
 
 
-# The full build takes over an hour to compile on a shared machine, so the
+# The full build compiles for about half an hour on a shared machine, so the
 # latency is also measured on the same ring at 64 KiB banks
 @slow
 def test_top_bank_throughput():
