@@ -125,9 +125,11 @@ Targets
        (top-level verification, Build time of the large models). On this
        version the 16-bank throughput entry passed, the swaps and triggers
        entry at 16 banks of 64 KiB fails (Failing tests) and the entries at
-       4 banks of 256 KiB with 128 remap entries passed. The sweep entries at 8 banks and at 16
-       banks with the 256-bit ring have not been run since the ring, bank
-       and migration changes. The full-build latency entry passed in its last
+       4 banks of 256 KiB with 128 remap entries passed. At 8 banks of 256 KiB
+       with the 256-bit ring test_top_sweep passed and the swaps and
+       triggers entry fails in the same way. The entries at 8 banks of
+       64 KiB and at 16 banks with the 256-bit ring have not been run since
+       the ring, bank and migration changes. The full-build latency entry passed in its last
        run (11 and 21 cycles, README) and was not run again on this version. The 256-bit ring and agent benches at 8 and 16 banks moved to
        ``make test-long`` as well and were last run by ``make test`` before
        that move
@@ -203,16 +205,20 @@ Failing tests
      - not run on this version, marked as expected failures (not strict)
        on the latency bounds alone, because every 4-bank and 8-bank entry
        misses them
-   * - test_top_sweep_migration[b16_64k_w512] (slow)
-     - strict expected failure. In test_random_pins at seed 6 (cocotb seed
+   * - test_top_sweep_migration[b16_64k_w512],
+       test_top_sweep_migration[b8_256k_w256] (slow)
+     - strict expected failures. In test_random_pins at seed 6 (cocotb seed
        52, pins beside the triggers) on 16 banks of 64 KiB at 512 bits,
        STATUS still showed a migration running 20,000 cycles after the
-       pin at cycle 26057, and the bench gave up at cycle 46792. The test
+       pin at cycle 26057, and the bench gave up at cycle 46792. On 8 banks
+       of 256 KiB at 256 bits the same happened after the pin at cycle
+       1331, and the bench gave up at cycle 22196. The test
        waits for STATUS with the triggers still on and traffic running,
        and the banks counted 506 to 1,309 cancellations each in the seed 7
        run, so a stream of new triggered swaps may be keeping the bit up
        rather than one swap hanging. Which of the two it is has not been
-       found. test_random_migration at seed 7 passed in the same entry
+       found. test_random_migration at seed 7, which clears the trigger enable
+       before it waits, passed in both entries, and the 4-bank entry passed
 
 Weaknesses found
 ----------------
