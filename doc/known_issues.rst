@@ -127,9 +127,9 @@ Targets
        entry at 16 banks of 64 KiB fails (Failing tests) and the entries at
        4 banks of 256 KiB with 128 remap entries passed. At 8 banks of 256 KiB
        with the 256-bit ring test_top_sweep passed and the swaps and
-       triggers entry fails in the same way. The entries at 8 banks of
-       64 KiB and at 16 banks with the 256-bit ring have not been run since
-       the ring, bank and migration changes. The full-build latency entry passed in its last
+       triggers entry fails in the same way. Both entries at 8 banks of
+       64 KiB passed. The entries at 16 banks with the 256-bit ring have not
+       been run since the ring, bank and migration changes. The full-build latency entry passed in its last
        run (11 and 21 cycles, README) and was not run again on this version. The 256-bit ring and agent benches at 8 and 16 banks moved to
        ``make test-long`` as well and were last run by ``make test`` before
        that move
@@ -218,7 +218,8 @@ Failing tests
        run, so a stream of new triggered swaps may be keeping the bit up
        rather than one swap hanging. Which of the two it is has not been
        found. test_random_migration at seed 7, which clears the trigger enable
-       before it waits, passed in both entries, and the 4-bank entry passed
+       before it waits, passed in both entries, and the entries at 4 banks of
+       256 KiB and 8 banks of 64 KiB passed whole
 
 Weaknesses found
 ----------------

@@ -429,6 +429,7 @@ built before the lean flags from the same sources, with the same outcome.
        -k "test_top_bank_throughput or (test_top_sweep_migration and b16_64k_w512)"
    ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b4_256k_remap128
    ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_256k_w256
+   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_64k_w512
 
 .. list-table:: Sweep and 16-bank entries on this version
    :header-rows: 1
@@ -460,13 +461,19 @@ built before the lean flags from the same sources, with the same outcome.
      - strict expected failure. test_random_pins failed at cycle 22196,
        STATUS showing a migration running 20,000 cycles after the last
        pin (Known issues). test_random_migration passed
+   * - test_top_sweep[b8_64k_w512]
+     - as for b4_256k_remap128 (51)
+     - passed
+   * - test_top_sweep_migration[b8_64k_w512]
+     - test_random_pins seed 6, test_random_migration seed 7 (52)
+     - passed
 
-The swept models at 4 banks of 256 KiB and 8 banks of 256 KiB were built
-with coverage in 295 s and 493 s (463 s and 841 s of CPU time), and the
-runs of the 8-bank entries took 90 s and 118 s. The other entries of the
-sweep (8 banks of 64 KiB at 512 bits and 16 banks of 64 KiB at 256 bits)
-and test_top_latency_full were not run on this version, because each needs
-a model build of its own and we ran one build at a time.
+The swept models at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits and
+8 banks of 64 KiB at 512 bits were built with coverage in 295 s, 493 s and
+450 s (463 s, 841 s and 765 s of CPU time). Each run of an 8-bank entry
+took 51 to 118 s. The sweep entries at 16 banks of 64 KiB at 256 bits and
+test_top_latency_full were not run on this version, because each needs a
+model build of its own and we ran one build at a time.
 
 Simulation is slow. At 4 banks the design runs about 450 cycles a second on
 an idle machine, and the top bench compiles at -O1, about five times faster

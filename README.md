@@ -92,10 +92,11 @@ doc/known_issues.rst.
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
 migration changes. On this version the 16-bank throughput entry passed
-(0.845 hits per cycle), the 4-bank sweep entries and the 8-bank demand-path
-entry passed, and the swap and trigger entries at 16 banks of 64 KiB and at 8
-banks of 256 KiB are strict expected failures (Known issues, Failing tests).
-The other sweep entries and the full-build latency entry were not run again.
+(0.845 hits per cycle), the sweep entries at 4 banks of 256 KiB and 8 banks of
+64 KiB and the 8-bank 256 KiB demand-path entry passed, and the swap and
+trigger entries at 16 banks of 64 KiB and at 8 banks of 256 KiB are strict
+expected failures (Known issues, Failing tests). The sweep at 16 banks with
+the 256-bit ring and the full-build latency entry were not run again.
 
 ## Using it
 
