@@ -21,6 +21,7 @@ WEIGHTS = [
     (r"test_ring\[8-", 6),
     (r"test_mig_latency\b", 4),
     (r"test_ring\[4-", 4),
+    (r"test_top_sweep(_migration)?\[b8_", 15),
     (r"test_top_sweep(_migration)?\[b4_256k_remap128", 8),
     (r"test_zl2_bank_", 2),
     (r"test_zl2_(tagdir|agent)", 1),
