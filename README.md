@@ -101,12 +101,14 @@ doc/known_issues.rst.
 
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
-migration changes. On this version the 16-bank throughput entry passed
+migration changes. On the tree just before the second issue lane of the
+bank pipeline the 16-bank throughput entry passed
 (0.845 hits per cycle), the sweep entries at 4 banks of 256 KiB and 8 banks of
 64 KiB and the 8-bank 256 KiB demand-path entry passed, and the swap and
 trigger entries at 16 banks of 64 KiB and at 8 banks of 256 KiB are strict
-expected failures (Known issues, Failing tests). The sweep at 16 banks with
-the 256-bit ring and the full-build latency entry were not run again.
+expected failures (Known issues, Failing tests). None of them has run with
+the second issue lane. The sweep at 16 banks with the 256-bit ring and the
+full-build latency entry were not run again.
 
 ## Using it
 
