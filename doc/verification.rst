@@ -417,8 +417,8 @@ queues.
 Sweep and 16-bank results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sweep and 16-bank entries ran again on this version, with the RTL of
-commit 17b48d9 and the entries of commit dbc387d. Each line of the table is
+The sweep and 16-bank entries ran again with the RTL of commit 17b48d9, the
+tree just before the second issue lane, and the entries of commit dbc387d. Each line of the table is
 one pytest entry with the outcome of every cocotb test in it. The 16-bank
 entries ran on both models of Build time of the large models, the first
 built before the lean flags from the same sources, with the same outcome.
@@ -431,7 +431,7 @@ built before the lean flags from the same sources, with the same outcome.
    ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_256k_w256
    ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_64k_w512
 
-.. list-table:: Sweep and 16-bank entries on this version
+.. list-table:: Sweep and 16-bank entries, RTL of commit 17b48d9
    :header-rows: 1
 
    * - entry
