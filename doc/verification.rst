@@ -1506,16 +1506,18 @@ specification, Coherence at the cluster port).
 
 ``make coverage`` merges the cover point files of every top-level run and
 fails on any bin that no run hit and dv/coverage_exclusions.txt does not
-list. In the run of the Coverage section, 179 of 191 bins were hit and the
-other 12 are listed there with their reasons:
+list. In the run of ``bash .ci/run`` on commit 78e5911, 180 of 191 bins were
+hit and the other 11 are listed there with their reasons:
 
 * a downgrade snoop of a core in S or D, which the protocol never sends,
   because a downgrade goes only to the owner and a core in S or D is not
   the owner;
 * an invalidate by address or by set and way that finds an uncorrectable
   error, which cannot happen because an invalidate never reads the line;
-* a command by set and way on a line being swapped, which no test can aim,
-  because the line leaves the named way during the swap;
+* a clean or an invalidate by set and way on a line being swapped, which
+  is not run, because the tests that aim a command by set and way at a
+  line being swapped (test_setway_across_swap, test_setway_during_lock)
+  use flushes;
 * an invalidate under traffic, which test_traffic leaves out because the
   model cannot order the memory value it leaves against stores in flight;
 * pin failures with cause 2 and 5, which test_pinned_pages_stay and the swap

@@ -86,7 +86,7 @@ doc/known_issues.rst.
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, and at most 3.00 % (16 banks of 64 KiB) over the sweep, with one proximity table per chip | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % with migration (28 swaps), 30.7 % without, seed 41, counted where each hit is served, with no TLB-fill hints (doc/known_issues.rst) | `make perf-migration` (dv/top/test_perf_migration.py) |
 | request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not met. 4 banks of 64 KiB, with the banks of the pair at 0.42 to 0.46 operations per cycle: the page within 295 cycles and other pages up to 39 more in test_swap_latency, 263 and 39 in test_r1_farthest_pair, 309 and 98 with 20 requests held in test_r3_sixteen_parked, and 403 and 4 in the one-bank homing swap. The migration and full builds have not run on this version (doc/known_issues.rst) | `make test` (dv/top/test_top_mig.py, test_mig_latency, seed 25) |
-| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 98.7 % of lines and 98.4 % of branches, every unit above 90 %, with constant functions excluded (94.2 % and 97.8 % without any exclusion), on the tree before the second issue lane; 179 of 191 cover bins hit, the other 12 listed with their reasons | `make coverage` (doc/verification.rst, Coverage) |
+| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.3 % of lines and 98.8 % of branches, every unit above 96 %, with constant functions excluded (68 points), in the `bash .ci/run` of commit 78e5911; 180 of 191 cover bins hit, the other 11 listed with their reasons | `make coverage` (doc/verification.rst, Coverage) |
 | formal proofs of the four invariants at two banks and two pages | proved | not met: none proved yet. Proved without a bound: the bridge never reuses a busy AXI ID, and the MSHR sends one memory read per line until its fill is acknowledged; the bridge's read-after-write hold to depth 15 only | `make formal` (131 s) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
