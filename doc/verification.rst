@@ -868,11 +868,11 @@ tiling, the ring channel's stop mask and the proximity table, 68 points
 that Verilator evaluates at elaboration and never at run time. The excluded
 bins are listed under Cover points below.
 
-The figures below come from the ``make test`` of ``bash .ci/run`` on
-commit 775c38d (72 simulations, every entry of ``make test``), reported by
-``make coverage`` on commit 30bbb75, which changed no RTL and no test.
-Both figures are above the target of 90 percent in every unit and in
-total.
+The figures below come from the ``make test`` and ``make coverage`` of
+``bash .ci/run`` on commit 78e5911 (83 simulations, every entry of ``make
+test``), the tree with the second issue lane. Both figures are above the
+target of 90 percent in every unit and in total. The run before the second
+issue lane (commit 775c38d) gave 98.7 and 98.4 percent.
 
 .. list-table:: Line and branch coverage of rtl/ (``make coverage``)
    :header-rows: 1
@@ -883,30 +883,30 @@ total.
      - branch points hit
      - branch
    * - agent
-     - 145 of 146
+     - 151 of 152
      - 99.3 %
-     - 276 of 276
+     - 282 of 282
      - 100.0 %
    * - bank
-     - 487 of 499
-     - 97.6 %
-     - 989 of 1004
-     - 98.5 %
+     - 556 of 563
+     - 98.8 %
+     - 1,160 of 1,172
+     - 99.0 %
    * - common
      - 20 of 20
      - 100.0 %
      - 42 of 42
      - 100.0 %
    * - csr
-     - 68 of 68
+     - 70 of 70
      - 100.0 %
-     - 107 of 108
-     - 99.1 %
+     - 114 of 114
+     - 100.0 %
    * - heat
-     - 64 of 64
+     - 67 of 67
      - 100.0 %
-     - 113 of 114
-     - 99.1 %
+     - 117 of 118
+     - 99.2 %
    * - include
      - 18 of 18
      - 100.0 %
@@ -918,10 +918,10 @@ total.
      - 124 of 124
      - 100.0 %
    * - mig
-     - 187 of 189
-     - 98.9 %
-     - 407 of 424
-     - 96.0 %
+     - 198 of 199
+     - 99.5 %
+     - 402 of 416
+     - 96.6 %
    * - ring
      - 52 of 52
      - 100.0 %
@@ -933,12 +933,12 @@ total.
      - 2 of 2
      - 100.0 %
    * - total
-     - 1121 of 1136
-     - 98.7 %
-     - 2130 of 2164
-     - 98.4 %
+     - 1,212 of 1,221
+     - 99.3 %
+     - 2,313 of 2,340
+     - 98.8 %
 
-Without the exclusions the totals are 94.2 percent of 1,190 line points
+In the run of commit 775c38d, without the exclusions, the totals were 94.2 percent of 1,190 line points
 and 97.8 percent of 2,178 branch points. The points left unhit are mostly
 arms of the swap engine's state machines (zl2_mig_source, zl2_mig_dest)
 and of the tag pipeline's decisions (zl2_tagdir_decide,
