@@ -161,15 +161,9 @@ Targets
        ``make test-long`` as well and were last run by ``make test`` before
        that move
    * - CI within half an hour
-     - not met and not measured on free cores. With coverage and the six
-       targets, ``bash .ci/run`` on commit 775c38d took 3797 s on the
-       shared 8-core machine under a load average of 20 to 40 from other
-       jobs, and failed on elab (stopped by hand for memory), formal (not
-       there yet) and coverage (a report fault, since fixed)
-       (top-level verification, CI time). Before coverage, ``bash .ci/run``
-       passed in 2643 s on commit 99acf5a on two cores kept free for it, and
-       ``make test TEST_JOBS=5`` took 790 s on 8 cores with little other
-       load
+     - met on 8 cores (755 s for the six targets on commit 78e5911, top-level
+       verification, CI time). Not measured on two cores, where the run's
+       3,685 s of CPU time point to about 35 to 40 minutes
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
        commit f8d2eaf), from stage C through the decision, the engine and

@@ -1252,6 +1252,43 @@ every mutant row stays in ``make test``.
 CI time
 ~~~~~~~
 
+``bash .ci/run`` on commit 78e5911, the tree with the second issue lane, ran
+in a fresh clone with an empty HOME on the 8-core machine beside other jobs
+(load average 5 at the start, up to 11). It took 755 s of wall time and
+3,685 s of CPU time. The steps ended at these times from the start.
+
+.. list-table:: One CI run on 8 cores, commit 78e5911
+   :header-rows: 1
+
+   * - target
+     - ended after
+     - result
+   * - formal
+     - 265 s
+     - passed (mem_ids, mem_order, mem_cover, mshr_prove, mshr_cover)
+   * - make test
+     - 497 s
+     - 134 passed, 37 skipped, 5 expected failures; builds 1,547 s and runs
+       525 s of CPU time
+   * - coverage
+     - 506 s
+     - failed: the excluded bin ('flush', 'setway', 'swapping') of
+       top.maint.op_mode_state was hit by the new set-and-way tests. The
+       exclusion was removed, and the report of the same run then passed
+       (99.3 percent of lines, 98.8 percent of branches, 180 of 191 bins)
+   * - mutants
+     - 599 s
+     - 30 of 30 killed, proved equivalent or waived
+   * - lint
+     - 612 s
+     - passed, four builds
+   * - elab
+     - 753 s
+     - passed, four builds
+
+A run on two cores was not made on this version. By its CPU time it needs
+about 35 to 40 minutes there.
+
 The run of ``.ci/run`` on main before these changes, in a fresh clone on
 two cores kept free for it (cores 0 and 1 of the shared machine), spent its
 time as below. ``make test`` took 3350 s there (122 passed, 15 skipped, 2
