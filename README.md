@@ -73,9 +73,9 @@ Built and tested in this version:
   line, and an APB4 register block with error log, interrupt, pin,
   page-query and maintenance registers (sw/zl2_regs.h).
 
-Partly built: formal proofs (two bridge properties and one MSHR property
-proved, none of the four invariants yet) and layout (two units pass make
-pnr). Line and branch coverage and the cover points are measured by make
+Partly built: formal proofs (one bridge and one MSHR property proved
+without a bound and the bridge's read-after-write hold to depth 15, none of
+the four invariants yet) and layout (two units pass make pnr). Line and branch coverage and the cover points are measured by make
 coverage. The full list, with every missed target and known weakness, is in
 doc/known_issues.rst.
 
