@@ -568,9 +568,10 @@ ERR_INFO, also when several events arrive in the same cycle, from one bank or
 from several. ERR_INFO and ERR_ADDR keep the first event since the last clear,
 and any later one sets MULTIPLE. Of the events of one cycle, the one logged
 comes from the lowest source (banks before bridges). Within a bank the order
-is tag parity, uncorrectable data error, an error of the bank's second issue
-lane, a victim lost to an inverse-table parity error, remap parity, and a
-removed poisoned line last. For example, a tag parity error and an
+is tag parity, uncorrectable data error, a victim lost to an inverse-table
+parity error, remap parity, and a removed poisoned line last. An error met
+by the bank's second issue lane waits for a cycle in which the bank has no
+other error event, so it is logged on its own. For example, a tag parity error and an
 uncorrectable data error found by one bank in the same cycle set IRQ_STATUS
 bits 0 and 1, log the tag parity error, and leave ERR_INFO with MULTIPLE set
 and a count of 2.

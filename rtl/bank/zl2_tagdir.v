@@ -95,9 +95,6 @@ module zl2_tagdir #(
     m_err_causes,
     m_err_count,
     err_busy,
-    s_err_valid,
-    s_err_cause,
-    s_err_addr,
     lock_valid,
     lock_frame,
     lock_busy,
@@ -259,9 +256,6 @@ module zl2_tagdir #(
   // Another unit reports an error this cycle
   input err_busy;
   // Second error input, for events of a second issue lane
-  input s_err_valid;
-  input [3:0] s_err_cause;
-  input [LINE_ADDR_W-1:0] s_err_addr;
   // Line mover
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
@@ -1235,25 +1229,22 @@ module zl2_tagdir #(
 
   wire poison_event = ev_poison_valid && ev_poison_ready;
 
-  assign ev_poison_ready = !pipe_err_valid && !pipe_ecc_err_valid && !s_err_valid && !ev_err_valid
-      && !err_busy;
-  assign m_err_valid = pipe_err_valid || pipe_ecc_err_valid || s_err_valid || ev_err_valid
-      || poison_event;
+  assign ev_poison_ready = !pipe_err_valid && !pipe_ecc_err_valid && !ev_err_valid && !err_busy;
+  assign m_err_valid = pipe_err_valid || pipe_ecc_err_valid || ev_err_valid || poison_event;
   assign m_err_cause = pipe_err_valid ? pipe_err_cause
       : pipe_ecc_err_valid ? ERR_CAUSE_ECC
-      : s_err_valid ? s_err_cause : ev_err_valid ? ev_err_cause : ERR_CAUSE_POISON_REMOVED;
+      : ev_err_valid ? ev_err_cause : ERR_CAUSE_POISON_REMOVED;
   assign m_err_addr = pipe_err_valid ? pipe_err_addr
       : pipe_ecc_err_valid ? pipe_ecc_err_addr
-      : s_err_valid ? s_err_addr : ev_err_valid ? ev_err_addr : ev_poison_addr;
+      : ev_err_valid ? ev_err_addr : ev_poison_addr;
   wire [ERR_CAUSES-1:0] parity_bit = cause_bit(pipe_err_valid, pipe_err_cause);
   wire [ERR_CAUSES-1:0] ecc_bit = cause_bit(pipe_ecc_err_valid, ERR_CAUSE_ECC);
-  wire [ERR_CAUSES-1:0] lane_bit = cause_bit(s_err_valid, s_err_cause);
   wire [ERR_CAUSES-1:0] evict_bit = cause_bit(ev_err_valid, ev_err_cause);
   wire [ERR_CAUSES-1:0] poison_bit = cause_bit(poison_event, ERR_CAUSE_POISON_REMOVED);
 
-  assign m_err_causes = parity_bit | ecc_bit | lane_bit | evict_bit | poison_bit;
-  assign m_err_count = {2'd0, pipe_err_valid} + {2'd0, pipe_ecc_err_valid} + {2'd0, s_err_valid}
-      + {2'd0, ev_err_valid} + {2'd0, poison_event};
+  assign m_err_causes = parity_bit | ecc_bit | evict_bit | poison_bit;
+  assign m_err_count = {2'd0, pipe_err_valid} + {2'd0, pipe_ecc_err_valid} + {2'd0, ev_err_valid}
+      + {2'd0, poison_event};
 
   zl2_tagdir_egress #(
       .NUM_BANKS(NUM_BANKS),
