@@ -69,9 +69,9 @@ Features not built or not working
        eqy proofs of the four equivalent rows run only with
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M011 and M013, which no test can
-       kill, were proved again on this version's tag pipeline (commit
-       fed5fae, doc/verification.rst). M012 and M023 stay waived, which is
-       within the limit of two
+       kill, were proved again with the second issue lane (commit ac5565f,
+       doc/verification.rst). M012 and M023 stay waived, which is within
+       the limit of two
 
 Targets
 -------

@@ -774,8 +774,10 @@ repair queue's registers need length four, and three of its signals
 (``checks_in_flight``, ``ecc_takes_requester``, ``f_uncorrectable``)
 length three. The tracker's busy ways as the pipe reads them
 (``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
-by bitwuzla, as in the earlier runs. M013 therefore counts as proved
-equivalent. The proof holds only for the RTL it ran on, so it must be run
+by bitwuzla, as in the earlier runs. After the integration fixes in the
+pipe's error port, the proof ran again on commit ac5565f and proved all
+2,244 partitions in 1,048 s. M013 therefore counts as proved equivalent.
+The proof holds only for the RTL it ran on, so it must be run
 again after any change to the tracker or to the tag pipeline, and CI will
 not notice such a change.
 
