@@ -6,6 +6,10 @@ SLANG ?= slang
 YOSYS ?= yosys
 BUILD ?= build
 
+# The OpenROAD flow of the machine image, unless the environment names another
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
 # Source list and top, overridable to check a partial tree
 FILELIST ?= rtl/zl2.f
 TOP ?= zl2_top
