@@ -34,6 +34,9 @@ PLAN_CYCLES = 6000
 TAIL = 100
 RESET_CYCLES = 10
 
+# The lock budget at the test load holds while DAT leaves MIG two slots in three on the path
+MIG_SHARE_BUDGET = 2 / 3
+
 # pclk is 13 ns against 10 ns for clk, so the two line up again every 130 ns
 PHASE_NS = 130
 
@@ -190,6 +193,49 @@ class Case:
         return plan
 
 
+class DataRingShare:
+    """What each data ring link carries in every cycle of a window: a DAT flit, a MIG flit or nothing.
+
+    A slot is {valid, reserved, reserving stop, flit}, and a flit's lane bit
+    is the top bit of its header, which sits above the data.
+    """
+
+    def __init__(self, bench):
+        self.dut = bench.dut
+        self.stops = bench.geometry.num_stops
+        self.slot_w = len(self.dut.cw_data_slot) // self.stops
+        self.lane_bit = self.slot_w - 2 - 4 - 1
+        self.counts = {(direction, stop): [0, 0, 0] for direction in ("cw", "ccw") for stop in range(self.stops)}
+        self.cycles = 0
+        self.running = False
+
+    async def run(self):
+        self.running = True
+        while self.running:
+            await RisingEdge(self.dut.clk)
+            self.cycles += 1
+            for direction, signal in (("cw", self.dut.cw_data_slot), ("ccw", self.dut.ccw_data_slot)):
+                slots = int(signal.value)
+                for stop in range(self.stops):
+                    slot = slots >> (stop * self.slot_w)
+                    if not (slot >> (self.slot_w - 1)) & 1:
+                        kind = 2
+                    else:
+                        kind = (slot >> self.lane_bit) & 1
+                    self.counts[(direction, stop)][kind] += 1
+
+    def figures(self):
+        """Per link that carried MIG flits: the shares of DAT, MIG and empty slots, and what DAT left to MIG."""
+        links = {}
+        for (direction, stop), (dat, mig, empty) in self.counts.items():
+            if mig and self.cycles:
+                links[f"{direction} out of stop {stop}"] = {
+                    "dat": round(dat / self.cycles, 3), "mig": round(mig / self.cycles, 3),
+                    "empty": round(empty / self.cycles, 3), "left_to_mig": round(1 - dat / self.cycles, 3)}
+        least = min((link["left_to_mig"] for link in links.values()), default=None)
+        return {"cycles": self.cycles, "links": links, "least_left_to_mig": least}
+
+
 async def restart(bench, seed):
     """clk reset at the same pclk phase every time, with the bench's random state started over."""
     dut = bench.dut
@@ -271,11 +317,14 @@ async def make_swap(bench, case, start):
     while bench.cycle < start + PIN_OFFSET:
         await RisingEdge(bench.dut.clk)
     written = bench.cycle
+    share = DataRingShare(bench)
+    cocotb.start_soon(share.run())
     await bench.reg_write(regs.PIN_CMD, case.source if case.one_bank else case.dest)
     status = await bench.pin_wait()
     ended = bench.cycle
     idle = await status_idle(bench, ended, homing=case.one_bank)
-    return {"status": status, "written": written, "pin_end": ended, "idle": idle}
+    share.running = False
+    return {"status": status, "written": written, "pin_end": ended, "idle": idle, "ring": share.figures()}
 
 
 async def run_pass(bench, case, plan, swap):
@@ -423,6 +472,7 @@ async def measure(bench, case, load, label):
         "page_most_outstanding": most_outstanding(swap_requests, pages, window),
         "page_held_after_window": len(late),
         "migrations": swapped["migrations"],
+        "data_ring_during_swap": swap["ring"],
         "traffic_cycles": case.stop,
         "identical_baselines": True,
     })
@@ -465,6 +515,10 @@ async def latency_case(dut, name, **options):
                         f"at once, expected {case.parked}")
     if not all(test["migrations"][bank] >= 1 for bank in case.banks):
         failures.append(f"BANK_MIGRATIONS rose by {test['migrations']} over the swap")
+    least = test["data_ring_during_swap"]["least_left_to_mig"]
+    if not case.one_bank and (least is None or least < MIG_SHARE_BUDGET):
+        failures.append(f"DAT left MIG {least} of the slots on the swap's path at the test load, below the "
+                        f"{MIG_SHARE_BUDGET:.3f} that the lock budget assumes")
 
     # Targets
     misses = []
