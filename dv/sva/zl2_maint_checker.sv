@@ -21,7 +21,8 @@ module zl2_maint_checker #(
     input logic [1:0] res_code,
     input logic ev_valid,
     input logic ev_wait_reg,
-    input logic [1:0] probe_state_reg
+    input logic [1:0] probe_state_reg,
+    input logic unlock_wait_reg
 );
 
   `include "zl2_defs.vh"
@@ -60,6 +61,11 @@ module zl2_maint_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res_code == MC_EVICT |-> !ev_wait_reg);
 
+  // A probe that waits for an unlock stays out of the slot
+  a_unlock_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlock_wait_reg |-> !m_slot_valid && probe_state_reg != P_IDLE);
+
   // Probe answers come only for a probe this bank started
   a_probe_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,5 +95,6 @@ bind zl2_maint zl2_maint_checker #(
     .res_code(res_code),
     .ev_valid(ev_valid),
     .ev_wait_reg(ev_wait_reg),
-    .probe_state_reg(probe_state_reg)
+    .probe_state_reg(probe_state_reg),
+    .unlock_wait_reg(unlock_wait_reg)
 );

@@ -3,8 +3,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 
 DV = Path(__file__).resolve().parents[1]
 TOP = Path(__file__).resolve().parent
@@ -63,7 +61,5 @@ def test_maint_moved_page():
     run_group(MODULE, "maint_moved_page", ["test_moved_page", "test_during_swap", "test_setway_across_swap"], seed=85)
 
 
-@pytest.mark.xfail(strict=True, reason="the probe passes of a command by set and way do not wait for a locked "
-                   "frame, so a swap that moves the line during them ends the command with FOUND clear")
 def test_maint_setway_during_lock():
     run_group(MODULE, "maint_setway_lock", ["test_setway_during_lock"], seed=86)

@@ -632,6 +632,9 @@ module zl2_bank #(
   wire [TAG_W-1:0] maint_res_way_tag;
   wire [PAGE_W-1:0] maint_res_occupant;
   wire maint_res_no_occupant;
+  wire [1:0] maint_res_lock_set;
+  wire maint_res_way_held;
+  wire maint_res_set_locked;
   wire maint_ev_valid;
   wire maint_ev_written;
   wire [MAINT_CAUSE_W-1:0] maint_ev_cause;
@@ -789,6 +792,9 @@ module zl2_bank #(
       .maint_way_tag(maint_res_way_tag),
       .maint_occupant(maint_res_occupant),
       .maint_no_occupant(maint_res_no_occupant),
+      .maint_lock_set(maint_res_lock_set),
+      .maint_way_held(maint_res_way_held),
+      .maint_set_locked(maint_res_set_locked),
       .maint_ev_valid(maint_ev_valid),
       .maint_ev_written(maint_ev_written),
       .maint_ev_cause(maint_ev_cause)
@@ -803,6 +809,9 @@ module zl2_bank #(
   wire maint_err_valid;
   wire maint_err_ready;
   wire [LINE_ADDR_W-1:0] maint_err_addr;
+  wire swap_cmd_take;
+  wire [PAGE_W-1:0] swap_page_out;
+  wire [PAGE_W-1:0] swap_page_in;
 
   zl2_maint #(
       .NUM_BANKS(NUM_BANKS),
@@ -837,6 +846,14 @@ module zl2_bank #(
       .res_way_tag(maint_res_way_tag),
       .res_occupant(maint_res_occupant),
       .res_no_occupant(maint_res_no_occupant),
+      .res_lock_set(maint_res_lock_set),
+      .res_way_held(maint_res_way_held),
+      .res_set_locked(maint_res_set_locked),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .swap_cmd_take(swap_cmd_take),
+      .swap_page_out(swap_page_out),
+      .swap_page_in(swap_page_in),
       .ev_valid(maint_ev_valid),
       .ev_written(maint_ev_written),
       .ev_cause(maint_ev_cause),
@@ -869,6 +886,10 @@ module zl2_bank #(
   wire mig_ctrl_out_valid;
   wire mig_ctrl_out_ready;
   wire [DF_W-1:0] mig_ctrl_out_flit;
+
+  assign swap_cmd_take = xf_cmd_valid && xf_cmd_ready;
+  assign swap_page_out = xf_cmd_page_out;
+  assign swap_page_in  = xf_cmd_page_in;
 
   // Line mover
   zl2_mig_xfer #(

@@ -5,7 +5,10 @@
 // stage C or from the eviction buffer and report it to the register block, or
 // send MAINT_DONE to the line's OS home bank. A command by set and way first
 // reads the named way and then the inverse entry of its frame with two probe
-// passes, and then runs by address in this bank.
+// passes, and then runs by address in this bank. When the way belongs to a
+// frame being swapped, the command runs by address on the line that the way
+// held before the swap, and the pipeline parks or forwards that pass like any
+// request to the frame.
 module zl2_maint #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -39,6 +42,14 @@ module zl2_maint #(
     res_way_tag,
     res_occupant,
     res_no_occupant,
+    res_lock_set,
+    res_way_held,
+    res_set_locked,
+    lock_valid,
+    lock_frame,
+    swap_cmd_take,
+    swap_page_out,
+    swap_page_in,
     ev_valid,
     ev_written,
     ev_cause,
@@ -83,6 +94,15 @@ module zl2_maint #(
   input [TAG_W-1:0] res_way_tag;
   input [PAGE_W-1:0] res_occupant;
   input res_no_occupant;
+  input [1:0] res_lock_set;
+  input res_way_held;
+  input res_set_locked;
+  // Swap locks and the pages of the line mover's command
+  input [1:0] lock_valid;
+  input [2*CPN_W-1:0] lock_frame;
+  input swap_cmd_take;
+  input [PAGE_W-1:0] swap_page_out;
+  input [PAGE_W-1:0] swap_page_in;
   // Outcome of the eviction buffer
   input ev_valid;
   input ev_written;
@@ -170,14 +190,52 @@ module zl2_maint #(
   wire frame_result = probe_result && probe_state_reg == P_FRAME;
   wire frame_gone = !res_way_valid || res_way_tag != frame_tag || res_no_occupant;
 
+  // The first probe names no real frame, so only its tag check counts
+  wire probe_clean = way_result ? res_cause != MAINT_CAUSE_TAG_PARITY : res_cause == MAINT_CAUSE_NONE;
+
+  // Pages that leave the two lock frames, copied as the mover takes them
+  reg [PAGE_W-1:0] swap_page_reg[0:1];
+
+  always @(posedge clk) begin
+    if (swap_cmd_take) begin
+      swap_page_reg[0] <= swap_page_out;
+      swap_page_reg[1] <= swap_page_in;
+    end
+  end
+
+  // Way of a locked frame. Either it holds a line under the frame's tag, or
+  // the swap has taken its line out, so the mover holds the way and the frame
+  // has no line left in the set.
+  wire [CPN_W-1:0] lock_frame_0 = lock_frame[0+:CPN_W];
+  wire [CPN_W-1:0] lock_frame_1 = lock_frame[CPN_W+:CPN_W];
+  wire way_emptied = !res_way_valid && res_way_held && !res_set_locked;
+  wire [1:0] way_tag_locked = {
+    res_way_tag == lock_frame_1[CPN_W-1:CPN_W-TAG_W],
+    res_way_tag == lock_frame_0[CPN_W-1:CPN_W-TAG_W]
+  };
+  wire [1:0] way_locked = res_lock_set & (res_way_valid ? way_tag_locked : {2{way_emptied}});
+
+  // Such a way sends the frame probe to the lock frame, and the last pass
+  // after the line that left it. An emptied way in a set that both frames of a
+  // one-bank swap cover could have held either line, so that probe runs again
+  // after the unlock.
+  wire follow = probe_result && probe_clean && way_locked[0] != way_locked[1];
+  wire swap_wait = probe_result && probe_clean && &way_locked;
+  wire follow_side = way_locked[1];
+  wire [CPN_W-1:0] follow_frame = follow_side ? lock_frame_1 : lock_frame_0;
+  wire way_next = way_result && !follow && !swap_wait;
+  wire frame_next = frame_result && !follow && !swap_wait;
+
   // Local slot
   reg slot_valid_reg;
   reg [CF_W-1:0] slot_flit_reg;
+  reg unlock_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_valid_reg <= 1'b0;
       probe_state_reg <= P_IDLE;
+      unlock_wait_reg <= 1'b0;
     end else begin
       if (m_slot_ready) begin
         slot_valid_reg <= 1'b0;
@@ -190,15 +248,26 @@ module zl2_maint #(
         slot_valid_reg <= 1'b1;
       end
 
-      if (way_result) begin
-        slot_valid_reg <= res_cause != MAINT_CAUSE_TAG_PARITY && res_way_valid;
-        probe_state_reg <= (res_cause != MAINT_CAUSE_TAG_PARITY && res_way_valid) ? P_FRAME
-            : P_IDLE;
+      if (way_next) begin
+        slot_valid_reg <= probe_clean && res_way_valid;
+        probe_state_reg <= (probe_clean && res_way_valid) ? P_FRAME : P_IDLE;
       end
 
-      if (frame_result) begin
-        slot_valid_reg <= res_cause == MAINT_CAUSE_NONE && !frame_gone;
+      if (frame_next) begin
+        slot_valid_reg <= probe_clean && !frame_gone;
         probe_state_reg <= P_IDLE;
+      end
+
+      if (follow) begin
+        slot_valid_reg <= 1'b1;
+        probe_state_reg <= way_result ? P_FRAME : P_IDLE;
+      end
+
+      if (swap_wait) begin
+        unlock_wait_reg <= 1'b1;
+      end else if (unlock_wait_reg && lock_valid == 2'b00) begin
+        slot_valid_reg <= 1'b1;
+        unlock_wait_reg <= 1'b0;
       end
 
       if (res_valid && res_code == MC_REPASS) begin
@@ -212,7 +281,7 @@ module zl2_maint #(
       probe_way_reg <= s_maint_way;
     end
     if (way_result) begin
-      probe_frame_reg <= way_frame;
+      probe_frame_reg <= follow ? follow_frame : way_frame;
     end
 
     if (s_maint_valid && s_maint_setway) begin
@@ -228,9 +297,14 @@ module zl2_maint #(
             {(CTRL_AUX_W - MAINT_OP_W) {1'b0}}, s_maint_op
           }
       );
-    end else if (way_result) begin
+    end else if (follow && way_result) begin
+      slot_flit_reg <= maint_flit({probe_page, probe_line}, follow_frame, probe_aux);
+    end else if (follow) begin
+      slot_flit_reg <=
+          maint_flit({swap_page_reg[follow_side], probe_line}, follow_frame, setway_aux);
+    end else if (way_next) begin
       slot_flit_reg <= maint_flit({probe_page, probe_line}, way_frame, probe_aux);
-    end else if (frame_result) begin
+    end else if (frame_next) begin
       slot_flit_reg <= maint_flit({res_occupant, probe_line}, probe_frame_reg, setway_aux);
     end else if (res_valid && res_code == MC_REPASS) begin
       slot_flit_reg <= maint_flit(res_addr, res_cpn, res_aux);
@@ -252,8 +326,8 @@ module zl2_maint #(
 
   wire res_setway = res_aux[MAINT_AUX_SETWAY];
   wire res_removal = res_aux[MAINT_OP_W-1:0] != MAINT_CLEAN;
-  wire way_finish = way_result && !(res_cause != MAINT_CAUSE_TAG_PARITY && res_way_valid);
-  wire frame_finish = frame_result && (res_cause != MAINT_CAUSE_NONE || frame_gone);
+  wire way_finish = way_next && !(probe_clean && res_way_valid);
+  wire frame_finish = frame_next && (!probe_clean || frame_gone);
   wire done_finish = res_valid && res_code == MC_DONE;
   wire ev_finish = ev_valid && ev_wait_reg;
 
@@ -281,8 +355,7 @@ module zl2_maint #(
       finish_flags[MAINT_FLAG_WRITTEN] = ev_written;
       finish_flags[MAINT_FLAG_POISONED] = wait_poisoned_reg || ev_cause == MAINT_CAUSE_DATA;
       finish_log = wait_poisoned_reg && wait_removal_reg;
-    end else if (way_finish && res_cause != MAINT_CAUSE_TAG_PARITY) begin
-      // The first probe names no real frame, so only its tag check counts
+    end else if (way_finish && probe_clean) begin
       finish_cause = MAINT_CAUSE_NONE;
     end else if (done_finish) begin
       finish_local = res_setway || home_bank(res_addr) == own_bank;

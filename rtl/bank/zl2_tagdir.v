@@ -155,6 +155,9 @@ module zl2_tagdir #(
     maint_way_tag,
     maint_occupant,
     maint_no_occupant,
+    maint_lock_set,
+    maint_way_held,
+    maint_set_locked,
     maint_ev_valid,
     maint_ev_written,
     maint_ev_cause
@@ -319,6 +322,9 @@ module zl2_tagdir #(
   output [TAG_W-1:0] maint_way_tag;
   output [PAGE_W-1:0] maint_occupant;
   output maint_no_occupant;
+  output [1:0] maint_lock_set;
+  output maint_way_held;
+  output maint_set_locked;
   output maint_ev_valid;
   output maint_ev_written;
   output [MAINT_CAUSE_W-1:0] maint_ev_cause;
@@ -1192,7 +1198,10 @@ module zl2_tagdir #(
       .maint_way_valid(maint_way_valid),
       .maint_way_tag(maint_way_tag),
       .maint_occupant(maint_occupant),
-      .maint_no_occupant(maint_no_occupant)
+      .maint_no_occupant(maint_no_occupant),
+      .maint_lock_set(maint_lock_set),
+      .maint_way_held(maint_way_held),
+      .maint_set_locked(maint_set_locked)
   );
 
   // Lines of a locked frame still in flight, and its open records

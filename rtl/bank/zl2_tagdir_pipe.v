@@ -252,7 +252,10 @@ module zl2_tagdir_pipe #(
     maint_way_valid,
     maint_way_tag,
     maint_occupant,
-    maint_no_occupant
+    maint_no_occupant,
+    maint_lock_set,
+    maint_way_held,
+    maint_set_locked
 );
 
   `include "zl2_defs.vh"
@@ -523,8 +526,12 @@ module zl2_tagdir_pipe #(
   output [TAG_W-1:0] maint_way_tag;
   output [PAGE_W-1:0] maint_occupant;
   output maint_no_occupant;
+  output [1:0] maint_lock_set;
+  output maint_way_held;
+  output maint_set_locked;
 
   localparam SRC_W = 6;
+  localparam MAINT_AUX_WAY_LSB = 4;
 
   // Set word: ways, then pseudo-LRU
   localparam PLRU_LSB = WAYS * TAG_ENTRY_W;
@@ -1472,6 +1479,15 @@ module zl2_tagdir_pipe #(
   reg [TAG_W-1:0] maint_way_tag_reg;
   reg [PAGE_W-1:0] maint_occupant_reg;
   reg maint_no_occupant_reg;
+  reg [1:0] maint_lock_set_reg;
+  reg maint_way_held_reg;
+  reg maint_set_locked_reg;
+
+  // Where the named way of a probe stands in a swap: the locks that cover its
+  // set, whether the mover holds the way, and whether a locked frame still has
+  // a line in the set. zl2_maint decides from these flops.
+  wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
+  wire [WAYS-1:0] mover_ways = rsv_ways | eng_held_ways;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1490,6 +1506,9 @@ module zl2_tagdir_pipe #(
     maint_way_tag_reg <= dec_maint_way_tag;
     maint_occupant_reg <= lk_rsp_occupant;
     maint_no_occupant_reg <= lk_rsp_no_occupant;
+    maint_lock_set_reg <= c_lock_set_reg & lock_valid;
+    maint_way_held_reg <= mover_ways[maint_way];
+    maint_set_locked_reg <= |locked_ways;
   end
 
   assign maint_valid = maint_valid_reg;
@@ -1504,6 +1523,9 @@ module zl2_tagdir_pipe #(
   assign maint_way_tag = maint_way_tag_reg;
   assign maint_occupant = maint_occupant_reg;
   assign maint_no_occupant = maint_no_occupant_reg;
+  assign maint_lock_set = maint_lock_set_reg;
+  assign maint_way_held = maint_way_held_reg;
+  assign maint_set_locked = maint_set_locked_reg;
 
   // Lane-E events wait for a cycle in which no demand event and nothing else
   // uses the error port, so every lane-E event gets a log entry of its own

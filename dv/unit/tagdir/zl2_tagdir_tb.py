@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from model.coherence import RD_SHARED, RD_UNIQUE, WRITEBACK
 from zl2_tagdir_bench import Knobs, TagdirBench, check
+from zl2_bank_flits import LANE_REQ, OP_MAINT
 from zl2_tagdir_engine import (EOP_EVICT, EOP_EXCHANGE, EOP_EXTRACT, EOP_INSTALL, EOP_QUARANTINE, EOP_RESERVE, EOP_SCAN, EOP_TRK_RELEASE, EOP_TRK_RESERVE, EngineBench)
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -14,6 +15,7 @@ ERR_ECC = 0
 ERR_TAG_PARITY = 1
 ERR_POISON_REMOVED = 5
 LANE_E_TRK_QUOTA = 2
+MC_PROBE = 2
 
 
 async def started(dut, seed, **knobs):
@@ -656,6 +658,113 @@ async def engine_exchange(dut):
     bench.reserved.discard((bench.frame_set(page, 1), rsp["way"]))
     await bench.drain()
     await bench.read_back(line[:3], core=4)
+
+
+async def setway_probe(bench, set_index, way, frame=None):
+    """Send a probe of a command by set and way through this bank's own slot, as zl2_maint does,
+    and give its outcome. The first probe names the set's tag-0 frame and a page homed elsewhere."""
+    geometry = bench.geometry
+    slot = bench.slot_source.index(bench.bank_ep)
+    for _ in range(200):
+        if bench.slot_state[slot] == "free":
+            break
+        await bench.step()
+    check(bench.slot_state[slot] == "free", "own slot never freed for the probe")
+    if frame is None:
+        frame = ((set_index >> 6) << geometry.bank_bits) | bench.bank
+    probe_page = ~bench.bank & (bench.num_banks - 1)
+    aux = way << 4 | 0b11 << 2 | 3
+    bench.slots[slot] = bench.flits.ctrl(lane=LANE_REQ, dst=bench.bank_ep, src=bench.bank_ep, op=OP_MAINT,
+                                         addr=probe_page << 6 | (set_index & 63), cpn=frame, aux=aux)
+    bench.slot_state[slot] = "ready"
+    outcomes = []
+
+    def sample():
+        dut = bench.dut
+        if int(dut.maint_valid.value):
+            outcomes.append({name: int(getattr(dut, f"maint_{name}").value)
+                             for name in ("code", "way_valid", "way_tag", "lock_set", "way_held", "set_locked")})
+
+    bench.samplers.append(sample)
+    for _ in range(100):
+        await bench.step()
+        if outcomes:
+            break
+    bench.samplers.remove(sample)
+    check(len(outcomes) == 1, f"probe of set {set_index:#x} way {way}: outcomes {outcomes}")
+    check(outcomes[0]["code"] == MC_PROBE, f"probe of set {set_index:#x} way {way}: {outcomes[0]}")
+    return outcomes[0]
+
+
+@cocotb.test()
+async def setway_probe_in_locked_frame(dut):
+    """A probe of a command by set and way is answered, never parked, in a locked frame, and reports
+    the locks over its set, whether the mover holds its way and whether the frame still has a line
+    in the set, before and after the line is extracted and installed again."""
+    bench = await engine_started(dut, SEED + 22)
+    # The own slot frees without a credit, as the local slot of a bank does
+    bench.credit_self = lambda index: bench.slot_state.__setitem__(index, "free")
+    geometry = bench.geometry
+    page, other = bench.pages(2, page_set=geometry.page_sets - 1)
+    index = 5
+    line = (page << 6) | index
+    set_index = bench.frame_set(page, index)
+    tag = page >> (geometry.bank_bits + geometry.page_set_bits)
+    await access(bench, 0, RD_SHARED, line)
+    await access(bench, 1, RD_SHARED, (other << 6) | index)
+    rsp = await bench.op(EOP_SCAN, page, index)
+    check(rsp["present"], f"line {line:#x} not in the cache: {rsp}")
+
+    # Find the line's way without a lock, where a probe sees nothing of a swap
+    found = None
+    empty = None
+    for way in range(16):
+        got = await setway_probe(bench, set_index, way)
+        check(got["lock_set"] == 0 and not got["way_held"] and not got["set_locked"], f"way {way} unlocked: {got}")
+        if got["way_valid"] and got["way_tag"] == tag:
+            found = way
+        elif not got["way_valid"]:
+            empty = way
+    check(found is not None and empty is not None, f"set {set_index:#x}: line in way {found}, empty way {empty}")
+
+    # Frame locked: the way holds a line of the frame, which has a line in the set
+    await set_lock(bench, page)
+    got = await setway_probe(bench, set_index, found)
+    check(got["lock_set"] == 1 and got["way_valid"] and got["way_tag"] == tag and got["set_locked"]
+          and not got["way_held"], f"locked line: {got}")
+    got = await setway_probe(bench, set_index, found, frame=page)
+    check(got["lock_set"] == 1 and got["way_valid"] and got["set_locked"], f"frame probe of the locked line: {got}")
+
+    # Extracted: the way is empty, held by the mover, and the frame has no line left in the set
+    rsp = await bench.op(EOP_EXTRACT, page, index)
+    check(rsp["ok"] and rsp["present"] and rsp["way"] == found, f"extract: {rsp}")
+    got = await setway_probe(bench, set_index, found)
+    check(got["lock_set"] == 1 and not got["way_valid"] and got["way_held"] and not got["set_locked"],
+          f"emptied way: {got}")
+    got = await setway_probe(bench, set_index, empty)
+    check(got["lock_set"] == 1 and not got["way_valid"] and not got["way_held"], f"way {empty}, never held: {got}")
+
+    # A lock on a frame of another page set does not cover the set
+    if geometry.page_sets > 1:
+        await set_lock(bench, bench.pages(1, page_set=0)[0])
+        got = await setway_probe(bench, set_index, found)
+        check(got["lock_set"] == 0, f"lock of another page set: {got}")
+
+    # Installed again: a line of the frame, and the mover no longer holds the way
+    await set_lock(bench, page)
+    rsp = await bench.op(EOP_INSTALL, page, index, way=found, sharers=rsp["sharers"], owner=rsp["owner"],
+                         dirty=rsp["dirty"], line_valid=1, line=rsp["line"])
+    check(rsp["ok"], f"install: {rsp}")
+    got = await setway_probe(bench, set_index, found)
+    check(got["lock_set"] == 1 and got["way_valid"] and got["way_tag"] == tag and got["set_locked"]
+          and not got["way_held"], f"installed line: {got}")
+
+    # Unlocked
+    await set_lock(bench, 0, valid=0)
+    got = await setway_probe(bench, set_index, found)
+    check(got["lock_set"] == 0, f"after the unlock: {got}")
+    await bench.drain()
+    await bench.read_back([line], core=2)
 
 
 @cocotb.test()
