@@ -713,6 +713,53 @@ with the set-and-way bit cleared, so the command follows its line to the new
 frame and ends where the line is, reported through the OS home as any command
 by address. A locked frame parks the last pass like any other.
 
+Probes themselves are never parked, because a probe carries no line address
+that the park buffer could sort at the unlock. Instead each probe outcome
+tells zl2_maint where its way stands in a swap, from flops that the
+pipeline loads at stage C beside the outcome:
+
+* the locks whose frame covers the probe's set, taken from the lock compare
+  at B and ANDed with the lock valid at C,
+* whether the mover holds the named way, from its reserved ways and the
+  pipeline's own held ways (the same vector that victim choice skips),
+* whether a locked frame still has a line in the set, the OR of the locked
+  ways that victim choice already computes.
+
+zl2_maint counts the way as a locked frame's when it holds a line under that
+frame's tag, or when it is empty, the mover holds it and the frame has no
+line left in the set, which is what an extraction leaves behind. Such a way
+sends the frame probe to the lock frame and the last pass after the page
+that leaves that frame. zl2_maint copies that page number from the line
+mover's command port (xf_cmd_page_out, and xf_cmd_page_in for the second
+frame of a one-bank swap) each time the mover takes a command. The last
+pass is an ordinary command by address with the lock frame as cpn. Before
+the tables change it parks and is handed to the partner at the unlock, and
+after that it is stale and is forwarded through the OS home to the new
+frame, where it may park again. Either way it acts on the line in its new
+frame, and it waits no longer than a request to the page being swapped, or
+one that the full park buffer refused. A way that the mover reserved for an
+arriving line before the lock looks like an emptied way, but the frame then
+had no line of that index, so following it finds nothing (Known issues,
+Weaknesses found, lists the one exception).
+
+For example, in a swap of bank 1's frame F to bank 3, the mover extracts
+line 2 of F from way 0 of set 2 a few cycles before a flush of that way
+arrives. The way probe finds way 0 empty and held, and no line of F left
+in set 2, so the frame probe goes to F and the last pass is a flush of line
+2 of the page leaving F, with F as cpn. It parks, is handed to bank 3 at
+the unlock and writes the line from there.
+
+An empty held way in a set that both frames of a one-bank swap cover could
+have held the line of either frame. zl2_maint then holds that probe back
+until both locks drop and sends it again, so the command acts on the way as
+the swap left it. A lock set while a probe is at B is missed, as for any
+operation, and the probe then reads the set as it was before the lock,
+because the mover waits eight cycles before it moves anything. Stage C's
+decision does not change, and the new logic at C is a 16-to-1 select of the
+held-way bit and the OR of the locked ways, both ending at the outcome
+flops. zl2_maint compares the way tag with the lock frames' tags from flops
+one cycle later.
+
 The clean's read of its line is checked like a demand read, and it starts
 only when the repair queue has an entry for it. A dirty line with an
 uncorrectable error is then not written, the command ends with cause 1 and

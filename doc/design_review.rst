@@ -405,7 +405,7 @@ doc/known_issues.rst until the test named here passed on the fix.
      - wrong outcome
      - The last pass that finds its frame stale is forwarded as a command by
        address and acts on the line where the swap put it. Probes that run
-       while the frame is locked are not covered (doc/known_issues.rst).
+       while the frame is locked are covered by K9.
      - top test_setway_across_swap
    * - K6
      - A second clean line with a double-bit error found while a repair
@@ -435,6 +435,20 @@ doc/known_issues.rst until the test named here passed on the fix.
        pass.
      - tagdir lanes_clean_errors_back_to_back (seed SEED+30 gave "answer for
        an engine operation never taken" before the fix)
+   * - K9
+     - The probe passes of a command by set and way did not wait for a
+       locked frame. A swap could take the line out of the way before the
+       frame probe, or change the tables before it read the inverse entry,
+       and the command ended with FOUND clear although the line was in the
+       partner frame.
+     - wrong outcome
+     - Each probe reports the locks over its set, whether the mover holds
+       its way and whether the locked frame still has a line in the set. A
+       way of a locked frame sends the last pass after the page leaving that
+       frame, which parks or is forwarded like any request to it.
+     - top test_setway_during_lock (at seed 86 the first round ended DONE
+       with FOUND clear before the fix), tagdir
+       setway_probe_in_locked_frame
 
 Second issue lane
 -----------------

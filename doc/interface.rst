@@ -666,13 +666,25 @@ page wherever the swap left it, and one that finds the page gone (a swap
 finished while it was on its way) is sent on again, as a stale request is.
 By set and way, the command acts on whatever line sits in that way of that
 set of that bank, and reads the line's PA from the inverse table of its
-frame. It also waits while the frame is being swapped. Once the command has
-read the way and the inverse entry, it follows that line: if a swap moves the
-line before the command has acted on it, the command goes after the line to
-its new frame as a command by address and acts on it there. A line with a
-transaction in flight (a miss, a snoop, an eviction) is acted on once the
-transaction has finished. A line that is not there ends the command with DONE
-and FOUND clear.
+frame. A swap that runs meanwhile does not change which line the command
+acts on. Once the command has read the way, it follows that line: if a swap
+moves the line before the command has acted on it, the command goes after
+the line to its new frame as a command by address and acts on it there. A
+command that names a way of a frame that a swap holds locked acts on the
+line that the way held when the lock was set, even if the swap has already
+taken the line out of the way. It waits for the swap as a request to the
+page being swapped does, and then acts on the line in its new frame, so it
+can take longer by as much as such a request is held (Swaps and
+maintenance). For example, a flush of way 0 of set 2 written while a swap
+moves that dirty line to another bank ends after the unlock with FOUND and
+WRITTEN set, and the line is then in memory and no longer in the L2. The
+one exception is a swap between two frames of the same bank that share the
+set. An emptied way there could have held a line of either frame, so the
+command waits for the unlock and then acts on whatever the way holds.
+
+A line with a transaction in flight (a miss, a snoop, an eviction) is acted
+on once the transaction has finished. A line that is not there ends the
+command with DONE and FOUND clear.
 
 A command that writes a line waits for the AXI write response before it
 ends, so on DONE with WRITTEN set the line is in memory for every other

@@ -232,10 +232,6 @@ Failing tests
        test_mig_latency_long[b16_64k_w512-...] (slow, twelve entries)
      - not run on this version, marked as expected failures (not strict)
        on the latency bounds alone
-   * - test_maint_setway_during_lock
-     - strict expected failure: the probe passes of a command by set and way
-       do not wait for a locked frame (Weaknesses, set and way command
-       across a swap)
    * - test_top_sweep_migration[b16_64k_w512],
        test_top_sweep_migration[b8_256k_w256] (slow)
      - strict expected failures, run on the version before the second
@@ -440,16 +436,15 @@ Weaknesses found
        holds at the slow corner with +2.0 ps after layout, and the port
        delays of units inside a bank or an agent are a fixed share of the
        cycle from make synth, not a budget per link
-   * - set and way command across a swap
-     - the probe passes do not wait for a locked frame. A swap that has
-       locked the frame when the probes run can move the line before the
-       second probe checks the way, or commit its tables before that probe
-       reads the inverse entry, and the command then ends with FOUND clear
-       although the line exists in the partner frame. A swap that changes
-       the tables after the probes is followed. test_maint_setway_during_lock
-       (dv/top/test_top_maint.py, ``make test``) flushes lines that move
-       early in the lock and is a strict expected failure: at seed 86 the
-       first round ended DONE with FOUND clear
+   * - set and way command on a way that a swap reserved
+     - a way that the line mover reserved for an arriving line before the
+       lock looks, to a command by set and way under the lock, like a way
+       that the swap has emptied, so the command follows the line of the
+       same index of the page leaving the frame. That page had no such line
+       at the scan, so the command normally finds nothing, but if a request
+       parked during the swap brings the line in before the command's last
+       pass, the command acts on it although it never sat in the named way.
+       No test reaches this case
    * - errors placed through the bank's RAM rows
      - the top-level tests flip bits in the data, tag and forward table RAM
        rows of a bank by their hierarchical names, as the bank and remap

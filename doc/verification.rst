@@ -2560,8 +2560,11 @@ back, then stored again by another core).
    * - test_setway_during_lock (test_maint_setway_during_lock)
      - the same on lines that move early in the lock, so that the probes
        meet the locked frame, and every command must act on its line
-     - strict expected failure: a command whose probes meet the lock can
-       end with FOUND clear (doc/known_issues.rst)
+     - passed on commit 3051ffc at the entry's seed 86 and at seeds 87 and
+       88 (run through run_group of dv/top/test_top_maint.py). In the 36
+       rounds the way probe ran 30 to 43 cycles after the lock, the table
+       change came from 5 cycles before to 8 cycles after the frame probe,
+       and every command ended with FOUND and WRITTEN
 
 .. code-block:: sh
 
