@@ -697,8 +697,11 @@ by SAT induction, in 126 s on a shared machine with a load average of
 about 13. Two partitions need length two, the block's slot index output and
 the kind as the decide stage reads it, both through the unmatched
 registers. After the integration fixes in the pipe's error port, the proof
-ran again on commit ac5565f, whose RTL is that of this version, and proved
-all 613 partitions in 66 s. M011 therefore counts as proved equivalent.
+ran again on commit ac5565f and proved all 613 partitions in 66 s. The set
+and way fix then added three flops to the pipe's maintenance outcome, and
+on commit 3051ffc, whose RTL is that of this version, the proof wrote 623
+partitions and proved all of them in 267 s with one eqy job. M011 therefore
+counts as proved equivalent.
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
 with one eqy job). The proof holds only for the RTL it ran on, so it must
 be run again after any change to the scheduler or the pipe.
