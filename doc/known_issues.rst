@@ -70,8 +70,10 @@ Features not built or not working
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M011 and M013, which no test can
        kill, were proved again with the second issue lane (commit ac5565f,
-       doc/verification.rst). M012 and M023 stay waived, which is within
-       the limit of two
+       doc/verification.rst). After the set and way fix changed the pipe,
+       M011 was proved again on commit 3051ffc, but the M013 proof was
+       stopped unfinished there, so M013 is not proved on this version.
+       M012 and M023 stay waived, which is within the limit of two
 
 Targets
 -------

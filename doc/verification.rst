@@ -779,7 +779,12 @@ length three. The tracker's busy ways as the pipe reads them
 (``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
 by bitwuzla, as in the earlier runs. After the integration fixes in the
 pipe's error port, the proof ran again on commit ac5565f and proved all
-2,244 partitions in 1,048 s. M013 therefore counts as proved equivalent.
+2,244 partitions in 1,048 s, so M013 counted as proved equivalent on that
+RTL. The set and way fix then added three flops to the pipe's maintenance
+outcome. On commit 3051ffc the proof, with one eqy job on a machine at a
+load average of 27 to 37, wrote 2,254 partitions and had proved 472 of them,
+with none failed, when it was stopped after 33 minutes. M013 has therefore
+not been proved on the RTL of this version.
 The proof holds only for the RTL it ran on, so it must be run
 again after any change to the tracker or to the tag pipeline, and CI will
 not notice such a change.
