@@ -699,7 +699,7 @@ the kind as the decide stage reads it, both through the unmatched
 registers. After the integration fixes in the pipe's error port, the proof
 ran again on commit ac5565f and proved all 613 partitions in 66 s. The set
 and way fix then added three flops to the pipe's maintenance outcome, and
-on commit 3051ffc, whose RTL is that of this version, the proof wrote 623
+on commit 3051ffc, whose logic is that of this version, the proof wrote 623
 partitions and proved all of them in 267 s with one eqy job. M011 therefore
 counts as proved equivalent.
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s

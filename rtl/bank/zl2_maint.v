@@ -5,10 +5,8 @@
 // stage C or from the eviction buffer and report it to the register block, or
 // send MAINT_DONE to the line's OS home bank. A command by set and way first
 // reads the named way and then the inverse entry of its frame with two probe
-// passes, and then runs by address in this bank. When the way belongs to a
-// frame being swapped, the command runs by address on the line that the way
-// held before the swap, and the pipeline parks or forwards that pass like any
-// request to the frame.
+// passes, and then runs by address on that line, or, when the way belongs to
+// a frame being swapped, on the line that the way held before the swap.
 module zl2_maint #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,

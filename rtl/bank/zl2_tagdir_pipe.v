@@ -1483,9 +1483,7 @@ module zl2_tagdir_pipe #(
   reg maint_way_held_reg;
   reg maint_set_locked_reg;
 
-  // Where the named way of a probe stands in a swap: the locks that cover its
-  // set, whether the mover holds the way, and whether a locked frame still has
-  // a line in the set. zl2_maint decides from these flops.
+  // Swap state of a probe's way, for zl2_maint
   wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
   wire [WAYS-1:0] mover_ways = rsv_ways | eng_held_ways;
 
