@@ -783,7 +783,7 @@ pipe's error port, the proof ran again on commit ac5565f and proved all
 RTL. The set and way fix then added three flops to the pipe's maintenance
 outcome. On commit 3051ffc the proof, with one eqy job on a machine at a
 load average of 27 to 37, wrote 2,254 partitions and had proved 472 of them,
-with none failed, when it was stopped after 33 minutes. M013 has therefore
+with none failed, when it was stopped after about 35 minutes. M013 has therefore
 not been proved on the RTL of this version.
 The proof holds only for the RTL it ran on, so it must be run
 again after any change to the tracker or to the tag pipeline, and CI will
