@@ -2572,7 +2572,8 @@ back, then stored again by another core).
        88 (run through run_group of dv/top/test_top_maint.py). In the 36
        rounds the way probe ran 30 to 43 cycles after the lock, the table
        change came from 5 cycles before to 8 cycles after the frame probe,
-       and every command ended with FOUND and WRITTEN
+       and every command ended with FOUND and WRITTEN. The entry passed
+       again with the other six of the file on commit c2853d2
 
 .. code-block:: sh
 
