@@ -697,8 +697,11 @@ by SAT induction, in 126 s on a shared machine with a load average of
 about 13. Two partitions need length two, the block's slot index output and
 the kind as the decide stage reads it, both through the unmatched
 registers. After the integration fixes in the pipe's error port, the proof
-ran again on commit ac5565f, whose RTL is that of this version, and proved
-all 613 partitions in 66 s. M011 therefore counts as proved equivalent.
+ran again on commit ac5565f and proved all 613 partitions in 66 s. The set
+and way fix then added three flops to the pipe's maintenance outcome, and
+on commit 3051ffc, whose logic is that of this version, the proof wrote 623
+partitions and proved all of them in 267 s with one eqy job. M011 therefore
+counts as proved equivalent.
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
 with one eqy job). The proof holds only for the RTL it ran on, so it must
 be run again after any change to the scheduler or the pipe.
@@ -776,7 +779,12 @@ length three. The tracker's busy ways as the pipe reads them
 (``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
 by bitwuzla, as in the earlier runs. After the integration fixes in the
 pipe's error port, the proof ran again on commit ac5565f and proved all
-2,244 partitions in 1,048 s. M013 therefore counts as proved equivalent.
+2,244 partitions in 1,048 s, so M013 counted as proved equivalent on that
+RTL. The set and way fix then added three flops to the pipe's maintenance
+outcome. On commit 3051ffc the proof, with one eqy job on a machine at a
+load average of 27 to 37, wrote 2,254 partitions and had proved 472 of them,
+with none failed, when it was stopped after about 35 minutes. M013 has therefore
+not been proved on the RTL of this version.
 The proof holds only for the RTL it ran on, so it must be run
 again after any change to the tracker or to the tag pipeline, and CI will
 not notice such a change.
@@ -2560,8 +2568,12 @@ back, then stored again by another core).
    * - test_setway_during_lock (test_maint_setway_during_lock)
      - the same on lines that move early in the lock, so that the probes
        meet the locked frame, and every command must act on its line
-     - strict expected failure: a command whose probes meet the lock can
-       end with FOUND clear (doc/known_issues.rst)
+     - passed on commit 3051ffc at the entry's seed 86 and at seeds 87 and
+       88 (run through run_group of dv/top/test_top_maint.py). In the 36
+       rounds the way probe ran 30 to 43 cycles after the lock, the table
+       change came from 5 cycles before to 8 cycles after the frame probe,
+       and every command ended with FOUND and WRITTEN. The entry passed
+       again with the other six of the file on commit c2853d2
 
 .. code-block:: sh
 
