@@ -1,19 +1,36 @@
 [tasks]
-prove
-cover
+decide decide_cover: decision
+array array_cover: storage
+pipe pipe_cover: pipeline
 
 [options]
-prove: mode prove
-cover: mode cover
-cover: depth 1
+decide: mode prove
+decide_cover: mode cover
+decide_cover: depth 1
+array: mode prove
+array_cover: mode cover
+array_cover: depth 30
+pipe: mode prove
+pipe_cover: mode cover
+pipe_cover: depth 12
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+decide: abc pdr
+array: abc pdr
+decide_cover: smtbmc yices
+array_cover: smtbmc yices
+pipe: abc pdr
+pipe_cover: smtbmc yices
 
 [script]
-read_verilog -formal -I include zl2_plru16.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_formal.sv
-prep -flatten -top zl2_tagdir_formal
+decision: read_verilog -formal -I include zl2_plru16.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_formal.sv
+decision: prep -flatten -top zl2_tagdir_formal
+storage: read_verilog -formal -I include zl2_ram_sp.v zl2_tagdir_array.v zl2_tagdir_array_formal.sv
+storage: prep -flatten -top zl2_tagdir_array_formal
+storage: memory_map -formal
+pipeline: read_verilog -formal -I include zl2_fifo.v zl2_plru16.v zl2_tagdir_sched.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_lane.v zl2_tagdir_engine.v zl2_tagdir_readout.v zl2_tagdir_pipe.v zl2_tagdir_pipe_formal.sv
+pipeline: prep -flatten -top zl2_tagdir_pipe_formal
+pipeline: memory_map -formal
 setundef -anyseq
 opt -full
 techmap
@@ -21,9 +38,19 @@ opt -fast
 
 [files]
 include rtl/include
+rtl/common/zl2_fifo.v
 rtl/common/zl2_plru16.v
+rtl/common/zl2_ram_sp.v
 rtl/bank/zl2_tagdir_victim.v
 rtl/bank/zl2_tagdir_maint_decide.v
 rtl/bank/zl2_tagdir_decide.v
 rtl/bank/zl2_tagdir_engine_decide.v
+rtl/bank/zl2_tagdir_array.v
+rtl/bank/zl2_tagdir_sched.v
+rtl/bank/zl2_tagdir_lane.v
+rtl/bank/zl2_tagdir_engine.v
+rtl/bank/zl2_tagdir_readout.v
+rtl/bank/zl2_tagdir_pipe.v
 dv/formal/zl2_tagdir_formal.sv
+dv/formal/zl2_tagdir_array_formal.sv
+dv/formal/zl2_tagdir_pipe_formal.sv

@@ -90,7 +90,39 @@ module zl2_tagdir_checker #(
     input logic demand_held_by_e,
     input logic le_b_valid,
     input logic fix_backlog_push,
-    input logic fix_backlog_full
+    input logic fix_backlog_full,
+    input logic d_valid,
+    input logic [2:0] d_kind,
+    input logic [4:0] d_op,
+    input logic [3:0] d_core,
+    input logic [WAYS*TAG_ENTRY_W+14:0] d_word,
+    input logic d_entry_write,
+    input logic [WAY_W-1:0] d_entry_way,
+    input logic [TAG_ENTRY_W-1:0] d_entry,
+    input logic [1:0] d_grant,
+    input logic d_respond_data,
+    input logic d_trk,
+    input logic d_rsp,
+    input logic d_err,
+    input logic d_victim,
+    input logic [NUM_CORES-1:0] d_snoop_mask,
+    input logic d_snoop_down,
+    input logic d_maint_copy,
+    input logic [TAG_ENTRY_W-1:0] d_victim_entry,
+    input logic [TAG_ENTRY_W-1:0] d_line_entry,
+    input logic d_ecc_reader,
+    input logic e_valid,
+    input logic [WAYS*TAG_ENTRY_W+14:0] e_word,
+    input logic e_entry_write,
+    input logic [WAY_W-1:0] e_entry_way,
+    input logic [TAG_ENTRY_W-1:0] e_entry,
+    input logic e_retry,
+    input logic e_read,
+    input logic [NUM_CORES-1:0] e_sharers,
+    input logic e_owner,
+    input logic e_victim,
+    input logic [NUM_CORES-1:0] e_ev_sharers,
+    input logic [TAG_ENTRY_W-1:0] e_hit_entry
 );
 
   `include "zl2_defs.vh"
@@ -259,6 +291,124 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dat_valid && !m_dat_ready |=> m_dat_valid && $stable(m_dat_flit));
 
+  // Directory entries: an owner names exactly one core, an invalid entry
+  // names none
+  localparam [2:0] K_INSTALL = 3'd1;
+  localparam [2:0] K_COMPLETE = 3'd3;
+  localparam [2:0] K_WBDATA = 3'd4;
+  localparam [2:0] K_ECC = 3'd5;
+
+  function automatic logic entry_legal(logic [TAG_ENTRY_W-1:0] entry);
+    logic [NUM_CORES-1:0] sharers = entry[E_SHARERS_LSB+:NUM_CORES];
+    return (entry[E_VALID] || (sharers == '0 && !entry[E_OWNER]))
+        && (!entry[E_OWNER] || $onehot(sharers));
+  endfunction
+
+  function automatic logic word_legal(logic [WAYS*TAG_ENTRY_W+14:0] word);
+    for (int w = 0; w < WAYS; w++) begin
+      if (!entry_legal(word[w*TAG_ENTRY_W+:TAG_ENTRY_W])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Sharers that a write takes out of a way: all of them when the way is
+  // invalidated or given to another line
+  function automatic logic [NUM_CORES-1:0] dropped_sharers(logic [TAG_ENTRY_W-1:0] old_entry,
+                                                          logic [TAG_ENTRY_W-1:0] new_entry);
+    logic same = new_entry[E_VALID]
+        && new_entry[E_TAG_LSB+:TAG_W] == old_entry[E_TAG_LSB+:TAG_W];
+    logic [NUM_CORES-1:0] kept = same ? new_entry[E_SHARERS_LSB+:NUM_CORES] : '0;
+    return (old_entry[E_VALID] ? old_entry[E_SHARERS_LSB+:NUM_CORES] : '0) & ~kept;
+  endfunction
+
+  // Lane D at stage C
+  logic [NUM_CORES-1:0] d_req_bit;
+  logic [TAG_ENTRY_W-1:0] d_old_entry;
+  logic [NUM_CORES-1:0] d_ev_sharers;
+  logic [NUM_CORES-1:0] d_leaving;
+  logic [NUM_CORES-1:0] d_old_owner;
+  logic d_first_pass;
+  logic d_granted;
+  logic d_owner_downgraded;
+
+  always_comb begin
+    d_req_bit = NUM_CORES'(1) << d_core;
+    d_old_entry = d_word[d_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W];
+    d_ev_sharers = '0;
+    if (d_victim && !d_maint_copy) begin
+      d_ev_sharers = d_kind == K_INSTALL ? d_victim_entry[E_SHARERS_LSB+:NUM_CORES]
+          : d_line_entry[E_SHARERS_LSB+:NUM_CORES];
+    end
+    d_leaving = (d_kind == K_WBDATA || d_err || (d_kind >= K_ECC && d_ecc_reader))
+        ? d_req_bit : '0;
+    d_old_owner = d_old_entry[E_VALID] && d_old_entry[E_OWNER]
+        ? d_old_entry[E_SHARERS_LSB+:NUM_CORES] : '0;
+    d_first_pass = d_kind < K_COMPLETE;
+    d_granted = d_valid && d_first_pass && (d_respond_data || d_trk || d_rsp);
+    d_owner_downgraded = |(d_old_owner & d_entry[E_SHARERS_LSB+:NUM_CORES])
+        && !d_entry[E_OWNER] && d_entry[E_VALID]
+        && d_entry[E_TAG_LSB+:TAG_W] == d_old_entry[E_TAG_LSB+:TAG_W];
+  end
+
+  // Every entry the lanes read at C is legal, and so is every one they write
+  a_stage_c_word_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> word_legal(d_word));
+
+  a_lane_d_entry_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_entry_write |-> entry_legal(d_entry));
+
+  // Inclusion: a sharer leaves a line only by a snoop, by the eviction
+  // buffer's back-invalidation, or as the requester that gives the line up
+  a_lane_d_inclusion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_entry_write
+      |-> (dropped_sharers(d_old_entry, d_entry) & ~(d_snoop_mask | d_ev_sharers | d_leaving)) == '0);
+
+  a_lane_d_downgrade_snooped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_entry_write && d_owner_downgraded && d_kind != K_WBDATA
+      |-> d_snoop_down && (d_old_owner & ~d_snoop_mask) == '0);
+
+  // A grant of M or E goes with an entry that names the requester alone, and
+  // a grant of S with one that names no owner
+  a_grant_names_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_granted && (d_grant == STATE_M || d_grant == STATE_E)
+      |-> d_entry_write && d_entry[E_VALID] && d_entry[E_OWNER]
+          && d_entry[E_SHARERS_LSB+:NUM_CORES] == d_req_bit);
+
+  a_grant_shared_no_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_granted && d_grant == STATE_S && !d_err
+      |-> d_entry_write && d_entry[E_VALID] && !d_entry[E_OWNER]
+          && (d_op == OP_MAINT || (d_entry[E_SHARERS_LSB+:NUM_CORES] & d_req_bit) != '0));
+
+  a_complete_keeps_directory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_kind == K_COMPLETE && d_entry_write
+      |-> d_entry[E_VALID] == d_line_entry[E_VALID] && d_entry[E_OWNER] == d_line_entry[E_OWNER]
+          && d_entry[E_SHARERS_LSB+:NUM_CORES] == d_line_entry[E_SHARERS_LSB+:NUM_CORES]);
+
+  // Lane E at stage C
+  a_lane_e_word_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid |-> word_legal(e_word));
+
+  a_lane_e_entry_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_valid && !e_retry && e_entry_write |-> entry_legal(e_entry));
+
+  a_lane_e_inclusion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_valid && !e_retry && e_entry_write
+      |-> (dropped_sharers(e_word[e_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W], e_entry)
+           & ~((e_read ? e_sharers : '0) | (e_victim ? e_ev_sharers : '0))) == '0);
+
+  a_lane_e_extract_carries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_valid && !e_retry && e_read
+      |-> e_sharers == e_hit_entry[E_SHARERS_LSB+:NUM_CORES] && e_owner == e_hit_entry[E_OWNER]);
+
 endmodule
 
 bind zl2_tagdir zl2_tagdir_checker #(
@@ -352,5 +502,37 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .demand_held_by_e(u_pipe.u_sched.demand_held_by_e),
     .le_b_valid(u_pipe.le_b_valid),
     .fix_backlog_push(u_pipe.u_engine.backlog_push),
-    .fix_backlog_full(u_pipe.u_engine.backlog_valid_reg[3] && !u_pipe.u_engine.head_from_backlog)
+    .fix_backlog_full(u_pipe.u_engine.backlog_valid_reg[3] && !u_pipe.u_engine.head_from_backlog),
+    .d_valid(u_pipe.c_valid_reg),
+    .d_kind(u_pipe.c_kind_reg),
+    .d_op(u_pipe.c_op_reg),
+    .d_core(u_pipe.c_core_reg),
+    .d_word(u_pipe.c_word),
+    .d_entry_write(u_pipe.dec_entry_write),
+    .d_entry_way(u_pipe.dec_entry_way),
+    .d_entry(u_pipe.dec_entry),
+    .d_grant(u_pipe.dec_grant),
+    .d_respond_data(u_pipe.dec_respond_data),
+    .d_trk(u_pipe.dec_trk),
+    .d_rsp(u_pipe.dec_rsp),
+    .d_err(u_pipe.dec_err),
+    .d_victim(u_pipe.dec_victim),
+    .d_snoop_mask(u_pipe.dec_snoop_mask),
+    .d_snoop_down(u_pipe.dec_snoop_down),
+    .d_maint_copy(u_pipe.dec_maint_copy),
+    .d_victim_entry(u_pipe.victim_entry),
+    .d_line_entry(u_pipe.line_entry),
+    .d_ecc_reader(u_pipe.ecc_reader),
+    .e_valid(u_pipe.u_engine.c_valid_reg),
+    .e_word(u_pipe.u_engine.u_lane.c_word),
+    .e_entry_write(u_pipe.u_engine.dec_entry_write),
+    .e_entry_way(u_pipe.u_engine.dec_entry_way),
+    .e_entry(u_pipe.u_engine.dec_entry),
+    .e_retry(u_pipe.u_engine.dec_retry),
+    .e_read(u_pipe.u_engine.dec_read),
+    .e_sharers(u_pipe.u_engine.dec_sharers),
+    .e_owner(u_pipe.u_engine.dec_owner),
+    .e_victim(u_pipe.u_engine.dec_victim),
+    .e_ev_sharers(u_pipe.u_engine.dec_ev_sharers),
+    .e_hit_entry(u_pipe.u_engine.hit_entry)
 );
