@@ -1,7 +1,6 @@
 [tasks]
 decide decide_cover: decision
 array array_cover: storage
-pipe pipe_cover: pipeline
 
 [options]
 decide: mode prove
@@ -10,17 +9,12 @@ decide_cover: depth 1
 array: mode prove
 array_cover: mode cover
 array_cover: depth 30
-pipe: mode prove
-pipe_cover: mode cover
-pipe_cover: depth 12
 
 [engines]
 decide: abc pdr
 array: abc pdr
 decide_cover: smtbmc yices
 array_cover: smtbmc yices
-pipe: abc pdr
-pipe_cover: smtbmc yices
 
 [script]
 decision: read_verilog -formal -I include zl2_plru16.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_formal.sv
@@ -28,9 +22,6 @@ decision: prep -flatten -top zl2_tagdir_formal
 storage: read_verilog -formal -I include zl2_ram_sp.v zl2_tagdir_array.v zl2_tagdir_array_formal.sv
 storage: prep -flatten -top zl2_tagdir_array_formal
 storage: memory_map -formal
-pipeline: read_verilog -formal -I include zl2_fifo.v zl2_plru16.v zl2_tagdir_sched.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_lane.v zl2_tagdir_engine.v zl2_tagdir_readout.v zl2_tagdir_pipe.v zl2_tagdir_pipe_formal.sv
-pipeline: prep -flatten -top zl2_tagdir_pipe_formal
-pipeline: memory_map -formal
 setundef -anyseq
 opt -full
 techmap
@@ -38,7 +29,6 @@ opt -fast
 
 [files]
 include rtl/include
-rtl/common/zl2_fifo.v
 rtl/common/zl2_plru16.v
 rtl/common/zl2_ram_sp.v
 rtl/bank/zl2_tagdir_victim.v
@@ -46,11 +36,5 @@ rtl/bank/zl2_tagdir_maint_decide.v
 rtl/bank/zl2_tagdir_decide.v
 rtl/bank/zl2_tagdir_engine_decide.v
 rtl/bank/zl2_tagdir_array.v
-rtl/bank/zl2_tagdir_sched.v
-rtl/bank/zl2_tagdir_lane.v
-rtl/bank/zl2_tagdir_engine.v
-rtl/bank/zl2_tagdir_readout.v
-rtl/bank/zl2_tagdir_pipe.v
 dv/formal/zl2_tagdir_formal.sv
 dv/formal/zl2_tagdir_array_formal.sv
-dv/formal/zl2_tagdir_pipe_formal.sv

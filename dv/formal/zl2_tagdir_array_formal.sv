@@ -44,8 +44,12 @@ module zl2_tagdir_array_formal #(
 
   // Reset in the first cycle only
   reg first_reg = 1'b1;
+  reg second_reg = 1'b0;
 
-  always @(posedge clk) first_reg <= 1'b0;
+  always @(posedge clk) begin
+    first_reg <= 1'b0;
+    second_reg <= first_reg;
+  end
 
   always @(*) begin
     if (first_reg) assume (!rst_n);
@@ -93,21 +97,27 @@ module zl2_tagdir_array_formal #(
 
   reg rd_valid_reg;
   reg le_rd_valid_reg;
+  reg init_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;
       le_rd_valid_reg <= 1'b0;
+      init_done_reg <= 1'b0;
     end else begin
       rd_valid_reg <= rd_valid;
       le_rd_valid_reg <= le_rd_valid;
+      init_done_reg <= init_done;
     end
   end
 
+  // The pipe task assumes the ready signal behaves so
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
       read_word_legal : assert (!rd_valid_reg || word_legal(rd_word));
       lane_e_read_word_legal : assert (!le_rd_valid_reg || word_legal(le_rd_word));
+      not_ready_after_reset : assert (!second_reg || !init_done);
+      ready_stays : assert (!init_done_reg || init_done);
     end
   end
 
