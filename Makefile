@@ -29,7 +29,7 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-FORMAL_PROOFS := mem mshr
+FORMAL_PROOFS := mem mshr tagdir
 
 .PHONY: help lint test test-long coverage elab model formal mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

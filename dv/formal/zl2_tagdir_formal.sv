@@ -5,79 +5,6 @@ module zl2_tagdir_formal #(
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 16,
     parameter BANK_ID = 0
-) (
-    // Lane D operation at C
-    input c_valid_reg,
-    input [2:0] c_kind_reg,
-    input [4:0] c_op_reg,
-    input [3:0] c_core_reg,
-    input [7:0] c_txn_reg,
-    input [37:0] c_addr_reg,
-    input [32:0] c_cpn_reg,
-    input [15:0] c_aux_reg,
-    input [3:0] c_way_reg,
-    input [1:0] c_grant_reg,
-    input c_err_reg,
-    input c_flag_reg,
-    input c_link_valid_reg,
-    input [3:0] c_tracker_reg,
-    input [31:0] c_tag,
-    // Lane D lookups
-    input [15:0] busy_ways,
-    input [15:0] reserved_ways,
-    input [1:0] held_sets,
-    input set_bad,
-    input trk_look_match,
-    input [3:0] trk_look_index,
-    input trk_look_miss_record,
-    input [3:0] trk_look_core,
-    input [7:0] trk_look_txn,
-    input [1:0] trk_look_kind,
-    input trk_free_valid,
-    input [3:0] trk_free_index,
-    input ev_look_match,
-    input [2:0] ev_look_index,
-    input ev_free_valid,
-    input lk_rsp_stale,
-    input [32:0] lk_rsp_fwd_cpn,
-    input lk_rsp_error,
-    input lock_hit,
-    input park_ready,
-    input fwd_push_ready,
-    input home_push_ready,
-    input rsp_push_ready,
-    input ecc_requester_reg,
-    input ecc_reader_reg,
-    input [3:0] ecc_tracker_reg,
-    input ecc_link_reg,
-    input ecc_room,
-    // Lane E operation at C
-    input le_fix,
-    input [3:0] le_kind,
-    input [3:0] le_way,
-    input [1:0] le_sharers,
-    input le_owner,
-    input le_dirty,
-    input le_poison,
-    input [14:0] le_record,
-    input le_line_valid,
-    input [31:0] le_tag,
-    input [15:0] le_busy_ways,
-    input [15:0] le_reserved_ways,
-    input le_set_bad,
-    input le_trk_look_match,
-    input le_trk_look_miss_record,
-    input [3:0] le_trk_look_index,
-    input [3:0] le_trk_look_core,
-    input [7:0] le_trk_look_txn,
-    input [1:0] le_trk_look_kind,
-    input le_trk_free_valid,
-    input [3:0] le_trk_free_index,
-    input le_trk_resv_valid,
-    input [3:0] le_trk_resv_index,
-    input le_ev_free_valid,
-    input le_ev_all_held,
-    input le_replay_free
 );
 
   `include "zl2_defs.vh"
@@ -85,6 +12,7 @@ module zl2_tagdir_formal #(
   localparam SET_WORD_W = WAYS * TAG_ENTRY_W + 15;
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
+  localparam EV_W = 3;
   localparam REC_W = 1 + REQ_KIND_W + CORE_W + TXN_W;
 
   localparam [2:0] K_REQ = 3'd0;
@@ -94,6 +22,81 @@ module zl2_tagdir_formal #(
   localparam [2:0] K_WBDATA = 3'd4;
   localparam [2:0] K_ECC = 3'd5;
   localparam [TRK_STATE_W-1:0] T_SNOOP = 4'd2;
+
+  // Lane D operation at C, free like every stage C input below
+  (* anyseq *) reg c_valid_reg;
+  (* anyseq *) reg [2:0] c_kind_reg;
+  (* anyseq *) reg [OP_W-1:0] c_op_reg;
+  (* anyseq *) reg [CORE_W-1:0] c_core_reg;
+  (* anyseq *) reg [TXN_W-1:0] c_txn_reg;
+  (* anyseq *) reg [LINE_ADDR_W-1:0] c_addr_reg;
+  (* anyseq *) reg [CPN_W-1:0] c_cpn_reg;
+  (* anyseq *) reg [CTRL_AUX_W-1:0] c_aux_reg;
+  (* anyseq *) reg [WAY_W-1:0] c_way_reg;
+  (* anyseq *) reg [STATE_W-1:0] c_grant_reg;
+  (* anyseq *) reg c_err_reg;
+  (* anyseq *) reg c_flag_reg;
+  (* anyseq *) reg c_link_valid_reg;
+  (* anyseq *) reg [TRK_W-1:0] c_tracker_reg;
+  (* anyseq *) reg [TAG_W-1:0] c_tag;
+
+  // Lane D lookups
+  (* anyseq *) reg [WAYS-1:0] busy_ways;
+  (* anyseq *) reg [WAYS-1:0] reserved_ways;
+  (* anyseq *) reg [REMAP_SETS-1:0] held_sets;
+  (* anyseq *) reg set_bad;
+  (* anyseq *) reg trk_look_match;
+  (* anyseq *) reg [TRK_W-1:0] trk_look_index;
+  (* anyseq *) reg trk_look_miss_record;
+  (* anyseq *) reg [CORE_W-1:0] trk_look_core;
+  (* anyseq *) reg [TXN_W-1:0] trk_look_txn;
+  (* anyseq *) reg [REQ_KIND_W-1:0] trk_look_kind;
+  (* anyseq *) reg trk_free_valid;
+  (* anyseq *) reg [TRK_W-1:0] trk_free_index;
+  (* anyseq *) reg ev_look_match;
+  (* anyseq *) reg [EV_W-1:0] ev_look_index;
+  (* anyseq *) reg ev_free_valid;
+  (* anyseq *) reg lk_rsp_stale;
+  (* anyseq *) reg [CPN_W-1:0] lk_rsp_fwd_cpn;
+  (* anyseq *) reg lk_rsp_error;
+  (* anyseq *) reg lock_hit;
+  (* anyseq *) reg park_ready;
+  (* anyseq *) reg fwd_push_ready;
+  (* anyseq *) reg home_push_ready;
+  (* anyseq *) reg rsp_push_ready;
+  (* anyseq *) reg ecc_requester_reg;
+  (* anyseq *) reg ecc_reader_reg;
+  (* anyseq *) reg [TRK_W-1:0] ecc_tracker_reg;
+  (* anyseq *) reg ecc_link_reg;
+  (* anyseq *) reg ecc_room;
+
+  // Lane E operation at C
+  (* anyseq *) reg le_fix;
+  (* anyseq *) reg [EOP_KIND_W-1:0] le_kind;
+  (* anyseq *) reg [WAY_W-1:0] le_way;
+  (* anyseq *) reg [NUM_CORES-1:0] le_sharers;
+  (* anyseq *) reg le_owner;
+  (* anyseq *) reg le_dirty;
+  (* anyseq *) reg le_poison;
+  (* anyseq *) reg [REC_W-1:0] le_record;
+  (* anyseq *) reg le_line_valid;
+  (* anyseq *) reg [TAG_W-1:0] le_tag;
+  (* anyseq *) reg [WAYS-1:0] le_busy_ways;
+  (* anyseq *) reg [WAYS-1:0] le_reserved_ways;
+  (* anyseq *) reg le_set_bad;
+  (* anyseq *) reg le_trk_look_match;
+  (* anyseq *) reg le_trk_look_miss_record;
+  (* anyseq *) reg [TRK_W-1:0] le_trk_look_index;
+  (* anyseq *) reg [CORE_W-1:0] le_trk_look_core;
+  (* anyseq *) reg [TXN_W-1:0] le_trk_look_txn;
+  (* anyseq *) reg [REQ_KIND_W-1:0] le_trk_look_kind;
+  (* anyseq *) reg le_trk_free_valid;
+  (* anyseq *) reg [TRK_W-1:0] le_trk_free_index;
+  (* anyseq *) reg le_trk_resv_valid;
+  (* anyseq *) reg [TRK_W-1:0] le_trk_resv_index;
+  (* anyseq *) reg le_ev_free_valid;
+  (* anyseq *) reg le_ev_all_held;
+  (* anyseq *) reg le_replay_free;
 
   // Set words of both lanes, free apart from the legality of every entry
   (* anyseq *) reg [SET_WORD_W-1:0] c_word;

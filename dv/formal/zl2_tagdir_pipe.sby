@@ -1,14 +1,18 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
