@@ -40,9 +40,15 @@ Features not built or not working
        its fill is acknowledged (both unbounded, abc pdr), and the bridge's
        read-after-write hold to depth 15 only (smtbmc, an unbounded run of
        36 minutes did not decide it). Of the requirements' four invariants
-       none is proved yet. The remap symmetry harness (two zl2_remap under
-       a model of the swap engine, ``make formal-remap``) did not decide in
-       33 minutes, and the swap engine, line mover and tag block have no
+       only the single writer or many readers, with inclusion, is proved,
+       and only at the tag block: its stage C decisions for every input and
+       its array without a bound, but its pipeline to depth 20 only (``make
+       formal-tagdir_pipe``, outside ``make formal``, because abc pdr ran
+       56 minutes without deciding it). The tracker, the eviction
+       buffer's back-invalidation snoops and the answers at the ring port
+       are outside that proof. The remap symmetry harness (two zl2_remap
+       under a model of the swap engine, ``make formal-remap``) did not
+       decide in 33 minutes, and the swap engine and line mover have no
        harness (top-level verification, Formal proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
@@ -428,7 +434,10 @@ Weaknesses found
    * - new checkers outside their unit benches
      - the bridge, MSHR and remap checkers that carry the formal
        properties' twins are compiled only into their unit benches, not
-       into the bank or top-level tests
+       into the bank or top-level tests. The tag checker, with the
+       directory properties' twins, runs in the tag and bank unit benches
+       but not in the top-level tests, where it passed only in one build
+       made by hand (top-level verification, Simulation twins)
    * - error flag of an upgrade in the L1 model
      - the bench's L1 model (dv/top/cluster.py) ignores m_rsp_err on an
        upgrade. The cover point tests of upgrades replace that handler per

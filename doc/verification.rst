@@ -973,7 +973,8 @@ what the neighbouring units (ring, banks, memory) may do. A property is an
 immediate assertion of one expression, the form that Yosys proves, and it is
 written again as a concurrent assertion in the module's bound checker in
 dv/sva, so that it runs in every simulation of the module (the unit benches
-of zl2_mem, zl2_mshr and zl2_remap).
+of zl2_mem, zl2_mshr and zl2_remap, and for the tag block those of
+zl2_tagdir and zl2_bank).
 
 Yosys reads the RTL and the harnesses with ``read_verilog -formal``. With
 ``read_slang`` instead, the MSHR harness gave models that do not match the
@@ -1020,10 +1021,92 @@ over-constrained harness cannot pass unnoticed.
        FILL carries the line)
      - abc pdr (after scorr and dc2)
      - proved, unbounded
+   * - zl2_tagdir_formal, decide
+     - zl2_tagdir_decide (with zl2_tagdir_maint_decide) and
+       zl2_tagdir_engine_decide, each behind its own zl2_tagdir_victim: every
+       stage C input of both lanes, including the set word
+     - lane_d_entry_legal, lane_e_entry_legal, grant_names_one_owner,
+       grant_shared_no_owner, complete_keeps_directory, lane_d_inclusion,
+       lane_e_inclusion, lane_d_downgrade_snooped, lane_e_extract_carries
+       (Tag block, below)
+     - abc pdr
+     - proved for every input (the modules hold no state)
+   * - zl2_tagdir_array_formal, array
+     - zl2_tagdir_array: both read and both write ports
+     - read_word_legal, lane_e_read_word_legal: a set word read back in the
+       cycle after its read holds only legal entries. not_ready_after_reset,
+       ready_stays: init_done is low in the cycle after reset and never
+       falls
+     - abc pdr
+     - proved, unbounded
 
 The watched line of every property is a free constant, so a proof holds for
-any line. ``make formal`` passed in 131 s of wall time and 156 s of CPU time
-at commit b90fb6d, with two jobs on the shared 8-core machine.
+any line. ``make formal`` passed in 515 s of wall time and 372 s of CPU time
+(the sum of the tasks' process times) at commit 4983097, with two jobs on
+the shared 8-core machine at a load average of about 35. The tag block's
+file (``make formal-tagdir``) took 297 s of that wall time.
+
+Tag block
+~~~~~~~~~
+
+The tag block keeps the directory in its set words, and we prove the
+requirements' single writer or many readers, with inclusion, on them. A
+directory entry is legal when its owner flag (E or M) goes with exactly one
+sharer and an invalid entry names no sharer and no owner. A valid entry
+without the owner flag is S, or I for the L1s when it names no sharer.
+
+The proof is split at the tag array's ports into three tasks. The decide
+task shows that every stage C decision of either lane that starts from
+legal entries writes legal ones. The array task shows that the array gives
+back only legal words while it is written only legal ones, and that its
+ready signal is low after reset and never falls. The pipe task shows that
+zl2_tagdir_pipe, with its stage B bypass, its engine queue and both lanes,
+writes only legal words while it reads legal ones and while the ready signal
+behaves so, and that it reads and writes only once the array is ready. Each
+of the array and pipe tasks assumes only what the other proves about
+earlier cycles. The decide and array tasks are proved without a bound and
+run in ``make formal``. The pipe task is proved to depth 20 only, and
+``make formal-tagdir_pipe`` runs it outside ``make formal``, because its
+bounded run took 638 s of wall time (255 s of CPU time) at commit 4983097
+and abc pdr did not decide it. Together the three
+show that every entry the tag block holds is legal in every trace of 20
+cycles from reset, and that every decision keeps a legal set word legal at
+any time.
+
+The decide task states the rest of the invariant on each decision, with the
+set word, the tags and every lookup free:
+
+* grant_names_one_owner: a grant of M or E, whether answered now or left to a
+  snooping tracker entry, goes with a written entry that is valid, owned and
+  names the requester alone.
+* grant_shared_no_owner: a grant of S without the error flag goes with a
+  written entry that has no owner and, except for a maintenance clean, names
+  the requester.
+* complete_keeps_directory: the completion pass of a snooping request
+  changes no valid, sharer or owner bit, so its grant meets the entry that
+  the first pass wrote.
+* lane_d_inclusion, lane_e_inclusion: a core leaves a line's entry (its bit
+  is cleared, or the way is invalidated or given to another line) only when
+  the decision snoops it, hands the line to the eviction buffer with that
+  core among its sharers for a back-invalidation, or returns it to the mover
+  with an extracted line. The one exception is the requester giving up its
+  own copy, by the data of its write-back or because its read was answered
+  with the error flag.
+* lane_d_downgrade_snooped: an owner that stays a sharer when the owner flag
+  is cleared is snooped down (SNP_DOWN). A write-back's data pass is left
+  out, because it comes from the owner.
+* lane_e_extract_carries: an extraction answers the sharers and owner of the
+  entry it removes.
+
+Some parts of the protocol lie outside the tag pipeline and are not proved
+here. The tracker is free in every task, so that the snoops a tracker entry
+names are sent and the line stays busy until they are answered is not
+proved, and neither is the rule that a completion or write-back pass meets
+the entry its first pass left. The eviction buffer's back-invalidation
+snoops, the answers leaving at the ring port and the line data are not
+covered. Only the legality of the set words is proved, not that a read
+returns the latest word of its set. Lane E's install takes its sharers and
+owner from the mover, which the harnesses assume legal.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -1045,6 +1128,18 @@ Reduced sizes
      - Line addresses differ in bit 0 and in the bridge bit (line bit 6,
        PA[12]) only. Forward answers name frames of the four banks, and the
        line data is zero.
+   * - zl2_tagdir_formal
+     - NUM_BANKS 2 (two cores), BANK_BYTES 65536 (64 sets, the fewest that
+       hold a page), REMAP_ENTRIES 16
+     - none. WAYS stays 16 and every tag (32 bits) is free, so the ways of a
+       set can hold lines of any pages.
+   * - zl2_tagdir_array_formal
+     - as zl2_tagdir_formal, and SET_WORD_W 4 (instead of 639)
+     - The word is one entry's valid bit, two sharer bits and owner flag.
+   * - zl2_tagdir_pipe_formal
+     - as zl2_tagdir_formal, with SLOT_W 3, LAND_W 5, DAT_DEPTH 7 and
+       WBUF_DEPTH 12, as zl2_bank and zl2_tagdir set them for two banks
+     - none
 
 The bridge and the MSHR compare line addresses only for equality and read no
 other address bit, except the MSHR's bridge bit, which is kept free. So the
@@ -1052,13 +1147,21 @@ watched line and lines that differ from it in the free bits show every
 behaviour of the ordering logic. AXI_ID_W and ENTRIES are parameters of zl2_mem and zl2_mshr whose
 defaults are the shipped values, and no shipped build sets them.
 
+zl2_tagdir_array stores and merges whole set words and never looks inside
+them, so every bit of a word takes the same path, and a four-bit word shows
+what the array does to the valid, sharer and owner bits of each entry of the
+real one. SET_WORD_W is a parameter of zl2_tagdir_array that the shipped
+builds set to the full word.
+
 Assumptions
 ~~~~~~~~~~~
 
 Every harness holds rst_n low in the first cycle and high afterwards.
 Registers without a reset start at zero (``setundef -zero -init``), which
-the proofs need in order to drop the tied address bits. The simulations start
-from random initial state and cover the other case.
+the proofs need in order to drop the tied address bits. The simulations
+start from random initial state and cover the other case. The tag block's
+tasks leave that step out, so their registers and RAM start from any value,
+and the decision harness has no registers or reset at all.
 
 .. list-table::
    :header-rows: 1
@@ -1081,6 +1184,22 @@ from random initial state and cover the other case.
        answered, once. CREDIT returns only credits that were used, and fwd_rsp
        answers only outstanding lookups. Ready inputs, merges and error flags
        are free.
+   * - zl2_tagdir_formal
+     - Every entry of both set words is legal. The lane-D core is below
+       NUM_CORES, and the sharers and owner that lane E installs (carried
+       by the mover from an extraction) would form a legal entry. The
+       operation kind, opcode, tracker, eviction buffer, remap, lock, queue
+       and repair inputs are free, and so are the busy and reserved ways.
+   * - zl2_tagdir_array_formal
+     - No read or write before init_done, and every written word is legal.
+       The RAM starts with any contents.
+   * - zl2_tagdir_pipe_formal
+     - A tag word read back in the cycle after its read is legal (what the
+       array task proves). array_ready is low in the cycle after reset and
+       stays high once it rises (also proved there). The cores of slot
+       flits, tracker and fill passes and engine flits are below NUM_CORES,
+       and the mover's sharers and owner would form a legal entry. The tracker, eviction buffer, fill buffer, remap,
+       data array, lock and queue inputs are free.
 
 Depth and cover points
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1098,6 +1217,24 @@ The MSHR proof is unbounded, and its cover task shows what it is about: the
 FILL of the watched line at step 12, its FILL_ACK at step 13, a second
 MEM_RD of the line after the ack at step 16, and a MISS of the line that
 waits behind its open entry at step 5.
+
+The tag block's decide task has no state, so its proof covers every
+operation in every state of the set word. Its cover task reaches in one step
+a grant of M with SNP_INV to the other sharers, a grant of E on a hit, an
+owner snooped down for a read shared, an install whose victim goes to the
+eviction buffer with sharers, a maintenance flush or invalidate that does
+the same, a lane-E reservation that evicts a shared line, and an extraction
+of an owned line. The array cover task reads an owned entry back from the
+staged write at step 20 and from a sub-bank, after the buffer has drained,
+at step 22, and one through the lane-E port at step 19.
+
+The pipe task's bounded run covers every trace of 20 cycles from reset. Its
+cover task writes an owned entry from each lane at step 5, and at step 6 it
+writes a set that was written in the cycle before, so that the second write
+starts from the first through the bypass, once from each lane. The bound
+therefore takes in about fifteen cycles of picks in both lanes, with their
+bypasses, but not an engine queue or tracker pass that waits longer than
+that before it reaches stage C.
 
 Not proved yet
 ~~~~~~~~~~~~~~
@@ -1122,8 +1259,18 @@ Not proved yet
   4 minutes.
 * The swap engine (zl2_mig) and line mover (zl2_mig_xfer): no lost or
   duplicated line and a bounded swap time, with two banks and two pages.
-* One bank per OS line, and exclusive ownership at the tag pipeline
-  (zl2_tagdir).
+* One bank per OS line.
+* The tag pipeline without a bound (zl2_tagdir_pipe_formal). At commit
+  41606ec abc pdr ran 56 minutes on it alone (frame 10) and, beside it, 20
+  minutes after scorr and dc2 (frame 7), and neither decided it. We stopped
+  both. The model has 4,346 latches, most of them the four 639-bit set
+  words of the two lanes' stage C registers and bypasses. ``make
+  formal-tagdir_pipe`` gives its prove task one hour and then fails.
+* The parts of the single writer or many readers invariant that lie outside
+  the tag pipeline: that the tracker sends the snoops a decision names and
+  holds the line busy until they are answered, that the eviction buffer
+  sends its back-invalidations, and that the answers at the ring port carry
+  the decided state.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -1150,6 +1297,15 @@ Simulation twins
    * - fwd_after_commit (remap, not yet proved)
      - a_fwd_after_commit (zl2_remap_checker)
      - the page of the latest committed forward change
+   * - lane_d_entry_legal, lane_e_entry_legal, grant_names_one_owner,
+       grant_shared_no_owner, complete_keeps_directory, lane_d_inclusion,
+       lane_e_inclusion, lane_d_downgrade_snooped, lane_e_extract_carries
+     - a_ plus the same name (zl2_tagdir_checker)
+     - none needed, every stage C decision is checked
+   * - read_word_legal, lane_d_word_legal and the lane-E pair
+     - a_stage_c_word_legal, a_lane_e_word_legal: every entry of the set
+       word at stage C of each lane is legal
+     - none needed
 
 One new assertion of each checker was broken by hand (its consequent
 negated), and the unit bench of its module failed on it before the checker
@@ -1159,6 +1315,18 @@ a_one_read_per_line and test_zl2_remap[2-128-1] on a_fwd_after_commit. With
 the checkers as committed, the seven entries of these benches in ``make
 test`` passed (test_zl2_mem[b16_w512] and [b4_w256], test_zl2_mshr[512] and
 [256], test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14]).
+
+The tag checker's new assertions run in the unit benches of zl2_tagdir and
+zl2_bank, whose traffic comes from cores in the bench, and not in the
+top-level tests, whose model compiles no checker. With a_stage_c_word_legal
+negated, test_zl2_tagdir[16x64k_256] failed on it at 240 ns. With the
+checker as committed, test_zl2_tagdir[16x64k_256] and [8x128k_512] passed,
+and so did test_zl2_bank_half_ring_small (ten cases at four banks of
+64 KiB, with upgrades, write-backs, errors and a reset in mid-traffic). We
+also built the four-bank top-level model once with zl2_tagdir_checker.sv
+(and the lock checker it needs) added to its sources and ran the sixteen
+cases of test_top_small on it, seed 11 and random seed 1. All passed with
+the checker's assertions in all four banks.
 
 Continuous integration
 ----------------------

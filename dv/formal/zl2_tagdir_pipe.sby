@@ -1,10 +1,11 @@
 [tasks]
-prove
 bmc
 cover
+prove
 
 [options]
 prove: mode prove
+prove: timeout 3600
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
