@@ -1228,6 +1228,12 @@ of an owned line. The array cover task reads an owned entry back from the
 staged write at step 20 and from a sub-bank, after the buffer has drained,
 at step 22, and one through the lane-E port at step 19.
 
+Two faults made by hand in a copy of zl2_tagdir_decide.v show that the
+decide task catches what it is about. With the owner flag left set when a
+read shared snoops the owner down, it failed on lane_d_entry_legal and
+grant_shared_no_owner. With only dirty install victims handed to the
+eviction buffer, it failed on lane_d_inclusion.
+
 The pipe task's bounded run covers every trace of 20 cycles from reset. Its
 cover task writes an owned entry from each lane at step 5, and at step 6 it
 writes a set that was written in the cycle before, so that the second write
