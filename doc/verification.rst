@@ -1326,9 +1326,10 @@ The tag checker's new assertions run in the unit benches of zl2_tagdir and
 zl2_bank, whose traffic comes from cores in the bench, and not in the
 top-level tests, whose model compiles no checker. With a_stage_c_word_legal
 negated, test_zl2_tagdir[16x64k_256] failed on it at 240 ns. With the
-checker as committed, test_zl2_tagdir[16x64k_256] and [8x128k_512] passed,
-and so did test_zl2_bank_half_ring_small (ten cases at four banks of
-64 KiB, with upgrades, write-backs, errors and a reset in mid-traffic). We
+checker of commit 315d8ba, the ``make test`` entries
+test_zl2_tagdir[16x64k_256] and [8x128k_512] passed, and so did
+test_zl2_bank_half_ring_small (ten cases at four banks of 64 KiB, with
+upgrades, write-backs, errors and a reset in mid-traffic). We
 also built the four-bank top-level model once with zl2_tagdir_checker.sv
 (and the lock checker it needs) added to its sources and ran the sixteen
 cases of test_top_small on it, seed 11 and random seed 1. All passed with
