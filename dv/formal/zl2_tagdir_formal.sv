@@ -134,7 +134,7 @@ module zl2_tagdir_formal #(
     end
   endfunction
 
-  // Sharers of the line in a way that a write keeps: none when the way is
+  // Sharers that a write takes out of a way: all of them when the way is
   // invalidated or given to another line
   function automatic [NUM_CORES-1:0] dropped_sharers;
     input [TAG_ENTRY_W-1:0] old_entry;
