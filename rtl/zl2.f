@@ -63,6 +63,8 @@ rtl/bank/zl2_maint.v
 rtl/bank/zl2_mig_window.v
 rtl/bank/zl2_mig_xfer_park.v
 rtl/bank/zl2_mig_xfer_send.v
+rtl/bank/zl2_mig_xfer_lines.v
+rtl/bank/zl2_mig_xfer_eop.v
 rtl/bank/zl2_mig_xfer.v
 
 // Swap engine

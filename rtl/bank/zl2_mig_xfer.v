@@ -197,26 +197,6 @@ module zl2_mig_xfer #(
   wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
   wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
-  // Set and tag of a line of a frame. The helpers take whole CPNs.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic [SET_W-1:0] frame_set;
-    input [CPN_W-1:0] frame;
-    input [INDEX_W-1:0] index;
-    reg [CPN_W-BANK_W+INDEX_W-1:0] wide;
-    begin
-      wide = {frame[CPN_W-1:BANK_W], index};
-      frame_set = wide[SET_W-1:0];
-    end
-  endfunction
-
-  function automatic [TAG_W-1:0] frame_tag;
-    input [CPN_W-1:0] frame;
-    begin
-      frame_tag = frame[CPN_W-1-:TAG_W];
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // Command
   reg [PHASE_W-1:0] phase_reg;
   reg [XF_OP_W-1:0] op_reg;
@@ -231,18 +211,24 @@ module zl2_mig_xfer #(
   reg [3:0] settle_reg;
 
   reg running_reg;
+  reg [1:0] lock_reg;
+  reg [1:0] lock_busy_reg;
   wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
   wire cmd_take = xf_cmd_valid && xf_cmd_ready;
   assign xf_cmd_ready = phase_reg == PH_IDLE && running_reg;
 
-  // Per-line state of both sides
-  reg [LPP-1:0] present_reg[0:1];
-  reg [LPP-1:0] vacated_reg[0:1];
-  reg [LPP-1:0] quarantine_reg[0:1];
-  reg [LPP-1:0] rsv_valid_reg[0:1];
-  reg [WAY_W-1:0] rsv_way_reg[0:1][0:LPP-1];
-  reg [1:0] lock_reg;
-  reg [1:0] lock_busy_reg;
+  // Line state of both sides
+  wire [2*LPP-1:0] present;
+  wire [1:0] vacated_all;
+  wire sel_vacated;
+  wire sel_reserved;
+  wire sel_quarantined;
+  wire [WAY_W-1:0] sel_way;
+  wire sel_own_reserved;
+  wire sel_own_present;
+  wire sel_fixed;
+  wire fix_pending;
+  wire [INDEX_W-1:0] fix_index;
 
   // Item sequencer for scans, reservations and extractions. A one-bank swap
   // scans and reserves both frames, index by index. Its stream extracts only
@@ -264,32 +250,14 @@ module zl2_mig_xfer #(
   wire [INDEX_W-1:0] seq_index = seq_pairs ? seq_reg[SEQ_W-1:1]
       : (split && phase_reg == PH_STREAM) ? {seq_reg[INDEX_W-2:0], split_parity}
       : seq_reg[INDEX_W-1:0];
-  wire [LPP-1:0] other_vector = seq_side ? present_reg[0]
-      : (local_reg ? present_reg[1] : partner_vector_reg);
+  wire [LPP-1:0] other_vector = seq_side ? present[0+:LPP]
+      : (local_reg ? present[LPP+:LPP] : partner_vector_reg);
   // An empty frame holds no line and no record, so it is not extracted
   wire seq_needed = phase_reg == PH_RESERVE
-      ? other_vector[seq_index] && !present_reg[seq_side][seq_index]
+      ? other_vector[seq_index] && !present[{seq_side, seq_index}]
       : phase_reg != PH_STREAM || !empty_reg[seq_side];
   // The partner line's exchange needs a second window slot for its answer
   wire seq_exchange = local_reg && seq_side && !empty_reg[0];
-
-  // Own lines that the partner line of their index cannot be exchanged for,
-  // because that line is quarantined, or because the scan found no own line
-  // and no way is reserved for it. They are extracted on their own, and the
-  // partner line is then installed or evicted as without an exchange.
-  reg [LPP-1:0] fix_reg;
-  reg [LPP-1:0] fixed_reg;
-  reg [INDEX_W-1:0] fix_index;
-
-  always @(*) begin : fix_pick
-    integer i;
-    fix_index = {INDEX_W{1'b0}};
-    for (i = LPP - 1; i >= 0; i = i - 1) begin
-      if (fix_reg[i]) begin
-        fix_index = i[INDEX_W-1:0];
-      end
-    end
-  end
 
   // Tracker entries for the partner's pending-miss records, reserved as the
   // records arrive with their lines
@@ -478,32 +446,10 @@ module zl2_mig_xfer #(
       .hand_out_flit(hand_out_flit)
   );
 
-  // Engine operation register
-  reg eop_valid_reg;
-  reg [EOP_KIND_W-1:0] eop_kind_reg;
-  reg [EOP_ID_W-1:0] eop_id_reg;
-  reg [SET_W-1:0] eop_set_reg;
-  reg [TAG_W-1:0] eop_tag_reg;
-  reg [WAY_W-1:0] eop_way_reg;
-  reg [LINE_ADDR_W-1:0] eop_addr_reg;
-  reg [CPN_W-1:0] eop_cpn_reg;
-  reg [NUM_CORES-1:0] eop_sharers_reg;
-  reg eop_owner_reg;
-  reg eop_dirty_reg;
-  reg eop_poison_reg;
-  reg eop_record_valid_reg;
-  reg [REQ_KIND_W-1:0] eop_record_kind_reg;
-  reg [CORE_W-1:0] eop_record_core_reg;
-  reg [TXN_W-1:0] eop_record_txn_reg;
-  reg eop_line_valid_reg;
-  reg [CF_W-1:0] eop_flit_reg;
-  reg [LINE_ADDR_W-1:0] eop_install_addr_reg;
-
+  // Engine operations
   wire eop_take = eop_valid && eop_ready;
-  wire eop_load_ok = (!eop_valid_reg || eop_take)
+  wire eop_load_ok = (!eop_valid || eop_take)
       && (retry_valid || inflight_reg != INFLIGHT_MAX[INFLIGHT_W-1:0]);
-
-  assign eop_valid = eop_valid_reg;
 
   // Source choice: operations handed back, window installs, the sequencer,
   // then replays
@@ -524,15 +470,15 @@ module zl2_mig_xfer #(
   wire sel_candidate = (local_reg && !sel_side && !empty_reg[0])
       || (split && sel_index[0] != split_parity);
   wire sel_exchangeable = !sel_quarantine
-      && (!sel_line_valid || rsv_valid_reg[0][sel_index] || present_reg[0][sel_index]);
-  wire sel_exchange = sel_candidate && sel_exchangeable && !fixed_reg[sel_index];
+      && (!sel_line_valid || sel_own_reserved || sel_own_present);
+  wire sel_exchange = sel_candidate && sel_exchangeable && !sel_fixed;
   wire sel_empty = !sel_candidate && !sel_line_valid && !sel_record_valid && !sel_quarantine;
   wire head_open = head_valid && install_enable_reg && !head_marker;
   wire head_ready = head_open && !sel_empty
-      && (sel_exchange ? extract_room : vacated_reg[sel_side][sel_index])
+      && (sel_exchange ? extract_room : sel_vacated)
       && (!sel_record_valid || trk_reserved_reg != trk_claimed_reg);
   wire head_fix = head_open && !take_retry && sel_candidate && !sel_exchangeable
-      && !fixed_reg[sel_index];
+      && !sel_fixed;
   assign empty_take = head_open && !take_retry && sel_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
   wire take_head = eop_load_ok && !retry_valid && head_ready;
@@ -546,8 +492,7 @@ module zl2_mig_xfer #(
   wire [CREDIT_W-1:0] credit_floor = split ? HALF_WINDOW : {CREDIT_W{1'b0}};
   wire extract_credit = credits_reg > credit_floor + {{(CREDIT_W - 1) {1'b0}}, seq_exchange}
       && (!split || own_out_reg != HALF_WINDOW);
-  wire fix_op = phase_reg == PH_STREAM && install_enable_reg && fix_reg != {LPP{1'b0}}
-      && extract_room;
+  wire fix_op = phase_reg == PH_STREAM && install_enable_reg && fix_pending && extract_room;
   wire seq_ok = seq_phase && seq_running
       && (phase_reg != PH_STREAM || (extract_room && extract_credit));
   wire seq_op = !fix_op && seq_ok && seq_needed;
@@ -569,7 +514,7 @@ module zl2_mig_xfer #(
   assign sel_slot = take_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
 
   // Window operation for the selected slot
-  wire sel_place = rsv_valid_reg[sel_side][sel_index] && !quarantine_reg[sel_side][sel_index];
+  wire sel_place = sel_reserved && !sel_quarantined;
   wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
       : sel_quarantine ? EOP_QUARANTINE
       : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
@@ -585,99 +530,69 @@ module zl2_mig_xfer #(
   wire loaded = take_retry || take_head || take_fix || take_seq || take_trk || take_hand
       || take_park;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      eop_valid_reg <= 1'b0;
-    end else if (!eop_valid_reg || eop_take) begin
-      eop_valid_reg <= loaded;
-    end
+  zl2_mig_xfer_eop #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_eop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(loaded),
+      .window_op(win_rd_valid),
+      .window_kind(window_kind),
+      .item_op(take_retry || take_fix || take_seq),
+      .item_kind(take_retry ? retry_kind : (take_fix ? EOP_EXTRACT : seq_kind)),
+      .item_side(item_side),
+      .item_index(item_index),
+      .trk_op(take_trk),
+      .stream(phase_reg == PH_STREAM),
+      .hand_op(take_hand),
+      .frames({frame_reg[1], frame_reg[0]}),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .sel_slot(sel_slot),
+      .sel_side(sel_side),
+      .sel_index(sel_index),
+      .sel_exchange(sel_exchange),
+      .sel_way(sel_way),
+      .sel_own_reserved(sel_own_reserved),
+      .sel_addr(sel_addr),
+      .sel_sharers(sel_sharers),
+      .sel_owner(sel_owner),
+      .sel_dirty(sel_dirty),
+      .sel_poison(sel_poison),
+      .sel_record_valid(sel_record_valid),
+      .sel_record_kind(sel_record_kind),
+      .sel_record_core(sel_record_core),
+      .sel_record_txn(sel_record_txn),
+      .sel_line_valid(sel_line_valid),
+      .window_line(window_line),
+      .hand_flit(hand_out_flit),
+      .park_flit(park_moved_flit),
+      .eop_valid(eop_valid),
+      .eop_ready(eop_ready),
+      .eop_kind(eop_kind),
+      .eop_id(eop_id),
+      .eop_set(eop_set),
+      .eop_tag(eop_tag),
+      .eop_way(eop_way),
+      .eop_addr(eop_addr),
+      .eop_install_addr(eop_install_addr),
+      .eop_cpn(eop_cpn),
+      .eop_sharers(eop_sharers),
+      .eop_owner(eop_owner),
+      .eop_dirty(eop_dirty),
+      .eop_poison(eop_poison),
+      .eop_record_valid(eop_record_valid),
+      .eop_record_kind(eop_record_kind),
+      .eop_record_core(eop_record_core),
+      .eop_record_txn(eop_record_txn),
+      .eop_line_valid(eop_line_valid),
+      .eop_line(eop_line),
+      .eop_flit(eop_flit)
+  );
 
-    if (loaded) begin
-      eop_kind_reg <= EOP_SCAN;
-      eop_id_reg <= {EOP_ID_W{1'b0}};
-      eop_set_reg <= frame_set(frame_reg[item_side], item_index);
-      eop_tag_reg <= frame_tag(frame_reg[item_side]);
-      eop_way_reg <= rsv_way_reg[sel_side][sel_index];
-      eop_addr_reg <= sel_addr;
-      eop_install_addr_reg <= sel_addr;
-      eop_cpn_reg <= frame_reg[item_side];
-      eop_sharers_reg <= sel_sharers;
-      eop_owner_reg <= sel_owner;
-      eop_dirty_reg <= sel_dirty;
-      eop_poison_reg <= sel_poison;
-      eop_record_valid_reg <= sel_record_valid;
-      eop_record_kind_reg <= sel_record_kind;
-      eop_record_core_reg <= sel_record_core;
-      eop_record_txn_reg <= sel_record_txn;
-      eop_line_valid_reg <= sel_line_valid;
-      eop_flit_reg <= hand_out_flit;
-
-      if ((take_retry && retry_window) || take_head) begin
-        eop_kind_reg <= window_kind;
-        eop_id_reg   <= {{(EOP_ID_W - SWAP_SEQ_W) {1'b0}}, sel_slot};
-        eop_set_reg  <= frame_set(frame_reg[sel_side], sel_index);
-        eop_tag_reg  <= frame_tag(frame_reg[sel_side]);
-        eop_cpn_reg  <= frame_reg[sel_side];
-        // The way only counts when the own line has gone since the scan.
-        // Without a reservation we give way 0, where the carried line is
-        // placed if free and evicted otherwise.
-        if (sel_exchange) begin
-          eop_addr_reg <= {page_out_reg, sel_index};
-          if (!rsv_valid_reg[0][sel_index]) begin
-            eop_way_reg <= {WAY_W{1'b0}};
-          end
-        end
-      end else if (take_retry || take_fix || take_seq) begin
-        eop_kind_reg <= take_retry ? retry_kind : (take_fix ? EOP_EXTRACT : seq_kind);
-        eop_id_reg   <= {item_side, item_index};
-        eop_addr_reg <= {item_side ? page_in_reg : page_out_reg, item_index};
-      end else if (take_trk) begin
-        eop_kind_reg <= phase_reg == PH_STREAM ? EOP_TRK_RESERVE : EOP_TRK_RELEASE;
-      end else if (take_hand) begin
-        eop_kind_reg <= EOP_REPLAY;
-        eop_id_reg   <= {{(EOP_ID_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        eop_kind_reg <= EOP_REPLAY;
-        eop_flit_reg <= park_moved_flit;
-      end
-    end
-  end
-
-  // The RAM gives its read data for one cycle only, so a window line is kept
-  // here while its operation waits for the pipeline.
-  reg window_read_reg;
-  reg [LINE_BITS-1:0] line_hold_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      window_read_reg <= 1'b0;
-    end else begin
-      window_read_reg <= win_rd_valid;
-    end
-    if (window_read_reg) begin
-      line_hold_reg <= window_line;
-    end
-  end
-
-  assign eop_line = window_read_reg ? window_line : line_hold_reg;
-  assign eop_kind = eop_kind_reg;
-  assign eop_id = eop_id_reg;
-  assign eop_set = eop_set_reg;
-  assign eop_tag = eop_tag_reg;
-  assign eop_way = eop_way_reg;
-  assign eop_addr = eop_addr_reg;
-  assign eop_install_addr = eop_install_addr_reg;
-  assign eop_cpn = eop_cpn_reg;
-  assign eop_sharers = eop_sharers_reg;
-  assign eop_owner = eop_owner_reg;
-  assign eop_dirty = eop_dirty_reg;
-  assign eop_poison = eop_poison_reg;
-  assign eop_record_valid = eop_record_valid_reg;
-  assign eop_record_kind = eop_record_kind_reg;
-  assign eop_record_core = eop_record_core_reg;
-  assign eop_record_txn = eop_record_txn_reg;
-  assign eop_line_valid = eop_line_valid_reg;
-  assign eop_flit = eop_flit_reg;
 
   // Answers
   wire rsp_final = eop_rsp_valid && !eop_rsp_retry;
@@ -729,8 +644,8 @@ module zl2_mig_xfer #(
   // The closing marker follows the last line, which an exchange may send
   // after the last extraction. Every own line has left by then.
   wire extracts_done = phase_reg == PH_STREAM && install_enable_reg && !seq_running
-      && fix_reg == {LPP{1'b0}} && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid
-      && (&vacated_reg[0]) && (!local_reg || (&vacated_reg[1]));
+      && !fix_pending && extract_pending_reg == {OUTQ_COUNT_W{1'b0}} && !retry_valid
+      && vacated_all[0] && (!local_reg || vacated_all[1]);
 
   zl2_mig_xfer_send #(
       .NUM_BANKS(NUM_BANKS),
@@ -833,58 +748,56 @@ module zl2_mig_xfer #(
     end
   end
 
-  // Per-line state of both sides
-  always @(posedge clk) begin : line_state
-    integer s;
-    for (s = 0; s < 2; s = s + 1) begin
-      if (!rst_n || (cmd_take && xf_cmd_op == XF_SCAN)) begin
-        present_reg[s] <= {LPP{1'b0}};
-      end else if (rsp_scan && phase_reg == PH_SCAN && rsp_side == s[0] && eop_rsp_present) begin
-        present_reg[s][rsp_index] <= 1'b1;
-      end
-
-      if (!rst_n || swap_end) begin
-        vacated_reg[s] <= {LPP{1'b0}};
-        quarantine_reg[s] <= {LPP{1'b0}};
-        rsv_valid_reg[s] <= {LPP{1'b0}};
-      end else begin
-        if (rsp_out && out_side == s[0]) begin
-          vacated_reg[s][out_index] <= 1'b1;
-        end
-        if ((take_seq || seq_skip) && phase_reg == PH_STREAM && empty_reg[s]) begin
-          vacated_reg[s][seq_index] <= 1'b1;
-        end
-        if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
-          rsv_valid_reg[s][rsp_index] <= 1'b1;
-        end
-        if (rsp_window && eop_rsp_kind == EOP_INSTALL && done_line && done_side == s[0]) begin
-          rsv_valid_reg[s][done_index] <= 1'b0;
-        end
-        // The carried line of an exchange took a way, or was evicted
-        if (rsp_exchange && done_side == s[0]) begin
-          rsv_valid_reg[s][done_index] <= 1'b0;
-        end
-        if ((rsp_scan || rsp_reserve || rsp_out) && eop_rsp_quarantined && out_side == s[0]) begin
-          quarantine_reg[s][out_index] <= 1'b1;
-        end
-        if (rsp_window && eop_rsp_kind == EOP_QUARANTINE && done_side == s[0]) begin
-          quarantine_reg[s][done_index] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : way_state
-    integer s;
-    for (s = 0; s < 2; s = s + 1) begin
-      if (((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)) && rsp_side == s[0]) begin
-        rsv_way_reg[s][rsp_index] <= eop_rsp_way;
-      end
-    end
-  end
+  // Line state of both sides
+  zl2_mig_xfer_lines #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_lines (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scan_start(cmd_take && xf_cmd_op == XF_SCAN),
+      .swap_end(swap_end),
+      .rsp_side(rsp_side),
+      .rsp_index(rsp_index),
+      .rsp_present(rsp_scan && phase_reg == PH_SCAN && eop_rsp_present),
+      .rsp_reserved((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)),
+      .rsp_way(eop_rsp_way),
+      .out_valid(rsp_out),
+      .out_side(out_side),
+      .out_index(out_index),
+      .out_quarantine((rsp_scan || rsp_reserve || rsp_out) && eop_rsp_quarantined),
+      .skip_valid((take_seq || seq_skip) && phase_reg == PH_STREAM),
+      .skip_index(seq_index),
+      .empty(empty_reg),
+      .done_side(done_side),
+      .done_index(done_index),
+      .done_install(rsp_window && eop_rsp_kind == EOP_INSTALL && done_line),
+      .done_exchange(rsp_exchange),
+      .done_quarantine(rsp_window && eop_rsp_kind == EOP_QUARANTINE),
+      .fix_set(head_fix),
+      .fix_clear(take_fix),
+      .sel_side(sel_side),
+      .sel_index(sel_index),
+      .sel_vacated(sel_vacated),
+      .sel_reserved(sel_reserved),
+      .sel_quarantined(sel_quarantined),
+      .sel_way(sel_way),
+      .sel_own_reserved(sel_own_reserved),
+      .sel_own_present(sel_own_present),
+      .sel_fixed(sel_fixed),
+      .present(present),
+      .vacated_all(vacated_all),
+      .fix_pending(fix_pending),
+      .fix_index(fix_index),
+      .frames({frame_reg[1], frame_reg[0]}),
+      .rsv_set(rsv_set),
+      .rsv_ways(rsv_ways)
+  );
 
   // Phases
-  wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid_reg;
+  wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid;
   wire stream_done = extracts_done && markers_done && !outq_valid
       && !out_valid && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
       && rx_last_reg == markers_needed && win_empty && ops_idle
@@ -909,8 +822,6 @@ module zl2_mig_xfer #(
       trk_used_reg <= {TRK_COUNT_W{1'b0}};
       trk_claimed_reg <= {TRK_COUNT_W{1'b0}};
       records_seen_reg <= {TRK_COUNT_W{1'b0}};
-      fix_reg <= {LPP{1'b0}};
-      fixed_reg <= {LPP{1'b0}};
       own_out_reg <= {CREDIT_W{1'b0}};
       empty_reg <= 2'b00;
     end else begin
@@ -927,8 +838,6 @@ module zl2_mig_xfer #(
         trk_used_reg <= {TRK_COUNT_W{1'b0}};
         trk_claimed_reg <= {TRK_COUNT_W{1'b0}};
         records_seen_reg <= {TRK_COUNT_W{1'b0}};
-        fix_reg <= {LPP{1'b0}};
-        fixed_reg <= {LPP{1'b0}};
         own_out_reg <= {CREDIT_W{1'b0}};
       end else begin
         own_out_reg <= own_out_reg
@@ -945,13 +854,6 @@ module zl2_mig_xfer #(
             - {{(TRK_COUNT_W - 1) {1'b0}}, record_swapped};
         if (win_record) begin
           records_seen_reg <= records_seen_reg + 1'b1;
-        end
-        if (head_fix) begin
-          fix_reg[sel_index]   <= 1'b1;
-          fixed_reg[sel_index] <= 1'b1;
-        end
-        if (take_fix) begin
-          fix_reg[fix_index] <= 1'b0;
         end
       end
       if ((rsp_scan && phase_reg == PH_SCAN && eop_rsp_quarantined)
@@ -1039,27 +941,11 @@ module zl2_mig_xfer #(
 
   assign xf_done_valid = phase_reg == PH_DONE;
   assign xf_done_ok = !fail_reg;
-  assign xf_done_vector = present_reg[0];
+  assign xf_done_vector = present[0+:LPP];
   assign xf_done_count = record_count_reg;
 
   // Demand side
   assign lock_valid = lock_reg;
   assign lock_frame = {frame_reg[1], frame_reg[0]};
-
-  reg [WAYS-1:0] rsv_ways_mux;
-
-  always @(*) begin : reserved_ways
-    integer s;
-    rsv_ways_mux = {WAYS{1'b0}};
-    for (s = 0; s < 2; s = s + 1) begin
-      if (frame_set(
-              frame_reg[s], rsv_set[INDEX_W-1:0]
-          ) == rsv_set && rsv_valid_reg[s][rsv_set[INDEX_W-1:0]]) begin
-        rsv_ways_mux[rsv_way_reg[s][rsv_set[INDEX_W-1:0]]] = 1'b1;
-      end
-    end
-  end
-
-  assign rsv_ways = rsv_ways_mux;
 
 endmodule

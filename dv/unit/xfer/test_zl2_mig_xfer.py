@@ -16,6 +16,8 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_mig_window.v",
     BANK / "zl2_mig_xfer_park.v",
     BANK / "zl2_mig_xfer_send.v",
+    BANK / "zl2_mig_xfer_lines.v",
+    BANK / "zl2_mig_xfer_eop.v",
     BANK / "zl2_mig_xfer.v",
     HERE / "zl2_mig_xfer_tb.v",
     ROOT / "dv" / "sva" / "zl2_fifo_checker.sv",
