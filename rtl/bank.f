@@ -33,7 +33,11 @@ rtl/heat/zl2_heat_array.v
 rtl/heat/zl2_heat_update.v
 rtl/heat/zl2_heat.v
 rtl/heat/zl2_place.v
+rtl/mig/zl2_mig_receive.v
 rtl/mig/zl2_mig_source_msg.v
+rtl/mig/zl2_mig_source_changes.v
+rtl/mig/zl2_mig_source_mailbox.v
+rtl/mig/zl2_mig_source_mover.v
 rtl/mig/zl2_mig_source.v
 rtl/mig/zl2_mig_dest.v
 rtl/mig/zl2_mig_holder.v

@@ -68,7 +68,11 @@ rtl/bank/zl2_mig_xfer_eop.v
 rtl/bank/zl2_mig_xfer.v
 
 // Swap engine
+rtl/mig/zl2_mig_receive.v
 rtl/mig/zl2_mig_source_msg.v
+rtl/mig/zl2_mig_source_changes.v
+rtl/mig/zl2_mig_source_mailbox.v
+rtl/mig/zl2_mig_source_mover.v
 rtl/mig/zl2_mig_source.v
 rtl/mig/zl2_mig_dest.v
 rtl/mig/zl2_mig_holder.v

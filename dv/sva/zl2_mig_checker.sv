@@ -4,8 +4,6 @@ module zl2_mig_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] ctrl_in,
-    input logic [1:0] queue_ready,
     input logic m_ring_valid,
     input logic m_ring_ready,
     input logic [FLIT_W-1:0] m_ring_flit,
@@ -27,10 +25,6 @@ module zl2_mig_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) armed <= 1'b1;
   end
-
-  // Every MIG control flit finds room in its queue
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (ctrl_in & ~queue_ready) == '0);
 
   // One side of the bank drives the line mover at a time
   a_one_mover_user :
@@ -63,8 +57,6 @@ bind zl2_mig zl2_mig_checker #(
 ) u_mig_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .ctrl_in(ctrl_in),
-    .queue_ready(queue_ready),
     .m_ring_valid(m_ring_valid),
     .m_ring_ready(m_ring_ready),
     .m_ring_flit(m_ring_flit),

@@ -1,9 +1,10 @@
-// Swap engine of one bank. MIG control flits are queued on arrival and handed
-// to the initiator side (zl2_mig_source), the partner side (zl2_mig_dest) or
-// the table holder (zl2_mig_holder). zl2_mig_home serves pins and page
-// queries at the page's home, and zl2_mig_start picks the initiator's next
-// swap. This module shares the remap table port, the counter ports, the line
-// mover and the ring injection register among these parts.
+// Swap engine of one bank. MIG control flits are queued on arrival
+// (zl2_mig_receive) and handed to the initiator side (zl2_mig_source), the
+// partner side (zl2_mig_dest) or the table holder (zl2_mig_holder).
+// zl2_mig_home serves pins and page queries at the page's home, and
+// zl2_mig_start picks the initiator's next swap. This module shares the remap
+// table port, the counter ports, the line mover and the ring injection
+// register among these parts.
 module zl2_mig #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -92,8 +93,6 @@ module zl2_mig #(
 
   localparam [EP_W-1:0] OWN_EP = bank_ep(BANK_ID[STOP_W-1:0]);
   localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
-  localparam QUEUE_DEPTH = MIG_CTRL_ENTRIES / 2;
-  localparam REC_W = BANK_W + DATA_AUX_W + LINE_ADDR_W + CPN_W + MIG_PAY_W;
   localparam KIND_W = 3;
 
   input clk;
@@ -171,98 +170,39 @@ module zl2_mig #(
   output event_migration;
   output event_cancel;
 
-  // Receive: MAP_ACKs are counted, control flits queue per ejection port
-
-  reg [1:0] ack_in;
-  reg [1:0] ctrl_in;
-  reg [2*REC_W-1:0] rec_in;
-  integer port;
-
-  always @(*) begin
-    for (port = 0; port < 2; port = port + 1) begin
-      ack_in[port] = s_ring_valid[port]
-          && s_ring_flit[port*DF_W+RING_DATA_W+DH_OP_LSB+:OP_W] == OP_MAP_ACK;
-      ctrl_in[port] = s_ring_valid[port] && !ack_in[port];
-      rec_in[port*REC_W+:REC_W] = {
-        s_ring_flit[port*DF_W+RING_DATA_W+DH_TXN_LSB+:BANK_W],
-        s_ring_flit[port*DF_W+RING_DATA_W+DH_AUX_LSB+:DATA_AUX_W],
-        s_ring_flit[port*DF_W+RING_DATA_W+DH_ADDR_LSB+:LINE_ADDR_W],
-        s_ring_flit[port*DF_W+RING_DATA_W+DH_CPN_LSB+:CPN_W],
-        s_ring_flit[port*DF_W+:MIG_PAY_W]
-      };
-    end
-  end
-
-  wire [1:0] ack_count = {1'b0, ack_in[0]} + {1'b0, ack_in[1]};
-
-  // Read by the bound checker only
-  // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] queue_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [1:0] queue_valid;
-  wire [2*REC_W-1:0] queue_rec;
-  wire [1:0] queue_pop;
-
-  genvar queue;
-  generate
-    for (queue = 0; queue < 2; queue = queue + 1) begin : g_queue
-      // Bounded by one swap per bank and four per chip, so never full
-      // verilator lint_off PINCONNECTEMPTY
-      zl2_fifo #(
-          .WIDTH(REC_W),
-          .DEPTH(QUEUE_DEPTH)
-      ) u_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .s_valid(ctrl_in[queue]),
-          .s_ready(queue_ready[queue]),
-          .s_data(rec_in[queue*REC_W+:REC_W]),
-          .m_valid(queue_valid[queue]),
-          .m_ready(queue_pop[queue]),
-          .m_data(queue_rec[queue*REC_W+:REC_W]),
-          .count()
-      );
-      // verilator lint_on PINCONNECTEMPTY
-    end
-  endgenerate
-
-  // Head of each queue: holder messages wait for the holder, a pin for the
-  // pin register, everything else is taken at once
+  // Receive
   wire holder_free;
   wire pin_free;
-  reg [1:0] head_ok;
-  integer head;
+  wire [1:0] ack_count;
+  wire msg_valid;
+  wire [MIG_SUB_W-1:0] msg_sub;
+  wire [BANK_W-1:0] msg_txn;
+  wire [DATA_AUX_W-1:0] msg_aux;
+  wire [LINE_ADDR_W-1:0] msg_addr;
+  wire [CPN_W-1:0] msg_cpn;
+  wire [MIG_PAY_W-1:0] msg_pay;
 
-  always @(*) begin
-    for (head = 0; head < 2; head = head + 1) begin : heads
-      reg [MIG_SUB_W-1:0] sub;
-      sub = queue_rec[head*REC_W+MIG_PAY_W+CPN_W+LINE_ADDR_W+MIG_SUB_LSB+:MIG_SUB_W];
-      head_ok[head] = queue_valid[head]
-          && (sub == MIG_TBL_RESERVE || sub == MIG_TBL_COMMIT || sub == MIG_TBL_RELEASE
-              ? holder_free : sub == MIG_PIN ? pin_free : 1'b1);
-    end
-  end
-
-  reg  turn_reg;
-  wire take_second = head_ok[1] && (!head_ok[0] || turn_reg);
-  assign queue_pop = {take_second, head_ok[0] && !take_second};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      turn_reg <= 1'b0;
-    end else if (|queue_pop) begin
-      turn_reg <= !take_second;
-    end
-  end
-
-  wire msg_valid = |queue_pop;
-  wire [REC_W-1:0] msg_rec = take_second ? queue_rec[REC_W+:REC_W] : queue_rec[0+:REC_W];
-  wire [MIG_PAY_W-1:0] msg_pay = msg_rec[0+:MIG_PAY_W];
-  wire [CPN_W-1:0] msg_cpn = msg_rec[MIG_PAY_W+:CPN_W];
-  wire [LINE_ADDR_W-1:0] msg_addr = msg_rec[MIG_PAY_W+CPN_W+:LINE_ADDR_W];
-  wire [DATA_AUX_W-1:0] msg_aux = msg_rec[MIG_PAY_W+CPN_W+LINE_ADDR_W+:DATA_AUX_W];
-  wire [BANK_W-1:0] msg_txn = msg_rec[REC_W-1-:BANK_W];
-  wire [MIG_SUB_W-1:0] msg_sub = msg_aux[MIG_SUB_LSB+:MIG_SUB_W];
+  zl2_mig_receive #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_receive (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_ring_valid(s_ring_valid),
+      .s_ring_flit(s_ring_flit),
+      .holder_free(holder_free),
+      .pin_free(pin_free),
+      .ack_count(ack_count),
+      .msg_valid(msg_valid),
+      .msg_sub(msg_sub),
+      .msg_txn(msg_txn),
+      .msg_aux(msg_aux),
+      .msg_addr(msg_addr),
+      .msg_cpn(msg_cpn),
+      .msg_pay(msg_pay)
+  );
 
   // Table-port owners
   localparam OWNER_W = 3;

@@ -96,9 +96,6 @@ module zl2_mig_source #(
   localparam [KIND_W-1:0] KIND_HOME_INV = 3'd4;
 
   localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
-  localparam MAPS_W = $clog2(2 * NUM_CLUSTERS + 1);
-  localparam integer CLUSTER_LAST_I = NUM_CLUSTERS - 1;
-  localparam [CLUSTER_W-1:0] CLUSTER_LAST = CLUSTER_LAST_I[CLUSTER_W-1:0];
 
   input clk;
   input rst_n;
@@ -225,71 +222,48 @@ module zl2_mig_source #(
   reg frame_reg;
   reg scanned_reg;
   reg ok_reg;
-  reg [3:0] reserved_reg;
-  reg [3:0] commit_sent_reg;
-  reg [1:0] change_reg;
   reg [PIN_CAUSE_W-1:0] cause_reg;
-  reg [MAPS_W-1:0] acks_reg;
-  reg [2:0] tbl_done_reg;
-  reg [2:0] releases_reg;
   reg cancel_sent_reg;
-  reg [CLUSTER_W-1:0] map_cluster_reg;
-  reg map_second_reg;
   reg lookup_sent_reg;
   reg heat_asked_reg;
   reg heat_written_reg;
   reg [HEAT_ENTRY_W-1:0] own_entry_reg;
 
-  // Line mover results
-  reg xf_sent_reg;
-  reg xf_done_reg;
-  reg [LINES_PER_PAGE-1:0] own_vector_reg;
-  reg [MIG_COUNT_W-1:0] own_count_reg;
-  reg [LINES_PER_PAGE-1:0] partner_vector_reg;
-  reg [MIG_COUNT_W-1:0] partner_count_reg;
-
-  // Mailbox of the partner's and the holders' answers
-  reg frame_rsp_reg;
-  reg tbl_rsp_reg;
-  reg presence_reg;
-  reg locked_reg;
-  reg heat_reg;
-  reg finish_reg;
-  reg [DATA_AUX_W-1:0] rsp_aux_reg;
-  reg [CPN_W-1:0] rsp_cpn_reg;
-  reg [MIG_PAY_W-1:0] rsp_pay_reg;
-  reg [HEAT_ENTRY_W-1:0] partner_entry_reg;
-
   wire [EP_W-1:0] partner_ep = bank_ep({{(STOP_W - BANK_W) {1'b0}}, partner_reg});
   wire pin_only = kind_reg == KIND_UNPIN || (kind_reg == KIND_PIN && partner_reg == OWN_BANK);
 
-  // Changes this swap needs; the partner reserves its own inverse change
-  wire [3:0] needed = pin_only ? 4'b0001 : {1'b1, 1'b1, !page_in_none_reg, !page_out_none_reg};
-  wire [3:0] reserve_left = needed & ~reserved_reg & 4'b0111;
-  wire [3:0] commit_left = reserved_reg & ~commit_sent_reg;
+  // Line mover
+  wire xf_issued;
+  wire xf_finished;
+  wire xf_idle;
+  wire [LINES_PER_PAGE-1:0] own_vector;
+  wire [MIG_COUNT_W-1:0] own_count;
 
-  function automatic [1:0] first_change;
-    input [2:0] mask;
-    begin
-      first_change = mask[0] ? 2'd0 : mask[1] ? 2'd1 : mask[2] ? 2'd2 : 2'd3;
-    end
-  endfunction
+  // Table changes
+  wire [1:0] change;
+  wire reserve_pending;
+  wire commit_pending;
+  wire release_pending;
+  wire release_last;
+  wire commit_end;
+  wire map_done;
+  wire [CLUSTER_W-1:0] map_cluster;
+  wire map_second;
+  wire commits_done;
+  wire releases_done;
 
-  reg [1:0] change;
-
-  always @(*) begin
-    case (state_reg)
-      S_RESERVE: change = first_change(reserve_left[2:0]);
-      S_COMMIT:  change = first_change(commit_left[2:0]);
-      S_RELEASE: change = first_change(reserved_reg[2:0]);
-      default:   change = change_reg;
-    endcase
-  end
-
-  wire [MAPS_W-1:0] maps_expected = page_in_none_reg || page_out_none_reg
-      ? NUM_CLUSTERS[MAPS_W-1:0] : 2 * NUM_CLUSTERS[MAPS_W-1:0];
-  wire [2:0] commits_expected = {2'b00, reserved_reg[0]} + {2'b00, reserved_reg[1]}
-      + {2'b00, reserved_reg[2]} + {2'b00, reserved_reg[3]};
+  // Mailbox of the partner's and the holders' answers
+  wire got_tbl_done;
+  wire frame_rsp;
+  wire tbl_rsp;
+  wire presence;
+  wire locked;
+  wire heat;
+  wire finish;
+  wire [DATA_AUX_W-1:0] rsp_aux;
+  wire [CPN_W-1:0] rsp_cpn;
+  wire [MIG_PAY_W-1:0] rsp_pay;
+  wire [HEAT_ENTRY_W-1:0] partner_entry;
 
   // Message sends
   reg tx_valid_r;
@@ -302,15 +276,15 @@ module zl2_mig_source #(
     case (state_reg)
       S_FRAME: tx_sub = MIG_FRAME_REQ;
       S_RESERVE: begin
-        tx_valid_r = |reserve_left;
+        tx_valid_r = reserve_pending;
         tx_sub = MIG_TBL_RESERVE;
       end
       S_COMMIT: begin
-        tx_valid_r = |commit_left;
+        tx_valid_r = commit_pending;
         tx_sub = MIG_TBL_COMMIT;
       end
       S_RELEASE: begin
-        tx_valid_r = |reserved_reg;
+        tx_valid_r = release_pending;
         tx_sub = MIG_TBL_RELEASE;
       end
       S_PRESENCE: tx_sub = MIG_PRESENCE;
@@ -320,7 +294,7 @@ module zl2_mig_source #(
         tx_sub = MIG_LINE;
       end
       S_STREAM_MSG: begin
-        tx_valid_r = locked_reg;
+        tx_valid_r = locked;
         tx_sub = MIG_STREAM;
       end
       S_HEAT_SEND: tx_sub = MIG_HEAT;
@@ -354,11 +328,11 @@ module zl2_mig_source #(
       .page_in(page_in_reg),
       .page_out_none(page_out_none_reg),
       .page_in_none(page_in_none_reg),
-      .own_vector(own_vector_reg),
-      .own_count(own_count_reg),
+      .own_vector(own_vector),
+      .own_count(own_count),
       .own_entry(own_entry_reg),
-      .map_cluster(map_cluster_reg),
-      .map_second(map_second_reg),
+      .map_cluster(map_cluster),
+      .map_second(map_second),
       .tx_dst(tx_dst),
       .tx_op(tx_op),
       .tx_aux(tx_aux),
@@ -378,46 +352,62 @@ module zl2_mig_source #(
   assign tbl_inverse = state_reg == S_OCCUPANT;
   assign tbl_key = state_reg == S_OCCUPANT ? own_frame_reg : {1'b0, page_out_reg};
 
+  wire start_take = state_reg == S_IDLE && start_valid;
+
   // Line mover commands
-  reg xf_wanted;
-  reg [XF_OP_W-1:0] xf_op;
-
-  always @(*) begin
-    xf_wanted = 1'b1;
-    case (state_reg)
-      S_SCAN: xf_op = XF_SCAN;
-      S_XRESERVE: xf_op = XF_RESERVE;
-      S_LOCK: xf_op = XF_LOCK;
-      S_STREAM: xf_op = XF_STREAM;
-      S_UNLOCK: xf_op = XF_UNLOCK;
-      S_ABORT: xf_op = XF_ABORT;
-      default: begin
-        xf_wanted = 1'b0;
-        xf_op = XF_SCAN;
-      end
-    endcase
-  end
-
-  assign xf_cmd_valid = xf_wanted && !xf_sent_reg;
-  assign xf_cmd_op = xf_op;
-  assign xf_cmd_frame = own_frame_reg;
-  assign xf_cmd_partner_frame = partner_frame_reg;
-  assign xf_cmd_partner_ep = partner_ep;
-  assign xf_cmd_page_out = page_out_reg;
-  assign xf_cmd_page_in = page_in_reg;
-  assign xf_cmd_vector = partner_vector_reg;
-  assign xf_cmd_count = partner_count_reg;
-  assign xf_cmd_empty = {page_in_none_reg, page_out_none_reg};
-
-  wire xf_issued = xf_cmd_valid && xf_cmd_ready;
-  wire xf_finished = xf_sent_reg && xf_done_valid;
+  zl2_mig_source_mover #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_mover (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(start_take),
+      .scan(state_reg == S_SCAN),
+      .reserve(state_reg == S_XRESERVE),
+      .lock(state_reg == S_LOCK),
+      .stream(state_reg == S_STREAM),
+      .unlock(state_reg == S_UNLOCK),
+      .abort(state_reg == S_ABORT),
+      .lock_waiting(state_reg == S_LOCK_WAIT),
+      .frame(own_frame_reg),
+      .partner_frame(partner_frame_reg),
+      .partner_ep(partner_ep),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .empty({page_in_none_reg, page_out_none_reg}),
+      .partner_vector_load(state_reg == S_PRESENCE_WAIT && presence),
+      .partner_count_load(state_reg == S_STREAM_MSG && sent),
+      .rsp_vector(rsp_pay[0+:LINES_PER_PAGE]),
+      .rsp_count(rsp_aux[MIG_COUNT_LSB+:MIG_COUNT_W]),
+      .xf_cmd_valid(xf_cmd_valid),
+      .xf_cmd_ready(xf_cmd_ready),
+      .xf_cmd_op(xf_cmd_op),
+      .xf_cmd_frame(xf_cmd_frame),
+      .xf_cmd_partner_frame(xf_cmd_partner_frame),
+      .xf_cmd_partner_ep(xf_cmd_partner_ep),
+      .xf_cmd_page_out(xf_cmd_page_out),
+      .xf_cmd_page_in(xf_cmd_page_in),
+      .xf_cmd_vector(xf_cmd_vector),
+      .xf_cmd_count(xf_cmd_count),
+      .xf_cmd_empty(xf_cmd_empty),
+      .xf_done_valid(xf_done_valid),
+      .xf_done_vector(xf_done_vector),
+      .xf_done_count(xf_done_count),
+      .issued(xf_issued),
+      .finished(xf_finished),
+      .idle(xf_idle),
+      .own_vector(own_vector),
+      .own_count(own_count)
+  );
 
   // Counter entries
   assign hx_rd_valid = state_reg == S_HEAT_READ && !heat_asked_reg;
   assign hx_rd_frame = own_frame_reg;
-  assign hx_wr_valid = state_reg == S_STREAM_WAIT && heat_reg && !heat_written_reg;
+  assign hx_wr_valid = state_reg == S_STREAM_WAIT && heat && !heat_written_reg;
   assign hx_wr_frame = own_frame_reg;
-  assign hx_wr_entry = partner_entry_reg;
+  assign hx_wr_entry = partner_entry;
   assign hx_pin_valid = state_reg == S_PIN_HEAT;
   assign hx_pin_frame = own_frame_reg;
   assign hx_pin_value = kind_reg == KIND_PIN;
@@ -430,15 +420,80 @@ module zl2_mig_source #(
 
   assign start_ready = state_reg == S_IDLE;
 
-  // Mailbox
-  wire msg_to_source = msg_valid && msg_aux[MIG_TO_SOURCE_BIT];
-  wire got_frame_rsp = msg_to_source && msg_sub == MIG_FRAME_RSP;
-  wire got_tbl_rsp = msg_to_source && msg_sub == MIG_TBL_RSP;
-  wire got_tbl_done = msg_to_source && msg_sub == MIG_TBL_DONE;
-  wire got_presence = msg_to_source && msg_sub == MIG_PRESENCE;
-  wire got_locked = msg_to_source && msg_sub == MIG_LOCKED;
-  wire got_heat = msg_to_source && msg_sub == MIG_HEAT;
-  wire got_finish = msg_to_source && msg_sub == MIG_FINISH;
+  // Table changes and mailbox
+  wire stream_end = (heat_written_reg || (hx_wr_valid && hx_wr_ready)) && xf_idle;
+  wire cancel_end = releases_done && (!cancel_sent_reg || finish);
+  wire finish_take = (state_reg == S_UNLOCK_WAIT && finish && xf_idle)
+      || (state_reg == S_CANCEL_WAIT && cancel_end);
+
+  zl2_mig_source_changes #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_changes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(start_take),
+      .pin_only(pin_only),
+      .page_in_none(page_in_none_reg),
+      .page_out_none(page_out_none_reg),
+      .sent(sent),
+      .reserving(state_reg == S_RESERVE),
+      .committing(state_reg == S_COMMIT),
+      .mapping(state_reg == S_MAP),
+      .commit_waiting(state_reg == S_COMMIT_WAIT),
+      .releasing(state_reg == S_RELEASE),
+      .partner_reserved(state_reg == S_FRAME_WAIT && frame_rsp && rsp_aux[MIG_OK_BIT]),
+      .reserve_granted(state_reg == S_RESERVE_WAIT && tbl_rsp && rsp_aux[MIG_OK_BIT]),
+      .commit_restart(state_reg == S_LOCK_WAIT && xf_idle),
+      .got_tbl_done(got_tbl_done),
+      .ack_count(ack_count),
+      .change(change),
+      .reserve_pending(reserve_pending),
+      .commit_pending(commit_pending),
+      .release_pending(release_pending),
+      .release_last(release_last),
+      .commit_end(commit_end),
+      .map_done(map_done),
+      .map_cluster(map_cluster),
+      .map_second(map_second),
+      .commits_done(commits_done),
+      .releases_done(releases_done)
+  );
+
+  zl2_mig_source_mailbox #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_mailbox (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_valid(msg_valid),
+      .msg_sub(msg_sub),
+      .msg_aux(msg_aux),
+      .msg_cpn(msg_cpn),
+      .msg_pay(msg_pay),
+      .clear(start_take),
+      .frame_rsp_take(state_reg == S_FRAME_WAIT && frame_rsp),
+      .tbl_rsp_take(state_reg == S_RESERVE_WAIT && tbl_rsp),
+      .presence_take(state_reg == S_PRESENCE_WAIT && presence),
+      .locked_take(state_reg == S_STREAM_MSG && sent),
+      .heat_take(state_reg == S_STREAM_WAIT && stream_end),
+      .finish_take(finish_take),
+      .got_tbl_done(got_tbl_done),
+      .frame_rsp(frame_rsp),
+      .tbl_rsp(tbl_rsp),
+      .presence(presence),
+      .locked(locked),
+      .heat(heat),
+      .finish(finish),
+      .rsp_aux(rsp_aux),
+      .rsp_cpn(rsp_cpn),
+      .rsp_pay(rsp_pay),
+      .partner_entry(partner_entry)
+  );
 
   // Outcome
   reg done_valid_reg;
@@ -456,27 +511,11 @@ module zl2_mig_source #(
       frame_reg <= 1'b0;
       scanned_reg <= 1'b0;
       ok_reg <= 1'b0;
-      reserved_reg <= 4'b0000;
-      commit_sent_reg <= 4'b0000;
-      change_reg <= 2'd0;
       cause_reg <= PIN_CAUSE_NONE;
-      acks_reg <= {MAPS_W{1'b0}};
-      tbl_done_reg <= 3'd0;
-      releases_reg <= 3'd0;
       cancel_sent_reg <= 1'b0;
-      map_cluster_reg <= {CLUSTER_W{1'b0}};
-      map_second_reg <= 1'b0;
       lookup_sent_reg <= 1'b0;
       heat_asked_reg <= 1'b0;
       heat_written_reg <= 1'b0;
-      xf_sent_reg <= 1'b0;
-      xf_done_reg <= 1'b0;
-      frame_rsp_reg <= 1'b0;
-      tbl_rsp_reg <= 1'b0;
-      presence_reg <= 1'b0;
-      locked_reg <= 1'b0;
-      heat_reg <= 1'b0;
-      finish_reg <= 1'b0;
       done_valid_reg <= 1'b0;
       done_pin_reg <= 1'b0;
       done_ok_reg <= 1'b0;
@@ -487,26 +526,6 @@ module zl2_mig_source #(
       done_valid_reg <= 1'b0;
       event_migration_reg <= 1'b0;
       event_cancel_reg <= 1'b0;
-
-      // Mailbox, cleared where consumed below
-      if (got_frame_rsp) frame_rsp_reg <= 1'b1;
-      if (got_tbl_rsp) tbl_rsp_reg <= 1'b1;
-      if (got_presence) presence_reg <= 1'b1;
-      if (got_locked) locked_reg <= 1'b1;
-      if (got_heat) heat_reg <= 1'b1;
-      if (got_finish) finish_reg <= 1'b1;
-      if (got_tbl_done) tbl_done_reg <= tbl_done_reg + 1'b1;
-      acks_reg <= acks_reg + {{(MAPS_W - 2) {1'b0}}, ack_count};
-
-      // Line mover handshake
-      if (xf_issued) begin
-        xf_sent_reg <= 1'b1;
-        xf_done_reg <= 1'b0;
-      end
-      if (xf_finished) begin
-        xf_sent_reg <= 1'b0;
-        xf_done_reg <= 1'b1;
-      end
 
       if (tbl_valid && tbl_ready) lookup_sent_reg <= 1'b1;
       if (hx_rd_valid && hx_rd_ready) heat_asked_reg <= 1'b1;
@@ -524,24 +543,12 @@ module zl2_mig_source #(
             page_in_none_reg <= 1'b0;
             page_out_none_reg <= 1'b0;
             attempted_reg <= 1'b0;
-            reserved_reg <= 4'b0000;
-            commit_sent_reg <= 4'b0000;
             permit_reg <= 1'b0;
             frame_reg <= 1'b0;
             scanned_reg <= 1'b0;
             ok_reg <= 1'b0;
             cause_reg <= PIN_CAUSE_NONE;
-            frame_rsp_reg <= 1'b0;
-            tbl_rsp_reg <= 1'b0;
-            presence_reg <= 1'b0;
-            locked_reg <= 1'b0;
-            heat_reg <= 1'b0;
-            finish_reg <= 1'b0;
-            tbl_done_reg <= 3'd0;
-            releases_reg <= 3'd0;
             cancel_sent_reg <= 1'b0;
-            acks_reg <= {MAPS_W{1'b0}};
-            xf_done_reg <= 1'b0;
             lookup_sent_reg <= 1'b0;
             case (start_kind)
               KIND_PIN: begin
@@ -654,41 +661,36 @@ module zl2_mig_source #(
         end
 
         S_FRAME_WAIT: begin
-          if (frame_rsp_reg) begin
-            frame_rsp_reg <= 1'b0;
-            if (rsp_aux_reg[MIG_OK_BIT]) begin
+          if (frame_rsp) begin
+            if (rsp_aux[MIG_OK_BIT]) begin
               frame_reg <= 1'b1;
-              reserved_reg[CHANGE_INV_PARTNER] <= 1'b1;
-              partner_frame_reg <= rsp_cpn_reg;
+              partner_frame_reg <= rsp_cpn;
               // An empty partner frame sends no page, and page_in is then
               // set apart from page_out for the line mover
-              page_in_reg <= rsp_pay_reg[CPN_W-1] ? ~page_out_reg : rsp_pay_reg[PAGE_W-1:0];
-              page_in_none_reg <= rsp_pay_reg[CPN_W-1];
+              page_in_reg <= rsp_pay[CPN_W-1] ? ~page_out_reg : rsp_pay[PAGE_W-1:0];
+              page_in_none_reg <= rsp_pay[CPN_W-1];
               state_reg <= S_RESERVE;
             end else begin
-              cause_reg <= rsp_aux_reg[MIG_CAUSE_LSB+:PIN_CAUSE_W];
+              cause_reg <= rsp_aux[MIG_CAUSE_LSB+:PIN_CAUSE_W];
               state_reg <= S_END;
             end
           end
         end
 
         S_RESERVE: begin
-          if (!(|reserve_left)) begin
+          if (!reserve_pending) begin
             state_reg <= pin_only ? S_COMMIT : S_SCAN;
           end else if (sent) begin
-            change_reg <= change;
-            state_reg  <= S_RESERVE_WAIT;
+            state_reg <= S_RESERVE_WAIT;
           end
         end
 
         S_RESERVE_WAIT: begin
-          if (tbl_rsp_reg) begin
-            tbl_rsp_reg <= 1'b0;
-            if (rsp_aux_reg[MIG_OK_BIT]) begin
-              reserved_reg[change_reg] <= 1'b1;
+          if (tbl_rsp) begin
+            if (rsp_aux[MIG_OK_BIT]) begin
               state_reg <= S_RESERVE;
             end else begin
-              cause_reg <= rsp_aux_reg[MIG_PINNED_BIT] ? PIN_CAUSE_PINNED : PIN_CAUSE_TABLE_FULL;
+              cause_reg <= rsp_aux[MIG_PINNED_BIT] ? PIN_CAUSE_PINNED : PIN_CAUSE_TABLE_FULL;
               state_reg <= S_RELEASE;
             end
           end
@@ -697,7 +699,6 @@ module zl2_mig_source #(
         S_SCAN: begin
           if (xf_finished) begin
             scanned_reg <= 1'b1;
-            own_vector_reg <= xf_done_vector;
             if (xf_done_ok) begin
               state_reg <= S_PRESENCE;
             end else begin
@@ -714,10 +715,8 @@ module zl2_mig_source #(
         end
 
         S_PRESENCE_WAIT: begin
-          if (presence_reg) begin
-            presence_reg <= 1'b0;
-            partner_vector_reg <= rsp_pay_reg[0+:LINES_PER_PAGE];
-            if (rsp_aux_reg[MIG_OK_BIT]) begin
+          if (presence) begin
+            if (rsp_aux[MIG_OK_BIT]) begin
               state_reg <= S_XRESERVE;
             end else begin
               cause_reg <= PIN_CAUSE_QUARANTINE;
@@ -753,11 +752,7 @@ module zl2_mig_source #(
         // the partner has locked yet. Lines that reach the partner early wait
         // in its window.
         S_LOCK_WAIT: begin
-          if (xf_finished) begin
-            own_count_reg <= xf_done_count;
-          end
-          if (xf_done_reg || xf_finished) begin
-            commit_sent_reg <= 4'b0000;
+          if (xf_idle) begin
             state_reg <= S_STREAM;
           end
         end
@@ -765,33 +760,19 @@ module zl2_mig_source #(
         // The commits go out only once both frames are locked. The lines
         // already move then, because nothing in the stream reads the tables.
         S_COMMIT: begin
-          if (sent) begin
-            commit_sent_reg[change] <= 1'b1;
-          end
-          if (!(|commit_left) || (sent && commit_left == (4'b0001 << change))) begin
-            map_cluster_reg <= {CLUSTER_W{1'b0}};
-            map_second_reg <= page_out_none_reg;
+          if (commit_end) begin
             state_reg <= pin_only ? S_COMMIT_WAIT : S_MAP;
           end
         end
 
         S_MAP: begin
-          if (sent) begin
-            if (map_second_reg || page_in_none_reg) begin
-              map_second_reg  <= page_out_none_reg;
-              map_cluster_reg <= map_cluster_reg + 1'b1;
-              if (map_cluster_reg == CLUSTER_LAST) begin
-                state_reg <= S_COMMIT_WAIT;
-              end
-            end else begin
-              map_second_reg <= 1'b1;
-            end
+          if (sent && map_done) begin
+            state_reg <= S_COMMIT_WAIT;
           end
         end
 
         S_COMMIT_WAIT: begin
-          if (tbl_done_reg == commits_expected && (pin_only || acks_reg == maps_expected)) begin
-            reserved_reg <= 4'b0000;
+          if (commits_done) begin
             heat_asked_reg <= 1'b0;
             heat_written_reg <= 1'b0;
             state_reg <= pin_only ? S_PIN_HEAT : S_HEAT_READ;
@@ -806,8 +787,6 @@ module zl2_mig_source #(
 
         S_STREAM_MSG: begin
           if (sent) begin
-            locked_reg <= 1'b0;
-            partner_count_reg <= rsp_aux_reg[MIG_COUNT_LSB+:MIG_COUNT_W];
             state_reg <= S_COMMIT;
           end
         end
@@ -826,8 +805,7 @@ module zl2_mig_source #(
         end
 
         S_STREAM_WAIT: begin
-          if ((heat_written_reg || (hx_wr_valid && hx_wr_ready)) && (xf_done_reg || xf_finished)) begin
-            heat_reg  <= 1'b0;
+          if (stream_end) begin
             state_reg <= S_UNLOCK;
           end
         end
@@ -845,8 +823,7 @@ module zl2_mig_source #(
         end
 
         S_UNLOCK_WAIT: begin
-          if (finish_reg && (xf_done_reg || xf_finished)) begin
-            finish_reg <= 1'b0;
+          if (finish && xf_idle) begin
             ok_reg <= 1'b1;
             event_migration_reg <= 1'b1;
             state_reg <= S_END;
@@ -865,11 +842,7 @@ module zl2_mig_source #(
         // every holder and the partner have answered, because a later swap
         // could otherwise meet a release or cancel still in flight.
         S_RELEASE: begin
-          if (sent) begin
-            reserved_reg[change] <= 1'b0;
-            releases_reg <= releases_reg + 1'b1;
-          end
-          if (!(|reserved_reg) || (sent && reserved_reg == (4'b0001 << change))) begin
+          if (!release_pending || (sent && release_last)) begin
             state_reg <= frame_reg ? S_CANCEL : scanned_reg ? S_ABORT : S_CANCEL_WAIT;
           end
         end
@@ -889,9 +862,8 @@ module zl2_mig_source #(
         end
 
         S_CANCEL_WAIT: begin
-          if (tbl_done_reg == releases_reg && (!cancel_sent_reg || finish_reg)) begin
-            finish_reg <= 1'b0;
-            state_reg  <= S_END;
+          if (cancel_end) begin
+            state_reg <= S_END;
           end
         end
 
@@ -909,18 +881,6 @@ module zl2_mig_source #(
           state_reg <= S_IDLE;
         end
       endcase
-    end
-  end
-
-  // Answers captured with the mailbox flags
-  always @(posedge clk) begin
-    if (got_frame_rsp || got_tbl_rsp || got_presence || got_locked) begin
-      rsp_aux_reg <= msg_aux;
-      rsp_cpn_reg <= msg_cpn;
-      rsp_pay_reg <= msg_pay;
-    end
-    if (got_heat) begin
-      partner_entry_reg <= msg_pay[0+:HEAT_ENTRY_W];
     end
   end
 

@@ -12,7 +12,11 @@ SOURCES = [
     ROOT / "rtl" / "common" / "zl2_ram_1r1w.v",
     ROOT / "rtl" / "bank" / "zl2_remap.v",
     ROOT / "rtl" / "mig" / "zl2_mig_arb.v",
+    ROOT / "rtl" / "mig" / "zl2_mig_receive.v",
     ROOT / "rtl" / "mig" / "zl2_mig_source_msg.v",
+    ROOT / "rtl" / "mig" / "zl2_mig_source_changes.v",
+    ROOT / "rtl" / "mig" / "zl2_mig_source_mailbox.v",
+    ROOT / "rtl" / "mig" / "zl2_mig_source_mover.v",
     ROOT / "rtl" / "mig" / "zl2_mig_source.v",
     ROOT / "rtl" / "mig" / "zl2_mig_dest.v",
     ROOT / "rtl" / "mig" / "zl2_mig_holder.v",
@@ -21,6 +25,7 @@ SOURCES = [
     ROOT / "rtl" / "mig" / "zl2_mig.v",
     ROOT / "dv" / "sva" / "zl2_mig_arb_checker.sv",
     ROOT / "dv" / "sva" / "zl2_mig_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_mig_receive_checker.sv",
     HERE / "zl2_mig_harness.v",
 ]
 
