@@ -48,7 +48,9 @@ design() {
   echo "rename -top $top"
   echo flatten
   echo memory_map
-  echo opt_clean
+  # Keep one name per net, as eqy takes the other names of a net for
+  # separate partition inputs
+  echo "opt_clean -purge"
 }
 
 {

@@ -138,12 +138,12 @@ module zl2_mig_source_mover #(
   assign finished = xf_sent_reg && xf_done_valid;
   assign idle = xf_done_reg || finished;
 
-  // Handshake
   always @(posedge clk) begin
     if (!rst_n) begin
       xf_sent_reg <= 1'b0;
       xf_done_reg <= 1'b0;
     end else begin
+      // Handshake
       if (issued) begin
         xf_sent_reg <= 1'b1;
         xf_done_reg <= 1'b0;
@@ -155,22 +155,20 @@ module zl2_mig_source_mover #(
       if (clear) begin
         xf_done_reg <= 1'b0;
       end
-    end
-  end
 
-  // Vectors and counts
-  always @(posedge clk) begin
-    if (scan && finished) begin
-      own_vector_reg <= xf_done_vector;
-    end
-    if (lock_waiting && finished) begin
-      own_count_reg <= xf_done_count;
-    end
-    if (partner_vector_load) begin
-      partner_vector_reg <= rsp_vector;
-    end
-    if (partner_count_load) begin
-      partner_count_reg <= rsp_count;
+      // Vectors and counts
+      if (scan && finished) begin
+        own_vector_reg <= xf_done_vector;
+      end
+      if (lock_waiting && finished) begin
+        own_count_reg <= xf_done_count;
+      end
+      if (partner_vector_load) begin
+        partner_vector_reg <= rsp_vector;
+      end
+      if (partner_count_load) begin
+        partner_count_reg <= rsp_count;
+      end
     end
   end
 
