@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Equivalence of a module with its version at an earlier commit, after a split
-# Usage: [PARAMS="NAME=VALUE ..."] [JOBS=2] syn/eqy_split.sh COMMIT TOP [INSTANCE ...]
+# Usage: [PARAMS="NAME=VALUE ..."] [JOBS=2] syn/eqy_split.sh COMMIT TOP [INSTANCE | !NET ...]
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -48,9 +48,7 @@ design() {
   echo "rename -top $top"
   echo flatten
   echo memory_map
-  # Keep one name per net, as eqy takes the other names of a net for
-  # separate partition inputs
-  echo "opt_clean -purge"
+  echo opt_clean
 }
 
 {
@@ -62,13 +60,24 @@ design() {
   echo
   echo "[match *]"
   # A submodule's port is another name of a parent net, and eqy would take
-  # the two names as separate partition inputs, so only registers are
-  # matched inside an instance
-  echo "gold-nomatch /.*\\.(?!\\w*_reg(\\[[0-9]+\\])*\$)[^.]*/"
-  echo "gate-nomatch /.*\\.(?!\\w*_reg(\\[[0-9]+\\])*\$)[^.]*/"
+  # the two names as separate partition inputs, so inside an instance only
+  # registers and memory words are matched
+  state='\w*_reg(\[[0-9]+\])*$|\w+(\[[0-9]+\])+$'
+  echo "gold-nomatch /.*\\.(?!$state)[^.]*/"
+  echo "gate-nomatch /.*\\.(?!$state)[^.]*/"
+  # A net marked ! (another name of a port, say) is left unmatched, so only
+  # its consumers are compared
+  for net in "$@"; do
+    case $net in "!"*)
+      echo "gold-nomatch ${net#!}"
+      echo "gate-nomatch ${net#!}"
+      ;;
+    esac
+  done
   # A register that moved into a named instance (a path such as
   # u_source.u_changes) is matched to the gold register of its name one level up
   for instance in "$@"; do
+    case $instance in "!"*) continue ;; esac
     parent=""
     case $instance in *.*) parent="${instance%.*}\\." ;; esac
     leaf=${instance##*.}

@@ -156,7 +156,7 @@ module zl2_mig_source_changes #(
       if (partner_reserved) begin
         reserved_reg[CHANGE_INV_PARTNER] <= 1'b1;
       end
-      if (reserving && sent) begin
+      if (reserving && reserve_pending && sent) begin
         change_reg <= change_pick;
       end
       if (reserve_granted) begin
