@@ -74,14 +74,14 @@ design() {
       ;;
     esac
   done
-  # A register that moved into a named instance (a path such as
-  # u_source.u_changes) is matched to the gold register of its name one level up
+  # A register or memory word that moved into a named instance (a path such
+  # as u_source.u_changes) is matched to the gold one of its name a level up
   for instance in "$@"; do
     case $instance in "!"*) continue ;; esac
     parent=""
     case $instance in *.*) parent="${instance%.*}\\." ;; esac
     leaf=${instance##*.}
-    echo "gate-match /($parent)$leaf\\.([A-Za-z0-9_]+_reg(\\[[0-9]+\\])*)/ \\1\\2"
+    echo "gate-match /($parent)$leaf\\.([A-Za-z0-9_.\\[\\]]+)/ \\1\\2"
   done
   echo
   # Data buses share one partition, rather than one per bit
