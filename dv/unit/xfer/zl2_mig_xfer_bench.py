@@ -510,7 +510,8 @@ class SwapBench:
         self.rsv_checks[side] += 1
         assert s["rsv_ways"] == expected, \
             f"{side}: reserved ways of set {s['rsv_set']:#x} {s['rsv_ways']:#x}, model {expected:#x}" \
-            f" cycle {self.cycle} rsv {int(getattr(self.dut, f'u_{side}').rsv_valid_reg[0].value):#x} {self.state()}"
+            f" cycle {self.cycle} rsv {int(getattr(self.dut, f'u_{side}').u_lines.rsv_valid_reg[0].value):#x}" \
+            f" {self.state()}"
 
     async def step(self):
         self.drive()
@@ -544,7 +545,7 @@ class SwapBench:
     def state(self):
         names = ("phase_reg", "seq_reg", "credits_reg", "extract_pending_reg", "markers_done",
                  "rx_last_reg", "inflight_reg", "credit_return_idle", "install_enable_reg",
-                 "out_valid", "lock_busy_reg", "eop_valid_reg", "win_empty", "outq_count",
+                 "out_valid", "lock_busy_reg", "eop_valid", "win_empty", "outq_count",
                  "retry_valid", "trk_issued_reg", "trk_reserved_reg")
         text = []
         for side in "ab":
@@ -553,7 +554,7 @@ class SwapBench:
             win = unit.u_window
             values.update(issue=int(win.issue_ptr_reg.value), free=int(win.free_ptr_reg.value),
                           pending=int(win.pending_reg.value), full=hex(int(win.full_reg.value)),
-                          vac=hex(int(unit.vacated_reg[0].value)),
+                          vac=hex(int(unit.u_lines.vacated_reg[0].value)),
                           models=len(self.banks[side].pending))
             text.append(f"{side}: {values}")
         return "; ".join(text)
