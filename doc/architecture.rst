@@ -879,6 +879,43 @@ operation that waits for a busy sub-bank does not stop the stream. Demand
 never waits for the mover and the mover never throttles itself for demand,
 so the port has no demand-wait signal.
 
+The mover is split into the modules below. zl2_mig_xfer keeps the command,
+its phase and the item sequencer, chooses the source of the next operation
+(a retry, a window slot, the sequencer, a fix-up extraction, a tracker
+reservation or a replay), and counts credits, outstanding operations and
+tracker entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - owns
+     - boundary
+   * - zl2_mig_xfer
+     - command and phase, item sequencer, choice of the next operation,
+       window credits, outstanding operations and the tracker-entry counts
+     - ports of the line mover
+   * - zl2_mig_xfer_lines
+     - per-line state of both frames (present, vacated, quarantined,
+       reserved way), the own lines to extract on their own, the reserved
+       ways of a set for the tag pipeline
+     - answer strobes and the window slot in, lookups of that slot,
+       ``present``, ``rsv_ways`` out
+   * - zl2_mig_xfer_eop
+     - engine operation register, built from the chosen source, and the
+       window line held while the operation waits
+     - source strobes and fields in, ``eop_*`` out
+   * - zl2_mig_window
+     - receive window, slots in sequence order, credits owed to the sender
+     - received flits in, the head slot and its line out
+   * - zl2_mig_xfer_send
+     - outgoing line queue and flit register, credits, handoffs and the
+       closing marker, the loop back of a one-bank swap
+     - extracted lines in, ``m_mig_*``, ``s_mig_*``
+   * - zl2_mig_xfer_park
+     - park and handoff buffers and their drain at unlock
+     - ``park_*``, handed-over flits and replay answers in, replays out
+
 The pipeline decides an operation at stage C from its own tag read and the
 stage C lookups of Bank pipeline, and answers it at stage F,
 where an extraction's data arrives from the data array already corrected.
@@ -1184,14 +1221,40 @@ Swap engine
 ~~~~~~~~~~~
 
 Each bank's zl2_mig has three parts that share its ports. The initiator side
-(zl2_mig_source, which builds its messages in zl2_mig_source_msg) runs the
-steps above as B, the partner side (zl2_mig_dest) runs them as D, and the
-holder (zl2_mig_holder) applies the table changes that any swap reserves in
-this bank's tables. zl2_mig_home serves pins and page queries at a page's OS
-home, and zl2_mig_start chooses the initiator's next swap. In a one-bank swap
-both sides are active in the same engine and still talk by MIG messages,
-which the stop's bypass delivers back to the bank, and only the initiator
-drives the line mover.
+(zl2_mig_source) runs the steps above as B, the partner side (zl2_mig_dest)
+runs them as D, and the holder (zl2_mig_holder) applies the table changes
+that any swap reserves in this bank's tables. zl2_mig_receive queues the MIG
+control flits and hands them to the parts one a cycle, zl2_mig_home serves
+pins and page queries at a page's OS home, and zl2_mig_start chooses the
+initiator's next swap. In a one-bank swap both sides are active in the same
+engine and still talk by MIG messages, which the stop's bypass delivers back
+to the bank, and only the initiator drives the line mover.
+
+The initiator's state machine stays in zl2_mig_source, and four modules
+inside it keep the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - owns
+     - boundary
+   * - zl2_mig_source_msg
+     - destination and fields of each outgoing message
+     - the message to send and the swap description in, ``tx_*`` out
+   * - zl2_mig_source_changes
+     - which table changes are reserved, committed and released, the
+       TBL_DONE and MAP_ACK counts, the map broadcast position
+     - state strobes, ``sent`` and the answers in, the next change and the
+       completion flags out
+   * - zl2_mig_source_mailbox
+     - one flag per kind of answer from the partner and the holders, and
+       the fields of the last answer
+     - ``msg_*`` and the take strobes in, flags and fields out
+   * - zl2_mig_source_mover
+     - line mover command handshake, the own presence vector and record
+       count, the partner's vector and count
+     - command states in, ``xf_cmd_*``, ``xf_done_*``
 
 The initiator gives its mover XF_STREAM as soon as XF_LOCK reports its own
 frame drained, and sends MIG_STREAM and then the commits once the partner's
