@@ -1160,6 +1160,66 @@ the checkers as committed, the seven entries of these benches in ``make
 test`` passed (test_zl2_mem[b16_w512] and [b4_w256], test_zl2_mshr[512] and
 [256], test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14]).
 
+Equivalence of module splits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When logic moves into new submodules and nothing else changes, we check the
+module against its own version at the commit before the split with
+``syn/eqy_split.sh COMMIT TOP INSTANCE...``. Both versions are read with
+read_verilog (the RAM wrappers take their simulation models), flattened at
+the given parameters, and their memories are mapped to flip-flops. Outputs,
+registers and memory words are matched by name, and a register that moved
+into one of the named instances is matched to the gold register of the
+same name one level up. Below an instance only registers and memory words
+are matched, because a port of a flattened module is just another name of
+its parent's net, and eqy would take the two names as two free inputs of a
+partition. A net marked ``!`` is left unmatched for the same reason. Each
+partition is tried by SAT induction of up to four steps and then by
+SymbiYosys with bitwuzla, as for the mutant rows (Mutants).
+
+The split of the line mover and the swap engine was checked this way
+against commit fc627a4, at the make pnr build's parameters (4 banks of
+64 KiB, RING_DATA_W 512, REMAP_ENTRIES 128) and BANK_ID 1, with two eqy
+jobs on the shared machine (load about 35). The gold design is the whole
+tree of the module at fc627a4, so zl2_mig also covers the split of
+zl2_mig_source inside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top (instances matched one level up)
+     - partitions
+     - result
+     - eqy time
+   * - zl2_mig_source (u_changes, u_mailbox, u_mover, ``!partner_ep``)
+     - 100
+     - proved equivalent
+     - 75 s
+   * - zl2_mig (u_receive, u_source.u_changes, u_source.u_mailbox,
+       u_source.u_mover)
+     - 328
+     - proved equivalent
+     - 500 s
+   * - zl2_mig_xfer (u_lines, u_eop)
+     - 527
+     - proved equivalent
+     - 3,415 s
+
+The RTL is that of commit c212e6e and the script that of commit 3ac37c2.
+Most of the line mover's time goes to the read data of the receive window's
+RAM (u_window.g_beat[0].u_ram.rdata_reg), whose partition takes in the whole
+cone of the read slot as well as the RAM words, about 1.7 million variables.
+SAT induction proved it in 19 minutes.
+
+partner_ep of zl2_mig_source is unmatched because at fc627a4 it is the same
+net as the output xf_cmd_partner_ep. The first version of the split failed
+two partitions, and both were real differences. The initiator's line mover
+vectors and counts also loaded in reset, and its next table change was taken
+on any send in the reservation state, where the old code also asked for a
+change to be left. A send implies one, but the partition sees the send as a
+free input. Both were made to match the old code. Each proof holds only for
+those parameters.
+
 Continuous integration
 ----------------------
 
