@@ -1220,6 +1220,33 @@ change to be left. A send implies one, but the partition sees the send as a
 free input. Both were made to match the old code. Each proof holds only for
 those parameters.
 
+The same RTL also passed these runs on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time
+   * - dv/unit/xfer (both entries)
+     - 2 passed
+     - 309 and 320 s
+   * - ``ZL2_SLOW=1`` dv/unit/mig (all four entries)
+     - 4 passed
+     - 558 s
+   * - dv/top/test_top_mig.py, test_top_trigger.py and
+       test_top_swap_errors.py, entries of ``make test``
+     - 19 passed, the four latency entries of 4 banks failed as expected
+       (strict xfail), 15 long entries skipped
+     - 4,678 s
+   * - ``make lint-full lint-migration lint-pnr lint-narrow`` (Verilator
+       and slang)
+     - clean
+     - 36 min for the full build's Verilator run
+   * - ``make elab-pnr``
+     - clean
+     - 24 min
+
 Continuous integration
 ----------------------
 
