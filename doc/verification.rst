@@ -1246,6 +1246,9 @@ The same RTL also passed these runs on the shared machine.
    * - ``make elab-pnr``
      - clean
      - 24 min
+   * - ``make elab-migration``
+     - clean
+     - 20 min
 
 Continuous integration
 ----------------------
