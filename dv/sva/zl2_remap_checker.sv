@@ -33,6 +33,9 @@ module zl2_remap_checker #(
     input logic tbl_rsp_ok,
     input logic [CPN_W-1:0] fwd_rsp_cpn,
     input logic fwd_rsp_error,
+    input logic [PAGE_W-1:0] inv_rsp_page,
+    input logic inv_rsp_no_occupant,
+    input logic inv_rsp_error,
     input logic [3:0] res_valid_reg,
     input logic [3:0] res_inverse_reg,
     input logic [CPN_W-1:0] res_key_reg[0:3]
@@ -195,6 +198,81 @@ module zl2_remap_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fwd_rsp_valid && expect_reg[1] && !fwd_rsp_error |-> fwd_rsp_cpn == expect_value_reg[1]);
 
+  // Symmetric mapping within this bank, proved for two banks in
+  // dv/formal/zl2_remap_formal.sv. It holds only when every table change
+  // belongs to a swap, so a bench that drives swaps sets swaps_only. Port
+  // answers taken while no change is reserved or under way are kept until
+  // the next table answer, and each answer is compared with the latest one
+  // of the other table.
+  logic swaps_only = 1'b0;
+  wire quiet = tbl_ready && !tbl_rsp_valid && res_valid_reg == 4'd0;
+  logic [1:0] fwd_taken_reg;
+  logic [1:0] inv_taken_reg;
+  logic [PAGE_W-1:0] fwd_key_reg[2];
+  logic [CPN_W-1:0] inv_key_reg[2];
+  logic fwd_seen_reg;
+  logic [PAGE_W-1:0] fwd_seen_page_reg;
+  logic [CPN_W-1:0] fwd_seen_cpn_reg;
+  logic inv_seen_reg;
+  logic [CPN_W-1:0] inv_seen_cpn_reg;
+  logic inv_seen_none_reg;
+  logic [PAGE_W-1:0] inv_seen_page_reg;
+
+  wire fwd_answer = fwd_rsp_valid && fwd_taken_reg[1] && !fwd_rsp_error;
+  wire inv_answer = inv_rsp_valid && inv_taken_reg[1] && !inv_rsp_error;
+  wire [PAGE_W-1:0] fwd_answer_page = fwd_key_reg[1];
+  wire [CPN_W-1:0] inv_answer_cpn = inv_key_reg[1];
+
+  // Latest answer of the other table, this cycle's first
+  wire inv_view = inv_answer || inv_seen_reg;
+  wire [CPN_W-1:0] inv_view_cpn = inv_answer ? inv_answer_cpn : inv_seen_cpn_reg;
+  wire inv_view_none = inv_answer ? inv_rsp_no_occupant : inv_seen_none_reg;
+  wire [PAGE_W-1:0] inv_view_page = inv_answer ? inv_rsp_page : inv_seen_page_reg;
+  wire fwd_view = fwd_answer || fwd_seen_reg;
+  wire [PAGE_W-1:0] fwd_view_page = fwd_answer ? fwd_answer_page : fwd_seen_page_reg;
+  wire [CPN_W-1:0] fwd_view_cpn = fwd_answer ? fwd_rsp_cpn : fwd_seen_cpn_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_taken_reg <= '0;
+      inv_taken_reg <= '0;
+      fwd_seen_reg <= 1'b0;
+      inv_seen_reg <= 1'b0;
+    end else begin
+      fwd_taken_reg <= {fwd_taken_reg[0], fwd_valid && fwd_ready && quiet};
+      inv_taken_reg <= {inv_taken_reg[0], inv_valid && inv_ready && quiet};
+      if (fwd_answer) fwd_seen_reg <= 1'b1;
+      if (inv_answer) inv_seen_reg <= 1'b1;
+      if (tbl_rsp_valid) begin
+        fwd_seen_reg <= 1'b0;
+        inv_seen_reg <= 1'b0;
+      end
+    end
+    fwd_key_reg[0] <= fwd_page;
+    fwd_key_reg[1] <= fwd_key_reg[0];
+    inv_key_reg[0] <= inv_cpn;
+    inv_key_reg[1] <= inv_key_reg[0];
+    if (fwd_answer) begin
+      fwd_seen_page_reg <= fwd_answer_page;
+      fwd_seen_cpn_reg  <= fwd_rsp_cpn;
+    end
+    if (inv_answer) begin
+      inv_seen_cpn_reg  <= inv_answer_cpn;
+      inv_seen_none_reg <= inv_rsp_no_occupant;
+      inv_seen_page_reg <= inv_rsp_page;
+    end
+  end
+
+  a_forward_has_inverse :
+  assert property (@(posedge clk) disable iff (!rst_n || !swaps_only)
+      (fwd_answer || inv_answer) && fwd_view && inv_view && fwd_view_cpn == inv_view_cpn
+      |-> !inv_view_none && inv_view_page == fwd_view_page);
+
+  a_inverse_has_forward :
+  assert property (@(posedge clk) disable iff (!rst_n || !swaps_only)
+      (fwd_answer || inv_answer) && fwd_view && inv_view && !inv_view_none
+      && inv_view_page == fwd_view_page |-> fwd_view_cpn == inv_view_cpn);
+
 endmodule
 
 bind zl2_remap zl2_remap_checker #(
@@ -231,6 +309,9 @@ bind zl2_remap zl2_remap_checker #(
     .tbl_rsp_ok(tbl_rsp_ok),
     .fwd_rsp_cpn(fwd_rsp_cpn),
     .fwd_rsp_error(fwd_rsp_error),
+    .inv_rsp_page(inv_rsp_page),
+    .inv_rsp_no_occupant(inv_rsp_no_occupant),
+    .inv_rsp_error(inv_rsp_error),
     .res_valid_reg(res_valid_reg),
     .res_inverse_reg(res_inverse_reg),
     .res_key_reg(res_key_reg)

@@ -43,8 +43,13 @@ localparam LINE_ECC_BITS = ECC_WORDS * ECC_CODE_W;
 localparam TAG_SUBBANKS = 4;
 localparam DATA_HALVES = 2;
 
-// Remap tables
+// Remap tables. The remap proof shrinks the sets with ZL2_REMAP_WAYS, which
+// no build defines.
+`ifdef ZL2_REMAP_WAYS
+localparam REMAP_WAYS = `ZL2_REMAP_WAYS;
+`else
 localparam REMAP_WAYS = 8;
+`endif
 localparam REMAP_SETS = REMAP_ENTRIES / REMAP_WAYS;
 localparam REMAP_SET_W = (REMAP_SETS > 1) ? $clog2(REMAP_SETS) : 1;
 localparam FWD_TAG_W = PAGE_W - BANK_W - REMAP_SET_W;

@@ -822,3 +822,94 @@ async def homing_victims_skip_pinned_pages(dut):
     model.corrupt.add((False, index))
     ok, victim_key, _ = await bench.table_op(RESERVE, True, frames[WAYS], 0x1234)
     assert ok == 0 and victim_key == frames[0], f"victim {victim_key:#x}"
+
+
+@cocotb.test()
+async def swaps_keep_tables_symmetric(dut):
+    """Swaps of this bank's frames between pages homed here, each reserved, then committed or
+    released, with both ports read between swaps. The checker's symmetry assertions run."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    dut.u_remap_checker.swaps_only.value = 1
+    model = bench.model
+    rng = bench.rng
+    top = 1 << (bench.inv_tag_w - 1)
+    tags = rng.sample(range(1, 1 << 12), 10)
+    pages = [model.key_of(t, s) for s in bench.hot_sets for t in tags]
+    frames = pages + [model.key_of(t | top, s) for s in bench.hot_sets for t in tags[:3]]
+    where = {page: page for page in pages}
+
+    def occupant(frame):
+        for page, at in where.items():
+            if at == frame:
+                return page
+        return None
+
+    async def read_pair(page, frame):
+        dut.fwd_valid.value = 1
+        dut.fwd_page.value = page
+        dut.inv_valid.value = 1
+        dut.inv_cpn.value = frame
+        await RisingEdge(dut.clk)
+        bench.fwd_expect.append(((page, False, model.forward(page)[0]), bench.cycle + 2))
+        occupant_now, none = model.inverse(frame)
+        bench.inv_expect.append(((frame, False, occupant_now, none), bench.cycle + 2))
+        await FallingEdge(dut.clk)
+        dut.fwd_valid.value = 0
+        dut.inv_valid.value = 0
+        bench.cycle += 1
+        bench.check_outputs()
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            bench.cycle += 1
+            bench.check_outputs()
+        assert (where[page] == frame) == (occupant(frame) == page)
+        assert model.forward(page)[0] == where[page]
+        assert model.inverse(frame) == ((occupant(frame), 0) if occupant(frame) is not None
+                                        else (None, 1))
+
+    counts = dict(swaps=0, homing=0, released=0, empty=0)
+    for _ in range(300):
+        frame_a, frame_b = rng.sample(frames, 2)
+        page_x, page_y = occupant(frame_a), occupant(frame_b)
+        if page_x is None and page_y is None:
+            continue
+        changes = [(True, frame_a, NO_OCCUPANT if page_y is None else page_y),
+                   (True, frame_b, NO_OCCUPANT if page_x is None else page_x)]
+        if page_x is not None:
+            changes.append((False, page_x, frame_b))
+        if page_y is not None:
+            changes.append((False, page_y, frame_a))
+        rng.shuffle(changes)
+        held = []
+        for inverse, key, value in changes:
+            ok, _, _ = await bench.table_op(RESERVE, inverse, key, value)
+            if not ok:
+                break
+            held.append((inverse, key))
+        if len(held) < len(changes) or rng.random() < 0.1:
+            for inverse, key in held:
+                ok, _, _ = await bench.table_op(RELEASE, inverse, key)
+                assert ok
+            counts["released"] += 1
+        else:
+            rng.shuffle(held)
+            for inverse, key in held:
+                ok, _, _ = await bench.table_op(COMMIT, inverse, key)
+                assert ok, f"commit {key:#x}"
+            if page_x is not None:
+                where[page_x] = frame_b
+            if page_y is not None:
+                where[page_y] = frame_a
+            counts["swaps"] += 1
+            counts["homing"] += frame_b == page_x or frame_a == page_y
+            counts["empty"] += (page_y is None and not frame_a >> PAGE_W
+                                or page_x is None and not frame_b >> PAGE_W)
+        for _ in range(3):
+            page = rng.choice(pages)
+            frame = where[page] if rng.random() < 0.5 else rng.choice(frames)
+            await read_pair(page, frame)
+    dut._log.info("%s: %s", parameters_text(bench), counts)
+    assert counts["swaps"] > 50 and counts["homing"] > 5 and counts["released"] > 5
+    assert counts["empty"] > 0
