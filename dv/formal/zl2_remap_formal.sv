@@ -405,6 +405,7 @@ module zl2_remap_formal #(
   wire [2*PAGE_W-1:0] fwd_stage_probe;
   wire [2*CPN_W-1:0] inv_stage_probe;
 
+`ifndef ZL2_REMAP_COVER
   // Every entry has even parity, counting its parity bit, and no forward
   // entry is pinned
   reg words_clean;
@@ -806,6 +807,7 @@ module zl2_remap_formal #(
       check_reads_words : assert (!broken[15]);
     end
   end
+`endif
 
   // Properties
   always @(*) begin
