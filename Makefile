@@ -105,8 +105,8 @@ perf-migration:
 # One sby file per harness, its tasks run one at a time and the files two at
 # a time. sby exits non-zero on a failed, undecided or timed-out proof and on
 # an unreached cover, so any of them fails the target. make formal-remap runs
-# the remap proof, which is not decided yet (doc/verification.rst, Formal
-# proofs).
+# the remap proof, which is left out because its cover task runs far longer
+# than the others (doc/verification.rst, Formal proofs).
 FORMAL_JOBS ?= 2
 
 formal:

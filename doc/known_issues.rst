@@ -40,10 +40,13 @@ Features not built or not working
        its fill is acknowledged (both unbounded, abc pdr), and the bridge's
        read-after-write hold to depth 15 only (smtbmc, an unbounded run of
        36 minutes did not decide it). Of the requirements' four invariants
-       none is proved yet. The remap symmetry harness (two zl2_remap under
-       a model of the swap engine, ``make formal-remap``) did not decide in
-       33 minutes, and the swap engine, line mover and tag block have no
-       harness (top-level verification, Formal proofs)
+       only the remap symmetry is proved (unbounded, two zl2_remap under a
+       model of the swap engine with one way per set, no pins and one swap
+       at a time). It runs as ``make formal-remap`` and not in ``make
+       formal``, because its cover task did not reach the homing swap and the
+       checks of an empty and a phantom frame in 30 minutes. The swap
+       engine, line mover and tag block have no harness (top-level
+       verification, Formal proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
        csr and place meet every layout target. bank_landing is routed with
@@ -429,6 +432,11 @@ Weaknesses found
      - the bridge, MSHR and remap checkers that carry the formal
        properties' twins are compiled only into their unit benches, not
        into the bank or top-level tests
+   * - remap symmetry assertions in simulation
+     - a_forward_has_inverse and a_inverse_has_forward run only in the remap
+       bench's swap test, which sets the checker's swaps_only, because the
+       other tests drive table changes that do not form swaps. They compare
+       answers of one bank, so the cross-bank case is left to the proof
    * - error flag of an upgrade in the L1 model
      - the bench's L1 model (dv/top/cluster.py) ignores m_rsp_err on an
        upgrade. The cover point tests of upgrades replace that handler per

@@ -969,11 +969,12 @@ Formal proofs
 SymbiYosys proves ordering properties of the shipped RTL at reduced sizes.
 Each harness in dv/formal instantiates the module under proof by its ports
 only, drives every input with a free value, and constrains those values to
-what the neighbouring units (ring, banks, memory) may do. A property is an
-immediate assertion of one expression, the form that Yosys proves, and it is
-written again as a concurrent assertion in the module's bound checker in
-dv/sva, so that it runs in every simulation of the module (the unit benches
-of zl2_mem, zl2_mshr and zl2_remap).
+what the neighbouring units (ring, banks, memory) may do. The remap harness
+also reads registers of zl2_remap, for the invariants of its induction. A
+property is an immediate assertion of one expression, the form that Yosys
+proves, and it is written again as a concurrent assertion in the module's
+bound checker in dv/sva, so that it runs in every simulation of the module
+(the unit benches of zl2_mem, zl2_mshr and zl2_remap).
 
 Yosys reads the RTL and the harnesses with ``read_verilog -formal``. With
 ``read_slang`` instead, the MSHR harness gave models that do not match the
@@ -1020,6 +1021,17 @@ over-constrained harness cannot pass unnoticed.
        FILL carries the line)
      - abc pdr (after scorr and dc2)
      - proved, unbounded
+   * - zl2_remap_formal, prove (``make formal-remap``, not in ``make
+       formal``)
+     - two zl2_remap (banks 0 and 1): table changes (tbl_*) from a model of
+       the swap engine, fwd and inv ports, pipeline lookups
+     - forward_has_inverse (if P maps to Q at P's home, Q names P at Q's
+       home) and inverse_has_forward (the converse), forward_as_map and
+       inverse_as_map (both answers equal the swap model's map),
+       check_answered and commit_accepted
+     - smtbmc bitwuzla, 1-induction with 17 invariants on the remap
+       registers
+     - proved, unbounded
 
 The watched line of every property is a free constant, so a proof holds for
 any line. ``make formal`` passed in 131 s of wall time and 156 s of CPU time
@@ -1045,12 +1057,30 @@ Reduced sizes
      - Line addresses differ in bit 0 and in the bridge bit (line bit 6,
        PA[12]) only. Forward answers name frames of the four banks, and the
        line data is zero.
+   * - zl2_remap_formal
+     - NUM_BANKS 2, REMAP_ENTRIES 2 with ZL2_REMAP_WAYS 1 (one way in each
+       of two sets instead of 8 ways, the fewest in which two pages
+       collide)
+     - Pages differ in bits 0 to 2 (bank, table set and one tag bit) and
+       frames also in the phantom bit, so there are 8 pages and 16 frames,
+       half of them phantom. The other 29 address bits are zero. No pin is
+       set.
 
 The bridge and the MSHR compare line addresses only for equality and read no
 other address bit, except the MSHR's bridge bit, which is kept free. So the
 watched line and lines that differ from it in the free bits show every
 behaviour of the ordering logic. AXI_ID_W and ENTRIES are parameters of zl2_mem and zl2_mshr whose
 defaults are the shipped values, and no shipped build sets them.
+
+The remap unit reads the bank and set bits of a key and compares its tag
+bits only for equality, so one free tag bit gives two pages and four frames
+in every table set, enough for a full set, a victim and an empty entry. The
+way count comes from zl2_defs.vh, where the define ZL2_REMAP_WAYS, set only
+by the remap proof, overrides the 8 ways of every build. That proof also
+reads the RAM wrapper with SYNTHESIS defined, so read data stay as read
+instead of being scrambled after the read cycle. The remap unit uses read
+data only in the cycle after the read, which the simulations check with the
+scrambling model.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1081,6 +1111,17 @@ from random initial state and cover the other case.
        answered, once. CREDIT returns only credits that were used, and fwd_rsp
        answers only outstanding lookups. Ready inputs, merges and error flags
        are free.
+   * - zl2_remap_formal
+     - One swap runs at a time. A swap of frames A and B, which hold pages
+       X and Y or nothing, reserves the changes forward X to B, forward Y
+       to A, inverse A to Y (or no occupant) and inverse B to X in any
+       order and with any delay, then commits them all, or releases those
+       it holds after a refusal or at will. The model takes the occupants
+       from its own map of the 8 pages, which is what the inverse tables
+       answer (inverse_as_map). A check reads the watched page's forward
+       entry and the watched frame's inverse entry in one cycle while no
+       swap runs. Other fwd and inv reads and pipeline lookups come with
+       free keys in any cycle. No parity error is injected.
 
 Depth and cover points
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1099,22 +1140,37 @@ FILL of the watched line at step 12, its FILL_ACK at step 13, a second
 MEM_RD of the line after the ack at step 16, and a MISS of the line that
 waits behind its open entry at step 5.
 
+The remap proof is unbounded as well. Its invariants state what every
+register of both remap units holds against the swap model's map and its
+progress: each table word, the read and row registers of a change under way,
+the table-change state and every reservation. With the properties they form
+a set that holds in every state following one in which it holds (1-induction),
+and they hold after reset. Yosys reads no hierarchical names, so the
+harness declares probe wires that the proof script connects to the flattened
+registers (``connect -set``). A change to those registers of zl2_remap
+therefore needs the same change in the harness. yices ran 14 minutes on the
+induction step without an answer, which bitwuzla gives in about 4.
+The watched page and frame are free constants, so the remap proof holds for
+any of the 8 pages and 16 frames. Its prove task passed in 359 s of wall time
+and 147 s of CPU time at commit c723bc3 (``make formal-remap``, the first of
+its two tasks), beside other work that kept the shared machine at a load of
+about 35. Its cover task leaves out other port traffic, stalls and cancels,
+which only removes behaviour, so a trace it finds is a trace of the proof's
+harness too. In its first 30 minutes at commit c723bc3 it reached a refusal whose held reservations are then released (step 21) and a completed swap (step 47),
+and by then each further step took more than a minute. A completed swap
+takes about 46 steps, the checks of an empty frame, a phantom frame and a
+moved page about 49, and a homing swap, which needs two swaps, about 95.
+Until the cover task reaches them all, ``make formal-remap`` fails and the
+proof stays out of ``make formal``.
+
 Not proved yet
 ~~~~~~~~~~~~~~
 
-* The remap tables' symmetric mapping. dv/formal/zl2_remap_formal.sv drives
-  two zl2_remap instances (2 banks, REMAP_ENTRIES 16, pages and frames 0 and
-  1) from a model of the swap engine that reserves, then commits, the four
-  forward and inverse entries of a swap, and checks through the fwd and inv
-  ports, while the engine is idle, that P maps to Q at P's home exactly when
-  Q names P at Q's home (map_symmetric), that a forward lookup answers the
-  engine's map (fwd_after_commit) and that every commit is accepted. abc
-  pdr timed out after 15 minutes at b90fb6d and ran 33 minutes at dfba396
-  without deciding it, and a bounded run took 37 s to reach step 8, far
-  short of the 30 or more steps of one swap. ``make
-  formal-remap`` runs it and fails. Its forward half runs in simulation as
-  a_fwd_after_commit in the remap checker, one bank at a time. The
-  cross-bank form has no simulation twin.
+* The remap symmetry at more than one way per set, with pins, with parity
+  errors, and with two swaps at once (two one-bank swaps may run together in
+  a 2-bank build). The proof drives zl2_remap from a model of the swap
+  engine, because zl2_mig, with its ring messages and the line mover, is far
+  out of the solvers' reach.
 * The bridge's ordering without a bound. abc pdr ran for 36 minutes on the
   three properties, with the two ID properties taken as proved, without
   deciding them.
@@ -1147,9 +1203,14 @@ Simulation twins
    * - one_read_per_line, fill_of_watched_line
      - a_one_read_per_line, a_fill_of_read_line (zl2_mshr_checker)
      - every index's line is kept
-   * - fwd_after_commit (remap, not yet proved)
+   * - forward_as_map (remap)
      - a_fwd_after_commit (zl2_remap_checker)
      - the page of the latest committed forward change
+   * - forward_has_inverse, inverse_has_forward
+     - a_forward_has_inverse, a_inverse_has_forward
+     - the latest fwd and inv answers taken while no change is reserved or
+       under way, within one bank, only in a bench that sets the checker's
+       swaps_only (the swap test)
 
 One new assertion of each checker was broken by hand (its consequent
 negated), and the unit bench of its module failed on it before the checker
@@ -1159,6 +1220,13 @@ a_one_read_per_line and test_zl2_remap[2-128-1] on a_fwd_after_commit. With
 the checkers as committed, the seven entries of these benches in ``make
 test`` passed (test_zl2_mem[b16_w512] and [b4_w256], test_zl2_mshr[512] and
 [256], test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14]).
+
+The remap bench's swap test (swaps_keep_tables_symmetric) drives 300 swap
+attempts between frames of the bank, each reserved, then committed or
+released, and reads both ports between them. Run once with its inverse
+commits turned into releases after 20 swaps, it was stopped by
+a_forward_has_inverse. As committed, the three entries of dv/unit/remap in
+``make test`` passed at commit e43ffb9.
 
 Continuous integration
 ----------------------
