@@ -1156,12 +1156,13 @@ and 147 s of CPU time at commit c723bc3 (``make formal-remap``, the first of
 its two tasks), beside other work that kept the shared machine at a load of
 about 35. Its cover task leaves out other port traffic, stalls and cancels,
 which only removes behaviour, so a trace it finds is a trace of the proof's
-harness too. In its first 30 minutes at commit c723bc3 it reached a refusal whose held reservations are then released (step 21) and a completed swap (step 47),
-and by then each further step took more than a minute. A completed swap
-takes about 46 steps, the checks of an empty frame, a phantom frame and a
-moved page about 49, and a homing swap, which needs two swaps, about 95.
-Until the cover task reaches them all, ``make formal-remap`` fails and the
-proof stays out of ``make formal``.
+harness too. At commit c723bc3 it reached a refusal whose held reservations
+are then released at step 21 and a completed swap at step 47, after 22
+minutes, and each further step took more than a minute. The checks of an
+empty frame, a phantom frame and a moved page need about 50 steps, and a
+homing swap, which takes two swaps, about 95. Until the cover task reaches
+them all, ``make formal-remap`` fails and the proof stays out of ``make
+formal``.
 
 Not proved yet
 ~~~~~~~~~~~~~~
