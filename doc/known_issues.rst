@@ -43,11 +43,11 @@ Features not built or not working
        only the remap symmetry is proved (unbounded, two zl2_remap under a
        model of the swap engine with one way per set, no pins and one swap
        at a time). It runs as ``make formal-remap`` and not in ``make
-       formal``, because its cover task reached a completed swap only after 22
-       minutes and had not yet reached the homing swap or the checks of an
-       empty and a phantom frame. The swap
-       engine, line mover and tag block have no harness (top-level
-       verification, Formal proofs)
+       formal``, because its cover task reached a completed swap only
+       after 22 minutes and had not yet reached the homing swap or the
+       checks of an empty and a phantom frame. The swap engine, line mover
+       and tag block have no harness (top-level verification, Formal
+       proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
        csr and place meet every layout target. bank_landing is routed with
