@@ -43,9 +43,10 @@ Features not built or not working
        only the remap symmetry is proved (unbounded, two zl2_remap under a
        model of the swap engine with one way per set, no pins and one swap
        at a time). It runs as ``make formal-remap`` and not in ``make
-       formal``, because its cover task reached a completed swap only
-       after 22 minutes and had not yet reached the homing swap or the
-       checks of an empty and a phantom frame. The swap engine, line mover
+       formal``, because its cover task needs 30 minutes to reach a
+       completed swap and the checks of an empty and a phantom frame, and
+       its homing swap (about 95 steps) was not reached. The swap engine,
+       line mover
        and tag block have no harness (top-level verification, Formal
        proofs)
    * - make pnr

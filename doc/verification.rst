@@ -1157,12 +1157,13 @@ its two tasks), beside other work that kept the shared machine at a load of
 about 35. Its cover task leaves out other port traffic, stalls and cancels,
 which only removes behaviour, so a trace it finds is a trace of the proof's
 harness too. At commit c723bc3 it reached a refusal whose held reservations
-are then released at step 21 and a completed swap at step 47, after 22
-minutes, and each further step took more than a minute. The checks of an
-empty frame, a phantom frame and a moved page need about 50 steps, and a
-homing swap, which takes two swaps, about 95. Until the cover task reaches
-them all, ``make formal-remap`` fails and the proof stays out of ``make
-formal``.
+are then released at step 21, a completed swap at step 47 (after 22
+minutes), and checks of a moved page, a phantom frame that holds the watched
+page and an empty frame at step 50 (after 30 minutes). Each further step
+then took more than a minute, and the homing swap, which takes two swaps or
+about 95 steps, was not reached before the run was stopped at step 54. Until
+the cover task reaches it, ``make formal-remap`` fails and the proof stays
+out of ``make formal``.
 
 Not proved yet
 ~~~~~~~~~~~~~~
