@@ -46,8 +46,7 @@ Features not built or not working
        formal``, because its cover task needs 30 minutes to reach a
        completed swap and the checks of an empty and a phantom frame, and
        its homing swap (about 95 steps) was not reached. The swap engine,
-       line mover
-       and tag block have no harness (top-level verification, Formal
+       line mover and tag block have no harness (top-level verification, Formal
        proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
