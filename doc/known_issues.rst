@@ -40,16 +40,21 @@ Features not built or not working
        its fill is acknowledged (both unbounded, abc pdr), and the bridge's
        read-after-write hold to depth 15 only (smtbmc, an unbounded run of
        36 minutes did not decide it). Of the requirements' four invariants
-       only the single writer or many readers, with inclusion, is proved,
-       and only at the tag block: its stage C decisions for every input and
-       its array without a bound, but its pipeline to depth 20 only (``make
-       formal-tagdir_pipe``, outside ``make formal``, because abc pdr ran
-       56 minutes without deciding it). The tracker, the eviction
-       buffer's back-invalidation snoops and the answers at the ring port
-       are outside that proof. The remap symmetry harness (two zl2_remap
-       under a model of the swap engine, ``make formal-remap``) did not
-       decide in 33 minutes, and the swap engine and line mover have no
-       harness (top-level verification, Formal proofs)
+       two are proved in part. The single writer or many readers, with
+       inclusion, is proved at the tag block only: its stage C decisions for
+       every input and its array without a bound, but its pipeline to depth
+       20 only (``make formal-tagdir_pipe``, outside ``make formal``,
+       because abc pdr ran 56 minutes without deciding it). The tracker, the
+       eviction buffer's back-invalidation snoops and the answers at the
+       ring port are outside that proof. The remap symmetry is proved
+       without a bound for two zl2_remap under a model of the swap engine,
+       with one way per set, no pins and one swap at a time. It runs as
+       ``make formal-remap`` and not in ``make formal``, because its cover
+       task needs 30 minutes to reach a completed swap and the checks of an
+       empty and a phantom frame, and its homing swap (about 95 steps) was
+       not reached, so the target fails. The other two invariants rest on
+       the swap engine and line mover (top-level verification, Formal
+       proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
        csr and place meet every layout target. bank_landing is routed with
@@ -438,6 +443,11 @@ Weaknesses found
        directory properties' twins, runs in the tag and bank unit benches
        but not in the top-level tests, where it passed only in one build
        made by hand (top-level verification, Simulation twins)
+   * - remap symmetry assertions in simulation
+     - a_forward_has_inverse and a_inverse_has_forward run only in the remap
+       bench's swap test, which sets the checker's swaps_only, because the
+       other tests drive table changes that do not form swaps. They compare
+       answers of one bank, so the cross-bank case is left to the proof
    * - error flag of an upgrade in the L1 model
      - the bench's L1 model (dv/top/cluster.py) ignores m_rsp_err on an
        upgrade. The cover point tests of upgrades replace that handler per
