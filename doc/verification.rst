@@ -2352,14 +2352,17 @@ Swap latency results
 ~~~~~~~~~~~~~~~~~~~~
 
 The four tests ran at 4 banks of 64 KiB, banks 0 and 2 (two hops apart),
-with ``python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py -k
-test_mig_latency`` (ZL2_SEED 25): four strict expected failures in 133 s on
-the shared machine under a load average of about 30. Every check other than
-the two bounds passed, the passes without the swap agreed cycle for cycle
-with each other, and with the pass with the swap up to its PIN_CMD write,
-in every test and at both loads, and no request went to a line that the
-swap evicted. Times are in cycles. The phases are counted from the start of
-the PIN_CMD write, and the one-bank swap's pin is the refused one.
+with the second issue lane, as entries of ``make test`` in the ``bash
+.ci/run`` of commit fc627a4 (ZL2_SEED 25): four strict expected failures.
+They ran again with ``python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py
+-k "test_mig_latency and not long"`` on the same RTL with the data ring
+sampler of commit 5ffa56e and gave the same figures, with the ring shares
+below. Every check other than the two bounds passed, the passes without
+the swap agreed cycle for cycle with each other, and with the pass with the
+swap up to its PIN_CMD write, in every test and at both loads, and no
+request went to a line that the swap evicted. Times are in cycles. The
+phases are counted from the start of the PIN_CMD write, and the one-bank
+swap's pin is the refused one.
 
 .. list-table:: Swap latency at the test load, 4 banks of 64 KiB
    :header-rows: 1
@@ -2371,29 +2374,29 @@ the PIN_CMD write, and the one-bank swap's pin is the refused one.
      - PIN_STATUS not busy, STATUS bit 1 low
      - port wait without the swap (mean), largest port wait gain
    * - test_swap_latency
-     - 0.416, 0.432
-     - 41, 1, 336
-     - 159, 48, 68 (2.2)
-     - 947, 960
-     - 88, 73
+     - 0.428, 0.439
+     - 37, 0, 295
+     - 147, 9, 39 (-0.7)
+     - 819, 832
+     - 64, 32
    * - test_r1_farthest_pair
-     - 0.407, 0.421
-     - 44, 3, 363
-     - 182, 47, 58 (-0.9)
-     - 1154, 1167
-     - 105, 106
+     - 0.418, 0.430
+     - 42, 0, 263
+     - 162, 10, 39 (-3.4)
+     - 947, 960
+     - 85, 86
    * - test_r3_sixteen_parked
-     - 0.411, 0.449
-     - 70, 5, 388 (16 outstanding at once)
-     - 171, 32, 62 (-1.9)
-     - 1051, 1064
-     - 120, 130
+     - 0.434, 0.420
+     - 89, 1, 309 (20 outstanding at once)
+     - 130, 17, 98 (-0.8)
+     - 793, 806
+     - 56, 26
    * - test_one_bank_sixteen_parked
-     - 0.454 (bank 0)
-     - 82, 9, 416 (16 outstanding at once)
-     - 85, 42, 57 (10.6)
-     - 62, 1089
-     - 9, 54
+     - 0.463 (bank 0)
+     - 78, 8, 403 (20 outstanding at once)
+     - 72, 0, 4 (-7.2)
+     - 51, 857
+     - 5, 55
 
 .. list-table:: The same tests at the high load (planned 0.8), no bound
    :header-rows: 1
@@ -2404,25 +2407,42 @@ the PIN_CMD write, and the one-bank swap's pin is the refused one.
      - other pages' requests, over 8, largest gain (mean)
      - port wait without the swap (mean)
    * - test_swap_latency
-     - 0.451, 0.444
-     - 18, 0, 241
-     - 148, 40, 40 (1.5)
-     - 477
+     - 0.459, 0.450
+     - 19, 0, 182
+     - 133, 6, 22 (-0.7)
+     - 433
    * - test_r1_farthest_pair
-     - 0.426, 0.443
-     - 22, 8, 471
-     - 175, 41, 55 (-2.0)
-     - 568
+     - 0.448, 0.445
+     - 21, 0, 251
+     - 145, 5, 47 (-1.4)
+     - 465
    * - test_r3_sixteen_parked
-     - 0.470, 0.435
-     - 43, 2, 377
-     - 149, 33, 69 (2.6)
-     - 498
+     - 0.443, 0.419
+     - 55, 1, 312
+     - 125, 10, 44 (-2.2)
+     - 438
    * - test_one_bank_sixteen_parked
-     - 0.479 (bank 0)
-     - 38, 6, 481
-     - 93, 29, 37 (-3.6)
-     - 320
+     - 0.498 (bank 0)
+     - 47, 5, 436
+     - 76, 3, 20 (-5.0)
+     - 260
+
+Before the second issue lane the same entries gave 336, 363, 388 and 416
+cycles for the swapped pages and gains of 68, 58, 62 and 57 cycles at the
+test load.
+
+The data ring carries the MIG lane beside DAT, and the lock budget
+(architecture description, Budgets) holds only while DAT leaves MIG about
+two slots in three on the swap's path. Each swap pass therefore samples
+every data ring link from the PIN_CMD write to the STATUS read and counts
+the cycles in which it carries a DAT flit, a MIG flit or nothing. At the
+test load the test fails if DAT took more than a third of the slots on a
+link that carried MIG flits of the swap. In the 4-bank build both streams
+of a two-bank swap run clockwise (the two banks are two hops apart either
+way), and on those links DAT took 0.14 to 0.23 of the slots at both loads,
+so at least 0.774 was left to MIG (test_r3_sixteen_parked, on the link out
+of stop 0). MIG itself used at most 0.12 of the slots over the whole
+window.
 
 On the migration build (8 banks of 256 KiB, banks 0 and 4, three hops
 apart) ``ZL2_SLOW=1 python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py
