@@ -93,6 +93,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# The egress read-data queue (zl2_fifo, 7 entries of 598 bits, 4,186 bits)
+# is a flop FIFO in the bank as in make synth, and no RAM macro fits its
+# depth. The flow refuses any memory over 4,096 bits, so we raise the limit
+# to that queue for tagdir_egress alone.
+tagdir_egress_MEMORY_MAX_BITS = 4186
+export SYNTH_MEMORY_MAX_BITS = $(or $($(PNR_UNIT)_MEMORY_MAX_BITS),4096)
+
 # Both corners, with the RAM macros' Liberty files in each
 MACRO_NAMES = fakeram7_128x64 fakeram7_64x28 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
