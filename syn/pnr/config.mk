@@ -93,11 +93,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# The egress read-data queue (zl2_fifo, 7 entries of 598 bits, 4,186 bits)
-# is a flop FIFO in the bank as in make synth, and no RAM macro fits its
-# depth. The flow refuses any memory over 4,096 bits, so we raise the limit
-# to that queue for tagdir_egress alone.
+# Two flop arrays are over the flow's limit of 4,096 bits for a memory: the
+# egress read-data queue (zl2_fifo, 7 entries of 598 bits) and the tag write
+# buffer (8 entries of 655 bits). The buffer is searched by set on every
+# read and the queue's depth fits no macro, so both stay flops, as in make
+# synth. We raise the limit to their size for those two units alone.
 tagdir_egress_MEMORY_MAX_BITS = 4186
+tagdir_array_MEMORY_MAX_BITS = 5240
 export SYNTH_MEMORY_MAX_BITS = $(or $($(PNR_UNIT)_MEMORY_MAX_BITS),4096)
 
 # Both corners, with the RAM macros' Liberty files in each
