@@ -1175,6 +1175,14 @@ percent (25 percent for the units with RAM macros), placement density is
 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
 (GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads.
 
+The flow refuses any inferred memory over 4,096 bits (SYNTH_MEMORY_MAX_BITS),
+because it expects such arrays to be RAM macros. Two flop arrays of the bank
+are past that and stay flops, as in ``make synth``: the read-data queue of
+zl2_tagdir_egress (7 entries of 598 bits, 4,186 bits), whose depth fits no
+macro, and the write buffer of zl2_tagdir_array (8 entries of 655 bits,
+5,240 bits), which every read searches by set. The limit is raised to their
+size for those two units only.
+
 ``make pnr`` runs the flow at nice 10 (PNR_NICE) with its work folders in
 ``build/pnr/<unit>``. It synthesizes first and stops a unit that is past
 PNR_MAX_CELLS (60,000 cells), because its layout would take more memory
@@ -1338,6 +1346,14 @@ their run times say little.
      - 0
      - +555.3 / +930.7
      - +40.8 / +31.0
+   * - maint
+     - ``make pnr UNIT=maint`` (fc627a4)
+     - 1,935
+     - 241.2
+     - 1,996 of 1,996
+     - 0
+     - +861.7 / +936.5
+     - +41.0 / +30.0
    * - bank_landing, second run
      - ``make pnr UNIT=bank_landing`` (848e60c)
      - 6,194 and 24 macros
@@ -1347,8 +1363,8 @@ their run times say little.
      - -365.2 / -187.1
      - 0.0 / -2.7
 
-csr and place meet the layout targets: every net routed, no DRC violation
-and no negative slack at either corner. The first csr run, with port
+csr, place and maint meet the layout targets: every net routed, no DRC
+violation and no negative slack at either corner. The first csr run, with port
 delays taken from the ideal clock, stopped in clock tree synthesis at the
 limit of hold buffers (Layout constraints). place ran with 1250 ps for both
 delays of the class inside a bank, which was tighter on every path than the
