@@ -1354,6 +1354,14 @@ their run times say little.
      - 0
      - +861.7 / +936.5
      - +41.0 / +30.0
+   * - fill_buffer
+     - ``make pnr UNIT=fill_buffer`` (fc627a4)
+     - 6,326
+     - 748.1
+     - 6,230 of 6,230
+     - 0
+     - +649.4 / +840.1
+     - +44.2 / +27.9
    * - bank_landing, second run
      - ``make pnr UNIT=bank_landing`` (848e60c)
      - 6,194 and 24 macros
@@ -1363,8 +1371,8 @@ their run times say little.
      - -365.2 / -187.1
      - 0.0 / -2.7
 
-csr, place and maint meet the layout targets: every net routed, no DRC
-violation and no negative slack at either corner. The first csr run, with port
+csr, place, maint and fill_buffer meet the layout targets: every net
+routed, no DRC violation and no negative slack at either corner. The first csr run, with port
 delays taken from the ideal clock, stopped in clock tree synthesis at the
 limit of hold buffers (Layout constraints). place ran with 1250 ps for both
 delays of the class inside a bank, which was tighter on every path than the
