@@ -1397,7 +1397,10 @@ by 423.0 ps with 750 ps on both ports (Known issues, Targets), so the
 tracker will not pass with the new split either until that path is fixed
 in the RTL.
 
-These units were not laid out:
+These units were not laid out. The bank's cell counts come from the
+synthesis step of make pnr (the flow's synth target with
+``syn/pnr/config.mk``) on commit fc627a4, tagdir_egress on f68ef62 and
+tagdir_array on 58f7a8b, the commits that raised their memory limit.
 
 .. list-table::
    :header-rows: 1
@@ -1419,10 +1422,29 @@ These units were not laid out:
    * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
      - 2,409 (agent_lookup), the others not yet synthesized by make pnr
      - added after the bank's units had been queued
-   * - tracker, fill_buffer, remap, maint, mshr, tagdir_egress, evict,
-       bank_ingress, mig, heat, tagdir_pipe, tagdir_array, data, mig_xfer
-     - 18,824 (tracker), the others not yet synthesized
-     - running or queued, one at a time, when this table was written
+   * - tracker
+     - 18,824
+     - its first run was 973.5 ps short on a path that must be fixed in
+       the RTL first (above)
+   * - bank_ingress
+     - 11,435
+     - still running when this table was written, started on commit
+       8b49b03 (log in ``build/pnr/bank_ingress/flow.log``)
+   * - remap, mshr, tagdir_egress, heat, evict
+     - 20,265, 27,837, 30,166, 30,515 and 37,003
+     - not started. The layouts ran from the smallest unit up, and only
+       one at a time while the shared machine had less than 12 GB free, so
+       these had no turn yet
+   * - data
+     - 55,556
+     - not started, the largest unit below PNR_MAX_CELLS. Its layout
+       takes about two hours and close to the 18 GB of a 60,000-cell unit
+   * - tagdir_array
+     - 71,469
+     - past PNR_MAX_CELLS, and make pnr has no units below it
+   * - tagdir_pipe, mig, mig_xfer
+     - not synthesized by make pnr
+     - their RTL was being changed, so they wait for its next version
 
 Not run
 -------
