@@ -46,24 +46,27 @@ Features not built or not working
        harness (top-level verification, Formal proofs)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
-       csr and place meet every layout target. bank_landing is routed with
-       no DRC violation but fails setup by 365.2 ps and hold by 2.7 ps
-       after two runs, and the tracker's first run is 973.5 ps short on
-       the lock_frame to lock_records path (Synthesis and timing, Layout
-       results). The agent (119,053 cells),
-       the ring stop (95,066) and the bridge (98,288) are past the 60,000
-       cells that a 24 GiB machine can lay out. The agent's own units stand
-       in for it but have not been laid out, and make pnr has no units
-       below the ring stop or the bridge. The bank's units run one after
-       another, and those not listed under Layout results have not
-       finished. The glue of
-       zl2_bank, zl2_tagdir and zl2_top is in no unit. The synthesized
-       netlist of the whole build has not been simulated, and no top-level
-       test has run on a netlist. make netlist checks each unit's netlist
-       from X through reset in Icarus. csr, ring, mem, agent,
-       agent_lookup, place, tracker and bank_landing passed, the agent and bank_landing with
-       the fakeregfile_32x46 model. The fakeram7 models have run in no test,
-       because no unit with those macros has been synthesized by make pnr
+       csr, place, maint and fill_buffer meet every layout target.
+       bank_landing is routed with no DRC violation but fails setup by
+       365.2 ps and hold by 2.7 ps after two runs, and the tracker's first
+       run is 973.5 ps short on the lock_frame to lock_records path
+       (Synthesis and timing, Layout results). bank_ingress was still
+       running, and remap, mshr, tagdir_egress, heat, evict and data
+       (20,265 to 55,556 cells after synthesis) have not been laid out.
+       tagdir_array (71,469 cells) is past the 60,000 cells that a 24 GiB
+       machine can lay out, as are the agent (119,053), the ring stop
+       (95,066) and the bridge (98,288). The agent's own units stand in for
+       it but have not been laid out, and make pnr has no units below the
+       ring stop, the bridge or the tag array. tagdir_pipe, mig and
+       mig_xfer have not been through make pnr. The glue of zl2_bank,
+       zl2_tagdir and zl2_top is in no unit. The synthesized netlist of the
+       whole build has not been simulated, and no top-level test has run on
+       a netlist. make netlist checks each unit's netlist from X through
+       reset in Icarus. csr, ring, mem, agent, agent_lookup, place,
+       tracker, bank_landing, maint and fill_buffer passed, the agent and
+       bank_landing with the fakeregfile_32x46 model. The fakeram7 models
+       have run in no test, because no unit with those macros has been
+       laid out by make pnr
    * - mutants in CI
      - the rows of every unit run in CI (dv/mutants_enabled.txt). The
        eqy proofs of the four equivalent rows run only with
