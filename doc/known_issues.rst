@@ -50,9 +50,9 @@ Features not built or not working
        bank_landing is routed with no DRC violation but fails setup by
        365.2 ps and hold by 2.7 ps after two runs, and the tracker's first
        run is 973.5 ps short on the lock_frame to lock_records path
-       (Synthesis and timing, Layout results). bank_ingress was still
-       running, and remap, mshr, tagdir_egress, heat, evict and data
-       (20,265 to 55,556 cells after synthesis) have not been laid out.
+       (Synthesis and timing, Layout results). bank_ingress and remap
+       were still running, and mshr, tagdir_egress, heat, evict and data
+       (27,837 to 55,556 cells after synthesis) have not been laid out.
        tagdir_array (71,469 cells) is past the 60,000 cells that a 24 GiB
        machine can lay out, as are the agent (119,053), the ring stop
        (95,066) and the bridge (98,288). The agent's own units stand in for

@@ -1430,8 +1430,12 @@ tagdir_array on 58f7a8b, the commits that raised their memory limit.
      - 11,435
      - still running when this table was written, started on commit
        8b49b03 (log in ``build/pnr/bank_ingress/flow.log``)
-   * - remap, mshr, tagdir_egress, heat, evict
-     - 20,265, 27,837, 30,166, 30,515 and 37,003
+   * - remap
+     - 20,265
+     - still running when this table was written, started on commit
+       573e7b7 (log in ``build/pnr/remap/flow.log``)
+   * - mshr, tagdir_egress, heat, evict
+     - 27,837, 30,166, 30,515 and 37,003
      - not started. The layouts ran from the smallest unit up, and only
        one at a time while the shared machine had less than 12 GB free, so
        these had no turn yet
