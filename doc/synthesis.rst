@@ -1175,6 +1175,14 @@ percent (25 percent for the units with RAM macros), placement density is
 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
 (GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads.
 
+The flow refuses any inferred memory over 4,096 bits (SYNTH_MEMORY_MAX_BITS),
+because it expects such arrays to be RAM macros. Two flop arrays of the bank
+are past that and stay flops, as in ``make synth``: the read-data queue of
+zl2_tagdir_egress (7 entries of 598 bits, 4,186 bits), whose depth fits no
+macro, and the write buffer of zl2_tagdir_array (8 entries of 655 bits,
+5,240 bits), which every read searches by set. The limit is raised to their
+size for those two units only.
+
 ``make pnr`` runs the flow at nice 10 (PNR_NICE) with its work folders in
 ``build/pnr/<unit>``. It synthesizes first and stops a unit that is past
 PNR_MAX_CELLS (60,000 cells), because its layout would take more memory
@@ -1338,6 +1346,22 @@ their run times say little.
      - 0
      - +555.3 / +930.7
      - +40.8 / +31.0
+   * - maint
+     - ``make pnr UNIT=maint`` (fc627a4)
+     - 1,935
+     - 241.2
+     - 1,996 of 1,996
+     - 0
+     - +861.7 / +936.5
+     - +41.0 / +30.0
+   * - fill_buffer
+     - ``make pnr UNIT=fill_buffer`` (fc627a4)
+     - 6,326
+     - 748.1
+     - 6,230 of 6,230
+     - 0
+     - +649.4 / +840.1
+     - +44.2 / +27.9
    * - bank_landing, second run
      - ``make pnr UNIT=bank_landing`` (848e60c)
      - 6,194 and 24 macros
@@ -1347,8 +1371,8 @@ their run times say little.
      - -365.2 / -187.1
      - 0.0 / -2.7
 
-csr and place meet the layout targets: every net routed, no DRC violation
-and no negative slack at either corner. The first csr run, with port
+csr, place, maint and fill_buffer meet the layout targets: every net
+routed, no DRC violation and no negative slack at either corner. The first csr run, with port
 delays taken from the ideal clock, stopped in clock tree synthesis at the
 limit of hold buffers (Layout constraints). place ran with 1250 ps for both
 delays of the class inside a bank, which was tighter on every path than the
@@ -1373,7 +1397,10 @@ by 423.0 ps with 750 ps on both ports (Known issues, Targets), so the
 tracker will not pass with the new split either until that path is fixed
 in the RTL.
 
-These units were not laid out:
+These units were not laid out. The bank's cell counts come from the
+synthesis step of make pnr (the flow's synth target with
+``syn/pnr/config.mk``) on commit fc627a4, tagdir_egress on f68ef62 and
+tagdir_array on 58f7a8b, the commits that raised their memory limit.
 
 .. list-table::
    :header-rows: 1
@@ -1395,10 +1422,33 @@ These units were not laid out:
    * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
      - 2,409 (agent_lookup), the others not yet synthesized by make pnr
      - added after the bank's units had been queued
-   * - tracker, fill_buffer, remap, maint, mshr, tagdir_egress, evict,
-       bank_ingress, mig, heat, tagdir_pipe, tagdir_array, data, mig_xfer
-     - 18,824 (tracker), the others not yet synthesized
-     - running or queued, one at a time, when this table was written
+   * - tracker
+     - 18,824
+     - its first run was 973.5 ps short on a path that must be fixed in
+       the RTL first (above)
+   * - bank_ingress
+     - 11,435
+     - still running when this table was written, started on commit
+       8b49b03 (log in ``build/pnr/bank_ingress/flow.log``)
+   * - remap
+     - 20,265
+     - still running when this table was written, started on commit
+       573e7b7 (log in ``build/pnr/remap/flow.log``)
+   * - mshr, tagdir_egress, heat, evict
+     - 27,837, 30,166, 30,515 and 37,003
+     - not started. The layouts ran from the smallest unit up, and only
+       one at a time while the shared machine had less than 12 GB free, so
+       these had no turn yet
+   * - data
+     - 55,556
+     - not started, the largest unit below PNR_MAX_CELLS. Its layout
+       takes about two hours and close to the 18 GB of a 60,000-cell unit
+   * - tagdir_array
+     - 71,469
+     - past PNR_MAX_CELLS, and make pnr has no units below it
+   * - tagdir_pipe, mig, mig_xfer
+     - not synthesized by make pnr
+     - their RTL was being changed, so they wait for its next version
 
 Not run
 -------
