@@ -299,9 +299,12 @@ Weaknesses found
        that expected that way then evicts its line. No test reaches it
    * - MIG share of the data ring
      - the lock budget at the test load assumes that the path toward the
-       partner leaves the MIG lane two slots in three. The aging rule alone
-       guarantees one in five, at which a direction's 64 lines take about
-       320 cycles instead of 96. The share has not been measured
+       partner leaves the MIG lane two slots in three, while the aging rule
+       alone guarantees one in five, at which a direction's 64 lines take
+       about 320 cycles instead of 96. The swap latency tests check the
+       share at the test load, and at 4 banks DAT left MIG at least 0.774 of
+       the slots. A load with more DAT on the path than the tests offer can
+       still stretch the lock
    * - swap window margin
      - each half of the 32-line window covers 12 outstanding extractions at
        zero load and about 16 at the test load (Budgets), so the window has
