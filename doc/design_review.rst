@@ -35,11 +35,10 @@ First review
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
      - top test_r1_farthest_pair in test_mig_latency (4 banks): with lane E
-       every request to the page is answered within 251 cycles. The entry
-       is still marked as a strict expected failure, so it reports XPASS.
-       At the full build (test_mig_latency_targets[full], slow) it was a
-       strict expected failure at 609 cycles before lane E and has not been
-       run with it. Not run at 16 banks of 64 KiB
+       every request to the page is answered within 263 cycles, and the
+       entry is a strict expected failure on the other pages' bound. The
+       full build and 16 banks of 64 KiB are in doc/verification.rst, Swap
+       latency results
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -479,9 +478,11 @@ architecture. Rows that name a test not yet run say so.
        shows 376 cycles at the test load with the worst drain, because the
        engine port takes one operation a cycle, so the case is not closed.
      - tagdir engine_exchange (an exchange over a present line and into a
-       given way, data through the lane-E port); a top-level one-bank swap
-       with 16 parked requests at the test load is not written, and the
-       mover does not issue the exchange yet
+       given way, data through the lane-E port); top
+       test_one_bank_sixteen_parked (test_mig_latency, 4 banks), a one-bank
+       homing swap with 20 requests held at the test load, is a strict
+       expected failure: the page is answered in up to 403 cycles (8 of 78
+       requests over 300)
    * - L2
      - A two-bank swap at the full build's farthest pair is about 208 cycles
        at zero load and about 305 at the test load in the worst case: a
@@ -497,9 +498,11 @@ architecture. Rows that name a test not yet run say so.
        and 291 at the test load (269 with an oldest-fit pick in lane E,
        which is not built).
      - top test_r1_farthest_pair and test_swap_latency at 4 banks
-       (test_mig_latency) pass with lane E, at 251 and 272 cycles. The full
-       build entry (test_mig_latency_targets[full], slow) has not been run
-       with lane E
+       (test_mig_latency) answer the page within 263 and 295 cycles with
+       lane E, but other pages gain up to 39 cycles, so both are strict
+       expected failures on that bound. The full build's entries
+       (test_mig_latency_long[full-...], slow) are listed in
+       doc/verification.rst, Swap latency results
    * - L3
      - A lane-E install picked at t writes sub-bank 1 at D, and a demand
        read of sub-bank 1 picked at t+1 reaches the same single-port macro
@@ -526,9 +529,10 @@ architecture. Rows that name a test not yet run say so.
        from the others. The 8-cycle bound applies to requests that take the
        same path in both passes, and requests to lines that the swap
        evicted are counted and reported separately.
-     - top test_swap_latency with open-loop schedules, which is written on
-       another branch and has not been run with lane E. The closed-loop
-       version of this tree passes with lane E (R5)
+     - top test_swap_latency and the other entries of test_mig_latency,
+       with open-loop schedules: the passes without the swap agree cycle
+       for cycle, and requests to evicted lines are counted apart (none at
+       ZL2_SEED 25)
    * - L5
      - Lane E holds shared buffers without limit, so eight reservations
        that evict dirty victims fill the eviction buffer and a demand fill
