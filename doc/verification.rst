@@ -2081,11 +2081,17 @@ the PIN_CMD write, and the one-bank swap's pin is the refused one.
      - 320
 
 On the migration build (8 banks of 256 KiB, banks 0 and 4, three hops
-apart) ``ZL2_SLOW=1 python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py
--k "test_mig_latency_long and b8_256k"`` gave four strict expected failures
-in 323 s after a model build of 867 s, with the same checks passing.
+apart) the four entries ran on commit fc627a4, with the second issue lane,
+as ``ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 -rxX
+dv/top/test_top_mig.py -k "test_mig_latency_long and b8_256k"``. All four
+were expected failures on the two bounds (LatencyMiss), and every other
+check passed, also the load range, the agreement of the passes and the 16
+requests held at once. No request went to a line that the swap evicted.
+The model took 3,349 s to build (1,810 s of CPU time) and the entries 1,239
+to 1,836 s each, two at a time, under a load average of 25 to 40 from other
+work.
 
-.. list-table:: Swap latency at the test load, migration build
+.. list-table:: Swap latency at the test load, migration build, commit fc627a4
    :header-rows: 1
 
    * - test
@@ -2095,38 +2101,72 @@ in 323 s after a model build of 867 s, with the same checks passing.
      - PIN_STATUS not busy, STATUS bit 1 low
      - port wait without the swap (mean), largest port wait gain
    * - test_swap_latency
-     - 0.451, 0.458
-     - 84, 6, 440
-     - 234, 72, 171 (-1.9)
-     - 1273, 1286
-     - 38, 92
+     - 0.449, 0.471
+     - 78, 3, 389
+     - 217, 19, 170 (1.4)
+     - 1145, 1158
+     - 27, 80
    * - test_r1_farthest_pair
-     - 0.456, 0.453
-     - 87, 11, 466
-     - 249, 98, 204 (6.4)
-     - 1444, 1457
-     - 44, 184
+     - 0.449, 0.456
+     - 86, 8, 483
+     - 238, 28, 188 (6.6)
+     - 1349, 1362
+     - 46, 128
    * - test_r3_sixteen_parked
-     - 0.488, 0.453
-     - 103, 4, 337 (16 outstanding at once)
-     - 247, 97, 104 (2.9)
-     - 1260, 1273
-     - 21, 48
+     - 0.484, 0.475
+     - 183, 3, 328 (20 outstanding at once)
+     - 195, 19, 125 (1.0)
+     - 1132, 1145
+     - 11, 56
    * - test_one_bank_sixteen_parked
-     - 0.496 (bank 0)
-     - 118, 15, 528 (16 outstanding at once)
-     - 107, 36, 44 (3.3)
-     - 63, 1389
-     - 1, 1
+     - 0.508 (bank 0)
+     - 125, 5, 358 (23 outstanding at once)
+     - 88, 7, 70 (-1.8)
+     - 53, 1145
+     - 1, 0
 
-At the high load the migration build's banks took 0.42 to 0.46, the
-swapped pages' requests up to 583 cycles (the one-bank swap) and other
-pages gained up to 224 cycles. The one-bank test at the test load is the
-cleanest case we have: its ports barely queue without the swap (1 cycle on
-average), and other pages of bank 0 still gain up to 44 cycles while the
-page waits up to 528. The full build and 16 banks of 64 KiB were not run.
+.. list-table:: The same tests at the high load, migration build, commit fc627a4, no bound
+   :header-rows: 1
 
-The held requests to the swapped page show the lock. In test_r3_sixteen_parked
+   * - test
+     - load of banks 0, 4
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - port wait without the swap (mean)
+   * - test_swap_latency
+     - 0.425, 0.457
+     - 50, 2, 511
+     - 366, 23, 70 (-0.3)
+     - 914
+   * - test_r1_farthest_pair
+     - 0.424, 0.456
+     - 45, 1, 411
+     - 329, 31, 160 (1.0)
+     - 822
+   * - test_r3_sixteen_parked
+     - 0.483, 0.462
+     - 163, 8, 503
+     - 304, 107, 191 (-3.3)
+     - 595
+   * - test_one_bank_sixteen_parked
+     - 0.473 (bank 0)
+     - 77, 39, 645
+     - 163, 17, 103 (-10.6)
+     - 482
+
+Before the second issue lane the same entries gave 440, 466, 337 and 528
+cycles for the page and gains of up to 171, 204, 104 and 44 cycles (four
+strict expected failures, with a model build of 867 s on a quieter
+machine). With the lane the page is answered sooner in three of the four
+tests, and the largest gains stay between 70 and 188 cycles. At 8 banks the
+swap locks late. At the test load the first request that the swap held
+arrived 751 to 1,016 cycles after the PIN_CMD write, the first answer to a
+held request came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
+PIN_STATUS showed the pin over after 1,132 to 1,349 cycles. The port waits
+without the swap are far shorter than at 4 banks (1 to 46 cycles on
+average), so these gains are mostly the swap's own.
+
+At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 48 cycles after the PIN_CMD write and the first
 answer to one came at 170, and in the one-bank swap at 143 and 222, with the
 last answers at 1044 and 1066. At this load the passes without the swap

@@ -210,19 +210,19 @@ def test_mig_latency(config, test):
 # The migration build on its farthest pair (banks 0 and 4, three hops), the
 # full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
 LATENCY_MISSES_B8 = {
-    "swap_latency": "the page is answered in up to 440 cycles (6 of 84 over 300), and other pages of banks 0 and 4 "
-                    "gain up to 171 cycles (72 of 234 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 466 cycles (11 of 87 over "
-                        "300), and other pages gain up to 204 cycles",
-    "r3_sixteen_parked": "with 16 requests held, the page is answered in up to 337 cycles (4 of 103 over 300), and "
-                         "other pages gain up to 104 cycles",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 528 cycles (15 of 118 over 300), "
-                               "and other pages of bank 0 gain up to 44 cycles",
+    "swap_latency": "the page is answered in up to 389 cycles (3 of 78 over 300), and other pages of banks 0 and 4 "
+                    "gain up to 170 cycles (19 of 217 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 483 cycles (8 of 86 over "
+                        "300), and other pages gain up to 188 cycles (28 of 238 over 8)",
+    "r3_sixteen_parked": "with 20 requests held, the page is answered in up to 328 cycles (3 of 183 over 300), and "
+                         "other pages gain up to 125 cycles (19 of 195 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 358 cycles (5 of 125 over 300), "
+                               "and other pages of bank 0 gain up to 70 cycles (7 of 88 over 8)",
 }
-NOT_RUN = "not run on this version; every 4-bank entry misses a bound"
-# The figures above are from the version before the second issue lane, so
-# these entries are not strict until they run on this one
-LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8, strict=False)
+NOT_RUN = "not run with the second issue lane; every 4-bank and 8-bank entry misses a bound"
+# The full and 16-bank entries have no result with the second issue lane yet,
+# so they are not strict
+LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
 for config in ("full", "b16_64k_w512"):
     LATENCY_LONG += latency_params(config, {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)
 
