@@ -121,12 +121,15 @@ Targets
        (Weaknesses, run after a clk reset). Every pass after the first
        agreed cycle for cycle.
 
-       The migration build (test_mig_latency_long[b8_256k-...], ``make
-       test-long``) gave, before the second issue lane, 440, 466, 337 and
-       528 cycles for the page and gains of up to 171, 204, 104 and 44
-       cycles. It has not been run with the second issue lane, and the full
-       build and 16 banks of 64 KiB have not been run with this
-       measurement at all
+       On the migration build (test_mig_latency_long[b8_256k-...], ``make
+       test-long``, commit fc627a4, banks 0 and 4 at 0.45 to 0.51 operations
+       per cycle) the page was answered within 389, 483, 328 and 358 cycles,
+       and other pages gained up to 170, 188, 125 and 70 cycles, against 440,
+       466, 337 and 528 and 171, 204, 104 and 44 before the second issue
+       lane. Its ports queue little without the swap (1 to 46 cycles on
+       average), so these gains come mostly from the swap itself. The full
+       build and 16 banks of 64 KiB have not been run with this measurement
+       (Failing tests)
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -228,10 +231,16 @@ Failing tests
        test_mig_latency[b4_64k-one_bank_sixteen_parked]
      - strict expected failures on the two swap latency bounds (Targets
        above). Every other check of these tests passes
-   * - test_mig_latency_long[b8_256k-...], test_mig_latency_long[full-...],
-       test_mig_latency_long[b16_64k_w512-...] (slow, twelve entries)
-     - not run on this version, marked as expected failures (not strict)
-       on the latency bounds alone
+   * - test_mig_latency_long[b8_256k-swap_latency],
+       test_mig_latency_long[b8_256k-r1_farthest_pair],
+       test_mig_latency_long[b8_256k-r3_sixteen_parked],
+       test_mig_latency_long[b8_256k-one_bank_sixteen_parked] (slow)
+     - strict expected failures on the two swap latency bounds (Targets
+       above), on commit fc627a4. Every other check of these tests passes
+   * - test_mig_latency_long[full-...], test_mig_latency_long[b16_64k_w512-...]
+       (slow, eight entries)
+     - not run with the second issue lane, marked as expected failures (not
+       strict) on the latency bounds alone
    * - test_maint_setway_during_lock
      - strict expected failure: the probe passes of a command by set and way
        do not wait for a locked frame (Weaknesses, set and way command
