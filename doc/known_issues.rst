@@ -150,19 +150,23 @@ Targets
    * - long entries outside CI
      - the parameter sweeps, the 16-bank throughput entry and the full-build
        latency entry run only in ``make test-long`` (ZL2_SLOW=1), because
-       each needs a model of its own, and a 16-bank model still takes about
-       20 minutes and 1,500 s of CPU time to build with the lean flags
-       (top-level verification, Build time of the large models). On this
-       version the 16-bank throughput entry passed, the swaps and triggers
-       entry at 16 banks of 64 KiB fails (Failing tests) and the entries at
-       4 banks of 256 KiB with 128 remap entries passed. At 8 banks of 256 KiB
-       with the 256-bit ring test_top_sweep passed and the swaps and
-       triggers entry fails in the same way. Both entries at 8 banks of
-       64 KiB passed. The entries at 16 banks with the 256-bit ring have not
-       been run since the ring, bank and migration changes. The full-build latency entry passed in its last
-       run (11 and 21 cycles, README) and was not run again on this version. The 256-bit ring and agent benches at 8 and 16 banks moved to
-       ``make test-long`` as well and were last run by ``make test`` before
-       that move
+       each needs a model of its own. A 16-bank model takes about 20 minutes
+       and 1,500 s of CPU time to build with the lean flags on a quiet
+       machine. On the loaded machine of the last run the migration build's
+       model took 56 minutes and the full build's latency model 98 minutes
+       (top-level verification, Long entries with the second issue lane).
+       With the second issue lane (commit fc627a4) the migration build's four
+       latency entries are strict expected failures on the bounds and
+       test_gap_resets_migration_build passed. LONGSTATE Before the lane
+       (commit 17b48d9) the 16-bank throughput entry passed, the swaps and
+       triggers entries at 16 banks of 64 KiB and at 8 banks of 256 KiB with
+       the 256-bit ring failed (Failing tests), and the other entries at 4
+       banks of 256 KiB, 8 banks of 64 KiB and 8 banks of 256 KiB passed. The
+       entries at 16 banks with the 256-bit ring have not been run since the
+       ring, bank and migration changes, and test_top_latency_full last
+       passed before them (11 and 21 cycles). The 256-bit ring and agent
+       benches at 8 and 16 banks moved to ``make test-long`` as well and were
+       last run by ``make test`` before that move
    * - CI within half an hour
      - met on 8 cores (755 s for the six targets on commit 78e5911, top-level
        verification, CI time). Not measured on two cores, where the run's
@@ -256,11 +260,26 @@ Failing tests
        1331, and the bench gave up at cycle 22196. The test
        waits for STATUS with the triggers still on and traffic running,
        and the banks counted 506 to 1,309 cancellations each in the seed 7
-       run, so a stream of new triggered swaps may be keeping the bit up
-       rather than one swap hanging. Which of the two it is has not been
-       found. test_random_migration at seed 7, which clears the trigger enable
-       before it waits, passed in both entries, and the entries at 4 banks of
-       256 KiB and 8 banks of 64 KiB passed whole
+       run. test_random_migration at seed 7, which clears the trigger
+       enable before it waits, passed in both entries, and the entries at 4
+       banks of 256 KiB and 8 banks of 64 KiB passed whole. Neither entry
+       has run with the second issue lane (long entries outside CI above).
+       The same test and seeds on the migration build (8 banks of 256 KiB at
+       512 bits, commit fc627a4), with STATUS, PIN_STATUS, BANK_MIGRATIONS
+       and BANK_CANCELS read every 1,000 cycles of the STATUS wait after the
+       fourth pin, show a stream of triggered swaps, not one swap that
+       hangs. From the start of the wait at cycle 2872, STATUS bit 1 read
+       high in 338 of 341 reads, BANK_MIGRATIONS of the eight banks rose
+       from 32 to 91 in all (about three swaps finished every 1,000 cycles),
+       BANK_CANCELS rose from 1,556 to 6,078, and PIN_STATUS kept 0x14 (the
+       last pin FAILED with cause 1). The wait ended at cycle 14644 on its
+       first two low reads in a row, inside the 20,000-cycle limit. The
+       interface specification keeps STATUS bit 1 high until the last swap
+       has released its permit, so with T1 2, T2 4, a rate cap of 32 and
+       traffic running the bit falls only in short gaps, and whether the
+       test's wait sees two low reads in 20,000 cycles depends on the seed
+       and the build. The wait in test_random_pins should clear the enable
+       first, as test_random_migration does
 
 Weaknesses found
 ----------------

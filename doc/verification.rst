@@ -414,6 +414,90 @@ queues.
        bank changes
      - 0.8 per cycle
 
+Long entries with the second issue lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On commit fc627a4 we ran the long entries one configuration at a time, each
+in a pytest session of its own with its own build folder, two workers and
+two compile jobs at nice 10. The machine was shared with other work at a
+load average of 20 to 50 on 8 cores, and free memory fell to 3 GB at
+times, so the times below are two to three times those of a quiet machine.
+Each session ran as
+
+.. code-block:: sh
+
+   ZL2_BUILD=$PWD/build/long/<group> ZL2_SLOW=1 ZL2_COVERAGE=1 ZL2_BUILD_JOBS=2 \
+       nice -n 10 python3 -m pytest -n 2 --maxschedchunk 1 -rfExX <entries>
+
+ZL2_BUILD must be an absolute path, because the cocotb runner refuses a
+relative results file under pytest. The full build's latency entries ran
+with ZL2_COVERAGE=0 to save build time. The wall time of an entry is its
+pytest call time. Its run does not reach timing.tsv when the cocotb test
+fails, because the runner raises before the time is logged.
+
+.. list-table:: Long entries, commit fc627a4
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time
+   * - test_mig_latency_long[b8_256k-swap_latency]
+     - strict expected failure on the bounds (Swap latency results)
+     - 1,239 s
+   * - test_mig_latency_long[b8_256k-r1_farthest_pair]
+     - strict expected failure on the bounds
+     - 1,255 s
+   * - test_mig_latency_long[b8_256k-r3_sixteen_parked]
+     - strict expected failure on the bounds
+     - 1,361 s
+   * - test_mig_latency_long[b8_256k-one_bank_sixteen_parked]
+     - strict expected failure on the bounds
+     - 1,836 s
+   * - test_gap_resets_migration_build
+     - passed
+     - 426 s
+   * - test_random_pins seed 6 (cocotb seed 52) on the migration build,
+       outside the entries, with a register trace of its STATUS waits
+     - stopped by the trace at cycle 14644, where STATUS first read idle
+       11,772 cycles into its wait (Known issues, Failing tests)
+     - 368 s
+.. list-table:: Models built for the long entries, commit fc627a4
+   :header-rows: 1
+
+   * - model
+     - flags
+     - C++
+     - Verilator wall
+     - build wall
+     - build CPU
+     - peak memory
+   * - mig_b8_256k (8 banks of 256 KiB, 512 bits)
+     - zl2_top_bench.vlt, coverage
+     - 278 MB, 198 files
+     - 171 s
+     - 3,349 s
+     - 1,810 s
+     - 1.7 GB
+   * - mig_full (16 banks of 2 MiB, 512 bits)
+     - zl2_top_bench.vlt, no coverage
+     - 340 MB, 255 files
+     - 400 s
+     - 5,905 s
+     - 2,661 s
+     - 2.9 GB
+Peak memory is the largest resident set of one process, Verilator's in
+both builds.
+
+The rest of the long entries have no result on this commit. The lean
+16-bank model of the throughput and sweep entries and the 16-bank latency
+model were still compiling when these results were written, so
+test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512] and
+test_mig_latency_long[b16_64k_w512-...] did not run. FULLSTATE The sweep
+entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8 banks of
+64 KiB and 16 banks at 256 bits, and test_top_latency_full, were not
+started, because each needs a model of its own and no more than two builds
+ran at a time.
+
 Sweep and 16-bank results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1488,9 +1572,12 @@ test_top_bank_throughput took 30 s on the first model and 16 s on the
 second, and test_top_sweep_migration 860 s and 372 s, with the load from
 other work changing in between.
 
-The full build was not built on this version. It has the same code as the
-16-bank model of 64 KiB banks, with larger RAM arrays, and its earlier run
-of test_top_latency_full took 1888 s including the build.
+The full build has the same code as the 16-bank model of 64 KiB banks,
+with larger RAM arrays, and its earlier run of test_top_latency_full took
+1888 s including the build. Its latency model (zl2_top_bench.vlt, no
+coverage) was built on commit fc627a4 in 5,905 s and 2,661 s of CPU time on
+a heavily loaded machine, with a peak of 2.9 GB in Verilator (Long entries
+with the second issue lane).
 
 Verilator's hierarchical mode (``--hierarchical`` with ``hier_block`` on
 zl2_bank, zl2_agent and zl2_ring) compiles each block once per parameter
