@@ -157,7 +157,9 @@ Targets
        (top-level verification, Long entries with the second issue lane).
        With the second issue lane (commit fc627a4) the migration build's four
        latency entries are strict expected failures on the bounds and
-       test_gap_resets_migration_build passed. LONGSTATE Before the lane
+       test_gap_resets_migration_build passed. The full build's latency
+       entries, the 16-bank entries, the sweeps and test_top_latency_full
+       have no result with the lane yet. Before the lane
        (commit 17b48d9) the 16-bank throughput entry passed, the swaps and
        triggers entries at 16 banks of 64 KiB and at 8 banks of 256 KiB with
        the 256-bit ring failed (Failing tests), and the other entries at 4

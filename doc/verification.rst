@@ -488,15 +488,16 @@ fails, because the runner raises before the time is logged.
 Peak memory is the largest resident set of one process, Verilator's in
 both builds.
 
-The rest of the long entries have no result on this commit. The lean
-16-bank model of the throughput and sweep entries and the 16-bank latency
-model were still compiling when these results were written, so
-test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512] and
-test_mig_latency_long[b16_64k_w512-...] did not run. FULLSTATE The sweep
-entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8 banks of
-64 KiB and 16 banks at 256 bits, and test_top_latency_full, were not
-started, because each needs a model of its own and no more than two builds
-ran at a time.
+The rest of the long entries have no result on this commit. When these
+results were written, the lean 16-bank model of the throughput and sweep
+entries and the 16-bank latency model were still compiling, and the full
+build's four latency entries were still running on their model. So
+test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512] and the
+latency entries of the full build and of 16 banks of 64 KiB have no result.
+The sweep entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8
+banks of 64 KiB and 16 banks at 256 bits, and test_top_latency_full, were
+not started, because each needs a model of its own and no more than two
+builds ran at a time.
 
 Sweep and 16-bank results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
