@@ -485,6 +485,7 @@ fails, because the runner raises before the time is logged.
      - 5,905 s
      - 2,661 s
      - 2.9 GB
+
 Peak memory is the largest resident set of one process, Verilator's in
 both builds.
 
@@ -2252,7 +2253,9 @@ arrived 751 to 1,016 cycles after the PIN_CMD write, the first answer to a
 held request came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
 PIN_STATUS showed the pin over after 1,132 to 1,349 cycles. The port waits
 without the swap are far shorter than at 4 banks (1 to 46 cycles on
-average), so these gains are mostly the swap's own.
+average), so these gains are mostly the swap's own. The full build and 16 banks of
+64 KiB have no result with this measurement yet (Long entries with the
+second issue lane).
 
 At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 48 cycles after the PIN_CMD write and the first
