@@ -2248,10 +2248,11 @@ cycles for the page and gains of up to 171, 204, 104 and 44 cycles (four
 strict expected failures, with a model build of 867 s on a quieter
 machine). With the lane the page is answered sooner in three of the four
 tests, and the largest gains stay between 70 and 188 cycles. At 8 banks the
-swap locks late. At the test load the first request that the swap held
-arrived 751 to 1,016 cycles after the PIN_CMD write, the first answer to a
-held request came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
-PIN_STATUS showed the pin over after 1,132 to 1,349 cycles. The port waits
+requests that the swap holds come late in the swap. At the test load the
+first of them arrived 751 to 1,016 cycles after the PIN_CMD write, the first
+answer to one came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
+in the three two-bank tests PIN_STATUS showed the pin over after 1,132 to
+1,349 cycles. The port waits
 without the swap are far shorter than at 4 banks (1 to 46 cycles on
 average), so these gains are mostly the swap's own. The full build and 16 banks of
 64 KiB have no result with this measurement yet (Long entries with the
