@@ -127,9 +127,12 @@ Targets
        and other pages gained up to 170, 188, 125 and 70 cycles, against 440,
        466, 337 and 528 and 171, 204, 104 and 44 before the second issue
        lane. Its ports queue little without the swap (1 to 46 cycles on
-       average), so these gains come mostly from the swap itself. The full
-       build and 16 banks of 64 KiB have not been run with this measurement
-       (Failing tests)
+       average), so these gains come mostly from the swap itself. On the
+       full build (banks 0 and 8) test_swap_latency answered the page in up
+       to 793 cycles (46 of 95 over 300) and other pages gained up to 495
+       (165 of 335 over 8), with the ports already queueing 182 cycles on
+       average without the swap. The other full-build entries and 16 banks
+       of 64 KiB have no result with this measurement (Failing tests)
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -157,9 +160,10 @@ Targets
        (top-level verification, Long entries with the second issue lane).
        With the second issue lane (commit fc627a4) the migration build's four
        latency entries are strict expected failures on the bounds and
-       test_gap_resets_migration_build passed. The full build's latency
-       entries, the 16-bank entries, the sweeps and test_top_latency_full
-       have no result with the lane yet. Before the lane
+       test_gap_resets_migration_build passed, and the full build's
+       test_swap_latency failed on the bounds alone. The other full-build
+       latency entries, the 16-bank entries, the sweeps and
+       test_top_latency_full have no result with the lane yet. Before the lane
        (commit 17b48d9) the 16-bank throughput entry passed, the swaps and
        triggers entries at 16 banks of 64 KiB and at 8 banks of 256 KiB with
        the 256-bit ring failed (Failing tests), and the other entries at 4
@@ -243,10 +247,15 @@ Failing tests
        test_mig_latency_long[b8_256k-one_bank_sixteen_parked] (slow)
      - strict expected failures on the two swap latency bounds (Targets
        above), on commit fc627a4. Every other check of these tests passes
-   * - test_mig_latency_long[full-...], test_mig_latency_long[b16_64k_w512-...]
-       (slow, eight entries)
-     - not run with the second issue lane, marked as expected failures (not
-       strict) on the latency bounds alone
+   * - test_mig_latency_long[full-swap_latency] (slow)
+     - strict expected failure on the two swap latency bounds (Targets
+       above), on commit fc627a4. Every other check passes
+   * - test_mig_latency_long[full-r1_farthest_pair],
+       test_mig_latency_long[full-r3_sixteen_parked],
+       test_mig_latency_long[full-one_bank_sixteen_parked],
+       test_mig_latency_long[b16_64k_w512-...] (slow, seven entries)
+     - no result with the second issue lane, marked as expected failures
+       (not strict) on the latency bounds alone
    * - test_maint_setway_during_lock
      - strict expected failure: the probe passes of a command by set and way
        do not wait for a locked frame (Weaknesses, set and way command

@@ -456,6 +456,9 @@ fails, because the runner raises before the time is logged.
    * - test_gap_resets_migration_build
      - passed
      - 426 s
+   * - test_mig_latency_long[full-swap_latency]
+     - expected failure on the bounds (marked not strict in that run)
+     - about 2,540 s
    * - test_random_pins seed 6 (cocotb seed 52) on the migration build,
        outside the entries, with a register trace of its STATUS waits
      - stopped by the trace at cycle 14644, where STATUS first read idle
@@ -492,9 +495,9 @@ both builds.
 The rest of the long entries have no result on this commit. When these
 results were written, the lean 16-bank model of the throughput and sweep
 entries and the 16-bank latency model were still compiling, and the full
-build's four latency entries were still running on their model. So
-test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512] and the
-latency entries of the full build and of 16 banks of 64 KiB have no result.
+build's other three latency entries were still running on their model. So
+test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512], those
+three and the latency entries of 16 banks of 64 KiB have no result.
 The sweep entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8
 banks of 64 KiB and 16 banks at 256 bits, and test_top_latency_full, were
 not started, because each needs a model of its own and no more than two
@@ -2254,9 +2257,41 @@ answer to one came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
 in the three two-bank tests PIN_STATUS showed the pin over after 1,132 to
 1,349 cycles. The port waits
 without the swap are far shorter than at 4 banks (1 to 46 cycles on
-average), so these gains are mostly the swap's own. The full build and 16 banks of
-64 KiB have no result with this measurement yet (Long entries with the
-second issue lane).
+average), so these gains are mostly the swap's own.
+
+On the full build (banks 0 and 8, five hops apart) only test_swap_latency
+finished on commit fc627a4 (``-k "test_mig_latency_long and full"``, built
+with ZL2_COVERAGE=0). It failed on the two bounds alone, with every other
+check passing.
+
+.. list-table:: test_swap_latency on the full build, commit fc627a4
+   :header-rows: 1
+
+   * - load
+     - load of banks 0, 8
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - PIN_STATUS not busy, STATUS bit 1 low
+     - port wait without the swap (mean), largest port wait gain
+   * - test load
+     - 0.424, 0.415
+     - 95, 46, 793 (21 outstanding at once)
+     - 335, 165, 495 (15.4)
+     - 2092, 2105
+     - 182, 517
+   * - high load (no bound)
+     - 0.412, 0.431
+     - 166, 42, 902
+     - 1022, 48, 435 (1.4)
+     - 6447, 6460
+     - 2420, 116
+
+The swap takes about twice as long as on the migration build, and at the
+test load the full build's cluster ports already queue 182 cycles on
+average without it, so part of the gains is queueing that the swap
+lengthened. The other three full-build entries and the 16-bank entries have
+no result with this measurement yet (Long entries with the second issue
+lane).
 
 At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 48 cycles after the PIN_CMD write and the first
