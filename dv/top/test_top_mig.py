@@ -220,10 +220,10 @@ LATENCY_MISSES_B8 = {
                                "and other pages of bank 0 gain up to 70 cycles (7 of 88 over 8)",
 }
 NOT_RUN = "not run with the second issue lane; every latency entry that has run misses a bound"
-# Only test_swap_latency of the full build has a result with the second issue
-# lane, so the other full and 16-bank entries are not strict
 LATENCY_MISS_FULL = ("the page is answered in up to 793 cycles (46 of 95 over 300), and other pages of banks 0 and 8 "
                      "gain up to 495 cycles (165 of 335 over 8)")
+# Only test_swap_latency of the full build has a result with the second issue
+# lane, so the other full and 16-bank entries are not strict
 LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
 LATENCY_LONG += latency_params("full", {"swap_latency": LATENCY_MISS_FULL})[:1]
 LATENCY_LONG += latency_params("full", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)[1:]
