@@ -414,6 +414,95 @@ queues.
        bank changes
      - 0.8 per cycle
 
+Long entries with the second issue lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On commit fc627a4 we ran the long entries one configuration at a time, each
+in a pytest session of its own with its own build folder, two workers and
+two compile jobs at nice 10. The machine was shared with other work at a
+load average of 20 to 50 on 8 cores, and free memory fell to 3 GB at
+times, so the times below are two to three times those of a quiet machine.
+Each session ran as
+
+.. code-block:: sh
+
+   ZL2_BUILD=$PWD/build/long/<group> ZL2_SLOW=1 ZL2_COVERAGE=1 ZL2_BUILD_JOBS=2 \
+       nice -n 10 python3 -m pytest -n 2 --maxschedchunk 1 -rfExX <entries>
+
+ZL2_BUILD must be an absolute path, because the cocotb runner refuses a
+relative results file under pytest. The full build's latency entries ran
+with ZL2_COVERAGE=0 to save build time. The wall time of an entry is its
+pytest call time. Its run does not reach timing.tsv when the cocotb test
+fails, because the runner raises before the time is logged.
+
+.. list-table:: Long entries, commit fc627a4
+   :header-rows: 1
+
+   * - entry
+     - result
+     - wall time
+   * - test_mig_latency_long[b8_256k-swap_latency]
+     - strict expected failure on the bounds (Swap latency results)
+     - 1,239 s
+   * - test_mig_latency_long[b8_256k-r1_farthest_pair]
+     - strict expected failure on the bounds
+     - 1,255 s
+   * - test_mig_latency_long[b8_256k-r3_sixteen_parked]
+     - strict expected failure on the bounds
+     - 1,361 s
+   * - test_mig_latency_long[b8_256k-one_bank_sixteen_parked]
+     - strict expected failure on the bounds
+     - 1,836 s
+   * - test_gap_resets_migration_build
+     - passed
+     - 426 s
+   * - test_mig_latency_long[full-swap_latency]
+     - expected failure on the bounds (marked not strict in that run)
+     - about 2,540 s
+   * - test_random_pins seed 6 (cocotb seed 52) on the migration build,
+       outside the entries, with a register trace of its STATUS waits
+     - stopped by the trace at cycle 14644, where STATUS first read idle
+       11,772 cycles into its wait (Known issues, Failing tests)
+     - 368 s
+.. list-table:: Models built for the long entries, commit fc627a4
+   :header-rows: 1
+
+   * - model
+     - flags
+     - C++
+     - Verilator wall
+     - build wall
+     - build CPU
+     - peak memory
+   * - mig_b8_256k (8 banks of 256 KiB, 512 bits)
+     - zl2_top_bench.vlt, coverage
+     - 278 MB, 198 files
+     - 171 s
+     - 3,349 s
+     - 1,810 s
+     - 1.7 GB
+   * - mig_full (16 banks of 2 MiB, 512 bits)
+     - zl2_top_bench.vlt, no coverage
+     - 340 MB, 255 files
+     - 400 s
+     - 5,905 s
+     - 2,661 s
+     - 2.9 GB
+
+Peak memory is the largest resident set of one process, Verilator's in
+both builds.
+
+The rest of the long entries have no result on this commit. When these
+results were written, the lean 16-bank model of the throughput and sweep
+entries and the 16-bank latency model were still compiling, and the full
+build's other three latency entries were still running on their model. So
+test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512], those
+three and the latency entries of 16 banks of 64 KiB have no result.
+The sweep entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8
+banks of 64 KiB and 16 banks at 256 bits, and test_top_latency_full, were
+not started, because each needs a model of its own and no more than two
+builds ran at a time.
+
 Sweep and 16-bank results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1832,9 +1921,12 @@ test_top_bank_throughput took 30 s on the first model and 16 s on the
 second, and test_top_sweep_migration 860 s and 372 s, with the load from
 other work changing in between.
 
-The full build was not built on this version. It has the same code as the
-16-bank model of 64 KiB banks, with larger RAM arrays, and its earlier run
-of test_top_latency_full took 1888 s including the build.
+The full build has the same code as the 16-bank model of 64 KiB banks,
+with larger RAM arrays, and its earlier run of test_top_latency_full took
+1888 s including the build. Its latency model (zl2_top_bench.vlt, no
+coverage) was built on commit fc627a4 in 5,905 s and 2,661 s of CPU time on
+a heavily loaded machine, with a peak of 2.9 GB in Verilator (Long entries
+with the second issue lane).
 
 Verilator's hierarchical mode (``--hierarchical`` with ``hier_block`` on
 zl2_bank, zl2_agent and zl2_ring) compiles each block once per parameter
@@ -2445,11 +2537,17 @@ of stop 0). MIG itself used at most 0.12 of the slots over the whole
 window.
 
 On the migration build (8 banks of 256 KiB, banks 0 and 4, three hops
-apart) ``ZL2_SLOW=1 python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py
--k "test_mig_latency_long and b8_256k"`` gave four strict expected failures
-in 323 s after a model build of 867 s, with the same checks passing.
+apart) the four entries ran on commit fc627a4, with the second issue lane,
+as ``ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 -rxX
+dv/top/test_top_mig.py -k "test_mig_latency_long and b8_256k"``. All four
+were expected failures on the two bounds (LatencyMiss), and every other
+check passed, also the load range, the agreement of the passes and the 16
+requests held at once. No request went to a line that the swap evicted.
+The model took 3,349 s to build (1,810 s of CPU time) and the entries 1,239
+to 1,836 s each, two at a time, under a load average of 25 to 40 from other
+work.
 
-.. list-table:: Swap latency at the test load, migration build
+.. list-table:: Swap latency at the test load, migration build, commit fc627a4
    :header-rows: 1
 
    * - test
@@ -2459,38 +2557,107 @@ in 323 s after a model build of 867 s, with the same checks passing.
      - PIN_STATUS not busy, STATUS bit 1 low
      - port wait without the swap (mean), largest port wait gain
    * - test_swap_latency
-     - 0.451, 0.458
-     - 84, 6, 440
-     - 234, 72, 171 (-1.9)
-     - 1273, 1286
-     - 38, 92
+     - 0.449, 0.471
+     - 78, 3, 389
+     - 217, 19, 170 (1.4)
+     - 1145, 1158
+     - 27, 80
    * - test_r1_farthest_pair
-     - 0.456, 0.453
-     - 87, 11, 466
-     - 249, 98, 204 (6.4)
-     - 1444, 1457
-     - 44, 184
+     - 0.449, 0.456
+     - 86, 8, 483
+     - 238, 28, 188 (6.6)
+     - 1349, 1362
+     - 46, 128
    * - test_r3_sixteen_parked
-     - 0.488, 0.453
-     - 103, 4, 337 (16 outstanding at once)
-     - 247, 97, 104 (2.9)
-     - 1260, 1273
-     - 21, 48
+     - 0.484, 0.475
+     - 183, 3, 328 (20 outstanding at once)
+     - 195, 19, 125 (1.0)
+     - 1132, 1145
+     - 11, 56
    * - test_one_bank_sixteen_parked
-     - 0.496 (bank 0)
-     - 118, 15, 528 (16 outstanding at once)
-     - 107, 36, 44 (3.3)
-     - 63, 1389
-     - 1, 1
+     - 0.508 (bank 0)
+     - 125, 5, 358 (23 outstanding at once)
+     - 88, 7, 70 (-1.8)
+     - 53, 1145
+     - 1, 0
 
-At the high load the migration build's banks took 0.42 to 0.46, the
-swapped pages' requests up to 583 cycles (the one-bank swap) and other
-pages gained up to 224 cycles. The one-bank test at the test load is the
-cleanest case we have: its ports barely queue without the swap (1 cycle on
-average), and other pages of bank 0 still gain up to 44 cycles while the
-page waits up to 528. The full build and 16 banks of 64 KiB were not run.
+.. list-table:: The same tests at the high load, migration build, commit fc627a4, no bound
+   :header-rows: 1
 
-The held requests to the swapped page show the lock. In test_r3_sixteen_parked
+   * - test
+     - load of banks 0, 4
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - port wait without the swap (mean)
+   * - test_swap_latency
+     - 0.425, 0.457
+     - 50, 2, 511
+     - 366, 23, 70 (-0.3)
+     - 914
+   * - test_r1_farthest_pair
+     - 0.424, 0.456
+     - 45, 1, 411
+     - 329, 31, 160 (1.0)
+     - 822
+   * - test_r3_sixteen_parked
+     - 0.483, 0.462
+     - 163, 8, 503
+     - 304, 107, 191 (-3.3)
+     - 595
+   * - test_one_bank_sixteen_parked
+     - 0.473 (bank 0)
+     - 77, 39, 645
+     - 163, 17, 103 (-10.6)
+     - 482
+
+Before the second issue lane the same entries gave 440, 466, 337 and 528
+cycles for the page and gains of up to 171, 204, 104 and 44 cycles (four
+strict expected failures, with a model build of 867 s on a quieter
+machine). With the lane the page is answered sooner in three of the four
+tests, and the largest gains stay between 70 and 188 cycles. At 8 banks the
+requests that the swap holds come late in the swap. At the test load the
+first of them arrived 751 to 1,016 cycles after the PIN_CMD write, the first
+answer to one came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
+in the three two-bank tests PIN_STATUS showed the pin over after 1,132 to
+1,349 cycles. The port waits
+without the swap are far shorter than at 4 banks (1 to 46 cycles on
+average), so these gains are mostly the swap's own.
+
+On the full build (banks 0 and 8, five hops apart) only test_swap_latency
+finished on commit fc627a4 (``-k "test_mig_latency_long and full"``, built
+with ZL2_COVERAGE=0). It failed on the two bounds alone, with every other
+check passing.
+
+.. list-table:: test_swap_latency on the full build, commit fc627a4
+   :header-rows: 1
+
+   * - load
+     - load of banks 0, 8
+     - swapped pages' requests, over 300, longest
+     - other pages' requests, over 8, largest gain (mean)
+     - PIN_STATUS not busy, STATUS bit 1 low
+     - port wait without the swap (mean), largest port wait gain
+   * - test load
+     - 0.424, 0.415
+     - 95, 46, 793 (21 outstanding at once)
+     - 335, 165, 495 (15.4)
+     - 2092, 2105
+     - 182, 517
+   * - high load (no bound)
+     - 0.412, 0.431
+     - 166, 42, 902
+     - 1022, 48, 435 (1.4)
+     - 6447, 6460
+     - 2420, 116
+
+The swap takes about twice as long as on the migration build, and at the
+test load the full build's cluster ports already queue 182 cycles on
+average without it, so part of the gains is queueing that the swap
+lengthened. The other three full-build entries and the 16-bank entries have
+no result with this measurement yet (Long entries with the second issue
+lane).
+
+At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 48 cycles after the PIN_CMD write and the first
 answer to one came at 170, and in the one-bank swap at 143 and 222, with the
 last answers at 1044 and 1066. At this load the passes without the swap
