@@ -12,9 +12,27 @@ localparam CLUSTER_W = (NUM_CLUSTERS > 1) ? $clog2(NUM_CLUSTERS) : 1;
 localparam CORE_W = 4;
 
 // Addresses
-localparam PA_W = 44;
 localparam LINE_OFFSET_W = 6;
-localparam PAGE_OFFSET_W = 12;
+// The line mover's formal harness shrinks the addresses, the page, the line,
+// the swap window and the request buffers with these macros. No shipped build
+// defines them.
+`ifndef ZL2_PA_W
+`define ZL2_PA_W 44
+`endif
+`ifndef ZL2_LINE_BITS
+`define ZL2_LINE_BITS 512
+`endif
+`ifndef ZL2_PAGE_OFFSET_W
+`define ZL2_PAGE_OFFSET_W 12
+`endif
+`ifndef ZL2_SWAP_SEQ_W
+`define ZL2_SWAP_SEQ_W 5
+`endif
+`ifndef ZL2_PARK_ENTRIES
+`define ZL2_PARK_ENTRIES 16
+`endif
+localparam PA_W = `ZL2_PA_W;
+localparam PAGE_OFFSET_W = `ZL2_PAGE_OFFSET_W;
 localparam LINE_ADDR_W = PA_W - LINE_OFFSET_W;
 localparam PAGE_W = PA_W - PAGE_OFFSET_W;
 localparam CPN_W = PAGE_W + 1;
@@ -29,7 +47,7 @@ localparam ERR_COUNT_W = 3;
 // Bank array
 localparam WAYS = 16;
 localparam WAY_W = 4;
-localparam LINE_BITS = 512;
+localparam LINE_BITS = `ZL2_LINE_BITS;
 localparam LINE_BYTES = 64;
 localparam SETS = BANK_BYTES / (WAYS * LINE_BYTES);
 localparam SET_W = $clog2(SETS);
@@ -80,13 +98,14 @@ localparam TRACKER_ENTRIES = 16;
 // Open pending-miss records of one locked frame, 0 to TRACKER_ENTRIES
 localparam LOCK_RECORDS_W = 5;
 localparam EVICT_ENTRIES = 8;
-localparam PARK_ENTRIES = 16;
+localparam PARK_ENTRIES = `ZL2_PARK_ENTRIES;
 localparam FORWARD_ENTRIES = 4;
 localparam MERGE_MAX = 4;
 localparam CORE_OUTSTANDING = 16;
 localparam REMAP_CACHE_ENTRIES = 64;
-localparam SWAP_WINDOW = 32;
-localparam HANDOFF_ENTRIES = 16;
+localparam SWAP_SEQ_W = `ZL2_SWAP_SEQ_W;
+localparam SWAP_WINDOW = 1 << SWAP_SEQ_W;
+localparam HANDOFF_ENTRIES = PARK_ENTRIES;
 
 // Credits per sender and receiver pair
 localparam CREDITS_AGENT_BANK = 2;
@@ -215,24 +234,6 @@ localparam LANE_E_EV_QUOTA = 2;
 localparam LANE_E_TRK_QUOTA = 2;
 localparam LANE_E_HOLD = 6;
 
-// MIG_LINE aux fields above the sub-operation, and the MIG_LINE_CREDIT count
-localparam SWAP_SEQ_W = 5;
-localparam ML_LINE_BIT = 5;
-localparam ML_LAST_BIT = 6;
-localparam ML_QUARANTINE_BIT = 7;
-localparam ML_INDEX_LSB = 8;
-localparam ML_SEQ_LSB = 14;
-localparam ML_DIRTY_BIT = 19;
-localparam ML_POISON_BIT = 20;
-localparam ML_OWNER_BIT = 21;
-localparam ML_RECORD_BIT = 22;
-localparam ML_RECORD_KIND_LSB = 23;
-localparam ML_RECORD_CORE_LSB = 25;
-localparam ML_RECORD_TXN_LSB = 29;
-localparam ML_SHARERS_LSB = 37;
-localparam MIG_CREDIT_LSB = 8;
-localparam MIG_CREDIT_W = 6;
-
 // Bank loads: valid counter entries of a bank
 localparam LOAD_W = $clog2(HEAT_SETS * HEAT_WAYS + 1);
 
@@ -320,6 +321,23 @@ localparam DH_LANE_LSB = DH_DST_LSB + EP_W;
 localparam DH_W = DH_LANE_LSB + 1;
 localparam DF_W = DH_W + RING_DATA_W;
 localparam BEATS_PER_LINE = LINE_BITS / RING_DATA_W;
+
+// MIG_LINE aux fields above the sub-operation, and the MIG_LINE_CREDIT count
+localparam ML_LINE_BIT = 5;
+localparam ML_LAST_BIT = 6;
+localparam ML_QUARANTINE_BIT = 7;
+localparam ML_INDEX_LSB = 8;
+localparam ML_SEQ_LSB = ML_INDEX_LSB + LINE_IN_PAGE_W;
+localparam ML_DIRTY_BIT = ML_SEQ_LSB + SWAP_SEQ_W;
+localparam ML_POISON_BIT = ML_DIRTY_BIT + 1;
+localparam ML_OWNER_BIT = ML_POISON_BIT + 1;
+localparam ML_RECORD_BIT = ML_OWNER_BIT + 1;
+localparam ML_RECORD_KIND_LSB = ML_RECORD_BIT + 1;
+localparam ML_RECORD_CORE_LSB = ML_RECORD_KIND_LSB + REQ_KIND_W;
+localparam ML_RECORD_TXN_LSB = ML_RECORD_CORE_LSB + CORE_W;
+localparam ML_SHARERS_LSB = ML_RECORD_TXN_LSB + TXN_W;
+localparam MIG_CREDIT_LSB = 8;
+localparam MIG_CREDIT_W = SWAP_SEQ_W + 1;
 
 // Fill aux: requester kind, error, MSHR index, merged requests {kind, core, id}
 localparam FILL_KIND_LSB = 0;

@@ -21,6 +21,7 @@ SOURCES = file_list("common.f") + [
     ROOT / "dv" / "sva" / "zl2_fifo_checker.sv",
     ROOT / "dv" / "sva" / "zl2_park_checker.sv",
     ROOT / "dv" / "sva" / "zl2_mig_xfer_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_mig_xfer_swap_checker.sv",
 ]
 
 BUILDS = {
