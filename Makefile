@@ -30,6 +30,8 @@ UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
 FORMAL_PROOFS := mem mshr
+# The line mover's proof runs apart, as make formal-mig_xfer, because it takes
+# far longer than make formal allows (doc/verification.rst, Line mover)
 
 .PHONY: help lint test test-long coverage elab model formal mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

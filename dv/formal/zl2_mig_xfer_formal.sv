@@ -25,6 +25,10 @@ module zl2_mig_xfer_formal #(
   localparam LINES = 2 * LPP;
   localparam AGE_W = 3;
   localparam COUNT_W = 9;
+  // Answer slots are addressed by two bits, so their arrays have four
+  // entries and the last one stays empty. An index out of range would read
+  // as a free value.
+  localparam SLOT_ENTRIES = 4;
 
   // Swap engine steps of each bank
   localparam STEP_W = 3;
@@ -424,15 +428,15 @@ module zl2_mig_xfer_formal #(
   reg [LINES-1:0] placed_lines;
 
   // Answers waiting in each pipeline
-  reg [ANSWER_SLOTS-1:0] slot_full_reg[0:1];
-  reg [AGE_W-1:0] slot_age_reg[0:1][0:ANSWER_SLOTS-1];
-  reg [EOP_KIND_W-1:0] slot_kind_reg[0:1][0:ANSWER_SLOTS-1];
-  reg [EOP_ID_W-1:0] slot_id_reg[0:1][0:ANSWER_SLOTS-1];
-  reg [ANSWER_SLOTS-1:0] slot_retry_reg[0:1];
-  reg [ANSWER_SLOTS-1:0] slot_ok_reg[0:1];
-  reg [ANSWER_SLOTS-1:0] slot_present_reg[0:1];
-  reg [WAY_W-1:0] slot_way_reg[0:1][0:ANSWER_SLOTS-1];
-  reg [INDEX_W:0] slot_line_reg[0:1][0:ANSWER_SLOTS-1];
+  reg [SLOT_ENTRIES-1:0] slot_full_reg[0:1];
+  reg [AGE_W-1:0] slot_age_reg[0:1][0:SLOT_ENTRIES-1];
+  reg [EOP_KIND_W-1:0] slot_kind_reg[0:1][0:SLOT_ENTRIES-1];
+  reg [EOP_ID_W-1:0] slot_id_reg[0:1][0:SLOT_ENTRIES-1];
+  reg [SLOT_ENTRIES-1:0] slot_retry_reg[0:1];
+  reg [SLOT_ENTRIES-1:0] slot_ok_reg[0:1];
+  reg [SLOT_ENTRIES-1:0] slot_present_reg[0:1];
+  reg [WAY_W-1:0] slot_way_reg[0:1][0:SLOT_ENTRIES-1];
+  reg [INDEX_W:0] slot_line_reg[0:1][0:SLOT_ENTRIES-1];
   reg [1:0] retries_reg[0:1];
   reg [1:0] eop_stall_reg[0:1];
 
@@ -445,7 +449,7 @@ module zl2_mig_xfer_formal #(
 
   generate
     for (gb = 0; gb < 2; gb = gb + 1) begin : g_answer
-      assign slot_room[gb] = slot_full_reg[gb] != {ANSWER_SLOTS{1'b1}};
+      assign slot_room[gb] = slot_full_reg[gb][ANSWER_SLOTS-1:0] != {ANSWER_SLOTS{1'b1}};
       assign slot_free_index[gb] = !slot_full_reg[gb][0] ? 2'd0 : !slot_full_reg[gb][1] ? 2'd1 : 2'd2;
       assign eop_ready[gb] = slot_room[gb]
           && (eop_ready_free[gb] || eop_stall_reg[gb] == READY_STALL_MAX[1:0]);
@@ -555,7 +559,7 @@ module zl2_mig_xfer_formal #(
         here_reg[nb] <= empty[nb] ? {LPP{1'b0}} : start_here[nb*LPP+:LPP];
         page_reg[nb] <= {LPP{nb[0]}};
         rsv_reg[nb] <= {LPP{1'b0}};
-        slot_full_reg[nb] <= {ANSWER_SLOTS{1'b0}};
+        slot_full_reg[nb] <= {SLOT_ENTRIES{1'b0}};
         retries_reg[nb] <= 2'd0;
         eop_stall_reg[nb] <= 2'd0;
         for (ni = 0; ni < LPP; ni = ni + 1) begin
@@ -567,7 +571,7 @@ module zl2_mig_xfer_formal #(
     end else begin
       for (nb = 0; nb < 2; nb = nb + 1) begin
         eop_stall_reg[nb] <= eop_valid[nb] && !eop_ready[nb] ? eop_stall_reg[nb] + 2'd1 : 2'd0;
-        for (ni = 0; ni < ANSWER_SLOTS; ni = ni + 1) begin
+        for (ni = 0; ni < SLOT_ENTRIES; ni = ni + 1) begin
           slot_age_reg[nb][ni] <= slot_age_reg[nb][ni] + 3'd1;
         end
         if (rsp_valid[nb]) begin
@@ -748,20 +752,41 @@ module zl2_mig_xfer_formal #(
   end
 `endif
 
-  // Reachability: a whole swap, a carried line evicted, an exchange, a
-  // line filled after the scan, and back-pressure on the MIG lane
+  // Reachability: a whole swap, a swap into an empty frame, a carried line
+  // evicted, an exchange, a line filled after the scan, and back-pressure on
+  // the MIG lane
+  wire reach_swap = swap_done_reg && empty == 2'b00 && start_here != {2 * LPP{1'b0}};
+  wire reach_empty = swap_done_reg && empty != 2'b00;
+  wire reach_evict = take != 2'b00 && take_retry == 2'b00 && carried != 2'b00
+      && (eop_kind[0] == EOP_EVICT || eop_kind[1] == EOP_EVICT
+          || (!place_ok[0] && carried[0]) || (!place_ok[1] && carried[1]));
+  wire reach_exchange = take[0] && eop_kind[0] == EOP_EXCHANGE && out_present[0] && carried[0];
+  wire reach_late = demand[0] && !here_reg[0][demand_at[0]] && step_reg[0] >= STEP_RESERVE;
+  wire reach_backpressure = mig_valid[0] && !mig_ready[0] && lane_full_reg[0][1];
+
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
-      swap_finished : cover (swap_done_reg && empty == 2'b00 && start_here != {2 * LPP{1'b0}});
-      swap_into_empty : cover (swap_done_reg && empty != 2'b00);
-      carried_evicted :
-      cover (take != 2'b00 && take_retry == 2'b00 && carried != 2'b00
-                            && (eop_kind[0] == EOP_EVICT || eop_kind[1] == EOP_EVICT
-                                || (!place_ok[0] && carried[0]) || (!place_ok[1] && carried[1])));
-      exchanged : cover (take[0] && eop_kind[0] == EOP_EXCHANGE && out_present[0] && carried[0]);
-      late_fill : cover (demand[0] && !here_reg[0][demand_at[0]] && step_reg[0] >= STEP_RESERVE);
-      lane_backpressure : cover (mig_valid[0] && !mig_ready[0] && lane_full_reg[0][1]);
+      swap_finished : cover (reach_swap);
+      swap_into_empty : cover (reach_empty);
+      carried_evicted : cover (reach_evict);
+      exchanged : cover (reach_exchange);
+      late_fill : cover (reach_late);
+      lane_backpressure : cover (reach_backpressure);
     end
   end
+
+  // One of the points above as a failing assertion, for the reach tasks,
+  // because abc bmc3 finds a deep trace far sooner than a cover search
+`ifdef ZL2_XFER_REACH
+  localparam REACH_POINT = `ZL2_XFER_REACH;
+  wire reach_point = REACH_POINT == 1 ? reach_swap : REACH_POINT == 2 ? reach_empty
+      : REACH_POINT == 3 ? reach_evict : REACH_POINT == 4 ? reach_exchange : reach_backpressure;
+
+  always @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      reach_failed : assert (!reach_point);
+    end
+  end
+`endif
 
 endmodule
