@@ -6,7 +6,8 @@ reach_swap reach
 reach_evict reach
 reach_exchange reach
 reach_backpressure reach
-cover plain
+reach_late reach
+reach_empty reach
 
 [options]
 prove: mode prove
@@ -15,30 +16,33 @@ bound: mode prove
 bound: timeout 1800
 bmc: mode bmc
 bmc: depth 48
+bmc: timeout 3600
 reach: mode bmc
 reach: expect fail
+reach: timeout 1800
 reach_swap: depth 90
 reach_evict: depth 60
 reach_exchange: depth 60
 reach_backpressure: depth 60
-cover: mode cover
-cover: depth 40
+reach_late: depth 30
+reach_empty: depth 90
 
 [engines]
 prove: abc scorr; dc2; pdr
 bound: abc scorr; dc2; pdr
 bmc: abc bmc3
 reach: abc bmc3
-cover: smtbmc yices
 
 [script]
 # Line mover sources, kept in this one list
 plain: read_verilog -formal -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 bound: read_verilog -formal -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
-reach_swap: read_verilog -formal -DZL2_XFER_REACH=1 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+reach_swap: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_REACH=1 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_evict: read_verilog -formal -DZL2_XFER_REACH=3 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_exchange: read_verilog -formal -DZL2_XFER_REACH=4 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_backpressure: read_verilog -formal -DZL2_XFER_REACH=5 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+reach_late: read_verilog -formal -DZL2_XFER_REACH=6 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+reach_empty: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_REACH=2 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 prep -flatten -top zl2_mig_xfer_formal
 memory_map -formal
 # Don't-care values (the write data of a disabled memory write) are resolved

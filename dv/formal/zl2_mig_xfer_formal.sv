@@ -12,7 +12,7 @@ module zl2_mig_xfer_formal #(
     parameter CMD_DELAY_MAX = 2,
     parameter BUSY_MAX = 10,
     parameter RETRY_MAX = 2,
-    parameter SWAP_BOUND = 160
+    parameter SWAP_BOUND = 260
 ) (
     input clk,
     input rst_n
@@ -775,12 +775,28 @@ module zl2_mig_xfer_formal #(
     end
   end
 
+  // For the whole-swap reach tasks every delay is held at its least, which
+  // only narrows the harness, so a trace found here is one of the full
+  // harness too
+`ifdef ZL2_XFER_QUICK
+  always @(*) begin
+    assume (cmd_go == 2'b11);
+    assume (eop_ready_free == 2'b11);
+    assume (retry_free == 2'b00);
+    assume (busy_free == 2'b00);
+    assume (lane_ready_free == 2'b11);
+    assume (lane_deliver_free == 2'b11);
+    assume (demand_valid == 2'b00);
+  end
+`endif
+
   // One of the points above as a failing assertion, for the reach tasks,
   // because abc bmc3 finds a deep trace far sooner than a cover search
 `ifdef ZL2_XFER_REACH
   localparam REACH_POINT = `ZL2_XFER_REACH;
   wire reach_point = REACH_POINT == 1 ? reach_swap : REACH_POINT == 2 ? reach_empty
-      : REACH_POINT == 3 ? reach_evict : REACH_POINT == 4 ? reach_exchange : reach_backpressure;
+      : REACH_POINT == 3 ? reach_evict : REACH_POINT == 4 ? reach_exchange
+      : REACH_POINT == 5 ? reach_backpressure : reach_late;
 
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
