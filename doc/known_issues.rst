@@ -42,8 +42,12 @@ Features not built or not working
        36 minutes did not decide it). Of the requirements' four invariants
        none is proved yet. The remap symmetry harness (two zl2_remap under
        a model of the swap engine, ``make formal-remap``) did not decide in
-       33 minutes, and the swap engine, line mover and tag block have no
-       harness (top-level verification, Formal proofs)
+       33 minutes, and the swap engine and tag block have no harness. The
+       line mover's harness (two movers of one two-bank swap, ``make
+       formal-mig_xfer``, not in ``make formal``) passed to depth 48 with
+       no failure, which reaches the first exchanges of the stream but not
+       the end of a swap, and abc pdr proved only own_frame (top-level
+       verification, Formal proofs and its Line mover section)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
        csr and place meet every layout target. bank_landing is routed with
@@ -425,10 +429,28 @@ Weaknesses found
        fill). The proofs therefore read the sources with read_verilog.
        make elab and make synth also read through read_slang, and whether
        the harness or the front end is at fault has not been narrowed down
+   * - line mover proof undecided
+     - ``make formal-mig_xfer`` fails. abc pdr left seven of the line
+       mover's eight properties undecided after 23 minutes, and abc bmc3
+       reached depth 48, where a whole swap needs about 74 cycles. So
+       each line in at most one bank, install only from flight and once,
+       one line per set and the data checks hold for the scan,
+       reservation, lock and early stream only, and nothing in flight at
+       the unlock, every line moved and the 260-cycle swap bound are not
+       checked by the proof. The time bound's own task has not been run
+       (top-level verification, Line mover)
+   * - line mover harness scope
+     - the proof covers one two-bank swap at 4 lines a page. The one-bank
+       swap (EOP_EXCHANGE on two frames of one bank), pending-miss records,
+       parity and data errors, parked requests and handoffs, and a second
+       swap after the first are outside the harness, and only the unit
+       bench checks them
    * - new checkers outside their unit benches
      - the bridge, MSHR and remap checkers that carry the formal
        properties' twins are compiled only into their unit benches, not
-       into the bank or top-level tests
+       into the bank or top-level tests. The line mover's swap checker
+       (zl2_mig_xfer_swap_checker) is bound into the xfer unit bench only,
+       because it watches both movers of a swap
    * - error flag of an upgrade in the L1 model
      - the bench's L1 model (dv/top/cluster.py) ignores m_rsp_err on an
        upgrade. The cover point tests of upgrades replace that handler per

@@ -1045,12 +1045,29 @@ Reduced sizes
      - Line addresses differ in bit 0 and in the bridge bit (line bit 6,
        PA[12]) only. Forward answers name frames of the four banks, and the
        line data is zero.
+   * - zl2_mig_xfer_formal
+     - NUM_BANKS 2, BANK_BYTES 8192 (8 sets), RING_DATA_W 64, and the
+       formal-only macros of rtl/include/zl2_defs.vh: ZL2_PA_W 14,
+       ZL2_LINE_BITS 64, ZL2_PAGE_OFFSET_W 8 (4 lines a page),
+       ZL2_SWAP_SEQ_W 2 (a window of 4 lines) and ZL2_PARK_ENTRIES 2
+     - One two-bank swap of frames 0 and 1 (page set 0, tag 0) holding
+       pages 0 and 1. No pending-miss records, no parity or data errors,
+       no parked requests, and at most three engine operations outstanding
+       at a bank's pipeline.
 
 The bridge and the MSHR compare line addresses only for equality and read no
 other address bit, except the MSHR's bridge bit, which is kept free. So the
 watched line and lines that differ from it in the free bits show every
 behaviour of the ordering logic. AXI_ID_W and ENTRIES are parameters of zl2_mem and zl2_mshr whose
 defaults are the shipped values, and no shipped build sets them.
+
+The line mover is built from the shared definitions, so its sizes shrink
+through macros there. Each macro defaults to the shipped value, and the
+MIG_LINE aux fields are now computed from the line-index and window widths,
+which gives the same bit positions as before at the shipped sizes. Four
+lines a page is the fewest the mover's split stream allows (two indexes for
+each bank), and a window of four lines keeps a half window of two for each
+direction of a split stream.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1059,6 +1076,13 @@ Every harness holds rst_n low in the first cycle and high afterwards.
 Registers without a reset start at zero (``setundef -zero -init``), which
 the proofs need in order to drop the tied address bits. The simulations start
 from random initial state and cover the other case.
+
+The line mover's flow runs ``opt -full`` before ``setundef``, so that the
+don't-care values of the RTL (chiefly the write data of a memory write that
+is not enabled) are resolved as synthesis would resolve them. Left as free
+inputs they gave about 1,200 free bits a cycle against the harness's 42, and
+the bounded run was several times slower. Anything still undriven after
+that becomes a free input.
 
 .. list-table::
    :header-rows: 1
@@ -1081,6 +1105,29 @@ from random initial state and cover the other case.
        answered, once. CREDIT returns only credits that were used, and fwd_rsp
        answers only outstanding lookups. Ready inputs, merges and error flags
        are free.
+   * - zl2_mig_xfer_formal
+     - The swap engine gives both banks XF_SCAN, then XF_RESERVE with the
+       partner's presence vector once both scans are done, then XF_LOCK once
+       both reservations are done. Each bank gets XF_STREAM once its own
+       lock is done and XF_UNLOCK once its own stream is done, and the
+       partner (a free constant picks the initiator) not before the
+       initiator's XF_UNLOCK. A command waits at most 2 cycles once due.
+       Scans and reservations succeed. Either frame, not both, may be empty.
+       The frames' lines and their ways at the start are free constants.
+       Until its lock, demand may fill a line of the bank's own page into
+       any way except a reserved one, or evict one. lock_busy may stay high
+       for 10 cycles after the lock. The pipeline takes an operation when
+       one of its three answer slots is free, with ready low for at most
+       2 cycles in a row, and answers each within 2 to 4 cycles, one answer
+       a cycle, in any order. At most 2 operations a bank are answered
+       with retry. EOP_RESERVE picks any way not reserved, and a line of
+       the frame filled since the scan may be its victim. A carried line
+       is placed in a reserved way, in the way vacated by an exchange, or
+       in another way when a free choice says it is free, but never over
+       the frame's own line, and is evicted otherwise. Each MIG lane
+       direction holds two flits, with ready low for at most 2 cycles in
+       a row, and delivers them in order, each within 3 cycles of its
+       arrival.
 
 Depth and cover points
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1098,6 +1145,153 @@ The MSHR proof is unbounded, and its cover task shows what it is about: the
 FILL of the watched line at step 12, its FILL_ACK at step 13, a second
 MEM_RD of the line after the ack at step 16, and a MISS of the line that
 waits behind its open entry at step 5.
+
+Line mover
+~~~~~~~~~~
+
+dv/formal/zl2_mig_xfer_formal.sv runs one two-bank swap through two
+zl2_mig_xfer instances, banks 0 and 1, joined by a model of the MIG lane.
+Each bank has a model of its tag pipeline's engine port, and the harness
+itself plays the swap engine. The pipeline model keeps, for every line index
+of its bank's frame, whether the frame holds a line there, which of the two
+pages the line belongs to and its way, and the way reserved for an arriving
+line. Lines of other frames are not modelled. An extraction gives the line
+the data {1, page, index} in its low bits, so a line that reaches an install
+with another line's data, or in another set, is caught. Ghost registers
+record which lines are in flight (extracted and not yet installed or
+evicted) and which have been installed in this swap. ``make
+formal-mig_xfer`` runs the file, which keeps the mover's source list in one
+place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - property
+     - holds when
+   * - one_place
+     - no line of the two pages is in two of frame 0, frame 1 and flight.
+       This is the requirement that each OS line lives in at most one bank,
+       for the two frames of a swap
+   * - install_in_flight
+     - an install, exchange or eviction carries only a line in flight
+   * - install_once
+     - no line is installed twice in the swap
+   * - one_line_per_set
+     - an install never places a line in a set that still holds a line of
+       the frame
+   * - data_with_line
+     - the carried line's data names the line of its address, and that
+       address is a line of the two pages at the set's own index
+   * - own_frame
+     - every line operation of a bank names the bank's own frame
+   * - done_nothing_in_flight
+     - once both banks have unlocked, no line is in flight
+   * - done_pages_moved
+     - once both banks have unlocked, no line of a page is left in its old
+       frame
+   * - swap_in_bound
+     - both banks have unlocked within SWAP_BOUND (260) cycles of the first
+       command
+
+The first eight are checked together, and swap_in_bound is a task of its
+own because its counter slows the others down. Together they give the
+requirement that every swap finishes within its bound with no line lost or
+duplicated: a line leaves its frame only into flight, leaves flight only
+once, into the partner's frame or the eviction path, and nothing is in
+flight or left behind at the unlock.
+
+SWAP_BOUND comes from the environment's bounds (Assumptions) and the line
+count, phase by phase. A command is taken at most 3 cycles after the
+previous one is done. With one operation issued every 3 cycles at worst
+(2 cycles of ready low) and answered within 4, a scan of 4 lines is done 19
+cycles after its command, and so is a reservation of at most 4 ways. A lock
+is done within 13 cycles (8 settle cycles and up to 10 busy ones). In the
+stream each bank issues at most 6 operations (2 extractions, 2 exchanges and
+2 installs or evictions in a split stream, 4 extractions or 4 installs
+otherwise), and the longest chain alternates between the banks, so we
+allow 12 operations at 8 cycles each, 6 lane crossings of 8 cycles (the
+lines, the answers of the exchanges, the closing lines and the credits)
+and 4 retries at 8 cycles, 176 cycles. The unlock of both banks, with the
+initiator first and MIG_XFER_END crossing the lane, takes at most 18. With
+the command gaps that is 22 + 22 + 16 + 179 + 18 = 257 cycles, so
+SWAP_BOUND is 260.
+
+.. list-table:: Line mover proof, ``make formal-mig_xfer``
+   :header-rows: 1
+
+   * - task
+     - properties
+     - engine
+     - result
+     - time
+   * - prove
+     - the first eight
+     - abc pdr (after scorr and dc2)
+     - own_frame proved, unbounded. The other seven undecided
+     - stopped after 23 min
+   * - bound
+     - swap_in_bound
+     - abc pdr
+     - not run
+     - 
+   * - bmc
+     - the first eight
+     - abc bmc3
+     - no failure to depth 48
+     - 11.5 min
+   * - reach_exchange
+     - an exchange of a present line for a carried one
+     - abc bmc3
+     - reached at step 45
+     - 12 min
+   * - reach_backpressure
+     - m_mig_valid held against a full lane
+     - abc bmc3
+     - reached at step 42
+     - 9 min
+   * - reach_evict
+     - a carried line evicted, by EOP_EVICT or for want of a free way
+     - abc bmc3
+     - reached at step 45
+     - 12.5 min
+   * - reach_late
+     - a line of the frame filled after its scan
+     - abc bmc3
+     - reached at step 15
+     - 1.5 min
+   * - reach_swap
+     - a whole swap of two full frames
+     - abc bmc3 from frame 60
+     - @@RS@@
+     - @@RS_TIME@@
+   * - reach_empty
+     - a whole swap into an empty frame
+     - abc bmc3 from frame 60
+     - @@RE@@
+     - @@RE_TIME@@
+
+The runs were made two tasks at a time on commit aed07f3 and its harness
+(the reach targets and the bound value were arranged after it, without a
+change to any assertion or assumption), at nice 10 on the shared machine
+under a load average of 30 to 40. The reach tasks stand in for a cover
+task. Each turns one cover point into a failing assertion and expects
+abc bmc3 to find its trace, because smtbmc's cover search took over four
+minutes a step past step 33, where bmc3 takes about one.
+reach_swap and reach_empty also hold every delay at its least
+(ZL2_XFER_QUICK), which only narrows the harness, so a trace they find is a
+trace of the full harness too, and start bmc3 at frame 60 (-S 60), before
+which no swap can have ended.
+
+Depth 48 takes a swap through its scan (done at step 14), its reservations
+(step 21) and its lock, and into the first exchanges of the stream (step 45),
+but not to its end. We count the shortest whole swap, with every delay at
+its least, at about 74 cycles, and bmc3 needed about six minutes for step
+47 alone, so neither a whole swap nor the unlock is within the bounded run.
+done_nothing_in_flight and done_pages_moved therefore hold only vacuously to
+depth 48, swap_in_bound is not checked at all, and the other six hold for
+every trace of the scan, reservation, lock and early stream. No property failed, so no fault
+of the line mover was found.
 
 Not proved yet
 ~~~~~~~~~~~~~~
@@ -1120,8 +1314,15 @@ Not proved yet
   deciding them.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
   4 minutes.
-* The swap engine (zl2_mig) and line mover (zl2_mig_xfer): no lost or
-  duplicated line and a bounded swap time, with two banks and two pages.
+* The swap engine (zl2_mig): its table changes and messages have no
+  harness. The line mover's proof (Line mover, above) replaces the engine
+  with a model of its command order.
+* The line mover without a bound, and its one-bank swap (EOP_EXCHANGE on two
+  frames of one bank), pending-miss records, parity and data errors and
+  parked requests, which the harness leaves out.
+  abc pdr left seven of the eight properties undecided after 23 minutes,
+  and the bounded run stops at depth 48, short of the end of a swap, so the
+  unlock properties and the swap time bound are not proved at all.
 * One bank per OS line, and exclusive ownership at the tag pipeline
   (zl2_tagdir).
 
@@ -1150,6 +1351,15 @@ Simulation twins
    * - fwd_after_commit (remap, not yet proved)
      - a_fwd_after_commit (zl2_remap_checker)
      - the page of the latest committed forward change
+   * - one_place, install_in_flight, install_once, one_line_per_set,
+       data_with_line, own_frame, done_nothing_in_flight, done_pages_moved,
+       swap_in_bound (line mover)
+     - a_one_place, a_install_in_flight, a_install_once, a_one_line_per_set,
+       a_line_in_own_set, a_own_frame, a_done_nothing_in_flight,
+       a_done_pages_moved, a_swap_in_bound (zl2_mig_xfer_swap_checker,
+       bound in the xfer unit bench)
+     - every line of the two pages of a swap is kept, named by mover a's
+       page_out and page_in
 
 One new assertion of each checker was broken by hand (its consequent
 negated), and the unit bench of its module failed on it before the checker
@@ -1159,6 +1369,25 @@ a_one_read_per_line and test_zl2_remap[2-128-1] on a_fwd_after_commit. With
 the checkers as committed, the seven entries of these benches in ``make
 test`` passed (test_zl2_mem[b16_w512] and [b4_w256], test_zl2_mshr[512] and
 [256], test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14]).
+
+The line mover's checker sees only the ports of the two movers, not the
+bank models of the unit bench, so its twins are a little narrower than the
+proof properties. A line is in flight from the answer of the extraction or
+exchange that takes it out to the answer of the install, exchange or
+eviction that carries it, and it is named by its page and index.
+a_one_place fails when a line is taken out while in flight or after it was
+installed, or when the own line of an index is taken out twice.
+a_one_line_per_set fails when an install reaches an index whose own line
+has not been taken out, unless the frame was marked empty.
+a_done_pages_moved checks at the end of each XF_STREAM that every index of
+the own frame (both frames in a one-bank swap) was extracted or exchanged.
+The bench's pipeline model has no bound on retries, so a_swap_in_bound
+uses 4,000 cycles from XF_SCAN to the unlock of each mover, the same order
+as the bench's own limit per command. The twins also run on the one-bank
+swaps, records, errors and parked requests of the bench, which the proof
+leaves out. With a_install_in_flight negated, test_zl2_mig_xfer[4x64k_256]
+failed on it, and with the checker as committed both entries of the bench
+(test_zl2_mig_xfer[4x64k_256] and [16x128k_512]) passed at commit f279bad.
 
 Continuous integration
 ----------------------

@@ -31,7 +31,12 @@ reach_empty: depth 90
 prove: abc scorr; dc2; pdr
 bound: abc scorr; dc2; pdr
 bmc: abc bmc3
-reach: abc bmc3
+reach_swap: abc bmc3 -S 60
+reach_empty: abc bmc3 -S 60
+reach_evict: abc bmc3
+reach_exchange: abc bmc3
+reach_backpressure: abc bmc3
+reach_late: abc bmc3
 
 [script]
 # Line mover sources, kept in this one list
