@@ -437,8 +437,11 @@ Weaknesses found
        one line per set and the data checks hold for the scan,
        reservation, lock and early stream only, and nothing in flight at
        the unlock, every line moved and the 260-cycle swap bound are not
-       checked by the proof. The time bound's own task has not been run
-       (top-level verification, Line mover)
+       checked by the proof. The time bound's own task has not been run,
+       and the reach tasks found no whole swap in the harness (abc bmc3
+       from frame 60 did not finish that frame in 22 minutes), so it is
+       not yet shown that the harness lets a swap end (top-level
+       verification, Line mover)
    * - line mover harness scope
      - the proof covers one two-bank swap at 4 lines a page. The one-bank
        swap (EOP_EXCHANGE on two frames of one bank), pending-miss records,

@@ -1160,8 +1160,10 @@ the data {1, page, index} in its low bits, so a line that reaches an install
 with another line's data, or in another set, is caught. Ghost registers
 record which lines are in flight (extracted and not yet installed or
 evicted) and which have been installed in this swap. ``make
-formal-mig_xfer`` runs the file, which keeps the mover's source list in one
-place.
+formal-mig_xfer`` runs dv/formal/zl2_mig_xfer.sby, which keeps the mover's
+source list in one place. It is not part of ``make formal``, because its
+tasks take hours together, and it fails as things stand, because the two
+pdr tasks and the whole-swap reach tasks time out.
 
 .. list-table::
    :header-rows: 1
@@ -1263,13 +1265,13 @@ SWAP_BOUND is 260.
    * - reach_swap
      - a whole swap of two full frames
      - abc bmc3 from frame 60
-     - @@RS@@
-     - @@RS_TIME@@
+     - no trace found, frame 60 not finished
+     - stopped after 22 min
    * - reach_empty
      - a whole swap into an empty frame
      - abc bmc3 from frame 60
-     - @@RE@@
-     - @@RE_TIME@@
+     - no trace found, frame 60 not finished
+     - stopped after 16 min
 
 The runs were made two tasks at a time on commit aed07f3 and its harness
 (the reach targets and the bound value were arranged after it, without a
@@ -1280,8 +1282,8 @@ abc bmc3 to find its trace, because smtbmc's cover search took over four
 minutes a step past step 33, where bmc3 takes about one.
 reach_swap and reach_empty also hold every delay at its least
 (ZL2_XFER_QUICK), which only narrows the harness, so a trace they find is a
-trace of the full harness too, and start bmc3 at frame 60 (-S 60), before
-which no swap can have ended.
+trace of the full harness too. They start bmc3 at frame 60 (-S 60),
+because the shortest whole swap we count takes about 74 cycles.
 
 Depth 48 takes a swap through its scan (done at step 14), its reservations
 (step 21) and its lock, and into the first exchanges of the stream (step 45),
@@ -1291,7 +1293,11 @@ its least, at about 74 cycles, and bmc3 needed about six minutes for step
 done_nothing_in_flight and done_pages_moved therefore hold only vacuously to
 depth 48, swap_in_bound is not checked at all, and the other six hold for
 every trace of the scan, reservation, lock and early stream. No property failed, so no fault
-of the line mover was found.
+of the line mover was found. No trace of a whole swap was found either, so
+the harness has not been shown to let a swap finish. The unit bench finishes
+whole swaps of the same RTL under its own bank models, but a constraint of
+the harness that stops a swap before its unlock would not be noticed by the
+bounded run.
 
 Not proved yet
 ~~~~~~~~~~~~~~
