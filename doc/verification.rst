@@ -1293,7 +1293,8 @@ its least, at about 74 cycles, and bmc3 needed about six minutes for step
 done_nothing_in_flight and done_pages_moved therefore hold only vacuously to
 depth 48, swap_in_bound is not checked at all, and the other six hold for
 every trace of the scan, reservation, lock and early stream. No property failed, so no fault
-of the line mover was found. No trace of a whole swap was found either, so
+of the line mover was found. No trace of a whole swap was found either (abc
+pdr on reach_swap and reach_empty found none in 13 minutes as well), so
 the harness has not been shown to let a swap finish. The unit bench finishes
 whole swaps of the same RTL under its own bank models, but a constraint of
 the harness that stops a swap before its unlock would not be noticed by the
