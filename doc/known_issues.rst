@@ -53,8 +53,12 @@ Features not built or not working
        task needs 30 minutes to reach a completed swap and the checks of an
        empty and a phantom frame, and its homing swap (about 95 steps) was
        not reached, so the target fails. The other two invariants rest on
-       the swap engine and line mover (top-level verification, Formal
-       proofs)
+       the swap engine and line mover. The line mover's harness (two movers
+       of one two-bank swap, ``make formal-mig_xfer``, not in ``make
+       formal``) passed to depth 48 with no failure, which reaches the first
+       exchanges of the stream but not the end of a swap, and abc pdr proved
+       only own_frame, so the target fails (top-level verification, Formal
+       proofs and its Line mover section)
    * - make pnr
      - written, and run on part of the build (Synthesis and timing, Layout).
        csr, place, maint and fill_buffer meet every layout target.
@@ -481,13 +485,34 @@ Weaknesses found
        fill). The proofs therefore read the sources with read_verilog.
        make elab and make synth also read through read_slang, and whether
        the harness or the front end is at fault has not been narrowed down
+   * - line mover proof undecided
+     - ``make formal-mig_xfer`` fails. abc pdr left seven of the line
+       mover's eight properties undecided after 23 minutes, and abc bmc3
+       reached depth 48, where a whole swap needs about 74 cycles. So
+       each line in at most one bank, install only from flight and once,
+       one line per set and the data checks hold for the scan,
+       reservation, lock and early stream only, and nothing in flight at
+       the unlock, every line moved and the 260-cycle swap bound are not
+       checked by the proof. The time bound's own task has not been run,
+       and the reach tasks found no whole swap in the harness (abc bmc3
+       from frame 60 did not finish that frame in 22 minutes), so it is
+       not yet shown that the harness lets a swap end (top-level
+       verification, Line mover)
+   * - line mover harness scope
+     - the proof covers one two-bank swap at 4 lines a page. The one-bank
+       swap (EOP_EXCHANGE on two frames of one bank), pending-miss records,
+       parity and data errors, parked requests and handoffs, and a second
+       swap after the first are outside the harness, and only the unit
+       bench checks them
    * - new checkers outside their unit benches
      - the bridge, MSHR and remap checkers that carry the formal
        properties' twins are compiled only into their unit benches, not
        into the bank or top-level tests. The tag checker, with the
        directory properties' twins, runs in the tag and bank unit benches
        but not in the top-level tests, where it passed only in one build
-       made by hand (top-level verification, Simulation twins)
+       made by hand (top-level verification, Simulation twins). The line
+       mover's swap checker (zl2_mig_xfer_swap_checker) is bound into the
+       xfer unit bench only, because it watches both movers of a swap
    * - remap symmetry assertions in simulation
      - a_forward_has_inverse and a_inverse_has_forward run only in the remap
        bench's swap test, which sets the checker's swaps_only, because the
