@@ -17,6 +17,15 @@ module zl2_mig_lock_checker #(
     input logic land_rd_valid,
     input logic park_valid,
     input logic [WAYS-1:0] rsv_ways,
+    input logic [SET_W-1:0] rsv_set,
+    input logic [SET_W-1:0] c_set,
+    input logic eop_rsp_valid,
+    input logic [3:0] eop_rsp_kind,
+    input logic eop_rsp_retry,
+    input logic eop_rsp_ok,
+    input logic eop_rsp_quarantined,
+    input logic [WAY_W-1:0] eop_rsp_way,
+    input logic [SET_W-1:0] eop_rsp_set,
     input logic dec_entry_write,
     input logic [WAY_W-1:0] dec_entry_way
 );
@@ -45,11 +54,25 @@ module zl2_mig_lock_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       park_valid |-> c_valid_reg && c_kind_reg == K_REQ && lock_hit);
 
+  // The mover's reserved ways of the set at C: its lookup of the set at B
+  // and the way its table took from an answer in the same cycle
+  logic [WAYS-1:0] table_ways;
+  logic [SET_W-1:0] table_set;
+
+  wire table_gain = eop_rsp_valid && !eop_rsp_retry && eop_rsp_ok
+      && (eop_rsp_kind == EOP_RESERVE || (eop_rsp_kind == EOP_EXTRACT && !eop_rsp_quarantined))
+      && eop_rsp_set == rsv_set;
+
+  always_ff @(posedge clk) begin
+    table_ways <= rsv_ways | (table_gain ? WAYS'(1) << eop_rsp_way : '0);
+    table_set <= rsv_set;
+  end
+
   // A fill never lands in a way reserved for a swap
   a_fill_skips_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       c_valid_reg && c_kind_reg == K_INSTALL && tag_wr_valid && dec_entry_write
-      |-> !rsv_ways[dec_entry_way]);
+      |-> table_set == c_set && !table_ways[dec_entry_way]);
 
 endmodule
 
@@ -64,13 +87,22 @@ bind zl2_tagdir_pipe zl2_mig_lock_checker #(
     .c_valid_reg(c_valid_reg),
     .c_kind_reg(c_kind_reg),
     .lock_hit(lock_hit),
-    .tag_wr_valid(tag_wr_valid),
+    .tag_wr_valid(c_wr_valid),
     .trk_cmd_valid(trk_cmd_valid),
     .rd_valid(rd_valid),
     .ev_alloc_valid(ev_alloc_valid),
     .land_rd_valid(land_rd_valid),
     .park_valid(park_valid),
     .rsv_ways(rsv_ways),
+    .rsv_set(rsv_set),
+    .c_set(c_set),
+    .eop_rsp_valid(eop_rsp_valid),
+    .eop_rsp_kind(eop_rsp_kind),
+    .eop_rsp_retry(eop_rsp_retry),
+    .eop_rsp_ok(eop_rsp_ok),
+    .eop_rsp_quarantined(eop_rsp_quarantined),
+    .eop_rsp_way(eop_rsp_way),
+    .eop_rsp_set(u_engine.f_set_reg),
     .dec_entry_write(dec_entry_write),
     .dec_entry_way(dec_entry_way)
 );

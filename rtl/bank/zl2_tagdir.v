@@ -614,7 +614,8 @@ module zl2_tagdir #(
   wire [CORE_W-1:0] trk_look_core;
   wire [TXN_W-1:0] trk_look_txn;
   wire [REQ_KIND_W-1:0] trk_look_kind;
-  wire [WAYS-1:0] trk_look_busy_ways;
+  wire [2*SET_W-1:0] trk_busy_set;
+  wire [2*WAYS-1:0] trk_busy_ways;
   wire trk_cmd_valid;
   wire [TRK_W-1:0] trk_cmd_index;
   wire [TRK_STATE_W-1:0] trk_cmd_state;
@@ -678,7 +679,8 @@ module zl2_tagdir #(
       .look_core(trk_look_core),
       .look_txn(trk_look_txn),
       .look_kind(trk_look_kind),
-      .look_busy_ways(trk_look_busy_ways),
+      .busy_set(trk_busy_set),
+      .busy_ways(trk_busy_ways),
       .cmd_valid(trk_cmd_valid),
       .cmd_index(trk_cmd_index),
       .cmd_state(trk_cmd_state),
@@ -991,7 +993,8 @@ module zl2_tagdir #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
-      .trk_look_busy_ways(trk_look_busy_ways),
+      .trk_busy_set(trk_busy_set),
+      .trk_busy_ways(trk_busy_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),

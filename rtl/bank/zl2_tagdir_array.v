@@ -115,32 +115,10 @@ module zl2_tagdir_array #(
     end
   end
 
-  // Writes are registered before they are placed, because they come at the
-  // end of stage C. A staged write counts as a buffer entry and is merged
-  // into reads like one. The two lanes' writes of one cycle are always in
-  // different sets.
-  reg stage_valid_reg;
-  reg [SET_W-1:0] stage_set_reg;
-  reg [SET_WORD_W-1:0] stage_word_reg;
-  reg le_stage_valid_reg;
-  reg [SET_W-1:0] le_stage_set_reg;
-  reg [SET_WORD_W-1:0] le_stage_word_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid_reg <= 1'b0;
-      le_stage_valid_reg <= 1'b0;
-    end else begin
-      stage_valid_reg <= wr_valid;
-      le_stage_valid_reg <= le_wr_valid;
-    end
-    stage_set_reg <= wr_set;
-    stage_word_reg <= wr_word;
-    le_stage_set_reg <= le_wr_set;
-    le_stage_word_reg <= le_wr_word;
-  end
-
-  // A new write to a set already buffered replaces that entry in place, so
+  // The tag pipeline registers its writes a cycle after stage C, and such a
+  // staged write counts as a buffer entry and is merged into reads like one.
+  // The two lanes' writes of one cycle are always in different sets. A new
+  // write to a set already buffered replaces that entry in place, so
   // the buffer never holds two versions of one set. The lane-E write takes
   // the first free entry after the one that the lane-D write takes.
   always @(*) begin : write_placement
@@ -152,19 +130,19 @@ module zl2_tagdir_array #(
     le_free_pick = {WBUF_DEPTH{1'b0}};
     le_wr_placed = 1'b0;
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == stage_set_reg) begin
-        wr_hit[i] = stage_valid_reg;
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == wr_set) begin
+        wr_hit[i] = wr_valid;
       end
-      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == le_stage_set_reg) begin
-        le_wr_hit[i] = le_stage_valid_reg;
+      if (wbuf_valid_reg[i] && wbuf_set_reg[i] == le_wr_set) begin
+        le_wr_hit[i] = le_wr_valid;
       end
     end
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
-      if (stage_valid_reg && !wbuf_valid_reg[i] && !wr_placed && !(|wr_hit)) begin
+      if (wr_valid && !wbuf_valid_reg[i] && !wr_placed && !(|wr_hit)) begin
         free_pick[i] = 1'b1;
         wr_placed = 1'b1;
       end else if (!wbuf_valid_reg[i] && !le_wr_placed && !(|le_wr_hit)) begin
-        le_free_pick[i] = le_stage_valid_reg;
+        le_free_pick[i] = le_wr_valid;
         le_wr_placed = 1'b1;
       end
     end
@@ -185,11 +163,11 @@ module zl2_tagdir_array #(
     end
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       if (wr_hit[i] || free_pick[i]) begin
-        wbuf_set_reg[i]  <= stage_set_reg;
-        wbuf_word_reg[i] <= stage_word_reg;
+        wbuf_set_reg[i]  <= wr_set;
+        wbuf_word_reg[i] <= wr_word;
       end else if (le_wr_hit[i] || le_free_pick[i]) begin
-        wbuf_set_reg[i]  <= le_stage_set_reg;
-        wbuf_word_reg[i] <= le_stage_word_reg;
+        wbuf_set_reg[i]  <= le_wr_set;
+        wbuf_word_reg[i] <= le_wr_word;
       end
     end
   end
@@ -197,8 +175,8 @@ module zl2_tagdir_array #(
   reg [WBUF_COUNT_W-1:0] count;
   always @(*) begin : buffer_count
     integer i;
-    count = {{(WBUF_COUNT_W - 1) {1'b0}}, stage_valid_reg}
-        + {{(WBUF_COUNT_W - 1) {1'b0}}, le_stage_valid_reg};
+    count = {{(WBUF_COUNT_W - 1) {1'b0}}, wr_valid}
+        + {{(WBUF_COUNT_W - 1) {1'b0}}, le_wr_valid};
     for (i = 0; i < WBUF_DEPTH; i = i + 1) begin
       count = count + {{(WBUF_COUNT_W - 1) {1'b0}}, wbuf_valid_reg[i]};
     end
@@ -284,17 +262,17 @@ module zl2_tagdir_array #(
         le_merged = wbuf_word_reg[i];
       end
     end
-    if (stage_valid_reg && stage_set_reg == rd_set_reg) begin
-      merged = stage_word_reg;
+    if (wr_valid && wr_set == rd_set_reg) begin
+      merged = wr_word;
     end
-    if (le_stage_valid_reg && le_stage_set_reg == rd_set_reg) begin
-      merged = le_stage_word_reg;
+    if (le_wr_valid && le_wr_set == rd_set_reg) begin
+      merged = le_wr_word;
     end
-    if (stage_valid_reg && stage_set_reg == le_rd_set_reg) begin
-      le_merged = stage_word_reg;
+    if (wr_valid && wr_set == le_rd_set_reg) begin
+      le_merged = wr_word;
     end
-    if (le_stage_valid_reg && le_stage_set_reg == le_rd_set_reg) begin
-      le_merged = le_stage_word_reg;
+    if (le_wr_valid && le_wr_set == le_rd_set_reg) begin
+      le_merged = le_wr_word;
     end
   end
 

@@ -87,6 +87,7 @@ module zl2_tagdir_engine #(
     quarantine,
     held_sets,
     le_quarantine,
+    le_b_set,
     le_c_set,
     le_c_tag,
     le_look,
@@ -96,7 +97,7 @@ module zl2_tagdir_engine #(
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
-    trk_look_busy_ways,
+    trk_busy_ways,
     trk_free_valid,
     trk_free_index,
     trk_resv_valid,
@@ -237,6 +238,7 @@ module zl2_tagdir_engine #(
   input [SETS-1:0] quarantine;
   input [REMAP_SETS-1:0] held_sets;
   output le_quarantine;
+  output [SET_W-1:0] le_b_set;
   output [SET_W-1:0] le_c_set;
   output [TAG_W-1:0] le_c_tag;
   // Shared lookups, ours when lane D has nothing at C
@@ -247,7 +249,8 @@ module zl2_tagdir_engine #(
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
-  input [WAYS-1:0] trk_look_busy_ways;
+  // Busy ways of le_b_set, registered in the tracker
+  input [WAYS-1:0] trk_busy_ways;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
   input trk_resv_valid;
@@ -596,6 +599,7 @@ module zl2_tagdir_engine #(
   assign le_b_may_write = b_may_write_reg;
   assign le_b_sub = b_addr_reg[1:0];
   assign le_c_valid = c_valid_reg;
+  assign le_b_set = b_set;
   assign le_c_set = c_set;
   assign le_c_tag = c_tag;
 
@@ -680,7 +684,7 @@ module zl2_tagdir_engine #(
       .lock_frame(lock_frame),
       .quarantine(quarantine),
       .held_sets(held_sets),
-      .busy_ways(own_ports ? trk_look_busy_ways : {WAYS{1'b0}}),
+      .busy_ways(own_ports ? trk_busy_ways : {WAYS{1'b0}}),
       .reserved_ways(own_held),
       .entry_write(dec_entry_write),
       .entry_way(dec_entry_way),
@@ -1151,7 +1155,28 @@ module zl2_tagdir_engine #(
     end
   endfunction
 
-  assign held_ways = held_in(d_c_set);
+  // Lane D looks the mover's table up at B, so its mask also holds the way
+  // answered at F in the last cycle, which the table shows only from now on
+  reg g_valid_reg;
+  reg g_holds_way_reg;
+  reg [SET_W-1:0] g_set_reg;
+  reg [WAY_W-1:0] g_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      g_valid_reg <= 1'b0;
+    end else begin
+      g_valid_reg <= f_valid_reg;
+    end
+    g_holds_way_reg <= f_holds_way_reg;
+    g_set_reg <= f_set_reg;
+    g_way_reg <= f_way_reg;
+  end
+
+  wire [WAYS-1:0] g_held = {{(WAYS - 1) {1'b0}}, g_valid_reg && g_holds_way_reg && g_set_reg == d_c_set}
+      << g_way_reg;
+
+  assign held_ways = held_in(d_c_set) | g_held;
   assign own_held  = held_in(c_set);
 
 endmodule

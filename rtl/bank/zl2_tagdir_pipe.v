@@ -51,7 +51,8 @@ module zl2_tagdir_pipe #(
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
-    trk_look_busy_ways,
+    trk_busy_set,
+    trk_busy_ways,
     trk_free_valid,
     trk_free_index,
     trk_resv_valid,
@@ -302,7 +303,9 @@ module zl2_tagdir_pipe #(
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
-  input [WAYS-1:0] trk_look_busy_ways;
+  // Busy ways of each lane's set at B (lane D low), registered for C
+  output [2*SET_W-1:0] trk_busy_set;
+  input [2*WAYS-1:0] trk_busy_ways;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
   input trk_resv_valid;
@@ -468,6 +471,7 @@ module zl2_tagdir_pipe #(
   output park_valid;
   input park_ready;
   output [CF_W-1:0] park_flit;
+  // Reserved ways of the set at B
   output [SET_W-1:0] rsv_set;
   input [WAYS-1:0] rsv_ways;
   // Engine operations
@@ -629,6 +633,10 @@ module zl2_tagdir_pipe #(
   wire le_c_valid;
   wire le_take;
   wire le_quarantine;
+  wire [SET_W-1:0] le_b_set;
+  wire le_c_wr_valid;
+  wire [SET_W-1:0] le_c_wr_set;
+  wire [SET_WORD_W-1:0] le_c_wr_word;
   wire [SET_W-1:0] le_c_set;
   wire [TAG_W-1:0] le_c_tag;
   wire le_look;
@@ -889,6 +897,19 @@ module zl2_tagdir_pipe #(
     end
   end
 
+  // The busy and reserved ways are looked up at B, so that C starts the
+  // victim choice from flops. The tracker counts in its command of the same
+  // cycle, and the engine holds the way that the mover's table gains in the
+  // cycle between, so C still skips every way it did before.
+  reg [WAYS-1:0] c_rsv_ways_reg;
+
+  always @(posedge clk) begin
+    c_rsv_ways_reg <= rsv_ways;
+  end
+
+  assign rsv_set = b_set;
+  assign trk_busy_set = {le_b_set, b_set};
+
   // Way decode and victim choice
   wire [WAYS-1:0] way_valid;
   wire hit;
@@ -913,8 +934,8 @@ module zl2_tagdir_pipe #(
       .set(c_set),
       .tag(c_tag),
       .held_sets(held_set_reg),
-      .busy_ways(trk_look_busy_ways),
-      .reserved_ways(rsv_ways | eng_held_ways | locked_ways),
+      .busy_ways(trk_busy_ways[0+:WAYS]),
+      .reserved_ways(c_rsv_ways_reg | eng_held_ways | locked_ways),
       .touch_valid(plru_touch),
       .touch_way(plru_touch_way),
       .way_valid(way_valid),
@@ -1114,19 +1135,47 @@ module zl2_tagdir_pipe #(
   wire nack = fill_op && dec_fill_code == RES_NACK;
   wire go = commit && !nack;
 
-  assign tag_wr_valid = go && dec_tag_write;
-  assign tag_wr_set   = c_set;
-  assign tag_wr_word  = new_word;
+  wire c_wr_valid = go && dec_tag_write;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       last_wr_hit_reg <= 1'b0;
     end else begin
-      last_wr_hit_reg <= (tag_wr_valid && b_set == c_set)
-          || (tag_le_wr_valid && b_set == tag_le_wr_set);
+      last_wr_hit_reg <= (c_wr_valid && b_set == c_set) || (le_c_wr_valid && b_set == le_c_wr_set);
     end
-    last_wr_word_reg <= (tag_wr_valid && b_set == c_set) ? new_word : tag_le_wr_word;
+    last_wr_word_reg <= (c_wr_valid && b_set == c_set) ? new_word : le_c_wr_word;
   end
+
+  // Tag writes of both lanes, registered here and placed in the write buffer
+  // in the next cycle. The set word is the last thing stage C builds, so it
+  // ends at a flop and not in the array.
+  reg tag_wr_valid_reg;
+  reg [SET_W-1:0] tag_wr_set_reg;
+  reg [SET_WORD_W-1:0] tag_wr_word_reg;
+  reg tag_le_wr_valid_reg;
+  reg [SET_W-1:0] tag_le_wr_set_reg;
+  reg [SET_WORD_W-1:0] tag_le_wr_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_wr_valid_reg <= 1'b0;
+      tag_le_wr_valid_reg <= 1'b0;
+    end else begin
+      tag_wr_valid_reg <= c_wr_valid;
+      tag_le_wr_valid_reg <= le_c_wr_valid;
+    end
+    tag_wr_set_reg <= c_set;
+    tag_wr_word_reg <= new_word;
+    tag_le_wr_set_reg <= le_c_wr_set;
+    tag_le_wr_word_reg <= le_c_wr_word;
+  end
+
+  assign tag_wr_valid = tag_wr_valid_reg;
+  assign tag_wr_set = tag_wr_set_reg;
+  assign tag_wr_word = tag_wr_word_reg;
+  assign tag_le_wr_valid = tag_le_wr_valid_reg;
+  assign tag_le_wr_set = tag_le_wr_set_reg;
+  assign tag_le_wr_word = tag_le_wr_word_reg;
 
   // Any parity error found in a set read quarantines that set
   wire parity_new = c_valid_reg && parity_error && !set_quarantined;
@@ -1152,7 +1201,6 @@ module zl2_tagdir_pipe #(
 
   assign lock_hit = |(lock_valid & c_lock_frame_reg);
 
-  assign rsv_set = c_set;
   assign park_valid = go && dec_park;
   assign park_flit = {
     LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg, c_cpn_reg, c_aux_reg
@@ -1377,12 +1425,12 @@ module zl2_tagdir_pipe #(
       .le_tag_rd_word(tag_le_rd_word),
       .d_c_valid(c_valid_reg),
       .d_c_set(c_set),
-      .d_tag_wr_valid(tag_wr_valid),
-      .d_tag_wr_set(tag_wr_set),
-      .d_tag_wr_word(tag_wr_word),
-      .le_tag_wr_valid(tag_le_wr_valid),
-      .le_tag_wr_set(tag_le_wr_set),
-      .le_tag_wr_word(tag_le_wr_word),
+      .d_tag_wr_valid(c_wr_valid),
+      .d_tag_wr_set(c_set),
+      .d_tag_wr_word(new_word),
+      .le_tag_wr_valid(le_c_wr_valid),
+      .le_tag_wr_set(le_c_wr_set),
+      .le_tag_wr_word(le_c_wr_word),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
@@ -1390,6 +1438,7 @@ module zl2_tagdir_pipe #(
       .quarantine(quarantine_reg),
       .held_sets(held_set_reg),
       .le_quarantine(le_quarantine),
+      .le_b_set(le_b_set),
       .le_c_set(le_c_set),
       .le_c_tag(le_c_tag),
       .le_look(le_look),
@@ -1399,7 +1448,7 @@ module zl2_tagdir_pipe #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
-      .trk_look_busy_ways(trk_look_busy_ways),
+      .trk_busy_ways(trk_busy_ways[WAYS+:WAYS]),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),

@@ -23,7 +23,8 @@ module zl2_tracker #(
     look_core,
     look_txn,
     look_kind,
-    look_busy_ways,
+    busy_set,
+    busy_ways,
     cmd_valid,
     cmd_index,
     cmd_state,
@@ -110,7 +111,9 @@ module zl2_tracker #(
   output [CORE_W-1:0] look_core;
   output [TXN_W-1:0] look_txn;
   output [REQ_KIND_W-1:0] look_kind;
-  output [WAYS-1:0] look_busy_ways;
+  // Busy ways of each lane's set at B, ready at C
+  input [2*SET_W-1:0] busy_set;
+  output [2*WAYS-1:0] busy_ways;
   // Whole-entry write from the decide stage
   input cmd_valid;
   input [TRK_W-1:0] cmd_index;
@@ -269,25 +272,45 @@ module zl2_tracker #(
   // Line lookup
   reg match_found;
   reg [TRK_W-1:0] match_pick;
-  reg [WAYS-1:0] busy_ways;
 
   always @(*) begin : line_lookup
     integer i;
     match_found = 1'b0;
     match_pick  = {TRK_W{1'b0}};
-    busy_ways   = {WAYS{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (line_vec[i] && set_reg[i] == look_set) begin
-        if (tag_reg[i] == look_tag) begin
-          match_found = 1'b1;
-          match_pick  = i[TRK_W-1:0];
-        end
-        if (state_reg[i] != T_MISS) begin
-          busy_ways[way_reg[i]] = 1'b1;
-        end
+      if (line_vec[i] && set_reg[i] == look_set && tag_reg[i] == look_tag) begin
+        match_found = 1'b1;
+        match_pick  = i[TRK_W-1:0];
       end
     end
   end
+
+  // Busy ways of the two sets at B, registered for C, one set per lane. A
+  // line only turns busy through a command, so we add the command of this
+  // cycle and the registered ways hold every way busy at C. A way freed in
+  // this cycle stays busy for one more cycle.
+  reg [WAYS-1:0] busy_ways_reg[0:1];
+  wire cmd_busy = cmd_valid && cmd_state != T_FREE && cmd_state != T_RESV && cmd_state != T_MISS;
+
+  always @(posedge clk) begin : busy_lookup
+    integer p;
+    integer i;
+    reg [WAYS-1:0] ways;
+    for (p = 0; p < 2; p = p + 1) begin
+      ways = {WAYS{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (line_vec[i] && state_reg[i] != T_MISS && set_reg[i] == busy_set[p*SET_W+:SET_W]) begin
+          ways[way_reg[i]] = 1'b1;
+        end
+      end
+      if (cmd_busy && cmd_set == busy_set[p*SET_W+:SET_W]) begin
+        ways[cmd_way] = 1'b1;
+      end
+      busy_ways_reg[p] <= ways;
+    end
+  end
+
+  assign busy_ways = {busy_ways_reg[1], busy_ways_reg[0]};
 
   // Entries on a line of a frame being swapped. An open pending-miss record
   // travels with the frame, so it does not count as busy. The records are
@@ -346,7 +369,6 @@ module zl2_tracker #(
   assign look_match = match_found;
   assign look_index = match_pick;
   assign look_miss_record = match_found && state_reg[match_pick] == T_MISS;
-  assign look_busy_ways = busy_ways;
   assign look_core = core_reg[match_pick];
   assign look_txn = txn_reg[match_pick];
   assign look_kind = op_reg[match_pick][REQ_KIND_W-1:0];
