@@ -526,7 +526,9 @@ bypass of the protocol models, now from two writers), and the write buffer
 and its staged writes cover every earlier write. Ways that lane E reserved,
 vacated or installed and that the mover's table does not show yet (the
 operations in lane E's stages D, E and F and a line waiting for its repair
-pass) are held from victim choice in both lanes. A demand fill writes its
+pass) are held from victim choice in both lanes. Lane D reads the mover's
+table at B (Stage C timing), so its mask also holds the operation that
+left F in the cycle before. A demand fill writes its
 tag at C, so lane E sees it through the bypass in the next cycle. A demand
 victim is therefore never a way that lane E reserved, installed or vacated
 in this or the previous three cycles, and a lane-E reservation never takes
@@ -549,6 +551,21 @@ hit compare. A victim in a frame locked while the operation was at B is
 tracked like any eviction, so the drain waits for it. Lane E's stage C reads only the lane-E
 registers and its own victim decode, so its decision does not pass through
 lane D's.
+
+The victim choice of both lanes also starts from flops. The tracker looks
+up the busy ways of each lane's set at B and registers them, and it adds
+the tracker command of the same cycle, because only a command can make a
+line busy. A way freed in that cycle therefore stays busy for one cycle
+more, which at worst sends a fill to another way or back for a retry.
+Lane D reads the mover's reserved ways of its set at B as well. The table
+gains a way one cycle after lane E's answer at F, so the engine holds that
+way from lane D's choice for one cycle after F (stage G of its held
+mask), and C skips every way it skipped when both lookups were made at C.
+
+The tag write words of both lanes are registered in zl2_tagdir_pipe at the
+end of stage C, and zl2_tagdir_array places them in the write buffer in the
+next cycle, as before. The set word is the last thing C builds, and the
+register keeps it inside the tag pipeline's own cycle.
 
 Lane-E errors and answers
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -70,8 +70,10 @@ Features not built or not working
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M011 and M013, which no test can
        kill, were proved again with the second issue lane (commit ac5565f,
-       doc/verification.rst). M012 and M023 stay waived, which is within
-       the limit of two
+       doc/verification.rst), and M011 again on commit 7e5009c. M013 is not
+       proved on commit 7e5009c, whose tracker and tag pipeline changed,
+       because its proof did not finish (doc/verification.rst). M012 and
+       M023 stay waived, which is within the limit of two
 
 Targets
 -------
@@ -205,12 +207,24 @@ Targets
        side). The data macro inputs pass at +896.3 ps with a register stage
        per macro row (``make synth-unit UNIT=zl2_data``), zl2_mem at +337.2
        ps and zl2_csr pass. With the second issue lane, ``make synth-unit
-       UNIT=zl2_tagdir_pipe`` fails by 210.8 ps, from the reserved-ways
-       input through lane D's victim choice to the tag write word. Lane E's
-       stage C meets 2.5 ns from its own registers (+78.6 ps) but fails by
-       198.6 ps from the tracker's busy-ways lookup into its tag write word.
-       The lock-frame compare (-574.6 ps before) now sits at stage B. The
-       bank has not been synthesized whole since the second issue lane.
+       UNIT=zl2_tagdir_pipe`` failed by 266.1 ps on commit fc627a4 (210.8
+       ps in an earlier run), from the tracker's busy ways and the mover's
+       reserved ways through the victim choice of both lanes into the tag
+       write words. With both lookups made at B and the tag write words
+       registered in the pipe it fails by 159.8 ps on commit 7e5009c, from
+       the tracker's registered busy ways, which the unit times as an input,
+       through lane D's victim entry to ``ev_alloc_tag``, and by 2.1 ps from
+       a register to ``event_local_hit`` (doc/synthesis.rst, Victim choice
+       and tag write words). The tag write words now pass with 285.9 ps to
+       spare. Moving the busy-ways register from the tracker into the pipe
+       has not been done. The lock-frame compare (-574.6 ps before) now
+       sits at stage B. The tracker's snoop path (-18.8 ps) has not been
+       worked on, and zl2_tracker has not been synthesized alone since its
+       busy-ways lookup moved to B. The bank has not been synthesized whole
+       since the second issue lane. A run of ``make synth SYNTH_UNITS=bank
+       SYNTH_JOBS=1`` on commit fc627a4 at nice 19 stopped at the script's
+       90-minute limit in the generic optimization, with about ten minutes
+       of processor time on a machine with a load average above 30.
        These figures are before placement. The units laid out by make pnr
        are listed under make pnr above
 

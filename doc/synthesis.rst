@@ -1031,8 +1031,10 @@ retire is now registered, which removes the path from the tracker
 the bank fails by 579.6 ps (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``),
 from the line mover's park table, and the paths into the counters, the MSHR,
 the remap unit and the tracker are listed under Counter, MSHR, remap and
-tracker paths. The tag stage C alone fails by 141.9 ps
-(``make synth-unit UNIT=zl2_tagdir_pipe``, Bank pipeline).
+tracker paths. With the second issue lane the tag pipeline alone failed
+by 266.1 ps on commit fc627a4 and fails by 159.8 ps on commit 7e5009c
+(``make synth-unit UNIT=zl2_tagdir_pipe``, Victim choice and tag write
+words).
 
 The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
 by 242.3 ps flattened before (the hierarchical run of the old RTL gave -34.0
@@ -1116,6 +1118,112 @@ the worst path into the tag array there is another one, from a tracker entry
 through the stage A pick to the macro input registers (-1,230.4 ps), so the
 stage C write path is not ranked on its own. Before the held-victim mask and the access events were added, the
 same run gave 24088 cells and -178.1 ps.
+
+Victim choice and tag write words
+---------------------------------
+
+With the second issue lane, ``make synth-unit UNIT=zl2_tagdir_pipe`` on
+commit fc627a4 fails by 266.1 ps (TNS -305,738.7 ps, 81,509 cells, 11,803
+square microns). An earlier run of the same target gave -210.8 ps (Known
+issues), so abc's result moves by tens of picoseconds between runs. We
+timed the worst path of each kind in the same netlist with
+``report_checks -from`` and ``-to`` in OpenSTA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - slack (ps)
+   * - ``trk_look_busy_ways`` through lane E's victim choice and
+       pseudo-LRU update to ``tag_le_wr_word``, 28 cells
+     - -266.1
+   * - ``rsv_ways`` (the mover's reserved ways) through lane D's victim
+       choice to ``tag_wr_word``
+     - -264.5
+   * - ``rsv_ways`` through lane D's victim entry to ``ev_alloc_tag``
+     - -221.5
+   * - ``trk_look_busy_ways`` through lane D's victim choice to
+       ``tag_wr_word``
+     - -181.9
+   * - a register to ``tag_wr_word``
+     - -44.1
+   * - a register to ``tag_le_wr_word``
+     - -12.6
+   * - a register to ``ev_alloc_tag``
+     - +17.4
+   * - an input to a register
+     - +414.7
+   * - a register to a register
+     - +665.9
+
+Under the unit's port delays a path from an input to an output has
+1000 ps, and in the bank these inputs come from the stage C set through
+the tracker's and the mover's set compares. The set word also leaves the
+unit late, because the parity of the new entry and the way select come at
+the end of stage C, and zl2_tagdir_array registered it before placing it
+in the write buffer. Three changes move these paths onto flops:
+
+#. zl2_tracker looks up the busy ways of each lane's set at B and
+   registers them (``busy_set``, ``busy_ways``). A line only becomes busy
+   through a tracker command, so the lookup adds the command of the same
+   cycle, and the registered ways hold every way that is busy at C. A way
+   freed in that cycle stays busy for one cycle more. The lookup at C
+   (``look_busy_ways``) is gone.
+#. zl2_tagdir_pipe asks the line mover for the reserved ways of the set at
+   B (``rsv_set``) and registers the answer. The mover's table takes a
+   way one cycle after the engine's answer at F, so zl2_tagdir_engine holds
+   that way from lane D's victim choice for one cycle after F (its G
+   registers). Lane E never reads the table.
+#. zl2_tagdir_pipe registers the tag write of each lane, and
+   zl2_tagdir_array takes the registers as its staged write, whose own
+   registers are gone. The write reaches the write buffer in the same cycle
+   as before and counts in ``wbuf_count`` as before, so the scheduler's room
+   check is unchanged.
+
+No demand operation takes a cycle more, and the local read hit is
+unchanged (dv/unit/bank, zero_load_latency, passed on commit 7e5009c). The
+same-set rule still holds, because each lane's victim choice skips every
+way it skipped before. ``a_fill_skips_reserved`` (zl2_mig_lock_checker)
+now rebuilds the mover's table at C from the lookup at B and the way that
+an answer at F added, and checks that the lookup's set is the set at C.
+
+``make synth-unit UNIT=zl2_tagdir_pipe`` on commit 7e5009c, which has the
+three changes, fails by 159.8 ps (TNS -5,569.5 ps, 82,383 cells, 12,299
+square microns). The run took 73 minutes at nice 19 on a machine with a
+load average above 30. The same OpenSTA queries on its netlist give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - slack (ps)
+   * - ``trk_busy_ways`` (the tracker's registered busy ways) through lane
+       D's victim entry to ``ev_alloc_tag``, 24 cells
+     - -159.8
+   * - ``trk_busy_ways`` to ``ev_alloc_sharers``, 25 cells
+     - -147.6
+   * - a register to an output (``event_local_hit``)
+     - -2.1
+   * - an input other than ``trk_busy_ways`` to an output
+     - +143.5
+   * - an input to a register, the worst being ``trk_busy_ways`` into the
+       tag write registers
+     - +285.9
+   * - a register to a register
+     - +527.6
+
+The tag write words of both lanes now end at flops with 285.9 ps to
+spare, and the mover's reserved ways no longer reach an output. What still
+fails is the eviction allocation. ``trk_busy_ways`` is a register in the
+tracker, but the unit times it as an input with 750 ps outside, so its
+path through the victim choice and the victim entry to ``ev_alloc_tag``
+and ``ev_alloc_sharers`` has only 1000 ps. Moving the register from the
+tracker into zl2_tagdir_pipe would give that path the 1750 ps of a
+register to an output. On commit fc627a4 a register to ``ev_alloc_tag``
+had +17.4 ps, so the margin would still be thin. The tracker would then send its combinational lookup
+of ``busy_set``, and the pipe would add the command of the same cycle
+itself. That change has not been made. ``event_local_hit`` misses by 2.1
+ps from a register through the decision.
 
 Layout
 ------
@@ -1407,3 +1515,12 @@ None of the ``make synth`` figures above include wires or a buffered reset.
 Layout results lists the units of ``make pnr`` that have been through the
 flow. mem, csr and top were not run again by ``make synth`` on the tree of
 the last ring, agent and bank runs (Results).
+
+The whole bank has not been synthesized since the second issue lane, so the
+bank figures above and under Bank stages are from earlier trees. A run of
+``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` at nice 19 on an unchanged copy
+of commit fc627a4 stopped at the script's 90-minute limit (status 124) in
+the generic optimization of ``synth``. It had about ten minutes of
+processor time on a machine with a load average above 30, where the
+earlier runs took 31 to 46 minutes. zl2_tracker has not been run alone
+since its busy-ways lookup moved to B (Victim choice and tag write words).

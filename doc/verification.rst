@@ -363,6 +363,15 @@ dv/unit/bank, tagdir and remap), and ``make perf-migration`` ran on the
 tree before it. The whole of ``make test`` runs again in the ``.ci/run``
 of the landing.
 
+The timing change of the tag pipeline (commit 7e5009c, doc/synthesis.rst,
+Victim choice and tag write words) ran only the entries it touches, on a
+shared machine with a load average of about 30: dv/unit/tagdir (2 passed,
+323 s), dv/unit/bank (4 passed, 557 s, zero_load_latency among them),
+dv/unit/xfer (2 passed, 171 s), and dv/top/test_top.py with
+dv/top/test_top_mig.py without the slow entries (12 passed, 28 skipped, the
+4 strict expected failures of test_mig_latency, 1,319 s). ``make lint`` and
+``make elab-pnr`` passed, and the rest of ``make test`` was not run.
+
 Before this version, ``make test`` ran 139 entries in 3569 s, with four
 strict expected failures passing after their faults were fixed in the same
 integration, and ``bash .ci/run`` then passed in 1464 s on 8 shared cores.
@@ -697,8 +706,13 @@ by SAT induction, in 126 s on a shared machine with a load average of
 about 13. Two partitions need length two, the block's slot index output and
 the kind as the decide stage reads it, both through the unmatched
 registers. After the integration fixes in the pipe's error port, the proof
-ran again on commit ac5565f, whose RTL is that of this version, and proved
-all 613 partitions in 66 s. M011 therefore counts as proved equivalent.
+ran again on commit ac5565f and proved all 613 partitions in 66 s. The
+busy and reserved ways looked up at B and the tag write words registered
+in the pipe (commit 7e5009c, doc/synthesis.rst, Victim choice and tag write
+words) changed the pipe again. On that commit the proof (``scripts/run_mutants.py
+--eqy --eqy-jobs 1 --timeout 1800 M011``) proved all 625 partitions in 269 s
+on a machine with a load average above 30. M011 therefore counts as proved
+equivalent.
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
 with one eqy job). The proof holds only for the RTL it ran on, so it must
 be run again after any change to the scheduler or the pipe.
