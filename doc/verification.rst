@@ -790,10 +790,20 @@ length three. The tracker's busy ways as the pipe reads them
 (``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
 by bitwuzla, as in the earlier runs. After the integration fixes in the
 pipe's error port, the proof ran again on commit ac5565f and proved all
-2,244 partitions in 1,048 s. M013 therefore counts as proved equivalent.
-The proof holds only for the RTL it ran on, so it must be run
-again after any change to the tracker or to the tag pipeline, and CI will
-not notice such a change.
+2,244 partitions in 1,048 s. The proof holds only for the RTL it ran on,
+so it must be run again after any change to the tracker or to the tag
+pipeline, and CI will not notice such a change.
+
+Commit 7e5009c changed both (doc/synthesis.rst, Victim choice and tag write
+words), and the row's line moved to 279. There the proof
+(``scripts/run_mutants.py --eqy --eqy-jobs 2 --timeout 4200 M013``) writes
+2,266 partitions. It was stopped after about 60 minutes, on a machine with
+a load average of 12 to 30, with 1,889 partitions proved by SAT induction
+and none failed. The tracker's two registers of busy ways had passed the
+two-minute SAT limit and were running in bitwuzla, and the other 375
+partitions, most of them the repair queue's, had not started. M013 is
+therefore not proved on this version. Since the RTL and the row are
+committed, ``--resume`` can go on from the settled partitions.
 
 Earlier versions of the row were proved on commits f5dfd4b (1,815
 partitions, 6,211 s under a load average of 20 to 37) and fed5fae (1,974
