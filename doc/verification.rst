@@ -363,6 +363,15 @@ dv/unit/bank, tagdir and remap), and ``make perf-migration`` ran on the
 tree before it. The whole of ``make test`` runs again in the ``.ci/run``
 of the landing.
 
+The timing change of the tag pipeline (commit 7e5009c, doc/synthesis.rst,
+Victim choice and tag write words) ran only the entries it touches, on a
+shared machine with a load average of about 30: dv/unit/tagdir (2 passed,
+323 s), dv/unit/bank (4 passed, 557 s, zero_load_latency among them),
+dv/unit/xfer (2 passed, 171 s), and dv/top/test_top.py with
+dv/top/test_top_mig.py without the slow entries (12 passed, 28 skipped, the
+4 strict expected failures of test_mig_latency, 1,319 s). ``make lint`` and
+``make elab-pnr`` passed, and the rest of ``make test`` was not run.
+
 Before this version, ``make test`` ran 139 entries in 3569 s, with four
 strict expected failures passing after their faults were fixed in the same
 integration, and ``bash .ci/run`` then passed in 1464 s on 8 shared cores.
@@ -787,10 +796,11 @@ about 13. Two partitions need length two, the block's slot index output and
 the kind as the decide stage reads it, both through the unmatched
 registers. After the integration fixes in the pipe's error port, the proof
 ran again on commit ac5565f and proved all 613 partitions in 66 s. The set
-and way fix then added three flops to the pipe's maintenance outcome, and
-on commit 3051ffc, whose logic is that of this version, the proof wrote 623
-partitions and proved all of them in 267 s with one eqy job. M011 therefore
-counts as proved equivalent.
+and way fix added three flops to the pipe's maintenance outcome (proved
+again on commit 3051ffc, 623 partitions in 267 s), and the busy and
+reserved ways looked up at B with the tag write words registered in the
+pipe (commit 7e5009c, doc/synthesis.rst, Victim choice and tag write words)
+changed it again (625 partitions in 269 s on that commit).
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
 with one eqy job). The proof holds only for the RTL it ran on, so it must
 be run again after any change to the scheduler or the pipe.
@@ -868,15 +878,17 @@ length three. The tracker's busy ways as the pipe reads them
 (``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
 by bitwuzla, as in the earlier runs. After the integration fixes in the
 pipe's error port, the proof ran again on commit ac5565f and proved all
-2,244 partitions in 1,048 s, so M013 counted as proved equivalent on that
-RTL. The set and way fix then added three flops to the pipe's maintenance
-outcome. On commit 3051ffc the proof, with one eqy job on a machine at a
-load average of 27 to 37, wrote 2,254 partitions and had proved 472 of them,
-with none failed, when it was stopped after about 35 minutes. M013 has therefore
-not been proved on the RTL of this version.
-The proof holds only for the RTL it ran on, so it must be run
-again after any change to the tracker or to the tag pipeline, and CI will
-not notice such a change.
+2,244 partitions in 1,048 s. The proof holds only for the RTL it ran on,
+so it must be run again after any change to the tracker or to the tag
+pipeline, and CI will not notice such a change.
+
+The set and way fix added three flops to the pipe's maintenance outcome,
+and commit 7e5009c changed the tracker and the pipe (doc/synthesis.rst,
+Victim choice and tag write words), and the row's line moved. Neither
+branch finished the proof on its own RTL: on commit 3051ffc it had proved
+472 of 2,254 partitions after about 35 minutes, and on commit 7e5009c 1,889
+of 2,266 after about 60 minutes, none failed, on a machine at a load
+average of 12 to 37.
 
 Earlier versions of the row were proved on commits f5dfd4b (1,815
 partitions, 6,211 s under a load average of 20 to 37) and fed5fae (1,974
