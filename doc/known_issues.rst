@@ -183,8 +183,10 @@ Targets
        latency entries are strict expected failures on the bounds and
        test_gap_resets_migration_build passed, and the full build's
        test_swap_latency failed on the bounds alone. The other full-build
-       latency entries, the 16-bank entries, the sweeps and
-       test_top_latency_full have no result with the lane yet. Before the lane
+       latency entries, the 16-bank entries and the sweeps have no result
+       with the lane yet, and test_top_latency_full has run only as its
+       zero-load case on the full build's latency model (11 and 21 cycles,
+       top-level verification, Long entries with the second issue lane). Before the lane
        (commit 17b48d9) the 16-bank throughput entry passed, the swaps and
        triggers entries at 16 banks of 64 KiB and at 8 banks of 256 KiB with
        the 256-bit ring failed (Failing tests), and the other entries at 4

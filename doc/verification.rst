@@ -510,7 +510,13 @@ three and the latency entries of 16 banks of 64 KiB have no result.
 The sweep entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8
 banks of 64 KiB and 16 banks at 256 bits, and test_top_latency_full, were
 not started, because each needs a model of its own and no more than two
-builds ran at a time.
+builds ran at a time. The case that test_top_latency_full runs
+(zl2_top_tests.test_latency, seed 71) was then run on the full build's
+model of the latency entries (commit fc627a4, bench control file, no
+coverage) from a short pytest file outside the repository, in 174 s: every
+probed core read a local hit in 11 cycles and the farthest bank, five hops
+away, in 21 cycles, as before the lane. test_top_latency_full itself, which
+builds the lean model, has not run on this version.
 
 Sweep and 16-bank results
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -94,8 +94,8 @@ known weakness, is in doc/known_issues.rst.
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue; bypass 1 cycle | `make test` (dv/unit/ring) |
-| local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
-| farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
+| local read hit at zero load, full build | 12 cycles | 11 cycles, commit fc627a4 | `make test-long` (test_top_latency_full's case, run on the full build's latency model) |
+| farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles, commit fc627a4 | `make test-long` (test_top_latency_full's case, run on the full build's latency model) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met. The tag pipeline fails by 159.8 ps on commit 7e5009c (from -266.1 ps), and the whole bank has not been synthesized since the second issue lane. Worst paths in doc/synthesis.rst | `make synth`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy (118,849 cells), +257.6 ps flattened, commit b169900 | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: met by csr (5,848 cells, 0 DRC, setup +841.4 / +928.1 ps, hold +2.0 / +9.0 ps), place, maint (1,935 cells, setup +861.7 / +936.5 ps, hold +41.0 / +30.0 ps) and fill_buffer (6,326 cells, setup +649.4 / +840.1 ps, hold +44.2 / +27.9 ps), each with 0 DRC. Not met by bank_landing (setup -365.2 ps, hold -2.7 ps, routed with 0 DRC). Not laid out: agent, ring stop, bridge and tagdir_array (past 60,000 cells), the tracker, whose lock path must be fixed in the RTL first, and the other bank units, not finished or not started (doc/synthesis.rst, Layout results) | `make pnr` (commit fc627a4 for maint and fill_buffer) |
@@ -111,8 +111,9 @@ banks of 64 KiB and at 8 banks of 256 KiB are strict expected failures
 (Known issues, Failing tests). With the second issue lane only the swap
 latency entries of the migration build and the full build's
 test_swap_latency have run (above), and test_gap_resets_migration_build
-passed. The sweeps, the 16-bank entries and the full-build zero-load latency
-entry have not run on this version.
+passed. The zero-load latency case of the full build gave 11 and 21 cycles
+on the model of those latency entries. The sweeps and the 16-bank entries
+have not run on this version.
 
 ## Using it
 
