@@ -806,7 +806,10 @@ and way fix added three flops to the pipe's maintenance outcome (proved
 again on commit 3051ffc, 623 partitions in 267 s), and the busy and
 reserved ways looked up at B with the tag write words registered in the
 pipe (commit 7e5009c, doc/synthesis.rst, Victim choice and tag write words)
-changed it again (625 partitions in 269 s on that commit).
+changed it again (625 partitions in 269 s on that commit). On commit
+12bbcf5, which holds both changes, ``scripts/run_mutants.py --eqy
+--eqy-jobs 1 M011`` proved all 636 partitions in 239 s, so M011 counts as
+proved equivalent on the RTL of this version.
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
 with one eqy job). The proof holds only for the RTL it ran on, so it must
 be run again after any change to the scheduler or the pipe.
