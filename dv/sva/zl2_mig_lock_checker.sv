@@ -102,7 +102,7 @@ bind zl2_tagdir_pipe zl2_mig_lock_checker #(
     .eop_rsp_ok(eop_rsp_ok),
     .eop_rsp_quarantined(eop_rsp_quarantined),
     .eop_rsp_way(eop_rsp_way),
-    .eop_rsp_set(u_engine.f_set_reg),
+    .eop_rsp_set(u_engine.u_answer.f_set_reg),
     .dec_entry_write(dec_entry_write),
     .dec_entry_way(dec_entry_way)
 );
