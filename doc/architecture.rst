@@ -618,10 +618,8 @@ column are the only ones that cross its boundary.
        passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
      - engine operations: their four-entry queue, the replay stages beside
-       lane D, the lane-E stage registers B to F, the shared-port and quota
-       retries, the repair pass of a clean line extracted with an
-       uncorrectable error, the answers at F, and the ways held until the
-       mover's table shows them
+       lane D, the lane-E stage registers B and C, and the shared-port and
+       quota retries
      - ``eop_*`` port, ``eng_*`` and ``le_*`` to the scheduler, the
        commit and the arrays
    * - zl2_tagdir_lane
@@ -632,6 +630,13 @@ column are the only ones that cross its boundary.
    * - zl2_tagdir_engine_decide
      - stage C decision of a lane-E operation, inside zl2_tagdir_engine
      - the operation's C fields and the stage C lookups in, ``dec_*`` out
+   * - zl2_tagdir_engine_answer
+     - lane-E stages D to F inside zl2_tagdir_engine: the data write, the
+       eviction line and the answer at F, the repair pass of a clean line
+       extracted with an uncorrectable error, and the ways held until the
+       mover's table shows them
+     - C outcome and ``dec_*`` in, ``eop_rsp_*``, ``le_wr_*``,
+       ``le_ev_data_*``, ``fix_*`` and ``held_ways`` out
    * - zl2_tagdir_pipe
      - stage C commit of both lanes: tag writes, quarantine, tracker,
        eviction and queue pushes, slot and fill outcomes

@@ -472,18 +472,20 @@ Weaknesses found
      - a read waiting for an earlier write of its line to get its response
        holds up the reads behind it
    * - module size
-     - zl2_tagdir_engine holds 631 lines of logic, past the house limit of
-       about 600, and zl2_remap (586), zl2_tagdir_decide (535) and zl2_heat
-       (528) come close to it. A line of logic is any line that is neither
-       blank nor a comment and lies outside the module's port list, its
-       port declarations and the by-name connections of its instances, and
-       reg and wire declarations count. The figures are from
-       ``python3 scripts/logic_lines.py`` on commit 34fd136. The line mover
-       and the swap engine now stay well under the limit, at 502 lines for
-       zl2_mig_source, 438 for zl2_mig_xfer and 341 for zl2_mig (635, 623
-       and 392 by the same count at commit fc627a4). The split register
-       block repeats a few widths (IRQ and error widths, MAINT_ADDR widths)
-       in two modules
+     - no module is past the house limit of about 600 lines of logic, but
+       zl2_remap (586), zl2_tagdir_decide (535) and zl2_heat (528) come
+       close to it. A line of logic is any line that is neither blank nor a
+       comment and lies outside the module's port list, its port
+       declarations and the by-name connections of its instances, and reg
+       and wire declarations count. The figures are from
+       ``python3 scripts/logic_lines.py`` on commit 76b4a14. The engine now
+       holds 356 lines in zl2_tagdir_engine and 318 in
+       zl2_tagdir_engine_answer, against 648 for zl2_tagdir_engine alone at
+       commit 12bbcf5. The line mover and the swap engine stay well under
+       the limit, at 502 lines for zl2_mig_source, 438 for zl2_mig_xfer and
+       341 for zl2_mig (635, 623 and 392 by the same count at commit
+       fc627a4). The split register block repeats a few widths (IRQ and
+       error widths, MAINT_ADDR widths) in two modules
    * - remap table changes behind lookups
      - a table change of the swap engine can wait behind inverse-port and
        lookup traffic, by the existing arbitration order. The random phase

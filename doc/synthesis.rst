@@ -1172,8 +1172,9 @@ in the write buffer. Three changes move these paths onto flops:
 #. zl2_tagdir_pipe asks the line mover for the reserved ways of the set at
    B (``rsv_set``) and registers the answer. The mover's table takes a
    way one cycle after the engine's answer at F, so zl2_tagdir_engine holds
-   that way from lane D's victim choice for one cycle after F (its G
-   registers). Lane E never reads the table.
+   that way from lane D's victim choice for one cycle after F (the G
+   registers, now in zl2_tagdir_engine_answer). Lane E never reads the
+   table.
 #. zl2_tagdir_pipe registers the tag write of each lane, and
    zl2_tagdir_array takes the registers as its staged write, whose own
    registers are gone. The write reaches the write buffer in the same cycle

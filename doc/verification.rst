@@ -861,7 +861,8 @@ That never happens, because lane E retries every operation that needs the
 tracker or the eviction buffer while lane D holds stage C (``port_busy``).
 For the proof to see this, the nets from lane D's valid bit to the strobe
 are unmatched too: the engine's ``own_ports``, ``port_busy``, ``c_retry``
-and ``c_go``, and ``commit`` under both of its names (``u_engine.commit``,
+and ``c_go`` (also under their names as ports of u_answer since the
+engine split), and ``commit`` under both of its names (``u_engine.commit``,
 ``u_lane.commit``), because Yosys builds the go from the commit net. The
 engine no longer decides in lane D's stage C, and the decide stage now reads
 lane D's valid register directly, so the names of the shared stage
@@ -1770,6 +1771,10 @@ zl2_mig_source inside it.
      - 527
      - proved equivalent
      - 3,415 s
+   * - zl2_tagdir_engine (u_answer, ``!commit``), gold at 12bbcf5
+     - 329
+     - proved equivalent
+     - 276 s
 
 The RTL is that of commit c212e6e and the script that of commit 3ac37c2.
 Most of the line mover's time goes to the read data of the receive window's
@@ -1815,6 +1820,36 @@ The same RTL also passed these runs on the shared machine.
    * - ``make elab-migration``
      - clean
      - 20 min
+
+The engine split moved lane E's stages D to F, the repair register with
+its backlog and the held-way masks into zl2_tagdir_engine_answer. It was
+checked against commit 12bbcf5 with ``PARAMS="NUM_BANKS=4 BANK_BYTES=65536
+RING_DATA_W=512 REMAP_ENTRIES=128 BANK_ID=1 SET_WORD_W=655"`` (655 is the
+set word of the make pnr build) and two eqy jobs, on the RTL of commit
+76b4a14. Every partition was proved by SAT induction. The net ``commit`` is
+left unmatched because at 12bbcf5 Yosys builds part of the repair
+register's update from it, the inverse of ``c_retry``, while u_answer
+builds it from ``c_retry``. With ``commit`` matched, eqy took both nets as
+free inputs of the repair-register partitions, and 13 of them (the
+``fix_*`` and ``backlog_*`` registers) failed in their base case. The same
+RTL passed these runs on the shared machine (load about 16 on eight
+cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time
+   * - dv/unit/tagdir (both entries, ``-n 2``)
+     - 2 passed
+     - 242 s
+   * - ``make lint-pnr`` (Verilator and slang)
+     - clean
+     - 88 s
+   * - ``make elab-pnr``
+     - clean
+     - 186 s
 
 The remap bench's swap test (swaps_keep_tables_symmetric) drives 300 swap
 attempts between frames of the bank, each reserved, then committed or
