@@ -1534,7 +1534,7 @@ module zl2_tagdir_pipe #(
 
   // Swap state of a probe's way, for zl2_maint
   wire [WAY_W-1:0] maint_way = c_aux_reg[MAINT_AUX_WAY_LSB+:WAY_W];
-  wire [WAYS-1:0] mover_ways = rsv_ways | eng_held_ways;
+  wire [WAYS-1:0] mover_ways = c_rsv_ways_reg | eng_held_ways;
 
   always @(posedge clk) begin
     if (!rst_n) begin
