@@ -898,7 +898,10 @@ Victim choice and tag write words), and the row's line moved. Neither
 branch finished the proof on its own RTL: on commit 3051ffc it had proved
 472 of 2,254 partitions after about 35 minutes, and on commit 7e5009c 1,889
 of 2,266 after about 60 minutes, none failed, on a machine at a load
-average of 12 to 37.
+average of 12 to 37. On commit 12bbcf5, which holds both changes,
+``scripts/run_mutants.py --eqy --eqy-jobs 3 --timeout 5400 M013`` proved
+all 2,277 partitions in 1,998 s, so M013 counts as proved equivalent on
+that RTL.
 
 Earlier versions of the row were proved on commits f5dfd4b (1,815
 partitions, 6,211 s under a load average of 20 to 37) and fed5fae (1,974
