@@ -58,7 +58,8 @@ module zl2_tagdir_pipe_formal #(
   (* anyseq *) reg [CORE_W-1:0] trk_look_core;
   (* anyseq *) reg [TXN_W-1:0] trk_look_txn;
   (* anyseq *) reg [REQ_KIND_W-1:0] trk_look_kind;
-  (* anyseq *) reg [WAYS-1:0] trk_look_busy_ways;
+  (* anyseq *) reg [2*WAYS-1:0] trk_busy_ways;
+  wire [2*SET_W-1:0] trk_busy_set;
   (* anyseq *) reg trk_free_valid;
   (* anyseq *) reg [TRK_W-1:0] trk_free_index;
   (* anyseq *) reg trk_resv_valid;
@@ -375,7 +376,8 @@ module zl2_tagdir_pipe_formal #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
-      .trk_look_busy_ways(trk_look_busy_ways),
+      .trk_busy_set(trk_busy_set),
+      .trk_busy_ways(trk_busy_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),
