@@ -2022,6 +2022,22 @@ in a fresh clone with an empty HOME on the 8-core machine beside other jobs
 A run on two cores was not made on this version. By its CPU time it needs
 about 35 to 40 minutes there.
 
+Two more runs were made in fresh clones with an empty HOME, beside other
+builds that kept the machine at a load average of 8 to 40. On commit
+fc627a4 the run took 70 minutes: lint, test (134 passed, 42 skipped, 5
+expected failures), coverage, formal and mutants passed, and elab failed
+at once because the stripped environment had no FLOW_HOME, which the
+Makefile now defaults to the machine image's flow (make elab-pnr and
+elab-narrow then passed on that tree). On commit 12bbcf5 the run took 2,926
+s (test 1,791 s with 4,327 s of CPU time in builds and 1,421 s in runs,
+coverage 1,813 s, formal 2,059 s, mutants 2,137 s, lint 2,182 s, elab 2,921
+s). Every target passed except ``make test``, whose only failure was
+test_maint_setway_during_lock (Maintenance tests), fixed in commit bf62d79.
+Coverage came to 99.2 percent of lines and 98.9 percent of branches, with
+180 of 191 cover bins hit. The six targets did not finish within half an
+hour on the loaded machine, and the formal proofs, with the tag block's
+decide task, now take as long as the tests.
+
 The run of ``.ci/run`` on main before these changes, in a fresh clone on
 two cores kept free for it (cores 0 and 1 of the shared machine), spent its
 time as below. ``make test`` took 3350 s there (122 passed, 15 skipped, 2
@@ -3392,7 +3408,13 @@ back, then stored again by another core).
        rounds the way probe ran 30 to 43 cycles after the lock, the table
        change came from 5 cycles before to 8 cycles after the frame probe,
        and every command ended with FOUND and WRITTEN. The entry passed
-       again with the other six of the file on commit c2853d2
+       again with the other six of the file on commit c2853d2. On the tree
+       that also looks the reserved ways up at stage B (commit 12bbcf5) it
+       failed in ``.ci/run``: at cycle 2250 a way probe found its way emptied
+       by the swap, the probe's reserved-way bit still came from the
+       unregistered lookup, now that of the next set, and the command ended
+       DONE with FOUND clear. With the registered lookup (commit bf62d79) the
+       entry passed at seed 86
 
 .. code-block:: sh
 
