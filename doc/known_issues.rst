@@ -197,9 +197,12 @@ Targets
        benches at 8 and 16 banks moved to ``make test-long`` as well and were
        last run by ``make test`` before that move
    * - CI within half an hour
-     - met on 8 cores (755 s for the six targets on commit 78e5911, top-level
-       verification, CI time). Not measured on two cores, where the run's
-       3,685 s of CPU time point to about 35 to 40 minutes
+     - met on 8 cores at a light load (755 s for the six targets on commit
+       78e5911, top-level verification, CI time), but on commit 12bbcf5,
+       beside other builds at a load average of 8 to 40, the run took 2,926
+       s, and the tag block's proofs added to make formal now take as long
+       as the tests there. Not measured on two cores, where the CPU time
+       points to well over half an hour
    * - 400 MHz on ASAP7, before placement
      - not met. The whole bank fails by 625.3 ps (``make synth``, bank, on
        commit f8d2eaf), from stage C through the decision, the engine and

@@ -99,7 +99,7 @@ known weakness, is in doc/known_issues.rst.
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met. The tag pipeline fails by 159.8 ps on commit 7e5009c (from -266.1 ps), and the whole bank has not been synthesized since the second issue lane. Worst paths in doc/synthesis.rst | `make synth`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy (118,849 cells), +257.6 ps flattened, commit b169900 | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: met by csr (5,848 cells, 0 DRC, setup +841.4 / +928.1 ps, hold +2.0 / +9.0 ps), place, maint (1,935 cells, setup +861.7 / +936.5 ps, hold +41.0 / +30.0 ps) and fill_buffer (6,326 cells, setup +649.4 / +840.1 ps, hold +44.2 / +27.9 ps), each with 0 DRC. Not met by bank_landing (setup -365.2 ps, hold -2.7 ps, routed with 0 DRC). Not laid out: agent, ring stop, bridge and tagdir_array (past 60,000 cells), the tracker, whose lock path must be fixed in the RTL first, and the other bank units, not finished or not started (doc/synthesis.rst, Layout results) | `make pnr` (commit fc627a4 for maint and fill_buffer) |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 755 s (12.6 minutes) and 3,685 s of CPU time on commit 78e5911, in a fresh clone with an empty HOME, beside other jobs (load average 5 to 11): `make test` 497 s (134 passed, 37 skipped, 5 expected failures), coverage 506 s, mutants 599 s (30 of 30 killed, proved or waived), lint 612 s, formal 265 s, elab 753 s. That run failed only its coverage step, on an excluded cover bin that a new test now hits, and the exclusion was removed. Not measured on two cores; by its CPU time it needs about 35 to 40 minutes there | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 755 s (12.6 minutes) and 3,685 s of CPU time on commit 78e5911, in a fresh clone with an empty HOME, beside other jobs (load average 5 to 11): `make test` 497 s (134 passed, 37 skipped, 5 expected failures), coverage 506 s, mutants 599 s (30 of 30 killed, proved or waived), lint 612 s, formal 265 s, elab 753 s. That run failed only its coverage step, on an excluded cover bin that a new test now hits, and the exclusion was removed. On commit 12bbcf5, beside other builds at a load average of 8 to 40, it took 2,926 s, with every target passing but one `make test` entry, test_maint_setway_during_lock, fixed in commit bf62d79 (doc/verification.rst, CI time). Not measured on two cores | `bash .ci/run` (fresh clone) |
 
 The long top-level entries of `make test-long` (the full build, the 16-bank
 builds and the parameter sweeps) passed before this version's ring, bank and
