@@ -2935,51 +2935,80 @@ in the three two-bank tests PIN_STATUS showed the pin over after 1,132 to
 without the swap are far shorter than at 4 banks (1 to 46 cycles on
 average), so these gains are mostly the swap's own.
 
-On the full build (banks 0 and 8, five hops apart) only test_swap_latency
-finished on commit fc627a4 (``-k "test_mig_latency_long and full"``, built
-with ZL2_COVERAGE=0). It failed on the two bounds alone, with every other
-check passing.
+On the full build (banks 0 and 8, five hops apart) test_swap_latency,
+test_r1_farthest_pair and test_one_bank_sixteen_parked finished on commit
+fc627a4 (``-k "test_mig_latency_long and full"``, built with
+ZL2_COVERAGE=0, the last two run again on the same model after the first
+session's processes had ended). Each failed on the two bounds alone, with
+every other check passing. These runs came before the data ring sampler,
+so the full build's MIG share has not been measured.
 
-.. list-table:: test_swap_latency on the full build, commit fc627a4
+.. list-table:: Swap latency on the full build, commit fc627a4
    :header-rows: 1
 
-   * - load
+   * - test and load
      - load of banks 0, 8
      - swapped pages' requests, over 300, longest
      - other pages' requests, over 8, largest gain (mean)
      - PIN_STATUS not busy, STATUS bit 1 low
      - port wait without the swap (mean), largest port wait gain
-   * - test load
+   * - test_swap_latency, test load
      - 0.424, 0.415
      - 95, 46, 793 (21 outstanding at once)
      - 335, 165, 495 (15.4)
      - 2092, 2105
      - 182, 517
-   * - high load (no bound)
+   * - test_swap_latency, high load (no bound)
      - 0.412, 0.431
      - 166, 42, 902
      - 1022, 48, 435 (1.4)
      - 6447, 6460
      - 2420, 116
+   * - test_r1_farthest_pair, test load
+     - 0.430, 0.405
+     - 133, 58, 1115 (21 outstanding at once)
+     - 480, 48, 302 (-2.6)
+     - 3039, 3052
+     - 322, 82
+   * - test_r1_farthest_pair, high load (no bound)
+     - 0.400, 0.416
+     - 192, 40, 964
+     - 1187, 516, 763 (-1.6)
+     - 7628, 7641
+     - 2559, 1433
+   * - test_one_bank_sixteen_parked, test load
+     - 0.437 (bank 0)
+     - 221, 108, 1151 (30 outstanding at once)
+     - 285, 28, 193 (-1.9)
+     - 61, 3675
+     - 62, 65
+   * - test_one_bank_sixteen_parked, high load (no bound)
+     - 0.428 (bank 0)
+     - 142, 132, 1547
+     - 613, 37, 295 (-0.3)
+     - 100, 7718
+     - 1388, 35
 
-The swap takes about twice as long as on the migration build, and at the
-test load the full build's cluster ports already queue 182 cycles on
-average without it, so part of the gains is queueing that the swap
-lengthened. The other three full-build entries and the 16-bank entries have
-no result with this measurement yet (Long entries with the second issue
-lane).
+The swap takes about twice as long as on the migration build in
+test_swap_latency and about three times as long in the other two, and at
+the test load the full build's cluster ports already queue 182 to 322
+cycles on average without it in the two-bank tests, so part of the gains is
+queueing that the swap lengthened. Why the full build's swaps take so much
+longer than the budget has not been analysed. test_r3_sixteen_parked and
+the 16-bank entries have no result with this measurement yet (Long entries
+with the second issue lane).
 
 At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
-the first of them arrived 48 cycles after the PIN_CMD write and the first
-answer to one came at 170, and in the one-bank swap at 143 and 222, with the
-last answers at 1044 and 1066. At this load the passes without the swap
+the first of them arrived 449 cycles after the PIN_CMD write and the first
+answer to one came at 726, and in the one-bank swap at 417 and 792, with the
+last answers at 940 and 874. At this load the passes without the swap
 already queue at the ports, so a request can be held by queueing alone, and
 the first held arrival is only an upper bound on the lock's start.
 
 The 4-bank build does not reach the high load. Asked for 0.8 operations per
 cycle, its banks took 0.43 to 0.48, and the port wait grew through the
-pass. Even at the test load the two-bank tests wait about 100 cycles at the
-port on average without a swap, and a request to the remote bank of the
+pass. Even at the test load the two-bank tests wait 56 to 85 cycles at the
+port on average without a swap, and before the second issue lane a request to the remote bank of the
 pair then takes 119 to 197 cycles on average, and up to 392, from its
 handshake to its data, while it waits in the agent for one of its
 cluster's two REQ credits to that bank. The test load is therefore at the

@@ -220,13 +220,21 @@ LATENCY_MISSES_B8 = {
                                "and other pages of bank 0 gain up to 70 cycles (7 of 88 over 8)",
 }
 NOT_RUN = "not run with the second issue lane; every latency entry that has run misses a bound"
-LATENCY_MISS_FULL = ("the page is answered in up to 793 cycles (46 of 95 over 300), and other pages of banks 0 and 8 "
-                     "gain up to 495 cycles (165 of 335 over 8)")
-# Only test_swap_latency of the full build has a result with the second issue
-# lane, so the other full and 16-bank entries are not strict
+LATENCY_MISSES_FULL = {
+    "swap_latency": "the page is answered in up to 793 cycles (46 of 95 over 300), and other pages of banks 0 and 8 "
+                    "gain up to 495 cycles (165 of 335 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 1115 cycles (58 of 133 "
+                        "over 300), and other pages gain up to 302 cycles (48 of 480 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 1151 cycles (108 of 221 over "
+                               "300), and other pages of bank 0 gain up to 193 cycles (28 of 285 over 8)",
+}
+# The full-build entries without a result on the second issue lane are not strict
 LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
-LATENCY_LONG += latency_params("full", {"swap_latency": LATENCY_MISS_FULL})[:1]
-LATENCY_LONG += latency_params("full", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)[1:]
+LATENCY_LONG += [param for param, test in zip(latency_params("full", LATENCY_MISSES_FULL), LATENCY_TESTS)
+                 if test in LATENCY_MISSES_FULL]
+LATENCY_LONG += [param for param, test in
+                 zip(latency_params("full", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False), LATENCY_TESTS)
+                 if test not in LATENCY_MISSES_FULL]
 LATENCY_LONG += latency_params("b16_64k_w512", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)
 
 
