@@ -152,8 +152,12 @@ Targets
        full build (banks 0 and 8) test_swap_latency answered the page in up
        to 793 cycles (46 of 95 over 300) and other pages gained up to 495
        (165 of 335 over 8), with the ports already queueing 182 cycles on
-       average without the swap. The other full-build entries and 16 banks
-       of 64 KiB have no result with this measurement (Failing tests)
+       average without the swap. test_r1_farthest_pair gave 1115 and 302
+       cycles there, and the one-bank homing swap 1151 and 193. Why the full
+       build's swaps take two to three times as long as the migration
+       build's has not been analysed. test_r3_sixteen_parked at the full
+       build and 16 banks of 64 KiB have no result with this measurement,
+       and the MIG share has been measured at 4 banks only (Failing tests)
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
        (dv/top/test_perf_migration.py) counted 82.0 percent of L2 hits
@@ -285,13 +289,13 @@ Failing tests
        test_mig_latency_long[b8_256k-one_bank_sixteen_parked] (slow)
      - strict expected failures on the two swap latency bounds (Targets
        above), on commit fc627a4. Every other check of these tests passes
-   * - test_mig_latency_long[full-swap_latency] (slow)
-     - strict expected failure on the two swap latency bounds (Targets
+   * - test_mig_latency_long[full-swap_latency],
+       test_mig_latency_long[full-r1_farthest_pair],
+       test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
+     - strict expected failures on the two swap latency bounds (Targets
        above), on commit fc627a4. Every other check passes
-   * - test_mig_latency_long[full-r1_farthest_pair],
-       test_mig_latency_long[full-r3_sixteen_parked],
-       test_mig_latency_long[full-one_bank_sixteen_parked],
-       test_mig_latency_long[b16_64k_w512-...] (slow, seven entries)
+   * - test_mig_latency_long[full-r3_sixteen_parked],
+       test_mig_latency_long[b16_64k_w512-...] (slow, five entries)
      - no result with the second issue lane, marked as expected failures
        (not strict) on the latency bounds alone
    * - test_top_sweep_migration[b16_64k_w512],
