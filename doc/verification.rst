@@ -2939,7 +2939,7 @@ On the full build (banks 0 and 8, five hops apart) test_swap_latency,
 test_r1_farthest_pair and test_one_bank_sixteen_parked finished on commit
 fc627a4 (``-k "test_mig_latency_long and full"``, built with
 ZL2_COVERAGE=0, the last two run again on the same model after the first
-session's processes had ended). Each failed on the two bounds alone, with
+run's processes had been stopped). Each failed on the two bounds alone, with
 every other check passing. These runs came before the data ring sampler,
 so the full build's MIG share has not been measured.
 
