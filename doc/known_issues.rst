@@ -156,7 +156,8 @@ Targets
        cycles there, and the one-bank homing swap 1151 and 193. Why the full
        build's swaps take two to three times as long as the migration
        build's has not been analysed. test_r3_sixteen_parked at the full
-       build and 16 banks of 64 KiB have no result with this measurement,
+       build fails its load check (Failing tests), and 16 banks of 64 KiB
+       have no result with this measurement,
        and the MIG share has been measured at 4 banks only (Failing tests)
    * - at least 75 percent local hits with migration
      - met on the migration build, seed 41. ``make perf-migration``
@@ -294,8 +295,15 @@ Failing tests
        test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
      - strict expected failures on the two swap latency bounds (Targets
        above), on commit fc627a4. Every other check passes
-   * - test_mig_latency_long[full-r3_sixteen_parked],
-       test_mig_latency_long[b16_64k_w512-...] (slow, five entries)
+   * - test_mig_latency_long[full-r3_sixteen_parked] (slow)
+     - fails on commit fc627a4, run on the full build's model without
+       coverage: bank 0 took 0.375 operations per cycle in the passes
+       without the swap, below the 0.40 that the measurement requires,
+       besides missing both bounds (54 of 456 requests to the swapped pages
+       over 300 cycles, the longest 1424, and other pages up to 572 cycles
+       more). The schedule's rate for the page with 16 requests held is not
+       yet set for 16 banks
+   * - test_mig_latency_long[b16_64k_w512-...] (slow, four entries)
      - no result with the second issue lane, marked as expected failures
        (not strict) on the latency bounds alone
    * - test_top_sweep_migration[b16_64k_w512],

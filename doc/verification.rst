@@ -2994,9 +2994,11 @@ test_swap_latency and about three times as long in the other two, and at
 the test load the full build's cluster ports already queue 182 to 322
 cycles on average without it in the two-bank tests, so part of the gains is
 queueing that the swap lengthened. Why the full build's swaps take so much
-longer than the budget has not been analysed. test_r3_sixteen_parked and
-the 16-bank entries have no result with this measurement yet (Long entries
-with the second issue lane).
+longer than the budget has not been analysed. test_r3_sixteen_parked
+failed on the full build: bank 0 took 0.375 operations per cycle without
+the swap, below the measurement's range, and the page waited up to 1424
+cycles. The 16-bank entries have no result with this measurement yet (Long
+entries with the second issue lane).
 
 At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
 the first of them arrived 449 cycles after the PIN_CMD write and the first

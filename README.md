@@ -88,7 +88,7 @@ known weakness, is in doc/known_issues.rst.
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, and at most 3.00 % (16 banks of 64 KiB) over the sweep, with one proximity table per chip | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % with migration (28 swaps), 30.7 % without, seed 41, counted where each hit is served, with no TLB-fill hints (doc/known_issues.rst) | `make perf-migration` (dv/top/test_perf_migration.py) |
-| request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not met. 4 banks of 64 KiB, with the banks of the pair at 0.42 to 0.46 operations per cycle: the page within 295 cycles and other pages up to 39 more in test_swap_latency, 263 and 39 in test_r1_farthest_pair, 309 and 98 with 20 requests held in test_r3_sixteen_parked, and 403 and 4 in the one-bank homing swap. On the migration build (banks 0 and 4, three hops) the page took up to 389, 483, 328 and 358 cycles in the same four tests and other pages gained up to 170, 188, 125 and 70. On the full build (banks 0 and 8) test_swap_latency gave 793 and 495, test_r1_farthest_pair 1115 and 302 and the one-bank swap 1151 and 193, while test_r3_sixteen_parked there and 16 banks of 64 KiB have no result on this version (doc/known_issues.rst). The data ring left MIG at least 0.774 of the slots on the swap's path at 4 banks, above the two thirds that the lock budget assumes | `make test` (dv/top/test_top_mig.py, test_mig_latency, seed 25, commit fc627a4), `make test-long` (test_mig_latency_long, commit fc627a4) |
+| request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not met. 4 banks of 64 KiB, with the banks of the pair at 0.42 to 0.46 operations per cycle: the page within 295 cycles and other pages up to 39 more in test_swap_latency, 263 and 39 in test_r1_farthest_pair, 309 and 98 with 20 requests held in test_r3_sixteen_parked, and 403 and 4 in the one-bank homing swap. On the migration build (banks 0 and 4, three hops) the page took up to 389, 483, 328 and 358 cycles in the same four tests and other pages gained up to 170, 188, 125 and 70. On the full build (banks 0 and 8) test_swap_latency gave 793 and 495, test_r1_farthest_pair 1115 and 302 and the one-bank swap 1151 and 193, while test_r3_sixteen_parked there fails its load check (bank 0 at 0.375 operations per cycle) and 16 banks of 64 KiB have no result on this version (doc/known_issues.rst). The data ring left MIG at least 0.774 of the slots on the swap's path at 4 banks, above the two thirds that the lock budget assumes | `make test` (dv/top/test_top_mig.py, test_mig_latency, seed 25, commit fc627a4), `make test-long` (test_mig_latency_long, commit fc627a4) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.2 % of lines and 98.9 % of branches, every unit above 96 %, with constant functions excluded, in the `bash .ci/run` of commit 12bbcf5, and 180 of 191 cover bins hit, the other 11 listed with their reasons | `make coverage` (doc/verification.rst, Coverage) |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met. Single writer or many readers with inclusion: the tag block's stage C decisions of both lanes for every input and its array without a bound, its pipeline to depth 20 only, with the tracker and eviction buffer outside the proof. Remap symmetry: proved without a bound at one way per set, but its cover task has not reached a homing swap, so the target fails. Line mover (no line lost or duplicated, swap bound): no failure to depth 48, short of a whole swap. Also proved without a bound: the bridge never reuses a busy AXI ID, and the MSHR sends one memory read per line until its fill is acknowledged. The bridge's read-after-write hold is proved to depth 15 | `make formal` (515 s, commit 4983097), `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
