@@ -808,8 +808,10 @@ reserved ways looked up at B with the tag write words registered in the
 pipe (commit 7e5009c, doc/synthesis.rst, Victim choice and tag write words)
 changed it again (625 partitions in 269 s on that commit). On commit
 12bbcf5, which holds both changes, ``scripts/run_mutants.py --eqy
---eqy-jobs 1 M011`` proved all 636 partitions in 239 s, so M011 counts as
-proved equivalent on the RTL of this version.
+--eqy-jobs 1 M011`` proved all 636 partitions in 239 s, and on commit bf62d79, after the
+engine split and the set and way probe's registered lookup, it proved M011
+again in 223 s, so M011 counts as proved equivalent on the RTL of this
+version.
 Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
 with one eqy job). The proof holds only for the RTL it ran on, so it must
 be run again after any change to the scheduler or the pipe.
@@ -900,8 +902,10 @@ branch finished the proof on its own RTL: on commit 3051ffc it had proved
 of 2,266 after about 60 minutes, none failed, on a machine at a load
 average of 12 to 37. On commit 12bbcf5, which holds both changes,
 ``scripts/run_mutants.py --eqy --eqy-jobs 3 --timeout 5400 M013`` proved
-all 2,277 partitions in 1,998 s, so M013 counts as proved equivalent on
-that RTL.
+all 2,277 partitions in 1,998 s. The engine split and the set and way
+probe's registered lookup followed, and on commit bf62d79 the same command
+proved all 2,352 partitions in 1,837 s, so M013 counts as proved
+equivalent on the RTL of this version.
 
 Earlier versions of the row were proved on commits f5dfd4b (1,815
 partitions, 6,211 s under a load average of 20 to 37) and fed5fae (1,974
