@@ -37,4 +37,5 @@ rtl/bank/zl2_tagdir_decide.v
 rtl/bank/zl2_tagdir_engine_decide.v
 rtl/bank/zl2_tagdir_array.v
 dv/formal/zl2_tagdir_formal.sv
+dv/formal/zl2_tagdir_legal.vh
 dv/formal/zl2_tagdir_array_formal.sv

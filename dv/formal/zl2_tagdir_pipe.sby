@@ -40,3 +40,4 @@ rtl/bank/zl2_tagdir_engine.v
 rtl/bank/zl2_tagdir_readout.v
 rtl/bank/zl2_tagdir_pipe.v
 dv/formal/zl2_tagdir_pipe_formal.sv
+dv/formal/zl2_tagdir_legal.vh
