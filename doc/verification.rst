@@ -190,83 +190,71 @@ the test covers (see the design review page).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 20 8 12
+   :widths: 20 40 20 8
 
    * - test
      - what it checks
      - cover points
      - finding
-     - status
    * - test_read_miss_then_hit
      - a first read makes one AXI read and is granted E; after a silent drop
        the same core and then another core read the line without memory
      - request hit and miss, grant E
      -
-     - passed
    * - test_read_shared_two_cores
      - the first reader gets E, the second S while the first is downgraded
      - grant S and E, snoop downgrade of E
      -
-     - passed
    * - test_read_unique_invalidates_sharers
      - a read unique invalidates every sharer before M is granted, and a
        later reader gets the writer's data
      - snoop invalidate of S, snoop data from M
      -
-     - passed
    * - test_upgrade
      - an upgrade from S is answered by an upgrade grant on rsp and the
        other sharer is invalidated
      - upgrade answered by grant
      -
-     - passed
    * - test_upgrade_after_losing_copy
      - two sharers upgrade at once (zero to three cycles apart); the loser
        is invalidated and gets M with the winner's data on rdat
      - upgrade answered by data, snoop of a pending request
      -
-     - passed
    * - test_writeback_races_snoop
      - a writeback of an M line meets a read or store by another core at
        offsets of zero to seven cycles; go and ack are each checked against
        ownership, and no data is lost
      - writeback go and ack, snoop of a line in the writeback buffer
      -
-     - passed
    * - test_eviction_back_invalidate
      - sixteen dirty lines held in M by four cores fill one set, then 32
        more lines pass through it; every holder is back-invalidated, and
        memory ends with every dirty value
      - snoop invalidate of M, AXI writes on both bridges
      - R13
-     - passed
    * - test_axi_read_error
      - a fill answered with SLVERR reaches the requester with m_rdat_err,
        IRQ_STATUS bit 3, ERR_INFO and ERR_ADDR are set, irq follows
        IRQ_ENABLE, and the next read fetches the line again
      - error m_rdat_err, AXI read error, irq
      - R9
-     - passed
    * - test_axi_write_error
      - a dirty eviction answered with SLVERR sets IRQ_STATUS bit 4, ERR_INFO
        (bank 16, cause 4), ERR_ADDR and irq; clearing works
      - AXI write error, irq
      -
-     - fails (ERR_INFO bank)
    * - test_registers
      - ID, VERSION and CONFIG values, read-write reset values and field
        masks, STATUS and BANK_STATUS init done, zero counters after reset,
        PSLVERR on unmapped reads and writes
      -
      -
-     - passed
    * - test_random_traffic
      - loads, stores and evictions from every core over three lines in each
        of six pages per bank, with collisions in every set; every line is
        read back at the end
      - all request, snoop and writeback points
      - R13
-     - passed (seeds 1 to 7 at 4 banks, 6 and 7 at 8 banks)
    * - test_clk_reset_mid_traffic
      - clk reset alone in traffic; ID reads and CONFIG gives PSLVERR and
        zero during it; a request held from reset is served once the ports
@@ -274,46 +262,39 @@ the test covers (see the design review page).
        values, traffic and read-back afterwards
      - reset cases
      -
-     - passed
    * - test_pclk_reset_mid_access
      - pclk reset during an APB read while traffic runs; the first access
        after presetn rises works, clk-domain registers keep their values,
        counters do not go back, traffic is unaffected
      - reset cases
      -
-     - passed
    * - test_latency
      - zero-load read hit from four cores to a bank at their stop and to the
        farthest bank, at most 12 and 28 cycles from request taken to first
        rdat beat
      -
      -
-     - passed on the full build (11 and 21 cycles on this version)
    * - test_bank_throughput
      - every core streams reads that hit in one bank, to random sets, 16
        outstanding per core; the bank must serve at least 0.8 per cycle
      -
      - R5
-     - passed at 16 banks of 64 KiB (0.845 per cycle)
    * - test_two_home_banks
      - every core keeps 16 requests in flight to lines of two home banks,
        far more misses than the two banks' MSHRs, under the watchdogs
      - request miss, memory reads
      - R6
-     - passed
    * - test_second_miss_races_fill
      - a second core reads or stores a line zero to 23 cycles after a first
        core's miss, while six other misses load the same bank
      - request miss
      - R7
-     - passed
    * - test_evict_and_reread
      - 24 lines per bank in one set, stored, evicted and read again from
        every core; every fill must come after the write response of the
        same line, and memory must hold the latest value
      - AXI write and read on both bridges
      - R13
-     - passed
    * - test_upgrade_miss
      - two cores share a line, and a third refills its set with 24 lines
        until the line is evicted; as soon as one sharer has been
@@ -323,7 +304,6 @@ the test covers (see the design review page).
        from a core at the bank's stop and from one at the other stop
      - upgrade that misses, local and remote
      -
-     - passed (seeds 91 to 94)
    * - test_upgrade_error
      - two cores share a line, one tag bit of its way is flipped, and one of
        them stores; the upgrade must be answered on rsp with m_rsp_err, the
@@ -331,259 +311,17 @@ the test covers (see the design review page).
        the bank of each cluster
      - m_rsp_err
      -
-     - passed (seeds 91 to 94)
    * - test_owner_reads_again
      - the only holder of an E line drops it silently and reads it again;
        it must get E again, and a later reader downgrades it to S
      - snoop downgrade of E
      -
-     - passed (seeds 91 to 94)
 
 The last three tests are in dv/top/zl2_cover_tests.py, and the entry
 test_cover_upgrades (dv/top/test_top_cover.py) runs them on the
 test_top_small model at seed 91. Seeds 92 to 94 were run by hand through
 the same entry function. In every run the first local and the first remote
 trial of test_upgrade_miss already missed.
-
-Results
--------
-
-This version merges the bank timing changes, the second swap latency
-attempt, the poison report of a swap eviction, the decide and engine
-splits, the swap error tests and the CI time changes. On the merged tree
-before the pin cause fix, ``make test TEST_JOBS=5`` ran 145 entries on 8
-cores in 790 s with little other load: 117 passed, 27 skipped (the long
-entries) and 1 expected failure (test_mig_latency, on the other-page gain).
-``make mutants`` killed, proved or waived all 30 rows, ``make lint`` passed,
-and the eqy proof of M011 passed on it (260 s). The pin cause fix
-(zl2_mig_source) was then merged after its own runs (dv/unit/mig,
-test_mig_random, test_mig_random_triggers, test_mig_pins,
-test_mig_pin_beside_trigger, test_mig_resets, the swap error entries, and
-dv/unit/bank, tagdir and remap), and ``make perf-migration`` ran on the
-tree before it. The whole of ``make test`` runs again in the ``.ci/run``
-of the landing.
-
-The timing change of the tag pipeline (commit 7e5009c, doc/synthesis.rst,
-Victim choice and tag write words) ran only the entries it touches, on a
-shared machine with a load average of about 30: dv/unit/tagdir (2 passed,
-323 s), dv/unit/bank (4 passed, 557 s, zero_load_latency among them),
-dv/unit/xfer (2 passed, 171 s), and dv/top/test_top.py with
-dv/top/test_top_mig.py without the slow entries (12 passed, 28 skipped, the
-4 strict expected failures of test_mig_latency, 1,319 s). ``make lint`` and
-``make elab-pnr`` passed, and the rest of ``make test`` was not run.
-
-Before this version, ``make test`` ran 139 entries in 3569 s, with four
-strict expected failures passing after their faults were fixed in the same
-integration, and ``bash .ci/run`` then passed in 1464 s on 8 shared cores.
-
-The paragraphs below give the run of the previous version.
-
-``make test`` ran every unit bench and the default top entry
-(test_top_small, 4 banks of 64 KiB, RING_DATA_W 512) on the integrated RTL:
-64 passed, 3 expected failures (the storage sweep points over the limit),
-7 skipped (the slow top entries below), and one failure, in
-ecc_error_with_dirty_owner of the bank bench. That failure came from the
-test's first version, which expected the error to be found on a line whose
-owner was dirty. The owner's data replaces the bad copy before anything
-reads it, so no error is found, and the specification asks for the eviction
-only when an error is found. The test now checks both cases (a dirty owner,
-and a clean owner whose bad copy must be evicted) and passes at both bank
-builds. The run took 24 minutes on 8 cores shared with other jobs.
-
-The slow entries ran with ``ZL2_SLOW=1 make test`` (dv/top/test_top.py).
-All six passed, in 78 minutes on a shared 8-core machine, most of it
-compiling the 16-bank models: the four sweep configurations (4 banks of 256
-KiB with 128 remap entries, 8 banks of 256 KiB at RING_DATA_W 256, 8 banks of
-64 KiB at 512, 16 banks of 64 KiB at 256), the throughput entry at 16 banks
-of 64 KiB, and test_latency on the full build. On this version only
-test_top_latency_full was run again (``ZL2_SLOW=1 python3 -m pytest
-dv/top/test_top.py -k test_top_latency_full``, 1888 s with the build), and
-the table gives its figures. The earlier run, which gave 10 and 18 cycles,
-came before the data array's input registers and the ring's injection
-queues.
-
-.. list-table:: Measured figures
-   :header-rows: 1
-
-   * - figure
-     - build
-     - value
-     - limit
-   * - local read hit, request taken to first rdat beat
-     - full
-     - 11 cycles (cores 0, 7, 9 and 15)
-     - 12
-   * - farthest bank read hit (5 hops)
-     - full
-     - 21 cycles
-     - 28
-   * - read hits served by one bank
-     - 16 banks of 64 KiB
-     - 0.845 per cycle (338 hits in 400 cycles), 0.94 before the ring and
-       bank changes
-     - 0.8 per cycle
-
-Long entries with the second issue lane
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On commit fc627a4 we ran the long entries one configuration at a time, each
-in a pytest session of its own with its own build folder, two workers and
-two compile jobs at nice 10. The machine was shared with other work at a
-load average of 20 to 50 on 8 cores, and free memory fell to 3 GB at
-times, so the times below are two to three times those of a quiet machine.
-Each session ran as
-
-.. code-block:: sh
-
-   ZL2_BUILD=$PWD/build/long/<group> ZL2_SLOW=1 ZL2_COVERAGE=1 ZL2_BUILD_JOBS=2 \
-       nice -n 10 python3 -m pytest -n 2 --maxschedchunk 1 -rfExX <entries>
-
-ZL2_BUILD must be an absolute path, because the cocotb runner refuses a
-relative results file under pytest. The full build's latency entries ran
-with ZL2_COVERAGE=0 to save build time. The wall time of an entry is its
-pytest call time. Its run does not reach timing.tsv when the cocotb test
-fails, because the runner raises before the time is logged.
-
-.. list-table:: Long entries, commit fc627a4
-   :header-rows: 1
-
-   * - entry
-     - result
-     - wall time
-   * - test_mig_latency_long[b8_256k-swap_latency]
-     - strict expected failure on the bounds (Swap latency results)
-     - 1,239 s
-   * - test_mig_latency_long[b8_256k-r1_farthest_pair]
-     - strict expected failure on the bounds
-     - 1,255 s
-   * - test_mig_latency_long[b8_256k-r3_sixteen_parked]
-     - strict expected failure on the bounds
-     - 1,361 s
-   * - test_mig_latency_long[b8_256k-one_bank_sixteen_parked]
-     - strict expected failure on the bounds
-     - 1,836 s
-   * - test_gap_resets_migration_build
-     - passed
-     - 426 s
-   * - test_mig_latency_long[full-swap_latency]
-     - expected failure on the bounds (marked not strict in that run)
-     - about 2,540 s
-   * - test_random_pins seed 6 (cocotb seed 52) on the migration build,
-       outside the entries, with a register trace of its STATUS waits
-     - stopped by the trace at cycle 14644, where STATUS first read idle
-       11,772 cycles into its wait (Known issues, Failing tests)
-     - 368 s
-.. list-table:: Models built for the long entries, commit fc627a4
-   :header-rows: 1
-
-   * - model
-     - flags
-     - C++
-     - Verilator wall
-     - build wall
-     - build CPU
-     - peak memory
-   * - mig_b8_256k (8 banks of 256 KiB, 512 bits)
-     - zl2_top_bench.vlt, coverage
-     - 278 MB, 198 files
-     - 171 s
-     - 3,349 s
-     - 1,810 s
-     - 1.7 GB
-   * - mig_full (16 banks of 2 MiB, 512 bits)
-     - zl2_top_bench.vlt, no coverage
-     - 340 MB, 255 files
-     - 400 s
-     - 5,905 s
-     - 2,661 s
-     - 2.9 GB
-
-Peak memory is the largest resident set of one process, Verilator's in
-both builds.
-
-The rest of the long entries have no result on this commit. When these
-results were written, the lean 16-bank model of the throughput and sweep
-entries and the 16-bank latency model were still compiling, and the full
-build's other three latency entries were still running on their model. So
-test_top_bank_throughput, test_top_sweep_migration[b16_64k_w512], those
-three and the latency entries of 16 banks of 64 KiB have no result.
-The sweep entries at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits, 8
-banks of 64 KiB and 16 banks at 256 bits, and test_top_latency_full, were
-not started, because each needs a model of its own and no more than two
-builds ran at a time. The case that test_top_latency_full runs
-(zl2_top_tests.test_latency, seed 71) was then run on the full build's
-model of the latency entries (commit fc627a4, bench control file, no
-coverage) from a short pytest file outside the repository, in 174 s: every
-probed core read a local hit in 11 cycles and the farthest bank, five hops
-away, in 21 cycles, as before the lane. test_top_latency_full itself, which
-builds the lean model, has not run on this version.
-
-Sweep and 16-bank results
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The sweep and 16-bank entries ran again with the RTL of commit 17b48d9, the
-tree just before the second issue lane, and the entries of commit dbc387d. Each line of the table is
-one pytest entry with the outcome of every cocotb test in it. The 16-bank
-entries ran on both models of Build time of the large models, the first
-built before the lean flags from the same sources, with the same outcome.
-
-.. code-block:: sh
-
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py \
-       -k "test_top_bank_throughput or (test_top_sweep_migration and b16_64k_w512)"
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b4_256k_remap128
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_256k_w256
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_64k_w512
-
-.. list-table:: Sweep and 16-bank entries, RTL of commit 17b48d9
-   :header-rows: 1
-
-   * - entry
-     - tests (cocotb seed)
-     - result
-   * - test_top_bank_throughput
-     - test_latency, test_bank_throughput (61)
-     - passed, 11 and 21 cycles, 0.845 hits per cycle
-   * - test_top_sweep_migration[b16_64k_w512]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - strict expected failure. test_random_pins failed at cycle 46792,
-       STATUS showing a migration running 20,000 cycles after the last
-       pin (Known issues). test_random_migration passed
-   * - test_top_sweep[b4_256k_remap128]
-     - test_two_home_banks, test_second_miss_races_fill,
-       test_evict_and_reread, test_random_traffic seeds 6 and 7, twice the
-       length (51)
-     - passed
-   * - test_top_sweep_migration[b4_256k_remap128]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - passed
-   * - test_top_sweep[b8_256k_w256]
-     - as for b4_256k_remap128 (51)
-     - passed
-   * - test_top_sweep_migration[b8_256k_w256]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - strict expected failure. test_random_pins failed at cycle 22196,
-       STATUS showing a migration running 20,000 cycles after the last
-       pin (Known issues). test_random_migration passed
-   * - test_top_sweep[b8_64k_w512]
-     - as for b4_256k_remap128 (51)
-     - passed
-   * - test_top_sweep_migration[b8_64k_w512]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - passed
-
-The swept models at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits and
-8 banks of 64 KiB at 512 bits were built with coverage in 295 s, 493 s and
-450 s (463 s, 841 s and 765 s of CPU time). Each run of an 8-bank entry
-took 51 to 118 s. The sweep entries at 16 banks of 64 KiB at 256 bits and
-test_top_latency_full were not run on this version, because each needs a
-model build of its own and we ran one build at a time.
-
-Simulation is slow. At 4 banks the design runs about 450 cycles a second on
-an idle machine, and the top bench compiles at -O1, about five times faster
-to build than -O0. The default entry therefore keeps every test short (400
-operations per random seed), and ZL2_SCALE stretches the iteration and cycle
-counts for the slow entries.
 
 Register block and bridge benches
 ---------------------------------
@@ -1986,193 +1724,6 @@ every mutant row stays in ``make test``.
      - 100,000 cycles twice on the migration build; ``make perf-migration``
        runs it alone
 
-CI time
-~~~~~~~
-
-``bash .ci/run`` on commit 78e5911, the tree with the second issue lane, ran
-in a fresh clone with an empty HOME on the 8-core machine beside other jobs
-(load average 5 at the start, up to 11). It took 755 s of wall time and
-3,685 s of CPU time. The steps ended at these times from the start.
-
-.. list-table:: One CI run on 8 cores, commit 78e5911
-   :header-rows: 1
-
-   * - target
-     - ended after
-     - result
-   * - formal
-     - 265 s
-     - passed (mem_ids, mem_order, mem_cover, mshr_prove, mshr_cover)
-   * - make test
-     - 497 s
-     - 134 passed, 37 skipped, 5 expected failures; builds 1,547 s and runs
-       525 s of CPU time
-   * - coverage
-     - 506 s
-     - failed: the excluded bin ('flush', 'setway', 'swapping') of
-       top.maint.op_mode_state was hit by the new set-and-way tests. The
-       exclusion was removed, and the report of the same run then passed
-       (99.3 percent of lines, 98.8 percent of branches, 180 of 191 bins)
-   * - mutants
-     - 599 s
-     - 30 of 30 killed, proved equivalent or waived
-   * - lint
-     - 612 s
-     - passed, four builds
-   * - elab
-     - 753 s
-     - passed, four builds
-
-A run on two cores was not made on this version. By its CPU time it needs
-about 35 to 40 minutes there.
-
-Two more runs were made in fresh clones with an empty HOME, beside other
-builds that kept the machine at a load average of 8 to 40. On commit
-fc627a4 the run took 70 minutes: lint, test (134 passed, 42 skipped, 5
-expected failures), coverage, formal and mutants passed, and elab failed
-at once because the stripped environment had no FLOW_HOME, which the
-Makefile now defaults to the machine image's flow (make elab-pnr and
-elab-narrow then passed on that tree). On commit 12bbcf5 the run took 2,926
-s (test 1,791 s with 4,327 s of CPU time in builds and 1,421 s in runs,
-coverage 1,813 s, formal 2,059 s, mutants 2,137 s, lint 2,182 s, elab 2,921
-s). Every target passed except ``make test``, whose only failure was
-test_maint_setway_during_lock (Maintenance tests), fixed in commit bf62d79.
-Coverage came to 99.2 percent of lines and 98.9 percent of branches, with
-180 of 191 cover bins hit. The six targets did not finish within half an
-hour on the loaded machine, and the formal proofs, with the tag block's
-decide task, now take as long as the tests.
-
-The run of ``.ci/run`` on main before these changes, in a fresh clone on
-two cores kept free for it (cores 0 and 1 of the shared machine), spent its
-time as below. ``make test`` took 3350 s there (122 passed, 15 skipped, 2
-expected failures), and lint and elab ended after 3708 s.
-
-.. list-table:: CPU time of one CI run on two cores, before the changes
-   :header-rows: 1
-
-   * - step
-     - CPU s
-     - largest parts
-   * - make test, model builds
-     - 3304
-     - top_small 1135, the four ring models 1147, the two bank models 203,
-       42 other unit models 820
-   * - make test, runs
-     - 1653
-     - 25 top-level entries 1078, ring 258, bank 57, other units 260
-   * - make lint (Verilator)
-     - 371
-     - full 186, migration 90, pnr 48, narrow 47
-   * - make elab (Yosys)
-     - 1318
-     - full 699 (10.4 GB), migration 301, pnr 163, narrow 155
-
-The mutants then took 584 s, one row at a time: 94 s each for the ring rows
-M021 and M022, 27 to 54 s for the bank rows on test_zl2_bank_full_ring, and
-5 to 12 s for the others. The whole run took 4292 s and 7750 s of CPU time.
-Elab of the full build is the largest single step after the top model's
-build, and it runs on one core.
-
-After these changes ``make test`` ran on cores 2 to 7 of the shared
-8-core machine (``taskset -c 2-7 make test TEST_JOBS=6``) with an empty
-build/sim. ccache held the objects of most unchanged unit models and part of
-the new top and ring models from an interrupted build. It took 2706 s (113
-passed, 27 skipped, 2 expected failures) under a load average of 19 to 31
-from other jobs, which left it 1932 s of CPU time, about 0.7 of a core. The
-same measurement of the tree before the changes was stopped after 77 minutes,
-still in the top model's build, so the comparison below is by CPU time
-against the two-core run above.
-
-.. list-table:: CPU time of make test (build/sim/timing.tsv)
-   :header-rows: 1
-
-   * - part
-     - before, CPU s
-     - after, CPU s
-   * - runs of the 25 top-level entries
-     - 1078
-     - 323
-   * - runs of the ring benches
-     - 258 (four models)
-     - 70 (two models)
-   * - runs of every entry
-     - 1653
-     - 655
-   * - top model build
-     - 1135
-     - 411 (some objects from ccache)
-   * - ring model builds
-     - 1147 (four models)
-     - 249 (two models, some objects from ccache)
-
-The runs are not affected by ccache, so their 1000 s is the firm part of
-the saving. The top-level and ring runs fell to a third and a half of their
-CPU time once Verilator no longer kept every net public, and the entries
-moved to ``make test-long`` took about 900 s of build and run time (the two
-ring models 579 s, the four-bank 512-bit agent 62 s, the eight-bank bridge
-40 s, the second seeds about 140 s of wall time). Lint and elab (about 1,700 s of
-CPU time) and the mutants (about 600 s of wall time) are unchanged, so on
-two free cores the whole run should now take about 50 minutes.
-
-The run of ``bash .ci/run`` on commit 99acf5a (this version before its last
-documentation and slow-entry changes), in a fresh clone with an empty HOME
-pinned to cores 0 and 1 while the other six cores were lightly used, passed
-in 2643 s with 5228 s of CPU time. ``make test`` ended after 1694 s (117
-passed, 27 skipped, 1 expected failure, builds 1986 s and runs 723 s of CPU
-time), lint after 1919 s, the mutants after 2378 s (30 of 30 killed, proved
-or waived) and elab after 2643 s. The full build's elab peaked at 10.7 GB.
-The ten-minute aim is not met. The largest remaining parts are the elab of
-the full build (699 s on one core), the top model's build and the top-level
-runs.
-
-With coverage and the six targets, ``bash .ci/run`` ran on commit 775c38d
-in a fresh clone with an empty HOME on the shared 8-core machine. It could
-not have the machine to itself. The load average from other jobs was 11 at
-the start and 20 to 40 during the run, and the run itself ran at nice 19,
-raised to 10 after 15 minutes. It ended after 3797 s and failed on three
-targets, for the reasons in the table. The times are from the start of the
-run.
-
-.. list-table:: Targets of one ``.ci/run`` on commit 775c38d, shared machine
-   :header-rows: 1
-   :widths: 14 14 72
-
-   * - target
-     - ended after
-     - result
-   * - lint
-     - 1870 s
-     - passed
-   * - elab
-     - 1887 s
-     - failed, because we stopped the elaboration of the full build after
-       about eight minutes, when the machine's free memory fell to 6 GB.
-       Four elaborations at once had taken 8 GB, and the full build alone
-       needs 11 GB. The other three builds passed. ``.ci/run`` now
-       elaborates two builds at a time
-   * - formal
-     - 1 s
-     - failed, because ``make formal`` does not exist on this branch
-   * - test
-     - 3202 s
-     - passed: 120 passed, 27 skipped, 1 expected failure. CPU time of the
-       builds 2019 s and of the runs 864 s, with 28 percent ccache hits
-   * - coverage
-     - 3212 s
-     - failed on a fault of the report script, which took a function of
-       rtl/include called from a checker for an RTL module. With the fix,
-       ``make coverage`` on commit 30bbb75 passed on the same files in 10 s
-   * - mutants
-     - 3797 s
-     - passed, 30 of 30 killed, proved equivalent or waived, in 585 s
-
-The half-hour aim is not met on the shared machine, and we could not
-measure the run on free cores. On two free cores the run of commit 99acf5a
-took 2643 s. Coverage adds about 700 s of CPU time to ``make test``, or
-about 350 s on two cores, and the report 10 s, so we expect about 3,000 s
-there before the formal proofs are added, well inside the 120-minute
-limit. That figure is an estimate and was not measured.
-
 Build time of the large models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2433,12 +1984,11 @@ full build for well over an hour on a shared machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 44 10 24
+   :widths: 22 44 10
 
    * - test (entry)
      - what it checks
      - finding
-     - status
    * - test_pin_in_place (test_mig_in_place)
      - under random traffic with backpressure, pages are pinned to the bank
        that holds them (DONE, own frame, pinned, once with a second PIN_CMD
@@ -2451,7 +2001,6 @@ full build for well over an hour on a shared machine.
        own frame unpinned, a pin in place works and every line reads back
        memory's value
      -
-     - passed (seeds 20 and 121)
    * - test_pin_directed (test_mig_pins)
      - a page with lines in M, E, S in three L1s, dirty and clean in the L2
        alone, is pinned to the far bank; every L1 keeps its state and data;
@@ -2460,20 +2009,17 @@ full build for well over an hour on a shared machine.
        holding the page leaves its frame; BANK_MIGRATIONS rises by at least
        two at both banks
      -
-     - passed (seeds 21 and 121)
    * - test_pin_same_bank_and_busy (test_mig_pins)
      - a pin in place moves nothing; a second PIN_CMD while BUSY completes
        with PSLVERR and the first pin still ends with DONE; pins while
        trigger migrations run in the same banks end legally and lose no
        data; whether cause 1 was reached is reported
      -
-     - passed (seeds 21 and 121)
    * - test_partial_frame (test_mig_pins)
      - pages A and B, each with part of its lines, go to one bank, then A
        home and B to a third bank, with reads and writes from every core
        between the steps and a read of every line at the end
      -
-     - passed (seeds 21 and 121)
    * - test_swap_into_occupied_frame (test_mig_occupied_frame)
      - sixteen pages of the destination bank, four lines each (in M and in
        S or E in L1s near the bank, dirty and clean in the L2 alone), give
@@ -2483,20 +2029,17 @@ full build for well over an hour on a shared machine.
        frame, no L1 state may change, every core reads and writes both
        pages, twice, and every line reads back
      -
-     - passed (seeds 28 and 121)
    * - test_refill_after_move (test_mig_corners)
      - with the AXI read data held back, a miss (read shared, read unique,
        or two merged reads) is outstanding while its page is pinned away;
        after the data is released the requester gets the right data, the
        line was read from memory once, and another core then hits
      -
-     - passed (seeds 22, 121 and 221)
    * - test_writeback_races_transfer (test_mig_corners)
      - dirty L1 lines of a page are written back from 40 cycles before to
        300 cycles after the PIN_CMD write; every pin ends with DONE and
        every line reads back its last value
      -
-     - passed (seeds 22, 121 and 221)
    * - test_two_swaps_same_destination (test_mig_same_destination)
      - cores at the destination's stop make pages of two other banks hot,
        so that solo-trigger migrations aim at the bank that the pins also
@@ -2504,8 +2047,6 @@ full build for well over an hour on a shared machine.
        and the destination's BANK_MIGRATIONS covers the pins that moved a
        page into it
      -
-     - passed (seeds 22, 121, 221 and 228). At 121 the first pin stayed BUSY
-       before placement requests reached the swap engine
    * - test_homing_of_hot_page (test_mig_homing_hot_page)
      - eight pages of one home and forward set are pinned away and
        unpinned, which fills the set; cores of every cluster then read and
@@ -2515,7 +2056,6 @@ full build for well over an hour on a shared machine.
        so that a refusal for table space and the homing swap of a candidate
        must come first; the maps close and every line reads back
      -
-     - passed (seeds 28 and 228)
    * - test_pin_beside_trigger (test_mig_pin_beside_trigger)
      - with CTRL 0xF and no backpressure, cluster 0 reads a page of bank 2
        (then of bank 3) once, so that its solo trigger fires, and a store
@@ -2523,11 +2063,9 @@ full build for well over an hour on a shared machine.
        then pinned to bank 0 (then 1), which must end within 5,000 cycles;
        the maps close and the lines read back
      -
-     - passed (seeds 40, 126 and 228)
    * - test_pin_of_triggered_page (test_mig_pin_beside_trigger)
      - as above, but the pin is of the page whose solo trigger fired
      -
-     - passed (seeds 40 and 228)
    * - test_random_pins (test_mig_random, seeds 1 and 3, and
        test_mig_random_more_seeds, seed 2, in make test-long)
      - random traffic with backpressure on every port, and pins and unpins
@@ -2545,12 +2083,6 @@ full build for well over an hour on a shared machine.
        the model allows from its page maps (PageMap.pin_causes in
        dv/model/page_map.py)
      -
-     - passed, requests to a swapped page answered within 226, 217 and 130
-       cycles in seeds 1 to 3 (seed 3 had five pins refused with cause 1).
-       With the cause check, seeds 1 and 3 passed in test_mig_random, and
-       seeds 2, 6, 9 and 12 passed in one run of the same model outside the
-       entries. Seed 2 had no failed pin, and seeds 6, 9 and 12, with the
-       triggers on, had 7, 7 and 2 pins refused with cause 1
    * - test_random_migration (test_mig_random_triggers, seed 4, and
        test_mig_random_triggers_more_seeds, seed 5, in make test-long)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
@@ -2561,7 +2093,6 @@ full build for well over an hour on a shared machine.
        BANK_MIGRATIONS never goes back, at least one swap runs, and every
        line reads back
      -
-     - passed (seeds 4 and 5)
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -2569,32 +2100,27 @@ full build for well over an hour on a shared machine.
        moved answers its own frame, unpinned;
        the next pin completes and every line reads back memory's value
      -
-     - passed (seeds 24 and 121)
    * - test_pclk_reset_during_pin (test_mig_resets)
      - pclk reset during a PIN_STATUS read while a pin runs under traffic;
        the pin still ends with DONE in the page's new bank, and PIN_PAGE
        keeps its value
      -
-     - passed (seeds 24 and 121)
    * - test_swap_latency (test_mig_latency)
      - a page of bank 0, all 64 lines clean in the L2, pinned to the
        farthest bank, whose frame choice gives an empty frame, under the
        traffic of Swap latency measurement (below)
      -
-     - strict expected failure (Swap latency results)
    * - test_r1_farthest_pair (test_mig_latency)
      - as above with half the page dirty, and the destination's counter
        table filled first, so that the page takes a frame that holds
        another page and both pages move
      - R1
-     - strict expected failure (Swap latency results)
    * - test_r3_sixteen_parked (test_mig_latency)
      - as test_swap_latency with the page read by every core, 0.12 reads
        per cycle in all, and 16 divided by the cores outstanding per core,
        so that 16 requests wait on the locked frame; the test fails unless
        16 were outstanding at once
      - R3
-     - strict expected failure (Swap latency results)
    * - test_one_bank_sixteen_parked (test_mig_latency)
      - a one-bank swap with 16 requests waiting: the setup of every pass
        pins the page away and back into another frame of its own home,
@@ -2605,21 +2131,18 @@ full build for well over an hour on a shared machine.
        holds it only sets the pin bit, so a homing swap is the only one-bank
        swap the ports can start
      -
-     - strict expected failure (Swap latency results)
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
        first page keeps its frame and pin after every step; with eight
        pinned mappings in the set the next pin fails with cause 4
      - R10
-     - passed (seeds 26 and 126)
    * - test_r12_inverse_set_full (test_mig_tables_inverse_full)
      - REMAP_ENTRIES + 8 pages from the other banks pinned into one bank and
        unpinned, so an inverse set must fill; a pin refused with cause 4 is
        retried after the homing swap and must then end with DONE, three
        retries at most
      - R12
-     - passed (seed 26), slow entry
 
 The cover point top.pin.outcome counts every pin command of these tests by
 its outcome: a move, a pin in place, an unpin, or a failure by cause.
@@ -3029,162 +2552,6 @@ slower one. The earlier closed-loop measurement of these tests, which ran
 the banks past saturation with a different schedule, gave figures that are
 not comparable with these.
 
-Results of the migration tests
-------------------------------
-
-Earlier versions of these tests failed in two ways. First every pin to
-another bank stayed BUSY, because the tag pipeline did not yet serve the line
-mover. Then the swaps ran, but a swap into an empty phantom frame left the
-vacated frame reading as holding the page that left, so a request that named
-the frame was served there (a memory read while a core held the line, a
-WB_ACK to the owner of dirty data, or a fill refused for ever).
-
-Two runs were made on the RTL with empty frames as the architecture
-description now defines them (Addresses), both at b4_64k. In the first,
-zl2_bank still held placement requests back from the swap engine, so every
-test that needs a solo trigger to reach the arbiter failed, and
-test_two_swaps_same_destination at ZL2_SEED 121 and test_random_pins seed 3
-ended on a pin that stayed BUSY. It ran with
-``python3 -m pytest -q -n 2 -rA dv/top/test_top_mig.py dv/top/test_top_trigger.py``
-in 17 minutes, after 44 minutes of CPU time to compile the model, on the
-shared 8-core machine loaded to about 30 runnable jobs, so these times are
-about three times those of an idle machine. With the entries marked as in
-that run, the same command gave 44 passed, 4 skipped (slow) and 8 expected
-failures in 15 minutes.
-
-The second run is on the RTL with placement requests connected again. Each
-entry's test list and seed were run in one cocotb simulation, two at a time,
-on a model built from the same RTL files. The table gives its results and
-wall times. The passing tests were also run with other seeds: ZL2_SEED 121
-(pins, corners, resets, the occupied frame and pin in place, in the first
-run), 126 (test_r10_pinned_not_homed and test_pin_beside_trigger, first
-run), 131 (the trigger tests that need a solo trigger in the second run,
-the others in the first) and 228 (the homing of a candidate, the two
-swaps to one destination and both pins beside a trigger), and they passed.
-test_solo_trigger_moves_page first failed in the second run because it
-expected exact maps, although its page moves unannounced, and passed once
-the model learned the move from the page queries.
-
-.. list-table::
-   :header-rows: 1
-
-   * - entry
-     - result
-     - wall time (s)
-   * - test_mig_in_place
-     - passed
-     - 34
-   * - test_mig_pins
-     - passed
-     - 152
-   * - test_mig_corners
-     - passed
-     - 137
-   * - test_mig_same_destination (ZL2_SEED 121)
-     - passed
-     - 32
-   * - test_mig_occupied_frame
-     - passed
-     - 53
-   * - test_mig_homing_hot_page
-     - passed
-     - 100
-   * - test_mig_pin_beside_trigger
-     - passed
-     - 23
-   * - test_mig_random
-     - failed, swap service above 300 cycles in all three seeds
-     - 160
-   * - test_mig_random_triggers
-     - failed, a writeback never answered in seed 4 (seed 5 passed)
-     - 184
-   * - test_mig_resets
-     - passed
-     - 49
-   * - test_mig_latency
-     - failed, swap service above 300 cycles, other pages above 8
-     - 87
-   * - test_mig_tables
-     - passed
-     - 115
-   * - test_mig_tables_inverse_full (slow, first run)
-     - passed
-     - 423
-   * - test_trigger_path
-     - passed
-     - 12
-   * - test_trigger_thresholds
-     - passed
-     - 53
-   * - test_trigger_solo_threshold
-     - passed
-     - 9
-   * - test_trigger_move
-     - passed
-     - 30
-   * - test_trigger_pinned
-     - passed
-     - 46
-
-The swaps themselves now keep every line. Pins into empty phantom frames
-and into occupied frames, a miss outstanding across a move, dirty
-write-backs racing the transfer, pins and triggers aimed at one bank, clk
-and pclk resets during a pin, the homing swaps of a full forward or inverse
-set, including one of a migration candidate, and triggered moves to the
-less loaded bank all finish with the data, states and maps the model
-expects. What still fails is the swap latency.
-
-A writeback left unanswered in seed 4 of test_mig_random_triggers came
-from a swap whose partner never unlocked. The initiator's MIG_UNLOCK
-reached the partner's engine while the partner's line mover was still
-installing the last lines, and the engine dropped the message, so the
-partner frame stayed locked with the writeback parked in it. The engine now
-keeps the message until its stream is done (partner_stream_outlasts_unlock
-in dv/unit/mig, which failed before the change), and test_mig_random_triggers
-then passed in seeds 4 and 5. On the same RTL test_mig_random still failed on
-the 300-cycle bound alone (401, 397 and 302 cycles), and test_mig_pins,
-test_mig_corners, the five entries of test_top_trigger.py and test_top_small
-passed.
-
-The latency tests of that version ran closed loop with the banks past
-saturation and gave answers to the page within 284, 219 and 199 cycles and
-other-page gains up to 37 cycles. They were replaced by the measurement
-above (Swap latency results), whose figures are not comparable with these.
-
-On that version ``python3 -m pytest -n 2 -rxXs dv/top/test_top_mig.py
--k "not test_mig_latency"`` gave 10 passed, 1 skipped (the slow entry) and
-test_mig_random as an expected failure in 1626 s. That failure was the pin
-across the pclk reset in seed 3, refused with cause 1 while a triggered
-swap held one of its banks, which the interface specification allows.
-With the test taking that outcome when the triggers are on, test_mig_random
-passed on its own in 323 s, and its expected-failure marker was removed.
-test_top_small and the entries of test_top_trigger.py, test_top_counters.py
-and test_top_maint.py, which share the same model, passed on that version
-(15 passed in 774 s). The other top-level configurations were not run on
-it.
-
-A pin across the pclk reset in seed 3 of test_mig_random once failed with
-cause 6 (a remap parity error) on a version with the bank timing changes but
-not the swap latency changes, although the test injects no error. On the
-version with both, the entry passed, but seeds 6, 9 and 12 of
-test_random_pins, run on the same model outside the pytest entry, each had
-one ordinary pin end with cause 6. IRQ_STATUS bit 2 stayed clear and ERR_INFO
-read 0, so no parity error was behind it. Traced with displays in a copy of
-the RTL, the pin in seed 12 had its frame read at the page's home before a
-triggered swap carried the page away into an empty frame, and the occupant
-lookup under the permit then found the old frame empty, which the swap
-source reported as cause 6. Such a pin now fails with cause 1, as for any
-page that moved while the pin was on its way.
-pin_of_page_leaving_for_empty_frame in dv/unit/mig failed with cause 6
-before the change and passes after it. After the change test_mig_random and
-test_mig_random_triggers passed (``python3 -m pytest -x -s
-dv/top/test_top_mig.py -k "test_mig_random and not more"``), seeds 6, 9,
-12, 15, 18 and 21 of test_random_pins passed with no cause 6, and
-test_mig_pins, test_mig_pin_beside_trigger, test_mig_resets, the three
-entries of test_top_swap_errors.py, dv/unit/mig, dv/unit/bank,
-dv/unit/tagdir, dv/unit/remap (its two slow entries not run) and ``make
-lint`` passed.
-
 Migration trigger tests
 -----------------------
 
@@ -3204,40 +2571,32 @@ The counter checks read BANK_CANCELS after every access. A solo trigger
 with the enable clear is refused by the arbiter, and at four banks every
 sharer trigger is cancelled by placement, because the page's bank is always
 among the four candidates, so both count there and the exact access at which
-a trigger fires can be seen. The status column gives the second run
-described under Results of the migration tests. In the first, with
-placement requests held back from the swap engine, every test here that
-needs a solo trigger to reach the arbiter failed.
+a trigger fires can be seen.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 54 24
+   :widths: 22 54
 
    * - test (entry)
      - what it checks
-     - status
    * - test_disabled_no_move (test_trigger_path)
      - with CTRL 0xE the solo trigger fires and the arbiter refuses the
        request; BANK_CANCELS of bank 2 rises, STATUS bit 1 stays low,
        BANK_MIGRATIONS stays 0, MAP_QUERY gives the page's own frame and
        the data reads back unchanged
-     - passed (seeds 31 and 131)
    * - test_solo_trigger_asks_permit (test_trigger_path)
      - with CTRL 0xF the same reads make the swap engine ask for a permit,
        which STATUS bit 1 shows within 40 loads
-     - passed (seeds 31 and 131)
    * - test_thresholds_mid_traffic (test_trigger_thresholds)
      - cores 0 and 2 share a page with only the sharer trigger enabled, so
        placement cancels every trigger at four banks; THRESH is rewritten
        during the traffic: T1 = 0 gives no cancellation, T1 = 63 with T2 = 0
        gives cancellations at the page's bank only, T2 = 255 stops them; no
        migration and the data read back
-     - passed (seeds 31 and 131)
    * - test_solo_trigger_moves_page (test_trigger_move)
      - with CTRL 0xF the page must move to bank 0 or 1, as MAP_QUERY and
        BANK_MIGRATIONS of both banks show, with its data unchanged from
        cores of both clusters
-     - passed (seeds 32 and 131), to bank 0
    * - test_solo_threshold (test_trigger_solo_threshold)
      - solo trigger only, enable clear: cluster 1 reads a page at its own
        bank 2 once, then cluster 0 reads it one line load at a time, and
@@ -3246,7 +2605,6 @@ needs a solo trigger to reach the arbiter failed.
        T1 + 2 (the gap reaches T1, and one above). A page with one remote
        sharer fires on the first remote read, and local reads of a page at
        bank 0 never count; no migration, no page moves
-     - passed (seeds 31 and 131)
    * - test_sharer_threshold (test_trigger_thresholds)
      - sharer trigger only, T1 = 63: cluster 1 reads a page at bank 2, then
        cluster 0 joins and reads on; at T2 = 3 (enable clear) and T2 = 6
@@ -3255,14 +2613,12 @@ needs a solo trigger to reach the arbiter failed.
        every bank is a candidate, so this is the cancellation for a page
        whose bank is among the candidates: STATUS bit 1 stays low,
        BANK_MIGRATIONS stays 0 and the page keeps its frame
-     - passed (seeds 31 and 131)
    * - test_least_loaded_choice (test_trigger_move)
      - solo trigger with the enable set: a page at bank 2 or 3 that cluster
        0 reads must move to bank 0 with both loads equal (a tie goes to the
        even bank), to bank 1 after three more pages have counter entries at
        bank 0, and to bank 0 after six more at bank 1; data read back from
        cluster 0
-     - passed (seeds 32 and 131)
    * - test_pinned_pages_stay (test_trigger_pinned)
      - a page pinned in place at bank 2 and read by cluster 0 raises no
        BANK_CANCELS with the enable clear and does not move with it set;
@@ -3270,7 +2626,6 @@ needs a solo trigger to reach the arbiter failed.
        pinned in place, a pin into bank 0 must take the one unpinned page's
        frame, and the next pin into bank 0 must fail with cause 2 (no
        frame); the pinned pages keep their frames and every line reads back
-     - passed (seeds 33 and 131)
 
 The migration-pays-off measurement, ``make perf-migration``
 (dv/top/test_perf_migration.py), runs the migration build (8 banks of 256
@@ -3346,11 +2701,10 @@ back, then stored again by another core).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 54 24
+   :widths: 22 54
 
    * - test (entry)
      - what it checks
-     - status
    * - test_clean, test_invalidate, test_flush (test_maint_commands)
      - each operation by address and by set and way on a line in each state;
        FOUND clear and nothing touched for an absent line. A clean snoops E
@@ -3362,7 +2716,6 @@ back, then stored again by another core).
        value. A flush invalidates every holder, leaves the latest value in
        memory and the line out of the L2. IRQ_STATUS holds bit 7 alone, irq
        follows it, and ERR_INFO stays empty
-     - passed
    * - test_poisoned (test_maint_errors)
      - a dirty line with a double-bit error is read by a core (m_rdat_err,
        BANK_ECC_UNCORRECTABLE +1, bit 0, ERR_INFO cause 0 with the bank and
@@ -3374,82 +2727,60 @@ back, then stored again by another core).
        error they find themselves end with ERROR cause 1, count in
        BANK_ECC_UNCORRECTABLE and log cause 0; the flush still writes the
        line and removes it, the clean leaves it poisoned
-     - passed
    * - test_errors (test_maint_errors)
      - a flush whose AXI write gets SLVERR ends with ERROR cause 4, sets bit
        4 and logs cause 4 with the bridge and the line; a flush of a line in
        a set with a tag parity error ends with ERROR cause 2, touches
        nothing, sets bit 1, logs cause 1 with the bank and raises
        BANK_STATUS bit 1
-     - passed
    * - test_remap_parity (test_maint_remap_parity)
      - a clean by address of a dirty line whose page (pinned in place, so
        it has a forward entry) has its forward set fail parity at the OS
        home bank ends with ERROR cause 3 and touches nothing; BANK_PARITY
        +1, bits 2 and 7, ERR_INFO cause 2 with the bank, and BANK_STATUS
        bit 1
-     - passed
    * - test_registers_and_busy (test_maint_control)
      - MAINT_ADDR field masks, MAINT_STATUS 0 after reset, MAINT_CMD with
        operation 0 refused with PSLVERR and starting nothing, a flush held on
        its AXI write response reads BUSY and refuses two more commands with
        PSLVERR, bit 7 with irq masked and then unmasked, and bank and set
        bits above the build's fields ignored
-     - passed
    * - test_pclk_reset (test_maint_control)
      - a flush by address and one by set and way held on the write
        response, presetn falling during a MAINT_STATUS read; the response is
        released during the reset, and the first read after presetn rises
        must show the finished flush; MAINT_ADDR_LO keeps its value
-     - passed
    * - test_clk_reset (test_maint_control)
      - a clk reset while a flush waits for its write response; MAINT_STATUS
        reads 0 with PSLVERR during the reset and 0 afterwards, MAINT_ADDR and
        IRQ_STATUS read 0, the same address is then not found and a new
        flush works
-     - passed
    * - test_traffic (test_maint_traffic)
      - 32 cleans and flushes on lines that random traffic of all four cores
        keeps loading, storing and evicting, half by address and half by set
        and way at a random way of such a line's set (where any line may be
        written meanwhile); every event of the traffic and the commands is
        checked by the model, and every line reads back its latest value
-     - passed
    * - test_moved_page (test_maint_moved_page)
      - a page with lines in six states is pinned to a bank of the other
        cluster; then clean, flush and invalidate by address and by set and
        way (in the new bank, at the set of the new frame) as in
        test_maint_commands, and a flush of a poisoned line of the page,
        logged with the bank that holds it
-     - passed
    * - test_during_swap (test_maint_moved_page)
      - a flush, a clean and an invalidate by address written one APB access
        after the PIN_CMD that swaps the line's page to another bank; the pin
        must end with DONE, the command as in test_maint_commands, and every
        line of the page reads back
-     - passed
    * - test_setway_across_swap (test_maint_moved_page)
      - a flush by set and way of a dirty line written at twelve delays
        around the moment a pin of its page changes the tables, on lines that
        move late in the lock. A command whose probes ran before the lock
        must act on the line wherever the swap took it, and at least one
        command must have followed the line across the table change
-     - passed
    * - test_setway_during_lock (test_maint_setway_during_lock)
      - the same on lines that move early in the lock, so that the probes
        meet the locked frame, and every command must act on its line
-     - passed on commit 3051ffc at the entry's seed 86 and at seeds 87 and
-       88 (run through run_group of dv/top/test_top_maint.py). In the 36
-       rounds the way probe ran 30 to 43 cycles after the lock, the table
-       change came from 5 cycles before to 8 cycles after the frame probe,
-       and every command ended with FOUND and WRITTEN. The entry passed
-       again with the other six of the file on commit c2853d2. On the tree
-       that also looks the reserved ways up at stage B (commit 12bbcf5) it
-       failed in ``.ci/run``: at cycle 2250 a way probe found its way emptied
-       by the swap, the probe's reserved-way bit still came from the
-       unregistered lookup, now that of the next set, and the command ended
-       DONE with FOUND clear. With the registered lookup (commit bf62d79) the
-       entry passed at seed 86
 
 .. code-block:: sh
 
@@ -3469,34 +2800,29 @@ live bank, and counts writebacks in neither.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 54 24
+   :widths: 22 54
 
    * - test (entry)
      - what it checks
-     - status
    * - test_hit_miss_counts (test_counters)
      - a miss, local and remote read hits, an upgrade grant, a read unique
        hit and a writeback to one line, then 160 random loads, stores and
        evictions from all cores over 36 lines; the change of every counter
        of every bank equals the model's count (triggers off, so the others
        stay 0)
-     - passed
    * - test_ecc_corrected (test_counters)
      - a single-bit error read twice counts once in BANK_ECC_CORRECTED with
        scrub on correct and twice without, the reads count as hits, and
        nothing is raised or logged
-     - passed
    * - test_ecc_clean_line (test_counter_ecc)
      - a double-bit error on a clean line held in S invalidates the holders,
        refetches the line once without m_rdat_err, counts once in
        BANK_ECC_UNCORRECTABLE, sets bit 0 and logs cause 0 with the bank and
        the line
-     - expected failure: BANK_ECC_UNCORRECTABLE rises by 2
    * - test_ecc_dirty_line (test_counters)
      - a double-bit error on a dirty line poisons it: one count in
        BANK_ECC_UNCORRECTABLE, no miss, bit 0 and cause 0 logged, and every
        read returns m_rdat_err
-     - passed
    * - test_irq_causes (test_counters)
      - an AXI read error with every cause masked (irq low), then an ECC error:
        IRQ_STATUS holds bits 3 and 0, ERR_INFO and ERR_ADDR keep the first;
@@ -3504,7 +2830,6 @@ live bank, and counts writebacks in neither.
        ERR_INFO; after ERR_INFO is cleared a tag parity error is captured
        (bank, cause 1), counts once in BANK_PARITY and raises BANK_STATUS bit
        1; a failed pin sets bit 6, masked and then unmasked
-     - passed
    * - test_cancel_counts (test_counters)
      - only the sharer trigger enabled (T1 63, T2 3), cluster 1 and then
        cluster 0 read a page homed at bank 2, one access at a time; the
@@ -3512,72 +2837,13 @@ live bank, and counts writebacks in neither.
        to every access and counts the remote accesses that meet the sharer
        trigger, each of which placement cancels at four banks. BANK_CANCELS
        of bank 2 must rise by exactly that count (13), the other banks' by 0
-     - passed
    * - test_migration_counts (test_counter_migrations)
      - a pin in place and an unpin leave BANK_MIGRATIONS as it was; a pin
        that moves a page from bank 1 to bank 3 adds one at both and nothing
        elsewhere; the page's data reads back
-     - expected failure: BANK_MIGRATIONS as specified, then a load goes to
-       memory while an L1 holds M
 
 Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
 and a parity error in an inverse entry met by a command by set and way.
-
-Results of the maintenance and counter tests
---------------------------------------------
-
-The register block and the banks' maintenance logic are on their own
-branches, so the entries ran on a scratch merge of this version with the
-bank's maintenance commands and top connection and with the register block
-and bridge changes (4 banks of 64 KiB, the test_top_small model, built in 34
-minutes on the shared machine). Each entry ran alone with
-``python3 -m pytest -q dv/top/test_top_maint.py::<entry>`` and likewise for
-dv/top/test_top_counters.py. On this version alone the maintenance entries
-fail, because MAINT_CMD is not there.
-
-.. list-table::
-   :header-rows: 1
-
-   * - entry
-     - result
-     - wall time
-   * - test_maint_commands
-     - passed
-     - 61 s and 70 s in two runs
-   * - test_maint_errors
-     - passed
-     - 22 s
-   * - test_maint_remap_parity
-     - expected failure
-     - 8 s
-   * - test_maint_control
-     - passed
-     - 14 s
-   * - test_maint_traffic
-     - passed
-     - 20 s
-   * - test_maint_moved_page
-     - expected failure
-     - 39 s (a load that is never answered is given 5,000 cycles)
-   * - test_counters
-     - passed
-     - 59 s
-   * - test_counter_ecc
-     - expected failure
-     - 8 s
-   * - test_counter_migrations
-     - expected failure
-     - 15 s
-
-The wall times are from a machine shared with other builds, at a load of about
-25 on 8 cores. test_traffic, test_poisoned and test_pclk_reset also passed at
-two more seeds (ZL2_SEED 7 and 8), and test_top_small passed on the same model
-with the model changes of these tests. The four expected failures are listed
-in doc/known_issues.rst. Two earlier builds without the bank's maintenance
-logic (one from an older main) gave the same results for the counter tests:
-test_hit_miss_counts, test_irq_causes and test_cancel_counts passed there with
-the same exact counts, and the clean-line ECC count and the migration counts
-failed in the same way.
 
 Inverse parity, cancel, one-bank swap and reset tests
 ------------------------------------------------------
@@ -3592,25 +2858,22 @@ specification and the model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 54 24
+   :widths: 22 54
 
    * - test (entry)
      - what it checks
-     - status
    * - test_setway_inverse_parity (test_gap_inverse_parity)
      - a dirty line of a page pinned to the far bank, cleaned by set and way
        after its frame's inverse rows are flipped: ERROR cause 3, no snoop
        and no AXI write of the line, BANK_PARITY +1 at that bank only,
        IRQ_STATUS bits 2 and 7, ERR_INFO cause 2 from that bank, and memory
        still without the line's latest value
-     - passed (seed 140)
    * - test_inverse_parity_in_swap (test_gap_inverse_parity)
      - a page pinned away and unpinned is pinned to a third bank, and its
        frame's inverse rows are flipped as the PIN_CMD write completes: the
        pin fails with cause 4 or 6, BANK_PARITY +1 and BANK_CANCELS +1 at
        the holder only, BANK_MIGRATIONS unchanged, IRQ_STATUS bits 2 and 6,
        ERR_INFO cause 2 from the holder
-     - passed (seed 140, cause 6)
    * - test_inverse_parity_after_lock (test_gap_inverse_parity)
      - a page pinned away and unpinned is pinned to the far bank, and its
        frame's inverse rows are flipped once both frames stream: the pin
@@ -3619,20 +2882,17 @@ specification and the model.
        BANK_PARITY of the holder, which may rise by one (the specification
        does not say whether the commit finds the error); every line but the
        partner's reads back
-     - passed (seed 140, BANK_PARITY rose by one)
    * - test_cancel_refused_permit (test_gap_cancels)
      - a pin starts a swap, RATE_CAP is 0xFFFF and the enable is set;
        cluster 1 reads a page of bank 2 once and cluster 0 then reads it
        T1 + 2 times (T1 = 3): each solo trigger from read T1 + 1 on is
        refused its permit, so BANK_CANCELS of bank 2 rises by 0, 0, 0, 0,
        1, 1 over the reads and nowhere else, and BANK_MIGRATIONS stays
-     - passed (seed 141)
    * - test_cancel_failed_pin (test_gap_cancels)
      - 16 pages of bank 0 take its 16 counter entries and are pinned in
        place (no count anywhere); a pin of a bank-3 page into bank 0 then
        fails with cause 2, which the model allows, and counts +1 in
        BANK_CANCELS of bank 3 only; data read back
-     - passed (seed 141)
    * - test_homing_swap_ecc (test_gap_homing_errors)
      - a page of bank 0 is pinned away, unpinned, pinned back into another
        frame of bank 0 and unpinned, and seven pages of its forward set are
@@ -3645,13 +2905,11 @@ specification and the model.
        one of the two lines, the dirty line reads back with m_rdat_err, the
        clean one without it after one AXI read, and every other line with
        its latest value
-     - passed (seed 145)
    * - test_homing_swap_tag_parity (test_gap_homing_errors)
      - the same swap with a tag bit flipped in a line of the streaming
        frame: BANK_PARITY +1 and BANK_STATUS bit 1 at bank 0 only,
        IRQ_STATUS bit 1, ERR_INFO cause 1 from bank 0, a read of the line
        gets m_rdat_err, and the other lines read back
-     - passed (seed 145)
    * - test_demand_read_uncorrectable_in_swap (test_gap_swap_read_error)
      - a load of a dirty line of the page being pinned is issued once both
        frames stream and is parked; two bits of the line are flipped in the
@@ -3659,7 +2917,6 @@ specification and the model.
        the pin ends DONE, the load and a later one get m_rdat_err,
        BANK_ECC_UNCORRECTABLE +1 at the destination only, IRQ_STATUS bit 0,
        ERR_INFO cause 0 from the destination with the line's PA
-     - passed (seed 143)
    * - test_clk_reset_alone (test_gap_resets, and
        test_gap_resets_migration_build in make test-long)
      - random traffic with the triggers on (T1 2, T2 4, rate cap 48), a pin
@@ -3672,7 +2929,6 @@ specification and the model.
        STATUS reads INIT_DONE alone, every counter reads 0 (the hit and miss
        counters at most 1, for the first load), every page answers its own
        frame, and new traffic reads back memory's data
-     - passed (seed 142)
    * - test_pclk_reset_alone (test_gap_resets, and
        test_gap_resets_migration_build in make test-long)
      - the same traffic, pin and flush; presetn alone falls during an APB
@@ -3683,7 +2939,6 @@ specification and the model.
        CTRL, RATE_CAP, IRQ_ENABLE and PIN_PAGE keep their values;
        BANK_MIGRATIONS never goes back; the maps close and every line reads
        back
-     - passed (seed 142)
    * - test_reset_repeats_power_on (test_gap_reset_power_on)
      - the same one-core traffic to 20 lines of one set of bank 2, run right
        after power-on and again after a clk reset, gives the same port
@@ -3691,13 +2946,11 @@ specification and the model.
        at the same cycles, counted from the first request taken.
        ZL2_PROBE_TRAFFIC and ZL2_PROBE_WARM choose other traffic and what
        runs between the two
-     - passed (seed 144)
    * - test_reset_repeats_power_on (test_gap_reset_power_on_busy)
      - the same with every core running a fixed list of loads and stores
        at once, and between the runs random traffic with backpressure on
        every channel, TLB-fill hints, the triggers on (so swaps run) and a
        pin, after which the quiet options are restored
-     - passed (seed 144)
 
 All entries of dv/top/test_top_gaps.py were run with ``ZL2_SLOW=1 python3
 -m pytest -q -n 2 dv/top/test_top_gaps.py``, and all 8 passed in 66 s,
