@@ -843,12 +843,11 @@ and the next map broadcast fixes core 3's entry.
 Migration
 ---------
 
-Migration is designed as below. The counters (zl2_heat), the placement
-logic (zl2_place), the swap engine (zl2_mig) and the line mover
-(zl2_mig_xfer) sit in every bank, and the migration arbiter (zl2_mig_arb)
-and the proximity table (zl2_prox) once in the top. The tag pipeline reports
-its accesses to the counters, whose triggers reach the swap engine through
-placement.
+The counters (zl2_heat), the placement logic (zl2_place), the swap engine
+(zl2_mig) and the line mover (zl2_mig_xfer) sit in every bank, and the
+migration arbiter (zl2_mig_arb) and the proximity table (zl2_prox) once in
+the top. The tag pipeline reports its accesses to the counters, whose
+triggers reach the swap engine through placement.
 
 Each bank keeps a counter table with one set per page set (32 in the full
 build) and 16 ways. An entry holds the valid bit, the frame tag, a 6-bit
@@ -1061,8 +1060,8 @@ reservations end before the lock.
        resource
 
 EOP_EXCHANGE uses the fields of the engine port as below. Only
-eop_install_addr is new, because the exchange needs the OS addresses of two
-lines.
+eop_install_addr is its own, because the exchange needs the OS addresses of
+two lines.
 
 .. list-table::
    :header-rows: 1
@@ -1329,7 +1328,7 @@ The initiator gives its mover XF_STREAM as soon as XF_LOCK reports its own
 frame drained, and sends MIG_STREAM and then the commits once the partner's
 MIG_LOCKED has arrived. The partner gives XF_STREAM right after its own drain
 and its MIG_LOCKED, without waiting for MIG_STREAM. The record counts of
-MIG_LOCKED and MIG_STREAM still travel, but the movers no longer use them,
+MIG_LOCKED and MIG_STREAM are still sent, but the movers do not use them,
 because they reserve tracker entries as the records arrive.
 
 A pin goes from zl2_csr to the page's OS home, which reads the forward entry
@@ -1598,10 +1597,9 @@ logged when the log is empty.
 The bank's error port carries every event of a cycle: the first in full
 (cause and line) and all of them as a cause mask and a count, which zl2_csr
 adds to IRQ_STATUS and to the count in ERR_INFO. In zl2_tagdir the port
-takes the tag pipeline's two events (tag parity at stage C and an
-uncorrectable error at stage F), the eviction buffer's, and a second input
-(s_err) for the events of a second issue lane, which zl2_bank ties off in
-this version.
+takes the tag pipeline's events (tag parity at stage C and an uncorrectable
+error at stage F, with the lane-E events from their holding register) and
+the eviction buffer's.
 
 Each line found with a double-bit error at stage F takes an entry of a
 four-entry repair queue in zl2_tagdir_readout, with its way, address and
