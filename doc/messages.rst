@@ -439,8 +439,8 @@ Every bank receives MIG flits into a control queue of MIG_CTRL_ENTRIES (16)
 and a line window of SWAP_WINDOW lines plus HANDOFF_ENTRIES requests. One
 swap per bank and four per chip bound the control messages that can be in
 flight to one bank, and the credits bound the rest, so a MIG flit is always
-taken on arrival. MAP_UPDATE and MAP_ACK carry the new mappings to the agents
-as before.
+taken on arrival. MAP_UPDATE and MAP_ACK carry the new mappings to the
+agents.
 
 Migration unit ports
 --------------------
