@@ -114,13 +114,14 @@ Targets
        line mover's park table into the tag macros (doc/synthesis.rst, Bank
        long paths).
    * - 400 MHz for the bank's stages
-     - In that run the park table also failed into a remap macro address
-       (-347.0 ps) and the eviction buffer (-307.4 ps), and the data rows
-       (-211.8 ps), the request slots (-163.2 ps), stage C into a tracker
-       entry (-139.5 ps), the landing buffer (-106.3 ps), a request slot into
-       the remap address (-56.5 ps), the MSHR's lookup answer (-43.4 ps) and
-       the tag pipeline's own registers (-24.0 ps) failed too
-       (syn/time_stages.sh in ``make synth``).
+     - In the last whole-bank runs without the lane the park table also
+       failed into a remap macro address (-347.0 ps) and the eviction buffer
+       (-307.4 ps), and the data rows (-211.8 ps), the request slots
+       (-163.2 ps), stage C into a tracker entry (-139.5 ps), the landing
+       buffer (-106.3 ps), a request slot into the remap address (-56.5 ps),
+       the MSHR's lookup answer (-43.4 ps) and the tag pipeline's own
+       registers (-24.0 ps) failed too (``make synth`` with
+       syn/time_stages.sh).
    * - 400 MHz for zl2_tagdir_pipe
      - Fails by 159.8 ps (``make synth-unit UNIT=zl2_tagdir_pipe``), from the
        tracker's registered busy ways through lane D's victim entry to
@@ -192,7 +193,8 @@ Weaknesses found
    * - one-bank swap lock time
      - A one-bank swap of two full frames issues 192 lane-E operations
        through an engine port that takes one a cycle, which the lock budget
-       puts at 275 cycles at zero load and 376 at the test load (Budgets).
+       puts at 275 cycles at zero load and 376 at the test load
+       (doc/architecture.rst, Budgets).
        Closing the 300-cycle bound needs a second engine operation a cycle,
        which is not built.
    * - lane-E pick
