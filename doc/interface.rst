@@ -733,5 +733,4 @@ set with the same index in both banks, and BANK_STATUS bit 1 rises in both. Requ
 page that is being swapped are held and served after the move, in order per
 core and line, and each is served within 300 cycles of its arrival at the
 bank. Requests to other pages of the two banks take at most 8 cycles longer
-than they would without the swap. Note that this version misses both
-bounds (doc/known_issues.rst, Targets).
+than they would without the swap.
