@@ -1349,8 +1349,9 @@ is free, retrying after 255 cycles when the permit is refused. A forward
 victim Q to P makes the holder (HOME(Q)) the initiator for its own frame Q
 and the fixed partner frame P. An inverse victim F to X first reads where
 page F lives and swaps that frame with F, which also serves the empty entry
-of a non-phantom frame F. An inverse victim in a phantom frame has no own
-page to bring back and is dropped.
+of a non-phantom frame F. The remap unit never names an inverse victim in a
+phantom frame, because such a frame has no own page to bring back, and a
+full set that holds only such entries names no victim at all.
 
 A homing swap is the only swap that starts from an empty frame. The frame
 of a forward victim Q to P can be empty too, when page Q left it for an
@@ -1381,6 +1382,15 @@ remap unit cannot see a pin held at another bank, so a forward
 victim Q to P whose frame Q holds a page pinned there, or an inverse victim
 whose occupant X is pinned at X's home, is still named and its homing swap
 refused.
+
+Each remap table has one read port. The pipeline lookup has the first claim
+on it, then the fwd and inv ports, then the table change in progress. The
+pipeline offers a lookup in every cycle it picks a request, so a table
+change could otherwise wait as long as requests keep coming. A table change
+that has waited eight cycles for its read therefore raises lk_hold for one
+cycle. The tag pipeline then picks nothing, as it does for a scrub, and both
+ports are refused, so the read goes ahead in that cycle. Every table change
+is answered within 14 cycles of being taken.
 
 Counter table and placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1612,11 +1622,16 @@ RETRY finds the response queue full) keeps its entry and is offered again
 once a tracker or eviction entry frees. The queue must never be full when an
 error arrives, so stage C sends a request's data read (a demand hit or the
 copy of a clean command) back to its slot unless the queue has an entry for
-it and for every read that checks ECC in stages D to F. Reads that finish a
-transaction already in the tracker (a snoop's completion, a merged fill) are
-not held back, because a repair can be waiting for that very transaction.
-Such a read that finds the queue full is answered with the error flag and
-its line is not repaired, which takes four other repairs held up at once.
+it and for every read that checks ECC in stages D to F. A read that finishes
+a transaction already in the tracker (a snoop's completion, a merged fill)
+waits the same way, as a tracker pass that goes back to T_DONE or as a
+replayed fill. The exception is a line whose repair is already queued,
+because that repair can be waiting for this very transaction. If that line
+is dirty, the read is answered with the error flag without reading the data,
+and the reader leaves the directory as it would for a poisoned line, so the
+queued repair poisons a line that names only the cores that hold it. A clean
+line is read as usual. If that read finds an error and no entry, its line
+is still evicted with back-invalidation by the queued repair.
 
 The directory took the reader in at stage C, before the data showed the
 error. The repair pass that poisons a dirty line therefore also clears the

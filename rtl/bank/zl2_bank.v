@@ -323,6 +323,7 @@ module zl2_bank #(
   wire lk_rsp_fwd_pin;
   // verilator lint_on UNUSEDSIGNAL
   wire lk_rsp_error;
+  wire lk_hold;
   wire fwd_valid;
   wire fwd_ready;
   wire [PAGE_W-1:0] fwd_page;
@@ -373,6 +374,7 @@ module zl2_bank #(
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_fwd_pin(lk_rsp_fwd_pin),
       .lk_rsp_error(lk_rsp_error),
+      .lk_hold(lk_hold),
       .fwd_valid(fwd_valid),
       .fwd_ready(fwd_ready),
       .fwd_page(fwd_page),
@@ -435,6 +437,9 @@ module zl2_bank #(
   wire [WAY_W-1:0] le_wr_way;
   wire [LINE_BITS-1:0] le_wr_data;
   wire scrub_pending;
+  // The tag pipeline picks nothing while a scrub or a waiting remap table
+  // change needs the RAMs
+  wire pick_hold = scrub_pending || lk_hold;
   wire ecc_corrected;
   wire ecc_uncorrectable;
 
@@ -701,7 +706,7 @@ module zl2_bank #(
       .le_wr_set(le_wr_set),
       .le_wr_way(le_wr_way),
       .le_wr_data(le_wr_data),
-      .scrub_pending(scrub_pending),
+      .scrub_pending(pick_hold),
       .m_req_valid(td_req_valid),
       .m_req_ready(td_req_ready),
       .m_req_flit(td_req_flit),

@@ -28,6 +28,7 @@ module zl2_remap #(
     lk_rsp_fwd_cpn,
     lk_rsp_fwd_pin,
     lk_rsp_error,
+    lk_hold,
     fwd_valid,
     fwd_ready,
     fwd_page,
@@ -74,6 +75,7 @@ module zl2_remap #(
   output [CPN_W-1:0] lk_rsp_fwd_cpn;
   output lk_rsp_fwd_pin;
   output lk_rsp_error;
+  output lk_hold;
   input fwd_valid;
   output fwd_ready;
   input [PAGE_W-1:0] fwd_page;
@@ -114,6 +116,10 @@ module zl2_remap #(
   localparam integer LAST_SET_I = REMAP_SETS - 1;
   localparam [REMAP_SET_W-1:0] LAST_SET = LAST_SET_I[REMAP_SET_W-1:0];
   localparam [CPN_W-1:0] NO_OCCUPANT = {1'b1, {PAGE_W{1'b0}}};
+  localparam integer TBL_WAIT_LIMIT = 8;
+  localparam TBL_WAIT_W = 3;
+  localparam integer TBL_WAIT_LAST_I = TBL_WAIT_LIMIT - 1;
+  localparam [TBL_WAIT_W-1:0] TBL_WAIT_LAST = TBL_WAIT_LAST_I[TBL_WAIT_W-1:0];
 
   // Entry fields, valid at bit 0 and parity at the top
   localparam FWD_TAG_LSB = 1;
@@ -169,6 +175,12 @@ module zl2_remap #(
 
   wire tbl_read_request = tbl_state_reg == TS_READ;
 
+  // A table change that has waited TBL_WAIT_LIMIT cycles for the RAMs holds
+  // the tag pipeline's pick and the fwd and inv ports for one cycle, because
+  // lookups alone can otherwise keep the read port busy for as long as
+  // requests arrive.
+  reg tbl_hold_reg;
+
   // Read arbitration, pipeline lookup first
   wire lookup_uses_fwd = lk_valid && lk_fwd;
   wire lookup_uses_inv = lk_valid;
@@ -180,8 +192,8 @@ module zl2_remap #(
   wire tbl_needs_pins = tbl_inverse_reg && tbl_op_reg == TBL_RESERVE;
   wire tbl_pins_wait = tbl_read_request && tbl_needs_pins;
 
-  assign fwd_ready = init_done_reg && !lookup_uses_fwd && !tbl_pins_wait;
-  assign inv_ready = init_done_reg && !lookup_uses_inv;
+  assign fwd_ready = init_done_reg && !lookup_uses_fwd && !tbl_pins_wait && !tbl_hold_reg;
+  assign inv_ready = init_done_reg && !lookup_uses_inv && !tbl_hold_reg;
 
   wire fwd_port_read = fwd_valid && fwd_ready;
   wire inv_port_read = inv_valid && inv_ready;
@@ -192,8 +204,8 @@ module zl2_remap #(
   // The lookup is selected last and the other keys are chosen without it,
   // so lk_valid and the lookup key pass one multiplexer on their way to the
   // RAM address, which drives every macro of the table
-  wire fwd_port_wants = fwd_valid && init_done_reg && !tbl_pins_wait;
-  wire inv_port_wants = inv_valid && init_done_reg;
+  wire fwd_port_wants = fwd_valid && init_done_reg && !tbl_pins_wait && !tbl_hold_reg;
+  wire inv_port_wants = inv_valid && init_done_reg && !tbl_hold_reg;
   wire [PAGE_W-1:0] fwd_other_key = fwd_port_wants ? fwd_page : tbl_key_reg[PAGE_W-1:0];
   wire [CPN_W-1:0] inv_other_key = inv_port_wants ? inv_cpn : tbl_key_reg;
   wire [REMAP_SET_W-1:0] fwd_read_index = lookup_uses_fwd ? lk_page[INDEX_LSB+:REMAP_SET_W]
@@ -591,6 +603,17 @@ module zl2_remap #(
     end
   end
 
+  // A phantom frame has no own page to bring home, so its entry is never a
+  // victim
+  reg [REMAP_WAYS-1:0] row_phantom;
+  integer phantom_way;
+
+  always @(*) begin
+    for (phantom_way = 0; phantom_way < REMAP_WAYS; phantom_way = phantom_way + 1) begin
+      row_phantom[phantom_way] = tbl_inverse_reg && row_tag[phantom_way][INV_TAG_W-1];
+    end
+  end
+
   // Victims and free ways are taken lowest way first.
   reg row_hit_found;
   reg [REMAP_WAY_W-1:0] row_hit_way;
@@ -616,7 +639,8 @@ module zl2_remap #(
         free_found = 1'b1;
         free_way   = pick[REMAP_WAY_W-1:0];
       end
-      if (row_valid[pick] && !set_reserved[pick] && !row_pin[pick] && !own_page_pinned[pick]) begin
+      if (row_valid[pick] && !set_reserved[pick] && !row_pin[pick] && !own_page_pinned[pick]
+          && !row_phantom[pick]) begin
         victim_found = 1'b1;
         victim_way   = pick[REMAP_WAY_W-1:0];
       end
@@ -724,6 +748,24 @@ module zl2_remap #(
   // A commit that writes needs the row, a release or an empty commit does not
   wire commit_writes = tbl_op_reg == TBL_COMMIT && res_found && res_write_reg[res_found_index];
   wire drop_found = (tbl_op_reg == TBL_COMMIT || tbl_op_reg == TBL_RELEASE) && res_found;
+
+  // Table read wait
+  wire tbl_needs_read = tbl_read_request
+      && (tbl_op_reg == TBL_RESERVE || tbl_op_reg == TBL_LOOKUP || commit_writes);
+  wire tbl_read_waits = tbl_needs_read && !tbl_read_granted;
+  reg [TBL_WAIT_W-1:0] tbl_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_wait_reg <= {TBL_WAIT_W{1'b0}};
+      tbl_hold_reg <= 1'b0;
+    end else begin
+      tbl_wait_reg <= tbl_read_waits ? tbl_wait_reg + 1'b1 : {TBL_WAIT_W{1'b0}};
+      tbl_hold_reg <= tbl_read_waits && (tbl_hold_reg || tbl_wait_reg == TBL_WAIT_LAST);
+    end
+  end
+
+  assign lk_hold = tbl_hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

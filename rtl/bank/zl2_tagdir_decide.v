@@ -61,6 +61,7 @@ module zl2_tagdir_decide #(
     ecc_tracker_reg,
     ecc_link_reg,
     ecc_room,
+    ecc_line_queued,
     line_way,
     line_entry,
     plru_touch,
@@ -203,6 +204,7 @@ module zl2_tagdir_decide #(
   input ecc_link_reg;
   // The repair queue can take an error from one more read
   input ecc_room;
+  input ecc_line_queued;
   // Decision
   output [WAY_W-1:0] line_way;
   output [TAG_ENTRY_W-1:0] line_entry;
@@ -724,7 +726,7 @@ module zl2_tagdir_decide #(
             serve_hit();
           end
           dec_fill_code = RES_MERGED;
-          if (dec_rsp && !rsp_push_ready) begin
+          if ((dec_rsp && !rsp_push_ready) || (dec_data_read && !ecc_room && !ecc_line_queued)) begin
             dec_fill_code = RES_REPLAY;
           end
         end
@@ -800,7 +802,7 @@ module zl2_tagdir_decide #(
               dec_respond_data = 1'b1;
               dec_data_read = !c_flag_reg;
             end
-            if (dec_rsp && !rsp_push_ready) begin
+            if ((dec_rsp && !rsp_push_ready) || (dec_data_read && !ecc_room && !ecc_line_queued)) begin
               dec_trk_state = T_DONE;
               dec_entry_write = 1'b0;
               dec_data_write = 1'b0;
@@ -869,11 +871,31 @@ module zl2_tagdir_decide #(
         end
       endcase
 
+      // A snoop's completion or a merged fill waits for a repair queue entry
+      // like a demand read, unless a repair of its own line is queued, which
+      // may be waiting for this very transaction. A dirty line with its repair
+      // queued is answered as if poisoned, without a read.
+      if ((c_kind_reg == K_COMPLETE || c_kind_reg == K_MERGED) && dec_data_read && line_dirty
+          && ecc_line_queued) begin
+        answer_known_bad();
+      end
+
       // Write back any change
       if (dec_entry_write || plru_touch) begin
         dec_tag_write = 1'b1;
       end
     end
   end
+
+  task answer_known_bad;
+    begin
+      dec_data_read = 1'b0;
+      dec_err = 1'b1;
+      dec_grant = STATE_S;
+      dec_entry_write = 1'b1;
+      dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
+      dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
+    end
+  endtask
 
 endmodule

@@ -620,6 +620,7 @@ module zl2_tagdir_pipe #(
   wire ecc_requester;
   wire ecc_reader;
   wire ecc_room;
+  wire ecc_line_queued;
   wire [TRK_W-1:0] ecc_tracker;
   wire ecc_link;
 
@@ -1061,6 +1062,7 @@ module zl2_tagdir_pipe #(
       .ecc_requester_reg(ecc_requester),
       .ecc_reader_reg(ecc_reader),
       .ecc_room(ecc_room),
+      .ecc_line_queued(ecc_line_queued),
       .ecc_tracker_reg(ecc_tracker),
       .ecc_link_reg(ecc_link),
       .line_way(line_way),
@@ -1346,6 +1348,7 @@ module zl2_tagdir_pipe #(
       .ecc_tracker(ecc_tracker),
       .ecc_link(ecc_link),
       .ecc_room(ecc_room),
+      .ecc_line_queued(ecc_line_queued),
       .land_rd_line(land_rd_line),
       .rd_rsp_data(rd_rsp_data),
       .rd_rsp_uncorrectable(rd_rsp_uncorrectable),

@@ -49,6 +49,7 @@ module zl2_tagdir_readout #(
     ecc_tracker,
     ecc_link,
     ecc_room,
+    ecc_line_queued,
     land_rd_line,
     rd_rsp_data,
     rd_rsp_uncorrectable,
@@ -118,6 +119,7 @@ module zl2_tagdir_readout #(
   output [TRK_W-1:0] ecc_tracker;
   output ecc_link;
   output ecc_room;
+  output ecc_line_queued;
   // Landing buffer and data array
   input [LINE_BITS-1:0] land_rd_line;
   input [LINE_BITS-1:0] rd_rsp_data;
@@ -248,6 +250,18 @@ module zl2_tagdir_readout #(
   wire [1:0] checks_in_flight = {1'b0, d_valid_reg && d_check_ecc_reg}
       + {1'b0, e_valid_reg && e_check_ecc_reg} + {1'b0, f_valid_reg && f_check_ecc_reg};
   assign ecc_room = ecc_free_count > {1'b0, checks_in_flight};
+
+  // Line at C already waiting for its repair
+  reg [ECC_ENTRIES-1:0] ecc_line_match;
+
+  always @(*) begin : ecc_match
+    integer i;
+    for (i = 0; i < ECC_ENTRIES; i = i + 1) begin
+      ecc_line_match[i] = ecc_valid_reg[i] && ecc_addr_reg[i] == c_addr;
+    end
+  end
+
+  assign ecc_line_queued = |ecc_line_match;
 
   // One repair pass at a time. A second pass picked before the first has
   // decided could meet the same line and answer its requester twice.

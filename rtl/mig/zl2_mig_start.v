@@ -150,8 +150,7 @@ module zl2_mig_start #(
       if (taken) begin
         homing_reg <= start_victim;
       end
-      // A victim in a phantom frame has no own page to bring back
-      if (!victim_valid_reg && victim_found && !(victim_inverse && victim_key[CPN_W-1])) begin
+      if (!victim_valid_reg && victim_found) begin
         victim_valid_reg <= 1'b1;
       end
       // A homing swap refused for a busy pair is retried later. One that

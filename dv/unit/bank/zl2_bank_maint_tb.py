@@ -4,7 +4,7 @@ import os
 
 import cocotb
 
-from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, WRITEBACK
+from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, S, WRITEBACK
 from zl2_bank_bench import BankBench, Knobs, check
 from zl2_bank_flits import LANE_REQ, LANE_RSP, OP_CREDIT, OP_MAINT, OP_MAINT_DONE, OP_SNP_DOWN, OP_SNP_INV
 from zl2_bank_tb import find_way, flip_data_bits, request
@@ -563,3 +563,77 @@ async def repairs_queued(dut):
     ecc_last = await bench.sideband_read(ECC_UNCORRECTABLE)
     check(ecc_last == ecc_after, f"ECC uncorrectable counter went from {ecc_after} to {ecc_last}: a line "
           f"reported as poisoned was found bad again")
+
+
+def line_entry(bench, line):
+    """Sharer mask and poison bit of a line's tag entry."""
+    set_index, way, entry, _ = find_way(bench, line)
+    check(way is not None, f"line {line << 6:#x} is not in the tags")
+    tag_w = 33 - bench.geometry.bank_bits - bench.geometry.page_set_bits
+    cores = bench.geometry.num_cores
+    sharers = {core for core in range(cores) if (entry >> (1 + tag_w + core)) & 1}
+    poisoned = bool((entry >> (1 + tag_w + cores + 2)) & 1)
+    return sharers, poisoned
+
+
+@cocotb.test()
+async def repair_queue_full(dut):
+    """A snoop's completion that reads a corrupted dirty line while four repairs wait leaves the
+    line poisoned and its directory with the snooped core only."""
+    bench = await started(dut, SEED + 53)
+    cores = bench.geometry.num_cores
+    pages = bench.pages(5)
+    held = [(page << 6) | (20 + index) for index, page in enumerate(pages[:4])]
+    target = (pages[4] << 6) | 30
+    owner = 1
+    reader = 6 % cores
+    for line in held + [target]:
+        await setup(bench, line, "l2_dirty")
+    request(bench, owner, RD_SHARED, target)
+    await bench.drain()
+    check(bench.model.state(owner, target) == E, f"owner holds {bench.model.state(owner, target)}, expected E")
+    for line in held + [target]:
+        set_index, way, _, _ = find_way(bench, line)
+        flip_data_bits(bench, set_index, way, [4, 11])
+    bench.error_lines |= set(held) | {target}
+    ecc_before = await bench.sideband_read(ECC_UNCORRECTABLE)
+
+    # Four dirty lines read while their readers hold back the acknowledgments,
+    # so every repair waits and the queue stays full
+    bench.knobs.ack_delay = (900, 900)
+    for index, line in enumerate(held):
+        request(bench, (0, 3, 4, 5)[index] % cores, RD_SHARED, line)
+    queue = dut.u_tagdir.u_pipe.u_readout.ecc_valid_reg
+    for _ in range(400):
+        await bench.step()
+        if int(queue.value) == 0xF:
+            break
+    check(int(queue.value) == 0xF, f"repair queue {int(queue.value):#x}, expected four entries held")
+    check(bench.error_answers == 4, f"{bench.error_answers} error answers for the four dirty lines")
+
+    # The owner is snooped down without data, so the completion reads the bad copy
+    request(bench, reader, RD_SHARED, target)
+    await bench.run(200)
+    check(int(queue.value) == 0xF, "a held repair finished before its reader acknowledged")
+    bench.knobs.ack_delay = (0, 6)
+    await bench.drain(limit=40000)
+
+    check(bench.error_answers == 5, f"{bench.error_answers} error answers, expected one per corrupted line")
+    check(bench.model.state(reader, target) == I, "the reader of the corrupted line holds it")
+    check(bench.model.state(owner, target) == S, f"the snooped owner holds {bench.model.state(owner, target)}")
+    for line in held + [target]:
+        sharers, poisoned = line_entry(bench, line)
+        check(poisoned, f"dirty line {line << 6:#x} with a double-bit error is not poisoned")
+        want = {owner} if line == target else set()
+        check(sharers == want, f"directory of {line << 6:#x} names cores {sorted(sharers)}, expected "
+              f"{sorted(want)}")
+    ecc_after = await bench.sideband_read(ECC_UNCORRECTABLE)
+    check(ecc_after == ecc_before + 5, f"ECC uncorrectable counter went from {ecc_before} to {ecc_after}, "
+          f"expected five errors")
+
+    # The poisoned line answers with the error flag and is not found bad again
+    answers = bench.error_answers
+    request(bench, 3 % cores, RD_SHARED, target)
+    await bench.drain()
+    check(bench.error_answers == answers + 1, "a read of the poisoned line was not flagged")
+    check(await bench.sideband_read(ECC_UNCORRECTABLE) == ecc_after, "the poisoned line was found bad again")

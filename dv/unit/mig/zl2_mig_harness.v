@@ -142,6 +142,7 @@ module zl2_mig_harness #(
           .lk_rsp_fwd_cpn(),
           .lk_rsp_fwd_pin(),
           .lk_rsp_error(),
+          .lk_hold(),
           .fwd_valid(1'b0),
           .fwd_ready(),
           .fwd_page({PAGE_W{1'b0}}),

@@ -15,6 +15,10 @@ RESERVE, COMMIT, RELEASE, LOOKUP = 0, 1, 2, 3
 NO_OCCUPANT = 1 << PAGE_W
 CAUSE_REMAP_PARITY = 2
 WATCHDOG_CYCLES = 100000
+# A table change is answered within 14 cycles of being taken: up to eight
+# cycles waiting for the RAMs, the cycle that holds the lookups, the read, the
+# decision, the write and the answer
+TABLE_BOUND = 14
 
 
 class RemapModel:
@@ -140,7 +144,8 @@ class RemapModel:
             if not free:
                 victims = [w for w in range(WAYS)
                            if row[w] is not None and w not in reserved and not row[w][2]
-                           and not (inverse and self.own_page_pinned(row[w][0], index))]
+                           and not (inverse and self.own_page_pinned(row[w][0], index))
+                           and not (inverse and self.key_of(row[w][0], index) >> PAGE_W)]
                 if not victims:
                     return refuse
                 victim = victims[0]
@@ -200,7 +205,7 @@ class Bench:
         self.tbl_expect = None
         self.busy = None
         self.err_events = []
-        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0, empty=0)
+        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0, empty=0, holds=0)
 
     # keys
     def page(self, avoid=None):
@@ -357,7 +362,10 @@ class Bench:
             self.tbl_expect = None
             self.busy = None
         else:
-            assert self.tbl_expect is None or self.cycle < 40 + self.tbl_expect_cycle, "table change stuck"
+            assert self.tbl_expect is None or self.cycle <= TABLE_BOUND + self.tbl_expect_cycle, \
+                f"cycle {self.cycle}: table change taken at {self.tbl_expect_cycle} not answered"
+        if int(dut.lk_hold.value):
+            self.stats["holds"] += 1
 
         if int(dut.m_err_valid.value):
             assert int(dut.m_err_cause.value) == CAUSE_REMAP_PARITY
@@ -424,7 +432,7 @@ class Bench:
 
             # pipeline lookup
             lk = None
-            if rng.random() < lk_rate:
+            if rng.random() < lk_rate and not int(dut.lk_hold.value):
                 use_fwd = rng.random() < 0.5
                 page = self.page(self.busy) if use_fwd else None
                 cpn = self.frame(self.busy)
@@ -481,6 +489,9 @@ class Bench:
             fwd_taken = fwd_req is not None and int(dut.fwd_ready.value)
             inv_taken = inv_req is not None and int(dut.inv_ready.value)
             tbl_taken = tbl_req is not None and int(dut.tbl_ready.value)
+            if int(dut.lk_hold.value):
+                assert not int(dut.fwd_ready.value) and not int(dut.inv_ready.value), \
+                    "a port is ready while a waiting table change holds the lookups"
             if lk is not None:
                 assert not int(dut.fwd_ready.value) or not lk[2], "fwd port ready while the lookup uses the table"
                 assert not int(dut.inv_ready.value), "inv port ready while the lookup uses the table"
@@ -813,7 +824,7 @@ async def homing_victims_skip_pinned_pages(dut):
     assert ok == 0 and victim_key == frames[1] and victim_value == NO_OCCUPANT, \
         f"victim {victim_key:#x} {victim_value:#x}"
 
-    # A phantom frame has no own page and stays a candidate
+    # A phantom frame has no own page, so its pin state plays no part
     assert not model.own_page_pinned(frames[0] >> (model.bank_w + model.set_w) | 1 << (bench.inv_tag_w - 1), index)
 
     # A bad forward row hides the pin of frame 0's page
@@ -913,3 +924,46 @@ async def swaps_keep_tables_symmetric(dut):
     dut._log.info("%s: %s", parameters_text(bench), counts)
     assert counts["swaps"] > 50 and counts["homing"] > 5 and counts["released"] > 5
     assert counts["empty"] > 0
+
+
+@cocotb.test()
+async def phantom_frames_never_victims(dut):
+    """An inverse entry of a phantom frame has no own page to bring home, so a full set names
+    the first entry of a non-phantom frame, and a set of phantom frames names none."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    model = bench.model
+    index = bench.hot_sets[1]
+    tags = bench.rng.sample(range(1, 1 << 12), 2 * WAYS + 1)
+    phantom = 1 << (bench.inv_tag_w - 1)
+    frames = [model.key_of(t | (phantom if way < 3 else 0), index) for way, t in enumerate(tags[:WAYS])]
+    for frame in frames:
+        await bench.insert(True, frame, (frame ^ 0x40) & ((1 << PAGE_W) - 1))
+    newcomer = model.key_of(tags[WAYS], index)
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, True, newcomer, 0x1234)
+    assert ok == 0 and victim_key == frames[3] and victim_value == (frames[3] ^ 0x40), \
+        f"victim {victim_key:#x} {victim_value:#x}, expected frame {frames[3]:#x}"
+
+    # Only phantom frames left in the set
+    for frame in frames[3:]:
+        ok, _, _ = await bench.table_op(RESERVE, True, frame, frame & ((1 << PAGE_W) - 1))
+        assert ok, f"removal of {frame:#x} refused"
+        ok, _, _ = await bench.table_op(COMMIT, True, frame)
+        assert ok, f"commit of the removal of {frame:#x}"
+    for tag in tags[WAYS + 1:2 * WAYS - 2]:
+        frame = model.key_of(tag | phantom, index)
+        await bench.insert(True, frame, frame & 0xFFFF)
+    ok, victim_key, _ = await bench.table_op(RESERVE, True, newcomer, 0x1234)
+    assert ok == 0 and victim_key == newcomer, f"a set of phantom frames named victim {victim_key:#x}"
+
+
+@cocotb.test()
+async def table_change_under_lookups(dut):
+    """Lookups in every cycle and busy ports: every table change still gets the RAMs within the
+    bound, by holding the lookups for a cycle."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    await bench.run_random(3000, lk_rate=1.0, port_rate=0.9, table_rate=0.8)
+    s = bench.stats
+    dut._log.info("%s: %s", parameters_text(bench), s)
+    assert s["holds"] > 20 and s["ok"] > 20, s
