@@ -1377,11 +1377,20 @@ because frame F and page F share a home bank and a set index. An inverse
 reservation therefore reads the forward row of the same index with the
 inverse row, and the fwd port waits for that read. An empty entry of a frame
 whose page is pinned elsewhere is skipped in the same way. A forward row with
-a parity error shows no pins, and then any inverse entry may be named. The
-remap unit cannot see a pin held at another bank, so a forward
-victim Q to P whose frame Q holds a page pinned there, or an inverse victim
-whose occupant X is pinned at X's home, is still named and its homing swap
-refused.
+a parity error shows no pins, and then any inverse entry may be named.
+
+The other page a homing swap moves is the occupant of the frame it brings a
+page home to, which is X in frame F for an inverse victim F to X, and the
+occupant of frame Q for a forward victim Q to P. Its pin bit lives at its own
+home, which may be another bank, but both frames sit in the holder's bank,
+and that bank's counter table holds a pinned entry for every frame whose
+occupant is pinned there. So a reservation that must name a victim first
+sends the set's eight candidate frames to the counter table (pq_valid), which
+reads their page set's row in a free slot and answers which of them hold a
+pinned entry (pq_rsp_pinned). The remap unit waits in its decision for that
+answer and names none of them. A way of the counter row with a parity error
+shows no pin. A frame pinned while every entry of its counter set was pinned
+already has no entry, so its homing swap can still be named and refused.
 
 Each remap table has one read port. The pipeline lookup has the first claim
 on it, then the fwd and inv ports, then the table change in progress. The
@@ -1390,7 +1399,8 @@ change could otherwise wait as long as requests keep coming. A table change
 that has waited eight cycles for its read therefore raises lk_hold for one
 cycle. The tag pipeline then picks nothing, as it does for a scrub, and both
 ports are refused, so the read goes ahead in that cycle. Every table change
-is answered within 14 cycles of being taken.
+is answered within 14 cycles of being taken, plus the counter table's answer
+time for a reservation that asks it for pins.
 
 Counter table and placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1512,6 +1522,12 @@ The counter commands behave as follows.
 * hx_pin sets or clears the pin bit. Pinning a frame without an entry
   allocates an entry of zeros with the pin bit set, if its set has an
   invalid or unpinned entry to give up.
+* A pin query from the remap unit (pq_valid) names eight candidate frames of
+  one page set and changes nothing. It is answered two cycles after it
+  issues with one bit per candidate that matches a valid, pinned entry
+  without a parity error. It issues after a frame choice, in a cycle with no
+  access, no queued command and no frame choice waiting, and waits with
+  them for the forced slot.
 
 A parity error found on an access restarts the entry from zeros. The
 counters are statistics only, so the error is not logged.

@@ -589,8 +589,11 @@ FAILED and its cause, sets IRQ_STATUS bit 6, and leaves the page where it was
 with its pin bit as before. Only one pin command runs at a time. An unpin
 ignores the bank field and ends with DONE, also for a page that was not
 pinned. A pin refused for table space (cause 4) has made the full table set
-name a victim mapping, which is sent home by a homing swap, so software can
-retry the pin once STATUS bit 1 has fallen.
+name a victim mapping whose homing swap moves no pinned page, wherever that
+page's home is, and the mapping is sent home, so software can retry the pin
+once STATUS bit 1 has fallen. A set in which every mapping would move a
+pinned page names no victim, and pins into it fail until one of those pages
+is unpinned.
 
 A write to MAP_QUERY looks the page up at its OS home bank, and MAP_RESULT
 and MAP_FRAME give the answer once MAP_RESULT.DONE is set. The answer is

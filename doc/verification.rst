@@ -2620,6 +2620,17 @@ full build for well over an hour on a shared machine.
        retries at most
      - R12
      - passed (seed 26), slow entry
+   * - test_homing_skips_remote_pin (test_mig_homing_remote_pin)
+     - a page of bank 2 is pinned into the own frame of a page Q of bank 0,
+       whose counter entry is the least recently used of a full counter
+       table, so the pin takes that frame; nine more pages of Q's forward
+       set are then pinned away and unpinned, which fills the forward set
+       and the inverse set of frame Q. Every pin refused with cause 4 must
+       succeed on a later try, the pinned page keeps frame Q, Q is not sent
+       home and another page of the set comes home. BANK_CANCELS is
+       recorded and not checked, because it also counts refused permits
+     - R10
+     - passed (seed 26)
 
 The cover point top.pin.outcome counts every pin command of these tests by
 its outcome: a move, a pin in place, an unpin, or a failure by cause.

@@ -38,6 +38,7 @@ rtl/heat/zl2_prox.v
 // Bank
 rtl/bank/zl2_data.v
 rtl/bank/zl2_mshr.v
+rtl/bank/zl2_remap_pins.v
 rtl/bank/zl2_remap.v
 rtl/bank/zl2_bank_arb.v
 rtl/bank/zl2_bank_landing.v

@@ -13,8 +13,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
-cover: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
+prove: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -I include zl2_ram_1r1w.v zl2_remap_pins.v zl2_remap.v zl2_remap_formal.sv
+cover: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -I include zl2_ram_1r1w.v zl2_remap_pins.v zl2_remap.v zl2_remap_formal.sv
 prep -flatten -top zl2_remap_formal
 memory_map -formal
 prove: connect -set fwd_word_probe[65:0] g_bank[0].dut.u_fwd_ram.mem[0]
@@ -106,5 +106,6 @@ opt -fast
 [files]
 include rtl/include
 rtl/common/zl2_ram_1r1w.v
+rtl/bank/zl2_remap_pins.v
 rtl/bank/zl2_remap.v
 dv/formal/zl2_remap_formal.sv

@@ -305,7 +305,9 @@ module zl2_remap_formal #(
     end
   end
 
-  // The two banks
+  // The two banks. No frame holds a pinned page here, so a pin query is
+  // answered at once with none.
+  wire [1:0] pq_valid;
   genvar unit;
   generate
     for (unit = 0; unit < 2; unit = unit + 1) begin : g_bank
@@ -330,6 +332,7 @@ module zl2_remap_formal #(
           .lk_rsp_fwd_cpn(),
           .lk_rsp_fwd_pin(),
           .lk_rsp_error(),
+          .lk_hold(),
           .fwd_valid(fwd_valid[unit]),
           .fwd_ready(fwd_ready[unit]),
           .fwd_page(fwd_page[unit]),
@@ -355,6 +358,12 @@ module zl2_remap_formal #(
           .tbl_rsp_victim_key(),
           .tbl_rsp_victim_value(),
           .tbl_rsp_pin(),
+          .pq_valid(pq_valid[unit]),
+          .pq_ready(1'b1),
+          .pq_frame(),
+          .pq_frames(),
+          .pq_rsp_valid(pq_valid[unit]),
+          .pq_rsp_pinned({REMAP_WAYS{1'b0}}),
           .m_err_valid(),
           .m_err_cause(),
           .m_err_addr()

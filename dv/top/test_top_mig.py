@@ -142,6 +142,10 @@ def test_mig_tables():
     run_mig("mig_tables", "b4_64k", ["test_r10_pinned_not_homed"], seed=26)
 
 
+def test_mig_homing_remote_pin():
+    run_mig("mig_homing_remote_pin", "b4_64k", ["test_homing_skips_remote_pin"], seed=26)
+
+
 # More pins than one bank's inverse table holds, several minutes
 @slow
 def test_mig_tables_inverse_full():

@@ -1136,3 +1136,72 @@ async def test_r12_inverse_set_full(dut):
     record("r12_inverse_set_full", {"build": geometry.parameters(), "pins": count, "refused": refused,
                                     "pin_moves": bench.pin_moves})
     finish(bench, "r12_inverse_set_full")
+
+
+@cocotb.test()
+async def test_homing_skips_remote_pin(dut):
+    """Page X of another home is pinned into the own frame of page Q, which left for X's frame.
+    The forward and inverse sets of Q at its home then fill. A homing swap of Q (or of frame Q)
+    would move the pinned X, so the victim choice passes it over and another page of the set
+    comes home, and every pin refused for table space goes through on a later try. Naming Q
+    again after each refusal would leave no page to come home, and the pins would fail."""
+    bench = await new_bench(dut, SEED + 13, capacity=8, **QUIET)
+    geometry = bench.geometry
+    home = 0
+    away = [bank for bank in range(geometry.num_banks) if bank != home]
+    family = forward_set_family(bench, home, 10)
+    anchor = family[0]
+    guest = page_in_bank(bench, away[1], 500)
+    for page in family + [guest]:
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+
+    # The anchor's counter entry is the least recently used of a full counter
+    # table at its home, so the pin of the guest to that bank takes its frame
+    counter_ways = 16
+    fillers = [page_in_bank(bench, home, 600 + k) for k in range(counter_ways - 1)]
+    await bench.access(0, "load", line_address(anchor, 3))
+    for number, page in enumerate(fillers):
+        await bench.access(number % len(bench.cores), "load", line_address(page, number % 64))
+    await bench.drain()
+    await bench.pin_checked(guest, home, expect="done")
+    await bench.sync_maps([anchor, guest])
+    answer = await bench.map_query(guest)
+    if answer.frame != anchor or not answer.pinned:
+        bench.fail(f"guest {guest:#x} answers frame {answer.frame:#x} pinned {answer.pinned}, expected the "
+                   f"anchor's frame {anchor:#x}: the counter table did not give up the anchor's entry")
+    anchor_frame = bench.model.pages.frame_of(anchor)
+
+    # Fill the anchor's forward set, and the inverse set of its frame, with unpinned moves
+    cancels_before = sum(await bank_counters(bench, regs.BANK_CANCELS))
+    outcomes = []
+    for number, page in enumerate(family[1:], 1):
+        await bench.access(number % len(bench.cores), "store", line_address(page, number))
+        status = await pin_until_done(bench, page, away[number % len(away)])
+        outcomes.append(status)
+        await bench.pin_checked(page, 0, unpin=True, expect="done")
+    await bench.migration_idle()
+    await bench.sync_maps(family + [guest])
+    refused = [entry for entry in bench.pin_log if not entry["unpin"] and not is_done(entry["status"])]
+    if not any(cause_of(entry["status"]) == regs.PIN_CAUSE_TABLE_FULL for entry in refused):
+        bench.fail("no pin into the anchor's sets was refused for table space")
+    answer = await bench.map_query(guest)
+    if answer.frame != anchor or not answer.pinned:
+        bench.fail(f"the pinned guest moved to frame {answer.frame:#x}")
+    if bench.model.pages.frame_of(anchor) != anchor_frame:
+        bench.fail(f"the anchor was sent home although its frame holds a pinned page")
+    back = [page for page in family[1:] if bench.model.pages.frame_of(page) == page]
+    if not back:
+        bench.fail("no page of the full sets came home")
+    # BANK_CANCELS also counts homing swaps whose permit was refused while a
+    # pin held the bank, so it is recorded and not checked
+    cancels = sum(await bank_counters(bench, regs.BANK_CANCELS)) - cancels_before
+
+    await bench.pin_checked(guest, 0, unpin=True, expect="done")
+    await flush_cores(bench)
+    await bench.sync_maps(family + [guest])
+    await bench.read_back([line_address(page, number) for number, page in enumerate(family[1:], 1)]
+                          + [line_address(anchor, 3)])
+    await bench.drain()
+    record("homing_skips_remote_pin", {"build": geometry.parameters(), "refused": len(refused),
+                                       "cancels": cancels, "back": len(back)})
+    finish(bench, "homing_skips_remote_pin")

@@ -324,6 +324,13 @@ module zl2_bank #(
   // verilator lint_on UNUSEDSIGNAL
   wire lk_rsp_error;
   wire lk_hold;
+  // Pinned frames of a remap set, from the counter table
+  wire pq_valid;
+  wire pq_ready;
+  wire [CPN_W-1:0] pq_frame;
+  wire [REMAP_WAYS*CPN_W-1:0] pq_frames;
+  wire pq_rsp_valid;
+  wire [REMAP_WAYS-1:0] pq_rsp_pinned;
   wire fwd_valid;
   wire fwd_ready;
   wire [PAGE_W-1:0] fwd_page;
@@ -400,6 +407,12 @@ module zl2_bank #(
       .tbl_rsp_victim_key(tbl_rsp_victim_key),
       .tbl_rsp_victim_value(tbl_rsp_victim_value),
       .tbl_rsp_pin(tbl_rsp_pin),
+      .pq_valid(pq_valid),
+      .pq_ready(pq_ready),
+      .pq_frame(pq_frame),
+      .pq_frames(pq_frames),
+      .pq_rsp_valid(pq_rsp_valid),
+      .pq_rsp_pinned(pq_rsp_pinned),
       .m_err_valid(remap_err_valid),
       .m_err_cause(remap_err_cause),
       .m_err_addr(remap_err_addr)
@@ -1079,6 +1092,12 @@ module zl2_bank #(
       .hx_pin_valid(hx_pin_valid),
       .hx_pin_frame(hx_pin_frame),
       .hx_pin_value(hx_pin_value),
+      .pq_valid(pq_valid),
+      .pq_ready(pq_ready),
+      .pq_frame(pq_frame),
+      .pq_frames(pq_frames),
+      .pq_rsp_valid(pq_rsp_valid),
+      .pq_rsp_pinned(pq_rsp_pinned),
       .load(load)
   );
 

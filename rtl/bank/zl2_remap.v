@@ -54,6 +54,12 @@ module zl2_remap #(
     tbl_rsp_victim_key,
     tbl_rsp_victim_value,
     tbl_rsp_pin,
+    pq_valid,
+    pq_ready,
+    pq_frame,
+    pq_frames,
+    pq_rsp_valid,
+    pq_rsp_pinned,
     m_err_valid,
     m_err_cause,
     m_err_addr
@@ -101,6 +107,12 @@ module zl2_remap #(
   output [CPN_W-1:0] tbl_rsp_victim_key;
   output [CPN_W-1:0] tbl_rsp_victim_value;
   output tbl_rsp_pin;
+  output pq_valid;
+  input pq_ready;
+  output [CPN_W-1:0] pq_frame;
+  output [REMAP_WAYS*CPN_W-1:0] pq_frames;
+  input pq_rsp_valid;
+  input [REMAP_WAYS-1:0] pq_rsp_pinned;
   output m_err_valid;
   output [3:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
@@ -541,6 +553,7 @@ module zl2_remap #(
   reg [INV_TAG_W-1:0] row_tag[0:REMAP_WAYS-1];
   reg [CPN_W-1:0] row_value[0:REMAP_WAYS-1];
   reg [REMAP_WAYS-1:0] row_empty;
+  reg [REMAP_WAYS*INV_TAG_W-1:0] row_tags;
 
   integer row_way;
 
@@ -569,50 +582,15 @@ module zl2_remap #(
             && row_tag[row_way][FWD_TAG_W-1:0] == tbl_key_reg[TAG_LSB+:FWD_TAG_W];
         row_empty[row_way] = 1'b0;
       end
+      row_tags[row_way*INV_TAG_W+:INV_TAG_W] = row_tag[row_way];
     end
   end
 
   reg tbl_quarantined_reg;
   reg tbl_pins_quarantined_reg;
 
-  // A victim's homing swap brings the frame's own page back. If that page
-  // is pinned elsewhere, its holder would refuse the swap, so such a frame,
-  // an empty one included, is not named. A forward row with a parity error
-  // tells nothing, and then every frame may be named as before.
-  reg [REMAP_WAYS-1:0] own_page_pinned;
-  reg [REMAP_WAYS-1:0] pin_way_bad;
-  integer own_way;
-  integer pin_way;
-
-  always @(*) begin
-    for (pin_way = 0; pin_way < REMAP_WAYS; pin_way = pin_way + 1) begin
-      pin_way_bad[pin_way] = ^tbl_fwd_row_reg[pin_way*FWD_ENTRY_W+:FWD_ENTRY_W];
-    end
-    for (own_way = 0; own_way < REMAP_WAYS; own_way = own_way + 1) begin
-      own_page_pinned[own_way] = 1'b0;
-      for (pin_way = 0; pin_way < REMAP_WAYS; pin_way = pin_way + 1) begin
-        if (tbl_fwd_row_reg[pin_way*FWD_ENTRY_W]
-            && tbl_fwd_row_reg[pin_way*FWD_ENTRY_W+FWD_PIN_BIT]
-            && tbl_fwd_row_reg[pin_way*FWD_ENTRY_W+FWD_TAG_LSB+:FWD_TAG_W]
-            == row_tag[own_way][FWD_TAG_W-1:0]) begin
-          own_page_pinned[own_way] = 1'b1;
-        end
-      end
-      own_page_pinned[own_way] = own_page_pinned[own_way] && tbl_inverse_reg
-          && !row_tag[own_way][INV_TAG_W-1] && !tbl_pins_quarantined_reg && !(|pin_way_bad);
-    end
-  end
-
-  // A phantom frame has no own page to bring home, so its entry is never a
-  // victim
-  reg [REMAP_WAYS-1:0] row_phantom;
-  integer phantom_way;
-
-  always @(*) begin
-    for (phantom_way = 0; phantom_way < REMAP_WAYS; phantom_way = phantom_way + 1) begin
-      row_phantom[phantom_way] = tbl_inverse_reg && row_tag[phantom_way][INV_TAG_W-1];
-    end
-  end
+  wire [REMAP_WAYS-1:0] row_barred;
+  wire pins_known;
 
   // Victims and free ways are taken lowest way first.
   reg row_hit_found;
@@ -639,8 +617,7 @@ module zl2_remap #(
         free_found = 1'b1;
         free_way   = pick[REMAP_WAY_W-1:0];
       end
-      if (row_valid[pick] && !set_reserved[pick] && !row_pin[pick] && !own_page_pinned[pick]
-          && !row_phantom[pick]) begin
+      if (row_valid[pick] && !set_reserved[pick] && !row_pin[pick] && !row_barred[pick]) begin
         victim_found = 1'b1;
         victim_way   = pick[REMAP_WAY_W-1:0];
       end
@@ -692,11 +669,43 @@ module zl2_remap #(
   end
 
   // A refusal names no victim by returning the key itself.
-  wire name_victim = !tbl_row_error && !res_found && res_free_found && !row_hit_found
-      && !tbl_removal && !free_found && victim_found;
+  wire needs_victim = !tbl_row_error && !res_found && res_free_found && !row_hit_found
+      && !tbl_removal && !free_found;
+  wire name_victim = needs_victim && victim_found;
   wire [CPN_W-1:0] victim_key = tbl_inverse_reg
       ? {row_tag[victim_way], tbl_index_reg, tbl_key_reg[BANK_W-1:0]}
       : {1'b0, row_tag[victim_way][FWD_TAG_W-1:0], tbl_index_reg, tbl_key_reg[BANK_W-1:0]};
+
+  // The decision waits in TS_DECIDE for the counter table's answer
+  wire victim_wanted = tbl_op_reg == TBL_RESERVE && needs_victim;
+  wire pins_needed = victim_wanted && !pins_known;
+
+  zl2_remap_pins #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_pins (
+      .clk(clk),
+      .rst_n(rst_n),
+      .inverse(tbl_inverse_reg),
+      .key(tbl_key_reg),
+      .index(tbl_index_reg),
+      .fwd_row(tbl_fwd_row_reg),
+      .row_tags(row_tags),
+      .fwd_row_quarantined(tbl_pins_quarantined_reg),
+      .idle(tbl_state_reg == TS_IDLE),
+      .deciding(tbl_state_reg == TS_DECIDE),
+      .wanted(victim_wanted),
+      .known(pins_known),
+      .barred(row_barred),
+      .pq_valid(pq_valid),
+      .pq_ready(pq_ready),
+      .pq_frame(pq_frame),
+      .pq_frames(pq_frames),
+      .pq_rsp_valid(pq_rsp_valid),
+      .pq_rsp_pinned(pq_rsp_pinned)
+  );
 
   // Commit row
   wire [RESERVE_W-1:0] commit_entry = res_found_index;
@@ -722,7 +731,7 @@ module zl2_remap #(
     if (tbl_state_reg == TS_WAIT) begin
       tbl_fwd_row_next = fwd_row;
       tbl_inv_row_next = inv_row;
-    end else if (tbl_state_reg == TS_DECIDE) begin
+    end else if (tbl_state_reg == TS_DECIDE && tbl_op_reg == TBL_COMMIT) begin
       tbl_fwd_row_next[commit_way*FWD_ENTRY_W+:FWD_ENTRY_W] = fwd_new_entry;
       tbl_inv_row_next[commit_way*INV_ENTRY_W+:INV_ENTRY_W] = inv_new_entry;
     end
@@ -767,6 +776,7 @@ module zl2_remap #(
 
   assign lk_hold = tbl_hold_reg;
 
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tbl_state_reg <= TS_IDLE;
@@ -804,8 +814,10 @@ module zl2_remap #(
             tbl_state_reg  <= TS_RESPOND;
             tbl_rsp_ok_reg <= !tbl_row_error;
           end else if (tbl_op_reg == TBL_RESERVE) begin
-            tbl_state_reg  <= TS_RESPOND;
-            tbl_rsp_ok_reg <= reserve_ok;
+            if (!pins_needed) begin
+              tbl_state_reg  <= TS_RESPOND;
+              tbl_rsp_ok_reg <= reserve_ok;
+            end
             if (reserve_ok) begin
               res_valid_reg[res_free_index] <= 1'b1;
               res_inverse_reg[res_free_index] <= tbl_inverse_reg;

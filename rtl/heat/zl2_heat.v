@@ -41,6 +41,12 @@ module zl2_heat #(
     hx_pin_valid,
     hx_pin_frame,
     hx_pin_value,
+    pq_valid,
+    pq_ready,
+    pq_frame,
+    pq_frames,
+    pq_rsp_valid,
+    pq_rsp_pinned,
     load
 );
 
@@ -78,6 +84,14 @@ module zl2_heat #(
   input hx_pin_valid;
   input [CPN_W-1:0] hx_pin_frame;
   input hx_pin_value;
+  // Which of a remap set's frames hold a pinned page, for the remap unit's
+  // victim choice
+  input pq_valid;
+  output pq_ready;
+  input [CPN_W-1:0] pq_frame;
+  input [REMAP_WAYS*CPN_W-1:0] pq_frames;
+  output pq_rsp_valid;
+  output [REMAP_WAYS-1:0] pq_rsp_pinned;
   output [LOAD_W-1:0] load;
 
   // Entry fields, valid at bit 0 and parity at the top
@@ -114,6 +128,7 @@ module zl2_heat #(
   localparam [OP_W_HEAT-1:0] HOP_WRITE = 3'd2;
   localparam [OP_W_HEAT-1:0] HOP_PIN = 3'd3;
   localparam [OP_W_HEAT-1:0] HOP_CHOOSE = 3'd4;
+  localparam [OP_W_HEAT-1:0] HOP_PINS = 3'd5;
 
   localparam CMD_W = OP_W_HEAT + CPN_W + HEAT_ENTRY_W + 1;
   localparam CMD_ENTRIES = 4;
@@ -223,11 +238,13 @@ module zl2_heat #(
   assign cmd_pop  = !access_taken && cmd_valid;
   assign fc_ready = !access_taken && !cmd_valid;
   wire fc_take = fc_valid && fc_ready;
+  assign pq_ready = !access_taken && !cmd_valid && !fc_valid;
+  wire pq_take = pq_valid && pq_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_reg <= {CMD_WAIT_W{1'b0}};
-    end else if ((cmd_valid || fc_valid) && access_taken) begin
+    end else if ((cmd_valid || fc_valid || pq_valid) && access_taken) begin
       wait_reg <= wait_reg + 1'b1;
     end else begin
       wait_reg <= {CMD_WAIT_W{1'b0}};
@@ -250,7 +267,7 @@ module zl2_heat #(
   reg [SET_IDX_W-1:0] issue_set;
 
   always @(*) begin
-    issue_valid = access_taken || cmd_valid || fc_take;
+    issue_valid = access_taken || cmd_valid || fc_take || pq_take;
     issue_op = HOP_ACCESS;
     issue_frame = access_cpn_reg;
     issue_set = frame_set(access_cpn_reg);
@@ -258,10 +275,14 @@ module zl2_heat #(
       issue_op = cmd_op;
       issue_frame = cmd_frame;
       issue_set = frame_set(cmd_frame);
-    end else if (!access_taken) begin
+    end else if (fc_take) begin
       issue_op = HOP_CHOOSE;
       issue_frame = {CPN_W{1'b0}};
       issue_set = choose_set;
+    end else if (pq_take) begin
+      issue_op = HOP_PINS;
+      issue_frame = pq_frame;
+      issue_set = frame_set(pq_frame);
     end
   end
 
@@ -518,6 +539,25 @@ module zl2_heat #(
 
   wire [FIELDS_W-1:0] access_fields = (hit && !hit_bad) ? hit_fields : fresh_fields;
 
+  // Pinned frames among the remap set's candidates. A way with a parity
+  // error shows no pin, as a bad forward row shows none in the remap unit.
+  reg [REMAP_WAYS-1:0] pq_pinned;
+  integer candidate;
+  integer pin_way;
+
+  always @(*) begin
+    for (candidate = 0; candidate < REMAP_WAYS; candidate = candidate + 1) begin
+      pq_pinned[candidate] = 1'b0;
+      for (pin_way = 0; pin_way < HEAT_WAYS; pin_way = pin_way + 1) begin
+        if (set_valid_reg[pin_way] && set_pin_reg[pin_way] && !way_bad[pin_way]
+            && row_body[pin_way][TAG_W-1:0] == frame_tag(pq_frames[candidate*CPN_W+:CPN_W])
+            && frame_set(pq_frames[candidate*CPN_W+:CPN_W]) == s1_set_reg) begin
+          pq_pinned[candidate] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Entries written by a command take the frame's tag
   wire [FIELDS_W-1:0] command_fields = {s1_entry_reg[ENTRY_PIN_BIT-1:ENTRY_TAG_LSB+TAG_W], s1_tag};
   wire [FIELDS_W-1:0] empty_fields = {{(FIELDS_W - TAG_W) {1'b0}}, s1_tag};
@@ -611,6 +651,10 @@ module zl2_heat #(
             set_way_valid = 1'b1;
             touch = 1'b1;
           end
+        end
+
+        // Read only, answered from pq_pinned
+        HOP_PINS: begin
         end
 
         default: begin
@@ -751,6 +795,8 @@ module zl2_heat #(
   reg [CPN_W-1:0] fc_rsp_frame_reg;
   reg hx_rd_rsp_valid_reg;
   reg [HEAT_ENTRY_W-1:0] hx_rd_rsp_entry_reg;
+  reg pq_rsp_valid_reg;
+  reg [REMAP_WAYS-1:0] pq_rsp_pinned_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -759,7 +805,9 @@ module zl2_heat #(
     end else begin
       fc_rsp_valid_reg <= choose_rsp;
       hx_rd_rsp_valid_reg <= read_rsp;
+      pq_rsp_valid_reg <= s1_valid_reg && s1_op_reg == HOP_PINS;
     end
+    pq_rsp_pinned_reg <= pq_pinned;
     fc_rsp_ok_reg <= choose_ok;
     fc_rsp_frame_reg <= choose_frame;
     hx_rd_rsp_entry_reg <= read_entry;
@@ -770,5 +818,7 @@ module zl2_heat #(
   assign fc_rsp_frame = fc_rsp_frame_reg;
   assign hx_rd_rsp_valid = hx_rd_rsp_valid_reg;
   assign hx_rd_rsp_entry = hx_rd_rsp_entry_reg;
+  assign pq_rsp_valid = pq_rsp_valid_reg;
+  assign pq_rsp_pinned = pq_rsp_pinned_reg;
 
 endmodule

@@ -606,7 +606,7 @@ async def repair_queue_full(dut):
     queue = dut.u_tagdir.u_pipe.u_readout.ecc_valid_reg
     for _ in range(400):
         await bench.step()
-        if int(queue.value) == 0xF:
+        if int(queue.value) == 0xF and bench.error_answers == 4:
             break
     check(int(queue.value) == 0xF, f"repair queue {int(queue.value):#x}, expected four entries held")
     check(bench.error_answers == 4, f"{bench.error_answers} error answers for the four dirty lines")

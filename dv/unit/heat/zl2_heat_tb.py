@@ -41,7 +41,7 @@ class Bench:
         dut = self.dut
         for name in ("acc_valid", "acc_cpn", "acc_core", "acc_hit", "fc_valid", "hx_rd_valid",
                      "hx_rd_frame", "hx_wr_valid", "hx_wr_frame", "hx_wr_entry", "hx_pin_valid",
-                     "hx_pin_frame", "hx_pin_value"):
+                     "hx_pin_frame", "hx_pin_value", "pq_valid", "pq_frame", "pq_frames"):
             getattr(dut, name).value = 0
 
     def configure(self, ctrl=0x6, t1=8, t2=32):
@@ -539,3 +539,48 @@ async def commands_under_full_access_rate(dut):
             assert len(tb.choices) == choices + 1
     await tb.drain()
     assert tb.dropped == 15
+
+
+@cocotb.test()
+async def pin_query(dut):
+    """A remap unit's pin query names the candidate frames that hold a pinned entry of their page
+    set, and not a frame of another set with the same tag, an unpinned one or an absent one."""
+    tb = Bench(dut)
+    await tb.start()
+    geo = tb.geo
+    rng = random.Random(11)
+    tags = fresh_tags(rng, 8, geo)
+    here = [tb.frame(0, tag) for tag in tags]
+    for frame in here[:3]:
+        await tb.step(cmd=("pin", frame, 1))
+    await tb.step(cmd=("pin", here[3], 1))
+    await tb.step(cmd=("pin", here[3], 0))
+    await tb.step(acc=(here[4], tb.remote_core(rng)))
+    if geo.page_sets > 1:
+        await tb.step(cmd=("pin", tb.frame(1, tags[5]), 1))
+    await tb.drain()
+
+    # Candidates: three pinned, one unpinned, one counted only, one pinned in
+    # another set, two absent
+    candidates = here
+    await FallingEdge(dut.clk)
+    dut.pq_valid.value = 1
+    dut.pq_frame.value = here[0]
+    dut.pq_frames.value = sum(frame << (i * 33) for i, frame in enumerate(candidates))
+    for _ in range(20):
+        await Timer(1, unit="ns")
+        taken = int(dut.pq_ready.value)
+        await FallingEdge(dut.clk)
+        if taken:
+            break
+    else:
+        raise AssertionError("pin query not taken on a quiet table")
+    dut.pq_valid.value = 0
+    for _ in range(10):
+        if int(dut.pq_rsp_valid.value):
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError("pin query not answered")
+    pinned = int(dut.pq_rsp_pinned.value)
+    assert pinned == 0b111, f"pinned candidates {pinned:#010b}, expected the first three"

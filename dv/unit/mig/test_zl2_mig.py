@@ -10,6 +10,7 @@ SOURCES = [
     ROOT / "rtl" / "common" / "zl2_fifo.v",
     ROOT / "rtl" / "common" / "zl2_rr_arb.v",
     ROOT / "rtl" / "common" / "zl2_ram_1r1w.v",
+    ROOT / "rtl" / "bank" / "zl2_remap_pins.v",
     ROOT / "rtl" / "bank" / "zl2_remap.v",
     ROOT / "rtl" / "mig" / "zl2_mig_arb.v",
     ROOT / "rtl" / "mig" / "zl2_mig_receive.v",

@@ -20,6 +20,7 @@ CPN_W = 33
 PAGE_MASK = (1 << PAGE_W) - 1
 DATA_AUX_W = 64
 LINES = 64
+REMAP_WAYS = 8
 
 OP_MAP_UPDATE, OP_MAP_ACK, OP_MIG = 29, 30, 31
 (FRAME_REQ, FRAME_RSP, TBL_RESERVE, TBL_RSP, TBL_COMMIT, TBL_RELEASE, TBL_DONE, PRESENCE, LOCK,
@@ -140,6 +141,10 @@ class Bench:
         self.fc_fail = 0.0
         self.hx_pending = {}
         self.entries = {}
+        # Frames whose pin bit the counter units hold, and pin queries in flight
+        self.pinned_frames = set()
+        self.pq_pending = {}
+        self.pin_queries = []
         self.read_entries = {}
         self.locked = defaultdict(int)
         self.swaps = {}
@@ -188,9 +193,10 @@ class Bench:
                      "xf_done_vector", "xf_done_count", "mv_valid", "mv_frame", "mv_dest", "fc_ready",
                      "fc_rsp_valid", "fc_rsp_ok", "fc_rsp_frame", "hx_rd_rsp_valid", "hx_rd_rsp_entry",
                      "s_pin_valid", "s_pin_unpin", "s_pin_page", "s_pin_bank", "s_query_valid",
-                     "s_query_page", "inv_valid", "inv_cpn"]:
+                     "s_query_page", "inv_valid", "inv_cpn", "pq_rsp_valid", "pq_rsp_pinned"]:
             getattr(dut, name).value = 0
         dut.m_ring_ready.value = (1 << self.nb) - 1
+        dut.pq_ready.value = (1 << self.nb) - 1
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -240,6 +246,7 @@ class Bench:
         self.drive_xf()
         self.drive_fc()
         self.drive_hx()
+        self.drive_pq()
         self.drive_mv()
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -451,6 +458,12 @@ class Bench:
                 self.read_entries[entry] = (bank, frame)
                 del self.entries[(bank, frame)]
                 self.hx_pending[bank] = (self.cycle + 2, entry)
+            if pin >> bank & 1:
+                frame = (int(dut.hx_pin_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
+                if int(dut.hx_pin_value.value) >> bank & 1:
+                    self.pinned_frames.add((bank, frame))
+                else:
+                    self.pinned_frames.discard((bank, frame))
             if wr >> bank & 1:
                 frame = (int(dut.hx_wr_frame.value) >> (CPN_W * bank)) & ((1 << CPN_W) - 1)
                 entry = (int(dut.hx_wr_entry.value) >> (self.heat_w * bank)) & ((1 << self.heat_w) - 1)
@@ -458,6 +471,31 @@ class Bench:
                 self.entries[(bank, frame)] = entry
         dut.hx_rd_rsp_valid.value = rsp
         dut.hx_rd_rsp_entry.value = entries
+
+    def drive_pq(self):
+        """Pin queries of the remap units, answered by the counter units two cycles later."""
+        dut = self.dut
+        rsp = pinned = 0
+        for bank in range(self.nb):
+            due = self.pq_pending.get(bank)
+            if due is not None and due[0] <= self.cycle:
+                rsp |= 1 << bank
+                pinned |= due[1] << (REMAP_WAYS * bank)
+                del self.pq_pending[bank]
+        valid = int(dut.pq_valid.value)
+        frames = int(dut.pq_frames.value)
+        for bank in range(self.nb):
+            if valid >> bank & 1:
+                assert bank not in self.pq_pending, f"bank {bank}: second pin query in flight"
+                mask = 0
+                for way in range(REMAP_WAYS):
+                    frame = (frames >> ((bank * REMAP_WAYS + way) * CPN_W)) & ((1 << CPN_W) - 1)
+                    if (bank, frame) in self.pinned_frames:
+                        mask |= 1 << way
+                self.pq_pending[bank] = (self.cycle + 2, mask)
+                self.pin_queries.append((bank, mask))
+        dut.pq_rsp_valid.value = rsp
+        dut.pq_rsp_pinned.value = pinned
 
     def drive_mv(self):
         dut = self.dut
@@ -930,3 +968,57 @@ async def empty_frames(dut):
     touched = {p for s in bench.finished for p in (s["page"], s.get("partner_page")) if p is not None}
     frames = {s["frame"] for s in bench.finished} | {s["partner_frame"] for s in bench.finished}
     await bench.check_tables(sorted(touched), sorted(frames))
+
+
+@cocotb.test()
+async def homing_skips_remote_pin(dut):
+    """The first page moved out of a full forward set leaves its own frame to a page homed at
+    another bank, which is then pinned there. When the set fills, the victim choice skips the
+    page whose homing swap would move the pinned one, and another page of the set comes home
+    without a cancelled attempt."""
+    bench = Bench(dut, 29)
+    await bench.start()
+    nb = bench.nb
+    home = 1
+    set_bits = (128 // 8 - 1).bit_length()
+    index = 5
+    pages = [(k << (bench.bank_w + set_bits)) | (index << bench.bank_w) | home for k in range(1, 10)]
+    bench.frame_pool = {b: sorted({(bench.rng.getrandbits(12) << bench.bank_w) | b for _ in range(40)})
+                        for b in range(nb)}
+
+    # The first page leaves for bank 2, whose page takes its frame and is pinned there
+    bench.mv_request[home] = (pages[0], 2)
+    await bench.quiesce()
+    guest = bench.finished[-1].get("partner_page")
+    assert guest is not None and bench.home(guest) == 2, f"partner page {guest}"
+    assert bench.model.frame_of(guest) == pages[0], "the partner page did not take the first page's frame"
+    _, ok, cause = await bench.pin(guest, home)
+    assert ok and cause == 0, f"pin in place failed with cause {cause}"
+    bench.model.pinned.add(guest)
+    assert (home, pages[0]) in bench.pinned_frames, "the pin did not reach the counter unit"
+
+    cancelled = []
+    original = bench.on_flit
+
+    def watch(bank, flit):
+        if flit.op == OP_MIG and flit.sub == CANCEL and bank in bench.swaps:
+            cancelled.append(dict(bench.swaps[bank]))
+        original(bank, flit)
+
+    bench.on_flit = watch
+    for page in pages[1:]:
+        bench.mv_request[home] = (page, 2 + (page >> 8) % 2)
+        await bench.quiesce()
+    await bench.cycles(600)
+    await bench.quiesce()
+    assert any(not swap["fixed"] and swap["page"] == pages[-1] for swap in cancelled), \
+        f"the ninth swap was not refused: {cancelled}"
+    homing = [swap for swap in cancelled if swap["fixed"]]
+    assert not homing, f"homing swaps cancelled: {homing}"
+    assert any(mask for bank, mask in bench.pin_queries if bank == home), "no victim choice saw the pin"
+    assert bench.model.frame_of(guest) == pages[0], "the pinned page left its frame"
+    back = [p for p in pages[1:] if bench.model.frame_of(p) == p]
+    assert back, "no page of the full set is back in its own frame"
+    moved = [s["page"] for s in bench.finished if s["page"] is not None]
+    frames = {s["frame"] for s in bench.finished} | {s["partner_frame"] for s in bench.finished}
+    await bench.check_tables(sorted(set(pages) | set(moved)), sorted(frames))

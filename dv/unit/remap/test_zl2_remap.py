@@ -10,6 +10,7 @@ HERE = Path(__file__).resolve().parent
 
 SOURCES = [
     ROOT / "rtl" / "common" / "zl2_ram_1r1w.v",
+    ROOT / "rtl" / "bank" / "zl2_remap_pins.v",
     ROOT / "rtl" / "bank" / "zl2_remap.v",
     ROOT / "dv" / "sva" / "zl2_remap_checker.sv",
 ]

@@ -19,6 +19,9 @@ WATCHDOG_CYCLES = 100000
 # cycles waiting for the RAMs, the cycle that holds the lookups, the read, the
 # decision, the write and the answer
 TABLE_BOUND = 14
+# A reservation that must name a victim also asks the counter table, which
+# the testbench answers two cycles after the handshake: three cycles more
+PIN_QUERY_CYCLES = 3
 
 
 class RemapModel:
@@ -29,6 +32,10 @@ class RemapModel:
         self.sets = entries // WAYS
         self.set_w = max(1, (self.sets - 1).bit_length())
         self.bank_id = bank_id
+        # Frames of this bank whose occupants the counter table shows pinned.
+        # It is not cleared by a reset of the tables, as the counter table's
+        # pins would be set again by the same pins.
+        self.pinned_frames = set()
         self.reset()
 
     def reset(self):
@@ -145,7 +152,8 @@ class RemapModel:
                 victims = [w for w in range(WAYS)
                            if row[w] is not None and w not in reserved and not row[w][2]
                            and not (inverse and self.own_page_pinned(row[w][0], index))
-                           and not (inverse and self.key_of(row[w][0], index) >> PAGE_W)]
+                           and not (inverse and self.key_of(row[w][0], index) >> PAGE_W)
+                           and self.key_of(row[w][0], index) not in self.pinned_frames]
                 if not victims:
                     return refuse
                 victim = victims[0]
@@ -198,6 +206,11 @@ class Bench:
         # pages steer the inverse victim choice
         for s in self.hot_sets:
             self.inv_tags[s][:6] = self.fwd_tags[s][:6]
+        # Two hot frames and the own frame of one hot page hold pinned pages
+        for s in self.hot_sets:
+            m.pinned_frames |= {m.key_of(self.inv_tags[s][7], s), m.key_of(self.inv_tags[s][8], s),
+                                m.key_of(self.fwd_tags[s][9], s)}
+        self.last_pin_query = None
         self.cycle = 0
         self.lookups = deque()
         self.fwd_expect = deque()
@@ -205,7 +218,8 @@ class Bench:
         self.tbl_expect = None
         self.busy = None
         self.err_events = []
-        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0, empty=0, holds=0)
+        self.stats = dict(lookups=0, errors=0, refused=0, victims=0, ok=0, stale=0, empty=0, holds=0,
+                          pin_queries=0)
 
     # keys
     def page(self, avoid=None):
@@ -234,7 +248,36 @@ class Bench:
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(self.counter_table())
         await self.reset()
+
+    async def counter_table(self):
+        """The counter table's side of the pin query: ready at once, answered two cycles after
+        the handshake with the candidates found in the model's pinned frames."""
+        dut = self.dut
+        dut.pq_ready.value = 1
+        dut.pq_rsp_valid.value = 0
+        dut.pq_rsp_pinned.value = 0
+        due = None
+        while True:
+            await FallingEdge(dut.clk)
+            dut.pq_rsp_valid.value = 0
+            if due is not None:
+                due[0] -= 1
+                if due[0] == 0:
+                    dut.pq_rsp_valid.value = 1
+                    dut.pq_rsp_pinned.value = due[1]
+                    due = None
+            if int(dut.pq_valid.value) and int(dut.rst_n.value):
+                assert due is None, f"cycle {self.cycle}: a second pin query before the answer"
+                frames = int(dut.pq_frames.value)
+                mask = 0
+                for way in range(WAYS):
+                    if (frames >> (way * CPN_W)) & ((1 << CPN_W) - 1) in self.model.pinned_frames:
+                        mask |= 1 << way
+                due = [2, mask]
+                self.last_pin_query = self.cycle
+                self.stats["pin_queries"] += 1
 
     def idle(self):
         dut = self.dut
@@ -362,7 +405,10 @@ class Bench:
             self.tbl_expect = None
             self.busy = None
         else:
-            assert self.tbl_expect is None or self.cycle <= TABLE_BOUND + self.tbl_expect_cycle, \
+            queried = self.last_pin_query is not None and self.last_pin_query >= self.tbl_expect_cycle \
+                if self.tbl_expect is not None else False
+            bound = TABLE_BOUND + (PIN_QUERY_CYCLES if queried else 0)
+            assert self.tbl_expect is None or self.cycle <= bound + self.tbl_expect_cycle, \
                 f"cycle {self.cycle}: table change taken at {self.tbl_expect_cycle} not answered"
         if int(dut.lk_hold.value):
             self.stats["holds"] += 1
@@ -601,6 +647,7 @@ async def random_traffic(dut):
         dut._log.info("fill %s", [sum(x is not None for x in bench.model.tables[inverse][i]) for i in bench.hot_sets])
     assert s["lookups"] > 1500 and s["errors"] == 0
     assert s["ok"] > 50 and s["refused"] > 5 and s["victims"] > 0 and s["stale"] > 100
+    assert s["pin_queries"] > 0, "no refusal asked the counter table for pins"
     assert s["empty"] > 0, "no lookup met an empty non-phantom frame"
 
 
@@ -967,3 +1014,41 @@ async def table_change_under_lookups(dut):
     s = bench.stats
     dut._log.info("%s: %s", parameters_text(bench), s)
     assert s["holds"] > 20 and s["ok"] > 20, s
+
+
+@cocotb.test()
+async def homing_victims_skip_remote_pins(dut):
+    """A victim whose homing swap would move a page pinned at another bank is not named: the
+    occupant of inverse victim F to X, or of frame Q for forward victim Q to P, as this bank's
+    counter table shows it. Only a reservation that must name a victim asks the counter table."""
+    bench = Bench(dut, 28)
+    await bench.start()
+    model = bench.model
+    index = bench.hot_sets[0]
+    tags = bench.rng.sample(range(1, 1 << 12), 2 * WAYS + 2)
+
+    # Inverse set: the occupants of frames 0 and 1 are pinned at their homes
+    frames = [model.key_of(t, index) for t in tags[:WAYS + 1]]
+    queries = bench.stats["pin_queries"]
+    for frame in frames[:WAYS]:
+        await bench.insert(True, frame, frame ^ 0x40)
+    assert bench.stats["pin_queries"] == queries, "a reservation with a free way asked for pins"
+    model.pinned_frames |= {frames[0], frames[1]}
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, True, frames[WAYS], 0x1234)
+    assert ok == 0 and victim_key == frames[2] and victim_value == frames[2] ^ 0x40, \
+        f"inverse victim {victim_key:#x} {victim_value:#x}, expected frame {frames[2]:#x}"
+    assert bench.stats["pin_queries"] == queries + 1, "the refusal did not ask for pins"
+
+    # Forward set: frame Q of page 0 holds a pinned page
+    pages = [model.key_of(t, index) for t in tags[WAYS + 1:]]
+    for page in pages[:WAYS]:
+        await bench.insert(False, page, page ^ 0x40)
+    model.pinned_frames.add(pages[0])
+    ok, victim_key, victim_value = await bench.table_op(RESERVE, False, pages[WAYS], 0x1234)
+    assert ok == 0 and victim_key == pages[1] and victim_value == pages[1] ^ 0x40, \
+        f"forward victim {victim_key:#x} {victim_value:#x}, expected page {pages[1]:#x}"
+
+    # Every frame pinned: the refusal names no victim
+    model.pinned_frames |= set(pages[:WAYS])
+    ok, victim_key, _ = await bench.table_op(RESERVE, False, pages[WAYS], 0x1234)
+    assert ok == 0 and victim_key == pages[WAYS], f"a set of pinned frames named victim {victim_key:#x}"
