@@ -14,6 +14,7 @@ module zl2_remap_checker #(
     input logic lk_rsp_error,
     input logic lk_rsp_stale,
     input logic lk_rsp_no_occupant,
+    input logic lk_hold,
     input logic fwd_valid,
     input logic fwd_ready,
     input logic [PAGE_W-1:0] fwd_page,
@@ -31,6 +32,9 @@ module zl2_remap_checker #(
     input logic tbl_pin,
     input logic tbl_rsp_valid,
     input logic tbl_rsp_ok,
+    input logic pq_valid,
+    input logic pq_ready,
+    input logic pq_rsp_valid,
     input logic [CPN_W-1:0] fwd_rsp_cpn,
     input logic fwd_rsp_error,
     input logic [PAGE_W-1:0] inv_rsp_page,
@@ -52,6 +56,22 @@ module zl2_remap_checker #(
 
   a_lookup_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) lk_rsp_valid |-> $past(lk_valid, 2));
+
+  // Waiting table changes. The pipeline leaves out its lookup in a hold
+  // cycle, and the ports are refused, so a change is answered within 14
+  // cycles unless it asks the counter table for pins first.
+  a_hold_keeps_lookups_out :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_hold |-> !lk_valid);
+
+  a_hold_refuses_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_hold |-> !fwd_ready && !inv_ready);
+
+  a_table_change_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_valid && tbl_ready |-> ##[1:14] tbl_rsp_valid || pq_valid);
+
+  a_answer_after_pins :
+  assert property (@(posedge clk) disable iff (!rst_n) pq_rsp_valid |-> ##[1:3] tbl_rsp_valid);
 
   a_error_is_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,6 +310,7 @@ bind zl2_remap zl2_remap_checker #(
     .lk_rsp_error(lk_rsp_error),
     .lk_rsp_stale(lk_rsp_stale),
     .lk_rsp_no_occupant(lk_rsp_no_occupant),
+    .lk_hold(lk_hold),
     .fwd_valid(fwd_valid),
     .fwd_ready(fwd_ready),
     .fwd_page(fwd_page),
@@ -307,6 +328,9 @@ bind zl2_remap zl2_remap_checker #(
     .tbl_pin(tbl_pin),
     .tbl_rsp_valid(tbl_rsp_valid),
     .tbl_rsp_ok(tbl_rsp_ok),
+    .pq_valid(pq_valid),
+    .pq_ready(pq_ready),
+    .pq_rsp_valid(pq_rsp_valid),
     .fwd_rsp_cpn(fwd_rsp_cpn),
     .fwd_rsp_error(fwd_rsp_error),
     .inv_rsp_page(inv_rsp_page),

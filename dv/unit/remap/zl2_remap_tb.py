@@ -262,6 +262,8 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             dut.pq_rsp_valid.value = 0
+            if not int(dut.rst_n.value):
+                due = None
             if due is not None:
                 due[0] -= 1
                 if due[0] == 0:
