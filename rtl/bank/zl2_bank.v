@@ -323,6 +323,14 @@ module zl2_bank #(
   wire lk_rsp_fwd_pin;
   // verilator lint_on UNUSEDSIGNAL
   wire lk_rsp_error;
+  wire lk_hold;
+  // Pinned frames of a remap set, from the counter table
+  wire pq_valid;
+  wire pq_ready;
+  wire [CPN_W-1:0] pq_frame;
+  wire [REMAP_WAYS*CPN_W-1:0] pq_frames;
+  wire pq_rsp_valid;
+  wire [REMAP_WAYS-1:0] pq_rsp_pinned;
   wire fwd_valid;
   wire fwd_ready;
   wire [PAGE_W-1:0] fwd_page;
@@ -373,6 +381,7 @@ module zl2_bank #(
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_fwd_pin(lk_rsp_fwd_pin),
       .lk_rsp_error(lk_rsp_error),
+      .lk_hold(lk_hold),
       .fwd_valid(fwd_valid),
       .fwd_ready(fwd_ready),
       .fwd_page(fwd_page),
@@ -398,6 +407,12 @@ module zl2_bank #(
       .tbl_rsp_victim_key(tbl_rsp_victim_key),
       .tbl_rsp_victim_value(tbl_rsp_victim_value),
       .tbl_rsp_pin(tbl_rsp_pin),
+      .pq_valid(pq_valid),
+      .pq_ready(pq_ready),
+      .pq_frame(pq_frame),
+      .pq_frames(pq_frames),
+      .pq_rsp_valid(pq_rsp_valid),
+      .pq_rsp_pinned(pq_rsp_pinned),
       .m_err_valid(remap_err_valid),
       .m_err_cause(remap_err_cause),
       .m_err_addr(remap_err_addr)
@@ -435,6 +450,9 @@ module zl2_bank #(
   wire [WAY_W-1:0] le_wr_way;
   wire [LINE_BITS-1:0] le_wr_data;
   wire scrub_pending;
+  // The tag pipeline picks nothing while a scrub or a waiting remap table
+  // change needs the RAMs
+  wire pick_hold = scrub_pending || lk_hold;
   wire ecc_corrected;
   wire ecc_uncorrectable;
 
@@ -701,7 +719,7 @@ module zl2_bank #(
       .le_wr_set(le_wr_set),
       .le_wr_way(le_wr_way),
       .le_wr_data(le_wr_data),
-      .scrub_pending(scrub_pending),
+      .scrub_pending(pick_hold),
       .m_req_valid(td_req_valid),
       .m_req_ready(td_req_ready),
       .m_req_flit(td_req_flit),
@@ -1074,6 +1092,12 @@ module zl2_bank #(
       .hx_pin_valid(hx_pin_valid),
       .hx_pin_frame(hx_pin_frame),
       .hx_pin_value(hx_pin_value),
+      .pq_valid(pq_valid),
+      .pq_ready(pq_ready),
+      .pq_frame(pq_frame),
+      .pq_frames(pq_frames),
+      .pq_rsp_valid(pq_rsp_valid),
+      .pq_rsp_pinned(pq_rsp_pinned),
       .load(load)
   );
 
