@@ -451,7 +451,7 @@ fails, because the runner raises before the time is logged.
      - result
      - wall time
    * - test_mig_latency_long[b8_256k-swap_latency]
-     - strict expected failure on the bounds (Swap latency results)
+     - strict expected failure on the bounds
      - 1,239 s
    * - test_mig_latency_long[b8_256k-r1_farthest_pair]
      - strict expected failure on the bounds
@@ -2581,20 +2581,20 @@ full build for well over an hour on a shared machine.
        farthest bank, whose frame choice gives an empty frame, under the
        traffic of Swap latency measurement (below)
      -
-     - strict expected failure (Swap latency results)
+     - strict expected failure (Swap latency measurement)
    * - test_r1_farthest_pair (test_mig_latency)
      - as above with half the page dirty, and the destination's counter
        table filled first, so that the page takes a frame that holds
        another page and both pages move
      - R1
-     - strict expected failure (Swap latency results)
+     - strict expected failure (Swap latency measurement)
    * - test_r3_sixteen_parked (test_mig_latency)
-     - as test_swap_latency with the page read by every core, 0.12 reads
-       per cycle in all, and 16 divided by the cores outstanding per core,
-       so that 16 requests wait on the locked frame; the test fails unless
-       16 were outstanding at once
+     - as test_swap_latency with the page read by every core, 0.2 reads
+       per cycle in all, and 16 divided by the cores, plus one, outstanding
+       per core, so that 16 requests wait on the locked frame; the test
+       fails unless 16 were outstanding at once
      - R3
-     - strict expected failure (Swap latency results)
+     - strict expected failure (Swap latency measurement)
    * - test_one_bank_sixteen_parked (test_mig_latency)
      - a one-bank swap with 16 requests waiting: the setup of every pass
        pins the page away and back into another frame of its own home,
@@ -2605,7 +2605,7 @@ full build for well over an hour on a shared machine.
        holds it only sets the pin bit, so a homing swap is the only one-bank
        swap the ports can start
      -
-     - strict expected failure (Swap latency results)
+     - strict expected failure (Swap latency measurement)
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the
@@ -2638,7 +2638,10 @@ Swap latency measurement
 
 Every latency test measures a swap the same way. We run the same planned
 traffic three times from reset, once with the swap and twice without it,
-and compare the pass with the swap with a pass without it request by request.
+and compare the pass with the swap with a pass without it request by
+request. A few bench probes of internal signals count the load and time the
+swap's steps. They only observe, and every bound is checked at the ports
+against the reference model.
 
 Traffic
 ~~~~~~~
@@ -2648,40 +2651,67 @@ cycle from the start of the traffic, drawn once from the test's seed
 (dv/model/traffic.py). The schedule is open loop. A request is handed to its
 core at its planned cycle whatever happened to earlier ones, and waits only
 while its core has fewer than two free tags or has a request or writeback
-outstanding on that line. Later requests of the core do not wait behind it.
-The cores of a cluster share one request channel, so a request handed over
-while s_req_ready is low waits in the cluster's queue, in order, and goes
-when the port takes it. The schedule does not slow down meanwhile, and that
-wait is reported as port wait. The L1 models keep no line. A clean line is
-dropped as soon as its data arrives and a dirty one is written back, so
-every request reaches the L2 and stores add a writeback.
+outstanding on that line. The cores of a cluster share one request channel,
+so a request handed over while s_req_ready is low waits in the cluster's
+queue and goes when the port takes it. The port wait runs from the hand-over
+to the port handshake, and the time a request waits for its core before
+the hand-over is reported apart. The L1
+models keep no line. A clean line is dropped as soon as its data arrives and
+a dirty one is written back, so every request reaches the L2 and every store
+adds a writeback.
 
 Each bank of the swapping pair has six traffic pages and every other bank
 two, with 16 random lines of each page in use. Half of the requests are
-stores, and half of the requests go instead to lines of other pages that no
-request has used before, so they miss. The planned rate per bank is set from
-a target number of bank operations per cycle (0.55 at the test load, 0.8 at
-the high load, 0.1 on banks outside the pair). The page being swapped has
-its own schedule. Every core asks for one of its 64 lines with a fixed
-probability per cycle, 0.08 requests per cycle in all (0.12 in the tests
-with 16 waiting) spread evenly over the cores, and a request to the page
-is dropped, not delayed, when its core already has its
-limit of them outstanding (two, or 16 divided by the cores). The page's
-requests therefore never hold the tags that other pages' requests need,
-however long they wait. Drops are counted.
+stores, and a quarter go instead to lines that no request has used before,
+so they miss. The rate per bank is set from a target number of lane-D picks
+per cycle, 0.5 at the test load, 0.8 at the high load and 0.05 on banks
+outside the pair. The plan counts one pick for a load, three for a store
+(the request, the writeback and the tracker pass of its data) and two more
+for a miss (the fill and a tracker pass). A request that meets a busy line
+is picked again, so the measured load can differ from the plan.
 
-Load
-~~~~
+The page being swapped has its own schedule. Every core asks for one of its
+64 lines with a fixed probability per cycle, 0.08 requests per cycle in all
+(0.2 in the two tests with 16 waiting), and a
+request to the page is dropped, not delayed, when its core already has its
+limit of them outstanding (two, or 16 divided by the cores plus one). The
+page's requests therefore never hold the tags that other requests need.
+Drops are counted.
 
-The load of a bank is its tag pipeline operations per cycle, counted from
-the ports over the traffic of a pass without the swap. Every request taken
-at a cluster port counts one operation at the bank that holds its line in
-the model's page map. A request that saw an AXI read of its line while it
-was outstanding counts one more for the fill, and a writeback one more for
-its data. Snoop answers, completion acknowledgments and retries cannot be
-seen and are not counted, so the figure is a lower bound. At the test load
-each bank of the pair must take 0.40 to 0.60 operations per cycle, or the
-test fails. The test also prints the load the schedule offered.
+Load and saturation
+~~~~~~~~~~~~~~~~~~~
+
+The load of a bank is the share of cycles in which stage A of its tag
+pipeline picks a lane-D operation of any kind: a core request, completion
+ack, writeback, snoop answer or maintenance command from an ingress slot, a
+tracker pass, a fill, a replay or a repair. A probe counts these picks over
+the traffic of a pass without the swap, and lane E's picks beside them. The
+passes must measure the swap below saturation, so at the test load the test
+fails unless every figure below is within its limit in the pass without the
+swap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - limit
+   * - lane-D load of each bank of the pair
+     - 0.40 to 0.60
+   * - cycles with rvalid and rready on each bridge's AXI R channel
+     - at most half
+   * - MSHR entries in use, mean over the pass, in each bank
+     - at most half (8 of 16)
+   * - port wait, mean over every request
+     - at most 3 cycles
+   * - DAT slots on each data ring link that carries the swap's MIG flits,
+       from the PIN_CMD write to the STATUS read
+     - at most a third
+
+The last limit is the share of the lock budget (architecture description,
+Budgets). The port-side count of earlier versions (one operation per request,
+one per fill and one per writeback's data) is still printed as the port
+load. It misses completion acks and snoop answers, so it is about half the
+lane-D count.
 
 Passes
 ~~~~~~
@@ -2693,34 +2723,28 @@ of its setup if any, a write of PIN_PAGE, and a load of every traffic line
 and every line of the page (with the fillers of the destination's counter
 table in test_r1_farthest_pair), after which every L1 line is dropped.
 Before the first pass the test runs the setup and warm-up once without
-traffic. A pass run straight after the power-on reset is not identical to
-the same pass run after another one (with the setup of
-test_r1_farthest_pair at ZL2_SEED 25 a request was answered 4 cycles
-later), so some state that changes the timing is left in place by a clk
-reset and set by the warm-up (doc/known_issues.rst, Targets). The pass
-with the swap runs next. Its PIN_CMD write starts 200 cycles into the
-traffic, the bench polls PIN_STATUS until BUSY falls and then STATUS until
-bit 1 reads low, and the traffic stops 100 cycles after that read.
-The two passes without the swap run the same traffic to the same cycle.
-They must agree cycle for cycle: every request's issue, port handshake and
-answer, counted from the traffic start, and its path. The pass with the
-swap must agree with them before its PIN_CMD write, in the handshake of
-every request taken before the write and in the answer of every request
-answered before it. The test fails otherwise.
+traffic, because a pass run straight after the power-on reset is not
+identical to the same pass run after another one (doc/known_issues.rst,
+Targets). The pass with the swap writes PIN_CMD 200 cycles into the
+traffic, polls PIN_STATUS until BUSY falls and then STATUS until bit 1
+reads low, and stops the traffic 100 cycles after that read. The two passes
+without the swap run the same traffic to the same cycle. They must agree
+cycle for cycle in every request's issue, handshake and answer, counted
+from the traffic start, and in its path. The pass with the swap must agree
+with them in the handshake of every request taken before the PIN_CMD write
+and in the answer of every request answered before it. The test fails
+otherwise.
 
 Comparison
 ~~~~~~~~~~
 
 A request belongs to the swap when the port takes it between the start of
-the PIN_CMD write and the STATUS read that shows bit 1 low. The permit
-cannot be seen at the ports, so the write is the start. The permit is
-released at the end of the swap, after the unlock and the hand-over of the
-parked requests (architecture description, Migration, step 6), so the read
-falls after the swap. A handed-over request may still replay at the
-partner after that read. It arrived earlier and is compared, but a request
-to another page that arrives after the read is not. For the homing swap,
-which starts after its refused pin has ended, bit 1 must first be seen
-high.
+the PIN_CMD write and the STATUS read that shows bit 1 low. The permit is
+released after the unlock and the handoff of the parked requests
+(architecture description, Migration, step 6), so the read falls after the
+swap. A handed-over request may still replay at the partner after the read.
+It arrived earlier and is compared. For the homing swap, which starts after
+its refused pin has ended, bit 1 must first be seen high.
 
 Serve time is counted from the cluster port handshake to the first rdat
 beat. Requests to the swapped pages (the page, and the page that held its
@@ -2730,304 +2754,73 @@ same request of that pass. When both took the same path (both a hit or both
 a miss, the model marking a miss when an AXI read of the line was seen
 while it was outstanding), its gain is the difference of the two serve
 times and must be at most 8 cycles. A request that hit without the swap and
-missed with it went to a line that the swap evicted. These are counted and
+missed with it went to a line that the swap evicted. These are counted,
 their longest serve time is reported, and they are not held to the 8-cycle
 bound. Writebacks are answered on rsp and are not timed.
 
-Every pass checks every answer, AXI write and L1 state against the model,
-so a wrong answer fails however fast it is. The swap pass also reads back
-every fourth line of the page, and checks the page maps and
-BANK_MIGRATIONS afterwards.
+Every pass checks every answer, AXI write and L1 state against the model.
+The swap pass also reads back every fourth line of the page, and checks the
+page maps and BANK_MIGRATIONS afterwards. The same three passes then run at
+the high load, and their figures are reported with no bound or limit. An
+entry that fails only on the two bounds raises LatencyMiss, which is what
+its expected-failure marker takes, so a failure of any other check fails
+the entry.
 
-The same three passes then run at the high load, and their figures are
-reported beside the others with no bound. The swap's phases are given as
-far as the ports and registers show them: the PIN_STATUS read with BUSY low
-and the STATUS read with bit 1 low, and for the requests to the swapped
-pages that took more than 8 cycles longer than without the swap (held),
-the first one's arrival, the first answer to one and the last, all counted
-from the PIN_CMD write. The figures go to figures_<test>.json, and the
-pytest entry prints them. With ZL2_LATENCY_DUMP=1 every request of the
-swap pass and of the first pass without it also goes to
-passes_<test>_<load>.json. An entry that fails only on the two bounds
-raises LatencyMiss, which is what its expected-failure marker takes, so a
-failure of any other check still fails the entry.
+Swap phases
+~~~~~~~~~~~
+
+In the pass with the swap, probes of each bank of the pair record the
+events below in cycles from the PIN_CMD write. The table of dv/top/bench.py
+(PROBES) holds every probed path, and zl2_top_bench.vlt makes those signals
+public.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - seen at
+   * - permit asked, granted and released
+     - arb_req_valid, arb_rsp_valid and arb_rsp_ok, arb_release in zl2_top
+   * - start and end of XF_SCAN, XF_RESERVE, XF_LOCK (its end is the end
+       of the drain), XF_STREAM and XF_UNLOCK
+     - the command and done ports of zl2_mig_xfer
+   * - lock and unlock
+     - lock_valid of zl2_mig_xfer
+   * - first and last lane-E pick of the stream
+     - le_take of zl2_tagdir_sched
+   * - first and last MIG flit of each sub-operation sent and received by
+       the mover and by the swap engine (the last MIG_LINE received, the
+       handoffs, the table and lock messages)
+     - the MIG ports of zl2_mig_xfer and zl2_mig
+   * - parked requests, first and last replay
+     - park_valid and park_ready of zl2_mig_xfer, eng_take of
+       zl2_tagdir_sched
+
+While XF_STREAM runs, every cycle of each bank is sorted. Lane E picks, or
+an operation is offered and not picked, or nothing is offered. A lost cycle
+is put down to the first rule of the pick that fails, in this order: the
+tag or data sub-bank is taken (le_sub_free low), the write buffer lacks room
+for three (le_wbuf_room low), demand holds lane E (a replay pick, a demand
+source held back by a lane-E write, or an operation that needs an idle lane
+D beside a lane-D pick), and the holding register or repair backlog is busy
+(le_room low). A cycle without an offer is put down to the mover: eight
+operations outstanding, a retry waiting, no send credit while its own
+sequence runs, or no line at the head of the receive window. Retry answers
+are counted by operation. The lock time of each bank is split into the
+drain, the wait for the first lane-E pick, the stream, the end of the
+stream, the wait for the unlock and the unlock itself, and the longest of
+these is named. Each data ring link that carries the swap's MIG flits is
+also sampled from the PIN_CMD write to the STATUS read, and its DAT flits
+are split into those from or to a bank of the pair and those in transit.
+
+The figures go to figures_<test>.json in the entry's folder under the
+build, with the phase table as text, and the pytest entry prints them. With
+ZL2_LATENCY_DUMP=1 every request of the swap pass and of the first pass
+without it also goes to passes_<test>_<load>.json.
 
 .. code-block:: sh
 
    python3 -m pytest -n 2 -s dv/top/test_top_mig.py -k test_mig_latency
-
-Swap latency results
-~~~~~~~~~~~~~~~~~~~~
-
-The four tests ran at 4 banks of 64 KiB, banks 0 and 2 (two hops apart),
-with the second issue lane, as entries of ``make test`` in the ``bash
-.ci/run`` of commit fc627a4 (ZL2_SEED 25): four strict expected failures.
-They ran again with ``python3 -m pytest -n 2 -q -rxX dv/top/test_top_mig.py
--k "test_mig_latency and not long"`` on the same RTL with the data ring
-sampler of commit 5ffa56e and gave the same figures, with the ring shares
-below. Every check other than the two bounds passed, the passes without
-the swap agreed cycle for cycle with each other, and with the pass with the
-swap up to its PIN_CMD write, in every test and at both loads, and no
-request went to a line that the swap evicted. Times are in cycles. The
-phases are counted from the start of the PIN_CMD write, and the one-bank
-swap's pin is the refused one.
-
-.. list-table:: Swap latency at the test load, 4 banks of 64 KiB
-   :header-rows: 1
-
-   * - test
-     - load of banks 0, 2
-     - swapped pages' requests, over 300, longest
-     - other pages' requests, over 8, largest gain (mean)
-     - PIN_STATUS not busy, STATUS bit 1 low
-     - port wait without the swap (mean), largest port wait gain
-   * - test_swap_latency
-     - 0.428, 0.439
-     - 37, 0, 295
-     - 147, 9, 39 (-0.7)
-     - 819, 832
-     - 64, 32
-   * - test_r1_farthest_pair
-     - 0.418, 0.430
-     - 42, 0, 263
-     - 162, 10, 39 (-3.4)
-     - 947, 960
-     - 85, 86
-   * - test_r3_sixteen_parked
-     - 0.434, 0.420
-     - 89, 1, 309 (20 outstanding at once)
-     - 130, 17, 98 (-0.8)
-     - 793, 806
-     - 56, 26
-   * - test_one_bank_sixteen_parked
-     - 0.463 (bank 0)
-     - 78, 8, 403 (20 outstanding at once)
-     - 72, 0, 4 (-7.2)
-     - 51, 857
-     - 5, 55
-
-.. list-table:: The same tests at the high load (planned 0.8), no bound
-   :header-rows: 1
-
-   * - test
-     - load of banks 0, 2
-     - swapped pages' requests, over 300, longest
-     - other pages' requests, over 8, largest gain (mean)
-     - port wait without the swap (mean)
-   * - test_swap_latency
-     - 0.459, 0.450
-     - 19, 0, 182
-     - 133, 6, 22 (-0.7)
-     - 433
-   * - test_r1_farthest_pair
-     - 0.448, 0.445
-     - 21, 0, 251
-     - 145, 5, 47 (-1.4)
-     - 465
-   * - test_r3_sixteen_parked
-     - 0.443, 0.419
-     - 55, 1, 312
-     - 125, 10, 44 (-2.2)
-     - 438
-   * - test_one_bank_sixteen_parked
-     - 0.498 (bank 0)
-     - 47, 5, 436
-     - 76, 3, 20 (-5.0)
-     - 260
-
-Before the second issue lane the same entries gave 336, 363, 388 and 416
-cycles for the swapped pages and gains of 68, 58, 62 and 57 cycles at the
-test load.
-
-The data ring carries the MIG lane beside DAT, and the lock budget
-(architecture description, Budgets) holds only while DAT leaves MIG about
-two slots in three on the swap's path. Each swap pass therefore samples
-every data ring link from the PIN_CMD write to the STATUS read and counts
-the cycles in which it carries a DAT flit, a MIG flit or nothing. At the
-test load the test fails if DAT took more than a third of the slots on a
-link that carried MIG flits of the swap. In the 4-bank build both streams
-of a two-bank swap run clockwise (the two banks are two hops apart either
-way), and on those links DAT took 0.14 to 0.23 of the slots at both loads,
-so at least 0.774 was left to MIG (test_r3_sixteen_parked, on the link out
-of stop 0). MIG itself used at most 0.12 of the slots over the whole
-window.
-
-On the migration build (8 banks of 256 KiB, banks 0 and 4, three hops
-apart) the four entries ran on commit fc627a4, with the second issue lane,
-as ``ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 -rxX
-dv/top/test_top_mig.py -k "test_mig_latency_long and b8_256k"``. All four
-were expected failures on the two bounds (LatencyMiss), and every other
-check passed, also the load range, the agreement of the passes and the 16
-requests held at once. No request went to a line that the swap evicted.
-The model took 3,349 s to build (1,810 s of CPU time) and the entries 1,239
-to 1,836 s each, two at a time, under a load average of 25 to 40 from other
-work.
-
-.. list-table:: Swap latency at the test load, migration build, commit fc627a4
-   :header-rows: 1
-
-   * - test
-     - load of banks 0, 4
-     - swapped pages' requests, over 300, longest
-     - other pages' requests, over 8, largest gain (mean)
-     - PIN_STATUS not busy, STATUS bit 1 low
-     - port wait without the swap (mean), largest port wait gain
-   * - test_swap_latency
-     - 0.449, 0.471
-     - 78, 3, 389
-     - 217, 19, 170 (1.4)
-     - 1145, 1158
-     - 27, 80
-   * - test_r1_farthest_pair
-     - 0.449, 0.456
-     - 86, 8, 483
-     - 238, 28, 188 (6.6)
-     - 1349, 1362
-     - 46, 128
-   * - test_r3_sixteen_parked
-     - 0.484, 0.475
-     - 183, 3, 328 (20 outstanding at once)
-     - 195, 19, 125 (1.0)
-     - 1132, 1145
-     - 11, 56
-   * - test_one_bank_sixteen_parked
-     - 0.508 (bank 0)
-     - 125, 5, 358 (23 outstanding at once)
-     - 88, 7, 70 (-1.8)
-     - 53, 1145
-     - 1, 0
-
-.. list-table:: The same tests at the high load, migration build, commit fc627a4, no bound
-   :header-rows: 1
-
-   * - test
-     - load of banks 0, 4
-     - swapped pages' requests, over 300, longest
-     - other pages' requests, over 8, largest gain (mean)
-     - port wait without the swap (mean)
-   * - test_swap_latency
-     - 0.425, 0.457
-     - 50, 2, 511
-     - 366, 23, 70 (-0.3)
-     - 914
-   * - test_r1_farthest_pair
-     - 0.424, 0.456
-     - 45, 1, 411
-     - 329, 31, 160 (1.0)
-     - 822
-   * - test_r3_sixteen_parked
-     - 0.483, 0.462
-     - 163, 8, 503
-     - 304, 107, 191 (-3.3)
-     - 595
-   * - test_one_bank_sixteen_parked
-     - 0.473 (bank 0)
-     - 77, 39, 645
-     - 163, 17, 103 (-10.6)
-     - 482
-
-Before the second issue lane the same entries gave 440, 466, 337 and 528
-cycles for the page and gains of up to 171, 204, 104 and 44 cycles (four
-strict expected failures, with a model build of 867 s on a quieter
-machine). With the lane the page is answered sooner in three of the four
-tests, and the largest gains stay between 70 and 188 cycles. At 8 banks the
-requests that the swap holds come late in the swap. At the test load the
-first of them arrived 751 to 1,016 cycles after the PIN_CMD write, the first
-answer to one came at 1,016 to 1,319 and the last at 1,233 to 1,745, while
-in the three two-bank tests PIN_STATUS showed the pin over after 1,132 to
-1,349 cycles. The port waits
-without the swap are far shorter than at 4 banks (1 to 46 cycles on
-average), so these gains are mostly the swap's own.
-
-On the full build (banks 0 and 8, five hops apart) test_swap_latency,
-test_r1_farthest_pair and test_one_bank_sixteen_parked finished on commit
-fc627a4 (``-k "test_mig_latency_long and full"``, built with
-ZL2_COVERAGE=0, the last two run again on the same model after the first
-run's processes had been stopped). Each failed on the two bounds alone, with
-every other check passing. These runs came before the data ring sampler,
-so the full build's MIG share has not been measured.
-
-.. list-table:: Swap latency on the full build, commit fc627a4
-   :header-rows: 1
-
-   * - test and load
-     - load of banks 0, 8
-     - swapped pages' requests, over 300, longest
-     - other pages' requests, over 8, largest gain (mean)
-     - PIN_STATUS not busy, STATUS bit 1 low
-     - port wait without the swap (mean), largest port wait gain
-   * - test_swap_latency, test load
-     - 0.424, 0.415
-     - 95, 46, 793 (21 outstanding at once)
-     - 335, 165, 495 (15.4)
-     - 2092, 2105
-     - 182, 517
-   * - test_swap_latency, high load (no bound)
-     - 0.412, 0.431
-     - 166, 42, 902
-     - 1022, 48, 435 (1.4)
-     - 6447, 6460
-     - 2420, 116
-   * - test_r1_farthest_pair, test load
-     - 0.430, 0.405
-     - 133, 58, 1115 (21 outstanding at once)
-     - 480, 48, 302 (-2.6)
-     - 3039, 3052
-     - 322, 82
-   * - test_r1_farthest_pair, high load (no bound)
-     - 0.400, 0.416
-     - 192, 40, 964
-     - 1187, 516, 763 (-1.6)
-     - 7628, 7641
-     - 2559, 1433
-   * - test_one_bank_sixteen_parked, test load
-     - 0.437 (bank 0)
-     - 221, 108, 1151 (30 outstanding at once)
-     - 285, 28, 193 (-1.9)
-     - 61, 3675
-     - 62, 65
-   * - test_one_bank_sixteen_parked, high load (no bound)
-     - 0.428 (bank 0)
-     - 142, 132, 1547
-     - 613, 37, 295 (-0.3)
-     - 100, 7718
-     - 1388, 35
-
-The swap takes about twice as long as on the migration build in
-test_swap_latency and about three times as long in the other two, and at
-the test load the full build's cluster ports already queue 182 to 322
-cycles on average without it in the two-bank tests, so part of the gains is
-queueing that the swap lengthened. Why the full build's swaps take so much
-longer than the budget has not been analysed. test_r3_sixteen_parked
-failed on the full build: bank 0 took 0.375 operations per cycle without
-the swap, below the measurement's range, and the page waited up to 1424
-cycles. The 16-bank entries have no result with this measurement yet (Long
-entries with the second issue lane).
-
-At 4 banks the held requests to the swapped page show the lock. In test_r3_sixteen_parked
-the first of them arrived 449 cycles after the PIN_CMD write and the first
-answer to one came at 726, and in the one-bank swap at 417 and 792, with the
-last answers at 940 and 874. At this load the passes without the swap
-already queue at the ports, so a request can be held by queueing alone, and
-the first held arrival is only an upper bound on the lock's start.
-
-The 4-bank build does not reach the high load. Asked for 0.8 operations per
-cycle, its banks took 0.43 to 0.48, and the port wait grew through the
-pass. Even at the test load the two-bank tests wait 56 to 85 cycles at the
-port on average without a swap, and before the second issue lane a request to the remote bank of the
-pair then takes 119 to 197 cycles on average, and up to 392, from its
-handshake to its data, while it waits in the agent for one of its
-cluster's two REQ credits to that bank. The test load is therefore at the
-capacity of the cluster ports, and a gain can be time spent in an agent
-queue that the swap made longer. The one-bank test loads one bank only and
-queues least, and it still gains up to 57 cycles.
-
-A few requests to the swapped page that arrived after the window also took
-more than 8 cycles longer than without the swap (none to 10 per test). After the
-pin the page lives in the remote bank of cluster 0, whose path is the
-slower one. The earlier closed-loop measurement of these tests, which ran
-the banks past saturation with a different schedule, gave figures that are
-not comparable with these.
 
 Results of the migration tests
 ------------------------------
@@ -3148,8 +2941,9 @@ passed.
 
 The latency tests of that version ran closed loop with the banks past
 saturation and gave answers to the page within 284, 219 and 199 cycles and
-other-page gains up to 37 cycles. They were replaced by the measurement
-above (Swap latency results), whose figures are not comparable with these.
+other-page gains up to 37 cycles. They were replaced by the open-loop
+measurement (Swap latency measurement), whose figures are not comparable
+with these.
 
 On that version ``python3 -m pytest -n 2 -rxXs dv/top/test_top_mig.py
 -k "not test_mig_latency"`` gave 10 passed, 1 skipped (the slow entry) and

@@ -4,7 +4,7 @@ import itertools
 
 from model import RD_SHARED, WRITEBACK, Request
 from model.traffic import (LOAD, STORE, Served, bank_load, compare_passes, first_difference, fingerprint,
-                           held_phases, most_outstanding, operations, plan_traffic)
+                           held_phases, most_outstanding, operations, picks_per_request, plan_traffic)
 
 PAGE = 0x5A3C0320
 OTHER = 0x5A3C0321
@@ -33,6 +33,19 @@ def test_plan_is_fixed_by_its_seed_and_meets_its_rate():
     assert abs(stores / len(entries) - 0.5) < 0.05 and abs(len(cold) / len(entries) - 0.5) < 0.05
     assert len({entry.address for entry in cold}) == len(cold)
     assert all(a.cycle <= b.cycle for core in first.values() for a, b in zip(core, core[1:]))
+
+
+def test_plan_rate_in_lane_d_picks():
+    pages = {0: [PAGE, OTHER]}
+    lines = {page: [page << 12 | line << 6 for line in range(16)] for page in pages[0]}
+    cold = {0: ((0x70000000 << 12) + (line << 6) for line in itertools.count())}
+    per_request = picks_per_request(0.5, 0.25)
+    plan = plan_traffic(5, [0, 1], 4000, pages, lines, {0: 0.5}, 0.5, cold=0.25, cold_lines=cold,
+                        per_request=per_request)
+    # 1 x 0.5 + 3 x 0.5 + 2 x 0.25 = 2.5 picks per request, so 0.5 per cycle needs 0.2 requests per cycle
+    assert per_request == 2.5
+    entries = [entry for core in plan.values() for entry in core]
+    assert abs(len(entries) / 4000 - 0.2) < 0.015
 
 
 def test_load_counts_fills_and_writeback_data():

@@ -12,6 +12,13 @@ STORE = "store"
 # unique, and the writeback and its data once the L1 drops the line
 STORE_OPERATIONS = 3
 
+# Lane-D picks that a request costs the bank where its line lives: the
+# request, for a store also the writeback and the tracker pass of its data,
+# and for a miss the fill and a tracker pass
+LOAD_PICKS = 1
+STORE_PICKS = 3
+FILL_PICKS = 2
+
 Planned = namedtuple("Planned", "cycle core kind address page_request")
 Served = namedtuple("Served", "key address kind planned issued accepted granted miss")
 
@@ -20,8 +27,12 @@ def operations_per_request(stores, misses=0.0):
     return (1 - stores) + STORE_OPERATIONS * stores + misses
 
 
+def picks_per_request(stores, misses=0.0):
+    return (1 - stores) * LOAD_PICKS + stores * STORE_PICKS + misses * FILL_PICKS
+
+
 def plan_traffic(seed, cores, cycles, bank_pages, lines, bank_loads, stores, page_lines=(), page_rate=0.0,
-                 page_stores=0.0, cold=0.0, cold_lines=None):
+                 page_stores=0.0, cold=0.0, cold_lines=None, per_request=None):
     """Per-core lists of requests, each at a planned cycle from the start of the traffic.
 
     bank_loads gives, per bank, the tag pipeline operations per cycle that
@@ -30,10 +41,13 @@ def plan_traffic(seed, cores, cycles, bank_pages, lines, bank_loads, stores, pag
     of each page that the traffic uses. A share cold of those requests goes
     instead to the next line of cold_lines[bank], which no request has used
     before, so that it misses. Every core also asks for a line of
-    page_lines with probability page_rate in every cycle.
+    page_lines with probability page_rate in every cycle. per_request is
+    what one request costs a bank in the unit of bank_loads, by default the
+    operations that the ports show.
     """
     rng = random.Random(seed)
-    per_request = operations_per_request(stores, cold)
+    if per_request is None:
+        per_request = operations_per_request(stores, cold)
     rates = [(bank, load / (len(cores) * per_request)) for bank, load in sorted(bank_loads.items())]
     plan = {core: [] for core in cores}
     for cycle in range(cycles):

@@ -849,3 +849,84 @@ class Bench:
         cover_points.export(out / f"coverage_{name}.yml")
         if self.model.errors:
             raise ModelError(self.model.errors[0])
+
+
+# Bank probes
+
+# Every internal signal that a bench observes, by the name the benches use,
+# as a path below g_bank[n].u_bank. zl2_top_bench.vlt must make each of them
+# public, so a rename in the RTL is fixed here and there.
+PROBES = {
+    # Stage A picks of lane D, by source, and of lane E
+    "pick_repair": "u_tagdir.u_pipe.u_sched.ecc_take",
+    "pick_tracker": "u_tagdir.u_pipe.u_sched.trk_op_take",
+    "pick_fill": "u_tagdir.u_pipe.u_sched.fill_op_take",
+    "pick_replay": "u_tagdir.u_pipe.u_sched.eng_take",
+    "pick_slot": "u_tagdir.u_pipe.u_sched.slot_take",
+    "slot_flit": "u_tagdir.u_pipe.u_sched.slot_flit",
+    "tag_read": "u_tagdir.u_pipe.u_sched.tag_rd_valid",
+    "pick_engine": "u_tagdir.u_pipe.u_sched.le_take",
+
+    # Lane E offer and the rules that can refuse it
+    "engine_offer": "u_tagdir.u_pipe.u_sched.le_valid",
+    "engine_needs_idle": "u_tagdir.u_pipe.u_sched.le_needs_idle",
+    "engine_room": "u_tagdir.u_pipe.u_sched.le_room",
+    "engine_sub_free": "u_tagdir.u_pipe.u_sched.le_sub_free",
+    "engine_wbuf_room": "u_tagdir.u_pipe.u_sched.le_wbuf_room",
+    "demand_held_by_engine": "u_tagdir.u_pipe.u_sched.demand_held_by_e",
+    "engine_queue_count": "u_tagdir.u_pipe.u_engine.queue_count",
+    "engine_ev_quota_full": "u_tagdir.u_pipe.u_engine.u_lane.ev_quota_full",
+
+    # Line mover commands, locks, stream and answers
+    "xf_cmd_valid": "u_mig_xfer.xf_cmd_valid",
+    "xf_cmd_ready": "u_mig_xfer.xf_cmd_ready",
+    "xf_cmd_op": "u_mig_xfer.xf_cmd_op",
+    "xf_done_valid": "u_mig_xfer.xf_done_valid",
+    "lock_valid": "u_mig_xfer.lock_valid",
+    "mover_rx_valid": "u_mig_xfer.s_mig_valid",
+    "mover_rx_flit": "u_mig_xfer.s_mig_flit",
+    "mover_tx_valid": "u_mig_xfer.m_mig_valid",
+    "mover_tx_ready": "u_mig_xfer.m_mig_ready",
+    "mover_tx_flit": "u_mig_xfer.m_mig_flit",
+    "eop_valid": "u_mig_xfer.eop_valid",
+    "eop_ready": "u_mig_xfer.eop_ready",
+    "eop_rsp_valid": "u_mig_xfer.eop_rsp_valid",
+    "eop_rsp_retry": "u_mig_xfer.eop_rsp_retry",
+    "eop_rsp_kind": "u_mig_xfer.eop_rsp_kind",
+    "park_valid": "u_mig_xfer.park_valid",
+    "park_ready": "u_mig_xfer.park_ready",
+    "mover_credits": "u_mig_xfer.credits_reg",
+    "mover_inflight": "u_mig_xfer.inflight_reg",
+    "window_head_valid": "u_mig_xfer.head_valid",
+    "mover_seq_running": "u_mig_xfer.seq_running",
+    "mover_retry_valid": "u_mig_xfer.retry_valid",
+
+    # Swap engine messages
+    "engine_rx_valid": "u_mig.s_ring_valid",
+    "engine_rx_flit": "u_mig.s_ring_flit",
+    "engine_tx_valid": "u_mig.m_ring_valid",
+    "engine_tx_ready": "u_mig.m_ring_ready",
+    "engine_tx_flit": "u_mig.m_ring_flit",
+    "table_rsp_valid": "u_mig.tbl_rsp_valid",
+
+    # MSHR
+    "mshr_entry_free": "u_mshr.entry_free",
+    "mshr_miss_valid": "u_mshr.s_miss_valid",
+    "mshr_miss_ready": "u_mshr.s_miss_ready",
+}
+
+
+def bank_probe(bench, bank, name):
+    """Handle of one probed signal of a bank; a signal that the model lacks fails the test."""
+    handle = bench.dut.g_bank[bank].u_bank
+    try:
+        for part in PROBES[name].split("."):
+            handle = getattr(handle, part)
+    except AttributeError:
+        bench.fail(f"probe {name} ({PROBES[name]}) is not in bank {bank} of this model, "
+                   f"which must be built with zl2_top_bench.vlt")
+    return handle
+
+
+def bank_probes(bench, bank, names):
+    return {name: bank_probe(bench, bank, name) for name in names}

@@ -169,13 +169,19 @@ def run_latency(config, test, seed=25):
 
 def print_latency(config, test, figures):
     for load in ("test_load", "high_load"):
-        part = figures[load]
-        print(f"{config} {test} {load}: load {part['load']}, page serve max {part['page_serve_max']} "
+        part = figures.get(load)
+        if part is None:
+            continue
+        print(f"{config} {test} {load}: lane-D load {part['load']} (lane E {part['lane_e_load']}, from the ports "
+              f"{part['port_load']}), R busy {part['r_busy']}, MSHR mean {part['mshr_mean']}, port wait mean "
+              f"{part['baseline_port_wait_mean']} (core wait {part['baseline_core_wait_mean']}), page serve max {part['page_serve_max']} "
               f"({part['page_requests']} requests), other gain max {part['other_gain_max']} "
               f"(mean {part['other_gain_mean']}, {part['other_requests']} requests), evicted "
               f"{part['evicted_requests']} (serve max {part['evicted_serve_max']}), port wait gain max "
               f"{part['other_port_wait_gain_max']}, most outstanding {part['page_most_outstanding']}, "
               f"phases {part['phases']}")
+        for row in part["phase_table"]:
+            print(f"  {row}")
 
 
 def latency_params(config, misses=None, strict=True):
@@ -191,14 +197,14 @@ def latency_params(config, misses=None, strict=True):
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "the page is answered within 295 cycles, but other pages of banks 0 and 2 gain up to 39 "
-                    "cycles (9 of 147 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 263 cycles, but other pages "
-                        "gain up to 39 cycles (10 of 162 over 8)",
-    "r3_sixteen_parked": "with 20 requests held, the page is answered in up to 309 cycles (1 of 89 over 300), and "
-                         "other pages gain up to 98 cycles (17 of 130 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 403 cycles (8 of 78 over 300); "
-                               "other pages of bank 0 gain at most 4 cycles",
+    "swap_latency": "the page is answered within 286 cycles, but other pages of banks 0 and 2 gain up to 37 cycles "
+                    "(8 of 215 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 335 cycles (4 of 49 over "
+                        "300), and other pages gain up to 46 cycles (22 of 229 over 8)",
+    "r3_sixteen_parked": "with 20 requests held, the page is answered within 276 cycles, but other pages gain up to "
+                         "47 cycles (41 of 170 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 330 cycles (3 of 105 over 300), and "
+                               "other pages of bank 0 gain at most 5 cycles",
 }
 
 
@@ -219,22 +225,11 @@ LATENCY_MISSES_B8 = {
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 358 cycles (5 of 125 over 300), "
                                "and other pages of bank 0 gain up to 70 cycles (7 of 88 over 8)",
 }
-NOT_RUN = "not run with the second issue lane; every latency entry that has run misses a bound"
-LATENCY_MISSES_FULL = {
-    "swap_latency": "the page is answered in up to 793 cycles (46 of 95 over 300), and other pages of banks 0 and 8 "
-                    "gain up to 495 cycles (165 of 335 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 1115 cycles (58 of 133 "
-                        "over 300), and other pages gain up to 302 cycles (48 of 480 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 1151 cycles (108 of 221 over "
-                               "300), and other pages of bank 0 gain up to 193 cycles (28 of 285 over 8)",
-}
-# The full-build entries without a result on the second issue lane are not strict
+# The full build and 16 banks of 64 KiB have no result with the lane-D load
+# count yet, so their markers are not strict
+NOT_RUN = "not run with the lane-D load count; every earlier run of these entries missed a bound"
 LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
-LATENCY_LONG += [param for param, test in zip(latency_params("full", LATENCY_MISSES_FULL), LATENCY_TESTS)
-                 if test in LATENCY_MISSES_FULL]
-LATENCY_LONG += [param for param, test in
-                 zip(latency_params("full", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False), LATENCY_TESTS)
-                 if test not in LATENCY_MISSES_FULL]
+LATENCY_LONG += latency_params("full", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)
 LATENCY_LONG += latency_params("b16_64k_w512", {test: NOT_RUN for test in LATENCY_TESTS}, strict=False)
 
 

@@ -13,19 +13,26 @@ from cocotb.utils import get_sim_time
 from model import LINES_PER_PAGE
 from model import registers as regs
 from model.traffic import (LOAD, STORE, Planned, Served, bank_load, compare_passes, first_difference, fingerprint,
-                           held_phases, most_outstanding, operations_per_request, plan_traffic, relative)
+                           held_phases, most_outstanding, picks_per_request, plan_traffic, relative)
+from bench import bank_probes
 from zl2_mig_tests import (OTHER_PAGE_GAIN_LIMIT, QUIET, SWAP_SERVICE_LIMIT, bank_counters, cause_of, far_bank,
                            forward_set_family, is_done, line_address, new_bench)
 from zl2_top_tests import OUT, page_in_bank, record
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 
-TEST_LOAD = 0.55
+# Loads are lane-D picks per cycle
+TEST_LOAD = 0.5
 LOAD_RANGE = (0.40, 0.60)
 HIGH_LOAD = 0.8
-BACKGROUND_LOAD = 0.1
+BACKGROUND_LOAD = 0.05
 STORES = 0.5
-COLD = 0.5
+COLD = 0.25
+
+# Below saturation at the test load
+R_BUSY_LIMIT = 0.5
+MSHR_SHARE_LIMIT = 0.5
+PORT_WAIT_LIMIT = 3
 PAGES_PER_PAIR_BANK = 6
 PAGES_PER_OTHER_BANK = 2
 LINES_PER_TRAFFIC_PAGE = 16
@@ -164,12 +171,13 @@ class Case:
     def plan(self, load, stores=STORES, cold=COLD):
         bench = self.bench
         cores = list(range(len(bench.cores)))
-        page_load = len(cores) * self.page_rate * operations_per_request(self.page_stores)
+        page_load = len(cores) * self.page_rate * picks_per_request(self.page_stores)
         loads = {bank: (load if bank in self.banks else BACKGROUND_LOAD) for bank in self.bank_pages}
         loads[self.source] = max(0.0, loads[self.source] - page_load)
         cold_lines = {bank: self.cold_lines(bank) for bank in self.bank_pages}
         return plan_traffic(self.seed * 7919 + int(load * 100), cores, PLAN_CYCLES, self.bank_pages, self.lines,
-                            loads, stores, self.page_lines, self.page_rate, self.page_stores, cold, cold_lines)
+                            loads, stores, self.page_lines, self.page_rate, self.page_stores, cold, cold_lines,
+                            per_request=picks_per_request(stores, cold))
 
     def cold_lines(self, bank):
         """Lines of pages that nothing else uses, one after another."""
@@ -193,19 +201,44 @@ class Case:
         return plan
 
 
+# Ring ops of zl2_defs.vh that sort the ingress slot picks
+SLOT_KINDS = {0: "request", 1: "request", 2: "request", 3: "writeback", 8: "maintenance", 11: "snoop_answer",
+              12: "completion_ack"}
+LANE_D_SOURCES = ("repair", "tracker", "fill", "replay")
+LANE_D_KINDS = LANE_D_SOURCES + ("request", "writeback", "maintenance", "snoop_answer", "completion_ack",
+                                 "other_slot")
+XF_OPS = ("scan", "reserve", "lock", "stream", "unlock", "abort")
+MIG_SUBS = ("frame_req", "frame_rsp", "tbl_reserve", "tbl_rsp", "tbl_commit", "tbl_release", "tbl_done",
+            "presence", "lock", "locked", "stream", "heat", "unlock", "finish", "cancel", "pin", "line",
+            "line_credit", "handoff", "xfer_end")
+MIG_LINE = 16
+MIG_HANDOFF = 18
+MOVER_OUTSTANDING = 8
+
+
+def mig_sub(flit, ring_data_w):
+    return MIG_SUBS[(flit >> ring_data_w) & 0x1f] if (flit >> ring_data_w) & 0x1f < len(MIG_SUBS) else "unknown"
+
+
+def bank_endpoint(geometry, bank):
+    return geometry.bank_stop(bank) << 2 | (1 + (bank & 1))
+
+
 class DataRingShare:
     """What each data ring link carries in every cycle of a window: a DAT flit, a MIG flit or nothing.
 
-    A slot is {valid, reserved, reserving stop, flit}, and a flit's lane bit
-    is the top bit of its header, which sits above the data.
+    A slot is {valid, reserved, reserving stop, flit}, and a flit's header
+    sits above the data with lane, dst and src at its top. DAT flits from
+    or to a bank of the pair are counted apart from those in transit.
     """
 
-    def __init__(self, bench):
+    def __init__(self, bench, banks):
         self.dut = bench.dut
         self.stops = bench.geometry.num_stops
         self.slot_w = len(self.dut.cw_data_slot) // self.stops
         self.lane_bit = self.slot_w - 2 - 4 - 1
-        self.counts = {(direction, stop): [0, 0, 0] for direction in ("cw", "ccw") for stop in range(self.stops)}
+        self.pair = {bank_endpoint(bench.geometry, bank) for bank in banks}
+        self.counts = {(direction, stop): [0, 0, 0, 0] for direction in ("cw", "ccw") for stop in range(self.stops)}
         self.cycles = 0
         self.running = False
 
@@ -220,20 +253,293 @@ class DataRingShare:
                     slot = slots >> (stop * self.slot_w)
                     if not (slot >> (self.slot_w - 1)) & 1:
                         kind = 2
+                    elif (slot >> self.lane_bit) & 1:
+                        kind = 1
                     else:
-                        kind = (slot >> self.lane_bit) & 1
+                        dst = (slot >> (self.lane_bit - 6)) & 0x3f
+                        src = (slot >> (self.lane_bit - 12)) & 0x3f
+                        kind = 0 if dst in self.pair or src in self.pair else 3
                     self.counts[(direction, stop)][kind] += 1
 
     def figures(self):
-        """Per link that carried MIG flits: the shares of DAT, MIG and empty slots, and what DAT left to MIG."""
+        """Per link that carried MIG flits: the shares of DAT (pair and transit), MIG and empty slots."""
         links = {}
-        for (direction, stop), (dat, mig, empty) in self.counts.items():
+        for (direction, stop), (pair, mig, empty, transit) in self.counts.items():
             if mig and self.cycles:
                 links[f"{direction} out of stop {stop}"] = {
-                    "dat": round(dat / self.cycles, 3), "mig": round(mig / self.cycles, 3),
-                    "empty": round(empty / self.cycles, 3), "left_to_mig": round(1 - dat / self.cycles, 3)}
+                    "dat_pair": round(pair / self.cycles, 3), "dat_transit": round(transit / self.cycles, 3),
+                    "mig": round(mig / self.cycles, 3), "empty": round(empty / self.cycles, 3),
+                    "left_to_mig": round(1 - (pair + transit) / self.cycles, 3)}
         least = min((link["left_to_mig"] for link in links.values()), default=None)
         return {"cycles": self.cycles, "links": links, "least_left_to_mig": least}
+
+
+class PassCounters:
+    """Lane-D and lane-E picks and MSHR occupancy of every bank, and AXI R beats of both bridges.
+
+    Counting starts at the traffic start and ends case.stop cycles later,
+    the window of the port load, once the pass has set that stop.
+    """
+
+    NAMES = ("pick_repair", "pick_tracker", "pick_fill", "pick_replay", "pick_slot", "slot_flit", "pick_engine",
+             "mshr_entry_free", "mshr_miss_valid", "mshr_miss_ready")
+
+    def __init__(self, bench, case):
+        self.bench = bench
+        self.case = case
+        self.banks = range(bench.geometry.num_banks)
+        self.handles = {bank: bank_probes(bench, bank, self.NAMES) for bank in self.banks}
+        self.mshr_entries = len(self.handles[0]["mshr_entry_free"])
+        self.op_lsb = len(self.handles[0]["slot_flit"]) - 19
+        self.picks = {bank: dict.fromkeys(LANE_D_KINDS, 0) for bank in self.banks}
+        self.engine = dict.fromkeys(self.banks, 0)
+        self.mshr = dict.fromkeys(self.banks, 0)
+        self.mshr_stalled = dict.fromkeys(self.banks, 0)
+        self.r_busy = [0, 0]
+        self.cycles = 0
+        self.running = True
+
+    async def run(self):
+        dut = self.bench.dut
+        rvalid = (dut.m_axi0_rvalid, dut.m_axi1_rvalid)
+        rready = (dut.m_axi0_rready, dut.m_axi1_rready)
+        while self.running:
+            await RisingEdge(dut.clk)
+            if self.case.stop is not None and self.cycles >= self.case.stop:
+                break
+            self.cycles += 1
+            for bridge in range(2):
+                if int(rvalid[bridge].value) and int(rready[bridge].value):
+                    self.r_busy[bridge] += 1
+            for bank, handle in self.handles.items():
+                picks = self.picks[bank]
+                for source in LANE_D_SOURCES:
+                    if int(handle[f"pick_{source}"].value):
+                        picks[source] += 1
+                if int(handle["pick_slot"].value):
+                    op = (int(handle["slot_flit"].value) >> self.op_lsb) & 0x1f
+                    picks[SLOT_KINDS.get(op, "other_slot")] += 1
+                if int(handle["pick_engine"].value):
+                    self.engine[bank] += 1
+                free = bin(int(handle["mshr_entry_free"].value)).count("1")
+                self.mshr[bank] += self.mshr_entries - free
+                if int(handle["mshr_miss_valid"].value) and not int(handle["mshr_miss_ready"].value):
+                    self.mshr_stalled[bank] += 1
+        self.running = False
+
+    def figures(self):
+        cycles = max(self.cycles, 1)
+        return {
+            "cycles": self.cycles,
+            "lane_d": {str(bank): round(sum(picks.values()) / cycles, 3) for bank, picks in self.picks.items()},
+            "lane_d_kinds": {str(bank): {kind: count for kind, count in picks.items() if count}
+                             for bank, picks in self.picks.items()},
+            "lane_e": {str(bank): round(count / cycles, 3) for bank, count in self.engine.items()},
+            "mshr_mean": {str(bank): round(total / cycles, 2) for bank, total in self.mshr.items()},
+            "mshr_entries": self.mshr_entries,
+            "mshr_input_stalled": {str(bank): round(count / cycles, 3) for bank, count in self.mshr_stalled.items()},
+            "r_busy": [round(count / cycles, 3) for count in self.r_busy],
+        }
+
+
+class SwapProbe:
+    """Events of one swap at each bank of the pair, counted from the PIN_CMD write.
+
+    The permit, the mover's commands and their ends, the lock, the lane-E
+    picks of the stream and why lane E lost a cycle, the MIG lines and
+    handoffs, the swap engine's messages and the replays after the unlock.
+    Each lost cycle is put down to the first rule that holds, in the order
+    of LOST_CAUSES, and a cycle without an offer to the mover's state.
+    """
+
+    NAMES = ("xf_cmd_valid", "xf_cmd_ready", "xf_cmd_op", "xf_done_valid", "lock_valid", "mover_rx_valid",
+             "mover_rx_flit", "mover_tx_valid", "mover_tx_ready", "mover_tx_flit", "eop_valid", "eop_ready",
+             "eop_rsp_valid", "eop_rsp_retry", "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
+             "mover_inflight", "window_head_valid", "mover_seq_running", "mover_retry_valid", "engine_rx_valid",
+             "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
+             "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_needs_idle", "engine_room",
+             "engine_sub_free", "engine_wbuf_room", "demand_held_by_engine", "engine_queue_count",
+             "engine_ev_quota_full")
+    LOST_CAUSES = ("sub_bank", "write_buffer", "held_by_demand", "holding_register", "other")
+    IDLE_CAUSES = ("outstanding", "credits", "window", "retry", "mover")
+
+    def __init__(self, bench, banks, written):
+        self.bench = bench
+        self.written = written
+        self.ring_data_w = bench.geometry.ring_data_w
+        self.df_w = len(bank_probes(bench, banks[0], ["mover_tx_flit"])["mover_tx_flit"])
+        self.handles = {bank: bank_probes(bench, bank, self.NAMES) for bank in banks}
+        self.state = {bank: {"op": None, "commands": [], "events": {}, "lock": [], "stream": None,
+                             "lane_e": {"cycles": 0, "offered": 0, "picks": 0, "queue": 0, "quota_full": 0,
+                                        "lost": dict.fromkeys(self.LOST_CAUSES, 0),
+                                        "idle": dict.fromkeys(self.IDLE_CAUSES, 0), "retries": {}},
+                             "rx": {}, "tx": {}, "parked": 0, "replays": 0, "locked": False}
+                      for bank in banks}
+        self.running = True
+
+    def mark(self, bank, name, first_only=False):
+        events = self.state[bank]["events"]
+        if first_only and name in events:
+            return
+        events[name] = self.bench.cycle - self.written
+
+    def tally(self, table, key):
+        now = self.bench.cycle - self.written
+        entry = table.setdefault(key, [now, now, 0])
+        entry[1] = now
+        entry[2] += 1
+
+    async def run(self):
+        dut = self.bench.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            request = int(dut.arb_req_valid.value)
+            answer = int(dut.arb_rsp_valid.value) & int(dut.arb_rsp_ok.value)
+            release = int(dut.arb_release.value)
+            for bank, handle in self.handles.items():
+                self.sample(bank, handle, request >> bank & 1, answer >> bank & 1, release >> bank & 1)
+
+    def sample(self, bank, handle, request, answer, release):
+        state = self.state[bank]
+        if request:
+            self.mark(bank, "permit_request", first_only=True)
+        if answer:
+            self.mark(bank, "permit", first_only=True)
+        if release:
+            self.mark(bank, "permit_release")
+
+        # Mover commands and locks
+        if int(handle["xf_cmd_valid"].value) and int(handle["xf_cmd_ready"].value):
+            op = XF_OPS[int(handle["xf_cmd_op"].value)]
+            state["op"] = op
+            state["commands"].append([op, self.bench.cycle - self.written, None])
+            self.mark(bank, f"{op}_start")
+        if int(handle["xf_done_valid"].value) and state["commands"]:
+            state["commands"][-1][2] = self.bench.cycle - self.written
+            self.mark(bank, f"{state['op']}_done")
+        locked = int(handle["lock_valid"].value) != 0
+        if locked != state["locked"]:
+            state["lock"].append(self.bench.cycle - self.written)
+            self.mark(bank, "lock" if locked else "unlock")
+            state["locked"] = locked
+
+        # Lane E while the stream runs
+        streaming = state["op"] == "stream" and "stream_done" not in state["events"]
+        lane = state["lane_e"]
+        if streaming:
+            lane["cycles"] += 1
+            lane["queue"] += int(handle["engine_queue_count"].value)
+            lane["quota_full"] += int(handle["engine_ev_quota_full"].value)
+            if int(handle["pick_engine"].value):
+                lane["picks"] += 1
+                lane["offered"] += 1
+                self.mark(bank, "first_lane_e", first_only=True)
+                self.mark(bank, "last_lane_e")
+            elif int(handle["engine_offer"].value):
+                lane["offered"] += 1
+                lane["lost"][self.lost_cause(handle)] += 1
+            else:
+                lane["idle"][self.idle_cause(handle)] += 1
+        if int(handle["eop_rsp_valid"].value) and int(handle["eop_rsp_retry"].value):
+            kind = int(handle["eop_rsp_kind"].value)
+            lane["retries"][str(kind)] = lane["retries"].get(str(kind), 0) + 1
+
+        # MIG flits of the mover and of the swap engine
+        rx = int(handle["mover_rx_valid"].value)
+        if rx:
+            flits = int(handle["mover_rx_flit"].value)
+            for port in range(2):
+                if rx >> port & 1:
+                    sub = mig_sub(flits >> (port * self.df_w), self.ring_data_w)
+                    self.tally(state["rx"], sub)
+        if int(handle["mover_tx_valid"].value) and int(handle["mover_tx_ready"].value):
+            self.tally(state["tx"], mig_sub(int(handle["mover_tx_flit"].value), self.ring_data_w))
+        rx = int(handle["engine_rx_valid"].value)
+        if rx:
+            flits = int(handle["engine_rx_flit"].value)
+            for port in range(2):
+                if rx >> port & 1:
+                    self.tally(state["rx"], "engine_" + mig_sub(flits >> (port * self.df_w), self.ring_data_w))
+        if int(handle["engine_tx_valid"].value) and int(handle["engine_tx_ready"].value):
+            self.tally(state["tx"], "engine_" + mig_sub(int(handle["engine_tx_flit"].value), self.ring_data_w))
+        if int(handle["table_rsp_valid"].value):
+            self.tally(state["rx"], "table_answer")
+
+        # Parked requests and replays
+        if int(handle["park_valid"].value) and int(handle["park_ready"].value):
+            state["parked"] += 1
+        if int(handle["pick_replay"].value):
+            state["replays"] += 1
+            self.mark(bank, "first_replay", first_only=True)
+            self.mark(bank, "last_replay")
+
+    @staticmethod
+    def lost_cause(handle):
+        if not int(handle["engine_sub_free"].value):
+            return "sub_bank"
+        if not int(handle["engine_wbuf_room"].value):
+            return "write_buffer"
+        if (int(handle["pick_replay"].value) or int(handle["demand_held_by_engine"].value)
+                or (int(handle["engine_needs_idle"].value) and int(handle["tag_read"].value))):
+            return "held_by_demand"
+        if not int(handle["engine_room"].value):
+            return "holding_register"
+        return "other"
+
+    @staticmethod
+    def idle_cause(handle):
+        if int(handle["mover_inflight"].value) >= MOVER_OUTSTANDING:
+            return "outstanding"
+        if int(handle["mover_retry_valid"].value):
+            return "retry"
+        if int(handle["mover_seq_running"].value) and not int(handle["mover_credits"].value):
+            return "credits"
+        if not int(handle["window_head_valid"].value):
+            return "window"
+        return "mover"
+
+    def figures(self):
+        banks = {}
+        for bank, state in self.state.items():
+            events = dict(state["events"])
+            for table, prefix in ((state["rx"], "rx"), (state["tx"], "tx")):
+                for sub, (first, last, count) in table.items():
+                    events[f"{prefix}_{sub}_first"] = first
+                    events[f"{prefix}_{sub}_last"] = last
+            lane = state["lane_e"]
+            offered = lane["offered"]
+            banks[str(bank)] = {
+                "events": dict(sorted(events.items(), key=lambda item: item[1])),
+                "commands": state["commands"],
+                "flits": {f"rx_{sub}": entry[2] for sub, entry in state["rx"].items()}
+                | {f"tx_{sub}": entry[2] for sub, entry in state["tx"].items()},
+                "lane_e": {"stream_cycles": lane["cycles"], "offered": offered, "picks": lane["picks"],
+                           "pick_rate_offered": round(lane["picks"] / offered, 3) if offered else None,
+                           "queue_mean": round(lane["queue"] / lane["cycles"], 2) if lane["cycles"] else None,
+                           "lost": lane["lost"], "idle": lane["idle"], "retries": lane["retries"],
+                           "eviction_quota_full": lane["quota_full"]},
+                "parked": state["parked"],
+                "replays": state["replays"],
+                "lock_segments": self.segments(events),
+            }
+        return banks
+
+    @staticmethod
+    def segments(events):
+        """Lengths of the lock's phases at one bank, and the longest."""
+        marks = [("lock", "drain"), ("lock_done", "to_first_lane_e"), ("first_lane_e", "stream"),
+                 ("last_lane_e", "stream_end"), ("stream_done", "to_unlock"), ("unlock_start", "unlock")]
+        ends = [name for name, _ in marks[1:]] + ["unlock"]
+        segments = {}
+        for (begin, label), end in zip(marks, ends):
+            if begin in events and end in events:
+                segments[label] = events[end] - events[begin]
+        if "lock" in events and "unlock" in events:
+            segments["lock_time"] = events["unlock"] - events["lock"]
+        phases = {name: value for name, value in segments.items() if name != "lock_time"}
+        if phases:
+            segments["longest"] = max(phases, key=phases.get)
+        return segments
 
 
 async def restart(bench, seed):
@@ -317,14 +623,17 @@ async def make_swap(bench, case, start):
     while bench.cycle < start + PIN_OFFSET:
         await RisingEdge(bench.dut.clk)
     written = bench.cycle
-    share = DataRingShare(bench)
+    share = DataRingShare(bench, case.banks)
     cocotb.start_soon(share.run())
+    probe = SwapProbe(bench, case.banks, written)
+    cocotb.start_soon(probe.run())
     await bench.reg_write(regs.PIN_CMD, case.source if case.one_bank else case.dest)
     status = await bench.pin_wait()
     ended = bench.cycle
     idle = await status_idle(bench, ended, homing=case.one_bank)
     share.running = False
-    return {"status": status, "written": written, "pin_end": ended, "idle": idle, "ring": share.figures()}
+    return {"status": status, "written": written, "pin_end": ended, "idle": idle, "ring": share.figures(),
+            "probe": probe}
 
 
 async def run_pass(bench, case, plan, swap):
@@ -346,6 +655,8 @@ async def run_pass(bench, case, plan, swap):
     if swap is None:
         runner.stop_at(case.stop)
     bench.traffic = runner.step
+    counters = PassCounters(bench, case)
+    cocotb.start_soon(counters.run())
     task = cocotb.start_soon(make_swap(bench, case, start)) if swap else None
     while not runner.empty():
         await RisingEdge(bench.dut.clk)
@@ -357,9 +668,16 @@ async def run_pass(bench, case, plan, swap):
         bench.fail(f"{case.name}: the planned traffic ({PLAN_CYCLES} cycles) ended before the swap")
     bench.stop_traffic()
     await settle(bench)
+    counters.running = False
+    if counters.cycles < case.stop:
+        bench.fail(f"{case.name}: {counters.cycles} cycles of the pass were counted, fewer than the {case.stop} "
+                   f"cycles of its load window")
+    if swap is not None:
+        swap["probe"].running = False
+        swap["phases"] = swap.pop("probe").figures()
 
     result = {"start": start, "runner": runner, "served": runner.served(), "history": list(bench.model.history),
-              "bank_of_page": bank_of_page, "swap": swap}
+              "bank_of_page": bank_of_page, "swap": swap, "counters": counters.figures()}
     def bank_of_line(line):
         return pages.bank_of_frame(frames.get(line >> 6, line >> 6))
 
@@ -400,8 +718,7 @@ async def learn_swap(bench, case, swap):
 
 
 def offered_load(case, plan):
-    """Operations per cycle that the plan asks of each bank of the pair before the stop."""
-    per_store = operations_per_request(1.0)
+    """Lane-D picks per cycle that the plan asks of each bank of the pair before the stop."""
     totals = {}
     for entries in plan.values():
         for entry in entries:
@@ -409,7 +726,7 @@ def offered_load(case, plan):
                 continue
             bank = case.source if entry.page_request else entry.address >> 12 & (case.bench.geometry.num_banks - 1)
             cold = not entry.page_request and entry.address >> 12 not in case.lines
-            totals[bank] = totals.get(bank, 0) + (per_store if entry.kind == STORE else 1) + cold
+            totals[bank] = totals.get(bank, 0) + picks_per_request(float(entry.kind == STORE), float(cold))
     return {bank: totals.get(bank, 0) / case.stop for bank in case.banks}
 
 
@@ -419,6 +736,31 @@ def check_identical(bench, case, first, second, label):
     if difference is not None:
         bench.fail(f"{case.name} at {label} load: the two passes without a swap differ, first at "
                    f"{difference[0]} against {difference[1]} (core, op, line, issued, taken, answered, miss)")
+
+
+def phase_table(phases, ring):
+    """The swap's events at each bank, its lane-E figures and lock phases, and the ring links, as text rows."""
+    banks = list(phases)
+    names = {}
+    for bank in banks:
+        for name, cycle in phases[bank]["events"].items():
+            names[name] = min(cycle, names.get(name, cycle))
+    rows = [f"{'cycle from PIN_CMD':28}" + "".join(f"{'bank ' + bank:>12}" for bank in banks)]
+    for name in sorted(names, key=names.get):
+        cells = [phases[bank]["events"].get(name) for bank in banks]
+        rows.append(f"{name:28}" + "".join(f"{'-' if cell is None else cell:>12}" for cell in cells))
+    for bank in banks:
+        lane = phases[bank]["lane_e"]
+        rows.append(f"bank {bank} lane E in the stream: {lane['picks']} picks in {lane['stream_cycles']} cycles, "
+                    f"{lane['offered']} offered (rate {lane['pick_rate_offered']}), queue mean {lane['queue_mean']}, "
+                    f"lost {lane['lost']}, nothing offered {lane['idle']}, retries by kind {lane['retries']}, "
+                    f"eviction quota full {lane['eviction_quota_full']} cycles")
+        rows.append(f"bank {bank} lock phases {phases[bank]['lock_segments']}, parked {phases[bank]['parked']}, "
+                    f"replays {phases[bank]['replays']}")
+    for link, share in ring["links"].items():
+        rows.append(f"{link}: DAT of the pair {share['dat_pair']}, DAT in transit {share['dat_transit']}, "
+                    f"MIG {share['mig']}, empty {share['empty']}")
+    return rows
 
 
 async def measure(bench, case, load, label):
@@ -459,13 +801,26 @@ async def measure(bench, case, load, label):
     late = [request for key, request in swapped["served"].items()
             if request.address >> 12 in pages and request.accepted > window[1] and key in first["served"]
             and request.granted - request.accepted > first["served"][key].granted - first["served"][key].accepted + 8]
-    waits = [request.accepted - request.planned for request in first["served"].values()]
+    waits = [request.accepted - request.issued for request in first["served"].values()]
+    core_waits = [request.issued - request.planned for request in first["served"].values()]
+    counters = first["counters"]
     figures.update({
         "offered_load": {str(bank): round(value, 3) for bank, value in offered_load(case, plan).items()},
         "baseline_port_wait_max": max(waits, default=None),
         "baseline_port_wait_mean": round(sum(waits) / len(waits), 1) if waits else None,
-        "load": {str(bank): round(first["load"].get(bank, 0.0), 3) for bank in case.banks},
-        "load_swap_pass": {str(bank): round(swapped["load"].get(bank, 0.0), 3) for bank in case.banks},
+        "baseline_core_wait_mean": round(sum(core_waits) / len(core_waits), 1) if core_waits else None,
+        "load": {str(bank): counters["lane_d"][str(bank)] for bank in case.banks},
+        "load_swap_pass": {str(bank): swapped["counters"]["lane_d"][str(bank)] for bank in case.banks},
+        "lane_e_load": {str(bank): counters["lane_e"][str(bank)] for bank in case.banks},
+        "lane_e_load_swap_pass": {str(bank): swapped["counters"]["lane_e"][str(bank)] for bank in case.banks},
+        "lane_d_kinds": {str(bank): counters["lane_d_kinds"][str(bank)] for bank in case.banks},
+        "port_load": {str(bank): round(first["load"].get(bank, 0.0), 3) for bank in case.banks},
+        "r_busy": counters["r_busy"],
+        "mshr_mean": counters["mshr_mean"],
+        "mshr_entries": counters["mshr_entries"],
+        "counters_swap_pass": swapped["counters"],
+        "swap_phases": swap["phases"],
+        "phase_table": phase_table(swap["phases"], swap["ring"]),
         "phases": phases,
         "swapped_pages": [f"{page:#x}" for page in sorted(pages)],
         "page_requests_dropped": swapped["runner"].dropped - first["runner"].dropped,
@@ -505,8 +860,20 @@ async def latency_case(dut, name, **options):
     low, top = LOAD_RANGE
     for bank, value in test["load"].items():
         if not low <= value <= top:
-            failures.append(f"bank {bank} took {value:.3f} operations per cycle without the swap, outside {low} "
-                            f"to {top}")
+            failures.append(f"bank {bank} picked a lane-D operation in {value:.3f} of the cycles without the swap, "
+                            f"outside {low} to {top}")
+    for bridge, value in enumerate(test["r_busy"]):
+        if value > R_BUSY_LIMIT:
+            failures.append(f"the R channel of bridge {bridge} was busy in {value:.3f} of the cycles without the "
+                            f"swap, above {R_BUSY_LIMIT}")
+    mshr_limit = MSHR_SHARE_LIMIT * test["mshr_entries"]
+    for bank, value in test["mshr_mean"].items():
+        if value > mshr_limit:
+            failures.append(f"the MSHR of bank {bank} held {value:.2f} entries on average without the swap, "
+                            f"above {mshr_limit:g}")
+    if test["baseline_port_wait_mean"] is None or test["baseline_port_wait_mean"] > PORT_WAIT_LIMIT:
+        failures.append(f"requests waited {test['baseline_port_wait_mean']} cycles on average at the cluster ports "
+                        f"without the swap, above {PORT_WAIT_LIMIT}")
     if test["page_requests"] == 0 or test["other_requests"] == 0:
         failures.append(f"{test['page_requests']} requests to the swapped pages and {test['other_requests']} to "
                         f"other pages were compared")
@@ -555,6 +922,6 @@ async def test_r3_sixteen_parked(dut):
 
 @cocotb.test()
 async def test_one_bank_sixteen_parked(dut):
-    await latency_case(dut, "one_bank_sixteen_parked", one_bank=True, page_rate=0.12, page_stores=0.0,
+    await latency_case(dut, "one_bank_sixteen_parked", one_bank=True, page_rate=0.2, page_stores=0.0,
                        parked=16)
 
