@@ -216,14 +216,14 @@ def test_mig_latency(config, test):
 # The migration build on its farthest pair (banks 0 and 4, three hops), the
 # full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
 LATENCY_MISSES_B8 = {
-    "swap_latency": "the page is answered in up to 389 cycles (3 of 78 over 300), and other pages of banks 0 and 4 "
-                    "gain up to 170 cycles (19 of 217 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 483 cycles (8 of 86 over "
-                        "300), and other pages gain up to 188 cycles (28 of 238 over 8)",
-    "r3_sixteen_parked": "with 20 requests held, the page is answered in up to 328 cycles (3 of 183 over 300), and "
-                         "other pages gain up to 125 cycles (19 of 195 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 358 cycles (5 of 125 over 300), "
-                               "and other pages of bank 0 gain up to 70 cycles (7 of 88 over 8)",
+    "swap_latency": "the page is answered within 260 cycles, but other pages of banks 0 and 4 gain up to 28 cycles "
+                    "(9 of 239 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 293 cycles, but other pages "
+                        "gain up to 46 cycles (31 of 264 over 8)",
+    "r3_sixteen_parked": "with 22 requests held, the page is answered within 210 cycles, but other pages gain up to "
+                         "105 cycles (34 of 222 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 240 cycles, but other pages of bank 0 "
+                               "gain up to 13 cycles (2 of 69 over 8)",
 }
 # The full build and 16 banks of 64 KiB have no result with the lane-D load
 # count yet, so their markers are not strict
