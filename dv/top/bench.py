@@ -888,8 +888,6 @@ PROBES = {
     "mover_tx_valid": "u_mig_xfer.m_mig_valid",
     "mover_tx_ready": "u_mig_xfer.m_mig_ready",
     "mover_tx_flit": "u_mig_xfer.m_mig_flit",
-    "eop_valid": "u_mig_xfer.eop_valid",
-    "eop_ready": "u_mig_xfer.eop_ready",
     "eop_rsp_valid": "u_mig_xfer.eop_rsp_valid",
     "eop_rsp_retry": "u_mig_xfer.eop_rsp_retry",
     "eop_rsp_kind": "u_mig_xfer.eop_rsp_kind",

@@ -211,13 +211,15 @@ XF_OPS = ("scan", "reserve", "lock", "stream", "unlock", "abort")
 MIG_SUBS = ("frame_req", "frame_rsp", "tbl_reserve", "tbl_rsp", "tbl_commit", "tbl_release", "tbl_done",
             "presence", "lock", "locked", "stream", "heat", "unlock", "finish", "cancel", "pin", "line",
             "line_credit", "handoff", "xfer_end")
-MIG_LINE = 16
-MIG_HANDOFF = 18
+EOP_KINDS = ("scan", "reserve", "extract", "install", "evict", "quarantine", "trk_reserve", "trk_release", "replay",
+             "exchange")
 MOVER_OUTSTANDING = 8
 
 
 def mig_sub(flit, ring_data_w):
-    return MIG_SUBS[(flit >> ring_data_w) & 0x1f] if (flit >> ring_data_w) & 0x1f < len(MIG_SUBS) else "unknown"
+    """Sub-operation of a MIG flit, the low bits of its aux field just above the data."""
+    sub = (flit >> ring_data_w) & 0x1f
+    return MIG_SUBS[sub] if sub < len(MIG_SUBS) else f"sub_{sub}"
 
 
 def bank_endpoint(geometry, bank):
@@ -290,6 +292,8 @@ class PassCounters:
         self.banks = range(bench.geometry.num_banks)
         self.handles = {bank: bank_probes(bench, bank, self.NAMES) for bank in self.banks}
         self.mshr_entries = len(self.handles[0]["mshr_entry_free"])
+
+        # A control flit ends with op, src, dst and lane (5, 6, 6 and 2 bits)
         self.op_lsb = len(self.handles[0]["slot_flit"]) - 19
         self.picks = {bank: dict.fromkeys(LANE_D_KINDS, 0) for bank in self.banks}
         self.engine = dict.fromkeys(self.banks, 0)
@@ -353,8 +357,7 @@ class SwapProbe:
     """
 
     NAMES = ("xf_cmd_valid", "xf_cmd_ready", "xf_cmd_op", "xf_done_valid", "lock_valid", "mover_rx_valid",
-             "mover_rx_flit", "mover_tx_valid", "mover_tx_ready", "mover_tx_flit", "eop_valid", "eop_ready",
-             "eop_rsp_valid", "eop_rsp_retry", "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
+             "mover_rx_flit", "mover_tx_valid", "mover_tx_ready", "mover_tx_flit", "eop_rsp_valid", "eop_rsp_retry", "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
              "mover_inflight", "window_head_valid", "mover_seq_running", "mover_retry_valid", "engine_rx_valid",
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
              "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_needs_idle", "engine_room",
@@ -369,7 +372,7 @@ class SwapProbe:
         self.ring_data_w = bench.geometry.ring_data_w
         self.df_w = len(bank_probes(bench, banks[0], ["mover_tx_flit"])["mover_tx_flit"])
         self.handles = {bank: bank_probes(bench, bank, self.NAMES) for bank in banks}
-        self.state = {bank: {"op": None, "commands": [], "events": {}, "lock": [], "stream": None,
+        self.state = {bank: {"op": None, "commands": [], "events": {}, "lock": [],
                              "lane_e": {"cycles": 0, "offered": 0, "picks": 0, "queue": 0, "quota_full": 0,
                                         "lost": dict.fromkeys(self.LOST_CAUSES, 0),
                                         "idle": dict.fromkeys(self.IDLE_CAUSES, 0), "retries": {}},
@@ -441,8 +444,8 @@ class SwapProbe:
             else:
                 lane["idle"][self.idle_cause(handle)] += 1
         if int(handle["eop_rsp_valid"].value) and int(handle["eop_rsp_retry"].value):
-            kind = int(handle["eop_rsp_kind"].value)
-            lane["retries"][str(kind)] = lane["retries"].get(str(kind), 0) + 1
+            kind = EOP_KINDS[int(handle["eop_rsp_kind"].value)]
+            lane["retries"][kind] = lane["retries"].get(kind, 0) + 1
 
         # MIG flits of the mover and of the swap engine
         rx = int(handle["mover_rx_valid"].value)
@@ -511,6 +514,7 @@ class SwapProbe:
             banks[str(bank)] = {
                 "events": dict(sorted(events.items(), key=lambda item: item[1])),
                 "commands": state["commands"],
+                "lock_changes": state["lock"],
                 "flits": {f"rx_{sub}": entry[2] for sub, entry in state["rx"].items()}
                 | {f"tx_{sub}": entry[2] for sub, entry in state["tx"].items()},
                 "lane_e": {"stream_cycles": lane["cycles"], "offered": offered, "picks": lane["picks"],
