@@ -2654,11 +2654,10 @@ while its core has fewer than two free tags or has a request or writeback
 outstanding on that line. The cores of a cluster share one request channel,
 so a request handed over while s_req_ready is low waits in the cluster's
 queue and goes when the port takes it. The port wait runs from the hand-over
-to the port handshake, and the time a request waits for its core before
-the hand-over is reported apart. The L1
-models keep no line. A clean line is dropped as soon as its data arrives and
-a dirty one is written back, so every request reaches the L2 and every store
-adds a writeback.
+to the port handshake, and the time a request waits for its core before the
+hand-over is reported apart as the core wait. The L1 models keep no line. A
+clean line is dropped as soon as its data arrives and a dirty one is written
+back, so every request reaches the L2 and every store adds a writeback.
 
 Each bank of the swapping pair has six traffic pages and every other bank
 two, with 16 random lines of each page in use. Half of the requests are
@@ -2672,11 +2671,10 @@ is picked again, so the measured load can differ from the plan.
 
 The page being swapped has its own schedule. Every core asks for one of its
 64 lines with a fixed probability per cycle, 0.08 requests per cycle in all
-(0.2 in the two tests with 16 waiting), and a
-request to the page is dropped, not delayed, when its core already has its
-limit of them outstanding (two, or 16 divided by the cores plus one). The
-page's requests therefore never hold the tags that other requests need.
-Drops are counted.
+(0.2 in the two tests with 16 waiting), and a request to the page is
+dropped, not delayed, when its core already has its limit of them
+outstanding (two, or 16 divided by the cores plus one). The page's requests
+therefore never hold the tags that other requests need. Drops are counted.
 
 Load and saturation
 ~~~~~~~~~~~~~~~~~~~
@@ -2686,9 +2684,9 @@ pipeline picks a lane-D operation of any kind: a core request, completion
 ack, writeback, snoop answer or maintenance command from an ingress slot, a
 tracker pass, a fill, a replay or a repair. A probe counts these picks over
 the traffic of a pass without the swap, and lane E's picks beside them. The
-passes must measure the swap below saturation, so at the test load the test
-fails unless every figure below is within its limit in the pass without the
-swap.
+passes must measure the swap below saturation. At the test load the test
+fails unless the pass without the swap keeps the first four figures below
+within their limits, and the pass with a two-bank swap keeps the last.
 
 .. list-table::
    :header-rows: 1
@@ -2708,10 +2706,10 @@ swap.
      - at most a third
 
 The last limit is the share of the lock budget (architecture description,
-Budgets). The port-side count of earlier versions (one operation per request,
-one per fill and one per writeback's data) is still printed as the port
-load. It misses completion acks and snoop answers, so it is about half the
-lane-D count.
+Budgets). The figures also give the port load, which counts one operation
+per request taken at a port, one per fill and one per writeback's data. It
+cannot see the tracker passes of completions and snoop answers, so it is
+lower than the lane-D count.
 
 Passes
 ~~~~~~
