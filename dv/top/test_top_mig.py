@@ -174,8 +174,8 @@ def print_latency(config, test, figures):
             continue
         print(f"{config} {test} {load}: lane-D load {part['load']} (lane E {part['lane_e_load']}, from the ports "
               f"{part['port_load']}), R busy {part['r_busy']}, MSHR mean {part['mshr_mean']}, port wait mean "
-              f"{part['baseline_port_wait_mean']} (core wait {part['baseline_core_wait_mean']}), page serve max {part['page_serve_max']} "
-              f"({part['page_requests']} requests), other gain max {part['other_gain_max']} "
+              f"{part['baseline_port_wait_mean']} (core wait {part['baseline_core_wait_mean']}), page serve max "
+              f"{part['page_serve_max']} ({part['page_requests']} requests), other gain max {part['other_gain_max']} "
               f"(mean {part['other_gain_mean']}, {part['other_requests']} requests), evicted "
               f"{part['evicted_requests']} (serve max {part['evicted_serve_max']}), port wait gain max "
               f"{part['other_port_wait_gain_max']}, most outstanding {part['page_most_outstanding']}, "

@@ -357,7 +357,8 @@ class SwapProbe:
     """
 
     NAMES = ("xf_cmd_valid", "xf_cmd_ready", "xf_cmd_op", "xf_done_valid", "lock_valid", "mover_rx_valid",
-             "mover_rx_flit", "mover_tx_valid", "mover_tx_ready", "mover_tx_flit", "eop_rsp_valid", "eop_rsp_retry", "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
+             "mover_rx_flit", "mover_tx_valid", "mover_tx_ready", "mover_tx_flit", "eop_rsp_valid", "eop_rsp_retry",
+             "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
              "mover_inflight", "window_head_valid", "mover_seq_running", "mover_retry_valid", "engine_rx_valid",
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
              "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_needs_idle", "engine_room",
