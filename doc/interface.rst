@@ -283,7 +283,10 @@ acknowledgment.
 A snoop is answered either with one transfer on srsp (no dirty data) or with
 two beats on wdat with kind 1 and the snoop tag (dirty data). An invalidate
 leaves the core in I. A downgrade leaves it in S, and a core that held E or M
-keeps reading its copy.
+keeps reading its copy. A downgrade goes only to the line's owner, the core
+granted E or M, and the downgrade or a snoop of its writeback ends that
+ownership. So a core that holds the line in S, or whose writeback buffer has
+already given the data to a snoop, is never sent a downgrade.
 
 Read data with m_rdat_err leaves the core in I, whatever state the beat
 carries, and the L2 takes the core out of its directory. It sends that core no

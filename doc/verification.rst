@@ -2276,8 +2276,9 @@ Cover points
    * - top.grant.state, top.grant.upgrade_answer
      - S, E, M granted; upgrade answered by grant or by data
    * - top.snoop.kind_state, top.snoop.answer
-     - invalidate or downgrade by the core's state (I, S, E, M, W, D, or a
-       request pending), answered by ack or data
+     - invalidate by the core's state (I, S, E, M, W, D, or a request
+       pending), downgrade by the same states but S and D, answered by ack
+       or data
    * - top.writeback.answer, top.writeback.race
      - go with no snoop of the writeback buffer, ack after such a snoop
    * - top.error.kind
@@ -2290,38 +2291,35 @@ Cover points
        during clk reset
 
 The maintenance tests add top.maint.op_mode_state (operation by mode by
-line state) and top.maint.outcome, and the migration tests top.pin.outcome
-(a move, a pin in place, an unpin, or a failure by cause).
+line state) and top.maint.outcome, and the migration, swap error and gap
+tests top.pin.outcome (a move, a pin in place, an unpin, or a failure by
+cause).
 
 Retries are not a cover point, because a RETRY never reaches the cluster
 port. The agent sends a retried request again itself (interface
-specification, Coherence at the cluster port).
+specification, Coherence at the cluster port), and the bench fails on any
+m_rsp_op that the port does not define. A downgrade snoop of a core in S or
+D is not a bin either, because a downgrade goes only to the line's owner
+(same section), and the model fails on one.
 
 ``make coverage`` merges the cover point files of every top-level run and
 fails on any bin that no run hit and dv/coverage_exclusions.txt does not
-list. In the run of ``bash .ci/run`` on commit 78e5911, 180 of 191 bins were
-hit and the other 11 are listed there with their reasons:
+list. The bins listed there are the following:
 
-* a downgrade snoop of a core in S or D, which the protocol never sends,
-  because a downgrade goes only to the owner and a core in S or D is not
-  the owner;
 * an invalidate by address or by set and way that finds an uncorrectable
   error, which cannot happen because an invalidate never reads the line;
 * a clean or an invalidate by set and way on a line being swapped, which
   is not run, because the tests that aim a command by set and way at a
   line being swapped (test_setway_across_swap, test_setway_during_lock)
-  use flushes;
-* an invalidate under traffic, which test_traffic leaves out because the
-  model cannot order the memory value it leaves against stores in flight;
-* pin failures with cause 2 and 5, which test_pinned_pages_stay and the swap
-  error tests check without sampling the cover point, and cause 6, which no
-  test is known to reach (the swap error test of a remap parity error
-  accepts cause 4 or 6).
+  use flushes.
 
-The upgrade that misses in the L2 and m_rsp_err, which no earlier test
-reached, are hit by test_upgrade_miss and test_upgrade_error (Test plan).
-m_rsp_err needs a tag parity error, which the test places in the bank's tag
-RAM row as the maintenance tests do.
+The pin failures with causes 2, 5 and 6 are sampled by test_cancel_failed_pin,
+the quarantine cases of the swap error tests and
+test_remap_parity_at_pin_start, and an invalidate under traffic by
+test_invalidate_traffic. The upgrade that misses in the L2 and m_rsp_err are
+hit by test_upgrade_miss and test_upgrade_error (Test plan). m_rsp_err needs
+a tag parity error, which the test places in the bank's tag RAM row as the
+maintenance tests do.
 
 Not tested yet
 --------------
@@ -2531,26 +2529,20 @@ full build for well over an hour on a shared machine.
    * - test_random_pins (test_mig_random, seeds 1 and 3, and
        test_mig_random_more_seeds, seed 2, in make test-long)
      - random traffic with backpressure on every port, and pins and unpins
-       to random pages and banks one after another; halfway through, a clk
-       reset lands 10 to 250 cycles into a pin (every page must then answer
-       its own frame, and data is memory's), and later a pclk reset hits a
-       PIN_STATUS read of a running pin, which must still end with DONE;
-       seed 3 also runs the triggers; maps synced every four pins,
-       read-back of every line, BANK_MIGRATIONS at least two per pin that
+       to random pages and banks one after another. A pinned page is
+       unpinned, pinned again in place, or pinned to another bank, which
+       must fail with cause 3. Halfway through, a clk reset lands 10 to 250
+       cycles into a pin (every page must then answer its own frame, and
+       data is memory's), and later a pclk reset hits a PIN_STATUS read of a
+       running pin, which must still end with DONE. Seed 3 also runs the
+       triggers. Before every pin the model (PageMap.pin_outcomes) names the
+       outcomes it allows, and the pin must end with one of them. The maps
+       are synced every four pins and after a refusal for table space, every
+       line is read back, BANK_MIGRATIONS rises by at least two per pin that
        moved a page since the clk reset, and every request to the two pages
-       of a pin, taken while the pin ran, answered within 300 cycles; with
-       the triggers on (seed 3) a pin, also the one across the pclk reset,
-       may end FAILED with cause 1, because a triggered swap can hold one
-       of its banks; the cause of every other failed pin must be one that
-       the model allows from its page maps (PageMap.pin_causes in
-       dv/model/page_map.py)
+       of a pin, taken while the pin ran, is answered within 300 cycles
      -
-     - passed, requests to a swapped page answered within 226, 217 and 130
-       cycles in seeds 1 to 3 (seed 3 had five pins refused with cause 1).
-       With the cause check, seeds 1 and 3 passed in test_mig_random, and
-       seeds 2, 6, 9 and 12 passed in one run of the same model outside the
-       entries. Seed 2 had no failed pin, and seeds 6, 9 and 12, with the
-       triggers on, had 7, 7 and 2 pins refused with cause 1
+     -
    * - test_random_migration (test_mig_random_triggers, seed 4, and
        test_mig_random_triggers_more_seeds, seed 5, in make test-long)
      - random traffic with backpressure and the triggers on (T1 = 2, T2 = 4,
@@ -2622,7 +2614,35 @@ full build for well over an hour on a shared machine.
      - passed (seed 26), slow entry
 
 The cover point top.pin.outcome counts every pin command of these tests by
-its outcome: a move, a pin in place, an unpin, or a failure by cause.
+its outcome: a move, a pin in place, an unpin, or a failure by cause. The
+swap error tests and the tests of Inverse parity, cancel, one-bank swap and
+reset tests sample it too.
+
+Before a pin of test_random_pins, test_cancel_failed_pin or
+test_remap_parity_at_pin_start, the model names the outcomes the pin may
+have (PageMap.pin_outcomes). Without triggers it names exactly one in every
+case that these tests reach. That is DONE, cause 3 for a page pinned in
+another bank, cause 2 when every counter entry of the destination is
+pinned, or cause 6 for a page whose forward entry was made to fail parity
+before the pin. Three cases still allow a set.
+
+* With the triggers on (seed 3), any pin may also fail with cause 1,
+  because a triggered swap can take a bank of the pair in any cycle, and no
+  register read before the pin tells whether one will start before the pin
+  asks for its permit. The maps are not exact there either, so cause 4 is
+  allowed as well.
+* Once a table that the pin adds a key to holds 8 live entries (7 for a
+  forward table, which can get two keys), DONE and cause 4 are both
+  allowed, because the index of a remap table set is not part of the
+  interface specification.
+* When every counter entry of the destination may be valid (it holds 16
+  accessed pages per page set), the frame choice can fall on a page set
+  whose entries are all pinned, so DONE and cause 2 are both allowed where
+  some page sets are full of pins and others are not.
+
+After a refusal for table space without triggers, the test waits 300 cycles
+and syncs the maps, so that the homing swap of the named victim is over and
+the next prediction is exact again.
 
 Forward sets are indexed by the page bits just above the bank bits
 (FWD_TAG_W in zl2_defs.vh). The R10 test takes pages that agree in the 16
@@ -2630,8 +2650,8 @@ bits above the bank bits, so they share one set at every table size.
 
 Measured figures go to figures_<test>.json in the entry's folder under the
 build (build/sim/mig_b4_64k/<entry>/ by default). random_pins_seed<n> gives
-the pin outcomes and the longest service time of a request to a page while
-it was swapped, and the latency figures are described below.
+the pin outcomes, how many pins had one outcome or a set predicted, and the
+longest service time of a request to a page while it was swapped, and the latency figures are described below.
 
 Swap latency measurement
 ------------------------
@@ -3415,6 +3435,18 @@ back, then stored again by another core).
        written meanwhile); every event of the traffic and the commands is
        checked by the model, and every line reads back its latest value
      - passed
+   * - test_invalidate_traffic (test_maint_invalidate_traffic)
+     - 14 invalidates, by address and by set and way, of lines in seven
+       states (clean or dirty in the L2, E, M, shared by three cores, the
+       same dirty in the L2, M over a dirty L2 copy) while random loads and
+       stores of all four cores run on other sets of the same pages. Each
+       line is alone in its set and the traffic never stores to it or
+       evicts on its own. Every command must end with DONE and FOUND and
+       without WRITTEN or any AXI write, invalidate every L1 copy, set only
+       IRQ_STATUS bit 7, and leave the line out of the L2 (the next load
+       reads memory once and gets memory's old value), and every line
+       reads back at the end
+     -
    * - test_moved_page (test_maint_moved_page)
      - a page with lines in six states is pinned to a bank of the other
        cluster; then clean, flush and invalidate by address and by set and
@@ -3620,6 +3652,15 @@ specification and the model.
        does not say whether the commit finds the error); every line but the
        partner's reads back
      - passed (seed 140, BANK_PARITY rose by one)
+   * - test_remap_parity_at_pin_start (test_gap_inverse_parity)
+     - a page pinned to the far bank and unpinned keeps its forward entry,
+       whose row at the home bank is then flipped, and the page is pinned
+       to a third bank: the pin must end with the outcome the model gives
+       (FAILED, cause 6), BANK_PARITY +1 at the home only, BANK_CANCELS and
+       BANK_MIGRATIONS unchanged everywhere (the pin never asks for a
+       swap), IRQ_STATUS bits 2 and 6, ERR_INFO cause 2 from the home, and
+       a later MAP_QUERY of the page shows the parity flag
+     -
    * - test_cancel_refused_permit (test_gap_cancels)
      - a pin starts a swap, RATE_CAP is 0xFFFF and the enable is set;
        cluster 1 reads a page of bank 2 once and cluster 0 then reads it
@@ -3629,10 +3670,10 @@ specification and the model.
      - passed (seed 141)
    * - test_cancel_failed_pin (test_gap_cancels)
      - 16 pages of bank 0 take its 16 counter entries and are pinned in
-       place (no count anywhere); a pin of a bank-3 page into bank 0 then
-       fails with cause 2, which the model allows, and counts +1 in
-       BANK_CANCELS of bank 3 only; data read back
-     - passed (seed 141)
+       place (no count anywhere); the model must then predict cause 2
+       alone for a pin of a bank-3 page into bank 0, which must fail so and
+       count +1 in BANK_CANCELS of bank 3 only; data read back
+     -
    * - test_homing_swap_ecc (test_gap_homing_errors)
      - a page of bank 0 is pinned away, unpinned, pinned back into another
        frame of bank 0 and unpinned, and seven pages of its forward set are

@@ -297,6 +297,8 @@ class ReferenceModel:
             self.fail(f"snoop of line {line << 6:#x} to core {core} between the grant of tag "
                       f"{grant.ident} and its completion")
         state = self.state(core, line)
+        if op != SNOOP_INVALIDATE and state in (S, D):
+            self.fail(f"downgrade of line {line << 6:#x} to core {core} in {state}, which does not own the line")
         if state in (M, W):
             self.dirty_maybe.add(line)
         if state == W:

@@ -38,10 +38,9 @@ class PageMap:
         self.forward = {}
         self.inverse = {}
         self.pins = {}
+        self.remap_errors = set()
         self.exact = True
         self.notes = []
-        self.entered_forward = {}
-        self.entered_inverse = {}
 
     @staticmethod
     def _raise(message):
@@ -51,8 +50,7 @@ class PageMap:
         self.forward.clear()
         self.inverse.clear()
         self.pins.clear()
-        self.entered_forward.clear()
-        self.entered_inverse.clear()
+        self.remap_errors.clear()
 
     # Lookups
 
@@ -96,15 +94,7 @@ class PageMap:
 
     # Moves
 
-    def _enter(self, page, frame):
-        """Keep the keys that have had a remap entry since the clk reset, per bank that holds them."""
-        if page is not None and page != frame:
-            self.entered_forward.setdefault(self.geometry.home_bank(page << 12), set()).add(page)
-        if page != frame and not (page is None and frame & PHANTOM_BIT):
-            self.entered_inverse.setdefault(self.bank_of_frame(frame), set()).add(frame)
-
     def _place(self, frame, page):
-        self._enter(page, frame)
         if page is None:
             if frame & PHANTOM_BIT:
                 self.inverse.pop(frame, None)
@@ -189,7 +179,6 @@ class PageMap:
                 self.fail(f"pin of page {page:#x}: model has the page in {old:#x} and in {answer.frame:#x}")
             self.swap_frames(old, answer.frame)
         self.pins[page] = answer.frame
-        self.entered_forward.setdefault(self.geometry.home_bank(page << 12), set()).add(page)
         return old
 
     def check_pinned_answer(self, page, bank, answer):
@@ -265,8 +254,6 @@ class PageMap:
             return sorted(missing)
 
         # Inverse entries follow from where every page is
-        for page, frame in location.items():
-            self._enter(page, frame)
         self.forward = location
         self.inverse = {frame: page for page, frame in location.items()}
         for page in location:
@@ -275,34 +262,91 @@ class PageMap:
         self.check()
         return []
 
-    # Causes of a failed pin
+    # Outcome of a pin
 
-    def pin_causes(self, page, bank, busy=False):
-        """The causes a pin of page to bank may fail with, from the maps alone.
+    def table_load(self, bank):
+        """Live entries of the bank's forward and inverse tables.
+
+        A page pinned in its own frame keeps a forward entry for the pin bit,
+        and an empty non-phantom frame keeps its empty inverse entry.
+        """
+        forward = {page for page in self.forward if self.geometry.home_bank(page << 12) == bank}
+        forward |= {page for page in self.pins if self.geometry.home_bank(page << 12) == bank}
+        inverse = [frame for frame in self.inverse if self.bank_of_frame(frame) == bank]
+        return len(forward), len(inverse)
+
+    def page_set_of(self, frame):
+        return (frame >> self.geometry.bank_bits) & (self.geometry.page_sets - 1)
+
+    def pin_outcomes(self, page, bank, busy=False, accessed=None):
+        """What a pin of page to bank may end with: 0 for DONE, or a PIN_STATUS cause.
 
         busy says that another swap may hold a bank of the pair or move the
-        page on its way (triggers on, or a homing swap after a refusal). A
-        remap table set can only be full when its bank has had at least 8
-        keys since the clk reset, so cause 4 needs one bank whose tables
-        have seen 6 or more, the pin adding up to two keys to a table.
-        Frame choice skips pinned frames, so cause 2 needs every frame of the
-        destination to hold a pinned page. No error is injected, so causes 5
-        and 6 are never expected.
+        page on its way (triggers on, or a homing swap after a refusal), which
+        adds cause 1. A page pinned elsewhere fails with cause 3 before any
+        frame is asked for, and a pin into the bank that holds the page only
+        sets the pin bit.
+
+        Otherwise the destination chooses a frame. accessed names every page
+        that has been accessed or pinned since the clk reset (None if that is
+        not known). While the destination holds fewer of them than its
+        counter table has entries, some entry is invalid, and the choice is
+        the phantom frame of an invalid entry, which holds no pinned page.
+        Once every entry may be valid, the choice can fall on a page set whose
+        16 entries are all pinned (cause 2), and with every page set so
+        pinned it always does.
+
+        A pin adds keys to the forward table at the page's home and to the
+        inverse tables of both banks, and to the forward table at the home of
+        the frame's occupant when the frame is not phantom. A new key is
+        refused in a full set of 8, and two keys can go to one forward table,
+        so a table below 7 live entries (8 for one key) cannot refuse. The set
+        index is not part of the interface, so above that load DONE and cause
+        4 are both possible. Without exact maps cause 4 is always possible.
+
+        remap_errors names the pages whose forward entry, or whose frame's
+        inverse entry, a test has made fail parity before the pin is written.
+        Their pins fail with cause 6. Causes 5 and 6 are never expected
+        otherwise, because no other error is placed.
         """
+        if page in self.remap_errors:
+            return {6}
         frame = self.frame_of(page)
-        if page in self.pins and self.bank_of_frame(frame) != bank:
+        holder = self.bank_of_frame(frame)
+        if page in self.pins and holder != bank:
             return {3}
-        causes = set()
-        if busy:
-            causes.add(1)
-        if self.bank_of_frame(frame) == bank:
-            return causes
-        if not self.exact:
-            causes.add(4)
-        crowded = [len(keys) for table in (self.entered_forward, self.entered_inverse) for keys in table.values()]
-        if max(crowded, default=0) >= 6:
-            causes.add(4)
-        pinned = sum(1 for held in self.pins.values() if self.bank_of_frame(held) == bank)
-        if pinned >= self.geometry.page_sets * 16:
-            causes.add(2)
-        return causes
+        outcomes = {1} if busy else set()
+        if holder == bank:
+            return outcomes | {0}
+
+        # Frame choice at the destination
+        pinned_sets = {}
+        for held in self.pins.values():
+            if self.bank_of_frame(held) == bank:
+                pinned_sets[self.page_set_of(held)] = pinned_sets.get(self.page_set_of(held), 0) + 1
+        full_sets = sum(1 for count in pinned_sets.values() if count >= 16)
+        if full_sets == self.geometry.page_sets:
+            return outcomes | {2}
+        if accessed is None:
+            table_full = True
+        else:
+            resident = sum(1 for other in accessed if self.bank_of_frame(self.frame_of(other)) == bank)
+            table_full = resident >= self.geometry.page_sets * 16
+        outcomes.add(0)
+        if full_sets and table_full:
+            outcomes.add(2)
+
+        # Table space where the changes add keys
+        loads = [self.table_load(number) for number in range(self.geometry.num_banks)]
+        two_keys = 7 if table_full else 8
+        crowded = loads[self.geometry.home_bank(page << 12)][0] >= two_keys
+        crowded |= loads[holder][1] >= 8 or loads[bank][1] >= 8
+        if table_full:
+            crowded |= any(forward >= 7 for forward, _ in loads)
+        if crowded or not self.exact:
+            outcomes.add(4)
+        return outcomes
+
+    def pin_causes(self, page, bank, busy=False, accessed=None):
+        """The failure causes of pin_outcomes, DONE left out."""
+        return self.pin_outcomes(page, bank, busy, accessed) - {0}

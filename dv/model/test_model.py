@@ -212,6 +212,23 @@ def test_reject_stale_data():
         model.grant_end(1, 1, bytes(64), 0)
 
 
+def test_reject_downgrade_of_a_core_that_does_not_own_the_line():
+    model, _ = make_model()
+    read(model, 0, 1, RD_SHARED, STATE_E, bytes(64))
+    model.snoop(0, SNOOP_DOWNGRADE, LINE)
+    with pytest.raises(ModelError, match="does not own"):
+        model.snoop(0, SNOOP_DOWNGRADE, LINE)
+
+    # A writeback whose data a snoop has taken
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(2))
+    request(model, 0, 2, WRITEBACK)
+    assert model.snoop(0, SNOOP_DOWNGRADE, LINE) == "W"
+    with pytest.raises(ModelError, match="does not own"):
+        model.snoop(0, SNOOP_DOWNGRADE, LINE)
+
+
 def test_reject_snoop_inside_grant():
     model, _ = make_model()
     request(model, 0, 1, RD_SHARED)

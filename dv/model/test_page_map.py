@@ -95,20 +95,71 @@ def test_rejections(case):
         case(pages)
 
 
-def test_pin_causes_follow_the_maps():
+def test_pin_outcomes_follow_the_maps():
     pages = strict()
-    # A quiet pin between two banks cannot fail
-    assert pages.pin_causes(PAGE, 2) == set()
-    assert pages.pin_causes(PAGE, 2, busy=True) == {1}
+    # A quiet pin between two banks must end with DONE
+    assert pages.pin_outcomes(PAGE, 2) == {0}
+    assert pages.pin_outcomes(PAGE, 2, busy=True) == {0, 1}
 
-    # Pinned elsewhere: cause 3 and nothing else; pinned where it lives: only a busy bank
+    # Pinned elsewhere: cause 3 alone; pinned where it lives: DONE, or a busy bank
     pages.pin_done(PAGE, 2, MapAnswer(0x5A3C0002 | 0x100, True, True))
-    assert pages.pin_causes(PAGE, 1) == {3}
-    assert pages.pin_causes(PAGE, 2) == set()
-
-    # Six keys in one bank's inverse table make a full set possible
-    for number in range(6):
-        pages.swap_frames(0x5A3D0001 + 4 * number, 0x5A3E0003 + 4 * number)
-    assert 4 in pages.pin_causes(OTHER, 3)
+    assert pages.pin_outcomes(PAGE, 1) == {3}
+    assert pages.pin_outcomes(PAGE, 2) == {0}
+    assert pages.pin_outcomes(PAGE, 2, busy=True) == {0, 1}
     pages.reset()
-    assert pages.pin_causes(OTHER, 3) == set()
+
+    # Eight live entries in the destination's inverse table make a full set possible, seven do not
+    accessed = [OTHER]
+    for number in range(7):
+        pages.swap_frames(0x5A3D0001 + 4 * number, 0x5A3E0003 + 4 * number)
+        accessed += [0x5A3D0001 + 4 * number, 0x5A3E0003 + 4 * number]
+    assert pages.table_load(3) == (7, 7)
+    assert pages.pin_outcomes(OTHER, 3, accessed=accessed) == {0}
+    pages.swap_frames(0x5A3D0001 + 28, 0x5A3E0003 + 28)
+    accessed += [0x5A3D0001 + 28, 0x5A3E0003 + 28]
+    assert pages.pin_outcomes(OTHER, 3, accessed=accessed) == {0, 4}
+
+    # Bank 1 takes none of the pin's keys, unless the frame may hold a page of its own
+    assert pages.table_load(1) == (8, 8)
+    assert pages.pin_outcomes(OTHER, 0, accessed=accessed) == {0}
+    assert pages.pin_outcomes(OTHER, 0) == {0, 4}
+    pages.reset()
+    assert pages.pin_outcomes(OTHER, 3) == {0}
+    pages.exact = False
+    assert pages.pin_outcomes(OTHER, 3) == {0, 4}
+
+
+def test_pin_outcome_without_a_frame():
+    pages = strict()
+    fillers = [0x5A400000 + 4 * number for number in range(16)]
+    for filler in fillers[:15]:
+        pages.pin_done(filler, 0, MapAnswer(filler, False, True))
+    # Fifteen pinned entries leave one frame to choose
+    assert pages.pin_outcomes(OTHER, 0, accessed=fillers[:15] + [OTHER]) == {0}
+
+    # Sixteen pinned entries fill the only page set of the bank
+    pages.pin_done(fillers[15], 0, MapAnswer(fillers[15], False, True))
+    assert pages.pin_causes(OTHER, 0) == {2}
+    assert pages.pin_outcomes(OTHER, 0, busy=True) == {1, 2}
+
+
+def test_pin_outcome_of_a_partly_pinned_page_set():
+    pages = PageMap(Geometry(4, 131072), fail=lambda message: (_ for _ in ()).throw(ModelError(message)))
+    fillers = [0x5A400000 + 8 * number for number in range(16)]
+    for filler in fillers:
+        pages.pin_done(filler, 0, MapAnswer(filler, False, True))
+    # Page set 0 is pinned full and page set 1 still has entries
+    assert pages.pin_outcomes(OTHER, 0, accessed=fillers) == {0}
+    others = [0x5A400004 + 8 * number for number in range(16)]
+    # With page set 1 full of traffic the choice may fall on page set 0
+    assert pages.pin_outcomes(OTHER, 0, accessed=fillers + others) == {0, 2, 4}
+
+
+def test_pin_outcome_of_a_bad_forward_entry():
+    pages = strict()
+    pages.pin_done(PAGE, 2, MapAnswer(0x5A3C0002 | 0x100, True, True))
+    pages.remap_errors.add(PAGE)
+    assert pages.pin_outcomes(PAGE, 1) == {6}
+    assert pages.pin_outcomes(OTHER, 1) == {0}
+    pages.reset()
+    assert pages.pin_outcomes(PAGE, 1) == {0}

@@ -4,6 +4,8 @@ import os
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
+from model import registers as regs
+
 REQUEST_OPS = ["read shared", "read unique", "upgrade", "writeback"]
 SNOOP_STATES = ["I", "S", "E", "M", "W", "D", "pending"]
 
@@ -31,7 +33,8 @@ def sample_grant(op, state):
 @CoverPoint("top.snoop.kind", xf=lambda kind, state, answer: kind, bins=["invalidate", "downgrade"])
 @CoverPoint("top.snoop.state", xf=lambda kind, state, answer: state, bins=SNOOP_STATES)
 @CoverPoint("top.snoop.answer", xf=lambda kind, state, answer: answer, bins=["ack", "data"])
-@CoverCross("top.snoop.kind_state", items=["top.snoop.kind", "top.snoop.state"])
+@CoverCross("top.snoop.kind_state", items=["top.snoop.kind", "top.snoop.state"],
+            ign_bins=[("downgrade", "S"), ("downgrade", "D")])
 def sample_snoop(kind, state, answer):
     pass
 
@@ -67,6 +70,29 @@ def sample_memory(kind, bridge):
                                     "first_apb_after_presetn", "apb_during_clk_reset"])
 def sample_reset(case):
     pass
+
+
+# Pin outcomes
+
+PIN_OUTCOMES = ["moved", "in_place", "unpin"] + [f"cause{cause}" for cause in sorted(regs.PIN_CAUSE_NAMES)]
+
+
+@CoverPoint("top.pin.outcome", bins=PIN_OUTCOMES)
+def sample_pin(outcome):
+    pass
+
+
+def sample_pins(pin_log):
+    """One sample for every pin command of a test, from the bench's pin log."""
+    for entry in pin_log:
+        status = entry["status"]
+        if entry["unpin"]:
+            outcome = "unpin"
+        elif not status & regs.PIN_DONE:
+            outcome = f"cause{(status >> regs.PIN_CAUSE_SHIFT) & 0xF}"
+        else:
+            outcome = "moved" if entry.get("moved") else "in_place"
+        sample_pin(outcome)
 
 
 def export(path, log=None):

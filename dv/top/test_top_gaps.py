@@ -18,7 +18,8 @@ MODULE = "zl2_gap_tests"
 
 def test_gap_inverse_parity():
     run_cases("gap_inverse_parity", "b4_64k", MODULE, ["test_setway_inverse_parity", "test_inverse_parity_in_swap",
-                                                       "test_inverse_parity_after_lock"], seed=140)
+                                                       "test_inverse_parity_after_lock",
+                                                       "test_remap_parity_at_pin_start"], seed=140)
 
 
 def test_gap_cancels():

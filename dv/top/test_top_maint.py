@@ -57,6 +57,10 @@ def test_maint_traffic():
     run_group(MODULE, "maint_traffic", ["test_traffic"], seed=84)
 
 
+def test_maint_invalidate_traffic():
+    run_group(MODULE, "maint_invalidate_traffic", ["test_invalidate_traffic"], seed=84)
+
+
 def test_maint_moved_page():
     run_group(MODULE, "maint_moved_page", ["test_moved_page", "test_during_swap", "test_setway_across_swap"], seed=85)
 

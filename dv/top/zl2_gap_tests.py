@@ -11,7 +11,8 @@ from maint import (Check, clear_error_log, counter, describe, expect_error_log, 
                    maint_wait, prepare)
 from model import registers as regs
 from swap_errors import BankRams, frame_set, wait_stream
-from zl2_mig_tests import cause_of, far_bank, flush_cores, forward_set_family, is_done, line_address
+from zl2_mig_tests import (cause_of, check_pin_outcome, far_bank, finish, flush_cores, forward_set_family,
+                           is_done, line_address, log_pin)
 from zl2_swap_error_tests import PLAIN, SwapCase, clear_causes, finish_case, read_counters, start_watch
 from zl2_swap_error_tests import new_bench as swap_bench
 from zl2_top_tests import address_set, page_in_bank, pages_of, record, scaled
@@ -106,7 +107,7 @@ async def test_setway_inverse_parity(dut):
     if bench.memory_line(address) == bench.model.value(address >> 6):
         bench.fail(f"{what}: memory holds the line's latest value, so it was written back")
     await bench.drain()
-    bench.finish("gap_setway_inverse_parity")
+    finish(bench, "gap_setway_inverse_parity")
 
 
 # Inverse-table parity met by a swap
@@ -139,6 +140,7 @@ async def test_inverse_parity_in_swap(dut):
     await bench.pin_start(page, target)
     rams.flip_inverse_rows(holder, rows)
     status = await bench.pin_wait()
+    log_pin(bench, page, target, status)
     await bench.drain()
     bench.log.info("cycle %d: %s ended with PIN_STATUS %#x", bench.cycle, what, status)
     if is_done(status) or cause_of(status) not in (regs.PIN_CAUSE_TABLE_FULL, regs.PIN_CAUSE_ERROR):
@@ -148,7 +150,56 @@ async def test_inverse_parity_in_swap(dut):
     compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {holder: 1})
     await expect_irq(bench, [regs.IRQ_REMAP_PARITY, regs.IRQ_PIN_FAILED], what)
     await expect_error_log(bench, regs.IRQ_REMAP_PARITY, holder, None, what)
-    bench.finish("gap_inverse_parity_in_swap")
+    finish(bench, "gap_inverse_parity_in_swap")
+
+
+# Forward entry failing parity before a pin
+
+@cocotb.test()
+async def test_remap_parity_at_pin_start(dut):
+    """The forward entry of a moved page fails parity before a pin of it is written: the home finds the
+    error as it reads the entry, and the pin fails with cause 6 before any swap asks for a permit."""
+    bench = await new_bench(dut, SEED + 5, **QUIET)
+    rams = BankRams(bench)
+    geometry = bench.geometry
+    home = 1
+    page = page_in_bank(bench, home, BASE_INDEX + 50)
+    holder = far_bank(bench, home)
+    target = next(bank for bank in range(geometry.num_banks) if bank not in (home, holder))
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    await prepare(bench, line_address(page, 6), "l2_dirty", [1, 2, 3, 0])
+
+    # Pinned away and unpinned, so the page keeps its forward entry at home
+    await bench.pin_checked(page, holder, expect="done")
+    await bench.pin_checked(page, holder, unpin=True, expect="done")
+    await flush_cores(bench)
+    parity = await all_counters(bench, regs.BANK_PARITY)
+    cancels = await all_counters(bench, regs.BANK_CANCELS)
+    migrations = await all_counters(bench, regs.BANK_MIGRATIONS)
+    await clear_error_log(bench)
+    await bench.reg_write(regs.IRQ_STATUS, regs.IRQ_BITS)
+    frame = bench.model.pages.frame_of(page)
+    what = (f"pin of page {page:#x} from frame {frame:#x} (bank {holder}) to bank {target}, its forward row at "
+            f"bank {home} failing parity")
+
+    rams.flip_forward_row(home, page)
+    bench.model.pages.remap_errors.add(page)
+    allowed = bench.model.pages.pin_outcomes(page, target)
+    written = await bench.pin_start(page, target)
+    status = await bench.pin_wait()
+    log_pin(bench, page, target, status, written)
+    bench.log.info("cycle %d: %s ended with PIN_STATUS %#x", bench.cycle, what, status)
+    check_pin_outcome(bench, page, target, status, allowed)
+    compare(bench, what, "BANK_PARITY", parity, await all_counters(bench, regs.BANK_PARITY), {home: 1})
+    compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {})
+    await expect_irq(bench, [regs.IRQ_REMAP_PARITY, regs.IRQ_PIN_FAILED], what)
+    await expect_error_log(bench, regs.IRQ_REMAP_PARITY, home, None, what)
+    answer = await bench.map_query(page)
+    if not answer.parity:
+        bench.fail(f"{what}: MAP_QUERY of the page after the error answers without the parity flag")
+    await bench.drain()
+    finish(bench, "gap_remap_parity_at_pin_start")
 
 
 # BANK_CANCELS
@@ -198,7 +249,7 @@ async def test_cancel_refused_permit(dut):
     await bench.read_back([address], core_index=3)
     await bench.drain()
     record("gap_cancel_refused_permit", {"steps": steps})
-    bench.finish("gap_cancel_refused_permit")
+    finish(bench, "gap_cancel_refused_permit")
 
 
 @cocotb.test()
@@ -227,18 +278,18 @@ async def test_cancel_failed_pin(dut):
     await bench.access(2, "store", line_address(page, 1))
     await bench.access(2, "evict", line_address(page, 1))
     what = f"pin of page {page:#x} (bank 3) into bank 0, every counter entry of which is pinned"
-    allowed = bench.model.pages.pin_causes(page, 0)
+    allowed = bench.model.pages.pin_outcomes(page, 0, accessed=fillers + [page])
+    if allowed != {regs.PIN_CAUSE_NO_FRAME}:
+        bench.fail(f"{what}: the model predicts {sorted(allowed)}, so the case does not test a pin without a frame")
     status = await bench.pin_checked(page, 0, expect="failed")
-    if cause_of(status) != regs.PIN_CAUSE_NO_FRAME or cause_of(status) not in allowed:
-        bench.fail(f"{what}: cause {cause_of(status)}, expected {regs.PIN_CAUSE_NO_FRAME} (model allows "
-                   f"{sorted(allowed)})")
+    check_pin_outcome(bench, page, 0, status, allowed)
     compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {3: 1})
     compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
     await bench.sync_maps(fillers + [page])
     await bench.read_back([line_address(filler, 5) for filler in fillers] + [line_address(page, 1)],
                           core_index=3)
     await bench.drain()
-    bench.finish("gap_cancel_failed_pin")
+    finish(bench, "gap_cancel_failed_pin")
 
 
 # Each reset alone, with swaps and maintenance running
@@ -350,7 +401,7 @@ async def test_clk_reset_alone(dut):
     await flush_cores(bench)
     await bench.read_back(addresses)
     await bench.drain()
-    bench.finish("gap_clk_reset_alone")
+    finish(bench, "gap_clk_reset_alone")
 
 
 @cocotb.test()
@@ -391,6 +442,7 @@ async def test_pclk_reset_alone(dut):
         bench.fail(f"{what}: the flush ended with {describe(status)}")
     bench.model.maint_any = False
     status = await bench.pin_wait()
+    log_pin(bench, page, dest, status)
     if not is_done(status) and cause_of(status) not in allowed:
         bench.fail(f"{what}: the pin of page {page:#x} to bank {dest} ended with cause {cause_of(status)}, "
                    f"the model allows {sorted(allowed)}")
@@ -421,7 +473,7 @@ async def test_pclk_reset_alone(dut):
     await bench.sync_maps(pages)
     await bench.read_back(addresses)
     await bench.drain()
-    bench.finish("gap_pclk_reset_alone")
+    finish(bench, "gap_pclk_reset_alone")
 
 
 # Port events after power-on and after a clk reset
@@ -600,7 +652,7 @@ async def test_reset_repeats_power_on(dut):
         if len(first) != len(second):
             bench.fail(f"{what}: {len(second)} events after the reset, {len(first)} after power-on")
     await bench.drain()
-    bench.finish(f"gap_reset_repeats_power_on_{PROBE_TRAFFIC}_{PROBE_WARM}")
+    finish(bench, f"gap_reset_repeats_power_on_{PROBE_TRAFFIC}_{PROBE_WARM}")
 
 
 # A demand read that finds an uncorrectable error on a line of a page being swapped
@@ -648,6 +700,7 @@ async def test_demand_read_uncorrectable_in_swap(dut):
     task = cocotb.start_soon(inject())
     await bench.pin_start(case.page, case.dest)
     status = await bench.pin_wait()
+    log_pin(bench, case.page, case.dest, status)
     if not task.done():
         task.cancel()
         bench.fail(f"pin of page {case.page:#x} ended (PIN_STATUS {status:#x}) before the error was placed")
@@ -683,7 +736,7 @@ async def test_demand_read_uncorrectable_in_swap(dut):
     if not again.err:
         bench.fail(f"{what}: a later load of the poisoned line came back without m_rdat_err")
     await bench.drain()
-    bench.finish("gap_demand_read_uncorrectable_in_swap")
+    finish(bench, "gap_demand_read_uncorrectable_in_swap")
 
 
 # Errors met by a one-bank homing swap
@@ -820,7 +873,7 @@ async def homing_case(dut, seed, kind):
     others = [line_address(page, line) for line in [0] + list(HOMING_LINES.values())]
     await bench.read_back([address for address in others if address not in skip], core_index=2)
     await bench.drain()
-    bench.finish(f"gap_homing_{kind}")
+    finish(bench, f"gap_homing_{kind}")
 
 
 @cocotb.test()
@@ -867,6 +920,7 @@ async def test_inverse_parity_after_lock(dut):
     bench.random_traffic(case.traffic, rate=0.1, evictions=0.0, max_outstanding=2)
     await bench.pin_start(case.page, case.dest)
     status = await bench.pin_wait()
+    log_pin(bench, case.page, case.dest, status)
     bench.stop_traffic()
     await bench.drain()
     if not task.done():
@@ -905,4 +959,4 @@ async def test_inverse_parity_after_lock(dut):
     # The partner now lives in the frame whose inverse rows were flipped, so its lines are not read
     skip = {line_address(case.partner, line) for line in case.lines.get(case.partner, [])}
     await finish_case(bench, case, what, skip=skip, sync=False)
-    bench.finish("gap_inverse_parity_after_lock")
+    finish(bench, "gap_inverse_parity_after_lock")

@@ -12,6 +12,7 @@ from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, bank_handle, check
                    maint_wait, prepare, sample_command, sample_outcome, settle, spare_core, tag_entry_width)
 from model import registers as regs
 from model.geometry import WAYS
+from swap_errors import BankRams
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 
@@ -771,6 +772,65 @@ async def test_traffic(dut):
     await bench.drain()
     bench.log.info("%d commands beside %d operations of traffic", commands, bench.issued)
     bench.finish("maint_traffic")
+
+
+@cocotb.test()
+async def test_invalidate_traffic(dut):
+    """Invalidates by address and by set and way beside random traffic in the same pages.
+
+    Each invalidated line sits alone in its set, and the traffic never stores to it, so what memory
+    holds after the invalidate is known. The traffic evicts nothing on its own, so every L1 copy of
+    the line is still where the command was written.
+    """
+    bench = await new_bench(dut, seed=SEED + 11, capacity=64)
+    geometry = bench.geometry
+    rams = BankRams(bench)
+    rng = bench.rng
+    pages = [BASE_PAGE + 0xE000 + (index * geometry.num_banks + bank) * geometry.page_sets
+             for bank in range(geometry.num_banks) for index in range(3)]
+    busy_lines = [page << 12 | line << 6 for page in pages for line in (1, 2, 40)]
+    for page in pages:
+        bench.memories[page & 1].write(page << 12, rng.randbytes(4096))
+
+    # One line per set, away from the sets that the traffic uses
+    cases = []
+    for number, (mode, state) in enumerate((mode, state) for mode in ("address", "setway")
+                                           for state in MATRIX_STATES if state != "absent"):
+        page = pages[number % len(pages)]
+        address = page << 12 | (8 + number) << 6
+        await prepare(bench, address, state, core_order(bench, number))
+        cases.append((mode, state, address))
+
+    bench.random_traffic(busy_lines, rate=0.25, stores=0.45, evictions=0.0)
+    for mode, state, address in cases:
+        await bench.clk_cycles(rng.randrange(20, 200))
+        line = address >> 6
+        bank, set_index, frame = line_place(bench, address)
+        what = (f"invalidate by {mode} of {address:#x} (bank {bank}, set {set_index:#x}) in state {state} "
+                f"{holders(bench, line)} under traffic")
+        sample_command(INVALIDATE, mode, "traffic")
+        bench.log.info("cycle %d: %s", bench.cycle, what)
+        check = Check(bench, INVALIDATE, line, what)
+        if mode == "address":
+            status = await maint(bench, INVALIDATE, address=address, limit=20000)
+            way = None
+        else:
+            way = rams.way_of(bank, set_index, frame)
+            if way is None:
+                bench.fail(f"{what}: no way of the set holds the line")
+                continue
+            status = await maint(bench, INVALIDATE, setway=(bank, set_index, way), limit=20000)
+        await verify_found(bench, INVALIDATE, mode, address, way, status, check, what)
+
+    bench.stop_traffic()
+    await bench.drain()
+    for core in bench.cores:
+        for held in list(core.held_lines()):
+            core.evict(held << 6)
+    await bench.drain()
+    await bench.read_back(busy_lines + [address for _, _, address in cases])
+    await bench.drain()
+    bench.finish("maint_invalidate_traffic")
 
 
 class SwapTiming:

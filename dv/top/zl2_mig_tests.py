@@ -5,7 +5,6 @@ import os
 
 import cocotb
 from cocotb.triggers import RisingEdge
-from cocotb_coverage.coverage import CoverPoint
 
 import cover_points
 from bench import Bench
@@ -24,26 +23,16 @@ QUIET = {"rdat_stall": 0.0, "rsp_stall": 0.0, "snp_stall": 0.0, "req_gap": 0.0, 
          "snoop_delay": 0, "data_delay": 0, "axi_stall": 0.0, "hints": 0.0}
 
 
-PIN_OUTCOMES = ["moved", "in_place", "unpin"] + [f"cause{cause}" for cause in sorted(regs.PIN_CAUSE_NAMES)]
-
-
-@CoverPoint("top.pin.outcome", bins=PIN_OUTCOMES)
-def sample_pin(outcome):
-    pass
-
-
 def finish(bench, name):
     """Sample the pin outcomes of the test, then write coverage and raise the first model error."""
-    for entry in bench.pin_log:
-        status = entry["status"]
-        if entry["unpin"]:
-            outcome = "unpin"
-        elif not is_done(status):
-            outcome = f"cause{cause_of(status)}"
-        else:
-            outcome = "moved" if entry.get("moved") else "in_place"
-        sample_pin(outcome)
+    cover_points.sample_pins(bench.pin_log)
     bench.finish(name)
+
+
+def log_pin(bench, page, bank, status, written=-1):
+    """Enter a pin that a test ran through pin_start and pin_wait in the bench's pin log."""
+    bench.pin_log.append({"page": page, "bank": bank, "unpin": False, "status": status, "written": written,
+                          "ended": bench.cycle, "moved": is_done(status)})
 
 
 async def new_bench(dut, seed=SEED, pages=(), **options):
@@ -734,12 +723,13 @@ async def test_pin_of_triggered_page(dut):
 
 # Random traffic with pins
 
-def check_pin_cause(bench, page, bank, status, allowed):
-    cause = cause_of(status)
-    if cause not in allowed:
-        names = ", ".join(f"{c} ({regs.PIN_CAUSE_NAMES[c]})" for c in sorted(allowed)) or "none, DONE"
-        bench.fail(f"pin of page {page:#x} to bank {bank} failed with cause {cause} "
-                   f"({regs.PIN_CAUSE_NAMES.get(cause, 'undefined')}), the model allows {names}")
+def check_pin_outcome(bench, page, bank, status, allowed):
+    """The pin's status against the outcomes the model allows (0 for DONE)."""
+    outcome = 0 if is_done(status) else cause_of(status)
+    if outcome not in allowed:
+        names = ", ".join("0 (DONE)" if c == 0 else f"{c} ({regs.PIN_CAUSE_NAMES[c]})" for c in sorted(allowed))
+        seen = "DONE" if outcome == 0 else f"cause {outcome} ({regs.PIN_CAUSE_NAMES.get(outcome, 'undefined')})"
+        bench.fail(f"pin of page {page:#x} to bank {bank} ended with {seen}, the model allows {names}")
 
 
 @cocotb.test()
@@ -765,6 +755,7 @@ async def test_random_pins(dut, seed):
     resets = {}
     # A refusal for table space sends a victim home, and that swap can hold a bank of the next pins
     homing = False
+    predictions = {True: 0, False: 0}
     for number in range(count):
         page = rng.choice(pages)
         if number in (count // 2, 3 * count // 4) and not bench.model.pages.is_pinned(page):
@@ -787,7 +778,14 @@ async def test_random_pins(dut, seed):
             continue
         if bench.model.pages.is_pinned(page):
             bank = bench.model.pages.bank_of_frame(bench.model.pages.frame_of(page))
-            if rng.random() < 0.6:
+            choice = rng.random()
+            if choice < 0.2:
+                away = rng.choice([other for other in range(geometry.num_banks) if other != bank])
+                allowed = bench.model.pages.pin_outcomes(page, away, busy=triggers or homing, accessed=pages)
+                predictions[len(allowed) == 1] += 1
+                status = await bench.pin_checked(page, away, expect="failed")
+                check_pin_outcome(bench, page, away, status, allowed)
+            elif choice < 0.65:
                 await bench.pin_checked(page, bank, unpin=True, expect="done")
             else:
                 await bench.pin_checked(page, bank, expect="done")
@@ -795,12 +793,18 @@ async def test_random_pins(dut, seed):
         frame = bench.model.pages.frame_of(page)
         bank = rng.randrange(geometry.num_banks)
         bench.log.info("pin of page %#x in frame %#x to bank %d at cycle %d", page, frame, bank, bench.cycle)
-        allowed = bench.model.pages.pin_causes(page, bank, busy=triggers or homing)
+        allowed = bench.model.pages.pin_outcomes(page, bank, busy=triggers or homing, accessed=pages)
+        predictions[len(allowed) == 1] += 1
         status = await bench.pin_checked(page, bank)
         entry = bench.pin_log[-1]
-        if not is_done(status):
-            check_pin_cause(bench, page, bank, status, allowed)
-            homing |= cause_of(status) == regs.PIN_CAUSE_TABLE_FULL
+        check_pin_outcome(bench, page, bank, status, allowed)
+        if not is_done(status) and cause_of(status) == regs.PIN_CAUSE_TABLE_FULL:
+            # The refusal named a victim, so the maps are read again once its homing swap has run
+            if triggers:
+                homing = True
+            else:
+                await bench.clk_cycles(300)
+                await bench.sync_maps(pages)
         displaced = bench.model.pages.occupant_of(frame)
         moved = [page] + ([displaced] if is_done(status) and displaced is not None else [])
         services.extend(service_times(bench, moved, entry["written"], entry["ended"]))
@@ -823,6 +827,8 @@ async def test_random_pins(dut, seed):
         outcomes[key] = outcomes.get(key, 0) + 1
     record(f"random_pins_seed{seed}", {"build": geometry.parameters(), "triggers": triggers, "resets": resets,
                                        "outcomes": outcomes, "pin_moves": bench.pin_moves,
+                                       "exact_predictions": predictions[True],
+                                       "set_predictions": predictions[False],
                                        "swap_service_max": max(services, default=None),
                                        "swap_requests": len(services),
                                        "migrations": [a - b for a, b in zip(after, before)]})

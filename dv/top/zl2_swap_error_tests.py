@@ -9,7 +9,7 @@ from maint import CODE_BITS, IRQ_NAMES, clear_error_log, counter
 from model import LINES_PER_PAGE, E, I, S
 from model import registers as regs
 from swap_errors import BankRams, PlacementError, frame_set, wait_stream
-from zl2_mig_tests import cause_of, far_bank, flush_cores, is_done, line_address
+from zl2_mig_tests import cause_of, far_bank, finish, flush_cores, is_done, line_address, log_pin
 from zl2_top_tests import page_in_bank
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -205,6 +205,7 @@ async def run_pin(bench, case, inject, limit=20000):
     written = await bench.pin_start(page, case.dest)
     bench.log.info("cycle %d: PIN_CMD written, page %#x to bank %d", written, page, case.dest)
     status = await bench.pin_wait(limit)
+    log_pin(bench, page, case.dest, status, written)
     bench.stop_traffic()
     if not task.done():
         task.cancel()
@@ -362,7 +363,7 @@ async def ecc_case(dut, seed, index, sides, count):
 
     poisoned = {address for address, entry in flipped.items() if count == 2 and entry["dirty"]}
     await finish_case(bench, case, what, skip=poisoned)
-    bench.finish(f"swap_errors_ecc_{count}_{'_'.join(sides)}")
+    finish(bench, f"swap_errors_ecc_{count}_{'_'.join(sides)}")
 
 
 def case_addresses(case):
@@ -500,7 +501,7 @@ async def parity_case(dut, seed, index, side, field):
         bench.fail(f"{what}: pin of page {case.page:#x} out of its frame with a quarantined set to bank "
                    f"{case.third}: cause {cause_of(status)}, expected {regs.PIN_CAUSE_QUARANTINE}")
     await bench.drain()
-    bench.finish(f"swap_errors_{field}_{side}")
+    finish(bench, f"swap_errors_{field}_{side}")
 
 
 @cocotb.test()
@@ -543,6 +544,7 @@ async def test_remap_parity_before_lock(dut):
     await bench.pin_start(case.page, case.dest)
     rams.flip_forward_row(home, case.page)
     status = await bench.pin_wait()
+    log_pin(bench, case.page, case.dest, status)
     bench.stop_traffic()
     await bench.drain()
     bench.log.info("cycle %d: %s ended with PIN_STATUS %#x", bench.cycle, what, status)
@@ -570,7 +572,7 @@ async def test_remap_parity_before_lock(dut):
             bench.fail(f"{what}: page {page:#x} answers frame {answer.frame:#x} after the cancelled swap")
     await finish_case(bench, case, what, skip={line_address(case.page, line) for line in case.lines[case.page]},
                       sync=False)
-    bench.finish("swap_errors_remap")
+    finish(bench, "swap_errors_remap")
 
 
 @cocotb.test()
@@ -595,6 +597,7 @@ async def test_remap_parity_after_lock(dut):
     bench.random_traffic(case.traffic, rate=0.1, evictions=0.0, max_outstanding=2)
     await bench.pin_start(case.page, case.dest)
     status = await bench.pin_wait()
+    log_pin(bench, case.page, case.dest, status)
     bench.stop_traffic()
     await bench.drain()
     if not task.done():
@@ -636,4 +639,4 @@ async def test_remap_parity_after_lock(dut):
     await clear_causes(bench)
     await finish_case(bench, case, what, skip={line_address(case.page, line) for line in case.lines[case.page]},
                       sync=False)
-    bench.finish("swap_errors_remap_after_lock")
+    finish(bench, "swap_errors_remap_after_lock")
