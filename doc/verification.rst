@@ -80,7 +80,8 @@ The model checks the following at every event.
        the line)
    * - snoop shown
      - no grant of that line to that core is between its first beat (or
-       rsp) and its completion
+       rsp) and its completion, and a downgrade goes only to the owner (a
+       core in E, M or W, or with a request pending)
    * - every state change
      - one owner (E, M or W) and nothing else, or any number of S holders
    * - AXI read or write address
@@ -106,6 +107,10 @@ fails any request older than 20,000 cycles.
 
 Registers are checked against a small register model (dv/model/registers.py)
 that holds the reset values and field masks of the read-write registers.
+The counter entry of one frame and the triggers it fires are modelled in
+dv/model/heat.py, from the rules of the architecture description (Counter
+table and placement), so that a test can predict when a trigger fires and
+what BANK_CANCELS counts.
 
 Running
 -------
@@ -2535,8 +2540,15 @@ full build for well over an hour on a shared machine.
        cycles into a pin (every page must then answer its own frame, and
        data is memory's), and later a pclk reset hits a PIN_STATUS read of a
        running pin, which must still end with DONE. Seed 3 also runs the
-       triggers. Before every pin the model (PageMap.pin_outcomes) names the
-       outcomes it allows, and the pin must end with one of them. The maps
+       triggers, and seeds 1 and 2 clear the trigger enables, so that only
+       pins count in BANK_CANCELS. Before every pin the model
+       (PageMap.pin_outcomes) names the outcomes it allows, and the pin must
+       end with one of them. Without triggers BANK_CANCELS must then rise
+       as PageMap.pin_cancels says, by one at the holder for a failed pin
+       and nowhere for the others. The counts are not checked for a pin of
+       a page pinned elsewhere, where the interface does not say which bank
+       refuses it, nor for a refusal for table space, whose homing swap may
+       be cancelled in the same window. The maps
        are synced every four pins and after a refusal for table space, every
        line is read back, BANK_MIGRATIONS rises by at least two per pin that
        moved a page since the clk reset, and every request to the two pages
@@ -3664,10 +3676,11 @@ specification and the model.
    * - test_cancel_refused_permit (test_gap_cancels)
      - a pin starts a swap, RATE_CAP is 0xFFFF and the enable is set;
        cluster 1 reads a page of bank 2 once and cluster 0 then reads it
-       T1 + 2 times (T1 = 3): each solo trigger from read T1 + 1 on is
-       refused its permit, so BANK_CANCELS of bank 2 rises by 0, 0, 0, 0,
-       1, 1 over the reads and nowhere else, and BANK_MIGRATIONS stays
-     - passed (seed 141)
+       T1 + 2 times (T1 = 3). Every trigger that the model's counter entry
+       fires is refused its permit, so BANK_CANCELS of bank 2 must rise by
+       one at each such read (0, 0, 0, 0, 1, 1) and nowhere else, and
+       BANK_MIGRATIONS stays
+     -
    * - test_cancel_failed_pin (test_gap_cancels)
      - 16 pages of bank 0 take its 16 counter entries and are pinned in
        place (no count anywhere); the model must then predict cause 2

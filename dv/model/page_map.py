@@ -304,9 +304,8 @@ class PageMap:
         index is not part of the interface, so above that load DONE and cause
         4 are both possible. Without exact maps cause 4 is always possible.
 
-        remap_errors names the pages whose forward entry, or whose frame's
-        inverse entry, a test has made fail parity before the pin is written.
-        Their pins fail with cause 6. Causes 5 and 6 are never expected
+        remap_errors names the pages whose forward entry a test has made fail
+        parity before the pin is written. Their pins fail with cause 6. Causes 5 and 6 are never expected
         otherwise, because no other error is placed.
         """
         if page in self.remap_errors:
@@ -346,6 +345,23 @@ class PageMap:
         if crowded or not self.exact:
             outcomes.add(4)
         return outcomes
+
+    def pin_cancels(self, page, outcome):
+        """The BANK_CANCELS rise, bank by bank, of a pin of the page that ended with outcome.
+
+        A pin that fails after asking for its swap counts once at the bank
+        that holds the page, and DONE counts nowhere. A forward entry that
+        fails parity stops the pin at the page's home before it asks. The
+        interface does not say where a pin of a page pinned elsewhere is
+        refused, so cause 3 gives None.
+        """
+        if outcome == 0:
+            return {}
+        if outcome == 3:
+            return None
+        if outcome == 6 and page in self.remap_errors:
+            return {}
+        return {self.bank_of_frame(self.frame_of(page)): 1}
 
     def pin_causes(self, page, bank, busy=False, accessed=None):
         """The failure causes of pin_outcomes, DONE left out."""

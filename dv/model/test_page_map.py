@@ -163,3 +163,14 @@ def test_pin_outcome_of_a_bad_forward_entry():
     assert pages.pin_outcomes(OTHER, 1) == {0}
     pages.reset()
     assert pages.pin_outcomes(PAGE, 1) == {0}
+
+
+def test_pin_cancels():
+    pages = strict()
+    assert pages.pin_cancels(PAGE, 0) == {}
+    assert pages.pin_cancels(PAGE, 2) == {0: 1}
+    pages.pin_done(PAGE, 2, MapAnswer(0x5A3C0002 | 0x100, True, True))
+    assert pages.pin_cancels(PAGE, 4) == {2: 1}
+    assert pages.pin_cancels(PAGE, 3) is None
+    pages.remap_errors.add(PAGE)
+    assert pages.pin_cancels(PAGE, 6) == {}

@@ -10,6 +10,7 @@ from bench import Bench
 from maint import (Check, clear_error_log, counter, describe, expect_error_log, expect_irq, maint, maint_start,
                    maint_wait, prepare)
 from model import registers as regs
+from model.heat import CounterEntry
 from swap_errors import BankRams, frame_set, wait_stream
 from zl2_mig_tests import (cause_of, check_pin_outcome, far_bank, finish, flush_cores, forward_set_family,
                            is_done, line_address, log_pin)
@@ -192,7 +193,8 @@ async def test_remap_parity_at_pin_start(dut):
     check_pin_outcome(bench, page, target, status, allowed)
     compare(bench, what, "BANK_PARITY", parity, await all_counters(bench, regs.BANK_PARITY), {home: 1})
     compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
-    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {})
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS),
+            bench.model.pages.pin_cancels(page, cause_of(status)))
     await expect_irq(bench, [regs.IRQ_REMAP_PARITY, regs.IRQ_PIN_FAILED], what)
     await expect_error_log(bench, regs.IRQ_REMAP_PARITY, home, None, what)
     answer = await bench.map_query(page)
@@ -234,14 +236,18 @@ async def test_cancel_refused_permit(dut):
         await bench.access(core, "evict", address)
         await bench.clk_cycles(SETTLE)
         steps.append(await counter(bench, home, regs.BANK_CANCELS) - before)
-    expected = [0] * (t1 + 1) + [1, 1]
+    # Every trigger the entry fires is refused its permit and cancelled at the page's bank
+    entry = CounterEntry(bench.geometry.num_clusters)
+    expected = [int(entry.access(core // 2, bench.geometry.is_local(core, home), t1, 255) is not None)
+                for core in readers]
     what = f"solo triggers of page {page:#x} at bank {home} within the rate cap after a pin"
     if steps != expected:
         bench.fail(f"{what}: BANK_CANCELS of bank {home} rose by {steps} over the reads {readers}, "
                    f"expected {expected}")
     if bench.cycle - start > 0xFFFF:
         bench.fail(f"{what}: the reads took {bench.cycle - start} cycles, beyond the rate cap")
-    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {home: 2})
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS),
+            {home: sum(expected)})
     compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
     answer = await bench.map_query(page)
     bench.model.pages.check_answer(page, answer)
@@ -283,7 +289,8 @@ async def test_cancel_failed_pin(dut):
         bench.fail(f"{what}: the model predicts {sorted(allowed)}, so the case does not test a pin without a frame")
     status = await bench.pin_checked(page, 0, expect="failed")
     check_pin_outcome(bench, page, 0, status, allowed)
-    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS), {3: 1})
+    compare(bench, what, "BANK_CANCELS", cancels, await all_counters(bench, regs.BANK_CANCELS),
+            bench.model.pages.pin_cancels(page, cause_of(status)))
     compare(bench, what, "BANK_MIGRATIONS", migrations, await all_counters(bench, regs.BANK_MIGRATIONS), {})
     await bench.sync_maps(fillers + [page])
     await bench.read_back([line_address(filler, 5) for filler in fillers] + [line_address(page, 1)],

@@ -16,6 +16,8 @@ SEED = int(os.environ.get("ZL2_SEED", "1"))
 SEEDS = [int(seed) for seed in os.environ.get("ZL2_SEEDS", str(SEED)).split(",")]
 MIGRATION_SEEDS = [int(seed) for seed in os.environ.get("ZL2_MIGRATION_SEEDS", str(SEED)).split(",")]
 
+CTRL_SCRUB = 1 << 3
+
 SWAP_SERVICE_LIMIT = 300
 OTHER_PAGE_GAIN_LIMIT = 8
 
@@ -732,6 +734,26 @@ def check_pin_outcome(bench, page, bank, status, allowed):
         bench.fail(f"pin of page {page:#x} to bank {bank} ended with {seen}, the model allows {names}")
 
 
+async def pin_against_model(bench, page, bank, allowed=None, cancels=False, unpin=False, expect=None):
+    """Run a pin or unpin and check its outcome against the set the model allowed, and with cancels its
+    BANK_CANCELS rise at every bank. A refusal for table space is left out of the count check, because
+    the homing swap it starts can be cancelled in the same window."""
+    before = await bank_counters(bench, regs.BANK_CANCELS) if cancels else None
+    status = await bench.pin_checked(page, bank, unpin=unpin, expect=expect)
+    outcome = 0 if is_done(status) else cause_of(status)
+    if allowed is not None:
+        check_pin_outcome(bench, page, bank, status, allowed)
+    if cancels and outcome != regs.PIN_CAUSE_TABLE_FULL:
+        expected = {} if unpin else bench.model.pages.pin_cancels(page, outcome)
+        if expected is not None:
+            after = await bank_counters(bench, regs.BANK_CANCELS)
+            rises = [(now - then) & 0xFFFFFFFF for now, then in zip(after, before)]
+            if rises != [expected.get(number, 0) for number in range(bench.geometry.num_banks)]:
+                bench.fail(f"{'unpin' if unpin else 'pin'} of page {page:#x} to bank {bank} ended with "
+                           f"PIN_STATUS {status:#x}: BANK_CANCELS rose by {rises}, the model expects {expected}")
+    return status
+
+
 @cocotb.test()
 @cocotb.parametrize(seed=SEEDS)
 async def test_random_pins(dut, seed):
@@ -748,6 +770,10 @@ async def test_random_pins(dut, seed):
         await bench.reg_write(regs.THRESH, 0x0402)
         await bench.reg_write(regs.RATE_CAP, 32)
         await bench.reg_write(regs.CTRL, 0xF)
+    else:
+        # Without trigger enables only the pins count in BANK_CANCELS
+        await bench.reg_write(regs.CTRL, CTRL_SCRUB)
+    cancels = not triggers
     before = await bank_counters(bench, regs.BANK_MIGRATIONS)
     bench.random_traffic(addresses, rate=0.25, stores=0.45, evictions=0.08)
     services = []
@@ -771,6 +797,8 @@ async def test_random_pins(dut, seed):
                     await bench.reg_write(regs.THRESH, 0x0402)
                     await bench.reg_write(regs.RATE_CAP, 32)
                     await bench.reg_write(regs.CTRL, 0xF)
+                else:
+                    await bench.reg_write(regs.CTRL, CTRL_SCRUB)
             else:
                 await pclk_reset_during_pin(bench, page, dest, delay, busy_allowed=triggers)
                 bench.pin_moves += bench.pin_log[-1]["moved"]
@@ -783,21 +811,19 @@ async def test_random_pins(dut, seed):
                 away = rng.choice([other for other in range(geometry.num_banks) if other != bank])
                 allowed = bench.model.pages.pin_outcomes(page, away, busy=triggers or homing, accessed=pages)
                 predictions[len(allowed) == 1] += 1
-                status = await bench.pin_checked(page, away, expect="failed")
-                check_pin_outcome(bench, page, away, status, allowed)
+                await pin_against_model(bench, page, away, allowed, cancels, expect="failed")
             elif choice < 0.65:
-                await bench.pin_checked(page, bank, unpin=True, expect="done")
+                await pin_against_model(bench, page, bank, cancels=cancels, unpin=True, expect="done")
             else:
-                await bench.pin_checked(page, bank, expect="done")
+                await pin_against_model(bench, page, bank, cancels=cancels, expect="done")
             continue
         frame = bench.model.pages.frame_of(page)
         bank = rng.randrange(geometry.num_banks)
         bench.log.info("pin of page %#x in frame %#x to bank %d at cycle %d", page, frame, bank, bench.cycle)
         allowed = bench.model.pages.pin_outcomes(page, bank, busy=triggers or homing, accessed=pages)
         predictions[len(allowed) == 1] += 1
-        status = await bench.pin_checked(page, bank)
+        status = await pin_against_model(bench, page, bank, allowed, cancels)
         entry = bench.pin_log[-1]
-        check_pin_outcome(bench, page, bank, status, allowed)
         if not is_done(status) and cause_of(status) == regs.PIN_CAUSE_TABLE_FULL:
             # The refusal named a victim, so the maps are read again once its homing swap has run
             if triggers:
