@@ -2318,8 +2318,8 @@ list. The bins listed there are the following:
   line being swapped (test_setway_across_swap, test_setway_during_lock)
   use flushes.
 
-The pin failures with causes 2, 5 and 6 are sampled by test_cancel_failed_pin,
-the quarantine cases of the swap error tests and
+The pin failures with causes 2, 5 and 6 are sampled by
+test_cancel_failed_pin, the quarantine cases of the swap error tests and
 test_remap_parity_at_pin_start, and an invalidate under traffic by
 test_invalidate_traffic. The upgrade that misses in the L2 and m_rsp_err are
 hit by test_upgrade_miss and test_upgrade_error (Test plan). m_rsp_err needs
@@ -2548,11 +2548,11 @@ full build for well over an hour on a shared machine.
        and nowhere for the others. The counts are not checked for a pin of
        a page pinned elsewhere, where the interface does not say which bank
        refuses it, nor for a refusal for table space, whose homing swap may
-       be cancelled in the same window. The maps
-       are synced every four pins and after a refusal for table space, every
-       line is read back, BANK_MIGRATIONS rises by at least two per pin that
-       moved a page since the clk reset, and every request to the two pages
-       of a pin, taken while the pin ran, is answered within 300 cycles
+       be cancelled in the same window. The maps are synced every four pins
+       and after a refusal for table space, every line is read back,
+       BANK_MIGRATIONS rises by at least two per pin that moved a page since
+       the clk reset, and every request to the two pages of a pin, taken
+       while the pin ran, is answered within 300 cycles
      -
      -
    * - test_random_migration (test_mig_random_triggers, seed 4, and
@@ -2663,7 +2663,8 @@ bits above the bank bits, so they share one set at every table size.
 Measured figures go to figures_<test>.json in the entry's folder under the
 build (build/sim/mig_b4_64k/<entry>/ by default). random_pins_seed<n> gives
 the pin outcomes, how many pins had one outcome or a set predicted, and the
-longest service time of a request to a page while it was swapped, and the latency figures are described below.
+longest service time of a request to a page while it was swapped. The
+latency figures are described below.
 
 Swap latency measurement
 ------------------------
@@ -3449,9 +3450,9 @@ back, then stored again by another core).
      - passed
    * - test_invalidate_traffic (test_maint_invalidate_traffic)
      - 14 invalidates, by address and by set and way, of lines in seven
-       states (clean or dirty in the L2, E, M, shared by three cores, the
-       same dirty in the L2, M over a dirty L2 copy) while random loads and
-       stores of all four cores run on other sets of the same pages. Each
+       states (clean or dirty in the L2, E, M, shared by three cores over a
+       clean or a dirty L2 copy, M over a dirty L2 copy) while random loads
+       and stores of all four cores run on other sets of the same pages. Each
        line is alone in its set and the traffic never stores to it or
        evicts on its own. Every command must end with DONE and FOUND and
        without WRITTEN or any AXI write, invalidate every L1 copy, set only

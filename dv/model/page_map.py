@@ -283,9 +283,10 @@ class PageMap:
 
         busy says that another swap may hold a bank of the pair or move the
         page on its way (triggers on, or a homing swap after a refusal), which
-        adds cause 1. A page pinned elsewhere fails with cause 3 before any
-        frame is asked for, and a pin into the bank that holds the page only
-        sets the pin bit.
+        adds cause 1 to every case. A page pinned elsewhere fails with cause
+        3, or with cause 1 when busy, because the interface does not say
+        whether the pin bit or the permit is checked first. A pin into the
+        bank that holds the page only sets the pin bit.
 
         Otherwise the destination chooses a frame. accessed names every page
         that has been accessed or pinned since the clk reset (None if that is
@@ -305,16 +306,17 @@ class PageMap:
         4 are both possible. Without exact maps cause 4 is always possible.
 
         remap_errors names the pages whose forward entry a test has made fail
-        parity before the pin is written. Their pins fail with cause 6. Causes 5 and 6 are never expected
-        otherwise, because no other error is placed.
+        parity before the pin is written. Their pins fail with cause 6.
+        Causes 5 and 6 are never expected otherwise, because no other error
+        is placed.
         """
         if page in self.remap_errors:
             return {6}
         frame = self.frame_of(page)
         holder = self.bank_of_frame(frame)
-        if page in self.pins and holder != bank:
-            return {3}
         outcomes = {1} if busy else set()
+        if page in self.pins and holder != bank:
+            return outcomes | {3}
         if holder == bank:
             return outcomes | {0}
 

@@ -104,6 +104,7 @@ def test_pin_outcomes_follow_the_maps():
     # Pinned elsewhere: cause 3 alone; pinned where it lives: DONE, or a busy bank
     pages.pin_done(PAGE, 2, MapAnswer(0x5A3C0002 | 0x100, True, True))
     assert pages.pin_outcomes(PAGE, 1) == {3}
+    assert pages.pin_outcomes(PAGE, 1, busy=True) == {1, 3}
     assert pages.pin_outcomes(PAGE, 2) == {0}
     assert pages.pin_outcomes(PAGE, 2, busy=True) == {0, 1}
     pages.reset()
