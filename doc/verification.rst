@@ -3754,14 +3754,11 @@ specification and the model.
        pin, after which the quiet options are restored
      - passed (seed 144)
 
-All entries of dv/top/test_top_gaps.py were run with ``ZL2_SLOW=1 python3
--m pytest -q -n 2 dv/top/test_top_gaps.py``, and all 8 passed in 66 s,
-test_gap_resets_migration_build on the migration build (8 banks of 256 KiB)
-and the others on the four-bank model. test_mig_random (seeds 1 and 3 of test_random_pins) passed
-with the cause check, and test_top_swap_errors.py was run again for the
-inverse table rows that BankRams now also finds. test_homing_swap_ecc and
-test_homing_swap_tag_parity reach the one-bank swap as a homing swap from
-the page's empty own frame, so only the frame it lives in streams.
+test_homing_swap_ecc and test_homing_swap_tag_parity reach the one-bank
+swap as a homing swap from the page's empty own frame, so only the frame it
+lives in streams. The entries run with ``python3 -m pytest -q -n 2
+dv/top/test_top_gaps.py``, and ZL2_SLOW=1 adds the one on the migration
+build (8 banks of 256 KiB).
 
 The power-on comparison was also run by hand with other traffic and warm-up
 runs (doc/known_issues.rst, Weaknesses). Two things in the testbench had to
