@@ -2531,8 +2531,9 @@ full build for well over an hour on a shared machine.
      - as above, but the pin is of the page whose solo trigger fired
      -
      - passed (seeds 40 and 228)
-   * - test_random_pins (test_mig_random, seeds 1 and 3, and
-       test_mig_random_more_seeds, seed 2, in make test-long)
+   * - test_random_pins (test_mig_random, seeds 1 and 3, and in make
+       test-long test_mig_random_more_seeds, seed 2, and
+       test_mig_random_long, seed 2 with three times the pins)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another. A pinned page is
        unpinned, pinned again in place, or pinned to another bank, which

@@ -120,6 +120,14 @@ def test_mig_random_more_seeds():
     run_mig("mig_random_more_seeds", "b4_64k", [], seed=23, seeds=(2,))
 
 
+# Seed 2 with three times the pins
+@slow
+@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
+                   reason="3 of 467 requests to a page being swapped are answered after more than 300 cycles (318)")
+def test_mig_random_long():
+    run_mig("mig_random_long", "b4_64k", [], seed=23, seeds=(2,), scale=3)
+
+
 def test_mig_random_triggers():
     run_mig("mig_random_triggers", "b4_64k", [], seed=29, migration_seeds=(4,))
 

@@ -160,7 +160,7 @@ async def test_inverse_parity_in_swap(dut):
 async def test_remap_parity_at_pin_start(dut):
     """The forward entry of a moved page fails parity before a pin of it is written: the home finds the
     error as it reads the entry, and the pin fails with cause 6 before any swap asks for a permit."""
-    bench = await new_bench(dut, SEED + 5, **QUIET)
+    bench = await new_bench(dut, SEED + 10, **QUIET)
     rams = BankRams(bench)
     geometry = bench.geometry
     home = 1
