@@ -2309,19 +2309,15 @@ D is not a bin either, because a downgrade goes only to the line's owner
 
 ``make coverage`` merges the cover point files of every top-level run and
 fails on any bin that no run hit and dv/coverage_exclusions.txt does not
-list. The bins listed there are the following:
-
-* an invalidate by address or by set and way that finds an uncorrectable
-  error, which cannot happen because an invalidate never reads the line;
-* a clean or an invalidate by set and way on a line being swapped, which
-  is not run, because the tests that aim a command by set and way at a
-  line being swapped (test_setway_across_swap, test_setway_during_lock)
-  use flushes.
+list. The only bins listed there are an invalidate by address or by set and
+way that finds an uncorrectable error, which cannot happen because an
+invalidate never reads the line.
 
 The pin failures with causes 2, 5 and 6 are sampled by
 test_cancel_failed_pin, the quarantine cases of the swap error tests and
-test_remap_parity_at_pin_start, and an invalidate under traffic by
-test_invalidate_traffic. The upgrade that misses in the L2 and m_rsp_err are
+test_remap_parity_at_pin_start. An invalidate under traffic is hit by
+test_invalidate_traffic, and a clean and an invalidate by set and way on a
+line being swapped by test_setway_ops_during_lock. The upgrade that misses in the L2 and m_rsp_err are
 hit by test_upgrade_miss and test_upgrade_error (Test plan). m_rsp_err needs
 a tag parity error, which the test places in the bank's tag RAM row as the
 maintenance tests do.
@@ -3496,6 +3492,12 @@ back, then stored again by another core).
        unregistered lookup, now that of the next set, and the command ended
        DONE with FOUND clear. With the registered lookup (commit bf62d79) the
        entry passed at seed 86
+   * - test_setway_ops_during_lock (test_maint_setway_ops_during_lock)
+     - the same with cleans and invalidates, alternately, in eight rounds.
+       A clean must write the line and leave it in the L2 at its new frame
+       (the next load hits), and an invalidate must drop it without a write
+       (the next load reads memory's old value)
+     -
 
 .. code-block:: sh
 

@@ -67,3 +67,7 @@ def test_maint_moved_page():
 
 def test_maint_setway_during_lock():
     run_group(MODULE, "maint_setway_lock", ["test_setway_during_lock"], seed=86)
+
+
+def test_maint_setway_ops_during_lock():
+    run_group(MODULE, "maint_setway_ops_lock", ["test_setway_ops_during_lock"], seed=86)

@@ -888,8 +888,8 @@ def way_of(bench, bank, set_index, frame):
     return None
 
 
-async def setway_round(bench, slots, line_in_page, delay, target=None, always_act=False):
-    """Pin a dirty line's page away and flush the line by set and way delay cycles after PIN_CMD.
+async def setway_round(bench, slots, line_in_page, delay, target=None, always_act=False, op=FLUSH):
+    """Pin a dirty line's page away and run op on the line by set and way delay cycles after PIN_CMD.
     Gives the timing seen and whether the command acted on the line. With always_act, a
     command must act on its line even when its probes ran during the lock."""
     index = line_in_page
@@ -902,17 +902,17 @@ async def setway_round(bench, slots, line_in_page, delay, target=None, always_ac
     geometry = bench.geometry
     if target is None:
         target = (bank + geometry.num_banks // 2) % geometry.num_banks
-    what = f"flush by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) {delay} cycles " \
-           f"after a pin of its page to bank {target}"
-    sample_command(FLUSH, "setway", "swapping")
-    check = Check(bench, FLUSH, line, what)
+    what = f"{MAINT_OP_NAMES[op]} by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) " \
+           f"{delay} cycles after a pin of its page to bank {target}"
+    sample_command(op, "setway", "swapping")
+    check = Check(bench, op, line, what)
     timing = SwapTiming(bench, bank, frame)
     if delay is not None:
         await bench.reg_write(regs.PIN_PAGE, page)
         await bench.reg_write(regs.PIN_CMD, target)
         await bench.clk_cycles(delay)
     issued = bench.cycle
-    await bench.reg_write(regs.MAINT_CMD, maint_command(FLUSH, (bank, set_index, way)))
+    await bench.reg_write(regs.MAINT_CMD, maint_command(op, (bank, set_index, way)))
     status = await maint_wait(bench, what, limit=20000)
     if delay is not None:
         pin_status = await bench.pin_wait()
@@ -936,11 +936,15 @@ async def setway_round(bench, slots, line_in_page, delay, target=None, always_ac
     acted = bool(status & regs.MAINT_FOUND)
     if must_act or acted:
         # The probes found the line, so the command acts on it wherever the swap took it
-        check.status(status, written=True)
-        check.memory_holds_latest()
+        if op == INVALIDATE:
+            check.status(status, written=False)
+            bench.model.forget(line)
+        else:
+            check.status(status, written=True)
+            check.memory_holds_latest()
         check.done()
         await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
-        await check_in_l2(bench, address, spare_core(bench, line), what, expect_hit=False)
+        await check_in_l2(bench, address, spare_core(bench, line), what, expect_hit=op == CLEAN)
     else:
         check.done()
         if status & regs.MAINT_ERROR:
@@ -1016,3 +1020,17 @@ async def test_setway_during_lock(dut):
         await setway_round(bench, slots, 2 + index, delay, target=target - index % 2, always_act=True)
     await bench.drain()
     bench.finish("maint_setway_lock")
+
+
+@cocotb.test()
+async def test_setway_ops_during_lock(dut):
+    """Cleans and invalidates by set and way whose probes run while a swap holds the frame locked."""
+    bench = await new_bench(dut, seed=SEED + 13)
+    slots = Slots(bench, BASE_PAGE + 0x30000)
+    aim, target = await setway_calibration(bench, slots)
+
+    for index, delay in enumerate(range(max(0, aim - 4), max(0, aim - 4) + 8)):
+        op = CLEAN if index % 2 else INVALIDATE
+        await setway_round(bench, slots, 2 + index, delay, target=target - index // 2 % 2, always_act=True, op=op)
+    await bench.drain()
+    bench.finish("maint_setway_ops_lock")
