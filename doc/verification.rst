@@ -80,7 +80,8 @@ The model checks the following at every event.
        the line)
    * - snoop shown
      - no grant of that line to that core is between its first beat (or
-       rsp) and its completion
+       rsp) and its completion, and a downgrade goes only to the owner (a
+       core in E, M or W, or with a request pending)
    * - every state change
      - one owner (E, M or W) and nothing else, or any number of S holders
    * - AXI read or write address
@@ -106,6 +107,10 @@ fails any request older than 20,000 cycles.
 
 Registers are checked against a small register model (dv/model/registers.py)
 that holds the reset values and field masks of the read-write registers.
+The counter entry of one frame and the triggers it fires are modelled in
+dv/model/heat.py, from the rules of the architecture description (Counter
+table and placement), so that a test can predict when a trigger fires and
+what BANK_CANCELS counts.
 
 Running
 -------
@@ -1827,8 +1832,9 @@ Cover points
    * - top.grant.state, top.grant.upgrade_answer
      - S, E, M granted; upgrade answered by grant or by data
    * - top.snoop.kind_state, top.snoop.answer
-     - invalidate or downgrade by the core's state (I, S, E, M, W, D, or a
-       request pending), answered by ack or data
+     - invalidate by the core's state (I, S, E, M, W, D, or a request
+       pending), downgrade by the same states but S and D, answered by ack
+       or data
    * - top.writeback.answer, top.writeback.race
      - go with no snoop of the writeback buffer, ack after such a snoop
    * - top.error.kind
@@ -1841,38 +1847,31 @@ Cover points
        during clk reset
 
 The maintenance tests add top.maint.op_mode_state (operation by mode by
-line state) and top.maint.outcome, and the migration tests top.pin.outcome
-(a move, a pin in place, an unpin, or a failure by cause).
+line state) and top.maint.outcome, and the migration, swap error and gap
+tests top.pin.outcome (a move, a pin in place, an unpin, or a failure by
+cause).
 
 Retries are not a cover point, because a RETRY never reaches the cluster
 port. The agent sends a retried request again itself (interface
-specification, Coherence at the cluster port).
+specification, Coherence at the cluster port), and the bench fails on any
+m_rsp_op that the port does not define. A downgrade snoop of a core in S or
+D is not a bin either, because a downgrade goes only to the line's owner
+(same section), and the model fails on one.
 
 ``make coverage`` merges the cover point files of every top-level run and
 fails on any bin that no run hit and dv/coverage_exclusions.txt does not
-list. In the run of ``bash .ci/run`` on commit 78e5911, 180 of 191 bins were
-hit and the other 11 are listed there with their reasons:
+list. The only bins listed there are an invalidate by address or by set and
+way that finds an uncorrectable error, which cannot happen because an
+invalidate never reads the line.
 
-* a downgrade snoop of a core in S or D, which the protocol never sends,
-  because a downgrade goes only to the owner and a core in S or D is not
-  the owner;
-* an invalidate by address or by set and way that finds an uncorrectable
-  error, which cannot happen because an invalidate never reads the line;
-* a clean or an invalidate by set and way on a line being swapped, which
-  is not run, because the tests that aim a command by set and way at a
-  line being swapped (test_setway_across_swap, test_setway_during_lock)
-  use flushes;
-* an invalidate under traffic, which test_traffic leaves out because the
-  model cannot order the memory value it leaves against stores in flight;
-* pin failures with cause 2 and 5, which test_pinned_pages_stay and the swap
-  error tests check without sampling the cover point, and cause 6, which no
-  test is known to reach (the swap error test of a remap parity error
-  accepts cause 4 or 6).
-
-The upgrade that misses in the L2 and m_rsp_err, which no earlier test
-reached, are hit by test_upgrade_miss and test_upgrade_error (Test plan).
-m_rsp_err needs a tag parity error, which the test places in the bank's tag
-RAM row as the maintenance tests do.
+The pin failures with causes 2, 5 and 6 are sampled by
+test_cancel_failed_pin, the quarantine cases of the swap error tests and
+test_remap_parity_at_pin_start. An invalidate under traffic is hit by
+test_invalidate_traffic, and a clean and an invalidate by set and way on a
+line being swapped by test_setway_ops_during_lock. The upgrade that misses in the L2 and m_rsp_err are
+hit by test_upgrade_miss and test_upgrade_error (Test plan). m_rsp_err needs
+a tag parity error, which the test places in the bank's tag RAM row as the
+maintenance tests do.
 
 Not tested yet
 --------------
@@ -2066,22 +2065,29 @@ full build for well over an hour on a shared machine.
    * - test_pin_of_triggered_page (test_mig_pin_beside_trigger)
      - as above, but the pin is of the page whose solo trigger fired
      -
-   * - test_random_pins (test_mig_random, seeds 1 and 3, and
-       test_mig_random_more_seeds, seed 2, in make test-long)
+   * - test_random_pins (test_mig_random, seeds 1 and 3, and in make
+       test-long test_mig_random_more_seeds, seed 2, and
+       test_mig_random_long, seed 2 with three times the pins)
      - random traffic with backpressure on every port, and pins and unpins
-       to random pages and banks one after another; halfway through, a clk
-       reset lands 10 to 250 cycles into a pin (every page must then answer
-       its own frame, and data is memory's), and later a pclk reset hits a
-       PIN_STATUS read of a running pin, which must still end with DONE;
-       seed 3 also runs the triggers; maps synced every four pins,
-       read-back of every line, BANK_MIGRATIONS at least two per pin that
-       moved a page since the clk reset, and every request to the two pages
-       of a pin, taken while the pin ran, answered within 300 cycles; with
-       the triggers on (seed 3) a pin, also the one across the pclk reset,
-       may end FAILED with cause 1, because a triggered swap can hold one
-       of its banks; the cause of every other failed pin must be one that
-       the model allows from its page maps (PageMap.pin_causes in
-       dv/model/page_map.py)
+       to random pages and banks one after another. A pinned page is
+       unpinned, pinned again in place, or pinned to another bank, which
+       must fail with cause 3. Halfway through, a clk reset lands 10 to 250
+       cycles into a pin (every page must then answer its own frame, and
+       data is memory's), and later a pclk reset hits a PIN_STATUS read of a
+       running pin, which must still end with DONE. Seed 3 also runs the
+       triggers, and seeds 1 and 2 clear the trigger enables, so that only
+       pins count in BANK_CANCELS. Before every pin the model
+       (PageMap.pin_outcomes) names the outcomes it allows, and the pin must
+       end with one of them. Without triggers BANK_CANCELS must then rise
+       as PageMap.pin_cancels says, by one at the holder for a failed pin
+       and nowhere for the others. The counts are not checked for a pin of
+       a page pinned elsewhere, where the interface does not say which bank
+       refuses it, nor for a refusal for table space, whose homing swap may
+       be cancelled in the same window. The maps are synced every four pins
+       and after a refusal for table space, every line is read back,
+       BANK_MIGRATIONS rises by at least two per pin that moved a page since
+       the clk reset, and every request to the two pages of a pin, taken
+       while the pin ran, is answered within 300 cycles
      -
    * - test_random_migration (test_mig_random_triggers, seed 4, and
        test_mig_random_triggers_more_seeds, seed 5, in make test-long)
@@ -2155,7 +2161,35 @@ full build for well over an hour on a shared machine.
      - R10
 
 The cover point top.pin.outcome counts every pin command of these tests by
-its outcome: a move, a pin in place, an unpin, or a failure by cause.
+its outcome: a move, a pin in place, an unpin, or a failure by cause. The
+swap error tests and the tests of Inverse parity, cancel, one-bank swap and
+reset tests sample it too.
+
+Before a pin of test_random_pins, test_cancel_failed_pin or
+test_remap_parity_at_pin_start, the model names the outcomes the pin may
+have (PageMap.pin_outcomes). Without triggers it names exactly one in every
+case that these tests reach. That is DONE, cause 3 for a page pinned in
+another bank, cause 2 when every counter entry of the destination is
+pinned, or cause 6 for a page whose forward entry was made to fail parity
+before the pin. Three cases still allow a set.
+
+* With the triggers on (seed 3), any pin may also fail with cause 1,
+  because a triggered swap can take a bank of the pair in any cycle, and no
+  register read before the pin tells whether one will start before the pin
+  asks for its permit. The maps are not exact there either, so cause 4 is
+  allowed as well.
+* Once a table that the pin adds a key to holds 8 live entries (7 for a
+  forward table, which can get two keys), DONE and cause 4 are both
+  allowed, because the index of a remap table set is not part of the
+  interface specification.
+* When every counter entry of the destination may be valid (it holds 16
+  accessed pages per page set), the frame choice can fall on a page set
+  whose entries are all pinned, so DONE and cause 2 are both allowed where
+  some page sets are full of pins and others are not.
+
+After a refusal for table space without triggers, the test waits 300 cycles
+and syncs the maps, so that the homing swap of the named victim is over and
+the next prediction is exact again.
 
 Forward sets are indexed by the page bits just above the bank bits
 (FWD_TAG_W in zl2_defs.vh). The R10 test takes pages that agree in the 16
@@ -2163,8 +2197,9 @@ bits above the bank bits, so they share one set at every table size.
 
 Measured figures go to figures_<test>.json in the entry's folder under the
 build (build/sim/mig_b4_64k/<entry>/ by default). random_pins_seed<n> gives
-the pin outcomes and the longest service time of a request to a page while
-it was swapped, and the latency figures are described below.
+the pin outcomes, how many pins had one outcome or a set predicted, and the
+longest service time of a request to a page while it was swapped. The
+latency figures are described below.
 
 Swap latency measurement
 ------------------------
@@ -2563,6 +2598,17 @@ back, then stored again by another core).
        and way at a random way of such a line's set (where any line may be
        written meanwhile); every event of the traffic and the commands is
        checked by the model, and every line reads back its latest value
+   * - test_invalidate_traffic (test_maint_invalidate_traffic)
+     - 14 invalidates, by address and by set and way, of lines in seven
+       states (clean or dirty in the L2, E, M, shared by three cores over a
+       clean or a dirty L2 copy, M over a dirty L2 copy) while random loads
+       and stores of all four cores run on other sets of the same pages. Each
+       line is alone in its set and the traffic never stores to it or
+       evicts on its own. Every command must end with DONE and FOUND and
+       without WRITTEN or any AXI write, invalidate every L1 copy, set only
+       IRQ_STATUS bit 7, and leave the line out of the L2 (the next load
+       reads memory once and gets memory's old value), and every line
+       reads back at the end
    * - test_moved_page (test_maint_moved_page)
      - a page with lines in six states is pinned to a bank of the other
        cluster; then clean, flush and invalidate by address and by set and
@@ -2583,6 +2629,11 @@ back, then stored again by another core).
    * - test_setway_during_lock (test_maint_setway_during_lock)
      - the same on lines that move early in the lock, so that the probes
        meet the locked frame, and every command must act on its line
+   * - test_setway_ops_during_lock (test_maint_setway_ops_during_lock)
+     - the same with cleans and invalidates, alternately, in eight rounds.
+       A clean must write the line and leave it in the L2 at its new frame
+       (the next load hits), and an invalidate must drop it without a write
+       (the next load reads memory's old value)
 
 .. code-block:: sh
 
@@ -2684,17 +2735,26 @@ specification and the model.
        BANK_PARITY of the holder, which may rise by one (the specification
        does not say whether the commit finds the error); every line but the
        partner's reads back
+   * - test_remap_parity_at_pin_start (test_gap_inverse_parity)
+     - a page pinned to the far bank and unpinned keeps its forward entry,
+       whose row at the home bank is then flipped, and the page is pinned
+       to a third bank: the pin must end with the outcome the model gives
+       (FAILED, cause 6), BANK_PARITY +1 at the home only, BANK_CANCELS and
+       BANK_MIGRATIONS unchanged everywhere (the pin never asks for a
+       swap), IRQ_STATUS bits 2 and 6, ERR_INFO cause 2 from the home, and
+       a later MAP_QUERY of the page shows the parity flag
    * - test_cancel_refused_permit (test_gap_cancels)
      - a pin starts a swap, RATE_CAP is 0xFFFF and the enable is set;
        cluster 1 reads a page of bank 2 once and cluster 0 then reads it
-       T1 + 2 times (T1 = 3): each solo trigger from read T1 + 1 on is
-       refused its permit, so BANK_CANCELS of bank 2 rises by 0, 0, 0, 0,
-       1, 1 over the reads and nowhere else, and BANK_MIGRATIONS stays
+       T1 + 2 times (T1 = 3). Every trigger that the model's counter entry
+       fires is refused its permit, so BANK_CANCELS of bank 2 must rise by
+       one at each such read (0, 0, 0, 0, 1, 1) and nowhere else, and
+       BANK_MIGRATIONS stays
    * - test_cancel_failed_pin (test_gap_cancels)
      - 16 pages of bank 0 take its 16 counter entries and are pinned in
-       place (no count anywhere); a pin of a bank-3 page into bank 0 then
-       fails with cause 2, which the model allows, and counts +1 in
-       BANK_CANCELS of bank 3 only; data read back
+       place (no count anywhere); the model must then predict cause 2
+       alone for a pin of a bank-3 page into bank 0, which must fail so and
+       count +1 in BANK_CANCELS of bank 3 only; data read back
    * - test_homing_swap_ecc (test_gap_homing_errors)
      - a page of bank 0 is pinned away, unpinned, pinned back into another
        frame of bank 0 and unpinned, and seven pages of its forward set are
@@ -2754,14 +2814,11 @@ specification and the model.
        every channel, TLB-fill hints, the triggers on (so swaps run) and a
        pin, after which the quiet options are restored
 
-All entries of dv/top/test_top_gaps.py were run with ``ZL2_SLOW=1 python3
--m pytest -q -n 2 dv/top/test_top_gaps.py``, and all 8 passed in 66 s,
-test_gap_resets_migration_build on the migration build (8 banks of 256 KiB)
-and the others on the four-bank model. test_mig_random (seeds 1 and 3 of test_random_pins) passed
-with the cause check, and test_top_swap_errors.py was run again for the
-inverse table rows that BankRams now also finds. test_homing_swap_ecc and
-test_homing_swap_tag_parity reach the one-bank swap as a homing swap from
-the page's empty own frame, so only the frame it lives in streams.
+test_homing_swap_ecc and test_homing_swap_tag_parity reach the one-bank
+swap as a homing swap from the page's empty own frame, so only the frame it
+lives in streams. The entries run with ``python3 -m pytest -q -n 2
+dv/top/test_top_gaps.py``, and ZL2_SLOW=1 adds the one on the migration
+build (8 banks of 256 KiB).
 
 The power-on comparison was also run by hand with other traffic and warm-up
 runs (doc/known_issues.rst, Weaknesses). Two things in the testbench had to

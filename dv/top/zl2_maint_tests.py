@@ -12,6 +12,7 @@ from maint import (DOUBLE_FLIP, MAINT_OP_NAMES, Check, Slots, bank_handle, check
                    maint_wait, prepare, sample_command, sample_outcome, settle, spare_core, tag_entry_width)
 from model import registers as regs
 from model.geometry import WAYS
+from swap_errors import BankRams
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 
@@ -773,6 +774,65 @@ async def test_traffic(dut):
     bench.finish("maint_traffic")
 
 
+@cocotb.test()
+async def test_invalidate_traffic(dut):
+    """Invalidates by address and by set and way beside random traffic in the same pages.
+
+    Each invalidated line sits alone in its set, and the traffic never stores to it, so what memory
+    holds after the invalidate is known. The traffic evicts nothing on its own, so every L1 copy of
+    the line is still where the command was written.
+    """
+    bench = await new_bench(dut, seed=SEED + 11, capacity=64)
+    geometry = bench.geometry
+    rams = BankRams(bench)
+    rng = bench.rng
+    pages = [BASE_PAGE + 0xE000 + (index * geometry.num_banks + bank) * geometry.page_sets
+             for bank in range(geometry.num_banks) for index in range(3)]
+    busy_lines = [page << 12 | line << 6 for page in pages for line in (1, 2, 40)]
+    for page in pages:
+        bench.memories[page & 1].write(page << 12, rng.randbytes(4096))
+
+    # One line per set, away from the sets that the traffic uses
+    cases = []
+    for number, (mode, state) in enumerate((mode, state) for mode in ("address", "setway")
+                                           for state in MATRIX_STATES if state != "absent"):
+        page = pages[number % len(pages)]
+        address = page << 12 | (8 + number) << 6
+        await prepare(bench, address, state, core_order(bench, number))
+        cases.append((mode, state, address))
+
+    bench.random_traffic(busy_lines, rate=0.25, stores=0.45, evictions=0.0)
+    for mode, state, address in cases:
+        await bench.clk_cycles(rng.randrange(20, 200))
+        line = address >> 6
+        bank, set_index, frame = line_place(bench, address)
+        what = (f"invalidate by {mode} of {address:#x} (bank {bank}, set {set_index:#x}) in state {state} "
+                f"{holders(bench, line)} under traffic")
+        sample_command(INVALIDATE, mode, "traffic")
+        bench.log.info("cycle %d: %s", bench.cycle, what)
+        check = Check(bench, INVALIDATE, line, what)
+        if mode == "address":
+            status = await maint(bench, INVALIDATE, address=address, limit=20000)
+            way = None
+        else:
+            way = rams.way_of(bank, set_index, frame)
+            if way is None:
+                bench.fail(f"{what}: no way of the set holds the line")
+                continue
+            status = await maint(bench, INVALIDATE, setway=(bank, set_index, way), limit=20000)
+        await verify_found(bench, INVALIDATE, mode, address, way, status, check, what)
+
+    bench.stop_traffic()
+    await bench.drain()
+    for core in bench.cores:
+        for held in list(core.held_lines()):
+            core.evict(held << 6)
+    await bench.drain()
+    await bench.read_back(busy_lines + [address for _, _, address in cases])
+    await bench.drain()
+    bench.finish("maint_invalidate_traffic")
+
+
 class SwapTiming:
     """Cycles of a command's probe results, of its last pass's outcome (none when the pass was
     forwarded), of the swap lock in one bank and of the change of a frame's inverse table row
@@ -828,8 +888,8 @@ def way_of(bench, bank, set_index, frame):
     return None
 
 
-async def setway_round(bench, slots, line_in_page, delay, target=None, always_act=False):
-    """Pin a dirty line's page away and flush the line by set and way delay cycles after PIN_CMD.
+async def setway_round(bench, slots, line_in_page, delay, target=None, always_act=False, op=FLUSH):
+    """Pin a dirty line's page away and run op on the line by set and way delay cycles after PIN_CMD.
     Gives the timing seen and whether the command acted on the line. With always_act, a
     command must act on its line even when its probes ran during the lock."""
     index = line_in_page
@@ -842,17 +902,17 @@ async def setway_round(bench, slots, line_in_page, delay, target=None, always_ac
     geometry = bench.geometry
     if target is None:
         target = (bank + geometry.num_banks // 2) % geometry.num_banks
-    what = f"flush by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) {delay} cycles " \
-           f"after a pin of its page to bank {target}"
-    sample_command(FLUSH, "setway", "swapping")
-    check = Check(bench, FLUSH, line, what)
+    what = f"{MAINT_OP_NAMES[op]} by set and way of {address:#x} (bank {bank}, set {set_index:#x}, way {way}) " \
+           f"{delay} cycles after a pin of its page to bank {target}"
+    sample_command(op, "setway", "swapping")
+    check = Check(bench, op, line, what)
     timing = SwapTiming(bench, bank, frame)
     if delay is not None:
         await bench.reg_write(regs.PIN_PAGE, page)
         await bench.reg_write(regs.PIN_CMD, target)
         await bench.clk_cycles(delay)
     issued = bench.cycle
-    await bench.reg_write(regs.MAINT_CMD, maint_command(FLUSH, (bank, set_index, way)))
+    await bench.reg_write(regs.MAINT_CMD, maint_command(op, (bank, set_index, way)))
     status = await maint_wait(bench, what, limit=20000)
     if delay is not None:
         pin_status = await bench.pin_wait()
@@ -876,11 +936,15 @@ async def setway_round(bench, slots, line_in_page, delay, target=None, always_ac
     acted = bool(status & regs.MAINT_FOUND)
     if must_act or acted:
         # The probes found the line, so the command acts on it wherever the swap took it
-        check.status(status, written=True)
-        check.memory_holds_latest()
+        if op == INVALIDATE:
+            check.status(status, written=False)
+            bench.model.forget(line)
+        else:
+            check.status(status, written=True)
+            check.memory_holds_latest()
         check.done()
         await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
-        await check_in_l2(bench, address, spare_core(bench, line), what, expect_hit=False)
+        await check_in_l2(bench, address, spare_core(bench, line), what, expect_hit=op == CLEAN)
     else:
         check.done()
         if status & regs.MAINT_ERROR:
@@ -956,3 +1020,17 @@ async def test_setway_during_lock(dut):
         await setway_round(bench, slots, 2 + index, delay, target=target - index % 2, always_act=True)
     await bench.drain()
     bench.finish("maint_setway_lock")
+
+
+@cocotb.test()
+async def test_setway_ops_during_lock(dut):
+    """Cleans and invalidates by set and way whose probes run while a swap holds the frame locked."""
+    bench = await new_bench(dut, seed=SEED + 13)
+    slots = Slots(bench, BASE_PAGE + 0x30000)
+    aim, target = await setway_calibration(bench, slots)
+
+    for index, delay in enumerate(range(max(0, aim - 4), max(0, aim - 4) + 8)):
+        op = CLEAN if index % 2 else INVALIDATE
+        await setway_round(bench, slots, 2 + index, delay, target=target - index // 2 % 2, always_act=True, op=op)
+    await bench.drain()
+    bench.finish("maint_setway_ops_lock")
