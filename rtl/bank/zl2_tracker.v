@@ -332,19 +332,26 @@ module zl2_tracker #(
   end
 
   // Records are counted from a registered mark per entry and lock, so the
-  // count starts at flops and not at the lock frame compare. It follows a
-  // record that opens or closes, or a new lock frame, one cycle late, well
-  // within the eight cycles the line mover waits after setting a lock.
+  // count starts at flops and not at the lock frame compare. A record opens
+  // and closes only through a command, so the mark takes the command's entry
+  // in the same cycle and the count is exact. Only a new lock frame shows a
+  // cycle late, well within the eight cycles the line mover waits after
+  // setting a lock.
   reg [N-1:0] record_mark_reg[0:1];
   reg [LOCK_RECORDS_W-1:0] lock_records_count[0:1];
+  wire cmd_record = cmd_valid && cmd_state == T_MISS;
 
   always @(posedge clk) begin : record_marks
     integer f;
     integer i;
+    reg cmd_frame;
     for (f = 0; f < 2; f = f + 1) begin
+      cmd_frame = cmd_cpn == lock_frame[f*CPN_W+:CPN_W];
       for (i = 0; i < N; i = i + 1) begin
         if (!rst_n) begin
           record_mark_reg[f][i] <= 1'b0;
+        end else if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+          record_mark_reg[f][i] <= cmd_record && cmd_frame;
         end else begin
           record_mark_reg[f][i] <= state_reg[i] == T_MISS
               && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W];

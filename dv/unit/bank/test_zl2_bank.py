@@ -11,6 +11,7 @@ from zl2_sim import ROOT, file_list, run  # noqa: E402
 SOURCES = file_list("common.f") + file_list("bank.f") + [
     ROOT / "dv" / "sva" / "zl2_tagdir_checker.sv",
     ROOT / "dv" / "sva" / "zl2_mig_lock_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_tracker_checker.sv",
     ROOT / "dv" / "sva" / "zl2_park_checker.sv",
     ROOT / "dv" / "sva" / "zl2_mig_xfer_checker.sv",
     ROOT / "dv" / "sva" / "zl2_bank_checker.sv",

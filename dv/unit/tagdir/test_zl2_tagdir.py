@@ -32,6 +32,7 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_tagdir.v",
     ROOT / "dv" / "sva" / "zl2_tagdir_checker.sv",
     ROOT / "dv" / "sva" / "zl2_mig_lock_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_tracker_checker.sv",
 ]
 
 BUILDS = {
