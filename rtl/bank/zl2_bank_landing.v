@@ -82,13 +82,28 @@ module zl2_bank_landing #(
     end
   end
 
-  // Completion, reported once per line
+  // Completion, reported once per line. Each port looks up its own entry's
+  // arrived beats and adds the beats of this cycle, so the index selects a
+  // register and not the 32 entry decodes.
   wire [INDEX_W-1:0] index0 = wr_index[0+:INDEX_W];
   wire [INDEX_W-1:0] index1 = wr_index[INDEX_W+:INDEX_W];
-  wire same_entry = wr_valid[0] && wr_valid[1] && index0 == index1;
+  wire same_index = index0 == index1;
+  wire same_entry = wr_valid[0] && wr_valid[1] && same_index;
+  reg [BEATS_PER_LINE-1:0] line_beats0;
+  reg [BEATS_PER_LINE-1:0] line_beats1;
 
-  assign done_valid[0] = wr_valid[0] && complete[index0];
-  assign done_valid[1] = wr_valid[1] && complete[index1] && !same_entry;
+  always @(*) begin : line_beats
+    integer b;
+    for (b = 0; b < BEATS_PER_LINE; b = b + 1) begin
+      line_beats0[b] = arrived_reg[index0][b] || wr_beat[0] == b[0]
+          || (wr_valid[1] && same_index && wr_beat[1] == b[0]);
+      line_beats1[b] = arrived_reg[index1][b] || wr_beat[1] == b[0]
+          || (wr_valid[0] && same_index && wr_beat[0] == b[0]);
+    end
+  end
+
+  assign done_valid[0] = wr_valid[0] && &line_beats0;
+  assign done_valid[1] = wr_valid[1] && &line_beats1 && !same_entry;
   assign done_index = wr_index;
   assign done_core = wr_core;
   assign done_snoop = wr_snoop;
