@@ -11,15 +11,15 @@ module zl2_rr_arb #(
     output [N-1:0] grant
 );
 
-  reg [N-1:0] mask_reg;
-  reg [N-1:0] mask_next;
+  reg  [N-1:0] mask_reg;
+  reg  [N-1:0] mask_next;
 
   wire [N-1:0] masked_request = request & mask_reg;
-  wire use_masked = |masked_request;
-  wire [N-1:0] candidates = use_masked ? masked_request : request;
+  wire [N-1:0] masked_first = masked_request & (~masked_request + 1'b1);
+  wire [N-1:0] request_first = request & (~request + 1'b1);
 
-  // Lowest set bit
-  assign grant = candidates & (~candidates + 1'b1);
+  // Lowest set bit of both, so the choice between them comes last
+  assign grant = |masked_request ? masked_first : request_first;
 
   always @(*) begin
     mask_next = mask_reg;
