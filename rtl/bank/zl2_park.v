@@ -33,15 +33,22 @@ module zl2_park #(
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] inflight_reg;
 
-  wire [COUNT_W:0] held = {1'b0, count_reg} + {1'b0, inflight_reg};
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
   wire [PTR_W-1:0] second_ptr = write_ptr_reg + 1'b1;
 
-  assign s_ready = held < {1'b0, FULL_COUNT};
+  // Requests held, buffered or in the pipeline, and the room they leave.
+  // Both are registered from their next values, so s_ready comes from a flop
+  // and not from the sum of the two counts.
+  reg [COUNT_W-1:0] held_reg;
+  reg room_reg;
+  wire [COUNT_W-1:0] held_next = held_reg + {{(COUNT_W - 1) {1'b0}}, push}
+      - {{(COUNT_W - 1) {1'b0}}, pop && pass} - {{(COUNT_W - 1) {1'b0}}, done};
+
+  assign s_ready = room_reg;
   assign m_valid = count_reg != {COUNT_W{1'b0}};
   assign m_data  = slot_reg[read_ptr_reg];
-  assign empty   = held == {(COUNT_W + 1) {1'b0}};
+  assign empty   = held_reg == {COUNT_W{1'b0}};
 
   // Pointers and counts
   always @(posedge clk) begin
@@ -50,7 +57,11 @@ module zl2_park #(
       read_ptr_reg <= {PTR_W{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
       inflight_reg <= {COUNT_W{1'b0}};
+      held_reg <= {COUNT_W{1'b0}};
+      room_reg <= 1'b1;
     end else begin
+      held_reg <= held_next;
+      room_reg <= held_next < FULL_COUNT;
       write_ptr_reg <= write_ptr_reg + {{(PTR_W - 1) {1'b0}}, push} + {{(PTR_W - 1) {1'b0}}, back_valid};
       read_ptr_reg <= read_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
       count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} + {{(COUNT_W - 1) {1'b0}}, back_valid}
