@@ -16,6 +16,7 @@ ERR_TAG_PARITY = 1
 ERR_POISON_REMOVED = 5
 LANE_E_TRK_QUOTA = 2
 MC_PROBE = 2
+LOCK_RECORDS_W = 5
 
 
 async def started(dut, seed, **knobs):
@@ -658,6 +659,33 @@ async def engine_exchange(dut):
     bench.reserved.discard((bench.frame_set(page, 1), rsp["way"]))
     await bench.drain()
     await bench.read_back(line[:3], core=4)
+
+
+@cocotb.test()
+async def lock_record_count(dut):
+    """The record count of a lock frame takes a pending-miss record in the cycle it opens and
+    drops it in the cycle it closes (a_lock_records_exact checks every cycle)."""
+    bench = await engine_started(dut, SEED + 30)
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    line = (page << 6) | 9
+    mask = (1 << LOCK_RECORDS_W) - 1
+    counts = []
+
+    def sample():
+        counts.append(int(bench.dut.lock_records.value) & mask)
+
+    await set_lock(bench, page, valid=0)
+    bench.samplers.append(sample)
+    bench.home.hold_fills = True
+    bench.agents[0].new_request(1, RD_SHARED, line)
+    await bench.run(200)
+    check(line in bench.home.entries, "the miss never reached the home")
+    check(counts[-1] == 1, f"open record counted as {counts[-1]}")
+    bench.home.hold_fills = False
+    await bench.drain()
+    bench.samplers.remove(sample)
+    check(counts[-1] == 0, f"closed record still counted as {counts[-1]}")
+    check(counts[0] == 0 and max(counts) == 1, f"record counts {sorted(set(counts))}")
 
 
 async def setway_probe(bench, set_index, way, frame=None):
