@@ -28,6 +28,19 @@ agent_rdata_MODULE = zl2_agent_rdata
 agent_snoop_MODULE = zl2_agent_snoop
 agent_snoop_PARAMS = CLUSTER_ID 0
 
+# Units below the ring stop, the bridge and the agent, which are past
+# PNR_MAX_CELLS whole. The ring stop's two channels take the values that
+# zl2_ring gives them at stop 1 of the make pnr build (control flits of 118
+# bits, data flits of 678). AGE_CYCLES packs one age limit of 8 bits per
+# lane: 32 cycles for each control lane, and 4 for the migration lane and 32
+# for the data lane of the data ring.
+RING_CHANNEL_PARAMS = ENDPOINTS 3 STOP_W 4 PORT_W 2 NUM_STOPS 4 STOP_ID 1 STARVE_CYCLES 32 AGE_W 8
+ring_ctrl_MODULE = zl2_ring_channel
+ring_ctrl_PARAMS = FLIT_W 118 LANES 3 DST_LSB 110 AGE_CYCLES 2105376 $(RING_CHANNEL_PARAMS)
+ring_data_MODULE = zl2_ring_channel
+ring_data_PARAMS = FLIT_W 678 LANES 2 DST_LSB 671 AGE_CYCLES 1056 $(RING_CHANNEL_PARAMS)
+mem_write_MODULE = zl2_mem_write
+
 # Bank units, as bank 0 instantiates them
 bank_ingress_MODULE = zl2_bank_ingress
 bank_ingress_PARAMS = BANK_ID 0 SLOT_W $(BANK_SLOT_W)
@@ -71,7 +84,7 @@ BANK_LAND_W = 5
 BANK_LAND_ENTRIES = 32
 BANK_DAT_DEPTH = 7
 
-PNR_UNITS = csr mem ring agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
+PNR_UNITS = csr mem ring ring_ctrl ring_data mem_write agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
   place bank_landing tracker fill_buffer remap maint mshr tagdir_egress evict bank_ingress \
   mig heat tagdir_pipe tagdir_array data mig_xfer
 
@@ -114,7 +127,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. The macro placer finds no tiling for the units with RAM macros
 # at 40 percent (bank_landing, MPL-0003), so those get a larger core.
-MACRO_UNITS = agent agent_rdata mem bank_landing remap mshr heat data tagdir_array mig_xfer
+MACRO_UNITS = agent agent_rdata mem mem_write bank_landing remap mshr heat data tagdir_array mig_xfer
 export CORE_UTILIZATION ?= $(if $(filter $(PNR_UNIT),$(MACRO_UNITS)),25,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -33,21 +33,29 @@ if {[llength [get_ports -quiet pclk]]} {
 }
 
 # The ring stop's injection ports share the names of the cluster port, so
-# they are told apart by the ring link ports.
+# they are told apart by the ring link ports. A ring channel alone (the
+# stop's units) names its injection and ejection ports without the lane.
 # Class: clock, arrival in, arrival out (driving side of an output), port
 # names. An input's maximum delay is its arrival, and an output's maximum
 # delay is the period less the arrival that the loading side expects.
 set injection_data {}
 set injection_ready {}
+set ejection {}
 if {[llength [get_ports -quiet s_cw_ctrl_slot*]]} {
   set injection_data {s_*_valid s_*_flit}
   set injection_ready {s_*_ready}
+}
+if {[llength [get_ports -quiet s_cw_slot*]]} {
+  set injection_data {s_valid s_flit}
+  set injection_ready {s_ready}
+  set ejection {m_valid m_flit}
 }
 set port_classes [subst -nocommands {
   {clk 500 1250 {rst_n init_done}}
   {pclk 500 {} {presetn}}
   {clk 400 400 {s_cw_* s_ccw_* m_cw_* m_ccw_*}}
-  {clk 1100 1100 {s_ring_ctrl_* s_ring_data_* m_ctrl_* m_data_*}}
+  {clk 1100 1100 {$ejection s_ring_ctrl_* s_ring_data_* m_ctrl_* m_data_* s_write_arrive s_arrive_bank
+    s_data_flit}}
   {clk 1250 1250 {$injection_data m_ring_*_valid m_ring_*_flit}}
   {clk 1000 1000 {$injection_ready m_ring_*_ready}}
   {clk 750 1750 {s_req_* m_rsp_* m_rdat_* m_snp_* s_srsp_* s_wdat_* s_hint_*}}
@@ -69,7 +77,9 @@ set port_classes [subst -nocommands {
 # - Ejection flits leave the stop through its bypass and ejection select,
 #   combinational from the slot inputs, so they arrive after the slot (400)
 #   and that select. The agent, bank or bridge registers them in its
-#   ingress.
+#   ingress. The bridge's write unit takes the data ejection through the
+#   bridge's source decode alone (s_write_arrive, s_arrive_bank,
+#   s_data_flit).
 # - Injection valid and flit come from the agent's, bank's or bridge's lane
 #   arbiter and are loaded into the stop's two-entry injection queue, so we
 #   split the cycle in half.
