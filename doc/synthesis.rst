@@ -183,106 +183,74 @@ macros are unknown modules.
 Results
 -------
 
-Every figure below was measured by ``make synth``, except the agent's. The
-ring and the bank were run again on the tree of commit 6d58f23 (maintenance
-registers and bank ports), one unit at a time (``SYNTH_JOBS=1`` with
-``SYNTH_UNITS`` set to ``ring``, ``agent`` and then ``bank``), which also
-timed the cluster stop and the bank stages below. The agent's row is from
-``make synth-unit UNIT=zl2_agent HIER=1`` on commit b169900, which runs the
-agent as ``make synth`` does (Timing fixes). The bank run took 46 minutes on a shared
-machine. The other engineers were changing the bank at the time, so a later
-tree can differ. mem, csr and top are from the earlier full run of
-``make synth`` and have not been run again. zl2_mem has been fixed since
-(Timing fixes). Area is in square microns and includes the macros. Slack is
-the worst setup slack and TNS its sum over endpoints. Cells count standard
-cells and macros, summed over every submodule in a run with hierarchy.
+The table gives one row per run of ``make synth`` and the commit it ran on.
+bank and agent come from one run of ``make synth SYNTH_UNITS="bank agent"
+SYNTH_JOBS=2`` on commit 6dcaf3f, in which the bank took 23 minutes and the
+agent 2.5. ring is from ``make synth`` (ring) on commit 6d58f23. mem, csr and
+top are from the first full run of ``make synth``, whose figures were
+committed with 6891619 without the tree they ran on, and zl2_mem has been
+changed since (Timing fixes). Area is in square microns and includes the
+macros. Slack is the worst setup slack and TNS its sum over endpoints. Cells
+count standard cells and macros, summed over every submodule in a run with
+hierarchy.
 
 .. list-table::
    :header-rows: 1
 
    * - run
+     - commit
      - cells
      - macros
      - area
      - worst slack (ps)
      - TNS (ps)
    * - top (glue only)
+     - 6891619
      - 43
      - none
      - 0.9
      - no path
      - 0
    * - ring
+     - 6d58f23
      - 94,442
      - none
      - 12,694
      - +469.1
      - 0
    * - agent
+     - 6dcaf3f
      - 118,849
      - 24 fakeregfile_32x46
      - 18,443
      - +5.0
      - 0
    * - bank
-     - 477,021
+     - 6dcaf3f
+     - 620,926
      - 240 fakeram7_2048x39, 24 fakeram7_256x256, 97 fakeregfile_32x46,
        15 fakeregfile_128x64
-     - 950,336
-     - -1,599.1
-     - -9,964,148
+     - 968,812
+     - -801.2
+     - -7,383,078
    * - mem
+     - 6891619
      - 77,300
      - 24 fakeregfile_32x46
      - 13,035
      - -129.5
      - -4,855.2
    * - csr
+     - 6891619
      - 7,429
      - none
      - 1,272
      - +1,557.3
      - 0
 
-The three worst endpoints of each run follow, with their depth in cells.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - start
-     - end
-     - depth
-     - slack (ps)
-   * - ring
-     - ``s_cw_ctrl_slot[123]``
-     - ``m_ctrl_flit[239]``, ``[240]``, ``[241]``
-     - 13
-     - +469.1 (all three)
-   * - agent
-     - ``s_req_addr[13]``
-     - flops of ``u_table``
-     - 37
-     - +5.0 (all three)
-   * - bank
-     - a tracker entry's state (``u_tagdir/u_tracker``)
-     - flops of ``u_mig_xfer/u_park``
-     - 79
-     - -1,599.1, -1,591.9, -1,590.4
-   * - mem
-     - a flop of ``u_write``
-     - flops of ``u_write/u_drain_order``
-     - 50
-     - -129.5, -127.7, -105.3
-   * - csr
-     - a flop, and ``s_sb_valid[14]``
-     - ``irq``, and flops of the side-band answer
-     - 2 to 3
-     - +1,557.3, +1,626.4, +1,626.4
-
-The earlier full run measured the ring at 96,423 cells and -173.0 ps, the
-agent at 119,038 cells and -477.7 ps, and the bank at 278,386 cells and
--4,706.0 ps. Timing fixes below explains the changes.
+The cluster stop was not timed in the run of commit 6dcaf3f, because
+``syn/time_cluster.sh`` needs the ring netlist of the same run (Cluster stop
+with its endpoints has the figures of commit 6d58f23).
 
 Bank stages
 -----------
@@ -290,476 +258,205 @@ Bank stages
 ``make synth`` also runs ``syn/time_stages.sh`` on the bank netlist. For each
 submodule it counts the cells and area below it and reports the worst path
 that ends inside it. The victim choice and the decision stage hold no
-register, so no path ends in them. Stage C is the tag pipeline's own logic
-(zl2_tagdir_pipe) with the victim choice, the decision, and the engine
-operations.
-
-.. list-table::
-   :header-rows: 1
-
-   * - instance (stage)
-     - cells
-     - area
-     - worst path into it
-     - depth
-     - slack (ps)
-   * - ``u_ingress`` (request slots)
-     - 30,117
-     - 4,016
-     - stage C through the decision and the tracker to a slot's state
-     - 72
-     - -624.7
-   * - ``u_tagdir/u_pipe/u_sched`` (A and B)
-     - 810
-     - 122
-     - a tracker entry through the fill buffer's pick to the stage B
-       registers
-     - 44
-     - +405.7
-   * - ``u_tagdir/u_pipe/u_victim`` (C)
-     - 3,207
-     - 357
-     - no register
-     -
-     -
-   * - ``u_tagdir/u_pipe/u_decide`` (C)
-     - 2,983
-     - 278
-     - no register
-     -
-     -
-   * - ``u_tagdir/u_pipe/u_engine`` (C)
-     - 6,779
-     - 1,677
-     - a tracker entry through the fill buffer's pick and the scheduler to
-       an engine register
-     - 46
-     - +324.6
-   * - ``u_tagdir/u_pipe`` (A to F, the ones above and below included)
-     - 38,688
-     - 6,182
-     - as for ``u_readout``
-     - 62
-     - -247.6
-   * - ``u_tagdir/u_pipe/u_readout`` (D, E and F)
-     - 2,822
-     - 645
-     - ``last_wr_hit_reg`` (stage C) through the victim choice, the
-       decision, the engine and the tracker to a stage D register
-     - 62
-     - -247.6
-   * - ``u_tagdir/u_egress``
-     - 29,962
-     - 4,309
-     - an ingress slot through the miss pick and the MSHR to the home queue
-     - 50
-     - -140.1
-   * - ``u_tagdir/u_array`` (tag macros)
-     - 55,863
-     - 73,227
-     - a tracker entry through the fill buffer's pick and the scheduler's
-       stage A pick to the input registers of the tag macros
-     - 72
-     - -1,230.4
-   * - ``u_tagdir/u_tracker``
-     - 19,593
-     - 2,713
-     - stage C to a tracker entry
-     - 58
-     - -44.4
-   * - ``u_tagdir/u_evict``
-     - 31,425
-     - 4,566
-     - stage C to the eviction buffer
-     - 60
-     - -79.8
-   * - ``u_tagdir/u_fill``
-     - 16,110
-     - 2,228
-     - a tracker entry through the scheduler back to the fill buffer
-     - 51
-     - +231.2
-   * - ``u_tagdir/u_landing``
-     - 1,503
-     - 2,119
-     - stage C to the landing buffer
-     - 44
-     - +17.0
-   * - ``u_data`` (data macros)
-     - 59,755
-     - 813,807
-     - stage C through the engine to a row's input registers
-     - 58
-     - -108.9
-   * - ``u_mshr``
-     - 28,186
-     - 5,725
-     - an ingress slot through the miss pick and the miss arbiter
-     - 47
-     - -51.9
-   * - ``u_remap``
-     - 15,665
-     - 6,303
-     - an ingress slot through its pick and the scheduler to the remap
-       lookup
-     - 46
-     - -129.5
-   * - ``u_mig_xfer`` (line mover)
-     - 72,144
-     - 11,083
-     - a tracker entry through the fill buffer's pick, the scheduler and the
-       engine answer, the mover's window to its park table
-     - 79
-     - -1,599.1
-   * - ``u_mig`` (swap engine)
-     - 29,928
-     - 4,318
-     - stage C through the page counters to the destination choice
-     - 48
-     - +367.9
-   * - ``u_heat`` (page counters)
-     - 38,519
-     - 8,202
-     - stage C through the access event to the counter table
-     - 50
-     - -1,056.5
-   * - ``u_place``
-     - 1,580
-     - 177
-     - ``load_vector`` in
-     - 28
-     - +614.8
-
-The bank fails on two kinds of path. Stage C starts from
-``last_wr_hit_reg`` and runs through the victim choice, the decision, the
-engine and the commit into nearly every unit that takes a stage C outcome
-(slot actions, tracker, eviction buffer, data rows, stage D). The other
-kind starts at a tracker entry and runs through the fill buffer's pick and
-the scheduler's stage A pick, which the tag macro registers and the line
-mover's window and park table take in the same cycle. ``u_heat`` fails by
-1,056.5 ps on only 50 cells, because one ``OR3x1`` on the path takes 1.2 ns.
-Its net has a high fanout and no buffer tree, as the data macro inputs had
-before. These paths have not been
-worked on, and the unit-level figure of stage C (-141.9 ps, Bank pipeline)
-is no longer its worst case in the bank.
-
-Bank long paths
----------------
-
-Four changes took the paths from a tracker entry through the stage A pick
-off the critical list, and the access events off the page counters' worst
-path. None of them is on the demand path of a read hit.
-
-#. zl2_heat registers each access event (valid, frame and cluster) before
-   it issues, so stage C ends at a flop. The access issues one cycle later
-   and the counters and triggers are otherwise unchanged.
-#. zl2_fill_buffer chooses the next entry to pass a cycle ahead into a
-   candidate register. The arbiter and the field select now end at that
-   register, and the scheduler sees the candidate and one check that it
-   still wants to pass (its state, and for a merged request the handoff bit
-   of its tracker entry). A landed fill reaches stage A one cycle later.
-#. zl2_tagdir_array makes the drain choice of each sub-bank from the write
-   buffer alone, and the read only masks its own sub-bank at the end.
-   Before, the read's sub-bank started a chain through all eight buffer
-   entries that ran into the macro input registers.
-#. zl2_tagdir_engine takes the mover's operations into a two-entry queue
-   whose ready depends on its count only, so the mover's operation register,
-   window and park table no longer wait for the scheduler's grant. The
-   scheduler leaves the slot after an engine pick to a waiting ingress slot,
-   which keeps the one-slot-in-two rule that the mover applied alone before.
-
-``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on commit 5044b19 (the four
-changes, without the maintenance and remap work landing at the same time)
-took 40 minutes. The bank came to 485,480 cells (+8,459) and fails by
-627.2 ps (TNS -2,719,661 ps), against 1,599.1 ps (TNS -9,964,148 ps) before.
-The bank stages compare as below (worst path into each instance, in ps).
+register, so no path ends in them. The figures are from the run of commit
+6dcaf3f. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``), and
+the park table is the line mover's park buffer (``u_mig_xfer/u_park``).
 
 .. list-table::
    :header-rows: 1
 
    * - instance
-     - before
-     - after
-     - worst path after
-   * - ``u_mig_xfer``
-     - -1,599.1
-     - +54.4
-     - an ingress slot through the scheduler into the park table
+     - cells
+     - area
+     - worst path into it
+     - depth
+     - slack (ps)
    * - ``u_tagdir/u_array``
-     - -1,230.4
-     - -330.0
-     - stage C through the decision and the engine to the write buffer
-   * - ``u_heat``
-     - -1,056.5
-     - -144.5
-     - inside the counters, from a decide-stage flag register through the
-       row forwarding and the counter update to the write-stage row
-   * - ``u_ingress``
-     - -624.7
-     - -627.2
-     - unchanged, stage C through the tracker's retire to a slot's state
-   * - ``u_tagdir/u_pipe/u_readout``
-     - -247.6
-     - -247.5
-     - unchanged, stage C through the tracker's retire to a stage D register
-   * - ``u_tagdir/u_egress``
-     - -140.1
-     - -140.1
-     - unchanged
+     - 101,293
+     - 79,128
+     - the park table through a slot pick and the stage A pick to a tag
+       macro's write data
+     - 66
+     - -801.2
    * - ``u_remap``
-     - -129.5
-     - -72.8
-     - an ingress slot through the scheduler to the remap lookup
-   * - ``u_data``
-     - -108.9
-     - -108.9
-     - unchanged
+     - 19,616
+     - 6,747
+     - the park table through a slot pick and the scheduler to a forward
+       table macro
+     - 57
+     - -512.6
    * - ``u_tagdir/u_evict``
-     - -79.8
-     - -50.4
-     - stage C to the eviction buffer
+     - 31,491
+     - 4,636
+     - the park table through a slot pick to the invalidation order queue
+     - 63
+     - -478.0
+   * - ``u_tagdir/u_pipe`` (``u_engine``)
+     - 81,287 (43,842)
+     - 12,262 (6,669)
+     - the park table through a slot pick to the engine's operation queue
+     - 60
+     - -477.1
+   * - ``u_mig_xfer``
+     - 80,477
+     - 12,280
+     - the retry queue through the window and the line table to the
+       operation builder (``u_eop``)
+     - 40
+     - -365.7
+   * - ``u_data``
+     - 78,883
+     - 815,792
+     - stage C through the decision to a row's input register
+     - 63
+     - -249.6
    * - ``u_mshr``
-     - -51.9
-     - -51.9
-     - unchanged
-   * - ``u_tagdir/u_tracker``
-     - -44.4
-     - -47.6
-     - stage C to a tracker entry
-   * - ``u_tagdir/u_fill``
-     - +231.2
-     - +460.3
-     - stage C to a fill buffer entry
-   * - ``u_tagdir/u_pipe/u_engine``
-     - +324.6
-     - +444.8
-     - stage C to an engine register
+     - 29,448
+     - 5,898
+     - the park table through a slot pick, the scheduler and the remap
+       unit's ``fwd_ready``
+     - 59
+     - -243.7
+   * - ``u_tagdir/u_landing``
+     - 1,503
+     - 2,119
+     - stage C through the decision to the landing read register
+     - 49
+     - -199.9
+   * - ``u_ingress``
+     - 38,163
+     - 4,979
+     - stage C through the victim choice and the decision to a slot's state
+     - 60
+     - -191.2
    * - ``u_tagdir/u_pipe/u_sched``
-     - +405.7
-     - +503.5
-     - an ingress slot to the stage B registers
+     - 905
+     - 125
+     - the park table through a slot pick to the stage B registers
+     - 54
+     - -94.2
+   * - ``u_tagdir/u_tracker``
+     - 21,541
+     - 2,933
+     - stage C to a tracker entry
+     - 55
+     - +16.4
+   * - ``u_tagdir/u_egress``
+     - 29,975
+     - 4,310
+     - stage C to the response queue
+     - 56
+     - +33.7
+   * - ``u_heat``
+     - 46,355
+     - 9,035
+     - stage C to the counters
+     - 49
+     - +304.2
+   * - ``u_tagdir/u_pipe/u_readout``
+     - 4,373
+     - 867
+     - stage C to a stage D register
+     - 48
+     - +337.2
+   * - ``u_tagdir/u_fill``
+     - 18,102
+     - 2,391
+     - stage C to a fill buffer entry
+     - 46
+     - +393.8
+   * - ``u_place``
+     - 1,573
+     - 175
+     - ``load_vector`` in
+     - 27
+     - +697.9
+   * - ``u_mig``
+     - 30,684
+     - 4,421
+     - ``m_ring_mig_ready`` in
+     - 21
+     - +899.0
+   * - ``u_tagdir/u_pipe/u_victim``, ``u_decide``
+     - 3,214, 4,780
+     - 357, 463
+     - no register
+     -
+     -
 
-The new worst path into the tag array is the tag write itself, which came
-at the end of stage C and was placed into the write buffer in the same
-cycle. The counters' own decide stage shows up now that the access no
-longer hides it, 60 cells with two high-fanout nets of five and seven
-buffers. The unit alone passed (Page counters, doc/architecture.rst), and
-the path has not been worked on.
+Two kinds of path fail. The first starts at the park table's count and runs
+through the room check, the request slots' ready vector and their
+round-robin pick, then the scheduler's stage A pick, into whatever takes the
+picked operation in that cycle (tag macros, remap tables, eviction order,
+engine queue, MSHR). The second starts at a stage C register and
+runs through the victim choice and the decision into the units that take a
+stage C outcome. In a run with hierarchy abc maps each module alone, so a
+net that fans out into other modules gets no buffer tree. Such nets account
+for most of the line mover's path (two ``AO21x1`` of 413 ps and 441 ps) and
+for 426 ps of the path into the landing buffer, and layout will buffer them.
 
-The tag write is now registered in zl2_tagdir_array before it is placed in
-the write buffer. The staged write counts as an entry in ``wbuf_count`` and
-is merged into a read of its set like one, so the scheduler's room check
-and the read merge see the same contents as before. ``make synth
-SYNTH_UNITS=bank SYNTH_JOBS=1`` on commit f8d2eaf took 31 minutes. The bank
-came to 487,982 cells and fails by 625.3 ps, with TNS down to -956,759 ps.
-The worst path into the tag array is now an ingress slot through the
-scheduler to a macro's address pin, at -56.2 ps. The eviction buffer went
-from -50.4 ps to -80.6 ps and the tracker from -47.6 ps to -34.0 ps, and
-every other stage gave the same figure as in the first run.
+Bank long paths
+---------------
 
-The two worst paths, into the request slots and into stage D, run through
-the tracker's retire vector, which took an entry freed by stage C in the
-same cycle. The tracker now registers that part of the vector, so a slot
-or the repair register waiting for the entry wakes one cycle later. The
-whole bank has not been synthesized with this change. A run of ``make synth
-SYNTH_UNITS=bank SYNTH_JOBS=1`` on the tree after the merge with the swap
-lock-time change (commit 2b20c7f) waited for the machine's lock for large
-jobs and was ended before it started. We timed the tracker alone instead
-(``make synth-unit UNIT=zl2_tracker``), on the tree just before the change
-(commit 5483ecc) and on commit 2b20c7f, and looked at the paths through
-its ports with OpenSTA.
+These measures keep the paths from a tracker entry and from stage C off the
+critical list. None of them is on the demand path of a read hit.
 
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - before (ps)
-     - after (ps)
-   * - tracker write (``cmd_*``) to ``retire``
-     - +723.5
-     - no path
-   * - tracker write to a register
-     - +1,424.0
-     - +1,414.9
-   * - worst path to ``retire`` (completion acks, ``ack_txn``)
-     - +601.8
-     - +569.1
-   * - worst path of the unit
-     - -365.0, ``snoop_credit`` to ``snoop_core``
-     - -423.0, ``lock_frame`` to ``lock_records``
-   * - cells
-     - 21,932
-     - 21,656
-
-These figures are under the unit's port delays, where a path from an input
-straight to an output has 1000 ps, so only the change in the paths counts.
-The stage C free no longer reaches ``retire`` at all, and in the bank the
-slot state and stage D now start from the register. A completion ack still
-retires its entry in the same cycle, as before. The unit's new worst path
-is the open-record count of the swap lock-time change, which compares the
-locked frames with every entry and adds up the matches (32 cells). It runs
-from input to output only at the unit's ports, because in the bank
-``lock_frame`` comes from a register of the line mover and zl2_tagdir
-registers ``lock_records``.
+#. zl2_heat registers each access event (valid, frame and cluster) before
+   it issues, so stage C ends at a flop. The access issues one cycle later.
+#. zl2_fill_buffer chooses the next entry to pass a cycle ahead into a
+   candidate register, and the scheduler sees the candidate and one check
+   that it still wants to pass (its state, and for a merged request the
+   handoff bit of its tracker entry). A landed fill reaches stage A one
+   cycle later.
+#. zl2_tagdir_array makes the drain choice of each sub-bank from the write
+   buffer alone, and the read only masks its own sub-bank at the end.
+#. zl2_tagdir_engine takes the mover's operations into a two-entry queue
+   whose ready depends on its count only, and the scheduler leaves the slot
+   after an engine pick to a waiting ingress slot.
+#. The tag write of each lane is registered in zl2_tagdir_pipe before it is
+   placed in the write buffer. It counts in ``wbuf_count`` and is merged into
+   a read of its set like a buffered write.
+#. The tracker registers the part of its retire vector that comes from a
+   stage C free, so a slot or the repair register waiting for that entry
+   wakes one cycle later. A completion ack still retires its entry in the
+   same cycle.
 
 Counter, MSHR, remap and tracker paths
 --------------------------------------
 
-Four changes in the bank's own units shorten the paths that failed into the
-counters, the MSHR, the home queue, the remap unit and the tracker. No clock
-was relaxed, and only the MSHR and the tracker's record count add a cycle,
-which the specification states (doc/architecture.rst, MSHR and
-pending-miss records, and Line mover).
+Only the MSHR's queue adds a cycle, on a miss (doc/architecture.rst, MSHR
+and pending-miss records).
 
-#. zl2_tracker counts a lock's open pending-miss records from a mark per
-   entry and lock that it registers, so the count starts at flops and not at
-   the ``lock_frame`` compare. The count follows a change one cycle late,
-   inside the eight cycles that the line mover waits after a lock. The snoop
-   choice now finds each entry's first eligible core beside the arbiter and
-   selects the core, the address and the downgrade bit with the grant.
+#. zl2_tracker counts a lock's open pending-miss records from a registered
+   mark per entry and lock. A record opens and closes only through a
+   tracker command, so the mark takes the command's entry in the same cycle
+   and the count is exact. Only a new lock frame shows one cycle late,
+   within the eight cycles that the line mover waits after a lock.
+   ``a_lock_records_exact`` (zl2_tracker_checker) compares the count with
+   the entries in every cycle after the frame's first.
+#. zl2_tracker finds each entry's first eligible core beside the snoop
+   arbiter and selects the core, the address and the downgrade bit with
+   the grant.
+#. zl2_rr_arb finds the lowest request of the masked and the unmasked
+   vector side by side and chooses between them last, so the test for any
+   masked request no longer sits in front of the carry chain. The grant is
+   the same in every case (a Yosys equivalence proof for 3, 4, 16 and 32
+   requesters).
+#. zl2_park keeps the held count (buffered plus in the pipeline) in its own
+   register and registers the room from the count's next value, so
+   ``s_ready``, and with it the park room that the request slots' pick
+   reads, comes from a flop. The room is the same as before in every cycle.
+#. zl2_bank_landing reports a completed line from the written entry's
+   arrived beats, looked up by index, and not from the 32 entry decodes.
 #. zl2_mshr takes MISS and MERGE into a two-entry queue whose ready depends
-   on its count only, and compares the entries with the queue head. A miss
-   reaches the MSHR one cycle later. A forward lookup is issued only from an
-   empty request register, and the answer queue takes its index at issue, so
-   ``fwd_ready`` reaches that register alone and no longer the lookup
-   arbiter, the entry states or the answer queue.
-#. zl2_heat compares the tag in each of the three rows that the decide stage
-   may take and updates all 16 ways side by side (16 zl2_heat_update
-   instances and one for a fresh entry). The hit selects a finished entry.
+   on its count only. A miss reaches the MSHR one cycle later. A forward
+   lookup is issued only from an empty request register, and the answer
+   queue takes its index at issue.
+#. zl2_heat compares the tag in each of the three rows that the decide
+   stage may take and updates all 16 ways side by side.
 #. zl2_remap chooses the port and table keys without the lookup and selects
-   the lookup last, and its read enables no longer wait for the grants. The
-   compare stage registers the lookup key and the other key apart, so the
-   address net drives the table macros alone.
-
-zl2_tagdir_egress needed no change. With the MSHR's ready taken from a
-register, a path from a request slot into the home queue runs through the
-miss arbiter's grant only.
-
-Each unit was synthesized alone with ``make synth-unit UNIT=<module>`` on
-commit f5c0151 (before) and after the changes, one run at a time: zl2_mshr
-on commit 6ba8930, zl2_remap on commit 60876e3, and zl2_tracker, zl2_heat
-and zl2_tagdir_egress on commit 34f3a84, whose RTL of those three is the
-same as on the later commits. Under the unit's port delays a path
-from an input straight to an output has 1000 ps, so the worst path of a
-unit is not always one that the bank has.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - worst path before
-     - slack before (ps)
-     - worst path after
-     - slack after (ps)
-     - cells before, after
-   * - zl2_tracker
-     - ``lock_frame`` to ``lock_records``, 32 cells
-     - -423.0
-     - ``snoop_credit`` to ``snoop_core``, 21 cells
-     - -18.8
-     - 21,656, 21,232
-   * - zl2_mshr
-     - ``s_miss_flit`` to ``s_miss_ready``, 16 cells
-     - +249.4
-     - ``s_rsp_flit`` to an entry register, 15 cells
-     - +1,023.7
-     - 27,802, 28,609
-   * - zl2_heat
-     - ``fc_valid`` to a register (register to register +483.3)
-     - +211.9
-     - the same (register to register +597.9)
-     - +211.9
-     - 39,112, 41,738
-   * - zl2_tagdir_egress
-     - ``ev_dat_valid`` to ``m_dat_flit``
-     - +619.9
-     - unchanged
-     - +619.9
-     - 28,254, 28,254
-   * - zl2_remap
-     - ``lk_valid`` to ``fwd_ready`` (lookup to a macro address +1,232.1)
-     - +916.1
-     - a register to ``fwd_ready``, 16 cells (lookup to a macro address
-       +1,294.4)
-     - +842.2
-     - 17,269, 19,720
-
-The register-to-register and lookup figures were read from the same
-netlists with ``report_checks -from`` and ``-to`` in OpenSTA. The remap unit
-grew by about 2,500 cells for the victim check of doc/architecture.rst, Swap
-engine, which compares the inverse row's frames with the forward row's pinned
-pages.
-
-The bank paths were measured with ``make synth SYNTH_UNITS=bank
-SYNTH_JOBS=1`` on a copy of the tree of commit f5c0151 and on commit
-60876e3, and OpenSTA picked the worst path between the instances below
-out of each netlist (``report_checks -from`` the registers of the first
-instance ``-to`` the input pins of the second).
-
-.. list-table::
-   :header-rows: 1
-
-   * - from, to
-     - before (ps)
-     - after (ps)
-     - worst path after
-   * - request slots (``u_ingress``), home queue (``u_tagdir/u_egress``)
-     - -38.1
-     - +1,592.1
-     - the miss pick and the miss arbiter into the home queue
-   * - request slots, ``u_mshr``
-     - -18.4
-     - +28.7
-     - the scheduler and the remap unit's ``fwd_ready`` into the lookup
-       answer queue
-   * - line mover (``u_mig_xfer``), ``u_mshr``
-     - -294.0
-     - -264.1
-     - the same, starting at the park table
-   * - request slots and tag block, ``u_remap``
-     - -170.5
-     - -56.5
-     - the scheduler to a forward table macro's address
-   * - line mover, ``u_remap``
-     - -461.0
-     - -347.0
-     - the same, starting at the park table
-   * - ``u_heat``, ``u_heat``
-     - -149.7
-     - +619.2
-     - inside the decide stage
-   * - tag pipeline (``u_tagdir/u_pipe``), ``u_tagdir/u_tracker``
-     - -223.9
-     - -139.5
-     - stage C through the decision and the engine to a tracker entry
-   * - line mover, ``u_tagdir/u_tracker``
-     - +598.6
-     - +639.4
-     - the lock frame to the record marks
-
-The whole bank fails by 559.8 ps before and 579.6 ps after (TNS -5,874,468
-and -4,764,515 ps, 502,039 and 511,514 cells), both times from the line
-mover's park table into the mover's own registers, which none of these
-changes touches. The home queue, the counters and the path from the request
-slots into the MSHR now pass, and four of the paths above still fail. The
-line mover's park table reaches the remap unit and the MSHR through the
-request slots and the scheduler, and
-the remap unit's part of it is the address net of a table, where one
-``AO21x1`` drives the eight macros of the forward table in 276 ps, because
-abc sees no macro pin load and builds no buffer tree. In the MSHR the rest
-of the path is ``fwd_ready`` into the answer queue (six cells). Stage C
-reaches a tracker entry through the decision and the engine, and the
-tracker's own part is the write decode of the entry (four cells).
-
-After that bank run the MSHR's answer queue was changed to take the lookup
-index at issue (commit 6ba8930), which leaves ``fwd_ready`` one register to
-reach in the MSHR. The same bank run on commit 6ba8930 gives -43.4 ps for
-the worst path into ``u_mshr`` (syn/time_stages.sh), from the park table to
-that register, against -264.1 ps, and the whole bank fails by 452.2 ps (TNS
--5,455,222 ps), from the park table to a tag macro. The RTL of the other
-instances did not change between the two runs, and their worst incoming
-paths moved by up to 48 ps (the tracker to -185.3 ps, the remap unit stayed
-at -347.0 ps).
+   the lookup last, and the compare stage registers the lookup key and the
+   other key apart, so the address net drives the table macros alone.
 
 Cluster stop with its endpoints
 -------------------------------
@@ -1018,39 +715,54 @@ the control ejection flit, 13 cells. Timed with the agent and the banks
 (syn/time_cluster.sh in ``make synth``), every path through the stop passes,
 the worst at +4.4 ps (Cluster stop with its endpoints).
 
-What still fails
-----------------
+Worst paths
+-----------
 
-The bank failed by 1,599.1 ps (``make synth``, bank) on paths that no
-earlier run could rank, because the data macro inputs hid them. Bank stages
-lists the worst path into each submodule. After the changes under Bank long
-paths it fails by 625.3 ps (``make synth``, bank, on commit f8d2eaf), from
-stage C through the tracker's retire into a request slot's state. That
-retire is now registered, which removes the path from the tracker
-(``make synth-unit UNIT=zl2_tracker``, Bank long paths). On commit 60876e3
-the bank fails by 579.6 ps (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``),
-from the line mover's park table, and the paths into the counters, the MSHR,
-the remap unit and the tracker are listed under Counter, MSHR, remap and
-tracker paths. With the second issue lane the tag pipeline alone failed
-by 266.1 ps on commit fc627a4 and fails by 159.8 ps on commit 7e5009c
-(``make synth-unit UNIT=zl2_tagdir_pipe``, Victim choice and tag write
-words).
+The paths below fail in ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on the
+tree of commit ffe86f8, one per endpoint instance, with the figure of
+commit 6dcaf3f (Bank stages) in parentheses. The bank came to 620,444 cells
+and fails by 893.1 ps (TNS -7,156,472 ps). The park table is the line
+mover's park buffer, whose room is a flop since that commit, so these paths
+now start at the mover's lock flag.
 
-The agent failed by 477.7 ps in the earlier ``make synth``, where it passed
-by 242.3 ps flattened before (the hierarchical run of the old RTL gave -34.0
-ps). After the two changes under Timing fixes it failed by 135.2 ps, from
-the hint page through the remap cache into the request table
-(``make synth-unit UNIT=zl2_agent PARAMS=CLUSTER_ID=0 HIER=1``, and the same
-figure in ``make synth`` with ``SYNTH_UNITS=agent``). With the hint register
-and the credit counts for both outcomes it passes at +5.0 ps with hierarchy
-(``make synth-unit UNIT=zl2_agent HIER=1``, the agent's row under Results).
-The cluster stop has not been timed again with this agent.
+* -893.1 ps (-801.2), 70 cells: the park room through the request slots'
+  pick and the stage A pick to a tag macro's write data.
+* -585.3 ps (-512.6), 60 cells: the same start through the scheduler to a
+  forward table macro of the remap unit.
+* -570.0 ps (-478.0), 67 cells: the same start to the eviction buffer's
+  invalidation order queue.
+* -569.1 ps (-477.1), 64 cells: the same start to the engine's operation
+  queue.
+* -407.2 ps (-365.7), 39 cells: the mover's retry queue through the window
+  and the line table to its operation builder, with about 850 ps in two
+  unbuffered nets.
+* -335.1 ps (-243.7), 63 cells: the park room through the scheduler and the
+  remap unit's ``fwd_ready`` into the MSHR.
+* -256.2 ps (-191.2), 59 cells: the park room through the request slots'
+  pick back to a slot's state.
+* -179.6 ps (-249.6), 62 cells: stage C through the decision to a data
+  row's input register.
+* -166.9 ps (-94.2), 57 cells: the park room through the slots' pick to the
+  stage B registers.
+* -139.4 ps (-199.9), 49 cells: stage C to the landing buffer's read
+  register.
 
-The ring stop failed on the bypass ejection path described above, by 173.0
-ps on its own and by 125.4 ps into a bank's ingress. With the two bypass
-picks made side by side (Timing fixes) the stop alone passes at +469.1 ps,
-and with its agent and banks every path through it passes (Cluster stop
-with its endpoints).
+The paths from stage C gained 60 to 80 ps, and the tracker (+98.3 ps) and
+the response queue (+103.7 ps) pass by more. The paths from the park room
+lost about 90 ps although they reach the request slots 84 ps earlier. In the request slots the
+round-robin pick took 700 ps against 900 ps, but abc mapped the slot select
+after it into a chain of ten cells (924 ps against 525 ps), because each
+module is mapped alone against the whole period. In ``make synth-unit
+UNIT=zl2_bank_ingress`` the same change took the worst path, from
+``park_room`` to ``slot_flit``, from -587.5 ps (31 cells) to -116.1 ps (20
+cells). The slot select still decodes the one-hot grant into an index and
+then selects among the 33 slots of the full build by it. Selecting the flit straight by the grant,
+or picking the next slot a cycle ahead as the fill buffer does, would take
+most of the request slots' part off these paths. The second adds a cycle to
+every request and has not been made.
+
+Outside the bank, mem failed by 129.5 ps in the first full run and passes
+alone since (Timing fixes), and the agent passes by 5.0 ps.
 
 Bank pipeline
 -------------
@@ -1261,6 +973,13 @@ instantiates it:
        it
      - CLUSTER_ID 0 (table and snoop unit), LOOKUP_SLOTS 4 (table and
        lookups)
+   * - ring_ctrl, ring_data
+     - zl2_ring_channel, the control and the data channel of stop 1
+     - the values that zl2_ring gives each channel (flit width, lanes,
+       destination field, age limits and the stop's own)
+   * - mem_write
+     - zl2_mem_write, the write path of bridge 0
+     - none
    * - place, bank_landing, tracker, fill_buffer, remap, maint, mshr,
        tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
        tagdir_array, data, mig_xfer
@@ -1269,10 +988,19 @@ instantiates it:
        a unit takes: SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 8, LAND_W 5
        (LAND_ENTRIES 32) and DAT_DEPTH 7
 
-The agent's units stand in for the agent, which is past PNR_MAX_CELLS. The
-glue of zl2_agent (its map queues and ejection decode), of zl2_bank and
-zl2_tagdir (their output arbiters and wiring) and of zl2_top (the migration
-arbiter, the proximity table and the init flop) is not laid out on its own.
+The agent (119,053 cells after the flow's synthesis), the ring stop (95,066)
+and the bridge (98,288) are past PNR_MAX_CELLS, so their submodules go
+through make pnr in their place: the agent's five units, the two channels
+of the ring stop (ring_ctrl, ring_data) and the bridge's write path
+(mem_write). Their ports take the class of the ports they face in the
+assembled unit (Layout constraints). The glue of zl2_agent (its map queues
+and ejection decode), of zl2_ring (none beyond the two channels), of
+zl2_mem (the read path and the ejection decode), of zl2_bank and zl2_tagdir
+(their output arbiters and wiring) and of zl2_top (the migration arbiter,
+the proximity table and the init flop) is not laid out on its own.
+zl2_tagdir_array (71,469 cells) has no submodule but its RAM wrappers, so it
+can go through make pnr only once its write buffer and drain choice are a
+module of their own.
 
 The flow reads the RTL with slang (SYNTH_HDL_FRONTEND) and skips abc in
 the generic synthesis (SYNTH_ARGS = -noabc, and an empty ADDER_MAP_FILE).
@@ -1314,6 +1042,37 @@ input at zero and the resets low for 16 cycles, and the test fails if any
 control output (a valid, a ready, ``pslverr`` or ``irq``) is X or Z in the
 32 cycles after the resets rise. The macro models return read data only in
 the cycle after a read and X otherwise.
+
+A netlist of the whole zl2_top at the make pnr build is beyond Icarus on a
+24 GiB machine, so the check stays per unit. We measured Icarus 13 with the
+same cell and macro models and a testbench that holds every input at zero
+(``iverilog -gno-specify``, then ``vvp``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - cells
+     - elaboration
+     - 1,000 cycles
+   * - bank_ingress, make pnr synthesis
+     - 11,435
+     - 3.1 s, 137 MB
+     - 2.3 s, 50 MB
+   * - zl2_agent, ``make synth`` (full build, hierarchy kept)
+     - 118,849
+     - 32 s, 1.2 GB
+     - 41 s, 434 MB
+
+The make pnr build holds four banks of about 510,000 cells each (the make
+pnr synthesis of the bank's units, and the full-build figures of
+tagdir_pipe, mig_xfer and mig, which make pnr has not synthesized), two
+agents, four ring stops, two bridges and the register block, about 2.8
+million cells in all. At the agent's 10 KB per cell the elaboration alone
+would need about 28 GB, and at its 0.35 ms per thousand cells and cycle an
+idle cycle of the whole build would take about one second, so a top-level
+test of a few thousand cycles with traffic would run for hours. A
+synthesis of the whole top was therefore not run.
 
 Layout constraints
 ~~~~~~~~~~~~~~~~~~
@@ -1481,35 +1240,31 @@ their run times say little.
      - 0.0 / -2.7
 
 csr, place, maint and fill_buffer meet the layout targets: every net
-routed, no DRC violation and no negative slack at either corner. The first csr run, with port
-delays taken from the ideal clock, stopped in clock tree synthesis at the
-limit of hold buffers (Layout constraints). place ran with 1250 ps for both
-delays of the class inside a bank, which was tighter on every path than the
-750 ps of commit 744e12f.
+routed, no DRC violation and no negative slack at either corner.
 
-bank_landing is routed without a DRC violation but fails timing after two
-runs. The first stopped in macro placement at 40 percent utilization
-(MPL-0003, no valid tiling for the root cluster), and the units with RAM
-macros now start at 25 percent. In the second, the worst setup path runs
-from the ``wr_index`` input through the unit to the ``done_valid`` output,
-which the even split of the class inside a bank, used until commit
-744e12f, left no time. It also misses hold at the fast corner by 2.7 ps
-from ``wr_data`` into a register file macro. Its port delays were taken
-from a macro's clock pin, which the tree reaches 212 ps late at the slow
-corner, and since commit dcf7b53 they are taken from a flop. It has not
-been run again.
+bank_landing is routed without a DRC violation but failed timing on commit
+848e60c, from the ``wr_index`` input through the unit to the
+``done_valid`` output, and missed hold at the fast corner by 2.7 ps from
+``wr_data`` into a register file macro. Its port delays were then taken from
+a macro's clock pin, which the tree reaches 212 ps late at the slow corner,
+and they are taken from a flop since commit dcf7b53. The completion now
+looks up the written entry by index (Counter, MSHR, remap and tracker
+paths), and ``make synth-unit UNIT=zl2_bank_landing`` gives the path from
+``wr_index`` to ``done_valid`` 5 cells and +831.2 ps, against 9 cells and
++604.0 ps on commit 6dcaf3f. The unit's worst path is now ``wr_beat`` to
+``done_valid`` at +468.7 ps, 400 ps of it on the macros' write enable net,
+which abc leaves unbuffered.
 
-The tracker's first run, still under the even split, was 973.5 ps short
-after clock tree synthesis, from ``lock_frame`` through the unit to
-``lock_records``. The same path fails ``make synth-unit UNIT=zl2_tracker``
-by 423.0 ps with 750 ps on both ports (Known issues, Targets), so the
-tracker will not pass with the new split either until that path is fixed
-in the RTL.
+The tracker's first run was 973.5 ps short from ``lock_frame`` through the
+unit to ``lock_records``. The record count now starts at flops, and ``make
+synth-unit UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181
+cells), the worst path running from ``look_tag`` to ``look_core`` in 19
+cells. It has not been laid out again.
 
-These units were not laid out. The bank's cell counts come from the
-synthesis step of make pnr (the flow's synth target with
-``syn/pnr/config.mk``) on commit fc627a4, tagdir_egress on f68ef62 and
-tagdir_array on 58f7a8b, the commits that raised their memory limit.
+These units were not laid out. The cell counts come from the synthesis step
+of make pnr (the flow's synth target with ``syn/pnr/config.mk``): the bank's
+units on commit fc627a4, tagdir_egress on f68ef62, tagdir_array on 58f7a8b,
+and ring_ctrl, ring_data and mem_write on commit 1e88a56.
 
 .. list-table::
    :header-rows: 1
@@ -1517,44 +1272,33 @@ tagdir_array on 58f7a8b, the commits that raised their memory limit.
    * - unit
      - cells after synthesis
      - reason
-   * - agent
-     - 119,053
-     - past PNR_MAX_CELLS. Its own units take its place (remap caches
-       40,035, request table 33,904, snoop unit 17,736 cells in ``make
-       synth-unit UNIT=zl2_agent HIER=1``, lookups 2,409 in make pnr)
-   * - ring
-     - 95,066
-     - past PNR_MAX_CELLS, and make pnr has no units below the stop
-   * - mem
-     - 98,288
-     - past PNR_MAX_CELLS, and make pnr has no units below the bridge
-   * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
-     - 2,409 (agent_lookup), the others not yet synthesized by make pnr
-     - added after the bank's units had been queued
-   * - tracker
-     - 18,824
-     - its first run was 973.5 ps short on a path that must be fixed in
-       the RTL first (above)
-   * - bank_ingress
-     - 11,435
-     - still running when this table was written, started on commit
-       8b49b03 (log in ``build/pnr/bank_ingress/flow.log``)
-   * - remap
-     - 20,265
-     - still running when this table was written, started on commit
-       573e7b7 (log in ``build/pnr/remap/flow.log``)
-   * - mshr, tagdir_egress, heat, evict
-     - 27,837, 30,166, 30,515 and 37,003
-     - not started. The layouts ran from the smallest unit up, and only
-       one at a time while the shared machine had less than 12 GB free, so
-       these had no turn yet
+   * - agent, ring, mem
+     - 119,053, 95,066 and 98,288
+     - past PNR_MAX_CELLS, so their units go in their place
+   * - ring_data
+     - 72,780
+     - past PNR_MAX_CELLS. Its injection queues alone hold 8,136 flops (two
+       entries of 678 bits for each lane and endpoint), so it needs a split
+       below the channel
+   * - mem_write
+     - 60,838
+     - past PNR_MAX_CELLS by 838 cells
+   * - tagdir_array
+     - 71,469
+     - past PNR_MAX_CELLS, with no unit below it (Layout)
+   * - ring_ctrl, agent_remap, agent_lookup, agent_table, agent_rdata,
+       agent_snoop
+     - 21,426 (ring_ctrl), 2,409 (agent_lookup), the others not yet
+       synthesized by make pnr
+     - not started
+   * - tracker, mshr, tagdir_egress, heat, evict
+     - 18,824, 27,837, 30,166, 30,515 and 37,003
+     - not started. Only one layout ran at a time beside the synthesis
+       runs, on a shared machine
    * - data
      - 55,556
      - not started, the largest unit below PNR_MAX_CELLS. Its layout
        takes about two hours and close to the 18 GB of a 60,000-cell unit
-   * - tagdir_array
-     - 71,469
-     - past PNR_MAX_CELLS, and make pnr has no units below it
    * - tagdir_pipe, mig, mig_xfer
      - not synthesized by make pnr
      - their RTL was being changed, so they wait for its next version
@@ -1562,16 +1306,9 @@ tagdir_array on 58f7a8b, the commits that raised their memory limit.
 Not run
 -------
 
-None of the ``make synth`` figures above include wires or a buffered reset.
-Layout results lists the units of ``make pnr`` that have been through the
-flow. mem, csr and top were not run again by ``make synth`` on the tree of
-the last ring, agent and bank runs (Results).
-
-The whole bank has not been synthesized since the second issue lane, so the
-bank figures above and under Bank stages are from earlier trees. A run of
-``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` at nice 19 on an unchanged copy
-of commit fc627a4 stopped at the script's 90-minute limit (status 124) in
-the generic optimization of ``synth``. It had about ten minutes of
-processor time on a machine with a load average above 30, where the
-earlier runs took 31 to 46 minutes. zl2_tracker has not been run alone
-since its busy-ways lookup moved to B (Victim choice and tag write words).
+None of the ``make synth`` figures include wires or a buffered reset. mem,
+csr and top have not been run by ``make synth`` since its first full run,
+and the cluster stop was last timed on commit 6d58f23 (Results). Layout
+results lists the units of ``make pnr`` that have not been through the
+flow. The whole zl2_top netlist has not been simulated (Layout, the
+paragraph after ``make netlist``).
