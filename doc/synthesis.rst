@@ -1255,6 +1255,14 @@ paths), and ``make synth-unit UNIT=zl2_bank_landing`` gives the path from
 ``done_valid`` at +468.7 ps, 400 ps of it on the macros' write enable net,
 which abc leaves unbuffered.
 
+A third run of ``make pnr UNIT=bank_landing`` on commit 1e88a56 stopped in
+clock tree synthesis. Hold repair of the paths from ``wr_data`` straight
+into the 1,024 data pins of the register file macros (-95.4 ps at the
+worst) reached the flow's buffer limit after 1,058 buffers (RSZ-0060). The
+tree reaches the macros' clock pins later than the flop that the port
+delays refer to, so every data pin needs a hold buffer. The row above
+remains the unit's best result after three attempts.
+
 The tracker's first run was 973.5 ps short from ``lock_frame`` through the
 unit to ``lock_records``. The record count now starts at flops, and ``make
 synth-unit UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181
