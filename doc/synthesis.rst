@@ -1238,8 +1238,16 @@ their run times say little.
      - 0
      - -365.2 / -187.1
      - 0.0 / -2.7
+   * - bank_ingress
+     - ``make pnr UNIT=bank_ingress`` (6dcaf3f)
+     - 11,923
+     - 1,525.0
+     - 11,653 of 11,653
+     - 0
+     - +81.0 / +545.6
+     - +57.0 / +36.1
 
-csr, place, maint and fill_buffer meet the layout targets: every net
+csr, place, maint, fill_buffer and bank_ingress meet the layout targets: every net
 routed, no DRC violation and no negative slack at either corner.
 
 bank_landing is routed without a DRC violation but failed timing on commit
@@ -1294,13 +1302,20 @@ and ring_ctrl, ring_data and mem_write on commit 1e88a56.
    * - tagdir_array
      - 71,469
      - past PNR_MAX_CELLS, with no unit below it (Layout)
-   * - ring_ctrl, agent_remap, agent_lookup, agent_table, agent_rdata,
-       agent_snoop
-     - 21,426 (ring_ctrl), 2,409 (agent_lookup), the others not yet
-       synthesized by make pnr
+   * - remap, agent_lookup
+     - 20,265 and 2,409
+     - still running when this table was written, on commit 6dcaf3f
+       (logs in ``build/pnr/remap/flow.log`` and
+       ``build/pnr/agent_lookup/flow.log``)
+   * - ring_ctrl, agent_remap, agent_table, agent_rdata, agent_snoop
+     - 21,426 (ring_ctrl), the others not yet synthesized by make pnr
      - not started
-   * - tracker, mshr, tagdir_egress, heat, evict
-     - 18,824, 27,837, 30,166, 30,515 and 37,003
+   * - tracker
+     - 18,824
+     - queued behind agent_lookup, with the RTL of commit 54c5c82 (log in
+       ``build/pnr/tracker/flow.log``)
+   * - mshr, tagdir_egress, heat, evict
+     - 27,837, 30,166, 30,515 and 37,003
      - not started. Only one layout ran at a time beside the synthesis
        runs, on a shared machine
    * - data
