@@ -1246,9 +1246,19 @@ their run times say little.
      - 0
      - +81.0 / +545.6
      - +57.0 / +36.1
+   * - agent_lookup
+     - ``make pnr UNIT=agent_lookup`` (6dcaf3f)
+     - 2,928
+     - 347.6
+     - 2,872 of 2,872
+     - 0
+     - +407.6 / +734.8
+     - +63.6 / +38.2
 
-csr, place, maint, fill_buffer and bank_ingress meet the layout targets: every net
-routed, no DRC violation and no negative slack at either corner.
+csr, place, maint, fill_buffer, bank_ingress and agent_lookup meet the
+layout targets: every net routed, no DRC violation and no negative slack at
+either corner. ``make netlist UNIT="bank_ingress agent_lookup"`` passes on
+their netlists.
 
 bank_landing is routed without a DRC violation but failed timing on commit
 848e60c, from the ``wr_index`` input through the unit to the
@@ -1302,18 +1312,17 @@ and ring_ctrl, ring_data and mem_write on commit 1e88a56.
    * - tagdir_array
      - 71,469
      - past PNR_MAX_CELLS, with no unit below it (Layout)
-   * - remap, agent_lookup
-     - 20,265 and 2,409
-     - still running when this table was written, on commit 6dcaf3f
-       (logs in ``build/pnr/remap/flow.log`` and
-       ``build/pnr/agent_lookup/flow.log``)
+   * - remap
+     - 20,265
+     - still running when this table was written, on commit 6dcaf3f (log
+       in ``build/pnr/remap/flow.log``)
    * - ring_ctrl, agent_remap, agent_table, agent_rdata, agent_snoop
      - 21,426 (ring_ctrl), the others not yet synthesized by make pnr
      - not started
    * - tracker
      - 18,824
-     - queued behind agent_lookup, with the RTL of commit 54c5c82 (log in
-       ``build/pnr/tracker/flow.log``)
+     - still running when this table was written, with the RTL of commit
+       54c5c82 (log in ``build/pnr/tracker/flow.log``)
    * - mshr, tagdir_egress, heat, evict
      - 27,837, 30,166, 30,515 and 37,003
      - not started. Only one layout ran at a time beside the synthesis
