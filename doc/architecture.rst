@@ -393,16 +393,18 @@ its entry still wants to pass (for a merged request, while the line's
 tracker entry waits for the handoff), and a new one is chosen in the cycle
 it is taken or drops out. A landed fill therefore reaches stage A one cycle
 after it could be picked. Engine operations wait in a four-entry queue in
-zl2_tagdir_engine, whose ready to the mover depends on its count only, so
-the mover loads its next operation without waiting for the pick.
+zl2_tagdir_engine, whose ready to the mover depends on its free entries
+only, so the mover loads its next operation without waiting for the pick.
+The queue keeps its entries in fixed places with an age order, so lane E can
+take any entry and not only the oldest.
 
 Picking the two lanes
 ~~~~~~~~~~~~~~~~~~~~~
 
 Demand is picked exactly as if lane E did not exist, except for the
-one-cycle data hazard below. Lane E then takes the engine operation at the
-head of the queue if it fits beside it. An operation fits when all of these
-hold:
+one-cycle data hazard below. Lane E then takes the oldest queued engine
+operation that fits beside it and that no older entry holds back. An
+operation fits when all of these hold:
 
 * its tag sub-bank differs from that of the lane-D pick,
 * its data sub-bank is not written at D by the operation of either lane now
@@ -420,6 +422,25 @@ answer the mover in the same cycle. Engine operations other than replays
 never take lane D. A replay and an ingress slot that are both
 offered take turns, so a burst of 16 replays after an unlock costs any one
 request at most one cycle per replay that goes ahead of it.
+
+An entry is held back by every older entry of the same line index (set bits
+5:0) and by every older replay, and a replay is held back by every older
+entry. Operations of one line index therefore leave the queue in the order
+the mover gave them, and so do operations of one set, because a set lies in
+a single line index. A replay leaves only as the oldest entry, and nothing
+passes it. Operations of different line indices touch different sets, so
+their order matters only for the shared ports and quotas, which answer
+retry, and the mover already takes answers in any order because a retried
+operation comes back after younger ones. The repair pass of
+zl2_tagdir_engine_answer still goes ahead of every queued entry.
+
+The order is kept in the queue's own flops. When an operation is queued it
+records which valid entries are older than it and which of those hold it
+back, so stage A only masks these bits with the valid bits. For example,
+with an extraction at index 4 waiting at the head because lane D's pick
+uses sub-bank 0, an install at index 5 behind it goes down lane E in the
+same cycle, while an exchange at index 4 behind both waits for the
+extraction.
 
 The data array is one single-port macro per sub-bank. A read started at C
 reaches its macro at D, and a write issued at D reaches it at E, so an
@@ -553,10 +574,16 @@ registers and its own victim decode, so its decision does not pass through
 lane D's.
 
 The victim choice of both lanes also starts from flops. The tracker looks
-up the busy ways of each lane's set at B and registers them, and it adds
-the tracker command of the same cycle, because only a command can make a
-line busy. A way freed in that cycle therefore stays busy for one cycle
-more, which at worst sends a fill to another way or back for a retry.
+up the busy ways of each lane's set at B, and zl2_tagdir_pipe registers
+them together with the tracker command of the same cycle, because only a
+command can make a line busy. A way freed in that cycle therefore stays
+busy for one cycle more, which at worst sends a fill to another way or back
+for a retry. The register sits in the pipe and not in the tracker so that
+the path from it through the victim entry to the eviction buffer's
+allocation (``ev_alloc_tag``, ``ev_alloc_sharers``) is timed inside the tag
+pipeline's own cycle. The local hit event for the bank's counters is
+registered once more, so the counter counts a hit one cycle after its
+stage C.
 Lane D reads the mover's reserved ways of its set at B as well. The table
 gains a way one cycle after lane E's answer at F, so the engine holds that
 way from lane D's choice for one cycle after F (stage G of its held
@@ -617,9 +644,9 @@ column are the only ones that cross its boundary.
      - the same lookups in, ``maint_*`` out, of which zl2_tagdir_decide
        passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
-     - engine operations: their four-entry queue, the replay stages beside
-       lane D, the lane-E stage registers B and C, and the shared-port and
-       quota retries
+     - engine operations: their four-entry queue and its oldest-fit pick,
+       the replay stages beside lane D, the lane-E stage registers B and C,
+       and the shared-port and quota retries
      - ``eop_*`` port, ``eng_*`` and ``le_*`` to the scheduler, the
        commit and the arrays
    * - zl2_tagdir_lane
@@ -1739,9 +1766,10 @@ apart, where a flit takes 6 cycles on the ring and 1 into its endpoint, 7
 per trip. At the test load each bank of the pair takes a demand operation in
 40 to 60 percent of its cycles, and we plan at 60 percent. There a flit
 waits about 3 cycles a trip for a slot (a MIG head at most 4), lane E loses
-about one cycle in four, when the head of its queue meets the lane-D pick's
-sub-bank (0.6 x 1/4) or a write at B, and the 16 replays take turns with
-ingress slots.
+about one cycle in ten, when every queued operation meets the lane-D pick's
+sub-bank or a write at B or is held back by an older one, and the 16
+replays take turns with ingress slots. A head-only pick would lose about one
+cycle in four (0.6 x 1/4 for the sub-bank alone).
 
 The worst drain is a read unique that passed C just before the lock and
 snoops a dirty owner five hops away. Its snoop goes out (2 cycles to issue,
@@ -1769,7 +1797,7 @@ port.
      - 60
    * - partner's 96 lane-E operations (extractions, exchanges, installs)
      - 96
-     - 128
+     - 107
    * - last line to the initiator (answer at F 5, a trip), its install
        through A to F (6) and its credit back (a trip)
      - 25
@@ -1784,16 +1812,13 @@ port.
      - 50
    * - lock, handoff and replay
      - 211
-     - 291
+     - 270
 
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96
 operations run beside the partner's. Without the even and odd split each
-bank would issue 128 operations, 243 cycles at zero load and about 334 at
-the test load, so the split is part of the plan and not an option. A lane E
-that took the oldest queued operation that fits, instead of only the head,
-would lose about one cycle in ten and bring the test-load total to about
-269.
+bank would issue 128 operations, 243 cycles at zero load and about 305 at
+the test load, so the split is part of the plan and not an option.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
 three operations per line index (extraction, exchange, install) through
@@ -1810,7 +1835,7 @@ the same port, 192 for two full frames.
      - 60
    * - 192 lane-E operations
      - 192
-     - 256
+     - 213
    * - last install's answer and unlock
      - 8
      - 10
@@ -1819,16 +1844,16 @@ the same port, 192 for two full frames.
      - 50
    * - lock and replay
      - 275
-     - 376
+     - 333
 
 The one-bank swap of two full frames therefore misses 300 cycles at the
-test load, by about 76 cycles with the worst drain and about 31 with a
-drain of about 15 cycles (a request in flight without a remote dirty
-owner). The engine port takes one operation a cycle, and three operations
-per line index is the least that single-set operations allow, so closing
-this needs a second operation a cycle on the engine port as well as the
-oldest-fit pick. A one-bank swap whose initiator frame is empty (a homing swap)
-issues 64 installs and is well inside the bound.
+test load by about 33 cycles with the worst drain, and meets it with about
+12 cycles to spare with a drain of about 15 cycles (a request in flight
+without a remote dirty owner). The engine port takes one operation a cycle,
+and three operations per line index is the least that single-set
+operations allow, so the worst drain needs a second engine operation a
+cycle, which the bank does not have. A one-bank swap whose initiator frame
+is empty (a homing swap) issues 64 installs and is well inside the bound.
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,
