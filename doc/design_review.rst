@@ -553,3 +553,73 @@ architecture. Rows that name a test not yet run say so.
        tag write buffer is filled in lanes_write_buffer_full, where lane E
        waits for room and the properties a_wbuf_room and a_wbuf_room_lane_e
        hold
+
+Oldest-fit pick
+---------------
+
+The change that lets lane E take any queued engine operation that fits
+(doc/architecture.rst, Picking the two lanes) and moves the busy-ways
+register into the tag pipeline was reviewed from the requirements and a
+description of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - A queue entry is reused while an older entry still has a hold bit
+       for its last occupant. Two entries of one line index could then hold
+       each other and never leave.
+     - hang
+     - None needed. A push clears the column of the new entry in both the
+       age bits and the hold bits of every other entry. The description
+       under review named only the age bits.
+     - model check equeue (the oldest entry is never held, age bits follow
+       the push order) and its plan case equeue_stale_plan, which keeps the
+       stale bits and fails; the property a_queue_oldest_free
+   * - P2
+     - The oldest-fit pick alone leaves the one-bank swap of two full frames
+       at about 333 cycles at the test load, because the engine port still
+       takes one operation a cycle.
+     - requirement missed
+     - Open. A second engine operation a cycle (lane D in cycles without
+       demand, with a mover that issues and takes two a cycle) is not
+       built. doc/architecture.rst, Budgets, states the miss.
+     - top test_mig_latency, one_bank_sixteen_parked at 4 banks (a strict
+       expected failure)
+   * - P3
+     - The pipe registers the busy ways but adds only a command that makes
+       a way busy, so a way freed in the stage B cycle shows busy at C.
+     - none
+     - None needed. The tracker's register did the same, because its
+       lookup read the entries before the command took effect, and a busy
+       way only steers the victim choice. No request waits on a busy way.
+     - tagdir and bank benches unchanged and passing
+   * - P4
+     - Lane E can now answer a younger operation first. A frame-wide
+       operation that passes a line operation, or an answer matched by
+       position, would lose data.
+     - data loss
+     - Every answer carries its operation's kind and identity, which the
+       mover decodes. Lock and unlock are not engine operations. Tracker
+       reservations and releases, whose effect is not bound to a set, are
+       barriers like replays, so nothing passes them and they pass nothing.
+     - tagdir lanes_oldest_fit; properties a_queue_lane_e_order and
+       a_queue_replay_oldest; model check equeue and its plan case
+       equeue_index_plan
+   * - P5
+     - The one lost cycle in ten is not derived.
+     - missed bound if short
+     - At the planning load of 0.6, lane E is stopped by lane D's stage B
+       writes (about 0.6 x 1/4 x 0.3, the writing share of demand), its
+       own stage B write (about 1/4 of the cycles after an install or
+       exchange in the same sub-bank), and a queue whose entries all meet
+       lane D's sub-bank or wait on an older entry. These add up to about
+       one cycle in ten. The figure is a plan and is checked by the latency
+       entries, not derived from them.
+     - top test_mig_latency at 4 banks

@@ -2,9 +2,10 @@ Protocol models
 ===============
 
 The coherence protocol, the swap and the bank pipeline are model-checked
-with rumur. Three Murphi sources in models/ describe them at the smallest size
+with rumur. Four Murphi sources in models/ describe them at the smallest size
 where requests collide: the message model (zl2_msg.m), the swap control model
-(zl2_mig.m) and the pipeline model (zl2_pipe.m). models/Makefile builds
+(zl2_mig.m), the pipeline model (zl2_pipe.m) and the engine queue model
+(zl2_equeue.m). models/Makefile builds
 several checks from each by setting constants at the top of the source.
 ``make model`` generates, compiles (``gcc -O2 -mcx16``) and runs every check
 on one thread, and fails when a check reports an error, misses one of its
@@ -303,6 +304,28 @@ draining, so nothing can hide a stuck state).
        merged requests and the swap stream on
      - pipeline timing and way choice, which the pipe check covers
 
+Engine queue model
+------------------
+
+zl2_equeue.m follows the engine operation queue of zl2_tagdir_engine and the
+stage A picks that take from it, one rule firing per clock cycle. The queue
+has three entries, three line indices and two sub-banks, so two line indices
+share a sub-bank. In any cycle lane D picks demand in either sub-bank or
+nothing, takes the oldest replay when it picks nothing else, lane E takes
+the oldest entry that fits beside lane D when it is open, and the mover may
+push one operation (a line operation, a replay, or a tracker reservation
+that needs the shared ports). The age and hold bits are updated as the RTL
+updates them, stale bits of free entries included, and a ghost rank per
+entry records the push order.
+
+The checks are that the age bits follow the push order, that no operation
+leaves past an older one of its line index or an older barrier, that no
+barrier leaves past any older entry, that lane E never passes an older entry
+that fits, and that the oldest entry is never held. In a drain mode demand
+and the mover stop and every cycle must take an entry, so a queue that
+cannot empty is reported as a deadlock. Four entries did not finish within
+five minutes, and the rules do not depend on the depth.
+
 Results
 -------
 
@@ -349,6 +372,10 @@ Results
      - 621,232
      - 121 s
      - no error
+   * - equeue
+     - 29,886
+     - 46 s (15 s CPU)
+     - no error
    * - msg_dbe_plan
      - 2,837
      - 1 s
@@ -393,6 +420,14 @@ Results
      - 392
      - under 1 s
      - swap stream waits under lock (case 3)
+   * - equeue_index_plan
+     - 381
+     - under 1 s
+     - a barrier leaves past an older entry
+   * - equeue_stale_plan
+     - 501
+     - under 1 s
+     - the age bits disagree with the push order
 
 Run times were measured with ``make model`` and ``make -C models plan-cases``
 on a shared eight-core machine with a load average around 50, one check at a
@@ -413,14 +448,20 @@ Counterexamples
 ---------------
 
 Each plan-as-written variant below fails, and the rule after it is what the
-passing checks assume. Each trace should become a directed test. Two more
+passing checks assume. Each trace should become a directed test. Four more
 variants take out a rule that the design already has, to show that the rule
 is needed. In msg_quarantine_local the partner's set is not quarantined, and
 a miss at the new live bank refills a line that stayed in the bad set, so
 the line is in two banks. In mig_no_pair_rule a bank may be in more than one
 swap, and two swaps pick the same frame: bank 0 migrates frame 0 to bank 1
 while bank 1 migrates frame 2 to bank 0, and bank 1 gives bank 0 frame 2,
-which its own swap already holds.
+which its own swap already holds. In equeue_index_plan only the line index
+holds an entry back, so a replay behind a line operation of another index
+leaves first. In equeue_stale_plan a push leaves the age bits that older
+entries keep for the reused entry, so an entry queued later counts as older.
+The RTL keeps both rules, and tagdir lanes_oldest_fit with the
+properties a_queue_lane_e_order, a_queue_replay_oldest and
+a_queue_oldest_free (zl2_tagdir_checker) cover them in simulation.
 
 Read after write in the pipeline (pipe_bypass_plan, 3,400 states). The plan
 gives the tag sub-banks a write buffer with a read bypass, but a bypass taken

@@ -12,9 +12,10 @@ RUMURFLAGS ?= --threads 1 --pack-state off --scalarset-schedules off
 LIMIT ?= 300
 SHELL := /bin/bash
 
-MODELS := msg_demand msg_cross msg_swap msg_wbrace msg_presence msg_quarantine mig pipe cases
+MODELS := msg_demand msg_cross msg_swap msg_wbrace msg_presence msg_quarantine mig pipe cases equeue
 PLAN_CASES := msg_dbe_plan msg_quarantine_local msg_quarantine_record msg_quarantine_fill mig_victim_plan \
-  mig_homing_plan mig_empty_plan mig_no_pair_rule pipe_bypass_plan cases_fill_plan cases_record_plan
+  mig_homing_plan mig_empty_plan mig_no_pair_rule pipe_bypass_plan cases_fill_plan cases_record_plan \
+  equeue_index_plan equeue_stale_plan
 
 # Each model is one source with its constants set here.
 SRC_msg_demand := zl2_msg.m
@@ -68,6 +69,14 @@ EXPECT_cases_fill_plan := deadlock
 SRC_cases_record_plan := zl2_pipe.m
 SET_cases_record_plan := ATOMIC=true NUM_WAYS=1 VERSIONS=1 MERGE_ENABLE=true SWAP_ENABLE=true PLAN_RECORD_MOVE=true
 EXPECT_cases_record_plan := swap stream waits under lock for a tracker entry
+SRC_equeue := zl2_equeue.m
+SET_equeue :=
+SRC_equeue_index_plan := zl2_equeue.m
+SET_equeue_index_plan := PLAN_INDEX_ONLY=true
+EXPECT_equeue_index_plan := a barrier leaves past an older entry
+SRC_equeue_stale_plan := zl2_equeue.m
+SET_equeue_stale_plan := PLAN_KEEP_STALE=true
+EXPECT_equeue_stale_plan := invariant "age bits follow the push order" failed
 
 .PHONY: all plan-cases clean
 .SECONDARY:

@@ -122,7 +122,13 @@ module zl2_tagdir_checker #(
     input logic e_owner,
     input logic e_victim,
     input logic [NUM_CORES-1:0] e_ev_sharers,
-    input logic [TAG_ENTRY_W-1:0] e_hit_entry
+    input logic [TAG_ENTRY_W-1:0] e_hit_entry,
+    input logic [EOP_KIND_W-1:0] eop_kind,
+    input logic [SET_W-1:0] eop_set,
+    input logic [ENGINE_QUEUE-1:0] queue_push,
+    input logic [ENGINE_QUEUE-1:0] queue_le_take,
+    input logic [ENGINE_QUEUE-1:0] queue_replay_take,
+    input logic [ENGINE_QUEUE-1:0] queue_held
 );
 
   `include "zl2_defs.vh"
@@ -409,6 +415,83 @@ module zl2_tagdir_checker #(
       e_valid && !e_retry && e_read
       |-> e_sharers == e_hit_entry[E_SHARERS_LSB+:NUM_CORES] && e_owner == e_hit_entry[E_OWNER]);
 
+  // Engine queue order. The checker stamps each entry with its own push
+  // count, so the order comes from the pushes and not from the queue's age
+  // bits. Operations of one line index leave in push order, and replays and
+  // tracker reservations pass nothing and are passed by nothing.
+  localparam QUEUE_N = ENGINE_QUEUE;
+
+  logic [31:0] push_count;
+  logic [31:0] entry_stamp[QUEUE_N];
+  logic [LINE_IN_PAGE_W-1:0] entry_index[QUEUE_N];
+  logic [QUEUE_N-1:0] entry_queued;
+  logic [QUEUE_N-1:0] entry_is_replay;
+  logic [QUEUE_N-1:0] entry_is_barrier;
+  logic [QUEUE_N-1:0] taken_out_of_order;
+  logic [QUEUE_N-1:0] taken_past_other;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_count <= '0;
+      entry_queued <= '0;
+    end else begin
+      for (int k = 0; k < QUEUE_N; k++) begin
+        if (queue_le_take[k] || queue_replay_take[k]) entry_queued[k] <= 1'b0;
+        if (queue_push[k]) begin
+          entry_queued[k] <= 1'b1;
+          entry_stamp[k] <= push_count;
+          entry_index[k] <= eop_set[LINE_IN_PAGE_W-1:0];
+          entry_is_replay[k] <= eop_kind == EOP_REPLAY;
+          entry_is_barrier[k] <= eop_kind == EOP_REPLAY || eop_kind == EOP_TRK_RESERVE
+              || eop_kind == EOP_TRK_RELEASE;
+        end
+      end
+      if (|queue_push) push_count <= push_count + 1;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < QUEUE_N; k++) begin
+      taken_out_of_order[k] = 1'b0;
+      taken_past_other[k] = 1'b0;
+      for (int j = 0; j < QUEUE_N; j++) begin
+        if (j != k && entry_queued[j] && entry_stamp[j] < entry_stamp[k]) begin
+          taken_past_other[k] = 1'b1;
+          if (entry_index[j] == entry_index[k] || entry_is_barrier[j] || entry_is_barrier[k]) begin
+            taken_out_of_order[k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_queue_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push));
+
+  a_queue_take_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((queue_le_take | queue_replay_take) & ~entry_queued) == '0);
+
+  a_queue_lane_e_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_le_take & taken_out_of_order) == '0);
+
+  a_queue_replay_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_replay_take & taken_past_other) == '0);
+
+  a_queue_replay_is_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_replay_take & ~entry_is_replay) == '0 && (queue_le_take & entry_is_replay) == '0);
+
+  // The oldest queued entry is never held back, so the queue always drains
+  a_queue_oldest_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_queued & ~taken_past_other & queue_held) == '0);
+
+  c_queue_lane_e_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) (queue_le_take & taken_past_other) != '0);
+
 endmodule
 
 bind zl2_tagdir zl2_tagdir_checker #(
@@ -534,5 +617,11 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .e_owner(u_pipe.u_engine.dec_owner),
     .e_victim(u_pipe.u_engine.dec_victim),
     .e_ev_sharers(u_pipe.u_engine.dec_ev_sharers),
-    .e_hit_entry(u_pipe.u_engine.hit_entry)
+    .e_hit_entry(u_pipe.u_engine.hit_entry),
+    .eop_kind(eop_kind),
+    .eop_set(eop_set),
+    .queue_push({ENGINE_QUEUE{u_pipe.u_engine.push}} & u_pipe.u_engine.push_sel),
+    .queue_le_take({ENGINE_QUEUE{u_pipe.u_engine.op_take}} & u_pipe.u_engine.le_sel),
+    .queue_replay_take({ENGINE_QUEUE{u_pipe.eng_take}} & u_pipe.u_engine.replay_sel),
+    .queue_held(u_pipe.u_engine.entry_held)
 );

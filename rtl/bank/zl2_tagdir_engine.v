@@ -65,7 +65,8 @@ module zl2_tagdir_engine #(
     le_valid,
     le_addr,
     le_cpn,
-    le_needs_idle,
+    le_sub_free,
+    le_idle,
     le_room,
     le_b_valid,
     le_b_may_write,
@@ -213,7 +214,8 @@ module zl2_tagdir_engine #(
   output le_valid;
   output [LINE_ADDR_W-1:0] le_addr;
   output [CPN_W-1:0] le_cpn;
-  output le_needs_idle;
+  input [3:0] le_sub_free;
+  input le_idle;
   output le_room;
   output le_b_valid;
   output le_b_may_write;
@@ -334,53 +336,190 @@ module zl2_tagdir_engine #(
   wire [NUM_CORES-1:0] fix_sharers;
   wire [REC_W-1:0] fix_record;
 
-  // Operations queue here before the scheduler sees them. The queue's ready
-  // comes from its count alone, so the mover's state never waits on this
-  // cycle's pick.
+  // Operations queue here before the scheduler sees them. Entries stay in
+  // place and keep their age order, so lane E can take any entry that fits
+  // beside lane D. The ready to the mover comes from the free entries alone,
+  // so the mover's state never waits on this cycle's pick.
   localparam QUEUE_W = EOP_KIND_W + EOP_ID_W + 2 * PAGE_PART_W + LINE_IN_PAGE_W + WAY_W + CPN_W
       + NUM_CORES + 3 + REC_W + 1 + LINE_BITS + CF_W;
-  localparam QUEUE_COUNT_W = $clog2(ENGINE_QUEUE + 1);
+  localparam QUEUE_N = ENGINE_QUEUE;
 
-  wire queue_valid;
-  wire [QUEUE_W-1:0] queue_data;
-  wire queue_take;
+  reg [QUEUE_N-1:0] queue_valid_reg;
+  reg [QUEUE_W-1:0] queue_data_reg[0:QUEUE_N-1];
+  reg [QUEUE_N-1:0] queue_older_reg[0:QUEUE_N-1];
+  reg [QUEUE_N-1:0] queue_hold_reg[0:QUEUE_N-1];
+
+  wire [QUEUE_W-1:0] push_data = {
+    eop_kind,
+    eop_id,
+    eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+    eop_install_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+    eop_set[LINE_IN_PAGE_W-1:0],
+    eop_way,
+    eop_cpn,
+    eop_sharers,
+    eop_owner,
+    eop_dirty,
+    eop_poison,
+    eop_record_valid,
+    eop_record_kind,
+    eop_record_core,
+    eop_record_txn,
+    eop_line_valid,
+    eop_line,
+    eop_flit
+  };
+
+  // Fields of every entry, of which the pick reads a few
   // verilator lint_off UNUSEDSIGNAL
-  wire [QUEUE_COUNT_W-1:0] queue_count;
+  wire [EOP_KIND_W-1:0] entry_kind[0:QUEUE_N-1];
+  wire [EOP_ID_W-1:0] entry_id[0:QUEUE_N-1];
+  wire [PAGE_PART_W-1:0] entry_page[0:QUEUE_N-1];
+  wire [PAGE_PART_W-1:0] entry_install_page[0:QUEUE_N-1];
+  wire [LINE_IN_PAGE_W-1:0] entry_index[0:QUEUE_N-1];
+  wire [WAY_W-1:0] entry_way[0:QUEUE_N-1];
+  wire [CPN_W-1:0] entry_cpn[0:QUEUE_N-1];
+  wire [NUM_CORES-1:0] entry_sharers[0:QUEUE_N-1];
+  wire entry_owner[0:QUEUE_N-1];
+  wire entry_dirty[0:QUEUE_N-1];
+  wire entry_poison[0:QUEUE_N-1];
+  wire [REC_W-1:0] entry_record[0:QUEUE_N-1];
+  wire entry_line_valid[0:QUEUE_N-1];
+  wire [LINE_BITS-1:0] entry_line[0:QUEUE_N-1];
+  wire [CF_W-1:0] entry_flit[0:QUEUE_N-1];
   // verilator lint_on UNUSEDSIGNAL
 
-  zl2_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(ENGINE_QUEUE)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(eop_valid),
-      .s_ready(eop_ready),
-      .s_data({
-        eop_kind,
-        eop_id,
-        eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
-        eop_install_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
-        eop_set[LINE_IN_PAGE_W-1:0],
-        eop_way,
-        eop_cpn,
-        eop_sharers,
-        eop_owner,
-        eop_dirty,
-        eop_poison,
-        eop_record_valid,
-        eop_record_kind,
-        eop_record_core,
-        eop_record_txn,
-        eop_line_valid,
-        eop_line,
-        eop_flit
-      }),
-      .m_valid(queue_valid),
-      .m_ready(queue_take),
-      .m_data(queue_data),
-      .count(queue_count)
-  );
+  genvar g;
+
+  generate
+    for (g = 0; g < QUEUE_N; g = g + 1) begin : g_entry
+      assign {entry_kind[g], entry_id[g], entry_page[g], entry_install_page[g], entry_index[g],
+              entry_way[g], entry_cpn[g], entry_sharers[g], entry_owner[g], entry_dirty[g],
+              entry_poison[g], entry_record[g], entry_line_valid[g], entry_line[g],
+              entry_flit[g]} = queue_data_reg[g];
+    end
+  endgenerate
+
+  // Lowest free entry takes the push
+  reg [QUEUE_N-1:0] push_sel;
+
+  always @(*) begin : push_pick
+    integer k;
+    push_sel = {QUEUE_N{1'b0}};
+    for (k = QUEUE_N - 1; k >= 0; k = k - 1) begin
+      if (!queue_valid_reg[k]) begin
+        push_sel = {QUEUE_N{1'b0}};
+        push_sel[k] = 1'b1;
+      end
+    end
+  end
+
+  assign eop_ready = !(&queue_valid_reg);
+  wire push = eop_valid && eop_ready;
+  // Replays and the tracker reservations of records keep their place in
+  // the queue, because their effect is not bound to one set
+  function automatic barrier_kind;
+    input [EOP_KIND_W-1:0] kind;
+    begin
+      barrier_kind = kind == EOP_REPLAY || kind == EOP_TRK_RESERVE || kind == EOP_TRK_RELEASE;
+    end
+  endfunction
+
+  wire push_barrier = barrier_kind(eop_kind);
+
+  // An entry is held back by older entries of its line index and by older
+  // barriers, and a barrier by every older entry
+  reg [QUEUE_N-1:0] push_hold;
+
+  always @(*) begin : hold_on_push
+    integer j;
+    for (j = 0; j < QUEUE_N; j = j + 1) begin
+      push_hold[j] = queue_valid_reg[j] && (entry_index[j] == eop_set[LINE_IN_PAGE_W-1:0]
+          || barrier_kind(entry_kind[j]) || push_barrier);
+    end
+  end
+
+  // Per-entry readiness. A drained locked frame without open records needs
+  // no tracker lookup.
+  reg [QUEUE_N-1:0] entry_held;
+  reg [QUEUE_N-1:0] entry_replay;
+  reg [QUEUE_N-1:0] entry_needs_idle;
+
+  always @(*) begin : entry_ready
+    integer k;
+    integer f;
+    reg frame_clear;
+    reg record_valid;
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      entry_held[k] = |(queue_hold_reg[k] & queue_valid_reg);
+      entry_replay[k] = entry_kind[k] == EOP_REPLAY;
+      frame_clear = 1'b0;
+      for (f = 0; f < 2; f = f + 1) begin
+        if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == entry_cpn[k] && !lock_busy[f]
+            && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == {LOCK_RECORDS_W{1'b0}}) begin
+          frame_clear = 1'b1;
+        end
+      end
+      record_valid = entry_record[k][REC_W-1];
+      case (entry_kind[k])
+        EOP_EXTRACT, EOP_EXCHANGE: entry_needs_idle[k] = !frame_clear || record_valid;
+        EOP_INSTALL: entry_needs_idle[k] = record_valid;
+        default: entry_needs_idle[k] = 1'b1;
+      endcase
+    end
+  end
+
+  reg [QUEUE_N-1:0] entry_fits;
+
+  always @(*) begin : entry_fit
+    integer k;
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      entry_fits[k] = queue_valid_reg[k] && !entry_replay[k] && !entry_held[k]
+          && le_sub_free[entry_index[k][1:0]] && (!entry_needs_idle[k] || le_idle);
+    end
+  end
+
+  // Oldest entry that fits goes down lane E, and the replay that is oldest
+  // of all goes down lane D. The repair pass goes ahead of both.
+  reg [QUEUE_N-1:0] le_sel;
+  reg [QUEUE_N-1:0] replay_sel;
+
+  always @(*) begin : replay_pick
+    integer k;
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      replay_sel[k] = queue_valid_reg[k] && entry_replay[k] && !entry_held[k];
+    end
+  end
+
+  always @(*) begin : oldest_pick
+    integer k;
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      le_sel[k] = entry_fits[k] && !(|(entry_fits & queue_older_reg[k]));
+    end
+  end
+
+  reg [EOP_ID_W-1:0] replay_id;
+  reg [CF_W-1:0] replay_flit;
+
+  always @(*) begin : replay_mux
+    integer k;
+    replay_id = {EOP_ID_W{1'b0}};
+    replay_flit = {CF_W{1'b0}};
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      replay_id = replay_id | ({EOP_ID_W{replay_sel[k]}} & entry_id[k]);
+      replay_flit = replay_flit | ({CF_W{replay_sel[k]}} & entry_flit[k]);
+    end
+  end
+
+  reg [QUEUE_W-1:0] le_data;
+
+  always @(*) begin : entry_mux
+    integer k;
+    le_data = {QUEUE_W{1'b0}};
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      le_data = le_data | ({QUEUE_W{le_sel[k]}} & queue_data_reg[k]);
+    end
+  end
 
   wire [EOP_KIND_W-1:0] op_kind;
   wire [EOP_ID_W-1:0] op_id;
@@ -396,59 +535,60 @@ module zl2_tagdir_engine #(
   wire [REC_W-1:0] op_record;
   wire op_line_valid;
   wire [LINE_BITS-1:0] op_line;
+  // verilator lint_off UNUSEDSIGNAL
   wire [CF_W-1:0] op_flit;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign {op_kind, op_id, op_page, op_install_page, op_index, op_way, op_cpn, op_sharers, op_owner,
-          op_dirty, op_poison, op_record, op_line_valid, op_line, op_flit} = queue_data;
+          op_dirty, op_poison, op_record, op_line_valid, op_line, op_flit} = le_data;
 
   wire [LINE_ADDR_W-1:0] op_addr = {op_page, op_index};
   wire [LINE_ADDR_W-1:0] op_install_addr = {op_install_page, op_index};
-  wire op_replay = op_kind == EOP_REPLAY;
-  wire op_record_valid = op_record[REC_W-1];
 
-  // Replays go down lane D, everything else down lane E. The repair pass
-  // goes first.
   wire fix_offer = fix_valid && !fix_issued;
-  wire op_offer = queue_valid && !fix_valid;
+  wire fix_fits = fix_offer && le_sub_free[fix_addr[1:0]] && le_idle;
 
-  assign eng_valid  = op_offer && op_replay;
+  assign eng_valid  = !fix_valid && (|replay_sel);
   assign eng_replay = 1'b1;
-  assign eng_flit   = op_flit;
+  assign eng_flit   = replay_flit;
 
-  // A drained locked frame without open records needs no tracker lookup
-  reg frame_clear;
-
-  always @(*) begin : frame_clear_check
-    integer f;
-    frame_clear = 1'b0;
-    for (f = 0; f < 2; f = f + 1) begin
-      if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == op_cpn && !lock_busy[f]
-          && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == {LOCK_RECORDS_W{1'b0}}) begin
-        frame_clear = 1'b1;
-      end
-    end
-  end
-
-  reg op_needs_idle;
-
-  always @(*) begin
-    case (op_kind)
-      EOP_EXTRACT, EOP_EXCHANGE: op_needs_idle = !frame_clear || op_record_valid;
-      EOP_INSTALL: op_needs_idle = op_record_valid;
-      default: op_needs_idle = 1'b1;
-    endcase
-  end
-
-  assign le_valid = fix_offer || (op_offer && !op_replay);
+  assign le_valid = fix_fits || (!fix_valid && (|entry_fits));
   assign le_addr  = fix_valid ? fix_addr : op_addr;
   assign le_cpn   = fix_valid ? fix_cpn : op_cpn;
   wire le_may_write = !fix_valid && op_line_valid
       && (op_kind == EOP_INSTALL || op_kind == EOP_EXCHANGE);
-  assign le_needs_idle = fix_valid || op_needs_idle;
 
   wire fix_take = le_take && fix_valid;
   wire op_take = le_take && !fix_valid;
-  assign queue_take = op_take || eng_take;
+  wire [QUEUE_N-1:0] queue_leave = ({QUEUE_N{op_take}} & le_sel)
+      | ({QUEUE_N{eng_take}} & replay_sel);
+
+  always @(posedge clk) begin : queue_update
+    integer k;
+    if (!rst_n) begin
+      queue_valid_reg <= {QUEUE_N{1'b0}};
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        queue_older_reg[k] <= {QUEUE_N{1'b0}};
+        queue_hold_reg[k]  <= {QUEUE_N{1'b0}};
+      end
+    end else begin
+      queue_valid_reg <= (queue_valid_reg & ~queue_leave) | ({QUEUE_N{push}} & push_sel);
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        if (push && push_sel[k]) begin
+          queue_older_reg[k] <= queue_valid_reg;
+          queue_hold_reg[k]  <= push_hold;
+        end else if (push) begin
+          queue_older_reg[k] <= queue_older_reg[k] & ~push_sel;
+          queue_hold_reg[k]  <= queue_hold_reg[k] & ~push_sel;
+        end
+      end
+    end
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      if (push && push_sel[k]) begin
+        queue_data_reg[k] <= push_data;
+      end
+    end
+  end
 
   // Replay stages, beside lane D
   reg r_b_valid_reg;
@@ -484,12 +624,12 @@ module zl2_tagdir_engine #(
       r_e_valid_reg <= r_d_valid_reg;
       r_f_valid_reg <= r_e_valid_reg;
     end
-    r_b_id_reg <= op_id;
+    r_b_id_reg <= replay_id;
     r_c_id_reg <= r_b_id_reg;
     r_d_id_reg <= r_c_id_reg;
     r_e_id_reg <= r_d_id_reg;
     r_f_id_reg <= r_e_id_reg;
-    r_b_flit_reg <= op_flit;
+    r_b_flit_reg <= replay_flit;
     r_c_flit_reg <= r_b_flit_reg;
     r_d_flit_reg <= r_c_flit_reg;
     r_e_flit_reg <= r_d_flit_reg;

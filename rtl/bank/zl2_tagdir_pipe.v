@@ -632,7 +632,8 @@ module zl2_tagdir_pipe #(
   wire le_valid;
   wire [LINE_ADDR_W-1:0] le_addr;
   wire [CPN_W-1:0] le_cpn;
-  wire le_needs_idle;
+  wire [3:0] le_sub_free;
+  wire le_idle;
   wire le_room;
   wire le_b_valid;
   wire le_b_may_write;
@@ -759,7 +760,8 @@ module zl2_tagdir_pipe #(
       .le_valid(le_valid),
       .le_addr(le_addr),
       .le_cpn(le_cpn),
-      .le_needs_idle(le_needs_idle),
+      .le_sub_free(le_sub_free),
+      .le_idle(le_idle),
       .le_room(le_room),
       .le_b_valid(le_b_valid),
       .le_b_may_write(le_b_may_write),
@@ -917,6 +919,30 @@ module zl2_tagdir_pipe #(
   assign rsv_set = b_set;
   assign trk_busy_set = {le_b_set, b_set};
 
+  // Busy ways of each lane's set, registered here rather than in the
+  // tracker so that their path through the victim entry to the eviction
+  // allocation starts from a flop of this unit. A line only turns busy
+  // through a tracker command, so the command of this cycle is added.
+  localparam [TRK_STATE_W-1:0] T_FREE = 4'd0;
+  localparam [TRK_STATE_W-1:0] T_MISS = 4'd1;
+  localparam [TRK_STATE_W-1:0] T_RESV = 4'd9;
+
+  wire cmd_busy = trk_cmd_valid && trk_cmd_state != T_FREE && trk_cmd_state != T_RESV
+      && trk_cmd_state != T_MISS;
+  reg [2*WAYS-1:0] c_busy_ways_reg;
+
+  always @(posedge clk) begin : busy_ways_at_c
+    integer p;
+    reg [WAYS-1:0] ways;
+    for (p = 0; p < 2; p = p + 1) begin
+      ways = trk_busy_ways[p*WAYS+:WAYS];
+      if (cmd_busy && trk_cmd_set == trk_busy_set[p*SET_W+:SET_W]) begin
+        ways[trk_cmd_way] = 1'b1;
+      end
+      c_busy_ways_reg[p*WAYS+:WAYS] <= ways;
+    end
+  end
+
   // Way decode and victim choice
   wire [WAYS-1:0] way_valid;
   wire hit;
@@ -941,7 +967,7 @@ module zl2_tagdir_pipe #(
       .set(c_set),
       .tag(c_tag),
       .held_sets(held_set_reg),
-      .busy_ways(trk_busy_ways[0+:WAYS]),
+      .busy_ways(c_busy_ways_reg[0+:WAYS]),
       .reserved_ways(c_rsv_ways_reg | eng_held_ways | locked_ways),
       .touch_valid(plru_touch),
       .touch_way(plru_touch_way),
@@ -1422,7 +1448,8 @@ module zl2_tagdir_pipe #(
       .le_valid(le_valid),
       .le_addr(le_addr),
       .le_cpn(le_cpn),
-      .le_needs_idle(le_needs_idle),
+      .le_sub_free(le_sub_free),
+      .le_idle(le_idle),
       .le_room(le_room),
       .le_b_valid(le_b_valid),
       .le_b_may_write(le_b_may_write),
@@ -1455,7 +1482,7 @@ module zl2_tagdir_pipe #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
-      .trk_busy_ways(trk_busy_ways[WAYS+:WAYS]),
+      .trk_busy_ways(c_busy_ways_reg[WAYS+:WAYS]),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),
@@ -1503,7 +1530,19 @@ module zl2_tagdir_pipe #(
   );
 
   // Events
-  assign event_local_hit = go && dec_local_hit;
+  // The local hit only feeds a counter, so it leaves a cycle late to keep
+  // the decision off the unit's output
+  reg event_local_hit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_local_hit_reg <= 1'b0;
+    end else begin
+      event_local_hit_reg <= go && dec_local_hit;
+    end
+  end
+
+  assign event_local_hit = event_local_hit_reg;
   assign event_remote_hit = go && dec_remote_hit;
   assign event_miss = go && dec_miss;
 

@@ -70,7 +70,8 @@ module zl2_tagdir_sched #(
     le_valid,
     le_addr,
     le_cpn,
-    le_needs_idle,
+    le_sub_free,
+    le_idle,
     le_room,
     le_b_valid,
     le_b_may_write,
@@ -176,7 +177,8 @@ module zl2_tagdir_sched #(
   input le_valid;
   input [LINE_ADDR_W-1:0] le_addr;
   input [CPN_W-1:0] le_cpn;
-  input le_needs_idle;
+  output [3:0] le_sub_free;
+  output le_idle;
   input le_room;
   input le_b_valid;
   input le_b_may_write;
@@ -211,7 +213,6 @@ module zl2_tagdir_sched #(
   output [TRK_W-1:0] b_tracker;
   output b_may_data;
   output b_writes_tag;
-
 
   localparam [2:0] K_REQ = 3'd0;
   localparam [2:0] K_INSTALL = 3'd1;
@@ -254,7 +255,6 @@ module zl2_tagdir_sched #(
   reg b_may_data_reg;
   reg b_may_write_reg;
   reg b_writes_tag_reg;
-
 
 
   // Room checks for whatever is in flight behind A. Lane E needs room for
@@ -428,12 +428,24 @@ module zl2_tagdir_sched #(
   assign tag_rd_set   = a_set;
 
   // Lane E pick. Both lanes' sub-banks are set bits 1:0 in both arrays, so
-  // the two picks of a cycle are in different sets.
+  // the two picks of a cycle are in different sets. The engine offers its
+  // oldest operation that fits these sub-banks and lane D's use of the
+  // shared ports.
+  reg [3:0] a_sub;
+
+  always @(*) begin : lane_d_sub
+    integer k;
+    for (k = 0; k < 4; k = k + 1) begin
+      a_sub[k] = a_valid && a_addr[1:0] == k[1:0];
+    end
+  end
+
+  assign le_sub_free = ~(a_sub | sub_busy_any);
+  assign le_idle = !a_valid;
   wire [SET_W-1:0] le_set = set_of(le_addr, le_cpn);
-  wire le_sub_free = !(a_valid && a_addr[1:0] == le_addr[1:0]) && !sub_busy_any[le_addr[1:0]];
   // A replay in lane D answers the mover at F, so lane E stays empty beside it
   wire pick_le = array_ready && !scrub_pending && le_wbuf_room && le_valid && le_room && !pick_eng
-      && le_sub_free && (!le_needs_idle || !a_valid) && !demand_held_by_e;
+      && !demand_held_by_e;
 
   assign le_take = pick_le;
   assign le_rd_valid = pick_le;

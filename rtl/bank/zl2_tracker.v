@@ -285,32 +285,25 @@ module zl2_tracker #(
     end
   end
 
-  // Busy ways of the two sets at B, registered for C, one set per lane. A
-  // line only turns busy through a command, so we add the command of this
-  // cycle and the registered ways hold every way busy at C. A way freed in
-  // this cycle stays busy for one more cycle.
-  reg [WAYS-1:0] busy_ways_reg[0:1];
-  wire cmd_busy = cmd_valid && cmd_state != T_FREE && cmd_state != T_RESV && cmd_state != T_MISS;
+  // Busy ways of the two sets at B, one set per lane. zl2_tagdir_pipe
+  // registers them for C and adds its own command of the same cycle, so the
+  // register is timed inside the pipe.
+  reg [WAYS-1:0] busy_ways_look[0:1];
 
-  always @(posedge clk) begin : busy_lookup
+  always @(*) begin : busy_lookup
     integer p;
     integer i;
-    reg [WAYS-1:0] ways;
     for (p = 0; p < 2; p = p + 1) begin
-      ways = {WAYS{1'b0}};
+      busy_ways_look[p] = {WAYS{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         if (line_vec[i] && state_reg[i] != T_MISS && set_reg[i] == busy_set[p*SET_W+:SET_W]) begin
-          ways[way_reg[i]] = 1'b1;
+          busy_ways_look[p][way_reg[i]] = 1'b1;
         end
       end
-      if (cmd_busy && cmd_set == busy_set[p*SET_W+:SET_W]) begin
-        ways[cmd_way] = 1'b1;
-      end
-      busy_ways_reg[p] <= ways;
     end
   end
 
-  assign busy_ways = {busy_ways_reg[1], busy_ways_reg[0]};
+  assign busy_ways = {busy_ways_look[1], busy_ways_look[0]};
 
   // Entries on a line of a frame being swapped. An open pending-miss record
   // travels with the frame, so it does not count as busy. The records are

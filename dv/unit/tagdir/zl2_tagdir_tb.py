@@ -1077,6 +1077,70 @@ async def lanes_write_buffer_full(dut):
     check(pressure["lane_e_held"] > 0, "lane E never waited for room in the write buffer")
 
 
+@cocotb.test()
+async def lanes_oldest_fit(dut):
+    """Demand keeps sub-bank 0 busy while the engine queue holds bursts of extractions on
+    every sub-bank, each followed by a second extraction of the same line. Lane E takes
+    operations past a blocked head, and the second extraction always finds the line gone.
+    Demand leaves gaps, because lane E never takes a sub-bank that demand uses in every cycle."""
+    bench = await engine_started(dut, SEED + 31, ready_rate=1.0, issue_rate=0.05)
+    pages = bench.pages(13)
+    frame_page, local = pages[0], pages[1:]
+    frame_lines = [(frame_page << 6) | index for index in range(24)]
+    for number, line in enumerate(frame_lines):
+        await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    # Queue order as the bench pushed it, and the sets that lane E reads
+    shadow = []
+    passed = {"count": 0, "takes": 0}
+
+    def sample():
+        if int(dut.tag_le_rd_valid.value):
+            taken = int(dut.tag_le_rd_set.value)
+            position = next((n for n, queued in enumerate(shadow) if queued == taken), None)
+            if position is not None:
+                passed["takes"] += 1
+                passed["count"] += int(position > 0)
+                shadow.pop(position)
+        if int(dut.eop_valid.value) and int(dut.eop_ready.value):
+            shadow.append(int(dut.eop_set.value))
+
+    bench.samplers.append(sample)
+    bench.pool = [(page << 6) | index for page in local for index in range(0, 64, 4)][:120]
+    bench.traffic = True
+    for rounds in range(3):
+        first, second = {}, {}
+        for line in frame_lines:
+            first[line] = bench.issue(EOP_EXTRACT, frame_page, line & 63)
+            second[line] = bench.issue(EOP_EXTRACT, frame_page, line & 63)
+        extracted = {}
+        for line in frame_lines:
+            rsp = await bench.answer(first[line])
+            check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
+                  f"round {rounds}: first extract of {line:#x}: {rsp}")
+            extracted[line] = rsp
+            rsp = await bench.answer(second[line])
+            check(not rsp["present"], f"round {rounds}: second extract of {line:#x} found the line: {rsp}")
+        idents = {line: bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
+                                    sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
+                                    line_valid=1, line=got["line"])
+                  for line, got in extracted.items()}
+        for line, ident in idents.items():
+            check((await bench.answer(ident))["ok"], f"round {rounds}: install of {line:#x}")
+            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + frame_lines)
+    dut._log.info(f"lane E took {passed['takes']} queued operations, {passed['count']} of them "
+                  f"past an older one")
+    check(passed["count"] > 0, "lane E never took an operation past an older one")
+
+
 async def tagdir_reset(bench, cycles=4):
     """A clk reset: the bench's models forget their state, memory keeps what was written."""
     dut = bench.dut
