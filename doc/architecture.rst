@@ -436,7 +436,11 @@ zl2_tagdir_engine_answer still goes ahead of every queued entry.
 
 The order is kept in the queue's own flops. When an operation is queued it
 records which valid entries are older than it and which of those hold it
-back, so stage A only masks these bits with the valid bits. For example,
+back, so stage A only masks these bits with the valid bits. Stage A then
+makes lane E's choice five times from flops, once for each sub-bank that
+lane D may pick in and once for lane D picking nothing, and the demand pick
+only selects one of the five. Lane E's tag read address therefore does not
+wait for the demand pick to finish. For example,
 with an extraction at index 4 waiting at the head because lane D's pick
 uses sub-bank 0, an install at index 5 behind it goes down lane E in the
 same cycle, while an exchange at index 4 behind both waits for the

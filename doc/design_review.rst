@@ -623,3 +623,11 @@ description of the change.
        one cycle in ten. The figure is a plan and is checked by the latency
        entries, not derived from them.
      - top test_mig_latency at 4 banks
+   * - P6
+     - Lane E's choice among the queued entries was made after the demand
+       pick, so its tag read address (``tag_le_rd_set``) came 243.2 ps past
+       the cycle in ``make synth-unit UNIT=zl2_tagdir_pipe``.
+     - timing
+     - The choice is made from flops for each of the five outcomes of the
+       demand pick, which only selects one.
+     - ``make synth-unit UNIT=zl2_tagdir_pipe``

@@ -1,6 +1,7 @@
 // Engine operations of the line mover. An operation waits in a four-entry
 // queue, and replays of parked requests go from there down lane D while
-// every other operation runs in lane E beside demand. Lane E reads its own
+// every other operation runs in lane E beside demand, which takes the oldest
+// one that fits. Lane E reads its own
 // set word, is decided at stage C by zl2_tagdir_engine_decide and answered at
 // stage F with the read data of its own corrector. A lane-E operation that
 // needs a port that lane D holds at C is answered retry before it changes
@@ -65,8 +66,8 @@ module zl2_tagdir_engine #(
     le_valid,
     le_addr,
     le_cpn,
-    le_sub_free,
-    le_idle,
+    le_sub_busy,
+    le_d_sub,
     le_room,
     le_b_valid,
     le_b_may_write,
@@ -214,8 +215,8 @@ module zl2_tagdir_engine #(
   output le_valid;
   output [LINE_ADDR_W-1:0] le_addr;
   output [CPN_W-1:0] le_cpn;
-  input [3:0] le_sub_free;
-  input le_idle;
+  input [3:0] le_sub_busy;
+  input [3:0] le_d_sub;
   output le_room;
   output le_b_valid;
   output le_b_may_write;
@@ -445,7 +446,7 @@ module zl2_tagdir_engine #(
   reg [QUEUE_N-1:0] entry_replay;
   reg [QUEUE_N-1:0] entry_needs_idle;
 
-  always @(*) begin : entry_ready
+  always @(*) begin : entry_state
     integer k;
     integer f;
     reg frame_clear;
@@ -469,19 +470,55 @@ module zl2_tagdir_engine #(
     end
   end
 
-  reg [QUEUE_N-1:0] entry_fits;
+  // Lane E's choice is made from flops for each sub-bank that lane D may
+  // pick in (choices 0 to 3) and for lane D picking nothing (choice 4), and
+  // the demand pick only selects one late in the cycle. Choosing after the
+  // demand pick put the tag read address of lane E past the cycle.
+  localparam CHOICES = 5;
 
-  always @(*) begin : entry_fit
+  reg [QUEUE_N-1:0] entry_ready;
+
+  always @(*) begin : entry_free_sub
     integer k;
     for (k = 0; k < QUEUE_N; k = k + 1) begin
-      entry_fits[k] = queue_valid_reg[k] && !entry_replay[k] && !entry_held[k]
-          && le_sub_free[entry_index[k][1:0]] && (!entry_needs_idle[k] || le_idle);
+      entry_ready[k] = queue_valid_reg[k] && !entry_replay[k] && !entry_held[k]
+          && !le_sub_busy[entry_index[k][1:0]];
+    end
+  end
+
+  reg [QUEUE_N-1:0] choice_sel[0:CHOICES-1];
+  reg [CHOICES-1:0] choice_valid;
+  reg [LINE_ADDR_W-1:0] choice_addr[0:CHOICES-1];
+  reg [CPN_W-1:0] choice_cpn[0:CHOICES-1];
+
+  always @(*) begin : choices
+    integer c;
+    integer k;
+    reg [QUEUE_N-1:0] fits;
+    for (c = 0; c < CHOICES; c = c + 1) begin
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        fits[k] = entry_ready[k]
+            && (c == CHOICES - 1 || (entry_index[k][1:0] != c[1:0] && !entry_needs_idle[k]));
+      end
+      choice_valid[c] = |fits;
+      choice_addr[c] = {LINE_ADDR_W{1'b0}};
+      choice_cpn[c] = {CPN_W{1'b0}};
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        choice_sel[c][k] = fits[k] && !(|(fits & queue_older_reg[k]));
+        choice_addr[c] = choice_addr[c]
+            | ({LINE_ADDR_W{choice_sel[c][k]}} & {entry_page[k], entry_index[k]});
+        choice_cpn[c] = choice_cpn[c] | ({CPN_W{choice_sel[c][k]}} & entry_cpn[k]);
+      end
     end
   end
 
   // Oldest entry that fits goes down lane E, and the replay that is oldest
   // of all goes down lane D. The repair pass goes ahead of both.
+  wire [CHOICES-1:0] choice_taken = {!(|le_d_sub), le_d_sub};
   reg [QUEUE_N-1:0] le_sel;
+  reg le_sel_valid;
+  reg [LINE_ADDR_W-1:0] le_sel_addr;
+  reg [CPN_W-1:0] le_sel_cpn;
   reg [QUEUE_N-1:0] replay_sel;
 
   always @(*) begin : replay_pick
@@ -492,9 +529,16 @@ module zl2_tagdir_engine #(
   end
 
   always @(*) begin : oldest_pick
-    integer k;
-    for (k = 0; k < QUEUE_N; k = k + 1) begin
-      le_sel[k] = entry_fits[k] && !(|(entry_fits & queue_older_reg[k]));
+    integer c;
+    le_sel = {QUEUE_N{1'b0}};
+    le_sel_valid = 1'b0;
+    le_sel_addr = {LINE_ADDR_W{1'b0}};
+    le_sel_cpn = {CPN_W{1'b0}};
+    for (c = 0; c < CHOICES; c = c + 1) begin
+      le_sel = le_sel | ({QUEUE_N{choice_taken[c]}} & choice_sel[c]);
+      le_sel_valid = le_sel_valid || (choice_taken[c] && choice_valid[c]);
+      le_sel_addr = le_sel_addr | ({LINE_ADDR_W{choice_taken[c]}} & choice_addr[c]);
+      le_sel_cpn = le_sel_cpn | ({CPN_W{choice_taken[c]}} & choice_cpn[c]);
     end
   end
 
@@ -546,15 +590,15 @@ module zl2_tagdir_engine #(
   wire [LINE_ADDR_W-1:0] op_install_addr = {op_install_page, op_index};
 
   wire fix_offer = fix_valid && !fix_issued;
-  wire fix_fits = fix_offer && le_sub_free[fix_addr[1:0]] && le_idle;
+  wire fix_fits = fix_offer && !le_sub_busy[fix_addr[1:0]] && !(|le_d_sub);
 
   assign eng_valid  = !fix_valid && (|replay_sel);
   assign eng_replay = 1'b1;
   assign eng_flit   = replay_flit;
 
-  assign le_valid = fix_fits || (!fix_valid && (|entry_fits));
-  assign le_addr  = fix_valid ? fix_addr : op_addr;
-  assign le_cpn   = fix_valid ? fix_cpn : op_cpn;
+  assign le_valid = fix_fits || (!fix_valid && le_sel_valid);
+  assign le_addr  = fix_valid ? fix_addr : le_sel_addr;
+  assign le_cpn   = fix_valid ? fix_cpn : le_sel_cpn;
   wire le_may_write = !fix_valid && op_line_valid
       && (op_kind == EOP_INSTALL || op_kind == EOP_EXCHANGE);
 

@@ -632,8 +632,8 @@ module zl2_tagdir_pipe #(
   wire le_valid;
   wire [LINE_ADDR_W-1:0] le_addr;
   wire [CPN_W-1:0] le_cpn;
-  wire [3:0] le_sub_free;
-  wire le_idle;
+  wire [3:0] le_sub_busy;
+  wire [3:0] le_d_sub;
   wire le_room;
   wire le_b_valid;
   wire le_b_may_write;
@@ -760,8 +760,8 @@ module zl2_tagdir_pipe #(
       .le_valid(le_valid),
       .le_addr(le_addr),
       .le_cpn(le_cpn),
-      .le_sub_free(le_sub_free),
-      .le_idle(le_idle),
+      .le_sub_busy(le_sub_busy),
+      .le_d_sub(le_d_sub),
       .le_room(le_room),
       .le_b_valid(le_b_valid),
       .le_b_may_write(le_b_may_write),
@@ -1448,8 +1448,8 @@ module zl2_tagdir_pipe #(
       .le_valid(le_valid),
       .le_addr(le_addr),
       .le_cpn(le_cpn),
-      .le_sub_free(le_sub_free),
-      .le_idle(le_idle),
+      .le_sub_busy(le_sub_busy),
+      .le_d_sub(le_d_sub),
       .le_room(le_room),
       .le_b_valid(le_b_valid),
       .le_b_may_write(le_b_may_write),

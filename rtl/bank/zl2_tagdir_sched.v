@@ -70,8 +70,8 @@ module zl2_tagdir_sched #(
     le_valid,
     le_addr,
     le_cpn,
-    le_sub_free,
-    le_idle,
+    le_sub_busy,
+    le_d_sub,
     le_room,
     le_b_valid,
     le_b_may_write,
@@ -177,8 +177,8 @@ module zl2_tagdir_sched #(
   input le_valid;
   input [LINE_ADDR_W-1:0] le_addr;
   input [CPN_W-1:0] le_cpn;
-  output [3:0] le_sub_free;
-  output le_idle;
+  output [3:0] le_sub_busy;
+  output [3:0] le_d_sub;
   input le_room;
   input le_b_valid;
   input le_b_may_write;
@@ -429,8 +429,8 @@ module zl2_tagdir_sched #(
 
   // Lane E pick. Both lanes' sub-banks are set bits 1:0 in both arrays, so
   // the two picks of a cycle are in different sets. The engine offers its
-  // oldest operation that fits these sub-banks and lane D's use of the
-  // shared ports.
+  // oldest operation that fits beside the stage B writes and lane D's pick,
+  // which also tells it whether lane D leaves the shared ports free.
   reg [3:0] a_sub;
 
   always @(*) begin : lane_d_sub
@@ -440,8 +440,8 @@ module zl2_tagdir_sched #(
     end
   end
 
-  assign le_sub_free = ~(a_sub | sub_busy_any);
-  assign le_idle = !a_valid;
+  assign le_sub_busy = sub_busy_any;
+  assign le_d_sub = a_sub;
   wire [SET_W-1:0] le_set = set_of(le_addr, le_cpn);
   // A replay in lane D answers the mover at F, so lane E stays empty beside it
   wire pick_le = array_ready && !scrub_pending && le_wbuf_room && le_valid && le_room && !pick_eng
