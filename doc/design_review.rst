@@ -629,5 +629,9 @@ description of the change.
        the cycle in ``make synth-unit UNIT=zl2_tagdir_pipe``.
      - timing
      - The choice is made from flops for each of the five outcomes of the
-       demand pick, which only selects one.
-     - ``make synth-unit UNIT=zl2_tagdir_pipe``
+       demand pick, which only selects one. The path still fails by
+       142.1 ps, because the select shares its buffer tree with the
+       operation's fields that load stage B. Loading the wide fields at B
+       from an entry held for that cycle would leave the select only the
+       set bits. Not done.
+     - ``make synth-unit UNIT=zl2_tagdir_pipe`` (open)
