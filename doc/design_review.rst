@@ -502,7 +502,7 @@ architecture. Rows that name a test not yet run say so.
        lane E, but other pages gain up to 39 cycles, so both are strict
        expected failures on that bound. The full build's entries
        (test_mig_latency_long[full-...], slow) are listed in
-       doc/verification.rst, Swap latency results
+       doc/known_issues.rst
    * - L3
      - A lane-E install picked at t writes sub-bank 1 at D, and a demand
        read of sub-bank 1 picked at t+1 reaches the same single-port macro

@@ -13,14 +13,6 @@ Features not built or not working
 
    * - item
      - reason
-   * - homing swaps around a pin held elsewhere
-     - The remap unit cannot see a pin held at another bank, so a forward
-       victim whose frame holds such a page, or an inverse victim whose
-       occupant is pinned at its own home, is still named. Its homing swap
-       is then refused there, which costs a cancelled attempt.
-   * - homing of a phantom inverse victim
-     - An inverse victim in a phantom frame has no page to bring home, so its
-       homing swap is dropped.
    * - formal proof of single writer or many readers with inclusion
      - It is proved at the tag block only, for its stage C decisions and its
        array without a bound and for its pipeline to depth 20
@@ -190,18 +182,12 @@ Weaknesses found
 
    * - weakness
      - reason
-   * - one-bank swap lock time
-     - A one-bank swap of two full frames issues 192 lane-E operations
-       through an engine port that takes one a cycle, which the lock budget
-       puts at 275 cycles at zero load and 376 at the test load
-       (doc/architecture.rst, Budgets).
-       Closing the 300-cycle bound needs a second engine operation a cycle,
-       which is not built.
-   * - lane-E pick
-     - Lane E takes only the head of its queue, not the oldest operation that
-       fits beside the lane-D pick, and engine operations other than replays
-       never take an idle lane-D cycle. This loses about one slot in four at
-       the test load.
+   * - second engine operation per cycle
+     - Lane E takes the oldest queued operation that fits, but engine
+       operations other than replays still never take an idle lane-D cycle,
+       and the mover issues and takes one operation a cycle. A one-bank swap
+       of two full frames therefore needs 192 operations through one port,
+       about 333 cycles at the test load in Budgets, over the 300-cycle bound.
    * - swap window margin
      - Each half of the 32-line window covers 12 outstanding extractions at
        zero load and about 16 at the test load, so the window has no margin
@@ -248,11 +234,6 @@ Weaknesses found
      - A map broadcast installs both mappings of a swap in every remap cache,
        also for cores that never touch the pages, and can push out a hinted
        entry. The cost in forwarded requests has not been measured.
-   * - remap table changes behind lookups
-     - A table change of the swap engine can wait behind inverse-port and
-       lookup traffic, and the specification does not bound that wait. The
-       remap bench's 40-cycle limit was taken out of
-       homing_victims_skip_pinned_pages because its random phase met it.
    * - solo trigger of a page with one sharer
      - It fires at the page's first access from a remote cluster, as the rule
        is written, so only the rate cap and the arbiter hold back a page read
@@ -281,11 +262,6 @@ Weaknesses found
      - With two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
        in the agent's random test.
-   * - repair queue full
-     - A read that finishes a snoop or serves a merged fill does not wait for
-       a repair entry, so with four repairs held up such a read that finds an
-       error is answered with the error flag and its dirty line stays
-       unpoisoned. No test reaches it.
    * - a set with every way busy, poisoned or held
      - Fills wait until a busy way frees, and a fill to a set whose ways are
        all poisoned or held is answered with the error flag until a flush or
@@ -328,10 +304,6 @@ Weaknesses found
      - a_forward_has_inverse and a_inverse_has_forward run only in the remap
        bench's swap test, and they compare answers of one bank, so the
        cross-bank case is left to the proof.
-   * - homing victims beside pinned pages
-     - The skipped victims are tested in the remap unit bench only
-       (homing_victims_skip_pinned_pages), because no top-level test fills an
-       inverse set around a pinned page.
    * - poisoned line evicted by a swap
      - It is reported with cause 5 as a flush would be, but only the tag block
        bench tests it (engine_evict_poisoned). No top-level test makes a
@@ -367,9 +339,29 @@ Weaknesses found
      - The top-level tests flip bits in RAM rows by their hierarchical names,
        so a renamed instance or a new row layout makes those tests fail.
    * - pin causes in the random pin test
-     - The model allows a set of causes for a failed pin, not one cause,
-       because the frame the destination picks and the state of the remap
-       sets are not seen at the ports.
+     - The model names one outcome for a pin except in three cases, where it
+       allows a set: with the triggers on (cause 1 always, and cause 4), for
+       a remap set that already holds eight live entries (DONE or cause 4,
+       because the table's set index is not specified) and for a destination
+       whose counter table may be full (DONE or cause 2).
+   * - pin of a frame whose counter set is all pinned
+     - A frame pinned while every entry of its counter set already held a
+       pin has no counter entry, so the pin query cannot report it, and a
+       homing swap that would move it can still be named and then refused.
+   * - cause of a remap parity error before the lock
+     - The cause table gives 6 for a remap parity error on the page, while
+       the swap description allows 4 or 6, and the RTL answers 4 in
+       test_remap_parity_before_lock, which accepts either. The
+       specification does not settle it yet.
+   * - lane E under demand on one sub-bank
+     - Lane E never takes a sub-bank that demand picks in every cycle, so an
+       engine operation can wait as long as such a stream lasts. The tag
+       block bench leaves demand gaps for that reason.
+   * - pin query timing and the remap harness
+     - The counter table's pin query compares 8 tags against 16 ways and
+       passes ``make synth-unit UNIT=zl2_heat``, but the whole bank has not
+       been synthesized with it. The remap proof's harness does not drive
+       lk_hold, and no liveness property depends on it.
    * - error flag of an upgrade in the L1 model
      - dv/top/cluster.py ignores m_rsp_err on an upgrade, so only the cover
        point tests, which replace that handler, and later uses of the line
@@ -382,11 +374,6 @@ Weaknesses found
        was once reported at 4 banks, seed 25, and test_reset_repeats_power_on
        has not reproduced it. The latency tests therefore run their setup and
        warm-up once before the passes they compare.
-   * - top-level cover points not hit
-     - A pin that fails with cause 6 is not known to be reached, an
-       invalidate under random traffic is not run, and pin failures with
-       causes 2 and 5 are checked by tests that do not sample
-       top.pin.outcome (dv/coverage_exclusions.txt).
    * - coverage of the last session only
      - ``make coverage`` reports the coverage files of the last pytest
        session, so CI must run it right after the whole of ``make test``.
@@ -394,3 +381,8 @@ Weaknesses found
      - Line coverage adds about a quarter to the CPU time of the builds and a
        quarter to a half to that of the runs. ``COVERAGE=0 make test`` builds
        without it, and ``make coverage`` then fails.
+   * - high load at 4 banks
+     - The latency tests' high-load pass cannot take the pair's banks past
+       about half their cycles at 4 banks, because the four cores' own
+       request tags run out first, so the 4-bank high-load figures are near
+       the test load.
