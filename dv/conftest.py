@@ -14,7 +14,7 @@ sys.path.insert(0, str(DV))
 # results of a make test on two cores. The top-level entries after
 # test_top_small share its model, so their weight is the simulation alone.
 WEIGHTS = [
-    (r"test_top_(bank_throughput|sweep_migration\[b16_64k_w512)", 40),
+    (r"test_top_(bank_throughput|latency_full|sweep(_migration)?\[b16_)", 40),
     (r"test_top_small\b", 52),
     (r"test_ring\[16-", 13),
     (r"test_mig_tables\b", 9),

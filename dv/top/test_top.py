@@ -23,10 +23,12 @@ MIGRATION_MODULE = "zl2_mig_tests"
 # the design, which shrinks the generated code and its VPI tables.
 BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
 
-# The 16-bank and full models keep only the top's ports public and are built
-# without coverage. Their entries drive the ports alone, and the two cut the
-# 16-bank build by about a third of its CPU time.
-LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt")]
+# The 16-bank and full models keep only the top's ports public, are built
+# without coverage and verilate each bank, agent and ring stop apart
+# (zl2_top_hier.vlt). Their entries drive the ports alone, because nothing
+# inside a hierarchical block is visible to the bench.
+LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt"),
+             zl2_sim.HIERARCHICAL, str(TOP / "zl2_top_hier.vlt")]
 LEAN = {"b16_64k_w256", "b16_64k_w512", "full"}
 
 CONFIGS = {
