@@ -110,31 +110,82 @@ that holds the reset values and field masks of the read-write registers.
 Running
 -------
 
-The tests are pytest entries in dv/top/test_top.py. Each configuration is
-built once through dv/zl2_sim.py, and each entry runs a group of cocotb tests
-from dv/top/zl2_top_tests.py in one simulation of it. The default entry,
-test_top_small, runs every directed, reset and demand-path test and random
-seed 1 at 4 banks of 64 KiB. The entries marked slow run only in
-``make test-long`` (ZL2_SLOW=1): test_top_small_more_seeds (seed 2),
-test_top_small_long (the same tests four times longer, seeds 3 to 5),
-test_top_sweep (demand-path tests and seeds 6
-and 7 on four other configurations), test_top_sweep_migration (pins beside
-the triggers at seed 6 and triggered migrations at seed 7, from
-dv/top/zl2_mig_tests.py, on the same four configurations and on 16 banks of
-64 KiB at 512 bits), test_top_bank_throughput and test_top_latency_full.
-The 16-bank and full models keep only the top's ports public
-(dv/top/zl2_top_public.vlt) and are built without coverage, as described
-under Build time of the large models.
+The tests are pytest entries. Each configuration is built once through
+dv/zl2_sim.py into a folder of its own under build/sim, and each entry runs
+a group of cocotb tests in one simulation of it. ``make test`` runs the
+entries that CI runs, and ``make test-long`` runs them and the long entries
+(ZL2_SLOW=1). One entry or a few are run with pytest directly.
 
 .. code-block:: sh
 
-   ZL2_BUILD=build/dv python3 -m pytest -q dv/model dv/top
-   ZL2_BUILD=build/dv ZL2_SLOW=1 python3 -m pytest -q dv/top
+   make test
+   make test-long
+   ZL2_BUILD=$PWD/build/dv ZL2_SLOW=1 ZL2_BUILD_JOBS=3 \
+       python3 -m pytest -q dv/top/test_top.py -k "test_top_sweep and b8_64k_w512"
 
-The model's own checks (dv/model/test_model.py) feed it hand-written event
-sequences, legal ones that must pass and broken ones that it must reject.
-Coverage is written as YAML next to each build (coverage_<test>.yml), and
-the measured figures as figures_<test>.json.
+ZL2_BUILD names the build root and must be an absolute path, because the
+cocotb runner refuses a relative results file. ZL2_BUILD_JOBS sets the
+compile jobs of one build, ZL2_COVERAGE=1 builds with line coverage, and
+ZL2_SCALE stretches the iteration and cycle counts of a test. The model's
+own checks (dv/model/test_model.py) feed it hand-written event sequences,
+legal ones that must pass and broken ones that it must reject. Each run
+writes its cover points as YAML next to its build (coverage_<test>.yml) and
+its measured figures as figures_<test>.json.
+
+The top-level entries of dv/top/test_top.py are listed below. The 16-bank
+and full models are hierarchical builds that keep only the top's ports
+public and have no coverage (Build time of the large models), so the
+entries on them drive the ports alone.
+
+.. list-table:: Top-level entries of dv/top/test_top.py
+   :header-rows: 1
+   :widths: 24 18 46 12
+
+   * - entry
+     - configuration
+     - tests (cocotb seed)
+     - target
+   * - test_top_small
+     - b4_64k
+     - every directed, reset and demand-path test and random seed 1 (11)
+     - make test
+   * - test_top_small_more_seeds
+     - b4_64k
+     - random seed 2 (11)
+     - test-long
+   * - test_top_small_long
+     - b4_64k
+     - the tests of test_top_small four times longer, seeds 3 to 5 (12)
+     - test-long
+   * - test_top_sweep[<configuration>]
+     - b4_256k_remap128, b8_256k_w256, b8_64k_w512, b16_64k_w256
+     - the demand-path tests and random seeds 6 and 7 at twice the length
+       (51)
+     - test-long
+   * - test_top_sweep_migration[<configuration>]
+     - the four above and b16_64k_w512
+     - test_random_pins seed 6 (pins beside the triggers) and
+       test_random_migration seed 7 (triggered swaps while THRESH, CTRL
+       and RATE_CAP are rewritten) from dv/top/zl2_mig_tests.py (52)
+     - test-long
+   * - test_top_bank_throughput
+     - b16_64k_w512
+     - test_bank_throughput and test_latency (61)
+     - test-long
+   * - test_top_latency_full
+     - full
+     - test_latency (71)
+     - test-long
+
+The sweep covers every bank count (4, 8 and 16), banks of 64 and 256 KiB,
+both ring widths and remap tables of 128 and 512 entries, against the same
+reference model as the default entry. The full build's table of 1,024
+entries runs only in test_top_latency_full.
+
+Simulation is slow. At 4 banks the design runs about 450 cycles a second on
+an idle machine, so the default entry keeps every test short (400
+operations per random seed) and the long entries stretch theirs with
+ZL2_SCALE.
 
 .. list-table:: Configurations
    :header-rows: 1
@@ -517,73 +568,6 @@ coverage) from a short pytest file outside the repository, in 174 s: every
 probed core read a local hit in 11 cycles and the farthest bank, five hops
 away, in 21 cycles, as before the lane. test_top_latency_full itself, which
 builds the lean model, has not run on this version.
-
-Sweep and 16-bank results
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The sweep and 16-bank entries ran again with the RTL of commit 17b48d9, the
-tree just before the second issue lane, and the entries of commit dbc387d. Each line of the table is
-one pytest entry with the outcome of every cocotb test in it. The 16-bank
-entries ran on both models of Build time of the large models, the first
-built before the lean flags from the same sources, with the same outcome.
-
-.. code-block:: sh
-
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py \
-       -k "test_top_bank_throughput or (test_top_sweep_migration and b16_64k_w512)"
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b4_256k_remap128
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_256k_w256
-   ZL2_SLOW=1 ZL2_COVERAGE=1 python3 -m pytest -n 2 dv/top/test_top.py -k b8_64k_w512
-
-.. list-table:: Sweep and 16-bank entries, RTL of commit 17b48d9
-   :header-rows: 1
-
-   * - entry
-     - tests (cocotb seed)
-     - result
-   * - test_top_bank_throughput
-     - test_latency, test_bank_throughput (61)
-     - passed, 11 and 21 cycles, 0.845 hits per cycle
-   * - test_top_sweep_migration[b16_64k_w512]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - strict expected failure. test_random_pins failed at cycle 46792,
-       STATUS showing a migration running 20,000 cycles after the last
-       pin (Known issues). test_random_migration passed
-   * - test_top_sweep[b4_256k_remap128]
-     - test_two_home_banks, test_second_miss_races_fill,
-       test_evict_and_reread, test_random_traffic seeds 6 and 7, twice the
-       length (51)
-     - passed
-   * - test_top_sweep_migration[b4_256k_remap128]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - passed
-   * - test_top_sweep[b8_256k_w256]
-     - as for b4_256k_remap128 (51)
-     - passed
-   * - test_top_sweep_migration[b8_256k_w256]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - strict expected failure. test_random_pins failed at cycle 22196,
-       STATUS showing a migration running 20,000 cycles after the last
-       pin (Known issues). test_random_migration passed
-   * - test_top_sweep[b8_64k_w512]
-     - as for b4_256k_remap128 (51)
-     - passed
-   * - test_top_sweep_migration[b8_64k_w512]
-     - test_random_pins seed 6, test_random_migration seed 7 (52)
-     - passed
-
-The swept models at 4 banks of 256 KiB, 8 banks of 256 KiB at 256 bits and
-8 banks of 64 KiB at 512 bits were built with coverage in 295 s, 493 s and
-450 s (463 s, 841 s and 765 s of CPU time). Each run of an 8-bank entry
-took 51 to 118 s. The sweep entries at 16 banks of 64 KiB at 256 bits and
-test_top_latency_full were not run on this version, because each needs a
-model build of its own and we ran one build at a time.
-
-Simulation is slow. At 4 banks the design runs about 450 cycles a second on
-an idle machine, and the top bench compiles at -O1, about five times faster
-to build than -O0. The default entry therefore keeps every test short (400
-operations per random seed), and ZL2_SCALE stretches the iteration and cycle
-counts for the slow entries.
 
 Register block and bridge benches
 ---------------------------------
@@ -2176,90 +2160,96 @@ limit. That figure is an estimate and was not measured.
 Build time of the large models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator flattens zl2_top into one class, so every bank, ring stop and
-agent gets its own copy of the generated code. A 16-bank model is therefore
-about four times the four-bank one. With the flags of test_top_small
-(zl2_top_bench.vlt, line coverage) the 16-bank model of 64 KiB banks at 512
-bits came to 477 MB of C++ in 344 files, from 31 MB of preprocessed source.
-Line coverage alone accounts for 71 MB of that text, and its counters and
-insert calls sit in every instance.
+A flat Verilator build copies the code of every bank, agent and ring stop
+into the top's one class, so a 16-bank model is about four times the
+four-bank one. At 16 banks of 64 KiB and 512 bits it comes to 339 MB of
+C++ in 256 files, and Verilator alone takes over five minutes of one core
+before the compile starts. Making a module non-inlined does not help,
+because Verilator still emits its code once per instance.
 
-The 16-bank and full models now keep only the top's ports public
-(dv/top/zl2_top_public.vlt rather than zl2_top_bench.vlt, which also opens
-the bank RAM arrays and a few maintenance signals) and are built without
-coverage (``coverage=False`` in dv/zl2_sim.py). Their entries drive the
-ports alone, and the modules they run are covered at four banks in
-``make test``. A run on such a model writes no coverage file, so ``make
-coverage`` does not wait for one. The simulation itself is unchanged, and
-the same test at the same seed gave the same outcome on both models (see
-below).
+The 16-bank and full models are therefore hierarchical builds.
+dv/top/zl2_top_hier.vlt marks zl2_bank, zl2_agent and zl2_ring as
+hierarchical blocks, and ``--hierarchical`` among the build arguments makes
+dv/zl2_sim.py verilate every block on its own, ZL2_BUILD_JOBS at a time, and
+compile each into a library of its own. Nothing inside a block is visible to
+VPI, so these models keep only the top's ports public (zl2_top_public.vlt)
+and are built without coverage. A test that reads a bank RAM or another
+internal signal (the maintenance, swap error and gap tests) must run on a
+flat model.
 
-Each build was the only model build of ours at the time, at nice 10 with
-two compile jobs, on the shared 8-core machine under a load average of 15 to
-18 from other work. The second ran beside the two simulations of the first
-model. ccache was empty at the first build and held only the first build's
-objects at the second. Peak memory is the largest resident set of one
-process, which was Verilator's in both builds.
+A block is verilated and compiled once per parameter set. Every bank, agent
+and ring stop has its own ID parameter (BANK_ID, CLUSTER_ID, STOP_ID), so a
+16-bank model has 34 blocks, one per instance, and as much C++ as the flat
+build. The gain is that the blocks verilate in parallel and that the top
+left over is small. If the IDs came in on ports tied off at the top, one
+bank, one agent and one ring stop block would serve every instance.
 
-.. list-table:: Build of the 16-bank model, RTL of commit 17b48d9
+Verilator 5.052 ignores the stubs of parameterized blocks in its last run
+and inlines every block into the top again, so a plain ``--hierarchical``
+build does all the work twice. dv/zl2_sim.py therefore passes an empty
+``--hierarchical-params-file``, which makes the last run use the stubs.
+The top sees each block's outputs as depending on all of its inputs, so
+Verilator reports the ready and valid paths between ring stops, banks and
+agents as circular logic (UNOPTFLAT) and settles them by iterating.
+
+The table gives one build of each model with the old flow (flat) and the
+new one (hierarchical), each the only model build of ours, at nice 10 with
+three compile jobs and an empty compiler cache, on the shared 8-core machine
+under a load average of 14 to 20 from other work. Times on an idle machine
+are two to three times shorter. The flat 16-bank build was stopped after 21
+minutes of compiling, with 73 of its 256 files done. The flat full build
+is the earlier one of Long entries with the second issue lane, on a model
+that also opened the bank RAMs to VPI, under a load average of 20 to 50.
+
+.. list-table:: Build and run of the large models
    :header-rows: 1
 
    * - model
-     - flags
+     - flow
      - C++
      - Verilator wall
      - build wall
      - build CPU
-     - peak memory
+     - run wall and CPU
    * - 16 banks of 64 KiB, 512 bits
-     - zl2_top_bench.vlt, coverage
-     - 477 MB, 344 files
-     - 265 s
-     - 1625 s
-     - 2194 s
-     - 2.8 GB
+     - flat
+     - 339 MB, 256 files
+     - 543 s (323 s of CPU)
+     - stopped
+     - stopped
+     -
    * - 16 banks of 64 KiB, 512 bits
-     - zl2_top_public.vlt, no coverage
-     - 295 MB, 233 files
-     - 278 s
-     - 1194 s
-     - 1538 s
-     - 2.4 GB
+     - hierarchical
+     - 285 MB, 552 files
+     - 325 s
+     - 2,460 s
+     - 2,464 s
+     - 32 s and 31 s (test_top_bank_throughput)
+   * - full
+     - flat
+     - 340 MB, 255 files
+     - 400 s
+     - 5,905 s
+     - 2,661 s
+     - 174 s (test_latency)
+   * - full
+     - hierarchical
+     - 285 MB, 552 files
+     - 433 s
+     - 1,698 s
+     - 2,397 s
+     - 13 s and 13 s (test_top_latency_full)
 
-The leaner flags cut the generated code by 38 percent and the build's CPU
-time by 30 percent. Verilator's own time hardly changed, because most of it
-goes into the 16 copies of the design before the public and coverage
-choices matter. The runs on the two models agreed exactly. At seed 61,
-test_bank_throughput served 338 hits in 400 cycles (0.845 per cycle) and
-test_latency gave 11 and 21 cycles on both, and test_top_sweep_migration
-gave the same outcome on both (table of sweep results below). The run of
-test_top_bank_throughput took 30 s on the first model and 16 s on the
-second, and test_top_sweep_migration 860 s and 372 s, with the load from
-other work changing in between.
-
-The full build has the same code as the 16-bank model of 64 KiB banks,
-with larger RAM arrays, and its earlier run of test_top_latency_full took
-1888 s including the build. Its latency model (zl2_top_bench.vlt, no
-coverage) was built on commit fc627a4 in 5,905 s and 2,661 s of CPU time on
-a heavily loaded machine, with a peak of 2.9 GB in Verilator (Long entries
-with the second issue lane).
-
-Verilator's hierarchical mode (``--hierarchical`` with ``hier_block`` on
-zl2_bank, zl2_agent and zl2_ring) compiles each block once per parameter
-set. Every bank, agent and ring stop has its own ID parameter (BANK_ID,
-CLUSTER_ID, STOP_ID), and most of their submodules take it too, so a
-16-bank build would have 16 bank blocks, 8 agent blocks and 10 ring stop
-blocks, one per instance. That splits the same code into 34 libraries and
-saves no compile time. One compile could serve every bank only if the IDs
-came in as inputs tied off at the top, which is an RTL change. The
-hierarchical build was therefore not tried on the design.
-
-No sweep or 16-bank entry moved into ``make test``. Each needs a model of
-its own, and ``make test`` already takes more than half an hour on two
-cores. The lean 16-bank build takes about 1,500 s of CPU time, and even the
-smallest swept model (4 banks of 256 KiB with 128 remap entries, built with
-coverage) took 295 s and 463 s of CPU time, against about 70 s of CPU time
-for its two runs.
+At 16 banks of 64 KiB the hierarchical build cut Verilator's wall time from
+543 s to 325 s, because three blocks verilate at once. It still compiles
+nearly as much C++ as the flat build, and each of its 35 libraries compiles
+its own precompiled headers (5.2 GB on disk for the 16-bank model), so
+neither flow builds a 16-bank model in minutes. Two levers remain. An
+identity on a port would leave one bank, one agent and one ring stop to
+compile, about a sixteenth of the bank code, but that is an RTL change.
+Compiling the code that runs every cycle at -O0 rather than -O1 about halved
+the compile of one bank (44 s against 82 s of CPU, one after the other on
+the shared machine), at a run-time cost that has not been measured.
 
 Cover points
 ------------

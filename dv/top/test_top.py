@@ -142,7 +142,7 @@ SWEEP_MIGRATION_FAILS = {
     "b8_256k_w256": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
                     "migration running 20,000 cycles after the pin at cycle 1331 (cycle 22196)",
     "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
-                    "migration running 20,000 cycles after the pin at cycle 26057 (cycle 46792)",
+                    "migration running 20,000 cycles after the pin at cycle 22824 (cycle 43728)",
 }
 
 
