@@ -161,13 +161,13 @@ entries on them drive the ports alone.
      - b4_256k_remap128, b8_256k_w256, b8_64k_w512, b16_64k_w256
      - the demand-path tests and random seeds 6 and 7 at twice the length
        (51)
-     - test-long
+     - make test for b4_256k_remap128, test-long for the others
    * - test_top_sweep_migration[<configuration>]
      - the four above and b16_64k_w512
      - test_random_pins seed 6 (pins beside the triggers) and
        test_random_migration seed 7 (triggered swaps while THRESH, CTRL
        and RATE_CAP are rewritten) from dv/top/zl2_mig_tests.py (52)
-     - test-long
+     - make test for b4_256k_remap128, test-long for the others
    * - test_top_bank_throughput
      - b16_64k_w512
      - test_bank_throughput and test_latency (61)
@@ -1956,11 +1956,12 @@ every mutant row stays in ``make test``.
      - the second random seed of test_top_small (seed 2),
        test_mig_random (seed 2, pins alone, as seed 1) and
        test_mig_random_triggers (seed 5)
-   * - test_top_small_long, test_top_sweep, test_top_sweep_migration,
-       test_top_bank_throughput, test_top_latency_full (dv/top/test_top.py)
+   * - test_top_small_long, test_top_sweep and test_top_sweep_migration
+       beyond b4_256k_remap128, test_top_bank_throughput,
+       test_top_latency_full (dv/top/test_top.py)
      - four times the cycles, and a model of its own for each swept
-       configuration and for the 16-bank and full builds (Build time of the
-       large models)
+       configuration at 8 and 16 banks and for the full build, each 13 to 41
+       minutes of CPU time to build (Build time of the large models)
    * - test_mig_tables_inverse_full (dv/top/test_top_mig.py)
      - more pins than one bank's inverse table holds, several minutes
    * - test_mig_latency_long (dv/top/test_top_mig.py)

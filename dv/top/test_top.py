@@ -131,9 +131,19 @@ def test_top_small_long():
 
 SWEEP = ["b4_256k_remap128", "b8_256k_w256", "b8_64k_w512", "b16_64k_w256"]
 
+# The four-bank sweep model builds in about ten minutes of CPU time, so its
+# two entries run in make test and the others in make test-long
+IN_MAKE_TEST = {"b4_256k_remap128"}
 
-@slow
-@pytest.mark.parametrize("config", SWEEP)
+
+def sweep_marks(config, fails=None):
+    marks = [] if config in IN_MAKE_TEST else [slow]
+    if fails and config in fails:
+        marks.append(pytest.mark.xfail(strict=True, reason=fails[config]))
+    return marks
+
+
+@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config)) for config in SWEEP])
 def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
 
@@ -149,12 +159,8 @@ SWEEP_MIGRATION_FAILS = {
 # Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
 # pins pages beside the triggers (a multiple of three) and seed 7 runs the
 # triggers alone.
-@slow
-@pytest.mark.parametrize("config", [
-    pytest.param(config, marks=[pytest.mark.xfail(strict=True, reason=SWEEP_MIGRATION_FAILS[config])]
-                 if config in SWEEP_MIGRATION_FAILS else [])
-    for config in SWEEP + ["b16_64k_w512"]
-])
+@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config, SWEEP_MIGRATION_FAILS))
+                                    for config in SWEEP + ["b16_64k_w512"]])
 def test_top_sweep_migration(config):
     run_top(f"top_{config}_migration", config, [], seed=52, seeds=(6,), migration_seeds=(7,),
             module=MIGRATION_MODULE)
