@@ -2198,7 +2198,7 @@ new one (hierarchical), each the only model build of ours, at nice 10 with
 three compile jobs and an empty compiler cache, on the shared 8-core machine
 under a load average of 14 to 20 from other work. Times on an idle machine
 are two to three times shorter. The flat 16-bank build was stopped after 21
-minutes of compiling, with 73 of its 256 files done. The flat full build
+minutes, 11 of them compiling, with 73 of its 256 files done. The flat full build
 is the earlier one of Long entries with the second issue lane, on a model
 that also opened the bank RAMs to VPI, under a load average of 20 to 50.
 
