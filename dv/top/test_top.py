@@ -23,10 +23,12 @@ MIGRATION_MODULE = "zl2_mig_tests"
 # the design, which shrinks the generated code and its VPI tables.
 BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
 
-# The 16-bank and full models keep only the top's ports public and are built
-# without coverage. Their entries drive the ports alone, and the two cut the
-# 16-bank build by about a third of its CPU time.
-LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt")]
+# The 16-bank and full models keep only the top's ports public, are built
+# without coverage and verilate each bank, agent and ring stop apart
+# (zl2_top_hier.vlt). Their entries drive the ports alone, because nothing
+# inside a hierarchical block is visible to the bench.
+LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt"),
+             zl2_sim.HIERARCHICAL, str(TOP / "zl2_top_hier.vlt")]
 LEAN = {"b16_64k_w256", "b16_64k_w512", "full"}
 
 CONFIGS = {
@@ -129,9 +131,19 @@ def test_top_small_long():
 
 SWEEP = ["b4_256k_remap128", "b8_256k_w256", "b8_64k_w512", "b16_64k_w256"]
 
+# The four-bank sweep model builds in about ten minutes of CPU time, so its
+# two entries run in make test and the others in make test-long
+IN_MAKE_TEST = {"b4_256k_remap128"}
 
-@slow
-@pytest.mark.parametrize("config", SWEEP)
+
+def sweep_marks(config, fails=None):
+    marks = [] if config in IN_MAKE_TEST else [slow]
+    if fails and config in fails:
+        marks.append(pytest.mark.xfail(strict=True, reason=fails[config]))
+    return marks
+
+
+@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config)) for config in SWEEP])
 def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
 
@@ -140,19 +152,15 @@ SWEEP_MIGRATION_FAILS = {
     "b8_256k_w256": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
                     "migration running 20,000 cycles after the pin at cycle 1331 (cycle 22196)",
     "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
-                    "migration running 20,000 cycles after the pin at cycle 26057 (cycle 46792)",
+                    "migration running 20,000 cycles after the pin at cycle 22824 (cycle 43728)",
 }
 
 
 # Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
 # pins pages beside the triggers (a multiple of three) and seed 7 runs the
 # triggers alone.
-@slow
-@pytest.mark.parametrize("config", [
-    pytest.param(config, marks=[pytest.mark.xfail(strict=True, reason=SWEEP_MIGRATION_FAILS[config])]
-                 if config in SWEEP_MIGRATION_FAILS else [])
-    for config in SWEEP + ["b16_64k_w512"]
-])
+@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config, SWEEP_MIGRATION_FAILS))
+                                    for config in SWEEP + ["b16_64k_w512"]])
 def test_top_sweep_migration(config):
     run_top(f"top_{config}_migration", config, [], seed=52, seeds=(6,), migration_seeds=(7,),
             module=MIGRATION_MODULE)
