@@ -9,6 +9,7 @@ order: mode bmc
 order: depth 15
 cover: mode cover
 cover: depth 30
+timeout 900
 
 [engines]
 ids: abc scorr; dc2; pdr

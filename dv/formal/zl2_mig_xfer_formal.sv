@@ -728,7 +728,9 @@ module zl2_mig_xfer_formal #(
     end
   end
 
-  // Properties
+  // Properties, left out of the reach tasks so that only the reach point
+  // can fail there
+`ifndef ZL2_XFER_REACH
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
       one_place : assert (two_places == {LINES{1'b0}});
@@ -741,6 +743,7 @@ module zl2_mig_xfer_formal #(
       done_pages_moved : assert (!swap_done_reg || left_behind == {LINES{1'b0}});
     end
   end
+`endif
 
   // The time bound is a task of its own, because a counter slows the other
   // proofs down
@@ -787,6 +790,70 @@ module zl2_mig_xfer_formal #(
     assume (lane_ready_free == 2'b11);
     assume (lane_deliver_free == 2'b11);
     assume (demand_valid == 2'b00);
+  end
+`endif
+
+  // Narrowings for the quick bound and the whole-swap reach tasks. A fixed
+  // start has full frames with line i in way i, bank 0 initiating, and
+  // reservations in way 8 + i (12 + i over an earlier one). Ordered answers
+  // take the oldest operation first. The schedule also answers as early as
+  // it may and frees no way outside a reservation, so that the reach tasks
+  // search a single trace.
+`ifdef ZL2_XFER_FIXED
+  integer ew;
+
+  always @(*) begin
+    assume (initiator == 1'b0);
+    for (ew = 0; ew < 2 * LPP; ew = ew + 1) begin
+      assume (start_way[ew*WAY_W+:WAY_W] == ew % LPP);
+    end
+    assume (start_here == {2 * LPP{1'b1}});
+`ifdef ZL2_XFER_EMPTY
+    assume (empty == 2'b10);
+`else
+    assume (empty == 2'b00);
+`endif
+    for (ew = 0; ew < 2; ew = ew + 1) begin
+      assume (reserve_way_free[ew*WAY_W+:WAY_W] == {1'b1,
+          rsv_reg[ew][take_index[ew]] && rsv_way_reg[ew][take_index[ew]][WAY_W-1],
+          {(WAY_W - 2 - INDEX_W) {1'b0}}, take_index[ew]});
+    end
+  end
+`endif
+
+`ifdef ZL2_XFER_ORDERED
+  reg [1:0] ready_slot;
+  reg [1:0] oldest_slot[0:1];
+  reg [AGE_W-1:0] oldest_age[0:1];
+  integer eb;
+  integer es;
+
+  always @(*) begin
+    for (eb = 0; eb < 2; eb = eb + 1) begin
+      ready_slot[eb] = 1'b0;
+      oldest_slot[eb] = 2'd0;
+      oldest_age[eb] = {AGE_W{1'b0}};
+      for (es = 0; es < ANSWER_SLOTS; es = es + 1) begin
+        if (slot_full_reg[eb][es] && slot_age_reg[eb][es] >= ANSWER_MIN[AGE_W-1:0]
+            && slot_age_reg[eb][es] >= oldest_age[eb]) begin
+          ready_slot[eb] = 1'b1;
+          oldest_slot[eb] = es[1:0];
+          oldest_age[eb] = slot_age_reg[eb][es];
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    for (eb = 0; eb < 2; eb = eb + 1) begin
+      assume (slot_pick[eb] == oldest_slot[eb]);
+`ifdef ZL2_XFER_SCHEDULE
+      assume (answer_free[eb] == ready_slot[eb]);
+`endif
+    end
+`ifdef ZL2_XFER_SCHEDULE
+    assume (way_free == 2'b00);
+`endif
   end
 `endif
 

@@ -6,6 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 30
+timeout 900
 
 [engines]
 prove: abc scorr; dc2; pdr

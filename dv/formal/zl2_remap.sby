@@ -1,20 +1,31 @@
 [tasks]
 prove
-cover
+homing reach
+refusal reach
+moved_page reach
+empty_frame reach
+phantom_frame reach
 
 [options]
 prove: mode prove
 prove: depth 1
-cover: mode cover
-cover: depth 100
+prove: timeout 1800
+reach: mode bmc
+reach: expect fail
+reach: depth 180
+reach: timeout 900
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+reach: abc bmc3
 
 [script]
 prove: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
-cover: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
+homing: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -D ZL2_REMAP_SCHEDULE -D ZL2_REMAP_SWAP_A=0 -D ZL2_REMAP_SWAP_B=2 -D ZL2_REMAP_SWAPS=2 -D ZL2_REMAP_REACH=1 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
+refusal: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -D ZL2_REMAP_SCHEDULE -D ZL2_REMAP_SWAP_A=0 -D ZL2_REMAP_SWAP_B=4 -D ZL2_REMAP_SWAPS=1 -D ZL2_REMAP_REACH=2 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
+moved_page: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -D ZL2_REMAP_SCHEDULE -D ZL2_REMAP_SWAP_A=0 -D ZL2_REMAP_SWAP_B=10 -D ZL2_REMAP_SWAPS=1 -D ZL2_REMAP_REACH=3 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
+empty_frame: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -D ZL2_REMAP_SCHEDULE -D ZL2_REMAP_SWAP_A=0 -D ZL2_REMAP_SWAP_B=10 -D ZL2_REMAP_SWAPS=1 -D ZL2_REMAP_REACH=4 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
+phantom_frame: read_verilog -formal -defer -D SYNTHESIS -D ZL2_REMAP_WAYS=1 -D ZL2_REMAP_COVER -D ZL2_REMAP_SCHEDULE -D ZL2_REMAP_SWAP_A=0 -D ZL2_REMAP_SWAP_B=10 -D ZL2_REMAP_SWAPS=1 -D ZL2_REMAP_REACH=5 -I include zl2_ram_1r1w.v zl2_remap.v zl2_remap_formal.sv
 prep -flatten -top zl2_remap_formal
 memory_map -formal
 prove: connect -set fwd_word_probe[65:0] g_bank[0].dut.u_fwd_ram.mem[0]

@@ -61,11 +61,28 @@ module zl2_remap_formal #(
   wire rst_n = !first_reg;
 
 `ifdef ZL2_REMAP_COVER
-  // The cover task drops other traffic, stalls and cancels to shorten its
+  // The reach tasks drop other traffic, stalls and cancels to shorten their
   // search. A trace found so is a trace of the proof's harness as well.
   always @(*) begin
     assume (!swap_cancel && !step_wait && step_pick == 2'd0);
     assume (lk_go == 2'b00 && other_fwd_go == 2'b00 && other_inv_go == 2'b00);
+  end
+`endif
+
+`ifdef ZL2_REMAP_SCHEDULE
+  // The reach tasks swap frames ZL2_REMAP_SWAP_A and ZL2_REMAP_SWAP_B
+  // ZL2_REMAP_SWAPS times, and only then check
+  reg [1:0] swaps_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) swaps_done_reg <= 2'd0;
+    else if (swap_done) swaps_done_reg <= swaps_done_reg + 2'd1;
+  end
+
+  always @(*) begin
+    assume (swap_frame_a == `ZL2_REMAP_SWAP_A && swap_frame_b == `ZL2_REMAP_SWAP_B);
+    assume (swap_go == swaps_done_reg < `ZL2_REMAP_SWAPS);
+    if (swaps_done_reg < `ZL2_REMAP_SWAPS) assume (!check_go);
   end
 `endif
 
@@ -809,7 +826,9 @@ module zl2_remap_formal #(
   end
 `endif
 
-  // Properties
+  // Properties, left out of the reach tasks so that only the reach point
+  // can fail there
+`ifndef ZL2_REMAP_REACH
   always @(*) begin
     if (rst_n) begin
       forward_has_inverse : assert (!(check_done && page_to_frame && !frame_to_page));
@@ -824,18 +843,23 @@ module zl2_remap_formal #(
       commit_accepted : assert (!(step_answer && phase_reg == TBL_COMMIT && !step_ok));
     end
   end
+`endif
 
-  // Reachability
-  always @(posedge clk) begin
+  // One cover point as a failing assertion, because abc bmc3 finds these
+  // traces far sooner than a cover search
+`ifdef ZL2_REMAP_REACH
+  localparam REACH_POINT = `ZL2_REMAP_REACH;
+  wire reach_point = REACH_POINT == 1 ? homing_done
+      : REACH_POINT == 2 ? step_answer && phase_reg == TBL_RELEASE && refused_reg
+      : REACH_POINT == 3 ? check_done && page_to_frame && watch_frame != {1'b0, watch_page}
+      : REACH_POINT == 4 ? check_done && seen_none && !watch_frame[PAGE_BITS]
+      : check_done && frame_to_page && watch_frame[PAGE_BITS];
+
+  always @(*) begin
     if (rst_n) begin
-      swap_completed : cover (swap_done);
-      homing_swap_completed : cover (homing_done);
-      refusal_released : cover (step_answer && phase_reg == TBL_RELEASE && refused_reg);
-      moved_page_checked : cover (check_done && page_to_frame
-                                  && watch_frame != {1'b0, watch_page});
-      empty_frame_checked : cover (check_done && seen_none && !watch_frame[PAGE_BITS]);
-      phantom_frame_checked : cover (check_done && frame_to_page && watch_frame[PAGE_BITS]);
+      reach_failed : assert (!reach_point);
     end
   end
+`endif
 
 endmodule

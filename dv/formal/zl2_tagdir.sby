@@ -9,6 +9,7 @@ decide_cover: depth 1
 array: mode prove
 array_cover: mode cover
 array_cover: depth 30
+timeout 900
 
 [engines]
 decide: abc pdr

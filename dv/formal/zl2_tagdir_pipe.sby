@@ -10,6 +10,8 @@ bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 12
+bmc: timeout 1800
+cover: timeout 1800
 
 [engines]
 prove: abc pdr

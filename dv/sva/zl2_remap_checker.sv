@@ -273,6 +273,18 @@ module zl2_remap_checker #(
       (fwd_answer || inv_answer) && fwd_view && inv_view && !inv_view_none
       && inv_view_page == fwd_view_page |-> fwd_view_cpn == inv_view_cpn);
 
+  // A commit of held reservations is never refused. Parity errors can refuse
+  // one, so this too is checked only where swaps_only is set.
+  logic tbl_commit_reg;
+
+  always_ff @(posedge clk) begin
+    if (tbl_valid && tbl_ready) tbl_commit_reg <= tbl_op == 2'd1;
+  end
+
+  a_commit_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n || !swaps_only)
+      tbl_rsp_valid && tbl_commit_reg |-> tbl_rsp_ok);
+
 endmodule
 
 bind zl2_remap zl2_remap_checker #(
