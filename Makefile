@@ -33,12 +33,11 @@ SLANG_LINT := $(SLANG) -q $(SLANG_FLAGS)
 UNIT ?= zl2_secded_dec
 SYNTH_CLOCK_PS ?= 2500
 
-FORMAL_PROOFS := mem mshr tagdir
+FORMAL_PROOFS := mem mshr tagdir remap
 
-# Targets outside make formal run only the tasks listed here. The pdr tasks
-# of the line mover and the tag pipeline are left out because they stay
-# undecided, and run by naming them, as in
-# make formal-mig_xfer FORMAL_TASKS_mig_xfer=prove
+# Targets outside make formal run only the tasks listed here. Their pdr tasks
+# and the line mover's quick bound stay undecided, so they run only when
+# named, as in make formal-mig_xfer FORMAL_TASKS_mig_xfer=prove
 FORMAL_TASKS_mig_xfer ?= bmc reach_swap reach_empty reach_evict reach_exchange reach_backpressure reach_late
 FORMAL_TASKS_tagdir_pipe ?= bmc cover
 
@@ -115,9 +114,9 @@ perf-migration:
 
 # One sby file per harness, its tasks run one at a time and the files two at
 # a time. sby exits non-zero on a failed, undecided or timed-out proof and on
-# an unreached cover, so any of them fails the target. The remap tables, the
-# line mover and the tag pipeline take far longer than CI allows, so their
-# targets (formal-remap, formal-mig_xfer, formal-tagdir_pipe) are left out.
+# an unreached cover, so any of them fails the target. The line mover and the
+# tag pipeline take far longer than CI allows, so their targets
+# (formal-mig_xfer, formal-tagdir_pipe) are left out.
 FORMAL_JOBS ?= 2
 
 formal:

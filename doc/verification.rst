@@ -1092,97 +1092,318 @@ half more. ``make coverage`` itself read the 72 files (61 MB) in 10 s.
 Formal proofs
 -------------
 
-SymbiYosys proves ordering properties of the shipped RTL at reduced sizes.
-Each harness in dv/formal instantiates the module under proof by its ports
-only, drives every input with a free value, and constrains those values to
-what the neighbouring units (ring, banks, memory) may do. The remap harness
-also reads registers of zl2_remap, for the invariants of its induction. A
-property is an immediate assertion of one expression, the form that Yosys
-proves, and it is written again as a concurrent assertion in the module's
-bound checker in dv/sva, so that it runs in every simulation of the module
-(the unit benches of zl2_mem, zl2_mshr and zl2_remap, and for the tag block
-those of zl2_tagdir and zl2_bank).
+SymbiYosys proves, at reduced sizes, the properties that simulation misses
+most easily. Each harness in dv/formal instantiates the shipped modules by
+their ports and replaces their neighbours (ring, cores, tag pipeline, swap
+engine, memory) with free inputs constrained to what those neighbours may
+do. Yosys proves immediate assertions and clocked assertions of one
+expression, so every property is written that way in the harness and again
+as a concurrent assertion in the module's bound checker in dv/sva, which
+runs in the module's unit bench under ``make test`` (Simulation twins).
 
-Yosys reads the RTL and the harnesses with ``read_verilog -formal``. With
-``read_slang`` instead, the MSHR harness gave models that do not match the
-source: in one version no memory data ever completed an entry, and in the
-committed one a FILL_ACK of the watched entry is reached before its FILL is
-sent, which the harness's assumptions forbid. Whether the harness's
-assumptions or the RTL are read differently is not narrowed down yet.
+Every harness holds rst_n low in the first cycle only. Registers without a
+reset start at zero (``setundef -zero -init``), except in the tag block's
+harnesses, whose registers and RAM start from any value. The watched line,
+page or frame of a property is a free constant, so a proof holds for all of
+them. A bounded proof covers every trace of its depth from reset.
 
-``make formal`` runs one sby file per harness, two files at a time and the
-tasks of a file one after another. A failed, undecided or timed-out proof and
-an unreached cover point each fail the target. Every file has a cover task
-that reaches the situations its properties are about, so that an
-over-constrained harness cannot pass unnoticed.
+``make formal`` runs the bridge, MSHR, tag block and remap harnesses, one
+sby file per harness and two files at a time, in about ten minutes. It fails
+on a failed, undecided or timed-out proof and on an unreached cover point,
+and each task has a time limit in its sby file. The line mover and the tag
+pipeline need far longer than CI allows, so their targets
+(``make formal-mig_xfer``, ``make formal-tagdir_pipe``) stay outside
+``make formal``.
 
-.. list-table:: Proofs run by make formal
+.. list-table:: Proofs and their targets
    :header-rows: 1
-   :widths: 16 22 30 16 16
+   :widths: 20 22 30 14 14
 
-   * - harness, task
-     - module and ports driven
+   * - target, task
+     - module under proof
      - properties
      - engine
      - result
-   * - zl2_mem_formal, ids
-     - zl2_mem: ring ejection (s_ring_ctrl, s_ring_data), ring injection
-       (m_ring_rsp, m_ring_dat), all five AXI channels
-     - ar_id_unique, aw_id_unique: AR and AW never carry an ID whose read or
-       write is still outstanding
-     - abc pdr (after scorr and dc2)
+   * - formal-mem, ids
+     - zl2_mem
+     - ar_id_unique, aw_id_unique
+     - abc pdr
      - proved, unbounded
-   * - zl2_mem_formal, order
-     - as above
-     - read_not_over_write (no AR of a line while a write of it waits for
-       B), write_not_over_read (no AW of a line while a read of it is
-       presented or waits for its last R beat) and read_after_write_hold (no
-       new AR of a line while a write of it that arrived two or more cycles
-       earlier waits for B)
+   * - formal-mem, order
+     - zl2_mem
+     - read_not_over_write, write_not_over_read, read_after_write_hold
      - smtbmc yices
-     - passed to depth 15
-   * - zl2_mshr_formal, prove
-     - zl2_mshr: s_miss, s_mem, s_rsp, m_req, m_rsp, m_dat, fwd and fwd_rsp
-     - one_read_per_line (no second MEM_RD of a line between the first and
-       the FILL_ACK of its entry) and fill_of_watched_line (that entry's
-       FILL carries the line)
-     - abc pdr (after scorr and dc2)
-     - proved, unbounded
-   * - zl2_tagdir_formal, decide
-     - zl2_tagdir_decide (with zl2_tagdir_maint_decide) and
-       zl2_tagdir_engine_decide, each behind its own zl2_tagdir_victim: every
-       stage C input of both lanes, including the set word
-     - lane_d_entry_legal, lane_e_entry_legal, grant_names_one_owner,
-       grant_shared_no_owner, complete_keeps_directory, lane_d_inclusion,
-       lane_e_inclusion, lane_d_downgrade_snooped, lane_e_extract_carries
-       (Tag block, below)
-     - abc pdr
-     - proved for every input (the modules hold no state)
-   * - zl2_tagdir_array_formal, array
-     - zl2_tagdir_array: both read and both write ports
-     - read_word_legal, lane_e_read_word_legal: a set word read back in the
-       cycle after its read holds only legal entries. not_ready_after_reset,
-       ready_stays: init_done is low in the cycle after reset and never
-       falls
+     - bounded to 15
+   * - formal-mshr, prove
+     - zl2_mshr
+     - one_read_per_line, fill_of_watched_line
      - abc pdr
      - proved, unbounded
-   * - zl2_remap_formal, prove (``make formal-remap``, not in ``make
-       formal``)
-     - two zl2_remap (banks 0 and 1): table changes (tbl_*) from a model of
-       the swap engine, fwd and inv ports, pipeline lookups
-     - forward_has_inverse (if P maps to Q at P's home, Q names P at Q's
-       home) and inverse_has_forward (the converse), forward_as_map and
-       inverse_as_map (both answers equal the swap model's map),
-       check_answered and commit_accepted
-     - smtbmc bitwuzla, 1-induction with 17 invariants on the remap
-       registers
+   * - formal-tagdir, decide
+     - zl2_tagdir_decide, zl2_tagdir_maint_decide, zl2_tagdir_engine_decide,
+       zl2_tagdir_victim
+     - the nine decision properties (Tag block)
+     - abc pdr
+     - proved for every input (no state)
+   * - formal-tagdir, array
+     - zl2_tagdir_array
+     - read_word_legal, lane_e_read_word_legal, not_ready_after_reset,
+       ready_stays
+     - abc pdr
      - proved, unbounded
+   * - formal-tagdir_pipe, bmc
+     - zl2_tagdir_pipe
+     - lane_d_word_legal, lane_e_word_legal and the array port rules
+     - smtbmc yices
+     - bounded to 20
+   * - formal-remap, prove
+     - two zl2_remap
+     - forward_has_inverse, inverse_has_forward, forward_as_map,
+       inverse_as_map, check_answered, commit_accepted
+     - smtbmc bitwuzla, 1-induction
+     - proved, unbounded
+   * - formal-mig_xfer, bmc
+     - two zl2_mig_xfer
+     - one_place, install_in_flight, install_once, one_line_per_set,
+       data_with_line, own_frame, done_nothing_in_flight, done_pages_moved
+     - abc bmc3
+     - bounded to 48
 
-The watched line of every property is a free constant, so a proof holds for
-any line. ``make formal`` passed in 515 s of wall time and 372 s of CPU time
-(the sum of the tasks' process times) at commit 4983097, with two jobs on
-the shared 8-core machine at a load average of about 35. The tag block's
-file (``make formal-tagdir``) took 297 s of that wall time.
+Requirement invariants
+~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements name four invariants, to be proved at two banks and two
+pages. Each is stated below with the module under proof and what the proof
+leaves to its assumptions. The sizes of every harness are listed in Reduced
+sizes, and its assumptions in Assumptions.
+
+**Each OS line lives in at most one bank.** Two proofs share it. The remap
+proof (two zl2_remap, unbounded) shows that the forward tables answer
+exactly the swap model's map, which gives every page one frame
+(forward_as_map), and that the inverse tables answer the same map
+(inverse_as_map). The line mover proof (two zl2_mig_xfer) shows that during
+a swap no line of the two pages is in two of frame 0, frame 1 and flight
+(one_place), but only to depth 48, which takes a swap into its first
+exchanges and not to its end. The lines of pages outside the swap are not
+modelled.
+
+**A mapping P to Q sits at P's home exactly when Q to P sits at Q's home.**
+The remap proof shows forward_has_inverse and inverse_has_forward, without a
+bound, for two zl2_remap (banks 0 and 1) with one way in each of two table
+sets, 8 pages and 16 frames. A check reads the watched page's forward entry and the watched frame's
+inverse entry while no swap runs, and the two properties compare the
+answers. The proof is a 1-induction over 17 invariants that state what
+every register of both units holds against the swap model's map (Remap
+tables).
+
+**A single writer or many readers, with inclusion.** The tag block keeps
+the directory in its set words, and its proof (Tag block) shows that every
+set word it holds is legal (an owner goes with exactly one sharer) and that
+a core leaves an entry only through a snoop, a back-invalidation or its own
+give-up. The block is taken at two banks (two cores) with 64 sets. The
+decisions of both lanes and the array are proved without a bound, and
+zl2_tagdir_pipe, which joins them, to depth 20.
+
+**Every swap finishes within its bound, with no line lost or duplicated.**
+The line mover proof (two zl2_mig_xfer, banks 0 and 1, 4 lines a page)
+states it as nine properties (Line mover). A line leaves its frame only into
+flight, leaves flight only once, into the partner's frame or the eviction
+path, and at the unlock nothing is in flight or left behind. own_frame is
+proved without a bound. The others are bounded to depth 48 in the full
+harness, which covers the scan, the reservations, the lock and the first
+exchanges of the stream but not the end of a swap. done_nothing_in_flight
+and done_pages_moved therefore hold only vacuously, and swap_in_bound is
+not proved. The reach tasks show that the harness lets a swap finish, at
+step 83 between two full frames and at step 86 into an empty one.
+
+Line mover
+~~~~~~~~~~
+
+The harness runs one two-bank swap through two zl2_mig_xfer instances
+(banks 0 and 1) joined by a model of the MIG lane. Each bank has a model of
+its tag pipeline's engine port, and the harness plays the swap engine. The
+pipeline model keeps, for every line index of its bank's frame, whether the
+frame holds a line there, which page it belongs to, its way and the way
+reserved for an arriving line. An extraction gives the line the data
+{1, page, index} in its low bits, so a line that is installed with another
+line's data or in another set is caught. Ghost registers record the lines in
+flight (extracted and not yet installed or evicted) and those installed in
+this swap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - property
+     - holds when
+   * - one_place
+     - no line of the two pages is in two of frame 0, frame 1 and flight
+   * - install_in_flight
+     - an install, exchange or eviction carries only a line in flight
+   * - install_once
+     - no line is installed twice in the swap
+   * - one_line_per_set
+     - an install never places a line in a set that still holds a line of
+       the frame
+   * - data_with_line
+     - the carried data names the line of its address, at the set of its
+       own index
+   * - own_frame
+     - every line operation of a bank names the bank's own frame
+   * - done_nothing_in_flight
+     - once both banks have unlocked, no line is in flight
+   * - done_pages_moved
+     - once both banks have unlocked, no line of a page is left in its old
+       frame
+   * - swap_in_bound
+     - both banks have unlocked within SWAP_BOUND (260) cycles of the first
+       command
+
+SWAP_BOUND adds up the worst case of each phase under the environment's
+bounds. A command is taken within 3 cycles of the previous one. A scan or a
+reservation of 4 lines is done within 19 cycles, because one operation is
+issued every 3 cycles at worst and answered within 4. A lock is done within
+13 cycles. In the stream each bank issues at most 6 operations, and the
+longest chain alternates between the banks, so we allow 12 operations at 8
+cycles, 6 lane crossings at 8 cycles and 4 retries at 8 cycles (176). The
+unlock of both banks takes at most 18. With the command gaps that is
+22 + 22 + 16 + 179 + 18 = 257 cycles.
+
+The bounded run of the full harness (bmc) stops at depth 48, in the first
+exchanges of the stream (the scan is done at step 14 and the reservations at
+step 21), because each further step takes minutes. done_nothing_in_flight
+and done_pages_moved therefore hold only vacuously there, and swap_in_bound
+is not checked at all. abc pdr proves own_frame without a bound and left
+the other seven undecided after 23 minutes on the full harness and after 32
+minutes with least delays and the fixed start (quick_pdr).
+
+A whole swap takes about 80 cycles even with every delay at its least, so
+the two whole-swap reach tasks narrow the harness to one schedule. Every
+delay is held at its least (ZL2_XFER_QUICK). Both frames start full, with line i in way i, bank 0
+initiates, and index i is reserved in way 8 + i (ZL2_XFER_FIXED). The
+oldest operation is answered first (ZL2_XFER_ORDERED), as early as it may
+be, and no way outside a reservation is free (ZL2_XFER_SCHEDULE). These
+only remove choices, so a trace found there is a trace of the full harness.
+The other reach tasks run on the full harness. Each reach task turns one
+cover point into a failing assertion for abc bmc3, which finds a deep trace
+far sooner than smtbmc's cover search.
+
+The quick task bounds the proof under least delays, with the fixed start
+and ordered answers but free answer times and free ways. It sets SWAP_BOUND
+to 108, so that a bounded run to depth 110 would show every such swap ending
+and every property holding over it. It got to depth 55 in 11 minutes, with
+each step then taking about a minute and a half, so it is short of the end
+of a swap and was stopped.
+
+.. list-table:: Line mover tasks
+   :header-rows: 1
+   :widths: 22 42 14 22
+
+   * - task
+     - what it checks
+     - engine
+     - result
+   * - bmc
+     - the first eight properties, full harness
+     - abc bmc3
+     - bounded to 48
+   * - reach_swap
+     - a whole swap of two full frames, both banks unlocked
+     - abc bmc3
+     - reached at step 83
+   * - reach_empty
+     - a whole swap into an empty frame
+     - abc bmc3
+     - reached at step 86
+   * - reach_exchange
+     - an exchange of a present line for a carried one
+     - abc bmc3
+     - reached at step 45
+   * - reach_evict
+     - a carried line evicted, by EOP_EVICT or for want of a free way
+     - abc bmc3
+     - reached at step 45
+   * - reach_backpressure
+     - m_mig_valid held against a full lane
+     - abc bmc3
+     - reached at step 42
+   * - reach_late
+     - a line of the frame filled after its scan
+     - abc bmc3
+     - reached at step 15
+   * - prove, bound
+     - the first eight properties, and swap_in_bound, full harness
+     - abc pdr
+     - own_frame proved, the rest undecided
+   * - quick_pdr
+     - the first eight properties, least delays, fixed start
+     - abc pdr
+     - own_frame proved, the rest undecided
+   * - quick
+     - all nine properties, least delays, fixed start, ordered answers
+     - abc bmc3
+     - no failure to depth 55, stopped
+
+``make formal-mig_xfer`` runs the bmc and reach tasks, about 20 minutes in
+all, so it stays out of ``make formal``. The other tasks are run by naming
+them, as in ``make formal-mig_xfer
+FORMAL_TASKS_mig_xfer=quick``.
+
+Remap tables
+~~~~~~~~~~~~
+
+The remap proof drives two zl2_remap (banks 0 and 1) from a model of the
+swap engine. A swap of frames A and B, which hold pages X and Y or nothing,
+reserves the four table changes in any order, then commits them all or
+releases those it holds. The model keeps its own map of the 8 pages, and the
+properties compare the tables' answers with it.
+
+Its invariants state what every register of both units holds against the
+model's map and its progress: each table word, the read and row registers of
+a change under way, the table-change state and every reservation. With the
+properties they hold in every state that follows one in which they hold
+(1-induction), and they hold after reset. Yosys reads no hierarchical names,
+so the harness declares probe wires that the proof script connects to the
+flattened registers (``connect -set``). A change to those registers of
+zl2_remap therefore needs the same change in the harness. bitwuzla decides
+the induction step, which yices did not within 14 minutes.
+
+The remap harness has no cover task, because smtbmc's cover search needs
+several minutes a step past step 40 and a swap takes about 50 steps.
+Instead five reach tasks each turn one cover point into a failing assertion
+for abc bmc3 under a fixed schedule. The schedule leaves out other port
+traffic, stalls and cancels, swaps two given frames a given number of times
+and only then lets the check run. These only remove behaviour, so a trace
+found there is a trace of the proof's harness too.
+
+.. list-table:: Remap reach tasks
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - task
+     - schedule and point reached
+     - step
+   * - homing
+     - frames 0 and 2 swapped twice, so that pages 0 and 2 return to their
+       home frames and their forward entries are removed
+     - 122
+   * - refusal
+     - frames 0 and 4, whose pages share bank 0 and table set 0 (one way),
+       so a reservation is refused and the held ones are released
+     - 20
+   * - moved_page
+     - frames 0 and 10 (frame 2 with the phantom bit set) swapped once, then
+       page 0 is read at frame 10
+     - 49
+   * - empty_frame
+     - as moved_page, then frame 0 reads as empty
+     - 49
+   * - phantom_frame
+     - as moved_page, then phantom frame 10 reads as holding page 0
+     - 49
+
+``make formal-remap``, part of ``make formal``, runs the prove task and the
+five reach tasks.
 
 Tag block
 ~~~~~~~~~
@@ -1203,13 +1424,12 @@ writes only legal words while it reads legal ones and while the ready signal
 behaves so, and that it reads and writes only once the array is ready. Each
 of the array and pipe tasks assumes only what the other proves about
 earlier cycles. The decide and array tasks are proved without a bound and
-run in ``make formal``. The pipe task is proved to depth 20 only, and
+run in ``make formal``. The pipe task is bounded to depth 20, and
 ``make formal-tagdir_pipe`` runs it outside ``make formal``, because its
-bounded run took 638 s of wall time (255 s of CPU time) at commit 4983097
-and abc pdr did not decide it. Together the three
-show that every entry the tag block holds is legal in every trace of 20
-cycles from reset, and that every decision keeps a legal set word legal at
-any time.
+bounded run takes over ten minutes and abc pdr did not decide it in 56
+minutes. Together the three show that every entry the tag block holds is
+legal in every trace of 20 cycles from reset, and that every decision keeps
+a legal set word legal at any time.
 
 The decide task states the rest of the invariant on each decision, with the
 set word, the tags and every lookup free:
@@ -1320,8 +1540,8 @@ scrambling model.
 
 The line mover is built from the shared definitions, so its sizes shrink
 through macros there. Each macro defaults to the shipped value, and the
-MIG_LINE aux fields are now computed from the line-index and window widths,
-which gives the same bit positions as before at the shipped sizes. Four
+MIG_LINE aux fields are computed from the line-index and window widths, so
+they keep their bit positions at the shipped sizes. Four
 lines a page is the fewest the mover's split stream allows (two indexes for
 each bank), and a window of four lines keeps a half window of two for each
 direction of a split stream.
@@ -1329,19 +1549,15 @@ direction of a split stream.
 Assumptions
 ~~~~~~~~~~~
 
-Every harness holds rst_n low in the first cycle and high afterwards.
-Registers without a reset start at zero (``setundef -zero -init``), which
-the proofs need in order to drop the tied address bits. The simulations
-start from random initial state and cover the other case. The tag block's
-tasks leave that step out, so their registers and RAM start from any value,
-and the decision harness has no registers or reset at all.
+Registers without a reset start at zero because the proofs need it to drop
+the tied address bits. The simulations start from random initial state and
+cover the other case.
 
 The line mover's flow runs ``opt -full`` before ``setundef``, so that the
 don't-care values of the RTL (chiefly the write data of a memory write that
 is not enabled) are resolved as synthesis would resolve them. Left as free
-inputs they gave about 1,200 free bits a cycle against the harness's 42, and
-the bounded run was several times slower. Anything still undriven after
-that becomes a free input.
+inputs they add about 1,200 free bits a cycle to the harness's 42. Anything
+still undriven after that becomes a free input.
 
 .. list-table::
    :header-rows: 1
@@ -1418,257 +1634,70 @@ that becomes a free input.
 Depth and cover points
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A bounded proof covers every trace of its depth from reset. The bridge's
-order task runs to depth 15. Its cover task reaches a read of the watched
-line arriving behind a write of it at step 4, the read going out on AR after
-the write's B at step 8, and a write arriving while a read of the line is on
-AXI at step 5. So depth 15 covers one write and one read of a line in either
-order with up to seven more cycles of backpressure or other traffic, but not
-a read queue or ID table filled before the line comes. Each extra step roughly
-doubles the run time, which is why the depth stops there.
+Every harness has a cover task, or for the line mover and the remap tables
+reach tasks, that reaches the situations its properties are about, so that
+an over-constrained harness cannot pass unnoticed. A reach task fails the
+target unless its point is reached, and the properties are left out of it,
+so that nothing else can fail there.
 
-The MSHR proof is unbounded, and its cover task shows what it is about: the
-FILL of the watched line at step 12, its FILL_ACK at step 13, a second
-MEM_RD of the line after the ack at step 16, and a MISS of the line that
-waits behind its open entry at step 5.
+The bridge's order task is bounded to depth 15. Its cover task reaches a
+read of the watched line arriving behind a write of it at step 4, the read
+going out on AR after the write's B at step 8, and a write arriving while a
+read of the line is on AXI at step 5. So depth 15 covers one write and one
+read of a line in either order with up to seven more cycles of backpressure
+or other traffic, but not a read queue or ID table filled before the line
+comes.
 
-The tag block's decide task has no state, so its proof covers every
-operation in every state of the set word. Its cover task reaches in one step
-a grant of M with SNP_INV to the other sharers, a grant of E on a hit, an
-owner snooped down for a read shared, an install whose victim goes to the
+The MSHR cover task reaches the FILL of the watched line at step 12, its
+FILL_ACK at step 13, a second MEM_RD of the line after the ack at step 16,
+and a MISS of the line that waits behind its open entry at step 5.
+
+The tag block's decide task has no state, so its cover task reaches in one
+step a grant of M with SNP_INV to the other sharers, a grant of E on a hit,
+an owner snooped down for a read shared, an install whose victim goes to the
 eviction buffer with sharers, a maintenance flush or invalidate that does
 the same, a lane-E reservation that evicts a shared line, and an extraction
 of an owned line. The array cover task reads an owned entry back from the
-staged write at step 20 and from a sub-bank, after the buffer has drained,
-at step 22, and one through the lane-E port at step 19.
+staged write at step 20, from a sub-bank after the buffer has drained at
+step 22, and through the lane-E port at step 19. The pipe cover task writes
+an owned entry from each lane at step 5, and at step 6 writes a set that was
+written in the cycle before, through the bypass, once from each lane. Depth
+20 therefore takes in about fifteen cycles of picks in both lanes, but not
+an engine queue or tracker pass that waits longer than that before it
+reaches stage C.
 
 Two faults made by hand in a copy of zl2_tagdir_decide.v show that the
 decide task catches what it is about. With the owner flag left set when a
-read shared snoops the owner down, it failed on lane_d_entry_legal and
+read shared snoops the owner down, it fails on lane_d_entry_legal and
 grant_shared_no_owner. With only dirty install victims handed to the
-eviction buffer, it failed on lane_d_inclusion.
-
-The pipe task's bounded run covers every trace of 20 cycles from reset. Its
-cover task writes an owned entry from each lane at step 5, and at step 6 it
-writes a set that was written in the cycle before, so that the second write
-starts from the first through the bypass, once from each lane. The bound
-therefore takes in about fifteen cycles of picks in both lanes, with their
-bypasses, but not an engine queue or tracker pass that waits longer than
-that before it reaches stage C.
-
-The remap proof is unbounded as well. Its invariants state what every
-register of both remap units holds against the swap model's map and its
-progress: each table word, the read and row registers of a change under way,
-the table-change state and every reservation. With the properties they form
-a set that holds in every state following one in which it holds (1-induction),
-and they hold after reset. Yosys reads no hierarchical names, so the
-harness declares probe wires that the proof script connects to the flattened
-registers (``connect -set``). A change to those registers of zl2_remap
-therefore needs the same change in the harness. yices ran 14 minutes on the
-induction step without an answer, which bitwuzla gives in about 4.
-The watched page and frame are free constants, so the remap proof holds for
-any of the 8 pages and 16 frames. Its prove task passed in 359 s of wall time
-and 147 s of CPU time at commit c723bc3 (``make formal-remap``, the first of
-its two tasks), beside other work that kept the shared machine at a load of
-about 35. Its cover task leaves out other port traffic, stalls and cancels,
-which only removes behaviour, so a trace it finds is a trace of the proof's
-harness too. At commit c723bc3 it reached a refusal whose held reservations
-are then released at step 21, a completed swap at step 47 (after 22
-minutes), and checks of a moved page, a phantom frame that holds the watched
-page and an empty frame at step 50 (after 30 minutes). Each further step
-then took more than a minute, and the homing swap, which takes two swaps or
-about 95 steps, was not reached before the run was stopped at step 54. Until
-the cover task reaches it, ``make formal-remap`` fails and the proof stays
-out of ``make formal``.
-
-Line mover
-~~~~~~~~~~
-
-dv/formal/zl2_mig_xfer_formal.sv runs one two-bank swap through two
-zl2_mig_xfer instances, banks 0 and 1, joined by a model of the MIG lane.
-Each bank has a model of its tag pipeline's engine port, and the harness
-itself plays the swap engine. The pipeline model keeps, for every line index
-of its bank's frame, whether the frame holds a line there, which of the two
-pages the line belongs to and its way, and the way reserved for an arriving
-line. Lines of other frames are not modelled. An extraction gives the line
-the data {1, page, index} in its low bits, so a line that reaches an install
-with another line's data, or in another set, is caught. Ghost registers
-record which lines are in flight (extracted and not yet installed or
-evicted) and which have been installed in this swap. ``make
-formal-mig_xfer`` runs dv/formal/zl2_mig_xfer.sby, which keeps the mover's
-source list in one place. It is not part of ``make formal``, because its
-tasks take hours together, and it fails as things stand, because the two
-pdr tasks and the whole-swap reach tasks time out.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - property
-     - holds when
-   * - one_place
-     - no line of the two pages is in two of frame 0, frame 1 and flight.
-       This is the requirement that each OS line lives in at most one bank,
-       for the two frames of a swap
-   * - install_in_flight
-     - an install, exchange or eviction carries only a line in flight
-   * - install_once
-     - no line is installed twice in the swap
-   * - one_line_per_set
-     - an install never places a line in a set that still holds a line of
-       the frame
-   * - data_with_line
-     - the carried line's data names the line of its address, and that
-       address is a line of the two pages at the set's own index
-   * - own_frame
-     - every line operation of a bank names the bank's own frame
-   * - done_nothing_in_flight
-     - once both banks have unlocked, no line is in flight
-   * - done_pages_moved
-     - once both banks have unlocked, no line of a page is left in its old
-       frame
-   * - swap_in_bound
-     - both banks have unlocked within SWAP_BOUND (260) cycles of the first
-       command
-
-The first eight are checked together, and swap_in_bound is a task of its
-own because its counter slows the others down. Together they give the
-requirement that every swap finishes within its bound with no line lost or
-duplicated: a line leaves its frame only into flight, leaves flight only
-once, into the partner's frame or the eviction path, and nothing is in
-flight or left behind at the unlock.
-
-SWAP_BOUND comes from the environment's bounds (Assumptions) and the line
-count, phase by phase. A command is taken at most 3 cycles after the
-previous one is done. With one operation issued every 3 cycles at worst
-(2 cycles of ready low) and answered within 4, a scan of 4 lines is done 19
-cycles after its command, and so is a reservation of at most 4 ways. A lock
-is done within 13 cycles (8 settle cycles and up to 10 busy ones). In the
-stream each bank issues at most 6 operations (2 extractions, 2 exchanges and
-2 installs or evictions in a split stream, 4 extractions or 4 installs
-otherwise), and the longest chain alternates between the banks, so we
-allow 12 operations at 8 cycles each, 6 lane crossings of 8 cycles (the
-lines, the answers of the exchanges, the closing lines and the credits)
-and 4 retries at 8 cycles, 176 cycles. The unlock of both banks, with the
-initiator first and MIG_XFER_END crossing the lane, takes at most 18. With
-the command gaps that is 22 + 22 + 16 + 179 + 18 = 257 cycles, so
-SWAP_BOUND is 260.
-
-.. list-table:: Line mover proof, ``make formal-mig_xfer``
-   :header-rows: 1
-
-   * - task
-     - properties
-     - engine
-     - result
-     - time
-   * - prove
-     - the first eight
-     - abc pdr (after scorr and dc2)
-     - own_frame proved, unbounded. The other seven undecided
-     - stopped after 23 min
-   * - bound
-     - swap_in_bound
-     - abc pdr
-     - not run
-     - 
-   * - bmc
-     - the first eight
-     - abc bmc3
-     - no failure to depth 48
-     - 11.5 min
-   * - reach_exchange
-     - an exchange of a present line for a carried one
-     - abc bmc3
-     - reached at step 45
-     - 12 min
-   * - reach_backpressure
-     - m_mig_valid held against a full lane
-     - abc bmc3
-     - reached at step 42
-     - 9 min
-   * - reach_evict
-     - a carried line evicted, by EOP_EVICT or for want of a free way
-     - abc bmc3
-     - reached at step 45
-     - 12.5 min
-   * - reach_late
-     - a line of the frame filled after its scan
-     - abc bmc3
-     - reached at step 15
-     - 1.5 min
-   * - reach_swap
-     - a whole swap of two full frames
-     - abc bmc3 from frame 60
-     - no trace found, frame 60 not finished
-     - stopped after 22 min
-   * - reach_empty
-     - a whole swap into an empty frame
-     - abc bmc3 from frame 60
-     - no trace found, frame 60 not finished
-     - stopped after 16 min
-
-The runs were made two tasks at a time on commit aed07f3 and its harness
-(the reach targets and the bound value were arranged after it, without a
-change to any assertion or assumption), at nice 10 on the shared machine
-under a load average of 30 to 40. The reach tasks stand in for a cover
-task. Each turns one cover point into a failing assertion and expects
-abc bmc3 to find its trace, because smtbmc's cover search took over four
-minutes a step past step 33, where bmc3 takes about one.
-reach_swap and reach_empty also hold every delay at its least
-(ZL2_XFER_QUICK), which only narrows the harness, so a trace they find is a
-trace of the full harness too. They start bmc3 at frame 60 (-S 60),
-because the shortest whole swap we count takes about 74 cycles.
-
-Depth 48 takes a swap through its scan (done at step 14), its reservations
-(step 21) and its lock, and into the first exchanges of the stream (step 45),
-but not to its end. We count the shortest whole swap, with every delay at
-its least, at about 74 cycles, and bmc3 needed about six minutes for step
-47 alone, so neither a whole swap nor the unlock is within the bounded run.
-done_nothing_in_flight and done_pages_moved therefore hold only vacuously to
-depth 48, swap_in_bound is not checked at all, and the other six hold for
-every trace of the scan, reservation, lock and early stream. No property failed, so no fault
-of the line mover was found. No trace of a whole swap was found either (abc
-pdr on reach_swap and reach_empty found none in 13 minutes as well), so
-the harness has not been shown to let a swap finish. The unit bench finishes
-whole swaps of the same RTL under its own bank models, but a constraint of
-the harness that stops a swap before its unlock would not be noticed by the
-bounded run.
+eviction buffer, it fails on lane_d_inclusion.
 
 Not proved yet
 ~~~~~~~~~~~~~~
 
+* The line mover's properties over a whole swap, and swap_in_bound at all.
+  The full harness is bounded to depth 48, short of the end of a swap, and
+  abc pdr leaves seven of the eight properties undecided. Its one-bank swap
+  (EOP_EXCHANGE on two frames of one bank), pending-miss records, parity and
+  data errors and parked requests are left out of the harness.
 * The remap symmetry at more than one way per set, with pins, with parity
   errors, and with two swaps at once (two one-bank swaps may run together in
-  a 2-bank build). The proof drives zl2_remap from a model of the swap
-  engine, because zl2_mig, with its ring messages and the line mover, is far
-  out of the solvers' reach.
-* The bridge's ordering without a bound. abc pdr ran for 36 minutes on the
-  three properties, with the two ID properties taken as proved, without
-  deciding them.
+  a 2-bank build). The swap engine (zl2_mig) itself has no harness, because
+  with its ring messages and the line mover it is far out of the solvers'
+  reach.
+* The bridge's ordering without a bound. abc pdr did not decide the three
+  order properties in 36 minutes, with the two ID properties taken as
+  proved.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
   4 minutes.
-* The tag pipeline without a bound (zl2_tagdir_pipe_formal). At commit
-  41606ec abc pdr ran 56 minutes on it alone (frame 10) and, beside it, 20
-  minutes after scorr and dc2 (frame 7), and neither decided it. We stopped
-  both. The model has 4,346 latches, most of them the four 639-bit set
-  words of the two lanes' stage C registers and bypasses. ``make
-  formal-tagdir_pipe`` gives its prove task one hour and then fails.
+* The tag pipeline without a bound. abc pdr did not decide it in 56
+  minutes. The model has 4,346 latches, most of them the four 639-bit set
+  words of the two lanes' stage C registers and bypasses.
 * The parts of the single writer or many readers invariant that lie outside
   the tag pipeline: that the tracker sends the snoops a decision names and
   holds the line busy until they are answered, that the eviction buffer
   sends its back-invalidations, and that the answers at the ring port carry
   the decided state.
-* The swap engine (zl2_mig): its table changes and messages have no
-  harness. The line mover's proof (Line mover, above) replaces the engine
-  with a model of its command order.
-* The line mover without a bound, and its one-bank swap (EOP_EXCHANGE on two
-  frames of one bank), pending-miss records, parity and data errors and
-  parked requests, which the harness leaves out.
-  abc pdr left seven of the eight properties undecided after 23 minutes,
-  and the bounded run stops at depth 48, short of the end of a swap, so the
-  unlock properties and the swap time bound are not proved at all.
-* One bank per OS line, beyond what the line mover's bounded run shows.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -1698,19 +1727,17 @@ Simulation twins
    * - lane_d_entry_legal, lane_e_entry_legal, grant_names_one_owner,
        grant_shared_no_owner, complete_keeps_directory, lane_d_inclusion,
        lane_e_inclusion, lane_d_downgrade_snooped, lane_e_extract_carries
-     - a_ plus the same name (zl2_tagdir_checker)
+     - ``a_`` and the same name (zl2_tagdir_checker)
      - none needed, every stage C decision is checked
    * - read_word_legal, lane_d_word_legal and the lane-E pair
      - a_stage_c_word_legal, a_lane_e_word_legal: every entry of the set
        word at stage C of each lane is legal
      - none needed
-
    * - forward_has_inverse, inverse_has_forward
      - a_forward_has_inverse, a_inverse_has_forward
      - the latest fwd and inv answers taken while no change is reserved or
        under way, within one bank, only in a bench that sets the checker's
        swaps_only (the swap test)
-
    * - one_place, install_in_flight, install_once, one_line_per_set,
        data_with_line, own_frame, done_nothing_in_flight, done_pages_moved,
        swap_in_bound (line mover)
@@ -1721,27 +1748,10 @@ Simulation twins
      - every line of the two pages of a swap is kept, named by mover a's
        page_out and page_in
 
-One new assertion of each checker was broken by hand (its consequent
-negated), and the unit bench of its module failed on it before the checker
-was restored:
-test_zl2_mem[b4_w256] on a_read_after_write_hold, test_zl2_mshr[512] on
-a_one_read_per_line and test_zl2_remap[2-128-1] on a_fwd_after_commit. With
-the checkers as committed, the seven entries of these benches in ``make
-test`` passed (test_zl2_mem[b16_w512] and [b4_w256], test_zl2_mshr[512] and
-[256], test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14]).
-
-The tag checker's new assertions run in the unit benches of zl2_tagdir and
-zl2_bank, whose traffic comes from cores in the bench, and not in the
-top-level tests, whose model compiles no checker. With a_stage_c_word_legal
-negated, test_zl2_tagdir[16x64k_256] failed on it at 240 ns. With the
-checker of commit 315d8ba, the ``make test`` entries
-test_zl2_tagdir[16x64k_256] and [8x128k_512] passed, and so did
-test_zl2_bank_half_ring_small (ten cases at four banks of 64 KiB, with
-upgrades, write-backs, errors and a reset in mid-traffic). We
-also built the four-bank top-level model once with zl2_tagdir_checker.sv
-(and the lock checker it needs) added to its sources and ran the sixteen
-cases of test_top_small on it, seed 11 and random seed 1. All passed with
-the checker's assertions in all four banks.
+The tag checker's assertions run in the unit benches of zl2_tagdir and
+zl2_bank, and not in the top-level tests, whose model compiles no checker.
+Each checker was shown to catch a fault by negating one of its new
+assertions, which made the module's unit bench fail on it.
 
 Equivalence of module splits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -830,15 +830,15 @@ module zl2_mig_xfer_formal #(
 
   always @(*) begin
     for (eb = 0; eb < 2; eb = eb + 1) begin
-      ready_slot[eb] = 1'b0;
+      ready_slot[eb]  = 1'b0;
       oldest_slot[eb] = 2'd0;
-      oldest_age[eb] = {AGE_W{1'b0}};
+      oldest_age[eb]  = {AGE_W{1'b0}};
       for (es = 0; es < ANSWER_SLOTS; es = es + 1) begin
         if (slot_full_reg[eb][es] && slot_age_reg[eb][es] >= ANSWER_MIN[AGE_W-1:0]
             && slot_age_reg[eb][es] >= oldest_age[eb]) begin
-          ready_slot[eb] = 1'b1;
+          ready_slot[eb]  = 1'b1;
           oldest_slot[eb] = es[1:0];
-          oldest_age[eb] = slot_age_reg[eb][es];
+          oldest_age[eb]  = slot_age_reg[eb][es];
         end
       end
     end

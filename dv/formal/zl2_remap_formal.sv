@@ -81,7 +81,7 @@ module zl2_remap_formal #(
 
   always @(*) begin
     assume (swap_frame_a == `ZL2_REMAP_SWAP_A && swap_frame_b == `ZL2_REMAP_SWAP_B);
-    assume (swap_go == swaps_done_reg < `ZL2_REMAP_SWAPS);
+    assume (swap_go == (swaps_done_reg < `ZL2_REMAP_SWAPS));
     if (swaps_done_reg < `ZL2_REMAP_SWAPS) assume (!check_go);
   end
 `endif
