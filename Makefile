@@ -115,7 +115,7 @@ perf-migration:
 # One sby file per harness, its tasks run one at a time and the files two at
 # a time. sby exits non-zero on a failed, undecided or timed-out proof and on
 # an unreached cover, so any of them fails the target. The line mover and the
-# tag pipeline take far longer than CI allows, so their targets
+# tag pipeline would take make formal past its CI time, so their targets
 # (formal-mig_xfer, formal-tagdir_pipe) are left out.
 FORMAL_JOBS ?= 2
 

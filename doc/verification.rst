@@ -1110,10 +1110,10 @@ them. A bounded proof covers every trace of its depth from reset.
 ``make formal`` runs the bridge, MSHR, tag block and remap harnesses, one
 sby file per harness and two files at a time, in about ten minutes. It fails
 on a failed, undecided or timed-out proof and on an unreached cover point,
-and each task has a time limit in its sby file. The line mover and the tag
-pipeline need far longer than CI allows, so their targets
-(``make formal-mig_xfer``, ``make formal-tagdir_pipe``) stay outside
-``make formal``.
+and each task has a time limit in its sby file. The line mover (about 20
+minutes) and the tag pipeline (about 6) would take ``make formal`` past the
+time CI gives it, so their targets (``make formal-mig_xfer``,
+``make formal-tagdir_pipe``) stay outside it.
 
 .. list-table:: Proofs and their targets
    :header-rows: 1
@@ -1424,10 +1424,9 @@ writes only legal words while it reads legal ones and while the ready signal
 behaves so, and that it reads and writes only once the array is ready. Each
 of the array and pipe tasks assumes only what the other proves about
 earlier cycles. The decide and array tasks are proved without a bound and
-run in ``make formal``. The pipe task is bounded to depth 20, and
-``make formal-tagdir_pipe`` runs it outside ``make formal``, because its
-bounded run takes over ten minutes and abc pdr did not decide it in 56
-minutes. Together the three show that every entry the tag block holds is
+run in ``make formal``. The pipe task is bounded to depth 20, because abc
+pdr did not decide it in 56 minutes, and ``make formal-tagdir_pipe`` runs it
+apart from ``make formal``. Together the three show that every entry the tag block holds is
 legal in every trace of 20 cycles from reset, and that every decision keeps
 a legal set word legal at any time.
 
