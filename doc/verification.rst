@@ -1737,6 +1737,9 @@ Simulation twins
      - the latest fwd and inv answers taken while no change is reserved or
        under way, within one bank, only in a bench that sets the checker's
        swaps_only (the swap test)
+   * - commit_accepted (remap)
+     - a_commit_accepted (zl2_remap_checker)
+     - none needed, every commit answered while swaps_only is set
    * - one_place, install_in_flight, install_once, one_line_per_set,
        data_with_line, own_frame, done_nothing_in_flight, done_pages_moved,
        swap_in_bound (line mover)
