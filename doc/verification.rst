@@ -1274,7 +1274,7 @@ exchanges of the stream (the scan is done at step 14 and the reservations at
 step 21), because each further step takes minutes. done_nothing_in_flight
 and done_pages_moved therefore hold only vacuously there, and swap_in_bound
 is not checked at all. abc pdr proves own_frame without a bound and left
-the other seven undecided after 23 minutes on the full harness and after 32
+the other seven undecided after 30 minutes on the full harness and after 32
 minutes with least delays and the fixed start (quick_pdr).
 
 A whole swap takes about 80 cycles even with every delay at its least, so
@@ -1685,8 +1685,8 @@ Not proved yet
   with its ring messages and the line mover it is far out of the solvers'
   reach.
 * The bridge's ordering without a bound. abc pdr did not decide the three
-  order properties in 36 minutes, with the two ID properties taken as
-  proved.
+  order properties in 36 minutes with the two ID properties taken as
+  proved, nor in 30 minutes without them.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
   4 minutes.
 * The tag pipeline without a bound. abc pdr did not decide it in 56
