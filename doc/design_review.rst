@@ -495,8 +495,8 @@ architecture. Rows that name a test not yet run say so.
        and the initiator extracts the even line indexes and the partner the
        odd ones, each taking the other's lines by exchange, 96 operations
        per bank. The phase table in Budgets gives 211 cycles at zero load
-       and 291 at the test load (269 with an oldest-fit pick in lane E,
-       which is not built).
+       and 291 at the test load, 269 with the oldest-fit pick that lane E
+       now uses (row P1).
      - top test_r1_farthest_pair and test_swap_latency at 4 banks
        (test_mig_latency) answer the page within 263 and 295 cycles with
        lane E, but other pages gain up to 39 cycles, so both are strict

@@ -14,47 +14,40 @@ Features not built or not working
    * - item
      - reason
    * - formal proof of single writer or many readers with inclusion
-     - It is proved at the tag block only, for its stage C decisions and its
-       array without a bound and for its pipeline to depth 20
-       (``make formal-tagdir_pipe``, outside ``make formal`` because abc pdr
-       did not decide the pipeline in 56 minutes). The tracker, the eviction
-       buffer's back-invalidation snoops and the answers at the ring port are
-       outside the proof.
+     - Proved at the tag block only, for its stage C decisions and its array
+       without a bound and for its pipeline to depth 20
+       (``make formal-tagdir_pipe``). The tracker, the eviction buffer's
+       back-invalidation snoops and the answers at the ring port are outside
+       the proof.
    * - formal proof of the remap symmetry
-     - It is proved without a bound for two zl2_remap under a model of the
-       swap engine, with one way per set, no pins and one swap at a time. Its
-       cover task has not reached a homing swap (about 95 steps), so
-       ``make formal-remap`` fails and runs outside ``make formal``.
+     - Proved without a bound in ``make formal`` for two zl2_remap under a
+       model of the swap engine, with one way per set, no pins and one swap
+       at a time. Its reach tasks show a homing swap, a refusal and a swap
+       into a moved, an empty and a phantom frame under fixed schedules.
    * - formal proof of the line mover
-     - The harness of two movers of one two-bank swap (``make
-       formal-mig_xfer``) reached depth 48 with no failure, where a whole swap
-       needs about 74 cycles, and abc pdr proved only own_frame. Nothing in
-       flight at the unlock, every line moved and the 260-cycle swap bound are
-       therefore not checked, and no reach task has yet shown that the
-       harness lets a swap end.
+     - Only own_frame is proved without a bound. The other properties of
+       ``make formal-mig_xfer`` hold to depth 48, while a whole swap takes
+       about 83 cycles, so nothing in flight at the unlock, every line moved
+       and the swap bound are not proved, and abc pdr left seven properties
+       undecided after 30 minutes.
    * - bank units without a layout
-     - bank_ingress, remap, mshr, tagdir_egress, heat, evict and data have no
-       ``make pnr`` result, and tagdir_pipe, mig and mig_xfer are not units of
-       ``make pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no
-       unit.
+     - mshr, tagdir_egress, heat, evict and data have no ``make pnr`` result,
+       remap and the tracker were still in the flow when this version was
+       written, and tagdir_pipe, mig and mig_xfer are not units of ``make
+       pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
    * - units too large for a layout
-     - tagdir_array (71,469 cells), the agent (119,053), the ring stop
-       (95,066) and the bridge (98,288) are past the 60,000 cells that a
-       24 GiB machine can lay out. ``make pnr`` has no smaller units for the
-       ring stop, the bridge or the tag array, and the agent's own units have
-       not been laid out.
+     - The ring stop and the bridge go through ``make pnr`` by their channel
+       and write-path units, but ring_data (72,780 cells) and mem_write
+       (60,838) are still past the 60,000 cells that a 24 GiB machine can lay
+       out, and ring_ctrl (21,426) has not run. tagdir_array (71,469) has no
+       submodule to take its place, and the agent's units other than
+       agent_lookup have not been laid out.
    * - gate-level simulation
-     - No top-level test has run on a netlist, and the netlist of the whole
-       build has not been simulated. ``make netlist`` only checks that each
-       unit's netlist comes out of reset from X, and the fakeram7 models have
-       run in no test because no unit with those macros has been laid out.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-
+     - No top-level test has run on a netlist. The make pnr build comes to
+       about 2.8 million cells, which Icarus would need about 28 GB to
+       elaborate (scaled from the agent's netlist), so ``make netlist`` only
+       checks that each laid-out unit's netlist comes out of reset from X.
+       The fakeram7 models have run in no test.
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
@@ -100,42 +93,23 @@ Targets
        on two cores, where its 3,685 s of CPU time points to well over half an
        hour.
    * - 400 MHz for the whole bank
-     - The bank has not been synthesized whole with the second issue lane,
-       because ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` stopped at its
-       90-minute limit. Without the lane it failed by 452.2 ps, worst from the
-       line mover's park table into the tag macros (doc/synthesis.rst, Bank
-       long paths).
-   * - 400 MHz for the bank's stages
-     - In the last whole-bank runs without the lane the park table also
-       failed into a remap macro address (-347.0 ps) and the eviction buffer
-       (-307.4 ps), and the data rows (-211.8 ps), the request slots
-       (-163.2 ps), stage C into a tracker entry (-139.5 ps), the landing
-       buffer (-106.3 ps), a request slot into the remap address (-56.5 ps),
-       the MSHR's lookup answer (-43.4 ps) and the tag pipeline's own
-       registers (-24.0 ps) failed too (``make synth`` with
-       syn/time_stages.sh).
+     - Fails by 893.1 ps (``make synth SYNTH_UNITS=bank``), from the line
+       mover's park room through the request slots' pick and the stage A
+       pick to a tag macro's write data, and by 585.3 to 139.4 ps on nine
+       more paths (doc/synthesis.rst, Worst paths). The bank was not
+       synthesized again after the lane-E and pin changes.
    * - 400 MHz for zl2_tagdir_pipe
-     - Fails by 159.8 ps (``make synth-unit UNIT=zl2_tagdir_pipe``), from the
-       tracker's registered busy ways through lane D's victim entry to
-       ev_alloc_tag, and by 2.1 ps into event_local_hit. Moving the busy-ways
-       register from the tracker into the pipe has not been done.
-   * - 400 MHz for zl2_tracker
-     - Fails by 18.8 ps on an input-to-output snoop path, which has not been
-       worked on, and the unit has not been synthesized alone since its
-       busy-ways lookup moved to stage B.
+     - Fails by 142.1 ps (``make synth-unit UNIT=zl2_tagdir_pipe``), from the
+       write buffer count to lane E's tag read address, a path of the
+       oldest-fit pick.
+   * - zl2_tracker in layout
+     - It passes alone with +105.5 ps before placement (``make synth-unit
+       UNIT=zl2_tracker``), but its layout has not finished.
    * - layout of bank_landing
-     - Routed with no DRC violation, but fails setup by 365.2 ps and hold by
-       2.7 ps (``make pnr``).
-   * - layout of the tracker
-     - Its first run was 973.5 ps short on the lock_frame to lock_records
-       path (``make pnr``), which must be fixed in the RTL before another run.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
+     - Its second run was routed with no DRC violation but failed setup by
+       365.2 ps and hold by 2.7 ps, and its third stopped in clock tree
+       synthesis at the flow's limit of hold buffers on 1,024 macro data
+       pins (``make pnr``).
    * - test
      - reason
    * - test_mig_latency[b4_64k-swap_latency],

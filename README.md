@@ -47,9 +47,14 @@ Built and tested in this version:
   bits, in-line correction, scrub on correct and poison. The tag pipeline
   has two issue lanes: demand, and the line mover's engine operations with
   their own stage registers, corrector, quotas and error holding register.
+  Lane E takes the oldest queued engine operation that fits beside the
+  demand pick, and operations of one line index keep their order.
 - MSHR of 16 misses at the OS home bank with merging, a direct queue for the
   bank's own pages, fills to the live bank and fill retry, and forward and
-  inverse remap tables with parity.
+  inverse remap tables with parity. Homing swaps never name a victim whose
+  page is pinned, wherever its pin is held, and every line found with an
+  uncorrectable error ends poisoned or repaired, with only its holders in
+  the directory.
 - Page migration units, each unit-tested and wired into the bank and the
   top: page access counters with the solo and sharer triggers and the frame
   choice (zl2_heat), placement with one proximity table per chip (zl2_place,
@@ -74,9 +79,9 @@ Built and tested in this version:
 Partly built: formal proofs and layout. Of the four invariants, the single
 writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
-model of the swap engine, while the line mover's harness runs only to
-depth 48. Four units pass make pnr. The full list, with every missed target
-and known weakness, is in doc/known_issues.rst.
+model of the swap engine, while the line mover's properties hold only to
+depth 48, short of a whole swap. Six units pass make pnr. The full list,
+with every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
 
@@ -86,15 +91,16 @@ and known weakness, is in doc/known_issues.rst.
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % / 30.7 %, seed 41 | `make perf-migration` |
 | request to a page being swapped, and other pages of the two banks | 300 cycles, 8 cycles more | not met: 403 and 98 cycles at 4 banks of 64 KiB | `make test` (test_mig_latency), `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.2 % of lines, 98.9 % of branches, 180 of 191 cover bins | `make coverage` |
-| formal proofs of the four invariants at two banks and two pages | proved | partly met: two invariants in part, the line mover to depth 48 | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
+| formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover only to depth 48 of a swap's 83 cycles | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue, bypass 1 cycle | `make test` (dv/unit/ring) |
-| local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full, zero-load case) |
-| farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full, zero-load case) |
-| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: zl2_tagdir_pipe fails by 159.8 ps | `make synth`, `make synth-unit UNIT=zl2_tagdir_pipe` |
+| local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
+| farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
+| read hits served by one bank, 16 banks of 64 KiB | | 0.843 per cycle | `make test-long` (test_top_bank_throughput) |
+| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 893.1 ps and zl2_tagdir_pipe by 142.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint and fill_buffer pass, bank_landing fails setup by 365.2 ps | `make pnr` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint, fill_buffer, bank_ingress and agent_lookup pass, bank_landing fails setup by 365.2 ps | `make pnr` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met: 755 s on 8 cores at a light load | `bash .ci/run` (fresh clone) |
 
 Every missed target and every entry of `make test-long` that has not run on
