@@ -496,7 +496,7 @@ architecture. Rows that name a test not yet run say so.
        odd ones, each taking the other's lines by exchange, 96 operations
        per bank. The phase table in Budgets gives 211 cycles at zero load
        and 291 at the test load, 269 with the oldest-fit pick that lane E
-       now uses (row P1).
+       now uses (Oldest-fit pick).
      - top test_r1_farthest_pair and test_swap_latency at 4 banks
        (test_mig_latency) answer the page within 263 and 295 cycles with
        lane E, but other pages gain up to 39 cycles, so both are strict
@@ -571,7 +571,7 @@ description of the change.
      - severity
      - fix
      - test or run
-   * - P1
+   * - E1
      - A queue entry is reused while an older entry still has a hold bit
        for its last occupant. Two entries of one line index could then hold
        each other and never leave.
@@ -582,7 +582,7 @@ description of the change.
      - model check equeue (the oldest entry is never held, age bits follow
        the push order) and its plan case equeue_stale_plan, which keeps the
        stale bits and fails; the property a_queue_oldest_free
-   * - P2
+   * - E2
      - The oldest-fit pick alone leaves the one-bank swap of two full frames
        at about 333 cycles at the test load, because the engine port still
        takes one operation a cycle.
@@ -592,7 +592,7 @@ description of the change.
        built. doc/architecture.rst, Budgets, states the miss.
      - top test_mig_latency, one_bank_sixteen_parked at 4 banks (a strict
        expected failure)
-   * - P3
+   * - E3
      - The pipe registers the busy ways but adds only a command that makes
        a way busy, so a way freed in the stage B cycle shows busy at C.
      - none
@@ -600,7 +600,7 @@ description of the change.
        lookup read the entries before the command took effect, and a busy
        way only steers the victim choice. No request waits on a busy way.
      - tagdir and bank benches unchanged and passing
-   * - P4
+   * - E4
      - Lane E can now answer a younger operation first. A frame-wide
        operation that passes a line operation, or an answer matched by
        position, would lose data.
@@ -612,7 +612,7 @@ description of the change.
      - tagdir lanes_oldest_fit; properties a_queue_lane_e_order and
        a_queue_replay_oldest; model check equeue and its plan case
        equeue_index_plan
-   * - P5
+   * - E5
      - The one lost cycle in ten is not derived.
      - missed bound if short
      - At the planning load of 0.6, lane E is stopped by lane D's stage B
@@ -623,7 +623,7 @@ description of the change.
        one cycle in ten. The figure is a plan and is checked by the latency
        entries, not derived from them.
      - top test_mig_latency at 4 banks
-   * - P6
+   * - E6
      - Lane E's choice among the queued entries was made after the demand
        pick, so its tag read address (``tag_le_rd_set``) came 243.2 ps past
        the cycle in ``make synth-unit UNIT=zl2_tagdir_pipe``.
