@@ -869,9 +869,7 @@ PROBES = {
 
     # Lane E offer and the rules that can refuse it
     "engine_offer": "u_tagdir.u_pipe.u_sched.le_valid",
-    "engine_needs_idle": "u_tagdir.u_pipe.u_sched.le_needs_idle",
     "engine_room": "u_tagdir.u_pipe.u_sched.le_room",
-    "engine_sub_free": "u_tagdir.u_pipe.u_sched.le_sub_free",
     "engine_wbuf_room": "u_tagdir.u_pipe.u_sched.le_wbuf_room",
     "demand_held_by_engine": "u_tagdir.u_pipe.u_sched.demand_held_by_e",
     "engine_queue_count": "u_tagdir.u_pipe.u_engine.queue_count",

@@ -361,10 +361,10 @@ class SwapProbe:
              "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
              "mover_inflight", "window_head_valid", "mover_seq_running", "mover_retry_valid", "engine_rx_valid",
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
-             "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_needs_idle", "engine_room",
-             "engine_sub_free", "engine_wbuf_room", "demand_held_by_engine", "engine_queue_count",
+             "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_room",
+             "engine_wbuf_room", "demand_held_by_engine", "engine_queue_count",
              "engine_ev_quota_full")
-    LOST_CAUSES = ("sub_bank", "write_buffer", "held_by_demand", "holding_register", "other")
+    LOST_CAUSES = ("sub_bank_or_ports", "write_buffer", "held_by_demand", "holding_register", "other")
     IDLE_CAUSES = ("outstanding", "credits", "window", "retry", "mover")
 
     def __init__(self, bench, banks, written):
@@ -442,6 +442,12 @@ class SwapProbe:
             elif int(handle["engine_offer"].value):
                 lane["offered"] += 1
                 lane["lost"][self.lost_cause(handle)] += 1
+            elif int(handle["engine_queue_count"].value):
+                # Queued, but no entry fits beside lane D's pick and the
+                # stage B writes, or every fitting entry needs the shared
+                # ports while lane D picks
+                lane["offered"] += 1
+                lane["lost"]["sub_bank_or_ports"] += 1
             else:
                 lane["idle"][self.idle_cause(handle)] += 1
         if int(handle["eop_rsp_valid"].value) and int(handle["eop_rsp_retry"].value):
@@ -479,12 +485,9 @@ class SwapProbe:
 
     @staticmethod
     def lost_cause(handle):
-        if not int(handle["engine_sub_free"].value):
-            return "sub_bank"
         if not int(handle["engine_wbuf_room"].value):
             return "write_buffer"
-        if (int(handle["pick_replay"].value) or int(handle["demand_held_by_engine"].value)
-                or (int(handle["engine_needs_idle"].value) and int(handle["tag_read"].value))):
+        if int(handle["pick_replay"].value) or int(handle["demand_held_by_engine"].value):
             return "held_by_demand"
         if not int(handle["engine_room"].value):
             return "holding_register"

@@ -27,9 +27,7 @@ public_flat_rd -module "zl2_tagdir_sched" -var "b_op"
 public_flat_rd -module "zl2_tagdir_sched" -var "le_valid"
 public_flat_rd -module "zl2_tagdir_sched" -var "le_take"
 public_flat_rd -module "zl2_tagdir_sched" -var "le_addr"
-public_flat_rd -module "zl2_tagdir_sched" -var "le_needs_idle"
 public_flat_rd -module "zl2_tagdir_sched" -var "le_room"
-public_flat_rd -module "zl2_tagdir_sched" -var "le_sub_free"
 public_flat_rd -module "zl2_tagdir_sched" -var "le_wbuf_room"
 public_flat_rd -module "zl2_tagdir_sched" -var "wbuf_room"
 public_flat_rd -module "zl2_tagdir_sched" -var "wbuf_count"
