@@ -872,7 +872,7 @@ PROBES = {
     "engine_room": "u_tagdir.u_pipe.u_sched.le_room",
     "engine_wbuf_room": "u_tagdir.u_pipe.u_sched.le_wbuf_room",
     "demand_held_by_engine": "u_tagdir.u_pipe.u_sched.demand_held_by_e",
-    "engine_queue_count": "u_tagdir.u_pipe.u_engine.queue_count",
+    "engine_queue_valid": "u_tagdir.u_pipe.u_engine.queue_valid_reg",
     "engine_ev_quota_full": "u_tagdir.u_pipe.u_engine.u_lane.ev_quota_full",
 
     # Line mover commands, locks, stream and answers

@@ -362,7 +362,7 @@ class SwapProbe:
              "mover_inflight", "window_head_valid", "mover_seq_running", "mover_retry_valid", "engine_rx_valid",
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
              "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_room",
-             "engine_wbuf_room", "demand_held_by_engine", "engine_queue_count",
+             "engine_wbuf_room", "demand_held_by_engine", "engine_queue_valid",
              "engine_ev_quota_full")
     LOST_CAUSES = ("sub_bank_or_ports", "write_buffer", "held_by_demand", "holding_register", "other")
     IDLE_CAUSES = ("outstanding", "credits", "window", "retry", "mover")
@@ -432,7 +432,8 @@ class SwapProbe:
         lane = state["lane_e"]
         if streaming:
             lane["cycles"] += 1
-            lane["queue"] += int(handle["engine_queue_count"].value)
+            queued = bin(int(handle["engine_queue_valid"].value)).count("1")
+            lane["queue"] += queued
             lane["quota_full"] += int(handle["engine_ev_quota_full"].value)
             if int(handle["pick_engine"].value):
                 lane["picks"] += 1
@@ -442,7 +443,7 @@ class SwapProbe:
             elif int(handle["engine_offer"].value):
                 lane["offered"] += 1
                 lane["lost"][self.lost_cause(handle)] += 1
-            elif int(handle["engine_queue_count"].value):
+            elif queued:
                 # Queued, but no entry fits beside lane D's pick and the
                 # stage B writes, or every fitting entry needs the shared
                 # ports while lane D picks

@@ -34,7 +34,7 @@ public_flat_rd -module "zl2_tagdir_sched" -var "wbuf_count"
 public_flat_rd -module "zl2_tagdir_sched" -var "sub_busy_any"
 public_flat_rd -module "zl2_tagdir_sched" -var "demand_held_by_e"
 public_flat_rd -module "zl2_tagdir_sched" -var "pick_le"
-public_flat_rd -module "zl2_tagdir_engine" -var "queue_count"
+public_flat_rd -module "zl2_tagdir_engine" -var "queue_valid_reg"
 public_flat_rd -module "zl2_tagdir_lane" -var "ev_quota_full"
 public_flat_rd -module "zl2_tagdir_lane" -var "err_room"
 public_flat_rd -module "zl2_mig_xfer" -var "xf_cmd_valid"
