@@ -375,16 +375,13 @@ the test covers (see the design review page).
 
 The last three tests are in dv/top/zl2_cover_tests.py, and the entry
 test_cover_upgrades (dv/top/test_top_cover.py) runs them on the
-test_top_small model at seed 91. Seeds 92 to 94 were run by hand through
-the same entry function. In every run the first local and the first remote
-trial of test_upgrade_miss already missed.
+test_top_small model at seed 91.
 
 Register block and bridge benches
 ---------------------------------
 
-The register side of maintenance and the bridge's answered write have no
-top-level test yet, because the banks do not act on MAINT. Two unit benches
-check them at their own ports, and both run in ``make test``.
+Two unit benches check the register side of maintenance and the bridge's
+answered write at their own ports, and both run in ``make test``.
 
 The register block bench (dv/unit/csr) drives APB by hand on pclk and stands
 in for the banks on clk. Its expected values come from the register model
@@ -433,8 +430,8 @@ maintenance write's WR_ACK due at the write's B response and a plain one's
 once its last beat is in. Every WR_ACK must answer the bank's outstanding
 write, must not leave before it is due, and must carry aux[2] equal to the B
 result for a maintenance write and 0 for a plain one. The read-after-write
-hold is checked as before, so no read of a line goes to AXI before the B
-response of an earlier write of it.
+hold is checked too, so no read of a line goes to AXI before the B response
+of an earlier write of it.
 
 .. list-table::
    :header-rows: 1
@@ -449,11 +446,11 @@ response of an earlier write of it.
        of the last beat while their own B is still held, at least one B
        response overtakes another, and the write error is logged
    * - test_random_traffic, test_saturation, test_read_after_write_hold
-     - as before, with maintenance writes mixed in and B responses held up
-       to 4 cycles for plain writes and up to 24 for maintenance writes
+     - the bridge's traffic, saturation and ordering checks, with
+       maintenance writes mixed in and B responses held up to 4 cycles for
+       plain writes and up to 24 for maintenance writes
 
-``python3 -m pytest -q -n 2 dv/unit/csr dv/unit/mem`` passed at every build of
-both benches (2 and 3 entries).
+Both benches run with ``python3 -m pytest -q -n 2 dv/unit/csr dv/unit/mem``.
 
 Mutants
 -------
@@ -512,15 +509,14 @@ change are compiled again, and the bench stops at its first failed case.
      -
      -
 
-Eleven rows survived the first run of all 30. Six of them were then killed by
-new checks: M004 (one-cycle reset during traffic), M010 (ECC repair under
-response backpressure, which also found a double RETRY that is now fixed),
-M014 (refused fill), M015 (writeback on an open miss, with the lane of every
-flit checked), M019 (stray snoop answers) and M028 (register block ready in
-its first cycle out of reset).
+Six rows are killed only by checks written for them: M004 (one-cycle reset
+during traffic), M010 (ECC repair under response backpressure), M014
+(refused fill), M015 (writeback on an open miss, with the lane of every flit
+checked), M019 (stray snoop answers) and M028 (register block ready in its
+first cycle out of reset).
 
-The other five change nothing that a test can see, so they are proved
-equivalent or waived. ``scripts/run_mutants.py --eqy`` writes an eqy
+Five rows change nothing that a test can see, so they are proved equivalent
+or waived. ``scripts/run_mutants.py --eqy`` writes an eqy
 configuration for each proved row into build/mutants/<id>/ and runs it. The
 row's module is read with the row's file and any files it names, every other
 module of the unit is a black box, the design is flattened at the row's
@@ -529,9 +525,9 @@ mutated signal is left unmatched so that only its consumers are compared.
 Each partition is first tried by SAT k-induction of up to four steps, with
 two minutes per solver call. A partition still open after that goes to
 SymbiYosys with bitwuzla at the same depth, which settles wide address
-comparators that minisat does not finish in that time. The proofs take from minutes to hours on a
-shared machine, so they run outside CI, and CI reports these rows as eqy
-rows without running them. ``--eqy-jobs`` sets how many partitions a proof
+comparators that minisat does not finish in that time. The proofs take
+from minutes to hours, so they run outside CI, and CI reports these rows as
+eqy rows without running them. ``--eqy-jobs`` sets how many partitions a proof
 runs side by side. A proof that was stopped can be carried on with
 ``--resume``, which keeps the partitions already settled as long as the
 committed RTL, the row and its configuration are the ones the proof was set
@@ -544,25 +540,23 @@ in one partition. eqy matches a net by any of its names, including the port
 names of flattened modules, so every name of such a net is listed in the row,
 and a black box must never read one (its inputs are always cut points).
 
-M018 is proved equivalent. Its gold and gate netlists of zl2_agent agree in
-all 128 partitions.
+M018 is proved equivalent, and its gold and gate netlists of zl2_agent agree
+in all 128 partitions.
 
 M027 sets the bridge's default write ID, taken when every ID is busy, to 15
 instead of 0. The ID is read only on an AW issue (the ID register, the busy
 table and the write address table), and an AW issues only when a free ID was
-found. The earlier proof stopped at the AW ID register (aw_id_reg), but the
-missing reset was not the cause. The issue strobe (aw_issue) also drives the
-drain-order FIFO and the AW arbiter, and with those as black boxes it was a
-cut point, so the solver could raise it with every ID busy. The row now
-flattens zl2_fifo and zl2_rr_arb too and leaves the strobe unmatched under
-its port names (u_drain_order.s_valid, u_aw_arb.accept). The ID register
+found. The issue strobe (aw_issue) also drives the drain-order FIFO and the
+AW arbiter, and with those as black boxes it would be a cut point, so the
+solver could raise it with every ID busy. The row therefore flattens
+zl2_fifo and zl2_rr_arb too and leaves the strobe unmatched under its port
+names (u_drain_order.s_valid, u_aw_arb.accept). The ID register (aw_id_reg)
 then needs no common initial value, because its next value depends only on
 the free-ID search and on its own output, which is matched at the port
-(m_axi_awid). All 186 partitions are proved (``scripts/run_mutants.py --eqy
-M027``, 379 s on the shared machine). 185 of them close by SAT induction of
-length one, the ID register among them, and the write-after-read hold
-(war_hold), which compares the AW address with 16 read addresses, closes by
-bitwuzla.
+(m_axi_awid). ``scripts/run_mutants.py --eqy M027`` proves all 186
+partitions. 185 of them close by SAT induction of length one, the ID
+register among them, and the write-after-read hold (war_hold), which
+compares the AW address with 16 read addresses, closes by bitwuzla.
 
 M011 sets the upper bits of the source field that the tag scheduler gives a
 ring request to ones instead of zeros. The field is six bits wide and a
@@ -585,30 +579,14 @@ matched. That does no harm here, because no logic reads the upper bits of
 the source field, and the inputs of the tracker, the fill buffer and the
 landing buffer, which are black boxes, are compared in every cycle.
 
-The second issue lane left the row as it was. The lane sits inside the
-engine, which is a black box here, and no input of the engine carries the
-source field, so the lane file is not needed and the unmatched names are
-unchanged. On commit 0e0a5fc, with the scheduler and the pipe rebuilt for
-the lane, the row's proof (``scripts/run_mutants.py --eqy --eqy-jobs 2
---timeout 1800 M011``) writes 613 partitions and proves every one of them
-by SAT induction, in 126 s on a shared machine with a load average of
-about 13. Two partitions need length two, the block's slot index output and
-the kind as the decide stage reads it, both through the unmatched
-registers. After the integration fixes in the pipe's error port, the proof
-ran again on commit ac5565f and proved all 613 partitions in 66 s. The set
-and way fix added three flops to the pipe's maintenance outcome (proved
-again on commit 3051ffc, 623 partitions in 267 s), and the busy and
-reserved ways looked up at B with the tag write words registered in the
-pipe (commit 7e5009c, doc/synthesis.rst, Victim choice and tag write words)
-changed it again (625 partitions in 269 s on that commit). On commit
-12bbcf5, which holds both changes, ``scripts/run_mutants.py --eqy
---eqy-jobs 1 M011`` proved all 636 partitions in 239 s, and on commit bf62d79, after the
-engine split and the set and way probe's registered lookup, it proved M011
-again in 223 s, so M011 counts as proved equivalent on the RTL of this
-version.
-Earlier versions were proved on commits 7569f5d (565 partitions, 239 s) and fed5fae (260 s
-with one eqy job). The proof holds only for the RTL it ran on, so it must
-be run again after any change to the scheduler or the pipe.
+The second issue lane sits inside the engine, which is a black box here,
+and no input of the engine carries the source field, so the lane file is not
+needed. ``scripts/run_mutants.py --eqy --eqy-jobs 1 M011`` proves every
+partition by SAT induction, so M011 counts as proved equivalent on the RTL
+of this version. Two partitions need length two, the block's slot index
+output and the kind as the decide stage reads it, both through the unmatched
+registers. The proof holds only for the RTL it ran on, so it must be run
+again after any change to the scheduler or the pipe.
 
 We also checked the 16-bank case by hand with Yosys (equiv_make,
 equiv_simple and equiv_induct on zl2_tagdir_sched alone, slot index of six
@@ -666,67 +644,24 @@ That never happens, because lane E retries every operation that needs the
 tracker or the eviction buffer while lane D holds stage C (``port_busy``).
 For the proof to see this, the nets from lane D's valid bit to the strobe
 are unmatched too: the engine's ``own_ports``, ``port_busy``, ``c_retry``
-and ``c_go`` (also under their names as ports of u_answer since the
-engine split), and ``commit`` under both of its names (``u_engine.commit``,
-``u_lane.commit``), because Yosys builds the go from the commit net. The
-engine no longer decides in lane D's stage C, and the decide stage now reads
-lane D's valid register directly, so the names of the shared stage
-(``c_engine``, ``eng_victim``, ``u_decide.c_valid_reg``) left the row.
+and ``c_go`` (also under their names as ports of u_answer), and ``commit``
+under both of its names (``u_engine.commit``, ``u_lane.commit``), because
+Yosys builds the go from the commit net.
 
-On commit 671efd6, with the second issue lane merged, the row's proof
-(``scripts/run_mutants.py --eqy --eqy-jobs 2 --timeout 3480 M013``) writes
-2,244 partitions and proves every one of them, in 1,812 s on a shared
-machine whose load average was 9 to 15 while it ran. SAT induction closes
-2,243 partitions, 2,202 of them at length one. The 38 partitions of the
-repair queue's registers need length four, and three of its signals
-(``checks_in_flight``, ``ecc_takes_requester``, ``f_uncorrectable``)
-length three. The tracker's busy ways as the pipe reads them
-(``trk_look_busy_ways``) ran past the two-minute SAT limit and were proved
-by bitwuzla, as in the earlier runs. After the integration fixes in the
-pipe's error port, the proof ran again on commit ac5565f and proved all
-2,244 partitions in 1,048 s. The proof holds only for the RTL it ran on,
-so it must be run again after any change to the tracker or to the tag
-pipeline, and CI will not notice such a change.
+Three more groups of nets are unmatched because a matched one lets a
+partition show a difference the pipe cannot make. With the engine's
+open-record bit (``record_open``) matched, a partition could raise it with
+no entry matching and pass the mutated fields on. Matched, the readout's
+F-stage tracker field and check bit would be free inputs, although the field
+takes the decided index in every cycle. With the
+decide stage's valid input and the engine's go matched, SAT could have both
+decide in one cycle, which the pipe never does.
 
-The set and way fix added three flops to the pipe's maintenance outcome,
-and commit 7e5009c changed the tracker and the pipe (doc/synthesis.rst,
-Victim choice and tag write words), and the row's line moved. Neither
-branch finished the proof on its own RTL: on commit 3051ffc it had proved
-472 of 2,254 partitions after about 35 minutes, and on commit 7e5009c 1,889
-of 2,266 after about 60 minutes, none failed, on a machine at a load
-average of 12 to 37. On commit 12bbcf5, which holds both changes,
-``scripts/run_mutants.py --eqy --eqy-jobs 3 --timeout 5400 M013`` proved
-all 2,277 partitions in 1,998 s. The engine split and the set and way
-probe's registered lookup followed, and on commit bf62d79 the same command
-proved all 2,352 partitions in 1,837 s, so M013 counts as proved
-equivalent on the RTL of this version.
-
-Earlier versions of the row were proved on commits f5dfd4b (1,815
-partitions, 6,211 s under a load average of 20 to 37) and fed5fae (1,974
-partitions, 2,280 s on a lightly loaded machine), both with two eqy jobs.
-
-Before the line mover's engine operations were added to the tag pipeline,
-the row was proved in 1,037 partitions (1,404 s with two eqy jobs). On
-commit 6d58f23 it still kept the engine as a black box, whose inputs are
-always compared, so the mutated index reached them and the four bits of
-``trk_look_index`` failed (``not-proved``, 4,075 s with one eqy job). A
-configuration written by hand with the engine flattened failed as well, in
-seven partitions, for two faults of the configuration rather than the
-design. The engine's open-record bit (``record_open``) was matched, so a
-partition could raise it with no entry matching and pass the mutated fields
-on, which is the difference SAT showed in the engine's record. The readout's
-F-stage tracker field and check bit, added when the bank's read data moved
-to stage F, were matched too, although the field takes the decided index in
-every cycle. The row now leaves those three nets unmatched. A first run
-with them unmatched but the eviction buffer still a black box failed in the
-partition of its wake index pin (``ev_alloc_wake_index``, SAT finding a
-difference), and we stopped it with 1,027 of 1,508 partitions proved, so
-the row now flattens the eviction buffer as well. In the next run the wake
-index registers of the eviction buffer failed by induction (tried one by one
-on the partitions it wrote), because the decide stage's valid input and the
-engine's go were matched and so let SAT have both decide in one cycle, which
-the pipe never does. We stopped that run too, and those two nets are now
-unmatched.
+``scripts/run_mutants.py --eqy --eqy-jobs 3 --timeout 5400 M013`` proves all
+2,352 partitions, so M013 counts as proved equivalent on the RTL of this
+version. The proof holds only for the RTL it ran on, so it must be run again
+after any change to the tracker or to the tag pipeline, and CI will not
+notice such a change.
 
 Two rows are waived, because the fault lives in a state or value that an
 eqy proof at module level would have to follow through several pipeline
@@ -736,18 +671,11 @@ stages or across a reset.
   counter is read only in the two wait states, and every entry into them
   writes it in the same cycle, so its value after reset is never read.
 * M023 drops the reset of a bypass port's aged pointer in the ring stop.
-  Since the bypass picks were made side by side from the ranks of the
+  Because the bypass picks are made side by side from the ranks of the
   requests (zl2_ring_bypass_pick), every value of the pointer gives a legal
   round-robin order (a value at or above the number of candidates orders
   them as 0 does), so the mutant changes only which of several aged flits
-  goes first after a reset, an order the ring does not promise. It was
-  killed by test_ring[4-256] before that change and survived the first CI
-  run after it.
-
-The bridge and register block rows ran again after the maintenance changes
-to both units (``scripts/run_mutants.py M025 M026 M028 M029 M030``), and all
-five were killed. The proof of M027 ran again with ``--eqy`` and still holds
-(425 s on the shared machine).
+  goes first after a reset, an order the ring does not promise.
 
 The mutant rows of every unit run in CI (dv/mutants_enabled.txt).
 
@@ -792,11 +720,9 @@ tiling, the ring channel's stop mask and the proximity table, 68 points
 that Verilator evaluates at elaboration and never at run time. The excluded
 bins are listed under Cover points below.
 
-The figures below come from the ``make test`` and ``make coverage`` of
-``bash .ci/run`` on commit 78e5911 (83 simulations, every entry of ``make
-test``), the tree with the second issue lane. Both figures are above the
-target of 90 percent in every unit and in total. The run before the second
-issue lane (commit 775c38d) gave 98.7 and 98.4 percent.
+The table gives ``make coverage`` after a whole ``make test`` (83
+simulations). Both figures are above the target of 90 percent in every unit
+and in total.
 
 .. list-table:: Line and branch coverage of rtl/ (``make coverage``)
    :header-rows: 1
@@ -862,26 +788,15 @@ issue lane (commit 775c38d) gave 98.7 and 98.4 percent.
      - 2,313 of 2,340
      - 98.8 %
 
-In the run of commit 775c38d, without the exclusions, the totals were 94.2 percent of 1,190 line points
-and 97.8 percent of 2,178 branch points. The points left unhit are mostly
-arms of the swap engine's state machines (zl2_mig_source, zl2_mig_dest)
-and of the tag pipeline's decisions (zl2_tagdir_decide,
-zl2_tagdir_maint_decide) for rare combinations such as an abort or a
-maintenance command meeting a busy line. None is excluded, and
-build/coverage/annotate shows each of them. The default of the swap
-source's state case is among them, although its case names all 32
-encodings of the state register.
+The points left unhit are mostly arms of the swap engine's state machines
+(zl2_mig_source, zl2_mig_dest) and of the tag pipeline's decisions
+(zl2_tagdir_decide, zl2_tagdir_maint_decide) for rare combinations such as
+an abort or a maintenance command meeting a busy line. None is excluded, and
+build/coverage/annotate shows each of them.
 
-Collecting coverage costs the test run time. We measured it with ccache
-off on the shared machine, so the figures vary by a few seconds between
-runs. Four unit benches (zl2_mshr, zl2_data, zl2_csr and zl2_mem at one
-configuration each), built and run one after the other, took 108 s of CPU
-time to build and 13.9 s to run without coverage, and 142 s and 17.4 s with
-it. The top model of the four-bank build took 337 s of CPU time to build
-without coverage and 405 s with it. test_top_small took 23, 37 and 31 s of
-CPU time in three runs without coverage and 41 and 50 s in two runs with
-it. So builds take about a quarter more CPU time, and runs a quarter to a
-half more. ``make coverage`` itself read the 72 files (61 MB) in 10 s.
+Coverage makes a build take about a quarter more CPU time and a run a
+quarter to a half more, which is why the tests collect it in their own run
+rather than in a second one.
 
 Formal proofs
 -------------
@@ -1546,8 +1461,8 @@ Simulation twins
 
 The tag checker's assertions run in the unit benches of zl2_tagdir and
 zl2_bank, and not in the top-level tests, whose model compiles no checker.
-Each checker was shown to catch a fault by negating one of its new
-assertions, which made the module's unit bench fail on it.
+Each checker has been shown to catch a fault: with one of its assertions
+negated, the module's unit bench fails on it.
 
 Equivalence of module splits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1566,12 +1481,16 @@ partition. A net marked ``!`` is left unmatched for the same reason. Each
 partition is tried by SAT induction of up to four steps and then by
 SymbiYosys with bitwuzla, as for the mutant rows (Mutants).
 
-The split of the line mover and the swap engine was checked this way
+The split of the line mover and the swap engine is checked this way
 against commit fc627a4, at the make pnr build's parameters (4 banks of
 64 KiB, RING_DATA_W 512, REMAP_ENTRIES 128) and BANK_ID 1, with two eqy
-jobs on the shared machine (load about 35). The gold design is the whole
-tree of the module at fc627a4, so zl2_mig also covers the split of
-zl2_mig_source inside it.
+jobs. The gold design is the whole tree of the module at fc627a4, so zl2_mig
+also covers the split of zl2_mig_source inside it. The engine split, which
+moved lane E's stages D to F, the repair register with its backlog and the
+held-way masks into zl2_tagdir_engine_answer, is checked against commit
+12bbcf5 with ``PARAMS="NUM_BANKS=4 BANK_BYTES=65536 RING_DATA_W=512
+REMAP_ENTRIES=128 BANK_ID=1 SET_WORD_W=655"`` (655 is the set word of the
+make pnr build) and two eqy jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1579,106 +1498,39 @@ zl2_mig_source inside it.
    * - top (instances matched one level up)
      - partitions
      - result
-     - eqy time
    * - zl2_mig_source (u_changes, u_mailbox, u_mover, ``!partner_ep``)
      - 100
      - proved equivalent
-     - 75 s
    * - zl2_mig (u_receive, u_source.u_changes, u_source.u_mailbox,
        u_source.u_mover)
      - 328
      - proved equivalent
-     - 500 s
    * - zl2_mig_xfer (u_lines, u_eop)
      - 527
      - proved equivalent
-     - 3,415 s
    * - zl2_tagdir_engine (u_answer, ``!commit``), gold at 12bbcf5
      - 329
-     - proved equivalent
-     - 276 s
+     - proved equivalent, every partition by SAT induction
 
-The RTL is that of commit c212e6e and the script that of commit 3ac37c2.
-Most of the line mover's time goes to the read data of the receive window's
-RAM (u_window.g_beat[0].u_ram.rdata_reg), whose partition takes in the whole
+The largest partition of the line mover is the read data of the receive
+window's RAM (u_window.g_beat[0].u_ram.rdata_reg), which takes in the whole
 cone of the read slot as well as the RAM words, about 1.7 million variables.
-SAT induction proved it in 19 minutes.
+SAT induction needs about 19 minutes for it.
 
 partner_ep of zl2_mig_source is unmatched because at fc627a4 it is the same
-net as the output xf_cmd_partner_ep. The first version of the split failed
-two partitions, and both were real differences. The initiator's line mover
-vectors and counts also loaded in reset, and its next table change was taken
-on any send in the reservation state, where the old code also asked for a
-change to be left. A send implies one, but the partition sees the send as a
-free input. Both were made to match the old code. Each proof holds only for
-those parameters.
-
-The same RTL also passed these runs on the shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - result
-     - wall time
-   * - dv/unit/xfer (both entries)
-     - 2 passed
-     - 309 and 320 s
-   * - ``ZL2_SLOW=1`` dv/unit/mig (all four entries)
-     - 4 passed
-     - 558 s
-   * - dv/top/test_top_mig.py, test_top_trigger.py and
-       test_top_swap_errors.py, entries of ``make test``
-     - 19 passed, the four latency entries of 4 banks failed as expected
-       (strict xfail), 15 long entries skipped
-     - 4,678 s
-   * - ``make lint-full lint-migration lint-pnr lint-narrow`` (Verilator
-       and slang)
-     - clean
-     - 36 min for the full build's Verilator run
-   * - ``make elab-pnr``
-     - clean
-     - 24 min
-   * - ``make elab-migration``
-     - clean
-     - 20 min
-
-The engine split moved lane E's stages D to F, the repair register with
-its backlog and the held-way masks into zl2_tagdir_engine_answer. It was
-checked against commit 12bbcf5 with ``PARAMS="NUM_BANKS=4 BANK_BYTES=65536
-RING_DATA_W=512 REMAP_ENTRIES=128 BANK_ID=1 SET_WORD_W=655"`` (655 is the
-set word of the make pnr build) and two eqy jobs, on the RTL of commit
-76b4a14. Every partition was proved by SAT induction. The net ``commit`` is
-left unmatched because at 12bbcf5 Yosys builds part of the repair
-register's update from it, the inverse of ``c_retry``, while u_answer
-builds it from ``c_retry``. With ``commit`` matched, eqy took both nets as
-free inputs of the repair-register partitions, and 13 of them (the
-``fix_*`` and ``backlog_*`` registers) failed in their base case. The same
-RTL passed these runs on the shared machine (load about 16 on eight
-cores).
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - result
-     - wall time
-   * - dv/unit/tagdir (both entries, ``-n 2``)
-     - 2 passed
-     - 242 s
-   * - ``make lint-pnr`` (Verilator and slang)
-     - clean
-     - 88 s
-   * - ``make elab-pnr``
-     - clean
-     - 186 s
+net as the output xf_cmd_partner_ep. The net ``commit`` of the engine is
+unmatched because at 12bbcf5 Yosys builds part of the repair register's
+update from it, the inverse of ``c_retry``, while u_answer builds it from
+``c_retry``. Matched, both nets would be free inputs of the repair-register
+partitions, and the ``fix_*`` and ``backlog_*`` registers would fail their
+base case. Each proof holds only for its parameters.
 
 The remap bench's swap test (swaps_keep_tables_symmetric) drives 300 swap
 attempts between frames of the bank, each reserved, then committed or
 released, and reads both ports between them. Run once with its inverse
 commits turned into releases after 20 swaps, it was stopped by
-a_forward_has_inverse. As committed, the three entries of dv/unit/remap in
-``make test`` passed at commit e43ffb9.
+a_forward_has_inverse. The three entries of dv/unit/remap run in ``make
+test``.
 
 The line mover's checker sees only the ports of the two movers, not the
 bank models of the unit bench, so its twins are a little narrower than the
@@ -1696,8 +1548,8 @@ uses 4,000 cycles from XF_SCAN to the unlock of each mover, the same order
 as the bench's own limit per command. The twins also run on the one-bank
 swaps, records, errors and parked requests of the bench, which the proof
 leaves out. With a_install_in_flight negated, test_zl2_mig_xfer[4x64k_256]
-failed on it, and with the checker as committed both entries of the bench
-(test_zl2_mig_xfer[4x64k_256] and [16x128k_512]) passed at commit f279bad.
+fails on it. The checker runs in both entries of the bench
+(test_zl2_mig_xfer[4x64k_256] and [16x128k_512]).
 
 Continuous integration
 ----------------------
@@ -1708,8 +1560,8 @@ time) and ``make formal`` at low priority, and runs ``make test`` beside
 them. When the tests end it runs ``make coverage`` on the tests' coverage
 files and then ``make mutants``, beside whatever is left of lint, elab and
 formal. A target that fails or is missing fails the run, and the run's last
-line repeats pytest's summary. Now that every unit runs at the top level the
-requirements aim at half an hour for the whole run. The CI machine stops a
+line repeats pytest's summary. The requirements aim at half an hour for the
+whole run. The CI machine stops a
 run after 120 minutes, and it may have only two cores, so the run is planned
 for two.
 
@@ -1828,64 +1680,17 @@ The top sees each block's outputs as depending on all of its inputs, so
 Verilator reports the ready and valid paths between ring stops, banks and
 agents as circular logic (UNOPTFLAT) and settles them by iterating.
 
-The table gives one build of each model with the old flow (flat) and the
-new one (hierarchical), each the only model build of ours, at nice 10 with
-three compile jobs and an empty compiler cache, on the shared 8-core machine
-under a load average of 14 to 20 from other work. Times on an idle machine
-are two to three times shorter. The flat 16-bank build was stopped after 21
-minutes, 11 of them compiling, with 73 of its 256 files done. The flat full build
-is the earlier one of Long entries with the second issue lane, on a model
-that also opened the bank RAMs to VPI, under a load average of 20 to 50.
-
-.. list-table:: Build and run of the large models
-   :header-rows: 1
-
-   * - model
-     - flow
-     - C++
-     - Verilator wall
-     - build wall
-     - build CPU
-     - run wall and CPU
-   * - 16 banks of 64 KiB, 512 bits
-     - flat
-     - 339 MB, 256 files
-     - 543 s (323 s of CPU)
-     - stopped
-     - stopped
-     -
-   * - 16 banks of 64 KiB, 512 bits
-     - hierarchical
-     - 285 MB, 552 files
-     - 325 s
-     - 2,460 s
-     - 2,464 s
-     - 32 s and 31 s (test_top_bank_throughput)
-   * - full
-     - flat
-     - 340 MB, 255 files
-     - 400 s
-     - 5,905 s
-     - 2,661 s
-     - 174 s (test_latency)
-   * - full
-     - hierarchical
-     - 285 MB, 552 files
-     - 433 s
-     - 1,698 s
-     - 2,397 s
-     - 13 s and 13 s (test_top_latency_full)
-
-At 16 banks of 64 KiB the hierarchical build cut Verilator's wall time from
-543 s to 325 s, because three blocks verilate at once. It still compiles
-nearly as much C++ as the flat build, and each of its 35 libraries compiles
-its own precompiled headers (5.2 GB on disk for the 16-bank model), so
-neither flow builds a 16-bank model in minutes. Two levers remain. An
-identity on a port would leave one bank, one agent and one ring stop to
-compile, about a sixteenth of the bank code, but that is an RTL change.
-Compiling the code that runs every cycle at -O0 rather than -O1 about halved
-the compile of one bank (44 s against 82 s of CPU, one after the other on
-the shared machine), at a run-time cost that has not been measured.
+A hierarchical build of either the 16-bank model (64 KiB banks, 512 bits)
+or the full model makes 285 MB of C++ in 552 files and takes about 40
+minutes of CPU time with three compile jobs and an empty compiler cache.
+Verilator's own part is shorter than in a flat build, because three blocks
+verilate at once, but nearly as much C++ is compiled, and each of the 35
+libraries compiles its own precompiled headers (5.2 GB on disk for the
+16-bank model). Two levers remain. An identity on a port would leave one
+bank, one agent and one ring stop to compile, about a sixteenth of the bank
+code, but that is an RTL change. Compiling the code that runs every cycle at
+-O0 rather than -O1 about halves the compile of one bank, at a run-time cost
+that has not been measured.
 
 Cover points
 ------------
@@ -1947,25 +1752,14 @@ Not tested yet
 --------------
 
 * Swaps started by the heat triggers are run beside pins in three tests,
-  but their outcome is checked only through the page maps and the data.
+  and their outcome is checked only through the page maps, the counters and
+  the data. Whether two of them ever competed for one destination frame in
+  test_two_swaps_same_destination is not seen at the ports. The sharer-mode
+  placement that does not cancel needs more than four banks and is not run.
   Remap fills after TLB-fill hints are not checked.
-* Maintenance by address and by set and way at the top level, ECC errors,
-  poison and parity quarantine. ECC, poison and parity cannot be provoked
-  from the cluster or AXI ports. The maintenance registers and the bridge's
-  answered write are checked only in their unit benches (Register block and
-  bridge benches).
-* Swaps started by the heat triggers are checked only through the page
-  maps, the counters and the data. Whether two of them ever competed for
-  one destination frame in test_two_swaps_same_destination is not seen at
-  the ports. The sharer-mode placement that does not cancel needs more than
-  four banks and is not run. Remap fills after TLB-fill hints are not
-  checked.
-* Maintenance by address and by set and way, ECC errors, poison and parity
-  quarantine, a parity error during a swap included. The errors cannot be
-  provoked from the cluster, AXI or APB ports, and maintenance has no top
-  test yet.
-* The counters are checked only for zero after reset and for not going
-  backwards across a pclk reset. Their exact counts are not predicted.
+* ECC errors, poison and parity errors cannot be provoked from the cluster,
+  AXI or APB ports. The top tests place them in the bank's RAMs, so they
+  run only on flat models.
 * A one-bank swap in which both frames stream, and the interrupt and log of
   an inverse-table parity error found after a swap's lock. The cases that
   are tested are under Inverse parity, cancel, one-bank swap and reset
@@ -2547,21 +2341,16 @@ arbiter refused (counted on its answer wires, which the bench reads in
 zl2_top) and the simulated cycles per second. Then it stops the traffic and
 drains the L1 models, so every answer is still checked against the model.
 ZL2_PERF_HINTS sets a rate of TLB-fill hints for each core's own pages, which
-is 0 by default, and ZL2_PERF_CYCLES the length. A run cut to 2,000 cycles
-gave 41.0 percent with migration and failed.
+is 0 by default, and ZL2_PERF_CYCLES the length.
 
 The model is built with only zl2_top public (dv/top/zl2_top_public.vlt)
 instead of the runner's --public-flat-rw, and with functions cut at 1,000
-statements. That build took 1306 s (682 s of CPU time, 299 s of it
-Verilator) under a load average of about 35 from other jobs. On this
-version, whose map broadcasts install the moved pages in the remap caches,
-``make perf-migration`` passed in 1697 s with the build, and with seed 41
-the local share was 82.0 percent with migration and 30.7 percent without
-(doc/known_issues.rst, Targets). Before that install, seed 41 gave 81.0 and
-30.8 percent, with ``ZL2_PERF_HINTS=0.002`` 81.8 and 30.7 percent, and seed
-42 81.4 and 34.4 percent. The bench ran at 105 to 290
-cycles per second, depending on the load from other jobs, so each run of
-100,000 cycles takes 6 to 16 minutes.
+statements. On this version, whose map broadcasts install the moved pages
+in the remap caches, ``make perf-migration`` with seed 41 gives a local
+share of 82.0 percent with migration and 30.7 percent without
+(doc/known_issues.rst, Targets). The bench runs at about 100 to 300 cycles
+per second, depending on the load from other jobs, so each run of 100,000
+cycles takes 6 to 16 minutes.
 
 Maintenance tests
 -----------------
@@ -2765,13 +2554,14 @@ live bank, and counts writebacks in neither.
        that moves a page from bank 1 to bank 3 adds one at both and nothing
        elsewhere; the page's data reads back
 
-Not checked yet: BANK_CANCELS for a refused permit and for a failed pin,
-and a parity error in an inverse entry met by a command by set and way.
+BANK_CANCELS for a refused permit and for a failed pin, and a parity error
+in an inverse entry met by a command by set and way, are checked in the
+tests of the next section.
 
 Inverse parity, cancel, one-bank swap and reset tests
 ------------------------------------------------------
 
-These tests close cases that the earlier top tests left open. They are in
+These tests close cases that the other top tests leave open. They are in
 dv/top/zl2_gap_tests.py with pytest entries in dv/top/test_top_gaps.py, on
 the four-bank model of test_top_small. An inverse-table error is placed in
 the rows that the pin of its page wrote, found by comparing the bank's
@@ -2891,18 +2681,17 @@ dv/top/test_top_gaps.py``, and ZL2_SLOW=1 adds the one on the migration
 build (8 banks of 256 KiB).
 
 The power-on comparison was also run by hand with other traffic and warm-up
-runs (doc/known_issues.rst, Weaknesses). Two things in the testbench had to
-be allowed for. The traffic tasks of the two runs can start one cycle apart,
+runs (doc/known_issues.rst, Weaknesses). Two things in the testbench are
+allowed for. The traffic tasks of the two runs can start one cycle apart,
 so event cycles count from the first request taken. Clearing an AXI pause
 generator of cocotbext-axi leaves its channel paused if it was paused at
-that moment, which held arready low after the reset in one of the first
-attempts, so the busy warm-up clears every channel's pause itself.
+that moment, so the busy warm-up clears every channel's pause itself.
 
 Planned swap tests
 ------------------
 
 These cases were planned as directed top tests against the model with its
-page maps. Four of them are now written (above): the farthest pair as
+page maps. Four of them are written (above): the farthest pair as
 test_r1_farthest_pair, the full park buffer as test_r3_sixteen_parked, the
 pinned page as test_r10_pinned_not_homed and the full inverse set as
 test_r12_inverse_set_full. The others are not written yet, because the ports
