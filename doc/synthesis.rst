@@ -173,7 +173,7 @@ The table lists the arrays that map to macros.
 
 The mapped wrappers were elaborated with ``read_slang -DSYNTHESIS`` and
 ``hierarchy -check`` for zl2_agent, zl2_bank and zl2_mem at all four shipped
-builds (full, migration, make pnr, narrow), with the same ports as before.
+builds (full, migration, make pnr, narrow).
 
 Because ``read_slang`` defines ``SYNTHESIS`` by itself, any Yosys run that
 reads the RAM wrappers must either read the macro Liberty files with
@@ -183,21 +183,17 @@ macros are unknown modules.
 Results
 -------
 
-The table gives one row per run of ``make synth`` and the commit it ran on.
-bank and agent come from one run of ``make synth SYNTH_UNITS="bank agent"
-SYNTH_JOBS=2`` on commit 6dcaf3f, in which the bank took 23 minutes and the
-agent 2.5. ring is from ``make synth`` (ring) on commit 6d58f23. mem, csr and
-top are from the first full run of ``make synth``, whose figures were
-committed with 6891619 without the tree they ran on, and zl2_mem has been
-changed since (Timing fixes). Area is in square microns and includes the
-macros. Slack is the worst setup slack and TNS its sum over endpoints. Cells
-count standard cells and macros, summed over every submodule in a run with
-hierarchy.
+The first table gives the latest run of each unit in ``make synth``, with
+its make target and the commit it ran on. Area is in square microns and
+includes the macros. Slack is the worst setup slack and TNS its sum over
+endpoints. Cells count standard cells and macros, summed over every
+submodule in a run with hierarchy.
 
 .. list-table::
    :header-rows: 1
 
    * - run
+     - make target
      - commit
      - cells
      - macros
@@ -205,6 +201,7 @@ hierarchy.
      - worst slack (ps)
      - TNS (ps)
    * - top (glue only)
+     - ``make synth``
      - 6891619
      - 43
      - none
@@ -212,6 +209,7 @@ hierarchy.
      - no path
      - 0
    * - ring
+     - ``make synth``
      - 6d58f23
      - 94,442
      - none
@@ -219,6 +217,7 @@ hierarchy.
      - +469.1
      - 0
    * - agent
+     - ``make synth SYNTH_UNITS="bank agent" SYNTH_JOBS=2``
      - 6dcaf3f
      - 118,849
      - 24 fakeregfile_32x46
@@ -226,21 +225,15 @@ hierarchy.
      - +5.0
      - 0
    * - bank
-     - 6dcaf3f
-     - 620,926
-     - 240 fakeram7_2048x39, 24 fakeram7_256x256, 97 fakeregfile_32x46,
-       15 fakeregfile_128x64
-     - 968,812
-     - -801.2
-     - -7,383,078
-   * - mem
-     - 6891619
-     - 77,300
-     - 24 fakeregfile_32x46
-     - 13,035
-     - -129.5
-     - -4,855.2
+     - ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``
+     - ffe86f8
+     - 620,444
+     - not recorded
+     - not recorded
+     - -893.1
+     - -7,156,472
    * - csr
+     - ``make synth``
      - 6891619
      - 7,429
      - none
@@ -248,9 +241,67 @@ hierarchy.
      - +1,557.3
      - 0
 
-The cluster stop was not timed in the run of commit 6dcaf3f, because
+The figures of commit 6891619 were committed without the tree they ran on.
+The bank's submodules (Bank stages) and its worst paths (Worst paths) come
+from the runs of commits 6dcaf3f and ffe86f8. zl2_mem has been changed since
+its ``make synth`` run and has been timed since only on its own (next
+table). The cluster stop was not timed in the run of commit 6dcaf3f, because
 ``syn/time_cluster.sh`` needs the ring netlist of the same run (Cluster stop
 with its endpoints has the figures of commit 6d58f23).
+
+The second table gives the latest run of the units that were synthesized on
+their own with ``make synth-unit``, at the settings of their ``make synth``
+run unless the target says otherwise. Where the commit of a run was not
+recorded, the table says so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - make target
+     - commit
+     - cells
+     - worst slack (ps)
+   * - zl2_mem
+     - ``make synth-unit UNIT=zl2_mem HIER=1``
+     - not recorded
+     - 77,490
+     - +337.2 (TNS 0)
+   * - zl2_agent, flattened
+     - ``make synth-unit UNIT=zl2_agent``
+     - not recorded
+     - 114,623
+     - +257.6
+   * - zl2_ring
+     - ``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``
+     - not recorded
+     - not recorded (12,694 square microns)
+     - +469.1
+   * - zl2_data
+     - ``make synth-unit UNIT=zl2_data``
+     - not recorded
+     - 63,100
+     - +896.3
+   * - zl2_tagdir_pipe
+     - ``make synth-unit UNIT=zl2_tagdir_pipe``
+     - 7e5009c
+     - 82,383 (12,299 square microns)
+     - -159.8 (TNS -5,569.5)
+   * - zl2_tracker
+     - ``make synth-unit UNIT=zl2_tracker``
+     - 666e929
+     - 23,181
+     - +105.5
+   * - zl2_bank_landing
+     - ``make synth-unit UNIT=zl2_bank_landing``
+     - not recorded
+     - not recorded
+     - +468.7
+   * - zl2_bank_ingress
+     - ``make synth-unit UNIT=zl2_bank_ingress``
+     - not recorded
+     - not recorded
+     - -116.1
 
 Bank stages
 -----------
@@ -439,13 +490,14 @@ and pending-miss records).
    the grant.
 #. zl2_rr_arb finds the lowest request of the masked and the unmasked
    vector side by side and chooses between them last, so the test for any
-   masked request no longer sits in front of the carry chain. The grant is
+   masked request does not sit in front of the carry chain. The grant is
    the same in every case (a Yosys equivalence proof for 3, 4, 16 and 32
    requesters).
 #. zl2_park keeps the held count (buffered plus in the pipeline) in its own
    register and registers the room from the count's next value, so
    ``s_ready``, and with it the park room that the request slots' pick
-   reads, comes from a flop. The room is the same as before in every cycle.
+   reads, comes from a flop. The room equals what the count gives in every
+   cycle.
 #. zl2_bank_landing reports a completed line from the written entry's
    arrived beats, looked up by index, and not from the 32 entry decodes.
 #. zl2_mshr takes MISS and MERGE into a two-entry queue whose ready depends
@@ -463,11 +515,11 @@ Cluster stop with its endpoints
 
 ``syn/time_cluster.sh`` links cluster stop 1 with the agent and the two
 banks, and ``make synth`` runs it after the units. The figures below are
-from the run on commit 6d58f23 (Results). We ran the script once more by
-hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``) on the same
-netlists to add the last row, and the other rows came out the same. The
-wrapper leaves open the bank ports that were added after it (migration
-arbiter, load and proximity exchange, pins, page queries and access events).
+from the run on commit 6d58f23 (Results). The last row comes from a run of
+the script by hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``)
+on the same netlists. The wrapper leaves open the bank ports for the
+migration arbiter, the load and proximity exchange, pins, page queries and
+access events.
 They run to chip-level blocks and never to the stop, so their paths are
 timed only in the bank's own run. The linked design has the bank's own
 worst path (-1,599.1 ps). The paths that cross the stop are as below.
@@ -495,225 +547,108 @@ worst path (-1,599.1 ps). The paths that cross the stop are as below.
      - 28
      - +603.2
 
-Every path through the stop now passes with its real endpoints. The
-bypass ejection from a queue head into a bank's ingress, which failed by
-125.4 ps before the bypass picks were made side by side, now has at least
-603.2 ps to spare, like every path from a register of the stop through an
-ejection valid. The worst
-ejection path comes in from the ring link, and most of its delay is in the
-agent, where one ``AO21x1`` on a net of high fanout takes 417 ps.
+Every path through the stop passes with its real endpoints, and every path
+from a register of the stop through an ejection valid has at least 603.2 ps
+to spare. The worst ejection path comes in from the ring link, and most of
+its delay is in the agent, where one ``AO21x1`` on a net of high fanout
+takes 417 ps.
 
 Ring stop
 ---------
 
-The stop used to raise an injection ready from the arbitration over every
-lane of the stop, so a valid from one endpoint reached the ready of another
-through about 30 cells. ``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``
-measured 71,011 cells and -672.4 ps (TNS -8686.9 ps), the worst path running
-from ``s_req_valid[2]`` to ``s_rsp_ready[0]`` in 31 cells. Every lane of
-every endpoint now enters the stop through a two-entry injection queue, so a
-ready comes straight from a queue count and no path runs from an injection
-valid to a ready (doc/architecture.rst, Ring).
+Every lane of every endpoint enters the stop through a two-entry injection
+queue, so a ready comes straight from a queue count and no path runs from an
+injection valid to a ready (doc/architecture.rst, Ring). The flops of the
+two data-ring entries per lane and endpoint are most of the stop's cells.
 
-After the change ``make synth`` (ring) measures 96,423 cells and -173.0 ps
-(TNS -31,103.8 ps). No path runs from an injection port to a ready any more.
-The worst paths now run from a queue head through the bypass pick and the
-ejection multiplexer to ``m_ctrl_flit``, 33 cells, against the 1750 ps that a
-register-to-output path has under the port delays. The stop grew by 25,412
-cells, most of them the flops of the two data-ring entries per lane and
-endpoint.
+The bypass makes its two picks per endpoint side by side in
+``zl2_ring_bypass_pick``, ahead of the ejection slot and flit multiplexers.
+It counts, for each request, the requests ranked ahead of it (aged flits in
+round-robin order, then lanes with their endpoints in turn), and the first
+pick has none ahead and the second exactly one. The picks are the same as
+those of two chained ``zl2_ring_pick`` instances (a simulation of both over
+every request pattern and pointer value, with one in 37 of the aged
+patterns, gave no difference), and no cycle is added to the local path. The
+ring stop passes at +469.1 ps (Results), and its worst path runs from the
+control slot input ``s_cw_ctrl_slot`` to the control ejection flit, 13
+cells.
 
 Agent size
 ----------
 
-Before this change zl2_agent came to 141,531 cells flattened
-(``make synth-unit UNIT=zl2_agent``). With its hierarchy kept, on the same
-RTL, it came to 147,732 cells, and the submodules split as below. The remap
-caches alone were 43 percent: two caches of 64 entries by 61 bits on flops,
-each read by three probe ports in the same cycle (the request, a second port
-for retries and hints, and the tag probe of the write port), and every flop
-with a write enable costs a multiplexer as well, since the library has no
-enable flop.
-
-We cut the agent to what it needs. Each remap cache now has a single probe
-port, which a request of its core takes first, then a retried lookup, a
-write and a hint (doc/architecture.rst, Remapping and stale forwarding). A request still reads
-its CPN in the cycle it is accepted, so a hit adds no cycle. The two-entry
-DAT queue in front of the stop is gone too, because the stop's own injection
-queue now gives a ready that depends on nothing else. The remaining flop
-arrays are all small (at most 32 entries) and read by several ports, or are
-queues of two entries, so the RAM wrappers would keep them as flops anyway.
-
-.. list-table::
-   :header-rows: 1
-
-   * - submodule (cells of its own)
-     - before
-     - after
-   * - remap caches (zl2_agent_remap)
-     - 63,459
-     - 40,855
-   * - request table (zl2_agent_table, with its arbiters)
-     - 34,350
-     - 34,437
-   * - snoop handling (zl2_agent_snoop, with its arbiters)
-     - 18,221
-     - 18,184
-   * - read data (zl2_agent_rdata, with its queues)
-     - 12,988
-     - 12,950
-   * - remap lookups (zl2_agent_lookup)
-     - 2,142
-     - 2,112
-   * - DAT queue to the stop
-     - 6,056
-     - none
-   * - map update queues
-     - 7,036
-     - 7,036
-   * - zl2_agent itself
-     - 3,480
-     - 3,464
-   * - total
-     - 147,732
-     - 119,038
-
-The before column was measured with ``syn/synth_unit.sh`` and ``HIER=1`` on
-the RTL of the previous landing, the after column by ``make synth`` (agent).
+The remap caches are the largest part of the agent. Each cache has a single
+probe port, which a request of its core takes first, then a retried lookup,
+a write and a hint (doc/architecture.rst, Remapping and stale forwarding). A
+request still reads its CPN in the cycle it is accepted, so a hit adds no
+cycle. Every flop with a write enable costs a multiplexer as well, since the
+library has no enable flop. No DAT queue sits in front of the stop, because
+the stop's own injection queue gives a ready that depends on nothing else.
+The remaining flop arrays are all small (at most 32 entries) and read by
+several ports, or are queues of two entries, so the RAM wrappers would keep
+them as flops anyway.
 
 Timing fixes
 ------------
 
-The first zl2_agent run failed by 69.8 ps (TNS -19341.6 ps). The worst paths
-ran from ``u_table.state_reg`` through the round-robin arbiter of the entries
-waiting to look their page up again after a RETRY, the 32-way index mux, the
-second port of the remap cache and into ``u_table.cpn_reg``, 48 cells deep.
-We now register the arbiter's choice in ``zl2_agent_table`` and look the page
-up in the following cycle, or in a later one while a request of the same
-core holds the probe port. The entry enters ``ST_ISSUE`` in the cycle of the
-grant but stays out of the issue pick until its new CPN is written.
+These changes keep the agent, the bridge and the data array inside the
+period. The figures are in Results.
 
-The ring stop's valid-to-ready paths are gone, as described above.
-
-zl2_data first failed by 4201.7 ps (TNS -5381582.5 ps, 31689 cells) on the
-inputs of the data macros. In the full build each half is 120 macros in 8
-rows of 15, so every address bit and ``we_in`` drove 120 macro pins and each
-row's ``ce_in`` 15, all from a single gate (3.9 ns on one ``AO21x1``), because
-abc does not see the macro pin loads and builds no buffer tree for them. The
-data array now sets INPUT_REG on its two RAMs, so every row has its own
-register for the enable, write enable, address and write data. Each of those
-registers drives one row of 15 macro pins (75.5 fF), and the worst path into
-a macro pin is now a single register at +2225.8 ps. The cost is about 9,500
-flops (31,400 cells with their load enables and buffers, 5,300 square microns
-beside 808,000 of macros) and one more cycle on every data read, which the
-bank pipeline carries in its stage F (see Bank pipeline below). The worst
-path is now on the read side, from the row select register through the row
-mux and SECDED correction into the scrub queue, 28 cells at +896.3 ps. Timed
-with ``report_checks -from`` the macro instances, the worst path from a macro
-output has +907.2 ps.
-
-After ``make synth`` we fixed three of the failing paths outside the bank and
-ran each unit again on its own, with the settings of its ``make synth`` run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit and make target
-     - before (make synth)
-     - after
-     - cells after
-   * - zl2_mem, ``make synth-unit UNIT=zl2_mem HIER=1``
-     - -129.5 ps
-     - +337.2 ps (TNS 0)
-     - 77,490
-   * - zl2_agent, first change, ``make synth-unit UNIT=zl2_agent
-       PARAMS=CLUSTER_ID=0 HIER=1``
-     - -477.7 ps
-     - -472.3 ps (TNS -54,321.6 ps)
-     - 120,326
-   * - zl2_agent, second change, same target
-     - -472.3 ps
-     - -135.2 ps (TNS -3,677.8 ps)
-     - 119,919
-   * - zl2_agent, hint register, ``make synth-unit UNIT=zl2_agent HIER=1``
-       (commit e142aa5)
-     - -161.6 ps on commit f5c0151
-     - -123.1 ps (TNS -1,185.8 ps)
-     - 119,326
-   * - zl2_agent, credit counts for both outcomes, same target (commit
-       b169900)
-     - -123.1 ps
-     - +5.0 ps (TNS 0)
-     - 118,849
-
-zl2_mem failed inside ``zl2_mem_write``, from the slot state through the
-32-way round-robin arbiter of the full write slots, the slot address mux and
-the write-after-read compare into the AW issue and the drain-order queue, 50
-cells. The arbiter now picks the next line into a candidate register (slot
-and address), and the issue looks only at the candidate, so the arbiter and
-the address mux end at a flop. A new candidate is picked in the cycle the
-last one issues, so AW can still go out every cycle, but a line now waits one
-cycle more between its last beat and AW. The worst path of the unit is now an
-input, ``s_ring_data_flit`` into the slot state of ``u_write``, at +337.2 ps
-(17 cells).
-
-The agent failed from ``s_req_valid`` through the probe select of the remap
-caches. Outside a yield cycle the request now owns the probe ports of both
-caches, presented or not, and ``s_req_core`` only picks the answer, so the
-probe page is chosen by ``yield_reg`` alone (doc/architecture.rst, Remapping
-and stale forwarding). A retry, a write and a hint use the ports in the yield
-cycle only, which now repeats while one of them still waits and no request is
-presented. A hit still adds no cycle: the agent's zero-load test
-(``dv/unit/agent``, test zero_load_latency) checks one cycle from accept to
-injection, hit or miss. The run after this change failed by almost as much
-on the next input, ``m_ring_mig_ready``, which selected the map update (and,
-through the install hold, an install) as the probe page in the yield cycle.
-The map update at the head of its queue now takes the probe ports in a yield
-cycle whether or not the MIG lane is free, and it writes the caches only when
-the lane is free, so no input steers the probe select any more. An install
-or a hint waits behind a map update held up by the MIG lane.
-
-After the second change the agent failed by 135.2 ps, and by 161.6 ps when
-we ran the same target again on commit f5c0151. The worst paths ran from the
-hint page (``s_hint_page``) through the second probe port, the cache and
-into the request table, 41 cells. The table never takes that CPN for a hint,
-only for a retry, but the cache output is shared. A hint is now taken into a
-one-entry register (``hint_valid_reg``, ``hint_core_reg``,
-``hint_page_reg``), and the register, not the port, probes the cache in the
-next yield cycle. The port takes a new hint in the cycle the held one
-probes, so hints still go at one per yield cycle, and each one waits at
-least one cycle more. Requests do not pass through the register, so a hit
-still adds no cycle (``dv/unit/agent``, zero_load_latency).
-
-The request page (``s_req_addr``) then failed by 123.1 ps on the same kind
-of path. The cache answer took 1,080 ps, and the request's bank then picked
-a credit flag, set the bypass into the injection register and went through
-the decrement and the two credit returns of its bank's counter, 40 cells.
-``zl2_agent_table`` now counts the returns of a cycle for both outcomes,
-with and without the request's credit, and the request's bank, decoded and
-ANDed with the bank's credit flag, only picks one of the two counts. The
-overflow flag is built the same way. The agent then passes at +5.0 ps
-with hierarchy, the worst path running from ``s_req_addr`` through the cache
-into the table, 37 cells. Flattened (``make synth-unit UNIT=zl2_agent``) it
-passes at +85.0 ps on commit f5c0151, +192.0 ps with the hint register and
-+257.6 ps with both changes (114,623 cells).
-
-The ring stop's bypass took two picks per endpoint one after the other, the
-second over the requests that the first left, and the ejection slot and flit
-multiplexers came after both. ``zl2_ring_bypass_pick`` now makes both picks
-side by side. It counts, for each request, the requests ranked ahead of it
-in the same order as before (aged flits in round-robin order, then lanes with
-their endpoints in turn), and the first pick has none ahead and the second
-exactly one. The picks are the same as those of the two chained
-``zl2_ring_pick`` instances (a simulation of both over every request pattern
-and pointer value, with one in 37 of the aged patterns, gave no difference),
-and no cycle is added to the local path. After this change the ring stop
-alone passes at +469.1 ps (``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``,
-12,694 square microns), and ``make synth`` (ring) gives the same figure.
-Its worst path now runs from the control slot input ``s_cw_ctrl_slot`` to
-the control ejection flit, 13 cells. Timed with the agent and the banks
-(syn/time_cluster.sh in ``make synth``), every path through the stop passes,
-the worst at +4.4 ps (Cluster stop with its endpoints).
+#. ``zl2_agent_table`` registers the choice of the round-robin arbiter over
+   the entries that wait to look their page up again after a RETRY, and
+   looks the page up in the following cycle, or in a later one while a
+   request of the same core holds the probe port. Otherwise the path from
+   ``u_table.state_reg`` runs through the arbiter, the 32-way index mux and
+   the remap cache into ``u_table.cpn_reg``. The entry enters ``ST_ISSUE``
+   in the cycle of the grant but stays out of the issue pick until its new
+   CPN is written.
+#. Outside a yield cycle the request owns the probe ports of both remap
+   caches, presented or not, and ``s_req_core`` only picks the answer, so
+   the probe page is chosen by ``yield_reg`` alone (doc/architecture.rst,
+   Remapping and stale forwarding). A retry, a write and a hint use the
+   ports in the yield cycle only, which repeats while one of them still
+   waits and no request is presented. The map update at the head of its
+   queue takes the probe ports in a yield cycle whether or not the MIG lane
+   is free, and writes the caches only when the lane is free, so no input
+   (``s_req_valid``, ``m_ring_mig_ready``) steers the probe select. An
+   install or a hint waits behind a map update held up by the MIG lane. The
+   agent's zero-load test (``dv/unit/agent``, test zero_load_latency)
+   checks one cycle from accept to injection, hit or miss.
+#. A hint is taken into a one-entry register (``hint_valid_reg``,
+   ``hint_core_reg``, ``hint_page_reg``), and the register, not the port,
+   probes the cache in the next yield cycle, because the cache output is
+   shared with the request table. The port takes a new hint in the cycle
+   the held one probes, so hints still go at one per yield cycle, and each
+   one waits at least one cycle more. Requests do not pass through the
+   register.
+#. ``zl2_agent_table`` counts the credit returns of a cycle for both
+   outcomes, with and without the request's credit, and the request's bank,
+   decoded and ANDed with the bank's credit flag, only picks one of the two
+   counts. The overflow flag is built the same way. The cache answer takes
+   about 1,080 ps, so the decrement and the two returns cannot follow it.
+   The agent's worst path with hierarchy runs from ``s_req_addr`` through
+   the cache into the table, 37 cells.
+#. The write arbiter of ``zl2_mem_write`` picks the next line into a
+   candidate register (slot and address), and the AW issue looks only at
+   the candidate, so the 32-way arbiter of the full write slots and the
+   address mux end at a flop instead of running on through the
+   write-after-read compare. A new candidate is picked in the cycle the last
+   one issues, so AW can still go out every cycle, but a line waits one
+   cycle more between its last beat and AW. The worst path of the unit is
+   an input, ``s_ring_data_flit`` into the slot state of ``u_write``, 17
+   cells.
+#. The data array sets INPUT_REG on its two RAMs. In the full build each
+   half is 120 macros in 8 rows of 15, and abc does not see the macro pin
+   loads, so without the row registers every address bit and ``we_in``
+   would drive 120 macro pins from a single gate. Each row register drives
+   one row of 15 macro pins (75.5 fF), and the worst path into a macro pin
+   is a single register at +2225.8 ps. The cost is about 9,500 flops (31,400
+   cells with their load enables and buffers, 5,300 square microns beside
+   808,000 of macros) and one more cycle on every data read, which the bank
+   pipeline carries in its stage F (Bank pipeline). The worst path is on the
+   read side, from the row select register through the row mux and SECDED
+   correction into the scrub queue, 28 cells at +896.3 ps. Timed with
+   ``report_checks -from`` the macro instances, the worst path from a macro
+   output has +907.2 ps.
 
 Worst paths
 -----------
@@ -761,149 +696,67 @@ or picking the next slot a cycle ahead as the fill buffer does, would take
 most of the request slots' part off these paths. The second adds a cycle to
 every request and has not been made.
 
-Outside the bank, mem failed by 129.5 ps in the first full run and passes
-alone since (Timing fixes), and the agent passes by 5.0 ps.
+Outside the bank, mem passes on its own at +337.2 ps and the agent by
+5.0 ps (Results).
 
 Bank pipeline
 -------------
 
-These figures were taken after the tag pipeline was split into its own
-modules. The zl2_tagdir_pipe run holds stage C whole (way decode, parity,
+The zl2_tagdir_pipe run holds stage C whole (way decode, parity,
 pseudo-LRU victim, tracker and eviction lookups, directory decision and
 commit) together with the scheduler, with its ports timed under the
-constraints above.
+constraints above. Its figures are under Victim choice and tag write words.
 
-.. list-table::
-   :header-rows: 1
+The row registers of zl2_data (Timing fixes) add a cycle that moves the read
+data from stage E to a stage F in zl2_tagdir_readout. The scheduler counts F
+with B to E when it reserves room in the read-data queue, and the queue
+holds 7 entries, so that a stream of hits still finds room at every pick. A
+local read hit at zero load takes 7 cycles in the bank from ejection to read
+data on the ring (dv/unit/bank, zero_load_latency).
 
-   * - unit
-     - version
-     - cells
-     - worst slack (ps)
-     - make target
-   * - zl2_data
-     - macros driven straight from the bank's inputs
-     - 31689
-     - -4201.7
-     - ``make synth-unit UNIT=zl2_data``
-   * - zl2_data
-     - a register stage per macro row
-     - 63100
-     - +896.3
-     - ``make synth-unit UNIT=zl2_data``
-   * - zl2_tagdir_pipe
-     - write-back bypass compared at C
-     - 25782
-     - -186.0
-     - ``make synth-unit UNIT=zl2_tagdir_pipe``
-   * - zl2_tagdir_pipe
-     - write-back bypass compared at B
-     - 25947
-     - -141.9
-     - ``make synth-unit UNIT=zl2_tagdir_pipe``
-
-The zl2_data change is described under Timing fixes. Its extra cycle moves
-the read data from stage E to a new stage F in zl2_tagdir_readout. The
-scheduler counts F with B to E when it reserves room in the read-data queue,
-and the queue grew from 6 to 7 entries, so that a stream of hits still finds
-room at every pick. A local read hit at zero load therefore takes one cycle
-more than before, 7 cycles in the bank from ejection to read data on the ring
-(dv/unit/bank, zero_load_latency).
-
-Stage C used to start by comparing its set with the set written by the
-operation one cycle ahead, to pick either the word read from the array or
-that operation's new word. The compare and the select's fanout to 736 bits
-took 470 ps before the tag compare could start, and the worst paths ran from
-a stage C address register to ``tag_wr_word`` (the set word written back to
-the tag array), 39 cells at -186.0 ps. The same unit had measured -123.7 ps
-(25657 cells) before stage F and the scheduler's extra count were added.
-Neither is on these paths, and the difference was not looked into. The sets
-are now compared while the operation is at B, and C starts from one
-registered select (``last_wr_hit_reg``). The worst path from a
-register to ``tag_wr_word`` now has +95.7 ps. What still fails is a path from
-the input ``trk_look_busy_ways`` (the tracker's busy ways in the set, looked
-up at C) through the victim choice and the pseudo-LRU update to
-``tag_wr_word``, 26 cells at -141.9 ps. Under the unit's port delays it has
-1000 ps. In the bank it starts at the stage C registers and runs through the
-tracker's set compare. The whole bank has now been timed (Bank stages), but
-the worst path into the tag array there is another one, from a tracker entry
-through the stage A pick to the macro input registers (-1,230.4 ps), so the
-stage C write path is not ranked on its own. Before the held-victim mask and the access events were added, the
-same run gave 24088 cells and -178.1 ps.
+Stage C must pick either the word read from the array or the new word of the
+operation one cycle ahead in the same set. The sets are compared while the
+operation is at B, and C starts from one registered select
+(``last_wr_hit_reg``), because the compare at C and the select's fanout to
+736 bits took 470 ps before the tag compare could start.
 
 Victim choice and tag write words
 ---------------------------------
 
-With the second issue lane, ``make synth-unit UNIT=zl2_tagdir_pipe`` on
-commit fc627a4 fails by 266.1 ps (TNS -305,738.7 ps, 81,509 cells, 11,803
-square microns). An earlier run of the same target gave -210.8 ps (Known
-issues), so abc's result moves by tens of picoseconds between runs. We
-timed the worst path of each kind in the same netlist with
-``report_checks -from`` and ``-to`` in OpenSTA.
-
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - slack (ps)
-   * - ``trk_look_busy_ways`` through lane E's victim choice and
-       pseudo-LRU update to ``tag_le_wr_word``, 28 cells
-     - -266.1
-   * - ``rsv_ways`` (the mover's reserved ways) through lane D's victim
-       choice to ``tag_wr_word``
-     - -264.5
-   * - ``rsv_ways`` through lane D's victim entry to ``ev_alloc_tag``
-     - -221.5
-   * - ``trk_look_busy_ways`` through lane D's victim choice to
-       ``tag_wr_word``
-     - -181.9
-   * - a register to ``tag_wr_word``
-     - -44.1
-   * - a register to ``tag_le_wr_word``
-     - -12.6
-   * - a register to ``ev_alloc_tag``
-     - +17.4
-   * - an input to a register
-     - +414.7
-   * - a register to a register
-     - +665.9
-
-Under the unit's port delays a path from an input to an output has
-1000 ps, and in the bank these inputs come from the stage C set through
-the tracker's and the mover's set compares. The set word also leaves the
-unit late, because the parity of the new entry and the way select come at
-the end of stage C, and zl2_tagdir_array registered it before placing it
-in the write buffer. Three changes move these paths onto flops:
+The busy ways of the tracker and the mover's reserved ways feed the victim
+choice of both lanes, and in the bank they come from the stage C set
+through the tracker's and the mover's set compares. The set word also
+leaves the unit late, because the parity of the new entry and the way select
+come at the end of stage C. Three changes move these paths onto flops:
 
 #. zl2_tracker looks up the busy ways of each lane's set at B and
    registers them (``busy_set``, ``busy_ways``). A line only becomes busy
    through a tracker command, so the lookup adds the command of the same
    cycle, and the registered ways hold every way that is busy at C. A way
-   freed in that cycle stays busy for one cycle more. The lookup at C
-   (``look_busy_ways``) is gone.
+   freed in that cycle stays busy for one cycle more.
 #. zl2_tagdir_pipe asks the line mover for the reserved ways of the set at
    B (``rsv_set``) and registers the answer. The mover's table takes a
    way one cycle after the engine's answer at F, so zl2_tagdir_engine holds
    that way from lane D's victim choice for one cycle after F (the G
-   registers, now in zl2_tagdir_engine_answer). Lane E never reads the
-   table.
+   registers in zl2_tagdir_engine_answer). Lane E never reads the table.
 #. zl2_tagdir_pipe registers the tag write of each lane, and
-   zl2_tagdir_array takes the registers as its staged write, whose own
-   registers are gone. The write reaches the write buffer in the same cycle
-   as before and counts in ``wbuf_count`` as before, so the scheduler's room
-   check is unchanged.
+   zl2_tagdir_array takes the registers as its staged write. The write
+   reaches the write buffer and counts in ``wbuf_count`` in the same cycle
+   as it would from a staged write of the array's own, so the scheduler's
+   room check is the same.
 
-No demand operation takes a cycle more, and the local read hit is
-unchanged (dv/unit/bank, zero_load_latency, passed on commit 7e5009c). The
-same-set rule still holds, because each lane's victim choice skips every
-way it skipped before. ``a_fill_skips_reserved`` (zl2_mig_lock_checker)
-now rebuilds the mover's table at C from the lookup at B and the way that
+No demand operation takes a cycle more for these changes, and the local
+read hit keeps its latency (dv/unit/bank, zero_load_latency, passed on
+commit 7e5009c). The same-set rule holds, because each lane's victim choice
+skips every busy and reserved way. ``a_fill_skips_reserved``
+(zl2_mig_lock_checker) rebuilds the mover's table at C from the lookup at B and the way that
 an answer at F added, and checks that the lookup's set is the set at C.
 
-``make synth-unit UNIT=zl2_tagdir_pipe`` on commit 7e5009c, which has the
-three changes, fails by 159.8 ps (TNS -5,569.5 ps, 82,383 cells, 12,299
-square microns). The run took 73 minutes at nice 19 on a machine with a
-load average above 30. The same OpenSTA queries on its netlist give:
+``make synth-unit UNIT=zl2_tagdir_pipe`` on commit 7e5009c fails by
+159.8 ps (TNS -5,569.5 ps, 82,383 cells, 12,299 square microns). abc's result
+for this unit moves by tens of picoseconds between runs, so we timed the
+worst path of each kind in its netlist with ``report_checks -from`` and
+``-to`` in OpenSTA:
 
 .. list-table::
    :header-rows: 1
@@ -925,8 +778,8 @@ load average above 30. The same OpenSTA queries on its netlist give:
    * - a register to a register
      - +527.6
 
-The tag write words of both lanes now end at flops with 285.9 ps to
-spare, and the mover's reserved ways no longer reach an output. What still
+The tag write words of both lanes end at flops with 285.9 ps to spare, and
+the mover's reserved ways do not reach an output. What still
 fails is the eviction allocation. ``trk_busy_ways`` is a register in the
 tracker, but the unit times it as an input with 750 ps outside, so its
 path through the victim choice and the victim entry to ``ev_alloc_tag``
@@ -1091,9 +944,9 @@ driving flop with no logic after it, and the minimum output delay is -20 ps,
 the hold time of a loading flop with no logic in front of it. Port delays
 refer to the clock at one of the unit's own flops (``-reference_pin``),
 because the unit at the other end is clocked through a tree of the same
-depth. The first zl2_csr run, with the delays taken from the ideal clock,
-failed hold at 696 inputs by the unit's own clock insertion delay and
-stopped at the flow's limit of hold buffers.
+depth. Taken from the ideal clock, the delays would fail hold at every input
+by the unit's own clock insertion delay and run the flow into its limit of
+hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -1183,9 +1036,7 @@ and clock and repair buffers but without fillers. Area is theirs and the
 macros', in square microns. Nets are the signal nets with two or more pins,
 and routed nets those of them with wires. DRC is the count of the detailed
 router. Slack is the worst over the clock groups at each corner, timed with
-the parasitics extracted from the routed layout. The runs took place on a
-shared machine, csr and place started at nice 19 and moved to nice 10, so
-their run times say little.
+the parasitics extracted from the routed layout.
 
 .. list-table::
    :header-rows: 1
@@ -1260,18 +1111,17 @@ layout targets: every net routed, no DRC violation and no negative slack at
 either corner. ``make netlist UNIT="bank_ingress agent_lookup"`` passes on
 their netlists.
 
-bank_landing is routed without a DRC violation but failed timing on commit
+bank_landing is routed without a DRC violation but fails timing on commit
 848e60c, from the ``wr_index`` input through the unit to the
-``done_valid`` output, and missed hold at the fast corner by 2.7 ps from
-``wr_data`` into a register file macro. Its port delays were then taken from
+``done_valid`` output, and misses hold at the fast corner by 2.7 ps from
+``wr_data`` into a register file macro. That run took its port delays from
 a macro's clock pin, which the tree reaches 212 ps late at the slow corner,
-and they are taken from a flop since commit dcf7b53. The completion now
-looks up the written entry by index (Counter, MSHR, remap and tracker
-paths), and ``make synth-unit UNIT=zl2_bank_landing`` gives the path from
-``wr_index`` to ``done_valid`` 5 cells and +831.2 ps, against 9 cells and
-+604.0 ps on commit 6dcaf3f. The unit's worst path is now ``wr_beat`` to
-``done_valid`` at +468.7 ps, 400 ps of it on the macros' write enable net,
-which abc leaves unbuffered.
+and they are taken from a flop since commit dcf7b53. The completion looks
+up the written entry by index (Counter, MSHR, remap and tracker paths), and
+``make synth-unit UNIT=zl2_bank_landing`` gives the path from ``wr_index``
+to ``done_valid`` 5 cells and +831.2 ps. The unit's worst path is
+``wr_beat`` to ``done_valid`` at +468.7 ps, 400 ps of it on the macros'
+write enable net, which abc leaves unbuffered.
 
 A third run of ``make pnr UNIT=bank_landing`` on commit 1e88a56 stopped in
 clock tree synthesis. Hold repair of the paths from ``wr_data`` straight
@@ -1281,11 +1131,10 @@ tree reaches the macros' clock pins later than the flop that the port
 delays refer to, so every data pin needs a hold buffer. The row above
 remains the unit's best result after three attempts.
 
-The tracker's first run was 973.5 ps short from ``lock_frame`` through the
-unit to ``lock_records``. The record count now starts at flops, and ``make
-synth-unit UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181
-cells), the worst path running from ``look_tag`` to ``look_core`` in 19
-cells. It has not been laid out again.
+The tracker's record count starts at flops, and ``make synth-unit
+UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181 cells), the
+worst path running from ``look_tag`` to ``look_core`` in 19 cells. The
+tracker has not been laid out with that RTL.
 
 These units were not laid out. The cell counts come from the synthesis step
 of make pnr (the flow's synth target with ``syn/pnr/config.mk``): the bank's
