@@ -247,6 +247,8 @@ class Bench:
         return key
 
     async def start(self):
+        # The checker's swap-only assertions stay off unless a test drives swaps alone
+        self.dut.u_remap_checker.swaps_only.value = 0
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         cocotb.start_soon(self.counter_table())
         await self.reset()
