@@ -143,7 +143,9 @@ def build_key(toplevel, sources, parameters, build_args, make_variables=(), publ
     if not public_flat_rw:
         fields.append("public_flat_rw=0")
     digest.update(json.dumps(fields).encode())
-    for path in [Path(s) for s in sources] + sorted(INCLUDE.iterdir()):
+    # Control files among the build arguments count by their contents too
+    files = [Path(arg) for arg in build_args if Path(arg).is_file()]
+    for path in [Path(s) for s in sources] + sorted(INCLUDE.iterdir()) + files:
         digest.update(str(path.name).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
