@@ -1847,6 +1847,46 @@ port.
      - 211
      - 270
 
+The swap latency tests probe each phase (doc/verification.rst, Swap latency
+measurement). At 4 banks of 64 KiB the pair is two hops apart, so the trips
+are shorter than planned above, but the same phases dominate. The table
+gives one swap of test_swap_latency at the test load (``make test``,
+test_mig_latency), in cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase, measured at 4 banks
+     - initiator (bank 0)
+     - partner (bank 2)
+   * - lock to drained
+     - 74
+     - 9
+   * - drained to first lane-E pick
+     - 4
+     - 75, waiting for the initiator's first lines
+   * - first to last lane-E pick
+     - 80
+     - 84
+   * - last pick to the end of the stream
+     - 35
+     - 13
+   * - stream end to unlock
+     - 2
+     - 14
+   * - lock time
+     - 195
+     - 195
+   * - unlock to the last replay
+     -
+     - 16
+
+The lock is set by the initiator's drain and by the window. Lane E lost only
+7 to 16 cycles of each stream to the demand pick, and its mover waited on
+the receive window for 47 and 85 cycles, so the partner's stream follows
+the initiator's lines rather than its own port. The slowest request to the
+page was answered in 281 cycles.
+
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96
 operations run beside the partner's. Without the even and odd split each
