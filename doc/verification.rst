@@ -2227,13 +2227,16 @@ public.
        zl2_tagdir_sched
 
 While XF_STREAM runs, every cycle of each bank is sorted. Lane E picks, or
-an operation is offered and not picked, or nothing is offered. A lost cycle
-is put down to the first rule of the pick that fails, in this order: the
-tag or data sub-bank is taken (le_sub_free low), the write buffer lacks room
-for three (le_wbuf_room low), demand holds lane E (a replay pick, a demand
-source held back by a lane-E write, or an operation that needs an idle lane
-D beside a lane-D pick), and the holding register or repair backlog is busy
-(le_room low). A cycle without an offer is put down to the mover: eight
+an operation is offered and not picked, or operations are queued but none
+fits, or nothing is queued. An offered operation that is not picked is put
+down to the first rule of the pick that fails, in this order: the write
+buffer lacks room for three (le_wbuf_room low), demand holds lane E (a
+replay pick, or a demand source held back by a lane-E write), and the
+holding register or repair backlog is busy (le_room low). A queued
+operation that is not offered lost its cycle to the sub-bank of the lane-D
+pick or of a stage B write, or needs the shared ports beside a lane-D pick,
+and is counted as sub-bank or ports. A cycle with nothing queued is put
+down to the mover: eight
 operations outstanding, a retry waiting, no send credit while its own
 sequence runs, or no line at the head of the receive window. Retry answers
 are counted by operation. The lock time of each bank is split into the
