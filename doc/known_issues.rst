@@ -48,50 +48,53 @@ Features not built or not working
        elaborate (scaled from the agent's netlist), so ``make netlist`` only
        checks that each laid-out unit's netlist comes out of reset from X.
        The fakeram7 models have run in no test.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 403 cycles in the one-bank
-       homing swap and 309 cycles with 20 requests held
-       (test_r3_sixteen_parked), and within 295 and 263 cycles in the other
-       two tests (``make test``, test_mig_latency, seed 25).
+     - Not met. The page was answered within 314 cycles in the one-bank
+       homing swap and 310 in test_r1_farthest_pair, and within 281 and 262
+       cycles in the other two tests (``make test``, test_mig_latency). The
+       lock is set by the initiator's drain and the receive window
+       (doc/architecture.rst, Budgets).
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 98 cycles in test_r3_sixteen_parked,
-       39 in the other two-bank tests and 4 in the one-bank swap (``make
-       test``, test_mig_latency). The 4-bank build runs near saturation at the
-       specified load (ports already wait 88 to 120 cycles on average without
-       a swap), so these gains include queueing that the swap lengthens.
+     - Not met. Other pages gained up to 68 cycles in test_r3_sixteen_parked,
+       36 and 23 in the other two-bank tests and 4 in the one-bank swap
+       (``make test``, test_mig_latency), with the pair's banks at 0.42 to
+       0.48 lane-D picks per cycle and a port wait of about one cycle. Most
+       of the gains fall at the destination bank from the end of its lock
+       through the replays and about 200 cycles after.
    * - swap bounds on the migration build
-     - Not met. On banks 0 and 4 the page took up to 483 cycles and other
-       pages gained up to 188 cycles (``make test-long``,
-       test_mig_latency_long, b8_256k). Its ports queue little without the
-       swap, so these gains come mostly from the swap itself.
-   * - swap bounds on the full build
-     - Not met. On banks 0 and 8 the page took up to 1151 cycles in the
-       one-bank swap, and other pages gained up to 495 in test_swap_latency
-       (``make test-long``, test_mig_latency_long, full).
-       Why the full build's swaps take two to three times as long as the
-       migration build's has not been analysed.
-   * - swap bounds at 16 banks of 64 KiB
-     - No result on this version (Failing tests).
+     - Not met. On banks 0 and 4 the page took up to 293 cycles and other
+       pages gained up to 105 cycles (``make test-long``,
+       test_mig_latency_long, b8_256k), measured before the oldest-fit pick
+       of lane E and not run again after it.
+   * - swap bounds on the full build and at 16 banks of 64 KiB
+     - No result with the lane-D load count. The hierarchical models that
+       make these builds practical hide the bank signals that the latency
+       probes read, and a flat 16-bank model takes over an hour to build.
+       Every earlier run of these entries missed a bound.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 82.0 percent of L2 hits local
        (``make perf-migration``), but no other seed has run on this version,
        and the traffic sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - The parameter sweeps, the 16-bank entries and test_top_latency_full
-       have not run whole on this version, because each needs a model of its
-       own (a 16-bank model takes about 20 minutes to build on a quiet
-       machine). test_top_latency_full has run only as its zero-load case,
-       and the 256-bit ring and agent benches at 8 and 16 banks have not run
-       since they moved to ``make test-long``.
+     - On hierarchical models test_top_latency_full (11 and 21 cycles) and
+       test_top_bank_throughput (0.843 hits per cycle) passed, and the sweeps
+       at 8 banks of 64 KiB passed on flat ones. The sweeps at 8 banks of
+       256 KiB with the 256-bit ring and at 16 banks with the 256-bit ring
+       have not run on this version.
    * - CI within half an hour, loaded machine and two cores
-     - The 755 s of ``bash .ci/run`` on 8 cores at a light load failed its
-       coverage step on an exclusion that has since been removed, and beside
-       other builds the same target took 2,926 s, with the tag block's proofs
-       in ``make formal`` now as long as the tests. It has not been measured
-       on two cores, where its 3,685 s of CPU time points to well over half an
-       hour.
+     - ``bash .ci/run`` took 1,040 s on 8 cores beside other jobs, in a run
+       that failed 7 entries of ``make test`` (fixed after it) and the full
+       build's elaboration, which the kernel stopped for memory while a
+       layout and other builds ran. It has not been measured on two cores.
    * - 400 MHz for the whole bank
      - Fails by 893.1 ps (``make synth SYNTH_UNITS=bank``), from the line
        mover's park room through the request slots' pick and the stage A
@@ -110,6 +113,13 @@ Features not built or not working
        365.2 ps and hold by 2.7 ps, and its third stopped in clock tree
        synthesis at the flow's limit of hold buffers on 1,024 macro data
        pins (``make pnr``).
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
    * - test
      - reason
    * - test_mig_latency[b4_64k-swap_latency],
@@ -126,20 +136,20 @@ Features not built or not working
        Every other check of these tests passes.
    * - test_mig_latency_long[full-swap_latency],
        test_mig_latency_long[full-r1_farthest_pair],
+       test_mig_latency_long[full-r3_sixteen_parked],
        test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
-     - Strict expected failures on the two swap latency bounds (Targets).
-       Every other check passes.
-   * - test_mig_latency_long[full-r3_sixteen_parked] (slow)
-     - Fails its load check, because bank 0 took 0.375 operations per cycle
-       in the passes without the swap, below the 0.40 that the measurement
-       requires, and it misses both bounds as well. The schedule's rate for
-       the page with 16 requests held is not yet set for 16 banks.
+     - Expected failures (not strict), not run with the lane-D load count
+       (Targets).
    * - test_mig_latency_long[b16_64k_w512-swap_latency],
        test_mig_latency_long[b16_64k_w512-r1_farthest_pair],
        test_mig_latency_long[b16_64k_w512-r3_sixteen_parked],
        test_mig_latency_long[b16_64k_w512-one_bank_sixteen_parked] (slow)
-     - Expected failures (not strict) on the latency bounds alone, with no
-       result on this version.
+     - Expected failures (not strict), never run (Targets).
+   * - test_mig_random_long (slow)
+     - Strict expected failure. test_random_pins at seed 2 with three times
+       the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
+       more than 300 cycles, the longest in 318, with random backpressure on
+       every port.
    * - test_top_sweep_migration[b16_64k_w512],
        test_top_sweep_migration[b8_256k_w256] (slow)
      - Strict expected failures, not run on this version. test_random_pins at
