@@ -34,11 +34,10 @@ First review
      - requirement missed
      - 16-line window each way, commit and broadcast overlapped with the
        drain, lock budget about 170 cycles at zero load.
-     - top test_r1_farthest_pair in test_mig_latency (4 banks): with lane E
-       every request to the page is answered within 263 cycles, and the
-       entry is a strict expected failure on the other pages' bound. The
-       full build and 16 banks of 64 KiB are in doc/verification.rst, Swap
-       latency results
+     - top test_r1_farthest_pair in test_mig_latency (4 banks), a strict
+       expected failure: the page and its partner are answered in up to 310
+       cycles and other pages gain up to 36. The full build and 16 banks of
+       64 KiB are in doc/known_issues.rst
    * - R2
      - A swap into a phantom frame of a warm bank needs a victim for up to 64
        incoming lines under the lock.
@@ -480,8 +479,8 @@ architecture. Rows that name a test not yet run say so.
      - tagdir engine_exchange (an exchange over a present line and into a
        given way, data through the lane-E port); top
        test_one_bank_sixteen_parked (test_mig_latency, 4 banks), a one-bank
-       homing swap with 20 requests held at the test load, is a strict
-       expected failure: the page is answered in up to 403 cycles (8 of 78
+       homing swap with 16 requests held at the test load, is a strict
+       expected failure: the page is answered in up to 314 cycles (3 of 108
        requests over 300)
    * - L2
      - A two-bank swap at the full build's farthest pair is about 208 cycles
@@ -498,9 +497,9 @@ architecture. Rows that name a test not yet run say so.
        and 291 at the test load, 269 with the oldest-fit pick that lane E
        now uses (Oldest-fit pick).
      - top test_r1_farthest_pair and test_swap_latency at 4 banks
-       (test_mig_latency) answer the page within 263 and 295 cycles with
-       lane E, but other pages gain up to 39 cycles, so both are strict
-       expected failures on that bound. The full build's entries
+       (test_mig_latency) answer the page within 310 and 281 cycles, and
+       other pages gain up to 36 and 23 cycles, so both are strict expected
+       failures. The full build's entries
        (test_mig_latency_long[full-...], slow) are listed in
        doc/known_issues.rst
    * - L3
