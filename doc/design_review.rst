@@ -479,7 +479,7 @@ architecture. Rows that name a test not yet run say so.
      - tagdir engine_exchange (an exchange over a present line and into a
        given way, data through the lane-E port); top
        test_one_bank_sixteen_parked (test_mig_latency, 4 banks), a one-bank
-       homing swap with 16 requests held at the test load, is a strict
+       homing swap with 20 requests held at the test load, is a strict
        expected failure: the page is answered in up to 314 cycles (3 of 108
        requests over 300)
    * - L2

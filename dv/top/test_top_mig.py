@@ -213,7 +213,7 @@ LATENCY_MISSES_B4 = {
                     "(8 of 206 over 8)",
     "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 310 cycles (4 of 48 over "
                         "300), and other pages gain up to 36 cycles (17 of 226 over 8)",
-    "r3_sixteen_parked": "with 16 requests held, the page is answered within 262 cycles, but other pages gain up to "
+    "r3_sixteen_parked": "with 20 requests held, the page is answered within 262 cycles, but other pages gain up to "
                          "68 cycles (45 of 168 over 8)",
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 314 cycles (3 of 108 over 300), while "
                                "other pages of bank 0 gain at most 4 cycles",
