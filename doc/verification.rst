@@ -720,73 +720,10 @@ tiling, the ring channel's stop mask and the proximity table, 68 points
 that Verilator evaluates at elaboration and never at run time. The excluded
 bins are listed under Cover points below.
 
-The table gives ``make coverage`` after a whole ``make test`` (83
-simulations). Both figures are above the target of 90 percent in every unit
-and in total.
-
-.. list-table:: Line and branch coverage of rtl/ (``make coverage``)
-   :header-rows: 1
-
-   * - unit
-     - line points hit
-     - line
-     - branch points hit
-     - branch
-   * - agent
-     - 151 of 152
-     - 99.3 %
-     - 282 of 282
-     - 100.0 %
-   * - bank
-     - 556 of 563
-     - 98.8 %
-     - 1,160 of 1,172
-     - 99.0 %
-   * - common
-     - 20 of 20
-     - 100.0 %
-     - 42 of 42
-     - 100.0 %
-   * - csr
-     - 70 of 70
-     - 100.0 %
-     - 114 of 114
-     - 100.0 %
-   * - heat
-     - 67 of 67
-     - 100.0 %
-     - 117 of 118
-     - 99.2 %
-   * - include
-     - 18 of 18
-     - 100.0 %
-     - 4 of 4
-     - 100.0 %
-   * - mem
-     - 79 of 79
-     - 100.0 %
-     - 124 of 124
-     - 100.0 %
-   * - mig
-     - 198 of 199
-     - 99.5 %
-     - 402 of 416
-     - 96.6 %
-   * - ring
-     - 52 of 52
-     - 100.0 %
-     - 66 of 66
-     - 100.0 %
-   * - top
-     - 1 of 1
-     - 100.0 %
-     - 2 of 2
-     - 100.0 %
-   * - total
-     - 1,212 of 1,221
-     - 99.3 %
-     - 2,313 of 2,340
-     - 98.8 %
+``make coverage`` prints a table of line and branch points hit per unit
+(agent, bank, common, csr, heat, include, mem, mig, ring, top) and in total,
+and fails below the target of 90 percent in total. The README gives the
+totals of the last run.
 
 The points left unhit are mostly arms of the swap engine's state machines
 (zl2_mig_source, zl2_mig_dest) and of the tag pipeline's decisions
