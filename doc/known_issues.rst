@@ -32,8 +32,8 @@ Features not built or not working
        undecided after 30 minutes.
    * - bank units without a layout
      - mshr, tagdir_egress, heat, evict and data have no ``make pnr`` result,
-       remap and the tracker were still in the flow when this version was
-       written, and tagdir_pipe, mig and mig_xfer are not units of ``make
+       remap's layout was stopped in detail routing to free memory and the
+       tracker's has not run, and tagdir_pipe, mig and mig_xfer are not units of ``make
        pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
    * - units too large for a layout
      - The ring stop and the bridge go through ``make pnr`` by their channel
@@ -107,7 +107,8 @@ Targets
        oldest-fit pick.
    * - zl2_tracker in layout
      - It passes alone with +105.5 ps before placement (``make synth-unit
-       UNIT=zl2_tracker``), but its layout has not finished.
+       UNIT=zl2_tracker``), but it has not been laid out since its lock path
+       was fixed.
    * - layout of bank_landing
      - Its second run was routed with no DRC violation but failed setup by
        365.2 ps and hold by 2.7 ps, and its third stopped in clock tree
