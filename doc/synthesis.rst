@@ -1163,15 +1163,15 @@ and ring_ctrl, ring_data and mem_write on commit 1e88a56.
      - past PNR_MAX_CELLS, with no unit below it (Layout)
    * - remap
      - 20,265
-     - still running when this table was written, on commit 6dcaf3f (log
-       in ``build/pnr/remap/flow.log``)
+     - stopped in detail routing (30 percent done after 15 minutes, on
+       commit 6dcaf3f) to free memory for the elaboration of the full build
    * - ring_ctrl, agent_remap, agent_table, agent_rdata, agent_snoop
      - 21,426 (ring_ctrl), the others not yet synthesized by make pnr
      - not started
    * - tracker
      - 18,824
-     - still running when this table was written, with the RTL of commit
-       54c5c82 (log in ``build/pnr/tracker/flow.log``)
+     - started with the RTL of commit 54c5c82 and stopped after its
+       floorplan, not run again
    * - mshr, tagdir_egress, heat, evict
      - 27,837, 30,166, 30,515 and 37,003
      - not started. Only one layout ran at a time beside the synthesis
