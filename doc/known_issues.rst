@@ -90,11 +90,10 @@ Targets
        at 8 banks of 64 KiB passed on flat ones. The sweeps at 8 banks of
        256 KiB with the 256-bit ring and at 16 banks with the 256-bit ring
        have not run on this version.
-   * - CI within half an hour, loaded machine and two cores
-     - ``bash .ci/run`` took 1,040 s on 8 cores beside other jobs, in a run
-       that failed 7 entries of ``make test`` (fixed after it) and the full
-       build's elaboration, which the kernel stopped for memory while a
-       layout and other builds ran. It has not been measured on two cores.
+   * - CI on two cores
+     - ``bash .ci/run`` passed in 948 s on 8 cores, but it has not been
+       measured on two cores, where its CPU time points to well over half an
+       hour.
    * - 400 MHz for the whole bank
      - Fails by 893.1 ps (``make synth SYNTH_UNITS=bank``), from the line
        mover's park room through the request slots' pick and the stage A

@@ -91,7 +91,7 @@ with every missed target and known weakness, is in doc/known_issues.rst.
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % / 30.7 %, seed 41 | `make perf-migration` |
 | request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 314 cycles and 68 more | `make test` (test_mig_latency) |
 | the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: up to 293 cycles and 105 more, before the oldest-fit pick | `make test-long` (test_mig_latency_long) |
-| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 98.7 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
+| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 98.9 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover only to depth 48 of a swap's 83 cycles | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
@@ -102,7 +102,7 @@ with every missed target and known weakness, is in doc/known_issues.rst.
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 893.1 ps and zl2_tagdir_pipe by 142.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint, fill_buffer, bank_ingress and agent_lookup pass, bank_landing fails setup by 365.2 ps | `make pnr` |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | 1,040 s on 8 cores beside other jobs, in a run whose 7 failed entries were fixed after it; not measured on two cores | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 948 s (make test 761 s, 151 passed, 4 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 Every missed target and every entry of `make test-long` that has not run on
 this version is listed in doc/known_issues.rst with its reason.
