@@ -606,6 +606,26 @@ def lane_monitor(bench):
     return counts
 
 
+async def reinstall(bench, frame_page, extracted, label, no_retry=False):
+    """Install every extracted line back into its way of the frame and free its reservation."""
+    idents = {line: bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
+                                sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
+                                line_valid=1, line=got["line"])
+              for line, got in extracted.items()}
+    for line, ident in idents.items():
+        rsp = await bench.answer(ident)
+        check(rsp["ok"] and not (no_retry and rsp["retry"]), f"{label}: install of {line:#x}: {rsp}")
+        bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
+
+
+async def unlock_and_read_back(bench, lines):
+    """Unlock the frame once the engine is idle, then check every line through the cores."""
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    await bench.flush_cores()
+    await bench.read_back(lines)
+
+
 async def set_lock(bench, frame, valid=1):
     """Drive the lock as the mover would, outside the read-only phase of the step."""
     await Timer(1, unit="ns")
@@ -861,19 +881,8 @@ async def lanes_random(dut):
             check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
                   f"round {rounds}: extract of {line:#x}: {rsp}")
             extracted[line] = rsp
-        idents = {}
-        for line, got in extracted.items():
-            idents[line] = bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
-                                       sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
-                                       line_valid=1, line=got["line"])
-        for line, ident in idents.items():
-            rsp = await bench.answer(ident)
-            check(rsp["ok"] and not rsp["retry"], f"round {rounds}: install of {line:#x}: {rsp}")
-            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
-    await bench.drain()
-    await set_lock(bench, 0, valid=0)
-    await bench.flush_cores()
-    await bench.read_back(bench.pool + frame_lines)
+        await reinstall(bench, frame_page, extracted, f"round {rounds}", no_retry=True)
+    await unlock_and_read_back(bench, bench.pool + frame_lines)
     dut._log.info(f"{bench.model.completed} requests, lane E in {counts['lane_e']} cycles, "
                   f"both lanes in {counts['both']}")
     check(counts["both"] > 100, f"both lanes picked together in only {counts['both']} cycles")
@@ -1089,17 +1098,8 @@ async def lanes_write_buffer_full(dut):
         for line, rsp in extracted.items():
             check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, line),
                   f"round {rounds}: extract of {line:#x}: {rsp}")
-        idents = {line: bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
-                                    sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
-                                    line_valid=1, line=got["line"])
-                  for line, got in extracted.items()}
-        for line, ident in idents.items():
-            check((await bench.answer(ident))["ok"], f"round {rounds}: install of {line:#x}")
-            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
-    await bench.drain()
-    await set_lock(bench, 0, valid=0)
-    await bench.flush_cores()
-    await bench.read_back(bench.pool + frame_lines)
+        await reinstall(bench, frame_page, extracted, f"round {rounds}")
+    await unlock_and_read_back(bench, bench.pool + frame_lines)
     dut._log.info(f"write buffer held up to {pressure['max']} writes, lane E waited for room in "
                   f"{pressure['lane_e_held']} cycles")
     check(pressure["lane_e_held"] > 0, "lane E never waited for room in the write buffer")
@@ -1153,17 +1153,8 @@ async def lanes_oldest_fit(dut):
             extracted[line] = rsp
             rsp = await bench.answer(second[line])
             check(not rsp["present"], f"round {rounds}: second extract of {line:#x} found the line: {rsp}")
-        idents = {line: bench.issue(EOP_INSTALL, frame_page, line & 63, way=got["way"],
-                                    sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"],
-                                    line_valid=1, line=got["line"])
-                  for line, got in extracted.items()}
-        for line, ident in idents.items():
-            check((await bench.answer(ident))["ok"], f"round {rounds}: install of {line:#x}")
-            bench.reserved.discard((bench.frame_set(frame_page, line & 63), extracted[line]["way"]))
-    await bench.drain()
-    await set_lock(bench, 0, valid=0)
-    await bench.flush_cores()
-    await bench.read_back(bench.pool + frame_lines)
+        await reinstall(bench, frame_page, extracted, f"round {rounds}")
+    await unlock_and_read_back(bench, bench.pool + frame_lines)
     dut._log.info(f"lane E took {passed['takes']} queued operations, {passed['count']} of them "
                   f"past an older one")
     check(passed["count"] > 0, "lane E never took an operation past an older one")
