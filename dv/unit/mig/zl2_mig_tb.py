@@ -436,15 +436,20 @@ class Bench:
             self.entries[(bank, frame)] = self.rng.getrandbits(self.heat_w - 1) | 1
         return self.entries[(bank, frame)]
 
+    def due_answers(self, pending, width):
+        """Valid bits and packed values of the per-bank answers due this cycle, taken from pending."""
+        valid = values = 0
+        for bank in range(self.nb):
+            due = pending.get(bank)
+            if due is not None and due[0] <= self.cycle:
+                valid |= 1 << bank
+                values |= due[1] << (width * bank)
+                del pending[bank]
+        return valid, values
+
     def drive_hx(self):
         dut = self.dut
-        rsp = entries = 0
-        for bank in range(self.nb):
-            due = self.hx_pending.get(bank)
-            if due is not None and due[0] <= self.cycle:
-                rsp |= 1 << bank
-                entries |= due[1] << (self.heat_w * bank)
-                del self.hx_pending[bank]
+        rsp, entries = self.due_answers(self.hx_pending, self.heat_w)
         rd = int(dut.hx_rd_valid.value)
         wr = int(dut.hx_wr_valid.value)
         pin = int(dut.hx_pin_valid.value)
@@ -475,13 +480,7 @@ class Bench:
     def drive_pq(self):
         """Pin queries of the remap units, answered by the counter units two cycles later."""
         dut = self.dut
-        rsp = pinned = 0
-        for bank in range(self.nb):
-            due = self.pq_pending.get(bank)
-            if due is not None and due[0] <= self.cycle:
-                rsp |= 1 << bank
-                pinned |= due[1] << (REMAP_WAYS * bank)
-                del self.pq_pending[bank]
+        rsp, pinned = self.due_answers(self.pq_pending, REMAP_WAYS)
         valid = int(dut.pq_valid.value)
         frames = int(dut.pq_frames.value)
         for bank in range(self.nb):
