@@ -4,7 +4,9 @@ import itertools
 import json
 import os
 import random
+import re
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -201,18 +203,28 @@ class Case:
         return plan
 
 
-# Ring ops of zl2_defs.vh that sort the ingress slot picks
-SLOT_KINDS = {0: "request", 1: "request", 2: "request", 3: "writeback", 8: "maintenance", 11: "snoop_answer",
-              12: "completion_ack"}
+DEFS = Path(__file__).resolve().parents[2] / "rtl" / "include" / "zl2_defs.vh"
+
+
+def codes(prefix, skip=()):
+    """Names of the sized localparams PREFIX_* of zl2_defs.vh, lower case without the prefix, by value."""
+    found = re.findall(rf"localparam\s+{prefix}_(\w+)\s*=\s*\d+'d(\d+)\s*;", DEFS.read_text())
+    named = {int(value): name.lower() for name, value in found if name not in skip}
+    assert named and sorted(named) == list(range(len(named))), f"{prefix} codes of zl2_defs.vh are not 0 to N-1"
+    return tuple(named[value] for value in range(len(named)))
+
+
+# Ring ops that sort the ingress slot picks
+SLOT_OPS = {"RD_SHARED": "request", "RD_UNIQUE": "request", "UPGRADE": "request", "WRITEBACK": "writeback",
+            "MAINT": "maintenance", "SNP_ACK": "snoop_answer", "COMP_ACK": "completion_ack"}
+SLOT_KINDS = {int(re.search(rf"localparam\s+OP_{op}\s*=\s*\d+'d(\d+)", DEFS.read_text()).group(1)): kind
+              for op, kind in SLOT_OPS.items()}
 LANE_D_SOURCES = ("repair", "tracker", "fill", "replay")
 LANE_D_KINDS = LANE_D_SOURCES + ("request", "writeback", "maintenance", "snoop_answer", "completion_ack",
                                  "other_slot")
-XF_OPS = ("scan", "reserve", "lock", "stream", "unlock", "abort")
-MIG_SUBS = ("frame_req", "frame_rsp", "tbl_reserve", "tbl_rsp", "tbl_commit", "tbl_release", "tbl_done",
-            "presence", "lock", "locked", "stream", "heat", "unlock", "finish", "cancel", "pin", "line",
-            "line_credit", "handoff", "xfer_end")
-EOP_KINDS = ("scan", "reserve", "extract", "install", "evict", "quarantine", "trk_reserve", "trk_release", "replay",
-             "exchange")
+XF_OPS = codes("XF")
+MIG_SUBS = codes("MIG", skip=("SUB_DATAPATH_MIN",))
+EOP_KINDS = codes("EOP")
 MOVER_OUTSTANDING = 8
 
 
