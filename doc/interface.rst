@@ -629,8 +629,13 @@ Once both frames are locked the table changes are committed, so a swap always
 completes from there. An uncorrectable data error or a tag parity error on a
 line in transfer does not stop it. The line is handled as described below, and
 a pin that moved the page reports DONE. A parity error found in a remap table
-row before the lock cancels the swap, and a pin ends with FAILED (cause 4 or
-6).
+row before the lock cancels the swap, and a pin ends with FAILED. The cause
+is 6 when one of the swap's lookups (the page's home row or the frame's
+occupant) reads the bad row, and 4 when the error is met while the swap
+reserves its table entries, because a set that fails parity is quarantined
+and a reservation that finds no usable entry reports no table space. Which of
+the two a pin sees depends on whether its lookups had passed the row before
+the error appeared.
 
 A clk reset abandons every swap in flight with the rest of the cache state.
 The remap tables come back empty, so every page is in its own frame again and

@@ -332,11 +332,6 @@ Weaknesses found
      - A frame pinned while every entry of its counter set already held a
        pin has no counter entry, so the pin query cannot report it, and a
        homing swap that would move it can still be named and then refused.
-   * - cause of a remap parity error before the lock
-     - The cause table gives 6 for a remap parity error on the page, while
-       the swap description allows 4 or 6, and the RTL answers 4 in
-       test_remap_parity_before_lock, which accepts either. The
-       specification does not settle it yet.
    * - lane E under demand on one sub-bank
      - Lane E never takes a sub-bank that demand picks in every cycle, so an
        engine operation can wait as long as such a stream lasts. The tag
