@@ -97,6 +97,14 @@ in cluster k/2, and banks 2c and 2c+1 sit at the stop of cluster c. The stops
 go bridge 0, the first half of the clusters, bridge 1, then the rest, so the
 full build reads M0 C0 C1 C2 C3 M1 C4 C5 C6 C7 around the ring.
 
+A bank, an agent or a ring stop learns its own number from an input port
+(bank_id, cluster_id, stop_id) that zl2_top ties to the loop index, not from
+a parameter. All 16 banks are then one module, which is hardened once and
+placed 16 times, and the same goes for the agents and the stops. It also
+lets a simulator compile one bank for all of them. Every use of the number
+(the own ring endpoint, "is this frame mine", the ring's routing mask) is
+combinational logic on the port.
+
 Addresses
 ---------
 

@@ -634,3 +634,57 @@ description of the change.
        from an entry held for that cycle would leave the select only the
        set bits. Not done.
      - ``make synth-unit UNIT=zl2_tagdir_pipe`` (open)
+
+Identity ports
+--------------
+
+The change that turns the bank, cluster and stop numbers from parameters
+into input ports tied to constants in zl2_top (doc/architecture.rst, Builds
+and parameters) was reviewed from the requirements and a description of the
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - With one cluster, CLUSTER_W = log2(NUM_BANKS/2) is zero, and a port
+       declared [CLUSTER_W-1:0] becomes [-1:0].
+     - lint of a shipped build
+     - No fix needed. zl2_defs.vh already clamps BANK_W and CLUSTER_W to at
+       least one bit, and the smallest shipped build (make pnr) has four
+       banks in two clusters, so cluster_id is one bit wide there.
+     - ``make lint`` (all four builds)
+   * - S2
+     - In a flattened run of the whole top, the identity ports are gone and
+       the false path would name no object.
+     - none
+     - The false path is set only where the ports exist (``get_ports
+       -quiet`` and a guard in syn/synth_unit.sh, syn/time_stages.sh and the
+       make pnr SDC). make synth keeps the banks, agents and stops as black
+       boxes at the top, and make pnr lays out units alone, so neither
+       flattens the ties into 16 different banks.
+     - ``make synth-unit UNIT=zl2_bank_ingress``
+   * - S3
+     - A port that moves after reset, or two banks tied to one number, would
+       pass every checker, since the checkers compare against the same port.
+     - none
+     - Each bound checker that takes an identity port asserts it known and
+       stable out of reset (a_bank_id_static, a_cluster_id_static,
+       a_stop_id_static). The numbers are distinct by construction, because
+       each is the index of its own generate loop in zl2_top.
+     - tagdir, agent and ring unit benches; every top-level test
+   * - S4
+     - A routing mask computed from stop_id with a modulo by NUM_STOPS would
+       put a divider on a signal.
+     - none
+     - No fix needed. ccw_stop_mask compares the stop index with stop_id
+       and subtracts, with no modulo or divide. Its output is a static
+       mask, and only the selection by a flit's destination stop is timed,
+       as before.
+     - ring unit bench (every stop of the 4, 8 and 16-bank rings)

@@ -38,6 +38,33 @@ Core k belongs to cluster k/2 and is core k%2 within it. Banks 2c and 2c+1
 sit at the ring stop of cluster c. Software and cores only ever see OS
 physical addresses. Migration between banks changes latency and nothing else.
 
+Inside the block, each bank, agent and ring stop has an identity port in
+place of a number parameter, so that one hardened bank (or agent, or stop)
+can be placed at every position. zl2_top ties each to a constant. The ports
+must not change after reset, and make synth and make pnr set a false path
+from them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - port
+     - width
+     - value
+   * - zl2_bank
+     - bank_id
+     - log2(NUM_BANKS)
+     - bank number, 0 to NUM_BANKS-1
+   * - zl2_agent
+     - cluster_id
+     - log2(NUM_BANKS/2)
+     - cluster number, 0 to NUM_BANKS/2-1
+   * - zl2_ring
+     - stop_id
+     - 4
+     - stop number, 0 to NUM_BANKS/2+1 (bridge 0 at 0, bridge 1 at
+       NUM_BANKS/4+1)
+
 Clocks and resets
 -----------------
 

@@ -26,13 +26,13 @@ which change constants, so one instance of each is enough:
      - ring stops, agents, banks, bridges and the register block as black
        boxes, so only the glue is left
    * - ring
-     - zl2_ring, STOP_ID 1 (a cluster stop)
+     - zl2_ring, stop_id left free
      - flattened
    * - agent
-     - zl2_agent, CLUSTER_ID 0
+     - zl2_agent, cluster_id left free
      - hierarchy kept, so the report gives each submodule
    * - bank
-     - zl2_bank, BANK_ID 0
+     - zl2_bank, bank_id left free
      - hierarchy kept (a flattened bank ran for more than 15 minutes in
        generic mapping without finishing)
    * - mem
@@ -817,29 +817,27 @@ instantiates it:
      - BRIDGE_ID 0
    * - ring
      - zl2_ring
-     - STOP_ID 1 (a cluster stop)
+     - none
    * - agent
      - zl2_agent
-     - CLUSTER_ID 0
+     - none
    * - agent_remap, agent_lookup, agent_table, agent_rdata, agent_snoop
-     - the module of that name with the zl2\_ prefix, as cluster 0 holds
-       it
-     - CLUSTER_ID 0 (table and snoop unit), LOOKUP_SLOTS 4 (table and
-       lookups)
+     - the module of that name with the zl2\_ prefix, as an agent holds it
+     - LOOKUP_SLOTS 4 (table and lookups)
    * - ring_ctrl, ring_data
-     - zl2_ring_channel, the control and the data channel of stop 1
+     - zl2_ring_channel, the control and the data channel of a cluster stop
      - the values that zl2_ring gives each channel (flit width, lanes,
-       destination field, age limits and the stop's own)
+       destination field and age limits)
    * - mem_write
      - zl2_mem_write, the write path of bridge 0
      - none
    * - place, bank_landing, tracker, fill_buffer, remap, maint, mshr,
        tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
        tagdir_array, data, mig_xfer
-     - the module of that name with the zl2\_ prefix, as bank 0 holds it
-     - BANK_ID 0, and the local parameters of zl2_bank and zl2_tagdir that
-       a unit takes: SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 8, LAND_W 5
-       (LAND_ENTRIES 32) and DAT_DEPTH 7
+     - the module of that name with the zl2\_ prefix, as a bank holds it
+     - the local parameters of zl2_bank and zl2_tagdir that a unit takes:
+       SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 8, LAND_W 5 (LAND_ENTRIES 32)
+       and DAT_DEPTH 7
 
 The agent (119,053 cells after the flow's synthesis), the ring stop (95,066)
 and the bridge (98,288) are past PNR_MAX_CELLS, so their submodules go

@@ -138,9 +138,8 @@ writes its cover points as YAML next to its build (coverage_<test>.yml) and
 its measured figures as figures_<test>.json.
 
 The top-level entries of dv/top/test_top.py are listed below. The 16-bank
-and full models are hierarchical builds that keep only the top's ports
-public and have no coverage (Build time of the large models), so the
-entries on them drive the ports alone.
+and full models are built without coverage (Build time of the large
+models), and the latency entries of dv/top/test_top_mig.py share them.
 
 .. list-table:: Top-level entries of dv/top/test_top.py
    :header-rows: 1

@@ -14,9 +14,9 @@ mkdir -p "$out"
 # Name, module, parameters, black boxes, keep hierarchy. The top keeps the
 # units as black boxes, and each unit is measured on its own. The bank goes
 # first because it takes longest.
-units="bank|zl2_bank|BANK_ID=0||1
-agent|zl2_agent|CLUSTER_ID=0||1
-ring|zl2_ring|STOP_ID=1||0
+units="bank|zl2_bank|||1
+agent|zl2_agent|||1
+ring|zl2_ring|||0
 mem|zl2_mem|BRIDGE_ID=0||1
 csr|zl2_csr|||0
 top|zl2_top||zl2_ring zl2_agent zl2_bank zl2_mem zl2_csr|0"

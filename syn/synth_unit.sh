@@ -96,6 +96,15 @@ if {[llength [get_ports -quiet clk]]} {
 set inputs [delete_from_list \$inputs [get_ports -quiet rst_n]]
 set_input_delay $io_delay -clock clk \$inputs
 set_output_delay $io_delay -clock clk [all_outputs]
+# The identity ports (bank_id, cluster_id, stop_id) are tied to constants
+# by zl2_top, so no path starts there. A false path rather than
+# set_case_analysis keeps every bank number timed, since one netlist is
+# placed for all of them.
+set identity [get_ports -quiet {bank_id* cluster_id* stop_id*}]
+if {[llength \$identity]} {
+  set_false_path -from \$identity
+}
+
 report_checks -path_delay max -group_path_count 3 -digits 1
 report_wns -digits 1
 report_tns -digits 1

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Time cluster stop 1 with its agent and two banks. The wrapper is
 # synthesized around black boxes and linked to the unit netlists that
-# syn/synth.sh left in BUILD_DIR (ring, agent, bank). Bank 1 uses the bank 0
-# netlist, since BANK_ID changes only constants.
+# syn/synth.sh left in BUILD_DIR (ring, agent, bank). Both banks use the one
+# bank netlist and differ only in the constant on bank_id.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 

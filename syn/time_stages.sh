@@ -24,6 +24,15 @@ create_clock -name clk -period $clock_ps [get_ports clk]
 set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay $io_delay -clock clk \$inputs
 set_output_delay $io_delay -clock clk [all_outputs]
+# The identity ports (bank_id, cluster_id, stop_id) are tied to constants
+# by zl2_top, so no path starts there. A false path rather than
+# set_case_analysis keeps every bank number timed, since one netlist is
+# placed for all of them.
+set identity [get_ports -quiet {bank_id* cluster_id* stop_id*}]
+if {[llength \$identity]} {
+  set_false_path -from \$identity
+}
+
 
 # Leaf cells below an instance, through every level of its hierarchy
 proc leaf_cells {path} {

@@ -192,11 +192,11 @@ module zl2_cluster_timing #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .STOP_ID(STOP)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_ring (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(STOP[STOP_W-1:0]),
       .s_req_valid(req_valid),
       .s_req_ready(req_ready),
       .s_req_flit(req_flit),
@@ -230,11 +230,11 @@ module zl2_cluster_timing #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .CLUSTER_ID(0)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_agent (
       .clk(clk),
       .rst_n(rst_n),
+      .cluster_id({CLUSTER_W{1'b0}}),
       .init_done(init_done),
       .s_req_valid(s_req_valid),
       .s_req_ready(s_req_ready),
@@ -302,15 +302,18 @@ module zl2_cluster_timing #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam integer EP = 1 + bank;
 
+      localparam integer BANK_NUM_I = bank;
+      localparam [BANK_W-1:0] BANK_NUM = BANK_NUM_I[BANK_W-1:0];
+
       zl2_bank #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(bank)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_bank (
           .clk(clk),
           .rst_n(rst_n),
+          .bank_id(BANK_NUM),
           .m_ring_req_valid(req_valid[EP]),
           .m_ring_req_ready(req_ready[EP]),
           .m_ring_req_flit(req_flit[EP*CF_W+:CF_W]),

@@ -151,15 +151,18 @@ module zl2_mig_xfer_formal #(
       wire [WAYS-1:0] rsv_ways;
       // verilator lint_on UNUSEDSIGNAL
 
+      localparam integer BANK_NUM_I = gb;
+      localparam [BANK_W-1:0] BANK_NUM = BANK_NUM_I[BANK_W-1:0];
+
       zl2_mig_xfer #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(gb)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) dut (
           .clk(clk),
           .rst_n(rst_n),
+          .bank_id(BANK_NUM),
           .xf_cmd_valid(cmd_valid[gb]),
           .xf_cmd_ready(cmd_ready[gb]),
           .xf_cmd_op(cmd_op[gb]),

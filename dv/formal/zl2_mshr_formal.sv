@@ -149,11 +149,11 @@ module zl2_mshr_formal #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(0),
       .ENTRIES(ENTRIES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id({BANK_W{1'b0}}),
       .s_miss_valid(s_miss_valid),
       .s_miss_ready(s_miss_ready),
       .s_miss_flit(s_miss_flit),

@@ -332,8 +332,7 @@ module zl2_remap_formal #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(unit)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) dut (
           .clk(clk),
           .rst_n(rst_n),

@@ -229,9 +229,9 @@ module zl2_tagdir_formal #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W)
   ) u_decide (
+      .bank_id(BANK_ID[BANK_W-1:0]),
       .c_valid_reg(c_valid_reg),
       .c_kind_reg(c_kind_reg),
       .c_op_reg(c_op_reg),

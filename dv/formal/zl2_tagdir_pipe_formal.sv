@@ -315,7 +315,6 @@ module zl2_tagdir_pipe_formal #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W),
       .WBUF_DEPTH(WBUF_DEPTH),
       .SLOT_W(SLOT_W),
@@ -324,6 +323,7 @@ module zl2_tagdir_pipe_formal #(
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(BANK_ID[BANK_W-1:0]),
       .array_ready(array_ready),
       .slot_valid(slot_valid),
       .slot_index(slot_index),

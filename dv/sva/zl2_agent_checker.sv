@@ -3,11 +3,11 @@ module zl2_agent_checker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter CLUSTER_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    cluster_id,
     init_done,
     s_req_valid,
     s_req_ready,
@@ -68,11 +68,9 @@ module zl2_agent_checker #(
 
   `include "zl2_defs.vh"
 
-  localparam integer CLUSTER_ID_I = CLUSTER_ID;
-  localparam [STOP_W-1:0] CLUSTER_NUM = CLUSTER_ID_I[STOP_W-1:0];
-
   input logic clk;
   input logic rst_n;
+  input logic [CLUSTER_W-1:0] cluster_id;
   input logic init_done;
   input logic s_req_valid;
   input logic s_req_ready;
@@ -132,7 +130,12 @@ module zl2_agent_checker #(
 
   logic [EP_W-1:0] agent_endpoint;
 
-  assign agent_endpoint = agent_ep(CLUSTER_NUM);
+  assign agent_endpoint = agent_ep(widen_cluster(cluster_id));
+
+  // The cluster number is a tie-off
+  a_cluster_id_static :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(cluster_id) && $stable(cluster_id));
 
   // Nothing is taken in reset or before the banks have swept
   a_req_ready_init :
@@ -279,11 +282,11 @@ bind zl2_agent zl2_agent_checker #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
-    .REMAP_ENTRIES(REMAP_ENTRIES),
-    .CLUSTER_ID(CLUSTER_ID)
+    .REMAP_ENTRIES(REMAP_ENTRIES)
 ) u_agent_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .cluster_id(cluster_id),
     .init_done(init_done),
     .s_req_valid(s_req_valid),
     .s_req_ready(s_req_ready),

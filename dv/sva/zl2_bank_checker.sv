@@ -3,8 +3,7 @@ module zl2_bank_checker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,8 +64,7 @@ bind zl2_bank zl2_bank_checker #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
-    .REMAP_ENTRIES(REMAP_ENTRIES),
-    .BANK_ID(BANK_ID)
+    .REMAP_ENTRIES(REMAP_ENTRIES)
 ) u_bank_checker (
     .clk(clk),
     .rst_n(rst_n),

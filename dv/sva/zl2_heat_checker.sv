@@ -3,11 +3,11 @@ module zl2_heat_checker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,
     input logic acc_valid,
     input logic access_taken,
     input logic cmd_valid,
@@ -41,8 +41,6 @@ module zl2_heat_checker #(
   end
 
   assign off = !rst_n || !armed;
-
-  localparam integer OWN_CLUSTER = BANK_ID / 2;
 
   // Counter commands come one at a time and always find room
   a_one_command :
@@ -93,12 +91,12 @@ module zl2_heat_checker #(
 
   a_fc_own_bank :
   assert property (@(posedge clk) disable iff (off)
-      fc_rsp_valid && fc_rsp_ok |-> fc_rsp_frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]);
+      fc_rsp_valid && fc_rsp_ok |-> fc_rsp_frame[BANK_W-1:0] == bank_id);
 
   // Never triggers for the bank's own cluster
   a_trigger_remote :
   assert property (@(posedge clk) disable iff (off)
-      trig_valid |-> trig_cluster != OWN_CLUSTER[CLUSTER_W-1:0]);
+      trig_valid |-> trig_cluster != bank_cluster(bank_id));
 
   // A pinned entry is valid, and the load counts the valid entries
   logic pin_without_entry;
@@ -139,11 +137,11 @@ bind zl2_heat zl2_heat_checker #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
-    .REMAP_ENTRIES(REMAP_ENTRIES),
-    .BANK_ID(BANK_ID)
+    .REMAP_ENTRIES(REMAP_ENTRIES)
 ) u_heat_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .bank_id(bank_id),
     .acc_valid(access_valid_reg),
     .access_taken(access_taken),
     .cmd_valid(cmd_valid),

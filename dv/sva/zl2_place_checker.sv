@@ -3,11 +3,11 @@ module zl2_place_checker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,
     input logic trig_valid,
     input logic take,
     input logic busy_reg,
@@ -48,7 +48,7 @@ module zl2_place_checker #(
   // A page never moves to the bank that holds it, and the frame is this bank's
   a_mv_elsewhere :
   assert property (@(posedge clk) disable iff (off)
-      mv_valid |-> mv_dest != BANK_ID[BANK_W-1:0] && mv_frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0]);
+      mv_valid |-> mv_dest != bank_id && mv_frame[BANK_W-1:0] == bank_id);
 
   // The proximity request holds until answered
   a_prox_hold :
@@ -102,11 +102,11 @@ bind zl2_place zl2_place_checker #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
-    .REMAP_ENTRIES(REMAP_ENTRIES),
-    .BANK_ID(BANK_ID)
+    .REMAP_ENTRIES(REMAP_ENTRIES)
 ) u_place_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .bank_id(bank_id),
     .trig_valid(trig_valid),
     .take(take),
     .busy_reg(busy_reg),

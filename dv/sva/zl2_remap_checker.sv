@@ -3,8 +3,7 @@ module zl2_remap_checker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -311,8 +310,7 @@ bind zl2_remap zl2_remap_checker #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
-    .REMAP_ENTRIES(REMAP_ENTRIES),
-    .BANK_ID(BANK_ID)
+    .REMAP_ENTRIES(REMAP_ENTRIES)
 ) u_remap_checker (
     .clk(clk),
     .rst_n(rst_n),

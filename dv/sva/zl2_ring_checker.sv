@@ -9,12 +9,12 @@ module zl2_ring_offer_checker #(
     parameter int STOP_W = 4,
     parameter int PORT_W = 2,
     parameter int NUM_STOPS = 10,
-    parameter int STOP_ID = 0,
     parameter int ENDPOINT = 0,
     parameter logic [1:0] LANE_CODE = 2'd0
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic [STOP_W-1:0] stop_id,
     input logic              valid,
     input logic              ready,
     input logic [FLIT_W-1:0] flit
@@ -37,7 +37,7 @@ module zl2_ring_offer_checker #(
 
   a_offer_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid |-> src_stop == STOP_ID && src_port == ENDPOINT);
+      valid |-> src_stop == stop_id && src_port == ENDPOINT);
 
   a_offer_destination :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,11 +52,11 @@ module zl2_ring_direction_checker #(
     parameter int STOP_W = 4,
     parameter int PORT_W = 2,
     parameter int NUM_STOPS = 10,
-    parameter int STOP_ID = 0,
     parameter int DIRECTION = 0
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic [       STOP_W-1:0] stop_id,
     input  logic [FLIT_W+STOP_W+1:0] in_slot,
     input  logic [FLIT_W+STOP_W+1:0] out_slot,
     input  logic                     taken,
@@ -92,10 +92,10 @@ module zl2_ring_direction_checker #(
   wire [STOP_W-1:0] out_reserver = out_slot[FLIT_W+:STOP_W];
   wire [FLIT_W-1:0] out_flit = out_slot[FLIT_W-1:0];
 
-  assign in_here = in_valid && stop_of(in_flit[DST_LSB+:EP_W]) == STOP_ID;
+  assign in_here = in_valid && stop_of(in_flit[DST_LSB+:EP_W]) == stop_id;
   assign in_port = port_of(in_flit[DST_LSB+:EP_W]);
   wire               in_transit = in_valid && !in_here;
-  wire               in_ours = in_reserved && in_reserver == STOP_ID;
+  wire               in_ours = in_reserved && in_reserver == stop_id;
 
   // Previous cycle, kept once for every check below
   logic              past_live;
@@ -151,7 +151,7 @@ module zl2_ring_direction_checker #(
 
   a_mark_only_own :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !in_reserved |=> !out_reserved || out_reserver == STOP_ID);
+      !in_reserved |=> !out_reserved || out_reserver == stop_id);
 
   a_mark_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) in_ours |=> !out_reserved);
@@ -187,10 +187,10 @@ module zl2_ring_direction_checker #(
     source = stop_of(in_flit[SRC_LSB+:EP_W]);
     destination = stop_of(in_flit[DST_LSB+:EP_W]);
     if (DIRECTION == 0) begin
-      from_source = cw_distance(source, STOP_ID);
+      from_source = cw_distance(source, stop_id);
       source_to_destination = cw_distance(source, destination);
     end else begin
-      from_source = cw_distance(STOP_ID, source);
+      from_source = cw_distance(stop_id, source);
       source_to_destination = cw_distance(destination, source);
     end
   end
@@ -257,11 +257,11 @@ module zl2_ring_channel_checker #(
     parameter int STOP_W = 4,
     parameter int PORT_W = 2,
     parameter int NUM_STOPS = 10,
-    parameter int STOP_ID = 0,
     parameter logic [LANES*2-1:0] LANE_CODES = '0
 ) (
     input logic                      clk,
     input logic                      rst_n,
+    input logic [        STOP_W-1:0] stop_id,
     input logic [       LANES*3-1:0] s_valid,
     input logic [       LANES*3-1:0] s_ready,
     input logic [LANES*3*FLIT_W-1:0] s_flit,
@@ -303,10 +303,10 @@ module zl2_ring_channel_checker #(
     for (int c = 0; c < CANDIDATES; c++) begin
       int dst_stop;
       dst_stop = stop_of(head_flit[c*FLIT_W+DST_LSB+:EP_W]);
-      head_local[c] = head_valid[c] && (dst_stop == STOP_ID);
-      head_cw[c] = head_valid[c] && (dst_stop != STOP_ID) &&
-          (2 * cw_distance(STOP_ID, dst_stop) <= NUM_STOPS);
-      head_ccw[c] = head_valid[c] && (dst_stop != STOP_ID) && !head_cw[c];
+      head_local[c] = head_valid[c] && (dst_stop == stop_id);
+      head_cw[c] = head_valid[c] && (dst_stop != stop_id) &&
+          (2 * cw_distance(stop_id, dst_stop) <= NUM_STOPS);
+      head_ccw[c] = head_valid[c] && (dst_stop != stop_id) && !head_cw[c];
     end
   end
 
@@ -346,12 +346,12 @@ module zl2_ring_channel_checker #(
           .STOP_W(STOP_W),
           .PORT_W(PORT_W),
           .NUM_STOPS(NUM_STOPS),
-          .STOP_ID(STOP_ID),
           .ENDPOINT(c % 3),
           .LANE_CODE(LANE_CODES[(c/3)*2+:2])
       ) u_offer (
           .clk  (clk),
           .rst_n(rst_n),
+          .stop_id(stop_id),
           .valid(s_valid[c]),
           .ready(s_ready[c]),
           .flit (s_flit[c*FLIT_W+:FLIT_W])
@@ -379,11 +379,11 @@ module zl2_ring_channel_checker #(
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
       .NUM_STOPS(NUM_STOPS),
-      .STOP_ID(STOP_ID),
       .DIRECTION(0)
   ) u_cw (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .in_slot(s_cw_slot),
       .out_slot(m_cw_slot),
       .taken(|taken_cw),
@@ -402,11 +402,11 @@ module zl2_ring_channel_checker #(
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
       .NUM_STOPS(NUM_STOPS),
-      .STOP_ID(STOP_ID),
       .DIRECTION(1)
   ) u_ccw (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .in_slot(s_ccw_slot),
       .out_slot(m_ccw_slot),
       .taken(|taken_ccw),
@@ -448,7 +448,7 @@ module zl2_ring_channel_checker #(
     for (genvar slot = 0; slot < 6; slot++) begin : g_slot
       a_eject_destination :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_valid[slot] |-> m_flit[slot*FLIT_W+DST_LSB+:EP_W] == {STOP_ID[STOP_W-1:0], 2'(slot / 2)});
+          m_valid[slot] |-> m_flit[slot*FLIT_W+DST_LSB+:EP_W] == {stop_id, 2'(slot / 2)});
     end
   endgenerate
 
@@ -457,6 +457,7 @@ endmodule
 module zl2_ring_checker (
     clk,
     rst_n,
+    stop_id,
     s_req_valid,
     s_req_ready,
     s_req_flit,
@@ -499,12 +500,12 @@ module zl2_ring_checker (
   parameter BANK_BYTES = 2097152;
   parameter RING_DATA_W = 512;
   parameter REMAP_ENTRIES = 1024;
-  parameter STOP_ID = 0;
 
   `include "zl2_defs.vh"
 
   input logic clk;
   input logic rst_n;
+  input logic [STOP_W-1:0] stop_id;
   input logic [2:0] s_req_valid;
   input logic [2:0] s_req_ready;
   input logic [3*CF_W-1:0] s_req_flit;
@@ -543,6 +544,11 @@ module zl2_ring_checker (
   input logic [6*DF_W-1:0] data_head_flit;
   input logic [5:0] data_head_taken;
 
+  // The stop number is a tie-off
+  a_stop_id_static :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(stop_id) && $stable(stop_id));
+
   // Control ring, lanes RSP, SNP, REQ
   zl2_ring_channel_checker #(
       .FLIT_W(CF_W),
@@ -554,11 +560,11 @@ module zl2_ring_checker (
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
       .NUM_STOPS(NUM_STOPS),
-      .STOP_ID(STOP_ID),
       .LANE_CODES({LANE_REQ, LANE_SNP, LANE_RSP})
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .s_valid({s_req_valid, s_snp_valid, s_rsp_valid}),
       .s_ready({s_req_ready, s_snp_ready, s_rsp_ready}),
       .s_flit({s_req_flit, s_snp_flit, s_rsp_flit}),
@@ -586,11 +592,11 @@ module zl2_ring_checker (
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
       .NUM_STOPS(NUM_STOPS),
-      .STOP_ID(STOP_ID),
       .LANE_CODES({1'b0, LANE_MIG, 1'b0, LANE_DAT})
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .s_valid({s_mig_valid, s_dat_valid}),
       .s_ready({s_mig_ready, s_dat_ready}),
       .s_flit({s_mig_flit, s_dat_flit}),
@@ -613,11 +619,11 @@ bind zl2_ring zl2_ring_checker #(
     .NUM_BANKS(NUM_BANKS),
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
-    .REMAP_ENTRIES(REMAP_ENTRIES),
-    .STOP_ID(STOP_ID)
+    .REMAP_ENTRIES(REMAP_ENTRIES)
 ) u_ring_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .stop_id(stop_id),
     .s_req_valid(s_req_valid),
     .s_req_ready(s_req_ready),
     .s_req_flit(s_req_flit),

@@ -4,11 +4,11 @@ module zl2_tagdir_checker #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SLOT_W = 5
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,
     input logic slot_take,
     input logic trk_op_take,
     input logic fill_op_take,
@@ -134,6 +134,11 @@ module zl2_tagdir_checker #(
   `include "zl2_defs.vh"
 
   localparam DAT_DEPTH = 7;
+
+  // The bank number is a tie-off
+  a_bank_id_static :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(bank_id) && $stable(bank_id));
 
   // One operation enters the pipeline per cycle
   a_one_pick :
@@ -282,7 +287,7 @@ module zl2_tagdir_checker #(
   // The home queue carries only MISS and MERGE for this bank
   a_home_to_self :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_home_valid |-> m_home_flit[CF_DST_LSB+:EP_W] == bank_ep(BANK_ID[STOP_W-1:0])
+      m_home_valid |-> m_home_flit[CF_DST_LSB+:EP_W] == bank_ep(widen_bank(bank_id))
       && (m_home_flit[CF_OP_LSB+:OP_W] == OP_MISS || m_home_flit[CF_OP_LSB+:OP_W] == OP_MERGE));
 
   // An access event belongs to a slot request that leaves the pipeline
@@ -499,11 +504,11 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .BANK_BYTES(BANK_BYTES),
     .RING_DATA_W(RING_DATA_W),
     .REMAP_ENTRIES(REMAP_ENTRIES),
-    .BANK_ID(BANK_ID),
     .SLOT_W(SLOT_W)
 ) u_tagdir_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .bank_id(bank_id),
     .slot_take(slot_take),
     .trk_op_take(trk_op_take),
     .fill_op_take(fill_op_take),

@@ -23,12 +23,7 @@ MIGRATION_MODULE = "zl2_mig_tests"
 # the design, which shrinks the generated code and its VPI tables.
 BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
 
-# The 16-bank and full models keep only the top's ports public, are built
-# without coverage and verilate each bank, agent and ring stop apart
-# (zl2_top_hier.vlt). Their entries drive the ports alone, because nothing
-# inside a hierarchical block is visible to the bench.
-LEAN_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_public.vlt"),
-             zl2_sim.HIERARCHICAL, str(TOP / "zl2_top_hier.vlt")]
+# The 16-bank and full models are built without coverage
 LEAN = {"b16_64k_w256", "b16_64k_w512", "full"}
 
 CONFIGS = {
@@ -76,14 +71,9 @@ def model_parameters(config):
     return parameters
 
 
-def build_arguments(config):
-    return LEAN_ARGS if config in LEAN else BUILD_ARGS
-
-
 def build_model(config):
     return zl2_sim.build(model_name(config), "zl2_top", zl2_sim.file_list("zl2.f"),
-                         model_parameters(config), build_arguments(config),
-                         coverage=config not in LEAN)
+                         model_parameters(config), BUILD_ARGS, coverage=config not in LEAN)
 
 
 def run_top(name, config, testcases, seed=1, seeds=(), scale=None, module=MODULE, migration_seeds=()):
@@ -110,7 +100,7 @@ def run_top(name, config, testcases, seed=1, seeds=(), scale=None, module=MODULE
                      + [f"test_random_migration/seed={s}" for s in migration_seeds])
     (zl2_sim.build_root() / name).mkdir(parents=True, exist_ok=True)
     zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), module, str(TOP), parameters=parameters,
-                build_args=build_arguments(config), testcase=testcases, seed=seed, extra_env=environment,
+                build_args=BUILD_ARGS, testcase=testcases, seed=seed, extra_env=environment,
                 model=model_name(config), coverage=config not in LEAN)
 
 

@@ -14,7 +14,7 @@ TOP = Path(__file__).resolve().parent
 sys.path[:0] = [str(DV), str(TOP)]
 
 import zl2_sim  # noqa: E402
-from test_top import BUILD_ARGS  # noqa: E402
+from test_top import BUILD_ARGS, LEAN  # noqa: E402
 
 MODULE = "zl2_mig_tests"
 
@@ -36,8 +36,10 @@ class LatencyMiss(AssertionError):
 
 
 def model_name(config):
-    """The four-bank model is the one test_top_small builds; the others have their own."""
-    return "top_small" if config == "b4_64k" else f"mig_{config}"
+    """The four-bank, 16-bank and full models are the ones of dv/top/test_top.py."""
+    if config == "b4_64k":
+        return "top_small"
+    return f"top_{config}" if config in LEAN else f"mig_{config}"
 
 
 def model_parameters(config):
@@ -69,7 +71,7 @@ def run_cases(name, config, module, testcases, seed, extra_env=None):
     zl2_sim.run(name, "zl2_top", zl2_sim.file_list("zl2.f"), module, str(TOP),
                 parameters=model_parameters(config), build_args=BUILD_ARGS, testcase=testcases, seed=seed,
                 extra_env={**environment(config, seed, out), **(extra_env or {})},
-                model=model_name(config))
+                model=model_name(config), coverage=config not in LEAN)
     return out
 
 

@@ -8,11 +8,11 @@ module zl2_agent #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter CLUSTER_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    cluster_id,
     init_done,
     s_req_valid,
     s_req_ready,
@@ -90,15 +90,12 @@ module zl2_agent #(
   localparam WIDE = BEATS_PER_LINE == 1;
   localparam MAP_W = EP_W + CORE_W + TXN_W + LINE_ADDR_W + CPN_W;
   localparam MAP_DEPTH = 8;
-  localparam integer CLUSTER_ID_I = CLUSTER_ID;
-  localparam [STOP_W-1:0] CLUSTER_NUM = CLUSTER_ID_I[STOP_W-1:0];
-  localparam integer CORE_BASE_I = CLUSTER_ID * 2;
-  localparam [CORE_W-1:0] CORE_BASE = CORE_BASE_I[CORE_W-1:0];
   localparam integer LAST_LOW_STOP_I = NUM_CLUSTERS / 2;
   localparam [STOP_W-1:0] LAST_LOW_STOP = LAST_LOW_STOP_I[STOP_W-1:0];
 
   input clk;
   input rst_n;
+  input [CLUSTER_W-1:0] cluster_id;
   input init_done;
 
   // Requests
@@ -181,7 +178,9 @@ module zl2_agent #(
   input [PORTS-1:0] s_ring_data_valid;
   input [PORTS*DF_W-1:0] s_ring_data_flit;
 
-  wire [EP_W-1:0] agent_endpoint = agent_ep(CLUSTER_NUM);
+  wire [STOP_W-1:0] cluster_num = widen_cluster(cluster_id);
+  wire [CORE_W-1:0] core_base = {cluster_num[CORE_W-2:0], 1'b0};
+  wire [EP_W-1:0] agent_endpoint = agent_ep(cluster_num);
 
   // Cluster-side readies stay low in reset even if init_done is still high
   wire ports_open = init_done && rst_n;
@@ -283,7 +282,7 @@ module zl2_agent #(
       assign ctrl_unexpected[port] = ctrl_on &&
           (!(is_credit || is_answer || is_fill || is_refuse || is_snoop) ||
           ctrl_dst != agent_endpoint || ctrl_lane != (is_snoop ? LANE_SNP : LANE_RSP) ||
-          (!is_credit && ctrl_core[CORE_W-1:1] != CORE_BASE[CORE_W-1:1]));
+          (!is_credit && ctrl_core[CORE_W-1:1] != core_base[CORE_W-1:1]));
 
       wire [DF_W-1:0] data = s_ring_data_flit[port*DF_W+:DF_W];
       wire data_lane = data[RING_DATA_W+DH_LANE_LSB];
@@ -310,7 +309,7 @@ module zl2_agent #(
       assign map_fields[port*MAP_W+:MAP_W] = {data_src, data_core, data_txn, data_addr, data_cpn};
       assign data_unexpected[port] = data_on && (!(is_read_data || is_map_update) ||
           data_dst != agent_endpoint ||
-          (is_read_data && data_core[CORE_W-1:1] != CORE_BASE[CORE_W-1:1]));
+          (is_read_data && data_core[CORE_W-1:1] != core_base[CORE_W-1:1]));
     end
   endgenerate
 
@@ -472,11 +471,11 @@ module zl2_agent #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .CLUSTER_ID(CLUSTER_ID),
       .LOOKUP_SLOTS(LOOKUP_SLOTS)
   ) u_table (
       .clk(clk),
       .rst_n(rst_n),
+      .cluster_id(cluster_id),
       .init_done(ports_open),
       .s_req_valid(s_req_valid),
       .s_req_ready(s_req_ready),
@@ -584,11 +583,11 @@ module zl2_agent #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .CLUSTER_ID(CLUSTER_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_snoop (
       .clk(clk),
       .rst_n(rst_n),
+      .cluster_id(cluster_id),
       .init_done(ports_open),
       .snoop_valid(snoop_valid),
       .snoop_bank(snoop_bank),
@@ -685,7 +684,7 @@ module zl2_agent #(
     s_wdat_kind ? snoop_data_dst : writeback_dst,
     agent_endpoint,
     s_wdat_kind ? OP_SNP_DATA : OP_WB_DATA,
-    s_wdat_kind ? snoop_data_core : (CORE_BASE | {{(CORE_W - 1) {1'b0}}, s_wdat_core}),
+    s_wdat_kind ? snoop_data_core : (core_base | {{(CORE_W - 1) {1'b0}}, s_wdat_core}),
     s_wdat_kind ? snoop_data_txn : {4'd0, s_wdat_id[ID_W-1:0]},
     s_wdat_kind ? snoop_data_addr : writeback_addr,
     s_wdat_kind ? snoop_data_cpn : writeback_cpn,

@@ -7,11 +7,11 @@ module zl2_agent_snoop #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter CLUSTER_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    cluster_id,
     init_done,
     snoop_valid,
     snoop_bank,
@@ -51,8 +51,6 @@ module zl2_agent_snoop #(
   localparam TRACKER_W = 4;
   localparam SNP_ID_W = 8;
   localparam OFFERS = NUM_BANKS + TRACKERS;
-  localparam integer CLUSTER_ID_I = CLUSTER_ID;
-  localparam [STOP_W-1:0] CLUSTER_NUM = CLUSTER_ID_I[STOP_W-1:0];
 
   // Tracker states
   localparam TS_W = 2;
@@ -63,6 +61,7 @@ module zl2_agent_snoop #(
 
   input clk;
   input rst_n;
+  input [CLUSTER_W-1:0] cluster_id;
   input init_done;
 
   // Snoops from the ring, one per ejection port
@@ -105,7 +104,7 @@ module zl2_agent_snoop #(
   output answer_unexpected;
 
 
-  wire [EP_W-1:0] agent_endpoint = agent_ep(CLUSTER_NUM);
+  wire [EP_W-1:0] agent_endpoint = agent_ep(widen_cluster(cluster_id));
 
   // Arrival slots
   reg [NUM_BANKS-1:0] slot_valid_reg;

@@ -10,11 +10,11 @@ module zl2_agent_table #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter CLUSTER_ID = 0,
     parameter LOOKUP_SLOTS = 4
 ) (
     clk,
     rst_n,
+    cluster_id,
     init_done,
     s_req_valid,
     s_req_ready,
@@ -85,10 +85,6 @@ module zl2_agent_table #(
   localparam [BACKOFF_W-1:0] BACKOFF_BASE = 5'd4;
   localparam [CREDIT_W-1:0] CREDITS_FULL = CREDITS_AGENT_BANK;
   localparam [TXN_W-1:0] TXN_LOOKUP = 8'h80;
-  localparam integer CLUSTER_ID_I = CLUSTER_ID;
-  localparam [STOP_W-1:0] CLUSTER_NUM = CLUSTER_ID_I[STOP_W-1:0];
-  localparam integer CORE_BASE_I = CLUSTER_ID * 2;
-  localparam [CORE_W-1:0] CORE_BASE = CORE_BASE_I[CORE_W-1:0];
 
   // Entry states
   localparam ST_W = 4;
@@ -112,6 +108,7 @@ module zl2_agent_table #(
 
   input clk;
   input rst_n;
+  input [CLUSTER_W-1:0] cluster_id;
   input init_done;
 
   // Cluster requests
@@ -203,7 +200,9 @@ module zl2_agent_table #(
   reg [CREDIT_W-1:0] credit_reg[0:NUM_BANKS-1];
   reg [CREDIT_W-1:0] credit_next[0:NUM_BANKS-1];
 
-  wire [EP_W-1:0] agent_endpoint = agent_ep(CLUSTER_NUM);
+  wire [STOP_W-1:0] cluster_num = widen_cluster(cluster_id);
+  wire [CORE_W-1:0] core_base = {cluster_num[CORE_W-2:0], 1'b0};
+  wire [EP_W-1:0] agent_endpoint = agent_ep(cluster_num);
 
   // Request intake
   wire [ENTRY_W-1:0] request_entry = {s_req_core, s_req_id};
@@ -322,7 +321,7 @@ module zl2_agent_table #(
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (issue_grant[entry]) begin
         pick_op   = pick_op | {3'd0, op_reg[entry]};
-        pick_core = pick_core | (CORE_BASE | {{(CORE_W - 1) {1'b0}}, entry[ENTRY_W-1]});
+        pick_core = pick_core | (core_base | {{(CORE_W - 1) {1'b0}}, entry[ENTRY_W-1]});
         pick_txn  = pick_txn | {4'd0, entry[ID_W-1:0]};
         pick_addr = pick_addr | addr_reg[entry];
         pick_cpn  = pick_cpn | cpn_reg[entry];
@@ -331,7 +330,7 @@ module zl2_agent_table #(
     for (slot = 0; slot < LOOKUP_SLOTS; slot = slot + 1) begin
       if (issue_grant[ENTRIES+slot]) begin
         pick_op   = pick_op | OP_REMAP_LOOKUP;
-        pick_core = pick_core | (CORE_BASE | {{(CORE_W - 1) {1'b0}}, lookup_core[slot]});
+        pick_core = pick_core | (core_base | {{(CORE_W - 1) {1'b0}}, lookup_core[slot]});
         pick_txn  = pick_txn | (TXN_LOOKUP | slot[TXN_W-1:0]);
         pick_addr = pick_addr | {lookup_page[slot*PAGE_W+:PAGE_W], {LINE_IN_PAGE_W{1'b0}}};
         pick_cpn  = pick_cpn | {1'b0, lookup_page[slot*PAGE_W+:PAGE_W]};
@@ -340,7 +339,7 @@ module zl2_agent_table #(
   end
 
   wire [OP_W-1:0] send_op = issue_pick ? pick_op : {3'd0, s_req_op};
-  wire [CORE_W-1:0] send_core = issue_pick ? pick_core : (CORE_BASE | {{(CORE_W - 1) {1'b0}}, s_req_core});
+  wire [CORE_W-1:0] send_core = issue_pick ? pick_core : (core_base | {{(CORE_W - 1) {1'b0}}, s_req_core});
   wire [TXN_W-1:0] send_txn = issue_pick ? pick_txn : {4'd0, s_req_id};
   wire [LINE_ADDR_W-1:0] send_addr = issue_pick ? pick_addr : request_line;
   wire [CPN_W-1:0] send_cpn = issue_pick ? pick_cpn : request_cpn;
@@ -577,7 +576,7 @@ module zl2_agent_table #(
     responder_reg[ack_entry],
     agent_endpoint,
     OP_COMP_ACK,
-    CORE_BASE | {{(CORE_W - 1) {1'b0}}, ack_entry[ENTRY_W-1]},
+    core_base | {{(CORE_W - 1) {1'b0}}, ack_entry[ENTRY_W-1]},
     {4'd0, ack_entry[ID_W-1:0]},
     addr_reg[ack_entry],
     cpn_reg[ack_entry],

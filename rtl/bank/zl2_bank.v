@@ -6,11 +6,11 @@ module zl2_bank #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = (BANK_BYTES / 512 < 1024) ? BANK_BYTES / 512 : 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = (BANK_BYTES / 512 < 1024) ? BANK_BYTES / 512 : 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     m_ring_req_valid,
     m_ring_req_ready,
     m_ring_req_flit,
@@ -90,6 +90,7 @@ module zl2_bank #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   output m_ring_req_valid;
   input m_ring_req_ready;
   output [CF_W-1:0] m_ring_req_flit;
@@ -273,11 +274,11 @@ module zl2_bank #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SLOT_W(SLOT_W)
   ) u_ingress (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .s_req_valid(req_valid),
       .s_req_flit(s_ring_ctrl_flit),
       .slot_valid(slot_valid),
@@ -364,8 +365,7 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_remap (
       .clk(clk),
       .rst_n(rst_n),
@@ -460,8 +460,7 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
@@ -530,11 +529,11 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .s_miss_valid(miss_valid),
       .s_miss_ready(miss_ready),
       .s_miss_flit(miss_flit),
@@ -662,11 +661,11 @@ module zl2_bank #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SLOT_W(SLOT_W)
   ) u_tagdir (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .init_done(tagdir_init_done),
       .slot_valid(slot_valid),
       .slot_index(slot_index),
@@ -835,11 +834,11 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_maint (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .s_maint_valid(s_maint_valid),
       .s_maint_op(s_maint_op),
       .s_maint_setway(s_maint_setway),
@@ -914,11 +913,11 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_mig_xfer (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .xf_cmd_valid(xf_cmd_valid),
       .xf_cmd_ready(xf_cmd_ready),
       .xf_cmd_op(xf_cmd_op),
@@ -1061,11 +1060,11 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_heat (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .cfg_ctrl(cfg_ctrl),
       .cfg_thresh(cfg_thresh),
       .acc_valid(acc_valid),
@@ -1112,11 +1111,11 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_place (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .trig_valid(trig_valid),
       .trig_shared(trig_shared),
       .trig_frame(trig_frame),
@@ -1141,11 +1140,11 @@ module zl2_bank #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_mig (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .s_ring_valid(mig_ctrl_valid),
       .s_ring_flit(s_ring_data_flit),
       .m_ring_valid(mig_ctrl_out_valid),

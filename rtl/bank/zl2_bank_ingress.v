@@ -11,11 +11,11 @@ module zl2_bank_ingress #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SLOT_W = 5
 ) (
     clk,
     rst_n,
+    bank_id,
     s_req_valid,
     s_req_flit,
     slot_valid,
@@ -49,6 +49,7 @@ module zl2_bank_ingress #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Request-lane flits as they eject
   input [1:0] s_req_valid;
   input [2*CF_W-1:0] s_req_flit;
@@ -103,7 +104,7 @@ module zl2_bank_ingress #(
   localparam [2:0] A_WAIT_ANY = 3'd3;
   localparam [2:0] A_WAIT_EVICT = 3'd4;
 
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   reg [2:0] state_reg[0:N-1];

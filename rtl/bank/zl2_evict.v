@@ -11,11 +11,11 @@ module zl2_evict #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     free_valid,
     free_index,
     look_set,
@@ -94,6 +94,7 @@ module zl2_evict #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   output free_valid;
   output [EV_W-1:0] free_index;
   // Lookup from the decide stage
@@ -210,7 +211,7 @@ module zl2_evict #(
 
 
   // Frame of a victim from its tag and set
-  wire [CPN_W-1:0] own_bank_cpn = {{(CPN_W - BANK_W) {1'b0}}, BANK_ID[BANK_W-1:0]};
+  wire [CPN_W-1:0] own_bank_cpn = {{(CPN_W - BANK_W) {1'b0}}, bank_id};
   wire [CPN_W-1:0] frame_cpn[0:N-1];
   genvar g;
   generate
@@ -431,7 +432,7 @@ module zl2_evict #(
   wire [EV_W-1:0] write_index = write_active_reg ? write_index_reg : write_pick;
   wire [LINE_ADDR_W-1:0] write_addr = addr_reg[write_index];
   wire write_bridge = line_bridge(write_addr);
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
 
   wire [DATA_AUX_W-1:0] write_aux = {{(DATA_AUX_W - 1) {1'b0}}, maint_reg[write_index]};
   wire [RING_DATA_W-1:0] write_payload;

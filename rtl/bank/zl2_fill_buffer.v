@@ -7,11 +7,11 @@ module zl2_fill_buffer #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     hdr_valid,
     hdr_index,
     hdr_addr,
@@ -50,6 +50,7 @@ module zl2_fill_buffer #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Fill headers as flits eject
   input [1:0] hdr_valid;
   input [2*FILL_IDX_W-1:0] hdr_index;
@@ -253,7 +254,7 @@ module zl2_fill_buffer #(
   wire [STOP_W+FILL_IDX_W-1:0] home_padded = {{STOP_W{1'b0}}, reply_pick};
   // verilator lint_on UNUSEDSIGNAL
   wire [STOP_W-1:0] home_wide = home_padded[STOP_W-1:0];
-  wire [STOP_W-1:0] own_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_wide = widen_bank(bank_id);
   wire [3:0] reply_mshr = aux_reg[reply_pick][FILL_MSHR_LSB+:4];
   wire [CTRL_AUX_W-1:0] reply_aux = {{(CTRL_AUX_W - AUX_MSHR_LSB - 4) {1'b0}}, reply_mshr,
                                      {AUX_MSHR_LSB{1'b0}}};

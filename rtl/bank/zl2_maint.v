@@ -11,11 +11,11 @@ module zl2_maint #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     s_maint_valid,
     s_maint_op,
     s_maint_setway,
@@ -65,6 +65,7 @@ module zl2_maint #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Register block
   input s_maint_valid;
   input [MAINT_OP_W-1:0] s_maint_op;
@@ -129,8 +130,8 @@ module zl2_maint #(
   localparam [1:0] P_WAY = 2'd1;
   localparam [1:0] P_FRAME = 2'd2;
 
-  wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [BANK_W-1:0] own_bank = bank_id;
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   // A probe looks up a page homed elsewhere, so its remap answer comes from

@@ -9,11 +9,11 @@ module zl2_mig_xfer #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     xf_cmd_valid,
     xf_cmd_ready,
     xf_cmd_op,
@@ -89,6 +89,7 @@ module zl2_mig_xfer #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Commands from zl2_mig
   input xf_cmd_valid;
   output xf_cmd_ready;
@@ -194,7 +195,7 @@ module zl2_mig_xfer #(
   localparam PH_DRAIN = 4'd8;
   localparam PH_DONE = 4'd9;
 
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   // Command
@@ -651,11 +652,11 @@ module zl2_mig_xfer #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_send (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .local_swap(local_reg),
       .swap_done(phase_reg == PH_DONE),
       .swap_end(swap_end),

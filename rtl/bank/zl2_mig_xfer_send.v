@@ -8,11 +8,11 @@ module zl2_mig_xfer_send #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     local_swap,
     swap_done,
     swap_end,
@@ -71,6 +71,7 @@ module zl2_mig_xfer_send #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input local_swap;
   input swap_done;
   input swap_end;
@@ -122,7 +123,7 @@ module zl2_mig_xfer_send #(
   output rx_valid;
   output [DF_W-1:0] rx_flit;
 
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   reg [1:0] markers_sent_reg;

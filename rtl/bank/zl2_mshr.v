@@ -11,12 +11,12 @@ module zl2_mshr #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     // Narrowed only by the formal harness
     parameter ENTRIES = 16
 ) (
     clk,
     rst_n,
+    bank_id,
     s_miss_valid,
     s_miss_ready,
     s_miss_flit,
@@ -45,6 +45,7 @@ module zl2_mshr #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input s_miss_valid;
   output s_miss_ready;
   // Lane, dst, src and most aux bits of the incoming flits are not needed
@@ -83,10 +84,7 @@ module zl2_mshr #(
   localparam [CREDIT_W-1:0] MEM_RD_CREDITS = CREDITS_BANK_BRIDGE;
   localparam integer LAST_BEAT_I = BEATS_PER_LINE - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
-  localparam integer BANK_ID_I = BANK_ID;
-  localparam [STOP_W-1:0] OWN_BANK = BANK_ID_I[STOP_W-1:0];
   localparam [MERGE_COUNT_W-1:0] MERGE_FULL = MERGE_MAX;
-  localparam [EP_W-1:0] OWN_EP = bank_ep(OWN_BANK);
 
   // Data RAM address of a beat; a 512-bit ring has one beat per line
   function automatic [DATA_ADDR_W-1:0] data_addr;
@@ -111,6 +109,9 @@ module zl2_mshr #(
   localparam [2:0] ST_ACK = 3'd6;
 
   // Entries
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
+  wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
+
   reg [2:0] state_reg[0:ENTRIES-1];
   reg [LINE_ADDR_W-1:0] line_reg[0:ENTRIES-1];
   reg [CPN_W-1:0] live_cpn_reg[0:ENTRIES-1];
@@ -202,7 +203,7 @@ module zl2_mshr #(
   wire [CF_W-1:0] retry_flit = {
     LANE_RSP,
     agent_ep(retry_cluster),
-    OWN_EP,
+    own_ep,
     OP_RETRY,
     miss_core,
     miss_txn,
@@ -280,7 +281,7 @@ module zl2_mshr #(
   wire [CF_W-1:0] read_flit = {
     LANE_REQ,
     bridge_ep(read_bridge),
-    OWN_EP,
+    own_ep,
     OP_MEM_RD,
     {CORE_W{1'b0}},
     {{(TXN_W - MSHR_W) {1'b0}}, read_index},
@@ -483,7 +484,7 @@ module zl2_mshr #(
   wire [DF_W-1:0] fill_flit = {
     LANE_DAT,
     bank_ep(fill_bank),
-    OWN_EP,
+    own_ep,
     OP_FILL,
     core_reg[si],
     {{(TXN_W - ID_W) {1'b0}}, id_reg[si]},

@@ -8,11 +8,7 @@ module zl2_remap #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    // Part of every bank unit's parameter list, not needed here
-    /* verilator lint_off UNUSEDPARAM */
-    parameter BANK_ID = 0
-    /* verilator lint_on UNUSEDPARAM */
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,

@@ -7,11 +7,11 @@ module zl2_tagdir #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SLOT_W = 5
 ) (
     clk,
     rst_n,
+    bank_id,
     init_done,
     slot_valid,
     slot_index,
@@ -167,6 +167,7 @@ module zl2_tagdir #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   output init_done;
   // Ingress slots
   input slot_valid;
@@ -797,11 +798,11 @@ module zl2_tagdir #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_evict (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .free_valid(ev_free_valid),
       .free_index(ev_free_index),
       .look_set(ev_look_set),
@@ -898,11 +899,11 @@ module zl2_tagdir #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .hdr_valid(fill_hdr_valid),
       .hdr_index(fill_hdr_index),
       .hdr_addr(fill_hdr_addr),
@@ -958,7 +959,6 @@ module zl2_tagdir #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W),
       .WBUF_DEPTH(WBUF_DEPTH),
       .SLOT_W(SLOT_W),
@@ -967,6 +967,7 @@ module zl2_tagdir #(
   ) u_pipe (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .array_ready(array_ready),
       .slot_valid(slot_valid),
       .slot_index(slot_index),
@@ -1262,11 +1263,11 @@ module zl2_tagdir #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_egress (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .snp_credit_valid(snp_credit_valid),
       .snp_credit_clusters({snp_credit_cluster[1], snp_credit_cluster[0]}),
       .req_credit_valid(req_credit_valid),

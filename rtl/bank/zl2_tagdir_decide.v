@@ -10,9 +10,9 @@ module zl2_tagdir_decide #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SET_WORD_W = 736
 ) (
+    bank_id,
     c_valid_reg,
     c_kind_reg,
     c_op_reg,
@@ -150,6 +150,7 @@ module zl2_tagdir_decide #(
   localparam [1:0] RES_MERGED = 2'd3;
 
   // Stage C registers
+  input [BANK_W-1:0] bank_id;
   input c_valid_reg;
   input [2:0] c_kind_reg;
   input [OP_W-1:0] c_op_reg;
@@ -258,11 +259,10 @@ module zl2_tagdir_decide #(
   // The victim's data is not needed, so it is not read
   output dec_victim_nodata;
 
-  localparam integer OWN_CLUSTER_I = BANK_ID / 2;
-  wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [BANK_W-1:0] own_bank = bank_id;
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
-  wire [CORE_W-2:0] own_cluster = OWN_CLUSTER_I[CORE_W-2:0];
+  wire [CORE_W-2:0] own_cluster = own_bank_wide[CORE_W-1:1];
 
   // Cluster of a core, from all but its lowest bit
   // verilator lint_off UNUSEDSIGNAL

@@ -6,11 +6,11 @@ module zl2_tagdir_egress #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     snp_credit_valid,
     snp_credit_clusters,
     req_credit_valid,
@@ -73,6 +73,7 @@ module zl2_tagdir_egress #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Credit returns
   input [1:0] snp_credit_valid;
   input [2*CLUSTER_W-1:0] snp_credit_clusters;
@@ -127,7 +128,7 @@ module zl2_tagdir_egress #(
   input m_dat_ready;
   output [DF_W-1:0] m_dat_flit;
 
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   // Endpoint numbers back to cluster and bank. The helpers take whole fields

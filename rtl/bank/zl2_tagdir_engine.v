@@ -13,11 +13,11 @@ module zl2_tagdir_engine #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SET_WORD_W = 736
 ) (
     clk,
     rst_n,
+    bank_id,
     eop_valid,
     eop_ready,
     eop_kind,
@@ -158,6 +158,7 @@ module zl2_tagdir_engine #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Operations from the line mover
   input eop_valid;
   output eop_ready;
@@ -850,11 +851,11 @@ module zl2_tagdir_engine #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W)
   ) u_lane (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .b_valid(b_valid_reg),
       .b_set(b_set),
       .rd_word(le_tag_rd_word),

@@ -9,11 +9,11 @@ module zl2_tagdir_lane #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SET_WORD_W = 736
 ) (
     clk,
     rst_n,
+    bank_id,
     b_valid,
     b_set,
     rd_word,
@@ -75,6 +75,7 @@ module zl2_tagdir_lane #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // Stage B
   input b_valid;
   input [SET_W-1:0] b_set;
@@ -170,7 +171,7 @@ module zl2_tagdir_lane #(
   generate
     for (f = 0; f < 2; f = f + 1) begin : g_lock
       wire [CPN_W-1:0] frame = lock_frame[f*CPN_W+:CPN_W];
-      assign lock_match_b[f] = lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
+      assign lock_match_b[f] = lock_valid[f] && frame[BANK_W-1:0] == bank_id && set_of(
           b_index_addr, frame
       ) == b_set;
 

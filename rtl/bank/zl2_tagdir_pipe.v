@@ -10,7 +10,6 @@ module zl2_tagdir_pipe #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter SET_WORD_W = 736,
     parameter WBUF_DEPTH = 12,
     parameter SLOT_W = 5,
@@ -19,6 +18,7 @@ module zl2_tagdir_pipe #(
 ) (
     clk,
     rst_n,
+    bank_id,
     array_ready,
     slot_valid,
     slot_index,
@@ -271,6 +271,7 @@ module zl2_tagdir_pipe #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input array_ready;
   // Requests in ingress slots
   input slot_valid;
@@ -700,13 +701,13 @@ module zl2_tagdir_pipe #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .WBUF_DEPTH(WBUF_DEPTH),
       .SLOT_W(SLOT_W),
       .DAT_DEPTH(DAT_DEPTH)
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .array_ready(array_ready),
       .scrub_pending(scrub_pending),
       .wbuf_count(wbuf_count),
@@ -885,7 +886,7 @@ module zl2_tagdir_pipe #(
     for (f = 0; f < 2; f = f + 1) begin
       frame = lock_frame[f*CPN_W+:CPN_W];
       c_lock_frame_reg[f] <= b_cpn == frame;
-      c_lock_set_reg[f] <= lock_valid[f] && frame[BANK_W-1:0] == BANK_ID[BANK_W-1:0] && set_of(
+      c_lock_set_reg[f] <= lock_valid[f] && frame[BANK_W-1:0] == bank_id && set_of(
           index_addr, frame
       ) == b_set;
       c_lock_tag_reg[f] <= tag_of(frame);
@@ -1039,9 +1040,9 @@ module zl2_tagdir_pipe #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W)
   ) u_decide (
+      .bank_id(bank_id),
       .c_valid_reg(c_valid_reg),
       .c_kind_reg(c_kind_reg),
       .c_op_reg(c_op_reg),
@@ -1231,7 +1232,7 @@ module zl2_tagdir_pipe #(
   assign quarantined = |quarantine_reg;
 
   // Requests to a locked frame park, and reserved ways of the set are skipped
-  wire [STOP_W-1:0] own_bank_wide = BANK_ID[STOP_W-1:0];
+  wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
   wire [  EP_W-1:0] own_ep = bank_ep(own_bank_wide);
 
   assign lock_hit = |(lock_valid & c_lock_frame_reg);
@@ -1398,11 +1399,11 @@ module zl2_tagdir_pipe #(
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
       .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID),
       .SET_WORD_W(SET_WORD_W)
   ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .eop_valid(eop_valid),
       .eop_ready(eop_ready),
       .eop_kind(eop_kind),

@@ -9,13 +9,13 @@ module zl2_tagdir_sched #(
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
     parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0,
     parameter WBUF_DEPTH = 12,
     parameter SLOT_W = 5,
     parameter DAT_DEPTH = 6
 ) (
     clk,
     rst_n,
+    bank_id,
     array_ready,
     scrub_pending,
     wbuf_count,
@@ -116,6 +116,7 @@ module zl2_tagdir_sched #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input array_ready;
   input scrub_pending;
   input [WBUF_COUNT_W-1:0] wbuf_count;
@@ -221,7 +222,7 @@ module zl2_tagdir_sched #(
   localparam [2:0] K_WBDATA = 3'd4;
   localparam [2:0] K_ECC = 3'd5;
 
-  wire [BANK_W-1:0] own_bank = BANK_ID[BANK_W-1:0];
+  wire [BANK_W-1:0] own_bank = bank_id;
 
   // Only the line and frame bits of the address form the set
   // verilator lint_off UNUSEDSIGNAL

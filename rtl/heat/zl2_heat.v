@@ -10,11 +10,11 @@ module zl2_heat #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     cfg_ctrl,
     cfg_thresh,
     acc_valid,
@@ -54,6 +54,7 @@ module zl2_heat #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   // The registers' other fields and the core within its cluster are not
   // needed here, and hits and misses count alike
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,10 +115,7 @@ module zl2_heat #(
   localparam LFSR_W = 16;
   localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
   localparam [TAG_W-1:0] PHANTOM_TAG = {1'b1, {(TAG_W - 1) {1'b0}}};
-  localparam integer OWN_BANK_I = BANK_ID;
-  localparam integer OWN_CLUSTER_I = BANK_ID / 2;
-  localparam [BANK_W-1:0] OWN_BANK = OWN_BANK_I[BANK_W-1:0];
-  localparam [CLUSTER_W-1:0] OWN_CLUSTER = OWN_CLUSTER_I[CLUSTER_W-1:0];
+  wire [CLUSTER_W-1:0] own_cluster = bank_cluster(bank_id);
   localparam integer LAST_SET_I = HEAT_SETS - 1;
   localparam [SET_IDX_W-1:0] LAST_SET = LAST_SET_I[SET_IDX_W-1:0];
 
@@ -156,6 +154,7 @@ module zl2_heat #(
   function automatic [CPN_W-1:0] make_frame;
     input [TAG_W-1:0] tag;
     input [SET_IDX_W-1:0] set;
+    input [BANK_W-1:0] bank;
     reg [CPN_W-1:0] wide_tag;
     reg [CPN_W-1:0] wide_set;
     begin
@@ -163,9 +162,9 @@ module zl2_heat #(
       wide_set = {{(CPN_W - SET_IDX_W) {1'b0}}, set};
       if (PAGE_SET_W > 0) begin
         make_frame = (wide_tag << (BANK_W + PAGE_SET_W)) | (wide_set << BANK_W)
-            | {{(CPN_W - BANK_W) {1'b0}}, OWN_BANK};
+            | {{(CPN_W - BANK_W) {1'b0}}, bank};
       end else begin
-        make_frame = (wide_tag << BANK_W) | {{(CPN_W - BANK_W) {1'b0}}, OWN_BANK};
+        make_frame = (wide_tag << BANK_W) | {{(CPN_W - BANK_W) {1'b0}}, bank};
       end
     end
   endfunction
@@ -661,11 +660,11 @@ module zl2_heat #(
           choose_rsp = 1'b1;
           if (any_free) begin
             choose_ok = 1'b1;
-            choose_frame =
-                make_frame(PHANTOM_TAG | {{(TAG_W - HEAT_WAY_W) {1'b0}}, free_set_way}, free_set);
+            choose_frame = make_frame(PHANTOM_TAG | {{(TAG_W - HEAT_WAY_W) {1'b0}}, free_set_way},
+                                      free_set, bank_id);
           end else if (victim_valid && !way_bad[victim_way]) begin
             choose_ok = 1'b1;
-            choose_frame = make_frame(row_body[victim_way][TAG_W-1:0], s1_set_reg);
+            choose_frame = make_frame(row_body[victim_way][TAG_W-1:0], s1_set_reg, bank_id);
           end
         end
       endcase
@@ -760,7 +759,7 @@ module zl2_heat #(
   wire [HEAT_SINCE_W-1:0] w_since = w_fields_reg[BODY_SINCE_LSB+:HEAT_SINCE_W];
   wire [HEAT_COUNT_W-1:0] w_gap = w_max - w_second;
   wire w_many = (w_sharers & (w_sharers - 1'b1)) != {NUM_CLUSTERS{1'b0}};
-  wire w_remote = w_cluster_reg != OWN_CLUSTER;
+  wire w_remote = w_cluster_reg != own_cluster;
 
   wire sharer_fire = cfg_ctrl[2] && w_many && w_gap < t1 && w_since > t2;
   wire solo_fire = cfg_ctrl[1] && (!w_many || w_gap >= t1) && w_cluster_reg == w_max_cluster;

@@ -9,11 +9,11 @@ module zl2_place #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     trig_valid,
     trig_shared,
     trig_frame,
@@ -35,6 +35,7 @@ module zl2_place #(
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input trig_valid;
   input trig_shared;
   input [CPN_W-1:0] trig_frame;
@@ -50,9 +51,6 @@ module zl2_place #(
   output [CPN_W-1:0] mv_frame;
   output [BANK_W-1:0] mv_dest;
   output cancel_valid;
-
-  localparam integer OWN_BANK_I = BANK_ID;
-  localparam [BANK_W-1:0] OWN_BANK = OWN_BANK_I[BANK_W-1:0];
 
   // Trigger held while its destination is chosen
   reg busy_reg;
@@ -115,7 +113,7 @@ module zl2_place #(
         candidate_valid[rank] = rank < 2;
       end
       candidate_load[rank] = load[candidate[rank]*LOAD_W+:LOAD_W];
-      if (look_shared_reg && candidate[rank] == OWN_BANK) begin
+      if (look_shared_reg && candidate[rank] == bank_id) begin
         already_near = 1'b1;
       end
     end

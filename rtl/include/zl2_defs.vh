@@ -369,6 +369,32 @@ function automatic [STOP_W-1:0] cluster_stop;
   end
 endfunction
 
+// Identity ports widened to STOP_W bits
+function automatic [STOP_W-1:0] widen_bank;
+  input [BANK_W-1:0] bank;
+  begin
+    widen_bank = {STOP_W{1'b0}};
+    widen_bank[BANK_W-1:0] = bank;
+  end
+endfunction
+
+function automatic [STOP_W-1:0] widen_cluster;
+  input [CLUSTER_W-1:0] cluster;
+  begin
+    widen_cluster = {STOP_W{1'b0}};
+    widen_cluster[CLUSTER_W-1:0] = cluster;
+  end
+endfunction
+
+function automatic [CLUSTER_W-1:0] bank_cluster;
+  input [BANK_W-1:0] bank;
+  reg [STOP_W-1:0] wide;
+  begin
+    wide = widen_bank(bank);
+    bank_cluster = wide[CLUSTER_W:1];
+  end
+endfunction
+
 function automatic [STOP_W-1:0] bridge_stop;
   input bridge;
   begin

@@ -7,6 +7,11 @@
 lint_off -rule UNUSEDPARAM -file "*/zl2_defs.vh" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*/zl2_defs.vh" -match "*"
 
+// Release 5.052 reports each helper function of zl2_defs.vh as hiding
+// itself once two instances of a unit share one parameter set, as the banks,
+// agents and ring stops do. No name is actually hidden.
+lint_off -rule VARHIDDEN -file "*/zl2_defs.vh" -match "*"
+
 // zl2_mig_msg.vh holds the MIG message fields of all three swap-engine parts
 lint_off -rule UNUSEDPARAM -file "*/zl2_mig_msg.vh" -match "*"
 

@@ -9,11 +9,11 @@ module zl2_mig #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     s_ring_valid,
     s_ring_flit,
     m_ring_valid,
@@ -91,12 +91,11 @@ module zl2_mig #(
   `include "zl2_defs.vh"
   `include "zl2_mig_msg.vh"
 
-  localparam [EP_W-1:0] OWN_EP = bank_ep(BANK_ID[STOP_W-1:0]);
-  localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
   localparam KIND_W = 3;
 
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input [1:0] s_ring_valid;
   input [2*DF_W-1:0] s_ring_flit;
   output m_ring_valid;
@@ -528,7 +527,7 @@ module zl2_mig #(
 
   always @(*) begin
     tx_op   = OP_MIG;
-    tx_txn  = {{(TXN_W - BANK_W) {1'b0}}, OWN_BANK};
+    tx_txn  = {{(TXN_W - BANK_W) {1'b0}}, bank_id};
     tx_addr = {LINE_ADDR_W{1'b0}};
     tx_pay  = {MIG_PAY_W{1'b0}};
     if (tx_grant[0]) begin
@@ -568,7 +567,7 @@ module zl2_mig #(
       out_flit_reg <= {
         LANE_MIG,
         tx_dst,
-        OWN_EP,
+        bank_ep(widen_bank(bank_id)),
         tx_op,
         {CORE_W{1'b0}},
         tx_txn,
@@ -625,11 +624,11 @@ module zl2_mig #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_source (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .start_valid(source_start_valid),
       .start_ready(source_start_ready),
       .start_kind(source_start_kind),
@@ -710,11 +709,11 @@ module zl2_mig #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_dest (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(bank_id),
       .msg_valid(msg_valid),
       .msg_sub(msg_sub),
       .msg_txn(msg_txn),

@@ -8,11 +8,11 @@ module zl2_mig_dest #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     msg_valid,
     msg_sub,
     msg_txn,
@@ -75,10 +75,9 @@ module zl2_mig_dest #(
   `include "zl2_defs.vh"
   `include "zl2_mig_msg.vh"
 
-  localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
-
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input msg_valid;
   input [MIG_SUB_W-1:0] msg_sub;
   input [BANK_W-1:0] msg_txn;
@@ -205,7 +204,7 @@ module zl2_mig_dest #(
   reg cancel_reg;
 
   wire [EP_W-1:0] source_ep = bank_ep({{(STOP_W - BANK_W) {1'b0}}, source_reg});
-  wire one_bank = source_reg == OWN_BANK;
+  wire one_bank = source_reg == bank_id;
 
   wire msg_to_dest = msg_valid && !msg_aux[MIG_TO_SOURCE_BIT];
   wire xf_finished = xf_sent_reg && xf_done_valid;

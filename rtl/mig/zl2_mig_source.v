@@ -9,11 +9,11 @@ module zl2_mig_source #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    bank_id,
     start_valid,
     start_ready,
     start_kind,
@@ -95,10 +95,9 @@ module zl2_mig_source #(
   localparam [KIND_W-1:0] KIND_HOME_FWD = 3'd3;
   localparam [KIND_W-1:0] KIND_HOME_INV = 3'd4;
 
-  localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
-
   input clk;
   input rst_n;
+  input [BANK_W-1:0] bank_id;
   input start_valid;
   output start_ready;
   input [KIND_W-1:0] start_kind;
@@ -230,7 +229,7 @@ module zl2_mig_source #(
   reg [HEAT_ENTRY_W-1:0] own_entry_reg;
 
   wire [EP_W-1:0] partner_ep = bank_ep({{(STOP_W - BANK_W) {1'b0}}, partner_reg});
-  wire pin_only = kind_reg == KIND_UNPIN || (kind_reg == KIND_PIN && partner_reg == OWN_BANK);
+  wire pin_only = kind_reg == KIND_UNPIN || (kind_reg == KIND_PIN && partner_reg == bank_id);
 
   // Line mover
   wire xf_issued;
@@ -312,9 +311,9 @@ module zl2_mig_source #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_ID)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_msg (
+      .bank_id(bank_id),
       .sub(tx_sub),
       .map(tx_map),
       .change(change),
@@ -553,7 +552,7 @@ module zl2_mig_source #(
             case (start_kind)
               KIND_PIN: begin
                 // A page pinned to another bank stays where it is
-                if (start_pinned && start_bank != OWN_BANK) begin
+                if (start_pinned && start_bank != bank_id) begin
                   cause_reg <= PIN_CAUSE_PINNED;
                   state_reg <= S_END;
                 end else begin
@@ -562,7 +561,7 @@ module zl2_mig_source #(
                 end
               end
               KIND_UNPIN: begin
-                partner_reg <= OWN_BANK;
+                partner_reg <= bank_id;
                 attempted_reg <= 1'b1;
                 state_reg <= S_PERMIT;
               end

@@ -6,9 +6,9 @@ module zl2_mig_source_msg #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter BANK_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
+    bank_id,
     sub,
     map,
     change,
@@ -38,8 +38,7 @@ module zl2_mig_source_msg #(
   `include "zl2_defs.vh"
   `include "zl2_mig_msg.vh"
 
-  localparam [BANK_W-1:0] OWN_BANK = BANK_ID[BANK_W-1:0];
-
+  input [BANK_W-1:0] bank_id;
   input [MIG_SUB_W-1:0] sub;
   input map;
   input [1:0] change;
@@ -90,7 +89,7 @@ module zl2_mig_source_msg #(
       CHANGE_INV_OWN: begin
         change_key = own_frame;
         change_value = {page_in_none, page_in};
-        change_holder = OWN_BANK;
+        change_holder = bank_id;
       end
       default: begin
         change_key = partner_frame;

@@ -8,11 +8,11 @@ module zl2_ring #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
     parameter RING_DATA_W = 512,
-    parameter REMAP_ENTRIES = 1024,
-    parameter STOP_ID = 0
+    parameter REMAP_ENTRIES = 1024
 ) (
     clk,
     rst_n,
+    stop_id,
     s_req_valid,
     s_req_ready,
     s_req_flit,
@@ -55,6 +55,7 @@ module zl2_ring #(
 
   input wire clk;
   input wire rst_n;
+  input wire [STOP_W-1:0] stop_id;
 
   // Injection
   input wire [EP_PER_STOP-1:0] s_req_valid;
@@ -100,13 +101,13 @@ module zl2_ring #(
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
       .NUM_STOPS(NUM_STOPS),
-      .STOP_ID(STOP_ID),
       .STARVE_CYCLES(STARVE_CYCLES),
       .AGE_W(AGE_W),
       .AGE_CYCLES({CTRL_AGE, CTRL_AGE, CTRL_AGE})
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .s_valid({s_req_valid, s_snp_valid, s_rsp_valid}),
       .s_ready(ctrl_ready),
       .s_flit({s_req_flit, s_snp_flit, s_rsp_flit}),
@@ -133,13 +134,13 @@ module zl2_ring #(
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
       .NUM_STOPS(NUM_STOPS),
-      .STOP_ID(STOP_ID),
       .STARVE_CYCLES(STARVE_CYCLES),
       .AGE_W(AGE_W),
       .AGE_CYCLES({MIG_AGE, DAT_AGE})
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .s_valid({s_mig_valid, s_dat_valid}),
       .s_ready(data_ready),
       .s_flit({s_mig_flit, s_dat_flit}),

@@ -14,13 +14,13 @@ module zl2_ring_channel #(
     parameter STOP_W = 4,
     parameter PORT_W = 2,
     parameter NUM_STOPS = 10,
-    parameter STOP_ID = 0,
     parameter STARVE_CYCLES = 32,
     parameter AGE_W = 8,
     parameter [LANES*AGE_W-1:0] AGE_CYCLES = {LANES{8'd32}}
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
+    input  wire [                STOP_W-1:0] stop_id,
     input  wire [       LANES*ENDPOINTS-1:0] s_valid,
     output wire [       LANES*ENDPOINTS-1:0] s_ready,
     input  wire [LANES*ENDPOINTS*FLIT_W-1:0] s_flit,
@@ -36,15 +36,15 @@ module zl2_ring_channel #(
   localparam CANDIDATES = LANES * ENDPOINTS;
   localparam EJECT_SLOTS = ENDPOINTS * DIRECTIONS;
   localparam STOP_SPACE = 1 << STOP_W;
-  localparam integer STOP_ID_I = STOP_ID;
-  localparam [STOP_W-1:0] OWN_STOP = STOP_ID_I[STOP_W-1:0];
 
   // Stops reached counter-clockwise, with ties going clockwise
   function automatic [STOP_SPACE-1:0] ccw_stop_mask;
-    input integer own;
+    input [STOP_W-1:0] own_stop;
+    integer own;
     integer stop;
     integer distance;
     begin
+      own = {{(32 - STOP_W) {1'b0}}, own_stop};
       ccw_stop_mask = {STOP_SPACE{1'b0}};
       for (stop = 0; stop < NUM_STOPS; stop = stop + 1) begin
         distance = (stop >= own) ? stop - own : stop + NUM_STOPS - own;
@@ -53,7 +53,7 @@ module zl2_ring_channel #(
     end
   endfunction
 
-  localparam [STOP_SPACE-1:0] CCW_STOPS = ccw_stop_mask(STOP_ID);
+  wire [STOP_SPACE-1:0] ccw_stops = ccw_stop_mask(stop_id);
 
   // Injection queues, each entry the flit and its route
   localparam ROUTE_W = 3;
@@ -73,9 +73,9 @@ module zl2_ring_channel #(
   generate
     for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin : g_queue
       wire [STOP_W-1:0] offer_stop = s_flit[candidate*FLIT_W+DST_LSB+PORT_W+:STOP_W];
-      wire offer_local = offer_stop == OWN_STOP;
-      wire offer_ccw = !offer_local && CCW_STOPS[offer_stop];
-      wire offer_cw = !offer_local && !CCW_STOPS[offer_stop];
+      wire offer_local = offer_stop == stop_id;
+      wire offer_ccw = !offer_local && ccw_stops[offer_stop];
+      wire offer_cw = !offer_local && !ccw_stops[offer_stop];
 
       zl2_fifo #(
           .WIDTH(FLIT_W + ROUTE_W),
@@ -162,11 +162,11 @@ module zl2_ring_channel #(
       .DST_LSB(DST_LSB),
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
-      .STOP_ID(STOP_ID),
       .STARVE_CYCLES(STARVE_CYCLES)
   ) u_cw (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .s_slot(s_cw_slot),
       .m_slot(m_cw_slot),
       .request(want_cw),
@@ -187,11 +187,11 @@ module zl2_ring_channel #(
       .DST_LSB(DST_LSB),
       .STOP_W(STOP_W),
       .PORT_W(PORT_W),
-      .STOP_ID(STOP_ID),
       .STARVE_CYCLES(STARVE_CYCLES)
   ) u_ccw (
       .clk(clk),
       .rst_n(rst_n),
+      .stop_id(stop_id),
       .s_slot(s_ccw_slot),
       .m_slot(m_ccw_slot),
       .request(want_ccw),

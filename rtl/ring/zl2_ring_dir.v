@@ -15,11 +15,11 @@ module zl2_ring_dir #(
     parameter DST_LSB = 0,
     parameter STOP_W = 4,
     parameter PORT_W = 2,
-    parameter STOP_ID = 0,
     parameter STARVE_CYCLES = 32
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
+    input  wire [                STOP_W-1:0] stop_id,
     input  wire [         FLIT_W+STOP_W+1:0] s_slot,
     output wire [         FLIT_W+STOP_W+1:0] m_slot,
     input  wire [       LANES*ENDPOINTS-1:0] request,
@@ -39,8 +39,6 @@ module zl2_ring_dir #(
   localparam SLOT_RESERVED_BIT = SLOT_W - 2;
   localparam SLOT_RESERVER_LSB = FLIT_W;
   localparam STARVE_W = $clog2(STARVE_CYCLES + 1);
-  localparam integer STOP_ID_I = STOP_ID;
-  localparam [STOP_W-1:0] OWN_STOP = STOP_ID_I[STOP_W-1:0];
   localparam [STARVE_W-1:0] STARVE_LIMIT = STARVE_CYCLES;
 
   // Incoming slot
@@ -50,9 +48,9 @@ module zl2_ring_dir #(
   wire [FLIT_W-1:0] in_flit = s_slot[FLIT_W-1:0];
   wire [STOP_W-1:0] in_dst_stop = in_flit[DST_LSB+PORT_W+:STOP_W];
 
-  wire              in_here = in_valid && (in_dst_stop == OWN_STOP);
+  wire              in_here = in_valid && (in_dst_stop == stop_id);
   wire              in_transit = in_valid && !in_here;
-  wire              in_ours = in_reserved && (in_reserver == OWN_STOP);
+  wire              in_ours = in_reserved && (in_reserver == stop_id);
   wire              slot_free = !in_transit && (!in_reserved || in_ours);
 
   assign eject_valid = in_here;
@@ -176,7 +174,7 @@ module zl2_ring_dir #(
       out_reserver_next = in_reserver;
     end else if (place_mark) begin
       out_reserved_next = 1'b1;
-      out_reserver_next = OWN_STOP;
+      out_reserver_next = stop_id;
     end
   end
 

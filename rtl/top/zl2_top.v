@@ -460,16 +460,18 @@ module zl2_top #(
     for (stop = 0; stop < NUM_STOPS; stop = stop + 1) begin : g_stop
       localparam integer UPSTREAM = (stop == 0) ? NUM_STOPS - 1 : stop - 1;
       localparam integer DOWNSTREAM = (stop == NUM_STOPS - 1) ? 0 : stop + 1;
+      localparam integer STOP_NUM_I = stop;
+      localparam [STOP_W-1:0] STOP_NUM = STOP_NUM_I[STOP_W-1:0];
 
       zl2_ring #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .STOP_ID(stop)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_ring (
           .clk(clk),
           .rst_n(rst_n),
+          .stop_id(STOP_NUM),
           .s_req_valid(inject_req_valid[stop*EP_PER_STOP+:EP_PER_STOP]),
           .s_req_ready(inject_req_ready[stop*EP_PER_STOP+:EP_PER_STOP]),
           .s_req_flit(inject_req_flit[stop*EP_PER_STOP*CF_W+:EP_PER_STOP*CF_W]),
@@ -507,6 +509,8 @@ module zl2_top #(
     for (cluster = 0; cluster < NUM_CLUSTERS; cluster = cluster + 1) begin : g_cluster
       localparam integer STOP_I = (cluster < NUM_CLUSTERS / 2) ? cluster + 1 : cluster + 2;
       localparam integer AGENT_EP = STOP_I * EP_PER_STOP;
+      localparam integer CLUSTER_NUM_I = cluster;
+      localparam [CLUSTER_W-1:0] CLUSTER_NUM = CLUSTER_NUM_I[CLUSTER_W-1:0];
 
       // Agents never inject snoops
       assign inject_snp_valid[AGENT_EP] = 1'b0;
@@ -516,11 +520,11 @@ module zl2_top #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .CLUSTER_ID(cluster)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_agent (
           .clk(clk),
           .rst_n(rst_n),
+          .cluster_id(CLUSTER_NUM),
           .init_done(init_done_all_reg),
           .s_req_valid(s_req_valid[cluster]),
           .s_req_ready(s_req_ready[cluster]),
@@ -591,16 +595,18 @@ module zl2_top #(
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
       localparam integer STOP_I = (bank / 2 < NUM_CLUSTERS / 2) ? bank / 2 + 1 : bank / 2 + 2;
       localparam integer BANK_EP = STOP_I * EP_PER_STOP + 1 + bank % 2;
+      localparam integer BANK_NUM_I = bank;
+      localparam [BANK_W-1:0] BANK_NUM = BANK_NUM_I[BANK_W-1:0];
 
       zl2_bank #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(bank)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_bank (
           .clk(clk),
           .rst_n(rst_n),
+          .bank_id(BANK_NUM),
           .m_ring_req_valid(inject_req_valid[BANK_EP]),
           .m_ring_req_ready(inject_req_ready[BANK_EP]),
           .m_ring_req_flit(inject_req_flit[BANK_EP*CF_W+:CF_W]),

@@ -13,65 +13,51 @@ csr_MODULE = zl2_csr
 mem_MODULE = zl2_mem
 mem_PARAMS = BRIDGE_ID 0
 ring_MODULE = zl2_ring
-ring_PARAMS = STOP_ID 1
 agent_MODULE = zl2_agent
-agent_PARAMS = CLUSTER_ID 0
 
-# Agent units, as cluster 0 instantiates them, for an agent past
+# Agent units, as zl2_agent instantiates them, for an agent past
 # PNR_MAX_CELLS
 agent_remap_MODULE = zl2_agent_remap
 agent_lookup_MODULE = zl2_agent_lookup
 agent_lookup_PARAMS = LOOKUP_SLOTS 4
 agent_table_MODULE = zl2_agent_table
-agent_table_PARAMS = CLUSTER_ID 0 LOOKUP_SLOTS 4
+agent_table_PARAMS = LOOKUP_SLOTS 4
 agent_rdata_MODULE = zl2_agent_rdata
 agent_snoop_MODULE = zl2_agent_snoop
-agent_snoop_PARAMS = CLUSTER_ID 0
 
 # Units below the ring stop, the bridge and the agent, which are past
 # PNR_MAX_CELLS whole. The ring stop's two channels take the values that
-# zl2_ring gives them at stop 1 of the make pnr build (control flits of 118
-# bits, data flits of 678). AGE_CYCLES packs one age limit of 8 bits per
+# zl2_ring gives them in the make pnr build (control flits of 118 bits,
+# data flits of 678). AGE_CYCLES packs one age limit of 8 bits per
 # lane: 32 cycles for each control lane, and 4 for the migration lane and 32
 # for the data lane of the data ring.
-RING_CHANNEL_PARAMS = ENDPOINTS 3 STOP_W 4 PORT_W 2 NUM_STOPS 4 STOP_ID 1 STARVE_CYCLES 32 AGE_W 8
+RING_CHANNEL_PARAMS = ENDPOINTS 3 STOP_W 4 PORT_W 2 NUM_STOPS 4 STARVE_CYCLES 32 AGE_W 8
 ring_ctrl_MODULE = zl2_ring_channel
 ring_ctrl_PARAMS = FLIT_W 118 LANES 3 DST_LSB 110 AGE_CYCLES 2105376 $(RING_CHANNEL_PARAMS)
 ring_data_MODULE = zl2_ring_channel
 ring_data_PARAMS = FLIT_W 678 LANES 2 DST_LSB 671 AGE_CYCLES 1056 $(RING_CHANNEL_PARAMS)
 mem_write_MODULE = zl2_mem_write
 
-# Bank units, as bank 0 instantiates them
+# Bank units, as zl2_bank instantiates them
 bank_ingress_MODULE = zl2_bank_ingress
-bank_ingress_PARAMS = BANK_ID 0 SLOT_W $(BANK_SLOT_W)
+bank_ingress_PARAMS = SLOT_W $(BANK_SLOT_W)
 remap_MODULE = zl2_remap
-remap_PARAMS = BANK_ID 0
 data_MODULE = zl2_data
-data_PARAMS = BANK_ID 0
 mshr_MODULE = zl2_mshr
-mshr_PARAMS = BANK_ID 0
 maint_MODULE = zl2_maint
-maint_PARAMS = BANK_ID 0
 mig_xfer_MODULE = zl2_mig_xfer
-mig_xfer_PARAMS = BANK_ID 0
 heat_MODULE = zl2_heat
-heat_PARAMS = BANK_ID 0
 place_MODULE = zl2_place
-place_PARAMS = BANK_ID 0
 mig_MODULE = zl2_mig
-mig_PARAMS = BANK_ID 0
 tagdir_array_MODULE = zl2_tagdir_array
 tagdir_array_PARAMS = SET_WORD_W $(BANK_SET_WORD_W) WBUF_DEPTH $(BANK_WBUF_DEPTH)
 tagdir_pipe_MODULE = zl2_tagdir_pipe
-tagdir_pipe_PARAMS = BANK_ID 0 SET_WORD_W $(BANK_SET_WORD_W) WBUF_DEPTH $(BANK_WBUF_DEPTH) \
+tagdir_pipe_PARAMS = SET_WORD_W $(BANK_SET_WORD_W) WBUF_DEPTH $(BANK_WBUF_DEPTH) \
   SLOT_W $(BANK_SLOT_W) LAND_W $(BANK_LAND_W) DAT_DEPTH $(BANK_DAT_DEPTH)
 tracker_MODULE = zl2_tracker
 evict_MODULE = zl2_evict
-evict_PARAMS = BANK_ID 0
 fill_buffer_MODULE = zl2_fill_buffer
-fill_buffer_PARAMS = BANK_ID 0
 tagdir_egress_MODULE = zl2_tagdir_egress
-tagdir_egress_PARAMS = BANK_ID 0
 bank_landing_MODULE = zl2_bank_landing
 bank_landing_PARAMS = ENTRIES $(BANK_LAND_ENTRIES) INDEX_W $(BANK_LAND_W)
 

@@ -155,3 +155,13 @@ foreach port [all_outputs] {
   set_output_delay -max [expr {$period - $arrival_out}] -clock $clock -reference_pin $pin $port
   set_output_delay -min [expr {-$flop_hold}] -clock $clock -reference_pin $pin $port
 }
+
+# Identity ports (bank_id, cluster_id, stop_id) are tied to constants in
+# zl2_top and never change after reset, so no path starts at them. We use a
+# false path and not set_case_analysis, because the one laid-out unit is
+# placed for every bank, cluster or stop number and must meet timing for all
+# of them.
+set identity_ports [get_ports -quiet {bank_id* cluster_id* stop_id*}]
+if {[llength $identity_ports]} {
+  set_false_path -from $identity_ports
+}

@@ -32,7 +32,7 @@ def test_zl2_agent(num_banks, ring_data_w, cluster):
         test_module="zl2_agent_tb",
         test_dir=HERE,
         parameters={"NUM_BANKS": num_banks, "BANK_BYTES": 65536, "RING_DATA_W": ring_data_w,
-                    "REMAP_ENTRIES": 128, "CLUSTER_ID": cluster},
+                    "REMAP_ENTRIES": 128},
         extra_env={"AGENT_NUM_BANKS": str(num_banks), "AGENT_RING_DATA_W": str(ring_data_w),
                    "AGENT_CLUSTER": str(cluster), "AGENT_SEED": str(num_banks + ring_data_w)},
         seed=num_banks * 1000 + ring_data_w,

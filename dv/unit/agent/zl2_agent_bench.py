@@ -112,6 +112,7 @@ class AgentBench:
         self.knobs = knobs or Knobs()
         self.cfg = Config(int(os.environ["AGENT_NUM_BANKS"]), int(os.environ["AGENT_RING_DATA_W"]),
                           int(os.environ["AGENT_CLUSTER"]))
+        dut.cluster_id.value = self.cfg.cluster
         self.cycle = 0
         self.pages = self._page_pool()
         self.hold_banks = set()

@@ -28,6 +28,7 @@ def run_bank(build, testcase=None, seed=1, module="zl2_bank_tb"):
     parameters = dict(BUILDS[build])
     parameters["REMAP_ENTRIES"] = min(1024, parameters["BANK_BYTES"] // 512)
     env = {f"ZL2_{name}": str(value) for name, value in parameters.items()}
+    del parameters["BANK_ID"]
     env["ZL2_SEED"] = str(seed)
     run(
         name=f"zl2_bank_{build}",

@@ -569,6 +569,7 @@ class BankBench:
         self.bank_bytes = int(os.environ["ZL2_BANK_BYTES"])
         self.ring_data_w = int(os.environ["ZL2_RING_DATA_W"])
         self.bank = int(os.environ["ZL2_BANK_ID"])
+        dut.bank_id.value = self.bank
         self.geometry = Geometry(self.num_banks, self.bank_bytes, self.ring_data_w)
         self.flits = Flits(self.num_banks, self.ring_data_w)
         self.bank_ep = self.flits.bank_ep(self.bank)

@@ -26,6 +26,6 @@ def test_zl2_data(bank_bytes):
         test_module="zl2_data_tb",
         test_dir=HERE,
         parameters={"NUM_BANKS": 4, "BANK_BYTES": bank_bytes, "RING_DATA_W": 512,
-                    "REMAP_ENTRIES": 128, "BANK_ID": 1},
+                    "REMAP_ENTRIES": 128},
         seed=3,
     )

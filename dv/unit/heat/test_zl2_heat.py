@@ -18,7 +18,7 @@ SOURCES = [
     ROOT / "dv" / "sva" / "zl2_heat_checker.sv",
 ]
 
-# NUM_BANKS, BANK_BYTES, BANK_ID: 32, 4 and 1 page sets, the middle one in
+# NUM_BANKS, BANK_BYTES, bank number: 32, 4 and 1 page sets, the middle one in
 # make test-long
 BUILDS = [
     (16, 2097152, 5),
@@ -35,7 +35,7 @@ def test_zl2_heat(num_banks, bank_bytes, bank_id):
         sources=SOURCES,
         test_module="zl2_heat_tb",
         test_dir=HERE,
-        parameters={"NUM_BANKS": num_banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": 512,
-                    "BANK_ID": bank_id},
+        parameters={"NUM_BANKS": num_banks, "BANK_BYTES": bank_bytes, "RING_DATA_W": 512},
+        extra_env={"ZL2_BANK_ID": str(bank_id)},
         seed=3,
     )

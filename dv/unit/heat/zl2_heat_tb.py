@@ -1,5 +1,6 @@
 """cocotb testbench for zl2_heat against the counter model."""
 
+import os
 import random
 
 import cocotb
@@ -18,7 +19,8 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.geo = Geometry(int(dut.NUM_BANKS.value), int(dut.BANK_BYTES.value),
-                            int(dut.BANK_ID.value))
+                            int(os.environ["ZL2_BANK_ID"]))
+        dut.bank_id.value = self.geo.bank_id
         self.model = HeatModel(self.geo)
         self.queue = []
         self.expect = {}

@@ -126,12 +126,14 @@ module zl2_mig_harness #(
       wire [CPN_W-1:0] tbl_rsp_victim_value;
       wire tbl_rsp_pin;
 
+      localparam integer BANK_NUM_I = bank;
+      localparam [BANK_W-1:0] BANK_NUM = BANK_NUM_I[BANK_W-1:0];
+
       zl2_remap #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(bank)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_remap (
           .clk(clk),
           .rst_n(rst_n),
@@ -188,11 +190,11 @@ module zl2_mig_harness #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(bank)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_mig (
           .clk(clk),
           .rst_n(rst_n),
+          .bank_id(BANK_NUM),
           .s_ring_valid(s_ring_valid[bank*2+:2]),
           .s_ring_flit(s_ring_flit[bank*2*DF_W+:2*DF_W]),
           .m_ring_valid(m_ring_valid[bank]),

@@ -26,6 +26,7 @@ def test_zl2_mshr(ring_data_w):
         test_module="zl2_mshr_tb",
         test_dir=HERE,
         parameters={"NUM_BANKS": 4, "BANK_BYTES": 65536, "RING_DATA_W": ring_data_w,
-                    "REMAP_ENTRIES": 128, "BANK_ID": 2},
+                    "REMAP_ENTRIES": 128},
+        extra_env={"ZL2_BANK_ID": "2"},
         seed=7,
     )

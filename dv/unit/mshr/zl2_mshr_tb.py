@@ -1,5 +1,6 @@
 """cocotb testbench for zl2_mshr."""
 
+import os
 import random
 from collections import deque
 
@@ -81,7 +82,8 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.num_banks = int(dut.NUM_BANKS.value)
-        self.bank_id = int(dut.BANK_ID.value)
+        self.bank_id = int(os.environ["ZL2_BANK_ID"])
+        dut.bank_id.value = self.bank_id
         self.ring_w = int(dut.RING_DATA_W.value)
         self.beats = LINE_BITS // self.ring_w
         self.bank_w = max(1, (self.num_banks - 1).bit_length())

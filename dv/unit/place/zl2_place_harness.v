@@ -44,15 +44,18 @@ module zl2_place_harness #(
   genvar bank;
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_place
+      localparam integer BANK_NUM_I = bank;
+      localparam [BANK_W-1:0] BANK_NUM = BANK_NUM_I[BANK_W-1:0];
+
       zl2_place #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .BANK_ID(bank)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_place (
           .clk(clk),
           .rst_n(rst_n),
+          .bank_id(BANK_NUM),
           .trig_valid(trig_valid[bank]),
           .trig_shared(trig_shared[bank]),
           .trig_frame(trig_frame[bank*CPN_W+:CPN_W]),

@@ -36,6 +36,7 @@ def test_zl2_remap(num_banks, entries, bank_id):
         test_module="zl2_remap_tb",
         test_dir=HERE,
         parameters={"NUM_BANKS": num_banks, "BANK_BYTES": 65536, "RING_DATA_W": 512,
-                    "REMAP_ENTRIES": entries, "BANK_ID": bank_id},
+                    "REMAP_ENTRIES": entries},
+        extra_env={"ZL2_BANK_ID": str(bank_id)},
         seed=5,
     )

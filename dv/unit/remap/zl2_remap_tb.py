@@ -1,5 +1,6 @@
 """cocotb testbench for zl2_remap."""
 
+import os
 import random
 from collections import deque
 
@@ -194,7 +195,7 @@ class Bench:
         self.rng = random.Random(seed)
         self.num_banks = int(dut.NUM_BANKS.value)
         self.entries = int(dut.REMAP_ENTRIES.value)
-        self.bank_id = int(dut.BANK_ID.value)
+        self.bank_id = int(os.environ["ZL2_BANK_ID"])
         self.model = RemapModel(self.num_banks, self.entries, self.bank_id)
         m = self.model
         self.fwd_tag_w = PAGE_W - m.bank_w - m.set_w

@@ -157,15 +157,18 @@ module zl2_ring_tb (
         );
       end
 
+      localparam integer STOP_NUM_I = stop;
+      localparam [STOP_W-1:0] STOP_NUM = STOP_NUM_I[STOP_W-1:0];
+
       zl2_ring #(
           .NUM_BANKS(NUM_BANKS),
           .BANK_BYTES(BANK_BYTES),
           .RING_DATA_W(RING_DATA_W),
-          .REMAP_ENTRIES(REMAP_ENTRIES),
-          .STOP_ID(stop)
+          .REMAP_ENTRIES(REMAP_ENTRIES)
       ) u_ring (
           .clk(clk),
           .rst_n(rst_n),
+          .stop_id(STOP_NUM),
           .s_req_valid(req_valid),
           .s_req_ready(req_ready),
           .s_req_flit(req_flit),

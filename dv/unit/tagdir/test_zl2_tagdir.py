@@ -48,6 +48,7 @@ def test_zl2_tagdir(build):
     slots = parameters["NUM_BANKS"] // 2 * 2 + parameters["NUM_BANKS"]
     parameters["SLOT_W"] = (slots - 1).bit_length()
     env = {f"ZL2_{name}": str(value) for name, value in parameters.items()}
+    del parameters["BANK_ID"]
     run(
         name=f"zl2_tagdir_{build}",
         toplevel="zl2_tagdir",

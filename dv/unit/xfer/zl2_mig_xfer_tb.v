@@ -338,11 +338,11 @@ module zl2_mig_xfer_tb #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_A)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_a (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(BANK_A[BANK_W-1:0]),
       .xf_cmd_valid(a_xf_cmd_valid),
       .xf_cmd_op(a_xf_cmd_op),
       .xf_cmd_frame(a_xf_cmd_frame),
@@ -418,11 +418,11 @@ module zl2_mig_xfer_tb #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
       .RING_DATA_W(RING_DATA_W),
-      .REMAP_ENTRIES(REMAP_ENTRIES),
-      .BANK_ID(BANK_B)
+      .REMAP_ENTRIES(REMAP_ENTRIES)
   ) u_b (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_id(BANK_B[BANK_W-1:0]),
       .xf_cmd_valid(b_xf_cmd_valid),
       .xf_cmd_op(b_xf_cmd_op),
       .xf_cmd_frame(b_xf_cmd_frame),
