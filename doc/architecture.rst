@@ -386,8 +386,15 @@ operation that C cannot finish goes back to its source (a slot action, a
 fill code, a repair retry, or an engine answer with retry) and is offered
 again later.
 
-Two sources offer their operation from a register, so that their own choice
-never runs into the stage A pick. The fill buffer chooses the next entry to
+Three sources offer their operation from a register, so that their own
+choice never runs into the stage A pick. The request slots (zl2_bank_ingress)
+pick the next slot a cycle ahead into an offer register, which holds the
+slot's number and a copy of its flit. The offer is loaded while it is empty
+and in the cycle it is taken, from the round-robin pick over the other ready
+slots, or, when none is ready, straight from a request that arrives in that
+cycle. A request to an idle bank is therefore offered in the cycle after its
+ejection as before, and only a slot that waits behind another one or becomes
+ready again after a wait loses a cycle. The fill buffer chooses the next entry to
 pass a cycle ahead into a candidate register. The candidate is offered while
 its entry still wants to pass (for a merged request, while the line's
 tracker entry waits for the handoff), and a new one is chosen in the cycle
@@ -1166,6 +1173,13 @@ buffer has room such a request is kept from the scheduler and goes from its
 slot to the park buffer in a cycle in which stage C parks nothing. Its slot
 then owes its credit as if the pipeline had parked it. A request to the page
 being swapped therefore takes no pipeline slot while the frames are locked.
+The slot in the offer register (Bank pipeline) is the exception. It was
+picked from the compare and the park room of the cycle before, so it stays
+with the pipeline even if its frame has locked since, and stage C parks it
+or answers RETRY like any request to a locked frame. This is safe because
+stage C compares every request with the lock frames of its own cycle (Stage
+C timing), so the slots' compare only saves pipeline slots and never decides
+whether a request may pass a lock.
 The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count),
 and how many open pending-miss records of the frame the tracker holds. Once

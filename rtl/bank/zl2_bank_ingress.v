@@ -214,18 +214,25 @@ module zl2_bank_ingress #(
   end
 
   // Pipeline pick. A slot that can park is kept from the pipeline while
-  // the park buffer has room.
+  // the park buffer has room, and the slot already offered stays out.
+  reg offer_valid_reg;
+  reg [N-1:0] offer_slot_reg;
+  reg [SLOT_W-1:0] offer_index_reg;
+  reg [CF_W-1:0] offer_flit_reg;
   reg [N-1:0] ready_vec;
+
   always @(*) begin : ready_slots
     integer i;
     for (i = 0; i < N; i = i + 1) begin
       park_vec[i] = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i];
       ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room)
-          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}});
+          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}}) && !offer_slot_reg[i];
     end
   end
 
-  // Park pick
+  // Park pick. The offered slot stays with the pipeline, whose stage C parks
+  // it if its frame has locked since it was picked.
+  wire [N-1:0] park_request = park_vec & ~offer_slot_reg;
   wire [N-1:0] park_grant;
   reg [SLOT_W-1:0] park_pick;
   wire park_fire = m_park_valid && m_park_ready;
@@ -235,7 +242,7 @@ module zl2_bank_ingress #(
   ) u_park_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .request(park_vec),
+      .request(park_request),
       .accept(park_fire),
       .grant(park_grant)
   );
@@ -250,10 +257,16 @@ module zl2_bank_ingress #(
     end
   end
 
-  assign m_park_valid = |park_vec && park_room;
+  assign m_park_valid = |park_request && park_room;
   assign m_park_flit  = flit_reg[park_pick];
 
+  // The slot offered to the scheduler is picked a cycle ahead into the
+  // offer registers, so the round-robin pick and the flit select end at a
+  // flop. A request that arrives while nothing else waits is offered
+  // straight from the port, so an idle bank adds no cycle.
   wire [N-1:0] pick_vec;
+  wire offer_open = !offer_valid_reg || slot_take;
+  wire pick_load = offer_open && |ready_vec;
 
   zl2_rr_arb #(
       .N(N)
@@ -261,24 +274,60 @@ module zl2_bank_ingress #(
       .clk(clk),
       .rst_n(rst_n),
       .request(ready_vec),
-      .accept(slot_take),
+      .accept(pick_load),
       .grant(pick_vec)
   );
 
   reg [SLOT_W-1:0] pick;
+  reg [1:0] arrival_ready;
+  reg [SLOT_W-1:0] arrival_index[0:1];
+
   always @(*) begin : pick_index
     integer i;
+    integer p;
     pick = {SLOT_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       if (pick_vec[i]) begin
         pick = i[SLOT_W-1:0];
       end
     end
+    for (p = 0; p < 2; p = p + 1) begin
+      arrival_ready[p] = placed[p] && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] != OP_MISS
+          && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] != OP_MERGE;
+      arrival_index[p] = {SLOT_W{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (claim[p][i]) begin
+          arrival_index[p] = i[SLOT_W-1:0];
+        end
+      end
+    end
   end
 
-  assign slot_valid = |ready_vec;
-  assign slot_index = pick;
-  assign slot_flit = flit_reg[pick];
+  // Offer registers
+  wire arrival_side = !arrival_ready[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_slot_reg  <= {N{1'b0}};
+      offer_index_reg <= {SLOT_W{1'b0}};
+    end else if (offer_open) begin
+      offer_valid_reg <= |ready_vec || |arrival_ready;
+      offer_slot_reg <= |ready_vec ? pick_vec
+          : |arrival_ready ? claim[arrival_side] : {N{1'b0}};
+      offer_index_reg <= |ready_vec ? pick : arrival_index[arrival_side];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer_open) begin
+      offer_flit_reg <= |ready_vec ? flit_reg[pick] : s_req_flit[arrival_side*CF_W+:CF_W];
+    end
+  end
+
+  assign slot_valid = offer_valid_reg;
+  assign slot_index = offer_index_reg;
+  assign slot_flit = offer_flit_reg;
 
   // MSHR hand-over, held until taken
   reg [N-1:0] miss_vec;
@@ -414,7 +463,7 @@ module zl2_bank_ingress #(
           state_reg[i] <= S_READY;
         end
 
-        if (slot_take && pick == i[SLOT_W-1:0]) begin
+        if (slot_take && offer_slot_reg[i]) begin
           state_reg[i] <= S_PIPE;
         end
         if (park_fire && park_pick == i[SLOT_W-1:0]) begin

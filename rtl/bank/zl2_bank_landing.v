@@ -133,10 +133,10 @@ module zl2_bank_landing #(
     end
   endgenerate
 
+  // Loaded in every cycle, because rd_valid comes late from the stage C
+  // decision and the line is used only in the cycle after its read.
   always @(posedge clk) begin
-    if (rd_valid) begin
-      rd_port_reg <= port_reg[rd_index];
-    end
+    rd_port_reg <= port_reg[rd_index];
   end
 
   genvar gl;
