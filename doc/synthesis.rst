@@ -294,14 +294,14 @@ recorded, the table says so.
      - +105.5
    * - zl2_bank_landing
      - ``make synth-unit UNIT=zl2_bank_landing``
-     - not recorded
-     - not recorded
-     - +468.7
+     - 084e17c
+     - 1,390
+     - +468.7 (TNS 0)
    * - zl2_bank_ingress
      - ``make synth-unit UNIT=zl2_bank_ingress``
-     - not recorded
-     - not recorded
-     - -116.1
+     - 084e17c
+     - 43,257
+     - +196.5 (TNS 0)
 
 Bank stages
 -----------
@@ -449,8 +449,9 @@ for 426 ps of the path into the landing buffer, and layout will buffer them.
 Bank long paths
 ---------------
 
-These measures keep the paths from a tracker entry and from stage C off the
-critical list. None of them is on the demand path of a read hit.
+These measures keep the paths from a tracker entry, from the request slots
+and from stage C off the critical list. None of them adds a cycle to a read
+hit at zero load.
 
 #. zl2_heat registers each access event (valid, frame and cluster) before
    it issues, so stage C ends at a flop. The access issues one cycle later.
@@ -459,6 +460,14 @@ critical list. None of them is on the demand path of a read hit.
    that it still wants to pass (its state, and for a merged request the
    handoff bit of its tracker entry). A landed fill reaches stage A one
    cycle later.
+#. zl2_bank_ingress picks the next request slot a cycle ahead into an offer
+   register (valid, slot and a copy of the flit), so ``slot_valid`` and
+   ``slot_flit`` leave the unit from flops and the park room, the
+   round-robin pick and the 33-way flit select end there. A request that
+   arrives while no other slot is ready is loaded from the port, so the
+   zero-load hit keeps its latency.
+#. zl2_bank_landing loads the port bits of the read entry in every cycle,
+   because ``rd_valid`` comes late from the stage C decision.
 #. zl2_tagdir_array makes the drain choice of each sub-bank from the write
    buffer alone, and the read only masks its own sub-bank at the end.
 #. zl2_tagdir_engine takes the mover's operations into a two-entry queue
