@@ -173,6 +173,10 @@ entries on them drive the ports alone.
        test_random_migration seed 7 (triggered swaps while THRESH, CTRL
        and RATE_CAP are rewritten) from dv/top/zl2_mig_tests.py (52)
      - make test for b4_256k_remap128, test-long for the others
+   * - test_top_disjoint_swaps
+     - b8_256k_w256
+     - test_disjoint_swaps from dv/top/zl2_swap_race_tests.py (53)
+     - test-long
    * - test_top_bank_throughput
      - b16_64k_w512
      - test_bank_throughput and test_latency (61)
@@ -1580,6 +1584,12 @@ every mutant row stays in ``make test``.
        minutes of CPU time to build (Build time of the large models)
    * - test_mig_tables_inverse_full (dv/top/test_top_mig.py)
      - more pins than one bank's inverse table holds, several minutes
+   * - test_mig_random_seeds[seed<n>] (dv/top/test_top_mig.py)
+     - twenty more seeds of test_random_pins (4 and 7 to 25), one entry
+       each, while make test runs seeds 1 and 3 (test_mig_random)
+   * - test_top_disjoint_swaps (dv/top/test_top.py)
+     - needs the 8-bank sweep model, so that two pairs of neighbouring
+       clusters have ring links of their own
    * - test_mig_latency_long (dv/top/test_top_mig.py)
      - the four latency tests on the migration build, the full build and 16
        banks of 64 KiB
@@ -1872,8 +1882,9 @@ full build for well over an hour on a shared machine.
      - as above, but the pin is of the page whose solo trigger fired
      -
    * - test_random_pins (test_mig_random, seeds 1 and 3, and in make
-       test-long test_mig_random_more_seeds, seed 2, and
-       test_mig_random_long, seed 2 with three times the pins)
+       test-long test_mig_random_more_seeds, seed 2,
+       test_mig_random_long, seed 2 with three times the pins, and
+       test_mig_random_seeds, seeds 4 and 7 to 25)
      - random traffic with backpressure on every port, and pins and unpins
        to random pages and banks one after another. A pinned page is
        unpinned, pinned again in place, or pinned to another bank, which
@@ -1890,7 +1901,8 @@ full build for well over an hour on a shared machine.
        a page pinned elsewhere, where the interface does not say which bank
        refuses it, nor for a refusal for table space, whose homing swap may
        be cancelled in the same window. The maps are synced every four pins
-       and after a refusal for table space, every line is read back,
+       (with the trigger enables cleared for the wait when the triggers
+       run) and after a refusal for table space, every line is read back,
        BANK_MIGRATIONS rises by at least two per pin that moved a page since
        the clk reset, and every request to the two pages of a pin, taken
        while the pin ran, is answered within 300 cycles
@@ -1905,6 +1917,13 @@ full build for well over an hour on a shared machine.
        BANK_MIGRATIONS never goes back, at least one swap runs, and every
        line reads back
      -
+   * - test_command_after_failed_pin (test_mig_after_failed_pin)
+     - a page pinned in bank 2 is pinned to bank 3, which must fail with
+       cause 3, and at once unpinned or another page pinned to bank 0,
+       eight times with the gap growing by 3 cycles; the second command
+       must end with DONE, PIN_STATUS must read the same 300 cycles later,
+       and the lines read back
+     -
    * - test_clk_reset_mid_swap (test_mig_resets)
      - clk reset 10 to 250 cycles after a PIN_CMD write, twice, under
        traffic; PIN_STATUS gives PSLVERR and zero during reset, and
@@ -1916,6 +1935,30 @@ full build for well over an hour on a shared machine.
      - pclk reset during a PIN_STATUS read while a pin runs under traffic;
        the pin still ends with DONE in the page's new bank, and PIN_PAGE
        keeps its value
+     -
+   * - test_clk_reset_mid_stream (test_mig_reset_mid_stream)
+     - all 64 lines of a page of bank 0 are stored (a third left in L1s),
+       and the page is pinned to the far bank under traffic; clk is reset
+       0 to 7 cycles after bank 0's mover has sent its first MIG flit, and
+       in a second round after 16 to 47 flits. After each reset every map
+       is identity and the page reads memory's values, then the same pin
+       must end with DONE and raise BANK_MIGRATIONS at both banks, and
+       every line of the page and of the traffic reads back
+     -
+   * - test_pin_beside_locked_swap (test_mig_pin_beside_lock)
+     - with CTRL 0xB and no backpressure, a store from cluster 0 fires the
+       solo trigger of a page of bank 2 or 3; once the swap has locked its
+       source and a bank of cluster 0, a page living in that destination is
+       pinned to the other bank of cluster 1 (every third round to the
+       swap's source); the outcome must be one the model allows with a
+       busy pair, and every line the rounds stored reads back
+     -
+   * - test_disjoint_swaps (test_top_disjoint_swaps, 8 banks)
+     - cluster 0 stores to and reads pages of cluster 1's banks, and the
+       last cluster those of the second-last, with the solo trigger at
+       T1 = 1 and a rate cap of 1; two swaps, one in each group of banks,
+       must hold their locks in the same cycle, pages of both groups must
+       move, and every line reads back
      -
    * - test_swap_latency (test_mig_latency)
      - a page of bank 0, all 64 lines clean in the L2, pinned to the

@@ -158,8 +158,6 @@ def test_top_sweep(config):
 
 
 SWEEP_MIGRATION_FAILS = {
-    "b8_256k_w256": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
-                    "migration running 20,000 cycles after the pin at cycle 1331 (cycle 22196)",
     "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
                     "migration running 20,000 cycles after the pin at cycle 22824 (cycle 43728)",
 }
@@ -173,6 +171,13 @@ SWEEP_MIGRATION_FAILS = {
 def test_top_sweep_migration(config):
     run_top(f"top_{config}_migration", config, [], seed=52, seeds=(6,), migration_seeds=(7,),
             module=MIGRATION_MODULE)
+
+
+# Two triggered swaps on disjoint ring links, on the sweep's 8-bank model
+@slow
+def test_top_disjoint_swaps():
+    run_top("top_disjoint_swaps", "b8_256k_w256", ["test_disjoint_swaps"], seed=53,
+            module="zl2_swap_race_tests")
 
 
 # The full build compiles for about half an hour on a shared machine, so the

@@ -120,6 +120,33 @@ def test_mig_random_more_seeds():
     run_mig("mig_random_more_seeds", "b4_64k", [], seed=23, seeds=(2,))
 
 
+# Twenty more seeds of the random pin test, one entry each. Seeds that are a
+# multiple of three run the pins beside the triggers.
+PIN_SEEDS = [4] + list(range(7, 26))
+PIN_SEED_FAILS = {
+    12: "an unpin of page 0x5a3c0000 ends with FAILED cause 1 at cycle 2501, just after a pin refused with "
+        "cause 1, while an unpin must always end with DONE",
+    23: "a pin of the unpinned page 0x5a3c000d to bank 0 ends with cause 3 (pinned elsewhere) at cycle 3106, "
+        "where the model allows only DONE",
+}
+
+
+def pin_seed_params():
+    params = []
+    for seed in PIN_SEEDS:
+        marks = [slow]
+        if seed in PIN_SEED_FAILS:
+            marks.append(pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
+                                           reason=PIN_SEED_FAILS[seed]))
+        params.append(pytest.param(seed, marks=marks, id=f"seed{seed}"))
+    return params
+
+
+@pytest.mark.parametrize("seed", pin_seed_params())
+def test_mig_random_seeds(seed):
+    run_mig(f"mig_random_seed{seed}", "b4_64k", [], seed=23, seeds=(seed,))
+
+
 # Seed 2 with three times the pins
 @slow
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
@@ -142,8 +169,23 @@ def test_mig_pin_beside_trigger():
             seed=40)
 
 
+def test_mig_after_failed_pin():
+    run_mig("mig_after_failed_pin", "b4_64k", ["test_command_after_failed_pin"], seed=41)
+
+
 def test_mig_resets():
     run_mig("mig_resets", "b4_64k", ["test_clk_reset_mid_swap", "test_pclk_reset_during_pin"], seed=24)
+
+
+RACE_MODULE = "zl2_swap_race_tests"
+
+
+def test_mig_reset_mid_stream():
+    run_cases("mig_reset_mid_stream", "b4_64k", RACE_MODULE, ["test_clk_reset_mid_stream"], seed=32)
+
+
+def test_mig_pin_beside_lock():
+    run_cases("mig_pin_beside_lock", "b4_64k", RACE_MODULE, ["test_pin_beside_locked_swap"], seed=33)
 
 
 def test_mig_tables():

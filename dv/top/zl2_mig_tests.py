@@ -723,6 +723,59 @@ async def test_pin_of_triggered_page(dut):
     finish(bench, "pin_of_triggered_page")
 
 
+@cocotb.test()
+async def test_command_after_failed_pin(dut):
+    """A pin refused with cause 3 is followed at once by an unpin of the same page or a pin of another
+    page. Each command's status when BUSY falls must be its own outcome, DONE here, and must still
+    read the same 300 cycles later."""
+    bench = await new_bench(dut, SEED + 30, capacity=8, **QUIET)
+    geometry = bench.geometry
+    page = page_in_bank(bench, 0, 90)
+    holder = 2
+    touched = [line_address(page, line) for line in (3, 40)]
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    for address in touched:
+        await bench.access(0, "store", address)
+    await bench.pin_checked(page, holder, expect="done")
+    rounds = []
+    for number in range(scaled(8)):
+        refused = await bench.pin_checked(page, holder + 1, expect="failed")
+        if cause_of(refused) != regs.PIN_CAUSE_PINNED:
+            bench.fail(f"pin of page {page:#x}, pinned in bank {holder}, to bank {holder + 1} failed with cause "
+                       f"{cause_of(refused)}, expected {regs.PIN_CAUSE_PINNED}")
+        await bench.clk_cycles(number * 3)
+        unpin = number % 2 == 0
+        target = page if unpin else page_in_bank(bench, 1, 91 + number)
+        if not unpin:
+            bench.memories[target & 1].write(target << 12, bench.rng.randbytes(4096))
+            await bench.access(1, "store", line_address(target, 5))
+            touched.append(line_address(target, 5))
+        status, written, ended = await bench.pin(target, holder if unpin else 0, unpin=unpin)
+        await bench.clk_cycles(300)
+        later = await bench.reg_read(regs.PIN_STATUS)
+        what = f"{'unpin' if unpin else 'pin to bank 0'} of page {target:#x} after a pin refused with status " \
+               f"{refused:#x}"
+        rounds.append({"command": "unpin" if unpin else "pin", "page": hex(target), "refused": refused,
+                       "status": status, "later": later, "cycles": ended - written})
+        if later != status:
+            bench.fail(f"{what}: PIN_STATUS read {status:#x} when BUSY fell and {later:#x} 300 cycles later")
+        if not is_done(status):
+            bench.fail(f"{what}: PIN_STATUS {status:#x}, expected DONE")
+        answer = await bench.map_query(target)
+        if unpin:
+            bench.model.pages.unpinned(target, answer)
+            await bench.pin_checked(page, holder, expect="done")
+        else:
+            bench.model.pages.pin_done(target, 0, answer)
+            await bench.pin_checked(target, 0, unpin=True, expect="done")
+    await flush_cores(bench)
+    await bench.sync_maps(pages_of(touched))
+    await bench.read_back(touched)
+    await bench.drain()
+    record("command_after_failed_pin", {"build": geometry.parameters(), "rounds": rounds})
+    finish(bench, "command_after_failed_pin")
+
+
 # Random traffic with pins
 
 def check_pin_outcome(bench, page, bank, status, allowed):
@@ -752,6 +805,21 @@ async def pin_against_model(bench, page, bank, allowed=None, cancels=False, unpi
                 bench.fail(f"{'unpin' if unpin else 'pin'} of page {page:#x} to bank {bank} ended with "
                            f"PIN_STATUS {status:#x}: BANK_CANCELS rose by {rises}, the model expects {expected}")
     return status
+
+
+async def sync_pins(bench, pages, triggers):
+    """Read the page maps back between pins.
+
+    With the triggers on and traffic running, STATUS can show one triggered
+    swap after another, so we clear the trigger enables for the wait and set
+    them again afterwards.
+    """
+    if not triggers:
+        await bench.sync_maps()
+        return
+    await bench.reg_write(regs.CTRL, 0xE)
+    await bench.sync_maps(pages)
+    await bench.reg_write(regs.CTRL, 0xF)
 
 
 @cocotb.test()
@@ -835,7 +903,7 @@ async def test_random_pins(dut, seed):
         moved = [page] + ([displaced] if is_done(status) and displaced is not None else [])
         services.extend(service_times(bench, moved, entry["written"], entry["ended"]))
         if number % 4 == 3:
-            await bench.sync_maps(pages if triggers else ())
+            await sync_pins(bench, pages, triggers)
             homing = False
     bench.stop_traffic()
     if triggers:
