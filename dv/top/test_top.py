@@ -145,11 +145,8 @@ SWEEP = ["b4_256k_remap128", "b8_256k_w256", "b8_64k_w512", "b16_64k_w256"]
 IN_MAKE_TEST = {"b4_256k_remap128"}
 
 
-def sweep_marks(config, fails=None):
-    marks = [] if config in IN_MAKE_TEST else [slow]
-    if fails and config in fails:
-        marks.append(pytest.mark.xfail(strict=True, reason=fails[config]))
-    return marks
+def sweep_marks(config):
+    return [] if config in IN_MAKE_TEST else [slow]
 
 
 @pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config)) for config in SWEEP])
@@ -157,16 +154,10 @@ def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
 
 
-SWEEP_MIGRATION_FAILS = {
-    "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
-                    "migration running 20,000 cycles after the pin at cycle 22824 (cycle 43728)",
-}
-
-
 # Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
 # pins pages beside the triggers (a multiple of three) and seed 7 runs the
 # triggers alone.
-@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config, SWEEP_MIGRATION_FAILS))
+@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config))
                                     for config in SWEEP + ["b16_64k_w512"]])
 def test_top_sweep_migration(config):
     run_top(f"top_{config}_migration", config, [], seed=52, seeds=(6,), migration_seeds=(7,),
