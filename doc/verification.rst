@@ -1953,6 +1953,12 @@ full build for well over an hour on a shared machine.
        swap's source); the outcome must be one the model allows with a
        busy pair, and every line the rounds stored reads back
      -
+   * - test_unpin_beside_locked_swap (test_mig_unpin_beside_lock)
+     - as above, with a page pinned in place in each of banks 0 and 1; the
+       one in the triggered swap's destination is unpinned while the swap
+       holds that bank locked, in odd rounds right after a pin of another
+       page refused for the busy pair, and the unpin must end with DONE
+     - strict expected failure, the unpin ends with cause 1
    * - test_disjoint_swaps (test_top_disjoint_swaps, 8 banks)
      - cluster 0 stores to and reads pages of cluster 1's banks, and the
        last cluster those of the second-last, with the solo trigger at

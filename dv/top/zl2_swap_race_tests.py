@@ -146,73 +146,138 @@ async def test_disjoint_swaps(dut):
 
 # Pin beside a running swap
 
-@cocotb.test()
-async def test_pin_beside_locked_swap(dut):
-    """A pin is written while a triggered swap holds its two banks locked. The pinned page lives in
-    the triggered swap's destination, and goes to a bank outside the swap or to the swap's source."""
-    bench = Bench(dut, SEED + 1, capacity=8, **QUIET)
-    geometry = bench.geometry
-    cores = len(bench.cores)
+async def lock_by_trigger(bench, watch, number, touched):
+    """Fire the solo trigger of a page of bank 2 or 3 from core 0 and wait until its swap holds a bank
+    of cluster 0. Gives the triggered page's lines, the store still on its way, the source bank, the
+    locked destination and a stored page of each of banks 0 and 1."""
+    source = 2 + number % 2
+    hot = page_in_bank(bench, source, 640 + number)
+    hot_lines = [line_address(hot, line) for line in (3, 17, 50)]
+    bench.memories[hot & 1].write(hot << 12, bench.rng.randbytes(4096))
+
+    # Pages that live in the banks the triggered swap may pick
+    candidates = {bank: page_in_bank(bench, bank, 660 + number) for bank in (0, 1)}
+    for page in candidates.values():
+        bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+        for line in (1, 30, 62):
+            await bench.access(1, "store", line_address(page, line))
+            await bench.access(1, "evict", line_address(page, line))
+    touched.extend(hot_lines)
+    touched.extend(line_address(page, line) for page in candidates.values() for line in (1, 30, 62))
+
+    # The first store from core 0, in the remote cluster, fires the page's solo trigger. We watch
+    # for the lock while the store is still on its way, because the swap can start before the
+    # store's answer.
+    store = bench.cores[0].store(hot_lines[0])
+    if not await watch.wait_locked([source], 3000):
+        bench.fail(f"the solo trigger of page {hot:#x} locked no frame in bank {source} within 3000 cycles")
+    locked = await watch.wait_any_locked([0, 1], 400)
+    if not locked:
+        bench.fail(f"the swap of page {hot:#x} locked bank {source} but neither bank 0 nor 1")
+    return hot_lines, store, source, min(locked), candidates
+
+
+async def finish_triggered_page(bench, hot_lines, store):
+    await bench.wait_access(store)
+    for address in hot_lines[1:]:
+        await bench.access(0, "store", address)
+    for address in hot_lines:
+        await bench.access(0, "evict", address)
+
+
+async def close_locked_rounds(bench, watch, touched, name, rounds):
+    await bench.reg_write(regs.CTRL, CTRL_OFF | 0x8)
+    await bench.migration_idle()
+    watch.stop()
+    await flush_cores(bench)
+    await bench.sync_maps(sorted({address >> 12 for address in touched}))
+    await bench.read_back(touched, core_index=3 % len(bench.cores))
+    await bench.drain()
+    record(name, {"build": bench.geometry.parameters(), "rounds": rounds})
+    finish(bench, name)
+
+
+async def locked_swap_bench(dut, seed):
+    bench = Bench(dut, seed, capacity=8, **QUIET)
     await bench.start()
     bench.model.pages.exact = False
     watch = LockWatch(bench)
     await bench.reg_write(regs.CTRL, CTRL_SOLO | 0x8)
     await bench.reg_write(regs.RATE_CAP, 1)
+    return bench, watch
+
+
+@cocotb.test()
+async def test_pin_beside_locked_swap(dut):
+    """A pin is written while a triggered swap holds its two banks locked. The pinned page lives in
+    the triggered swap's destination, and goes to a bank outside the swap or to the swap's source."""
+    bench, watch = await locked_swap_bench(dut, SEED + 1)
     rounds = []
     touched = []
     for number in range(scaled(6)):
-        source = 2 + number % 2
-        hot = page_in_bank(bench, source, 640 + number)
-        hot_lines = [line_address(hot, line) for line in (3, 17, 50)]
-        bench.memories[hot & 1].write(hot << 12, bench.rng.randbytes(4096))
-
-        # The page that the pin moves lives in one of the banks the triggered swap may pick
-        candidates = {bank: page_in_bank(bench, bank, 660 + number) for bank in (0, 1)}
-        for page in candidates.values():
-            bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
-            for line in (1, 30, 62):
-                await bench.access(1, "store", line_address(page, line))
-                await bench.access(1, "evict", line_address(page, line))
-        touched.extend(hot_lines)
-        touched.extend(line_address(page, line) for page in candidates.values() for line in (1, 30, 62))
-
-        # The first store from core 0, in the remote cluster, fires the page's solo trigger. We watch
-        # for the lock while the store is still on its way, because the swap can start before the
-        # store's answer.
-        store = bench.cores[0].store(hot_lines[0])
-        if not await watch.wait_locked([source], 3000):
-            bench.fail(f"the solo trigger of page {hot:#x} locked no frame in bank {source} within 3000 cycles")
-        locked = await watch.wait_any_locked([0, 1], 400)
-        if not locked:
-            bench.fail(f"the swap of page {hot:#x} locked bank {source} but neither bank 0 nor 1")
-        dest = min(locked)
+        hot_lines, store, source, dest, candidates = await lock_by_trigger(bench, watch, number, touched)
         page = candidates[dest]
         target = source if number % 3 == 2 else source ^ 1
         allowed = bench.model.pages.pin_outcomes(page, target, busy=True)
         bench.log.info("pin of page %#x (bank %d) to bank %d during the swap of %#x, cycle %d",
-                       page, dest, target, hot, bench.cycle)
+                       page, dest, target, hot_lines[0] >> 12, bench.cycle)
         status = await bench.pin_checked(page, target, limit=5000)
         check_pin_outcome(bench, page, target, status, allowed)
-        rounds.append({"hot": hex(hot), "source": source, "dest": dest, "page": hex(page), "target": target,
-                       "status": status, "cause": 0 if is_done(status) else cause_of(status)})
+        rounds.append({"hot": hex(hot_lines[0] >> 12), "source": source, "dest": dest, "page": hex(page),
+                       "target": target, "status": status, "cause": 0 if is_done(status) else cause_of(status)})
         if bench.model.pages.is_pinned(page):
             await bench.pin_checked(page, target, unpin=True, expect="done")
-        await bench.wait_access(store)
-        for address in hot_lines[1:]:
-            await bench.access(0, "store", address)
-        for address in hot_lines:
-            await bench.access(0, "evict", address)
+        await finish_triggered_page(bench, hot_lines, store)
+    await close_locked_rounds(bench, watch, touched, "pin_beside_locked_swap", rounds)
 
-    await bench.reg_write(regs.CTRL, CTRL_OFF | 0x8)
-    await bench.migration_idle()
-    watch.stop()
-    await flush_cores(bench)
-    pages = sorted({address >> 12 for address in touched})
-    await bench.sync_maps(pages)
-    await bench.read_back(touched, core_index=3 % cores)
-    await bench.drain()
-    record("pin_beside_locked_swap", {"build": geometry.parameters(), "rounds": rounds})
-    finish(bench, "pin_beside_locked_swap")
+
+@cocotb.test()
+async def test_unpin_beside_locked_swap(dut):
+    """A page pinned in place in a triggered swap's destination is unpinned while the swap holds that
+    bank locked, in odd rounds right after a pin refused for the busy pair. An unpin must end with
+    DONE."""
+    bench, watch = await locked_swap_bench(dut, SEED + 3)
+    anchors = {bank: page_in_bank(bench, bank, 680) for bank in (0, 1)}
+    touched = [line_address(anchor, 7) for anchor in anchors.values()]
+    for bank, anchor in anchors.items():
+        bench.memories[anchor & 1].write(anchor << 12, bench.rng.randbytes(4096))
+        await bench.access(1, "store", line_address(anchor, 7))
+        await bench.pin_checked(anchor, bank, expect="done")
+    rounds = []
+    for number in range(scaled(8)):
+        hot_lines, store, source, dest, candidates = await lock_by_trigger(bench, watch, number, touched)
+        page = candidates[dest]
+        refused = None
+        if number % 2:
+            allowed = bench.model.pages.pin_outcomes(page, source ^ 1, busy=True)
+            refused, _, _ = await bench.pin(page, source ^ 1, limit=5000)
+        locked = dest in watch.locked
+        status, written, ended = await bench.pin(anchors[dest], dest, unpin=True)
+        rounds.append({"hot": hex(hot_lines[0] >> 12), "dest": dest, "pin": refused, "unpin": status,
+                       "locked_at_unpin": locked, "cycles": ended - written})
+        if not is_done(status):
+            after = "" if refused is None else f", right after a pin ended with {refused:#x}"
+            bench.fail(f"unpin of page {anchors[dest]:#x}, pinned in bank {dest}, written at cycle {written} with "
+                       f"the triggered swap's lock {'still held' if locked else 'released'}{after}: "
+                       f"PIN_STATUS {status:#x}, expected DONE")
+        bench.model.pages.unpinned(anchors[dest], await bench.map_query(anchors[dest]))
+
+        # The pin's own outcome, checked once the unpin is out
+        if refused is not None:
+            check_pin_outcome(bench, page, source ^ 1, refused, allowed)
+            answer = await bench.map_query(page)
+            if is_done(refused):
+                bench.model.pages.pin_done(page, source ^ 1, answer)
+                await bench.pin_checked(page, source ^ 1, unpin=True, expect="done")
+            else:
+                bench.model.pages.pin_failed(page, answer)
+                await bench.reg_write(regs.IRQ_STATUS, 1 << regs.IRQ_PIN_FAILED)
+        await finish_triggered_page(bench, hot_lines, store)
+        await bench.migration_idle()
+        await bench.pin_checked(anchors[dest], dest, expect="done")
+    if not any(entry["locked_at_unpin"] for entry in rounds):
+        bench.fail("no unpin was written while the triggered swap held its destination locked")
+    await close_locked_rounds(bench, watch, touched, "unpin_beside_locked_swap", rounds)
 
 
 # clk reset while the lines stream
