@@ -21,7 +21,16 @@ MIGRATION_MODULE = "zl2_mig_tests"
 # entry of the four-bank build uses these arguments and one model.
 # Only the signals in zl2_top_bench.vlt are public, rather than every net of
 # the design, which shrinks the generated code and its VPI tables.
-BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")]
+# The checkers of dv/sva are bound into every flat model, and a failed
+# assertion stops the run. Three stay in their unit benches:
+# zl2_mig_xfer_swap_checker is bound to the xfer bench, zl2_bank_checker's
+# a_mig_idle holds only in the bank bench, which sends no MIG flits, and
+# zl2_remap_checker's a_answer_after_pins fails a few cycles after the first
+# clk reset in every run.
+UNIT_ONLY = {"zl2_mig_xfer_swap_checker.sv", "zl2_bank_checker.sv", "zl2_remap_checker.sv"}
+CHECKERS = sorted(str(path) for path in (DV / "sva").glob("zl2_*_checker.sv") if path.name not in UNIT_ONLY)
+CHECKERS.append(str(TOP / "zl2_top_assert_gate.sv"))
+BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")] + CHECKERS
 
 # The 16-bank and full models are built without coverage
 LEAN = {"b16_64k_w256", "b16_64k_w512", "full"}
@@ -126,11 +135,8 @@ SWEEP = ["b4_256k_remap128", "b8_256k_w256", "b8_64k_w512", "b16_64k_w256"]
 IN_MAKE_TEST = {"b4_256k_remap128"}
 
 
-def sweep_marks(config, fails=None):
-    marks = [] if config in IN_MAKE_TEST else [slow]
-    if fails and config in fails:
-        marks.append(pytest.mark.xfail(strict=True, reason=fails[config]))
-    return marks
+def sweep_marks(config):
+    return [] if config in IN_MAKE_TEST else [slow]
 
 
 @pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config)) for config in SWEEP])
@@ -138,22 +144,21 @@ def test_top_sweep(config):
     run_top(f"top_{config}", config, DEMAND_PATH, seed=51, seeds=(6, 7), scale=2)
 
 
-SWEEP_MIGRATION_FAILS = {
-    "b8_256k_w256": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
-                    "migration running 20,000 cycles after the pin at cycle 1331 (cycle 22196)",
-    "b16_64k_w512": "test_random_pins seed 6: with the triggers on and traffic running, STATUS still shows a "
-                    "migration running 20,000 cycles after the pin at cycle 22824 (cycle 43728)",
-}
-
-
 # Swaps and triggers on every swept build and on 16 banks at 512 bits. Seed 6
 # pins pages beside the triggers (a multiple of three) and seed 7 runs the
 # triggers alone.
-@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config, SWEEP_MIGRATION_FAILS))
+@pytest.mark.parametrize("config", [pytest.param(config, marks=sweep_marks(config))
                                     for config in SWEEP + ["b16_64k_w512"]])
 def test_top_sweep_migration(config):
     run_top(f"top_{config}_migration", config, [], seed=52, seeds=(6,), migration_seeds=(7,),
             module=MIGRATION_MODULE)
+
+
+# Two triggered swaps on disjoint ring links, on the sweep's 8-bank model
+@slow
+def test_top_disjoint_swaps():
+    run_top("top_disjoint_swaps", "b8_256k_w256", ["test_disjoint_swaps"], seed=53,
+            module="zl2_swap_race_tests")
 
 
 # The full build compiles for about half an hour on a shared machine, so the
