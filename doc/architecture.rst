@@ -419,7 +419,8 @@ Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
 cycle are always in different sets. EOP_REPLAY is demand and only goes down
 lane D, and lane E picks nothing beside a replay, so the two lanes never
 answer the mover in the same cycle. Engine operations other than replays
-never take lane D. A replay and an ingress slot that are both
+and installs never take lane D (Installs in lane D). A replay and an ingress
+slot that are both
 offered take turns, so a burst of 16 replays after an unlock costs any one
 request at most one cycle per replay that goes ahead of it.
 
@@ -466,6 +467,84 @@ operation is picked only in a cycle in which lane D picks nothing, so the
 port is never given to both lanes. Once a frame has drained, no record can
 open on it, so the extractions of a frame without records never need the
 port.
+
+Installs in lane D
+~~~~~~~~~~~~~~~~~~
+
+A one-bank swap needs three engine operations per line index, and a single
+engine port cannot issue them fast enough (Budgets). We therefore let lane
+D run an engine install in a cycle that demand does not want, and let the
+mover issue an install beside its other operation. The RTL does not have
+either yet, so the figures measured in Budgets are without them.
+
+In a cycle in which stage A is open and no demand source is offered at all
+(no repair, tracker pass, fill candidate, replay at the front of the engine
+queue or valid ingress slot, whether or not it could be picked), lane D
+takes the oldest queued EOP_INSTALL that is ready, unless the oldest ready
+entry of all needs a shared port. Ready means the same as for lane E: no
+older entry holds it back, no operation at B writes its data sub-bank, the
+write buffer has room for three, the holding register is empty and no
+repair pass waits. Lane E then takes its choice for the install's sub-bank,
+exactly as beside a demand pick in that sub-bank, so the two engine picks of
+a cycle are in different sub-banks and different line indexes. For example,
+with an extraction at index 4 and an install at index 9 queued and no demand
+offered, the install goes down lane D and the extraction down lane E in the
+same cycle. If the extraction must close a pending-miss record, lane D
+stays empty and the extraction takes lane E with the shared ports, as it
+would without installs in lane D. Installs must not take the idle cycles
+that such operations wait for, or a frame with a record open for the whole
+stream would need about twice as many idle cycles.
+
+Both engine picks also leave out the data sub-bank of every demand source
+that is offered and not picked in the cycle. Without that, a source that
+lost lane D to a higher one could meet a new engine write at B in the next
+cycle and wait a second cycle.
+
+Only installs take lane D. An install answers no line, so the mover's
+outgoing queue and receive window still take at most one line a cycle. It
+reads no data, so lane D's corrector keeps serving demand alone. And one
+operation in three of a one-bank swap is an install.
+
+An install in lane D uses lane D's tag read port, its place in the write
+buffer and its data write port at D, and lane D's demand stage registers
+carry nothing in that slot. It is decided at C by a second instance of the
+lane-E decision, built for EOP_INSTALL only, with its own set word and
+victim decode. At C it is lane D's operation, so it owns the tracker command
+port (for a carried record) and the eviction allocation port (for a line
+without a place). Lane E's operations that need those ports still wait for
+a cycle in which lane D picks nothing at all, so a port never has two
+users. LANE_E_EV_QUOTA and LANE_E_TRK_QUOTA count the engine's entries from
+both lanes. The answer leaves at F on a second answer channel that carries
+only the kind, id, retry, ok, way and quarantined fields. A replay is a
+demand source, so it never runs beside an install in lane D, and the first
+channel keeps one answer a cycle.
+
+An install reads no data, so it can only meet a tag parity error, at C. Its
+event goes to the holding register, which has nine entries, six for lane E
+and three for installs in lane D at A, B and C. Both engine picks need the
+register empty, and the register takes up to three events a cycle (lane E
+at C and F, and an install at C).
+
+The write buffer rule does not change. With an install in lane D and a
+lane-E pick in one cycle, the room for three covers the two engine writes
+and demand's write in the next cycle, because lane D picked no demand in
+this one. The install at B is lane D's stage B writer, so both lanes' picks
+mask its data sub-bank. A demand source that an engine write at B holds back
+stops both engine picks, and it is offered, so demand still waits at most
+one cycle.
+
+The mover issues up to two operations a cycle. Its second port carries only
+the install at the head of the window, beside whatever the first port
+issues (an extraction, an exchange, a retry or a tracker reservation).
+Window slots still leave in sequence order, and an exchange at the head
+still goes on the first port. When the second port is not ready, the install
+at the head goes on the first port, so a queue kept one entry short of full
+by the first port cannot shut installs out. The engine queue grows to six entries and
+takes a push on each port in a cycle, with the first port's entry counted as
+older. The first port is ready with one free entry and the second with two,
+both from the registered valid bits. The mover takes an answer on each
+channel in a cycle, its window frees up to two slots and returns up to two
+credits a cycle, and its retry queue takes two entries a cycle.
 
 Shared structures
 ~~~~~~~~~~~~~~~~~
@@ -560,6 +639,14 @@ in this or the previous three cycles, and a lane-E reservation never takes
 a way that demand filled. zl2_tagdir_checker asserts that the stage C
 tag writes of the two lanes are never in one set, and that a demand victim
 is never a way that lane E holds.
+
+An install in lane D is lane D's writer at C, never beside a demand write,
+so the bypass still has two writers. Its way is held from victim choice in
+both lanes from D to one cycle after F, as for a lane-E install, and the held
+ways of the two engine decisions are ORed. The checker then also asserts that
+an install enters lane D only in a cycle without an offered demand source,
+that only one operation owns the tracker command and eviction allocation
+ports at C, and that at most one answer carries a line in a cycle.
 
 Stage C timing
 ~~~~~~~~~~~~~~
@@ -1894,8 +1981,13 @@ bank would issue 128 operations, 243 cycles at zero load and about 305 at
 the test load, so the split is part of the plan and not an option.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
-three operations per line index (extraction, exchange, install) through
-the same port, 192 for two full frames.
+three operations per line index (extraction, exchange, install), 192 for two
+full frames. Through one engine port that alone is 192 cycles, 213 at the
+test load, and the worst drain takes the lock and replay to about 333. With
+installs in lane D and the mover's second port, the 128 extractions and
+exchanges run in lane E at about 0.87 of the cycles and the 64 installs
+mostly beside them in lane D, which has no demand offered in about 40
+percent of cycles at the test load.
 
 .. list-table::
    :header-rows: 1
@@ -1906,27 +1998,59 @@ the same port, 192 for two full frames.
    * - worst drain
      - 45
      - 60
-   * - 192 lane-E operations
-     - 192
-     - 213
+   * - 128 extractions and exchanges in lane E, 64 installs in lane D and
+       lane E
+     - 128
+     - 151
    * - last install's answer and unlock
      - 8
-     - 10
+     - 16
    * - 16 replays, the last one's pipeline and response
      - 30
      - 50
    * - lock and replay
-     - 275
-     - 333
+     - 211
+     - 277
 
-The one-bank swap of two full frames therefore misses 300 cycles at the
-test load by about 33 cycles with the worst drain, and meets it with about
-12 cycles to spare with a drain of about 15 cycles (a request in flight
-without a remote dirty owner). The engine port takes one operation a cycle,
-and three operations per line index is the least that single-set
-operations allow, so the worst drain needs a second engine operation a
-cycle, which the bank does not have. A one-bank swap whose initiator frame
-is empty (a homing swap) issues 64 installs and is well inside the bound.
+The stream row assumes that lane D takes an install in most of its idle
+cycles. With x installs in lane D over a stream of T cycles, T = (192 - x) /
+0.87 and x is at most 0.4 T, which gives about 151 cycles and 59 installs.
+A homing swap issues 64 extractions and 64 installs, and the same method
+gives about 101 cycles of stream with about 40 installs in lane D. Its lock
+and replay then take about 60 + 101 + 16 + 50 = 227 cycles, where 16 is the
+last answer and unlock as measured below.
+
+A request that was still waiting for its agent's request credits when the
+lock was set parks as well, and its earlier wait adds to these figures. At 4
+banks that wait was up to 77 cycles, which takes both one-bank swaps past
+300 when it meets the worst drain (304 and about 350). Only replaying a
+parked request as soon as its own line has moved, rather than at the
+unlock, would bound it, and the design does not do that.
+
+Without the change the latency tests give these figures at 4 banks of 64
+KiB and the test load (``make test``, test_mig_latency).
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - lane-E picks
+     - drain
+     - stream
+     - lock time
+     - slowest request to the page
+   * - one_bank_sixteen_parked (homing swap)
+     - 128
+     - 18
+     - 157
+     - 191
+     - 314
+   * - one_bank_full_frames
+     - 192
+     - 22
+     - 238
+     - 276
+     - 427
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,

@@ -586,11 +586,12 @@ description of the change.
        at about 333 cycles at the test load, because the engine port still
        takes one operation a cycle.
      - requirement missed
-     - Open. A second engine operation a cycle (lane D in cycles without
-       demand, with a mover that issues and takes two a cycle) is not
-       built. doc/architecture.rst, Budgets, states the miss.
-     - top test_mig_latency, one_bank_sixteen_parked at 4 banks (a strict
-       expected failure)
+     - Open. The second engine operation a cycle is designed as installs
+       in lane D with a second mover port (doc/architecture.rst, Installs
+       in lane D, reviewed below as D1 to D5) and is not built. The lock
+       of two full frames takes 276 cycles at 4 banks without it.
+     - top test_mig_latency, one_bank_sixteen_parked and
+       one_bank_full_frames at 4 banks (strict expected failures)
    * - E3
      - The pipe registers the busy ways but adds only a command that makes
        a way busy, so a way freed in the stage B cycle shows busy at C.
@@ -634,3 +635,72 @@ description of the change.
        from an entry held for that cycle would leave the select only the
        set bits. Not done.
      - ``make synth-unit UNIT=zl2_tagdir_pipe`` (open)
+
+Installs in lane D
+------------------
+
+The design that lets lane D take an engine install in a cycle without
+demand and gives the mover a second port (doc/architecture.rst, Installs in
+lane D) was reviewed from the requirements and a description of the change.
+The RTL is not built yet, so each case below is in the test plan and is
+run once the design is in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - D1
+     - A frame keeps a pending-miss record for the whole stream, so every
+       extraction needs the shared ports and a cycle in which lane D picks
+       nothing. Installs picked in lane D take those cycles, and the
+       extractions would need about 123 idle cycles instead of 64, a
+       stream of about 308 cycles.
+     - requirement missed
+     - Lane D takes an install only when the oldest ready engine entry
+       needs no shared port. Otherwise lane D stays empty and lane E takes
+       that entry.
+     - bank bench, an extraction that closes a record queued ahead of ready
+       installs takes lane E in the first cycle without demand (planned)
+   * - D2
+     - Engine writes at B in two sub-banks mask a fill and an ingress slot.
+       The slot then loses lane D to the fill and meets lane E's next write
+       at B, so it waits two cycles in one pass. The same can happen today
+       with a demand write and a lane-E write at B.
+     - requirement missed
+     - Both engine picks leave out the data sub-bank of every demand
+       source that is offered and not picked in the cycle.
+     - bank bench, the sequence of the case with a check that the slot
+       waits at most one cycle (planned)
+   * - D3
+     - The homing swap's stream of about 80 cycles does not follow from the
+       rates, because lane D can take at most 0.4 installs a cycle. It is
+       about 101 cycles, and the last answer and unlock take 16 cycles as
+       measured, not 10.
+     - requirement missed if short
+     - Budgets restated, about 227 cycles of lock and replay for the homing
+       swap at the test load.
+     - top test_mig_latency, one_bank_sixteen_parked at 4 banks (lock
+       phases)
+   * - D4
+     - A request that still waits for its agent's credits when the lock is
+       set parks, and its earlier wait adds to the lock. With the worst
+       drain that is about 304 cycles for the homing swap and about 350 for
+       two full frames.
+     - requirement missed
+     - Open. Only replaying a parked request once its own line has moved
+       would bound it. Budgets states the miss.
+     - top test_mig_latency, one_bank_sixteen_parked and
+       one_bank_full_frames at 4 banks (strict expected failures)
+   * - D5
+     - The second port is ready only with two free entries. A first port
+       that keeps the queue one short of full shuts installs out.
+     - none on its own
+     - The install at the window head goes on the first port when the
+       second is not ready.
+     - line mover bench, a queue kept one entry short of full with an
+       install at the window head (planned)

@@ -1697,10 +1697,9 @@ Not tested yet
 * ECC errors, poison and parity errors cannot be provoked from the cluster,
   AXI or APB ports. The top tests place them in the bank's RAMs, so they
   run only on flat models.
-* A one-bank swap in which both frames stream, and the interrupt and log of
-  an inverse-table parity error found after a swap's lock. The cases that
-  are tested are under Inverse parity, cancel, one-bank swap and reset
-  tests.
+* The interrupt and log of an inverse-table parity error found after a
+  swap's lock. The cases that are tested are under Inverse parity, cancel,
+  one-bank swap and reset tests.
 * TLB-fill hints are sent at random and checked only for changing nothing.
 
 Page migration tests
@@ -1938,6 +1937,13 @@ full build for well over an hour on a shared machine.
        holds it only sets the pin bit, so a homing swap is the only one-bank
        swap the ports can start
      -
+   * - test_one_bank_full_frames (test_mig_latency, 4 banks only)
+     - as test_one_bank_sixteen_parked, but the far bank's counter table is
+       filled first, so that the page's first pin leaves another page in
+       its own frame, and the warm-up reads all 64 lines of that page too.
+       The homing swap then exchanges two full frames, 192 engine
+       operations; the setup fails if the frame is empty
+     - E2, D4
    * - test_r10_pinned_not_homed (test_mig_tables)
      - a page pinned away from home, then fifteen pages of the same home
        and forward set pinned and unpinned, which forces homing swaps; the

@@ -196,11 +196,11 @@ def print_latency(config, test, figures):
             print(f"  {row}")
 
 
-def latency_params(config, misses=None, strict=True):
+def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS):
     """One parameter per latency test of config; misses names the tests expected to miss a target."""
     misses = misses or {}
     params = []
-    for test in LATENCY_TESTS:
+    for test in tests:
         marks = [pytest.mark.xfail(strict=strict, raises=LatencyMiss, reason=misses[test])] if test in misses else []
         params.append(pytest.param(config, test, marks=marks, id=f"{config}-{test}"))
     return params
@@ -217,10 +217,16 @@ LATENCY_MISSES_B4 = {
                          "68 cycles (45 of 168 over 8)",
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 314 cycles (3 of 108 over 300), while "
                                "other pages of bank 0 gain at most 4 cycles",
+    "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 427 cycles (9 of 111 "
+                            "over 300), and other pages of bank 0 gain up to 22 cycles (12 of 83 over 8)",
 }
 
 
-@pytest.mark.parametrize("config,test", latency_params("b4_64k", LATENCY_MISSES_B4))
+# A one-bank swap of two full frames runs at 4 banks only
+LATENCY_TESTS_B4 = LATENCY_TESTS + ["one_bank_full_frames"]
+
+
+@pytest.mark.parametrize("config,test", latency_params("b4_64k", LATENCY_MISSES_B4, tests=LATENCY_TESTS_B4))
 def test_mig_latency(config, test):
     run_latency(config, test)
 

@@ -124,7 +124,7 @@ class Case:
     """One latency test: its pages, its setup and the swap it makes."""
 
     def __init__(self, bench, name, seed, one_bank=False, page_rate=0.08, page_stores=0.3, page_limit=2,
-                 dirty_page=False, fill_destination=False, parked=0):
+                 dirty_page=False, fill_destination=False, parked=0, full_frames=False):
         geometry = bench.geometry
         self.bench = bench
         self.name = name
@@ -135,6 +135,8 @@ class Case:
         self.page_limit = parked // len(bench.cores) + 1 if parked else page_limit
         self.dirty_page = dirty_page
         self.parked = parked
+        self.full_frames = full_frames
+        self.occupant_lines = []
         self.source = 0
         self.dest = self.source if one_bank else far_bank(bench, self.source)
         self.banks = sorted({self.source, self.dest})
@@ -166,7 +168,15 @@ class Case:
             count = 16 * min(geometry.page_sets, 8)
             self.fillers = [line_address(page_in_bank(bench, self.dest, 700 + k), 5) for k in range(count)]
 
-        pages = [self.page] + self.family + [line >> 12 for line in self.fillers] + list(self.lines)
+        # For a one-bank swap of two full frames the same is done at the far bank, so that the page's first
+        # pin leaves a page in its own frame, whose lines the warm-up then fills
+        self.far_fillers = []
+        if full_frames:
+            far = far_bank(bench, self.source)
+            count = 16 * min(geometry.page_sets, 8)
+            self.far_fillers = [line_address(page_in_bank(bench, far, 700 + k), 5) for k in range(count)]
+
+        pages = [self.page] + self.family + [line >> 12 for line in self.fillers + self.far_fillers] + list(self.lines)
         for page in pages:
             bench.memories[page & 1].write(page << 12, rng.randbytes(4096))
 
@@ -194,7 +204,7 @@ class Case:
         entries = []
         lines = [(address, STORE if self.dirty_page and number % 2 else LOAD)
                  for number, address in enumerate(self.page_lines)]
-        lines += [(address, LOAD) for address in self.fillers]
+        lines += [(address, LOAD) for address in self.fillers + self.occupant_lines]
         lines += [(address, LOAD) for page_lines in self.lines.values() for address in page_lines]
         plan = {core: [] for core in range(cores)}
         for number, (address, kind) in enumerate(lines):
@@ -607,6 +617,8 @@ async def one_bank_setup(bench, case):
     """
     page = case.page
     far = far_bank(bench, case.source)
+    if case.far_fillers:
+        await run_plan(bench, filler_plan(bench, case.far_fillers))
     await bench.pin_checked(page, far, expect="done")
     await bench.pin_checked(page, far, unpin=True, expect="done")
     await bench.pin_checked(page, case.source, expect="done")
@@ -617,6 +629,21 @@ async def one_bank_setup(bench, case):
     await bench.pin_checked(page, case.source, unpin=True, expect="done")
     for other in case.family[:7]:
         await bench.pin_checked(other, case.source, expect="done")
+    if case.full_frames:
+        occupant = bench.model.pages.occupant_of(page)
+        if occupant is None or occupant == page:
+            bench.fail(f"frame {page:#x} holds {occupant} after the setup, expected another page so that the "
+                       f"homing swap exchanges two full frames")
+        case.occupant_lines = [line_address(occupant, line) for line in range(LINES_PER_PAGE)]
+
+
+def filler_plan(bench, lines):
+    """Loads of lines spread over the cores, two cycles apart on each."""
+    cores = len(bench.cores)
+    plan = {core: [] for core in range(cores)}
+    for number, address in enumerate(lines):
+        plan[number % cores].append(Planned(2 * (number // cores), number % cores, LOAD, address, False))
+    return plan
 
 
 async def status_idle(bench, after, homing=False, limit=20000):
@@ -945,4 +972,10 @@ async def test_r3_sixteen_parked(dut):
 async def test_one_bank_sixteen_parked(dut):
     await latency_case(dut, "one_bank_sixteen_parked", one_bank=True, page_rate=0.2, page_stores=0.0,
                        parked=16)
+
+
+@cocotb.test()
+async def test_one_bank_full_frames(dut):
+    await latency_case(dut, "one_bank_full_frames", one_bank=True, page_rate=0.2, page_stores=0.0, parked=16,
+                       full_frames=True)
 
