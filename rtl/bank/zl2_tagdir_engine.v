@@ -555,23 +555,43 @@ module zl2_tagdir_engine #(
     end
   end
 
-  reg [QUEUE_W-1:0] le_data;
+  // The picked entry keeps its place until the end of stage B, because a
+  // push only takes an entry that was free at A. Stage B therefore reads the
+  // entry's wide fields through a registered select, and the pick drives
+  // only the address and a few bits. Selecting every field at A put lane E's
+  // tag read address past the cycle.
+  reg [QUEUE_N-1:0] entry_may_write;
+
+  always @(*) begin : may_write
+    integer k;
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      entry_may_write[k] = entry_line_valid[k]
+          && (entry_kind[k] == EOP_INSTALL || entry_kind[k] == EOP_EXCHANGE);
+    end
+  end
+
+  reg [QUEUE_N-1:0] b_sel_reg;
+  reg [QUEUE_W-1:0] b_data;
 
   always @(*) begin : entry_mux
     integer k;
-    le_data = {QUEUE_W{1'b0}};
+    b_data = {QUEUE_W{1'b0}};
     for (k = 0; k < QUEUE_N; k = k + 1) begin
-      le_data = le_data | ({QUEUE_W{le_sel[k]}} & queue_data_reg[k]);
+      b_data = b_data | ({QUEUE_W{b_sel_reg[k]}} & queue_data_reg[k]);
     end
   end
 
   wire [EOP_KIND_W-1:0] op_kind;
   wire [EOP_ID_W-1:0] op_id;
+  // The page and line bits come from the address registered at A
+  // verilator lint_off UNUSEDSIGNAL
   wire [PAGE_PART_W-1:0] op_page;
+  wire [CPN_W-1:0] op_cpn;
+  wire [CF_W-1:0] op_flit;
+  // verilator lint_on UNUSEDSIGNAL
   wire [PAGE_PART_W-1:0] op_install_page;
   wire [LINE_IN_PAGE_W-1:0] op_index;
   wire [WAY_W-1:0] op_way;
-  wire [CPN_W-1:0] op_cpn;
   wire [NUM_CORES-1:0] op_sharers;
   wire op_owner;
   wire op_dirty;
@@ -579,14 +599,10 @@ module zl2_tagdir_engine #(
   wire [REC_W-1:0] op_record;
   wire op_line_valid;
   wire [LINE_BITS-1:0] op_line;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [CF_W-1:0] op_flit;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign {op_kind, op_id, op_page, op_install_page, op_index, op_way, op_cpn, op_sharers, op_owner,
-          op_dirty, op_poison, op_record, op_line_valid, op_line, op_flit} = le_data;
+          op_dirty, op_poison, op_record, op_line_valid, op_line, op_flit} = b_data;
 
-  wire [LINE_ADDR_W-1:0] op_addr = {op_page, op_index};
   wire [LINE_ADDR_W-1:0] op_install_addr = {op_install_page, op_index};
 
   wire fix_offer = fix_valid && !fix_issued;
@@ -599,8 +615,7 @@ module zl2_tagdir_engine #(
   assign le_valid = fix_fits || (!fix_valid && le_sel_valid);
   assign le_addr  = fix_valid ? fix_addr : le_sel_addr;
   assign le_cpn   = fix_valid ? fix_cpn : le_sel_cpn;
-  wire le_may_write = !fix_valid && op_line_valid
-      && (op_kind == EOP_INSTALL || op_kind == EOP_EXCHANGE);
+  wire le_may_write = !fix_valid && (|(le_sel & entry_may_write));
 
   wire fix_take = le_take && fix_valid;
   wire op_take = le_take && !fix_valid;
@@ -691,17 +706,11 @@ module zl2_tagdir_engine #(
   reg [EOP_KIND_W-1:0] b_kind_reg;
   reg [EOP_ID_W-1:0] b_id_reg;
   reg [LINE_ADDR_W-1:0] b_addr_reg;
-  reg [LINE_ADDR_W-1:0] b_install_addr_reg;
   reg [CPN_W-1:0] b_cpn_reg;
   reg [WAY_W-1:0] b_way_reg;
   reg [NUM_CORES-1:0] b_sharers_reg;
-  reg b_owner_reg;
-  reg b_dirty_reg;
-  reg b_poison_reg;
   reg [REC_W-1:0] b_record_reg;
-  reg b_line_valid_reg;
   reg b_may_write_reg;
-  reg [LINE_BITS-1:0] b_line_reg;
 
   reg c_valid_reg;
   reg c_fix_reg;
@@ -728,51 +737,44 @@ module zl2_tagdir_engine #(
       c_valid_reg <= b_valid_reg;
     end
     b_fix_reg <= fix_take;
+    b_sel_reg <= op_take ? le_sel : {QUEUE_N{1'b0}};
     b_may_write_reg <= le_may_write;
+    b_addr_reg <= le_addr;
+    b_cpn_reg <= le_cpn;
     if (fix_take) begin
       b_kind_reg <= fix_kind;
       b_id_reg <= fix_id;
-      b_addr_reg <= fix_addr;
-      b_install_addr_reg <= fix_addr;
-      b_cpn_reg <= fix_cpn;
       b_way_reg <= fix_way;
       b_sharers_reg <= fix_sharers;
-      b_owner_reg <= 1'b0;
-      b_dirty_reg <= 1'b0;
-      b_poison_reg <= 1'b0;
       b_record_reg <= fix_record;
-      b_line_valid_reg <= 1'b0;
-    end else begin
-      b_kind_reg <= op_kind;
-      b_id_reg <= op_id;
-      b_addr_reg <= op_addr;
-      b_install_addr_reg <= op_install_addr;
-      b_cpn_reg <= op_cpn;
-      b_way_reg <= op_way;
-      b_sharers_reg <= op_sharers;
-      b_owner_reg <= op_owner;
-      b_dirty_reg <= op_dirty;
-      b_poison_reg <= op_poison;
-      b_record_reg <= op_record;
-      b_line_valid_reg <= op_line_valid;
-    end
-    if (op_take) begin
-      b_line_reg <= op_line;
     end
     c_fix_reg <= b_fix_reg;
-    c_kind_reg <= b_kind_reg;
-    c_id_reg <= b_id_reg;
     c_addr_reg <= b_addr_reg;
-    c_install_addr_reg <= b_install_addr_reg;
     c_cpn_reg <= b_cpn_reg;
-    c_way_reg <= b_way_reg;
-    c_sharers_reg <= b_sharers_reg;
-    c_owner_reg <= b_owner_reg;
-    c_dirty_reg <= b_dirty_reg;
-    c_poison_reg <= b_poison_reg;
-    c_record_reg <= b_record_reg;
-    c_line_valid_reg <= b_line_valid_reg;
-    c_line_reg <= b_line_reg;
+    if (b_fix_reg) begin
+      c_kind_reg <= b_kind_reg;
+      c_id_reg <= b_id_reg;
+      c_install_addr_reg <= b_addr_reg;
+      c_way_reg <= b_way_reg;
+      c_sharers_reg <= b_sharers_reg;
+      c_owner_reg <= 1'b0;
+      c_dirty_reg <= 1'b0;
+      c_poison_reg <= 1'b0;
+      c_record_reg <= b_record_reg;
+      c_line_valid_reg <= 1'b0;
+    end else begin
+      c_kind_reg <= op_kind;
+      c_id_reg <= op_id;
+      c_install_addr_reg <= op_install_addr;
+      c_way_reg <= op_way;
+      c_sharers_reg <= op_sharers;
+      c_owner_reg <= op_owner;
+      c_dirty_reg <= op_dirty;
+      c_poison_reg <= op_poison;
+      c_record_reg <= op_record;
+      c_line_valid_reg <= op_line_valid;
+    end
+    c_line_reg <= op_line;
   end
 
   wire [SET_W-1:0] b_set = set_of(b_addr_reg, b_cpn_reg);
