@@ -479,21 +479,26 @@ either yet, so the figures measured in Budgets are without them.
 
 In a cycle in which stage A is open and no demand source is offered at all
 (no repair, tracker pass, fill candidate, replay at the front of the engine
-queue or valid ingress slot, whether or not it could be picked), lane D
-takes the oldest queued EOP_INSTALL that is ready, unless the oldest ready
-entry of all needs a shared port. Ready means the same as for lane E: no
-older entry holds it back, no operation at B writes its data sub-bank, the
-write buffer has room for three, the holding register is empty and no
-repair pass waits. Lane E then takes its choice for the install's sub-bank,
-exactly as beside a demand pick in that sub-bank, so the two engine picks of
-a cycle are in different sub-banks and different line indexes. For example,
-with an extraction at index 4 and an install at index 9 queued and no demand
-offered, the install goes down lane D and the extraction down lane E in the
-same cycle. If the extraction must close a pending-miss record, lane D
-stays empty and the extraction takes lane E with the shared ports, as it
-would without installs in lane D. Installs must not take the idle cycles
-that such operations wait for, or a frame with a record open for the whole
-stream would need about twice as many idle cycles.
+queue or valid ingress slot, whether or not it could be picked), lane D may
+take an EOP_INSTALL, but never the cycle of the entry that lane E would take
+with lane D empty, the oldest ready one. When that entry needs a shared port
+lane D stays empty. Otherwise lane D takes that entry if it is an install,
+or else the oldest ready install in another sub-bank. Ready means the same
+as for lane E: no older entry holds it back, no operation at B writes its
+data sub-bank, the write buffer has room for three, the holding register is
+empty and no repair pass waits. Lane E then takes its choice for the
+install's sub-bank, exactly as beside a demand pick in that sub-bank, so the
+two engine picks of a cycle are in different sub-banks and different line
+indexes, and every cycle without demand takes the oldest ready entry.
+
+For example, with an extraction at index 4 and an install at index 9 queued
+and no demand offered, the install goes down lane D and the extraction down
+lane E in the same cycle. An install at index 8 would stay, because it
+shares sub-bank 0 with the extraction, which lane E could then not take. If
+the extraction must close a pending-miss record, lane D stays empty and the
+extraction takes lane E with the shared ports. Installs must not take the
+idle cycles that such operations wait for, or a frame with a record open for
+the whole stream would need about twice as many idle cycles.
 
 Both engine picks also leave out the data sub-bank of every demand source
 that is offered and not picked in the cycle. Without that, a source that

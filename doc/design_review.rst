@@ -663,9 +663,13 @@ run once the design is in the RTL.
      - requirement missed
      - Lane D takes an install only when the oldest ready engine entry
        needs no shared port. Otherwise lane D stays empty and lane E takes
-       that entry.
-     - bank bench, an extraction that closes a record queued ahead of ready
-       installs takes lane E in the first cycle without demand (planned)
+       that entry. The engine queue model then showed that an install in
+       the oldest entry's sub-bank keeps that entry out of lane E too, so
+       the install must be the oldest entry or lie in another sub-bank.
+     - model check equeue_lanes (a cycle without demand takes the oldest
+       entry) and its plan cases equeue_lanes_ports_plan and
+       equeue_lanes_sub_plan, which fail it; bank bench, an extraction that
+       closes a record queued ahead of ready installs (planned)
    * - D2
      - Engine writes at B in two sub-banks mask a fill and an ingress slot.
        The slot then loses lane D to the fill and meets lane E's next write

@@ -326,6 +326,16 @@ and the mover stop and every cycle must take an entry, so a queue that
 cannot empty is reported as a deadlock. Four entries did not finish within
 five minutes, and the rules do not depend on the depth.
 
+equeue_lanes adds the installs in lane D of Bank pipeline (Installs in
+lane D), which the RTL does not have yet. An entry may be an install, and in
+a cycle in which lane D picks no demand and no replay it may take one, after
+which lane E takes its choice for the install's sub-bank. It also checks
+that two engine picks of a cycle are in different sub-banks and that a
+cycle without demand always takes the oldest entry, unless that entry is a
+replay that lane D did not take. The mover's second port is left out,
+because with it the check ran past five minutes. Its entries only join the
+age order behind the first port's entry of the same cycle.
+
 Results
 -------
 
@@ -374,7 +384,11 @@ Results
      - no error
    * - equeue
      - 29,886
-     - 46 s (15 s CPU)
+     - 93 s (18 s CPU)
+     - no error
+   * - equeue_lanes
+     - 93,390
+     - 221 s (112 s CPU)
      - no error
    * - msg_dbe_plan
      - 2,837
@@ -428,6 +442,14 @@ Results
      - 501
      - under 1 s
      - the age bits disagree with the push order
+   * - equeue_lanes_ports_plan
+     - 1,658
+     - under 1 s
+     - an install takes the cycle of an older entry that needs the ports
+   * - equeue_lanes_sub_plan
+     - 984
+     - under 1 s
+     - an install keeps an older entry of its sub-bank out of lane E
 
 Run times were measured with ``make model`` and ``make -C models plan-cases``
 on a shared eight-core machine with a load average around 50, one check at a
@@ -462,6 +484,17 @@ entries keep for the reused entry, so an entry queued later counts as older.
 The RTL keeps both rules, and tagdir lanes_oldest_fit with the
 properties a_queue_lane_e_order, a_queue_replay_oldest and
 a_queue_oldest_free (zl2_tagdir_checker) cover them in simulation.
+
+The two equeue_lanes plan cases pick an install in lane D by a weaker rule.
+In equeue_lanes_ports_plan lane D takes an install although the oldest
+entry needs the shared ports, which lane E can then not take. In
+equeue_lanes_sub_plan a line operation at index 0 is queued first and an
+install at index 2 second, both in sub-bank 0. In the next cycle without
+demand lane D takes the install, and lane E, which must stay out of sub-bank
+0, leaves the older operation waiting. The rule that passes lets lane D take
+only the oldest entry itself or an install in another sub-bank, and stay
+empty when the oldest needs a port. Both traces become bank bench cases
+once installs take lane D in the RTL.
 
 Read after write in the pipeline (pipe_bypass_plan, 3,400 states). The plan
 gives the tag sub-banks a write buffer with a read bypass, but a bypass taken

@@ -12,10 +12,10 @@ RUMURFLAGS ?= --threads 1 --pack-state off --scalarset-schedules off
 LIMIT ?= 300
 SHELL := /bin/bash
 
-MODELS := msg_demand msg_cross msg_swap msg_wbrace msg_presence msg_quarantine mig pipe cases equeue
+MODELS := msg_demand msg_cross msg_swap msg_wbrace msg_presence msg_quarantine mig pipe cases equeue equeue_lanes
 PLAN_CASES := msg_dbe_plan msg_quarantine_local msg_quarantine_record msg_quarantine_fill mig_victim_plan \
   mig_homing_plan mig_empty_plan mig_no_pair_rule pipe_bypass_plan cases_fill_plan cases_record_plan \
-  equeue_index_plan equeue_stale_plan
+  equeue_index_plan equeue_stale_plan equeue_lanes_sub_plan equeue_lanes_ports_plan
 
 # Each model is one source with its constants set here.
 SRC_msg_demand := zl2_msg.m
@@ -77,6 +77,14 @@ EXPECT_equeue_index_plan := a barrier leaves past an older entry
 SRC_equeue_stale_plan := zl2_equeue.m
 SET_equeue_stale_plan := PLAN_KEEP_STALE=true
 EXPECT_equeue_stale_plan := invariant "age bits follow the push order" failed
+SRC_equeue_lanes := zl2_equeue.m
+SET_equeue_lanes := LANE_D_INSTALLS=true INSTALL_CHOICES=1
+SRC_equeue_lanes_sub_plan := zl2_equeue.m
+SET_equeue_lanes_sub_plan := LANE_D_INSTALLS=true INSTALL_CHOICES=1 PLAN_INSTALL_SAME_SUB=true
+EXPECT_equeue_lanes_sub_plan := a cycle without demand leaves the oldest entry waiting
+SRC_equeue_lanes_ports_plan := zl2_equeue.m
+SET_equeue_lanes_ports_plan := LANE_D_INSTALLS=true INSTALL_CHOICES=1 PLAN_INSTALL_PORTS=true
+EXPECT_equeue_lanes_ports_plan := a cycle without demand leaves the oldest entry waiting
 
 .PHONY: all plan-cases clean
 .SECONDARY:

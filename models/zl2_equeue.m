@@ -1,7 +1,9 @@
 -- Zarasai-L2 engine operation queue and the stage A picks of both lanes, one
 -- rule firing per clock cycle. The age and hold bits are kept as
 -- zl2_tagdir_engine keeps them, and a ghost rank per entry records the push
--- order that they must follow.
+-- order that they must follow. With LANE_D_INSTALLS, lane D also takes an
+-- install in a cycle without demand, and the mover has a second port for
+-- installs.
 
 const
   QUEUE_N: 3;
@@ -11,15 +13,26 @@ const
   -- configuration, set by the Makefile
   PLAN_INDEX_ONLY: false;
   PLAN_KEEP_STALE: false;
+  LANE_D_INSTALLS: false;
+  -- ruleset sizes of the lane-D install choices, 0 without them so that the
+  -- other configurations fire no more rules than before
+  INSTALL_CHOICES: 0;
+  PORT2_CHOICES: 0;
+  PORT2_INDICES: 0;
+  PLAN_INSTALL_SAME_SUB: false;
+  PLAN_INSTALL_PORTS: false;
 
 type
   Slot: 0..QUEUE_N-1;
   Count: 0..QUEUE_N;
   Index: 0..NUM_INDICES-1;
   Sub: 0..NUM_SUBS;
+  Choice: 0..INSTALL_CHOICES;
+  Port2Choice: 0..PORT2_CHOICES;
+  Index2: 0..PORT2_INDICES;
   -- replays go down lane D, tracker reservations and releases down lane E,
-  -- and both are barriers in the queue
-  Kind: enum { K_LINE, K_REPLAY, K_TRACKER };
+  -- and both are barriers in the queue. Installs may take either lane.
+  Kind: enum { K_LINE, K_INSTALL, K_REPLAY, K_TRACKER };
 
   Entry: record
     valid: boolean;
@@ -44,7 +57,7 @@ end;
 
 function Barrier(k: Kind): boolean;
 begin
-  return k != K_LINE;
+  return k = K_REPLAY | k = K_TRACKER;
 end;
 
 function Held(k: Slot): boolean;
@@ -55,6 +68,14 @@ begin
     endif;
   end;
   return false;
+end;
+
+function Oldest(): Count;
+begin
+  for k: Slot do
+    if queue[k].valid & queue[k].rank = 0 then return k; endif;
+  end;
+  return QUEUE_N;
 end;
 
 function ValidCount(): Count;
@@ -71,6 +92,19 @@ function FreeSlot(): Count;
 begin
   for k: Slot do
     if !queue[k].valid then return k; endif;
+  end;
+  return QUEUE_N;
+end;
+
+function SecondFreeSlot(): Count;
+var first: boolean;
+begin
+  first := true;
+  for k: Slot do
+    if !queue[k].valid then
+      if !first then return k; endif;
+      first := false;
+    endif;
   end;
   return QUEUE_N;
 end;
@@ -97,6 +131,44 @@ begin
       end;
       if !blocked then
         assert pick = QUEUE_N "two lane-E picks in one cycle";
+        pick := k;
+      endif;
+    endif;
+  end;
+  return pick;
+end;
+
+-- Lane D's install in a cycle without demand. It never takes the cycle from
+-- the entry that lane E would take with lane D empty: when that entry needs
+-- the shared ports lane D stays empty, and otherwise the install must be that
+-- entry or lie in another sub-bank.
+function InstallPick(): Count;
+var o: Count;
+    pick: Count;
+    blocked: boolean;
+begin
+  o := OldestFit(NUM_SUBS, false);
+  if o = QUEUE_N then
+    return QUEUE_N;
+  endif;
+  if queue[o].needs_idle & !PLAN_INSTALL_PORTS then
+    return QUEUE_N;
+  endif;
+  if queue[o].kind = K_INSTALL then
+    return o;
+  endif;
+  pick := QUEUE_N;
+  for k: Slot do
+    if queue[k].valid & queue[k].kind = K_INSTALL & !Held(k)
+        & (PLAN_INSTALL_SAME_SUB | SubOf(queue[k].index) != SubOf(queue[o].index)) then
+      blocked := false;
+      for j: Slot do
+        if queue[j].valid & queue[j].kind = K_INSTALL & !Held(j) & queue[k].older[j]
+            & (PLAN_INSTALL_SAME_SUB | SubOf(queue[j].index) != SubOf(queue[o].index)) then
+          blocked := true;
+        endif;
+      end;
+      if !blocked then
         pick := k;
       endif;
     endif;
@@ -131,6 +203,31 @@ begin
   queue[x].rank := 0;
 end;
 
+-- A push into entry m: its age and hold bits come from the entries valid at
+-- the start of the cycle and, for the second port, the first port's entry
+procedure Push(m: Slot; index: Index; kind: Kind; needs_idle: boolean;
+               valid_before: array [Slot] of boolean);
+begin
+  for k: Slot do
+    if k != m & !PLAN_KEEP_STALE then
+      queue[k].older[m] := false;
+      queue[k].hold[m] := false;
+    endif;
+  end;
+  queue[m].index := index;
+  queue[m].kind := kind;
+  queue[m].needs_idle := needs_idle;
+  for j: Slot do
+    queue[m].older[j] := valid_before[j];
+    if PLAN_INDEX_ONLY then
+      queue[m].hold[j] := valid_before[j] & queue[j].index = index;
+    else
+      queue[m].hold[j] := valid_before[j]
+          & (queue[j].index = index | Barrier(queue[j].kind) | Barrier(kind));
+    endif;
+  end;
+end;
+
 -- Ghost checks of a leaving entry against the push order
 procedure CheckLeave(x: Slot);
 begin
@@ -161,71 +258,97 @@ begin
 end;
 
 -- One cycle: lane D picks demand in sub-bank d or nothing, takes the oldest
--- replay when it picks no demand, lane E takes the oldest entry that fits
--- when it is open, and the mover may push one operation. While draining,
--- demand and the mover stop and every cycle must take an entry, so a queue
--- that cannot empty shows up as a deadlock.
-ruleset d: Sub; take_replay: boolean; lane_e_open: boolean; push: boolean;
-        index: Index; kind: Kind; needs_idle: boolean do
+-- replay when it picks no demand, or else an install, lane E takes the
+-- oldest entry that fits when it is open, and the mover may push one
+-- operation, and an install on its second port. While draining, demand and
+-- the mover stop and every cycle must take an entry, so a queue that cannot
+-- empty shows up as a deadlock.
+ruleset d: Sub; take_replay: boolean; take_install_choice: Choice; lane_e_open: boolean;
+        push: boolean; index: Index; kind: Kind; needs_idle: boolean;
+        push2_choice: Port2Choice; index2: Index2; needs_idle2_choice: Port2Choice do
+  alias take_install: take_install_choice = 1;
+        push2: push2_choice = 1;
+        needs_idle2: needs_idle2_choice = 1 do
   rule "cycle"
-    (!draining | (d = NUM_SUBS & !push & lane_e_open
+    (!draining | (d = NUM_SUBS & !push & !push2 & lane_e_open
                   & ((take_replay & ReplayOffer() != QUEUE_N)
                      | (!take_replay & OldestFit(NUM_SUBS, false) != QUEUE_N))))
     & (push | (index = 0 & kind = K_LINE & !needs_idle))
+    & (push2 | (index2 = 0 & !needs_idle2))
+    & (LANE_D_INSTALLS | (!take_install & !push2 & kind != K_INSTALL))
+    & (!push2 | ValidCount() + 2 <= QUEUE_N)
     & (!take_replay | (d = NUM_SUBS & ReplayOffer() != QUEUE_N))
-    & (kind = K_LINE | needs_idle = (kind = K_TRACKER))
+    & (!take_install | (d = NUM_SUBS & !take_replay & lane_e_open))
+    & (kind = K_LINE | kind = K_INSTALL | needs_idle = (kind = K_TRACKER))
   ==>
   var valid_before: array [Slot] of boolean;
       r: Count;
+      i: Count;
       e: Count;
+      o: Count;
       m: Count;
-      n: Count;
+      m2: Count;
+      de: Sub;
   begin
     for k: Slot do valid_before[k] := queue[k].valid; end;
     m := FreeSlot();
-    n := ValidCount();
+    m2 := SecondFreeSlot();
+    o := Oldest();
 
     r := QUEUE_N;
     if take_replay then
       r := ReplayOffer();
     endif;
+    i := QUEUE_N;
+    if take_install then
+      i := InstallPick();
+    endif;
+    de := d;
+    if i != QUEUE_N then
+      de := SubOf(queue[i].index);
+    endif;
     e := QUEUE_N;
     if lane_e_open & r = QUEUE_N then
-      e := OldestFit(d, take_replay);
+      e := OldestFit(de, take_replay);
     endif;
 
     if r != QUEUE_N then
       CheckLeave(r);
     endif;
+    if i != QUEUE_N then
+      CheckLeave(i);
+      if e != QUEUE_N then
+        assert SubOf(queue[i].index) != SubOf(queue[e].index) "two engine picks in one sub-bank";
+      endif;
+    endif;
     if e != QUEUE_N then
       CheckLeave(e);
       for j: Slot do
-        if queue[j].valid & j != e & queue[j].rank < queue[e].rank then
-          assert !Fits(j, d, take_replay) "lane E passes an older entry that fits";
+        if queue[j].valid & j != e & j != i & queue[j].rank < queue[e].rank then
+          assert !Fits(j, de, take_replay) "lane E passes an older entry that fits";
         endif;
       end;
     endif;
 
-    -- Push into the lowest entry free at the start of the cycle
+    -- A cycle in which lane D picks no demand and lane E is open takes the
+    -- oldest entry, unless it is a replay that lane D did not take
+    if d = NUM_SUBS & !take_replay & lane_e_open & o != QUEUE_N then
+      if queue[o].kind != K_REPLAY then
+        assert o = e | o = i "a cycle without demand leaves the oldest entry waiting";
+      endif;
+    endif;
+
+    -- Pushes into the lowest entries free at the start of the cycle
     if push & m != QUEUE_N then
-      for k: Slot do
-        if k != m & !PLAN_KEEP_STALE then
-          queue[k].older[m] := false;
-          queue[k].hold[m] := false;
-        endif;
-      end;
-      queue[m].index := index;
-      queue[m].kind := kind;
-      queue[m].needs_idle := needs_idle;
-      for j: Slot do
-        queue[m].older[j] := valid_before[j];
-        if PLAN_INDEX_ONLY then
-          queue[m].hold[j] := valid_before[j] & queue[j].index = index;
-        else
-          queue[m].hold[j] := valid_before[j]
-              & (queue[j].index = index | Barrier(queue[j].kind) | Barrier(kind));
-        endif;
-      end;
+      Push(m, index, kind, needs_idle, valid_before);
+    endif;
+    if push2 then
+      if push & m != QUEUE_N then
+        valid_before[m] := true;
+        Push(m2, index2 % NUM_INDICES, K_INSTALL, needs_idle2, valid_before);
+      else
+        Push(m, index2 % NUM_INDICES, K_INSTALL, needs_idle2, valid_before);
+      endif;
     endif;
 
     if r != QUEUE_N then
@@ -234,10 +357,23 @@ ruleset d: Sub; take_replay: boolean; lane_e_open: boolean; push: boolean;
     if e != QUEUE_N then
       Leave(e);
     endif;
+    if i != QUEUE_N then
+      Leave(i);
+    endif;
     if push & m != QUEUE_N then
       queue[m].valid := true;
       queue[m].rank := ValidCount() - 1;
     endif;
+    if push2 then
+      if push & m != QUEUE_N then
+        queue[m2].valid := true;
+        queue[m2].rank := ValidCount() - 1;
+      else
+        queue[m].valid := true;
+        queue[m].rank := ValidCount() - 1;
+      endif;
+    endif;
+  end;
   end;
 end;
 
