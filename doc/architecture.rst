@@ -447,6 +447,17 @@ uses sub-bank 0, an install at index 5 behind it goes down lane E in the
 same cycle, while an exchange at index 4 behind both waits for the
 extraction.
 
+Three more things keep that address short. The demand pick that selects the
+choice is the source order alone, without the write buffer, array and scrub
+checks, because when those close stage A lane E needs more room and picks
+nothing anyway. Whether an entry's frame has drained (no open record and no
+busy entry in the lock report) is registered, one cycle behind the report,
+which is safe because the mover queues no extraction of a frame in the
+cycles around its lock and unlock. And the pick drives only the address and
+the write bit. The picked entry keeps its place until the end of stage B,
+because a push only takes an entry that was free at A, so stage B reads the
+entry's other fields through the registered select.
+
 The data array is one single-port macro per sub-bank. A read started at C
 reaches its macro at D, and a write issued at D reaches it at E, so an
 operation that writes, picked at t, meets at its macro the read of an
@@ -544,12 +555,13 @@ issues (an extraction, an exchange, a retry or a tracker reservation).
 Window slots still leave in sequence order, and an exchange at the head
 still goes on the first port. When the second port is not ready, the install
 at the head goes on the first port, so a queue kept one entry short of full
-by the first port cannot shut installs out. The engine queue grows to six entries and
-takes a push on each port in a cycle, with the first port's entry counted as
-older. The first port is ready with one free entry and the second with two,
-both from the registered valid bits. The mover takes an answer on each
-channel in a cycle, its window frees up to two slots and returns up to two
-credits a cycle, and its retry queue takes two entries a cycle.
+by the first port cannot shut installs out. The engine queue grows to six
+entries and takes a push on each port in a cycle, with the first port's
+entry counted as older. The first port is ready with one free entry and the
+second with two, both from the registered valid bits. The mover takes an
+answer on each channel in a cycle, its window frees up to two slots and
+returns up to two credits a cycle, and its retry queue takes two entries a
+cycle.
 
 Shared structures
 ~~~~~~~~~~~~~~~~~
@@ -647,11 +659,12 @@ is never a way that lane E holds.
 
 An install in lane D is lane D's writer at C, never beside a demand write,
 so the bypass still has two writers. Its way is held from victim choice in
-both lanes from D to one cycle after F, as for a lane-E install, and the held
-ways of the two engine decisions are ORed. The checker then also asserts that
-an install enters lane D only in a cycle without an offered demand source,
-that only one operation owns the tracker command and eviction allocation
-ports at C, and that at most one answer carries a line in a cycle.
+both lanes from D to one cycle after F, as for a lane-E install, and the
+held ways of the two engine decisions are ORed. The checker must then also
+assert that an install enters lane D only in a cycle without an offered
+demand source, that only one operation owns the tracker command and
+eviction allocation ports at C, and that at most one answer carries a line
+in a cycle.
 
 Stage C timing
 ~~~~~~~~~~~~~~

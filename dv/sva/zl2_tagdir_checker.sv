@@ -128,7 +128,17 @@ module zl2_tagdir_checker #(
     input logic [ENGINE_QUEUE-1:0] queue_push,
     input logic [ENGINE_QUEUE-1:0] queue_le_take,
     input logic [ENGINE_QUEUE-1:0] queue_replay_take,
-    input logic [ENGINE_QUEUE-1:0] queue_held
+    input logic [ENGINE_QUEUE-1:0] queue_held,
+    input logic [3:0] le_d_sub,
+    input logic [CPN_W-1:0] le_sel_cpn,
+    input logic [1:0] lock_valid,
+    input logic [2*CPN_W-1:0] lock_frame,
+    input logic [1:0] lock_busy,
+    input logic [2*LOCK_RECORDS_W-1:0] lock_records,
+    input logic e_b_valid,
+    input logic e_b_fix,
+    input logic [EOP_KIND_W-1:0] e_b_kind,
+    input logic e_b_record
 );
 
   `include "zl2_defs.vh"
@@ -468,6 +478,11 @@ module zl2_tagdir_checker #(
   a_queue_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push));
 
+  // Stage B reads the entry that lane E picked a cycle earlier, so a push
+  // must not take that entry in the cycle of the pick
+  a_queue_pick_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & queue_le_take) == '0);
+
   a_queue_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((queue_le_take | queue_replay_take) & ~entry_queued) == '0);
@@ -488,6 +503,26 @@ module zl2_tagdir_checker #(
   a_queue_oldest_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       (entry_queued & ~taken_past_other & queue_held) == '0);
+
+  // The engine registers whether an entry's frame has drained. An extraction
+  // or exchange without a record that went beside a lane-D pick must have
+  // found its frame drained by the live lock report too.
+  logic live_clear;
+
+  always_comb begin
+    live_clear = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == le_sel_cpn && !lock_busy[f]
+          && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == '0) begin
+        live_clear = 1'b1;
+      end
+    end
+  end
+
+  a_queue_clear_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_b_valid && !e_b_fix && (e_b_kind == EOP_EXTRACT || e_b_kind == EOP_EXCHANGE) && !e_b_record
+      && $past(|le_d_sub) |-> $past(live_clear));
 
   c_queue_lane_e_passes :
   cover property (@(posedge clk) disable iff (!rst_n) (queue_le_take & taken_past_other) != '0);
@@ -623,5 +658,15 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .queue_push({ENGINE_QUEUE{u_pipe.u_engine.push}} & u_pipe.u_engine.push_sel),
     .queue_le_take({ENGINE_QUEUE{u_pipe.u_engine.op_take}} & u_pipe.u_engine.le_sel),
     .queue_replay_take({ENGINE_QUEUE{u_pipe.eng_take}} & u_pipe.u_engine.replay_sel),
-    .queue_held(u_pipe.u_engine.entry_held)
+    .queue_held(u_pipe.u_engine.entry_held),
+    .le_d_sub(u_pipe.u_engine.le_d_sub),
+    .le_sel_cpn(u_pipe.u_engine.le_sel_cpn),
+    .lock_valid(u_pipe.u_engine.lock_valid),
+    .lock_frame(u_pipe.u_engine.lock_frame),
+    .lock_busy(u_pipe.u_engine.lock_busy),
+    .lock_records(u_pipe.u_engine.lock_records),
+    .e_b_valid(u_pipe.u_engine.b_valid_reg),
+    .e_b_fix(u_pipe.u_engine.b_fix_reg),
+    .e_b_kind(u_pipe.u_engine.op_kind),
+    .e_b_record(u_pipe.u_engine.op_record[1+REQ_KIND_W+CORE_W+TXN_W-1])
 );

@@ -441,29 +441,51 @@ module zl2_tagdir_engine #(
   end
 
   // Per-entry readiness. A drained locked frame without open records needs
-  // no tracker lookup.
+  // no tracker lookup. Whether an entry's frame is drained is registered, so
+  // the lock report stays off lane E's tag read address. The bit lags the
+  // report by one cycle. It can only be wrongly set in the cycle after an
+  // unlock or in the first cycles of a lock, and the mover queues no
+  // extraction of the frame at either time.
+  function automatic frame_clear_of;
+    input [CPN_W-1:0] cpn;
+    integer f;
+    begin
+      frame_clear_of = 1'b0;
+      for (f = 0; f < 2; f = f + 1) begin
+        if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == cpn && !lock_busy[f]
+            && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == {LOCK_RECORDS_W{1'b0}}) begin
+          frame_clear_of = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  reg [QUEUE_N-1:0] frame_clear_reg;
+
+  always @(posedge clk) begin : frame_clear_update
+    integer k;
+    if (!rst_n) begin
+      frame_clear_reg <= {QUEUE_N{1'b0}};
+    end else begin
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        frame_clear_reg[k] <= frame_clear_of((push && push_sel[k]) ? eop_cpn : entry_cpn[k]);
+      end
+    end
+  end
+
   reg [QUEUE_N-1:0] entry_held;
   reg [QUEUE_N-1:0] entry_replay;
   reg [QUEUE_N-1:0] entry_needs_idle;
 
   always @(*) begin : entry_state
     integer k;
-    integer f;
-    reg frame_clear;
     reg record_valid;
     for (k = 0; k < QUEUE_N; k = k + 1) begin
       entry_held[k] = |(queue_hold_reg[k] & queue_valid_reg);
       entry_replay[k] = entry_kind[k] == EOP_REPLAY;
-      frame_clear = 1'b0;
-      for (f = 0; f < 2; f = f + 1) begin
-        if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == entry_cpn[k] && !lock_busy[f]
-            && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == {LOCK_RECORDS_W{1'b0}}) begin
-          frame_clear = 1'b1;
-        end
-      end
       record_valid = entry_record[k][REC_W-1];
       case (entry_kind[k])
-        EOP_EXTRACT, EOP_EXCHANGE: entry_needs_idle[k] = !frame_clear || record_valid;
+        EOP_EXTRACT, EOP_EXCHANGE: entry_needs_idle[k] = !frame_clear_reg[k] || record_valid;
         EOP_INSTALL: entry_needs_idle[k] = record_valid;
         default: entry_needs_idle[k] = 1'b1;
       endcase

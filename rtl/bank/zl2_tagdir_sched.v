@@ -314,13 +314,19 @@ module zl2_tagdir_sched #(
   wire slot_ready = slot_valid && !slot_half_busy && (dat_room || !slot_may_data);
   wire eng_turn = replay_turn_reg || !slot_ready;
 
-  wire pick_ecc = pick_open && ecc_valid && !ecc_half_busy;
-  wire pick_trk = pick_open && !pick_ecc && trk_op_valid && !trk_half_busy && dat_room;
-  wire pick_fill = pick_open && !pick_ecc && !pick_trk && fill_op_valid && !fill_half_busy
-      && dat_room;
-  wire pick_eng = pick_open && !pick_ecc && !pick_trk && !pick_fill && eng_valid && eng_replay
-      && eng_turn && !eng_half_busy && (dat_room || !eng_may_data);
-  wire pick_slot = pick_open && !pick_ecc && !pick_trk && !pick_fill && !pick_eng && slot_ready;
+  // Source order as if stage A were open
+  wire first_ecc = ecc_valid && !ecc_half_busy;
+  wire first_trk = !first_ecc && trk_op_valid && !trk_half_busy && dat_room;
+  wire first_fill = !first_ecc && !first_trk && fill_op_valid && !fill_half_busy && dat_room;
+  wire first_eng = !first_ecc && !first_trk && !first_fill && eng_valid && eng_replay && eng_turn
+      && !eng_half_busy && (dat_room || !eng_may_data);
+  wire first_slot = !first_ecc && !first_trk && !first_fill && !first_eng && slot_ready;
+
+  wire pick_ecc = pick_open && first_ecc;
+  wire pick_trk = pick_open && first_trk;
+  wire pick_fill = pick_open && first_fill;
+  wire pick_eng = pick_open && first_eng;
+  wire pick_slot = pick_open && first_slot;
 
   assign eng_take = pick_eng;
   assign ecc_take = pick_ecc;
@@ -430,13 +436,20 @@ module zl2_tagdir_sched #(
   // Lane E pick. Both lanes' sub-banks are set bits 1:0 in both arrays, so
   // the two picks of a cycle are in different sets. The engine offers its
   // oldest operation that fits beside the stage B writes and lane D's pick,
-  // which also tells it whether lane D leaves the shared ports free.
+  // which also tells it whether lane D leaves the shared ports free. Lane D's
+  // sub-bank is taken from the source order without pick_open, which keeps
+  // the write buffer count off lane E's tag read address. When stage A is
+  // closed lane E picks nothing either, because it needs more room.
   reg [3:0] a_sub;
 
   always @(*) begin : lane_d_sub
     integer k;
     for (k = 0; k < 4; k = k + 1) begin
-      a_sub[k] = a_valid && a_addr[1:0] == k[1:0];
+      a_sub[k] = (first_ecc && ecc_addr[1:0] == k[1:0])
+          || (first_trk && trk_op_addr[1:0] == k[1:0])
+          || (first_fill && fill_op_addr[1:0] == k[1:0])
+          || (first_eng && replay_addr[1:0] == k[1:0])
+          || (first_slot && slot_addr[1:0] == k[1:0]);
     end
   end
 
