@@ -629,12 +629,15 @@ description of the change.
        the cycle in ``make synth-unit UNIT=zl2_tagdir_pipe``.
      - timing
      - The choice is made from flops for each of the five outcomes of the
-       demand pick, which only selects one. The path still fails by
-       142.1 ps, because the select shares its buffer tree with the
-       operation's fields that load stage B. Loading the wide fields at B
-       from an entry held for that cycle would leave the select only the
-       set bits. Not done.
-     - ``make synth-unit UNIT=zl2_tagdir_pipe`` (open)
+       demand pick, which only selects one. Stage B reads the picked
+       entry's wide fields through a registered select, the demand pick
+       that selects the choice is the source order without the write
+       buffer, array and scrub checks, and whether an entry's frame has
+       drained is registered. The lane-E tag read address then met the
+       clock, and the worst path of the unit is the eviction allocation tag
+       at +38.8 ps.
+     - ``make synth-unit UNIT=zl2_tagdir_pipe``; tagdir property
+       a_queue_clear_current
 
 Installs in lane D
 ------------------
