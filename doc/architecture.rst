@@ -461,11 +461,14 @@ Tracker lookups, the stage C compare of a line against the busy-line
 tracker, go through the one look port of zl2_tracker, which lane D may use
 for any operation. Lane E needs it for EOP_SCAN and EOP_RESERVE, which run
 before the lock, and for an EOP_EXTRACT or EOP_EXCHANGE in a locked frame
-whose lock report still counts an open pending-miss record. Such an
-operation is picked only in a cycle in which lane D picks nothing, so the
-port is never given to both lanes. Once a frame has drained, no record can
-open on it, so the extractions of a frame without records never need the
-port.
+whose lock report is not yet clear or still counts an open pending-miss
+record. Such an operation is picked only in a cycle in which lane D picks
+nothing, so the port is never given to both lanes. The lookup is what lets
+the stream start before the drain ends. A line that a tracker entry holds
+in any state but an open pending-miss record is answered retry with nothing
+changed, and the mover offers it again later. Once a frame has drained, no
+record can open on it, so the extractions of a frame without records never
+need the port.
 
 Shared structures
 ~~~~~~~~~~~~~~~~~
@@ -567,8 +570,8 @@ Stage C timing
 The lock frames are compared with the operation's frame at B, and stage C
 receives one bit per frame, which it only ANDs with the frame's lock valid.
 An operation at B in the cycle a lock is set is therefore treated as if it
-had passed C before the lock, which the mover's eight-cycle wait for the
-drain report already covers, and an operation compared at B before an
+had passed C before the lock, which the mover's eight-cycle settle after
+the lock already covers, and an operation compared at B before an
 unlock never parks after it. The match of a locked frame's set with the
 operation's set, with the lock valid, and the frame's tag are registered at
 B too, so stage C only compares way tags with flops, in parallel with the
@@ -926,17 +929,20 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    frame, in parallel with the stream of step 5. In
    parallel the four table changes are committed and the new mappings go to
    every agent, and B waits for every commit and every agent ack. The
-   commits start only once both frames are locked.
+   commits start only once both frames have drained, so nothing that reads
+   the remap tables sees the new mapping while a transaction of the old one
+   is in flight.
 5. Both engines move the 64 lines of their frame with state, dirty and poison
    bits, directory and pending-miss records, through lane E of each bank's
    pipeline under a window of SWAP_WINDOW (32) lines each way. An incoming
    line takes the way its outgoing partner left or the reserved way, and a
    line that still has no place is evicted. The counter entries travel with
-   their pages. Each bank starts its stream as soon as its own frame has
-   drained, while the commits and the broadcast
-   of step 4 are still on their way, because nothing in it reads the remap
-   tables. A page's requests wait for the whole lock, so the lock must not
-   also wait for the table round trips.
+   their pages. Each bank starts its stream eight cycles after its own
+   lock, while the drain, the commits and the broadcast of step 4 are
+   still on their way, because nothing in it reads the remap tables and
+   each line waits only for its own transaction (Bank pipeline). A page's
+   requests wait for the whole lock, so the lock must not also wait for the
+   drain or the table round trips.
 6. Once the stream has ended and B has every commit and agent ack, both
    frames unlock and unused reservations are released. Parked requests
    for the page that arrived replay locally. The others go to the partner
@@ -1169,8 +1175,12 @@ being swapped therefore takes no pipeline slot while the frames are locked.
 The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count),
 and how many open pending-miss records of the frame the tracker holds. Once
-the frame is drained no record can open or close on it, so that count is the
-number of tracker entries the partner must reserve. A second scan of the 64
+the lock has settled, demand can no longer open or close a record on the
+frame, because a request that reaches stage C parks and a fill is refused.
+Only the stream changes the records after that (an extraction takes one
+out, an install brings in one of the partner's), so the count read at the
+settle is the number of records the frame sends. Nothing reads the count
+later. A second scan of the 64
 sets under the lock would give the same count, but it costs 64 pipeline slots,
 about 100 cycles of lock time at the four-bank build under the traffic of
 test_mig_latency, while the page's requests are parked.
@@ -1198,10 +1208,14 @@ take a reserved entry, so a stream never waits for one under the lock.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
-own vector has none. XF_LOCK sets the lock and takes the frame's count of
-open records from the lock report. Each bank's XF_STREAM starts its
-extractions as soon as its own frame has drained, whatever the partner's
-state. It reserves a tracker entry for each of the partner's records in
+own vector has none. XF_LOCK sets the lock, waits the eight cycles and
+takes the frame's count of open records from the lock report, without
+waiting for the drain. The mover then raises xf_drained once the lock
+report of every frame it has locked has been clear for two cycles, and
+holds it until the unlock. Each bank's XF_STREAM starts its extractions as
+soon as its XF_LOCK is done, whatever the partner's state or its own drain.
+A line still in flight is retried by the pipeline while the other lines
+move. It reserves a tracker entry for each of the partner's records in
 parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the installs,
 each before the line that carries the record is installed, because records
 arrive with their lines. A record that an exchange carries into a set whose
@@ -1251,8 +1265,11 @@ way that the outgoing line vacated or into the way reserved for it. A line
 with neither, such as a line filled into the partner frame after the scan,
 is evicted through the eviction buffer. XF_STREAM finishes when both
 directions are closed and every credit is back. It does not look at the
-lock report, because after the drain only the swap's own evictions can hold
-a line of the frame, and it does not wait for their write acknowledgments.
+lock report, which demand entries and the swap's own evictions both hold,
+and it does not wait for their write acknowledgments. An eviction of the
+swap made before the frame has drained keeps xf_drained low until its write
+is acknowledged, which delays the commits. Only a line without a place is
+evicted under the lock, so this is rare.
 Such an entry still holds its line, so a request that meets the line after
 the unlock waits for the entry's release as any request does.
 
@@ -1355,10 +1372,12 @@ inside it keep the rest.
        count, the partner's vector and count
      - command states in, ``xf_cmd_*``, ``xf_done_*``
 
-The initiator gives its mover XF_STREAM as soon as XF_LOCK reports its own
-frame drained, and sends MIG_STREAM and then the commits once the partner's
-MIG_LOCKED has arrived. The partner gives XF_STREAM right after its own drain
-and its MIG_LOCKED, without waiting for MIG_STREAM. The record counts of
+The initiator gives its mover XF_STREAM as soon as XF_LOCK is done, and
+sends MIG_STREAM and then the commits once its mover reports xf_drained and
+the partner's MIG_LOCKED has arrived. The partner gives XF_STREAM right
+after its own XF_LOCK, and sends MIG_LOCKED once its mover reports
+xf_drained, without waiting for MIG_STREAM. The commits and both unlocks
+therefore still follow both drains. The record counts of
 MIG_LOCKED and MIG_STREAM are still sent, but the movers do not use them,
 because they reserve tracker entries as the records arrive.
 

@@ -496,11 +496,17 @@ zl2_mig to zl2_mig_xfer, one command at a time:
    * - xf_done_vector / xf_done_count
      - 64 / 5
      - own presence vector (XF_SCAN), own record count (XF_LOCK)
+   * - xf_drained
+     - 1
+     - every frame the mover has locked has drained. Set after XF_LOCK once
+       the lock report has been clear for two cycles, cleared by XF_UNLOCK
+       and XF_ABORT
 
 XF_SCAN reads the 64 sets of the frame. XF_RESERVE reserves one way in every
 set where the partner has a line and the own frame has none. XF_LOCK locks
-the frame and finishes once every transaction in flight on its lines has
-drained. XF_STREAM reserves a tracker entry for each of the partner's
+the frame and finishes eight cycles later, when no request that passed the
+pipeline before the lock can still open a tracker entry. The drain of the
+transactions in flight is reported on xf_drained. XF_STREAM reserves a tracker entry for each of the partner's
 records, sends the own 64 lines and installs the partner's, and finishes
 when both directions are complete. A frame marked empty is not extracted,
 and its direction carries only the closing MIG_LINE. XF_UNLOCK unlocks, replays the parked

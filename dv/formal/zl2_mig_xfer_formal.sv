@@ -130,6 +130,7 @@ module zl2_mig_xfer_formal #(
   wire [LINE_BITS-1:0] rsp_line[0:1];
   wire [1:0] lock_valid[0:1];
   wire [1:0] lock_busy[0:1];
+  wire [1:0] drained;
 
   genvar gb;
   generate
@@ -175,6 +176,7 @@ module zl2_mig_xfer_formal #(
           .xf_done_ok(done_ok[gb]),
           .xf_done_vector(done_vector[gb]),
           .xf_done_count(done_count),
+          .xf_drained(drained[gb]),
           .s_mig_valid({1'b0, arrive_valid[gb]}),
           .s_mig_flit({{DF_W{1'b0}}, arrive_flit[gb]}),
           .m_mig_valid(mig_valid[gb]),
@@ -234,8 +236,8 @@ module zl2_mig_xfer_formal #(
   endgenerate
 
   // Swap engine: scan and reserve together, lock once both have reserved,
-  // stream once the own frame has drained, and unlock once the own stream is
-  // done. The partner unlocks only after the initiator has.
+  // stream once the own lock has settled, and unlock once the own stream is
+  // done and both frames have drained. The partner unlocks only after the initiator has.
   reg [STEP_W-1:0] step_reg[0:1];
   reg [1:0] issued_reg;
   reg [1:0] offered_reg;
@@ -270,8 +272,8 @@ module zl2_mig_xfer_formal #(
           STEP_SCAN, STEP_STREAM: due = 1'b1;
           STEP_RESERVE, STEP_LOCK: due = step_reg[1-gb] >= step_reg[gb];
           STEP_UNLOCK:
-          due = initiator == (gb == 1) || step_reg[1-gb] == STEP_END
-              || (step_reg[1-gb] == STEP_UNLOCK && issued_reg[1-gb]);
+          due = initiator == (gb == 1) ? drained == 2'b11
+              : step_reg[1-gb] == STEP_END || (step_reg[1-gb] == STEP_UNLOCK && issued_reg[1-gb]);
           default: due = 1'b0;
         endcase
       end

@@ -11,6 +11,8 @@ module zl2_mig_xfer_checker #(
     input logic xf_cmd_valid,
     input logic xf_cmd_ready,
     input logic xf_done_valid,
+    input logic xf_drained,
+    input logic [1:0] lock_busy,
     input logic m_mig_valid,
     input logic m_mig_ready,
     input logic [DF_W-1:0] m_mig_flit,
@@ -107,6 +109,15 @@ module zl2_mig_xfer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       eop_valid && eop_kind == EOP_REPLAY && !eop_id[0] |-> lock_valid == 2'b00);
 
+  // The drain is reported only for a locked frame whose report was clear
+  a_drained_locked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      xf_drained |-> lock_valid != 2'b00);
+
+  a_drained_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $rose(xf_drained) |-> $past((lock_busy & lock_valid) == 2'b00));
+
   // Line mover traffic comes from one partner, one flit per cycle
   a_one_flit :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) s_mig_valid != 2'b11);
@@ -125,6 +136,8 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .xf_cmd_valid(xf_cmd_valid),
     .xf_cmd_ready(xf_cmd_ready),
     .xf_done_valid(xf_done_valid),
+    .xf_drained(xf_drained),
+    .lock_busy(lock_busy),
     .m_mig_valid(m_mig_valid),
     .m_mig_ready(m_mig_ready),
     .m_mig_flit(m_mig_flit),

@@ -375,7 +375,7 @@ class SwapProbe:
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
              "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_room",
              "engine_wbuf_room", "demand_held_by_engine", "engine_queue_valid",
-             "engine_ev_quota_full")
+             "engine_ev_quota_full", "drained", "drain_tracker", "drain_evict")
     LOST_CAUSES = ("sub_bank_or_ports", "write_buffer", "held_by_demand", "holding_register", "other")
     IDLE_CAUSES = ("outstanding", "credits", "window", "retry", "mover")
 
@@ -433,11 +433,23 @@ class SwapProbe:
         if int(handle["xf_done_valid"].value) and state["commands"]:
             state["commands"][-1][2] = self.bench.cycle - self.written
             self.mark(bank, f"{state['op']}_done")
-        locked = int(handle["lock_valid"].value) != 0
+        lock = int(handle["lock_valid"].value)
+        locked = lock != 0
         if locked != state["locked"]:
             state["lock"].append(self.bench.cycle - self.written)
             self.mark(bank, "lock" if locked else "unlock")
             state["locked"] = locked
+
+        # The drain runs beside the stream. The last cycle in which a tracker
+        # entry or an eviction entry held a line of a locked frame shows
+        # which of the two set its length.
+        if locked and "drained" not in state["events"]:
+            if int(handle["drain_tracker"].value) & lock:
+                self.mark(bank, "drain_tracker_last")
+            if int(handle["drain_evict"].value) & lock:
+                self.mark(bank, "drain_evict_last")
+            if int(handle["drained"].value):
+                self.mark(bank, "drained")
 
         # Lane E while the stream runs
         streaming = state["op"] == "stream" and "stream_done" not in state["events"]
@@ -548,7 +560,7 @@ class SwapProbe:
     @staticmethod
     def segments(events):
         """Lengths of the lock's phases at one bank, and the longest."""
-        marks = [("lock", "drain"), ("lock_done", "to_first_lane_e"), ("first_lane_e", "stream"),
+        marks = [("lock", "settle"), ("lock_done", "to_first_lane_e"), ("first_lane_e", "stream"),
                  ("last_lane_e", "stream_end"), ("stream_done", "to_unlock"), ("unlock_start", "unlock")]
         ends = [name for name, _ in marks[1:]] + ["unlock"]
         segments = {}
@@ -557,7 +569,10 @@ class SwapProbe:
                 segments[label] = events[end] - events[begin]
         if "lock" in events and "unlock" in events:
             segments["lock_time"] = events["unlock"] - events["lock"]
-        phases = {name: value for name, value in segments.items() if name != "lock_time"}
+        # The drain overlaps the phases above, so it is not one of them
+        if "lock" in events and "drained" in events:
+            segments["drain"] = events["drained"] - events["lock"]
+        phases = {name: value for name, value in segments.items() if name not in ("lock_time", "drain")}
         if phases:
             segments["longest"] = max(phases, key=phases.get)
         return segments

@@ -44,6 +44,9 @@ public_flat_rd -module "zl2_mig_xfer" -var "xf_done_valid"
 public_flat_rd -module "zl2_mig_xfer" -var "xf_done_ok"
 public_flat_rd -module "zl2_mig_xfer" -var "lock_valid"
 public_flat_rd -module "zl2_mig_xfer" -var "lock_busy"
+public_flat_rd -module "zl2_mig_xfer" -var "xf_drained"
+public_flat_rd -module "zl2_tagdir" -var "trk_frame_busy"
+public_flat_rd -module "zl2_tagdir" -var "ev_frame_busy"
 public_flat_rd -module "zl2_mig_xfer" -var "s_mig_valid"
 public_flat_rd -module "zl2_mig_xfer" -var "s_mig_flit"
 public_flat_rd -module "zl2_mig_xfer" -var "m_mig_valid"

@@ -901,6 +901,7 @@ module zl2_bank #(
   wire xf_done_ok;
   wire [LINES_PER_PAGE-1:0] xf_done_vector;
   wire [MIG_COUNT_W-1:0] xf_done_count;
+  wire xf_drained;
   wire mig_ctrl_out_valid;
   wire mig_ctrl_out_ready;
   wire [DF_W-1:0] mig_ctrl_out_flit;
@@ -934,6 +935,7 @@ module zl2_bank #(
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
       .xf_done_count(xf_done_count),
+      .xf_drained(xf_drained),
       .s_mig_valid(mig_xfer_valid),
       .s_mig_flit(s_ring_data_flit),
       .m_mig_valid(xfer_mig_valid),
@@ -1166,6 +1168,7 @@ module zl2_bank #(
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
       .xf_done_count(xf_done_count),
+      .xf_drained(xf_drained),
       .mv_valid(mv_valid),
       .mv_ready(mv_ready),
       .mv_frame(mv_frame),

@@ -1,8 +1,10 @@
 // Line mover of a bank's swap engine. It runs the commands of zl2_mig on
 // one frame (two frames in a one-bank swap): it scans the frame, reserves
-// ways, locks and drains it, streams its lines to the partner under a window
-// of line credits while installing the partner's lines, and at unlock replays
-// or hands over the requests that parked on the lock. Every access to the
+// ways, locks it, streams its lines to the partner under a window of line
+// credits while installing the partner's lines, and at unlock replays or
+// hands over the requests that parked on the lock. The stream does not wait
+// for the drain, because the pipeline retries the extraction of a line that
+// is still busy, but xf_drained tells the engine when the commits may start. Every access to the
 // cache arrays goes through engine operations that the tag pipeline runs in
 // its engine lane and answers in order of its own choosing.
 module zl2_mig_xfer #(
@@ -29,6 +31,7 @@ module zl2_mig_xfer #(
     xf_done_ok,
     xf_done_vector,
     xf_done_count,
+    xf_drained,
     s_mig_valid,
     s_mig_flit,
     m_mig_valid,
@@ -109,6 +112,7 @@ module zl2_mig_xfer #(
   output xf_done_ok;
   output [LINES_PER_PAGE-1:0] xf_done_vector;
   output [4:0] xf_done_count;
+  output xf_drained;
   // Migration lane, line mover sub-operations only
   input [1:0] s_mig_valid;
   input [2*DF_W-1:0] s_mig_flit;
@@ -213,6 +217,8 @@ module zl2_mig_xfer #(
   reg running_reg;
   reg [1:0] lock_reg;
   reg [1:0] lock_busy_reg;
+  reg settled_reg;
+  reg drained_reg;
   wire swap_end = phase_reg == PH_DONE && (op_reg == XF_UNLOCK || op_reg == XF_ABORT);
   wire cmd_take = xf_cmd_valid && xf_cmd_ready;
   assign xf_cmd_ready = phase_reg == PH_IDLE && running_reg;
@@ -807,6 +813,8 @@ module zl2_mig_xfer #(
     if (!rst_n) begin
       running_reg <= 1'b0;
       lock_busy_reg <= 2'b00;
+      settled_reg <= 1'b0;
+      drained_reg <= 1'b0;
       phase_reg <= PH_IDLE;
       op_reg <= XF_SCAN;
       lock_reg <= 2'b00;
@@ -827,6 +835,9 @@ module zl2_mig_xfer #(
     end else begin
       running_reg   <= 1'b1;
       lock_busy_reg <= lock_busy & lock_reg;
+      if (settled_reg && lock_busy_reg == 2'b00 && (lock_busy & lock_reg) == 2'b00) begin
+        drained_reg <= 1'b1;
+      end
       if (take_seq || seq_skip) begin
         seq_reg <= seq_reg + 1'b1;
       end
@@ -885,6 +896,8 @@ module zl2_mig_xfer #(
               end
               XF_UNLOCK, XF_ABORT: begin
                 lock_reg <= 2'b00;
+                settled_reg <= 1'b0;
+                drained_reg <= 1'b0;
                 trk_issued_reg <= {TRK_COUNT_W{1'b0}};
                 phase_reg <= PH_RELEASE;
               end
@@ -897,12 +910,15 @@ module zl2_mig_xfer #(
             phase_reg <= PH_DONE;
           end
         end
+        // XF_LOCK ends after the settle, not at the drain. No record opens
+        // or closes on a locked frame after the settle, so the count holds.
         PH_LOCK_SETTLE: begin
           if (settle_reg != 4'd0) begin
             settle_reg <= settle_reg - 4'd1;
-          end else if (lock_busy_reg == 2'b00 && (lock_busy & lock_reg) == 2'b00) begin
+          end else begin
             record_count_reg <= lock_records[0+:LOCK_RECORDS_W]
                 + (lock_reg[1] ? lock_records[LOCK_RECORDS_W+:LOCK_RECORDS_W] : 5'd0);
+            settled_reg <= 1'b1;
             phase_reg <= PH_DONE;
           end
         end
@@ -943,6 +959,7 @@ module zl2_mig_xfer #(
   assign xf_done_ok = !fail_reg;
   assign xf_done_vector = present[0+:LPP];
   assign xf_done_count = record_count_reg;
+  assign xf_drained = drained_reg;
 
   // Demand side
   assign lock_valid = lock_reg;

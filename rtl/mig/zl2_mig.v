@@ -34,6 +34,7 @@ module zl2_mig #(
     xf_done_ok,
     xf_done_vector,
     xf_done_count,
+    xf_drained,
     mv_valid,
     mv_ready,
     mv_frame,
@@ -117,6 +118,7 @@ module zl2_mig #(
   input xf_done_ok;
   input [LINES_PER_PAGE-1:0] xf_done_vector;
   input [MIG_COUNT_W-1:0] xf_done_count;
+  input xf_drained;
   input mv_valid;
   output mv_ready;
   input [CPN_W-1:0] mv_frame;
@@ -673,6 +675,7 @@ module zl2_mig #(
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
       .xf_done_count(xf_done_count),
+      .xf_drained(xf_drained),
       .hx_rd_valid(source_hx_rd_valid),
       .hx_rd_ready(hx_rd_source),
       .hx_rd_frame(source_hx_rd_frame),
@@ -758,6 +761,7 @@ module zl2_mig #(
       .xf_done_ok(xf_done_ok),
       .xf_done_vector(xf_done_vector),
       .xf_done_count(xf_done_count),
+      .xf_drained(xf_drained),
       .hx_rd_valid(dest_hx_rd_valid),
       .hx_rd_ready(hx_rd_dest),
       .hx_rd_frame(dest_hx_rd_frame),

@@ -56,6 +56,7 @@ module zl2_mig_dest #(
     xf_done_ok,
     xf_done_vector,
     xf_done_count,
+    xf_drained,
     hx_rd_valid,
     hx_rd_ready,
     hx_rd_frame,
@@ -125,6 +126,7 @@ module zl2_mig_dest #(
   input xf_done_ok;
   input [LINES_PER_PAGE-1:0] xf_done_vector;
   input [MIG_COUNT_W-1:0] xf_done_count;
+  input xf_drained;
   output hx_rd_valid;
   input hx_rd_ready;
   output [CPN_W-1:0] hx_rd_frame;
@@ -281,6 +283,7 @@ module zl2_mig_dest #(
         tx_pay_r[0+:LINES_PER_PAGE] = own_vector_reg;
       end
       D_LOCKED: begin
+        tx_valid_r = one_bank || xf_drained;
         tx_aux_r[MIG_SUB_LSB+:MIG_SUB_W] = MIG_LOCKED;
         tx_aux_r[MIG_COUNT_LSB+:MIG_COUNT_W] = own_count_reg;
       end
@@ -506,21 +509,21 @@ module zl2_mig_dest #(
           end
         end
 
+        // The stream starts as soon as our own lock has settled. The
+        // initiator's MIG_STREAM follows once both frames have drained.
         D_LOCK: begin
           if (xf_finished) begin
             own_count_reg <= xf_done_count;
           end
           if (xf_complete) begin
-            state_reg <= D_LOCKED;
+            xf_done_reg <= 1'b0;
+            state_reg   <= D_STREAM;
           end
         end
 
-        // The stream starts as soon as our own frame has drained. The
-        // initiator's MIG_STREAM follows once it has both locks.
         D_LOCKED: begin
           if (sent) begin
-            xf_done_reg <= 1'b0;
-            state_reg   <= D_STREAM;
+            state_reg <= D_STREAM_WAIT;
           end
         end
 
@@ -532,7 +535,7 @@ module zl2_mig_dest #(
 
         D_STREAM: begin
           if (one_bank || xf_issued) begin
-            state_reg <= D_STREAM_WAIT;
+            state_reg <= D_LOCKED;
           end
         end
 

@@ -57,6 +57,7 @@ module zl2_mig_source #(
     xf_done_ok,
     xf_done_vector,
     xf_done_count,
+    xf_drained,
     hx_rd_valid,
     hx_rd_ready,
     hx_rd_frame,
@@ -142,6 +143,7 @@ module zl2_mig_source #(
   input xf_done_ok;
   input [LINES_PER_PAGE-1:0] xf_done_vector;
   input [MIG_COUNT_W-1:0] xf_done_count;
+  input xf_drained;
   output hx_rd_valid;
   input hx_rd_ready;
   output [CPN_W-1:0] hx_rd_frame;
@@ -294,7 +296,7 @@ module zl2_mig_source #(
         tx_sub = MIG_LINE;
       end
       S_STREAM_MSG: begin
-        tx_valid_r = locked;
+        tx_valid_r = locked && xf_drained;
         tx_sub = MIG_STREAM;
       end
       S_HEAT_SEND: tx_sub = MIG_HEAT;
@@ -748,7 +750,7 @@ module zl2_mig_source #(
           end
         end
 
-        // Our stream starts once our own frame has drained, whether or not
+        // Our stream starts once our own lock has settled, whether or not
         // the partner has locked yet. Lines that reach the partner early wait
         // in its window.
         S_LOCK_WAIT: begin
@@ -757,7 +759,7 @@ module zl2_mig_source #(
           end
         end
 
-        // The commits go out only once both frames are locked. The lines
+        // The commits go out only once both frames have drained. The lines
         // already move then, because nothing in the stream reads the tables.
         S_COMMIT: begin
           if (commit_end) begin

@@ -136,6 +136,8 @@ class Bench:
         self.xf_fail = 0.0
         self.stream_delay = {}
         self.lock_delay = {}
+        # Cycle from which each locked bank reports its frame drained
+        self.drained_at = {}
         self.xf_times = defaultdict(list)
         self.fc_pending = {}
         self.fc_fail = 0.0
@@ -190,7 +192,7 @@ class Bench:
         dut.cfg_ctrl.value = 0xE | CTRL_ENABLE
         dut.cfg_rate_cap.value = 0
         for name in ["s_ring_valid", "s_ring_flit", "xf_cmd_ready", "xf_done_valid", "xf_done_ok",
-                     "xf_done_vector", "xf_done_count", "mv_valid", "mv_frame", "mv_dest", "fc_ready",
+                     "xf_done_vector", "xf_done_count", "xf_drained", "mv_valid", "mv_frame", "mv_dest", "fc_ready",
                      "fc_rsp_valid", "fc_rsp_ok", "fc_rsp_frame", "hx_rd_rsp_valid", "hx_rd_rsp_entry",
                      "s_pin_valid", "s_pin_unpin", "s_pin_page", "s_pin_bank", "s_query_valid",
                      "s_query_page", "inv_valid", "inv_cpn", "pq_rsp_valid", "pq_rsp_pinned"]:
@@ -283,10 +285,12 @@ class Bench:
         elif sub == TBL_RELEASE:
             assert bank not in self.swaps or not self.swaps[bank].get("live"), "release after the lock"
         elif sub == TBL_COMMIT and bank in self.swaps:
-            # Commits go out only once both frames are locked
+            # Commits go out only once both frames are locked and drained
             swap = self.swaps[bank]
             assert self.locked[bank], f"cycle {self.cycle}: commit from bank {bank} before its lock"
             assert self.locked[swap["partner"]], f"cycle {self.cycle}: commit before the partner lock"
+            assert self.drained(bank), f"cycle {self.cycle}: commit from bank {bank} before its drain"
+            assert self.drained(swap["partner"]), f"cycle {self.cycle}: commit before the partner drained"
         elif sub == FINISH and flit.txn in self.swaps and self.swaps[flit.txn].get("live"):
             self.finish(flit.txn)
         elif sub == LOCK:
@@ -378,10 +382,13 @@ class Bench:
                     self.check_broadcast_before_unlock(bank)
                 if op in (XF_UNLOCK, XF_ABORT):
                     self.locked[bank] = 0
+                    self.drained_at.pop(bank, None)
                 self.xf_busy[bank] = op
                 delay = self.stream_delay.get(bank, 0) if op == XF_STREAM else 0
+                # XF_LOCK ends after the settle, and the drain is reported
+                # on its own, lock_delay cycles or more later
                 if op == XF_LOCK:
-                    delay = self.lock_delay.get(bank, 0)
+                    self.drained_at[bank] = self.cycle + self.lock_delay.get(bank, 0) + self.rng.randint(2, 12)
                 self.xf_times[bank].append((self.cycle, op))
                 self.xf_done[bank] = (self.cycle + delay + self.rng.randint(2, 12), ok,
                                       self.rng.getrandbits(LINES), self.rng.randint(0, 3))
@@ -390,6 +397,10 @@ class Bench:
         dut.xf_done_ok.value = done_ok
         dut.xf_done_vector.value = vector
         dut.xf_done_count.value = count
+        dut.xf_drained.value = sum(1 << bank for bank in range(self.nb) if self.drained(bank))
+
+    def drained(self, bank):
+        return bank in self.drained_at and self.cycle >= self.drained_at[bank]
 
     def check_broadcast_before_unlock(self, source):
         """The stream may overlap the broadcast, but the frames unlock only after every agent acked."""
@@ -739,18 +750,20 @@ async def partner_stream_outlasts_unlock(dut):
 
 
 @cocotb.test()
-async def stream_starts_at_own_drain(dut):
-    """The partner's frame takes long to drain. The initiator's line mover must
-    start its stream as soon as its own frame has drained, while the commits
-    still wait for the partner's MIG_LOCKED, and the partner must start its
-    own stream after its drain without waiting for MIG_STREAM."""
+async def stream_starts_at_lock(dut):
+    """Both frames take long to drain, the partner's longer. Each line mover
+    must start its stream once its own lock has settled, without waiting for
+    either drain or for MIG_STREAM. The partner sends MIG_LOCKED only after
+    its drain, and the commits wait for both drains."""
     bench = Bench(dut, 27)
     await bench.start()
     page = 0x3570 | 1
     source = bench.home(page)
     target = 2
     drain = 200
+    source_drain = 120
     bench.lock_delay[target] = drain
+    bench.lock_delay[source] = source_drain
     seen = defaultdict(list)
     original = bench.on_flit
 
@@ -771,14 +784,14 @@ async def stream_starts_at_own_drain(dut):
 
     source_lock, source_stream = issued(source, XF_LOCK), issued(source, XF_STREAM)
     target_lock, target_stream = issued(target, XF_LOCK), issued(target, XF_STREAM)
-    assert source_stream < target_lock + drain, \
-        f"initiator stream at {source_stream}, partner drained at {target_lock + drain} or later"
-    assert source_stream - source_lock < drain, (source_lock, source_stream)
-    assert seen[LOCKED] and seen[TBL_COMMIT] and seen[STREAM], dict(seen)
-    assert min(seen[TBL_COMMIT]) > min(seen[LOCKED]), f"commits before the partner locked: {dict(seen)}"
-    assert target_stream - target_lock >= drain, (target_lock, target_stream)
-    assert target_stream < min(seen[STREAM]) + 2, \
+    assert source_stream - source_lock < source_drain, (source_lock, source_stream)
+    assert target_stream - target_lock < drain, (target_lock, target_stream)
+    assert target_stream < min(seen[STREAM]), \
         f"partner stream at {target_stream} waited for MIG_STREAM at {min(seen[STREAM])}"
+    assert seen[LOCKED] and seen[TBL_COMMIT] and seen[STREAM], dict(seen)
+    assert min(seen[LOCKED]) >= target_lock + drain, f"MIG_LOCKED before the partner drained: {dict(seen)}"
+    assert min(seen[TBL_COMMIT]) > min(seen[LOCKED]), f"commits before the partner locked: {dict(seen)}"
+    assert min(seen[TBL_COMMIT]) >= source_lock + source_drain, f"commits before the initiator drained: {dict(seen)}"
     frame = bench.model.frame_of(page)
     assert frame & (bench.nb - 1) == target, f"page now in frame {frame:#x}"
 
@@ -811,6 +824,7 @@ async def reset_mid_swap(dut):
     bench.hx_pending.clear()
     bench.mv_request.clear()
     bench.locked.clear()
+    bench.drained_at.clear()
     bench.swaps.clear()
     bench.model = TableModel()
     while int(dut.init_done.value) != (1 << nb) - 1:

@@ -111,6 +111,11 @@ class BankModel:
         self.replays = []
         self.pending = []
         self.busy_cycles = 0
+        self.busy_lines = {}
+        self.busy_history = []
+        self.lock_cycles = 0
+        self.drained_seen = 0
+        self.busy_retries = 0
         self.lock_seen = 0
         self.quiet = 0
         self.ops = 0
@@ -162,6 +167,12 @@ class BankModel:
         if kind in RETRYABLE and self.rng.random() < self.retry_rate:
             rsp["retry"] = 1
             self.retries += 1
+            return rsp
+        # A line that a transaction still holds in the tracker is not
+        # extracted, as the pipeline's stage C lookup answers
+        if kind in (EOP_EXTRACT, EOP_EXCHANGE) and self.busy_lines.get((op["set"], op["tag"])):
+            rsp["retry"] = 1
+            self.busy_retries += 1
             return rsp
         self.served[kind] += 1
         s, tag = op["set"], op["tag"]
@@ -334,13 +345,45 @@ class BankModel:
             self.sig("eop_rsp_valid").value = 0
             self.sig("eop_rsp_line").value = self.rng.getrandbits(512)
         locked = int(self.sig("lock_valid").value)
+        frames = int(self.sig("lock_frame").value)
         if locked and not self.lock_seen:
+            # an eviction-buffer entry of the frame (busy_cycles), and a few
+            # lines whose transactions are still in flight. Line 0 is always
+            # one of them and outlasts the benches' wait before XF_STREAM, so
+            # the stream meets it.
             self.busy_cycles = self.rng.randrange(0, 24)
+            self.busy_lines = {}
+            self.busy_retries = 0
+            self.lock_cycles = 0
+            for f in range(2):
+                if locked >> f & 1:
+                    cpn = frames >> (f * CPN_W) & ((1 << CPN_W) - 1)
+                    for index in [0] + self.rng.sample(range(1, LINES), self.rng.randrange(0, 3)):
+                        key = (frame_set(cpn, index), frame_tag(cpn))
+                        self.busy_lines[key] = self.rng.randrange(100, 200) if index == 0 \
+                            else self.rng.randrange(10, 200)
+        if not locked:
+            self.busy_lines = {}
+            self.busy_history = []
         self.lock_seen = locked
         # hold_busy keeps an eviction of the swap waiting for its write ack
-        self.sig("lock_busy").value = locked if self.busy_cycles or self.hold_busy else 0
+        # The mover may report the drain only after its settle and two
+        # cycles of a clear lock report
+        drained = int(self.sig("xf_drained").value)
+        if drained and not self.drained_seen:
+            assert locked and self.lock_cycles > 8 and self.busy_history == [0, 0], \
+                f"{self.prefix}: drained after {self.lock_cycles} locked cycles, lock report {self.busy_history}"
+        self.drained_seen = drained
+        busy = locked if self.busy_cycles or self.hold_busy or any(self.busy_lines.values()) else 0
+        self.sig("lock_busy").value = busy
+        self.busy_history = (self.busy_history + [busy])[-2:]
         if self.busy_cycles:
             self.busy_cycles -= 1
+        for key, left in self.busy_lines.items():
+            if left:
+                self.busy_lines[key] = left - 1
+        if locked:
+            self.lock_cycles += 1
 
         # Open records of each locked frame, as the tracker counts them
         frames = int(self.sig("lock_frame").value)

@@ -209,6 +209,7 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
             assert fixes >= 0 and ops[EOP_EXCHANGE] == LINES // 2 - fixes, f"{side}: {ops}"
             if not (late_line or quarantine):
                 assert fixes == 0, f"{side}: {ops}"
+    assert bank_a.busy_retries + bank_b.busy_retries, "no extraction met a line still in flight"
     bank_a.hold_busy = bank_b.hold_busy = False
     await bench.command("ab", XF_UNLOCK, a=fields_a, b=fields_b)
     await bench.settle(200)

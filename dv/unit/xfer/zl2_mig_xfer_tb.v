@@ -51,6 +51,7 @@ module zl2_mig_xfer_tb #(
     a_xf_done_ok,
     a_xf_done_vector,
     a_xf_done_count,
+    a_xf_drained,
     a_eop_valid,
     a_eop_kind,
     a_eop_id,
@@ -117,6 +118,7 @@ module zl2_mig_xfer_tb #(
     b_xf_done_ok,
     b_xf_done_vector,
     b_xf_done_count,
+    b_xf_drained,
     b_eop_valid,
     b_eop_kind,
     b_eop_id,
@@ -189,6 +191,7 @@ module zl2_mig_xfer_tb #(
   output a_xf_done_ok;
   output [LINES_PER_PAGE-1:0] a_xf_done_vector;
   output [5-1:0] a_xf_done_count;
+  output a_xf_drained;
   output a_eop_valid;
   output [EOP_KIND_W-1:0] a_eop_kind;
   output [EOP_ID_W-1:0] a_eop_id;
@@ -255,6 +258,7 @@ module zl2_mig_xfer_tb #(
   output b_xf_done_ok;
   output [LINES_PER_PAGE-1:0] b_xf_done_vector;
   output [5-1:0] b_xf_done_count;
+  output b_xf_drained;
   output b_eop_valid;
   output [EOP_KIND_W-1:0] b_eop_kind;
   output [EOP_ID_W-1:0] b_eop_id;
@@ -388,6 +392,7 @@ module zl2_mig_xfer_tb #(
       .xf_done_ok(a_xf_done_ok),
       .xf_done_vector(a_xf_done_vector),
       .xf_done_count(a_xf_done_count),
+      .xf_drained(a_xf_drained),
       .eop_valid(a_eop_valid),
       .eop_kind(a_eop_kind),
       .eop_id(a_eop_id),
@@ -468,6 +473,7 @@ module zl2_mig_xfer_tb #(
       .xf_done_ok(b_xf_done_ok),
       .xf_done_vector(b_xf_done_vector),
       .xf_done_count(b_xf_done_count),
+      .xf_drained(b_xf_drained),
       .eop_valid(b_eop_valid),
       .eop_kind(b_eop_kind),
       .eop_id(b_eop_id),
