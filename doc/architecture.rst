@@ -419,9 +419,13 @@ Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
 cycle are always in different sets. EOP_REPLAY is demand and only goes down
 lane D, and lane E picks nothing beside a replay, so the two lanes never
 answer the mover in the same cycle. Engine operations other than replays
-never take lane D. A replay and an ingress slot that are both
-offered take turns, so a burst of 16 replays after an unlock costs any one
-request at most one cycle per replay that goes ahead of it.
+never take lane D. A replay takes a cycle in which no ingress slot is
+ready, or goes ahead of a ready slot once it has waited REPLAY_WAIT_MAX
+(4) cycles, and that wait starts over at every replay. A burst of 16
+replays after an unlock therefore costs a request in an ingress slot at
+most one cycle in every five that it waits, and even with a slot ready in
+every cycle the 16 replays are done within 80 cycles, not counting the
+cycles taken by repairs, tracker passes and fills, which go ahead of both.
 
 An entry is held back by every older entry of the same line index (set bits
 5:0) and by every older replay, and a replay is held back by every older
@@ -1794,10 +1798,10 @@ handshake to the first read-data beat.
      - 24
      - 28
    * - request to a page being swapped, two banks five hops apart, zero load
-     - about 211
+     - about 174
      - 300
    * - the same at the test load
-     - about 291
+     - about 263
      - 300
    * - request to another page of the two banks, added latency
      - at most 1 per lane-E write hazard, plus replays
@@ -1806,7 +1810,8 @@ handshake to the first read-data beat.
 Other pages of a swapping bank share nothing with lane E but the cycle in
 which lane E's stage B write holds back a demand source, and lane E then
 picks nothing, so no demand operation waits more than one cycle for it. The
-replays after an unlock are demand and take turns with ingress slots.
+replays after an unlock are demand and take the cycles that the ingress
+slots leave, and at most one cycle in five from them.
 
 Swap lock
 ~~~~~~~~~
@@ -1820,8 +1825,8 @@ per trip. At the test load each bank of the pair takes a demand operation in
 waits about 3 cycles a trip for a slot (a MIG head at most 4), lane E loses
 about one cycle in ten, when every queued operation meets the lane-D pick's
 sub-bank or a write at B or is held back by an older one, and the 16
-replays take turns with ingress slots. A head-only pick would lose about one
-cycle in four (0.6 x 1/4 for the sub-bank alone).
+replays take the cycles that the ingress slots leave. A head-only pick
+would lose about one cycle in four (0.6 x 1/4 for the sub-bank alone).
 
 The worst drain is a read unique that passed C just before the lock and
 snoops a dirty owner five hops away. Its snoop goes out (2 cycles to issue,
@@ -1830,8 +1835,15 @@ line lands and its tracker pass goes through A to F (6), the data goes to a
 requester five hops away (2, a trip), and the completion ack comes back (a
 trip) and clears the lock report (4). That is four trips and 17 cycles in
 the bank and the agents, 45 cycles at zero load and about 60 at the test
-load. Each bank starts its stream when its own frame has drained, so a
-worst drain delays only its own bank, and with the even and odd split of
+load. Each bank starts its stream eight cycles after its lock, and the drain
+runs beside it. Only the line that the read unique holds waits for it, but
+until the lock report clears, every extraction and exchange needs the
+tracker's look port, which lane E gets only in cycles in which lane D picks
+nothing. Two of every three operations of a split stream are extractions or
+exchanges, so at the planning load of 0.6 a worst drain costs the stream
+about 0.6 x 2/3 x 60, 24 cycles. The commits follow the later drain, and
+at 4 banks the last of them was acknowledged 25 cycles after it, well
+inside the stream. With the even and odd split of
 Line mover each bank issues 96 operations through the one-a-cycle engine
 port.
 
@@ -1844,12 +1856,13 @@ port.
    * - MIG_LOCK reaches the partner, which locks
      - 7
      - 10
-   * - worst drain at the partner
-     - 45
-     - 60
-   * - partner's 96 lane-E operations (extractions, exchanges, installs)
+   * - lock settle at the partner
+     - 8
+     - 8
+   * - partner's 96 lane-E operations (extractions, exchanges, installs),
+       with the worst drain beside them
      - 96
-     - 107
+     - 131
    * - last line to the initiator (answer at F 5, a trip), its install
        through A to F (6) and its credit back (a trip)
      - 25
@@ -1863,14 +1876,15 @@ port.
      - 30
      - 50
    * - lock, handoff and replay
-     - 211
-     - 270
+     - 174
+     - 242
 
 The swap latency tests probe each phase (doc/verification.rst, Swap latency
 measurement). At 4 banks of 64 KiB the pair is two hops apart, so the trips
 are shorter than planned above, but the same phases dominate. The table
-gives one swap of test_swap_latency at the test load (``make test``,
-test_mig_latency), in cycles.
+gives one swap of test_mig_latency[b4_64k-swap_latency] in ``make test`` at
+the test load, in cycles. The partner's frame is empty in this test, so the
+initiator only extracts and the partner only installs.
 
 .. list-table::
    :header-rows: 1
@@ -1878,39 +1892,45 @@ test_mig_latency), in cycles.
    * - phase, measured at 4 banks
      - initiator (bank 0)
      - partner (bank 2)
-   * - lock to drained
-     - 74
+   * - lock to the end of the settle
      - 9
-   * - drained to first lane-E pick
+     - 9
+   * - settle to the first lane-E pick
      - 4
-     - 75, waiting for the initiator's first lines
+     - 10
    * - first to last lane-E pick
-     - 80
-     - 84
+     - 104
+     - 107
    * - last pick to the end of the stream
-     - 35
-     - 13
+     - 36
+     - 15
    * - stream end to unlock
      - 2
      - 14
    * - lock time
-     - 195
-     - 195
+     - 155
+     - 155
+   * - drain, beside the phases above
+     - 73
+     - 10
    * - unlock to the last replay
      -
-     - 16
+     - 23
 
-The lock is set by the initiator's drain and by the window. Lane E lost only
-7 to 16 cycles of each stream to the demand pick, and its mover waited on
-the receive window for 47 and 85 cycles, so the partner's stream follows
-the initiator's lines rather than its own port. The slowest request to the
-page was answered in 281 cycles.
+The initiator's drain (a tracker entry, not the eviction buffer) ended 60
+cycles into its stream, so it added nothing to the lock beyond what the look
+port cost, and the slowest request to the page was answered in 248 cycles.
+Lane E lost 31 cycles of the initiator's stream to
+the tracker's look port, which the extractions need until the drain ends,
+and both movers waited on the window and their credits for 36 to 48 cycles.
+In the other three tests the drains took 10 to 18 cycles, so the stream
+itself sets the lock (134 to 224 cycles).
 
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96
 operations run beside the partner's. Without the even and odd split each
-bank would issue 128 operations, 243 cycles at zero load and about 305 at
-the test load, so the split is part of the plan and not an option.
+bank would issue 128 operations, about 32 cycles more at zero load and 40
+more at the test load, so the split is part of the plan and not an option.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
 three operations per line index (extraction, exchange, install) through
@@ -1922,12 +1942,12 @@ the same port, 192 for two full frames.
    * - phase, one-bank swap of two full frames, worst drain
      - zero load
      - test load
-   * - worst drain
-     - 45
-     - 60
-   * - 192 lane-E operations
+   * - lock settle
+     - 8
+     - 8
+   * - 192 lane-E operations, with the worst drain beside them
      - 192
-     - 213
+     - 237
    * - last install's answer and unlock
      - 8
      - 10
@@ -1935,17 +1955,19 @@ the same port, 192 for two full frames.
      - 30
      - 50
    * - lock and replay
-     - 275
-     - 333
+     - 238
+     - 305
 
 The one-bank swap of two full frames therefore misses 300 cycles at the
-test load by about 33 cycles with the worst drain, and meets it with about
-12 cycles to spare with a drain of about 15 cycles (a request in flight
+test load by about 5 cycles with the worst drain, and meets it with about
+13 cycles to spare with a drain of about 15 cycles (a request in flight
 without a remote dirty owner). The engine port takes one operation a cycle,
 and three operations per line index is the least that single-set
-operations allow, so the worst drain needs a second engine operation a
-cycle, which the bank does not have. A one-bank swap whose initiator frame
-is empty (a homing swap) issues 64 installs and is well inside the bound.
+operations allow, so what is left of the worst drain (the look port it
+needs for two thirds of the operations) would take a second engine
+operation a cycle or a per-line busy report that needs no lookup. A
+one-bank swap whose initiator frame is empty (a homing swap) issues 64
+installs and is well inside the bound.
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,

@@ -634,3 +634,73 @@ description of the change.
        from an entry held for that cycle would leave the select only the
        set bits. Not done.
      - ``make synth-unit UNIT=zl2_tagdir_pipe`` (open)
+
+Stream from the lock
+--------------------
+
+The change that starts each bank's stream eight cycles after its lock, with
+the pipeline retrying the extraction of a line still in flight, and holds
+the commits until both frames report xf_drained (doc/architecture.rst,
+Migration, Bank pipeline and Line mover), was reviewed from the
+requirements and a description of the change, together with the new
+replay priority of Picking the two lanes (W3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - W1
+     - A partner line that finds no place before the commit is evicted, and
+       its write is addressed through the inverse table, which still names
+       the page that is leaving, so the line overwrites the other page in
+       memory.
+     - data loss
+     - None needed. The mover already gives the OS address with every line
+       it evicts (EOP_EVICT, a carried line without a place, the repair
+       pass), because lines already landed before the commits under the
+       old order too. Demand victim choice skips every line of a locked
+       frame, and a set and way command on a locked frame's way parks
+       (Maintenance).
+     - xfer swap_late_line_and_errors, in which a line without a place is
+       evicted and checked by OS address and data, and top
+       test_mig_latency at 4 banks
+   * - W2
+     - A fill for a record that has already left with its line reaches the
+       old bank, whose frame is locked, and the record is no longer there.
+     - hang if dropped
+     - None needed. A fill for a locked frame is answered FILL_NACK and the
+       MSHR retries after a fresh forward lookup, as before the change. It
+       is accepted only after the unlock, at the bank that then holds both
+       the page and the record. The number of refused fills does not
+       change, because the lock is no longer than before.
+     - top test_mig_latency at 4 banks (every answer checked against the
+       model)
+   * - W3
+     - With the replay's wait counted from the unlock, all 16 replays have
+       waited long enough at once and go ahead of a ready ingress slot in
+       16 cycles in a row, so one request loses 16 cycles. Restarting the
+       wait at every replay instead lets the last replay wait 16 x 9
+       cycles with a slot ready in every cycle.
+     - missed bound
+     - The wait starts over at every replay, REPLAY_WAIT_MAX is 4, so at
+       most one replay in five cycles goes ahead of a ready slot, and 16
+       replays take at most 80 cycles when the slots never leave a cycle.
+       Fills, tracker passes and repairs still rank above both, so the
+       80 cycles hold only against the slots, which the specification now
+       says.
+     - property a_replay_forced_spacing (zl2_replay_checker, bound in the
+       tagdir and bank benches), top test_mig_latency at 4 banks
+   * - W4
+     - The argument that no record changes between the settle and the drain
+       is wrong once the stream runs in that time, because installs bring
+       in the partner's records.
+     - none
+     - The specification now says that after the settle only the stream
+       changes the records, and that nothing reads the settle count later.
+     - xfer two-bank swaps, which compare the count at the end of XF_LOCK
+       with the frame's records before any line moves

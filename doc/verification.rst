@@ -2149,8 +2149,12 @@ public.
    * - permit asked, granted and released
      - arb_req_valid, arb_rsp_valid and arb_rsp_ok, arb_release in zl2_top
    * - start and end of XF_SCAN, XF_RESERVE, XF_LOCK (its end is the end
-       of the drain), XF_STREAM and XF_UNLOCK
+       of the settle), XF_STREAM and XF_UNLOCK
      - the command and done ports of zl2_mig_xfer
+   * - end of the drain, and the last cycle in which a tracker entry or an
+       eviction entry held a line of a locked frame
+     - xf_drained of zl2_mig_xfer, trk_frame_busy and ev_frame_busy of
+       zl2_tagdir
    * - lock and unlock
      - lock_valid of zl2_mig_xfer
    * - first and last lane-E pick of the stream
@@ -2177,9 +2181,9 @@ down to the mover: eight
 operations outstanding, a retry waiting, no send credit while its own
 sequence runs, or no line at the head of the receive window. Retry answers
 are counted by operation. The lock time of each bank is split into the
-drain, the wait for the first lane-E pick, the stream, the end of the
+settle, the wait for the first lane-E pick, the stream, the end of the
 stream, the wait for the unlock and the unlock itself, and the longest of
-these is named. Each data ring link that carries the swap's MIG flits is
+these is named. The drain runs beside these phases and is given apart. Each data ring link that carries the swap's MIG flits is
 also sampled from the PIN_CMD write to the STATUS read, and its DAT flits
 are split into those from or to a bank of the pair and those in transit.
 

@@ -209,14 +209,14 @@ def latency_params(config, misses=None, strict=True):
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "the page is answered within 281 cycles, but other pages of banks 0 and 2 gain up to 23 cycles "
-                    "(8 of 206 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 310 cycles (4 of 48 over "
-                        "300), and other pages gain up to 36 cycles (17 of 226 over 8)",
-    "r3_sixteen_parked": "with 20 requests held, the page is answered within 262 cycles, but other pages gain up to "
-                         "68 cycles (45 of 168 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 314 cycles (3 of 108 over 300), while "
-                               "other pages of bank 0 gain at most 4 cycles",
+    "swap_latency": "the page is answered within 248 cycles, but other pages of banks 0 and 2 gain up to 30 cycles "
+                    "(10 of 195 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 332 cycles (3 of 47 over "
+                        "300), and other pages gain up to 25 cycles (16 of 227 over 8)",
+    "r3_sixteen_parked": "with 38 requests held, the page is answered within 269 cycles, but other pages gain up to "
+                         "72 cycles (42 of 168 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 307 cycles (2 of 109 over 300), while "
+                               "other pages of bank 0 gain at most 5 cycles",
 }
 
 

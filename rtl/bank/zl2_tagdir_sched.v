@@ -1,6 +1,6 @@
 // Scheduler, stage A of the tag pipeline. Each cycle it picks one demand
 // operation for lane D, with repairs first, then tracker passes, fills, and
-// replays taking turns with ingress slots, and one engine operation for lane
+// replays in the cycles ingress slots leave, and one engine operation for lane
 // E in another sub-bank, and starts the tag and remap reads for them. We
 // only pick what the later stages are sure to take, because nothing stalls
 // after the pick.
@@ -309,10 +309,13 @@ module zl2_tagdir_sched #(
 
   wire pick_open = array_ready && !scrub_pending && wbuf_room;
 
-  // Replays and ingress slots take turns while both are offered
-  reg replay_turn_reg;
+  // A replay takes a cycle that no ready slot wants, or goes first once it
+  // has waited REPLAY_WAIT_MAX cycles. The wait starts over at every replay,
+  // so a slot loses at most one cycle in five to a burst after an unlock.
+  localparam [2:0] REPLAY_WAIT_MAX = 3'd4;
+  reg [2:0] replay_wait_reg;
   wire slot_ready = slot_valid && !slot_half_busy && (dat_room || !slot_may_data);
-  wire eng_turn = replay_turn_reg || !slot_ready;
+  wire eng_turn = replay_wait_reg == REPLAY_WAIT_MAX || !slot_ready;
 
   wire pick_ecc = pick_open && ecc_valid && !ecc_half_busy;
   wire pick_trk = pick_open && !pick_ecc && trk_op_valid && !trk_half_busy && dat_room;
@@ -459,13 +462,13 @@ module zl2_tagdir_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
-      replay_turn_reg <= 1'b1;
+      replay_wait_reg <= 3'd0;
     end else begin
       b_valid_reg <= a_valid;
-      if (pick_eng) begin
-        replay_turn_reg <= 1'b0;
-      end else if (pick_slot) begin
-        replay_turn_reg <= 1'b1;
+      if (pick_eng || !(eng_valid && eng_replay)) begin
+        replay_wait_reg <= 3'd0;
+      end else if (replay_wait_reg != REPLAY_WAIT_MAX) begin
+        replay_wait_reg <= replay_wait_reg + 3'd1;
       end
     end
     b_kind_reg <= a_kind;

@@ -16,6 +16,7 @@ SOURCES = file_list("common.f") + file_list("bank.f") + [
     ROOT / "dv" / "sva" / "zl2_mig_xfer_checker.sv",
     ROOT / "dv" / "sva" / "zl2_bank_checker.sv",
     ROOT / "dv" / "sva" / "zl2_maint_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_replay_checker.sv",
 ]
 
 BUILDS = {
