@@ -1219,8 +1219,9 @@ report of every frame it has locked has been clear for two cycles, and
 holds it until the unlock. Each bank's XF_STREAM starts its extractions as
 soon as its XF_LOCK is done, whatever the partner's state or its own drain.
 A line still in flight is retried by the pipeline while the other lines
-move. It reserves a tracker entry for each of the partner's records in
-parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the installs,
+move. XF_STREAM reserves a tracker entry for each of the partner's
+records in parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the
+installs,
 each before the line that carries the record is installed, because records
 arrive with their lines. A record that an exchange carries into a set whose
 own record it closes takes that record's entry, and the reserved entry then
