@@ -2125,6 +2125,12 @@ missed with it went to a line that the swap evicted. These are counted,
 their longest serve time is reported, and they are not held to the 8-cycle
 bound. Writebacks are answered on rsp and are not timed.
 
+The gains are also given per bank of the pair for requests taken before
+the bank's lock, under the lock and after the last unlock. After the
+commit the swapped page's own requests go to the destination and leave the
+source, which the pass without the swap does not see, so the gains after
+the unlock include that move of load as well as the swap's own cost.
+
 Every pass checks every answer, AXI write and L1 state against the model.
 The swap pass also reads back every fourth line of the page, and checks the
 page maps and BANK_MIGRATIONS afterwards. The same three passes then run at

@@ -192,6 +192,7 @@ def print_latency(config, test, figures):
               f"{part['evicted_requests']} (serve max {part['evicted_serve_max']}), port wait gain max "
               f"{part['other_port_wait_gain_max']}, most outstanding {part['page_most_outstanding']}, "
               f"phases {part['phases']}")
+        print(f"  other-page gains by phase: {part.get('other_gain_by_phase')}")
         for row in part["phase_table"]:
             print(f"  {row}")
 

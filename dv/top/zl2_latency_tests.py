@@ -799,6 +799,36 @@ def phase_table(phases, ring):
     return rows
 
 
+def gains_by_phase(swap, baseline, window, swapped_pages, bank_of_page, events):
+    """Other-page gains of each bank of the pair before its lock, under it and after the last unlock.
+
+    After the commit the swapped page's own requests load the destination and
+    leave the source, which the pass without the swap does not see, so the
+    gains after the unlock mix the swap's cost with that move.
+    """
+    first, last = window
+    locks = {bank: (first + marks["lock"], first + marks["unlock"]) for bank, marks in events.items()
+             if "lock" in marks and "unlock" in marks}
+    if not locks:
+        return {}
+    unlocked = max(end for _, end in locks.values())
+    split = {}
+    for key, request in swap.items():
+        before = baseline.get(key)
+        page = request.address >> 12
+        bank = str(bank_of_page(page))
+        if (bank not in locks or page in swapped_pages or before is None or request.granted < 0
+                or before.granted < 0 or before.miss != request.miss or not first <= request.accepted <= last):
+            continue
+        phase = ("before_lock" if request.accepted < locks[bank][0]
+                 else "locked" if request.accepted < unlocked else "after_unlock")
+        gain = (request.granted - request.accepted) - (before.granted - before.accepted)
+        split.setdefault(bank, {}).setdefault(phase, []).append(gain)
+    return {bank: {phase: {"requests": len(gains), "max": max(gains), "mean": round(sum(gains) / len(gains), 1)}
+                   for phase, gains in phases.items()}
+            for bank, phases in split.items()}
+
+
 async def measure(bench, case, load, label):
     """The swap pass and two passes without it at one load, and their figures."""
     plan = case.plan(load)
@@ -858,6 +888,9 @@ async def measure(bench, case, load, label):
         "swap_phases": swap["phases"],
         "phase_table": phase_table(swap["phases"], swap["ring"]),
         "phases": phases,
+        "other_gain_by_phase": gains_by_phase(swapped["served"], first["served"], window, pages,
+                                              lambda page: bank_of_page.get(page, -1),
+                                              {bank: part["events"] for bank, part in swap["phases"].items()}),
         "swapped_pages": [f"{page:#x}" for page in sorted(pages)],
         "page_requests_dropped": swapped["runner"].dropped - first["runner"].dropped,
         "page_most_outstanding": most_outstanding(swap_requests, pages, window),
