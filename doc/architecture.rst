@@ -434,10 +434,14 @@ Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
 cycle are always in different sets. EOP_REPLAY is demand and only goes down
 lane D, and lane E picks nothing beside a replay, so the two lanes never
 answer the mover in the same cycle. Engine operations other than replays
-and installs never take lane D (Installs in lane D). A replay and an ingress
-slot that are both
-offered take turns, so a burst of 16 replays after an unlock costs any one
-request at most one cycle per replay that goes ahead of it.
+never take lane D in this version (Installs in lane D gives the planned
+exception). A replay takes a cycle in which no ingress slot is
+ready, or goes ahead of a ready slot once it has waited REPLAY_WAIT_MAX
+(4) cycles, and that wait starts over at every replay. A burst of 16
+replays after an unlock therefore costs a request in an ingress slot at
+most one cycle in every five that it waits, and even with a slot ready in
+every cycle the 16 replays are done within 80 cycles, not counting the
+cycles taken by repairs, tracker passes and fills, which go ahead of both.
 
 An entry is held back by every older entry of the same line index (set bits
 5:0) and by every older replay, and a replay is held back by every older
@@ -488,11 +492,14 @@ Tracker lookups, the stage C compare of a line against the busy-line
 tracker, go through the one look port of zl2_tracker, which lane D may use
 for any operation. Lane E needs it for EOP_SCAN and EOP_RESERVE, which run
 before the lock, and for an EOP_EXTRACT or EOP_EXCHANGE in a locked frame
-whose lock report still counts an open pending-miss record. Such an
-operation is picked only in a cycle in which lane D picks nothing, so the
-port is never given to both lanes. Once a frame has drained, no record can
-open on it, so the extractions of a frame without records never need the
-port.
+whose lock report is not yet clear or still counts an open pending-miss
+record. Such an operation is picked only in a cycle in which lane D picks
+nothing, so the port is never given to both lanes. The lookup is what lets
+the stream start before the drain ends. A line that a tracker entry holds
+in any state but an open pending-miss record is answered retry with nothing
+changed, and the mover offers it again later. Once a frame has drained, no
+record can open on it, so the extractions of a frame without records never
+need the port.
 
 Installs in lane D
 ~~~~~~~~~~~~~~~~~~
@@ -687,8 +694,8 @@ Stage C timing
 The lock frames are compared with the operation's frame at B, and stage C
 receives one bit per frame, which it only ANDs with the frame's lock valid.
 An operation at B in the cycle a lock is set is therefore treated as if it
-had passed C before the lock, which the mover's eight-cycle wait for the
-drain report already covers, and an operation compared at B before an
+had passed C before the lock, which the mover's eight-cycle settle after
+the lock already covers, and an operation compared at B before an
 unlock never parks after it. The match of a locked frame's set with the
 operation's set, with the lock valid, and the frame's tag are registered at
 B too, so stage C only compares way tags with flops, in parallel with the
@@ -1046,17 +1053,20 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    frame, in parallel with the stream of step 5. In
    parallel the four table changes are committed and the new mappings go to
    every agent, and B waits for every commit and every agent ack. The
-   commits start only once both frames are locked.
+   commits start only once both frames have drained, so nothing that reads
+   the remap tables sees the new mapping while a transaction of the old one
+   is in flight.
 5. Both engines move the 64 lines of their frame with state, dirty and poison
    bits, directory and pending-miss records, through lane E of each bank's
    pipeline under a window of SWAP_WINDOW (32) lines each way. An incoming
    line takes the way its outgoing partner left or the reserved way, and a
    line that still has no place is evicted. The counter entries travel with
-   their pages. Each bank starts its stream as soon as its own frame has
-   drained, while the commits and the broadcast
-   of step 4 are still on their way, because nothing in it reads the remap
-   tables. A page's requests wait for the whole lock, so the lock must not
-   also wait for the table round trips.
+   their pages. Each bank starts its stream eight cycles after its own
+   lock, while the drain, the commits and the broadcast of step 4 are
+   still on their way, because nothing in it reads the remap tables and
+   each line waits only for its own transaction (Bank pipeline). A page's
+   requests wait for the whole lock, so the lock must not also wait for the
+   drain or the table round trips.
 6. Once the stream has ended and B has every commit and agent ack, both
    frames unlock and unused reservations are released. Parked requests
    for the page that arrived replay locally. The others go to the partner
@@ -1296,8 +1306,12 @@ whether a request may pass a lock.
 The pipeline reports, per lock, whether any tracker or eviction-buffer entry
 still holds a line of the frame (an open pending-miss record does not count),
 and how many open pending-miss records of the frame the tracker holds. Once
-the frame is drained no record can open or close on it, so that count is the
-number of tracker entries the partner must reserve. A second scan of the 64
+the lock has settled, demand can no longer open or close a record on the
+frame, because a request that reaches stage C parks and a fill is refused.
+Only the stream changes the records after that (an extraction takes one
+out, an install brings in one of the partner's), so the count read at the
+settle is the number of records the frame sends. Nothing reads the count
+later. A second scan of the 64
 sets under the lock would give the same count, but it costs 64 pipeline slots,
 about 100 cycles of lock time at the four-bank build under the traffic of
 test_mig_latency, while the page's requests are parked.
@@ -1325,11 +1339,16 @@ take a reserved entry, so a stream never waits for one under the lock.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
-own vector has none. XF_LOCK sets the lock and takes the frame's count of
-open records from the lock report. Each bank's XF_STREAM starts its
-extractions as soon as its own frame has drained, whatever the partner's
-state. It reserves a tracker entry for each of the partner's records in
-parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the installs,
+own vector has none. XF_LOCK sets the lock, waits the eight cycles and
+takes the frame's count of open records from the lock report, without
+waiting for the drain. The mover then raises xf_drained once the lock
+report of every frame it has locked has been clear for two cycles, and
+holds it until the unlock. Each bank's XF_STREAM starts its extractions as
+soon as its XF_LOCK is done, whatever the partner's state or its own drain.
+A line still in flight is retried by the pipeline while the other lines
+move. XF_STREAM reserves a tracker entry for each of the partner's
+records in parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the
+installs,
 each before the line that carries the record is installed, because records
 arrive with their lines. A record that an exchange carries into a set whose
 own record it closes takes that record's entry, and the reserved entry then
@@ -1378,8 +1397,11 @@ way that the outgoing line vacated or into the way reserved for it. A line
 with neither, such as a line filled into the partner frame after the scan,
 is evicted through the eviction buffer. XF_STREAM finishes when both
 directions are closed and every credit is back. It does not look at the
-lock report, because after the drain only the swap's own evictions can hold
-a line of the frame, and it does not wait for their write acknowledgments.
+lock report, which demand entries and the swap's own evictions both hold,
+and it does not wait for their write acknowledgments. An eviction of the
+swap made before the frame has drained keeps xf_drained low until its write
+is acknowledged, which delays the commits. Only a line without a place is
+evicted under the lock, so this is rare.
 Such an entry still holds its line, so a request that meets the line after
 the unlock waits for the entry's release as any request does.
 
@@ -1482,10 +1504,12 @@ inside it keep the rest.
        count, the partner's vector and count
      - command states in, ``xf_cmd_*``, ``xf_done_*``
 
-The initiator gives its mover XF_STREAM as soon as XF_LOCK reports its own
-frame drained, and sends MIG_STREAM and then the commits once the partner's
-MIG_LOCKED has arrived. The partner gives XF_STREAM right after its own drain
-and its MIG_LOCKED, without waiting for MIG_STREAM. The record counts of
+The initiator gives its mover XF_STREAM as soon as XF_LOCK is done, and
+sends MIG_STREAM and then the commits once its mover reports xf_drained and
+the partner's MIG_LOCKED has arrived. The partner gives XF_STREAM right
+after its own XF_LOCK, and sends MIG_LOCKED once its mover reports
+xf_drained, without waiting for MIG_STREAM. The commits and both unlocks
+therefore still follow both drains. The record counts of
 MIG_LOCKED and MIG_STREAM are still sent, but the movers do not use them,
 because they reserve tracker entries as the records arrive.
 
@@ -1902,10 +1926,10 @@ handshake to the first read-data beat.
      - 24
      - 28
    * - request to a page being swapped, two banks five hops apart, zero load
-     - about 211
+     - about 174
      - 300
    * - the same at the test load
-     - about 291
+     - about 263
      - 300
    * - request to another page of the two banks, added latency
      - at most 1 per lane-E write hazard, plus replays
@@ -1914,7 +1938,8 @@ handshake to the first read-data beat.
 Other pages of a swapping bank share nothing with lane E but the cycle in
 which lane E's stage B write holds back a demand source, and lane E then
 picks nothing, so no demand operation waits more than one cycle for it. The
-replays after an unlock are demand and take turns with ingress slots.
+replays after an unlock are demand and take the cycles that the ingress
+slots leave, and at most one cycle in five from them.
 
 Swap lock
 ~~~~~~~~~
@@ -1928,8 +1953,8 @@ per trip. At the test load each bank of the pair takes a demand operation in
 waits about 3 cycles a trip for a slot (a MIG head at most 4), lane E loses
 about one cycle in ten, when every queued operation meets the lane-D pick's
 sub-bank or a write at B or is held back by an older one, and the 16
-replays take turns with ingress slots. A head-only pick would lose about one
-cycle in four (0.6 x 1/4 for the sub-bank alone).
+replays take the cycles that the ingress slots leave. A head-only pick
+would lose about one cycle in four (0.6 x 1/4 for the sub-bank alone).
 
 The worst drain is a read unique that passed C just before the lock and
 snoops a dirty owner five hops away. Its snoop goes out (2 cycles to issue,
@@ -1938,8 +1963,15 @@ line lands and its tracker pass goes through A to F (6), the data goes to a
 requester five hops away (2, a trip), and the completion ack comes back (a
 trip) and clears the lock report (4). That is four trips and 17 cycles in
 the bank and the agents, 45 cycles at zero load and about 60 at the test
-load. Each bank starts its stream when its own frame has drained, so a
-worst drain delays only its own bank, and with the even and odd split of
+load. Each bank starts its stream eight cycles after its lock, and the drain
+runs beside it. Only the line that the read unique holds waits for it, but
+until the lock report clears, every extraction and exchange needs the
+tracker's look port, which lane E gets only in cycles in which lane D picks
+nothing. Two of every three operations of a split stream are extractions or
+exchanges, so at the planning load of 0.6 a worst drain costs the stream
+about 0.6 x 2/3 x 60, 24 cycles. The commits follow the later drain, and
+at 4 banks the last of them was acknowledged 25 cycles after it, well
+inside the stream. With the even and odd split of
 Line mover each bank issues 96 operations through the one-a-cycle engine
 port.
 
@@ -1952,12 +1984,13 @@ port.
    * - MIG_LOCK reaches the partner, which locks
      - 7
      - 10
-   * - worst drain at the partner
-     - 45
-     - 60
-   * - partner's 96 lane-E operations (extractions, exchanges, installs)
+   * - lock settle at the partner
+     - 8
+     - 8
+   * - partner's 96 lane-E operations (extractions, exchanges, installs),
+       with the worst drain beside them
      - 96
-     - 107
+     - 131
    * - last line to the initiator (answer at F 5, a trip), its install
        through A to F (6) and its credit back (a trip)
      - 25
@@ -1971,14 +2004,15 @@ port.
      - 30
      - 50
    * - lock, handoff and replay
-     - 211
-     - 270
+     - 174
+     - 242
 
 The swap latency tests probe each phase (doc/verification.rst, Swap latency
 measurement). At 4 banks of 64 KiB the pair is two hops apart, so the trips
 are shorter than planned above, but the same phases dominate. The table
-gives one swap of test_swap_latency at the test load (``make test``,
-test_mig_latency), in cycles.
+gives one swap of test_mig_latency[b4_64k-swap_latency] in ``make test`` at
+the test load, in cycles. The partner's frame is empty in this test, so the
+initiator only extracts and the partner only installs.
 
 .. list-table::
    :header-rows: 1
@@ -1986,39 +2020,45 @@ test_mig_latency), in cycles.
    * - phase, measured at 4 banks
      - initiator (bank 0)
      - partner (bank 2)
-   * - lock to drained
-     - 74
+   * - lock to the end of the settle
      - 9
-   * - drained to first lane-E pick
+     - 9
+   * - settle to the first lane-E pick
      - 4
-     - 75, waiting for the initiator's first lines
+     - 10
    * - first to last lane-E pick
-     - 80
-     - 84
+     - 104
+     - 107
    * - last pick to the end of the stream
-     - 35
-     - 13
+     - 36
+     - 15
    * - stream end to unlock
      - 2
      - 14
    * - lock time
-     - 195
-     - 195
+     - 155
+     - 155
+   * - drain, beside the phases above
+     - 73
+     - 10
    * - unlock to the last replay
      -
-     - 16
+     - 23
 
-The lock is set by the initiator's drain and by the window. Lane E lost only
-7 to 16 cycles of each stream to the demand pick, and its mover waited on
-the receive window for 47 and 85 cycles, so the partner's stream follows
-the initiator's lines rather than its own port. The slowest request to the
-page was answered in 281 cycles.
+The initiator's drain (a tracker entry, not the eviction buffer) ended 60
+cycles into its stream, so it added nothing to the lock beyond what the look
+port cost, and the slowest request to the page was answered in 248 cycles.
+Lane E lost 31 cycles of the initiator's stream to
+the tracker's look port, which the extractions need until the drain ends,
+and both movers waited on the window and their credits for 36 to 48 cycles.
+In the other three tests the drains took 10 to 18 cycles, so the stream
+itself sets the lock (134 to 224 cycles).
 
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96
 operations run beside the partner's. Without the even and odd split each
-bank would issue 128 operations, 243 cycles at zero load and about 305 at
-the test load, so the split is part of the plan and not an option.
+bank would issue 128 operations, about 32 cycles more at zero load and 40
+more at the test load, so the split is part of the plan and not an option.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
 three operations per line index (extraction, exchange, install), 192 for two
@@ -2035,13 +2075,12 @@ percent of cycles at the test load.
    * - phase, one-bank swap of two full frames, worst drain
      - zero load
      - test load
-   * - worst drain
-     - 45
-     - 60
-   * - 128 extractions and exchanges in lane E, 64 installs in lane D and
-       lane E
-     - 128
-     - 151
+   * - lock settle
+     - 8
+     - 8
+   * - 192 lane-E operations, with the worst drain beside them
+     - 192
+     - 237
    * - last install's answer and unlock
      - 8
      - 16
@@ -2049,16 +2088,21 @@ percent of cycles at the test load.
      - 30
      - 50
    * - lock and replay
-     - 211
-     - 277
+     - 238
+     - 311
 
-The stream row assumes that lane D takes an install in most of its idle
-cycles. With x installs in lane D over a stream of T cycles, T = (192 - x) /
-0.87 and x is at most 0.4 T, which gives about 151 cycles and 59 installs.
-A homing swap issues 64 extractions and 64 installs, and the same method
-gives about 101 cycles of stream with about 40 installs in lane D. Its lock
-and replay then take about 60 + 101 + 16 + 50 = 227 cycles, where 16 is the
-last answer and unlock as measured below.
+The one-bank swap of two full frames therefore misses 300 cycles at the
+test load by about 11 cycles with the worst drain, and meets it with a
+drain of about 15 cycles (a request in flight without a remote dirty
+owner). The engine port takes one operation a cycle, and three operations
+per line index is the least that single-set operations allow, so what is
+left of the worst drain (the look port it needs for two thirds of the
+operations) would take a second engine operation a cycle or a per-line
+busy report that needs no lookup. A homing swap issues 64 extractions and
+64 installs. With installs in lane D and the mover's second port (Installs
+in lane D), x installs in lane D over a stream of T cycles give T = (192 -
+x) / 0.87 with x at most 0.4 T, about 151 cycles and 59 installs for two
+full frames, and about 101 cycles for a homing swap.
 
 A request that was still waiting for its agent's request credits when the
 lock was set parks as well, and its earlier wait adds to these figures. At 4

@@ -2184,6 +2184,12 @@ missed with it went to a line that the swap evicted. These are counted,
 their longest serve time is reported, and they are not held to the 8-cycle
 bound. Writebacks are answered on rsp and are not timed.
 
+The gains are also given per bank of the pair for requests taken before
+the bank's lock, under the lock and after the last unlock. After the
+commit the swapped page's own requests go to the destination and leave the
+source, which the pass without the swap does not see, so the gains after
+the unlock include that move of load as well as the swap's own cost.
+
 Every pass checks every answer, AXI write and L1 state against the model.
 The swap pass also reads back every fourth line of the page, and checks the
 page maps and BANK_MIGRATIONS afterwards. The same three passes then run at
@@ -2208,8 +2214,12 @@ public.
    * - permit asked, granted and released
      - arb_req_valid, arb_rsp_valid and arb_rsp_ok, arb_release in zl2_top
    * - start and end of XF_SCAN, XF_RESERVE, XF_LOCK (its end is the end
-       of the drain), XF_STREAM and XF_UNLOCK
+       of the settle), XF_STREAM and XF_UNLOCK
      - the command and done ports of zl2_mig_xfer
+   * - end of the drain, and the last cycle in which a tracker entry or an
+       eviction entry held a line of a locked frame
+     - xf_drained of zl2_mig_xfer, trk_frame_busy and ev_frame_busy of
+       zl2_tagdir
    * - lock and unlock
      - lock_valid of zl2_mig_xfer
    * - first and last lane-E pick of the stream
@@ -2236,9 +2246,9 @@ down to the mover: eight
 operations outstanding, a retry waiting, no send credit while its own
 sequence runs, or no line at the head of the receive window. Retry answers
 are counted by operation. The lock time of each bank is split into the
-drain, the wait for the first lane-E pick, the stream, the end of the
+settle, the wait for the first lane-E pick, the stream, the end of the
 stream, the wait for the unlock and the unlock itself, and the longest of
-these is named. Each data ring link that carries the swap's MIG flits is
+these is named. The drain runs beside these phases and is given apart. Each data ring link that carries the swap's MIG flits is
 also sampled from the PIN_CMD write to the STATUS read, and its DAT flits
 are split into those from or to a bank of the pair and those in transit.
 

@@ -242,6 +242,7 @@ def print_latency(config, test, figures):
               f"{part['evicted_requests']} (serve max {part['evicted_serve_max']}), port wait gain max "
               f"{part['other_port_wait_gain_max']}, most outstanding {part['page_most_outstanding']}, "
               f"phases {part['phases']}")
+        print(f"  other-page gains by phase: {part.get('other_gain_by_phase')}")
         for row in part["phase_table"]:
             print(f"  {row}")
 
@@ -259,14 +260,14 @@ def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS):
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "the page is answered within 281 cycles, but other pages of banks 0 and 2 gain up to 23 cycles "
-                    "(8 of 206 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 310 cycles (4 of 48 over "
-                        "300), and other pages gain up to 36 cycles (17 of 226 over 8)",
-    "r3_sixteen_parked": "with 20 requests held, the page is answered within 262 cycles, but other pages gain up to "
-                         "68 cycles (45 of 168 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 314 cycles (3 of 108 over 300), while "
-                               "other pages of bank 0 gain at most 4 cycles",
+    "swap_latency": "the page is answered within 248 cycles, but other pages of banks 0 and 2 gain up to 30 cycles "
+                    "(10 of 195 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 332 cycles (3 of 47 over "
+                        "300), and other pages gain up to 25 cycles (16 of 227 over 8)",
+    "r3_sixteen_parked": "with 38 requests held, the page is answered within 269 cycles, but other pages gain up to "
+                         "72 cycles (42 of 168 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 307 cycles (2 of 109 over 300), while "
+                               "other pages of bank 0 gain at most 5 cycles",
     "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 427 cycles (9 of 111 "
                             "over 300), and other pages of bank 0 gain up to 22 cycles (12 of 83 over 8)",
 }
@@ -284,14 +285,14 @@ def test_mig_latency(config, test):
 # The migration build on its farthest pair (banks 0 and 4, three hops), the
 # full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
 LATENCY_MISSES_B8 = {
-    "swap_latency": "the page is answered within 260 cycles, but other pages of banks 0 and 4 gain up to 28 cycles "
-                    "(9 of 239 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 293 cycles, but other pages "
-                        "gain up to 46 cycles (31 of 264 over 8)",
-    "r3_sixteen_parked": "with 22 requests held, the page is answered within 210 cycles, but other pages gain up to "
-                         "105 cycles (34 of 222 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 240 cycles, but other pages of bank 0 "
-                               "gain up to 13 cycles (2 of 69 over 8)",
+    "swap_latency": "the page is answered within 255 cycles, but other pages of banks 0 and 4 gain up to 55 cycles "
+                    "(4 of 231 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 285 cycles, but other pages "
+                        "gain up to 39 cycles (34 of 259 over 8)",
+    "r3_sixteen_parked": "with 32 requests held, the page is answered within 203 cycles, but other pages gain up to "
+                         "76 cycles (32 of 215 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 213 cycles, but other pages of bank 0 "
+                               "gain up to 19 cycles (1 of 67 over 8)",
 }
 # The full build and 16 banks of 64 KiB have no result with the lane-D load
 # count yet, so their markers are not strict

@@ -385,7 +385,7 @@ class SwapProbe:
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
              "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_room",
              "engine_wbuf_room", "demand_held_by_engine", "engine_queue_valid",
-             "engine_ev_quota_full")
+             "engine_ev_quota_full", "drained", "drain_tracker", "drain_evict")
     LOST_CAUSES = ("sub_bank_or_ports", "write_buffer", "held_by_demand", "holding_register", "other")
     IDLE_CAUSES = ("outstanding", "credits", "window", "retry", "mover")
 
@@ -443,11 +443,23 @@ class SwapProbe:
         if int(handle["xf_done_valid"].value) and state["commands"]:
             state["commands"][-1][2] = self.bench.cycle - self.written
             self.mark(bank, f"{state['op']}_done")
-        locked = int(handle["lock_valid"].value) != 0
+        lock = int(handle["lock_valid"].value)
+        locked = lock != 0
         if locked != state["locked"]:
             state["lock"].append(self.bench.cycle - self.written)
             self.mark(bank, "lock" if locked else "unlock")
             state["locked"] = locked
+
+        # The drain runs beside the stream. The last cycle in which a tracker
+        # entry or an eviction entry held a line of a locked frame shows
+        # which of the two set its length.
+        if locked and "drained" not in state["events"]:
+            if int(handle["drain_tracker"].value) & lock:
+                self.mark(bank, "drain_tracker_last")
+            if int(handle["drain_evict"].value) & lock:
+                self.mark(bank, "drain_evict_last")
+            if int(handle["drained"].value):
+                self.mark(bank, "drained")
 
         # Lane E while the stream runs
         streaming = state["op"] == "stream" and "stream_done" not in state["events"]
@@ -558,7 +570,7 @@ class SwapProbe:
     @staticmethod
     def segments(events):
         """Lengths of the lock's phases at one bank, and the longest."""
-        marks = [("lock", "drain"), ("lock_done", "to_first_lane_e"), ("first_lane_e", "stream"),
+        marks = [("lock", "settle"), ("lock_done", "to_first_lane_e"), ("first_lane_e", "stream"),
                  ("last_lane_e", "stream_end"), ("stream_done", "to_unlock"), ("unlock_start", "unlock")]
         ends = [name for name, _ in marks[1:]] + ["unlock"]
         segments = {}
@@ -567,7 +579,10 @@ class SwapProbe:
                 segments[label] = events[end] - events[begin]
         if "lock" in events and "unlock" in events:
             segments["lock_time"] = events["unlock"] - events["lock"]
-        phases = {name: value for name, value in segments.items() if name != "lock_time"}
+        # The drain overlaps the phases above, so it is not one of them
+        if "lock" in events and "drained" in events:
+            segments["drain"] = events["drained"] - events["lock"]
+        phases = {name: value for name, value in segments.items() if name not in ("lock_time", "drain")}
         if phases:
             segments["longest"] = max(phases, key=phases.get)
         return segments
@@ -811,6 +826,36 @@ def phase_table(phases, ring):
     return rows
 
 
+def gains_by_phase(swap, baseline, window, swapped_pages, bank_of_page, events):
+    """Other-page gains of each bank of the pair before its lock, under it and after the last unlock.
+
+    After the commit the swapped page's own requests load the destination and
+    leave the source, which the pass without the swap does not see, so the
+    gains after the unlock mix the swap's cost with that move.
+    """
+    first, last = window
+    locks = {bank: (first + marks["lock"], first + marks["unlock"]) for bank, marks in events.items()
+             if "lock" in marks and "unlock" in marks}
+    if not locks:
+        return {}
+    unlocked = max(end for _, end in locks.values())
+    split = {}
+    for key, request in swap.items():
+        before = baseline.get(key)
+        page = request.address >> 12
+        bank = str(bank_of_page(page))
+        if (bank not in locks or page in swapped_pages or before is None or request.granted < 0
+                or before.granted < 0 or before.miss != request.miss or not first <= request.accepted <= last):
+            continue
+        phase = ("before_lock" if request.accepted < locks[bank][0]
+                 else "locked" if request.accepted < unlocked else "after_unlock")
+        gain = (request.granted - request.accepted) - (before.granted - before.accepted)
+        split.setdefault(bank, {}).setdefault(phase, []).append(gain)
+    return {bank: {phase: {"requests": len(gains), "max": max(gains), "mean": round(sum(gains) / len(gains), 1)}
+                   for phase, gains in phases.items()}
+            for bank, phases in split.items()}
+
+
 async def measure(bench, case, load, label):
     """The swap pass and two passes without it at one load, and their figures."""
     plan = case.plan(load)
@@ -870,6 +915,9 @@ async def measure(bench, case, load, label):
         "swap_phases": swap["phases"],
         "phase_table": phase_table(swap["phases"], swap["ring"]),
         "phases": phases,
+        "other_gain_by_phase": gains_by_phase(swapped["served"], first["served"], window, pages,
+                                              lambda page: bank_of_page.get(page, -1),
+                                              {bank: part["events"] for bank, part in swap["phases"].items()}),
         "swapped_pages": [f"{page:#x}" for page in sorted(pages)],
         "page_requests_dropped": swapped["runner"].dropped - first["runner"].dropped,
         "page_most_outstanding": most_outstanding(swap_requests, pages, window),
