@@ -777,9 +777,10 @@ time CI gives it, so their targets (``make formal-mig_xfer``,
      - proved, unbounded
    * - formal-mem, order
      - zl2_mem
-     - read_not_over_write, write_not_over_read, read_after_write_hold
-     - smtbmc yices
-     - bounded to 15
+     - read_not_over_write, write_not_over_read, read_after_write_hold, and
+       the two ID properties again
+     - smtbmc yices, 4-induction
+     - proved, unbounded
    * - formal-mshr, prove
      - zl2_mshr
      - one_read_per_line, fill_of_watched_line
@@ -861,6 +862,68 @@ exchanges of the stream but not the end of a swap. done_nothing_in_flight
 and done_pages_moved therefore hold only vacuously, and swap_in_bound is
 not proved. The reach tasks show that the harness lets a swap finish, at
 step 83 between two full frames and at step 86 into an empty one.
+
+Bridge ordering
+~~~~~~~~~~~~~~~
+
+The order task proves the bridge's three ordering properties and its two ID
+properties without a bound, by k-induction of depth 4. On their own the
+properties are not inductive, because the solver may start the induction
+from a state the bridge never reaches, for example a held write of the
+watched line that no buffer slot and no write ID remembers. The harness
+therefore also asserts the invariants below, which tie the write buffer,
+the drain order, the AW candidate and both ID tables to the harness's own
+view of the banks and of AXI. They are proved along with the properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - invariant
+     - holds when
+   * - inv_slot_flags
+     - every issued slot is valid, and every valid slot has its one beat
+   * - inv_candidate
+     - the AW candidate names a valid, issued slot and carries its line
+   * - inv_drain_count
+     - the drain order holds at most 8 entries and its pointers agree with
+       its count
+   * - inv_drain_once
+     - a valid slot whose AW has been issued is in the drain order once,
+       and no other slot is in it
+   * - inv_next_slot_free
+     - the slot a bank fills next is free unless the bank is owed a WR_ACK
+   * - inv_ack_half
+     - an owed WR_ACK belongs to the slot the bank filled last
+   * - inv_ack_held, inv_ack_once
+     - a WR_ACK is owed or waiting on the ring port only while the harness
+       counts the bank's line as held, and never both at once
+   * - inv_write_ids_seen, inv_read_ids_seen
+     - an ID that the harness sees busy on AXI is busy in the bridge's table
+   * - inv_write_id_pending, inv_read_id_pending, inv_aw, inv_ar
+     - an ID busy in the table but not yet on AXI is the one of the pending
+       AW or AR, which carries the line of its table entry
+   * - inv_write_watch_flags, inv_read_watch_flags
+     - the harness's watch flag of a busy ID agrees with the line in the
+       table
+   * - inv_write_pending
+     - while a write of the watched line is held (old_write_reg), a slot not
+       yet given an ID or a busy write ID holds that line
+
+The invariants read the bridge's registers through probe wires that the sby
+script connects after flattening: slot_valid_reg, slot_issued_reg,
+slot_beats_reg, slot_addr_reg, fill_half_reg, ack_owed_reg, ack_half_reg,
+write_busy_reg, write_addr_reg, candidate_valid_reg, candidate_slot_reg,
+candidate_addr_reg and the drain order FIFO's slot_reg, read_ptr_reg,
+write_ptr_reg and count_reg in zl2_mem_write, and read_busy_reg and
+read_addr_reg in zl2_mem. A renamed register stops the task with a connect
+error instead of leaving a probe free.
+
+Three faults made by hand in copies of zl2_mem_write.v show that the task
+catches what it is about. With the read hold blind to busy write IDs it
+fails on read_after_write_hold, with the hold blind to slots that are not
+yet issued it fails on read_after_write_hold, and with the AW hold blind to
+busy read IDs it fails on write_not_over_read.
 
 Line mover
 ~~~~~~~~~~
@@ -1285,13 +1348,9 @@ an over-constrained harness cannot pass unnoticed. A reach task fails the
 target unless its point is reached, and the properties are left out of it,
 so that nothing else can fail there.
 
-The bridge's order task is bounded to depth 15. Its cover task reaches a
-read of the watched line arriving behind a write of it at step 4, the read
-going out on AR after the write's B at step 8, and a write arriving while a
-read of the line is on AXI at step 5. So depth 15 covers one write and one
-read of a line in either order with up to seven more cycles of backpressure
-or other traffic, but not a read queue or ID table filled before the line
-comes.
+The bridge's cover task reaches a read of the watched line arriving behind
+a write of it at step 4, the read going out on AR after the write's B at
+step 8, and a write arriving while a read of the line is on AXI at step 5.
 
 The MSHR cover task reaches the FILL of the watched line at step 12, its
 FILL_ACK at step 13, a second MEM_RD of the line after the ack at step 16,
@@ -1330,9 +1389,6 @@ Not proved yet
   a 2-bank build). The swap engine (zl2_mig) itself has no harness, because
   with its ring messages and the line mover it is far out of the solvers'
   reach.
-* The bridge's ordering without a bound. abc pdr did not decide the three
-  order properties in 36 minutes with the two ID properties taken as
-  proved, nor in 30 minutes without them.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
   4 minutes.
 * The tag pipeline without a bound. abc pdr did not decide it in 56

@@ -306,6 +306,116 @@ module zl2_mem_formal #(
   wire read_watch_axi = |(read_busy_reg & read_watch_reg);
   wire write_watch_axi = |(write_busy_reg & write_watch_reg);
 
+  // Bridge state for the order proof. Yosys reads no hierarchical names, and
+  // the order task connects these wires to the flattened registers instead.
+  localparam WB_SLOTS = 2 * NUM_BANKS;
+  localparam SLOT_W = BANK_W + 1;
+
+  wire [WB_SLOTS-1:0] slot_valid_probe;
+  wire [WB_SLOTS-1:0] slot_issued_probe;
+  wire [WB_SLOTS-1:0] slot_beats_probe;
+  wire [WB_SLOTS*LINE_ADDR_W-1:0] slot_addr_probe;
+  wire [NUM_BANKS-1:0] fill_half_probe;
+  wire [NUM_BANKS-1:0] ack_owed_probe;
+  wire [NUM_BANKS-1:0] ack_half_probe;
+  wire [AXI_IDS-1:0] write_id_busy_probe;
+  wire [AXI_IDS*LINE_ADDR_W-1:0] write_id_addr_probe;
+  wire [AXI_IDS-1:0] read_id_busy_probe;
+  wire [AXI_IDS*LINE_ADDR_W-1:0] read_id_addr_probe;
+  wire candidate_valid_probe;
+  wire [SLOT_W-1:0] candidate_slot_probe;
+  wire [LINE_ADDR_W-1:0] candidate_addr_probe;
+  wire [WB_SLOTS*SLOT_W-1:0] drain_slot_probe;
+  wire [SLOT_W-1:0] drain_read_probe;
+  wire [SLOT_W-1:0] drain_write_probe;
+  wire [SLOT_W:0] drain_count_probe;
+
+`ifdef ZL2_MEM_ORDER
+  // A slot's write has no AXI ID until its AW is issued. From then on the
+  // slot waits in the drain order, once.
+  reg [WB_SLOTS-1:0] slot_unissued;
+  reg [WB_SLOTS-1:0] slot_in_drain;
+  reg [WB_SLOTS-1:0] drain_once;
+  reg [WB_SLOTS-1:0] slot_watch;
+  reg [AXI_IDS-1:0] id_watch;
+  reg [AXI_IDS-1:0] read_id_watch;
+  reg [NUM_BANKS-1:0] slot_free_for_bank;
+  reg [NUM_BANKS-1:0] ack_in_flight;
+  reg [3:0] drain_hits;
+  reg [SLOT_W-1:0] drain_pos;
+  integer slot_index;
+  integer entry;
+  integer id_index;
+  integer bank_index;
+
+  always @(*) begin
+    for (slot_index = 0; slot_index < WB_SLOTS; slot_index = slot_index + 1) begin
+      slot_unissued[slot_index] = !slot_issued_probe[slot_index]
+          || (candidate_valid_probe && candidate_slot_probe == slot_index);
+      slot_in_drain[slot_index] = slot_valid_probe[slot_index] && !slot_unissued[slot_index];
+      slot_watch[slot_index] = slot_valid_probe[slot_index] && slot_unissued[slot_index]
+          && slot_addr_probe[slot_index*LINE_ADDR_W+:LINE_ADDR_W] == watch_line;
+      drain_hits = 4'd0;
+      for (entry = 0; entry < WB_SLOTS; entry = entry + 1) begin
+        drain_pos = drain_read_probe + entry[SLOT_W-1:0];
+        if (entry < drain_count_probe
+            && drain_slot_probe[drain_pos*SLOT_W+:SLOT_W] == slot_index) begin
+          drain_hits = drain_hits + 4'd1;
+        end
+      end
+      drain_once[slot_index] = drain_hits == {3'd0, slot_in_drain[slot_index]};
+    end
+    for (id_index = 0; id_index < AXI_IDS; id_index = id_index + 1) begin
+      id_watch[id_index] = write_id_busy_probe[id_index]
+          && write_id_addr_probe[id_index*LINE_ADDR_W+:LINE_ADDR_W] == watch_line;
+      read_id_watch[id_index] = read_id_busy_probe[id_index]
+          && read_id_addr_probe[id_index*LINE_ADDR_W+:LINE_ADDR_W] == watch_line;
+    end
+    for (bank_index = 0; bank_index < NUM_BANKS; bank_index = bank_index + 1) begin
+      slot_free_for_bank[bank_index] = !slot_valid_probe[2*bank_index+fill_half_probe[bank_index]];
+      ack_in_flight[bank_index] = m_ring_rsp_valid
+          && m_ring_rsp_flit[CF_OP_LSB+:OP_W] == OP_WR_ACK
+          && m_ring_rsp_flit[CF_DST_LSB+:EP_W] == bank_ep(bank_index);
+    end
+  end
+
+  // Strengthening invariants of the order proof
+  always @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      inv_slot_flags : assert ((slot_issued_probe & ~slot_valid_probe) == 0
+                                && slot_beats_probe == slot_valid_probe);
+      inv_candidate : assert (!candidate_valid_probe
+          || (slot_valid_probe[candidate_slot_probe] && slot_issued_probe[candidate_slot_probe]
+              && candidate_addr_probe
+                 == slot_addr_probe[candidate_slot_probe*LINE_ADDR_W+:LINE_ADDR_W]));
+      inv_drain_count : assert (drain_count_probe <= WB_SLOTS
+          && drain_write_probe == drain_read_probe + drain_count_probe[SLOT_W-1:0]);
+      inv_drain_once : assert (&drain_once);
+      inv_next_slot_free : assert ((slot_free_for_bank | ack_owed_probe) == {NUM_BANKS{1'b1}});
+      inv_ack_half : assert (((ack_half_probe ^ fill_half_probe) | ~ack_owed_probe)
+                              == {NUM_BANKS{1'b1}});
+      inv_ack_held : assert ((ack_owed_probe & ~write_held_reg) == 0);
+      inv_ack_once : assert ((ack_in_flight & ~write_held_reg) == 0
+                              && (ack_in_flight & ack_owed_probe) == 0);
+      inv_write_ids_seen : assert ((write_busy_reg & ~write_id_busy_probe) == 0);
+      inv_write_id_pending : assert ((write_id_busy_probe & ~write_busy_reg) == 0
+          || (m_axi_awvalid && (write_id_busy_probe & ~write_busy_reg) == 1 << m_axi_awid));
+      inv_aw : assert (!m_axi_awvalid
+          || (write_id_busy_probe[m_axi_awid] && !write_busy_reg[m_axi_awid]
+              && aw_line == write_id_addr_probe[m_axi_awid*LINE_ADDR_W+:LINE_ADDR_W]));
+      inv_read_ids_seen : assert ((read_busy_reg & ~read_id_busy_probe) == 0);
+      inv_read_id_pending : assert ((read_id_busy_probe & ~read_busy_reg) == 0
+          || (m_axi_arvalid && (read_id_busy_probe & ~read_busy_reg) == 1 << m_axi_arid));
+      inv_ar : assert (!m_axi_arvalid
+          || (read_id_busy_probe[m_axi_arid] && !read_busy_reg[m_axi_arid]
+              && ar_line == read_id_addr_probe[m_axi_arid*LINE_ADDR_W+:LINE_ADDR_W]));
+      inv_read_watch_flags : assert (((read_watch_reg ^ read_id_watch) & read_busy_reg) == 0);
+      inv_write_watch_flags : assert (((write_watch_reg ^ id_watch) & write_busy_reg) == 0);
+      inv_write_pending : assert (!old_write_reg || slot_watch != 0 || id_watch != 0);
+    end
+  end
+`endif
+
   // Properties
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
