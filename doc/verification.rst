@@ -1419,6 +1419,15 @@ Simulation twins
      - a_read_after_write_hold
      - the line of a MEM_WR that arrives while no write of the last watched
        line is held
+   * - inv_slot_flags, inv_candidate, inv_ack_half, inv_next_slot_free,
+       inv_aw, inv_ar (bridge order invariants, the parts about the bridge
+       alone)
+     - a_issued_slot_valid, a_full_slot_valid, a_candidate_slot, a_ack_half,
+       a_next_slot_not_full, a_aw_entry (zl2_mem_write_checker), a_ar_entry
+       (zl2_mem_read_checker). With two beats a line, the slot a bank fills
+       next may hold a first beat, so the checker asks only that it is not
+       full.
+     - none needed
    * - one_read_per_line, fill_of_watched_line
      - a_one_read_per_line, a_fill_of_read_line (zl2_mshr_checker)
      - every index's line is kept

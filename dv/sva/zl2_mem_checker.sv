@@ -329,3 +329,126 @@ bind zl2_mem zl2_mem_checker #(
     .m_axi_rready(m_axi_rready),
     .rq_count_reg(rq_count_reg)
 );
+
+// Write buffer and AW bookkeeping that the order proof relies on
+module zl2_mem_write_checker #(
+    parameter NUM_BANKS = 16,
+    parameter ADDR_BITS = 38
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [2*NUM_BANKS-1:0] slot_valid,
+    input logic [2*NUM_BANKS-1:0] slot_issued,
+    input logic [2*NUM_BANKS-1:0] slot_full,
+    input logic candidate_valid,
+    input logic [$clog2(2*NUM_BANKS)-1:0] candidate_slot,
+    input logic [ADDR_BITS-1:0] candidate_addr,
+    input logic [ADDR_BITS-1:0] candidate_slot_addr,
+    input logic [NUM_BANKS-1:0] fill_half,
+    input logic [NUM_BANKS-1:0] ack_owed,
+    input logic [NUM_BANKS-1:0] ack_half,
+    input logic aw_valid,
+    input logic aw_entry_busy,
+    input logic [ADDR_BITS-1:0] aw_addr,
+    input logic [ADDR_BITS-1:0] aw_entry_addr
+);
+
+  logic armed = 1'b0;
+  logic off;
+  logic [NUM_BANKS-1:0] next_slot_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign off = !rst_n || !armed;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      next_slot_full[bank] = slot_full[2*bank+fill_half[bank]];
+    end
+  end
+
+  a_issued_slot_valid :
+  assert property (@(posedge clk) disable iff (off) (slot_issued & ~slot_valid) == 0);
+
+  a_full_slot_valid :
+  assert property (@(posedge clk) disable iff (off) (slot_full & ~slot_valid) == 0);
+
+  a_candidate_slot :
+  assert property (@(posedge clk) disable iff (off)
+      candidate_valid |-> slot_valid[candidate_slot] && slot_issued[candidate_slot]
+      && candidate_addr == candidate_slot_addr);
+
+  a_ack_half :
+  assert property (@(posedge clk) disable iff (off) (ack_owed & ~(ack_half ^ fill_half)) == 0);
+
+  a_next_slot_not_full :
+  assert property (@(posedge clk) disable iff (off) (next_slot_full & ~ack_owed) == 0);
+
+  a_aw_entry :
+  assert property (@(posedge clk) disable iff (off)
+      aw_valid |-> aw_entry_busy && aw_addr == aw_entry_addr);
+
+endmodule
+
+bind zl2_mem_write zl2_mem_write_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .ADDR_BITS(LINE_ADDR_W)
+) u_write_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_valid(slot_valid_reg),
+    .slot_issued(slot_issued_reg),
+    .slot_full(slot_full),
+    .candidate_valid(candidate_valid_reg),
+    .candidate_slot(candidate_slot_reg),
+    .candidate_addr(candidate_addr_reg),
+    .candidate_slot_addr(slot_addr_reg[candidate_slot_reg]),
+    .fill_half(fill_half_reg),
+    .ack_owed(ack_owed_reg),
+    .ack_half(ack_half_reg),
+    .aw_valid(aw_valid_reg),
+    .aw_entry_busy(write_busy_reg[aw_id_reg]),
+    .aw_addr(aw_addr_reg),
+    .aw_entry_addr(write_addr_reg[aw_id_reg])
+);
+
+// A pending AR names a busy read ID that holds its line
+module zl2_mem_read_checker #(
+    parameter ADDR_BITS = 38
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ar_valid,
+    input logic ar_entry_busy,
+    input logic [ADDR_BITS-1:0] ar_addr,
+    input logic [ADDR_BITS-1:0] ar_entry_addr
+);
+
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  a_ar_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      ar_valid |-> ar_entry_busy && ar_addr == ar_entry_addr);
+
+endmodule
+
+bind zl2_mem zl2_mem_read_checker #(
+    .ADDR_BITS(LINE_ADDR_W)
+) u_read_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ar_valid(ar_valid_reg),
+    .ar_entry_busy(read_busy_reg[ar_id_reg]),
+    .ar_addr(ar_addr_reg),
+    .ar_entry_addr(read_addr_reg[ar_id_reg])
+);
