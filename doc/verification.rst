@@ -756,7 +756,7 @@ them. A bounded proof covers every trace of its depth from reset.
 ``make formal`` runs the bridge, MSHR, tag block and remap harnesses, one
 sby file per harness and two files at a time, in about ten minutes. It fails
 on a failed, undecided or timed-out proof and on an unreached cover point,
-and each task has a time limit in its sby file. The line mover (about 20
+and each task has a time limit in its sby file. The line mover (about 75
 minutes) and the tag pipeline (about 6) would take ``make formal`` past the
 time CI gives it, so their targets (``make formal-mig_xfer``,
 ``make formal-tagdir_pipe``) stay outside it.
@@ -815,6 +815,11 @@ time CI gives it, so their targets (``make formal-mig_xfer``,
        data_with_line, own_frame, done_nothing_in_flight, done_pages_moved
      - abc bmc3
      - bounded to 48
+   * - formal-mig_xfer, swap
+     - two zl2_mig_xfer, least delays
+     - the eight above and swap_in_bound (100 cycles)
+     - smtbmc yices
+     - bounded to 104, every swap to its end
 
 Requirement invariants
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -830,9 +835,9 @@ exactly the swap model's map, which gives every page one frame
 (forward_as_map), and that the inverse tables answer the same map
 (inverse_as_map). The line mover proof (two zl2_mig_xfer) shows that during
 a swap no line of the two pages is in two of frame 0, frame 1 and flight
-(one_place), but only to depth 48, which takes a swap into its first
-exchanges and not to its end. The lines of pages outside the swap are not
-modelled.
+(one_place). It is checked over whole swaps under the swap task's least
+delays, and with free delays only to depth 48, into the first exchanges of
+a swap. The lines of pages outside the swap are not modelled.
 
 **A mapping P to Q sits at P's home exactly when Q to P sits at Q's home.**
 The remap proof shows forward_has_inverse and inverse_has_forward, without a
@@ -856,12 +861,14 @@ The line mover proof (two zl2_mig_xfer, banks 0 and 1, 4 lines a page)
 states it as nine properties (Line mover). A line leaves its frame only into
 flight, leaves flight only once, into the partner's frame or the eviction
 path, and at the unlock nothing is in flight or left behind. own_frame is
-proved without a bound. The others are bounded to depth 48 in the full
-harness, which covers the scan, the reservations, the lock and the first
-exchanges of the stream but not the end of a swap. done_nothing_in_flight
-and done_pages_moved therefore hold only vacuously, and swap_in_bound is
-not proved. The reach tasks show that the harness lets a swap finish, at
-step 83 between two full frames and at step 86 into an empty one.
+proved without a bound. The swap task checks all nine to depth 104 with
+every delay at its least and the pipelines answering in order as early as
+they may, while the frames' lines and ways, an empty frame, the initiator
+and the reserved ways stay free. Its SWAP_BOUND of 100 cycles ends every
+swap inside that depth, so each one is checked to its end. With free
+delays the harness is bounded to depth 48 only, which takes a swap into
+the first exchanges of its stream, and the 260-cycle bound of the full
+harness is not proved.
 
 Bridge ordering
 ~~~~~~~~~~~~~~~
@@ -986,16 +993,33 @@ is not checked at all. abc pdr proves own_frame without a bound and left
 the other seven undecided after 30 minutes on the full harness and after 32
 minutes with least delays and the fixed start (quick_pdr).
 
+The swap task runs the properties over whole swaps under one schedule.
+Every delay is held at its least (ZL2_XFER_QUICK), the oldest operation is
+answered first and as early as it may be (ZL2_XFER_ORDERED), and no way
+outside a reservation is free (ZL2_XFER_SCHEDULE). The start is left free:
+the lines each frame holds and their ways, which frame is empty if any,
+which bank initiates, and the ways EOP_RESERVE picks. SWAP_BOUND is 100
+there, above the 83 and 86 cycles of the reach tasks. The first command is
+taken at step 2, so swap_in_bound fails every trace whose swap has not
+ended by step 103, and depth 104 takes every passing trace to the end of
+its swap, where done_nothing_in_flight and done_pages_moved are checked. No
+demand fill, retry, lane or ready stall, or drain cycle occurs in this task,
+and the answer times, free between 2 and 4 cycles in the full harness, are
+fixed. The task reads the RAM wrapper with SYNTHESIS defined, as the remap
+proof does, so the window's read data stay as read and the scrambler flops
+drop out. The unit bench, whose RAM model scrambles read data after the
+read cycle, covers a late use of them.
+
 A whole swap takes about 80 cycles even with every delay at its least, so
-the two whole-swap reach tasks narrow the harness to one schedule. Every
-delay is held at its least (ZL2_XFER_QUICK). Both frames start full, with line i in way i, bank 0
-initiates, and index i is reserved in way 8 + i (ZL2_XFER_FIXED). The
-oldest operation is answered first (ZL2_XFER_ORDERED), as early as it may
-be, and no way outside a reservation is free (ZL2_XFER_SCHEDULE). These
-only remove choices, so a trace found there is a trace of the full harness.
-The other reach tasks run on the full harness. Each reach task turns one
-cover point into a failing assertion for abc bmc3, which finds a deep trace
-far sooner than smtbmc's cover search.
+the two whole-swap reach tasks narrow the harness further, to one trace.
+Every delay is held at its least (ZL2_XFER_QUICK). Both frames start full,
+with line i in way i, bank 0 initiates, and index i is reserved in way 8 + i
+(ZL2_XFER_FIXED). The oldest operation is answered first (ZL2_XFER_ORDERED),
+as early as it may be, and no way outside a reservation is free
+(ZL2_XFER_SCHEDULE). These only remove choices, so a trace found there is a
+trace of the full harness. The other reach tasks run on the full harness.
+Each reach task turns one cover point into a failing assertion for abc bmc3,
+which finds a deep trace far sooner than smtbmc's cover search.
 
 The quick task bounds the proof under least delays, with the fixed start
 and ordered answers but free answer times and free ways. It sets SWAP_BOUND
@@ -1016,6 +1040,10 @@ of a swap and was stopped.
      - the first eight properties, full harness
      - abc bmc3
      - bounded to 48
+   * - swap
+     - all nine properties, least delays, ordered answers, free start
+     - smtbmc yices
+     - bounded to 104, every swap to its end
    * - reach_swap
      - a whole swap of two full frames, both banks unlocked
      - abc bmc3
@@ -1053,10 +1081,10 @@ of a swap and was stopped.
      - abc bmc3
      - no failure to depth 55, stopped
 
-``make formal-mig_xfer`` runs the bmc and reach tasks, about 20 minutes in
-all, so it stays out of ``make formal``. The other tasks are run by naming
-them, as in ``make formal-mig_xfer
-FORMAL_TASKS_mig_xfer=quick``.
+``make formal-mig_xfer`` runs the bmc, swap and reach tasks, about 75
+minutes in all, of which the swap task takes about 55. It stays out of
+``make formal``. The other tasks are run by naming them, as in
+``make formal-mig_xfer FORMAL_TASKS_mig_xfer=quick``.
 
 Remap tables
 ~~~~~~~~~~~~
@@ -1379,9 +1407,11 @@ eviction buffer, it fails on lane_d_inclusion.
 Not proved yet
 ~~~~~~~~~~~~~~
 
-* The line mover's properties over a whole swap, and swap_in_bound at all.
-  The full harness is bounded to depth 48, short of the end of a swap, and
-  abc pdr leaves seven of the eight properties undecided. Its one-bank swap
+* The line mover's properties over a whole swap with free delays, and
+  swap_in_bound at 260 cycles. They are checked over whole swaps only under
+  the swap task's schedule. The full harness is bounded to depth 48, short
+  of the end of a swap, and abc pdr leaves seven of the eight properties
+  undecided. Its one-bank swap
   (EOP_EXCHANGE on two frames of one bank), pending-miss records, parity and
   data errors and parked requests are left out of the harness.
 * The remap symmetry at more than one way per set, with pins, with parity

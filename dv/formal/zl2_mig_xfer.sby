@@ -2,6 +2,7 @@
 prove plain
 bound
 bmc plain
+swap
 quick
 quick_pdr
 reach_swap reach
@@ -19,6 +20,9 @@ bound: timeout 1800
 bmc: mode bmc
 bmc: depth 48
 bmc: timeout 3600
+swap: mode bmc
+swap: depth 104
+swap: timeout 7200
 quick: mode bmc
 quick: depth 110
 quick: timeout 5400
@@ -38,6 +42,7 @@ reach_empty: depth 90
 prove: abc scorr; dc2; pdr
 bound: abc scorr; dc2; pdr
 bmc: abc bmc3
+swap: smtbmc yices
 quick: abc bmc3
 quick_pdr: abc scorr; dc2; pdr
 reach_swap: abc bmc3 -S 70
@@ -51,9 +56,11 @@ reach_late: abc bmc3
 # Line mover sources, kept in this one list
 plain: read_verilog -formal -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 bound: read_verilog -formal -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+swap: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 quick: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 quick_pdr: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 quick: chparam -set SWAP_BOUND 108 zl2_mig_xfer_formal
+swap: chparam -set SWAP_BOUND 100 zl2_mig_xfer_formal
 reach_swap: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_REACH=1 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_evict: read_verilog -formal -DZL2_XFER_REACH=3 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_exchange: read_verilog -formal -DZL2_XFER_REACH=4 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv

@@ -778,9 +778,9 @@ module zl2_mig_xfer_formal #(
     end
   end
 
-  // For the whole-swap reach tasks every delay is held at its least, which
-  // only narrows the harness, so a trace found here is one of the full
-  // harness too
+  // For the swap task and the whole-swap reach tasks every delay is held at
+  // its least. This only narrows the harness, so a trace found here is one
+  // of the full harness too.
 `ifdef ZL2_XFER_QUICK
   always @(*) begin
     assume (cmd_go == 2'b11);
@@ -793,12 +793,11 @@ module zl2_mig_xfer_formal #(
   end
 `endif
 
-  // Narrowings for the quick bound and the whole-swap reach tasks. A fixed
-  // start has full frames with line i in way i, bank 0 initiating, and
-  // reservations in way 8 + i (12 + i over an earlier one). Ordered answers
-  // take the oldest operation first. The schedule also answers as early as
-  // it may and frees no way outside a reservation, so that the reach tasks
-  // search a single trace.
+  // Narrowings for the quick bound, the swap task and the whole-swap reach
+  // tasks. A fixed start has full frames with line i in way i, bank 0
+  // initiating, and reservations in way 8 + i (12 + i over an earlier one).
+  // Ordered answers take the oldest operation first. The schedule also
+  // answers as early as it may and frees no way outside a reservation.
 `ifdef ZL2_XFER_FIXED
   integer ew;
 
