@@ -759,7 +759,7 @@ them. A bounded proof covers every trace of its depth from reset.
 ``make formal`` runs the bridge, MSHR, tag block and remap harnesses, one
 sby file per harness and two files at a time, in about ten minutes. It fails
 on a failed, undecided or timed-out proof and on an unreached cover point,
-and each task has a time limit in its sby file. The line mover (about 20
+and each task has a time limit in its sby file. The line mover (about 75
 minutes) and the tag pipeline (about 6) would take ``make formal`` past the
 time CI gives it, so their targets (``make formal-mig_xfer``,
 ``make formal-tagdir_pipe``) stay outside it.
@@ -780,9 +780,10 @@ time CI gives it, so their targets (``make formal-mig_xfer``,
      - proved, unbounded
    * - formal-mem, order
      - zl2_mem
-     - read_not_over_write, write_not_over_read, read_after_write_hold
-     - smtbmc yices
-     - bounded to 15
+     - read_not_over_write, write_not_over_read, read_after_write_hold, and
+       the two ID properties again
+     - smtbmc yices, 4-induction
+     - proved, unbounded
    * - formal-mshr, prove
      - zl2_mshr
      - one_read_per_line, fill_of_watched_line
@@ -817,6 +818,11 @@ time CI gives it, so their targets (``make formal-mig_xfer``,
        data_with_line, own_frame, done_nothing_in_flight, done_pages_moved
      - abc bmc3
      - bounded to 48
+   * - formal-mig_xfer, swap
+     - two zl2_mig_xfer, least delays
+     - the eight above and swap_in_bound (100 cycles)
+     - smtbmc yices
+     - bounded to 104, every swap to its end
 
 Requirement invariants
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -832,9 +838,9 @@ exactly the swap model's map, which gives every page one frame
 (forward_as_map), and that the inverse tables answer the same map
 (inverse_as_map). The line mover proof (two zl2_mig_xfer) shows that during
 a swap no line of the two pages is in two of frame 0, frame 1 and flight
-(one_place), but only to depth 48, which takes a swap into its first
-exchanges and not to its end. The lines of pages outside the swap are not
-modelled.
+(one_place). It is checked over whole swaps under the swap task's least
+delays, and with free delays only to depth 48, into the first exchanges of
+a swap. The lines of pages outside the swap are not modelled.
 
 **A mapping P to Q sits at P's home exactly when Q to P sits at Q's home.**
 The remap proof shows forward_has_inverse and inverse_has_forward, without a
@@ -858,12 +864,76 @@ The line mover proof (two zl2_mig_xfer, banks 0 and 1, 4 lines a page)
 states it as nine properties (Line mover). A line leaves its frame only into
 flight, leaves flight only once, into the partner's frame or the eviction
 path, and at the unlock nothing is in flight or left behind. own_frame is
-proved without a bound. The others are bounded to depth 48 in the full
-harness, which covers the scan, the reservations, the lock and the first
-exchanges of the stream but not the end of a swap. done_nothing_in_flight
-and done_pages_moved therefore hold only vacuously, and swap_in_bound is
-not proved. The reach tasks show that the harness lets a swap finish, at
-step 83 between two full frames and at step 86 into an empty one.
+proved without a bound. The swap task checks all nine to depth 104 with
+every delay at its least and the pipelines answering in order as early as
+they may, while the frames' lines and ways, an empty frame, the initiator
+and the reserved ways stay free. Its SWAP_BOUND of 100 cycles ends every
+swap inside that depth, so each one is checked to its end. With free
+delays the harness is bounded to depth 48 only, which takes a swap into
+the first exchanges of its stream, and the 260-cycle bound of the full
+harness is not proved.
+
+Bridge ordering
+~~~~~~~~~~~~~~~
+
+The order task proves the bridge's three ordering properties and its two ID
+properties without a bound, by k-induction of depth 4. On their own the
+properties are not inductive, because the solver may start the induction
+from a state the bridge never reaches, for example a held write of the
+watched line that no buffer slot and no write ID remembers. The harness
+therefore also asserts the invariants below, which tie the write buffer,
+the drain order, the AW candidate and both ID tables to the harness's own
+view of the banks and of AXI. They are proved along with the properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - invariant
+     - holds when
+   * - inv_slot_flags
+     - every issued slot is valid, and every valid slot has its one beat
+   * - inv_candidate
+     - the AW candidate names a valid, issued slot and carries its line
+   * - inv_drain_count
+     - the drain order holds at most 8 entries and its pointers agree with
+       its count
+   * - inv_drain_once
+     - a valid slot whose AW has been issued is in the drain order once,
+       and no other slot is in it
+   * - inv_next_slot_free
+     - the slot a bank fills next is free unless the bank is owed a WR_ACK
+   * - inv_ack_half
+     - an owed WR_ACK belongs to the slot the bank filled last
+   * - inv_ack_held, inv_ack_once
+     - a WR_ACK is owed or waiting on the ring port only while the harness
+       counts the bank's line as held, and never both at once
+   * - inv_write_ids_seen, inv_read_ids_seen
+     - an ID that the harness sees busy on AXI is busy in the bridge's table
+   * - inv_write_id_pending, inv_read_id_pending, inv_aw, inv_ar
+     - an ID busy in the table but not yet on AXI is the one of the pending
+       AW or AR, which carries the line of its table entry
+   * - inv_write_watch_flags, inv_read_watch_flags
+     - the harness's watch flag of a busy ID agrees with the line in the
+       table
+   * - inv_write_pending
+     - while a write of the watched line is held (old_write_reg), a slot not
+       yet given an ID or a busy write ID holds that line
+
+The invariants read the bridge's registers through probe wires that the sby
+script connects after flattening: slot_valid_reg, slot_issued_reg,
+slot_beats_reg, slot_addr_reg, fill_half_reg, ack_owed_reg, ack_half_reg,
+write_busy_reg, write_addr_reg, candidate_valid_reg, candidate_slot_reg,
+candidate_addr_reg and the drain order FIFO's slot_reg, read_ptr_reg,
+write_ptr_reg and count_reg in zl2_mem_write, and read_busy_reg and
+read_addr_reg in zl2_mem. A renamed register stops the task with a connect
+error instead of leaving a probe free.
+
+Three faults made by hand in copies of zl2_mem_write.v show that the task
+catches what it is about. With the read hold blind to busy write IDs it
+fails on read_after_write_hold, with the hold blind to slots that are not
+yet issued it fails on read_after_write_hold, and with the AW hold blind to
+busy read IDs it fails on write_not_over_read.
 
 Line mover
 ~~~~~~~~~~
@@ -926,16 +996,33 @@ is not checked at all. abc pdr proves own_frame without a bound and left
 the other seven undecided after 30 minutes on the full harness and after 32
 minutes with least delays and the fixed start (quick_pdr).
 
+The swap task runs the properties over whole swaps under one schedule.
+Every delay is held at its least (ZL2_XFER_QUICK), the oldest operation is
+answered first and as early as it may be (ZL2_XFER_ORDERED), and no way
+outside a reservation is free (ZL2_XFER_SCHEDULE). The start is left free:
+the lines each frame holds and their ways, which frame is empty if any,
+which bank initiates, and the ways EOP_RESERVE picks. SWAP_BOUND is 100
+there, above the 83 and 86 cycles of the reach tasks. The first command is
+taken at step 2, so swap_in_bound fails every trace whose swap has not
+ended by step 103, and depth 104 takes every passing trace to the end of
+its swap, where done_nothing_in_flight and done_pages_moved are checked. No
+demand fill, retry, lane or ready stall, or drain cycle occurs in this task,
+and the answer times, free between 2 and 4 cycles in the full harness, are
+fixed. The task reads the RAM wrapper with SYNTHESIS defined, as the remap
+proof does, so the window's read data stay as read and the scrambler flops
+drop out. The unit bench, whose RAM model scrambles read data after the
+read cycle, covers a late use of them.
+
 A whole swap takes about 80 cycles even with every delay at its least, so
-the two whole-swap reach tasks narrow the harness to one schedule. Every
-delay is held at its least (ZL2_XFER_QUICK). Both frames start full, with line i in way i, bank 0
-initiates, and index i is reserved in way 8 + i (ZL2_XFER_FIXED). The
-oldest operation is answered first (ZL2_XFER_ORDERED), as early as it may
-be, and no way outside a reservation is free (ZL2_XFER_SCHEDULE). These
-only remove choices, so a trace found there is a trace of the full harness.
-The other reach tasks run on the full harness. Each reach task turns one
-cover point into a failing assertion for abc bmc3, which finds a deep trace
-far sooner than smtbmc's cover search.
+the two whole-swap reach tasks narrow the harness further, to one trace.
+Every delay is held at its least (ZL2_XFER_QUICK). Both frames start full,
+with line i in way i, bank 0 initiates, and index i is reserved in way 8 + i
+(ZL2_XFER_FIXED). The oldest operation is answered first (ZL2_XFER_ORDERED),
+as early as it may be, and no way outside a reservation is free
+(ZL2_XFER_SCHEDULE). These only remove choices, so a trace found there is a
+trace of the full harness. The other reach tasks run on the full harness.
+Each reach task turns one cover point into a failing assertion for abc bmc3,
+which finds a deep trace far sooner than smtbmc's cover search.
 
 The quick task bounds the proof under least delays, with the fixed start
 and ordered answers but free answer times and free ways. It sets SWAP_BOUND
@@ -956,6 +1043,10 @@ of a swap and was stopped.
      - the first eight properties, full harness
      - abc bmc3
      - bounded to 48
+   * - swap
+     - all nine properties, least delays, ordered answers, free start
+     - smtbmc yices
+     - bounded to 104, every swap to its end
    * - reach_swap
      - a whole swap of two full frames, both banks unlocked
      - abc bmc3
@@ -993,10 +1084,10 @@ of a swap and was stopped.
      - abc bmc3
      - no failure to depth 55, stopped
 
-``make formal-mig_xfer`` runs the bmc and reach tasks, about 20 minutes in
-all, so it stays out of ``make formal``. The other tasks are run by naming
-them, as in ``make formal-mig_xfer
-FORMAL_TASKS_mig_xfer=quick``.
+``make formal-mig_xfer`` runs the bmc, swap and reach tasks, about 75
+minutes in all, of which the swap task takes about 55. It stays out of
+``make formal``. The other tasks are run by naming them, as in
+``make formal-mig_xfer FORMAL_TASKS_mig_xfer=quick``.
 
 Remap tables
 ~~~~~~~~~~~~
@@ -1288,13 +1379,9 @@ an over-constrained harness cannot pass unnoticed. A reach task fails the
 target unless its point is reached, and the properties are left out of it,
 so that nothing else can fail there.
 
-The bridge's order task is bounded to depth 15. Its cover task reaches a
-read of the watched line arriving behind a write of it at step 4, the read
-going out on AR after the write's B at step 8, and a write arriving while a
-read of the line is on AXI at step 5. So depth 15 covers one write and one
-read of a line in either order with up to seven more cycles of backpressure
-or other traffic, but not a read queue or ID table filled before the line
-comes.
+The bridge's cover task reaches a read of the watched line arriving behind
+a write of it at step 4, the read going out on AR after the write's B at
+step 8, and a write arriving while a read of the line is on AXI at step 5.
 
 The MSHR cover task reaches the FILL of the watched line at step 12, its
 FILL_ACK at step 13, a second MEM_RD of the line after the ack at step 16,
@@ -1323,9 +1410,11 @@ eviction buffer, it fails on lane_d_inclusion.
 Not proved yet
 ~~~~~~~~~~~~~~
 
-* The line mover's properties over a whole swap, and swap_in_bound at all.
-  The full harness is bounded to depth 48, short of the end of a swap, and
-  abc pdr leaves seven of the eight properties undecided. Its one-bank swap
+* The line mover's properties over a whole swap with free delays, and
+  swap_in_bound at 260 cycles. They are checked over whole swaps only under
+  the swap task's schedule. The full harness is bounded to depth 48, short
+  of the end of a swap, and abc pdr leaves seven of the eight properties
+  undecided. Its one-bank swap
   (EOP_EXCHANGE on two frames of one bank), pending-miss records, parity and
   data errors and parked requests are left out of the harness.
 * The remap symmetry at more than one way per set, with pins, with parity
@@ -1333,9 +1422,6 @@ Not proved yet
   a 2-bank build). The swap engine (zl2_mig) itself has no harness, because
   with its ring messages and the line mover it is far out of the solvers'
   reach.
-* The bridge's ordering without a bound. abc pdr did not decide the three
-  order properties in 36 minutes with the two ID properties taken as
-  proved, nor in 30 minutes without them.
 * The MSHR at more than two entries. abc pdr did not decide four entries in
   4 minutes.
 * The tag pipeline without a bound. abc pdr did not decide it in 56
@@ -1366,6 +1452,15 @@ Simulation twins
      - a_read_after_write_hold
      - the line of a MEM_WR that arrives while no write of the last watched
        line is held
+   * - inv_slot_flags, inv_candidate, inv_ack_half, inv_next_slot_free,
+       inv_aw, inv_ar (bridge order invariants, the parts about the bridge
+       alone)
+     - a_issued_slot_valid, a_full_slot_valid, a_candidate_slot, a_ack_half,
+       a_next_slot_not_full, a_aw_entry (zl2_mem_write_checker), a_ar_entry
+       (zl2_mem_read_checker). With two beats a line, the slot a bank fills
+       next may hold a first beat, so the checker asks only that it is not
+       full.
+     - none needed
    * - one_read_per_line, fill_of_watched_line
      - a_one_read_per_line, a_fill_of_read_line (zl2_mshr_checker)
      - every index's line is kept
