@@ -192,6 +192,28 @@ module zl2_bank_ingress #(
     end
   end
 
+  // Pipeline results come late from the stage C decision, so they are
+  // registered and act one cycle later. A wake-up seen in the result's own
+  // cycle is kept with it, so that no retire or release is missed.
+  reg res_valid_reg;
+  reg [SLOT_W-1:0] res_index_reg;
+  reg [2:0] res_action_reg;
+  reg [3:0] res_wait_reg;
+  reg res_woken_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid_reg <= 1'b0;
+    end else begin
+      res_valid_reg <= res_valid;
+    end
+    res_index_reg <= res_index;
+    res_action_reg <= res_action;
+    res_wait_reg <= res_wait;
+    res_woken_reg <= res_action == A_WAIT_LINE ? tracker_retire[res_wait]
+        : res_action == A_WAIT_ANY ? |tracker_retire : evict_release[res_wait[2:0]];
+  end
+
   // A maintenance command sent back for a full eviction buffer, forward
   // queue or park buffer stays out of the pick for up to BACKOFF cycles, or
   // until a tracker entry retires or an eviction entry frees, so that it
@@ -199,7 +221,7 @@ module zl2_bank_ingress #(
   localparam BACKOFF_W = 4;
   localparam [BACKOFF_W-1:0] BACKOFF = {BACKOFF_W{1'b1}};
   reg [BACKOFF_W-1:0] backoff_reg;
-  wire local_refused = res_valid && res_index == LOCAL[SLOT_W-1:0] && res_action == A_READY;
+  wire local_refused = res_valid_reg && res_index_reg == LOCAL[SLOT_W-1:0] && res_action_reg == A_READY;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -313,8 +335,7 @@ module zl2_bank_ingress #(
       offer_index_reg <= {SLOT_W{1'b0}};
     end else if (offer_open) begin
       offer_valid_reg <= |ready_vec || |arrival_ready;
-      offer_slot_reg <= |ready_vec ? pick_vec
-          : |arrival_ready ? claim[arrival_side] : {N{1'b0}};
+      offer_slot_reg  <= |ready_vec ? pick_vec : |arrival_ready ? claim[arrival_side] : {N{1'b0}};
       offer_index_reg <= |ready_vec ? pick : arrival_index[arrival_side];
     end
   end
@@ -327,7 +348,7 @@ module zl2_bank_ingress #(
 
   assign slot_valid = offer_valid_reg;
   assign slot_index = offer_index_reg;
-  assign slot_flit = offer_flit_reg;
+  assign slot_flit  = offer_flit_reg;
 
   // MSHR hand-over, held until taken
   reg [N-1:0] miss_vec;
@@ -470,13 +491,15 @@ module zl2_bank_ingress #(
           state_reg[i] <= S_OWED;
         end
 
-        if (res_valid && res_index == i[SLOT_W-1:0]) begin
-          wait_reg[i] <= res_wait;
-          case (res_action)
+        if (res_valid_reg && res_index_reg == i[SLOT_W-1:0]) begin
+          wait_reg[i] <= res_wait_reg;
+          case (res_action_reg)
             A_FREE: state_reg[i] <= (i == LOCAL) ? S_FREE : S_OWED;
-            A_WAIT_LINE: state_reg[i] <= tracker_retire[res_wait] ? S_READY : S_WAIT_LINE;
-            A_WAIT_ANY: state_reg[i] <= |tracker_retire ? S_READY : S_WAIT_ANY;
-            A_WAIT_EVICT: state_reg[i] <= evict_release[res_wait[2:0]] ? S_READY : S_WAIT_EVICT;
+            A_WAIT_LINE:
+            state_reg[i] <= res_woken_reg || tracker_retire[res_wait_reg] ? S_READY : S_WAIT_LINE;
+            A_WAIT_ANY: state_reg[i] <= res_woken_reg || |tracker_retire ? S_READY : S_WAIT_ANY;
+            A_WAIT_EVICT:
+            state_reg[i] <= res_woken_reg || evict_release[res_wait_reg[2:0]] ? S_READY : S_WAIT_EVICT;
             A_READY: state_reg[i] <= S_READY;
             default: state_reg[i] <= S_READY;
           endcase
