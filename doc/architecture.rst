@@ -394,7 +394,10 @@ and in the cycle it is taken, from the round-robin pick over the other ready
 slots, or, when none is ready, straight from a request that arrives in that
 cycle. A request to an idle bank is therefore offered in the cycle after its
 ejection as before, and only a slot that waits behind another one or becomes
-ready again after a wait loses a cycle. The fill buffer chooses the next entry to
+ready again after a wait loses a cycle. The slots also register the slot
+action of stage C and act on it one cycle later, so a request sent back
+at C is offered again three cycles after C at the earliest, and a finished
+request returns its credit one cycle later. The fill buffer chooses the next entry to
 pass a cycle ahead into a candidate register. The candidate is offered while
 its entry still wants to pass (for a merged request, while the line's
 tracker entry waits for the handoff), and a new one is chosen in the cycle
