@@ -226,12 +226,13 @@ submodule in a run with hierarchy.
      - 0
    * - bank
      - ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``
-     - ffe86f8
-     - 620,444
-     - not recorded
-     - not recorded
-     - -893.1
-     - -7,156,472
+     - 80fbaf9
+     - 624,051
+     - 240 fakeram7_2048x39, 97 fakeregfile_32x46, 24 fakeram7_256x256,
+       15 fakeregfile_128x64
+     - 969,542
+     - -466.0
+     - -4,441,195
    * - csr
      - ``make synth``
      - 6891619
@@ -243,7 +244,7 @@ submodule in a run with hierarchy.
 
 The figures of commit 6891619 were committed without the tree they ran on.
 The bank's submodules (Bank stages) and its worst paths (Worst paths) come
-from the runs of commits 6dcaf3f and ffe86f8. zl2_mem has been changed since
+from the bank run of commit 80fbaf9, which took 1,761 s. zl2_mem has been changed since
 its ``make synth`` run and has been timed since only on its own (next
 table). The cluster stop was not timed in the run of commit 6dcaf3f, because
 ``syn/time_cluster.sh`` needs the ring netlist of the same run (Cluster stop
@@ -310,8 +311,7 @@ Bank stages
 submodule it counts the cells and area below it and reports the worst path
 that ends inside it. The victim choice and the decision stage hold no
 register, so no path ends in them. The figures are from the run of commit
-6dcaf3f. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``), and
-the park table is the line mover's park buffer (``u_mig_xfer/u_park``).
+80fbaf9. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``).
 
 .. list-table::
    :header-rows: 1
@@ -323,99 +323,99 @@ the park table is the line mover's park buffer (``u_mig_xfer/u_park``).
      - depth
      - slack (ps)
    * - ``u_tagdir/u_array``
-     - 101,293
-     - 79,128
-     - the park table through a slot pick and the stage A pick to a tag
-       macro's write data
-     - 66
-     - -801.2
-   * - ``u_remap``
-     - 19,616
-     - 6,747
-     - the park table through a slot pick and the scheduler to a forward
-       table macro
-     - 57
-     - -512.6
-   * - ``u_tagdir/u_evict``
-     - 31,491
-     - 4,636
-     - the park table through a slot pick to the invalidation order queue
-     - 63
-     - -478.0
-   * - ``u_tagdir/u_pipe`` (``u_engine``)
-     - 81,287 (43,842)
-     - 12,262 (6,669)
-     - the park table through a slot pick to the engine's operation queue
-     - 60
-     - -477.1
+     - 99,192
+     - 78,997
+     - a tracker entry through the tracker's operation pick, the stage A
+       pick and lane E's pick to a tag macro's write data
+     - 62
+     - -466.0
    * - ``u_mig_xfer``
-     - 80,477
-     - 12,280
-     - the retry queue through the window and the line table to the
+     - 80,476
+     - 12,289
+     - an engine answer through the window and the line table to the
        operation builder (``u_eop``)
-     - 40
-     - -365.7
+     - 38
+     - -382.6
    * - ``u_data``
-     - 78,883
-     - 815,792
+     - 78,774
+     - 815,788
      - stage C through the decision to a row's input register
      - 63
-     - -249.6
-   * - ``u_mshr``
-     - 29,448
-     - 5,898
-     - the park table through a slot pick, the scheduler and the remap
-       unit's ``fwd_ready``
-     - 59
-     - -243.7
-   * - ``u_tagdir/u_landing``
-     - 1,503
-     - 2,119
-     - stage C through the decision to the landing read register
-     - 49
-     - -199.9
+     - -215.0
    * - ``u_ingress``
-     - 38,163
-     - 4,979
-     - stage C through the victim choice and the decision to a slot's state
+     - 41,046
+     - 5,294
+     - stage C's park through the mover's park ready to a slot's state
+     - 61
+     - -188.6
+   * - ``u_tagdir/u_evict``
+     - 31,375
+     - 4,633
+     - stage C to the eviction buffer
      - 60
-     - -191.2
-   * - ``u_tagdir/u_pipe/u_sched``
-     - 905
-     - 125
-     - the park table through a slot pick to the stage B registers
-     - 54
-     - -94.2
-   * - ``u_tagdir/u_tracker``
-     - 21,541
-     - 2,933
-     - stage C to a tracker entry
-     - 55
-     - +16.4
-   * - ``u_tagdir/u_egress``
-     - 29,975
-     - 4,310
-     - stage C to the response queue
-     - 56
-     - +33.7
-   * - ``u_heat``
-     - 46,355
-     - 9,035
-     - stage C to the counters
+     - -124.1
+   * - ``u_tagdir/u_landing``
+     - 1,391
+     - 2,106
+     - stage C through the decision to a macro's read enable
      - 49
-     - +304.2
-   * - ``u_tagdir/u_pipe/u_readout``
-     - 4,373
-     - 867
-     - stage C to a stage D register
-     - 48
-     - +337.2
+     - -85.0
+   * - ``u_tagdir/u_pipe`` (``u_engine``)
+     - 78,939 (40,915)
+     - 12,180 (6,519)
+     - stage C to a lane E register
+     - 58
+     - -63.3
+   * - ``u_tagdir/u_tracker``
+     - 21,173
+     - 2,888
+     - stage C to a tracker entry
+     - 50
+     - -17.3
+   * - ``u_tagdir/u_egress``
+     - 29,973
+     - 4,310
+     - stage C to the home queue
+     - 57
+     - +18.2
+   * - ``u_heat``
+     - 50,883
+     - 9,624
+     - the remap unit to the counters
+     - 21
+     - +43.2
+   * - ``u_remap``
+     - 20,179
+     - 6,825
+     - a tracker entry through the scheduler to a forward table macro
+     - 41
+     - +222.1
    * - ``u_tagdir/u_fill``
-     - 18,102
+     - 18,144
      - 2,391
      - stage C to a fill buffer entry
+     - 50
+     - +276.9
+   * - ``u_tagdir/u_pipe/u_readout``
+     - 4,659
+     - 896
+     - stage C to a stage D register
+     - 49
+     - +331.9
+   * - ``u_mshr``
+     - 29,726
+     - 5,917
+     - a tracker entry through the scheduler and the remap unit into the
+       MSHR
      - 46
-     - +393.8
+     - +451.8
+   * - ``u_tagdir/u_pipe/u_sched``
+     - 885
+     - 122
+     - a tracker entry through the tracker's operation pick to the stage
+       B registers
+     - 39
+     - +654.7
    * - ``u_place``
      - 1,573
      - 175
@@ -423,28 +423,29 @@ the park table is the line mover's park buffer (``u_mig_xfer/u_park``).
      - 27
      - +697.9
    * - ``u_mig``
-     - 30,684
-     - 4,421
+     - 30,668
+     - 4,419
      - ``m_ring_mig_ready`` in
-     - 21
-     - +899.0
+     - 19
+     - +958.8
    * - ``u_tagdir/u_pipe/u_victim``, ``u_decide``
-     - 3,214, 4,780
-     - 357, 463
+     - 3,217, 4,905
+     - 358, 474
      - no register
      -
      -
 
-Two kinds of path fail. The first starts at the park table's count and runs
-through the room check, the request slots' ready vector and their
-round-robin pick, then the scheduler's stage A pick, into whatever takes the
-picked operation in that cycle (tag macros, remap tables, eviction order,
-engine queue, MSHR). The second starts at a stage C register and
-runs through the victim choice and the decision into the units that take a
-stage C outcome. In a run with hierarchy abc maps each module alone, so a
-net that fans out into other modules gets no buffer tree. Such nets account
-for most of the line mover's path (two ``AO21x1`` of 413 ps and 441 ps) and
-for 426 ps of the path into the landing buffer, and layout will buffer them.
+Three kinds of path fail. The first starts at a tracker entry and runs
+through the tracker's operation pick into the stage A pick, lane E's pick
+in the engine and the tag array's drain choice. The second starts at a
+stage C register and runs through the victim choice and the decision into
+the units that take a stage C outcome. The third is the line mover's own
+path from an engine answer to its operation builder. In a run with
+hierarchy abc maps each module alone, so a net that fans out into other
+modules gets no buffer tree. Such nets account for 866 ps of the line
+mover's path (two gates of 428 ps and 438 ps) and for 422 ps of the path
+into the landing buffer, where one ``AND2x2`` in the pipe drives the read
+enables of 48 macros, and layout will buffer them.
 
 Bank long paths
 ---------------
@@ -662,48 +663,37 @@ period. The figures are in Results.
 Worst paths
 -----------
 
-The paths below fail in ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on the
-tree of commit ffe86f8, one per endpoint instance, with the figure of
-commit 6dcaf3f (Bank stages) in parentheses. The bank came to 620,444 cells
-and fails by 893.1 ps (TNS -7,156,472 ps). The park table is the line
-mover's park buffer, whose room is a flop since that commit, so these paths
-now start at the mover's lock flag.
+The paths below fail in ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on
+commit 80fbaf9, one per endpoint unit. The bank came to 624,051 cells and
+fails by 466.0 ps (TNS -4,441,195 ps), against 893.1 ps on commit ffe86f8.
 
-* -893.1 ps (-801.2), 70 cells: the park room through the request slots'
-  pick and the stage A pick to a tag macro's write data.
-* -585.3 ps (-512.6), 60 cells: the same start through the scheduler to a
-  forward table macro of the remap unit.
-* -570.0 ps (-478.0), 67 cells: the same start to the eviction buffer's
-  invalidation order queue.
-* -569.1 ps (-477.1), 64 cells: the same start to the engine's operation
-  queue.
-* -407.2 ps (-365.7), 39 cells: the mover's retry queue through the window
-  and the line table to its operation builder, with about 850 ps in two
-  unbuffered nets.
-* -335.1 ps (-243.7), 63 cells: the park room through the scheduler and the
-  remap unit's ``fwd_ready`` into the MSHR.
-* -256.2 ps (-191.2), 59 cells: the park room through the request slots'
-  pick back to a slot's state.
-* -179.6 ps (-249.6), 62 cells: stage C through the decision to a data
-  row's input register.
-* -166.9 ps (-94.2), 57 cells: the park room through the slots' pick to the
-  stage B registers.
-* -139.4 ps (-199.9), 49 cells: stage C to the landing buffer's read
-  register.
+* -466.0 ps, 62 cells: a tracker entry through the tracker's operation
+  pick (``u_op_arb``, 1,376 ps), the stage A pick and lane E's pick in the
+  engine to a tag macro's write data.
+* -382.6 ps, 38 cells: an engine answer through the mover's window and line
+  table to its operation builder, with 866 ps in two unbuffered nets.
+* -215.0 ps, 63 cells: stage C through the decision to a data row's input
+  register. In zl2_data the read valid passes the scrub's sub-bank check
+  into the write enable, which the row's data registers take through a
+  buffer tree.
+* -188.6 ps, 61 cells: stage C's park through the mover's park ready to a
+  slot's state.
+* -124.1 ps, 60 cells: stage C to the eviction buffer.
+* -85.0 ps, 49 cells: stage C to a read enable of the landing buffer's
+  macros, 422 ps of it in the unbuffered net.
+* -63.3 ps, 58 cells: stage C to a register of lane E.
+* -17.3 ps, 50 cells: stage C to a tracker entry.
 
-The paths from stage C gained 60 to 80 ps, and the tracker (+98.3 ps) and
-the response queue (+103.7 ps) pass by more. The paths from the park room
-lost about 90 ps although they reach the request slots 84 ps earlier. In the request slots the
-round-robin pick took 700 ps against 900 ps, but abc mapped the slot select
-after it into a chain of ten cells (924 ps against 525 ps), because each
-module is mapped alone against the whole period. In ``make synth-unit
-UNIT=zl2_bank_ingress`` the same change took the worst path, from
-``park_room`` to ``slot_flit``, from -587.5 ps (31 cells) to -116.1 ps (20
-cells). The slot select still decodes the one-hot grant into an index and
-then selects among the 33 slots of the full build by it. Selecting the flit straight by the grant,
-or picking the next slot a cycle ahead as the fill buffer does, would take
-most of the request slots' part off these paths. The second adds a cycle to
-every request and has not been made.
+The paths from the mover's lock flag and the park room are gone. The
+request slots offer their slot from a register, so the MSHR (+451.8 ps),
+the remap tables (+222.1 ps) and the stage B registers (+654.7 ps) now pass,
+and the slot states take the slot action of stage C from a register. The
+tracker's operation pick now takes the place of the slots' pick. Its
+operation could be offered from a candidate register as the fill buffer
+and the request slots do. The scrub in zl2_data could leave the read valid
+out of its check if it waited until the scheduler has held its picks for
+two cycles, when no read can be at stage C. The data unit bench models the
+present scrub timing, so that change needs its model too.
 
 Outside the bank, mem passes on its own at +337.2 ps and the agent by
 5.0 ps (Results).
