@@ -487,9 +487,6 @@ module zl2_bank_ingress #(
         if (slot_take && offer_slot_reg[i]) begin
           state_reg[i] <= S_PIPE;
         end
-        if (park_fire && park_pick == i[SLOT_W-1:0]) begin
-          state_reg[i] <= S_OWED;
-        end
 
         if (res_valid_reg && res_index_reg == i[SLOT_W-1:0]) begin
           wait_reg[i] <= res_wait_reg;
@@ -520,6 +517,12 @@ module zl2_bank_ingress #(
         end
         if (credit_load && owed_pick == i[SLOT_W-1:0]) begin
           state_reg[i] <= S_FREE;
+        end
+
+        // Last, because m_park_ready comes late from stage C. Only a ready
+        // slot parks, so no other update can meet it.
+        if (park_fire && park_pick == i[SLOT_W-1:0]) begin
+          state_reg[i] <= S_OWED;
         end
       end
     end
