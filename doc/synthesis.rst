@@ -226,13 +226,13 @@ submodule in a run with hierarchy.
      - 0
    * - bank
      - ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``
-     - 80fbaf9
-     - 624,051
+     - e798e34
+     - 626,005
      - 240 fakeram7_2048x39, 97 fakeregfile_32x46, 24 fakeram7_256x256,
        15 fakeregfile_128x64
-     - 969,542
-     - -466.0
-     - -4,441,195
+     - 969,660
+     - -463.2
+     - -3,991,897
    * - csr
      - ``make synth``
      - 6891619
@@ -244,7 +244,7 @@ submodule in a run with hierarchy.
 
 The figures of commit 6891619 were committed without the tree they ran on.
 The bank's submodules (Bank stages) and its worst paths (Worst paths) come
-from the bank run of commit 80fbaf9, which took 1,761 s. zl2_mem has been changed since
+from the bank run of commit e798e34. zl2_mem has been changed since
 its ``make synth`` run and has been timed since only on its own (next
 table). The cluster stop was not timed in the run of commit 6dcaf3f, because
 ``syn/time_cluster.sh`` needs the ring netlist of the same run (Cluster stop
@@ -311,7 +311,7 @@ Bank stages
 submodule it counts the cells and area below it and reports the worst path
 that ends inside it. The victim choice and the decision stage hold no
 register, so no path ends in them. The figures are from the run of commit
-80fbaf9. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``).
+e798e34. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``).
 
 .. list-table::
    :header-rows: 1
@@ -327,57 +327,57 @@ register, so no path ends in them. The figures are from the run of commit
      - 78,997
      - a tracker entry through the tracker's operation pick, the stage A
        pick and lane E's pick to a tag macro's write data
-     - 62
-     - -466.0
+     - 64
+     - -463.2
    * - ``u_mig_xfer``
-     - 80,476
+     - 80,489
      - 12,289
      - an engine answer through the window and the line table to the
        operation builder (``u_eop``)
      - 38
-     - -382.6
+     - -378.6
    * - ``u_data``
      - 78,774
      - 815,788
      - stage C through the decision to a row's input register
-     - 63
-     - -215.0
+     - 62
+     - -183.1
    * - ``u_ingress``
-     - 41,046
-     - 5,294
+     - 42,171
+     - 5,346
      - stage C's park through the mover's park ready to a slot's state
-     - 61
-     - -188.6
+     - 59
+     - -5.0
    * - ``u_tagdir/u_evict``
-     - 31,375
-     - 4,633
+     - 31,443
+     - 4,634
      - stage C to the eviction buffer
-     - 60
-     - -124.1
+     - 59
+     - -89.4
    * - ``u_tagdir/u_landing``
      - 1,391
      - 2,106
      - stage C through the decision to a macro's read enable
-     - 49
-     - -85.0
+     - 48
+     - -53.1
    * - ``u_tagdir/u_pipe`` (``u_engine``)
-     - 78,939 (40,915)
-     - 12,180 (6,519)
+     - 78,981 (40,915)
+     - 12,182 (6,519)
      - stage C to a lane E register
-     - 58
-     - -63.3
+     - 57
+     - -28.7
    * - ``u_tagdir/u_tracker``
-     - 21,173
-     - 2,888
+     - 21,879
+     - 2,950
      - stage C to a tracker entry
-     - 50
-     - -17.3
+     - 53
+     - +25.9
    * - ``u_tagdir/u_egress``
      - 29,973
      - 4,310
      - stage C to the home queue
-     - 57
-     - +18.2
+     - 56
+     - +50.1
    * - ``u_heat``
      - 50,883
      - 9,624
@@ -388,34 +388,34 @@ register, so no path ends in them. The figures are from the run of commit
      - 20,179
      - 6,825
      - a tracker entry through the scheduler to a forward table macro
-     - 41
-     - +222.1
+     - 43
+     - +224.9
    * - ``u_tagdir/u_fill``
      - 18,144
      - 2,391
      - stage C to a fill buffer entry
-     - 50
-     - +276.9
+     - 49
+     - +311.1
    * - ``u_tagdir/u_pipe/u_readout``
      - 4,659
      - 896
      - stage C to a stage D register
-     - 49
-     - +331.9
+     - 48
+     - +363.9
    * - ``u_mshr``
      - 29,726
      - 5,917
      - a tracker entry through the scheduler and the remap unit into the
        MSHR
-     - 46
-     - +451.8
+     - 48
+     - +454.7
    * - ``u_tagdir/u_pipe/u_sched``
      - 885
      - 122
      - a tracker entry through the tracker's operation pick to the stage
        B registers
-     - 39
-     - +654.7
+     - 41
+     - +657.5
    * - ``u_place``
      - 1,573
      - 175
@@ -466,7 +466,9 @@ hit at zero load.
    ``slot_flit`` leave the unit from flops and the park room, the
    round-robin pick and the 33-way flit select end there. A request that
    arrives while no other slot is ready is loaded from the port, so the
-   zero-load hit keeps its latency.
+   zero-load hit keeps its latency. The slot states take the slot action of
+   stage C from a register and apply the park hand-over last, because both
+   come late from stage C.
 #. zl2_bank_landing loads the port bits of the read entry in every cycle,
    because ``rd_valid`` comes late from the stage C decision.
 #. zl2_tagdir_array makes the drain choice of each sub-bank from the write
@@ -664,36 +666,36 @@ Worst paths
 -----------
 
 The paths below fail in ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on
-commit 80fbaf9, one per endpoint unit. The bank came to 624,051 cells and
-fails by 466.0 ps (TNS -4,441,195 ps), against 893.1 ps on commit ffe86f8.
+commit e798e34, one per endpoint unit. The bank came to 626,005 cells and
+fails by 463.2 ps (TNS -3,991,897 ps), against 893.1 ps on commit ffe86f8.
 
-* -466.0 ps, 62 cells: a tracker entry through the tracker's operation
-  pick (``u_op_arb``, 1,376 ps), the stage A pick and lane E's pick in the
+* -463.2 ps, 64 cells: a tracker entry through the tracker's operation
+  pick (``u_op_arb``, 1,373 ps), the stage A pick and lane E's pick in the
   engine to a tag macro's write data.
-* -382.6 ps, 38 cells: an engine answer through the mover's window and line
+* -378.6 ps, 38 cells: an engine answer through the mover's window and line
   table to its operation builder, with 866 ps in two unbuffered nets.
-* -215.0 ps, 63 cells: stage C through the decision to a data row's input
+* -183.1 ps, 62 cells: stage C through the decision to a data row's input
   register. In zl2_data the read valid passes the scrub's sub-bank check
   into the write enable, which the row's data registers take through a
   buffer tree.
-* -188.6 ps, 61 cells: stage C's park through the mover's park ready to a
-  slot's state.
-* -124.1 ps, 60 cells: stage C to the eviction buffer.
-* -85.0 ps, 49 cells: stage C to a read enable of the landing buffer's
+* -89.4 ps, 59 cells: stage C to the eviction buffer.
+* -53.1 ps, 48 cells: stage C to a read enable of the landing buffer's
   macros, 422 ps of it in the unbuffered net.
-* -63.3 ps, 58 cells: stage C to a register of lane E.
-* -17.3 ps, 50 cells: stage C to a tracker entry.
+* -28.7 ps, 57 cells: stage C to a register of lane E.
+* -5.0 ps, 59 cells: stage C's park through the mover's park ready to a
+  slot's state.
 
 The paths from the mover's lock flag and the park room are gone. The
-request slots offer their slot from a register, so the MSHR (+451.8 ps),
-the remap tables (+222.1 ps) and the stage B registers (+654.7 ps) now pass,
-and the slot states take the slot action of stage C from a register. The
-tracker's operation pick now takes the place of the slots' pick. Its
-operation could be offered from a candidate register as the fill buffer
-and the request slots do. The scrub in zl2_data could leave the read valid
-out of its check if it waited until the scheduler has held its picks for
-two cycles, when no read can be at stage C. The data unit bench models the
-present scrub timing, so that change needs its model too.
+request slots offer their slot from a register, so the MSHR (+454.7 ps),
+the remap tables (+224.9 ps) and the stage B registers (+657.5 ps) now pass.
+The slot states take the slot action of stage C from a register and the
+park hand-over last. The tracker's operation pick now takes the place of
+the slots' pick. Its operation could be offered from a candidate register
+as the fill buffer and the request slots do. The scrub in zl2_data could
+leave the read valid out of its check if it waited until the scheduler has
+held its picks for two cycles, when no read can be at stage C. The data
+unit bench models the present scrub timing, so that change needs its
+model too.
 
 Outside the bank, mem passes on its own at +337.2 ps and the agent by
 5.0 ps (Results).
