@@ -397,12 +397,12 @@ ejection as before, and only a slot that waits behind another one or becomes
 ready again after a wait loses a cycle. The slots also register the slot
 action of stage C and act on it one cycle later, so a request sent back
 at C is offered again three cycles after C at the earliest, and a finished
-request returns its credit one cycle later. The fill buffer chooses the next entry to
-pass a cycle ahead into a candidate register. The candidate is offered while
-its entry still wants to pass (for a merged request, while the line's
-tracker entry waits for the handoff), and a new one is chosen in the cycle
-it is taken or drops out. A landed fill therefore reaches stage A one cycle
-after it could be picked. Engine operations wait in a four-entry queue in
+request returns its credit one cycle later. The fill buffer chooses the
+next entry to pass a cycle ahead into a candidate register. The candidate
+is offered while its entry still wants to pass (for a merged request, while
+the line's tracker entry waits for the handoff), and a new one is chosen in
+the cycle it is taken or drops out. A landed fill therefore reaches stage A
+one cycle after it could be picked. Engine operations wait in a four-entry queue in
 zl2_tagdir_engine, whose ready to the mover depends on its free entries
 only, so the mover loads its next operation without waiting for the pick.
 The queue keeps its entries in fixed places with an age order, so lane E can
