@@ -1400,11 +1400,10 @@ Simulation twins
      - every line of the two pages of a swap is kept, named by mover a's
        page_out and page_in
 
-Every flat top-level model binds the checkers of dv/sva except three.
-zl2_mig_xfer_swap_checker is bound to the xfer bench, zl2_bank_checker's
-a_mig_idle holds only in the bank bench, which sends no MIG flits, and
-zl2_remap_checker's a_answer_after_pins fails a few cycles after the first
-clk reset. dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
+Every flat top-level model binds the checkers of dv/sva except two.
+zl2_mig_xfer_swap_checker is bound to the xfer bench, and zl2_bank_checker's
+a_mig_idle holds only in the bank bench, which sends no MIG flits.
+dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
 first clk reset, because the flops start at random values. The hierarchical
 16-bank and full models bind no checker.
 Each checker has been shown to catch a fault: with one of its assertions

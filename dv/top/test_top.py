@@ -22,12 +22,10 @@ MIGRATION_MODULE = "zl2_mig_tests"
 # Only the signals in zl2_top_bench.vlt are public, rather than every net of
 # the design, which shrinks the generated code and its VPI tables.
 # The checkers of dv/sva are bound into every flat model, and a failed
-# assertion stops the run. Three stay in their unit benches:
-# zl2_mig_xfer_swap_checker is bound to the xfer bench, zl2_bank_checker's
-# a_mig_idle holds only in the bank bench, which sends no MIG flits, and
-# zl2_remap_checker's a_answer_after_pins fails a few cycles after the first
-# clk reset in every run.
-UNIT_ONLY = {"zl2_mig_xfer_swap_checker.sv", "zl2_bank_checker.sv", "zl2_remap_checker.sv"}
+# assertion stops the run. Two stay in their unit benches:
+# zl2_mig_xfer_swap_checker is bound to the xfer bench, and zl2_bank_checker's
+# a_mig_idle holds only in the bank bench, which sends no MIG flits.
+UNIT_ONLY = {"zl2_mig_xfer_swap_checker.sv", "zl2_bank_checker.sv"}
 CHECKERS = sorted(str(path) for path in (DV / "sva").glob("zl2_*_checker.sv") if path.name not in UNIT_ONLY)
 CHECKERS.append(str(TOP / "zl2_top_assert_gate.sv"))
 BUILD_ARGS = ["--no-public-flat-rw", str(TOP / "zl2_top_bench.vlt")] + CHECKERS

@@ -802,6 +802,7 @@ module zl2_heat #(
     if (!rst_n) begin
       fc_rsp_valid_reg <= 1'b0;
       hx_rd_rsp_valid_reg <= 1'b0;
+      pq_rsp_valid_reg <= 1'b0;
     end else begin
       fc_rsp_valid_reg <= choose_rsp;
       hx_rd_rsp_valid_reg <= read_rsp;
