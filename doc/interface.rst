@@ -591,10 +591,12 @@ that already holds it only sets the bit. A pin that cannot complete ends with
 FAILED and its cause, sets IRQ_STATUS bit 6, and leaves the page where it was
 with its pin bit as before. Only one pin command runs at a time. An unpin
 ignores the bank field and ends with DONE, also for a page that was not
-pinned. A pin refused for table space (cause 4) has made the full table set
-name a victim mapping whose homing swap moves no pinned page, wherever that
-page's home is, and the mapping is sent home, so software can retry the pin
-once STATUS bit 1 has fallen. A set in which every mapping would move a
+pinned. If the page's bank is in another swap, the unpin waits for that
+swap to end, because software expects an unpin to take effect whatever the
+triggers are doing. A pin refused for table space (cause 4) has made the
+full table set name a victim mapping whose homing swap moves no pinned page,
+wherever that page's home is, and the mapping is sent home, so software can
+retry the pin once STATUS bit 1 has fallen. A set in which every mapping would move a
 pinned page names no victim, and pins into it fail until one of those pages
 is unpinned.
 
@@ -606,10 +608,10 @@ so it reads pinned and not moved.
 
 A pin runs as a forced swap. Neither the migration enable (CTRL bit 0) nor
 the rate cap holds it back, but it fails with cause 1 when either bank of the
-pair is already in a swap, because a pin never waits for another swap. A pin
-is counted in BANK_MIGRATIONS of both banks when it moves the page, and a pin
-that fails after asking for its swap counts in BANK_CANCELS of the bank that
-held the page. A pin that only sets or clears the pin bit is never counted
+pair is already in a swap, because a pin never waits for another swap. A
+pin is counted in BANK_MIGRATIONS of both banks when it moves the page, and
+a pin that fails after asking for its swap counts in BANK_CANCELS of the
+bank that held the page. A pin that only sets or clears the pin bit is never counted
 in BANK_MIGRATIONS.
 
 The enable and the rate cap are read only when a swap asks for its permit.

@@ -1957,7 +1957,7 @@ full build for well over an hour on a shared machine.
        one in the triggered swap's destination is unpinned while the swap
        holds that bank locked, in odd rounds right after a pin of another
        page refused for the busy pair, and the unpin must end with DONE
-     - strict expected failure, the unpin ends with cause 1
+     -
    * - test_disjoint_swaps (test_top_disjoint_swaps, 8 banks)
      - cluster 0 stores to and reads pages of cluster 1's banks, and the
        last cluster those of the second-last, with the solo trigger at

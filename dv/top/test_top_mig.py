@@ -188,8 +188,6 @@ def test_mig_pin_beside_lock():
     run_cases("mig_pin_beside_lock", "b4_64k", RACE_MODULE, ["test_pin_beside_locked_swap"], seed=33)
 
 
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="an unpin written while a triggered swap holds the page's bank ends with FAILED cause 1")
 def test_mig_unpin_beside_lock():
     run_cases("mig_unpin_beside_lock", "b4_64k", RACE_MODULE, ["test_unpin_beside_locked_swap"], seed=34)
 

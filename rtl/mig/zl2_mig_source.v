@@ -625,7 +625,13 @@ module zl2_mig_source #(
             end else if (!tbl_rsp_ok) begin
               cause_reg <= PIN_CAUSE_ERROR;
               state_reg <= S_END;
-            end else if ((kind_reg == KIND_PIN || kind_reg == KIND_UNPIN)
+            end else if (kind_reg == KIND_UNPIN
+                         && (tbl_rsp_value[CPN_W-1] || tbl_rsp_value[PAGE_W-1:0] != page_out_reg)) begin
+              // Only the pin command moves a pinned page, so a page that
+              // moved while its unpin waited was never pinned
+              ok_reg <= 1'b1;
+              state_reg <= S_END;
+            end else if (kind_reg == KIND_PIN
                          && (tbl_rsp_value[CPN_W-1] || tbl_rsp_value[PAGE_W-1:0] != page_out_reg)) begin
               cause_reg <= PIN_CAUSE_BUSY_BANK;
               state_reg <= S_END;
@@ -647,6 +653,9 @@ module zl2_mig_source #(
             if (arb_rsp_ok) begin
               permit_reg <= 1'b1;
               state_reg  <= S_OCCUPANT;
+            end else if (kind_reg == KIND_UNPIN) begin
+              // An unpin asks again until the swap that holds its bank ends
+              state_reg <= S_PERMIT;
             end else begin
               cause_reg <= PIN_CAUSE_BUSY_BANK;
               state_reg <= S_END;
