@@ -1505,6 +1505,11 @@ An access from core k counts for cluster k/2, and hits and misses count
 alike. An access that misses takes the lowest invalid way of its set, or else
 the pseudo-LRU way among the unpinned entries, and starts from an entry of
 zeros. If all 16 entries of the set are pinned, the access is not counted.
+A phantom frame is the exception. Its entry always goes into the way that
+its CPN names, replacing any unpinned entry there, and it gets no entry while
+that way is pinned. We keep it there because the frame choice names phantom
+frames by their invalid way. An entry in another way would let the choice
+name a phantom frame that already holds a page, which may be pinned.
 The requester's counter saturates at 63. The maximum cluster changes only
 when another cluster's counter passes the maximum, so of two equal counters
 the one that got there first stays the maximum. A cluster that is not yet a
@@ -1550,8 +1555,8 @@ The counter commands behave as follows.
   Counters and pin bit are kept. With valid bit 0 it removes the frame's
   entry.
 * hx_pin sets or clears the pin bit. Pinning a frame without an entry
-  allocates an entry of zeros with the pin bit set, if its set has an
-  invalid or unpinned entry to give up.
+  allocates an entry of zeros with the pin bit set in a way chosen as for an
+  access, if there is one to give up.
 * A pin query from the remap unit (pq_valid) names eight candidate frames of
   one page set and changes nothing. It is answered two cycles after it
   issues with one bit per candidate that matches a valid, pinned entry

@@ -123,26 +123,10 @@ def test_mig_random_more_seeds():
 # Twenty more seeds of the random pin test, one entry each. Seeds that are a
 # multiple of three run the pins beside the triggers.
 PIN_SEEDS = [4] + list(range(7, 26))
-PIN_SEED_FAILS = {
-    12: "an unpin of page 0x5a3c0000 ends with FAILED cause 1 at cycle 2501, just after a pin refused with "
-        "cause 1, while an unpin must always end with DONE",
-    23: "a pin of the unpinned page 0x5a3c000d to bank 0 ends with cause 3 (pinned elsewhere) at cycle 3106, "
-        "where the model allows only DONE",
-}
 
 
-def pin_seed_params():
-    params = []
-    for seed in PIN_SEEDS:
-        marks = [slow]
-        if seed in PIN_SEED_FAILS:
-            marks.append(pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                                           reason=PIN_SEED_FAILS[seed]))
-        params.append(pytest.param(seed, marks=marks, id=f"seed{seed}"))
-    return params
-
-
-@pytest.mark.parametrize("seed", pin_seed_params())
+@slow
+@pytest.mark.parametrize("seed", PIN_SEEDS, ids=lambda seed: f"seed{seed}")
 def test_mig_random_seeds(seed):
     run_mig(f"mig_random_seed{seed}", "b4_64k", [], seed=23, seeds=(seed,))
 

@@ -453,8 +453,13 @@ module zl2_heat #(
       .victim_way(victim_way)
   );
 
-  wire alloc_ok = free || victim_valid;
-  wire [HEAT_WAY_W-1:0] alloc_way = free ? free_way : victim_way;
+  // A phantom frame's entry only goes into the way its tag names, because
+  // the frame choice takes an invalid way to mean its phantom frame is free
+  wire s1_phantom = s1_tag[TAG_W-1:HEAT_WAY_W] == PHANTOM_TAG[TAG_W-1:HEAT_WAY_W];
+  wire [HEAT_WAY_W-1:0] s1_phantom_way = s1_tag[HEAT_WAY_W-1:0];
+  wire alloc_ok = s1_phantom ? !set_pin_reg[s1_phantom_way] : free || victim_valid;
+  wire [HEAT_WAY_W-1:0] alloc_way = s1_phantom ? s1_phantom_way : free ? free_way : victim_way;
+
   wire [HEAT_WAYS-1:0] hit_onehot = way_hit & (~way_hit + 1'b1);
   wire hit_bad = |(hit_onehot & way_bad);
   wire hit_pin = |(hit_onehot & set_pin_reg);

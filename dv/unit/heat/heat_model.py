@@ -160,9 +160,15 @@ class HeatModel:
                 return page_set, tag, way
         return page_set, tag, None
 
-    def allocate(self, page_set):
-        """Lowest invalid way, else the pseudo-LRU way among unpinned entries, else None."""
+    def allocate(self, page_set, tag):
+        """Lowest invalid way, else the pseudo-LRU way among unpinned entries, else None.
+
+        A phantom frame only ever takes the way its tag names, unless that way is pinned.
+        """
         row = self.sets[page_set]
+        if tag >> 4 == 1 << (self.geo.tag_w - 5):
+            way = tag & (WAYS - 1)
+            return None if row[way] is not None and row[way].pin else way
         for way in range(WAYS):
             if row[way] is None:
                 return way
@@ -186,7 +192,7 @@ class HeatModel:
         page_set, tag, way = self.find(cpn)
         self.mru = page_set
         if way is None:
-            way = self.allocate(page_set)
+            way = self.allocate(page_set, tag)
             if way is None:
                 return None
             self.place(page_set, way, Entry(self.geo.clusters, tag))
@@ -225,7 +231,7 @@ class HeatModel:
                 self.bad.discard((page_set, way))
             return
         if way is None:
-            way = self.allocate(page_set)
+            way = self.allocate(page_set, tag)
             if way is None:
                 return
         self.place(page_set, way, Entry.unpack(self.geo, value, tag))
@@ -237,7 +243,7 @@ class HeatModel:
             self.sets[page_set][way].pin = value
             return
         if value:
-            way = self.allocate(page_set)
+            way = self.allocate(page_set, tag)
             if way is None:
                 return
             entry = Entry(self.geo.clusters, tag)

@@ -228,6 +228,27 @@ async def phantom_frames(dut):
 
 
 @cocotb.test()
+async def pinned_phantom_frame_not_chosen(dut):
+    """A pinned phantom frame keeps its own way, so the choice never names it once that way frees up."""
+    tb = Bench(dut)
+    await tb.start()
+    geo = tb.geo
+    rng = random.Random(4)
+    ok, phantom = await tb.choose()
+    assert ok and phantom == geo.phantom(0, 0)
+    # Another frame takes way 0 while the swap into the phantom frame runs
+    other = tb.frame(0, fresh_tags(rng, 1, geo)[0])
+    await tb.step(acc=(other, tb.remote_core(rng)))
+    await tb.step(cmd=("pin", phantom, 1))
+    await tb.drain()
+    # The other frame's page leaves and its entry is read out
+    await tb.step(cmd=("rd", other))
+    await tb.drain()
+    ok, frame = await tb.choose()
+    assert ok and frame != phantom
+
+
+@cocotb.test()
 async def lru_frame_choice(dut):
     """A full table gives the LRU entry of an LFSR-picked set other than the MRU set."""
     tb = Bench(dut)
