@@ -1494,11 +1494,10 @@ Simulation twins
      - every line of the two pages of a swap is kept, named by mover a's
        page_out and page_in
 
-Every flat top-level model binds the checkers of dv/sva except three.
-zl2_mig_xfer_swap_checker is bound to the xfer bench, zl2_bank_checker's
-a_mig_idle holds only in the bank bench, which sends no MIG flits, and
-zl2_remap_checker's a_answer_after_pins fails a few cycles after the first
-clk reset. dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
+Every flat top-level model binds the checkers of dv/sva except two.
+zl2_mig_xfer_swap_checker is bound to the xfer bench, and zl2_bank_checker's
+a_mig_idle holds only in the bank bench, which sends no MIG flits.
+dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
 first clk reset, because the flops start at random values. The hierarchical
 16-bank and full models bind no checker.
 Each checker has been shown to catch a fault: with one of its assertions
@@ -2051,7 +2050,7 @@ full build for well over an hour on a shared machine.
        one in the triggered swap's destination is unpinned while the swap
        holds that bank locked, in odd rounds right after a pin of another
        page refused for the busy pair, and the unpin must end with DONE
-     - strict expected failure, the unpin ends with cause 1
+     -
    * - test_disjoint_swaps (test_top_disjoint_swaps, 8 banks)
      - cluster 0 stores to and reads pages of cluster 1's banks, and the
        last cluster those of the second-last, with the solo trigger at
