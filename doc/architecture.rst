@@ -1874,26 +1874,64 @@ test_mig_latency), in cycles.
      - 4
      - 75, waiting for the initiator's first lines
    * - first to last lane-E pick
-     - 80
-     - 84
+     - 94
+     - 96
    * - last pick to the end of the stream
-     - 35
-     - 13
+     - 32
+     - 12
    * - stream end to unlock
      - 2
      - 14
    * - lock time
-     - 195
-     - 195
+     - 206
+     - 206
    * - unlock to the last replay
      -
-     - 16
+     - 28
 
-The lock is set by the initiator's drain and by the window. Lane E lost only
-7 to 16 cycles of each stream to the demand pick, and its mover waited on
-the receive window for 47 and 85 cycles, so the partner's stream follows
+The lock is set by the initiator's drain and by the window. Lane E lost 30
+and 15 cycles of the streams to the demand pick, and the movers waited on
+the receive window for 35 and 91 cycles, so the partner's stream follows
 the initiator's lines rather than its own port. The slowest request to the
-page was answered in 281 cycles.
+page was answered in 295 cycles.
+
+The same swap in the full build runs on banks 0 and 8, five hops apart
+(``make test-long``, test_mig_latency_long[full-swap_latency]). Note that
+this run fails the load check, because bank 8 picks lane D in 0.620 of the
+cycles without the swap, so its phases are at a load just above the test
+load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase, measured in the full build
+     - initiator (bank 0)
+     - partner (bank 8)
+   * - lock to drained
+     - 18
+     - 9
+   * - drained to first lane-E pick
+     - 5
+     - 19
+   * - first to last lane-E pick
+     - 132
+     - 138
+   * - last pick to the end of the stream
+     - 41
+     - 11
+   * - stream end to unlock
+     - 2
+     - 20
+   * - lock time
+     - 198
+     - 197
+   * - unlock to the last replay
+     -
+     - 69
+
+Here the drains are short and the streams set the lock. Lane E lost 68 of
+the initiator's stream cycles to the demand pick, against 16 at the
+partner, and the slowest request to the page was answered in 353 cycles.
 
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96

@@ -1570,8 +1570,8 @@ every mutant row stays in ``make test``.
        beyond b4_256k_remap128, test_top_bank_throughput,
        test_top_latency_full (dv/top/test_top.py)
      - four times the cycles, and a model of its own for each swept
-       configuration at 8 and 16 banks and for the full build, each 13 to 41
-       minutes of CPU time to build (Build time of the large models)
+       configuration at 8 and 16 banks and for the full build (Build time
+       of the large models)
    * - test_mig_tables_inverse_full (dv/top/test_top_mig.py)
      - more pins than one bank's inverse table holds, several minutes
    * - test_mig_latency_long (dv/top/test_top_mig.py)
@@ -1584,49 +1584,38 @@ every mutant row stays in ``make test``.
 Build time of the large models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flat Verilator build copies the code of every bank, agent and ring stop
-into the top's one class, so a 16-bank model is about four times the
-four-bank one. At 16 banks of 64 KiB and 512 bits it comes to 339 MB of
-C++ in 256 files, and Verilator alone takes over five minutes of one core
-before the compile starts. Making a module non-inlined does not help,
-because Verilator still emits its code once per instance.
+Every bank, agent and ring stop takes its number on a port (interface
+specification, Parameters), so Verilator makes one class for the bank, one
+for the agent and one for the ring stop of a configuration and instantiates
+them 16, 8 and 10 times. The 16-bank and full models are therefore flat
+builds with the bench's probes (zl2_top_bench.vlt) and without coverage.
+The top-level entries on them and the latency entries of
+dv/top/test_top_mig.py share one model per configuration, so the latency
+probes see every bank. The hierarchical builds used before hid those
+probes and are no longer used.
 
-The 16-bank and full models are therefore hierarchical builds.
-dv/top/zl2_top_hier.vlt marks zl2_bank, zl2_agent and zl2_ring as
-hierarchical blocks, and ``--hierarchical`` among the build arguments makes
-dv/zl2_sim.py verilate every block on its own, ZL2_BUILD_JOBS at a time, and
-compile each into a library of its own. Nothing inside a block is visible to
-VPI, so these models keep only the top's ports public (zl2_top_public.vlt)
-and are built without coverage. A test that reads a bank RAM or another
-internal signal (the maintenance, swap error and gap tests) must run on a
-flat model.
+The bank class still holds most of the code, 185 MB of C++ in 210 files at
+16 banks, against 73 MB for the rest of the model. It is about four times
+the four-bank one, because the ingress slots, sharer vectors and heat
+counters grow with the bank count. The table gives one build with
+ZL2_BUILD_JOBS=2 and an empty compiler cache on a shared machine, and one
+run on each model.
 
-A block is verilated and compiled once per parameter set. Every bank, agent
-and ring stop has its own ID parameter (BANK_ID, CLUSTER_ID, STOP_ID), so a
-16-bank model has 34 blocks, one per instance, and as much C++ as the flat
-build. The gain is that the blocks verilate in parallel and that the top
-left over is small. If the IDs came in on ports tied off at the top, one
-bank, one agent and one ring stop block would serve every instance.
+.. list-table::
+   :header-rows: 1
 
-Verilator 5.052 ignores the stubs of parameterized blocks in its last run
-and inlines every block into the top again, so a plain ``--hierarchical``
-build does all the work twice. dv/zl2_sim.py therefore passes an empty
-``--hierarchical-params-file``, which makes the last run use the stubs.
-The top sees each block's outputs as depending on all of its inputs, so
-Verilator reports the ready and valid paths between ring stops, banks and
-agents as circular logic (UNOPTFLAT) and settles them by iterating.
-
-A hierarchical build of either the 16-bank model (64 KiB banks, 512 bits)
-or the full model makes 285 MB of C++ in 552 files and takes about 40
-minutes of CPU time with three compile jobs and an empty compiler cache.
-Verilator's own part is shorter than in a flat build, because three blocks
-verilate at once, but nearly as much C++ is compiled, and each of the 35
-libraries compiles its own precompiled headers (5.2 GB on disk for the
-16-bank model). Two levers remain. An identity on a port would leave one
-bank, one agent and one ring stop to compile, about a sixteenth of the bank
-code, but that is an RTL change. Compiling the code that runs every cycle at
--O0 rather than -O1 about halves the compile of one bank, at a run-time cost
-that has not been measured.
+   * - model
+     - build, wall and CPU
+     - entry
+     - run, wall
+   * - top_b16_64k_w512
+     - 42 and 26 minutes
+     - test_mig_latency_long[b16_64k_w512-r1_farthest_pair]
+     - 3.5 minutes
+   * - top_full
+     - 37 and 21 minutes
+     - test_mig_latency_long[full-swap_latency]
+     - 3.5 minutes
 
 Cover points
 ------------

@@ -106,22 +106,6 @@ class Verilator(cocotb_tools.runner.Verilator):
         return commands
 
 
-# Hierarchical builds (--hierarchical among the build arguments, hier_block
-# in a control file) verilate every block of its own, so that the C++ of each
-# block compiles apart and several blocks verilate at once.
-HIERARCHICAL = "--hierarchical"
-
-
-def hierarchical_args(build_dir):
-    """Arguments that every hierarchical build needs besides --hierarchical."""
-    # Verilator 5.052 ignores the stubs of parameterized blocks in its last
-    # run and inlines every block into the top again, unless a parameter file
-    # is named. An empty one restores the stubs and declares nothing.
-    params = build_dir / "zl2_hier_params.v"
-    params.write_text("")
-    return ["--hierarchical-params-file", str(params), "--build-jobs", str(BUILD_JOBS)]
-
-
 def child_cpu_seconds():
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     return usage.ru_utime + usage.ru_stime
@@ -184,9 +168,6 @@ def build(name, toplevel, sources, parameters=None, build_args=(), opt_fast=OPT_
             shutil.copytree(Path(prebuilt) / name, build_dir, dirs_exist_ok=True,
                             ignore=shutil.ignore_patterns("zl2_build.*", "*_results.xml"))
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-
-        if HIERARCHICAL in build_args:
-            build_args = build_args + hierarchical_args(build_dir)
 
         start = time.monotonic()
         cpu = child_cpu_seconds()
