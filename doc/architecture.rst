@@ -1895,43 +1895,62 @@ the receive window for 35 and 91 cycles, so the partner's stream follows
 the initiator's lines rather than its own port. The slowest request to the
 page was answered in 295 cycles.
 
-The same swap in the full build runs on banks 0 and 8, five hops apart
-(``make test-long``, test_mig_latency_long[full-swap_latency]). Note that
-this run fails the load check, because bank 8 picks lane D in 0.620 of the
-cycles without the swap, so its phases are at a load just above the test
-load.
+The same swap runs in the migration build on banks 0 and 4, three hops
+apart, and in the full build on banks 0 and 8, five hops apart (``make
+test-long``, test_mig_latency_long[b8_256k-swap_latency] and
+test_mig_latency_long[full-swap_latency]). Note that the full-build run
+fails the load check, because bank 8 picks lane D in 0.620 of the cycles
+without the swap, so its phases are at a load just above the test load.
 
 .. list-table::
    :header-rows: 1
 
-   * - phase, measured in the full build
-     - initiator (bank 0)
-     - partner (bank 8)
+   * - phase
+     - migration build, bank 0
+     - migration build, bank 4
+     - full build, bank 0
+     - full build, bank 8
    * - lock to drained
+     - 32
+     - 9
      - 18
      - 9
    * - drained to first lane-E pick
+     - 4
+     - 33
      - 5
      - 19
    * - first to last lane-E pick
+     - 109
+     - 111
      - 132
      - 138
    * - last pick to the end of the stream
+     - 36
+     - 11
      - 41
      - 11
    * - stream end to unlock
      - 2
+     - 19
+     - 2
      - 20
    * - lock time
+     - 183
+     - 183
      - 198
      - 197
    * - unlock to the last replay
      -
+     - 71
+     -
      - 69
 
-Here the drains are short and the streams set the lock. Lane E lost 68 of
-the initiator's stream cycles to the demand pick, against 16 at the
-partner, and the slowest request to the page was answered in 353 cycles.
+Bank 0 is the initiator in both. The drains are short here and the streams
+set the lock. Lane E lost 46 and 68 of the initiator's stream cycles to the
+demand pick, against 16 at either partner. The slowest request to the page
+was answered in 261 cycles in the migration build and 353 in the full
+build.
 
 When both banks meet a worst drain at once, the partner's phase starts at
 the same point and the total stays the same, because the initiator's 96

@@ -236,14 +236,14 @@ def test_mig_latency(config, test):
 # The migration build on its farthest pair (banks 0 and 4, three hops), the
 # full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
 LATENCY_MISSES_B8 = {
-    "swap_latency": "the page is answered within 260 cycles, but other pages of banks 0 and 4 gain up to 28 cycles "
-                    "(9 of 239 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 293 cycles, but other pages "
-                        "gain up to 46 cycles (31 of 264 over 8)",
-    "r3_sixteen_parked": "with 22 requests held, the page is answered within 210 cycles, but other pages gain up to "
-                         "105 cycles (34 of 222 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 240 cycles, but other pages of bank 0 "
-                               "gain up to 13 cycles (2 of 69 over 8)",
+    "swap_latency": "the page is answered within 261 cycles, but other pages of banks 0 and 4 gain up to 13 cycles "
+                    "(7 of 243 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 301 cycles (1 of 80 over "
+                        "300), and other pages gain up to 80 cycles (35 of 264 over 8)",
+    "r3_sixteen_parked": "with 22 requests held, the page is answered within 205 cycles, but other pages gain up to "
+                         "64 cycles (33 of 215 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 226 cycles, but other pages of bank 0 "
+                               "gain up to 18 cycles (4 of 68 over 8)",
 }
 # At 16 banks the pair's own traffic drives one bank past the test load's
 # 0.6 lane-D picks per cycle, which fails the load check
