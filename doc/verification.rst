@@ -1595,11 +1595,9 @@ probes see every bank. The hierarchical builds used before hid those
 probes and are no longer used.
 
 The bank class still holds most of the code, 185 MB of C++ in 210 files at
-16 banks, against 73 MB for the rest of the model. It is about four times
-the four-bank one, because the ingress slots, sharer vectors and heat
-counters grow with the bank count. The table gives one build with
-ZL2_BUILD_JOBS=2 and an empty compiler cache on a shared machine, and one
-run on each model.
+16 banks, against 73 MB for the rest of the model, so the compile stays
+long. The table gives one build with ZL2_BUILD_JOBS=2 on a shared machine,
+and one run on each model.
 
 .. list-table::
    :header-rows: 1
