@@ -833,6 +833,10 @@ instantiates it:
    * - mem_write
      - zl2_mem_write, the write path of bridge 0
      - none
+   * - mem_write_control, mem_write_ram
+     - zl2_mem_write_control, the slot control of that write path, and
+       zl2_ram_1r1w, one of its two write buffer RAMs
+     - WIDTH 512 and DEPTH 8 (the RAM)
    * - place, bank_landing, tracker, fill_buffer, remap, maint, mshr,
        tagdir_egress, evict, bank_ingress, mig, heat, tagdir_pipe,
        tagdir_array, data, mig_xfer
@@ -845,12 +849,28 @@ The agent (119,053 cells after the flow's synthesis), the ring stop (95,066)
 and the bridge (98,288) are past PNR_MAX_CELLS, so their submodules go
 through make pnr in their place: the agent's five units, the two channels
 of the ring stop (ring_ctrl, ring_data) and the bridge's write path
-(mem_write). Their ports take the class of the ports they face in the
-assembled unit (Layout constraints). The glue of zl2_agent (its map queues
+(mem_write). The write path (60,838 cells) is itself past the limit, so
+its slot control and one of its write buffer RAMs go in its place. The two
+RAMs are the same module with the same parameters, so one layout stands for
+both. Their ports take the class of the ports they face in the assembled
+unit (Layout constraints). The glue of zl2_agent (its map queues
 and ejection decode), of zl2_ring (none beyond the two channels), of
 zl2_mem (the read path and the ejection decode), of zl2_bank and zl2_tagdir
 (their output arbiters and wiring) and of zl2_top (the migration arbiter,
 the proximity table and the init flop) is not laid out on its own.
+zl2_mem_write keeps only its two write buffer RAMs and the slot control
+(zl2_mem_write_control) beside them. At the make pnr build each RAM holds 8
+entries of 512 bits, which is not over the 4,096 bits that go to a macro,
+so the RAMs are flops and take most of the write path's cells. The split
+was checked with ``syn/eqy_split.sh`` (Equivalence of module splits in the
+verification plan) against the module before it, at the make pnr build's
+parameters with ``u_control`` matched one level up. The nets
+``arrive_slot``, ``arrive_ram_addr``, ``data_header``, ``data_flit``,
+``drain_head``, ``drain_slot`` and ``wb_read*`` are left unmatched, because
+each is another name of a port or of part of another net, and eqy would
+otherwise take the two names as two free inputs. All 148 partitions were
+proved equivalent, two of them by bitwuzla after SAT induction timed out.
+
 zl2_tagdir_array (71,469 cells) has no submodule but its RAM wrappers, so it
 can go through make pnr only once its write buffer and drain choice are a
 module of their own.
@@ -971,11 +991,22 @@ hold buffers.
        pitch of wire
    * - ejection
      - ``m_ctrl_*``, ``m_data_*`` of the stop, ``s_ring_ctrl_*``,
-       ``s_ring_data_*`` of a unit
+       ``s_ring_data_*`` of a unit, the write path's ``s_write_arrive``,
+       ``s_arrive_bank``, ``s_data_flit`` and ``s_data_header``, and
+       ``we`` and ``wdata`` of its write buffer RAM
      - 1100 / 20
      - 1400 / -20
      - the stop's bypass and ejection select after its slot inputs, into
-       the agent's, bank's or bridge's ingress register
+       the agent's, bank's or bridge's ingress register. The bridge's
+       write path takes the data ejection through the bridge's source
+       decode alone
+   * - write buffer address
+     - ``m_buffer_write_addr`` of the slot control, ``waddr`` of the write
+       buffer RAM
+     - 1300 / 20
+     - 1200 / -20
+     - the ejected flit's bank and that bank's fill half, one select after
+       the ejection, into the RAM's row write enables
    * - injection
      - ``s_*_valid``, ``s_*_flit`` of the stop, ``m_ring_*_valid``,
        ``m_ring_*_flit`` of a unit
@@ -1018,14 +1049,14 @@ hold buffers.
      - 1250 / -20
      - logic at both ends, between a bank and the top-level migration
        arbiter or proximity table
-   * - inside a bank or an agent
-     - every other port of a bank's or an agent's unit
+   * - inside a bank, an agent or the bridge's write path
+     - every other port of a unit of these
      - 750 / 20
      - 750 / -20
-     - another unit of the bank or agent, with 30 percent of the cycle
+     - another unit of the same block, with 30 percent of the cycle
        outside the unit, as in ``make synth``. Paths there run through
-       several units in one cycle, and the bank and agent runs of ``make
-       synth`` time them
+       several units in one cycle, and the bank, agent and bridge runs of
+       ``make synth`` time them
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -85,6 +85,7 @@ rtl/mig/zl2_mig.v
 rtl/bank/zl2_bank.v
 
 // Memory bridge
+rtl/mem/zl2_mem_write_control.v
 rtl/mem/zl2_mem_write.v
 rtl/mem/zl2_mem.v
 

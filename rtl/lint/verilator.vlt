@@ -12,4 +12,4 @@ lint_off -rule UNUSEDPARAM -file "*/zl2_mig_msg.vh" -match "*"
 
 // The write bridge's drain-order and W queues are sized for every write slot
 // and beat that can be in flight, so their s_ready and count are not needed.
-lint_off -rule PINCONNECTEMPTY -file "*/zl2_mem_write.v"
+lint_off -rule PINCONNECTEMPTY -file "*/zl2_mem_write_control.v"

@@ -41,6 +41,13 @@ ring_data_MODULE = zl2_ring_channel
 ring_data_PARAMS = FLIT_W 678 LANES 2 DST_LSB 671 AGE_CYCLES 1056 $(RING_CHANNEL_PARAMS)
 mem_write_MODULE = zl2_mem_write
 
+# The bridge's write path is past PNR_MAX_CELLS too, so its slot control and
+# one of its two write buffer RAMs (8 slots of 512 bits, identical to the
+# other) go in its place
+mem_write_control_MODULE = zl2_mem_write_control
+mem_write_ram_MODULE = zl2_ram_1r1w
+mem_write_ram_PARAMS = WIDTH 512 DEPTH 8
+
 # Bank units, as bank 0 instantiates them
 bank_ingress_MODULE = zl2_bank_ingress
 bank_ingress_PARAMS = BANK_ID 0 SLOT_W $(BANK_SLOT_W)
@@ -84,7 +91,7 @@ BANK_LAND_W = 5
 BANK_LAND_ENTRIES = 32
 BANK_DAT_DEPTH = 7
 
-PNR_UNITS = csr mem ring ring_ctrl ring_data mem_write agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
+PNR_UNITS = csr mem ring ring_ctrl ring_data mem_write mem_write_control mem_write_ram agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
   place bank_landing tracker fill_buffer remap maint mshr tagdir_egress evict bank_ingress \
   mig heat tagdir_pipe tagdir_array data mig_xfer
 

@@ -50,12 +50,21 @@ if {[llength [get_ports -quiet s_cw_slot*]]} {
   set injection_ready {s_ready}
   set ejection {m_valid m_flit}
 }
+# The bridge's write buffer RAM on its own (a zl2_ram_1r1w) keeps the
+# wrapper's port names, so they are classed only when a unit has waddr.
+set buffer_write {}
+set buffer_write_addr {}
+if {[llength [get_ports -quiet waddr]]} {
+  set buffer_write {we wdata}
+  set buffer_write_addr {waddr}
+}
 set port_classes [subst -nocommands {
   {clk 500 1250 {rst_n init_done}}
   {pclk 500 {} {presetn}}
   {clk 400 400 {s_cw_* s_ccw_* m_cw_* m_ccw_*}}
   {clk 1100 1100 {$ejection s_ring_ctrl_* s_ring_data_* m_ctrl_* m_data_* s_write_arrive s_arrive_bank
-    s_data_flit}}
+    s_data_flit s_data_header $buffer_write}}
+  {clk 1300 1300 {m_buffer_write_addr $buffer_write_addr}}
   {clk 1250 1250 {$injection_data m_ring_*_valid m_ring_*_flit}}
   {clk 1000 1000 {$injection_ready m_ring_*_ready}}
   {clk 750 1750 {s_req_* m_rsp_* m_rdat_* m_snp_* s_srsp_* s_wdat_* s_hint_*}}
@@ -79,7 +88,12 @@ set port_classes [subst -nocommands {
 #   and that select. The agent, bank or bridge registers them in its
 #   ingress. The bridge's write unit takes the data ejection through the
 #   bridge's source decode alone (s_write_arrive, s_arrive_bank,
-#   s_data_flit).
+#   s_data_flit). Its slot control takes the flit headers and its write
+#   buffer RAMs the write enable and payload (we, wdata) from the same
+#   decode.
+# - A write buffer RAM's write address is the ejected flit's bank and that
+#   bank's fill half, one select in the slot control after the ejection, for
+#   which we allow 200 ps. The RAM decodes it into its row write enables.
 # - Injection valid and flit come from the agent's, bank's or bridge's lane
 #   arbiter and are loaded into the stop's two-entry injection queue, so we
 #   split the cycle in half.
@@ -97,12 +111,12 @@ set port_classes [subst -nocommands {
 # - Migration arbitration, load, proximity and access-event links run
 #   between a bank and the top-level arbiter and proximity table, with logic
 #   at both ends, so we split the cycle in half.
-# - Every other port is internal to a bank or an agent and joins two of
-#   its units. Paths there run through several units in one cycle (stage C
-#   of the tag pipeline into the tracker and on), so a split in half would
-#   leave nothing for a path through a unit. We give each side 30 percent
-#   outside the unit, as make synth does, and the bank and agent runs of
-#   make synth time the paths that cross units.
+# - Every other port is internal to a bank, an agent or the bridge's write
+#   path and joins two of its units. Paths there run through several units
+#   in one cycle (stage C of the tag pipeline into the tracker and on), so a
+#   split in half would leave nothing for a path through a unit. We give
+#   each side 30 percent outside the unit, as make synth does, and the bank,
+#   agent and bridge runs of make synth time the paths that cross units.
 
 proc delay_class {name} {
   global port_classes
