@@ -1003,10 +1003,11 @@ hold buffers.
    * - write buffer address
      - ``m_buffer_write_addr`` of the slot control, ``waddr`` of the write
        buffer RAM
-     - 1300 / 20
-     - 1200 / -20
+     - 1500 / 20
+     - 1000 / -20
      - the ejected flit's bank and that bank's fill half, one select after
-       the ejection, into the RAM's row write enables
+       the ejection with a buffer tree it shares with the slot state, into
+       the RAM's row write enables
    * - injection
      - ``s_*_valid``, ``s_*_flit`` of the stop, ``m_ring_*_valid``,
        ``m_ring_*_flit`` of a unit
@@ -1188,7 +1189,10 @@ and ring_ctrl, ring_data and mem_write on commit 1e88a56.
        below the channel
    * - mem_write
      - 60,838
-     - past PNR_MAX_CELLS by 838 cells
+     - past PNR_MAX_CELLS by 838 cells, so its units go in its place
+   * - mem_write_control, mem_write_ram
+     - 16,730 and 21,548, on commit ed7dfff
+     - not started
    * - tagdir_array
      - 71,469
      - past PNR_MAX_CELLS, with no unit below it (Layout)

@@ -64,7 +64,7 @@ set port_classes [subst -nocommands {
   {clk 400 400 {s_cw_* s_ccw_* m_cw_* m_ccw_*}}
   {clk 1100 1100 {$ejection s_ring_ctrl_* s_ring_data_* m_ctrl_* m_data_* s_write_arrive s_arrive_bank
     s_data_flit s_data_header $buffer_write}}
-  {clk 1300 1300 {m_buffer_write_addr $buffer_write_addr}}
+  {clk 1500 1500 {m_buffer_write_addr $buffer_write_addr}}
   {clk 1250 1250 {$injection_data m_ring_*_valid m_ring_*_flit}}
   {clk 1000 1000 {$injection_ready m_ring_*_ready}}
   {clk 750 1750 {s_req_* m_rsp_* m_rdat_* m_snp_* s_srsp_* s_wdat_* s_hint_*}}
@@ -92,8 +92,11 @@ set port_classes [subst -nocommands {
 #   buffer RAMs the write enable and payload (we, wdata) from the same
 #   decode.
 # - A write buffer RAM's write address is the ejected flit's bank and that
-#   bank's fill half, one select in the slot control after the ejection, for
-#   which we allow 200 ps. The RAM decodes it into its row write enables.
+#   bank's fill half, one select in the slot control after the ejection.
+#   The fill half also feeds the slot state, so the port shares a buffer
+#   tree of about 30 loads (280 ps before placement). We give the control
+#   400 ps for it and leave 1000 ps for the RAM's row decode and write
+#   enables, which took 260 ps before placement.
 # - Injection valid and flit come from the agent's, bank's or bridge's lane
 #   arbiter and are loaded into the stop's two-entry injection queue, so we
 #   split the cycle in half.
