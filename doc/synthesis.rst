@@ -858,6 +858,7 @@ and ejection decode), of zl2_ring (none beyond the two channels), of
 zl2_mem (the read path and the ejection decode), of zl2_bank and zl2_tagdir
 (their output arbiters and wiring) and of zl2_top (the migration arbiter,
 the proximity table and the init flop) is not laid out on its own.
+
 zl2_mem_write keeps only its two write buffer RAMs and the slot control
 (zl2_mem_write_control) beside them. At the make pnr build each RAM holds 8
 entries of 512 bits, which is not over the 4,096 bits that go to a macro,

@@ -91,7 +91,8 @@ BANK_LAND_W = 5
 BANK_LAND_ENTRIES = 32
 BANK_DAT_DEPTH = 7
 
-PNR_UNITS = csr mem ring ring_ctrl ring_data mem_write mem_write_control mem_write_ram agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
+PNR_UNITS = csr mem ring ring_ctrl ring_data mem_write mem_write_control mem_write_ram \
+  agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
   place bank_landing tracker fill_buffer remap maint mshr tagdir_egress evict bank_ingress \
   mig heat tagdir_pipe tagdir_array data mig_xfer
 
