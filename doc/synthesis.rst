@@ -865,12 +865,14 @@ entries of 512 bits, which is not over the 4,096 bits that go to a macro,
 so the RAMs are flops and take most of the write path's cells. The split
 was checked with ``syn/eqy_split.sh`` (Equivalence of module splits in the
 verification plan) against the module before it, at the make pnr build's
-parameters with ``u_control`` matched one level up. The nets
+parameters and again with RING_DATA_W 256 (two beats a line), with
+``u_control`` matched one level up. The nets
 ``arrive_slot``, ``arrive_ram_addr``, ``data_header``, ``data_flit``,
 ``drain_head``, ``drain_slot`` and ``wb_read*`` are left unmatched, because
 each is another name of a port or of part of another net, and eqy would
-otherwise take the two names as two free inputs. All 148 partitions were
-proved equivalent, two of them by bitwuzla after SAT induction timed out.
+otherwise take the two names as two free inputs. All partitions were
+proved equivalent (148 at RING_DATA_W 512 and 164 at 256), three of them
+by bitwuzla after SAT induction timed out.
 
 zl2_tagdir_array (71,469 cells) has no submodule but its RAM wrappers, so it
 can go through make pnr only once its write buffer and drain choice are a
