@@ -1140,11 +1140,19 @@ the parasitics extracted from the routed layout.
      - 0
      - +407.6 / +734.8
      - +63.6 / +38.2
+   * - tracker
+     - ``make pnr UNIT=tracker`` (1594cbb)
+     - 19,780
+     - 2,686.0
+     - 18,958 of 18,958
+     - 0
+     - +26.4 / +526.6
+     - +70.1 / +40.2
 
-csr, place, maint, fill_buffer, bank_ingress and agent_lookup meet the
-layout targets: every net routed, no DRC violation and no negative slack at
-either corner. ``make netlist UNIT="bank_ingress agent_lookup"`` passes on
-their netlists.
+csr, place, maint, fill_buffer, bank_ingress, agent_lookup and tracker
+meet the layout targets: every net routed, no DRC violation and no negative
+slack at either corner. ``make netlist UNIT="bank_ingress agent_lookup
+tracker"`` passes on their netlists.
 
 bank_landing is routed without a DRC violation but fails timing on commit
 848e60c, from the ``wr_index`` input through the unit to the
@@ -1168,8 +1176,7 @@ remains the unit's best result after three attempts.
 
 The tracker's record count starts at flops, and ``make synth-unit
 UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181 cells), the
-worst path running from ``look_tag`` to ``look_core`` in 19 cells. The
-tracker has not been laid out with that RTL.
+worst path running from ``look_tag`` to ``look_core`` in 19 cells.
 
 These units were not laid out. The cell counts come from the synthesis step
 of make pnr (the flow's synth target with ``syn/pnr/config.mk``): the bank's
@@ -1206,10 +1213,6 @@ and ring_ctrl, ring_data and mem_write on commit 1e88a56.
    * - ring_ctrl, agent_remap, agent_table, agent_rdata, agent_snoop
      - 21,426 (ring_ctrl), the others not yet synthesized by make pnr
      - not started
-   * - tracker
-     - 18,824
-     - started with the RTL of commit 54c5c82 and stopped after its
-       floorplan, not run again
    * - mshr, tagdir_egress, heat, evict
      - 27,837, 30,166, 30,515 and 37,003
      - not started. Only one layout ran at a time beside the synthesis
