@@ -1213,8 +1213,14 @@ and ring_ctrl, ring_data and mem_write on commit 1e88a56.
    * - ring_ctrl, agent_remap, agent_table, agent_rdata, agent_snoop
      - 21,426 (ring_ctrl), the others not yet synthesized by make pnr
      - not started
-   * - mshr, tagdir_egress, heat, evict
-     - 27,837, 30,166, 30,515 and 37,003
+   * - mshr
+     - 28,281, on commit ea70cf2
+     - stopped at the start of detail routing, with the session's time
+       used up. After clock tree synthesis the worst setup slack at the
+       slow corner was +718.8 ps, and hold repair had added 2,733 buffers
+       without reaching the flow's limit
+   * - tagdir_egress, heat, evict
+     - 30,166, 30,515 and 37,003
      - not started. Only one layout ran at a time beside the synthesis
        runs, on a shared machine
    * - data
