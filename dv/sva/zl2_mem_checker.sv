@@ -394,7 +394,7 @@ module zl2_mem_write_checker #(
 
 endmodule
 
-bind zl2_mem_write zl2_mem_write_checker #(
+bind zl2_mem_write_control zl2_mem_write_checker #(
     .NUM_BANKS(NUM_BANKS),
     .ADDR_BITS(LINE_ADDR_W)
 ) u_write_checker (
