@@ -25,23 +25,29 @@ Features not built or not working
        at a time. Its reach tasks show a homing swap, a refusal and a swap
        into a moved, an empty and a phantom frame under fixed schedules.
    * - formal proof of the line mover
-     - Only own_frame is proved without a bound. The other properties of
-       ``make formal-mig_xfer`` hold to depth 48, while a whole swap takes
-       about 83 cycles, so nothing in flight at the unlock, every line moved
-       and the swap bound are not proved, and abc pdr left seven properties
-       undecided after 30 minutes.
+     - Only own_frame is proved without a bound. The other eight properties
+       hold over a whole swap to depth 104 under one schedule with every
+       delay at its least (``make formal-mig_xfer``, swap task, about 55
+       minutes, outside ``make formal``), and only to depth 48 with free
+       delays, so the swap bound of 260 cycles is not proved for every
+       schedule.
+   * - installs in lane D and a second mover port
+     - Specified (doc/architecture.rst, Installs in lane D) and reviewed
+       (doc/design_review.rst, D1 to D5), but not built. Every engine
+       operation but a replay still goes through lane E, one a cycle, so a
+       one-bank swap of two full frames needs 192 picks of one port.
    * - bank units without a layout
-     - mshr, tagdir_egress, heat, evict and data have no ``make pnr`` result,
-       remap's layout was stopped in detail routing to free memory and the
-       tracker's has not run, and tagdir_pipe, mig and mig_xfer are not units of ``make
+     - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
+       have no ``make pnr`` result, remap's layout was stopped in detail
+       routing, and tagdir_pipe, mig and mig_xfer are not units of ``make
        pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
    * - units too large for a layout
-     - The ring stop and the bridge go through ``make pnr`` by their channel
-       and write-path units, but ring_data (72,780 cells) and mem_write
-       (60,838) are still past the 60,000 cells that a 24 GiB machine can lay
-       out, and ring_ctrl (21,426) has not run. tagdir_array (71,469) has no
-       submodule to take its place, and the agent's units other than
-       agent_lookup have not been laid out.
+     - The bridge's write path goes through ``make pnr`` as its slot control
+       (16,730 cells) and a write buffer RAM (21,548), neither laid out yet.
+       ring_data (72,780 cells) is still past the 60,000 cells that a 24 GiB
+       machine can lay out, ring_ctrl (21,426) has not run, tagdir_array
+       (71,469) has no submodule to take its place, and the agent's units
+       other than agent_lookup have not been laid out.
    * - gate-level simulation
      - No top-level test has run on a netlist. The make pnr build comes to
        about 2.8 million cells, which Icarus would need about 28 GB to
@@ -58,56 +64,61 @@ Targets
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 314 cycles in the one-bank
-       homing swap and 310 in test_r1_farthest_pair, and within 281 and 262
-       cycles in the other two tests (``make test``, test_mig_latency). The
-       lock is set by the initiator's drain and the receive window
-       (doc/architecture.rst, Budgets).
+     - Not met. The page was answered within 250 cycles in swap_latency and
+       274 in r3_sixteen_parked, but in up to 303 in r1_farthest_pair, 316 in
+       the one-bank homing swap and 391 in the one-bank swap of two full
+       frames (``make test``, test_mig_latency). The one-bank swaps are set
+       by the stream through lane E's one port and by requests that waited
+       for credits before the lock, r1_farthest_pair by the window and its
+       credits (doc/architecture.rst, Budgets).
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 68 cycles in test_r3_sixteen_parked,
-       36 and 23 in the other two-bank tests and 4 in the one-bank swap
-       (``make test``, test_mig_latency), with the pair's banks at 0.42 to
-       0.48 lane-D picks per cycle and a port wait of about one cycle. Most
-       of the gains fall at the destination bank from the end of its lock
-       through the replays and about 200 cycles after.
+     - Not met. Other pages gained up to 34, 52 and 67 cycles in the
+       two-bank tests and 10 and 9 in the one-bank swaps (``make test``,
+       test_mig_latency), with the pair's banks at 0.40 to 0.47 lane-D picks
+       per cycle and a port wait of about one cycle. The largest two-bank
+       gains fall at the destination bank, under the lock (up to 20, 52 and
+       7 cycles) and after the unlock (34, 33 and 67), where the page's own
+       requests now land (Weaknesses, other-page gains include moved
+       traffic).
    * - swap bounds on the migration build
-     - Not met. On banks 0 and 4 the page took up to 293 cycles and other
-       pages gained up to 105 cycles (``make test-long``,
-       test_mig_latency_long, b8_256k), measured before the oldest-fit pick
-       of lane E and not run again after it.
+     - Not met. On banks 0 and 4 the page was answered within 255, 285, 203
+       and 213 cycles, inside the bound, but other pages gained up to 55,
+       39, 76 and 19 cycles (``make test-long``, test_mig_latency_long,
+       b8_256k), measured with the stream from the settle and before the
+       request slots' offer register, and not run on the merged tree.
    * - swap bounds on the full build and at 16 banks of 64 KiB
-     - No result with the lane-D load count. The hierarchical models that
-       make these builds practical hide the bank signals that the latency
-       probes read, and a flat 16-bank model takes over an hour to build.
-       Every earlier run of these entries missed a bound.
+     - Not met, and not calibrated. On flat models before the stream from the
+       settle, the page took up to 328 cycles (16 banks, r1_farthest_pair)
+       and other pages gained up to 99, and the one-bank swap answered the
+       page within 290 cycles at both builds with gains up to 30
+       (``make test-long``, test_mig_latency_long). The other entries fail
+       the load check, one bank of the pair taking lane D in 0.606 to 0.620
+       of the cycles against at most 0.6. The streams set the lock there
+       (doc/architecture.rst, Budgets). A flat 16-bank model takes about 40
+       minutes to build, and these entries did not run on the merged tree.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 82.0 percent of L2 hits local
        (``make perf-migration``), but no other seed has run on this version,
        and the traffic sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - On hierarchical models test_top_latency_full (11 and 21 cycles) and
-       test_top_bank_throughput (0.843 hits per cycle) passed, and the sweeps
-       at 8 banks of 64 KiB passed on flat ones. The sweeps at 8 banks of
-       256 KiB with the 256-bit ring and at 16 banks with the 256-bit ring
-       have not run on this version.
+     - test_top_latency_full (11 and 21 cycles), test_top_bank_throughput
+       (0.843 hits per cycle) and test_top_sweep_migration at 8 banks of
+       256 KiB with the 256-bit ring and at 16 banks with the 512-bit ring
+       passed on flat models, each on a tree before the merge. The sweeps at
+       16 banks with the 256-bit ring and test_top_sweep at 8 banks of 256
+       KiB have not run on this version.
    * - CI on two cores
-     - ``bash .ci/run`` passed in 948 s on 8 cores, but it has not been
-       measured on two cores, where its CPU time points to well over half an
-       hour.
+     - Not measured. A run held to two cores with taskset beside the
+       session's other jobs was stopped unfinished, so only the CPU time of
+       the 8-core run points at what two cores would take.
    * - 400 MHz for the whole bank
-     - Fails by 893.1 ps (``make synth SYNTH_UNITS=bank``), from the line
-       mover's park room through the request slots' pick and the stage A
-       pick to a tag macro's write data, and by 585.3 to 139.4 ps on nine
-       more paths (doc/synthesis.rst, Worst paths). The bank was not
-       synthesized again after the lane-E and pin changes.
-   * - 400 MHz for zl2_tagdir_pipe
-     - Fails by 142.1 ps (``make synth-unit UNIT=zl2_tagdir_pipe``), from the
-       write buffer count to lane E's tag read address, a path of the
-       oldest-fit pick.
-   * - zl2_tracker in layout
-     - It passes alone with +105.5 ps before placement (``make synth-unit
-       UNIT=zl2_tracker``), but it has not been laid out since its lock path
-       was fixed.
+     - Fails by 463.2 ps (``make synth SYNTH_UNITS=bank``), from a tracker
+       entry through the tracker's operation arbiter, the stage A pick and
+       lane E's pick to a tag macro's write data. The line mover (-378.6 ps,
+       an engine answer through the window and line table to the operation
+       builder), zl2_data (-183.1), the eviction buffer (-89.4), the landing
+       buffer (-53.1), lane E (-28.7) and the request slots (-5.0) fail too
+       (doc/synthesis.rst, Worst paths).
    * - layout of bank_landing
      - Its second run was routed with no DRC violation but failed setup by
        365.2 ps and hold by 2.7 ps, and its third stopped in clock tree
@@ -125,7 +136,8 @@ Failing tests
    * - test_mig_latency[b4_64k-swap_latency],
        test_mig_latency[b4_64k-r1_farthest_pair],
        test_mig_latency[b4_64k-r3_sixteen_parked],
-       test_mig_latency[b4_64k-one_bank_sixteen_parked]
+       test_mig_latency[b4_64k-one_bank_sixteen_parked],
+       test_mig_latency[b4_64k-one_bank_full_frames]
      - Strict expected failures on the two swap latency bounds (Targets).
        Every other check of these tests passes.
    * - test_mig_latency_long[b8_256k-swap_latency],
@@ -138,25 +150,20 @@ Failing tests
        test_mig_latency_long[full-r1_farthest_pair],
        test_mig_latency_long[full-r3_sixteen_parked],
        test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
-     - Expected failures (not strict), not run with the lane-D load count
-       (Targets).
+     - Strict expected failures: the one-bank swap on the bounds, the other
+       three on the load check (Targets). Not run on the merged tree.
    * - test_mig_latency_long[b16_64k_w512-swap_latency],
        test_mig_latency_long[b16_64k_w512-r1_farthest_pair],
        test_mig_latency_long[b16_64k_w512-r3_sixteen_parked],
        test_mig_latency_long[b16_64k_w512-one_bank_sixteen_parked] (slow)
-     - Expected failures (not strict), never run (Targets).
+     - Strict expected failures: r1_farthest_pair and the one-bank swap on
+       the bounds, the other two on the load check (Targets). Not run on the
+       merged tree.
    * - test_mig_random_long (slow)
      - Strict expected failure. test_random_pins at seed 2 with three times
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_top_sweep_migration[b16_64k_w512],
-       test_top_sweep_migration[b8_256k_w256] (slow)
-     - Strict expected failures, not run on this version. test_random_pins at
-       seed 6 waits for STATUS bit 1 to fall with the triggers on and traffic
-       running, which on the migration build shows a stream of triggered
-       swaps rather than a hang, so the wait should clear the enable first as
-       test_random_migration does.
 
 Weaknesses found
 ----------------
@@ -166,12 +173,6 @@ Weaknesses found
 
    * - weakness
      - reason
-   * - second engine operation per cycle
-     - Lane E takes the oldest queued operation that fits, but engine
-       operations other than replays still never take an idle lane-D cycle,
-       and the mover issues and takes one operation a cycle. A one-bank swap
-       of two full frames therefore needs 192 operations through one port,
-       about 333 cycles at the test load in Budgets, over the 300-cycle bound.
    * - swap window margin
      - Each half of the 32-line window covers 12 outstanding extractions at
        zero load and about 16 at the test load, so the window has no margin
@@ -262,9 +263,6 @@ Weaknesses found
      - The agent passes 2.5 ns with 5.0 ps to spare before placement, csr
        holds with +2.0 ps after layout, and the port delays of units inside a
        bank or an agent are a fixed share of the cycle, not a budget per link.
-   * - bridge read-after-write hold proof
-     - ``make formal`` proves the hold to depth 15 only, because an unbounded
-       run of 36 minutes did not decide it.
    * - line mover harness scope
      - The proof covers one two-bank swap at 4 lines a page. The one-bank
        swap, pending-miss records, parity and data errors, parked requests and
@@ -279,11 +277,12 @@ Weaknesses found
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M012 and M023 are waived, which is
        the limit of two.
-   * - checkers outside their unit benches
-     - The bridge, MSHR and remap checkers run only in their unit benches, and
-       the tag checker runs in the tag and bank benches but not in the
-       top-level tests. zl2_mig_xfer_swap_checker is bound into the xfer unit
-       bench only, because it watches both movers of a swap.
+   * - checkers outside the top-level models
+     - The checkers of dv/sva are bound in every flat top-level model, except
+       zl2_bank_checker, whose a_mig_idle assumes the bank bench's traffic
+       without MIG flits, and zl2_mig_xfer_swap_checker, which watches both
+       movers of a swap in the xfer bench. Every assertion is held off until
+       the first clk reset ends, because flops start at random values.
    * - remap symmetry assertions in simulation
      - a_forward_has_inverse and a_inverse_has_forward run only in the remap
        bench's swap test, and they compare answers of one bank, so the
@@ -301,6 +300,48 @@ Weaknesses found
      - The pipeline model answers every reservation, so a failed reservation
        and the cancelled swap that follows are not exercised with a real
        pipeline.
+   * - requests queued before a lock
+     - A request that still waits for its agent's request credits when the
+       lock is set parks, and its earlier wait adds to the lock. This takes
+       the one-bank swaps past 300 cycles (D4 in doc/design_review.rst), and
+       only replaying a parked request once its own line has moved would
+       bound it.
+   * - two lost cycles in one pass
+     - Engine writes at B in two data sub-banks can mask a fill and an
+       ingress slot in one cycle, and the slot, after losing lane D to the
+       fill, can meet the next lane-E write at B, so it waits two cycles in
+       one pass (D2). The fix adds to lane E's tag read path and is not made.
+   * - look port before the drain ends
+     - An extraction of a frame that has not drained needs the tracker's one
+       look port, which lane E has only in a cycle without a lane-D pick.
+       It cost the initiator's stream 31 cycles in test_mig_latency
+       [b4_64k-swap_latency]. A per-line busy report would need no lookup.
+   * - commits behind the swap's own evictions
+     - xf_drained also waits for the write of an eviction that the swap
+       itself made before the drain ended, which holds the commits until its
+       ack.
+   * - other-page gains include moved traffic
+     - The pass with the swap is compared with passes in which the page
+       never moves, so after the unlock the destination bank carries the
+       page's own requests and its other pages slow down while the source's
+       speed up by about as much. A pass with the pages already in their new
+       frames would separate that from the swap's own cost.
+   * - latency figures and initial values
+     - The latency figures change with the random initial values of state
+       that reset does not clear (281 or 295 cycles for the page in one 4-bank
+       test on one tree), so each figure holds for the model's seed as
+       built.
+   * - phantom frame counts under another pin
+     - A phantom frame's counter entry lives only in the way its CPN names,
+       so while that way holds another frame's pinned entry the phantom
+       frame's accesses are not counted.
+   * - unpin behind triggered swaps
+     - An unpin waits until no swap holds its bank, and the migration
+       arbiter is round-robin, so a stream of triggered swaps can hold it
+       back for long. No test has seen it starve.
+   * - tracker layout margin
+     - The tracker meets setup at the slow corner after layout by 26.4 ps
+       (``make pnr UNIT=tracker``).
    * - swap outcomes seen only through registers
      - The top tests read the page maps from MAP_QUERY after each pin and
        after the swaps have gone quiet, so a page that moves and comes back

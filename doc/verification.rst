@@ -925,11 +925,11 @@ script connects after flattening: slot_valid_reg, slot_issued_reg,
 slot_beats_reg, slot_addr_reg, fill_half_reg, ack_owed_reg, ack_half_reg,
 write_busy_reg, write_addr_reg, candidate_valid_reg, candidate_slot_reg,
 candidate_addr_reg and the drain order FIFO's slot_reg, read_ptr_reg,
-write_ptr_reg and count_reg in zl2_mem_write, and read_busy_reg and
+write_ptr_reg and count_reg in zl2_mem_write_control, and read_busy_reg and
 read_addr_reg in zl2_mem. A renamed register stops the task with a connect
 error instead of leaving a probe free.
 
-Three faults made by hand in copies of zl2_mem_write.v show that the task
+Three faults made by hand in copies of the write path show that the task
 catches what it is about. With the read hold blind to busy write IDs it
 fails on read_after_write_hold, with the hold blind to slots that are not
 yet issued it fails on read_after_write_hold, and with the AW hold blind to
@@ -1550,6 +1550,10 @@ make pnr build) and two eqy jobs.
    * - zl2_tagdir_engine (u_answer, ``!commit``), gold at 12bbcf5
      - 329
      - proved equivalent, every partition by SAT induction
+   * - zl2_mem_write (u_control and seven alias nets unmatched), gold at
+       1594cbb, at the make pnr build and again at RING_DATA_W 256
+     - 148 and 164
+     - proved equivalent
 
 The largest partition of the line mover is the read data of the receive
 window's RAM (u_window.g_beat[0].u_ram.rdata_reg), which takes in the whole

@@ -248,16 +248,16 @@ def latency_params(config, misses=None, strict=True, failures=None, tests=LATENC
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "the page is answered within 248 cycles, but other pages of banks 0 and 2 gain up to 30 cycles "
-                    "(10 of 195 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 332 cycles (3 of 47 over "
-                        "300), and other pages gain up to 25 cycles (16 of 227 over 8)",
-    "r3_sixteen_parked": "with 38 requests held, the page is answered within 269 cycles, but other pages gain up to "
-                         "72 cycles (42 of 168 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 307 cycles (2 of 109 over 300), while "
-                               "other pages of bank 0 gain at most 5 cycles",
-    "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 427 cycles (9 of 111 "
-                            "over 300), and other pages of bank 0 gain up to 22 cycles (12 of 83 over 8)",
+    "swap_latency": "the page is answered within 250 cycles, but other pages of banks 0 and 2 gain up to 34 cycles "
+                    "(15 of 194 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 303 cycles (1 of 47 over "
+                        "300), and other pages gain up to 52 cycles (27 of 219 over 8)",
+    "r3_sixteen_parked": "the page is answered within 274 cycles, but other pages gain up to 67 cycles (13 of 174 "
+                         "over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page in up to 316 cycles (4 of 106 over 300), and "
+                               "other pages of bank 0 gain up to 10 cycles (1 of 69 over 8)",
+    "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 391 cycles (10 of 102 "
+                            "over 300), and other pages of bank 0 gain up to 9 cycles (1 of 80 over 8)",
 }
 
 

@@ -61,8 +61,8 @@ Built and tested in this version:
   zl2_prox), the swap engine's control with table reservations, homing
   swaps, map broadcast, pins and page queries (zl2_mig), the line mover with
   frame locks, park and handoff buffers, a 32-line window, streams that
-  start at each bank's own drain and split the line indexes between the two
-  banks, and an exchange operation that extracts a line and installs its
+  start eight cycles after the lock (a line still in flight is retried) and
+  split the line indexes between the two banks, and an exchange operation that extracts a line and installs its
   partner in one pass (zl2_mig_xfer), and the migration arbiter
   (zl2_mig_arb). At the top level pins, unpins, page queries and triggered
   migrations run their swaps to the end with the data checked, and data and
@@ -76,12 +76,18 @@ Built and tested in this version:
   line, and an APB4 register block with error log, interrupt, pin,
   page-query and maintenance registers (sw/zl2_regs.h).
 
-Partly built: formal proofs and layout. Of the four invariants, the single
-writer or many readers with inclusion is proved at the tag block's
+Bank, cluster and ring-stop numbers come in on ports tied off in zl2_top,
+so every bank, agent and ring stop is one module, as a block hardened once
+and placed at every position would be.
+
+Partly built: formal proofs, layout, and a second engine operation a cycle
+(installs in lane D, specified but not built). Of the four invariants, the
+single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
-model of the swap engine, while the line mover's properties hold only to
-depth 48, short of a whole swap. Six units pass make pnr. The full list,
-with every missed target and known weakness, is in doc/known_issues.rst.
+model of the swap engine, while the line mover's properties hold over a
+whole swap under one schedule and only to depth 48 with free delays. Seven
+units pass make pnr. The full list, with every missed target and known
+weakness, is in doc/known_issues.rst.
 
 ## Measured results
 
@@ -89,19 +95,21 @@ with every missed target and known weakness, is in doc/known_issues.rst.
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, at most 3.00 % over the sweep | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % / 30.7 %, seed 41 | `make perf-migration` |
-| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 314 cycles and 68 more | `make test` (test_mig_latency) |
-| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: up to 293 cycles and 105 more, before the oldest-fit pick | `make test-long` (test_mig_latency_long) |
+| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 303 cycles in the two-bank tests and 391 in the one-bank swap of two full frames, other pages up to 67 more | `make test` (test_mig_latency) |
+| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 285 cycles, other pages up to 76 more, before the request slots' offer register | `make test-long` (test_mig_latency_long) |
+| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 328 cycles and 99 more at 16 banks, one-bank swap 290 and 30 at both; the other entries fail the load check; before the stream from the settle | `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 98.9 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
-| formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover only to depth 48 of a swap's 83 cycles | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
+| formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover over a whole swap under one schedule (depth 104) and to depth 48 with free delays | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
+| bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 0.955 | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue, bypass 1 cycle | `make test` (dv/unit/ring) |
 | local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.843 per cycle | `make test-long` (test_top_bank_throughput) |
-| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 893.1 ps and zl2_tagdir_pipe by 142.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
+| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 463.2 ps; zl2_tagdir_pipe alone passes with +38.8 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint, fill_buffer, bank_ingress and agent_lookup pass, bank_landing fails setup by 365.2 ps | `make pnr` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint, fill_buffer, bank_ingress, agent_lookup and tracker pass, bank_landing fails setup by 365.2 ps | `make pnr` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 948 s (make test 761 s, 151 passed, 4 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 Every missed target and every entry of `make test-long` that has not run on
@@ -135,8 +143,8 @@ out the entries one at a time, longest first, and builds each Verilator model
 once per configuration (a key file in each build folder under build/sim).
 Every compile goes through ccache in build/ccache, and the build and run
 times of each model go to build/sim/timing.tsv. The 16-bank and full-build
-models are verilated hierarchically, with the bank, agent and ring stop as
-blocks of their own (doc/verification.rst, Build time of the large models). The entries that only
+models are flat and build in about 40 minutes, with one module for all banks,
+agents and ring stops (doc/verification.rst, Build time of the large models). The entries that only
 `make test-long` runs are listed in doc/verification.rst (Continuous
 integration).
 
