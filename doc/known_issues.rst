@@ -27,8 +27,8 @@ Features not built or not working
    * - formal proof of the line mover
      - Only own_frame is proved without a bound. The other eight properties
        hold over a whole swap to depth 104 under one schedule with every
-       delay at its least (``make formal-mig_xfer``, swap task, about 55
-       minutes, outside ``make formal``), and only to depth 48 with free
+       delay at its least (``make formal-mig_xfer``, swap task, 34 minutes,
+       outside ``make formal``), and only to depth 48 with free
        delays, so the swap bound of 260 cycles is not proved for every
        schedule.
    * - installs in lane D and a second mover port
