@@ -282,7 +282,8 @@ Weaknesses found
        zl2_bank_checker, whose a_mig_idle assumes the bank bench's traffic
        without MIG flits, and zl2_mig_xfer_swap_checker, which watches both
        movers of a swap in the xfer bench. Every assertion is held off until
-       the first clk reset ends, because flops start at random values.
+       the first clk reset ends, because flops start at random values. The
+       16-bank and full models have not run with the checkers yet.
    * - remap symmetry assertions in simulation
      - a_forward_has_inverse and a_inverse_has_forward run only in the remap
        bench's swap test, and they compare answers of one bank, so the

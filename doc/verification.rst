@@ -1498,8 +1498,8 @@ Every flat top-level model binds the checkers of dv/sva except two.
 zl2_mig_xfer_swap_checker is bound to the xfer bench, and zl2_bank_checker's
 a_mig_idle holds only in the bank bench, which sends no MIG flits.
 dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
-first clk reset, because the flops start at random values. The hierarchical
-16-bank and full models bind no checker.
+first clk reset, because the flops start at random values. The 16-bank and
+full models bind them too, but have not run with them yet.
 Each checker has been shown to catch a fault: with one of its assertions
 negated, the module's unit bench fails on it.
 
