@@ -283,7 +283,10 @@ module zl2_evict #(
 
   // Inverse lookups
   reg [N-1:0] inv_want;
+  reg [EV_W-1:0] inv_lowest;
   reg [EV_W-1:0] inv_pick;
+  reg inv_wait_reg;
+  reg [EV_W-1:0] inv_wait_pick_reg;
   wire inv_fifo_ready;
   // Inverse lookups are answered in order, so a response always has a waiting entry
   // verilator lint_off UNUSEDSIGNAL
@@ -291,19 +294,32 @@ module zl2_evict #(
   // verilator lint_on UNUSEDSIGNAL
   wire [EV_W-1:0] inv_fifo_index;
 
+  // A lookup that the remap unit has not taken keeps its entry, so that a
+  // younger entry at a lower index cannot change the request under it
   always @(*) begin : inverse_pick
     integer i;
-    inv_pick = {EV_W{1'b0}};
+    inv_lowest = {EV_W{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
       inv_want[i] = state_reg[i] == V_ADDR && !inv_sent_reg[i];
       if (inv_want[i]) begin
-        inv_pick = i[EV_W-1:0];
+        inv_lowest = i[EV_W-1:0];
       end
     end
+    inv_pick = (inv_wait_reg && inv_want[inv_wait_pick_reg]) ? inv_wait_pick_reg : inv_lowest;
   end
 
   assign inv_valid = |inv_want && inv_fifo_ready;
   assign inv_cpn = frame_cpn[inv_pick];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inv_wait_reg <= 1'b0;
+      inv_wait_pick_reg <= {EV_W{1'b0}};
+    end else begin
+      inv_wait_reg <= inv_valid && !inv_ready;
+      inv_wait_pick_reg <= inv_pick;
+    end
+  end
   wire inv_issue = inv_valid && inv_ready;
 
   zl2_fifo #(
