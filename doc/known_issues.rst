@@ -101,16 +101,20 @@ Targets
        (``make perf-migration``), but no other seed has run on this version,
        and the traffic sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - test_top_latency_full (11 and 21 cycles), test_top_bank_throughput
-       (0.843 hits per cycle) and test_top_sweep_migration at 8 banks of
-       256 KiB with the 256-bit ring and at 16 banks with the 512-bit ring
-       passed on flat models, each on a tree before the merge. The sweeps at
-       16 banks with the 256-bit ring and test_top_sweep at 8 banks of 256
-       KiB have not run on this version.
+     - test_top_latency_full (11 and 21 cycles) and test_top_bank_throughput
+       (0.843 hits per cycle) passed on flat models before the merge. The
+       sweeps at 8 banks of 256 KiB with the 256-bit ring passed on the
+       merged tree, and test_top_sweep_migration at 16 banks passed with the
+       256-bit ring on the merged tree and with the 512-bit ring before the
+       merge, all without the eviction buffer fix. test_top_sweep at 16
+       banks with the 256-bit ring stopped on a_inv_hold of the remap
+       checker, because the eviction buffer switched its waiting inverse
+       lookup to a younger entry, and its run after the fix has not
+       finished.
    * - CI on two cores
-     - Not measured. A run held to two cores with taskset beside the
-       session's other jobs was stopped unfinished, so only the CPU time of
-       the 8-core run points at what two cores would take.
+     - Not measured. A run held to two cores with taskset, with other jobs on
+       the remaining six, was stopped after 29 minutes with 53 of the test
+       entries done, so that the session could land.
    * - 400 MHz for the whole bank
      - Fails by 463.2 ps (``make synth SYNTH_UNITS=bank``), from a tracker
        entry through the tracker's operation arbiter, the stage A pick and
