@@ -110,7 +110,7 @@ weakness, is in doc/known_issues.rst.
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 463.2 ps; zl2_tagdir_pipe alone passes with +38.8 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint, fill_buffer, bank_ingress, agent_lookup and tracker pass, bank_landing fails setup by 365.2 ps | `make pnr` |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 685 s (make test 518 s, 155 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 685 s, with lint, formal, test, coverage, mutants and elab done 270, 497, 518, 523, 630 and 683 s after the start (155 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 Every missed target and every entry of `make test-long` that has not run on
 this version is listed in doc/known_issues.rst with its reason.
