@@ -106,11 +106,11 @@ Targets
        sweeps at 8 banks of 256 KiB with the 256-bit ring passed on the
        merged tree, and test_top_sweep_migration at 16 banks passed with the
        256-bit ring on the merged tree and with the 512-bit ring before the
-       merge, all without the eviction buffer fix. test_top_sweep at 16
-       banks with the 256-bit ring stopped on a_inv_hold of the remap
-       checker, because the eviction buffer switched its waiting inverse
-       lookup to a younger entry, and its run after the fix has not
-       finished.
+       merge, all without the eviction buffer fix that test_top_sweep at 16
+       banks with the 256-bit ring needed (it stopped on a_inv_hold of the
+       remap checker, because the eviction buffer switched its waiting
+       inverse lookup to a younger entry, and passed after the fix). Only
+       that entry has run since the fix.
    * - CI on two cores
      - Not measured. A run held to two cores with taskset, with other jobs on
        the remaining six, was stopped after 29 minutes with 53 of the test
