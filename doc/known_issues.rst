@@ -347,6 +347,10 @@ Weaknesses found
    * - tracker layout margin
      - The tracker meets setup at the slow corner after layout by 26.4 ps
        (``make pnr UNIT=tracker``).
+   * - layouts of earlier commits
+     - Every make pnr result is of the commit that doc/synthesis.rst names.
+       bank_ingress was laid out before its offer register and the identity
+       ports, and no unit has been laid out again since those changes.
    * - swap outcomes seen only through registers
      - The top tests read the page maps from MAP_QUERY after each pin and
        after the swaps have gone quiet, so a page that moves and comes back
