@@ -1001,11 +1001,8 @@ async def test_random_migration(dut, seed):
 
 # Resets
 
-async def clk_reset_during_pin(bench, page, dest, delay, also=()):
-    """Start a pin, reset clk alone after delay cycles, and check that every map is identity again."""
-    await bench.pin_start(page, dest)
-    await bench.clk_cycles(delay)
-    seen = set(bench.model.pages.moved_pages()) | {page} | set(also)
+async def clk_reset_reading_pin_status(bench):
+    """Hold clk reset for eight cycles, read PIN_STATUS in the middle, and wait for init."""
     bench.dut.rst_n.value = 0
     await bench.clk_cycles(4)
     value = await bench.reg_read(regs.PIN_STATUS, error=True)
@@ -1014,6 +1011,14 @@ async def clk_reset_during_pin(bench, page, dest, delay, also=()):
     await bench.clk_cycles(4)
     bench.dut.rst_n.value = 1
     await bench.wait_init()
+
+
+async def clk_reset_during_pin(bench, page, dest, delay, also=()):
+    """Start a pin, reset clk alone after delay cycles, and check that every map is identity again."""
+    await bench.pin_start(page, dest)
+    await bench.clk_cycles(delay)
+    seen = set(bench.model.pages.moved_pages()) | {page} | set(also)
+    await clk_reset_reading_pin_status(bench)
     cover_points.sample_reset("clk_mid_traffic")
 
     # No pin state survives, every page is back in its own frame, and memory holds the data

@@ -8,8 +8,8 @@ from cocotb.triggers import RisingEdge
 from bench import Bench, bank_probe
 from model import LINES_PER_PAGE
 from model import registers as regs
-from zl2_mig_tests import (QUIET, cause_of, check_pin_outcome, far_bank, finish, flush_cores, is_done,
-                           line_address)
+from zl2_mig_tests import (QUIET, cause_of, check_pin_outcome, clk_reset_reading_pin_status, far_bank, finish,
+                           flush_cores, is_done, line_address)
 from zl2_top_tests import page_in_bank, record, scaled
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -329,14 +329,7 @@ async def test_clk_reset_mid_stream(dut):
                        f"page {page:#x} to bank {dest}")
         delay = rng.randrange(0, 8)
         await bench.clk_cycles(delay)
-        bench.dut.rst_n.value = 0
-        await bench.clk_cycles(4)
-        value = await bench.reg_read(regs.PIN_STATUS, error=True)
-        if value:
-            bench.fail(f"PIN_STATUS read during clk reset returned {value:#x}, expected zero with PSLVERR")
-        await bench.clk_cycles(4)
-        bench.dut.rst_n.value = 1
-        await bench.wait_init()
+        await clk_reset_reading_pin_status(bench)
         resets.append({"flits": flits, "delay": delay, "cycles_after_pin": bench.cycle - started})
         bench.stop_traffic()
         await bench.drain()
