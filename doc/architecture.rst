@@ -958,7 +958,9 @@ Remapping and stale forwarding
 The forward table at an OS page's home maps the page to its frame, and the
 inverse table at a frame's bank maps the frame to its occupant. Both hold
 REMAP_ENTRIES entries per bank, 8-way set associative, with parity on every
-entry, and the forward entry also mirrors the page's pin bit. An absent entry
+entry, and the forward entry also mirrors the page's pin bit. Both are indexed
+by the log2(REMAP_ENTRIES/8) bits of the page number (of the CPN for the
+inverse table) just above the bank bits. An absent entry
 means identity. Outside a swap's commit window, Q maps to P at HOME(Q) exactly
 when P maps to Q at bank(P).
 

@@ -97,7 +97,8 @@ A clk reset alone clears all cache state and every register of the clk
 domain, and abandons outstanding AXI transactions. The memory side must be
 reset with it, because a late AXI response is not expected. An APB access to a
 clk-domain register while clk is in reset or in the init sweep completes with
-PSLVERR set and read data zero.
+PSLVERR set and read data zero. One that starts within one clk cycle and three
+pclk cycles after INIT_DONE rises can still complete that way.
 
 A pclk reset alone abandons any APB access in flight. The clk-domain
 registers and the cache are untouched, and traffic on the cluster and AXI
@@ -206,11 +207,13 @@ wider ones.
    * - m_rdat_beat
      - out
      - 1
-     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63. The two beats
+       of a line come in either order, and beats of different lines may
+       interleave
    * - m_rdat_last
      - out
      - 1
-     - last beat of the line
+     - marks the second beat of the line
    * - m_rdat_err
      - out
      - 1
@@ -270,7 +273,8 @@ wider ones.
    * - s_wdat_beat / s_wdat_last
      - in
      - 1 / 1
-     - as on rdat
+     - as on rdat, except that the cluster sends the two beats of a line one
+       after the other, with no beat of another line between them
    * - s_wdat_data
      - in
      - 256
@@ -358,8 +362,10 @@ Where requests meet
      - the core holds I and answers with a clean acknowledgment; its request
        is answered later with fresh data
    * - a writeback and a snoop for the same line
-     - the snoop takes the data from the writeback buffer, the writeback is
-       answered with writeback acknowledgment
+     - the snoop takes the data from the writeback buffer, and the writeback
+       is answered with writeback acknowledgment. After a downgrade the core
+       stays in the directory as a sharer until it is snooped again, so
+       another core's read shared is then answered in S
    * - an upgrade from a core that has lost its copy
      - handled as a read unique
    * - stores from two cores to one line
@@ -405,19 +411,30 @@ wready, bid, bresp, bvalid, bready, arid, araddr, arlen, arsize, arburst,
 arlock, arcache, arprot, arqos, arvalid, arready, rid, rdata, rresp, rlast,
 rvalid, rready). AxCACHE is 4'b0011, AxPROT 3'b000, AxLOCK 0, AxQOS 0, WSTRB
 all ones. Writes and reads may be outstanding on every ID at once. A read
-response other than OKAY makes the L2 answer its requesters with m_rdat_err
-set and not keep the line. A write response other than OKAY is logged and
-raises the interrupt.
+response other than OKAY makes the L2 answer the request that missed with
+m_rdat_err set and not keep the line. Every request merged into that miss is
+answered the same way. A read or upgrade of the line that reaches its bank
+while the miss is open merges into it if the OS home takes it before the fill
+has left and fewer than four have merged, and is otherwise retried inside the
+L2.
+
+AXI read and write errors are logged by their bridge, as source 16 + n, and
+set IRQ_STATUS bit 3 or 4. While a read error and a write error both wait to
+be logged, the bridge logs them in turn, one per cycle, and drops a further
+error of a kind that is still waiting, so the count in ERR_INFO can then fall
+short.
 
 APB port
 --------
 
 APB4 slave with the prefix s_apb\_ on pclk: psel, penable, pwrite,
-paddr (16 bits), pwdata (32), pstrb (4, writes of fewer than four bytes are
-taken whole), pprot (3, ignored), pready, prdata (32), pslverr. Register
-accesses to the clk domain cross the clock boundary and hold pready low for a
-few cycles of both clocks. Accesses to an address not listed complete with
-PSLVERR.
+paddr (16 bits, [1:0] ignored), pwdata (32), pstrb (4, writes of fewer than
+four bytes are taken whole), pprot (3, ignored), pready, prdata (32),
+pslverr. Register accesses to the clk domain cross the clock boundary and
+hold pready low for a few cycles of both clocks. Accesses to an address not
+listed complete with PSLVERR. A write to a read-only register changes
+nothing, apart from the ERR_INFO clear by ERR_ADDR_HI, and a read of a
+write-only register returns 0. Neither sets PSLVERR.
 
 The interrupt output irq is level, synchronous to clk, and high while any bit
 of IRQ_STATUS & IRQ_ENABLE is set.
@@ -448,7 +465,9 @@ Registers
    * - 0x00C
      - STATUS
      - RO
-     - [0] INIT_DONE, [1] a migration is running
+     - [0] INIT_DONE, [1] a swap holds its permit. A trigger, pin or homing
+       swap that waits to ask for its permit does not set it, so the bit can
+       read 0 between two swaps
    * - 0x010
      - CTRL
      - RW
@@ -504,9 +523,9 @@ Registers
    * - 0x048
      - PIN_STATUS
      - RO
-     - [0] BUSY, [1] DONE, [2] FAILED, [7:4] cause of a failure (1 a bank
-       of the pair is in another swap, or the page moved while the command
-       was on its way, 2 no frame, 3 the page or the frame's occupant is
+     - [0] BUSY, [1] DONE, [2] FAILED, [7:4] cause of a failure (1 no
+       permit for the swap, or the page moved while the command was on its
+       way, 2 no frame, 3 the page or the frame's occupant is
        pinned elsewhere, 4 no table space or a quarantined table set,
        5 quarantined set in a frame, 6 a remap parity error on the page or
        its frame); DONE and FAILED clear when a command starts; reset 0
@@ -547,15 +566,19 @@ Registers
      - MAINT_STATUS
      - RO
      - [0] BUSY, [1] DONE, [2] ERROR, [3] FOUND (a valid line was there),
-       [4] WRITTEN (the command wrote the line to memory), [5] POISONED
-       (the line was poisoned), [11:8] cause of an error (1 uncorrectable data
-       error, 2 tag parity error in the set, 3 remap parity error, 4 AXI
-       write error); DONE, ERROR and the flags clear when a command starts;
-       reset 0
+       [4] WRITTEN (the command wrote the line to memory, clear when the
+       write failed), [5] POISONED (the line was poisoned), [11:8] cause of
+       an error (1 uncorrectable data error, 2 tag parity error in the set,
+       3 remap parity error, 4 AXI write error). A command ends with DONE or
+       with ERROR, never both. DONE, ERROR and the flags clear when a command
+       starts; reset 0
    * - 0x100 + 0x40*b
      - BANK_LOCAL_HITS
      - RO
-     - read hits and grants served at bank b for a core at the bank's stop
+     - read shared and read unique hits (an upgrade handled as read unique
+       included) and upgrade grants at bank b for a core at the bank's stop.
+       Writebacks, requests merged into a miss and requests to a poisoned line
+       are not counted
    * - 0x104 + 0x40*b
      - BANK_REMOTE_HITS
      - RO
@@ -563,7 +586,8 @@ Registers
    * - 0x108 + 0x40*b
      - BANK_MISSES
      - RO
-     - requests at bank b that missed and went to memory
+     - requests that missed at bank b and went to memory, counted at the
+       bank where they missed and not at the OS home
    * - 0x10C + 0x40*b
      - BANK_MIGRATIONS
      - RO
@@ -622,10 +646,11 @@ pinned. If the page's bank is in another swap, the unpin waits for that
 swap to end, because software expects an unpin to take effect whatever the
 triggers are doing. A pin refused for table space (cause 4) has made the
 full table set name a victim mapping whose homing swap moves no pinned page,
-wherever that page's home is, and the mapping is sent home, so software can
-retry the pin once STATUS bit 1 has fallen. A set in which every mapping would move a
-pinned page names no victim, and pins into it fail until one of those pages
-is unpinned.
+wherever that page's home is, and the mapping is sent home. A retry of the
+pin before that homing swap has run meets the full set again, and STATUS bit
+1 can read 0 while the homing swap still waits. A set in which every mapping
+would move a pinned page names no victim, and pins into it fail until one of
+those pages is unpinned.
 
 A write to MAP_QUERY looks the page up at its OS home bank, and MAP_RESULT
 and MAP_FRAME give the answer once MAP_RESULT.DONE is set. The answer is
@@ -633,20 +658,25 @@ exact between swaps. During a swap of that page it gives the old or the new
 frame. A page pinned in its own frame keeps a forward entry for the pin bit,
 so it reads pinned and not moved.
 
-A pin runs as a forced swap. Neither the migration enable (CTRL bit 0) nor
-the rate cap holds it back, but it fails with cause 1 when either bank of the
-pair is already in a swap, because a pin never waits for another swap. A
-pin is counted in BANK_MIGRATIONS of both banks when it moves the page, and
-a pin that fails after asking for its swap counts in BANK_CANCELS of the
-bank that held the page. A pin that only sets or clears the pin bit is never counted
-in BANK_MIGRATIONS.
+A pin runs as a forced swap, which neither the migration enable (CTRL bit 0)
+nor the rate cap holds back. A pin waits for a swap that its page's bank has
+started, and then fails with cause 1 if either bank of the pair is in another
+swap or the page has moved. It also fails with cause 1 when four swaps are
+running or a running swap streams over a ring link that the pair would use.
+A pin is counted in BANK_MIGRATIONS of both banks when it moves the page. A
+pin that fails after asking for its swap counts in BANK_CANCELS of the bank
+that held the page, and every pin failing with cause 1 or 4 has asked. A pin
+whose page is pinned to another bank fails with cause 3 before asking, and
+one failed at the page's home with cause 6 never reaches that bank, so
+neither is counted. A pin that only sets or clears the pin bit is never
+counted in BANK_MIGRATIONS.
 
 The enable and the rate cap are read only when a swap asks for its permit.
 Clearing the enable or raising the rate cap while swaps run lets those swaps
 finish, and STATUS bit 1 stays high until the last of them has released its
 permit. The rate cap counts the cycles since the last swap start on the chip,
-forced ones included, and a swap asking earlier is refused and counted in
-BANK_CANCELS.
+forced ones included, and counts as met out of reset. A swap asking earlier
+is refused and counted in BANK_CANCELS.
 
 A bank's placement logic holds one trigger at a time, from the access that
 fires it until its cancellation or until the bank's swap engine takes its
@@ -753,24 +783,25 @@ Swaps and maintenance
 ---------------------
 
 A swap changes no data and no order that a core can see, and an L1 keeps
-its copies across it. The one exception is a line that finds no way in the
-destination set (the set gained lines after the presence exchange). It is
-evicted with back-invalidation, exactly as a capacity eviction would be, so
-the L1 copies of that line are invalidated and a dirty one is written back
-first. A poisoned line evicted this way is treated as a flush of it. A dirty
-one is written to memory as it is (unless an L1 gives up dirty data, which
-replaces it), IRQ_STATUS bit 5 is set, and the bank that evicts it logs cause
-5 with the line's PA. The AXI write carries no poison, so a later read of the
+its copies of the two pages across it. To make room, a swap can evict lines
+of other pages from the destination sets, as a fill would. A moving line that
+still finds no way in its destination set (the set gained lines after the
+presence exchange) is evicted too, with back-invalidation, so its L1 copies
+are invalidated and a dirty one is written back first. A poisoned moving line
+evicted this way is treated as a flush of it. A dirty one is written to
+memory as it is (unless an L1 gives up dirty data, which replaces it),
+IRQ_STATUS bit 5 is set, and the bank that evicts it logs cause 5 with the
+line's PA. The AXI write carries no poison, so a later read of the
 line returns the written data without m_rdat_err, and the interrupt is how
 software learns that the line was bad.
-An uncorrectable data error found on a line while it moves is treated as on any
-read. A dirty line arrives poisoned, so every later read of it returns
+An uncorrectable data error found on a line while it moves is treated as on
+any read. A dirty line arrives poisoned, so every later read of it returns
 m_rdat_err. A clean line is invalidated in every L1 that holds it (an L1 copy
 in M is written back) and the next request for it reads memory again. Both
 count in BANK_ECC_UNCORRECTABLE of the bank that held the line and set
 IRQ_STATUS bit 0. A tag parity error in a set of either frame quarantines the
-set with the same index in both banks, and BANK_STATUS bit 1 rises in both. Requests to a
-page that is being swapped are held and served after the move, in order per
-core and line, and each is served within 300 cycles of its arrival at the
-bank. Requests to other pages of the two banks take at most 8 cycles longer
+set with the same index in both banks, and BANK_STATUS bit 1 rises in both.
+Requests to a page that is being swapped are held and served after the move,
+in order per core and line, and each is served within 300 cycles of its
+arrival at the bank. Requests to other pages of the two banks take at most 8 cycles longer
 than they would without the swap.
