@@ -527,7 +527,8 @@ Registers
        permit for the swap, or the page moved while the command was on its
        way, 2 no frame, 3 the page or the frame's occupant is
        pinned elsewhere, 4 no table space or a quarantined table set,
-       5 quarantined set in a frame, 6 a remap parity error on the page or
+       5 a quarantined set in a frame, or a destination set whose every
+       way is reserved or poisoned, 6 a remap parity error on the page or
        its frame); DONE and FAILED clear when a command starts; reset 0
    * - 0x04C
      - MAP_QUERY
