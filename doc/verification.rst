@@ -41,8 +41,15 @@ Backpressure is random on every channel. The bench holds back ready on rdat,
 rsp and snp (20 percent of cycles by default), leaves gaps before raising
 valid on req and wdat, and uses the AXI RAMs' pause generators on all five
 AXI channels. The AXI RAMs can be armed to answer the next read or write of
-a line with SLVERR. Memory pages used by a test are filled with random bytes
-before reset.
+a line with SLVERR. A test can also hold back the data of every AXI read for
+as long as it likes (Bench.hold_read_data). The RAMs still take every read
+address meanwhile, as a memory with a long latency would. Memory pages used
+by a test are filled with random bytes before reset.
+
+The busy-line test lets its cores ask for the line again as soon as writeback
+go is taken, before the writeback data has gone out. The cluster rules allow
+this, because a request is complete with its rsp transfer, and the model then
+counts the writeback as answered.
 
 Reference model
 ---------------
@@ -213,6 +220,11 @@ ZL2_SCALE.
      - 262144
      - 512
      - 128 (default 512)
+   * - b4_64k_w256
+     - 4
+     - 65536
+     - 256
+     - default (128)
    * - b8_256k_w256
      - 8
      - 262144
@@ -354,6 +366,26 @@ the test covers (see the design review page).
        same line, and memory must hold the latest value
      - AXI write and read on both bridges
      - R13
+   * - test_exchange_open_misses
+     - with memory read data held, one line index misses in page A (two
+       merged reads) and in page B, which live away from home in banks 0
+       and 2, and a pin of B to bank 0 swaps their frames; the pin ends DONE,
+       each line is read once from memory and later reads hit
+     - request miss, pin moved
+     -
+   * - test_swap_records_meet_full_tracker
+     - with memory read data held, 32 reads of 16 lines of a page of bank 3
+       that lives in bank 1, then 16 misses of other bank-3 pages, then a pin
+       of the page home; memory answers 200 to 600 cycles after the pin, and
+       the pin and every read must finish within 4,000 cycles
+     - request miss, pin moved
+     -
+   * - test_busy_line_starvation
+     - every core loops read unique, store and writeback on one line, asking
+       again once writeback go is taken; no request may see the line granted
+       to other cores more than once per other core while it waits
+     - writeback go and ack
+     -
    * - test_upgrade_miss
      - two cores share a line, and a third refills its set with 24 lines
        until the line is evicted; as soon as one sharer has been
@@ -379,6 +411,21 @@ the test covers (see the design review page).
 The last three tests are in dv/top/zl2_cover_tests.py, and the entry
 test_cover_upgrades (dv/top/test_top_cover.py) runs them on the
 test_top_small model at seed 91.
+
+The three tests before them are in dv/top/zl2_hazard_tests.py, with entries
+in dv/top/test_top_hazards.py. test_hazard_exchange_open_misses runs
+test_exchange_open_misses on the narrow build (b4_64k_w256) at seeds 1 to 8,
+one simulation per seed. Odd seeds miss on line 0x35 and even ones on line
+0x36, so that each bank of the pair extracts the line in some seed
+(architecture description, Line mover), and memory answers after the pin in seeds 1, 4, 5 and 8 and
+during the swap in the others. test_hazard_full_tracker runs
+test_swap_records_meet_full_tracker on b4_64k at seeds 1, 2, 3, 4, 10 and 13.
+test_hazard_starvation runs test_busy_line_starvation on b4_64k for 2,500
+cycles with a line of bank 2, and test_hazard_starvation_sixteen_cores runs it
+in make test-long on b16_64k_w512 with a line of bank 8. Neither the
+architecture nor the interface specification bounds how often a busy line
+may be granted to others while a request waits, so the test allows one grant
+per other core (GRANTS_PER_OTHER_CORE), 3 at four cores and 15 at sixteen.
 
 Register block and bridge benches
 ---------------------------------
@@ -2785,10 +2832,11 @@ Planned swap tests
 ------------------
 
 These cases were planned as directed top tests against the model with its
-page maps. Four of them are written (above): the farthest pair as
+page maps. Five of them are written (above): the farthest pair as
 test_r1_farthest_pair, the full park buffer as test_r3_sixteen_parked, the
-pinned page as test_r10_pinned_not_homed and the full inverse set as
-test_r12_inverse_set_full. The others are not written yet, because the ports
+pinned page as test_r10_pinned_not_homed, the full inverse set as
+test_r12_inverse_set_full and the misses meeting a full tracker as
+test_swap_records_meet_full_tracker. The others are not written yet, because the ports
 cannot choose the frame, the set or the ring links that they need. The last
 one in particular needs a tag parity error, and no port or register of the
 interface specification can inject one, so a parity error during a swap is

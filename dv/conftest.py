@@ -14,7 +14,7 @@ sys.path.insert(0, str(DV))
 # results of a make test on two cores. The top-level entries after
 # test_top_small share its model, so their weight is the simulation alone.
 WEIGHTS = [
-    (r"test_top_(bank_throughput|latency_full|sweep(_migration)?\[b16_)", 40),
+    (r"test_top_(bank_throughput|latency_full|sweep(_migration)?\[b16_)|test_hazard_starvation_sixteen", 40),
     (r"test_top_small\b", 52),
     (r"test_ring\[16-", 13),
     (r"test_mig_tables\b", 9),
@@ -23,6 +23,7 @@ WEIGHTS = [
     (r"test_ring\[4-", 4),
     (r"test_top_sweep(_migration)?\[b8_", 15),
     (r"test_top_sweep(_migration)?\[b4_256k_remap128", 8),
+    (r"test_hazard_exchange_open_misses", 10),
     (r"test_zl2_bank_", 2),
     (r"test_zl2_(tagdir|agent)", 1),
     (r"test_zl2_(mem|remap|mshr|data|csr)", 0.5),

@@ -123,9 +123,12 @@ class ReferenceModel:
         key = (core, ident)
         if key in self.requests:
             self.fail(f"core {core} reuses tag {ident} while it is outstanding")
+        # A writeback is complete for the core once writeback go is taken, even
+        # though its data is still to follow on wdat
         for other in self.requests.values():
-            if other.core == core and other.line == line:
-                self.fail(f"core {core} has two requests for line {line << 6:#x}")
+            if other.core == core and other.line == line and not (other.op == WRITEBACK and other.granted >= 0):
+                self.fail(f"core {core} has two requests for line {line << 6:#x}: tag {ident} {OP_NAMES[op]} "
+                          f"while tag {other.ident} {OP_NAMES[other.op]} from cycle {other.issued} is open")
         self.error_answers.discard((core, line))
         request = Request(core, ident, op, line, self.cycle)
         request.local = self.geometry.is_local(core, self.pages.live_bank(line << 6))

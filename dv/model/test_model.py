@@ -170,6 +170,22 @@ def test_writeback_go_and_ack():
     read(model, 2, 1, RD_SHARED, STATE_E, line_value(5))
 
 
+def test_request_after_writeback_go():
+    model, _ = make_model()
+    read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))
+    model.store(0, LINE, line_value(4))
+    request(model, 0, 2, WRITEBACK)
+    with pytest.raises(ModelError, match="two requests"):
+        model.issue(0, 3, RD_UNIQUE, LINE)
+    model.writeback_go(0, 2)
+    request(model, 0, 3, RD_UNIQUE)
+    with pytest.raises(ModelError, match="holds it in W"):
+        model.grant_begin(0, 3, STATE_M, 0)
+    model.writeback_data(0, 2, line_value(4))
+    model.grant_begin(0, 3, STATE_M, 0)
+    model.grant_end(0, 3, line_value(4), 0)
+
+
 def test_eviction_to_memory():
     model, _ = make_model()
     read(model, 0, 1, RD_UNIQUE, STATE_M, bytes(64))

@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -20,6 +20,9 @@ from model import registers as regs
 
 AXI_CACHE = 0b0011
 MEMORY_BYTES = 1 << 44
+
+# Read addresses that memory takes while its read data is held back
+HELD_READ_ADDRESSES = 64
 
 
 def geometry_from_env():
@@ -44,8 +47,24 @@ class FaultyRead(AxiRamRead):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.failing = {}
+        self.release = None
+
+    def hold(self):
+        # The AR queue is deepened, so every read address is still taken
+        # while the data waits, as a memory with a long latency would
+        if self.release is None:
+            self.release = Event()
+            self.ar_channel.queue_occupancy_limit = HELD_READ_ADDRESSES
+
+    def resume(self):
+        release, self.release = self.release, None
+        self.ar_channel.queue_occupancy_limit = 2
+        if release is not None:
+            release.set()
 
     async def _read(self, address, length):
+        while self.release is not None:
+            await self.release.wait()
         line = address >> 6
         if self.failing.get(line):
             if address & 32:
@@ -91,6 +110,12 @@ class FaultyRam(Memory):
             self.write_if.failing[line] = self.write_if.failing.get(line, 0) + 1
             return True
         return False
+
+    def hold_reads(self):
+        self.read_if.hold()
+
+    def release_reads(self):
+        self.read_if.resume()
 
     def set_backpressure(self, rng, probability):
         channels = (self.write_if.aw_channel, self.write_if.w_channel, self.write_if.b_channel,
@@ -323,6 +348,17 @@ class Bench:
                 ready = int(self.signal["s_req_ready"].value)
                 self.fail(f"cluster ports not ready {limit} cycles after reset (s_req_ready {ready:#x})")
         return self.ports_ready
+
+    # Memory latency
+
+    def hold_read_data(self):
+        """Keep back the data of every AXI read from now on, until release_read_data."""
+        for memory in self.memories:
+            memory.hold_reads()
+
+    def release_read_data(self):
+        for memory in self.memories:
+            memory.release_reads()
 
     # Registers
 

@@ -43,6 +43,7 @@ class CoreCache:
         self.core = cluster.index * 2 + index
         self.capacity = capacity
         self.rng = rng
+        self.reissue_after_go = False
         self.reset()
 
     def reset(self):
@@ -60,7 +61,14 @@ class CoreCache:
         return self.states.get(line, I)
 
     def busy(self, line):
-        return line in self.pending or line in self.writebacks
+        if line in self.pending:
+            return True
+        entry = self.writebacks.get(line)
+        if entry is None:
+            return False
+        # The cluster rules let a core ask for the line again once its
+        # writeback has been answered, before the data has gone out
+        return not (self.reissue_after_go and entry.get("go"))
 
     def outstanding(self):
         return len(self.requests)
@@ -172,7 +180,8 @@ class CoreCache:
     def _finish(self, tag):
         request, access = self.requests.pop(tag)
         self.free_tags.insert(0, tag)
-        self.pending.pop(request.line, None)
+        if self.pending.get(request.line) == tag:
+            del self.pending[request.line]
         if request.op == WRITEBACK:
             self.writebacks.pop(request.line, None)
         self.bench.sample_request(request)
@@ -214,6 +223,7 @@ class CoreCache:
     def writeback_go(self, tag):
         request, _ = self.requests[tag]
         entry = self.writebacks[request.line]
+        entry["go"] = True
         cover_points.sample_writeback("go", entry["snooped"])
         self.cluster.queue_data(self.index, 0, tag, entry["data"], request,
                                 self.bench.cycle + self.rng.randint(0, self.bench.options["data_delay"]))
