@@ -1740,6 +1740,9 @@ every mutant row stays in ``make test``.
    * - test_perf_migration (dv/top/test_perf_migration.py)
      - 100,000 cycles twice on the migration build; ``make perf-migration``
        runs it alone
+   * - test_hazard_starvation_sixteen_cores (dv/top/test_top_hazards.py)
+     - needs the 16-bank model (Build time of the large models), while
+       test_hazard_starvation runs the same test at four cores
 
 Build time of the large models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
