@@ -1817,7 +1817,8 @@ The bank's error port carries every event of a cycle: the first in full
 adds to IRQ_STATUS and to the count in ERR_INFO. In zl2_tagdir the port
 takes the tag pipeline's events (tag parity at stage C and an uncorrectable
 error at stage F, with the lane-E events from their holding register) and
-the eviction buffer's.
+the eviction buffer's. The error port of a memory bridge has the same form
+and carries the AXI read and write errors of a cycle, the read error first.
 
 Each line found with a double-bit error at stage F takes an entry of a
 four-entry repair queue in zl2_tagdir_readout, with its way, address and

@@ -419,10 +419,9 @@ has left and fewer than four have merged, and is otherwise retried inside the
 L2.
 
 AXI read and write errors are logged by their bridge, as source 16 + n, and
-set IRQ_STATUS bit 3 or 4. While a read error and a write error both wait to
-be logged, the bridge logs them in turn, one per cycle, and drops a further
-error of a kind that is still waiting, so the count in ERR_INFO can then fall
-short.
+set IRQ_STATUS bit 3 or 4. A read burst counts as one error however many of
+its beats fail. When a bridge meets a read error and a write error in the
+same cycle, both are counted and the read error is the one logged.
 
 APB port
 --------

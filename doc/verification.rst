@@ -434,7 +434,9 @@ once its last beat is in. Every WR_ACK must answer the bank's outstanding
 write, must not leave before it is due, and must carry aux[2] equal to the B
 result for a maintenance write and 0 for a plain one. The read-after-write
 hold is checked too, so no read of a line goes to AXI before the B response
-of an earlier write of it.
+of an earlier write of it. The bridge's checker requires every AXI error on
+R or B to appear as one error event in the next cycle, with a read error
+ahead of a write error and the failed burst's line as the address.
 
 .. list-table::
    :header-rows: 1
@@ -452,6 +454,13 @@ of an earlier write of it.
      - the bridge's traffic, saturation and ordering checks, with
        maintenance writes mixed in and B responses held up to 4 cycles for
        plain writes and up to 24 for maintenance writes
+   * - test_error_count
+     - Every line fails. The memory holds every B response to the next
+       multiple of 48 cycles and then returns them one per cycle while reads
+       keep R busy. The error events of each cause must equal the AXI errors
+       seen on R and B, and the first event must be the first AXI error. At
+       least 8 B errors must come back to back, and at least 3 cycles must
+       have both a read and a write error.
 
 Both benches run with ``python3 -m pytest -q -n 2 dv/unit/csr dv/unit/mem``.
 

@@ -167,7 +167,9 @@ module zl2_mem_formal #(
       .m_axi_rready(m_axi_rready),
       .m_err_valid(),
       .m_err_cause(),
-      .m_err_addr()
+      .m_err_addr(),
+      .m_err_causes(),
+      .m_err_count()
   );
 
   // Handshakes

@@ -1,4 +1,4 @@
-// Handshake, credit and reset checks for zl2_mem.
+// Handshake, credit, order, error and reset checks for zl2_mem.
 module zl2_mem_checker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -30,6 +30,7 @@ module zl2_mem_checker #(
     input logic m_axi_wvalid,
     input logic m_axi_wready,
     input logic [3:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
     input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [3:0] m_axi_arid,
@@ -37,9 +38,15 @@ module zl2_mem_checker #(
     input logic m_axi_arvalid,
     input logic m_axi_arready,
     input logic [3:0] m_axi_rid,
+    input logic [1:0] m_axi_rresp,
     input logic m_axi_rlast,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
+    input logic m_err_valid,
+    input logic [3:0] m_err_cause,
+    input logic [37:0] m_err_addr,
+    input logic [7:0] m_err_causes,
+    input logic [2:0] m_err_count,
     input logic [QUEUE_COUNT_BITS-1:0] rq_count_reg
 );
 
@@ -284,6 +291,58 @@ module zl2_mem_checker #(
   assert property (@(posedge clk) disable iff (off)
       m_axi_arvalid && !ar_waiting_reg && ar_line == watch_line_reg |-> !old_write_reg);
 
+  // Every AXI error is one error event in the next cycle. A read burst fails
+  // if any of its beats does, and of a read and a write error in one cycle the
+  // read error comes first and carries its line.
+  localparam CAUSE_AXI_READ = 3;
+  localparam CAUSE_AXI_WRITE = 4;
+
+  logic [AXI_IDS-1:0] axi_read_failed_reg;
+  logic read_failed_reg;
+  logic write_failed_reg;
+  logic [LINE_ADDR_W-1:0] failed_line_reg;
+  logic r_fire;
+  logic read_failed;
+  logic write_failed;
+  logic [ERR_CAUSES-1:0] failed_causes;
+
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign read_failed = r_fire && m_axi_rlast
+      && (m_axi_rresp != 2'b00 || axi_read_failed_reg[m_axi_rid]);
+  assign write_failed = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi_read_failed_reg <= '0;
+      read_failed_reg <= 1'b0;
+      write_failed_reg <= 1'b0;
+    end else begin
+      if (r_fire) begin
+        axi_read_failed_reg[m_axi_rid] <= !m_axi_rlast
+            && (m_axi_rresp != 2'b00 || axi_read_failed_reg[m_axi_rid]);
+      end
+      read_failed_reg  <= read_failed;
+      write_failed_reg <= write_failed;
+    end
+    failed_line_reg <= read_failed ? axi_read_line_reg[m_axi_rid] : axi_write_line_reg[m_axi_bid];
+  end
+
+  always_comb begin
+    failed_causes = '0;
+    failed_causes[CAUSE_AXI_READ] = read_failed_reg;
+    failed_causes[CAUSE_AXI_WRITE] = write_failed_reg;
+  end
+
+  a_error_events :
+  assert property (@(posedge clk) disable iff (off)
+      m_err_valid == (read_failed_reg || write_failed_reg) && m_err_causes == failed_causes
+      && m_err_count == read_failed_reg + write_failed_reg);
+
+  a_error_first :
+  assert property (@(posedge clk) disable iff (off)
+      m_err_valid |-> m_err_addr == failed_line_reg
+      && m_err_cause == (read_failed_reg ? CAUSE_AXI_READ : CAUSE_AXI_WRITE));
+
 endmodule
 
 bind zl2_mem zl2_mem_checker #(
@@ -317,6 +376,7 @@ bind zl2_mem zl2_mem_checker #(
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
     .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_arid(m_axi_arid),
@@ -324,9 +384,15 @@ bind zl2_mem zl2_mem_checker #(
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rid(m_axi_rid),
+    .m_axi_rresp(m_axi_rresp),
     .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
+    .m_err_valid(m_err_valid),
+    .m_err_cause(m_err_cause),
+    .m_err_addr(m_err_addr),
+    .m_err_causes(m_err_causes),
+    .m_err_count(m_err_count),
     .rq_count_reg(rq_count_reg)
 );
 

@@ -171,9 +171,9 @@ module zl2_csr #(
   input [ERR_SOURCES-1:0] s_err_valid;
   input [ERR_SOURCES*ERR_CAUSE_W-1:0] s_err_cause;
   input [ERR_SOURCES*LINE_ADDR_W-1:0] s_err_addr;
-  // Every event of a bank in that cycle, the first one included
-  input [NUM_BANKS*ERR_CAUSES-1:0] s_err_causes;
-  input [NUM_BANKS*ERR_COUNT_W-1:0] s_err_count;
+  // Every event of a source in that cycle, the first one included
+  input [ERR_SOURCES*ERR_CAUSES-1:0] s_err_causes;
+  input [ERR_SOURCES*ERR_COUNT_W-1:0] s_err_count;
 
   // Pins and page queries, to the page's OS home bank
   output [NUM_BANKS-1:0] m_pin_valid;

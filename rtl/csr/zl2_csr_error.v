@@ -51,9 +51,9 @@ module zl2_csr_error #(
   input [ERR_SOURCES-1:0] s_err_valid;
   input [ERR_SOURCES*ERR_CAUSE_W-1:0] s_err_cause;
   input [ERR_SOURCES*LINE_ADDR_W-1:0] s_err_addr;
-  // Every event of a bank in that cycle, the first one included
-  input [NUM_BANKS*ERR_CAUSES-1:0] s_err_causes;
-  input [NUM_BANKS*ERR_COUNT_W-1:0] s_err_count;
+  // Every event of a source in that cycle, the first one included
+  input [ERR_SOURCES*ERR_CAUSES-1:0] s_err_causes;
+  input [ERR_SOURCES*ERR_COUNT_W-1:0] s_err_count;
 
   // Command events
   input pin_fail_event;
@@ -89,8 +89,8 @@ module zl2_csr_error #(
   reg [ERR_SOURCES-1:0] err_valid_in_reg;
   reg [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause_in_reg;
   reg [ERR_SOURCES*LINE_ADDR_W-1:0] err_addr_in_reg;
-  reg [NUM_BANKS*ERR_CAUSES-1:0] err_causes_in_reg;
-  reg [NUM_BANKS*ERR_COUNT_W-1:0] err_count_in_reg;
+  reg [ERR_SOURCES*ERR_CAUSES-1:0] err_causes_in_reg;
+  reg [ERR_SOURCES*ERR_COUNT_W-1:0] err_count_in_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -108,8 +108,7 @@ module zl2_csr_error #(
   end
 
   // IRQ_STATUS bits set this cycle, the number of events, and the lowest
-  // source for the log. A bank gives every cause and the count of its events,
-  // a bridge has one event at a time.
+  // source for the log
   reg [IRQ_BITS-1:0] irq_set;
   reg [ERR_TOTAL_W-1:0] err_events;
   reg first_found;
@@ -134,16 +133,9 @@ module zl2_csr_error #(
     for (source = ERR_SOURCES - 1; source >= 0; source = source - 1) begin
       cause = err_cause_in_reg[source*ERR_CAUSE_W+:ERR_CAUSE_W];
       if (err_valid_in_reg[source]) begin
-        if (source < NUM_BANKS) begin
-          irq_set = irq_set | err_causes_in_reg[source*ERR_CAUSES+:ERR_CAUSES];
-          err_events = err_events
-              + {{(ERR_TOTAL_W - ERR_COUNT_W) {1'b0}}, err_count_in_reg[source*ERR_COUNT_W+:ERR_COUNT_W]};
-        end else begin
-          if (cause < IRQ_BITS) begin
-            irq_set = irq_set | ({{(IRQ_BITS - 1) {1'b0}}, 1'b1} << cause);
-          end
-          err_events = err_events + {{(ERR_TOTAL_W - 1) {1'b0}}, 1'b1};
-        end
+        irq_set = irq_set | err_causes_in_reg[source*ERR_CAUSES+:ERR_CAUSES];
+        err_events = err_events
+            + {{(ERR_TOTAL_W - ERR_COUNT_W) {1'b0}}, err_count_in_reg[source*ERR_COUNT_W+:ERR_COUNT_W]};
         first_found = 1'b1;
         number = (source < NUM_BANKS) ? source : BRIDGE_SOURCE_BASE + source - NUM_BANKS;
         first_source = number[ERR_SOURCE_W-1:0];

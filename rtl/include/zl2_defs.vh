@@ -40,7 +40,7 @@ localparam LINE_IN_PAGE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
 localparam LINES_PER_PAGE = 1 << LINE_IN_PAGE_W;
 
 // Error events: a cause mask with one bit per IRQ_STATUS bit, and a count of
-// the events of one bank in one cycle
+// the events of one bank or bridge in one cycle
 localparam ERR_CAUSES = 8;
 localparam ERR_COUNT_W = 3;
 

@@ -67,7 +67,9 @@ module zl2_mem #(
     m_axi_rready,
     m_err_valid,
     m_err_cause,
-    m_err_addr
+    m_err_addr,
+    m_err_causes,
+    m_err_count
 );
 
   `include "zl2_defs.vh"
@@ -163,10 +165,13 @@ module zl2_mem #(
   input m_axi_rvalid;
   output m_axi_rready;
 
-  // Error events
+  // Error events, the first one of a cycle with its address
   output m_err_valid;
   output [ERR_CAUSE_W-1:0] m_err_cause;
   output [LINE_ADDR_W-1:0] m_err_addr;
+  // Every event of that cycle, the first one included
+  output [ERR_CAUSES-1:0] m_err_causes;
+  output [ERR_COUNT_W-1:0] m_err_count;
 
   // Bank number of a bank endpoint
   function automatic [BANK_W-1:0] ep_bank;
@@ -621,47 +626,38 @@ module zl2_mem #(
 
   // Error events
 
-  // One event leaves per cycle. A second event of a cause that is already
-  // waiting is dropped, because it would set the same IRQ_STATUS bit and
-  // only the first error is logged.
-  reg read_err_pending_reg;
-  reg [LINE_ADDR_W-1:0] read_err_addr_reg;
-  reg write_err_pending_reg;
-  reg [LINE_ADDR_W-1:0] write_err_addr_reg;
-  reg err_turn_reg;
+  // A read error and a write error of the same cycle leave together, and the
+  // read error is the first one, whose address goes with the event.
+  reg read_err_reg;
+  reg write_err_reg;
+  reg [LINE_ADDR_W-1:0] err_addr_reg;
 
   wire read_err_event = r_fire && m_axi_rlast && r_line_error;
-  wire write_err_event = write_error;
-  wire send_read_err = read_err_pending_reg && (!write_err_pending_reg || !err_turn_reg);
-  wire send_write_err = write_err_pending_reg && !send_read_err;
-  wire read_err_keep = read_err_pending_reg && !send_read_err;
-  wire write_err_keep = write_err_pending_reg && !send_write_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_err_pending_reg <= 1'b0;
-      write_err_pending_reg <= 1'b0;
-      err_turn_reg <= 1'b0;
+      read_err_reg  <= 1'b0;
+      write_err_reg <= 1'b0;
     end else begin
-      read_err_pending_reg  <= read_err_keep || read_err_event;
-      write_err_pending_reg <= write_err_keep || write_err_event;
-      if (send_read_err || send_write_err) begin
-        err_turn_reg <= send_read_err;
-      end
+      read_err_reg  <= read_err_event;
+      write_err_reg <= write_error;
     end
   end
 
   always @(posedge clk) begin
-    if (read_err_event && !read_err_keep) begin
-      read_err_addr_reg <= read_addr_reg[m_axi_rid];
-    end
-    if (write_err_event && !write_err_keep) begin
-      write_err_addr_reg <= write_error_addr;
+    if (read_err_event || write_error) begin
+      err_addr_reg <= read_err_event ? read_addr_reg[m_axi_rid] : write_error_addr;
     end
   end
 
-  assign m_err_valid = send_read_err || send_write_err;
-  assign m_err_cause = send_read_err ? CAUSE_AXI_READ : CAUSE_AXI_WRITE;
-  assign m_err_addr  = send_read_err ? read_err_addr_reg : write_err_addr_reg;
+  wire [ERR_CAUSES-1:0] read_err_bit = {{(ERR_CAUSES - 1) {1'b0}}, read_err_reg} << CAUSE_AXI_READ;
+  wire [ERR_CAUSES-1:0] write_err_bit = {{(ERR_CAUSES - 1) {1'b0}}, write_err_reg} << CAUSE_AXI_WRITE;
+
+  assign m_err_valid = read_err_reg || write_err_reg;
+  assign m_err_cause = read_err_reg ? CAUSE_AXI_READ : CAUSE_AXI_WRITE;
+  assign m_err_addr = err_addr_reg;
+  assign m_err_causes = read_err_bit | write_err_bit;
+  assign m_err_count = {{(ERR_COUNT_W - 1) {1'b0}}, read_err_reg}
+      + {{(ERR_COUNT_W - 1) {1'b0}}, write_err_reg};
 
 endmodule

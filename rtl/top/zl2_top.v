@@ -364,8 +364,8 @@ module zl2_top #(
   wire [ERR_SOURCES-1:0] err_valid;
   wire [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
   wire [ERR_SOURCES*LINE_ADDR_W-1:0] err_addr;
-  wire [NUM_BANKS*ERR_CAUSES-1:0] err_causes;
-  wire [NUM_BANKS*ERR_COUNT_W-1:0] err_count;
+  wire [ERR_SOURCES*ERR_CAUSES-1:0] err_causes;
+  wire [ERR_SOURCES*ERR_COUNT_W-1:0] err_count;
 
   // Migration permits, pins and page queries
   wire [NUM_BANKS-1:0] arb_req_valid;
@@ -770,7 +770,9 @@ module zl2_top #(
       .m_axi_rready(m_axi0_rready),
       .m_err_valid(err_valid[NUM_BANKS+0]),
       .m_err_cause(err_cause[(NUM_BANKS+0)*ERR_CAUSE_W+:ERR_CAUSE_W]),
-      .m_err_addr(err_addr[(NUM_BANKS+0)*LINE_ADDR_W+:LINE_ADDR_W])
+      .m_err_addr(err_addr[(NUM_BANKS+0)*LINE_ADDR_W+:LINE_ADDR_W]),
+      .m_err_causes(err_causes[(NUM_BANKS+0)*ERR_CAUSES+:ERR_CAUSES]),
+      .m_err_count(err_count[(NUM_BANKS+0)*ERR_COUNT_W+:ERR_COUNT_W])
   );
 
   zl2_mem #(
@@ -831,7 +833,9 @@ module zl2_top #(
       .m_axi_rready(m_axi1_rready),
       .m_err_valid(err_valid[NUM_BANKS+1]),
       .m_err_cause(err_cause[(NUM_BANKS+1)*ERR_CAUSE_W+:ERR_CAUSE_W]),
-      .m_err_addr(err_addr[(NUM_BANKS+1)*LINE_ADDR_W+:LINE_ADDR_W])
+      .m_err_addr(err_addr[(NUM_BANKS+1)*LINE_ADDR_W+:LINE_ADDR_W]),
+      .m_err_causes(err_causes[(NUM_BANKS+1)*ERR_CAUSES+:ERR_CAUSES]),
+      .m_err_count(err_count[(NUM_BANKS+1)*ERR_COUNT_W+:ERR_COUNT_W])
   );
 
   zl2_csr #(

@@ -264,7 +264,7 @@ class Bench:
 
     async def inject(self, events):
         """Raise error events in one clk cycle and let them settle. An event is (source, cause, line)
-        or, for a bank, (source, cause, line, more) with the causes of its other events."""
+        or (source, cause, line, more) with the causes of the source's other events."""
         dut = self.dut
         sources = self.banks + 2
         events = [event if len(event) == 4 else (*event, ()) for event in events]
@@ -274,15 +274,12 @@ class Bench:
             valid |= 1 << source
             cause_bits |= cause << (4 * source)
             addr_bits |= line << (LINE_ADDR_W * source)
-            if source < self.banks:
-                mask = 0
-                for each in [cause] + list(more):
-                    if each < IRQ_BITS:
-                        mask |= 1 << each
-                causes_bits |= mask << (IRQ_BITS * source)
-                count_bits |= (1 + len(more)) << (ERR_COUNT_W * source)
-            else:
-                assert not more, "a bridge has one event at a time"
+            mask = 0
+            for each in [cause] + list(more):
+                if each < IRQ_BITS:
+                    mask |= 1 << each
+            causes_bits |= mask << (IRQ_BITS * source)
+            count_bits |= (1 + len(more)) << (ERR_COUNT_W * source)
         dut.s_err_valid.value = valid
         dut.s_err_cause.value = cause_bits
         dut.s_err_addr.value = addr_bits
@@ -292,8 +289,8 @@ class Bench:
         dut.s_err_valid.value = 0
         dut.s_err_cause.value = self.rng.getrandbits(4 * sources)
         dut.s_err_addr.value = self.rng.getrandbits(LINE_ADDR_W * sources)
-        dut.s_err_causes.value = self.rng.getrandbits(IRQ_BITS * self.banks)
-        dut.s_err_count.value = self.rng.getrandbits(ERR_COUNT_W * self.banks)
+        dut.s_err_causes.value = self.rng.getrandbits(IRQ_BITS * sources)
+        dut.s_err_count.value = self.rng.getrandbits(ERR_COUNT_W * sources)
         self.model.error_events(events)
         await self.settle()
 
@@ -306,10 +303,15 @@ class Bench:
         events = []
         for source in self.rng.sample(range(self.banks + 2), self.rng.randint(1, 3)):
             more = ()
+            cause = self.rng.randrange(regs.IRQ_MAINT_DONE)
             if source < self.banks and self.rng.random() < 0.3:
                 more = tuple(self.rng.randrange(regs.IRQ_PIN_FAILED) for _ in range(self.rng.randint(1, 3)))
-            events.append((source, self.rng.randrange(regs.IRQ_MAINT_DONE),
-                           self.rng.getrandbits(LINE_ADDR_W), more))
+            elif source >= self.banks:
+                # A bridge meets a read error, a write error or both
+                cause = self.rng.choice((regs.IRQ_AXI_READ, regs.IRQ_AXI_WRITE))
+                if cause == regs.IRQ_AXI_READ and self.rng.random() < 0.5:
+                    more = (regs.IRQ_AXI_WRITE,)
+            events.append((source, cause, self.rng.getrandbits(LINE_ADDR_W), more))
         return events
 
     def check_config_outputs(self):
@@ -542,6 +544,12 @@ async def test_two_events_of_one_bank(dut):
     await bench.inject([(0, regs.IRQ_ECC, 0x10, (regs.IRQ_TAG_PARITY, regs.IRQ_ECC)),
                         (bench.banks - 1, regs.IRQ_POISON_FLUSH, 0x20, (regs.IRQ_REMAP_PARITY,)),
                         (bench.banks, regs.IRQ_AXI_READ, 0x30)])
+    for addr in (IRQ_STATUS, ERR_INFO, ERR_ADDR_LO):
+        await check_read(bench, addr)
+    # A read and a write error of one bridge in one cycle, after a clear
+    await check_write(bench, ERR_ADDR_HI, 0)
+    await check_write(bench, IRQ_STATUS, 0xFF)
+    await bench.inject([(bench.banks + 1, regs.IRQ_AXI_READ, 0x3456, (regs.IRQ_AXI_WRITE,))])
     for addr in (IRQ_STATUS, ERR_INFO, ERR_ADDR_LO):
         await check_read(bench, addr)
     # The count saturates at 255

@@ -2,6 +2,7 @@
 
 import logging
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -239,6 +240,10 @@ class Bench:
         self.generation = {line: 0 for line in self.lines}
         self.cycle = 0
         self.errors_seen = []
+        self.axi_errors = []
+        self.both_error_cycles = 0
+        self.b_error_run = 0
+        self.longest_b_error_run = 0
         self.bad_reads = 0
         self.bad_writes = 0
         self.reads_done = 0
@@ -271,6 +276,8 @@ class Bench:
         self.write_done_seq = {line: 0 for line in self.lines}
         self.aw_lines = {}
         self.aw_writes = {}
+        self.ar_lines = {}
+        self.r_failed = {}
         self.awaiting_aw = {}
         self.blocked = {line: False for line in self.lines}
         self.acked = {line: False for line in self.lines}
@@ -462,12 +469,14 @@ class Bench:
     # ------------------------------------------------------------------
     # AXI monitor
 
-    def check_ar(self, address, arlen, arsize, arburst):
+    def check_ar(self, arid, address, arlen, arsize, arburst):
         assert (arlen, arsize, arburst) == (1, 5, 1), "AR is not one INCR line burst"
         assert address % 64 == 0, "AR address not line aligned"
         assert self.delivered_reads, "AR without a queued read"
         read = self.delivered_reads.pop(0)
         assert address >> 6 == read.line, "AR out of queue order or for a wrong line"
+        self.ar_lines[arid] = read.line
+        self.r_failed[arid] = False
         assert self.write_done_seq[read.line] >= read.need_write, \
             f"read of line {read.line:#x} issued before the earlier write got its B response"
         self.credits_owed[read.bank] += 1
@@ -489,9 +498,24 @@ class Bench:
         slow = write is not None and write.answered
         return self.rng.randint(*(self.slow_b if slow else self.fast_b))
 
+    def check_r(self, rid, rresp, rlast):
+        """A burst with an error on any beat is one AXI read error, counted on its last beat."""
+        assert rid in self.ar_lines, "R for an ID with no read"
+        self.r_failed[rid] = self.r_failed[rid] or rresp != 0
+        if not rlast:
+            return False
+        self.reads_in_flight -= 1
+        line = self.ar_lines.pop(rid)
+        if self.r_failed.pop(rid):
+            self.axi_errors.append((CAUSE_READ, line))
+            return True
+        return False
+
     def check_b(self, bid, bresp):
         assert bid in self.aw_lines, "B for an ID with no write"
         line = self.aw_lines.pop(bid)
+        if bresp != 0:
+            self.axi_errors.append((CAUSE_WRITE, line))
         write = self.aw_writes.pop(bid)
         write.b_cycle = self.cycle
         write.b_error = bresp != 0
@@ -501,10 +525,15 @@ class Bench:
             assert bresp != 0
             self.bad_writes += 1
 
-    def check_err(self, cause, address):
-        assert cause in (CAUSE_READ, CAUSE_WRITE), f"error cause {cause}"
+    def check_err(self, cause, address, causes, count):
+        """One cycle of error events: a read error goes first and carries its address."""
+        reported = [each for each in (CAUSE_READ, CAUSE_WRITE) if causes >> each & 1]
+        assert causes & ~(1 << CAUSE_READ | 1 << CAUSE_WRITE) == 0, f"error causes {causes:#x}"
+        assert reported and cause == reported[0], f"error cause {cause} with causes {causes:#x}"
+        assert count == len(reported), f"error count {count} with causes {causes:#x}"
         assert address in self.bad_lines, f"error reported for good line {address:#x}"
         self.errors_seen.append((cause, address))
+        self.errors_seen.extend((each, None) for each in reported[1:])
 
 
 def drive_flits(bench, dut, probability):
@@ -565,21 +594,29 @@ async def clock_bench(bench, dut, read_rate, write_rate, cycles):
         if dut.m_ring_dat_valid.value == 1 and dat_ready:
             bench.check_dat(int(dut.m_ring_dat_flit.value))
         if dut.m_err_valid.value == 1:
-            bench.check_err(int(dut.m_err_cause.value), int(dut.m_err_addr.value))
+            bench.check_err(int(dut.m_err_cause.value), int(dut.m_err_addr.value),
+                            int(dut.m_err_causes.value), int(dut.m_err_count.value))
 
         # AXI handshakes in this cycle
         if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
-            bench.check_ar(int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
+            bench.check_ar(int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
+                           int(dut.m_axi_arlen.value),
                            int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value))
         if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
             bench.check_aw(int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value),
                            int(dut.m_axi_awlen.value), int(dut.m_axi_awsize.value),
                            int(dut.m_axi_awburst.value))
-        if (dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1
-                and dut.m_axi_rlast.value == 1):
-            bench.reads_in_flight -= 1
+        read_error = False
+        write_error = False
+        if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1:
+            read_error = bench.check_r(int(dut.m_axi_rid.value), int(dut.m_axi_rresp.value),
+                                       int(dut.m_axi_rlast.value))
         if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1:
+            write_error = int(dut.m_axi_bresp.value) != 0
             bench.check_b(int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value))
+        bench.both_error_cycles += read_error and write_error
+        bench.b_error_run = bench.b_error_run + 1 if write_error else 0
+        bench.longest_b_error_run = max(bench.longest_b_error_run, bench.b_error_run)
 
         # New traffic and the flits for the next edge
         bench.generate(read_rate, write_rate)
@@ -728,3 +765,32 @@ async def test_maintenance_writes(dut):
     assert held.overtaken > 0, "no B response overtook another"
     assert max(bench.ack_latency) <= 8, f"plain WR_ACK latencies {bench.ack_latency}"
     assert any(cause == CAUSE_WRITE for cause, _ in bench.errors_seen), "no AXI write error logged"
+
+
+@cocotb.test()
+async def test_error_count(dut):
+    """Write errors on B in back-to-back cycles beside read errors: each AXI error is one event."""
+    bench, ram = await start(dut, 37, 0.0)
+    bench.ring_busy = 0.0
+    bench.bad_lines.update(bench.lines)
+
+    # The memory holds every B response to the next multiple of the period and
+    # then returns them one per cycle, while reads keep R busy
+    period = 48
+    ram.write_if.b_channel.delay_of = lambda bid: period - bench.cycle % period
+    await clock_bench(bench, dut, 1.0, 1.0, 12 * period)
+    await drain(bench, dut)
+
+    reported = Counter(cause for cause, _ in bench.errors_seen)
+    expected = Counter(cause for cause, _ in bench.axi_errors)
+    dut._log.info("AXI errors %s, events %s, B errors back to back %d, cycles with both %d",
+                  dict(expected), dict(reported), bench.longest_b_error_run, bench.both_error_cycles)
+    assert bench.longest_b_error_run >= 8, \
+        f"at most {bench.longest_b_error_run} B errors back to back"
+    assert bench.both_error_cycles >= 3, f"{bench.both_error_cycles} cycles with both errors"
+    assert reported[CAUSE_READ] == expected[CAUSE_READ], \
+        f"{reported[CAUSE_READ]} read error events for {expected[CAUSE_READ]} AXI read errors"
+    assert reported[CAUSE_WRITE] == expected[CAUSE_WRITE], \
+        f"{reported[CAUSE_WRITE]} write error events for {expected[CAUSE_WRITE]} AXI write errors"
+    assert bench.errors_seen[0] == bench.axi_errors[0], \
+        f"first event {bench.errors_seen[0]}, first AXI error {bench.axi_errors[0]}"
