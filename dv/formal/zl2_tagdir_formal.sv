@@ -392,7 +392,6 @@ module zl2_tagdir_formal #(
   wire le_trk;
   wire [TRK_W-1:0] le_trk_index;
   wire [TRK_STATE_W-1:0] le_trk_state;
-  wire le_trk_record;
   wire le_victim;
   wire [TAG_W-1:0] le_ev_tag;
   wire [NUM_CORES-1:0] le_ev_sharers;
@@ -463,7 +462,6 @@ module zl2_tagdir_formal #(
       .dec_trk(le_trk),
       .dec_trk_index(le_trk_index),
       .dec_trk_state(le_trk_state),
-      .dec_trk_record(le_trk_record),
       .dec_victim(le_victim),
       .dec_ev_tag(le_ev_tag),
       .dec_ev_sharers(le_ev_sharers),

@@ -138,7 +138,15 @@ module zl2_tagdir_checker #(
     input logic e_b_valid,
     input logic e_b_fix,
     input logic [EOP_KIND_W-1:0] e_b_kind,
-    input logic e_b_record
+    input logic e_b_record,
+    input logic e_fix,
+    input logic [EOP_KIND_W-1:0] e_kind,
+    input logic e_trk_valid,
+    input logic [SET_W-1:0] trk_cmd_set,
+    input logic [TAG_W-1:0] trk_cmd_tag,
+    input logic [3:0] trk_state[TRACKER_ENTRIES],
+    input logic [SET_W-1:0] trk_set[TRACKER_ENTRIES],
+    input logic [TAG_W-1:0] trk_tag[TRACKER_ENTRIES]
 );
 
   `include "zl2_defs.vh"
@@ -188,15 +196,36 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_poison_valid && !ev_poison_ready |=> ev_poison_valid && $stable(ev_poison_addr));
 
+  // Tracker entries on a line, from the entries themselves
+  localparam logic [3:0] T_MISS = 4'd1;
+  localparam logic [3:0] T_RESV = 4'd9;
+
+  logic [TRACKER_ENTRIES-1:0] trk_record_on_cmd_line;
+
+  always_comb begin
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      trk_record_on_cmd_line[i] = trk_state[i] == T_MISS && trk_set[i] == trk_cmd_set
+          && trk_tag[i] == trk_cmd_tag;
+    end
+  end
+
+  // A pending-miss record takes a free or reserved entry. An exchange may
+  // also put its carried record into the entry of the record that it closes
+  // on the same line.
+  logic e_exchange_cmd;
+
+  assign e_exchange_cmd = e_trk_valid && !e_fix && e_kind == EOP_EXCHANGE;
+
   a_tracker_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmd_valid && trk_cmd_state == 4'd1
-      |-> !trk_busy[trk_cmd_index] || trk_reserved[trk_cmd_index]);
+      trk_cmd_valid && trk_cmd_state == T_MISS
+      |-> !trk_busy[trk_cmd_index] || trk_reserved[trk_cmd_index]
+          || (e_exchange_cmd && trk_record_on_cmd_line[trk_cmd_index]));
 
   // A tracker reservation takes a free entry
   a_tracker_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmd_valid && trk_cmd_state == 4'd9 |-> !trk_busy[trk_cmd_index]);
+      trk_cmd_valid && trk_cmd_state == T_RESV |-> !trk_busy[trk_cmd_index]);
 
   // The engine's ready drops only when it takes an operation
   a_engine_ready_held :
@@ -673,5 +702,13 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .e_b_valid(u_pipe.u_engine.b_valid_reg),
     .e_b_fix(u_pipe.u_engine.b_fix_reg),
     .e_b_kind(u_pipe.u_engine.op_kind),
-    .e_b_record(u_pipe.u_engine.op_record[1+REQ_KIND_W+CORE_W+TXN_W-1])
+    .e_b_record(u_pipe.u_engine.op_record[1+REQ_KIND_W+CORE_W+TXN_W-1]),
+    .e_fix(u_pipe.u_engine.c_fix_reg),
+    .e_kind(u_pipe.u_engine.c_kind_reg),
+    .e_trk_valid(u_pipe.u_engine.le_trk_valid),
+    .trk_cmd_set(trk_cmd_set),
+    .trk_cmd_tag(trk_cmd_tag),
+    .trk_state(u_tracker.state_reg),
+    .trk_set(u_tracker.set_reg),
+    .trk_tag(u_tracker.tag_reg)
 );

@@ -854,7 +854,6 @@ module zl2_tagdir_engine #(
   wire dec_trk;
   wire [TRK_W-1:0] dec_trk_index;
   wire [TRK_STATE_W-1:0] dec_trk_state;
-  wire dec_trk_record;
   wire dec_victim;
   wire [TAG_W-1:0] dec_ev_tag;
   wire [NUM_CORES-1:0] dec_ev_sharers;
@@ -992,7 +991,6 @@ module zl2_tagdir_engine #(
       .dec_trk(dec_trk),
       .dec_trk_index(dec_trk_index),
       .dec_trk_state(dec_trk_state),
-      .dec_trk_record(dec_trk_record),
       .dec_victim(dec_victim),
       .dec_ev_tag(dec_ev_tag),
       .dec_ev_sharers(dec_ev_sharers),
@@ -1055,9 +1053,6 @@ module zl2_tagdir_engine #(
   assign le_rd_way = dec_data_way;
   assign le_rd_poisoned = dec_poison;
 
-  // Record answered with an install or quarantine is not echoed
-  wire [REC_W-1:0] c_rsp_record = dec_trk_record ? {REC_W{1'b0}} : dec_record;
-
   // D to F, answers, repair pass and held ways
   zl2_tagdir_engine_answer #(
       .NUM_BANKS(NUM_BANKS),
@@ -1077,7 +1072,7 @@ module zl2_tagdir_engine #(
       .c_addr(c_addr_reg),
       .c_cpn(c_cpn_reg),
       .c_line(c_line_reg),
-      .c_rsp_record(c_rsp_record),
+      .c_rsp_record(dec_record),
       .dec_ok(dec_ok),
       .dec_present(dec_present),
       .dec_way(dec_way),

@@ -62,7 +62,6 @@ module zl2_tagdir_engine_decide #(
     dec_trk,
     dec_trk_index,
     dec_trk_state,
-    dec_trk_record,
     dec_victim,
     dec_ev_tag,
     dec_ev_sharers,
@@ -143,7 +142,6 @@ module zl2_tagdir_engine_decide #(
   output dec_trk;
   output [TRK_W-1:0] dec_trk_index;
   output [TRK_STATE_W-1:0] dec_trk_state;
-  output dec_trk_record;
   output dec_victim;
   output [TAG_W-1:0] dec_ev_tag;
   output [NUM_CORES-1:0] dec_ev_sharers;
@@ -179,7 +177,6 @@ module zl2_tagdir_engine_decide #(
   reg dec_trk;
   reg [TRK_W-1:0] dec_trk_index;
   reg [TRK_STATE_W-1:0] dec_trk_state;
-  reg dec_trk_record;
   reg dec_victim;
   reg [TAG_W-1:0] dec_ev_tag;
   reg [NUM_CORES-1:0] dec_ev_sharers;
@@ -208,7 +205,6 @@ module zl2_tagdir_engine_decide #(
       dec_trk = 1'b1;
       dec_trk_index = trk_resv_index;
       dec_trk_state = T_MISS;
-      dec_trk_record = 1'b1;
     end
   endtask
 
@@ -234,7 +230,6 @@ module zl2_tagdir_engine_decide #(
     dec_trk = 1'b0;
     dec_trk_index = trk_resv_index;
     dec_trk_state = T_FREE;
-    dec_trk_record = 1'b0;
     dec_victim = 1'b0;
     dec_ev_tag = victim_entry[E_TAG_LSB+:TAG_W];
     dec_ev_sharers = victim_entry[E_SHARERS_LSB+:NUM_CORES];
@@ -362,7 +357,6 @@ module zl2_tagdir_engine_decide #(
               dec_trk = 1'b1;
               dec_trk_index = record_open ? trk_look_index : trk_resv_index;
               dec_trk_state = T_MISS;
-              dec_trk_record = 1'b1;
             end
             if (set_bad) begin
               dec_ok = 1'b0;

@@ -682,6 +682,55 @@ async def engine_exchange(dut):
 
 
 @cocotb.test()
+async def engine_exchange_own_record(dut):
+    """An exchange on a missing line with an open pending-miss record answers that record and
+    puts its carried record into the record's tracker entry, leaving the reserved entry for a
+    later record. The frame holds a second record, and every miss is answered at the end."""
+    bench = await engine_started(dut, SEED + 25)
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    line = {index: (page << 6) | index for index in (5, 9)}
+    bench.home.hold_fills = True
+    own = (RD_SHARED, 7, bench.agents[3].new_request(7, RD_SHARED, line[5]))
+    await bench.run(200)
+    other = (RD_UNIQUE, 2, bench.agents[1].new_request(2, RD_UNIQUE, line[9]))
+    await bench.run(200)
+    for index in (5, 9):
+        check(line[index] in bench.home.entries, f"the miss of line {index} never reached the home")
+    rsp = await bench.op(EOP_TRK_RESERVE, page, 0)
+    check(rsp["ok"], f"tracker reservation refused: {rsp}")
+    await set_lock(bench, page)
+    await bench.run(20)
+
+    # The partner's record of the same index arrives with the exchange
+    carried = (RD_UNIQUE, 4, 11)
+    rsp = await bench.op(EOP_EXCHANGE, page, 5, record_valid=1, record_kind=carried[0],
+                         record_core=carried[1], record_txn=carried[2])
+    check(rsp["ok"] and not rsp["present"] and not rsp["quarantined"], f"exchange: {rsp}")
+    record = (rsp["record_kind"], rsp["record_core"], rsp["record_txn"])
+    check(rsp["record_valid"] and record == own,
+          f"exchange answered record {rsp['record_valid']} {record}, expected the open {own}")
+    answers = await scan(bench, page, (5, 9))
+    for index, got in answers.items():
+        check(got["record_valid"] and not got["present"], f"scan of line {index} after the exchange: {got}")
+    rsp = await bench.op(EOP_EXTRACT, page, 5)
+    record = (rsp["record_kind"], rsp["record_core"], rsp["record_txn"])
+    check(rsp["record_valid"] and record == carried, f"carried record not installed: {rsp}")
+
+    # The own record comes back through the entry that the exchange left reserved
+    rsp = await bench.op(EOP_INSTALL, page, 5, record_valid=1, record_kind=own[0],
+                         record_core=own[1], record_txn=own[2])
+    check(rsp["ok"], f"install of the answered record: {rsp}")
+    await bench.run(20)
+    await set_lock(bench, page, valid=0)
+    bench.home.hold_fills = False
+    await bench.drain()
+    check(bench.model.state(own[1], line[5]) != "I", "the miss of line 5 was never answered")
+    check(bench.model.state(other[1], line[9]) != "I", "the miss of line 9 was never answered")
+    await bench.flush_cores()
+    await bench.read_back(list(line.values()), core=1)
+
+
+@cocotb.test()
 async def lock_record_count(dut):
     """The record count of a lock frame takes a pending-miss record in the cycle it opens and
     drops it in the cycle it closes (a_lock_records_exact checks every cycle)."""
