@@ -473,12 +473,17 @@ Three more things keep that address short. The demand pick that selects the
 choice is the source order alone, without the write buffer, array and scrub
 checks, because when those close stage A lane E needs more room and picks
 nothing anyway. Whether an entry's frame has drained (no open record and no
-busy entry in the lock report) is registered, one cycle behind the report,
-which is safe because the mover queues no extraction of a frame in the
-cycles around its lock and unlock. And the pick drives only the address and
-the write bit. The picked entry keeps its place until the end of stage B,
-because a push only takes an entry that was free at A, so stage B reads the
-entry's other fields through the registered select.
+busy entry in the lock report) is registered, one cycle behind the report.
+This is safe because the mover queues no extraction of a frame in the
+cycles around its lock and unlock, and because under the lock the report
+turns busy again only through the swap's own work on an index whose line
+has already left. For example, when a line that found no way goes to the
+eviction buffer at index 3, an extraction at index 7 picked while the bit
+still lags goes beside lane D without a tracker lookup, which is right,
+since no tracker entry holds its line. And the pick drives only the
+address and the write bit. The picked entry keeps its place until the end
+of stage B, because a push only takes an entry that was free at A, so stage
+B reads the entry's other fields through the registered select.
 
 The data array is one single-port macro per sub-bank. A read started at C
 reaches its macro at D, and a write issued at D reaches it at E, so an

@@ -320,7 +320,10 @@ Weaknesses found
      - An extraction of a frame that has not drained needs the tracker's one
        look port, which lane E has only in a cycle without a lane-D pick.
        It cost the initiator's stream 31 cycles in test_mig_latency
-       [b4_64k-swap_latency]. A per-line busy report would need no lookup.
+       [b4_64k-swap_latency]. The same holds after the drain, for every
+       later extraction of a frame into which the swap has installed a
+       carried record, and while an eviction of its own waits for its write.
+       A per-line busy report would need no lookup.
    * - commits behind the swap's own evictions
      - xf_drained also waits for the write of an eviction that the swap
        itself made before the drain ended, which holds the commits until its

@@ -129,18 +129,12 @@ module zl2_tagdir_checker #(
     input logic [ENGINE_QUEUE-1:0] queue_le_take,
     input logic [ENGINE_QUEUE-1:0] queue_replay_take,
     input logic [ENGINE_QUEUE-1:0] queue_held,
-    input logic [3:0] le_d_sub,
-    input logic [CPN_W-1:0] le_sel_cpn,
-    input logic [1:0] lock_valid,
-    input logic [2*CPN_W-1:0] lock_frame,
-    input logic [1:0] lock_busy,
-    input logic [2*LOCK_RECORDS_W-1:0] lock_records,
-    input logic e_b_valid,
-    input logic e_b_fix,
-    input logic [EOP_KIND_W-1:0] e_b_kind,
-    input logic e_b_record,
+    input logic e_go,
     input logic e_fix,
     input logic [EOP_KIND_W-1:0] e_kind,
+    input logic e_own_ports,
+    input logic [SET_W-1:0] e_set,
+    input logic [TAG_W-1:0] e_tag,
     input logic e_trk_valid,
     input logic [SET_W-1:0] trk_cmd_set,
     input logic [TAG_W-1:0] trk_cmd_tag,
@@ -197,15 +191,19 @@ module zl2_tagdir_checker #(
       ev_poison_valid && !ev_poison_ready |=> ev_poison_valid && $stable(ev_poison_addr));
 
   // Tracker entries on a line, from the entries themselves
+  localparam logic [3:0] T_FREE = 4'd0;
   localparam logic [3:0] T_MISS = 4'd1;
   localparam logic [3:0] T_RESV = 4'd9;
 
   logic [TRACKER_ENTRIES-1:0] trk_record_on_cmd_line;
+  logic [TRACKER_ENTRIES-1:0] trk_on_e_line;
 
   always_comb begin
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       trk_record_on_cmd_line[i] = trk_state[i] == T_MISS && trk_set[i] == trk_cmd_set
           && trk_tag[i] == trk_cmd_tag;
+      trk_on_e_line[i] = trk_state[i] != T_FREE && trk_state[i] != T_RESV && trk_set[i] == e_set
+          && trk_tag[i] == e_tag;
     end
   end
 
@@ -538,25 +536,14 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (entry_queued & ~taken_past_other & queue_held) == '0);
 
-  // The engine registers whether an entry's frame has drained. An extraction
-  // or exchange without a record that went beside a lane-D pick must have
-  // found its frame drained by the live lock report too.
-  logic live_clear;
-
-  always_comb begin
-    live_clear = 1'b0;
-    for (int f = 0; f < 2; f++) begin
-      if (lock_valid[f] && lock_frame[f*CPN_W+:CPN_W] == le_sel_cpn && !lock_busy[f]
-          && lock_records[f*LOCK_RECORDS_W+:LOCK_RECORDS_W] == '0) begin
-        live_clear = 1'b1;
-      end
-    end
-  end
-
+  // Lane E looks the tracker up only when lane D has nothing at C. An
+  // extraction or exchange that goes ahead without the lookup must find no
+  // entry on its own line, neither a busy line nor an open record. Other
+  // lines of its frame may have entries by then.
   a_queue_clear_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      e_b_valid && !e_b_fix && (e_b_kind == EOP_EXTRACT || e_b_kind == EOP_EXCHANGE) && !e_b_record
-      && $past(|le_d_sub) |-> $past(live_clear));
+      e_valid && e_go && !e_fix && (e_kind == EOP_EXTRACT || e_kind == EOP_EXCHANGE) && !e_own_ports
+      |-> trk_on_e_line == '0);
 
   c_queue_lane_e_passes :
   cover property (@(posedge clk) disable iff (!rst_n) (queue_le_take & taken_past_other) != '0);
@@ -693,18 +680,12 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .queue_le_take({ENGINE_QUEUE{u_pipe.u_engine.op_take}} & u_pipe.u_engine.le_sel),
     .queue_replay_take({ENGINE_QUEUE{u_pipe.eng_take}} & u_pipe.u_engine.replay_sel),
     .queue_held(u_pipe.u_engine.entry_held),
-    .le_d_sub(u_pipe.u_engine.le_d_sub),
-    .le_sel_cpn(u_pipe.u_engine.le_sel_cpn),
-    .lock_valid(u_pipe.u_engine.lock_valid),
-    .lock_frame(u_pipe.u_engine.lock_frame),
-    .lock_busy(u_pipe.u_engine.lock_busy),
-    .lock_records(u_pipe.u_engine.lock_records),
-    .e_b_valid(u_pipe.u_engine.b_valid_reg),
-    .e_b_fix(u_pipe.u_engine.b_fix_reg),
-    .e_b_kind(u_pipe.u_engine.op_kind),
-    .e_b_record(u_pipe.u_engine.op_record[1+REQ_KIND_W+CORE_W+TXN_W-1]),
+    .e_go(u_pipe.u_engine.c_go),
     .e_fix(u_pipe.u_engine.c_fix_reg),
     .e_kind(u_pipe.u_engine.c_kind_reg),
+    .e_own_ports(u_pipe.u_engine.own_ports),
+    .e_set(u_pipe.u_engine.c_set),
+    .e_tag(u_pipe.u_engine.c_tag),
     .e_trk_valid(u_pipe.u_engine.le_trk_valid),
     .trk_cmd_set(trk_cmd_set),
     .trk_cmd_tag(trk_cmd_tag),

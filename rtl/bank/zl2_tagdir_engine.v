@@ -444,9 +444,13 @@ module zl2_tagdir_engine #(
   // Per-entry readiness. A drained locked frame without open records needs
   // no tracker lookup. Whether an entry's frame is drained is registered, so
   // the lock report stays off lane E's tag read address. The bit lags the
-  // report by one cycle. It can only be wrongly set in the cycle after an
-  // unlock or in the first cycles of a lock, and the mover queues no
-  // extraction of the frame at either time.
+  // report by one cycle. It is stale after an unlock and in the first cycles
+  // of a lock, when the mover queues no extraction of the frame, and in the
+  // cycle after the report turns busy again under the lock. Only the swap's
+  // own work on an index whose line has already left does that, such as a
+  // line without a place going to the eviction buffer or a carried record
+  // being installed, so an extraction of another index still finds no
+  // tracker entry on its line.
   function automatic frame_clear_of;
     input [CPN_W-1:0] cpn;
     integer f;

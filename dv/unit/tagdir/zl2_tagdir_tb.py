@@ -1209,6 +1209,135 @@ async def lanes_oldest_fit(dut):
     check(passed["count"] > 0, "lane E never took an operation past an older one")
 
 
+def stale_clear_monitor(bench, frame):
+    """Count extractions picked beside lane D while the lock report of their frame was busy:
+    the swap's own eviction had just put a line of the frame into the eviction buffer."""
+    engine = bench.dut.u_pipe.u_engine
+    record_bit = len(engine.op_record.value) - 1
+    counts = {"stale": 0}
+    last = {"beside_busy": False}
+
+    def sample():
+        if (last["beside_busy"] and int(engine.b_valid_reg.value) and not int(engine.b_fix_reg.value)
+                and int(engine.op_kind.value) in (EOP_EXTRACT, EOP_EXCHANGE)
+                and not engine.op_record.value.to_unsigned() >> record_bit & 1):
+            counts["stale"] += 1
+        busy = int(engine.lock_busy.value) & 1 or int(engine.lock_records.value) & ((1 << LOCK_RECORDS_W) - 1)
+        last["beside_busy"] = bool(int(engine.le_d_sub.value) and int(engine.le_sel_cpn.value) == frame
+                                   and busy)
+
+    bench.samplers.append(sample)
+    return counts
+
+
+@cocotb.test()
+async def lanes_evict_under_lock(dut):
+    """Under a drained lock and demand traffic, lines that have no place are evicted between
+    extractions of the frame's other lines, which may go beside lane D while the eviction
+    makes the lock report busy. Then an open pending-miss record of the frame is extracted
+    under the same traffic. Every line and the record's miss are checked at the end."""
+    bench = await engine_started(dut, SEED + 32, ready_rate=0.8)
+    pages = bench.pages(13)
+    frame_page, local = pages[0], pages[1:]
+    engine = dut.u_pipe.u_engine
+    dirty = [(frame_page << 6) | index for index in range(12)]
+    clean = [(frame_page << 6) | index for index in range(16, 24)]
+    for number, line in enumerate(dirty):
+        await make_dirty(bench, number % bench.num_banks, line)
+    for number, line in enumerate(clean):
+        await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    values = {line: line_value(bench, line) for line in dirty}
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+
+    # Lines to evict, as if they had arrived with the swap and found no way
+    evicted = {}
+    for line in dirty:
+        rsp = await bench.op(EOP_EXTRACT, frame_page, line & 63)
+        check(rsp["ok"] and rsp["present"] and rsp["dirty"] and rsp["line"] == values[line],
+              f"extract of {line:#x}: {rsp}")
+        evicted[line] = rsp
+    counts = stale_clear_monitor(bench, frame_page)
+    bench.pool = [(page << 6) | offset for page in local for offset in (0, 1, 2, 3, 17, 42)]
+    bench.traffic = True
+    absent = [(frame_page << 6) | index for index in range(32, 40)]
+    for rounds, line in enumerate(dirty):
+        got = evicted[line]
+        evict = bench.issue(EOP_EVICT, frame_page, line & 63, dirty=1, line_valid=1, line=got["line"])
+
+        # The extractions go into the queue once the eviction has been picked, so that some
+        # are still waiting when the eviction reaches the lock report
+        idents = {}
+        for _ in range(2000):
+            if evict in bench.eop_answers:
+                break
+            await bench.step()
+            if not idents and int(engine.b_valid_reg.value) and int(engine.op_kind.value) == EOP_EVICT:
+                idents = {other: bench.issue(EOP_EXTRACT, frame_page, other & 63) for other in clean + absent}
+        rsp = await bench.answer(evict)
+        if not idents:
+            idents = {other: bench.issue(EOP_EXTRACT, frame_page, other & 63) for other in clean + absent}
+        check(rsp["ok"], f"round {rounds}: evict of {line:#x}: {rsp}")
+        bench.reserved.discard((bench.frame_set(frame_page, line & 63), got["way"]))
+        extracted = {}
+        for other, ident in idents.items():
+            rsp = await bench.answer(ident)
+            if other in clean:
+                check(rsp["ok"] and rsp["present"] and rsp["line"] == line_value(bench, other),
+                      f"round {rounds}: extract of {other:#x}: {rsp}")
+                extracted[other] = rsp
+            else:
+                check(not rsp["present"] and not rsp["record_valid"],
+                      f"round {rounds}: extract of the absent {other:#x}: {rsp}")
+        await reinstall(bench, frame_page, extracted, f"round {rounds}")
+        for _ in range(2000):
+            if not int(engine.lock_busy.value) & 1:
+                break
+            await bench.step()
+        check(not int(engine.lock_busy.value) & 1,
+              f"round {rounds}: the eviction of {line:#x} never left the buffer")
+    dut._log.info(f"{counts['stale']} extractions picked beside lane D with the lock report busy")
+    check(counts["stale"] > 0, "no extraction went beside lane D while the eviction made the report busy")
+
+    # A record of the frame, opened before the lock, leaves with its extraction
+    await bench.drain()
+    await set_lock(bench, 0, valid=0)
+    record_line = (frame_page << 6) | 40
+    bench.home.hold_fills = True
+    txn = bench.agents[3].new_request(7, RD_SHARED, record_line)
+    await bench.run(200)
+    check(record_line in bench.home.entries, "the miss never reached the home")
+    await set_lock(bench, frame_page)
+    await bench.run(20)
+    bench.traffic = True
+    idents = {other: bench.issue(EOP_EXTRACT, frame_page, other & 63) for other in clean + [record_line]}
+    extracted = {}
+    for other, ident in idents.items():
+        rsp = await bench.answer(ident)
+        if other == record_line:
+            check((rsp["record_valid"], rsp["record_kind"], rsp["record_core"], rsp["record_txn"])
+                  == (1, RD_SHARED, 7, txn), f"record not extracted: {rsp}")
+        else:
+            check(rsp["ok"] and rsp["present"], f"extract of {other:#x} with the record: {rsp}")
+            extracted[other] = rsp
+    await reinstall(bench, frame_page, extracted, "record round")
+    rsp = await bench.op(EOP_TRK_RESERVE, frame_page, 0)
+    check(rsp["ok"], f"tracker reservation refused: {rsp}")
+    rsp = await bench.op(EOP_INSTALL, frame_page, 40, record_valid=1, record_kind=RD_SHARED,
+                         record_core=7, record_txn=txn)
+    check(rsp["ok"], f"record install: {rsp}")
+    bench.traffic = False
+    await bench.run(100)
+    await set_lock(bench, 0, valid=0)
+    bench.home.hold_fills = False
+    await bench.drain()
+    check(bench.model.state(7, record_line) != "I", "the miss of the moved record was never answered")
+    await bench.flush_cores()
+    await bench.read_back(bench.pool + dirty + clean + [record_line])
+
+
 async def tagdir_reset(bench, cycles=4):
     """A clk reset: the bench's models forget their state, memory keeps what was written."""
     dut = bench.dut
