@@ -444,9 +444,13 @@ module zl2_tagdir_engine #(
   // Per-entry readiness. A drained locked frame without open records needs
   // no tracker lookup. Whether an entry's frame is drained is registered, so
   // the lock report stays off lane E's tag read address. The bit lags the
-  // report by one cycle. It can only be wrongly set in the cycle after an
-  // unlock or in the first cycles of a lock, and the mover queues no
-  // extraction of the frame at either time.
+  // report by one cycle. It is stale after an unlock and in the first cycles
+  // of a lock, when the mover queues no extraction of the frame, and in the
+  // cycle after the report turns busy again under the lock. Only the swap's
+  // own work on an index whose line has already left does that, such as a
+  // line without a place going to the eviction buffer or a carried record
+  // being installed, so an extraction of another index still finds no
+  // tracker entry on its line.
   function automatic frame_clear_of;
     input [CPN_W-1:0] cpn;
     integer f;
@@ -854,7 +858,6 @@ module zl2_tagdir_engine #(
   wire dec_trk;
   wire [TRK_W-1:0] dec_trk_index;
   wire [TRK_STATE_W-1:0] dec_trk_state;
-  wire dec_trk_record;
   wire dec_victim;
   wire [TAG_W-1:0] dec_ev_tag;
   wire [NUM_CORES-1:0] dec_ev_sharers;
@@ -992,7 +995,6 @@ module zl2_tagdir_engine #(
       .dec_trk(dec_trk),
       .dec_trk_index(dec_trk_index),
       .dec_trk_state(dec_trk_state),
-      .dec_trk_record(dec_trk_record),
       .dec_victim(dec_victim),
       .dec_ev_tag(dec_ev_tag),
       .dec_ev_sharers(dec_ev_sharers),
@@ -1055,9 +1057,6 @@ module zl2_tagdir_engine #(
   assign le_rd_way = dec_data_way;
   assign le_rd_poisoned = dec_poison;
 
-  // Record answered with an install or quarantine is not echoed
-  wire [REC_W-1:0] c_rsp_record = dec_trk_record ? {REC_W{1'b0}} : dec_record;
-
   // D to F, answers, repair pass and held ways
   zl2_tagdir_engine_answer #(
       .NUM_BANKS(NUM_BANKS),
@@ -1077,7 +1076,7 @@ module zl2_tagdir_engine #(
       .c_addr(c_addr_reg),
       .c_cpn(c_cpn_reg),
       .c_line(c_line_reg),
-      .c_rsp_record(c_rsp_record),
+      .c_rsp_record(dec_record),
       .dec_ok(dec_ok),
       .dec_present(dec_present),
       .dec_way(dec_way),
