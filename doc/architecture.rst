@@ -246,7 +246,9 @@ credit. It moves to the four-entry home queue, which feeds the bank's own MSHR
 directly, and the bank answers RETRY when that queue is full. A request that
 waits on a locked frame moves to the park buffer (RETRY when it is full). A
 request may keep its slot while it waits for a busy line, a tracker entry or
-an MSHR, because those clear through later lanes only. The MSHR sends nothing
+an MSHR, because those clear through later lanes only. It may also wait in
+its slot behind an earlier request to the same line (Waiting requests),
+since that request leaves its slot by the same rules. The MSHR sends nothing
 on the REQ lane except memory reads.
 
 We rely on one ordering property of the ring and no other. Messages on one
@@ -399,10 +401,11 @@ choice never runs into the stage A pick. The request slots (zl2_bank_ingress)
 pick the next slot a cycle ahead into an offer register, which holds the
 slot's number and a copy of its flit. The offer is loaded while it is empty
 and in the cycle it is taken, from the round-robin pick over the other ready
-slots, or, when none is ready, straight from a request that arrives in that
-cycle. A request to an idle bank is therefore offered in the cycle after its
-ejection as before, and only a slot that waits behind another one or becomes
-ready again after a wait loses a cycle. The slots also register the slot
+slots whose turn it is (Waiting requests), or, when none is ready, straight
+from a request that arrives in that cycle with no earlier request to its
+line held in a slot. A request to an idle bank is therefore offered in the
+cycle after its ejection as before, and only a slot that waits behind
+another one or becomes ready again after a wait loses a cycle. The slots also register the slot
 action of stage C and act on it one cycle later, so a request sent back
 at C is offered again three cycles after C at the earliest, and a finished
 request returns its credit one cycle later. The fill buffer chooses the
@@ -415,6 +418,60 @@ zl2_tagdir_engine, whose ready to the mover depends on its free entries
 only, so the mover loads its next operation without waiting for the pick.
 The queue keeps its entries in fixed places with an age order, so lane E can
 take any entry and not only the oldest.
+
+Waiting requests
+~~~~~~~~~~~~~~~~
+
+A request that stage C cannot serve yet sleeps in its slot. It waits for
+the tracker entry that holds its line, for the eviction entry that holds
+its line, or for any tracker entry when the tracker is full. If every
+sleeper woke at the retire and raced for the line, the round-robin pick
+would hand the line to whichever slot it reached first, and under a steady
+load that can be the same slot every time. The slots therefore keep two
+orders, and only the request whose turn it is wakes.
+
+Requests to one line reach stage C one at a time, in the order in which
+they were placed in their slots. When a request other than MISS or MERGE is
+placed, its line address is compared with the last request of the same line
+that is still held in a slot, and the new slot records that slot as the one
+ahead of it. A slot with a request ahead of it stays out of the pipeline
+pick and the park pick. It is released in the cycle after the request ahead
+has left its slot (finished at C, parked, or moved to a queue). Requests
+placed in one cycle are ordered port 0, port 1, then the local slot. Only
+the first request of a line can therefore sleep on the line's tracker or
+eviction entry, and a retire or a release wakes at most that one slot. A
+request that arrives while an earlier request to its line is held is never
+offered straight from the port.
+
+This gives the bound for a busy line or eviction entry. While a request
+waits in its slot, its line is granted to other slot requests at most once
+for each request to that line that was held in the bank's slots when
+it was placed, so at most the slot count less one times. With four
+requesters looping on one line, a waiting request sees at most three grants
+of the line to others. Merged requests of a fill, replays of parked or
+handed-over requests and the line mover do not come from the slots and are
+outside this count.
+
+A request sent back because the tracker is full joins the tracker queue,
+which is kept as tickets: the slot takes the next ticket, and the queue
+serves one ticket at a time. The slot holding the served ticket (the head)
+wakes when it becomes the head and whenever a tracker entry retires, and
+the other members sleep on. While the queue is not empty no other slot is
+offered to the pipeline, and no request is offered straight from the port.
+The head keeps its ticket while stage C sends it back for a full tracker or
+for another resource (a full response queue, for example). Any other
+outcome, a wait for its line included, ends its turn and the next ticket is
+served. Members are therefore given tracker entries in ticket order, and
+while a request waits in the queue no slot request outside it takes an
+entry, except those that were between the offer register and stage C when
+the queue last became non-empty (at most three).
+
+For example, take four requests to one line placed in slots 0 to 3 in the
+order 1, 0, 2, 3. Slot 1 reaches C first and takes the line. Slot 0 then
+passes C once and sleeps on the line's tracker entry, while slots 2 and 3
+wait behind it without a pass. When the entry retires, slot 0 alone wakes
+and takes the line, and a new request to the line placed in the freed slot
+1 waits behind slot 3.
 
 Picking the two lanes
 ~~~~~~~~~~~~~~~~~~~~~
