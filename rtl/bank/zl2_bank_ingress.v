@@ -5,7 +5,9 @@
 // sent back to its sender. One more slot, without a credit, takes the
 // maintenance commands that start or run again in this bank. A core request
 // to a frame that a swap has locked goes from its slot straight to the
-// park buffer, without a pass through the pipeline.
+// park buffer, without a pass through the pipeline. Requests to one line go
+// to the pipeline in arrival order, each behind the slot ahead of it, and
+// requests sent back for a full tracker wait their turn by ticket.
 module zl2_bank_ingress #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -170,6 +172,111 @@ module zl2_bank_ingress #(
     end
   end
 
+  // Local slot
+  assign s_local_ready = state_reg[LOCAL] == S_FREE;
+  wire local_claim = s_local_valid && s_local_ready;
+
+  // Line order. A request joins behind the last held request of its line,
+  // and requests placed together are ordered port 0, port 1, local slot.
+  reg [N-1:0] held_vec;
+  reg [N-1:0] ahead_valid_reg;
+  reg [SLOT_W-1:0] ahead_reg[0:N-1];
+  reg [N-1:0] last_reg;
+
+  wire [LINE_ADDR_W-1:0] arrival_line[0:2];
+  assign arrival_line[0] = s_req_flit[0*CF_W+CF_ADDR_LSB+:LINE_ADDR_W];
+  assign arrival_line[1] = s_req_flit[1*CF_W+CF_ADDR_LSB+:LINE_ADDR_W];
+  assign arrival_line[2] = s_local_flit[CF_ADDR_LSB+:LINE_ADDR_W];
+
+  reg [2:0] joins;
+  reg [N-1:0] line_match[0:2];
+  reg [2:0] line_hit;
+  reg [SLOT_W-1:0] line_hit_index[0:2];
+  reg [SLOT_W-1:0] join_index[0:2];
+  reg [2:0] arrival_ahead;
+  reg [SLOT_W-1:0] arrival_ahead_index[0:2];
+  reg [2:0] join_last;
+  reg [N-1:0] last_taken;
+
+  always @(*) begin : line_order
+    integer i;
+    integer p;
+    integer q;
+    for (i = 0; i < N; i = i + 1) begin
+      held_vec[i] = state_reg[i] != S_FREE && state_reg[i] != S_OWED && state_reg[i] != S_MISS;
+    end
+    for (p = 0; p < 2; p = p + 1) begin
+      joins[p] = placed[p] && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] != OP_MISS
+          && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] != OP_MERGE;
+      join_index[p] = {SLOT_W{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (claim[p][i]) begin
+          join_index[p] = i[SLOT_W-1:0];
+        end
+      end
+    end
+    joins[2] = local_claim;
+    join_index[2] = LOCAL[SLOT_W-1:0];
+
+    last_taken = {N{1'b0}};
+    for (p = 0; p < 3; p = p + 1) begin
+      line_hit[p] = 1'b0;
+      line_hit_index[p] = {SLOT_W{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        line_match[p][i] = last_reg[i] && held_vec[i]
+            && flit_reg[i][CF_ADDR_LSB+:LINE_ADDR_W] == arrival_line[p];
+        if (line_match[p][i]) begin
+          line_hit[p] = 1'b1;
+          line_hit_index[p] = i[SLOT_W-1:0];
+        end
+      end
+      if (joins[p]) begin
+        last_taken = last_taken | line_match[p];
+      end
+
+      // A request placed earlier in this cycle comes last in its line
+      arrival_ahead[p] = line_hit[p];
+      arrival_ahead_index[p] = line_hit_index[p];
+      for (q = 0; q < p; q = q + 1) begin
+        if (joins[q] && arrival_line[q] == arrival_line[p]) begin
+          arrival_ahead[p] = 1'b1;
+          arrival_ahead_index[p] = join_index[q];
+        end
+      end
+    end
+
+    for (p = 0; p < 3; p = p + 1) begin
+      join_last[p] = joins[p];
+      for (q = p + 1; q < 3; q = q + 1) begin
+        if (joins[q] && arrival_line[q] == arrival_line[p]) begin
+          join_last[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : line_links
+    integer i;
+    integer p;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        ahead_valid_reg[i] <= 1'b0;
+        ahead_reg[i] <= {SLOT_W{1'b0}};
+        last_reg[i] <= 1'b0;
+      end else begin
+        ahead_valid_reg[i] <= ahead_valid_reg[i] && held_vec[ahead_reg[i]];
+        last_reg[i] <= last_reg[i] && held_vec[i] && !last_taken[i];
+        for (p = 0; p < 3; p = p + 1) begin
+          if (joins[p] && join_index[p] == i[SLOT_W-1:0]) begin
+            ahead_valid_reg[i] <= arrival_ahead[p];
+            ahead_reg[i] <= arrival_ahead_index[p];
+            last_reg[i] <= join_last[p];
+          end
+        end
+      end
+    end
+  end
+
   // Core requests to a locked frame. The compare is registered, so a slot
   // qualifies only from its second ready cycle, once the compare has seen
   // its flit.
@@ -236,6 +343,68 @@ module zl2_bank_ingress #(
     end
   end
 
+  // Tracker queue. Only the slot holding the served ticket wakes, and
+  // while any ticket is out no other slot is offered.
+  localparam TICKET_W = SLOT_W + 1;
+  reg [TICKET_W-1:0] ticket_next_reg;
+  reg [TICKET_W-1:0] ticket_serve_reg;
+  reg [TICKET_W-1:0] ticket_reg[0:N-1];
+  reg [N-1:0] queued_reg;
+  reg serve_moved_reg;
+  reg [N-1:0] head_vec;
+  wire park_fire;
+  reg [SLOT_W-1:0] park_pick;
+
+  wire queue_busy = ticket_next_reg != ticket_serve_reg;
+  wire res_queued = queued_reg[res_index_reg];
+  wire queue_join = res_valid_reg && res_action_reg == A_WAIT_ANY && !res_queued;
+  wire res_leaves = res_valid_reg && res_queued && res_action_reg != A_WAIT_ANY
+      && res_action_reg != A_READY;
+  wire park_leaves = park_fire && queued_reg[park_pick];
+  wire queue_hold = queue_busy || queue_join;
+
+  always @(*) begin : queue_head
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      head_vec[i] = queued_reg[i] && ticket_reg[i] == ticket_serve_reg;
+    end
+  end
+
+  // A joining slot is the head at once when no ticket is out
+  wire res_head = res_queued ? head_vec[res_index_reg] : !queue_busy;
+
+  always @(posedge clk) begin : tickets
+    integer i;
+    if (!rst_n) begin
+      ticket_next_reg  <= {TICKET_W{1'b0}};
+      ticket_serve_reg <= {TICKET_W{1'b0}};
+      serve_moved_reg  <= 1'b0;
+    end else begin
+      if (queue_join) begin
+        ticket_next_reg <= ticket_next_reg + {{(TICKET_W - 1) {1'b0}}, 1'b1};
+      end
+      if (res_leaves || park_leaves) begin
+        ticket_serve_reg <= ticket_serve_reg + {{(TICKET_W - 1) {1'b0}}, 1'b1};
+      end
+      serve_moved_reg <= res_leaves || park_leaves;
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        queued_reg[i] <= 1'b0;
+        ticket_reg[i] <= {TICKET_W{1'b0}};
+      end else begin
+        if (queue_join && res_index_reg == i[SLOT_W-1:0]) begin
+          queued_reg[i] <= 1'b1;
+          ticket_reg[i] <= ticket_next_reg;
+        end
+        if ((res_leaves && res_index_reg == i[SLOT_W-1:0])
+            || (park_leaves && park_pick == i[SLOT_W-1:0])) begin
+          queued_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Pipeline pick. A slot that can park is kept from the pipeline while
   // the park buffer has room, and the slot already offered stays out.
   reg offer_valid_reg;
@@ -247,9 +416,11 @@ module zl2_bank_ingress #(
   always @(*) begin : ready_slots
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      park_vec[i] = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i];
+      park_vec[i] = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i]
+          && !ahead_valid_reg[i];
       ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room)
-          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}}) && !offer_slot_reg[i];
+          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}}) && !offer_slot_reg[i]
+          && !ahead_valid_reg[i] && (!queue_hold || head_vec[i]);
     end
   end
 
@@ -257,8 +428,7 @@ module zl2_bank_ingress #(
   // it if its frame has locked since it was picked.
   wire [N-1:0] park_request = park_vec & ~offer_slot_reg;
   wire [N-1:0] park_grant;
-  reg [SLOT_W-1:0] park_pick;
-  wire park_fire = m_park_valid && m_park_ready;
+  assign park_fire = m_park_valid && m_park_ready;
 
   zl2_rr_arb #(
       .N(N)
@@ -315,8 +485,7 @@ module zl2_bank_ingress #(
       end
     end
     for (p = 0; p < 2; p = p + 1) begin
-      arrival_ready[p] = placed[p] && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] != OP_MISS
-          && s_req_flit[p*CF_W+CF_OP_LSB+:OP_W] != OP_MERGE;
+      arrival_ready[p] = joins[p] && !arrival_ahead[p] && !queue_hold;
       arrival_index[p] = {SLOT_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         if (claim[p][i]) begin
@@ -460,10 +629,6 @@ module zl2_bank_ingress #(
     {{(CTRL_AUX_W - CREDIT_CLASS_W) {1'b0}}, CREDIT_REQ}
   };
 
-  // Local slot
-  assign s_local_ready = state_reg[LOCAL] == S_FREE;
-  wire local_claim = s_local_valid && s_local_ready;
-
   // Slot states
   always @(posedge clk) begin : slot_states
     integer i;
@@ -495,7 +660,8 @@ module zl2_bank_ingress #(
             A_FREE: state_reg[i] <= (i == LOCAL) ? S_FREE : S_OWED;
             A_WAIT_LINE:
             state_reg[i] <= res_woken_reg || tracker_retire[res_wait_reg] ? S_READY : S_WAIT_LINE;
-            A_WAIT_ANY: state_reg[i] <= res_woken_reg || |tracker_retire ? S_READY : S_WAIT_ANY;
+            A_WAIT_ANY:
+            state_reg[i] <= res_head && (res_woken_reg || |tracker_retire) ? S_READY : S_WAIT_ANY;
             A_WAIT_EVICT:
             state_reg[i] <= res_woken_reg || evict_release[res_wait_reg[2:0]] ? S_READY : S_WAIT_EVICT;
             A_READY: state_reg[i] <= S_READY;
@@ -506,7 +672,7 @@ module zl2_bank_ingress #(
         if (state_reg[i] == S_WAIT_LINE && tracker_retire[wait_reg[i]]) begin
           state_reg[i] <= S_READY;
         end
-        if (state_reg[i] == S_WAIT_ANY && |tracker_retire) begin
+        if (state_reg[i] == S_WAIT_ANY && head_vec[i] && (|tracker_retire || serve_moved_reg)) begin
           state_reg[i] <= S_READY;
         end
         if (state_reg[i] == S_WAIT_EVICT && evict_release[wait_reg[i][2:0]]) begin
