@@ -17,7 +17,22 @@ module zl2_bank_checker #(
     input logic [CF_W-1:0] rsp_flit,
     input logic [DF_W-1:0] dat_flit,
     input logic s_sb_valid,
-    input logic m_sb_valid
+    input logic m_sb_valid,
+    // Request slots
+    input logic [1:0] slot_req_valid,
+    input logic [2*CF_W-1:0] slot_req_flit,
+    input logic [NUM_CLUSTERS*CREDITS_AGENT_BANK+NUM_BANKS*CREDITS_BANK_BANK:0] slot_claim0,
+    input logic [NUM_CLUSTERS*CREDITS_AGENT_BANK+NUM_BANKS*CREDITS_BANK_BANK:0] slot_claim1,
+    input logic slot_local_claim,
+    input logic [CF_W-1:0] slot_local_flit,
+    input logic slot_take,
+    input logic slot_offer_load,
+    input logic [NUM_CLUSTERS*CREDITS_AGENT_BANK+NUM_BANKS*CREDITS_BANK_BANK:0] slot_offered,
+    input logic slot_res_valid,
+    input logic [5:0] slot_res_index,
+    input logic [2:0] slot_res_action,
+    input logic slot_park,
+    input logic [5:0] slot_park_index
 );
 
   `include "zl2_defs.vh"
@@ -58,6 +73,170 @@ module zl2_bank_checker #(
   a_sideband_answer :
   assert property (@(posedge clk) disable iff (!rst_n) m_sb_valid == $past(s_sb_valid));
 
+  // Slot order, kept here from the slot ports alone. A request is held from
+  // its claim until stage C finishes it or it parks, and the slots act on a
+  // stage C result one cycle after it.
+  localparam SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK + 1;
+  localparam [2:0] ACT_FREE = 3'd0;
+  localparam [2:0] ACT_READY = 3'd1;
+  localparam [2:0] ACT_WAIT_ANY = 3'd3;
+
+  logic [SLOTS-1:0] held;
+  logic [LINE_ADDR_W-1:0] line_of[SLOTS];
+  longint unsigned placed_at[SLOTS];
+  int ahead_at_claim[SLOTS];
+  int passed_by[SLOTS];
+  logic [SLOTS-1:0] in_queue;
+  longint unsigned queued_at[SLOTS];
+  longint unsigned arrivals;
+  longint unsigned joins;
+  logic act_valid;
+  logic [5:0] act_index;
+  logic [2:0] act_action;
+  logic offer_under_queue;
+  logic line_order_broken;
+  logic line_bound_broken;
+  logic [SLOTS-1:0] queue_head;
+  logic queue_open;
+
+  function automatic logic joins_line(input logic [CF_W-1:0] flit);
+    joins_line = flit[CF_OP_LSB+:OP_W] != OP_MISS && flit[CF_OP_LSB+:OP_W] != OP_MERGE;
+  endfunction
+
+  always_comb begin
+    queue_head = '0;
+    queue_open = |in_queue;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (in_queue[i]) begin
+        queue_head[i] = 1'b1;
+        for (int j = 0; j < SLOTS; j++) begin
+          if (in_queue[j] && queued_at[j] < queued_at[i]) queue_head[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A slot taken into the pipeline has no earlier held request of its line
+  always_comb begin
+    line_order_broken = 1'b0;
+    line_bound_broken = 1'b0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (slot_take && slot_offered[j]) begin
+        for (int i = 0; i < SLOTS; i++) begin
+          if (i != j && held[i] && line_of[i] == line_of[j] && placed_at[i] < placed_at[j])
+            line_order_broken = 1'b1;
+        end
+      end
+      if (held[j] && passed_by[j] > ahead_at_claim[j]) line_bound_broken = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [SLOTS-1:0] leaving;
+    logic [2:0] claim_valid;
+    int claim_slot[3];
+    logic [LINE_ADDR_W-1:0] claim_line[3];
+    int ahead;
+    int passed[SLOTS];
+    if (!rst_n) begin
+      held <= '0;
+      in_queue <= '0;
+      arrivals <= 0;
+      joins <= 0;
+      act_valid <= 1'b0;
+      offer_under_queue <= 1'b0;
+    end else begin
+      act_valid  <= slot_res_valid;
+      act_index  <= slot_res_index;
+      act_action <= slot_res_action;
+
+      // Requests that finish at C or park, and the grants they count
+      leaving = '0;
+      if (slot_res_valid && slot_res_action == ACT_FREE) leaving[slot_res_index] = 1'b1;
+      if (slot_park) leaving[slot_park_index] = 1'b1;
+      for (int j = 0; j < SLOTS; j++) passed[j] = passed_by[j];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (leaving[i] && held[i]) begin
+          for (int j = 0; j < SLOTS; j++) begin
+            if (j != i && held[j] && line_of[j] == line_of[i]) passed[j]++;
+          end
+        end
+      end
+      for (int j = 0; j < SLOTS; j++) begin
+        passed_by[j] <= passed[j];
+        if (leaving[j]) held[j] <= 1'b0;
+      end
+
+      // Claims, in port order
+      claim_valid = '0;
+      for (int p = 0; p < 3; p++) begin
+        claim_slot[p] = 0;
+        claim_line[p] = p < 2 ? slot_req_flit[p*CF_W+CF_ADDR_LSB+:LINE_ADDR_W]
+            : slot_local_flit[CF_ADDR_LSB+:LINE_ADDR_W];
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        if (slot_req_valid[0] && slot_claim0[i] && joins_line(slot_req_flit[0+:CF_W])) begin
+          claim_valid[0] = 1'b1;
+          claim_slot[0]  = i;
+        end
+        if (slot_req_valid[1] && slot_claim1[i] && joins_line(slot_req_flit[CF_W+:CF_W])) begin
+          claim_valid[1] = 1'b1;
+          claim_slot[1]  = i;
+        end
+      end
+      if (slot_local_claim) begin
+        claim_valid[2] = 1'b1;
+        claim_slot[2]  = SLOTS - 1;
+      end
+      for (int p = 0; p < 3; p++) begin
+        if (claim_valid[p]) begin
+          ahead = 0;
+          for (int j = 0; j < SLOTS; j++) begin
+            if (held[j] && !leaving[j] && line_of[j] == claim_line[p]) ahead++;
+          end
+          for (int q = 0; q < p; q++) begin
+            if (claim_valid[q] && claim_line[q] == claim_line[p]) ahead++;
+          end
+          held[claim_slot[p]] <= 1'b1;
+          line_of[claim_slot[p]] <= claim_line[p];
+          placed_at[claim_slot[p]] <= arrivals * 4 + longint'(p);
+          ahead_at_claim[claim_slot[p]] <= ahead;
+          passed_by[claim_slot[p]] <= 0;
+        end
+      end
+      arrivals <= arrivals + 1;
+
+      // Tracker queue
+      if (act_valid && act_action == ACT_WAIT_ANY && !in_queue[act_index]) begin
+        in_queue[act_index] <= 1'b1;
+        queued_at[act_index] <= joins;
+        joins <= joins + 1;
+      end
+      if (act_valid && in_queue[act_index] && act_action != ACT_WAIT_ANY
+          && act_action != ACT_READY) begin
+        in_queue[act_index] <= 1'b0;
+      end
+      if (slot_park && in_queue[slot_park_index]) in_queue[slot_park_index] <= 1'b0;
+      if (slot_offer_load) begin
+        offer_under_queue <= queue_open || (act_valid && act_action == ACT_WAIT_ANY);
+      end
+    end
+  end
+
+  // Requests to one line pass the pipeline in the order they were placed
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_order_broken);
+
+  // While a request is held, its line is granted to others at most once for
+  // each request of that line held when it was placed
+  a_line_grant_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_bound_broken);
+
+  // While requests wait for a tracker entry, only the earliest is offered
+  a_tracker_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_take && offer_under_queue && queue_open |-> slot_offered == queue_head);
+
 endmodule
 
 bind zl2_bank zl2_bank_checker #(
@@ -80,5 +259,19 @@ bind zl2_bank zl2_bank_checker #(
     .rsp_flit(m_ring_rsp_flit),
     .dat_flit(m_ring_dat_flit),
     .s_sb_valid(s_sb_valid),
-    .m_sb_valid(m_sb_valid)
+    .m_sb_valid(m_sb_valid),
+    .slot_req_valid(u_ingress.s_req_valid),
+    .slot_req_flit(u_ingress.s_req_flit),
+    .slot_claim0(u_ingress.claim[0]),
+    .slot_claim1(u_ingress.claim[1]),
+    .slot_local_claim(u_ingress.local_claim),
+    .slot_local_flit(u_ingress.s_local_flit),
+    .slot_take(u_ingress.slot_take),
+    .slot_offer_load(u_ingress.offer_open),
+    .slot_offered(u_ingress.offer_slot_reg),
+    .slot_res_valid(u_ingress.res_valid),
+    .slot_res_index(6'(u_ingress.res_index)),
+    .slot_res_action(u_ingress.res_action),
+    .slot_park(u_ingress.m_park_valid && u_ingress.m_park_ready),
+    .slot_park_index(6'(u_ingress.park_pick))
 );
