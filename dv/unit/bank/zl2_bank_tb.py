@@ -6,6 +6,7 @@ import cocotb
 
 from model.coherence import E, I, M, RD_SHARED, RD_UNIQUE, S, UPGRADE, WRITEBACK
 from zl2_bank_bench import BankBench, Knobs, check
+from zl2_bank_flits import LANE_REQ, OP_CREDIT, OP_RETRY
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 
@@ -793,3 +794,73 @@ async def lost_victims_free_their_entries(dut):
     check(bench.error_answers == 1, "a read of a lost line was not answered with the error flag")
     parity = await bench.sideband_read(PARITY)
     check(parity >= rounds, f"parity counter {parity} after {rounds} inverse parity errors")
+
+
+@cocotb.test()
+async def one_line_four_cores(dut):
+    """Four cores loop read unique, store and writeback on one line, asking again at once."""
+    bench = await started(dut, SEED + 31, store_rate=1.0, ack_delay=(0, 0), snoop_delay=(1, 2),
+                          credit_delay=(0, 0), eject_rate=1.0, ready_rate=1.0)
+    line = bench.pages(1)[0] << 6 | 9
+    cores = (0, 1, 2, 3)
+
+    # Requests of the line in the order they were sent, and the answers each saw
+    outstanding = {}
+    passed = {}
+    worst = []
+
+    send_ctrl = bench.to_bank_ctrl
+
+    def to_bank_ctrl(flit):
+        fields = bench.flits.ctrl_fields(flit)
+        if fields["lane"] == LANE_REQ and fields["addr"] == line:
+            key = (fields["core"], fields["txn"])
+            passed[key] = 0
+            outstanding[key] = len(outstanding)
+        send_ctrl(flit)
+
+    bench.to_bank_ctrl = to_bank_ctrl
+
+    def watch(agent):
+        receive = agent.receive
+
+        def answered(fields, line_bytes=None):
+            key = (fields["core"], fields["txn"])
+            if fields["addr"] == line and key in outstanding and fields["op"] == OP_RETRY:
+                # Sent again later, and counted from then
+                del outstanding[key]
+                del passed[key]
+            elif fields["addr"] == line and key in outstanding and fields["op"] != OP_CREDIT:
+                ahead = outstanding.pop(key)
+                count = passed.pop(key)
+                worst.append(count)
+                check(count <= ahead, f"core {key[0]} tag {key[1]} answered after {count} answers "
+                      f"to others, with {ahead} requests of the line outstanding when it was sent")
+                for other in passed:
+                    passed[other] += 1
+            receive(fields, line_bytes)
+
+        agent.receive = answered
+
+    for agent in bench.agents[:2]:
+        watch(agent)
+
+    issued = {core: 0 for core in cores}
+    for _ in range(2500):
+        for core in cores:
+            agent = bench.agents[core // 2]
+            if any(c == core for c, _ in agent.requests):
+                continue
+            state = bench.model.state(core, line)
+            if state == M:
+                agent.new_request(core, WRITEBACK, line)
+            elif state == I:
+                agent.new_request(core, RD_UNIQUE, line)
+                issued[core] += 1
+        await bench.step()
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back([line])
+    dut._log.info(f"read uniques per core {issued}, most answers to others during one wait "
+                  f"{max(worst)}, {bench.retries} retries")
+    check(min(issued.values()) > 10, f"a core was starved: read uniques per core {issued}")
