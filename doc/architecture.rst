@@ -458,10 +458,13 @@ serves one ticket at a time. The slot holding the served ticket (the head)
 wakes when it becomes the head and whenever a tracker entry retires, and
 the other members sleep on. While the queue is not empty no other slot is
 offered to the pipeline, and no request is offered straight from the port.
-The head keeps its ticket while stage C sends it back for a full tracker or
-for another resource (a full response queue, for example). Any other
-outcome, a wait for its line included, ends its turn and the next ticket is
-served. Members are therefore given tracker entries in ticket order, and
+The head keeps its ticket only while stage C sends it back for a full
+tracker. Any other outcome ends its turn and the next ticket is served,
+including a send-back for a full response queue, eviction buffer, forward
+queue or park buffer and a wait for its line. Such a request takes a new
+ticket if it later finds the tracker full. A head kept for the park buffer
+would otherwise hold every other slot of the bank out of the pipeline until
+the swap's unlock. Members are therefore given tracker entries in ticket order, and
 while a request waits in the queue no slot request outside it takes an
 entry, except those that were between the offer register and stage C when
 the queue last became non-empty (at most three).

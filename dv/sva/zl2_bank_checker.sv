@@ -78,7 +78,6 @@ module zl2_bank_checker #(
   // stage C result one cycle after it.
   localparam SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK + 1;
   localparam [2:0] ACT_FREE = 3'd0;
-  localparam [2:0] ACT_READY = 3'd1;
   localparam [2:0] ACT_WAIT_ANY = 3'd3;
 
   logic [SLOTS-1:0] held;
@@ -212,8 +211,7 @@ module zl2_bank_checker #(
         queued_at[act_index] <= joins;
         joins <= joins + 1;
       end
-      if (act_valid && in_queue[act_index] && act_action != ACT_WAIT_ANY
-          && act_action != ACT_READY) begin
+      if (act_valid && in_queue[act_index] && act_action != ACT_WAIT_ANY) begin
         in_queue[act_index] <= 1'b0;
       end
       if (slot_park && in_queue[slot_park_index]) in_queue[slot_park_index] <= 1'b0;

@@ -358,8 +358,10 @@ module zl2_bank_ingress #(
   wire queue_busy = ticket_next_reg != ticket_serve_reg;
   wire res_queued = queued_reg[res_index_reg];
   wire queue_join = res_valid_reg && res_action_reg == A_WAIT_ANY && !res_queued;
-  wire res_leaves = res_valid_reg && res_queued && res_action_reg != A_WAIT_ANY
-      && res_action_reg != A_READY;
+  // Any outcome but a full tracker ends the turn. A head kept while it
+  // waits for the park buffer, eviction buffer or forward queue would hold
+  // every other slot out for as long as those stay full.
+  wire res_leaves = res_valid_reg && res_queued && res_action_reg != A_WAIT_ANY;
   wire park_leaves = park_fire && queued_reg[park_pick];
   wire queue_hold = queue_busy || queue_join;
 
