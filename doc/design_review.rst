@@ -836,3 +836,33 @@ replay priority of Picking the two lanes (W3).
        changes the records, and that nothing reads the settle count later.
      - xfer two-bank swaps, which compare the count at the end of XF_LOCK
        with the frame's records before any line moves
+
+Ordered wake of waiting requests
+--------------------------------
+
+The change that sends the requests of one line through stage C in arrival
+order and serves a full tracker's waiters by ticket (doc/architecture.rst,
+Waiting requests) was reviewed from a description of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - F1
+     - A maintenance command at the head of the tracker queue is sent back
+       for a full park buffer while its frame is locked. It kept its
+       ticket, so no other slot of the bank was offered until the unlock,
+       and requests to other pages of the swapping bank gained a lock
+       time. A full eviction buffer or forward queue held the bank the
+       same way.
+     - bound not met
+     - Only a send-back for a full tracker keeps the head's ticket. Every
+       other outcome passes the ticket on, and the request takes a new one
+       if it later finds the tracker full.
+     - property a_tracker_queue_order (zl2_bank_checker) with the queue
+       ended on every outcome but a full tracker, over the bank bench
