@@ -415,3 +415,25 @@ Weaknesses found
        about half their cycles at 4 banks, because the four cores' own
        request tags run out first, so the 4-bank high-load figures are near
        the test load.
+   * - grants from outside the slots
+     - The bound of Waiting requests counts slot requests only. Merged
+       requests of a fill, replays of parked or handed-over requests and the
+       line mover can take a line or a tracker entry ahead of a waiting slot
+       request, each within its own limits.
+   * - tracker queue
+     - Up to three slot requests already picked when the queue opens can
+       take a retired entry ahead of it. While the queue is open, requests
+       that need no tracker entry (a stale request, a writeback answered
+       WB_ACK) wait with the rest, and a head refused for another resource
+       starts again at the back.
+   * - a line behind a maintenance command
+     - Requests to a line wait behind a maintenance command of that line
+       that is refused for a full eviction buffer, forward queue or park
+       buffer, for as long as it stays refused. A command by set and way is
+       ordered by the address in its flit, which need not be the line it
+       acts on.
+   * - maintenance slot and free eviction entries
+     - A command refused for a full eviction buffer tries again after its
+       backoff or a release, and a fill, which is offered again as soon as
+       it is refused and ranks above the slots at stage A, can take each
+       freed entry first. No bound is given for that wait.

@@ -1503,6 +1503,39 @@ full models bind them too, but have not run with them yet.
 Each checker has been shown to catch a fault: with one of its assertions
 negated, the module's unit bench fails on it.
 
+Waiting requests
+~~~~~~~~~~~~~~~~
+
+The bound of Waiting requests (doc/architecture.rst) is checked in the bank
+bench. zl2_bank_checker keeps its own record of the slots from their claims,
+the stage C results and the parks, with the line and placing order of each
+request and the members of the tracker queue, and asserts three properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - what it checks
+   * - a_line_order
+     - a slot taken into the pipeline has no earlier held request of its
+       line
+   * - a_line_grant_bound
+     - while a request is held, the requests of its line that finish at C or
+       park are no more than those held when it was placed
+   * - a_tracker_queue_order
+     - an offer loaded while requests wait for a tracker entry is the one
+       that waits longest
+
+Two bank tests drive these cases. one_line_four_cores has four cores loop
+read unique, store and writeback on one line, each asking again at once,
+and checks that before each answer at most one answer went to others for
+each request of the line outstanding when it was sent. On the ingress
+before the line order it fails within its first 110 cycles, and with the
+checker bound a_line_order fires first. full_tracker_turns fills the
+tracker with 48 misses to slow memory, checks that every miss completes,
+and checks that requests did wait in the tracker queue. a_line_grant_bound and
+a_tracker_queue_order have not yet been shown to fail on a faulty ingress.
+
 Equivalence of module splits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

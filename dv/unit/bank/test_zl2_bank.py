@@ -52,7 +52,8 @@ def test_zl2_bank_half_ring_small():
     run_bank("4x64k_256", testcase=["random_traffic", "upgrades_and_writebacks", "reset_mid_traffic",
                                     "fill_credit_deadlock", "ecc_errors", "ecc_error_with_dirty_owner",
                                     "tag_parity", "ecc_counted_once", "two_errors_one_cycle",
-                                    "lost_victims_free_their_entries", "one_line_four_cores"])
+                                    "lost_victims_free_their_entries", "one_line_four_cores",
+                                    "full_tracker_turns"])
 
 
 def test_zl2_bank_maint():

@@ -864,3 +864,22 @@ async def one_line_four_cores(dut):
     dut._log.info(f"read uniques per core {issued}, most answers to others during one wait "
                   f"{max(worst)}, {bench.retries} retries")
     check(min(issued.values()) > 10, f"a core was starved: read uniques per core {issued}")
+
+
+@cocotb.test()
+async def full_tracker_turns(dut):
+    """Misses to slow memory fill the tracker, and the requests sent back for it are served in turn."""
+    bench = await started(dut, SEED + 32, memory_delay=(150, 200), ready_rate=1.0, eject_rate=1.0)
+    pages = bench.pages(12)
+    lines = [(page << 6) | offset for page in pages for offset in range(4)]
+    for index, line in enumerate(lines):
+        request(bench, index % 4, RD_SHARED, line)
+    queued_cycles = 0
+    for _ in range(3000):
+        await bench.step()
+        queued_cycles += int(dut.u_ingress.queue_busy.value)
+    await bench.drain()
+    dut._log.info(f"{bench.model.completed} misses, {queued_cycles} cycles with requests queued for the "
+                  f"tracker, {bench.retries} retries")
+    check(bench.model.completed == len(lines), f"{bench.model.completed} of {len(lines)} misses completed")
+    check(queued_cycles > 0, "the tracker never filled, so no request waited for an entry")
