@@ -363,7 +363,9 @@ module zl2_bank_ingress #(
   // every other slot out for as long as those stay full.
   wire res_leaves = res_valid_reg && res_queued && res_action_reg != A_WAIT_ANY;
   wire park_leaves = park_fire && queued_reg[park_pick];
-  wire queue_hold = queue_busy || queue_join;
+  // A re-join by the head leaves the queue busy anyway, so the hold skips
+  // the queued_reg lookup and stays short in front of the pick
+  wire queue_hold = queue_busy || (res_valid_reg && res_action_reg == A_WAIT_ANY);
 
   always @(*) begin : queue_head
     integer i;
