@@ -864,5 +864,7 @@ Waiting requests) was reviewed from a description of the change.
      - Only a send-back for a full tracker keeps the head's ticket. Every
        other outcome passes the ticket on, and the request takes a new one
        if it later finds the tracker full.
-     - property a_tracker_queue_order (zl2_bank_checker) with the queue
-       ended on every outcome but a full tracker, over the bank bench
+     - No test reaches a refused maintenance command at the head.
+       a_tracker_queue_order (zl2_bank_checker) models the queue with the
+       turn ended on every outcome but a full tracker, and bank
+       full_tracker_turns fills the queue

@@ -1533,8 +1533,10 @@ each request of the line outstanding when it was sent. On the ingress
 before the line order it fails within its first 110 cycles, and with the
 checker bound a_line_order fires first. full_tracker_turns fills the
 tracker with 48 misses to slow memory, checks that every miss completes,
-and checks that requests did wait in the tracker queue. a_line_grant_bound and
-a_tracker_queue_order have not yet been shown to fail on a faulty ingress.
+and checks that requests did wait in the tracker queue. With the queue's
+hold on the pick removed from the ingress, a_tracker_queue_order fires in
+full_tracker_turns. a_line_grant_bound has not yet been shown to fail on
+its own, because every fault tried so far trips a_line_order first.
 
 Equivalence of module splits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
