@@ -1536,7 +1536,8 @@ tracker with 48 misses to slow memory, checks that every miss completes,
 and checks that requests did wait in the tracker queue. With the queue's
 hold on the pick removed from the ingress, a_tracker_queue_order fires in
 full_tracker_turns. a_line_grant_bound has not yet been shown to fail on
-its own, because every fault tried so far trips a_line_order first.
+its own, because the one fault tried (the ingress before the line order)
+trips a_line_order first.
 
 Equivalence of module splits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
