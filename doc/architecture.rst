@@ -455,19 +455,21 @@ outside this count.
 A request sent back because the tracker is full joins the tracker queue,
 which is kept as tickets: the slot takes the next ticket, and the queue
 serves one ticket at a time. The slot holding the served ticket (the head)
-wakes when it becomes the head and whenever a tracker entry retires, and
+wakes when the turn passes to it and whenever a tracker entry retires, and
 the other members sleep on. While the queue is not empty no other slot is
 offered to the pipeline, and no request is offered straight from the port.
+Members are therefore given tracker entries in ticket order, and while a
+request waits in the queue no slot request outside it takes an entry,
+except those that were between the offer register and stage C when the
+queue last became non-empty (at most three).
+
 The head keeps its ticket only while stage C sends it back for a full
 tracker. Any other outcome ends its turn and the next ticket is served,
 including a send-back for a full response queue, eviction buffer, forward
 queue or park buffer and a wait for its line. Such a request takes a new
 ticket if it later finds the tracker full. A head kept for the park buffer
 would otherwise hold every other slot of the bank out of the pipeline until
-the swap's unlock. Members are therefore given tracker entries in ticket order, and
-while a request waits in the queue no slot request outside it takes an
-entry, except those that were between the offer register and stage C when
-the queue last became non-empty (at most three).
+the swap's unlock.
 
 For example, take four requests to one line placed in slots 0 to 3 in the
 order 1, 0, 2, 3. Slot 1 reaches C first and takes the line. Slot 0 then
