@@ -300,9 +300,9 @@ recorded, the table says so.
      - +468.7 (TNS 0)
    * - zl2_bank_ingress
      - ``make synth-unit UNIT=zl2_bank_ingress``
-     - 084e17c
-     - 43,257
-     - +196.5 (TNS 0)
+     - 885af0c
+     - 57,213
+     - +148.2 (TNS 0)
 
 Bank stages
 -----------
