@@ -465,7 +465,8 @@ hit at zero load.
    register (valid, slot and a copy of the flit), so ``slot_valid`` and
    ``slot_flit`` leave the unit from flops and the park room, the
    round-robin pick and the 33-way flit select end there. A request that
-   arrives while no other slot is ready is loaded from the port, so the
+   arrives while no other slot is ready is loaded from the port, unless an
+   earlier request to its line is held or the tracker queue is open, so the
    zero-load hit keeps its latency. The slot states take the slot action of
    stage C from a register and apply the park hand-over last, because both
    come late from stage C.
