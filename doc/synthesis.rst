@@ -300,9 +300,9 @@ recorded, the table says so.
      - +468.7 (TNS 0)
    * - zl2_bank_ingress
      - ``make synth-unit UNIT=zl2_bank_ingress``
-     - 084e17c
-     - 43,257
-     - +196.5 (TNS 0)
+     - 885af0c
+     - 57,213
+     - +148.2 (TNS 0)
 
 Bank stages
 -----------
@@ -465,7 +465,8 @@ hit at zero load.
    register (valid, slot and a copy of the flit), so ``slot_valid`` and
    ``slot_flit`` leave the unit from flops and the park room, the
    round-robin pick and the 33-way flit select end there. A request that
-   arrives while no other slot is ready is loaded from the port, so the
+   arrives while no other slot is ready is loaded from the port, unless an
+   earlier request to its line is held or the tracker queue is open, so the
    zero-load hit keeps its latency. The slot states take the slot action of
    stage C from a register and apply the park hand-over last, because both
    come late from stage C.
