@@ -360,8 +360,45 @@ requests still wait, the entry passes straight to the first of them instead
 of returning to the free pool.
 
 A pending-miss record is line state, so a swap moves it with the frame. The
-destination engine reserves a tracker entry for each record before the line
-stream starts, so the stream never waits for one under the lock.
+receiving bank keeps the records that arrive in a record store of
+TRACKER_ENTRIES (16) slots beside the tracker, which only the line mover
+fills. Demand never takes a slot, so a stream never waits under the lock for
+room that demand holds. Every lookup of the tracker searches the store as
+well, and a later miss, a merge, a writeback, a maintenance command, a fill
+and an engine operation see a record in the store exactly as they would see
+it in the tracker. A line has at most one record, in one of the two places.
+When a record leaves a slot, the slot's index retires like a tracker entry,
+which wakes a maintenance command that waits on the record.
+
+A fill that finds its record in the store still needs a tracker entry for
+the completion ack and the merged requests. It takes a free entry, or, when
+every entry is busy, an entry that holds another line's pending-miss record,
+and that record moves into the fill's slot in the same cycle. The two
+records only trade places, so no lookup sees a difference. The fill is
+replayed only when every tracker entry is busy and none holds a record, and
+such entries finish without the MSHR. We need the trade because demand's
+records can fill the tracker while they wait for MSHR entries, and those
+MSHR entries may belong to the moved records' own misses, which wait for
+exactly these fills.
+
+The store also drains by itself. In a cycle in which the tracker takes no
+command, the record in the lowest occupied slot moves into the lowest free
+tracker entry.
+
+A bank sets a swap lock only while its store holds nothing. All records of
+the locked frame are then in the tracker, so the lock report counts them
+exactly, and a frame can bring at most TRACKER_ENTRIES records to the
+partner, which is what sizes the store. A one-bank swap moves at most that
+many between its two frames. We size from this bound rather than from the 64
+lines of a frame, because 64 slots would need four times the compares and a
+wider count. The wait for an empty store comes before anything is locked,
+so no request waits for it, and it ends once the fills of the earlier swap's
+records have landed or free tracker entries have taken them.
+
+The store is searched at stage B for the line of each lane, with a store
+write of the same cycle taken into account, and the result is registered.
+At C only that registered bit and the slot's fields join the tracker's own
+compare, so the store adds no compare to the stage C decision.
 
 The bridge acknowledges a memory write as soon as the line is in its write
 buffer and holds any later read of the line until the write response. The
@@ -618,7 +655,7 @@ changes any state, and lane D never waits for lane E.
    * - tracker command
      - any operation
      - only with lane D empty at C, at most LANE_E_TRK_QUOTA (2) reserved
-       entries
+       slots of the record store
    * - eviction buffer allocation and data
      - any operation
      - only with lane D empty at C, at most LANE_E_EV_QUOTA (2) entries
@@ -652,12 +689,15 @@ of a lane-E operation then comes at F in a cycle in which lane D sends
 none, because both lanes take three cycles from C to F.
 
 Lane E holds at most LANE_E_EV_QUOTA (2) eviction entries and at most
-LANE_E_TRK_QUOTA (2) reserved tracker entries, and an operation that would
-pass its quota is answered retry. zl2_tagdir_lane counts its own eviction
-entries from the allocation index and the buffer's busy vector, and the
-reserved entries from the tracker's reserved vector. The quotas come from
-Budgets. A demand fill at the test load keeps six eviction entries, which
-its own victims do not fill, and fourteen tracker entries.
+LANE_E_TRK_QUOTA (2) reserved slots of the record store, and an operation
+that would pass its quota is answered retry. zl2_tagdir_lane counts its own
+eviction entries from the allocation index and the buffer's busy vector, and
+zl2_tagdir_engine the reserved slots from the store's reserved vector. The
+quotas come from Budgets. A demand fill at the test load keeps six eviction
+entries, which its own victims do not fill, and all 16 tracker entries,
+because lane E writes records only into the store. The store's slots share
+the tracker's command port, so lane E still writes them only with lane D
+empty at C.
 
 Same-set rule
 ~~~~~~~~~~~~~
@@ -1052,8 +1092,8 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    needed. Both pages are still served during this step.
 4. B and D lock P and P'. New requests to either frame park. Transactions
    already in flight on their lines finish (the drain). Each engine
-   reserves a tracker entry for every pending-miss record of the partner
-   frame, in parallel with the stream of step 5. In
+   reserves a slot of its record store for every pending-miss record of the
+   partner frame, in parallel with the stream of step 5. In
    parallel the four table changes are committed and the new mappings go to
    every agent, and B waits for every commit and every agent ack. The
    commits start only once both frames have drained, so nothing that reads
@@ -1191,7 +1231,7 @@ reservations end before the lock.
        retry when it must close a record and lane D takes the tracker
    * - EOP_INSTALL
      - writes a line into the given way, or a pending-miss record into a
-       reserved tracker entry. A line whose set was quarantined meanwhile, or
+       reserved slot of the record store. A line whose set was quarantined meanwhile, or
        whose way is no longer free, is evicted instead
      - ok, or retry when the eviction buffer is full, lane D takes the
        eviction buffer or the tracker in the same cycle, or lane E holds its
@@ -1211,12 +1251,12 @@ reservations end before the lock.
      - ok
    * - EOP_QUARANTINE
      - quarantines the set, and installs the pending-miss record it carries
-       into a reserved tracker entry
+       into a reserved slot of the record store
      - ok
    * - EOP_TRK_RESERVE, EOP_TRK_RELEASE
-     - reserves or frees one tracker entry for an incoming record
+     - reserves or frees one slot of the record store for an incoming record
      - ok, or retry when lane D writes the tracker in the same cycle or
-       LANE_E_TRK_QUOTA entries are already reserved
+       LANE_E_TRK_QUOTA slots are already reserved
    * - EOP_REPLAY
      - runs a parked or handed-over request in lane D as if it came from an
        ingress slot
@@ -1248,7 +1288,7 @@ two lines.
      - directory and state of the carried line
    * - eop_record_valid, eop_record_kind, eop_record_core, eop_record_txn
      - pending-miss record of the carried line, installed into a reserved
-       tracker entry
+       slot of the record store
    * - eop_line_valid, eop_line
      - the carried line. With eop_line_valid clear the operation only
        extracts and installs the record
@@ -1285,9 +1325,9 @@ if that way is no longer free the carried line is evicted, as for
 EOP_INSTALL. A clean old line with an uncorrectable error gets the repair
 pass of EOP_EXTRACT, which only allocates its eviction entry for the
 back-invalidation, so the carried line in the way is left alone. A carried
-record takes the tracker entry of the record that the extraction closes,
-or a reserved entry when the line had none, so the pass writes the tracker
-once.
+record takes the tracker entry or store slot of the record that the
+extraction closes, or a reserved slot when the line had none, so the pass
+writes the tracker once.
 
 Besides the operations, the mover and the pipeline share four signals. The
 lock frames are compared with the frame of every request at stage C. A
@@ -1334,28 +1374,31 @@ that the pipeline itself holds. Victim choice also skips every line of a
 locked frame, because after the commit such a line would be written back
 under the arriving page's address.
 
-A record that moves with its frame needs a tracker entry at the receiver.
-EOP_TRK_RESERVE moves a free entry to a reserved state, in which it matches
-no line and holds no way, and EOP_INSTALL, EOP_EVICT or EOP_QUARANTINE with a
-record turns a reserved entry into an open pending-miss record. Demand cannot
-take a reserved entry, so a stream never waits for one under the lock.
+A record that moves with its frame goes into the receiver's record store
+(MSHR and pending-miss records). EOP_TRK_RESERVE moves a free slot to a
+reserved state, in which it matches no line, and EOP_INSTALL, EOP_EVICT or
+EOP_QUARANTINE with a record turns a reserved slot into an open pending-miss
+record. EOP_TRK_RELEASE frees a reserved slot that no record used. The store
+is empty at the lock and a frame brings at most TRACKER_ENTRIES records, so a
+reservation always finds a free slot.
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
-own vector has none. XF_LOCK sets the lock, waits the eight cycles and
+own vector has none. XF_LOCK waits until the bank's record store is empty,
+then sets the lock, waits the eight cycles and
 takes the frame's count of open records from the lock report, without
 waiting for the drain. The mover then raises xf_drained once the lock
 report of every frame it has locked has been clear for two cycles, and
 holds it until the unlock. Each bank's XF_STREAM starts its extractions as
 soon as its XF_LOCK is done, whatever the partner's state or its own drain.
 A line still in flight is retried by the pipeline while the other lines
-move. XF_STREAM reserves a tracker entry for each of the partner's
+move. XF_STREAM reserves a store slot for each of the partner's
 records in parallel with the stream, at most LANE_E_TRK_QUOTA ahead of the
 installs,
 each before the line that carries the record is installed, because records
 arrive with their lines. A record that an exchange carries into a set whose
-own record it closes takes that record's entry, and the reserved entry then
-waits for a later record or is released at the unlock. When both frames hold
+own record it closes takes that record's entry or slot, and the reserved
+slot then waits for a later record or is released at the unlock. When both frames hold
 a page, the bank with the
 lower endpoint number extracts the even line indexes and the other bank the
 odd ones, each in order, and the other bank takes each such line with
@@ -1419,7 +1462,7 @@ initiator unlocks once its own stream is done while the partner may still be
 installing the last lines. The partner's engine keeps the MIG_UNLOCK until its
 own XF_STREAM has finished and only then unlocks. The command finishes when
 the park buffer is empty and the partner's MIG_XFER_END has arrived. XF_ABORT drops the locks and
-the reservations, releases any tracker reservation and replays parked
+the reservations, releases any store reservation and replays parked
 requests here.
 
 In a one-bank swap the mover runs both frames, P and P', itself, and its
@@ -1514,7 +1557,7 @@ after its own XF_LOCK, and sends MIG_LOCKED once its mover reports
 xf_drained, without waiting for MIG_STREAM. The commits and both unlocks
 therefore still follow both drains. The record counts of
 MIG_LOCKED and MIG_STREAM are still sent, but the movers do not use them,
-because they reserve tracker entries as the records arrive.
+because they reserve store slots as the records arrive.
 
 A pin goes from zl2_csr to the page's OS home, which reads the forward entry
 and sends MIG_PIN to the bank that holds the page. That bank's initiator side
@@ -2245,11 +2288,12 @@ to a bridge up to five hops away and its ack). At the test load a bank
 misses about one request in ten, so demand holds about three entries, with
 bursts to six, and a quota of two for lane E leaves it six of the eight.
 Demand's misses, snoops and completion acks hold about eight of the 16
-tracker entries at the test load, so two reserved entries for lane E leave
-fourteen. Two of each are also enough for lane E. Reservations that evict
+tracker entries at the test load, and lane E takes none of them, because a
+moved record goes to the record store. Two of each quota are enough for
+lane E. Reservations that evict
 run before the lock, and two entries let them go on at one per 30 cycles.
 Under the lock the stream evicts only lines without a place and reserves a
-tracker entry only for a record that is about to arrive.
+store slot only for a record that is about to arrive.
 
 The counter, remap and placement tables must stay within 3 percent of a
 bank's SRAM bits. We count a bank's SRAM as its data bits without check bits,
@@ -2355,8 +2399,9 @@ The smaller buffers use these default sizes.
      - 2, 1, 4
    * - SNP credits bank to agent, fill credits, writeback credits
      - 1, 1, 1
-   * - MSHR, busy-line tracker, eviction buffer, park buffer, forward queue
-     - 16, 16, 8, 16, 4
+   * - MSHR, busy-line tracker, record store, eviction buffer, park buffer,
+       forward queue
+     - 16, 16, 16, 8, 16, 4
    * - merged requests per MSHR entry
      - 4
    * - outstanding requests per core
@@ -2365,7 +2410,7 @@ The smaller buffers use these default sizes.
      - 32, 16
    * - tag write buffer (WBUF_DEPTH), engine operation queue
      - 12, 4
-   * - lane-E quota of eviction entries, of reserved tracker entries
+   * - lane-E quota of eviction entries, of reserved store slots
        (LANE_E_EV_QUOTA, LANE_E_TRK_QUOTA)
      - 2, 2
    * - lane-E holding register
