@@ -32,6 +32,7 @@ module zl2_tagdir_checker #(
     input logic trk_cmd_valid,
     input logic [3:0] trk_cmd_index,
     input logic [3:0] trk_cmd_state,
+    input logic trk_cmd_store,
     input logic [TRACKER_ENTRIES-1:0] trk_busy,
     input logic [TRACKER_ENTRIES-1:0] trk_reserved,
     input logic eop_valid,
@@ -193,10 +194,10 @@ module zl2_tagdir_checker #(
       trk_cmd_valid && trk_cmd_state == 4'd1
       |-> !trk_busy[trk_cmd_index] || trk_reserved[trk_cmd_index]);
 
-  // A tracker reservation takes a free entry
+  // Reservations are slots of the record store, never tracker entries
   a_tracker_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmd_valid && trk_cmd_state == 4'd9 |-> !trk_busy[trk_cmd_index]);
+      trk_cmd_valid && trk_cmd_state == 4'd9 |-> trk_cmd_store);
 
   // The engine's ready drops only when it takes an operation
   a_engine_ready_held :
@@ -567,6 +568,7 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .trk_cmd_valid(trk_cmd_valid),
     .trk_cmd_index(trk_cmd_index),
     .trk_cmd_state(trk_cmd_state),
+    .trk_cmd_store(trk_cmd_store),
     .trk_busy(trk_busy),
     .trk_reserved(trk_reserved),
     .eop_valid(eop_valid),

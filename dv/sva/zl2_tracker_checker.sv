@@ -9,13 +9,43 @@ module zl2_tracker_checker #(
     input logic rst_n,
     input logic [3:0] state[TRACKER_ENTRIES],
     input logic [CPN_W-1:0] cpn[TRACKER_ENTRIES],
+    input logic [SET_W-1:0] set[TRACKER_ENTRIES],
+    input logic [TAG_W-1:0] tag[TRACKER_ENTRIES],
+    input logic [CORE_W-1:0] core[TRACKER_ENTRIES],
+    input logic [TXN_W-1:0] txn[TRACKER_ENTRIES],
+    input logic [1:0] store_state[TRACKER_ENTRIES],
+    input logic [SET_W-1:0] store_set[TRACKER_ENTRIES],
+    input logic [TAG_W-1:0] store_tag[TRACKER_ENTRIES],
+    input logic [CORE_W-1:0] store_core[TRACKER_ENTRIES],
+    input logic [TXN_W-1:0] store_txn[TRACKER_ENTRIES],
     input logic [2*CPN_W-1:0] lock_frame,
-    input logic [2*LOCK_RECORDS_W-1:0] lock_records
+    input logic [2*LOCK_RECORDS_W-1:0] lock_records,
+    input logic [SET_W-1:0] look_set,
+    input logic [TAG_W-1:0] look_tag,
+    input logic look_store,
+    input logic [3:0] look_index,
+    input logic free_valid,
+    input logic [3:0] free_index,
+    input logic take_valid,
+    input logic [3:0] take_index,
+    input logic cmd_valid,
+    input logic cmd_store,
+    input logic cmd_take,
+    input logic [3:0] cmd_index,
+    input logic [3:0] cmd_state,
+    input logic [SET_W-1:0] cmd_set,
+    input logic [TAG_W-1:0] cmd_tag
 );
 
   `include "zl2_defs.vh"
 
+  localparam logic [3:0] T_FREE = 4'd0;
   localparam logic [3:0] T_MISS = 4'd1;
+  localparam logic [3:0] T_RESV = 4'd9;
+  localparam logic [1:0] S_FREE = 2'd0;
+  localparam logic [1:0] S_RESV = 2'd1;
+  localparam logic [1:0] S_RECORD = 2'd2;
+  localparam int N = TRACKER_ENTRIES;
 
   // Open pending-miss records of each lock frame, counted from the entries
   logic [LOCK_RECORDS_W-1:0] expected[2];
@@ -23,7 +53,7 @@ module zl2_tracker_checker #(
   always_comb begin
     for (int f = 0; f < 2; f++) begin
       expected[f] = '0;
-      for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      for (int i = 0; i < N; i++) begin
         if (state[i] == T_MISS && cpn[i] == lock_frame[f*CPN_W+:CPN_W]) begin
           expected[f] = expected[f] + 1'b1;
         end
@@ -35,6 +65,129 @@ module zl2_tracker_checker #(
   a_lock_records_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       $stable(lock_frame) |-> lock_records == {expected[1], expected[0]});
+
+  // Record store: a fresh search of the lookup line, the records it holds,
+  // lines held twice, and the slot the next drain empties
+  logic fresh_hit;
+  logic [3:0] fresh_slot;
+  int store_records;
+  logic held_twice;
+  logic [3:0] drain_slot;
+
+  always_comb begin
+    fresh_hit = 1'b0;
+    fresh_slot = '0;
+    store_records = 0;
+    held_twice = 1'b0;
+    drain_slot = '0;
+    for (int k = N - 1; k >= 0; k--) begin
+      if (store_state[k] == S_RECORD) begin
+        store_records++;
+        drain_slot = k[3:0];
+        if (store_set[k] == look_set && store_tag[k] == look_tag) begin
+          fresh_hit  = 1'b1;
+          fresh_slot = k[3:0];
+        end
+        for (int j = 0; j < N; j++) begin
+          if (j != k && store_state[j] == S_RECORD && store_set[j] == store_set[k]
+              && store_tag[j] == store_tag[k]) begin
+            held_twice = 1'b1;
+          end
+          if (state[j] != T_FREE && set[j] == store_set[k] && tag[j] == store_tag[k]) begin
+            held_twice = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A line has one record at most, in the entries or in the store
+  a_store_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_twice);
+
+  // The registered search at B finds exactly what a search at C finds
+  a_store_search_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      look_store == fresh_hit && (!fresh_hit || look_index == fresh_slot));
+
+  // Only free, reserved and record states reach a slot, never with a take
+  a_store_command_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_store
+      |-> !cmd_take && (cmd_state == T_FREE || cmd_state == T_RESV || cmd_state == T_MISS));
+
+  // A reservation takes a free slot, so no slot is taken twice
+  a_store_reserve_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_store && cmd_state == T_RESV |-> store_state[cmd_index] == S_FREE);
+
+  // A record goes into a reserved slot or the slot of the record it closes,
+  // and a slot is freed only from a reservation or a closed record
+  a_store_write_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_store && cmd_state != T_RESV
+      |-> store_state[cmd_index] == S_RESV || (look_store && look_index == cmd_index));
+
+  // The B search takes a record command's line from the lookup port
+  a_store_command_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_store && cmd_state == T_MISS |-> cmd_set == look_set && cmd_tag == look_tag);
+
+  // A fill takes its record out of the store into the entry the tracker offered
+  a_take_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_take
+      |-> look_store && take_valid && cmd_index == take_index
+          && cmd_state != T_FREE && cmd_state != T_MISS);
+
+  // The record a take displaces lands in the fill's slot unchanged
+  logic [SET_W-1:0] taken_set;
+  logic [TAG_W-1:0] taken_tag;
+  logic [CORE_W-1:0] taken_core;
+  logic [TXN_W-1:0] taken_txn;
+  assign taken_set  = set[take_index];
+  assign taken_tag  = tag[take_index];
+  assign taken_core = core[take_index];
+  assign taken_txn  = txn[take_index];
+
+  a_take_trade_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_take && !free_valid
+      |=> store_state[$past(look_index)] == S_RECORD
+          && store_set[$past(look_index)] == $past(taken_set)
+          && store_tag[$past(look_index)] == $past(taken_tag)
+          && store_core[$past(look_index)] == $past(taken_core)
+          && store_txn[$past(look_index)] == $past(taken_txn));
+
+  a_take_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_take && free_valid |=> store_state[$past(look_index)] == S_FREE);
+
+  // A cycle without a command moves a record into a free entry, unchanged,
+  // so a record stays in the store only while the tracker is full or busy
+  logic drain_now;
+  logic [SET_W-1:0] drained_set;
+  logic [TAG_W-1:0] drained_tag;
+  logic [CORE_W-1:0] drained_core;
+  logic [TXN_W-1:0] drained_txn;
+  assign drain_now = !cmd_valid && free_valid && store_records != 0;
+  assign drained_set = store_set[drain_slot];
+  assign drained_tag = store_tag[drain_slot];
+  assign drained_core = store_core[drain_slot];
+  assign drained_txn = store_txn[drain_slot];
+
+  a_store_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_now |=> store_records == $past(store_records) - 1
+          && store_state[$past(drain_slot)] == S_FREE
+          && state[$past(free_index)] == T_MISS
+          && set[$past(free_index)] == $past(drained_set)
+          && tag[$past(free_index)] == $past(drained_tag)
+          && core[$past(free_index)] == $past(drained_core)
+          && txn[$past(free_index)] == $past(drained_txn));
+
+  c_store_trade :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_take && !free_valid);
 
 endmodule
 
@@ -48,6 +201,30 @@ bind zl2_tracker zl2_tracker_checker #(
     .rst_n(rst_n),
     .state(state_reg),
     .cpn(cpn_reg),
+    .set(set_reg),
+    .tag(tag_reg),
+    .core(core_reg),
+    .txn(txn_reg),
+    .store_state(store_state_reg),
+    .store_set(store_set_reg),
+    .store_tag(store_tag_reg),
+    .store_core(store_core_reg),
+    .store_txn(store_txn_reg),
     .lock_frame(lock_frame),
-    .lock_records(lock_records)
+    .lock_records(lock_records),
+    .look_set(look_set),
+    .look_tag(look_tag),
+    .look_store(look_store),
+    .look_index(look_index),
+    .free_valid(free_valid),
+    .free_index(free_index),
+    .take_valid(take_valid),
+    .take_index(take_index),
+    .cmd_valid(cmd_valid),
+    .cmd_store(cmd_store),
+    .cmd_take(cmd_take),
+    .cmd_index(cmd_index),
+    .cmd_state(cmd_state),
+    .cmd_set(cmd_set),
+    .cmd_tag(cmd_tag)
 );

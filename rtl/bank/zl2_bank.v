@@ -611,6 +611,7 @@ module zl2_bank #(
   // Tag and directory block
   wire [1:0] lock_busy;
   wire [2*LOCK_RECORDS_W-1:0] lock_records;
+  wire store_empty;
   wire [SET_W-1:0] rsv_set;
   wire [WAYS-1:0] rsv_ways;
   wire tagdir_init_done;
@@ -753,6 +754,7 @@ module zl2_bank #(
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
       .lock_records(lock_records),
+      .store_empty(store_empty),
       .park_valid(park_valid),
       .park_ready(park_ready),
       .park_flit(park_flit),
@@ -984,6 +986,7 @@ module zl2_bank #(
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),
       .lock_records(lock_records),
+      .store_empty(store_empty),
       .park_valid(mover_park_valid),
       .park_ready(park_ready),
       .park_flit(mover_park_flit),

@@ -81,6 +81,7 @@ module zl2_mig_xfer #(
     lock_frame,
     lock_busy,
     lock_records,
+    store_empty,
     park_valid,
     park_ready,
     park_flit,
@@ -166,6 +167,7 @@ module zl2_mig_xfer #(
   output [2*CPN_W-1:0] lock_frame;
   input [1:0] lock_busy;
   input [2*LOCK_RECORDS_W-1:0] lock_records;
+  input store_empty;
   input park_valid;
   output park_ready;
   input [CF_W-1:0] park_flit;
@@ -194,6 +196,7 @@ module zl2_mig_xfer #(
   localparam PH_SCAN = 4'd1;
   localparam PH_RESERVE = 4'd2;
   localparam PH_LOCK_SETTLE = 4'd3;
+  localparam PH_LOCK_WAIT = 4'd4;
   localparam PH_STREAM = 4'd6;
   localparam PH_RELEASE = 4'd7;
   localparam PH_DRAIN = 4'd8;
@@ -884,11 +887,7 @@ module zl2_mig_xfer #(
             case (xf_cmd_op)
               XF_SCAN: phase_reg <= PH_SCAN;
               XF_RESERVE: phase_reg <= PH_RESERVE;
-              XF_LOCK: begin
-                lock_reg   <= {xf_cmd_partner_ep == own_ep, 1'b1};
-                settle_reg <= LOCK_SETTLE_CYCLES[3:0];
-                phase_reg  <= PH_LOCK_SETTLE;
-              end
+              XF_LOCK: phase_reg <= PH_LOCK_WAIT;
               XF_STREAM: begin
                 empty_reg <= xf_cmd_empty;
                 trk_issued_reg <= {TRK_COUNT_W{1'b0}};
@@ -909,6 +908,15 @@ module zl2_mig_xfer #(
         PH_SCAN, PH_RESERVE: begin
           if (!seq_running && ops_idle) begin
             phase_reg <= PH_DONE;
+          end
+        end
+        // The lock waits for an empty record store, so that the partner's
+        // records always find room there
+        PH_LOCK_WAIT: begin
+          if (store_empty) begin
+            lock_reg   <= {local_reg, 1'b1};
+            settle_reg <= LOCK_SETTLE_CYCLES[3:0];
+            phase_reg  <= PH_LOCK_SETTLE;
           end
         end
         // XF_LOCK ends after the settle, not at the drain. No record opens

@@ -99,6 +99,7 @@ module zl2_tagdir #(
     lock_frame,
     lock_busy,
     lock_records,
+    store_empty,
     park_valid,
     park_ready,
     park_flit,
@@ -265,6 +266,8 @@ module zl2_tagdir #(
   input [2*CPN_W-1:0] lock_frame;
   output [1:0] lock_busy;
   output [2*LOCK_RECORDS_W-1:0] lock_records;
+  // No record or reservation in the record store
+  output store_empty;
   output park_valid;
   input park_ready;
   output [CF_W-1:0] park_flit;
@@ -613,6 +616,16 @@ module zl2_tagdir #(
   wire [TRK_W-1:0] trk_free_index;
   wire trk_resv_valid;
   wire [TRK_W-1:0] trk_resv_index;
+  wire trk_take_valid;
+  wire [TRK_W-1:0] trk_take_index;
+  wire trk_store_free_valid;
+  wire [TRK_W-1:0] trk_store_free_index;
+  wire trk_store_empty;
+  wire trk_look_lane;
+  wire trk_look_store;
+  wire [2*TAG_W-1:0] trk_busy_tag;
+  wire trk_cmd_store;
+  wire trk_cmd_take;
   wire [SET_W-1:0] trk_look_set;
   wire [TAG_W-1:0] trk_look_tag;
   wire trk_look_match;
@@ -678,6 +691,16 @@ module zl2_tagdir #(
       .free_index(trk_free_index),
       .resv_valid(trk_resv_valid),
       .resv_index(trk_resv_index),
+      .take_valid(trk_take_valid),
+      .take_index(trk_take_index),
+      .store_free_valid(trk_store_free_valid),
+      .store_free_index(trk_store_free_index),
+      .store_empty(trk_store_empty),
+      .look_lane(trk_look_lane),
+      .look_store(trk_look_store),
+      .busy_tag(trk_busy_tag),
+      .cmd_store(trk_cmd_store),
+      .cmd_take(trk_cmd_take),
       .look_set(trk_look_set),
       .look_tag(trk_look_tag),
       .look_match(trk_look_match),
@@ -1001,6 +1024,15 @@ module zl2_tagdir #(
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
       .trk_busy_set(trk_busy_set),
+      .trk_busy_tag(trk_busy_tag),
+      .trk_look_lane(trk_look_lane),
+      .trk_look_store(trk_look_store),
+      .trk_take_valid(trk_take_valid),
+      .trk_take_index(trk_take_index),
+      .trk_store_free_valid(trk_store_free_valid),
+      .trk_store_free_index(trk_store_free_index),
+      .trk_cmd_store(trk_cmd_store),
+      .trk_cmd_take(trk_cmd_take),
       .trk_busy_ways(trk_busy_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
@@ -1222,6 +1254,7 @@ module zl2_tagdir #(
 
   assign lock_busy = lock_busy_reg;
   assign lock_records = lock_records_reg;
+  assign store_empty = trk_store_empty;
 
   // Error port. Every event of a cycle is passed on, the first of them in
   // full and the others as a cause mask and a count, so two sources that

@@ -43,6 +43,9 @@ module zl2_tagdir_decide #(
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
+    trk_look_store,
+    trk_take_valid,
+    trk_take_index,
     trk_free_valid,
     trk_free_index,
     ev_look_match,
@@ -80,6 +83,7 @@ module zl2_tagdir_decide #(
     dec_victim,
     dec_trk,
     dec_trk_index,
+    dec_trk_take,
     dec_trk_state,
     dec_trk_op,
     dec_snoop_mask,
@@ -183,6 +187,10 @@ module zl2_tagdir_decide #(
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
+  // The record is in the store, and the entry its fill takes
+  input trk_look_store;
+  input trk_take_valid;
+  input [TRK_W-1:0] trk_take_index;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
   input ev_look_match;
@@ -225,6 +233,7 @@ module zl2_tagdir_decide #(
   output dec_victim;
   output dec_trk;
   output [TRK_W-1:0] dec_trk_index;
+  output dec_trk_take;
   output [TRK_STATE_W-1:0] dec_trk_state;
   output [OP_W-1:0] dec_trk_op;
   output [NUM_CORES-1:0] dec_snoop_mask;
@@ -437,6 +446,9 @@ module zl2_tagdir_decide #(
       .maint_data_read(maint_data_read),
       .maint_victim_nodata(maint_victim_nodata)
   );
+
+  // A fill whose record is in the store moves it into a tracker entry
+  assign dec_trk_take = c_kind_reg == K_INSTALL && trk_look_store;
 
   // A fill is taken only by the pending-miss record of its first requester
   wire record_matches = trk_look_match && trk_look_miss_record && trk_look_core == c_core_reg
@@ -732,10 +744,12 @@ module zl2_tagdir_decide #(
         end
 
         K_INSTALL: begin
-          dec_trk_index = trk_look_index;
+          dec_trk_index = trk_look_store ? trk_take_index : trk_look_index;
           dec_link_valid = c_flag_reg;
           if (stale || !record_matches || hit || lock_hit) begin
             dec_fill_code = RES_NACK;
+          end else if (trk_look_store && !trk_take_valid) begin
+            dec_fill_code = RES_REPLAY;
           end else if (c_err_reg || set_bad || victim_stuck) begin
             dec_trk = 1'b1;
             dec_trk_state = T_ACK_WAIT;

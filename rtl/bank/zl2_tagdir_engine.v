@@ -91,18 +91,20 @@ module zl2_tagdir_engine #(
     held_sets,
     le_quarantine,
     le_b_set,
+    le_b_tag,
     le_c_set,
     le_c_tag,
     le_look,
     trk_look_match,
     trk_look_miss_record,
     trk_look_index,
+    trk_look_store,
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
     trk_busy_ways,
-    trk_free_valid,
-    trk_free_index,
+    store_free_valid,
+    store_free_index,
     trk_resv_valid,
     trk_resv_index,
     trk_reserved,
@@ -113,6 +115,7 @@ module zl2_tagdir_engine #(
     le_trk_valid,
     le_trk_index,
     le_trk_state,
+    le_trk_store,
     le_trk_way,
     le_trk_addr,
     le_trk_cpn,
@@ -244,6 +247,7 @@ module zl2_tagdir_engine #(
   input [REMAP_SETS-1:0] held_sets;
   output le_quarantine;
   output [SET_W-1:0] le_b_set;
+  output [TAG_W-1:0] le_b_tag;
   output [SET_W-1:0] le_c_set;
   output [TAG_W-1:0] le_c_tag;
   // Shared lookups, ours when lane D has nothing at C
@@ -251,13 +255,14 @@ module zl2_tagdir_engine #(
   input trk_look_match;
   input trk_look_miss_record;
   input [TRK_W-1:0] trk_look_index;
+  input trk_look_store;
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
   // Busy ways of le_b_set, registered in the tracker
   input [WAYS-1:0] trk_busy_ways;
-  input trk_free_valid;
-  input [TRK_W-1:0] trk_free_index;
+  input store_free_valid;
+  input [TRK_W-1:0] store_free_index;
   input trk_resv_valid;
   input [TRK_W-1:0] trk_resv_index;
   input [TRACKER_ENTRIES-1:0] trk_reserved;
@@ -269,6 +274,7 @@ module zl2_tagdir_engine #(
   output le_trk_valid;
   output [TRK_W-1:0] le_trk_index;
   output [TRK_STATE_W-1:0] le_trk_state;
+  output le_trk_store;
   output [WAY_W-1:0] le_trk_way;
   output [LINE_ADDR_W-1:0] le_trk_addr;
   output [CPN_W-1:0] le_trk_cpn;
@@ -809,6 +815,7 @@ module zl2_tagdir_engine #(
   assign le_b_sub = b_addr_reg[1:0];
   assign le_c_valid = c_valid_reg;
   assign le_b_set = b_set;
+  assign le_b_tag = tag_of(b_cpn_reg);
   assign le_c_set = c_set;
   assign le_c_tag = c_tag;
 
@@ -854,6 +861,7 @@ module zl2_tagdir_engine #(
   wire dec_trk;
   wire [TRK_W-1:0] dec_trk_index;
   wire [TRK_STATE_W-1:0] dec_trk_state;
+  wire dec_trk_store;
   wire dec_trk_record;
   wire dec_victim;
   wire [TAG_W-1:0] dec_ev_tag;
@@ -961,11 +969,12 @@ module zl2_tagdir_engine #(
       .trk_look_match(own_ports && trk_look_match),
       .trk_look_miss_record(trk_look_miss_record),
       .trk_look_index(trk_look_index),
+      .trk_look_store(own_ports && trk_look_store),
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
-      .trk_free_valid(trk_free_valid),
-      .trk_free_index(trk_free_index),
+      .store_free_valid(store_free_valid),
+      .store_free_index(store_free_index),
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
       .ev_free_valid(ev_free_valid),
@@ -992,6 +1001,7 @@ module zl2_tagdir_engine #(
       .dec_trk(dec_trk),
       .dec_trk_index(dec_trk_index),
       .dec_trk_state(dec_trk_state),
+      .dec_trk_store(dec_trk_store),
       .dec_trk_record(dec_trk_record),
       .dec_victim(dec_victim),
       .dec_ev_tag(dec_ev_tag),
@@ -1034,6 +1044,7 @@ module zl2_tagdir_engine #(
   assign le_trk_valid = c_go && dec_trk;
   assign le_trk_index = dec_trk_index;
   assign le_trk_state = dec_trk_state;
+  assign le_trk_store = dec_trk_store;
   assign le_trk_way = dec_way;
   assign le_trk_addr = c_addr_reg;
   assign le_trk_cpn = c_cpn_reg;

@@ -31,11 +31,12 @@ module zl2_tagdir_engine_decide #(
     trk_look_match,
     trk_look_miss_record,
     trk_look_index,
+    trk_look_store,
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
-    trk_free_valid,
-    trk_free_index,
+    store_free_valid,
+    store_free_index,
     trk_resv_valid,
     trk_resv_index,
     ev_free_valid,
@@ -62,6 +63,7 @@ module zl2_tagdir_engine_decide #(
     dec_trk,
     dec_trk_index,
     dec_trk_state,
+    dec_trk_store,
     dec_trk_record,
     dec_victim,
     dec_ev_tag,
@@ -111,11 +113,13 @@ module zl2_tagdir_engine_decide #(
   input trk_look_match;
   input trk_look_miss_record;
   input [TRK_W-1:0] trk_look_index;
+  input trk_look_store;
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
-  input trk_free_valid;
-  input [TRK_W-1:0] trk_free_index;
+  // Record store slots
+  input store_free_valid;
+  input [TRK_W-1:0] store_free_index;
   input trk_resv_valid;
   input [TRK_W-1:0] trk_resv_index;
   input ev_free_valid;
@@ -143,6 +147,7 @@ module zl2_tagdir_engine_decide #(
   output dec_trk;
   output [TRK_W-1:0] dec_trk_index;
   output [TRK_STATE_W-1:0] dec_trk_state;
+  output dec_trk_store;
   output dec_trk_record;
   output dec_victim;
   output [TAG_W-1:0] dec_ev_tag;
@@ -179,6 +184,7 @@ module zl2_tagdir_engine_decide #(
   reg dec_trk;
   reg [TRK_W-1:0] dec_trk_index;
   reg [TRK_STATE_W-1:0] dec_trk_state;
+  reg dec_trk_store;
   reg dec_trk_record;
   reg dec_victim;
   reg [TAG_W-1:0] dec_ev_tag;
@@ -202,10 +208,11 @@ module zl2_tagdir_engine_decide #(
     end
   endtask
 
-  // A moved pending-miss record takes a reserved tracker entry
+  // A moved pending-miss record takes a reserved store slot
   task install_record;
     begin
       dec_trk = 1'b1;
+      dec_trk_store = 1'b1;
       dec_trk_index = trk_resv_index;
       dec_trk_state = T_MISS;
       dec_trk_record = 1'b1;
@@ -234,6 +241,7 @@ module zl2_tagdir_engine_decide #(
     dec_trk = 1'b0;
     dec_trk_index = trk_resv_index;
     dec_trk_state = T_FREE;
+    dec_trk_store = 1'b0;
     dec_trk_record = 1'b0;
     dec_victim = 1'b0;
     dec_ev_tag = victim_entry[E_TAG_LSB+:TAG_W];
@@ -297,6 +305,7 @@ module zl2_tagdir_engine_decide #(
             if (record_open) begin
               dec_record = {1'b1, trk_look_kind, trk_look_core, trk_look_txn};
               dec_trk = 1'b1;
+              dec_trk_store = trk_look_store;
               dec_trk_index = trk_look_index;
               dec_trk_state = T_FREE;
             end
@@ -346,8 +355,8 @@ module zl2_tagdir_engine_decide #(
         end
 
         // Extraction and install of the carried line in one pass. The
-        // carried record takes the tracker entry of the record it closes, or
-        // a reserved entry, so the pass writes the tracker once.
+        // carried record takes the entry or slot of the record it closes, or
+        // a reserved slot, so the pass writes the tracker once.
         EOP_EXCHANGE: begin
           if (trk_look_match && !trk_look_miss_record) begin
             dec_retry = 1'b1;
@@ -355,11 +364,13 @@ module zl2_tagdir_engine_decide #(
             if (record_open) begin
               dec_record = {1'b1, trk_look_kind, trk_look_core, trk_look_txn};
               dec_trk = 1'b1;
+              dec_trk_store = trk_look_store;
               dec_trk_index = trk_look_index;
               dec_trk_state = T_FREE;
             end
             if (c_record_valid) begin
               dec_trk = 1'b1;
+              dec_trk_store = !record_open || trk_look_store;
               dec_trk_index = record_open ? trk_look_index : trk_resv_index;
               dec_trk_state = T_MISS;
               dec_trk_record = 1'b1;
@@ -412,13 +423,15 @@ module zl2_tagdir_engine_decide #(
 
         EOP_TRK_RESERVE: begin
           dec_trk = 1'b1;
-          dec_trk_index = trk_free_index;
+          dec_trk_store = 1'b1;
+          dec_trk_index = store_free_index;
           dec_trk_state = T_RESV;
-          dec_retry = !trk_free_valid;
+          dec_retry = !store_free_valid;
         end
 
         EOP_TRK_RELEASE: begin
           dec_trk = trk_resv_valid;
+          dec_trk_store = 1'b1;
           dec_trk_index = trk_resv_index;
           dec_trk_state = T_FREE;
         end

@@ -51,13 +51,22 @@ module zl2_tagdir_pipe #(
     trk_look_core,
     trk_look_txn,
     trk_look_kind,
+    trk_look_lane,
+    trk_look_store,
     trk_busy_set,
+    trk_busy_tag,
     trk_busy_ways,
     trk_free_valid,
     trk_free_index,
+    trk_take_valid,
+    trk_take_index,
+    trk_store_free_valid,
+    trk_store_free_index,
     trk_resv_valid,
     trk_resv_index,
     trk_cmd_valid,
+    trk_cmd_store,
+    trk_cmd_take,
     trk_cmd_index,
     trk_cmd_state,
     trk_cmd_set,
@@ -307,14 +316,24 @@ module zl2_tagdir_pipe #(
   input [CORE_W-1:0] trk_look_core;
   input [TXN_W-1:0] trk_look_txn;
   input [REQ_KIND_W-1:0] trk_look_kind;
-  // Busy ways of each lane's set at B (lane D low), registered for C
+  output trk_look_lane;
+  input trk_look_store;
+  // Busy ways of each lane's set at B (lane D low), registered for C, and
+  // each lane's line at B for the record store search
   output [2*SET_W-1:0] trk_busy_set;
+  output [2*TAG_W-1:0] trk_busy_tag;
   input [2*WAYS-1:0] trk_busy_ways;
   input trk_free_valid;
   input [TRK_W-1:0] trk_free_index;
+  input trk_take_valid;
+  input [TRK_W-1:0] trk_take_index;
+  input trk_store_free_valid;
+  input [TRK_W-1:0] trk_store_free_index;
   input trk_resv_valid;
   input [TRK_W-1:0] trk_resv_index;
   output trk_cmd_valid;
+  output trk_cmd_store;
+  output trk_cmd_take;
   output [TRK_W-1:0] trk_cmd_index;
   output [TRK_STATE_W-1:0] trk_cmd_state;
   output [SET_W-1:0] trk_cmd_set;
@@ -644,6 +663,7 @@ module zl2_tagdir_pipe #(
   wire le_take;
   wire le_quarantine;
   wire [SET_W-1:0] le_b_set;
+  wire [TAG_W-1:0] le_b_tag;
   wire le_c_wr_valid;
   wire [SET_W-1:0] le_c_wr_set;
   wire [SET_WORD_W-1:0] le_c_wr_word;
@@ -653,6 +673,7 @@ module zl2_tagdir_pipe #(
   wire le_trk_valid;
   wire [TRK_W-1:0] le_trk_index;
   wire [TRK_STATE_W-1:0] le_trk_state;
+  wire le_trk_store;
   wire [WAY_W-1:0] le_trk_way;
   wire [LINE_ADDR_W-1:0] le_trk_addr;
   wire [CPN_W-1:0] le_trk_cpn;
@@ -846,10 +867,11 @@ module zl2_tagdir_pipe #(
   wire set_bad = set_quarantined || parity_error;
 
   // Lane E takes the tracker lookup when lane D has nothing at C
-  assign trk_look_set = le_look ? le_c_set : c_set;
-  assign trk_look_tag = le_look ? le_c_tag : c_tag;
-  assign ev_look_set  = c_set;
-  assign ev_look_tag  = c_tag;
+  assign trk_look_set  = le_look ? le_c_set : c_set;
+  assign trk_look_tag  = le_look ? le_c_tag : c_tag;
+  assign trk_look_lane = le_look;
+  assign ev_look_set   = c_set;
+  assign ev_look_tag   = c_tag;
 
   // Inverse sets of held victims. Their frames are never chosen again, so each
   // parity error costs at most a few eviction entries.
@@ -920,6 +942,7 @@ module zl2_tagdir_pipe #(
 
   assign rsv_set = b_set;
   assign trk_busy_set = {le_b_set, b_set};
+  assign trk_busy_tag = {le_b_tag, tag_of(b_cpn)};
 
   // Busy ways of each lane's set, registered here rather than in the
   // tracker so that their path through the victim entry to the eviction
@@ -1003,6 +1026,7 @@ module zl2_tagdir_pipe #(
   wire dec_victim;
   wire dec_trk;
   wire [TRK_W-1:0] dec_trk_index;
+  wire dec_trk_take;
   wire [TRK_STATE_W-1:0] dec_trk_state;
   wire [OP_W-1:0] dec_trk_op;
   wire [NUM_CORES-1:0] dec_snoop_mask;
@@ -1073,6 +1097,9 @@ module zl2_tagdir_pipe #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
+      .trk_look_store(trk_look_store),
+      .trk_take_valid(trk_take_valid),
+      .trk_take_index(trk_take_index),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
@@ -1110,6 +1137,7 @@ module zl2_tagdir_pipe #(
       .dec_victim(dec_victim),
       .dec_trk(dec_trk),
       .dec_trk_index(dec_trk_index),
+      .dec_trk_take(dec_trk_take),
       .dec_trk_state(dec_trk_state),
       .dec_trk_op(dec_trk_op),
       .dec_snoop_mask(dec_snoop_mask),
@@ -1249,6 +1277,8 @@ module zl2_tagdir_pipe #(
   assign trk_cmd_valid = (go && dec_trk) || trk_replay || le_trk_valid;
   assign trk_cmd_index = le_trk_valid ? le_trk_index : dec_trk_index;
   assign trk_cmd_state = le_trk_valid ? le_trk_state : dec_trk_state;
+  assign trk_cmd_store = le_trk_valid && le_trk_store;
+  assign trk_cmd_take = !le_trk_valid && dec_trk_take;
   assign trk_cmd_set = le_trk_valid ? le_c_set : c_set;
   assign trk_cmd_tag = le_trk_valid ? le_c_tag : c_tag;
   assign trk_cmd_way = le_trk_valid ? le_trk_way : (c_kind_reg == K_INSTALL) ? victim_way : line_way;
@@ -1477,18 +1507,20 @@ module zl2_tagdir_pipe #(
       .held_sets(held_set_reg),
       .le_quarantine(le_quarantine),
       .le_b_set(le_b_set),
+      .le_b_tag(le_b_tag),
       .le_c_set(le_c_set),
       .le_c_tag(le_c_tag),
       .le_look(le_look),
       .trk_look_match(trk_look_match),
       .trk_look_miss_record(trk_look_miss_record),
       .trk_look_index(trk_look_index),
+      .trk_look_store(trk_look_store),
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
       .trk_busy_ways(c_busy_ways_reg[WAYS+:WAYS]),
-      .trk_free_valid(trk_free_valid),
-      .trk_free_index(trk_free_index),
+      .store_free_valid(trk_store_free_valid),
+      .store_free_index(trk_store_free_index),
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
       .trk_reserved(trk_reserved),
@@ -1499,6 +1531,7 @@ module zl2_tagdir_pipe #(
       .le_trk_valid(le_trk_valid),
       .le_trk_index(le_trk_index),
       .le_trk_state(le_trk_state),
+      .le_trk_store(le_trk_store),
       .le_trk_way(le_trk_way),
       .le_trk_addr(le_trk_addr),
       .le_trk_cpn(le_trk_cpn),

@@ -2,7 +2,10 @@
 // snoops outstanding, writeback data awaited, a completion ack awaited, or a
 // pending-miss record. The pipeline writes whole entries, and the entry then
 // moves on by itself as acks and data land, asking the pipeline for a pass
-// when it is ready to finish.
+// when it is ready to finish. Records that a swap brings in go to a record
+// store beside the entries, which the line mover alone fills and which
+// drains into free entries. We search the store at B and register the
+// result, so stage C only merges one registered hit with its own compare.
 module zl2_tracker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -13,19 +16,29 @@ module zl2_tracker #(
     rst_n,
     free_valid,
     free_index,
+    take_valid,
+    take_index,
+    store_free_valid,
+    store_free_index,
     resv_valid,
     resv_index,
+    store_empty,
     look_set,
     look_tag,
+    look_lane,
     look_match,
+    look_store,
     look_index,
     look_miss_record,
     look_core,
     look_txn,
     look_kind,
     busy_set,
+    busy_tag,
     busy_ways,
     cmd_valid,
+    cmd_store,
+    cmd_take,
     cmd_index,
     cmd_state,
     cmd_set,
@@ -92,6 +105,7 @@ module zl2_tracker #(
 
   localparam TRK_W = 4;
   localparam TRK_STATE_W = 4;
+  localparam STORE_STATE_W = 2;
   localparam FILL_IDX_W = BANK_W;
 
   input clk;
@@ -99,23 +113,37 @@ module zl2_tracker #(
   // Free entry
   output free_valid;
   output [TRK_W-1:0] free_index;
-  // Entry reserved for an incoming pending-miss record
+  // Entry for a fill whose record is in the store
+  output take_valid;
+  output [TRK_W-1:0] take_index;
+  // Record store slots, free and reserved for an incoming record
+  output store_free_valid;
+  output [TRK_W-1:0] store_free_index;
   output resv_valid;
   output [TRK_W-1:0] resv_index;
-  // Line lookup from the decide stage
+  output store_empty;
+  // Line lookup from the decide stage, lane E's when look_lane is set
   input [SET_W-1:0] look_set;
   input [TAG_W-1:0] look_tag;
+  input look_lane;
   output look_match;
+  output look_store;
   output [TRK_W-1:0] look_index;
   output look_miss_record;
   output [CORE_W-1:0] look_core;
   output [TXN_W-1:0] look_txn;
   output [REQ_KIND_W-1:0] look_kind;
-  // Busy ways of each lane's set at B, ready at C
+  // Busy ways of each lane's set at B, ready at C. The store is searched
+  // for each lane's line at B too.
   input [2*SET_W-1:0] busy_set;
+  input [2*TAG_W-1:0] busy_tag;
   output [2*WAYS-1:0] busy_ways;
-  // Whole-entry write from the decide stage
+  // Whole-entry write from the decide stage. With cmd_store it writes the
+  // store slot cmd_index, and with cmd_take the entry takes the record
+  // that the lookup found in the store.
   input cmd_valid;
+  input cmd_store;
+  input cmd_take;
   input [TRK_W-1:0] cmd_index;
   input [TRK_STATE_W-1:0] cmd_state;
   input [SET_W-1:0] cmd_set;
@@ -223,15 +251,13 @@ module zl2_tracker #(
   reg [N-1:0] op_ready_vec;
   reg [N-1:0] handoff_vec;
   reg [N-1:0] busy_vec;
-  reg [N-1:0] resv_vec;
   reg [N-1:0] line_vec;
 
   always @(*) begin : state_vectors
     integer i;
     for (i = 0; i < N; i = i + 1) begin
       free_vec[i] = state_reg[i] == T_FREE;
-      resv_vec[i] = state_reg[i] == T_RESV;
-      line_vec[i] = state_reg[i] != T_FREE && state_reg[i] != T_RESV;
+      line_vec[i] = state_reg[i] != T_FREE;
       op_ready_vec[i] = state_reg[i] == T_DONE || state_reg[i] == T_WB_READY;
       handoff_vec[i] = state_reg[i] == T_HANDOFF;
       busy_vec[i] = state_reg[i] != T_FREE;
@@ -252,22 +278,8 @@ module zl2_tracker #(
   assign free_valid = |free_vec;
   assign free_index = free_pick;
 
-  reg [TRK_W-1:0] resv_pick;
-  always @(*) begin : resv_scan
-    integer i;
-    resv_pick = {TRK_W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (resv_vec[i]) begin
-        resv_pick = i[TRK_W-1:0];
-      end
-    end
-  end
-
-  assign resv_valid = |resv_vec;
-  assign resv_index = resv_pick;
   assign handoff = handoff_vec;
   assign busy = busy_vec;
-  assign reserved = resv_vec;
 
   // Line lookup
   reg match_found;
@@ -284,6 +296,90 @@ module zl2_tracker #(
       end
     end
   end
+
+  // Entry a fill takes for a record in the store: a free one, or else one
+  // whose record trades places with it
+  reg [N-1:0] miss_vec;
+  reg [TRK_W-1:0] miss_pick;
+
+  always @(*) begin : miss_scan
+    integer i;
+    miss_pick = {TRK_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      miss_vec[i] = state_reg[i] == T_MISS;
+      if (miss_vec[i]) begin
+        miss_pick = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  wire [TRK_W-1:0] take_pick = free_valid ? free_pick : miss_pick;
+  wire take_trade = !free_valid;
+
+  assign take_valid = free_valid || |miss_vec;
+  assign take_index = take_pick;
+
+  // Record store
+  localparam [STORE_STATE_W-1:0] S_FREE = 2'd0;
+  localparam [STORE_STATE_W-1:0] S_RESV = 2'd1;
+  localparam [STORE_STATE_W-1:0] S_RECORD = 2'd2;
+
+  reg [STORE_STATE_W-1:0] store_state_reg[0:N-1];
+  reg [SET_W-1:0] store_set_reg[0:N-1];
+  reg [TAG_W-1:0] store_tag_reg[0:N-1];
+  reg [WAY_W-1:0] store_way_reg[0:N-1];
+  reg [LINE_ADDR_W-1:0] store_addr_reg[0:N-1];
+  reg [CPN_W-1:0] store_cpn_reg[0:N-1];
+  reg [CORE_W-1:0] store_core_reg[0:N-1];
+  reg [TXN_W-1:0] store_txn_reg[0:N-1];
+  reg [OP_W-1:0] store_op_reg[0:N-1];
+
+  reg [N-1:0] store_free_vec;
+  reg [N-1:0] store_resv_vec;
+  reg [N-1:0] store_record_vec;
+  reg [TRK_W-1:0] store_free_pick;
+  reg [TRK_W-1:0] store_resv_pick;
+  reg [TRK_W-1:0] drain_pick;
+
+  always @(*) begin : store_vectors
+    integer k;
+    store_free_pick = {TRK_W{1'b0}};
+    store_resv_pick = {TRK_W{1'b0}};
+    drain_pick = {TRK_W{1'b0}};
+    for (k = N - 1; k >= 0; k = k - 1) begin
+      store_free_vec[k]   = store_state_reg[k] == S_FREE;
+      store_resv_vec[k]   = store_state_reg[k] == S_RESV;
+      store_record_vec[k] = store_state_reg[k] == S_RECORD;
+      if (store_free_vec[k]) begin
+        store_free_pick = k[TRK_W-1:0];
+      end
+      if (store_resv_vec[k]) begin
+        store_resv_pick = k[TRK_W-1:0];
+      end
+      if (store_record_vec[k]) begin
+        drain_pick = k[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign store_free_valid = |store_free_vec;
+  assign store_free_index = store_free_pick;
+  assign resv_valid = |store_resv_vec;
+  assign resv_index = store_resv_pick;
+  assign reserved = store_resv_vec;
+  assign store_empty = ~|(store_record_vec | store_resv_vec);
+
+  // Registered store hit of the line at C, per lane
+  reg store_hit_reg[0:1];
+  reg [TRK_W-1:0] store_slot_reg[0:1];
+  wire store_hit = look_lane ? store_hit_reg[1] : store_hit_reg[0];
+  wire [TRK_W-1:0] store_slot = look_lane ? store_slot_reg[1] : store_slot_reg[0];
+
+  // Store writes. A drain uses the command port's cycle only when no command
+  // comes, so at most one write lands in a cycle.
+  wire store_cmd = cmd_valid && cmd_store;
+  wire store_take = cmd_valid && cmd_take;
+  wire drain = !cmd_valid && free_valid && |store_record_vec;
 
   // Busy ways of the two sets at B, one set per lane. zl2_tagdir_pipe
   // registers them for C and adds its own command of the same cycle, so the
@@ -332,7 +428,8 @@ module zl2_tracker #(
   // setting a lock.
   reg [N-1:0] record_mark_reg[0:1];
   reg [LOCK_RECORDS_W-1:0] lock_records_count[0:1];
-  wire cmd_record = cmd_valid && cmd_state == T_MISS;
+  wire entry_cmd = cmd_valid && !cmd_store;
+  wire cmd_record = entry_cmd && cmd_state == T_MISS;
 
   always @(posedge clk) begin : record_marks
     integer f;
@@ -343,8 +440,10 @@ module zl2_tracker #(
       for (i = 0; i < N; i = i + 1) begin
         if (!rst_n) begin
           record_mark_reg[f][i] <= 1'b0;
-        end else if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+        end else if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
           record_mark_reg[f][i] <= cmd_record && cmd_frame;
+        end else if (drain && free_pick == i[TRK_W-1:0]) begin
+          record_mark_reg[f][i] <= store_cpn_reg[drain_pick] == lock_frame[f*CPN_W+:CPN_W];
         end else begin
           record_mark_reg[f][i] <= state_reg[i] == T_MISS
               && cpn_reg[i] == lock_frame[f*CPN_W+:CPN_W];
@@ -366,12 +465,15 @@ module zl2_tracker #(
 
   assign lock_busy = lock_busy_vec;
   assign lock_records = {lock_records_count[1], lock_records_count[0]};
-  assign look_match = match_found;
-  assign look_index = match_pick;
-  assign look_miss_record = match_found && state_reg[match_pick] == T_MISS;
-  assign look_core = core_reg[match_pick];
-  assign look_txn = txn_reg[match_pick];
-  assign look_kind = op_reg[match_pick][REQ_KIND_W-1:0];
+  // A line has at most one record, in the entries or in the store
+  assign look_match = match_found || store_hit;
+  assign look_store = store_hit;
+  assign look_index = store_hit ? store_slot : match_pick;
+  assign look_miss_record = store_hit || (match_found && state_reg[match_pick] == T_MISS);
+  assign look_core = store_hit ? store_core_reg[store_slot] : core_reg[match_pick];
+  assign look_txn = store_hit ? store_txn_reg[store_slot] : txn_reg[match_pick];
+  assign look_kind = store_hit ? store_op_reg[store_slot][REQ_KIND_W-1:0]
+      : op_reg[match_pick][REQ_KIND_W-1:0];
 
   // Pass request
   wire [N-1:0] op_grant_vec;
@@ -569,6 +671,123 @@ module zl2_tracker #(
     end
   end
 
+  // Store slot writes. A slot's record leaves when its slot is written, and
+  // the slot then retires its index a cycle later, as a freed entry does.
+  reg [N-1:0] store_write_vec;
+  reg [STORE_STATE_W-1:0] store_state_new;
+  reg [N-1:0] store_left_reg;
+
+  always @(*) begin : store_write_select
+    integer k;
+    for (k = 0; k < N; k = k + 1) begin
+      store_write_vec[k] = (store_cmd && cmd_index == k[TRK_W-1:0])
+          || (store_take && store_slot == k[TRK_W-1:0])
+          || (drain && drain_pick == k[TRK_W-1:0]);
+    end
+    if (store_cmd) begin
+      case (cmd_state)
+        T_MISS:  store_state_new = S_RECORD;
+        T_RESV:  store_state_new = S_RESV;
+        default: store_state_new = S_FREE;
+      endcase
+    end else if (store_take) begin
+      store_state_new = take_trade ? S_RECORD : S_FREE;
+    end else begin
+      store_state_new = S_FREE;
+    end
+  end
+
+  always @(posedge clk) begin : store_entry_state
+    integer k;
+    for (k = 0; k < N; k = k + 1) begin
+      if (!rst_n) begin
+        store_state_reg[k] <= S_FREE;
+        store_left_reg[k]  <= 1'b0;
+      end else begin
+        store_left_reg[k] <= store_write_vec[k] && store_record_vec[k];
+        if (store_write_vec[k]) begin
+          store_state_reg[k] <= store_state_new;
+        end
+      end
+    end
+  end
+
+  // A trade moves the taken entry's record into the fill's slot
+  always @(posedge clk) begin : store_entry_fields
+    integer k;
+    for (k = 0; k < N; k = k + 1) begin
+      if (store_cmd && cmd_index == k[TRK_W-1:0]) begin
+        store_set_reg[k]  <= cmd_set;
+        store_tag_reg[k]  <= cmd_tag;
+        store_way_reg[k]  <= cmd_way;
+        store_addr_reg[k] <= cmd_addr;
+        store_cpn_reg[k]  <= cmd_cpn;
+        store_core_reg[k] <= cmd_core;
+        store_txn_reg[k]  <= cmd_txn;
+        store_op_reg[k]   <= cmd_op;
+      end else if (store_take && store_slot == k[TRK_W-1:0]) begin
+        store_set_reg[k]  <= set_reg[take_pick];
+        store_tag_reg[k]  <= tag_reg[take_pick];
+        store_way_reg[k]  <= way_reg[take_pick];
+        store_addr_reg[k] <= addr_reg[take_pick];
+        store_cpn_reg[k]  <= cpn_reg[take_pick];
+        store_core_reg[k] <= core_reg[take_pick];
+        store_txn_reg[k]  <= txn_reg[take_pick];
+        store_op_reg[k]   <= op_reg[take_pick];
+      end
+    end
+  end
+
+  // Store search at B. A slot written in this cycle is compared with what
+  // it will hold, so the registered hit is current at C. A store command
+  // comes from the operation that owns the lookup, so its line is the
+  // lookup's line.
+  reg [N-1:0] store_next_hit[0:1];
+  reg store_hit_next[0:1];
+  reg [TRK_W-1:0] store_slot_next[0:1];
+
+  always @(*) begin : store_search
+    integer p;
+    integer k;
+    reg [SET_W-1:0] line_set;
+    reg [TAG_W-1:0] line_tag;
+    reg command_line;
+    reg traded_line;
+    for (p = 0; p < 2; p = p + 1) begin
+      line_set = busy_set[p*SET_W+:SET_W];
+      line_tag = busy_tag[p*TAG_W+:TAG_W];
+      command_line = look_set == line_set && look_tag == line_tag;
+      traded_line = set_reg[take_pick] == line_set && tag_reg[take_pick] == line_tag;
+      store_hit_next[p] = 1'b0;
+      store_slot_next[p] = {TRK_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        if (store_write_vec[k]) begin
+          store_next_hit[p][k] = store_state_new == S_RECORD && (store_cmd ? command_line : traded_line);
+        end else begin
+          store_next_hit[p][k] = store_record_vec[k] && store_set_reg[k] == line_set
+              && store_tag_reg[k] == line_tag;
+        end
+        if (store_next_hit[p][k]) begin
+          store_hit_next[p]  = 1'b1;
+          store_slot_next[p] = k[TRK_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : store_search_regs
+    integer p;
+    for (p = 0; p < 2; p = p + 1) begin
+      if (!rst_n) begin
+        store_hit_reg[p]  <= 1'b0;
+        store_slot_reg[p] <= {TRK_W{1'b0}};
+      end else begin
+        store_hit_reg[p]  <= store_hit_next[p];
+        store_slot_reg[p] <= store_slot_next[p];
+      end
+    end
+  end
+
   // Entries the pipeline frees retire too, a cycle later. The free comes at
   // the end of stage C, and a waiting slot or repair only wakes later for it.
   reg [N-1:0] freed_reg;
@@ -578,12 +797,12 @@ module zl2_tracker #(
       if (!rst_n) begin
         freed_reg[i] <= 1'b0;
       end else begin
-        freed_reg[i] <= cmd_valid && cmd_index == i[TRK_W-1:0] && cmd_state == T_FREE;
+        freed_reg[i] <= entry_cmd && cmd_index == i[TRK_W-1:0] && cmd_state == T_FREE;
       end
     end
   end
 
-  assign retire = retire_vec | freed_reg;
+  assign retire = retire_vec | freed_reg | store_left_reg;
 
   always @(posedge clk) begin : entry_state
     integer i;
@@ -594,12 +813,18 @@ module zl2_tracker #(
         pending_reg[i] <= {NUM_CORES{1'b0}};
         dirty_data_reg[i] <= 1'b0;
         link_valid_reg[i] <= 1'b0;
-      end else if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+      end else if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
         state_reg[i] <= cmd_state;
         to_send_reg[i] <= cmd_snoop_mask;
         pending_reg[i] <= {NUM_CORES{1'b0}};
         dirty_data_reg[i] <= (cmd_state == T_DONE) && dirty_data_reg[i];
         link_valid_reg[i] <= cmd_link_valid;
+      end else if (drain && free_pick == i[TRK_W-1:0]) begin
+        state_reg[i] <= T_MISS;
+        to_send_reg[i] <= {NUM_CORES{1'b0}};
+        pending_reg[i] <= {NUM_CORES{1'b0}};
+        dirty_data_reg[i] <= 1'b0;
+        link_valid_reg[i] <= 1'b0;
       end else begin
         state_reg[i] <= state_next[i];
         to_send_reg[i] <= to_send_next[i];
@@ -612,7 +837,7 @@ module zl2_tracker #(
   always @(posedge clk) begin : entry_fields
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+      if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
         set_reg[i] <= cmd_set;
         tag_reg[i] <= cmd_tag;
         way_reg[i] <= cmd_way;
@@ -623,10 +848,21 @@ module zl2_tracker #(
         op_reg[i] <= cmd_op;
         grant_reg[i] <= cmd_grant;
         err_reg[i] <= cmd_err;
+      end else if (drain && free_pick == i[TRK_W-1:0]) begin
+        set_reg[i] <= store_set_reg[drain_pick];
+        tag_reg[i] <= store_tag_reg[drain_pick];
+        way_reg[i] <= store_way_reg[drain_pick];
+        addr_reg[i] <= store_addr_reg[drain_pick];
+        cpn_reg[i] <= store_cpn_reg[drain_pick];
+        core_reg[i] <= store_core_reg[drain_pick];
+        txn_reg[i] <= store_txn_reg[drain_pick];
+        op_reg[i] <= store_op_reg[drain_pick];
+        grant_reg[i] <= {STATE_W{1'b0}};
+        err_reg[i] <= 1'b0;
       end else if (wake_valid && wake_index == i[TRK_W-1:0]) begin
         err_reg[i] <= wake_err;
       end
-      if (cmd_valid && cmd_index == i[TRK_W-1:0]) begin
+      if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
         down_reg[i] <= cmd_snoop_down;
         link_fill_reg[i] <= cmd_link_fill;
       end

@@ -406,6 +406,95 @@ async def engine_tracker_and_quarantine(dut):
 
 
 @cocotb.test()
+async def engine_records_tracker_full(dut):
+    """Moved pending-miss records find room while demand's records fill the tracker and
+    wait for MSHR entries that the moved records' own misses hold, and their fills trade
+    places with demand's records."""
+    bench = await engine_started(dut, SEED + 14)
+    cores = bench.num_banks
+    full = (1 << 16) - 1
+    home = bench.home
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    moved = [(page << 6) | index for index in range(4)]
+    fresh = bench.pages(20, page_set=0)[:18]
+    demand = [(other << 6) | 1 for other in fresh]
+
+    # Records of the frame, taken out as a swap's extractions would
+    home.hold_fills = True
+    for number, line in enumerate(moved):
+        bench.agents[number // 2].new_request(number, RD_SHARED, line)
+    await bench.run(200)
+    records = {}
+    for index in range(len(moved)):
+        rsp = await bench.op(EOP_EXTRACT, page, index)
+        check(rsp["record_valid"], f"extract {index}: no record {rsp}")
+        records[index] = rsp
+
+    # Demand fills every tracker entry with records that wait on the home
+    for number, line in enumerate(demand):
+        core = (number + len(moved)) % cores
+        bench.agents[core // 2].new_request(core, RD_SHARED, line)
+    for _ in range(2000):
+        await bench.step()
+        if int(dut.trk_busy.value) == full:
+            break
+    check(int(dut.trk_busy.value) == full, "demand never filled the tracker")
+
+    # The records come back in while every entry is busy
+    for index, got in records.items():
+        ident = bench.issue(EOP_TRK_RESERVE, page, 0)
+        await bench.run(500)
+        check(ident in bench.eop_answers,
+              f"record {index}: the reservation waited for a tracker entry that demand holds")
+        check(bench.eop_answers.pop(ident)["ok"], f"record {index}: reservation refused")
+        rsp = await bench.op(EOP_INSTALL, page, index, record_valid=1,
+                             record_kind=got["record_kind"], record_core=got["record_core"],
+                             record_txn=got["record_txn"])
+        check(rsp["ok"], f"record {index}: install {rsp}")
+    answers = await scan(bench, page, range(len(moved) + 1))
+    for index, rsp in answers.items():
+        check(rsp["record_valid"] == int(index < len(moved)), f"scan of line {index}: {rsp}")
+
+    # A later read of a moved line merges into the record
+    merges = home.merges
+    bench.agents[cores // 2 - 1].new_request(cores - 1, RD_SHARED, moved[0])
+    await bench.run(300)
+    check(home.merges == merges + 1, "a read of a moved record did not merge")
+
+    # Only the moved lines' fills come back, so each must trade its record
+    # with one of demand's
+    trades = []
+
+    def sample():
+        if (int(dut.trk_cmd_valid.value) and int(dut.trk_cmd_take.value)
+                and not int(dut.trk_free_valid.value)):
+            trades.append(bench.cycle)
+
+    bench.samplers.append(sample)
+    for line, entry in home.entries.items():
+        if line not in moved:
+            entry["queued"] = True
+    home.fill_queue = type(home.fill_queue)(line for line in home.fill_queue if line in moved)
+    home.hold_fills = False
+    for _ in range(4000):
+        await bench.step()
+        if all(bench.model.state(number, line) != "I" for number, line in enumerate(moved)):
+            break
+    for number, line in enumerate(moved):
+        check(bench.model.state(number, line) != "I", f"core {number} never got moved line {line:#x}")
+    check(trades, "no fill traded its record with a demand record")
+    dut._log.info(f"{len(trades)} fills traded places with demand records")
+
+    # Then the rest, and every request is answered
+    for line, entry in home.entries.items():
+        if entry.get("queued") and not entry["sent"] and line not in home.fill_queue:
+            home.fill_queue.append(line)
+    await bench.drain()
+    check(not bench.model.requests, "requests left unanswered")
+    await bench.read_back(moved + demand, core=1)
+
+
+@cocotb.test()
 async def engine_replay(dut):
     """Requests replayed by the mover are served, and a replay on a busy line comes back with its request."""
     bench = await engine_started(dut, SEED + 13)

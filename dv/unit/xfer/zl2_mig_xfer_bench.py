@@ -26,6 +26,7 @@ PARK_ENTRIES = 16
 WATCHDOG = 20000
 
 XF_SCAN, XF_RESERVE, XF_LOCK, XF_STREAM, XF_UNLOCK, XF_ABORT = range(6)
+PH_LOCK_WAIT = 4
 (EOP_SCAN, EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_QUARANTINE, EOP_TRK_RESERVE,
  EOP_TRK_RELEASE, EOP_REPLAY, EOP_EXCHANGE) = range(10)
 RETRYABLE = {EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_TRK_RESERVE, EOP_REPLAY,
@@ -107,6 +108,11 @@ class BankModel:
         self.reserved = {}
         self.reserved_before = {}
         self.tracker_reserved = 0
+        # Cycles for which the record store still holds an earlier swap's
+        # records, and what the mover did meanwhile
+        self.store_hold = 0
+        self.locked_while_held = 0
+        self.lock_waits = 0
         self.evicted = []
         self.replays = []
         self.pending = []
@@ -393,6 +399,13 @@ class BankModel:
                 cpn = frames >> (f * CPN_W) & ((1 << CPN_W) - 1)
                 counts |= len(self.records_of(cpn)) << (f * 5)
         self.sig("lock_records").value = counts
+        # The model's records leave the store with their reservations
+        if self.store_hold:
+            self.store_hold -= 1
+            self.locked_while_held += int(locked != 0)
+            phase = int(getattr(self.dut, f"u_{self.prefix}").phase_reg.value)
+            self.lock_waits += int(phase == PH_LOCK_WAIT)
+        self.sig("store_empty").value = int(self.tracker_reserved == 0 and self.store_hold == 0)
 
     def after_edge(self, cycle, sampled, avoid_tags):
         if sampled["eop_valid"] and sampled["eop_ready"]:
@@ -433,6 +446,7 @@ class SwapBench:
                          "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
                          "park_flit", "rsv_set"):
                 getattr(dut, f"{side}_{name}").value = 0
+            getattr(dut, f"{side}_store_empty").value = 1
             for name in ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner",
                          "dirty", "poison", "uncorrectable", "quarantined", "record_valid",
                          "record_kind", "record_core", "record_txn", "line", "flit"):

@@ -43,6 +43,7 @@ module zl2_mig_xfer_tb #(
     a_eop_rsp_flit,
     a_lock_busy,
     a_lock_records,
+    a_store_empty,
     a_park_valid,
     a_park_flit,
     a_rsv_set,
@@ -110,6 +111,7 @@ module zl2_mig_xfer_tb #(
     b_eop_rsp_flit,
     b_lock_busy,
     b_lock_records,
+    b_store_empty,
     b_park_valid,
     b_park_flit,
     b_rsv_set,
@@ -183,6 +185,7 @@ module zl2_mig_xfer_tb #(
   input [CF_W-1:0] a_eop_rsp_flit;
   input [2-1:0] a_lock_busy;
   input [2*LOCK_RECORDS_W-1:0] a_lock_records;
+  input a_store_empty;
   input a_park_valid;
   input [CF_W-1:0] a_park_flit;
   input [SET_W-1:0] a_rsv_set;
@@ -250,6 +253,7 @@ module zl2_mig_xfer_tb #(
   input [CF_W-1:0] b_eop_rsp_flit;
   input [2-1:0] b_lock_busy;
   input [2*LOCK_RECORDS_W-1:0] b_lock_records;
+  input b_store_empty;
   input b_park_valid;
   input [CF_W-1:0] b_park_flit;
   input [SET_W-1:0] b_rsv_set;
@@ -379,6 +383,7 @@ module zl2_mig_xfer_tb #(
       .eop_rsp_flit(a_eop_rsp_flit),
       .lock_busy(a_lock_busy),
       .lock_records(a_lock_records),
+      .store_empty(a_store_empty),
       .park_valid(a_park_valid),
       .park_flit(a_park_flit),
       .rsv_set(a_rsv_set),
@@ -460,6 +465,7 @@ module zl2_mig_xfer_tb #(
       .eop_rsp_flit(b_eop_rsp_flit),
       .lock_busy(b_lock_busy),
       .lock_records(b_lock_records),
+      .store_empty(b_store_empty),
       .park_valid(b_park_valid),
       .park_flit(b_park_flit),
       .rsv_set(b_rsv_set),
