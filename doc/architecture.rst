@@ -372,28 +372,38 @@ which wakes a maintenance command that waits on the record.
 
 A fill that finds its record in the store still needs a tracker entry for
 the completion ack and the merged requests. It takes a free entry, or, when
-every entry is busy, an entry that holds another line's pending-miss record,
-and that record moves into the fill's slot in the same cycle. The two
-records only trade places, so no lookup sees a difference. The fill is
+no entry is free for demand, an entry that holds another line's pending-miss
+record, and that record moves into the fill's slot in the same cycle. The
+two records only trade places, so no lookup sees a difference. The fill is
 replayed only when every tracker entry is busy and none holds a record, and
 such entries finish without the MSHR. We need the trade because demand's
 records can fill the tracker while they wait for MSHR entries, and those
 MSHR entries may belong to the moved records' own misses, which wait for
 exactly these fills.
 
-The store also drains by itself. In a cycle in which the tracker takes no
-command, the record in the lowest occupied slot moves into the lowest free
-tracker entry.
+The store drains by itself into free tracker entries, one record a cycle,
+beside any command that writes neither the entry nor the slot. The drain
+takes the highest free entry and demand the lowest, and when only one entry
+is free and a record waits, demand sees none, so demand cannot keep a record
+in the store by taking every entry that frees. A record whose frame is
+locked never drains. Its fill is refused until the unlock anyway, and in the
+tracker it would hold an entry that demand needs for the whole lock.
 
-A bank sets a swap lock only while its store holds nothing. All records of
-the locked frame are then in the tracker, so the lock report counts them
-exactly, and a frame can bring at most TRACKER_ENTRIES records to the
-partner, which is what sizes the store. A one-bank swap moves at most that
-many between its two frames. We size from this bound rather than from the 64
+A bank finishes XF_RESERVE only with its store empty. Both banks of a swap
+reserve before the initiator locks, and after that only the swap's own
+stream puts records into either store, because a trade needs a record in the
+store and a bank takes part in one swap at a time. So each store is empty at
+its own lock, the lock report counts every record of the frame from the
+tracker, and a frame brings at most TRACKER_ENTRIES records to the partner,
+which is what sizes the store. A one-bank swap moves at most that many
+between its two frames. We size from this bound rather than from the 64
 lines of a frame, because 64 slots would need four times the compares and a
-wider count. The wait for an empty store comes before anything is locked,
-so no request waits for it, and it ends once the fills of the earlier swap's
-records have landed or free tracker entries have taken them.
+wider count. The wait comes before either frame is locked, so no request
+waits for it, but it delays the start of a swap that already holds its
+permit and reservations. It ends once free entries have taken the records
+of the earlier swap, or of trades, and the drain's priority bounds it by the
+tracker's own retirements rather than by demand's new misses. XF_LOCK keeps
+the same check as a guard.
 
 The store is searched at stage B for the line of each lane, with a store
 write of the same cycle taken into account, and the result is registered.
@@ -695,9 +705,9 @@ eviction entries from the allocation index and the buffer's busy vector, and
 zl2_tagdir_engine the reserved slots from the store's reserved vector. The
 quotas come from Budgets. A demand fill at the test load keeps six eviction
 entries, which its own victims do not fill, and all 16 tracker entries,
-because lane E writes records only into the store. The store's slots share
-the tracker's command port, so lane E still writes them only with lane D
-empty at C.
+because lane E writes records only into the store and records of a locked
+frame stay there. The store's slots share the tracker's command port, so
+lane E still writes them only with lane D empty at C.
 
 Same-set rule
 ~~~~~~~~~~~~~
@@ -1380,12 +1390,13 @@ reserved state, in which it matches no line, and EOP_INSTALL, EOP_EVICT or
 EOP_QUARANTINE with a record turns a reserved slot into an open pending-miss
 record. EOP_TRK_RELEASE frees a reserved slot that no record used. The store
 is empty at the lock and a frame brings at most TRACKER_ENTRIES records, so a
-reservation always finds a free slot.
+reservation always finds a free slot. The moved records stay in the store
+until the unlock and drain afterwards (MSHR and pending-miss records).
 
 XF_SCAN issues one EOP_SCAN per line and returns the presence vector.
 XF_RESERVE issues EOP_RESERVE where the partner's vector has a line and the
-own vector has none. XF_LOCK waits until the bank's record store is empty,
-then sets the lock, waits the eight cycles and
+own vector has none, and it ends only once the bank's record store is
+empty. XF_LOCK sets the lock, waits the eight cycles and
 takes the frame's count of open records from the lock report, without
 waiting for the drain. The mover then raises xf_drained once the lock
 report of every frame it has locked has been clear for two cycles, and
@@ -2288,9 +2299,10 @@ to a bridge up to five hops away and its ack). At the test load a bank
 misses about one request in ten, so demand holds about three entries, with
 bursts to six, and a quota of two for lane E leaves it six of the eight.
 Demand's misses, snoops and completion acks hold about eight of the 16
-tracker entries at the test load, and lane E takes none of them, because a
-moved record goes to the record store. Two of each quota are enough for
-lane E. Reservations that evict
+tracker entries at the test load, and a swap takes none of them while its
+frames are locked, because a moved record stays in the record store until
+the unlock. Afterwards the moved records drain into free entries, as any
+open miss holds one. Two of each quota are enough for lane E. Reservations that evict
 run before the lock, and two entries let them go on at one per 30 cycles.
 Under the lock the stream evicts only lines without a place and reserves a
 store slot only for a record that is about to arrive.

@@ -172,11 +172,13 @@ Second review
      - Pending-miss records moved by a swap find the destination tracker
        full, and the line stream waits under the lock on REQ work.
      - deadlock
-     - A tracker entry is reserved for each of the partner frame's records
-       once both frames are locked, before the stream starts.
+     - Moved records go to a record store beside the tracker, which demand
+       never takes (Record store below). Reserving tracker entries beside
+       the stream, the first fix, still hung when demand held the tracker.
      - model check cases (cases_record_plan shows the plan's failure); tag
-       block bench engine_tracker_and_quarantine; line mover bench
-       swap_two_banks (records moved, tracker reservations back to zero)
+       block bench engine_tracker_and_quarantine and
+       engine_records_tracker_full; line mover bench swap_two_banks (records
+       moved, store reservations back to zero)
    * - S4
      - Dropping a clean L2 line with a double-bit error loses a modified L1
        copy and leaves two owners.
@@ -836,3 +838,65 @@ replay priority of Picking the two lanes (W3).
        changes the records, and that nothing reads the settle count later.
      - xfer two-bank swaps, which compare the count at the end of XF_LOCK
        with the frame's records before any line moves
+
+
+Record store
+------------
+
+The change that puts the pending-miss records a swap brings in into a
+record store beside the tracker, instead of reserved tracker entries
+(doc/architecture.rst, MSHR and pending-miss records, Line mover, Shared
+structures and Budgets), was reviewed from the requirements and a
+description of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - The partner waited for an empty store at XF_LOCK, which comes after
+       the initiator's MIG_LOCK, so a partner store still draining an
+       earlier swap's 16 records (about 160 cycles at five hops) kept the
+       initiator's frame locked and its parked requests waiting past the
+       300-cycle limit.
+     - bound not met
+     - XF_RESERVE ends only with an empty store. Both banks reserve before
+       the initiator locks, and nothing fills a store between its
+       reservations and its stream, so no bank waits under a lock. XF_LOCK
+       keeps the check only as a guard.
+     - line mover bench reserve_waits_for_record_store (the partner's store
+       held for 400 cycles, its XF_RESERVE waits, it never locks meanwhile
+       and the swap ends with every line moved)
+   * - P2
+     - A fill that trades with a demand record leaves the store as full as
+       before, and a demand miss could take each entry that retired before
+       the drain did, so under a burst of misses the store never emptied and
+       the wait for it had no end.
+     - unbounded wait
+     - The drain takes the highest free entry beside any command that
+       writes neither its entry nor its slot, and when one entry is free and
+       a record waits, demand sees none. The store then empties as entries
+       retire, whatever demand asks for. The wait still has no cycle bound
+       of its own, and comes before the lock (P1).
+     - property a_store_drains (zl2_tracker_checker); tagdir
+       engine_records_tracker_full, in which three of four fills trade
+       with demand records and every request is answered. The wait is
+       listed in doc/known_issues.rst
+   * - P3
+     - The drain moved a locked frame's records into free tracker entries,
+       where their refused fills held them for the whole lock, so demand to
+       other pages of the bank lost those entries, against the budget that
+       demand keeps all 16.
+     - bound not met
+     - Records of a locked frame never drain. They leave the store under
+       the lock only through a command on their own slot, and drain after
+       the unlock like any open miss.
+     - tagdir engine_records_stay_under_lock (records installed under a
+       lock take no tracker entry and drain after the unlock); property
+       a_store_locked_kept (zl2_tracker_checker)
+

@@ -198,8 +198,30 @@ Weaknesses found
        this case.
    * - unused swap message fields
      - The line movers do not read the record counts of MIG_LOCKED and
-       MIG_STREAM or xf_cmd_count, because they reserve tracker entries as
-       the records arrive, but both are still sent and carried.
+       MIG_STREAM or xf_cmd_count, because they reserve store slots as the
+       records arrive, but both are still sent and carried.
+   * - swap start waits for the record store
+     - XF_RESERVE ends only with the bank's record store empty, and that wait
+       has no cycle bound of its own. The records drain as tracker entries
+       retire, ahead of demand's new misses, so a bank whose every entry
+       stays busy delays the start of its next swap, which meanwhile holds
+       its permit and reservations. No request waits for it, and no
+       top-level test measures it.
+   * - record store timing
+     - The store's search at stage B, the tracker's choice of an entry for a
+       fill and the multiplexers that merge the store's hit at C have not
+       been synthesized. The bank and zl2_tracker results of
+       doc/synthesis.rst are of the design without the store.
+   * - record store in the proofs
+     - The tag block and pipeline proofs take the store's lookup, its free
+       and reserved slots and the fill's entry as free inputs, and the line
+       mover proof ties the store to empty, so the wait at XF_RESERVE is
+       checked only in simulation (zl2_tracker_checker, the line mover bench).
+   * - maintenance wait on a traded record
+     - A maintenance command that waits on a demand record is woken when
+       that entry retires. If a fill trades the record into the store, the
+       entry retires only with the fill's own completion ack, so the command
+       wakes later than it would have, and then waits on the slot.
    * - even and odd roles of a split stream
      - The bank with the lower endpoint number extracts the even line
        indexes, not the initiator, because the mover's command carries no

@@ -229,6 +229,7 @@ module zl2_mig_xfer_formal #(
           .lock_frame(lock_frame),
           .lock_busy(lock_busy[gb]),
           .lock_records({(2 * LOCK_RECORDS_W) {1'b0}}),
+          .store_empty(1'b1),
           .park_valid(1'b0),
           .park_ready(park_ready),
           .park_flit({CF_W{1'b0}}),

@@ -51,6 +51,9 @@ module zl2_tagdir_formal #(
   (* anyseq *) reg [CORE_W-1:0] trk_look_core;
   (* anyseq *) reg [TXN_W-1:0] trk_look_txn;
   (* anyseq *) reg [REQ_KIND_W-1:0] trk_look_kind;
+  (* anyseq *) reg trk_look_store;
+  (* anyseq *) reg trk_take_valid;
+  (* anyseq *) reg [TRK_W-1:0] trk_take_index;
   (* anyseq *) reg trk_free_valid;
   (* anyseq *) reg [TRK_W-1:0] trk_free_index;
   (* anyseq *) reg ev_look_match;
@@ -90,6 +93,7 @@ module zl2_tagdir_formal #(
   (* anyseq *) reg [CORE_W-1:0] le_trk_look_core;
   (* anyseq *) reg [TXN_W-1:0] le_trk_look_txn;
   (* anyseq *) reg [REQ_KIND_W-1:0] le_trk_look_kind;
+  (* anyseq *) reg le_trk_look_store;
   (* anyseq *) reg le_trk_free_valid;
   (* anyseq *) reg [TRK_W-1:0] le_trk_free_index;
   (* anyseq *) reg le_trk_resv_valid;
@@ -262,6 +266,9 @@ module zl2_tagdir_formal #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
+      .trk_look_store(trk_look_store),
+      .trk_take_valid(trk_take_valid),
+      .trk_take_index(trk_take_index),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
@@ -298,6 +305,7 @@ module zl2_tagdir_formal #(
       .dec_victim(dec_victim),
       .dec_trk(dec_trk),
       .dec_trk_index(dec_trk_index),
+      .dec_trk_take(),
       .dec_trk_state(dec_trk_state),
       .dec_trk_op(dec_trk_op),
       .dec_snoop_mask(dec_snoop_mask),
@@ -432,11 +440,12 @@ module zl2_tagdir_formal #(
       .trk_look_match(le_trk_look_match),
       .trk_look_miss_record(le_trk_look_miss_record),
       .trk_look_index(le_trk_look_index),
+      .trk_look_store(le_trk_look_store),
       .trk_look_core(le_trk_look_core),
       .trk_look_txn(le_trk_look_txn),
       .trk_look_kind(le_trk_look_kind),
-      .trk_free_valid(le_trk_free_valid),
-      .trk_free_index(le_trk_free_index),
+      .store_free_valid(le_trk_free_valid),
+      .store_free_index(le_trk_free_index),
       .trk_resv_valid(le_trk_resv_valid),
       .trk_resv_index(le_trk_resv_index),
       .ev_free_valid(le_ev_free_valid),
@@ -463,6 +472,7 @@ module zl2_tagdir_formal #(
       .dec_trk(le_trk),
       .dec_trk_index(le_trk_index),
       .dec_trk_state(le_trk_state),
+      .dec_trk_store(),
       .dec_trk_record(le_trk_record),
       .dec_victim(le_victim),
       .dec_ev_tag(le_ev_tag),

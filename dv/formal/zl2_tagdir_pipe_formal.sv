@@ -60,6 +60,11 @@ module zl2_tagdir_pipe_formal #(
   (* anyseq *) reg [REQ_KIND_W-1:0] trk_look_kind;
   (* anyseq *) reg [2*WAYS-1:0] trk_busy_ways;
   wire [2*SET_W-1:0] trk_busy_set;
+  (* anyseq *) reg trk_look_store;
+  (* anyseq *) reg trk_take_valid;
+  (* anyseq *) reg [TRK_W-1:0] trk_take_index;
+  (* anyseq *) reg trk_store_free_valid;
+  (* anyseq *) reg [TRK_W-1:0] trk_store_free_index;
   (* anyseq *) reg trk_free_valid;
   (* anyseq *) reg [TRK_W-1:0] trk_free_index;
   (* anyseq *) reg trk_resv_valid;
@@ -356,13 +361,22 @@ module zl2_tagdir_pipe_formal #(
       .trk_look_core(trk_look_core),
       .trk_look_txn(trk_look_txn),
       .trk_look_kind(trk_look_kind),
+      .trk_look_lane(),
+      .trk_look_store(trk_look_store),
       .trk_busy_set(trk_busy_set),
+      .trk_busy_tag(),
       .trk_busy_ways(trk_busy_ways),
       .trk_free_valid(trk_free_valid),
       .trk_free_index(trk_free_index),
+      .trk_take_valid(trk_take_valid),
+      .trk_take_index(trk_take_index),
+      .trk_store_free_valid(trk_store_free_valid),
+      .trk_store_free_index(trk_store_free_index),
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
       .trk_cmd_valid(trk_cmd_valid),
+      .trk_cmd_store(),
+      .trk_cmd_take(),
       .trk_cmd_index(trk_cmd_index),
       .trk_cmd_state(trk_cmd_state),
       .trk_cmd_set(trk_cmd_set),

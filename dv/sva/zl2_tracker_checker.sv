@@ -14,10 +14,12 @@ module zl2_tracker_checker #(
     input logic [CORE_W-1:0] core[TRACKER_ENTRIES],
     input logic [TXN_W-1:0] txn[TRACKER_ENTRIES],
     input logic [1:0] store_state[TRACKER_ENTRIES],
+    input logic [CPN_W-1:0] store_cpn[TRACKER_ENTRIES],
     input logic [SET_W-1:0] store_set[TRACKER_ENTRIES],
     input logic [TAG_W-1:0] store_tag[TRACKER_ENTRIES],
     input logic [CORE_W-1:0] store_core[TRACKER_ENTRIES],
     input logic [TXN_W-1:0] store_txn[TRACKER_ENTRIES],
+    input logic [1:0] lock_valid,
     input logic [2*CPN_W-1:0] lock_frame,
     input logic [2*LOCK_RECORDS_W-1:0] lock_records,
     input logic [SET_W-1:0] look_set,
@@ -25,7 +27,6 @@ module zl2_tracker_checker #(
     input logic look_store,
     input logic [3:0] look_index,
     input logic free_valid,
-    input logic [3:0] free_index,
     input logic take_valid,
     input logic [3:0] take_index,
     input logic cmd_valid,
@@ -67,23 +68,40 @@ module zl2_tracker_checker #(
       $stable(lock_frame) |-> lock_records == {expected[1], expected[0]});
 
   // Record store: a fresh search of the lookup line, the records it holds,
-  // lines held twice, and the slot the next drain empties
+  // lines held twice, records of a locked frame, the slot the next drain
+  // empties and the entry it fills
   logic fresh_hit;
   logic [3:0] fresh_slot;
   int store_records;
   logic held_twice;
+  logic [N-1:0] locked_records;
+  logic drainable;
   logic [3:0] drain_slot;
+  logic [3:0] drain_entry;
 
   always_comb begin
     fresh_hit = 1'b0;
     fresh_slot = '0;
     store_records = 0;
     held_twice = 1'b0;
+    locked_records = '0;
+    drainable = 1'b0;
     drain_slot = '0;
+    drain_entry = '0;
+    for (int i = 0; i < N; i++) begin
+      if (state[i] == T_FREE) begin
+        drain_entry = i[3:0];
+      end
+    end
     for (int k = N - 1; k >= 0; k--) begin
       if (store_state[k] == S_RECORD) begin
         store_records++;
-        drain_slot = k[3:0];
+        locked_records[k] = (lock_valid[0] && store_cpn[k] == lock_frame[0+:CPN_W])
+            || (lock_valid[1] && store_cpn[k] == lock_frame[CPN_W+:CPN_W]);
+        if (!locked_records[k]) begin
+          drainable  = 1'b1;
+          drain_slot = k[3:0];
+        end
         if (store_set[k] == look_set && store_tag[k] == look_tag) begin
           fresh_hit  = 1'b1;
           fresh_slot = k[3:0];
@@ -163,14 +181,22 @@ module zl2_tracker_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_take && free_valid |=> store_state[$past(look_index)] == S_FREE);
 
-  // A cycle without a command moves a record into a free entry, unchanged,
-  // so a record stays in the store only while the tracker is full or busy
+  // A cycle without a command moves the lowest record of an unlocked frame
+  // into the highest free entry, unchanged, so such a record stays in the
+  // store only while no entry is free or commands meet the drain
+  logic any_free;
   logic drain_now;
   logic [SET_W-1:0] drained_set;
   logic [TAG_W-1:0] drained_tag;
   logic [CORE_W-1:0] drained_core;
   logic [TXN_W-1:0] drained_txn;
-  assign drain_now = !cmd_valid && free_valid && store_records != 0;
+  always_comb begin
+    any_free = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      any_free |= state[i] == T_FREE;
+    end
+  end
+  assign drain_now = !cmd_valid && any_free && drainable;
   assign drained_set = store_set[drain_slot];
   assign drained_tag = store_tag[drain_slot];
   assign drained_core = store_core[drain_slot];
@@ -180,11 +206,28 @@ module zl2_tracker_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_now |=> store_records == $past(store_records) - 1
           && store_state[$past(drain_slot)] == S_FREE
-          && state[$past(free_index)] == T_MISS
-          && set[$past(free_index)] == $past(drained_set)
-          && tag[$past(free_index)] == $past(drained_tag)
-          && core[$past(free_index)] == $past(drained_core)
-          && txn[$past(free_index)] == $past(drained_txn));
+          && state[$past(drain_entry)] == T_MISS
+          && set[$past(drain_entry)] == $past(drained_set)
+          && tag[$past(drain_entry)] == $past(drained_tag)
+          && core[$past(drain_entry)] == $past(drained_core)
+          && txn[$past(drain_entry)] == $past(drained_txn));
+
+  // A record of a locked frame leaves the store only through a command on
+  // its own slot, so moved records take no tracker entry under the lock
+  logic [N-1:0] locked_kept;
+  logic [N-1:0] record_now;
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      locked_kept[k] = locked_records[k]
+          && !(cmd_valid && cmd_store && cmd_index == k[3:0])
+          && !(cmd_valid && cmd_take && look_index == k[3:0]);
+      record_now[k] = store_state[k] == S_RECORD;
+    end
+  end
+
+  a_store_locked_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> ($past(locked_kept) & ~record_now) == '0);
 
   c_store_trade :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_take && !free_valid);
@@ -206,10 +249,12 @@ bind zl2_tracker zl2_tracker_checker #(
     .core(core_reg),
     .txn(txn_reg),
     .store_state(store_state_reg),
+    .store_cpn(store_cpn_reg),
     .store_set(store_set_reg),
     .store_tag(store_tag_reg),
     .store_core(store_core_reg),
     .store_txn(store_txn_reg),
+    .lock_valid(lock_valid),
     .lock_frame(lock_frame),
     .lock_records(lock_records),
     .look_set(look_set),
@@ -217,7 +262,6 @@ bind zl2_tracker zl2_tracker_checker #(
     .look_store(look_store),
     .look_index(look_index),
     .free_valid(free_valid),
-    .free_index(free_index),
     .take_valid(take_valid),
     .take_index(take_index),
     .cmd_valid(cmd_valid),

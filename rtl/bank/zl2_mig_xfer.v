@@ -887,7 +887,15 @@ module zl2_mig_xfer #(
             case (xf_cmd_op)
               XF_SCAN: phase_reg <= PH_SCAN;
               XF_RESERVE: phase_reg <= PH_RESERVE;
-              XF_LOCK: phase_reg <= PH_LOCK_WAIT;
+              XF_LOCK: begin
+                if (store_empty) begin
+                  lock_reg   <= {xf_cmd_partner_ep == own_ep, 1'b1};
+                  settle_reg <= LOCK_SETTLE_CYCLES[3:0];
+                  phase_reg  <= PH_LOCK_SETTLE;
+                end else begin
+                  phase_reg <= PH_LOCK_WAIT;
+                end
+              end
               XF_STREAM: begin
                 empty_reg <= xf_cmd_empty;
                 trk_issued_reg <= {TRK_COUNT_W{1'b0}};
@@ -905,13 +913,22 @@ module zl2_mig_xfer #(
             endcase
           end
         end
-        PH_SCAN, PH_RESERVE: begin
+        PH_SCAN: begin
           if (!seq_running && ops_idle) begin
             phase_reg <= PH_DONE;
           end
         end
-        // The lock waits for an empty record store, so that the partner's
-        // records always find room there
+        // The reservations end only with an empty record store. Both banks
+        // reserve before the initiator locks, and nothing fills a store
+        // between its swap's reservations and its stream, so the partner
+        // never waits for its store under the initiator's lock.
+        PH_RESERVE: begin
+          if (!seq_running && ops_idle && store_empty) begin
+            phase_reg <= PH_DONE;
+          end
+        end
+        // XF_RESERVE has already waited for the store, so this wait is only
+        // a guard for a lock without reservations
         PH_LOCK_WAIT: begin
           if (store_empty) begin
             lock_reg   <= {local_reg, 1'b1};

@@ -766,6 +766,7 @@ module zl2_tagdir #(
       .retire(trk_retire),
       .busy(trk_busy),
       .reserved(trk_reserved),
+      .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(trk_frame_busy),
       .lock_records(trk_frame_records),

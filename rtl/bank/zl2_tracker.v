@@ -4,8 +4,9 @@
 // moves on by itself as acks and data land, asking the pipeline for a pass
 // when it is ready to finish. Records that a swap brings in go to a record
 // store beside the entries, which the line mover alone fills and which
-// drains into free entries. We search the store at B and register the
-// result, so stage C only merges one registered hit with its own compare.
+// drains into free entries once their frame is unlocked. We search the store
+// at B and register the result, so stage C only merges one registered hit
+// with its own compare.
 module zl2_tracker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -93,6 +94,7 @@ module zl2_tracker #(
     retire,
     busy,
     reserved,
+    lock_valid,
     lock_frame,
     lock_busy,
     lock_records,
@@ -203,6 +205,7 @@ module zl2_tracker #(
   output [TRACKER_ENTRIES-1:0] retire;
   output [TRACKER_ENTRIES-1:0] busy;
   output [TRACKER_ENTRIES-1:0] reserved;
+  input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
   output [1:0] lock_busy;
   output [2*LOCK_RECORDS_W-1:0] lock_records;
@@ -264,18 +267,32 @@ module zl2_tracker #(
     end
   end
 
+  // Demand takes the lowest free entry and a drain the highest, and a drain
+  // goes first for the last one
   reg [TRK_W-1:0] free_pick;
+  reg [TRK_W-1:0] drain_entry;
   always @(*) begin : free_scan
     integer i;
-    free_pick = {TRK_W{1'b0}};
+    free_pick   = {TRK_W{1'b0}};
+    drain_entry = {TRK_W{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
       if (free_vec[i]) begin
         free_pick = i[TRK_W-1:0];
       end
     end
+    for (i = 0; i < N; i = i + 1) begin
+      if (free_vec[i]) begin
+        drain_entry = i[TRK_W-1:0];
+      end
+    end
   end
 
-  assign free_valid = |free_vec;
+  wire drain_ready;
+  wire entry_cmd = cmd_valid && !cmd_store;
+  wire any_free = |free_vec;
+  wire demand_free = any_free && !(drain_ready && free_pick == drain_entry);
+
+  assign free_valid = demand_free;
   assign free_index = free_pick;
 
   assign handoff = handoff_vec;
@@ -313,10 +330,10 @@ module zl2_tracker #(
     end
   end
 
-  wire [TRK_W-1:0] take_pick = free_valid ? free_pick : miss_pick;
-  wire take_trade = !free_valid;
+  wire [TRK_W-1:0] take_pick = demand_free ? free_pick : miss_pick;
+  wire take_trade = !demand_free;
 
-  assign take_valid = free_valid || |miss_vec;
+  assign take_valid = demand_free || |miss_vec;
   assign take_index = take_pick;
 
   // Record store
@@ -337,6 +354,7 @@ module zl2_tracker #(
   reg [N-1:0] store_free_vec;
   reg [N-1:0] store_resv_vec;
   reg [N-1:0] store_record_vec;
+  reg [N-1:0] store_drain_vec;
   reg [TRK_W-1:0] store_free_pick;
   reg [TRK_W-1:0] store_resv_pick;
   reg [TRK_W-1:0] drain_pick;
@@ -347,16 +365,19 @@ module zl2_tracker #(
     store_resv_pick = {TRK_W{1'b0}};
     drain_pick = {TRK_W{1'b0}};
     for (k = N - 1; k >= 0; k = k - 1) begin
-      store_free_vec[k]   = store_state_reg[k] == S_FREE;
-      store_resv_vec[k]   = store_state_reg[k] == S_RESV;
+      store_free_vec[k] = store_state_reg[k] == S_FREE;
+      store_resv_vec[k] = store_state_reg[k] == S_RESV;
       store_record_vec[k] = store_state_reg[k] == S_RECORD;
+      store_drain_vec[k] = store_record_vec[k]
+          && !(lock_valid[0] && store_cpn_reg[k] == lock_frame[0+:CPN_W])
+          && !(lock_valid[1] && store_cpn_reg[k] == lock_frame[CPN_W+:CPN_W]);
       if (store_free_vec[k]) begin
         store_free_pick = k[TRK_W-1:0];
       end
       if (store_resv_vec[k]) begin
         store_resv_pick = k[TRK_W-1:0];
       end
-      if (store_record_vec[k]) begin
+      if (store_drain_vec[k]) begin
         drain_pick = k[TRK_W-1:0];
       end
     end
@@ -375,11 +396,15 @@ module zl2_tracker #(
   wire store_hit = look_lane ? store_hit_reg[1] : store_hit_reg[0];
   wire [TRK_W-1:0] store_slot = look_lane ? store_slot_reg[1] : store_slot_reg[0];
 
-  // Store writes. A drain uses the command port's cycle only when no command
-  // comes, so at most one write lands in a cycle.
+  // Store writes. A record of a locked frame stays in the store, because
+  // its fill is refused until the unlock and the entry would be lost to
+  // demand for the whole lock. A drain runs beside a command that writes
+  // neither its entry nor its slot.
   wire store_cmd = cmd_valid && cmd_store;
   wire store_take = cmd_valid && cmd_take;
-  wire drain = !cmd_valid && free_valid && |store_record_vec;
+  assign drain_ready = |store_drain_vec;
+  wire drain = any_free && drain_ready && !(entry_cmd && cmd_index == drain_entry)
+      && !(store_cmd && cmd_index == drain_pick) && !(store_take && store_slot == drain_pick);
 
   // Busy ways of the two sets at B, one set per lane. zl2_tagdir_pipe
   // registers them for C and adds its own command of the same cycle, so the
@@ -428,7 +453,6 @@ module zl2_tracker #(
   // setting a lock.
   reg [N-1:0] record_mark_reg[0:1];
   reg [LOCK_RECORDS_W-1:0] lock_records_count[0:1];
-  wire entry_cmd = cmd_valid && !cmd_store;
   wire cmd_record = entry_cmd && cmd_state == T_MISS;
 
   always @(posedge clk) begin : record_marks
@@ -442,7 +466,7 @@ module zl2_tracker #(
           record_mark_reg[f][i] <= 1'b0;
         end else if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
           record_mark_reg[f][i] <= cmd_record && cmd_frame;
-        end else if (drain && free_pick == i[TRK_W-1:0]) begin
+        end else if (drain && drain_entry == i[TRK_W-1:0]) begin
           record_mark_reg[f][i] <= store_cpn_reg[drain_pick] == lock_frame[f*CPN_W+:CPN_W];
         end else begin
           record_mark_reg[f][i] <= state_reg[i] == T_MISS
@@ -674,26 +698,29 @@ module zl2_tracker #(
   // Store slot writes. A slot's record leaves when its slot is written, and
   // the slot then retires its index a cycle later, as a freed entry does.
   reg [N-1:0] store_write_vec;
-  reg [STORE_STATE_W-1:0] store_state_new;
+  reg [STORE_STATE_W-1:0] store_state_new[0:N-1];
+  reg [STORE_STATE_W-1:0] command_state;
   reg [N-1:0] store_left_reg;
 
   always @(*) begin : store_write_select
     integer k;
+    case (cmd_state)
+      T_MISS:  command_state = S_RECORD;
+      T_RESV:  command_state = S_RESV;
+      default: command_state = S_FREE;
+    endcase
     for (k = 0; k < N; k = k + 1) begin
-      store_write_vec[k] = (store_cmd && cmd_index == k[TRK_W-1:0])
-          || (store_take && store_slot == k[TRK_W-1:0])
-          || (drain && drain_pick == k[TRK_W-1:0]);
-    end
-    if (store_cmd) begin
-      case (cmd_state)
-        T_MISS:  store_state_new = S_RECORD;
-        T_RESV:  store_state_new = S_RESV;
-        default: store_state_new = S_FREE;
-      endcase
-    end else if (store_take) begin
-      store_state_new = take_trade ? S_RECORD : S_FREE;
-    end else begin
-      store_state_new = S_FREE;
+      store_write_vec[k] = 1'b1;
+      if (store_cmd && cmd_index == k[TRK_W-1:0]) begin
+        store_state_new[k] = command_state;
+      end else if (store_take && store_slot == k[TRK_W-1:0]) begin
+        store_state_new[k] = take_trade ? S_RECORD : S_FREE;
+      end else if (drain && drain_pick == k[TRK_W-1:0]) begin
+        store_state_new[k] = S_FREE;
+      end else begin
+        store_write_vec[k] = 1'b0;
+        store_state_new[k] = store_state_reg[k];
+      end
     end
   end
 
@@ -706,7 +733,7 @@ module zl2_tracker #(
       end else begin
         store_left_reg[k] <= store_write_vec[k] && store_record_vec[k];
         if (store_write_vec[k]) begin
-          store_state_reg[k] <= store_state_new;
+          store_state_reg[k] <= store_state_new[k];
         end
       end
     end
@@ -756,13 +783,13 @@ module zl2_tracker #(
     for (p = 0; p < 2; p = p + 1) begin
       line_set = busy_set[p*SET_W+:SET_W];
       line_tag = busy_tag[p*TAG_W+:TAG_W];
-      command_line = look_set == line_set && look_tag == line_tag;
-      traded_line = set_reg[take_pick] == line_set && tag_reg[take_pick] == line_tag;
+      command_line = store_cmd && look_set == line_set && look_tag == line_tag;
+      traded_line = !store_cmd && set_reg[take_pick] == line_set && tag_reg[take_pick] == line_tag;
       store_hit_next[p] = 1'b0;
       store_slot_next[p] = {TRK_W{1'b0}};
       for (k = 0; k < N; k = k + 1) begin
         if (store_write_vec[k]) begin
-          store_next_hit[p][k] = store_state_new == S_RECORD && (store_cmd ? command_line : traded_line);
+          store_next_hit[p][k] = store_state_new[k] == S_RECORD && (command_line || traded_line);
         end else begin
           store_next_hit[p][k] = store_record_vec[k] && store_set_reg[k] == line_set
               && store_tag_reg[k] == line_tag;
@@ -819,7 +846,7 @@ module zl2_tracker #(
         pending_reg[i] <= {NUM_CORES{1'b0}};
         dirty_data_reg[i] <= (cmd_state == T_DONE) && dirty_data_reg[i];
         link_valid_reg[i] <= cmd_link_valid;
-      end else if (drain && free_pick == i[TRK_W-1:0]) begin
+      end else if (drain && drain_entry == i[TRK_W-1:0]) begin
         state_reg[i] <= T_MISS;
         to_send_reg[i] <= {NUM_CORES{1'b0}};
         pending_reg[i] <= {NUM_CORES{1'b0}};
@@ -848,7 +875,7 @@ module zl2_tracker #(
         op_reg[i] <= cmd_op;
         grant_reg[i] <= cmd_grant;
         err_reg[i] <= cmd_err;
-      end else if (drain && free_pick == i[TRK_W-1:0]) begin
+      end else if (drain && drain_entry == i[TRK_W-1:0]) begin
         set_reg[i] <= store_set_reg[drain_pick];
         tag_reg[i] <= store_tag_reg[drain_pick];
         way_reg[i] <= store_way_reg[drain_pick];

@@ -495,6 +495,44 @@ async def engine_records_tracker_full(dut):
 
 
 @cocotb.test()
+async def engine_records_stay_under_lock(dut):
+    """Moved records of a locked frame stay in the record store, so they take no tracker
+    entry under the lock, and drain into the tracker after the unlock."""
+    bench = await engine_started(dut, SEED + 15)
+    page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
+    moved = [(page << 6) | index for index in range(3)]
+    bench.home.hold_fills = True
+    for number, line in enumerate(moved):
+        bench.agents[number // 2].new_request(number, RD_SHARED, line)
+    await bench.run(200)
+    records = {index: await bench.op(EOP_EXTRACT, page, index) for index in range(len(moved))}
+    for index, rsp in records.items():
+        check(rsp["record_valid"], f"extract {index}: no record {rsp}")
+    check(int(dut.trk_busy.value) == 0, "a record stayed in the tracker after its extraction")
+
+    await set_lock(bench, page)
+    for index, got in records.items():
+        check((await bench.op(EOP_TRK_RESERVE, page, 0))["ok"], f"record {index}: reservation refused")
+        rsp = await bench.op(EOP_INSTALL, page, index, record_valid=1, record_kind=got["record_kind"],
+                             record_core=got["record_core"], record_txn=got["record_txn"])
+        check(rsp["ok"], f"record {index}: install {rsp}")
+    await bench.run(100)
+    check(int(dut.trk_busy.value) == 0, "a locked frame's record took a tracker entry")
+    answers = await scan(bench, page, range(len(moved)))
+    check(all(rsp["record_valid"] for rsp in answers.values()), f"records lost under the lock: {answers}")
+
+    await set_lock(bench, 0, valid=0)
+    await bench.run(20)
+    check(bin(int(dut.trk_busy.value)).count("1") == len(moved),
+          f"the records did not drain after the unlock: busy {int(dut.trk_busy.value):#x}")
+    bench.home.hold_fills = False
+    await bench.drain()
+    check(not bench.model.requests, "requests left unanswered")
+    for number, line in enumerate(moved):
+        check(bench.model.state(number, line) != "I", f"core {number} never got line {line:#x}")
+
+
+@cocotb.test()
 async def engine_replay(dut):
     """Requests replayed by the mover are served, and a replay on a busy line comes back with its request."""
     bench = await engine_started(dut, SEED + 13)

@@ -26,7 +26,7 @@ PARK_ENTRIES = 16
 WATCHDOG = 20000
 
 XF_SCAN, XF_RESERVE, XF_LOCK, XF_STREAM, XF_UNLOCK, XF_ABORT = range(6)
-PH_LOCK_WAIT = 4
+PH_RESERVE = 2
 (EOP_SCAN, EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_QUARANTINE, EOP_TRK_RESERVE,
  EOP_TRK_RELEASE, EOP_REPLAY, EOP_EXCHANGE) = range(10)
 RETRYABLE = {EOP_RESERVE, EOP_EXTRACT, EOP_INSTALL, EOP_EVICT, EOP_TRK_RESERVE, EOP_REPLAY,
@@ -112,7 +112,7 @@ class BankModel:
         # records, and what the mover did meanwhile
         self.store_hold = 0
         self.locked_while_held = 0
-        self.lock_waits = 0
+        self.store_waits = 0
         self.evicted = []
         self.replays = []
         self.pending = []
@@ -403,8 +403,9 @@ class BankModel:
         if self.store_hold:
             self.store_hold -= 1
             self.locked_while_held += int(locked != 0)
-            phase = int(getattr(self.dut, f"u_{self.prefix}").phase_reg.value)
-            self.lock_waits += int(phase == PH_LOCK_WAIT)
+            unit = getattr(self.dut, f"u_{self.prefix}")
+            self.store_waits += int(int(unit.phase_reg.value) == PH_RESERVE
+                                    and not int(unit.seq_running.value) and int(unit.ops_idle.value))
         self.sig("store_empty").value = int(self.tracker_reserved == 0 and self.store_hold == 0)
 
     def after_edge(self, cycle, sampled, avoid_tags):

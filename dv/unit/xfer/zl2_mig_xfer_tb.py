@@ -335,16 +335,16 @@ async def swap_records_at_both_ends(dut):
 
 
 @cocotb.test()
-async def lock_waits_for_record_store(dut):
-    """A bank whose record store still holds an earlier swap's records sets its
-    lock only once the store is empty, and the swap then runs to the end."""
+async def reserve_waits_for_record_store(dut):
+    """A bank whose record store still holds an earlier swap's records ends
+    XF_RESERVE only once the store is empty, so it never locks before, and
+    the swap then runs to the end."""
     bench = await start(dut)
     bank_b = bench.banks["b"]
     bank_b.store_hold = 400
     await two_bank_swap(bench)
     assert bank_b.locked_while_held == 0, f"b locked for {bank_b.locked_while_held} cycles before its store was empty"
-    assert bank_b.lock_waits > 0, "b never waited for its store at XF_LOCK"
-    assert bench.banks["a"].lock_waits == 0
+    assert bank_b.store_waits > 0, "b's XF_RESERVE never waited for its store"
 
 
 @cocotb.test()

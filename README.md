@@ -41,8 +41,8 @@ Built and tested in this version:
   512-bit data width.
 - Banks with a four-way set-interleaved tag and directory array, 16-way
   pseudo-LRU, MESI directory with a sharer bit per core, inclusion with
-  back-invalidation, busy-line tracker with pending-miss records, eviction
-  buffer, tag parity with set quarantine, and a data array of four
+  back-invalidation, busy-line tracker with pending-miss records and a
+  store for the records that a swap brings in, eviction buffer, tag parity with set quarantine, and a data array of four
   set-interleaved sub-banks on registered macro inputs with SECDED per 64
   bits, in-line correction, scrub on correct and poison. The tag pipeline
   has two issue lanes: demand, and the line mover's engine operations with
