@@ -361,9 +361,9 @@ of returning to the free pool.
 
 A pending-miss record is line state, so a swap moves it with the frame. The
 receiving bank keeps the records that arrive in a record store of
-TRACKER_ENTRIES (16) slots beside the tracker, which only the line mover
-fills. Demand never takes a slot, so a stream never waits under the lock for
-room that demand holds. Every lookup of the tracker searches the store as
+TRACKER_ENTRIES (16) slots beside the tracker. Only the line mover reserves
+a slot, and demand's records reach the store only by the trades below, so a
+stream never waits under the lock for room that demand holds. Every lookup of the tracker searches the store as
 well, and a later miss, a merge, a writeback, a maintenance command, a fill
 and an engine operation see a record in the store exactly as they would see
 it in the tracker. A line has at most one record, in one of the two places.

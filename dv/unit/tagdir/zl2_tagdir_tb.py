@@ -416,14 +416,16 @@ async def engine_records_tracker_full(dut):
     home = bench.home
     page = bench.pages(1, page_set=bench.geometry.page_sets - 1)[0]
     moved = [(page << 6) | index for index in range(4)]
-    fresh = bench.pages(20, page_set=0)[:18]
+    fresh = [other for other in bench.pages(20, page_set=0) if other != page][:18]
     demand = [(other << 6) | 1 for other in fresh]
 
-    # Records of the frame, taken out as a swap's extractions would
+    # Records of the frame, taken out under the lock as a swap's extractions
+    # would, so that later requests to the frame park
     home.hold_fills = True
     for number, line in enumerate(moved):
         bench.agents[number // 2].new_request(number, RD_SHARED, line)
     await bench.run(200)
+    await set_lock(bench, page)
     records = {}
     for index in range(len(moved)):
         rsp = await bench.op(EOP_EXTRACT, page, index)
@@ -454,12 +456,15 @@ async def engine_records_tracker_full(dut):
     answers = await scan(bench, page, range(len(moved) + 1))
     for index, rsp in answers.items():
         check(rsp["record_valid"] == int(index < len(moved)), f"scan of line {index}: {rsp}")
+    await set_lock(bench, 0, valid=0)
 
     # A later read of a moved line merges into the record
     merges = home.merges
     bench.agents[cores // 2 - 1].new_request(cores - 1, RD_SHARED, moved[0])
     await bench.run(300)
-    check(home.merges == merges + 1, "a read of a moved record did not merge")
+    check(home.merges == merges + 1,
+          f"a read of a moved record did not merge: {home.merges - merges} merges, "
+          f"{home.merge_retries} refused, {home.misses_taken} misses")
 
     # Only the moved lines' fills come back, so each must trade its record
     # with one of demand's
