@@ -3,8 +3,8 @@
 // pending-miss record. The pipeline writes whole entries, and the entry then
 // moves on by itself as acks and data land, asking the pipeline for a pass
 // when it is ready to finish. Records that a swap brings in go to a record
-// store beside the entries, which the line mover alone fills and which
-// drains into free entries once their frame is unlocked. We search the store
+// store beside the entries, whose slots the line mover alone reserves, and
+// which drains into free entries once their frame is unlocked. We search the store
 // at B and register the result, so stage C only merges one registered hit
 // with its own compare.
 module zl2_tracker #(
