@@ -35,7 +35,10 @@ module zl2_tracker_checker #(
     input logic [3:0] cmd_index,
     input logic [3:0] cmd_state,
     input logic [SET_W-1:0] cmd_set,
-    input logic [TAG_W-1:0] cmd_tag
+    input logic [TAG_W-1:0] cmd_tag,
+    input logic drain,
+    input logic [3:0] drain_from,
+    input logic [3:0] drain_to
 );
 
   `include "zl2_defs.vh"
@@ -68,16 +71,13 @@ module zl2_tracker_checker #(
       $stable(lock_frame) |-> lock_records == {expected[1], expected[0]});
 
   // Record store: a fresh search of the lookup line, the records it holds,
-  // lines held twice, records of a locked frame, the slot the next drain
-  // empties and the entry it fills
+  // lines held twice and records of a locked frame
   logic fresh_hit;
   logic [3:0] fresh_slot;
   int store_records;
   logic held_twice;
   logic [N-1:0] locked_records;
   logic drainable;
-  logic [3:0] drain_slot;
-  logic [3:0] drain_entry;
 
   always_comb begin
     fresh_hit = 1'b0;
@@ -86,21 +86,13 @@ module zl2_tracker_checker #(
     held_twice = 1'b0;
     locked_records = '0;
     drainable = 1'b0;
-    drain_slot = '0;
-    drain_entry = '0;
-    for (int i = 0; i < N; i++) begin
-      if (state[i] == T_FREE) begin
-        drain_entry = i[3:0];
-      end
-    end
     for (int k = N - 1; k >= 0; k--) begin
       if (store_state[k] == S_RECORD) begin
         store_records++;
         locked_records[k] = (lock_valid[0] && store_cpn[k] == lock_frame[0+:CPN_W])
             || (lock_valid[1] && store_cpn[k] == lock_frame[CPN_W+:CPN_W]);
         if (!locked_records[k]) begin
-          drainable  = 1'b1;
-          drain_slot = k[3:0];
+          drainable = 1'b1;
         end
         if (store_set[k] == look_set && store_tag[k] == look_tag) begin
           fresh_hit  = 1'b1;
@@ -181,9 +173,10 @@ module zl2_tracker_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_take && free_valid |=> store_state[$past(look_index)] == S_FREE);
 
-  // A cycle without a command moves the lowest record of an unlocked frame
-  // into the highest free entry, unchanged, so such a record stays in the
-  // store only while no entry is free or commands meet the drain
+  // A drain moves a record of an unlocked frame into a free entry,
+  // unchanged. Two cycles in a row without a command, with a free entry and
+  // such a record, always drain one, so a record stays in the store only
+  // while no entry is free or commands meet the drain.
   logic any_free;
   logic drain_now;
   logic [SET_W-1:0] drained_set;
@@ -197,20 +190,28 @@ module zl2_tracker_checker #(
     end
   end
   assign drain_now = !cmd_valid && any_free && drainable;
-  assign drained_set = store_set[drain_slot];
-  assign drained_tag = store_tag[drain_slot];
-  assign drained_core = store_core[drain_slot];
-  assign drained_txn = store_txn[drain_slot];
+  assign drained_set = store_set[drain_from];
+  assign drained_tag = store_tag[drain_from];
+  assign drained_core = store_core[drain_from];
+  assign drained_txn = store_txn[drain_from];
+
+  a_drain_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain |-> state[drain_to] == T_FREE && store_state[drain_from] == S_RECORD
+          && !locked_records[drain_from]);
+
+  a_drain_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain |=> store_state[$past(drain_from)] == S_FREE
+          && state[$past(drain_to)] == T_MISS
+          && set[$past(drain_to)] == $past(drained_set)
+          && tag[$past(drain_to)] == $past(drained_tag)
+          && core[$past(drain_to)] == $past(drained_core)
+          && txn[$past(drain_to)] == $past(drained_txn));
 
   a_store_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_now |=> store_records == $past(store_records) - 1
-          && store_state[$past(drain_slot)] == S_FREE
-          && state[$past(drain_entry)] == T_MISS
-          && set[$past(drain_entry)] == $past(drained_set)
-          && tag[$past(drain_entry)] == $past(drained_tag)
-          && core[$past(drain_entry)] == $past(drained_core)
-          && txn[$past(drain_entry)] == $past(drained_txn));
+      drain_now && $past(drain_now) |=> store_records < $past(store_records, 2));
 
   // A record of a locked frame leaves the store only through a command on
   // its own slot, so moved records take no tracker entry under the lock
@@ -270,5 +271,8 @@ bind zl2_tracker zl2_tracker_checker #(
     .cmd_index(cmd_index),
     .cmd_state(cmd_state),
     .cmd_set(cmd_set),
-    .cmd_tag(cmd_tag)
+    .cmd_tag(cmd_tag),
+    .drain(drain),
+    .drain_from(drain_pick),
+    .drain_to(drain_entry)
 );

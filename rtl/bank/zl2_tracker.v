@@ -355,6 +355,7 @@ module zl2_tracker #(
   reg [N-1:0] store_resv_vec;
   reg [N-1:0] store_record_vec;
   reg [N-1:0] store_drain_vec;
+  reg [N-1:0] store_locked_reg;
   reg [TRK_W-1:0] store_free_pick;
   reg [TRK_W-1:0] store_resv_pick;
   reg [TRK_W-1:0] drain_pick;
@@ -365,12 +366,10 @@ module zl2_tracker #(
     store_resv_pick = {TRK_W{1'b0}};
     drain_pick = {TRK_W{1'b0}};
     for (k = N - 1; k >= 0; k = k - 1) begin
-      store_free_vec[k] = store_state_reg[k] == S_FREE;
-      store_resv_vec[k] = store_state_reg[k] == S_RESV;
+      store_free_vec[k]   = store_state_reg[k] == S_FREE;
+      store_resv_vec[k]   = store_state_reg[k] == S_RESV;
       store_record_vec[k] = store_state_reg[k] == S_RECORD;
-      store_drain_vec[k] = store_record_vec[k]
-          && !(lock_valid[0] && store_cpn_reg[k] == lock_frame[0+:CPN_W])
-          && !(lock_valid[1] && store_cpn_reg[k] == lock_frame[CPN_W+:CPN_W]);
+      store_drain_vec[k]  = store_record_vec[k] && !store_locked_reg[k];
       if (store_free_vec[k]) begin
         store_free_pick = k[TRK_W-1:0];
       end
@@ -398,8 +397,10 @@ module zl2_tracker #(
 
   // Store writes. A record of a locked frame stays in the store, because
   // its fill is refused until the unlock and the entry would be lost to
-  // demand for the whole lock. A drain runs beside a command that writes
-  // neither its entry nor its slot.
+  // demand for the whole lock. The lock compare is registered to keep it off
+  // the fill's entry choice, and a slot written in the cycle before counts
+  // as locked. A drain runs beside a command that writes neither its entry
+  // nor its slot.
   wire store_cmd = cmd_valid && cmd_store;
   wire store_take = cmd_valid && cmd_take;
   assign drain_ready = |store_drain_vec;
@@ -728,10 +729,14 @@ module zl2_tracker #(
     integer k;
     for (k = 0; k < N; k = k + 1) begin
       if (!rst_n) begin
-        store_state_reg[k] <= S_FREE;
-        store_left_reg[k]  <= 1'b0;
+        store_state_reg[k]  <= S_FREE;
+        store_left_reg[k]   <= 1'b0;
+        store_locked_reg[k] <= 1'b0;
       end else begin
         store_left_reg[k] <= store_write_vec[k] && store_record_vec[k];
+        store_locked_reg[k] <= store_write_vec[k]
+            || (lock_valid[0] && store_cpn_reg[k] == lock_frame[0+:CPN_W])
+            || (lock_valid[1] && store_cpn_reg[k] == lock_frame[CPN_W+:CPN_W]);
         if (store_write_vec[k]) begin
           store_state_reg[k] <= store_state_new[k];
         end
