@@ -208,10 +208,10 @@ Weaknesses found
        its permit and reservations. No request waits for it, and no
        top-level test measures it.
    * - record store timing
-     - The store's search at stage B, the tracker's choice of an entry for a
-       fill and the multiplexers that merge the store's hit at C have not
-       been synthesized. The bank and zl2_tracker results of
-       doc/synthesis.rst are of the design without the store.
+     - zl2_tracker with the store passes alone at +56.0 ps, but the bank has
+       not been synthesized with it, so the fill's entry choice and the
+       store's hit at stage C are not timed through the decision. The bank
+       result of doc/synthesis.rst is of the design without the store.
    * - record store in the proofs
      - The tag block and pipeline proofs take the store's lookup, its free
        and reserved slots and the fill's entry as free inputs, and the line

@@ -290,9 +290,9 @@ recorded, the table says so.
      - -159.8 (TNS -5,569.5)
    * - zl2_tracker
      - ``make synth-unit UNIT=zl2_tracker``
-     - 666e929
-     - 23,181
-     - +105.5
+     - c274f07
+     - 39,965
+     - +56.0
    * - zl2_bank_landing
      - ``make synth-unit UNIT=zl2_bank_landing``
      - 084e17c
@@ -1174,8 +1174,12 @@ delays refer to, so every data pin needs a hold buffer. The row above
 remains the unit's best result after three attempts.
 
 The tracker's record count starts at flops, and ``make synth-unit
-UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181 cells), the
-worst path running from ``look_tag`` to ``look_core`` in 19 cells.
+UNIT=zl2_tracker`` on commit c274f07, with the record store, passes at
++56.0 ps (39,965 cells), the worst path running from ``look_tag`` to
+``look_core`` in 22 cells. The store is searched at B into registers, and
+its lock compare is registered, because from ``lock_frame`` through the
+drain's priority to the entry a fill takes the unit failed by 130 ps. The
+bank has not been synthesized with the store.
 
 These units were not laid out. The cell counts come from the synthesis step
 of make pnr (the flow's synth target with ``syn/pnr/config.mk``): the bank's
