@@ -883,7 +883,8 @@ description of the change.
        a record waits, demand sees none. The store then empties as entries
        retire, whatever demand asks for. The wait still has no cycle bound
        of its own, and comes before the lock (P1).
-     - property a_store_drains (zl2_tracker_checker); tagdir
+     - properties a_store_drains, a_drain_target and a_drain_kept
+       (zl2_tracker_checker); tagdir
        engine_records_tracker_full, in which three of four fills trade
        with demand records and every request is answered. The wait is
        listed in doc/known_issues.rst
