@@ -32,6 +32,7 @@ module zl2_tagdir_checker #(
     input logic trk_cmd_valid,
     input logic [3:0] trk_cmd_index,
     input logic [3:0] trk_cmd_state,
+    input logic trk_cmd_store,
     input logic [TRACKER_ENTRIES-1:0] trk_busy,
     input logic [TRACKER_ENTRIES-1:0] trk_reserved,
     input logic eop_valid,
@@ -140,7 +141,10 @@ module zl2_tagdir_checker #(
     input logic [TAG_W-1:0] trk_cmd_tag,
     input logic [3:0] trk_state[TRACKER_ENTRIES],
     input logic [SET_W-1:0] trk_set[TRACKER_ENTRIES],
-    input logic [TAG_W-1:0] trk_tag[TRACKER_ENTRIES]
+    input logic [TAG_W-1:0] trk_tag[TRACKER_ENTRIES],
+    input logic [1:0] store_state[TRACKER_ENTRIES],
+    input logic [SET_W-1:0] store_set[TRACKER_ENTRIES],
+    input logic [TAG_W-1:0] store_tag[TRACKER_ENTRIES]
 );
 
   `include "zl2_defs.vh"
@@ -194,9 +198,11 @@ module zl2_tagdir_checker #(
   localparam logic [3:0] T_FREE = 4'd0;
   localparam logic [3:0] T_MISS = 4'd1;
   localparam logic [3:0] T_RESV = 4'd9;
+  localparam logic [1:0] STORE_RECORD = 2'd2;
 
   logic [TRACKER_ENTRIES-1:0] trk_record_on_cmd_line;
   logic [TRACKER_ENTRIES-1:0] trk_on_e_line;
+  logic [TRACKER_ENTRIES-1:0] store_record_on_cmd_line;
 
   always_comb begin
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
@@ -204,26 +210,34 @@ module zl2_tagdir_checker #(
           && trk_tag[i] == trk_cmd_tag;
       trk_on_e_line[i] = trk_state[i] != T_FREE && trk_state[i] != T_RESV && trk_set[i] == e_set
           && trk_tag[i] == e_tag;
+      store_record_on_cmd_line[i] = store_state[i] == STORE_RECORD && store_set[i] == trk_cmd_set
+          && store_tag[i] == trk_cmd_tag;
     end
   end
 
-  // A pending-miss record takes a free or reserved entry. An exchange may
-  // also put its carried record into the entry of the record that it closes
-  // on the same line.
+  // A pending-miss record takes a free tracker entry or a reserved store
+  // slot. An exchange may also put its carried record into the entry or slot
+  // of the record that it closes on the same line.
   logic e_exchange_cmd;
 
   assign e_exchange_cmd = e_trk_valid && !e_fix && e_kind == EOP_EXCHANGE;
 
   a_tracker_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmd_valid && trk_cmd_state == T_MISS
-      |-> !trk_busy[trk_cmd_index] || trk_reserved[trk_cmd_index]
+      trk_cmd_valid && trk_cmd_state == T_MISS && !trk_cmd_store
+      |-> !trk_busy[trk_cmd_index]
           || (e_exchange_cmd && trk_record_on_cmd_line[trk_cmd_index]));
 
-  // A tracker reservation takes a free entry
+  a_store_alloc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmd_valid && trk_cmd_state == T_MISS && trk_cmd_store
+      |-> trk_reserved[trk_cmd_index]
+          || (e_exchange_cmd && store_record_on_cmd_line[trk_cmd_index]));
+
+  // Reservations are slots of the record store, never tracker entries
   a_tracker_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_cmd_valid && trk_cmd_state == T_RESV |-> !trk_busy[trk_cmd_index]);
+      trk_cmd_valid && trk_cmd_state == T_RESV |-> trk_cmd_store);
 
   // The engine's ready drops only when it takes an operation
   a_engine_ready_held :
@@ -583,6 +597,7 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .trk_cmd_valid(trk_cmd_valid),
     .trk_cmd_index(trk_cmd_index),
     .trk_cmd_state(trk_cmd_state),
+    .trk_cmd_store(trk_cmd_store),
     .trk_busy(trk_busy),
     .trk_reserved(trk_reserved),
     .eop_valid(eop_valid),
@@ -691,5 +706,8 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .trk_cmd_tag(trk_cmd_tag),
     .trk_state(u_tracker.state_reg),
     .trk_set(u_tracker.set_reg),
-    .trk_tag(u_tracker.tag_reg)
+    .trk_tag(u_tracker.tag_reg),
+    .store_state(u_tracker.store_state_reg),
+    .store_set(u_tracker.store_set_reg),
+    .store_tag(u_tracker.store_tag_reg)
 );

@@ -81,6 +81,7 @@ module zl2_mig_xfer #(
     lock_frame,
     lock_busy,
     lock_records,
+    store_empty,
     park_valid,
     park_ready,
     park_flit,
@@ -166,6 +167,7 @@ module zl2_mig_xfer #(
   output [2*CPN_W-1:0] lock_frame;
   input [1:0] lock_busy;
   input [2*LOCK_RECORDS_W-1:0] lock_records;
+  input store_empty;
   input park_valid;
   output park_ready;
   input [CF_W-1:0] park_flit;
@@ -194,6 +196,7 @@ module zl2_mig_xfer #(
   localparam PH_SCAN = 4'd1;
   localparam PH_RESERVE = 4'd2;
   localparam PH_LOCK_SETTLE = 4'd3;
+  localparam PH_LOCK_WAIT = 4'd4;
   localparam PH_STREAM = 4'd6;
   localparam PH_RELEASE = 4'd7;
   localparam PH_DRAIN = 4'd8;
@@ -885,9 +888,13 @@ module zl2_mig_xfer #(
               XF_SCAN: phase_reg <= PH_SCAN;
               XF_RESERVE: phase_reg <= PH_RESERVE;
               XF_LOCK: begin
-                lock_reg   <= {xf_cmd_partner_ep == own_ep, 1'b1};
-                settle_reg <= LOCK_SETTLE_CYCLES[3:0];
-                phase_reg  <= PH_LOCK_SETTLE;
+                if (store_empty) begin
+                  lock_reg   <= {xf_cmd_partner_ep == own_ep, 1'b1};
+                  settle_reg <= LOCK_SETTLE_CYCLES[3:0];
+                  phase_reg  <= PH_LOCK_SETTLE;
+                end else begin
+                  phase_reg <= PH_LOCK_WAIT;
+                end
               end
               XF_STREAM: begin
                 empty_reg <= xf_cmd_empty;
@@ -906,9 +913,27 @@ module zl2_mig_xfer #(
             endcase
           end
         end
-        PH_SCAN, PH_RESERVE: begin
+        PH_SCAN: begin
           if (!seq_running && ops_idle) begin
             phase_reg <= PH_DONE;
+          end
+        end
+        // The reservations end only with an empty record store. Both banks
+        // reserve before the initiator locks, and nothing fills a store
+        // between its swap's reservations and its stream, so the partner
+        // never waits for its store under the initiator's lock.
+        PH_RESERVE: begin
+          if (!seq_running && ops_idle && store_empty) begin
+            phase_reg <= PH_DONE;
+          end
+        end
+        // XF_RESERVE has already waited for the store, so this wait is only
+        // a guard for a lock without reservations
+        PH_LOCK_WAIT: begin
+          if (store_empty) begin
+            lock_reg   <= {local_reg, 1'b1};
+            settle_reg <= LOCK_SETTLE_CYCLES[3:0];
+            phase_reg  <= PH_LOCK_SETTLE;
           end
         end
         // XF_LOCK ends after the settle, not at the drain. No record opens
