@@ -168,30 +168,12 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_hazard_exchange_open_misses[seed1], [seed4], [seed5] and
-       [seed8]
-     - Strict expected failures. When memory holds the read data until the
-       pin has ended, the swap of the two frames with a pending-miss record
-       on each side of the line fails a_tracker_alloc_free, 500 to 550 cycles
-       after the PIN_CMD write, in bank 0 for line 0x35 and in bank 2 for
-       line 0x36. The seeds in which memory answers during the swap pass.
-   * - test_hazard_full_tracker[seed2], [seed10] and [seed13]
-     - Strict expected failures. In seed 13 the pin of Q home stays BUSY and
-       all 32 reads of Q stay open 4,000 cycles after memory answered. In
-       seeds 2 and 10 every read gets the right data, but one line of Q is
-       read from memory twice, the second time after memory has answered
-       the first read, although the MSHR keeps the data until the fill is
-       acknowledged.
-   * - test_hazard_starvation
-     - Strict expected failure. Core 0 is granted the line 62 times in 2,500
-       cycles while writebacks of cores 2 and 3 wait about 2,500 cycles each
-       for their answer and a read unique of core 1 about 2,300 cycles. The
-       limit of one grant per other core is the test's own, because no
-       specification gives one.
-   * - test_hazard_starvation_sixteen_cores (slow)
-     - Strict expected failure. Core 5 is granted the line 52 times in 2,500
-       cycles, and a read unique of core 4 taken at cycle 28 is answered at
-       cycle 3,005, after 73 grants to other cores.
+   * - test_hazard_full_tracker[seed2] and [seed3]
+     - Strict expected failures. Every read gets the right data and the pin
+       ends DONE, but one line of Q is read from memory twice, the second
+       time after memory has answered the first read. Whether the swap
+       evicted the line in between, which the specification allows, has not
+       been settled.
 
 Weaknesses found
 ----------------

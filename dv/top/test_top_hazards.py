@@ -68,10 +68,7 @@ def seed_params(seeds, failing):
 # Memory answers after the pin in seeds 1, 4, 5 and 8 and during the swap in
 # the others.
 EXCHANGE_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8)
-TRACKER_TAKES_BUSY_ENTRY = ("with memory held through the swap, the tracker of bank {} takes a busy entry for the "
-                            "exchanged record (a_tracker_alloc_free)")
-EXCHANGE_FAILURES = {1: TRACKER_TAKES_BUSY_ENTRY.format(0), 4: TRACKER_TAKES_BUSY_ENTRY.format(2),
-                     5: TRACKER_TAKES_BUSY_ENTRY.format(0), 8: TRACKER_TAKES_BUSY_ENTRY.format(2)}
+EXCHANGE_FAILURES = {}
 
 
 @pytest.mark.parametrize("seed", seed_params(EXCHANGE_SEEDS, EXCHANGE_FAILURES))
@@ -82,8 +79,7 @@ def test_hazard_exchange_open_misses(seed):
 
 FULL_TRACKER_SEEDS = (1, 2, 3, 4, 10, 13)
 READ_TWICE = "a line of Q is read from memory twice, the second time after memory answered"
-FULL_TRACKER_FAILURES = {2: READ_TWICE, 10: READ_TWICE,
-                         13: "the pin stays busy and all 32 reads of Q stay open 4,000 cycles after memory answered"}
+FULL_TRACKER_FAILURES = {2: READ_TWICE, 3: READ_TWICE}
 
 
 @pytest.mark.parametrize("seed", seed_params(FULL_TRACKER_SEEDS, FULL_TRACKER_FAILURES))
@@ -92,14 +88,10 @@ def test_hazard_full_tracker(seed):
                seed=150, seeds=(seed,))
 
 
-@pytest.mark.xfail(strict=True, raises=FAILURES,
-                   reason="core 0 gets the line 62 times in 2,500 cycles while writebacks of cores 2 and 3 wait")
 def test_hazard_starvation():
     run_hazard("hazard_starvation", "b4_64k", ["test_busy_line_starvation"], seed=152)
 
 
 @slow
-@pytest.mark.xfail(strict=True, raises=FAILURES,
-                   reason="core 5 gets the line 52 times in 2,500 cycles while a read unique of core 4 waits")
 def test_hazard_starvation_sixteen_cores():
     run_hazard("hazard_starvation_sixteen_cores", "b16_64k_w512", ["test_busy_line_starvation"], seed=153)
