@@ -81,7 +81,14 @@ perl -0pi -e 's/^(\s*[\w\\\$.]+) #\(.*?^\s*\) /$1 /gms' "$out/$unit.v"
 
 # Ports other than clk and rst_n get IO_DELAY_PCT of the period outside the
 # unit. The reset is left untimed because it is not buffered until placement.
+# INPUT_DELAYS gives some inputs their own delay in ps, as in "rd_valid=1800
+# rd_way*=1700", for a port that another unit drives late.
 io_delay=$((clock_ps * io_delay_pct / 100))
+input_delays=""
+read -r -a delay_settings <<<"${INPUT_DELAYS:-}"
+for setting in "${delay_settings[@]}"; do
+  input_delays+="set_input_delay ${setting#*=} -clock clk [get_ports {${setting%%=*}}]"$'\n'
+done
 cat >"$out/sta.tcl" <<TCL
 foreach lib {${libs[*]} ${macro_libs[*]}} { read_liberty \$lib }
 read_verilog $out/$unit.v
@@ -96,7 +103,7 @@ if {[llength [get_ports -quiet clk]]} {
 set inputs [delete_from_list \$inputs [get_ports -quiet rst_n]]
 set_input_delay $io_delay -clock clk \$inputs
 set_output_delay $io_delay -clock clk [all_outputs]
-# The identity ports (bank_id, cluster_id, stop_id) are tied to constants
+$input_delays# The identity ports (bank_id, cluster_id, stop_id) are tied to constants
 # by zl2_top, so no path starts there. A false path rather than
 # set_case_analysis keeps every bank number timed, since one netlist is
 # placed for all of them.
