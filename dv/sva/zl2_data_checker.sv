@@ -22,7 +22,9 @@ module zl2_data_checker #(
     input logic le_wr_valid,
     input logic [SET_W-1:0] le_wr_set,
     input logic scrub_pending,
-    input logic [1:0] scrub_valid_reg
+    input logic [1:0] scrub_valid_reg,
+    input logic [1:0] head_store,
+    input logic [1:0] second_store
 );
 
   `include "zl2_defs.vh"
@@ -110,6 +112,15 @@ module zl2_data_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       scrub_pending == (scrub_valid_reg != 2'b00));
 
+  // The two slots name different stores, and store 3 does not exist
+  a_scrub_stores_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid_reg[1] |-> head_store != second_store);
+
+  a_scrub_store_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_store != 2'd3 && second_store != 2'd3);
+
 endmodule
 
 bind zl2_data zl2_data_checker #(
@@ -135,5 +146,7 @@ bind zl2_data zl2_data_checker #(
     .le_wr_valid(le_wr_valid),
     .le_wr_set(le_wr_set),
     .scrub_pending(scrub_pending),
-    .scrub_valid_reg(scrub_valid_reg)
+    .scrub_valid_reg(scrub_valid_reg),
+    .head_store(head_store),
+    .second_store(second_store)
 );

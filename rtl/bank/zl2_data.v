@@ -84,6 +84,8 @@ module zl2_data #(
   localparam SUB_ADDR_W = $clog2(SUB_DEPTH);
   localparam LINE_ID_W = SET_W + WAY_W;
   localparam SCRUB_SLOTS = 2;
+  localparam SCRUB_STORES = 3;
+  localparam STORE_W = 2;
   localparam PENDING_W = 2;
 
   // Line identifiers and sub-banks
@@ -95,12 +97,19 @@ module zl2_data #(
   wire [SUB_W-1:0] le_rd_sub = le_rd_set[SUB_W-1:0];
   wire [SUB_W-1:0] le_wr_sub = le_wr_set[SUB_W-1:0];
 
-  // Scrub queue, slot 0 is the head
+  // Scrub queue, slot 0 is the head. The two slots point into three stores,
+  // and the corrected line is written into the free store in every cycle, so
+  // the line registers never wait for the late scrub issue.
   reg [SCRUB_SLOTS-1:0] scrub_valid_reg;
-  reg [LINE_ID_W-1:0] scrub_line_reg[0:SCRUB_SLOTS-1];
-  reg [LINE_BITS-1:0] scrub_data_reg[0:SCRUB_SLOTS-1];
+  reg [STORE_W-1:0] scrub_store_reg[0:SCRUB_SLOTS-1];
+  reg [LINE_ID_W-1:0] store_line_reg[0:SCRUB_STORES-1];
+  reg [LINE_BITS-1:0] store_data_reg[0:SCRUB_STORES-1];
 
-  wire [LINE_ID_W-1:0] scrub_head_line = scrub_line_reg[0];
+  wire [STORE_W-1:0] head_store = scrub_store_reg[0];
+  wire [STORE_W-1:0] second_store = scrub_store_reg[1];
+  wire [LINE_ID_W-1:0] scrub_head_line = store_line_reg[head_store];
+  wire [LINE_ID_W-1:0] scrub_second_line = store_line_reg[second_store];
+  wire [LINE_BITS-1:0] scrub_head_data = store_data_reg[head_store];
   wire [SUB_W-1:0] scrub_head_sub = scrub_head_line[WAY_W+:SUB_W];
   wire scrub_sub_free = !(rd_valid && rd_sub == scrub_head_sub)
       && !(wr_valid && wr_sub == scrub_head_sub)
@@ -130,7 +139,7 @@ module zl2_data #(
           .code(le_wr_code[w*ECC_CODE_W+:ECC_CODE_W])
       );
       zl2_secded_enc u_enc_scrub (
-          .data(scrub_data_reg[0][w*ECC_WORD_W+:ECC_WORD_W]),
+          .data(scrub_head_data[w*ECC_WORD_W+:ECC_WORD_W]),
           .code(scrub_code[w*ECC_CODE_W+:ECC_CODE_W])
       );
     end
@@ -342,20 +351,24 @@ module zl2_data #(
 
   // Scrub queue update
   wire scrub_keep_0 = scrub_valid_reg[0] && !scrub_issue && !scrub_head_cancel;
-  wire scrub_keep_1 = scrub_valid_reg[1] && !(wr_valid && wr_line == scrub_line_reg[1])
-      && !(le_wr_valid && le_wr_line == scrub_line_reg[1]);
+  wire scrub_keep_1 = scrub_valid_reg[1] && !(wr_valid && wr_line == scrub_second_line)
+      && !(le_wr_valid && le_wr_line == scrub_second_line);
   wire scrub_push = scrub_offer && !(scrub_keep_0 && scrub_keep_1);
 
+  // Free store
+  wire store_0_used = (scrub_valid_reg[0] && head_store == 2'd0)
+      || (scrub_valid_reg[1] && second_store == 2'd0);
+  wire store_1_used = (scrub_valid_reg[0] && head_store == 2'd1)
+      || (scrub_valid_reg[1] && second_store == 2'd1);
+  wire [STORE_W-1:0] free_store = !store_0_used ? 2'd0 : !store_1_used ? 2'd1 : 2'd2;
+
   reg [SCRUB_SLOTS-1:0] scrub_valid_next;
-  reg [LINE_ID_W-1:0] scrub_line_next[0:SCRUB_SLOTS-1];
-  reg [LINE_BITS-1:0] scrub_data_next[0:SCRUB_SLOTS-1];
+  reg [STORE_W-1:0] scrub_store_next[0:SCRUB_SLOTS-1];
 
   always @(*) begin
-    scrub_valid_next   = 2'b00;
-    scrub_line_next[0] = scrub_line_reg[0];
-    scrub_line_next[1] = scrub_line_reg[1];
-    scrub_data_next[0] = scrub_data_reg[0];
-    scrub_data_next[1] = scrub_data_reg[1];
+    scrub_valid_next = 2'b00;
+    scrub_store_next[0] = head_store;
+    scrub_store_next[1] = second_store;
 
     if (scrub_keep_0) begin
       scrub_valid_next[0] = 1'b1;
@@ -363,35 +376,38 @@ module zl2_data #(
         scrub_valid_next[1] = 1'b1;
       end else if (scrub_push) begin
         scrub_valid_next[1] = 1'b1;
-        scrub_line_next[1]  = rd_stage_line_reg;
-        scrub_data_next[1]  = rd_fixed;
+        scrub_store_next[1] = free_store;
       end
     end else if (scrub_keep_1) begin
       scrub_valid_next[0] = 1'b1;
-      scrub_line_next[0]  = scrub_line_reg[1];
-      scrub_data_next[0]  = scrub_data_reg[1];
+      scrub_store_next[0] = second_store;
       if (scrub_push) begin
         scrub_valid_next[1] = 1'b1;
-        scrub_line_next[1]  = rd_stage_line_reg;
-        scrub_data_next[1]  = rd_fixed;
+        scrub_store_next[1] = free_store;
       end
     end else if (scrub_push) begin
       scrub_valid_next[0] = 1'b1;
-      scrub_line_next[0]  = rd_stage_line_reg;
-      scrub_data_next[0]  = rd_fixed;
+      scrub_store_next[0] = free_store;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : scrub_state
+    integer i;
     if (!rst_n) begin
       scrub_valid_reg <= 2'b00;
+      scrub_store_reg[0] <= {STORE_W{1'b0}};
+      scrub_store_reg[1] <= {STORE_W{1'b0}};
     end else begin
       scrub_valid_reg <= scrub_valid_next;
+      scrub_store_reg[0] <= scrub_store_next[0];
+      scrub_store_reg[1] <= scrub_store_next[1];
     end
-    scrub_line_reg[0] <= scrub_line_next[0];
-    scrub_line_reg[1] <= scrub_line_next[1];
-    scrub_data_reg[0] <= scrub_data_next[0];
-    scrub_data_reg[1] <= scrub_data_next[1];
+    for (i = 0; i < SCRUB_STORES; i = i + 1) begin
+      if (free_store == i[STORE_W-1:0]) begin
+        store_line_reg[i] <= rd_stage_line_reg;
+        store_data_reg[i] <= rd_fixed;
+      end
+    end
   end
 
   assign scrub_pending = |scrub_valid_reg;

@@ -137,7 +137,10 @@ module zl2_ram_sp #(
         // Each row keeps its own copy of the controls, address and data, so
         // no net drives more than one row of macro pins. The enable copy has
         // no reset and is cleared by any cycle with en low, so the user must
-        // hold en low during reset.
+        // hold en low during reset. The data copy loads in every cycle,
+        // because a load enable from en and we would put the user's late
+        // controls in front of a row-wide buffer tree, and the macros ignore
+        // it unless the row writes.
         if (INPUT_REG) begin : g_stage
           reg ce_reg;
           reg we_reg;
@@ -150,9 +153,7 @@ module zl2_ram_sp #(
               we_reg   <= we;
               addr_reg <= tile_addr;
             end
-            if (row_hit && we) begin
-              wdata_reg <= padded_wdata;
-            end
+            wdata_reg <= padded_wdata;
           end
 
           assign tile_ce   = ce_reg;
@@ -285,9 +286,7 @@ module zl2_ram_sp #(
             we_reg   <= we;
             addr_reg <= addr;
           end
-          if (en && we) begin
-            wdata_reg <= wdata;
-          end
+          wdata_reg <= wdata;
         end
 
         assign array_en = en_reg;
