@@ -119,7 +119,8 @@ module zl2_data #(
       && ((wr_valid && wr_line == scrub_head_line)
       || (le_wr_valid && le_wr_line == scrub_head_line));
   // The queue is dropped in reset, so no scrub write may start in that cycle.
-  wire scrub_issue = rst_n && scrub_valid_reg[0] && scrub_sub_free && !scrub_head_cancel;
+  wire scrub_ready = rst_n && scrub_valid_reg[0] && !scrub_head_cancel;
+  wire scrub_issue = scrub_ready && scrub_sub_free;
 
   // Write encoding, one encoder set per write source
   wire [LINE_ECC_BITS-1:0] wr_code;
@@ -154,10 +155,16 @@ module zl2_data #(
       wire wr_here = wr_valid && wr_sub == s;
       wire le_rd_here = le_rd_valid && le_rd_sub == s;
       wire le_wr_here = le_wr_valid && le_wr_sub == s;
-      wire scrub_here = scrub_issue && scrub_head_sub == s;
+      wire lane_here = rd_here || wr_here || le_rd_here || le_wr_here;
+
+      // The scrub takes its sub-bank only when no lane uses it. We decide
+      // that again per sub-bank rather than from scrub_issue, so that the
+      // read valid from the stage C decision enters the row enables last.
+      wire scrub_wants = scrub_ready && scrub_head_sub == s;
+      wire scrub_here = scrub_wants && !lane_here;
 
       // Held low in reset, which clears the RAM's row enables
-      wire sub_en = rst_n && (rd_here || wr_here || le_rd_here || le_wr_here || scrub_here);
+      wire sub_en = rst_n && (lane_here || scrub_wants);
       wire sub_we = wr_here || le_wr_here || scrub_here;
       wire [LINE_ECC_BITS-1:0] sub_wdata = wr_here ? wr_code : le_wr_here ? le_wr_code : scrub_code;
       wire [SUB_ADDR_W-1:0] sub_addr = rd_here ? {rd_set[SET_W-1:SUB_W], rd_way}
