@@ -1,7 +1,9 @@
 // Landing buffer for writeback, snoop and fill data. Each ejection port
 // writes its own set of RAMs, so two flits can land in one cycle without a
 // write conflict. A per-beat bit remembers which port's RAM holds the beat,
-// and a read returns the assembled line a cycle later.
+// and a read returns the assembled line a cycle later. Writes are registered
+// and reach the RAMs one cycle after the port, so a line is never read in
+// the cycle after one of its beats is written.
 module zl2_bank_landing #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -108,6 +110,26 @@ module zl2_bank_landing #(
   assign done_core = wr_core;
   assign done_snoop = wr_snoop;
 
+  // Write stage
+  // The ports drive only these registers and the completion, so the done
+  // path shares no net with the macro pins and wr_data needs no hold buffer
+  // at a macro. The data copy loads in every cycle.
+  reg [1:0] stage_valid_reg;
+  reg [2*INDEX_W-1:0] stage_index_reg;
+  reg [1:0] stage_beat_reg;
+  reg [2*RING_DATA_W-1:0] stage_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 2'b00;
+    end else begin
+      stage_valid_reg <= wr_valid;
+    end
+    stage_index_reg <= wr_index;
+    stage_beat_reg  <= wr_beat;
+    stage_data_reg  <= wr_data;
+  end
+
   // Storage, one RAM per port and beat
   reg [BEATS_PER_LINE-1:0] rd_port_reg;
   wire [RING_DATA_W-1:0] beat_data[0:1][0:BEATS_PER_LINE-1];
@@ -125,9 +147,9 @@ module zl2_bank_landing #(
             .re   (rd_valid),
             .raddr(rd_index),
             .rdata(beat_data[gp][gb]),
-            .we   (wr_valid[gp] && wr_beat[gp] == gb),
-            .waddr(wr_index[gp*INDEX_W+:INDEX_W]),
-            .wdata(wr_data[gp*RING_DATA_W+:RING_DATA_W])
+            .we   (stage_valid_reg[gp] && stage_beat_reg[gp] == gb),
+            .waddr(stage_index_reg[gp*INDEX_W+:INDEX_W]),
+            .wdata(stage_data_reg[gp*RING_DATA_W+:RING_DATA_W])
         );
       end
     end

@@ -17,6 +17,7 @@ SOURCES = file_list("common.f") + file_list("bank.f") + [
     ROOT / "dv" / "sva" / "zl2_bank_checker.sv",
     ROOT / "dv" / "sva" / "zl2_maint_checker.sv",
     ROOT / "dv" / "sva" / "zl2_replay_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_bank_landing_checker.sv",
 ]
 
 BUILDS = {

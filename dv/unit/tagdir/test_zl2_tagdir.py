@@ -34,6 +34,7 @@ SOURCES = file_list("common.f") + [
     ROOT / "dv" / "sva" / "zl2_mig_lock_checker.sv",
     ROOT / "dv" / "sva" / "zl2_tracker_checker.sv",
     ROOT / "dv" / "sva" / "zl2_replay_checker.sv",
+    ROOT / "dv" / "sva" / "zl2_bank_landing_checker.sv",
 ]
 
 BUILDS = {
