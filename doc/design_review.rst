@@ -281,7 +281,7 @@ Found in the bank pipeline
      - requirement missed (400 MHz)
      - A register stage per macro row, and the extra read cycle carried in
        a new stage F of the bank pipeline.
-     - ``make synth-unit UNIT=zl2_data`` (+896.3 ps); bank
+     - ``make synth-unit UNIT=zl2_data`` (+1,041.2 ps); bank
        zero_load_latency (7 cycles); test_latency by hand at 4 banks (11
        cycles for a local hit)
    * - B5

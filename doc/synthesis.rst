@@ -44,7 +44,8 @@ which change constants, so one instance of each is enough:
 
 Each run is ``syn/synth_unit.sh``, which ``make synth-unit UNIT=<module>``
 also runs on its own (``PARAMS`` adds parameters, ``HIER=1`` keeps the
-hierarchy, ``BLACKBOX`` names modules left empty). The script does the
+hierarchy, ``BLACKBOX`` names modules left empty, and ``INPUT_DELAYS``
+gives named inputs their own input delay). The script does the
 following:
 
 #. reads the whole file list with ``read_slang``, which defines
@@ -115,8 +116,11 @@ that the old word is returned, as in the behavioural model.
 
 ``zl2_ram_sp`` has the parameter INPUT_REG. When it is set, each macro row
 gets its own register for the chip enable, write enable, address and write
-data, loaded only when the row is addressed, and the macros take their inputs
-from those registers. A read then returns its data two cycles after the
+data, and the macros take their inputs from those registers. The write
+enable and address are loaded only when the row is addressed. The write data
+is loaded in every cycle, because the macros ignore it unless the row writes,
+and a load enable would put the user's late read valid in front of a buffer
+tree over the whole row. A read then returns its data two cycles after the
 request, in the macro build and in the behavioural model alike. Only zl2_data
 sets it. The stage registers have no reset, so the user holds ``en`` low in
 reset, which clears the row enables.
@@ -253,7 +257,11 @@ with its endpoints has the figures of commit 6d58f23).
 The second table gives the latest run of the units that were synthesized on
 their own with ``make synth-unit``, at the settings of their ``make synth``
 run unless the target says otherwise. Where the commit of a run was not
-recorded, the table says so.
+recorded, the table says so, and "this version" is the RTL that this
+document describes. The second zl2_data row times the read ports that
+stage C drives at their arrival in the ``make synth-unit
+UNIT=zl2_tagdir_pipe`` run, because the flat 750 ps would hide the late
+read valid.
 
 .. list-table::
    :header-rows: 1
@@ -280,9 +288,15 @@ recorded, the table says so.
      - +469.1
    * - zl2_data
      - ``make synth-unit UNIT=zl2_data``
-     - not recorded
-     - 63,100
-     - +896.3
+     - this version
+     - 50,272
+     - +1,041.2 (TNS 0)
+   * - zl2_data, stage C inputs late
+     - ``make synth-unit UNIT=zl2_data INPUT_DELAYS="rd_valid=1706
+       rd_way*=1515 le_rd_valid=1267 le_rd_way*=1478 le_rd_poisoned=1146"``
+     - this version
+     - 50,272
+     - +402.7 (TNS 0)
    * - zl2_tagdir_pipe
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
      - 7e5009c
@@ -295,9 +309,9 @@ recorded, the table says so.
      - +105.5
    * - zl2_bank_landing
      - ``make synth-unit UNIT=zl2_bank_landing``
-     - 084e17c
-     - 1,390
-     - +468.7 (TNS 0)
+     - this version
+     - 2,432 (2,485 square microns)
+     - +763.1 (TNS 0)
    * - zl2_bank_ingress
      - ``make synth-unit UNIT=zl2_bank_ingress``
      - 084e17c
@@ -653,14 +667,35 @@ period. The figures are in Results.
    loads, so without the row registers every address bit and ``we_in``
    would drive 120 macro pins from a single gate. Each row register drives
    one row of 15 macro pins (75.5 fF), and the worst path into a macro pin
-   is a single register at +2225.8 ps. The cost is about 9,500 flops (31,400
-   cells with their load enables and buffers, 5,300 square microns beside
-   808,000 of macros) and one more cycle on every data read, which the bank
-   pipeline carries in its stage F (Bank pipeline). The worst path is on the
-   read side, from the row select register through the row mux and SECDED
-   correction into the scrub queue, 28 cells at +896.3 ps. Timed with
-   ``report_checks -from`` the macro instances, the worst path from a macro
-   output has +907.2 ps.
+   is a single register at +2225.8 ps. The cost is about 9,500 flops and
+   one more cycle on every data read, which the bank pipeline carries in
+   its stage F (Bank pipeline).
+#. zl2_data takes the read valid of stage C, which comes late from the
+   decision, only where it must. A sub-bank's enable is the OR of its four
+   lanes and of a scrub that is ready for that sub-bank, and its write
+   enable takes the scrub only when no lane uses the sub-bank. The read
+   valid therefore joins the row enables at the last OR and not through
+   the scrub's check across all lanes. The row data registers load in
+   every cycle (RAM macros). The scrub queue keeps its two slots as
+   pointers into three line stores, and the corrected line of every read
+   is written into the store that no slot holds, so only the valid bits
+   and the pointers wait for the scrub issue. The queue behaves as a
+   two-entry shift queue would, cycle for cycle. With the stage C ports at
+   their arrival in the ``make synth-unit UNIT=zl2_tagdir_pipe`` run, the
+   path from ``rd_valid`` takes 381 ps inside zl2_data and ends at a row
+   address register with +402.7 ps (Results). With every input at 750 ps
+   the worst path runs from ``le_wr_set`` to a row address register, 19
+   cells at +1,041.2 ps.
+#. zl2_bank_landing registers the write of each port (valid, index, beat
+   and data) and writes its RAMs from that register one cycle later. The
+   ports then drive the stage registers and the completion logic but no
+   macro pin, so ``done_valid`` shares no net with the write enables and
+   ``wr_data`` needs no hold buffer at a macro. A line must not be read in
+   the cycle after one of its beats is written, because the RAM would
+   still return the old word. The bank reads a landed line only at stage C
+   of the operation that its completion starts, several cycles later, and
+   zl2_bank_landing_checker asserts the rule. The worst path runs from
+   ``wr_index`` to ``done_valid``, 7 cells at +763.1 ps.
 
 Worst paths
 -----------
@@ -675,9 +710,10 @@ fails by 463.2 ps (TNS -3,991,897 ps), against 893.1 ps on commit ffe86f8.
 * -378.6 ps, 38 cells: an engine answer through the mover's window and line
   table to its operation builder, with 866 ps in two unbuffered nets.
 * -183.1 ps, 62 cells: stage C through the decision to a data row's input
-  register. In zl2_data the read valid passes the scrub's sub-bank check
-  into the write enable, which the row's data registers take through a
-  buffer tree.
+  register. In zl2_data the read valid passed the scrub's sub-bank check
+  into the write enable, which the row's data registers took through a
+  buffer tree. zl2_data has changed since, and the read valid now takes
+  274 ps less inside it (Timing fixes).
 * -89.4 ps, 59 cells: stage C to the eviction buffer.
 * -53.1 ps, 48 cells: stage C to a read enable of the landing buffer's
   macros, 422 ps of it in the unbuffered net.
@@ -691,11 +727,7 @@ the remap tables (+224.9 ps) and the stage B registers (+657.5 ps) now pass.
 The slot states take the slot action of stage C from a register and the
 park hand-over last. The tracker's operation pick now takes the place of
 the slots' pick. Its operation could be offered from a candidate register
-as the fill buffer and the request slots do. The scrub in zl2_data could
-leave the read valid out of its check if it waited until the scheduler has
-held its picks for two cycles, when no read can be at stage C. The data
-unit bench models the present scrub timing, so that change needs its
-model too.
+as the fill buffer and the request slots do.
 
 Outside the bank, mem passes on its own at +337.2 ps and the agent by
 5.0 ps (Results).
@@ -1159,11 +1191,7 @@ bank_landing is routed without a DRC violation but fails timing on commit
 ``wr_data`` into a register file macro. That run took its port delays from
 a macro's clock pin, which the tree reaches 212 ps late at the slow corner,
 and they are taken from a flop since commit dcf7b53. The completion looks
-up the written entry by index (Counter, MSHR, remap and tracker paths), and
-``make synth-unit UNIT=zl2_bank_landing`` gives the path from ``wr_index``
-to ``done_valid`` 5 cells and +831.2 ps. The unit's worst path is
-``wr_beat`` to ``done_valid`` at +468.7 ps, 400 ps of it on the macros'
-write enable net, which abc leaves unbuffered.
+up the written entry by index (Counter, MSHR, remap and tracker paths).
 
 A third run of ``make pnr UNIT=bank_landing`` on commit 1e88a56 stopped in
 clock tree synthesis. Hold repair of the paths from ``wr_data`` straight
@@ -1171,7 +1199,9 @@ into the 1,024 data pins of the register file macros (-95.4 ps at the
 worst) reached the flow's buffer limit after 1,058 buffers (RSZ-0060). The
 tree reaches the macros' clock pins later than the flop that the port
 delays refer to, so every data pin needs a hold buffer. The row above
-remains the unit's best result after three attempts.
+remains the unit's best result after three attempts. The unit now
+registers its writes (Timing fixes), so its ports reach no macro pin, and
+it has not been laid out since.
 
 The tracker's record count starts at flops, and ``make synth-unit
 UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181 cells), the
