@@ -79,14 +79,16 @@ yosys -q -l "$out/yosys.log" -p "
 # Black boxes keep their parameters in the netlist, which OpenSTA cannot read
 perl -0pi -e 's/^(\s*[\w\\\$.]+) #\(.*?^\s*\) /$1 /gms' "$out/$unit.v"
 
-# Ports other than clk and rst_n get IO_DELAY_PCT of the period outside the
-# unit. The reset is left untimed because it is not buffered until placement.
+# Ports other than the clocks and resets get IO_DELAY_PCT of the period
+# outside the unit. The resets are left untimed because they are not buffered
+# until placement.
 io_delay=$((clock_ps * io_delay_pct / 100))
 cat >"$out/sta.tcl" <<TCL
 foreach lib {${libs[*]} ${macro_libs[*]}} { read_liberty \$lib }
 read_verilog $out/$unit.v
 link_design $unit
 set inputs [all_inputs]
+set outputs [all_outputs]
 if {[llength [get_ports -quiet clk]]} {
   create_clock -name clk -period $clock_ps [get_ports clk]
   set inputs [delete_from_list \$inputs [get_ports clk]]
@@ -94,8 +96,28 @@ if {[llength [get_ports -quiet clk]]} {
   create_clock -name clk -period $clock_ps
 }
 set inputs [delete_from_list \$inputs [get_ports -quiet rst_n]]
+
+# The register block's APB port runs on pclk, at the core clock's period as
+# in make pnr. The request payload and the answer data cross between the
+# clocks beside the synchronized handshake levels, so every path between
+# the two is bounded to one period without clock latency, as in make pnr
+# (syn/pnr/constraint.sdc), and hold is not checked across.
+if {[llength [get_ports -quiet pclk]]} {
+  create_clock -name pclk -period $clock_ps [get_ports pclk]
+  set inputs [delete_from_list \$inputs [get_ports {pclk presetn}]]
+  set apb_inputs [get_ports -quiet s_apb_* -filter "direction == input"]
+  set apb_outputs [get_ports -quiet s_apb_* -filter "direction == output"]
+  set inputs [delete_from_list \$inputs \$apb_inputs]
+  set outputs [delete_from_list \$outputs \$apb_outputs]
+  set_input_delay $io_delay -clock pclk \$apb_inputs
+  set_output_delay $io_delay -clock pclk \$apb_outputs
+  foreach {launch capture} {pclk clk clk pclk} {
+    set_max_delay -ignore_clock_latency -from [get_clocks \$launch] -to [get_clocks \$capture] $clock_ps
+    set_false_path -hold -from [get_clocks \$launch] -to [get_clocks \$capture]
+  }
+}
 set_input_delay $io_delay -clock clk \$inputs
-set_output_delay $io_delay -clock clk [all_outputs]
+set_output_delay $io_delay -clock clk \$outputs
 # The identity ports (bank_id, cluster_id, stop_id) are tied to constants
 # by zl2_top, so no path starts there. A false path rather than
 # set_case_analysis keeps every bank number timed, since one netlist is
@@ -106,6 +128,11 @@ if {[llength \$identity]} {
 }
 
 report_checks -path_delay max -group_path_count 3 -digits 1
+if {[llength [get_clocks -quiet pclk]]} {
+  puts "Crossing paths, pclk to clk and clk to pclk"
+  report_checks -path_delay max -from [get_clocks pclk] -to [get_clocks clk] -digits 1
+  report_checks -path_delay max -from [get_clocks clk] -to [get_clocks pclk] -digits 1
+}
 report_wns -digits 1
 report_tns -digits 1
 exit

@@ -69,10 +69,11 @@ bank_landing_MODULE = zl2_bank_landing
 bank_landing_PARAMS = ENTRIES $(BANK_LAND_ENTRIES) INDEX_W $(BANK_LAND_W)
 
 # Local parameters of zl2_bank and zl2_tagdir at the make pnr build, which
-# their submodules take as parameters
+# their submodules take as parameters. The write buffer depth is read from
+# zl2_tagdir, because it does not depend on the build.
 BANK_SLOT_W = 4
 BANK_SET_WORD_W = 655
-BANK_WBUF_DEPTH = 8
+BANK_WBUF_DEPTH := $(shell sed -n 's/^ *localparam WBUF_DEPTH = \([0-9][0-9]*\);.*/\1/p' $(REPO_HOME)/rtl/bank/zl2_tagdir.v)
 BANK_LAND_W = 5
 BANK_LAND_ENTRIES = 32
 BANK_DAT_DEPTH = 7
@@ -81,6 +82,10 @@ PNR_UNITS = csr mem ring ring_ctrl ring_data mem_write mem_write_control mem_wri
   agent agent_lookup agent_rdata agent_snoop agent_table agent_remap \
   place bank_landing tracker fill_buffer remap maint mshr tagdir_egress evict bank_ingress \
   mig heat tagdir_pipe tagdir_array data mig_xfer
+
+ifeq ($(BANK_WBUF_DEPTH),)
+$(error no WBUF_DEPTH in rtl/bank/zl2_tagdir.v)
+endif
 
 ifeq ($($(PNR_UNIT)_MODULE),)
 $(error PNR_UNIT $(PNR_UNIT) is not a make pnr unit: $(PNR_UNITS))
@@ -102,11 +107,11 @@ export ADDER_MAP_FILE :=
 
 # Two flop arrays are over the flow's limit of 4,096 bits for a memory: the
 # egress read-data queue (zl2_fifo, 7 entries of 598 bits) and the tag write
-# buffer (8 entries of 655 bits). The buffer is searched by set on every
-# read and the queue's depth fits no macro, so both stay flops, as in make
-# synth. We raise the limit to their size for those two units alone.
+# buffer (WBUF_DEPTH entries of 655 bits). The buffer is searched by set on
+# every read and the queue's depth fits no macro, so both stay flops, as in
+# make synth. We raise the limit to their size for those two units alone.
 tagdir_egress_MEMORY_MAX_BITS = 4186
-tagdir_array_MEMORY_MAX_BITS = 5240
+tagdir_array_MEMORY_MAX_BITS = $(shell echo $$(($(BANK_WBUF_DEPTH) * $(BANK_SET_WORD_W))))
 export SYNTH_MEMORY_MAX_BITS = $(or $($(PNR_UNIT)_MEMORY_MAX_BITS),4096)
 
 # Both corners, with the RAM macros' Liberty files in each

@@ -1,13 +1,16 @@
 # make pnr constraints, shared by every unit of the make pnr build.
 #
 # Every port belongs to one class below. A link between two units of the
-# assembled block is budgeted once: the driving unit must have its output
-# settled a given time after the clock edge (its arrival), which is the
-# loading unit's maximum input delay, and the loading unit keeps the rest of
-# the period, which is the driving unit's maximum output delay. The minimum
-# input delay is the fast clock-to-Q of the driving flop with no logic after
-# it, and the minimum output delay is the negated hold time of a loading
-# flop with no logic in front of it. Times are in picoseconds.
+# assembled block is budgeted once, by its arrival: the driving unit must
+# have its output settled that long after the clock edge, so its maximum
+# output delay is the period less the arrival, and the loading unit sees the
+# link at the arrival, which is its maximum input delay. Inside a bank, an
+# agent or the bridge's write path the loading side also gives up a wire and
+# clock allowance (link_wire), so there the two units' shares add up to the
+# period less that allowance. The minimum input delay is the fast clock-to-Q
+# of the driving flop with no logic after it, and the minimum output delay is
+# the negated hold time of a loading flop with no logic in front of it.
+# Times are in picoseconds.
 #
 # Port delays are taken from the clock at one of the unit's own flops
 # (-reference_pin), because the unit at the other end of a port is clocked
@@ -18,18 +21,29 @@
 set period 2500
 set clock_q_min 20
 set flop_hold 20
+set link_wire 100
 
 create_clock -name clk -period $period [get_ports clk]
 set clock_ports [get_ports clk]
 
 # The register block's APB side runs on pclk, which the specification leaves
-# unrated, so we time it at the core clock. Only levels cross between the
-# two clocks, through zl2_sync, and the data they qualify is held by the
-# four-phase handshake, so the clocks are asynchronous to each other.
+# unrated, so we time it at the core clock. The handshake levels cross
+# through zl2_sync, but the request payload (write, word and data) is loaded
+# on the pclk edge that raises the request and is read two clk synchronizer
+# stages later, and the answer data and error go the same way back into
+# prdata and pslverr. We bound every path between the two clocks to one
+# period of the faster clock without clock latency (OpenSTA's
+# -ignore_clock_latency, the -datapath_only of other tools), so that the
+# payload has settled before the level that qualifies it is seen. Clock
+# groups would override the bound, so none are declared. Hold is not checked
+# across, because the clocks have no phase relation.
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $period [get_ports pclk]
   lappend clock_ports [get_ports pclk]
-  set_clock_groups -asynchronous -group clk -group pclk
+  foreach {launch capture} {pclk clk clk pclk} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture] $period
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 }
 
 # The ring stop's injection ports share the names of the cluster port, so
@@ -73,8 +87,21 @@ set port_classes [subst -nocommands {
   {clk 1000 1000 {m_sb_* s_sb_* cfg_* m_pin_* s_pin_* m_query_* s_query_* m_maint_* s_maint_*
     m_err_* s_err_* m_pin_done_* s_pin_done_* m_maint_done_* s_maint_done_*}}
   {clk 1250 1250 {mig_running arb_* load load_vector prox_* m_acc_*}}
-  {clk 750 1750 {*}}
 }]
+
+# Every other port joins two units of a bank, an agent or the bridge's write
+# path. Such a link arrives at internal_arrival, unless internal_links gives
+# it its own arrival. A row there names both ends of the link (module and
+# port pattern), so the two units always take the same figure.
+set internal_arrival 1250
+set internal_links {
+  {500 {zl2_tracker handoff zl2_fill_buffer handoff}}
+  {700 {zl2_agent_lookup install_pending zl2_agent_lookup install_core zl2_agent_lookup install_page
+    zl2_agent_lookup install_cpn zl2_agent_remap install_core zl2_agent_remap install_page
+    zl2_agent_remap install_cpn}}
+  {900 {zl2_agent_lookup install_hold}}
+  {2400 {zl2_agent_lookup fill_unexpected}}
+}
 
 # Reasons, in the order of the classes above:
 # - Resets come from the chip's reset synchronizer flop over a wire to the
@@ -114,15 +141,22 @@ set port_classes [subst -nocommands {
 # - Migration arbitration, load, proximity and access-event links run
 #   between a bank and the top-level arbiter and proximity table, with logic
 #   at both ends, so we split the cycle in half.
-# - Every other port is internal to a bank, an agent or the bridge's write
-#   path and joins two of its units. Paths there run through several units
-#   in one cycle (stage C of the tag pipeline into the tracker and on), so a
-#   split in half would leave nothing for a path through a unit. We give
-#   each side 30 percent outside the unit, as make synth does, and the bank,
-#   agent and bridge runs of make synth time the paths that cross units.
+# - Every other port joins two units of a bank, an agent or the bridge's
+#   write path. Paths there run through several units in one cycle, and
+#   only the assembled block knows how much of the cycle each end takes, so
+#   a link without a row of its own is split in half. The bank, agent and
+#   bridge runs of make synth time the paths that cross units.
+# - The tracker's handoff flags are a decode of its entry states, and the
+#   fill buffer's offer takes them with its candidate check.
+# - The remap lookups' install slot is picked from their own flops, and
+#   zl2_agent compares its core with a retried lookup's core to make
+#   install_hold, which the lookups turn into install_valid in the same
+#   cycle.
+# - fill_unexpected is read only by the agent's bound checker, so it may
+#   settle at the end of the cycle.
 
 proc delay_class {name} {
-  global port_classes
+  global port_classes internal_arrival internal_links link_wire
   set base [regsub {\[[0-9]+\]$} $name {}]
   foreach class $port_classes {
     foreach pattern [lindex $class 3] {
@@ -131,7 +165,15 @@ proc delay_class {name} {
       }
     }
   }
-  error "port $name has no delay class"
+  set arrival $internal_arrival
+  foreach link $internal_links {
+    foreach {module pattern} [lindex $link 1] {
+      if {$module == [current_design] && [string match $pattern $base]} {
+        set arrival [lindex $link 0]
+      }
+    }
+  }
+  return [list clk [expr {$arrival + $link_wire}] $arrival]
 }
 
 # A RAM macro's clock pin is no reference, because the tree reaches it at
