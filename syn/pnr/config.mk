@@ -110,8 +110,11 @@ export ADDER_MAP_FILE :=
 # buffer (WBUF_DEPTH entries of 655 bits). The buffer is searched by set on
 # every read and the queue's depth fits no macro, so both stay flops, as in
 # make synth. We raise the limit to their size for those two units alone.
+# The flow sizes the write buffer by its whole address range, so its limit
+# is WBUF_DEPTH rounded up to a power of two (16 entries for 12).
 tagdir_egress_MEMORY_MAX_BITS = 4186
-tagdir_array_MEMORY_MAX_BITS = $(shell echo $$(($(BANK_WBUF_DEPTH) * $(BANK_SET_WORD_W))))
+tagdir_array_MEMORY_MAX_BITS = $(shell rows=1; while [ $$rows -lt $(BANK_WBUF_DEPTH) ]; do rows=$$((rows * 2)); done; \
+  echo $$((rows * $(BANK_SET_WORD_W))))
 export SYNTH_MEMORY_MAX_BITS = $(or $($(PNR_UNIT)_MEMORY_MAX_BITS),4096)
 
 # Both corners, with the RAM macros' Liberty files in each
