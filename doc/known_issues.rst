@@ -46,7 +46,8 @@ Features not built or not working
        (16,730 cells) and a write buffer RAM (21,548), neither laid out yet.
        ring_data (72,780 cells) is still past the 60,000 cells that a 24 GiB
        machine can lay out, ring_ctrl (21,426) has not run, tagdir_array
-       (71,469) has no submodule to take its place, and the agent's units
+       (99,897 cells after the flow's synthesis, with its write buffer of 12
+       entries) has no submodule to take its place, and the agent's units
        other than agent_lookup have not been laid out.
    * - gate-level simulation
      - No top-level test has run on a netlist. The make pnr build comes to
@@ -123,11 +124,33 @@ Targets
        builder), zl2_data (-183.1), the eviction buffer (-89.4), the landing
        buffer (-53.1), lane E (-28.7) and the request slots (-5.0) fail too
        (doc/synthesis.rst, Worst paths).
+   * - 400 MHz for the register block
+     - Fails by 18.8 ps at the full build before placement (``make
+       synth-unit UNIT=zl2_csr``), from an error count register through
+       zl2_csr_error's chain of additions over the error counts of 16 banks
+       and two bridges into the event total (``err_total_reg``), 50 cells.
+       An adder tree or a register after the sum would fix it.
    * - layout of bank_landing
-     - Its second run was routed with no DRC violation but failed setup by
-       365.2 ps and hold by 2.7 ps, and its third stopped in clock tree
-       synthesis at the flow's limit of hold buffers on 1,024 macro data
-       pins (``make pnr``).
+     - Not met. It has not been laid out under the present port budgets.
+       Under the earlier ones its second run was routed with no DRC
+       violation but failed setup by 365.2 ps and hold by 2.7 ps, and its
+       third stopped in clock tree synthesis at the flow's limit of hold
+       buffers on 1,024 macro data pins (``make pnr``).
+   * - layout of tracker
+     - Not met. It was laid out only under the earlier port budgets, and its
+       RTL is being changed, so it needs a layout on the changed RTL. Timed
+       before placement under the present budgets (the netlist of the flow's
+       synthesis), its look port fails by 832.1 ps, from ``look_tag`` and
+       ``look_set`` through the entry compare to ``look_core`` and
+       ``look_txn``. The port's request and answer share one cycle, so the
+       half split leaves nothing for the compare, and the look links need
+       rows of their own in the SDC.
+   * - layout of bank_ingress
+     - Not met. It was laid out only under the earlier port budgets, and its
+       RTL is being changed, so it needs a layout on the changed RTL. Timed
+       before placement under the present budgets, it fails by 160.2 ps from
+       ``park_room`` to ``m_park_valid``, a path through the unit that the
+       half split does not leave room for.
 
 Failing tests
 -------------
@@ -264,9 +287,15 @@ Weaknesses found
        (``python3 scripts/logic_lines.py``). The split register block repeats
        a few widths (IRQ, error and MAINT_ADDR) in two modules.
    * - layout margins
-     - The agent passes 2.5 ns with 5.0 ps to spare before placement, csr
-       holds with +2.0 ps after layout, and the port delays of units inside a
-       bank or an agent are a fixed share of the cycle, not a budget per link.
+     - The agent passes 2.5 ns with 5.0 ps to spare before placement, and
+       csr holds with +4.0 ps after layout.
+   * - port budgets inside a bank or an agent
+     - A link between two units is split in half unless the SDC gives it an
+       arrival of its own, and no timing of the assembled bank or agent
+       backs those splits. A unit can therefore meet its budget while a path
+       across units does not fit the cycle, and a unit whose through paths
+       need another split fails until its links get rows (Synthesis and
+       timing, Layout constraints).
    * - line mover harness scope
      - The proof covers one two-bank swap at 4 lines a page. The one-bank
        swap, pending-miss records, parity and data errors, parked requests and
@@ -344,13 +373,6 @@ Weaknesses found
      - An unpin waits until no swap holds its bank, and the migration
        arbiter is round-robin, so a stream of triggered swaps can hold it
        back for long. No test has seen it starve.
-   * - tracker layout margin
-     - The tracker meets setup at the slow corner after layout by 26.4 ps
-       (``make pnr UNIT=tracker``).
-   * - layouts of earlier commits
-     - Every make pnr result is of the commit that doc/synthesis.rst names.
-       bank_ingress was laid out before its offer register and the identity
-       ports, and no unit has been laid out again since those changes.
    * - swap outcomes seen only through registers
      - The top tests read the page maps from MAP_QUERY after each pin and
        after the swaps have gone quiet, so a page that moves and comes back

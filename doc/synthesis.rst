@@ -79,13 +79,21 @@ counts every cell on the path, buffers included.
 Constraints
 -----------
 
-The clock is ideal, with no uncertainty. Every input except ``clk`` and
-``rst_n`` gets an input delay of 750 ps (30 percent of the period), and every
+The clock is ideal, with no uncertainty. Every input except the clocks and
+resets gets an input delay of 750 ps (30 percent of the period), and every
 output an output delay of 750 ps. A unit therefore has 1750 ps for a path from
 an input to a register or from a register to an output, and 1000 ps for a
-path straight through. ``rst_n`` is left untimed, because it is not buffered
-before placement and its fanout would otherwise dominate every report. There
-is no wire load, so a net's delay comes from pin capacitance only.
+path straight through. ``rst_n`` and ``presetn`` are left untimed, because
+they are not buffered before placement and their fanout would otherwise
+dominate every report. There is no wire load, so a net's delay comes from
+pin capacitance only.
+
+A unit with a ``pclk`` port (zl2_csr, and the glue of zl2_top) gets a second
+clock of the same period, and its ``s_apb_*`` ports take their delays from
+it. The crossing is bounded as in the layout (Layout constraints): every
+path from one clock to the other must be shorter than one period, without
+clock latency, and hold is not checked across. The timing report then lists
+the worst path in each direction after the usual three.
 
 RAM macros
 ----------
@@ -243,6 +251,9 @@ submodule in a run with hierarchy.
      - 0
 
 The figures of commit 6891619 were committed without the tree they ran on.
+The csr row was timed before ``make synth`` clocked pclk, and the README
+(Measured results) has the figure of ``make synth-unit UNIT=zl2_csr`` with
+the crossing timed.
 The bank's submodules (Bank stages) and its worst paths (Worst paths) come
 from the bank run of commit e798e34. zl2_mem has been changed since
 its ``make synth`` run and has been timed since only on its own (next
@@ -841,8 +852,8 @@ instantiates it:
        tagdir_array, data, mig_xfer
      - the module of that name with the zl2\_ prefix, as a bank holds it
      - the local parameters of zl2_bank and zl2_tagdir that a unit takes:
-       SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 8, LAND_W 5 (LAND_ENTRIES 32)
-       and DAT_DEPTH 7
+       SLOT_W 4, SET_WORD_W 655, WBUF_DEPTH 12 (read from zl2_tagdir),
+       LAND_W 5 (LAND_ENTRIES 32) and DAT_DEPTH 7
 
 The agent (119,053 cells after the flow's synthesis), the ring stop (95,066)
 and the bridge (98,288) are past PNR_MAX_CELLS, so their submodules go
@@ -885,15 +896,18 @@ and to both corners' libraries. The flow optimizes at the slow corner
 (CORNER WC) and times both (CORNERS WC BC). The core is filled to 40
 percent (25 percent for the units with RAM macros), placement density is
 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
-(GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads.
+(GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads unless
+NUM_CORES in the environment says otherwise (``NUM_CORES=3 make pnr``).
 
 The flow refuses any inferred memory over 4,096 bits (SYNTH_MEMORY_MAX_BITS),
 because it expects such arrays to be RAM macros. Two flop arrays of the bank
 are past that and stay flops, as in ``make synth``: the read-data queue of
 zl2_tagdir_egress (7 entries of 598 bits, 4,186 bits), whose depth fits no
-macro, and the write buffer of zl2_tagdir_array (8 entries of 655 bits,
-5,240 bits), which every read searches by set. The limit is raised to their
-size for those two units only.
+macro, and the write buffer of zl2_tagdir_array (12 entries of 655 bits),
+which every read searches by set. The limit is raised to their size for
+those two units only. The flow counts the write buffer over its whole
+address range, 16 entries or 10,480 bits, so its limit is the depth that
+``syn/pnr/config.mk`` reads from zl2_tagdir, rounded up to a power of two.
 
 ``make pnr`` runs the flow at nice 10 (PNR_NICE) with its work folders in
 ``build/pnr/<unit>``. It synthesizes first and stops a unit that is past
@@ -953,17 +967,31 @@ Layout constraints
 ~~~~~~~~~~~~~~~~~~
 
 The clock is 2500 ps. The register block's pclk is timed at the same period,
-because the specification gives it no rate, and the two clocks are
-asynchronous to each other. Only levels cross between them, through
-zl2_sync, and the four-phase handshake holds the data that they qualify.
+because the specification gives it no rate. The two clocks are asynchronous,
+and the handshake levels cross through zl2_sync. The request payload
+(write, word and data) is loaded on the pclk edge that raises the request
+and is read two clk synchronizer stages later, and the answer data and
+error go back into ``prdata`` and ``pslverr`` the same way behind the
+acknowledge. Every path from one clock to the other is therefore bounded to
+2500 ps, one period of the faster clock, with ``set_max_delay
+-ignore_clock_latency`` (OpenSTA's form of ``-datapath_only``), and hold is
+not checked across. No clock groups are declared, because they would leave
+these paths untimed. The bounded paths form their own group in the reports
+(``path delay``), and in ``make synth-unit UNIT=zl2_csr`` the worst runs
+from the request word through the register decode into the answer data.
 
 Every port belongs to one class. A link between two units of the assembled
-block is budgeted once. The driving unit must settle its output by the
-class's arrival time, which is the loading unit's maximum input delay, and
-the loading unit keeps the rest of the period, which is the driving unit's
-maximum output delay. The minimum input delay is 20 ps, the clock-to-Q of a
-driving flop with no logic after it, and the minimum output delay is -20 ps,
-the hold time of a loading flop with no logic in front of it. Port delays
+block is budgeted once, by its arrival. The driving unit must settle its
+output that long after the clock edge, so its maximum output delay is the
+period less the arrival, and the loading unit sees the link at the arrival,
+which is its maximum input delay. Inside a bank, an agent or the bridge's
+write path the loading unit also gives up a wire and clock allowance of
+100 ps, so the two units' shares add up to 2400 ps. For example, the
+tracker must settle ``handoff`` 500 ps after the edge, and the fill buffer
+takes it at 600 ps and has 1900 ps left for its own logic. The minimum input
+delay is 20 ps, the clock-to-Q of a driving flop with no logic after it,
+and the minimum output delay is -20 ps, the hold time of a loading flop with
+no logic in front of it. Port delays
 refer to the clock at one of the unit's own flops (``-reference_pin``),
 because the unit at the other end is clocked through a tree of the same
 depth. Taken from the ideal clock, the delays would fail hold at every input
@@ -1054,188 +1082,64 @@ hold buffers.
        arbiter or proximity table
    * - inside a bank, an agent or the bridge's write path
      - every other port of a unit of these
-     - 750 / 20
-     - 750 / -20
-     - another unit of the same block, with 30 percent of the cycle
-       outside the unit, as in ``make synth``. Paths there run through
-       several units in one cycle, and the bank, agent and bridge runs of
-       ``make synth`` time them
+     - arrival plus 100 / 20
+     - period less arrival / -20
+     - another unit of the same block. The arrival is 1250 ps, half the
+       cycle, unless the link has its own row in the next table
 
-Layout results
+Paths inside a bank or an agent run through several units in one cycle,
+and only a timing of the assembled block could say how much of the cycle
+each end needs. A link is therefore split in half unless both of its ends
+are known to need another split. These links have their own arrival, named
+at both ends in the SDC so that the two units always take the same figure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - link
+     - arrival (ps)
+     - reason
+   * - ``handoff`` of zl2_tracker into zl2_fill_buffer
+     - 500
+     - a decode of the tracker's entry states, which the fill buffer's offer
+       takes with its candidate check in the same cycle
+   * - ``install_pending``, ``install_core``, ``install_page`` and
+       ``install_cpn`` of zl2_agent_lookup, into zl2_agent_remap and the
+       glue of zl2_agent
+     - 700
+     - picked from the lookups' own flops. The glue compares the core with
+       a retried lookup's core to make ``install_hold``
+   * - ``install_hold`` into zl2_agent_lookup
+     - 900
+     - the lookups turn it into ``install_valid`` in the same cycle
+   * - ``fill_unexpected`` of zl2_agent_lookup
+     - 2400
+     - read only by the agent's bound checker
+
+Layout figures
 ~~~~~~~~~~~~~~
 
-The figures below come from ``syn/pnr/report.py`` after ``make pnr
+``syn/pnr/report.py`` gives one row per unit after ``make pnr
 UNIT=<unit>``. Cells are the standard cells after the flow, with tap cells
 and clock and repair buffers but without fillers. Area is theirs and the
 macros', in square microns. Nets are the signal nets with two or more pins,
 and routed nets those of them with wires. DRC is the count of the detailed
 router. Slack is the worst over the clock groups at each corner, timed with
-the parasitics extracted from the routed layout.
+the parasitics extracted from the routed layout. A unit meets the layout
+targets when every net is routed, the router reports no DRC violation and
+no slack is negative at either corner.
 
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - make target (commit)
-     - cells
-     - area
-     - routed nets
-     - DRC
-     - setup WC / BC (ps)
-     - hold WC / BC (ps)
-   * - csr
-     - ``make pnr UNIT=csr`` (da19dd6)
-     - 5,848
-     - 843.6
-     - 6,033 of 6,033
-     - 0
-     - +841.4 / +928.1
-     - +2.0 / +9.0
-   * - place
-     - ``make pnr UNIT=place`` (e13e628)
-     - 781
-     - 92.5
-     - 740 of 740
-     - 0
-     - +555.3 / +930.7
-     - +40.8 / +31.0
-   * - maint
-     - ``make pnr UNIT=maint`` (fc627a4)
-     - 1,935
-     - 241.2
-     - 1,996 of 1,996
-     - 0
-     - +861.7 / +936.5
-     - +41.0 / +30.0
-   * - fill_buffer
-     - ``make pnr UNIT=fill_buffer`` (fc627a4)
-     - 6,326
-     - 748.1
-     - 6,230 of 6,230
-     - 0
-     - +649.4 / +840.1
-     - +44.2 / +27.9
-   * - bank_landing, second run
-     - ``make pnr UNIT=bank_landing`` (848e60c)
-     - 6,194 and 24 macros
-     - 2,874.2
-     - 7,189 of 7,189
-     - 0
-     - -365.2 / -187.1
-     - 0.0 / -2.7
-   * - bank_ingress
-     - ``make pnr UNIT=bank_ingress`` (6dcaf3f)
-     - 11,923
-     - 1,525.0
-     - 11,653 of 11,653
-     - 0
-     - +81.0 / +545.6
-     - +57.0 / +36.1
-   * - agent_lookup
-     - ``make pnr UNIT=agent_lookup`` (6dcaf3f)
-     - 2,928
-     - 347.6
-     - 2,872 of 2,872
-     - 0
-     - +407.6 / +734.8
-     - +63.6 / +38.2
-   * - tracker
-     - ``make pnr UNIT=tracker`` (1594cbb)
-     - 19,780
-     - 2,686.0
-     - 18,958 of 18,958
-     - 0
-     - +26.4 / +526.6
-     - +70.1 / +40.2
-
-csr, place, maint, fill_buffer, bank_ingress, agent_lookup and tracker
-meet the layout targets: every net routed, no DRC violation and no negative
-slack at either corner. ``make netlist UNIT="bank_ingress agent_lookup
-tracker"`` passes on their netlists.
-
-bank_landing is routed without a DRC violation but fails timing on commit
-848e60c, from the ``wr_index`` input through the unit to the
-``done_valid`` output, and misses hold at the fast corner by 2.7 ps from
-``wr_data`` into a register file macro. That run took its port delays from
-a macro's clock pin, which the tree reaches 212 ps late at the slow corner,
-and they are taken from a flop since commit dcf7b53. The completion looks
-up the written entry by index (Counter, MSHR, remap and tracker paths), and
-``make synth-unit UNIT=zl2_bank_landing`` gives the path from ``wr_index``
-to ``done_valid`` 5 cells and +831.2 ps. The unit's worst path is
-``wr_beat`` to ``done_valid`` at +468.7 ps, 400 ps of it on the macros'
-write enable net, which abc leaves unbuffered.
-
-A third run of ``make pnr UNIT=bank_landing`` on commit 1e88a56 stopped in
-clock tree synthesis. Hold repair of the paths from ``wr_data`` straight
-into the 1,024 data pins of the register file macros (-95.4 ps at the
-worst) reached the flow's buffer limit after 1,058 buffers (RSZ-0060). The
-tree reaches the macros' clock pins later than the flop that the port
-delays refer to, so every data pin needs a hold buffer. The row above
-remains the unit's best result after three attempts.
-
-The tracker's record count starts at flops, and ``make synth-unit
-UNIT=zl2_tracker`` on commit 666e929 passes at +105.5 ps (23,181 cells), the
-worst path running from ``look_tag`` to ``look_core`` in 19 cells.
-
-These units were not laid out. The cell counts come from the synthesis step
-of make pnr (the flow's synth target with ``syn/pnr/config.mk``): the bank's
-units on commit fc627a4, tagdir_egress on f68ef62, tagdir_array on 58f7a8b,
-and ring_ctrl, ring_data and mem_write on commit 1e88a56.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells after synthesis
-     - reason
-   * - agent, ring, mem
-     - 119,053, 95,066 and 98,288
-     - past PNR_MAX_CELLS, so their units go in their place
-   * - ring_data
-     - 72,780
-     - past PNR_MAX_CELLS. Its injection queues alone hold 8,136 flops (two
-       entries of 678 bits for each lane and endpoint), so it needs a split
-       below the channel
-   * - mem_write
-     - 60,838
-     - past PNR_MAX_CELLS by 838 cells, so its units go in its place
-   * - mem_write_control, mem_write_ram
-     - 16,730 and 21,548, on commit ed7dfff
-     - not started
-   * - tagdir_array
-     - 71,469
-     - past PNR_MAX_CELLS, with no unit below it (Layout)
-   * - remap
-     - 20,265
-     - stopped in detail routing (30 percent done after 15 minutes, on
-       commit 6dcaf3f) to free memory for the elaboration of the full build
-   * - ring_ctrl, agent_remap, agent_table, agent_rdata, agent_snoop
-     - 21,426 (ring_ctrl), the others not yet synthesized by make pnr
-     - not started
-   * - mshr
-     - 28,281, on commit ea70cf2
-     - stopped at the start of detail routing, with the session's time
-       used up. After clock tree synthesis the worst setup slack at the
-       slow corner was +718.8 ps, and hold repair had added 2,733 buffers
-       without reaching the flow's limit
-   * - tagdir_egress, heat, evict
-     - 30,166, 30,515 and 37,003
-     - not started. Only one layout ran at a time beside the synthesis
-       runs, on a shared machine
-   * - data
-     - 55,556
-     - not started, the largest unit below PNR_MAX_CELLS. Its layout
-       takes about two hours and close to the 18 GB of a 60,000-cell unit
-   * - tagdir_pipe, mig, mig_xfer
-     - not synthesized by make pnr
-     - their RTL was being changed, so they wait for its next version
+The figures of every unit laid out under these constraints are in the
+README (Measured results). The units that fail, that were laid out only
+under earlier constraints or that have not been laid out are listed in
+Known issues.
 
 Not run
 -------
 
 None of the ``make synth`` figures include wires or a buffered reset. mem,
 csr and top have not been run by ``make synth`` since its first full run,
-and the cluster stop was last timed on commit 6d58f23 (Results). Layout
-results lists the units of ``make pnr`` that have not been through the
-flow. The whole zl2_top netlist has not been simulated (Layout, the
+and the cluster stop was last timed on commit 6d58f23 (Results). The units
+of ``make pnr`` that have not been through the flow are listed in Known
+issues. The whole zl2_top netlist has not been simulated (Layout, the
 paragraph after ``make netlist``).

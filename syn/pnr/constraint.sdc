@@ -35,8 +35,8 @@ set clock_ports [get_ports clk]
 # period of the faster clock without clock latency (OpenSTA's
 # -ignore_clock_latency, the -datapath_only of other tools), so that the
 # payload has settled before the level that qualifies it is seen. Clock
-# groups would override the bound, so none are declared. Hold is not checked
-# across, because the clocks have no phase relation.
+# groups are not declared, because they would leave these paths untimed.
+# Hold is not checked across, because the clocks have no phase relation.
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $period [get_ports pclk]
   lappend clock_ports [get_ports pclk]

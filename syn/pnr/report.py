@@ -55,7 +55,8 @@ def read_corners(unit_dir):
             continue
         if not text or re.fullmatch(r"Group +Slack|-+", text):
             continue
-        group = re.fullmatch(r"(\S+) +(-?[0-9.]+)", text)
+        # Group names can hold spaces (path delay, for set_max_delay)
+        group = re.fullmatch(r"(\S+(?: \S+)*) +(-?[0-9.]+)", text)
         if isinstance(section, tuple) and group:
             slack[section].append(float(group.group(2)))
             continue

@@ -85,8 +85,9 @@ Partly built: formal proofs, layout, and a second engine operation a cycle
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Seven
-units pass make pnr. The full list, with every missed target and known
+whole swap under one schedule and only to depth 48 with free delays. Five
+units pass make pnr under the present port budgets. The full list, with
+every missed target and known
 weakness, is in doc/known_issues.rst.
 
 ## Measured results
@@ -108,9 +109,28 @@ weakness, is in doc/known_issues.rst.
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.843 per cycle | `make test-long` (test_top_bank_throughput) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 463.2 ps; zl2_tagdir_pipe alone passes with +38.8 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
+| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: -18.8 ps (TNS -114.8 ps), in zl2_csr_error's sum of the banks' error counts into the event total. The pclk/clk crossing meets its 2.5 ns bound with +1,774.6 ps from pclk and +2,212.6 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: csr, place, maint, fill_buffer, bank_ingress, agent_lookup and tracker pass, bank_landing fails setup by 365.2 ps | `make pnr` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer and csr (next table). bank_landing, tracker and bank_ingress are not met, and the other units have not been laid out | `make pnr` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 685 s, with lint, formal, test, coverage, mutants and elab done 270, 497, 518, 523, 630 and 683 s after the start (155 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
+
+The layouts below ran under the port budgets of syn/pnr/constraint.sdc
+(Synthesis and timing, Layout constraints), one unit at a time with
+`make pnr UNIT=<unit>`. Slack is in picoseconds, and every unit has the
+same target as the make pnr row above.
+
+| unit | cells | nets routed | router DRC | setup WC / BC | hold WC / BC | result |
+|---|---|---|---|---|---|---|
+| place | 758 | 721 of 721 | 0 | +644.3 / +965.1 | +47.6 / +35.0 | met |
+| maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met |
+| agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
+| fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
+| csr | 5,818 | 6,044 of 6,044 | 0 | +834.0 / +926.4 | +4.0 / +10.8 | met, and the pclk/clk crossing meets its bound with +1,610.9 / +2,096.8 |
+| bank_ingress | | | | | | not met: not laid out under these budgets |
+| tracker | | | | | | not met: not laid out under these budgets |
+| bank_landing | | | | | | not met: not laid out under these budgets |
+
+`make netlist` passes on the netlists of place, maint, agent_lookup, fill_buffer and csr.
 
 Every missed target and every entry of `make test-long` that has not run on
 this version is listed in doc/known_issues.rst with its reason.
