@@ -146,11 +146,13 @@ Targets
        half split leaves nothing for the compare, and the look links need
        rows of their own in the SDC.
    * - layout of bank_ingress
-     - Not met. It was laid out only under the earlier port budgets, and its
-       RTL is being changed, so it needs a layout on the changed RTL. Timed
-       before placement under the present budgets, it fails by 160.2 ps from
-       ``park_room`` to ``m_park_valid``, a path through the unit that the
-       half split does not leave room for.
+     - Not met. Its layout under the present port budgets was stopped in
+       detail routing, when the session's time was used up, with a worst
+       setup slack of -172.8 ps at WC after global routing, on the one path
+       from ``park_room`` through the unit to ``m_park_valid`` (-160.2 ps
+       before placement). The half split leaves no room for that path, so
+       the park links need rows of their own in the SDC. Its RTL is being
+       changed, so it needs a layout on the changed RTL.
 
 Failing tests
 -------------

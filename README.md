@@ -126,7 +126,7 @@ same target as the make pnr row above.
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 5,818 | 6,044 of 6,044 | 0 | +834.0 / +926.4 | +4.0 / +10.8 | met, and the pclk/clk crossing meets its bound with +1,610.9 / +2,096.8 |
-| bank_ingress | | | | | | not met: not laid out under these budgets |
+| bank_ingress | | | | | | not met: stopped in detail routing, worst setup slack at WC -172.8 ps after global routing |
 | tracker | | | | | | not met: not laid out under these budgets |
 | bank_landing | | | | | | not met: not laid out under these budgets |
 
