@@ -1941,6 +1941,14 @@ error at stage F, with the lane-E events from their holding register) and
 the eviction buffer's. The error port of a memory bridge has the same form
 and carries the AXI read and write errors of a cycle, the read error first.
 
+zl2_csr_error registers every source's port on arrival. In the next cycle
+it picks the lowest source and adds up the counts of each group of six
+sources, and in the cycle after that it updates ERR_INFO, ERR_ADDR and
+IRQ_STATUS from those registers. The sum is split because 18 counts and the
+running total do not fit in one 2.5 ns cycle at the full build. An event
+raised at the port in cycle t is therefore visible in the registers from
+cycle t + 3.
+
 Each line found with a double-bit error at stage F takes an entry of a
 four-entry repair queue in zl2_tagdir_readout, with its way, address and
 reader, so that every such line gets its repair pass. The queue offers one

@@ -124,12 +124,6 @@ Targets
        builder), zl2_data (-183.1), the eviction buffer (-89.4), the landing
        buffer (-53.1), lane E (-28.7) and the request slots (-5.0) fail too
        (doc/synthesis.rst, Worst paths).
-   * - 400 MHz for the register block
-     - Fails by 18.8 ps at the full build before placement (``make
-       synth-unit UNIT=zl2_csr``), from an error count register through
-       zl2_csr_error's chain of additions over the error counts of 16 banks
-       and two bridges into the event total (``err_total_reg``), 50 cells.
-       An adder tree or a register after the sum would fix it.
    * - layout of bank_landing
      - Not met. It has not been laid out under the present port budgets.
        Under the earlier ones its second run was routed with no DRC

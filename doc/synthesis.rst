@@ -255,9 +255,8 @@ submodule in a run with hierarchy.
      - 0
 
 The figures of commit 6891619 were committed without the tree they ran on.
-The csr row was timed before ``make synth`` clocked pclk, and the README
-(Measured results) has the figure of ``make synth-unit UNIT=zl2_csr`` with
-the crossing timed.
+The csr row was timed before ``make synth`` clocked pclk, and the zl2_csr
+row of the next table has the crossing timed.
 The bank's submodules (Bank stages) and its worst paths (Worst paths) come
 from the bank run of commit e798e34. zl2_mem has been changed since
 its ``make synth`` run and has been timed since only on its own (next
@@ -328,6 +327,11 @@ read valid.
      - 084e17c
      - 43,257
      - +196.5 (TNS 0)
+   * - zl2_csr
+     - ``make synth-unit UNIT=zl2_csr``
+     - this version
+     - 10,717 (1,970 square microns)
+     - +1,554.7 (TNS 0), crossing +1,829.0 from pclk and +2,209.9 from clk
 
 Bank stages
 -----------

@@ -1,8 +1,9 @@
 // Error log and interrupt status. Events from the banks and bridges are
-// registered on arrival, and the lowest source of a cycle fills the log
-// unless it already holds an event, in which case only the count and the
-// multiple-error bit move. Every event also sets its IRQ_STATUS bit, and irq
-// is raised while an enabled bit is set.
+// registered on arrival, and in the next cycle we pick the lowest source and
+// add up the counts of each group of sources. One cycle later the lowest
+// source fills the log unless it already holds an event, in which case only
+// the count and the multiple-error bit move. Every event also sets its
+// IRQ_STATUS bit, and irq is raised while an enabled bit is set.
 module zl2_csr_error #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -43,6 +44,8 @@ module zl2_csr_error #(
   localparam ERR_TOTAL_W = 8;
   localparam IRQ_PIN_FAILED = 6;
   localparam IRQ_MAINT_DONE = 7;
+  localparam SUM_GROUP = 6;
+  localparam SUM_GROUPS = (ERR_SOURCES + SUM_GROUP - 1) / SUM_GROUP;
 
   input clk;
   input rst_n;
@@ -107,41 +110,90 @@ module zl2_csr_error #(
     err_count_in_reg  <= s_err_count;
   end
 
-  // IRQ_STATUS bits set this cycle, the number of events, and the lowest
-  // source for the log
-  reg [IRQ_BITS-1:0] irq_set;
-  reg [ERR_TOTAL_W-1:0] err_events;
-  reg first_found;
-  reg [ERR_SOURCE_W-1:0] first_source;
-  reg [ERR_CAUSE_W-1:0] first_cause;
-  reg [LINE_ADDR_W-1:0] first_line;
+  // Lowest source and the IRQ_STATUS bits of the cycle
+  reg [IRQ_BITS-1:0] irq_set_next;
+  reg first_found_next;
+  reg [ERR_SOURCE_W-1:0] first_source_next;
+  reg [ERR_CAUSE_W-1:0] first_cause_next;
+  reg [LINE_ADDR_W-1:0] first_line_next;
 
   always @(*) begin : error_pick
     integer source;
     /* verilator lint_off UNUSEDSIGNAL */
     integer number;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [ERR_CAUSE_W-1:0] cause;
 
-    irq_set = {IRQ_BITS{1'b0}};
-    err_events = {ERR_TOTAL_W{1'b0}};
+    irq_set_next = {IRQ_BITS{1'b0}};
     number = 0;
-    first_found = 1'b0;
-    first_source = {ERR_SOURCE_W{1'b0}};
-    first_cause = {ERR_CAUSE_W{1'b0}};
-    first_line = {LINE_ADDR_W{1'b0}};
+    first_found_next = 1'b0;
+    first_source_next = {ERR_SOURCE_W{1'b0}};
+    first_cause_next = {ERR_CAUSE_W{1'b0}};
+    first_line_next = {LINE_ADDR_W{1'b0}};
     for (source = ERR_SOURCES - 1; source >= 0; source = source - 1) begin
-      cause = err_cause_in_reg[source*ERR_CAUSE_W+:ERR_CAUSE_W];
       if (err_valid_in_reg[source]) begin
-        irq_set = irq_set | err_causes_in_reg[source*ERR_CAUSES+:ERR_CAUSES];
-        err_events = err_events
-            + {{(ERR_TOTAL_W - ERR_COUNT_W) {1'b0}}, err_count_in_reg[source*ERR_COUNT_W+:ERR_COUNT_W]};
-        first_found = 1'b1;
+        irq_set_next = irq_set_next | err_causes_in_reg[source*ERR_CAUSES+:ERR_CAUSES];
+        first_found_next = 1'b1;
         number = (source < NUM_BANKS) ? source : BRIDGE_SOURCE_BASE + source - NUM_BANKS;
-        first_source = number[ERR_SOURCE_W-1:0];
-        first_cause = cause;
-        first_line = err_addr_in_reg[source*LINE_ADDR_W+:LINE_ADDR_W];
+        first_source_next = number[ERR_SOURCE_W-1:0];
+        first_cause_next = err_cause_in_reg[source*ERR_CAUSE_W+:ERR_CAUSE_W];
+        first_line_next = err_addr_in_reg[source*LINE_ADDR_W+:LINE_ADDR_W];
       end
+    end
+  end
+
+  // Event counts per group of sources
+  reg [SUM_GROUPS*ERR_TOTAL_W-1:0] group_events_next;
+
+  always @(*) begin : group_sum
+    integer source;
+    integer group;
+
+    group_events_next = {(SUM_GROUPS * ERR_TOTAL_W) {1'b0}};
+    for (source = 0; source < ERR_SOURCES; source = source + 1) begin
+      group = source / SUM_GROUP;
+      if (err_valid_in_reg[source]) begin
+        group_events_next[group*ERR_TOTAL_W+:ERR_TOTAL_W] = group_events_next[group*ERR_TOTAL_W+:ERR_TOTAL_W]
+            + {{(ERR_TOTAL_W - ERR_COUNT_W) {1'b0}}, err_count_in_reg[source*ERR_COUNT_W+:ERR_COUNT_W]};
+      end
+    end
+  end
+
+  // We register the picked event and the group sums ahead of the log update,
+  // because adding every source and the running total in one cycle misses
+  // 2.5 ns at the full build.
+  reg [IRQ_BITS-1:0] irq_set_reg;
+  reg first_found_reg;
+  reg [ERR_SOURCE_W-1:0] first_source_reg;
+  reg [ERR_CAUSE_W-1:0] first_cause_reg;
+  reg [LINE_ADDR_W-1:0] first_line_reg;
+  reg [SUM_GROUPS*ERR_TOTAL_W-1:0] group_events_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_set_reg <= {IRQ_BITS{1'b0}};
+      first_found_reg <= 1'b0;
+    end else begin
+      irq_set_reg <= irq_set_next;
+      first_found_reg <= first_found_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    first_source_reg <= first_source_next;
+    first_cause_reg  <= first_cause_next;
+    first_line_reg   <= first_line_next;
+    group_events_reg <= group_events_next;
+  end
+
+  // Events of the cycle
+  reg [ERR_TOTAL_W-1:0] err_events;
+
+  always @(*) begin : event_sum
+    integer group;
+
+    err_events = {ERR_TOTAL_W{1'b0}};
+    for (group = 0; group < SUM_GROUPS; group = group + 1) begin
+      err_events = err_events + group_events_reg[group*ERR_TOTAL_W+:ERR_TOTAL_W];
     end
   end
 
@@ -170,18 +222,18 @@ module zl2_csr_error #(
 
       // An event in the cycle of a clear wins over the clear
       irq_status_reg <= (irq_status_write ? irq_status_reg & ~irq_write_data : irq_status_reg)
-          | irq_set
+          | irq_set_reg
           | ({{(IRQ_BITS - 1) {1'b0}}, pin_fail_event} << IRQ_PIN_FAILED)
           | ({{(IRQ_BITS - 1) {1'b0}}, maint_finished} << IRQ_MAINT_DONE);
 
-      if (!err_info_kept && first_found) begin
+      if (!err_info_kept && first_found_reg) begin
         err_info_valid_reg <= 1'b1;
         err_multiple_reg <= err_events > {{(ERR_TOTAL_W - 1) {1'b0}}, 1'b1};
         err_total_reg <= err_events;
-        err_source_reg <= first_source;
-        err_cause_reg <= first_cause;
-        err_line_reg <= first_line;
-      end else if (err_info_kept && first_found) begin
+        err_source_reg <= first_source_reg;
+        err_cause_reg <= first_cause_reg;
+        err_line_reg <= first_line_reg;
+      end else if (err_info_kept && first_found_reg) begin
         err_multiple_reg <= 1'b1;
         err_total_reg <= err_total_next;
       end else if (err_clear) begin

@@ -109,7 +109,7 @@ weakness, is in doc/known_issues.rst.
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.843 per cycle | `make test-long` (test_top_bank_throughput) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 463.2 ps; zl2_tagdir_pipe alone passes with +38.8 ps, zl2_data with +1,041.2 ps (+402.7 ps with its stage C inputs at their arrival from zl2_tagdir_pipe) and zl2_bank_landing with +763.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe`, `make synth-unit UNIT=zl2_data` (with `INPUT_DELAYS`, doc/synthesis.rst), `make synth-unit UNIT=zl2_bank_landing` |
-| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: -18.8 ps (TNS -114.8 ps), in zl2_csr_error's sum of the banks' error counts into the event total. The pclk/clk crossing meets its 2.5 ns bound with +1,774.6 ps from pclk and +2,212.6 ps from clk | `make synth-unit UNIT=zl2_csr` |
+| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer and csr (next table). bank_landing (its writes now registered), tracker and bank_ingress are not met, and the other units have not been laid out | `make pnr` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 685 s, with lint, formal, test, coverage, mutants and elab done 270, 497, 518, 523, 630 and 683 s after the start (155 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
