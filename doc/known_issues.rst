@@ -130,6 +130,10 @@ Targets
        violation but failed setup by 365.2 ps and hold by 2.7 ps, and its
        third stopped in clock tree synthesis at the flow's limit of hold
        buffers on 1,024 macro data pins (``make pnr``).
+   * - layout of csr
+     - Its passing layout is of the RTL before the bridges reported a count
+       of error events and before zl2_csr_error summed them over two cycles.
+       It has not been laid out since.
    * - layout of tracker
      - Not met. It was laid out only under the earlier port budgets, and its
        RTL is being changed, so it needs a layout on the changed RTL. Timed
