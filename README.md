@@ -42,13 +42,17 @@ Built and tested in this version:
 - Banks with a four-way set-interleaved tag and directory array, 16-way
   pseudo-LRU, MESI directory with a sharer bit per core, inclusion with
   back-invalidation, busy-line tracker with pending-miss records and a
-  store for the records that a swap brings in, eviction buffer, tag parity with set quarantine, and a data array of four
+  store for the records that a swap brings in, eviction buffer, tag parity
+  with set quarantine, and a data array of four
   set-interleaved sub-banks on registered macro inputs with SECDED per 64
   bits, in-line correction, scrub on correct and poison. The tag pipeline
   has two issue lanes: demand, and the line mover's engine operations with
   their own stage registers, corrector, quotas and error holding register.
   Lane E takes the oldest queued engine operation that fits beside the
-  demand pick, and operations of one line index keep their order.
+  demand pick, and operations of one line index keep their order. Requests
+  to one line pass stage C in the order they reached the bank's slots, and
+  requests that wait for a full tracker are served by ticket, so a waiting
+  request sees its line granted to others a bounded number of times.
 - MSHR of 16 misses at the OS home bank with merging, a direct queue for the
   bank's own pages, fills to the live bank and fill retry, and forward and
   inverse remap tables with parity. Homing swaps never name a victim whose
