@@ -175,13 +175,6 @@ Failing tests
        on each side of the line fails a_tracker_alloc_free, 500 to 550 cycles
        after the PIN_CMD write, in bank 0 for line 0x35 and in bank 2 for
        line 0x36. The seeds in which memory answers during the swap pass.
-   * - test_hazard_full_tracker[seed2], [seed10] and [seed13]
-     - Strict expected failures. In seed 13 the pin of Q home stays BUSY and
-       all 32 reads of Q stay open 4,000 cycles after memory answered. In
-       seeds 2 and 10 every read gets the right data, but one line of Q is
-       read from memory twice, the second time after memory has answered
-       the first read, although the MSHR keeps the data until the fill is
-       acknowledged.
    * - test_hazard_starvation
      - Strict expected failure. Core 0 is granted the line 62 times in 2,500
        cycles while writebacks of cores 2 and 3 wait about 2,500 cycles each

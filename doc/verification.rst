@@ -370,14 +370,17 @@ the test covers (see the design review page).
      - with memory read data held, one line index misses in page A (two
        merged reads) and in page B, which live away from home in banks 0
        and 2, and a pin of B to bank 0 swaps their frames; the pin ends DONE,
-       each line is read once from memory and later reads hit
+       each line is read from memory once, or again only after an AXI write
+       or an invalidating snoop of it shows that the L2 evicted it, and
+       later reads hit
      - request miss, pin moved
      -
    * - test_swap_records_meet_full_tracker
      - with memory read data held, 32 reads of 16 lines of a page of bank 3
        that lives in bank 1, then 16 misses of other bank-3 pages, then a pin
        of the page home; memory answers 200 to 600 cycles after the pin, and
-       the pin and every read must finish within 4,000 cycles
+       the pin and every read must finish within 4,000 cycles, with each line
+       read from memory as in test_exchange_open_misses
      - request miss, pin moved
      -
    * - test_busy_line_starvation

@@ -81,12 +81,9 @@ def test_hazard_exchange_open_misses(seed):
 
 
 FULL_TRACKER_SEEDS = (1, 2, 3, 4, 10, 13)
-READ_TWICE = "a line of Q is read from memory twice, the second time after memory answered"
-FULL_TRACKER_FAILURES = {2: READ_TWICE, 10: READ_TWICE,
-                         13: "the pin stays busy and all 32 reads of Q stay open 4,000 cycles after memory answered"}
 
 
-@pytest.mark.parametrize("seed", seed_params(FULL_TRACKER_SEEDS, FULL_TRACKER_FAILURES))
+@pytest.mark.parametrize("seed", seed_params(FULL_TRACKER_SEEDS, {}))
 def test_hazard_full_tracker(seed):
     run_hazard(f"hazard_full_tracker_seed{seed}", "b4_64k", [f"test_swap_records_meet_full_tracker/seed={seed}"],
                seed=150, seeds=(seed,))

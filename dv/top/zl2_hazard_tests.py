@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from bench import Bench
-from model import I, M, OP_NAMES, WRITEBACK
+from model import I, M, OP_NAMES, SNOOP_INVALIDATE, WRITEBACK
 from model import registers as regs
 from zl2_mig_tests import cause_of, finish, flush_cores, is_done, line_address
 from zl2_top_tests import page_in_bank, record, scaled
@@ -66,14 +66,32 @@ async def wait_miss(bench, access, limit=2000):
 
 
 def check_single_reads(bench, lines):
-    cycles = {line: [] for line in lines}
+    """Each line is read from memory once, and again only after the L2 has evicted it.
+
+    A swap evicts a moving line that finds no way in its destination set, with back-invalidation
+    (doc/interface.rst, Swaps and maintenance), for example a line filled into its frame after the
+    swap's scan (doc/architecture.rst, Line mover), and the next request for the line then reads
+    memory again. Cores only load while the trace is kept, so an eviction shows in it as an AXI write of
+    the line or as an invalidating snoop of a core that holds it. A read counts as a second read of
+    the line unless such an eviction lies between it and the line's previous read.
+    """
+    reads = {line: [] for line in lines}
+    evictions = {line: [] for line in lines}
     for event in bench.model.trace:
-        if event[1] == "read" and event[2] in cycles:
-            cycles[event[2]].append(event[0])
-    for line, reads in cycles.items():
-        if len(reads) != 1:
-            bench.fail(f"line {line << 6:#x} was read from memory {len(reads)} times (AXI read address at cycles "
-                       f"{reads}), expected once")
+        cycle, kind, line = event[:3]
+        if line not in reads:
+            continue
+        if kind == "read":
+            reads[line].append(cycle)
+        elif kind == "write" or (kind == "snoop" and event[4] == SNOOP_INVALIDATE):
+            evictions[line].append(cycle)
+    for line, cycles in reads.items():
+        again = [later for earlier, later in zip(cycles, cycles[1:])
+                 if not any(earlier < cycle < later for cycle in evictions[line])]
+        if not cycles or again:
+            bench.fail(f"line {line << 6:#x} was read from memory {len(cycles)} times (AXI read address at cycles "
+                       f"{cycles}, L2 evictions at {evictions[line]}), expected once, or again only after an "
+                       f"eviction")
 
 
 async def warm(bench, page, lines):
