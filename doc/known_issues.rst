@@ -191,12 +191,6 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_hazard_full_tracker[seed2] and [seed3]
-     - Strict expected failures. Every read gets the right data and the pin
-       ends DONE, but one line of Q is read from memory twice, the second
-       time after memory has answered the first read. Whether the swap
-       evicted the line in between, which the specification allows, has not
-       been settled.
 
 Weaknesses found
 ----------------

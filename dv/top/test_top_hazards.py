@@ -68,21 +68,18 @@ def seed_params(seeds, failing):
 # Memory answers after the pin in seeds 1, 4, 5 and 8 and during the swap in
 # the others.
 EXCHANGE_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8)
-EXCHANGE_FAILURES = {}
 
 
-@pytest.mark.parametrize("seed", seed_params(EXCHANGE_SEEDS, EXCHANGE_FAILURES))
+@pytest.mark.parametrize("seed", seed_params(EXCHANGE_SEEDS, {}))
 def test_hazard_exchange_open_misses(seed):
     run_hazard(f"hazard_exchange_open_misses_seed{seed}", "b4_64k_w256", [f"test_exchange_open_misses/seed={seed}"],
                seed=150, seeds=(seed,))
 
 
 FULL_TRACKER_SEEDS = (1, 2, 3, 4, 10, 13)
-READ_TWICE = "a line of Q is read from memory twice, the second time after memory answered"
-FULL_TRACKER_FAILURES = {2: READ_TWICE, 3: READ_TWICE}
 
 
-@pytest.mark.parametrize("seed", seed_params(FULL_TRACKER_SEEDS, FULL_TRACKER_FAILURES))
+@pytest.mark.parametrize("seed", seed_params(FULL_TRACKER_SEEDS, {}))
 def test_hazard_full_tracker(seed):
     run_hazard(f"hazard_full_tracker_seed{seed}", "b4_64k", [f"test_swap_records_meet_full_tracker/seed={seed}"],
                seed=150, seeds=(seed,))
