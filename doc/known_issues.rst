@@ -117,13 +117,15 @@ Targets
        the remaining six, was stopped after 29 minutes with 53 of the test
        entries done, so that the session could land.
    * - 400 MHz for the whole bank
-     - Fails by 463.2 ps (``make synth SYNTH_UNITS=bank``), from a tracker
-       entry through the tracker's operation arbiter, the stage A pick and
-       lane E's pick to a tag macro's write data. The line mover (-378.6 ps,
-       an engine answer through the window and line table to the operation
-       builder), zl2_data (-183.1), the eviction buffer (-89.4), the landing
-       buffer (-53.1), lane E (-28.7) and the request slots (-5.0) fail too
-       (doc/synthesis.rst, Worst paths).
+     - Fails by 452.5 ps (``make synth SYNTH_UNITS=bank``, TNS -3,326,796
+       ps), from stage C through the maintenance decision to the event
+       counters of zl2_bank_csr. The worst endpoints of the other units are
+       the tag array (-415.3), the tracker with its record store (-341.9),
+       the eviction buffer (-170.9), the request slots (-148.0), zl2_data
+       (-136.6), the landing buffer (-128.2), the tag pipe (-101.5) and the
+       egress (-25.2), each on a path from stage C. The figures in
+       doc/synthesis.rst (Worst paths) are of the run before the record
+       store, the ordered wake and the data and landing changes.
    * - layout of bank_landing
      - Not met. It has not been laid out under the present port budgets.
        Under the earlier ones its second run was routed with no DRC
