@@ -70,7 +70,7 @@ First review
        request per cycle.
      - requirement missed
      - Four set-interleaved sub-banks with a write buffer and read bypass.
-     - bank back_to_back_hits (0.955 per cycle); top test_bank_throughput
+     - bank back_to_back_hits (1.000 per cycle); top test_bank_throughput
        (slow). The 8-cycle measure during a swap is test_swap_latency in
        test_mig_latency, which with lane E passes at 4 banks (other pages
        gain at most 1 cycle, the page is served within 272 cycles)
