@@ -94,6 +94,8 @@ module zl2_tagdir_checker #(
     input logic fix_backlog_full,
     input logic d_valid,
     input logic [2:0] d_kind,
+    input logic repair_go,
+    input logic repair_done,
     input logic [OP_W-1:0] d_op,
     input logic [CORE_W-1:0] d_core,
     input logic [WAYS*TAG_ENTRY_W+14:0] d_word,
@@ -554,6 +556,10 @@ module zl2_tagdir_checker #(
   // extraction or exchange that goes ahead without the lookup must find no
   // entry on its own line, neither a busy line nor an open record. Other
   // lines of its frame may have entries by then.
+  // A repair pass that stage C cannot finish is retried, never let through
+  a_repair_pass_finishes :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_go |-> repair_done);
+
   a_queue_clear_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       e_valid && e_go && !e_fix && (e_kind == EOP_EXTRACT || e_kind == EOP_EXCHANGE) && !e_own_ports
@@ -659,6 +665,8 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .fix_backlog_full(u_pipe.u_engine.u_answer.backlog_valid_reg[3] && !u_pipe.u_engine.u_answer.head_from_backlog),
     .d_valid(u_pipe.c_valid_reg),
     .d_kind(u_pipe.c_kind_reg),
+    .repair_go(u_pipe.c_valid_reg && u_pipe.c_kind_reg == 3'd5 && u_pipe.go),
+    .repair_done(u_pipe.dec_ecc_done),
     .d_op(u_pipe.c_op_reg),
     .d_core(u_pipe.c_core_reg),
     .d_word(u_pipe.c_word),

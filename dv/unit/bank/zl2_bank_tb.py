@@ -588,6 +588,49 @@ async def ecc_error_with_dirty_owner(dut):
 
 
 @cocotb.test()
+async def ecc_repair_eviction_buffer_full(dut):
+    """A double-bit error on a shared clean line is repaired while every eviction entry waits for its write ack."""
+    bench = await started(dut, SEED + 24, write_ack_delay=(600, 700), store_rate=1.0,
+                          writeback_rate=0.0, issue_rate=0.3)
+    pages = bench.pages(41)
+    clean = (pages[0] << 6) | 12
+    for core in (2, 3):
+        request(bench, core, RD_SHARED, clean)
+    await bench.drain()
+
+    # Dirty victims with slow write acks fill the eviction buffer
+    bench.set_pool(pages[1:], 1)
+    bench.traffic = True
+    full = False
+    for _ in range(4000):
+        await bench.step()
+        if int(dut.u_tagdir.ev_busy.value) == 0xFF:
+            full = True
+            break
+    bench.traffic = False
+    check(full, "the eviction buffer never filled")
+
+    # The repair must wait for a free eviction entry to evict the bad copy
+    set_index, way, _, _ = find_way(bench, clean)
+    check(way is not None, "the clean line left the tags while the eviction buffer filled")
+    flip_data_bits(bench, set_index, way, [3, 10])
+    retries = bench.retries
+    request(bench, 0, RD_SHARED, clean)
+    held = 0
+    for _ in range(600):
+        await bench.step()
+        if int(dut.u_tagdir.ev_busy.value) == 0xFF:
+            held += 1
+    check(held > 0, "the eviction buffer had drained before the read reached the bank")
+    await bench.drain(limit=40000)
+    check(bench.retries > retries, "the read that found the error was not retried")
+    check(bench.error_answers == 0, f"{bench.error_answers} error answers for the clean line")
+    for core in (2, 3):
+        check(bench.model.state(core, clean) == I, f"sharer {core} of the clean line was not invalidated")
+    await bench.read_back([clean], core=1, limit=40000)
+
+
+@cocotb.test()
 async def tag_parity(dut):
     """A tag parity error quarantines its set and flags every request to it."""
     bench = await started(dut, SEED + 9)
