@@ -103,7 +103,7 @@ weakness, is in doc/known_issues.rst.
 | request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 303 cycles in the two-bank tests and 391 in the one-bank swap of two full frames, other pages up to 67 more | `make test` (test_mig_latency) |
 | the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 285 cycles, other pages up to 76 more, before the request slots' offer register | `make test-long` (test_mig_latency_long) |
 | the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 328 cycles and 99 more at 16 banks, one-bank swap 290 and 30 at both; the other entries fail the load check; before the stream from the settle | `make test-long` (test_mig_latency_long) |
-| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 98.9 % of lines, 98.9 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
+| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.0 % of lines, 99.0 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover over a whole swap under one schedule (depth 104) and to depth 48 with free delays | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 1.000 (300 in 299 cycles) | `make test` (dv/unit/bank, back_to_back_hits) |
@@ -116,7 +116,7 @@ weakness, is in doc/known_issues.rst.
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup and fill_buffer (next table), and csr before its error-count changes. bank_landing (its writes now registered), tracker and bank_ingress are not met, and the other units have not been laid out | `make pnr` |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 685 s, with lint, formal, test, coverage, mutants and elab done 270, 497, 518, 523, 630 and 683 s after the start (155 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: about 1,450 s, with lint, formal, test, coverage, elab and mutants done 401, 689, 1,198, 1,210, 1,413 and 1,444 s after the start (171 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
 (Synthesis and timing, Layout constraints), one unit at a time with
