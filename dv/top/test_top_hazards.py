@@ -47,20 +47,6 @@ def run_hazard(name, config, testcases, seed, seeds=()):
                 model=model_name(config), coverage=config not in LEAN)
 
 
-# A failed assertion of a bound checker stops the simulator, which the
-# cocotb runner reports as a RuntimeError
-FAILURES = (AssertionError, SystemExit, RuntimeError)
-
-
-def seed_params(seeds, failing):
-    """One parameter per seed, a strict expected failure where failing gives a reason."""
-    params = []
-    for seed in seeds:
-        marks = [pytest.mark.xfail(strict=True, raises=FAILURES, reason=failing[seed])] if seed in failing else []
-        params.append(pytest.param(seed, marks=marks, id=f"seed{seed}"))
-    return params
-
-
 # Each seed runs in a simulation of its own, because the timing of a test
 # depends on the tests that ran before it in the same simulation (the phase of
 # pclk to clk, for one), and these failures depend on a few cycles. Odd seeds miss on line 0x35 and even seeds on
@@ -70,7 +56,7 @@ def seed_params(seeds, failing):
 EXCHANGE_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8)
 
 
-@pytest.mark.parametrize("seed", seed_params(EXCHANGE_SEEDS, {}))
+@pytest.mark.parametrize("seed", EXCHANGE_SEEDS, ids=lambda seed: f"seed{seed}")
 def test_hazard_exchange_open_misses(seed):
     run_hazard(f"hazard_exchange_open_misses_seed{seed}", "b4_64k_w256", [f"test_exchange_open_misses/seed={seed}"],
                seed=150, seeds=(seed,))
@@ -79,7 +65,7 @@ def test_hazard_exchange_open_misses(seed):
 FULL_TRACKER_SEEDS = (1, 2, 3, 4, 10, 13)
 
 
-@pytest.mark.parametrize("seed", seed_params(FULL_TRACKER_SEEDS, {}))
+@pytest.mark.parametrize("seed", FULL_TRACKER_SEEDS, ids=lambda seed: f"seed{seed}")
 def test_hazard_full_tracker(seed):
     run_hazard(f"hazard_full_tracker_seed{seed}", "b4_64k", [f"test_swap_records_meet_full_tracker/seed={seed}"],
                seed=150, seeds=(seed,))
