@@ -415,7 +415,10 @@ compare, so the store adds no compare to the stage C decision.
 The bridge acknowledges a memory write as soon as the line is in its write
 buffer and holds any later read of the line until the write response. The
 eviction buffer keeps the line, and requests to it wait, until that
-acknowledgment.
+acknowledgment. A held read is set aside in a park of one entry, so the
+reads behind it that name other lines go to AXI first, while a read of the
+parked read's own line waits behind it. The parked read and the queue head
+take turns at the write side's one hold compare.
 
 Bank pipeline
 -------------

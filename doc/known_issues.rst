@@ -303,8 +303,10 @@ Weaknesses found
        all poisoned or held is answered with the error flag until a flush or
        invalidate removes a poisoned line. A held way stays until a clk reset.
    * - bridge read queue
-     - A read waiting for an earlier write of its line to get its response
-       holds up the reads behind it.
+     - A read held behind a write of its line waits in a park of one entry,
+       which reads of other lines pass. A second held read waits at the
+       queue head and holds up the reads behind it, and while a read is
+       parked the head gets the hold compare only every other cycle.
    * - module size
      - No module is past the limit of about 600 lines of logic, but zl2_remap
        (586), zl2_tagdir_decide (535) and zl2_heat (528) come close

@@ -283,9 +283,9 @@ read valid.
      - worst slack (ps)
    * - zl2_mem
      - ``make synth-unit UNIT=zl2_mem HIER=1``
-     - not recorded
-     - 77,490
-     - +337.2 (TNS 0)
+     - this version
+     - 78,939
+     - +349.8 (TNS 0)
    * - zl2_agent, flattened
      - ``make synth-unit UNIT=zl2_agent``
      - not recorded
@@ -744,8 +744,9 @@ park hand-over last. The tracker's operation pick now takes the place of
 the slots' pick. Its operation could be offered from a candidate register
 as the fill buffer and the request slots do.
 
-Outside the bank, mem passes on its own at +337.2 ps and the agent by
-5.0 ps (Results).
+Outside the bank, mem passes on its own at +349.8 ps and the agent by
+5.0 ps (Results). The bridge's worst path runs from a data flit on the ring
+port into the write side's slot control.
 
 Bank pipeline
 -------------

@@ -484,7 +484,8 @@ once its last beat is in. Every WR_ACK must answer the bank's outstanding
 write, must not leave before it is due, and must carry aux[2] equal to the B
 result for a maintenance write and 0 for a plain one. The read-after-write
 hold is checked too, so no read of a line goes to AXI before the B response
-of an earlier write of it. The bridge's checker requires every AXI error on
+of an earlier write of it. A read may go to AXI ahead of the oldest waiting
+read only if it is the next one and their lines differ. The bridge's checker requires every AXI error on
 R or B to appear as one error event in the next cycle, with a read error
 ahead of a write error and the failed burst's line as the address.
 
@@ -503,7 +504,13 @@ ahead of a write error and the failed burst's line as the address.
    * - test_random_traffic, test_saturation, test_read_after_write_hold
      - the bridge's traffic, saturation and ordering checks, with
        maintenance writes mixed in and B responses held up to 4 cycles for
-       plain writes and up to 24 for maintenance writes
+       plain writes and up to 24 for maintenance writes. In the random
+       traffic at least one read must pass a held read
+   * - test_read_passes_held_read
+     - six rounds in which a read follows a write of its line, whose B
+       response the memory holds for 200 cycles, and a read of another line
+       follows two cycles later. The second read must be answered within 40
+       cycles of being sent and before the held read goes to AXI
    * - test_error_count
      - Every line fails. The memory holds every B response to the next
        multiple of 48 cycles and then returns them one per cycle while reads
@@ -1440,7 +1447,9 @@ so that nothing else can fail there.
 
 The bridge's cover task reaches a read of the watched line arriving behind
 a write of it at step 4, the read going out on AR after the write's B at
-step 8, and a write arriving while a read of the line is on AXI at step 5.
+step 8, a write arriving while a read of the line is on AXI at step 5, and
+at step 7 a read of another line taken on AR while such a held read waits
+and every read that arrived before the held one has gone (read_passes_held).
 
 The MSHR cover task reaches the FILL of the watched line at step 12, its
 FILL_ACK at step 13, a second MEM_RD of the line after the ack at step 16,

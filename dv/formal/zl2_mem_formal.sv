@@ -305,6 +305,29 @@ module zl2_mem_formal #(
       watch_b_seen_reg <= 1'b1;
     end
   end
+  // Reads in the bridge and not yet taken on AR, and of those the ones that
+  // arrived before a read of the watched line that met a held write
+  wire [1:0] read_arrive_count = {1'b0, s_ring_ctrl_valid[0]} + {1'b0, s_ring_ctrl_valid[1]};
+  reg [5:0] reads_inside_reg;
+  reg [5:0] reads_ahead_reg;
+  reg held_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_inside_reg <= 6'd0;
+      held_read_reg <= 1'b0;
+    end else begin
+      reads_inside_reg <= reads_inside_reg + {4'd0, read_arrive_count} - {5'd0, ar_fire};
+      if (!held_read_reg && s_ring_ctrl_valid[0] && read_line_0 == watch_line && old_write_reg) begin
+        held_read_reg   <= 1'b1;
+        reads_ahead_reg <= reads_inside_reg - {5'd0, ar_fire};
+      end else if (held_read_reg && ar_fire) begin
+        if (ar_line == watch_line) held_read_reg <= 1'b0;
+        if (reads_ahead_reg != 6'd0) reads_ahead_reg <= reads_ahead_reg - 6'd1;
+      end
+    end
+  end
+
   wire read_watch_axi = |(read_busy_reg & read_watch_reg);
   wire write_watch_axi = |(write_busy_reg & write_watch_reg);
 
@@ -434,7 +457,8 @@ module zl2_mem_formal #(
   end
 
   // Reachability: a read of the watched line arrives behind its write and
-  // goes out after the write's B, and a write waits behind a read
+  // goes out after the write's B, a write waits behind a read, and a read of
+  // another line goes out while the held read waits with no read ahead of it
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
       read_behind_write :
@@ -442,6 +466,8 @@ module zl2_mem_formal #(
       read_after_b : cover (ar_new && ar_line == watch_line && watch_b_seen_reg);
       write_behind_read :
       cover (s_ring_data_valid[0] && write_line_0 == watch_line && read_watch_axi);
+      read_passes_held :
+      cover (ar_fire && ar_line != watch_line && held_read_reg && reads_ahead_reg == 6'd0);
     end
   end
 

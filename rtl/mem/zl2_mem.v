@@ -5,8 +5,8 @@
 // bank owns two write-buffer slots, so a MEM_WR is acknowledged as soon as it
 // is complete while the bank's previous line may still be draining to AW and
 // W, except a maintenance write, whose WR_ACK waits for its B response. A read
-// whose line is in the write buffer, or written and not yet answered on B,
-// waits at the queue head.
+// whose line is in the write buffer, or written and not yet answered on B, is
+// set aside in a one-entry park, so reads of other lines pass it.
 module zl2_mem #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -244,10 +244,8 @@ module zl2_mem #(
 
   wire [RQ_ENTRY_W-1:0] rq_head_entry = read_queue[rq_head_reg];
   wire [LINE_ADDR_W-1:0] rq_head_addr = rq_head_entry[RQ_ADDR_LSB+:LINE_ADDR_W];
-  wire [EP_W-1:0] rq_head_ep = rq_head_entry[RQ_EP_LSB+:EP_W];
-  wire [BANK_W-1:0] rq_head_bank = ep_bank(rq_head_ep);
   wire rq_head_valid = rq_count_reg != {RQ_COUNT_W{1'b0}};
-  wire read_issue;
+  wire rq_pop;
   wire [1:0] read_push_count = {1'b0, read_arrive[0]} + {1'b0, read_arrive[1]};
 
   always @(posedge clk) begin
@@ -266,11 +264,29 @@ module zl2_mem #(
       rq_count_reg <= {RQ_COUNT_W{1'b0}};
     end else begin
       rq_tail_reg <= rq_tail_reg + {{(RQ_PTR_W - 2) {1'b0}}, read_push_count};
-      rq_head_reg <= rq_head_reg + {{(RQ_PTR_W - 1) {1'b0}}, read_issue};
+      rq_head_reg <= rq_head_reg + {{(RQ_PTR_W - 1) {1'b0}}, rq_pop};
       rq_count_reg <= rq_count_reg + {{(RQ_COUNT_W - 2) {1'b0}}, read_push_count}
-          - {{(RQ_COUNT_W - 1) {1'b0}}, read_issue};
+          - {{(RQ_COUNT_W - 1) {1'b0}}, rq_pop};
     end
   end
+
+  // Held read park
+  reg park_valid_reg;
+  reg park_turn_reg;
+  reg [RQ_ENTRY_W-1:0] park_entry_reg;
+
+  wire [LINE_ADDR_W-1:0] park_addr = park_entry_reg[RQ_ADDR_LSB+:LINE_ADDR_W];
+  // The write side has one hold compare, so the parked read and the queue
+  // head take turns on it. The turn comes from registers only, which puts
+  // a single mux between the queue and the compare.
+  wire check_park = park_valid_reg && (park_turn_reg || !rq_head_valid);
+  wire [RQ_ENTRY_W-1:0] check_entry = check_park ? park_entry_reg : rq_head_entry;
+  wire [LINE_ADDR_W-1:0] check_addr = check_entry[RQ_ADDR_LSB+:LINE_ADDR_W];
+  wire [EP_W-1:0] check_ep = check_entry[RQ_EP_LSB+:EP_W];
+  wire [BANK_W-1:0] check_bank = ep_bank(check_ep);
+  wire head_behind_park = park_valid_reg && park_addr == rq_head_addr;
+  wire read_issue;
+  wire head_park;
 
   // Write side results used by the read side and the responses
   wire raw_hold;
@@ -316,7 +332,34 @@ module zl2_mem #(
 
   wire ar_slot_free = !ar_valid_reg || m_axi_arready;
   wire ar_fire = ar_valid_reg && m_axi_arready;
-  assign read_issue = active_reg && rq_head_valid && !raw_hold && read_id_found && ar_slot_free;
+  wire issue_free = active_reg && !raw_hold && read_id_found && ar_slot_free;
+  wire park_issue = check_park && issue_free;
+
+  // Reads of one line keep their order
+  wire head_issue = !check_park && rq_head_valid && issue_free && !head_behind_park;
+  assign read_issue = park_issue || head_issue;
+  assign head_park = active_reg && !check_park && rq_head_valid && raw_hold && !park_valid_reg;
+  assign rq_pop = head_issue || head_park;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid_reg <= 1'b0;
+      park_turn_reg  <= 1'b0;
+    end else begin
+      if (head_park) begin
+        park_valid_reg <= 1'b1;
+      end else if (park_issue) begin
+        park_valid_reg <= 1'b0;
+      end
+      park_turn_reg <= park_valid_reg && !check_park;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_park) begin
+      park_entry_reg <= rq_head_entry;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -331,8 +374,8 @@ module zl2_mem #(
   always @(posedge clk) begin
     if (read_issue) begin
       ar_id_reg   <= read_id_free;
-      ar_addr_reg <= rq_head_addr;
-      ar_bank_reg <= rq_head_bank;
+      ar_addr_reg <= check_addr;
+      ar_bank_reg <= check_bank;
     end
   end
 
@@ -432,10 +475,10 @@ module zl2_mem #(
 
   always @(posedge clk) begin
     if (read_issue) begin
-      read_ep_reg[read_id_free]   <= rq_head_ep;
-      read_txn_reg[read_id_free]  <= rq_head_entry[RQ_TXN_LSB+:TXN_W];
-      read_core_reg[read_id_free] <= rq_head_entry[RQ_CORE_LSB+:CORE_W];
-      read_addr_reg[read_id_free] <= rq_head_addr;
+      read_ep_reg[read_id_free]   <= check_ep;
+      read_txn_reg[read_id_free]  <= check_entry[RQ_TXN_LSB+:TXN_W];
+      read_core_reg[read_id_free] <= check_entry[RQ_CORE_LSB+:CORE_W];
+      read_addr_reg[read_id_free] <= check_addr;
     end
   end
 
@@ -482,7 +525,7 @@ module zl2_mem #(
       .s_write_arrive(write_arrive),
       .s_arrive_bank({arrive_bank[1], arrive_bank[0]}),
       .s_data_flit(s_ring_data_flit),
-      .s_read_line(rq_head_addr),
+      .s_read_line(check_addr),
       .m_read_hold(raw_hold),
       .s_read_busy(read_busy_reg),
       .s_read_addr(read_addr_flat),

@@ -206,6 +206,8 @@ class Read:
         self.beats = {}
         self.error = 0
         self.unblocks = None
+        self.issued = None
+        self.done = None
 
 
 class Write:
@@ -250,6 +252,7 @@ class Bench:
         self.most_in_flight = 0
         self.ack_latency = []
         self.writes_done = 0
+        self.passed_reads = 0
         self.read_busy = 0.3
         self.write_busy = 0.3
         self.ring_busy = 0.3
@@ -458,6 +461,7 @@ class Bench:
             assert value in read.expected, (
                 f"line {read.line:#x}: stale or wrong data {value:#x}, expected one of "
                 + ", ".join(f"{v:#x}" for v in read.expected))
+        read.done = self.cycle
         del self.reads[(read.bank, read.txn)]
         self.open_reads[read.line].remove(read)
         self.free_txn[read.bank].append(read.txn)
@@ -473,8 +477,17 @@ class Bench:
         assert (arlen, arsize, arburst) == (1, 5, 1), "AR is not one INCR line burst"
         assert address % 64 == 0, "AR address not line aligned"
         assert self.delivered_reads, "AR without a queued read"
-        read = self.delivered_reads.pop(0)
-        assert address >> 6 == read.line, "AR out of queue order or for a wrong line"
+        # The oldest read goes first, or the next one passes it when their
+        # lines differ. Reads of one line keep their order.
+        waiting = self.delivered_reads
+        if address >> 6 == waiting[0].line:
+            read = waiting.pop(0)
+        else:
+            assert len(waiting) > 1 and address >> 6 == waiting[1].line, \
+                "AR out of queue order or for a wrong line"
+            read = waiting.pop(1)
+            self.passed_reads += 1
+        read.issued = self.cycle
         self.ar_lines[arid] = read.line
         self.r_failed[arid] = False
         assert self.write_done_seq[read.line] >= read.need_write, \
@@ -695,6 +708,39 @@ async def test_read_after_write_hold(dut):
 
 
 @cocotb.test()
+async def test_read_passes_held_read(dut):
+    """A read of another line is answered while a read held behind a write waits for the B response."""
+    bench, _ = await start(dut, 7, 0.0)
+    bench.ring_busy = 0.0
+    # Every B response is held 200 cycles
+    bench.slow_b = (200, 200)
+    bench.fast_b = (200, 200)
+    banks = bench.geo.banks
+    good = [line for line in bench.lines if line not in bench.bad_lines]
+    for round_index in range(6):
+        held_line, other_line = good[2 * round_index], good[2 * round_index + 1]
+        bank = round_index % banks
+        bench.new_write(bank, held_line)
+        await clock_bench(bench, dut, 0.0, 0.0, 4)
+        bench.new_read((bank + 1) % banks, held_line)
+        held = bench.ctrl_queue[-1][1]
+        await clock_bench(bench, dut, 0.0, 0.0, 2)
+        bench.new_read((bank + 2) % banks, other_line)
+        passing = bench.ctrl_queue[-1][1]
+        await drain(bench, dut)
+        bench.blocked[held_line] = False
+        assert passing.done is not None and held.done is not None
+        # At most a few cycles on the ring ports and AXI, against 200 for the B response
+        assert passing.done - passing.sent <= 40, \
+            f"round {round_index}: read of line {other_line:#x} answered {passing.done - passing.sent} " \
+            f"cycles after it was sent, behind the held read of line {held_line:#x}"
+        assert passing.done < held.issued, \
+            f"round {round_index}: read of line {other_line:#x} answered at cycle {passing.done}, " \
+            f"after the held read of line {held_line:#x} went to AXI at cycle {held.issued}"
+    assert bench.passed_reads >= 6, f"{bench.passed_reads} reads passed a held read"
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random reads and writes with collisions, backpressure, AXI errors and resets."""
     bench, _ = await start(dut, 17, 0.3)
@@ -703,10 +749,11 @@ async def test_random_traffic(dut):
         if phase in (1, 3):
             await reset_pulse(bench, dut, 3 + phase)
     await drain(bench, dut)
-    dut._log.info("reads %d (bad %d), writes %d (bad B %d, maintenance %d), error events %d",
-                  bench.reads_done, bench.bad_reads, bench.writes_done, bench.bad_writes,
-                  bench.answered_acks, len(bench.errors_seen))
+    dut._log.info("reads %d (bad %d, passing a held read %d), writes %d (bad B %d, maintenance %d), "
+                  "error events %d", bench.reads_done, bench.bad_reads, bench.passed_reads, bench.writes_done,
+                  bench.bad_writes, bench.answered_acks, len(bench.errors_seen))
     assert bench.reads_done > 500 and bench.writes_done > 200 and bench.answered_acks > 20
+    assert bench.passed_reads > 0, "no read passed a held read"
     assert bench.bad_reads > 0 and bench.bad_writes > 0
     causes = {cause for cause, _ in bench.errors_seen}
     assert causes == {CAUSE_READ, CAUSE_WRITE}, f"error causes seen {causes}"
