@@ -77,8 +77,9 @@ Built and tested in this version:
   response, and removal of poisoned lines. A command by set and way on a
   line that a swap is moving acts on that line in its new frame.
 - Two AXI4 256-bit bridges with 16 IDs each and a read-after-write hold per
-  line, and an APB4 register block with error log, interrupt, pin,
-  page-query and maintenance registers (sw/zl2_regs.h).
+  line, which reads of other lines pass, and an APB4 register block with
+  error log, interrupt, pin, page-query and maintenance registers
+  (sw/zl2_regs.h).
 
 Bank, cluster and ring-stop numbers come in on ports tied off in zl2_top,
 so every bank, agent and ring stop is one module, as a block hardened once
