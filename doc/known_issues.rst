@@ -398,10 +398,16 @@ Weaknesses found
      - A phantom frame's counter entry lives only in the way its CPN names,
        so while that way holds another frame's pinned entry the phantom
        frame's accesses are not counted.
-   * - unpin behind triggered swaps
-     - An unpin waits until no swap holds its bank, and the migration
-       arbiter is round-robin, so a stream of triggered swaps can hold it
-       back for long. No test has seen it starve.
+   * - swaps held back by a waiting pin
+     - While a pin or unpin waits for its permit, triggered swaps with its
+       bank are refused and counted as cancellations, and other pairs start
+       only while two of the four slots are free.
+   * - pins beside triggered swaps
+     - A pin whose page's bank is the partner of a triggered swap when the
+       pin arrives fails at once with cause 1, as specified, and its claim
+       ends with it. Under steady triggers most pins of the bound test
+       (test_trigger_pin_bound) fail so, and a software retry can keep
+       failing for as long as the triggers keep the bank busy.
    * - swap outcomes seen only through registers
      - The top tests read the page maps from MAP_QUERY after each pin and
        after the swaps have gone quiet, so a page that moves and comes back

@@ -586,13 +586,17 @@ zl2_mig to zl2_mig_arb (one set per bank b, at bit b or bits [b*W +: W]):
    * - arb_release
      - 1
      - the swap has finished or been cancelled, the permit returns
+   * - arb_claim
+     - 1
+     - a pin or unpin waits at b, from its arrival until its permit answer
 
 The arbiter also takes every bank's load and CTRL, RATE_CAP, broadcasts the
 load vector (NUM_BANKS x LOAD_W) to every bank, and drives STATUS bit 1
 while any permit is held. It decides one request per cycle, round-robin over
 the waiting banks, and answers in the next cycle. A pair is granted when
-neither bank holds or is partner of a permit, fewer than four permits are
-held, the directed data-ring links of both directions of the pair (each the
+neither bank holds or is partner of a permit, the partner is not claimed by
+another bank, fewer than four permits are held (three while another bank is
+claimed), the directed data-ring links of both directions of the pair (each the
 shorter way, clockwise on a tie) are used by no held permit, and, unless the
 request is forced, CTRL bit 0 is set and at least RATE_CAP cycles have passed
 since the last grant. A one-bank pair, or two banks of one stop, uses no

@@ -2528,6 +2528,30 @@ a trigger fires can be seen.
        pinned in place, a pin into bank 0 must take the one unpinned page's
        frame, and the next pin into bank 0 must fail with cause 2 (no
        frame); the pinned pages keep their frames and every line reads back
+   * - test_pin_bound_under_triggers (test_trigger_pin_bound)
+     - cluster 0 reads 40 pages homed at banks 2 and 3 and cluster 1 reads
+       eight pages homed at bank 0, with the rate cap at 1, so triggered
+       swaps keep naming bank 0, which bank 1's 16 counter entries make the
+       less loaded bank of cluster 0. Meanwhile two cold pages of bank 0 are
+       pinned in place and unpinned, 32 commands in all. The test reads the
+       arbiter's wires in zl2_top. After a command's first permit request no
+       other grant may name its bank, at most one may from the PIN_CMD write
+       on, a waiting unpin must have its permit within NUM_BANKS + 2 cycles
+       of the end of the swap that held the bank, and every command must
+       end within its idle time plus the longest swap seen plus 64 cycles,
+       and a pin that moves its page also within the time of its own swap.
+       At least 20 triggered swaps must be granted and at least one command
+       must wait more than 20 cycles for its permit. Unpins must end with
+       DONE and pins with DONE or cause 1, as MAP_QUERY confirms
+
+The arbiter's own bench (dv/unit/mig/test_zl2_mig_arb.py) checks the claim
+without the banks. In claimed_bank every other bank keeps asking for a swap
+with a claimed bank, whose one-bank permit must follow within NUM_BANKS + 3
+bench cycles of the release of the swap that held it. At sixteen banks a
+claim must also keep the slot that the first of four releases frees.
+random_permits
+drives claims one at a time and checks every answer against the bench's
+model.
 
 The migration-pays-off measurement, ``make perf-migration``
 (dv/top/test_perf_migration.py), runs the migration build (8 banks of 256

@@ -10,6 +10,8 @@ module zl2_mig_arb_checker #(
     input logic [NUM_BANKS-1:0] m_rsp_valid,
     input logic [NUM_BANKS-1:0] m_rsp_ok,
     input logic [NUM_BANKS-1:0] s_release,
+    input logic [NUM_BANKS-1:0] s_claim,
+    input logic [NUM_BANKS-1:0] pick,
     input logic [NUM_BANKS-1:0] active_reg,
     input logic [NUM_BANKS-1:0] busy_banks,
     input logic [LINKS-1:0] busy_links,
@@ -52,6 +54,11 @@ module zl2_mig_arb_checker #(
   a_running :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) running == $past(|active_reg));
 
+  // While other banks are claimed, a grant leaves a slot free
+  a_claim_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      grant && (s_claim & ~pick) != '0 |-> $countones(active_reg) < 3);
+
   // Every waiting bank is answered within one round of the picker
   genvar bank;
   generate
@@ -59,6 +66,12 @@ module zl2_mig_arb_checker #(
       a_answered :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
           s_req_valid[bank] && !m_rsp_valid[bank] |-> ##[1:NUM_BANKS+1] m_rsp_valid[bank]);
+
+      // A free claimed bank goes into no swap but its own, so a waiting pin
+      // or unpin waits at most for the swap that held the bank when it came
+      a_claim_kept :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+          s_claim[bank] && !busy_banks[bank] && !(grant && pick[bank]) |=> !busy_banks[bank]);
     end
   endgenerate
 
@@ -75,6 +88,8 @@ bind zl2_mig_arb zl2_mig_arb_checker #(
     .m_rsp_valid(m_rsp_valid),
     .m_rsp_ok(m_rsp_ok),
     .s_release(s_release),
+    .s_claim(s_claim),
+    .pick(pick),
     .active_reg(active_reg),
     .busy_banks(busy_banks),
     .busy_links(busy_links),

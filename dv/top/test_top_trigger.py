@@ -34,3 +34,7 @@ def test_trigger_move():
 
 def test_trigger_pinned():
     run_trigger("trigger_pinned", ["test_pinned_pages_stay"], seed=33)
+
+
+def test_trigger_pin_bound():
+    run_trigger("trigger_pin_bound", ["test_pin_bound_under_triggers"], seed=34)

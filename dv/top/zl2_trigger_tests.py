@@ -434,6 +434,210 @@ async def test_pinned_pages_stay(dut):
     bench.finish("pinned_pages_stay")
 
 
+# Pins and unpins beside triggered swaps
+
+class PermitWatch:
+    """Permit requests, answers and releases at the arbiter, from the top's wires."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.banks = bench.geometry.num_banks
+        self.bank_w = max(1, (self.banks - 1).bit_length())
+        self.partner = [None] * self.banks
+        self.forced_requests = []
+        self.answers = []
+        self.releases = []
+        self.held = {}
+        self.swap_cycles = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.bench.cycle
+            request = int(dut.arb_req_valid.value)
+            forced = int(dut.arb_req_forced.value)
+            partners = int(dut.arb_req_partner.value)
+            answer = int(dut.arb_rsp_valid.value)
+            granted = int(dut.arb_rsp_ok.value)
+            release = int(dut.arb_release.value)
+            for bank in range(self.banks):
+                if release >> bank & 1 and bank in self.held:
+                    self.releases.append((cycle, bank, self.held[bank][1]))
+                    self.swap_cycles.append(cycle - self.held.pop(bank)[0])
+                if request >> bank & 1:
+                    partner = partners >> (bank * self.bank_w) & ((1 << self.bank_w) - 1)
+                    if self.partner[bank] is None and forced >> bank & 1:
+                        self.forced_requests.append((cycle, bank))
+                    self.partner[bank] = partner
+                if answer >> bank & 1:
+                    ok = bool(granted >> bank & 1)
+                    self.answers.append((cycle, bank, self.partner[bank], bool(forced >> bank & 1), ok))
+                    if ok:
+                        self.held[bank] = (cycle, self.partner[bank])
+                if not request >> bank & 1:
+                    self.partner[bank] = None
+
+    def command(self, written, ended):
+        """The permit requests of one pin or unpin: its bank, its answers, and the other grants that
+        named that bank after the write and after the command first asked."""
+        requests = [(cycle, bank) for cycle, bank in self.forced_requests if written <= cycle <= ended]
+        if not requests:
+            return None
+        asked, bank = requests[0]
+        own = [entry for entry in self.answers if entry[1] == bank and entry[3] and asked <= entry[0] <= ended]
+        if not own:
+            return None
+        last = own[-1][0]
+        names_bank = [entry for entry in self.answers
+                      if entry[4] and bank in (entry[1], entry[2]) and written <= entry[0] < last]
+        after_ask = [entry for entry in names_bank if entry[0] > asked]
+        # The end of the swap that held the bank when the command first asked
+        holder_end = None
+        for cycle, initiator, partner, _, ok in self.answers:
+            if not ok or cycle > asked or bank not in (initiator, partner):
+                continue
+            ends = [end for end, holder, _ in self.releases if holder == initiator and end >= cycle]
+            if not ends or ends[0] >= asked:
+                holder_end = ends[0] if ends else None
+        # How long the command held its own permit
+        held = None
+        if own[-1][4]:
+            ends = [end for end, holder, _ in self.releases if holder == bank and end >= last]
+            held = ends[0] - last if ends else None
+        return {"bank": bank, "asked": asked, "answers": own, "granted": own[-1][4],
+                "before_ask": len(names_bank) - len(after_ask), "after_ask": after_ask,
+                "holder_end": holder_end, "last": last, "held": held}
+
+
+@cocotb.test()
+async def test_pin_bound_under_triggers(dut):
+    """Pins and unpins of pages at bank 0 while triggered swaps keep naming bank 0.
+
+    Cluster 0 reads 40 pages homed at banks 2 and 3, more than the counter
+    entries of its own two banks, so their solo triggers keep swapping pages
+    into bank 0 and back out, and cluster 1 reads pages homed at bank 0, so
+    bank 0's own engine starts swaps too. Bank 1 is loaded with counter
+    entries first, so bank 0 is the less loaded bank of cluster 0. Software
+    meanwhile pins two cold pages of bank 0 in place and unpins them, one
+    command at a time. Each command may wait for the swap that holds the bank
+    when it arrives there, and for none after it: once a command has asked
+    for its permit, no other swap may be granted a permit that names its
+    bank, and at most one may be granted from the PIN_CMD write on. Every
+    command must also end within its idle time plus the longest swap seen,
+    plus a margin of 64 cycles for the arbiter's round and the status polls,
+    and a pin of a page that a trigger has moved to another bank also
+    within the time its own swap held the permit.
+    """
+    bench = await new_bench(dut, **QUIET)
+    bench.model.pages.exact = False
+    geometry = bench.geometry
+    used = []
+    await load_bank(bench, 1, 16, used)
+    pinned = [fresh_page(bench, 0, used) for _ in range(2)]
+    watch = PermitWatch(bench)
+
+    # Idle times of a pin and an unpin in place
+    idle = {}
+    for unpin in (False, True):
+        status, written, ended = await bench.pin(pinned[0], 0, unpin=unpin)
+        if not status & regs.PIN_DONE:
+            bench.fail(f"idle {'unpin' if unpin else 'pin'} of page {pinned[0]:#x} ended with {status:#x}")
+        idle[unpin] = ended - written
+    await bench.sync_maps(pinned)
+
+    # Hot pages and their readers
+    remote = [fresh_page(bench, 2 + index % 2, used) for index in range(40)]
+    local = [fresh_page(bench, 0, used) for _ in range(8)]
+    pools = {0: [page << 12 | line << 6 for page in remote for line in (0, 9, 33)],
+             1: [page << 12 | line << 6 for page in local for line in (0, 9, 33)]}
+    rng = random.Random(SEED + 7)
+
+    def step():
+        for index, core in enumerate(bench.cores):
+            if rng.random() >= 0.3 or core.outstanding() >= 6:
+                continue
+            if rng.random() < 0.3:
+                held = core.held_lines()
+                if held:
+                    core.evict(rng.choice(held) << 6)
+                continue
+            address = rng.choice(pools[index // 2])
+            if core.can_start(address >> 6):
+                core.load(address)
+
+    await bench.reg_write(regs.RATE_CAP, 1)
+    await bench.reg_write(regs.CTRL, CTRL_MIGRATE | CTRL_SOLO | CTRL_SCRUB)
+    bench.traffic = step
+    await bench.clk_cycles(1500)
+
+    # The page maps change under the triggers, so each outcome is checked
+    # against MAP_QUERY alone
+    results = []
+    for number in range(16):
+        page = pinned[number % 2]
+        for unpin in (False, True):
+            what = f"{'unpin' if unpin else 'pin'} {number} of page {page:#x}"
+            status, written, ended = await bench.pin(page, 0, unpin=unpin)
+            answer = await bench.map_query(page)
+            cause = (status >> regs.PIN_CAUSE_SHIFT) & 0xF
+            if status & regs.PIN_DONE:
+                if answer.pinned == unpin:
+                    bench.fail(f"{what} ended with DONE, and MAP_QUERY answers pinned {answer.pinned}")
+                if not unpin and answer.frame % geometry.num_banks != 0:
+                    bench.fail(f"{what} ended with DONE in frame {answer.frame:#x}, not in bank 0")
+            elif unpin or cause != regs.PIN_CAUSE_BUSY_BANK:
+                bench.fail(f"{what} failed with cause {cause}")
+            else:
+                irq = await bench.reg_read(regs.IRQ_STATUS)
+                if not irq >> regs.IRQ_PIN_FAILED & 1:
+                    bench.fail(f"{what} failed, but IRQ_STATUS {irq:#x} lacks bit 6")
+                await bench.reg_write(regs.IRQ_STATUS, 1 << regs.IRQ_PIN_FAILED)
+            latency = ended - written
+            longest = max(watch.swap_cycles, default=0)
+            seen = watch.command(written, ended)
+            results.append({"command": what, "status": status, "latency": latency, "longest_swap": longest,
+                            "seen": seen and {key: seen[key] for key in ("bank", "before_ask", "granted", "held")},
+                            "waited": seen and seen["last"] - seen["asked"]})
+            if seen is None:
+                bench.fail(f"{what} ended with status {status:#x} without asking for a permit")
+            if seen["after_ask"]:
+                bench.fail(f"{what}: bank {seen['bank']} asked for its permit at cycle {seen['asked']}, and "
+                           f"these permits naming it were granted before its own answer at cycle {seen['last']}: "
+                           f"{seen['after_ask']}")
+            if seen["before_ask"] > 1:
+                bench.fail(f"{what}: {seen['before_ask']} swaps naming bank {seen['bank']} were granted between "
+                           f"the PIN_CMD write at cycle {written} and the command's permit request")
+            if seen["granted"] and seen["holder_end"] is not None \
+                    and seen["last"] - seen["holder_end"] > geometry.num_banks + 2:
+                bench.fail(f"{what}: permit granted {seen['last'] - seen['holder_end']} cycles after the swap "
+                           f"that held bank {seen['bank']} ended")
+            # A pin of a page that a trigger has moved away runs a swap of its own
+            own_swap = seen["held"] if seen["bank"] != 0 and seen["held"] is not None else 0
+            bound = idle[unpin] + longest + own_swap + 64
+            if latency > bound:
+                bench.fail(f"{what} took {latency} cycles, past the bound of {bound} (idle {idle[unpin]}, "
+                           f"longest swap {longest}, own swap {own_swap})")
+            await bench.clk_cycles(rng.randrange(50, 400))
+
+    bench.stop_traffic()
+    await bench.reg_write(regs.CTRL, CTRL_SOLO | CTRL_SCRUB)
+    await bench.migration_idle()
+    await bench.sync_maps(used)
+    triggered = sum(1 for entry in watch.answers if entry[4] and not entry[3])
+    bench.log.info("pin bound under triggers: idle %s, triggered grants %d, longest swap %d, commands %s",
+                   idle, triggered, max(watch.swap_cycles, default=0), json.dumps(results))
+    if triggered < 20:
+        bench.fail(f"only {triggered} triggered swaps were granted")
+    if not any(entry["waited"] and entry["waited"] > 20 for entry in results):
+        bench.fail("no command waited for a swap that held its bank")
+    for page in pinned:
+        await read_back(bench, 1, page, lines=1)
+    await bench.drain()
+    bench.finish("pin_bound_under_triggers")
+
+
 # Migration pays off
 
 PERF_CYCLES = int(os.environ.get("ZL2_PERF_CYCLES", "100000"))

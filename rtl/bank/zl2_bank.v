@@ -54,6 +54,7 @@ module zl2_bank #(
     arb_rsp_valid,
     arb_rsp_ok,
     arb_release,
+    arb_claim,
     load,
     load_vector,
     prox_req_valid,
@@ -138,6 +139,7 @@ module zl2_bank #(
   input arb_rsp_valid;
   input arb_rsp_ok;
   output arb_release;
+  output arb_claim;
   output [LOAD_W-1:0] load;
   input [NUM_BANKS*LOAD_W-1:0] load_vector;
   output prox_req_valid;
@@ -1196,6 +1198,7 @@ module zl2_bank #(
       .arb_rsp_valid(arb_rsp_valid),
       .arb_rsp_ok(arb_rsp_ok),
       .arb_release(arb_release),
+      .arb_claim(arb_claim),
       .tbl_valid(tbl_valid),
       .tbl_ready(tbl_ready),
       .tbl_op(tbl_op),

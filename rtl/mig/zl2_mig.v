@@ -60,6 +60,7 @@ module zl2_mig #(
     arb_rsp_valid,
     arb_rsp_ok,
     arb_release,
+    arb_claim,
     tbl_valid,
     tbl_ready,
     tbl_op,
@@ -143,6 +144,7 @@ module zl2_mig #(
   input arb_rsp_valid;
   input arb_rsp_ok;
   output arb_release;
+  output arb_claim;
   output tbl_valid;
   input tbl_ready;
   output [1:0] tbl_op;
@@ -589,6 +591,8 @@ module zl2_mig #(
   // Start of a swap or pin
   wire dest_victim;
 
+  wire pin_waiting = !pin_free;
+
   zl2_mig_start #(
       .NUM_BANKS(NUM_BANKS),
       .BANK_BYTES(BANK_BYTES),
@@ -638,6 +642,7 @@ module zl2_mig #(
       .start_page(source_start_page),
       .start_bank(source_start_bank),
       .start_pinned(source_start_pinned),
+      .pin_waiting(pin_waiting),
       .msg_valid(msg_valid),
       .msg_sub(msg_sub),
       .msg_aux(msg_aux),
@@ -694,6 +699,7 @@ module zl2_mig #(
       .arb_rsp_valid(arb_rsp_valid),
       .arb_rsp_ok(arb_rsp_ok),
       .arb_release(arb_release),
+      .arb_claim(arb_claim),
       .done_valid(source_done_valid),
       .done_pin(source_done_pin),
       .done_ok(source_done_ok),

@@ -2,8 +2,10 @@
 // Each cycle one waiting bank is picked round-robin and its pair is granted
 // or refused against the swaps that hold a permit: one swap per bank, four
 // per chip, no shared directed data-ring link, and for an unforced request
-// also the enable and the rate cap. The answer leaves registered in the next
-// cycle. The arbiter also rebroadcasts the bank loads.
+// also the enable and the rate cap. A bank claimed by a waiting pin or unpin
+// goes into no other bank's swap, and a slot is kept for it. The answer
+// leaves registered in the next cycle. The arbiter also rebroadcasts the bank
+// loads.
 module zl2_mig_arb #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -18,6 +20,7 @@ module zl2_mig_arb #(
     m_rsp_valid,
     m_rsp_ok,
     s_release,
+    s_claim,
     s_load,
     m_load,
     cfg_ctrl,
@@ -41,6 +44,7 @@ module zl2_mig_arb #(
   output [NUM_BANKS-1:0] m_rsp_valid;
   output [NUM_BANKS-1:0] m_rsp_ok;
   input [NUM_BANKS-1:0] s_release;
+  input [NUM_BANKS-1:0] s_claim;
   input [NUM_BANKS*LOAD_W-1:0] s_load;
   output [NUM_BANKS*LOAD_W-1:0] m_load;
   // Only the enable bit is read
@@ -157,8 +161,13 @@ module zl2_mig_arb #(
   wire rate_ok = since_start_reg >= cfg_rate_cap;
   wire enable = cfg_ctrl[CTRL_ENABLE_BIT];
 
-  wire pair_free = !busy_banks[pick_bank] && !busy_banks[pick_partner];
-  wire chip_free = swaps < MAX_SWAPS;
+  // Claims of other banks
+  wire [NUM_BANKS-1:0] claim_other = s_claim & ~pick;
+  wire claim_kept = |claim_other;
+  wire partner_claimed = claim_other[pick_partner];
+
+  wire pair_free = !busy_banks[pick_bank] && !busy_banks[pick_partner] && !partner_claimed;
+  wire chip_free = swaps + {{(COUNT_W - 1) {1'b0}}, claim_kept} < MAX_SWAPS;
   wire links_free = (busy_links & pick_links) == {LINKS{1'b0}};
   wire policy_ok = pick_forced || (enable && rate_ok);
   wire grant = |waiting && pair_free && chip_free && links_free && policy_ok;

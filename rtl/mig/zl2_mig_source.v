@@ -21,6 +21,7 @@ module zl2_mig_source #(
     start_page,
     start_bank,
     start_pinned,
+    pin_waiting,
     msg_valid,
     msg_sub,
     msg_aux,
@@ -77,6 +78,7 @@ module zl2_mig_source #(
     arb_rsp_valid,
     arb_rsp_ok,
     arb_release,
+    arb_claim,
     done_valid,
     done_pin,
     done_ok,
@@ -106,6 +108,7 @@ module zl2_mig_source #(
   input [PAGE_W-1:0] start_page;
   input [BANK_W-1:0] start_bank;
   input start_pinned;
+  input pin_waiting;
   input msg_valid;
   input [MIG_SUB_W-1:0] msg_sub;
   input [DATA_AUX_W-1:0] msg_aux;
@@ -162,6 +165,7 @@ module zl2_mig_source #(
   input arb_rsp_valid;
   input arb_rsp_ok;
   output arb_release;
+  output arb_claim;
   output done_valid;
   output done_pin;
   output done_ok;
@@ -418,6 +422,11 @@ module zl2_mig_source #(
   assign arb_req_partner = partner_reg;
   assign arb_req_forced = kind_reg != KIND_MOVE;
   assign arb_release = state_reg == S_END && permit_reg;
+
+  // A pin or unpin claims the bank from its arrival until its permit answer,
+  // so that no other swap takes the bank while the command waits
+  assign arb_claim = pin_waiting
+      || (state_reg == S_PERMIT && (kind_reg == KIND_PIN || kind_reg == KIND_UNPIN));
 
   assign start_ready = state_reg == S_IDLE;
 

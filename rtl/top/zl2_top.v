@@ -374,6 +374,7 @@ module zl2_top #(
   wire [NUM_BANKS-1:0] arb_rsp_valid;
   wire [NUM_BANKS-1:0] arb_rsp_ok;
   wire [NUM_BANKS-1:0] arb_release;
+  wire [NUM_BANKS-1:0] arb_claim;
   wire [NUM_BANKS*LOAD_W-1:0] bank_load;
   wire [NUM_BANKS*LOAD_W-1:0] load_vector;
   wire [NUM_BANKS-1:0] prox_req_valid;
@@ -420,6 +421,7 @@ module zl2_top #(
       .m_rsp_valid(arb_rsp_valid),
       .m_rsp_ok(arb_rsp_ok),
       .s_release(arb_release),
+      .s_claim(arb_claim),
       .s_load(bank_load),
       .m_load(load_vector),
       .cfg_ctrl(cfg_ctrl),
@@ -653,6 +655,7 @@ module zl2_top #(
           .arb_rsp_valid(arb_rsp_valid[bank]),
           .arb_rsp_ok(arb_rsp_ok[bank]),
           .arb_release(arb_release[bank]),
+          .arb_claim(arb_claim[bank]),
           .load(bank_load[bank*LOAD_W+:LOAD_W]),
           .load_vector(load_vector),
           .prox_req_valid(prox_req_valid[bank]),

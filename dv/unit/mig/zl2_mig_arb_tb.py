@@ -51,12 +51,16 @@ class PermitModel:
             banks.update((initiator, partner))
         return banks
 
-    def decide(self, bank, partner, forced, enable, cap):
+    def decide(self, bank, partner, forced, enable, cap, claims=()):
         busy = self.busy()
         used = set()
         for _, links in self.active.values():
             used |= links
         if bank in busy or partner in busy or len(self.active) >= MAX_SWAPS:
+            return False
+        # A bank claimed by a waiting pin goes to no other bank's swap, and a slot is kept for it
+        others = set(claims) - {bank}
+        if partner in others or (others and len(self.active) >= MAX_SWAPS - 1):
             return False
         if self.links(bank, partner) & used:
             return False
@@ -87,6 +91,7 @@ class Bench:
         self.model = PermitModel(self.num_banks)
         self.req = {}
         self.held = {}
+        self.claims = set()
         self.release_now = set()
         self.enable = 0
         self.cap = 256
@@ -112,10 +117,15 @@ class Bench:
         dut.s_req_forced.value = forced
         dut.s_req_partner.value = partner
         dut.s_release.value = release
+        claim = 0
+        for bank in self.claims:
+            claim |= 1 << bank
+        dut.s_claim.value = claim
         dut.cfg_ctrl.value = 0xE | self.enable
         dut.cfg_rate_cap.value = self.cap
         dut.s_load.value = self.loads
-        self.prev_inputs = (dict(self.req), set(self.release_now), self.enable, self.cap, self.loads)
+        self.prev_inputs = (dict(self.req), set(self.release_now), self.enable, self.cap, self.loads,
+                            set(self.claims))
 
     async def start(self):
         dut = self.dut
@@ -134,7 +144,7 @@ class Bench:
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         self.cycle += 1
-        reqs, releases, enable, cap, loads = self.prev_inputs
+        reqs, releases, enable, cap, loads, claims = self.prev_inputs
         assert int(dut.m_load.value) == loads, f"cycle {self.cycle}: load broadcast differs"
         running = int(dut.running.value)
         assert running == int(bool(self.model.active)), \
@@ -148,10 +158,10 @@ class Bench:
             bank = valid.bit_length() - 1
             assert bank in reqs, f"cycle {self.cycle}: answer to bank {bank}, which did not ask"
             partner, forced, since = reqs[bank]
-            expect = self.model.decide(bank, partner, forced, enable, cap)
+            expect = self.model.decide(bank, partner, forced, enable, cap, claims)
             got = bool(ok)
             assert got == expect, (f"cycle {self.cycle}: bank {bank} partner {partner} forced {forced} "
-                                   f"enable {enable} cap {cap} since {self.model.since} "
+                                   f"enable {enable} cap {cap} since {self.model.since} claims {claims} "
                                    f"active {self.model.active}: got {got}, model {expect}")
             decision = (bank, partner, got)
             self.answers.append((self.cycle, bank, partner, forced, got))
@@ -175,8 +185,11 @@ class Bench:
         del self.held[bank]
         self.release_now.add(bank)
 
-    async def cycles(self, count, rate=0.0, forced_rate=0.2, cfg_rate=0.0):
+    async def cycles(self, count, rate=0.0, forced_rate=0.2, cfg_rate=0.0, claim_rate=0.0):
         for _ in range(count):
+            # At most one claim at a time, as the register block runs one pin command at a time
+            if claim_rate and self.rng.random() < claim_rate:
+                self.claims = set() if self.claims else {self.rng.randrange(self.num_banks)}
             if rate:
                 for bank in range(self.num_banks):
                     if bank in self.req or bank in self.held or self.rng.random() > rate:
@@ -214,7 +227,8 @@ async def random_permits(dut):
     await bench.start()
     bench.enable = 1
     bench.cap = 20
-    await bench.cycles(3000, rate=0.05, cfg_rate=0.01)
+    await bench.cycles(3000, rate=0.05, cfg_rate=0.01, claim_rate=0.01)
+    bench.claims = set()
     await bench.drain()
     assert bench.grants > 50 and bench.refusals > 50, (bench.grants, bench.refusals)
     dut._log.info("grants %d refusals %d longest wait %d", bench.grants, bench.refusals, bench.max_wait)
@@ -296,3 +310,78 @@ async def rate_cap_and_enable(dut):
     await bench.cycles(3)
     assert bench.answers[-1][4], "cap of zero held back a start"
     await bench.drain()
+
+
+@cocotb.test()
+async def claimed_bank(dut):
+    """A bank claimed by a waiting unpin keeps asking for a one-bank permit while every other bank keeps
+    asking for swaps with it: after the swap that held it ends, no other swap takes it, and its own
+    permit follows within one round of the picker. A slot is kept for it when the chip is full."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    bench.enable = 1
+    bench.cap = 0
+    n = bench.num_banks
+    target = 1
+    rounds = []
+    for round_index in range(6):
+        # A swap of another bank with the target is running when the claim begins
+        holder = (target + 1 + round_index) % n
+        holder = holder if holder != target else (holder + 1) % n
+        bench.request(holder, target, 0)
+        while holder not in bench.held:
+            bench.drive()
+            await bench.step()
+        bench.held[holder] = 10 ** 6
+        bench.claims = {target}
+        claimed = bench.cycle
+        granted_at = None
+        end = claimed + 40 + 20 * round_index
+        while granted_at is None:
+            if bench.cycle == end:
+                bench.release(holder)
+            for bank in range(n):
+                if bank == target:
+                    if bank not in bench.req and bank not in bench.held:
+                        bench.request(bank, bank, 1)
+                elif bank not in bench.req and bank not in bench.held:
+                    bench.request(bank, target, int(bench.rng.random() < 0.5))
+            bench.drive()
+            await bench.step()
+            for cycle, bank, partner, _, got in bench.answers:
+                if got and cycle > claimed and target in (bank, partner):
+                    assert bank == target, f"cycle {cycle}: bank {bank} granted a swap with claimed bank {target}"
+                    granted_at = cycle
+            bench.answers.clear()
+            assert bench.cycle <= end + n + 3, f"claimed bank {target} not granted {n + 3} cycles after its holder ended"
+        rounds.append(granted_at - end)
+        bench.claims = set()
+        await bench.drain()
+
+    # Four swaps on the chip: the claim keeps the slot that the first release frees
+    if n == 16:
+        pairs = [(0, 2), (4, 6), (8, 10), (12, 14)]
+        for bank, partner in pairs:
+            bench.request(bank, partner, 1)
+        while bench.req:
+            bench.drive()
+            await bench.step()
+        assert len(bench.held) == 4, f"four disjoint swaps expected: {bench.answers}"
+        bench.claims = {5}
+        bench.request(5, 5, 1)
+        bench.release(0)
+        bench.drive()
+        await bench.step()
+        bench.request(1, 3, 1)
+        bench.answers.clear()
+        while 5 not in bench.held:
+            if 5 not in bench.req:
+                bench.request(5, 5, 1)
+            if 1 not in bench.req and 1 not in bench.held:
+                bench.request(1, 3, 1)
+            bench.drive()
+            await bench.step()
+        assert 1 not in bench.held, f"bank 1 took the slot kept for claimed bank 5: {bench.answers}"
+        bench.claims = set()
+        await bench.drain()
+    dut._log.info("claimed bank granted %s cycles after its holder ended", rounds)

@@ -88,6 +88,7 @@ module zl2_mig_harness #(
   wire [NUM_BANKS-1:0] arb_rsp_valid;
   wire [NUM_BANKS-1:0] arb_rsp_ok;
   wire [NUM_BANKS-1:0] arb_release;
+  wire [NUM_BANKS-1:0] arb_claim;
 
   // verilator lint_off PINCONNECTEMPTY
   zl2_mig_arb #(
@@ -104,6 +105,7 @@ module zl2_mig_harness #(
       .m_rsp_valid(arb_rsp_valid),
       .m_rsp_ok(arb_rsp_ok),
       .s_release(arb_release),
+      .s_claim(arb_claim),
       .s_load({NUM_BANKS * LOAD_W{1'b0}}),
       .m_load(),
       .cfg_ctrl(cfg_ctrl),
@@ -242,6 +244,7 @@ module zl2_mig_harness #(
           .arb_rsp_valid(arb_rsp_valid[bank]),
           .arb_rsp_ok(arb_rsp_ok[bank]),
           .arb_release(arb_release[bank]),
+          .arb_claim(arb_claim[bank]),
           .tbl_valid(tbl_valid),
           .tbl_ready(tbl_ready),
           .tbl_op(tbl_op),
