@@ -1154,18 +1154,7 @@ entries, and the arbiter broadcasts every bank's load.
 
 The arbiter grants a permit for a bank pair when migration is enabled,
 neither bank is in a swap, fewer than four swaps run and the rate cap allows
-another start. A refusal cancels the migration and is counted. A pin or
-unpin claims its page's bank from the moment it reaches that bank's swap
-engine until its permit is answered. The arbiter gives a claimed bank to no
-other bank's swap and, while any bank is claimed, grants others only while
-at least two of the four slots are free. The register block runs one pin
-command at a time, so one kept slot is enough. Without the claim a round-robin
-arbiter could hand the bank to one triggered swap after another while an
-unpin waited, and with it the unpin waits for at most the swap that held
-the bank when it came. For example, if bank 5 is the destination of a swap
-from bank 2 when an unpin of a page of bank 5 arrives, a trigger at bank 7
-that picks bank 5 is refused until the unpin has its permit, which follows
-within NUM_BANKS + 2 cycles of the end of the swap from bank 2. With B
+another start. A refusal cancels the migration and is counted. With B
 holding frame P (occupant Q) and D the destination, the swap runs as follows.
 
 1. B asks D for a frame. D takes an invalid counter entry, naming a phantom
@@ -1209,7 +1198,7 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    engine on the MIG lane behind the last line and replay there from a
    16-entry handoff buffer. The permit is released.
 
-Three more rules cover cases that the steps above leave open.
+Four more rules cover cases that the steps above leave open.
 
 * Both frames can sit in one bank. A homing swap of page Q that lives in
   frame Z of its own home bank, or a displaced occupant going back to its
@@ -1229,6 +1218,18 @@ Three more rules cover cases that the steps above leave open.
   quarantined too, so that a line left behind in the bad set can never be
   refilled from memory at the other bank. A frame whose page set holds a
   quarantined set is never chosen for a swap.
+* A pin or unpin claims its page's bank from the moment it reaches that
+  bank's swap engine until its permit is answered. The arbiter gives a
+  claimed bank to no other bank's swap and, while any bank is claimed,
+  grants others only while at least two of the four slots are free. The
+  register block runs one pin command at a time, so one kept slot is
+  enough. Without the claim the round-robin arbiter could hand the bank to
+  one triggered swap after another while an unpin waited. With it the
+  command waits for at most the swap that held the bank when it came. For
+  example, if bank 5 is the destination of a swap from bank 2 when an unpin
+  of a page of bank 5 arrives, a trigger at bank 7 that picks bank 5 is
+  refused until the unpin has its permit, which follows within NUM_BANKS +
+  2 cycles of the end of the swap from bank 2.
 
 Line mover
 ~~~~~~~~~~
