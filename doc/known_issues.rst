@@ -126,6 +126,15 @@ Targets
        egress (-25.2), each on a path from stage C. The figures in
        doc/synthesis.rst (Worst paths) are of the run before the record
        store, the ordered wake and the data and landing changes.
+   * - 400 MHz for the migration arbiter
+     - Fails by 464.5 ps on its own at the full-build parameters (``make
+       synth-unit UNIT=zl2_mig_arb``), from a bank's permit request at the
+       script's input delay of 750 ps through the round-robin pick, the
+       partner's busy and claim bits and the grant, 44 cells deep. The top
+       run of ``make synth`` keeps the banks as black boxes, so it does not
+       time those inputs, and it passes the arbiter's own register paths
+       with +115.3 ps (``make synth-unit UNIT=zl2_top`` with the run's black
+       boxes).
    * - layout of bank_landing
      - Not met. It has not been laid out under the present port budgets.
        Under the earlier ones its second run was routed with no DRC
