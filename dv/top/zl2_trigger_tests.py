@@ -599,7 +599,9 @@ async def test_pin_bound_under_triggers(dut):
             seen = watch.command(written, ended)
             results.append({"command": what, "status": status, "latency": latency, "longest_swap": longest,
                             "seen": seen and {key: seen[key] for key in ("bank", "before_ask", "granted", "held")},
-                            "waited": seen and seen["last"] - seen["asked"]})
+                            "waited": seen and seen["last"] - seen["asked"],
+                            "after_holder": seen and seen["granted"] and seen["holder_end"] is not None
+                            and seen["last"] - seen["holder_end"]})
             if seen is None:
                 bench.fail(f"{what} ended with status {status:#x} without asking for a permit")
             if seen["after_ask"]:
