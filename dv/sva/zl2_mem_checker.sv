@@ -482,7 +482,8 @@ bind zl2_mem_write_control zl2_mem_write_checker #(
     .aw_entry_addr(write_addr_reg[aw_id_reg])
 );
 
-// A pending AR names a busy read ID that holds its line
+// A pending AR names a busy read ID that holds its line, and a read passes
+// the parked read only if its line differs
 module zl2_mem_read_checker #(
     parameter ADDR_BITS = 38
 ) (
@@ -491,7 +492,11 @@ module zl2_mem_read_checker #(
     input logic ar_valid,
     input logic ar_entry_busy,
     input logic [ADDR_BITS-1:0] ar_addr,
-    input logic [ADDR_BITS-1:0] ar_entry_addr
+    input logic [ADDR_BITS-1:0] ar_entry_addr,
+    input logic park_valid,
+    input logic [ADDR_BITS-1:0] park_addr,
+    input logic head_issue,
+    input logic [ADDR_BITS-1:0] head_addr
 );
 
   logic armed = 1'b0;
@@ -506,6 +511,10 @@ module zl2_mem_read_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       ar_valid |-> ar_entry_busy && ar_addr == ar_entry_addr);
 
+  a_pass_other_line :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      head_issue && park_valid |-> head_addr != park_addr);
+
 endmodule
 
 bind zl2_mem zl2_mem_read_checker #(
@@ -516,5 +525,9 @@ bind zl2_mem zl2_mem_read_checker #(
     .ar_valid(ar_valid_reg),
     .ar_entry_busy(read_busy_reg[ar_id_reg]),
     .ar_addr(ar_addr_reg),
-    .ar_entry_addr(read_addr_reg[ar_id_reg])
+    .ar_entry_addr(read_addr_reg[ar_id_reg]),
+    .park_valid(park_valid_reg),
+    .park_addr(park_addr),
+    .head_issue(head_issue),
+    .head_addr(rq_head_addr)
 );
