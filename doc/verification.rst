@@ -485,9 +485,11 @@ write, must not leave before it is due, and must carry aux[2] equal to the B
 result for a maintenance write and 0 for a plain one. The read-after-write
 hold is checked too, so no read of a line goes to AXI before the B response
 of an earlier write of it. A read may go to AXI ahead of the oldest waiting
-read only if it is the next one and their lines differ. The bridge's checker requires every AXI error on
-R or B to appear as one error event in the next cycle, with a read error
-ahead of a write error and the failed burst's line as the address.
+read only if it is the next one and their lines differ, and the bridge's
+checker asserts the same for the parked read (a_pass_other_line). The
+checker also requires every AXI error on R or B to appear as one error
+event in the next cycle, with a read error ahead of a write error and the
+failed burst's line as the address.
 
 .. list-table::
    :header-rows: 1
