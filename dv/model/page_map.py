@@ -205,7 +205,7 @@ class PageMap:
         """A failed pin leaves the page where it was.
 
         A page that was already pinned elsewhere may come out of the failure
-        pinned or unpinned (see the questions in the test plan), so the model
+        pinned or unpinned (verification plan, Page migration), so the model
         takes the pin bit from the answer in that case only.
         """
         frame = self.frame_of(page)
