@@ -95,119 +95,104 @@ Each bench checks its unit every cycle against its model, with random
 backpressure on every handshake and resets in mid-traffic. Entries marked
 long run only in ``make test-long``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - bench and entries
-     - cocotb tests
-   * - dv/unit/common: test_common_fifo, test_common_plru16,
-       test_common_ram_sp, test_common_ram_1r1w, test_common_rr_arb,
-       test_common_secded, test_common_sync
-     - fifo_random_traffic, plru_random_states, plru_sequences,
-       ram_sp_random, ram_1r1w_random, arb_random_requests, arb_fairness,
-       secded_single_and_double, sync_latency
-   * - dv/unit/ring: test_ring[4-256], [16-512], long [4-512], [8-256],
-       [8-512], [16-256]
-     - test_zero_load_latency, test_lane_priority, test_random_traffic,
-       test_starvation, test_bypass_starvation, test_far_saturation,
-       test_mixed_saturation
-   * - dv/unit/agent: test_zl2_agent[4-256-1], [16-512-2], long [4-512-0],
-       [16-256-5]
-     - zero_load_latency, credits_and_blocking,
-       remap_lookups_and_map_updates, retry_uses_current_mapping,
-       snoops_per_bank, stray_snoop_answers, random_backpressure,
-       random_with_resets, random_heavy_load
-   * - dv/unit/bank: test_zl2_bank_full_ring (16 banks of 128 KiB),
-       test_zl2_bank_half_ring_small (4 banks of 64 KiB at 256 bits, twelve
-       of the tests), test_zl2_bank_maint and test_zl2_bank_maint_small
-       (both builds)
-     - zl2_bank_tb: random_traffic, random_traffic_own_mshr,
-       own_home_miss_burst, access_events, upgrades_and_writebacks,
-       writeback_races_snoop, back_to_back_hits, fill_credit_deadlock,
-       forward_queue_full, reset_mid_traffic, one_cycle_reset,
-       fill_errors, refused_fill, writeback_on_open_miss, ecc_errors,
-       ecc_repair_response_full, ecc_error_with_dirty_owner,
-       ecc_repair_eviction_buffer_full, tag_parity, eviction_buffer_full,
-       zero_load_latency, ecc_counted_once, two_errors_one_cycle,
-       lost_victims_free_their_entries, one_line_four_cores,
-       full_tracker_turns. zl2_bank_maint_tb: by_address,
-       repeated_clean, miss_in_flight, by_set_and_way, errors,
-       remap_parity, ring_commands, under_traffic, full_eviction_buffer,
-       repairs_queued, repair_queue_full
-   * - dv/unit/tagdir: test_zl2_tagdir[8x128k_512], [16x64k_256]
-     - random_with_moved_pages, remap_errors, ecc_on_hits,
-       victim_with_sharers_without_address, fill_to_moved_frame,
-       victim_without_address, lock_record_count,
-       setway_probe_in_locked_frame, the engine tests
-       (engine_extract_install, engine_reserve,
-       engine_tracker_and_quarantine, engine_records_tracker_full,
-       engine_records_stay_under_lock, engine_replay,
-       engine_extract_errors, engine_evict_poisoned,
-       engine_extract_errors_logged, engine_exchange,
-       engine_exchange_own_record, engine_extract_poisoned) and the
-       two-lane tests (lanes_random, lanes_errors_same_cycle,
-       lanes_tag_parity, lanes_same_set, lanes_evict_quota,
-       lanes_write_buffer_full, lanes_oldest_fit, lanes_evict_under_lock,
-       lanes_reset, lanes_clean_errors_back_to_back)
-   * - dv/unit/data: test_zl2_data[65536], [262144]
-     - random_traffic, single_bit_scrub, scrub_queue_limits,
-       double_bit_flag, two_subbanks_one_cycle,
-       same_subbank_conflict_assertion, both_lanes_random,
-       lane_e_poisoned_not_counted
-   * - dv/unit/mshr: test_zl2_mshr[512], [256]
-     - random_traffic, heavy_merging, full_mshr
-   * - dv/unit/remap: test_zl2_remap[2-128-1], [4-512-3], [16-1024-14],
-       long [2-1024-0], [16-128-5]
-     - random_traffic, parity_quarantine, pin_and_full_set, empty_frame,
-       homing_victims_skip_pinned_pages, swaps_keep_tables_symmetric,
-       phantom_frames_never_victims, table_change_under_lookups,
-       homing_victims_skip_remote_pins
-   * - dv/unit/mem: test_zl2_mem[b16_w512], [b4_w256], long [b8_w512]
-     - test_read_after_write_hold, test_random_traffic, test_saturation,
-       test_maintenance_writes, test_error_count
-   * - dv/unit/csr: test_zl2_csr[b16_fast_clk], [b4_fast_pclk]
-     - test_registers_through_apb_master, test_unmapped_addresses,
-       test_error_log_and_irq, test_two_events_of_one_bank,
-       test_clk_reset_alone, test_pclk_reset_alone, test_random_mix,
-       test_short_clk_reset, test_pins_and_queries,
-       test_pclk_reset_during_pin, test_maintenance_commands,
-       test_maintenance_pclk_reset, test_maintenance_clk_reset
-   * - dv/unit/heat: test_zl2_heat[16-2097152-5], [4-65536-1], long
-       [8-262144-6]
-     - phantom_frames, pinned_phantom_frame_not_chosen, lru_frame_choice,
-       pinned_entries, solo_threshold, sharer_threshold, local_requests,
-       back_to_back, entry_move, parity_errors, random_streams,
-       commands_under_full_access_rate, pin_query
-   * - dv/unit/place: test_zl2_place[16-2097152], [4-65536], long
-       [8-262144]
-     - solo_least_loaded, shared_candidates, proximity_examples,
-       shared_lookup_contention, backpressure_and_drops, random_triggers
-   * - dv/unit/mig: test_zl2_mig (the swap engines of four banks),
-       test_zl2_mig_arb[4], [16], long [8]
-     - pins, pin_of_page_leaving_for_empty_frame, random_moves,
-       partner_stream_outlasts_unlock, stream_starts_at_lock,
-       reset_mid_swap, homing_swap, empty_frames, homing_skips_remote_pin,
-       and for the arbiter random_permits, shared_links,
-       rate_cap_and_enable
-   * - dv/unit/xfer: test_zl2_mig_xfer[4x64k_256], [16x128k_512], two line
-       movers with models of their banks
-     - swap_into_empty_frame, swap_two_banks, swaps_back_to_back,
-       swap_under_backpressure, swap_late_line_and_errors,
-       swap_records_at_both_ends, reserve_waits_for_record_store,
-       swap_ends_before_eviction_acks, swap_parity_quarantine,
-       swap_one_bank, swap_one_bank_under_backpressure,
-       swap_one_bank_quarantine_and_late_line, scan_quarantine_and_abort,
-       reset_mid_stream
-   * - dv/unit/storage: test_storage_within_limit[full], [migration],
-       [pnr], test_storage_sweep at six corners
-     - Icarus evaluates the table sizes from the RTL's definitions. A
-       bank's forward, inverse and counter tables and its share of the
-       proximity table must stay within 3 percent of its SRAM.
-   * - dv/netlist: test_reset_from_x[<unit>] (``make netlist``)
-     - reset_from_x holds a make pnr netlist's inputs at zero and its
-       resets low for 16 cycles, then every valid, ready, pslverr and irq
-       output must be known for 32 cycles.
+* dv/unit/common has the entries test_common_fifo, test_common_plru16,
+  test_common_ram_sp, test_common_ram_1r1w, test_common_rr_arb,
+  test_common_secded and test_common_sync, with the tests
+  fifo_random_traffic, plru_random_states, plru_sequences, ram_sp_random,
+  ram_1r1w_random, arb_random_requests, arb_fairness,
+  secded_single_and_double and sync_latency.
+* dv/unit/ring runs test_ring[4-256] and [16-512], and long [4-512],
+  [8-256], [8-512] and [16-256], with test_zero_load_latency,
+  test_lane_priority, test_random_traffic, test_starvation,
+  test_bypass_starvation, test_far_saturation and test_mixed_saturation.
+* dv/unit/agent runs test_zl2_agent[4-256-1] and [16-512-2], and long
+  [4-512-0] and [16-256-5], with zero_load_latency, credits_and_blocking,
+  remap_lookups_and_map_updates, retry_uses_current_mapping,
+  snoops_per_bank, stray_snoop_answers, random_backpressure,
+  random_with_resets and random_heavy_load.
+* dv/unit/bank runs zl2_bank_tb in test_zl2_bank_full_ring (16 banks of 128
+  KiB) and twelve of its tests in test_zl2_bank_half_ring_small (4 banks of
+  64 KiB at 256 bits). Its tests are random_traffic,
+  random_traffic_own_mshr, own_home_miss_burst, access_events,
+  upgrades_and_writebacks, writeback_races_snoop, back_to_back_hits,
+  fill_credit_deadlock, forward_queue_full, reset_mid_traffic,
+  one_cycle_reset, fill_errors, refused_fill, writeback_on_open_miss,
+  ecc_errors, ecc_repair_response_full, ecc_error_with_dirty_owner,
+  ecc_repair_eviction_buffer_full, tag_parity, eviction_buffer_full,
+  zero_load_latency, ecc_counted_once, two_errors_one_cycle,
+  lost_victims_free_their_entries, one_line_four_cores and
+  full_tracker_turns. test_zl2_bank_maint and test_zl2_bank_maint_small run
+  zl2_bank_maint_tb on the same two builds, with by_address,
+  repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
+  ring_commands, under_traffic, full_eviction_buffer, repairs_queued and
+  repair_queue_full.
+* dv/unit/tagdir runs test_zl2_tagdir[8x128k_512] and [16x64k_256], with
+  random_with_moved_pages, remap_errors, ecc_on_hits,
+  victim_with_sharers_without_address, fill_to_moved_frame,
+  victim_without_address, lock_record_count, setway_probe_in_locked_frame,
+  the engine tests (engine_extract_install, engine_reserve,
+  engine_tracker_and_quarantine, engine_records_tracker_full,
+  engine_records_stay_under_lock, engine_replay, engine_extract_errors,
+  engine_evict_poisoned, engine_extract_errors_logged, engine_exchange,
+  engine_exchange_own_record, engine_extract_poisoned) and the two-lane
+  tests (lanes_random, lanes_errors_same_cycle, lanes_tag_parity,
+  lanes_same_set, lanes_evict_quota, lanes_write_buffer_full,
+  lanes_oldest_fit, lanes_evict_under_lock, lanes_reset,
+  lanes_clean_errors_back_to_back).
+* dv/unit/data runs test_zl2_data[65536] and [262144], with random_traffic,
+  single_bit_scrub, scrub_queue_limits, double_bit_flag,
+  two_subbanks_one_cycle, same_subbank_conflict_assertion,
+  both_lanes_random and lane_e_poisoned_not_counted.
+* dv/unit/mshr runs test_zl2_mshr[512] and [256], with random_traffic,
+  heavy_merging and full_mshr.
+* dv/unit/remap runs test_zl2_remap[2-128-1], [4-512-3] and [16-1024-14],
+  and long [2-1024-0] and [16-128-5], with random_traffic,
+  parity_quarantine, pin_and_full_set, empty_frame,
+  homing_victims_skip_pinned_pages, swaps_keep_tables_symmetric,
+  phantom_frames_never_victims, table_change_under_lookups and
+  homing_victims_skip_remote_pins.
+* dv/unit/mem runs test_zl2_mem[b16_w512] and [b4_w256], and long
+  [b8_w512], with test_read_after_write_hold, test_random_traffic,
+  test_saturation, test_maintenance_writes and test_error_count.
+* dv/unit/csr runs test_zl2_csr[b16_fast_clk] and [b4_fast_pclk], with
+  test_registers_through_apb_master, test_unmapped_addresses,
+  test_error_log_and_irq, test_two_events_of_one_bank,
+  test_clk_reset_alone, test_pclk_reset_alone, test_random_mix,
+  test_short_clk_reset, test_pins_and_queries, test_pclk_reset_during_pin,
+  test_maintenance_commands, test_maintenance_pclk_reset and
+  test_maintenance_clk_reset.
+* dv/unit/heat runs test_zl2_heat[16-2097152-5] and [4-65536-1], and long
+  [8-262144-6], with phantom_frames, pinned_phantom_frame_not_chosen,
+  lru_frame_choice, pinned_entries, solo_threshold, sharer_threshold,
+  local_requests, back_to_back, entry_move, parity_errors, random_streams,
+  commands_under_full_access_rate and pin_query.
+* dv/unit/place runs test_zl2_place[16-2097152] and [4-65536], and long
+  [8-262144], with solo_least_loaded, shared_candidates,
+  proximity_examples, shared_lookup_contention, backpressure_and_drops and
+  random_triggers.
+* dv/unit/mig runs test_zl2_mig (the swap engines of four banks) with pins,
+  pin_of_page_leaving_for_empty_frame, random_moves,
+  partner_stream_outlasts_unlock, stream_starts_at_lock, reset_mid_swap,
+  homing_swap, empty_frames and homing_skips_remote_pin, and
+  test_zl2_mig_arb[4] and [16], and long [8], with random_permits,
+  shared_links and rate_cap_and_enable.
+* dv/unit/xfer runs two line movers with models of their banks in
+  test_zl2_mig_xfer[4x64k_256] and [16x128k_512], with
+  swap_into_empty_frame, swap_two_banks, swaps_back_to_back,
+  swap_under_backpressure, swap_late_line_and_errors,
+  swap_records_at_both_ends, reserve_waits_for_record_store,
+  swap_ends_before_eviction_acks, swap_parity_quarantine, swap_one_bank,
+  swap_one_bank_under_backpressure, swap_one_bank_quarantine_and_late_line,
+  scan_quarantine_and_abort and reset_mid_stream.
+* dv/unit/storage runs test_storage_within_limit[full], [migration] and
+  [pnr] and test_storage_sweep at six corners. Icarus evaluates the table
+  sizes from the RTL's definitions, and a bank's forward, inverse and
+  counter tables with its share of the proximity table must stay within 3
+  percent of its SRAM.
+* dv/netlist runs test_reset_from_x[<unit>] in ``make netlist`` only. Its
+  test reset_from_x holds a make pnr netlist's inputs at zero and its resets
+  low for 16 cycles, and then every valid, ready, pslverr and irq output
+  must be known for 32 cycles.
 
 The RAM models give read data only in the cycle after the read and a
 changed word after it, so a late use of read data fails. No requester of the
@@ -385,8 +370,7 @@ from test_cover_upgrades (dv/top/test_top_cover.py) at seed 91.
   in two pages that live away from home in banks 0 and 2, then swaps their
   frames with a pin. Each line must be read from memory once, or again only
   after the L2 visibly evicted it. Odd seeds miss on line 0x35 and even ones
-  on 0x36, so each bank extracts the line in some seed, and memory answers
-  after the pin in seeds 1, 4, 5 and 8 and during the swap in the others.
+  on 0x36, so each bank extracts the line in some seed.
 * test_swap_records_meet_full_tracker (test_hazard_full_tracker[seed1] to
   [seed4], [seed10], [seed13]) opens 16 misses on a page of bank 3 that
   lives in bank 1 and 16 more on other pages of bank 3, then pins the page
@@ -406,23 +390,18 @@ from test_cover_upgrades (dv/top/test_top_cover.py) at seed 91.
 Page migration
 ~~~~~~~~~~~~~~
 
-Software sees a swap only through the pin and page-query registers, so the
-model learns the page maps from them. A pin of page Q to bank D that ends
-DONE is followed by a MAP_QUERY of Q, whose frame must lie in bank D, be
-pinned and be held by no other pinned page. The model then swaps Q with
-whatever held that frame, a page or nothing. An unpin must leave the page in
-place, and a failed pin must leave it where it was and raise IRQ_STATUS
-bit 6. The interface specification does not say whether a page pinned
-elsewhere keeps its pin after a failed pin, so the model takes that flag
-from the answer. A non-phantom frame whose page left for an empty frame
-keeps an empty inverse entry, and a request that names it is stale.
-
-Homing swaps and triggered migrations are not announced, so the bench waits
-until STATUS shows no migration, queries every page it saw move (every page
-of the test where triggers run), and rebuilds the maps (PageMap.sync). The answers must
-give every page one frame, keep pinned pages in place and flag exactly the
-moved pages. A page never seen to move must answer its own frame, and a page
-that an answer displaces is queried too.
+The model learns the page maps from the pin and page-query registers. A
+pin of page Q to bank D that ends DONE is followed by a MAP_QUERY of Q,
+whose frame must lie in bank D and be pinned, and the model then swaps Q
+with whatever held that frame, a page or nothing. An unpin must leave the
+page in place, and a failed pin must leave it where it was and raise
+IRQ_STATUS bit 6. The interface specification does not say whether a page
+pinned elsewhere keeps its pin after a failed pin, so the model takes that
+flag from the answer. Homing swaps and triggered migrations are not
+announced, so the bench waits until STATUS shows no migration, queries every
+page it saw move (every page where triggers run) and rebuilds the maps
+(PageMap.sync). The answers must give every page one frame and flag exactly
+the moved pages, and a page that an answer displaces is queried too.
 
 Before a pin the model names the outcomes it allows (PageMap.pin_outcomes).
 Without triggers this is exactly one of DONE, cause 3 for a page pinned
@@ -433,18 +412,6 @@ holds 8 live entries (7 in a forward table), and cause 2 beside DONE when
 every counter entry of the destination may be valid. The R10 test takes
 pages that agree in the 16 bits above the bank bits, so they share a
 forward set at every table size.
-
-========================================= =============================================
-invariant of the requirements             how the tests check it
-========================================= =============================================
-each OS line lives in at most one bank    stale data, an AXI read of a held line, or two
-                                          pages in one frame would show
-remap symmetry at the two homes           MAP_QUERY answers must close, and stale
-                                          requests must be forwarded and served
-single writer or many readers, inclusion  the model at every grant, snoop and transfer
-every swap within its bound, nothing lost requests to swapped pages within 300 cycles,
-                                          every pin within 20,000, and the data checks
-========================================= =============================================
 
 The tests are in dv/top/zl2_mig_tests.py and zl2_swap_race_tests.py, with
 entries in dv/top/test_top_mig.py.
@@ -669,17 +636,16 @@ full and b16_64k_w512 (banks 0 and 8, five hops). An entry that fails only
 on the two bounds raises LatencyMiss, which its expected-failure marker
 takes, so any other failed check fails the entry.
 
-Every core gets an open-loop schedule of loads and stores drawn from the
-seed (dv/model/traffic.py). A request is handed to its core at its planned
-cycle and waits only while the core has fewer than two free tags or a
-request or writeback on that line. The L1 models keep no line, so every
-request reaches the L2. Each bank of the pair has six traffic pages and
-every other bank two, with 16 lines of each in use, half of the requests
-stores and a quarter to new lines. The rate per bank targets 0.5 lane-D
-picks per cycle at the test load, 0.8 at the high load and 0.05 outside the
-pair, counting one pick for a load, three for a store and two more for a
-miss. Every core asks for the swapped page with a fixed probability, 0.08
-requests per cycle in all (0.2 with 16 waiting), and drops a request when
+Every core gets an open-loop schedule of loads and stores drawn from the seed
+(dv/model/traffic.py). A request is handed to its core at its planned cycle and
+waits only while the core has fewer than two free tags or a request or
+writeback on that line, and the L1 models keep no line. Each bank of the pair
+has six traffic pages and every other bank two, with 16 lines of each in use,
+half of the requests stores and a quarter to new lines. The rate per bank
+targets 0.5 lane-D picks per cycle at the test load, 0.8 at the high load and
+0.05 outside the pair, counting one pick for a load, three for a store and two
+more for a miss. Every core asks for the swapped page with a fixed probability,
+0.08 requests per cycle in all (0.2 with 16 waiting), and drops a request when
 it already has two outstanding (16 divided by the cores, plus one, with 16
 waiting).
 
@@ -722,35 +688,23 @@ file gives as a phase table.
 Checkers
 --------
 
-Each unit bench binds its unit's checkers, and every flat top-level model
-binds all of them except zl2_mig_xfer_swap_checker, which needs the xfer
-bench, and a_mig_idle of zl2_bank_checker, which holds only in the bank
-bench. dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
-first clk reset. Every checker must be shown to catch a fault, so its unit
-bench must fail on it with one of its assertions negated.
+Each unit bench binds its unit's checkers, and every flat top-level model binds
+all of them except zl2_mig_xfer_swap_checker, which needs the xfer bench, and
+zl2_bank_checker, whose a_mig_idle holds only in the bank bench.
+dv/top/zl2_top_assert_gate.sv keeps the assertions off until the first clk
+reset. Every checker must be shown to catch a fault, so its unit bench must
+fail on it with one of its assertions negated.
 
-The formal properties below are also written as concurrent assertions of a
-checker, their simulation twins, which watch every line, ID or decision
-instead of one.
-
-===================== =================================================================
-proof                 twins
-===================== =================================================================
-bridge                ``a_`` and the property's name, and a_issued_slot_valid,
-                      a_candidate_slot and others for its invariants (zl2_mem_checker)
-MSHR                  a_one_read_per_line, a_fill_of_read_line (zl2_mshr_checker)
-remap tables          a_fwd_after_commit, a_forward_has_inverse, a_inverse_has_forward,
-                      a_commit_accepted (zl2_remap_checker)
-tag block             ``a_`` and the property's name, a_stage_c_word_legal and
-                      a_lane_e_word_legal (zl2_tagdir_checker)
-line mover            a_one_place and the other eight (zl2_mig_xfer_swap_checker)
-===================== =================================================================
-
-The remap twins run in swaps_keep_tables_symmetric, 300 swap attempts
-between frames of the bank. The line mover's twins allow a_swap_in_bound
-4,000 cycles, because the bench's retries are unbounded, and also run on the
-one-bank swaps, records, errors and parked requests that the proof leaves
-out.
+The formal properties are also written as concurrent assertions of the
+checkers, their simulation twins, which watch every line, ID or decision
+instead of one. A twin mostly takes the property's name with ``a_`` in front
+(zl2_mem_checker, zl2_tagdir_checker, zl2_mig_xfer_swap_checker), and a few are
+renamed, such as a_fill_of_read_line (zl2_mshr_checker), a_fwd_after_commit
+(zl2_remap_checker) and a_line_in_own_set. The remap twins run in
+swaps_keep_tables_symmetric, 300 swap attempts between frames of the bank. The
+line mover's twins allow a_swap_in_bound 4,000 cycles, because the bench's
+retries are unbounded, and also run on the one-bank swaps, records, errors and
+parked requests that the proof leaves out.
 
 The bound on waiting requests (architecture description, Waiting requests)
 is checked in the bank bench by zl2_bank_checker. a_line_order requires
@@ -808,21 +762,20 @@ Requirement invariants
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The requirements name four invariants, to be proved at two banks and two
-pages.
+pages. The top-level tests check them at the ports as well.
 
-* Each OS line lives in at most one bank. The remap proof shows that both
-  tables answer exactly the swap model's map (forward_as_map,
-  inverse_as_map), and the line mover proof that no line of a swap is in two
-  of frame 0, frame 1 and flight (one_place).
-* P maps to Q at P's home exactly when Q maps to P at Q's home. The remap
-  proof shows forward_has_inverse and inverse_has_forward by 1-induction
-  over invariants that state every register of both units against the
-  model's map.
-* Single writer or many readers, with inclusion. The tag block proof shows
-  that every set word it holds is legal and that a core leaves an entry
-  only through a snoop, a back-invalidation or its own give-up.
-* Every swap within its bound, nothing lost or duplicated. The line mover
-  proof states it as nine properties.
+========================================= ================================= =================================
+invariant                                 proof                             top-level tests
+========================================= ================================= =================================
+each OS line in at most one bank          forward_as_map and inverse_as_map stale data, an AXI read of a held
+                                          (remap), one_place (line mover)   line, or two pages in one frame
+remap symmetry at the two homes           forward_has_inverse and           MAP_QUERY answers must close, and
+                                          inverse_has_forward (remap)       stale requests are served
+single writer or many readers, inclusion  legal set words and the decide    the model at every grant, snoop
+                                          properties (tag block)            and transfer
+every swap in its bound, no line lost     the nine line mover properties    swapped pages served within 300
+                                                                            cycles, every pin within 20,000
+========================================= ================================= =================================
 
 Harnesses
 ~~~~~~~~~
@@ -876,19 +829,14 @@ Sizes and assumptions
 ======================= ================================================================
 harness                 sizes and assumptions
 ======================= ================================================================
-zl2_mem_formal          4 banks, 512 bits, AXI_ID_W 2, lines differ in bit 0 only. Reads
-                        and writes come from banks 0 and 1 within their credits, and R
-                        and B answer only outstanding IDs.
-zl2_mshr_formal         4 banks, ENTRIES 2, lines differ in bit 0 and the bridge bit.
-                        Every answer matches an outstanding request, once.
-zl2_tagdir_formal       2 banks, 64 sets, REMAP_ENTRIES 16, free tags. Both set words
-                        are legal and the cores exist.
-zl2_tagdir_array_formal as above with SET_WORD_W 4. Writes are legal and come after
-                        init_done.
-zl2_tagdir_pipe_formal  as zl2_tagdir_formal. Words read back are legal and
-                        array_ready behaves as the array task proves.
+zl2_mem_formal          4 banks, 512 bits, AXI_ID_W 2, lines differ in bit 0 only, from
+                        banks 0 and 1 within their credits
+zl2_mshr_formal         4 banks, ENTRIES 2, lines differ in bit 0 and the bridge bit
+zl2_tagdir_formal       2 banks, 64 sets, REMAP_ENTRIES 16, legal set words
+zl2_tagdir_array_formal the same with SET_WORD_W 4, legal writes after init_done
+zl2_tagdir_pipe_formal  the same, with legal words read back
 zl2_remap_formal        2 banks, REMAP_ENTRIES 2 with ZL2_REMAP_WAYS 1, 8 pages and 16
-                        frames, no pin and no parity error. One swap at a time.
+                        frames, no pin or parity error, one swap at a time
 zl2_mig_xfer_formal     2 banks, 4 lines a page (ZL2_PAGE_OFFSET_W 8), a window of 4
                         (ZL2_SWAP_SEQ_W 2), ZL2_PARK_ENTRIES 2, one swap of frames 0
                         and 1 without records, errors or parked requests. Commands come
