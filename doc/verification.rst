@@ -130,15 +130,8 @@ long run only in ``make test-long``.
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
   victim_without_address, lock_record_count, setway_probe_in_locked_frame,
-  the engine tests (engine_extract_install, engine_reserve,
-  engine_tracker_and_quarantine, engine_records_tracker_full,
-  engine_records_stay_under_lock, engine_replay, engine_extract_errors,
-  engine_evict_poisoned, engine_extract_errors_logged, engine_exchange,
-  engine_exchange_own_record, engine_extract_poisoned) and the two-lane
-  tests (lanes_random, lanes_errors_same_cycle, lanes_tag_parity,
-  lanes_same_set, lanes_evict_quota, lanes_write_buffer_full,
-  lanes_oldest_fit, lanes_evict_under_lock, lanes_reset,
-  lanes_clean_errors_back_to_back).
+  the twelve engine_* tests of the line mover's operations and the ten
+  lanes_* tests of both issue lanes together.
 * dv/unit/data runs test_zl2_data[65536] and [262144], with random_traffic,
   single_bit_scrub, scrub_queue_limits, double_bit_flag,
   two_subbanks_one_cycle, same_subbank_conflict_assertion,
