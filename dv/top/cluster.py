@@ -212,6 +212,17 @@ class CoreCache:
     def upgrade_granted(self, tag, err):
         request, access = self.requests[tag]
         line = request.line
+        if self.state(line) != S:
+            raise AssertionError(f"core {self.core} line {line << 6:#x}: upgrade answered on rsp while the "
+                                 f"testbench holds {self.state(line)}, expected S or an answer on rdat")
+        if err:
+            # A failed upgrade leaves the core without its copy, as m_rdat_err does
+            self.lines.pop(line, None)
+            self.states.pop(line, None)
+            access.err = True
+            access.state = "rsp_err"
+            self._finish(tag)
+            return
         self.model.local_load(self.core, line, self.lines[line])
         self.states[line] = M
         cover_points.sample_grant("upgrade", "grant")

@@ -1,13 +1,11 @@
 """Top-level tests of the cover points that the other top-level tests leave unhit."""
 
 import os
-import types
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from bench import Bench
-from cluster import CoreCache
 from maint import Slots, flip_tag, line_place, settle
 from model import E, I, M, S, UPGRADE
 from model import registers as regs
@@ -20,25 +18,10 @@ BASE_PAGE = 0x3D5E0000
 BANK = 2
 
 
-def upgrade_answer(core, tag, err):
-    """An upgrade answered with m_rsp_err leaves the core without its copy, as m_rdat_err does."""
-    if not err:
-        return CoreCache.upgrade_granted(core, tag, err)
-    request, access = core.requests[tag]
-    core.lines.pop(request.line, None)
-    core.states.pop(request.line, None)
-    access.err = True
-    access.state = "rsp_err"
-    core._finish(tag)
-    return None
-
-
 async def new_bench(dut, **options):
     settings = {"capacity": 32, "hints": 0.0}
     settings.update(options)
     bench = Bench(dut, SEED, **settings)
-    for core in bench.cores:
-        core.upgrade_granted = types.MethodType(upgrade_answer, core)
     await bench.start()
     return bench
 
