@@ -193,6 +193,23 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
+   * - test_weak_ecc_lanes_dense
+     - Strict expected failure. While bank 0 streamed 48 lines with
+       single-bit errors and answered 48 demand reads of lines with
+       single-bit errors, BANK_ECC_CORRECTED rose by 94 instead of 96, and
+       a read of every line afterwards found no error left. Lane E's ECC
+       events join the counts through a two-bit saturating count, so some
+       are lost beside demand corrections in most cycles.
+   * - test_weak_setway_reserved
+     - Strict expected failure. A flush by set and way of the way that the
+       destination reserved for an arriving line is written during the
+       lock, beside a load of the line of the same index of the page that
+       leaves the destination's frame. In the three of six rounds where
+       that load was filled before the command ended, the flush reported
+       FOUND and invalidated the reader's copy, although the way held no
+       line at the lock. Under the lock a reserved way looks like one the
+       swap has emptied, so the command follows that line of the leaving
+       page.
 
 Weaknesses found
 ----------------
@@ -214,8 +231,9 @@ Weaknesses found
        path can still stretch the lock.
    * - lane-E ECC counts
      - The ECC events of lane-E reads join the bank's corrected and
-       uncorrectable counts through a two-bit saturating count, so some can be
-       lost under demand ECC events in every cycle. The error log loses none.
+       uncorrectable counts through a two-bit saturating count, so some are
+       lost under demand ECC events in most cycles (Failing tests,
+       test_weak_ecc_lanes_dense). The error log loses none.
    * - exchange without a reserved way
      - An EOP_EXCHANGE whose own line left the set after the scan places the
        carried line in way 0, so a later install of the same swap that
@@ -251,12 +269,6 @@ Weaknesses found
      - The bank with the lower endpoint number extracts the even line
        indexes, not the initiator, because the mover's command carries no
        role bit.
-   * - set and way command on a way that a swap reserved
-     - Under the lock such a way looks like one the swap has emptied, so the
-       command follows the line of the same index of the leaving page. If a
-       parked request brings that line in before the command's last pass, the
-       command acts on a line that never sat in the named way, and no test
-       reaches this case.
    * - parking from the ingress slots
      - A request parked from its slot skips stage C, so a request to a locked
        frame that is also stale parks until the unlock instead of being
@@ -345,11 +357,6 @@ Weaknesses found
      - a_forward_has_inverse and a_inverse_has_forward run only in the remap
        bench's swap test, and they compare answers of one bank, so the
        cross-bank case is left to the proof.
-   * - poisoned line evicted by a swap
-     - It is reported with cause 5 as a flush would be, but only the tag block
-       bench tests it (engine_evict_poisoned). No top-level test makes a
-       dirty line meet an uncorrectable error while it moves and then find its
-       set full.
    * - engine answer timing
      - The tag block bench (lanes_same_set) checks that no fill takes a way
        held in stages D to F, but no top-level test aims a fill at that
@@ -440,10 +447,6 @@ Weaknesses found
        passes ``make synth-unit UNIT=zl2_heat``, but the whole bank has not
        been synthesized with it. The remap proof's harness does not drive
        lk_hold, and no liveness property depends on it.
-   * - error flag of an upgrade in the L1 model
-     - dv/top/cluster.py ignores m_rsp_err on an upgrade, so only the cover
-       point tests, which replace that handler, and later uses of the line
-       would notice an unexpected error flag.
    * - forward queue in the bank bench
      - Every page of the bank testbench is homed in the bank, so its forward
        queue is filled only by stale requests (bank forward_queue_full).
@@ -485,4 +488,8 @@ Weaknesses found
      - A command refused for a full eviction buffer tries again after its
        backoff or a release, and a fill, which is offered again as soon as
        it is refused and ranks above the slots at stage A, can take each
-       freed entry first. No bound is given for that wait.
+       freed entry first. Neither specification bounds that wait, so
+       test_maint_refused_under_fills checks only that the flush ends with
+       its specified outcome. With the AXI write channels let through one
+       cycle in 25, the flush waited 1,046 cycles, and bank 2 answered 13
+       misses meanwhile (``make test``, test_weak_maint_refused).

@@ -539,10 +539,12 @@ def write_channels(bench, pattern):
                 channel.set_pause_generator(pause_pattern(bench.rng, bench.options["axi_stall"]))
 
 
-def answered_at_bank(bench, bank, since):
+def answered_at_bank(bench, bank, since, until=None, misses=False):
+    """Requests to lines of the bank answered from cycle since, only those that missed with misses set."""
     pages = bench.model.pages
     return sum(1 for request in bench.model.history
-               if request.granted >= since and pages.live_bank(request.line << 6) == bank)
+               if request.granted >= since and (until is None or request.granted <= until)
+               and pages.live_bank(request.line << 6) == bank and (request.miss or not misses))
 
 
 @cocotb.test()
@@ -582,6 +584,9 @@ async def test_maint_refused_under_fills(dut):
                    f"its eviction buffer is not full")
 
     check = Check(bench, FLUSH, target >> 6, what)
+    await bench.reg_write(regs.IRQ_ENABLE, 1 << regs.IRQ_MAINT_DONE)
+    result = {}
+    cocotb.start_soon(irq_edge(bench, bench.cycle, result))
     issued = await maint_start(bench, FLUSH, address=target)
     await bench.clk_cycles(200)
     status = await bench.reg_read(regs.MAINT_STATUS)
@@ -591,18 +596,14 @@ async def test_maint_refused_under_fills(dut):
     # Writes leave one beat at a time while the fills go on
     write_channels(bench, "drip")
     drip_start = bench.cycle
-    ended = None
-    while bench.cycle - drip_start < PRESSURE_CYCLES:
-        await bench.clk_cycles(100)
-        status = await bench.reg_read(regs.MAINT_STATUS)
-        if not status & regs.MAINT_BUSY:
-            ended = bench.cycle
-            break
-    fills = answered_at_bank(bench, bank, drip_start)
+    while bench.cycle - drip_start < PRESSURE_CYCLES and "end" not in result:
+        await bench.clk_cycles(10)
+    ended = result.get("end")
+    fills = answered_at_bank(bench, bank, drip_start, ended, misses=True)
     bench.stop_traffic()
     write_channels(bench, "normal")
     status = await maint_wait(bench, what, limit=20000)
-    finished = bench.cycle
+    finished = result.get("end", bench.cycle)
     check.status(status)
     check.snoops(keep=False)
     check.memory_holds_latest()
@@ -610,16 +611,16 @@ async def test_maint_refused_under_fills(dut):
     await expect_irq(bench, [regs.IRQ_MAINT_DONE], what)
     record("maint_refused_under_fills", {
         "drip_period": DRIP_PERIOD, "pressure_cycles": PRESSURE_CYCLES,
-        "answered_at_bank_during_pressure": fills,
+        "misses_answered_before_the_flush_ended": fills,
         "ended_during_pressure_after": None if ended is None else ended - issued,
         "ended_after": finished - issued})
-    bench.log.info("%s: %d requests answered at bank %d under the pressure; the flush %s, %d cycles after "
-                   "MAINT_CMD", what, fills, bank,
+    bench.log.info("%s: %d misses answered at bank %d under the pressure before the flush ended; the flush %s, "
+                   "%d cycles after MAINT_CMD", what, fills, bank,
                    "ended under the pressure" if ended is not None else "outlasted the pressure",
                    finished - issued)
     if not fills:
-        bench.fail(f"{what}: no request was answered at bank {bank} while writes dripped, so no fill took a "
-                   f"freed eviction entry")
+        bench.fail(f"{what}: no miss was answered at bank {bank} while writes dripped and the flush waited, so "
+                   f"no fill took a freed eviction entry")
     await bench.drain()
     await flush_cores(bench)
     await bench.read_back([target] + fresh[::9])
