@@ -2879,6 +2879,47 @@ so event cycles count from the first request taken. Clearing an AXI pause
 generator of cocotbext-axi leaves its channel paused if it was paused at
 that moment, so the busy warm-up clears every channel's pause itself.
 
+The tests below are in dv/top/zl2_weak_tests.py and run on the four-bank
+model, one entry each in dv/top/test_top_weak.py.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - test_ecc_lanes_same_cycles
+     - errors placed in the lines of both frames as each starts to stream,
+       while demand reads of both banks meet single-bit errors and two dirty
+       lines of the source double-bit ones. Each bank's ECC counts must rise
+       by exactly the errors placed there, and ERR_INFO must count every
+       uncorrectable one
+   * - test_ecc_lanes_dense
+     - 48 streaming lines and 48 demand reads of one bank with single-bit
+       errors at once, so BANK_ECC_CORRECTED must rise by 96 (strict
+       expected failure)
+   * - test_resets_mid_swap
+     - rst_n alone and then presetn alone while both banks of a pin stream.
+       A load held through the clk reset is taken in the first ready cycle,
+       STATUS reads back to back through the init sweep follow the PSLVERR
+       rule, and an APB read presented as presetn rises returns THRESH. The
+       pin must end DONE and every line read back
+   * - test_maint_refused_under_fills
+     - a flush waits for an eviction entry while fills with dirty victims
+       take each entry that the slowed AXI writes free. No bound is
+       specified, so the wait is recorded and the flush must end with its
+       specified outcome
+   * - test_poisoned_line_without_way
+     - a dirty line enters the source frame after its scan and meets a
+       double-bit error while the destination set fills. It must be written
+       as it is, set IRQ_STATUS bits 0 and 5 with two events in ERR_INFO,
+       and read back from memory without the error flag. A second run finds
+       the error by a read before the lock, so the log shows cause 5 and the
+       line's PA from the destination
+   * - test_setway_on_reserved_way
+     - a flush by set and way of the way reserved for an arriving line,
+       beside a parked load of the leaving page's line of that index, must
+       not act on that line (strict expected failure)
+
 Planned swap tests
 ------------------
 
