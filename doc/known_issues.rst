@@ -196,8 +196,9 @@ Failing tests
    * - test_weak_ecc_lanes_dense
      - Strict expected failure. While bank 0 streamed 48 lines with
        single-bit errors and answered 48 demand reads of lines with
-       single-bit errors, BANK_ECC_CORRECTED rose by 94 instead of 96, and
-       a read of every line afterwards found no error left. Lane E's ECC
+       single-bit errors, BANK_ECC_CORRECTED rose by 94 instead of 96
+       (``make test``), and a read of every line afterwards found no error
+       left. Lane E's ECC
        events join the counts through a two-bit saturating count, so some
        are lost beside demand corrections in most cycles.
    * - test_weak_setway_reserved
@@ -488,8 +489,8 @@ Weaknesses found
      - A command refused for a full eviction buffer tries again after its
        backoff or a release, and a fill, which is offered again as soon as
        it is refused and ranks above the slots at stage A, can take each
-       freed entry first. Neither specification bounds that wait, so
-       test_maint_refused_under_fills checks only that the flush ends with
+       freed entry first. The interface specification gives no bound for
+       that wait, so test_maint_refused_under_fills checks only that the flush ends with
        its specified outcome. With the AXI write channels let through one
        cycle in 25, the flush waited 1,046 cycles, and bank 2 answered 13
        misses meanwhile (``make test``, test_weak_maint_refused).

@@ -149,6 +149,11 @@ class BankRams:
                 return way
         return None
 
+    def invalid_ways(self, bank, set_index):
+        word = self._tag_row(bank, set_index).value.to_unsigned()
+        mask = (1 << self.entry_w) - 1
+        return [way for way in range(WAYS) if not (word >> (way * self.entry_w)) & mask & 1]
+
     def flip_entry_bit(self, bank, set_index, frame, bit):
         """Flip one bit of the frame's tag entry in the set: bits from 1 are the tag, from 1 + tag width the
         sharers."""

@@ -748,8 +748,10 @@ async def test_poisoned_line_without_way(dut, found):
                    scanned, way, set_index, lock)
     if found == "before" and read_taken > lock:
         bench.fail(f"{what}: the poisoning read was answered at cycle {read_taken}, after the lock at {lock}")
-    if rams.way_of(dest, set_index, bench.model.pages.frame_of(fillers[SET_FILLERS])) is None:
-        bench.fail(f"{what}: line {last_filler:#x} is not in set {set_index:#x} of bank {dest} at the lock")
+    missing = [hex(line_address(filler, MOVING_LINE)) for filler in fillers
+               if rams.way_of(dest, set_index, bench.model.pages.frame_of(filler)) is None]
+    if missing or rams.invalid_ways(dest, set_index):
+        bench.fail(f"{what}: set {set_index:#x} of bank {dest} is not full at the lock, lines {missing} missing")
 
     status = await bench.pin_wait()
     phases.stop()
@@ -808,12 +810,6 @@ PINNED_FILLERS = 15
 SETWAY_ROUNDS = ((0, 12), (0, 40), (10, 0), (30, 0), (60, 0), (0, 90))
 
 
-def invalid_ways(rams, bank, set_index):
-    word = rams._tag_row(bank, set_index).value.to_unsigned()
-    mask = (1 << rams.entry_w) - 1
-    return [way for way in range(16) if not (word >> (way * rams.entry_w)) & mask & 1]
-
-
 async def irq_edge(bench, start_cycle, result):
     """The first cycle from start_cycle in which irq is high, with only IRQ_STATUS bit 7 enabled."""
     while True:
@@ -852,7 +848,7 @@ async def reserved_way_round(bench, rams, number, load_at, command_at):
     await bench.access(1, "evict", line_address(page, 5))
     set_index = frame_set(geometry, leaving, RESERVED_LINE)
     await bench.clk_cycles(24)
-    free = invalid_ways(rams, dest, set_index)
+    free = rams.invalid_ways(dest, set_index)
     if len(free) != 1:
         bench.fail(f"round {number}: set {set_index:#x} of bank {dest} has invalid ways {free}, expected exactly one")
     way = free[0]
