@@ -600,6 +600,34 @@ test_homing_swap_ecc                   test_gap_homing_errors (145), ECC errors 
 test_homing_swap_tag_parity            test_gap_homing_errors, a tag parity error met by it
 ====================================== ===============================================================
 
+Cases no other test reached
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of dv/top/zl2_weak_tests.py (one entry each in
+dv/top/test_top_weak.py) run on the four-bank model.
+
+=============================== ===============================================================
+test                            checks
+=============================== ===============================================================
+test_ecc_lanes_same_cycles      errors in the lines of both frames as they stream, beside demand
+                                reads with single-bit and dirty lines with double-bit errors;
+                                each bank's ECC counts rise by exactly the errors placed there,
+                                and ERR_INFO counts every uncorrectable one
+test_ecc_lanes_dense            48 streaming lines and 48 demand reads of one bank with
+                                single-bit errors at once, so BANK_ECC_CORRECTED rises by 96
+test_resets_mid_swap            rst_n alone and then presetn alone while both banks of a pin
+                                stream, with an access in the first cycle after each reset
+test_maint_refused_under_fills  a flush waiting for an eviction entry while fills with dirty
+                                victims take each freed one ends with its specified outcome
+test_poisoned_line_without_way  a dirty line that meets a double-bit error while it moves and
+                                then finds its destination set full is written back as it is
+                                and logged, in two runs (error found in the stream, and by a
+                                read before the lock)
+test_setway_on_reserved_way     a flush by set and way of a way reserved for an arriving line,
+                                beside a parked load of the leaving page's line of that index,
+                                does not act on that line
+=============================== ===============================================================
+
 Swap latency measurement
 ------------------------
 
