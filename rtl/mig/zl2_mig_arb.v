@@ -124,6 +124,44 @@ module zl2_mig_arb #(
     end
   end
 
+  // Cycles since the last start, saturating; out of reset the cap is met
+  reg [RATE_CAP_W-1:0] since_start_reg;
+  wire rate_ok = since_start_reg >= cfg_rate_cap;
+  wire enable = cfg_ctrl[CTRL_ENABLE_BIT];
+  wire chip_open = swaps < MAX_SWAPS;
+  wire chip_open_kept = swaps < MAX_SWAPS - 1;
+
+  // Every bank's request is checked at once, so the round-robin pick only
+  // selects a ready answer and stays off the partner and link lookups.
+  reg [NUM_BANKS-1:0] eligible;
+  reg [LINKS-1:0] request_links[0:NUM_BANKS-1];
+  reg [BANK_W-1:0] partner;
+  reg partner_claimed;
+  reg claim_kept;
+  reg chip_free;
+  reg links_free;
+  reg policy_ok;
+  reg [BANK_W-1:0] bank_id;
+  integer bank;
+
+  always @(*) begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      bank_id = bank[BANK_W-1:0];
+      partner = s_req_partner[bank*BANK_W+:BANK_W];
+      request_links[bank] = pair_links(bank_id[BANK_W-1:1], partner[BANK_W-1:1]);
+
+      // Claims of other banks
+      partner_claimed = s_claim[partner] && partner != bank_id;
+      claim_kept = (s_claim & ~({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << bank_id)) != {NUM_BANKS{1'b0}};
+
+      chip_free = claim_kept ? chip_open_kept : chip_open;
+      links_free = (busy_links & request_links[bank]) == {LINKS{1'b0}};
+      policy_ok = s_req_forced[bank] || (enable && rate_ok);
+      eligible[bank] = !busy_banks[bank] && !busy_banks[partner] && !partner_claimed &&
+          chip_free && links_free && policy_ok;
+    end
+  end
+
   // Pick one waiting bank; a bank whose answer is on the port is skipped
   reg  [NUM_BANKS-1:0] rsp_valid_reg;
   reg  [NUM_BANKS-1:0] rsp_ok_reg;
@@ -140,37 +178,21 @@ module zl2_mig_arb #(
       .grant(pick)
   );
 
-  reg [BANK_W-1:0] pick_bank;
+  wire [NUM_BANKS-1:0] granted = pick & eligible;
+  wire grant = granted != {NUM_BANKS{1'b0}};
+
+  // Links of the picked pair
+  reg [LINKS-1:0] pick_links;
   integer candidate;
 
   always @(*) begin
-    pick_bank = {BANK_W{1'b0}};
+    pick_links = {LINKS{1'b0}};
     for (candidate = 0; candidate < NUM_BANKS; candidate = candidate + 1) begin
       if (pick[candidate]) begin
-        pick_bank = candidate[BANK_W-1:0];
+        pick_links = pick_links | request_links[candidate];
       end
     end
   end
-
-  wire [BANK_W-1:0] pick_partner = s_req_partner[pick_bank*BANK_W+:BANK_W];
-  wire pick_forced = s_req_forced[pick_bank];
-  wire [LINKS-1:0] pick_links = pair_links(pick_bank[BANK_W-1:1], pick_partner[BANK_W-1:1]);
-
-  // Cycles since the last start, saturating; out of reset the cap is met
-  reg [RATE_CAP_W-1:0] since_start_reg;
-  wire rate_ok = since_start_reg >= cfg_rate_cap;
-  wire enable = cfg_ctrl[CTRL_ENABLE_BIT];
-
-  // Claims of other banks
-  wire [NUM_BANKS-1:0] claim_other = s_claim & ~pick;
-  wire claim_kept = |claim_other;
-  wire partner_claimed = claim_other[pick_partner];
-
-  wire pair_free = !busy_banks[pick_bank] && !busy_banks[pick_partner] && !partner_claimed;
-  wire chip_free = swaps + {{(COUNT_W - 1) {1'b0}}, claim_kept} < MAX_SWAPS;
-  wire links_free = (busy_links & pick_links) == {LINKS{1'b0}};
-  wire policy_ok = pick_forced || (enable && rate_ok);
-  wire grant = |waiting && pair_free && chip_free && links_free && policy_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -179,9 +201,9 @@ module zl2_mig_arb #(
       rsp_ok_reg <= {NUM_BANKS{1'b0}};
       since_start_reg <= {RATE_CAP_W{1'b1}};
     end else begin
-      active_reg <= (active_reg & ~s_release) | (grant ? pick : {NUM_BANKS{1'b0}});
+      active_reg <= (active_reg & ~s_release) | granted;
       rsp_valid_reg <= pick;
-      rsp_ok_reg <= grant ? pick : {NUM_BANKS{1'b0}};
+      rsp_ok_reg <= granted;
       if (grant) begin
         since_start_reg <= {{(RATE_CAP_W - 1) {1'b0}}, 1'b1};
       end else if (since_start_reg != {RATE_CAP_W{1'b1}}) begin
@@ -190,10 +212,14 @@ module zl2_mig_arb #(
     end
   end
 
+  integer starter;
+
   always @(posedge clk) begin
-    if (grant) begin
-      partner_reg[pick_bank] <= pick_partner;
-      links_reg[pick_bank]   <= pick_links;
+    for (starter = 0; starter < NUM_BANKS; starter = starter + 1) begin
+      if (granted[starter]) begin
+        partner_reg[starter] <= s_req_partner[starter*BANK_W+:BANK_W];
+        links_reg[starter]   <= request_links[starter];
+      end
     end
   end
 
