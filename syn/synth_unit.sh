@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Synthesize one module at the full-build parameters on ASAP7 RVT and time it
-# at the slow corner. Set UNIT, and optionally PARAMS (extra NAME=VALUE
+# at the slow corner. Set UNIT, and optionally PARAMS (NAME=VALUE
 # settings), CLOCK_PS, IO_DELAY_PCT and BUILD_DIR. BLACKBOX names modules
 # kept as empty instances, and HIER=1 keeps the unit's own hierarchy.
 set -euo pipefail
@@ -49,12 +49,20 @@ if [ "${HIER:-0}" = 1 ]; then
   flatten=""
 fi
 
-# Full-build values for the parameters this module declares, then PARAMS
+# Full-build values for the parameters this module declares, then PARAMS.
+# A PARAMS setting replaces the full-build value of its name, because
+# read_slang keeps the first -G of a name.
+declare -A values=([NUM_BANKS]=16 [BANK_BYTES]=2097152 [RING_DATA_W]=512 [REMAP_ENTRIES]=1024)
+names=(NUM_BANKS BANK_BYTES RING_DATA_W REMAP_ENTRIES)
+for setting in ${PARAMS:-}; do
+  [ -n "${values[${setting%%=*}]+set}" ] || names+=("${setting%%=*}")
+  values[${setting%%=*}]=${setting#*=}
+done
 params=""
 header=$(sed -n "/^module $unit\b/,/);/p" "$unit_file")
-for setting in NUM_BANKS=16 BANK_BYTES=2097152 RING_DATA_W=512 REMAP_ENTRIES=1024 ${PARAMS:-}; do
-  if grep -q "parameter ${setting%%=*}\b" <<<"$header"; then
-    params+=" -G $setting"
+for name in "${names[@]}"; do
+  if grep -q "parameter $name\b" <<<"$header"; then
+    params+=" -G $name=${values[$name]}"
   fi
 done
 
