@@ -1154,7 +1154,9 @@ entries, and the arbiter broadcasts every bank's load.
 
 The arbiter grants a permit for a bank pair when migration is enabled,
 neither bank is in a swap, fewer than four swaps run and the rate cap allows
-another start. A refusal cancels the migration and is counted. With B
+another start. It checks every waiting bank's pair against these rules at
+once, and a round-robin pick chooses the one bank that is answered in each
+cycle. A refusal cancels the migration and is counted. With B
 holding frame P (occupant Q) and D the destination, the swap runs as follows.
 
 1. B asks D for a frame. D takes an invalid counter entry, naming a phantom

@@ -126,15 +126,6 @@ Targets
        egress (-25.2), each on a path from stage C. The figures in
        doc/synthesis.rst (Worst paths) are of the run before the record
        store, the ordered wake and the data and landing changes.
-   * - 400 MHz for the migration arbiter
-     - Fails by 464.5 ps on its own at the full-build parameters (``make
-       synth-unit UNIT=zl2_mig_arb``), from a bank's permit request at the
-       script's input delay of 750 ps through the round-robin pick, the
-       partner's busy and claim bits and the grant, 44 cells deep. The top
-       run of ``make synth`` keeps the banks as black boxes, so it does not
-       time those inputs, and it passes the arbiter's own register paths
-       with +115.3 ps (``make synth-unit UNIT=zl2_top`` with the run's black
-       boxes).
    * - layout of bank_landing
      - Not met. It has not been laid out under the present port budgets.
        Under the earlier ones its second run was routed with no DRC
@@ -344,6 +335,13 @@ Weaknesses found
        across units does not fit the cycle, and a unit whose through paths
        need another split fails until its links get rows (Synthesis and
        timing, Layout constraints).
+   * - timing of the top's glue from the units' ports
+     - The top run of ``make synth`` keeps the banks, agents, ring stops,
+       bridges and register block as black boxes, so it times no path from
+       their outputs into the migration arbiter or the proximity table.
+       Those two are timed only on their own (``make synth-unit``), with
+       the script's flat 750 ps delay on every input (Synthesis and timing,
+       Results).
    * - line mover harness scope
      - The proof covers one two-bank swap at 4 lines a page. The one-bank
        swap, pending-miss records, parity and data errors, parked requests and

@@ -43,10 +43,10 @@ which change constants, so one instance of each is enough:
      - flattened
 
 Each run is ``syn/synth_unit.sh``, which ``make synth-unit UNIT=<module>``
-also runs on its own (``PARAMS`` adds parameters, ``HIER=1`` keeps the
-hierarchy, ``BLACKBOX`` names modules left empty, and ``INPUT_DELAYS``
-gives named inputs their own input delay). The script does the
-following:
+also runs on its own (``PARAMS`` sets parameters in place of the full-build
+values, ``HIER=1`` keeps the hierarchy, ``BLACKBOX`` names modules left
+empty, and ``INPUT_DELAYS`` gives named inputs their own input delay). The
+script does the following:
 
 #. reads the whole file list with ``read_slang``, which defines
    ``SYNTHESIS``, and elaborates the module's tree at the full-build
@@ -332,6 +332,26 @@ read valid.
      - this version
      - 10,717 (1,970 square microns)
      - +1,554.7 (TNS 0), crossing +1,829.0 from pclk and +2,209.9 from clk
+   * - zl2_mig_arb
+     - ``make synth-unit UNIT=zl2_mig_arb``
+     - this version
+     - 3,549
+     - +825.3 (TNS 0)
+   * - zl2_mig_arb, 8 banks
+     - ``make synth-unit UNIT=zl2_mig_arb PARAMS=NUM_BANKS=8``
+     - this version
+     - 1,049
+     - +1,080.9 (TNS 0)
+   * - zl2_mig_arb, 4 banks
+     - ``make synth-unit UNIT=zl2_mig_arb PARAMS=NUM_BANKS=4``
+     - this version
+     - 388
+     - +1,125.0 (TNS 0)
+   * - zl2_prox
+     - ``make synth-unit UNIT=zl2_prox``
+     - this version
+     - 807
+     - +1,615.6 (TNS 0)
 
 Bank stages
 -----------
