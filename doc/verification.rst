@@ -929,6 +929,13 @@ zl2_mig_source, zl2_mig, zl2_mig_xfer, zl2_tagdir_engine and zl2_mem_write
 were checked this way at the make pnr build, and a proof holds only for its
 parameters.
 
+The same script checks a change that keeps a module's registers and their
+behaviour. The parallel permit check of zl2_mig_arb was proved equivalent
+to the arbiter before it at 4 banks (``PARAMS=NUM_BANKS=4``), with the nets
+whose meaning changed left unmatched (``pick``, ``grant``, ``swaps``,
+``partner``, ``claim_kept``, ``partner_claimed``, ``chip_free``,
+``links_free``, ``policy_ok`` and ``pick_links``).
+
 Coverage
 --------
 
