@@ -931,10 +931,12 @@ parameters.
 
 The same script checks a change that keeps a module's registers and their
 behaviour. The parallel permit check of zl2_mig_arb was proved equivalent
-to the arbiter before it at 4 banks (``PARAMS=NUM_BANKS=4``), with the nets
-whose meaning changed left unmatched (``pick``, ``grant``, ``swaps``,
-``partner``, ``claim_kept``, ``partner_claimed``, ``chip_free``,
-``links_free``, ``policy_ok`` and ``pick_links``).
+to the arbiter before it at 4 banks (``PARAMS=NUM_BANKS=4``), with ten
+internal nets left unmatched (``pick``, ``grant``, ``swaps``, ``partner``,
+``claim_kept``, ``partner_claimed``, ``chip_free``, ``links_free``,
+``policy_ok`` and ``pick_links``). Some of them changed meaning, and the
+others, as free partition inputs, would lose the one-hot pick and the range
+of the swap count.
 
 Coverage
 --------
