@@ -438,7 +438,7 @@ module zl2_bank #(
   wire [WAY_W-1:0] le_rd_way;
   wire le_rd_poisoned;
   // Lane E answers at fixed stages, and its corrections are counted from
-  // m_ecc_corrected
+  // m_le_ecc_corrected
   // verilator lint_off UNUSEDSIGNAL
   wire le_rd_rsp_valid;
   wire le_rd_rsp_corrected;
@@ -455,6 +455,8 @@ module zl2_bank #(
   wire pick_hold = scrub_pending || lk_hold;
   wire ecc_corrected;
   wire ecc_uncorrectable;
+  wire le_ecc_corrected;
+  wire le_ecc_uncorrectable;
 
   zl2_data #(
       .NUM_BANKS(NUM_BANKS),
@@ -490,7 +492,9 @@ module zl2_bank #(
       .scrub_enable(cfg_ctrl[CTRL_SCRUB_BIT]),
       .scrub_pending(scrub_pending),
       .m_ecc_corrected(ecc_corrected),
-      .m_ecc_uncorrectable(ecc_uncorrectable)
+      .m_ecc_uncorrectable(ecc_uncorrectable),
+      .m_le_ecc_corrected(le_ecc_corrected),
+      .m_le_ecc_uncorrectable(le_ecc_uncorrectable)
   );
 
   // MSHR, fed from the ingress slots and from the tag block's home queue
@@ -1266,6 +1270,8 @@ module zl2_bank #(
       .event_miss(event_miss),
       .event_ecc_corrected(ecc_corrected),
       .event_ecc_uncorrectable(ecc_uncorrectable),
+      .event_le_ecc_corrected(le_ecc_corrected),
+      .event_le_ecc_uncorrectable(le_ecc_uncorrectable),
       .event_tag_parity(event_parity),
       .event_remap_parity(remap_err_valid),
       .event_migration(event_migration),

@@ -1,4 +1,6 @@
 // Bank counters and status behind the side-band port.
+// Every event is registered before it is counted, because most of them come
+// late from the tag pipeline's stage C. The counts therefore lag by a cycle.
 module zl2_bank_csr (
     input clk,
     input rst_n,
@@ -18,6 +20,8 @@ module zl2_bank_csr (
     input event_miss,
     input event_ecc_corrected,
     input event_ecc_uncorrectable,
+    input event_le_ecc_corrected,
+    input event_le_ecc_uncorrectable,
     input event_tag_parity,
     input event_remap_parity,
     input event_migration,
@@ -49,9 +53,57 @@ module zl2_bank_csr (
   reg [31:0] rsp_data_reg;
   reg [31:0] read_value;
 
-  wire [1:0] parity_events = {1'b0, event_tag_parity} + {1'b0, event_remap_parity};
-  wire [1:0] cancel_events = {1'b0, event_cancel} + {1'b0, event_place_cancel};
+  reg event_local_hit_reg;
+  reg event_remote_hit_reg;
+  reg event_miss_reg;
+  reg event_ecc_corrected_reg;
+  reg event_ecc_uncorrectable_reg;
+  reg event_le_ecc_corrected_reg;
+  reg event_le_ecc_uncorrectable_reg;
+  reg event_tag_parity_reg;
+  reg event_remap_parity_reg;
+  reg event_migration_reg;
+  reg event_cancel_reg;
+  reg event_place_cancel_reg;
 
+  // Event registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_local_hit_reg <= 1'b0;
+      event_remote_hit_reg <= 1'b0;
+      event_miss_reg <= 1'b0;
+      event_ecc_corrected_reg <= 1'b0;
+      event_ecc_uncorrectable_reg <= 1'b0;
+      event_le_ecc_corrected_reg <= 1'b0;
+      event_le_ecc_uncorrectable_reg <= 1'b0;
+      event_tag_parity_reg <= 1'b0;
+      event_remap_parity_reg <= 1'b0;
+      event_migration_reg <= 1'b0;
+      event_cancel_reg <= 1'b0;
+      event_place_cancel_reg <= 1'b0;
+    end else begin
+      event_local_hit_reg <= event_local_hit;
+      event_remote_hit_reg <= event_remote_hit;
+      event_miss_reg <= event_miss;
+      event_ecc_corrected_reg <= event_ecc_corrected;
+      event_ecc_uncorrectable_reg <= event_ecc_uncorrectable;
+      event_le_ecc_corrected_reg <= event_le_ecc_corrected;
+      event_le_ecc_uncorrectable_reg <= event_le_ecc_uncorrectable;
+      event_tag_parity_reg <= event_tag_parity;
+      event_remap_parity_reg <= event_remap_parity;
+      event_migration_reg <= event_migration;
+      event_cancel_reg <= event_cancel;
+      event_place_cancel_reg <= event_place_cancel;
+    end
+  end
+
+  wire [1:0] parity_events = {1'b0, event_tag_parity_reg} + {1'b0, event_remap_parity_reg};
+  wire [1:0] cancel_events = {1'b0, event_cancel_reg} + {1'b0, event_place_cancel_reg};
+  wire [1:0] corrected_events = {1'b0, event_ecc_corrected_reg} + {1'b0, event_le_ecc_corrected_reg};
+  wire [1:0] uncorrectable_events = {1'b0, event_ecc_uncorrectable_reg}
+      + {1'b0, event_le_ecc_uncorrectable_reg};
+
+  // Counters
   always @(posedge clk) begin
     if (!rst_n) begin
       local_hits_reg <= 32'd0;
@@ -63,13 +115,13 @@ module zl2_bank_csr (
       migrations_reg <= 32'd0;
       cancels_reg <= 32'd0;
     end else begin
-      migrations_reg <= migrations_reg + {31'd0, event_migration};
+      migrations_reg <= migrations_reg + {31'd0, event_migration_reg};
       cancels_reg <= cancels_reg + {30'd0, cancel_events};
-      local_hits_reg <= local_hits_reg + {31'd0, event_local_hit};
-      remote_hits_reg <= remote_hits_reg + {31'd0, event_remote_hit};
-      misses_reg <= misses_reg + {31'd0, event_miss};
-      ecc_corrected_reg <= ecc_corrected_reg + {31'd0, event_ecc_corrected};
-      ecc_uncorrectable_reg <= ecc_uncorrectable_reg + {31'd0, event_ecc_uncorrectable};
+      local_hits_reg <= local_hits_reg + {31'd0, event_local_hit_reg};
+      remote_hits_reg <= remote_hits_reg + {31'd0, event_remote_hit_reg};
+      misses_reg <= misses_reg + {31'd0, event_miss_reg};
+      ecc_corrected_reg <= ecc_corrected_reg + {30'd0, corrected_events};
+      ecc_uncorrectable_reg <= ecc_uncorrectable_reg + {30'd0, uncorrectable_events};
       parity_reg <= parity_reg + {30'd0, parity_events};
     end
   end

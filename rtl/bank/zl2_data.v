@@ -41,7 +41,9 @@ module zl2_data #(
     scrub_enable,
     scrub_pending,
     m_ecc_corrected,
-    m_ecc_uncorrectable
+    m_ecc_uncorrectable,
+    m_le_ecc_corrected,
+    m_le_ecc_uncorrectable
 );
 
   `include "zl2_defs.vh"
@@ -78,6 +80,8 @@ module zl2_data #(
   output scrub_pending;
   output m_ecc_corrected;
   output m_ecc_uncorrectable;
+  output m_le_ecc_corrected;
+  output m_le_ecc_uncorrectable;
 
   localparam SUB_W = 2;
   localparam SUB_DEPTH = SETS / DATA_SUBBANKS * WAYS;
@@ -86,7 +90,6 @@ module zl2_data #(
   localparam SCRUB_SLOTS = 2;
   localparam SCRUB_STORES = 3;
   localparam STORE_W = 2;
-  localparam PENDING_W = 2;
 
   // Line identifiers and sub-banks
   wire [LINE_ID_W-1:0] rd_line = {rd_set, rd_way};
@@ -325,36 +328,12 @@ module zl2_data #(
   assign le_rd_rsp_corrected = le_rsp_corrected_reg;
   assign le_rd_rsp_uncorrectable = le_rsp_uncorrectable_reg;
 
-  // Lane-E events wait for a cycle without a demand event of the same kind.
-  // A line that was already poisoned is not a new error and is not counted.
-  reg [PENDING_W-1:0] le_corr_pending_reg;
-  reg [PENDING_W-1:0] le_uncorr_pending_reg;
-
-  wire le_corr_new = le_rsp_corrected_reg;
-  wire le_uncorr_new = le_rsp_uncorrectable_reg && !le_rsp_poisoned_reg;
-  wire le_corr_out = !rsp_corrected_reg && (le_corr_pending_reg != 0 || le_corr_new);
-  wire le_uncorr_out = !rsp_uncorrectable_reg && (le_uncorr_pending_reg != 0 || le_uncorr_new);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      le_corr_pending_reg   <= {PENDING_W{1'b0}};
-      le_uncorr_pending_reg <= {PENDING_W{1'b0}};
-    end else begin
-      if (le_corr_new && !le_corr_out && le_corr_pending_reg != {PENDING_W{1'b1}}) begin
-        le_corr_pending_reg <= le_corr_pending_reg + 1'b1;
-      end else if (!le_corr_new && le_corr_out) begin
-        le_corr_pending_reg <= le_corr_pending_reg - 1'b1;
-      end
-      if (le_uncorr_new && !le_uncorr_out && le_uncorr_pending_reg != {PENDING_W{1'b1}}) begin
-        le_uncorr_pending_reg <= le_uncorr_pending_reg + 1'b1;
-      end else if (!le_uncorr_new && le_uncorr_out) begin
-        le_uncorr_pending_reg <= le_uncorr_pending_reg - 1'b1;
-      end
-    end
-  end
-
-  assign m_ecc_corrected = rsp_corrected_reg || le_corr_out;
-  assign m_ecc_uncorrectable = rsp_uncorrectable_reg || le_uncorr_out;
+  // ECC events, one per lane. A lane-E line that was already poisoned is
+  // not a new error and is not counted.
+  assign m_ecc_corrected = rsp_corrected_reg;
+  assign m_ecc_uncorrectable = rsp_uncorrectable_reg;
+  assign m_le_ecc_corrected = le_rsp_corrected_reg;
+  assign m_le_ecc_uncorrectable = le_rsp_uncorrectable_reg && !le_rsp_poisoned_reg;
 
   // Scrub queue update
   wire scrub_keep_0 = scrub_valid_reg[0] && !scrub_issue && !scrub_head_cancel;

@@ -29,3 +29,16 @@ def test_zl2_data(bank_bytes):
                     "REMAP_ENTRIES": 128},
         seed=3,
     )
+
+
+def test_zl2_data_counts():
+    run(
+        name="zl2_data_counts",
+        toplevel="zl2_data_counts_harness",
+        sources=SOURCES + [ROOT / "rtl" / "bank" / "zl2_bank_csr.v", HERE / "zl2_data_counts_harness.v"],
+        test_module="zl2_data_counts_tb",
+        test_dir=HERE,
+        parameters={"NUM_BANKS": 4, "BANK_BYTES": 65536, "RING_DATA_W": 512,
+                    "REMAP_ENTRIES": 128},
+        seed=3,
+    )

@@ -14,14 +14,13 @@ CODE_BITS = 72
 WORDS = LINE_BITS // WORD_BITS
 SCRUB_SLOTS = 2
 SUBBANKS = 4
-PENDING_MAX = 3
 READ_LATENCY = 3
 WATCHDOG_CYCLES = 200000
 
 
 class DataModel:
     """Cycle model of the data array: line values, injected bit flips, the scrub
-    queue and the lane-E event counts.
+    queue and the ECC events.
 
     An access reaches the RAM one cycle after it is presented, and a read is
     answered in the cycle after that.
@@ -39,7 +38,6 @@ class DataModel:
         self.le_stage = None
         self.responses = []
         self.le_responses = []
-        self.pending = [0, 0]
 
     def reset(self):
         # Accesses already registered in front of the RAM still complete
@@ -52,7 +50,6 @@ class DataModel:
         self.le_stage = None
         self.responses = []
         self.le_responses = []
-        self.pending = [0, 0]
 
     def read_result(self, line):
         counts = [0] * WORDS
@@ -69,26 +66,16 @@ class DataModel:
         self.issued_writes = []
 
     def events(self):
-        """ECC event outputs in the current cycle: (corrected, uncorrectable, lane-E out pair)."""
+        """ECC event outputs in the current cycle: demand corrected and
+        uncorrectable, then lane E's, which leaves an already poisoned line out."""
         demand = self.responses[-1] if self.responses else None
         lane = self.le_responses[-1] if self.le_responses else None
-        d_corr = bool(demand and demand[2])
-        d_uncorr = bool(demand and demand[3])
-        e_new = (bool(lane and lane[2]), bool(lane and lane[3] and not lane[4]))
-        out = (not d_corr and (self.pending[0] > 0 or e_new[0]),
-               not d_uncorr and (self.pending[1] > 0 or e_new[1]))
-        return d_corr or out[0], d_uncorr or out[1], e_new, out
+        return (bool(demand and demand[2]), bool(demand and demand[3]),
+                bool(lane and lane[2]), bool(lane and lane[3] and not lane[4]))
 
     def clock(self, rd, wr, scrub_enable, le_rd=None, le_wr=None, le_poisoned=False):
         """Advance one rising edge. rd and le_rd are lines or None, wr and le_wr
         (line, value) or None."""
-        _, _, e_new, out = self.events()
-        for kind in range(2):
-            if e_new[kind] and not out[kind]:
-                self.pending[kind] = min(self.pending[kind] + 1, PENDING_MAX)
-            elif out[kind] and not e_new[kind]:
-                self.pending[kind] -= 1
-
         wr_lines = tuple(w[0] for w in (wr, le_wr) if w is not None)
         busy_subs = {sub_of(line) for line in (rd, le_rd) if line is not None}
         busy_subs |= {sub_of(line) for line in wr_lines}
@@ -232,12 +219,12 @@ class Bench:
                 got = int(dut.le_rd_rsp_data.value)
                 assert got == value, f"cycle {self.cycle}: lane E line {line:#x} data {got:#x} expected {value:#x}"
             self.le_checked += 1
-        corrected, uncorrectable, _, _ = self.model.events()
-        assert int(dut.m_ecc_corrected.value) == int(corrected), f"cycle {self.cycle}: m_ecc_corrected"
-        assert int(dut.m_ecc_uncorrectable.value) == int(uncorrectable), \
-            f"cycle {self.cycle}: m_ecc_uncorrectable"
-        self.events[0] += int(corrected)
-        self.events[1] += int(uncorrectable)
+        events = self.model.events()
+        for index, name in enumerate(("m_ecc_corrected", "m_ecc_uncorrectable",
+                                      "m_le_ecc_corrected", "m_le_ecc_uncorrectable")):
+            got = int(getattr(dut, name).value)
+            assert got == int(events[index]), f"cycle {self.cycle}: {name} {got}"
+            self.events[index % 2] += got
         assert int(dut.scrub_pending.value) == int(self.model.scrub_pending()), \
             f"cycle {self.cycle}: scrub_pending"
 
