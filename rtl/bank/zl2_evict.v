@@ -210,14 +210,66 @@ module zl2_evict #(
   reg report_reg[0:N-1];
 
 
+  // Allocation register. alloc_valid comes at the end of stage C, so the
+  // entry is written a cycle later, and until then the free, lookup, busy
+  // and lock outputs take the registered victim as if it were in its entry.
+  reg alloc_valid_reg;
+  reg [EV_W-1:0] alloc_index_reg;
+  reg [SET_W-1:0] alloc_set_reg;
+  reg [TAG_W-1:0] alloc_tag_reg;
+  reg [NUM_CORES-1:0] alloc_sharers_reg;
+  reg alloc_dirty_reg;
+  reg alloc_poison_reg;
+  reg alloc_addr_valid_reg;
+  reg [LINE_ADDR_W-1:0] alloc_addr_reg;
+  reg alloc_maint_reg;
+  reg alloc_drop_reg;
+  reg alloc_nodata_reg;
+  reg alloc_wake_valid_reg;
+  reg [TRK_W-1:0] alloc_wake_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid_reg <= 1'b0;
+    end else begin
+      alloc_valid_reg <= alloc_valid;
+    end
+    alloc_index_reg <= alloc_index;
+    alloc_set_reg <= alloc_set;
+    alloc_tag_reg <= alloc_tag;
+    alloc_sharers_reg <= alloc_sharers;
+    alloc_dirty_reg <= alloc_dirty;
+    alloc_poison_reg <= alloc_poison;
+    alloc_addr_valid_reg <= alloc_addr_valid;
+    alloc_addr_reg <= alloc_addr;
+    alloc_maint_reg <= alloc_maint;
+    alloc_drop_reg <= alloc_drop;
+    alloc_nodata_reg <= alloc_nodata;
+    alloc_wake_valid_reg <= alloc_wake_valid;
+    alloc_wake_index_reg <= alloc_wake_index;
+  end
+
+  reg [N-1:0] alloc_vec;
+  reg [SET_W-1:0] line_set[0:N-1];
+  reg [TAG_W-1:0] line_tag[0:N-1];
+
+  always @(*) begin : allocated_lines
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      alloc_vec[i] = alloc_valid_reg && alloc_index_reg == i[EV_W-1:0];
+      line_set[i]  = alloc_vec[i] ? alloc_set_reg : set_reg[i];
+      line_tag[i]  = alloc_vec[i] ? alloc_tag_reg : tag_reg[i];
+    end
+  end
+
   // Frame of a victim from its tag and set
   wire [CPN_W-1:0] own_bank_cpn = {{(CPN_W - BANK_W) {1'b0}}, bank_id};
   wire [CPN_W-1:0] frame_cpn[0:N-1];
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_cpn
-      wire [CPN_W-1:0] tag_wide = {{(CPN_W - TAG_W) {1'b0}}, tag_reg[g]};
-      wire [CPN_W-1:0] set_wide = {{(CPN_W - SET_W) {1'b0}}, set_reg[g]};
+      wire [CPN_W-1:0] tag_wide = {{(CPN_W - TAG_W) {1'b0}}, line_tag[g]};
+      wire [CPN_W-1:0] set_wide = {{(CPN_W - SET_W) {1'b0}}, line_set[g]};
       assign frame_cpn[g] = (tag_wide << (BANK_W + PAGE_SET_W))
           | ((set_wide >> LINE_IN_PAGE_W) << BANK_W) | own_bank_cpn;
     end
@@ -231,7 +283,7 @@ module zl2_evict #(
     integer i;
     free_pick = {EV_W{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
-      free_vec[i] = state_reg[i] == V_FREE;
+      free_vec[i] = state_reg[i] == V_FREE && !alloc_vec[i];
       if (free_vec[i]) begin
         free_pick = i[EV_W-1:0];
       end
@@ -251,8 +303,8 @@ module zl2_evict #(
     look_found = 1'b0;
     look_pick = {EV_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      busy_vec[i] = state_reg[i] != V_FREE;
-      if (busy_vec[i] && set_reg[i] == look_set && tag_reg[i] == look_tag) begin
+      busy_vec[i] = state_reg[i] != V_FREE || alloc_vec[i];
+      if (busy_vec[i] && line_set[i] == look_set && line_tag[i] == look_tag) begin
         look_found = 1'b1;
         look_pick = i[EV_W-1:0];
       end
@@ -627,20 +679,20 @@ module zl2_evict #(
         wake_reg[i] <= 1'b0;
         bad_reg[i] <= 1'b0;
         report_reg[i] <= 1'b0;
-      end else if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
+      end else if (alloc_vec[i]) begin
         state_reg[i] <= V_ADDR;
-        have_data_reg[i] <= alloc_nodata;
-        have_addr_reg[i] <= alloc_addr_valid;
-        inv_sent_reg[i] <= alloc_addr_valid;
-        to_send_reg[i] <= alloc_sharers;
+        have_data_reg[i] <= alloc_nodata_reg;
+        have_addr_reg[i] <= alloc_addr_valid_reg;
+        inv_sent_reg[i] <= alloc_addr_valid_reg;
+        to_send_reg[i] <= alloc_sharers_reg;
         pending_reg[i] <= {NUM_CORES{1'b0}};
         sdat_beats_reg[i] <= {BEATS_PER_LINE{1'b0}};
-        dirty_reg[i] <= alloc_dirty;
-        maint_reg[i] <= alloc_maint;
-        drop_reg[i] <= alloc_drop;
-        wake_reg[i] <= alloc_wake_valid;
+        dirty_reg[i] <= alloc_dirty_reg;
+        maint_reg[i] <= alloc_maint_reg;
+        drop_reg[i] <= alloc_drop_reg;
+        wake_reg[i] <= alloc_wake_valid_reg;
         bad_reg[i] <= 1'b0;
-        report_reg[i] <= alloc_poison && alloc_addr_valid;
+        report_reg[i] <= alloc_poison_reg && alloc_addr_valid_reg;
       end else begin
         if (release_vec[i]) begin
           state_reg[i] <= V_FREE;
@@ -694,13 +746,13 @@ module zl2_evict #(
     integer i;
     integer p;
     for (i = 0; i < N; i = i + 1) begin
-      if (alloc_valid && alloc_index == i[EV_W-1:0]) begin
-        set_reg[i] <= alloc_set;
-        tag_reg[i] <= alloc_tag;
-        wake_index_reg[i] <= alloc_wake_index;
+      if (alloc_vec[i]) begin
+        set_reg[i] <= alloc_set_reg;
+        tag_reg[i] <= alloc_tag_reg;
+        wake_index_reg[i] <= alloc_wake_index_reg;
       end
-      if (alloc_valid && alloc_addr_valid && alloc_index == i[EV_W-1:0]) begin
-        addr_reg[i] <= alloc_addr;
+      if (alloc_vec[i] && alloc_addr_valid_reg) begin
+        addr_reg[i] <= alloc_addr_reg;
       end
       if (inv_rsp_valid && inv_fifo_index == i[EV_W-1:0]) begin
         addr_reg[i] <= {inv_rsp_page, set_reg[i][LINE_IN_PAGE_W-1:0]};

@@ -404,8 +404,11 @@ module zl2_tracker #(
   wire store_cmd = cmd_valid && cmd_store;
   wire store_take = cmd_valid && cmd_take;
   assign drain_ready = |store_drain_vec;
-  wire drain = any_free && drain_ready && !(entry_cmd && cmd_index == drain_entry)
-      && !(store_cmd && cmd_index == drain_pick) && !(store_take && store_slot == drain_pick);
+  // cmd_valid comes late, so it picks between the two outcomes last
+  wire drain_free = any_free && drain_ready;
+  wire drain_with_cmd = drain_free && !(!cmd_store && cmd_index == drain_entry)
+      && !(cmd_store && cmd_index == drain_pick) && !(cmd_take && store_slot == drain_pick);
+  wire drain = cmd_valid ? drain_with_cmd : drain_free;
 
   // Busy ways of the two sets at B, one set per lane. zl2_tagdir_pipe
   // registers them for C and adds its own command of the same cycle, so the
@@ -500,7 +503,29 @@ module zl2_tracker #(
   assign look_kind = store_hit ? store_op_reg[store_slot][REQ_KIND_W-1:0]
       : op_reg[match_pick][REQ_KIND_W-1:0];
 
-  // Pass request
+  // Pass request. The entry to pass is chosen a cycle ahead into a
+  // candidate register, so the arbiter stays off the scheduler's pick. The
+  // choice looks at the states of the next cycle without the pipeline's
+  // command, so an entry that acks or data make ready is offered in its
+  // first ready cycle, and one that a command makes ready a cycle later.
+  // The offer checks the entry's state again and reads its fields through
+  // the registered index.
+  reg [N-1:0] ready_soon;
+  reg cand_valid_reg;
+  reg [TRK_W-1:0] cand_index_reg;
+  reg [N-1:0] cand_mask;
+
+  wire op_offer = cand_valid_reg && op_ready_vec[cand_index_reg];
+  wire cand_load = !op_offer || op_take;
+
+  always @(*) begin : candidate_mask
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      cand_mask[i] = cand_valid_reg && cand_index_reg == i[TRK_W-1:0];
+    end
+  end
+
+  wire [N-1:0] pick_request = ready_soon & ~cand_mask;
   wire [N-1:0] op_grant_vec;
 
   zl2_rr_arb #(
@@ -508,8 +533,8 @@ module zl2_tracker #(
   ) u_op_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(op_ready_vec),
-      .accept(op_take),
+      .request(pick_request),
+      .accept(cand_load),
       .grant(op_grant_vec)
   );
 
@@ -524,20 +549,30 @@ module zl2_tracker #(
     end
   end
 
-  assign op_valid = |op_ready_vec;
-  assign op_index = op_pick;
-  assign op_wbdata = state_reg[op_pick] == T_WB_READY;
-  assign op_way = way_reg[op_pick];
-  assign op_addr = addr_reg[op_pick];
-  assign op_cpn = cpn_reg[op_pick];
-  assign op_core = core_reg[op_pick];
-  assign op_txn = txn_reg[op_pick];
-  assign op_op = op_reg[op_pick];
-  assign op_grant = grant_reg[op_pick];
-  assign op_err = err_reg[op_pick];
-  assign op_dirty_data = dirty_data_reg[op_pick];
-  assign op_link_valid = link_valid_reg[op_pick];
-  assign op_link_fill = link_fill_reg[op_pick];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_reg <= 1'b0;
+      cand_index_reg <= {TRK_W{1'b0}};
+    end else if (cand_load) begin
+      cand_valid_reg <= |pick_request;
+      cand_index_reg <= op_pick;
+    end
+  end
+
+  assign op_valid = op_offer;
+  assign op_index = cand_index_reg;
+  assign op_wbdata = state_reg[cand_index_reg] == T_WB_READY;
+  assign op_way = way_reg[cand_index_reg];
+  assign op_addr = addr_reg[cand_index_reg];
+  assign op_cpn = cpn_reg[cand_index_reg];
+  assign op_core = core_reg[cand_index_reg];
+  assign op_txn = txn_reg[cand_index_reg];
+  assign op_op = op_reg[cand_index_reg];
+  assign op_grant = grant_reg[cand_index_reg];
+  assign op_err = err_reg[cand_index_reg];
+  assign op_dirty_data = dirty_data_reg[cand_index_reg];
+  assign op_link_valid = link_valid_reg[cand_index_reg];
+  assign op_link_fill = link_fill_reg[cand_index_reg];
 
   // Writeback data owner lookup
   reg [1:0] wb_found;
@@ -690,7 +725,8 @@ module zl2_tracker #(
         state_next[i] = T_DONE;
       end
 
-      if (op_take && op_pick == i[TRK_W-1:0]) begin
+      ready_soon[i] = state_next[i] == T_DONE || state_next[i] == T_WB_READY;
+      if (op_take && cand_index_reg == i[TRK_W-1:0]) begin
         state_next[i] = T_PASS;
       end
     end
@@ -773,37 +809,54 @@ module zl2_tracker #(
   // Store search at B. A slot written in this cycle is compared with what
   // it will hold, so the registered hit is current at C. A store command
   // comes from the operation that owns the lookup, so its line is the
-  // lookup's line.
-  reg [N-1:0] store_next_hit[0:1];
+  // lookup's line. cmd_valid comes at the end of stage C, so the search is
+  // made for both of its values and cmd_valid picks one at the flops. A
+  // line has one record at most, so the slot is the OR of the hit indexes.
   reg store_hit_next[0:1];
   reg [TRK_W-1:0] store_slot_next[0:1];
+
+  wire record_from_cmd = command_state == S_RECORD;
 
   always @(*) begin : store_search
     integer p;
     integer k;
     reg [SET_W-1:0] line_set;
     reg [TAG_W-1:0] line_tag;
-    reg command_line;
-    reg traded_line;
+    reg new_line;
+    reg held_hit;
+    reg idle_hit;
+    reg cmd_hit;
+    reg idle_any;
+    reg cmd_any;
+    reg [TRK_W-1:0] idle_slot;
+    reg [TRK_W-1:0] cmd_slot;
     for (p = 0; p < 2; p = p + 1) begin
       line_set = busy_set[p*SET_W+:SET_W];
       line_tag = busy_tag[p*TAG_W+:TAG_W];
-      command_line = store_cmd && look_set == line_set && look_tag == line_tag;
-      traded_line = !store_cmd && set_reg[take_pick] == line_set && tag_reg[take_pick] == line_tag;
-      store_hit_next[p] = 1'b0;
-      store_slot_next[p] = {TRK_W{1'b0}};
+      new_line = cmd_store ? look_set == line_set && look_tag == line_tag
+          : set_reg[take_pick] == line_set && tag_reg[take_pick] == line_tag;
+      idle_any = 1'b0;
+      cmd_any = 1'b0;
+      idle_slot = {TRK_W{1'b0}};
+      cmd_slot = {TRK_W{1'b0}};
       for (k = 0; k < N; k = k + 1) begin
-        if (store_write_vec[k]) begin
-          store_next_hit[p][k] = store_state_new[k] == S_RECORD && (command_line || traded_line);
+        held_hit = store_record_vec[k] && store_set_reg[k] == line_set
+            && store_tag_reg[k] == line_tag;
+        idle_hit = held_hit && !(drain_free && drain_pick == k[TRK_W-1:0]);
+        if (cmd_store && cmd_index == k[TRK_W-1:0]) begin
+          cmd_hit = record_from_cmd && new_line;
+        end else if (cmd_take && store_slot == k[TRK_W-1:0]) begin
+          cmd_hit = take_trade && new_line;
         end else begin
-          store_next_hit[p][k] = store_record_vec[k] && store_set_reg[k] == line_set
-              && store_tag_reg[k] == line_tag;
+          cmd_hit = held_hit && !(drain_with_cmd && drain_pick == k[TRK_W-1:0]);
         end
-        if (store_next_hit[p][k]) begin
-          store_hit_next[p]  = 1'b1;
-          store_slot_next[p] = k[TRK_W-1:0];
-        end
+        idle_any = idle_any || idle_hit;
+        cmd_any = cmd_any || cmd_hit;
+        idle_slot = idle_slot | (k[TRK_W-1:0] & {TRK_W{idle_hit}});
+        cmd_slot = cmd_slot | (k[TRK_W-1:0] & {TRK_W{cmd_hit}});
       end
+      store_hit_next[p] = cmd_valid ? cmd_any : idle_any;
+      store_slot_next[p] = cmd_valid ? cmd_slot : idle_slot;
     end
   end
 
