@@ -832,9 +832,9 @@ busy for one cycle more, which at worst sends a fill to another way or back
 for a retry. The register sits in the pipe and not in the tracker so that
 the path from it through the victim entry to the eviction buffer's
 allocation (``ev_alloc_tag``, ``ev_alloc_sharers``) is timed inside the tag
-pipeline's own cycle. The local hit event for the bank's counters is
-registered once more, so the counter counts a hit one cycle after its
-stage C.
+pipeline's own cycle. zl2_bank_csr registers every event before its
+counter, so a counter counts an event one cycle after it happens, and a
+local hit, which the pipe registers too, two cycles after its stage C.
 Lane D reads the mover's reserved ways of its set at B as well. The table
 gains a way one cycle after lane E's answer at F, so the engine holds that
 way from lane D's choice for one cycle after F (stage G of its held

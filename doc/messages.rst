@@ -299,7 +299,7 @@ with RETRY is counted again when the request returns.
      - meaning
    * - m_acc_valid
      - 1
-     - one-cycle pulse per served demand request
+     - one-cycle pulse per served demand request, one cycle after its stage C
    * - m_acc_cpn
      - CPN_W
      - the frame the line lives in

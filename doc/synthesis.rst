@@ -195,18 +195,19 @@ macros are unknown modules.
 Results
 -------
 
-The first table gives the latest run of each unit in ``make synth``, with
-its make target and the commit it ran on. Area is in square microns and
-includes the macros. Slack is the worst setup slack and TNS its sum over
-endpoints. Cells count standard cells and macros, summed over every
-submodule in a run with hierarchy.
+The first table gives the latest run of each unit in ``make synth``. Area
+is in square microns and includes the macros. Slack is the worst setup
+slack and TNS its sum over endpoints. Cells count standard cells and
+macros, summed over every submodule in a run with hierarchy. Only the bank
+row was run on this version, without the registers on the access events
+(Worst paths). The other rows come from earlier versions of the RTL, the
+csr row from one timed before ``make synth`` clocked pclk.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - make target
-     - commit
      - cells
      - macros
      - area
@@ -214,7 +215,6 @@ submodule in a run with hierarchy.
      - TNS (ps)
    * - top (glue only)
      - ``make synth``
-     - 6891619
      - 43
      - none
      - 0.9
@@ -222,7 +222,6 @@ submodule in a run with hierarchy.
      - 0
    * - ring
      - ``make synth``
-     - 6d58f23
      - 94,442
      - none
      - 12,694
@@ -230,7 +229,6 @@ submodule in a run with hierarchy.
      - 0
    * - agent
      - ``make synth SYNTH_UNITS="bank agent" SYNTH_JOBS=2``
-     - 6dcaf3f
      - 118,849
      - 24 fakeregfile_32x46
      - 18,443
@@ -238,83 +236,69 @@ submodule in a run with hierarchy.
      - 0
    * - bank
      - ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``
-     - e798e34
-     - 626,005
+     - 631,430
      - 240 fakeram7_2048x39, 97 fakeregfile_32x46, 24 fakeram7_256x256,
        15 fakeregfile_128x64
-     - 969,660
-     - -463.2
-     - -3,991,897
+     - 969,678
+     - -446.9
+     - -966,636
    * - csr
      - ``make synth``
-     - 6891619
      - 7,429
      - none
      - 1,272
      - +1,557.3
      - 0
 
-The figures of commit 6891619 were committed without the tree they ran on.
-The csr row was timed before ``make synth`` clocked pclk, and the zl2_csr
-row of the next table has the crossing timed.
-The bank's submodules (Bank stages) and its worst paths (Worst paths) come
-from the bank run of commit e798e34. zl2_mem has been changed since
-its ``make synth`` run and has been timed since only on its own (next
-table). The cluster stop was not timed in the run of commit 6dcaf3f, because
-``syn/time_cluster.sh`` needs the ring netlist of the same run (Cluster stop
-with its endpoints has the figures of commit 6d58f23).
-
 The second table gives the latest run of the units that were synthesized on
 their own with ``make synth-unit``, at the settings of their ``make synth``
-run unless the target says otherwise. Where the commit of a run was not
-recorded, the table says so, and "this version" is the RTL that this
-document describes. The second zl2_data row times the read ports that
-stage C drives at their arrival in the ``make synth-unit
-UNIT=zl2_tagdir_pipe`` run, because the flat 750 ps would hide the late
-read valid.
+run unless the target says otherwise, and says which were run on this
+version. The second zl2_data row times the read ports that stage C drives
+at their arrival in a ``make synth-unit UNIT=zl2_tagdir_pipe`` run, because
+the flat 750 ps would hide the late read valid.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - make target
-     - commit
+     - RTL
      - cells
      - worst slack (ps)
    * - zl2_mem
      - ``make synth-unit UNIT=zl2_mem HIER=1``
-     - not recorded
+     - earlier
      - 77,490
      - +337.2 (TNS 0)
    * - zl2_agent, flattened
      - ``make synth-unit UNIT=zl2_agent``
-     - not recorded
+     - earlier
      - 114,623
      - +257.6
    * - zl2_ring
      - ``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``
-     - not recorded
+     - earlier
      - not recorded (12,694 square microns)
      - +469.1
    * - zl2_data
      - ``make synth-unit UNIT=zl2_data``
-     - this version
+     - earlier
      - 50,272
      - +1,041.2 (TNS 0)
    * - zl2_data, stage C inputs late
      - ``make synth-unit UNIT=zl2_data INPUT_DELAYS="rd_valid=1706
        rd_way*=1515 le_rd_valid=1267 le_rd_way*=1478 le_rd_poisoned=1146"``
-     - this version
+     - earlier
      - 50,272
      - +402.7 (TNS 0)
    * - zl2_tagdir_pipe
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
-     - 7e5009c
+     - earlier
      - 82,383 (12,299 square microns)
      - -159.8 (TNS -5,569.5)
    * - zl2_tracker
      - ``make synth-unit UNIT=zl2_tracker``
-     - 666e929
+     - earlier
      - 23,181
      - +105.5
    * - zl2_bank_landing
@@ -324,7 +308,7 @@ read valid.
      - +763.1 (TNS 0)
    * - zl2_bank_ingress
      - ``make synth-unit UNIT=zl2_bank_ingress``
-     - 084e17c
+     - earlier
      - 43,257
      - +196.5 (TNS 0)
    * - zl2_csr
@@ -339,8 +323,9 @@ Bank stages
 ``make synth`` also runs ``syn/time_stages.sh`` on the bank netlist. For each
 submodule it counts the cells and area below it and reports the worst path
 that ends inside it. The victim choice and the decision stage hold no
-register, so no path ends in them. The figures are from the run of commit
-e798e34. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``).
+register, so no path ends in them. Stage C is the tag pipeline's own logic
+(``u_tagdir/u_pipe``). The figures are of this version's bank row in
+Results.
 
 .. list-table::
    :header-rows: 1
@@ -351,130 +336,124 @@ e798e34. Stage C is the tag pipeline's own logic (``u_tagdir/u_pipe``).
      - worst path into it
      - depth
      - slack (ps)
-   * - ``u_tagdir/u_array``
-     - 99,192
-     - 78,997
-     - a tracker entry through the tracker's operation pick, the stage A
-       pick and lane E's pick to a tag macro's write data
-     - 64
-     - -463.2
    * - ``u_mig_xfer``
-     - 80,489
-     - 12,289
+     - 80,456
+     - 12,290
      - an engine answer through the window and the line table to the
        operation builder (``u_eop``)
      - 38
-     - -378.6
-   * - ``u_data``
-     - 78,774
-     - 815,788
-     - stage C through the decision to a row's input register
-     - 62
-     - -183.1
+     - -326.6
+   * - ``u_tagdir/u_tracker``
+     - 41,827
+     - 5,547
+     - stage C through the decision to an entry's state
+     - 66
+     - -263.8
    * - ``u_ingress``
-     - 42,171
-     - 5,346
+     - 55,843
+     - 6,895
      - stage C's park through the mover's park ready to a slot's state
      - 59
-     - -5.0
-   * - ``u_tagdir/u_evict``
-     - 31,443
-     - 4,634
-     - stage C to the eviction buffer
-     - 59
-     - -89.4
+     - -148.0
    * - ``u_tagdir/u_landing``
-     - 1,391
-     - 2,106
+     - 2,437
+     - 2,484
      - stage C through the decision to a macro's read enable
      - 48
-     - -53.1
+     - -128.2
+   * - ``u_data``
+     - 51,194
+     - 811,553
+     - stage C through the decision to a row's input register
+     - 59
+     - -127.9
    * - ``u_tagdir/u_pipe`` (``u_engine``)
-     - 78,981 (40,915)
-     - 12,182 (6,519)
+     - 78,158 (40,060)
+     - 11,960 (6,287)
      - stage C to a lane E register
-     - 57
-     - -28.7
-   * - ``u_tagdir/u_tracker``
-     - 21,879
-     - 2,950
-     - stage C to a tracker entry
-     - 53
-     - +25.9
+     - 56
+     - -101.5
    * - ``u_tagdir/u_egress``
-     - 29,973
-     - 4,310
+     - 29,999
+     - 4,314
      - stage C to the home queue
      - 56
-     - +50.1
+     - -25.2
    * - ``u_heat``
-     - 50,883
-     - 9,624
+     - 51,357
+     - 9,685
      - the remap unit to the counters
-     - 21
-     - +43.2
-   * - ``u_remap``
-     - 20,179
-     - 6,825
-     - a tracker entry through the scheduler to a forward table macro
-     - 43
-     - +224.9
-   * - ``u_tagdir/u_fill``
-     - 18,144
-     - 2,391
-     - stage C to a fill buffer entry
+     - 20
+     - +23.5
+   * - ``u_tagdir/u_evict``
+     - 31,954
+     - 4,699
+     - stage C to the allocation register
      - 49
-     - +311.1
+     - +263.6
    * - ``u_tagdir/u_pipe/u_readout``
-     - 4,659
+     - 4,664
      - 896
      - stage C to a stage D register
      - 48
-     - +363.9
-   * - ``u_mshr``
-     - 29,726
-     - 5,917
-     - a tracker entry through the scheduler and the remap unit into the
-       MSHR
-     - 48
-     - +454.7
-   * - ``u_tagdir/u_pipe/u_sched``
-     - 885
-     - 122
-     - a tracker entry through the tracker's operation pick to the stage
-       B registers
-     - 41
-     - +657.5
+     - +288.8
+   * - ``u_tagdir/u_fill``
+     - 17,991
+     - 2,384
+     - stage C to a fill buffer entry
+     - 44
+     - +359.4
+   * - ``u_tagdir/u_array``
+     - 98,128
+     - 78,866
+     - a register of the readout to a tag macro's write data
+     - 46
+     - +374.5
    * - ``u_place``
-     - 1,573
-     - 175
+     - 1,585
+     - 177
      - ``load_vector`` in
-     - 27
-     - +697.9
+     - 26
+     - +619.4
+   * - ``u_mshr``
+     - 29,384
+     - 5,885
+     - the request slots to the MSHR's miss queue
+     - 38
+     - +628.6
+   * - ``u_remap``
+     - 19,842
+     - 6,793
+     - a register of the remap unit to another
+     - 36
+     - +811.4
    * - ``u_mig``
-     - 30,668
-     - 4,419
+     - 30,737
+     - 4,426
      - ``m_ring_mig_ready`` in
      - 19
-     - +958.8
+     - +971.8
+   * - ``u_tagdir/u_pipe/u_sched``
+     - 885
+     - 128
+     - the tag array to the stage A pick
+     - 25
+     - +1,281.5
    * - ``u_tagdir/u_pipe/u_victim``, ``u_decide``
-     - 3,217, 4,905
-     - 358, 474
+     - 3,216, 4,974
+     - 357, 481
      - no register
      -
      -
 
-Three kinds of path fail. The first starts at a tracker entry and runs
-through the tracker's operation pick into the stage A pick, lane E's pick
-in the engine and the tag array's drain choice. The second starts at a
-stage C register and runs through the victim choice and the decision into
-the units that take a stage C outcome. The third is the line mover's own
-path from an engine answer to its operation builder. In a run with
-hierarchy abc maps each module alone, so a net that fans out into other
-modules gets no buffer tree. Such nets account for 866 ps of the line
-mover's path (two gates of 428 ps and 438 ps) and for 422 ps of the path
-into the landing buffer, where one ``AND2x2`` in the pipe drives the read
-enables of 48 macros, and layout will buffer them.
+Two kinds of path still fail. The first starts at a stage C register and
+runs through the victim choice and the decision into the units that take a
+stage C outcome. The pipe's ``go`` is ready about 2,160 ps after the clock,
+so every unit that takes it has about 300 ps for its own logic. The second
+is the line mover's own path from an engine answer to its operation
+builder. In a run with hierarchy abc maps each module alone, so a net that
+fans out into other modules gets no buffer tree, and layout will buffer
+such nets.
 
 Bank long paths
 ---------------
@@ -512,6 +491,25 @@ hit at zero load.
    stage C free, so a slot or the repair register waiting for that entry
    wakes one cycle later. A completion ack still retires its entry in the
    same cycle.
+#. The tracker chooses the entry it offers for a pass a cycle ahead into a
+   candidate register, as the fill buffer does, and reads the offered
+   entry's state and fields through the registered index. The choice is
+   made from the entry states of the next cycle, leaving out the command
+   of stage C, so an entry that acks or landed data make ready is offered
+   in its first ready cycle. A replayed pass, which the command makes ready,
+   is offered one cycle later than before.
+#. The tracker searches its record store at B for both values of
+   ``cmd_valid``, which comes late from the stage C decision, and picks
+   one result at the registers. A line has one record at most, so the slot
+   found is the OR of the hit indexes (``a_store_search_current`` of
+   zl2_tracker_checker compares it with a search at C).
+#. zl2_evict registers the allocation of stage C and writes the entry one
+   cycle later. Meanwhile the free choice, the line lookup, ``busy`` and
+   ``lock_busy`` count the registered victim as if it were in its entry.
+   An eviction starts its inverse lookup and its snoops one cycle later.
+#. zl2_bank_csr registers every event before counting it, so a counter
+   takes an event one cycle later. The lane-E ECC events of zl2_data have
+   their own outputs and are added to the demand events, so none is lost.
 
 Counter, MSHR, remap and tracker paths
 --------------------------------------
@@ -555,10 +553,10 @@ Cluster stop with its endpoints
 -------------------------------
 
 ``syn/time_cluster.sh`` links cluster stop 1 with the agent and the two
-banks, and ``make synth`` runs it after the units. The figures below are
-from the run on commit 6d58f23 (Results). The last row comes from a run of
-the script by hand (``BUILD_DIR=build/synth/full bash syn/time_cluster.sh``)
-on the same netlists. The wrapper leaves open the bank ports for the
+banks, and ``make synth`` runs it after the units. The figures below come
+from the netlists of an earlier version (the ring row of Results). The last
+row comes from a run of the script by hand (``BUILD_DIR=build/synth/full
+bash syn/time_cluster.sh``) on the same netlists. The wrapper leaves open the bank ports for the
 migration arbiter, the load and proximity exchange, pins, page queries and
 access events.
 They run to chip-level blocks and never to the stop, so their paths are
@@ -715,34 +713,29 @@ period. The figures are in Results.
 Worst paths
 -----------
 
-The paths below fail in ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1`` on
-commit e798e34, one per endpoint unit. The bank came to 626,005 cells and
-fails by 463.2 ps (TNS -3,991,897 ps), against 893.1 ps on commit ffe86f8.
+The bank row of Results (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``)
+fails by 446.9 ps, TNS -966,636 ps. That run was made before the access
+events (``m_acc_*``) left the bank from registers, and its worst path ran
+from stage C through the decision to ``m_acc_valid``, 48 cells, arriving at
+2,196.9 ps against the 1,750 ps that the output delay leaves. At that
+arrival the register has about +278 ps (an estimate from the same
+netlist), but the bank has not been synthesized again since. The paths that
+remain, one per endpoint unit, are in Bank stages:
 
-* -463.2 ps, 64 cells: a tracker entry through the tracker's operation
-  pick (``u_op_arb``, 1,373 ps), the stage A pick and lane E's pick in the
-  engine to a tag macro's write data.
-* -378.6 ps, 38 cells: an engine answer through the mover's window and line
-  table to its operation builder, with 866 ps in two unbuffered nets.
-* -183.1 ps, 62 cells: stage C through the decision to a data row's input
-  register. In zl2_data the read valid passed the scrub's sub-bank check
-  into the write enable, which the row's data registers took through a
-  buffer tree. zl2_data has changed since, and the read valid now takes
-  274 ps less inside it (Timing fixes).
-* -89.4 ps, 59 cells: stage C to the eviction buffer.
-* -53.1 ps, 48 cells: stage C to a read enable of the landing buffer's
-  macros, 422 ps of it in the unbuffered net.
-* -28.7 ps, 57 cells: stage C to a register of lane E.
-* -5.0 ps, 59 cells: stage C's park through the mover's park ready to a
-  slot's state.
+* -326.6 ps, 38 cells: an engine answer through the mover's window and line
+  table to its operation builder, inside zl2_mig_xfer.
+* -263.8 ps, 66 cells: stage C through the decision and ``go`` to the
+  state register of a tracker entry, which ``cmd_valid`` writes.
+* -148.0 ps, 59 cells: stage C's park through the bank's park arbitration
+  (``park_ready && !park_valid``) to a slot's state in zl2_bank_ingress.
+* -128.2 ps and -127.9 ps: stage C through the decision to the landing
+  buffer's read enables and to a data row's input register.
+* -101.5 ps and -25.2 ps: stage C to a lane E register and to the home
+  queue of the egress.
 
-The paths from the mover's lock flag and the park room are gone. The
-request slots offer their slot from a register, so the MSHR (+454.7 ps),
-the remap tables (+224.9 ps) and the stage B registers (+657.5 ps) now pass.
-The slot states take the slot action of stage C from a register and the
-park hand-over last. The tracker's operation pick now takes the place of
-the slots' pick. Its operation could be offered from a candidate register
-as the fill buffer and the request slots do.
+The tracker's pass offer, its record store search and the eviction
+buffer's allocation pass (Bank long paths), and the tag array's worst path
+now starts at a register of the readout.
 
 Outside the bank, mem passes on its own at +337.2 ps and the agent by
 5.0 ps (Results).
@@ -794,13 +787,12 @@ come at the end of stage C. Three changes move these paths onto flops:
    room check is the same.
 
 No demand operation takes a cycle more for these changes, and the local
-read hit keeps its latency (dv/unit/bank, zero_load_latency, passed on
-commit 7e5009c). The same-set rule holds, because each lane's victim choice
+read hit keeps its latency (dv/unit/bank, zero_load_latency). The same-set rule holds, because each lane's victim choice
 skips every busy and reserved way. ``a_fill_skips_reserved``
 (zl2_mig_lock_checker) rebuilds the mover's table at C from the lookup at B and the way that
 an answer at F added, and checks that the lookup's set is the set at C.
 
-``make synth-unit UNIT=zl2_tagdir_pipe`` on commit 7e5009c fails by
+``make synth-unit UNIT=zl2_tagdir_pipe`` on an earlier version fails by
 159.8 ps (TNS -5,569.5 ps, 82,383 cells, 12,299 square microns). abc's result
 for this unit moves by tens of picoseconds between runs, so we timed the
 worst path of each kind in its netlist with ``report_checks -from`` and
@@ -833,8 +825,8 @@ tracker, but the unit times it as an input with 750 ps outside, so its
 path through the victim choice and the victim entry to ``ev_alloc_tag``
 and ``ev_alloc_sharers`` has only 1000 ps. Moving the register from the
 tracker into zl2_tagdir_pipe would give that path the 1750 ps of a
-register to an output. On commit fc627a4 a register to ``ev_alloc_tag``
-had +17.4 ps, so the margin would still be thin. The tracker would then send its combinational lookup
+register to an output. On an earlier version a register to
+``ev_alloc_tag`` had +17.4 ps, so the margin would still be thin. The tracker would then send its combinational lookup
 of ``busy_set``, and the pipe would add the command of the same cycle
 itself. That change has not been made. ``event_local_hit`` misses by 2.1
 ps from a register through the decision.
@@ -1175,7 +1167,8 @@ Not run
 
 None of the ``make synth`` figures include wires or a buffered reset. mem,
 csr and top have not been run by ``make synth`` since its first full run,
-and the cluster stop was last timed on commit 6d58f23 (Results). The units
+and the cluster stop was last timed on an earlier version (Cluster stop
+with its endpoints). The units
 of ``make pnr`` that have not been through the flow are listed in Known
 issues. The whole zl2_top netlist has not been simulated (Layout, the
 paragraph after ``make netlist``).

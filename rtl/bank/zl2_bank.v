@@ -1314,10 +1314,28 @@ module zl2_bank #(
     end
   end
 
-  assign m_acc_valid = acc_valid;
-  assign m_acc_cpn   = acc_cpn;
-  assign m_acc_core  = acc_core;
-  assign m_acc_hit   = acc_hit;
+  // Access events leave from registers, because acc_valid comes at the end
+  // of stage C
+  reg acc_valid_reg;
+  reg [CPN_W-1:0] acc_cpn_reg;
+  reg [CORE_W-1:0] acc_core_reg;
+  reg acc_hit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_valid_reg <= 1'b0;
+    end else begin
+      acc_valid_reg <= acc_valid;
+    end
+    acc_cpn_reg <= acc_cpn;
+    acc_core_reg <= acc_core;
+    acc_hit_reg <= acc_hit;
+  end
+
+  assign m_acc_valid = acc_valid_reg;
+  assign m_acc_cpn = acc_cpn_reg;
+  assign m_acc_core = acc_core_reg;
+  assign m_acc_hit = acc_hit_reg;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;
