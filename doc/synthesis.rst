@@ -508,7 +508,8 @@ hit at zero load.
    ``lock_busy`` count the registered victim as if it were in its entry.
    An eviction starts its inverse lookup and its snoops one cycle later.
 #. zl2_bank_csr registers every event before counting it, so a counter
-   takes an event one cycle later. The lane-E ECC events of zl2_data have
+   takes an event one cycle later, and zl2_bank sends the access events
+   (``m_acc_*``) from registers. The lane-E ECC events of zl2_data have
    their own outputs and are added to the demand events, so none is lost.
 
 Counter, MSHR, remap and tracker paths

@@ -850,12 +850,12 @@ module zl2_tracker #(
         end else begin
           cmd_hit = held_hit && !(drain_with_cmd && drain_pick == k[TRK_W-1:0]);
         end
-        idle_any = idle_any || idle_hit;
-        cmd_any = cmd_any || cmd_hit;
+        idle_any  = idle_any || idle_hit;
+        cmd_any   = cmd_any || cmd_hit;
         idle_slot = idle_slot | (k[TRK_W-1:0] & {TRK_W{idle_hit}});
-        cmd_slot = cmd_slot | (k[TRK_W-1:0] & {TRK_W{cmd_hit}});
+        cmd_slot  = cmd_slot | (k[TRK_W-1:0] & {TRK_W{cmd_hit}});
       end
-      store_hit_next[p] = cmd_valid ? cmd_any : idle_any;
+      store_hit_next[p]  = cmd_valid ? cmd_any : idle_any;
       store_slot_next[p] = cmd_valid ? cmd_slot : idle_slot;
     end
   end
