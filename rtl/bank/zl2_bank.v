@@ -440,7 +440,7 @@ module zl2_bank #(
   wire [WAY_W-1:0] le_rd_way;
   wire le_rd_poisoned;
   // Lane E answers at fixed stages, and its corrections are counted from
-  // m_ecc_corrected
+  // m_le_ecc_corrected
   // verilator lint_off UNUSEDSIGNAL
   wire le_rd_rsp_valid;
   wire le_rd_rsp_corrected;
@@ -457,6 +457,8 @@ module zl2_bank #(
   wire pick_hold = scrub_pending || lk_hold;
   wire ecc_corrected;
   wire ecc_uncorrectable;
+  wire le_ecc_corrected;
+  wire le_ecc_uncorrectable;
 
   zl2_data #(
       .NUM_BANKS(NUM_BANKS),
@@ -492,7 +494,9 @@ module zl2_bank #(
       .scrub_enable(cfg_ctrl[CTRL_SCRUB_BIT]),
       .scrub_pending(scrub_pending),
       .m_ecc_corrected(ecc_corrected),
-      .m_ecc_uncorrectable(ecc_uncorrectable)
+      .m_ecc_uncorrectable(ecc_uncorrectable),
+      .m_le_ecc_corrected(le_ecc_corrected),
+      .m_le_ecc_uncorrectable(le_ecc_uncorrectable)
   );
 
   // MSHR, fed from the ingress slots and from the tag block's home queue
@@ -1269,6 +1273,8 @@ module zl2_bank #(
       .event_miss(event_miss),
       .event_ecc_corrected(ecc_corrected),
       .event_ecc_uncorrectable(ecc_uncorrectable),
+      .event_le_ecc_corrected(le_ecc_corrected),
+      .event_le_ecc_uncorrectable(le_ecc_uncorrectable),
       .event_tag_parity(event_parity),
       .event_remap_parity(remap_err_valid),
       .event_migration(event_migration),
@@ -1311,10 +1317,28 @@ module zl2_bank #(
     end
   end
 
-  assign m_acc_valid = acc_valid;
-  assign m_acc_cpn   = acc_cpn;
-  assign m_acc_core  = acc_core;
-  assign m_acc_hit   = acc_hit;
+  // Access events leave from registers, because acc_valid comes at the end
+  // of stage C
+  reg acc_valid_reg;
+  reg [CPN_W-1:0] acc_cpn_reg;
+  reg [CORE_W-1:0] acc_core_reg;
+  reg acc_hit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_valid_reg <= 1'b0;
+    end else begin
+      acc_valid_reg <= acc_valid;
+    end
+    acc_cpn_reg <= acc_cpn;
+    acc_core_reg <= acc_core;
+    acc_hit_reg <= acc_hit;
+  end
+
+  assign m_acc_valid = acc_valid_reg;
+  assign m_acc_cpn = acc_cpn_reg;
+  assign m_acc_core = acc_core_reg;
+  assign m_acc_hit = acc_hit_reg;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;
