@@ -117,15 +117,18 @@ Targets
        the remaining six, was stopped after 29 minutes with 53 of the test
        entries done, so that the session could land.
    * - 400 MHz for the whole bank
-     - Fails by 452.5 ps (``make synth SYNTH_UNITS=bank``, TNS -3,326,796
-       ps), from stage C through the maintenance decision to the event
-       counters of zl2_bank_csr. The worst endpoints of the other units are
-       the tag array (-415.3), the tracker with its record store (-341.9),
-       the eviction buffer (-170.9), the request slots (-148.0), zl2_data
-       (-136.6), the landing buffer (-128.2), the tag pipe (-101.5) and the
-       egress (-25.2), each on a path from stage C. The figures in
-       doc/synthesis.rst (Worst paths) are of the run before the record
-       store, the ordered wake and the data and landing changes.
+     - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
+       at ``m_acc_valid``, which now leaves from a register and has not been
+       synthesized since. Then the line mover (-326.6), a tracker entry's
+       state (-263.8), the request slots (-148.0), the landing buffer
+       (-128.2), zl2_data (-127.9), lane E of the tag pipe (-101.5) and the
+       egress (-25.2), all but the line mover on paths from stage C, whose
+       ``go`` is ready about 2,160 ps after the clock. Only a register after
+       stage C would move all of them, and it adds a cycle to every answer.
+   * - store-slot retires
+     - zl2_tracker retires store slot k into the same vector as tracker
+       entry k, so a request waiting on entry k also wakes when slot k's
+       record leaves, and waits again.
    * - 400 MHz for the migration arbiter
      - Fails by 464.5 ps on its own at the full-build parameters (``make
        synth-unit UNIT=zl2_mig_arb``), from a bank's permit request at the
@@ -202,14 +205,6 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_weak_ecc_lanes_dense
-     - Strict expected failure. While bank 0 streamed 48 lines with
-       single-bit errors and answered 48 demand reads of lines with
-       single-bit errors, BANK_ECC_CORRECTED rose by 94 instead of 96
-       (``make test``), and a read of every line afterwards found no error
-       left. Lane E's ECC
-       events join the counts through a two-bit saturating count, so some
-       are lost beside demand corrections in most cycles.
    * - test_weak_setway_reserved
      - Strict expected failure. A flush by set and way of the way that the
        destination reserved for an arriving line is written during the
@@ -239,11 +234,6 @@ Weaknesses found
        direction's 64 lines take about 320 cycles instead of 96. The share
        has been measured at 4 banks only (at least 0.774), so more DAT on the
        path can still stretch the lock.
-   * - lane-E ECC counts
-     - The ECC events of lane-E reads join the bank's corrected and
-       uncorrectable counts through a two-bit saturating count, so some are
-       lost under demand ECC events in most cycles (Failing tests,
-       test_weak_ecc_lanes_dense). The error log loses none.
    * - exchange without a reserved way
      - An EOP_EXCHANGE whose own line left the set after the scan places the
        carried line in way 0, so a later install of the same swap that
@@ -260,11 +250,6 @@ Weaknesses found
        stays busy delays the start of its next swap, which meanwhile holds
        its permit and reservations. No request waits for it, and no
        top-level test measures it.
-   * - record store timing
-     - zl2_tracker with the store passes alone at +56.0 ps, but the bank has
-       not been synthesized with it, so the fill's entry choice and the
-       store's hit at stage C are not timed through the decision. The bank
-       result of doc/synthesis.rst is of the design without the store.
    * - record store in the proofs
      - The tag block and pipeline proofs take the store's lookup, its free
        and reserved slots and the fill's entry as free inputs, and the line

@@ -20,10 +20,6 @@ def test_weak_ecc_lanes():
     run_cases("weak_ecc_lanes", "b4_64k", MODULE, ["test_ecc_lanes_same_cycles"], seed=161)
 
 
-# Lane E's ECC events join the bank's counts through a two-bit saturating count (Known issues,
-# Failing tests)
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="corrections of lane E are lost from BANK_ECC_CORRECTED beside a burst of demand ones")
 def test_weak_ecc_lanes_dense():
     run_cases("weak_ecc_lanes_dense", "b4_64k", MODULE, ["test_ecc_lanes_dense"], seed=161)
 
