@@ -1151,6 +1151,21 @@ at both ends in the SDC so that the two units always take the same figure:
    * - ``fill_unexpected`` of zl2_agent_lookup
      - 2400
      - read only by the agent's bound checker
+   * - ``wb_core`` and ``wb_txn`` of zl2_tracker, ``wr_beat``, ``wr_core``
+       and ``wr_snoop`` of zl2_bank_landing
+     - 250
+     - header fields of the tag block's data register, through a field
+       select and the op compare alone
+   * - ``wb_match`` and ``wb_index`` of zl2_tracker
+     - 800
+     - the tracker's writeback lookup, a compare against every entry, which
+       has 450 ps after the allowance
+   * - ``wr_valid`` and ``wr_index`` of zl2_bank_landing
+     - 850
+     - the lookup's match through the tag block's route select (two gates,
+       50 ps). The landing buffer then has 300 ps until its completion
+       (``done_*``) settles at the half split, where the tracker and the
+       fill buffer take it
 
 Layout figures
 ~~~~~~~~~~~~~~

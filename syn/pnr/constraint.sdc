@@ -101,6 +101,10 @@ set internal_links {
     zl2_agent_remap install_cpn}}
   {900 {zl2_agent_lookup install_hold}}
   {2400 {zl2_agent_lookup fill_unexpected}}
+  {250 {zl2_tracker wb_core zl2_tracker wb_txn zl2_bank_landing wr_beat zl2_bank_landing wr_core
+    zl2_bank_landing wr_snoop}}
+  {800 {zl2_tracker wb_match zl2_tracker wb_index}}
+  {850 {zl2_bank_landing wr_valid zl2_bank_landing wr_index}}
 }
 
 # Reasons, in the order of the classes above:
@@ -154,6 +158,15 @@ set internal_links {
 #   cycle.
 # - fill_unexpected is read only by the agent's bound checker, so it may
 #   settle at the end of the cycle.
+# - A data flit is landed and completed in the cycle after the tag block's
+#   data register. Its header fields (core, transaction, beat and snoop
+#   kind) leave the register through a field select and the op compare
+#   alone (250). The tracker's writeback lookup compares them with every
+#   entry and must answer by 800, 450 ps after the allowance. The match
+#   goes through the tag block's route select, two gates that we give
+#   50 ps, so the landing write arrives at 850. The landing buffer then has
+#   300 ps for its completion, which must settle at the half split, where
+#   the tracker and the fill buffer take it.
 
 proc delay_class {name} {
   global port_classes internal_arrival internal_links link_wire
