@@ -132,10 +132,6 @@ Targets
        violation but failed setup by 365.2 ps and hold by 2.7 ps, and its
        third stopped in clock tree synthesis at the flow's limit of hold
        buffers on 1,024 macro data pins (``make pnr``).
-   * - layout of csr
-     - Its passing layout is of the RTL before the bridges reported a count
-       of error events and before zl2_csr_error summed them over two cycles.
-       It has not been laid out since.
    * - layout of tracker
      - Not met. It was laid out only under the earlier port budgets, and its
        RTL is being changed, so it needs a layout on the changed RTL. Timed
@@ -312,7 +308,7 @@ Weaknesses found
        a few widths (IRQ, error and MAINT_ADDR) in two modules.
    * - layout margins
      - The agent passes 2.5 ns with 5.0 ps to spare before placement, and
-       csr holds with +4.0 ps after layout.
+       csr holds with +2.6 ps after layout.
    * - port budgets inside a bank or an agent
      - A link between two units is split in half unless the SDC gives it an
        arrival of its own, and no timing of the assembled bank or agent
