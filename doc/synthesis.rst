@@ -1148,7 +1148,9 @@ at both ends in the SDC so that the two units always take the same figure:
    * - ``install_hold`` into zl2_agent_lookup
      - 900
      - the lookups turn it into ``install_valid`` in the same cycle
-   * - ``fill_unexpected`` of zl2_agent_lookup
+   * - the unexpected-event and overflow flags of the agent units
+       (``fill_unexpected``, ``slot_overflow``, ``event_unexpected`` and
+       the like)
      - 2400
      - read only by the agent's bound checker
    * - ``wb_core`` and ``wb_txn`` of zl2_tracker, ``wr_beat``, ``wr_core``
@@ -1166,6 +1168,17 @@ at both ends in the SDC so that the two units always take the same figure:
        50 ps). The landing buffer then has 300 ps until its completion
        (``done_*``) settles at the half split, where the tracker and the
        fill buffer take it
+   * - ``data_tracker`` of zl2_agent_snoop
+     - 750
+     - the cluster port's write-data ID, which the L1 drives at 750 like the
+       rest of the port
+   * - ``data_dst``, ``data_core``, ``data_txn``, ``data_addr`` and
+       ``data_cpn`` of zl2_agent_snoop
+     - 1100
+     - the header of a snoop answer's write data, read from the snoop
+       unit's tracker table. The agent's flit select (50 ps) takes it into
+       the data injection flit, which must settle at 1250. The snoop unit
+       has 250 ps for the read, which is too little (Known issues)
 
 Layout figures
 ~~~~~~~~~~~~~~

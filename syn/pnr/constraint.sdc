@@ -100,11 +100,16 @@ set internal_links {
     zl2_agent_lookup install_cpn zl2_agent_remap install_core zl2_agent_remap install_page
     zl2_agent_remap install_cpn}}
   {900 {zl2_agent_lookup install_hold}}
-  {2400 {zl2_agent_lookup fill_unexpected}}
+  {2400 {zl2_agent_lookup fill_unexpected zl2_agent_snoop slot_overflow zl2_agent_snoop answer_unexpected
+    zl2_agent_table event_unexpected zl2_agent_table data_unexpected zl2_agent_table writeback_unexpected
+    zl2_agent_table credit_overflow zl2_agent_rdata beat_unexpected zl2_agent_rdata buffer_overflow}}
   {250 {zl2_tracker wb_core zl2_tracker wb_txn zl2_bank_landing wr_beat zl2_bank_landing wr_core
     zl2_bank_landing wr_snoop}}
   {800 {zl2_tracker wb_match zl2_tracker wb_index}}
   {850 {zl2_bank_landing wr_valid zl2_bank_landing wr_index}}
+  {750 {zl2_agent_snoop data_tracker}}
+  {1100 {zl2_agent_snoop data_dst zl2_agent_snoop data_core zl2_agent_snoop data_txn
+    zl2_agent_snoop data_addr zl2_agent_snoop data_cpn}}
 }
 
 # Reasons, in the order of the classes above:
@@ -156,8 +161,8 @@ set internal_links {
 #   zl2_agent compares its core with a retried lookup's core to make
 #   install_hold, which the lookups turn into install_valid in the same
 #   cycle.
-# - fill_unexpected is read only by the agent's bound checker, so it may
-#   settle at the end of the cycle.
+# - The agent units' unexpected-event and overflow flags are read only by
+#   the agent's bound checker, so they may settle at the end of the cycle.
 # - A data flit is landed and completed in the cycle after the tag block's
 #   data register. Its header fields (core, transaction, beat and snoop
 #   kind) leave the register through a field select and the op compare
@@ -167,6 +172,12 @@ set internal_links {
 #   50 ps, so the landing write arrives at 850. The landing buffer then has
 #   300 ps for its completion, which must settle at the half split, where
 #   the tracker and the fill buffer take it.
+# - The header of a snoop answer's write data is read from the snoop unit's
+#   tracker table by the cluster port's write-data ID (data_tracker), which
+#   the L1 drives at 750 like the rest of the port. The agent's flit select
+#   takes the header into the data injection flit, which must settle at
+#   1250, so the read must end by 1100 to leave 50 ps for the select after
+#   the allowance. That leaves the snoop unit 250 ps for the table read.
 
 proc delay_class {name} {
   global port_classes internal_arrival internal_links link_wire
