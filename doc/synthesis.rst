@@ -1168,6 +1168,19 @@ at both ends in the SDC so that the two units always take the same figure:
        50 ps). The landing buffer then has 300 ps until its completion
        (``done_*``) settles at the half split, where the tracker and the
        fill buffer take it
+   * - ``s_read_line`` of zl2_mem_write_control
+     - 400
+     - the head of the bridge's read queue, a read of the queue's flops
+   * - ``m_read_hold`` of zl2_mem_write_control
+     - 1800
+     - the compare of the read queue head with every write slot. It gates
+       the bridge's read issue, which has 600 ps after the allowance for the
+       loads that it enables
+   * - ``m_write_error`` and ``m_write_error_addr`` of
+       zl2_mem_write_control
+     - 2000
+     - the AXI write response with its slot's address, which the bridge
+       only registers for the error report
    * - ``data_tracker`` of zl2_agent_snoop
      - 750
      - the cluster port's write-data ID, which the L1 drives at 750 like the

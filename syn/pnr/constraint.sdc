@@ -107,6 +107,9 @@ set internal_links {
     zl2_bank_landing wr_snoop}}
   {800 {zl2_tracker wb_match zl2_tracker wb_index}}
   {850 {zl2_bank_landing wr_valid zl2_bank_landing wr_index}}
+  {400 {zl2_mem_write_control s_read_line}}
+  {1800 {zl2_mem_write_control m_read_hold}}
+  {2000 {zl2_mem_write_control m_write_error zl2_mem_write_control m_write_error_addr}}
   {750 {zl2_agent_snoop data_tracker}}
   {1100 {zl2_agent_snoop data_dst zl2_agent_snoop data_core zl2_agent_snoop data_txn
     zl2_agent_snoop data_addr zl2_agent_snoop data_cpn}}
@@ -172,6 +175,14 @@ set internal_links {
 #   50 ps, so the landing write arrives at 850. The landing buffer then has
 #   300 ps for its completion, which must settle at the half split, where
 #   the tracker and the fill buffer take it.
+# - The bridge's read queue head (s_read_line) is a read of the queue's
+#   flops, and the write path compares it with every write slot to make
+#   m_read_hold, which gates the read issue and the loads it enables in the
+#   bridge. We give the head 400 ps, the bridge 600 ps after the allowance
+#   for the issue, and the compare the rest.
+# - A write error (m_write_error and its address) is the AXI write response
+#   with its ID's slot address, and the bridge only registers it for the
+#   error report, so it may settle at 2000.
 # - The header of a snoop answer's write data is read from the snoop unit's
 #   tracker table by the cluster port's write-data ID (data_tracker), which
 #   the L1 drives at 750 like the rest of the port. The agent's flit select
