@@ -54,6 +54,7 @@ help:
 	@echo "make mutants     fault injection runs for the enabled units"
 	@echo "make synth       synthesis and timing of every unique module of the full build"
 	@echo "make pnr         layout of the make pnr build, unit by unit (UNIT=<unit> for one)"
+	@echo "make pnr-timing  worst setup paths of the make pnr units before placement (UNIT=<unit> for one)"
 	@echo "make netlist     reset-from-X check of the make pnr netlists in Icarus (after make pnr)"
 	@echo "make perf-migration  local share of L2 hits with and without migration (migration build)"
 	@echo "make synth-unit  UNIT=<module>: synthesis and timing of one module at full-build parameters"
@@ -179,6 +180,32 @@ pnr:
 	    >$(PNR_DIR)/$$unit/corners.log 2>&1 || status=1; \
 	  $(PYTHON) syn/pnr/report.py $(PNR_DIR)/$$unit >$(PNR_DIR)/$$unit/summary.txt || status=1; \
 	  cat $(PNR_DIR)/$$unit/summary.txt; \
+	done; exit $$status
+
+# Worst setup paths of the make pnr units before placement, on the netlist
+# of the flow's synthesis, into synth_timing.txt in each unit's folder. It
+# fails on a negative slack or a report without its slack line.
+.PHONY: pnr-timing
+
+pnr-timing:
+	@test -d "$(FLOW_HOME)" || { echo "pnr-timing: FLOW_HOME does not point at the OpenROAD flow" >&2; exit 1; }
+	@status=0; for unit in $(PNR_UNIT); do \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$$unit WORK_HOME=$(PNR_DIR)/$$unit"; \
+	  report=$(PNR_DIR)/$$unit/reports/asap7/$$unit/base/zl2_synth_timing.rpt; \
+	  rm -f $$report; \
+	  MAKEFLAGS= TMPDIR=/tmp nice -n $(PNR_NICE) $$flow synth >$(PNR_DIR)/$$unit/flow.log 2>&1 && \
+	  MAKEFLAGS= nice -n $(PNR_NICE) $$flow RUN_SCRIPT=$(abspath syn/pnr/synth_timing.tcl) \
+	    RUN_LOG_NAME_STEM=zl2_synth_timing run >$(PNR_DIR)/$$unit/synth_timing.log 2>&1 || status=1; \
+	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $(PNR_DIR)/$$unit/reports/asap7/$$unit/base/synth_stat.txt 2>/dev/null); \
+	  slack=$$(sed -n 's/^worst slack max \(-\{0,1\}[0-9.]*\)$$/\1/p' $$report 2>/dev/null); \
+	  if [ -z "$$slack" ] || [ -z "$$cells" ]; then \
+	    echo "$$unit: no cell count or worst slack, see $(PNR_DIR)/$$unit/synth_timing.log" | tee $(PNR_DIR)/$$unit/synth_timing.txt; \
+	    status=1; continue; \
+	  fi; \
+	  { echo "$$unit: $$cells cells, worst setup slack $$slack ps before placement"; \
+	    sed -n '/^Endpoint  *Delay  *Delay  *Slack/,/^$$/p' $$report; } | tee $(PNR_DIR)/$$unit/synth_timing.txt; \
+	  case $$slack in -*) status=1;; esac; \
 	done; exit $$status
 
 # Netlist checks in Icarus on the make pnr netlists (build/pnr), outside CI,

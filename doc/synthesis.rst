@@ -959,6 +959,14 @@ missing corner or an unparsed line, and the target fails on an unrouted net,
 a DRC violation or a negative slack. ``python3 syn/pnr/report.py
 build/pnr/<unit> ...`` prints the table of any units run so far.
 
+``make pnr-timing`` (``UNIT`` as for ``make pnr``) runs the flow's
+synthesis of each unit and times its netlist before placement, with ideal
+clocks and no wires, under the same SDC (``syn/pnr/synth_timing.tcl``). It
+writes the worst setup slack and the 20 worst endpoints to
+``build/pnr/<unit>/synth_timing.txt`` and fails on a negative slack. A
+through path that cannot fit its ports' budgets shows there in minutes,
+before a layout of an hour or more.
+
 ``make netlist`` (``UNIT`` as for ``make pnr``) simulates each unit's
 synthesized netlist from its make pnr run in Icarus, with the platform's
 RVT cell models and our models of the fakeram7 and fakeregfile macros

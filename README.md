@@ -160,6 +160,7 @@ compile order, with rtl/include on the include path.
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 | `make perf-migration` | local share of L2 hits in the migration build, with and without migration |
 | `make pnr` | layout of the make pnr build on ASAP7, unit by unit (`UNIT=name` for one), outside CI |
+| `make pnr-timing` | worst setup paths of the make pnr units before placement, on the netlist of the flow's synthesis (`UNIT=name` for one), outside CI |
 | `make netlist` | reset-from-X check of the make pnr netlists in Icarus, after `make pnr`, outside CI |
 
 The test command is `make test`. It runs one pytest worker per core, hands
