@@ -1176,6 +1176,10 @@ at both ends in the SDC so that the two units always take the same figure:
        50 ps). The landing buffer then has 300 ps until its completion
        (``done_*``) settles at the half split, where the tracker and the
        fill buffer take it
+   * - ``fc_valid`` of zl2_mig into zl2_heat
+     - 300
+     - a decode of the swap engine's destination state and a sent flag,
+       which zl2_heat turns into ``pq_ready`` in the same cycle
    * - ``s_read_line`` of zl2_mem_write_control
      - 400
      - the head of the bridge's read queue, a read of the queue's flops

@@ -107,6 +107,7 @@ set internal_links {
     zl2_bank_landing wr_snoop}}
   {800 {zl2_tracker wb_match zl2_tracker wb_index}}
   {850 {zl2_bank_landing wr_valid zl2_bank_landing wr_index}}
+  {300 {zl2_mig fc_valid zl2_heat fc_valid}}
   {400 {zl2_mem_write_control s_read_line}}
   {1800 {zl2_mem_write_control m_read_hold}}
   {2000 {zl2_mem_write_control m_write_error zl2_mem_write_control m_write_error_addr}}
@@ -175,6 +176,9 @@ set internal_links {
 #   50 ps, so the landing write arrives at 850. The landing buffer then has
 #   300 ps for its completion, which must settle at the half split, where
 #   the tracker and the fill buffer take it.
+# - The swap engine's frame choice request (fc_valid) is a decode of its
+#   destination state and a sent flag, and the counters hold pq_ready low
+#   for it in the same cycle.
 # - The bridge's read queue head (s_read_line) is a read of the queue's
 #   flops, and the write path compares it with every write slot to make
 #   m_read_hold, which gates the read issue and the loads it enables in the
