@@ -136,5 +136,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# The flow repairs hold on the parasitics estimated before detailed routing,
+# and the routed parasitics took up to 3.2 ps more from some macro data pins
+# of bank_landing, so the repair keeps a margin.
+export HOLD_SLACK_MARGIN ?= 10
+
 # Threads per flow step, to share the machine
 export NUM_CORES ?= 2
