@@ -934,6 +934,13 @@ percent (25 percent for the units with RAM macros), placement density is
 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
 (GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads unless
 NUM_CORES in the environment says otherwise (``NUM_CORES=3 make pnr``).
+Hold is repaired to a margin of 10 ps (HOLD_SLACK_MARGIN), because the
+routed parasitics of bank_landing took up to 3.2 ps more from macro data
+pins than the estimate that the repair works on. The macros hold for
+50 ps, so nearly every macro data pin takes hold buffers, and
+``syn/pnr/hold_buffers.tcl`` raises the flow's limit of new buffers in
+clock tree synthesis and global routing from 20 to 60 percent of the
+cells.
 
 The flow refuses any inferred memory over 4,096 bits (SYNTH_MEMORY_MAX_BITS),
 because it expects such arrays to be RAM macros. Two flop arrays of the bank

@@ -140,6 +140,8 @@ export MACRO_PLACE_HALO = 2 2
 # and the routed parasitics took up to 3.2 ps more from some macro data pins
 # of bank_landing, so the repair keeps a margin.
 export HOLD_SLACK_MARGIN ?= 10
+export PRE_CTS_TCL = $(PNR_HOME)/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold_buffers.tcl
 
 # Threads per flow step, to share the machine
 export NUM_CORES ?= 2
