@@ -37,18 +37,36 @@ Features not built or not working
        operation but a replay still goes through lane E, one a cycle, so a
        one-bank swap of two full frames needs 192 picks of one port.
    * - bank units without a layout
-     - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
-       have no ``make pnr`` result, remap's layout was stopped in detail
-       routing, and tagdir_pipe, mig and mig_xfer are not units of ``make
-       pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
+     - mshr, remap, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data
+       have no ``make pnr`` result. heat (36,581 cells after the flow's
+       synthesis) met its budgets before placement with +758.6 ps (OpenSTA
+       on the flow's netlist under the present SDC) but has not been laid
+       out. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
    * - units too large for a layout
-     - The bridge's write path goes through ``make pnr`` as its slot control
-       (16,730 cells) and a write buffer RAM (21,548), neither laid out yet.
-       ring_data (72,780 cells) is still past the 60,000 cells that a 24 GiB
-       machine can lay out, ring_ctrl (21,426) has not run, tagdir_array
-       (99,897 cells after the flow's synthesis, with its write buffer of 12
-       entries) has no submodule to take its place, and the agent's units
-       other than agent_lookup have not been laid out.
+     - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
+       machine can lay out, and tagdir_array (99,897 cells after the flow's
+       synthesis, with its write buffer of 12 entries) has no submodule to
+       take its place. ring_ctrl (21,426 cells), the bridge's write buffer
+       RAM (mem_write_ram, 21,548) and the agent's rdata unit have not been
+       laid out.
+   * - agent units
+     - agent_snoop, agent_table and agent_remap fail their port budgets
+       before placement, on paths through the unit that the assembled agent
+       runs in one cycle, and none of them has been laid out. agent_snoop
+       (13,970 cells, ``make pnr-timing``) fails by 121.2 ps from
+       ``data_tracker`` through its tracker table to ``data_addr``. That
+       path carries the cluster port's write-data ID (750 ps) to the data
+       injection flit (1250 ps), and the table read alone takes 371 ps
+       before placement, so the 500 ps between the two classes do not hold
+       it with the wire allowances and the flit select. The figures of
+       agent_table and agent_remap were timed with OpenSTA on the flow's
+       netlist under the same SDC, before ``make pnr-timing`` existed.
+       agent_table (38,556 cells) fails by 790.7 ps from ``lookup_page`` to
+       ``lookup_issued`` and by 543.9 ps on the same write-data path
+       (``writeback_entry`` to ``writeback_addr``). agent_remap (43,210 cells) fails by 1,271.3 ps
+       from ``install_valid`` through the remap cache to ``lookup_cpn``,
+       and its lookup from ``lookup_page`` alone takes 1,104 ps. The agent
+       needs a register on these paths or budgets for the assembled agent.
    * - gate-level simulation
      - No top-level test has run on a netlist. The make pnr build comes to
        about 2.8 million cells, which Icarus would need about 28 GB to
@@ -127,11 +145,19 @@ Targets
        doc/synthesis.rst (Worst paths) are of the run before the record
        store, the ordered wake and the data and landing changes.
    * - layout of bank_landing
-     - Not met. It has not been laid out under the present port budgets.
-       Under the earlier ones its second run was routed with no DRC
-       violation but failed setup by 365.2 ps and hold by 2.7 ps, and its
-       third stopped in clock tree synthesis at the flow's limit of hold
-       buffers on 1,024 macro data pins (``make pnr``).
+     - Not met. Its layout under the present budgets was routed with no DRC
+       violation and setup slack of +67.3 ps at WC, but failed hold by
+       3.2 ps at BC, at two macro data pins and a macro read address, and by
+       0.5 ps at WC from ``wr_data`` into its stage flop, because the routed
+       parasitics differ from those the hold repair worked on. A run with
+       the hold margin of 10 ps met setup and hold after global routing
+       (1,935 hold buffers) and was stopped in detail routing when the
+       session's time was used up.
+   * - layout of mem_write_control
+     - Not met. Its layout met setup and hold after global routing, with the
+       read hold and write error links at their own arrivals, and was
+       stopped in detail routing when the session's time was used up. It
+       ran before the hold margin of 10 ps.
    * - layout of tracker
      - Not met. It was laid out only under the earlier port budgets, and its
        RTL is being changed, so it needs a layout on the changed RTL. Timed
@@ -140,7 +166,9 @@ Targets
        ``look_set`` through the entry compare to ``look_core`` and
        ``look_txn``. The port's request and answer share one cycle, so the
        half split leaves nothing for the compare, and the look links need
-       rows of their own in the SDC.
+       rows of their own in the SDC. Its writeback lookup now has its own rows
+       (``wb_core`` and ``wb_txn`` in at 250 ps, ``wb_match`` and
+       ``wb_index`` out by 800 ps), which its next layout must meet.
    * - layout of bank_ingress
      - Not met. Its layout under the present port budgets was stopped in
        detail routing, when the session's time was used up, with a worst
