@@ -132,15 +132,15 @@ same target as the make pnr row above.
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | | | | | | not met: stopped in detail routing, worst setup slack at WC -172.8 ps after global routing |
 | tracker | | | | | | not met: not laid out under these budgets |
-| bank_landing | 8,053 | 8,569 of 8,569 | 0 | +67.3 / +190.2 | -0.5 / -3.2 | not met: hold at two macro data pins and a data stage flop. A run with the hold margin of 10 ps was stopped in detail routing when the time was up, with no setup or hold violation after global routing |
+| bank_landing | 8,053 | 8,569 of 8,569 | 0 | +67.3 / +190.2 | -0.5 / -3.2 | not met: hold at three macro pins and a stage flop. A run with the hold margin of 10 ps was stopped in detail routing when the time was up, with no setup or hold violation after global routing |
 | mem_write_control | | | | | | not met: stopped in detail routing when the time was up, with no setup or hold violation after global routing |
 | agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
 | agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
 | agent_remap | | | | | | not met: not laid out, fails by 1,271.3 ps before placement |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup, fill_buffer, csr and
-bank_landing. The figures before placement come from `make pnr-timing`, and the
-units that fail there are in doc/known_issues.rst with their paths. place, maint,
+bank_landing. The figures before placement are timed on the netlist of the
+flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
 agent_lookup and fill_buffer ran before the hold margin of syn/pnr/config.mk.
 
 Every missed target and every entry of `make test-long` that has not run on
