@@ -144,15 +144,6 @@ Targets
        egress (-25.2), each on a path from stage C. The figures in
        doc/synthesis.rst (Worst paths) are of the run before the record
        store, the ordered wake and the data and landing changes.
-   * - layout of bank_landing
-     - Not met. Its layout under the present budgets was routed with no DRC
-       violation and setup slack of +67.3 ps at WC, but failed hold by
-       3.2 ps at BC, at two macro data pins and a macro read address, and by
-       0.5 ps at WC from ``wr_data`` into its stage flop, because the routed
-       parasitics differ from those the hold repair worked on. A run with
-       the hold margin of 10 ps met setup and hold after global routing
-       (1,935 hold buffers) and was stopped in detail routing when the
-       session's time was used up.
    * - layout of mem_write_control
      - Not met. Its layout met setup and hold after global routing, with the
        read hold and write error links at their own arrivals, and was

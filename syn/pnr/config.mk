@@ -137,8 +137,8 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # The flow repairs hold on the parasitics estimated before detailed routing,
-# and the routed parasitics took up to 3.2 ps more from some macro data pins
-# of bank_landing, so the repair keeps a margin.
+# and the routed parasitics of bank_landing took up to 3.2 ps more from its
+# macro pins, so the repair keeps a margin.
 export HOLD_SLACK_MARGIN ?= 10
 export PRE_CTS_TCL = $(PNR_HOME)/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold_buffers.tcl

@@ -89,7 +89,7 @@ Partly built: formal proofs, layout, and a second engine operation a cycle
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Five
+whole swap under one schedule and only to depth 48 with free delays. Six
 units pass make pnr under the present port budgets. The full list, with
 every missed target and known
 weakness, is in doc/known_issues.rst.
@@ -115,7 +115,7 @@ weakness, is in doc/known_issues.rst.
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 452.5 ps, from stage C through the maintenance decision to the bank's event counters; zl2_tagdir_pipe alone passes with +38.8 ps, zl2_data with +1,041.2 ps (+402.7 ps with its stage C inputs at their arrival from zl2_tagdir_pipe) and zl2_bank_landing with +763.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe`, `make synth-unit UNIT=zl2_data` (with `INPUT_DELAYS`, doc/synthesis.rst), `make synth-unit UNIT=zl2_bank_landing` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer and csr (next table). bank_landing, mem_write_control, tracker and bank_ingress are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr and bank_landing (next table). mem_write_control, tracker and bank_ingress are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: about 1,450 s, with lint, formal, test, coverage, elab and mutants done 401, 689, 1,198, 1,210, 1,413 and 1,444 s after the start (171 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
@@ -132,7 +132,7 @@ same target as the make pnr row above.
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | | | | | | not met: stopped in detail routing, worst setup slack at WC -172.8 ps after global routing |
 | tracker | | | | | | not met: not laid out under these budgets |
-| bank_landing | 8,053 | 8,569 of 8,569 | 0 | +67.3 / +190.2 | -0.5 / -3.2 | not met: hold at three macro pins and a stage flop. A run with the hold margin of 10 ps was stopped in detail routing when the time was up, with no setup or hold violation after global routing |
+| bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing when the time was up, with no setup or hold violation after global routing |
 | agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
 | agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
