@@ -133,7 +133,7 @@ same target as the make pnr row above.
 | bank_ingress | | | | | | not met: stopped in detail routing, worst setup slack at WC -172.8 ps after global routing |
 | tracker | | | | | | not met: not laid out under these budgets |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
-| mem_write_control | | | | | | not met: stopped in detail routing when the time was up, with no setup or hold violation after global routing |
+| mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
 | agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
 | agent_remap | | | | | | not met: not laid out, fails by 1,271.3 ps before placement |
