@@ -928,6 +928,13 @@ percent (25 percent for the units with RAM macros), placement density is
 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
 (GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads unless
 NUM_CORES in the environment says otherwise (``NUM_CORES=3 make pnr``).
+Hold is repaired to a margin of 10 ps (HOLD_SLACK_MARGIN), because the
+routed parasitics of bank_landing took up to 3.2 ps more from macro data
+pins than the estimate that the repair works on. The macros hold for
+50 ps, so nearly every macro data pin takes hold buffers, and
+``syn/pnr/hold_buffers.tcl`` raises the flow's limit of new buffers in
+clock tree synthesis and global routing from 20 to 60 percent of the
+cells.
 
 The flow refuses any inferred memory over 4,096 bits (SYNTH_MEMORY_MAX_BITS),
 because it expects such arrays to be RAM macros. Two flop arrays of the bank
@@ -952,6 +959,14 @@ count of the detailed router) into one table row, in
 missing corner or an unparsed line, and the target fails on an unrouted net,
 a DRC violation or a negative slack. ``python3 syn/pnr/report.py
 build/pnr/<unit> ...`` prints the table of any units run so far.
+
+``make pnr-timing`` (``UNIT`` as for ``make pnr``) runs the flow's
+synthesis of each unit and times its netlist before placement, with ideal
+clocks and no wires, under the same SDC (``syn/pnr/synth_timing.tcl``). It
+writes the worst setup slack and the 20 worst endpoints to
+``build/pnr/<unit>/synth_timing.txt`` and fails on a negative slack. A
+through path that cannot fit its ports' budgets shows there in minutes,
+before a layout of an hour or more.
 
 ``make netlist`` (``UNIT`` as for ``make pnr``) simulates each unit's
 synthesized netlist from its make pnr run in Icarus, with the platform's
@@ -1142,9 +1157,54 @@ at both ends in the SDC so that the two units always take the same figure:
    * - ``install_hold`` into zl2_agent_lookup
      - 900
      - the lookups turn it into ``install_valid`` in the same cycle
-   * - ``fill_unexpected`` of zl2_agent_lookup
+   * - the unexpected-event and overflow flags of the agent units
+       (``fill_unexpected``, ``slot_overflow``, ``event_unexpected`` and
+       the like)
      - 2400
      - read only by the agent's bound checker
+   * - ``wb_core`` and ``wb_txn`` of zl2_tracker, ``wr_beat``, ``wr_core``
+       and ``wr_snoop`` of zl2_bank_landing
+     - 250
+     - header fields of the tag block's data register, through a field
+       select and the op compare alone
+   * - ``wb_match`` and ``wb_index`` of zl2_tracker
+     - 800
+     - the tracker's writeback lookup, a compare against every entry, which
+       has 450 ps after the allowance
+   * - ``wr_valid`` and ``wr_index`` of zl2_bank_landing
+     - 850
+     - the lookup's match through the tag block's route select (two gates,
+       50 ps). The landing buffer then has 300 ps until its completion
+       (``done_*``) settles at the half split, where the tracker and the
+       fill buffer take it
+   * - ``fc_valid`` of zl2_mig into zl2_heat
+     - 300
+     - a decode of the swap engine's destination state and a sent flag,
+       which zl2_heat turns into ``pq_ready`` in the same cycle
+   * - ``s_read_line`` of zl2_mem_write_control
+     - 400
+     - the head of the bridge's read queue, a read of the queue's flops
+   * - ``m_read_hold`` of zl2_mem_write_control
+     - 1800
+     - the compare of the read queue head with every write slot. It gates
+       the bridge's read issue, which has 600 ps after the allowance for the
+       loads that it enables
+   * - ``m_write_error`` and ``m_write_error_addr`` of
+       zl2_mem_write_control
+     - 2000
+     - the AXI write response with its slot's address, which the bridge
+       only registers for the error report
+   * - ``data_tracker`` of zl2_agent_snoop
+     - 750
+     - the cluster port's write-data ID, which the L1 drives at 750 like the
+       rest of the port
+   * - ``data_dst``, ``data_core``, ``data_txn``, ``data_addr`` and
+       ``data_cpn`` of zl2_agent_snoop
+     - 1100
+     - the header of a snoop answer's write data, read from the snoop
+       unit's tracker table. The agent's flit select (50 ps) takes it into
+       the data injection flit, which must settle at 1250. The snoop unit
+       has 250 ps for the read, which is too little (Known issues)
 
 Layout figures
 ~~~~~~~~~~~~~~

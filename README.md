@@ -90,7 +90,7 @@ Partly built: formal proofs, layout, and a second engine operation a cycle
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Five
+whole swap under one schedule and only to depth 48 with free delays. Six
 units pass make pnr under the present port budgets. The full list, with
 every missed target and known
 weakness, is in doc/known_issues.rst.
@@ -116,7 +116,7 @@ weakness, is in doc/known_issues.rst.
 | whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps) and a tracker entry's state (-263.8 ps); most failing paths start at stage C | `make synth SYNTH_UNITS=bank` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup and fill_buffer (next table), and csr before its error-count changes. bank_landing (its writes now registered), tracker and bank_ingress are not met, and the other units have not been laid out | `make pnr` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr and bank_landing (next table). mem_write_control, tracker and bank_ingress are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: about 1,450 s, with lint, formal, test, coverage, elab and mutants done 401, 689, 1,198, 1,210, 1,413 and 1,444 s after the start (171 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
@@ -130,12 +130,19 @@ same target as the make pnr row above.
 | maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met |
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
-| csr | 5,818 | 6,044 of 6,044 | 0 | +834.0 / +926.4 | +4.0 / +10.8 | met, with the pclk/clk crossing at +1,610.9 / +2,096.8, on the RTL before the bridges reported error counts and the error sum took two cycles; not laid out since |
+| csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | | | | | | not met: stopped in detail routing, worst setup slack at WC -172.8 ps after global routing |
 | tracker | | | | | | not met: not laid out under these budgets |
-| bank_landing | | | | | | not met: not laid out under these budgets |
+| bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
+| mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
+| agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
+| agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
+| agent_remap | | | | | | not met: not laid out, fails by 1,271.3 ps before placement |
 
-`make netlist` passes on the netlists of place, maint, agent_lookup, fill_buffer and csr.
+`make netlist` passes on the netlists of place, maint, agent_lookup, fill_buffer, csr and
+bank_landing. The figures before placement are timed on the netlist of the
+flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
+agent_lookup and fill_buffer ran before the hold margin of syn/pnr/config.mk.
 
 Every missed target and every entry of `make test-long` that has not run on
 this version is listed in doc/known_issues.rst with its reason.
@@ -161,6 +168,7 @@ compile order, with rtl/include on the include path.
 | `make synth-unit UNIT=name` | synthesis and timing of one unit on ASAP7 |
 | `make perf-migration` | local share of L2 hits in the migration build, with and without migration |
 | `make pnr` | layout of the make pnr build on ASAP7, unit by unit (`UNIT=name` for one), outside CI |
+| `make pnr-timing` | worst setup paths of the make pnr units before placement, on the netlist of the flow's synthesis (`UNIT=name` for one), outside CI |
 | `make netlist` | reset-from-X check of the make pnr netlists in Icarus, after `make pnr`, outside CI |
 
 The test command is `make test`. It runs one pytest worker per core, hands
