@@ -115,7 +115,9 @@ def hold_write_responses(bench, hold):
         elif bench.options["axi_stall"] > 0:
             channel.set_pause_generator(pause_pattern(bench.rng, bench.options["axi_stall"]))
         else:
+            # Clearing the generator leaves the channel paused at its last value
             channel.clear_pause_generator()
+            channel.pause = False
 
 
 # Error injection through the bank RAMs, at the rows the bank bench uses
