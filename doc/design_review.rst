@@ -49,8 +49,7 @@ First review
      - requirement missed
      - Presence vectors are exchanged and ways reserved before the lock.
      - xfer swap_late_line_and_errors, tagdir engine_reserve, model check
-       msg_presence. The lock time in a warm bank is not measured at the
-       top.
+       msg_presence, top test_r2_warm_phantom_lock (test_review_r2_warm_lock)
    * - R3
      - After the unlock, 16 parked requests for the departed page go one by
        one through the OS home on one bank-to-bank credit.
@@ -121,8 +120,9 @@ First review
        real page.
      - data corruption
      - The occupant of every chosen frame is read and swapped normally.
-     - mig random_moves. No top-level test reuses a phantom frame. The
-       related fault of a vacated phantom frame is B5.
+     - mig random_moves, top test_r11_phantom_frame_reused
+       (test_review_r11_phantom_reused). The related fault of a vacated
+       phantom frame is B5.
    * - R12
      - Homing an inverse victim by sending its page home leaves the
        inverse set full.
@@ -736,8 +736,8 @@ pending-miss records, Line mover, Shared structures and Budgets).
        offered until the unlock.
      - bound not met
      - Only a send-back for a full tracker keeps the head's ticket.
-     - property a_tracker_queue_order, bank full_tracker_turns. No test
-       reaches a refused maintenance command at the head.
+     - property a_tracker_queue_order, bank full_tracker_turns, top
+       test_f1_refused_head_of_tracker_queue (test_review_f1_refused_head)
    * - P1
      - The partner waited for an empty store at XF_LOCK, after the
        initiator's MIG_LOCK, so a store still draining an earlier swap's

@@ -655,6 +655,43 @@ test_setway_on_reserved_way     a flush by set and way of a way reserved for an 
                                 does not act on that line
 =============================== ===============================================================
 
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+The tests of dv/top/zl2_review_tests.py (one entry each in
+dv/top/test_top_review.py) reach review cases that no other top-level test
+reaches. They run on the four-bank model without random stalls, and each
+checks that its case was reached before it judges the outcome.
+
+===================================== ================================================================
+test                                  entry (seed), checks
+===================================== ================================================================
+test_r11_phantom_frame_reused         test_review_r11_phantom_reused (171), page A sits in the phantom
+                                      frame of way 0 after G took its counter entry and left, so a pin
+                                      of page B names that frame again and must move A into B's old
+                                      frame, with every map, L1 state, line and BANK_MIGRATIONS kept
+test_r2_warm_phantom_lock             test_review_r2_warm_lock (172), a page of 64 lines pinned into a
+                                      phantom frame of a bank whose 64 sets are full must end its
+                                      reservations before the lock, evict one line per set and hold
+                                      the lock at most 144 cycles, and 16 loads taken from the lock on
+                                      must be served within 300 cycles
+test_f1_refused_head_of_tracker_queue test_review_f1_refused_head (173), a clean at the head of the
+                                      tracker queue is sent back for a full park buffer while the lock
+                                      stays 1,500 cycles, and four loads of other pages behind it must
+                                      be served within 300 cycles of the release of the misses' data
+===================================== ================================================================
+
+The 144 cycles are the zero-load phases of the two-bank lock budget from
+MIG_LOCK to the handoff (7, 8, 96, 25 and 8 cycles, architecture
+description, Swap lock). They are planned at five hops, so the two-hop pair
+has a margin. The architecture gives no cycle count for the
+tracker queue, only that a head sent back for the park buffer gives up its
+turn. The F1 test therefore asks the waiting loads for the bound that even
+a request to the page being swapped has. It holds the lock with a line of
+the page in the eviction buffer, whose write cannot leave while the AW and
+W channels of its bridge are stopped and the bridge's two slots for the
+bank are taken.
+
 Swap latency measurement
 ------------------------
 
@@ -1077,9 +1114,8 @@ Known issues. The plan leaves these cases open:
   snoops, the eviction buffer's back-invalidations and the ring answers.
 * a_line_grant_bound has not been shown to fail on its own.
 * The 16-bank and full models bind the checkers but have not run with them.
-* At the top level, a phantom frame reused after its counter entry left,
-  the lock time of a swap into a warm destination, and four swaps sharing a
-  ring link, because the ports cannot choose the frame, set or links.
+* At the top level, four swaps sharing a ring link, because the ports
+  cannot choose the links.
 * Whether two triggered swaps competed for one frame, and the sharer-mode
   placement that does not cancel, which needs more than four banks.
 * TLB-fill hints beyond changing nothing, and remap fills after them.
