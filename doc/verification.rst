@@ -675,22 +675,22 @@ test_r2_warm_phantom_lock             test_review_r2_warm_lock (172), a page of 
                                       reservations before the lock, evict one line per set and hold
                                       the lock at most 144 cycles, and 16 loads taken from the lock on
                                       must be served within 300 cycles
-test_f1_refused_head_of_tracker_queue test_review_f1_refused_head (173), a clean at the head of the
-                                      tracker queue is sent back for a full park buffer while the lock
-                                      stays 1,500 cycles, and four loads of other pages behind it must
-                                      be served within 300 cycles of the release of the misses' data
+test_f1_refused_head_of_tracker_queue test_review_f1_refused_head (173), a clean with the first ticket
+                                      of the tracker queue passes the pipeline again while its frame is
+                                      locked for 1,500 more cycles and the park buffer is full, and
+                                      four loads of other pages behind it must be served within 300
+                                      cycles of the release of the misses' data
 ===================================== ================================================================
 
 The 144 cycles are the zero-load phases of the two-bank lock budget from
 MIG_LOCK to the handoff (7, 8, 96, 25 and 8 cycles, architecture
 description, Swap lock). They are planned at five hops, so the two-hop pair
-has a margin. The architecture gives no cycle count for the
-tracker queue, only that a head sent back for the park buffer gives up its
-turn. The F1 test therefore asks the waiting loads for the bound that even
-a request to the page being swapped has. It holds the lock with a line of
-the page in the eviction buffer, whose write cannot leave while the AW and
-W channels of its bridge are stopped and the bridge's two slots for the
-bank are taken.
+has a margin. The architecture gives no cycle count for the tracker queue,
+only that a head sent back for the park buffer gives up its turn. The F1
+test therefore asks the waiting loads for the bound that even a request to
+the page being swapped has. It holds the lock with a line of the page in the
+eviction buffer, whose write cannot leave while the AW and W channels of its
+bridge are stopped and the bridge's two slots for the bank are taken.
 
 Swap latency measurement
 ------------------------
