@@ -1115,7 +1115,9 @@ Known issues. The plan leaves these cases open:
 * a_line_grant_bound has not been shown to fail on its own.
 * The 16-bank and full models bind the checkers but have not run with them.
 * At the top level, four swaps sharing a ring link, because the ports
-  cannot choose the links.
+  cannot choose the links, the lock time of a swap into a warm destination
+  at the test load, and a command at the head of the tracker queue refused
+  for a full eviction buffer or forward queue.
 * Whether two triggered swaps competed for one frame, and the sharer-mode
   placement that does not cancel, which needs more than four banks.
 * TLB-fill hints beyond changing nothing, and remap fills after them.
