@@ -329,6 +329,13 @@ Weaknesses found
        which reads of other lines pass. A second held read waits at the
        queue head and holds up the reads behind it, and while a read is
        parked the head gets the hold compare only every other cycle.
+   * - write acknowledgment with the AXI writes stopped
+     - In test_f1_refused_head_of_tracker_queue, with AW and W stopped, the
+       second of two victims of one bank was acknowledged and the frame's
+       drain ended, so a third victim was needed to hold the lock. The
+       message table says the bridge answers once the line is complete and
+       the bank's other slot is free. Whether the first line had already
+       left its slot was not traced.
    * - module size
      - No module is past the limit of about 600 lines of logic, but zl2_remap
        (586), zl2_tagdir_decide (535) and zl2_heat (528) come close
