@@ -1037,10 +1037,7 @@ the tables change it parks and is handed to the partner at the unlock, and
 after that it is stale and is forwarded through the OS home to the new
 frame, where it may park again. Either way it acts on the line in its new
 frame, and it waits no longer than a request to the page being swapped, or
-one that the full park buffer refused. A way that the mover reserved for an
-arriving line before the lock looks like an emptied way, but the frame then
-had no line of that index, so following it finds nothing (Known issues,
-Weaknesses found, lists the one exception).
+one that the full park buffer refused.
 
 For example, in a swap of bank 1's frame F to bank 3, the mover extracts
 line 2 of F from way 0 of set 2 a few cycles before a flush of that way
@@ -1049,14 +1046,25 @@ in set 2, so the frame probe goes to F and the last pass is a flush of line
 2 of the page leaving F, with F as cpn. It parks, is handed to bank 3 at
 the unlock and writes the line from there.
 
-An empty held way in a set that both frames of a one-bank swap cover could
-have held the line of either frame. zl2_maint then holds that probe back
-until both locks drop and sends it again, so the command acts on the way as
-the swap left it. A lock set while a probe is at B is missed, as for any
-operation, and the probe then reads the set as it was before the lock,
-because the mover waits eight cycles before it moves anything. Stage C's
-decision does not change, and the new logic at C is a 16-to-1 select of the
-held-way bit and the OR of the locked ways, both ending at the outcome
+A way that the mover reserved for an arriving line before the lock was empty
+when the lock was set. Under the lock it looks like an emptied way, and once
+the arriving line is in it, like a way holding the frame's line, so following
+the leaving page's line of that index would act on a line that never sat
+there (a parked load can bring that line in at its new frame). The mover's
+line table therefore marks a way taken by EOP_RESERVE until the swap ends,
+and an extraction of that index clears the mark. zl2_maint looks the named
+set and way up in that table and registers the answer, so it arrives with
+the probe outcome. A probe of a marked way under the lock ends the command at
+once with FOUND clear.
+
+An unmarked empty held way in a set that both frames of a one-bank swap
+cover could have held the line of either frame. zl2_maint then holds that
+probe back until both locks drop and sends it again, so the command acts on
+the way as the swap left it. A lock set while a probe is at B is missed, as
+for any operation, and the probe then reads the set as it was before the
+lock, because the mover waits eight cycles before it moves anything. Stage
+C's decision does not change, and the new logic at C is a 16-to-1 select of
+the held-way bit and the OR of the locked ways, both ending at the outcome
 flops. zl2_maint compares the way tag with the lock frames' tags from flops
 one cycle later.
 
@@ -1248,10 +1256,10 @@ tracker entries.
      - ports of the line mover
    * - zl2_mig_xfer_lines
      - per-line state of both frames (present, vacated, quarantined,
-       reserved way), the own lines to extract on their own, the reserved
-       ways of a set for the tag pipeline
+       reserved way and whether EOP_RESERVE took it), the own lines to
+       extract on their own, the reserved ways of a set for the tag pipeline
      - answer strobes and the window slot in, lookups of that slot,
-       ``present``, ``rsv_ways`` out
+       ``present``, ``rsv_ways`` and ``probe_reserved`` out
    * - zl2_mig_xfer_eop
      - engine operation register, built from the chosen source, and the
        window line held while the operation waits

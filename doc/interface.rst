@@ -751,6 +751,9 @@ WRITTEN set, and the line is then in memory and no longer in the L2. The
 one exception is a swap between two frames of the same bank that share the
 set. An emptied way there could have held a line of either frame, so the
 command waits for the unlock and then acts on whatever the way holds.
+A way that the swap reserved for an arriving line held no line when the lock
+was set, so a command on it ends at once with FOUND clear, even after the
+arriving line has been placed there.
 
 A line with a transaction in flight (a miss, a snoop, an eviction) is acted
 on once the transaction has finished. A line that is not there ends the

@@ -201,16 +201,6 @@ Failing tests
        left. Lane E's ECC
        events join the counts through a two-bit saturating count, so some
        are lost beside demand corrections in most cycles.
-   * - test_weak_setway_reserved
-     - Strict expected failure. A flush by set and way of the way that the
-       destination reserved for an arriving line is written during the
-       lock, beside a load of the line of the same index of the page that
-       leaves the destination's frame. In the three of six rounds where
-       that load was filled before the command ended, the flush reported
-       FOUND and invalidated the reader's copy, although the way held no
-       line at the lock. Under the lock a reserved way looks like one the
-       swap has emptied, so the command follows that line of the leaving
-       page.
 
 Weaknesses found
 ----------------

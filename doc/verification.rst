@@ -625,7 +625,8 @@ test_poisoned_line_without_way  a dirty line that meets a double-bit error while
                                 read before the lock)
 test_setway_on_reserved_way     a flush by set and way of a way reserved for an arriving line,
                                 beside a parked load of the leaving page's line of that index,
-                                does not act on that line
+                                does not act on that line, in six rounds that each end the
+                                command under the lock or fill the line before it ends
 =============================== ===============================================================
 
 Swap latency measurement

@@ -150,6 +150,7 @@ module zl2_mig_xfer_formal #(
       wire [2*CPN_W-1:0] lock_frame;
       wire park_ready;
       wire [WAYS-1:0] rsv_ways;
+      wire probe_reserved;
       // verilator lint_on UNUSEDSIGNAL
 
       localparam integer BANK_NUM_I = gb;
@@ -234,7 +235,10 @@ module zl2_mig_xfer_formal #(
           .park_ready(park_ready),
           .park_flit({CF_W{1'b0}}),
           .rsv_set({SET_W{1'b0}}),
-          .rsv_ways(rsv_ways)
+          .rsv_ways(rsv_ways),
+          .probe_set({SET_W{1'b0}}),
+          .probe_way({WAY_W{1'b0}}),
+          .probe_reserved(probe_reserved)
       );
     end
   endgenerate

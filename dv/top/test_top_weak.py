@@ -42,9 +42,5 @@ def test_weak_poisoned_without_way():
               seed=164)
 
 
-# The command follows the line of the same index of the page that leaves the frame, so once a parked
-# load has brought that line in, the command acts on it (Known issues, Failing tests)
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="a command by set and way on a reserved way acts on the leaving page's line")
 def test_weak_setway_reserved():
     run_cases("weak_setway_reserved", "b4_64k", MODULE, ["test_setway_on_reserved_way"], seed=165)

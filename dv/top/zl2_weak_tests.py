@@ -887,10 +887,12 @@ async def reserved_way_round(bench, rams, number, load_at, command_at):
     snoops = [event for event in trace if event[1] == "snoop" and event[2] == target >> 6]
     arriving_writes = [event[0] for event in trace if event[1] == "write" and event[2] == arriving >> 6]
     ended = result.get("end")
+    unlock = phases.events[dest].get("unlock")
     reached = bool(target_reads) and ended is not None and target_reads[0] < ended
-    outcome = {"round": number, "load_at": load_at, "command_at": command_at, "lock": lock,
+    under_lock = ended is not None and unlock is not None and ended < unlock
+    outcome = {"round": number, "load_at": load_at, "command_at": command_at, "lock": lock, "unlock": unlock,
                "status": describe(status), "target_read": target_reads[0] if target_reads else None,
-               "command_end": ended, "reached": reached}
+               "command_end": ended, "reached": reached, "under_lock": under_lock}
     bench.log.info("%s: %s", what, outcome)
     if status & regs.MAINT_ERROR or not status & regs.MAINT_DONE:
         bench.fail(f"{what}: MAINT_STATUS {describe(status)}, expected DONE")
@@ -914,8 +916,9 @@ async def reserved_way_round(bench, rams, number, load_at, command_at):
 async def test_setway_on_reserved_way(dut):
     """A flush by set and way of the way that a swap reserved at the destination, written during the lock
     beside a load of the line of the same index of the page that leaves the destination's frame. Each
-    round starts from a clk reset. At least one round must have the load's fill come before the command
-    ends, which is the case the command must not act on."""
+    round starts from a clk reset. Every round must reach the case: either the load's fill comes before
+    the command ends, so a command that followed the leaving page's line would meet it, or the command
+    ends while the destination's frame is still locked, decided on the way as it stood under the lock."""
     bench = Bench(dut, SEED + 60, capacity=32, **QUIET)
     await bench.start()
     bench.model.history = []
@@ -931,11 +934,13 @@ async def test_setway_on_reserved_way(dut):
         outcomes.append(await reserved_way_round(bench, rams, number, load_at, command_at))
         await flush_cores(bench)
     record("setway_on_reserved_way", {"rounds": outcomes})
-    if not any(outcome["reached"] for outcome in outcomes):
-        bench.fail(f"no round had the leaving page's line filled before the command ended: {outcomes}")
     wrong = [f"round {outcome['round']}: {'; '.join(outcome['wrong'])}" for outcome in outcomes if outcome["wrong"]]
     if wrong:
         bench.fail(f"{len(wrong)} of {len(outcomes)} commands on a reserved way acted on the wrong line: "
                    f"{' | '.join(wrong)}")
+    missed = [outcome["round"] for outcome in outcomes if not (outcome["reached"] or outcome["under_lock"])]
+    if missed:
+        bench.fail(f"rounds {missed} had the leaving page's line filled after the command ended, and the "
+                   f"command ended after the unlock: {outcomes}")
     finish(bench, "weak_setway_reserved")
 

@@ -614,6 +614,9 @@ module zl2_bank #(
   wire store_empty;
   wire [SET_W-1:0] rsv_set;
   wire [WAYS-1:0] rsv_ways;
+  wire [SET_W-1:0] maint_probe_set;
+  wire [WAY_W-1:0] maint_probe_way;
+  wire maint_probe_reserved;
   wire tagdir_init_done;
   wire td_req_valid;
   wire td_req_ready;
@@ -868,6 +871,9 @@ module zl2_bank #(
       .res_lock_set(maint_res_lock_set),
       .res_way_held(maint_res_way_held),
       .res_set_locked(maint_res_set_locked),
+      .probe_set(maint_probe_set),
+      .probe_way(maint_probe_way),
+      .probe_reserved(maint_probe_reserved),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .swap_cmd_take(swap_cmd_take),
@@ -991,7 +997,10 @@ module zl2_bank #(
       .park_ready(park_ready),
       .park_flit(mover_park_flit),
       .rsv_set(rsv_set),
-      .rsv_ways(rsv_ways)
+      .rsv_ways(rsv_ways),
+      .probe_set(maint_probe_set),
+      .probe_way(maint_probe_way),
+      .probe_reserved(maint_probe_reserved)
   );
 
   // Injection lanes

@@ -6,7 +6,9 @@
 // send MAINT_DONE to the line's OS home bank. A command by set and way first
 // reads the named way and then the inverse entry of its frame with two probe
 // passes, and then runs by address on that line, or, when the way belongs to
-// a frame being swapped, on the line that the way held before the swap.
+// a frame being swapped, on the line that the way held before the swap. A way
+// that the swap reserved for an arriving line held none, so such a command
+// ends at once.
 module zl2_maint #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -43,6 +45,9 @@ module zl2_maint #(
     res_lock_set,
     res_way_held,
     res_set_locked,
+    probe_set,
+    probe_way,
+    probe_reserved,
     lock_valid,
     lock_frame,
     swap_cmd_take,
@@ -96,6 +101,10 @@ module zl2_maint #(
   input [1:0] res_lock_set;
   input res_way_held;
   input res_set_locked;
+  // Line mover's mark of the named way, reserved before the lock
+  output [SET_W-1:0] probe_set;
+  output [WAY_W-1:0] probe_way;
+  input probe_reserved;
   // Swap locks and the pages of the line mover's command
   input [1:0] lock_valid;
   input [2*CPN_W-1:0] lock_frame;
@@ -212,7 +221,25 @@ module zl2_maint #(
     res_way_tag == lock_frame_1[CPN_W-1:CPN_W-TAG_W],
     res_way_tag == lock_frame_0[CPN_W-1:CPN_W-TAG_W]
   };
-  wire [1:0] way_locked = res_lock_set & (res_way_valid ? way_tag_locked : {2{way_emptied}});
+
+  // A way that the mover reserved before the lock was empty at the lock, and
+  // at most the arriving line has been put there since. Such a way would
+  // otherwise pass for an emptied one, or for one holding the frame's line,
+  // and send the command after a line that never sat in it.
+  reg way_reserved_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      way_reserved_reg <= 1'b0;
+    end else begin
+      way_reserved_reg <= probe_reserved;
+    end
+  end
+
+  wire way_reserved = probe_clean && way_reserved_reg && res_lock_set != 2'b00
+      && (!res_way_valid || |(way_tag_locked & res_lock_set));
+  wire [1:0] way_locked = res_lock_set & (res_way_valid ? way_tag_locked : {2{way_emptied}})
+      & {2{!way_reserved}};
 
   // Such a way sends the frame probe to the lock frame, and the last pass
   // after the line that left it. An emptied way in a set that both frames of a
@@ -222,8 +249,9 @@ module zl2_maint #(
   wire swap_wait = probe_result && probe_clean && &way_locked;
   wire follow_side = way_locked[1];
   wire [CPN_W-1:0] follow_frame = follow_side ? lock_frame_1 : lock_frame_0;
-  wire way_next = way_result && !follow && !swap_wait;
-  wire frame_next = frame_result && !follow && !swap_wait;
+  wire reserved_finish = probe_result && way_reserved;
+  wire way_next = way_result && !follow && !swap_wait && !way_reserved;
+  wire frame_next = frame_result && !follow && !swap_wait && !way_reserved;
 
   // Local slot
   reg slot_valid_reg;
@@ -254,6 +282,11 @@ module zl2_maint #(
 
       if (frame_next) begin
         slot_valid_reg <= probe_clean && !frame_gone;
+        probe_state_reg <= P_IDLE;
+      end
+
+      if (reserved_finish) begin
+        slot_valid_reg <= 1'b0;
         probe_state_reg <= P_IDLE;
       end
 
@@ -310,6 +343,9 @@ module zl2_maint #(
     end
   end
 
+  assign probe_set = probe_set_reg;
+  assign probe_way = probe_way_reg;
+
   assign m_slot_valid = slot_valid_reg;
   assign m_slot_flit = slot_flit_reg;
 
@@ -338,7 +374,7 @@ module zl2_maint #(
   reg finish_log;
 
   always @(*) begin
-    finish = way_finish || frame_finish || done_finish || ev_finish;
+    finish = way_finish || frame_finish || reserved_finish || done_finish || ev_finish;
     finish_local = 1'b1;
     finish_addr = res_addr;
     finish_flags = {MAINT_FLAGS_W{1'b0}};
@@ -354,7 +390,7 @@ module zl2_maint #(
       finish_flags[MAINT_FLAG_WRITTEN] = ev_written;
       finish_flags[MAINT_FLAG_POISONED] = wait_poisoned_reg || ev_cause == MAINT_CAUSE_DATA;
       finish_log = wait_poisoned_reg && wait_removal_reg;
-    end else if (way_finish && probe_clean) begin
+    end else if ((way_finish && probe_clean) || reserved_finish) begin
       finish_cause = MAINT_CAUSE_NONE;
     end else if (done_finish) begin
       finish_local = res_setway || home_bank(res_addr) == own_bank;

@@ -86,7 +86,10 @@ module zl2_mig_xfer #(
     park_ready,
     park_flit,
     rsv_set,
-    rsv_ways
+    rsv_ways,
+    probe_set,
+    probe_way,
+    probe_reserved
 );
 
   `include "zl2_defs.vh"
@@ -173,6 +176,9 @@ module zl2_mig_xfer #(
   input [CF_W-1:0] park_flit;
   input [SET_W-1:0] rsv_set;
   output [WAYS-1:0] rsv_ways;
+  input [SET_W-1:0] probe_set;
+  input [WAY_W-1:0] probe_way;
+  output probe_reserved;
 
   localparam LPP = LINES_PER_PAGE;
   localparam INDEX_W = LINE_IN_PAGE_W;
@@ -773,6 +779,7 @@ module zl2_mig_xfer #(
       .rsp_index(rsp_index),
       .rsp_present(rsp_scan && phase_reg == PH_SCAN && eop_rsp_present),
       .rsp_reserved((rsp_extract && extract_way) || (rsp_reserve && eop_rsp_ok)),
+      .rsp_empty(rsp_reserve),
       .rsp_way(eop_rsp_way),
       .out_valid(rsp_out),
       .out_side(out_side),
@@ -803,7 +810,10 @@ module zl2_mig_xfer #(
       .fix_index(fix_index),
       .frames({frame_reg[1], frame_reg[0]}),
       .rsv_set(rsv_set),
-      .rsv_ways(rsv_ways)
+      .rsv_ways(rsv_ways),
+      .probe_set(probe_set),
+      .probe_way(probe_way),
+      .probe_reserved(probe_reserved)
   );
 
   // Phases

@@ -1,8 +1,9 @@
 // Line state of the line mover's two frames. For every index of each side we
 // keep whether the scan found a line there, whether that line has left, whether
 // its set is quarantined and which way is reserved for the arriving line. The
-// tag pipeline asks here which ways of a set are reserved, and the own lines
-// that must be extracted on their own wait in the fix set.
+// tag pipeline asks here which ways of a set are reserved, zl2_maint asks
+// whether a way was reserved before the lock, and the own lines that must be
+// extracted on their own wait in the fix set.
 module zl2_mig_xfer_lines #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -17,6 +18,7 @@ module zl2_mig_xfer_lines #(
     rsp_index,
     rsp_present,
     rsp_reserved,
+    rsp_empty,
     rsp_way,
     out_valid,
     out_side,
@@ -47,7 +49,10 @@ module zl2_mig_xfer_lines #(
     fix_index,
     frames,
     rsv_set,
-    rsv_ways
+    rsv_ways,
+    probe_set,
+    probe_way,
+    probe_reserved
 );
 
   `include "zl2_defs.vh"
@@ -63,6 +68,7 @@ module zl2_mig_xfer_lines #(
   input [INDEX_W-1:0] rsp_index;
   input rsp_present;
   input rsp_reserved;
+  input rsp_empty;
   input [WAY_W-1:0] rsp_way;
   input out_valid;
   input out_side;
@@ -94,6 +100,9 @@ module zl2_mig_xfer_lines #(
   input [2*CPN_W-1:0] frames;
   input [SET_W-1:0] rsv_set;
   output [WAYS-1:0] rsv_ways;
+  input [SET_W-1:0] probe_set;
+  input [WAY_W-1:0] probe_way;
+  output probe_reserved;
 
   // Set of a line of a frame, from the whole CPN
   // verilator lint_off UNUSEDSIGNAL
@@ -112,6 +121,7 @@ module zl2_mig_xfer_lines #(
   reg [LPP-1:0] vacated_reg[0:1];
   reg [LPP-1:0] quarantine_reg[0:1];
   reg [LPP-1:0] rsv_valid_reg[0:1];
+  reg [LPP-1:0] rsv_empty_reg[0:1];
   reg [WAY_W-1:0] rsv_way_reg[0:1][0:LPP-1];
 
   // Own lines that the partner line of their index cannot be exchanged for,
@@ -146,6 +156,7 @@ module zl2_mig_xfer_lines #(
         vacated_reg[s] <= {LPP{1'b0}};
         quarantine_reg[s] <= {LPP{1'b0}};
         rsv_valid_reg[s] <= {LPP{1'b0}};
+        rsv_empty_reg[s] <= {LPP{1'b0}};
       end else begin
         if (out_valid && out_side == s[0]) begin
           vacated_reg[s][out_index] <= 1'b1;
@@ -155,6 +166,7 @@ module zl2_mig_xfer_lines #(
         end
         if (rsp_reserved && rsp_side == s[0]) begin
           rsv_valid_reg[s][rsp_index] <= 1'b1;
+          rsv_empty_reg[s][rsp_index] <= rsp_empty;
         end
         if (done_install && done_side == s[0]) begin
           rsv_valid_reg[s][done_index] <= 1'b0;
@@ -229,5 +241,24 @@ module zl2_mig_xfer_lines #(
   end
 
   assign rsv_ways = rsv_ways_mux;
+
+  // A way taken by EOP_RESERVE was empty at the lock. Its mark stays after
+  // the arriving line is placed there, so that zl2_maint can tell it from a
+  // way that an extraction emptied.
+  wire [INDEX_W-1:0] probe_index = probe_set[INDEX_W-1:0];
+  reg probe_match;
+
+  always @(*) begin : reserved_probe
+    integer s;
+    probe_match = 1'b0;
+    for (s = 0; s < 2; s = s + 1) begin
+      if (frame_set(frames[s*CPN_W+:CPN_W], probe_index) == probe_set
+          && rsv_empty_reg[s][probe_index] && rsv_way_reg[s][probe_index] == probe_way) begin
+        probe_match = 1'b1;
+      end
+    end
+  end
+
+  assign probe_reserved = probe_match;
 
 endmodule

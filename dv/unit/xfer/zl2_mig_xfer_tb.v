@@ -77,6 +77,9 @@ module zl2_mig_xfer_tb #(
     a_lock_frame,
     a_park_ready,
     a_rsv_ways,
+    a_probe_set,
+    a_probe_way,
+    a_probe_reserved,
     a_link_valid,
     b_xf_cmd_valid,
     b_xf_cmd_op,
@@ -145,6 +148,9 @@ module zl2_mig_xfer_tb #(
     b_lock_frame,
     b_park_ready,
     b_rsv_ways,
+    b_probe_set,
+    b_probe_way,
+    b_probe_reserved,
     b_link_valid
 );
 
@@ -219,6 +225,9 @@ module zl2_mig_xfer_tb #(
   output [2*CPN_W-1:0] a_lock_frame;
   output a_park_ready;
   output [WAYS-1:0] a_rsv_ways;
+  input [SET_W-1:0] a_probe_set;
+  input [WAY_W-1:0] a_probe_way;
+  output a_probe_reserved;
   output a_link_valid;
   input b_xf_cmd_valid;
   input [XF_OP_W-1:0] b_xf_cmd_op;
@@ -287,6 +296,9 @@ module zl2_mig_xfer_tb #(
   output [2*CPN_W-1:0] b_lock_frame;
   output b_park_ready;
   output [WAYS-1:0] b_rsv_ways;
+  input [SET_W-1:0] b_probe_set;
+  input [WAY_W-1:0] b_probe_way;
+  output b_probe_reserved;
   output b_link_valid;
 
   wire a_mig_valid;
@@ -421,7 +433,10 @@ module zl2_mig_xfer_tb #(
       .lock_valid(a_lock_valid),
       .lock_frame(a_lock_frame),
       .park_ready(a_park_ready),
-      .rsv_ways(a_rsv_ways)
+      .rsv_ways(a_rsv_ways),
+      .probe_set(a_probe_set),
+      .probe_way(a_probe_way),
+      .probe_reserved(a_probe_reserved)
   );
 
   zl2_mig_xfer #(
@@ -503,7 +518,10 @@ module zl2_mig_xfer_tb #(
       .lock_valid(b_lock_valid),
       .lock_frame(b_lock_frame),
       .park_ready(b_park_ready),
-      .rsv_ways(b_rsv_ways)
+      .rsv_ways(b_rsv_ways),
+      .probe_set(b_probe_set),
+      .probe_way(b_probe_way),
+      .probe_reserved(b_probe_reserved)
   );
 
 endmodule
