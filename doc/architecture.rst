@@ -430,7 +430,9 @@ the two share the tag array, the data array and the structures listed under
 Shared structures below.
 
 Stage A (zl2_tagdir_sched) picks the lane-D operation in the order repair,
-tracker pass, fill, replay or ingress slot, and in the same cycle one engine
+tracker pass, fill, replay or ingress slot (the slot goes first while an
+eviction entry is kept for a maintenance command that a full buffer sent
+back), and in the same cycle one engine
 operation for lane E. It starts the tag reads of both picks and the remap
 read of the lane-D pick. Stage B reads the tag words and merges each with
 the write buffer. Stage C decodes the ways, makes the decision, writes the
@@ -508,7 +510,8 @@ offered to the pipeline, and no request is offered straight from the port.
 Members are therefore given tracker entries in ticket order, and while a
 request waits in the queue no slot request outside it takes an entry,
 except those that were between the offer register and stage C when the
-queue last became non-empty (at most three).
+queue last became non-empty (at most three) and a maintenance command with
+a kept eviction entry (Maintenance).
 
 The head keeps its ticket only while stage C sends it back for a full
 tracker. Any other outcome ends its turn and the next ticket is served,
@@ -996,6 +999,23 @@ park buffer goes back to its slot, which then stays out of the pipeline pick
 for 15 cycles, or until a tracker entry retires or an eviction entry frees.
 The command therefore takes at most one pass in 16 cycles while it cannot
 proceed, and the slots behind it keep their share of the pipeline.
+
+A full eviction buffer needs one more rule, because fills are offered again
+as soon as they are sent back and rank above the slots at stage A, so they
+would take every entry that frees first. While a maintenance command waits
+in one of the bank's slots, every other operation of either lane sees a free
+eviction entry only when two are free, so the next entry that frees stays for
+the command. A command that stage C sent back for a full buffer is also put
+first once an entry is free, until its next pass: its slot skips its backoff
+and the tracker queue and is offered before the other slots, and stage A
+takes the offered slot ahead of repairs, tracker passes, fills and replays. The command therefore
+waits for at most one eviction entry to free, and after such a refusal its
+next pass reaches C within 16 cycles of the release, counting only the
+cycles in which stage A is open and the read-data queue has room.
+zl2_tagdir_checker asserts both. For example, a flush is sent back while all
+eight entries wait for their write responses. When entry 3 frees, a fill
+that needs a victim entry is sent back too, and the flush passes C a few
+cycles later and takes entry 3.
 
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
 the AXI write response, and the eviction entry frees on it. WR_ACK with

@@ -757,7 +757,9 @@ arriving line has been placed there.
 
 A line with a transaction in flight (a miss, a snoop, an eviction) is acted
 on once the transaction has finished. A line that is not there ends the
-command with DONE and FOUND clear.
+command with DONE and FOUND clear. A command that finds the eviction buffer
+of the line's bank full takes the next entry that frees there, so it waits
+for at most one earlier eviction of that bank to finish.
 
 A command that writes a line waits for the AXI write response before it
 ends, so on DONE with WRITTEN set the line is in memory for every other

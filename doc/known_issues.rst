@@ -465,22 +465,24 @@ Weaknesses found
        request, each within its own limits.
    * - tracker queue
      - Up to three slot requests already picked when the queue opens can
-       take a retired entry ahead of it. While the queue is open, requests
-       that need no tracker entry (a stale request, a writeback answered
-       WB_ACK) wait with the rest, and a head refused for another resource
-       starts again at the back.
+       take a retired entry ahead of it, and so can a clean whose eviction
+       entry is kept (Maintenance). While the queue is open, requests that
+       need no tracker entry (a stale request, a writeback answered WB_ACK)
+       wait with the rest, and a head refused for another resource starts
+       again at the back.
    * - a line behind a maintenance command
      - Requests to a line wait behind a maintenance command of that line
-       that is refused for a full eviction buffer, forward queue or park
-       buffer, for as long as it stays refused. A command by set and way is
-       ordered by the address in its flit, which need not be the line it
-       acts on.
+       that is refused for a full forward queue or park buffer, for as long
+       as it stays refused, and behind one refused for a full eviction
+       buffer until its pass after the next entry frees. A command by set
+       and way is ordered by the address in its flit, which need not be the
+       line it acts on.
    * - maintenance slot and free eviction entries
-     - A command refused for a full eviction buffer tries again after its
-       backoff or a release, and a fill, which is offered again as soon as
-       it is refused and ranks above the slots at stage A, can take each
-       freed entry first. The interface specification gives no bound for
-       that wait, so test_maint_refused_under_fills checks only that the flush ends with
-       its specified outcome. With the AXI write channels let through one
-       cycle in 25, the flush waited 1,046 cycles, and bank 2 answered 13
-       misses meanwhile (``make test``, test_weak_maint_refused).
+     - A command sent back for a full eviction buffer passes stage C within
+       16 cycles of the release only while stage A is open and the
+       read-data queue has room, so a full read-data queue can hold it
+       longer. While a command waits in a slot, even for a busy line, the
+       bank's other operations have one eviction entry fewer, and a fill
+       that finds only the kept entry is sent back and offered again at
+       once. A command replayed from the park or handoff buffer is in no
+       slot, so no entry is kept for it.

@@ -124,8 +124,8 @@ long run only in ``make test-long``.
   full_tracker_turns. test_zl2_bank_maint and test_zl2_bank_maint_small run
   zl2_bank_maint_tb on the same two builds, with by_address,
   repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
-  ring_commands, under_traffic, full_eviction_buffer, repairs_queued and
-  repair_queue_full.
+  ring_commands, under_traffic, full_eviction_buffer, kept_eviction_entry,
+  repairs_queued and repair_queue_full.
 * dv/unit/tagdir runs test_zl2_tagdir[8x128k_512] and [16x64k_256], with
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
@@ -617,8 +617,10 @@ test_ecc_lanes_dense            48 streaming lines and 48 demand reads of one ba
                                 single-bit errors at once, so BANK_ECC_CORRECTED rises by 96
 test_resets_mid_swap            rst_n alone and then presetn alone while both banks of a pin
                                 stream, with an access in the first cycle after each reset
-test_maint_refused_under_fills  a flush waiting for an eviction entry while fills with dirty
-                                victims take each freed one ends with its specified outcome
+test_maint_refused_under_fills  a flush refused for a full eviction buffer while fills with dirty
+                                victims wait for entries takes the first entry that frees (no
+                                other operation takes the last free one before it) and ends
+                                with its specified outcome
 test_poisoned_line_without_way  a dirty line that meets a double-bit error while it moves and
                                 then finds its destination set full is written back as it is
                                 and logged, in two runs (error found in the stream, and by a

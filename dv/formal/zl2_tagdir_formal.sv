@@ -59,6 +59,7 @@ module zl2_tagdir_formal #(
   (* anyseq *) reg ev_look_match;
   (* anyseq *) reg [EV_W-1:0] ev_look_index;
   (* anyseq *) reg ev_free_valid;
+  (* anyseq *) reg ev_free_maint;
   (* anyseq *) reg lk_rsp_stale;
   (* anyseq *) reg [CPN_W-1:0] lk_rsp_fwd_cpn;
   (* anyseq *) reg lk_rsp_error;
@@ -227,6 +228,7 @@ module zl2_tagdir_formal #(
   wire dec_maint_way_valid;
   wire [TAG_W-1:0] dec_maint_way_tag;
   wire dec_victim_nodata;
+  wire dec_maint_ev_full;
 
   zl2_tagdir_decide #(
       .NUM_BANKS(NUM_BANKS),
@@ -274,6 +276,7 @@ module zl2_tagdir_formal #(
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
       .ev_free_valid(ev_free_valid),
+      .ev_free_maint(ev_free_maint),
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
@@ -336,7 +339,8 @@ module zl2_tagdir_formal #(
       .dec_maint_drop(dec_maint_drop),
       .dec_maint_way_valid(dec_maint_way_valid),
       .dec_maint_way_tag(dec_maint_way_tag),
-      .dec_victim_nodata(dec_victim_nodata)
+      .dec_victim_nodata(dec_victim_nodata),
+      .dec_maint_ev_full(dec_maint_ev_full)
   );
 
   // Lane E: the lane's victim choice and the engine decision

@@ -27,6 +27,7 @@ module zl2_bank_checker #(
     input logic [CF_W-1:0] slot_local_flit,
     input logic slot_take,
     input logic slot_offer_load,
+    input logic slot_offer_kept,
     input logic [NUM_CLUSTERS*CREDITS_AGENT_BANK+NUM_BANKS*CREDITS_BANK_BANK:0] slot_offered,
     input logic slot_res_valid,
     input logic [5:0] slot_res_index,
@@ -93,6 +94,7 @@ module zl2_bank_checker #(
   logic [5:0] act_index;
   logic [2:0] act_action;
   logic offer_under_queue;
+  logic offer_kept;
   logic line_order_broken;
   logic line_bound_broken;
   logic [SLOTS-1:0] queue_head;
@@ -144,6 +146,7 @@ module zl2_bank_checker #(
       joins <= 0;
       act_valid <= 1'b0;
       offer_under_queue <= 1'b0;
+      offer_kept <= 1'b0;
     end else begin
       act_valid  <= slot_res_valid;
       act_index  <= slot_res_index;
@@ -217,6 +220,7 @@ module zl2_bank_checker #(
       if (slot_park && in_queue[slot_park_index]) in_queue[slot_park_index] <= 1'b0;
       if (slot_offer_load) begin
         offer_under_queue <= queue_open || (act_valid && act_action == ACT_WAIT_ANY);
+        offer_kept <= slot_offer_kept;
       end
     end
   end
@@ -230,10 +234,11 @@ module zl2_bank_checker #(
   a_line_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !line_bound_broken);
 
-  // While requests wait for a tracker entry, only the earliest is offered
+  // While requests wait for a tracker entry, only the earliest is offered,
+  // or a maintenance command with an eviction entry kept for it
   a_tracker_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_take && offer_under_queue && queue_open |-> slot_offered == queue_head);
+      slot_take && offer_under_queue && queue_open && !offer_kept |-> slot_offered == queue_head);
 
 endmodule
 
@@ -266,6 +271,7 @@ bind zl2_bank zl2_bank_checker #(
     .slot_local_flit(u_ingress.s_local_flit),
     .slot_take(u_ingress.slot_take),
     .slot_offer_load(u_ingress.offer_open),
+    .slot_offer_kept(u_ingress.maint_kept && (u_ingress.pick_vec & u_ingress.maint_vec) != '0),
     .slot_offered(u_ingress.offer_slot_reg),
     .slot_res_valid(u_ingress.res_valid),
     .slot_res_index(6'(u_ingress.res_index)),

@@ -22,6 +22,11 @@ module zl2_tagdir_checker #(
     input logic dat_push_valid,
     input logic [3:0] dat_count,
     input logic ev_alloc_valid,
+    input logic ev_alloc_maint,
+    input logic maint_keep,
+    input logic maint_kept,
+    input logic maint_pass,
+    input logic stage_a_open,
     input logic [2:0] ev_alloc_index,
     input logic [EVICT_ENTRIES-1:0] ev_busy,
     input logic ev_alloc_poison,
@@ -186,6 +191,28 @@ module zl2_tagdir_checker #(
   a_evict_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_alloc_valid |-> !ev_busy[ev_alloc_index]);
+
+  // An entry kept for a maintenance command goes to that command: nothing
+  // else takes the last free entry, and after a refusal for a full buffer
+  // the command passes stage C within MAINT_KEEP_CYCLES cycles in which
+  // stage A is open and the read-data queue has room
+  localparam int MAINT_KEEP_CYCLES = 16;
+  int keep_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !maint_kept || maint_pass) begin
+      keep_cycles <= 0;
+    end else if (stage_a_open) begin
+      keep_cycles <= keep_cycles + 1;
+    end
+  end
+
+  a_maint_keep_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_keep && ev_alloc_valid && !ev_alloc_maint |-> $countones(~ev_busy) >= 2);
+
+  a_maint_keep_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) keep_cycles <= MAINT_KEEP_CYCLES);
 
   // A poisoned line is reported by its OS address, which must come with it
   a_poison_with_address :
@@ -593,6 +620,11 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .dat_push_valid(dat_push_valid),
     .dat_count(dat_count),
     .ev_alloc_valid(ev_alloc_valid),
+    .ev_alloc_maint(ev_alloc_maint),
+    .maint_keep(maint_waiting),
+    .maint_kept(maint_kept),
+    .maint_pass(u_pipe.maint_pass),
+    .stage_a_open(u_pipe.u_sched.pick_open && u_pipe.u_sched.dat_room),
     .ev_alloc_index(ev_alloc_index),
     .ev_busy(ev_busy),
     .ev_alloc_poison(ev_alloc_poison),

@@ -920,6 +920,11 @@ PROBES = {
     "drained": "u_mig_xfer.xf_drained",
     "drain_tracker": "u_tagdir.trk_frame_busy",
     "drain_evict": "u_tagdir.ev_frame_busy",
+
+    # Eviction buffer entries and allocations
+    "evict_busy": "u_tagdir.u_evict.busy",
+    "evict_alloc": "u_tagdir.u_evict.alloc_valid",
+    "evict_alloc_maint": "u_tagdir.u_evict.alloc_maint",
     "mover_rx_valid": "u_mig_xfer.s_mig_valid",
     "mover_rx_flit": "u_mig_xfer.s_mig_flit",
     "mover_tx_valid": "u_mig_xfer.m_mig_valid",

@@ -11,6 +11,11 @@ public_flat_rd -module "zl2_maint" -var "frame_result"
 public_flat_rd -module "zl2_maint" -var "res_valid"
 public_flat_rd -module "zl2_bank" -var "lock_valid"
 
+// Eviction entries kept for a maintenance command (dv/top/bench.py, PROBES)
+public_flat_rd -module "zl2_evict" -var "busy"
+public_flat_rd -module "zl2_evict" -var "alloc_valid"
+public_flat_rd -module "zl2_evict" -var "alloc_maint"
+
 // Swap latency probes (dv/top/bench.py, PROBES)
 public_flat_rd -module "zl2_tagdir_sched" -var "ecc_take"
 public_flat_rd -module "zl2_tagdir_sched" -var "trk_op_take"

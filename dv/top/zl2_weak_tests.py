@@ -547,11 +547,38 @@ def answered_at_bank(bench, bank, since, until=None, misses=False):
                and pages.live_bank(request.line << 6) == bank and (request.miss or not misses))
 
 
+class EvictionKeep:
+    """Allocations of one bank's eviction buffer from the first entry that frees after start until the
+    maintenance command takes an entry, and those that took the last free entry before it did."""
+
+    def __init__(self, bench, bank):
+        self.bench = bench
+        self.handles = bank_probes(bench, bank, ("evict_busy", "evict_alloc", "evict_alloc_maint"))
+        self.entries = len(self.handles["evict_busy"].value)
+        self.first_free = None
+        self.command_alloc = None
+        self.taken = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while self.command_alloc is None:
+            await RisingEdge(self.bench.dut.clk)
+            free = self.entries - bin(int(self.handles["evict_busy"].value)).count("1")
+            if self.first_free is None and free:
+                self.first_free = self.bench.cycle
+            if self.first_free is None or not int(self.handles["evict_alloc"].value):
+                continue
+            if int(self.handles["evict_alloc_maint"].value):
+                self.command_alloc = self.bench.cycle
+            elif free == 1:
+                self.taken.append(self.bench.cycle)
+
+
 @cocotb.test()
 async def test_maint_refused_under_fills(dut):
-    """A flush refused for a full eviction buffer while fills with dirty victims take each freed entry.
-    The interface specification gives no bound for such a wait, so the test measures it under the
-    pressure, then requires the flush to end with its specified outcome once the fills stop."""
+    """A flush refused for a full eviction buffer while fills with dirty victims wait for the freed entries.
+    The first entry that frees after the refusal must go to the flush: no other operation may take the last
+    free entry before the flush takes one. The flush must then end with its specified outcome."""
     bench = Bench(dut, SEED + 50, capacity=8, hints=0.0)
     await bench.start()
     bench.model.history = []
@@ -588,6 +615,7 @@ async def test_maint_refused_under_fills(dut):
     result = {}
     cocotb.start_soon(irq_edge(bench, bench.cycle, result))
     issued = await maint_start(bench, FLUSH, address=target)
+    keep = EvictionKeep(bench, bank)
     await bench.clk_cycles(200)
     status = await bench.reg_read(regs.MAINT_STATUS)
     if not status & regs.MAINT_BUSY:
@@ -613,7 +641,10 @@ async def test_maint_refused_under_fills(dut):
         "drip_period": DRIP_PERIOD, "pressure_cycles": PRESSURE_CYCLES,
         "misses_answered_before_the_flush_ended": fills,
         "ended_during_pressure_after": None if ended is None else ended - issued,
-        "ended_after": finished - issued})
+        "ended_after": finished - issued,
+        "first_entry_freed_after": None if keep.first_free is None else keep.first_free - issued,
+        "entry_taken_after": None if keep.command_alloc is None else keep.command_alloc - issued,
+        "last_free_entry_taken_by_others": len(keep.taken)})
     bench.log.info("%s: %d misses answered at bank %d under the pressure before the flush ended; the flush %s, "
                    "%d cycles after MAINT_CMD", what, fills, bank,
                    "ended under the pressure" if ended is not None else "outlasted the pressure",
@@ -621,6 +652,15 @@ async def test_maint_refused_under_fills(dut):
     if not fills:
         bench.fail(f"{what}: no miss was answered at bank {bank} while writes dripped and the flush waited, so "
                    f"no fill took a freed eviction entry")
+    if keep.first_free is None or keep.command_alloc is None:
+        bench.fail(f"{what}: no eviction entry freed after the command ({keep.first_free}), or the flush took "
+                   f"none ({keep.command_alloc})")
+    bench.log.info("%s: first entry freed at cycle %d, taken by the flush at cycle %d", what, keep.first_free,
+                   keep.command_alloc)
+    if keep.taken:
+        bench.fail(f"{what}: other operations took the last free eviction entry {len(keep.taken)} times (cycles "
+                   f"{keep.taken[:8]}) between the first release at cycle {keep.first_free} and the flush's "
+                   f"allocation at cycle {keep.command_alloc}")
     await bench.drain()
     await flush_cores(bench)
     await bench.read_back([target] + fresh[::9])

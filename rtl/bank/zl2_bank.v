@@ -246,6 +246,8 @@ module zl2_bank #(
   wire [3:0] res_slot_wait;
   wire [TRACKER_ENTRIES-1:0] tracker_retire;
   wire [EVICT_ENTRIES-1:0] evict_release;
+  wire maint_kept;
+  wire maint_waiting;
   wire slot_miss_valid;
   wire slot_miss_ready;
   wire [CF_W-1:0] slot_miss_flit;
@@ -291,6 +293,8 @@ module zl2_bank #(
       .res_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
       .evict_release(evict_release),
+      .maint_kept(maint_kept),
+      .maint_waiting(maint_waiting),
       .m_miss_valid(slot_miss_valid),
       .m_miss_ready(slot_miss_ready),
       .m_miss_flit(slot_miss_flit),
@@ -817,6 +821,8 @@ module zl2_bank #(
       .maint_lock_set(maint_res_lock_set),
       .maint_way_held(maint_res_way_held),
       .maint_set_locked(maint_res_set_locked),
+      .maint_waiting(maint_waiting),
+      .maint_kept(maint_kept),
       .maint_ev_valid(maint_ev_valid),
       .maint_ev_written(maint_ev_written),
       .maint_ev_cause(maint_ev_cause)

@@ -30,6 +30,8 @@ module zl2_bank_ingress #(
     res_wait,
     tracker_retire,
     evict_release,
+    maint_kept,
+    maint_waiting,
     m_miss_valid,
     m_miss_ready,
     m_miss_flit,
@@ -66,6 +68,8 @@ module zl2_bank_ingress #(
   input [3:0] res_wait;
   input [TRACKER_ENTRIES-1:0] tracker_retire;
   input [EVICT_ENTRIES-1:0] evict_release;
+  input maint_kept;
+  output maint_waiting;
   // MSHR
   output m_miss_valid;
   input m_miss_ready;
@@ -417,16 +421,36 @@ module zl2_bank_ingress #(
   reg [CF_W-1:0] offer_flit_reg;
   reg [N-1:0] ready_vec;
 
+  // A maintenance command with an eviction entry kept for it skips its
+  // backoff and the tracker queue, and goes ahead of the other slots
+  reg [N-1:0] maint_vec;
+  reg [N-1:0] offer_vec;
+
   always @(*) begin : ready_slots
     integer i;
     for (i = 0; i < N; i = i + 1) begin
+      maint_vec[i] = flit_reg[i][CF_OP_LSB+:OP_W] == OP_MAINT;
       park_vec[i] = state_reg[i] == S_READY && was_ready_reg[i] && lock_hit_reg[i]
           && !ahead_valid_reg[i];
       ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room)
-          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}}) && !offer_slot_reg[i]
-          && !ahead_valid_reg[i] && (!queue_hold || head_vec[i]);
+          && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}} && !maint_kept) && !offer_slot_reg[i]
+          && !ahead_valid_reg[i] && (!queue_hold || head_vec[i] || (maint_kept && maint_vec[i]));
+    end
+    offer_vec = maint_kept && (ready_vec & maint_vec) != {N{1'b0}} ? ready_vec & maint_vec : ready_vec;
+  end
+
+  // A maintenance command held in a slot, for the eviction entry kept for it
+  reg maint_waiting_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maint_waiting_reg <= 1'b0;
+    end else begin
+      maint_waiting_reg <= (held_vec & maint_vec) != {N{1'b0}};
     end
   end
+
+  assign maint_waiting = maint_waiting_reg;
 
   // Park pick. The offered slot stays with the pipeline, whose stage C parks
   // it if its frame has locked since it was picked.
@@ -470,7 +494,7 @@ module zl2_bank_ingress #(
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .request(ready_vec),
+      .request(offer_vec),
       .accept(pick_load),
       .grant(pick_vec)
   );

@@ -159,6 +159,8 @@ module zl2_tagdir #(
     maint_lock_set,
     maint_way_held,
     maint_set_locked,
+    maint_waiting,
+    maint_kept,
     maint_ev_valid,
     maint_ev_written,
     maint_ev_cause
@@ -329,6 +331,8 @@ module zl2_tagdir #(
   output [1:0] maint_lock_set;
   output maint_way_held;
   output maint_set_locked;
+  input maint_waiting;
+  output maint_kept;
   output maint_ev_valid;
   output maint_ev_written;
   output [MAINT_CAUSE_W-1:0] maint_ev_cause;
@@ -1238,7 +1242,9 @@ module zl2_tagdir #(
       .maint_no_occupant(maint_no_occupant),
       .maint_lock_set(maint_lock_set),
       .maint_way_held(maint_way_held),
-      .maint_set_locked(maint_set_locked)
+      .maint_set_locked(maint_set_locked),
+      .maint_waiting(maint_waiting),
+      .maint_kept(maint_kept)
   );
 
   // Lines of a locked frame still in flight, and its open records

@@ -51,6 +51,7 @@ module zl2_tagdir_decide #(
     ev_look_match,
     ev_look_index,
     ev_free_valid,
+    ev_free_maint,
     lk_rsp_stale,
     lk_rsp_fwd_cpn,
     lk_rsp_error,
@@ -114,7 +115,8 @@ module zl2_tagdir_decide #(
     dec_maint_drop,
     dec_maint_way_valid,
     dec_maint_way_tag,
-    dec_victim_nodata
+    dec_victim_nodata,
+    dec_maint_ev_full
 );
 
   `include "zl2_defs.vh"
@@ -196,6 +198,7 @@ module zl2_tagdir_decide #(
   input ev_look_match;
   input [EV_W-1:0] ev_look_index;
   input ev_free_valid;
+  input ev_free_maint;
   // Remap answer and queue space
   input lk_rsp_stale;
   input [CPN_W-1:0] lk_rsp_fwd_cpn;
@@ -267,6 +270,7 @@ module zl2_tagdir_decide #(
   output [TAG_W-1:0] dec_maint_way_tag;
   // The victim's data is not needed, so it is not read
   output dec_victim_nodata;
+  output dec_maint_ev_full;
 
   wire [BANK_W-1:0] own_bank = bank_id;
   wire [STOP_W-1:0] own_bank_wide = widen_bank(bank_id);
@@ -420,7 +424,7 @@ module zl2_tagdir_decide #(
       .trk_free_valid(trk_free_valid),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_free_valid(ev_free_valid),
+      .ev_free_valid(ev_free_maint),
       .maint(dec_maint),
       .maint_code(dec_maint_code),
       .maint_found(dec_maint_found),
@@ -444,7 +448,8 @@ module zl2_tagdir_decide #(
       .maint_entry(maint_entry),
       .maint_victim(maint_victim),
       .maint_data_read(maint_data_read),
-      .maint_victim_nodata(maint_victim_nodata)
+      .maint_victim_nodata(maint_victim_nodata),
+      .maint_ev_full(dec_maint_ev_full)
   );
 
   // A fill whose record is in the store moves it into a tracker entry

@@ -49,7 +49,8 @@ module zl2_tagdir_maint_decide #(
     maint_entry,
     maint_victim,
     maint_data_read,
-    maint_victim_nodata
+    maint_victim_nodata,
+    maint_ev_full
 );
 
   `include "zl2_defs.vh"
@@ -127,6 +128,7 @@ module zl2_tagdir_maint_decide #(
   output maint_victim;
   output maint_data_read;
   output maint_victim_nodata;
+  output maint_ev_full;
 
   // Command fields
   wire [MAINT_OP_W-1:0] maint_op = c_aux_reg[MAINT_OP_W-1:0];
@@ -166,6 +168,7 @@ module zl2_tagdir_maint_decide #(
   reg maint_victim;
   reg maint_data_read;
   reg maint_victim_nodata;
+  reg maint_ev_full;
 
   always @(*) begin
     maint = 1'b0;
@@ -189,6 +192,7 @@ module zl2_tagdir_maint_decide #(
     maint_victim = 1'b0;
     maint_data_read = 1'b0;
     maint_victim_nodata = 1'b0;
+    maint_ev_full = 1'b0;
 
     if (valid) begin
       maint = 1'b1;
@@ -243,6 +247,7 @@ module zl2_tagdir_maint_decide #(
           end else if (!ev_free_valid) begin
             maint = 1'b0;
             maint_action = A_READY;
+            maint_ev_full = 1'b1;
           end else begin
             // The line stays dirty under a tracker entry until its write is
             // acknowledged, so a bad read can still poison it
@@ -257,6 +262,7 @@ module zl2_tagdir_maint_decide #(
         end else if (!ev_free_valid) begin
           maint = 1'b0;
           maint_action = A_READY;
+          maint_ev_full = 1'b1;
         end else begin
           // An invalidate needs no data, so it reads none
           maint_code = MC_EVICT;

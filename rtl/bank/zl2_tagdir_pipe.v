@@ -265,7 +265,9 @@ module zl2_tagdir_pipe #(
     maint_no_occupant,
     maint_lock_set,
     maint_way_held,
-    maint_set_locked
+    maint_set_locked,
+    maint_waiting,
+    maint_kept
 );
 
   `include "zl2_defs.vh"
@@ -553,6 +555,10 @@ module zl2_tagdir_pipe #(
   output [1:0] maint_lock_set;
   output maint_way_held;
   output maint_set_locked;
+  // A maintenance command waits in an ingress slot, and an eviction entry is
+  // free and kept for a refused one
+  input maint_waiting;
+  output maint_kept;
 
   localparam SRC_W = 6;
   localparam MAINT_AUX_WAY_LSB = 4;
@@ -731,6 +737,7 @@ module zl2_tagdir_pipe #(
       .bank_id(bank_id),
       .array_ready(array_ready),
       .scrub_pending(scrub_pending),
+      .maint_kept(maint_kept),
       .wbuf_count(wbuf_count),
       .dat_count(dat_count),
       .c_tag_writer(c_valid_reg && c_writes_tag_reg),
@@ -1058,6 +1065,36 @@ module zl2_tagdir_pipe #(
   wire dec_maint_way_valid;
   wire dec_victim_nodata;
   wire [TAG_W-1:0] dec_maint_way_tag;
+  wire dec_maint_ev_full;
+
+  // While a maintenance command waits in a slot, every other operation sees a
+  // free eviction entry only when two are free, so the command gets the next
+  // entry that frees. After a pass that a full buffer sent back, and until
+  // its next pass, stage A and the slots also put it first.
+  reg ev_keep_reg;
+  reg ev_free_two;
+  wire maint_pass = c_valid_reg && c_kind_reg == K_REQ && !c_replay && c_op_reg == OP_MAINT;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_keep_reg <= 1'b0;
+    end else if (maint_pass) begin
+      ev_keep_reg <= dec_maint_ev_full;
+    end
+  end
+
+  always @(*) begin : free_entries
+    integer i;
+    integer free;
+    free = 0;
+    for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+      free = free + (ev_busy[i] ? 0 : 1);
+    end
+    ev_free_two = free >= 2;
+  end
+
+  wire ev_free_demand = ev_free_valid && (!maint_waiting || ev_free_two);
+  assign maint_kept = ev_keep_reg && ev_free_valid;
 
   zl2_tagdir_decide #(
       .NUM_BANKS(NUM_BANKS),
@@ -1104,7 +1141,8 @@ module zl2_tagdir_pipe #(
       .trk_free_index(trk_free_index),
       .ev_look_match(ev_look_match),
       .ev_look_index(ev_look_index),
-      .ev_free_valid(ev_free_valid),
+      .ev_free_valid(ev_free_demand),
+      .ev_free_maint(ev_free_valid),
       .lk_rsp_stale(lk_rsp_stale),
       .lk_rsp_fwd_cpn(lk_rsp_fwd_cpn),
       .lk_rsp_error(lk_rsp_error),
@@ -1168,7 +1206,8 @@ module zl2_tagdir_pipe #(
       .dec_maint_drop(dec_maint_drop),
       .dec_maint_way_valid(dec_maint_way_valid),
       .dec_maint_way_tag(dec_maint_way_tag),
-      .dec_victim_nodata(dec_victim_nodata)
+      .dec_victim_nodata(dec_victim_nodata),
+      .dec_maint_ev_full(dec_maint_ev_full)
   );
 
   // Set word to write back
@@ -1524,7 +1563,7 @@ module zl2_tagdir_pipe #(
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),
       .trk_reserved(trk_reserved),
-      .ev_free_valid(ev_free_valid),
+      .ev_free_valid(ev_free_demand),
       .ev_free_index(ev_free_index),
       .ev_all_held(1'b0),
       .ev_busy(ev_busy),

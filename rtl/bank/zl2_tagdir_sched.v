@@ -1,7 +1,8 @@
 // Scheduler, stage A of the tag pipeline. Each cycle it picks one demand
 // operation for lane D, with repairs first, then tracker passes, fills, and
 // replays in the cycles ingress slots leave, and one engine operation for lane
-// E in another sub-bank, and starts the tag and remap reads for them. We
+// E in another sub-bank, and starts the tag and remap reads for them. While
+// an eviction entry is kept for a maintenance command, the slots go first. We
 // only pick what the later stages are sure to take, because nothing stalls
 // after the pick.
 module zl2_tagdir_sched #(
@@ -18,6 +19,7 @@ module zl2_tagdir_sched #(
     bank_id,
     array_ready,
     scrub_pending,
+    maint_kept,
     wbuf_count,
     dat_count,
     c_tag_writer,
@@ -119,6 +121,7 @@ module zl2_tagdir_sched #(
   input [BANK_W-1:0] bank_id;
   input array_ready;
   input scrub_pending;
+  input maint_kept;
   input [WBUF_COUNT_W-1:0] wbuf_count;
   input [DAT_COUNT_W-1:0] dat_count;
   // Work behind the pick
@@ -318,13 +321,18 @@ module zl2_tagdir_sched #(
   wire slot_ready = slot_valid && !slot_half_busy && (dat_room || !slot_may_data);
   wire eng_turn = replay_wait_reg == REPLAY_WAIT_MAX || !slot_ready;
 
-  // Source order as if stage A were open
-  wire first_ecc = ecc_valid && !ecc_half_busy;
-  wire first_trk = !first_ecc && trk_op_valid && !trk_half_busy && dat_room;
-  wire first_fill = !first_ecc && !first_trk && fill_op_valid && !fill_half_busy && dat_room;
-  wire first_eng = !first_ecc && !first_trk && !first_fill && eng_valid && eng_replay && eng_turn
-      && !eng_half_busy && (dat_room || !eng_may_data);
-  wire first_slot = !first_ecc && !first_trk && !first_fill && !first_eng && slot_ready;
+  // Source order as if stage A were open. While an eviction entry is kept for
+  // a maintenance command, the slots go first, so that the command's slot
+  // reaches the offer register and passes before anything that the kept
+  // entry sends back.
+  wire slot_kept = maint_kept && slot_ready;
+  wire first_ecc = !slot_kept && ecc_valid && !ecc_half_busy;
+  wire first_trk = !slot_kept && !first_ecc && trk_op_valid && !trk_half_busy && dat_room;
+  wire first_fill = !slot_kept && !first_ecc && !first_trk && fill_op_valid && !fill_half_busy
+      && dat_room;
+  wire first_eng = !slot_kept && !first_ecc && !first_trk && !first_fill && eng_valid && eng_replay
+      && eng_turn && !eng_half_busy && (dat_room || !eng_may_data);
+  wire first_slot = slot_kept || (!first_ecc && !first_trk && !first_fill && !first_eng && slot_ready);
 
   wire pick_ecc = pick_open && first_ecc;
   wire pick_trk = pick_open && first_trk;

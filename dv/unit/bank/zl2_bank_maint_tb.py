@@ -506,6 +506,72 @@ async def full_eviction_buffer(dut):
 
 
 @cocotb.test()
+async def kept_eviction_entry(dut):
+    """A flush sent back for a full eviction buffer, while misses with dirty victims go on, gets the first
+    entry that frees: no other operation takes the last free entry before the flush takes one, and the
+    flush passes stage C within 16 cycles of the release."""
+    bench = await started(dut, SEED + 49, store_rate=1.0, writeback_rate=0.0, issue_rate=0.6, drop_rate=0.0,
+                          cores=(0, 1))
+    pages = bench.pages(48)
+    target = (pages[40] << 6) | 5
+    state = await setup(bench, target, "l2_dirty")
+    tagdir = dut.u_tagdir
+    entries = len(tagdir.ev_busy.value)
+    every = (1 << entries) - 1
+
+    bench.bridges.hold_acks = True
+    bench.set_pool(pages[:40], 1)
+    bench.traffic = True
+    for _ in range(6000):
+        await bench.step()
+        if int(tagdir.ev_busy.value) == every:
+            break
+    check(int(tagdir.ev_busy.value) == every, "the eviction buffer never filled")
+    await bench.run(200)
+
+    # The flush is sent back while fills wait for entries too
+    want = expected(bench, FLUSH, target, state)
+    await command(bench, FLUSH, target, wait=False)
+    await bench.run(100)
+    check(int(tagdir.ev_busy.value) == every, "an eviction entry freed while its acknowledgment was held")
+
+    # Let the held acknowledgments go until an entry frees, then hold the rest again. The bound counts
+    # the cycles in which stage A is open and the read-data queue has room.
+    sched = tagdir.u_pipe.u_sched
+    bench.bridges.hold_acks = False
+    released = None
+    taken = []
+    open_cycles = 0
+    for _ in range(4000):
+        await bench.step()
+        free = entries - bin(int(tagdir.ev_busy.value)).count("1")
+        if released is None and free:
+            released = bench.cycle
+            bench.bridges.hold_acks = True
+        if released is None:
+            continue
+        open_cycles += int(sched.pick_open.value) and int(sched.dat_room.value)
+        if not int(tagdir.ev_alloc_valid.value):
+            continue
+        if int(tagdir.ev_alloc_maint.value):
+            break
+        if free == 1:
+            taken.append(bench.cycle)
+    else:
+        raise AssertionError("the flush took no eviction entry within 4000 cycles of the release")
+    dut._log.info(f"first entry freed at cycle {released}, taken by the flush at cycle {bench.cycle}, "
+                  f"{open_cycles} cycles of open stage A later")
+    check(not taken, f"other operations took the last free eviction entry at cycles {taken} before the flush")
+    check(open_cycles <= 16, f"the flush took the kept entry {open_cycles} open cycles after the release")
+
+    bench.traffic = False
+    bench.bridges.hold_acks = False
+    flags, cause = await done(bench, limit=20000)
+    check(flags == want["flags"] and cause == 0, f"flush with a kept entry: flags {flags:#x} cause {cause}")
+    await bench.drain(limit=40000)
+
+
+@cocotb.test()
 async def repairs_queued(dut):
     """While one uncorrectable-error repair waits, a clean line with a double-bit error is repaired
     too, and a clean that finds an error in a dirty line leaves it poisoned as it reports."""
