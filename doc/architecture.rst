@@ -1003,19 +1003,22 @@ proceed, and the slots behind it keep their share of the pipeline.
 A full eviction buffer needs one more rule, because fills are offered again
 as soon as they are sent back and rank above the slots at stage A, so they
 would take every entry that frees first. While a maintenance command waits
-in one of the bank's slots, every other operation of either lane sees a free
-eviction entry only when two are free, so the next entry that frees stays for
-the command. A command that stage C sent back for a full buffer is also put
-first once an entry is free, until its next pass: its slot skips its backoff
-and the tracker queue and is offered before the other slots, and stage A
-takes the offered slot ahead of repairs, tracker passes, fills and replays. The command therefore
-waits for at most one eviction entry to free, and after such a refusal its
-next pass reaches C within 16 cycles of the release, counting only the
-cycles in which stage A is open and the read-data queue has room.
-zl2_tagdir_checker asserts both. For example, a flush is sent back while all
-eight entries wait for their write responses. When entry 3 frees, a fill
-that needs a victim entry is sent back too, and the flush passes C a few
-cycles later and takes entry 3.
+in one of the bank's slots, and from a pass that a full buffer sent back
+until the command's next pass, every other operation of either lane sees a
+free eviction entry only when two are free, so the next entry that frees
+stays for the command. A command that stage C sent back to its slot for a
+full buffer is also put first once an entry is free, until its next pass.
+Its slot skips its backoff and the tracker queue and is offered before the
+other slots, and stage A takes the offered slot ahead of repairs, tracker
+passes, fills and replays. The command therefore waits for at most one
+eviction entry to free, and after such a refusal its next pass reaches C
+within 16 cycles of the release, counting only the cycles in which stage A
+is open and the read-data queue has room. zl2_tagdir_checker asserts both. A
+command replayed from the park or handoff buffer keeps the entry as well,
+but its retry is offered as any replay. For example, a flush is sent back
+while all eight entries wait for their write responses. When entry 3 frees,
+a fill that needs a victim entry is sent back too, and the flush passes C a
+few cycles later and takes entry 3.
 
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
 the AXI write response, and the eviction entry frees on it. WR_ACK with

@@ -484,5 +484,6 @@ Weaknesses found
        longer. While a command waits in a slot, even for a busy line, the
        bank's other operations have one eviction entry fewer, and a fill
        that finds only the kept entry is sent back and offered again at
-       once. A command replayed from the park or handoff buffer is in no
-       slot, so no entry is kept for it.
+       once. A command replayed from the park or handoff buffer after a
+       swap keeps its entry, but its retry is offered as any replay, so no
+       cycle bound holds for it.

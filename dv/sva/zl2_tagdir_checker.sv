@@ -194,8 +194,8 @@ module zl2_tagdir_checker #(
 
   // An entry kept for a maintenance command goes to that command: nothing
   // else takes the last free entry, and after a refusal for a full buffer
-  // the command passes stage C within MAINT_KEEP_CYCLES cycles in which
-  // stage A is open and the read-data queue has room
+  // the command passes stage C from its slot within MAINT_KEEP_CYCLES cycles
+  // in which stage A is open and the read-data queue has room
   localparam int MAINT_KEEP_CYCLES = 16;
   int keep_cycles;
 
@@ -621,7 +621,7 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .dat_count(dat_count),
     .ev_alloc_valid(ev_alloc_valid),
     .ev_alloc_maint(ev_alloc_maint),
-    .maint_keep(maint_waiting),
+    .maint_keep(maint_waiting || u_pipe.ev_keep_reg),
     .maint_kept(maint_kept),
     .maint_pass(u_pipe.maint_pass),
     .stage_a_open(u_pipe.u_sched.pick_open && u_pipe.u_sched.dat_room),

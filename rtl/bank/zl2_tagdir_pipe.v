@@ -1067,19 +1067,23 @@ module zl2_tagdir_pipe #(
   wire [TAG_W-1:0] dec_maint_way_tag;
   wire dec_maint_ev_full;
 
-  // While a maintenance command waits in a slot, every other operation sees a
-  // free eviction entry only when two are free, so the command gets the next
-  // entry that frees. After a pass that a full buffer sent back, and until
-  // its next pass, stage A and the slots also put it first.
+  // While a maintenance command waits in a slot, and from a pass that a full
+  // buffer sent back until its next pass, every other operation sees a free
+  // eviction entry only when two are free, so the command gets the next entry
+  // that frees. A command sent back to its slot is also put first by stage A
+  // and the slots. A replayed one is not, because it has no slot.
   reg ev_keep_reg;
+  reg ev_keep_slot_reg;
   reg ev_free_two;
-  wire maint_pass = c_valid_reg && c_kind_reg == K_REQ && !c_replay && c_op_reg == OP_MAINT;
+  wire maint_pass = c_valid_reg && c_kind_reg == K_REQ && c_op_reg == OP_MAINT;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_keep_reg <= 1'b0;
+      ev_keep_slot_reg <= 1'b0;
     end else if (maint_pass) begin
       ev_keep_reg <= dec_maint_ev_full;
+      ev_keep_slot_reg <= dec_maint_ev_full && !c_replay;
     end
   end
 
@@ -1093,8 +1097,8 @@ module zl2_tagdir_pipe #(
     ev_free_two = free >= 2;
   end
 
-  wire ev_free_demand = ev_free_valid && (!maint_waiting || ev_free_two);
-  assign maint_kept = ev_keep_reg && ev_free_valid;
+  wire ev_free_demand = ev_free_valid && (!(maint_waiting || ev_keep_reg) || ev_free_two);
+  assign maint_kept = ev_keep_slot_reg && ev_free_valid;
 
   zl2_tagdir_decide #(
       .NUM_BANKS(NUM_BANKS),

@@ -107,6 +107,9 @@ class BankModel:
         self.quarantined = set()
         self.reserved = {}
         self.reserved_before = {}
+        # Ways taken by EOP_RESERVE, empty at the lock, until the swap ends or
+        # an extraction of the line gives the line its vacated way instead
+        self.marked = {}
         self.tracker_reserved = 0
         # Cycles for which the record store still holds an earlier swap's
         # records, and what the mover did meanwhile
@@ -199,6 +202,7 @@ class BankModel:
                         self.evicted.append(dict(victim, why="victim"))
                         self.sets[s][way] = None
                     self.reserved[(s, way)] = tag
+                    self.marked[(s, tag)] = way
                     rsp["way"] = way
         elif kind == EOP_EXTRACT:
             rsp["ok"] = 0
@@ -209,6 +213,7 @@ class BankModel:
                     if line is not None and line["tag"] == tag:
                         self.sets[s][way] = None
                         self.reserved[(s, way)] = tag
+                        self.marked.pop((s, tag), None)
                         rsp.update(ok=1, way=way)
                         if line.get("bad") and not line["dirty"]:
                             # clean line with a data error: evicted here with back-invalidation
@@ -435,6 +440,7 @@ class SwapBench:
         self.line_serial = 0
         self.rsv_focus = {"a": [], "b": []}
         self.rsv_checks = {"a": 0, "b": 0}
+        self.probe_checks = {"a": [0, 0], "b": [0, 0]}
         self.active_op = {"a": None, "b": None}
 
     # Setup
@@ -445,7 +451,7 @@ class SwapBench:
                          "xf_cmd_partner_ep", "xf_cmd_page_out", "xf_cmd_page_in",
                          "xf_cmd_vector", "xf_cmd_count", "xf_cmd_empty", "link_ready", "eop_ready",
                          "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
-                         "park_flit", "rsv_set"):
+                         "park_flit", "rsv_set", "probe_set", "probe_way"):
                 getattr(dut, f"{side}_{name}").value = 0
             getattr(dut, f"{side}_store_empty").value = 1
             for name in ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner",
@@ -526,6 +532,14 @@ class SwapBench:
                 getattr(dut, f"{side}_rsv_set").value = rng.choice(focus)
             else:
                 getattr(dut, f"{side}_rsv_set").value = rng.randrange(SETS)
+            marked = sorted(self.banks[side].marked.items())
+            if marked and rng.random() < 0.5:
+                (probe_set, _), probe_way = rng.choice(marked)
+            else:
+                probe_set = rng.choice(focus) if focus else rng.randrange(SETS)
+                probe_way = rng.randrange(WAYS)
+            getattr(dut, f"{side}_probe_set").value = probe_set
+            getattr(dut, f"{side}_probe_way").value = probe_way
 
     def sample(self):
         dut = self.dut
@@ -539,7 +553,9 @@ class SwapBench:
                 done_valid=get("xf_done_valid"), done_ok=get("xf_done_ok"),
                 done_vector=get("xf_done_vector"), done_count=get("xf_done_count"),
                 park_valid=get("park_valid"), park_ready=get("park_ready"),
-                lock_valid=get("lock_valid"), rsv_set=get("rsv_set"), rsv_ways=get("rsv_ways"))
+                lock_valid=get("lock_valid"), rsv_set=get("rsv_set"), rsv_ways=get("rsv_ways"),
+                probe_set=get("probe_set"), probe_way=get("probe_way"),
+                probe_reserved=get("probe_reserved"))
         return result
 
     def after_edge(self, sampled):
@@ -548,6 +564,7 @@ class SwapBench:
             # reservations seen at the port match the model's once answers have settled
             if not (bank.pending or bank.quiet < 2 or s["eop_valid"]):
                 self.check_reserved(side, bank, s)
+                self.check_marked(side, bank, s)
             bank.after_edge(self.cycle, s, self.avoid_tags)
             if s["cmd_valid"] and s["cmd_ready"]:
                 self.commands[side] = None
@@ -555,11 +572,20 @@ class SwapBench:
                 self.done[side].append((s["done_ok"], s["done_vector"], s["done_count"]))
                 if self.active_op[side] in (XF_UNLOCK, XF_ABORT):
                     bank.reserved.clear()
+                    bank.marked.clear()
             if s["park_valid"]:
                 flit = self.park_queue[side].pop(0)
                 if s["park_ready"]:
                     assert s["lock_valid"], f"{side}: parked without a lock"
                     self.parks[side].append(flit)
+    def check_marked(self, side, bank, s):
+        expected = int(any(rs == s["probe_set"] and way == s["probe_way"]
+                           for (rs, _), way in bank.marked.items()))
+        self.probe_checks[side][expected] += 1
+        assert s["probe_reserved"] == expected, \
+            f"{side}: way {s['probe_way']} of set {s['probe_set']:#x} marked {s['probe_reserved']}, " \
+            f"model {expected} cycle {self.cycle} {self.state()}"
+
     def check_reserved(self, side, bank, s):
         expected = 0
         for (rs, way) in bank.reserved:

@@ -272,6 +272,8 @@ async def two_bank_swap(bench, late_line=False, quarantine=False, errors=False, 
     for side in "ab":
         assert int(getattr(bench.dut, f"{side}_lock_valid").value) == 0
         assert int(getattr(bench.dut, f"{side}_xf_cmd_ready").value) == 1
+    assert sum(bench.probe_checks[side][1] for side in "ab") > 0, \
+        f"no way reserved before the lock was looked up: {bench.probe_checks}"
     return bench
 
 
