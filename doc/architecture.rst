@@ -1015,10 +1015,11 @@ eviction entry to free, and after such a refusal its next pass reaches C
 within 16 cycles of the release, counting only the cycles in which stage A
 is open and the read-data queue has room. zl2_tagdir_checker asserts both. A
 command replayed from the park or handoff buffer keeps the entry as well,
-but its retry is offered as any replay. For example, a flush is sent back
-while all eight entries wait for their write responses. When entry 3 frees,
-a fill that needs a victim entry is sent back too, and the flush passes C a
-few cycles later and takes entry 3.
+but its retry is offered as any replay, and a command before its first pass
+has no priority, so only the kept entry waits for it. For example, a flush
+is sent back while all eight entries wait for their write responses. When
+entry 3 frees, a fill that needs a victim entry is sent back too, and the
+flush passes C a few cycles later and takes entry 3.
 
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
 the AXI write response, and the eviction entry frees on it. WR_ACK with

@@ -478,12 +478,15 @@ Weaknesses found
        and way is ordered by the address in its flit, which need not be the
        line it acts on.
    * - maintenance slot and free eviction entries
-     - A command sent back for a full eviction buffer passes stage C within
-       16 cycles of the release only while stage A is open and the
-       read-data queue has room, so a full read-data queue can hold it
-       longer. While a command waits in a slot, even for a busy line, the
-       bank's other operations have one eviction entry fewer, and a fill
-       that finds only the kept entry is sent back and offered again at
-       once. A command replayed from the park or handoff buffer after a
-       swap keeps its entry, but its retry is offered as any replay, so no
-       cycle bound holds for it.
+     - Only a command already sent back for a full eviction buffer is put
+       first. Before its first pass a command waits behind the tracker
+       queue and the fills at stage A as any slot request, with the entry
+       kept meanwhile (in test_maint_refused_under_fills it passed 49 cycles
+       after the first release, ``make test``, test_weak_maint_refused). A
+       command sent back passes stage C within 16 cycles of the release only
+       while stage A is open and the read-data queue has room. While a
+       command waits in a slot, even for a busy line, the bank's other
+       operations have one eviction entry fewer, and a fill that finds only
+       the kept entry is sent back and offered again at once. A command
+       replayed after a swap keeps its entry, but its retry is offered as
+       any replay, so no cycle bound holds for it.
