@@ -415,7 +415,10 @@ compare, so the store adds no compare to the stage C decision.
 The bridge acknowledges a memory write as soon as the line is in its write
 buffer and holds any later read of the line until the write response. The
 eviction buffer keeps the line, and requests to it wait, until that
-acknowledgment.
+acknowledgment. A held read is set aside in a park of one entry, so the
+reads behind it that name other lines go to AXI first, while a read of the
+parked read's own line waits behind it. The parked read and the queue head
+take turns at the write side's one hold compare.
 
 Bank pipeline
 -------------
@@ -835,9 +838,9 @@ busy for one cycle more, which at worst sends a fill to another way or back
 for a retry. The register sits in the pipe and not in the tracker so that
 the path from it through the victim entry to the eviction buffer's
 allocation (``ev_alloc_tag``, ``ev_alloc_sharers``) is timed inside the tag
-pipeline's own cycle. The local hit event for the bank's counters is
-registered once more, so the counter counts a hit one cycle after its
-stage C.
+pipeline's own cycle. zl2_bank_csr registers every event before its
+counter, so a counter counts an event one cycle after it happens, and a
+local hit, which the pipe registers too, two cycles after its stage C.
 Lane D reads the mover's reserved ways of its set at B as well. The table
 gains a way one cycle after lane E's answer at F, so the engine holds that
 way from lane D's choice for one cycle after F (stage G of its held
@@ -1227,7 +1230,7 @@ holding frame P (occupant Q) and D the destination, the swap runs as follows.
    engine on the MIG lane behind the last line and replay there from a
    16-entry handoff buffer. The permit is released.
 
-Three more rules cover cases that the steps above leave open.
+Four more rules cover cases that the steps above leave open.
 
 * Both frames can sit in one bank. A homing swap of page Q that lives in
   frame Z of its own home bank, or a displaced occupant going back to its
@@ -1247,6 +1250,18 @@ Three more rules cover cases that the steps above leave open.
   quarantined too, so that a line left behind in the bad set can never be
   refilled from memory at the other bank. A frame whose page set holds a
   quarantined set is never chosen for a swap.
+* A pin or unpin claims its page's bank from the moment it reaches that
+  bank's swap engine until its permit is answered. The arbiter gives a
+  claimed bank to no other bank's swap and, while any bank is claimed,
+  grants others only while at least two of the four slots are free. The
+  register block runs one pin command at a time, so one kept slot is
+  enough. Without the claim the round-robin arbiter could hand the bank to
+  one triggered swap after another while an unpin waited. With it the
+  command waits for at most the swap that held the bank when it came. For
+  example, if bank 5 is the destination of a swap from bank 2 when an unpin
+  of a page of bank 5 arrives, a trigger at bank 7 that picks bank 5 is
+  refused until the unpin has its permit, which follows within NUM_BANKS +
+  2 cycles of the end of the swap from bank 2.
 
 Line mover
 ~~~~~~~~~~

@@ -37,18 +37,36 @@ Features not built or not working
        operation but a replay still goes through lane E, one a cycle, so a
        one-bank swap of two full frames needs 192 picks of one port.
    * - bank units without a layout
-     - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
-       have no ``make pnr`` result, remap's layout was stopped in detail
-       routing, and tagdir_pipe, mig and mig_xfer are not units of ``make
-       pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
+     - mshr, remap, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data
+       have no ``make pnr`` result. heat (36,581 cells after the flow's
+       synthesis) met its budgets before placement with +758.6 ps (OpenSTA
+       on the flow's netlist under the present SDC) but has not been laid
+       out. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
    * - units too large for a layout
-     - The bridge's write path goes through ``make pnr`` as its slot control
-       (16,730 cells) and a write buffer RAM (21,548), neither laid out yet.
-       ring_data (72,780 cells) is still past the 60,000 cells that a 24 GiB
-       machine can lay out, ring_ctrl (21,426) has not run, tagdir_array
-       (99,897 cells after the flow's synthesis, with its write buffer of 12
-       entries) has no submodule to take its place, and the agent's units
-       other than agent_lookup have not been laid out.
+     - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
+       machine can lay out, and tagdir_array (99,897 cells after the flow's
+       synthesis, with its write buffer of 12 entries) has no submodule to
+       take its place. ring_ctrl (21,426 cells), the bridge's write buffer
+       RAM (mem_write_ram, 21,548) and the agent's rdata unit have not been
+       laid out.
+   * - agent units
+     - agent_snoop, agent_table and agent_remap fail their port budgets
+       before placement, on paths through the unit that the assembled agent
+       runs in one cycle, and none of them has been laid out. agent_snoop
+       (13,970 cells, ``make pnr-timing``) fails by 121.2 ps from
+       ``data_tracker`` through its tracker table to ``data_addr``. That
+       path carries the cluster port's write-data ID (750 ps) to the data
+       injection flit (1250 ps), and the table read alone takes 371 ps
+       before placement, so the 500 ps between the two classes do not hold
+       it with the wire allowances and the flit select. The figures of
+       agent_table and agent_remap were timed with OpenSTA on the flow's
+       netlist under the same SDC, before ``make pnr-timing`` existed.
+       agent_table (38,556 cells) fails by 790.7 ps from ``lookup_page`` to
+       ``lookup_issued`` and by 543.9 ps on the same write-data path
+       (``writeback_entry`` to ``writeback_addr``). agent_remap (43,210 cells) fails by 1,271.3 ps
+       from ``install_valid`` through the remap cache to ``lookup_cpn``,
+       and its lookup from ``lookup_page`` alone takes 1,104 ps. The agent
+       needs a register on these paths or budgets for the assembled agent.
    * - gate-level simulation
      - No top-level test has run on a netlist. The make pnr build comes to
        about 2.8 million cells, which Icarus would need about 28 GB to
@@ -117,25 +135,32 @@ Targets
        the remaining six, was stopped after 29 minutes with 53 of the test
        entries done, so that the session could land.
    * - 400 MHz for the whole bank
-     - Fails by 452.5 ps (``make synth SYNTH_UNITS=bank``, TNS -3,326,796
-       ps), from stage C through the maintenance decision to the event
-       counters of zl2_bank_csr. The worst endpoints of the other units are
-       the tag array (-415.3), the tracker with its record store (-341.9),
-       the eviction buffer (-170.9), the request slots (-148.0), zl2_data
-       (-136.6), the landing buffer (-128.2), the tag pipe (-101.5) and the
-       egress (-25.2), each on a path from stage C. The figures in
-       doc/synthesis.rst (Worst paths) are of the run before the record
-       store, the ordered wake and the data and landing changes.
-   * - layout of bank_landing
-     - Not met. It has not been laid out under the present port budgets.
-       Under the earlier ones its second run was routed with no DRC
-       violation but failed setup by 365.2 ps and hold by 2.7 ps, and its
-       third stopped in clock tree synthesis at the flow's limit of hold
-       buffers on 1,024 macro data pins (``make pnr``).
-   * - layout of csr
-     - Its passing layout is of the RTL before the bridges reported a count
-       of error events and before zl2_csr_error summed them over two cycles.
-       It has not been laid out since.
+     - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
+       at ``m_acc_valid``, which now leaves from a register and has not been
+       synthesized since. Then the line mover (-326.6), a tracker entry's
+       state (-263.8), the request slots (-148.0), the landing buffer
+       (-128.2), zl2_data (-127.9), lane E of the tag pipe (-101.5) and the
+       egress (-25.2), all but the line mover on paths from stage C, whose
+       ``go`` is ready about 2,160 ps after the clock. Only a register after
+       stage C would move all of them, and it adds a cycle to every answer.
+   * - store-slot retires
+     - zl2_tracker retires store slot k into the same vector as tracker
+       entry k, so a request waiting on entry k also wakes when slot k's
+       record leaves, and waits again.
+   * - 400 MHz for the migration arbiter
+     - Fails by 464.5 ps on its own at the full-build parameters (``make
+       synth-unit UNIT=zl2_mig_arb``), from a bank's permit request at the
+       script's input delay of 750 ps through the round-robin pick, the
+       partner's busy and claim bits and the grant, 44 cells deep. The top
+       run of ``make synth`` keeps the banks as black boxes, so it does not
+       time those inputs, and it passes the arbiter's own register paths
+       with +115.3 ps (``make synth-unit UNIT=zl2_top`` with the run's black
+       boxes).
+   * - layout of mem_write_control
+     - Not met. Its layout met setup and hold after global routing, with the
+       read hold and write error links at their own arrivals, and was
+       stopped in detail routing when the session's time was used up. It
+       ran before the hold margin of 10 ps.
    * - layout of tracker
      - Not met. It was laid out only under the earlier port budgets, and its
        RTL is being changed, so it needs a layout on the changed RTL. Timed
@@ -144,7 +169,9 @@ Targets
        ``look_set`` through the entry compare to ``look_core`` and
        ``look_txn``. The port's request and answer share one cycle, so the
        half split leaves nothing for the compare, and the look links need
-       rows of their own in the SDC.
+       rows of their own in the SDC. Its writeback lookup now has its own rows
+       (``wb_core`` and ``wb_txn`` in at 250 ps, ``wb_match`` and
+       ``wb_index`` out by 800 ps), which its next layout must meet.
    * - layout of bank_ingress
      - Not met. Its layout under the present port budgets was stopped in
        detail routing, when the session's time was used up, with a worst
@@ -193,14 +220,6 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_weak_ecc_lanes_dense
-     - Strict expected failure. While bank 0 streamed 48 lines with
-       single-bit errors and answered 48 demand reads of lines with
-       single-bit errors, BANK_ECC_CORRECTED rose by 94 instead of 96
-       (``make test``), and a read of every line afterwards found no error
-       left. Lane E's ECC
-       events join the counts through a two-bit saturating count, so some
-       are lost beside demand corrections in most cycles.
 
 Weaknesses found
 ----------------
@@ -220,11 +239,6 @@ Weaknesses found
        direction's 64 lines take about 320 cycles instead of 96. The share
        has been measured at 4 banks only (at least 0.774), so more DAT on the
        path can still stretch the lock.
-   * - lane-E ECC counts
-     - The ECC events of lane-E reads join the bank's corrected and
-       uncorrectable counts through a two-bit saturating count, so some are
-       lost under demand ECC events in most cycles (Failing tests,
-       test_weak_ecc_lanes_dense). The error log loses none.
    * - exchange without a reserved way
      - An EOP_EXCHANGE whose own line left the set after the scan places the
        carried line in way 0, so a later install of the same swap that
@@ -241,11 +255,6 @@ Weaknesses found
        stays busy delays the start of its next swap, which meanwhile holds
        its permit and reservations. No request waits for it, and no
        top-level test measures it.
-   * - record store timing
-     - zl2_tracker with the store passes alone at +56.0 ps, but the bank has
-       not been synthesized with it, so the fill's entry choice and the
-       store's hit at stage C are not timed through the decision. The bank
-       result of doc/synthesis.rst is of the design without the store.
    * - record store in the proofs
      - The tag block and pipeline proofs take the store's lookup, its free
        and reserved slots and the fill's entry as free inputs, and the line
@@ -306,8 +315,10 @@ Weaknesses found
        all poisoned or held is answered with the error flag until a flush or
        invalidate removes a poisoned line. A held way stays until a clk reset.
    * - bridge read queue
-     - A read waiting for an earlier write of its line to get its response
-       holds up the reads behind it.
+     - A read held behind a write of its line waits in a park of one entry,
+       which reads of other lines pass. A second held read waits at the
+       queue head and holds up the reads behind it, and while a read is
+       parked the head gets the hold compare only every other cycle.
    * - module size
      - No module is past the limit of about 600 lines of logic, but zl2_remap
        (586), zl2_tagdir_decide (535) and zl2_heat (528) come close
@@ -315,7 +326,7 @@ Weaknesses found
        a few widths (IRQ, error and MAINT_ADDR) in two modules.
    * - layout margins
      - The agent passes 2.5 ns with 5.0 ps to spare before placement, and
-       csr holds with +4.0 ps after layout.
+       csr holds with +2.6 ps after layout.
    * - port budgets inside a bank or an agent
      - A link between two units is split in half unless the SDC gives it an
        arrival of its own, and no timing of the assembled bank or agent
@@ -394,10 +405,16 @@ Weaknesses found
      - A phantom frame's counter entry lives only in the way its CPN names,
        so while that way holds another frame's pinned entry the phantom
        frame's accesses are not counted.
-   * - unpin behind triggered swaps
-     - An unpin waits until no swap holds its bank, and the migration
-       arbiter is round-robin, so a stream of triggered swaps can hold it
-       back for long. No test has seen it starve.
+   * - swaps held back by a waiting pin
+     - While a pin or unpin waits for its permit, triggered swaps with its
+       bank are refused and counted as cancellations, and other pairs start
+       only while two of the four slots are free.
+   * - pins beside triggered swaps
+     - A pin whose page's bank is the partner of a triggered swap when the
+       pin arrives fails at once with cause 1, as specified, and its claim
+       ends with it. Under steady triggers most pins of the bound test
+       (test_trigger_pin_bound) fail so, and a software retry can keep
+       failing for as long as the triggers keep the bank busy.
    * - swap outcomes seen only through registers
      - The top tests read the page maps from MAP_QUERY after each pin and
        after the swaps have gone quiet, so a page that moves and comes back

@@ -145,8 +145,9 @@ long run only in ``make test-long``.
   phantom_frames_never_victims, table_change_under_lookups and
   homing_victims_skip_remote_pins.
 * dv/unit/mem runs test_zl2_mem[b16_w512] and [b4_w256], and long
-  [b8_w512], with test_read_after_write_hold, test_random_traffic,
-  test_saturation, test_maintenance_writes and test_error_count.
+  [b8_w512], with test_read_after_write_hold, test_read_passes_held_read,
+  test_random_traffic, test_saturation, test_maintenance_writes and
+  test_error_count.
 * dv/unit/csr runs test_zl2_csr[b16_fast_clk] and [b4_fast_pclk], with
   test_registers_through_apb_master, test_unmapped_addresses,
   test_error_log_and_irq, test_two_events_of_one_bank,
@@ -168,7 +169,7 @@ long run only in ``make test-long``.
   partner_stream_outlasts_unlock, stream_starts_at_lock, reset_mid_swap,
   homing_swap, empty_frames and homing_skips_remote_pin, and
   test_zl2_mig_arb[4] and [16], and long [8], with random_permits,
-  shared_links and rate_cap_and_enable.
+  shared_links, rate_cap_and_enable and claimed_bank.
 * dv/unit/xfer runs two line movers with models of their banks in
   test_zl2_mig_xfer[4x64k_256] and [16x128k_512], with
   swap_into_empty_frame, swap_two_banks, swaps_back_to_back,
@@ -195,7 +196,18 @@ not ask drive noise on their answers. In the bridge bench the memory returns
 due B responses in random order. A maintenance write's WR_ACK must wait for
 its B response and carry its result in aux[2], and a plain write's leaves
 once its last beat is in. Every AXI error on R or B must show as one error
-event in the next cycle, a read error first.
+event in the next cycle, a read error first. A read may reach AR ahead of
+the oldest waiting read only if it is the next one and their lines differ,
+which the checker asserts for the parked read too (a_pass_other_line). In
+test_read_passes_held_read the memory holds a write's B response for 200
+cycles, and a read of another line sent two cycles after a read held behind
+that write must be answered within 40 cycles, before the held read reaches
+AR. In the random traffic at least one read must pass a held read. The
+arbiter bench's claimed_bank keeps one bank claimed while every other bank
+asks for a swap with it. The claimed bank's own permit must follow within
+NUM_BANKS + 3 bench cycles of the end of the swap that held it, and at
+sixteen banks a claim must keep the slot that the first of four releases
+frees.
 
 Top-level testbench
 -------------------
@@ -514,7 +526,22 @@ test_solo_trigger_moves_page  test_trigger_move (32), the page moves to a bank o
 test_least_loaded_choice      test_trigger_move, to the less loaded one, the even one on a tie
 test_pinned_pages_stay        test_trigger_pinned (33), a pinned page never triggers or moves,
                               and a pin into a bank with every entry pinned fails with cause 2
+test_pin_bound_under_triggers test_trigger_pin_bound (34), pins and unpins of two cold pages of
+                              bank 0 while triggers keep naming bank 0 (below)
 ============================= ==================================================================
+
+In test_pin_bound_under_triggers cluster 0 reads 40 pages homed at banks 2
+and 3 and cluster 1 reads eight homed at bank 0, with the rate cap at 1, and
+bank 1's 16 counter entries make bank 0 the less loaded bank of cluster 0.
+Meanwhile 16 pins in place and 16 unpins run, one at a time, and the test
+reads the arbiter's wires in zl2_top. After a command's first permit
+request no other grant may name its bank, at most one may from the PIN_CMD
+write on, and a waiting unpin must have its permit within NUM_BANKS + 2
+cycles of the end of the swap that held the bank. Every command must end
+within its idle time plus the longest swap seen plus 64 cycles, and a pin
+that moves its page also within its own swap. At least 20 triggered swaps
+must be granted and one command must wait more than 20 cycles. Unpins must
+end with DONE and pins with DONE or cause 1, as MAP_QUERY confirms.
 
 ``make perf-migration`` (test_perf_migration) runs test_local_share on
 b8_256k twice at seed 41, with CTRL 0xE and 0xF. Every core keeps four
@@ -884,7 +911,9 @@ reaches a whole swap of two full frames and into an empty frame, an
 exchange, an eviction of a carried line, a full lane and a line filled
 after its scan. The remap proof reaches a homing, a refused reservation, a
 moved page, an empty frame and a phantom frame, each under a fixed
-schedule. Faults made by hand in copies of zl2_tagdir_decide.v and of the
+schedule. The bridge's cover task reaches, at step 7, a read of another line
+taken on AR while a read held behind a write waits with no read ahead of it
+(read_passes_held). Faults made by hand in copies of zl2_tagdir_decide.v and of the
 bridge's write path fail the decide and order tasks.
 
 Equivalence of module splits
