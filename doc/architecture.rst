@@ -433,7 +433,9 @@ the two share the tag array, the data array and the structures listed under
 Shared structures below.
 
 Stage A (zl2_tagdir_sched) picks the lane-D operation in the order repair,
-tracker pass, fill, replay or ingress slot, and in the same cycle one engine
+tracker pass, fill, replay or ingress slot (the slot goes first while an
+eviction entry is kept for a maintenance command that a full buffer sent
+back), and in the same cycle one engine
 operation for lane E. It starts the tag reads of both picks and the remap
 read of the lane-D pick. Stage B reads the tag words and merges each with
 the write buffer. Stage C decodes the ways, makes the decision, writes the
@@ -511,7 +513,8 @@ offered to the pipeline, and no request is offered straight from the port.
 Members are therefore given tracker entries in ticket order, and while a
 request waits in the queue no slot request outside it takes an entry,
 except those that were between the offer register and stage C when the
-queue last became non-empty (at most three).
+queue last became non-empty (at most three) and a maintenance command with
+a kept eviction entry (Maintenance).
 
 The head keeps its ticket only while stage C sends it back for a full
 tracker. Any other outcome ends its turn and the next ticket is served,
@@ -1000,6 +1003,27 @@ for 15 cycles, or until a tracker entry retires or an eviction entry frees.
 The command therefore takes at most one pass in 16 cycles while it cannot
 proceed, and the slots behind it keep their share of the pipeline.
 
+A full eviction buffer needs one more rule, because fills are offered again
+as soon as they are sent back and rank above the slots at stage A, so they
+would take every entry that frees first. While a maintenance command waits
+in one of the bank's slots, and from a pass that a full buffer sent back
+until the command's next pass, every other operation of either lane sees a
+free eviction entry only when two are free, so the next entry that frees
+stays for the command. A command that stage C sent back to its slot for a
+full buffer is also put first once an entry is free, until its next pass.
+Its slot skips its backoff and the tracker queue and is offered before the
+other slots, and stage A takes the offered slot ahead of repairs, tracker
+passes, fills and replays. The command therefore waits for at most one
+eviction entry to free, and after such a refusal its next pass reaches C
+within 16 cycles of the release, counting only the cycles in which stage A
+is open and the read-data queue has room. zl2_tagdir_checker asserts both. A
+command replayed from the park or handoff buffer keeps the entry as well,
+but its retry is offered as any replay, and a command before its first pass
+has no priority, so only the kept entry waits for it. For example, a flush
+is sent back while all eight entries wait for their write responses. When
+entry 3 frees, a fill that needs a victim entry is sent back too, and the
+flush passes C a few cycles later and takes entry 3.
+
 A write is a MEM_WR with aux[0] set, so the bridge sends WR_ACK only after
 the AXI write response, and the eviction entry frees on it. WR_ACK with
 aux[2] ends the command with cause 4 and WRITTEN clear. The bank where the
@@ -1040,10 +1064,7 @@ the tables change it parks and is handed to the partner at the unlock, and
 after that it is stale and is forwarded through the OS home to the new
 frame, where it may park again. Either way it acts on the line in its new
 frame, and it waits no longer than a request to the page being swapped, or
-one that the full park buffer refused. A way that the mover reserved for an
-arriving line before the lock looks like an emptied way, but the frame then
-had no line of that index, so following it finds nothing (Known issues,
-Weaknesses found, lists the one exception).
+one that the full park buffer refused.
 
 For example, in a swap of bank 1's frame F to bank 3, the mover extracts
 line 2 of F from way 0 of set 2 a few cycles before a flush of that way
@@ -1052,14 +1073,25 @@ in set 2, so the frame probe goes to F and the last pass is a flush of line
 2 of the page leaving F, with F as cpn. It parks, is handed to bank 3 at
 the unlock and writes the line from there.
 
-An empty held way in a set that both frames of a one-bank swap cover could
-have held the line of either frame. zl2_maint then holds that probe back
-until both locks drop and sends it again, so the command acts on the way as
-the swap left it. A lock set while a probe is at B is missed, as for any
-operation, and the probe then reads the set as it was before the lock,
-because the mover waits eight cycles before it moves anything. Stage C's
-decision does not change, and the new logic at C is a 16-to-1 select of the
-held-way bit and the OR of the locked ways, both ending at the outcome
+A way that the mover reserved for an arriving line before the lock was empty
+when the lock was set. Under the lock it looks like an emptied way, and once
+the arriving line is in it, like a way holding the frame's line, so following
+the leaving page's line of that index would act on a line that never sat
+there (a parked load can bring that line in at its new frame). The mover's
+line table therefore marks a way taken by EOP_RESERVE until the swap ends,
+and an extraction of that index clears the mark. zl2_maint looks the named
+set and way up in that table and registers the answer, so it arrives with
+the probe outcome. A probe of a marked way under the lock ends the command at
+once with FOUND clear.
+
+An unmarked empty held way in a set that both frames of a one-bank swap
+cover could have held the line of either frame. zl2_maint then holds that
+probe back until both locks drop and sends it again, so the command acts on
+the way as the swap left it. A lock set while a probe is at B is missed, as
+for any operation, and the probe then reads the set as it was before the
+lock, because the mover waits eight cycles before it moves anything. Stage
+C's decision does not change, and the new logic at C is a 16-to-1 select of
+the held-way bit and the OR of the locked ways, both ending at the outcome
 flops. zl2_maint compares the way tag with the lock frames' tags from flops
 one cycle later.
 
@@ -1263,10 +1295,10 @@ tracker entries.
      - ports of the line mover
    * - zl2_mig_xfer_lines
      - per-line state of both frames (present, vacated, quarantined,
-       reserved way), the own lines to extract on their own, the reserved
-       ways of a set for the tag pipeline
+       reserved way and whether EOP_RESERVE took it), the own lines to
+       extract on their own, the reserved ways of a set for the tag pipeline
      - answer strobes and the window slot in, lookups of that slot,
-       ``present``, ``rsv_ways`` out
+       ``present``, ``rsv_ways`` and ``probe_reserved`` out
    * - zl2_mig_xfer_eop
      - engine operation register, built from the chosen source, and the
        window line held while the operation waits

@@ -220,16 +220,6 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_weak_setway_reserved
-     - Strict expected failure. A flush by set and way of the way that the
-       destination reserved for an arriving line is written during the
-       lock, beside a load of the line of the same index of the page that
-       leaves the destination's frame. In the three of six rounds where
-       that load was filled before the command ended, the flush reported
-       FOUND and invalidated the reader's copy, although the way held no
-       line at the lock. Under the lock a reserved way looks like one the
-       swap has emptied, so the command follows that line of the leaving
-       page.
 
 Weaknesses found
 ----------------
@@ -499,22 +489,28 @@ Weaknesses found
        request, each within its own limits.
    * - tracker queue
      - Up to three slot requests already picked when the queue opens can
-       take a retired entry ahead of it. While the queue is open, requests
-       that need no tracker entry (a stale request, a writeback answered
-       WB_ACK) wait with the rest, and a head refused for another resource
-       starts again at the back.
+       take a retired entry ahead of it, and so can a clean whose eviction
+       entry is kept (Maintenance). While the queue is open, requests that
+       need no tracker entry (a stale request, a writeback answered WB_ACK)
+       wait with the rest, and a head refused for another resource starts
+       again at the back.
    * - a line behind a maintenance command
      - Requests to a line wait behind a maintenance command of that line
-       that is refused for a full eviction buffer, forward queue or park
-       buffer, for as long as it stays refused. A command by set and way is
-       ordered by the address in its flit, which need not be the line it
-       acts on.
+       that is refused for a full forward queue or park buffer, for as long
+       as it stays refused, and behind one refused for a full eviction
+       buffer until its pass after the next entry frees. A command by set
+       and way is ordered by the address in its flit, which need not be the
+       line it acts on.
    * - maintenance slot and free eviction entries
-     - A command refused for a full eviction buffer tries again after its
-       backoff or a release, and a fill, which is offered again as soon as
-       it is refused and ranks above the slots at stage A, can take each
-       freed entry first. The interface specification gives no bound for
-       that wait, so test_maint_refused_under_fills checks only that the flush ends with
-       its specified outcome. With the AXI write channels let through one
-       cycle in 25, the flush waited 1,046 cycles, and bank 2 answered 13
-       misses meanwhile (``make test``, test_weak_maint_refused).
+     - Only a command already sent back for a full eviction buffer is put
+       first. Before its first pass a command waits behind the tracker
+       queue and the fills at stage A as any slot request, with the entry
+       kept meanwhile (in test_maint_refused_under_fills it passed 49 cycles
+       after the first release, ``make test``, test_weak_maint_refused). A
+       command sent back passes stage C within 16 cycles of the release only
+       while stage A is open and the read-data queue has room. While a
+       command waits in a slot, even for a busy line, the bank's other
+       operations have one eviction entry fewer, and a fill that finds only
+       the kept entry is sent back and offered again at once. A command
+       replayed after a swap keeps its entry, but its retry is offered as
+       any replay, so no cycle bound holds for it.

@@ -248,6 +248,8 @@ module zl2_bank #(
   wire [3:0] res_slot_wait;
   wire [TRACKER_ENTRIES-1:0] tracker_retire;
   wire [EVICT_ENTRIES-1:0] evict_release;
+  wire maint_kept;
+  wire maint_waiting;
   wire slot_miss_valid;
   wire slot_miss_ready;
   wire [CF_W-1:0] slot_miss_flit;
@@ -293,6 +295,8 @@ module zl2_bank #(
       .res_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
       .evict_release(evict_release),
+      .maint_kept(maint_kept),
+      .maint_waiting(maint_waiting),
       .m_miss_valid(slot_miss_valid),
       .m_miss_ready(slot_miss_ready),
       .m_miss_flit(slot_miss_flit),
@@ -620,6 +624,9 @@ module zl2_bank #(
   wire store_empty;
   wire [SET_W-1:0] rsv_set;
   wire [WAYS-1:0] rsv_ways;
+  wire [SET_W-1:0] maint_probe_set;
+  wire [WAY_W-1:0] maint_probe_way;
+  wire maint_probe_reserved;
   wire tagdir_init_done;
   wire td_req_valid;
   wire td_req_ready;
@@ -820,6 +827,8 @@ module zl2_bank #(
       .maint_lock_set(maint_res_lock_set),
       .maint_way_held(maint_res_way_held),
       .maint_set_locked(maint_res_set_locked),
+      .maint_waiting(maint_waiting),
+      .maint_kept(maint_kept),
       .maint_ev_valid(maint_ev_valid),
       .maint_ev_written(maint_ev_written),
       .maint_ev_cause(maint_ev_cause)
@@ -874,6 +883,9 @@ module zl2_bank #(
       .res_lock_set(maint_res_lock_set),
       .res_way_held(maint_res_way_held),
       .res_set_locked(maint_res_set_locked),
+      .probe_set(maint_probe_set),
+      .probe_way(maint_probe_way),
+      .probe_reserved(maint_probe_reserved),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .swap_cmd_take(swap_cmd_take),
@@ -997,7 +1009,10 @@ module zl2_bank #(
       .park_ready(park_ready),
       .park_flit(mover_park_flit),
       .rsv_set(rsv_set),
-      .rsv_ways(rsv_ways)
+      .rsv_ways(rsv_ways),
+      .probe_set(maint_probe_set),
+      .probe_way(maint_probe_way),
+      .probe_reserved(maint_probe_reserved)
   );
 
   // Injection lanes
