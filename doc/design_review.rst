@@ -763,3 +763,51 @@ pending-miss records, Line mover, Shared structures and Budgets).
        lock only through a command on their own slot.
      - tagdir engine_records_stay_under_lock, property
        a_store_locked_kept
+
+Kept eviction entry for maintenance
+-----------------------------------
+
+The change that keeps the next free eviction entry for a waiting
+maintenance command and puts a refused command first (architecture
+description, Maintenance) was reviewed from a one-page description of the
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - K1
+     - The command is put first only after a refusal for a full buffer.
+       With one entry free and kept, fills that need a victim are sent back
+       and offered again at once ahead of the slots, so a command that has
+       not yet passed stage C waits while six more entries free and go to
+       fills.
+     - bound not met
+     - None in this version. The kept entry goes to no fill, so the command
+       takes the first entry it meets, but its first pass has no cycle bound
+       (Known issues).
+     - bank kept_eviction_entry, top test_maint_refused_under_fills
+       (test_weak_maint_refused)
+   * - K2
+     - A command parked or handed over by a swap leaves its slot, so
+       nothing was kept for it, and its replay met a full buffer with fills
+       ahead of it.
+     - unbounded wait
+     - The entry stays kept for a command replayed after a swap. Its
+       retries are ordinary replays, so no cycle bound holds for them
+       (Known issues).
+     - xfer swap tests with the kept mark checked against the bench model
+   * - K3
+     - While the command waits for a busy line, for example under a swap's
+       lock, one entry stays kept, and fills that find only that entry are
+       sent back and offered again at once, taking stage A from read hits
+       of other pages until a second entry frees.
+     - bound not met
+     - None in this version (Known issues, maintenance slot and free
+       eviction entries).
+     - none
