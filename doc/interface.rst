@@ -757,10 +757,15 @@ WRITTEN set, and the line is then in memory and no longer in the L2. The
 one exception is a swap between two frames of the same bank that share the
 set. An emptied way there could have held a line of either frame, so the
 command waits for the unlock and then acts on whatever the way holds.
+A way that the swap reserved for an arriving line held no line when the lock
+was set, so a command on it ends at once with FOUND clear, even after the
+arriving line has been placed there.
 
 A line with a transaction in flight (a miss, a snoop, an eviction) is acted
 on once the transaction has finished. A line that is not there ends the
-command with DONE and FOUND clear.
+command with DONE and FOUND clear. A command that finds the eviction buffer
+of the line's bank full takes the next entry that frees there, so it waits
+for at most one earlier eviction of that bank to finish.
 
 A command that writes a line waits for the AXI write response before it
 ends, so on DONE with WRITTEN set the line is in memory for every other

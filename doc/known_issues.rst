@@ -37,18 +37,36 @@ Features not built or not working
        operation but a replay still goes through lane E, one a cycle, so a
        one-bank swap of two full frames needs 192 picks of one port.
    * - bank units without a layout
-     - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
-       have no ``make pnr`` result, remap's layout was stopped in detail
-       routing, and tagdir_pipe, mig and mig_xfer are not units of ``make
-       pnr``. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
+     - mshr, remap, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data
+       have no ``make pnr`` result. heat (36,581 cells after the flow's
+       synthesis) met its budgets before placement with +758.6 ps (OpenSTA
+       on the flow's netlist under the present SDC) but has not been laid
+       out. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
    * - units too large for a layout
-     - The bridge's write path goes through ``make pnr`` as its slot control
-       (16,730 cells) and a write buffer RAM (21,548), neither laid out yet.
-       ring_data (72,780 cells) is still past the 60,000 cells that a 24 GiB
-       machine can lay out, ring_ctrl (21,426) has not run, tagdir_array
-       (99,897 cells after the flow's synthesis, with its write buffer of 12
-       entries) has no submodule to take its place, and the agent's units
-       other than agent_lookup have not been laid out.
+     - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
+       machine can lay out, and tagdir_array (99,897 cells after the flow's
+       synthesis, with its write buffer of 12 entries) has no submodule to
+       take its place. ring_ctrl (21,426 cells), the bridge's write buffer
+       RAM (mem_write_ram, 21,548) and the agent's rdata unit have not been
+       laid out.
+   * - agent units
+     - agent_snoop, agent_table and agent_remap fail their port budgets
+       before placement, on paths through the unit that the assembled agent
+       runs in one cycle, and none of them has been laid out. agent_snoop
+       (13,970 cells, ``make pnr-timing``) fails by 121.2 ps from
+       ``data_tracker`` through its tracker table to ``data_addr``. That
+       path carries the cluster port's write-data ID (750 ps) to the data
+       injection flit (1250 ps), and the table read alone takes 371 ps
+       before placement, so the 500 ps between the two classes do not hold
+       it with the wire allowances and the flit select. The figures of
+       agent_table and agent_remap were timed with OpenSTA on the flow's
+       netlist under the same SDC, before ``make pnr-timing`` existed.
+       agent_table (38,556 cells) fails by 790.7 ps from ``lookup_page`` to
+       ``lookup_issued`` and by 543.9 ps on the same write-data path
+       (``writeback_entry`` to ``writeback_addr``). agent_remap (43,210 cells) fails by 1,271.3 ps
+       from ``install_valid`` through the remap cache to ``lookup_cpn``,
+       and its lookup from ``lookup_page`` alone takes 1,104 ps. The agent
+       needs a register on these paths or budgets for the assembled agent.
    * - gate-level simulation
      - No top-level test has run on a netlist. The make pnr build comes to
        about 2.8 million cells, which Icarus would need about 28 GB to
@@ -117,25 +135,23 @@ Targets
        the remaining six, was stopped after 29 minutes with 53 of the test
        entries done, so that the session could land.
    * - 400 MHz for the whole bank
-     - Fails by 452.5 ps (``make synth SYNTH_UNITS=bank``, TNS -3,326,796
-       ps), from stage C through the maintenance decision to the event
-       counters of zl2_bank_csr. The worst endpoints of the other units are
-       the tag array (-415.3), the tracker with its record store (-341.9),
-       the eviction buffer (-170.9), the request slots (-148.0), zl2_data
-       (-136.6), the landing buffer (-128.2), the tag pipe (-101.5) and the
-       egress (-25.2), each on a path from stage C. The figures in
-       doc/synthesis.rst (Worst paths) are of the run before the record
-       store, the ordered wake and the data and landing changes.
-   * - layout of bank_landing
-     - Not met. It has not been laid out under the present port budgets.
-       Under the earlier ones its second run was routed with no DRC
-       violation but failed setup by 365.2 ps and hold by 2.7 ps, and its
-       third stopped in clock tree synthesis at the flow's limit of hold
-       buffers on 1,024 macro data pins (``make pnr``).
-   * - layout of csr
-     - Its passing layout is of the RTL before the bridges reported a count
-       of error events and before zl2_csr_error summed them over two cycles.
-       It has not been laid out since.
+     - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
+       at ``m_acc_valid``, which now leaves from a register and has not been
+       synthesized since. Then the line mover (-326.6), a tracker entry's
+       state (-263.8), the request slots (-148.0), the landing buffer
+       (-128.2), zl2_data (-127.9), lane E of the tag pipe (-101.5) and the
+       egress (-25.2), all but the line mover on paths from stage C, whose
+       ``go`` is ready about 2,160 ps after the clock. Only a register after
+       stage C would move all of them, and it adds a cycle to every answer.
+   * - store-slot retires
+     - zl2_tracker retires store slot k into the same vector as tracker
+       entry k, so a request waiting on entry k also wakes when slot k's
+       record leaves, and waits again.
+   * - layout of mem_write_control
+     - Not met. Its layout met setup and hold after global routing, with the
+       read hold and write error links at their own arrivals, and was
+       stopped in detail routing when the session's time was used up. It
+       ran before the hold margin of 10 ps.
    * - layout of tracker
      - Not met. It was laid out only under the earlier port budgets, and its
        RTL is being changed, so it needs a layout on the changed RTL. Timed
@@ -144,7 +160,9 @@ Targets
        ``look_set`` through the entry compare to ``look_core`` and
        ``look_txn``. The port's request and answer share one cycle, so the
        half split leaves nothing for the compare, and the look links need
-       rows of their own in the SDC.
+       rows of their own in the SDC. Its writeback lookup now has its own rows
+       (``wb_core`` and ``wb_txn`` in at 250 ps, ``wb_match`` and
+       ``wb_index`` out by 800 ps), which its next layout must meet.
    * - layout of bank_ingress
      - Not met. Its layout under the present port budgets was stopped in
        detail routing, when the session's time was used up, with a worst
@@ -193,24 +211,6 @@ Failing tests
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
        more than 300 cycles, the longest in 318, with random backpressure on
        every port.
-   * - test_weak_ecc_lanes_dense
-     - Strict expected failure. While bank 0 streamed 48 lines with
-       single-bit errors and answered 48 demand reads of lines with
-       single-bit errors, BANK_ECC_CORRECTED rose by 94 instead of 96
-       (``make test``), and a read of every line afterwards found no error
-       left. Lane E's ECC
-       events join the counts through a two-bit saturating count, so some
-       are lost beside demand corrections in most cycles.
-   * - test_weak_setway_reserved
-     - Strict expected failure. A flush by set and way of the way that the
-       destination reserved for an arriving line is written during the
-       lock, beside a load of the line of the same index of the page that
-       leaves the destination's frame. In the three of six rounds where
-       that load was filled before the command ended, the flush reported
-       FOUND and invalidated the reader's copy, although the way held no
-       line at the lock. Under the lock a reserved way looks like one the
-       swap has emptied, so the command follows that line of the leaving
-       page.
 
 Weaknesses found
 ----------------
@@ -230,11 +230,6 @@ Weaknesses found
        direction's 64 lines take about 320 cycles instead of 96. The share
        has been measured at 4 banks only (at least 0.774), so more DAT on the
        path can still stretch the lock.
-   * - lane-E ECC counts
-     - The ECC events of lane-E reads join the bank's corrected and
-       uncorrectable counts through a two-bit saturating count, so some are
-       lost under demand ECC events in most cycles (Failing tests,
-       test_weak_ecc_lanes_dense). The error log loses none.
    * - exchange without a reserved way
      - An EOP_EXCHANGE whose own line left the set after the scan places the
        carried line in way 0, so a later install of the same swap that
@@ -251,11 +246,6 @@ Weaknesses found
        stays busy delays the start of its next swap, which meanwhile holds
        its permit and reservations. No request waits for it, and no
        top-level test measures it.
-   * - record store timing
-     - zl2_tracker with the store passes alone at +56.0 ps, but the bank has
-       not been synthesized with it, so the fill's entry choice and the
-       store's hit at stage C are not timed through the decision. The bank
-       result of doc/synthesis.rst is of the design without the store.
    * - record store in the proofs
      - The tag block and pipeline proofs take the store's lookup, its free
        and reserved slots and the fill's entry as free inputs, and the line
@@ -320,6 +310,13 @@ Weaknesses found
        which reads of other lines pass. A second held read waits at the
        queue head and holds up the reads behind it, and while a read is
        parked the head gets the hold compare only every other cycle.
+   * - write acknowledgment with the AXI writes stopped
+     - In test_f1_refused_head_of_tracker_queue, with AW and W stopped, the
+       second of two victims of one bank was acknowledged and the frame's
+       drain ended, so a third victim was needed to hold the lock. The
+       message table says the bridge answers once the line is complete and
+       the bank's other slot is free. Whether the first line had already
+       left its slot was not traced.
    * - module size
      - No module is past the limit of about 600 lines of logic, but zl2_remap
        (586), zl2_tagdir_decide (535) and zl2_heat (528) come close
@@ -327,7 +324,7 @@ Weaknesses found
        a few widths (IRQ, error and MAINT_ADDR) in two modules.
    * - layout margins
      - The agent passes 2.5 ns with 5.0 ps to spare before placement, and
-       csr holds with +4.0 ps after layout.
+       csr holds with +2.6 ps after layout.
    * - port budgets inside a bank or an agent
      - A link between two units is split in half unless the SDC gives it an
        arrival of its own, and no timing of the assembled bank or agent
@@ -490,22 +487,28 @@ Weaknesses found
        request, each within its own limits.
    * - tracker queue
      - Up to three slot requests already picked when the queue opens can
-       take a retired entry ahead of it. While the queue is open, requests
-       that need no tracker entry (a stale request, a writeback answered
-       WB_ACK) wait with the rest, and a head refused for another resource
-       starts again at the back.
+       take a retired entry ahead of it, and so can a clean whose eviction
+       entry is kept (Maintenance). While the queue is open, requests that
+       need no tracker entry (a stale request, a writeback answered WB_ACK)
+       wait with the rest, and a head refused for another resource starts
+       again at the back.
    * - a line behind a maintenance command
      - Requests to a line wait behind a maintenance command of that line
-       that is refused for a full eviction buffer, forward queue or park
-       buffer, for as long as it stays refused. A command by set and way is
-       ordered by the address in its flit, which need not be the line it
-       acts on.
+       that is refused for a full forward queue or park buffer, for as long
+       as it stays refused, and behind one refused for a full eviction
+       buffer until its pass after the next entry frees. A command by set
+       and way is ordered by the address in its flit, which need not be the
+       line it acts on.
    * - maintenance slot and free eviction entries
-     - A command refused for a full eviction buffer tries again after its
-       backoff or a release, and a fill, which is offered again as soon as
-       it is refused and ranks above the slots at stage A, can take each
-       freed entry first. The interface specification gives no bound for
-       that wait, so test_maint_refused_under_fills checks only that the flush ends with
-       its specified outcome. With the AXI write channels let through one
-       cycle in 25, the flush waited 1,046 cycles, and bank 2 answered 13
-       misses meanwhile (``make test``, test_weak_maint_refused).
+     - Only a command already sent back for a full eviction buffer is put
+       first. Before its first pass a command waits behind the tracker
+       queue and the fills at stage A as any slot request, with the entry
+       kept meanwhile (in test_maint_refused_under_fills it passed 49 cycles
+       after the first release, ``make test``, test_weak_maint_refused). A
+       command sent back passes stage C within 16 cycles of the release only
+       while stage A is open and the read-data queue has room. While a
+       command waits in a slot, even for a busy line, the bank's other
+       operations have one eviction entry fewer, and a fill that finds only
+       the kept entry is sent back and offered again at once. A command
+       replayed after a swap keeps its entry, but its retry is offered as
+       any replay, so no cycle bound holds for it.

@@ -124,8 +124,8 @@ long run only in ``make test-long``.
   full_tracker_turns. test_zl2_bank_maint and test_zl2_bank_maint_small run
   zl2_bank_maint_tb on the same two builds, with by_address,
   repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
-  ring_commands, under_traffic, full_eviction_buffer, repairs_queued and
-  repair_queue_full.
+  ring_commands, under_traffic, full_eviction_buffer, kept_eviction_entry,
+  repairs_queued and repair_queue_full.
 * dv/unit/tagdir runs test_zl2_tagdir[8x128k_512] and [16x64k_256], with
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
@@ -644,16 +644,56 @@ test_ecc_lanes_dense            48 streaming lines and 48 demand reads of one ba
                                 single-bit errors at once, so BANK_ECC_CORRECTED rises by 96
 test_resets_mid_swap            rst_n alone and then presetn alone while both banks of a pin
                                 stream, with an access in the first cycle after each reset
-test_maint_refused_under_fills  a flush waiting for an eviction entry while fills with dirty
-                                victims take each freed one ends with its specified outcome
+test_maint_refused_under_fills  a flush refused for a full eviction buffer while fills with dirty
+                                victims wait for entries takes the first entry that frees (no
+                                other operation takes the last free one before it) and ends
+                                with its specified outcome
 test_poisoned_line_without_way  a dirty line that meets a double-bit error while it moves and
                                 then finds its destination set full is written back as it is
                                 and logged, in two runs (error found in the stream, and by a
                                 read before the lock)
 test_setway_on_reserved_way     a flush by set and way of a way reserved for an arriving line,
                                 beside a parked load of the leaving page's line of that index,
-                                does not act on that line
+                                does not act on that line, in six rounds that each end the
+                                command under the lock or fill the line before it ends
 =============================== ===============================================================
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+The tests of dv/top/zl2_review_tests.py (one entry each in
+dv/top/test_top_review.py) reach review cases that no other top-level test
+reaches. They run on the four-bank model without random stalls, and each
+checks that its case was reached before it judges the outcome.
+
+===================================== ================================================================
+test                                  entry (seed), checks
+===================================== ================================================================
+test_r11_phantom_frame_reused         test_review_r11_phantom_reused (171), page A sits in the phantom
+                                      frame of way 0 after G took its counter entry and left, so a pin
+                                      of page B names that frame again and must move A into B's old
+                                      frame, with every map, L1 state, line and BANK_MIGRATIONS kept
+test_r2_warm_phantom_lock             test_review_r2_warm_lock (172), a page of 64 lines pinned into a
+                                      phantom frame of a bank whose 64 sets are full must end its
+                                      reservations before the lock, evict one line per set and hold
+                                      the lock at most 144 cycles, and 16 loads taken from the lock on
+                                      must be served within 300 cycles
+test_f1_refused_head_of_tracker_queue test_review_f1_refused_head (173), a clean with the first ticket
+                                      of the tracker queue passes the pipeline again while its frame is
+                                      locked for 1,500 more cycles and the park buffer is full, and
+                                      four loads of other pages behind it must be served within 300
+                                      cycles of the release of the misses' data
+===================================== ================================================================
+
+The 144 cycles are the zero-load phases of the two-bank lock budget from
+MIG_LOCK to the handoff (7, 8, 96, 25 and 8 cycles, architecture
+description, Swap lock). They are planned at five hops, so the two-hop pair
+has a margin. The architecture gives no cycle count for the tracker queue,
+only that a head sent back for the park buffer gives up its turn. The F1
+test therefore asks the waiting loads for the bound that even a request to
+the page being swapped has. It holds the lock with a line of the page in the
+eviction buffer, whose write cannot leave while the AW and W channels of its
+bridge are stopped and the bridge's two slots for the bank are taken.
 
 Swap latency measurement
 ------------------------
@@ -1086,9 +1126,10 @@ Known issues. The plan leaves these cases open:
   snoops, the eviction buffer's back-invalidations and the ring answers.
 * a_line_grant_bound has not been shown to fail on its own.
 * The 16-bank and full models bind the checkers but have not run with them.
-* At the top level, a phantom frame reused after its counter entry left,
-  the lock time of a swap into a warm destination, and four swaps sharing a
-  ring link, because the ports cannot choose the frame, set or links.
+* At the top level, four swaps sharing a ring link, because the ports
+  cannot choose the links, the lock time of a swap into a warm destination
+  at the test load, and a command at the head of the tracker queue refused
+  for a full eviction buffer or forward queue.
 * Whether two triggered swaps competed for one frame, and the sharer-mode
   placement that does not cancel, which needs more than four banks.
 * TLB-fill hints beyond changing nothing, and remap fills after them.

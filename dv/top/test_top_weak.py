@@ -20,10 +20,6 @@ def test_weak_ecc_lanes():
     run_cases("weak_ecc_lanes", "b4_64k", MODULE, ["test_ecc_lanes_same_cycles"], seed=161)
 
 
-# Lane E's ECC events join the bank's counts through a two-bit saturating count (Known issues,
-# Failing tests)
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="corrections of lane E are lost from BANK_ECC_CORRECTED beside a burst of demand ones")
 def test_weak_ecc_lanes_dense():
     run_cases("weak_ecc_lanes_dense", "b4_64k", MODULE, ["test_ecc_lanes_dense"], seed=161)
 
@@ -42,9 +38,5 @@ def test_weak_poisoned_without_way():
               seed=164)
 
 
-# The command follows the line of the same index of the page that leaves the frame, so once a parked
-# load has brought that line in, the command acts on it (Known issues, Failing tests)
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="a command by set and way on a reserved way acts on the leaving page's line")
 def test_weak_setway_reserved():
     run_cases("weak_setway_reserved", "b4_64k", MODULE, ["test_setway_on_reserved_way"], seed=165)

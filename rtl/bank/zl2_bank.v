@@ -248,6 +248,8 @@ module zl2_bank #(
   wire [3:0] res_slot_wait;
   wire [TRACKER_ENTRIES-1:0] tracker_retire;
   wire [EVICT_ENTRIES-1:0] evict_release;
+  wire maint_kept;
+  wire maint_waiting;
   wire slot_miss_valid;
   wire slot_miss_ready;
   wire [CF_W-1:0] slot_miss_flit;
@@ -293,6 +295,8 @@ module zl2_bank #(
       .res_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
       .evict_release(evict_release),
+      .maint_kept(maint_kept),
+      .maint_waiting(maint_waiting),
       .m_miss_valid(slot_miss_valid),
       .m_miss_ready(slot_miss_ready),
       .m_miss_flit(slot_miss_flit),
@@ -440,7 +444,7 @@ module zl2_bank #(
   wire [WAY_W-1:0] le_rd_way;
   wire le_rd_poisoned;
   // Lane E answers at fixed stages, and its corrections are counted from
-  // m_ecc_corrected
+  // m_le_ecc_corrected
   // verilator lint_off UNUSEDSIGNAL
   wire le_rd_rsp_valid;
   wire le_rd_rsp_corrected;
@@ -457,6 +461,8 @@ module zl2_bank #(
   wire pick_hold = scrub_pending || lk_hold;
   wire ecc_corrected;
   wire ecc_uncorrectable;
+  wire le_ecc_corrected;
+  wire le_ecc_uncorrectable;
 
   zl2_data #(
       .NUM_BANKS(NUM_BANKS),
@@ -492,7 +498,9 @@ module zl2_bank #(
       .scrub_enable(cfg_ctrl[CTRL_SCRUB_BIT]),
       .scrub_pending(scrub_pending),
       .m_ecc_corrected(ecc_corrected),
-      .m_ecc_uncorrectable(ecc_uncorrectable)
+      .m_ecc_uncorrectable(ecc_uncorrectable),
+      .m_le_ecc_corrected(le_ecc_corrected),
+      .m_le_ecc_uncorrectable(le_ecc_uncorrectable)
   );
 
   // MSHR, fed from the ingress slots and from the tag block's home queue
@@ -616,6 +624,9 @@ module zl2_bank #(
   wire store_empty;
   wire [SET_W-1:0] rsv_set;
   wire [WAYS-1:0] rsv_ways;
+  wire [SET_W-1:0] maint_probe_set;
+  wire [WAY_W-1:0] maint_probe_way;
+  wire maint_probe_reserved;
   wire tagdir_init_done;
   wire td_req_valid;
   wire td_req_ready;
@@ -816,6 +827,8 @@ module zl2_bank #(
       .maint_lock_set(maint_res_lock_set),
       .maint_way_held(maint_res_way_held),
       .maint_set_locked(maint_res_set_locked),
+      .maint_waiting(maint_waiting),
+      .maint_kept(maint_kept),
       .maint_ev_valid(maint_ev_valid),
       .maint_ev_written(maint_ev_written),
       .maint_ev_cause(maint_ev_cause)
@@ -870,6 +883,9 @@ module zl2_bank #(
       .res_lock_set(maint_res_lock_set),
       .res_way_held(maint_res_way_held),
       .res_set_locked(maint_res_set_locked),
+      .probe_set(maint_probe_set),
+      .probe_way(maint_probe_way),
+      .probe_reserved(maint_probe_reserved),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .swap_cmd_take(swap_cmd_take),
@@ -993,7 +1009,10 @@ module zl2_bank #(
       .park_ready(park_ready),
       .park_flit(mover_park_flit),
       .rsv_set(rsv_set),
-      .rsv_ways(rsv_ways)
+      .rsv_ways(rsv_ways),
+      .probe_set(maint_probe_set),
+      .probe_way(maint_probe_way),
+      .probe_reserved(maint_probe_reserved)
   );
 
   // Injection lanes
@@ -1269,6 +1288,8 @@ module zl2_bank #(
       .event_miss(event_miss),
       .event_ecc_corrected(ecc_corrected),
       .event_ecc_uncorrectable(ecc_uncorrectable),
+      .event_le_ecc_corrected(le_ecc_corrected),
+      .event_le_ecc_uncorrectable(le_ecc_uncorrectable),
       .event_tag_parity(event_parity),
       .event_remap_parity(remap_err_valid),
       .event_migration(event_migration),
@@ -1311,10 +1332,28 @@ module zl2_bank #(
     end
   end
 
-  assign m_acc_valid = acc_valid;
-  assign m_acc_cpn   = acc_cpn;
-  assign m_acc_core  = acc_core;
-  assign m_acc_hit   = acc_hit;
+  // Access events leave from registers, because acc_valid comes at the end
+  // of stage C
+  reg acc_valid_reg;
+  reg [CPN_W-1:0] acc_cpn_reg;
+  reg [CORE_W-1:0] acc_core_reg;
+  reg acc_hit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_valid_reg <= 1'b0;
+    end else begin
+      acc_valid_reg <= acc_valid;
+    end
+    acc_cpn_reg <= acc_cpn;
+    acc_core_reg <= acc_core;
+    acc_hit_reg <= acc_hit;
+  end
+
+  assign m_acc_valid = acc_valid_reg;
+  assign m_acc_cpn = acc_cpn_reg;
+  assign m_acc_core = acc_core_reg;
+  assign m_acc_hit = acc_hit_reg;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_cause = err_cause_reg;
