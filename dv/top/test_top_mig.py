@@ -229,18 +229,14 @@ def print_latency(config, test, figures):
             print(f"  {row}")
 
 
-def latency_params(config, misses=None, strict=True, failures=None, tests=LATENCY_TESTS):
-    """One parameter per latency test of config; misses names the tests expected to miss a target, and
-    failures those expected to fail a check of the measurement itself."""
+def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS):
+    """One parameter per latency test of config; misses names the tests expected to miss a target."""
     misses = misses or {}
-    failures = failures or {}
     params = []
     for test in tests:
         marks = []
         if test in misses:
             marks = [pytest.mark.xfail(strict=strict, raises=LatencyMiss, reason=misses[test])]
-        elif test in failures:
-            marks = [pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit), reason=failures[test])]
         params.append(pytest.param(config, test, marks=marks, id=f"{config}-{test}"))
     return params
 
@@ -282,28 +278,22 @@ LATENCY_MISSES_B8 = {
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 213 cycles, but other pages of bank 0 "
                                "gain up to 19 cycles (1 of 67 over 8)",
 }
-# At 16 banks the pair's own traffic drives one bank past the test load's
-# 0.6 lane-D picks per cycle, which fails the load check
-LOAD_FAILURES_B16 = {
-    "swap_latency": "load check: bank 8 picks lane D in 0.620 of the cycles without the swap, over 0.6 (the page "
-                    "within 353 cycles, other pages up to 62, 11 of 342 over 8)",
-    "r3_sixteen_parked": "load check: bank 0 picks lane D in 0.608 of the cycles without the swap, over 0.6 (the "
-                         "page within 244 cycles, other pages up to 84, 18 of 249 over 8)",
-}
 LATENCY_MISSES_B16 = {
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 328 cycles (2 of 98 over "
-                        "300), and other pages gain up to 99 cycles (84 of 336 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 290 cycles, but other pages of bank 0 "
-                               "gain up to 30 cycles (6 of 76 over 8)",
+    "swap_latency": "the page is answered in up to 352 cycles (1 of 75 over 300), and other pages of banks 0 and 8 "
+                    "gain up to 187 cycles (22 of 268 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 404 cycles (4 of 83 over "
+                        "300), and other pages gain up to 86 cycles (29 of 305 over 8)",
+    "r3_sixteen_parked": "with 32 requests held, the page is answered within 212 cycles, but other pages gain up to "
+                         "71 cycles (24 of 245 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 233 cycles, but other pages of bank 0 "
+                               "gain up to 35 cycles (4 of 72 over 8)",
 }
-LOAD_FAILURES_FULL = dict(LOAD_FAILURES_B16)
-LOAD_FAILURES_FULL["r1_farthest_pair"] = ("load check: bank 8 picks lane D in 0.606 of the cycles without the swap, "
-                                          "over 0.6 (the page within 297 cycles, other pages up to 35, 14 of 336 "
-                                          "over 8)")
-LATENCY_MISSES_FULL = {"one_bank_sixteen_parked": LATENCY_MISSES_B16["one_bank_sixteen_parked"]}
+LATENCY_MISSES_FULL = dict(LATENCY_MISSES_B16)
+LATENCY_MISSES_FULL["r1_farthest_pair"] = ("the page and the occupant of its new frame are answered within 251 "
+                                           "cycles, but other pages gain up to 114 cycles (24 of 278 over 8)")
 LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
-LATENCY_LONG += latency_params("full", LATENCY_MISSES_FULL, failures=LOAD_FAILURES_FULL)
-LATENCY_LONG += latency_params("b16_64k_w512", LATENCY_MISSES_B16, failures=LOAD_FAILURES_B16)
+LATENCY_LONG += latency_params("full", LATENCY_MISSES_FULL)
+LATENCY_LONG += latency_params("b16_64k_w512", LATENCY_MISSES_B16)
 
 
 @slow
