@@ -82,21 +82,18 @@ Targets
        requests now land (Weaknesses, other-page gains include moved
        traffic).
    * - swap bounds on the migration build
-     - Not met. On banks 0 and 4 the page was answered within 255, 285, 203
-       and 213 cycles, inside the bound, but other pages gained up to 55,
-       39, 76 and 19 cycles (``make test-long``, test_mig_latency_long,
-       b8_256k), measured with the stream from the settle and before the
-       request slots' offer register, and not run on the merged tree.
+     - Not met. On banks 0 and 4 the page was answered within 266, 282, 203
+       and 232 cycles, inside the bound, but other pages gained up to 36,
+       38, 66 and 19 cycles (``make test-long``, test_mig_latency_long,
+       b8_256k).
    * - swap bounds on the full build and at 16 banks of 64 KiB
-     - Not met, and not calibrated. On flat models before the stream from the
-       settle, the page took up to 328 cycles (16 banks, r1_farthest_pair)
-       and other pages gained up to 99, and the one-bank swap answered the
-       page within 290 cycles at both builds with gains up to 30
-       (``make test-long``, test_mig_latency_long). The other entries fail
-       the load check, one bank of the pair taking lane D in 0.606 to 0.620
-       of the cycles against at most 0.6. The streams set the lock there
-       (doc/architecture.rst, Budgets). A flat 16-bank model takes about 40
-       minutes to build, and these entries did not run on the merged tree.
+     - Not met. On banks 0 and 8 both builds answered the page within 352
+       cycles in swap_latency, and the 16-bank build within 404 in
+       r1_farthest_pair, while other pages gained up to 187 cycles, most of
+       them at bank 8 under the lock and after the unlock. The one-bank swap
+       answered the page within 233 cycles with gains up to 35
+       (``make test-long``, test_mig_latency_long). Every entry passes the
+       load check on this version.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 82.0 percent of L2 hits local
        (``make perf-migration``), but no other seed has run on this version,
@@ -178,16 +175,15 @@ Failing tests
    * - test_mig_latency_long[full-swap_latency],
        test_mig_latency_long[full-r1_farthest_pair],
        test_mig_latency_long[full-r3_sixteen_parked],
-       test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
-     - Strict expected failures: the one-bank swap on the bounds, the other
-       three on the load check (Targets). Not run on the merged tree.
-   * - test_mig_latency_long[b16_64k_w512-swap_latency],
-       test_mig_latency_long[b16_64k_w512-r1_farthest_pair],
-       test_mig_latency_long[b16_64k_w512-r3_sixteen_parked],
-       test_mig_latency_long[b16_64k_w512-one_bank_sixteen_parked] (slow)
-     - Strict expected failures: r1_farthest_pair and the one-bank swap on
-       the bounds, the other two on the load check (Targets). Not run on the
-       merged tree.
+       test_mig_latency_long[full-one_bank_sixteen_parked],
+       and the same four at b16_64k_w512 (slow)
+     - Strict expected failures on the two swap latency bounds (Targets).
+       Every other check of these tests passes.
+   * - test_top_bank_throughput (slow)
+     - Fails. Bank 0 served 0.573 read hits per cycle against the 0.8 that
+       test_bank_throughput asks for, although the cores kept 128 requests
+       outstanding and the cluster ports never held one back. Stage A of
+       bank 0 picked nothing in 149 of the 400 cycles.
    * - test_mig_random_long (slow)
      - Strict expected failure. test_random_pins at seed 2 with three times
        the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
@@ -339,8 +335,7 @@ Weaknesses found
        zl2_bank_checker, whose a_mig_idle assumes the bank bench's traffic
        without MIG flits, and zl2_mig_xfer_swap_checker, which watches both
        movers of a swap in the xfer bench. Every assertion is held off until
-       the first clk reset ends, because flops start at random values. The
-       16-bank and full models have not run with the checkers yet.
+       the first clk reset ends, because flops start at random values.
    * - remap symmetry assertions in simulation
      - a_forward_has_inverse and a_inverse_has_forward run only in the remap
        bench's swap test, and they compare answers of one bank, so the

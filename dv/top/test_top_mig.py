@@ -269,22 +269,22 @@ def test_mig_latency(config, test):
 # The migration build on its farthest pair (banks 0 and 4, three hops), the
 # full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
 LATENCY_MISSES_B8 = {
-    "swap_latency": "the page is answered within 255 cycles, but other pages of banks 0 and 4 gain up to 55 cycles "
-                    "(4 of 231 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 285 cycles, but other pages "
-                        "gain up to 39 cycles (34 of 259 over 8)",
-    "r3_sixteen_parked": "with 32 requests held, the page is answered within 203 cycles, but other pages gain up to "
-                         "76 cycles (32 of 215 over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 213 cycles, but other pages of bank 0 "
-                               "gain up to 19 cycles (1 of 67 over 8)",
+    "swap_latency": "the page is answered within 266 cycles, but other pages of banks 0 and 4 gain up to 36 cycles "
+                    "(2 of 248 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 282 cycles, but other pages "
+                        "gain up to 38 cycles (10 of 255 over 8)",
+    "r3_sixteen_parked": "the page is answered within 203 cycles, but other pages gain up to 66 cycles (9 of 213 "
+                         "over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 232 cycles, but other pages of bank 0 "
+                               "gain up to 19 cycles (4 of 74 over 8)",
 }
 LATENCY_MISSES_B16 = {
     "swap_latency": "the page is answered in up to 352 cycles (1 of 75 over 300), and other pages of banks 0 and 8 "
                     "gain up to 187 cycles (22 of 268 over 8)",
     "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 404 cycles (4 of 83 over "
                         "300), and other pages gain up to 86 cycles (29 of 305 over 8)",
-    "r3_sixteen_parked": "with 32 requests held, the page is answered within 212 cycles, but other pages gain up to "
-                         "71 cycles (24 of 245 over 8)",
+    "r3_sixteen_parked": "the page is answered within 212 cycles, but other pages gain up to 71 cycles (24 of 245 "
+                         "over 8)",
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 233 cycles, but other pages of bank 0 "
                                "gain up to 35 cycles (4 of 72 over 8)",
 }
