@@ -101,8 +101,8 @@ weakness, is in doc/known_issues.rst.
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, at most 3.00 % over the sweep | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 82.0 % / 30.7 %, seed 41 | `make perf-migration` |
 | request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 303 cycles in the two-bank tests and 391 in the one-bank swap of two full frames, other pages up to 67 more | `make test` (test_mig_latency) |
-| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 285 cycles, other pages up to 76 more, before the request slots' offer register | `make test-long` (test_mig_latency_long) |
-| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 328 cycles and 99 more at 16 banks, one-bank swap 290 and 30 at both; the other entries fail the load check; before the stream from the settle | `make test-long` (test_mig_latency_long) |
+| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more | `make test-long` (test_mig_latency_long) |
+| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both | `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.0 % of lines, 99.0 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover over a whole swap under one schedule (depth 104) and to depth 48 with free delays | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
@@ -111,7 +111,7 @@ weakness, is in doc/known_issues.rst.
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue, bypass 1 cycle | `make test` (dv/unit/ring) |
 | local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
-| read hits served by one bank, 16 banks of 64 KiB | | 0.843 per cycle | `make test-long` (test_top_bank_throughput) |
+| read hits served by one bank, 16 banks of 64 KiB | | 0.573 per cycle, below the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
 | clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 452.5 ps, from stage C through the maintenance decision to the bank's event counters; zl2_tagdir_pipe alone passes with +38.8 ps, zl2_data with +1,041.2 ps (+402.7 ps with its stage C inputs at their arrival from zl2_tagdir_pipe) and zl2_bank_landing with +763.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe`, `make synth-unit UNIT=zl2_data` (with `INPUT_DELAYS`, doc/synthesis.rst), `make synth-unit UNIT=zl2_bank_landing` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
