@@ -184,11 +184,6 @@ Failing tests
        test_bank_throughput asks for, although the cores kept 128 requests
        outstanding and the cluster ports never held one back. Stage A of
        bank 0 picked nothing in 149 of the 400 cycles.
-   * - test_mig_random_long (slow)
-     - Strict expected failure. test_random_pins at seed 2 with three times
-       the pins (ZL2_SEED 23) answered 3 of 467 requests to swapped pages in
-       more than 300 cycles, the longest in 318, with random backpressure on
-       every port.
 
 Weaknesses found
 ----------------

@@ -135,8 +135,6 @@ def test_mig_random_seeds(seed):
 
 # Seed 2 with three times the pins
 @slow
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="3 of 467 requests to a page being swapped are answered after more than 300 cycles (318)")
 def test_mig_random_long():
     run_mig("mig_random_long", "b4_64k", [], seed=23, seeds=(2,), scale=3)
 
