@@ -207,21 +207,24 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
     if only:
         testcase = only.split(",")
 
+    # The runner raises when a test fails, and that run's time is kept too
     start = time.monotonic()
     cpu = child_cpu_seconds()
-    results = get_runner("verilator").test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        build_dir=build_dir,
-        test_dir=test_dir,
-        testcase=testcase,
-        seed=seed,
-        plusargs=plusargs,
-        extra_env=extra_env,
-        results_xml=str(build_dir / f"{name}_{os.getpid()}_results.xml"),
-    )
-    log_time(name, "run", time.monotonic() - start, child_cpu_seconds() - cpu)
+    try:
+        results = get_runner("verilator").test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=build_dir,
+            test_dir=test_dir,
+            testcase=testcase,
+            seed=seed,
+            plusargs=plusargs,
+            extra_env=extra_env,
+            results_xml=str(build_dir / f"{name}_{os.getpid()}_results.xml"),
+        )
+    finally:
+        log_time(name, "run", time.monotonic() - start, child_cpu_seconds() - cpu)
     total, failed = get_results(results)
     assert total > 0, f"{name}: no test ran"
     if testcase:
