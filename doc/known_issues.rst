@@ -95,20 +95,15 @@ Targets
        (``make test-long``, test_mig_latency_long). Every entry passes the
        load check on this version.
    * - local hits with migration, other seeds
-     - The target is met at seed 41 with 82.0 percent of L2 hits local
+     - The target is met at seed 41 with 81.8 percent of L2 hits local
        (``make perf-migration``), but no other seed has run on this version,
        and the traffic sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - test_top_latency_full (11 and 21 cycles) and test_top_bank_throughput
-       (0.843 hits per cycle) passed on flat models before the merge. The
-       sweeps at 8 banks of 256 KiB with the 256-bit ring passed on the
-       merged tree, and test_top_sweep_migration at 16 banks passed with the
-       256-bit ring on the merged tree and with the 512-bit ring before the
-       merge, all without the eviction buffer fix that test_top_sweep at 16
-       banks with the 256-bit ring needed (it stopped on a_inv_hold of the
-       remap checker, because the eviction buffer switched its waiting
-       inverse lookup to a younger entry, and passed after the fix). Only
-       that entry has run since the fix.
+     - Every long entry of dv/top ran on this version with the checkers
+       bound. All passed except test_top_bank_throughput (Failing tests) and
+       the twelve entries of test_mig_latency_long, which failed as expected
+       on the bounds. The long entries of dv/unit did not run on this
+       version.
    * - CI on two cores
      - Not measured. A run held to two cores with taskset, with other jobs on
        the remaining six, was stopped after 29 minutes with 53 of the test
