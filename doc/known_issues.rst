@@ -437,6 +437,20 @@ Weaknesses found
        was once reported at 4 banks, seed 25, and test_reset_repeats_power_on
        has not reproduced it. The latency tests therefore run their setup and
        warm-up once before the passes they compare.
+   * - pins at 16 banks
+     - In test_top_sweep_migration at 16 banks, test_random_pins seed 6 runs
+       its pins beside the triggers, and 9 or 10 of its 11 pins fail with
+       cause 1 because a triggered swap holds a bank of the pair. Pins that
+       complete are therefore tested at 16 banks only once or twice per run.
+   * - swap traffic of the random pin tests
+     - test_random_pins sets no least number of requests to pages being
+       swapped, and that number follows the design's timing. Seed 2 with
+       three times the pins made 467 such requests on an earlier version and
+       284 on this one.
+   * - timing table of parallel sessions
+     - Every pytest session clears build/sim/timing.tsv and the coverage
+       files when it starts, so two sessions on one build root lose each
+       other's earlier records. ZL2_BUILD gives a session a root of its own.
    * - coverage of the last session only
      - ``make coverage`` reports the coverage files of the last pytest
        session, so CI must run it right after the whole of ``make test``.
