@@ -93,7 +93,8 @@ Targets
        them at bank 8 under the lock and after the unlock. The one-bank swap
        answered the page within 233 cycles with gains up to 35
        (``make test-long``, test_mig_latency_long). Every entry passes the
-       load check on this version.
+       load check on this version, but bank 0 in r3_sixteen_parked sits at
+       0.600 lane-D picks per cycle, the top of the test load's range.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 81.8 percent of L2 hits local
        (``make perf-migration``), but no other seed has run on this version,
