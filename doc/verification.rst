@@ -2539,7 +2539,7 @@ The model is built with only zl2_top public (dv/top/zl2_top_public.vlt)
 instead of the runner's --public-flat-rw, and with functions cut at 1,000
 statements. On this version, whose map broadcasts install the moved pages
 in the remap caches, ``make perf-migration`` with seed 41 gives a local
-share of 81.8 percent with migration and 30.9 percent without
+share of 82.0 percent with migration and 30.7 percent without
 (doc/known_issues.rst, Targets). The bench runs at about 100 to 300 cycles
 per second, depending on the load from other jobs, so each run of 100,000
 cycles takes 6 to 16 minutes.
