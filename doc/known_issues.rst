@@ -100,11 +100,11 @@ Targets
        (``make perf-migration``), but no other seed has run on this version,
        and the traffic sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - Every long entry of dv/top ran on this version with the checkers
-       bound. All passed except test_top_bank_throughput (Failing tests) and
-       the twelve entries of test_mig_latency_long, which failed as expected
-       on the bounds. The long entries of dv/unit did not run on this
-       version.
+     - Every long entry ran on this version, one at a time or two at a
+       time and with the checkers bound in the top-level models. All passed
+       except test_top_bank_throughput (Failing tests) and the twelve entries
+       of test_mig_latency_long, which failed as expected on the bounds.
+       ``make test-long`` has not run as one command.
    * - CI on two cores
      - Not measured. A run held to two cores with taskset, with other jobs on
        the remaining six, was stopped after 29 minutes with 53 of the test
