@@ -448,10 +448,10 @@ Weaknesses found
        swapped, and that number follows the design's timing. Seed 2 with
        three times the pins made 467 such requests on an earlier version and
        284 on this one.
-   * - timing table of parallel sessions
-     - Every pytest session clears build/sim/timing.tsv and the coverage
-       files when it starts, so two sessions on one build root lose each
-       other's earlier records. ZL2_BUILD gives a session a root of its own.
+   * - timing table of parallel pytest runs
+     - Every pytest run clears build/sim/timing.tsv and the coverage files
+       when it starts, so two runs on one build root lose each other's
+       earlier records. ZL2_BUILD gives a run a root of its own.
    * - coverage of the last session only
      - ``make coverage`` reports the coverage files of the last pytest
        session, so CI must run it right after the whole of ``make test``.
