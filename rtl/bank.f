@@ -13,6 +13,7 @@ rtl/bank/zl2_tagdir_decide.v
 rtl/bank/zl2_tagdir_engine_decide.v
 rtl/bank/zl2_tagdir_lane.v
 rtl/bank/zl2_tagdir_engine_answer.v
+rtl/bank/zl2_tagdir_install.v
 rtl/bank/zl2_tagdir_engine.v
 rtl/bank/zl2_tagdir_readout.v
 rtl/bank/zl2_tagdir_pipe.v

@@ -19,7 +19,7 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_verilog -formal -I include zl2_fifo.v zl2_plru16.v zl2_tagdir_sched.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_lane.v zl2_tagdir_engine_answer.v zl2_tagdir_engine.v zl2_tagdir_readout.v zl2_tagdir_pipe.v zl2_tagdir_pipe_formal.sv
+read_verilog -formal -I include zl2_fifo.v zl2_plru16.v zl2_tagdir_sched.v zl2_tagdir_victim.v zl2_tagdir_maint_decide.v zl2_tagdir_decide.v zl2_tagdir_engine_decide.v zl2_tagdir_lane.v zl2_tagdir_engine_answer.v zl2_tagdir_install.v zl2_tagdir_engine.v zl2_tagdir_readout.v zl2_tagdir_pipe.v zl2_tagdir_pipe_formal.sv
 prep -flatten -top zl2_tagdir_pipe_formal
 memory_map -formal
 setundef -anyseq
@@ -38,6 +38,7 @@ rtl/bank/zl2_tagdir_decide.v
 rtl/bank/zl2_tagdir_engine_decide.v
 rtl/bank/zl2_tagdir_lane.v
 rtl/bank/zl2_tagdir_engine_answer.v
+rtl/bank/zl2_tagdir_install.v
 rtl/bank/zl2_tagdir_engine.v
 rtl/bank/zl2_tagdir_readout.v
 rtl/bank/zl2_tagdir_pipe.v

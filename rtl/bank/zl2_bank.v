@@ -603,6 +603,30 @@ module zl2_bank #(
   wire [TXN_W-1:0] eop_rsp_record_txn;
   wire [LINE_BITS-1:0] eop_rsp_line;
   wire [CF_W-1:0] eop_rsp_flit;
+  wire eop2_valid;
+  wire eop2_ready;
+  wire [EOP_ID_W-1:0] eop2_id;
+  wire [SET_W-1:0] eop2_set;
+  wire [WAY_W-1:0] eop2_way;
+  wire [LINE_ADDR_W-1:0] eop2_addr;
+  wire [CPN_W-1:0] eop2_cpn;
+  wire [NUM_CORES-1:0] eop2_sharers;
+  wire eop2_owner;
+  wire eop2_dirty;
+  wire eop2_poison;
+  wire eop2_record_valid;
+  wire [REQ_KIND_W-1:0] eop2_record_kind;
+  wire [CORE_W-1:0] eop2_record_core;
+  wire [TXN_W-1:0] eop2_record_txn;
+  wire eop2_line_valid;
+  wire [LINE_BITS-1:0] eop2_line;
+  wire eop2_rsp_valid;
+  wire [EOP_KIND_W-1:0] eop2_rsp_kind;
+  wire [EOP_ID_W-1:0] eop2_rsp_id;
+  wire eop2_rsp_retry;
+  wire eop2_rsp_ok;
+  wire [WAY_W-1:0] eop2_rsp_way;
+  wire eop2_rsp_quarantined;
   wire xfer_mig_valid;
   wire xfer_mig_ready;
   wire [DF_W-1:0] xfer_mig_flit;
@@ -799,6 +823,30 @@ module zl2_bank #(
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
       .eop_rsp_flit(eop_rsp_flit),
+      .eop2_valid(eop2_valid),
+      .eop2_ready(eop2_ready),
+      .eop2_id(eop2_id),
+      .eop2_set(eop2_set),
+      .eop2_way(eop2_way),
+      .eop2_addr(eop2_addr),
+      .eop2_cpn(eop2_cpn),
+      .eop2_sharers(eop2_sharers),
+      .eop2_owner(eop2_owner),
+      .eop2_dirty(eop2_dirty),
+      .eop2_poison(eop2_poison),
+      .eop2_record_valid(eop2_record_valid),
+      .eop2_record_kind(eop2_record_kind),
+      .eop2_record_core(eop2_record_core),
+      .eop2_record_txn(eop2_record_txn),
+      .eop2_line_valid(eop2_line_valid),
+      .eop2_line(eop2_line),
+      .eop2_rsp_valid(eop2_rsp_valid),
+      .eop2_rsp_kind(eop2_rsp_kind),
+      .eop2_rsp_id(eop2_rsp_id),
+      .eop2_rsp_retry(eop2_rsp_retry),
+      .eop2_rsp_ok(eop2_rsp_ok),
+      .eop2_rsp_way(eop2_rsp_way),
+      .eop2_rsp_quarantined(eop2_rsp_quarantined),
       .maint_valid(maint_res_valid),
       .maint_code(maint_res_code),
       .maint_found(maint_res_found),
@@ -982,6 +1030,30 @@ module zl2_bank #(
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
       .eop_rsp_flit(eop_rsp_flit),
+      .eop2_valid(eop2_valid),
+      .eop2_ready(eop2_ready),
+      .eop2_id(eop2_id),
+      .eop2_set(eop2_set),
+      .eop2_way(eop2_way),
+      .eop2_addr(eop2_addr),
+      .eop2_cpn(eop2_cpn),
+      .eop2_sharers(eop2_sharers),
+      .eop2_owner(eop2_owner),
+      .eop2_dirty(eop2_dirty),
+      .eop2_poison(eop2_poison),
+      .eop2_record_valid(eop2_record_valid),
+      .eop2_record_kind(eop2_record_kind),
+      .eop2_record_core(eop2_record_core),
+      .eop2_record_txn(eop2_record_txn),
+      .eop2_line_valid(eop2_line_valid),
+      .eop2_line(eop2_line),
+      .eop2_rsp_valid(eop2_rsp_valid),
+      .eop2_rsp_kind(eop2_rsp_kind),
+      .eop2_rsp_id(eop2_rsp_id),
+      .eop2_rsp_retry(eop2_rsp_retry),
+      .eop2_rsp_ok(eop2_rsp_ok),
+      .eop2_rsp_way(eop2_rsp_way),
+      .eop2_rsp_quarantined(eop2_rsp_quarantined),
       .lock_valid(lock_valid),
       .lock_frame(lock_frame),
       .lock_busy(lock_busy),

@@ -1,8 +1,8 @@
 // Receive window of the line mover. Incoming MIG_LINE flits land in the slot
 // named by their sequence number, so the two beats of a line may come in
 // either order. Slots are offered for installation in sequence order and
-// freed in that order too, because the sender reuses a slot number as soon as
-// its window credit comes back.
+// freed in that order too, up to two a cycle, because the sender reuses a
+// slot number as soon as its window credit comes back.
 module zl2_mig_window #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -49,9 +49,18 @@ module zl2_mig_window #(
     done_index,
     done_line,
     done_record,
+    done2_valid,
+    done2_slot,
+    done2_side,
+    done2_index,
+    done2_line,
+    done2_record,
     freed,
     freed_odd,
     freed_marker,
+    freed2,
+    freed2_odd,
+    freed2_marker,
     empty,
     record_arrived
 );
@@ -100,9 +109,19 @@ module zl2_mig_window #(
   output [LINE_IN_PAGE_W-1:0] done_index;
   output done_line;
   output done_record;
+  // Answers on the second channel
+  input done2_valid;
+  input [SWAP_SEQ_W-1:0] done2_slot;
+  output done2_side;
+  output [LINE_IN_PAGE_W-1:0] done2_index;
+  output done2_line;
+  output done2_record;
   output freed;
   output freed_odd;
   output freed_marker;
+  output freed2;
+  output freed2_odd;
+  output freed2_marker;
   output empty;
   output record_arrived;
 
@@ -153,6 +172,8 @@ module zl2_mig_window #(
   reg [SWAP_SEQ_W:0] pending_reg;
 
   wire free_now = pending_reg != {(SWAP_SEQ_W + 1) {1'b0}} && done_reg[free_ptr_reg];
+  wire [SWAP_SEQ_W-1:0] free_next_ptr = free_ptr_reg + 1'b1;
+  wire free2_now = free_now && pending_reg > {{SWAP_SEQ_W{1'b0}}, 1'b1} && done_reg[free_next_ptr];
   wire [BEAT_COUNT_W-1:0] beats_now = beats_reg[flit_slot] + 2'd1;
   wire complete_now = line_flit && beats_now == beats_needed;
 
@@ -170,6 +191,9 @@ module zl2_mig_window #(
       if (done_valid) begin
         done_reg[done_slot] <= 1'b1;
       end
+      if (done2_valid) begin
+        done_reg[done2_slot] <= 1'b1;
+      end
       if (head_take && (head_marker || head_skip)) begin
         done_reg[issue_ptr_reg] <= 1'b1;
       end
@@ -179,9 +203,15 @@ module zl2_mig_window #(
       if (free_now) begin
         full_reg[free_ptr_reg] <= 1'b0;
         done_reg[free_ptr_reg] <= 1'b0;
-        free_ptr_reg <= free_ptr_reg + 1'b1;
+        free_ptr_reg <= free_next_ptr;
       end
-      pending_reg <= pending_reg + {{SWAP_SEQ_W{1'b0}}, head_take} - {{SWAP_SEQ_W{1'b0}}, free_now};
+      if (free2_now) begin
+        full_reg[free_next_ptr] <= 1'b0;
+        done_reg[free_next_ptr] <= 1'b0;
+        free_ptr_reg <= free_next_ptr + 1'b1;
+      end
+      pending_reg <= pending_reg + {{SWAP_SEQ_W{1'b0}}, head_take} - {{SWAP_SEQ_W{1'b0}}, free_now}
+          - {{SWAP_SEQ_W{1'b0}}, free2_now};
     end
   end
 
@@ -206,6 +236,9 @@ module zl2_mig_window #(
   assign freed = free_now;
   assign freed_odd = meta_reg[free_ptr_reg][META_W-1-LINE_IN_PAGE_W];
   assign freed_marker = meta_reg[free_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
+  assign freed2 = free2_now;
+  assign freed2_odd = meta_reg[free_next_ptr][META_W-1-LINE_IN_PAGE_W];
+  assign freed2_marker = meta_reg[free_next_ptr][META_W-1-LINE_IN_PAGE_W-3];
   assign record_arrived = complete_now && aux[ML_RECORD_BIT];
   assign empty = pending_reg == {(SWAP_SEQ_W + 1) {1'b0}} && full_reg == {SWAP_WINDOW{1'b0}};
 
@@ -220,6 +253,10 @@ module zl2_mig_window #(
   wire [META_W-1:0] done_meta = meta_reg[done_slot];
   assign {done_side, done_index, done_line} = done_meta[META_W-1-:LINE_IN_PAGE_W+2];
   assign done_record = done_meta[REQ_KIND_W+CORE_W+TXN_W];
+
+  wire [META_W-1:0] done2_meta = meta_reg[done2_slot];
+  assign {done2_side, done2_index, done2_line} = done2_meta[META_W-1-:LINE_IN_PAGE_W+2];
+  assign done2_record = done2_meta[REQ_KIND_W+CORE_W+TXN_W];
 
   // Line data, one RAM per ring beat
   genvar beat;

@@ -58,6 +58,23 @@ module zl2_mig_xfer #(
     eop_line_valid,
     eop_line,
     eop_flit,
+    eop2_valid,
+    eop2_ready,
+    eop2_id,
+    eop2_set,
+    eop2_way,
+    eop2_addr,
+    eop2_cpn,
+    eop2_sharers,
+    eop2_owner,
+    eop2_dirty,
+    eop2_poison,
+    eop2_record_valid,
+    eop2_record_kind,
+    eop2_record_core,
+    eop2_record_txn,
+    eop2_line_valid,
+    eop2_line,
     eop_rsp_valid,
     eop_rsp_kind,
     eop_rsp_id,
@@ -77,6 +94,13 @@ module zl2_mig_xfer #(
     eop_rsp_record_txn,
     eop_rsp_line,
     eop_rsp_flit,
+    eop2_rsp_valid,
+    eop2_rsp_kind,
+    eop2_rsp_id,
+    eop2_rsp_retry,
+    eop2_rsp_ok,
+    eop2_rsp_way,
+    eop2_rsp_quarantined,
     lock_valid,
     lock_frame,
     lock_busy,
@@ -143,6 +167,24 @@ module zl2_mig_xfer #(
   output eop_line_valid;
   output [LINE_BITS-1:0] eop_line;
   output [CF_W-1:0] eop_flit;
+  // Second engine port, the install at the head of the window
+  output eop2_valid;
+  input eop2_ready;
+  output [EOP_ID_W-1:0] eop2_id;
+  output [SET_W-1:0] eop2_set;
+  output [WAY_W-1:0] eop2_way;
+  output [LINE_ADDR_W-1:0] eop2_addr;
+  output [CPN_W-1:0] eop2_cpn;
+  output [NUM_CORES-1:0] eop2_sharers;
+  output eop2_owner;
+  output eop2_dirty;
+  output eop2_poison;
+  output eop2_record_valid;
+  output [REQ_KIND_W-1:0] eop2_record_kind;
+  output [CORE_W-1:0] eop2_record_core;
+  output [TXN_W-1:0] eop2_record_txn;
+  output eop2_line_valid;
+  output [LINE_BITS-1:0] eop2_line;
   input eop_rsp_valid;
   input [EOP_KIND_W-1:0] eop_rsp_kind;
   input [EOP_ID_W-1:0] eop_rsp_id;
@@ -162,6 +204,16 @@ module zl2_mig_xfer #(
   input [TXN_W-1:0] eop_rsp_record_txn;
   input [LINE_BITS-1:0] eop_rsp_line;
   input [CF_W-1:0] eop_rsp_flit;
+  input eop2_rsp_valid;
+  input [EOP_KIND_W-1:0] eop2_rsp_kind;
+  input [EOP_ID_W-1:0] eop2_rsp_id;
+  input eop2_rsp_retry;
+  input eop2_rsp_ok;
+  // An install's way and quarantine come back through the line state
+  // verilator lint_off UNUSEDSIGNAL
+  input [WAY_W-1:0] eop2_rsp_way;
+  input eop2_rsp_quarantined;
+  // verilator lint_on UNUSEDSIGNAL
   // Demand side of the pipeline
   output [1:0] lock_valid;
   output [2*CPN_W-1:0] lock_frame;
@@ -178,8 +230,8 @@ module zl2_mig_xfer #(
   localparam INDEX_W = LINE_IN_PAGE_W;
   localparam SEQ_W = INDEX_W + 1;
   localparam CREDIT_W = SWAP_SEQ_W + 1;
-  localparam INFLIGHT_MAX = 8;
-  localparam INFLIGHT_W = 4;
+  localparam INFLIGHT_MAX = 16;
+  localparam INFLIGHT_W = 5;
   localparam RETRY_W = EOP_KIND_W + EOP_ID_W;
   localparam OUTQ_DEPTH = 8;
   localparam OUTQ_COUNT_W = 4;
@@ -277,15 +329,25 @@ module zl2_mig_xfer #(
   reg [TRK_COUNT_W-1:0] trk_claimed_reg;
   reg [TRK_COUNT_W-1:0] records_seen_reg;
 
-  // Outstanding operations, and operations handed back for another try
+  // Outstanding operations, and operations handed back for another try.
+  // Each answer channel has its own retry queue, so two retries can come
+  // back in one cycle, and the first channel's queue goes first.
   reg [INFLIGHT_W-1:0] inflight_reg;
   wire retry_valid;
   wire [RETRY_W-1:0] retry_data;
   wire retry_pop;
+  wire retry1_valid;
+  wire [RETRY_W-1:0] retry1_data;
+  wire retry2_valid;
+  wire [RETRY_W-1:0] retry2_data;
   wire retry_push = eop_rsp_valid && eop_rsp_retry && eop_rsp_kind != EOP_REPLAY;
+  wire retry2_push = eop2_rsp_valid && eop2_rsp_retry;
+  wire rsp2_final = eop2_rsp_valid && !eop2_rsp_retry;
   // verilator lint_off UNUSEDSIGNAL
-  wire [3:0] retry_count;
+  wire [4:0] retry_count;
   wire retry_room;
+  wire [4:0] retry2_count;
+  wire retry2_room;
   // verilator lint_on UNUSEDSIGNAL
 
   zl2_fifo #(
@@ -297,11 +359,29 @@ module zl2_mig_xfer #(
       .s_valid(retry_push),
       .s_ready(retry_room),
       .s_data({eop_rsp_kind, eop_rsp_id}),
-      .m_valid(retry_valid),
-      .m_ready(retry_pop),
-      .m_data(retry_data),
+      .m_valid(retry1_valid),
+      .m_ready(retry_pop && retry1_valid),
+      .m_data(retry1_data),
       .count(retry_count)
   );
+
+  zl2_fifo #(
+      .WIDTH(RETRY_W),
+      .DEPTH(INFLIGHT_MAX)
+  ) u_retry2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(retry2_push),
+      .s_ready(retry2_room),
+      .s_data({eop2_rsp_kind, eop2_rsp_id}),
+      .m_valid(retry2_valid),
+      .m_ready(retry_pop && !retry1_valid),
+      .m_data(retry2_data),
+      .count(retry2_count)
+  );
+
+  assign retry_valid = retry1_valid || retry2_valid;
+  assign retry_data = retry1_valid ? retry1_data : retry2_data;
 
   // Credits toward the receiving window and the outgoing queue
   reg [CREDIT_W-1:0] credits_reg;
@@ -351,6 +431,14 @@ module zl2_mig_xfer #(
   wire win_record;
   wire empty_take;
   wire freed_answer;
+  wire win_freed2;
+  wire win_freed2_odd;
+  wire win_freed2_marker;
+  wire freed2_answer;
+  wire done2_side;
+  wire [INDEX_W-1:0] done2_index;
+  wire done2_line;
+  wire done2_record;
   reg [1:0] rx_last_reg;
   reg rx_end_reg;
   reg install_enable_reg;
@@ -401,9 +489,18 @@ module zl2_mig_xfer #(
       .done_index(done_index),
       .done_line(done_line),
       .done_record(done_record),
+      .done2_valid(rsp2_final),
+      .done2_slot(eop2_rsp_id[SWAP_SEQ_W-1:0]),
+      .done2_side(done2_side),
+      .done2_index(done2_index),
+      .done2_line(done2_line),
+      .done2_record(done2_record),
       .freed(win_freed),
       .freed_odd(win_freed_odd),
       .freed_marker(win_freed_marker),
+      .freed2(win_freed2),
+      .freed2_odd(win_freed2_odd),
+      .freed2_marker(win_freed2_marker),
       .empty(win_empty),
       .record_arrived(win_record)
   );
@@ -491,7 +588,17 @@ module zl2_mig_xfer #(
       && !sel_fixed;
   assign empty_take = head_open && !take_retry && sel_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
-  wire take_head = eop_load_ok && !retry_valid && head_ready;
+  // The second port takes the install at the head of the window, beside
+  // whatever the first port issues, unless the first port reads the window
+  // for a retry in the same cycle, since the window has one read port. When
+  // the second port cannot load, the install goes on the first port.
+  wire eop2_take = eop2_valid && eop2_ready;
+  wire port2_load_ok = (!eop2_valid || eop2_take)
+      && inflight_reg < INFLIGHT_MAX[INFLIGHT_W-1:0] - 1'b1;
+  wire window_retry = eop_load_ok && retry_valid && retry_window;
+  wire take_head2 = port2_load_ok && !window_retry && head_ready && !sel_exchange
+      && window_kind == EOP_INSTALL;
+  wire take_head = eop_load_ok && !retry_valid && head_ready && !take_head2;
   wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
   // In a split stream half of each window is kept for the answers to the
@@ -519,16 +626,17 @@ module zl2_mig_xfer #(
       && !park_to_partner;
 
   assign retry_pop = take_retry;
-  assign head_take = take_head || marker_take || empty_take;
+  assign head_take = take_head || take_head2 || marker_take || empty_take;
   assign hand_out_ready = take_hand;
-  assign sel_slot = take_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
+  assign sel_slot = window_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
 
   // Window operation for the selected slot
   wire sel_place = sel_reserved && !sel_quarantined;
   wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
       : sel_quarantine ? EOP_QUARANTINE
       : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
-  assign win_rd_valid = (take_retry && retry_window) || take_head;
+  wire window_rd1 = window_retry || take_head;
+  assign win_rd_valid = window_rd1 || take_head2;
 
   // Item operation for an index of a side
   wire item_side = take_retry ? retry_id[INDEX_W] : (take_fix ? 1'b0 : seq_side);
@@ -549,7 +657,7 @@ module zl2_mig_xfer #(
       .clk(clk),
       .rst_n(rst_n),
       .load(loaded),
-      .window_op(win_rd_valid),
+      .window_op(window_rd1),
       .window_kind(window_kind),
       .item_op(take_retry || take_fix || take_seq),
       .item_kind(take_retry ? retry_kind : (take_fix ? EOP_EXTRACT : seq_kind)),
@@ -603,8 +711,80 @@ module zl2_mig_xfer #(
       .eop_flit(eop_flit)
   );
 
+  // Second port register. An install needs no item, tracker or replay
+  // fields, so those inputs are tied off.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [EOP_KIND_W-1:0] eop2_kind_unused;
+  wire [TAG_W-1:0] eop2_tag_unused;
+  wire [LINE_ADDR_W-1:0] eop2_install_addr_unused;
+  wire [CF_W-1:0] eop2_flit_unused;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Answers
+  zl2_mig_xfer_eop #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES)
+  ) u_eop2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(take_head2),
+      .window_op(take_head2),
+      .window_kind(EOP_INSTALL),
+      .item_op(1'b0),
+      .item_kind(EOP_SCAN),
+      .item_side(1'b0),
+      .item_index({INDEX_W{1'b0}}),
+      .trk_op(1'b0),
+      .stream(1'b0),
+      .hand_op(1'b0),
+      .frames({frame_reg[1], frame_reg[0]}),
+      .page_out(page_out_reg),
+      .page_in(page_in_reg),
+      .sel_slot(sel_slot),
+      .sel_side(sel_side),
+      .sel_index(sel_index),
+      .sel_exchange(1'b0),
+      .sel_way(sel_way),
+      .sel_own_reserved(sel_own_reserved),
+      .sel_addr(sel_addr),
+      .sel_sharers(sel_sharers),
+      .sel_owner(sel_owner),
+      .sel_dirty(sel_dirty),
+      .sel_poison(sel_poison),
+      .sel_record_valid(sel_record_valid),
+      .sel_record_kind(sel_record_kind),
+      .sel_record_core(sel_record_core),
+      .sel_record_txn(sel_record_txn),
+      .sel_line_valid(sel_line_valid),
+      .window_line(window_line),
+      .hand_flit({CF_W{1'b0}}),
+      .park_flit({CF_W{1'b0}}),
+      .eop_valid(eop2_valid),
+      .eop_ready(eop2_ready),
+      .eop_kind(eop2_kind_unused),
+      .eop_id(eop2_id),
+      .eop_set(eop2_set),
+      .eop_tag(eop2_tag_unused),
+      .eop_way(eop2_way),
+      .eop_addr(eop2_addr),
+      .eop_install_addr(eop2_install_addr_unused),
+      .eop_cpn(eop2_cpn),
+      .eop_sharers(eop2_sharers),
+      .eop_owner(eop2_owner),
+      .eop_dirty(eop2_dirty),
+      .eop_poison(eop2_poison),
+      .eop_record_valid(eop2_record_valid),
+      .eop_record_kind(eop2_record_kind),
+      .eop_record_core(eop2_record_core),
+      .eop_record_txn(eop2_record_txn),
+      .eop_line_valid(eop2_line_valid),
+      .eop_line(eop2_line),
+      .eop_flit(eop2_flit_unused)
+  );
+
+
+  // Answers. The second channel answers installs only.
   wire rsp_final = eop_rsp_valid && !eop_rsp_retry;
   wire rsp_side = eop_rsp_id[INDEX_W];
   wire [INDEX_W-1:0] rsp_index = eop_rsp_id[INDEX_W-1:0];
@@ -694,7 +874,7 @@ module zl2_mig_xfer #(
       .credit_available(credits_reg > credit_floor),
       .marker_push(marker_push),
       .markers_done(markers_done),
-      .credit_freed(win_freed && !local_reg && !freed_answer),
+      .credit_freed(credit_freed),
       .credit_return_idle(credit_return_idle),
       .handoff_pass(park_to_partner),
       .handoff_flit(park_moved_flit),
@@ -717,8 +897,13 @@ module zl2_mig_xfer #(
 
   // Credits and counts
   wire [CREDIT_W-1:0] credit_in = win_credit_valid ? win_credit_count : {CREDIT_W{1'b0}};
-  wire credit_local = local_reg && win_freed;
+  wire [1:0] freed_count = {1'b0, win_freed} + {1'b0, win_freed2};
+  wire [1:0] credit_local = local_reg ? freed_count : 2'd0;
   assign freed_answer = split && win_freed && !win_freed_marker && win_freed_odd == split_parity;
+  assign freed2_answer = split && win_freed2 && !win_freed2_marker
+      && win_freed2_odd == split_parity;
+  wire [1:0] credit_freed = {1'b0, win_freed && !local_reg && !freed_answer}
+      + {1'b0, win_freed2 && !local_reg && !freed2_answer};
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire credit_take = (take_seq && phase_reg == PH_STREAM) || marker_push;
@@ -739,12 +924,14 @@ module zl2_mig_xfer #(
       rx_last_reg <= 2'd0;
       rx_end_reg <= 1'b0;
     end else begin
-      credits_reg <= credits_reg + credit_in + {{(CREDIT_W - 1) {1'b0}}, credit_local}
+      credits_reg <= credits_reg + credit_in + {{(CREDIT_W - 2) {1'b0}}, credit_local}
           + {{(CREDIT_W - 1) {1'b0}}, credit_refund} - {{(CREDIT_W - 2) {1'b0}}, credit_amount};
       extract_pending_reg <= extract_pending_reg + {{(OUTQ_COUNT_W - 1) {1'b0}}, loaded_extract}
           - {{(OUTQ_COUNT_W - 1) {1'b0}}, rsp_out};
       inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, loaded && !take_retry}
-          - {{(INFLIGHT_W - 1) {1'b0}}, rsp_final || replay_back};
+          + {{(INFLIGHT_W - 1) {1'b0}}, take_head2}
+          - {{(INFLIGHT_W - 1) {1'b0}}, rsp_final || replay_back}
+          - {{(INFLIGHT_W - 1) {1'b0}}, rsp2_final};
       if (marker_take) begin
         rx_last_reg <= rx_last_reg + 2'd1;
       end
@@ -784,6 +971,9 @@ module zl2_mig_xfer #(
       .done_side(done_side),
       .done_index(done_index),
       .done_install(rsp_window && eop_rsp_kind == EOP_INSTALL && done_line),
+      .done2_side(done2_side),
+      .done2_index(done2_index),
+      .done2_install(rsp2_final && done2_line),
       .done_exchange(rsp_exchange),
       .done_quarantine(rsp_window && eop_rsp_kind == EOP_QUARANTINE),
       .fix_set(head_fix),
@@ -807,7 +997,7 @@ module zl2_mig_xfer #(
   );
 
   // Phases
-  wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid;
+  wire ops_idle = inflight_reg == {INFLIGHT_W{1'b0}} && !retry_valid && !eop_valid && !eop2_valid;
   wire stream_done = extracts_done && markers_done && !outq_valid
       && !out_valid && credits_reg == SWAP_WINDOW[CREDIT_W-1:0]
       && rx_last_reg == markers_needed && win_empty && ops_idle
@@ -857,15 +1047,15 @@ module zl2_mig_xfer #(
       end else begin
         own_out_reg <= own_out_reg
             + {{(CREDIT_W - 1) {1'b0}}, split && take_seq && phase_reg == PH_STREAM}
-            - {{(CREDIT_W - 1) {1'b0}}, freed_answer};
+            - {{(CREDIT_W - 1) {1'b0}}, freed_answer} - {{(CREDIT_W - 1) {1'b0}}, freed2_answer};
         if (rsp_trk_reserve) begin
           trk_reserved_reg <= trk_reserved_reg + 1'b1;
         end
-        if (rsp_window && done_record && eop_rsp_ok && !record_swapped) begin
-          trk_used_reg <= trk_used_reg + 1'b1;
-        end
+        trk_used_reg <= trk_used_reg
+            + {{(TRK_COUNT_W - 1) {1'b0}}, rsp_window && done_record && eop_rsp_ok && !record_swapped}
+            + {{(TRK_COUNT_W - 1) {1'b0}}, rsp2_final && done2_record && eop2_rsp_ok};
         trk_claimed_reg <= trk_claimed_reg
-            + {{(TRK_COUNT_W - 1) {1'b0}}, take_head && sel_record_valid}
+            + {{(TRK_COUNT_W - 1) {1'b0}}, (take_head || take_head2) && sel_record_valid}
             - {{(TRK_COUNT_W - 1) {1'b0}}, record_swapped};
         if (win_record) begin
           records_seen_reg <= records_seen_reg + 1'b1;

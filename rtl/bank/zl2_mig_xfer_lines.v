@@ -28,6 +28,9 @@ module zl2_mig_xfer_lines #(
     done_side,
     done_index,
     done_install,
+    done2_side,
+    done2_index,
+    done2_install,
     done_exchange,
     done_quarantine,
     fix_set,
@@ -74,6 +77,9 @@ module zl2_mig_xfer_lines #(
   input done_side;
   input [INDEX_W-1:0] done_index;
   input done_install;
+  input done2_side;
+  input [INDEX_W-1:0] done2_index;
+  input done2_install;
   input done_exchange;
   input done_quarantine;
   input fix_set;
@@ -158,6 +164,9 @@ module zl2_mig_xfer_lines #(
         end
         if (done_install && done_side == s[0]) begin
           rsv_valid_reg[s][done_index] <= 1'b0;
+        end
+        if (done2_install && done2_side == s[0]) begin
+          rsv_valid_reg[s][done2_index] <= 1'b0;
         end
         // The carried line of an exchange took a way, or was evicted
         if (done_exchange && done_side == s[0]) begin

@@ -103,7 +103,7 @@ module zl2_mig_xfer_send #(
   output marker_push;
   output markers_done;
   // Window credits owed to the partner
-  input credit_freed;
+  input [1:0] credit_freed;
   output credit_return_idle;
   // Handoffs and the end of the handoffs
   input handoff_pass;
@@ -331,7 +331,7 @@ module zl2_mig_xfer_send #(
       markers_sent_reg  <= 2'd0;
     end else begin
       credit_return_reg <= (out_load && send_credit ? {CREDIT_W{1'b0}} : credit_return_reg)
-          + {{(CREDIT_W - 1) {1'b0}}, credit_freed};
+          + {{(CREDIT_W - 2) {1'b0}}, credit_freed};
       if (marker_push) begin
         markers_sent_reg <= markers_sent_reg + 2'd1;
       end

@@ -144,6 +144,30 @@ module zl2_tagdir #(
     eop_rsp_record_txn,
     eop_rsp_line,
     eop_rsp_flit,
+    eop2_valid,
+    eop2_ready,
+    eop2_id,
+    eop2_set,
+    eop2_way,
+    eop2_addr,
+    eop2_cpn,
+    eop2_sharers,
+    eop2_owner,
+    eop2_dirty,
+    eop2_poison,
+    eop2_record_valid,
+    eop2_record_kind,
+    eop2_record_core,
+    eop2_record_txn,
+    eop2_line_valid,
+    eop2_line,
+    eop2_rsp_valid,
+    eop2_rsp_kind,
+    eop2_rsp_id,
+    eop2_rsp_retry,
+    eop2_rsp_ok,
+    eop2_rsp_way,
+    eop2_rsp_quarantined,
     maint_valid,
     maint_code,
     maint_found,
@@ -313,6 +337,31 @@ module zl2_tagdir #(
   output [TXN_W-1:0] eop_rsp_record_txn;
   output [LINE_BITS-1:0] eop_rsp_line;
   output [CF_W-1:0] eop_rsp_flit;
+  // Second engine port and answer channel, installs only
+  input eop2_valid;
+  output eop2_ready;
+  input [EOP_ID_W-1:0] eop2_id;
+  input [SET_W-1:0] eop2_set;
+  input [WAY_W-1:0] eop2_way;
+  input [LINE_ADDR_W-1:0] eop2_addr;
+  input [CPN_W-1:0] eop2_cpn;
+  input [NUM_CORES-1:0] eop2_sharers;
+  input eop2_owner;
+  input eop2_dirty;
+  input eop2_poison;
+  input eop2_record_valid;
+  input [REQ_KIND_W-1:0] eop2_record_kind;
+  input [CORE_W-1:0] eop2_record_core;
+  input [TXN_W-1:0] eop2_record_txn;
+  input eop2_line_valid;
+  input [LINE_BITS-1:0] eop2_line;
+  output eop2_rsp_valid;
+  output [EOP_KIND_W-1:0] eop2_rsp_kind;
+  output [EOP_ID_W-1:0] eop2_rsp_id;
+  output eop2_rsp_retry;
+  output eop2_rsp_ok;
+  output [WAY_W-1:0] eop2_rsp_way;
+  output eop2_rsp_quarantined;
   // Maintenance outcomes of the pipeline and of the eviction buffer
   output maint_valid;
   output [1:0] maint_code;
@@ -1224,6 +1273,30 @@ module zl2_tagdir #(
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
       .eop_rsp_flit(eop_rsp_flit),
+      .eop2_valid(eop2_valid),
+      .eop2_ready(eop2_ready),
+      .eop2_id(eop2_id),
+      .eop2_set(eop2_set),
+      .eop2_way(eop2_way),
+      .eop2_addr(eop2_addr),
+      .eop2_cpn(eop2_cpn),
+      .eop2_sharers(eop2_sharers),
+      .eop2_owner(eop2_owner),
+      .eop2_dirty(eop2_dirty),
+      .eop2_poison(eop2_poison),
+      .eop2_record_valid(eop2_record_valid),
+      .eop2_record_kind(eop2_record_kind),
+      .eop2_record_core(eop2_record_core),
+      .eop2_record_txn(eop2_record_txn),
+      .eop2_line_valid(eop2_line_valid),
+      .eop2_line(eop2_line),
+      .eop2_rsp_valid(eop2_rsp_valid),
+      .eop2_rsp_kind(eop2_rsp_kind),
+      .eop2_rsp_id(eop2_rsp_id),
+      .eop2_rsp_retry(eop2_rsp_retry),
+      .eop2_rsp_ok(eop2_rsp_ok),
+      .eop2_rsp_way(eop2_rsp_way),
+      .eop2_rsp_quarantined(eop2_rsp_quarantined),
       .maint_valid(maint_valid),
       .maint_code(maint_code),
       .maint_found(maint_found),

@@ -1,7 +1,9 @@
-// Engine operations of the line mover. An operation waits in a four-entry
+// Engine operations of the line mover. An operation waits in a six-entry
 // queue, and replays of parked requests go from there down lane D while
 // every other operation runs in lane E beside demand, which takes the oldest
-// one that fits. Lane E reads its own
+// one that fits. In a cycle without demand lane D may also take an install,
+// which zl2_tagdir_install runs and answers on the second channel. Lane E
+// reads its own
 // set word, is decided at stage C by zl2_tagdir_engine_decide and answered at
 // stage F with the read data of its own corrector. A lane-E operation that
 // needs a port that lane D holds at C is answered retry before it changes
@@ -38,6 +40,23 @@ module zl2_tagdir_engine #(
     eop_line_valid,
     eop_line,
     eop_flit,
+    eop2_valid,
+    eop2_ready,
+    eop2_id,
+    eop2_set,
+    eop2_way,
+    eop2_addr,
+    eop2_cpn,
+    eop2_sharers,
+    eop2_owner,
+    eop2_dirty,
+    eop2_poison,
+    eop2_record_valid,
+    eop2_record_kind,
+    eop2_record_core,
+    eop2_record_txn,
+    eop2_line_valid,
+    eop2_line,
     eop_rsp_valid,
     eop_rsp_kind,
     eop_rsp_id,
@@ -57,6 +76,13 @@ module zl2_tagdir_engine #(
     eop_rsp_record_txn,
     eop_rsp_line,
     eop_rsp_flit,
+    eop2_rsp_valid,
+    eop2_rsp_kind,
+    eop2_rsp_id,
+    eop2_rsp_retry,
+    eop2_rsp_ok,
+    eop2_rsp_way,
+    eop2_rsp_quarantined,
     eng_valid,
     eng_replay,
     eng_flit,
@@ -75,6 +101,45 @@ module zl2_tagdir_engine #(
     le_c_valid,
     le_take,
     le_tag_rd_word,
+    ld_valid,
+    ld_addr,
+    ld_cpn,
+    ld_take,
+    ld_b_valid,
+    ld_b_may_write,
+    ld_b_sub,
+    ld_c_valid,
+    ld_tag_rd_word,
+    ld_tag_wr_valid,
+    ld_tag_wr_set,
+    ld_tag_wr_word,
+    ld_quarantine,
+    ld_c_set,
+    ld_trk_valid,
+    ld_trk_index,
+    ld_trk_state,
+    ld_trk_store,
+    ld_trk_way,
+    ld_trk_addr,
+    ld_trk_cpn,
+    ld_trk_core,
+    ld_trk_txn,
+    ld_trk_op,
+    ld_ev_valid,
+    ld_ev_tag,
+    ld_ev_sharers,
+    ld_ev_dirty,
+    ld_ev_poison,
+    ld_ev_addr_valid,
+    ld_ev_addr,
+    ld_ev_data_valid,
+    ld_ev_data_index,
+    ld_ev_data_line,
+    ld_ev_data_bad,
+    ld_wr_valid,
+    ld_wr_set,
+    ld_wr_way,
+    ld_wr_data,
     d_c_valid,
     d_c_set,
     d_tag_wr_valid,
@@ -189,6 +254,26 @@ module zl2_tagdir_engine #(
   input eop_line_valid;
   input [LINE_BITS-1:0] eop_line;
   input [CF_W-1:0] eop_flit;
+  // Second port, installs only
+  input eop2_valid;
+  output eop2_ready;
+  input [EOP_ID_W-1:0] eop2_id;
+  // verilator lint_off UNUSEDSIGNAL
+  input [SET_W-1:0] eop2_set;
+  input [LINE_ADDR_W-1:0] eop2_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  input [WAY_W-1:0] eop2_way;
+  input [CPN_W-1:0] eop2_cpn;
+  input [NUM_CORES-1:0] eop2_sharers;
+  input eop2_owner;
+  input eop2_dirty;
+  input eop2_poison;
+  input eop2_record_valid;
+  input [REQ_KIND_W-1:0] eop2_record_kind;
+  input [CORE_W-1:0] eop2_record_core;
+  input [TXN_W-1:0] eop2_record_txn;
+  input eop2_line_valid;
+  input [LINE_BITS-1:0] eop2_line;
   output eop_rsp_valid;
   output [EOP_KIND_W-1:0] eop_rsp_kind;
   output [EOP_ID_W-1:0] eop_rsp_id;
@@ -208,6 +293,13 @@ module zl2_tagdir_engine #(
   output [TXN_W-1:0] eop_rsp_record_txn;
   output [LINE_BITS-1:0] eop_rsp_line;
   output [CF_W-1:0] eop_rsp_flit;
+  output eop2_rsp_valid;
+  output [EOP_KIND_W-1:0] eop2_rsp_kind;
+  output [EOP_ID_W-1:0] eop2_rsp_id;
+  output eop2_rsp_retry;
+  output eop2_rsp_ok;
+  output [WAY_W-1:0] eop2_rsp_way;
+  output eop2_rsp_quarantined;
   // Replays in lane D
   output eng_valid;
   output eng_replay;
@@ -228,6 +320,46 @@ module zl2_tagdir_engine #(
   output le_c_valid;
   input le_take;
   input [SET_WORD_W-1:0] le_tag_rd_word;
+  // Installs in lane D, picked when no demand source is offered
+  output ld_valid;
+  output [LINE_ADDR_W-1:0] ld_addr;
+  output [CPN_W-1:0] ld_cpn;
+  input ld_take;
+  output ld_b_valid;
+  output ld_b_may_write;
+  output [1:0] ld_b_sub;
+  output ld_c_valid;
+  input [SET_WORD_W-1:0] ld_tag_rd_word;
+  output ld_tag_wr_valid;
+  output [SET_W-1:0] ld_tag_wr_set;
+  output [SET_WORD_W-1:0] ld_tag_wr_word;
+  output ld_quarantine;
+  output [SET_W-1:0] ld_c_set;
+  output ld_trk_valid;
+  output [TRK_W-1:0] ld_trk_index;
+  output [TRK_STATE_W-1:0] ld_trk_state;
+  output ld_trk_store;
+  output [WAY_W-1:0] ld_trk_way;
+  output [LINE_ADDR_W-1:0] ld_trk_addr;
+  output [CPN_W-1:0] ld_trk_cpn;
+  output [CORE_W-1:0] ld_trk_core;
+  output [TXN_W-1:0] ld_trk_txn;
+  output [OP_W-1:0] ld_trk_op;
+  output ld_ev_valid;
+  output [TAG_W-1:0] ld_ev_tag;
+  output [NUM_CORES-1:0] ld_ev_sharers;
+  output ld_ev_dirty;
+  output ld_ev_poison;
+  output ld_ev_addr_valid;
+  output [LINE_ADDR_W-1:0] ld_ev_addr;
+  output ld_ev_data_valid;
+  output [EV_W-1:0] ld_ev_data_index;
+  output [LINE_BITS-1:0] ld_ev_data_line;
+  output ld_ev_data_bad;
+  output ld_wr_valid;
+  output [SET_W-1:0] ld_wr_set;
+  output [WAY_W-1:0] ld_wr_way;
+  output [LINE_BITS-1:0] ld_wr_data;
   // Lane D at C
   input d_c_valid;
   input [SET_W-1:0] d_c_set;
@@ -303,7 +435,7 @@ module zl2_tagdir_engine #(
   output [SET_W-1:0] le_wr_set;
   output [WAY_W-1:0] le_wr_way;
   output [LINE_BITS-1:0] le_wr_data;
-  // Ways that lane D's victim choice must skip
+  // Ways that lane D's demand victim choice must skip
   output [WAYS-1:0] held_ways;
   // Error events
   output le_err_valid;
@@ -357,7 +489,7 @@ module zl2_tagdir_engine #(
   reg [QUEUE_N-1:0] queue_older_reg[0:QUEUE_N-1];
   reg [QUEUE_N-1:0] queue_hold_reg[0:QUEUE_N-1];
 
-  wire [QUEUE_W-1:0] push_data = {
+  wire [QUEUE_W-1:0] push1_data = {
     eop_kind,
     eop_id,
     eop_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
@@ -376,6 +508,27 @@ module zl2_tagdir_engine #(
     eop_line_valid,
     eop_line,
     eop_flit
+  };
+
+  wire [QUEUE_W-1:0] push2_data = {
+    EOP_INSTALL,
+    eop2_id,
+    eop2_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+    eop2_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+    eop2_set[LINE_IN_PAGE_W-1:0],
+    eop2_way,
+    eop2_cpn,
+    eop2_sharers,
+    eop2_owner,
+    eop2_dirty,
+    eop2_poison,
+    eop2_record_valid,
+    eop2_record_kind,
+    eop2_record_core,
+    eop2_record_txn,
+    eop2_line_valid,
+    eop2_line,
+    {CF_W{1'b0}}
   };
 
   // Fields of every entry, of which the pick reads a few
@@ -408,22 +561,34 @@ module zl2_tagdir_engine #(
     end
   endgenerate
 
-  // Lowest free entry takes the push
-  reg [QUEUE_N-1:0] push_sel;
+  // The lowest free entry takes the first port's push and the next one the
+  // second port's, or the lowest when the first port pushes nothing. The
+  // first port is ready with one free entry and the second with two, both
+  // from the valid bits alone.
+  reg [QUEUE_N-1:0] free_first;
+  reg [QUEUE_N-1:0] free_second;
 
   always @(*) begin : push_pick
     integer k;
-    push_sel = {QUEUE_N{1'b0}};
+    free_first  = {QUEUE_N{1'b0}};
+    free_second = {QUEUE_N{1'b0}};
     for (k = QUEUE_N - 1; k >= 0; k = k - 1) begin
       if (!queue_valid_reg[k]) begin
-        push_sel = {QUEUE_N{1'b0}};
-        push_sel[k] = 1'b1;
+        free_second = free_first;
+        free_first = {QUEUE_N{1'b0}};
+        free_first[k] = 1'b1;
       end
     end
   end
 
-  assign eop_ready = !(&queue_valid_reg);
-  wire push = eop_valid && eop_ready;
+  assign eop_ready = |free_first;
+  assign eop2_ready = |free_second;
+  wire push1 = eop_valid && eop_ready;
+  wire push2 = eop2_valid && eop2_ready;
+  wire push = push1 || push2;
+  wire [QUEUE_N-1:0] push1_sel = {QUEUE_N{push1}} & free_first;
+  wire [QUEUE_N-1:0] push2_sel = {QUEUE_N{push2}} & (push1 ? free_second : free_first);
+  wire [QUEUE_N-1:0] push_sel = push1_sel | push2_sel;
   // Replays and the tracker reservations of records keep their place in
   // the queue, because their effect is not bound to one set
   function automatic barrier_kind;
@@ -436,14 +601,21 @@ module zl2_tagdir_engine #(
   wire push_barrier = barrier_kind(eop_kind);
 
   // An entry is held back by older entries of its line index and by older
-  // barriers, and a barrier by every older entry
-  reg [QUEUE_N-1:0] push_hold;
+  // barriers, and a barrier by every older entry. The first port's entry of
+  // a cycle is older than the second port's.
+  reg [QUEUE_N-1:0] push1_hold;
+  reg [QUEUE_N-1:0] push2_hold;
+  wire [LINE_IN_PAGE_W-1:0] push1_index = eop_set[LINE_IN_PAGE_W-1:0];
+  wire [LINE_IN_PAGE_W-1:0] push2_index = eop2_set[LINE_IN_PAGE_W-1:0];
+  wire push2_behind_push1 = push1 && (push1_index == push2_index || push_barrier);
 
   always @(*) begin : hold_on_push
     integer j;
     for (j = 0; j < QUEUE_N; j = j + 1) begin
-      push_hold[j] = queue_valid_reg[j] && (entry_index[j] == eop_set[LINE_IN_PAGE_W-1:0]
+      push1_hold[j] = queue_valid_reg[j] && (entry_index[j] == push1_index
           || barrier_kind(entry_kind[j]) || push_barrier);
+      push2_hold[j] = (queue_valid_reg[j] && (entry_index[j] == push2_index
+          || barrier_kind(entry_kind[j]))) || (push2_behind_push1 && push1_sel[j]);
     end
   end
 
@@ -479,7 +651,8 @@ module zl2_tagdir_engine #(
       frame_clear_reg <= {QUEUE_N{1'b0}};
     end else begin
       for (k = 0; k < QUEUE_N; k = k + 1) begin
-        frame_clear_reg[k] <= frame_clear_of((push && push_sel[k]) ? eop_cpn : entry_cpn[k]);
+        frame_clear_reg[k] <= frame_clear_of(push1_sel[k] ? eop_cpn
+            : push2_sel[k] ? eop2_cpn : entry_cpn[k]);
       end
     end
   end
@@ -542,6 +715,58 @@ module zl2_tagdir_engine #(
             | ({LINE_ADDR_W{choice_sel[c][k]}} & {entry_page[k], entry_index[k]});
         choice_cpn[c] = choice_cpn[c] | ({CPN_W{choice_sel[c][k]}} & entry_cpn[k]);
       end
+    end
+  end
+
+  // Installs in lane D. With no demand offered lane E would take the oldest
+  // ready entry (choice 4). When that entry needs a shared port lane D stays
+  // empty, or else it takes that entry if it is an install, and otherwise
+  // the oldest ready install in another sub-bank. Lane E then takes its
+  // choice for the install's sub-bank, which is that oldest entry, so every
+  // cycle without demand still takes the oldest ready entry.
+  reg [QUEUE_N-1:0] install_sel[0:3];
+  reg [3:0] install_valid;
+
+  always @(*) begin : install_choices
+    integer c;
+    integer k;
+    reg [QUEUE_N-1:0] fits;
+    for (c = 0; c < 4; c = c + 1) begin
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        fits[k] = entry_ready[k] && entry_kind[k] == EOP_INSTALL
+            && entry_index[k][1:0] != c[1:0];
+      end
+      install_valid[c] = |fits;
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        install_sel[c][k] = fits[k] && !(|(fits & queue_older_reg[k]));
+      end
+    end
+  end
+
+  reg [QUEUE_N-1:0] entry_install;
+
+  always @(*) begin : install_kind
+    integer k;
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      entry_install[k] = entry_kind[k] == EOP_INSTALL;
+    end
+  end
+
+  wire [QUEUE_N-1:0] oldest_sel = choice_sel[CHOICES-1];
+  wire oldest_needs_idle = |(oldest_sel & entry_needs_idle);
+  wire oldest_install = |(oldest_sel & entry_install);
+  wire [1:0] oldest_sub = choice_addr[CHOICES-1][1:0];
+  wire [QUEUE_N-1:0] ld_sel = oldest_install ? oldest_sel : install_sel[oldest_sub];
+  reg [LINE_ADDR_W-1:0] ld_sel_addr;
+  reg [CPN_W-1:0] ld_sel_cpn;
+
+  always @(*) begin : install_mux
+    integer k;
+    ld_sel_addr = {LINE_ADDR_W{1'b0}};
+    ld_sel_cpn  = {CPN_W{1'b0}};
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      ld_sel_addr = ld_sel_addr | ({LINE_ADDR_W{ld_sel[k]}} & {entry_page[k], entry_index[k]});
+      ld_sel_cpn  = ld_sel_cpn | ({CPN_W{ld_sel[k]}} & entry_cpn[k]);
     end
   end
 
@@ -650,10 +875,16 @@ module zl2_tagdir_engine #(
   assign le_cpn   = fix_valid ? fix_cpn : le_sel_cpn;
   wire le_may_write = !fix_valid && (|(le_sel & entry_may_write));
 
+  assign ld_valid = !fix_valid && choice_valid[CHOICES-1] && !oldest_needs_idle
+      && (oldest_install || install_valid[oldest_sub]);
+  assign ld_addr = ld_sel_addr;
+  assign ld_cpn = ld_sel_cpn;
+  wire ld_may_write = |(ld_sel & entry_may_write);
+
   wire fix_take = le_take && fix_valid;
   wire op_take = le_take && !fix_valid;
   wire [QUEUE_N-1:0] queue_leave = ({QUEUE_N{op_take}} & le_sel)
-      | ({QUEUE_N{eng_take}} & replay_sel);
+      | ({QUEUE_N{eng_take}} & replay_sel) | ({QUEUE_N{ld_take}} & ld_sel);
 
   always @(posedge clk) begin : queue_update
     integer k;
@@ -664,11 +895,14 @@ module zl2_tagdir_engine #(
         queue_hold_reg[k]  <= {QUEUE_N{1'b0}};
       end
     end else begin
-      queue_valid_reg <= (queue_valid_reg & ~queue_leave) | ({QUEUE_N{push}} & push_sel);
+      queue_valid_reg <= (queue_valid_reg & ~queue_leave) | push_sel;
       for (k = 0; k < QUEUE_N; k = k + 1) begin
-        if (push && push_sel[k]) begin
+        if (push1_sel[k]) begin
           queue_older_reg[k] <= queue_valid_reg;
-          queue_hold_reg[k]  <= push_hold;
+          queue_hold_reg[k]  <= push1_hold;
+        end else if (push2_sel[k]) begin
+          queue_older_reg[k] <= queue_valid_reg | push1_sel;
+          queue_hold_reg[k]  <= push2_hold;
         end else if (push) begin
           queue_older_reg[k] <= queue_older_reg[k] & ~push_sel;
           queue_hold_reg[k]  <= queue_hold_reg[k] & ~push_sel;
@@ -676,8 +910,10 @@ module zl2_tagdir_engine #(
       end
     end
     for (k = 0; k < QUEUE_N; k = k + 1) begin
-      if (push && push_sel[k]) begin
-        queue_data_reg[k] <= push_data;
+      if (push1_sel[k]) begin
+        queue_data_reg[k] <= push1_data;
+      end else if (push2_sel[k]) begin
+        queue_data_reg[k] <= push2_data;
       end
     end
   end
@@ -810,6 +1046,61 @@ module zl2_tagdir_engine #(
     c_line_reg <= op_line;
   end
 
+  // Install in lane D, B register. The entry keeps its place until the end
+  // of B, as lane E's does.
+  reg ld_b_valid_reg;
+  reg [QUEUE_N-1:0] ld_b_sel_reg;
+  reg [LINE_ADDR_W-1:0] ld_b_addr_reg;
+  reg [CPN_W-1:0] ld_b_cpn_reg;
+  reg ld_b_may_write_reg;
+  reg [QUEUE_W-1:0] ld_b_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_b_valid_reg <= 1'b0;
+    end else begin
+      ld_b_valid_reg <= ld_take;
+    end
+    ld_b_sel_reg <= ld_take ? ld_sel : {QUEUE_N{1'b0}};
+    ld_b_addr_reg <= ld_addr;
+    ld_b_cpn_reg <= ld_cpn;
+    ld_b_may_write_reg <= ld_may_write;
+  end
+
+  always @(*) begin : ld_entry_mux
+    integer k;
+    ld_b_data = {QUEUE_W{1'b0}};
+    for (k = 0; k < QUEUE_N; k = k + 1) begin
+      ld_b_data = ld_b_data | ({QUEUE_W{ld_b_sel_reg[k]}} & queue_data_reg[k]);
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [EOP_KIND_W-1:0] ld_op_kind;
+  wire [PAGE_PART_W-1:0] ld_op_page;
+  wire [PAGE_PART_W-1:0] ld_op_install_page;
+  wire [LINE_IN_PAGE_W-1:0] ld_op_index;
+  wire [CPN_W-1:0] ld_op_cpn;
+  wire [CF_W-1:0] ld_op_flit;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [EOP_ID_W-1:0] ld_op_id;
+  wire [WAY_W-1:0] ld_op_way;
+  wire [NUM_CORES-1:0] ld_op_sharers;
+  wire ld_op_owner;
+  wire ld_op_dirty;
+  wire ld_op_poison;
+  wire [REC_W-1:0] ld_op_record;
+  wire ld_op_line_valid;
+  wire [LINE_BITS-1:0] ld_op_line;
+
+  assign {ld_op_kind, ld_op_id, ld_op_page, ld_op_install_page, ld_op_index, ld_op_way, ld_op_cpn,
+          ld_op_sharers, ld_op_owner, ld_op_dirty, ld_op_poison, ld_op_record, ld_op_line_valid,
+          ld_op_line, ld_op_flit} = ld_b_data;
+
+  assign ld_b_valid = ld_b_valid_reg;
+  assign ld_b_may_write = ld_b_may_write_reg;
+  assign ld_b_sub = ld_b_addr_reg[1:0];
+
   wire [SET_W-1:0] b_set = set_of(b_addr_reg, b_cpn_reg);
   wire [SET_W-1:0] c_set = set_of(c_addr_reg, c_cpn_reg);
   wire [TAG_W-1:0] c_tag = tag_of(c_cpn_reg);
@@ -823,8 +1114,10 @@ module zl2_tagdir_engine #(
   assign le_c_set = c_set;
   assign le_c_tag = c_tag;
 
-  // The shared lookups are ours only when lane D has nothing at C
-  wire own_ports = !d_c_valid;
+  // The shared lookups are ours only when lane D has nothing at C, neither
+  // demand nor an install
+  wire ld_c_valid_int;
+  wire own_ports = !d_c_valid && !ld_c_valid_int;
   assign le_look = c_valid_reg && own_ports;
 
   // C: lookups
@@ -878,6 +1171,17 @@ module zl2_tagdir_engine #(
 
   wire le_err_room;
   wire parity_new;
+  wire ld_parity_new;
+  wire [WAYS-1:0] ld_held_ways;
+  wire [WAYS-1:0] ld_held_for_e;
+  wire [WAYS-1:0] e_held_for_ld;
+  wire [WAYS-1:0] le_held_ways;
+
+  // Lane D's tag write at C, from demand or an install, which never meet
+  wire ld_tag_wr_valid_int;
+  wire d_writer_valid = d_tag_wr_valid || ld_tag_wr_valid_int;
+  wire [SET_W-1:0] d_writer_set = ld_tag_wr_valid_int ? ld_tag_wr_set : d_tag_wr_set;
+  wire [SET_WORD_W-1:0] d_writer_word = ld_tag_wr_valid_int ? ld_tag_wr_word : d_tag_wr_word;
   wire f_new_error;
   wire [LINE_ADDR_W-1:0] f_addr;
 
@@ -894,9 +1198,9 @@ module zl2_tagdir_engine #(
       .b_valid(b_valid_reg),
       .b_set(b_set),
       .rd_word(le_tag_rd_word),
-      .d_wr_valid(d_tag_wr_valid),
-      .d_wr_set(d_tag_wr_set),
-      .d_wr_word(d_tag_wr_word),
+      .d_wr_valid(d_writer_valid),
+      .d_wr_set(d_writer_set),
+      .d_wr_word(d_writer_word),
       .c_valid(c_valid_reg),
       .c_set(c_set),
       .c_tag(c_tag),
@@ -905,7 +1209,7 @@ module zl2_tagdir_engine #(
       .quarantine(quarantine),
       .held_sets(held_sets),
       .busy_ways(own_ports ? trk_busy_ways : {WAYS{1'b0}}),
-      .reserved_ways(own_held),
+      .reserved_ways(own_held | ld_held_for_e),
       .entry_write(dec_entry_write),
       .entry_way(dec_entry_way),
       .entry(dec_entry),
@@ -925,7 +1229,7 @@ module zl2_tagdir_engine #(
       .wr_valid(le_tag_wr_valid),
       .wr_set(le_tag_wr_set),
       .wr_word(le_tag_wr_word),
-      .ev_alloc_valid(le_ev_valid),
+      .ev_alloc_valid(le_ev_valid || ld_ev_valid),
       .ev_alloc_index(ev_free_index),
       .ev_busy(ev_busy),
       .ev_quota_full(ev_quota_full),
@@ -933,6 +1237,8 @@ module zl2_tagdir_engine #(
       .err_addr_c(c_addr_reg),
       .err_push_f(f_new_error),
       .err_addr_f(f_addr),
+      .err_push_install(ld_parity_new),
+      .err_addr_install(ld_trk_addr),
       .err_room(le_err_room),
       .err_valid(le_err_valid),
       .err_cause(le_err_cause),
@@ -1149,8 +1455,105 @@ module zl2_tagdir_engine #(
       .fix_way(fix_way),
       .fix_sharers(fix_sharers),
       .fix_record(fix_record),
-      .held_ways(held_ways),
-      .own_held(own_held)
+      .other_set(ld_c_set),
+      .held_ways(le_held_ways),
+      .own_held(own_held),
+      .other_held(e_held_for_ld)
   );
+
+  assign held_ways = le_held_ways | ld_held_ways;
+
+  // Installs in lane D, from B to F
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TAG_W-1:0] ld_c_tag_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  zl2_tagdir_install #(
+      .NUM_BANKS(NUM_BANKS),
+      .BANK_BYTES(BANK_BYTES),
+      .RING_DATA_W(RING_DATA_W),
+      .REMAP_ENTRIES(REMAP_ENTRIES),
+      .SET_WORD_W(SET_WORD_W)
+  ) u_install (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bank_id(bank_id),
+      .b_valid(ld_b_valid_reg),
+      .b_addr(ld_b_addr_reg),
+      .b_cpn(ld_b_cpn_reg),
+      .b_id(ld_op_id),
+      .b_way(ld_op_way),
+      .b_sharers(ld_op_sharers),
+      .b_owner(ld_op_owner),
+      .b_dirty(ld_op_dirty),
+      .b_poison(ld_op_poison),
+      .b_record(ld_op_record),
+      .b_line_valid(ld_op_line_valid),
+      .b_line(ld_op_line),
+      .rd_word(ld_tag_rd_word),
+      .d_wr_valid(d_tag_wr_valid),
+      .d_wr_set(d_tag_wr_set),
+      .d_wr_word(d_tag_wr_word),
+      .e_wr_valid(le_tag_wr_valid),
+      .e_wr_set(le_tag_wr_set),
+      .e_wr_word(le_tag_wr_word),
+      .lock_valid(lock_valid),
+      .lock_frame(lock_frame),
+      .quarantine(quarantine),
+      .held_sets(held_sets),
+      .trk_resv_valid(trk_resv_valid),
+      .trk_resv_index(trk_resv_index),
+      .ev_free_valid(ev_free_valid),
+      .ev_free_index(ev_free_index),
+      .ev_quota_full(ev_quota_full),
+      .d_c_set(d_c_set),
+      .e_c_set(c_set),
+      .e_held(e_held_for_ld),
+      .c_valid(ld_c_valid_int),
+      .c_set(ld_c_set),
+      .c_tag(ld_c_tag_unused),
+      .wr_valid(ld_tag_wr_valid_int),
+      .wr_set(ld_tag_wr_set),
+      .wr_word(ld_tag_wr_word),
+      .trk_valid(ld_trk_valid),
+      .trk_index(ld_trk_index),
+      .trk_state(ld_trk_state),
+      .trk_store(ld_trk_store),
+      .trk_way(ld_trk_way),
+      .trk_addr(ld_trk_addr),
+      .trk_cpn(ld_trk_cpn),
+      .trk_core(ld_trk_core),
+      .trk_txn(ld_trk_txn),
+      .trk_op(ld_trk_op),
+      .ev_valid(ld_ev_valid),
+      .ev_tag(ld_ev_tag),
+      .ev_sharers(ld_ev_sharers),
+      .ev_dirty(ld_ev_dirty),
+      .ev_poison(ld_ev_poison),
+      .ev_addr_valid(ld_ev_addr_valid),
+      .ev_addr(ld_ev_addr),
+      .ev_data_valid(ld_ev_data_valid),
+      .ev_data_index(ld_ev_data_index),
+      .ev_data_line(ld_ev_data_line),
+      .ev_data_bad(ld_ev_data_bad),
+      .data_wr_valid(ld_wr_valid),
+      .data_wr_set(ld_wr_set),
+      .data_wr_way(ld_wr_way),
+      .data_wr_data(ld_wr_data),
+      .rsp_valid(eop2_rsp_valid),
+      .rsp_kind(eop2_rsp_kind),
+      .rsp_id(eop2_rsp_id),
+      .rsp_retry(eop2_rsp_retry),
+      .rsp_ok(eop2_rsp_ok),
+      .rsp_way(eop2_rsp_way),
+      .rsp_quarantined(eop2_rsp_quarantined),
+      .parity_new(ld_parity_new),
+      .held_ways(ld_held_ways),
+      .other_held(ld_held_for_e)
+  );
+
+  assign ld_c_valid = ld_c_valid_int;
+  assign ld_tag_wr_valid = ld_tag_wr_valid_int;
+  assign ld_quarantine = ld_parity_new;
 
 endmodule

@@ -83,8 +83,10 @@ module zl2_tagdir_engine_answer #(
     fix_way,
     fix_sharers,
     fix_record,
+    other_set,
     held_ways,
-    own_held
+    own_held,
+    other_held
 );
 
   `include "zl2_defs.vh"
@@ -173,9 +175,11 @@ module zl2_tagdir_engine_answer #(
   output [WAY_W-1:0] fix_way;
   output [NUM_CORES-1:0] fix_sharers;
   output [REC_W-1:0] fix_record;
-  // Held ways for lane D's and our own set at C
+  // Held ways for lane D's, our own and the other engine decision's set at C
+  input [SET_W-1:0] other_set;
   output [WAYS-1:0] held_ways;
   output [WAYS-1:0] own_held;
+  output [WAYS-1:0] other_held;
 
   // Repair pass for a clean line that extraction found uncorrectable
   reg fix_valid_reg;
@@ -529,6 +533,7 @@ module zl2_tagdir_engine_answer #(
       << g_way_reg;
 
   assign held_ways = held_in(d_c_set) | g_held;
-  assign own_held  = held_in(c_set);
+  assign own_held = held_in(c_set);
+  assign other_held = held_in(other_set);
 
 endmodule

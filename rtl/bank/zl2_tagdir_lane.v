@@ -56,6 +56,8 @@ module zl2_tagdir_lane #(
     err_addr_c,
     err_push_f,
     err_addr_f,
+    err_push_install,
+    err_addr_install,
     err_room,
     err_valid,
     err_cause,
@@ -122,6 +124,8 @@ module zl2_tagdir_lane #(
   input [LINE_ADDR_W-1:0] err_addr_c;
   input err_push_f;
   input [LINE_ADDR_W-1:0] err_addr_f;
+  input err_push_install;
+  input [LINE_ADDR_W-1:0] err_addr_install;
   output err_room;
   output err_valid;
   output [3:0] err_cause;
@@ -289,8 +293,9 @@ module zl2_tagdir_lane #(
 
   assign ev_quota_full = ev_count >= LANE_E_EV_QUOTA[EV_W:0];
 
-  // Holding register for error events, oldest in entry 0. Up to two events
-  // arrive in a cycle: a parity error at C and an uncorrectable read at F.
+  // Holding register for error events, oldest in entry 0. Up to three events
+  // arrive in a cycle: an uncorrectable read at F, a parity error at C and a
+  // parity error of an install in lane D at C.
   reg [LANE_E_HOLD-1:0] hold_valid_reg;
   reg [EVENT_W-1:0] hold_event_reg[0:LANE_E_HOLD-1];
   reg [HOLD_W-1:0] hold_count;
@@ -305,6 +310,7 @@ module zl2_tagdir_lane #(
 
   wire [EVENT_W-1:0] event_f = {CAUSE_ECC, err_addr_f};
   wire [EVENT_W-1:0] event_c = {CAUSE_PARITY, err_addr_c};
+  wire [EVENT_W-1:0] event_install = {CAUSE_PARITY, err_addr_install};
 
   always @(posedge clk) begin : hold_update
     integer i;
@@ -331,6 +337,11 @@ module zl2_tagdir_lane #(
     if (err_push_c) begin
       event_next[fill] = event_c;
       valid_next[fill] = 1'b1;
+      fill = fill + 1'b1;
+    end
+    if (err_push_install) begin
+      event_next[fill] = event_install;
+      valid_next[fill] = 1'b1;
     end
     if (!rst_n) begin
       hold_valid_reg <= {LANE_E_HOLD{1'b0}};
@@ -342,7 +353,8 @@ module zl2_tagdir_lane #(
     end
   end
 
-  // One entry for every lane-E operation that can be past stage A
+  // One entry for every lane-E operation that can be past stage A, and one
+  // for every install in lane D at A, B and C
   assign err_room  = hold_count == {HOLD_W{1'b0}};
   assign err_valid = hold_valid_reg[0];
   assign err_cause = hold_event_reg[0][LINE_ADDR_W+:4];

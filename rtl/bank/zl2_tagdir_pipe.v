@@ -251,6 +251,30 @@ module zl2_tagdir_pipe #(
     eop_rsp_record_txn,
     eop_rsp_line,
     eop_rsp_flit,
+    eop2_valid,
+    eop2_ready,
+    eop2_id,
+    eop2_set,
+    eop2_way,
+    eop2_addr,
+    eop2_cpn,
+    eop2_sharers,
+    eop2_owner,
+    eop2_dirty,
+    eop2_poison,
+    eop2_record_valid,
+    eop2_record_kind,
+    eop2_record_core,
+    eop2_record_txn,
+    eop2_line_valid,
+    eop2_line,
+    eop2_rsp_valid,
+    eop2_rsp_kind,
+    eop2_rsp_id,
+    eop2_rsp_retry,
+    eop2_rsp_ok,
+    eop2_rsp_way,
+    eop2_rsp_quarantined,
     maint_valid,
     maint_code,
     maint_found,
@@ -537,6 +561,31 @@ module zl2_tagdir_pipe #(
   output [TXN_W-1:0] eop_rsp_record_txn;
   output [LINE_BITS-1:0] eop_rsp_line;
   output [CF_W-1:0] eop_rsp_flit;
+  // Second engine port and answer channel, installs only
+  input eop2_valid;
+  output eop2_ready;
+  input [EOP_ID_W-1:0] eop2_id;
+  input [SET_W-1:0] eop2_set;
+  input [WAY_W-1:0] eop2_way;
+  input [LINE_ADDR_W-1:0] eop2_addr;
+  input [CPN_W-1:0] eop2_cpn;
+  input [NUM_CORES-1:0] eop2_sharers;
+  input eop2_owner;
+  input eop2_dirty;
+  input eop2_poison;
+  input eop2_record_valid;
+  input [REQ_KIND_W-1:0] eop2_record_kind;
+  input [CORE_W-1:0] eop2_record_core;
+  input [TXN_W-1:0] eop2_record_txn;
+  input eop2_line_valid;
+  input [LINE_BITS-1:0] eop2_line;
+  output eop2_rsp_valid;
+  output [EOP_KIND_W-1:0] eop2_rsp_kind;
+  output [EOP_ID_W-1:0] eop2_rsp_id;
+  output eop2_rsp_retry;
+  output eop2_rsp_ok;
+  output [WAY_W-1:0] eop2_rsp_way;
+  output eop2_rsp_quarantined;
   // Maintenance outcome of an operation that left stage C
   output maint_valid;
   output [1:0] maint_code;
@@ -696,6 +745,45 @@ module zl2_tagdir_pipe #(
   wire [3:0] le_err_cause;
   wire [LINE_ADDR_W-1:0] le_err_addr;
   wire le_err_take;
+  // Installs in lane D
+  wire ld_valid;
+  wire [LINE_ADDR_W-1:0] ld_addr;
+  wire [CPN_W-1:0] ld_cpn;
+  wire ld_take;
+  wire ld_b_valid;
+  wire ld_b_may_write;
+  wire [1:0] ld_b_sub;
+  wire ld_c_valid;
+  wire ld_tag_wr_valid;
+  wire [SET_W-1:0] ld_tag_wr_set;
+  wire [SET_WORD_W-1:0] ld_tag_wr_word;
+  wire ld_quarantine;
+  wire [SET_W-1:0] ld_c_set;
+  wire ld_trk_valid;
+  wire [TRK_W-1:0] ld_trk_index;
+  wire [TRK_STATE_W-1:0] ld_trk_state;
+  wire ld_trk_store;
+  wire [WAY_W-1:0] ld_trk_way;
+  wire [LINE_ADDR_W-1:0] ld_trk_addr;
+  wire [CPN_W-1:0] ld_trk_cpn;
+  wire [CORE_W-1:0] ld_trk_core;
+  wire [TXN_W-1:0] ld_trk_txn;
+  wire [OP_W-1:0] ld_trk_op;
+  wire ld_ev_valid;
+  wire [TAG_W-1:0] ld_ev_tag;
+  wire [NUM_CORES-1:0] ld_ev_sharers;
+  wire ld_ev_dirty;
+  wire ld_ev_poison;
+  wire ld_ev_addr_valid;
+  wire [LINE_ADDR_W-1:0] ld_ev_addr;
+  wire ld_ev_data_valid;
+  wire [EV_W-1:0] ld_ev_data_index;
+  wire [LINE_BITS-1:0] ld_ev_data_line;
+  wire ld_ev_data_bad;
+  wire ld_wr_valid;
+  wire [SET_W-1:0] ld_wr_set;
+  wire [WAY_W-1:0] ld_wr_way;
+  wire [LINE_BITS-1:0] ld_wr_data;
 
   wire pick_ecc;
   wire b_valid;
@@ -793,6 +881,14 @@ module zl2_tagdir_pipe #(
       .le_take(le_take),
       .le_rd_valid(tag_le_rd_valid),
       .le_rd_set(tag_le_rd_set),
+      .ld_valid(ld_valid),
+      .ld_addr(ld_addr),
+      .ld_cpn(ld_cpn),
+      .ld_b_valid(ld_b_valid),
+      .ld_b_may_write(ld_b_may_write),
+      .ld_b_sub(ld_b_sub),
+      .ld_c_valid(ld_c_valid),
+      .ld_take(ld_take),
       .tag_rd_valid(tag_rd_valid),
       .tag_rd_set(tag_rd_set),
       .lk_valid(lk_valid),
@@ -1201,13 +1297,19 @@ module zl2_tagdir_pipe #(
 
   wire c_wr_valid = go && dec_tag_write;
 
+  // Lane D's tag write at C comes from demand or from an install, never both
+  wire d_writer_valid = c_wr_valid || ld_tag_wr_valid;
+  wire [SET_W-1:0] d_writer_set = ld_tag_wr_valid ? ld_tag_wr_set : c_set;
+  wire [SET_WORD_W-1:0] d_writer_word = ld_tag_wr_valid ? ld_tag_wr_word : new_word;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       last_wr_hit_reg <= 1'b0;
     end else begin
-      last_wr_hit_reg <= (c_wr_valid && b_set == c_set) || (le_c_wr_valid && b_set == le_c_wr_set);
+      last_wr_hit_reg <= (d_writer_valid && b_set == d_writer_set)
+          || (le_c_wr_valid && b_set == le_c_wr_set);
     end
-    last_wr_word_reg <= (c_wr_valid && b_set == c_set) ? new_word : le_c_wr_word;
+    last_wr_word_reg <= (d_writer_valid && b_set == d_writer_set) ? d_writer_word : le_c_wr_word;
   end
 
   // Tag writes of both lanes, registered here and placed in the write buffer
@@ -1225,11 +1327,11 @@ module zl2_tagdir_pipe #(
       tag_wr_valid_reg <= 1'b0;
       tag_le_wr_valid_reg <= 1'b0;
     end else begin
-      tag_wr_valid_reg <= c_wr_valid;
+      tag_wr_valid_reg <= d_writer_valid;
       tag_le_wr_valid_reg <= le_c_wr_valid;
     end
-    tag_wr_set_reg <= c_set;
-    tag_wr_word_reg <= new_word;
+    tag_wr_set_reg <= d_writer_set;
+    tag_wr_word_reg <= d_writer_word;
     tag_le_wr_set_reg <= le_c_wr_set;
     tag_le_wr_word_reg <= le_c_wr_word;
   end
@@ -1254,6 +1356,9 @@ module zl2_tagdir_pipe #(
       if (le_quarantine) begin
         quarantine_reg[le_c_set] <= 1'b1;
       end
+      if (ld_quarantine) begin
+        quarantine_reg[ld_c_set] <= 1'b1;
+      end
     end
   end
 
@@ -1273,43 +1378,54 @@ module zl2_tagdir_pipe #(
   // Tracker write. A replayed tracker pass goes back to T_DONE or T_WB_READY.
   wire trk_replay = c_valid_reg && (c_kind_reg == K_COMPLETE) && dec_trk_state == T_DONE;
   // Lane E writes the tracker only in a cycle in which lane D has nothing
-  // at C, so le_trk_valid never meets a lane-D command.
-  assign trk_cmd_valid = (go && dec_trk) || trk_replay || le_trk_valid;
-  assign trk_cmd_index = le_trk_valid ? le_trk_index : dec_trk_index;
-  assign trk_cmd_state = le_trk_valid ? le_trk_state : dec_trk_state;
-  assign trk_cmd_store = le_trk_valid && le_trk_store;
-  assign trk_cmd_take = !le_trk_valid && dec_trk_take;
-  assign trk_cmd_set = le_trk_valid ? le_c_set : c_set;
-  assign trk_cmd_tag = le_trk_valid ? le_c_tag : c_tag;
-  assign trk_cmd_way = le_trk_valid ? le_trk_way : (c_kind_reg == K_INSTALL) ? victim_way : line_way;
-  assign trk_cmd_addr = le_trk_valid ? le_trk_addr : c_addr_reg;
-  assign trk_cmd_cpn = le_trk_valid ? le_trk_cpn : c_cpn_reg;
-  assign trk_cmd_core = le_trk_valid ? le_trk_core : c_core_reg;
-  assign trk_cmd_txn = le_trk_valid ? le_trk_txn : c_txn_reg;
-  assign trk_cmd_op = le_trk_valid ? le_trk_op : dec_trk_op;
-  assign trk_cmd_grant = le_trk_valid ? STATE_I : dec_grant;
-  assign trk_cmd_err = dec_err && !le_trk_valid;
-  assign trk_cmd_snoop_mask = le_trk_valid ? {NUM_CORES{1'b0}} : dec_snoop_mask;
-  assign trk_cmd_snoop_down = dec_snoop_down && !le_trk_valid;
-  assign trk_cmd_link_valid = dec_link_valid && !le_trk_valid;
+  // at C, so le_trk_valid never meets a lane-D command. An install in lane D
+  // has lane D's command port, and demand has nothing at C beside it.
+  wire eng_trk = le_trk_valid || ld_trk_valid;
+  wire [SET_W-1:0] eng_trk_set = le_trk_valid ? le_c_set : ld_c_set;
+
+  assign trk_cmd_valid = (go && dec_trk) || trk_replay || eng_trk;
+  assign trk_cmd_index = le_trk_valid ? le_trk_index : ld_trk_valid ? ld_trk_index : dec_trk_index;
+  assign trk_cmd_state = le_trk_valid ? le_trk_state : ld_trk_valid ? ld_trk_state : dec_trk_state;
+  assign trk_cmd_store = (le_trk_valid && le_trk_store) || (ld_trk_valid && ld_trk_store);
+  assign trk_cmd_take = !eng_trk && dec_trk_take;
+  assign trk_cmd_set = eng_trk ? eng_trk_set : c_set;
+  assign trk_cmd_tag = le_trk_valid ? le_c_tag : ld_trk_valid ? tag_of(ld_trk_cpn) : c_tag;
+  assign trk_cmd_way = le_trk_valid ? le_trk_way : ld_trk_valid ? ld_trk_way
+      : (c_kind_reg == K_INSTALL) ? victim_way : line_way;
+  assign trk_cmd_addr = le_trk_valid ? le_trk_addr : ld_trk_valid ? ld_trk_addr : c_addr_reg;
+  assign trk_cmd_cpn = le_trk_valid ? le_trk_cpn : ld_trk_valid ? ld_trk_cpn : c_cpn_reg;
+  assign trk_cmd_core = le_trk_valid ? le_trk_core : ld_trk_valid ? ld_trk_core : c_core_reg;
+  assign trk_cmd_txn = le_trk_valid ? le_trk_txn : ld_trk_valid ? ld_trk_txn : c_txn_reg;
+  assign trk_cmd_op = le_trk_valid ? le_trk_op : ld_trk_valid ? ld_trk_op : dec_trk_op;
+  assign trk_cmd_grant = eng_trk ? STATE_I : dec_grant;
+  assign trk_cmd_err = dec_err && !eng_trk;
+  assign trk_cmd_snoop_mask = eng_trk ? {NUM_CORES{1'b0}} : dec_snoop_mask;
+  assign trk_cmd_snoop_down = dec_snoop_down && !eng_trk;
+  assign trk_cmd_link_valid = dec_link_valid && !eng_trk;
   assign trk_cmd_link_fill = fill_op ? c_src_reg[FILL_IDX_W-1:0] : c_link_fill_reg;
 
-  // Lane E allocates only in a cycle in which lane D has nothing at C
-  assign ev_alloc_valid = (go && dec_victim) || le_ev_valid;
+  // Lane E allocates only in a cycle in which lane D has nothing at C, and
+  // an install in lane D allocates as lane D's operation
+  wire eng_ev = le_ev_valid || ld_ev_valid;
+
+  assign ev_alloc_valid = (go && dec_victim) || eng_ev;
   assign ev_alloc_index = ev_free_index;
-  assign ev_alloc_set = le_ev_valid ? le_c_set : c_set;
+  assign ev_alloc_set = le_ev_valid ? le_c_set : ld_ev_valid ? ld_c_set : c_set;
   wire [TAG_ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
-  assign ev_alloc_tag = le_ev_valid ? le_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
-  assign ev_alloc_sharers = le_ev_valid ? le_ev_sharers
+  assign ev_alloc_tag = le_ev_valid ? le_ev_tag : ld_ev_valid ? ld_ev_tag
+      : leaving_entry[E_TAG_LSB+:TAG_W];
+  assign ev_alloc_sharers = le_ev_valid ? le_ev_sharers : ld_ev_valid ? ld_ev_sharers
       : dec_maint_copy ? {NUM_CORES{1'b0}} : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
-  assign ev_alloc_dirty = le_ev_valid ? le_ev_dirty : leaving_entry[E_DIRTY];
-  assign ev_alloc_poison = le_ev_valid && le_ev_poison;
-  assign ev_alloc_addr_valid = (le_ev_valid && le_ev_addr_valid) || dec_maint;
-  assign ev_alloc_addr = le_ev_valid ? le_ev_addr : c_addr_reg;
-  assign ev_alloc_maint = dec_maint && !le_ev_valid;
-  assign ev_alloc_drop = dec_maint_drop && !le_ev_valid;
-  assign ev_alloc_nodata = dec_victim_nodata && !le_ev_valid;
-  assign ev_alloc_wake_valid = dec_maint_copy && !le_ev_valid;
+  assign ev_alloc_dirty = le_ev_valid ? le_ev_dirty : ld_ev_valid ? ld_ev_dirty
+      : leaving_entry[E_DIRTY];
+  assign ev_alloc_poison = (le_ev_valid && le_ev_poison) || (ld_ev_valid && ld_ev_poison);
+  assign ev_alloc_addr_valid = (le_ev_valid && le_ev_addr_valid)
+      || (ld_ev_valid && ld_ev_addr_valid) || dec_maint;
+  assign ev_alloc_addr = le_ev_valid ? le_ev_addr : ld_ev_valid ? ld_ev_addr : c_addr_reg;
+  assign ev_alloc_maint = dec_maint && !eng_ev;
+  assign ev_alloc_drop = dec_maint_drop && !eng_ev;
+  assign ev_alloc_nodata = dec_victim_nodata && !eng_ev;
+  assign ev_alloc_wake_valid = dec_maint_copy && !eng_ev;
   assign ev_alloc_wake_index = dec_trk_index;
 
   assign fwd_push_valid = go && dec_fwd && !dec_home;
@@ -1350,11 +1466,23 @@ module zl2_tagdir_pipe #(
   wire [LINE_BITS-1:0] read_ev_line;
   wire read_ev_bad;
 
-  assign wr_data = land_wr_data;
-  assign ev_data_valid = read_ev_valid || le_ev_data_valid;
-  assign ev_data_index = le_ev_data_valid ? le_ev_data_index : read_ev_index;
-  assign ev_data_line = le_ev_data_valid ? le_ev_data_line : read_ev_line;
-  assign ev_data_bad = le_ev_data_valid ? le_ev_data_bad : read_ev_bad;
+  // An install in lane D writes at D and sends its eviction line at F in
+  // the slot that demand left empty
+  wire read_wr_valid;
+  wire [SET_W-1:0] read_wr_set;
+  wire [WAY_W-1:0] read_wr_way;
+
+  assign wr_valid = read_wr_valid || ld_wr_valid;
+  assign wr_set = ld_wr_valid ? ld_wr_set : read_wr_set;
+  assign wr_way = ld_wr_valid ? ld_wr_way : read_wr_way;
+  assign wr_data = ld_wr_valid ? ld_wr_data : land_wr_data;
+  assign ev_data_valid = read_ev_valid || le_ev_data_valid || ld_ev_data_valid;
+  assign ev_data_index = le_ev_data_valid ? le_ev_data_index
+      : ld_ev_data_valid ? ld_ev_data_index : read_ev_index;
+  assign ev_data_line = le_ev_data_valid ? le_ev_data_line
+      : ld_ev_data_valid ? ld_ev_data_line : read_ev_line;
+  assign ev_data_bad = le_ev_data_valid ? le_ev_data_bad
+      : ld_ev_data_valid ? ld_ev_data_bad : read_ev_bad;
 
   // Uncorrectable errors logged without a repair pass of the readout
   wire log_ecc = dec_maint && dec_victim && !dec_maint_copy && !line_entry[E_POISON];
@@ -1409,9 +1537,9 @@ module zl2_tagdir_pipe #(
       .land_rd_line(land_rd_line),
       .rd_rsp_data(rd_rsp_data),
       .rd_rsp_uncorrectable(rd_rsp_uncorrectable),
-      .wr_valid(wr_valid),
-      .wr_set(wr_set),
-      .wr_way(wr_way),
+      .wr_valid(read_wr_valid),
+      .wr_set(read_wr_set),
+      .wr_way(read_wr_way),
       .wr_data(land_wr_data),
       .dat_push_valid(dat_push_valid),
       .dat_push_entry(dat_push_entry),
@@ -1454,6 +1582,23 @@ module zl2_tagdir_pipe #(
       .eop_line_valid(eop_line_valid),
       .eop_line(eop_line),
       .eop_flit(eop_flit),
+      .eop2_valid(eop2_valid),
+      .eop2_ready(eop2_ready),
+      .eop2_id(eop2_id),
+      .eop2_set(eop2_set),
+      .eop2_way(eop2_way),
+      .eop2_addr(eop2_addr),
+      .eop2_cpn(eop2_cpn),
+      .eop2_sharers(eop2_sharers),
+      .eop2_owner(eop2_owner),
+      .eop2_dirty(eop2_dirty),
+      .eop2_poison(eop2_poison),
+      .eop2_record_valid(eop2_record_valid),
+      .eop2_record_kind(eop2_record_kind),
+      .eop2_record_core(eop2_record_core),
+      .eop2_record_txn(eop2_record_txn),
+      .eop2_line_valid(eop2_line_valid),
+      .eop2_line(eop2_line),
       .eop_rsp_valid(eop_rsp_valid),
       .eop_rsp_kind(eop_rsp_kind),
       .eop_rsp_id(eop_rsp_id),
@@ -1473,6 +1618,13 @@ module zl2_tagdir_pipe #(
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
       .eop_rsp_flit(eop_rsp_flit),
+      .eop2_rsp_valid(eop2_rsp_valid),
+      .eop2_rsp_kind(eop2_rsp_kind),
+      .eop2_rsp_id(eop2_rsp_id),
+      .eop2_rsp_retry(eop2_rsp_retry),
+      .eop2_rsp_ok(eop2_rsp_ok),
+      .eop2_rsp_way(eop2_rsp_way),
+      .eop2_rsp_quarantined(eop2_rsp_quarantined),
       .eng_valid(eng_valid),
       .eng_replay(eng_replay),
       .eng_flit(eng_flit),
@@ -1491,6 +1643,45 @@ module zl2_tagdir_pipe #(
       .le_c_valid(le_c_valid),
       .le_take(le_take),
       .le_tag_rd_word(tag_le_rd_word),
+      .ld_valid(ld_valid),
+      .ld_addr(ld_addr),
+      .ld_cpn(ld_cpn),
+      .ld_take(ld_take),
+      .ld_b_valid(ld_b_valid),
+      .ld_b_may_write(ld_b_may_write),
+      .ld_b_sub(ld_b_sub),
+      .ld_c_valid(ld_c_valid),
+      .ld_tag_rd_word(tag_rd_word),
+      .ld_tag_wr_valid(ld_tag_wr_valid),
+      .ld_tag_wr_set(ld_tag_wr_set),
+      .ld_tag_wr_word(ld_tag_wr_word),
+      .ld_quarantine(ld_quarantine),
+      .ld_c_set(ld_c_set),
+      .ld_trk_valid(ld_trk_valid),
+      .ld_trk_index(ld_trk_index),
+      .ld_trk_state(ld_trk_state),
+      .ld_trk_store(ld_trk_store),
+      .ld_trk_way(ld_trk_way),
+      .ld_trk_addr(ld_trk_addr),
+      .ld_trk_cpn(ld_trk_cpn),
+      .ld_trk_core(ld_trk_core),
+      .ld_trk_txn(ld_trk_txn),
+      .ld_trk_op(ld_trk_op),
+      .ld_ev_valid(ld_ev_valid),
+      .ld_ev_tag(ld_ev_tag),
+      .ld_ev_sharers(ld_ev_sharers),
+      .ld_ev_dirty(ld_ev_dirty),
+      .ld_ev_poison(ld_ev_poison),
+      .ld_ev_addr_valid(ld_ev_addr_valid),
+      .ld_ev_addr(ld_ev_addr),
+      .ld_ev_data_valid(ld_ev_data_valid),
+      .ld_ev_data_index(ld_ev_data_index),
+      .ld_ev_data_line(ld_ev_data_line),
+      .ld_ev_data_bad(ld_ev_data_bad),
+      .ld_wr_valid(ld_wr_valid),
+      .ld_wr_set(ld_wr_set),
+      .ld_wr_way(ld_wr_way),
+      .ld_wr_data(ld_wr_data),
       .d_c_valid(c_valid_reg),
       .d_c_set(c_set),
       .d_tag_wr_valid(c_wr_valid),

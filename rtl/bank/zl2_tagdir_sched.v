@@ -1,9 +1,10 @@
 // Scheduler, stage A of the tag pipeline. Each cycle it picks one demand
 // operation for lane D, with repairs first, then tracker passes, fills, and
 // replays in the cycles ingress slots leave, and one engine operation for lane
-// E in another sub-bank, and starts the tag and remap reads for them. We
-// only pick what the later stages are sure to take, because nothing stalls
-// after the pick.
+// E in another sub-bank, and starts the tag and remap reads for them. In a
+// cycle without any demand source lane D may take an engine install instead.
+// We only pick what the later stages are sure to take, because nothing
+// stalls after the pick.
 module zl2_tagdir_sched #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -80,6 +81,14 @@ module zl2_tagdir_sched #(
     le_take,
     le_rd_valid,
     le_rd_set,
+    ld_valid,
+    ld_addr,
+    ld_cpn,
+    ld_b_valid,
+    ld_b_may_write,
+    ld_b_sub,
+    ld_c_valid,
+    ld_take,
     tag_rd_valid,
     tag_rd_set,
     lk_valid,
@@ -188,6 +197,15 @@ module zl2_tagdir_sched #(
   output le_take;
   output le_rd_valid;
   output [SET_W-1:0] le_rd_set;
+  // Installs in lane D
+  input ld_valid;
+  input [LINE_ADDR_W-1:0] ld_addr;
+  input [CPN_W-1:0] ld_cpn;
+  input ld_b_valid;
+  input ld_b_may_write;
+  input [1:0] ld_b_sub;
+  input ld_c_valid;
+  output ld_take;
   // Reads started for the pick
   output tag_rd_valid;
   output [SET_W-1:0] tag_rd_set;
@@ -260,9 +278,12 @@ module zl2_tagdir_sched #(
 
   // Room checks for whatever is in flight behind A. Lane E needs room for
   // three writes, its own and demand's in this cycle and the next, so it
-  // never takes a place that demand would need.
+  // never takes a place that demand would need. An install in lane D needs
+  // the same, and with both engine picks in one cycle the three cover them
+  // and demand's write in the next cycle, because demand picked nothing.
   wire [3:0] tag_writers = {3'd0, b_valid_reg && b_writes_tag_reg}
-      + {3'd0, c_tag_writer} + {3'd0, le_b_valid} + {3'd0, le_c_valid};
+      + {3'd0, c_tag_writer} + {3'd0, le_b_valid} + {3'd0, le_c_valid} + {3'd0, ld_b_valid}
+      + {3'd0, ld_c_valid};
   wire [7:0] wbuf_used = {{(8 - WBUF_COUNT_W) {1'b0}}, wbuf_count} + {4'd0, tag_writers};
   wire wbuf_room = wbuf_used + 8'd1 <= WBUF_DEPTH;
   wire le_wbuf_room = wbuf_used + 8'd3 <= WBUF_DEPTH;
@@ -277,7 +298,8 @@ module zl2_tagdir_sched #(
 
   // A write at D and a read at C must use different data sub-banks, and the
   // ops now in B of both lanes are the ones that will write at D when the
-  // pick reaches C. The sub-bank is set bits 1:0, the low line bits.
+  // pick reaches C. The sub-bank is set bits 1:0, the low line bits. An
+  // install at B is lane D's writer there, and an engine write like lane E's.
   reg [3:0] d_sub_busy;
   reg [3:0] e_sub_busy;
 
@@ -285,7 +307,8 @@ module zl2_tagdir_sched #(
     integer k;
     for (k = 0; k < 4; k = k + 1) begin
       d_sub_busy[k] = b_valid_reg && b_may_write_reg && b_addr_reg[1:0] == k[1:0];
-      e_sub_busy[k] = le_b_valid && le_b_may_write && le_b_sub == k[1:0];
+      e_sub_busy[k] = (le_b_valid && le_b_may_write && le_b_sub == k[1:0])
+          || (ld_b_valid && ld_b_may_write && ld_b_sub == k[1:0]);
     end
   end
 
@@ -297,8 +320,8 @@ module zl2_tagdir_sched #(
   wire slot_half_busy = sub_busy_any[slot_addr[1:0]];
   wire eng_half_busy = sub_busy_any[replay_addr[1:0]];
 
-  // Demand sources held back by lane E's stage B write. Lane E then picks
-  // nothing, so demand waits at most one cycle for it.
+  // Demand sources held back by an engine write at B. Neither engine pick is
+  // made then, so demand waits at most one cycle for it.
   wire demand_held_by_e = (ecc_valid && e_sub_busy[ecc_addr[1:0]])
       || (trk_op_valid && e_sub_busy[trk_op_addr[1:0]])
       || (fill_op_valid && e_sub_busy[fill_op_addr[1:0]])
@@ -309,6 +332,24 @@ module zl2_tagdir_sched #(
   wire eng_may_data = eng_replay && replay_may_data;
 
   wire pick_open = array_ready && !scrub_pending && wbuf_room;
+
+  // Every demand source that is offered, picked or not. Both engine picks
+  // leave their sub-banks out, or a source that lost lane D to a higher one
+  // could meet a new engine write at B in the next cycle and wait again.
+  wire demand_offered = ecc_valid || trk_op_valid || fill_op_valid || (eng_valid && eng_replay)
+      || slot_valid;
+  reg [3:0] offered_sub;
+
+  always @(*) begin : offered_subs
+    integer k;
+    for (k = 0; k < 4; k = k + 1) begin
+      offered_sub[k] = (ecc_valid && ecc_addr[1:0] == k[1:0])
+          || (trk_op_valid && trk_op_addr[1:0] == k[1:0])
+          || (fill_op_valid && fill_op_addr[1:0] == k[1:0])
+          || (eng_valid && eng_replay && replay_addr[1:0] == k[1:0])
+          || (slot_valid && slot_addr[1:0] == k[1:0]);
+    end
+  end
 
   // A replay takes a cycle that no ready slot wants, or goes first once it
   // has waited REPLAY_WAIT_MAX cycles. The wait starts over at every replay,
@@ -434,8 +475,17 @@ module zl2_tagdir_sched #(
 
   wire [SET_W-1:0] a_set = set_of(a_addr, a_cpn);
 
-  assign tag_rd_valid = a_valid;
-  assign tag_rd_set   = a_set;
+  // An install takes lane D only with no demand offered, so the demand
+  // source order is empty and the install's sub-bank selects lane E's
+  // choice. Like the demand sub-bank, it leaves out the room checks.
+  wire ld_go = ld_valid && !demand_offered;
+  wire [3:0] ld_sub = {3'd0, ld_go} << ld_addr[1:0];
+  wire le_open = array_ready && !scrub_pending && le_wbuf_room && le_room;
+
+  assign ld_take = ld_go && le_open;
+
+  assign tag_rd_valid = a_valid || ld_take;
+  assign tag_rd_set = demand_offered ? a_set : set_of(ld_addr, ld_cpn);
 
   // Lane E pick. Both lanes' sub-banks are set bits 1:0 in both arrays, so
   // the two picks of a cycle are in different sets. The engine offers its
@@ -457,12 +507,11 @@ module zl2_tagdir_sched #(
     end
   end
 
-  assign le_sub_busy = sub_busy_any;
-  assign le_d_sub = a_sub;
+  assign le_sub_busy = sub_busy_any | offered_sub;
+  assign le_d_sub = a_sub | ld_sub;
   wire [SET_W-1:0] le_set = set_of(le_addr, le_cpn);
   // A replay in lane D answers the mover at F, so lane E stays empty beside it
-  wire pick_le = array_ready && !scrub_pending && le_wbuf_room && le_valid && le_room && !pick_eng
-      && !demand_held_by_e;
+  wire pick_le = le_open && le_valid && !pick_eng && !demand_held_by_e;
 
   assign le_take = pick_le;
   assign le_rd_valid = pick_le;

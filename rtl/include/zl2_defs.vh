@@ -234,10 +234,10 @@ localparam EOP_ID_W = 7;
 
 // Second issue lane (lane E) of the tag pipeline
 localparam DATA_SUBBANKS = 4;
-localparam ENGINE_QUEUE = 4;
+localparam ENGINE_QUEUE = 6;
 localparam LANE_E_EV_QUOTA = 2;
 localparam LANE_E_TRK_QUOTA = 2;
-localparam LANE_E_HOLD = 6;
+localparam LANE_E_HOLD = 9;
 
 // Bank loads: valid counter entries of a bank
 localparam LOAD_W = $clog2(HEAT_SETS * HEAT_WAYS + 1);

@@ -22,6 +22,7 @@ SOURCES = file_list("common.f") + [
     BANK / "zl2_tagdir_engine_decide.v",
     BANK / "zl2_tagdir_lane.v",
     BANK / "zl2_tagdir_engine_answer.v",
+    BANK / "zl2_tagdir_install.v",
     BANK / "zl2_tagdir_engine.v",
     BANK / "zl2_tagdir_readout.v",
     BANK / "zl2_tagdir_pipe.v",
