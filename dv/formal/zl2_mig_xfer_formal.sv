@@ -150,6 +150,24 @@ module zl2_mig_xfer_formal #(
       wire [2*CPN_W-1:0] lock_frame;
       wire park_ready;
       wire [WAYS-1:0] rsv_ways;
+      // The second engine port is never ready and its channel never answers,
+      // so every operation goes through the first port as before
+      wire eop2_valid;
+      wire [EOP_ID_W-1:0] eop2_id;
+      wire [SET_W-1:0] eop2_set;
+      wire [WAY_W-1:0] eop2_way;
+      wire [LINE_ADDR_W-1:0] eop2_addr;
+      wire [CPN_W-1:0] eop2_cpn;
+      wire [NUM_CORES-1:0] eop2_sharers;
+      wire eop2_owner;
+      wire eop2_dirty;
+      wire eop2_poison;
+      wire eop2_record_valid;
+      wire [REQ_KIND_W-1:0] eop2_record_kind;
+      wire [CORE_W-1:0] eop2_record_core;
+      wire [TXN_W-1:0] eop2_record_txn;
+      wire eop2_line_valid;
+      wire [LINE_BITS-1:0] eop2_line;
       // verilator lint_on UNUSEDSIGNAL
 
       localparam integer BANK_NUM_I = gb;
@@ -225,6 +243,30 @@ module zl2_mig_xfer_formal #(
           .eop_rsp_record_txn({TXN_W{1'b0}}),
           .eop_rsp_line(rsp_line[gb]),
           .eop_rsp_flit({CF_W{1'b0}}),
+          .eop2_valid(eop2_valid),
+          .eop2_ready(1'b0),
+          .eop2_id(eop2_id),
+          .eop2_set(eop2_set),
+          .eop2_way(eop2_way),
+          .eop2_addr(eop2_addr),
+          .eop2_cpn(eop2_cpn),
+          .eop2_sharers(eop2_sharers),
+          .eop2_owner(eop2_owner),
+          .eop2_dirty(eop2_dirty),
+          .eop2_poison(eop2_poison),
+          .eop2_record_valid(eop2_record_valid),
+          .eop2_record_kind(eop2_record_kind),
+          .eop2_record_core(eop2_record_core),
+          .eop2_record_txn(eop2_record_txn),
+          .eop2_line_valid(eop2_line_valid),
+          .eop2_line(eop2_line),
+          .eop2_rsp_valid(1'b0),
+          .eop2_rsp_kind({EOP_KIND_W{1'b0}}),
+          .eop2_rsp_id({EOP_ID_W{1'b0}}),
+          .eop2_rsp_retry(1'b0),
+          .eop2_rsp_ok(1'b0),
+          .eop2_rsp_way({WAY_W{1'b0}}),
+          .eop2_rsp_quarantined(1'b0),
           .lock_valid(lock_valid[gb]),
           .lock_frame(lock_frame),
           .lock_busy(lock_busy[gb]),

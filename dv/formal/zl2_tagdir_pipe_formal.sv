@@ -252,6 +252,16 @@ module zl2_tagdir_pipe_formal #(
   wire [TXN_W-1:0] eop_rsp_record_txn;
   wire [LINE_BITS-1:0] eop_rsp_line;
   wire [CF_W-1:0] eop_rsp_flit;
+  // The second engine port never offers an operation here. Installs from
+  // the first port still take lane D and answer on the second channel.
+  wire eop2_ready;
+  wire eop2_rsp_valid;
+  wire [EOP_KIND_W-1:0] eop2_rsp_kind;
+  wire [EOP_ID_W-1:0] eop2_rsp_id;
+  wire eop2_rsp_retry;
+  wire eop2_rsp_ok;
+  wire [WAY_W-1:0] eop2_rsp_way;
+  wire eop2_rsp_quarantined;
   wire maint_valid;
   wire [1:0] maint_code;
   wire maint_found;
@@ -561,6 +571,30 @@ module zl2_tagdir_pipe_formal #(
       .eop_rsp_record_txn(eop_rsp_record_txn),
       .eop_rsp_line(eop_rsp_line),
       .eop_rsp_flit(eop_rsp_flit),
+      .eop2_valid(1'b0),
+      .eop2_ready(eop2_ready),
+      .eop2_id({EOP_ID_W{1'b0}}),
+      .eop2_set({SET_W{1'b0}}),
+      .eop2_way({WAY_W{1'b0}}),
+      .eop2_addr({LINE_ADDR_W{1'b0}}),
+      .eop2_cpn({CPN_W{1'b0}}),
+      .eop2_sharers({NUM_CORES{1'b0}}),
+      .eop2_owner(1'b0),
+      .eop2_dirty(1'b0),
+      .eop2_poison(1'b0),
+      .eop2_record_valid(1'b0),
+      .eop2_record_kind({REQ_KIND_W{1'b0}}),
+      .eop2_record_core({CORE_W{1'b0}}),
+      .eop2_record_txn({TXN_W{1'b0}}),
+      .eop2_line_valid(1'b0),
+      .eop2_line({LINE_BITS{1'b0}}),
+      .eop2_rsp_valid(eop2_rsp_valid),
+      .eop2_rsp_kind(eop2_rsp_kind),
+      .eop2_rsp_id(eop2_rsp_id),
+      .eop2_rsp_retry(eop2_rsp_retry),
+      .eop2_rsp_ok(eop2_rsp_ok),
+      .eop2_rsp_way(eop2_rsp_way),
+      .eop2_rsp_quarantined(eop2_rsp_quarantined),
       .maint_valid(maint_valid),
       .maint_code(maint_code),
       .maint_found(maint_found),

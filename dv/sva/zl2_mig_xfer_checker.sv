@@ -23,6 +23,15 @@ module zl2_mig_xfer_checker #(
     input logic [WAY_W-1:0] eop_way,
     input logic eop_line_valid,
     input logic [CF_W-1:0] eop_flit,
+    input logic eop2_valid,
+    input logic eop2_ready,
+    input logic [EOP_ID_W-1:0] eop2_id,
+    input logic [SET_W-1:0] eop2_set,
+    input logic [WAY_W-1:0] eop2_way,
+    input logic eop2_line_valid,
+    input logic [1:0] retry_pushes,
+    input logic [4:0] retry_count,
+    input logic [4:0] retry2_count,
     input logic [1:0] lock_valid,
     input logic [2*CPN_W-1:0] lock_frame,
     input logic park_valid,
@@ -31,7 +40,7 @@ module zl2_mig_xfer_checker #(
     input logic local_reg,
     input logic [SWAP_SEQ_W:0] credits_reg,
     input logic credit_take,
-    input logic [3:0] inflight_reg,
+    input logic [4:0] inflight_reg,
     input logic [3:0] extract_pending_reg,
     input logic [3:0] outq_count,
     input logic split,
@@ -51,6 +60,14 @@ module zl2_mig_xfer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       eop_valid && !eop_ready |=> $stable(eop_kind) && $stable(eop_id) && $stable(eop_set)
       && $stable(eop_way) && $stable(eop_flit));
+
+  a_eop2_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      eop2_valid && !eop2_ready |=> eop2_valid && $stable(eop2_id) && $stable(eop2_set)
+      && $stable(eop2_way) && $stable(eop2_line_valid));
+
+  c_two_retries :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) retry_pushes == 2'b11);
 
   a_mig_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -88,7 +105,12 @@ module zl2_mig_xfer_checker #(
 
   // Outstanding engine operations and outgoing lines stay within their room
   a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) inflight_reg <= 8);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) inflight_reg <= 16);
+
+  // The retry queues hold every outstanding operation, two retries a cycle
+  a_retry_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      32'(retry_count) + 32'(retry2_count) <= 32'(inflight_reg));
 
   a_outq_room :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -147,6 +169,15 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .eop_way(eop_way),
     .eop_line_valid(eop_line_valid),
     .eop_flit(eop_flit),
+    .eop2_valid(eop2_valid),
+    .eop2_ready(eop2_ready),
+    .eop2_id(eop2_id),
+    .eop2_set(eop2_set),
+    .eop2_way(eop2_way),
+    .eop2_line_valid(eop2_line_valid),
+    .retry_pushes({retry2_push, retry_push}),
+    .retry_count(retry_count),
+    .retry2_count(retry2_count),
     .lock_valid(lock_valid),
     .lock_frame(lock_frame),
     .park_valid(park_valid),

@@ -33,7 +33,17 @@ module zl2_mig_xfer_swap_checker #(
     input logic [2*EOP_KIND_W-1:0] eop_rsp_kind,
     input logic [2*EOP_ID_W-1:0] eop_rsp_id,
     input logic [1:0] eop_rsp_retry,
-    input logic [1:0] eop_rsp_present
+    input logic [1:0] eop_rsp_present,
+    input logic [1:0] eop2_valid,
+    input logic [1:0] eop2_ready,
+    input logic [2*EOP_ID_W-1:0] eop2_id,
+    input logic [2*SET_W-1:0] eop2_set,
+    input logic [2*CPN_W-1:0] eop2_cpn,
+    input logic [2*LINE_ADDR_W-1:0] eop2_addr,
+    input logic [1:0] eop2_line_valid,
+    input logic [1:0] eop2_rsp_valid,
+    input logic [2*EOP_ID_W-1:0] eop2_rsp_id,
+    input logic [1:0] eop2_rsp_retry
 );
 
   `include "zl2_defs.vh"
@@ -115,6 +125,17 @@ module zl2_mig_xfer_swap_checker #(
   logic [1:0] stream_done;
   logic [1:0] wrong_set;
   logic [1:0] foreign_frame;
+  // The second port carries installs only, answered on the second channel
+  logic [1:0] take2;
+  logic [1:0] carried_take2;
+  logic [KEY_W-1:0] take2_key[0:1];
+  logic [1:0] take2_key_valid;
+  logic [1:0] install2_side;
+  logic [1:0] in_answer2;
+  logic [KEY_W-1:0] in_key2[0:1];
+  logic [1:0] wrong_set2;
+  logic [1:0] foreign_frame2;
+  logic [1:0] window_clash;
 
   always_comb begin
     for (int m = 0; m < 2; m++) begin
@@ -176,6 +197,24 @@ module zl2_mig_xfer_swap_checker #(
           || rsp_kind == EOP_EXCHANGE) && carry_valid_q[m][slot];
       in_key[m] = carry_key_q[m][slot];
 
+      take2[m] = eop2_valid[m] && eop2_ready[m];
+      carried_take2[m] = take2[m] && eop2_line_valid[m];
+      take2_key_valid[m] = page_known(eop2_addr[m*LINE_ADDR_W+INDEX_W+:PAGE_W], page_out_q,
+                                      page_in_q);
+      take2_key[m] = {eop2_addr[m*LINE_ADDR_W+INDEX_W+:PAGE_W] == page_in_q,
+                      eop2_addr[m*LINE_ADDR_W+:INDEX_W]};
+      install2_side[m] = local_q[m] && eop2_cpn[m*CPN_W+:CPN_W] == frame_q[m][1];
+      wrong_set2[m] = carried_take2[m] && eop2_set[m*SET_W+:SET_W]
+          != frame_set(eop2_cpn[m*CPN_W+:CPN_W], eop2_addr[m*LINE_ADDR_W+:INDEX_W]);
+      foreign_frame2[m] = eop2_valid[m] && eop2_cpn[m*CPN_W+:CPN_W] != frame_q[m][0]
+          && !(local_q[m] && eop2_cpn[m*CPN_W+:CPN_W] == frame_q[m][1]);
+      in_answer2[m] = eop2_rsp_valid[m] && !eop2_rsp_retry[m]
+          && carry_valid_q[m][eop2_rsp_id[m*EOP_ID_W+:SWAP_SEQ_W]];
+      in_key2[m] = carry_key_q[m][eop2_rsp_id[m*EOP_ID_W+:SWAP_SEQ_W]];
+      // The two ports never take one window slot in a cycle
+      window_clash[m] = take2[m] && window_take[m]
+          && eop_id[m*EOP_ID_W+:SWAP_SEQ_W] == eop2_id[m*EOP_ID_W+:SWAP_SEQ_W];
+
       unlock_done[m] = xf_done_valid[m] && op_q[m] == XF_UNLOCK;
       stream_done[m] = xf_done_valid[m] && op_q[m] == XF_STREAM;
     end
@@ -201,6 +240,10 @@ module zl2_mig_xfer_swap_checker #(
           flight_next[in_key[m]] = 1'b0;
           moved_q[in_key[m]] <= 1'b1;
         end
+        if (in_answer2[m]) begin
+          flight_next[in_key2[m]] = 1'b0;
+          moved_q[in_key2[m]] <= 1'b1;
+        end
       end
       for (int m = 0; m < 2; m++) begin
         if (out_key_valid[m]) begin
@@ -218,6 +261,10 @@ module zl2_mig_xfer_swap_checker #(
         if (window_take[m]) begin
           carry_valid_q[m][eop_id[m*EOP_ID_W+:SWAP_SEQ_W]] <= carried_take[m] && take_key_valid[m];
           carry_key_q[m][eop_id[m*EOP_ID_W+:SWAP_SEQ_W]] <= take_key[m];
+        end
+        if (take2[m]) begin
+          carry_valid_q[m][eop2_id[m*EOP_ID_W+:SWAP_SEQ_W]] <= carried_take2[m] && take2_key_valid[m];
+          carry_key_q[m][eop2_id[m*EOP_ID_W+:SWAP_SEQ_W]] <= take2_key[m];
         end
         if (own_take_valid[m]) begin
           own_valid_q[m][eop_id[m*EOP_ID_W+:SWAP_SEQ_W]] <= 1'b1;
@@ -292,6 +339,25 @@ module zl2_mig_xfer_swap_checker #(
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
         in_answer[m] |-> !moved_q[in_key[m]]);
 
+    a_install2_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        in_answer2[m] |-> flight_q[in_key2[m]] && !moved_q[in_key2[m]]
+        && !(in_answer[m] && in_key[m] == in_key2[m]));
+
+    a_one_line_per_set2 :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        carried_take2[m] |-> taken_q[m][install2_side[m]][take2_key[m][INDEX_W-1:0]]
+        || empty_q[m][install2_side[m]]);
+
+    a_line_in_own_set2 :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) !wrong_set2[m]);
+
+    a_own_frame2 :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) !foreign_frame2[m]);
+
+    a_one_slot_per_port :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) !window_clash[m]);
+
     // An arriving line goes into a set only after the own line of its
     // index has left it
     a_one_line_per_set :
@@ -356,5 +422,15 @@ bind zl2_mig_xfer_tb zl2_mig_xfer_swap_checker #(
     .eop_rsp_kind({b_eop_rsp_kind, a_eop_rsp_kind}),
     .eop_rsp_id({b_eop_rsp_id, a_eop_rsp_id}),
     .eop_rsp_retry({b_eop_rsp_retry, a_eop_rsp_retry}),
-    .eop_rsp_present({b_eop_rsp_present, a_eop_rsp_present})
+    .eop_rsp_present({b_eop_rsp_present, a_eop_rsp_present}),
+    .eop2_valid({b_eop2_valid, a_eop2_valid}),
+    .eop2_ready({b_eop2_ready, a_eop2_ready}),
+    .eop2_id({b_eop2_id, a_eop2_id}),
+    .eop2_set({b_eop2_set, a_eop2_set}),
+    .eop2_cpn({b_eop2_cpn, a_eop2_cpn}),
+    .eop2_addr({b_eop2_addr, a_eop2_addr}),
+    .eop2_line_valid({b_eop2_line_valid, a_eop2_line_valid}),
+    .eop2_rsp_valid({b_eop2_rsp_valid, a_eop2_rsp_valid}),
+    .eop2_rsp_id({b_eop2_rsp_id, a_eop2_rsp_id}),
+    .eop2_rsp_retry({b_eop2_rsp_retry, a_eop2_rsp_retry})
 );

@@ -38,6 +38,10 @@ module zl2_tagdir_checker #(
     input logic eop_valid,
     input logic eop_ready,
     input logic eop_rsp_valid,
+    input logic eop2_valid,
+    input logic eop2_ready,
+    input logic eop2_rsp_valid,
+    input logic [EOP_KIND_W-1:0] eop2_rsp_kind,
     input logic quarantined,
     input logic tag_wr_valid,
     input logic wbuf_write_placed,
@@ -90,6 +94,32 @@ module zl2_tagdir_checker #(
     input logic lane_e_answer,
     input logic demand_held_by_e,
     input logic le_b_valid,
+    input logic ld_b_valid,
+    input logic ld_take,
+    input logic demand_offered,
+    input logic demand_pick,
+    input logic demand_trk,
+    input logic le_trk_valid,
+    input logic ld_trk_valid,
+    input logic demand_ev,
+    input logic le_ev_valid,
+    input logic ld_ev_valid,
+    input logic demand_tag_wr,
+    input logic ld_tag_wr,
+    input logic demand_data_wr,
+    input logic ld_data_wr,
+    input logic demand_ev_data,
+    input logic le_ev_data,
+    input logic ld_ev_data,
+    input logic [3:0] hold_count,
+    input logic [2:0] hold_pushes,
+    input logic hold_take,
+    input logic i_valid,
+    input logic [WAYS*TAG_ENTRY_W+14:0] i_word,
+    input logic i_entry_write,
+    input logic [WAY_W-1:0] i_entry_way,
+    input logic [TAG_ENTRY_W-1:0] i_entry,
+    input logic i_retry,
     input logic fix_backlog_push,
     input logic fix_backlog_full,
     input logic d_valid,
@@ -129,7 +159,10 @@ module zl2_tagdir_checker #(
     input logic [EOP_KIND_W-1:0] eop_kind,
     input logic [SET_W-1:0] eop_set,
     input logic [ENGINE_QUEUE-1:0] queue_push,
+    input logic [ENGINE_QUEUE-1:0] queue_push2,
+    input logic [SET_W-1:0] eop2_set,
     input logic [ENGINE_QUEUE-1:0] queue_le_take,
+    input logic [ENGINE_QUEUE-1:0] queue_ld_take,
     input logic [ENGINE_QUEUE-1:0] queue_replay_take,
     input logic [ENGINE_QUEUE-1:0] queue_held,
     input logic e_go,
@@ -241,9 +274,52 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_cmd_valid && trk_cmd_state == T_RESV |-> trk_cmd_store);
 
-  // The engine's ready drops only when it takes an operation
+  // The engine's ready drops only when it takes an operation. The second
+  // port's also drops when the first port takes one.
   a_engine_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) eop_ready && !eop_valid |=> eop_ready);
+
+  a_engine2_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eop2_ready && !eop2_valid && !(eop_valid && eop_ready) |=> eop2_ready);
+
+  // The second port is ready only with room for both ports' pushes
+  a_engine2_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) eop2_ready |-> eop_ready);
+
+  // The second channel answers installs only
+  a_engine2_answer_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eop2_rsp_valid |-> eop2_rsp_kind == EOP_INSTALL);
+
+  // Installs in lane D: only in a cycle without any offered demand source,
+  // and every shared port of lane D has one user in a cycle
+  a_install_without_demand :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_take |-> !demand_offered && !demand_pick);
+
+  a_one_tracker_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({demand_trk, le_trk_valid, ld_trk_valid}));
+
+  a_one_eviction_allocation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({demand_ev, le_ev_valid, ld_ev_valid}));
+
+  a_one_lane_d_tag_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(demand_tag_wr && ld_tag_wr));
+
+  a_one_lane_d_data_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(demand_data_wr && ld_data_wr));
+
+  a_one_eviction_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({demand_ev_data, le_ev_data, ld_ev_data}));
+
+  // The lane-E holding register never overflows, with up to three events
+  // in a cycle
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(hold_count) + 32'(hold_pushes) - 32'(hold_take) <= LANE_E_HOLD);
 
   // The tag write buffer always has room for the decide stage
   a_wbuf_room :
@@ -306,7 +382,7 @@ module zl2_tagdir_checker #(
 
   // Demand waits at most one cycle for a lane-E write at B
   a_demand_waits_once :
-  assert property (@(posedge clk) disable iff (!rst_n) demand_held_by_e |=> !le_b_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) demand_held_by_e |=> !le_b_valid && !ld_b_valid);
 
   a_lane_e_error_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -468,6 +544,16 @@ module zl2_tagdir_checker #(
       |-> (dropped_sharers(e_word[e_entry_way*TAG_ENTRY_W+:TAG_ENTRY_W], e_entry)
            & ~((e_read ? e_sharers : '0) | (e_victim ? e_ev_sharers : '0))) == '0);
 
+  // An install in lane D writes a legal entry into a free way, so it takes
+  // no sharer out of the directory
+  a_install_word_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> word_legal(i_word));
+
+  a_install_entry_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_valid && !i_retry && i_entry_write |-> entry_legal(i_entry)
+          && !i_word[i_entry_way*TAG_ENTRY_W+E_VALID]);
+
   a_lane_e_extract_carries :
   assert property (@(posedge clk) disable iff (!rst_n)
       e_valid && !e_retry && e_read
@@ -488,13 +574,14 @@ module zl2_tagdir_checker #(
   logic [QUEUE_N-1:0] taken_out_of_order;
   logic [QUEUE_N-1:0] taken_past_other;
 
+  // The first port's push of a cycle is stamped older than the second's
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_count <= '0;
       entry_queued <= '0;
     end else begin
       for (int k = 0; k < QUEUE_N; k++) begin
-        if (queue_le_take[k] || queue_replay_take[k]) entry_queued[k] <= 1'b0;
+        if (queue_le_take[k] || queue_replay_take[k] || queue_ld_take[k]) entry_queued[k] <= 1'b0;
         if (queue_push[k]) begin
           entry_queued[k] <= 1'b1;
           entry_stamp[k] <= push_count;
@@ -503,8 +590,15 @@ module zl2_tagdir_checker #(
           entry_is_barrier[k] <= eop_kind == EOP_REPLAY || eop_kind == EOP_TRK_RESERVE
               || eop_kind == EOP_TRK_RELEASE;
         end
+        if (queue_push2[k]) begin
+          entry_queued[k] <= 1'b1;
+          entry_stamp[k] <= push_count + 32'(|queue_push);
+          entry_index[k] <= eop2_set[LINE_IN_PAGE_W-1:0];
+          entry_is_replay[k] <= 1'b0;
+          entry_is_barrier[k] <= 1'b0;
+        end
       end
-      if (|queue_push) push_count <= push_count + 1;
+      push_count <= push_count + 32'(|queue_push) + 32'(|queue_push2);
     end
   end
 
@@ -524,20 +618,30 @@ module zl2_tagdir_checker #(
   end
 
   a_queue_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(queue_push) && $onehot0(queue_push2) && (queue_push & queue_push2) == '0);
 
-  // Stage B reads the entry that lane E picked a cycle earlier, so a push
-  // must not take that entry in the cycle of the pick
+  // A push takes a free entry only
+  a_queue_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((queue_push | queue_push2) & entry_queued) == '0);
+
+  // Stage B reads the entries that the lanes picked a cycle earlier, so a
+  // push must not take them in the cycle of the pick
   a_queue_pick_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & queue_le_take) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((queue_push | queue_push2) & (queue_le_take | queue_ld_take)) == '0);
 
   a_queue_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((queue_le_take | queue_replay_take) & ~entry_queued) == '0);
+      ((queue_le_take | queue_replay_take | queue_ld_take) & ~entry_queued) == '0);
+
+  a_queue_two_lanes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_le_take & queue_ld_take) == '0);
 
   a_queue_lane_e_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_le_take & taken_out_of_order) == '0);
+      ((queue_le_take | queue_ld_take) & taken_out_of_order) == '0);
 
   a_queue_replay_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -567,6 +671,12 @@ module zl2_tagdir_checker #(
 
   c_queue_lane_e_passes :
   cover property (@(posedge clk) disable iff (!rst_n) (queue_le_take & taken_past_other) != '0);
+
+  c_two_engine_picks :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_le_take != '0 && queue_ld_take != '0);
+
+  c_two_pushes :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_push != '0 && queue_push2 != '0);
 
 endmodule
 
@@ -609,6 +719,10 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .eop_valid(eop_valid),
     .eop_ready(eop_ready),
     .eop_rsp_valid(eop_rsp_valid),
+    .eop2_valid(eop2_valid),
+    .eop2_ready(eop2_ready),
+    .eop2_rsp_valid(eop2_rsp_valid),
+    .eop2_rsp_kind(eop2_rsp_kind),
     .quarantined(quarantined),
     .tag_wr_valid(tag_wr_valid),
     .wbuf_write_placed((|u_array.wr_hit) || u_array.wr_placed),
@@ -661,6 +775,33 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .lane_e_answer(u_pipe.u_engine.u_answer.f_valid_reg),
     .demand_held_by_e(u_pipe.u_sched.demand_held_by_e),
     .le_b_valid(u_pipe.le_b_valid),
+    .ld_b_valid(u_pipe.ld_b_valid),
+    .ld_take(u_pipe.ld_take),
+    .demand_offered(u_pipe.u_sched.demand_offered),
+    .demand_pick(u_pipe.u_sched.a_valid),
+    .demand_trk((u_pipe.go && u_pipe.dec_trk) || u_pipe.trk_replay),
+    .le_trk_valid(u_pipe.le_trk_valid),
+    .ld_trk_valid(u_pipe.ld_trk_valid),
+    .demand_ev(u_pipe.go && u_pipe.dec_victim),
+    .le_ev_valid(u_pipe.le_ev_valid),
+    .ld_ev_valid(u_pipe.ld_ev_valid),
+    .demand_tag_wr(u_pipe.c_wr_valid),
+    .ld_tag_wr(u_pipe.ld_tag_wr_valid),
+    .demand_data_wr(u_pipe.read_wr_valid),
+    .ld_data_wr(u_pipe.ld_wr_valid),
+    .demand_ev_data(u_pipe.read_ev_valid),
+    .le_ev_data(u_pipe.le_ev_data_valid),
+    .ld_ev_data(u_pipe.ld_ev_data_valid),
+    .hold_count(4'(u_pipe.u_engine.u_lane.hold_count)),
+    .hold_pushes(3'(u_pipe.u_engine.u_lane.err_push_f) + 3'(u_pipe.u_engine.u_lane.err_push_c)
+        + 3'(u_pipe.u_engine.u_lane.err_push_install)),
+    .hold_take(u_pipe.u_engine.u_lane.err_take),
+    .i_valid(u_pipe.u_engine.u_install.c_valid_reg),
+    .i_word(u_pipe.u_engine.u_install.u_lane.c_word),
+    .i_entry_write(u_pipe.u_engine.u_install.dec_entry_write),
+    .i_entry_way(u_pipe.u_engine.u_install.dec_entry_way),
+    .i_entry(u_pipe.u_engine.u_install.dec_entry),
+    .i_retry(u_pipe.u_engine.u_install.c_retry),
     .fix_backlog_push(u_pipe.u_engine.u_answer.backlog_push),
     .fix_backlog_full(u_pipe.u_engine.u_answer.backlog_valid_reg[3] && !u_pipe.u_engine.u_answer.head_from_backlog),
     .d_valid(u_pipe.c_valid_reg),
@@ -699,8 +840,11 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .e_hit_entry(u_pipe.u_engine.hit_entry),
     .eop_kind(eop_kind),
     .eop_set(eop_set),
-    .queue_push({ENGINE_QUEUE{u_pipe.u_engine.push}} & u_pipe.u_engine.push_sel),
+    .queue_push(u_pipe.u_engine.push1_sel),
+    .queue_push2(u_pipe.u_engine.push2_sel),
+    .eop2_set(eop2_set),
     .queue_le_take({ENGINE_QUEUE{u_pipe.u_engine.op_take}} & u_pipe.u_engine.le_sel),
+    .queue_ld_take({ENGINE_QUEUE{u_pipe.ld_take}} & u_pipe.u_engine.ld_sel),
     .queue_replay_take({ENGINE_QUEUE{u_pipe.eng_take}} & u_pipe.u_engine.replay_sel),
     .queue_held(u_pipe.u_engine.entry_held),
     .e_go(u_pipe.u_engine.c_go),

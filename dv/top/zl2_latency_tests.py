@@ -235,7 +235,7 @@ LANE_D_KINDS = LANE_D_SOURCES + ("request", "writeback", "maintenance", "snoop_a
 XF_OPS = codes("XF")
 MIG_SUBS = codes("MIG", skip=("SUB_DATAPATH_MIN",))
 EOP_KINDS = codes("EOP")
-MOVER_OUTSTANDING = 8
+MOVER_OUTSTANDING = 16
 
 
 def mig_sub(flit, ring_data_w):

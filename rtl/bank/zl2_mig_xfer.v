@@ -590,11 +590,10 @@ module zl2_mig_xfer #(
   wire marker_take = head_valid && install_enable_reg && head_marker;
   // The second port takes the install at the head of the window, beside
   // whatever the first port issues, unless the first port reads the window
-  // for a retry in the same cycle, since the window has one read port. When
-  // the second port cannot load, the install goes on the first port.
-  wire eop2_take = eop2_valid && eop2_ready;
-  wire port2_load_ok = (!eop2_valid || eop2_take)
-      && inflight_reg < INFLIGHT_MAX[INFLIGHT_W-1:0] - 1'b1;
+  // for a retry in the same cycle, since the window has one read port. It
+  // loads only while the engine's second port is ready, so a second port
+  // that is not ready leaves the install to the first port.
+  wire port2_load_ok = eop2_ready && inflight_reg < INFLIGHT_MAX[INFLIGHT_W-1:0] - 1'b1;
   wire window_retry = eop_load_ok && retry_valid && retry_window;
   wire take_head2 = port2_load_ok && !window_retry && head_ready && !sel_exchange
       && window_kind == EOP_INSTALL;

@@ -7,6 +7,10 @@ from zl2_tagdir_bench import TagdirBench, check
  EOP_TRK_RELEASE, EOP_REPLAY, EOP_EXCHANGE) = range(10)
 OP_FIELDS = ("set", "way", "addr", "install_addr", "cpn", "sharers", "owner", "dirty", "poison", "record_valid",
              "record_kind", "record_core", "record_txn", "line_valid", "line", "flit")
+# The second port carries installs only, and its channel answers a subset
+OP2_FIELDS = ("set", "way", "addr", "cpn", "sharers", "owner", "dirty", "poison", "record_valid",
+              "record_kind", "record_core", "record_txn", "line_valid", "line")
+RSP2_FIELDS = ("kind", "id", "retry", "ok", "way", "quarantined")
 RSP_FIELDS = ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner", "dirty", "poison",
               "uncorrectable", "quarantined", "record_valid", "record_kind", "record_core",
               "record_txn", "flit")
@@ -18,6 +22,10 @@ class EngineBench(TagdirBench):
         self.eop_queue = []
         self.eop_pending = {}
         self.eop_offered = None
+        self.eop2_queue = []
+        self.eop2_offered = None
+        self.eop2_rate = 1.0
+        self.answers2 = 0
         self.eop_answers = {}
         self.eop_next_id = 0
         self.eop_rate = 1.0
@@ -36,16 +44,22 @@ class EngineBench(TagdirBench):
         dut = self.dut
         for name in ("eop_valid", "eop_kind", "eop_id") + tuple(f"eop_{f}" for f in OP_FIELDS):
             getattr(dut, name).value = 0
+        for name in ("eop2_valid", "eop2_id") + tuple(f"eop2_{f}" for f in OP2_FIELDS):
+            getattr(dut, name).value = 0
 
     # Operations
-    def issue(self, kind, cpn, index, **fields):
+    def issue(self, kind, cpn, index, port=1, **fields):
         ident = self.eop_next_id
         self.eop_next_id = (self.eop_next_id + 1) % 128
         op = {name: 0 for name in OP_FIELDS}
         op.update(kind=kind, id=ident, cpn=cpn, set=self.frame_set(cpn, index),
                   addr=(cpn << 6) | index)
         op.update(fields)
-        self.eop_queue.append(op)
+        if port == 2:
+            assert kind == EOP_INSTALL, "the second port carries installs only"
+            self.eop2_queue.append(op)
+        else:
+            self.eop_queue.append(op)
         self.eop_answers.pop(ident, None)
         return ident
 
@@ -77,6 +91,14 @@ class EngineBench(TagdirBench):
             dut.eop_id.value = op["id"]
             for name in OP_FIELDS:
                 getattr(dut, f"eop_{name}").value = op[name]
+        if self.eop2_offered is None and self.eop2_queue and self.rng.random() < self.eop2_rate:
+            self.eop2_offered = self.eop2_queue.pop(0)
+        op = self.eop2_offered
+        dut.eop2_valid.value = int(op is not None)
+        if op is not None:
+            dut.eop2_id.value = op["id"]
+            for name in OP2_FIELDS:
+                getattr(dut, f"eop2_{name}").value = op[name]
 
     def sample_data(self):
         super().sample_data()
@@ -84,6 +106,24 @@ class EngineBench(TagdirBench):
         if self.eop_offered is not None and int(dut.eop_ready.value):
             self.eop_pending[self.eop_offered["id"]] = self.eop_offered
             self.eop_offered = None
+        if self.eop2_offered is not None and int(dut.eop2_ready.value):
+            self.eop_pending[self.eop2_offered["id"]] = self.eop2_offered
+            self.eop2_offered = None
+        if int(dut.eop2_rsp_valid.value):
+            rsp = {name: int(getattr(dut, f"eop2_rsp_{name}").value) for name in RSP2_FIELDS}
+            op = self.eop_pending.pop(rsp["id"], None)
+            check(op is not None, f"second-channel answer for an operation never taken: {rsp}")
+            check(op["kind"] == EOP_INSTALL and rsp["kind"] == EOP_INSTALL,
+                  f"second-channel answer {rsp} for operation {op}")
+            self.answers2 += 1
+            if rsp["retry"]:
+                self.eop_retries += 1
+                self.eop2_queue.append(op)
+            else:
+                if op["line_valid"]:
+                    self.reserved.discard((op["set"], op["way"]))
+                rsp.update(present=0, line=0, op=op, channel=2)
+                self.eop_answers[rsp["id"]] = rsp
         if int(dut.eop_rsp_valid.value):
             rsp = {name: int(getattr(dut, f"eop_rsp_{name}").value) for name in RSP_FIELDS}
             rsp["line"] = dut.eop_rsp_line.value.to_unsigned()
@@ -116,7 +156,8 @@ class EngineBench(TagdirBench):
         self.later(self.rng.randint(1, 4), self.agents[number].credit)
 
     def engine_idle(self):
-        return not (self.eop_queue or self.eop_offered or self.eop_pending)
+        return not (self.eop_queue or self.eop_offered or self.eop_pending or self.eop2_queue
+                    or self.eop2_offered)
 
 
 __all__ = ["EngineBench", "EOP_SCAN", "EOP_RESERVE", "EOP_EXTRACT", "EOP_INSTALL", "EOP_EVICT",

@@ -1495,6 +1495,8 @@ async def tagdir_reset(bench, cycles=4):
         pending.clear()
     bench.eop_queue.clear()
     bench.eop_offered = None
+    bench.eop2_queue.clear()
+    bench.eop2_offered = None
     bench.eop_pending.clear()
     bench.eop_answers.clear()
     bench.reserved.clear()
@@ -1584,3 +1586,178 @@ async def lanes_clean_errors_back_to_back(dut):
     await set_lock(bench, 0, valid=0)
     bench.ecc_double.clear()
     await bench.read_back(lines, core=7)
+
+
+# Installs in lane D
+
+def engine_pick_monitor(bench):
+    """Record the sets that lane D and lane E read in every cycle with a pick, and whether a
+    demand source was offered."""
+    dut = bench.dut
+    picks = []
+
+    def sample():
+        lane_d = int(dut.tag_rd_valid.value)
+        lane_e = int(dut.tag_le_rd_valid.value)
+        if lane_d or lane_e:
+            picks.append(dict(cycle=bench.cycle, d=int(dut.tag_rd_set.value) if lane_d else None,
+                              e=int(dut.tag_le_rd_set.value) if lane_e else None))
+
+    bench.samplers.append(sample)
+    return picks
+
+
+async def locked_frame(bench, page, indices, dirty=True):
+    """Lines of the page at the given indices, in the cache, with no core holding them, and
+    the page's frame locked and drained."""
+    lines = [(page << 6) | index for index in indices]
+    for number, line in enumerate(lines):
+        if dirty:
+            await make_dirty(bench, number % bench.num_banks, line)
+        else:
+            await access(bench, number % bench.num_banks, RD_SHARED, line)
+    await bench.drain()
+    await bench.flush_cores()
+    await set_lock(bench, page)
+    await bench.run(20)
+    return lines
+
+
+@cocotb.test()
+async def lanes_install_in_lane_d(dut):
+    """With no demand offered, an install from the second port goes down lane D beside an
+    extraction in lane E in one cycle, is answered on the second channel, and both lines
+    read back after they are put back."""
+    bench = await engine_started(dut, SEED + 40)
+    page = bench.pages(1)[0]
+    lines = await locked_frame(bench, page, [4, 9])
+    got = await bench.op(EOP_EXTRACT, page, 9)
+    check(got["ok"] and got["present"], f"extract of line 9: {got}")
+    picks = engine_pick_monitor(bench)
+    answers2 = bench.answers2
+    extract = bench.issue(EOP_EXTRACT, page, 4)
+    install = bench.issue(EOP_INSTALL, page, 9, port=2, way=got["way"], sharers=got["sharers"],
+                          owner=got["owner"], dirty=got["dirty"], line_valid=1, line=got["line"])
+    out = await bench.answer(extract)
+    back = await bench.answer(install)
+    check(out["ok"] and out["present"] and out["line"] == line_value(bench, lines[0]), f"extract of line 4: {out}")
+    check(back["ok"] and not back["retry"] and back.get("channel") == 2 and back["way"] == got["way"],
+          f"install of line 9: {back}")
+    check(bench.answers2 == answers2 + 1, f"{bench.answers2 - answers2} answers on the second channel")
+    set_4, set_9 = bench.frame_set(page, 4), bench.frame_set(page, 9)
+    beside = [p for p in picks if p["d"] == set_9 and p["e"] == set_4]
+    check(len(beside) == 1, f"the install and the extraction were not picked in one cycle: {picks}")
+    await reinstall(bench, page, {lines[0]: out}, "line 4")
+    await unlock_and_read_back(bench, lines)
+
+
+@cocotb.test()
+async def lanes_install_sub_bank_and_ports(dut):
+    """An install in the sub-bank of the oldest entry waits for that entry, and an install
+    never takes lane D beside an extraction that needs the shared ports to close a
+    pending-miss record: lane D stays empty in that cycle."""
+    bench = await engine_started(dut, SEED + 41)
+    page = bench.pages(1)[0]
+    lines = await locked_frame(bench, page, [4, 8, 9])
+    set_of_index = {index: bench.frame_set(page, index) for index in (4, 5, 8, 9)}
+
+    # Same sub-bank: extraction at index 4 first, the install at index 8 after it
+    got = await bench.op(EOP_EXTRACT, page, 8)
+    picks = engine_pick_monitor(bench)
+    extract = bench.issue(EOP_EXTRACT, page, 4)
+    install = bench.issue(EOP_INSTALL, page, 8, port=2, way=got["way"], sharers=got["sharers"],
+                          owner=got["owner"], dirty=got["dirty"], line_valid=1, line=got["line"])
+    out = await bench.answer(extract)
+    back = await bench.answer(install)
+    check(out["ok"] and back["ok"], f"extract {out}, install {back}")
+    first_e = next(p["cycle"] for p in picks if p["e"] == set_of_index[4])
+    first_i = next(p["cycle"] for p in picks if set_of_index[8] in (p["d"], p["e"]))
+    check(first_i > first_e, f"the install at index 8 went ahead of or beside the extraction: {picks}")
+    await reinstall(bench, page, {lines[0]: out}, "line 4")
+
+    # An open pending-miss record on the frame: every extraction needs the ports
+    await set_lock(bench, 0, valid=0)
+    bench.home.hold_fills = True
+    bench.agents[3].new_request(7, RD_SHARED, (page << 6) | 5)
+    await bench.run(200)
+    await set_lock(bench, page)
+    await bench.run(20)
+    got = await bench.op(EOP_EXTRACT, page, 9)
+    picks.clear()
+    extract = bench.issue(EOP_EXTRACT, page, 4)
+    install = bench.issue(EOP_INSTALL, page, 9, port=2, way=got["way"], sharers=got["sharers"],
+                          owner=got["owner"], dirty=got["dirty"], line_valid=1, line=got["line"])
+    out = await bench.answer(extract)
+    back = await bench.answer(install)
+    check(out["ok"] and back["ok"], f"extract {out}, install {back}")
+    extract_picks = [p for p in picks if p["e"] == set_of_index[4]]
+    check(len(extract_picks) == 1 and extract_picks[0]["d"] is None,
+          f"lane D was not empty beside the extraction that needs the ports: {picks}")
+    await reinstall(bench, page, {lines[0]: out}, "line 4")
+    bench.home.hold_fills = False
+    await set_lock(bench, 0, valid=0)
+    await bench.drain()
+    await bench.flush_cores()
+    await bench.read_back(lines + [(page << 6) | 5])
+
+
+@cocotb.test()
+async def lanes_hold_three_events(dut):
+    """An uncorrectable extraction reaches F in the cycle in which a lane-E extraction and an
+    install in lane D meet tag parity errors at C. The holding register takes three events
+    in that cycle, and each is logged once while the error port is often busy."""
+    bench = await engine_started(dut, SEED + 42)
+    page_set = bench.geometry.page_sets - 1
+    frame_page, other = bench.pages(2, page_set=page_set)
+    first, second, placed = 0, 5, 10
+    lines = await locked_frame(bench, frame_page, [first, second, placed])
+    other_line = (other << 6) | placed
+    await make_dirty(bench, 3, other_line)
+    await bench.drain()
+    await bench.flush_cores()
+    got = await bench.op(EOP_EXTRACT, frame_page, placed)
+    check(got["ok"] and got["present"], f"extract of line {placed}: {got}")
+    await bench.run(50)
+    for key, value in list(bench.data.items()):
+        if value == line_value(bench, lines[0]):
+            bench.ecc_double.add(key)
+    await Timer(1, unit="ns")
+    flip_tag_entry(bench, frame_page, second)
+    flip_tag_entry(bench, other, placed)
+
+    lane = dut.u_pipe.u_engine.u_lane
+    pushes = {"three": 0, "most": 0}
+
+    def sample():
+        count = int(lane.err_push_f.value) + int(lane.err_push_c.value) + int(lane.err_push_install.value)
+        pushes["most"] = max(pushes["most"], count)
+        pushes["three"] += int(count == 3)
+
+    bench.samplers.append(sample)
+    bench.err_busy_rate = 0.5
+    seen = len(bench.errors_seen)
+    read = bench.issue(EOP_EXTRACT, frame_page, first, addr=lines[0])
+    for _ in range(3):
+        await bench.step()
+    parity = bench.issue(EOP_EXTRACT, frame_page, second, addr=lines[1])
+    install = bench.issue(EOP_INSTALL, frame_page, placed, port=2, addr=lines[2], way=got["way"],
+                          sharers=got["sharers"], owner=got["owner"], dirty=got["dirty"], line_valid=1,
+                          line=got["line"])
+    read_rsp = await bench.answer(read)
+    parity_rsp = await bench.answer(parity)
+    install_rsp = await bench.answer(install)
+    bench.err_busy_rate = 0.0
+    await bench.run(50)
+    check(read_rsp["ok"] and read_rsp["present"] and read_rsp["uncorrectable"], f"extract of line {first}: {read_rsp}")
+    check(not parity_rsp["ok"] and parity_rsp["quarantined"], f"extract of line {second}: {parity_rsp}")
+    check(install_rsp["ok"] and install_rsp.get("channel") == 2, f"install of line {placed}: {install_rsp}")
+    check(pushes["three"] == 1, f"three events in one cycle {pushes['three']} times, at most {pushes['most']}")
+    logged = sorted((cause, address) for _, cause, address in bench.errors_seen[seen:])
+    expected = sorted([(ERR_ECC, lines[0]), (ERR_TAG_PARITY, lines[1]), (ERR_TAG_PARITY, lines[2])])
+    check(logged == expected, f"logged {logged}, expected {expected}")
+    rsp = await bench.op(EOP_INSTALL, frame_page, first, way=read_rsp["way"], dirty=1, poison=1,
+                         line_valid=1, line=read_rsp["line"])
+    check(rsp["ok"], f"install of line {first}: {rsp}")
+    bench.reserved.discard((bench.frame_set(frame_page, first), read_rsp["way"]))
+    await set_lock(bench, 0, valid=0)
+    await bench.drain()

@@ -116,6 +116,10 @@ class BankModel:
         self.evicted = []
         self.replays = []
         self.pending = []
+        self.pending2 = []
+        self.answers2 = 0
+        self.both_answers = 0
+        self.both_issues = 0
         self.busy_cycles = 0
         self.busy_lines = {}
         self.busy_history = []
@@ -335,14 +339,37 @@ class BankModel:
                  "line_valid", "line", "flit")
         return {name: int(self.sig(f"eop_{name}").value) for name in names}
 
-    def drive(self, cycle, eop_ready_rate):
+    def sample_op2(self):
+        """An operation of the second port, which carries installs only."""
+        names = ("id", "set", "way", "addr", "cpn", "sharers", "owner", "dirty", "poison",
+                 "record_valid", "record_kind", "record_core", "record_txn", "line_valid", "line")
+        op = {name: int(self.sig(f"eop2_{name}").value) for name in names}
+        op.update(kind=EOP_INSTALL, tag=frame_tag(op["cpn"]), install_addr=op["addr"], flit=0)
+        return op
+
+    def drive(self, cycle, eop_ready_rate, eop2_ready_rate=None):
         self.sig("eop_ready").value = int(self.rng.random() < eop_ready_rate)
+        rate2 = eop_ready_rate if eop2_ready_rate is None else eop2_ready_rate
+        self.sig("eop2_ready").value = int(self.rng.random() < rate2)
+        due2 = [p for p in self.pending2 if p[0] <= cycle]
+        if due2:
+            due2.sort(key=lambda p: (p[0], p[1]))
+            rsp = due2[0][2]
+            self.pending2.remove(due2[0])
+            self.sig("eop2_rsp_valid").value = 1
+            self.quiet = 0
+            self.answers2 += 1
+            for name in ("kind", "id", "retry", "ok", "way", "quarantined"):
+                self.sig(f"eop2_rsp_{name}").value = rsp[name]
+        else:
+            self.sig("eop2_rsp_valid").value = 0
         due = [p for p in self.pending if p[0] <= cycle]
         if due:
             due.sort(key=lambda p: (p[0], p[1]))
             rsp = due[0][2]
             self.pending.remove(due[0])
             self.sig("eop_rsp_valid").value = 1
+            self.both_answers += int(bool(due2))
             self.quiet = 0
             for name, value in rsp.items():
                 self.sig(f"eop_rsp_{name}").value = value
@@ -409,21 +436,29 @@ class BankModel:
         self.sig("store_empty").value = int(self.tracker_reserved == 0 and self.store_hold == 0)
 
     def after_edge(self, cycle, sampled, avoid_tags):
-        if sampled["eop_valid"] and sampled["eop_ready"]:
+        first = sampled["eop_valid"] and sampled["eop_ready"]
+        second = sampled["eop2_valid"] and sampled["eop2_ready"]
+        self.both_issues += int(first and second)
+        if first:
             rsp = self.take(sampled["op"], avoid_tags)
             self.pending.append((cycle + self.rng.randrange(2, 8), self.ops, rsp))
+        if second:
+            rsp = self.take(sampled["op2"], avoid_tags)
+            self.pending2.append((cycle + self.rng.randrange(2, 8), self.ops, rsp))
 
 
 class SwapBench:
     """Drives the swap commands that zl2_mig would send and checks the result
     against the contents that the two frames held before the swap."""
 
-    def __init__(self, dut, seed, retry_rate=0.1, link_rate=0.8, eop_ready_rate=0.8):
+    def __init__(self, dut, seed, retry_rate=0.1, link_rate=0.8, eop_ready_rate=0.8,
+                 eop2_ready_rate=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.retry_rate = retry_rate
         self.link_rate = link_rate
         self.eop_ready_rate = eop_ready_rate
+        self.eop2_ready_rate = eop2_ready_rate
         self.banks = {"a": BankModel(dut, "a", PARAMS["BANK_A"], self.rng, retry_rate),
                       "b": BankModel(dut, "b", PARAMS["BANK_B"], self.rng, retry_rate)}
         self.cycle = 0
@@ -436,6 +471,7 @@ class SwapBench:
         self.rsv_focus = {"a": [], "b": []}
         self.rsv_checks = {"a": 0, "b": 0}
         self.active_op = {"a": None, "b": None}
+        self.samplers = []
 
     # Setup
     def idle_inputs(self):
@@ -445,13 +481,15 @@ class SwapBench:
                          "xf_cmd_partner_ep", "xf_cmd_page_out", "xf_cmd_page_in",
                          "xf_cmd_vector", "xf_cmd_count", "xf_cmd_empty", "link_ready", "eop_ready",
                          "eop_rsp_valid", "lock_busy", "lock_records", "park_valid",
-                         "park_flit", "rsv_set"):
+                         "park_flit", "rsv_set", "eop2_ready", "eop2_rsp_valid"):
                 getattr(dut, f"{side}_{name}").value = 0
             getattr(dut, f"{side}_store_empty").value = 1
             for name in ("kind", "id", "retry", "ok", "present", "way", "sharers", "owner",
                          "dirty", "poison", "uncorrectable", "quarantined", "record_valid",
                          "record_kind", "record_core", "record_txn", "line", "flit"):
                 getattr(dut, f"{side}_eop_rsp_{name}").value = 0
+            for name in ("kind", "id", "retry", "ok", "way", "quarantined"):
+                getattr(dut, f"{side}_eop2_rsp_{name}").value = 0
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -461,7 +499,7 @@ class SwapBench:
             await RisingEdge(dut.clk)
             await Timer(1, unit="ns")
             for side in "ab":
-                for name in ("xf_cmd_ready", "eop_valid", "link_valid", "park_ready",
+                for name in ("xf_cmd_ready", "eop_valid", "eop2_valid", "link_valid", "park_ready",
                              "xf_done_valid"):
                     assert int(getattr(dut, f"{side}_{name}").value) == 0, \
                         f"{side}_{name} high in reset"
@@ -510,7 +548,7 @@ class SwapBench:
         dut = self.dut
         rng = self.rng
         for side, bank in self.banks.items():
-            bank.drive(self.cycle, self.eop_ready_rate)
+            bank.drive(self.cycle, self.eop_ready_rate, self.eop2_ready_rate)
             command = self.commands[side]
             getattr(dut, f"{side}_xf_cmd_valid").value = int(command is not None)
             if command is not None:
@@ -529,12 +567,15 @@ class SwapBench:
 
     def sample(self):
         dut = self.dut
+        for sampler in self.samplers:
+            sampler()
         result = {}
         for side, bank in self.banks.items():
             def get(name):
                 return int(getattr(dut, f"{side}_{name}").value)
             result[side] = dict(
                 eop_valid=get("eop_valid"), eop_ready=get("eop_ready"), op=bank.sample_op(),
+                eop2_valid=get("eop2_valid"), eop2_ready=get("eop2_ready"), op2=bank.sample_op2(),
                 cmd_valid=get("xf_cmd_valid"), cmd_ready=get("xf_cmd_ready"),
                 done_valid=get("xf_done_valid"), done_ok=get("xf_done_ok"),
                 done_vector=get("xf_done_vector"), done_count=get("xf_done_count"),
@@ -546,7 +587,8 @@ class SwapBench:
         for side, bank in self.banks.items():
             s = sampled[side]
             # reservations seen at the port match the model's once answers have settled
-            if not (bank.pending or bank.quiet < 2 or s["eop_valid"]):
+            if not (bank.pending or bank.pending2 or bank.quiet < 2 or s["eop_valid"]
+                    or s["eop2_valid"]):
                 self.check_reserved(side, bank, s)
             bank.after_edge(self.cycle, s, self.avoid_tags)
             if s["cmd_valid"] and s["cmd_ready"]:

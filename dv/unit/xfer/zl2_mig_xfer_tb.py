@@ -505,6 +505,52 @@ async def swap_one_bank_under_backpressure(dut):
     assert stream_ops[EOP_EXCHANGE] == LINES, stream_ops
 
 
+def port_monitor(bench, side="a"):
+    """Count cycles in which the mover issues on both ports, takes an answer on both channels,
+    frees two window slots and puts two retries into its queues."""
+    unit = getattr(bench.dut, f"u_{side}")
+    counts = Counter()
+
+    def sample():
+        counts["both_issues"] += int(unit.eop_valid.value) & int(unit.eop_ready.value) \
+            & int(unit.eop2_valid.value) & int(unit.eop2_ready.value)
+        counts["both_answers"] += int(unit.eop_rsp_valid.value) & int(unit.eop2_rsp_valid.value)
+        counts["two_freed"] += int(unit.u_window.free2_now.value)
+        counts["two_retries"] += int(unit.retry_push.value) & int(unit.retry2_push.value)
+        counts["second_port"] += int(unit.eop2_valid.value)
+
+    bench.samplers.append(sample)
+    return counts
+
+
+@cocotb.test()
+async def swap_one_bank_two_ports(dut):
+    """A one-bank swap with both engine ports: the install at the window head goes on the
+    second port beside the first port's operation, answers come back on both channels in
+    one cycle, and the window frees two slots and the retry queues take two entries a cycle."""
+    bench = await start(dut, retry_rate=0.3, eop_ready_rate=0.9, eop2_ready_rate=0.9)
+    counts = port_monitor(bench)
+    for _ in range(2):
+        stream_ops, moving_out, _ = await one_bank_swap(bench)
+        assert stream_ops[EOP_EXCHANGE] == LINES, stream_ops
+        assert stream_ops[EOP_INSTALL] >= len(moving_out), (stream_ops, len(moving_out))
+        await bench.reset()
+    cocotb.log.info(f"two ports: {dict(counts)}")
+    for name in ("both_issues", "both_answers", "two_freed", "two_retries"):
+        assert counts[name] > 0, f"no cycle with {name.replace('_', ' ')}: {dict(counts)}"
+
+
+@cocotb.test()
+async def swap_one_bank_second_port_never_ready(dut):
+    """The first port is always ready and the second never, as with an engine queue kept
+    one entry short of full: every install at the window head goes on the first port."""
+    bench = await start(dut, eop_ready_rate=1.0, eop2_ready_rate=0.0)
+    counts = port_monitor(bench)
+    stream_ops, moving_out, _ = await one_bank_swap(bench)
+    assert stream_ops[EOP_INSTALL] == len(moving_out), (stream_ops, len(moving_out))
+    assert counts["second_port"] == 0, f"the mover offered on the second port: {dict(counts)}"
+
+
 @cocotb.test()
 async def swap_one_bank_quarantine_and_late_line(dut):
     """A quarantined partner set and a late partner line take the own line out

@@ -41,6 +41,14 @@ module zl2_mig_xfer_tb #(
     a_eop_rsp_record_txn,
     a_eop_rsp_line,
     a_eop_rsp_flit,
+    a_eop2_ready,
+    a_eop2_rsp_valid,
+    a_eop2_rsp_kind,
+    a_eop2_rsp_id,
+    a_eop2_rsp_retry,
+    a_eop2_rsp_ok,
+    a_eop2_rsp_way,
+    a_eop2_rsp_quarantined,
     a_lock_busy,
     a_lock_records,
     a_store_empty,
@@ -73,6 +81,22 @@ module zl2_mig_xfer_tb #(
     a_eop_line_valid,
     a_eop_line,
     a_eop_flit,
+    a_eop2_valid,
+    a_eop2_id,
+    a_eop2_set,
+    a_eop2_way,
+    a_eop2_addr,
+    a_eop2_cpn,
+    a_eop2_sharers,
+    a_eop2_owner,
+    a_eop2_dirty,
+    a_eop2_poison,
+    a_eop2_record_valid,
+    a_eop2_record_kind,
+    a_eop2_record_core,
+    a_eop2_record_txn,
+    a_eop2_line_valid,
+    a_eop2_line,
     a_lock_valid,
     a_lock_frame,
     a_park_ready,
@@ -109,6 +133,14 @@ module zl2_mig_xfer_tb #(
     b_eop_rsp_record_txn,
     b_eop_rsp_line,
     b_eop_rsp_flit,
+    b_eop2_ready,
+    b_eop2_rsp_valid,
+    b_eop2_rsp_kind,
+    b_eop2_rsp_id,
+    b_eop2_rsp_retry,
+    b_eop2_rsp_ok,
+    b_eop2_rsp_way,
+    b_eop2_rsp_quarantined,
     b_lock_busy,
     b_lock_records,
     b_store_empty,
@@ -141,6 +173,22 @@ module zl2_mig_xfer_tb #(
     b_eop_line_valid,
     b_eop_line,
     b_eop_flit,
+    b_eop2_valid,
+    b_eop2_id,
+    b_eop2_set,
+    b_eop2_way,
+    b_eop2_addr,
+    b_eop2_cpn,
+    b_eop2_sharers,
+    b_eop2_owner,
+    b_eop2_dirty,
+    b_eop2_poison,
+    b_eop2_record_valid,
+    b_eop2_record_kind,
+    b_eop2_record_core,
+    b_eop2_record_txn,
+    b_eop2_line_valid,
+    b_eop2_line,
     b_lock_valid,
     b_lock_frame,
     b_park_ready,
@@ -183,6 +231,30 @@ module zl2_mig_xfer_tb #(
   input [TXN_W-1:0] a_eop_rsp_record_txn;
   input [LINE_BITS-1:0] a_eop_rsp_line;
   input [CF_W-1:0] a_eop_rsp_flit;
+  input a_eop2_ready;
+  input a_eop2_rsp_valid;
+  input [EOP_KIND_W-1:0] a_eop2_rsp_kind;
+  input [EOP_ID_W-1:0] a_eop2_rsp_id;
+  input a_eop2_rsp_retry;
+  input a_eop2_rsp_ok;
+  input [WAY_W-1:0] a_eop2_rsp_way;
+  input a_eop2_rsp_quarantined;
+  output a_eop2_valid;
+  output [EOP_ID_W-1:0] a_eop2_id;
+  output [SET_W-1:0] a_eop2_set;
+  output [WAY_W-1:0] a_eop2_way;
+  output [LINE_ADDR_W-1:0] a_eop2_addr;
+  output [CPN_W-1:0] a_eop2_cpn;
+  output [NUM_CORES-1:0] a_eop2_sharers;
+  output a_eop2_owner;
+  output a_eop2_dirty;
+  output a_eop2_poison;
+  output a_eop2_record_valid;
+  output [REQ_KIND_W-1:0] a_eop2_record_kind;
+  output [CORE_W-1:0] a_eop2_record_core;
+  output [TXN_W-1:0] a_eop2_record_txn;
+  output a_eop2_line_valid;
+  output [LINE_BITS-1:0] a_eop2_line;
   input [2-1:0] a_lock_busy;
   input [2*LOCK_RECORDS_W-1:0] a_lock_records;
   input a_store_empty;
@@ -251,6 +323,30 @@ module zl2_mig_xfer_tb #(
   input [TXN_W-1:0] b_eop_rsp_record_txn;
   input [LINE_BITS-1:0] b_eop_rsp_line;
   input [CF_W-1:0] b_eop_rsp_flit;
+  input b_eop2_ready;
+  input b_eop2_rsp_valid;
+  input [EOP_KIND_W-1:0] b_eop2_rsp_kind;
+  input [EOP_ID_W-1:0] b_eop2_rsp_id;
+  input b_eop2_rsp_retry;
+  input b_eop2_rsp_ok;
+  input [WAY_W-1:0] b_eop2_rsp_way;
+  input b_eop2_rsp_quarantined;
+  output b_eop2_valid;
+  output [EOP_ID_W-1:0] b_eop2_id;
+  output [SET_W-1:0] b_eop2_set;
+  output [WAY_W-1:0] b_eop2_way;
+  output [LINE_ADDR_W-1:0] b_eop2_addr;
+  output [CPN_W-1:0] b_eop2_cpn;
+  output [NUM_CORES-1:0] b_eop2_sharers;
+  output b_eop2_owner;
+  output b_eop2_dirty;
+  output b_eop2_poison;
+  output b_eop2_record_valid;
+  output [REQ_KIND_W-1:0] b_eop2_record_kind;
+  output [CORE_W-1:0] b_eop2_record_core;
+  output [TXN_W-1:0] b_eop2_record_txn;
+  output b_eop2_line_valid;
+  output [LINE_BITS-1:0] b_eop2_line;
   input [2-1:0] b_lock_busy;
   input [2*LOCK_RECORDS_W-1:0] b_lock_records;
   input b_store_empty;
@@ -418,6 +514,30 @@ module zl2_mig_xfer_tb #(
       .eop_line_valid(a_eop_line_valid),
       .eop_line(a_eop_line),
       .eop_flit(a_eop_flit),
+      .eop2_ready(a_eop2_ready),
+      .eop2_rsp_valid(a_eop2_rsp_valid),
+      .eop2_rsp_kind(a_eop2_rsp_kind),
+      .eop2_rsp_id(a_eop2_rsp_id),
+      .eop2_rsp_retry(a_eop2_rsp_retry),
+      .eop2_rsp_ok(a_eop2_rsp_ok),
+      .eop2_rsp_way(a_eop2_rsp_way),
+      .eop2_rsp_quarantined(a_eop2_rsp_quarantined),
+      .eop2_valid(a_eop2_valid),
+      .eop2_id(a_eop2_id),
+      .eop2_set(a_eop2_set),
+      .eop2_way(a_eop2_way),
+      .eop2_addr(a_eop2_addr),
+      .eop2_cpn(a_eop2_cpn),
+      .eop2_sharers(a_eop2_sharers),
+      .eop2_owner(a_eop2_owner),
+      .eop2_dirty(a_eop2_dirty),
+      .eop2_poison(a_eop2_poison),
+      .eop2_record_valid(a_eop2_record_valid),
+      .eop2_record_kind(a_eop2_record_kind),
+      .eop2_record_core(a_eop2_record_core),
+      .eop2_record_txn(a_eop2_record_txn),
+      .eop2_line_valid(a_eop2_line_valid),
+      .eop2_line(a_eop2_line),
       .lock_valid(a_lock_valid),
       .lock_frame(a_lock_frame),
       .park_ready(a_park_ready),
@@ -500,6 +620,30 @@ module zl2_mig_xfer_tb #(
       .eop_line_valid(b_eop_line_valid),
       .eop_line(b_eop_line),
       .eop_flit(b_eop_flit),
+      .eop2_ready(b_eop2_ready),
+      .eop2_rsp_valid(b_eop2_rsp_valid),
+      .eop2_rsp_kind(b_eop2_rsp_kind),
+      .eop2_rsp_id(b_eop2_rsp_id),
+      .eop2_rsp_retry(b_eop2_rsp_retry),
+      .eop2_rsp_ok(b_eop2_rsp_ok),
+      .eop2_rsp_way(b_eop2_rsp_way),
+      .eop2_rsp_quarantined(b_eop2_rsp_quarantined),
+      .eop2_valid(b_eop2_valid),
+      .eop2_id(b_eop2_id),
+      .eop2_set(b_eop2_set),
+      .eop2_way(b_eop2_way),
+      .eop2_addr(b_eop2_addr),
+      .eop2_cpn(b_eop2_cpn),
+      .eop2_sharers(b_eop2_sharers),
+      .eop2_owner(b_eop2_owner),
+      .eop2_dirty(b_eop2_dirty),
+      .eop2_poison(b_eop2_poison),
+      .eop2_record_valid(b_eop2_record_valid),
+      .eop2_record_kind(b_eop2_record_kind),
+      .eop2_record_core(b_eop2_record_core),
+      .eop2_record_txn(b_eop2_record_txn),
+      .eop2_line_valid(b_eop2_line_valid),
+      .eop2_line(b_eop2_line),
       .lock_valid(b_lock_valid),
       .lock_frame(b_lock_frame),
       .park_ready(b_park_ready),
