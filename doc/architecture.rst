@@ -460,11 +460,12 @@ next entry to pass a cycle ahead into a candidate register. The candidate
 is offered while its entry still wants to pass (for a merged request, while
 the line's tracker entry waits for the handoff), and a new one is chosen in
 the cycle it is taken or drops out. A landed fill therefore reaches stage A
-one cycle after it could be picked. Engine operations wait in a four-entry queue in
-zl2_tagdir_engine, whose ready to the mover depends on its free entries
-only, so the mover loads its next operation without waiting for the pick.
-The queue keeps its entries in fixed places with an age order, so lane E can
-take any entry and not only the oldest.
+one cycle after it could be picked. Engine operations wait in a six-entry
+queue in zl2_tagdir_engine, which takes a push from each of the mover's two
+ports in a cycle. Its two readies depend on its free entries only, so the
+mover loads its next operations without waiting for the pick. The queue
+keeps its entries in fixed places with an age order, so lane E can take any
+entry and not only the oldest.
 
 Waiting requests
 ~~~~~~~~~~~~~~~~
@@ -535,19 +536,19 @@ operation fits when all of these hold:
 
 * its tag sub-bank differs from that of the lane-D pick,
 * its data sub-bank is not written at D by the operation of either lane now
-  at stage B,
+  at stage B, and is that of no demand source offered in the cycle,
 * it needs a shared port (below) only when lane D picks nothing,
 * lane D picks no replay in the same cycle,
 * the write buffer has room for three more writes behind those in flight,
 * the lane-E holding register is empty and no repair pass waits,
-* no demand source was held back in this cycle by a lane-E write at B.
+* no demand source was held back in this cycle by an engine write at B.
 
 Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
 cycle are always in different sets. EOP_REPLAY is demand and only goes down
 lane D, and lane E picks nothing beside a replay, so the two lanes never
-answer the mover in the same cycle. Engine operations other than replays
-never take lane D in this version (Installs in lane D gives the planned
-exception). A replay takes a cycle in which no ingress slot is
+answer the mover on one channel in the same cycle. Other engine operations
+take lane D only as installs in a cycle without demand (Installs in lane
+D). A replay takes a cycle in which no ingress slot is
 ready, or goes ahead of a ready slot once it has waited REPLAY_WAIT_MAX
 (4) cycles, and that wait starts over at every replay. A burst of 16
 replays after an unlock therefore costs a request in an ingress slot at
@@ -622,10 +623,9 @@ Installs in lane D
 ~~~~~~~~~~~~~~~~~~
 
 A one-bank swap needs three engine operations per line index, and a single
-engine port cannot issue them fast enough (Budgets). We therefore let lane
-D run an engine install in a cycle that demand does not want, and let the
-mover issue an install beside its other operation. The RTL does not have
-either yet, so the figures measured in Budgets are without them.
+engine port cannot issue them fast enough (Budgets). Lane D therefore runs an
+engine install in a cycle that demand does not want, and the mover issues an
+install beside its other operation.
 
 In a cycle in which stage A is open and no demand source is offered at all
 (no repair, tracker pass, fill candidate, replay at the front of the engine
@@ -639,7 +639,9 @@ data sub-bank, the write buffer has room for three, the holding register is
 empty and no repair pass waits. Lane E then takes its choice for the
 install's sub-bank, exactly as beside a demand pick in that sub-bank, so the
 two engine picks of a cycle are in different sub-banks and different line
-indexes, and every cycle without demand takes the oldest ready entry.
+indexes, and every cycle without demand takes the oldest ready entry. Like
+the demand sub-bank, the install's selects lane E's choice without the room
+checks.
 
 For example, with an extraction at index 4 and an install at index 9 queued
 and no demand offered, the install goes down lane D and the extraction down
@@ -651,26 +653,29 @@ idle cycles that such operations wait for, or a frame with a record open for
 the whole stream would need about twice as many idle cycles.
 
 Both engine picks also leave out the data sub-bank of every demand source
-that is offered and not picked in the cycle. Without that, a source that
-lost lane D to a higher one could meet a new engine write at B in the next
-cycle and wait a second cycle.
+that is offered, picked or not. Without that, a source that lost lane D to a
+higher one could meet a new engine write at B in the next cycle and wait a
+second cycle.
 
 Only installs take lane D. An install answers no line, so the mover's
 outgoing queue and receive window still take at most one line a cycle. It
 reads no data, so lane D's corrector keeps serving demand alone. And one
 operation in three of a one-bank swap is an install.
 
-An install in lane D uses lane D's tag read port, its place in the write
-buffer and its data write port at D, and lane D's demand stage registers
-carry nothing in that slot. It is decided at C by a second instance of the
-lane-E decision, built for EOP_INSTALL only, with its own set word and
-victim decode. At C it is lane D's operation, so it owns the tracker command
-port (for a carried record) and the eviction allocation port (for a line
-without a place). Lane E's operations that need those ports still wait for
-a cycle in which lane D picks nothing at all, so a port never has two
+zl2_tagdir_install carries an install in lane D from B to F. It uses lane
+D's tag read port, its place in the write buffer and its data write port at
+D, and lane D's demand stage registers carry nothing in that slot. It is
+decided at C by a second zl2_tagdir_engine_decide with the kind tied to
+EOP_INSTALL, with its own set word and victim decode (a second
+zl2_tagdir_lane). At C it is lane D's operation, so it owns the tracker
+command port (for a carried record) and the eviction allocation port (for a
+line without a place). Lane E's operations that need those ports still wait
+for a cycle in which lane D picks nothing at all, so a port never has two
 users. LANE_E_EV_QUOTA and LANE_E_TRK_QUOTA count the engine's entries from
-both lanes. The answer leaves at F on a second answer channel that carries
-only the kind, id, retry, ok, way and quarantined fields. A replay is a
+both lanes. The answer leaves at F on the second answer channel
+(``eop2_rsp_*``), which carries only the kind, id, retry, ok, way and
+quarantined fields. The lane chooses the channel and not the port, so an
+install from either port may be answered on either channel. A replay is a
 demand source, so it never runs beside an install in lane D, and the first
 channel keeps one answer a cycle.
 
@@ -688,19 +693,21 @@ mask its data sub-bank. A demand source that an engine write at B holds back
 stops both engine picks, and it is offered, so demand still waits at most
 one cycle.
 
-The mover issues up to two operations a cycle. Its second port carries only
-the install at the head of the window, beside whatever the first port
-issues (an extraction, an exchange, a retry or a tracker reservation).
-Window slots still leave in sequence order, and an exchange at the head
-still goes on the first port. When the second port is not ready, the install
-at the head goes on the first port, so a queue kept one entry short of full
-by the first port cannot shut installs out. The engine queue grows to six
-entries and takes a push on each port in a cycle, with the first port's
-entry counted as older. The first port is ready with one free entry and the
-second with two, both from the registered valid bits. The mover takes an
-answer on each channel in a cycle, its window frees up to two slots and
-returns up to two credits a cycle, and its retry queue takes two entries a
-cycle.
+The mover issues up to two operations a cycle. Its second port
+(``eop2_*``) carries only the install at the head of the window, beside
+whatever the first port issues (an extraction, an exchange, a retry or a
+tracker reservation). Window slots still leave in sequence order, and an
+exchange at the head still goes on the first port. The second port loads
+only while the engine's second ready is high, and not in a cycle in which
+the first port reads the window for a retry, because the window RAM has one
+read port. Otherwise the install at the head goes on the first port, so a
+queue kept one entry short of full by the first port cannot shut installs
+out. The engine queue takes a push on each port in a cycle, with the first
+port's entry counted as older. The first port is ready with one free entry
+and the second with two, both from the registered valid bits. The mover
+takes an answer on each channel in a cycle, its window frees up to two slots
+and returns up to two credits a cycle, and each channel has its own retry
+queue, of which the first channel's is served first.
 
 Shared structures
 ~~~~~~~~~~~~~~~~~
@@ -802,11 +809,11 @@ is never a way that lane E holds.
 An install in lane D is lane D's writer at C, never beside a demand write,
 so the bypass still has two writers. Its way is held from victim choice in
 both lanes from D to one cycle after F, as for a lane-E install, and the
-held ways of the two engine decisions are ORed. The checker must then also
-assert that an install enters lane D only in a cycle without an offered
+held ways of the two engine decisions are ORed. zl2_tagdir_checker also
+asserts that an install enters lane D only in a cycle without an offered
 demand source, that only one operation owns the tracker command and
-eviction allocation ports at C, and that at most one answer carries a line
-in a cycle.
+eviction allocation ports at C, and that the second channel answers only
+installs, which carry no line.
 
 Stage C timing
 ~~~~~~~~~~~~~~
@@ -850,14 +857,15 @@ Lane-E errors and answers
 
 An extraction has invalidated its line by the time its data reaches F, so a
 lane-E answer is never retried after C. The answer leaves at F on the
-engine port, which only one lane uses in a cycle. An error event of a
-lane-E operation (an uncorrectable data error or a tag parity error) goes
-into the lane-E holding register in zl2_tagdir_lane, which has six entries,
-one for each lane-E operation that can be past stage A. The oldest entry
+first answer channel, which only one lane uses in a cycle. An error event of
+a lane-E operation (an uncorrectable data error or a tag parity error) goes
+into the lane-E holding register in zl2_tagdir_lane, which has nine entries,
+one for each lane-E operation that can be past stage A and three for
+installs in lane D (Installs in lane D). The oldest entry
 goes to the bank's error port in a cycle in which no demand event, remap
 event or busy log takes it, so events are delayed but never dropped. Lane E
-picks only while the register is empty, so its operations at B to F and the
-new pick never bring more than six events.
+picks only while the register is empty, so its operations at B to F, the
+new pick and the installs in lane D never bring more than nine events.
 
 A line that is already poisoned is not a new error. It was logged when it
 was poisoned, and the poison bit it carries is the record of that. An
@@ -895,9 +903,10 @@ column are the only ones that cross its boundary.
      - the same lookups in, ``maint_*`` out, of which zl2_tagdir_decide
        passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
-     - engine operations: their four-entry queue and its oldest-fit pick,
-       the replay stages beside lane D, the lane-E stage registers B and C,
-       and the shared-port and quota retries
+     - engine operations: their six-entry queue with a push from each port,
+       its oldest-fit pick and the pick of an install in lane D, the replay
+       stages beside lane D, the lane-E stage registers B and C, and the
+       shared-port and quota retries
      - ``eop_*`` port, ``eng_*`` and ``le_*`` to the scheduler, the
        commit and the arrays
    * - zl2_tagdir_lane
@@ -915,6 +924,11 @@ column are the only ones that cross its boundary.
        mover's table shows them
      - C outcome and ``dec_*`` in, ``eop_rsp_*``, ``le_wr_*``,
        ``le_ev_data_*``, ``fix_*`` and ``held_ways`` out
+   * - zl2_tagdir_install
+     - an install in lane D from B to F, with its own set word, victim
+       decode, decision and answer stages, inside zl2_tagdir_engine
+     - the entry's B fields and lane D's tag word in, ``ld_*`` ports of lane
+       D and ``eop2_rsp_*`` out
    * - zl2_tagdir_pipe
      - stage C commit of both lanes: tag writes, quarantine, tracker,
        eviction and queue pushes, slot and fill outcomes
@@ -1224,8 +1238,9 @@ command at a time (doc/messages.rst, Migration unit ports), and it reaches the
 cache only through engine operations, which the tag pipeline runs in lane E
 beside demand (Bank pipeline) and answers once each. An answer may come back
 in any order, and an operation that the pipeline cannot finish is answered
-with retry and offered again. The mover issues at most one operation a cycle
-and keeps at most eight outstanding, taken from several line indexes, so an
+with retry and offered again. The mover issues up to two operations a cycle,
+the second only an install (Installs in lane D), and keeps at most 16
+outstanding, taken from several line indexes, so an
 operation that waits for a busy sub-bank does not stop the stream. Demand
 never waits for the mover and the mover never throttles itself for demand,
 so the port has no demand-wait signal.
@@ -1254,7 +1269,7 @@ tracker entries.
        ``present``, ``rsv_ways`` out
    * - zl2_mig_xfer_eop
      - engine operation register, built from the chosen source, and the
-       window line held while the operation waits
+       window line held while the operation waits, one for each port
      - source strobes and fields in, ``eop_*`` out
    * - zl2_mig_window
      - receive window, slots in sequence order, credits owed to the sender

@@ -588,10 +588,9 @@ description of the change.
        at about 333 cycles at the test load, because the engine port still
        takes one operation a cycle.
      - requirement missed
-     - Open. The second engine operation a cycle is designed as installs
-       in lane D with a second mover port (doc/architecture.rst, Installs
-       in lane D, reviewed below as D1 to D5) and is not built. The lock
-       of two full frames takes 276 cycles at 4 banks without it.
+     - The second engine operation a cycle is built as installs in lane D
+       with a second mover port (doc/architecture.rst, Installs in lane D,
+       reviewed below as D1 to D5).
      - top test_mig_latency, one_bank_sixteen_parked and
        one_bank_full_frames at 4 banks (strict expected failures)
    * - E3
@@ -701,9 +700,8 @@ Installs in lane D
 
 The design that lets lane D take an engine install in a cycle without
 demand and gives the mover a second port (doc/architecture.rst, Installs in
-lane D) was reviewed from the requirements and a description of the change.
-The RTL is not built yet, so each case below is in the test plan and is
-run once the design is in the RTL.
+lane D) was reviewed from the requirements and a description of the change,
+before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -728,8 +726,8 @@ run once the design is in the RTL.
        the install must be the oldest entry or lie in another sub-bank.
      - model check equeue_lanes (a cycle without demand takes the oldest
        entry) and its plan cases equeue_lanes_ports_plan and
-       equeue_lanes_sub_plan, which fail it; bank bench, an extraction that
-       closes a record queued ahead of ready installs (planned)
+       equeue_lanes_sub_plan, which fail it; tag block bench,
+       lanes_install_sub_bank_and_ports
    * - D2
      - Engine writes at B in two sub-banks mask a fill and an ingress slot.
        The slot then loses lane D to the fill and meets lane E's next write
@@ -738,8 +736,8 @@ run once the design is in the RTL.
      - requirement missed
      - Both engine picks leave out the data sub-bank of every demand
        source that is offered and not picked in the cycle.
-     - bank bench, the sequence of the case with a check that the slot
-       waits at most one cycle (planned)
+     - the property a_offered_no_engine_write of zl2_tagdir_checker, in
+       every tag block and bank bench run
    * - D3
      - The homing swap's stream of about 80 cycles does not follow from the
        rates, because lane D can take at most 0.4 installs a cycle. It is
@@ -766,8 +764,7 @@ run once the design is in the RTL.
      - none on its own
      - The install at the window head goes on the first port when the
        second is not ready.
-     - line mover bench, a queue kept one entry short of full with an
-       install at the window head (planned)
+     - line mover bench, swap_one_bank_second_port_never_ready
 
 Stream from the lock
 --------------------

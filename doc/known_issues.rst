@@ -32,10 +32,12 @@ Features not built or not working
        delays, so the swap bound of 260 cycles is not proved for every
        schedule.
    * - installs in lane D and a second mover port
-     - Specified (doc/architecture.rst, Installs in lane D) and reviewed
-       (doc/design_review.rst, D1 to D5), but not built. Every engine
-       operation but a replay still goes through lane E, one a cycle, so a
-       one-bank swap of two full frames needs 192 picks of one port.
+     - Built, but not synthesized or laid out. The pick of an install in
+       lane D and the demand sub-banks that both engine picks leave out
+       (doc/architecture.rst, Installs in lane D) both sit in front of lane
+       E's tag read address, and their timing has not been measured. The
+       second port waits in a cycle in which the first port retries a
+       window operation, because the window RAM has one read port.
    * - bank units without a layout
      - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
        have no ``make pnr`` result, remap's layout was stopped in detail
@@ -364,11 +366,6 @@ Weaknesses found
        the one-bank swaps past 300 cycles (D4 in doc/design_review.rst), and
        only replaying a parked request once its own line has moved would
        bound it.
-   * - two lost cycles in one pass
-     - Engine writes at B in two data sub-banks can mask a fill and an
-       ingress slot in one cycle, and the slot, after losing lane D to the
-       fill, can meet the next lane-E write at B, so it waits two cycles in
-       one pass (D2). The fix adds to lane E's tag read path and is not made.
    * - look port before the drain ends
      - An extraction of a frame that has not drained needs the tracker's one
        look port, which lane E has only in a cycle without a lane-D pick.

@@ -1220,7 +1220,9 @@ back only legal words while it is written only legal ones, and that its
 ready signal is low after reset and never falls. The pipe task shows that
 zl2_tagdir_pipe, with its stage B bypass, its engine queue and both lanes,
 writes only legal words while it reads legal ones and while the ready signal
-behaves so, and that it reads and writes only once the array is ready. Each
+behaves so, and that it reads and writes only once the array is ready. Its
+harness offers nothing on the second engine port, but installs from the
+first port still take lane D and answer on the second channel. Each
 of the array and pipe tasks assumes only what the other proves about
 earlier cycles. The decide and array tasks are proved without a bound and
 run in ``make formal``. The pipe task is bounded to depth 20, because abc
@@ -2425,7 +2427,7 @@ holding register or repair backlog is busy (le_room low). A queued
 operation that is not offered lost its cycle to the sub-bank of the lane-D
 pick or of a stage B write, or needs the shared ports beside a lane-D pick,
 and is counted as sub-bank or ports. A cycle with nothing queued is put
-down to the mover: eight
+down to the mover: 16
 operations outstanding, a retry waiting, no send credit while its own
 sequence runs, or no line at the head of the receive window. Retry answers
 are counted by operation. The lock time of each bank is split into the

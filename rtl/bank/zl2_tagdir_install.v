@@ -237,8 +237,8 @@ module zl2_tagdir_install #(
   end
 
   wire [SET_W-1:0] b_set = set_of(b_addr, b_cpn);
-  assign c_set = set_of(c_addr_reg, c_cpn_reg);
-  assign c_tag = tag_of(c_cpn_reg);
+  assign c_set   = set_of(c_addr_reg, c_cpn_reg);
+  assign c_tag   = tag_of(c_cpn_reg);
   assign c_valid = c_valid_reg;
 
   // The demand write and lane E's write at C are in different sets, so at

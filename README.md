@@ -49,7 +49,10 @@ Built and tested in this version:
   has two issue lanes: demand, and the line mover's engine operations with
   their own stage registers, corrector, quotas and error holding register.
   Lane E takes the oldest queued engine operation that fits beside the
-  demand pick, and operations of one line index keep their order. Requests
+  demand pick, and operations of one line index keep their order. In a
+  cycle without demand lane D may take an engine install beside it, so the
+  line mover issues the install at the head of its window on a second port
+  and takes answers on two channels. Requests
   to one line pass stage C in the order they reached the bank's slots, and
   requests that wait for a full tracker are served by ticket, so a waiting
   request sees its line granted to others a bounded number of times.
@@ -84,8 +87,7 @@ Bank, cluster and ring-stop numbers come in on ports tied off in zl2_top,
 so every bank, agent and ring stop is one module, as a block hardened once
 and placed at every position would be.
 
-Partly built: formal proofs, layout, and a second engine operation a cycle
-(installs in lane D, specified but not built). Of the four invariants, the
+Partly built: formal proofs and layout. Of the four invariants, the
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
