@@ -2276,12 +2276,15 @@ more at the test load, so the split is part of the plan and not an option.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
 three operations per line index (extraction, exchange, install), 192 for two
-full frames. Through one engine port that alone is 192 cycles, 213 at the
-test load, and the worst drain takes the lock and replay to about 333. With
-installs in lane D and the mover's second port, the 128 extractions and
-exchanges run in lane E at about 0.87 of the cycles and the 64 installs
-mostly beside them in lane D, which has no demand offered in about 40
-percent of cycles at the test load.
+full frames, and a homing swap issues 64 extractions and 64 installs.
+Through one engine port the 192 alone would take 192 cycles, 213 at the test
+load. Installs in lane D take the installs beside the extractions and
+exchanges of lane E, which run in about 0.87 of the cycles, in cycles
+without demand, about 40 percent of the cycles at the test load. x installs
+in lane D over a stream of T cycles give T = (192 - x) / 0.87 with x at most
+0.4 T, about 151 cycles and 59 installs for two full frames, and about 101
+cycles for a homing swap. The worst drain adds about 24 cycles beside the
+stream at the test load.
 
 .. list-table::
    :header-rows: 1
@@ -2292,9 +2295,9 @@ percent of cycles at the test load.
    * - lock settle
      - 8
      - 8
-   * - 192 lane-E operations, with the worst drain beside them
-     - 192
-     - 237
+   * - 192 operations, installs in lane D beside lane E
+     - 128
+     - 175
    * - last install's answer and unlock
      - 8
      - 16
@@ -2302,53 +2305,51 @@ percent of cycles at the test load.
      - 30
      - 50
    * - lock and replay
-     - 238
-     - 311
+     - 174
+     - 249
 
-The one-bank swap of two full frames therefore misses 300 cycles at the
-test load by about 11 cycles with the worst drain, and meets it with a
-drain of about 15 cycles (a request in flight without a remote dirty
-owner). The engine port takes one operation a cycle, and three operations
-per line index is the least that single-set operations allow, so what is
-left of the worst drain (the look port it needs for two thirds of the
-operations) would take a second engine operation a cycle or a per-line
-busy report that needs no lookup. A homing swap issues 64 extractions and
-64 installs. With installs in lane D and the mover's second port (Installs
-in lane D), x installs in lane D over a stream of T cycles give T = (192 -
-x) / 0.87 with x at most 0.4 T, about 151 cycles and 59 installs for two
-full frames, and about 101 cycles for a homing swap.
+Three operations per line index is the least that single-set operations
+allow, and what is left of the worst drain is the look port that it needs
+for two thirds of the operations, which a per-line busy report would not.
 
 A request that was still waiting for its agent's request credits when the
 lock was set parks as well, and its earlier wait adds to these figures. At 4
-banks that wait was up to 77 cycles, which takes both one-bank swaps past
-300 when it meets the worst drain (304 and about 350). Only replaying a
+banks that wait was up to 77 cycles, which takes the one-bank swap of two
+full frames past 300 when it meets the worst drain (about 326). Only
+replaying a
 parked request as soon as its own line has moved, rather than at the
 unlock, would bound it, and the design does not do that.
 
-Without the change the latency tests give these figures at 4 banks of 64
-KiB and the test load (``make test``, test_mig_latency).
+The latency tests give these figures at 4 banks of 64 KiB and the test
+load (``make test``, test_mig_latency). The stream of two full frames took
+185 cycles with 42 of the 64 installs in lane D, against the 151 planned,
+because lane E picked in 0.83 of the cycles with an operation offered and
+the window head was empty in 13 cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - entry
      - lane-E picks
+     - installs in lane D
      - drain
      - stream
      - lock time
      - slowest request to the page
    * - one_bank_sixteen_parked (homing swap)
-     - 128
-     - 18
-     - 157
-     - 191
-     - 314
+     - 92
+     - 36
+     - 10
+     - 115
+     - 139
+     - 263
    * - one_bank_full_frames
-     - 192
-     - 22
-     - 238
-     - 276
-     - 427
+     - 150
+     - 42
+     - 13
+     - 185
+     - 210
+     - 336
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,

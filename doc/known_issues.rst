@@ -67,20 +67,20 @@ Targets
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 250 cycles in swap_latency and
-       274 in r3_sixteen_parked, but in up to 303 in r1_farthest_pair, 316 in
-       the one-bank homing swap and 391 in the one-bank swap of two full
-       frames (``make test``, test_mig_latency). The one-bank swaps are set
-       by the stream through lane E's one port and by requests that waited
-       for credits before the lock, r1_farthest_pair by the window and its
-       credits (doc/architecture.rst, Budgets).
+     - Not met. The page was answered within 258 cycles in swap_latency,
+       286 in r1_farthest_pair, 274 in r3_sixteen_parked and 263 in the
+       one-bank homing swap, but in up to 336 in the one-bank swap of two
+       full frames (``make test``, test_mig_latency). That swap is set by
+       its stream, in which lane D took 42 of the 64 installs, and by
+       requests that waited for credits before the lock (doc/architecture.rst,
+       Budgets).
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 34, 52 and 67 cycles in the
-       two-bank tests and 10 and 9 in the one-bank swaps (``make test``,
-       test_mig_latency), with the pair's banks at 0.40 to 0.47 lane-D picks
+     - Not met. Other pages gained up to 30, 26 and 108 cycles in the
+       two-bank tests and 12 and 10 in the one-bank swaps (``make test``,
+       test_mig_latency), with the pair's banks at 0.41 to 0.47 lane-D picks
        per cycle and a port wait of about one cycle. The largest two-bank
-       gains fall at the destination bank, under the lock (up to 20, 52 and
-       7 cycles) and after the unlock (34, 33 and 67), where the page's own
+       gains fall at the destination bank, under the lock (up to 30, 22 and
+       35 cycles) and after the unlock (29, 26 and 108), where the page's own
        requests now land (Weaknesses, other-page gains include moved
        traffic).
    * - swap bounds on the migration build
@@ -363,7 +363,8 @@ Weaknesses found
    * - requests queued before a lock
      - A request that still waits for its agent's request credits when the
        lock is set parks, and its earlier wait adds to the lock. This takes
-       the one-bank swaps past 300 cycles (D4 in doc/design_review.rst), and
+       the one-bank swap of two full frames past 300 cycles (D4 in
+       doc/design_review.rst), and
        only replaying a parked request once its own line has moved would
        bound it.
    * - look port before the drain ends

@@ -383,7 +383,8 @@ class SwapProbe:
              "eop_rsp_kind", "park_valid", "park_ready", "mover_credits",
              "mover_inflight", "window_head_valid", "mover_seq_running", "mover_retry_valid", "engine_rx_valid",
              "engine_rx_flit", "engine_tx_valid", "engine_tx_ready", "engine_tx_flit", "table_rsp_valid",
-             "pick_replay", "pick_engine", "tag_read", "engine_offer", "engine_room",
+             "pick_repair", "pick_tracker", "pick_fill", "pick_slot", "pick_replay", "pick_engine", "tag_read",
+             "engine_offer", "engine_room",
              "engine_wbuf_room", "demand_held_by_engine", "engine_queue_valid",
              "engine_ev_quota_full", "drained", "drain_tracker", "drain_evict")
     LOST_CAUSES = ("sub_bank_or_ports", "write_buffer", "held_by_demand", "holding_register", "other")
@@ -396,7 +397,8 @@ class SwapProbe:
         self.df_w = len(bank_probes(bench, banks[0], ["mover_tx_flit"])["mover_tx_flit"])
         self.handles = {bank: bank_probes(bench, bank, self.NAMES) for bank in banks}
         self.state = {bank: {"op": None, "commands": [], "events": {}, "lock": [],
-                             "lane_e": {"cycles": 0, "offered": 0, "picks": 0, "queue": 0, "quota_full": 0,
+                             "lane_e": {"cycles": 0, "offered": 0, "picks": 0, "installs": 0, "queue": 0,
+                                        "quota_full": 0,
                                         "lost": dict.fromkeys(self.LOST_CAUSES, 0),
                                         "idle": dict.fromkeys(self.IDLE_CAUSES, 0), "retries": {}},
                              "rx": {}, "tx": {}, "parked": 0, "replays": 0, "locked": False}
@@ -469,6 +471,10 @@ class SwapProbe:
             queued = bin(int(handle["engine_queue_valid"].value)).count("1")
             lane["queue"] += queued
             lane["quota_full"] += int(handle["engine_ev_quota_full"].value)
+            # Lane D reads a tag word without a demand pick only for an install
+            demand = any(int(handle[f"pick_{source}"].value)
+                         for source in ("repair", "tracker", "fill", "slot", "replay"))
+            lane["installs"] += int(handle["tag_read"].value) and not demand
             if int(handle["pick_engine"].value):
                 lane["picks"] += 1
                 lane["offered"] += 1
@@ -557,6 +563,7 @@ class SwapProbe:
                 "flits": {f"rx_{sub}": entry[2] for sub, entry in state["rx"].items()}
                 | {f"tx_{sub}": entry[2] for sub, entry in state["tx"].items()},
                 "lane_e": {"stream_cycles": lane["cycles"], "offered": offered, "picks": lane["picks"],
+                           "lane_d_installs": lane["installs"],
                            "pick_rate_offered": round(lane["picks"] / offered, 3) if offered else None,
                            "queue_mean": round(lane["queue"] / lane["cycles"], 2) if lane["cycles"] else None,
                            "lost": lane["lost"], "idle": lane["idle"], "retries": lane["retries"],
@@ -814,7 +821,8 @@ def phase_table(phases, ring):
         rows.append(f"{name:28}" + "".join(f"{'-' if cell is None else cell:>12}" for cell in cells))
     for bank in banks:
         lane = phases[bank]["lane_e"]
-        rows.append(f"bank {bank} lane E in the stream: {lane['picks']} picks in {lane['stream_cycles']} cycles, "
+        rows.append(f"bank {bank} lane E in the stream: {lane['picks']} picks and {lane['lane_d_installs']} installs "
+                    f"in lane D in {lane['stream_cycles']} cycles, "
                     f"{lane['offered']} offered (rate {lane['pick_rate_offered']}), queue mean {lane['queue_mean']}, "
                     f"lost {lane['lost']}, nothing offered {lane['idle']}, retries by kind {lane['retries']}, "
                     f"eviction quota full {lane['eviction_quota_full']} cycles")
