@@ -1328,8 +1328,10 @@ reservations end before the lock.
        reserved slot of the record store. A line whose set was quarantined meanwhile, or
        whose way is no longer free, is evicted instead
      - ok, or retry when the eviction buffer is full, lane D takes the
-       eviction buffer or the tracker in the same cycle, or lane E holds its
-       quota of eviction entries
+       eviction buffer or the tracker in the same cycle (for an install in
+       lane E), or the engine holds its quota of eviction entries. Only this
+       operation comes on the second port too, and its answer comes on the
+       channel of the lane that ran it
    * - EOP_EXCHANGE
      - extracts the frame's line of the set exactly as EOP_EXTRACT, and in
        the same pass installs the carried line, as EOP_INSTALL would, into

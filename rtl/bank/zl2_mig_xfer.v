@@ -435,6 +435,7 @@ module zl2_mig_xfer #(
   wire win_freed2_odd;
   wire win_freed2_marker;
   wire freed2_answer;
+  wire [1:0] credit_freed;
   wire done2_side;
   wire [INDEX_W-1:0] done2_index;
   wire done2_line;
@@ -588,6 +589,13 @@ module zl2_mig_xfer #(
       && !sel_fixed;
   assign empty_take = head_open && !take_retry && sel_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
+
+  // Window operation for the selected slot
+  wire sel_place = sel_reserved && !sel_quarantined;
+  wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
+      : sel_quarantine ? EOP_QUARANTINE
+      : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
+
   // The second port takes the install at the head of the window, beside
   // whatever the first port issues, unless the first port reads the window
   // for a retry in the same cycle, since the window has one read port. It
@@ -629,11 +637,6 @@ module zl2_mig_xfer #(
   assign hand_out_ready = take_hand;
   assign sel_slot = window_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
 
-  // Window operation for the selected slot
-  wire sel_place = sel_reserved && !sel_quarantined;
-  wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
-      : sel_quarantine ? EOP_QUARANTINE
-      : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
   wire window_rd1 = window_retry || take_head;
   assign win_rd_valid = window_rd1 || take_head2;
 
@@ -901,7 +904,7 @@ module zl2_mig_xfer #(
   assign freed_answer = split && win_freed && !win_freed_marker && win_freed_odd == split_parity;
   assign freed2_answer = split && win_freed2 && !win_freed2_marker
       && win_freed2_odd == split_parity;
-  wire [1:0] credit_freed = {1'b0, win_freed && !local_reg && !freed_answer}
+  assign credit_freed = {1'b0, win_freed && !local_reg && !freed_answer}
       + {1'b0, win_freed2 && !local_reg && !freed2_answer};
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
