@@ -639,9 +639,10 @@ data sub-bank, the write buffer has room for three, the holding register is
 empty and no repair pass waits. Lane E then takes its choice for the
 install's sub-bank, exactly as beside a demand pick in that sub-bank, so the
 two engine picks of a cycle are in different sub-banks and different line
-indexes, and every cycle without demand takes the oldest ready entry. Like
-the demand sub-bank, the install's selects lane E's choice without the room
-checks.
+indexes, and every cycle without demand takes the oldest ready entry. The
+install's sub-bank selects lane E's choice without the room checks, as the
+demand sub-bank does, which keeps the write buffer count off lane E's tag
+read address.
 
 For example, with an extraction at index 4 and an install at index 9 queued
 and no demand offered, the install goes down lane D and the extraction down
