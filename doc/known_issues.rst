@@ -37,7 +37,10 @@ Features not built or not working
        (doc/architecture.rst, Installs in lane D) both sit in front of lane
        E's tag read address, and their timing has not been measured. The
        second port waits in a cycle in which the first port retries a
-       window operation, because the window RAM has one read port.
+       window operation, because the window RAM has one read port. Leaving
+       out the offered demand sub-banks costs lane E cycles under load, up
+       to 43 of a partner's 144 stream cycles in test_mig_latency
+       [b4_64k-swap_latency], which installs in lane D made up there.
    * - bank units without a layout
      - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
        have no ``make pnr`` result, remap's layout was stopped in detail
