@@ -536,7 +536,7 @@ operation fits when all of these hold:
 
 * its tag sub-bank differs from that of the lane-D pick,
 * its data sub-bank is not written at D by the operation of either lane now
-  at stage B, and is that of no demand source offered in the cycle,
+  at stage B,
 * it needs a shared port (below) only when lane D picks nothing,
 * lane D picks no replay in the same cycle,
 * the write buffer has room for three more writes behind those in flight,
@@ -653,10 +653,13 @@ extraction takes lane E with the shared ports. Installs must not take the
 idle cycles that such operations wait for, or a frame with a record open for
 the whole stream would need about twice as many idle cycles.
 
-Both engine picks also leave out the data sub-bank of every demand source
-that is offered, picked or not. Without that, a source that lost lane D to a
-higher one could meet a new engine write at B in the next cycle and wait a
-second cycle.
+The review also asked both engine picks to leave out the data sub-bank of
+every demand source that is offered, picked or not (D2 in
+doc/design_review.rst). That is not built, because it puts the sources'
+addresses in front of lane E's whole choice and took lane E's tag read
+address 268 ps past the cycle (``make synth-unit UNIT=zl2_tagdir_pipe``). A
+source that lost lane D to a higher one can therefore meet a new engine
+write at B in the next cycle and wait a second cycle.
 
 Only installs take lane D. An install answers no line, so the mover's
 outgoing queue and receive window still take at most one line a cycle. It

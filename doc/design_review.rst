@@ -736,8 +736,9 @@ before it was built.
      - requirement missed
      - Both engine picks leave out the data sub-bank of every demand
        source that is offered and not picked in the cycle.
-     - the property a_offered_no_engine_write of zl2_tagdir_checker, in
-       every tag block and bank bench run
+     - not built, because the fix failed make synth-unit
+       UNIT=zl2_tagdir_pipe (doc/known_issues.rst, two lost cycles in one
+       pass)
    * - D3
      - The homing swap's stream of about 80 cycles does not follow from the
        rates, because lane D can take at most 0.4 installs a cycle. It is

@@ -32,15 +32,19 @@ Features not built or not working
        delays, so the swap bound of 260 cycles is not proved for every
        schedule.
    * - installs in lane D and a second mover port
-     - Built, but not synthesized or laid out. The pick of an install in
-       lane D and the demand sub-banks that both engine picks leave out
-       (doc/architecture.rst, Installs in lane D) both sit in front of lane
-       E's tag read address, and their timing has not been measured. The
-       second port waits in a cycle in which the first port retries a
-       window operation, because the window RAM has one read port. Leaving
-       out the offered demand sub-banks costs lane E cycles under load, up
-       to 43 of a partner's 144 stream cycles in test_mig_latency
-       [b4_64k-swap_latency], which installs in lane D made up there.
+     - Built and not laid out. The pick of an install in lane D sits in
+       front of lane E's tag read address (doc/architecture.rst, Installs
+       in lane D). The second port waits in a cycle in which the first port
+       retries a window operation, because the window RAM has one read
+       port.
+   * - two lost cycles in one pass
+     - Engine writes at B in two data sub-banks can mask a fill and an
+       ingress slot in one cycle, and the slot, after losing lane D to the
+       fill, can meet the next engine write at B, so it waits two cycles in
+       one pass (D2). The fix, both engine picks leaving out the sub-bank of
+       every offered demand source, failed ``make synth-unit
+       UNIT=zl2_tagdir_pipe`` by 268 ps on lane E's tag read address and is
+       not built.
    * - bank units without a layout
      - mshr (stopped in detail routing), tagdir_egress, heat, evict and data
        have no ``make pnr`` result, remap's layout was stopped in detail

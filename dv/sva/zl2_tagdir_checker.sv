@@ -97,8 +97,6 @@ module zl2_tagdir_checker #(
     input logic ld_b_valid,
     input logic ld_take,
     input logic demand_offered,
-    input logic [3:0] offered_sub,
-    input logic [3:0] engine_b_write_sub,
     input logic demand_pick,
     input logic demand_trk,
     input logic le_trk_valid,
@@ -383,13 +381,6 @@ module zl2_tagdir_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fix_backlog_push |-> !fix_backlog_full);
 
   // Demand waits at most one cycle for a lane-E write at B
-  // A demand source that is offered and not picked never meets an engine
-  // write at B in its sub-bank in the next cycle, so it waits at most one
-  // cycle for the engine in one pass
-  a_offered_no_engine_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 (engine_b_write_sub & $past(offered_sub)) == '0);
-
   a_demand_waits_once :
   assert property (@(posedge clk) disable iff (!rst_n) demand_held_by_e |=> !le_b_valid && !ld_b_valid);
 
@@ -787,8 +778,6 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .ld_b_valid(u_pipe.ld_b_valid),
     .ld_take(u_pipe.ld_take),
     .demand_offered(u_pipe.u_sched.demand_offered),
-    .offered_sub(u_pipe.u_sched.offered_sub),
-    .engine_b_write_sub(u_pipe.u_sched.e_sub_busy),
     .demand_pick(u_pipe.u_sched.a_valid),
     .demand_trk((u_pipe.go && u_pipe.dec_trk) || u_pipe.trk_replay),
     .le_trk_valid(u_pipe.le_trk_valid),

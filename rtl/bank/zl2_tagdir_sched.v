@@ -333,23 +333,12 @@ module zl2_tagdir_sched #(
 
   wire pick_open = array_ready && !scrub_pending && wbuf_room;
 
-  // Every demand source that is offered, picked or not. Both engine picks
-  // leave their sub-banks out, or a source that lost lane D to a higher one
-  // could meet a new engine write at B in the next cycle and wait again.
+  // Any demand source offered, picked or not, keeps installs out of lane D.
+  // The engine picks do not leave out the offered sources' sub-banks, because
+  // that puts the sources' addresses in front of lane E's whole choice and
+  // its tag read address past the cycle.
   wire demand_offered = ecc_valid || trk_op_valid || fill_op_valid || (eng_valid && eng_replay)
       || slot_valid;
-  reg [3:0] offered_sub;
-
-  always @(*) begin : offered_subs
-    integer k;
-    for (k = 0; k < 4; k = k + 1) begin
-      offered_sub[k] = (ecc_valid && ecc_addr[1:0] == k[1:0])
-          || (trk_op_valid && trk_op_addr[1:0] == k[1:0])
-          || (fill_op_valid && fill_op_addr[1:0] == k[1:0])
-          || (eng_valid && eng_replay && replay_addr[1:0] == k[1:0])
-          || (slot_valid && slot_addr[1:0] == k[1:0]);
-    end
-  end
 
   // A replay takes a cycle that no ready slot wants, or goes first once it
   // has waited REPLAY_WAIT_MAX cycles. The wait starts over at every replay,
@@ -507,7 +496,7 @@ module zl2_tagdir_sched #(
     end
   end
 
-  assign le_sub_busy = sub_busy_any | offered_sub;
+  assign le_sub_busy = sub_busy_any;
   assign le_d_sub = a_sub | ld_sub;
   wire [SET_W-1:0] le_set = set_of(le_addr, le_cpn);
   // A replay in lane D answers the mover at F, so lane E stays empty beside it
