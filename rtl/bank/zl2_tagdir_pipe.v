@@ -1306,10 +1306,11 @@ module zl2_tagdir_pipe #(
     if (!rst_n) begin
       last_wr_hit_reg <= 1'b0;
     end else begin
-      last_wr_hit_reg <= (d_writer_valid && b_set == d_writer_set)
-          || (le_c_wr_valid && b_set == le_c_wr_set);
+      last_wr_hit_reg <= (c_wr_valid && b_set == c_set)
+          || (ld_tag_wr_valid && b_set == ld_tag_wr_set) || (le_c_wr_valid && b_set == le_c_wr_set);
     end
-    last_wr_word_reg <= (d_writer_valid && b_set == d_writer_set) ? d_writer_word : le_c_wr_word;
+    last_wr_word_reg <= (c_wr_valid && b_set == c_set) ? new_word
+        : (ld_tag_wr_valid && b_set == ld_tag_wr_set) ? ld_tag_wr_word : le_c_wr_word;
   end
 
   // Tag writes of both lanes, registered here and placed in the write buffer
@@ -1379,24 +1380,34 @@ module zl2_tagdir_pipe #(
   wire trk_replay = c_valid_reg && (c_kind_reg == K_COMPLETE) && dec_trk_state == T_DONE;
   // Lane E writes the tracker only in a cycle in which lane D has nothing
   // at C, so le_trk_valid never meets a lane-D command. An install in lane D
-  // has lane D's command port, and demand has nothing at C beside it.
+  // has lane D's command port, and demand has nothing at C beside it. The
+  // two engine commands are merged first, so demand's late fields pass one
+  // mux as before.
   wire eng_trk = le_trk_valid || ld_trk_valid;
   wire [SET_W-1:0] eng_trk_set = le_trk_valid ? le_c_set : ld_c_set;
+  wire [TAG_W-1:0] eng_trk_tag = le_trk_valid ? le_c_tag : tag_of(ld_trk_cpn);
+  wire [TRK_W-1:0] eng_trk_index = le_trk_valid ? le_trk_index : ld_trk_index;
+  wire [TRK_STATE_W-1:0] eng_trk_state = le_trk_valid ? le_trk_state : ld_trk_state;
+  wire [WAY_W-1:0] eng_trk_way = le_trk_valid ? le_trk_way : ld_trk_way;
+  wire [LINE_ADDR_W-1:0] eng_trk_addr = le_trk_valid ? le_trk_addr : ld_trk_addr;
+  wire [CPN_W-1:0] eng_trk_cpn = le_trk_valid ? le_trk_cpn : ld_trk_cpn;
+  wire [CORE_W-1:0] eng_trk_core = le_trk_valid ? le_trk_core : ld_trk_core;
+  wire [TXN_W-1:0] eng_trk_txn = le_trk_valid ? le_trk_txn : ld_trk_txn;
+  wire [OP_W-1:0] eng_trk_op = le_trk_valid ? le_trk_op : ld_trk_op;
 
   assign trk_cmd_valid = (go && dec_trk) || trk_replay || eng_trk;
-  assign trk_cmd_index = le_trk_valid ? le_trk_index : ld_trk_valid ? ld_trk_index : dec_trk_index;
-  assign trk_cmd_state = le_trk_valid ? le_trk_state : ld_trk_valid ? ld_trk_state : dec_trk_state;
+  assign trk_cmd_index = eng_trk ? eng_trk_index : dec_trk_index;
+  assign trk_cmd_state = eng_trk ? eng_trk_state : dec_trk_state;
   assign trk_cmd_store = (le_trk_valid && le_trk_store) || (ld_trk_valid && ld_trk_store);
   assign trk_cmd_take = !eng_trk && dec_trk_take;
   assign trk_cmd_set = eng_trk ? eng_trk_set : c_set;
-  assign trk_cmd_tag = le_trk_valid ? le_c_tag : ld_trk_valid ? tag_of(ld_trk_cpn) : c_tag;
-  assign trk_cmd_way = le_trk_valid ? le_trk_way : ld_trk_valid ? ld_trk_way
-      : (c_kind_reg == K_INSTALL) ? victim_way : line_way;
-  assign trk_cmd_addr = le_trk_valid ? le_trk_addr : ld_trk_valid ? ld_trk_addr : c_addr_reg;
-  assign trk_cmd_cpn = le_trk_valid ? le_trk_cpn : ld_trk_valid ? ld_trk_cpn : c_cpn_reg;
-  assign trk_cmd_core = le_trk_valid ? le_trk_core : ld_trk_valid ? ld_trk_core : c_core_reg;
-  assign trk_cmd_txn = le_trk_valid ? le_trk_txn : ld_trk_valid ? ld_trk_txn : c_txn_reg;
-  assign trk_cmd_op = le_trk_valid ? le_trk_op : ld_trk_valid ? ld_trk_op : dec_trk_op;
+  assign trk_cmd_tag = eng_trk ? eng_trk_tag : c_tag;
+  assign trk_cmd_way = eng_trk ? eng_trk_way : (c_kind_reg == K_INSTALL) ? victim_way : line_way;
+  assign trk_cmd_addr = eng_trk ? eng_trk_addr : c_addr_reg;
+  assign trk_cmd_cpn = eng_trk ? eng_trk_cpn : c_cpn_reg;
+  assign trk_cmd_core = eng_trk ? eng_trk_core : c_core_reg;
+  assign trk_cmd_txn = eng_trk ? eng_trk_txn : c_txn_reg;
+  assign trk_cmd_op = eng_trk ? eng_trk_op : dec_trk_op;
   assign trk_cmd_grant = eng_trk ? STATE_I : dec_grant;
   assign trk_cmd_err = dec_err && !eng_trk;
   assign trk_cmd_snoop_mask = eng_trk ? {NUM_CORES{1'b0}} : dec_snoop_mask;
@@ -1407,21 +1418,24 @@ module zl2_tagdir_pipe #(
   // Lane E allocates only in a cycle in which lane D has nothing at C, and
   // an install in lane D allocates as lane D's operation
   wire eng_ev = le_ev_valid || ld_ev_valid;
+  wire [SET_W-1:0] eng_ev_set = le_ev_valid ? le_c_set : ld_c_set;
+  wire [TAG_W-1:0] eng_ev_tag = le_ev_valid ? le_ev_tag : ld_ev_tag;
+  wire [NUM_CORES-1:0] eng_ev_sharers = le_ev_valid ? le_ev_sharers : ld_ev_sharers;
+  wire eng_ev_dirty = le_ev_valid ? le_ev_dirty : ld_ev_dirty;
+  wire [LINE_ADDR_W-1:0] eng_ev_addr = le_ev_valid ? le_ev_addr : ld_ev_addr;
 
   assign ev_alloc_valid = (go && dec_victim) || eng_ev;
   assign ev_alloc_index = ev_free_index;
-  assign ev_alloc_set = le_ev_valid ? le_c_set : ld_ev_valid ? ld_c_set : c_set;
+  assign ev_alloc_set = eng_ev ? eng_ev_set : c_set;
   wire [TAG_ENTRY_W-1:0] leaving_entry = (c_kind_reg == K_INSTALL) ? victim_entry : line_entry;
-  assign ev_alloc_tag = le_ev_valid ? le_ev_tag : ld_ev_valid ? ld_ev_tag
-      : leaving_entry[E_TAG_LSB+:TAG_W];
-  assign ev_alloc_sharers = le_ev_valid ? le_ev_sharers : ld_ev_valid ? ld_ev_sharers
+  assign ev_alloc_tag = eng_ev ? eng_ev_tag : leaving_entry[E_TAG_LSB+:TAG_W];
+  assign ev_alloc_sharers = eng_ev ? eng_ev_sharers
       : dec_maint_copy ? {NUM_CORES{1'b0}} : leaving_entry[E_SHARERS_LSB+:NUM_CORES];
-  assign ev_alloc_dirty = le_ev_valid ? le_ev_dirty : ld_ev_valid ? ld_ev_dirty
-      : leaving_entry[E_DIRTY];
+  assign ev_alloc_dirty = eng_ev ? eng_ev_dirty : leaving_entry[E_DIRTY];
   assign ev_alloc_poison = (le_ev_valid && le_ev_poison) || (ld_ev_valid && ld_ev_poison);
   assign ev_alloc_addr_valid = (le_ev_valid && le_ev_addr_valid)
       || (ld_ev_valid && ld_ev_addr_valid) || dec_maint;
-  assign ev_alloc_addr = le_ev_valid ? le_ev_addr : ld_ev_valid ? ld_ev_addr : c_addr_reg;
+  assign ev_alloc_addr = eng_ev ? eng_ev_addr : c_addr_reg;
   assign ev_alloc_maint = dec_maint && !eng_ev;
   assign ev_alloc_drop = dec_maint_drop && !eng_ev;
   assign ev_alloc_nodata = dec_victim_nodata && !eng_ev;
