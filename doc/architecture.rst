@@ -2328,9 +2328,9 @@ unlock, would bound it, and the design does not do that.
 
 The latency tests give these figures at 4 banks of 64 KiB and the test
 load (``make test``, test_mig_latency). The stream of two full frames took
-185 cycles with 42 of the 64 installs in lane D, against the 151 planned,
-because lane E picked in 0.83 of the cycles with an operation offered and
-the window head was empty in 13 cycles.
+186 cycles with 40 of the 64 installs in lane D, against the 151 planned,
+because lane E picked in 0.84 of the cycles with an operation offered and
+the window head was empty in 14 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2350,10 +2350,10 @@ the window head was empty in 13 cycles.
      - 139
      - 263
    * - one_bank_full_frames
-     - 150
-     - 42
+     - 152
+     - 40
      - 13
-     - 185
+     - 186
      - 210
      - 336
 

@@ -74,20 +74,20 @@ Targets
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 258 cycles in swap_latency,
-       286 in r1_farthest_pair, 274 in r3_sixteen_parked and 263 in the
+     - Not met. The page was answered within 249 cycles in swap_latency,
+       286 in r1_farthest_pair, 272 in r3_sixteen_parked and 263 in the
        one-bank homing swap, but in up to 336 in the one-bank swap of two
        full frames (``make test``, test_mig_latency). That swap is set by
-       its stream, in which lane D took 42 of the 64 installs, and by
+       its stream, in which lane D took 40 of the 64 installs, and by
        requests that waited for credits before the lock (doc/architecture.rst,
        Budgets).
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 30, 26 and 108 cycles in the
+     - Not met. Other pages gained up to 17, 26 and 112 cycles in the
        two-bank tests and 12 and 10 in the one-bank swaps (``make test``,
        test_mig_latency), with the pair's banks at 0.41 to 0.47 lane-D picks
        per cycle and a port wait of about one cycle. The largest two-bank
-       gains fall at the destination bank, under the lock (up to 30, 22 and
-       35 cycles) and after the unlock (29, 26 and 108), where the page's own
+       gains fall at the destination bank, under the lock (up to 17, 22 and
+       37 cycles) and after the unlock (15, 26 and 112), where the page's own
        requests now land (Weaknesses, other-page gains include moved
        traffic).
    * - swap bounds on the migration build
