@@ -32,10 +32,14 @@ Features not built or not working
        delays, so the swap bound of 260 cycles is not proved for every
        schedule.
    * - installs in lane D and a second mover port
-     - Built and not laid out. The pick of an install in lane D sits in
-       front of lane E's tag read address (doc/architecture.rst, Installs
-       in lane D). The second port waits in a cycle in which the first port
-       retries a window operation, because the window RAM has one read
+     - Built, and not met at 400 MHz: ``make synth-unit
+       UNIT=zl2_tagdir_pipe`` fails by 70.3 ps (TNS -1,953.0 ps) on
+       demand's path from the stage B bypass select through the victim
+       choice to ``ev_alloc_tag``, which now also selects between the two
+       engine decisions. The unit has 113,765 cells, with a second set word,
+       victim decode, decision and answer stages for the install. The
+       second port waits in a cycle in which the first
+       port retries a window operation, because the window RAM has one read
        port.
    * - two lost cycles in one pass
      - Engine writes at B in two data sub-banks can mask a fill and an

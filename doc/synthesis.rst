@@ -309,9 +309,9 @@ read valid.
      - +402.7 (TNS 0)
    * - zl2_tagdir_pipe
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
-     - 7e5009c
-     - 82,383 (12,299 square microns)
-     - -159.8 (TNS -5,569.5)
+     - this version
+     - 113,765 (16,923 square microns)
+     - -70.3 (TNS -1,953.0)
    * - zl2_tracker
      - ``make synth-unit UNIT=zl2_tracker``
      - 666e929

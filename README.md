@@ -114,7 +114,7 @@ weakness, is in doc/known_issues.rst.
 | local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.843 per cycle | `make test-long` (test_top_bank_throughput) |
-| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 452.5 ps, from stage C through the maintenance decision to the bank's event counters; zl2_tagdir_pipe alone passes with +38.8 ps, zl2_data with +1,041.2 ps (+402.7 ps with its stage C inputs at their arrival from zl2_tagdir_pipe) and zl2_bank_landing with +763.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe`, `make synth-unit UNIT=zl2_data` (with `INPUT_DELAYS`, doc/synthesis.rst), `make synth-unit UNIT=zl2_bank_landing` |
+| clock at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: the whole bank fails by 452.5 ps, from stage C through the maintenance decision to the bank's event counters; zl2_tagdir_pipe alone fails by 70.3 ps, from the stage B bypass select through the demand victim to `ev_alloc_tag`, zl2_data with +1,041.2 ps (+402.7 ps with its stage C inputs at their arrival from zl2_tagdir_pipe) and zl2_bank_landing with +763.1 ps | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe`, `make synth-unit UNIT=zl2_data` (with `INPUT_DELAYS`, doc/synthesis.rst), `make synth-unit UNIT=zl2_bank_landing` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup and fill_buffer (next table), and csr before its error-count changes. bank_landing (its writes now registered), tracker and bank_ingress are not met, and the other units have not been laid out | `make pnr` |
