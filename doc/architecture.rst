@@ -465,11 +465,12 @@ next entry to pass a cycle ahead into a candidate register. The candidate
 is offered while its entry still wants to pass (for a merged request, while
 the line's tracker entry waits for the handoff), and a new one is chosen in
 the cycle it is taken or drops out. A landed fill therefore reaches stage A
-one cycle after it could be picked. Engine operations wait in a four-entry queue in
-zl2_tagdir_engine, whose ready to the mover depends on its free entries
-only, so the mover loads its next operation without waiting for the pick.
-The queue keeps its entries in fixed places with an age order, so lane E can
-take any entry and not only the oldest.
+one cycle after it could be picked. Engine operations wait in a six-entry
+queue in zl2_tagdir_engine, which takes a push from each of the mover's two
+ports in a cycle. Its two readies depend on its free entries only, so the
+mover loads its next operations without waiting for the pick. The queue
+keeps its entries in fixed places with an age order, so lane E can take any
+entry and not only the oldest.
 
 Waiting requests
 ~~~~~~~~~~~~~~~~
@@ -546,14 +547,14 @@ operation fits when all of these hold:
 * lane D picks no replay in the same cycle,
 * the write buffer has room for three more writes behind those in flight,
 * the lane-E holding register is empty and no repair pass waits,
-* no demand source was held back in this cycle by a lane-E write at B.
+* no demand source was held back in this cycle by an engine write at B.
 
 Sub-banks are chosen by set bits 1:0 in both arrays, so the two picks of a
 cycle are always in different sets. EOP_REPLAY is demand and only goes down
 lane D, and lane E picks nothing beside a replay, so the two lanes never
-answer the mover in the same cycle. Engine operations other than replays
-never take lane D in this version (Installs in lane D gives the planned
-exception). A replay takes a cycle in which no ingress slot is
+answer the mover on one channel in the same cycle. Other engine operations
+take lane D only as installs in a cycle without demand (Installs in lane
+D). A replay takes a cycle in which no ingress slot is
 ready, or goes ahead of a ready slot once it has waited REPLAY_WAIT_MAX
 (4) cycles, and that wait starts over at every replay. A burst of 16
 replays after an unlock therefore costs a request in an ingress slot at
@@ -628,10 +629,9 @@ Installs in lane D
 ~~~~~~~~~~~~~~~~~~
 
 A one-bank swap needs three engine operations per line index, and a single
-engine port cannot issue them fast enough (Budgets). We therefore let lane
-D run an engine install in a cycle that demand does not want, and let the
-mover issue an install beside its other operation. The RTL does not have
-either yet, so the figures measured in Budgets are without them.
+engine port cannot issue them fast enough (Budgets). Lane D therefore runs an
+engine install in a cycle that demand does not want, and the mover issues an
+install beside its other operation.
 
 In a cycle in which stage A is open and no demand source is offered at all
 (no repair, tracker pass, fill candidate, replay at the front of the engine
@@ -645,7 +645,10 @@ data sub-bank, the write buffer has room for three, the holding register is
 empty and no repair pass waits. Lane E then takes its choice for the
 install's sub-bank, exactly as beside a demand pick in that sub-bank, so the
 two engine picks of a cycle are in different sub-banks and different line
-indexes, and every cycle without demand takes the oldest ready entry.
+indexes, and every cycle without demand takes the oldest ready entry. The
+install's sub-bank selects lane E's choice without the room checks, as the
+demand sub-bank does, which keeps the write buffer count off lane E's tag
+read address.
 
 For example, with an extraction at index 4 and an install at index 9 queued
 and no demand offered, the install goes down lane D and the extraction down
@@ -656,27 +659,33 @@ extraction takes lane E with the shared ports. Installs must not take the
 idle cycles that such operations wait for, or a frame with a record open for
 the whole stream would need about twice as many idle cycles.
 
-Both engine picks also leave out the data sub-bank of every demand source
-that is offered and not picked in the cycle. Without that, a source that
-lost lane D to a higher one could meet a new engine write at B in the next
-cycle and wait a second cycle.
+The review also asked both engine picks to leave out the data sub-bank of
+every demand source that is offered, picked or not (D2 in
+doc/design_review.rst). That is not built, because it puts the sources'
+addresses in front of lane E's whole choice and took lane E's tag read
+address 268 ps past the cycle (``make synth-unit UNIT=zl2_tagdir_pipe``). A
+source that lost lane D to a higher one can therefore meet a new engine
+write at B in the next cycle and wait a second cycle.
 
 Only installs take lane D. An install answers no line, so the mover's
 outgoing queue and receive window still take at most one line a cycle. It
 reads no data, so lane D's corrector keeps serving demand alone. And one
 operation in three of a one-bank swap is an install.
 
-An install in lane D uses lane D's tag read port, its place in the write
-buffer and its data write port at D, and lane D's demand stage registers
-carry nothing in that slot. It is decided at C by a second instance of the
-lane-E decision, built for EOP_INSTALL only, with its own set word and
-victim decode. At C it is lane D's operation, so it owns the tracker command
-port (for a carried record) and the eviction allocation port (for a line
-without a place). Lane E's operations that need those ports still wait for
-a cycle in which lane D picks nothing at all, so a port never has two
+zl2_tagdir_install carries an install in lane D from B to F. It uses lane
+D's tag read port, its place in the write buffer and its data write port at
+D, and lane D's demand stage registers carry nothing in that slot. It is
+decided at C by a second zl2_tagdir_engine_decide with the kind tied to
+EOP_INSTALL, with its own set word and victim decode (a second
+zl2_tagdir_lane). At C it is lane D's operation, so it owns the tracker
+command port (for a carried record) and the eviction allocation port (for a
+line without a place). Lane E's operations that need those ports still wait
+for a cycle in which lane D picks nothing at all, so a port never has two
 users. LANE_E_EV_QUOTA and LANE_E_TRK_QUOTA count the engine's entries from
-both lanes. The answer leaves at F on a second answer channel that carries
-only the kind, id, retry, ok, way and quarantined fields. A replay is a
+both lanes. The answer leaves at F on the second answer channel
+(``eop2_rsp_*``), which carries only the kind, id, retry, ok, way and
+quarantined fields. The lane chooses the channel and not the port, so an
+install from either port may be answered on either channel. A replay is a
 demand source, so it never runs beside an install in lane D, and the first
 channel keeps one answer a cycle.
 
@@ -694,19 +703,21 @@ mask its data sub-bank. A demand source that an engine write at B holds back
 stops both engine picks, and it is offered, so demand still waits at most
 one cycle.
 
-The mover issues up to two operations a cycle. Its second port carries only
-the install at the head of the window, beside whatever the first port
-issues (an extraction, an exchange, a retry or a tracker reservation).
-Window slots still leave in sequence order, and an exchange at the head
-still goes on the first port. When the second port is not ready, the install
-at the head goes on the first port, so a queue kept one entry short of full
-by the first port cannot shut installs out. The engine queue grows to six
-entries and takes a push on each port in a cycle, with the first port's
-entry counted as older. The first port is ready with one free entry and the
-second with two, both from the registered valid bits. The mover takes an
-answer on each channel in a cycle, its window frees up to two slots and
-returns up to two credits a cycle, and its retry queue takes two entries a
-cycle.
+The mover issues up to two operations a cycle. Its second port
+(``eop2_*``) carries only the install at the head of the window, beside
+whatever the first port issues (an extraction, an exchange, a retry or a
+tracker reservation). Window slots still leave in sequence order, and an
+exchange at the head still goes on the first port. The second port loads
+only while the engine's second ready is high, and not in a cycle in which
+the first port reads the window for a retry, because the window RAM has one
+read port. Otherwise the install at the head goes on the first port, so a
+queue kept one entry short of full by the first port cannot shut installs
+out. The engine queue takes a push on each port in a cycle, with the first
+port's entry counted as older. The first port is ready with one free entry
+and the second with two, both from the registered valid bits. The mover
+takes an answer on each channel in a cycle, its window frees up to two slots
+and returns up to two credits a cycle, and each channel has its own retry
+queue, of which the first channel's is served first.
 
 Shared structures
 ~~~~~~~~~~~~~~~~~
@@ -808,11 +819,11 @@ is never a way that lane E holds.
 An install in lane D is lane D's writer at C, never beside a demand write,
 so the bypass still has two writers. Its way is held from victim choice in
 both lanes from D to one cycle after F, as for a lane-E install, and the
-held ways of the two engine decisions are ORed. The checker must then also
-assert that an install enters lane D only in a cycle without an offered
+held ways of the two engine decisions are ORed. zl2_tagdir_checker also
+asserts that an install enters lane D only in a cycle without an offered
 demand source, that only one operation owns the tracker command and
-eviction allocation ports at C, and that at most one answer carries a line
-in a cycle.
+eviction allocation ports at C, and that the second channel answers only
+installs, which carry no line.
 
 Stage C timing
 ~~~~~~~~~~~~~~
@@ -856,14 +867,15 @@ Lane-E errors and answers
 
 An extraction has invalidated its line by the time its data reaches F, so a
 lane-E answer is never retried after C. The answer leaves at F on the
-engine port, which only one lane uses in a cycle. An error event of a
-lane-E operation (an uncorrectable data error or a tag parity error) goes
-into the lane-E holding register in zl2_tagdir_lane, which has six entries,
-one for each lane-E operation that can be past stage A. The oldest entry
+first answer channel, which only one lane uses in a cycle. An error event of
+a lane-E operation (an uncorrectable data error or a tag parity error) goes
+into the lane-E holding register in zl2_tagdir_lane, which has nine entries,
+one for each lane-E operation that can be past stage A and three for
+installs in lane D (Installs in lane D). The oldest entry
 goes to the bank's error port in a cycle in which no demand event, remap
 event or busy log takes it, so events are delayed but never dropped. Lane E
-picks only while the register is empty, so its operations at B to F and the
-new pick never bring more than six events.
+picks only while the register is empty, so its operations at B to F, the
+new pick and the installs in lane D never bring more than nine events.
 
 A line that is already poisoned is not a new error. It was logged when it
 was poisoned, and the poison bit it carries is the record of that. An
@@ -901,9 +913,10 @@ column are the only ones that cross its boundary.
      - the same lookups in, ``maint_*`` out, of which zl2_tagdir_decide
        passes on the outcome and merges the rest into its ``dec_*``
    * - zl2_tagdir_engine
-     - engine operations: their four-entry queue and its oldest-fit pick,
-       the replay stages beside lane D, the lane-E stage registers B and C,
-       and the shared-port and quota retries
+     - engine operations: their six-entry queue with a push from each port,
+       its oldest-fit pick and the pick of an install in lane D, the replay
+       stages beside lane D, the lane-E stage registers B and C, and the
+       shared-port and quota retries
      - ``eop_*`` port, ``eng_*`` and ``le_*`` to the scheduler, the
        commit and the arrays
    * - zl2_tagdir_lane
@@ -921,6 +934,11 @@ column are the only ones that cross its boundary.
        mover's table shows them
      - C outcome and ``dec_*`` in, ``eop_rsp_*``, ``le_wr_*``,
        ``le_ev_data_*``, ``fix_*`` and ``held_ways`` out
+   * - zl2_tagdir_install
+     - an install in lane D from B to F, with its own set word, victim
+       decode, decision and answer stages, inside zl2_tagdir_engine
+     - the entry's B fields and lane D's tag word in, ``ld_*`` ports of lane
+       D and ``eop2_rsp_*`` out
    * - zl2_tagdir_pipe
      - stage C commit of both lanes: tag writes, quarantine, tracker,
        eviction and queue pushes, slot and fill outcomes
@@ -1273,8 +1291,9 @@ command at a time (doc/messages.rst, Migration unit ports), and it reaches the
 cache only through engine operations, which the tag pipeline runs in lane E
 beside demand (Bank pipeline) and answers once each. An answer may come back
 in any order, and an operation that the pipeline cannot finish is answered
-with retry and offered again. The mover issues at most one operation a cycle
-and keeps at most eight outstanding, taken from several line indexes, so an
+with retry and offered again. The mover issues up to two operations a cycle,
+the second only an install (Installs in lane D), and keeps at most 16
+outstanding, taken from several line indexes, so an
 operation that waits for a busy sub-bank does not stop the stream. Demand
 never waits for the mover and the mover never throttles itself for demand,
 so the port has no demand-wait signal.
@@ -1303,7 +1322,7 @@ tracker entries.
        ``present``, ``rsv_ways`` and ``probe_reserved`` out
    * - zl2_mig_xfer_eop
      - engine operation register, built from the chosen source, and the
-       window line held while the operation waits
+       window line held while the operation waits, one for each port
      - source strobes and fields in, ``eop_*`` out
    * - zl2_mig_window
      - receive window, slots in sequence order, credits owed to the sender
@@ -1362,8 +1381,10 @@ reservations end before the lock.
        reserved slot of the record store. A line whose set was quarantined meanwhile, or
        whose way is no longer free, is evicted instead
      - ok, or retry when the eviction buffer is full, lane D takes the
-       eviction buffer or the tracker in the same cycle, or lane E holds its
-       quota of eviction entries
+       eviction buffer or the tracker in the same cycle (for an install in
+       lane E), or the engine holds its quota of eviction entries. Only this
+       operation comes on the second port too, and its answer comes on the
+       channel of the lane that ran it
    * - EOP_EXCHANGE
      - extracts the frame's line of the set exactly as EOP_EXTRACT, and in
        the same pass installs the carried line, as EOP_INSTALL would, into
@@ -2310,12 +2331,15 @@ more at the test load, so the split is part of the plan and not an option.
 
 A one-bank swap has no ring phase and no handoff, but its mover issues
 three operations per line index (extraction, exchange, install), 192 for two
-full frames. Through one engine port that alone is 192 cycles, 213 at the
-test load, and the worst drain takes the lock and replay to about 333. With
-installs in lane D and the mover's second port, the 128 extractions and
-exchanges run in lane E at about 0.87 of the cycles and the 64 installs
-mostly beside them in lane D, which has no demand offered in about 40
-percent of cycles at the test load.
+full frames, and a homing swap issues 64 extractions and 64 installs.
+Through one engine port the 192 alone would take 192 cycles, 213 at the test
+load. Installs in lane D take the installs beside the extractions and
+exchanges of lane E, which run in about 0.87 of the cycles, in cycles
+without demand, about 40 percent of the cycles at the test load. x installs
+in lane D over a stream of T cycles give T = (192 - x) / 0.87 with x at most
+0.4 T, about 151 cycles and 59 installs for two full frames, and about 101
+cycles for a homing swap. The worst drain adds about 24 cycles beside the
+stream at the test load.
 
 .. list-table::
    :header-rows: 1
@@ -2326,9 +2350,9 @@ percent of cycles at the test load.
    * - lock settle
      - 8
      - 8
-   * - 192 lane-E operations, with the worst drain beside them
-     - 192
-     - 237
+   * - 192 operations, installs in lane D beside lane E
+     - 128
+     - 175
    * - last install's answer and unlock
      - 8
      - 16
@@ -2336,53 +2360,51 @@ percent of cycles at the test load.
      - 30
      - 50
    * - lock and replay
-     - 238
-     - 311
+     - 174
+     - 249
 
-The one-bank swap of two full frames therefore misses 300 cycles at the
-test load by about 11 cycles with the worst drain, and meets it with a
-drain of about 15 cycles (a request in flight without a remote dirty
-owner). The engine port takes one operation a cycle, and three operations
-per line index is the least that single-set operations allow, so what is
-left of the worst drain (the look port it needs for two thirds of the
-operations) would take a second engine operation a cycle or a per-line
-busy report that needs no lookup. A homing swap issues 64 extractions and
-64 installs. With installs in lane D and the mover's second port (Installs
-in lane D), x installs in lane D over a stream of T cycles give T = (192 -
-x) / 0.87 with x at most 0.4 T, about 151 cycles and 59 installs for two
-full frames, and about 101 cycles for a homing swap.
+Three operations per line index is the least that single-set operations
+allow, and what is left of the worst drain is the look port that it needs
+for two thirds of the operations, which a per-line busy report would not.
 
 A request that was still waiting for its agent's request credits when the
 lock was set parks as well, and its earlier wait adds to these figures. At 4
-banks that wait was up to 77 cycles, which takes both one-bank swaps past
-300 when it meets the worst drain (304 and about 350). Only replaying a
+banks that wait was up to 77 cycles, which takes the one-bank swap of two
+full frames past 300 when it meets the worst drain (about 326). Only
+replaying a
 parked request as soon as its own line has moved, rather than at the
 unlock, would bound it, and the design does not do that.
 
-Without the change the latency tests give these figures at 4 banks of 64
-KiB and the test load (``make test``, test_mig_latency).
+The latency tests give these figures at 4 banks of 64 KiB and the test
+load (``make test``, test_mig_latency). The stream of two full frames took
+186 cycles with 40 of the 64 installs in lane D, against the 151 planned,
+because lane E picked in 0.84 of the cycles with an operation offered and
+the window head was empty in 14 cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - entry
      - lane-E picks
+     - installs in lane D
      - drain
      - stream
      - lock time
      - slowest request to the page
    * - one_bank_sixteen_parked (homing swap)
-     - 128
-     - 18
-     - 157
-     - 191
-     - 314
+     - 92
+     - 36
+     - 10
+     - 115
+     - 139
+     - 263
    * - one_bank_full_frames
-     - 192
-     - 22
-     - 238
-     - 276
-     - 427
+     - 152
+     - 40
+     - 13
+     - 186
+     - 210
+     - 336
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,

@@ -513,10 +513,11 @@ description, Picking the two lanes).
        frames at about 333 cycles at the test load, because the engine port
        takes one operation a cycle.
      - requirement missed
-     - Open. A second engine operation a cycle is designed (Installs in
-       lane D) and not built.
-     - top test_one_bank_sixteen_parked and test_one_bank_full_frames
-       (test_mig_latency), expected failures
+     - The second engine operation a cycle is built as installs in lane D
+       with a second mover port (architecture description, Installs in lane D,
+       reviewed below as D1 to D5).
+     - top test_mig_latency, one_bank_sixteen_parked and
+       one_bank_full_frames at 4 banks (strict expected failures)
    * - E3
      - A way freed in the stage B cycle still shows busy at C.
      - none
@@ -603,7 +604,8 @@ Installs in lane D
 
 The design that lets lane D take an engine install in a cycle without
 demand and gives the mover a second port (architecture description,
-Installs in lane D). It is not in the RTL yet.
+Installs in lane D) was reviewed from the requirements and a description of the change,
+before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -620,17 +622,22 @@ Installs in lane D). It is not in the RTL yet.
        stretches the stream to about 308 cycles.
      - requirement missed
      - Lane D takes an install only when the oldest ready engine entry
-       needs no shared port, and only the oldest entry or one in another
-       sub-bank.
-     - model check equeue_lanes (plan cases equeue_lanes_ports_plan and
-       equeue_lanes_sub_plan), bank test (planned)
+       needs no shared port. Otherwise lane D stays empty and lane E takes
+       that entry. The engine queue model then showed that an install in
+       the oldest entry's sub-bank keeps that entry out of lane E too, so
+       the install must be the oldest entry or lie in another sub-bank.
+     - model check equeue_lanes (a cycle without demand takes the oldest
+       entry) and its plan cases equeue_lanes_ports_plan and
+       equeue_lanes_sub_plan, which fail it; tag block bench,
+       lanes_install_sub_bank_and_ports
    * - D2
      - Engine writes at B in two sub-banks mask a fill and an ingress slot,
        so the slot waits two cycles in one pass.
      - requirement missed
-     - Both engine picks leave out the data sub-bank of every demand source
-       that is offered and not picked in the cycle.
-     - bank test that the slot waits at most one cycle (planned)
+     - Both engine picks leave out the data sub-bank of every demand
+       source that is offered and not picked in the cycle.
+     - not built, because the fix failed make synth-unit
+       UNIT=zl2_tagdir_pipe (Known issues, two lost cycles in one pass)
    * - D3
      - The homing swap's stream of about 80 cycles does not follow from
        the rates, because lane D takes at most 0.4 installs a cycle.
@@ -653,7 +660,7 @@ Installs in lane D). It is not in the RTL yet.
      - none on its own
      - The install at the window head goes on the first port when the
        second is not ready.
-     - xfer test (planned)
+     - line mover bench, swap_one_bank_second_port_never_ready
 
 Stream from the lock
 --------------------

@@ -32,10 +32,23 @@ Features not built or not working
        delays, so the swap bound of 260 cycles is not proved for every
        schedule.
    * - installs in lane D and a second mover port
-     - Specified (doc/architecture.rst, Installs in lane D) and reviewed
-       (doc/design_review.rst, D1 to D5), but not built. Every engine
-       operation but a replay still goes through lane E, one a cycle, so a
-       one-bank swap of two full frames needs 192 picks of one port.
+     - Built, and not met at 400 MHz: ``make synth-unit
+       UNIT=zl2_tagdir_pipe`` fails by 70.3 ps (TNS -1,953.0 ps) on
+       demand's path from the stage B bypass select through the victim
+       choice to ``ev_alloc_tag``, which now also selects between the two
+       engine decisions. The unit has 113,765 cells, with a second set word,
+       victim decode, decision and answer stages for the install. The
+       second port waits in a cycle in which the first
+       port retries a window operation, because the window RAM has one read
+       port.
+   * - two lost cycles in one pass
+     - Engine writes at B in two data sub-banks can mask a fill and an
+       ingress slot in one cycle, and the slot, after losing lane D to the
+       fill, can meet the next engine write at B, so it waits two cycles in
+       one pass (D2). The fix, both engine picks leaving out the sub-bank of
+       every offered demand source, failed ``make synth-unit
+       UNIT=zl2_tagdir_pipe`` by 268 ps on lane E's tag read address and is
+       not built.
    * - bank units without a layout
      - mshr, remap, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data
        have no ``make pnr`` result. heat (36,581 cells after the flow's
@@ -83,20 +96,20 @@ Targets
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 250 cycles in swap_latency and
-       274 in r3_sixteen_parked, but in up to 303 in r1_farthest_pair, 316 in
-       the one-bank homing swap and 391 in the one-bank swap of two full
-       frames (``make test``, test_mig_latency). The one-bank swaps are set
-       by the stream through lane E's one port and by requests that waited
-       for credits before the lock, r1_farthest_pair by the window and its
-       credits (doc/architecture.rst, Budgets).
+     - Not met. The page was answered within 249 cycles in swap_latency,
+       286 in r1_farthest_pair, 272 in r3_sixteen_parked and 263 in the
+       one-bank homing swap, but in up to 336 in the one-bank swap of two
+       full frames (``make test``, test_mig_latency). That swap is set by
+       its stream, in which lane D took 40 of the 64 installs, and by
+       requests that waited for credits before the lock (doc/architecture.rst,
+       Budgets).
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 34, 52 and 67 cycles in the
-       two-bank tests and 10 and 9 in the one-bank swaps (``make test``,
-       test_mig_latency), with the pair's banks at 0.40 to 0.47 lane-D picks
+     - Not met. Other pages gained up to 17, 26 and 112 cycles in the
+       two-bank tests and 12 and 10 in the one-bank swaps (``make test``,
+       test_mig_latency), with the pair's banks at 0.41 to 0.47 lane-D picks
        per cycle and a port wait of about one cycle. The largest two-bank
-       gains fall at the destination bank, under the lock (up to 20, 52 and
-       7 cycles) and after the unlock (34, 33 and 67), where the page's own
+       gains fall at the destination bank, under the lock (up to 17, 22 and
+       37 cycles) and after the unlock (15, 26 and 112), where the page's own
        requests now land (Weaknesses, other-page gains include moved
        traffic).
    * - swap bounds on the migration build
@@ -361,14 +374,10 @@ Weaknesses found
    * - requests queued before a lock
      - A request that still waits for its agent's request credits when the
        lock is set parks, and its earlier wait adds to the lock. This takes
-       the one-bank swaps past 300 cycles (D4 in doc/design_review.rst), and
+       the one-bank swap of two full frames past 300 cycles (D4 in
+       doc/design_review.rst), and
        only replaying a parked request once its own line has moved would
        bound it.
-   * - two lost cycles in one pass
-     - Engine writes at B in two data sub-banks can mask a fill and an
-       ingress slot in one cycle, and the slot, after losing lane D to the
-       fill, can meet the next lane-E write at B, so it waits two cycles in
-       one pass (D2). The fix adds to lane E's tag read path and is not made.
    * - look port before the drain ends
      - An extraction of a frame that has not drained needs the tracker's one
        look port, which lane E has only in a cycle without a lane-D pick.

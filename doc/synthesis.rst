@@ -293,9 +293,9 @@ the flat 750 ps would hide the late read valid.
      - +402.7 (TNS 0)
    * - zl2_tagdir_pipe
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
-     - earlier
-     - 82,383 (12,299 square microns)
-     - -159.8 (TNS -5,569.5)
+     - this version
+     - 113,765 (16,923 square microns)
+     - -70.3 (TNS -1,953.0)
    * - zl2_tracker
      - ``make synth-unit UNIT=zl2_tracker``
      - earlier

@@ -130,8 +130,10 @@ long run only in ``make test-long``.
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
   victim_without_address, lock_record_count, setway_probe_in_locked_frame,
-  the twelve engine_* tests of the line mover's operations and the ten
-  lanes_* tests of both issue lanes together.
+  the twelve engine_* tests of the line mover's operations and the 13
+  lanes_* tests of both issue lanes together, three of them
+  (lanes_install_in_lane_d, lanes_install_sub_bank_and_ports and
+  lanes_hold_three_events) for installs in lane D.
 * dv/unit/data runs test_zl2_data[65536] and [262144], with random_traffic,
   single_bit_scrub, scrub_queue_limits, double_bit_flag,
   two_subbanks_one_cycle, same_subbank_conflict_assertion,
@@ -177,6 +179,7 @@ long run only in ``make test-long``.
   swap_records_at_both_ends, reserve_waits_for_record_store,
   swap_ends_before_eviction_acks, swap_parity_quarantine, swap_one_bank,
   swap_one_bank_under_backpressure, swap_one_bank_quarantine_and_late_line,
+  swap_one_bank_two_ports, swap_one_bank_second_port_never_ready,
   scan_quarantine_and_abort and reset_mid_stream.
 * dv/unit/storage runs test_storage_within_limit[full], [migration] and
   [pnr] and test_storage_sweep at six corners. Icarus evaluates the table
@@ -908,7 +911,9 @@ lane_d_downgrade_snooped, lane_e_extract_carries, lane_d_entry_legal and
 lane_e_entry_legal. The array task shows that the array returns only legal
 words while written only legal ones and that its ready never falls. The
 pipe task shows that zl2_tagdir_pipe writes only legal words while it reads
-legal ones. The array and pipe tasks each assume only what the other proves
+legal ones. Its harness offers nothing on the mover's second port, but
+installs from the first port still take lane D and answer on the second
+channel. The array and pipe tasks each assume only what the other proves
 about earlier cycles.
 
 Sizes and assumptions

@@ -49,7 +49,10 @@ Built and tested in this version:
   has two issue lanes: demand, and the line mover's engine operations with
   their own stage registers, corrector, quotas and error holding register.
   Lane E takes the oldest queued engine operation that fits beside the
-  demand pick, and operations of one line index keep their order. Requests
+  demand pick, and operations of one line index keep their order. In a
+  cycle without demand lane D may take an engine install beside it, so the
+  line mover issues the install at the head of its window on a second port
+  and takes answers on two channels. Requests
   to one line pass stage C in the order they reached the bank's slots, and
   requests that wait for a full tracker are served by ticket, so a waiting
   request sees its line granted to others a bounded number of times.
@@ -85,8 +88,7 @@ Bank, cluster and ring-stop numbers come in on ports tied off in zl2_top,
 so every bank, agent and ring stop is one module, as a block hardened once
 and placed at every position would be.
 
-Partly built: formal proofs, layout, and a second engine operation a cycle
-(installs in lane D, specified but not built). Of the four invariants, the
+Partly built: formal proofs and layout. Of the four invariants, the
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
@@ -101,7 +103,7 @@ weakness, is in doc/known_issues.rst.
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, at most 3.00 % over the sweep | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 81.8 % / 30.9 %, seed 41 | `make perf-migration` |
-| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 303 cycles in the two-bank tests and 391 in the one-bank swap of two full frames, other pages up to 67 more | `make test` (test_mig_latency) |
+| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 286 cycles in the two-bank tests and 336 in the one-bank swap of two full frames, other pages up to 112 more | `make test` (test_mig_latency) |
 | the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more | `make test-long` (test_mig_latency_long) |
 | the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both | `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.0 % of lines, 99.0 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
@@ -113,7 +115,7 @@ weakness, is in doc/known_issues.rst.
 | local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.573 per cycle, below the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
-| whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps) and a tracker entry's state (-263.8 ps); most failing paths start at stage C | `make synth SYNTH_UNITS=bank` |
+| whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps) and a tracker entry's state (-263.8 ps); most failing paths start at stage C; zl2_tagdir_pipe alone fails by 70.3 ps with installs in lane D | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr and bank_landing (next table). mem_write_control, tracker and bank_ingress are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
