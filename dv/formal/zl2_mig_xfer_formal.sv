@@ -877,4 +877,8 @@ module zl2_mig_xfer_formal #(
   end
 `endif
 
+`ifdef ZL2_XFER_INDUCT
+`include "zl2_mig_xfer_invariants.vh"
+`endif
+
 endmodule

@@ -35,7 +35,21 @@ module zl2_mig_xfer_checker #(
     input logic [3:0] extract_pending_reg,
     input logic [3:0] outq_count,
     input logic split,
-    input logic [SWAP_SEQ_W:0] own_out_reg
+    input logic [SWAP_SEQ_W:0] own_out_reg,
+    input logic [SWAP_SEQ_W-1:0] win_issue_ptr,
+    input logic [SWAP_SEQ_W-1:0] win_free_ptr,
+    input logic [SWAP_SEQ_W:0] win_pending,
+    input logic [SWAP_WINDOW-1:0] win_full,
+    input logic [SWAP_WINDOW-1:0] win_done,
+    input logic window_read,
+    input logic [LINES_PER_PAGE-1:0] fix,
+    input logic [LINES_PER_PAGE-1:0] fixed,
+    input logic stream_phase,
+    input logic done_phase,
+    input logic [SWAP_SEQ_W-1:0] tx_seq,
+    input logic [1:0] markers_sent,
+    input logic [1:0] rx_last,
+    input logic [1:0] markers_needed
 );
 
   `include "zl2_defs.vh"
@@ -117,6 +131,61 @@ module zl2_mig_xfer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       $rose(xf_drained) |-> $past((lock_busy & lock_valid) == 2'b00));
 
+  // Receive window: slots are issued and freed in order, an issued slot is
+  // full, and the full slots run on from the oldest one
+  logic [SWAP_SEQ_W:0] win_occupied;
+
+  always_comb begin
+    win_occupied = '0;
+    for (int k = 0; k < SWAP_WINDOW; k++) win_occupied += win_full[k];
+  end
+
+  a_window_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      win_issue_ptr == win_free_ptr + win_pending[SWAP_SEQ_W-1:0] && win_pending <= SWAP_WINDOW);
+
+  for (genvar k = 0; k < SWAP_WINDOW; k++) begin : g_slot
+    wire [SWAP_SEQ_W-1:0] offset = SWAP_SEQ_W'(k) - win_free_ptr;
+
+    a_window_issued_full :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        {1'b0, offset} < win_pending |-> win_full[k]);
+
+    a_window_done_issued :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        win_done[k] |-> {1'b0, offset} < win_pending);
+
+    a_window_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        win_full[k] == ({1'b0, offset} < win_occupied));
+  end
+
+  // The held line data belongs to a window operation
+  a_window_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      window_read |-> eop_valid && (eop_kind == EOP_INSTALL || eop_kind == EOP_EVICT
+          || eop_kind == EOP_EXCHANGE || eop_kind == EOP_QUARANTINE));
+
+  // An item operation names the set of its own index
+  a_item_set :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      eop_valid && (eop_kind == EOP_SCAN || eop_kind == EOP_RESERVE || eop_kind == EOP_EXTRACT)
+      |-> eop_set[LINE_IN_PAGE_W-1:0] == eop_id[LINE_IN_PAGE_W-1:0]);
+
+  // A pending fix belongs to a slot marked fixed
+  a_fix_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (fix & ~fixed) == '0);
+
+  // Lines are numbered only in the stream (the count clears in the cycle
+  // after its done), and each side sends and takes its closing markers once
+  a_seq_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      tx_seq != '0 |-> stream_phase || done_phase);
+
+  a_markers_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      markers_sent <= markers_needed && rx_last <= markers_needed);
+
   // Line mover traffic comes from one partner, one flit per cycle
   a_one_flit :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) s_mig_valid != 2'b11);
@@ -159,5 +228,19 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .extract_pending_reg(extract_pending_reg),
     .outq_count(outq_count),
     .split(split),
-    .own_out_reg(own_out_reg)
+    .own_out_reg(own_out_reg),
+    .win_issue_ptr(u_window.issue_ptr_reg),
+    .win_free_ptr(u_window.free_ptr_reg),
+    .win_pending(u_window.pending_reg),
+    .win_full(u_window.full_reg),
+    .win_done(u_window.done_reg),
+    .window_read(u_eop.window_read_reg),
+    .fix(u_lines.fix_reg),
+    .fixed(u_lines.fixed_reg),
+    .stream_phase(phase_reg == PH_STREAM),
+    .done_phase(phase_reg == PH_DONE),
+    .tx_seq(u_send.tx_seq_reg),
+    .markers_sent(u_send.markers_sent_reg),
+    .rx_last(rx_last_reg),
+    .markers_needed(markers_needed)
 );
