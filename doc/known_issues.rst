@@ -30,7 +30,10 @@ Features not built or not working
        delay at its least (``make formal-mig_xfer``, swap task, 34 minutes,
        outside ``make formal``), and only to depth 48 with free
        delays, so the swap bound of 260 cycles is not proved for every
-       schedule.
+       schedule. The induct task's invariants over both movers, the lane
+       and the pipeline models do not yet prove a 3-induction (its last
+       step was undecided after 30 minutes), and those that relate a mover
+       to the harness's models have no simulation twin.
    * - installs in lane D and a second mover port
      - Specified (doc/architecture.rst, Installs in lane D) and reviewed
        (doc/design_review.rst, D1 to D5), but not built. Every engine

@@ -882,6 +882,11 @@ time CI gives it, so their targets (``make formal-mig_xfer``,
      - the eight above and swap_in_bound (100 cycles)
      - smtbmc yices
      - bounded to 104, every swap to its end
+   * - formal-mig_xfer, induct
+     - two zl2_mig_xfer
+     - the eight above and the harness invariants (Line mover)
+     - smtbmc yices, 3-induction
+     - not proved, the induction step undecided
 
 Requirement invariants
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -930,7 +935,8 @@ and the reserved ways stay free. Its SWAP_BOUND of 100 cycles ends every
 swap inside that depth, so each one is checked to its end. With free
 delays the harness is bounded to depth 48 only, which takes a swap into
 the first exchanges of its stream, and the 260-cycle bound of the full
-harness is not proved.
+harness is not proved. An induction over invariants of both movers
+(Line mover) is not proved yet.
 
 Bridge ordering
 ~~~~~~~~~~~~~~~
@@ -1055,6 +1061,40 @@ is not checked at all. abc pdr proves own_frame without a bound and left
 the other seven undecided after 30 minutes on the full harness and after 32
 minutes with least delays and the fixed start (quick_pdr).
 
+The induct task aims at an unbounded proof with free delays. It asserts,
+with the properties, the invariants of
+dv/formal/zl2_mig_xfer_invariants.vh over both movers, the MIG lane and
+the pipeline models, and runs a 3-induction with SYNTHESIS defined as in
+the swap task. The invariants read the movers' registers through probe
+wires that the sby script connects after flattening, so a renamed register
+stops the task with a connect error. They state that:
+
+* a line of the two pages is in at most one place, and in flight exactly
+  when an answer, the outgoing queue, the lane or a window slot whose
+  operation the pipeline has not taken carries it;
+* the engine step, the mover's phase and the operations, queues, flits and
+  window contents that each step may leave agree;
+* a window fills, issues and frees its slots in order, holds at most one
+  operation a slot, and that operation is the one the mover would build
+  now, with the data and set of the slot's line;
+* at most one operation takes out each own line, it is taken out once,
+  and a partner line is installed only where the own line has left;
+* per direction, the window credits, the answers to a split stream's own
+  extractions and the closing marker add up exactly, and nothing follows
+  the marker;
+* fixes, reservations and the end of the handoffs come once and in order.
+
+The induction step is not proved. While the list grew, every run found a
+state that meets each invariant for three cycles and breaks one in the
+fourth, naming a further fact the list lacked. With the present list the
+last step of the induction did not finish within 30 minutes, and the task
+has not been run to its own limit of an hour. Until it closes, own_frame is
+the only line mover property proved without a bound, and swap_in_bound is
+not attempted for free delays. The invariants and invariants_empty tasks check the same
+invariants from reset on the whole-swap reach tasks' trace (least delays,
+fixed start, ordered answers, frame 1 empty in the second) with abc bmc3
+to depth 104, past the end of the swap at steps 83 and 86.
+
 The swap task runs the properties over whole swaps under one schedule.
 Every delay is held at its least (ZL2_XFER_QUICK), the oldest operation is
 answered first and as early as it may be (ZL2_XFER_ORDERED), and no way
@@ -1142,11 +1182,20 @@ of a swap and was stopped.
      - all nine properties, least delays, fixed start, ordered answers
      - abc bmc3
      - no failure to depth 55, stopped
+   * - induct
+     - the first eight properties and the invariants, full harness
+     - smtbmc yices, 3-induction
+     - base case passes, induction step undecided after 30 minutes
+   * - invariants, invariants_empty
+     - the invariants from reset, on the trace of reach_swap and of
+       reach_empty
+     - abc bmc3
+     - no failure to depth 104, about 11 and 12 minutes
 
 ``make formal-mig_xfer`` runs the bmc, swap and reach tasks, about 75
 minutes in all, of which the swap task takes about 55. It stays out of
-``make formal``. The other tasks are run by naming them, as in
-``make formal-mig_xfer FORMAL_TASKS_mig_xfer=quick``.
+``make formal``. The other tasks, induct and invariants among them, are run
+by naming them, as in ``make formal-mig_xfer FORMAL_TASKS_mig_xfer=induct``.
 
 Remap tables
 ~~~~~~~~~~~~
@@ -1552,6 +1601,13 @@ Simulation twins
        bound in the xfer unit bench)
      - every line of the two pages of a swap is kept, named by mover a's
        page_out and page_in
+   * - the line mover invariants about one mover alone: window pointers and
+       order, the held line of a window operation, the set of an item
+       operation, fixes, line numbers and markers
+     - a_window_pointers, a_window_issued_full, a_window_done_issued,
+       a_window_in_order, a_window_read, a_item_set, a_fix_fixed,
+       a_seq_in_stream, a_markers_once (zl2_mig_xfer_checker)
+     - none needed
 
 Every flat top-level model binds the checkers of dv/sva except two.
 zl2_mig_xfer_swap_checker is bound to the xfer bench, and zl2_bank_checker's
@@ -1560,7 +1616,10 @@ dv/top/zl2_top_assert_gate.sv keeps the assertions off until the
 first clk reset, because the flops start at random values. The 16-bank and
 full models bind them too, but have not run with them yet.
 Each checker has been shown to catch a fault: with one of its assertions
-negated, the module's unit bench fails on it.
+negated, the module's unit bench fails on it. The line mover invariants
+that relate the movers to the harness's models of the pipeline, the lane
+and the swap engine have no twin, and the nine mover assertions above have
+not been tried against a fault.
 
 Waiting requests
 ~~~~~~~~~~~~~~~~

@@ -94,7 +94,9 @@
     begin
       aux = flit[FLIT_AUX+:DATA_AUX_W];
       flit_legal = flit[RING_DATA_W+DH_BEAT_LSB] == 1'b0
-          && (flit_sub(flit) == MIG_LINE_CREDIT || flit_sub(flit) == MIG_XFER_END
+          && ((flit_sub(flit) == MIG_LINE_CREDIT && flit_credit(flit) != 0
+               && flit_credit(flit) <= WINDOW)
+              || flit_sub(flit) == MIG_XFER_END
               || (flit_is_line(flit) && !aux[ML_QUARANTINE_BIT] && !aux[ML_RECORD_BIT]
                   && !(aux[ML_LAST_BIT] && aux[ML_LINE_BIT])
                   && (aux[ML_LAST_BIT]
@@ -614,6 +616,8 @@
   // Lines in flight, counted where they are
   (* keep *) reg [5:0] carry_count[0:LINES-1];
   (* keep *) reg [5:0] where_count[0:LINES-1];
+  // Where each line is carried, two bits a kind of place, for reading
+  // counterexample traces
   (* keep *) reg [11:0] carry_at[0:LINES-1];
   integer vl;
   integer vs;
@@ -705,7 +709,6 @@
       (* keep *) reg [5:0] credit_bad;
       (* keep *) reg [LPP-1:0] frame_bad;
       (* keep *) reg [2:0] vacated_bad;
-      reg [INDEX_W:0] own_line;
       reg [INDEX_W:0] partner_line;
       reg seq_passed;
       (* keep *) reg [3:0] transit_lines;
@@ -722,7 +725,6 @@
       reg [QUEUE_PTR_W-1:0] order_entry;
       (* keep *) reg [6:0] credit_sum;
       (* keep *) reg [6:0] answer_sum;
-      (* keep *) reg [23:0] answer_parts;
       reg [DF_W-1:0] transit_flit[0:3];
       reg [3:0] transit_valid;
       reg [3:0] credit_flit_valid;
@@ -856,7 +858,6 @@
         marker_taken = 4'd0;
         credit_sum = {4'd0, credits_p[gp]} + {4'd0, credit_return_p[OTHER]};
         answer_sum = 7'd0;
-        answer_parts = 24'd0;
         for (ik = 0; ik < 4; ik = ik + 1) begin
           if (transit_valid[ik] && flit_is_line(transit_flit[ik])) begin
             if (flit_seq(transit_flit[ik]) != free_p[OTHER] + occupied[OTHER][SWAP_SEQ_W-1:0]
@@ -872,7 +873,6 @@
             if (!transit_flit[ik][FLIT_AUX+ML_LAST_BIT] && split_p[gp]
                 && transit_flit[ik][FLIT_AUX+ML_INDEX_LSB] == gp[0]) begin
               answer_sum = answer_sum + 7'd1;
-              answer_parts[0*3+:3] = answer_parts[0*3+:3] + 3'd1;
             end
           end
           if (credit_flit_valid[ik]) begin
@@ -898,12 +898,10 @@
               && meta_p[OTHER*WINDOW+ik][META_INDEX] == gp[0] && !done_p[OTHER][ik]
               && !fixed_p[OTHER][meta_p[OTHER*WINDOW+ik][META_INDEX+:INDEX_W]]) begin
             answer_sum = answer_sum + 7'd1;
-            answer_parts[1*3+:3] = answer_parts[1*3+:3] + 3'd1;
           end
           if (full_p[gp][ik] && !meta_p[gp*WINDOW+ik][META_MARKER] && split_p[gp]
               && meta_p[gp*WINDOW+ik][META_INDEX] == gp[0]) begin
             answer_sum = answer_sum + 7'd1;
-            answer_parts[2*3+:3] = answer_parts[2*3+:3] + 3'd1;
           end
         end
         for (ik = 0; ik < WINDOW; ik = ik + 1) begin
@@ -925,12 +923,10 @@
           if (split_p[gp] && outq_live[gp][ik] && !outq_slot_p[gp*QUEUE_DEPTH+ik][OUTQ_MARKER]
               && outq_slot_p[gp*QUEUE_DEPTH+ik][OUTQ_INDEX] == gp[0]) begin
             answer_sum = answer_sum + 7'd1;
-            answer_parts[3*3+:3] = answer_parts[3*3+:3] + 3'd1;
           end
           if (split_p[gp] && outq_live[OTHER][ik] && !outq_slot_p[OTHER*QUEUE_DEPTH+ik][OUTQ_MARKER]
               && outq_slot_p[OTHER*QUEUE_DEPTH+ik][OUTQ_INDEX] == gp[0]) begin
             answer_sum = answer_sum + 7'd1;
-            answer_parts[4*3+:3] = answer_parts[4*3+:3] + 3'd1;
           end
         end
         for (ik = 0; ik < LPP; ik = ik + 1) begin
@@ -941,8 +937,6 @@
           if (split_p[gp] && ik % 2 == gp) begin
             answer_sum = answer_sum + {6'd0, index_extracts[gp*LPP+ik]}
                 + {6'd0, index_extracts[OTHER*LPP+ik]} + {6'd0, fix_p[OTHER][ik]};
-            answer_parts[5*3+:3] = answer_parts[5*3+:3] + {2'd0, index_extracts[gp*LPP+ik]}
-                + {2'd0, index_extracts[OTHER*LPP+ik]} + {2'd0, fix_p[OTHER][ik]};
           end
         end
         // The transit from the partner to here
@@ -951,7 +945,6 @@
               && !credit_flit[ik][FLIT_AUX+ML_LAST_BIT] && split_p[gp]
               && credit_flit[ik][FLIT_AUX+ML_INDEX_LSB] == gp[0]) begin
             answer_sum = answer_sum + 7'd1;
-            answer_parts[6*3+:3] = answer_parts[6*3+:3] + 3'd1;
           end
         end
         // Each index goes from here to the partner once
@@ -1037,7 +1030,6 @@
         // Each line index of the frame: whose line it holds, and whether the
         // stream has taken out the own line
         for (ik = 0; ik < LPP; ik = ik + 1) begin
-          own_line = {gp[0], ik[INDEX_W-1:0]};
           partner_line = {OTHER[0], ik[INDEX_W-1:0]};
           seq_passed = split_p[gp] ? (ik % 2 != gp || seq_p[gp] > ik / 2) : seq_p[gp] > ik;
           frame_bad[ik] = (here_reg[gp][ik] && page_reg[gp][ik] != gp[0]
@@ -1167,7 +1159,9 @@
             + {2'd0, rx_valid_p[OTHER] && flit_sub(rx_flit_p[OTHER]) == MIG_XFER_END};
         flit_bad[5] = ends > 3'd1 || (ends != 3'd0 && (!unlocking[gp] || step_reg[OTHER] == STEP_END))
             || (end_sent_p[gp] && ends == 3'd0 && step_reg[OTHER] != STEP_END)
-            || (end_sent_p[gp] && !(issued_reg[gp] && step_reg[gp] == STEP_UNLOCK));
+            || (end_sent_p[gp] && !(issued_reg[gp] && step_reg[gp] == STEP_UNLOCK))
+            || (step_reg[OTHER] == STEP_END && step_reg[gp] != STEP_END && !end_sent_p[gp])
+            || (ends != 3'd0 && !end_sent_p[gp] && step_reg[gp] != STEP_END);
         flit_bad[4] = (out_valid_p[gp] && !flit_when(out_flit_p[gp], install_p[gp],
                                                      stream_started[gp], install_p[OTHER],
                                                      unlocking[gp], rx_end_p[OTHER]))
