@@ -31,8 +31,8 @@ Features not built or not working
        outside ``make formal``), and only to depth 48 with free
        delays, so the swap bound of 260 cycles is not proved for every
        schedule. The induct task's invariants over both movers, the lane
-       and the pipeline models do not yet prove a 3-induction (its last
-       step was undecided after 30 minutes), and those that relate a mover
+       and the pipeline models do not yet prove a 3-induction (its step
+       was undecided after 40 minutes), and those that relate a mover
        to the harness's models have no simulation twin.
    * - installs in lane D and a second mover port
      - Specified (doc/architecture.rst, Installs in lane D) and reviewed

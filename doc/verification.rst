@@ -1087,8 +1087,8 @@ stops the task with a connect error. They state that:
 The induction step is not proved. While the list grew, every run found a
 state that meets each invariant for three cycles and breaks one in the
 fourth, naming a further fact the list lacked. With the present list the
-last step of the induction did not finish within 30 minutes, and the task
-has not been run to its own limit of an hour. Until it closes, own_frame is
+induction step did not finish in two runs, stopped after 30 and 40
+minutes, short of the task's limit of an hour. Until it closes, own_frame is
 the only line mover property proved without a bound, and swap_in_bound is
 not attempted for free delays. The invariants and invariants_empty tasks check the same
 invariants from reset on the whole-swap reach tasks' trace (least delays,
@@ -1185,7 +1185,7 @@ of a swap and was stopped.
    * - induct
      - the first eight properties and the invariants, full harness
      - smtbmc yices, 3-induction
-     - base case passes, induction step undecided after 30 minutes
+     - base case passes, induction step undecided after 40 minutes, stopped
    * - invariants, invariants_empty
      - the invariants from reset, on the trace of reach_swap and of
        reach_empty
