@@ -30,7 +30,10 @@ Features not built or not working
        delay at its least (``make formal-mig_xfer``, swap task, 34 minutes,
        outside ``make formal``), and only to depth 48 with free
        delays, so the swap bound of 260 cycles is not proved for every
-       schedule.
+       schedule. The induct task's invariants over both movers, the lane
+       and the pipeline models do not yet prove a 3-induction (its step
+       was undecided after 40 minutes), and those that relate a mover
+       to the harness's models have no simulation twin.
    * - installs in lane D and a second mover port
      - Built, and not met at 400 MHz: ``make synth-unit
        UNIT=zl2_tagdir_pipe`` fails by 70.3 ps (TNS -1,953.0 ps) on

@@ -796,6 +796,11 @@ swaps_keep_tables_symmetric, 300 swap attempts between frames of the bank. The
 line mover's twins allow a_swap_in_bound 4,000 cycles, because the bench's
 retries are unbounded, and also run on the one-bank swaps, records, errors and
 parked requests that the proof leaves out.
+The invariants about one mover alone (window pointers and order, the held
+line of a window operation, the set of an item operation, fixes, line
+numbers and markers) are also asserted in zl2_mig_xfer_checker
+(a_window_pointers to a_markers_once), and have not been tried against a
+fault.
 
 The bound on waiting requests (architecture description, Waiting requests)
 is checked in the bank bench by zl2_bank_checker. a_line_order requires
@@ -847,6 +852,8 @@ formal-mig_xfer, bmc           two zl2_mig_xfer           the first eight mover 
 formal-mig_xfer, swap          two zl2_mig_xfer           all nine, SWAP_BOUND 100, depth 104
 formal-mig_xfer, by name       two zl2_mig_xfer           prove, bound and quick_pdr (abc pdr), and
                                                           quick (SWAP_BOUND 108, depth 110)
+formal-mig_xfer, induct        two zl2_mig_xfer           the eight properties and the mover
+                                                          invariants, 3-induction, undecided
 ============================== ========================== ==========================================
 
 Requirement invariants
@@ -895,6 +902,15 @@ frames' contents, the initiator and the reserved ways stay free. Its
 SWAP_BOUND of 100 lies above the 83 and 86 cycles of the whole-swap reach
 tasks and the first command comes at step 2, so depth 104 takes every
 passing swap to its end.
+
+The induct task aims at an unbounded proof with free delays. It adds the
+invariants of dv/formal/zl2_mig_xfer_invariants.vh over both movers, the
+MIG lane and the pipeline models (where each line is, the engine steps, the
+window's order, the credits, answers and markers of a split stream) and
+runs a 3-induction. Its base case holds, but its step was not decided within
+40 minutes. The invariants and invariants_empty tasks check the same
+invariants from reset to depth 104 along the two whole-swap reach traces.
+They passed on the mover before its second port and have not run since.
 
 **Remap tables.** A model of the swap engine drives two zl2_remap. A swap of
 frames A and B reserves its four table changes in any order, then commits
