@@ -127,22 +127,24 @@ Targets
        them at bank 8 under the lock and after the unlock. The one-bank swap
        answered the page within 233 cycles with gains up to 35
        (``make test-long``, test_mig_latency_long). Every entry passes the
-       load check on this version, but bank 0 in r3_sixteen_parked sits at
+       load check, but bank 0 in r3_sixteen_parked sits at
        0.600 lane-D picks per cycle, the top of the test load's range.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 81.8 percent of L2 hits local
-       (``make perf-migration``), but no other seed has run on this version,
-       and the traffic sends no TLB-fill hints.
+       (``make perf-migration``), but no other seed has run, and the traffic
+       sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - Every long entry ran on this version, one at a time or two at a
-       time and with the checkers bound in the top-level models. All passed
+     - Every long entry ran one at a time or two at a time, with the
+       checkers bound in the top-level models, on the RTL before this
+       version's installs in lane D, kept eviction entry, pin claims, bridge
+       read park and bank timing changes, and none has run since. All passed
        except test_top_bank_throughput (Failing tests) and the twelve entries
        of test_mig_latency_long, which failed as expected on the bounds.
        ``make test-long`` has not run as one command.
    * - CI on two cores
-     - Not measured. A run held to two cores with taskset, with other jobs on
-       the remaining six, was stopped after 29 minutes with 53 of the test
-       entries done, so that the session could land.
+     - Not measured. A run held to two cores with taskset, sharing the
+       machine with layouts and proofs, had finished 29 test entries after
+       84 minutes and was stopped.
    * - 400 MHz for the whole bank
      - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
        at ``m_acc_valid``, which now leaves from a register and has not been

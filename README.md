@@ -117,9 +117,15 @@ weakness, is in doc/known_issues.rst.
 | read hits served by one bank, 16 banks of 64 KiB | | 0.573 per cycle, below the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
 | whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps) and a tracker entry's state (-263.8 ps); most failing paths start at stage C; zl2_tagdir_pipe alone fails by 70.3 ps with installs in lane D | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
+| zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr and bank_landing (next table). mem_write_control, tracker and bank_ingress are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: about 1,450 s, with lint, formal, test, coverage, elab and mutants done 401, 689, 1,198, 1,210, 1,413 and 1,444 s after the start (171 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
+
+The `make test-long` rows and the local share were measured on the RTL
+before this version's installs in lane D, kept eviction entry for
+maintenance, pin and unpin claims, bridge read park and bank timing
+changes, and have not run since.
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
 (Synthesis and timing, Layout constraints), one unit at a time with
