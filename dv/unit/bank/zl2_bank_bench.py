@@ -59,6 +59,8 @@ class Knobs:
         self.swap_beats = True
         self.fill_error_lines = set()
         self.cores = None
+        # Agent flits take the ring trip of the agent's stop
+        self.ring_trips = False
         for name, value in values.items():
             if not hasattr(self, name):
                 raise ValueError(f"unknown knob {name}")
@@ -73,6 +75,11 @@ class Agent:
         self.cluster = cluster
         self.ep = bench.flits.agent_ep(cluster)
         self.cores = (2 * cluster, 2 * cluster + 1)
+        self.trip = 0
+        if bench.knobs.ring_trips:
+            # Hops plus the injection queue, and one cycle in the agent
+            geometry = bench.geometry
+            self.trip = geometry.hops(geometry.cluster_stop(cluster), geometry.bank_stop(bench.bank)) + 2
         self.clear()
 
     def clear(self):
@@ -83,6 +90,13 @@ class Agent:
         self.snoop_held = False
         self.open_acks = set()
         self.lookups = {}
+
+    def deliver(self, function, *args):
+        """A flit between this agent and the bank, after its ring trip."""
+        if self.trip:
+            self.bench.later(self.trip, function, *args)
+        else:
+            function(*args)
 
     def busy_lines(self, core):
         return {line for (c, _), request in self.requests.items() if c == core
@@ -123,9 +137,9 @@ class Agent:
         if self.bench.rng.random() < self.bench.knobs.stale_rate:
             # A stale remap entry names another bank, so the request is forwarded back here
             cpn ^= 1
-        self.bench.to_bank_ctrl(self.bench.flits.ctrl(
-            lane=LANE_REQ, dst=self.bench.bank_ep, src=self.ep, op=request["op"], core=core,
-            txn=ident, addr=line, cpn=cpn))
+        flit = self.bench.flits.ctrl(lane=LANE_REQ, dst=self.bench.bank_ep, src=self.ep, op=request["op"], core=core,
+                                     txn=ident, addr=line, cpn=cpn)
+        self.deliver(self.bench.to_bank_ctrl, flit)
 
     def finish(self, core, ident):
         del self.requests[(core, ident)]
@@ -219,7 +233,7 @@ class Agent:
 
     def send_ack(self, core, ident, line):
         self.open_acks.add((core, line))
-        delay = self.bench.rng.randint(*self.bench.knobs.ack_delay)
+        delay = self.bench.rng.randint(*self.bench.knobs.ack_delay) + self.trip
         self.bench.later(delay, self.ack_sent, core, ident, line)
 
     def ack_sent(self, core, ident, line):
@@ -862,16 +876,16 @@ class BankBench:
         elif lane == "rsp":
             if fields["op"] == OP_CREDIT:
                 check(fields["aux"] & 7 == CREDIT_REQ, f"credit of class {fields['aux'] & 7} to an agent")
-                agent.credit()
+                agent.deliver(agent.credit)
             else:
                 check(fields["op"] in (OP_GRANT, OP_WB_GO, OP_WB_ACK, OP_RETRY, OP_REMAP_FILL),
                       f"response lane carries {fields}")
-                agent.receive(fields)
+                agent.deliver(agent.receive, fields)
         elif lane == "dat":
             check(fields["op"] == OP_RD_DATA, f"data lane to an agent carries {fields}")
             data = self.data_assembler.add((fields["core"], fields["txn"]), fields)
             if data is not None:
-                agent.receive(fields, data)
+                agent.deliver(agent.receive, fields, data)
         else:
             raise BenchError(f"request lane flit to an agent: {fields}")
 
