@@ -195,9 +195,19 @@ Failing tests
        Every other check of these tests passes.
    * - test_top_bank_throughput (slow)
      - Fails. Bank 0 served 0.573 read hits per cycle against the 0.8 that
-       test_bank_throughput asks for, although the cores kept 128 requests
-       outstanding and the cluster ports never held one back. Stage A of
-       bank 0 picked nothing in 149 of the 400 cycles.
+       test_bank_throughput asks for, because of the tracker queue
+       (architecture description, Waiting requests). Each time the tracker
+       fills, the two or three requests between the offer and stage C are
+       sent back and queue. They then pass one at a time, about six cycles
+       each, while no other slot is offered and the tracker drains to 13
+       free entries. In the bank bench the queue was open in 148 of 400
+       cycles with 27 picks, against 220 picks in the other 252. With the
+       waiters woken together on any retire, as before the queue, the
+       bench serves 0.885 per cycle, so the figure needs a change to the
+       queue rule, not to the pipeline.
+   * - test_zl2_bank_ring_throughput
+     - Strict expected failure, with the cause above. The bank served 229
+       hits in 400 cycles (0.573 per cycle) against 0.8.
 
 Weaknesses found
 ----------------

@@ -125,7 +125,9 @@ long run only in ``make test-long``.
   zl2_bank_maint_tb on the same two builds, with by_address,
   repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
   ring_commands, under_traffic, full_eviction_buffer, kept_eviction_entry,
-  repairs_queued and repair_queue_full.
+  repairs_queued and repair_queue_full. test_zl2_bank_ring_throughput runs
+  zl2_bank_ring_tb on the 16-bank build, as a strict expected failure
+  (Known issues, Failing tests).
 * dv/unit/tagdir runs test_zl2_tagdir[8x128k_512] and [16x64k_256], with
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
@@ -802,6 +804,18 @@ park while a request is held are no more than those held when it was
 placed. a_tracker_queue_order requires that an offer loaded while requests
 wait for a tracker entry is the one that waits longest. one_line_four_cores
 and full_tracker_turns drive these cases.
+
+zl2_bank_ring_tb measures the read hits that one bank serves when the
+bench's agents see the ring of the 16-bank build. Each agent's requests,
+credits, answers and completion acks arrive hops + 2 cycles after they
+leave, counted from its stop to the bank's, which gives the top-level
+zero-load latencies (7 cycles in the bank, 11 at the local stop, 21 at five
+hops). Every core loops reads of eight lines of its own, which hit, with up
+to 16 outstanding. The test asks for 0.8 hits per cycle over 400 cycles
+after 100 cycles of warm-up, the figure that test_bank_throughput asks of
+bank 0. Because the trips give the top-level latencies, this test stands
+in for test_bank_throughput in ``make test``, whose 16-bank model takes
+about an hour to build.
 
 Formal proofs
 -------------

@@ -1,12 +1,15 @@
 """Bank-level tests of zl2_bank."""
 
+import json
 import sys
 from pathlib import Path
+
+import pytest
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from zl2_sim import ROOT, file_list, run  # noqa: E402
+from zl2_sim import ROOT, build_root, file_list, run  # noqa: E402
 
 SOURCES = file_list("common.f") + file_list("bank.f") + [
     ROOT / "dv" / "sva" / "zl2_tagdir_checker.sv",
@@ -26,10 +29,11 @@ BUILDS = {
 }
 
 
-def run_bank(build, testcase=None, seed=1, module="zl2_bank_tb"):
+def run_bank(build, testcase=None, seed=1, module="zl2_bank_tb", extra_env=None):
     parameters = dict(BUILDS[build])
     parameters["REMAP_ENTRIES"] = min(1024, parameters["BANK_BYTES"] // 512)
     env = {f"ZL2_{name}": str(value) for name, value in parameters.items()}
+    env.update(extra_env or {})
     del parameters["BANK_ID"]
     env["ZL2_SEED"] = str(seed)
     run(
@@ -63,3 +67,24 @@ def test_zl2_bank_maint():
 
 def test_zl2_bank_maint_small():
     run_bank("4x64k_256", module="zl2_bank_maint_tb")
+
+
+class ThroughputMiss(AssertionError):
+    """The throughput run whose only failed check is its figure."""
+
+
+# Fails: a full tracker sends back the requests between the offer and stage
+# C, and the tracker queue then lets one slot through about every six cycles
+# while every other slot waits (Known issues, Failing tests)
+@pytest.mark.xfail(strict=True, raises=ThroughputMiss, reason="the tracker queue serves one ticket at a time, "
+                   "so the bank serves 0.573 hits per cycle against 0.8")
+def test_zl2_bank_ring_throughput():
+    figures_path = build_root() / "zl2_bank_ring_throughput.json"
+    figures_path.unlink(missing_ok=True)
+    try:
+        run_bank("16x128k_512", module="zl2_bank_ring_tb", extra_env={"ZL2_FIGURES": str(figures_path)})
+    except (AssertionError, SystemExit):
+        figures = json.loads(figures_path.read_text()) if figures_path.exists() else {}
+        if figures.get("per_cycle", 1.0) < 0.8:
+            raise ThroughputMiss(f"{figures['hits']} hits in {figures['cycles']} cycles: {figures}") from None
+        raise

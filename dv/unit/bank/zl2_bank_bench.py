@@ -59,7 +59,7 @@ class Knobs:
         self.swap_beats = True
         self.fill_error_lines = set()
         self.cores = None
-        # Agent flits take the ring trip of the agent's stop
+        # Requests, credits, answers and acks of an agent take its ring trip (snoops do not)
         self.ring_trips = False
         for name, value in values.items():
             if not hasattr(self, name):
