@@ -201,10 +201,10 @@ Failing tests
        sent back and queue. They then pass one at a time, about six cycles
        each, while no other slot is offered and the tracker drains to 13
        free entries. In the bank bench the queue was open in 148 of 400
-       cycles with 27 picks, against 220 picks in the other 252. With the
-       waiters woken together on any retire, as before the queue, the
-       bench serves 0.885 per cycle, so the figure needs a change to the
-       queue rule, not to the pipeline.
+       cycles with 27 picks, against 220 picks in the other 252
+       (test_zl2_bank_ring_throughput). Meeting the figure needs the queue
+       to pass several tickets at once, each to a free entry, which changes
+       its rule.
    * - test_zl2_bank_ring_throughput
      - Strict expected failure, with the cause above. The bank served 229
        hits in 400 cycles (0.573 per cycle) against 0.8.

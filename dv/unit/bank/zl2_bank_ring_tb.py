@@ -12,7 +12,7 @@ from zl2_bank_bench import BankBench, Knobs, check
 SEED = int(os.environ.get("ZL2_SEED", "1"))
 FIGURES = os.environ.get("ZL2_FIGURES")
 
-# Read hits per cycle that one bank must serve
+# The figure that test_bank_throughput asks of bank 0
 HITS_PER_CYCLE = 0.8
 LINES_PER_CORE = 8
 WARMUP = 100
@@ -57,22 +57,25 @@ async def ring_hit_throughput(dut):
     # tracker queue open and the picks made in them
     start = len(bench.grant_times)
     empty = 0
+    picks = 0
     queued = 0
     queued_picks = 0
     for _ in range(WINDOW):
         issue()
         await bench.step()
         offer = int(dut.u_tagdir.slot_valid.value)
+        take = offer and int(dut.u_tagdir.slot_take.value)
         busy = int(ingress.queue_busy.value)
         empty += not offer
+        picks += take
         queued += busy
-        queued_picks += busy and offer and int(dut.u_tagdir.slot_take.value)
+        queued_picks += busy and take
     served = len(bench.grant_times) - start
     await bench.drain()
 
     rate = served / WINDOW
     figures = {"hits": served, "cycles": WINDOW, "per_cycle": round(rate, 3), "offer_empty": empty,
-               "queue_busy": queued, "picks_while_queued": queued_picks, "retries": bench.retries}
+               "picks": picks, "queue_busy": queued, "picks_while_queued": queued_picks, "retries": bench.retries}
     dut._log.info(f"ring hit throughput: {figures}")
     if FIGURES:
         Path(FIGURES).write_text(json.dumps(figures, indent=1, sort_keys=True))
