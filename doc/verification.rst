@@ -810,12 +810,13 @@ bench's agents see the ring of the 16-bank build. Each agent's requests,
 credits, answers and completion acks arrive hops + 2 cycles after they
 leave, counted from its stop to the bank's, which gives the top-level
 zero-load latencies (7 cycles in the bank, 11 at the local stop, 21 at five
-hops). Every core loops reads of eight lines of its own, which hit, with up
-to 16 outstanding. The test asks for 0.8 hits per cycle over 400 cycles
-after 100 cycles of warm-up, the figure that test_bank_throughput asks of
-bank 0. Because the trips give the top-level latencies, this test stands
-in for test_bank_throughput in ``make test``, whose 16-bank model takes
-about an hour to build.
+hops). Every core reads eight lines of its own, which hit, each again as
+soon as its last read is answered, so up to 128 reads are outstanding.
+The test asks for 0.8 hits per cycle over 400 cycles after 100 cycles of
+warm-up, the figure that test_bank_throughput asks of bank 0. Because the
+trips give the top-level latencies, this test stands in for
+test_bank_throughput in ``make test``, whose 16-bank model takes about an
+hour to build.
 
 Formal proofs
 -------------

@@ -21,7 +21,7 @@ WINDOW = 400
 
 @cocotb.test()
 async def ring_hit_throughput(dut):
-    """Every core loops reads of its own lines, which hit, with at most 16 outstanding."""
+    """Every core reads each of its own lines again as soon as the last read of it is answered."""
     bench = BankBench(dut, SEED + 33, Knobs(ready_rate=1.0, eject_rate=1.0, ack_delay=(2, 2), credit_delay=(0, 0),
                                             snoop_delay=(1, 2), swap_beats=False, ring_trips=True))
     await bench.start()
