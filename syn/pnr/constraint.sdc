@@ -108,6 +108,7 @@ set internal_links {
   {800 {zl2_tracker wb_match zl2_tracker wb_index}}
   {850 {zl2_bank_landing wr_valid zl2_bank_landing wr_index}}
   {300 {zl2_mig fc_valid zl2_heat fc_valid}}
+  {250 {zl2_mig_xfer park_ready zl2_bank_ingress park_room zl2_tagdir_pipe park_ready}}
   {400 {zl2_mem_write_control s_read_line}}
   {1800 {zl2_mem_write_control m_read_hold}}
   {2000 {zl2_mem_write_control m_write_error zl2_mem_write_control m_write_error_addr}}
@@ -179,6 +180,11 @@ set internal_links {
 # - The swap engine's frame choice request (fc_valid) is a decode of its
 #   destination state and a sent flag, and the counters hold pq_ready low
 #   for it in the same cycle.
+# - The mover's park room (park_ready) is the park buffer's room flop ANDed
+#   with a decode of the lock state. The request slots make m_park_valid
+#   from it with one gate, and a half split leaves that gate less than the
+#   allowance. The mover must settle it by 250, and the pipe takes it at the
+#   same arrival.
 # - The bridge's read queue head (s_read_line) is a read of the queue's
 #   flops, and the write path compares it with every write slot to make
 #   m_read_hold, which gates the read issue and the loads it enables in the
