@@ -103,10 +103,16 @@ set internal_links {
   {2400 {zl2_agent_lookup fill_unexpected zl2_agent_snoop slot_overflow zl2_agent_snoop answer_unexpected
     zl2_agent_table event_unexpected zl2_agent_table data_unexpected zl2_agent_table writeback_unexpected
     zl2_agent_table credit_overflow zl2_agent_rdata beat_unexpected zl2_agent_rdata buffer_overflow}}
-  {250 {zl2_tracker wb_core zl2_tracker wb_txn zl2_bank_landing wr_beat zl2_bank_landing wr_core
-    zl2_bank_landing wr_snoop}}
+  {150 {zl2_tracker wb_core zl2_tracker wb_txn}}
+  {250 {zl2_bank_landing wr_beat zl2_bank_landing wr_core zl2_bank_landing wr_snoop}}
   {800 {zl2_tracker wb_match zl2_tracker wb_index}}
   {850 {zl2_bank_landing wr_valid zl2_bank_landing wr_index}}
+  {450 {zl2_tagdir_pipe trk_look_set zl2_tagdir_pipe trk_look_tag zl2_tagdir_pipe trk_look_lane
+    zl2_tracker look_set zl2_tracker look_tag zl2_tracker look_lane}}
+  {250 {zl2_tagdir_pipe trk_busy_set zl2_tracker busy_set}}
+  {250 {zl2_tagdir_egress snoop_credit zl2_tracker snoop_credit zl2_evict snoop_credit}}
+  {250 {zl2_tracker ack_* zl2_evict ack_core}}
+  {2000 {zl2_tracker lock_busy}}
   {300 {zl2_mig fc_valid zl2_heat fc_valid}}
   {250 {zl2_mig_xfer park_ready zl2_bank_ingress park_room zl2_tagdir_pipe park_ready}}
   {400 {zl2_mem_write_control s_read_line}}
@@ -169,14 +175,37 @@ set internal_links {
 # - The agent units' unexpected-event and overflow flags are read only by
 #   the agent's bound checker, so they may settle at the end of the cycle.
 # - A data flit is landed and completed in the cycle after the tag block's
-#   data register. Its header fields (core, transaction, beat and snoop
-#   kind) leave the register through a field select and the op compare
-#   alone (250). The tracker's writeback lookup compares them with every
-#   entry and must answer by 800, 450 ps after the allowance. The match
+#   data register. The core and transaction that the tracker's writeback
+#   lookup takes are plain fields of that register (150). The landing
+#   buffer's fields take 250, with the op compare. The lookup compares the
+#   two fields with every entry and must answer by 800, 550 ps after the
+#   allowance (509 ps before placement). The match
 #   goes through the tag block's route select, two gates that we give
 #   50 ps, so the landing write arrives at 850. The landing buffer then has
 #   300 ps for its completion, which must settle at the half split, where
 #   the tracker and the fill buffer take it.
+# - Stage C asks the tracker for its line from the stage registers through
+#   the lane select (look_set, look_tag, look_lane). The select drives a
+#   large buffer tree, and the pipe settles the request at 436 ps before
+#   placement, so it arrives at 450. The answer keeps the half split,
+#   because the pipe's decision takes about 1,120 ps after the answer (from
+#   look_kind to the new tag word register), so it can take the answer no
+#   later than about 1,270. The tracker's entry compare and select take
+#   782 ps, so its look answer fails by about 80 ps before placement. No
+#   split of this cycle fits both ends.
+# - The busy-way lookup's sets (busy_set) are the registered sets of
+#   stage B, which the pipe must settle by 250, and the pipe registers the
+#   answer at the half split.
+# - The egress's snoop credit flags are its credit counters compared with
+#   zero. The tracker and the eviction buffer pick a snoop with them, which
+#   the egress loads at the half split.
+# - An ack's core and transaction are fields of the tag block's control
+#   register, and its valid and kind (ack_valid, ack_comp) add the op
+#   compare, so they arrive at 250. The tracker retires the acked entry by
+#   the half split.
+# - The tracker's lock_busy goes through an OR with the eviction buffer's
+#   flag and an AND into a register of the tag block, so it may settle at
+#   2000.
 # - The swap engine's frame choice request (fc_valid) is a decode of its
 #   destination state and a sent flag, and the counters hold pq_ready low
 #   for it in the same cycle.
