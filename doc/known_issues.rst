@@ -162,16 +162,18 @@ Targets
        stopped in detail routing when the session's time was used up. It
        ran before the hold margin of 10 ps.
    * - layout of tracker
-     - Not met. It was laid out only under the earlier port budgets, and its
-       RTL is being changed, so it needs a layout on the changed RTL. Timed
-       before placement under the present budgets (the netlist of the flow's
-       synthesis), its look port fails by 832.1 ps, from ``look_tag`` and
-       ``look_set`` through the entry compare to ``look_core`` and
-       ``look_txn``. The port's request and answer share one cycle, so the
-       half split leaves nothing for the compare, and the look links need
-       rows of their own in the SDC. Its writeback lookup now has its own rows
-       (``wb_core`` and ``wb_txn`` in at 250 ps, ``wb_match`` and
-       ``wb_index`` out by 800 ps), which its next layout must meet.
+     - Not met, and not laid out on this RTL. Before placement (``make
+       pnr-timing UNIT=tracker``, 41,780 cells) its look answer fails by
+       82.2 ps, from ``look_tag`` through the entry compare and select to
+       ``look_txn`` (782 ps). The request arrives at 450 ps, because the tag
+       pipe settles it at 436 ps, from stage C's registers through the lane
+       select, and the answer is due at the half split, because the pipe's
+       decision needs about 1,120 ps after it (``look_kind`` to the new tag
+       word register). We timed both with ``report_checks -from`` and ``-to``
+       on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends need about
+       46 ps more than the cycle, so no split of the look links fits both,
+       and the layout was not run. Every other port fits its row, the
+       writeback lookup with the least margin (+40.6 ps).
    * - layout of bank_ingress
      - Not met. Its layout under the present port budgets was stopped in
        detail routing, when the session's time was used up, with a worst

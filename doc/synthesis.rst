@@ -1162,21 +1162,55 @@ at both ends in the SDC so that the two units always take the same figure:
        the like)
      - 2400
      - read only by the agent's bound checker
-   * - ``wb_core`` and ``wb_txn`` of zl2_tracker, ``wr_beat``, ``wr_core``
-       and ``wr_snoop`` of zl2_bank_landing
+   * - ``wb_core`` and ``wb_txn`` of zl2_tracker
+     - 150
+     - plain fields of the tag block's data register
+   * - ``wr_beat``, ``wr_core`` and ``wr_snoop`` of zl2_bank_landing
      - 250
-     - header fields of the tag block's data register, through a field
-       select and the op compare alone
+     - fields of the same register, with the op compare
    * - ``wb_match`` and ``wb_index`` of zl2_tracker
      - 800
      - the tracker's writeback lookup, a compare against every entry, which
-       has 450 ps after the allowance
+       has 550 ps after the allowance and took 509 ps before placement
    * - ``wr_valid`` and ``wr_index`` of zl2_bank_landing
      - 850
      - the lookup's match through the tag block's route select (two gates,
        50 ps). The landing buffer then has 300 ps until its completion
        (``done_*``) settles at the half split, where the tracker and the
        fill buffer take it
+   * - ``look_set``, ``look_tag`` and ``look_lane`` of zl2_tracker, from
+       zl2_tagdir_pipe
+     - 450
+     - stage C's registers through the lane select, whose select drives a
+       large buffer tree. The pipe settles them at 436 ps before placement.
+       The answer keeps the half split, because the pipe's decision needs
+       about 1,120 ps after it, and the tracker's compare takes 782 ps, so
+       the look answer fails by about 80 ps (Known issues)
+   * - ``busy_set`` of zl2_tracker, from zl2_tagdir_pipe
+     - 250
+     - the registered sets of stage B. The pipe registers the busy ways at
+       the half split
+   * - ``snoop_credit`` of zl2_tagdir_egress into zl2_tracker and
+       zl2_evict
+     - 250
+     - the egress's credit counters compared with zero. The snoop that the
+       tracker picks with them keeps the half split
+   * - ``ack_valid``, ``ack_comp``, ``ack_core`` and ``ack_txn`` of
+       zl2_tracker, ``ack_core`` of zl2_evict
+     - 250
+     - fields of the tag block's control register, and the op compare for
+       the valid and the kind. The tracker retires the entry by the half
+       split
+   * - ``lock_busy`` of zl2_tracker
+     - 2000
+     - an OR with the eviction buffer's flag and an AND into a register of
+       the tag block
+   * - ``park_ready`` of zl2_mig_xfer into zl2_bank_ingress (``park_room``)
+       and zl2_tagdir_pipe
+     - 250
+     - the park buffer's room flop and a decode of the lock state. The
+       request slots make ``m_park_valid`` from it with one gate, which
+       keeps the half split
    * - ``fc_valid`` of zl2_mig into zl2_heat
      - 300
      - a decode of the swap engine's destination state and a sent flag,
