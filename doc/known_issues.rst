@@ -170,9 +170,9 @@ Targets
        select, and the answer is due at the half split, because the pipe's
        decision needs about 1,120 ps after it (``look_kind`` to the new tag
        word register). We timed both with ``report_checks -from`` and ``-to``
-       on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends need about
-       46 ps more than the cycle, so no split of the look links fits both,
-       and the layout was not run. Every other port fits its row, the
+       on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends
+       need about 46 ps more than the cycle, so no split of the look links
+       fits both, and the layout was not run. Every other port fits its row, the
        writeback lookup with the least margin (+40.6 ps).
    * - layout of bank_ingress
      - Not met. Its layout under the present port budgets was stopped in
