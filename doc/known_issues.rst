@@ -172,8 +172,8 @@ Targets
        word register). We timed both with ``report_checks -from`` and ``-to``
        on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends
        need about 46 ps more than the cycle, so no split of the look links
-       fits both, and the layout was not run. Every other port fits its row, the
-       writeback lookup with the least margin (+40.6 ps).
+       fits both, and the layout was not run. Every other port fits its
+       row, the writeback lookup with the least margin (+40.6 ps).
    * - layout of bank_ingress
      - Not met. Its layout under the present port budgets was stopped in
        detail routing, when the session's time was used up, with a worst
