@@ -41,14 +41,23 @@ Features not built or not working
        have no ``make pnr`` result. heat (36,581 cells after the flow's
        synthesis) met its budgets before placement with +758.6 ps (OpenSTA
        on the flow's netlist under the present SDC) but has not been laid
-       out. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
+       out. Before placement (``make pnr-timing``), mshr (28,276 cells)
+       meets its budgets with +585.9 ps. remap (20,211 cells) fails by
+       222.5 ps from ``lk_valid`` to ``fwd_ready``, and mig (24,182 cells)
+       by 125.2 ps from ``mv_valid`` to ``mv_ready``. Both are a valid
+       turned into a ready in the same cycle, which the half split cannot
+       hold with the allowance, so those links need rows of their own.
+       tagdir_pipe (67,219 cells) fails by 880.9 ps, from ``trk_op_addr``
+       to ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top is
+       in no unit.
    * - units too large for a layout
      - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
        machine can lay out, and tagdir_array (99,897 cells after the flow's
        synthesis, with its write buffer of 12 entries) has no submodule to
-       take its place. ring_ctrl (21,426 cells), the bridge's write buffer
-       RAM (mem_write_ram, 21,548) and the agent's rdata unit have not been
-       laid out.
+       take its place. ring_ctrl (21,587 cells), the bridge's write buffer
+       RAM (mem_write_ram, 21,548) and the agent's rdata unit (14,491) have
+       not been laid out. Before placement (``make pnr-timing``) they meet
+       their budgets with +146.9, +717.6 and +431.0 ps.
    * - agent units
      - agent_snoop, agent_table and agent_remap fail their port budgets
        before placement, on paths through the unit that the assembled agent
