@@ -184,13 +184,13 @@ Targets
        fits both, and the layout was not run. Every other port fits its
        row, the writeback lookup with the least margin (+40.6 ps).
    * - layout of bank_ingress
-     - Not met. Its layout under the present port budgets was stopped in
-       detail routing, when the session's time was used up, with a worst
-       setup slack of -172.8 ps at WC after global routing, on the one path
-       from ``park_room`` through the unit to ``m_park_valid`` (-160.2 ps
-       before placement). The half split leaves no room for that path, so
-       the park links need rows of their own in the SDC. Its RTL is being
-       changed, so it needs a layout on the changed RTL.
+     - Not met. With the mover's park room at its own arrival (250 ps), it
+       meets its budgets before placement with +450.4 ps (OpenSTA on the
+       netlist of ``make pnr-timing UNIT=bank_ingress``, 14,286 cells, under
+       the present SDC) and after global routing with +225.5 ps setup and
+       +12.1 ps hold at WC (``make pnr UNIT=bank_ingress``). Its detail
+       routing had not finished, with 547 violations left after three
+       passes, so it has no figures after routing.
 
 Failing tests
 -------------

@@ -131,7 +131,7 @@ same target as the make pnr row above.
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
-| bank_ingress | | | | | | not met: stopped in detail routing, worst setup slack at WC -172.8 ps after global routing |
+| bank_ingress | | | | | | not met: not finished in detail routing (547 violations after three passes), with +225.5 ps setup and +12.1 ps hold at WC after global routing |
 | tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
