@@ -183,14 +183,6 @@ Targets
        need about 46 ps more than the cycle, so no split of the look links
        fits both, and the layout was not run. Every other port fits its
        row, the writeback lookup with the least margin (+40.6 ps).
-   * - layout of bank_ingress
-     - Not met. With the mover's park room at its own arrival (250 ps), it
-       meets its budgets before placement with +450.4 ps (OpenSTA on the
-       netlist of ``make pnr-timing UNIT=bank_ingress``, 14,286 cells, under
-       the present SDC) and after global routing with +225.5 ps setup and
-       +12.1 ps hold at WC (``make pnr UNIT=bank_ingress``). Its detail
-       routing had not finished, with 547 violations left after three
-       passes, so it has no figures after routing.
 
 Failing tests
 -------------

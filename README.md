@@ -90,10 +90,9 @@ Partly built: formal proofs, layout, and a second engine operation a cycle
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Six
+whole swap under one schedule and only to depth 48 with free delays. Seven
 units pass make pnr under the present port budgets. The full list, with
-every missed target and known
-weakness, is in doc/known_issues.rst.
+every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
 
@@ -116,7 +115,7 @@ weakness, is in doc/known_issues.rst.
 | whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps) and a tracker entry's state (-263.8 ps); most failing paths start at stage C | `make synth SYNTH_UNITS=bank` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr and bank_landing (next table). mem_write_control, tracker and bank_ingress are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing and bank_ingress (next table). mem_write_control and tracker are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: about 1,450 s, with lint, formal, test, coverage, elab and mutants done 401, 689, 1,198, 1,210, 1,413 and 1,444 s after the start (171 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
@@ -131,7 +130,7 @@ same target as the make pnr row above.
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
-| bank_ingress | | | | | | not met: not finished in detail routing (547 violations after three passes), with +225.5 ps setup and +12.1 ps hold at WC after global routing |
+| bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival |
 | tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
@@ -139,9 +138,9 @@ same target as the make pnr row above.
 | agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
 | agent_remap | | | | | | not met: not laid out, fails by 1,271.3 ps before placement |
 
-`make netlist` passes on the netlists of place, maint, agent_lookup, fill_buffer, csr and
-bank_landing. The figures before placement are timed on the netlist of the
-flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
+`make netlist` passes on the netlists of place, maint, agent_lookup,
+fill_buffer, csr, bank_landing and bank_ingress. The figures before
+placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
 agent_lookup and fill_buffer ran before the hold margin of syn/pnr/config.mk.
 
 Every missed target and every entry of `make test-long` that has not run on
