@@ -57,14 +57,23 @@ Features not built or not working
        have no ``make pnr`` result. heat (36,581 cells after the flow's
        synthesis) met its budgets before placement with +758.6 ps (OpenSTA
        on the flow's netlist under the present SDC) but has not been laid
-       out. The glue of zl2_bank, zl2_tagdir and zl2_top is in no unit.
+       out. Before placement (``make pnr-timing``), mshr (28,276 cells)
+       meets its budgets with +585.9 ps. remap (20,211 cells) fails by
+       222.5 ps from ``lk_valid`` to ``fwd_ready``, and mig (24,182 cells)
+       by 125.2 ps from ``mv_valid`` to ``mv_ready``. Both are a valid
+       turned into a ready in the same cycle, which the half split cannot
+       hold with the allowance, so those links need rows of their own.
+       tagdir_pipe (67,219 cells) fails by 880.9 ps, from ``trk_op_addr``
+       to ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top is
+       in no unit.
    * - units too large for a layout
      - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
        machine can lay out, and tagdir_array (99,897 cells after the flow's
        synthesis, with its write buffer of 12 entries) has no submodule to
-       take its place. ring_ctrl (21,426 cells), the bridge's write buffer
-       RAM (mem_write_ram, 21,548) and the agent's rdata unit have not been
-       laid out.
+       take its place. ring_ctrl (21,587 cells), the bridge's write buffer
+       RAM (mem_write_ram, 21,548) and the agent's rdata unit (14,491) have
+       not been laid out. Before placement (``make pnr-timing``) they meet
+       their budgets with +146.9, +717.6 and +431.0 ps.
    * - agent units
      - agent_snoop, agent_table and agent_remap fail their port budgets
        before placement, on paths through the unit that the assembled agent
@@ -164,24 +173,18 @@ Targets
        stopped in detail routing when the session's time was used up. It
        ran before the hold margin of 10 ps.
    * - layout of tracker
-     - Not met. It was laid out only under the earlier port budgets, and its
-       RTL is being changed, so it needs a layout on the changed RTL. Timed
-       before placement under the present budgets (the netlist of the flow's
-       synthesis), its look port fails by 832.1 ps, from ``look_tag`` and
-       ``look_set`` through the entry compare to ``look_core`` and
-       ``look_txn``. The port's request and answer share one cycle, so the
-       half split leaves nothing for the compare, and the look links need
-       rows of their own in the SDC. Its writeback lookup now has its own rows
-       (``wb_core`` and ``wb_txn`` in at 250 ps, ``wb_match`` and
-       ``wb_index`` out by 800 ps), which its next layout must meet.
-   * - layout of bank_ingress
-     - Not met. Its layout under the present port budgets was stopped in
-       detail routing, when the session's time was used up, with a worst
-       setup slack of -172.8 ps at WC after global routing, on the one path
-       from ``park_room`` through the unit to ``m_park_valid`` (-160.2 ps
-       before placement). The half split leaves no room for that path, so
-       the park links need rows of their own in the SDC. Its RTL is being
-       changed, so it needs a layout on the changed RTL.
+     - Not met, and not laid out on this RTL. Before placement (``make
+       pnr-timing UNIT=tracker``, 41,780 cells) its look answer fails by
+       82.2 ps, from ``look_tag`` through the entry compare and select to
+       ``look_txn`` (782 ps). The request arrives at 450 ps, because the tag
+       pipe settles it at 436 ps, from stage C's registers through the lane
+       select, and the answer is due at the half split, because the pipe's
+       decision needs about 1,120 ps after it (``look_kind`` to the new tag
+       word register). We timed both with ``report_checks -from`` and ``-to``
+       on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends
+       need about 46 ps more than the cycle, so no split of the look links
+       fits both, and the layout was not run. Every other port fits its
+       row, the writeback lookup with the least margin (+40.6 ps).
 
 Failing tests
 -------------
