@@ -170,8 +170,8 @@ Targets
    * - layout of mem_write_control
      - Not met. Its layout met setup and hold after global routing, with the
        read hold and write error links at their own arrivals, and was
-       stopped in detail routing when the session's time was used up. It
-       ran before the hold margin of 10 ps.
+       stopped in detail routing with 373 violations left after two
+       passes, before it finished. It ran before the hold margin of 10 ps.
    * - layout of tracker
      - Not met, and not laid out on this RTL. Before placement (``make
        pnr-timing UNIT=tracker``, 41,780 cells) its look answer fails by
