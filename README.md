@@ -191,9 +191,10 @@ integration).
 
 `.ci/run` installs what it needs (ccache from Debian; cocotb 2.1,
 cocotbext-axi, cocotbext-apb, cocotb-coverage, pytest and pytest-xdist from
-PyPI), runs lint, elab and the formal proofs beside `make test`, then the
-coverage report and the mutants of the enabled units, each mutant compiled
-through ccache beside the model that the tests built. Verilator, slang,
+PyPI), runs lint and elab beside `make test`, then the coverage report,
+the mutants of the enabled units, each mutant compiled through ccache
+beside the model that the tests built, and last the formal proofs, alone,
+because their tasks have wall-clock limits. Verilator, slang,
 Yosys, SymbiYosys, eqy and rumur come from the machine image.
 
 ## Documents
