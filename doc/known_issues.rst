@@ -167,6 +167,11 @@ Targets
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's
        record leaves, and waits again.
+   * - layouts of maint and bank_ingress
+     - Both passed ``make pnr`` on their RTL before the kept eviction entry
+       for maintenance (and, for maint, the check of a way reserved by a
+       swap), which adds logic in front of the request slots' pick and at
+       the maintenance decision. Neither has been laid out since.
    * - layout of mem_write_control
      - Not met. Its layout met setup and hold after global routing, with the
        read hold and write error links at their own arrivals, and was

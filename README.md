@@ -93,7 +93,8 @@ single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
 whole swap under one schedule and only to depth 48 with free delays. Seven
-units pass make pnr under the present port budgets. The full list, with
+units pass make pnr under the present port budgets, two of them (maint and
+bank_ingress) on their RTL before this version's last maintenance change. The full list, with
 every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
@@ -135,11 +136,11 @@ same target as the make pnr row above.
 | unit | cells | nets routed | router DRC | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|
 | place | 758 | 721 of 721 | 0 | +644.3 / +965.1 | +47.6 / +35.0 | met |
-| maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met |
+| maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met, on its RTL before the kept eviction entry and the reserved-way check of this version; not laid out since |
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
-| bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival |
+| bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
 | tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
