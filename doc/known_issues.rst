@@ -151,9 +151,12 @@ Targets
        of test_mig_latency_long, which failed as expected on the bounds.
        ``make test-long`` has not run as one command.
    * - CI on two cores
-     - Not measured. A run held to two cores with taskset, sharing the
-       machine with layouts and proofs, had finished 29 test entries after
-       84 minutes and was stopped.
+     - Not measured. The test stage of ``bash .ci/run`` took 5,072 CPU
+       seconds of model builds and 2,539 of runs on 8 cores, so it would
+       take at least 64 minutes on two, with mutants and formal after it,
+       which is inside the CI limit of 120 minutes but not by much. A run
+       held to two cores with taskset on a loaded machine was stopped after
+       84 minutes with 29 test entries done.
    * - 400 MHz for the whole bank
      - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
        at ``m_acc_valid``, which now leaves from a register and has not been

@@ -106,7 +106,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 286 cycles in the two-bank tests and 336 in the one-bank swap of two full frames, other pages up to 112 more | `make test` (test_mig_latency) |
 | the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more | `make test-long` (test_mig_latency_long) |
 | the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both | `make test-long` (test_mig_latency_long) |
-| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.0 % of lines, 99.0 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
+| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 99.1 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover over a whole swap under one schedule (depth 104) and to depth 48 with free delays | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 1.000 (300 in 299 cycles) | `make test` (dv/unit/bank, back_to_back_hits) |
@@ -121,7 +121,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing and bank_ingress (next table). mem_write_control and tracker are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: about 1,450 s, with lint, formal, test, coverage, elab and mutants done 401, 689, 1,198, 1,210, 1,413 and 1,444 s after the start (171 passed, 5 strict expected failures); not measured on two cores | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | not met on 8 cores, by 14 s: 1,814 s, with lint, test, coverage, mutants, elab and formal done 474, 1,289, 1,305, 1,512, 1,555 and 1,811 s after the start (182 passed, 6 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage alone took 5,072 CPU seconds of builds and 2,539 of runs, so about 64 minutes at best | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
 before this version's installs in lane D, kept eviction entry for
