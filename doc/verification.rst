@@ -1099,9 +1099,10 @@ pointer gives a legal round-robin order, which the ring does not promise.
 Continuous integration
 ----------------------
 
-``.ci/run`` starts ``make lint``, ``make elab`` and ``make formal`` at low
-priority beside ``make test``, then runs ``make coverage`` and ``make
-mutants``. A target that fails or is missing fails the run. The whole run
+``.ci/run`` starts ``make lint`` and ``make elab`` at low priority beside
+``make test``, then runs ``make coverage``, ``make mutants`` and, last and
+alone, ``make formal``, whose tasks have wall-clock limits. A target that
+fails or is missing fails the run. The whole run
 should take half an hour, the CI machine stops it after 120 minutes, and it
 may have only two cores.
 
