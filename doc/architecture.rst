@@ -1276,8 +1276,10 @@ Four more rules cover cases that the steps above leave open.
   grants others only while at least two of the four slots are free. The
   register block runs one pin command at a time, so one kept slot is
   enough. Without the claim the round-robin arbiter could hand the bank to
-  one triggered swap after another while an unpin waited. With it the
-  command waits for at most the swap that held the bank when it came. For
+  one triggered swap after another while an unpin waited. With it an
+  unpin waits for at most the swap that held the bank when it came. A pin
+  asks for its permit once, so it waits only for a swap that its bank has
+  started, and a refused permit ends it with cause 1. For
   example, if bank 5 is the destination of a swap from bank 2 when an unpin
   of a page of bank 5 arrives, a trigger at bank 7 that picks bank 5 is
   refused until the unpin has its permit, which follows within NUM_BANKS +

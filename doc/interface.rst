@@ -646,10 +646,12 @@ pinned. If the page's bank is in another swap, the unpin waits for that
 swap to end, because software expects an unpin to take effect whatever the
 triggers are doing. Once a pin or unpin has reached the bank that holds its
 page, no other swap may start with that bank and one of the four swap slots
-is kept for it. The command therefore waits for at most one swap, the one
-that holds the bank or that the bank's swap engine has already begun when it
+is kept for it. An unpin therefore waits for at most one swap, the one
+that holds its bank or that the bank's swap engine has already begun when it
 arrives (or, with four swaps running elsewhere, the first of them to end),
-and then at most NUM_BANKS + 2 cycles for its permit. A pin refused for table
+and then at most NUM_BANKS + 2 cycles for its permit. A pin asks for its
+permit once and waits only for a swap that its page's bank has started, as
+described below. A pin refused for table
 space (cause 4) has made the full table set name a victim mapping whose
 homing swap moves no pinned page, wherever that page's home is, and the
 mapping is sent home. A retry of the pin before that homing swap has run
