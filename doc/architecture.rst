@@ -1318,15 +1318,16 @@ tracker entries.
      - per-line state of both frames (present, vacated, quarantined,
        reserved way and whether EOP_RESERVE took it), the own lines to
        extract on their own, the reserved ways of a set for the tag pipeline
-     - answer strobes and the window slot in, lookups of that slot,
-       ``present``, ``rsv_ways`` and ``probe_reserved`` out
+     - answer strobes, the head slot and a retried slot in, lookups of
+       both, ``present``, ``rsv_ways`` and ``probe_reserved`` out
    * - zl2_mig_xfer_eop
      - engine operation register, built from the chosen source, and the
        window line held while the operation waits, one for each port
      - source strobes and fields in, ``eop_*`` out
    * - zl2_mig_window
      - receive window, slots in sequence order, credits owed to the sender
-     - received flits in, the head slot and its line out
+     - received flits in, the head slot, a retried slot and the line of
+       either out
    * - zl2_mig_xfer_send
      - outgoing line queue and flit register, credits, handoffs and the
        closing marker, the loop back of a one-bank swap

@@ -26,20 +26,33 @@ module zl2_mig_window #(
     head_marker,
     head_take,
     head_skip,
-    sel_slot,
-    sel_side,
-    sel_index,
-    sel_line_valid,
-    sel_quarantine,
-    sel_addr,
-    sel_sharers,
-    sel_owner,
-    sel_dirty,
-    sel_poison,
-    sel_record_valid,
-    sel_record_kind,
-    sel_record_core,
-    sel_record_txn,
+    head_side,
+    head_index,
+    head_line_valid,
+    head_quarantine,
+    head_addr,
+    head_sharers,
+    head_owner,
+    head_dirty,
+    head_poison,
+    head_record_valid,
+    head_record_kind,
+    head_record_core,
+    head_record_txn,
+    retry_slot,
+    retry_side,
+    retry_index,
+    retry_line_valid,
+    retry_quarantine,
+    retry_addr,
+    retry_sharers,
+    retry_owner,
+    retry_dirty,
+    retry_poison,
+    retry_record_valid,
+    retry_record_kind,
+    retry_record_core,
+    retry_record_txn,
     rd_valid,
     rd_slot,
     rd_line,
@@ -86,20 +99,34 @@ module zl2_mig_window #(
   input head_take;
   // Taken without an operation, as a marker is
   input head_skip;
-  input [SWAP_SEQ_W-1:0] sel_slot;
-  output sel_side;
-  output [LINE_IN_PAGE_W-1:0] sel_index;
-  output sel_line_valid;
-  output sel_quarantine;
-  output [LINE_ADDR_W-1:0] sel_addr;
-  output [NUM_CORES-1:0] sel_sharers;
-  output sel_owner;
-  output sel_dirty;
-  output sel_poison;
-  output sel_record_valid;
-  output [REQ_KIND_W-1:0] sel_record_kind;
-  output [CORE_W-1:0] sel_record_core;
-  output [TXN_W-1:0] sel_record_txn;
+  output head_side;
+  output [LINE_IN_PAGE_W-1:0] head_index;
+  output head_line_valid;
+  output head_quarantine;
+  output [LINE_ADDR_W-1:0] head_addr;
+  output [NUM_CORES-1:0] head_sharers;
+  output head_owner;
+  output head_dirty;
+  output head_poison;
+  output head_record_valid;
+  output [REQ_KIND_W-1:0] head_record_kind;
+  output [CORE_W-1:0] head_record_core;
+  output [TXN_W-1:0] head_record_txn;
+  // Slot of an operation handed back for another try
+  input [SWAP_SEQ_W-1:0] retry_slot;
+  output retry_side;
+  output [LINE_IN_PAGE_W-1:0] retry_index;
+  output retry_line_valid;
+  output retry_quarantine;
+  output [LINE_ADDR_W-1:0] retry_addr;
+  output [NUM_CORES-1:0] retry_sharers;
+  output retry_owner;
+  output retry_dirty;
+  output retry_poison;
+  output retry_record_valid;
+  output [REQ_KIND_W-1:0] retry_record_kind;
+  output [CORE_W-1:0] retry_record_core;
+  output [TXN_W-1:0] retry_record_txn;
   input rd_valid;
   input [SWAP_SEQ_W-1:0] rd_slot;
   output [LINE_BITS-1:0] rd_line;
@@ -230,9 +257,11 @@ module zl2_mig_window #(
   end
 
   // Head of the window
+  wire [META_W-1:0] head_meta = meta_reg[issue_ptr_reg];
+
   assign head_slot = issue_ptr_reg;
   assign head_valid = full_reg[issue_ptr_reg] && pending_reg != SWAP_WINDOW[SWAP_SEQ_W:0];
-  assign head_marker = meta_reg[issue_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
+  assign head_marker = head_meta[META_W-1-LINE_IN_PAGE_W-3];
   assign freed = free_now;
   assign freed_odd = meta_reg[free_ptr_reg][META_W-1-LINE_IN_PAGE_W];
   assign freed_marker = meta_reg[free_ptr_reg][META_W-1-LINE_IN_PAGE_W-3];
@@ -242,12 +271,23 @@ module zl2_mig_window #(
   assign record_arrived = complete_now && aux[ML_RECORD_BIT];
   assign empty = pending_reg == {(SWAP_SEQ_W + 1) {1'b0}} && full_reg == {SWAP_WINDOW{1'b0}};
 
-  // Selected slot, for the operation being built
-  assign {sel_side, sel_index, sel_line_valid, sel_quarantine} =
-      meta_reg[sel_slot][META_W-1-:LINE_IN_PAGE_W+3];
-  assign {sel_addr, sel_sharers, sel_owner, sel_dirty, sel_poison, sel_record_valid,
-          sel_record_kind, sel_record_core, sel_record_txn} =
-      meta_reg[sel_slot][META_W-LINE_IN_PAGE_W-5:0];
+  // Head slot and retry slot, looked up apart so that the head's lookup
+  // starts at the issue pointer and not at the mover's choice of source
+  assign {head_side, head_index, head_line_valid, head_quarantine} =
+      head_meta[META_W-1-:LINE_IN_PAGE_W+3];
+  assign {head_addr, head_sharers, head_owner, head_dirty, head_poison, head_record_valid,
+          head_record_kind, head_record_core, head_record_txn} =
+      head_meta[META_W-LINE_IN_PAGE_W-5:0];
+
+  // A retried slot never holds a marker, so its marker bit is not read
+  // verilator lint_off UNUSEDSIGNAL
+  wire [META_W-1:0] retry_meta = meta_reg[retry_slot];
+  // verilator lint_on UNUSEDSIGNAL
+  assign {retry_side, retry_index, retry_line_valid, retry_quarantine} =
+      retry_meta[META_W-1-:LINE_IN_PAGE_W+3];
+  assign {retry_addr, retry_sharers, retry_owner, retry_dirty, retry_poison, retry_record_valid,
+          retry_record_kind, retry_record_core, retry_record_txn} =
+      retry_meta[META_W-LINE_IN_PAGE_W-5:0];
 
   // Slot of an answered operation
   wire [META_W-1:0] done_meta = meta_reg[done_slot];

@@ -288,13 +288,19 @@ module zl2_mig_xfer #(
   // Line state of both sides
   wire [2*LPP-1:0] present;
   wire [1:0] vacated_all;
-  wire sel_vacated;
-  wire sel_reserved;
-  wire sel_quarantined;
-  wire [WAY_W-1:0] sel_way;
-  wire sel_own_reserved;
-  wire sel_own_present;
-  wire sel_fixed;
+  wire head_vacated;
+  wire head_reserved;
+  wire head_quarantined;
+  wire [WAY_W-1:0] head_way;
+  wire head_own_reserved;
+  wire head_own_present;
+  wire head_fixed;
+  wire retry_reserved;
+  wire retry_quarantined;
+  wire [WAY_W-1:0] retry_way;
+  wire retry_own_reserved;
+  wire retry_own_present;
+  wire retry_fixed;
   wire fix_pending;
   wire [INDEX_W-1:0] fix_index;
 
@@ -388,6 +394,7 @@ module zl2_mig_xfer #(
 
   assign retry_valid = retry1_valid || retry2_valid;
   assign retry_data = retry1_valid ? retry1_data : retry2_data;
+  wire [SWAP_SEQ_W-1:0] retry_slot = retry_data[SWAP_SEQ_W-1:0];
 
   // Credits toward the receiving window and the outgoing queue
   reg [CREDIT_W-1:0] credits_reg;
@@ -408,21 +415,34 @@ module zl2_mig_xfer #(
   wire [SWAP_SEQ_W-1:0] head_slot;
   wire head_marker;
   wire head_take;
-  wire [SWAP_SEQ_W-1:0] sel_slot;
-  wire sel_side;
-  wire [INDEX_W-1:0] sel_index;
-  wire sel_line_valid;
-  wire sel_quarantine;
-  wire [LINE_ADDR_W-1:0] sel_addr;
-  wire [NUM_CORES-1:0] sel_sharers;
-  wire sel_owner;
-  wire sel_dirty;
-  wire sel_poison;
-  wire sel_record_valid;
-  wire [REQ_KIND_W-1:0] sel_record_kind;
-  wire [CORE_W-1:0] sel_record_core;
-  wire [TXN_W-1:0] sel_record_txn;
+  wire head_side;
+  wire [INDEX_W-1:0] head_index;
+  wire head_line_valid;
+  wire head_quarantine;
+  wire [LINE_ADDR_W-1:0] head_addr;
+  wire [NUM_CORES-1:0] head_sharers;
+  wire head_owner;
+  wire head_dirty;
+  wire head_poison;
+  wire head_record_valid;
+  wire [REQ_KIND_W-1:0] head_record_kind;
+  wire [CORE_W-1:0] head_record_core;
+  wire [TXN_W-1:0] head_record_txn;
+  wire retry_side;
+  wire [INDEX_W-1:0] retry_index;
+  wire retry_line_valid;
+  wire retry_quarantine;
+  wire [LINE_ADDR_W-1:0] retry_addr;
+  wire [NUM_CORES-1:0] retry_sharers;
+  wire retry_owner;
+  wire retry_dirty;
+  wire retry_poison;
+  wire retry_record_valid;
+  wire [REQ_KIND_W-1:0] retry_record_kind;
+  wire [CORE_W-1:0] retry_record_core;
+  wire [TXN_W-1:0] retry_record_txn;
   wire win_rd_valid;
+  wire [SWAP_SEQ_W-1:0] window_slot;
   wire [LINE_BITS-1:0] window_line;
   wire win_done_valid;
   wire [SWAP_SEQ_W-1:0] win_done_slot;
@@ -473,22 +493,35 @@ module zl2_mig_xfer #(
       .head_marker(head_marker),
       .head_take(head_take),
       .head_skip(empty_take),
-      .sel_slot(sel_slot),
-      .sel_side(sel_side),
-      .sel_index(sel_index),
-      .sel_line_valid(sel_line_valid),
-      .sel_quarantine(sel_quarantine),
-      .sel_addr(sel_addr),
-      .sel_sharers(sel_sharers),
-      .sel_owner(sel_owner),
-      .sel_dirty(sel_dirty),
-      .sel_poison(sel_poison),
-      .sel_record_valid(sel_record_valid),
-      .sel_record_kind(sel_record_kind),
-      .sel_record_core(sel_record_core),
-      .sel_record_txn(sel_record_txn),
+      .head_side(head_side),
+      .head_index(head_index),
+      .head_line_valid(head_line_valid),
+      .head_quarantine(head_quarantine),
+      .head_addr(head_addr),
+      .head_sharers(head_sharers),
+      .head_owner(head_owner),
+      .head_dirty(head_dirty),
+      .head_poison(head_poison),
+      .head_record_valid(head_record_valid),
+      .head_record_kind(head_record_kind),
+      .head_record_core(head_record_core),
+      .head_record_txn(head_record_txn),
+      .retry_slot(retry_slot),
+      .retry_side(retry_side),
+      .retry_index(retry_index),
+      .retry_line_valid(retry_line_valid),
+      .retry_quarantine(retry_quarantine),
+      .retry_addr(retry_addr),
+      .retry_sharers(retry_sharers),
+      .retry_owner(retry_owner),
+      .retry_dirty(retry_dirty),
+      .retry_poison(retry_poison),
+      .retry_record_valid(retry_record_valid),
+      .retry_record_kind(retry_record_kind),
+      .retry_record_core(retry_record_core),
+      .retry_record_txn(retry_record_txn),
       .rd_valid(win_rd_valid),
-      .rd_slot(sel_slot),
+      .rd_slot(window_slot),
       .rd_line(window_line),
       .done_valid(win_done_valid),
       .done_slot(win_done_slot),
@@ -581,26 +614,36 @@ module zl2_mig_xfer #(
   // that carries nothing (a split stream sends one for every index) only
   // frees its slot.
   wire take_retry = eop_load_ok && retry_valid;
-  wire sel_candidate = (local_reg && !sel_side && !empty_reg[0])
-      || (split && sel_index[0] != split_parity);
-  wire sel_exchangeable = !sel_quarantine
-      && (!sel_line_valid || sel_own_reserved || sel_own_present);
-  wire sel_exchange = sel_candidate && sel_exchangeable && !sel_fixed;
-  wire sel_empty = !sel_candidate && !sel_line_valid && !sel_record_valid && !sel_quarantine;
+  wire head_candidate = (local_reg && !head_side && !empty_reg[0])
+      || (split && head_index[0] != split_parity);
+  wire head_exchangeable = !head_quarantine
+      && (!head_line_valid || head_own_reserved || head_own_present);
+  wire head_exchange = head_candidate && head_exchangeable && !head_fixed;
+  wire head_empty = !head_candidate && !head_line_valid && !head_record_valid && !head_quarantine;
   wire head_open = head_valid && install_enable_reg && !head_marker;
-  wire head_ready = head_open && !sel_empty
-      && (sel_exchange ? extract_room : sel_vacated)
-      && (!sel_record_valid || trk_reserved_reg != trk_claimed_reg);
-  wire head_fix = head_open && !take_retry && sel_candidate && !sel_exchangeable
-      && !sel_fixed;
-  assign empty_take = head_open && !take_retry && sel_empty;
+  wire head_ready = head_open && !head_empty
+      && (head_exchange ? extract_room : head_vacated)
+      && (!head_record_valid || trk_reserved_reg != trk_claimed_reg);
+  wire head_fix = head_open && !take_retry && head_candidate && !head_exchangeable
+      && !head_fixed;
+  assign empty_take = head_open && !take_retry && head_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
 
-  // Window operation for the selected slot
-  wire sel_place = sel_reserved && !sel_quarantined;
-  wire [EOP_KIND_W-1:0] window_kind = sel_exchange ? EOP_EXCHANGE
-      : sel_quarantine ? EOP_QUARANTINE
-      : (sel_line_valid && !sel_place) ? EOP_EVICT : EOP_INSTALL;
+  // Window operation for the head slot
+  wire head_place = head_reserved && !head_quarantined;
+  wire [EOP_KIND_W-1:0] head_kind = head_exchange ? EOP_EXCHANGE
+      : head_quarantine ? EOP_QUARANTINE
+      : (head_line_valid && !head_place) ? EOP_EVICT : EOP_INSTALL;
+
+  // Window operation for a retried slot, decided again as for the head
+  wire retry_candidate = (local_reg && !retry_side && !empty_reg[0])
+      || (split && retry_index[0] != split_parity);
+  wire retry_exchange = retry_candidate && !retry_quarantine
+      && (!retry_line_valid || retry_own_reserved || retry_own_present) && !retry_fixed;
+  wire retry_place = retry_reserved && !retry_quarantined;
+  wire [EOP_KIND_W-1:0] retry_window_kind = retry_exchange ? EOP_EXCHANGE
+      : retry_quarantine ? EOP_QUARANTINE
+      : (retry_line_valid && !retry_place) ? EOP_EVICT : EOP_INSTALL;
 
   // The second port takes the install at the head of the window, beside
   // whatever the first port issues, unless the first port reads the window
@@ -609,8 +652,8 @@ module zl2_mig_xfer #(
   // that is not ready leaves the install to the first port.
   wire port2_load_ok = eop2_ready && inflight_reg < INFLIGHT_MAX[INFLIGHT_W-1:0] - 1'b1;
   wire window_retry = eop_load_ok && retry_valid && retry_window;
-  wire take_head2 = port2_load_ok && !window_retry && head_ready && !sel_exchange
-      && window_kind == EOP_INSTALL;
+  wire take_head2 = port2_load_ok && !window_retry && head_ready && !head_exchange
+      && head_kind == EOP_INSTALL;
   wire take_head = eop_load_ok && !retry_valid && head_ready && !take_head2;
   wire seq_phase = phase_reg == PH_SCAN || phase_reg == PH_RESERVE
       || (phase_reg == PH_STREAM && install_enable_reg);
@@ -641,10 +684,32 @@ module zl2_mig_xfer #(
   assign retry_pop = take_retry;
   assign head_take = take_head || take_head2 || marker_take || empty_take;
   assign hand_out_ready = take_hand;
-  assign sel_slot = window_retry ? retry_id[SWAP_SEQ_W-1:0] : head_slot;
 
+  // Port 1 builds a window operation from the retried slot whenever a window
+  // retry waits, because it then takes no head. Only the RAM address waits
+  // for the engine's ready.
   wire window_rd1 = window_retry || take_head;
   assign win_rd_valid = window_rd1 || take_head2;
+  assign window_slot = window_retry ? retry_slot : head_slot;
+
+  wire retry_pending = retry_valid && retry_window;
+  wire [SWAP_SEQ_W-1:0] sel_slot = retry_pending ? retry_slot : head_slot;
+  wire sel_side = retry_pending ? retry_side : head_side;
+  wire [INDEX_W-1:0] sel_index = retry_pending ? retry_index : head_index;
+  wire sel_exchange = retry_pending ? retry_exchange : head_exchange;
+  wire [EOP_KIND_W-1:0] window_kind = retry_pending ? retry_window_kind : head_kind;
+  wire [WAY_W-1:0] sel_way = retry_pending ? retry_way : head_way;
+  wire sel_own_reserved = retry_pending ? retry_own_reserved : head_own_reserved;
+  wire sel_line_valid = retry_pending ? retry_line_valid : head_line_valid;
+  wire [LINE_ADDR_W-1:0] sel_addr = retry_pending ? retry_addr : head_addr;
+  wire [NUM_CORES-1:0] sel_sharers = retry_pending ? retry_sharers : head_sharers;
+  wire sel_owner = retry_pending ? retry_owner : head_owner;
+  wire sel_dirty = retry_pending ? retry_dirty : head_dirty;
+  wire sel_poison = retry_pending ? retry_poison : head_poison;
+  wire sel_record_valid = retry_pending ? retry_record_valid : head_record_valid;
+  wire [REQ_KIND_W-1:0] sel_record_kind = retry_pending ? retry_record_kind : head_record_kind;
+  wire [CORE_W-1:0] sel_record_core = retry_pending ? retry_record_core : head_record_core;
+  wire [TXN_W-1:0] sel_record_txn = retry_pending ? retry_record_txn : head_record_txn;
 
   // Item operation for an index of a side
   wire item_side = take_retry ? retry_id[INDEX_W] : (take_fix ? 1'b0 : seq_side);
@@ -749,22 +814,22 @@ module zl2_mig_xfer #(
       .frames({frame_reg[1], frame_reg[0]}),
       .page_out(page_out_reg),
       .page_in(page_in_reg),
-      .sel_slot(sel_slot),
-      .sel_side(sel_side),
-      .sel_index(sel_index),
+      .sel_slot(head_slot),
+      .sel_side(head_side),
+      .sel_index(head_index),
       .sel_exchange(1'b0),
-      .sel_way(sel_way),
-      .sel_own_reserved(sel_own_reserved),
-      .sel_addr(sel_addr),
-      .sel_sharers(sel_sharers),
-      .sel_owner(sel_owner),
-      .sel_dirty(sel_dirty),
-      .sel_poison(sel_poison),
-      .sel_record_valid(sel_record_valid),
-      .sel_record_kind(sel_record_kind),
-      .sel_record_core(sel_record_core),
-      .sel_record_txn(sel_record_txn),
-      .sel_line_valid(sel_line_valid),
+      .sel_way(head_way),
+      .sel_own_reserved(head_own_reserved),
+      .sel_addr(head_addr),
+      .sel_sharers(head_sharers),
+      .sel_owner(head_owner),
+      .sel_dirty(head_dirty),
+      .sel_poison(head_poison),
+      .sel_record_valid(head_record_valid),
+      .sel_record_kind(head_record_kind),
+      .sel_record_core(head_record_core),
+      .sel_record_txn(head_record_txn),
+      .sel_line_valid(head_line_valid),
       .window_line(window_line),
       .hand_flit({CF_W{1'b0}}),
       .park_flit({CF_W{1'b0}}),
@@ -823,7 +888,7 @@ module zl2_mig_xfer #(
   wire extract_send = extract_line || eop_rsp_record_valid || eop_rsp_quarantined || split
       || (rsp_extract && exchange_next);
   wire loaded_extract = (take_seq && phase_reg == PH_STREAM) || take_fix
-      || (take_head && sel_exchange);
+      || (take_head && head_exchange);
 
   assign win_done_valid = rsp_window;
   assign win_done_slot  = eop_rsp_id[SWAP_SEQ_W-1:0];
@@ -987,15 +1052,23 @@ module zl2_mig_xfer #(
       .done_quarantine(rsp_window && eop_rsp_kind == EOP_QUARANTINE),
       .fix_set(head_fix),
       .fix_clear(take_fix),
-      .sel_side(sel_side),
-      .sel_index(sel_index),
-      .sel_vacated(sel_vacated),
-      .sel_reserved(sel_reserved),
-      .sel_quarantined(sel_quarantined),
-      .sel_way(sel_way),
-      .sel_own_reserved(sel_own_reserved),
-      .sel_own_present(sel_own_present),
-      .sel_fixed(sel_fixed),
+      .head_side(head_side),
+      .head_index(head_index),
+      .head_vacated(head_vacated),
+      .head_reserved(head_reserved),
+      .head_quarantined(head_quarantined),
+      .head_way(head_way),
+      .head_own_reserved(head_own_reserved),
+      .head_own_present(head_own_present),
+      .head_fixed(head_fixed),
+      .retry_side(retry_side),
+      .retry_index(retry_index),
+      .retry_reserved(retry_reserved),
+      .retry_quarantined(retry_quarantined),
+      .retry_way(retry_way),
+      .retry_own_reserved(retry_own_reserved),
+      .retry_own_present(retry_own_present),
+      .retry_fixed(retry_fixed),
       .present(present),
       .vacated_all(vacated_all),
       .fix_pending(fix_pending),
@@ -1067,7 +1140,7 @@ module zl2_mig_xfer #(
             + {{(TRK_COUNT_W - 1) {1'b0}}, rsp_window && done_record && eop_rsp_ok && !record_swapped}
             + {{(TRK_COUNT_W - 1) {1'b0}}, rsp2_final && done2_record && eop2_rsp_ok};
         trk_claimed_reg <= trk_claimed_reg
-            + {{(TRK_COUNT_W - 1) {1'b0}}, (take_head || take_head2) && sel_record_valid}
+            + {{(TRK_COUNT_W - 1) {1'b0}}, (take_head || take_head2) && head_record_valid}
             - {{(TRK_COUNT_W - 1) {1'b0}}, record_swapped};
         if (win_record) begin
           records_seen_reg <= records_seen_reg + 1'b1;

@@ -37,15 +37,23 @@ module zl2_mig_xfer_lines #(
     done_quarantine,
     fix_set,
     fix_clear,
-    sel_side,
-    sel_index,
-    sel_vacated,
-    sel_reserved,
-    sel_quarantined,
-    sel_way,
-    sel_own_reserved,
-    sel_own_present,
-    sel_fixed,
+    head_side,
+    head_index,
+    head_vacated,
+    head_reserved,
+    head_quarantined,
+    head_way,
+    head_own_reserved,
+    head_own_present,
+    head_fixed,
+    retry_side,
+    retry_index,
+    retry_reserved,
+    retry_quarantined,
+    retry_way,
+    retry_own_reserved,
+    retry_own_present,
+    retry_fixed,
     present,
     vacated_all,
     fix_pending,
@@ -90,15 +98,23 @@ module zl2_mig_xfer_lines #(
   input done_quarantine;
   input fix_set;
   input fix_clear;
-  input sel_side;
-  input [INDEX_W-1:0] sel_index;
-  output sel_vacated;
-  output sel_reserved;
-  output sel_quarantined;
-  output [WAY_W-1:0] sel_way;
-  output sel_own_reserved;
-  output sel_own_present;
-  output sel_fixed;
+  input head_side;
+  input [INDEX_W-1:0] head_index;
+  output head_vacated;
+  output head_reserved;
+  output head_quarantined;
+  output [WAY_W-1:0] head_way;
+  output head_own_reserved;
+  output head_own_present;
+  output head_fixed;
+  input retry_side;
+  input [INDEX_W-1:0] retry_index;
+  output retry_reserved;
+  output retry_quarantined;
+  output [WAY_W-1:0] retry_way;
+  output retry_own_reserved;
+  output retry_own_present;
+  output retry_fixed;
   output [2*LPP-1:0] present;
   output [1:0] vacated_all;
   output fix_pending;
@@ -210,8 +226,8 @@ module zl2_mig_xfer_lines #(
       fixed_reg <= {LPP{1'b0}};
     end else begin
       if (fix_set) begin
-        fix_reg[sel_index]   <= 1'b1;
-        fixed_reg[sel_index] <= 1'b1;
+        fix_reg[head_index]   <= 1'b1;
+        fixed_reg[head_index] <= 1'b1;
       end
       if (fix_clear) begin
         fix_reg[fix_first] <= 1'b0;
@@ -222,14 +238,22 @@ module zl2_mig_xfer_lines #(
   assign fix_pending = fix_reg != {LPP{1'b0}};
   assign fix_index = fix_first;
 
-  // Window slot being placed
-  assign sel_vacated = vacated_reg[sel_side][sel_index];
-  assign sel_reserved = rsv_valid_reg[sel_side][sel_index];
-  assign sel_quarantined = quarantine_reg[sel_side][sel_index];
-  assign sel_way = rsv_way_reg[sel_side][sel_index];
-  assign sel_own_reserved = rsv_valid_reg[0][sel_index];
-  assign sel_own_present = present_reg[0][sel_index];
-  assign sel_fixed = fixed_reg[sel_index];
+  // Head of the window
+  assign head_vacated = vacated_reg[head_side][head_index];
+  assign head_reserved = rsv_valid_reg[head_side][head_index];
+  assign head_quarantined = quarantine_reg[head_side][head_index];
+  assign head_way = rsv_way_reg[head_side][head_index];
+  assign head_own_reserved = rsv_valid_reg[0][head_index];
+  assign head_own_present = present_reg[0][head_index];
+  assign head_fixed = fixed_reg[head_index];
+
+  // Window slot of a retried operation
+  assign retry_reserved = rsv_valid_reg[retry_side][retry_index];
+  assign retry_quarantined = quarantine_reg[retry_side][retry_index];
+  assign retry_way = rsv_way_reg[retry_side][retry_index];
+  assign retry_own_reserved = rsv_valid_reg[0][retry_index];
+  assign retry_own_present = present_reg[0][retry_index];
+  assign retry_fixed = fixed_reg[retry_index];
 
   assign present = {present_reg[1], present_reg[0]};
   assign vacated_all = {&vacated_reg[1], &vacated_reg[0]};
