@@ -160,8 +160,10 @@ Targets
    * - 400 MHz for the whole bank
      - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
        at ``m_acc_valid``, which now leaves from a register and has not been
-       synthesized since. Then the line mover (-326.6), a tracker entry's
-       state (-263.8), the request slots (-148.0), the landing buffer
+       synthesized since. Then the line mover (-326.6 in that run, and
+       +460.0 on its own with hierarchy kept since its window lookup was
+       split, ``make synth-unit UNIT=zl2_mig_xfer HIER=1``), a tracker
+       entry's state (-263.8), the request slots (-148.0), the landing buffer
        (-128.2), zl2_data (-127.9), lane E of the tag pipe (-101.5) and the
        egress (-25.2), all but the line mover on paths from stage C, whose
        ``go`` is ready about 2,160 ps after the clock. Only a register after

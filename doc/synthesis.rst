@@ -270,6 +270,16 @@ the flat 750 ps would hide the late read valid.
      - this version
      - 78,939
      - +349.8 (TNS 0)
+   * - zl2_mig_xfer
+     - ``make synth-unit UNIT=zl2_mig_xfer HIER=1``
+     - this version
+     - 93,336
+     - +460.0 (TNS 0)
+   * - zl2_mig_xfer, flattened
+     - ``make synth-unit UNIT=zl2_mig_xfer``
+     - this version
+     - 91,965
+     - +447.4 (TNS 0)
    * - zl2_agent, flattened
      - ``make synth-unit UNIT=zl2_agent``
      - earlier
@@ -501,6 +511,13 @@ hit at zero load.
    because ``rd_valid`` comes late from the stage C decision.
 #. zl2_tagdir_array makes the drain choice of each sub-bank from the write
    buffer alone, and the read only masks its own sub-bank at the end.
+#. The line mover looks up the window head and a retried slot apart, in
+   both the window and the line table, and only the final choice between
+   them waits for the engine's ready. The head's lookup therefore starts at
+   the issue pointer. With hierarchy kept, the unit's worst path went from
+   -813.3 ps (from ``eop_ready`` through the window and line table to the
+   operation register) to +460.0 ps. The bank has not been synthesized
+   since.
 #. zl2_tagdir_engine takes the mover's operations into a two-entry queue
    whose ready depends on its count only, and the scheduler leaves the slot
    after an engine pick to a waiting ingress slot.
