@@ -2378,7 +2378,7 @@ unlock, would bound it, and the design does not do that.
 
 The latency tests give these figures at 4 banks of 64 KiB and the test
 load (``make test``, test_mig_latency). The stream of two full frames took
-186 cycles with 40 of the 64 installs in lane D, against the 151 planned,
+186 cycles with 41 of the 64 installs in lane D, against the 151 planned,
 because lane E picked in 0.84 of the cycles with an operation offered and
 the window head was empty in 14 cycles.
 
@@ -2400,12 +2400,12 @@ the window head was empty in 14 cycles.
      - 139
      - 263
    * - one_bank_full_frames
-     - 152
-     - 40
+     - 151
+     - 41
      - 13
      - 186
      - 210
-     - 336
+     - 337
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,

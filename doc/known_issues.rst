@@ -109,21 +109,31 @@ Targets
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
      - Not met. The page was answered within 249 cycles in swap_latency,
-       286 in r1_farthest_pair, 272 in r3_sixteen_parked and 263 in the
-       one-bank homing swap, but in up to 336 in the one-bank swap of two
+       289 in r1_farthest_pair, 272 in r3_sixteen_parked and 263 in the
+       one-bank homing swap, but in up to 337 in the one-bank swap of two
        full frames (``make test``, test_mig_latency). That swap is set by
-       its stream, in which lane D took 40 of the 64 installs, and by
-       requests that waited for credits before the lock (doc/architecture.rst,
-       Budgets).
+       its stream, in which lane D took 41 of the 64 installs, and by
+       requests that waited for credits before the lock (architecture
+       description, Swap lock). Lane E must still run the 128 extractions
+       and exchanges, about 168 cycles at the 0.76 picks per cycle it
+       reached against the 198 it took, so with every install in lane D we
+       estimate the slowest request at about 307 cycles.
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 17, 26 and 112 cycles in the
+     - Not met. Other pages gained up to 17, 33 and 112 cycles in the
        two-bank tests and 12 and 10 in the one-bank swaps (``make test``,
        test_mig_latency), with the pair's banks at 0.41 to 0.47 lane-D picks
        per cycle and a port wait of about one cycle. The largest two-bank
-       gains fall at the destination bank, under the lock (up to 17, 22 and
-       37 cycles) and after the unlock (15, 26 and 112), where the page's own
-       requests now land (Weaknesses, other-page gains include moved
-       traffic).
+       gains fall at the destination bank, under the lock (up to 17, 21 and
+       37 cycles) and after the unlock (15, 33 and 112). In
+       r3_sixteen_parked the 12 requests at the destination after the unlock
+       gained 37.1 cycles on average while the 15 at the source gained -47.9,
+       the destination's lane-D load rose from 0.409 to 0.427 picks per cycle
+       and the source's fell from 0.451 to 0.436, and the destination
+       replayed the page's 14 parked requests within 34 cycles of its unlock.
+       Those gains come from the page's own traffic (Weaknesses, other-page
+       gains include moved traffic). Before its lock the destination gained
+       up to 65 cycles (mean 6.2 over 71 requests), during its scan and
+       reservations, and that cause has not been isolated.
    * - swap bounds on the migration build
      - Not met. On banks 0 and 4 the page was answered within 266, 282, 203
        and 232 cycles, inside the bound, but other pages gained up to 36,

@@ -244,14 +244,14 @@ def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS):
 LATENCY_MISSES_B4 = {
     "swap_latency": "the page is answered within 249 cycles, but other pages of banks 0 and 2 gain up to 17 cycles "
                     "(7 of 194 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 286 cycles, but other pages "
-                        "gain up to 26 cycles (14 of 218 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 289 cycles, but other pages "
+                        "gain up to 33 cycles (31 of 218 over 8)",
     "r3_sixteen_parked": "the page is answered within 272 cycles, but other pages gain up to 112 cycles (37 of 166 "
-                         "over 8)",
+                         "over 8), the largest at the destination after the unlock",
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 263 cycles, but other pages of bank 0 "
                                "gain up to 12 cycles (3 of 63 over 8)",
-    "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 336 cycles (5 of 104 "
-                            "over 300), and other pages of bank 0 gain up to 10 cycles (1 of 77 over 8)",
+    "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 337 cycles (5 of 100 "
+                            "over 300), and other pages of bank 0 gain up to 10 cycles (2 of 74 over 8)",
 }
 
 
