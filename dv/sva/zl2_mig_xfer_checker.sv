@@ -51,6 +51,9 @@ module zl2_mig_xfer_checker #(
     input logic [SWAP_WINDOW-1:0] win_full,
     input logic [SWAP_WINDOW-1:0] win_done,
     input logic window_read,
+    input logic window_load,
+    input logic [SWAP_SEQ_W-1:0] sel_slot,
+    input logic [SWAP_SEQ_W-1:0] window_slot,
     input logic [LINES_PER_PAGE-1:0] fix,
     input logic [LINES_PER_PAGE-1:0] fixed,
     input logic stream_phase,
@@ -188,6 +191,11 @@ module zl2_mig_xfer_checker #(
       window_read |-> eop_valid && (eop_kind == EOP_INSTALL || eop_kind == EOP_EVICT
           || eop_kind == EOP_EXCHANGE || eop_kind == EOP_QUARANTINE));
 
+  // The first port builds a window operation from the slot that the RAM reads
+  a_window_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      window_load |-> sel_slot == window_slot);
+
   // An item operation names the set of its own index
   a_item_set :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -266,6 +274,9 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .win_full(u_window.full_reg),
     .win_done(u_window.done_reg),
     .window_read(u_eop.window_read_reg),
+    .window_load(window_rd1),
+    .sel_slot(sel_slot),
+    .window_slot(window_slot),
     .fix(u_lines.fix_reg),
     .fixed(u_lines.fixed_reg),
     .stream_phase(phase_reg == PH_STREAM),

@@ -393,7 +393,7 @@ module zl2_mig_xfer #(
   );
 
   assign retry_valid = retry1_valid || retry2_valid;
-  assign retry_data = retry1_valid ? retry1_data : retry2_data;
+  assign retry_data  = retry1_valid ? retry1_data : retry2_data;
   wire [SWAP_SEQ_W-1:0] retry_slot = retry_data[SWAP_SEQ_W-1:0];
 
   // Credits toward the receiving window and the outgoing queue
@@ -624,8 +624,7 @@ module zl2_mig_xfer #(
   wire head_ready = head_open && !head_empty
       && (head_exchange ? extract_room : head_vacated)
       && (!head_record_valid || trk_reserved_reg != trk_claimed_reg);
-  wire head_fix = head_open && !take_retry && head_candidate && !head_exchangeable
-      && !head_fixed;
+  wire head_fix = head_open && !take_retry && head_candidate && !head_exchangeable && !head_fixed;
   assign empty_take = head_open && !take_retry && head_empty;
   wire marker_take = head_valid && install_enable_reg && head_marker;
 
@@ -690,7 +689,7 @@ module zl2_mig_xfer #(
   // for the engine's ready.
   wire window_rd1 = window_retry || take_head;
   assign win_rd_valid = window_rd1 || take_head2;
-  assign window_slot = window_retry ? retry_slot : head_slot;
+  assign window_slot  = window_retry ? retry_slot : head_slot;
 
   wire retry_pending = retry_valid && retry_window;
   wire [SWAP_SEQ_W-1:0] sel_slot = retry_pending ? retry_slot : head_slot;
