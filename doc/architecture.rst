@@ -1320,15 +1320,16 @@ tracker entries.
      - per-line state of both frames (present, vacated, quarantined,
        reserved way and whether EOP_RESERVE took it), the own lines to
        extract on their own, the reserved ways of a set for the tag pipeline
-     - answer strobes and the window slot in, lookups of that slot,
-       ``present``, ``rsv_ways`` and ``probe_reserved`` out
+     - answer strobes, the head slot and a retried slot in, lookups of
+       both, ``present``, ``rsv_ways`` and ``probe_reserved`` out
    * - zl2_mig_xfer_eop
      - engine operation register, built from the chosen source, and the
        window line held while the operation waits, one for each port
      - source strobes and fields in, ``eop_*`` out
    * - zl2_mig_window
      - receive window, slots in sequence order, credits owed to the sender
-     - received flits in, the head slot and its line out
+     - received flits in, the head slot, a retried slot and the line of
+       either out
    * - zl2_mig_xfer_send
      - outgoing line queue and flit register, credits, handoffs and the
        closing marker, the loop back of a one-bank swap
@@ -2379,7 +2380,7 @@ unlock, would bound it, and the design does not do that.
 
 The latency tests give these figures at 4 banks of 64 KiB and the test
 load (``make test``, test_mig_latency). The stream of two full frames took
-186 cycles with 40 of the 64 installs in lane D, against the 151 planned,
+186 cycles with 41 of the 64 installs in lane D, against the 151 planned,
 because lane E picked in 0.84 of the cycles with an operation offered and
 the window head was empty in 14 cycles.
 
@@ -2401,12 +2402,12 @@ the window head was empty in 14 cycles.
      - 139
      - 263
    * - one_bank_full_frames
-     - 152
-     - 40
+     - 151
+     - 41
      - 13
      - 186
      - 210
-     - 336
+     - 337
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,
