@@ -156,10 +156,11 @@ class ReferenceModel:
         line = request.line
         if request.op == WRITEBACK:
             self.fail(f"read data answers the writeback of core {core} tag {ident}")
-        if state not in GRANT_STATE:
+        # The state of a beat with the error flag means nothing, because the core ends in I
+        if state not in GRANT_STATE and not err:
             self.fail(f"read data to core {core} tag {ident} grants state code {state}")
         expected = (STATE_S, STATE_E) if request.op == RD_SHARED else (STATE_M,)
-        if state not in expected:
+        if state not in expected and not err:
             self.fail(f"{OP_NAMES[request.op]} of line {line << 6:#x} by core {core} granted "
                       f"{GRANT_STATE[state]}, expected {'/'.join(GRANT_STATE[s] for s in expected)}")
         current = self.state(core, line)
@@ -168,7 +169,7 @@ class ReferenceModel:
                       f"while the core still shares the line")
         if current != I and not (request.op == UPGRADE and current == S):
             self.fail(f"core {core} granted line {line << 6:#x} while it holds it in {current}")
-        others = self.holders(line, exclude=core)
+        others = {} if err else self.holders(line, exclude=core)
         if state in (STATE_E, STATE_M) and others:
             self.fail(f"line {line << 6:#x} granted {GRANT_STATE[state]} to core {core} "
                       f"while other cores hold it: {others}")
@@ -176,7 +177,7 @@ class ReferenceModel:
             self.fail(f"line {line << 6:#x} granted S to core {core} while another core owns it: {others}")
         request.granted = self.cycle
         request.state = state
-        self._set_state(core, line, {STATE_S: S, STATE_E: E, STATE_M: M}[state])
+        self._set_state(core, line, I if err else {STATE_S: S, STATE_E: E, STATE_M: M}[state])
         self.open_grants[(core, line)] = request
         self.check_line(line)
         return request
@@ -186,7 +187,9 @@ class ReferenceModel:
         request = self._request(core, ident, "read data")
         line = request.line
         if err:
-            if not request.read_error and line not in self.poisoned and line not in self.quarantined:
+            # A request merged into a failed miss after its read address left is answered the same way
+            merged = line in self.read_error_lines
+            if not (request.read_error or merged) and line not in self.poisoned and line not in self.quarantined:
                 self.fail(f"read data for line {line << 6:#x} to core {core} has the error flag "
                           f"but no error was injected")
             self._set_state(core, line, I)
@@ -350,6 +353,10 @@ class ReferenceModel:
         if self.writes_open.get(line):
             self.fail(f"AXI read of line {line << 6:#x} before the write of that line has its response")
         self._check_inclusion(line, "AXI read")
+        if error:
+            self.read_error_lines.add(line)
+        else:
+            self.read_error_lines.discard(line)
         for request in self.requests.values():
             if request.line == line and request.op != WRITEBACK:
                 request.miss = True
