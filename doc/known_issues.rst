@@ -249,6 +249,12 @@ Failing tests
    * - test_zl2_bank_ring_throughput
      - Strict expected failure, with the cause above. The bank served 229
        hits in 400 cycles (0.573 per cycle) against 0.8.
+   * - test_promise[map_query_pclk_reset-213],
+       test_promise[map_query_pclk_reset-214]
+     - Strict expected failures. A MAP_QUERY write cut by presetn while
+       pready is low never starts its lookup, so MAP_RESULT and MAP_FRAME
+       keep the previous query's answer, in all eight cuts of each seed
+       (interface specification, Pins and page queries).
 
 Weaknesses found
 ----------------

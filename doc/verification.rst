@@ -260,9 +260,11 @@ event                     checks
 ========================= =====================================================
 first read-data beat      the state suits the request, an upgrade gets data only
                           after the core lost its copy, E and M only with no
-                          other holder, S only with no other owner
+                          other holder, S only with no other owner (none of
+                          this on a beat with the error flag)
 last read-data beat       the latest value, and m_rdat_err exactly for an
-                          injected error or a poisoned line
+                          injected error (also on a request merged into the
+                          failed miss) or a poisoned line
 upgrade grant             the core still holds S and no other core holds the line
 writeback go or ack       go only while the core owns the line, ack only after a
                           snoop took the data
@@ -662,6 +664,37 @@ test_setway_on_reserved_way     a flush by set and way of a way reserved for an 
                                 does not act on that line, in six rounds that each end the
                                 command under the lock or fill the line before it ends
 =============================== ===============================================================
+
+Promises where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 214).
+
+======================================= ===============================================================
+test                                    checks
+======================================= ===============================================================
+test_read_error_reaches_merged_requests three cores read or store a line whose miss waits on a read
+                                        that fails. The miss and every request served by that fill get
+                                        m_rdat_err, a request served good data needs a second AXI read,
+                                        and ERR_INFO counts one error for the burst
+test_error_count_under_bursts           270 read errors in bursts on both bridges. ERR_INFO keeps the
+                                        first, counts every burst once up to 255, and starts afresh
+                                        after a write to ERR_ADDR_HI
+test_maint_waits_for_open_miss          a clean, invalidate or flush by address written while the
+                                        line's fill is held stays BUSY, then ends DONE with FOUND, the
+                                        right WRITTEN and the core's copy snooped as the operation says
+test_pins_ignore_enable_and_rate_cap    with CTRL 0 and RATE_CAP 0xFFFF pins still move pages back to
+                                        back, PIN_CMD bank bits above the bank number are ignored, and
+                                        BANK_MIGRATIONS rises by exactly the moves
+test_read_only_writes                   writes to every read-only register change nothing, reads of
+                                        the write-only ones give 0, neither sets PSLVERR, and the
+                                        ERR_ADDR_HI write clears ERR_INFO and leaves IRQ_STATUS and the
+                                        other read-only registers as they were
+test_partial_strobes_write_whole        writes with fewer than four PSTRB bits set are taken whole
+test_map_query_across_pclk_reset        a MAP_QUERY write cut by presetn while pready is low still
+                                        gives the page's frame and flags (Known issues)
+======================================= ===============================================================
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,44 @@
+"""Pytest entries for the top-level tests of interface promises where requests meet."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+TOP = Path(__file__).resolve().parent
+
+# The simulator's Python path is taken from ours
+sys.path[:0] = [str(DV), str(TOP)]
+
+from test_top_mig import run_cases  # noqa: E402
+
+MODULE = "zl2_promise_tests"
+
+CASES = {
+    "read_error_merged": ("test_read_error_reaches_merged_requests", (201, 202)),
+    "error_count": ("test_error_count_under_bursts", (203, 204)),
+    "maint_open_miss": ("test_maint_waits_for_open_miss", (205, 206)),
+    "pins_forced": ("test_pins_ignore_enable_and_rate_cap", (207, 208)),
+    "read_only_writes": ("test_read_only_writes", (209, 210)),
+    "partial_strobes": ("test_partial_strobes_write_whole", (211, 212)),
+    "map_query_pclk_reset": ("test_map_query_across_pclk_reset", (213, 214)),
+}
+
+# Failing cases, each with its row in the known issues
+FAILING = {
+    "map_query_pclk_reset": "a MAP_QUERY write cut by presetn in its access phase never starts its lookup",
+}
+
+
+def entry(name, seed):
+    marks = [pytest.mark.xfail(strict=True, reason=FAILING[name])] if name in FAILING else []
+    return pytest.param(name, seed, id=f"{name}-{seed}", marks=marks)
+
+
+ENTRIES = [entry(name, seed) for name, (_, seeds) in CASES.items() for seed in seeds]
+
+
+@pytest.mark.parametrize("name, seed", ENTRIES)
+def test_promise(name, seed):
+    run_cases(f"promise_{name}_{seed}", "b4_64k", MODULE, [CASES[name][0]], seed=seed)
