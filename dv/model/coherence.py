@@ -75,7 +75,7 @@ class ReferenceModel:
         self.requests = {}
         self.open_grants = {}
         self.writes_open = {}
-        self.read_error_lines = set()
+        self.read_error_lines = {}
         self.completed = 0
         self.poisoned = {}
         self.error_answers = set()
@@ -187,8 +187,12 @@ class ReferenceModel:
         request = self._request(core, ident, "read data")
         line = request.line
         if err:
-            # A request merged into a failed miss after its read address left is answered the same way
-            merged = line in self.read_error_lines
+            # A request merged into a failed miss after its read address left is answered the same way,
+            # and it must have been taken before the fill's first answer, when the fill has left
+            fill_left = self.read_error_lines.get(line, -1)
+            merged = fill_left is None or request.accepted <= fill_left
+            if request.read_error and fill_left is None and line in self.read_error_lines:
+                self.read_error_lines[line] = request.granted
             if not (request.read_error or merged) and line not in self.poisoned and line not in self.quarantined:
                 self.fail(f"read data for line {line << 6:#x} to core {core} has the error flag "
                           f"but no error was injected")
@@ -354,9 +358,9 @@ class ReferenceModel:
             self.fail(f"AXI read of line {line << 6:#x} before the write of that line has its response")
         self._check_inclusion(line, "AXI read")
         if error:
-            self.read_error_lines.add(line)
+            self.read_error_lines[line] = None
         else:
-            self.read_error_lines.discard(line)
+            self.read_error_lines.pop(line, None)
         for request in self.requests.values():
             if request.line == line and request.op != WRITEBACK:
                 request.miss = True
