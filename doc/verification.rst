@@ -669,7 +669,7 @@ Promises where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
-test_promise in dv/top/test_top_promises.py, two seeds each (201 to 214).
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 216).
 
 ======================================= ===============================================================
 test                                    checks
@@ -694,6 +694,10 @@ test_read_only_writes                   writes to every read-only register chang
 test_partial_strobes_write_whole        writes with fewer than four PSTRB bits set are taken whole
 test_map_query_across_pclk_reset        a MAP_QUERY write cut by presetn while pready is low still
                                         gives the page's frame and flags (Known issues)
+test_apb_during_init_sweep              reads across a clk reset and its init sweep. ID and VERSION
+                                        always answer, other reads that end before INIT_DONE get
+                                        PSLVERR and zero, and those that start one clk and three pclk
+                                        cycles after it are served
 ======================================= ===============================================================
 
 Design review cases

@@ -23,6 +23,7 @@ CASES = {
     "read_only_writes": ("test_read_only_writes", (209, 210)),
     "partial_strobes": ("test_partial_strobes_write_whole", (211, 212)),
     "map_query_pclk_reset": ("test_map_query_across_pclk_reset", (213, 214)),
+    "init_sweep_reads": ("test_apb_during_init_sweep", (215, 216)),
 }
 
 # Failing cases, each with its row in the known issues

@@ -557,3 +557,68 @@ async def test_map_query_across_pclk_reset(dut):
     if lost:
         bench.fail(f"{len(lost)} of {reached} queries cut by presetn did not complete their lookup: {'; '.join(lost)}")
     bench.finish("map_query_across_pclk_reset")
+
+
+# Register reads across the init sweep
+
+@cocotb.test()
+async def test_apb_during_init_sweep(dut):
+    """Reads in a loop across a clk reset and its init sweep. ID and VERSION answer in every state, a
+    clk-domain read that ends in the reset or before INIT_DONE rises gets PSLVERR and zero, and one that starts more than
+    one clk and three pclk cycles after it is served normally."""
+    bench = await new_bench(dut)
+    dut = bench.dut
+    # One clk and three pclk cycles, in clk cycles, rounded up
+    late_cycles = 1 + (3 * 13 + 9) // 10
+    for round_index in range(4):
+        await bench.reg_write(regs.THRESH, 0x1000 | round_index + 3)
+        dut.rst_n.value = 0
+        await bench.clk_cycles(2)
+        cocotb.start_soon(bench.clk_reset(bench.rng.randint(10, 30)))
+        released = bench.cycle
+
+        reads = []
+        offsets = (regs.STATUS, regs.ID, regs.CONFIG, regs.VERSION, regs.THRESH)
+        while bench.ports_ready is None or bench.cycle < bench.ports_ready + 80:
+            offset = offsets[len(reads) % len(offsets)]
+            count = len(bench.apb_transfers)
+            started = bench.cycle
+            await bench.apb.read(offset)
+            while len(bench.apb_transfers) == count:
+                await RisingEdge(dut.pclk)
+            _, _, error, value = bench.apb_transfers[count]
+            reads.append((offset, started, bench.cycle, error, value))
+            if bench.cycle - released > bench.init_bound() + 200:
+                bench.fail(f"cluster ports not ready {bench.cycle - released} cycles after rst_n rose")
+                break
+        ready = bench.ports_ready
+
+        # INIT_DONE rises at least a cycle before the ports take requests
+        early = late = 0
+        for offset, started, ended, error, value in reads:
+            what = f"read of {offset:#05x} from cycle {started} to {ended}, ports ready at {ready}"
+            if offset in (regs.ID, regs.VERSION):
+                want = regs.ID_VALUE if offset == regs.ID else regs.VERSION_VALUE
+                if error or value != want:
+                    bench.fail(f"{what}: PSLVERR {error} data {value:#x}, expected {want:#x}")
+            elif ended < ready - 1:
+                early += 1
+                if not error or value:
+                    bench.fail(f"{what}: PSLVERR {error} data {value:#x} in the init sweep, expected PSLVERR "
+                               f"and zero")
+            elif started > ready + late_cycles:
+                late += 1
+                if error:
+                    bench.fail(f"{what}: PSLVERR after INIT_DONE")
+                if offset == regs.STATUS and not value & 1:
+                    bench.fail(f"{what}: STATUS {value:#x} lacks INIT_DONE")
+                if offset == regs.THRESH and value != regs.READ_WRITE[regs.THRESH][0]:
+                    bench.fail(f"{what}: THRESH {value:#x} after the clk reset, expected its reset value")
+            elif error and value:
+                bench.fail(f"{what}: PSLVERR with data {value:#x}")
+        if early < 3 or late < 3:
+            bench.fail(f"round {round_index}: {early} reads ended in the reset or the sweep and {late} started "
+                       f"after it, expected at least three of each")
+        bench.registers.reset_clk()
+        await bench.reg_check(regs.THRESH)
+    bench.finish("apb_during_init_sweep")
