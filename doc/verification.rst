@@ -669,7 +669,7 @@ Promises where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
-test_promise in dv/top/test_top_promises.py, two seeds each (201 to 216).
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 218).
 
 ======================================= ===============================================================
 test                                    checks
@@ -698,6 +698,10 @@ test_apb_during_init_sweep              reads across a clk reset and its init sw
                                         always answer, other reads that end before INIT_DONE get
                                         PSLVERR and zero, and those that start one clk and three pclk
                                         cycles after it are served
+test_downgraded_writeback_keeps_sharer  core 0 writes a line back while core 1 reads it, in 48 rounds.
+                                        Where a downgrade took the writeback's data (about half the
+                                        rounds, at least 4 required), core 1 is granted S, and S again
+                                        after it drops the line silently
 ======================================= ===============================================================
 
 Design review cases

@@ -24,6 +24,7 @@ CASES = {
     "partial_strobes": ("test_partial_strobes_write_whole", (211, 212)),
     "map_query_pclk_reset": ("test_map_query_across_pclk_reset", (213, 214)),
     "init_sweep_reads": ("test_apb_during_init_sweep", (215, 216)),
+    "downgraded_writeback": ("test_downgraded_writeback_keeps_sharer", (217, 218)),
 }
 
 # Failing cases, each with its row in the known issues

@@ -622,3 +622,61 @@ async def test_apb_during_init_sweep(dut):
         bench.registers.reset_clk()
         await bench.reg_check(regs.THRESH)
     bench.finish("apb_during_init_sweep")
+
+
+# A writeback that a downgrade overtook
+
+@cocotb.test()
+async def test_downgraded_writeback_keeps_sharer(dut):
+    """Core 0 writes a line back while core 1 reads it. Where a downgrade took the data from the
+    writeback buffer and the writeback was acknowledged, core 0 stays a sharer, so core 1 is granted S
+    and is granted S again after it drops the line silently."""
+    bench = await new_bench(dut)
+    banks = bench.geometry.num_banks
+    writer = bench.cores[0]
+    acknowledged = []
+    answer_ack = writer.writeback_ack
+
+    def record_ack(tag):
+        acknowledged.append(writer.requests[tag][0].line)
+        answer_ack(tag)
+
+    writer.writeback_ack = record_ack
+    reached = 0
+    for number in range(48):
+        address = fresh_line(bench, number % banks, 600 + number, 11 + number % 40)
+        line = address >> 6
+        await bench.access(0, "store", address)
+        mark = len(bench.model.trace)
+        delay = number % 8
+        if delay < 4:
+            writeback = writer.evict(address)
+            await bench.clk_cycles(delay)
+            read = bench.cores[1].load(address)
+        else:
+            read = bench.cores[1].load(address)
+            await bench.clk_cycles(delay - 4)
+            writeback = writer.evict(address)
+        await bench.wait_access(writeback)
+        await bench.wait_access(read)
+
+        downgraded = any(event[1] == "snoop" and event[2] == line and event[3] == 0 and event[4] == 1
+                         for event in bench.model.trace[mark:])
+        if not (downgraded and line in acknowledged):
+            continue
+        reached += 1
+        what = f"line {address:#x} (delay {delay})"
+        if read.state != 1:
+            bench.fail(f"{what}: core 1 granted state code {read.state} after core 0's writeback was "
+                       f"acknowledged, expected S")
+        await bench.access(1, "evict", address)
+        again = await bench.access(1, "load", address)
+        if again.state != 1:
+            bench.fail(f"{what}: core 1 granted state code {again.state} on a read after its silent drop, "
+                       f"expected S while core 0 is still a sharer")
+        await bench.access(1, "evict", address)
+    bench.log.info("downgrades that took a writeback's data: %d of 48", reached)
+    if reached < 4:
+        bench.fail(f"only {reached} of 48 rounds had a downgrade take the writeback's data")
+    await bench.drain()
+    bench.finish("downgraded_writeback_keeps_sharer")
