@@ -345,35 +345,31 @@ bind zl2_agent zl2_agent_checker #(
     .storage_overflow(storage_overflow)
 );
 
-// Remap caches: a cache is written only when no request probes it, and a
-// map update, which writes both caches, comes alone
+// Remap caches: a cache is written only in a yield cycle, when no request is
+// taken, and a map update, which writes both caches, comes alone
 module zl2_agent_remap_checker (
     input logic clk,
     input logic rst_n,
-    input logic lookup_valid,
-    input logic lookup_core,
+    input logic yield,
     input logic install_valid,
-    input logic install_core,
     input logic update_valid
 );
 
   a_update_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid |-> !lookup_valid && !install_valid);
+      update_valid |-> yield && !install_valid);
 
-  a_install_port_free :
+  a_install_in_yield :
   assert property (@(posedge clk) disable iff (!rst_n)
-      install_valid && lookup_valid |-> install_core != lookup_core);
+      install_valid |-> yield);
 
 endmodule
 
-bind zl2_agent_remap zl2_agent_remap_checker u_remap_checker (
+bind zl2_agent zl2_agent_remap_checker u_remap_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .lookup_valid(lookup_valid),
-    .lookup_core(lookup_core),
+    .yield(yield_reg),
     .install_valid(install_valid),
-    .install_core(install_core),
     .update_valid(update_valid)
 );
 

@@ -326,20 +326,22 @@ module zl2_agent #(
   wire [CPN_W-1:0] install_cpn;
   wire update_valid;
   wire update_select;
+  wire retry_holds_install;
   wire [PAGE_W-1:0] update_page;
   wire [CPN_W-1:0] update_cpn;
 
-  // Remap probe ports. Outside a yield cycle the request owns the probe port
-  // of both caches, presented or not, so s_req_valid and s_req_core never
-  // steer the probe. A retry, a write and a hint, in that order, use the
-  // ports in the yield cycle, which follows any cycle in which one of them
-  // waits. The yield repeats while one still waits and no request does.
+  // Remap probe ports. The request reads both caches through a port of its
+  // own. A retry, a write and a hint, in that order, use the second port in
+  // the yield cycle, which follows any cycle in which one of them waits, and
+  // requests are held off then so that none reads a mapping being written.
+  // The yield repeats while one still waits and no request does.
   reg yield_reg;
   wire install_pending;
   wire relookup_ready;
   wire map_pending;
 
   assign relookup_ready = yield_reg;
+  assign retry_holds_install = relookup_valid && relookup_core == install_core;
 
   // Hints are registered before they probe, so that the probe, the remap
   // cache and the retry path behind it start from a flop rather than the
@@ -389,7 +391,6 @@ module zl2_agent #(
   ) u_remap (
       .clk(clk),
       .rst_n(rst_n),
-      .lookup_valid(!yield_reg),
       .lookup_core(s_req_core),
       .lookup_page(s_req_addr[PA_W-1:PAGE_OFFSET_W]),
       .lookup_cpn(request_cpn),
@@ -398,6 +399,7 @@ module zl2_agent #(
       .second_hit(second_hit),
       .second_cpn(second_cpn),
       .install_valid(install_valid),
+      .install_probe(install_pending && !retry_holds_install),
       .install_core(install_core),
       .install_page(install_page),
       .install_cpn(install_cpn),
@@ -439,8 +441,7 @@ module zl2_agent #(
       .refuse_slot(refuse_slot),
       .update_valid(update_valid),
       .update_page(update_page),
-      .install_hold(!yield_reg || update_select ||
-                    (relookup_valid && relookup_core == install_core)),
+      .install_hold(!yield_reg || update_select || retry_holds_install),
       .install_pending(install_pending),
       .install_valid(install_valid),
       .install_core(install_core),
@@ -679,15 +680,42 @@ module zl2_agent #(
     end
   endgenerate
 
-  wire [DF_W-1:0] wdat_flit = {
-    LANE_DAT,
+  localparam WDAT_HEADER_W = EP_W + OP_W + CORE_W + TXN_W + LINE_ADDR_W + CPN_W;
+
+  wire [WDAT_HEADER_W-1:0] wdat_header_read = {
     s_wdat_kind ? snoop_data_dst : writeback_dst,
-    agent_endpoint,
     s_wdat_kind ? OP_SNP_DATA : OP_WB_DATA,
     s_wdat_kind ? snoop_data_core : (core_base | {{(CORE_W - 1) {1'b0}}, s_wdat_core}),
     s_wdat_kind ? snoop_data_txn : {4'd0, s_wdat_id[ID_W-1:0]},
     s_wdat_kind ? snoop_data_addr : writeback_addr,
-    s_wdat_kind ? snoop_data_cpn : writeback_cpn,
+    s_wdat_kind ? snoop_data_cpn : writeback_cpn
+  };
+  wire [WDAT_HEADER_W-1:0] wdat_header;
+
+  // A 512-bit flit takes its header from a register loaded with the first
+  // beat, so the table reads by s_wdat_id end in a flop and not on the ring.
+  // The second beat carries the same owner, which the bound checker asserts.
+  generate
+    if (WIDE) begin : g_wide_header
+      reg [WDAT_HEADER_W-1:0] header_reg;
+
+      always @(posedge clk) begin
+        if (wdat_take && !s_wdat_last) begin
+          header_reg <= wdat_header_read;
+        end
+      end
+
+      assign wdat_header = header_reg;
+    end else begin : g_beat_header
+      assign wdat_header = wdat_header_read;
+    end
+  endgenerate
+
+  wire [DF_W-1:0] wdat_flit = {
+    LANE_DAT,
+    wdat_header[WDAT_HEADER_W-1-:EP_W],
+    agent_endpoint,
+    wdat_header[WDAT_HEADER_W-EP_W-1:0],
     WIDE ? 1'b0 : s_wdat_beat,
     {DATA_AUX_W{1'b0}},
     wdat_payload

@@ -1,11 +1,11 @@
 // Remap caches of one cluster, one per core, 16 sets by 4 ways on registers.
-// Each cache has a single probe port that translates an OS page in the
-// cycle it is presented. While lookup_valid is high the request page takes
-// the port of both caches, and lookup_core only picks the answer. Otherwise
-// a write (install or map update) takes it, or else the second port. The
-// agent makes sure that only one of them wants a cache in a cycle, and that
-// a map update, which writes both caches, comes alone. A miss or an identity
-// mapping reads as the identity CPN, so we never store identity.
+// The request page has a read port of its own in both caches, which
+// translates it in the cycle it is presented, and lookup_core only picks the
+// answer. A second probe port serves a write (install or map update) or else
+// the retry and hint port. The agent writes a cache only in cycles in which
+// no request is taken, and sends a map update, which writes both caches,
+// alone. A miss or an identity mapping reads as the identity CPN, so we
+// never store identity.
 module zl2_agent_remap #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -14,7 +14,6 @@ module zl2_agent_remap #(
 ) (
     clk,
     rst_n,
-    lookup_valid,
     lookup_core,
     lookup_page,
     lookup_cpn,
@@ -23,6 +22,7 @@ module zl2_agent_remap #(
     second_hit,
     second_cpn,
     install_valid,
+    install_probe,
     install_core,
     install_page,
     install_cpn,
@@ -38,7 +38,6 @@ module zl2_agent_remap #(
   input rst_n;
 
   // Request port
-  input lookup_valid;
   input lookup_core;
   input [PAGE_W-1:0] lookup_page;
   output [CPN_W-1:0] lookup_cpn;
@@ -51,6 +50,7 @@ module zl2_agent_remap #(
 
   // Install from a remap fill
   input install_valid;
+  input install_probe;
   input install_core;
   input [PAGE_W-1:0] install_page;
   input [CPN_W-1:0] install_cpn;
@@ -69,10 +69,12 @@ module zl2_agent_remap #(
   localparam CACHE_TAG_W = PAGE_W - CACHE_SET_W;
   localparam CORES = 2;
 
+  wire [CORES-1:0] request_hit;
+  wire [CORES*CPN_W-1:0] request_cpn;
   wire [CORES-1:0] probe_hit;
   wire [CORES*CPN_W-1:0] probe_cpn;
 
-  assign lookup_cpn = probe_hit[lookup_core] ? probe_cpn[lookup_core*CPN_W+:CPN_W] : {1'b0, lookup_page};
+  assign lookup_cpn = request_hit[lookup_core] ? request_cpn[lookup_core*CPN_W+:CPN_W] : {1'b0, lookup_page};
   assign second_hit = probe_hit[second_core];
   assign second_cpn = second_hit ? probe_cpn[second_core*CPN_W+:CPN_W] : {1'b0, second_page};
 
@@ -85,11 +87,39 @@ module zl2_agent_remap #(
       reg [CPN_W-1:0] cpn_reg[0:CACHE_ENTRIES-1];
       reg [CACHE_WAY_W-1:0] victim_reg[0:CACHE_SETS-1];
 
-      // Probe port
-      wire use_lookup = lookup_valid;
-      wire write_any = update_select || (install_valid && install_core == core);
+      // Request port. We compare the tag with all 64 entries and AND in the
+      // set decode, because a set select in front of the compare drives
+      // thousands of loads and costs about 400 ps of buffers. A page is
+      // present at most once, so the hits are one-hot and OR together.
+      wire [CACHE_SET_W-1:0] request_set = lookup_page[CACHE_SET_W-1:0];
+      wire [CACHE_TAG_W-1:0] request_tag = lookup_page[PAGE_W-1:CACHE_SET_W];
+      wire [CACHE_SETS-1:0] request_set_select = {{(CACHE_SETS - 1) {1'b0}}, 1'b1} << request_set;
+      reg [CACHE_ENTRIES-1:0] request_entry_hit;
+      reg [CPN_W-1:0] request_match_cpn;
+      integer request_entry;
+
+      always @(*) begin
+        request_match_cpn = {CPN_W{1'b0}};
+        for (
+            request_entry = 0; request_entry < CACHE_ENTRIES; request_entry = request_entry + 1
+        ) begin
+          request_entry_hit[request_entry] = valid_reg[request_entry] &&
+              request_set_select[request_entry>>CACHE_WAY_W] && tag_reg[request_entry] == request_tag;
+          if (request_entry_hit[request_entry]) begin
+            request_match_cpn = request_match_cpn | cpn_reg[request_entry];
+          end
+        end
+      end
+
+      assign request_hit[core] = |request_entry_hit;
+      assign request_cpn[core*CPN_W+:CPN_W] = request_match_cpn;
+
+      // Probe port. An install steers it by install_probe, which leaves out
+      // the yield and map-update terms of install_valid, since the port is
+      // unused outside a yield cycle and a map update wins it anyway.
+      wire write_any = update_select || (install_probe && install_core == core);
       wire [PAGE_W-1:0] write_page = update_select ? update_page : install_page;
-      wire [PAGE_W-1:0] probe_page = use_lookup ? lookup_page : (write_any ? write_page : second_page);
+      wire [PAGE_W-1:0] probe_page = write_any ? write_page : second_page;
       wire [CACHE_SET_W-1:0] probe_set = probe_page[CACHE_SET_W-1:0];
       wire [CACHE_TAG_W-1:0] probe_tag = probe_page[PAGE_W-1:CACHE_SET_W];
       reg probe_match;

@@ -96,13 +96,6 @@ set port_classes [subst -nocommands {
 set internal_arrival 1250
 set internal_links {
   {500 {zl2_tracker handoff zl2_fill_buffer handoff}}
-  {700 {zl2_agent_lookup install_pending zl2_agent_lookup install_core zl2_agent_lookup install_page
-    zl2_agent_lookup install_cpn zl2_agent_remap install_core zl2_agent_remap install_page
-    zl2_agent_remap install_cpn}}
-  {900 {zl2_agent_lookup install_hold}}
-  {2400 {zl2_agent_lookup fill_unexpected zl2_agent_snoop slot_overflow zl2_agent_snoop answer_unexpected
-    zl2_agent_table event_unexpected zl2_agent_table data_unexpected zl2_agent_table writeback_unexpected
-    zl2_agent_table credit_overflow zl2_agent_rdata beat_unexpected zl2_agent_rdata buffer_overflow}}
   {150 {zl2_tracker wb_core zl2_tracker wb_txn}}
   {250 {zl2_bank_landing wr_beat zl2_bank_landing wr_core zl2_bank_landing wr_snoop}}
   {800 {zl2_tracker wb_match zl2_tracker wb_index}}
@@ -118,9 +111,6 @@ set internal_links {
   {400 {zl2_mem_write_control s_read_line}}
   {1800 {zl2_mem_write_control m_read_hold}}
   {2000 {zl2_mem_write_control m_write_error zl2_mem_write_control m_write_error_addr}}
-  {750 {zl2_agent_snoop data_tracker}}
-  {1100 {zl2_agent_snoop data_dst zl2_agent_snoop data_core zl2_agent_snoop data_txn
-    zl2_agent_snoop data_addr zl2_agent_snoop data_cpn}}
 }
 
 # Reasons, in the order of the classes above:
@@ -168,12 +158,6 @@ set internal_links {
 #   bridge runs of make synth time the paths that cross units.
 # - The tracker's handoff flags are a decode of its entry states, and the
 #   fill buffer's offer takes them with its candidate check.
-# - The remap lookups' install slot is picked from their own flops, and
-#   zl2_agent compares its core with a retried lookup's core to make
-#   install_hold, which the lookups turn into install_valid in the same
-#   cycle.
-# - The agent units' unexpected-event and overflow flags are read only by
-#   the agent's bound checker, so they may settle at the end of the cycle.
 # - A data flit is landed and completed in the cycle after the tag block's
 #   data register. The core and transaction that the tracker's writeback
 #   lookup takes are plain fields of that register (150). The landing
@@ -222,12 +206,53 @@ set internal_links {
 # - A write error (m_write_error and its address) is the AXI write response
 #   with its ID's slot address, and the bridge only registers it for the
 #   error report, so it may settle at 2000.
-# - The header of a snoop answer's write data is read from the snoop unit's
-#   tracker table by the cluster port's write-data ID (data_tracker), which
-#   the L1 drives at 750 like the rest of the port. The agent's flit select
-#   takes the header into the data injection flit, which must settle at
-#   1250, so the read must end by 1100 to leave 50 ps for the select after
-#   the allowance. That leaves the snoop unit 250 ps for the table read.
+
+# Agent units
+
+# Install slot picked from the lookups' own flops
+lappend internal_links {700 {zl2_agent_lookup install_pending zl2_agent_lookup install_core
+  zl2_agent_lookup install_page zl2_agent_lookup install_cpn zl2_agent_remap install_core
+  zl2_agent_remap install_page zl2_agent_remap install_cpn}}
+# The glue compares the install core with a retry's core, and the lookups
+# turn the hold into install_valid in the same cycle
+lappend internal_links {900 {zl2_agent_lookup install_hold}}
+# Flags read only by the agent's bound checker
+lappend internal_links {2400 {zl2_agent_lookup fill_unexpected zl2_agent_snoop slot_overflow
+  zl2_agent_snoop answer_unexpected zl2_agent_table event_unexpected zl2_agent_table data_unexpected
+  zl2_agent_table writeback_unexpected zl2_agent_table credit_overflow zl2_agent_rdata beat_unexpected
+  zl2_agent_rdata buffer_overflow}}
+# The cluster port's write-data ID, driven by the L1 at 750 like the rest
+lappend internal_links {750 {zl2_agent_snoop data_tracker zl2_agent_table writeback_entry}}
+# Write-data header read by that ID, which the agent registers with the
+# first beat at 512 bits after its kind select (50 ps)
+lappend internal_links {2300 {zl2_agent_snoop data_dst zl2_agent_snoop data_core
+  zl2_agent_snoop data_txn zl2_agent_snoop data_addr zl2_agent_snoop data_cpn
+  zl2_agent_table writeback_dst zl2_agent_table writeback_addr zl2_agent_table writeback_cpn}}
+# Lookup slot flops and a state decode
+lappend internal_links {300 {zl2_agent_lookup pending zl2_agent_lookup pending_page
+  zl2_agent_lookup pending_core zl2_agent_table lookup_pending zl2_agent_table lookup_page
+  zl2_agent_table lookup_core}}
+# The table's age pick (about 690 ps) ends in the lookups' slot state alone
+lappend internal_links {2000 {zl2_agent_table lookup_issued zl2_agent_lookup issued}}
+# The glue's yield flop, which holds requests and grants retried lookups
+lappend internal_links {150 {zl2_agent_table request_hold zl2_agent_table relookup_ready}}
+# The cluster port's request page and core, wired straight to the caches
+lappend internal_links {750 {zl2_agent_remap lookup_page zl2_agent_remap lookup_core}}
+# A hit adds no cycle, so the cache answer and the table's credit check and
+# injection load share the cycle after the allowance
+lappend internal_links {1700 {zl2_agent_remap lookup_cpn zl2_agent_table request_cpn}}
+# A retried entry's page, read from the table by its registered index
+lappend internal_links {650 {zl2_agent_table relookup_page zl2_agent_table relookup_core}}
+# That page or the hint register, through the glue's select
+lappend internal_links {700 {zl2_agent_remap second_page zl2_agent_remap second_core}}
+# The map queue heads and the yield flop, through the glue's select
+lappend internal_links {250 {zl2_agent_remap update_select zl2_agent_remap update_page}}
+# Install slot pending and not held by a retry of its core
+lappend internal_links {800 {zl2_agent_remap install_probe}}
+# The second port's answer ends in the table's CPN, and its hit in the
+# lookups' hint filter and slot loads (about 290 ps)
+lappend internal_links {2100 {zl2_agent_remap second_cpn zl2_agent_table relookup_cpn}}
+lappend internal_links {2050 {zl2_agent_remap second_hit zl2_agent_lookup hint_hit}}
 
 proc delay_class {name} {
   global port_classes internal_arrival internal_links link_wire
