@@ -1148,10 +1148,9 @@ back to identity removes the entry. A map broadcast that arrives while a
 lookup for the same page is outstanding makes the agent drop that lookup's
 answer.
 
-Each remap cache has a single probe port. Outside a yield cycle the request
-port owns the probe ports of both caches, whether or not a request is
-presented, so the request's valid and core never steer the probe. In a yield
-cycle the cluster's requests are held off, and the ports go to the lookup of
+Each remap cache has a read port for the cluster's requests and a second
+probe port. In a yield cycle the cluster's requests are held off, so that
+none reads a mapping being written, and the second ports go to the lookup of
 a request that was answered RETRY, then a write (an install from
 REMAP_FILL, or a map update, which probes both caches at once), then a hint.
 A yield cycle follows every cycle in which one of them waits, and it repeats

@@ -75,23 +75,17 @@ Features not built or not working
        not been laid out. Before placement (``make pnr-timing``) they meet
        their budgets with +146.9, +717.6 and +431.0 ps.
    * - agent units
-     - agent_snoop, agent_table and agent_remap fail their port budgets
-       before placement, on paths through the unit that the assembled agent
-       runs in one cycle, and none of them has been laid out. agent_snoop
-       (13,970 cells, ``make pnr-timing``) fails by 121.2 ps from
-       ``data_tracker`` through its tracker table to ``data_addr``. That
-       path carries the cluster port's write-data ID (750 ps) to the data
-       injection flit (1250 ps), and the table read alone takes 371 ps
-       before placement, so the 500 ps between the two classes do not hold
-       it with the wire allowances and the flit select. The figures of
-       agent_table and agent_remap were timed with OpenSTA on the flow's
-       netlist under the same SDC, before ``make pnr-timing`` existed.
-       agent_table (38,556 cells) fails by 790.7 ps from ``lookup_page`` to
-       ``lookup_issued`` and by 543.9 ps on the same write-data path
-       (``writeback_entry`` to ``writeback_addr``). agent_remap (43,210 cells) fails by 1,271.3 ps
-       from ``install_valid`` through the remap cache to ``lookup_cpn``,
-       and its lookup from ``lookup_page`` alone takes 1,104 ps. The agent
-       needs a register on these paths or budgets for the assembled agent.
+     - agent_snoop is laid out and meets its budgets. agent_table and
+       agent_remap meet theirs before placement (``make pnr-timing``) but
+       have not been laid out, because each needs about 12 GB and the
+       machine had less free. agent_lookup was laid out under the budgets
+       before the agent's own link rows and has not been laid out since.
+       The link budgets of the request's remap lookup and its credit check,
+       of the retry and hint port and of the lookups' issue split a cycle
+       that the assembled agent runs through two units, so their margins
+       before placement are small (README, layout table). The request's
+       own read port in the remap caches adds about 9,100 cells to
+       agent_remap (52,309 against 43,210).
    * - gate-level simulation
      - No top-level test has run on a netlist. The make pnr build comes to
        about 2.8 million cells, which Icarus would need about 28 GB to
@@ -349,8 +343,7 @@ Weaknesses found
        (``python3 scripts/logic_lines.py``). The split register block repeats
        a few widths (IRQ, error and MAINT_ADDR) in two modules.
    * - layout margins
-     - The agent passes 2.5 ns with 5.0 ps to spare before placement, and
-       csr holds with +2.6 ps after layout.
+     - csr holds with +2.6 ps after layout.
    * - port budgets inside a bank or an agent
      - A link between two units is split in half unless the SDC gives it an
        arrival of its own, and no timing of the assembled bank or agent

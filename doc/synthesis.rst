@@ -270,11 +270,16 @@ the flat 750 ps would hide the late read valid.
      - this version
      - 78,939
      - +349.8 (TNS 0)
+   * - zl2_agent, hierarchy kept
+     - ``make synth-unit UNIT=zl2_agent HIER=1``
+     - this version
+     - 131,826
+     - +467.0
    * - zl2_agent, flattened
      - ``make synth-unit UNIT=zl2_agent``
-     - earlier
-     - 114,623
-     - +257.6
+     - this version
+     - 127,222
+     - +558.1
    * - zl2_ring
      - ``make synth-unit UNIT=zl2_ring PARAMS=STOP_ID=1``
      - earlier
@@ -636,11 +641,11 @@ cells.
 Agent size
 ----------
 
-The remap caches are the largest part of the agent. Each cache has a single
-probe port, which a request of its core takes first, then a retried lookup,
-a write and a hint (doc/architecture.rst, Remapping and stale forwarding). A
-request still reads its CPN in the cycle it is accepted, so a hit adds no
-cycle. Every flop with a write enable costs a multiplexer as well, since the
+The remap caches are the largest part of the agent. Each cache has a read
+port for requests and a second probe port, which a retried lookup, a write
+and a hint take in that order (doc/architecture.rst, Remapping and stale
+forwarding). A request reads its CPN in the cycle it is accepted, so a hit
+adds no cycle. Every flop with a write enable costs a multiplexer as well, since the
 library has no enable flop. No DAT queue sits in front of the stop, because
 the stop's own injection queue gives a ready that depends on nothing else.
 The remaining flop arrays are all small (at most 32 entries) and read by
@@ -655,18 +660,17 @@ period. The figures are in Results.
 
 #. ``zl2_agent_table`` registers the choice of the round-robin arbiter over
    the entries that wait to look their page up again after a RETRY, and
-   looks the page up in the following cycle, or in a later one while a
-   request of the same core holds the probe port. Otherwise the path from
+   looks the page up in the next yield cycle. Otherwise the path from
    ``u_table.state_reg`` runs through the arbiter, the 32-way index mux and
    the remap cache into ``u_table.cpn_reg``. The entry enters ``ST_ISSUE``
    in the cycle of the grant but stays out of the issue pick until its new
    CPN is written.
-#. Outside a yield cycle the request owns the probe ports of both remap
-   caches, presented or not, and ``s_req_core`` only picks the answer, so
-   the probe page is chosen by ``yield_reg`` alone (doc/architecture.rst,
-   Remapping and stale forwarding). A retry, a write and a hint use the
-   ports in the yield cycle only, which repeats while one of them still
-   waits and no request is presented. The map update at the head of its
+#. The request reads both remap caches through a port of its own, and
+   ``s_req_core`` only picks the answer, so nothing but ``s_req_addr``
+   steers the request's CPN (doc/architecture.rst, Remapping and stale
+   forwarding). A retry, a write and a hint use the second port in the
+   yield cycle only, which holds requests off and repeats while one of them
+   still waits and no request is presented. The map update at the head of its
    queue takes the probe ports in a yield cycle whether or not the MIG lane
    is free, and writes the caches only when the lane is free, so no input
    (``s_req_valid``, ``m_ring_mig_ready``) steers the probe select. An
@@ -684,9 +688,9 @@ period. The figures are in Results.
    outcomes, with and without the request's credit, and the request's bank,
    decoded and ANDed with the bank's credit flag, only picks one of the two
    counts. The overflow flag is built the same way. The cache answer takes
-   about 1,080 ps, so the decrement and the two returns cannot follow it.
+   about 680 ps, so the decrement and the two returns cannot follow it.
    The agent's worst path with hierarchy runs from ``s_req_addr`` through
-   the cache into the table, 37 cells.
+   the cache into the table, 28 cells.
 #. The write arbiter of ``zl2_mem_write`` picks the next line into a
    candidate register (slot and address), and the AW issue looks only at
    the candidate, so the 32-way arbiter of the full write slots and the
@@ -758,8 +762,8 @@ The tracker's pass offer, its record store search and the eviction
 buffer's allocation pass (Bank long paths), and the tag array's worst path
 now starts at a register of the readout.
 
-Outside the bank, mem passes on its own at +349.8 ps and the agent by
-5.0 ps (Results). The bridge's worst path runs from a data flit on the ring
+Outside the bank, mem passes on its own at +349.8 ps and the agent at
++467.0 ps with its hierarchy (Results). The bridge's worst path runs from a data flit on the ring
 port into the write side's slot control.
 
 Bank pipeline
@@ -1168,20 +1172,6 @@ at both ends in the SDC so that the two units always take the same figure:
      - 500
      - a decode of the tracker's entry states, which the fill buffer's offer
        takes with its candidate check in the same cycle
-   * - ``install_pending``, ``install_core``, ``install_page`` and
-       ``install_cpn`` of zl2_agent_lookup, into zl2_agent_remap and the
-       glue of zl2_agent
-     - 700
-     - picked from the lookups' own flops. The glue compares the core with
-       a retried lookup's core to make ``install_hold``
-   * - ``install_hold`` into zl2_agent_lookup
-     - 900
-     - the lookups turn it into ``install_valid`` in the same cycle
-   * - the unexpected-event and overflow flags of the agent units
-       (``fill_unexpected``, ``slot_overflow``, ``event_unexpected`` and
-       the like)
-     - 2400
-     - read only by the agent's bound checker
    * - ``wb_core`` and ``wb_txn`` of zl2_tracker
      - 150
      - plain fields of the tag block's data register
@@ -1248,17 +1238,98 @@ at both ends in the SDC so that the two units always take the same figure:
      - 2000
      - the AXI write response with its slot's address, which the bridge
        only registers for the error report
-   * - ``data_tracker`` of zl2_agent_snoop
+
+The agent's links have rows of their own, because three paths of the
+assembled agent run through two units in one cycle. A request is translated
+by the remap cache and checked for a credit by the table in the cycle it is
+accepted, the table's age pick sends a waiting lookup and frees its slot in
+the lookups, and the header of a write-data flit is read from the snoop
+unit or the table by the ID on the cluster port. At 512 bits the agent
+registers that header with a line's first beat, so the read ends in a flop
+and not on the ring. The request's remap lookup has a read port of its
+own, which compares the tag with all 64 entries of a cache at once, so
+nothing but the request page and core steers it. In the make pnr synthesis
+the answer takes 678 ps (1,084 ps with a set select in front of the
+compare), and the table's credit check and injection load take about
+390 ps after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - link
+     - arrival (ps)
+     - reason
+   * - ``lookup_page`` and ``lookup_core`` of zl2_agent_remap
      - 750
-     - the cluster port's write-data ID, which the L1 drives at 750 like the
-       rest of the port
-   * - ``data_dst``, ``data_core``, ``data_txn``, ``data_addr`` and
-       ``data_cpn`` of zl2_agent_snoop
-     - 1100
-     - the header of a snoop answer's write data, read from the snoop
-       unit's tracker table. The agent's flit select (50 ps) takes it into
-       the data injection flit, which must settle at 1250. The snoop unit
-       has 250 ps for the read, which is too little (Known issues)
+     - the cluster port's request page and core, wired straight to the
+       caches
+   * - ``lookup_cpn`` of zl2_agent_remap into ``request_cpn`` of
+       zl2_agent_table
+     - 1700
+     - the request's CPN. The table has 700 ps after the allowance for its
+       credit check and injection load
+   * - ``data_tracker`` of zl2_agent_snoop and ``writeback_entry`` of
+       zl2_agent_table
+     - 750
+     - the cluster port's write-data ID, driven by the L1 like the rest of
+       the port
+   * - the write-data header (``data_dst``, ``data_core``, ``data_txn``,
+       ``data_addr`` and ``data_cpn`` of zl2_agent_snoop,
+       ``writeback_dst``, ``writeback_addr`` and ``writeback_cpn`` of
+       zl2_agent_table)
+     - 2300
+     - registered by the agent with the first beat after its kind select
+       (50 ps)
+   * - ``pending``, ``pending_page`` and ``pending_core`` of
+       zl2_agent_lookup into the table's ``lookup_*``
+     - 300
+     - the lookups' slot flops and a state decode (230 ps before
+       placement)
+   * - ``lookup_issued`` of zl2_agent_table into ``issued`` of
+       zl2_agent_lookup
+     - 2000
+     - the table's age pick (about 690 ps), which the lookups load into
+       their slot state alone
+   * - ``request_hold`` and ``relookup_ready`` of zl2_agent_table
+     - 150
+     - the agent's yield flop
+   * - ``relookup_page`` and ``relookup_core`` of zl2_agent_table
+     - 650
+     - a retried entry's page, read by its registered index (532 ps before
+       placement)
+   * - ``second_page`` and ``second_core`` of zl2_agent_remap
+     - 700
+     - that page or the hint register, through the agent's select
+   * - ``update_select`` and ``update_page`` of zl2_agent_remap
+     - 250
+     - the map queue heads and the yield flop, through the agent's select
+   * - ``install_pending``, ``install_core``, ``install_page`` and
+       ``install_cpn`` of zl2_agent_lookup, into zl2_agent_remap and the
+       agent
+     - 700
+     - picked from the lookups' own flops
+   * - ``install_probe`` of zl2_agent_remap
+     - 800
+     - a pending install that no retry of its core holds off. It steers the
+       second port in place of ``install_valid``, which also takes the
+       yield and map-update terms
+   * - ``install_hold`` into zl2_agent_lookup
+     - 900
+     - the agent's compare of the install core with a retry's core, which
+       the lookups turn into ``install_valid`` in the same cycle
+   * - ``second_cpn`` of zl2_agent_remap into ``relookup_cpn`` of
+       zl2_agent_table
+     - 2100
+     - the second port's answer, which ends in the table's CPN
+   * - ``second_hit`` of zl2_agent_remap into ``hint_hit`` of
+       zl2_agent_lookup
+     - 2050
+     - the lookups' hint filter and slot loads take about 290 ps after it
+   * - the unexpected-event and overflow flags of the agent units
+       (``fill_unexpected``, ``slot_overflow``, ``event_unexpected`` and
+       the like)
+     - 2400
+     - read only by the agent's bound checker
 
 Layout figures
 ~~~~~~~~~~~~~~
