@@ -75,15 +75,14 @@ Features not built or not working
        not been laid out. Before placement (``make pnr-timing``) they meet
        their budgets with +146.9, +717.6 and +431.0 ps.
    * - agent units
-     - agent_snoop is laid out and meets its budgets. agent_table and
-       agent_remap meet theirs before placement (``make pnr-timing``) but
-       have not been laid out, because each needs about 12 GB and the
-       machine had less free. agent_lookup was laid out under the budgets
-       before the agent's own link rows and has not been laid out since.
-       The link budgets of the request's remap lookup and its credit check,
-       of the retry and hint port and of the lookups' issue split a cycle
-       that the assembled agent runs through two units, so their margins
-       before placement are small (README, layout table). The request's
+     - agent_snoop and agent_lookup are laid out and meet their budgets,
+       agent_lookup with +2.1 ps of setup slack at WC from ``hint_hit``.
+       agent_table and agent_remap meet theirs before placement (``make
+       pnr-timing``, +118.0 and +99.2 ps) but have not been laid out,
+       because each needs about 12 GB and the machine had less free. The
+       links of the request's remap lookup, of the cache's second port and
+       of the lookups' issue split a cycle that the assembled agent runs
+       through two units, so their margins are small. The request's
        own read port in the remap caches adds about 9,100 cells to
        agent_remap (52,309 against 43,210).
    * - gate-level simulation

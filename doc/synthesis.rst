@@ -1287,7 +1287,7 @@ compare), and the table's credit check and injection load take about
        placement)
    * - ``lookup_issued`` of zl2_agent_table into ``issued`` of
        zl2_agent_lookup
-     - 2000
+     - 1900
      - the table's age pick (about 690 ps), which the lookups load into
        their slot state alone
    * - ``request_hold`` and ``relookup_ready`` of zl2_agent_table

@@ -233,7 +233,7 @@ lappend internal_links {300 {zl2_agent_lookup pending zl2_agent_lookup pending_p
   zl2_agent_lookup pending_core zl2_agent_table lookup_pending zl2_agent_table lookup_page
   zl2_agent_table lookup_core}}
 # The table's age pick (about 690 ps) ends in the lookups' slot state alone
-lappend internal_links {2000 {zl2_agent_table lookup_issued zl2_agent_lookup issued}}
+lappend internal_links {1900 {zl2_agent_table lookup_issued zl2_agent_lookup issued}}
 # The glue's yield flop, which holds requests and grants retried lookups
 lappend internal_links {150 {zl2_agent_table request_hold zl2_agent_table relookup_ready}}
 # The cluster port's request page and core, wired straight to the caches

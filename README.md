@@ -137,7 +137,7 @@ same target as the make pnr row above.
 |---|---|---|---|---|---|---|
 | place | 758 | 721 of 721 | 0 | +644.3 / +965.1 | +47.6 / +35.0 | met |
 | maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met, on its RTL before the kept eviction entry and the reserved-way check of this version; not laid out since |
-| agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met, under the budgets before the agent's link rows; meets the present ones before placement (+44.6 ps) but not laid out since |
+| agent_lookup | 2,958 | 2,899 of 2,899 | 0 | +2.1 / +179.9 | +60.6 / +36.9 | met, with the worst path from the remap cache's second hit (`hint_hit`) into the slot pages |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
@@ -149,9 +149,9 @@ same target as the make pnr row above.
 | agent_remap | | | | | | not met: not laid out, meets its budgets before placement (52,309 cells, +99.2 ps) |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
-fill_buffer, csr, bank_landing and bank_ingress. The figures before
-placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
-agent_lookup and fill_buffer ran before the hold margin of syn/pnr/config.mk.
+fill_buffer, csr, bank_landing, bank_ingress and agent_snoop. The figures before
+placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. place, maint
+and fill_buffer ran before the hold margin of syn/pnr/config.mk.
 
 Every missed target and every entry of `make test-long` that has not run on
 this version is listed in doc/known_issues.rst with its reason.
