@@ -237,6 +237,10 @@ Failing tests
    * - test_zl2_bank_ring_throughput
      - Strict expected failure, with the cause above. The bank served 229
        hits in 400 cycles (0.573 per cycle) against 0.8.
+   * - test_top_bank_throughput_full (slow)
+     - Strict expected failure, with the cause above. Bank 5 of the full
+       build served 227 hits in 400 cycles (0.568 per cycle) against 0.8.
+       The mark goes when the tracker queue passes several tickets at once.
 
 Weaknesses found
 ----------------

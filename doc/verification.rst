@@ -47,18 +47,19 @@ entry, or some tests of it, can be run with pytest:
    ZL2_BUILD=$PWD/build/dv ZL2_SLOW=1 \
        python3 -m pytest -q dv/top/test_top.py -k "test_top_sweep and b8_64k_w512"
 
-================ ===============================================================
-variable         effect
-================ ===============================================================
-ZL2_BUILD        build root (build/sim), an absolute path because the cocotb
-                 runner refuses a relative results file
-ZL2_SLOW         1 runs the long entries as well
-ZL2_TESTCASES    comma-separated cocotb tests that replace the entry's own
-ZL2_BUILD_JOBS   compile jobs of one model (2)
-ZL2_COVERAGE     1 builds with line and branch coverage, as ``make test`` does
-ZL2_SCALE        stretches the operation and cycle counts of a top-level test
-ZL2_LATENCY_DUMP 1 writes every request of the latency passes to a JSON file
-================ ===============================================================
+=================== ===============================================================
+variable            effect
+=================== ===============================================================
+ZL2_BUILD           build root (build/sim), an absolute path because the cocotb
+                    runner refuses a relative results file
+ZL2_SLOW            1 runs the long entries as well
+ZL2_TESTCASES       comma-separated cocotb tests that replace the entry's own
+ZL2_BUILD_JOBS      compile jobs of one model (2)
+ZL2_COVERAGE        1 builds with line and branch coverage, as ``make test`` does
+ZL2_SCALE           stretches the operation and cycle counts of a top-level test
+ZL2_LATENCY_DUMP    1 writes every request of the latency passes to a JSON file
+ZL2_THROUGHPUT_BANK bank that test_bank_throughput streams to (0)
+=================== ===============================================================
 
 A top-level run writes its cover points to coverage_<test>.yml and its
 figures to figures_<test>.json in the entry's folder, and every build and
@@ -323,6 +324,8 @@ test_top_disjoint_swaps       b8_256k_w256              long, test_disjoint_swap
 test_top_bank_throughput      b16_64k_w512              long, test_bank_throughput,
                                                         test_latency (61)
 test_top_latency_full         full                      long, test_latency (71)
+test_top_bank_throughput_full full                      long, test_bank_throughput at bank 5 (72),
+                                                        a strict expected failure
 ============================= ========================= ========================================
 
 Demand path
@@ -1132,6 +1135,7 @@ more seeds, cycles or pins   test_top_small_more_seeds, test_top_small_long,
 a large model of their own   test_top_sweep and test_top_sweep_migration beyond
                              b4_256k_remap128, test_top_disjoint_swaps,
                              test_top_bank_throughput, test_top_latency_full,
+                             test_top_bank_throughput_full,
                              test_mig_latency_long,
                              test_hazard_starvation_sixteen_cores,
                              test_gap_resets_migration_build

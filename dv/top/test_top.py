@@ -1,5 +1,6 @@
 """Pytest entries for the top-level tests, one build per configuration."""
 
+import json
 import sys
 from pathlib import Path
 
@@ -83,7 +84,8 @@ def build_model(config):
                          model_parameters(config), BUILD_ARGS, coverage=config not in LEAN)
 
 
-def run_top(name, config, testcases, seed=1, seeds=(), scale=None, module=MODULE, migration_seeds=()):
+def run_top(name, config, testcases, seed=1, seeds=(), scale=None, module=MODULE, migration_seeds=(),
+            options=None):
     banks, bank_bytes, ring_width, remap = CONFIGS[config]
     parameters = model_parameters(config)
     environment = {
@@ -100,6 +102,7 @@ def run_top(name, config, testcases, seed=1, seeds=(), scale=None, module=MODULE
         environment["ZL2_SCALE"] = str(scale)
     if migration_seeds:
         environment["ZL2_MIGRATION_SEEDS"] = ",".join(str(s) for s in migration_seeds)
+    environment.update(options or {})
     if module == MODULE:
         testcases = testcases + random_cases(seeds)
     else:
@@ -169,3 +172,27 @@ def test_top_bank_throughput():
 @slow
 def test_top_latency_full():
     run_top("top_latency_full", "full", ["test_latency"], seed=71)
+
+
+class ThroughputMiss(AssertionError):
+    """A throughput run whose only failed check is its figure."""
+
+
+# Bank 5 of the full build, on the model of test_top_latency_full. Fails like
+# test_top_bank_throughput until the tracker queue passes more than one
+# ticket at a time (Known issues, Failing tests).
+@slow
+@pytest.mark.xfail(strict=True, raises=ThroughputMiss, reason="the tracker queue serves one ticket at a time, "
+                   "so a bank serves fewer than 0.8 hits per cycle")
+def test_top_bank_throughput_full():
+    name = "top_throughput_full"
+    figures_path = zl2_sim.build_root() / name / "figures_throughput.json"
+    figures_path.unlink(missing_ok=True)
+    try:
+        run_top(name, "full", ["test_bank_throughput"], seed=72, options={"ZL2_THROUGHPUT_BANK": "5"})
+    except (AssertionError, SystemExit):
+        figures = json.loads(figures_path.read_text()) if figures_path.exists() else {}
+        if figures.get("per_cycle", 1.0) < 0.8:
+            raise ThroughputMiss(f"bank {figures['bank']} served {figures['hits']} hits in {figures['cycles']} "
+                                 f"cycles: {figures['per_cycle']} per cycle") from None
+        raise

@@ -476,12 +476,18 @@ async def test_latency(dut):
 
 # Demand-path review findings
 
+# Bank that test_bank_throughput streams to
+THROUGHPUT_BANK = int(os.environ.get("ZL2_THROUGHPUT_BANK", "0"))
+
+
 @cocotb.test()
 async def test_bank_throughput(dut):
-    bench = await new_bench(dut, capacity=32, rdat_stall=0.0, rsp_stall=0.0, req_gap=0.0, axi_stall=0.0,
-                            hints=0.0)
+    bench = await new_bench(dut, capacity=32, rdat_stall=0.0, rsp_stall=0.0, snp_stall=0.0, req_gap=0.0,
+                            axi_stall=0.0, hints=0.0)
     geometry = bench.geometry
-    bank = 0
+    bank = THROUGHPUT_BANK
+    if bank >= geometry.num_banks:
+        bench.fail(f"ZL2_THROUGHPUT_BANK {bank} is not a bank of this {geometry.num_banks}-bank build")
     rng = bench.rng
     lines = {}
     taken = set()
