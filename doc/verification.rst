@@ -395,6 +395,21 @@ from test_cover_upgrades (dv/top/test_top_cover.py) at seed 91.
   line. Neither specification bounds how often a busy line goes to others
   while a request waits, so the test allows one grant per other core
   (GRANTS_PER_OTHER_CORE).
+* test_tracker_queue_stress (test_top_tracker_queue in
+  dv/top/test_top_queue.py, seeds 1 to 3, each at bank seed % 4, entry seed
+  94) keeps the tracker of one bank full for 12,000 cycles. Each core holds
+  up to 8 requests to three hot lines, drawn 12 times as often as the others,
+  and to 72 lines that overflow three sets plus 16 quieter ones, with read
+  shared, read unique, upgrades, writebacks and silent drops, and 30 percent
+  backpressure on rsp, rdat, snp and every AXI channel. Every request must
+  be answered within 6,664 cycles of being taken. We allow 48 requests
+  ahead of it (the 16 tracker entries, the bank's 7 other slots in ticket
+  order, 3 between the offer and stage C, one grant of the line per other
+  slot and 15 earlier requests of its cluster) and its own turn, each
+  holding an entry for 136 cycles (two farthest hits, a 16-cycle snoop
+  answer and 64 cycles that the bench allows a memory read). More than 20
+  requests must be open in half the cycles, and every request kind and a
+  memory write must occur.
 * test_upgrade_miss serves an upgrade that meets the eviction of its line as
   a read unique that misses, from both stops. test_upgrade_error answers an
   upgrade to a set with a tag parity error with m_rsp_err.
