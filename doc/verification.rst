@@ -409,7 +409,9 @@ from test_cover_upgrades (dv/top/test_top_cover.py) at seed 91.
   holding an entry for 136 cycles (two farthest hits, a 16-cycle snoop
   answer and 64 cycles that the bench allows a memory read). More than 20
   requests must be open in half the cycles, and every request kind and a
-  memory write must occur.
+  memory write must occur. The long entry test_top_tracker_queue_full runs
+  seeds 1 and 5 with 16 cores on the full build, where the same sum gives
+  13,192 cycles.
 * test_upgrade_miss serves an upgrade that meets the eviction of its line as
   a read unique that misses, from both stops. test_upgrade_error answers an
   upgrade to a set with a tag parity error with m_rsp_err.
@@ -1151,6 +1153,7 @@ a large model of their own   test_top_sweep and test_top_sweep_migration beyond
                              b4_256k_remap128, test_top_disjoint_swaps,
                              test_top_bank_throughput, test_top_latency_full,
                              test_top_bank_throughput_full,
+                             test_top_tracker_queue_full,
                              test_mig_latency_long,
                              test_hazard_starvation_sixteen_cores,
                              test_gap_resets_migration_build
