@@ -31,8 +31,8 @@ QUIET_PAGES = 8
 
 
 def bank_slots(geometry):
-    """Credited slots of a bank for every agent and every other bank, and its local slot."""
-    return AGENT_CREDITS * geometry.num_clusters + geometry.num_banks - 1 + 1
+    """Credited slots of a bank for every agent and every other bank, plus its local slot."""
+    return AGENT_CREDITS * geometry.num_clusters + geometry.num_banks
 
 
 def answer_limit(geometry):
