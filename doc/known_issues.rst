@@ -248,6 +248,10 @@ Failing tests
        pready is low never starts its lookup, so MAP_RESULT and MAP_FRAME
        keep the previous query's answer, in all eight cuts of each seed
        (interface specification, Pins and page queries).
+   * - test_top_bank_throughput_full (slow)
+     - Strict expected failure, with the cause above. Bank 5 of the full
+       build served 227 hits in 400 cycles (0.568 per cycle) against 0.8.
+       The mark goes when the tracker queue passes several tickets at once.
 
 Weaknesses found
 ----------------

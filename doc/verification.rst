@@ -47,18 +47,19 @@ entry, or some tests of it, can be run with pytest:
    ZL2_BUILD=$PWD/build/dv ZL2_SLOW=1 \
        python3 -m pytest -q dv/top/test_top.py -k "test_top_sweep and b8_64k_w512"
 
-================ ===============================================================
-variable         effect
-================ ===============================================================
-ZL2_BUILD        build root (build/sim), an absolute path because the cocotb
-                 runner refuses a relative results file
-ZL2_SLOW         1 runs the long entries as well
-ZL2_TESTCASES    comma-separated cocotb tests that replace the entry's own
-ZL2_BUILD_JOBS   compile jobs of one model (2)
-ZL2_COVERAGE     1 builds with line and branch coverage, as ``make test`` does
-ZL2_SCALE        stretches the operation and cycle counts of a top-level test
-ZL2_LATENCY_DUMP 1 writes every request of the latency passes to a JSON file
-================ ===============================================================
+=================== ===============================================================
+variable            effect
+=================== ===============================================================
+ZL2_BUILD           build root (build/sim), an absolute path because the cocotb
+                    runner refuses a relative results file
+ZL2_SLOW            1 runs the long entries as well
+ZL2_TESTCASES       comma-separated cocotb tests that replace the entry's own
+ZL2_BUILD_JOBS      compile jobs of one model (2)
+ZL2_COVERAGE        1 builds with line and branch coverage, as ``make test`` does
+ZL2_SCALE           stretches the operation and cycle counts of a top-level test
+ZL2_LATENCY_DUMP    1 writes every request of the latency passes to a JSON file
+ZL2_THROUGHPUT_BANK bank that test_bank_throughput streams to (0)
+=================== ===============================================================
 
 A top-level run writes its cover points to coverage_<test>.yml and its
 figures to figures_<test>.json in the entry's folder, and every build and
@@ -325,6 +326,8 @@ test_top_disjoint_swaps       b8_256k_w256              long, test_disjoint_swap
 test_top_bank_throughput      b16_64k_w512              long, test_bank_throughput,
                                                         test_latency (61)
 test_top_latency_full         full                      long, test_latency (71)
+test_top_bank_throughput_full full                      long, test_bank_throughput at bank 5 (72),
+                                                        a strict expected failure
 ============================= ========================= ========================================
 
 Demand path
@@ -394,6 +397,23 @@ from test_cover_upgrades (dv/top/test_top_cover.py) at seed 91.
   line. Neither specification bounds how often a busy line goes to others
   while a request waits, so the test allows one grant per other core
   (GRANTS_PER_OTHER_CORE).
+* test_tracker_queue_stress (test_top_tracker_queue in
+  dv/top/test_top_queue.py, seeds 1 to 3, each at bank seed % 4, entry seed
+  94) keeps the tracker of one bank full for 12,000 cycles. Each core holds
+  up to 8 requests to three hot lines, drawn 12 times as often as the others,
+  and to 72 lines that overflow three sets plus 16 quieter ones, with read
+  shared, read unique, upgrades, writebacks and silent drops, and 30 percent
+  backpressure on rsp, rdat, snp and every AXI channel. Every request must
+  be answered within 6,664 cycles of being taken. We allow 48 requests
+  ahead of it (the 16 tracker entries, the bank's 7 other slots in ticket
+  order, 3 between the offer and stage C, one grant of the line per other
+  slot and 15 earlier requests of its cluster) and its own turn, each
+  holding an entry for 136 cycles (two farthest hits, a 16-cycle snoop
+  answer and 64 cycles that the bench allows a memory read). More than 20
+  requests must be open in half the cycles, and every request kind and a
+  memory write must occur. The long entry test_top_tracker_queue_full runs
+  seeds 1 and 5 with 16 cores on the full build, where the same sum gives
+  13,192 cycles.
 * test_upgrade_miss serves an upgrade that meets the eviction of its line as
   a read unique that misses, from both stops. test_upgrade_error answers an
   upgrade to a set with a tag parity error with m_rsp_err.
@@ -1173,6 +1193,8 @@ more seeds, cycles or pins   test_top_small_more_seeds, test_top_small_long,
 a large model of their own   test_top_sweep and test_top_sweep_migration beyond
                              b4_256k_remap128, test_top_disjoint_swaps,
                              test_top_bank_throughput, test_top_latency_full,
+                             test_top_bank_throughput_full,
+                             test_top_tracker_queue_full,
                              test_mig_latency_long,
                              test_hazard_starvation_sixteen_cores,
                              test_gap_resets_migration_build
