@@ -38,7 +38,8 @@ FORMAL_PROOFS := mem mshr tagdir remap
 # Targets outside make formal run only the tasks listed here. Their pdr tasks
 # and the line mover's quick bound stay undecided, so they run only when
 # named, as in make formal-mig_xfer FORMAL_TASKS_mig_xfer=prove
-FORMAL_TASKS_mig_xfer ?= bmc swap reach_swap reach_empty reach_evict reach_exchange reach_backpressure reach_late
+FORMAL_TASKS_mig_xfer ?= bmc swap reach_swap reach_empty reach_evict reach_exchange reach_backpressure reach_late \
+  reach_second reach_answer2
 FORMAL_TASKS_tagdir_pipe ?= bmc cover
 
 .PHONY: help lint test test-long coverage elab model formal mutants synth synth-unit perf-migration $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

@@ -2,6 +2,8 @@
 prove plain
 bound
 bmc plain
+free
+free_tight
 swap
 quick
 quick_pdr
@@ -10,6 +12,8 @@ reach_evict reach
 reach_exchange reach
 reach_backpressure reach
 reach_late reach
+reach_second reach
+reach_answer2 reach
 reach_empty reach
 induct inv
 invariants inv
@@ -23,6 +27,12 @@ bound: timeout 1800
 bmc: mode bmc
 bmc: depth 48
 bmc: timeout 3600
+free: mode bmc
+free: depth 120
+free: timeout 1800
+free_tight: mode bmc
+free_tight: depth 120
+free_tight: timeout 1800
 swap: mode bmc
 swap: depth 104
 swap: timeout 7200
@@ -39,9 +49,11 @@ reach_evict: depth 60
 reach_exchange: depth 60
 reach_backpressure: depth 60
 reach_late: depth 30
+reach_second: depth 60
+reach_answer2: depth 60
 induct: mode prove
 induct: depth 3
-induct: timeout 3600
+induct: timeout 1800
 invariants: mode bmc
 invariants: depth 104
 invariants: timeout 7200
@@ -54,6 +66,8 @@ reach_empty: depth 90
 prove: abc scorr; dc2; pdr
 bound: abc scorr; dc2; pdr
 bmc: abc bmc3
+free: abc bmc3
+free_tight: abc bmc3
 swap: smtbmc yices
 quick: abc bmc3
 quick_pdr: abc scorr; dc2; pdr
@@ -63,6 +77,8 @@ reach_evict: abc bmc3
 reach_exchange: abc bmc3
 reach_backpressure: abc bmc3
 reach_late: abc bmc3
+reach_second: abc bmc3
+reach_answer2: abc bmc3
 induct: smtbmc yices
 invariants: abc bmc3
 invariants_empty: abc bmc3
@@ -74,16 +90,21 @@ induct: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_INDUCT -DZL2_PA_W=14 
 invariants: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 invariants_empty: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_EMPTY -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 bound: read_verilog -formal -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+free: read_verilog -formal -defer -DSYNTHESIS -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+free_tight: read_verilog -formal -defer -DSYNTHESIS -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 swap: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 quick: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 quick_pdr: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 quick: chparam -set SWAP_BOUND 108 zl2_mig_xfer_formal
 swap: chparam -set SWAP_BOUND 100 zl2_mig_xfer_formal
+free_tight: chparam -set ANSWER_MAX 3 -set READY_STALL_MAX 1 -set LANE_MAX 2 -set CMD_DELAY_MAX 1 -set BUSY_MAX 4 -set RETRY_MAX 1 zl2_mig_xfer_formal
 reach_swap: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_REACH=1 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_evict: read_verilog -formal -DZL2_XFER_REACH=3 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_exchange: read_verilog -formal -DZL2_XFER_REACH=4 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_backpressure: read_verilog -formal -DZL2_XFER_REACH=5 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_late: read_verilog -formal -DZL2_XFER_REACH=6 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+reach_second: read_verilog -formal -DZL2_XFER_REACH=7 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+reach_answer2: read_verilog -formal -DZL2_XFER_REACH=8 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 reach_empty: read_verilog -formal -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_EMPTY -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_REACH=2 -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 prep -flatten -top zl2_mig_xfer_formal
 memory_map -formal
@@ -106,6 +127,8 @@ registers = [
     ("own_out", "own_out_reg"), ("rx_last", "rx_last_reg"), ("rx_end", "rx_end_reg"),
     ("retry_read", "u_retry.read_ptr_reg"), ("retry_write", "u_retry.write_ptr_reg"),
     ("retry_count", "u_retry.count_reg"),
+    ("retry2_read", "u_retry2.read_ptr_reg"), ("retry2_write", "u_retry2.write_ptr_reg"),
+    ("retry2_count", "u_retry2.count_reg"),
     ("rdata", "u_window.g_beat[0].u_ram.rdata_reg"), ("full", "u_window.full_reg"),
     ("done", "u_window.done_reg"), ("issue", "u_window.issue_ptr_reg"),
     ("free", "u_window.free_ptr_reg"), ("pending", "u_window.pending_reg"),
@@ -115,6 +138,7 @@ registers = [
     ("rsv_valid0", "u_lines.rsv_valid_reg[0]"), ("rsv_valid1", "u_lines.rsv_valid_reg[1]"),
     ("fix", "u_lines.fix_reg"), ("fixed", "u_lines.fixed_reg"),
     ("window_read", "u_eop.window_read_reg"), ("line_hold", "u_eop.line_hold_reg"),
+    ("window_read2", "u_eop2.window_read_reg"), ("line_hold2", "u_eop2.line_hold_reg"),
     ("outq_read", "u_send.u_outq.read_ptr_reg"), ("outq_write", "u_send.u_outq.write_ptr_reg"),
     ("outq_count", "u_send.u_outq.count_reg"), ("markers", "u_send.markers_sent_reg"),
     ("credit_return", "u_send.credit_return_reg"), ("tx_beat", "u_send.tx_beat_reg"),
@@ -130,8 +154,10 @@ for bank in range(2):
     for name, register in registers:
         output(f"inv: connect -set {probe}.{name}_probe {mover}.{register}")
     for entry in range(8):
-        output(f"inv: connect -set {probe}.g_queue[{entry}].retry_probe {mover}.u_retry.slot_reg[{entry}]")
         output(f"inv: connect -set {probe}.g_queue[{entry}].outq_probe {mover}.u_send.u_outq.slot_reg[{entry}]")
+    for entry in range(16):
+        output(f"inv: connect -set {probe}.g_retry[{entry}].retry_probe {mover}.u_retry.slot_reg[{entry}]")
+        output(f"inv: connect -set {probe}.g_retry[{entry}].retry2_probe {mover}.u_retry2.slot_reg[{entry}]")
     for slot in range(4):
         output(f"inv: connect -set {probe}.g_slot[{slot}].meta_probe {mover}.u_window.meta_reg[{slot}]")
         output(f"inv: connect -set {probe}.g_slot[{slot}].beats_probe {mover}.u_window.beats_reg[{slot}]")

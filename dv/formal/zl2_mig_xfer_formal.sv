@@ -57,6 +57,11 @@ module zl2_mig_xfer_formal #(
   (* anyseq *) reg [1:0] busy_free;
   (* anyseq *) reg [1:0] lane_ready_free;
   (* anyseq *) reg [1:0] lane_deliver_free;
+  (* anyseq *) reg [1:0] eop2_ready_free;
+  (* anyseq *) reg [1:0] retry2_free;
+  (* anyseq *) reg [1:0] way2_free;
+  (* anyseq *) reg [1:0] answer2_free;
+  (* anyseq *) reg [3:0] answer2_pick_free;
   (* anyseq *) reg [1:0] demand_valid;
   (* anyseq *) reg [2*INDEX_W-1:0] demand_index;
   (* anyseq *) reg [2*WAY_W-1:0] demand_way;
@@ -128,6 +133,21 @@ module zl2_mig_xfer_formal #(
   wire [1:0] rsp_present;
   wire [WAY_W-1:0] rsp_way[0:1];
   wire [LINE_BITS-1:0] rsp_line[0:1];
+  wire [1:0] eop2_valid;
+  wire [1:0] eop2_ready;
+  wire [EOP_ID_W-1:0] eop2_id[0:1];
+  wire [SET_W-1:0] eop2_set[0:1];
+  wire [WAY_W-1:0] eop2_way[0:1];
+  wire [LINE_ADDR_W-1:0] eop2_addr[0:1];
+  wire [CPN_W-1:0] eop2_cpn[0:1];
+  wire [1:0] eop2_line_valid;
+  wire [LINE_BITS-1:0] eop2_line[0:1];
+  wire [1:0] rsp2_valid;
+  wire [EOP_KIND_W-1:0] rsp2_kind[0:1];
+  wire [EOP_ID_W-1:0] rsp2_id[0:1];
+  wire [1:0] rsp2_retry;
+  wire [1:0] rsp2_ok;
+  wire [WAY_W-1:0] rsp2_way[0:1];
   wire [1:0] lock_valid[0:1];
   wire [1:0] lock_busy[0:1];
   wire [1:0] drained;
@@ -151,14 +171,6 @@ module zl2_mig_xfer_formal #(
       wire park_ready;
       wire [WAYS-1:0] rsv_ways;
       wire probe_reserved;
-      // The second engine port is never ready and its channel never answers,
-      // so every operation goes through the first port as before
-      wire eop2_valid;
-      wire [EOP_ID_W-1:0] eop2_id;
-      wire [SET_W-1:0] eop2_set;
-      wire [WAY_W-1:0] eop2_way;
-      wire [LINE_ADDR_W-1:0] eop2_addr;
-      wire [CPN_W-1:0] eop2_cpn;
       wire [NUM_CORES-1:0] eop2_sharers;
       wire eop2_owner;
       wire eop2_dirty;
@@ -167,8 +179,6 @@ module zl2_mig_xfer_formal #(
       wire [REQ_KIND_W-1:0] eop2_record_kind;
       wire [CORE_W-1:0] eop2_record_core;
       wire [TXN_W-1:0] eop2_record_txn;
-      wire eop2_line_valid;
-      wire [LINE_BITS-1:0] eop2_line;
       // verilator lint_on UNUSEDSIGNAL
 
       localparam integer BANK_NUM_I = gb;
@@ -244,13 +254,13 @@ module zl2_mig_xfer_formal #(
           .eop_rsp_record_txn({TXN_W{1'b0}}),
           .eop_rsp_line(rsp_line[gb]),
           .eop_rsp_flit({CF_W{1'b0}}),
-          .eop2_valid(eop2_valid),
-          .eop2_ready(1'b0),
-          .eop2_id(eop2_id),
-          .eop2_set(eop2_set),
-          .eop2_way(eop2_way),
-          .eop2_addr(eop2_addr),
-          .eop2_cpn(eop2_cpn),
+          .eop2_valid(eop2_valid[gb]),
+          .eop2_ready(eop2_ready[gb]),
+          .eop2_id(eop2_id[gb]),
+          .eop2_set(eop2_set[gb]),
+          .eop2_way(eop2_way[gb]),
+          .eop2_addr(eop2_addr[gb]),
+          .eop2_cpn(eop2_cpn[gb]),
           .eop2_sharers(eop2_sharers),
           .eop2_owner(eop2_owner),
           .eop2_dirty(eop2_dirty),
@@ -259,14 +269,14 @@ module zl2_mig_xfer_formal #(
           .eop2_record_kind(eop2_record_kind),
           .eop2_record_core(eop2_record_core),
           .eop2_record_txn(eop2_record_txn),
-          .eop2_line_valid(eop2_line_valid),
-          .eop2_line(eop2_line),
-          .eop2_rsp_valid(1'b0),
-          .eop2_rsp_kind({EOP_KIND_W{1'b0}}),
-          .eop2_rsp_id({EOP_ID_W{1'b0}}),
-          .eop2_rsp_retry(1'b0),
-          .eop2_rsp_ok(1'b0),
-          .eop2_rsp_way({WAY_W{1'b0}}),
+          .eop2_line_valid(eop2_line_valid[gb]),
+          .eop2_line(eop2_line[gb]),
+          .eop2_rsp_valid(rsp2_valid[gb]),
+          .eop2_rsp_kind(rsp2_kind[gb]),
+          .eop2_rsp_id(rsp2_id[gb]),
+          .eop2_rsp_retry(rsp2_retry[gb]),
+          .eop2_rsp_ok(rsp2_ok[gb]),
+          .eop2_rsp_way(rsp2_way[gb]),
           .eop2_rsp_quarantined(1'b0),
           .lock_valid(lock_valid[gb]),
           .lock_frame(lock_frame),
@@ -491,13 +501,19 @@ module zl2_mig_xfer_formal #(
   reg [INDEX_W:0] slot_line_reg[0:1][0:SLOT_ENTRIES-1];
   reg [1:0] retries_reg[0:1];
   reg [1:0] eop_stall_reg[0:1];
+  reg [1:0] eop2_stall_reg[0:1];
 
   wire [1:0] slot_pick[0:1];
+  wire [1:0] slot_pick2[0:1];
   wire [1:0] slot_room;
+  wire [1:0] slot_room2;
   wire [1:0] slot_free_index[0:1];
+  wire [1:0] slot_after_index[0:1];
 
   assign slot_pick[0] = answer_pick_free[1:0];
   assign slot_pick[1] = answer_pick_free[3:2];
+  assign slot_pick2[0] = answer2_pick_free[1:0];
+  assign slot_pick2[1] = answer2_pick_free[3:2];
 
   generate
     for (gb = 0; gb < 2; gb = gb + 1) begin : g_answer
@@ -505,6 +521,16 @@ module zl2_mig_xfer_formal #(
       assign slot_free_index[gb] = !slot_full_reg[gb][0] ? 2'd0 : !slot_full_reg[gb][1] ? 2'd1 : 2'd2;
       assign eop_ready[gb] = slot_room[gb]
           && (eop_ready_free[gb] || eop_stall_reg[gb] == READY_STALL_MAX[1:0]);
+
+      // The second port is ready with two free slots, so that both ports
+      // can push in one cycle. Its operation takes the free slot after the
+      // first port's.
+      assign slot_room2[gb] = {1'b0, slot_full_reg[gb][0]} + {1'b0, slot_full_reg[gb][1]}
+          + {1'b0, slot_full_reg[gb][2]} <= 2'd1;
+      assign slot_after_index[gb] = slot_free_index[gb] != 2'd0 ? 2'd2
+          : !slot_full_reg[gb][1] ? 2'd1 : 2'd2;
+      assign eop2_ready[gb] = slot_room2[gb]
+          && (eop2_ready_free[gb] || eop2_stall_reg[gb] == READY_STALL_MAX[1:0]);
       assign rsp_valid[gb] = answer_free[gb];
       assign rsp_kind[gb] = slot_kind_reg[gb][slot_pick[gb]];
       assign rsp_id[gb] = slot_id_reg[gb][slot_pick[gb]];
@@ -513,11 +539,20 @@ module zl2_mig_xfer_formal #(
       assign rsp_present[gb] = slot_present_reg[gb][slot_pick[gb]];
       assign rsp_way[gb] = slot_way_reg[gb][slot_pick[gb]];
       assign rsp_line[gb] = {{(LINE_BITS - INDEX_W - 2) {1'b0}}, 1'b1, slot_line_reg[gb][slot_pick[gb]]};
+
+      // Second answer channel, installs only
+      assign rsp2_valid[gb] = answer2_free[gb];
+      assign rsp2_kind[gb] = slot_kind_reg[gb][slot_pick2[gb]];
+      assign rsp2_id[gb] = slot_id_reg[gb][slot_pick2[gb]];
+      assign rsp2_retry[gb] = slot_retry_reg[gb][slot_pick2[gb]];
+      assign rsp2_ok[gb] = slot_ok_reg[gb][slot_pick2[gb]];
+      assign rsp2_way[gb] = slot_way_reg[gb][slot_pick2[gb]];
     end
   endgenerate
 
-  // One answer a cycle, from a full slot at least ANSWER_MIN cycles old, and
-  // a slot that reaches ANSWER_MAX is answered then
+  // Up to one answer a channel a cycle, each from a full slot at least
+  // ANSWER_MIN cycles old. The second channel answers installs only, from
+  // either port. A slot that reaches ANSWER_MAX is answered then.
   integer ab;
   integer sa;
 
@@ -528,9 +563,17 @@ module zl2_mig_xfer_formal #(
         assume (slot_full_reg[ab][slot_pick[ab]]);
         assume (slot_age_reg[ab][slot_pick[ab]] >= ANSWER_MIN[AGE_W-1:0]);
       end
+      if (answer2_free[ab]) begin
+        assume (slot_pick2[ab] < ANSWER_SLOTS);
+        assume (slot_full_reg[ab][slot_pick2[ab]]);
+        assume (slot_age_reg[ab][slot_pick2[ab]] >= ANSWER_MIN[AGE_W-1:0]);
+        assume (slot_kind_reg[ab][slot_pick2[ab]] == EOP_INSTALL);
+        assume (!answer_free[ab] || slot_pick2[ab] != slot_pick[ab]);
+      end
       for (sa = 0; sa < ANSWER_SLOTS; sa = sa + 1) begin
         if (slot_full_reg[ab][sa] && slot_age_reg[ab][sa] >= ANSWER_MAX[AGE_W-1:0]) begin
-          assume (answer_free[ab] && slot_pick[ab] == sa[1:0]);
+          assume ((answer_free[ab] && slot_pick[ab] == sa[1:0])
+                  || (answer2_free[ab] && slot_pick2[ab] == sa[1:0]));
         end
       end
     end
@@ -551,6 +594,18 @@ module zl2_mig_xfer_formal #(
   reg [1:0] demand;
   reg [INDEX_W-1:0] demand_at[0:1];
   integer ob;
+
+  // Install taken on the second port this cycle
+  reg [1:0] take2;
+  reg [1:0] take2_retry;
+  reg [1:0] take2_slot[0:1];
+  reg [INDEX_W-1:0] take2_index[0:1];
+  reg [1:0] carried2;
+  reg [INDEX_W:0] carried2_line[0:1];
+  reg [1:0] out2_present;
+  reg [WAY_W-1:0] out2_way[0:1];
+  reg [1:0] place2_ok;
+  reg [1:0] set_op;
 
   // Line number of an OS line address of either page
   function automatic [INDEX_W:0] line_number;
@@ -583,11 +638,26 @@ module zl2_mig_xfer_formal #(
               && !(out_present[ob] && out_way[ob] == eop_way[ob]));
       reserve_hits_line[ob] = out_present[ob]
           && out_way[ob] == reserve_way_free[ob*WAY_W+:WAY_W];
+
+      take2[ob] = eop2_valid[ob] && eop2_ready[ob];
+      take2_slot[ob] = take[ob] ? slot_after_index[ob] : slot_free_index[ob];
+      take2_index[ob] = eop2_set[ob][INDEX_W-1:0];
+      take2_retry[ob] = retry2_free[ob]
+          && {1'b0, retries_reg[ob]} + {2'd0, take[ob] && take_retry[ob]} < RETRY_MAX[2:0];
+      carried2[ob] = eop2_line_valid[ob];
+      carried2_line[ob] = line_number(eop2_addr[ob]);
+      out2_present[ob] = here_reg[ob][take2_index[ob]];
+      out2_way[ob] = way_reg[ob][take2_index[ob]];
+      place2_ok[ob] = (rsv_reg[ob][take2_index[ob]] && rsv_way_reg[ob][take2_index[ob]] == eop2_way[ob]
+                       || way2_free[ob])
+          && !(out2_present[ob] && out2_way[ob] == eop2_way[ob]);
+      set_op[ob] = eop_kind[ob] != EOP_TRK_RESERVE && eop_kind[ob] != EOP_TRK_RELEASE
+          && eop_kind[ob] != EOP_REPLAY;
       // Demand fills and evicts the own page's lines until the lock, in
       // sets the mover is not working on in that cycle
       demand_at[ob] = demand_index[ob*INDEX_W+:INDEX_W];
       demand[ob] = demand_valid[ob] && !lock_valid[ob][0] && step_reg[ob] <= STEP_LOCK
-          && !empty[ob] && !take[ob];
+          && !empty[ob] && !take[ob] && !take2[ob];
     end
   end
 
@@ -614,6 +684,7 @@ module zl2_mig_xfer_formal #(
         slot_full_reg[nb] <= {SLOT_ENTRIES{1'b0}};
         retries_reg[nb] <= 2'd0;
         eop_stall_reg[nb] <= 2'd0;
+        eop2_stall_reg[nb] <= 2'd0;
         for (ni = 0; ni < LPP; ni = ni + 1) begin
           way_reg[nb][ni] <= start_way[(nb*LPP+ni)*WAY_W+:WAY_W];
         end
@@ -623,11 +694,17 @@ module zl2_mig_xfer_formal #(
     end else begin
       for (nb = 0; nb < 2; nb = nb + 1) begin
         eop_stall_reg[nb] <= eop_valid[nb] && !eop_ready[nb] ? eop_stall_reg[nb] + 2'd1 : 2'd0;
+        eop2_stall_reg[nb] <= eop2_valid[nb] && !eop2_ready[nb] ? eop2_stall_reg[nb] + 2'd1 : 2'd0;
+        retries_reg[nb] <= retries_reg[nb] + {1'b0, take[nb] && take_retry[nb]}
+            + {1'b0, take2[nb] && take2_retry[nb]};
         for (ni = 0; ni < SLOT_ENTRIES; ni = ni + 1) begin
           slot_age_reg[nb][ni] <= slot_age_reg[nb][ni] + 3'd1;
         end
         if (rsp_valid[nb]) begin
           slot_full_reg[nb][slot_pick[nb]] <= 1'b0;
+        end
+        if (rsp2_valid[nb]) begin
+          slot_full_reg[nb][slot_pick2[nb]] <= 1'b0;
         end
 
         if (take[nb]) begin
@@ -641,9 +718,20 @@ module zl2_mig_xfer_formal #(
           slot_way_reg[nb][slot_free_index[nb]] <= eop_way[nb];
           slot_line_reg[nb][slot_free_index[nb]] <= out_line[nb];
           if (take_retry[nb]) begin
-            retries_reg[nb] <= retries_reg[nb] + 2'd1;
             slot_ok_reg[nb][slot_free_index[nb]] <= 1'b0;
           end
+        end
+
+        if (take2[nb]) begin
+          slot_full_reg[nb][take2_slot[nb]] <= 1'b1;
+          slot_age_reg[nb][take2_slot[nb]] <= 3'd0;
+          slot_kind_reg[nb][take2_slot[nb]] <= EOP_INSTALL;
+          slot_id_reg[nb][take2_slot[nb]] <= eop2_id[nb];
+          slot_retry_reg[nb][take2_slot[nb]] <= take2_retry[nb];
+          slot_ok_reg[nb][take2_slot[nb]] <= !take2_retry[nb];
+          slot_present_reg[nb][take2_slot[nb]] <= 1'b0;
+          slot_way_reg[nb][take2_slot[nb]] <= eop2_way[nb];
+          slot_line_reg[nb][take2_slot[nb]] <= {page_reg[nb][take2_index[nb]], take2_index[nb]};
         end
 
         if (take[nb] && !take_retry[nb]) begin
@@ -691,6 +779,16 @@ module zl2_mig_xfer_formal #(
           end
         end
 
+        // The second port's install comes after the first port's operation
+        if (take2[nb] && !take2_retry[nb] && carried2[nb]) begin
+          rsv_reg[nb][take2_index[nb]] <= 1'b0;
+          if (place2_ok[nb]) begin
+            here_reg[nb][take2_index[nb]] <= 1'b1;
+            page_reg[nb][take2_index[nb]] <= carried2_line[nb][INDEX_W];
+            way_reg[nb][take2_index[nb]] <= eop2_way[nb];
+          end
+        end
+
         // Demand
         if (demand[nb]) begin
           if (here_reg[nb][demand_at[nb]]) begin
@@ -724,6 +822,12 @@ module zl2_mig_xfer_formal #(
         end
         if ((eop_kind[fb] == EOP_EXTRACT || eop_kind[fb] == EOP_EXCHANGE) && out_present[fb]) begin
           flight_next[out_line[fb]] = 1'b1;
+        end
+      end
+      if (take2[fb] && !take2_retry[fb] && carried2[fb]) begin
+        flight_next[carried2_line[fb]] = 1'b0;
+        if (place2_ok[fb]) begin
+          placed_lines[carried2_line[fb]] = 1'b1;
         end
       end
     end
@@ -760,6 +864,7 @@ module zl2_mig_xfer_formal #(
   reg [1:0] set_taken;
   reg [1:0] wrong_data;
   reg [1:0] wrong_set;
+  reg [1:0] ports_together;
   integer kb;
 
   always @(*) begin
@@ -767,16 +872,31 @@ module zl2_mig_xfer_formal #(
       bad_frame[kb] = eop_valid[kb] && eop_kind[kb] != EOP_TRK_RESERVE
           && eop_kind[kb] != EOP_TRK_RELEASE && eop_kind[kb] != EOP_REPLAY
           && (eop_cpn[kb] != frame_of(kb[0]) || eop_set[kb][SET_W-1:INDEX_W] != 0);
-      not_in_flight[kb] = take[kb] && carried[kb] && !flight_reg[carried_line[kb]];
-      twice[kb] = take[kb] && carried[kb] && installed_reg[carried_line[kb]];
+      bad_frame[kb] = bad_frame[kb] || (eop2_valid[kb]
+          && (eop2_cpn[kb] != frame_of(kb[0]) || eop2_set[kb][SET_W-1:INDEX_W] != 0));
+      not_in_flight[kb] = take[kb] && carried[kb] && !flight_reg[carried_line[kb]]
+          || take2[kb] && carried2[kb] && !flight_reg[carried2_line[kb]];
+      twice[kb] = take[kb] && carried[kb] && installed_reg[carried_line[kb]]
+          || take2[kb] && carried2[kb] && (installed_reg[carried2_line[kb]]
+                                          || take[kb] && carried[kb]
+                                             && carried_line[kb] == carried2_line[kb]);
       set_taken[kb] = take[kb] && !take_retry[kb] && carried[kb] && eop_kind[kb] == EOP_INSTALL
-          && place_ok[kb] && here_reg[kb][take_index[kb]];
+          && place_ok[kb] && here_reg[kb][take_index[kb]]
+          || take2[kb] && !take2_retry[kb] && carried2[kb] && place2_ok[kb]
+             && here_reg[kb][take2_index[kb]];
       wrong_data[kb] = take[kb] && carried[kb]
-          && eop_line[kb][INDEX_W+1:0] != {1'b1, carried_line[kb]};
+          && eop_line[kb][INDEX_W+1:0] != {1'b1, carried_line[kb]}
+          || take2[kb] && carried2[kb] && eop2_line[kb][INDEX_W+1:0] != {1'b1, carried2_line[kb]};
       wrong_set[kb] = take[kb] && carried[kb]
           && (carried_line[kb][INDEX_W-1:0] != take_index[kb]
               || (eop_kind[kb] == EOP_EXCHANGE ? eop_install_addr[kb] : eop_addr[kb])
-                 >> (INDEX_W + 1) != 0);
+                 >> (INDEX_W + 1) != 0)
+          || take2[kb] && carried2[kb]
+             && (carried2_line[kb][INDEX_W-1:0] != take2_index[kb]
+                 || eop2_addr[kb] >> (INDEX_W + 1) != 0);
+      // The model applies the two operations of a cycle one after the
+      // other, which is exact only when they are in different sets
+      ports_together[kb] = take[kb] && set_op[kb] && take2[kb] && take_index[kb] == take2_index[kb];
     end
   end
 
@@ -791,6 +911,7 @@ module zl2_mig_xfer_formal #(
       one_line_per_set : assert (set_taken == 2'b00);
       data_with_line : assert (wrong_data == 2'b00 && wrong_set == 2'b00);
       own_frame : assert (bad_frame == 2'b00);
+      ports_apart : assert (ports_together == 2'b00);
       done_nothing_in_flight : assert (!swap_done_reg || flight_reg == {LINES{1'b0}});
       done_pages_moved : assert (!swap_done_reg || left_behind == {LINES{1'b0}});
     end
@@ -808,8 +929,9 @@ module zl2_mig_xfer_formal #(
 `endif
 
   // Reachability: a whole swap, a swap into an empty frame, a carried line
-  // evicted, an exchange, a line filled after the scan, and back-pressure on
-  // the MIG lane
+  // evicted, an exchange, a line filled after the scan, back-pressure on
+  // the MIG lane, both ports issuing with a line on the second, and an
+  // install answered on the second channel
   wire reach_swap = swap_done_reg && empty == 2'b00 && start_here != {2 * LPP{1'b0}};
   wire reach_empty = swap_done_reg && empty != 2'b00;
   wire reach_evict = take != 2'b00 && take_retry == 2'b00 && carried != 2'b00
@@ -818,6 +940,8 @@ module zl2_mig_xfer_formal #(
   wire reach_exchange = take[0] && eop_kind[0] == EOP_EXCHANGE && out_present[0] && carried[0];
   wire reach_late = demand[0] && !here_reg[0][demand_at[0]] && step_reg[0] >= STEP_RESERVE;
   wire reach_backpressure = mig_valid[0] && !mig_ready[0] && lane_full_reg[0][1];
+  wire reach_second = take[0] && take2[0] && carried2[0] && !take2_retry[0];
+  wire reach_answer2 = rsp2_valid[0] && !rsp2_retry[0];
 
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
@@ -827,6 +951,8 @@ module zl2_mig_xfer_formal #(
       exchanged : cover (reach_exchange);
       late_fill : cover (reach_late);
       lane_backpressure : cover (reach_backpressure);
+      both_ports : cover (reach_second);
+      second_answer : cover (reach_answer2);
     end
   end
 
@@ -842,6 +968,8 @@ module zl2_mig_xfer_formal #(
     assume (lane_ready_free == 2'b11);
     assume (lane_deliver_free == 2'b11);
     assume (demand_valid == 2'b00);
+    assume (eop2_ready_free == 2'b11);
+    assume (retry2_free == 2'b00);
   end
 `endif
 
@@ -876,9 +1004,13 @@ module zl2_mig_xfer_formal #(
   reg [1:0] ready_slot;
   reg [1:0] oldest_slot[0:1];
   reg [AGE_W-1:0] oldest_age[0:1];
+  reg [1:0] ready2_slot;
+  reg [1:0] oldest2_slot[0:1];
+  reg [AGE_W-1:0] oldest2_age[0:1];
   integer eb;
   integer es;
 
+  // The second channel takes the oldest install that the first leaves
   always @(*) begin
     for (eb = 0; eb < 2; eb = eb + 1) begin
       ready_slot[eb]  = 1'b0;
@@ -892,18 +1024,35 @@ module zl2_mig_xfer_formal #(
           oldest_age[eb]  = slot_age_reg[eb][es];
         end
       end
+      ready2_slot[eb]  = 1'b0;
+      oldest2_slot[eb] = 2'd0;
+      oldest2_age[eb]  = {AGE_W{1'b0}};
+      for (es = 0; es < ANSWER_SLOTS; es = es + 1) begin
+        if (slot_full_reg[eb][es] && slot_age_reg[eb][es] >= ANSWER_MIN[AGE_W-1:0]
+            && slot_kind_reg[eb][es] == EOP_INSTALL
+            && !(ready_slot[eb] && oldest_slot[eb] == es[1:0])
+            && slot_age_reg[eb][es] >= oldest2_age[eb]) begin
+          ready2_slot[eb]  = 1'b1;
+          oldest2_slot[eb] = es[1:0];
+          oldest2_age[eb]  = slot_age_reg[eb][es];
+        end
+      end
     end
   end
 
   always @(*) begin
     for (eb = 0; eb < 2; eb = eb + 1) begin
       assume (slot_pick[eb] == oldest_slot[eb]);
+      assume (slot_pick2[eb] == oldest2_slot[eb]);
+      if (answer2_free[eb]) assume (ready2_slot[eb]);
 `ifdef ZL2_XFER_SCHEDULE
       assume (answer_free[eb] == ready_slot[eb]);
+      assume (answer2_free[eb] == ready2_slot[eb]);
 `endif
     end
 `ifdef ZL2_XFER_SCHEDULE
     assume (way_free == 2'b00);
+    assume (way2_free == 2'b00);
 `endif
   end
 `endif
@@ -914,7 +1063,8 @@ module zl2_mig_xfer_formal #(
   localparam REACH_POINT = `ZL2_XFER_REACH;
   wire reach_point = REACH_POINT == 1 ? reach_swap : REACH_POINT == 2 ? reach_empty
       : REACH_POINT == 3 ? reach_evict : REACH_POINT == 4 ? reach_exchange
-      : REACH_POINT == 5 ? reach_backpressure : reach_late;
+      : REACH_POINT == 5 ? reach_backpressure : REACH_POINT == 6 ? reach_late
+      : REACH_POINT == 7 ? reach_second : reach_answer2;
 
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin

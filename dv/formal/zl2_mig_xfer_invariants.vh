@@ -15,6 +15,11 @@
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_PTR_W = 3;
   localparam QUEUE_COUNT_W = 4;
+  // Both retry queues, the first channel's entries ahead of the second's
+  localparam RETRY_DEPTH = 16;
+  localparam RETRY_PTR_W = 4;
+  localparam RETRY_COUNT_W = 5;
+  localparam RETRY_ENTRIES = 2 * RETRY_DEPTH;
   localparam OUTQ_W = 4 + REQ_KIND_W + CORE_W + TXN_W + NUM_CORES + 4 + INDEX_W + LINE_BITS;
   localparam META_W = 4 + INDEX_W + LINE_ADDR_W + NUM_CORES + 4 + REQ_KIND_W + CORE_W + TXN_W;
   localparam TRK_COUNT_W = 6;
@@ -115,6 +120,16 @@
     begin
       distance = slot - head;
       queue_offset = {1'b0, distance};
+    end
+  endfunction
+
+  function automatic [RETRY_COUNT_W-1:0] retry_offset;
+    input [RETRY_PTR_W-1:0] slot;
+    input [RETRY_PTR_W-1:0] head;
+    reg [RETRY_PTR_W-1:0] distance;
+    begin
+      distance = slot - head;
+      retry_offset = {1'b0, distance};
     end
   endfunction
 
@@ -222,16 +237,16 @@
   wire [PAGE_W-1:0] page_in_p[0:1];
   wire [4*TRK_COUNT_W-1:0] trk_p[0:1];
   wire [TRK_COUNT_W-1:0] records_seen_p[0:1];
-  wire [3:0] inflight_p[0:1];
+  wire [4:0] inflight_p[0:1];
   wire [CREDIT_W-1:0] credits_p[0:1];
   wire [3:0] extract_pending_p[0:1];
   wire [CREDIT_W-1:0] own_out_p[0:1];
   wire [1:0] rx_last_p[0:1];
   wire [1:0] rx_end_p;
-  wire [RETRY_W-1:0] retry_slot_p[0:2*QUEUE_DEPTH-1];
-  wire [QUEUE_PTR_W-1:0] retry_read_p[0:1];
-  wire [QUEUE_PTR_W-1:0] retry_write_p[0:1];
-  wire [QUEUE_COUNT_W-1:0] retry_count_p[0:1];
+  wire [RETRY_W-1:0] retry_slot_p[0:2*RETRY_ENTRIES-1];
+  wire [RETRY_PTR_W-1:0] retry_read_p[0:3];
+  wire [RETRY_PTR_W-1:0] retry_write_p[0:3];
+  wire [RETRY_COUNT_W-1:0] retry_count_p[0:3];
   wire [META_W-1:0] meta_p[0:2*WINDOW-1];
   wire [1:0] beats_p[0:2*WINDOW-1];
   wire [LINE_BITS-1:0] mem_p[0:2*WINDOW-1];
@@ -249,6 +264,8 @@
   wire [LPP-1:0] fixed_p[0:1];
   wire [1:0] window_read_p;
   wire [LINE_BITS-1:0] line_hold_p[0:1];
+  wire [1:0] window_read2_p;
+  wire [LINE_BITS-1:0] line_hold2_p[0:1];
   wire [OUTQ_W-1:0] outq_slot_p[0:2*QUEUE_DEPTH-1];
   wire [QUEUE_PTR_W-1:0] outq_read_p[0:1];
   wire [QUEUE_PTR_W-1:0] outq_write_p[0:1];
@@ -293,15 +310,18 @@
       (* keep *) wire [TRK_COUNT_W-1:0] trk_used_probe;
       (* keep *) wire [TRK_COUNT_W-1:0] trk_claimed_probe;
       (* keep *) wire [TRK_COUNT_W-1:0] records_seen_probe;
-      (* keep *) wire [3:0] inflight_probe;
+      (* keep *) wire [4:0] inflight_probe;
       (* keep *) wire [CREDIT_W-1:0] credits_probe;
       (* keep *) wire [3:0] extract_pending_probe;
       (* keep *) wire [CREDIT_W-1:0] own_out_probe;
       (* keep *) wire [1:0] rx_last_probe;
       (* keep *) wire rx_end_probe;
-      (* keep *) wire [QUEUE_PTR_W-1:0] retry_read_probe;
-      (* keep *) wire [QUEUE_PTR_W-1:0] retry_write_probe;
-      (* keep *) wire [QUEUE_COUNT_W-1:0] retry_count_probe;
+      (* keep *) wire [RETRY_PTR_W-1:0] retry_read_probe;
+      (* keep *) wire [RETRY_PTR_W-1:0] retry_write_probe;
+      (* keep *) wire [RETRY_COUNT_W-1:0] retry_count_probe;
+      (* keep *) wire [RETRY_PTR_W-1:0] retry2_read_probe;
+      (* keep *) wire [RETRY_PTR_W-1:0] retry2_write_probe;
+      (* keep *) wire [RETRY_COUNT_W-1:0] retry2_count_probe;
       (* keep *) wire [LINE_BITS-1:0] rdata_probe;
       (* keep *) wire [WINDOW-1:0] full_probe;
       (* keep *) wire [WINDOW-1:0] done_probe;
@@ -320,6 +340,8 @@
       (* keep *) wire [LPP-1:0] fixed_probe;
       (* keep *) wire window_read_probe;
       (* keep *) wire [LINE_BITS-1:0] line_hold_probe;
+      (* keep *) wire window_read2_probe;
+      (* keep *) wire [LINE_BITS-1:0] line_hold2_probe;
       (* keep *) wire [QUEUE_PTR_W-1:0] outq_read_probe;
       (* keep *) wire [QUEUE_PTR_W-1:0] outq_write_probe;
       (* keep *) wire [QUEUE_COUNT_W-1:0] outq_count_probe;
@@ -365,9 +387,12 @@
       assign own_out_p[gp] = own_out_probe;
       assign rx_last_p[gp] = rx_last_probe;
       assign rx_end_p[gp] = rx_end_probe;
-      assign retry_read_p[gp] = retry_read_probe;
-      assign retry_write_p[gp] = retry_write_probe;
-      assign retry_count_p[gp] = retry_count_probe;
+      assign retry_read_p[gp*2+0] = retry_read_probe;
+      assign retry_write_p[gp*2+0] = retry_write_probe;
+      assign retry_count_p[gp*2+0] = retry_count_probe;
+      assign retry_read_p[gp*2+1] = retry2_read_probe;
+      assign retry_write_p[gp*2+1] = retry2_write_probe;
+      assign retry_count_p[gp*2+1] = retry2_count_probe;
       assign rdata_p[gp] = rdata_probe;
       assign full_p[gp] = full_probe;
       assign done_p[gp] = done_probe;
@@ -386,6 +411,8 @@
       assign fixed_p[gp] = fixed_probe;
       assign window_read_p[gp] = window_read_probe;
       assign line_hold_p[gp] = line_hold_probe;
+      assign window_read2_p[gp] = window_read2_probe;
+      assign line_hold2_p[gp] = line_hold2_probe;
       assign outq_read_p[gp] = outq_read_probe;
       assign outq_write_p[gp] = outq_write_probe;
       assign outq_count_p[gp] = outq_count_probe;
@@ -401,11 +428,17 @@
       assign park_count_p[gp] = {park_count_probe, park_held_probe, hand_count_probe, hand_held_probe};
 
       for (gk = 0; gk < QUEUE_DEPTH; gk = gk + 1) begin : g_queue
-        (* keep *) wire [RETRY_W-1:0] retry_probe;
         (* keep *) wire [OUTQ_W-1:0] outq_probe;
 
-        assign retry_slot_p[gp*QUEUE_DEPTH+gk] = retry_probe;
         assign outq_slot_p[gp*QUEUE_DEPTH+gk] = outq_probe;
+      end
+
+      for (gk = 0; gk < RETRY_DEPTH; gk = gk + 1) begin : g_retry
+        (* keep *) wire [RETRY_W-1:0] retry_probe;
+        (* keep *) wire [RETRY_W-1:0] retry2_probe;
+
+        assign retry_slot_p[gp*RETRY_ENTRIES+gk] = retry_probe;
+        assign retry_slot_p[gp*RETRY_ENTRIES+RETRY_DEPTH+gk] = retry2_probe;
       end
 
       for (gk = 0; gk < WINDOW; gk = gk + 1) begin : g_slot
@@ -429,7 +462,7 @@
   reg [1:0] parity_p;
   (* keep *) reg [QUEUE_COUNT_W-1:0] answers_full[0:1];
   (* keep *) reg [QUEUE_COUNT_W-1:0] outs_open[0:1];
-  (* keep *) reg [QUEUE_DEPTH-1:0] retry_live[0:1];
+  (* keep *) reg [RETRY_ENTRIES-1:0] retry_live[0:1];
   (* keep *) reg [QUEUE_DEPTH-1:0] outq_live[0:1];
   (* keep *) reg [WINDOW-1:0] consumed[0:1];
   (* keep *) reg [WINDOW-1:0] slot_issued[0:1];
@@ -459,10 +492,12 @@
       if (eop_valid[vb] && kind_out(eop_kind[vb])) outs_open[vb] = outs_open[vb] + 1'b1;
 
       for (vk = 0; vk < QUEUE_DEPTH; vk = vk + 1) begin
-        retry_live[vb][vk] = queue_offset(vk[QUEUE_PTR_W-1:0], retry_read_p[vb])
-            < retry_count_p[vb];
         outq_live[vb][vk] = queue_offset(vk[QUEUE_PTR_W-1:0], outq_read_p[vb]) < outq_count_p[vb];
-        if (retry_live[vb][vk] && kind_out(retry_slot_p[vb*QUEUE_DEPTH+vk][RETRY_W-1-:EOP_KIND_W])) begin
+      end
+      for (vk = 0; vk < RETRY_ENTRIES; vk = vk + 1) begin
+        retry_live[vb][vk] = retry_offset(vk[RETRY_PTR_W-1:0], retry_read_p[vb*2+vk/RETRY_DEPTH])
+            < retry_count_p[vb*2+vk/RETRY_DEPTH];
+        if (retry_live[vb][vk] && kind_out(retry_slot_p[vb*RETRY_ENTRIES+vk][RETRY_W-1-:EOP_KIND_W])) begin
           outs_open[vb] = outs_open[vb] + 1'b1;
         end
       end
@@ -542,6 +577,10 @@
           && eop_kind[wb] != slot_kinds[wb][eop_id[wb][SWAP_SEQ_W-1:0]*EOP_KIND_W+:EOP_KIND_W]) begin
         slot_kind_bad[wb][0] = 1'b1;
       end
+      if (eop2_valid[wb]
+          && slot_kinds[wb][eop2_id[wb][SWAP_SEQ_W-1:0]*EOP_KIND_W+:EOP_KIND_W] != EOP_INSTALL) begin
+        slot_kind_bad[wb][3] = 1'b1;
+      end
       for (vo = 0; vo < ANSWER_SLOTS; vo = vo + 1) begin
         if (slot_full_reg[wb][vo] && kind_window(slot_kind_reg[wb][vo])
             && slot_kind_reg[wb][vo]
@@ -549,26 +588,27 @@
           slot_kind_bad[wb][1] = 1'b1;
         end
       end
-      for (vo = 0; vo < QUEUE_DEPTH; vo = vo + 1) begin
-        if (retry_live[wb][vo] && kind_window(retry_slot_p[wb*QUEUE_DEPTH+vo][RETRY_W-1-:EOP_KIND_W])
-            && retry_slot_p[wb*QUEUE_DEPTH+vo][RETRY_W-1-:EOP_KIND_W]
-               != slot_kinds[wb][retry_slot_p[wb*QUEUE_DEPTH+vo][SWAP_SEQ_W-1:0]*EOP_KIND_W+:EOP_KIND_W]) begin
+      for (vo = 0; vo < RETRY_ENTRIES; vo = vo + 1) begin
+        if (retry_live[wb][vo] && kind_window(retry_slot_p[wb*RETRY_ENTRIES+vo][RETRY_W-1-:EOP_KIND_W])
+            && retry_slot_p[wb*RETRY_ENTRIES+vo][RETRY_W-1-:EOP_KIND_W]
+               != slot_kinds[wb][retry_slot_p[wb*RETRY_ENTRIES+vo][SWAP_SEQ_W-1:0]*EOP_KIND_W+:EOP_KIND_W]) begin
           slot_kind_bad[wb][2] = 1'b1;
         end
       end
       for (wk = 0; wk < WINDOW; wk = wk + 1) begin
         slot_ops[wb*WINDOW+wk] = {3'd0, eop_valid[wb] && kind_window(eop_kind[wb])
-                                  && eop_id[wb][SWAP_SEQ_W-1:0] == wk};
+                                  && eop_id[wb][SWAP_SEQ_W-1:0] == wk}
+            + {3'd0, eop2_valid[wb] && eop2_id[wb][SWAP_SEQ_W-1:0] == wk};
         for (vo = 0; vo < ANSWER_SLOTS; vo = vo + 1) begin
           slot_ops[wb*WINDOW+wk] = slot_ops[wb*WINDOW+wk]
               + {3'd0, slot_full_reg[wb][vo] && kind_window(slot_kind_reg[wb][vo])
                  && slot_id_reg[wb][vo][SWAP_SEQ_W-1:0] == wk};
         end
-        for (vo = 0; vo < QUEUE_DEPTH; vo = vo + 1) begin
+        for (vo = 0; vo < RETRY_ENTRIES; vo = vo + 1) begin
           slot_ops[wb*WINDOW+wk] = slot_ops[wb*WINDOW+wk]
               + {3'd0, retry_live[wb][vo]
-                 && kind_window(retry_slot_p[wb*QUEUE_DEPTH+vo][RETRY_W-1-:EOP_KIND_W])
-                 && retry_slot_p[wb*QUEUE_DEPTH+vo][SWAP_SEQ_W-1:0] == wk};
+                 && kind_window(retry_slot_p[wb*RETRY_ENTRIES+vo][RETRY_W-1-:EOP_KIND_W])
+                 && retry_slot_p[wb*RETRY_ENTRIES+vo][SWAP_SEQ_W-1:0] == wk};
         end
       end
       for (wk = 0; wk < LPP; wk = wk + 1) begin
@@ -596,16 +636,16 @@
             index_extracts[wb*LPP+wk] = 1'b1;
           end
         end
-        for (vo = 0; vo < QUEUE_DEPTH; vo = vo + 1) begin
+        for (vo = 0; vo < RETRY_ENTRIES; vo = vo + 1) begin
           index_ops[wb*LPP+wk] = index_ops[wb*LPP+wk] + {3'd0, retry_live[wb][vo]
-              && op_takes_out(retry_slot_p[wb*QUEUE_DEPTH+vo][RETRY_W-1-:EOP_KIND_W],
-                              retry_slot_p[wb*QUEUE_DEPTH+vo][EOP_ID_W-1:0], slot_indexes[wb], wk)};
+              && op_takes_out(retry_slot_p[wb*RETRY_ENTRIES+vo][RETRY_W-1-:EOP_KIND_W],
+                              retry_slot_p[wb*RETRY_ENTRIES+vo][EOP_ID_W-1:0], slot_indexes[wb], wk)};
           item_ops[wb*LPP+wk] = item_ops[wb*LPP+wk] + {3'd0, retry_live[wb][vo]
-              && op_item(retry_slot_p[wb*QUEUE_DEPTH+vo][RETRY_W-1-:EOP_KIND_W],
-                         retry_slot_p[wb*QUEUE_DEPTH+vo][EOP_ID_W-1:0], wk)};
+              && op_item(retry_slot_p[wb*RETRY_ENTRIES+vo][RETRY_W-1-:EOP_KIND_W],
+                         retry_slot_p[wb*RETRY_ENTRIES+vo][EOP_ID_W-1:0], wk)};
           if (retry_live[wb][vo]
-              && retry_slot_p[wb*QUEUE_DEPTH+vo][RETRY_W-1-:EOP_KIND_W] == EOP_EXTRACT
-              && retry_slot_p[wb*QUEUE_DEPTH+vo][INDEX_W-1:0] == wk) begin
+              && retry_slot_p[wb*RETRY_ENTRIES+vo][RETRY_W-1-:EOP_KIND_W] == EOP_EXTRACT
+              && retry_slot_p[wb*RETRY_ENTRIES+vo][INDEX_W-1:0] == wk) begin
             index_extracts[wb*LPP+wk] = 1'b1;
           end
         end
@@ -705,7 +745,7 @@
       (* keep *) reg [7:0] step_bad;
       (* keep *) reg [WINDOW-1:0] slot_op_bad;
       (* keep *) reg [LPP-1:0] index_bad;
-      (* keep *) reg [5:0] eop_bad;
+      (* keep *) reg [9:0] eop_bad;
       (* keep *) reg [5:0] credit_bad;
       (* keep *) reg [LPP-1:0] frame_bad;
       (* keep *) reg [2:0] vacated_bad;
@@ -732,12 +772,15 @@
       reg [SWAP_SEQ_W-1:0] eop_slot;
       reg [META_W-1:0] eop_meta;
       reg [LINE_BITS-1:0] eop_data;
+      reg [SWAP_SEQ_W-1:0] eop2_slot;
+      reg [META_W-1:0] eop2_meta;
+      reg [LINE_BITS-1:0] eop2_data;
       (* keep *) reg [3:0] window_bad;
       (* keep *) reg [5:0] flit_bad;
       reg [2:0] ends;
       (* keep *) reg [WINDOW-1:0] slot_bad;
       (* keep *) reg [QUEUE_DEPTH-1:0] outq_bad;
-      (* keep *) reg [QUEUE_DEPTH-1:0] retry_bad;
+      (* keep *) reg [RETRY_ENTRIES-1:0] retry_bad;
       (* keep *) reg [ANSWER_SLOTS-1:0] answer_bad;
       integer ik;
 
@@ -771,23 +814,29 @@
                 && phase_p[gp] != PH_DRAIN && phase_p[gp] != PH_DONE));
 
         // Operation counts
-        queue_bad[0] = inflight_p[gp] != {3'd0, eop_valid[gp]} + answers_full[gp]
-            + retry_count_p[gp];
+        queue_bad[0] = inflight_p[gp] != {4'd0, eop_valid[gp]} + {4'd0, eop2_valid[gp]}
+            + {1'b0, answers_full[gp]} + retry_count_p[gp*2+0] + retry_count_p[gp*2+1];
         queue_bad[1] = extract_pending_p[gp] != outs_open[gp]
             || {1'b0, outq_count_p[gp]} + {1'b0, extract_pending_p[gp]} > QUEUE_DEPTH
-            || retry_count_p[gp] > QUEUE_DEPTH || outq_count_p[gp] > QUEUE_DEPTH
-            || retry_write_p[gp] != retry_read_p[gp] + retry_count_p[gp][QUEUE_PTR_W-1:0]
+            || retry_count_p[gp*2+0] > RETRY_DEPTH || retry_count_p[gp*2+1] > RETRY_DEPTH
+            || outq_count_p[gp] > QUEUE_DEPTH
+            || retry_write_p[gp*2+0] != retry_read_p[gp*2+0] + retry_count_p[gp*2+0][RETRY_PTR_W-1:0]
+            || retry_write_p[gp*2+1] != retry_read_p[gp*2+1] + retry_count_p[gp*2+1][RETRY_PTR_W-1:0]
             || outq_write_p[gp] != outq_read_p[gp] + outq_count_p[gp][QUEUE_PTR_W-1:0];
         queue_bad[2] = slot_full_reg[gp][SLOT_ENTRIES-1] || trk_p[gp] != 0
             || records_seen_p[gp] != 0 || park_count_p[gp] != 0;
         queue_bad[4] = quarantine_p[gp*2+0] != 0 || quarantine_p[gp*2+1] != 0 || tx_beat_p[gp];
         queue_bad[5] = present_p[gp*2+1] != 0 || rsv_valid_p[gp*2+1] != 0 || lock_busy_p[gp][1];
         queue_bad[3] = eop_valid[gp] && !id_legal(eop_kind[gp], eop_id[gp]) || eop_valid[gp] && kind_window(eop_kind[gp])
-            && !(full_p[gp][eop_id[gp][SWAP_SEQ_W-1:0]] && !consumed[gp][eop_id[gp][SWAP_SEQ_W-1:0]]);
+            && !(full_p[gp][eop_id[gp][SWAP_SEQ_W-1:0]] && !consumed[gp][eop_id[gp][SWAP_SEQ_W-1:0]])
+            || eop2_valid[gp] && (!id_legal(EOP_INSTALL, eop2_id[gp])
+                                  || !full_p[gp][eop2_id[gp][SWAP_SEQ_W-1:0]]
+                                  || consumed[gp][eop2_id[gp][SWAP_SEQ_W-1:0]]);
 
         // What each step of the engine leaves behind
         step_bad[0] = eop_valid[gp] && !kind_in_step(eop_kind[gp], step_reg[gp], issued_reg[gp],
-                                                     phase_p[gp]);
+                                                     phase_p[gp])
+            || eop2_valid[gp] && !kind_in_step(EOP_INSTALL, step_reg[gp], issued_reg[gp], phase_p[gp]);
         step_bad[1] = 1'b0;
         for (ik = 0; ik < ANSWER_SLOTS; ik = ik + 1) begin
           if (slot_full_reg[gp][ik] && !kind_in_step(slot_kind_reg[gp][ik], step_reg[gp],
@@ -796,8 +845,8 @@
           end
         end
         step_bad[2] = 1'b0;
-        for (ik = 0; ik < QUEUE_DEPTH; ik = ik + 1) begin
-          if (retry_live[gp][ik] && !kind_in_step(retry_slot_p[gp*QUEUE_DEPTH+ik][RETRY_W-1-:EOP_KIND_W],
+        for (ik = 0; ik < RETRY_ENTRIES; ik = ik + 1) begin
+          if (retry_live[gp][ik] && !kind_in_step(retry_slot_p[gp*RETRY_ENTRIES+ik][RETRY_W-1-:EOP_KIND_W],
                                                   step_reg[gp], issued_reg[gp], phase_p[gp])) begin
             step_bad[2] = 1'b1;
           end
@@ -1083,6 +1132,24 @@
         eop_bad[5] = eop_valid[gp] && (eop_kind[gp] == EOP_INSTALL || eop_kind[gp] == EOP_EVICT)
             && !vacated_p[gp*2+0][eop_meta[META_INDEX+:INDEX_W]];
 
+        // The second port's install against its slot. The window has one
+        // read port, so at most one register takes its read data.
+        eop2_slot = eop2_id[gp][SWAP_SEQ_W-1:0];
+        eop2_meta = meta_p[gp*WINDOW];
+        for (ik = 1; ik < WINDOW; ik = ik + 1) begin
+          if (eop2_slot == ik) eop2_meta = meta_p[gp*WINDOW+ik];
+        end
+        eop2_data = window_read2_p[gp] ? rdata_p[gp] : line_hold2_p[gp];
+        eop_bad[6] = eop2_valid[gp]
+            && (eop2_set[gp][INDEX_W-1:0] != eop2_meta[META_INDEX+:INDEX_W]
+                || eop2_line_valid[gp] != eop2_meta[META_LINE]
+                || eop2_addr[gp] != eop2_meta[META_ADDR+:LINE_ADDR_W]);
+        eop_bad[7] = eop2_valid[gp] && eop2_meta[META_LINE]
+            && eop2_data[TAG_BITS-1:0] != {1'b1, eop2_meta[META_ADDR+:INDEX_W+1]};
+        eop_bad[8] = (window_read2_p[gp] && !eop2_valid[gp])
+            || (window_read2_p[gp] && window_read_p[gp]);
+        eop_bad[9] = eop2_valid[gp] && !vacated_p[gp*2+0][eop2_meta[META_INDEX+:INDEX_W]];
+
         // Receive window
         window_bad[0] = issue_p[gp] != free_p[gp] + pending_p[gp][SWAP_SEQ_W-1:0]
             || pending_p[gp] > WINDOW;
@@ -1118,13 +1185,13 @@
         end
 
         // Operations handed back
-        for (ik = 0; ik < QUEUE_DEPTH; ik = ik + 1) begin
+        for (ik = 0; ik < RETRY_ENTRIES; ik = ik + 1) begin
           retry_bad[ik] = retry_live[gp][ik]
-              && (!id_legal(retry_slot_p[gp*QUEUE_DEPTH+ik][RETRY_W-1-:EOP_KIND_W],
-                            retry_slot_p[gp*QUEUE_DEPTH+ik][EOP_ID_W-1:0])
-                  || (kind_window(retry_slot_p[gp*QUEUE_DEPTH+ik][RETRY_W-1-:EOP_KIND_W])
-                      && (!full_p[gp][retry_slot_p[gp*QUEUE_DEPTH+ik][SWAP_SEQ_W-1:0]]
-                          || consumed[gp][retry_slot_p[gp*QUEUE_DEPTH+ik][SWAP_SEQ_W-1:0]])));
+              && (!id_legal(retry_slot_p[gp*RETRY_ENTRIES+ik][RETRY_W-1-:EOP_KIND_W],
+                            retry_slot_p[gp*RETRY_ENTRIES+ik][EOP_ID_W-1:0])
+                  || (kind_window(retry_slot_p[gp*RETRY_ENTRIES+ik][RETRY_W-1-:EOP_KIND_W])
+                      && (!full_p[gp][retry_slot_p[gp*RETRY_ENTRIES+ik][SWAP_SEQ_W-1:0]]
+                          || consumed[gp][retry_slot_p[gp*RETRY_ENTRIES+ik][SWAP_SEQ_W-1:0]])));
         end
 
         // Answers waiting in the pipeline
