@@ -799,8 +799,8 @@ line mover's twins allow a_swap_in_bound 4,000 cycles, because the bench's
 retries are unbounded, and also run on the one-bank swaps, records, errors and
 parked requests that the proof leaves out.
 The invariants about one mover alone (window pointers and order, the held
-line of a window operation, the set of an item operation, fixes, line
-numbers and markers) are also asserted in zl2_mig_xfer_checker
+line of a window operation, one window read a cycle, the set of an item
+operation, fixes, line numbers and markers) are also asserted in zl2_mig_xfer_checker
 (a_window_pointers to a_markers_once), and have not been tried against a
 fault.
 
@@ -863,12 +863,16 @@ formal-remap, prove            two zl2_remap              forward_has_inverse, i
                                                           forward_as_map, inverse_as_map,
                                                           check_answered, commit_accepted,
                                                           1-induction
-formal-mig_xfer, bmc           two zl2_mig_xfer           the first eight mover properties, depth 48
-formal-mig_xfer, swap          two zl2_mig_xfer           all nine, SWAP_BOUND 100, depth 104
-formal-mig_xfer, by name       two zl2_mig_xfer           prove, bound and quick_pdr (abc pdr), and
-                                                          quick (SWAP_BOUND 108, depth 110)
-formal-mig_xfer, induct        two zl2_mig_xfer           the eight properties and the mover
-                                                          invariants, 3-induction, undecided
+formal-mig_xfer, bmc           two zl2_mig_xfer           every mover property but swap_in_bound,
+                                                          free delays, depth 48
+formal-mig_xfer, swap          two zl2_mig_xfer           all ten, SWAP_BOUND 100, depth 104
+formal-mig_xfer, by name       two zl2_mig_xfer           prove, bound and quick_pdr (abc pdr),
+                                                          quick (SWAP_BOUND 108, depth 110),
+                                                          free and free_tight (depth 120 in 30
+                                                          minutes), invariants and
+                                                          invariants_empty (depth 104)
+formal-mig_xfer, induct        two zl2_mig_xfer           the properties and the mover
+                                                          invariants, 3-induction
 ============================== ========================== ==========================================
 
 Requirement invariants
@@ -900,13 +904,21 @@ They read the registers through probe wires that the sby script connects,
 so a renamed register stops the task with a connect error.
 
 **Line mover.** One two-bank swap runs through two zl2_mig_xfer joined by a
-model of the MIG lane, with a model of each bank's engine port, and the
+model of the MIG lane, with a model of each bank's engine ports, and the
 harness plays the swap engine. An extracted line carries the data {1, page,
 index}, so a line installed with the wrong data or in the wrong set is
 caught. The properties are one_place, install_in_flight, install_once,
 one_line_per_set, data_with_line, own_frame, done_nothing_in_flight,
 done_pages_moved and swap_in_bound, which requires both banks to unlock
-within SWAP_BOUND (260) cycles of the first command. That bound adds the
+within SWAP_BOUND (260) cycles of the first command.
+
+Both engine ports and both answer channels are driven. The engine model
+takes an operation from each port in a cycle into three answer slots, and
+the second port is ready only while two of them are free. The second channel
+answers installs only, from either port, beside the first channel's answer,
+and both ports may be retried. The model applies the two operations of a
+cycle one after the other, which is exact only when they name different
+sets, so a tenth assertion (ports_apart) checks that. That bound adds the
 worst case of each phase: commands taken within 3 cycles, a scan or
 reservation of 4 lines within 19, a lock within 13, a stream of 12
 operations, 6 lane crossings and 4 retries at 8 cycles, and an unlock of 18,
@@ -918,14 +930,22 @@ SWAP_BOUND of 100 lies above the 83 and 86 cycles of the whole-swap reach
 tasks and the first command comes at step 2, so depth 104 takes every
 passing swap to its end.
 
+The bmc task leaves every delay free within the bounds below and stops at
+depth 48, where the stream has just started. The free task runs the same
+harness with SYNTHESIS defined, and free_tight also narrows the delay bounds
+(ANSWER_MAX 3, READY_STALL_MAX 1, LANE_MAX 2, CMD_DELAY_MAX 1, BUSY_MAX 4,
+RETRY_MAX 1). Both aim at depth 120 within 30 minutes to show how far a
+free-delay bmc gets. Each step past the start of the stream costs several
+times the one before, while a whole swap under free delays may take up to
+257 cycles, so bmc alone cannot cover one.
+
 The induct task aims at an unbounded proof with free delays. It adds the
 invariants of dv/formal/zl2_mig_xfer_invariants.vh over both movers, the
 MIG lane and the pipeline models (where each line is, the engine steps, the
-window's order, the credits, answers and markers of a split stream) and
-runs a 3-induction. Its base case holds, but its step was not decided within
-40 minutes. The invariants and invariants_empty tasks check the same
-invariants from reset to depth 104 along the two whole-swap reach traces.
-They passed on the mover before its second port and have not run since.
+window's order, the credits, answers and markers of a split stream, both
+retry queues and the second port's install) and runs a 3-induction. The
+invariants and invariants_empty tasks check the same invariants from reset
+to depth 104 along the two whole-swap reach traces.
 
 **Remap tables.** A model of the swap engine drives two zl2_remap. A swap of
 frames A and B reserves its four table changes in any order, then commits
@@ -964,10 +984,10 @@ zl2_remap_formal        2 banks, REMAP_ENTRIES 2 with ZL2_REMAP_WAYS 1, 8 pages 
 zl2_mig_xfer_formal     2 banks, 4 lines a page (ZL2_PAGE_OFFSET_W 8), a window of 4
                         (ZL2_SWAP_SEQ_W 2), ZL2_PARK_ENTRIES 2, one swap of frames 0
                         and 1 without records, errors or parked requests. Commands come
-                        in order within 2 cycles of being due, the pipeline answers
-                        within 2 to 4 cycles in any order with at most 2 retries a
-                        bank, and each lane direction holds two flits and delivers them
-                        within 3 cycles.
+                        in order within 2 cycles of being due, the pipeline holds 3
+                        operations and answers each within 2 to 4 cycles in any order
+                        on two channels, with at most 2 retries a bank, and each lane
+                        direction holds two flits and delivers them within 3 cycles.
 ======================= ================================================================
 
 The reductions are chosen to keep every behaviour of the logic under proof,
@@ -981,8 +1001,9 @@ Every harness has a cover task, or reach tasks that turn a cover point into
 a failing assertion for abc bmc3, for the situations its properties are
 about, so an over-constrained harness cannot pass unnoticed. The line mover
 reaches a whole swap of two full frames and into an empty frame, an
-exchange, an eviction of a carried line, a full lane and a line filled
-after its scan. The remap proof reaches a homing, a refused reservation, a
+exchange, an eviction of a carried line, a full lane, a line filled after
+its scan, both ports issuing in one cycle with a line on the second, and an
+install answered on the second channel. The remap proof reaches a homing, a refused reservation, a
 moved page, an empty frame and a phantom frame, each under a fixed
 schedule. The bridge's cover task reaches, at step 7, a read of another line
 taken on AR while a read held behind a write waits with no read ahead of it

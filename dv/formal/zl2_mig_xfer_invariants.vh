@@ -742,6 +742,7 @@
       localparam OTHER = 1 - gp;
       (* keep *) reg [3:0] phase_bad;
       (* keep *) reg [5:0] queue_bad;
+      reg [2:0] retry_slots;
       (* keep *) reg [7:0] step_bad;
       (* keep *) reg [WINDOW-1:0] slot_op_bad;
       (* keep *) reg [LPP-1:0] index_bad;
@@ -814,8 +815,16 @@
                 && phase_p[gp] != PH_DRAIN && phase_p[gp] != PH_DONE));
 
         // Operation counts
-        queue_bad[0] = inflight_p[gp] != {4'd0, eop_valid[gp]} + {4'd0, eop2_valid[gp]}
-            + {1'b0, answers_full[gp]} + retry_count_p[gp*2+0] + retry_count_p[gp*2+1];
+        // Summed wider than the counter, so that full retry queues cannot
+        // wrap round to a legal count
+        retry_slots = 3'd0;
+        for (ik = 0; ik < ANSWER_SLOTS; ik = ik + 1) begin
+          retry_slots = retry_slots + {2'd0, slot_full_reg[gp][ik] && slot_retry_reg[gp][ik]};
+        end
+        queue_bad[0] = {2'd0, inflight_p[gp]} != {6'd0, eop_valid[gp]} + {6'd0, eop2_valid[gp]}
+            + {3'd0, answers_full[gp]} + {2'd0, retry_count_p[gp*2+0]} + {2'd0, retry_count_p[gp*2+1]}
+            || {2'd0, retry_count_p[gp*2+0]} + {2'd0, retry_count_p[gp*2+1]} + {4'd0, retry_slots}
+               > {5'd0, retries_reg[gp]};
         queue_bad[1] = extract_pending_p[gp] != outs_open[gp]
             || {1'b0, outq_count_p[gp]} + {1'b0, extract_pending_p[gp]} > QUEUE_DEPTH
             || retry_count_p[gp*2+0] > RETRY_DEPTH || retry_count_p[gp*2+1] > RETRY_DEPTH

@@ -51,6 +51,7 @@ module zl2_mig_xfer_checker #(
     input logic [SWAP_WINDOW-1:0] win_full,
     input logic [SWAP_WINDOW-1:0] win_done,
     input logic window_read,
+    input logic window_read2,
     input logic [LINES_PER_PAGE-1:0] fix,
     input logic [LINES_PER_PAGE-1:0] fixed,
     input logic stream_phase,
@@ -188,6 +189,12 @@ module zl2_mig_xfer_checker #(
       window_read |-> eop_valid && (eop_kind == EOP_INSTALL || eop_kind == EOP_EVICT
           || eop_kind == EOP_EXCHANGE || eop_kind == EOP_QUARANTINE));
 
+  // The window has one read port, so only one of the two registers takes
+  // its read data in a cycle
+  a_window_read2 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      window_read2 |-> eop2_valid && !window_read);
+
   // An item operation names the set of its own index
   a_item_set :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -266,6 +273,7 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .win_full(u_window.full_reg),
     .win_done(u_window.done_reg),
     .window_read(u_eop.window_read_reg),
+    .window_read2(u_eop2.window_read_reg),
     .fix(u_lines.fix_reg),
     .fixed(u_lines.fixed_reg),
     .stream_phase(phase_reg == PH_STREAM),
