@@ -25,15 +25,16 @@ Features not built or not working
        at a time. Its reach tasks show a homing swap, a refusal and a swap
        into a moved, an empty and a phantom frame under fixed schedules.
    * - formal proof of the line mover
-     - Only own_frame is proved without a bound. The other eight properties
-       hold over a whole swap to depth 104 under one schedule with every
-       delay at its least (``make formal-mig_xfer``, swap task, 34 minutes,
-       outside ``make formal``), and only to depth 48 with free
-       delays, so the swap bound of 260 cycles is not proved for every
-       schedule. The induct task's invariants over both movers, the lane
-       and the pipeline models do not yet prove a 3-induction (its step
-       was undecided after 40 minutes), and those that relate a mover
-       to the harness's models have no simulation twin.
+     - The properties hold over a whole swap to depth 104 under one
+       schedule with every delay at its least (``make formal-mig_xfer``,
+       swap task, 41 minutes) and to depth 48 with free delays on both
+       engine ports (bmc task). A free-delay bmc reaches only depth 49 in
+       30 minutes (free task) and 46 with tighter delay bounds (free_tight),
+       so the swap bound of 260 cycles is not proved for every schedule.
+       own_frame was proved without a bound (prove task) only before the
+       harness drove the second port. The induct task's 3-induction is not
+       decided, and the invariants that relate a mover to the harness's
+       models have no simulation twin.
    * - installs in lane D and a second mover port
      - Built, and not met at 400 MHz: ``make synth-unit
        UNIT=zl2_tagdir_pipe`` fails by 70.3 ps (TNS -1,953.0 ps) on
@@ -368,7 +369,8 @@ Weaknesses found
    * - line mover harness scope
      - The proof covers one two-bank swap at 4 lines a page. The one-bank
        swap, pending-miss records, parity and data errors, parked requests and
-       handoffs, and a second swap are checked by the unit bench only.
+       handoffs, and a second swap are checked by the unit bench only. The
+       engine model holds three operations, fewer than the engine queue.
    * - formal sources read through read_slang
      - Yosys's read_slang gave an MSHR harness model whose cover traces
        disagree with its source, so the proofs read the sources with

@@ -824,7 +824,8 @@
         queue_bad[0] = {2'd0, inflight_p[gp]} != {6'd0, eop_valid[gp]} + {6'd0, eop2_valid[gp]}
             + {3'd0, answers_full[gp]} + {2'd0, retry_count_p[gp*2+0]} + {2'd0, retry_count_p[gp*2+1]}
             || {2'd0, retry_count_p[gp*2+0]} + {2'd0, retry_count_p[gp*2+1]} + {4'd0, retry_slots}
-               > {5'd0, retries_reg[gp]};
+               > {5'd0, retries_reg[gp]}
+            || retries_reg[gp] > RETRY_MAX[1:0];
         queue_bad[1] = extract_pending_p[gp] != outs_open[gp]
             || {1'b0, outq_count_p[gp]} + {1'b0, extract_pending_p[gp]} > QUEUE_DEPTH
             || retry_count_p[gp*2+0] > RETRY_DEPTH || retry_count_p[gp*2+1] > RETRY_DEPTH
