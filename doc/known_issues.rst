@@ -32,9 +32,10 @@ Features not built or not working
        30 minutes (free task) and 46 with tighter delay bounds (free_tight),
        so the swap bound of 260 cycles is not proved for every schedule.
        own_frame was proved without a bound (prove task) only before the
-       harness drove the second port. The induct task's 3-induction is not
-       decided, and the invariants that relate a mover to the harness's
-       models have no simulation twin.
+       harness drove the second port. The induct task's base case holds, but
+       its step was not decided within its 30-minute limit, and the
+       invariants that relate a mover to the harness's models have no
+       simulation twin.
    * - installs in lane D and a second mover port
      - Built, and not met at 400 MHz: ``make synth-unit
        UNIT=zl2_tagdir_pipe`` fails by 70.3 ps (TNS -1,953.0 ps) on
