@@ -54,6 +54,7 @@ module zl2_mig_xfer_checker #(
     input logic window_load,
     input logic [SWAP_SEQ_W-1:0] sel_slot,
     input logic [SWAP_SEQ_W-1:0] window_slot,
+    input logic window_read2,
     input logic [LINES_PER_PAGE-1:0] fix,
     input logic [LINES_PER_PAGE-1:0] fixed,
     input logic stream_phase,
@@ -196,6 +197,12 @@ module zl2_mig_xfer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       window_load |-> sel_slot == window_slot);
 
+  // The window has one read port, so only one of the two registers takes
+  // its read data in a cycle
+  a_window_read2 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      window_read2 |-> eop2_valid && !window_read);
+
   // An item operation names the set of its own index
   a_item_set :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -277,6 +284,7 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .window_load(window_rd1),
     .sel_slot(sel_slot),
     .window_slot(window_slot),
+    .window_read2(u_eop2.window_read_reg),
     .fix(u_lines.fix_reg),
     .fixed(u_lines.fixed_reg),
     .stream_phase(phase_reg == PH_STREAM),
