@@ -247,6 +247,9 @@ module zl2_bank #(
   wire [2:0] res_slot_action;
   wire [3:0] res_slot_wait;
   wire [TRACKER_ENTRIES-1:0] tracker_retire;
+  wire [TRACKER_ENTRIES-1:0] tracker_busy;
+  wire [SLOT_COUNT-1:0] slot_promised;
+  wire tracker_spare;
   wire [EVICT_ENTRIES-1:0] evict_release;
   wire maint_kept;
   wire maint_waiting;
@@ -294,6 +297,9 @@ module zl2_bank #(
       .res_action(res_slot_action),
       .res_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
+      .tracker_busy(tracker_busy),
+      .slot_promised(slot_promised),
+      .tracker_spare(tracker_spare),
       .evict_release(evict_release),
       .maint_kept(maint_kept),
       .maint_waiting(maint_waiting),
@@ -714,6 +720,9 @@ module zl2_bank #(
       .res_slot_action(res_slot_action),
       .res_slot_wait(res_slot_wait),
       .tracker_retire(tracker_retire),
+      .tracker_busy(tracker_busy),
+      .slot_promised(slot_promised),
+      .tracker_spare(tracker_spare),
       .evict_release(evict_release),
       .s_ctrl_valid(td_ctrl_valid_reg),
       .s_ctrl_flit(td_ctrl_flit_reg),

@@ -6,8 +6,9 @@
 // maintenance commands that start or run again in this bank. A core request
 // to a frame that a swap has locked goes from its slot straight to the
 // park buffer, without a pass through the pipeline. Requests to one line go
-// to the pipeline in arrival order, each behind the slot ahead of it, and
-// requests sent back for a full tracker wait their turn by ticket.
+// to the pipeline in arrival order, each behind the slot ahead of it.
+// Requests sent back for want of a tracker entry queue by ticket, and the
+// queue releases them in ticket order, each with a promised free entry.
 module zl2_bank_ingress #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -29,6 +30,9 @@ module zl2_bank_ingress #(
     res_action,
     res_wait,
     tracker_retire,
+    tracker_busy,
+    slot_promised,
+    tracker_spare,
     evict_release,
     maint_kept,
     maint_waiting,
@@ -51,6 +55,11 @@ module zl2_bank_ingress #(
 
   `include "zl2_defs.vh"
 
+  localparam AGENT_SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK;
+  localparam RING_SLOTS = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;
+  localparam LOCAL = RING_SLOTS;
+  localparam N = RING_SLOTS + 1;
+
   input clk;
   input rst_n;
   input [BANK_W-1:0] bank_id;
@@ -67,6 +76,9 @@ module zl2_bank_ingress #(
   input [2:0] res_action;
   input [3:0] res_wait;
   input [TRACKER_ENTRIES-1:0] tracker_retire;
+  input [TRACKER_ENTRIES-1:0] tracker_busy;
+  output [N-1:0] slot_promised;
+  output tracker_spare;
   input [EVICT_ENTRIES-1:0] evict_release;
   input maint_kept;
   output maint_waiting;
@@ -89,11 +101,6 @@ module zl2_bank_ingress #(
   output m_park_valid;
   input m_park_ready;
   output [CF_W-1:0] m_park_flit;
-
-  localparam AGENT_SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK;
-  localparam RING_SLOTS = AGENT_SLOTS + NUM_BANKS * CREDITS_BANK_BANK;
-  localparam LOCAL = RING_SLOTS;
-  localparam N = RING_SLOTS + 1;
 
   localparam [2:0] S_FREE = 3'd0;
   localparam [2:0] S_READY = 3'd1;
@@ -347,67 +354,98 @@ module zl2_bank_ingress #(
     end
   end
 
-  // Tracker queue. Only the slot holding the served ticket wakes, and
-  // while any ticket is out no other slot is offered.
+  // Tracker queue. While free entries outnumber the promises made, the
+  // queue releases as many members as there are unpromised entries, in
+  // ticket order, and promises each an entry. A slot request without a
+  // promise may take an unpromised entry, even one promised in the same
+  // cycle, so the member that then finds none is marked refused. While any
+  // member is refused, nothing is released and no request without a
+  // promise takes an entry.
   localparam TICKET_W = SLOT_W + 1;
+  localparam COUNT_W = $clog2(TRACKER_ENTRIES + 1);
   reg [TICKET_W-1:0] ticket_next_reg;
-  reg [TICKET_W-1:0] ticket_serve_reg;
+  reg [TICKET_W-1:0] ticket_release_reg;
   reg [TICKET_W-1:0] ticket_reg[0:N-1];
   reg [N-1:0] queued_reg;
-  reg serve_moved_reg;
-  reg [N-1:0] head_vec;
+  reg [N-1:0] promised_reg;
+  reg [N-1:0] refused_reg;
+  reg [COUNT_W-1:0] promise_count_reg;
+  reg [COUNT_W-1:0] free_count;
+  reg [N-1:0] release_vec;
   wire park_fire;
   reg [SLOT_W-1:0] park_pick;
 
-  wire queue_busy = ticket_next_reg != ticket_serve_reg;
-  wire res_queued = queued_reg[res_index_reg];
-  wire queue_join = res_valid_reg && res_action_reg == A_WAIT_ANY && !res_queued;
-  // Any outcome but a full tracker ends the turn. A head kept while it
-  // waits for the park buffer, eviction buffer or forward queue would hold
-  // every other slot out for as long as those stay full.
-  wire res_leaves = res_valid_reg && res_queued && res_action_reg != A_WAIT_ANY;
-  wire park_leaves = park_fire && queued_reg[park_pick];
-  // A re-join by the head leaves the queue busy anyway, so the hold skips
-  // the queued_reg lookup and stays short in front of the pick
-  wire queue_hold = queue_busy || (res_valid_reg && res_action_reg == A_WAIT_ANY);
-
-  always @(*) begin : queue_head
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      head_vec[i] = queued_reg[i] && ticket_reg[i] == ticket_serve_reg;
+  always @(*) begin : free_entries
+    integer k;
+    free_count = {COUNT_W{1'b0}};
+    for (k = 0; k < TRACKER_ENTRIES; k = k + 1) begin
+      free_count = free_count + {{(COUNT_W - 1) {1'b0}}, !tracker_busy[k]};
     end
   end
 
-  // A joining slot is the head at once when no ticket is out
-  wire res_head = res_queued ? head_vec[res_index_reg] : !queue_busy;
+  wire refused_any = |refused_reg;
+  wire unpromised_free = free_count > promise_count_reg;
+  wire [COUNT_W-1:0] unpromised_count = free_count - promise_count_reg;
+  wire [TICKET_W-1:0] unpromised_wide = {{(TICKET_W - COUNT_W) {1'b0}}, unpromised_count};
+  wire [TICKET_W-1:0] waiting_count = ticket_next_reg - ticket_release_reg;
+  wire [TICKET_W-1:0] release_count = refused_any || !unpromised_free ? {TICKET_W{1'b0}}
+      : waiting_count < unpromised_wide ? waiting_count : unpromised_wide;
+
+  always @(*) begin : release_members
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      release_vec[i] = queued_reg[i] && !promised_reg[i]
+          && ticket_reg[i] - ticket_release_reg < release_count;
+    end
+  end
+
+  // Only a released member can reach stage C or park, so every member that
+  // leaves gives its promise back
+  wire res_queued = queued_reg[res_index_reg];
+  wire queue_join = res_valid_reg && res_action_reg == A_WAIT_ANY && !res_queued;
+  wire res_refused = res_valid_reg && res_action_reg == A_WAIT_ANY && res_queued;
+  wire res_leaves = res_valid_reg && res_queued && res_action_reg != A_WAIT_ANY;
+  wire park_leaves = park_fire && queued_reg[park_pick];
+
+  assign tracker_spare = unpromised_free && !refused_any;
+  assign slot_promised = promised_reg;
 
   always @(posedge clk) begin : tickets
     integer i;
     if (!rst_n) begin
-      ticket_next_reg  <= {TICKET_W{1'b0}};
-      ticket_serve_reg <= {TICKET_W{1'b0}};
-      serve_moved_reg  <= 1'b0;
+      ticket_next_reg <= {TICKET_W{1'b0}};
+      ticket_release_reg <= {TICKET_W{1'b0}};
+      promise_count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (queue_join) begin
         ticket_next_reg <= ticket_next_reg + {{(TICKET_W - 1) {1'b0}}, 1'b1};
       end
-      if (res_leaves || park_leaves) begin
-        ticket_serve_reg <= ticket_serve_reg + {{(TICKET_W - 1) {1'b0}}, 1'b1};
-      end
-      serve_moved_reg <= res_leaves || park_leaves;
+      ticket_release_reg <= ticket_release_reg + release_count;
+      promise_count_reg <= promise_count_reg + release_count[COUNT_W-1:0]
+          - {{(COUNT_W - 1) {1'b0}}, res_leaves} - {{(COUNT_W - 1) {1'b0}}, park_leaves};
     end
     for (i = 0; i < N; i = i + 1) begin
       if (!rst_n) begin
-        queued_reg[i] <= 1'b0;
-        ticket_reg[i] <= {TICKET_W{1'b0}};
+        queued_reg[i]   <= 1'b0;
+        promised_reg[i] <= 1'b0;
+        refused_reg[i]  <= 1'b0;
+        ticket_reg[i]   <= {TICKET_W{1'b0}};
       end else begin
         if (queue_join && res_index_reg == i[SLOT_W-1:0]) begin
           queued_reg[i] <= 1'b1;
           ticket_reg[i] <= ticket_next_reg;
         end
+        if (release_vec[i]) begin
+          promised_reg[i] <= 1'b1;
+        end
+        if (res_refused && res_index_reg == i[SLOT_W-1:0]) begin
+          refused_reg[i] <= 1'b1;
+        end
         if ((res_leaves && res_index_reg == i[SLOT_W-1:0])
             || (park_leaves && park_pick == i[SLOT_W-1:0])) begin
-          queued_reg[i] <= 1'b0;
+          queued_reg[i]   <= 1'b0;
+          promised_reg[i] <= 1'b0;
+          refused_reg[i]  <= 1'b0;
         end
       end
     end
@@ -421,10 +459,7 @@ module zl2_bank_ingress #(
   reg [CF_W-1:0] offer_flit_reg;
   reg [N-1:0] ready_vec;
 
-  // A maintenance command with an eviction entry kept for it skips its
-  // backoff and the tracker queue, and goes ahead of the other slots
   reg [N-1:0] maint_vec;
-  reg [N-1:0] offer_vec;
 
   always @(*) begin : ready_slots
     integer i;
@@ -434,9 +469,8 @@ module zl2_bank_ingress #(
           && !ahead_valid_reg[i];
       ready_vec[i] = state_reg[i] == S_READY && !(park_vec[i] && park_room)
           && !(i == LOCAL && backoff_reg != {BACKOFF_W{1'b0}} && !maint_kept) && !offer_slot_reg[i]
-          && !ahead_valid_reg[i] && (!queue_hold || head_vec[i] || (maint_kept && maint_vec[i]));
+          && !ahead_valid_reg[i];
     end
-    offer_vec = maint_kept && (ready_vec & maint_vec) != {N{1'b0}} ? ready_vec & maint_vec : ready_vec;
   end
 
   // A maintenance command held in a slot, for the eviction entry kept for it
@@ -485,18 +519,30 @@ module zl2_bank_ingress #(
   // offer registers, so the round-robin pick and the flit select end at a
   // flop. A request that arrives while nothing else waits is offered
   // straight from the port, so an idle bank adds no cycle.
-  wire [N-1:0] pick_vec;
+  wire [N-1:0] turn_vec;
   wire offer_open = !offer_valid_reg || slot_take;
   wire pick_load = offer_open && |ready_vec;
+
+  // A maintenance command with an eviction entry kept for it skips its
+  // backoff and goes ahead of the other slots. It leaves the round-robin
+  // pointer where it was, so that it does not put a released member of the
+  // tracker queue back behind slots already served.
+  wire [N-1:0] maint_ready = ready_vec & maint_vec;
+  wire maint_first = maint_kept && |maint_ready;
+  wire [N-1:0] pick_vec = maint_first ? maint_ready & (~maint_ready + 1'b1) : turn_vec;
+
+  // Promised members first
+  wire [N-1:0] promised_ready = ready_vec & promised_reg;
+  wire [N-1:0] turn_request = |promised_ready ? promised_ready : ready_vec;
 
   zl2_rr_arb #(
       .N(N)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .request(offer_vec),
-      .accept(pick_load),
-      .grant(pick_vec)
+      .request(turn_request),
+      .accept(pick_load && !maint_first),
+      .grant(turn_vec)
   );
 
   reg [SLOT_W-1:0] pick;
@@ -513,7 +559,7 @@ module zl2_bank_ingress #(
       end
     end
     for (p = 0; p < 2; p = p + 1) begin
-      arrival_ready[p] = joins[p] && !arrival_ahead[p] && !queue_hold;
+      arrival_ready[p] = joins[p] && !arrival_ahead[p];
       arrival_index[p] = {SLOT_W{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
         if (claim[p][i]) begin
@@ -657,6 +703,10 @@ module zl2_bank_ingress #(
     {{(CTRL_AUX_W - CREDIT_CLASS_W) {1'b0}}, CREDIT_REQ}
   };
 
+  // A refused member wakes while any entry is free, not only at a retire,
+  // so that an entry freed in the cycle of its refusal is not left idle
+  wire promised_wake = |tracker_retire || free_count != {COUNT_W{1'b0}};
+
   // Slot states
   always @(posedge clk) begin : slot_states
     integer i;
@@ -689,7 +739,7 @@ module zl2_bank_ingress #(
             A_WAIT_LINE:
             state_reg[i] <= res_woken_reg || tracker_retire[res_wait_reg] ? S_READY : S_WAIT_LINE;
             A_WAIT_ANY:
-            state_reg[i] <= res_head && (res_woken_reg || |tracker_retire) ? S_READY : S_WAIT_ANY;
+            state_reg[i] <= promised_reg[i] && (res_woken_reg || promised_wake) ? S_READY : S_WAIT_ANY;
             A_WAIT_EVICT:
             state_reg[i] <= res_woken_reg || evict_release[res_wait_reg[2:0]] ? S_READY : S_WAIT_EVICT;
             A_READY: state_reg[i] <= S_READY;
@@ -700,7 +750,7 @@ module zl2_bank_ingress #(
         if (state_reg[i] == S_WAIT_LINE && tracker_retire[wait_reg[i]]) begin
           state_reg[i] <= S_READY;
         end
-        if (state_reg[i] == S_WAIT_ANY && head_vec[i] && (|tracker_retire || serve_moved_reg)) begin
+        if (state_reg[i] == S_WAIT_ANY && (release_vec[i] || (promised_reg[i] && promised_wake))) begin
           state_reg[i] <= S_READY;
         end
         if (state_reg[i] == S_WAIT_EVICT && evict_release[wait_reg[i][2:0]]) begin

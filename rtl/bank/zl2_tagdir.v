@@ -22,6 +22,9 @@ module zl2_tagdir #(
     res_slot_action,
     res_slot_wait,
     tracker_retire,
+    tracker_busy,
+    slot_promised,
+    tracker_spare,
     evict_release,
     s_ctrl_valid,
     s_ctrl_flit,
@@ -192,6 +195,8 @@ module zl2_tagdir #(
 
   `include "zl2_defs.vh"
 
+  localparam SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK + 1;
+
   input clk;
   input rst_n;
   input [BANK_W-1:0] bank_id;
@@ -206,6 +211,9 @@ module zl2_tagdir #(
   output [2:0] res_slot_action;
   output [3:0] res_slot_wait;
   output [TRACKER_ENTRIES-1:0] tracker_retire;
+  output [TRACKER_ENTRIES-1:0] tracker_busy;
+  input [SLOTS-1:0] slot_promised;
+  input tracker_spare;
   output [EVICT_ENTRIES-1:0] evict_release;
   // Responses and data for this block
   input [1:0] s_ctrl_valid;
@@ -829,6 +837,22 @@ module zl2_tagdir #(
   );
 
   assign tracker_retire = trk_retire;
+  assign tracker_busy   = trk_busy;
+
+  // A slot request without a promised tracker entry takes only a spare one
+  reg slot_promise;
+
+  always @(*) begin : promise_at_c
+    integer i;
+    slot_promise = 1'b0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (res_slot_index == i[SLOT_W-1:0]) begin
+        slot_promise = slot_promised[i];
+      end
+    end
+  end
+
+  wire trk_entry_open = trk_free_valid && (!res_slot_valid || slot_promise || tracker_spare);
 
   // Eviction buffer
   wire ev_free_valid;
@@ -1088,7 +1112,7 @@ module zl2_tagdir #(
       .trk_cmd_store(trk_cmd_store),
       .trk_cmd_take(trk_cmd_take),
       .trk_busy_ways(trk_busy_ways),
-      .trk_free_valid(trk_free_valid),
+      .trk_free_valid(trk_entry_open),
       .trk_free_index(trk_free_index),
       .trk_resv_valid(trk_resv_valid),
       .trk_resv_index(trk_resv_index),

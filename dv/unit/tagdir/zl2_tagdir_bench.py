@@ -199,8 +199,10 @@ class TagdirBench(BankBench):
                      "rd_rsp_uncorrectable", "le_rd_rsp_data",
                      "le_rd_rsp_uncorrectable", "eop_install_addr", "scrub_pending", "m_req_ready", "m_snp_ready",
                      "m_rsp_ready", "m_dat_ready", "m_home_ready", "lock_valid", "lock_frame",
-                     "park_ready", "rsv_ways", "err_busy", "maint_waiting"):
+                     "park_ready", "rsv_ways", "err_busy", "maint_waiting", "slot_promised"):
             getattr(dut, name).value = 0
+        # The bench keeps no tracker queue, so every free entry is spare
+        dut.tracker_spare.value = 1
 
     # One cycle
 
