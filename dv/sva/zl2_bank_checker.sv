@@ -33,7 +33,12 @@ module zl2_bank_checker #(
     input logic [5:0] slot_res_index,
     input logic [2:0] slot_res_action,
     input logic slot_park,
-    input logic [5:0] slot_park_index
+    input logic [5:0] slot_park_index,
+    // Tracker queue
+    input logic slot_entry_grant,
+    input logic [TRACKER_ENTRIES-1:0] tracker_busy,
+    input logic [NUM_CLUSTERS*CREDITS_AGENT_BANK+NUM_BANKS*CREDITS_BANK_BANK:0] slot_promised,
+    input logic [4:0] promise_count
 );
 
   `include "zl2_defs.vh"
@@ -80,6 +85,9 @@ module zl2_bank_checker #(
   localparam SLOTS = NUM_CLUSTERS * CREDITS_AGENT_BANK + NUM_BANKS * CREDITS_BANK_BANK + 1;
   localparam [2:0] ACT_FREE = 3'd0;
   localparam [2:0] ACT_WAIT_ANY = 3'd3;
+  // Waiting requests: 2S until the release, S + 3 until the first pass and
+  // E after a refusal
+  localparam int QUEUE_BOUND = 3 * SLOTS + TRACKER_ENTRIES + 3;
 
   logic [SLOTS-1:0] held;
   logic [LINE_ADDR_W-1:0] line_of[SLOTS];
@@ -93,28 +101,55 @@ module zl2_bank_checker #(
   logic act_valid;
   logic [5:0] act_index;
   logic [2:0] act_action;
-  logic offer_under_queue;
+  logic [SLOTS-1:0] released;
+  logic [SLOTS-1:0] refused;
+  logic [SLOTS-1:0] rising;
+  logic [SLOTS-1:0] kept_pass;
+  logic [SLOTS-1:0] promised_seen;
+  int granted_past[SLOTS];
   logic offer_kept;
   logic line_order_broken;
   logic line_bound_broken;
-  logic [SLOTS-1:0] queue_head;
-  logic queue_open;
+  int promised_open;
+  int free_entries;
+  logic release_out_of_order;
+  logic unbacked_grant;
+  logic queue_bound_broken;
 
   function automatic logic joins_line(input logic [CF_W-1:0] flit);
     joins_line = flit[CF_OP_LSB+:OP_W] != OP_MISS && flit[CF_OP_LSB+:OP_W] != OP_MERGE;
   endfunction
 
   always_comb begin
-    queue_head = '0;
-    queue_open = |in_queue;
+    promised_open = 0;
+    free_entries = 0;
     for (int i = 0; i < SLOTS; i++) begin
-      if (in_queue[i]) begin
-        queue_head[i] = 1'b1;
-        for (int j = 0; j < SLOTS; j++) begin
-          if (in_queue[j] && queued_at[j] < queued_at[i]) queue_head[i] = 1'b0;
-        end
-      end
+      rising[i] = slot_promised[i] && !promised_seen[i];
+      if (slot_promised[i]) promised_open++;
     end
+    for (int k = 0; k < TRACKER_ENTRIES; k++) begin
+      if (!tracker_busy[k]) free_entries++;
+    end
+  end
+
+  // Members are released in join order and never while one is refused. A
+  // request without a promise takes an entry only while free entries
+  // outnumber the promises and nobody is refused.
+  always_comb begin
+    release_out_of_order = 1'b0;
+    unbacked_grant = 1'b0;
+    queue_bound_broken = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (rising[i] && (!in_queue[i] || released[i] || refused != '0)) release_out_of_order = 1'b1;
+      for (int j = 0; j < SLOTS; j++) begin
+        if (rising[i] && in_queue[j] && !released[j] && !rising[j] && queued_at[j] < queued_at[i])
+          release_out_of_order = 1'b1;
+      end
+      if (in_queue[i] && granted_past[i] > QUEUE_BOUND) queue_bound_broken = 1'b1;
+    end
+    if (slot_res_valid && slot_entry_grant && !slot_promised[slot_res_index]
+        && (free_entries <= promised_open || refused != '0))
+      unbacked_grant = 1'b1;
   end
 
   // A slot taken into the pipeline has no earlier held request of its line
@@ -145,7 +180,10 @@ module zl2_bank_checker #(
       arrivals <= 0;
       joins <= 0;
       act_valid <= 1'b0;
-      offer_under_queue <= 1'b0;
+      released <= '0;
+      refused <= '0;
+      kept_pass <= '0;
+      promised_seen <= '0;
       offer_kept <= 1'b0;
     end else begin
       act_valid  <= slot_res_valid;
@@ -208,19 +246,42 @@ module zl2_bank_checker #(
       end
       arrivals <= arrivals + 1;
 
-      // Tracker queue
+      // Tracker queue. A grant at C counts against every member, and against
+      // a slot whose send-back is being acted on, since it joins now.
+      for (int i = 0; i < SLOTS; i++) begin
+        if ((in_queue[i] || (act_valid && act_action == ACT_WAIT_ANY && act_index == 6'(i)))
+            && slot_res_valid && slot_entry_grant && slot_res_index != 6'(i)
+            && !kept_pass[slot_res_index])
+          granted_past[i] <= granted_past[i] + 1;
+      end
       if (act_valid && act_action == ACT_WAIT_ANY && !in_queue[act_index]) begin
         in_queue[act_index] <= 1'b1;
+        released[act_index] <= 1'b0;
         queued_at[act_index] <= joins;
         joins <= joins + 1;
+        granted_past[act_index] <= slot_res_valid && slot_entry_grant && slot_res_index != act_index
+            && !kept_pass[slot_res_index] ? 1 : 0;
       end
+      for (int i = 0; i < SLOTS; i++) begin
+        if (rising[i] && in_queue[i]) released[i] <= 1'b1;
+      end
+      promised_seen <= slot_promised;
+      if (act_valid && in_queue[act_index] && act_action == ACT_WAIT_ANY) refused[act_index] <= 1'b1;
       if (act_valid && in_queue[act_index] && act_action != ACT_WAIT_ANY) begin
         in_queue[act_index] <= 1'b0;
+        released[act_index] <= 1'b0;
+        refused[act_index] <= 1'b0;
       end
-      if (slot_park && in_queue[slot_park_index]) in_queue[slot_park_index] <= 1'b0;
-      if (slot_offer_load) begin
-        offer_under_queue <= queue_open || (act_valid && act_action == ACT_WAIT_ANY);
-        offer_kept <= slot_offer_kept;
+      if (slot_park && in_queue[slot_park_index]) begin
+        in_queue[slot_park_index] <= 1'b0;
+        released[slot_park_index] <= 1'b0;
+        refused[slot_park_index] <= 1'b0;
+      end
+
+      // Passes of a maintenance command offered ahead of the pick
+      if (slot_offer_load) offer_kept <= slot_offer_kept;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (slot_take && slot_offered[i]) kept_pass[i] <= offer_kept;
       end
     end
   end
@@ -234,11 +295,20 @@ module zl2_bank_checker #(
   a_line_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !line_bound_broken);
 
-  // While requests wait for a tracker entry, only the earliest is offered,
-  // or a maintenance command with an eviction entry kept for it
   a_tracker_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_take && offer_under_queue && queue_open && !offer_kept |-> slot_offered == queue_head);
+  assert property (@(posedge clk) disable iff (!rst_n) !release_out_of_order);
+
+  a_tracker_spare_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !unbacked_grant);
+
+  // While a request waits in the tracker queue, other slot requests are
+  // given tracker entries at most QUEUE_BOUND times
+  a_tracker_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_bound_broken);
+
+  // The promise count is the number of promised slots
+  a_promise_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(promise_count) == $countones(slot_promised));
 
 endmodule
 
@@ -271,11 +341,16 @@ bind zl2_bank zl2_bank_checker #(
     .slot_local_flit(u_ingress.s_local_flit),
     .slot_take(u_ingress.slot_take),
     .slot_offer_load(u_ingress.offer_open),
-    .slot_offer_kept(u_ingress.maint_kept && (u_ingress.pick_vec & u_ingress.maint_vec) != '0),
+    .slot_offer_kept(u_ingress.maint_first),
     .slot_offered(u_ingress.offer_slot_reg),
     .slot_res_valid(u_ingress.res_valid),
     .slot_res_index(6'(u_ingress.res_index)),
     .slot_res_action(u_ingress.res_action),
     .slot_park(u_ingress.m_park_valid && u_ingress.m_park_ready),
-    .slot_park_index(6'(u_ingress.park_pick))
+    .slot_park_index(6'(u_ingress.park_pick)),
+    .slot_entry_grant(u_tagdir.u_pipe.slot_done && u_tagdir.trk_cmd_valid && !u_tagdir.trk_cmd_store
+                      && u_tagdir.trk_cmd_state != 4'd0 && !u_tagdir.trk_busy[u_tagdir.trk_cmd_index]),
+    .tracker_busy(u_tagdir.trk_busy),
+    .slot_promised(u_ingress.promised_reg),
+    .promise_count(5'(u_ingress.promise_count_reg))
 );
