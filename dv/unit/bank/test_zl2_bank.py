@@ -73,11 +73,6 @@ class ThroughputMiss(AssertionError):
     """The throughput run whose only failed check is its figure."""
 
 
-# Fails: a full tracker sends back the requests between the offer and stage
-# C, and the tracker queue then lets one slot through about every six cycles
-# while every other slot waits (Known issues, Failing tests)
-@pytest.mark.xfail(strict=True, raises=ThroughputMiss, reason="the tracker queue serves one ticket at a time, "
-                   "so the bank serves 0.573 hits per cycle against 0.8")
 def test_zl2_bank_ring_throughput():
     figures_path = build_root() / "zl2_bank_ring_throughput.json"
     figures_path.unlink(missing_ok=True)

@@ -53,8 +53,8 @@ async def ring_hit_throughput(dut):
         issue()
         await bench.step()
 
-    # Where the requests wait: cycles without an offer, cycles with the
-    # tracker queue open and the picks made in them
+    # Where the requests wait: cycles without an offer, cycles with a
+    # request in the tracker queue and the picks made in them
     start = len(bench.grant_times)
     empty = 0
     picks = 0
@@ -65,7 +65,7 @@ async def ring_hit_throughput(dut):
         await bench.step()
         offer = int(dut.u_tagdir.slot_valid.value)
         take = offer and int(dut.u_tagdir.slot_take.value)
-        busy = int(ingress.queue_busy.value)
+        busy = int(ingress.queued_reg.value) != 0
         empty += not offer
         picks += take
         queued += busy

@@ -920,7 +920,7 @@ async def full_tracker_turns(dut):
     queued_cycles = 0
     for _ in range(3000):
         await bench.step()
-        queued_cycles += int(dut.u_ingress.queue_busy.value)
+        queued_cycles += int(dut.u_ingress.queued_reg.value) != 0
     await bench.drain()
     dut._log.info(f"{bench.model.completed} misses, {queued_cycles} cycles with requests queued for the "
                   f"tracker, {bench.retries} retries")
