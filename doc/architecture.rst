@@ -453,7 +453,8 @@ choice never runs into the stage A pick. The request slots (zl2_bank_ingress)
 pick the next slot a cycle ahead into an offer register, which holds the
 slot's number and a copy of its flit. The offer is loaded while it is empty
 and in the cycle it is taken, from the round-robin pick over the other ready
-slots whose turn it is (Waiting requests), or, when none is ready, straight
+slots, in which slots with a promised tracker entry go first (Waiting
+requests), or, when none is ready, straight
 from a request that arrives in that cycle with no earlier request to its
 line held in a slot. A request to an idle bank is therefore offered in the
 cycle after its ejection as before, and only a slot that waits behind
@@ -477,11 +478,12 @@ Waiting requests
 
 A request that stage C cannot serve yet sleeps in its slot. It waits for
 the tracker entry that holds its line, for the eviction entry that holds
-its line, or for any tracker entry when the tracker is full. If every
+its line, or for a tracker entry when none is available to it. If every
 sleeper woke at the retire and raced for the line, the round-robin pick
 would hand the line to whichever slot it reached first, and under a steady
 load that can be the same slot every time. The slots therefore keep two
-orders, and only the request whose turn it is wakes.
+orders, the line order and the tracker queue, and only the requests whose
+turn it is wake.
 
 Requests to one line reach stage C one at a time, in the order in which
 they were placed in their slots. When a request other than MISS or MERGE is
@@ -505,32 +507,56 @@ of the line to others. Merged requests of a fill, replays of parked or
 handed-over requests and the line mover do not come from the slots and are
 outside this count.
 
-A request sent back because the tracker is full joins the tracker queue,
-which is kept as tickets: the slot takes the next ticket, and the queue
-serves one ticket at a time. The slot holding the served ticket (the head)
-wakes when the turn passes to it and whenever a tracker entry retires, and
-the other members sleep on. While the queue is not empty no other slot is
-offered to the pipeline, and no request is offered straight from the port.
-Members are therefore given tracker entries in ticket order, and while a
-request waits in the queue no slot request outside it takes an entry,
-except those that were between the offer register and stage C when the
-queue last became non-empty (at most three) and a maintenance command with
-a kept eviction entry (Maintenance).
-
-The head keeps its ticket only while stage C sends it back for a full
-tracker. Any other outcome ends its turn and the next ticket is served,
-including a send-back for a full response queue, eviction buffer, forward
-queue or park buffer and a wait for its line. Such a request takes a new
-ticket if it later finds the tracker full. A head kept for the park buffer
-would otherwise hold every other slot of the bank out of the pipeline until
-the swap's unlock.
-
 For example, take four requests to one line placed in slots 0 to 3 in the
 order 1, 0, 2, 3. Slot 1 reaches C first and takes the line. Slot 0 then
 passes C once and sleeps on the line's tracker entry, while slots 2 and 3
 wait behind it without a pass. When the entry retires, slot 0 alone wakes
 and takes the line, and a new request to the line placed in the freed slot
 1 waits behind slot 3.
+
+A request that stage C sends back for want of a tracker entry joins the
+tracker queue and takes the next ticket. The queue counts the entries it
+has promised (P), and the ingress counts the free entries (F) from the
+tracker's busy vector. In every cycle in which F exceeds P and no member is
+refused (below), the queue releases the members with the lowest tickets, as
+many as F - P, and promises each of them an entry. A released member wakes
+and is picked ahead of the slots without a promise, so several members
+travel down the pipeline at once, each against its own entry. At stage C a
+member may take any free entry, while a slot request without a promise may
+take one only if F exceeds P and no member is refused. Requests that need
+no tracker entry pass whatever the queue holds. F sees a take at C from the
+next cycle, and P keeps a used promise for one cycle more, so the count
+errs toward fewer spare entries.
+
+We let a request without a promise take an entry that the queue promises in
+the same cycle, because both decisions see the same count. A freed entry
+then goes to the request already at C instead of idling while the released
+member travels there, which test_bank_throughput needs. The member that
+finds no free entry at C is refused. It keeps its ticket and promise and
+wakes in every cycle in which an entry is free. While any member is
+refused, the queue releases nobody and only promised requests take entries,
+so every member already promised is served before anyone else. A take by the record
+store of a swap can refuse a member in the same way. On any other outcome
+at C, including a send-back for a busy line or a full response queue, and
+when it parks, a member leaves the queue and its promise is returned. It
+takes a new ticket if it later finds no entry.
+
+With S slots and E tracker entries, other slot requests are given tracker
+entries at most 3S + E + 3 times (118 in the full build) while a request
+stays in the queue, from its send-back to the pass that takes an entry.
+Before its release, entries go to the members ahead of it (at most S - 1)
+and to at most one request without a promise in each cycle that releases
+someone, or in the cycle of its join (at most S + 1). Once released, it is
+picked within one round of the promised slots, behind at most four
+requests already between the offer register and stage C (S + 3). After a
+refusal only the members already promised take entries (E - 1), and one
+request more in the cycle in which the refusal acts. A maintenance command
+offered ahead of the pick (Maintenance), fills, replays and the record
+store are not counted. For example, with F = 3, P = 1 and tickets 8 to 10
+waiting, tickets 8 and 9 are released together. A read hit without a
+promise that reaches C in that cycle takes an entry, so one of tickets 7 to
+9 finds no entry at C. It is refused and takes the next free entry before
+ticket 10 is released.
 
 Picking the two lanes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1029,8 +1055,8 @@ until the command's next pass, every other operation of either lane sees a
 free eviction entry only when two are free, so the next entry that frees
 stays for the command. A command that stage C sent back to its slot for a
 full buffer is also put first once an entry is free, until its next pass.
-Its slot skips its backoff and the tracker queue and is offered before the
-other slots, and stage A takes the offered slot ahead of repairs, tracker
+Its slot skips its backoff and is offered before the other slots without
+moving the round-robin pointer, and stage A takes the offered slot ahead of repairs, tracker
 passes, fills and replays. The command therefore waits for at most one
 eviction entry to free, and after such a refusal its next pass reaches C
 within 16 cycles of the release, counting only the cycles in which stage A

@@ -126,8 +126,7 @@ long run only in ``make test-long``.
   repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
   ring_commands, under_traffic, full_eviction_buffer, kept_eviction_entry,
   repairs_queued and repair_queue_full. test_zl2_bank_ring_throughput runs
-  zl2_bank_ring_tb on the 16-bank build, as a strict expected failure
-  (Known issues, Failing tests).
+  zl2_bank_ring_tb on the 16-bank build.
 * dv/unit/tagdir runs test_zl2_tagdir[8x128k_512] and [16x64k_256], with
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
@@ -809,9 +808,15 @@ is checked in the bank bench by zl2_bank_checker. a_line_order requires
 that a slot taken into the pipeline has no earlier held request of its line.
 a_line_grant_bound requires that the requests of its line that finish or
 park while a request is held are no more than those held when it was
-placed. a_tracker_queue_order requires that an offer loaded while requests
-wait for a tracker entry is the one that waits longest. one_line_four_cores
-and full_tracker_turns drive these cases.
+placed. a_tracker_queue_order requires that the members released in a cycle
+are the earliest joined of those not yet released, and that none is
+released while a member is refused. a_tracker_spare_only requires that a
+slot request without a promise takes a tracker entry only while the free
+entries outnumber the promises and no member is refused. a_tracker_queue_bound
+counts, for each stay in the queue, the tracker entries given to other slot
+requests, and a_promise_count compares the promise count with the promise
+bits. one_line_four_cores, full_tracker_turns and zl2_bank_ring_tb drive
+these cases.
 
 zl2_bank_ring_tb measures the read hits that one bank serves when the
 bench's agents see the ring of the 16-bank build. Each agent's requests,
