@@ -531,19 +531,26 @@ module zl2_bank_ingress #(
   wire maint_first = maint_kept && |maint_ready;
   wire [N-1:0] pick_vec = maint_first ? maint_ready & (~maint_ready + 1'b1) : turn_vec;
 
-  // Promised members first
+  // Round-robin pick, promised members first. Both candidates are found
+  // against the one pointer and chosen last, which keeps the priority
+  // test off the front of the pick.
+  reg [N-1:0] turn_mask_reg;
   wire [N-1:0] promised_ready = ready_vec & promised_reg;
-  wire [N-1:0] turn_request = |promised_ready ? promised_ready : ready_vec;
+  wire [N-1:0] promised_masked = promised_ready & turn_mask_reg;
+  wire [N-1:0] ready_masked = ready_vec & turn_mask_reg;
+  wire [N-1:0] promised_first = |promised_masked ? promised_masked & (~promised_masked + 1'b1)
+      : promised_ready & (~promised_ready + 1'b1);
+  wire [N-1:0] ready_first = |ready_masked ? ready_masked & (~ready_masked + 1'b1)
+      : ready_vec & (~ready_vec + 1'b1);
+  assign turn_vec = |promised_ready ? promised_first : ready_first;
 
-  zl2_rr_arb #(
-      .N(N)
-  ) u_pick (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(turn_request),
-      .accept(pick_load && !maint_first),
-      .grant(turn_vec)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_mask_reg <= {N{1'b1}};
+    end else if (pick_load && !maint_first) begin
+      turn_mask_reg <= ~(turn_vec | (turn_vec - 1'b1));
+    end
+  end
 
   reg [SLOT_W-1:0] pick;
   reg [1:0] arrival_ready;
