@@ -146,9 +146,10 @@ Targets
      - Every long entry ran one at a time or two at a time, with the
        checkers bound in the top-level models, on the RTL before this
        version's installs in lane D, kept eviction entry, pin claims, bridge
-       read park and bank timing changes, and none has run since. All passed
-       except test_top_bank_throughput (Failing tests) and the twelve entries
-       of test_mig_latency_long, which failed as expected on the bounds.
+       read park and bank timing changes. In that run all passed except
+       test_top_bank_throughput and the twelve entries of
+       test_mig_latency_long, which failed as expected on the bounds. Since
+       then only test_top_bank_throughput has run, and it passes.
        ``make test-long`` has not run as one command.
    * - CI on two cores
      - Not measured. The test stage of ``bash .ci/run`` took 5,072 CPU
@@ -222,21 +223,6 @@ Failing tests
        and the same four at b16_64k_w512 (slow)
      - Strict expected failures on the two swap latency bounds (Targets).
        Every other check of these tests passes.
-   * - test_top_bank_throughput (slow)
-     - Fails. Bank 0 served 0.573 read hits per cycle against the 0.8 that
-       test_bank_throughput asks for, because of the tracker queue
-       (architecture description, Waiting requests). Each time the tracker
-       fills, the two or three requests between the offer and stage C are
-       sent back and queue. They then pass one at a time, about six cycles
-       each, while no other slot is offered and the tracker drains to 13
-       free entries. In the bank bench the queue was open in 148 of 400
-       cycles with 27 picks, against 220 picks in the other 252
-       (test_zl2_bank_ring_throughput). Meeting the figure needs the queue
-       to pass several tickets at once, each to a free entry, which changes
-       its rule.
-   * - test_zl2_bank_ring_throughput
-     - Strict expected failure, with the cause above. The bank served 229
-       hits in 400 cycles (0.573 per cycle) against 0.8.
 
 Weaknesses found
 ----------------
@@ -521,12 +507,12 @@ Weaknesses found
        line mover can take a line or a tracker entry ahead of a waiting slot
        request, each within its own limits.
    * - tracker queue
-     - Up to three slot requests already picked when the queue opens can
-       take a retired entry ahead of it, and so can a clean whose eviction
-       entry is kept (Maintenance). While the queue is open, requests that
-       need no tracker entry (a stale request, a writeback answered WB_ACK)
-       wait with the rest, and a head refused for another resource starts
-       again at the back.
+     - The wait bound of Waiting requests holds for each stay in the queue.
+       A member that stage C sends back for another resource (a busy line,
+       a full response queue, eviction buffer, forward queue or park buffer)
+       leaves the queue and takes a new ticket if it later finds no entry.
+       A take by the record store of a swap can refuse a promised member,
+       which then waits for the next free entry.
    * - a line behind a maintenance command
      - Requests to a line wait behind a maintenance command of that line
        that is refused for a full forward queue or park buffer, for as long

@@ -1166,7 +1166,8 @@ Known issues. The plan leaves these cases open:
 * The MSHR at more than two entries, and the tag pipeline without a bound.
 * Single writer or many readers outside the tag pipeline: the tracker's
   snoops, the eviction buffer's back-invalidations and the ring answers.
-* a_line_grant_bound has not been shown to fail on its own.
+* a_line_grant_bound has not been shown to fail on its own, nor have
+  a_tracker_queue_order, a_tracker_spare_only and a_tracker_queue_bound.
 * The 16-bank and full models bind the checkers but have not run with them.
 * At the top level, four swaps sharing a ring link, because the ports
   cannot choose the links, the lock time of a swap into a warm destination

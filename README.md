@@ -54,8 +54,9 @@ Built and tested in this version:
   line mover issues the install at the head of its window on a second port
   and takes answers on two channels. Requests
   to one line pass stage C in the order they reached the bank's slots, and
-  requests that wait for a full tracker are served by ticket, so a waiting
-  request sees its line granted to others a bounded number of times.
+  requests that find no tracker entry are released by ticket, several at
+  once, each against a promised entry, so a waiting request sees its line
+  or a tracker entry granted to others a bounded number of times.
 - MSHR of 16 misses at the OS home bank with merging, a direct queue for the
   bank's own pages, fills to the live bank and fill retry, and forward and
   inverse remap tables with parity. Homing swaps never name a victim whose
@@ -114,8 +115,8 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | ring hop and stop bypass at zero load | one register per hop | 1 cycle per hop plus 1 in the injection queue, bypass 1 cycle | `make test` (dv/unit/ring) |
 | local read hit at zero load, full build | 12 cycles | 11 cycles | `make test-long` (test_top_latency_full) |
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
-| read hits served by one bank, 16 banks of 64 KiB | | 0.573 per cycle, below the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
-| the same in the bank bench, with each agent's ring trip of the 16-bank build | | 0.573 per cycle (229 in 400 cycles), below the same 0.8 | `make test` (dv/unit/bank, ring_hit_throughput) |
+| read hits served by one bank, 16 banks of 64 KiB | | 0.812 per cycle (325 in 400 cycles), above the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
+| the same in the bank bench, with each agent's ring trip of the 16-bank build | | 0.848 per cycle (339 in 400 cycles), above the same 0.8 | `make test` (dv/unit/bank, ring_hit_throughput) |
 | whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps) and a tracker entry's state (-263.8 ps); most failing paths start at stage C; zl2_tagdir_pipe alone fails by 70.3 ps with installs in lane D | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
