@@ -120,8 +120,8 @@ long run only in ``make test-long``.
   ecc_errors, ecc_repair_response_full, ecc_error_with_dirty_owner,
   ecc_repair_eviction_buffer_full, tag_parity, eviction_buffer_full,
   zero_load_latency, ecc_counted_once, two_errors_one_cycle,
-  lost_victims_free_their_entries, one_line_four_cores and
-  full_tracker_turns. test_zl2_bank_maint and test_zl2_bank_maint_small run
+  lost_victims_free_their_entries, one_line_four_cores, full_tracker_turns
+  and stale_past_tracker_queue. test_zl2_bank_maint and test_zl2_bank_maint_small run
   zl2_bank_maint_tb on the same two builds, with by_address,
   repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
   ring_commands, under_traffic, full_eviction_buffer, kept_eviction_entry,
@@ -816,7 +816,8 @@ entries outnumber the promises and no member is refused. a_tracker_queue_bound
 counts, for each stay in the queue, the tracker entries given to other slot
 requests, and a_promise_count compares the promise count with the promise
 bits. one_line_four_cores, full_tracker_turns and zl2_bank_ring_tb drive
-these cases.
+these cases, and stale_past_tracker_queue requires that stale requests,
+which need no tracker entry, leave their slots while members wait.
 
 zl2_bank_ring_tb measures the read hits that one bank serves when the
 bench's agents see the ring of the 16-bank build. Each agent's requests,

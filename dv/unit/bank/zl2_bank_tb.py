@@ -926,3 +926,41 @@ async def full_tracker_turns(dut):
                   f"tracker, {bench.retries} retries")
     check(bench.model.completed == len(lines), f"{bench.model.completed} of {len(lines)} misses completed")
     check(queued_cycles > 0, "the tracker never filled, so no request waited for an entry")
+
+
+@cocotb.test()
+async def stale_past_tracker_queue(dut):
+    """Stale requests need no tracker entry, so they leave their slots while queued requests wait for one."""
+    bench = await started(dut, SEED + 34, memory_delay=(150, 200), ready_rate=1.0, eject_rate=1.0)
+    pages = bench.pages(14)
+    lines = [(page << 6) | offset for page in pages[:12] for offset in range(4)]
+    stale_lines = [(page << 6) | offset for page in pages[12:] for offset in range(4)]
+    for index, line in enumerate(lines):
+        request(bench, index % 4, RD_SHARED, line)
+
+    # Once a member waits unreleased, every request sent is stale for a while
+    ingress = dut.u_ingress
+    stale_sent = 0
+    passed_outside = 0
+    for _ in range(3000):
+        await bench.step()
+        queued = int(ingress.queued_reg.value)
+        waiting = queued & ~int(ingress.promised_reg.value)
+        if waiting and not stale_sent:
+            bench.knobs.stale_rate = 1.0
+            for index, line in enumerate(stale_lines):
+                request(bench, 4 + index % 4, RD_SHARED, line)
+            stale_sent = bench.cycle
+        if stale_sent and bench.cycle - stale_sent > 200:
+            bench.knobs.stale_rate = 0.0
+        if waiting and int(ingress.res_valid.value) and int(ingress.res_action.value) == 0:
+            if not queued >> int(ingress.res_index.value) & 1:
+                passed_outside += 1
+    bench.knobs.stale_rate = 0.0
+    await bench.drain()
+    total = len(lines) + len(stale_lines)
+    dut._log.info(f"{bench.model.completed} of {total} requests, {passed_outside} left their slots past "
+                  f"waiting members")
+    check(stale_sent, "no request ever waited for a tracker entry")
+    check(bench.model.completed == total, f"{bench.model.completed} of {total} requests completed")
+    check(passed_outside > 3, f"only {passed_outside} requests outside the queue passed while it waited")
