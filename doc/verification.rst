@@ -121,14 +121,13 @@ long run only in ``make test-long``.
   ecc_errors, ecc_repair_response_full, ecc_error_with_dirty_owner,
   ecc_repair_eviction_buffer_full, tag_parity, eviction_buffer_full,
   zero_load_latency, ecc_counted_once, two_errors_one_cycle,
-  lost_victims_free_their_entries, one_line_four_cores and
-  full_tracker_turns. test_zl2_bank_maint and test_zl2_bank_maint_small run
+  lost_victims_free_their_entries, one_line_four_cores, full_tracker_turns
+  and stale_past_tracker_queue. test_zl2_bank_maint and test_zl2_bank_maint_small run
   zl2_bank_maint_tb on the same two builds, with by_address,
   repeated_clean, miss_in_flight, by_set_and_way, errors, remap_parity,
   ring_commands, under_traffic, full_eviction_buffer, kept_eviction_entry,
   repairs_queued and repair_queue_full. test_zl2_bank_ring_throughput runs
-  zl2_bank_ring_tb on the 16-bank build, as a strict expected failure
-  (Known issues, Failing tests).
+  zl2_bank_ring_tb on the 16-bank build.
 * dv/unit/tagdir runs test_zl2_tagdir[8x128k_512] and [16x64k_256], with
   random_with_moved_pages, remap_errors, ecc_on_hits,
   victim_with_sharers_without_address, fill_to_moved_frame,
@@ -326,8 +325,7 @@ test_top_disjoint_swaps       b8_256k_w256              long, test_disjoint_swap
 test_top_bank_throughput      b16_64k_w512              long, test_bank_throughput,
                                                         test_latency (61)
 test_top_latency_full         full                      long, test_latency (71)
-test_top_bank_throughput_full full                      long, test_bank_throughput at bank 5 (72),
-                                                        a strict expected failure
+test_top_bank_throughput_full full                      long, test_bank_throughput at bank 5 (72)
 ============================= ========================= ========================================
 
 Demand path
@@ -870,9 +868,16 @@ is checked in the bank bench by zl2_bank_checker. a_line_order requires
 that a slot taken into the pipeline has no earlier held request of its line.
 a_line_grant_bound requires that the requests of its line that finish or
 park while a request is held are no more than those held when it was
-placed. a_tracker_queue_order requires that an offer loaded while requests
-wait for a tracker entry is the one that waits longest. one_line_four_cores
-and full_tracker_turns drive these cases.
+placed. a_tracker_queue_order requires that the members released in a cycle
+are the earliest joined of those not yet released, and that none is
+released while a member is refused. a_tracker_spare_only requires that a
+slot request without a promise takes a tracker entry only while the free
+entries outnumber the promises and no member is refused. a_tracker_queue_bound
+counts, for each stay in the queue, the tracker entries given to other slot
+requests, and a_promise_count compares the promise count with the promise
+bits. one_line_four_cores, full_tracker_turns and zl2_bank_ring_tb drive
+these cases, and stale_past_tracker_queue requires that stale requests,
+which need no tracker entry, leave their slots while members wait.
 
 zl2_bank_ring_tb measures the read hits that one bank serves when the
 bench's agents see the ring of the 16-bank build. Each agent's requests,
@@ -1245,7 +1250,8 @@ Known issues. The plan leaves these cases open:
 * The MSHR at more than two entries, and the tag pipeline without a bound.
 * Single writer or many readers outside the tag pipeline: the tracker's
   snoops, the eviction buffer's back-invalidations and the ring answers.
-* a_line_grant_bound has not been shown to fail on its own.
+* a_line_grant_bound has not been shown to fail on its own, nor have
+  a_tracker_queue_order, a_tracker_spare_only and a_tracker_queue_bound.
 * The 16-bank and full models bind the checkers but have not run with them.
 * At the top level, four swaps sharing a ring link, because the ports
   cannot choose the links, the lock time of a swap into a warm destination

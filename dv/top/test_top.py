@@ -1,6 +1,5 @@
 """Pytest entries for the top-level tests, one build per configuration."""
 
-import json
 import sys
 from pathlib import Path
 
@@ -174,25 +173,7 @@ def test_top_latency_full():
     run_top("top_latency_full", "full", ["test_latency"], seed=71)
 
 
-class ThroughputMiss(AssertionError):
-    """A throughput run whose only failed check is its figure."""
-
-
-# Bank 5 of the full build, on the model of test_top_latency_full. Fails like
-# test_top_bank_throughput until the tracker queue passes more than one
-# ticket at a time (Known issues, Failing tests).
+# Bank 5 of the full build, on the model of test_top_latency_full
 @slow
-@pytest.mark.xfail(strict=True, raises=ThroughputMiss, reason="the tracker queue serves one ticket at a time, "
-                   "so a bank serves fewer than 0.8 hits per cycle")
 def test_top_bank_throughput_full():
-    name = "top_throughput_full"
-    figures_path = zl2_sim.build_root() / name / "figures_throughput.json"
-    figures_path.unlink(missing_ok=True)
-    try:
-        run_top(name, "full", ["test_bank_throughput"], seed=72, options={"ZL2_THROUGHPUT_BANK": "5"})
-    except (AssertionError, SystemExit):
-        figures = json.loads(figures_path.read_text()) if figures_path.exists() else {}
-        if figures.get("per_cycle", 1.0) < 0.8:
-            raise ThroughputMiss(f"bank {figures['bank']} served {figures['hits']} hits in {figures['cycles']} "
-                                 f"cycles: {figures['per_cycle']} per cycle") from None
-        raise
+    run_top("top_throughput_full", "full", ["test_bank_throughput"], seed=72, options={"ZL2_THROUGHPUT_BANK": "5"})
