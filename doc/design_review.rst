@@ -818,3 +818,76 @@ change.
      - None in this version (Known issues, maintenance slot and free
        eviction entries).
      - none
+
+Tracker queue with promised entries
+-----------------------------------
+
+The change that lets the tracker queue release several members at once,
+each with a promised free entry (architecture description, Waiting
+requests), was reviewed from the requirements and a one-page description
+of the change, which did not describe the line order of requests to one
+line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - Q1
+     - A member released for a store to a busy line leaves the queue and
+       sleeps on the line. When the line frees, the next entry is already
+       promised, so it joins again behind a later store to the same line,
+       which takes the line first, and so on without end.
+     - unbounded wait
+     - None needed. The later store was placed after the member and waits
+       behind it in the line order, so it cannot reach stage C first. A
+       member sent back for another resource still takes a new ticket
+       (Known issues, tracker queue).
+     - bank checker a_queue_wait (count per stay), top
+       test_top_tracker_queue
+   * - Q2
+     - A take by the record store leaves a promised member without an
+       entry, and later members and requests without a promise keep
+       taking entries while it waits, so the grants to others pass the
+       stated bound.
+     - bound not met
+     - A member that finds no entry is refused. While any member is
+       refused nobody is released and only promised requests take entries.
+     - bank checker a_queue_wait and a_spare_take
+   * - Q3
+     - A member parks in the cycle of its release, so its promise is
+       never returned and the promise count drifts until nothing is
+       released.
+     - hang
+     - None needed. Only a ready slot parks, and a released member becomes
+       ready one cycle after its release. The promise count equals the
+       number of promise bits.
+     - bank checker a_promise_count
+   * - Q4
+     - Sixteen entries held about 20 cycles each leave little margin for
+       0.8 hits per cycle once sent-back requests and idle promised
+       entries are counted.
+     - target missed
+     - Promised members are picked first, and a request already at C may
+       take an entry promised in the same cycle.
+     - bank ring_hit_throughput (0.848), top test_top_bank_throughput
+       (0.812), test_top_bank_throughput_full (0.807)
+   * - Q5
+     - A refused member sleeps until the next retire, so an entry that
+       frees in the cycle of its refusal stays idle.
+     - throughput
+     - A refused member wakes in every cycle in which an entry is free.
+     - bank ring_hit_throughput
+   * - Q6
+     - The free count and the promise count see a take at stage C in
+       different cycles, so the queue can release a member against an
+       entry already taken.
+     - bound not met
+     - The free count sees a take one cycle before the promise count
+       drops it, so the error leans toward fewer spare entries, and a
+       member that still finds no entry is refused as in Q2.
+     - bank checker a_queue_wait
