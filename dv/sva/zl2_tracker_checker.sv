@@ -24,6 +24,7 @@ module zl2_tracker_checker #(
     input logic [2*LOCK_RECORDS_W-1:0] lock_records,
     input logic [SET_W-1:0] look_set,
     input logic [TAG_W-1:0] look_tag,
+    input logic look_match,
     input logic look_store,
     input logic [3:0] look_index,
     input logic free_valid,
@@ -119,6 +120,25 @@ module zl2_tracker_checker #(
   a_store_search_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       look_store == fresh_hit && (!fresh_hit || look_index == fresh_slot));
+
+  // The same for the entries, whose hits are registered at B
+  logic entry_hit;
+  logic [3:0] entry_pick;
+
+  always_comb begin
+    entry_hit  = 1'b0;
+    entry_pick = '0;
+    for (int i = 0; i < N; i++) begin
+      if (state[i] != T_FREE && set[i] == look_set && tag[i] == look_tag) begin
+        entry_hit  = 1'b1;
+        entry_pick = i[3:0];
+      end
+    end
+  end
+
+  a_line_search_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      look_match == (entry_hit || fresh_hit) && (fresh_hit || !entry_hit || look_index == entry_pick));
 
   // Only free, reserved and record states reach a slot, never with a take
   a_store_command_kind :
@@ -260,6 +280,7 @@ bind zl2_tracker zl2_tracker_checker #(
     .lock_records(lock_records),
     .look_set(look_set),
     .look_tag(look_tag),
+    .look_match(look_match),
     .look_store(look_store),
     .look_index(look_index),
     .free_valid(free_valid),

@@ -4,9 +4,9 @@
 // moves on by itself as acks and data land, asking the pipeline for a pass
 // when it is ready to finish. Records that a swap brings in go to a record
 // store beside the entries, whose slots the line mover alone reserves, and
-// which drains into free entries once their frame is unlocked. We search the store
-// at B and register the result, so stage C only merges one registered hit
-// with its own compare.
+// which drains into free entries once their frame is unlocked. We search the
+// entries and the store at B and register the hits, so stage C only picks
+// from flops.
 module zl2_tracker #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -135,8 +135,9 @@ module zl2_tracker #(
   output [CORE_W-1:0] look_core;
   output [TXN_W-1:0] look_txn;
   output [REQ_KIND_W-1:0] look_kind;
-  // Busy ways of each lane's set at B, ready at C. The store is searched
-  // for each lane's line at B too.
+  // Busy ways of each lane's set at B, ready at C. The entries and the
+  // store are searched for each lane's line at B too, and look_set must
+  // then carry the same line at C.
   input [2*SET_W-1:0] busy_set;
   input [2*TAG_W-1:0] busy_tag;
   output [2*WAYS-1:0] busy_ways;
@@ -298,18 +299,19 @@ module zl2_tracker #(
   assign handoff = handoff_vec;
   assign busy = busy_vec;
 
-  // Line lookup
+  // Line lookup at C, from the entry matches of each lane registered at B
+  reg [2*N-1:0] line_hit_reg;
   reg match_found;
   reg [TRK_W-1:0] match_pick;
+  wire [N-1:0] line_hit = look_lane ? line_hit_reg[N+:N] : line_hit_reg[0+:N];
 
   always @(*) begin : line_lookup
     integer i;
-    match_found = 1'b0;
+    match_found = |line_hit;
     match_pick  = {TRK_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (line_vec[i] && set_reg[i] == look_set && tag_reg[i] == look_tag) begin
-        match_found = 1'b1;
-        match_pick  = i[TRK_W-1:0];
+      if (line_hit[i]) begin
+        match_pick = i[TRK_W-1:0];
       end
     end
   end
@@ -680,8 +682,12 @@ module zl2_tracker #(
   always @(*) begin : entry_next
     integer i;
     integer p;
+    reg [NUM_CORES-1:0] pending_acked;
+    reg wb_landed;
     retire_vec = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
+      pending_acked = pending_reg[i];
+      wb_landed = 1'b0;
       pending_next[i] = pending_reg[i];
       to_send_next[i] = to_send_reg[i];
       state_next[i] = state_reg[i];
@@ -695,13 +701,16 @@ module zl2_tracker #(
       for (p = 0; p < 2; p = p + 1) begin
         if (ack_valid[p] && !ack_comp[p] && ack_txn[p*TXN_W+:TRK_W] == i[TRK_W-1:0]) begin
           pending_next[i][ack_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
+          pending_acked[ack_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
         end
         if (land_valid[p] && land_index[p*TRK_W+:TRK_W] == i[TRK_W-1:0]) begin
           if (land_snoop[p]) begin
             pending_next[i][land_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
+            pending_acked[land_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
             dirty_data_next[i] = 1'b1;
           end else if (state_reg[i] == T_WB_WAIT) begin
             state_next[i] = T_WB_READY;
+            wb_landed = 1'b1;
           end
         end
         if (ack_valid[p] && ack_comp[p] && state_reg[i] == T_ACK_WAIT
@@ -725,7 +734,14 @@ module zl2_tracker #(
         state_next[i] = T_DONE;
       end
 
-      ready_soon[i] = state_next[i] == T_DONE || state_next[i] == T_WB_READY;
+      // The candidate choice leaves out the snoop pick of this cycle, which
+      // comes late from the credits. An entry whose snoop leaves now has a
+      // core pending, so it is not done in the next cycle either.
+      ready_soon[i] = state_reg[i] == T_DONE || state_reg[i] == T_WB_READY
+          || (state_reg[i] == T_WB_WAIT && wb_landed)
+          || (state_reg[i] == T_MAINT && wake_valid && wake_index == i[TRK_W-1:0])
+          || (state_reg[i] == T_SNOOP && to_send_reg[i] == {NUM_CORES{1'b0}}
+              && pending_acked == {NUM_CORES{1'b0}});
       if (op_take && cand_index_reg == i[TRK_W-1:0]) begin
         state_next[i] = T_PASS;
       end
@@ -870,6 +886,51 @@ module zl2_tracker #(
         store_hit_reg[p]  <= store_hit_next[p];
         store_slot_reg[p] <= store_slot_next[p];
       end
+    end
+  end
+
+  // Entry search at B. Each lane's line is compared with what every entry
+  // will hold at C: the line of the command or the drain that writes it,
+  // or else its own line unless an ack retires it. As in the store search,
+  // both values of cmd_valid are searched and cmd_valid picks at the flops.
+  reg [2*N-1:0] line_hit_next;
+
+  always @(*) begin : line_search
+    integer p;
+    integer i;
+    reg [SET_W-1:0] line_set;
+    reg [TAG_W-1:0] line_tag;
+    reg cmd_line;
+    reg drain_line;
+    reg stay_hit;
+    reg idle_hit;
+    reg cmd_hit;
+    for (p = 0; p < 2; p = p + 1) begin
+      line_set = busy_set[p*SET_W+:SET_W];
+      line_tag = busy_tag[p*TAG_W+:TAG_W];
+      cmd_line = cmd_state != T_FREE && cmd_set == line_set && cmd_tag == line_tag;
+      drain_line = store_set_reg[drain_pick] == line_set && store_tag_reg[drain_pick] == line_tag;
+      for (i = 0; i < N; i = i + 1) begin
+        stay_hit = line_vec[i] && !retire_vec[i] && set_reg[i] == line_set
+            && tag_reg[i] == line_tag;
+        idle_hit = (drain_free && drain_entry == i[TRK_W-1:0]) ? drain_line : stay_hit;
+        if (!cmd_store && cmd_index == i[TRK_W-1:0]) begin
+          cmd_hit = cmd_line;
+        end else if (drain_with_cmd && drain_entry == i[TRK_W-1:0]) begin
+          cmd_hit = drain_line;
+        end else begin
+          cmd_hit = stay_hit;
+        end
+        line_hit_next[p*N+i] = cmd_valid ? cmd_hit : idle_hit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_hit_reg <= {2 * N{1'b0}};
+    end else begin
+      line_hit_reg <= line_hit_next;
     end
   end
 
