@@ -955,13 +955,38 @@ module zl2_tagdir_pipe #(
   // The op one cycle ahead wrote its set after this op read the buffer. The
   // sets are compared while this op is at B, because a compare at C would sit
   // in front of the whole decision.
-  reg last_wr_hit_reg;
+  wire last_wr_hit;
   reg [SET_WORD_W-1:0] last_wr_word_reg;
+  wire [SET_WORD_W-1:0] c_word;
 
   wire [SET_W-1:0] c_set = set_of(c_addr_reg, c_cpn_reg);
   wire [SET_W-1:0] b_set = set_of(b_addr, b_cpn);
   wire [TAG_W-1:0] c_tag = tag_of(c_cpn_reg);
-  wire [SET_WORD_W-1:0] c_word = last_wr_hit_reg ? last_wr_word_reg : c_word_reg;
+
+  // The select of the set word is registered once per way and once for the
+  // pseudo-LRU bits. A single flop took about 460 ps of buffers to reach all
+  // 736 bits before the tag compare. The keep attribute stops synthesis from
+  // merging the copies again.
+  genvar word_part;
+  generate
+    for (word_part = 0; word_part <= WAYS; word_part = word_part + 1) begin : g_word_select
+      localparam PART_LSB = word_part * TAG_ENTRY_W;
+      localparam PART_W = (word_part == WAYS) ? SET_WORD_W - PLRU_LSB : TAG_ENTRY_W;
+      reg hit_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hit_reg <= 1'b0;
+        end else begin
+          hit_reg <= last_wr_hit;
+        end
+      end
+
+      assign c_word[PART_LSB+:PART_W] = hit_reg ? last_wr_word_reg[PART_LSB+:PART_W]
+          : c_word_reg[PART_LSB+:PART_W];
+    end
+  endgenerate
 
   // Quarantine flags
   reg [SETS-1:0] quarantine_reg;
@@ -1345,13 +1370,10 @@ module zl2_tagdir_pipe #(
   wire [SET_W-1:0] d_writer_set = ld_tag_wr_valid ? ld_tag_wr_set : c_set;
   wire [SET_WORD_W-1:0] d_writer_word = ld_tag_wr_valid ? ld_tag_wr_word : new_word;
 
+  assign last_wr_hit = (c_wr_valid && b_set == c_set)
+      || (ld_tag_wr_valid && b_set == ld_tag_wr_set) || (le_c_wr_valid && b_set == le_c_wr_set);
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      last_wr_hit_reg <= 1'b0;
-    end else begin
-      last_wr_hit_reg <= (c_wr_valid && b_set == c_set)
-          || (ld_tag_wr_valid && b_set == ld_tag_wr_set) || (le_c_wr_valid && b_set == le_c_wr_set);
-    end
     last_wr_word_reg <= (c_wr_valid && b_set == c_set) ? new_word
         : (ld_tag_wr_valid && b_set == ld_tag_wr_set) ? ld_tag_wr_word : le_c_wr_word;
   end
