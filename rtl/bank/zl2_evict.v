@@ -276,21 +276,20 @@ module zl2_evict #(
   endgenerate
 
   // Free entry
-  reg [N-1:0] free_vec;
+  reg [N-1:0] free_reg;
   reg [EV_W-1:0] free_pick;
 
   always @(*) begin : free_scan
     integer i;
     free_pick = {EV_W{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
-      free_vec[i] = state_reg[i] == V_FREE && !alloc_vec[i];
-      if (free_vec[i]) begin
+      if (free_reg[i]) begin
         free_pick = i[EV_W-1:0];
       end
     end
   end
 
-  assign free_valid = |free_vec;
+  assign free_valid = |free_reg;
   assign free_index = free_pick;
 
   // Lookup
@@ -303,7 +302,7 @@ module zl2_evict #(
     look_found = 1'b0;
     look_pick = {EV_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      busy_vec[i] = state_reg[i] != V_FREE || alloc_vec[i];
+      busy_vec[i] = !free_reg[i];
       if (busy_vec[i] && line_set[i] == look_set && line_tag[i] == look_tag) begin
         look_found = 1'b1;
         look_pick = i[EV_W-1:0];
@@ -623,6 +622,23 @@ module zl2_evict #(
   end
 
   assign release_now = release_vec;
+
+  // Free vector, registered a cycle ahead. An entry is free in the next
+  // cycle if it is free now or released, and neither the allocation
+  // register nor this cycle's allocation holds it. The free choice and
+  // busy then start from flops, because the ingress and stage C use them
+  // at the start of long paths.
+  always @(posedge clk) begin : free_vector
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        free_reg[i] <= 1'b1;
+      end else begin
+        free_reg[i] <= !alloc_vec[i] && (state_reg[i] == V_FREE || release_vec[i])
+            && !(alloc_valid && alloc_index == i[EV_W-1:0]);
+      end
+    end
+  end
 
   // Maintenance report. One command runs at a time, so at most one entry
   // carries the maintenance flag.
