@@ -242,10 +242,12 @@ module zl2_tagdir_install #(
   assign c_valid = c_valid_reg;
 
   // The demand write and lane E's write at C are in different sets, so at
-  // most one of them is in ours
+  // most one of them is in ours. The lane is handed our own set with a
+  // valid that already holds the set compare, because d_wr_valid comes late
+  // from stage C and must not select the set before the lane's compare.
   wire other_from_d = d_wr_valid && d_wr_set == b_set;
-  wire other_wr_valid = other_from_d || e_wr_valid;
-  wire [SET_W-1:0] other_wr_set = other_from_d ? d_wr_set : e_wr_set;
+  wire other_wr_valid = other_from_d || (e_wr_valid && e_wr_set == b_set);
+  wire [SET_W-1:0] other_wr_set = b_set;
   wire [SET_WORD_W-1:0] other_wr_word = other_from_d ? d_wr_word : e_wr_word;
 
   // C: lookups
