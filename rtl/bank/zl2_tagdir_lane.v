@@ -158,8 +158,8 @@ module zl2_tagdir_lane #(
   // read, so the one in the same set is forwarded. The two writes of a cycle
   // are never in one set.
   reg [SET_WORD_W-1:0] c_word_reg;
-  reg fwd_valid_reg;
   reg [SET_WORD_W-1:0] fwd_word_reg;
+  wire [SET_WORD_W-1:0] c_word;
   reg [1:0] lock_match_reg;
   reg [TAG_W-1:0] lock_tag_reg[0:1];
 
@@ -186,17 +186,37 @@ module zl2_tagdir_lane #(
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_valid_reg <= 1'b0;
-    end else begin
-      fwd_valid_reg <= b_valid && (own_hit_b || d_hit_b);
-    end
     fwd_word_reg <= own_hit_b ? wr_word : d_wr_word;
     c_word_reg <= rd_word;
     lock_match_reg <= lock_match_b;
   end
 
-  wire [SET_WORD_W-1:0] c_word = fwd_valid_reg ? fwd_word_reg : c_word_reg;
+  // The forward select is registered once per way and once for the
+  // pseudo-LRU bits, as in zl2_tagdir_pipe, because one flop needs a deep
+  // buffer tree to reach the whole set word. The keep attribute stops
+  // synthesis from merging the copies.
+  wire fwd_valid = b_valid && (own_hit_b || d_hit_b);
+
+  genvar word_part;
+  generate
+    for (word_part = 0; word_part <= WAYS; word_part = word_part + 1) begin : g_word_select
+      localparam PART_LSB = word_part * TAG_ENTRY_W;
+      localparam PART_W = (word_part == WAYS) ? SET_WORD_W - PLRU_LSB : TAG_ENTRY_W;
+      reg fwd_valid_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fwd_valid_reg <= 1'b0;
+        end else begin
+          fwd_valid_reg <= fwd_valid;
+        end
+      end
+
+      assign c_word[PART_LSB+:PART_W] = fwd_valid_reg ? fwd_word_reg[PART_LSB+:PART_W]
+          : c_word_reg[PART_LSB+:PART_W];
+    end
+  endgenerate
 
   // Lines of a locked frame are never victims
   reg [WAYS-1:0] locked_ways;
