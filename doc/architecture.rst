@@ -857,6 +857,14 @@ gains a way one cycle after lane E's answer at F, so the engine holds that
 way from lane D's choice for one cycle after F (stage G of its held
 mask), and C skips every way it skipped when both lookups were made at C.
 
+The tracker's line lookup is made at B too. For each lane, the tracker
+compares the line at B with what each entry will hold in the next cycle,
+counting the command, the drain and the acks of the same cycle, and
+registers one hit bit per entry. Stage C only selects the hit of its lane,
+so it sees exactly the answer of a compare at C. The eviction buffer
+likewise registers its free vector a cycle ahead, so the free entry that
+stage C and the ingress see is the same as before.
+
 The tag write words of both lanes are registered in zl2_tagdir_pipe at the
 end of stage C, and zl2_tagdir_array places them in the write buffer in the
 next cycle, as before. The set word is the last thing C builds, and the

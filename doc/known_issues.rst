@@ -181,18 +181,8 @@ Targets
        stopped in detail routing with 373 violations left after two
        passes, before it finished. It ran before the hold margin of 10 ps.
    * - layout of tracker
-     - Not met, and not laid out on this RTL. Before placement (``make
-       pnr-timing UNIT=tracker``, 41,780 cells) its look answer fails by
-       82.2 ps, from ``look_tag`` through the entry compare and select to
-       ``look_txn`` (782 ps). The request arrives at 450 ps, because the tag
-       pipe settles it at 436 ps, from stage C's registers through the lane
-       select, and the answer is due at the half split, because the pipe's
-       decision needs about 1,120 ps after it (``look_kind`` to the new tag
-       word register). We timed both with ``report_checks -from`` and ``-to``
-       on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends
-       need about 46 ps more than the cycle, so no split of the look links
-       fits both, and the layout was not run. Every other port fits its
-       row, the writeback lookup with the least margin (+40.6 ps).
+     - Not laid out on this RTL. It meets before placement (README, layout
+       table) now that the line lookup is registered at B.
 
 Failing tests
 -------------

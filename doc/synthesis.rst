@@ -517,7 +517,10 @@ hit at zero load.
    made from the entry states of the next cycle, leaving out the command
    of stage C, so an entry that acks or landed data make ready is offered
    in its first ready cycle. A replayed pass, which the command makes ready,
-   is offered one cycle later than before.
+   is offered one cycle later than before. The choice also leaves out the
+   snoop pick of the same cycle, which comes late from the snoop credits.
+   An entry whose last snoop leaves in that cycle still has a core pending,
+   so it is not ready in the next cycle anyway.
 #. The tracker searches its record store at B for both values of
    ``cmd_valid``, which comes late from the stage C decision, and picks
    one result at the registers. A line has one record at most, so the slot
@@ -527,6 +530,24 @@ hit at zero load.
    cycle later. Meanwhile the free choice, the line lookup, ``busy`` and
    ``lock_busy`` count the registered victim as if it were in its entry.
    An eviction starts its inverse lookup and its snoops one cycle later.
+#. zl2_evict also registers its free vector a cycle ahead, from the
+   releases and the allocation of the same cycle, so ``free_valid``,
+   ``free_index`` and ``busy`` leave from flops. Before, the free scan took
+   about 550 ps before ``maint_kept`` reached the ingress. No cycle moves.
+#. The tracker compares each lane's line at B with what every entry will
+   hold at C (the command or drain that writes it, or its own line unless
+   an ack retires it) and registers one hit bit per entry and lane. Stage C
+   only picks the highest hit, so the look answer starts from flops. No
+   cycle moves, and ``a_line_search_current`` of zl2_tracker_checker
+   compares the answer with a search at C.
+#. zl2_tagdir_install hands its lane a bypass valid that already holds the
+   set compare, together with the lane's own set, so the late demand write
+   valid no longer selects the set in front of the lane's compare. No cycle
+   moves.
+#. zl2_tagdir_pipe registers the select of the set word bypass in 17
+   copies (Bank pipeline), and zl2_tagdir_lane does the same for its
+   forward select in lane E and in the install lane. The copies carry the
+   keep attribute, because Yosys merges identical flops otherwise.
 #. zl2_bank_csr registers every event before counting it, so a counter
    takes an event one cycle later, and zl2_bank sends the access events
    (``m_acc_*``) from registers. The lane-E ECC events of zl2_data have
@@ -779,9 +800,10 @@ data on the ring (dv/unit/bank, zero_load_latency).
 
 Stage C must pick either the word read from the array or the new word of the
 operation one cycle ahead in the same set. The sets are compared while the
-operation is at B, and C starts from one registered select
-(``last_wr_hit_reg``), because the compare at C and the select's fanout to
-736 bits took 470 ps before the tag compare could start.
+operation is at B, and C starts from a registered select, because a compare
+at C would delay the tag compare. The select is kept in one flop per way and
+one for the pseudo-LRU bits (``g_word_select``), because a single flop
+driving all 736 bits took about 460 ps of buffers.
 
 Victim choice and tag write words
 ---------------------------------
@@ -1204,8 +1226,9 @@ at both ends in the SDC so that the two units always take the same figure:
      - stage C's registers through the lane select, whose select drives a
        large buffer tree. The pipe settles them at 436 ps before placement.
        The answer keeps the half split, because the pipe's decision needs
-       about 1,120 ps after it, and the tracker's compare takes 782 ps, so
-       the look answer fails by about 80 ps (Known issues)
+       about 1,120 ps after it. The tracker compares the lines at B, so the
+       answer only selects a registered hit and meets with 140.2 ps to
+       spare (``make pnr-timing UNIT=tracker``)
    * - ``busy_set`` of zl2_tracker, from zl2_tagdir_pipe
      - 250
      - the registered sets of stage B. The pipe registers the busy ways at

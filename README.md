@@ -141,7 +141,7 @@ same target as the make pnr row above.
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
-| tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
+| tracker | | | | | | not laid out on this version, meets by 49.1 ps before placement (`make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
