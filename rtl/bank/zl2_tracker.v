@@ -701,7 +701,7 @@ module zl2_tracker #(
       for (p = 0; p < 2; p = p + 1) begin
         if (ack_valid[p] && !ack_comp[p] && ack_txn[p*TXN_W+:TRK_W] == i[TRK_W-1:0]) begin
           pending_next[i][ack_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
-          pending_acked[ack_core[p*CORE_W+:CORE_IDX_W]] = 1'b0;
+          pending_acked[ack_core[p*CORE_W+:CORE_IDX_W]]   = 1'b0;
         end
         if (land_valid[p] && land_index[p*TRK_W+:TRK_W] == i[TRK_W-1:0]) begin
           if (land_snoop[p]) begin
@@ -906,9 +906,9 @@ module zl2_tracker #(
     reg idle_hit;
     reg cmd_hit;
     for (p = 0; p < 2; p = p + 1) begin
-      line_set = busy_set[p*SET_W+:SET_W];
-      line_tag = busy_tag[p*TAG_W+:TAG_W];
-      cmd_line = cmd_state != T_FREE && cmd_set == line_set && cmd_tag == line_tag;
+      line_set   = busy_set[p*SET_W+:SET_W];
+      line_tag   = busy_tag[p*TAG_W+:TAG_W];
+      cmd_line   = cmd_state != T_FREE && cmd_set == line_set && cmd_tag == line_tag;
       drain_line = store_set_reg[drain_pick] == line_set && store_tag_reg[drain_pick] == line_tag;
       for (i = 0; i < N; i = i + 1) begin
         stay_hit = line_vec[i] && !retire_vec[i] && set_reg[i] == line_set
