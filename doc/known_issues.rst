@@ -158,14 +158,9 @@ Targets
        held to two cores with taskset on a loaded machine was stopped after
        84 minutes with 29 test entries done.
    * - 400 MHz for the whole bank
-     - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
-       at ``m_acc_valid``, which now leaves from a register and has not been
-       synthesized since. Then the line mover (-326.6), a tracker entry's
-       state (-263.8), the request slots (-148.0), the landing buffer
-       (-128.2), zl2_data (-127.9), lane E of the tag pipe (-101.5) and the
-       egress (-25.2), all but the line mover on paths from stage C, whose
-       ``go`` is ready about 2,160 ps after the clock. Only a register after
-       stage C would move all of them, and it adds a cycle to every answer.
+     - Fails before placement in the line mover and on two stage C paths
+       (Synthesis and timing, Worst paths). Only a register after stage C
+       would move every stage C path, and it adds a cycle to every answer.
    * - store-slot retires
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's

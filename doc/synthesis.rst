@@ -199,9 +199,8 @@ The first table gives the latest run of each unit in ``make synth``. Area
 is in square microns and includes the macros. Slack is the worst setup
 slack and TNS its sum over endpoints. Cells count standard cells and
 macros, summed over every submodule in a run with hierarchy. Only the bank
-row was run on this version, without the registers on the access events
-(Worst paths). The other rows come from earlier versions of the RTL, the
-csr row from one timed before ``make synth`` clocked pclk.
+row was run on this version. The other rows come from earlier versions of
+the RTL, the csr row from one timed before ``make synth`` clocked pclk.
 
 .. list-table::
    :header-rows: 1
@@ -236,12 +235,12 @@ csr row from one timed before ``make synth`` clocked pclk.
      - 0
    * - bank
      - ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``
-     - 631,430
+     - 695,398
      - 240 fakeram7_2048x39, 97 fakeregfile_32x46, 24 fakeram7_256x256,
        15 fakeregfile_128x64
-     - 969,678
-     - -446.9
-     - -966,636
+     - 978,352
+     - -444.2
+     - -186,555
    * - csr
      - ``make synth``
      - 7,429
@@ -293,7 +292,7 @@ the flat 750 ps would hide the late read valid.
      - +402.7 (TNS 0)
    * - zl2_tagdir_pipe
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
-     - this version
+     - earlier
      - 113,765 (16,923 square microns)
      - -70.3 (TNS -1,953.0)
    * - zl2_tracker
@@ -357,78 +356,78 @@ Results.
      - depth
      - slack (ps)
    * - ``u_mig_xfer``
-     - 80,456
-     - 12,290
-     - an engine answer through the window and the line table to the
-       operation builder (``u_eop``)
-     - 38
-     - -326.6
+     - 87,110
+     - 13,240
+     - the retry queue (``u_retry``) to a register of the line mover
+     - 51
+     - -444.2
+   * - ``u_tagdir/u_pipe`` (``u_engine``)
+     - 134,577 (89,291)
+     - 19,406 (12,999)
+     - stage C through the decision and the new tag word to the install
+       lane's forward register
+     - 57
+     - -33.5
    * - ``u_tagdir/u_tracker``
-     - 41,827
-     - 5,547
-     - stage C through the decision to an entry's state
-     - 66
-     - -263.8
+     - 43,037
+     - 5,729
+     - stage C through the decision to an entry's tag
+     - 56
+     - -5.9
    * - ``u_ingress``
-     - 55,843
-     - 6,895
-     - stage C's park through the mover's park ready to a slot's state
-     - 59
-     - -148.0
+     - 54,869
+     - 6,838
+     - stage C through the decision to a slot's state
+     - 56
+     - +27.5
+   * - ``u_data``
+     - 50,644
+     - 811,494
+     - stage C through the decision to a row's input register
+     - 56
+     - +28.3
    * - ``u_tagdir/u_landing``
      - 2,437
      - 2,484
      - stage C through the decision to a macro's read enable
-     - 48
-     - -128.2
-   * - ``u_data``
-     - 51,194
-     - 811,553
-     - stage C through the decision to a row's input register
-     - 59
-     - -127.9
-   * - ``u_tagdir/u_pipe`` (``u_engine``)
-     - 78,158 (40,060)
-     - 11,960 (6,287)
-     - stage C to a lane E register
-     - 56
-     - -101.5
-   * - ``u_tagdir/u_egress``
-     - 29,999
-     - 4,314
-     - stage C to the home queue
-     - 56
-     - -25.2
+     - 45
+     - +28.9
    * - ``u_heat``
-     - 51,357
-     - 9,685
+     - 51,256
+     - 9,654
      - the remap unit to the counters
      - 20
-     - +23.5
+     - +87.8
+   * - ``u_tagdir/u_array``
+     - 98,488
+     - 78,995
+     - the scheduler to a tag macro
+     - 50
+     - +120.4
+   * - ``u_tagdir/u_egress``
+     - 29,979
+     - 4,312
+     - stage C to the forward queue
+     - 53
+     - +131.9
    * - ``u_tagdir/u_evict``
-     - 31,954
-     - 4,699
-     - stage C to the allocation register
-     - 49
-     - +263.6
+     - 31,842
+     - 4,704
+     - stage C to an eviction entry
+     - 48
+     - +352.4
    * - ``u_tagdir/u_pipe/u_readout``
      - 4,664
      - 896
      - stage C to a stage D register
-     - 48
-     - +288.8
+     - 45
+     - +445.9
    * - ``u_tagdir/u_fill``
-     - 17,991
-     - 2,384
+     - 18,080
+     - 2,388
      - stage C to a fill buffer entry
-     - 44
-     - +359.4
-   * - ``u_tagdir/u_array``
-     - 98,128
-     - 78,866
-     - a register of the readout to a tag macro's write data
-     - 46
-     - +374.5
+     - 42
+     - +559.4
    * - ``u_place``
      - 1,585
      - 177
@@ -436,44 +435,43 @@ Results.
      - 26
      - +619.4
    * - ``u_mshr``
-     - 29,384
-     - 5,885
+     - 29,503
+     - 5,900
      - the request slots to the MSHR's miss queue
-     - 38
-     - +628.6
+     - 37
+     - +664.1
    * - ``u_remap``
-     - 19,842
-     - 6,793
-     - a register of the remap unit to another
-     - 36
-     - +811.4
+     - 20,619
+     - 6,867
+     - a register of the pipe to the forward table macro
+     - 30
+     - +733.6
    * - ``u_mig``
-     - 30,737
+     - 30,724
      - 4,426
      - ``m_ring_mig_ready`` in
-     - 19
-     - +971.8
+     - 20
+     - +911.5
    * - ``u_tagdir/u_pipe/u_sched``
-     - 885
-     - 128
-     - the tag array to the stage A pick
-     - 25
-     - +1,281.5
+     - 926
+     - 132
+     - a register of the pipe to the stage A pick
+     - 28
+     - +1,085.6
    * - ``u_tagdir/u_pipe/u_victim``, ``u_decide``
-     - 3,216, 4,974
+     - 3,210, 4,932
      - 357, 481
      - no register
      -
      -
 
-Two kinds of path still fail. The first starts at a stage C register and
-runs through the victim choice and the decision into the units that take a
-stage C outcome. The pipe's ``go`` is ready about 2,160 ps after the clock,
-so every unit that takes it has about 300 ps for its own logic. The second
-is the line mover's own path from an engine answer to its operation
-builder. In a run with hierarchy abc maps each module alone, so a net that
-fans out into other modules gets no buffer tree, and layout will buffer
-such nets.
+Apart from the line mover's own path, what still fails starts at a stage C
+register and runs through the victim choice and the decision into a unit
+that takes a stage C outcome. The tracker command leaves the pipe about
+1,950 ps after the clock, so such a unit has about 550 ps for its own logic.
+The install lane path also passes the parity of the new tag entry. In a run
+with hierarchy abc maps each module alone, so a net that fans out into
+other modules gets no buffer tree, and layout will buffer such nets.
 
 Bank long paths
 ---------------
@@ -756,24 +754,16 @@ Worst paths
 -----------
 
 The bank row of Results (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``)
-fails by 446.9 ps, TNS -966,636 ps. That run was made before the access
-events (``m_acc_*``) left the bank from registers, and its worst path ran
-from stage C through the decision to ``m_acc_valid``, 48 cells, arriving at
-2,196.9 ps against the 1,750 ps that the output delay leaves. At that
-arrival the register has about +278 ps (an estimate from the same
-netlist), but the bank has not been synthesized again since. The paths that
-remain, one per endpoint unit, are in Bank stages:
+fails by 444.2 ps, TNS -186,555 ps. The access events now leave from
+registers. The paths that remain, one per endpoint unit, are in Bank
+stages:
 
-* -326.6 ps, 38 cells: an engine answer through the mover's window and line
-  table to its operation builder, inside zl2_mig_xfer.
-* -263.8 ps, 66 cells: stage C through the decision and ``go`` to the
-  state register of a tracker entry, which ``cmd_valid`` writes.
-* -148.0 ps, 59 cells: stage C's park through the bank's park arbitration
-  (``park_ready && !park_valid``) to a slot's state in zl2_bank_ingress.
-* -128.2 ps and -127.9 ps: stage C through the decision to the landing
-  buffer's read enables and to a data row's input register.
-* -101.5 ps and -25.2 ps: stage C to a lane E register and to the home
-  queue of the egress.
+* -444.2 ps, 51 cells: the retry queue to a register of zl2_mig_xfer,
+  inside the line mover.
+* -33.5 ps, 57 cells: stage C through the decision and the parity of the
+  new tag entry to the forward word register of the install lane.
+* -5.9 ps, 56 cells: stage C through the decision to the tag of a tracker
+  entry, which the command writes.
 
 The tracker's pass offer, its record store search and the eviction
 buffer's allocation pass (Bank long paths), and the tag array's worst path
