@@ -164,16 +164,9 @@ Targets
        held to two cores with taskset on a loaded machine was stopped after
        84 minutes with 29 test entries done.
    * - 400 MHz for the whole bank
-     - Fails by 446.9 ps (``make synth SYNTH_UNITS=bank``, TNS -966,636 ps)
-       at ``m_acc_valid``, which now leaves from a register and has not been
-       synthesized since. Then the line mover (-326.6 in that run, and
-       +460.0 on its own with hierarchy kept since its window lookup was
-       split, ``make synth-unit UNIT=zl2_mig_xfer HIER=1``), a tracker
-       entry's state (-263.8), the request slots (-148.0), the landing buffer
-       (-128.2), zl2_data (-127.9), lane E of the tag pipe (-101.5) and the
-       egress (-25.2), all but the line mover on paths from stage C, whose
-       ``go`` is ready about 2,160 ps after the clock. Only a register after
-       stage C would move all of them, and it adds a cycle to every answer.
+     - Fails before placement in the line mover and on two stage C paths
+       (Synthesis and timing, Worst paths). Only a register after stage C
+       would move every stage C path, and it adds a cycle to every answer.
    * - store-slot retires
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's
@@ -189,18 +182,8 @@ Targets
        stopped in detail routing with 373 violations left after two
        passes, before it finished. It ran before the hold margin of 10 ps.
    * - layout of tracker
-     - Not met, and not laid out on this RTL. Before placement (``make
-       pnr-timing UNIT=tracker``, 41,780 cells) its look answer fails by
-       82.2 ps, from ``look_tag`` through the entry compare and select to
-       ``look_txn`` (782 ps). The request arrives at 450 ps, because the tag
-       pipe settles it at 436 ps, from stage C's registers through the lane
-       select, and the answer is due at the half split, because the pipe's
-       decision needs about 1,120 ps after it (``look_kind`` to the new tag
-       word register). We timed both with ``report_checks -from`` and ``-to``
-       on the netlist of ``make pnr-timing UNIT=tagdir_pipe``. The two ends
-       need about 46 ps more than the cycle, so no split of the look links
-       fits both, and the layout was not run. Every other port fits its
-       row, the writeback lookup with the least margin (+40.6 ps).
+     - Not laid out on this RTL. It meets before placement (README, layout
+       table) now that the line lookup is registered at B.
 
 Failing tests
 -------------

@@ -117,7 +117,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.812 per cycle (325 in 400 cycles), above the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
 | the same in the bank bench, with each agent's ring trip of the 16-bank build | | 0.848 per cycle (339 in 400 cycles), above the same 0.8 | `make test` (dv/unit/bank, ring_hit_throughput) |
-| whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps, before its window lookup was split) and a tracker entry's state (-263.8 ps); most failing paths start at stage C; zl2_tagdir_pipe alone fails by 70.3 ps with installs in lane D | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
+| whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 444.2 ps in the line mover before its window lookup was split (the mover alone meets, next rows), then stage C to the install lane (-33.5 ps) and to a tracker entry (-5.9 ps); zl2_tagdir_pipe alone failed by 70.3 ps on an earlier version | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | read hits served by bank 5 of the full build | | 0.807 per cycle (323 in 400 cycles), above the same 0.8 | `make test-long` (test_top_bank_throughput_full) |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
@@ -144,7 +144,7 @@ same target as the make pnr row above.
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
-| tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
+| tracker | | | | | | not laid out on this version, meets by 49.1 ps before placement (`make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | 14,319 | 13,688 of 13,688 | 0 | +155.2 / +714.5 | +52.4 / +30.9 | met |
