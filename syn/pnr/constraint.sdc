@@ -229,6 +229,18 @@ set internal_links {
 #   1250, so the read must end by 1100 to leave 50 ps for the select after
 #   the allowance. That leaves the snoop unit 250 ps for the table read.
 
+# Remap port readies. The remap turns the tag pipe's lk_valid into fwd_ready
+# and inv_ready in the same cycle, so both settle late. The MSHR only loads
+# fwd_ready into its lookup request flop. The eviction buffer pushes its
+# inverse order queue and sets the entry's sent flag with inv_ready, which
+# needs a few gates more.
+lappend internal_links {2000 {zl2_remap fwd_ready zl2_mshr fwd_ready}}
+lappend internal_links {1800 {zl2_remap inv_ready zl2_evict inv_ready}}
+
+# Placement move request. zl2_place drives mv_valid straight from its flop,
+# so the swap engine can take it early and answer mv_ready by the half split.
+lappend internal_links {150 {zl2_place mv_valid zl2_mig mv_valid}}
+
 proc delay_class {name} {
   global port_classes internal_arrival internal_links link_wire
   set base [regsub {\[[0-9]+\]$} $name {}]
