@@ -53,18 +53,20 @@ Features not built or not working
        UNIT=zl2_tagdir_pipe`` by 268 ps on lane E's tag read address and is
        not built.
    * - bank units without a layout
-     - mshr, remap, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data
-       have no ``make pnr`` result. heat (36,581 cells after the flow's
-       synthesis) met its budgets before placement with +758.6 ps (OpenSTA
-       on the flow's netlist under the present SDC) but has not been laid
-       out. Before placement (``make pnr-timing``), mshr (28,276 cells)
-       meets its budgets with +585.9 ps. remap (20,211 cells) fails by
-       222.5 ps from ``lk_valid`` to ``fwd_ready``, and mig (24,182 cells)
-       by 125.2 ps from ``mv_valid`` to ``mv_ready``. Both are a valid
-       turned into a ready in the same cycle, which the half split cannot
-       hold with the allowance, so those links need rows of their own.
-       tagdir_pipe (67,219 cells) fails by 880.9 ps, from ``trk_op_addr``
-       to ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top is
+     - mshr, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data have
+       no ``make pnr`` result, and the layout of remap had not finished
+       (detail routing, 1,306 violations in its third pass). heat (36,581
+       cells after the flow's synthesis) met its budgets before placement
+       with +758.6 ps (OpenSTA on the flow's netlist under the present SDC)
+       but has not been laid out. Before placement (``make pnr-timing``),
+       remap (20,211 cells) meets its budgets with +313.9 ps, mig (24,182)
+       with +92.0 ps and mshr (28,276) with +322.3 ps. evict (37,178 cells)
+       fails by 668.4 ps from ``wr_ack_bridge`` to ``wake_valid``, two
+       links at the half split, and by 591.8 ps from ``inv_rsp_valid`` to
+       ``m_err_addr``, whose name puts it in the register links although
+       it goes into the tag block's error select. tagdir_pipe (67,219
+       cells) fails by 880.9 ps, from ``trk_op_addr`` to
+       ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top is
        in no unit.
    * - units too large for a layout
      - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
@@ -170,16 +172,16 @@ Targets
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's
        record leaves, and waits again.
-   * - layouts of maint and bank_ingress
-     - Both passed ``make pnr`` on their RTL before the kept eviction entry
-       for maintenance (and, for maint, the check of a way reserved by a
-       swap), which adds logic in front of the request slots' pick and at
-       the maintenance decision. Neither has been laid out since.
+   * - layout of bank_ingress
+     - It passed ``make pnr`` on its RTL before the kept eviction entry for
+       maintenance, which adds logic in front of the request slots' pick,
+       and has not been laid out since.
    * - layout of mem_write_control
      - Not met. Its layout met setup and hold after global routing, with the
        read hold and write error links at their own arrivals, and was
        stopped in detail routing with 373 violations left after two
-       passes, before it finished. It ran before the hold margin of 10 ps.
+       passes, before it finished. It ran before the hold margin of 10 ps,
+       and its floorplan has not been changed or laid out since.
    * - layout of tracker
      - Not met, and not laid out on this RTL. Before placement (``make
        pnr-timing UNIT=tracker``, 41,780 cells) its look answer fails by

@@ -1248,6 +1248,20 @@ at both ends in the SDC so that the two units always take the same figure:
      - 2000
      - the AXI write response with its slot's address, which the bridge
        only registers for the error report
+   * - ``fwd_ready`` of zl2_remap into zl2_mshr
+     - 2000
+     - the remap's read arbitration, which takes the tag pipe's
+       ``lk_valid`` at the half split. The MSHR only loads it into its
+       lookup request flop (59 ps before placement)
+   * - ``inv_ready`` of zl2_remap into zl2_evict
+     - 1800
+     - the same arbitration for the inverse port. The eviction buffer pushes
+       its inverse order queue and sets the entry's sent flag with it, with
+       359 ps to spare before placement
+   * - ``mv_valid`` of zl2_place into zl2_mig
+     - 150
+     - a flop of zl2_place (101 ps before placement). The swap engine
+       answers ``mv_ready`` in the same cycle, by the half split
    * - ``data_tracker`` of zl2_agent_snoop
      - 750
      - the cluster port's write-data ID, which the L1 drives at 750 like the

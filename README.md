@@ -93,8 +93,8 @@ single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
 whole swap under one schedule and only to depth 48 with free delays. Seven
-units pass make pnr under the present port budgets, two of them (maint and
-bank_ingress) on their RTL before this version's last maintenance change. The full list, with
+units pass make pnr, bank_ingress on its RTL before this version's last
+maintenance change and place before its move request got its own arrival. The full list, with
 every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
@@ -120,7 +120,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing and bank_ingress (next table). mem_write_control and tracker are not met, agent_snoop, agent_table and agent_remap fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing and bank_ingress (next table). remap has not finished, mem_write_control and tracker are not met, agent_snoop, agent_table, agent_remap and evict fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not met on 8 cores, by 14 s: 1,814 s, with lint, test, coverage, mutants, elab and formal done 474, 1,289, 1,305, 1,512, 1,555 and 1,811 s after the start (182 passed, 6 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage alone took 5,072 CPU seconds of builds and 2,539 of runs, so about 64 minutes at best | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
@@ -135,14 +135,15 @@ same target as the make pnr row above.
 
 | unit | cells | nets routed | router DRC | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|
-| place | 758 | 721 of 721 | 0 | +644.3 / +965.1 | +47.6 / +35.0 | met |
-| maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met, on its RTL before the kept eviction entry and the reserved-way check of this version; not laid out since |
+| place | 758 | 721 of 721 | 0 | +644.3 / +965.1 | +47.6 / +35.0 | met, with `mv_valid` at the half split. Its own arrival of 150 ps holds with +49.2 before placement, and the unit has not been laid out under it |
+| maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met |
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
 | tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
+| remap | | | | | | not met: not finished, in detail routing with 1,306 violations in its third pass (9,246 after the first) |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
 | agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
