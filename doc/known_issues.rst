@@ -54,20 +54,18 @@ Features not built or not working
        not built.
    * - bank units without a layout
      - mshr, mig, mig_xfer, tagdir_pipe, tagdir_egress, evict and data have
-       no ``make pnr`` result, and the layout of remap had not finished
-       (detail routing, 1,306 violations in its third pass). heat (36,581
-       cells after the flow's synthesis) met its budgets before placement
-       with +758.6 ps (OpenSTA on the flow's netlist under the present SDC)
-       but has not been laid out. Before placement (``make pnr-timing``),
-       remap (20,211 cells) meets its budgets with +313.9 ps, mig (24,182)
-       with +92.0 ps and mshr (28,276) with +322.3 ps. evict (37,178 cells)
-       fails by 668.4 ps from ``wr_ack_bridge`` to ``wake_valid``, two
-       links at the half split, and by 591.8 ps from ``inv_rsp_valid`` to
-       ``m_err_addr``, whose name puts it in the register links although
-       it goes into the tag block's error select. tagdir_pipe (67,219
-       cells) fails by 880.9 ps, from ``trk_op_addr`` to
-       ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top is
-       in no unit.
+       no ``make pnr`` result. heat (36,581 cells after the flow's
+       synthesis) met its budgets before placement with +758.6 ps (OpenSTA
+       on the flow's netlist under the present SDC) but has not been laid
+       out. Before placement (``make pnr-timing``), mig (24,182 cells)
+       meets its budgets with +92.0 ps and mshr (28,276) with +322.3 ps.
+       evict (37,178 cells) fails by 668.4 ps from ``wr_ack_bridge`` to
+       ``wake_valid``, two links at the half split, and by 591.8 ps from
+       ``inv_rsp_valid`` to ``m_err_addr``, whose name puts it in the
+       register links although it goes into the tag block's error select.
+       tagdir_pipe (67,219 cells) fails by 880.9 ps, from ``trk_op_addr``
+       to ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top
+       is in no unit.
    * - units too large for a layout
      - ring_data (72,780 cells) is past the 60,000 cells that a 24 GiB
        machine can lay out, and tagdir_array (99,897 cells after the flow's

@@ -92,7 +92,7 @@ Partly built: formal proofs and layout. Of the four invariants, the
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Seven
+whole swap under one schedule and only to depth 48 with free delays. Eight
 units pass make pnr, bank_ingress on its RTL before this version's last
 maintenance change and place before its move request got its own arrival. The full list, with
 every missed target and known weakness, is in doc/known_issues.rst.
@@ -120,7 +120,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing and bank_ingress (next table). remap has not finished, mem_write_control and tracker are not met, agent_snoop, agent_table, agent_remap and evict fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, bank_ingress and remap (next table). mem_write_control and tracker are not met, agent_snoop, agent_table, agent_remap and evict fail before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not met on 8 cores, by 14 s: 1,814 s, with lint, test, coverage, mutants, elab and formal done 474, 1,289, 1,305, 1,512, 1,555 and 1,811 s after the start (182 passed, 6 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage alone took 5,072 CPU seconds of builds and 2,539 of runs, so about 64 minutes at best | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
@@ -143,14 +143,14 @@ same target as the make pnr row above.
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
 | tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
-| remap | | | | | | not met: not finished, in detail routing with 1,306 violations in its third pass (9,246 after the first) |
+| remap | 23,935 | 22,832 of 22,832 | 0 | +181.6 / +363.6 | +7.2 / +10.9 | met, with the port readies at their own arrivals |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | | | | | | not met: not laid out, fails by 121.2 ps before placement |
 | agent_table | | | | | | not met: not laid out, fails by 790.7 ps before placement |
 | agent_remap | | | | | | not met: not laid out, fails by 1,271.3 ps before placement |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
-fill_buffer, csr, bank_landing and bank_ingress. The figures before
+fill_buffer, csr, bank_landing, bank_ingress and remap. The figures before
 placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
 agent_lookup and fill_buffer ran before the hold margin of syn/pnr/config.mk.
 
