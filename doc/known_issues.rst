@@ -350,7 +350,9 @@ Weaknesses found
        a few widths (IRQ, error and MAINT_ADDR) in two modules.
    * - layout margins
      - The agent passes 2.5 ns with 5.0 ps to spare before placement, and
-       csr holds with +2.6 ps after layout.
+       csr holds with +2.6 ps after layout. place meets setup with +5.7 ps
+       at the slow corner, at ``mv_valid`` (a flop straight to the port,
+       due at 150 ps).
    * - port budgets inside a bank or an agent
      - A link between two units is split in half unless the SDC gives it an
        arrival of its own, and no timing of the assembled bank or agent

@@ -94,7 +94,7 @@ decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
 whole swap under one schedule and only to depth 48 with free delays. Eight
 units pass make pnr, bank_ingress on its RTL before this version's last
-maintenance change and place before its move request got its own arrival. The full list, with
+maintenance change. The full list, with
 every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
@@ -135,7 +135,7 @@ same target as the make pnr row above.
 
 | unit | cells | nets routed | router DRC | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|
-| place | 758 | 721 of 721 | 0 | +644.3 / +965.1 | +47.6 / +35.0 | met, with `mv_valid` at the half split. Its own arrival of 150 ps holds with +49.2 before placement, and the unit has not been laid out under it |
+| place | 759 | 722 of 722 | 0 | +5.7 / +85.2 | +48.1 / +34.8 | met, with the least margin at `mv_valid`, due at 150 |
 | maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met |
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
@@ -151,8 +151,8 @@ same target as the make pnr row above.
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
 fill_buffer, csr, bank_landing, bank_ingress and remap. The figures before
-placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. place, maint,
-agent_lookup and fill_buffer ran before the hold margin of syn/pnr/config.mk.
+placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. agent_lookup
+and fill_buffer ran before the hold margin of syn/pnr/config.mk.
 
 Every missed target and every entry of `make test-long` that has not run on
 this version is listed in doc/known_issues.rst with its reason.
