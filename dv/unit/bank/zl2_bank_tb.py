@@ -52,6 +52,10 @@ async def check_counters(bench):
     bench.dut._log.info(f"counters: local {local} remote {remote} misses {misses}")
 
 
+# Stage C kind of a repair after an uncorrectable read
+K_ECC = 5
+
+
 @cocotb.test()
 async def random_traffic(dut):
     """Random requests from every core on lines that overflow their sets."""
@@ -607,21 +611,26 @@ async def ecc_repair_eviction_buffer_full(dut):
         if int(dut.u_tagdir.ev_busy.value) == 0xFF:
             full = True
             break
-    bench.traffic = False
     check(full, "the eviction buffer never filled")
 
-    # The repair must wait for a free eviction entry to evict the bad copy
+    # The repair must wait for a free eviction entry to evict the bad copy,
+    # so the dirty traffic runs on until the repair's first pass
     set_index, way, _, _ = find_way(bench, clean)
     check(way is not None, "the clean line left the tags while the eviction buffer filled")
     flip_data_bits(bench, set_index, way, [3, 10])
     retries = bench.retries
     request(bench, 0, RD_SHARED, clean)
-    held = 0
+    decide = dut.u_tagdir.u_pipe.u_decide
+    full_passes = 0
     for _ in range(600):
         await bench.step()
-        if int(dut.u_tagdir.ev_busy.value) == 0xFF:
-            held += 1
-    check(held > 0, "the eviction buffer had drained before the read reached the bank")
+        repair = int(decide.c_valid_reg.value) and int(decide.c_kind_reg.value) == K_ECC
+        if repair and not int(decide.ev_free_valid.value):
+            full_passes += 1
+        if repair:
+            bench.traffic = False
+    bench.traffic = False
+    check(full_passes > 0, "no repair pass met the full eviction buffer")
     await bench.drain(limit=40000)
     check(bench.retries > retries, "the read that found the error was not retried")
     check(bench.error_answers == 0, f"{bench.error_answers} error answers for the clean line")
