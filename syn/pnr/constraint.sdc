@@ -207,6 +207,14 @@ set internal_links {
 #   with its ID's slot address, and the bridge only registers it for the
 #   error report, so it may settle at 2000.
 
+# Tracker queue
+
+# The tracker's busy vector is a decode of its entry states. The request
+# slots count its free entries and compare the count with their promises
+# to make tracker_spare, which the tag block ANDs into the tracker's free
+# flag for stage C at the half split.
+lappend internal_links {200 {zl2_tracker busy zl2_bank_ingress tracker_busy}}
+
 # Agent units
 
 # Install slot picked from the lookups' own flops
