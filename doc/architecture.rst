@@ -2118,6 +2118,14 @@ bits of its tag, counter and remap arrays, one set per cycle, and the agents
 hold their cluster ports not ready until every bank has finished. What each
 reset does alone is specified in doc/interface.rst.
 
+The APB side takes a clk-domain access on its first access cycle, also
+while the previous handshake is still returning to idle, and keeps it
+(as the raised request, or as an access waiting to raise it) across a pclk
+reset. We need this because a MAP_QUERY write cut by presetn must still run
+its lookup. The access is dropped only when the clk side is not alive. That
+status is read through a second synchronizer without reset, so it is valid
+while presetn is low and also clears the kept access at power-on.
+
 Budgets
 -------
 

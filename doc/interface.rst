@@ -103,6 +103,9 @@ pclk cycles after INIT_DONE rises can still complete that way.
 A pclk reset alone abandons any APB access in flight. The clk-domain
 registers and the cache are untouched, and traffic on the cluster and AXI
 ports continues. The first APB access after presetn rises behaves normally.
+Note that an access to a clk-domain register that has had one access cycle
+with presetn high is still carried out on clk, although it gets no pready.
+An APB access after presetn rises waits until that one has finished.
 
 Cluster port
 ------------

@@ -1051,8 +1051,8 @@ Layout constraints
 The clock is 2500 ps. The register block's pclk is timed at the same period,
 because the specification gives it no rate. The two clocks are asynchronous,
 and the handshake levels cross through zl2_sync. The request payload
-(write, word and data) is loaded on the pclk edge that raises the request
-and is read two clk synchronizer stages later, and the answer data and
+(write, word and data) is loaded on or before the pclk edge that raises the
+request and is read two clk synchronizer stages later, and the answer data and
 error go back into ``prdata`` and ``pslverr`` the same way behind the
 acknowledge. Every path from one clock to the other is therefore bounded to
 2500 ps, one period of the faster clock, with ``set_max_delay

@@ -18,7 +18,8 @@ module zl2_csr_checker #(
     input logic ready_reg,
     input logic ack_reg,
     input logic ack_sync,
-    input logic alive_sync
+    input logic alive_sync,
+    input logic alive_steady_sync
 );
 
   // Checks start with each domain's first reset, because the simulator may
@@ -52,10 +53,15 @@ module zl2_csr_checker #(
   // Four-phase handshake
   a_request_held :
   assert property (@(posedge pclk) disable iff (p_off)
-      $fell(request_reg) |-> $past(ack_sync) || $past(!alive_sync));
+      $fell(request_reg) && $past(presetn) |-> $past(ack_sync) || $past(!alive_sync));
 
-  // An access already started on clk may finish after a pclk reset dropped
-  // its request, so the acknowledge only needs a request seen since the last one
+  // A pclk reset keeps the request of a taken access unless clk is not alive
+  a_request_kept_in_reset :
+  assert property (@(posedge pclk) p_armed && $past(p_armed) && $past(!presetn) && $fell(request_reg)
+      |-> $past(!alive_steady_sync));
+
+  // The APB side drops a request without an acknowledge once clk is no
+  // longer alive, so the acknowledge only needs a request seen since the last one
   logic request_seen_reg;
 
   always_ff @(posedge clk) begin
@@ -118,5 +124,6 @@ bind zl2_csr_cross zl2_csr_checker #(
     .ready_reg(ready_reg),
     .ack_reg(ack_reg),
     .ack_sync(ack_sync),
-    .alive_sync(alive_sync)
+    .alive_sync(alive_sync),
+    .alive_steady_sync(alive_steady_sync)
 );

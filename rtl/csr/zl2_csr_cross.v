@@ -2,8 +2,9 @@
 // each access into clk. ID, VERSION and unmapped addresses are answered on
 // pclk alone, and every other access raises a request level that the clk side
 // serves (global registers at once, bank registers over the side-band star)
-// and answers with an acknowledge level. The clk side also reports whether it
-// is alive, so the APB side can fail accesses at once while it is not.
+// and answers with an acknowledge level. An access taken on pclk is carried
+// out on clk even if presetn cuts it, and the clk side reports whether it is
+// alive, so the APB side can fail accesses at once while it is not.
 module zl2_csr_cross #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -111,6 +112,8 @@ module zl2_csr_cross #(
 
   reg [1:0] p_state_reg;
   reg request_reg;
+  reg queued_reg;
+  reg owed_reg;
   reg request_write_reg;
   reg [WORD_W-1:0] request_word_reg;
   reg [APB_DATA_W-1:0] request_wdata_reg;
@@ -142,6 +145,20 @@ module zl2_csr_cross #(
       .q(status_sync)
   );
 
+  // This copy of alive is not reset, so it is still valid while presetn is
+  // low. It decides whether a taken access survives the pclk reset.
+  wire alive_steady_sync;
+
+  zl2_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_alive_sync (
+      .clk(pclk),
+      .rst_n(1'b1),
+      .d(alive_reg),
+      .q(alive_steady_sync)
+  );
+
   // The synchronizer flops come out of presetn at zero, which would read as
   // clk being in reset, so the status is trusted only once they have refilled
   localparam SETTLE_W = 2;
@@ -158,10 +175,9 @@ module zl2_csr_cross #(
     end
   end
 
-  // After presetn the clk side may still hold an access from before the
-  // reset, and a short reset may not even have been seen there. We drop ping,
-  // wait until clk echoes it low (so it has seen our request low as well),
-  // and only then wait for the handshake to go idle.
+  // After presetn the handshake may be anywhere, and a short reset may not
+  // even have been seen on clk. We drop ping, wait until clk echoes it low,
+  // and only then pick the handshake up again from the request we kept.
   reg [1:0] pong_low_count_reg;
 
   always @(posedge pclk) begin
@@ -175,66 +191,95 @@ module zl2_csr_cross #(
   end
 
   wire apb_access = s_apb_psel && s_apb_penable && !pready_reg;
+  wire apb_refused = !apb_remote || (status_valid && !alive_sync);
+  wire take = apb_access && !owed_reg && !apb_local && !apb_refused && !request_reg && !queued_reg;
 
+  // An access is taken on its first access cycle, even while the previous
+  // handshake is still returning to idle, because presetn can cut it on the
+  // next edge. A taken access waits in queued_reg until the handshake is free.
+  // owed_reg marks that its master is still waiting for pready.
   always @(posedge pclk) begin
     if (!presetn) begin
       p_state_reg <= P_RECOVER;
-      request_reg <= 1'b0;
+      owed_reg <= 1'b0;
       ping_reg <= 1'b0;
       pready_reg <= 1'b0;
       pslverr_reg <= 1'b0;
       prdata_reg <= {APB_DATA_W{1'b0}};
+
+      // A pclk reset keeps the taken access, so a cut MAP_QUERY write still
+      // does its lookup. Only a clk side that is not alive drops it, which is
+      // also what defines these flops at power-on.
+      if (!alive_steady_sync) begin
+        request_reg <= 1'b0;
+        queued_reg  <= 1'b0;
+      end
     end else begin
       pready_reg <= 1'b0;
 
       case (p_state_reg)
         P_REQUEST: begin
-          if (ack_sync) begin
+          if (ack_sync || !alive_sync) begin
             request_reg <= 1'b0;
-            pready_reg  <= 1'b1;
-            pslverr_reg <= answer_error_reg;
-            prdata_reg  <= answer_error_reg ? {APB_DATA_W{1'b0}} : answer_data_reg;
+            owed_reg <= 1'b0;
             p_state_reg <= P_WAIT;
-          end else if (!alive_sync) begin
-            request_reg <= 1'b0;
-            pready_reg  <= 1'b1;
-            pslverr_reg <= 1'b1;
-            prdata_reg  <= {APB_DATA_W{1'b0}};
-            p_state_reg <= P_WAIT;
+            if (owed_reg) begin
+              pready_reg  <= 1'b1;
+              pslverr_reg <= !ack_sync || answer_error_reg;
+              prdata_reg  <= (ack_sync && !answer_error_reg) ? answer_data_reg : {APB_DATA_W{1'b0}};
+            end
+          end
+        end
+
+        P_RECOVER: begin
+          if (pong_low_count_reg == 2'd2) begin
+            ping_reg <= 1'b1;
+            p_state_reg <= request_reg ? P_REQUEST : P_WAIT;
+          end
+        end
+
+        P_WAIT: begin
+          if (ready_sync && !ack_sync) begin
+            p_state_reg <= P_IDLE;
           end
         end
 
         default: begin
-          if (p_state_reg == P_RECOVER && pong_low_count_reg == 2'd2) begin
-            ping_reg <= 1'b1;
-            p_state_reg <= P_WAIT;
-          end
-          if (p_state_reg == P_WAIT && ready_sync && !ack_sync) begin
-            p_state_reg <= P_IDLE;
-          end
-
-          if (apb_access) begin
-            if (apb_local) begin
-              pready_reg  <= 1'b1;
-              pslverr_reg <= 1'b0;
-              prdata_reg  <= apb_local_data;
-            end else if (!apb_remote || (status_valid && !alive_sync)) begin
-              pready_reg  <= 1'b1;
-              pslverr_reg <= 1'b1;
-              prdata_reg  <= {APB_DATA_W{1'b0}};
-            end else if (p_state_reg == P_IDLE) begin
-              request_reg <= 1'b1;
-              p_state_reg <= P_REQUEST;
-            end
+          if (queued_reg) begin
+            queued_reg  <= 1'b0;
+            request_reg <= 1'b1;
+            p_state_reg <= P_REQUEST;
           end
         end
       endcase
+
+      // New accesses
+      if (apb_access && !owed_reg) begin
+        if (apb_local) begin
+          pready_reg  <= 1'b1;
+          pslverr_reg <= 1'b0;
+          prdata_reg  <= apb_local_data;
+        end else if (apb_refused) begin
+          pready_reg  <= 1'b1;
+          pslverr_reg <= 1'b1;
+          prdata_reg  <= {APB_DATA_W{1'b0}};
+        end else if (take) begin
+          owed_reg <= 1'b1;
+          if (p_state_reg == P_IDLE) begin
+            request_reg <= 1'b1;
+            p_state_reg <= P_REQUEST;
+          end else begin
+            queued_reg <= 1'b1;
+          end
+        end
+      end
     end
   end
 
-  // Request payload, stable while the request level is up
+  // Request payload, loaded when the access is taken and stable until the
+  // request level falls
   always @(posedge pclk) begin
-    if (p_state_reg == P_IDLE && apb_access) begin
+    if (presetn && take) begin
       request_write_reg <= s_apb_pwrite;
       request_word_reg  <= apb_word;
       request_wdata_reg <= s_apb_pwdata;

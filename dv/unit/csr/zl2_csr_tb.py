@@ -815,6 +815,65 @@ async def test_pclk_reset_during_pin(dut):
     assert (await raw_access(dut, PIN_PAGE))[1] == page
 
 
+async def cut_write(dut, addr, data, access_cycles, reset_cycles):
+    """A write whose access phase presetn cuts after access_cycles pclk edges."""
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = addr
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = 0xF
+    await RisingEdge(dut.pclk)
+    dut.s_apb_penable.value = 1
+    for _ in range(access_cycles):
+        await RisingEdge(dut.pclk)
+    await FallingEdge(dut.pclk)
+    assert dut.s_apb_pready.value == 0, f"write of {addr:#x} finished before the cut"
+    dut.presetn.value = 0
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    for _ in range(reset_cycles):
+        await FallingEdge(dut.pclk)
+    dut.presetn.value = 1
+
+
+@cocotb.test()
+async def test_map_query_cut_by_pclk_reset(dut):
+    """A MAP_QUERY write cut by presetn after one to three access cycles still runs its lookup, also
+    when it follows another access at once; the first MAP_RESULT read after presetn rises shows it."""
+    bench = await start(dut, 15)
+    banks = bench.banks
+    rng = bench.rng
+    pins, queries, answers = [], [], {"query": (0, 0, 0)}
+    cocotb.start_soon(pin_query_banks(bench, pins, queries, answers))
+    for round_index in range(12):
+        page = rng.getrandbits(32)
+        cpn = page if round_index % 4 == 0 else rng.getrandbits(33)
+        pinned = rng.getrandbits(1)
+        err = int(round_index % 5 == 4)
+        answers["query"] = (cpn, pinned, err)
+        before = len(queries)
+
+        # Odd rounds start while the previous handshake returns to idle
+        if round_index % 2:
+            await check_read(bench, CTRL)
+        else:
+            for _ in range(10):
+                await RisingEdge(dut.pclk)
+        access_cycles = 1 + round_index % 3
+        await cut_write(dut, MAP_QUERY, page, access_cycles, 1 + round_index % 4)
+
+        what = f"round {round_index}, page {page:#x} cut after {access_cycles} access cycles"
+        result = (await raw_access(dut, MAP_RESULT))[1]
+        assert queries[before:] == [(1 << (page % banks), page)], f"{what}: queries sent {queries[before:]}"
+        moved = int(cpn != page)
+        want = 1 | (moved << 1) | (pinned << 2) | (err << 3) | ((cpn >> 32) << 16)
+        assert result == want, f"{what}: MAP_RESULT {result:#x}, expected {want:#x}"
+        frame = (await raw_access(dut, MAP_FRAME))[1]
+        assert frame == cpn & 0xFFFFFFFF, f"{what}: MAP_FRAME {frame:#x}, expected {cpn & 0xFFFFFFFF:#x}"
+        await check_read(bench, CTRL)
+
+
 def random_maint_command(bench, op=None):
     """A MAINT_CMD value with noise in the ignored bits."""
     rng = bench.rng
