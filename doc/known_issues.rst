@@ -249,12 +249,6 @@ Failing tests
    * - test_zl2_bank_ring_throughput
      - Strict expected failure, with the cause above. The bank served 229
        hits in 400 cycles (0.573 per cycle) against 0.8.
-   * - test_promise[map_query_pclk_reset-213],
-       test_promise[map_query_pclk_reset-214]
-     - Strict expected failures. A MAP_QUERY write cut by presetn while
-       pready is low never starts its lookup, so MAP_RESULT and MAP_FRAME
-       keep the previous query's answer, in all eight cuts of each seed
-       (interface specification, Pins and page queries).
 
 Weaknesses found
 ----------------
@@ -565,3 +559,9 @@ Weaknesses found
        the kept entry is sent back and offered again at once. A command
        replayed after a swap keeps its entry, but its retry is offered as
        any replay, so no cycle bound holds for it.
+   * - second pclk reset during an abandoned access
+     - The register block holds one access besides the one its request
+       carries. After a pclk reset, until the access it cut has finished on
+       clk, a new clk-domain access is not taken, so a second pclk reset that
+       cuts it drops it (a MAP_QUERY write then does no lookup). No test
+       reaches this case.

@@ -157,8 +157,8 @@ long run only in ``make test-long``.
   test_error_log_and_irq, test_two_events_of_one_bank,
   test_clk_reset_alone, test_pclk_reset_alone, test_random_mix,
   test_short_clk_reset, test_pins_and_queries, test_pclk_reset_during_pin,
-  test_maintenance_commands, test_maintenance_pclk_reset and
-  test_maintenance_clk_reset.
+  test_map_query_cut_by_pclk_reset, test_maintenance_commands,
+  test_maintenance_pclk_reset and test_maintenance_clk_reset.
 * dv/unit/heat runs test_zl2_heat[16-2097152-5] and [4-65536-1], and long
   [8-262144-6], with phantom_frames, pinned_phantom_frame_not_chosen,
   lru_frame_choice, pinned_entries, solo_threshold, sharer_threshold,
@@ -693,7 +693,7 @@ test_read_only_writes                   writes to every read-only register chang
                                         other read-only registers as they were
 test_partial_strobes_write_whole        writes with fewer than four PSTRB bits set are taken whole
 test_map_query_across_pclk_reset        a MAP_QUERY write cut by presetn while pready is low still
-                                        gives the page's frame and flags (Known issues)
+                                        gives the page's frame and flags
 test_apb_during_init_sweep              reads across a clk reset and its init sweep. ID and VERSION
                                         always answer, other reads that end before INIT_DONE get
                                         PSLVERR and zero, and those that start one clk and three pclk

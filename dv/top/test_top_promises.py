@@ -28,9 +28,7 @@ CASES = {
 }
 
 # Failing cases, each with its row in the known issues
-FAILING = {
-    "map_query_pclk_reset": "a MAP_QUERY write cut by presetn in its access phase never starts its lookup",
-}
+FAILING = {}
 
 
 def entry(name, seed):
