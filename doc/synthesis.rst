@@ -324,8 +324,8 @@ the flat 750 ps would hide the late read valid.
    * - zl2_csr
      - ``make synth-unit UNIT=zl2_csr``
      - this version
-     - 10,717 (1,970 square microns)
-     - +1,554.7 (TNS 0), crossing +1,829.0 from pclk and +2,209.9 from clk
+     - 10,687 (1,967 square microns)
+     - +1,334.9 (TNS 0), crossing +1,773.1 from pclk and +2,200.6 from clk
    * - zl2_mig_arb
      - ``make synth-unit UNIT=zl2_mig_arb``
      - this version

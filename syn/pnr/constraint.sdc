@@ -29,10 +29,10 @@ set clock_ports [get_ports clk]
 # The register block's APB side runs on pclk, which the specification leaves
 # unrated, so we time it at the core clock. The handshake levels cross
 # through zl2_sync, but the request payload (write, word and data) is loaded
-# on the pclk edge that raises the request and is read two clk synchronizer
-# stages later, and the answer data and error go the same way back into
-# prdata and pslverr. We bound every path between the two clocks to one
-# period of the faster clock without clock latency (OpenSTA's
+# on or before the pclk edge that raises the request and is read two clk
+# synchronizer stages later, and the answer data and error go the same way
+# back into prdata and pslverr. We bound every path between the two clocks
+# to one period of the faster clock without clock latency (OpenSTA's
 # -ignore_clock_latency, the -datapath_only of other tools), so that the
 # payload has settled before the level that qualifies it is seen. Clock
 # groups are not declared, because they would leave these paths untimed.

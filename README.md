@@ -117,7 +117,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | read hits served by one bank, 16 banks of 64 KiB | | 0.573 per cycle, below the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
 | the same in the bank bench, with each agent's ring trip of the 16-bank build | | 0.573 per cycle (229 in 400 cycles), below the same 0.8 | `make test` (dv/unit/bank, ring_hit_throughput) |
 | whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 446.9 ps at `m_acc_valid` (since registered, not re-run), then the line mover (-326.6 ps, before its window lookup was split) and a tracker entry's state (-263.8 ps); most failing paths start at stage C; zl2_tagdir_pipe alone fails by 70.3 ps with installs in lane D | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
-| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
+| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,334.9 ps (TNS 0), from `s_apb_paddr` through the address decode to the request payload. The pclk/clk crossing meets its 2.5 ns bound with +1,773.1 ps from pclk and +2,200.6 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +5.0 ps with hierarchy, +257.6 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
