@@ -140,7 +140,7 @@ same target as the make pnr row above.
 | maint | 2,884 | 2,993 of 2,993 | 0 | +291.4 / +769.9 | +38.0 / +28.5 | met, on its RTL before the kept eviction entry and the reserved-way check of this version; not laid out since |
 | agent_lookup | 2,941 | 2,884 of 2,884 | 0 | +131.8 / +199.4 | +65.4 / +41.3 | met |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
-| csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
+| csr | 6,468 | 6,702 of 6,702 | 0 | +838.0 / +924.4 | +10.2 / +12.5 | met, with the pclk/clk crossing at +1,580.3 / +2,086.6 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
 | tracker | | | | | | not met: not laid out, the look answer fails by 82.2 ps before placement and no split of the look links fits both ends |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
