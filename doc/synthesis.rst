@@ -328,8 +328,8 @@ the flat 750 ps would hide the late read valid.
    * - zl2_csr
      - ``make synth-unit UNIT=zl2_csr``
      - this version
-     - 10,717 (1,970 square microns)
-     - +1,554.7 (TNS 0), crossing +1,829.0 from pclk and +2,209.9 from clk
+     - 10,687 (1,967 square microns)
+     - +1,334.9 (TNS 0), crossing +1,773.1 from pclk and +2,200.6 from clk
    * - zl2_mig_arb
      - ``make synth-unit UNIT=zl2_mig_arb``
      - this version
@@ -1067,8 +1067,8 @@ Layout constraints
 The clock is 2500 ps. The register block's pclk is timed at the same period,
 because the specification gives it no rate. The two clocks are asynchronous,
 and the handshake levels cross through zl2_sync. The request payload
-(write, word and data) is loaded on the pclk edge that raises the request
-and is read two clk synchronizer stages later, and the answer data and
+(write, word and data) is loaded on or before the pclk edge that raises the
+request and is read two clk synchronizer stages later, and the answer data and
 error go back into ``prdata`` and ``pslverr`` the same way behind the
 acknowledge. Every path from one clock to the other is therefore bounded to
 2500 ps, one period of the faster clock, with ``set_max_delay
