@@ -279,9 +279,13 @@ class ReferenceModel:
         request = self._request(core, ident, "writeback acknowledgment")
         if request.op != WRITEBACK:
             self.fail(f"writeback acknowledgment answers {OP_NAMES[request.op]} of core {core} tag {ident}")
-        if self.state(core, request.line) == W:
+        owned = self.state(core, request.line) == W
+        if owned and request.line not in self.quarantined:
             self.fail(f"writeback acknowledgment for line {request.line << 6:#x} to core {core}, "
                       f"which still owns the dirty data: the line would be lost")
+        if owned:
+            # A writeback of a line in a quarantined set is acknowledged and its data dropped
+            self.forget(request.line)
         self._set_state(core, request.line, I)
         request.granted = self.cycle
         self._complete(request)
