@@ -25,6 +25,13 @@ CASES = {
     "map_query_pclk_reset": ("test_map_query_across_pclk_reset", (213, 214)),
     "init_sweep_reads": ("test_apb_during_init_sweep", (215, 216)),
     "downgraded_writeback": ("test_downgraded_writeback_keeps_sharer", (217, 218)),
+    "read_write_error": ("test_read_and_write_error_same_cycle", (219, 220)),
+    "lost_victim": ("test_lost_victim_writeback_dropped", (221, 222)),
+    "hints": ("test_hints_change_nothing", (223, 224)),
+    "maint_writeback": ("test_maint_meets_writeback", (225, 226)),
+    "snoop_after_grant": ("test_snoop_waits_for_taken_grant", (227, 228)),
+    "merged_not_counted": ("test_merged_requests_not_counted", (229, 230)),
+    "reread_held_write": ("test_reread_waits_for_write_response", (231, 232)),
 }
 
 # Failing cases, each with its row in the known issues

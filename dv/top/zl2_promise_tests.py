@@ -1,14 +1,17 @@
 """Top-level tests of interface promises where requests, commands and events meet."""
 
 import os
+import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from bench import Bench
-from maint import check_in_l2, describe, maint_start, maint_wait
-from model import I, S
+from maint import check_in_l2, describe, hold_write_responses, maint_start, maint_wait, settle
+from model import LINES_PER_PAGE, E, I, M, S
 from model import registers as regs
+from swap_errors import BankRams
+from zl2_gap_tests import pin_with_inverse_row
 from zl2_top_tests import page_in_bank
 
 SEED = int(os.environ.get("ZL2_SEED", "1"))
@@ -680,3 +683,737 @@ async def test_downgraded_writeback_keeps_sharer(dut):
         bench.fail(f"only {reached} of 48 rounds had a downgrade take the writeback's data")
     await bench.drain()
     bench.finish("downgraded_writeback_keeps_sharer")
+
+
+# A read error and a write error in one cycle at one bridge
+
+# Cycles from releasing R to releasing B, so that B lands before, with, or after the failing last beat
+RELEASE_DELAYS = (-1, 0, 1, 2)
+
+
+def fail_last_beat_only(memory, lines):
+    """Serve the first beat of a failing read of these lines, so that only the beat with RLAST fails."""
+    read_if = memory.read_if
+    failing_read = read_if._read
+
+    async def read(address, length):
+        if address >> 6 in lines and not address & 32:
+            return read_if.read(address % read_if.size, length)
+        return await failing_read(address, length)
+
+    read_if._read = read
+
+
+async def watch_responses(dut, bridge, log):
+    """Every R beat and B response at one master, by edge, with its error and RLAST."""
+    prefix = f"m_axi{bridge}_"
+    signal = {name: getattr(dut, prefix + name) for name in
+              ("rvalid", "rready", "rresp", "rlast", "bvalid", "bready", "bresp")}
+    edge = 0
+    while True:
+        await RisingEdge(dut.clk)
+        edge += 1
+        if int(signal["rvalid"].value) and int(signal["rready"].value):
+            log.append((edge, "r", int(signal["rresp"].value) != 0, int(signal["rlast"].value)))
+        if int(signal["bvalid"].value) and int(signal["bready"].value):
+            log.append((edge, "b", int(signal["bresp"].value) != 0, 1))
+
+
+@cocotb.test()
+async def test_read_and_write_error_same_cycle(dut):
+    """A read burst whose last beat fails and a failed write meet at one bridge in 16 rounds, with B
+    released before, with and after RLAST. Both are counted, and the read is logged unless the write
+    came first."""
+    bench = await new_bench(dut, axi_stall=0.0)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    await bench.reg_write(regs.IRQ_ENABLE, 1 << regs.IRQ_AXI_READ | 1 << regs.IRQ_AXI_WRITE)
+    failing_lines = set()
+    logs = []
+    for bridge, memory in enumerate(bench.memories):
+        fail_last_beat_only(memory, failing_lines)
+        logs.append([])
+        cocotb.start_soon(watch_responses(dut, bridge, logs[bridge]))
+    same_cycle = 0
+
+    for round_index in range(16):
+        bridge = round_index % 2
+        delay = RELEASE_DELAYS[round_index // 2 % len(RELEASE_DELAYS)]
+        candidates = [bank for bank in range(banks) if page_in_bank(bench, bank, 0) & 1 == bridge]
+        read_bank = candidates[round_index // 2 % len(candidates)]
+        write_bank = candidates[(round_index // 2 + 1) % len(candidates)]
+        read_address = fresh_line(bench, read_bank, 700 + round_index, 3 + round_index)
+        write_address = fresh_line(bench, write_bank, 720 + round_index, 35 + round_index % 24)
+        memory = bench.memories[bridge]
+        read_channel = memory.read_if.r_channel
+        write_channel = memory.write_if.b_channel
+        what = f"round {round_index}: read of {read_address:#x} and clean of {write_address:#x}, B delay {delay}"
+
+        # The written line dirty in the L2 alone
+        owner = round_index % cores
+        await bench.access(owner, "store", write_address, bench.rng.randbytes(64))
+        await bench.access(owner, "evict", write_address)
+        await bench.reg_write(regs.ERR_ADDR_HI, 0)
+        await bench.reg_write(regs.IRQ_STATUS, regs.IRQ_BITS)
+
+        # Both answers wait in memory
+        read_channel.pause = True
+        write_channel.pause = True
+        read_line = read_address >> 6
+        failing_lines.add(read_line)
+        memory.read_if.failing[read_line] = 1
+        memory.armed_reads.add(read_line)
+        memory.armed_writes.add(write_address >> 6)
+        load = bench.cores[(owner + 1) % cores].load(read_address)
+        bench.model.maint_lines.add(write_address >> 6)
+        await maint_start(bench, regs.MAINT_CLEAN, write_address)
+        start = bench.cycle
+        while read_channel.count() < 2 or write_channel.count() < 1:
+            await RisingEdge(dut.clk)
+            if bench.cycle - start > 2000:
+                bench.fail(f"{what}: memory holds {read_channel.count()} R beats and {write_channel.count()} B "
+                           f"responses after 2000 cycles, expected 2 and 1")
+        mark = len(logs[bridge])
+
+        # Release R and B with the round's spacing
+        await FallingEdge(dut.clk)
+        if delay < 0:
+            write_channel.pause = False
+            await FallingEdge(dut.clk)
+            read_channel.pause = False
+        else:
+            read_channel.pause = False
+            for _ in range(delay):
+                await FallingEdge(dut.clk)
+            write_channel.pause = False
+        await bench.wait_access(load)
+        status = await maint_wait(bench, what)
+        bench.model.maint_lines.discard(write_address >> 6)
+        failing_lines.discard(read_line)
+        memory.read_if.failing.pop(read_line, None)
+
+        # Answers at the ports
+        if not load.err:
+            bench.fail(f"{what}: the load was answered without m_rdat_err")
+        expected_status = regs.MAINT_ERROR | regs.MAINT_FOUND | regs.MAINT_CAUSE_AXI_WRITE << regs.MAINT_CAUSE_SHIFT
+        if status != expected_status:
+            bench.fail(f"{what}: MAINT_STATUS {describe(status)}, expected {describe(expected_status)}")
+        events = logs[bridge][mark:]
+        read_errors = [edge for edge, kind, error, last in events if kind == "r" and error]
+        read_last = [edge for edge, kind, error, last in events if kind == "r" and last]
+        write_errors = [edge for edge, kind, error, last in events if kind == "b" and error]
+        if len(read_errors) != 1 or read_errors != read_last or len(write_errors) != 1:
+            bench.fail(f"{what}: memory answered {events}, expected one failing last R beat and one failing B")
+        read_edge, write_edge = read_errors[0], write_errors[0]
+        if read_edge == write_edge:
+            same_cycle += 1
+
+        # Both counted, the read logged unless the write came first
+        info = await bench.reg_read(regs.ERR_INFO)
+        if read_edge <= write_edge:
+            cause, logged = regs.IRQ_AXI_READ, read_address
+        else:
+            cause, logged = regs.IRQ_AXI_WRITE, write_address
+        expected = regs.ERR_INFO_VALID | regs.bridge_source(read_address) << 16 | cause
+        timing = f"read error at edge {read_edge}, write error at edge {write_edge}"
+        if info & INFO_KEPT != expected:
+            bench.fail(f"{what}: {timing}, ERR_INFO {info:#010x}, expected source and cause {expected:#010x}")
+        if error_count(info) != 2 or not info & regs.ERR_INFO_MULTIPLE:
+            bench.fail(f"{what}: {timing}, ERR_INFO {info:#010x}, expected MULTIPLE and a count of 2")
+        seen = await error_address(bench)
+        if seen != logged:
+            bench.fail(f"{what}: {timing}, ERR_ADDR {seen:#x}, expected {logged:#x}")
+        irq = await bench.reg_read(regs.IRQ_STATUS)
+        wanted = 1 << regs.IRQ_AXI_READ | 1 << regs.IRQ_AXI_WRITE
+        if irq & wanted != wanted:
+            bench.fail(f"{what}: IRQ_STATUS {irq:#x} lacks bit 3 or 4")
+
+    bench.log.info("rounds with both errors in one cycle: %d of 16", same_cycle)
+    if same_cycle < 3:
+        bench.fail(f"only {same_cycle} of 16 rounds put the read and the write error in one cycle")
+    await bench.drain()
+    bench.finish("read_and_write_error_same_cycle")
+
+
+# A victim lost to an inverse-table parity error
+
+def cache_address(frame, address):
+    # CPN[32] of a phantom frame would be PA bit 44, which ERR_ADDR does not have
+    return (frame << 12 | address & 0xFC0) & (1 << 44) - 1
+
+
+async def watch_writeback_answers(dut, cluster, log):
+    """Every rsp transfer of one cluster as (core, tag, op, err)."""
+    edge = RisingEdge(dut.clk)
+    while True:
+        await edge
+        if int(dut.m_rsp_valid.value) >> cluster & 1 and int(dut.m_rsp_ready.value) >> cluster & 1:
+            log.append((int(dut.m_rsp_core.value) >> cluster & 1, int(dut.m_rsp_id.value) >> 4 * cluster & 0xF,
+                        int(dut.m_rsp_op.value) >> 2 * cluster & 3, int(dut.m_rsp_err.value) >> cluster & 1))
+
+
+def native_fillers(bench, bank, skip_rows, count, first):
+    """Pages that live in their own frame at the bank, outside the given inverse rows."""
+    geometry = bench.geometry
+    rows = geometry.remap_entries // 8
+    pages = []
+    index = first
+    while len(pages) < count:
+        page = page_in_bank(bench, bank, BASE_INDEX + index)
+        index += 1
+        if page >> geometry.bank_bits & rows - 1 not in skip_rows:
+            pages.append(page)
+    return pages
+
+
+async def fill_set(bench, core, pages, line_index, stop=None):
+    """Load and drop one line of each page, all in one set; stop(number) ends the walk early."""
+    for number, page in enumerate(pages):
+        address = page << 12 | line_index << 6
+        bench.memories[page & 1].write(address, bench.rng.randbytes(64))
+        await bench.access(core, "load", address)
+        await bench.access(core, "evict", address)
+        if stop is not None and await stop(number):
+            return number + 1
+    return len(pages)
+
+
+@cocotb.test()
+async def test_lost_victim_writeback_dropped(dut):
+    """A moved page's dirty line is chosen as a victim after its inverse entry fails parity. It is lost
+    without a write or a snoop and logged with its cache address, the owner's writeback is acknowledged
+    with m_rsp_err and dropped, later reads of the page get m_rdat_err, and another line of the page is
+    never chosen as a victim."""
+    bench = await new_bench(dut)
+    geometry = bench.geometry
+    banks = geometry.num_banks
+    rams = BankRams(bench)
+    await bench.reg_write(regs.IRQ_ENABLE, regs.IRQ_BITS)
+    home = SEED % banks
+    dest = (home + 2) % banks
+    page = page_in_bank(bench, home, 800)
+    bench.memories[page & 1].write(page << 12, bench.rng.randbytes(4096))
+    frame, rows = await pin_with_inverse_row(bench, rams, page, dest)
+    skip_rows = set(rows) | {frame >> geometry.bank_bits & geometry.remap_entries // 8 - 1}
+    lost = page << 12 | 9 << 6
+    kept = page << 12 | 21 << 6
+    unread = page << 12 | 40 << 6
+    old_memory = bench.memory_line(lost)
+    answers = []
+    cocotb.start_soon(watch_writeback_answers(dut, 0, answers))
+
+    # Core 0 owns the line dirty, core 1 holds another line of the page
+    await bench.access(0, "store", lost, bench.rng.randbytes(64))
+    await bench.access(1, "load", kept)
+    await settle(bench)
+    await bench.reg_write(regs.ERR_ADDR_HI, 0)
+    await bench.reg_write(regs.IRQ_STATUS, regs.IRQ_BITS)
+    parity_before = [await bench.reg_read(regs.bank_register(bank, regs.BANK_PARITY)) for bank in range(banks)]
+    rams.flip_inverse_rows(dest, rows)
+    mark = len(bench.model.trace)
+
+    # Fills of the set until one needs the lost line's way
+    async def remap_error_seen(number):
+        return await bench.reg_read(regs.IRQ_STATUS) >> regs.IRQ_REMAP_PARITY & 1
+
+    fillers = native_fillers(bench, dest, skip_rows, 40, 0)
+    used = await fill_set(bench, 2, fillers, 9, remap_error_seen)
+    if not await remap_error_seen(0):
+        bench.fail(f"{used} fills of set 9 of bank {dest} and no remap parity error: the line was never a victim")
+    bench.log.info("remap parity error after %d fills of the set", used)
+    await settle(bench, 60)
+
+    # The line is lost: no write, no snoop, logged with its cache address
+    what = f"line {lost:#x} in frame {frame:#x} of bank {dest}, inverse rows {rows} failing parity"
+    events = [event for event in bench.model.trace[mark:] if event[2] == lost >> 6]
+    if events:
+        bench.fail(f"{what}: the lost line was written or snooped: {events}")
+    if bench.cores[0].state(lost >> 6) != M:
+        bench.fail(f"{what}: core 0 holds {bench.cores[0].state(lost >> 6)}, expected M left in place")
+    info = await bench.reg_read(regs.ERR_INFO)
+    cause = info & 0xF
+    bench.log.info("ERR_INFO %#010x after the loss", info)
+    if info & (regs.ERR_INFO_VALID | 0x1F << 16) != regs.ERR_INFO_VALID | dest << 16 or cause not in (0, 2):
+        bench.fail(f"{what}: ERR_INFO {info:#010x}, expected bank {dest} with cause 0 or 2")
+    if error_count(info) != 2 or not info & regs.ERR_INFO_MULTIPLE:
+        bench.fail(f"{what}: ERR_INFO {info:#010x}, expected MULTIPLE and a count of 2 (loss and remap parity)")
+    if cause == 0:
+        low = await bench.reg_read(regs.ERR_ADDR_LO)
+        high = await bench.reg_read(regs.ERR_ADDR_HI)
+        seen = (high & 0xFFF) << 32 | low & ~63 & 0xFFFFFFFF
+        if seen != cache_address(frame, lost):
+            bench.fail(f"{what}: ERR_ADDR {seen:#x}, expected the cache address {cache_address(frame, lost):#x}")
+    irq = await bench.reg_read(regs.IRQ_STATUS)
+    wanted = 1 << regs.IRQ_ECC | 1 << regs.IRQ_REMAP_PARITY
+    if irq & 0x7F != wanted:
+        bench.fail(f"{what}: IRQ_STATUS {irq:#x}, expected bits 0 and 2")
+    for bank in range(banks):
+        parity = await bench.reg_read(regs.bank_register(bank, regs.BANK_PARITY))
+        if parity - parity_before[bank] != int(bank == dest):
+            bench.fail(f"{what}: BANK_PARITY of bank {bank} rose by {parity - parity_before[bank]}, "
+                       f"expected {int(bank == dest)}")
+
+    # The owner's writeback is acknowledged with the error flag and dropped
+    for line_index in range(LINES_PER_PAGE):
+        bench.model.quarantine(page << 6 | line_index)
+    count = len(answers)
+    writeback = await bench.access(0, "evict", lost)
+    tag = writeback.request.ident
+    mine = [answer for answer in answers[count:] if answer[0] == 0 and answer[1] == tag]
+    if mine != [(0, tag, 2, 1)]:
+        bench.fail(f"{what}: the writeback was answered {mine} as (core, tag, op, err), expected an "
+                   f"acknowledgment (op 2) with m_rsp_err")
+    await settle(bench, 60)
+    if bench.memory_line(lost) != old_memory:
+        bench.fail(f"{what}: memory changed after the writeback of the lost line")
+
+    # Every later read of the page carries the error flag
+    for address in (lost, unread):
+        access = await bench.access(3, "load", address)
+        if not access.err:
+            bench.fail(f"{what}: a load of {address:#x} after the loss was answered without m_rdat_err")
+
+    # No other line of the inverse set is a victim again
+    await bench.reg_write(regs.ERR_ADDR_HI, 0)
+    mark = len(bench.model.trace)
+    fillers = native_fillers(bench, dest, skip_rows, 20, 100)
+    await fill_set(bench, 2, fillers, 21)
+    await settle(bench, 60)
+    events = [event for event in bench.model.trace[mark:] if event[2] == kept >> 6]
+    if events:
+        bench.fail(f"line {kept:#x} of the quarantined inverse set was written or snooped by 20 fills of its "
+                   f"set: {events}")
+    info = await bench.reg_read(regs.ERR_INFO)
+    if info & regs.ERR_INFO_VALID:
+        bench.fail(f"20 fills beside line {kept:#x} of the quarantined inverse set logged ERR_INFO {info:#010x}")
+    if bench.cores[1].state(kept >> 6) != E:
+        bench.fail(f"core 1 holds line {kept:#x} in {bench.cores[1].state(kept >> 6)}, expected E")
+    await bench.access(1, "evict", kept)
+    await bench.drain()
+    bench.finish("lost_victim_writeback_dropped")
+
+
+# TLB-fill hints beside requests
+
+HINT_QUIET = {"rdat_stall": 0.0, "rsp_stall": 0.0, "snp_stall": 0.0, "req_gap": 0.0, "wdat_gap": 0.0,
+              "snoop_delay": 0, "data_delay": 0, "axi_stall": 0.0, "hints": 0.0, "capacity": 64}
+HINT_STEPS = 240
+HINT_SETTLE = 60
+
+
+def flood_hints(bench, pages, rng):
+    """Offer a hint on every cluster in every cycle, mostly for the script's pages. The hint is placed
+    before the bench drives its inputs, because the bench takes a hint as sent once it has driven it."""
+    drive = bench._drive
+
+    def drive_with_hints():
+        for cluster in bench.clusters:
+            if cluster.hint is None:
+                page = rng.choice(pages) if rng.random() < 0.8 else rng.getrandbits(32)
+                cluster.hint = (rng.randrange(2), page)
+        drive()
+
+    bench._drive = drive_with_hints
+    return drive
+
+
+async def count_hints(dut, taken):
+    while True:
+        await RisingEdge(dut.clk)
+        taken[0] += bin(int(dut.s_hint_valid.value) & int(dut.s_hint_ready.value)).count("1")
+
+
+def hint_script_lines(bench):
+    """Lines that overflow one set of bank 1, and lines of pages that pins move."""
+    banks = bench.geometry.num_banks
+    crowded = [page_in_bank(bench, 1 % banks, 1000 + index) << 12 | 5 << 6 for index in range(20)]
+    moved_pages = [page_in_bank(bench, bank, 1040 + bank) for bank in range(banks)]
+    moved = [page << 12 | line << 6 for page in moved_pages for line in (2, 5, 33)]
+    return crowded + moved, moved_pages
+
+
+async def hint_phase(bench, flood, script_seed):
+    """Pins and one request at a time from a fixed script, each with the port events it caused."""
+    model = bench.model
+    banks = bench.geometry.num_banks
+    cores = len(bench.cores)
+    rng = random.Random(script_seed)
+    addresses, moved_pages = hint_script_lines(bench)
+    taken = [0]
+    counter = cocotb.start_soon(count_hints(bench.dut, taken))
+    drive = None
+    if flood:
+        pages = sorted({address >> 12 for address in addresses})
+        drive = flood_hints(bench, pages, random.Random(script_seed + 1))
+    await bench.reg_write(regs.CTRL, 0)
+    record = []
+
+    for number, page in enumerate(moved_pages):
+        status = await bench.pin_checked(page, (number + 1 + number % 2) % banks, expect="done")
+        frame = model.pages.frame_of(page)
+        record.append(("pin", page, status, model.pages.bank_of_frame(frame)))
+        bench.log.info("page %#x pinned in frame %#x", page, frame)
+
+    for step in range(HINT_STEPS):
+        core_index = rng.randrange(cores)
+        address = rng.choice(addresses)
+        data = rng.randbytes(64)
+        held = bench.cores[core_index].state(address >> 6) != I
+        choice = rng.random()
+        kind = "evict" if held and choice < 0.3 else "store" if choice < 0.6 else "load"
+        mark = len(model.trace)
+        access = await bench.access(core_index, kind, address, data if kind == "store" else None)
+        await bench.clk_cycles(HINT_SETTLE)
+        # Snoops to different cores and accesses to different lines may come in any order
+        events = sorted((event[1:] for event in model.trace[mark:]), key=repr)
+        record.append((step, kind, core_index, address, access.state, access.err, events))
+
+    counters = []
+    for bank in range(banks):
+        counters.append([await bench.reg_read(regs.bank_register(bank, offset)) for offset in regs.BANK_COUNTERS])
+    record.append(("counters", counters))
+    if drive is not None:
+        bench._drive = drive
+    counter.cancel()
+    for core_index in range(cores):
+        for line in bench.cores[core_index].held_lines():
+            await bench.access(core_index, "evict", line << 6)
+    await bench.drain()
+    return record, taken[0]
+
+
+@cocotb.test()
+async def test_hints_change_nothing(dut):
+    """The same script of pins and 240 requests runs without hints and, after a clk reset, with a hint
+    offered on every cluster in every cycle. Every answer of each request, the snoops and memory accesses
+    it caused (in any order) and every BANK counter must be the same in both runs."""
+    bench = await new_bench(dut, **HINT_QUIET)
+    script_seed = SEED * 7919
+    quiet, _ = await hint_phase(bench, False, script_seed)
+
+    await bench.clk_reset(10)
+    await bench.wait_init()
+    bench.model.trace = []
+    hinted, taken = await hint_phase(bench, True, script_seed)
+
+    bench.log.info("hints taken: %d", taken)
+    if taken < 2000:
+        bench.fail(f"only {taken} hints were taken in the hinted run")
+    if len(quiet) != len(hinted):
+        bench.fail(f"the runs recorded {len(quiet)} and {len(hinted)} steps")
+    for without, beside in zip(quiet, hinted):
+        if without != beside:
+            bench.fail(f"without hints {without}, with hints {beside}")
+    bench.finish("hints_change_nothing")
+
+
+# Maintenance command on a line whose writeback is in flight
+
+# Cycles from the writeback request to the MAINT_CMD write (negative: the command is written first)
+WRITEBACK_OFFSETS = (-40, -28, -20, -12, -4, 4)
+
+
+@cocotb.test()
+async def test_maint_meets_writeback(dut):
+    """A clean, flush or invalidate by address meets the owner's writeback of the dirty line, with the
+    MAINT_CMD write begun from 40 cycles before to 4 cycles after the writeback request. Clean and flush must
+    write the latest data once and end with WRITTEN, invalidate must write nothing, and the line stays in
+    the L2 only after a clean."""
+    bench = await new_bench(dut)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    operations = (regs.MAINT_CLEAN, regs.MAINT_FLUSH, regs.MAINT_INVALIDATE)
+    number = 0
+    snooped = 0
+    for repeat in range(2):
+        for offset in WRITEBACK_OFFSETS:
+            for op in operations:
+                address = fresh_line(bench, number % banks, 1100 + number, 6 + number % 50)
+                line = address >> 6
+                core = (number + repeat) % cores
+                number += 1
+                what = f"{MAINT_NAMES[op]} of {address:#x} at {offset} cycles from core {core}'s writeback"
+                await bench.access(core, "store", address, bench.rng.randbytes(64))
+                latest = bench.model.value(line)
+                old_memory = bench.memory_line(address)
+                mark = len(bench.model.trace)
+                bench.model.maint_lines.add(line)
+                await bench.reg_write(regs.MAINT_ADDR_LO, address & 0xFFFFFFC0)
+                await bench.reg_write(regs.MAINT_ADDR_HI, address >> 32)
+
+                # The two in the round's order
+                if offset >= 0:
+                    writeback = bench.cores[core].evict(address)
+                    await bench.clk_cycles(offset)
+                    await bench.reg_write(regs.MAINT_CMD, op)
+                else:
+                    command = cocotb.start_soon(bench.reg_write(regs.MAINT_CMD, op))
+                    await bench.clk_cycles(-offset)
+                    writeback = bench.cores[core].evict(address)
+                    await command
+                await bench.wait_access(writeback)
+                status = await maint_wait(bench, what)
+                bench.model.maint_lines.discard(line)
+
+                # Flags, memory writes and memory
+                if any(event[1] == "snoop" and event[2] == line and event[3] == core
+                       for event in bench.model.trace[mark:]):
+                    snooped += 1
+                written = op != regs.MAINT_INVALIDATE
+                expected = regs.MAINT_DONE | regs.MAINT_FOUND | (regs.MAINT_WRITTEN if written else 0)
+                if status != expected:
+                    bench.fail(f"{what}: MAINT_STATUS {describe(status)}, expected {describe(expected)}")
+                writes = [event for event in bench.model.trace[mark:] if event[1] == "write" and event[2] == line]
+                if len(writes) != int(written):
+                    bench.fail(f"{what}: {len(writes)} AXI writes of the line, expected {int(written)}")
+                memory = bench.memory_line(address)
+                if memory != (latest if written else old_memory):
+                    bench.fail(f"{what}: memory holds {memory.hex()}, expected "
+                               f"{(latest if written else old_memory).hex()}")
+                if not written:
+                    # Invalidate drops the dirty data, so memory holds the line's value from now on
+                    bench.model.forget(line)
+                if bench.cores[core].state(line) != I:
+                    bench.fail(f"{what}: core {core} holds {bench.cores[core].state(line)} after its writeback")
+                irq = await bench.reg_read(regs.IRQ_STATUS)
+                if not irq >> regs.IRQ_MAINT_DONE & 1:
+                    bench.fail(f"{what}: IRQ_STATUS {irq:#x} lacks bit 7")
+                await bench.reg_write(regs.IRQ_STATUS, irq)
+
+                # The line stays in the L2 only after a clean
+                spare = (core + 1) % cores
+                await check_in_l2(bench, address, spare, what, expect_hit=op == regs.MAINT_CLEAN)
+
+    # Both orders must have occurred
+    bench.log.info("rounds in which the command snooped the writing core: %d of %d", snooped, number)
+    if not 4 <= snooped <= number - 4:
+        bench.fail(f"the command snooped the writing core in {snooped} of {number} rounds, expected at least "
+                   f"4 with and 4 without")
+    await bench.drain()
+    bench.finish("maint_meets_writeback")
+
+
+# A snoop held back by a grant that the cluster has not taken
+
+# (first request, second request, second core in the first one's cluster)
+GRANT_CASES = (
+    ("load", "store", False),
+    ("load", "store", True),
+    ("store", "load", False),
+    ("store", "store", True),
+    ("upgrade", "load", False),
+    ("upgrade", "store", True),
+)
+GRANT_HOLD = 300
+
+
+@cocotb.test()
+async def test_snoop_waits_for_taken_grant(dut):
+    """A core's grant waits on rdat or rsp backpressure for 300 cycles while another core asks for the
+    line. No snoop may reach the first core before it has taken the grant's last beat or its rsp, the
+    second request must wait for that, and both must then end in the states their requests ask for."""
+    bench = await new_bench(dut, rdat_stall=0.0, rsp_stall=0.0)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    for repeat in range(2):
+        for number, (first_kind, second_kind, same_cluster) in enumerate(GRANT_CASES):
+            index = repeat * len(GRANT_CASES) + number
+            address = fresh_line(bench, index % banks, 1200 + index, 12 + index)
+            line = address >> 6
+            first = (index * 2 + repeat) % cores
+            second = first ^ 1 if same_cluster else (first + 2) % cores
+            what = f"{first_kind} by core {first} then {second_kind} by core {second} of {address:#x}"
+
+            # An upgrade needs the line shared first
+            if first_kind == "upgrade":
+                helper = next(core for core in range(cores) if core not in (first, second))
+                await bench.access(helper, "load", address)
+                await bench.access(first, "load", address)
+                await bench.access(helper, "evict", address)
+            stall = "rsp_stall" if first_kind == "upgrade" else "rdat_stall"
+
+            # The first grant waits for the cluster
+            bench.options[stall] = 1.0
+            mark = len(bench.model.trace)
+            access = bench.cores[first].store(address) if first_kind != "load" else bench.cores[first].load(address)
+            request = access.request
+            start = bench.cycle
+            while request.granted < 0:
+                await RisingEdge(dut.clk)
+                if bench.cycle - start > 2000:
+                    bench.fail(f"{what}: the first request was not answered within 2000 cycles")
+            other = bench.cores[second].store(address) if second_kind == "store" else bench.cores[second].load(address)
+            held_until = bench.cycle + GRANT_HOLD
+            await bench.clk_cycles(GRANT_HOLD)
+            if other.request.accepted < 0:
+                bench.fail(f"{what}: the second request was not taken while the first grant waited")
+            if other.done.is_set():
+                bench.fail(f"{what}: the second request completed while the first grant waited")
+            bench.options[stall] = 0.0
+            await bench.wait_access(access)
+            taken = bench.cycle
+            await bench.wait_access(other)
+
+            # Snoops of the first core only after its grant
+            snoops = [event for event in bench.model.trace[mark:] if event[1] == "snoop" and event[2] == line
+                      and event[3] == first]
+            if not snoops:
+                bench.fail(f"{what}: core {first} was never snooped")
+            early = [event for event in snoops if event[0] < held_until]
+            if early:
+                bench.fail(f"{what}: core {first} was snooped at cycle {early[0][0]}, before it took its grant "
+                           f"(after cycle {held_until}, done by {taken})")
+            if access.err or other.err:
+                bench.fail(f"{what}: answered with an error flag")
+
+            # States the requests ask for
+            want_first = I if second_kind == "store" else S
+            want_second = M if second_kind == "store" else S
+            if bench.cores[first].state(line) != want_first or bench.cores[second].state(line) != want_second:
+                bench.fail(f"{what}: cores hold {bench.cores[first].state(line)} and "
+                           f"{bench.cores[second].state(line)}, expected {want_first} and {want_second}")
+            for core in (first, second):
+                if bench.cores[core].state(line) != I:
+                    await bench.access(core, "evict", address)
+    await bench.drain()
+    bench.finish("snoop_waits_for_taken_grant")
+
+
+# Counters beside merged requests
+
+HIT_COUNTERS = (regs.BANK_LOCAL_HITS, regs.BANK_REMOTE_HITS, regs.BANK_MISSES)
+
+
+async def hit_counters(bench):
+    return [[await bench.reg_read(regs.bank_register(bank, offset)) for offset in HIT_COUNTERS]
+            for bank in range(bench.geometry.num_banks)]
+
+
+@cocotb.test()
+async def test_merged_requests_not_counted(dut):
+    """Every other core reads or stores a line while its miss waits for memory. The miss counts once in
+    BANK_MISSES of its bank, the requests merged into it count nowhere, and a later hit by each core
+    counts as local or remote by the core's stop."""
+    bench = await new_bench(dut, hints=0.0)
+    geometry = bench.geometry
+    cores = len(bench.cores)
+    banks = geometry.num_banks
+    for round_index in range(12):
+        bank = round_index % banks
+        address = fresh_line(bench, bank, 1300 + round_index, 20 + round_index)
+        line = address >> 6
+        what = f"round {round_index}, line {address:#x} of bank {bank}"
+        before = await hit_counters(bench)
+
+        # One miss and three requests behind it
+        mark = len(bench.model.trace)
+        bench.hold_read_data()
+        first_core = round_index % cores
+        first = bench.cores[first_core].load(address)
+        await wait_reads(bench, [line], mark)
+        others = []
+        for step, core in enumerate(core for core in range(cores) if core != first_core):
+            kind = "store" if (round_index + step) % 4 == 0 else "load"
+            others.append(bench.cores[core].store(address) if kind == "store" else bench.cores[core].load(address))
+        start = bench.cycle
+        while any(access.request.accepted < 0 for access in others):
+            await RisingEdge(dut.clk)
+            if bench.cycle - start > 500:
+                bench.fail(f"{what}: requests behind the miss not taken within 500 cycles")
+        await bench.clk_cycles(60)
+        bench.release_read_data()
+        await wait_all(bench, [first] + others)
+        reads = axi_reads(bench, line, mark)
+        if len(reads) != 1:
+            bench.fail(f"{what}: {len(reads)} AXI reads of the line, expected the one miss")
+        after = await hit_counters(bench)
+        for number in range(banks):
+            expected = [0, 0, int(number == bank)]
+            seen = [(now - then) & 0xFFFFFFFF for then, now in zip(before[number], after[number])]
+            if seen != expected:
+                bench.fail(f"{what}: local hits, remote hits and misses of bank {number} rose by {seen}, "
+                           f"expected {expected}")
+
+        # Plain hits afterwards
+        for core in range(cores):
+            if bench.cores[core].state(line) != I:
+                await bench.access(core, "evict", address)
+        before = await hit_counters(bench)
+        local = 0
+        for core in range(cores):
+            await bench.access(core, "load", address)
+            await bench.access(core, "evict", address)
+            local += geometry.is_local(core, bank)
+        after = await hit_counters(bench)
+        seen = [(now - then) & 0xFFFFFFFF for then, now in zip(before[bank], after[bank])]
+        if seen != [local, cores - local, 0]:
+            bench.fail(f"{what}: {cores} hits after the fill raised local hits, remote hits and misses by {seen}, "
+                       f"expected {[local, cores - local, 0]}")
+    await bench.drain()
+    bench.finish("merged_requests_not_counted")
+
+
+# A line read again while its write to memory waits for B
+
+@cocotb.test()
+async def test_reread_waits_for_write_response(dut):
+    """Dirty lines leave the L2 through fills of their set while memory holds every B response, and
+    other cores read them again at once. No line may be read from memory before its write has its
+    response, and every read must return the written data."""
+    bench = await new_bench(dut, capacity=24)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    reread_total = 0
+    for round_index in range(4):
+        bank = round_index % banks
+        line_index = 44 + round_index
+        dirty = [fresh_line(bench, bank, 1400 + 40 * round_index + number, line_index) for number in range(6)]
+        fillers = [fresh_line(bench, bank, 1406 + 40 * round_index + number, line_index) for number in range(24)]
+        what = f"round {round_index}, set {line_index} of bank {bank}"
+
+        # Dirty lines in the L2 alone
+        for number, address in enumerate(dirty):
+            core = number % cores
+            await bench.access(core, "store", address, bench.rng.randbytes(64))
+            await bench.access(core, "evict", address)
+
+        # Fills push them out while B waits
+        mark = len(bench.model.trace)
+        hold_write_responses(bench, True)
+        fills = [bench.cores[number % cores].load(address) for number, address in enumerate(fillers)]
+        start = bench.cycle
+        written = []
+        while bench.cycle - start < 1500 and len(written) < len(dirty):
+            await RisingEdge(dut.clk)
+            written = [address for address in dirty
+                       if any(event[1] == "write" and event[2] == address >> 6 for event in bench.model.trace[mark:])]
+        if len(written) < 2:
+            bench.fail(f"{what}: only {len(written)} dirty lines were written out within 1500 cycles")
+
+        # Read again at once, each by a core that did not write it
+        rereads = []
+        for number, address in enumerate(written):
+            core = (dirty.index(address) + 1 + number % (cores - 1)) % cores
+            while not bench.cores[core].can_start(address >> 6):
+                core = (core + 1) % cores
+            rereads.append((address, bench.cores[core].load(address)))
+        await bench.clk_cycles(300)
+        early = [address for address in written
+                 if any(event[1] == "read" and event[2] == address >> 6 for event in bench.model.trace[mark:])]
+        if early:
+            bench.fail(f"{what}: lines {[hex(address) for address in early]} were read from memory while the "
+                       f"write response was held")
+        hold_write_responses(bench, False)
+        await wait_all(bench, fills + [access for _, access in rereads])
+        for address, access in rereads:
+            if access.err or access.data != bench.model.value(address >> 6):
+                bench.fail(f"{what}: the read of {address:#x} after its writeback returned "
+                           f"{access.data.hex() if access.data else None} with err {int(access.err)}")
+        reread_total += len(rereads)
+
+        for core in range(cores):
+            for line in bench.cores[core].held_lines():
+                await bench.access(core, "evict", line << 6)
+    bench.log.info("lines read again while their write waited: %d", reread_total)
+    await bench.drain()
+    bench.finish("reread_waits_for_write_response")
