@@ -32,6 +32,8 @@ CASES = {
     "snoop_after_grant": ("test_snoop_waits_for_taken_grant", (227, 228)),
     "merged_not_counted": ("test_merged_requests_not_counted", (229, 230)),
     "reread_held_write": ("test_reread_waits_for_write_response", (231, 232)),
+    "maint_failed_miss": ("test_maint_waits_for_failed_miss", (233, 234)),
+    "snoop_pending": ("test_snoop_meets_pending_request", (235, 236)),
 }
 
 # Failing cases, each with its row in the known issues

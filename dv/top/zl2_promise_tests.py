@@ -1417,3 +1417,101 @@ async def test_reread_waits_for_write_response(dut):
     bench.log.info("lines read again while their write waited: %d", reread_total)
     await bench.drain()
     bench.finish("reread_waits_for_write_response")
+
+
+# Maintenance command on a line whose miss fails
+
+@cocotb.test()
+async def test_maint_waits_for_failed_miss(dut):
+    """A clean, invalidate or flush by address written while the line's miss waits on a read that fails.
+    The command stays BUSY until memory answers, then finds no line (DONE with FOUND clear) and writes
+    nothing, and the miss is answered with m_rdat_err."""
+    bench = await new_bench(dut)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    operations = (regs.MAINT_CLEAN, regs.MAINT_INVALIDATE, regs.MAINT_FLUSH)
+    for number in range(12):
+        op = operations[number % 3]
+        kind = "store" if number % 2 else "load"
+        address = fresh_line(bench, number % banks, 1500 + number, 30 + number)
+        line = address >> 6
+        core = (number * 3 + 1) % cores
+        what = f"{MAINT_NAMES[op]} of {address:#x} beside a failing {kind} miss of core {core}"
+        mark = len(bench.model.trace)
+        bench.memories[(address >> 12) & 1].armed_reads.add(line)
+
+        bench.hold_read_data()
+        access = bench.cores[core].store(address) if kind == "store" else bench.cores[core].load(address)
+        await wait_reads(bench, [line], mark)
+        bench.model.maint_lines.add(line)
+        await maint_start(bench, op, address)
+        await bench.clk_cycles(bench.rng.randint(40, 120))
+        held = await bench.reg_read(regs.MAINT_STATUS)
+        if not held & regs.MAINT_BUSY:
+            bench.fail(f"{what}: MAINT_STATUS {describe(held)} while memory still holds the miss's data")
+        bench.release_read_data()
+        await bench.wait_access(access)
+        status = await maint_wait(bench, what)
+        bench.model.maint_lines.discard(line)
+
+        if not access.err:
+            bench.fail(f"{what}: the miss was answered without m_rdat_err")
+        if status != regs.MAINT_DONE:
+            bench.fail(f"{what}: MAINT_STATUS {describe(status)}, expected {describe(regs.MAINT_DONE)}")
+        writes = [event for event in bench.model.trace[mark:] if event[1] == "write" and event[2] == line]
+        if writes:
+            bench.fail(f"{what}: {len(writes)} AXI writes of a line that was never filled")
+        irq = await bench.reg_read(regs.IRQ_STATUS)
+        wanted = 1 << regs.IRQ_AXI_READ | 1 << regs.IRQ_MAINT_DONE
+        if irq & wanted != wanted:
+            bench.fail(f"{what}: IRQ_STATUS {irq:#x} lacks bit 3 or 7")
+        await bench.reg_write(regs.IRQ_STATUS, irq)
+        await bench.reg_write(regs.ERR_ADDR_HI, 0)
+
+        # The next load reads memory again
+        spare = (core + 1) % cores
+        await check_in_l2(bench, address, spare, what, expect_hit=False)
+    await bench.drain()
+    bench.finish("maint_waits_for_failed_miss")
+
+
+# A snoop that meets a request of the snooped core
+
+@cocotb.test()
+async def test_snoop_meets_pending_request(dut):
+    """Core A dropped its E copy silently and asks for the line again as core B stores to it. Where B is
+    served first, A is snooped while its request waits, answers as a core in I, and then gets the data
+    B wrote."""
+    bench = await new_bench(dut, rdat_stall=0.0, rsp_stall=0.0, snp_stall=0.0, req_gap=0.0)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    reached = 0
+    for number in range(40):
+        address = fresh_line(bench, number % banks, 1600 + number, number % 60)
+        line = address >> 6
+        dropper = number % cores
+        writer = (dropper + 1 + number // cores % (cores - 1)) % cores
+        await bench.access(dropper, "load", address)
+        await bench.access(dropper, "evict", address)
+        mark = len(bench.model.trace)
+        delay = number % 5
+        store = bench.cores[writer].store(address, bench.rng.randbytes(64))
+        await bench.clk_cycles(delay)
+        load = bench.cores[dropper].load(address)
+        request = load.request
+        await wait_all(bench, [store, load])
+
+        snooped_pending = any(event[1] == "snoop" and event[2] == line and event[3] == dropper
+                              and event[0] >= request.issued for event in bench.model.trace[mark:])
+        if snooped_pending and load.data == store.data:
+            reached += 1
+        if load.err or store.err:
+            bench.fail(f"line {address:#x}: answered with an error flag")
+        for core in (dropper, writer):
+            if bench.cores[core].state(line) != I:
+                await bench.access(core, "evict", address)
+    bench.log.info("rounds in which the waiting core was snooped and then got the stored data: %d of 40", reached)
+    if reached < 4:
+        bench.fail(f"only {reached} of 40 rounds snooped a core while its request for the line waited")
+    await bench.drain()
+    bench.finish("snoop_meets_pending_request")
