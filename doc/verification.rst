@@ -687,7 +687,7 @@ Promises where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
-test_promise in dv/top/test_top_promises.py, two seeds each (201 to 218).
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 236).
 
 ======================================= ===============================================================
 test                                    checks
@@ -720,6 +720,44 @@ test_downgraded_writeback_keeps_sharer  core 0 writes a line back while core 1 r
                                         Where a downgrade took the writeback's data (about half the
                                         rounds, at least 4 required), core 1 is granted S, and S again
                                         after it drops the line silently
+test_read_and_write_error_same_cycle    a read whose last beat fails and a failed clean meet at one
+                                        bridge, with B released one cycle before to two after RLAST.
+                                        ERR_INFO counts 2 and logs the read unless B came first, and at
+                                        least 3 of 16 rounds must put both in one cycle
+test_lost_victim_writeback_dropped      a moved page's dirty line is a victim after its inverse row
+                                        fails parity. It is lost without a write or snoop, logged with
+                                        cause 0 or 2 and a count of 2 (cause 0 with its cache address),
+                                        the owner's writeback gets an acknowledgment with m_rsp_err and
+                                        writes nothing, reads of the page get m_rdat_err, and 20 fills
+                                        never take another line of the page
+test_hints_change_nothing               pins and 240 single requests without hints and again after a clk
+                                        reset with a hint on every cluster in every cycle. Each
+                                        request's answer, its snoops and AXI accesses (in any order) and
+                                        every BANK counter must match, and at least 2,000 hints must be
+                                        taken
+test_maint_meets_writeback              a clean, flush or invalidate by address begun 40 cycles before
+                                        to 4 after the owner's writeback request. Clean and flush write
+                                        the latest data once with WRITTEN, invalidate writes nothing,
+                                        and the line stays only after a clean. At least 4 rounds must
+                                        snoop the writing core and 4 must not
+test_snoop_waits_for_taken_grant        a grant held by rdat or rsp backpressure for 300 cycles while
+                                        another core asks for the line. The first core is snooped only
+                                        after taking its grant, the second request completes after it,
+                                        and both end in the states their requests ask for
+test_merged_requests_not_counted        three requests wait behind a held miss. BANK_MISSES of the bank
+                                        rises by 1, no hit counter moves, memory is read once, and four
+                                        later hits count as local or remote by the core's stop
+test_reread_waits_for_write_response    dirty lines are pushed out while memory holds every B response
+                                        and read again at once by other cores. No AXI read of a line may
+                                        come before its write response, and every read returns the
+                                        written data
+test_maint_waits_for_failed_miss        a clean, invalidate or flush by address beside a miss whose
+                                        read fails stays BUSY, then ends DONE with FOUND clear and no
+                                        write, the miss gets m_rdat_err and the next load reads memory
+test_snoop_meets_pending_request        a core that dropped E silently asks for the line as another core
+                                        stores to it. Where the store goes first, the waiting core is
+                                        snooped in I and then gets the stored data (at least 4 of 40
+                                        rounds)
 ======================================= ===============================================================
 
 Design review cases
@@ -1260,3 +1298,5 @@ Known issues. The plan leaves these cases open:
 * Whether two triggered swaps competed for one frame, and the sharer-mode
   placement that does not cancel, which needs more than four banks.
 * TLB-fill hints beyond changing nothing, and remap fills after them.
+* The wrap of the 32-bit counters, because no test reaches 2^32 events from the
+  ports and the counters cannot be preset.
