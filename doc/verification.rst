@@ -687,7 +687,7 @@ Promises where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
-test_promise in dv/top/test_top_promises.py, two seeds each (201 to 236).
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 238).
 
 ======================================= ===============================================================
 test                                    checks
@@ -758,6 +758,9 @@ test_snoop_meets_pending_request        a core that dropped E silently asks for 
                                         stores to it. Where the store goes first, the waiting core is
                                         snooped in I and then gets the stored data (at least 4 of 40
                                         rounds)
+test_bridge_errors_same_cycle           reads whose last beat fails at both bridges, released a cycle
+                                        apart or together. ERR_INFO counts 2 and logs the earlier, or
+                                        bridge 0 on a tie, and at least 3 of 12 rounds must tie
 ======================================= ===============================================================
 
 Design review cases

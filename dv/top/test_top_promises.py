@@ -34,6 +34,7 @@ CASES = {
     "reread_held_write": ("test_reread_waits_for_write_response", (231, 232)),
     "maint_failed_miss": ("test_maint_waits_for_failed_miss", (233, 234)),
     "snoop_pending": ("test_snoop_meets_pending_request", (235, 236)),
+    "bridge_errors": ("test_bridge_errors_same_cycle", (237, 238)),
 }
 
 # Failing cases, each with its row in the known issues

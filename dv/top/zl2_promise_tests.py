@@ -1515,3 +1515,92 @@ async def test_snoop_meets_pending_request(dut):
         bench.fail(f"only {reached} of 40 rounds snooped a core while its request for the line waited")
     await bench.drain()
     bench.finish("snoop_meets_pending_request")
+
+
+# Read errors at both bridges in one cycle
+
+@cocotb.test()
+async def test_bridge_errors_same_cycle(dut):
+    """Reads whose last beat fails are answered at both bridges, with bridge 1 released one cycle before,
+    with or one cycle after bridge 0, in 12 rounds. Both errors are counted, and the earlier is logged,
+    or bridge 0 (the lower source) when both fall in one cycle."""
+    bench = await new_bench(dut, axi_stall=0.0)
+    cores = len(bench.cores)
+    banks = bench.geometry.num_banks
+    failing_lines = set()
+    logs = []
+    for bridge, memory in enumerate(bench.memories):
+        fail_last_beat_only(memory, failing_lines)
+        logs.append([])
+        cocotb.start_soon(watch_responses(dut, bridge, logs[bridge]))
+    same_cycle = 0
+
+    for round_index in range(12):
+        delay = (-1, 0, 1)[round_index % 3]
+        addresses = []
+        for bridge in range(2):
+            candidates = [bank for bank in range(banks) if page_in_bank(bench, bank, 0) & 1 == bridge]
+            bank = candidates[round_index % len(candidates)]
+            addresses.append(fresh_line(bench, bank, 1700 + 2 * round_index + bridge, 8 + round_index))
+        what = f"round {round_index}: reads of {addresses[0]:#x} and {addresses[1]:#x}, bridge 1 delay {delay}"
+        await bench.reg_write(regs.ERR_ADDR_HI, 0)
+        await bench.reg_write(regs.IRQ_STATUS, regs.IRQ_BITS)
+
+        # Both reads wait in memory
+        channels = [memory.read_if.r_channel for memory in bench.memories]
+        for channel in channels:
+            channel.pause = True
+        loads = []
+        for bridge, address in enumerate(addresses):
+            line = address >> 6
+            failing_lines.add(line)
+            bench.memories[bridge].read_if.failing[line] = 1
+            bench.memories[bridge].armed_reads.add(line)
+            loads.append(bench.cores[(round_index + bridge) % cores].load(address))
+        start = bench.cycle
+        while any(channel.count() < 2 for channel in channels):
+            await RisingEdge(dut.clk)
+            if bench.cycle - start > 2000:
+                bench.fail(f"{what}: memory holds {[channel.count() for channel in channels]} R beats after "
+                           f"2000 cycles, expected 2 at each bridge")
+        marks = [len(log) for log in logs]
+
+        # Release with the round's spacing
+        await FallingEdge(dut.clk)
+        first, second = (channels[1], channels[0]) if delay < 0 else (channels[0], channels[1])
+        first.pause = False
+        for _ in range(abs(delay)):
+            await FallingEdge(dut.clk)
+        second.pause = False
+        await wait_all(bench, loads)
+        for bridge, address in enumerate(addresses):
+            failing_lines.discard(address >> 6)
+            bench.memories[bridge].read_if.failing.pop(address >> 6, None)
+            if not loads[bridge].err:
+                bench.fail(f"{what}: the load of {address:#x} was answered without m_rdat_err")
+
+        # Both counted, the earlier logged, bridge 0 on a tie
+        edges = []
+        for bridge in range(2):
+            failed = [edge for edge, kind, error, last in logs[bridge][marks[bridge]:] if kind == "r" and error]
+            if len(failed) != 1:
+                bench.fail(f"{what}: bridge {bridge} answered {logs[bridge][marks[bridge]:]}, expected one "
+                           f"failing R beat")
+            edges.append(failed[0])
+        same_cycle += edges[0] == edges[1]
+        logged = 0 if edges[0] <= edges[1] else 1
+        info = await bench.reg_read(regs.ERR_INFO)
+        expected = regs.ERR_INFO_VALID | (regs.ERR_SOURCE_BRIDGE + logged) << 16 | regs.IRQ_AXI_READ
+        timing = f"errors at edges {edges[0]} and {edges[1]}"
+        if info & INFO_KEPT != expected or error_count(info) != 2 or not info & regs.ERR_INFO_MULTIPLE:
+            bench.fail(f"{what}: {timing}, ERR_INFO {info:#010x}, expected {expected:#010x} with MULTIPLE and "
+                       f"a count of 2")
+        seen = await error_address(bench)
+        if seen != addresses[logged]:
+            bench.fail(f"{what}: {timing}, ERR_ADDR {seen:#x}, expected {addresses[logged]:#x}")
+
+    bench.log.info("rounds with both errors in one cycle: %d of 12", same_cycle)
+    if same_cycle < 3:
+        bench.fail(f"only {same_cycle} of 12 rounds put both read errors in one cycle")
+    await bench.drain()
+    bench.finish("bridge_errors_same_cycle")
