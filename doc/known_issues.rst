@@ -408,6 +408,17 @@ Weaknesses found
        that reset does not clear (281 or 295 cycles for the page in one 4-bank
        test on one tree), so each figure holds for the model's seed as
        built.
+   * - first edges of the bank bench
+     - The bank bench runs every entry at Verilator seed 1. At seeds 2 and
+       5 the ring throughput entry stops in the first clock edges, on
+       a_quiet_in_reset and a_store_one_place, because the clock's first
+       drive from a random start need not be an edge and those checkers
+       then read flops that no reset edge has cleared yet. No check yet
+       waits for the first edge in reset.
+   * - agent lookup port
+     - The request's remap lookup ORs the hits of all 64 entries of a
+       cache, which is right only while a page sits in at most one entry.
+       No assertion checks that.
    * - phantom frame counts under another pin
      - A phantom frame's counter entry lives only in the way its CPN names,
        so while that way holds another frame's pinned entry the phantom
