@@ -158,25 +158,28 @@ Targets
        test_mig_latency_long, which failed as expected on the bounds. Since
        then only test_top_bank_throughput has run, and it passes.
        ``make test-long`` has not run as one command.
-   * - CI on two cores
-     - Not measured. The test stage of ``bash .ci/run`` took 5,072 CPU
-       seconds of model builds and 2,539 of runs on 8 cores, so it would
-       take at least 64 minutes on two, with mutants and formal after it,
-       which is inside the CI limit of 120 minutes but not by much. A run
-       held to two cores with taskset on a loaded machine was stopped after
-       84 minutes with 29 test entries done.
+   * - CI time
+     - Not measured on this version. ``bash .ci/run`` passed in 4,301 s on
+       8 cores that other synthesis, layout and simulation jobs shared, so
+       the half-hour target was neither met nor shown missed. Its test
+       stage took 3,942 CPU seconds of model builds and 2,755 of runs, so on
+       two cores it would take at least 56 minutes, with mutants and formal
+       after it, inside the CI limit of 120 minutes but not by much.
    * - 400 MHz for the whole bank
-     - Fails before placement in the line mover and on two stage C paths
-       (Synthesis and timing, Worst paths). Only a register after stage C
-       would move every stage C path, and it adds a cycle to every answer.
+     - Fails before placement by 156.0 ps from stage C's park into the
+       request slots, by 90.4 ps into the line mover's park buffer and by
+       12.7 ps into the install lane (``make synth SYNTH_UNITS=bank``).
    * - store-slot retires
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's
        record leaves, and waits again.
    * - layout of bank_ingress
-     - It passed ``make pnr`` on its RTL before the kept eviction entry for
-       maintenance, which adds logic in front of the request slots' pick,
-       and has not been laid out since.
+     - Not met on this RTL (``make pnr UNIT=bank_ingress``): setup fails by
+       712.2 ps at WC on the tracker queue's spare flag, from
+       ``tracker_busy`` through the free count to ``tracker_spare``, because
+       both ports took the half split. The busy vector, a decode of the
+       tracker's entry states, now arrives at 200 ps by a link row, and the
+       layout under that row has not finished.
    * - layout of mem_write_control
      - Not met. Its layout met setup and hold after global routing, with the
        read hold and write error links at their own arrivals, and was
