@@ -62,7 +62,7 @@ Features not built or not working
        out. Before placement (``make pnr-timing``), mig (24,182 cells)
        meets its budgets with +92.0 ps and mshr (28,276) with +322.3 ps.
        The layout of mig met setup (+54.5 ps at WC) and hold after global
-       routing but had not finished detail routing.
+       routing, and its run stopped during the first detail-routing pass.
        evict (37,178 cells) fails by 668.4 ps from ``wr_ack_bridge`` to
        ``wake_valid``, two links at the half split, and by 591.8 ps from
        ``inv_rsp_valid`` to ``m_err_addr``, whose name puts it in the

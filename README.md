@@ -122,7 +122,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +467.0 ps with hierarchy, +558.1 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, remap and agent_snoop (next table). bank_ingress fails setup on this RTL, mig has not finished, mem_write_control is not met, agent_table, agent_remap and tracker meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, remap and agent_snoop (next table). bank_ingress fails setup on this RTL, mig did not finish, mem_write_control is not met, agent_table, agent_remap and tracker meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not measured on this version: it passed in 4,301 s on 8 cores shared with other synthesis, layout and simulation jobs (load average 16 to 23), so the time says nothing about the target; 222 passed, 5 strict expected failures, 30 of 30 mutants. The test stage took 3,942 CPU seconds of builds and 2,755 of runs | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
@@ -146,7 +146,7 @@ same target as the make pnr row above.
 | tracker | | | | | | not laid out on this version, meets by 49.1 ps before placement (`make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | remap | 23,935 | 22,832 of 22,832 | 0 | +181.6 / +363.6 | +7.2 / +10.9 | met, with the port readies at their own arrivals |
-| mig | | | | | | not finished: in detail routing (first pass), with setup +54.5 ps at WC and no hold violation after global routing |
+| mig | | | | | | not met: its run stopped during the first detail-routing pass (1,263 violations at 40 %) and did not finish; after global routing it met setup (+54.5 ps at WC) with no hold violation |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | 14,319 | 13,688 of 13,688 | 0 | +155.2 / +714.5 | +52.4 / +30.9 | met |
 | agent_table | | | | | | not met: not laid out, meets its budgets before placement (38,556 cells, +118.0 ps) |
