@@ -470,7 +470,6 @@ module zl2_tagdir_decide #(
   // requests and the requests merged into a fill.
   task serve_hit;
     begin
-      dec_entry = line_entry;
       dec_entry_way = hit_way;
       dec_trk_index = tracker_index_for_req;
       dec_link_valid = is_merged && c_flag_reg;
@@ -489,39 +488,30 @@ module zl2_tagdir_decide #(
           dec_respond_data = 1'b1;
           dec_grant = STATE_S;
           dec_entry_write = 1'b1;
-          dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
-          dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
         end
       end else if (c_op_reg == OP_RD_SHARED) begin
         dec_trk = 1'b1;
         dec_entry_write = 1'b1;
-        dec_entry[E_SHARERS_LSB+:NUM_CORES] = line_sharers | req_bit;
         if (line_owner && others != {NUM_CORES{1'b0}}) begin
           dec_trk_state = T_SNOOP;
           dec_trk_op = OP_RD_SHARED;
           dec_snoop_mask = others;
           dec_snoop_down = 1'b1;
           dec_grant = STATE_S;
-          dec_entry[E_OWNER] = 1'b0;
         end else if (others == {NUM_CORES{1'b0}}) begin
           dec_trk_state = T_ACK_WAIT;
           dec_respond_data = 1'b1;
           dec_data_read = 1'b1;
           dec_grant = STATE_E;
-          dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-          dec_entry[E_OWNER] = 1'b1;
         end else begin
           dec_trk_state = T_ACK_WAIT;
           dec_respond_data = 1'b1;
           dec_data_read = 1'b1;
           dec_grant = STATE_S;
-          dec_entry[E_OWNER] = 1'b0;
         end
       end else if (c_op_reg == OP_UPGRADE && is_sharer) begin
         dec_trk = 1'b1;
         dec_entry_write = 1'b1;
-        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-        dec_entry[E_OWNER] = 1'b1;
         dec_grant = STATE_M;
         if (others != {NUM_CORES{1'b0}}) begin
           dec_trk_state = T_SNOOP;
@@ -536,8 +526,6 @@ module zl2_tagdir_decide #(
       end else if (is_read) begin
         dec_trk = 1'b1;
         dec_entry_write = 1'b1;
-        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-        dec_entry[E_OWNER] = 1'b1;
         dec_grant = STATE_M;
         if (others != {NUM_CORES{1'b0}}) begin
           dec_trk_state = T_SNOOP;
@@ -593,7 +581,6 @@ module zl2_tagdir_decide #(
 
   always @(*) begin
     dec_tag_write = 1'b0;
-    dec_entry = line_entry;
     dec_entry_write = 1'b0;
     dec_entry_way = line_way;
     dec_data_read = 1'b0;
@@ -652,7 +639,6 @@ module zl2_tagdir_decide #(
             dec_snoop_down = maint_snoop_down;
             dec_grant = maint_grant;
             dec_entry_write = maint_entry_write;
-            dec_entry = maint_entry;
             dec_victim = maint_victim;
             dec_data_read = maint_data_read;
             dec_victim_nodata = maint_victim_nodata;
@@ -772,11 +758,6 @@ module zl2_tagdir_decide #(
             dec_from_land = 1'b1;
             dec_entry_write = 1'b1;
             dec_entry_way = victim_way;
-            dec_entry = {TAG_ENTRY_W{1'b0}};
-            dec_entry[E_VALID] = 1'b1;
-            dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
-            dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
-            dec_entry[E_OWNER] = 1'b1;
             plru_touch = 1'b1;
             plru_touch_way = victim_way;
             dec_trk = 1'b1;
@@ -790,17 +771,12 @@ module zl2_tagdir_decide #(
         K_COMPLETE: begin
           dec_trk = 1'b1;
           if (is_maint) begin
-            // Owner snooped down for a clean, dirty data kept here, or the
-            // clean's write acknowledged, which leaves the line clean
+            // Owner snooped down for a clean
             dec_trk_state = T_FREE;
             dec_entry_write = 1'b1;
             if (c_flag_reg) begin
-              dec_entry[E_DIRTY] = 1'b1;
-              dec_entry[E_POISON] = 1'b0;
               dec_data_write = 1'b1;
               dec_from_land = 1'b1;
-            end else if (c_grant_reg == STATE_I && !c_err_reg) begin
-              dec_entry[E_DIRTY] = 1'b0;
             end
           end else begin
             dec_entry_way = c_way_reg;
@@ -808,8 +784,6 @@ module zl2_tagdir_decide #(
             dec_grant = c_grant_reg;
             if (c_flag_reg) begin
               dec_entry_write = 1'b1;
-              dec_entry[E_DIRTY] = 1'b1;
-              dec_entry[E_POISON] = 1'b0;
               dec_data_write = 1'b1;
               dec_from_land = 1'b1;
             end
@@ -837,10 +811,6 @@ module zl2_tagdir_decide #(
           dec_trk_state = T_FREE;
           dec_entry_way = c_way_reg;
           dec_entry_write = 1'b1;
-          dec_entry[E_SHARERS_LSB+:NUM_CORES] = line_sharers & ~req_bit;
-          dec_entry[E_OWNER] = 1'b0;
-          dec_entry[E_DIRTY] = 1'b1;
-          dec_entry[E_POISON] = 1'b0;
           dec_data_write = 1'b1;
           dec_from_land = 1'b1;
         end
@@ -861,11 +831,6 @@ module zl2_tagdir_decide #(
           end else if (line_dirty) begin
             // The reader got the error flag and holds nothing
             dec_entry_write = 1'b1;
-            dec_entry[E_POISON] = 1'b1;
-            if (ecc_reader_reg) begin
-              dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
-              dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
-            end
             dec_ecc_done = 1'b1;
           end else if (!ev_free_valid) begin
             dec_ecc_retry = 1'b1;
@@ -876,7 +841,6 @@ module zl2_tagdir_decide #(
             dec_victim_nodata = 1'b1;
             dec_data_way = c_way_reg;
             dec_entry_write = 1'b1;
-            dec_entry = {TAG_ENTRY_W{1'b0}};
             dec_ecc_done = 1'b1;
           end
           if (ecc_requester_reg && dec_ecc_done) begin
@@ -912,9 +876,90 @@ module zl2_tagdir_decide #(
       dec_err = 1'b1;
       dec_grant = STATE_S;
       dec_entry_write = 1'b1;
-      dec_entry[E_SHARERS_LSB+:NUM_CORES] = others;
-      dec_entry[E_OWNER] = line_owner && others != {NUM_CORES{1'b0}};
     end
   endtask
+
+  // Entry to write. Its value only matters where dec_entry_write is set, so we
+  // build it from the kind and the line alone and leave the resource checks,
+  // which come late, to dec_entry_write. The parity of the entry then starts
+  // early in zl2_tagdir_pipe.
+  function automatic [TAG_ENTRY_W-1:0] with_sharers;
+    input [TAG_ENTRY_W-1:0] entry;
+    input [NUM_CORES-1:0] sharers;
+    input owner;
+    begin
+      with_sharers = entry;
+      with_sharers[E_SHARERS_LSB+:NUM_CORES] = sharers;
+      with_sharers[E_OWNER] = owner;
+    end
+  endfunction
+
+  wire no_other_sharers = others == {NUM_CORES{1'b0}};
+  wire [TAG_ENTRY_W-1:0] dropped_entry = with_sharers(
+      line_entry, others, line_owner && !no_other_sharers
+  );
+  wire [TAG_ENTRY_W-1:0] shared_entry = with_sharers(line_entry, line_sharers | req_bit, 1'b0);
+  wire [TAG_ENTRY_W-1:0] sole_entry = with_sharers(line_entry, req_bit, 1'b1);
+
+  // A hit as serve_hit writes it, and whether it reads the data
+  wire poisoned_read = line_poison && is_read;
+  wire shared_hit = c_op_reg == OP_RD_SHARED && !no_other_sharers;
+  wire [TAG_ENTRY_W-1:0] hit_entry = poisoned_read ? dropped_entry
+      : shared_hit ? shared_entry : is_read ? sole_entry : line_entry;
+  wire hit_reads_data = !poisoned_read && (shared_hit ? !line_owner
+      : is_read && !(c_op_reg == OP_UPGRADE && is_sharer) && no_other_sharers);
+  wire known_bad = line_dirty && ecc_line_queued;
+
+  always @(*) begin : entry_to_write
+    dec_entry = line_entry;
+    case (c_kind_reg)
+      K_REQ: begin
+        dec_entry = is_maint ? maint_entry : hit_entry;
+      end
+
+      K_MERGED: begin
+        dec_entry = (hit_reads_data && known_bad) ? dropped_entry : hit_entry;
+      end
+
+      K_INSTALL: begin
+        dec_entry = {TAG_ENTRY_W{1'b0}};
+        dec_entry[E_VALID] = 1'b1;
+        dec_entry[E_TAG_LSB+:TAG_W] = c_tag;
+        dec_entry[E_SHARERS_LSB+:NUM_CORES] = req_bit;
+        dec_entry[E_OWNER] = 1'b1;
+      end
+
+      K_COMPLETE: begin
+        // Dirty data kept here, a clean's write acknowledged, which leaves
+        // the line clean, or a read of a line known bad
+        if (c_flag_reg) begin
+          dec_entry[E_DIRTY]  = 1'b1;
+          dec_entry[E_POISON] = 1'b0;
+        end else if (is_maint) begin
+          if (c_grant_reg == STATE_I && !c_err_reg) begin
+            dec_entry[E_DIRTY] = 1'b0;
+          end
+        end else if (c_op_reg != OP_UPGRADE && known_bad) begin
+          dec_entry = dropped_entry;
+        end
+      end
+
+      K_WBDATA: begin
+        dec_entry = with_sharers(line_entry, others, 1'b0);
+        dec_entry[E_DIRTY] = 1'b1;
+        dec_entry[E_POISON] = 1'b0;
+      end
+
+      default: begin
+        // A dirty line is poisoned and a clean one invalidated
+        if (line_dirty) begin
+          dec_entry = ecc_reader_reg ? dropped_entry : line_entry;
+          dec_entry[E_POISON] = 1'b1;
+        end else begin
+          dec_entry = {TAG_ENTRY_W{1'b0}};
+        end
+      end
+    endcase
+  end
 
 endmodule
