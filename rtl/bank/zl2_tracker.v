@@ -950,6 +950,88 @@ module zl2_tracker #(
 
   assign retire = retire_vec | freed_reg | store_left_reg;
 
+  // Entry writes. cmd_valid comes at the end of stage C, so each entry's next
+  // value is built for both of its values and cmd_valid picks one at the
+  // flops, after the index decode and the drain choice.
+  localparam FIELDS_W = SET_W + TAG_W + WAY_W + LINE_ADDR_W + CPN_W + CORE_W + TXN_W + OP_W
+      + STATE_W + 1;
+  localparam PROGRESS_W = TRK_STATE_W + 2 * NUM_CORES + 2;
+
+  wire [FIELDS_W-1:0] cmd_fields = {
+    cmd_set, cmd_tag, cmd_way, cmd_addr, cmd_cpn, cmd_core, cmd_txn, cmd_op, cmd_grant, cmd_err
+  };
+  wire [FIELDS_W-1:0] drain_fields = {
+    store_set_reg[drain_pick],
+    store_tag_reg[drain_pick],
+    store_way_reg[drain_pick],
+    store_addr_reg[drain_pick],
+    store_cpn_reg[drain_pick],
+    store_core_reg[drain_pick],
+    store_txn_reg[drain_pick],
+    store_op_reg[drain_pick],
+    {STATE_W{1'b0}},
+    1'b0
+  };
+  wire [PROGRESS_W-1:0] drain_progress = {T_MISS, {(2 * NUM_CORES + 2) {1'b0}}};
+
+  reg [FIELDS_W-1:0] fields_with_cmd[0:N-1];
+  reg [FIELDS_W-1:0] fields_without_cmd[0:N-1];
+  reg [PROGRESS_W-1:0] progress_with_cmd[0:N-1];
+  reg [PROGRESS_W-1:0] progress_without_cmd[0:N-1];
+  reg [N-1:0] cmd_entry_vec;
+
+  always @(*) begin : entry_writes
+    integer i;
+    reg [FIELDS_W-1:0] kept_fields;
+    reg [PROGRESS_W-1:0] kept_progress;
+    reg [PROGRESS_W-1:0] cmd_progress;
+    for (i = 0; i < N; i = i + 1) begin
+      cmd_entry_vec[i] = !cmd_store && cmd_index == i[TRK_W-1:0];
+
+      kept_fields = {
+        set_reg[i],
+        tag_reg[i],
+        way_reg[i],
+        addr_reg[i],
+        cpn_reg[i],
+        core_reg[i],
+        txn_reg[i],
+        op_reg[i],
+        grant_reg[i],
+        (wake_valid && wake_index == i[TRK_W-1:0]) ? wake_err : err_reg[i]
+      };
+      kept_progress = {
+        state_next[i], to_send_next[i], pending_next[i], dirty_data_next[i], link_valid_reg[i]
+      };
+      cmd_progress = {
+        cmd_state,
+        cmd_snoop_mask,
+        {NUM_CORES{1'b0}},
+        (cmd_state == T_DONE) && dirty_data_reg[i],
+        cmd_link_valid
+      };
+
+      if (cmd_entry_vec[i]) begin
+        fields_with_cmd[i]   = cmd_fields;
+        progress_with_cmd[i] = cmd_progress;
+      end else if (drain_with_cmd && drain_entry == i[TRK_W-1:0]) begin
+        fields_with_cmd[i]   = drain_fields;
+        progress_with_cmd[i] = drain_progress;
+      end else begin
+        fields_with_cmd[i]   = kept_fields;
+        progress_with_cmd[i] = kept_progress;
+      end
+
+      if (drain_free && drain_entry == i[TRK_W-1:0]) begin
+        fields_without_cmd[i]   = drain_fields;
+        progress_without_cmd[i] = drain_progress;
+      end else begin
+        fields_without_cmd[i]   = kept_fields;
+        progress_without_cmd[i] = kept_progress;
+      end
+    end
+  end
+
   always @(posedge clk) begin : entry_state
     integer i;
     for (i = 0; i < N; i = i + 1) begin
@@ -959,23 +1041,9 @@ module zl2_tracker #(
         pending_reg[i] <= {NUM_CORES{1'b0}};
         dirty_data_reg[i] <= 1'b0;
         link_valid_reg[i] <= 1'b0;
-      end else if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
-        state_reg[i] <= cmd_state;
-        to_send_reg[i] <= cmd_snoop_mask;
-        pending_reg[i] <= {NUM_CORES{1'b0}};
-        dirty_data_reg[i] <= (cmd_state == T_DONE) && dirty_data_reg[i];
-        link_valid_reg[i] <= cmd_link_valid;
-      end else if (drain && drain_entry == i[TRK_W-1:0]) begin
-        state_reg[i] <= T_MISS;
-        to_send_reg[i] <= {NUM_CORES{1'b0}};
-        pending_reg[i] <= {NUM_CORES{1'b0}};
-        dirty_data_reg[i] <= 1'b0;
-        link_valid_reg[i] <= 1'b0;
       end else begin
-        state_reg[i] <= state_next[i];
-        to_send_reg[i] <= to_send_next[i];
-        pending_reg[i] <= pending_next[i];
-        dirty_data_reg[i] <= dirty_data_next[i];
+        {state_reg[i], to_send_reg[i], pending_reg[i], dirty_data_reg[i], link_valid_reg[i]} <=
+            cmd_valid ? progress_with_cmd[i] : progress_without_cmd[i];
       end
     end
   end
@@ -983,32 +1051,10 @@ module zl2_tracker #(
   always @(posedge clk) begin : entry_fields
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
-        set_reg[i] <= cmd_set;
-        tag_reg[i] <= cmd_tag;
-        way_reg[i] <= cmd_way;
-        addr_reg[i] <= cmd_addr;
-        cpn_reg[i] <= cmd_cpn;
-        core_reg[i] <= cmd_core;
-        txn_reg[i] <= cmd_txn;
-        op_reg[i] <= cmd_op;
-        grant_reg[i] <= cmd_grant;
-        err_reg[i] <= cmd_err;
-      end else if (drain && drain_entry == i[TRK_W-1:0]) begin
-        set_reg[i] <= store_set_reg[drain_pick];
-        tag_reg[i] <= store_tag_reg[drain_pick];
-        way_reg[i] <= store_way_reg[drain_pick];
-        addr_reg[i] <= store_addr_reg[drain_pick];
-        cpn_reg[i] <= store_cpn_reg[drain_pick];
-        core_reg[i] <= store_core_reg[drain_pick];
-        txn_reg[i] <= store_txn_reg[drain_pick];
-        op_reg[i] <= store_op_reg[drain_pick];
-        grant_reg[i] <= {STATE_W{1'b0}};
-        err_reg[i] <= 1'b0;
-      end else if (wake_valid && wake_index == i[TRK_W-1:0]) begin
-        err_reg[i] <= wake_err;
-      end
-      if (entry_cmd && cmd_index == i[TRK_W-1:0]) begin
+      {set_reg[i], tag_reg[i], way_reg[i], addr_reg[i], cpn_reg[i], core_reg[i], txn_reg[i],
+          op_reg[i], grant_reg[i], err_reg[i]} <=
+          cmd_valid ? fields_with_cmd[i] : fields_without_cmd[i];
+      if (cmd_valid && cmd_entry_vec[i]) begin
         down_reg[i] <= cmd_snoop_down;
         link_fill_reg[i] <= cmd_link_fill;
       end
