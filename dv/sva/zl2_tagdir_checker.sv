@@ -184,7 +184,9 @@ module zl2_tagdir_checker #(
     input logic [TAG_W-1:0] trk_tag[TRACKER_ENTRIES],
     input logic [1:0] store_state[TRACKER_ENTRIES],
     input logic [SET_W-1:0] store_set[TRACKER_ENTRIES],
-    input logic [TAG_W-1:0] store_tag[TRACKER_ENTRIES]
+    input logic [TAG_W-1:0] store_tag[TRACKER_ENTRIES],
+    input logic park_valid,
+    input logic park_decided
 );
 
   `include "zl2_defs.vh"
@@ -323,6 +325,10 @@ module zl2_tagdir_checker #(
   // and every shared port of lane D has one user in a cycle
   a_install_without_demand :
   assert property (@(posedge clk) disable iff (!rst_n) ld_take |-> !demand_offered && !demand_pick);
+
+  // The pipeline decides a park apart from go, from early terms
+  a_park_with_go :
+  assert property (@(posedge clk) disable iff (!rst_n) park_valid == park_decided);
 
   a_one_tracker_command :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -893,5 +899,7 @@ bind zl2_tagdir zl2_tagdir_checker #(
     .trk_tag(u_tracker.tag_reg),
     .store_state(u_tracker.store_state_reg),
     .store_set(u_tracker.store_set_reg),
-    .store_tag(u_tracker.store_tag_reg)
+    .store_tag(u_tracker.store_tag_reg),
+    .park_valid(u_pipe.park_valid),
+    .park_decided(u_pipe.go && u_pipe.dec_park)
 );

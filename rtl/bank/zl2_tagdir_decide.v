@@ -96,6 +96,7 @@ module zl2_tagdir_decide #(
     dec_rsp,
     dec_rsp_flit,
     dec_park,
+    dec_park_go,
     dec_action,
     dec_wait,
     dec_fill_code,
@@ -248,6 +249,7 @@ module zl2_tagdir_decide #(
   output dec_rsp;
   output [CF_W-1:0] dec_rsp_flit;
   output dec_park;
+  output dec_park_go;
   output [2:0] dec_action;
   output [TRK_W-1:0] dec_wait;
   output [1:0] dec_fill_code;
@@ -451,6 +453,13 @@ module zl2_tagdir_decide #(
       .maint_victim_nodata(maint_victim_nodata),
       .maint_ev_full(dec_maint_ev_full)
   );
+
+  // A park takes no resource, so the pipeline always goes with it. We decide
+  // it here from early terms alone, because the park buffer and the request
+  // slots take it late in the cycle and go comes at the end of stage C.
+  wire demand_park = c_op_reg != OP_REMAP_LOOKUP && !lk_rsp_error && !stale && lock_hit
+      && park_ready;
+  assign dec_park_go = c_valid_reg && c_kind_reg == K_REQ && (is_maint ? maint_park : demand_park);
 
   // A fill whose record is in the store moves it into a tracker entry
   assign dec_trk_take = c_kind_reg == K_INSTALL && trk_look_store;

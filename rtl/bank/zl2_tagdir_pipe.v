@@ -1165,7 +1165,12 @@ module zl2_tagdir_pipe #(
   wire [CF_W-1:0] dec_fwd_flit;
   wire dec_rsp;
   wire [CF_W-1:0] dec_rsp_flit;
+  // dec_park is read only by the bound checker, which compares it with the
+  // early dec_park_go
+  // verilator lint_off UNUSEDSIGNAL
   wire dec_park;
+  // verilator lint_on UNUSEDSIGNAL
+  wire dec_park_go;
   wire [2:0] dec_action;
   wire [TRK_W-1:0] dec_wait;
   wire [1:0] dec_fill_code;
@@ -1312,6 +1317,7 @@ module zl2_tagdir_pipe #(
       .dec_rsp(dec_rsp),
       .dec_rsp_flit(dec_rsp_flit),
       .dec_park(dec_park),
+      .dec_park_go(dec_park_go),
       .dec_action(dec_action),
       .dec_wait(dec_wait),
       .dec_fill_code(dec_fill_code),
@@ -1436,7 +1442,7 @@ module zl2_tagdir_pipe #(
 
   assign lock_hit = |(lock_valid & c_lock_frame_reg);
 
-  assign park_valid = go && dec_park;
+  assign park_valid = dec_park_go;
   assign park_flit = {
     LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg, c_cpn_reg, c_aux_reg
   };
