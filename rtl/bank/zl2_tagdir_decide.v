@@ -32,6 +32,7 @@ module zl2_tagdir_decide #(
     way_valid,
     hit,
     hit_way,
+    hit_select,
     victim_found,
     victim_way,
     victim_needs_evict,
@@ -178,6 +179,7 @@ module zl2_tagdir_decide #(
   input [WAYS-1:0] way_valid;
   input hit;
   input [WAY_W-1:0] hit_way;
+  input [WAYS-1:0] hit_select;
   input victim_found;
   input [WAY_W-1:0] victim_way;
   input victim_needs_evict;
@@ -289,10 +291,21 @@ module zl2_tagdir_decide #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Line entry
-  assign line_way = (c_kind_reg == K_COMPLETE || c_kind_reg == K_WBDATA
-      || c_kind_reg == K_ECC) ? c_way_reg : hit_way;
-  assign line_entry = c_word[line_way*TAG_ENTRY_W+:TAG_ENTRY_W];
+  // Line entry. We select it with one bit per way and not by line_way, because
+  // the whole decision waits for it.
+  wire by_way = c_kind_reg == K_COMPLETE || c_kind_reg == K_WBDATA || c_kind_reg == K_ECC;
+  assign line_way = by_way ? c_way_reg : hit_way;
+
+  reg [TAG_ENTRY_W-1:0] line_entry;
+  always @(*) begin : line_select
+    integer w;
+    line_entry = {TAG_ENTRY_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (by_way ? c_way_reg == w[WAY_W-1:0] : hit_select[w]) begin
+        line_entry = line_entry | c_word[w*TAG_ENTRY_W+:TAG_ENTRY_W];
+      end
+    end
+  end
   wire [NUM_CORES-1:0] line_sharers = line_entry[E_SHARERS_LSB+:NUM_CORES];
   wire line_owner = line_entry[E_OWNER];
   wire line_dirty = line_entry[E_DIRTY];

@@ -237,6 +237,9 @@ module zl2_tagdir_lane #(
   end
 
   wire [PLRU_W-1:0] plru_next;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WAYS-1:0] hit_select;
+  // verilator lint_on UNUSEDSIGNAL
 
   zl2_tagdir_victim #(
       .NUM_BANKS(NUM_BANKS),
@@ -256,6 +259,7 @@ module zl2_tagdir_lane #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .parity_error(parity_error),
       .victim_found(victim_found),
       .victim_way(victim_way),

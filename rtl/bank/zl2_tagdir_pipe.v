@@ -1100,6 +1100,7 @@ module zl2_tagdir_pipe #(
   wire [WAYS-1:0] way_valid;
   wire hit;
   wire [WAY_W-1:0] hit_way;
+  wire [WAYS-1:0] hit_select;
   wire victim_found;
   wire [WAY_W-1:0] victim_way;
   wire [TAG_ENTRY_W-1:0] victim_entry;
@@ -1127,6 +1128,7 @@ module zl2_tagdir_pipe #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .parity_error(parity_error),
       .victim_found(victim_found),
       .victim_way(victim_way),
@@ -1253,6 +1255,7 @@ module zl2_tagdir_pipe #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .victim_found(victim_found),
       .victim_way(victim_way),
       .victim_needs_evict(victim_needs_evict),

@@ -22,6 +22,7 @@ module zl2_tagdir_victim #(
     way_valid,
     hit,
     hit_way,
+    hit_select,
     parity_error,
     victim_found,
     victim_way,
@@ -47,6 +48,7 @@ module zl2_tagdir_victim #(
   output [WAYS-1:0] way_valid;
   output hit;
   output [WAY_W-1:0] hit_way;
+  output [WAYS-1:0] hit_select;
   output parity_error;
   output victim_found;
   output [WAY_W-1:0] victim_way;
@@ -94,6 +96,20 @@ module zl2_tagdir_victim #(
         invalid_way = w[WAY_W-1:0];
       end
     end
+  end
+
+  // hit_way as one bit per way, way 0 when nothing hits. A user that selects
+  // a way's entry with it skips the encode and decode of the way number.
+  reg [WAYS-1:0] hit_select;
+  always @(*) begin : hit_one_hot
+    integer w;
+    reg lower_hit;
+    lower_hit = 1'b0;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      hit_select[w] = way_hit[w] && !lower_hit;
+      lower_hit = lower_hit || way_hit[w];
+    end
+    hit_select[0] = way_hit[0] || !lower_hit;
   end
 
   assign way_valid = valid_vec;
