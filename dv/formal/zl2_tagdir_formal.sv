@@ -21,6 +21,7 @@ module zl2_tagdir_formal #(
   localparam [2:0] K_COMPLETE = 3'd3;
   localparam [2:0] K_WBDATA = 3'd4;
   localparam [2:0] K_ECC = 3'd5;
+  localparam [2:0] A_FREE = 3'd0;
   localparam [TRK_STATE_W-1:0] T_SNOOP = 4'd2;
 
   // Lane D operation at C, free like every stage C input below
@@ -144,6 +145,7 @@ module zl2_tagdir_formal #(
   wire [WAYS-1:0] way_valid;
   wire hit;
   wire [WAY_W-1:0] hit_way;
+  wire [WAYS-1:0] hit_select;
   wire parity_error;
   wire victim_found;
   wire [WAY_W-1:0] victim_way;
@@ -172,6 +174,7 @@ module zl2_tagdir_formal #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .parity_error(parity_error),
       .victim_found(victim_found),
       .victim_way(victim_way),
@@ -208,6 +211,7 @@ module zl2_tagdir_formal #(
   wire dec_rsp;
   wire [CF_W-1:0] dec_rsp_flit;
   wire dec_park;
+  wire dec_park_go;
   wire [2:0] dec_action;
   wire [TRK_W-1:0] dec_wait;
   wire [1:0] dec_fill_code;
@@ -257,6 +261,7 @@ module zl2_tagdir_formal #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .victim_found(victim_found),
       .victim_way(victim_way),
       .victim_needs_evict(victim_needs_evict),
@@ -320,6 +325,7 @@ module zl2_tagdir_formal #(
       .dec_rsp(dec_rsp),
       .dec_rsp_flit(dec_rsp_flit),
       .dec_park(dec_park),
+      .dec_park_go(dec_park_go),
       .dec_action(dec_action),
       .dec_wait(dec_wait),
       .dec_fill_code(dec_fill_code),
@@ -538,6 +544,9 @@ module zl2_tagdir_formal #(
       assert (dec_entry_write && dec_entry[E_VALID] && !dec_entry[E_OWNER]
               && (is_maint || (entry_sharers(dec_entry) & req_bit) != {NUM_CORES{1'b0}}));
     end
+    // The early park equals a park that the pipeline lets go
+    park_decided_early :
+    assert (dec_park_go == (c_valid_reg && c_kind_reg == K_REQ && dec_action == A_FREE && dec_park));
     if (c_valid_reg && c_kind_reg == K_COMPLETE) begin
       complete_keeps_directory :
       assert (!dec_entry_write || (dec_entry[E_VALID] == line_entry[E_VALID]
