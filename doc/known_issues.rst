@@ -37,15 +37,8 @@ Features not built or not working
        invariants that relate a mover to the harness's models have no
        simulation twin.
    * - installs in lane D and a second mover port
-     - Built, and not met at 400 MHz: ``make synth-unit
-       UNIT=zl2_tagdir_pipe`` fails by 70.3 ps (TNS -1,953.0 ps) on
-       demand's path from the stage B bypass select through the victim
-       choice to ``ev_alloc_tag``, which now also selects between the two
-       engine decisions. The unit has 113,765 cells, with a second set word,
-       victim decode, decision and answer stages for the install. The
-       second port waits in a cycle in which the first
-       port retries a window operation, because the window RAM has one read
-       port.
+     - The second port waits in a cycle in which the first port retries a
+       window operation, because the window RAM has one read port.
    * - two lost cycles in one pass
      - Engine writes at B in two data sub-banks can mask a fill and an
        ingress slot in one cycle, and the slot, after losing lane D to the
@@ -166,9 +159,10 @@ Targets
        held to two cores with taskset on a loaded machine was stopped after
        84 minutes with 29 test entries done.
    * - 400 MHz for the whole bank
-     - Fails before placement in the line mover and on two stage C paths
-       (Synthesis and timing, Worst paths). Only a register after stage C
-       would move every stage C path, and it adds a cycle to every answer.
+     - Met only before placement, with 87.7 ps to spare (Synthesis and
+       timing, Results). The bank has not been laid out as a whole, and the
+       synthesis run gives no buffer tree to a net that fans out into other
+       modules.
    * - store-slot retires
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's
@@ -465,8 +459,8 @@ Weaknesses found
        block bench leaves demand gaps for that reason.
    * - pin query timing and the remap harness
      - The counter table's pin query compares 8 tags against 16 ways and
-       passes ``make synth-unit UNIT=zl2_heat``, but the whole bank has not
-       been synthesized with it. The remap proof's harness does not drive
+       passes ``make synth-unit UNIT=zl2_heat`` and the whole bank's
+       synthesis (Synthesis and timing, Results). The remap proof's harness does not drive
        lk_hold, and no liveness property depends on it.
    * - forward queue in the bank bench
      - Every page of the bank testbench is homed in the bank, so its forward

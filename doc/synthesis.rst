@@ -235,12 +235,12 @@ the RTL, the csr row from one timed before ``make synth`` clocked pclk.
      - 0
    * - bank
      - ``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``
-     - 695,398
+     - 701,263
      - 240 fakeram7_2048x39, 97 fakeregfile_32x46, 24 fakeram7_256x256,
        15 fakeregfile_128x64
-     - 978,352
-     - -444.2
-     - -186,555
+     - 978,993
+     - +87.7
+     - 0
    * - csr
      - ``make synth``
      - 7,429
@@ -307,14 +307,14 @@ the flat 750 ps would hide the late read valid.
      - +402.7 (TNS 0)
    * - zl2_tagdir_pipe
      - ``make synth-unit UNIT=zl2_tagdir_pipe``
-     - earlier
-     - 113,765 (16,923 square microns)
-     - -70.3 (TNS -1,953.0)
+     - this version
+     - 112,748 (16,865 square microns)
+     - +31.4 (TNS 0)
    * - zl2_tracker
      - ``make synth-unit UNIT=zl2_tracker``
-     - earlier
-     - 23,181
-     - +105.5
+     - this version
+     - 41,242
+     - +117.1 (TNS 0)
    * - zl2_bank_landing
      - ``make synth-unit UNIT=zl2_bank_landing``
      - this version
@@ -370,91 +370,91 @@ Results.
      - worst path into it
      - depth
      - slack (ps)
-   * - ``u_mig_xfer``
-     - 87,110
-     - 13,240
-     - the retry queue (``u_retry``) to a register of the line mover
-     - 51
-     - -444.2
-   * - ``u_tagdir/u_pipe`` (``u_engine``)
-     - 134,577 (89,291)
-     - 19,406 (12,999)
-     - stage C through the decision and the new tag word to the install
-       lane's forward register
-     - 57
-     - -33.5
+   * - ``u_heat``
+     - 51,344
+     - 9,681
+     - the remap unit to the counters
+     - 20
+     - +87.7
+   * - ``u_tagdir/u_array``
+     - 98,488
+     - 78,995
+     - a register of the engine to a tag macro
+     - 50
+     - +124.1
    * - ``u_tagdir/u_tracker``
-     - 43,037
-     - 5,729
-     - stage C through the decision to an entry's tag
-     - 56
-     - -5.9
-   * - ``u_ingress``
-     - 54,869
-     - 6,838
-     - stage C through the decision to a slot's state
-     - 56
-     - +27.5
+     - 43,149
+     - 5,770
+     - lane E's stage C through its decision to a tracker entry
+     - 50
+     - +142.1
    * - ``u_data``
      - 50,644
      - 811,494
      - stage C through the decision to a row's input register
-     - 56
-     - +28.3
+     - 54
+     - +165.3
    * - ``u_tagdir/u_landing``
      - 2,437
      - 2,484
      - stage C through the decision to a macro's read enable
-     - 45
-     - +28.9
-   * - ``u_heat``
-     - 51,256
-     - 9,654
-     - the remap unit to the counters
-     - 20
-     - +87.8
-   * - ``u_tagdir/u_array``
-     - 98,488
-     - 78,995
-     - the scheduler to a tag macro
-     - 50
-     - +120.4
-   * - ``u_tagdir/u_egress``
-     - 29,979
-     - 4,312
-     - stage C to the forward queue
-     - 53
-     - +131.9
-   * - ``u_tagdir/u_evict``
-     - 31,842
-     - 4,704
-     - stage C to an eviction entry
+     - 43
+     - +165.8
+   * - ``u_tagdir/u_pipe`` (``u_engine``)
+     - 133,534 (89,305)
+     - 19,333 (13,005)
+     - lane E's stage C through its victim choice and decision to the
+       pipe's set word bypass register
      - 48
-     - +352.4
+     - +176.2
+   * - ``u_ingress``
+     - 55,790
+     - 6,942
+     - ``s_ring_ctrl_flit`` in to a request slot
+     - 35
+     - +250.7
+   * - ``u_tagdir/u_egress``
+     - 29,999
+     - 4,314
+     - stage C to the forward queue
+     - 51
+     - +268.8
+   * - ``u_mig_xfer``
+     - 93,239
+     - 13,794
+     - the request slots to the park buffer
+     - 46
+     - +442.2
+   * - ``u_tagdir/u_evict``
+     - 31,798
+     - 4,702
+     - stage C to an eviction entry
+     - 47
+     - +482.8
+   * - ``u_tagdir/u_fill``
+     - 17,881
+     - 2,385
+     - stage C to a fill buffer entry
+     - 41
+     - +534.5
    * - ``u_tagdir/u_pipe/u_readout``
      - 4,664
      - 896
      - stage C to a stage D register
-     - 45
-     - +445.9
-   * - ``u_tagdir/u_fill``
-     - 18,080
-     - 2,388
-     - stage C to a fill buffer entry
-     - 42
-     - +559.4
+     - 43
+     - +582.8
+   * - ``u_mshr``
+     - 29,308
+     - 5,886
+     - the request slots to the MSHR's miss queue
+     - 40
+     - +604.9
    * - ``u_place``
      - 1,585
      - 177
      - ``load_vector`` in
      - 26
      - +619.4
-   * - ``u_mshr``
-     - 29,503
-     - 5,900
-     - the request slots to the MSHR's miss queue
-     - 37
-     - +664.1
    * - ``u_remap``
      - 20,619
      - 6,867
@@ -474,19 +474,18 @@ Results.
      - 28
      - +1,085.6
    * - ``u_tagdir/u_pipe/u_victim``, ``u_decide``
-     - 3,210, 4,932
-     - 357, 481
+     - 3,219, 3,764
+     - 359, 392
      - no register
      -
      -
 
-Apart from the line mover's own path, what still fails starts at a stage C
-register and runs through the victim choice and the decision into a unit
-that takes a stage C outcome. The tracker command leaves the pipe about
-1,950 ps after the clock, so such a unit has about 550 ps for its own logic.
-The install lane path also passes the parity of the new tag entry. In a run
-with hierarchy abc maps each module alone, so a net that fans out into
-other modules gets no buffer tree, and layout will buffer such nets.
+Every path of the bank meets. The worst path ends in zl2_heat, where one
+net of high fanout that the remap unit drives has no buffer tree and takes
+1,206 ps in one ``AO21x1``. In a run with hierarchy abc maps each
+module alone, so a net that fans out into other modules gets no buffer
+tree, and layout will buffer such nets. The paths from stage C into the
+units that take its outcome have at least 142 ps to spare.
 
 Bank long paths
 ---------------
@@ -519,8 +518,7 @@ hit at zero load.
    them waits for the engine's ready. The head's lookup therefore starts at
    the issue pointer. With hierarchy kept, the unit's worst path went from
    -813.3 ps (from ``eop_ready`` through the window and line table to the
-   operation register) to +460.0 ps. The bank has not been synthesized
-   since.
+   operation register) to +460.0 ps.
 #. zl2_tagdir_engine takes the mover's operations into a two-entry queue
    whose ready depends on its count only, and the scheduler leaves the slot
    after an engine pick to a waiting ingress slot.
@@ -564,6 +562,25 @@ hit at zero load.
    set compare, together with the lane's own set, so the late demand write
    valid no longer selects the set in front of the lane's compare. No cycle
    moves.
+#. zl2_tagdir_decide builds the tag entry that lane D writes from the
+   operation's kind and its line entry alone, because the value only
+   matters when ``dec_entry_write`` is set. The entry's parity, and the
+   lane D write word that the install lane forwards, no longer wait for the
+   resource checks at the end of the decision. No cycle moves.
+#. zl2_tagdir_victim also gives the hit way as one bit per way (way 0 when
+   nothing hits, as ``hit_way``), and the decision selects the line entry
+   with it, so the way number is not encoded and decoded again in front of
+   the whole decision. No cycle moves.
+#. zl2_tagdir_decide decides a park (``park_valid``) from the remap answer,
+   the lock match, the park room and the maintenance park alone, beside
+   ``go``, because a park takes no resource. The request slots and the park
+   buffer get it early. ``a_park_with_go`` (zl2_tagdir_checker) compares it
+   with ``go`` and ``dec_park`` in every cycle, and the decision proof of
+   ``make formal-tagdir`` proves that it equals a park of a request whose
+   slot action is A_FREE. No cycle moves.
+#. zl2_tracker builds each entry's next state and fields for both values of
+   ``cmd_valid`` and lets ``cmd_valid`` choose at the flops, after the index
+   decode and the drain choice. No cycle moves.
 #. zl2_tagdir_pipe registers the select of the set word bypass in 17
    copies (Bank pipeline), and zl2_tagdir_lane does the same for its
    forward select in lane E and in the install lane. The copies carry the
@@ -775,20 +792,14 @@ Worst paths
 -----------
 
 The bank row of Results (``make synth SYNTH_UNITS=bank SYNTH_JOBS=1``)
-fails by 444.2 ps, TNS -186,555 ps. The access events now leave from
-registers. The paths that remain, one per endpoint unit, are in Bank
-stages:
+meets with +87.7 ps, TNS 0. The worst path per endpoint unit is in Bank
+stages. The three worst are:
 
-* -444.2 ps, 51 cells: the retry queue to a register of zl2_mig_xfer,
-  inside the line mover.
-* -33.5 ps, 57 cells: stage C through the decision and the parity of the
-  new tag entry to the forward word register of the install lane.
-* -5.9 ps, 56 cells: stage C through the decision to the tag of a tracker
-  entry, which the command writes.
-
-The tracker's pass offer, its record store search and the eviction
-buffer's allocation pass (Bank long paths), and the tag array's worst path
-now starts at a register of the readout.
+* +87.7 ps, 20 cells: the remap unit to the counters of zl2_heat, through
+  a net of high fanout that has no buffer tree before placement.
+* +124.1 ps, 50 cells: a register of the engine to a tag macro.
+* +142.1 ps, 50 cells: lane E's stage C through its decision to a tracker
+  entry.
 
 Outside the bank, mem passes on its own at +349.8 ps and the agent at
 +467.0 ps with its hierarchy (Results). The bridge's worst path runs from a data flit on the ring

@@ -117,7 +117,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | farthest bank at zero load, full build (5 hops) | 28 cycles | 21 cycles | `make test-long` (test_top_latency_full) |
 | read hits served by one bank, 16 banks of 64 KiB | | 0.812 per cycle (325 in 400 cycles), above the 0.8 that the test asks for | `make test-long` (test_top_bank_throughput) |
 | the same in the bank bench, with each agent's ring trip of the 16-bank build | | 0.848 per cycle (339 in 400 cycles), above the same 0.8 | `make test` (dv/unit/bank, ring_hit_throughput) |
-| whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | not met: fails by 444.2 ps in the line mover before its window lookup was split (the mover alone meets, next rows), then stage C to the install lane (-33.5 ps) and to a tracker entry (-5.9 ps); zl2_tagdir_pipe alone failed by 70.3 ps on an earlier version | `make synth SYNTH_UNITS=bank`, `make synth-unit UNIT=zl2_tagdir_pipe` |
+| whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +87.7 ps (TNS 0), and zl2_tagdir_pipe alone +31.4 ps (TNS 0) | `make synth SYNTH_UNITS=bank SYNTH_JOBS=1`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | read hits served by bank 5 of the full build | | 0.807 per cycle (323 in 400 cycles), above the same 0.8 | `make test-long` (test_top_bank_throughput_full) |
 | zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,554.7 ps (TNS 0). The pclk/clk crossing meets its 2.5 ns bound with +1,829.0 ps from pclk and +2,209.9 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
