@@ -360,6 +360,12 @@ Weaknesses found
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M012 and M023 are waived, which is
        the limit of two.
+   * - mutant M010 survives
+     - In ``ecc_repair_eviction_buffer_full`` (dv/unit/bank) the only
+       repair reaches stage C while the eviction buffer has a free entry, so
+       ``a_repair_pass_finishes`` never sees the retry that M010 removes
+       (``scripts/run_mutants.py M010``). M010 also survives on the version
+       before the stage C changes of Bank long paths.
    * - checkers outside the top-level models
      - The checkers of dv/sva are bound in every flat top-level model, except
        zl2_bank_checker, whose a_mig_idle assumes the bank bench's traffic
