@@ -1100,6 +1100,7 @@ module zl2_tagdir_pipe #(
   wire [WAYS-1:0] way_valid;
   wire hit;
   wire [WAY_W-1:0] hit_way;
+  wire [WAYS-1:0] hit_select;
   wire victim_found;
   wire [WAY_W-1:0] victim_way;
   wire [TAG_ENTRY_W-1:0] victim_entry;
@@ -1127,6 +1128,7 @@ module zl2_tagdir_pipe #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .parity_error(parity_error),
       .victim_found(victim_found),
       .victim_way(victim_way),
@@ -1165,7 +1167,12 @@ module zl2_tagdir_pipe #(
   wire [CF_W-1:0] dec_fwd_flit;
   wire dec_rsp;
   wire [CF_W-1:0] dec_rsp_flit;
+  // dec_park is read only by the bound checker, which compares it with the
+  // early dec_park_go
+  // verilator lint_off UNUSEDSIGNAL
   wire dec_park;
+  // verilator lint_on UNUSEDSIGNAL
+  wire dec_park_go;
   wire [2:0] dec_action;
   wire [TRK_W-1:0] dec_wait;
   wire [1:0] dec_fill_code;
@@ -1248,6 +1255,7 @@ module zl2_tagdir_pipe #(
       .way_valid(way_valid),
       .hit(hit),
       .hit_way(hit_way),
+      .hit_select(hit_select),
       .victim_found(victim_found),
       .victim_way(victim_way),
       .victim_needs_evict(victim_needs_evict),
@@ -1312,6 +1320,7 @@ module zl2_tagdir_pipe #(
       .dec_rsp(dec_rsp),
       .dec_rsp_flit(dec_rsp_flit),
       .dec_park(dec_park),
+      .dec_park_go(dec_park_go),
       .dec_action(dec_action),
       .dec_wait(dec_wait),
       .dec_fill_code(dec_fill_code),
@@ -1436,7 +1445,7 @@ module zl2_tagdir_pipe #(
 
   assign lock_hit = |(lock_valid & c_lock_frame_reg);
 
-  assign park_valid = go && dec_park;
+  assign park_valid = dec_park_go;
   assign park_flit = {
     LANE_REQ, own_ep, own_ep, c_op_reg, c_core_reg, c_txn_reg, c_addr_reg, c_cpn_reg, c_aux_reg
   };
