@@ -357,6 +357,11 @@ Weaknesses found
        ``scripts/run_mutants.py --eqy``, so CI does not notice an RTL change
        that makes one of them observable. M012 and M023 are waived, which is
        the limit of two.
+   * - one unexplained assertion failure
+     - One run of test_zl2_bank_half_ring_small stopped on
+       a_grant_names_one_owner at 850 ns, on the model before the last stage
+       C changes were complete. Eight reruns of the same model and a fresh
+       build passed, and nothing random in the bench explains it.
    * - checkers outside the top-level models
      - The checkers of dv/sva are bound in every flat top-level model, except
        zl2_bank_checker, whose a_mig_idle assumes the bank bench's traffic
