@@ -167,13 +167,6 @@ Targets
      - zl2_tracker retires store slot k into the same vector as tracker
        entry k, so a request waiting on entry k also wakes when slot k's
        record leaves, and waits again.
-   * - layout of bank_ingress
-     - Not met on this RTL (``make pnr UNIT=bank_ingress``): setup fails by
-       712.2 ps at WC on the tracker queue's spare flag, from
-       ``tracker_busy`` through the free count to ``tracker_spare``, because
-       both ports took the half split. The busy vector, a decode of the
-       tracker's entry states, now arrives at 200 ps by a link row, and the
-       layout under that row has not finished.
    * - layout of mem_write_control
      - Not met. Its layout met setup and hold after global routing, with the
        read hold and write error links at their own arrivals, and was

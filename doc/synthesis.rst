@@ -1293,6 +1293,11 @@ at both ends in the SDC so that the two units always take the same figure:
      - 150
      - a flop of zl2_place (101 ps before placement). The swap engine
        answers ``mv_ready`` in the same cycle, by the half split
+   * - ``busy`` of zl2_tracker into ``tracker_busy`` of zl2_bank_ingress
+     - 200
+     - a decode of the tracker's entry states. The request slots count the
+       free entries and compare the count with their promises to make
+       ``tracker_spare``, which the tag block takes at the half split
 
 The agent's links have rows of their own, because three paths of the
 assembled agent run through two units in one cycle. A request is translated

@@ -93,8 +93,8 @@ Partly built: formal proofs and layout. Of the four invariants, the
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Eight
-units pass make pnr on this version's RTL, and bank_ingress does not yet. The full list, with
+whole swap under one schedule and only to depth 48 with free delays. Nine
+units pass make pnr on this version's RTL. The full list, with
 every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
@@ -122,7 +122,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +467.0 ps with hierarchy, +558.1 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, remap and agent_snoop (next table). bank_ingress fails setup on this RTL, mig did not finish, mem_write_control is not met, agent_table, agent_remap and tracker meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_ingress, bank_landing, remap and agent_snoop (next table). mig did not finish, mem_write_control is not met, agent_table, agent_remap and tracker meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not measured on this version: it passed in 4,301 s on 8 cores shared with other synthesis, layout and simulation jobs (load average 16 to 23), so the time says nothing about the target; 222 passed, 5 strict expected failures, 30 of 30 mutants. The test stage took 3,942 CPU seconds of builds and 2,755 of runs | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
@@ -142,7 +142,7 @@ same target as the make pnr row above.
 | agent_lookup | 2,958 | 2,899 of 2,899 | 0 | +2.1 / +179.9 | +60.6 / +36.9 | met, with the worst path from the remap cache's second hit (`hint_hit`) into the slot pages |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,468 | 6,702 of 6,702 | 0 | +838.0 / +924.4 | +10.2 / +12.5 | met, with the pclk/clk crossing at +1,580.3 / +2,086.6 |
-| bank_ingress | 16,636 | 16,250 of 16,250 | 0 | -712.2 / -384.1 | +19.1 / +17.4 | not met on this RTL: the tracker queue's spare flag (`tracker_busy` to `tracker_spare`) ran between two half-split budgets. The busy vector now has a link row of its own, and the layout under it has not finished |
+| bank_ingress | 16,561 | 16,177 of 16,177 | 0 | +90.3 / +616.5 | +19.5 / +18.0 | met, with the tracker's busy vector and the mover's park room at their own arrivals |
 | tracker | | | | | | not laid out on this version, meets by 49.1 ps before placement (`make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | remap | 23,935 | 22,832 of 22,832 | 0 | +181.6 / +363.6 | +7.2 / +10.9 | met, with the port readies at their own arrivals |
@@ -153,7 +153,7 @@ same target as the make pnr row above.
 | agent_remap | | | | | | not met: not laid out, meets its budgets before placement (52,309 cells, +99.2 ps) |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
-fill_buffer, csr, bank_landing, remap and agent_snoop. The figures before
+fill_buffer, csr, bank_ingress, bank_landing, remap and agent_snoop. The figures before
 placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. fill_buffer
 ran before the hold margin of syn/pnr/config.mk.
 
