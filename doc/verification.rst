@@ -859,9 +859,9 @@ retries are unbounded, and also run on the one-bank swaps, records, errors and
 parked requests that the proof leaves out.
 The invariants about one mover alone (window pointers and order, the held
 line of a window operation, one window read a cycle, the set of an item
-operation, fixes, line numbers and markers) are also asserted in zl2_mig_xfer_checker
-(a_window_pointers to a_markers_once), and have not been tried against a
-fault.
+operation, fixes, line numbers and markers, the finished stream and the
+idle window) are also asserted in zl2_mig_xfer_checker (a_window_pointers
+to a_markers_once), and have not been tried against a fault.
 
 The bound on waiting requests (architecture description, Waiting requests)
 is checked in the bank bench by zl2_bank_checker. a_line_order requires
@@ -936,9 +936,11 @@ formal-mig_xfer, by name       two zl2_mig_xfer           prove, bound and quick
                                                           quick (SWAP_BOUND 108, depth 110),
                                                           free and free_tight (depth 120 in 30
                                                           minutes), invariants and
-                                                          invariants_empty (depth 104)
+                                                          invariants_empty (depth 104),
+                                                          invariants_pdr (abc pdr)
 formal-mig_xfer, induct        two zl2_mig_xfer           the properties and the mover
-                                                          invariants, 3-induction
+                                                          invariants, 3-induction, and
+                                                          induct_cti, the same at k=1
 ============================== ========================== ==========================================
 
 Requirement invariants
@@ -1010,8 +1012,14 @@ invariants of dv/formal/zl2_mig_xfer_invariants.vh over both movers, the
 MIG lane and the pipeline models (where each line is, the engine steps, the
 window's order, the credits, answers and markers of a split stream, both
 retry queues and the second port's install) and runs a 3-induction. The
-invariants and invariants_empty tasks check the same invariants from reset
-to depth 104 along the two whole-swap reach traces.
+properties are asserted on the clock edge, so each checks the cycle before,
+which an induction step leaves free. The invariants therefore state them
+again on the current cycle (inv_properties). The induct_cti task runs the
+step at k=1, which fails within minutes while an invariant is missing, and
+its trace shows the unreachable state that the next invariant has to rule
+out. The invariants and invariants_empty tasks check the same invariants
+from reset to depth 104 along the two whole-swap reach traces, and
+invariants_pdr tries to prove them without a bound under that schedule.
 
 **Remap tables.** A model of the swap engine drives two zl2_remap. A swap of
 frames A and B reserves its four table changes in any order, then commits

@@ -15,8 +15,10 @@ reach_late reach
 reach_second reach
 reach_answer2 reach
 reach_empty reach
-induct inv
-invariants inv
+induct inv free_inv
+induct_cti inv free_inv
+invariants inv fixed_inv
+invariants_pdr inv fixed_inv
 invariants_empty inv
 
 [options]
@@ -54,9 +56,14 @@ reach_answer2: depth 60
 induct: mode prove
 induct: depth 3
 induct: timeout 1800
+induct_cti: mode prove
+induct_cti: depth 1
+induct_cti: timeout 1800
 invariants: mode bmc
 invariants: depth 104
 invariants: timeout 7200
+invariants_pdr: mode prove
+invariants_pdr: timeout 1800
 invariants_empty: mode bmc
 invariants_empty: depth 104
 invariants_empty: timeout 7200
@@ -80,14 +87,16 @@ reach_late: abc bmc3
 reach_second: abc bmc3
 reach_answer2: abc bmc3
 induct: smtbmc yices
+induct_cti: smtbmc yices
 invariants: abc bmc3
+invariants_pdr: abc scorr; dc2; pdr
 invariants_empty: abc bmc3
 
 [script]
 # Line mover sources, kept in this one list
 plain: read_verilog -formal -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
-induct: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
-invariants: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+free_inv: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
+fixed_inv: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 invariants_empty: read_verilog -formal -defer -DSYNTHESIS -DZL2_XFER_QUICK -DZL2_XFER_FIXED -DZL2_XFER_EMPTY -DZL2_XFER_ORDERED -DZL2_XFER_SCHEDULE -DZL2_XFER_INDUCT -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 bound: read_verilog -formal -DZL2_XFER_BOUND -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv
 free: read_verilog -formal -defer -DSYNTHESIS -DZL2_PA_W=14 -DZL2_LINE_BITS=64 -DZL2_PAGE_OFFSET_W=8 -DZL2_SWAP_SEQ_W=2 -DZL2_PARK_ENTRIES=2 -I include zl2_fifo.v zl2_ram_1r1w.v zl2_park.v zl2_mig_window.v zl2_mig_xfer_park.v zl2_mig_xfer_send.v zl2_mig_xfer_eop.v zl2_mig_xfer_lines.v zl2_mig_xfer.v zl2_mig_xfer_formal.sv

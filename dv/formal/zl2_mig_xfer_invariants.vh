@@ -740,10 +740,10 @@
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_inv
       localparam OTHER = 1 - gp;
-      (* keep *) reg [3:0] phase_bad;
+      (* keep *) reg [4:0] phase_bad;
       (* keep *) reg [5:0] queue_bad;
       reg [2:0] retry_slots;
-      (* keep *) reg [7:0] step_bad;
+      (* keep *) reg [8:0] step_bad;
       (* keep *) reg [WINDOW-1:0] slot_op_bad;
       (* keep *) reg [LPP-1:0] index_bad;
       (* keep *) reg [9:0] eop_bad;
@@ -814,6 +814,14 @@
             || (step_reg[gp] == STEP_UNLOCK && phase_p[gp] != PH_RELEASE
                 && phase_p[gp] != PH_DRAIN && phase_p[gp] != PH_DONE));
 
+        // Engine steps of the two banks. Reservation and lock wait for the
+        // partner's step, and the partner unlocks after the initiator.
+        phase_bad[4] = ((step_reg[gp] == STEP_RESERVE && issued_reg[gp]) || step_reg[gp] > STEP_RESERVE)
+            && step_reg[OTHER] < STEP_RESERVE
+            || ((step_reg[gp] == STEP_LOCK && issued_reg[gp]) || step_reg[gp] > STEP_LOCK)
+               && step_reg[OTHER] < STEP_LOCK
+            || initiator != gp[0] && (unlocking[gp] && !unlocking[OTHER]);
+
         // Operation counts
         // Summed wider than the counter, so that full retry queues cannot
         // wrap round to a legal count
@@ -870,13 +878,22 @@
         step_bad[5] = ((full_p[gp] != 0 || pending_p[gp] != 0)
                        && (!stream_started[OTHER] || stream_over[gp]))
             || ((!stream_started[OTHER] || step_reg[gp] == STEP_END)
-                && (free_p[gp] != 0 || issue_p[gp] != 0 || done_p[gp] != 0 || rx_end_p[gp]));
+                && (free_p[gp] != 0 || issue_p[gp] != 0 || done_p[gp] != 0 || rx_end_p[gp]))
+            || (!install_p[gp] && (pending_p[gp] != 0 || done_p[gp] != 0));
         step_bad[6] = rx_last_p[gp] != (step_reg[gp] == STEP_END || !stream_started[gp] ? 2'd0
                                         : stream_over[gp] ? 2'd1 : rx_last_p[gp] & 2'd1)
             || (rx_last_p[gp] != 0 && !install_p[gp] && !stream_over[gp]
                 && !(step_reg[gp] == STEP_STREAM && phase_p[gp] == PH_DONE));
         step_bad[7] = !install_p[gp] && (credits_p[gp] != WINDOW || credit_return_p[gp] != 0
                                          || extract_pending_p[gp] != 0 || own_out_p[gp] != 0);
+
+        // A finished stream has sent and taken its marker, has every credit
+        // back and nothing outstanding
+        step_bad[8] = issued_reg[gp] && step_reg[gp] == STEP_STREAM && phase_p[gp] == PH_DONE
+            && (markers_p[gp] != 2'd1 || rx_last_p[gp] != 2'd1 || credits_p[gp] != WINDOW
+                || inflight_p[gp] != 5'd0 || eop_valid[gp] || eop2_valid[gp]
+                || retry_count_p[gp*2+0] != 0 || retry_count_p[gp*2+1] != 0
+                || outq_count_p[gp] != 0 || full_p[gp] != 0 || pending_p[gp] != 0);
 
         // One operation a window slot, from its issue to its answer, and at
         // most one taking out each own line
@@ -1275,5 +1292,17 @@
       inv_retry : assert (!bad_low[2] && !bad_high[2]);
       inv_answer : assert (!bad_low[1] && !bad_high[1]);
       inv_flit : assert (!bad_low[0] && !bad_high[0]);
+    end
+  end
+
+  // The mover properties again, on the current state. The clocked
+  // assertions check the cycle before, which an induction step leaves free.
+  always @(*) begin
+    if (rst_n && !first_reg) begin
+      inv_properties : assert (two_places == {LINES{1'b0}} && not_in_flight == 2'b00
+          && twice == 2'b00 && set_taken == 2'b00 && wrong_data == 2'b00 && wrong_set == 2'b00
+          && bad_frame == 2'b00 && ports_together == 2'b00
+          && (!swap_done_reg || flight_reg == {LINES{1'b0}})
+          && (!swap_done_reg || left_behind == {LINES{1'b0}}));
     end
   end

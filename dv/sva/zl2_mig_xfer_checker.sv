@@ -59,6 +59,8 @@ module zl2_mig_xfer_checker #(
     input logic [LINES_PER_PAGE-1:0] fixed,
     input logic stream_phase,
     input logic done_phase,
+    input logic stream_finished,
+    input logic install_enable,
     input logic [SWAP_SEQ_W-1:0] tx_seq,
     input logic [1:0] markers_sent,
     input logic [1:0] rx_last,
@@ -219,6 +221,20 @@ module zl2_mig_xfer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       tx_seq != '0 |-> stream_phase || done_phase);
 
+  // A finished stream has sent and taken its markers, has every credit
+  // back and nothing outstanding
+  a_stream_finished :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      stream_finished |-> markers_sent == markers_needed && rx_last == markers_needed
+      && credits_reg == SWAP_WINDOW && inflight_reg == 0 && !eop_valid && !eop2_valid
+      && retry_count == 0 && retry2_count == 0 && outq_count == 0 && win_full == '0
+      && win_pending == 0);
+
+  // Window slots are issued and answered only while installs are on
+  a_window_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !install_enable |-> win_pending == 0 && win_done == '0);
+
   a_markers_once :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       markers_sent <= markers_needed && rx_last <= markers_needed);
@@ -289,6 +305,8 @@ bind zl2_mig_xfer zl2_mig_xfer_checker #(
     .fixed(u_lines.fixed_reg),
     .stream_phase(phase_reg == PH_STREAM),
     .done_phase(phase_reg == PH_DONE),
+    .stream_finished(phase_reg == PH_DONE && op_reg == XF_STREAM),
+    .install_enable(install_enable_reg),
     .tx_seq(u_send.tx_seq_reg),
     .markers_sent(u_send.markers_sent_reg),
     .rx_last(rx_last_reg),
