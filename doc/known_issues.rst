@@ -27,13 +27,17 @@ Features not built or not working
    * - formal proof of the line mover
      - The properties hold over a whole swap to depth 104 under one
        schedule with every delay at its least (``make formal-mig_xfer``,
-       swap task, 41 minutes) and to depth 48 with free delays on both
-       engine ports (bmc task). A free-delay bmc reaches only depth 49 in
-       30 minutes (free task) and 46 with tighter delay bounds (free_tight),
-       so the swap bound of 260 cycles is not proved for every schedule.
-       own_frame was proved without a bound (prove task) only before the
-       harness drove the second port. The induct task's base case holds, but
-       its step was not decided within its 30-minute limit, and the
+       swap task, 50 minutes) and to depth 48 with free delays on both
+       engine ports (bmc task). A free-delay bmc reached only depth 49 in
+       30 minutes (free task) and 46 with tighter delay bounds (free_tight)
+       before the window head and a retried slot were looked up apart, so
+       the swap bound of 260 cycles is not proved for every schedule. abc
+       pdr proves own_frame without a bound (prove task) and leaves the
+       other eight properties undecided after 30 minutes. The induction
+       step is undecided within 30 minutes at k=1 (induct_cti) and k=3
+       (induct). With the invariants task's fixed start and schedule, abc
+       pdr proves own_frame, inv_phase and inv_retry without a bound and
+       leaves the rest undecided after 30 minutes (invariants_pdr). The
        invariants that relate a mover to the harness's models have no
        simulation twin.
    * - installs in lane D and a second mover port
@@ -355,7 +359,8 @@ Weaknesses found
      - The proof covers one two-bank swap at 4 lines a page. The one-bank
        swap, pending-miss records, parity and data errors, parked requests and
        handoffs, and a second swap are checked by the unit bench only. The
-       engine model holds three operations, fewer than the engine queue.
+       engine model holds three operations, fewer than the six of the
+       engine queue.
    * - formal sources read through read_slang
      - Yosys's read_slang gave an MSHR harness model whose cover traces
        disagree with its source, so the proofs read the sources with

@@ -108,7 +108,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more | `make test-long` (test_mig_latency_long) |
 | the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both | `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 99.1 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
-| formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover, with both engine ports driven, over a whole swap under one schedule (depth 104) and to depth 48 with free delays, and depth 49 in 30 minutes with `FORMAL_TASKS_mig_xfer=free` | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
+| formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover, with both engine ports driven, over a whole swap under one schedule (depth 104, swap task) and to depth 48 with free delays (bmc task), own_frame unbounded with `FORMAL_TASKS_mig_xfer=prove` and its other eight properties undecided there after 30 minutes, and the induction step undecided after 30 minutes (`FORMAL_TASKS_mig_xfer=induct_cti`) | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 1.000 (300 in 299 cycles) | `make test` (dv/unit/bank, back_to_back_hits) |
 | bank, ejection to read data on the ring at zero load | | 7 cycles | `make test` (dv/unit/bank, zero_load_latency) |
