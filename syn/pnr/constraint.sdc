@@ -266,17 +266,30 @@ lappend internal_links {1800 {zl2_remap inv_ready zl2_evict inv_ready}}
 # so the swap engine can take it early and answer mv_ready by the half split.
 lappend internal_links {150 {zl2_place mv_valid zl2_mig mv_valid}}
 
+# Eviction buffer links
+
+# Inverse answer, from the remap's flops into the release and the error report
+lappend internal_links {250 {zl2_remap inv_rsp_* zl2_evict inv_rsp_*}}
+
+# Write acks, decoded from the tag block's control register like the other acks
+lappend internal_links {250 {zl2_evict wr_ack_*}}
+
+# Maintenance release after the acks, into a tracker entry and the maintenance finish
+lappend internal_links {1100 {zl2_evict wake_* zl2_evict maint_done_* zl2_tracker wake_*
+  zl2_maint ev_valid zl2_maint ev_written zl2_maint ev_cause}}
+
+# Error valid, which the tag block's error select turns into holds at the half split
+lappend internal_links {1000 {zl2_evict m_err_valid}}
+
+# Error cause and address, which only pass two selects into the bank's error register
+lappend internal_links {2000 {zl2_evict m_err_cause zl2_evict m_err_addr}}
+
+# A link row wins over the port classes, because a few ports inside a bank
+# carry a class name (zl2_evict's m_err_*) but join two units of the bank.
 proc delay_class {name} {
   global port_classes internal_arrival internal_links link_wire
   set base [regsub {\[[0-9]+\]$} $name {}]
-  foreach class $port_classes {
-    foreach pattern [lindex $class 3] {
-      if {[string match $pattern $base]} {
-        return $class
-      }
-    }
-  }
-  set arrival $internal_arrival
+  set arrival {}
   foreach link $internal_links {
     foreach {module pattern} [lindex $link 1] {
       if {$module == [current_design] && [string match $pattern $base]} {
@@ -284,7 +297,17 @@ proc delay_class {name} {
       }
     }
   }
-  return [list clk [expr {$arrival + $link_wire}] $arrival]
+  if {$arrival != {}} {
+    return [list clk [expr {$arrival + $link_wire}] $arrival]
+  }
+  foreach class $port_classes {
+    foreach pattern [lindex $class 3] {
+      if {[string match $pattern $base]} {
+        return $class
+      }
+    }
+  }
+  return [list clk [expr {$internal_arrival + $link_wire}] $internal_arrival]
 }
 
 # A RAM macro's clock pin is no reference, because the tree reaches it at
