@@ -105,7 +105,7 @@ set internal_links {
   {250 {zl2_tagdir_pipe trk_busy_set zl2_tracker busy_set}}
   {250 {zl2_tagdir_egress snoop_credit zl2_tracker snoop_credit zl2_evict snoop_credit}}
   {250 {zl2_tracker ack_* zl2_evict ack_core}}
-  {2000 {zl2_tracker lock_busy}}
+  {2000 {zl2_tracker lock_busy zl2_evict lock_busy}}
   {300 {zl2_mig fc_valid zl2_heat fc_valid}}
   {250 {zl2_mig_xfer park_ready zl2_bank_ingress park_room zl2_tagdir_pipe park_ready}}
   {400 {zl2_mem_write_control s_read_line}}
@@ -187,9 +187,8 @@ set internal_links {
 #   register, and its valid and kind (ack_valid, ack_comp) add the op
 #   compare, so they arrive at 250. The tracker retires the acked entry by
 #   the half split.
-# - The tracker's lock_busy goes through an OR with the eviction buffer's
-#   flag and an AND into a register of the tag block, so it may settle at
-#   2000.
+# - The tracker's and the eviction buffer's lock_busy go through an OR and
+#   an AND into a register of the tag block, so they may settle at 2000.
 # - The swap engine's frame choice request (fc_valid) is a decode of its
 #   destination state and a sent flag, and the counters hold pq_ready low
 #   for it in the same cycle.
@@ -270,6 +269,10 @@ lappend internal_links {150 {zl2_place mv_valid zl2_mig mv_valid}}
 
 # Inverse answer, from the remap's flops into the release and the error report
 lappend internal_links {250 {zl2_remap inv_rsp_* zl2_evict inv_rsp_*}}
+
+# Line lookup from stage C's registers without the tracker's lane select
+lappend internal_links {450 {zl2_tagdir_pipe ev_look_set zl2_tagdir_pipe ev_look_tag
+  zl2_evict look_set zl2_evict look_tag}}
 
 # Write acks, decoded from the tag block's control register like the other acks
 lappend internal_links {250 {zl2_evict wr_ack_*}}
