@@ -63,10 +63,9 @@ Features not built or not working
        meets its budgets with +92.0 ps and mshr (28,276) with +322.3 ps.
        The layout of mig met setup (+54.5 ps at WC) and hold after global
        routing but had not finished detail routing.
-       evict (37,178 cells) fails by 668.4 ps from ``wr_ack_bridge`` to
-       ``wake_valid``, two links at the half split, and by 591.8 ps from
-       ``inv_rsp_valid`` to ``m_err_addr``, whose name puts it in the
-       register links although it goes into the tag block's error select.
+       evict (36,140 cells) meets before placement with +274.7 ps, now that
+       its acks, inverse answer, line lookup, maintenance release, lock
+       flag and error report have link rows, but has not been laid out.
        tagdir_pipe (67,219 cells) fails by 880.9 ps, from ``trk_op_addr``
        to ``tag_le_rd_set``. The glue of zl2_bank, zl2_tagdir and zl2_top
        is in no unit.
@@ -343,7 +342,12 @@ Weaknesses found
        backs those splits. A unit can therefore meet its budget while a path
        across units does not fit the cycle, and a unit whose through paths
        need another split fails until its links get rows (Synthesis and
-       timing, Layout constraints).
+       timing, Layout constraints). The eviction buffer's rows give
+       zl2_tagdir_pipe's ``ev_look_set`` and ``ev_look_tag`` 450 ps, which
+       no run of the pipe has timed, and the pipe takes ``err_port_busy``
+       and drives ``err_valid`` from it, both at the half split. The
+       ``m_err_*`` ports of zl2_remap and zl2_maint keep the register-link
+       class, although they go into the bank's error select.
    * - timing of the top's glue from the units' ports
      - The top run of ``make synth`` keeps the banks, agents, ring stops,
        bridges and register block as black boxes, so it times no path from

@@ -977,8 +977,9 @@ Because the flow defines SYNTHESIS, the RAM wrappers take their macro path,
 and the fakeram7 and fakeregfile LEF and Liberty files are added to the flow
 and to both corners' libraries. The flow optimizes at the slow corner
 (CORNER WC) and times both (CORNERS WC BC). The core is filled to 40
-percent (25 percent for the units with RAM macros), placement density is
-0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
+percent (25 percent for the units with RAM macros, and 20 percent for
+mem_write_control, whose 2,606 port bits need a longer edge), placement
+density is 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
 (GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads unless
 NUM_CORES in the environment says otherwise (``NUM_CORES=3 make pnr``).
 Hold is repaired to a margin of 10 ps (HOLD_SLACK_MARGIN), because the
@@ -1012,6 +1013,19 @@ count of the detailed router) into one table row, in
 missing corner or an unparsed line, and the target fails on an unrouted net,
 a DRC violation or a negative slack. ``python3 syn/pnr/report.py
 build/pnr/<unit> ...`` prints the table of any units run so far.
+
+A unit that was laid out before its link rows changed can be timed again
+on its routed layout under the present SDC, with ``syn/pnr/retime.tcl``
+run from the flow on the unit's work folder::
+
+    make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/pnr/config.mk PNR_UNIT=remap \
+      WORK_HOME=$PWD/build/pnr/remap RUN_SCRIPT=$PWD/syn/pnr/retime.tcl \
+      RUN_LOG_NAME_STEM=zl2_retime run
+
+It writes the worst setup and hold slack at each corner and the 20 worst
+setup endpoints at WC to ``zl2_retime.rpt`` beside the flow's reports.
+Under the SDC of the run it gives the figures of ``zl2_corners.rpt`` again
+(remap: +181.6 / +363.6 ps setup, +7.2 / +10.9 ps hold).
 
 ``make pnr-timing`` (``UNIT`` as for ``make pnr``) runs the flow's
 synthesis of each unit and times its netlist before placement, with ideal
@@ -1189,7 +1203,10 @@ Paths inside a bank or an agent run through several units in one cycle,
 and only a timing of the assembled block could say how much of the cycle
 each end needs. A link is therefore split in half unless both of its ends
 are known to need another split. These links have their own arrival, named
-at both ends in the SDC so that the two units always take the same figure:
+at both ends in the SDC so that the two units always take the same figure.
+A row wins over the port classes, because a few ports inside a bank carry a
+class name. The eviction buffer's error report (``m_err_*``), for example,
+goes into the tag block's error select and not to the register block.
 
 .. list-table::
    :header-rows: 1
@@ -1241,10 +1258,9 @@ at both ends in the SDC so that the two units always take the same figure:
      - fields of the tag block's control register, and the op compare for
        the valid and the kind. The tracker retires the entry by the half
        split
-   * - ``lock_busy`` of zl2_tracker
+   * - ``lock_busy`` of zl2_tracker and zl2_evict
      - 2000
-     - an OR with the eviction buffer's flag and an AND into a register of
-       the tag block
+     - an OR of the two flags and an AND into a register of the tag block
    * - ``park_ready`` of zl2_mig_xfer into zl2_bank_ingress (``park_room``)
        and zl2_tagdir_pipe
      - 250
@@ -1282,6 +1298,37 @@ at both ends in the SDC so that the two units always take the same figure:
      - 150
      - a flop of zl2_place (101 ps before placement). The swap engine
        answers ``mv_ready`` in the same cycle, by the half split
+   * - ``inv_rsp_*`` of zl2_remap into zl2_evict
+     - 250
+     - the remap's answer flops. The eviction buffer releases the entry and
+       builds its error report from the answer in the same cycle
+   * - ``ev_look_set`` and ``ev_look_tag`` of zl2_tagdir_pipe into
+       ``look_set`` and ``look_tag`` of zl2_evict
+     - 450
+     - the stage C registers that the tracker's lookup also reads, without
+       its lane select. The answer keeps the half split for the pipe's
+       decision, as the tracker's does
+   * - ``wr_ack_*`` of zl2_evict
+     - 250
+     - decoded from the tag block's control register, like the tracker's
+       acks
+   * - ``wake_*`` and ``maint_done_*`` of zl2_evict into ``wake_*`` of
+       zl2_tracker and ``ev_valid``, ``ev_written`` and ``ev_cause`` of
+       zl2_maint
+     - 1100
+     - the release of a maintenance entry. The acked bridge's owner entry
+       is looked up and its flags are selected (475 ps after the acks
+       before placement). The tracker sets its entry done and the
+       maintenance unit finishes its command
+   * - ``m_err_valid`` of zl2_evict
+     - 1000
+     - the tag block's error select turns it into the buffer's own
+       ``poison_ready`` and the pipe's ``err_port_busy``, which take it at
+       the half split
+   * - ``m_err_cause`` and ``m_err_addr`` of zl2_evict
+     - 2000
+     - they pass only the tag block's and the bank's error selects into the
+       bank's error register
 
 The agent's links have rows of their own, because three paths of the
 assembled agent run through two units in one cycle. A request is translated

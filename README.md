@@ -139,19 +139,20 @@ same target as the make pnr row above.
 | unit | cells | nets routed | router DRC | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|
 | place | 759 | 722 of 722 | 0 | +5.7 / +85.2 | +48.1 / +34.8 | met, with the least margin at `mv_valid`, due at 150 |
-| maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met |
+| maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met, laid out before the eviction buffer's rows and timed again on its layout under them with the same figures (`syn/pnr/retime.tcl`) |
 | agent_lookup | 2,958 | 2,899 of 2,899 | 0 | +2.1 / +179.9 | +60.6 / +36.9 | met, with the worst path from the remap cache's second hit (`hint_hit`) into the slot pages |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
 | tracker | | | | | | not laid out on this version, meets by 49.1 ps before placement (`make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
-| remap | 23,935 | 22,832 of 22,832 | 0 | +181.6 / +363.6 | +7.2 / +10.9 | met, with the port readies at their own arrivals |
+| remap | 23,935 | 22,832 of 22,832 | 0 | +79.0 / +171.0 | +7.2 / +10.9 | met, with the port readies at their own arrivals. Laid out with +181.6 / +363.6 setup before its inverse answer had to settle by 250 ps, and timed again on its layout under that row (`syn/pnr/retime.tcl`), with the worst path at `inv_rsp_page` |
 | mig | | | | | | not finished: in detail routing (first pass), with setup +54.5 ps at WC and no hold violation after global routing |
 | mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
 | agent_snoop | 14,319 | 13,688 of 13,688 | 0 | +155.2 / +714.5 | +52.4 / +30.9 | met |
 | agent_table | | | | | | not met: not laid out, meets its budgets before placement (38,556 cells, +118.0 ps) |
 | agent_remap | | | | | | not met: not laid out, meets its budgets before placement (52,309 cells, +99.2 ps) |
+| evict | | | | | | not met: not laid out, meets its budgets before placement (36,140 cells, +274.7 ps at `wake_valid`, `make pnr-timing UNIT=evict`) |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
 fill_buffer, csr, bank_landing, bank_ingress, remap and agent_snoop. The figures before
