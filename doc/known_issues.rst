@@ -176,12 +176,6 @@ Targets
      - It passed ``make pnr`` on its RTL before the kept eviction entry for
        maintenance, which adds logic in front of the request slots' pick,
        and has not been laid out since.
-   * - layout of mem_write_control
-     - Not met. Its layout met setup and hold after global routing, with the
-       read hold and write error links at their own arrivals, and was
-       stopped in detail routing with 373 violations left after two
-       passes, before it finished. It ran before the hold margin of 10 ps,
-       and its floorplan has not been changed or laid out since.
    * - layout of tracker
      - Not laid out on this RTL. It meets before placement (README, layout
        table) now that the line lookup is registered at B.

@@ -978,8 +978,8 @@ and the fakeram7 and fakeregfile LEF and Liberty files are added to the flow
 and to both corners' libraries. The flow optimizes at the slow corner
 (CORNER WC) and times both (CORNERS WC BC). The core is filled to 40
 percent (25 percent for the units with RAM macros, and 20 percent for
-mem_write_control, whose 2,606 port bits need a longer edge), placement
-density is 0.55, macros get a 2 um halo, the macros' empty GDS cells are allowed
+mem_write_control, which has 2,606 port bits), placement density is 0.55,
+macros get a 2 um halo, the macros' empty GDS cells are allowed
 (GDS_ALLOW_EMPTY = fake.*), and every step runs on two threads unless
 NUM_CORES in the environment says otherwise (``NUM_CORES=3 make pnr``).
 Hold is repaired to a margin of 10 ps (HOLD_SLACK_MARGIN), because the

@@ -129,10 +129,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. The macro placer finds no tiling for the units with RAM macros
 # at 40 percent (bank_landing, MPL-0003), so those get a larger core.
-# mem_write_control has 2,606 port bits for its 16,777 cells. At 40
-# percent its detail routing stopped with 373 violations after two passes,
-# most likely from the pins crowding the edge, so it gets a core of 20
-# percent, whose edge is about 1.4 times as long.
+# mem_write_control (2,606 port bits, 16,777 cells) is laid out at 20
+# percent, where its detail routing ends clean after five passes. At 40
+# percent that run was stopped with 373 violations after two passes, about
+# as many as at 20 percent, so 40 percent may well route too.
 MACRO_UNITS = agent agent_rdata mem mem_write bank_landing remap mshr heat data tagdir_array mig_xfer
 mem_write_control_CORE_UTILIZATION = 20
 export CORE_UTILIZATION ?= $(or $($(PNR_UNIT)_CORE_UTILIZATION),$(if $(filter $(PNR_UNIT),$(MACRO_UNITS)),25,40))

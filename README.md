@@ -123,7 +123,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +467.0 ps with hierarchy, +558.1 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, bank_ingress, remap and agent_snoop (next table). mig has not finished, mem_write_control is not met, agent_table and agent_remap meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, bank_ingress, remap, agent_snoop and mem_write_control (next table). mig has not finished, agent_table, agent_remap and evict meet before placement but have not been laid out, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not met on 8 cores, by 14 s: 1,814 s, with lint, test, coverage, mutants, elab and formal done 474, 1,289, 1,305, 1,512, 1,555 and 1,811 s after the start (182 passed, 6 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage alone took 5,072 CPU seconds of builds and 2,539 of runs, so about 64 minutes at best | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
@@ -148,14 +148,15 @@ same target as the make pnr row above.
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | remap | 23,935 | 22,832 of 22,832 | 0 | +79.0 / +171.0 | +7.2 / +10.9 | met, with the port readies at their own arrivals. Laid out with +181.6 / +363.6 setup before its inverse answer had to settle by 250 ps, and timed again on its layout under that row (`syn/pnr/retime.tcl`), with the worst path at `inv_rsp_page` |
 | mig | | | | | | not finished: in detail routing (first pass), with setup +54.5 ps at WC and no hold violation after global routing |
-| mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
+| mem_write_control | 19,860 | 19,997 of 19,997 | 0 | +143.6 / +282.2 | +36.4 / +27.8 | met, at 20 percent core utilization |
 | agent_snoop | 14,319 | 13,688 of 13,688 | 0 | +155.2 / +714.5 | +52.4 / +30.9 | met |
 | agent_table | | | | | | not met: not laid out, meets its budgets before placement (38,556 cells, +118.0 ps) |
 | agent_remap | | | | | | not met: not laid out, meets its budgets before placement (52,309 cells, +99.2 ps) |
 | evict | | | | | | not met: not laid out, meets its budgets before placement (36,140 cells, +274.7 ps at `wake_valid`, `make pnr-timing UNIT=evict`) |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
-fill_buffer, csr, bank_landing, bank_ingress, remap and agent_snoop. The figures before
+fill_buffer, csr, bank_landing, bank_ingress, remap, agent_snoop and
+mem_write_control, and on those of evict and tracker from `make pnr-timing`. The figures before
 placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. fill_buffer
 ran before the hold margin of syn/pnr/config.mk.
 
