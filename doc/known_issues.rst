@@ -177,8 +177,10 @@ Targets
        maintenance, which adds logic in front of the request slots' pick,
        and has not been laid out since.
    * - layout of tracker
-     - Not laid out on this RTL. It meets before placement (README, layout
-       table) now that the line lookup is registered at B.
+     - Not finished. The look answer, from ``look_lane`` (due at 450)
+       through the pick of the highest hit to ``look_txn`` (due at the half
+       split), has +140.2 ps before placement and fails by 91.1 ps at WC
+       after global routing. The run was still in detail routing.
 
 Failing tests
 -------------
