@@ -277,14 +277,14 @@ lappend internal_links {450 {zl2_tagdir_pipe ev_look_set zl2_tagdir_pipe ev_look
 # Write acks, decoded from the tag block's control register like the other acks
 lappend internal_links {250 {zl2_evict wr_ack_*}}
 
-# Maintenance release after the acks, into a tracker entry and the maintenance finish
+# Maintenance release, 475 ps after the acks, into the tracker and zl2_maint
 lappend internal_links {1100 {zl2_evict wake_* zl2_evict maint_done_* zl2_tracker wake_*
   zl2_maint ev_valid zl2_maint ev_written zl2_maint ev_cause}}
 
-# Error valid, which the tag block's error select turns into holds at the half split
+# Error valid, turned into holds at the half split by the tag block's select
 lappend internal_links {1000 {zl2_evict m_err_valid}}
 
-# Error cause and address, which only pass two selects into the bank's error register
+# Error cause and address, through two selects into the bank's error register
 lappend internal_links {2000 {zl2_evict m_err_cause zl2_evict m_err_addr}}
 
 # A link row wins over the port classes, because a few ports inside a bank
