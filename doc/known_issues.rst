@@ -180,7 +180,8 @@ Targets
      - Not finished. The look answer, from ``look_lane`` (due at 450)
        through the pick of the highest hit to ``look_txn`` (due at the half
        split), has +140.2 ps before placement and fails by 91.1 ps at WC
-       after global routing. The run was still in detail routing.
+       after global routing. Detail routing had 17,923 violations left
+       after its first pass and had not finished.
 
 Failing tests
 -------------

@@ -144,7 +144,7 @@ same target as the make pnr row above.
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,135 | 6,372 of 6,372 | 0 | +841.0 / +926.0 | +2.6 / +9.7 | met, with the pclk/clk crossing at +1,574.0 / +2,092.2 |
 | bank_ingress | 14,553 | 14,188 of 14,188 | 0 | +249.3 / +741.7 | +23.0 / +17.9 | met, with the mover's park room at its own arrival, on its RTL before the kept eviction entry of this version; not laid out since |
-| tracker | | | | | | not finished: in detail routing, after global routing setup fails by 91.1 ps at WC from `look_lane` to `look_txn` (TNS -1,003.7 ps) with no hold violation. Before placement it meets by 49.1 ps (41,055 cells, `make pnr-timing UNIT=tracker`) |
+| tracker | | | | | | not finished: in detail routing, with 17,923 violations after the first pass. After global routing setup fails by 91.1 ps at WC from `look_lane` to `look_txn` (TNS -1,003.7 ps) with no hold violation. Before placement it meets by 49.1 ps (41,055 cells, `make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
 | remap | 23,935 | 22,832 of 22,832 | 0 | +79.0 / +171.0 | +7.2 / +10.9 | met, with the port readies at their own arrivals. Laid out with +181.6 / +363.6 setup before its inverse answer had to settle by 250 ps, and timed again on its layout under that row (`syn/pnr/retime.tcl`), with the worst path at `inv_rsp_page` |
 | mig | | | | | | not finished: in detail routing (first pass), with setup +54.5 ps at WC and no hold violation after global routing |
