@@ -105,7 +105,7 @@ set internal_links {
   {250 {zl2_tagdir_pipe trk_busy_set zl2_tracker busy_set}}
   {250 {zl2_tagdir_egress snoop_credit zl2_tracker snoop_credit zl2_evict snoop_credit}}
   {250 {zl2_tracker ack_* zl2_evict ack_core}}
-  {2000 {zl2_tracker lock_busy}}
+  {2000 {zl2_tracker lock_busy zl2_evict lock_busy}}
   {300 {zl2_mig fc_valid zl2_heat fc_valid}}
   {250 {zl2_mig_xfer park_ready zl2_bank_ingress park_room zl2_tagdir_pipe park_ready}}
   {400 {zl2_mem_write_control s_read_line}}
@@ -187,9 +187,8 @@ set internal_links {
 #   register, and its valid and kind (ack_valid, ack_comp) add the op
 #   compare, so they arrive at 250. The tracker retires the acked entry by
 #   the half split.
-# - The tracker's lock_busy goes through an OR with the eviction buffer's
-#   flag and an AND into a register of the tag block, so it may settle at
-#   2000.
+# - The tracker's and the eviction buffer's lock_busy go through an OR and
+#   an AND into a register of the tag block, so they may settle at 2000.
 # - The swap engine's frame choice request (fc_valid) is a decode of its
 #   destination state and a sent flag, and the counters hold pq_ready low
 #   for it in the same cycle.
@@ -274,17 +273,34 @@ lappend internal_links {1800 {zl2_remap inv_ready zl2_evict inv_ready}}
 # so the swap engine can take it early and answer mv_ready by the half split.
 lappend internal_links {150 {zl2_place mv_valid zl2_mig mv_valid}}
 
+# Eviction buffer links
+
+# Inverse answer, from the remap's flops into the release and the error report
+lappend internal_links {250 {zl2_remap inv_rsp_* zl2_evict inv_rsp_*}}
+
+# Line lookup from stage C's registers without the tracker's lane select
+lappend internal_links {450 {zl2_tagdir_pipe ev_look_set zl2_tagdir_pipe ev_look_tag
+  zl2_evict look_set zl2_evict look_tag}}
+
+# Write acks, decoded from the tag block's control register like the other acks
+lappend internal_links {250 {zl2_evict wr_ack_*}}
+
+# Maintenance release, 475 ps after the acks, into the tracker and zl2_maint
+lappend internal_links {1100 {zl2_evict wake_* zl2_evict maint_done_* zl2_tracker wake_*
+  zl2_maint ev_valid zl2_maint ev_written zl2_maint ev_cause}}
+
+# Error valid, turned into holds at the half split by the tag block's select
+lappend internal_links {1000 {zl2_evict m_err_valid}}
+
+# Error cause and address, through two selects into the bank's error register
+lappend internal_links {2000 {zl2_evict m_err_cause zl2_evict m_err_addr}}
+
+# A link row wins over the port classes, because a few ports inside a bank
+# carry a class name (zl2_evict's m_err_*) but join two units of the bank.
 proc delay_class {name} {
   global port_classes internal_arrival internal_links link_wire
   set base [regsub {\[[0-9]+\]$} $name {}]
-  foreach class $port_classes {
-    foreach pattern [lindex $class 3] {
-      if {[string match $pattern $base]} {
-        return $class
-      }
-    }
-  }
-  set arrival $internal_arrival
+  set arrival {}
   foreach link $internal_links {
     foreach {module pattern} [lindex $link 1] {
       if {$module == [current_design] && [string match $pattern $base]} {
@@ -292,7 +308,17 @@ proc delay_class {name} {
       }
     }
   }
-  return [list clk [expr {$arrival + $link_wire}] $arrival]
+  if {$arrival != {}} {
+    return [list clk [expr {$arrival + $link_wire}] $arrival]
+  }
+  foreach class $port_classes {
+    foreach pattern [lindex $class 3] {
+      if {[string match $pattern $base]} {
+        return $class
+      }
+    }
+  }
+  return [list clk [expr {$internal_arrival + $link_wire}] $internal_arrival]
 }
 
 # A RAM macro's clock pin is no reference, because the tree reaches it at

@@ -122,7 +122,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +467.0 ps with hierarchy, +558.1 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
-| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_ingress, bank_landing, remap and agent_snoop (next table). mig did not finish, mem_write_control is not met, agent_table, agent_remap and tracker meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
+| layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_ingress, bank_landing, remap, agent_snoop and mem_write_control (next table). tracker has not finished and fails setup after global routing, mig did not finish, agent_table, agent_remap and evict meet before placement but have not been laid out, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not measured on this version: it passed in 4,301 s on 8 cores shared with other synthesis, layout and simulation jobs (load average 16 to 23), so the time says nothing about the target; 222 passed, 5 strict expected failures, 30 of 30 mutants. The test stage took 3,942 CPU seconds of builds and 2,755 of runs | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on the RTL
@@ -138,22 +138,24 @@ same target as the make pnr row above.
 | unit | cells | nets routed | router DRC | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|
 | place | 759 | 722 of 722 | 0 | +5.7 / +85.2 | +48.1 / +34.8 | met, with the least margin at `mv_valid`, due at 150 |
-| maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met |
+| maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met, laid out before the eviction buffer's rows and timed again on its layout under them with the same figures (`syn/pnr/retime.tcl`) |
 | agent_lookup | 2,958 | 2,899 of 2,899 | 0 | +2.1 / +179.9 | +60.6 / +36.9 | met, with the worst path from the remap cache's second hit (`hint_hit`) into the slot pages |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
 | csr | 6,468 | 6,702 of 6,702 | 0 | +838.0 / +924.4 | +10.2 / +12.5 | met, with the pclk/clk crossing at +1,580.3 / +2,086.6 |
 | bank_ingress | 16,561 | 16,177 of 16,177 | 0 | +90.3 / +616.5 | +19.5 / +18.0 | met, with the tracker's busy vector and the mover's park room at their own arrivals |
-| tracker | | | | | | not laid out on this version, meets by 49.1 ps before placement (`make pnr-timing UNIT=tracker`) |
+| tracker | | | | | | not finished: in detail routing, with 17,923 violations after the first pass. After global routing setup fails by 91.1 ps at WC from `look_lane` to `look_txn` (TNS -1,003.7 ps) with no hold violation. Before placement it meets by 49.1 ps (41,055 cells, `make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
-| remap | 23,935 | 22,832 of 22,832 | 0 | +181.6 / +363.6 | +7.2 / +10.9 | met, with the port readies at their own arrivals |
+| remap | 23,935 | 22,832 of 22,832 | 0 | +79.0 / +171.0 | +7.2 / +10.9 | met, with the port readies at their own arrivals. Laid out with +181.6 / +363.6 setup before its inverse answer had to settle by 250 ps, and timed again on its layout under that row (`syn/pnr/retime.tcl`), with the worst path at `inv_rsp_page` |
 | mig | | | | | | not met: its run stopped during the first detail-routing pass (1,263 violations at 40 %) and did not finish; after global routing it met setup (+54.5 ps at WC) with no hold violation |
-| mem_write_control | | | | | | not met: stopped in detail routing with 373 violations left after two passes, with no setup or hold violation after global routing |
+| mem_write_control | 19,860 | 19,997 of 19,997 | 0 | +143.6 / +282.2 | +36.4 / +27.8 | met, at 20 percent core utilization |
 | agent_snoop | 14,319 | 13,688 of 13,688 | 0 | +155.2 / +714.5 | +52.4 / +30.9 | met |
 | agent_table | | | | | | not met: not laid out, meets its budgets before placement (38,556 cells, +118.0 ps) |
 | agent_remap | | | | | | not met: not laid out, meets its budgets before placement (52,309 cells, +99.2 ps) |
+| evict | | | | | | not met: not laid out, meets its budgets before placement (36,140 cells, +274.7 ps at `wake_valid`, `make pnr-timing UNIT=evict`) |
 
 `make netlist` passes on the netlists of place, maint, agent_lookup,
-fill_buffer, csr, bank_ingress, bank_landing, remap and agent_snoop. The figures before
+fill_buffer, csr, bank_ingress, bank_landing, remap, agent_snoop and
+mem_write_control, and on those of evict and tracker from `make pnr-timing`. The figures before
 placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. fill_buffer
 ran before the hold margin of syn/pnr/config.mk.
 
