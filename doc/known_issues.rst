@@ -132,10 +132,12 @@ Targets
        up to 65 cycles (mean 6.2 over 71 requests), during its scan and
        reservations, and that cause has not been isolated.
    * - swap bounds on the migration build
-     - Not met. On banks 0 and 4 the page was answered within 266, 282, 203
-       and 232 cycles, inside the bound, but other pages gained up to 36,
-       38, 66 and 19 cycles (``make test-long``, test_mig_latency_long,
-       b8_256k).
+     - Not met. On banks 0 and 4 the page was answered within 243, 270 and
+       185 cycles in swap_latency, r1_farthest_pair and r3_sixteen_parked,
+       but other pages gained up to 19, 36 and 58 cycles. The one-bank
+       homing swap meets both bounds, with the page within 189 cycles and
+       other pages at most 8 cycles later (``make test-long``,
+       test_mig_latency_long, b8_256k).
    * - swap bounds on the full build and at 16 banks of 64 KiB
      - Not met. On banks 0 and 8 both builds answered the page within 352
        cycles in swap_latency, and the 16-bank build within 404 in
@@ -146,7 +148,7 @@ Targets
        load check, but bank 0 in r3_sixteen_parked sits at
        0.600 lane-D picks per cycle, the top of the test load's range.
    * - local hits with migration, other seeds
-     - The target is met at seed 41 with 81.8 percent of L2 hits local
+     - The target is met at seed 41 with 81.7 percent of L2 hits local
        (``make perf-migration``), but no other seed has run, and the traffic
        sends no TLB-fill hints.
    * - long entries of ``make test-long``
@@ -204,9 +206,8 @@ Failing tests
        Every other check of these tests passes.
    * - test_mig_latency_long[b8_256k-swap_latency],
        test_mig_latency_long[b8_256k-r1_farthest_pair],
-       test_mig_latency_long[b8_256k-r3_sixteen_parked],
-       test_mig_latency_long[b8_256k-one_bank_sixteen_parked] (slow)
-     - Strict expected failures on the two swap latency bounds (Targets).
+       test_mig_latency_long[b8_256k-r3_sixteen_parked] (slow)
+     - Strict expected failures on the bound for other pages (Targets).
        Every other check of these tests passes.
    * - test_mig_latency_long[full-swap_latency],
        test_mig_latency_long[full-r1_farthest_pair],

@@ -267,14 +267,12 @@ def test_mig_latency(config, test):
 # The migration build on its farthest pair (banks 0 and 4, three hops), the
 # full build on banks 0 and 8 and 16 banks of 64 KiB (five hops)
 LATENCY_MISSES_B8 = {
-    "swap_latency": "the page is answered within 266 cycles, but other pages of banks 0 and 4 gain up to 36 cycles "
-                    "(2 of 248 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 282 cycles, but other pages "
-                        "gain up to 38 cycles (10 of 255 over 8)",
-    "r3_sixteen_parked": "the page is answered within 203 cycles, but other pages gain up to 66 cycles (9 of 213 "
+    "swap_latency": "the page is answered within 243 cycles, but other pages of banks 0 and 4 gain up to 19 cycles "
+                    "(7 of 244 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 270 cycles, but other pages "
+                        "gain up to 36 cycles (13 of 249 over 8)",
+    "r3_sixteen_parked": "the page is answered within 185 cycles, but other pages gain up to 58 cycles (8 of 207 "
                          "over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 232 cycles, but other pages of bank 0 "
-                               "gain up to 19 cycles (4 of 74 over 8)",
 }
 LATENCY_MISSES_B16 = {
     "swap_latency": "the page is answered in up to 352 cycles (1 of 75 over 300), and other pages of banks 0 and 8 "
