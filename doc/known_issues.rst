@@ -139,14 +139,16 @@ Targets
        other pages at most 8 cycles later (``make test-long``,
        test_mig_latency_long, b8_256k).
    * - swap bounds on the full build and at 16 banks of 64 KiB
-     - Not met. On banks 0 and 8 both builds answered the page within 352
-       cycles in swap_latency, and the 16-bank build within 404 in
-       r1_farthest_pair, while other pages gained up to 187 cycles, most of
-       them at bank 8 under the lock and after the unlock. The one-bank swap
-       answered the page within 233 cycles with gains up to 35
-       (``make test-long``, test_mig_latency_long). Every entry passes the
-       load check, but bank 0 in r3_sixteen_parked sits at
-       0.600 lane-D picks per cycle, the top of the test load's range.
+     - Not met. On banks 0 and 8 of the full build the page was answered
+       within 343, 298 and 258 cycles in swap_latency, r1_farthest_pair and
+       r3_sixteen_parked (one request over 300 in swap_latency), and other
+       pages gained up to 64, 82 and 85 cycles. The one-bank swap answered
+       the page within 202 cycles with gains up to 18 (``make test-long``,
+       test_mig_latency_long, full). The three two-bank entries also fail
+       the load check, because one bank of the pair picks a lane-D
+       operation in 0.603 to 0.617 of the cycles without the swap, above
+       the test load's 0.60. The 16-bank build of 64 KiB banks has not run
+       on this version.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 81.7 percent of L2 hits local
        (``make perf-migration``), but no other seed has run, and the traffic
@@ -211,11 +213,20 @@ Failing tests
        Every other check of these tests passes.
    * - test_mig_latency_long[full-swap_latency],
        test_mig_latency_long[full-r1_farthest_pair],
-       test_mig_latency_long[full-r3_sixteen_parked],
-       test_mig_latency_long[full-one_bank_sixteen_parked],
-       and the same four at b16_64k_w512 (slow)
-     - Strict expected failures on the two swap latency bounds (Targets).
-       Every other check of these tests passes.
+       test_mig_latency_long[full-r3_sixteen_parked] (slow)
+     - Strict expected failures. One bank of the pair is loaded above the
+       range of the test load (Targets), and both bounds are missed as
+       well. The runner ends every failed check alike, so the mark also
+       takes any other failure of these entries.
+   * - test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
+     - Strict expected failure on the bound for other pages (Targets).
+       Every other check of this test passes.
+   * - test_mig_latency_long[b16_64k_w512-swap_latency],
+       test_mig_latency_long[b16_64k_w512-r1_farthest_pair],
+       test_mig_latency_long[b16_64k_w512-r3_sixteen_parked],
+       test_mig_latency_long[b16_64k_w512-one_bank_sixteen_parked] (slow)
+     - Strict expected failures on the two swap latency bounds, as measured
+       on an earlier RTL. They have not run on this version.
    * - test_promise[map_query_pclk_reset-213],
        test_promise[map_query_pclk_reset-214]
      - Strict expected failures. A MAP_QUERY write cut by presetn while

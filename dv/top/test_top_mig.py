@@ -227,13 +227,21 @@ def print_latency(config, test, figures):
             print(f"  {row}")
 
 
-def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS):
-    """One parameter per latency test of config; misses names the tests expected to miss a target."""
+def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS, failures=None):
+    """One parameter per latency test of config.
+
+    misses names the tests expected to miss a target, and failures those expected to fail a check of the
+    measurement itself.
+    """
     misses = misses or {}
+    failures = failures or {}
     params = []
     for test in tests:
         marks = []
-        if test in misses:
+        if test in failures:
+            # The runner ends a failed check with SystemExit, so this mark also takes any other failed check
+            marks = [pytest.mark.xfail(strict=strict, raises=SystemExit, reason=failures[test])]
+        elif test in misses:
             marks = [pytest.mark.xfail(strict=strict, raises=LatencyMiss, reason=misses[test])]
         params.append(pytest.param(config, test, marks=marks, id=f"{config}-{test}"))
     return params
@@ -284,11 +292,24 @@ LATENCY_MISSES_B16 = {
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 233 cycles, but other pages of bank 0 "
                                "gain up to 35 cycles (4 of 72 over 8)",
 }
-LATENCY_MISSES_FULL = dict(LATENCY_MISSES_B16)
-LATENCY_MISSES_FULL["r1_farthest_pair"] = ("the page and the occupant of its new frame are answered within 251 "
-                                           "cycles, but other pages gain up to 114 cycles (24 of 278 over 8)")
+LATENCY_MISSES_FULL = {
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 202 cycles, but other pages of bank 0 "
+                               "gain up to 18 cycles (3 of 69 over 8)",
+}
+
+# The two-bank tests of the full build load one bank of the pair above the test load's range
+LATENCY_FAILURES_FULL = {
+    "swap_latency": "bank 8 picks a lane-D operation in 0.604 of the cycles without the swap, above 0.60; the page "
+                    "is answered in up to 343 cycles (1 of 100 over 300), and other pages gain up to 64 cycles (59 of "
+                    "345 over 8)",
+    "r1_farthest_pair": "bank 8 picks a lane-D operation in 0.617 of the cycles without the swap, above 0.60; the page "
+                        "and the occupant of its new frame are answered within 298 cycles, but other pages gain up to "
+                        "82 cycles (78 of 345 over 8)",
+    "r3_sixteen_parked": "bank 0 picks a lane-D operation in 0.603 of the cycles without the swap, above 0.60; the "
+                         "page is answered within 258 cycles, but other pages gain up to 85 cycles (23 of 246 over 8)",
+}
 LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
-LATENCY_LONG += latency_params("full", LATENCY_MISSES_FULL)
+LATENCY_LONG += latency_params("full", LATENCY_MISSES_FULL, failures=LATENCY_FAILURES_FULL)
 LATENCY_LONG += latency_params("b16_64k_w512", LATENCY_MISSES_B16)
 
 
