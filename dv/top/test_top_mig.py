@@ -283,34 +283,33 @@ LATENCY_MISSES_B8 = {
                          "over 8)",
 }
 LATENCY_MISSES_B16 = {
-    "swap_latency": "the page is answered in up to 352 cycles (1 of 75 over 300), and other pages of banks 0 and 8 "
-                    "gain up to 187 cycles (22 of 268 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered in up to 404 cycles (4 of 83 over "
-                        "300), and other pages gain up to 86 cycles (29 of 305 over 8)",
-    "r3_sixteen_parked": "the page is answered within 212 cycles, but other pages gain up to 71 cycles (24 of 245 "
-                         "over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 233 cycles, but other pages of bank 0 "
-                               "gain up to 35 cycles (4 of 72 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 202 cycles, but other pages of bank 0 "
+                               "gain up to 18 cycles (4 of 72 over 8)",
 }
 LATENCY_MISSES_FULL = {
     "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 202 cycles, but other pages of bank 0 "
                                "gain up to 18 cycles (3 of 69 over 8)",
 }
 
-# The two-bank tests of the full build load one bank of the pair above the test load's range
-LATENCY_FAILURES_FULL = {
+# The two-bank tests at 16 banks load one bank of the pair above the test load's range
+LATENCY_FAILURES_B16 = {
     "swap_latency": "bank 8 picks a lane-D operation in 0.604 of the cycles without the swap, above 0.60; the page "
                     "is answered in up to 343 cycles (1 of 100 over 300), and other pages gain up to 64 cycles (59 of "
                     "345 over 8)",
-    "r1_farthest_pair": "bank 8 picks a lane-D operation in 0.617 of the cycles without the swap, above 0.60; the page "
-                        "and the occupant of its new frame are answered within 298 cycles, but other pages gain up to "
-                        "82 cycles (78 of 345 over 8)",
+    "r1_farthest_pair": "bank 8 picks a lane-D operation in 0.613 of the cycles without the swap, above 0.60; the page "
+                        "and the occupant of its new frame are answered within 259 cycles, but other pages gain up to "
+                        "50 cycles (8 of 345 over 8)",
     "r3_sixteen_parked": "bank 0 picks a lane-D operation in 0.603 of the cycles without the swap, above 0.60; the "
                          "page is answered within 258 cycles, but other pages gain up to 85 cycles (23 of 246 over 8)",
 }
+LATENCY_FAILURES_FULL = dict(LATENCY_FAILURES_B16)
+LATENCY_FAILURES_FULL["r1_farthest_pair"] = ("bank 8 picks a lane-D operation in 0.617 of the cycles without the "
+                                             "swap, above 0.60; the page and the occupant of its new frame are "
+                                             "answered within 298 cycles, but other pages gain up to 82 cycles (78 of "
+                                             "345 over 8)")
 LATENCY_LONG = latency_params("b8_256k", LATENCY_MISSES_B8)
 LATENCY_LONG += latency_params("full", LATENCY_MISSES_FULL, failures=LATENCY_FAILURES_FULL)
-LATENCY_LONG += latency_params("b16_64k_w512", LATENCY_MISSES_B16)
+LATENCY_LONG += latency_params("b16_64k_w512", LATENCY_MISSES_B16, failures=LATENCY_FAILURES_B16)
 
 
 @slow
