@@ -139,16 +139,18 @@ Targets
        other pages at most 8 cycles later (``make test-long``,
        test_mig_latency_long, b8_256k).
    * - swap bounds on the full build and at 16 banks of 64 KiB
-     - Not met. On banks 0 and 8 of the full build the page was answered
-       within 343, 298 and 258 cycles in swap_latency, r1_farthest_pair and
-       r3_sixteen_parked (one request over 300 in swap_latency), and other
-       pages gained up to 64, 82 and 85 cycles. The one-bank swap answered
-       the page within 202 cycles with gains up to 18 (``make test-long``,
-       test_mig_latency_long, full). The three two-bank entries also fail
-       the load check, because one bank of the pair picks a lane-D
-       operation in 0.603 to 0.617 of the cycles without the swap, above
-       the test load's 0.60. The 16-bank build of 64 KiB banks has not run
-       on this version.
+     - Not met. On banks 0 and 8 both builds answered the page within 343
+       cycles in swap_latency (one request over 300) and 258 in
+       r3_sixteen_parked, and within 298 in r1_farthest_pair on the full
+       build and 259 at 64 KiB. Other pages gained up to 64, 85 and 82 (50
+       at 64 KiB) cycles. The one-bank swap answered the page within 202
+       cycles with gains up to 18 (``make test-long``,
+       test_mig_latency_long). The three two-bank entries of each build
+       also fail the load check, because one bank of the pair picks a
+       lane-D operation in 0.603 to 0.617 of the cycles without the swap,
+       above the test load's 0.60. In test_top_sweep_migration at 16 banks
+       of 64 KiB, test_random_pins seed 6 answered one of 24 requests to a
+       page being swapped in 350 cycles.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 81.7 percent of L2 hits local
        (``make perf-migration``), but no other seed has run, and the traffic
@@ -213,20 +215,21 @@ Failing tests
        Every other check of these tests passes.
    * - test_mig_latency_long[full-swap_latency],
        test_mig_latency_long[full-r1_farthest_pair],
-       test_mig_latency_long[full-r3_sixteen_parked] (slow)
+       test_mig_latency_long[full-r3_sixteen_parked],
+       and the same three at b16_64k_w512 (slow)
      - Strict expected failures. One bank of the pair is loaded above the
-       range of the test load (Targets), and both bounds are missed as
-       well. The runner ends every failed check alike, so the mark also
-       takes any other failure of these entries.
-   * - test_mig_latency_long[full-one_bank_sixteen_parked] (slow)
-     - Strict expected failure on the bound for other pages (Targets).
-       Every other check of this test passes.
-   * - test_mig_latency_long[b16_64k_w512-swap_latency],
-       test_mig_latency_long[b16_64k_w512-r1_farthest_pair],
-       test_mig_latency_long[b16_64k_w512-r3_sixteen_parked],
+       range of the test load (Targets), and the bounds are missed as well.
+       The runner ends every failed check alike, so the mark also takes any
+       other failure of these entries.
+   * - test_mig_latency_long[full-one_bank_sixteen_parked],
        test_mig_latency_long[b16_64k_w512-one_bank_sixteen_parked] (slow)
-     - Strict expected failures on the two swap latency bounds, as measured
-       on an earlier RTL. They have not run on this version.
+     - Strict expected failures on the bound for other pages (Targets).
+       Every other check of these tests passes.
+   * - test_top_sweep_migration[b16_64k_w512] (slow)
+     - Strict expected failure. test_random_pins seed 6 answers a request to
+       a page being swapped in 350 cycles, above the 300 of the swap
+       service bound. test_random_migration seed 7 passes, but the mark
+       would also take its failure.
    * - test_promise[map_query_pclk_reset-213],
        test_promise[map_query_pclk_reset-214]
      - Strict expected failures. A MAP_QUERY write cut by presetn while
