@@ -156,14 +156,12 @@ Targets
        (``make perf-migration``), but no other seed has run, and the traffic
        sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - Every long entry ran one at a time or two at a time, with the
-       checkers bound in the top-level models, on the RTL before this
-       version's installs in lane D, kept eviction entry, pin claims, bridge
-       read park and bank timing changes. In that run all passed except
-       test_top_bank_throughput and the twelve entries of
-       test_mig_latency_long, which failed as expected on the bounds. Since
-       then only test_top_bank_throughput has run, and it passes.
-       ``make test-long`` has not run as one command.
+     - All 65 long entries ran on this version with pytest, a few at a time
+       and each large model alone, with the checkers bound and without
+       coverage. ``make test-long`` has not run as one command. Every entry
+       passed except the strict expected failures of Failing tests, eleven
+       entries of test_mig_latency_long and
+       test_top_sweep_migration[b16_64k_w512].
    * - CI on two cores
      - Not measured. The test stage of ``bash .ci/run`` took 5,072 CPU
        seconds of model builds and 2,539 of runs on 8 cores, so it would

@@ -786,7 +786,9 @@ test_mig_latency runs the five on b4_64k (banks 0 and 2) at seed 25.
 test_mig_latency_long runs the first four on b8_256k (banks 0 and 4) and on
 full and b16_64k_w512 (banks 0 and 8, five hops). An entry that fails only
 on the two bounds raises LatencyMiss, which its expected-failure marker
-takes, so any other failed check fails the entry.
+takes, so any other failed check fails the entry. The exception is the
+two-bank entries at 16 banks, which fail the load check, so their markers
+take any failed check (Known issues, Failing tests).
 
 Every core gets an open-loop schedule of loads and stores drawn from the seed
 (dv/model/traffic.py). A request is handed to its core at its planned cycle and

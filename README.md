@@ -126,10 +126,9 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_landing, bank_ingress, remap and agent_snoop (next table). mig has not finished, mem_write_control is not met, agent_table and agent_remap meet before placement but have not been laid out, evict fails before placement, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not met on 8 cores, by 14 s: 1,814 s, with lint, test, coverage, mutants, elab and formal done 474, 1,289, 1,305, 1,512, 1,555 and 1,811 s after the start (182 passed, 6 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage alone took 5,072 CPU seconds of builds and 2,539 of runs, so about 64 minutes at best | `bash .ci/run` (fresh clone) |
 
-The `make test-long` rows and the local share were measured on the RTL
-before this version's installs in lane D, kept eviction entry for
-maintenance, pin and unpin claims, bridge read park and bank timing
-changes, and have not run since.
+The `make test-long` rows and the local share were measured on this
+version, with the long entries run a few at a time with pytest rather than
+as one `make test-long` command.
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
 (Synthesis and timing, Layout constraints), one unit at a time with
@@ -158,8 +157,8 @@ fill_buffer, csr, bank_landing, bank_ingress, remap and agent_snoop. The figures
 placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. fill_buffer
 ran before the hold margin of syn/pnr/config.mk.
 
-Every missed target and every entry of `make test-long` that has not run on
-this version is listed in doc/known_issues.rst with its reason.
+Every missed target and every failing entry of `make test-long` is listed in
+doc/known_issues.rst with its reason.
 
 ## Using it
 
