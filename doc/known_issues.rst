@@ -128,32 +128,36 @@ Targets
        up to 65 cycles (mean 6.2 over 71 requests), during its scan and
        reservations, and that cause has not been isolated.
    * - swap bounds on the migration build
-     - Not met. On banks 0 and 4 the page was answered within 266, 282, 203
-       and 232 cycles, inside the bound, but other pages gained up to 36,
-       38, 66 and 19 cycles (``make test-long``, test_mig_latency_long,
-       b8_256k).
+     - Not met. On banks 0 and 4 the page was answered within 243, 270 and
+       185 cycles in swap_latency, r1_farthest_pair and r3_sixteen_parked,
+       but other pages gained up to 19, 36 and 58 cycles. The one-bank
+       homing swap meets both bounds, with the page within 189 cycles and
+       other pages at most 8 cycles later (``make test-long``,
+       test_mig_latency_long, b8_256k).
    * - swap bounds on the full build and at 16 banks of 64 KiB
-     - Not met. On banks 0 and 8 both builds answered the page within 352
-       cycles in swap_latency, and the 16-bank build within 404 in
-       r1_farthest_pair, while other pages gained up to 187 cycles, most of
-       them at bank 8 under the lock and after the unlock. The one-bank swap
-       answered the page within 233 cycles with gains up to 35
-       (``make test-long``, test_mig_latency_long). Every entry passes the
-       load check, but bank 0 in r3_sixteen_parked sits at
-       0.600 lane-D picks per cycle, the top of the test load's range.
+     - Not met. On banks 0 and 8 both builds answered the page within 343
+       cycles in swap_latency (one request over 300) and 258 in
+       r3_sixteen_parked, and within 298 in r1_farthest_pair on the full
+       build and 259 at 64 KiB. Other pages gained up to 64, 85 and 82 (50
+       at 64 KiB) cycles. The one-bank swap answered the page within 202
+       cycles with gains up to 18 (``make test-long``,
+       test_mig_latency_long). The three two-bank entries of each build
+       also fail the load check, because one bank of the pair picks a
+       lane-D operation in 0.603 to 0.617 of the cycles without the swap,
+       above the test load's 0.60. In test_top_sweep_migration at 16 banks
+       of 64 KiB, test_random_pins seed 6 answered one of 24 requests to a
+       page being swapped in 350 cycles.
    * - local hits with migration, other seeds
-     - The target is met at seed 41 with 81.8 percent of L2 hits local
+     - The target is met at seed 41 with 81.7 percent of L2 hits local
        (``make perf-migration``), but no other seed has run, and the traffic
        sends no TLB-fill hints.
    * - long entries of ``make test-long``
-     - Every long entry ran one at a time or two at a time, with the
-       checkers bound in the top-level models, on the RTL before this
-       version's installs in lane D, kept eviction entry, pin claims, bridge
-       read park and bank timing changes. In that run all passed except
-       test_top_bank_throughput and the twelve entries of
-       test_mig_latency_long, which failed as expected on the bounds. Since
-       then only test_top_bank_throughput has run, and it passes.
-       ``make test-long`` has not run as one command.
+     - All 65 long entries ran on this version with pytest, a few at a time
+       and each large model alone, with the checkers bound and without
+       coverage. ``make test-long`` has not run as one command. Every entry
+       passed except the strict expected failures of Failing tests, eleven
+       entries of test_mig_latency_long and
+       test_top_sweep_migration[b16_64k_w512].
    * - CI time
      - Not measured on this version. ``bash .ci/run`` passed in 4,301 s on
        8 cores that other synthesis, layout and simulation jobs shared, so
@@ -194,17 +198,32 @@ Failing tests
        Every other check of these tests passes.
    * - test_mig_latency_long[b8_256k-swap_latency],
        test_mig_latency_long[b8_256k-r1_farthest_pair],
-       test_mig_latency_long[b8_256k-r3_sixteen_parked],
-       test_mig_latency_long[b8_256k-one_bank_sixteen_parked] (slow)
-     - Strict expected failures on the two swap latency bounds (Targets).
+       test_mig_latency_long[b8_256k-r3_sixteen_parked] (slow)
+     - Strict expected failures on the bound for other pages (Targets).
        Every other check of these tests passes.
    * - test_mig_latency_long[full-swap_latency],
        test_mig_latency_long[full-r1_farthest_pair],
        test_mig_latency_long[full-r3_sixteen_parked],
-       test_mig_latency_long[full-one_bank_sixteen_parked],
-       and the same four at b16_64k_w512 (slow)
-     - Strict expected failures on the two swap latency bounds (Targets).
+       and the same three at b16_64k_w512 (slow)
+     - Strict expected failures. One bank of the pair is loaded above the
+       range of the test load (Targets), and the bounds are missed as well.
+       The runner ends every failed check alike, so the mark also takes any
+       other failure of these entries.
+   * - test_mig_latency_long[full-one_bank_sixteen_parked],
+       test_mig_latency_long[b16_64k_w512-one_bank_sixteen_parked] (slow)
+     - Strict expected failures on the bound for other pages (Targets).
        Every other check of these tests passes.
+   * - test_top_sweep_migration[b16_64k_w512] (slow)
+     - Strict expected failure. test_random_pins seed 6 answers a request to
+       a page being swapped in 350 cycles, above the 300 of the swap
+       service bound. test_random_migration seed 7 passes, but the mark
+       would also take its failure.
+   * - test_promise[map_query_pclk_reset-213],
+       test_promise[map_query_pclk_reset-214]
+     - Strict expected failures. A MAP_QUERY write cut by presetn while
+       pready is low never starts its lookup, so MAP_RESULT and MAP_FRAME
+       keep the previous query's answer, in all eight cuts of each seed
+       (interface specification, Pins and page queries).
 
 Weaknesses found
 ----------------

@@ -102,10 +102,10 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | figure | target | result | measured by |
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, at most 3.00 % over the sweep | `make test` (dv/unit/storage) |
-| local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 81.8 % / 30.9 %, seed 41 | `make perf-migration` |
+| local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 81.7 % / 30.6 %, seed 41 | `make perf-migration` |
 | request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 289 cycles in the two-bank tests and 337 in the one-bank swap of two full frames, other pages up to 112 more | `make test` (test_mig_latency) |
-| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more | `make test-long` (test_mig_latency_long) |
-| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both | `make test-long` (test_mig_latency_long) |
+| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 270 cycles, other pages up to 58 more in the two-bank swaps, and the one-bank swap meets both (189 cycles, 8 more) | `make test-long` (test_mig_latency_long) |
+| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 343 cycles on both builds, other pages up to 85 more, one-bank swap 202 and 18 at both, and the two-bank entries also fail their load check (doc/known_issues.rst) | `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 99.1 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover, with both engine ports driven, over a whole swap under one schedule (depth 104, swap task) and to depth 48 with free delays (bmc task), own_frame unbounded with `FORMAL_TASKS_mig_xfer=prove` and its other eight properties undecided there after 30 minutes, and the induction step undecided after 30 minutes (`FORMAL_TASKS_mig_xfer=induct_cti`) | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
@@ -125,10 +125,9 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_ingress, bank_landing, remap, agent_snoop and mem_write_control (next table). tracker has not finished and fails setup after global routing, mig did not finish, agent_table, agent_remap and evict meet before placement but have not been laid out, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
 | `.ci/run` wall time, six targets | half an hour (CI limit 120) | not measured on this version: it passed in 4,301 s on 8 cores shared with other synthesis, layout and simulation jobs (load average 16 to 23), so the time says nothing about the target; 222 passed, 5 strict expected failures, 30 of 30 mutants. The test stage took 3,942 CPU seconds of builds and 2,755 of runs | `bash .ci/run` (fresh clone) |
 
-The `make test-long` rows and the local share were measured on the RTL
-before this version's installs in lane D, kept eviction entry for
-maintenance, pin and unpin claims, bridge read park and bank timing
-changes, and have not run since.
+The `make test-long` rows and the local share were measured on this
+version, with the long entries run a few at a time with pytest rather than
+as one `make test-long` command.
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
 (Synthesis and timing, Layout constraints), one unit at a time with
@@ -159,8 +158,8 @@ mem_write_control, and on those of evict and tracker from `make pnr-timing`. The
 placement are timed on the netlist of the flow's synthesis, and doc/known_issues.rst gives their paths. fill_buffer
 ran before the hold margin of syn/pnr/config.mk.
 
-Every missed target and every entry of `make test-long` that has not run on
-this version is listed in doc/known_issues.rst with its reason.
+Every missed target and every failing entry of `make test-long` is listed in
+doc/known_issues.rst with its reason.
 
 ## Using it
 
