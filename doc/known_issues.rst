@@ -104,38 +104,24 @@ Targets
 
    * - target
      - result and reason
-   * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 249 cycles in swap_latency,
-       289 in r1_farthest_pair, 272 in r3_sixteen_parked and 263 in the
-       one-bank homing swap, but in up to 337 in the one-bank swap of two
-       full frames (``make test``, test_mig_latency). That swap is set by
-       its stream, in which lane D took 41 of the 64 installs, and by
-       requests that waited for credits before the lock (architecture
-       description, Swap lock). Lane E must still run the 128 extractions
-       and exchanges, about 168 cycles at the 0.76 picks per cycle it
-       reached against the 198 it took, so with every install in lane D we
-       estimate the slowest request at about 307 cycles.
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 17, 33 and 112 cycles in the
-       two-bank tests and 12 and 10 in the one-bank swaps (``make test``,
-       test_mig_latency), with the pair's banks at 0.41 to 0.47 lane-D picks
-       per cycle and a port wait of about one cycle. The largest two-bank
-       gains fall at the destination bank, under the lock (up to 17, 21 and
-       37 cycles) and after the unlock (15, 33 and 112). In
-       r3_sixteen_parked the 12 requests at the destination after the unlock
-       gained 37.1 cycles on average while the 15 at the source gained -47.9,
-       the destination's lane-D load rose from 0.409 to 0.427 picks per cycle
-       and the source's fell from 0.451 to 0.436, and the destination
-       replayed the page's 14 parked requests within 34 cycles of its unlock.
-       Those gains come from the page's own traffic (Weaknesses, other-page
-       gains include moved traffic). Before its lock the destination gained
-       up to 65 cycles (mean 6.2 over 71 requests), during its scan and
-       reservations, and that cause has not been isolated.
+     - Not met. Other pages gained up to 11, 42, 50, 52 and 52 cycles in
+       swap_latency, r1_farthest_pair, r3_sixteen_parked,
+       one_bank_sixteen_parked and one_bank_full_frames (``make test``,
+       test_mig_latency), while the page was answered within 206, 240, 258,
+       185 and 243 cycles. The largest gains fall on requests that the swap
+       moved by a cycle or two in a queue that is full without the swap,
+       the one SNP credit per bank and agent, which the tracker serves round
+       robin, or the order of several cores' requests to one line
+       (architecture description, Budgets). Two SNP credits per bank and
+       agent and an age order for the tracker's snoops would shrink this,
+       and neither is built.
    * - swap bounds on the migration build
      - Not met. On banks 0 and 4 the page was answered within 266, 282, 203
        and 232 cycles, inside the bound, but other pages gained up to 36,
        38, 66 and 19 cycles (``make test-long``, test_mig_latency_long,
-       b8_256k).
+       b8_256k). Measured with two REQ credits per agent and bank and not
+       run since.
    * - swap bounds on the full build and at 16 banks of 64 KiB
      - Not met. On banks 0 and 8 both builds answered the page within 352
        cycles in swap_latency, and the 16-bank build within 404 in
@@ -145,6 +131,7 @@ Targets
        (``make test-long``, test_mig_latency_long). Every entry passes the
        load check, but bank 0 in r3_sixteen_parked sits at
        0.600 lane-D picks per cycle, the top of the test load's range.
+       Measured with two REQ credits per agent and bank and not run since.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 81.8 percent of L2 hits local
        (``make perf-migration``), but no other seed has run, and the traffic
@@ -200,8 +187,8 @@ Failing tests
        test_mig_latency[b4_64k-r3_sixteen_parked],
        test_mig_latency[b4_64k-one_bank_sixteen_parked],
        test_mig_latency[b4_64k-one_bank_full_frames]
-     - Strict expected failures on the two swap latency bounds (Targets).
-       Every other check of these tests passes.
+     - Strict expected failures on the other-page bound (Targets). Every
+       other check of these tests passes.
    * - test_mig_latency_long[b8_256k-swap_latency],
        test_mig_latency_long[b8_256k-r1_farthest_pair],
        test_mig_latency_long[b8_256k-r3_sixteen_parked],
@@ -310,7 +297,7 @@ Weaknesses found
    * - agent tail latency under overload
      - With two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
-       in the agent's random test.
+       in the agent's random test. It has not been measured with three.
    * - a set with every way busy, poisoned or held
      - Fills wait until a busy way frees, and a fill to a set whose ways are
        all poisoned or held is answered with the error flag until a flush or
@@ -386,11 +373,16 @@ Weaknesses found
        pipeline.
    * - requests queued before a lock
      - A request that still waits for its agent's request credits when the
-       lock is set parks, and its earlier wait adds to the lock. This takes
-       the one-bank swap of two full frames past 300 cycles (D4 in
-       doc/design_review.rst), and
-       only replaying a parked request once its own line has moved would
-       bound it.
+       lock is set parks, and its earlier wait adds to the lock. A wait of 50
+       cycles takes the one-bank swap of two full frames to about 280 cycles
+       at 4 banks, and only replaying a parked request once its own line has
+       moved would bound it (design review, D4).
+   * - three REQ credits per agent and bank
+     - Three credits let the remote cluster of each bank carry the test load
+       at 4 banks, where two held it to 0.41 to 0.47 lane-D picks per cycle.
+       They have not been measured at the full build, where a remote agent
+       is up to five hops away, and zl2_bank_ingress has not been
+       synthesized or laid out with the extra slot per cluster.
    * - look port before the drain ends
      - An extraction of a frame that has not drained needs the tracker's one
        look port, which lane E has only in a cycle without a lane-D pick.
