@@ -113,7 +113,7 @@ localparam SWAP_WINDOW = 1 << SWAP_SEQ_W;
 localparam HANDOFF_ENTRIES = PARK_ENTRIES;
 
 // Credits per sender and receiver pair
-localparam CREDITS_AGENT_BANK = 3;
+localparam CREDITS_AGENT_BANK = 2;
 localparam CREDITS_BANK_BANK = 1;
 localparam CREDITS_BANK_BRIDGE = 4;
 localparam CREDITS_SNOOP = 1;

@@ -23,7 +23,7 @@ from zl2_bank_flits import (
 
 CLOCK_NS = 10
 IDS = 16
-AGENT_CREDITS = 3
+AGENT_CREDITS = 2
 MSHR_ENTRIES = 16
 MERGE_MAX = 4
 LANES = ("req", "snp", "rsp", "dat", "mig")
