@@ -542,7 +542,7 @@ when it parks, a member leaves the queue and its promise is returned. It
 takes a new ticket if it later finds no entry.
 
 With S slots and E tracker entries, other slot requests are given tracker
-entries at most 3S + E + 3 times (142 in the full build) while a request
+entries at most 3S + E + 3 times (118 in the full build) while a request
 stays in the queue, from its send-back to the pass that takes an entry.
 Before its release, entries go to the members ahead of it (at most S - 1)
 and to at most one request without a promise in each cycle that releases
@@ -2187,17 +2187,20 @@ picks nothing, so no demand operation waits more than one cycle for it. The
 replays after an unlock are demand and take the cycles that the ingress
 slots leave, and at most one cycle in five from them.
 
-The latency tests still measure gains of up to 52 cycles, because a cycle
-or two that the swap moves a request can change its place in a queue that
-is full without the swap. A bank sends each cluster one snoop per credit
+The latency tests still measure gains of tens of cycles, because a cycle or
+two that the swap moves a request can change its place in a queue that is
+full without the swap. A bank sends each cluster one snoop per credit
 return, about one every 13 cycles at 4 banks, and the tracker chooses the
 next snoop round robin over its entries. For example, in
-test_mig_latency[b4_64k-one_bank_sixteen_parked] a store that reached its
-pick 4 cycles later than without the swap found four other snoops to its
-cluster ahead of it, and its SNP_INV left 55 cycles later. Requests of
-several cores to one line go in the order they reach their slots, so a
-shift of one cycle can also hand the line to another core's RD_UNIQUE first
-and add that core's snoop and completion ack.
+test_mig_latency[b4_64k-one_bank_sixteen_parked] with three REQ credits a
+store that reached its pick 4 cycles later than without the swap found four
+other snoops to its cluster ahead of it, and its SNP_INV left 55 cycles
+later. Requests of several cores to one line go in the order they reach
+their slots, so a shift of one cycle can also hand the line to another
+core's RD_UNIQUE first and add that core's snoop and completion ack. With
+two REQ credits the remote agent's queue for each bank of the pair does the
+same, and most gains over 8 cycles fall on requests that took more than 40
+cycles without the swap.
 
 Swap lock
 ~~~~~~~~~
@@ -2285,38 +2288,38 @@ initiator only extracts and the partner only installs.
      - 4
      - 10
    * - first to last lane-E pick
-     - 107
-     - 108
+     - 118
+     - 116
    * - last pick to the end of the stream
-     - 30
-     - 11
+     - 28
+     - 12
    * - stream end to unlock
      - 2
      - 14
    * - lock time
-     - 152
-     - 152
+     - 161
+     - 161
    * - drain, beside the phases above
-     - 61
+     - 37
      - 10
    * - unlock to the last replay
      -
-     - 44
+     - 19
 
-The initiator's drain ended 48 cycles into its stream, so it added nothing
+The initiator's drain ended 24 cycles into its stream, so it added nothing
 to the lock beyond what the look port cost, and the slowest request to the
-page was answered in 206 cycles. Lane E lost 38 cycles of the initiator's
+page was answered in 251 cycles. Lane E lost 54 cycles of the initiator's
 stream to the sub-bank rule and the look port, which the extractions need
-until the drain ends, and each mover found its window head empty in 36 to
-38 cycles. In the other four tests the drains took 10 to 34 cycles, so the
-stream itself sets the lock (151 to 215 cycles).
+until the drain ends, and the movers found their window heads empty in 31
+and 42 cycles. In the other four tests the drains took 10 to 17 cycles, so
+the stream itself sets the lock (139 to 210 cycles).
 
 The same swap runs in the migration build on banks 0 and 4, three hops
 apart, and in the full build on banks 0 and 8, five hops apart (``make
 test-long``, test_mig_latency_long[b8_256k-swap_latency] and
 test_mig_latency_long[full-swap_latency]). Both were measured before the
 streams started at the settle, so each stream there began at its own bank's
-drain, and with two REQ credits per agent and bank. The full-build run fails the load check, because bank 8 picks lane D
+drain. The full-build run fails the load check, because bank 8 picks lane D
 in 0.620 of the cycles without the swap, so its phases are at a load just
 above the test load.
 
@@ -2415,23 +2418,27 @@ allow, and what is left of the worst drain is the look port that it needs
 for two thirds of the operations, which a per-line busy report would not.
 
 A request that was still waiting for its agent's request credits when the
-lock was set parks as well, and its earlier wait adds to these figures. With
-two REQ credits per agent and bank the remote cluster of each bank of the
-pair could not deliver the test load. Its requests took 109 to 122 cycles
-on average without any swap (10 to 15 outstanding), and one that had waited
-92 cycles when the lock came took the one-bank swap of two full frames to
-337 cycles. That is why an agent holds three credits per bank. The remote
-cluster's mean then falls to 41 to 55 cycles at the test load (4 banks of
-64 KiB). A request that has waited 50 cycles for a credit and parks at the
-lock of two full frames is answered after about 50 + 215 + 15 = 280 cycles.
-Only replaying a parked request as soon as its own line has moved, rather
-than at the unlock, would bound this wait, and the design does not do that.
+lock was set parks as well, and its earlier wait adds to these figures. At 4
+banks of 64 KiB the remote cluster of each bank of the pair cannot deliver
+the test load with two REQ credits per agent and bank. Its requests take 109
+to 122 cycles on average without any swap, with 10 to 15 of them
+outstanding, against 37 to 45 from the local cluster. In
+test_mig_latency[b4_64k-one_bank_full_frames] a page request of cluster 1
+had waited 92 cycles when the lock came, parked for the lock of 210 cycles
+and was answered 35 cycles after the unlock, 337 in all. The same tests
+with three credits per agent and bank, run on a copy of the tree, answered
+the page within 258 cycles in all five entries, and the remote cluster's
+mean fell to 41 to 55 cycles. Three credits are not built, because the
+16-bank bank bench then fails a_tracker_queue_order and the agent bench
+expects two. Replaying a parked request as soon as its own line has moved,
+rather than at the unlock, would also bound this wait, and the design does
+not do that.
 
 The latency tests give these figures at 4 banks of 64 KiB and the test
 load (``make test``, test_mig_latency). The stream of two full frames took
-186 cycles with 42 of the 64 installs in lane D, against the 151 planned,
+186 cycles with 41 of the 64 installs in lane D, against the 151 planned,
 because lane E picked in 0.84 of the cycles with an operation offered and
-the window head was empty in 15 cycles.
+the window head was empty in 14 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2444,19 +2451,19 @@ the window head was empty in 15 cycles.
      - lock time
      - slowest request to the page
    * - one_bank_sixteen_parked (homing swap)
-     - 97
-     - 31
-     - 11
-     - 125
-     - 151
-     - 185
+     - 92
+     - 36
+     - 10
+     - 115
+     - 139
+     - 263
    * - one_bank_full_frames
-     - 150
-     - 42
-     - 15
+     - 151
+     - 41
+     - 13
      - 186
-     - 215
-     - 243
+     - 210
+     - 337
 
 The window of each direction must cover the stream's round trip, or the
 stream waits for credits. A credit is taken when an extraction is queued,
@@ -2609,7 +2616,7 @@ The smaller buffers use these default sizes.
    * - resource
      - size
    * - REQ credits agent to bank, bank to bank, bank to bridge
-     - 3, 1, 4
+     - 2, 1, 4
    * - SNP credits bank to agent, fill credits, writeback credits
      - 1, 1, 1
    * - MSHR, busy-line tracker, record store, eviction buffer, park buffer,

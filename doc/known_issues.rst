@@ -104,24 +104,34 @@ Targets
 
    * - target
      - result and reason
+   * - swap service within 300 cycles, 4 banks of 64 KiB
+     - Not met. The page was answered within 251 cycles in swap_latency,
+       296 in r1_farthest_pair, 274 in r3_sixteen_parked and 263 in the
+       one-bank homing swap, but in up to 337 in the one-bank swap of two
+       full frames (``make test``, test_mig_latency). The slowest request
+       had waited 92 cycles for a REQ credit of its remote agent when the
+       lock came, then 210 for the lock and 35 for its replay. With two
+       credits per agent and bank the remote cluster's requests take 109 to
+       122 cycles on average without any swap. Three credits met the bound
+       in all five entries on a copy of the tree (architecture description,
+       Swap lock) and are not built.
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 11, 42, 50, 52 and 52 cycles in
+     - Not met. Other pages gained up to 77, 25, 56, 12 and 10 cycles in
        swap_latency, r1_farthest_pair, r3_sixteen_parked,
        one_bank_sixteen_parked and one_bank_full_frames (``make test``,
-       test_mig_latency), while the page was answered within 206, 240, 258,
-       185 and 243 cycles. The largest gains fall on requests that the swap
-       moved by a cycle or two in a queue that is full without the swap,
-       the one SNP credit per bank and agent, which the tracker serves round
-       robin, or the order of several cores' requests to one line
-       (architecture description, Budgets). Two SNP credits per bank and
-       agent and an age order for the tracker's snoops would shrink this,
-       and neither is built.
+       test_mig_latency), and up to 11 to 52 with three REQ credits. The
+       largest gains fall on requests that the swap moved by a cycle or two
+       in a queue that is full without the swap, the remote agent's REQ
+       credits, the one SNP credit per bank and agent, which the tracker
+       serves round robin, or the order of several cores' requests to one
+       line (architecture description, Budgets). After the unlock the
+       gains also carry the page's own traffic (Weaknesses, other-page
+       gains include moved traffic).
    * - swap bounds on the migration build
      - Not met. On banks 0 and 4 the page was answered within 266, 282, 203
        and 232 cycles, inside the bound, but other pages gained up to 36,
        38, 66 and 19 cycles (``make test-long``, test_mig_latency_long,
-       b8_256k). Measured with two REQ credits per agent and bank and not
-       run since.
+       b8_256k).
    * - swap bounds on the full build and at 16 banks of 64 KiB
      - Not met. On banks 0 and 8 both builds answered the page within 352
        cycles in swap_latency, and the 16-bank build within 404 in
@@ -131,7 +141,6 @@ Targets
        (``make test-long``, test_mig_latency_long). Every entry passes the
        load check, but bank 0 in r3_sixteen_parked sits at
        0.600 lane-D picks per cycle, the top of the test load's range.
-       Measured with two REQ credits per agent and bank and not run since.
    * - local hits with migration, other seeds
      - The target is met at seed 41 with 81.8 percent of L2 hits local
        (``make perf-migration``), but no other seed has run, and the traffic
@@ -187,8 +196,8 @@ Failing tests
        test_mig_latency[b4_64k-r3_sixteen_parked],
        test_mig_latency[b4_64k-one_bank_sixteen_parked],
        test_mig_latency[b4_64k-one_bank_full_frames]
-     - Strict expected failures on the other-page bound (Targets). Every
-       other check of these tests passes.
+     - Strict expected failures on the two swap latency bounds (Targets).
+       Every other check of these tests passes.
    * - test_mig_latency_long[b8_256k-swap_latency],
        test_mig_latency_long[b8_256k-r1_farthest_pair],
        test_mig_latency_long[b8_256k-r3_sixteen_parked],
@@ -297,7 +306,7 @@ Weaknesses found
    * - agent tail latency under overload
      - With two REQ credits per bank shared by 32 outstanding requests, the
        longest wait from accept to injection was about 600 cycles at 4 banks
-       in the agent's random test. It has not been measured with three.
+       in the agent's random test.
    * - a set with every way busy, poisoned or held
      - Fills wait until a busy way frees, and a fill to a set whose ways are
        all poisoned or held is answered with the error flag until a flush or
@@ -373,16 +382,16 @@ Weaknesses found
        pipeline.
    * - requests queued before a lock
      - A request that still waits for its agent's request credits when the
-       lock is set parks, and its earlier wait adds to the lock. A wait of 50
-       cycles takes the one-bank swap of two full frames to about 280 cycles
-       at 4 banks, and only replaying a parked request once its own line has
-       moved would bound it (design review, D4).
-   * - three REQ credits per agent and bank
-     - Three credits let the remote cluster of each bank carry the test load
-       at 4 banks, where two held it to 0.41 to 0.47 lane-D picks per cycle.
-       They have not been measured at the full build, where a remote agent
-       is up to five hops away, and zl2_bank_ingress has not been
-       synthesized or laid out with the extra slot per cluster.
+       lock is set parks, and its earlier wait adds to the lock. This takes
+       the one-bank swap of two full frames past 300 cycles (design review,
+       D4). A third REQ credit per agent and bank or replaying a parked
+       request once its own line has moved would bound it.
+   * - REQ credits at the test load
+     - With two REQ credits per agent and bank the remote cluster of each
+       bank of the latency tests' pair cannot deliver the test load, so the
+       pair's banks reach 0.41 to 0.47 lane-D picks per cycle against the
+       0.5 planned. The load check of the latency tests does not see this,
+       because the port wait ends at the cluster port's handshake.
    * - look port before the drain ends
      - An extraction of a frame that has not drained needs the tracker's one
        look port, which lane E has only in a cycle without a lane-D pick.

@@ -242,16 +242,16 @@ def latency_params(config, misses=None, strict=True, tests=LATENCY_TESTS):
 # The swap latency measurement of the verification plan (Swap latency
 # measurement), at 4 banks of 64 KiB
 LATENCY_MISSES_B4 = {
-    "swap_latency": "the page is answered within 206 cycles, but other pages of banks 0 and 2 gain up to 11 cycles "
-                    "(2 of 210 over 8)",
-    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 240 cycles, but other pages "
-                        "gain up to 42 cycles (45 of 228 over 8)",
-    "r3_sixteen_parked": "the page is answered within 258 cycles, but other pages gain up to 50 cycles (5 of 189 "
+    "swap_latency": "the page is answered within 251 cycles, but other pages of banks 0 and 2 gain up to 77 cycles "
+                    "(8 of 192 over 8)",
+    "r1_farthest_pair": "the page and the occupant of its new frame are answered within 296 cycles, but other pages "
+                        "gain up to 25 cycles (18 of 218 over 8)",
+    "r3_sixteen_parked": "the page is answered within 274 cycles, but other pages gain up to 56 cycles (17 of 180 "
                          "over 8)",
-    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 185 cycles, but other pages of bank 0 "
-                               "gain up to 52 cycles (3 of 74 over 8)",
-    "one_bank_full_frames": "the one-bank swap of two full frames answers the page within 243 cycles, but other pages "
-                            "of bank 0 gain up to 52 cycles (4 of 80 over 8)",
+    "one_bank_sixteen_parked": "the one-bank homing swap answers the page within 263 cycles, but other pages of bank 0 "
+                               "gain up to 12 cycles (3 of 63 over 8)",
+    "one_bank_full_frames": "the one-bank swap of two full frames answers the page in up to 337 cycles (5 of 100 "
+                            "over 300), and other pages of bank 0 gain up to 10 cycles (2 of 74 over 8)",
 }
 
 

@@ -75,8 +75,7 @@ Built and tested in this version:
   (zl2_mig_arb). At the top level pins, unpins, page queries and triggered
   migrations run their swaps to the end with the data checked, and data and
   parity errors that a swap meets are tested with errors placed in the RAM
-  models. The bound on the added latency of other pages is not met yet
-  (Measured results).
+  models. The two swap latency bounds are not met yet (Measured results).
 - Maintenance commands (clean, invalidate, flush) by address and by set and
   way, with back-invalidation, write-back answered after the AXI write
   response, and removal of poisoned lines. A command by set and way on a
@@ -105,9 +104,9 @@ every missed target and known weakness, is in doc/known_issues.rst.
 |---|---|---|---|
 | storage of the counter, remap and placement tables, full / migration / make pnr build | 3 % of bank SRAM | 0.93 / 2.87 / 2.98 %, at most 3.00 % over the sweep | `make test` (dv/unit/storage) |
 | local share of L2 hits after 100,000 cycles, migration build, with / without migration | 75 % with migration | met: 81.8 % / 30.9 %, seed 41 | `make perf-migration` |
-| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | partly met: the page within 258 cycles in every entry, but other pages up to 52 more | `make test` (test_mig_latency) |
-| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more, measured with two REQ credits per agent and bank | `make test-long` (test_mig_latency_long) |
-| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both, measured with two REQ credits per agent and bank | `make test-long` (test_mig_latency_long) |
+| request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 296 cycles in the two-bank tests and 337 in the one-bank swap of two full frames, other pages up to 77 more | `make test` (test_mig_latency) |
+| the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 282 cycles, other pages up to 66 more | `make test-long` (test_mig_latency_long) |
+| the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 352 cycles (404 at 16 banks), other pages up to 187 more, one-bank swap 233 and 35 at both | `make test-long` (test_mig_latency_long) |
 | line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 99.1 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover, with both engine ports driven, over a whole swap under one schedule (depth 104) and to depth 48 with free delays, and depth 49 in 30 minutes with `FORMAL_TASKS_mig_xfer=free` | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
