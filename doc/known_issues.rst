@@ -119,7 +119,8 @@ Targets
      - Not met. Other pages gained up to 77, 25, 56, 12 and 10 cycles in
        swap_latency, r1_farthest_pair, r3_sixteen_parked,
        one_bank_sixteen_parked and one_bank_full_frames (``make test``,
-       test_mig_latency), and up to 11 to 52 with three REQ credits. The
+       test_mig_latency), and 11, 42, 50, 52 and 52 with three REQ credits
+       on a copy of the tree. The
        largest gains fall on requests that the swap moved by a cycle or two
        in a queue that is full without the swap, the remote agent's REQ
        credits, the one SNP credit per bank and agent, which the tracker
@@ -384,8 +385,9 @@ Weaknesses found
      - A request that still waits for its agent's request credits when the
        lock is set parks, and its earlier wait adds to the lock. This takes
        the one-bank swap of two full frames past 300 cycles (design review,
-       D4). A third REQ credit per agent and bank or replaying a parked
-       request once its own line has moved would bound it.
+       D4). A third REQ credit per agent and bank shortens that wait at 4
+       banks (Targets), and only replaying a parked request once its own
+       line has moved would bound it.
    * - REQ credits at the test load
      - With two REQ credits per agent and bank the remote cluster of each
        bank of the latency tests' pair cannot deliver the test load, so the
