@@ -2430,8 +2430,8 @@ with three credits per agent and bank, run on a copy of the tree, answered
 the page within 258 cycles in all five entries, and the remote cluster's
 mean fell to 41 to 55 cycles. Three credits are not built, because the
 16-bank bank bench then fails a_tracker_queue_order and the agent bench
-expects two. Replaying a parked request as soon as its own line has moved,
-rather than at the unlock, would also bound this wait, and the design does
+expects two. Only replaying a parked request as soon as its own line has
+moved, rather than at the unlock, would bound this wait, and the design does
 not do that.
 
 The latency tests give these figures at 4 banks of 64 KiB and the test
