@@ -2195,6 +2195,19 @@ picks nothing, so no demand operation waits more than one cycle for it. The
 replays after an unlock are demand and take the cycles that the ingress
 slots leave, and at most one cycle in five from them.
 
+The latency tests still measure gains of tens of cycles, because a cycle or
+two that the swap moves a request can change its place in a queue that is
+full without the swap. A bank sends each cluster one snoop per credit
+return, about one every 13 cycles at 4 banks, and the tracker chooses the
+next snoop round robin over its entries, so a store that reaches its pick a
+few cycles later can find several other snoops to its cluster ahead of it.
+Requests of several cores to one line go in the order they reach
+their slots, so a shift of one cycle can also hand the line to another
+core's RD_UNIQUE first and add that core's snoop and completion ack. With
+two REQ credits the remote agent's queue for each bank of the pair does the
+same, and most gains over 8 cycles fall on requests that took more than 40
+cycles without the swap.
+
 Swap lock
 ~~~~~~~~~
 
@@ -2281,32 +2294,31 @@ initiator only extracts and the partner only installs.
      - 4
      - 10
    * - first to last lane-E pick
-     - 104
-     - 107
+     - 118
+     - 116
    * - last pick to the end of the stream
-     - 36
-     - 15
+     - 28
+     - 12
    * - stream end to unlock
      - 2
      - 14
    * - lock time
-     - 155
-     - 155
+     - 161
+     - 161
    * - drain, beside the phases above
-     - 73
+     - 37
      - 10
    * - unlock to the last replay
      -
-     - 23
+     - 19
 
-The initiator's drain (a tracker entry, not the eviction buffer) ended 60
-cycles into its stream, so it added nothing to the lock beyond what the look
-port cost, and the slowest request to the page was answered in 248 cycles.
-Lane E lost 31 cycles of the initiator's stream to
-the tracker's look port, which the extractions need until the drain ends,
-and both movers waited on the window and their credits for 36 to 48 cycles.
-In the other three tests the drains took 10 to 18 cycles, so the stream
-itself sets the lock (134 to 224 cycles).
+The initiator's drain ended 24 cycles into its stream, so it added nothing
+to the lock beyond what the look port cost, and the slowest request to the
+page was answered in 251 cycles. Lane E lost 54 cycles of the initiator's
+stream to the sub-bank rule and the look port, which the extractions need
+until the drain ends, and the movers found their window heads empty in 31
+and 42 cycles. In the other four tests the drains took 10 to 17 cycles, so
+the stream itself sets the lock (139 to 210 cycles).
 
 The same swap runs in the migration build on banks 0 and 4, three hops
 apart, and in the full build on banks 0 and 8, five hops apart (``make
@@ -2413,11 +2425,15 @@ for two thirds of the operations, which a per-line busy report would not.
 
 A request that was still waiting for its agent's request credits when the
 lock was set parks as well, and its earlier wait adds to these figures. At 4
-banks that wait was up to 77 cycles, which takes the one-bank swap of two
-full frames past 300 when it meets the worst drain (about 326). Only
-replaying a
-parked request as soon as its own line has moved, rather than at the
-unlock, would bound it, and the design does not do that.
+banks of 64 KiB the remote cluster of each bank of the pair cannot deliver
+the test load with two REQ credits per agent and bank. Its requests take 109
+to 122 cycles on average without any swap, with 10 to 15 of them
+outstanding, against 37 to 45 from the local cluster. In
+test_mig_latency[b4_64k-one_bank_full_frames] a page request of cluster 1
+had waited 92 cycles when the lock came, parked for the lock of 210 cycles
+and was answered 35 cycles after the unlock, 337 in all. Only replaying a parked request as soon as its own line has
+moved, rather than at the unlock, would bound this wait, and the design does
+not do that.
 
 The latency tests give these figures at 4 banks of 64 KiB and the test
 load (``make test``, test_mig_latency). The stream of two full frames took

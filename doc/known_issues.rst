@@ -101,32 +101,26 @@ Targets
    * - target
      - result and reason
    * - swap service within 300 cycles, 4 banks of 64 KiB
-     - Not met. The page was answered within 249 cycles in swap_latency,
-       289 in r1_farthest_pair, 272 in r3_sixteen_parked and 263 in the
+     - Not met. The page was answered within 251 cycles in swap_latency,
+       296 in r1_farthest_pair, 274 in r3_sixteen_parked and 263 in the
        one-bank homing swap, but in up to 337 in the one-bank swap of two
-       full frames (``make test``, test_mig_latency). That swap is set by
-       its stream, in which lane D took 41 of the 64 installs, and by
-       requests that waited for credits before the lock (architecture
-       description, Swap lock). Lane E must still run the 128 extractions
-       and exchanges, about 168 cycles at the 0.76 picks per cycle it
-       reached against the 198 it took, so with every install in lane D we
-       estimate the slowest request at about 307 cycles.
+       full frames (``make test``, test_mig_latency). The slowest request
+       had waited 92 cycles for a REQ credit of its remote agent when the
+       lock came, then 210 for the lock and 35 for its replay. With two
+       credits per agent and bank the remote cluster's requests take 109 to
+       122 cycles on average without any swap (architecture description,
+       Swap lock).
    * - other pages within 8 cycles more, 4 banks of 64 KiB
-     - Not met. Other pages gained up to 17, 33 and 112 cycles in the
-       two-bank tests and 12 and 10 in the one-bank swaps (``make test``,
-       test_mig_latency), with the pair's banks at 0.41 to 0.47 lane-D picks
-       per cycle and a port wait of about one cycle. The largest two-bank
-       gains fall at the destination bank, under the lock (up to 17, 21 and
-       37 cycles) and after the unlock (15, 33 and 112). In
-       r3_sixteen_parked the 12 requests at the destination after the unlock
-       gained 37.1 cycles on average while the 15 at the source gained -47.9,
-       the destination's lane-D load rose from 0.409 to 0.427 picks per cycle
-       and the source's fell from 0.451 to 0.436, and the destination
-       replayed the page's 14 parked requests within 34 cycles of its unlock.
-       Those gains come from the page's own traffic (Weaknesses, other-page
-       gains include moved traffic). Before its lock the destination gained
-       up to 65 cycles (mean 6.2 over 71 requests), during its scan and
-       reservations, and that cause has not been isolated.
+     - Not met. Other pages gained up to 77, 25, 56, 12 and 10 cycles in
+       swap_latency, r1_farthest_pair, r3_sixteen_parked,
+       one_bank_sixteen_parked and one_bank_full_frames (``make test``,
+       test_mig_latency). The largest gains fall on requests that the swap moved by a cycle or two
+       in a queue that is full without the swap, the remote agent's REQ
+       credits, the one SNP credit per bank and agent, which the tracker
+       serves round robin, or the order of several cores' requests to one
+       line (architecture description, Budgets). After the unlock the
+       gains also carry the page's own traffic (Weaknesses, other-page
+       gains include moved traffic).
    * - swap bounds on the migration build
      - Not met. On banks 0 and 4 the page was answered within 243, 270 and
        185 cycles in swap_latency, r1_farthest_pair and r3_sixteen_parked,
@@ -401,10 +395,16 @@ Weaknesses found
    * - requests queued before a lock
      - A request that still waits for its agent's request credits when the
        lock is set parks, and its earlier wait adds to the lock. This takes
-       the one-bank swap of two full frames past 300 cycles (D4 in
-       doc/design_review.rst), and
-       only replaying a parked request once its own line has moved would
-       bound it.
+       the one-bank swap of two full frames past 300 cycles (design review,
+       D4). A third REQ credit per agent and bank shortens that wait at 4
+       banks (Targets), and only replaying a parked request once its own
+       line has moved would bound it.
+   * - REQ credits at the test load
+     - With two REQ credits per agent and bank the remote cluster of each
+       bank of the latency tests' pair cannot deliver the test load, so the
+       pair's banks reach 0.41 to 0.47 lane-D picks per cycle against the
+       0.5 planned. The load check of the latency tests does not see this,
+       because the port wait ends at the cluster port's handshake.
    * - look port before the drain ends
      - An extraction of a frame that has not drained needs the tracker's one
        look port, which lane E has only in a cycle without a lane-D pick.
