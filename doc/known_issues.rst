@@ -152,13 +152,11 @@ Targets
        passed except the strict expected failures of Failing tests, eleven
        entries of test_mig_latency_long and
        test_top_sweep_migration[b16_64k_w512].
-   * - CI time
-     - Not measured on this version. ``bash .ci/run`` passed in 4,301 s on
-       8 cores that other synthesis, layout and simulation jobs shared, so
-       the half-hour target was neither met nor shown missed. Its test
-       stage took 3,942 CPU seconds of model builds and 2,755 of runs, so on
-       two cores it would take at least 56 minutes, with mutants and formal
-       after it, inside the CI limit of 120 minutes but not by much.
+   * - CI on two cores
+     - Not measured. The test stage of ``bash .ci/run`` took 3,370 CPU
+       seconds of model builds and 2,176 of runs on 8 cores, so it would
+       take at least 46 minutes on two, with mutants and formal after it,
+       inside the CI limit of 120 minutes.
    * - 400 MHz for the whole bank
      - Met only before placement, with 87.7 ps to spare (Synthesis and
        timing, Results). The bank has not been laid out as a whole, and the

@@ -106,7 +106,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | request to a page being swapped, and other pages of the two banks, 4 banks of 64 KiB | 300 cycles, 8 cycles more | not met: up to 296 cycles in the two-bank tests and 337 in the one-bank swap of two full frames, other pages up to 77 more | `make test` (test_mig_latency) |
 | the same on the migration build, banks 0 and 4 | 300 cycles, 8 cycles more | not met: page within 270 cycles, other pages up to 58 more in the two-bank swaps, and the one-bank swap meets both (189 cycles, 8 more) | `make test-long` (test_mig_latency_long) |
 | the same on the full build (banks 0 and 8) and at 16 banks of 64 KiB | 300 cycles, 8 cycles more | not met: page up to 343 cycles on both builds, other pages up to 85 more, one-bank swap 202 and 18 at both, and the two-bank entries also fail their load check (doc/known_issues.rst) | `make test-long` (test_mig_latency_long) |
-| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.1 % of lines, 99.1 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
+| line and branch coverage of rtl/, over the tests of `make test` | 90 % | met: 99.2 % of lines, 99.2 % of branches, 187 of 189 cover bins and 2 excluded | `make coverage` |
 | formal proofs of the four invariants at two banks and two pages | proved | partly met: remap symmetry unbounded, single writer or many readers at the tag block, the line mover, with both engine ports driven, over a whole swap under one schedule (depth 104, swap task) and to depth 48 with free delays (bmc task), own_frame unbounded with `FORMAL_TASKS_mig_xfer=prove` and its other eight properties undecided there after 30 minutes, and the induction step undecided after 30 minutes (`FORMAL_TASKS_mig_xfer=induct_cti`) | `make formal`, `make formal-tagdir_pipe`, `make formal-remap`, `make formal-mig_xfer` |
 | bridge read-after-write hold and ID use | proved | met: unbounded (4-induction) | `make formal` (formal-mem) |
 | read-data flits per cycle, back-to-back hits in one bank | 1 per cycle | 1.000 (300 in 299 cycles) | `make test` (dv/unit/bank, back_to_back_hits) |
@@ -123,11 +123,13 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +467.0 ps with hierarchy, +558.1 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_ingress, bank_landing, remap, agent_snoop and mem_write_control (next table). tracker has not finished and fails setup after global routing, mig did not finish, agent_table, agent_remap and evict meet before placement but have not been laid out, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | not measured on this version: it passed in 4,301 s on 8 cores shared with other synthesis, layout and simulation jobs (load average 16 to 23), so the time says nothing about the target; 222 passed, 5 strict expected failures, 30 of 30 mutants. The test stage took 3,942 CPU seconds of builds and 2,755 of runs | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 1,276 s, with lint, elab, test, coverage, mutants and formal done 196, 480, 937, 951, 1,074 and 1,276 s after the start (222 passed, 5 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage took 3,370 CPU seconds of builds and 2,176 of runs, so about 46 minutes at best | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on this
-version, with the long entries run a few at a time with pytest rather than
-as one `make test-long` command.
+version's RTL before its last stage C timing changes, which keep every
+cycle, and the register block's pclk reset change, with the long entries
+run a few at a time with pytest rather than as one `make test-long`
+command. The 4-bank swap latency row comes from the same RTL.
 
 The layouts below ran under the port budgets of syn/pnr/constraint.sdc
 (Synthesis and timing, Layout constraints), one unit at a time with
