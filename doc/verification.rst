@@ -158,7 +158,8 @@ long run only in ``make test-long``.
   test_clk_reset_alone, test_pclk_reset_alone, test_random_mix,
   test_short_clk_reset, test_pins_and_queries, test_pclk_reset_during_pin,
   test_map_query_cut_by_pclk_reset, test_maintenance_commands,
-  test_maintenance_pclk_reset and test_maintenance_clk_reset.
+  test_maintenance_pclk_reset, test_maintenance_clk_reset and
+  test_clk_reset_meets_back_to_back.
 * dv/unit/heat runs test_zl2_heat[16-2097152-5] and [4-65536-1], and long
   [8-262144-6], with phantom_frames, pinned_phantom_frame_not_chosen,
   lru_frame_choice, pinned_entries, solo_threshold, sharer_threshold,

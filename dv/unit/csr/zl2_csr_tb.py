@@ -1,6 +1,7 @@
 """cocotb testbench for zl2_csr: APB on pclk, a side-band model of the banks on clk."""
 
 import logging
+import math
 import os
 import random
 import sys
@@ -9,6 +10,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
@@ -323,8 +325,9 @@ class Bench:
         assert int(dut.irq.value) == self.model.irq(), "irq differs from IRQ_STATUS & IRQ_ENABLE"
 
 
-async def raw_access(dut, addr, write=False, data=0, abandon=None):
-    """One APB transfer driven by hand; returns (pslverr, prdata) or None if abandoned."""
+async def raw_access(dut, addr, write=False, data=0, abandon=None, times=None, watchdog=WATCHDOG_PCLK):
+    """One APB transfer driven by hand; returns (pslverr, prdata) or None if abandoned. times, if
+    given, gets the time in ps of the first access cycle and of the pready that ends it."""
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
     dut.s_apb_pwrite.value = int(write)
@@ -333,13 +336,17 @@ async def raw_access(dut, addr, write=False, data=0, abandon=None):
     dut.s_apb_pstrb.value = 0xF
     await RisingEdge(dut.pclk)
     dut.s_apb_penable.value = 1
-    for _ in range(WATCHDOG_PCLK):
+    if times is not None:
+        times["access"] = get_sim_time("ps")
+    for _ in range(watchdog):
         await FallingEdge(dut.pclk)
         if abandon is not None and abandon():
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0
             return None
         if dut.s_apb_pready.value == 1:
+            if times is not None:
+                times["end"] = get_sim_time("ps")
             result = (int(dut.s_apb_pslverr.value), int(dut.s_apb_prdata.value))
             await RisingEdge(dut.pclk)
             dut.s_apb_psel.value = 0
@@ -815,11 +822,11 @@ async def test_pclk_reset_during_pin(dut):
     assert (await raw_access(dut, PIN_PAGE))[1] == page
 
 
-async def cut_write(dut, addr, data, access_cycles, reset_cycles):
-    """A write whose access phase presetn cuts after access_cycles pclk edges."""
+async def cut_access(dut, addr, data, access_cycles, reset_cycles, write=True):
+    """An access whose access phase presetn cuts after access_cycles pclk edges."""
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
-    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pwrite.value = int(write)
     dut.s_apb_paddr.value = addr
     dut.s_apb_pwdata.value = data
     dut.s_apb_pstrb.value = 0xF
@@ -828,7 +835,7 @@ async def cut_write(dut, addr, data, access_cycles, reset_cycles):
     for _ in range(access_cycles):
         await RisingEdge(dut.pclk)
     await FallingEdge(dut.pclk)
-    assert dut.s_apb_pready.value == 0, f"write of {addr:#x} finished before the cut"
+    assert dut.s_apb_pready.value == 0, f"access to {addr:#x} finished before the cut"
     dut.presetn.value = 0
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
@@ -861,7 +868,7 @@ async def test_map_query_cut_by_pclk_reset(dut):
             for _ in range(10):
                 await RisingEdge(dut.pclk)
         access_cycles = 1 + round_index % 3
-        await cut_write(dut, MAP_QUERY, page, access_cycles, 1 + round_index % 4)
+        await cut_access(dut, MAP_QUERY, page, access_cycles, 1 + round_index % 4)
 
         what = f"round {round_index}, page {page:#x} cut after {access_cycles} access cycles"
         result = (await raw_access(dut, MAP_RESULT))[1]
@@ -1049,3 +1056,277 @@ async def test_maintenance_clk_reset(dut):
     await bench.maint_answer(0, 6, 0)
     await check_read(bench, regs.MAINT_STATUS)
     await check_read(bench, IRQ_STATUS)
+
+
+def clock_periods():
+    return int(os.environ.get("ZL2_CLK_PS", "2500")), int(os.environ.get("ZL2_PCLK_PS", "7300"))
+
+
+class Access:
+    """One transfer of a reset round, with the answer it must give if it ends before rst_n falls."""
+
+    def __init__(self, bench, name, addr, write=False, data=0):
+        self.name = name
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.normal = None if write else bench.model.read(addr)
+        self.times = {}
+        self.result = None
+
+    async def run(self, dut, watchdog=WATCHDOG_PCLK):
+        self.result = await raw_access(dut, self.addr, self.write, self.data, times=self.times,
+                                       watchdog=watchdog)
+
+    def answered_normally(self):
+        return self.result[0] == 0 and (self.write or self.result[1] == self.normal)
+
+
+class ResetRounds:
+    """Rounds of APB accesses that meet a long clk reset, and the checks of their answers."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.clk_ps, self.pclk_ps = clock_periods()
+        # rst_n is sampled at the next clk edge and the block's view of it can take one more clk
+        # cycle, then crosses to pclk in three cycles. Two more pclk cycles cover the answer and
+        # the bench sampling pready on the falling edge. An access that waits out the reset
+        # instead overshoots this by hundreds of cycles.
+        self.bound = math.ceil(2 * self.clk_ps / self.pclk_ps) + 6
+        # An answer given on clk before the edge that samples rst_n still has to cross
+        self.carried = math.ceil(self.clk_ps / self.pclk_ps) + 4
+        self.met = {}
+        self.rounds = {}
+
+    def new_access(self, kind):
+        """An access of one of the four kinds that cross to clk."""
+        bench = self.bench
+        rng = bench.rng
+        if kind == "THRESH write":
+            return Access(bench, kind, THRESH, True, rng.getrandbits(32))
+        if kind == "bank read":
+            bank = rng.randrange(bench.banks)
+            return Access(bench, kind, BANK_BASE + BANK_STRIDE * bank + 4 * rng.randrange(BANK_WORDS))
+        if kind == "MAP_QUERY write":
+            return Access(bench, kind, MAP_QUERY, True, rng.getrandbits(32))
+        return Access(bench, kind, PIN_CMD, True, rng.getrandbits(4) | (rng.getrandbits(1) << 8))
+
+    def watchdog(self, reset_cycles):
+        return WATCHDOG_PCLK + math.ceil(reset_cycles * self.clk_ps / self.pclk_ps)
+
+    async def prepare(self):
+        """Registers away from their reset values, so that the reset shows in them."""
+        bench = self.bench
+        rng = bench.rng
+        await check_write(bench, CTRL, rng.getrandbits(32) | 1)
+        await check_write(bench, RATE_CAP, rng.randrange(257, 0x10000))
+        await check_write(bench, IRQ_ENABLE, rng.randrange(1, 0x100))
+
+    async def drop(self, when, state):
+        """Drop rst_n and init_done at the first clk falling edge at or after when() ps."""
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            target = when()
+            if target is not None and get_sim_time("ps") >= target:
+                break
+        dut.rst_n.value = 0
+        dut.init_done.value = 0
+        state["fall"] = get_sim_time("ps")
+        self.bench.model.reset()
+
+    async def finish(self, case, what, accesses, task, state, reset_cycles):
+        """Hold the reset, check every access of the round, release the reset and the init sweep, and
+        check the registers."""
+        bench = self.bench
+        dut = bench.dut
+        while "fall" not in state:
+            await FallingEdge(dut.clk)
+        fall = state["fall"]
+        for _ in range(reset_cycles):
+            await FallingEdge(dut.clk)
+
+        # Every access must be over before rst_n rises
+        rise = get_sim_time("ps")
+        dut.rst_n.value = 1
+        bench.bank_delay = (2, 12)
+        if not task.done():
+            init = cocotb.start_soon(release_init(bench, 20))
+            await task
+            await init
+            late = [f"{access.name} ended {(access.times['end'] - rise) / self.pclk_ps:.1f} pclk cycles "
+                    f"after rst_n rose with {access.result}" for access in accesses
+                    if access.times.get("end", 0) > rise]
+            raise AssertionError(f"{what}: still open when rst_n rose after {reset_cycles} clk cycles; "
+                                 + "; ".join(late))
+        await task
+
+        for access in accesses:
+            self.check(what, access, fall)
+        second = accesses[-1]
+        offset = (fall - second.times["access"]) / self.clk_ps
+        met = second.times["end"] > fall and (len(accesses) == 1 or accesses[-2].times["end"] < fall)
+        self.rounds[case] = self.rounds.get(case, 0) + 1
+        self.met[case] = self.met.get(case, 0) + int(met)
+        waits = [(access.times["end"] - max(access.times["access"], fall)) / self.pclk_ps
+                 for access in accesses]
+        dut._log.info("%s: rst_n fell %+.1f clk cycles from the access phase, answers %s, pclk cycles from "
+                      "the fall %s, met %d", what, offset, [access.result for access in accesses],
+                      " ".join(f"{wait:.1f}" for wait in waits), met)
+
+        # Reset values, and a normal access
+        await release_init(bench, bench.rng.randint(5, 40))
+        for addr in (CTRL, THRESH, RATE_CAP, IRQ_ENABLE, PIN_STATUS, MAP_RESULT, MAP_FRAME):
+            await check_read(bench, addr)
+        bench.check_config_outputs()
+        await check_read(bench, BANK_BASE + BANK_STRIDE * bench.rng.randrange(bench.banks))
+
+    def check(self, what, access, fall):
+        what = f"{what}: {access.name} at {access.addr:#x}"
+        start, end = access.times["access"], access.times["end"]
+        if end < fall:
+            assert access.answered_normally(), \
+                f"{what} ended before the reset with {access.result}, expected PSLVERR 0 and {access.normal}"
+            return
+        cycles = (end - max(start, fall)) / self.pclk_ps
+        assert cycles <= self.bound, \
+            f"{what}: PREADY {cycles:.1f} pclk cycles into the clk reset, bound {self.bound}"
+
+        # One carried out on clk just before the fall may still bring its own answer
+        if start < fall and end - fall <= self.carried * self.pclk_ps and access.answered_normally():
+            return
+        pslverr, prdata = access.result
+        assert pslverr == 1 and (access.write or prdata == 0), \
+            f"{what} ended in the clk reset with {access.result}, expected PSLVERR and read data 0"
+
+    def check_met(self, case, least):
+        met, rounds = self.met.get(case, 0), self.rounds.get(case, 0)
+        self.bench.dut._log.info("%s: %d of %d rounds met the reset", case, met, rounds)
+        assert met >= least, f"{case}: only {met} of {rounds} rounds met the reset, expected {least}"
+
+
+KINDS = ("THRESH write", "bank read", "MAP_QUERY write", "PIN_CMD write")
+
+
+@cocotb.test()
+async def test_clk_reset_meets_back_to_back(dut):
+    """A long clk reset falling around the access phase of an access right behind a completed one,
+    behind a presetn pulse, or waiting behind an access cut by presetn: every access ends in the
+    reset with PSLVERR within a few pclk cycles, and the registers come back at their reset values."""
+    bench = await start(dut, 16)
+    rng = bench.rng
+    rounds = ResetRounds(bench)
+    clk_ps, pclk_ps = rounds.clk_ps, rounds.pclk_ps
+    pins, queries, answers = [], [], {"query": (0, 0, 0)}
+    cocotb.start_soon(pin_query_banks(bench, pins, queries, answers))
+
+    # Back to back behind a completed access, rst_n swept from 3 clk cycles before the second's access
+    # phase to 4 after. The completed access is timed first on its own to place the fall.
+    case = "back to back"
+    index = 0
+    for kind in KINDS:
+        for offset in range(-3, 5):
+            await rounds.prepare()
+            first_addr = rng.choice((CTRL, RATE_CAP, IRQ_ENABLE))
+            for _ in range(8):
+                await RisingEdge(dut.pclk)
+            calibration = Access(bench, "calibration", first_addr)
+            await calibration.run(dut)
+            assert calibration.answered_normally(), f"calibration read returned {calibration.result}"
+            latency = calibration.times["end"] - calibration.times["access"]
+            for _ in range(8):
+                await RisingEdge(dut.pclk)
+
+            first = Access(bench, "completed read", first_addr)
+            second = rounds.new_access(kind)
+            reset_cycles = rng.randint(300, 3000)
+            state = {}
+
+            def when(first=first, latency=latency, offset=offset):
+                if "access" not in first.times:
+                    return None
+                return first.times["access"] + latency + 1.5 * pclk_ps + offset * clk_ps
+
+            async def both(first=first, second=second, watchdog=rounds.watchdog(reset_cycles)):
+                await first.run(dut, watchdog)
+                await second.run(dut, watchdog)
+
+            cocotb.start_soon(rounds.drop(when, state))
+            task = cocotb.start_soon(both())
+            what = f"{case} round {index}, {kind} at offset {offset:+d}, reset {reset_cycles}"
+            await rounds.finish(case, what, [first, second], task, state, reset_cycles)
+            index += 1
+    rounds.check_met(case, rounds.rounds[case] // 2)
+
+    # Right after a presetn pulse that follows a completed access, rst_n falling from one clk cycle
+    # before presetn rises to three after
+    case = "after presetn"
+    for index in range(16):
+        await rounds.prepare()
+        first = Access(bench, "completed read", rng.choice((CTRL, RATE_CAP, IRQ_ENABLE)))
+        second = rounds.new_access(KINDS[index % len(KINDS)])
+        gap, pulse, delay = rng.randint(0, 1), rng.randint(1, 2), rng.randint(0, 2)
+        offset = index % 5 - 1
+        reset_cycles = rng.randint(300, 3000)
+        await first.run(dut)
+        for _ in range(gap):
+            await RisingEdge(dut.pclk)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        presetn_rise = get_sim_time("ps") + pulse * pclk_ps
+        state = {}
+        cocotb.start_soon(rounds.drop(lambda rise=presetn_rise, offset=offset: rise + offset * clk_ps, state))
+        for _ in range(pulse):
+            await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+        for _ in range(delay):
+            await FallingEdge(dut.pclk)
+        task = cocotb.start_soon(second.run(dut, rounds.watchdog(reset_cycles)))
+        what = (f"{case} round {index}, {second.name} started {delay} pclk cycles after a presetn pulse of "
+                f"{pulse}, offset {offset:+d}, reset {reset_cycles}")
+        await rounds.finish(case, what, [first, second], task, state, reset_cycles)
+    rounds.check_met(case, rounds.rounds[case] // 2)
+
+    # Waiting behind an access that presetn cut after one to three access cycles, which is still
+    # carried out on clk when rst_n falls
+    case = "behind a cut access"
+    for index in range(16):
+        await rounds.prepare()
+        second = rounds.new_access(KINDS[index % len(KINDS)])
+        access_cycles, pulse = rng.randint(1, 3), rng.randint(1, 3)
+        offset = index % 6
+        reset_cycles = rng.randint(300, 3000)
+        if index % 4 == 3:
+            cut = "MAP_QUERY write"
+            await cut_access(dut, MAP_QUERY, rng.getrandbits(32), access_cycles, pulse)
+        else:
+            cut = "bank read"
+            delay = rng.randint(20, 80)
+            bench.bank_delay = (delay, delay)
+            bank = rng.randrange(bench.banks)
+            await cut_access(dut, BANK_BASE + BANK_STRIDE * bank, 0, access_cycles, pulse, write=False)
+        presetn_rise = get_sim_time("ps")
+        state = {}
+        task = cocotb.start_soon(second.run(dut, rounds.watchdog(reset_cycles)))
+        cocotb.start_soon(rounds.drop(lambda rise=presetn_rise, offset=offset: rise + offset * clk_ps, state))
+        what = (f"{case} round {index}, {second.name} behind a {cut} cut after {access_cycles} access "
+                f"cycles, offset {offset:+d}, reset {reset_cycles}")
+        await rounds.finish(case, what, [second], task, state, reset_cycles)
+    rounds.check_met(case, rounds.rounds[case] // 2)
+
+    # Every register at its reset value, then normal traffic
+    bench.bank_delay = (2, 12)
+    for addr in (ID, VERSION, CONFIG, STATUS, CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE, ERR_INFO,
+                 ERR_ADDR_LO, ERR_ADDR_HI, PIN_PAGE, PIN_STATUS, MAP_RESULT, MAP_FRAME) + MAINT_REGISTERS:
+        await check_read(bench, addr)
+    bench.check_config_outputs()
+    await check_write(bench, THRESH, 0x2A15)
+    await check_read(bench, THRESH)
+    for bank in range(bench.banks):
+        await check_read(bench, BANK_BASE + BANK_STRIDE * bank + 4 * rng.randrange(BANK_WORDS))
+    before = len(queries)
+    answers["query"] = (0x1234, 0, 0)
+    assert (await raw_access(dut, MAP_QUERY, True, 0x1234))[0] == 0, "MAP_QUERY write after the rounds"
+    assert queries[before:] == [(1 << (0x1234 % bench.banks), 0x1234)], f"queries sent {queries[before:]}"
+    result = (await raw_access(dut, MAP_RESULT))[1]
+    assert result == 1, f"MAP_RESULT {result:#x} after an identity query"
