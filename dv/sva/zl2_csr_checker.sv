@@ -19,7 +19,9 @@ module zl2_csr_checker #(
     input logic ack_reg,
     input logic ack_sync,
     input logic alive_sync,
-    input logic alive_steady_sync
+    input logic alive_steady_sync,
+    input logic owed_reg,
+    input logic clk_dead
 );
 
   // Checks start with each domain's first reset, because the simulator may
@@ -54,6 +56,12 @@ module zl2_csr_checker #(
   a_request_held :
   assert property (@(posedge pclk) disable iff (p_off)
       $fell(request_reg) && $past(presetn) |-> $past(ack_sync) || $past(!alive_sync));
+
+  // An access owed pready ends with an error at once when clk is not alive,
+  // also while it waits behind the previous handshake
+  a_owed_fails_when_dead :
+  assert property (@(posedge pclk) disable iff (p_off)
+      owed_reg && clk_dead |=> s_apb_pready && s_apb_pslverr);
 
   // A pclk reset keeps the request of a taken access unless clk is not alive
   a_request_kept_in_reset :
@@ -125,5 +133,7 @@ bind zl2_csr_cross zl2_csr_checker #(
     .ack_reg(ack_reg),
     .ack_sync(ack_sync),
     .alive_sync(alive_sync),
-    .alive_steady_sync(alive_steady_sync)
+    .alive_steady_sync(alive_steady_sync),
+    .owed_reg(owed_reg),
+    .clk_dead(clk_dead)
 );

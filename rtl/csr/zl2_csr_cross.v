@@ -191,7 +191,13 @@ module zl2_csr_cross #(
   end
 
   wire apb_access = s_apb_psel && s_apb_penable && !pready_reg;
-  wire apb_refused = !apb_remote || (status_valid && !alive_sync);
+  wire clk_dead = status_valid && !alive_sync;
+  wire apb_refused = !apb_remote || clk_dead;
+
+  // A queued access is dropped while the clk side is not alive, because a
+  // clk reset holds ready low and the handshake would keep it waiting for the
+  // whole reset. An owed access gets PSLVERR at once, as a new one would.
+  wire queued_drop = queued_reg && clk_dead;
   wire take = apb_access && !owed_reg && !apb_local && !apb_refused && !request_reg && !queued_reg;
 
   // An access is taken on its first access cycle, even while the previous
@@ -245,13 +251,23 @@ module zl2_csr_cross #(
         end
 
         default: begin
-          if (queued_reg) begin
+          if (queued_reg && !queued_drop) begin
             queued_reg  <= 1'b0;
             request_reg <= 1'b1;
             p_state_reg <= P_REQUEST;
           end
         end
       endcase
+
+      if (queued_drop) begin
+        queued_reg <= 1'b0;
+        if (owed_reg) begin
+          owed_reg <= 1'b0;
+          pready_reg <= 1'b1;
+          pslverr_reg <= 1'b1;
+          prdata_reg <= {APB_DATA_W{1'b0}};
+        end
+      end
 
       // New accesses
       if (apb_access && !owed_reg) begin
