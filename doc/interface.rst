@@ -104,8 +104,10 @@ A pclk reset alone abandons any APB access in flight. The clk-domain
 registers and the cache are untouched, and traffic on the cluster and AXI
 ports continues. The first APB access after presetn rises behaves normally.
 Note that an access to a clk-domain register that has had one access cycle
-with presetn high is still carried out on clk, although it gets no pready.
-An APB access after presetn rises waits until that one has finished.
+with presetn high is still carried out on clk, although it gets no pready,
+unless it was still waiting behind an access cut by an earlier pclk reset.
+A second pclk reset drops such an access. An APB access after presetn rises
+waits until the cut access has finished.
 
 Cluster port
 ------------

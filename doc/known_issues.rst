@@ -210,12 +210,6 @@ Failing tests
        a page being swapped in 350 cycles, above the 300 of the swap
        service bound. test_random_migration seed 7 passes, but the mark
        would also take its failure.
-   * - test_promise[map_query_pclk_reset-213],
-       test_promise[map_query_pclk_reset-214]
-     - Strict expected failures. A MAP_QUERY write cut by presetn while
-       pready is low never starts its lookup, so MAP_RESULT and MAP_FRAME
-       keep the previous query's answer, in all eight cuts of each seed
-       (interface specification, Pins and page queries).
 
 Weaknesses found
 ----------------

@@ -93,8 +93,8 @@ Partly built: formal proofs and layout. Of the four invariants, the
 single writer or many readers with inclusion is proved at the tag block's
 decisions and array, and the remap symmetry for two remap units under a
 model of the swap engine, while the line mover's properties hold over a
-whole swap under one schedule and only to depth 48 with free delays. Nine
-units pass make pnr on this version's RTL. The full list, with
+whole swap under one schedule and only to depth 48 with free delays. Ten
+units pass make pnr on this version's RTL (Measured results). The full list, with
 every missed target and known weakness, is in doc/known_issues.rst.
 
 ## Measured results
