@@ -2157,7 +2157,10 @@ while the previous handshake is still returning to idle, and keeps it
 reset. We need this because a MAP_QUERY write cut by presetn must still run
 its lookup. The access is dropped only when the clk side is not alive. That
 status is read through a second synchronizer without reset, so it is valid
-while presetn is low and also clears the kept access at power-on.
+while presetn is low and also clears the kept access at power-on. An access
+waiting behind the previous handshake is dropped, with PSLVERR if its master
+still waits, as soon as the clk side is seen not alive, because a clk reset
+holds the handshake busy until the reset ends.
 
 Budgets
 -------

@@ -97,8 +97,10 @@ A clk reset alone clears all cache state and every register of the clk
 domain, and abandons outstanding AXI transactions. The memory side must be
 reset with it, because a late AXI response is not expected. An APB access to a
 clk-domain register while clk is in reset or in the init sweep completes with
-PSLVERR set and read data zero. One that starts within one clk cycle and three
-pclk cycles after INIT_DONE rises can still complete that way.
+PSLVERR set and read data zero. One in flight when rst_n falls completes,
+normally or that way, within one clk cycle and four pclk cycles. One that
+starts within one clk cycle and three pclk cycles after INIT_DONE rises can
+still complete that way.
 
 A pclk reset alone abandons any APB access in flight. The clk-domain
 registers and the cache are untouched, and traffic on the cluster and AXI
