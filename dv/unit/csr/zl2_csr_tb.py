@@ -1088,13 +1088,9 @@ class ResetRounds:
     def __init__(self, bench):
         self.bench = bench
         self.clk_ps, self.pclk_ps = clock_periods()
-        # rst_n is sampled at the next clk edge and the block's view of it can take one more clk
-        # cycle, then crosses to pclk in three cycles. Two more pclk cycles cover the answer and
-        # the bench sampling pready on the falling edge. An access that waits out the reset
-        # instead overshoots this by hundreds of cycles.
-        self.bound = math.ceil(2 * self.clk_ps / self.pclk_ps) + 6
-        # An answer given on clk before the edge that samples rst_n still has to cross
-        self.carried = math.ceil(self.clk_ps / self.pclk_ps) + 4
+        # The interface allows one clk cycle and four pclk cycles from the fall, and the bench sees
+        # pready half a pclk cycle late. An access that waits out the reset is hundreds over.
+        self.bound = self.clk_ps / self.pclk_ps + 4.5
         self.met = {}
         self.rounds = {}
 
@@ -1186,14 +1182,14 @@ class ResetRounds:
         start, end = access.times["access"], access.times["end"]
         if end < fall:
             assert access.answered_normally(), \
-                f"{what} ended before the reset with {access.result}, expected PSLVERR 0 and {access.normal}"
+                f"{what} ended before the reset with {access.result}, expected PSLVERR 0, data {access.normal}"
             return
         cycles = (end - max(start, fall)) / self.pclk_ps
         assert cycles <= self.bound, \
-            f"{what}: PREADY {cycles:.1f} pclk cycles into the clk reset, bound {self.bound}"
+            f"{what}: PREADY {cycles:.1f} pclk cycles into the clk reset, bound {self.bound:.1f}"
 
-        # One carried out on clk just before the fall may still bring its own answer
-        if start < fall and end - fall <= self.carried * self.pclk_ps and access.answered_normally():
+        # One in flight at the fall may still bring its own answer
+        if start < fall and access.answered_normally():
             return
         pslverr, prdata = access.result
         assert pslverr == 1 and (access.write or prdata == 0), \
