@@ -1,5 +1,7 @@
 """cocotb testbench for zl2_csr: APB on pclk, a side-band model of the banks on clk."""
 
+import bisect
+import collections
 import logging
 import math
 import os
@@ -9,7 +11,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -174,6 +176,10 @@ class Bench:
                 self.model.bank_values[bank][word] = self.rng.getrandbits(32)
         self.bank_delay = (2, 12)
         self.sideband_log = []
+        # Time-stamped requests (time, bank, word, write) and answers (time, bank)
+        self.sideband_requests = []
+        self.sideband_answers = []
+        self.sideband_driven = True
         self.pending = {}
         self.maint_sent = []
         self.maint_answers = []
@@ -186,8 +192,16 @@ class Bench:
             if dut.rst_n.value == 0:
                 self.pending = {}
                 dut.s_sb_valid.value = 0
+                self.sideband_driven = True
                 continue
             requests = int(dut.m_sb_valid.value)
+            if not requests and not self.pending:
+                if self.sideband_driven:
+                    dut.s_sb_valid.value = 0
+                    dut.s_sb_rdata.value = 0
+                    self.sideband_driven = False
+                continue
+            self.sideband_driven = True
             writes = int(dut.m_sb_write.value)
             addrs = int(dut.m_sb_addr.value)
             for bank in range(self.banks):
@@ -199,12 +213,14 @@ class Bench:
                     value = 0 if writes >> bank & 1 else self.model.bank_values[bank][word]
                     self.pending[bank] = [delay, value]
                     self.sideband_log.append((bank, word, writes >> bank & 1))
+                    self.sideband_requests.append((get_sim_time("ps"), bank, word, writes >> bank & 1))
             valid = 0
             rdata = 0
             for bank in list(self.pending):
                 self.pending[bank][0] -= 1
                 if self.pending[bank][0] <= 0:
                     valid |= 1 << bank
+                    self.sideband_answers.append((get_sim_time("ps"), bank))
                     rdata |= self.pending[bank][1] << (32 * bank)
                     del self.pending[bank]
                 else:
@@ -385,7 +401,7 @@ async def maint_command(bench, value):
     return command
 
 
-async def start(dut, seed, init_delay=20):
+async def start(dut, seed, init_delay=20, maintenance=True):
     clk_ps = int(os.environ.get("ZL2_CLK_PS", "2500"))
     pclk_ps = int(os.environ.get("ZL2_PCLK_PS", "7300"))
     bench = Bench(dut, seed)
@@ -414,7 +430,8 @@ async def start(dut, seed, init_delay=20):
     cocotb.start_soon(Clock(dut.clk, clk_ps, unit="ps").start())
     cocotb.start_soon(Clock(dut.pclk, pclk_ps, unit="ps").start())
     cocotb.start_soon(bench.sideband())
-    cocotb.start_soon(bench.maint_banks())
+    if maintenance:
+        cocotb.start_soon(bench.maint_banks())
     for _ in range(5):
         await RisingEdge(dut.clk)
         await RisingEdge(dut.pclk)
@@ -1326,3 +1343,703 @@ async def test_clk_reset_meets_back_to_back(dut):
     assert queries[before:] == [(1 << (0x1234 % bench.banks), 0x1234)], f"queries sent {queries[before:]}"
     result = (await raw_access(dut, MAP_RESULT))[1]
     assert result == 1, f"MAP_RESULT {result:#x} after an identity query"
+
+
+# Registers of the clk domain that the reset tests write, with their reset values
+CLK_REGISTERS = {CTRL: 0xE, THRESH: (32 << 8) | 8, RATE_CAP: 256, IRQ_ENABLE: 0, PIN_PAGE: 0}
+CFG_PORTS = {CTRL: "cfg_ctrl", THRESH: "cfg_thresh", RATE_CAP: "cfg_rate_cap"}
+
+
+def masked(addr, data):
+    return data & WRITABLE[addr] if addr in WRITABLE else data
+
+
+def bank_address(bank, word):
+    return BANK_BASE + BANK_STRIDE * bank + 4 * word
+
+
+class Window:
+    """One clk reset: rst_n low from fall to rise, the clk side ready again at ready."""
+
+    def __init__(self, fall):
+        self.fall = fall
+        self.rise = None
+        self.ready = None
+
+    def covers(self, time):
+        return self.fall <= time and (self.ready is None or time < self.ready)
+
+
+class Transfer:
+    """One APB transfer, with its times and answer, or none when presetn cut it."""
+
+    def __init__(self, addr, write=False, data=0):
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.times = {}
+        self.result = None
+        self.cut = False
+        # A cut transfer may still act on clk until the next transfer has ended
+        self.until = None
+
+    @property
+    def start(self):
+        return self.times.get("access")
+
+    @property
+    def end(self):
+        return self.times.get("end")
+
+    def done(self, pclk_ps):
+        """When PREADY rose, half a pclk cycle before the bench saw it."""
+        return self.end - pclk_ps / 2
+
+
+class ClkResetChecker:
+    """Checks APB transfers that meet clk resets and presetn pulses from the ports alone: every answer
+    against a model of the registers, every wait against the clk reset rule, and every side-band
+    request and cfg change against the transfers that may have caused it."""
+
+    def __init__(self, bench, seed):
+        self.bench = bench
+        self.dut = bench.dut
+        self.seed = seed
+        self.clk_ps, self.pclk_ps = clock_periods()
+        self.bound = self.clk_ps + 4.5 * self.pclk_ps
+        # An access that starts within one clk and three pclk cycles of INIT_DONE may still fail. We
+        # allow a clk cycle more for STATUS.INIT_DONE behind init_done and a pclk cycle for setup.
+        self.grace = 3 * self.clk_ps + 4 * self.pclk_ps
+        self.hang = 32 * self.pclk_ps + 80 * self.clk_ps
+        self.margin = 3 * self.clk_ps
+        self.windows = []
+        self.transfers = []
+        self.starts = []
+        self.cuts = []
+        self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
+        # Resets already applied to the values
+        self.applied = 0
+        now = get_sim_time("ps")
+        self.cfg = {addr: [(now, int(getattr(self.dut, port).value))] for addr, port in CFG_PORTS.items()}
+        self.checked_requests = 0
+        self.checked_changes = {addr: 1 for addr in CFG_PORTS}
+        self.checked_transfers = 0
+        self.met = collections.Counter()
+        for bank in bench.model.bank_values:
+            for word in range(BANK_WORDS):
+                bank[word] |= 1 << bench.rng.randrange(32)
+        cocotb.start_soon(self.watch_cfg())
+
+    def where(self):
+        return f"clk {self.clk_ps} ps, pclk {self.pclk_ps} ps, seed {self.seed}"
+
+    async def watch_cfg(self):
+        ports = [(addr, getattr(self.dut, port)) for addr, port in CFG_PORTS.items()]
+        while True:
+            await First(*(port.value_change for _, port in ports))
+            now = get_sim_time("ps")
+            for addr, port in ports:
+                value = int(port.value)
+                if value != self.cfg[addr][-1][1]:
+                    self.cfg[addr].append((now, value))
+
+    async def clk_reset(self, low, init=None):
+        """Called at a clk falling edge: rst_n low for low clk cycles, and init_done low with it until init
+        clk cycles after rst_n rises, or held high when init is None. Returns once clk is ready."""
+        dut = self.dut
+        window = Window(get_sim_time("ps"))
+        self.windows.append(window)
+        dut.rst_n.value = 0
+        if init is not None:
+            dut.init_done.value = 0
+        for _ in range(low):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        window.rise = get_sim_time("ps")
+        for _ in range(init or 0):
+            await FallingEdge(dut.clk)
+        dut.init_done.value = 1
+        window.ready = get_sim_time("ps")
+        return window
+
+    def long_reset(self):
+        """rst_n and init sweep cycles that together last two pclk cycles or more."""
+        rng = self.bench.rng
+        low = rng.randint(1, 60)
+        least = math.ceil(2 * self.pclk_ps / self.clk_ps) + 1
+        return low, max(0, least - low) + rng.randint(0, 80)
+
+    async def quiet(self):
+        """Wait until every clk reset is over and an access can no longer fail for it."""
+        while self.windows and self.windows[-1].ready is None:
+            await FallingEdge(self.dut.clk)
+        if self.windows:
+            while get_sim_time("ps") < self.windows[-1].ready + self.grace:
+                await FallingEdge(self.dut.pclk)
+
+    async def run(self, transfer, cut_after=None, pulse=1):
+        """Drive one transfer; with cut_after, presetn falls for pulse cycles after that many access
+        cycles unless it has ended."""
+        dut = self.dut
+        abandon = None
+        if cut_after is not None:
+            edges = [0]
+
+            def abandon():
+                edges[0] += 1
+                return edges[0] > cut_after
+        watchdog = math.ceil((self.hang + self.bound) / self.pclk_ps) + 8
+        transfer.result = await raw_access(dut, transfer.addr, transfer.write, transfer.data, abandon=abandon,
+                                           times=transfer.times, watchdog=watchdog)
+        self.transfers.append(transfer)
+        self.starts.append(transfer.start)
+        if transfer.result is None:
+            transfer.cut = True
+            dut.presetn.value = 0
+            for _ in range(pulse):
+                await FallingEdge(dut.pclk)
+            dut.presetn.value = 1
+            self.cuts.append(transfer)
+            self.met["cut by presetn"] += 1
+            return transfer
+        self.finish(transfer)
+        return transfer
+
+    async def access(self, addr, write=False, data=0, **kwargs):
+        return await self.run(Transfer(addr, write, data), **kwargs)
+
+    async def presetn_pulse(self, cycles):
+        await FallingEdge(self.dut.pclk)
+        self.dut.presetn.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.pclk)
+        self.dut.presetn.value = 1
+        self.met["presetn pulse between accesses"] += 1
+
+    def describe(self, transfer):
+        kind = f"write {transfer.data:#x} to" if transfer.write else "read of"
+        text = f"{kind} {transfer.addr:#x} from {transfer.start} ps"
+        if transfer.end is not None:
+            text += f" to {transfer.end} ps"
+        resets = [f"[{w.fall}, {w.rise}, {w.ready}]" for w in self.windows
+                  if w.fall < (transfer.end or math.inf) + self.grace
+                  and (w.ready is None or w.ready + self.grace > transfer.start - self.bound)]
+        if resets:
+            text += ", clk resets (fall, rise, ready) " + " ".join(resets)
+        return f"{text} ({self.where()})"
+
+    def fresh(self, addr):
+        """Write data for addr that changes the register and is not its reset value."""
+        rng = self.bench.rng
+        while True:
+            data = rng.getrandbits(32)
+            value = masked(addr, data)
+            if value not in self.values[addr] and value != CLK_REGISTERS[addr] and value != 0:
+                return data
+
+    def bank_value(self, addr):
+        bank, word = self.bench.model.bank_of(addr)
+        return self.bench.model.bank_values[bank][word]
+
+    def finish(self, transfer):
+        start, end = transfer.start, transfer.end
+        done = transfer.done(self.pclk_ps)
+        what = self.describe(transfer)
+        pslverr, prdata = transfer.result
+        if any(w.fall <= start for w in self.windows[self.applied:]):
+            self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
+        falls = [w for w in self.windows[self.applied:] if start < w.fall < done]
+        inside = next((w for w in self.windows if w.covers(start)), None)
+        near = [w for w in self.windows if w.fall < done and (w.ready is None or start <= w.ready + self.grace)]
+        revived = any(w.ready is not None and start < w.ready < done for w in self.windows)
+
+        # Waits
+        assert end - start <= self.hang, f"{what}: waited {(end - start) / self.pclk_ps:.1f} pclk cycles"
+        for window in falls:
+            length = (window.ready if window.ready is not None else done) - window.fall
+            if length >= 2 * self.pclk_ps:
+                assert end - window.fall <= self.bound, \
+                    (f"{what}: PREADY {(end - window.fall) / self.pclk_ps:.1f} pclk cycles after rst_n fell at "
+                     f"{window.fall} ps, bound {self.bound / self.pclk_ps:.1f}")
+        if inside is not None and (inside.ready is None or inside.ready - start >= self.bound):
+            assert end - start <= self.bound, \
+                f"{what}: started in a clk reset and waited {(end - start) / self.pclk_ps:.1f} pclk cycles"
+
+        # Answer
+        if pslverr:
+            assert near, f"{what}: PSLVERR with no clk reset near"
+            assert transfer.write or prdata == 0, f"{what}: PSLVERR with read data {prdata:#x}"
+        else:
+            assert inside is None or (inside.ready is not None and done > inside.ready), \
+                f"{what}: OKAY although clk was in reset for the whole access"
+            if not transfer.write:
+                if transfer.addr in CLK_REGISTERS:
+                    expected = set()
+                    if inside is None:
+                        expected |= self.values[transfer.addr]
+                    if revived:
+                        expected.add(CLK_REGISTERS[transfer.addr])
+                    expected |= {masked(cut.addr, cut.data) for cut in self.cuts
+                                 if cut.write and cut.addr == transfer.addr}
+                else:
+                    expected = {self.bank_value(transfer.addr)}
+                assert prdata in expected, \
+                    f"{what}: OKAY with {prdata:#x}, expected PSLVERR or one of {sorted(hex(v) for v in expected)}"
+
+        # Model: cut writes first, then the resets, then this transfer
+        cut_writes = [(cut.addr, masked(cut.addr, cut.data)) for cut in self.cuts
+                      if cut.write and cut.addr in self.values]
+        for cut in self.cuts:
+            cut.until = end
+        self.cuts = []
+        if falls:
+            self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
+            if not revived:
+                cut_writes = []
+        for addr, value in cut_writes:
+            self.values[addr].add(value)
+        addr = transfer.addr
+        if addr in self.values:
+            if transfer.write:
+                data = masked(addr, transfer.data)
+                if not falls:
+                    self.values[addr] = self.values[addr] | {data} if pslverr else {data}
+                elif falls[-1].ready is not None and falls[-1].ready < done:
+                    self.values[addr] = {CLK_REGISTERS[addr], data}
+            elif not pslverr and not falls and inside is None:
+                self.values[addr] = {prdata}
+        self.applied = sum(1 for w in self.windows if w.fall < done)
+
+        # What the transfer met
+        if falls:
+            self.met["in flight at a clk reset"] += 1
+            if any((w.ready if w.ready is not None else done) - w.fall >= 2 * self.pclk_ps for w in falls):
+                self.met["in flight at a long clk reset"] += 1
+            else:
+                self.met["in flight at a short clk reset"] += 1
+            self.met["PSLVERR across a clk reset" if pslverr else "own answer across a clk reset"] += 1
+        if len(falls) >= 2:
+            self.met["in flight at two clk resets"] += 1
+        if inside is not None:
+            self.met["started in a clk reset"] += 1
+        if falls and not transfer.write and addr not in CLK_REGISTERS:
+            bank = self.bench.model.bank_of(addr)[0]
+            if any(start <= time <= falls[0].fall and each == bank for time, each in self.bench.sideband_answers):
+                self.met["bank answered before the clk reset"] += 1
+
+    def span(self, transfer):
+        """Times at which a transfer may act on clk."""
+        if transfer.cut:
+            until = transfer.until if transfer.until is not None else math.inf
+        else:
+            until = transfer.end
+        return transfer.start - self.pclk_ps, until
+
+    def around(self, time):
+        """Transfers that may have acted at time, latest first."""
+        index = bisect.bisect_right(self.starts, time + self.pclk_ps)
+        for transfer in reversed(self.transfers[max(0, index - 24):index]):
+            first, last = self.span(transfer)
+            if first <= time <= last + self.margin:
+                yield transfer
+
+    def verify(self):
+        """Side-band requests, cfg changes and OKAY writes up to a few clk cycles ago."""
+        until = get_sim_time("ps") - 2 * self.margin
+        requests = self.bench.sideband_requests
+        while self.checked_requests < len(requests) and requests[self.checked_requests][0] <= until:
+            time, bank, word, write = requests[self.checked_requests]
+            addr = bank_address(bank, word)
+            assert any(transfer.addr == addr and int(transfer.write) == write and time <= self.span(transfer)[1]
+                       for transfer in self.around(time)), \
+                (f"side-band {'write' if write else 'read'} to bank {bank} word {word} at {time} ps with no "
+                 f"access to {addr:#x} open ({self.where()})")
+            self.checked_requests += 1
+
+        for addr, history in self.cfg.items():
+            while self.checked_changes[addr] < len(history) and history[self.checked_changes[addr]][0] <= until:
+                time, value = history[self.checked_changes[addr]]
+                in_reset = any(w.fall <= time <= (w.rise if w.rise is not None else math.inf) + self.margin
+                               for w in self.windows)
+                written = any(transfer.write and transfer.addr == addr and masked(addr, transfer.data) == value
+                              for transfer in self.around(time))
+                assert (in_reset and value == CLK_REGISTERS[addr]) or written, \
+                    (f"{CFG_PORTS[addr]} became {value:#x} at {time} ps with no write of it open and no clk "
+                     f"reset ({self.where()})")
+                self.checked_changes[addr] += 1
+
+        while self.checked_transfers < len(self.transfers):
+            transfer = self.transfers[self.checked_transfers]
+            if transfer.cut:
+                self.checked_transfers += 1
+                continue
+            if transfer.end + self.margin > until:
+                break
+            self.checked_transfers += 1
+            if transfer.result[0] or not transfer.write:
+                if not transfer.write and transfer.addr not in CLK_REGISTERS and transfer.result[0] == 0:
+                    self.check_request(transfer)
+                continue
+            if transfer.addr in CFG_PORTS:
+                first, last = transfer.start, transfer.end + self.margin
+                if any(first - self.pclk_ps < w.fall <= last for w in self.windows):
+                    continue
+                value = masked(transfer.addr, transfer.data)
+                history = self.cfg[transfer.addr]
+                before = [v for t, v in history if t <= first]
+                seen = (before and before[-1] == value) or any(first < t <= last and v == value for t, v in history)
+                assert seen, (f"{self.describe(transfer)}: OKAY but {CFG_PORTS[transfer.addr]} never showed "
+                              f"{value:#x} before PREADY")
+            elif transfer.addr not in CLK_REGISTERS:
+                self.check_request(transfer)
+
+    def check_request(self, transfer):
+        """An OKAY bank access sent its request to that bank word."""
+        bank, word = self.bench.model.bank_of(transfer.addr)
+        first, last = transfer.start - self.pclk_ps, transfer.end
+        assert any(first <= time <= last and (each, index, write) == (bank, word, int(transfer.write))
+                   for time, each, index, write in self.bench.sideband_requests), \
+            f"{self.describe(transfer)}: OKAY without a side-band request to bank {bank} word {word}"
+
+    def require(self, least):
+        """Fail unless every case in least was met that many times."""
+        short = [f"{case} {self.met[case]} times, expected {count}" for case, count in least.items()
+                 if self.met[case] < count]
+        assert not short, f"too few rounds met: {'; '.join(short)} ({self.where()})"
+
+    def log_met(self):
+        self.dut._log.info("met: %s", ", ".join(f"{case} {count}" for case, count in sorted(self.met.items())))
+
+    async def register_lead(self, addr=None):
+        """Time from the access phase of a register access to the clk side's answer. A THRESH write shows
+        its answer on cfg_thresh. A read of addr is timed by its own latency less the write's time from
+        that answer to PREADY."""
+        write = await self.access(THRESH, True, self.fresh(THRESH))
+        value = masked(THRESH, write.data)
+        for _ in range(4):
+            await FallingEdge(self.dut.clk)
+        shown = [time for time, each in self.cfg[THRESH] if time > write.start and each == value]
+        assert write.result[0] == 0 and shown, f"{self.describe(write)}: calibration write not seen"
+        lead = shown[0] - write.start
+        if addr is None:
+            return lead
+        read = await self.access(addr)
+        assert read.result[0] == 0, f"{self.describe(read)}: calibration read failed"
+        return read.end - read.start - (write.end - write.start - lead)
+
+    def bank_answer(self, transfer, delay):
+        """When the bank answers transfer's request, with every answer delay clk cycles late."""
+        if transfer.start is None:
+            return None
+        bank = self.bench.model.bank_of(transfer.addr)[0]
+        for time, each, _, _ in reversed(self.bench.sideband_requests):
+            if time < transfer.start:
+                return None
+            if each == bank:
+                return time + (delay - 1) * self.clk_ps
+        return None
+
+    async def reset_near(self, transfer, answer, offset, low, init):
+        """A clk reset offset clk cycles from answer(), which gives the time of transfer's answer on clk once
+        it is known. None if transfer ends before that."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            when = answer()
+            if when is not None and get_sim_time("ps") >= when + (offset - 0.5) * self.clk_ps:
+                break
+            if when is None and transfer.end is not None:
+                return None
+        return await self.clk_reset(low, init)
+
+    def offsets(self):
+        """Fall offsets in clk cycles from the clk side's answer: three before it to about the time its
+        acknowledge has crossed to pclk, at most eight."""
+        return range(-3, min(8, max(2, math.ceil(3.5 * self.pclk_ps / self.clk_ps) + 1)) + 1)
+
+
+async def transfer_with_reset(checker, transfer, answer, offset, low, init):
+    """transfer and a clk reset near its answer on clk; returns the reset's window, or None."""
+    task = cocotb.start_soon(checker.reset_near(transfer, answer, offset, low, init))
+    await checker.run(transfer)
+    window = await task
+    return window
+
+
+@cocotb.test()
+async def test_clk_reset_after_answer(dut):
+    """A long clk reset falls cycle by cycle from three clk cycles before the clk side answers a read of a
+    non-zero register to after PREADY: the read ends with that value, or with PSLVERR and data 0, within
+    one clk and four pclk cycles of the fall."""
+    seed = 17
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    offsets = checker.offsets()
+    rounds = {"register": 0, "bank": 0}
+    met = {"register": 0, "bank": 0}
+    after = 0
+    for kind in ("register", "bank") * 2:
+        for offset in offsets:
+            low, init = checker.long_reset()
+            if kind == "register":
+                addr = rng.choice((CTRL, THRESH, RATE_CAP))
+                await checker.access(addr, True, checker.fresh(addr))
+                lead = await checker.register_lead(addr)
+                transfer = Transfer(addr)
+                window = await transfer_with_reset(checker, transfer, lambda t=transfer, lead=lead:
+                                                   t.start + lead if t.start is not None else None, offset, low, init)
+            else:
+                delay = rng.randint(5, 12)
+                bench.bank_delay = (delay, delay)
+                transfer = Transfer(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+                window = await transfer_with_reset(checker, transfer, lambda t=transfer, d=delay:
+                                                   checker.bank_answer(t, d), offset, low, init)
+                bench.bank_delay = (2, 12)
+                answered = [time for time, bank in bench.sideband_answers
+                            if time >= transfer.start and bank == bench.model.bank_of(transfer.addr)[0]]
+                if window is not None and answered and answered[0] <= window.fall < transfer.end:
+                    after += 1
+            rounds[kind] += 1
+            if window is not None and transfer.start < window.fall < transfer.end:
+                met[kind] += 1
+            dut._log.info("%s read, offset %+d, reset %d and %d: %s, fall %s", kind, offset, low, init,
+                          transfer.result, None if window is None else window.fall - transfer.start)
+            await checker.quiet()
+            await checker.access(transfer.addr)
+            await checker.access(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+            checker.verify()
+    checker.log_met()
+    for kind in rounds:
+        dut._log.info("%s reads: %d of %d rounds met the reset", kind, met[kind], rounds[kind])
+        assert met[kind] >= rounds[kind] // 2, f"{kind} reads: {met[kind]} of {rounds[kind]} rounds met the reset"
+    # Half of the two passes' bank rounds that fall after the answer
+    least = sum(1 for offset in offsets if offset >= 1)
+    dut._log.info("bank reads: %d rounds with the fall after the bank's answer", after)
+    assert after >= least, f"only {after} bank reads met the reset after their answer, expected {least}"
+
+
+@cocotb.test()
+async def test_second_clk_reset_after_short_one(dut):
+    """A read waits on clk when a short clk reset with init_done held cuts it, and a long clk reset falls
+    one clk cycle after that up to four and a half pclk cycles after, cycle by cycle: the read ends with
+    its own value, or with PSLVERR and data 0, within one clk and four pclk cycles of the second fall."""
+    seed = 18
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    last = max(4, math.ceil(4.5 * checker.pclk_ps / checker.clk_ps))
+    rounds = met = 0
+    # Every gap for bank reads, and at most about twenty for register reads, which need calibrating
+    for kind, step in (("bank", 1), ("register", math.ceil(last / 20))):
+        for gap in range(1, last + 1, step):
+            low, init = checker.long_reset()
+            short = rng.randint(1, 2)
+            if kind == "bank":
+                # The bank would answer long after the short reset, which drops the request
+                delay = 20 + last
+                bench.bank_delay = (delay, delay)
+                transfer = Transfer(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+                answer = lambda t=transfer, d=delay: checker.bank_answer(t, d)
+                offset = rng.randint(2, 6) - delay
+            else:
+                addr = rng.choice((CTRL, THRESH, RATE_CAP))
+                await checker.access(addr, True, checker.fresh(addr))
+                lead = await checker.register_lead(addr)
+                transfer = Transfer(addr)
+                answer = lambda t=transfer, lead=lead: t.start + lead if t.start is not None else None
+                offset = rng.randint(-3, 0)
+
+            async def both(transfer=transfer, answer=answer, offset=offset, short=short, gap=gap, low=low,
+                           init=init):
+                first = await checker.reset_near(transfer, answer, offset, short, None)
+                if first is None:
+                    return None, None
+                for _ in range(gap - 1):
+                    await FallingEdge(dut.clk)
+                return first, await checker.clk_reset(low, init)
+
+            task = cocotb.start_soon(both())
+            await checker.run(transfer)
+            first, second = await task
+            bench.bank_delay = (2, 12)
+            rounds += 1
+            if first is not None and transfer.start < first.fall and second.fall < transfer.end:
+                met += 1
+            dut._log.info("%s read, short reset %d, second after %d clk cycles: %s, falls %s", kind, short, gap,
+                          transfer.result, None if first is None else
+                          (first.fall - transfer.start, second.fall - transfer.start, transfer.end - transfer.start))
+            await checker.quiet()
+            await checker.access(transfer.addr)
+            checker.verify()
+    checker.log_met()
+    dut._log.info("%d of %d rounds in flight at both clk resets", met, rounds)
+    assert met >= rounds // 4, f"only {met} of {rounds} reads were in flight at both clk resets"
+
+
+@cocotb.test()
+async def test_one_cycle_clk_reset_in_wait(dut):
+    """A one-cycle rst_n pulse, with init_done held or back within three clk cycles, falls cycle by cycle
+    around the clk side's answer of a register or bank read or write: the access ends with its own
+    answer or with PSLVERR, and every access afterwards gets its own answer, a write taking effect
+    before its PREADY."""
+    seed = 19
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    offsets = range(-6, checker.offsets()[-1] + 1)
+    rounds = met = 0
+    for kind in ("register read", "register write", "bank read", "bank write"):
+        for offset in offsets:
+            init = None if offset % 2 else rng.randint(0, 3)
+            if kind.startswith("register"):
+                addr = rng.choice((CTRL, THRESH, RATE_CAP))
+                await checker.access(addr, True, checker.fresh(addr))
+                write = kind.endswith("write")
+                lead = await checker.register_lead(None if write else addr)
+                transfer = Transfer(addr, write, checker.fresh(addr) if write else 0)
+                answer = lambda t=transfer, lead=lead: t.start + lead if t.start is not None else None
+            else:
+                delay = rng.randint(7, 12)
+                bench.bank_delay = (delay, delay)
+                transfer = Transfer(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)),
+                                    kind.endswith("write"), rng.getrandbits(32))
+                answer = lambda t=transfer, d=delay: checker.bank_answer(t, d)
+            window = await transfer_with_reset(checker, transfer, answer, offset, 1, init)
+            bench.bank_delay = (2, 12)
+            rounds += 1
+            if window is not None and transfer.start < window.fall < transfer.end:
+                met += 1
+            dut._log.info("%s, offset %+d, init %s: %s, fall %s", kind, offset, init, transfer.result,
+                          None if window is None else window.fall - transfer.start)
+
+            # Every access afterwards gets its own answer, right behind it and once the reset is over
+            await checker.access(THRESH, True, checker.fresh(THRESH))
+            await checker.access(THRESH)
+            bank = bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS))
+            await checker.access(bank)
+            await checker.access(bank, True, rng.getrandbits(32))
+            await checker.access(RATE_CAP)
+            await checker.quiet()
+            await checker.access(THRESH)
+            await checker.access(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+            for _ in range(8):
+                await FallingEdge(dut.clk)
+            checker.verify()
+    checker.log_met()
+    dut._log.info("%d of %d pulses fell while the access was open", met, rounds)
+    assert met >= rounds // 2, f"only {met} of {rounds} pulses fell while the access was open"
+
+
+async def reset_storm(checker, stop, typical):
+    """clk resets at random while the APB traffic runs: rst_n low for 1 to 60 clk cycles, init_done held
+    across some short ones, init sweeps of up to 80 or a few hundred clk cycles, and some resets right
+    behind the last one."""
+    bench = checker.bench
+    rng = bench.rng
+    short = False
+    while not stop():
+        choice = rng.random()
+        if short and rng.random() < 0.5:
+            # Another reset while an access may still wait after a short one
+            gap = rng.uniform(0, 3) * checker.pclk_ps
+        elif choice < 0.3:
+            # A few clk cycles after the next bank answer
+            seen = len(bench.sideband_answers)
+            while len(bench.sideband_answers) == seen and not stop():
+                await FallingEdge(checker.dut.clk)
+            gap = rng.randint(0, 5) * checker.clk_ps
+        elif choice < 0.45:
+            gap = rng.uniform(0, 1.5) * typical
+        elif choice < 0.8:
+            gap = rng.uniform(1.5, 6) * typical
+        else:
+            gap = rng.uniform(1.5, 4) * checker.pclk_ps
+        for _ in range(max(1, round(gap / checker.clk_ps))):
+            await FallingEdge(checker.dut.clk)
+        if stop():
+            return
+        low = rng.randint(1, 3) if rng.random() < 0.4 else rng.randint(4, 60)
+        if low <= 4 and rng.random() < 0.5:
+            init = None
+        elif rng.random() < 0.85:
+            init = rng.randint(0, 80)
+        else:
+            init = rng.randint(100, 400)
+        window = await checker.clk_reset(low, init)
+        short = window.ready - window.fall < 2 * checker.pclk_ps
+
+
+@cocotb.test()
+async def test_clk_reset_random_traffic(dut):
+    """Back-to-back reads and writes of registers and bank registers, some cut by presetn, with presetn
+    pulses between them and clk resets at random: every answer against the register model, every wait
+    against the clk reset rule, and every side-band request and cfg change against the accesses."""
+    seed = 20
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    clk_ps, pclk_ps = checker.clk_ps, checker.pclk_ps
+    if clk_ps > 4 * pclk_ps:
+        bench.bank_delay = (2, 4)
+    typical = 5 * pclk_ps + (5 + sum(bench.bank_delay) // 2) * clk_ps
+    accesses = 400
+    state = {"stop": False}
+    storm = cocotb.start_soon(reset_storm(checker, lambda: state["stop"], typical))
+    registers = list(CLK_REGISTERS)
+
+    for index in range(accesses):
+        # During a long clk reset the traffic mostly waits for the end
+        window = checker.windows[-1] if checker.windows else None
+        if window is not None and window.ready is None and rng.random() < 0.7:
+            while window.ready is None:
+                await FallingEdge(dut.clk)
+        if rng.random() < 0.3:
+            for _ in range(rng.randint(1, 4)):
+                await RisingEdge(dut.pclk)
+        choice = rng.random()
+        if choice < 0.05:
+            await checker.presetn_pulse(rng.randint(1, 4))
+            continue
+        cut = {}
+        if choice < 0.13:
+            cut = {"cut_after": rng.randint(1, 3), "pulse": rng.randint(1, 4)}
+        kind = rng.random()
+        if kind < 0.55:
+            addr = rng.choice(registers)
+        else:
+            addr = bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS))
+        if rng.random() < 0.45:
+            data = checker.fresh(addr) if addr in CLK_REGISTERS else rng.getrandbits(32)
+            await checker.access(addr, True, data, **cut)
+        else:
+            await checker.access(addr, **cut)
+        if index % 50 == 49:
+            checker.verify()
+
+    state["stop"] = True
+    await storm
+    await checker.quiet()
+    for addr in registers:
+        await checker.access(addr)
+    for bank in range(bench.banks):
+        await checker.access(bank_address(bank, rng.randrange(BANK_WORDS)))
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    checker.verify()
+    checker.log_met()
+    least = {case: accesses // 60 for case in (
+        "in flight at a long clk reset", "started in a clk reset", "PSLVERR across a clk reset",
+        "cut by presetn", "presetn pulse between accesses")}
+    # rst_n falls on a clk falling edge, so it can meet an answer crossing back in about two pclk cycles
+    # only when that is longer than half a clk cycle. rst_n low for one clk cycle is shorter than two
+    # pclk cycles only when clk is that fast, and an access outlives a short reset only when a pclk
+    # cycle is longer than a clk cycle.
+    if 4 * pclk_ps > clk_ps:
+        least["own answer across a clk reset"] = accesses // 100
+        least["bank answered before the clk reset"] = accesses // 100
+    if 2 * pclk_ps > clk_ps:
+        least["in flight at a short clk reset"] = accesses // 60
+    if pclk_ps > clk_ps:
+        least["in flight at two clk resets"] = 2
+    checker.require(least)
