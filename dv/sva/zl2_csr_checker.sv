@@ -20,6 +20,7 @@ module zl2_csr_checker #(
     input logic ack_sync,
     input logic alive_sync,
     input logic alive_steady_sync,
+    input logic request_valid,
     input logic owed_reg,
     input logic clk_dead
 );
@@ -84,14 +85,19 @@ module zl2_csr_checker #(
   assert property (@(posedge clk) disable iff (c_off)
       $rose(ack_reg) |-> request_sync || request_seen_reg);
 
+  // A reset also drops ack, which is no answer
   a_ack_held :
-  assert property (@(posedge clk) disable iff (c_off) $fell(ack_reg) |-> $past(!request_sync));
+  assert property (@(posedge clk) disable iff (c_off)
+      $fell(ack_reg) && $past(rst_n) |-> $past(!request_sync));
 
-  // A clk reset leaves the handshake idle, and the request synchronizer
-  // restarts low, so the clk side reports ready from its first cycle out of
-  // reset. The APB side waits for ready after an access cut by the reset.
+  // After a clk reset the handshake is idle, but the request synchronizer
+  // restarts low, so ready waits until it has refilled. With no request up
+  // it rises in the fourth cycle out of reset.
+  a_ready_after_refill :
+  assert property (@(posedge clk) disable iff (c_off) ready_reg |-> $past(request_valid));
+
   a_ready_after_reset :
-  assert property (@(posedge clk) c_armed && !rst_n ##1 rst_n |=> ready_reg);
+  assert property (@(posedge clk) c_armed && !rst_n ##1 (rst_n && !request_sync) [* 4] |=> ready_reg);
 
   // Side-band: one access at a time, exactly one answer each
   logic [NUM_BANKS-1:0] outstanding_reg;
@@ -134,6 +140,7 @@ bind zl2_csr_cross zl2_csr_checker #(
     .ack_sync(ack_sync),
     .alive_sync(alive_sync),
     .alive_steady_sync(alive_steady_sync),
+    .request_valid(request_valid),
     .owed_reg(owed_reg),
     .clk_dead(clk_dead)
 );

@@ -379,7 +379,9 @@ module zl2_csr_cross #(
 
   // A request still up when we come out of reset was raised before the
   // reset, so it is answered with an error rather than served. The request
-  // synchronizer restarts at zero, so we arm only once it has refilled.
+  // synchronizer restarts at zero, so we arm and report ready only once it
+  // has refilled. Ready taken from the empty synchronizer would let the APB
+  // side raise its next request while the old one is still answered.
   reg [SETTLE_W-1:0] c_settle_count_reg;
   wire request_valid = c_settle_count_reg == SETTLE_CYCLES;
 
@@ -399,8 +401,6 @@ module zl2_csr_cross #(
       alive_reg <= 1'b0;
       ready_reg <= 1'b0;
       ack_reg <= 1'b0;
-      answer_error_reg <= 1'b0;
-      answer_data_reg <= {APB_DATA_W{1'b0}};
     end else begin
       c_state_reg <= c_state_next;
       alive_reg <= init_done;
@@ -408,9 +408,16 @@ module zl2_csr_cross #(
       if (c_state_reg == C_IDLE && request_valid && !request_sync) begin
         armed_reg <= 1'b1;
       end
-      ready_reg <= c_state_next == C_IDLE && !request_sync;
+      ready_reg <= c_state_next == C_IDLE && !request_sync && request_valid;
       ack_reg   <= c_state_next == C_ACK;
+    end
+  end
 
+  // The answer has no reset, because the APB side may still read it after a
+  // clk reset that came just behind its acknowledge. It is loaded before ack
+  // rises and held while clk is in reset.
+  always @(posedge clk) begin
+    if (rst_n) begin
       if (query_answer) begin
         answer_error_reg <= 1'b0;
         answer_data_reg  <= {APB_DATA_W{1'b0}};
