@@ -687,7 +687,7 @@ Promises where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
-test_promise in dv/top/test_top_promises.py, two seeds each (201 to 238).
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 240).
 
 ======================================= ===============================================================
 test                                    checks
@@ -761,6 +761,16 @@ test_snoop_meets_pending_request        a core that dropped E silently asks for 
 test_bridge_errors_same_cycle           reads whose last beat fails at both bridges, released a cycle
                                         apart or together. ERR_INFO counts 2 and logs the earlier, or
                                         bridge 0 on a tie, and at least 3 of 12 rounds must tie
+test_back_to_back_meets_clk_reset       a MAP_QUERY write, a bank counter read, a THRESH write or a
+                                        PIN_CMD write right behind a RATE_CAP write, with clk at 2.5 ns,
+                                        pclk at 3.5 ns and rst_n falling from 2 clk cycles before to 3
+                                        after the access phase, in 24 rounds. The reset lasts 300 clk
+                                        cycles, and 3,000 in one round. Every access open at the reset
+                                        edge ends within one clk and four pclk cycles, with PSLVERR and
+                                        zero if its access phase began in the reset. After the init
+                                        sweep the registers and the bank's counters read their reset
+                                        values, no dropped command runs, and an access of the same kind
+                                        works. At least half the rounds must meet the reset
 ======================================= ===============================================================
 
 Design review cases

@@ -304,10 +304,12 @@ class Bench:
 
     # Start-up
 
-    async def start(self, memory_pages=()):
+    async def start(self, memory_pages=(), clk_ns=10, pclk_ns=13):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        cocotb.start_soon(Clock(dut.pclk, 13, unit="ns").start())
+        self.clk_ns = clk_ns
+        self.pclk_ns = pclk_ns
+        cocotb.start_soon(Clock(dut.clk, clk_ns, unit="ns").start())
+        cocotb.start_soon(Clock(dut.pclk, pclk_ns, unit="ns").start())
         dut.rst_n.value = 0
         dut.presetn.value = 0
         for name in self.inputs:

@@ -35,6 +35,7 @@ CASES = {
     "maint_failed_miss": ("test_maint_waits_for_failed_miss", (233, 234)),
     "snoop_pending": ("test_snoop_meets_pending_request", (235, 236)),
     "bridge_errors": ("test_bridge_errors_same_cycle", (237, 238)),
+    "clk_reset_back_to_back": ("test_back_to_back_meets_clk_reset", (239, 240)),
 }
 
 # Failing cases, each with its row in the known issues

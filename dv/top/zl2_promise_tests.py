@@ -5,6 +5,7 @@ import random
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
 
 from bench import Bench
 from maint import check_in_l2, describe, hold_write_responses, maint_start, maint_wait, settle
@@ -625,6 +626,262 @@ async def test_apb_during_init_sweep(dut):
         bench.registers.reset_clk()
         await bench.reg_check(regs.THRESH)
     bench.finish("apb_during_init_sweep")
+
+
+# An APB access right behind another one when a clk reset falls
+
+# An access in flight at the reset edge ends within one clk and four pclk
+# cycles (interface, Clocks and resets)
+RESET_ANSWER_CLK = 1
+RESET_ANSWER_PCLK = 4
+
+BACK_TO_BACK_KINDS = ("map_query", "counter", "thresh", "pin_cmd")
+
+# Reset edge in clk cycles from the first access cycle of the second access
+BACK_TO_BACK_OFFSETS = (-2, -1, 0, 1, 2, 3)
+
+
+def now_ps():
+    return round(get_sim_time("ps"))
+
+
+async def watch_apb_ends(dut, ends):
+    edge = RisingEdge(dut.pclk)
+    while True:
+        await edge
+        if int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and int(dut.s_apb_pready.value):
+            ends.append((now_ps(), int(dut.s_apb_paddr.value), int(dut.s_apb_pslverr.value),
+                         int(dut.s_apb_prdata.value)))
+
+
+async def read_any(bench, offset):
+    """APB read that may end with PSLVERR; gives (PSLVERR, data)."""
+    count = len(bench.apb_transfers)
+    await bench.apb.read(offset)
+    while len(bench.apb_transfers) == count:
+        await RisingEdge(bench.dut.pclk)
+    _, _, error, value = bench.apb_transfers[count]
+    return error, value
+
+
+def other_value(rng, offset):
+    reset, mask = regs.READ_WRITE[offset]
+    value = reset
+    while value & mask == reset & mask:
+        value = rng.getrandbits(32) & mask
+    return value
+
+
+async def back_to_back_setup(bench, kind, bank, number):
+    """Registers away from their reset values and traffic in the bank; gives the second access."""
+    rng = bench.rng
+    banks = bench.geometry.num_banks
+    cores = len(bench.cores)
+
+    # Migration off, every other read-write register away from reset
+    await bench.reg_write(regs.CTRL, 0)
+    for offset in (regs.THRESH, regs.IRQ_ENABLE, regs.PIN_PAGE, regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI):
+        await bench.reg_write(offset, other_value(rng, offset))
+
+    # Misses in the bank, so its counters are not at zero
+    lines = [fresh_line(bench, bank, 800 + 3 * number, line) for line in (1, 2, 9)]
+    for index, address in enumerate(lines):
+        await bench.access(index % cores, "store" if index == 1 else "load", address)
+    misses = await bench.reg_read(regs.bank_register(bank, regs.BANK_MISSES))
+    if not misses:
+        bench.fail(f"BANK_MISSES of bank {bank} is 0 after three misses in it")
+
+    page = page_in_bank(bench, bank, BASE_INDEX + 801 + 3 * number)
+    if kind == "map_query":
+        await bench.map_query(page_in_bank(bench, bank, BASE_INDEX + 802 + 3 * number))
+        return {"offset": regs.MAP_QUERY, "write": True, "value": page, "page": page, "lines": lines}
+    if kind == "counter":
+        return {"offset": regs.bank_register(bank, regs.BANK_MISSES), "write": False, "value": misses,
+                "lines": lines}
+    if kind == "thresh":
+        value = other_value(rng, regs.THRESH)
+        while value == bench.registers.values[regs.THRESH]:
+            value = other_value(rng, regs.THRESH)
+        return {"offset": regs.THRESH, "write": True, "value": value, "lines": lines}
+    await bench.reg_write(regs.PIN_PAGE, page)
+    target = (bank + 1 + number % (banks - 1)) % banks
+    return {"offset": regs.PIN_CMD, "write": True, "value": target, "page": page, "target": target,
+            "lines": lines}
+
+
+async def back_to_back_round(bench, kind, bank, number, offset, reset_cycles, problems):
+    """One RATE_CAP write, the access of the kind right behind it, and a clk reset near its access phase.
+    Gives when the access ended: before the reset, in flight at its edge, or begun in the reset."""
+    dut = bench.dut
+    clk_ps = round(bench.clk_ns * 1000)
+    pclk_ps = round(bench.pclk_ns * 1000)
+    second = await back_to_back_setup(bench, kind, bank, number)
+    access = second["offset"]
+    what = f"round {number} ({kind} at {access:#05x}, reset {offset:+d} clk from its access phase)"
+    ends = []
+    watcher = cocotb.start_soon(watch_apb_ends(dut, ends))
+
+    # Both accesses queued, so the second one's setup phase follows the first one's last cycle
+    bench.apb.write_nowait(regs.RATE_CAP, other_value(bench.rng, regs.RATE_CAP))
+    if second["write"]:
+        bench.apb.write_nowait(access, second["value"])
+    else:
+        bench.apb.read_nowait(access)
+
+    # pready of the first access is seen half a pclk cycle before its last edge
+    while True:
+        await FallingEdge(dut.pclk)
+        if (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and int(dut.s_apb_pready.value)
+                and int(dut.s_apb_paddr.value) == regs.RATE_CAP):
+            break
+    first_end = now_ps() + pclk_ps // 2
+    access_edge = first_end + 2 * pclk_ps
+    target = access_edge + offset * clk_ps
+
+    # rst_n changes on falling clk edges, so the rising edge after is the one that takes it
+    while True:
+        await FallingEdge(dut.clk)
+        if now_ps() + clk_ps // 2 >= target:
+            break
+    dut.rst_n.value = 0
+    fell = now_ps() + clk_ps // 2
+    await bench.clk_cycles(reset_cycles)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    rose = now_ps() + clk_ps // 2
+
+    # A held access is waited for, so that the failure can say when it ended
+    waited = 0
+    while not any(end[0] > first_end for end in ends) and waited < 400:
+        await RisingEdge(dut.pclk)
+        waited += 1
+    watcher.cancel()
+    first = [end for end in ends if end[0] == first_end]
+    if not first or first[0][1] != regs.RATE_CAP or first[0][2]:
+        bench.fail(f"{what}: the RATE_CAP write did not end cleanly at {first_end} ps as seen by the bench "
+                   f"({first})")
+    later = [end for end in ends if end[0] > first_end]
+    if not later:
+        bench.fail(f"{what}: no pready within 400 pclk cycles after rst_n rose")
+    ended, address, error, data = later[0]
+    if address != access:
+        bench.fail(f"{what}: the access after RATE_CAP was {address:#05x}")
+    if ended <= first_end + pclk_ps:
+        bench.fail(f"{what}: the access ended {ended - first_end} ps after RATE_CAP, before its access phase")
+    await bench.apb.wait()
+
+    # The clk side cannot have served an access whose access phase began at or after the reset edge
+    if ended <= fell:
+        when = "before"
+    elif access_edge < fell:
+        when = "in_flight"
+    else:
+        when = "in_reset"
+    cycles = -(-(ended - fell) // pclk_ps)
+    bench.log.info(f"{what}: reset fell {fell - first_end} ps after RATE_CAP ended, access ended "
+                   f"{ended - fell} ps ({cycles} pclk cycles) from the reset edge, PSLVERR {error}, {when}")
+    limit = RESET_ANSWER_CLK * clk_ps + RESET_ANSWER_PCLK * pclk_ps
+    if ended >= rose:
+        problems.append(f"{what}: pready came {-(-(ended - rose) // pclk_ps)} pclk cycles after rst_n rose "
+                        f"({cycles} after it fell, reset {reset_cycles} clk cycles)")
+    elif ended - fell > limit:
+        problems.append(f"{what}: pready came {ended - fell} ps after the reset edge, more than "
+                        f"{RESET_ANSWER_CLK} clk and {RESET_ANSWER_PCLK} pclk cycles ({limit} ps)")
+    if when == "in_reset" and not error:
+        problems.append(f"{what}: its access phase began in the reset, yet it ended without PSLVERR")
+    if error and data:
+        problems.append(f"{what}: ended with PSLVERR and data {data:#x}, expected zero")
+    if when == "before" and error:
+        problems.append(f"{what}: ended before the reset with PSLVERR")
+    if not error and not second["write"] and data != second["value"]:
+        problems.append(f"{what}: ended without PSLVERR with {data:#x}, expected {second['value']:#x}")
+
+    await back_to_back_after(bench, kind, bank, second, what, problems)
+    return when
+
+
+async def back_to_back_after(bench, kind, bank, second, what, problems):
+    """INIT_DONE, the reset values, a normal access of the kind and a read-back of the round's lines."""
+    start = bench.cycle
+    while True:
+        error, status = await read_any(bench, regs.STATUS)
+        if not error and status & 1:
+            break
+        if error and status:
+            problems.append(f"{what}: STATUS read in the init sweep gave PSLVERR with {status:#x}")
+        if bench.cycle - start > bench.init_bound() + 200:
+            bench.fail(f"{what}: INIT_DONE not set {bench.cycle - start} cycles after the reset")
+    await bench.wait_init()
+
+    # An access that starts within one clk and three pclk cycles of INIT_DONE may still fail
+    await bench.clk_cycles(2)
+    await bench.pclk_cycles(4)
+
+    def expect(offset, seen, want, when):
+        if seen != want:
+            problems.append(f"{what}: register {offset:#05x} reads {seen:#010x} {when}, expected {want:#010x}")
+
+    for offset, (reset, _) in regs.READ_WRITE.items():
+        expect(offset, await bench.reg_read(offset), reset, "after the reset")
+    for counter in regs.BANK_COUNTERS:
+        offset = regs.bank_register(bank, counter)
+        expect(offset, await bench.reg_read(offset), 0, "after the reset")
+
+    # A dropped command that started late would show here
+    await bench.clk_cycles(200)
+    expect(regs.MAP_RESULT, await bench.reg_read(regs.MAP_RESULT), 0, "200 cycles after the reset")
+    expect(regs.PIN_STATUS, await bench.reg_read(regs.PIN_STATUS), 0, "200 cycles after the reset")
+
+    # A normal access of the same kind
+    model_pages = bench.model.pages
+    if kind == "map_query":
+        page = second["page"]
+        answer = await bench.map_query(page)
+        if answer.frame != model_pages.frame_of(page) or answer.moved or answer.pinned:
+            problems.append(f"{what}: query of page {page:#x} after the reset gave {answer}")
+    elif kind == "counter":
+        await bench.read_back(second["lines"][:1])
+        expect(second["offset"], await bench.reg_read(second["offset"]), 1, "after one miss")
+    elif kind == "thresh":
+        await bench.reg_write(regs.THRESH, second["value"])
+        await bench.reg_check(regs.THRESH)
+    else:
+        await bench.pin_checked(second["page"], second["target"], expect="done")
+    await bench.read_back(second["lines"], core_index=len(bench.cores) - 1)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_back_to_back_meets_clk_reset(dut):
+    """A MAP_QUERY write, bank counter read, THRESH write or PIN_CMD write right behind a RATE_CAP write,
+    with a clk reset falling a few clk cycles either side of its access phase. An access open at the
+    reset edge must end within one clk and four pclk cycles, with PSLVERR and zero unless its access
+    phase began before the reset edge, and after the init sweep every register reads its reset value."""
+    bench = Bench(dut, SEED, capacity=16)
+    await bench.start(clk_ns=2.5, pclk_ns=3.5)
+    bench.model.trace = []
+    # Our own checks catch a held access, and they say when it ended
+    bench.apb.timeout_max = -1
+    banks = bench.geometry.num_banks
+
+    rounds = [(kind, offset) for offset in BACK_TO_BACK_OFFSETS for kind in BACK_TO_BACK_KINDS]
+    problems = []
+    met = {kind: 0 for kind in BACK_TO_BACK_KINDS}
+    ends = {"before": 0, "in_flight": 0, "in_reset": 0}
+    for number, (kind, offset) in enumerate(rounds):
+        reset_cycles = 3000 if (kind, offset) == ("map_query", -1) else 300
+        when = await back_to_back_round(bench, kind, number % banks, number, offset, reset_cycles, problems)
+        ends[when] += 1
+        if when != "before":
+            met[kind] += 1
+    total = sum(met.values())
+    bench.log.info(f"{total} of {len(rounds)} accesses met the reset: {met}, {ends}")
+    if problems:
+        bench.fail(f"{len(problems)} problems in {len(rounds)} rounds, {total} of which met the reset: "
+                   f"{'; '.join(problems)}")
+    if 2 * total < len(rounds) or not all(met.values()):
+        bench.fail(f"only {total} of {len(rounds)} accesses were still open when the reset fell ({met})")
+    bench.finish("back_to_back_meets_clk_reset")
 
 
 # A writeback that a downgrade overtook
