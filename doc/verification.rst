@@ -152,14 +152,27 @@ long run only in ``make test-long``.
   [b8_w512], with test_read_after_write_hold, test_read_passes_held_read,
   test_random_traffic, test_saturation, test_maintenance_writes and
   test_error_count.
-* dv/unit/csr runs test_zl2_csr[b16_fast_clk] and [b4_fast_pclk], with
+* dv/unit/csr runs test_zl2_csr[b16_fast_clk] (clk 2.5 ns, pclk 7.3 ns)
+  and [b4_fast_pclk] (clk 11.7 ns, pclk 3.1 ns), with
   test_registers_through_apb_master, test_unmapped_addresses,
   test_error_log_and_irq, test_two_events_of_one_bank,
   test_clk_reset_alone, test_pclk_reset_alone, test_random_mix,
   test_short_clk_reset, test_pins_and_queries, test_pclk_reset_during_pin,
   test_map_query_cut_by_pclk_reset, test_maintenance_commands,
-  test_maintenance_pclk_reset, test_maintenance_clk_reset and
-  test_clk_reset_meets_back_to_back.
+  test_maintenance_pclk_reset, test_maintenance_clk_reset,
+  test_clk_reset_meets_back_to_back, test_clk_reset_after_answer,
+  test_second_clk_reset_after_short_one (on [b16_fast_clk] only),
+  test_one_cycle_clk_reset_in_wait and test_clk_reset_random_traffic.
+  The entries [b16_equal_clocks] (2.5 ns on both clocks), [b4_slow_pclk]
+  (clk 1 ns, pclk 37 ns) and [b16_slow_clk] (clk 37 ns, pclk 1 ns) reuse
+  those two models and run the last four tests alone, without
+  test_second_clk_reset_after_short_one on [b16_slow_clk]. When pclk is
+  that much faster than clk, an access fails while the short clk reset
+  still lasts and cannot meet a second one. These four tests check every
+  answer against a model of the registers, every wait against the clk
+  reset rule of the interface specification (Clocks and resets), and every
+  side-band request and cfg change against the accesses open at the time.
+  Each also fails when too few of its rounds met the reset they aim at.
 * dv/unit/heat runs test_zl2_heat[16-2097152-5] and [4-65536-1], and long
   [8-262144-6], with phantom_frames, pinned_phantom_frame_not_chosen,
   lru_frame_choice, pinned_entries, solo_threshold, sharer_threshold,

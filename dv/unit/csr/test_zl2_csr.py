@@ -23,7 +23,8 @@ B4 = {"NUM_BANKS": 4, "BANK_BYTES": 65536, "RING_DATA_W": 256, "REMAP_ENTRIES": 
 TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", (HERE / "zl2_csr_tb.py").read_text(), re.M)
 RESET_TESTS = ["test_clk_reset_after_answer", "test_second_clk_reset_after_short_one",
                "test_one_cycle_clk_reset_in_wait", "test_clk_reset_random_traffic"]
-# An access outlives a short clk reset only if a pclk cycle is longer than a clk cycle
+# With pclk much faster than clk the APB side fails an access while a short clk reset still lasts, so
+# no access can meet a second one
 OUTLIVES = [name for name in TESTS if name != "test_second_clk_reset_after_short_one"]
 
 # (parameters, clk period ps, pclk period ps, model built by the first build, test cases)

@@ -1688,8 +1688,8 @@ class ClkResetChecker:
                 history = self.cfg[transfer.addr]
                 before = [v for t, v in history if t <= first]
                 seen = (before and before[-1] == value) or any(first < t <= last and v == value for t, v in history)
-                assert seen, (f"{self.describe(transfer)}: OKAY but {CFG_PORTS[transfer.addr]} never showed "
-                              f"{value:#x} before PREADY")
+                assert seen, (f"{self.describe(transfer)}: OKAY but {CFG_PORTS[transfer.addr]} did not show "
+                              f"{value:#x} by PREADY")
             elif transfer.addr not in CLK_REGISTERS:
                 self.check_request(transfer)
 
@@ -2033,8 +2033,8 @@ async def test_clk_reset_random_traffic(dut):
         "cut by presetn", "presetn pulse between accesses")}
     # rst_n falls on a clk falling edge, so it can meet an answer crossing back in about two pclk cycles
     # only when that is longer than half a clk cycle. rst_n low for one clk cycle is shorter than two
-    # pclk cycles only when clk is that fast, and an access outlives a short reset only when a pclk
-    # cycle is longer than a clk cycle.
+    # pclk cycles only when clk is that fast, and we count on accesses outliving a short reset only
+    # when a pclk cycle is longer than a clk cycle.
     if 4 * pclk_ps > clk_ps:
         least["own answer across a clk reset"] = accesses // 100
         least["bank answered before the clk reset"] = accesses // 100
