@@ -2157,10 +2157,22 @@ while the previous handshake is still returning to idle, and keeps it
 reset. We need this because a MAP_QUERY write cut by presetn must still run
 its lookup. The access is dropped only when the clk side is not alive. That
 status is read through a second synchronizer without reset, so it is valid
-while presetn is low and also clears the kept access at power-on. An access
-waiting behind the previous handshake is dropped, with PSLVERR if its master
-still waits, as soon as the clk side is seen not alive, because a clk reset
-holds the handshake busy until the reset ends.
+while presetn is low, and it also clears the kept access at power-on, where
+presetn and rst_n must overlap. An access waiting behind the previous
+handshake is dropped, with PSLVERR if its master still waits, as soon as the
+clk side is seen not alive, because a clk reset holds the handshake busy
+until the reset ends.
+
+Both sides pick the handshake up again after a reset by a ping round trip.
+After presetn the APB side drops ping and raises it again once the clk side
+has echoed it low (pong). A clk reset sets a notice flag in the status. The
+APB side answers it as it answers presetn, after failing the access it holds,
+and the clk side takes no request, and reports neither ready nor alive,
+until it has seen ping fall and rise again with no request up. Without this,
+a request raised in the few pclk cycles before the APB side sees the reset
+could reach clk after the reset, be served after its master got PSLVERR, and
+hand its answer to the next access. The clk side's answer has no reset, so
+an access acknowledged just before a clk reset still reads its own answer.
 
 Budgets
 -------

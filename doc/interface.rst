@@ -100,8 +100,12 @@ clk-domain register while clk is in reset or in the init sweep completes with
 PSLVERR set and read data zero. One in flight when rst_n falls completes,
 normally or that way, within one clk cycle and four pclk cycles, as long as
 the reset and the init sweep together last two pclk cycles or more. One that
-starts within one clk cycle and three pclk cycles after INIT_DONE rises can
-still complete that way.
+starts within one clk cycle and three pclk cycles after INIT_DONE rises, or
+within twelve pclk cycles and eight clk cycles after rst_n rises, can still
+complete that way, because the register block serves nothing after a clk
+reset until both its clock domains have seen the reset. At power-on presetn
+must be low together with rst_n for at least one clk cycle and three pclk
+cycles.
 
 A pclk reset alone abandons any APB access in flight. The clk-domain
 registers and the cache are untouched, and traffic on the cluster and AXI

@@ -21,6 +21,10 @@ module zl2_csr_checker #(
     input logic alive_sync,
     input logic alive_steady_sync,
     input logic request_valid,
+    input logic notice_reg,
+    input logic notice_sync,
+    input logic armed_reg,
+    input logic ping_sync,
     input logic owed_reg,
     input logic clk_dead
 );
@@ -56,7 +60,7 @@ module zl2_csr_checker #(
   // Four-phase handshake
   a_request_held :
   assert property (@(posedge pclk) disable iff (p_off)
-      $fell(request_reg) && $past(presetn) |-> $past(ack_sync) || $past(!alive_sync));
+      $fell(request_reg) && $past(presetn) |-> $past(ack_sync) || $past(!alive_sync) || $past(notice_sync));
 
   // An access owed pready ends with an error at once when clk is not alive,
   // also while it waits behind the previous handshake
@@ -90,14 +94,21 @@ module zl2_csr_checker #(
   assert property (@(posedge clk) disable iff (c_off)
       $fell(ack_reg) && $past(rst_n) |-> $past(!request_sync));
 
-  // After a clk reset the handshake is idle, but the request synchronizer
-  // restarts low, so ready waits until it has refilled. With no request up
-  // it rises in the fourth cycle out of reset.
-  a_ready_after_refill :
-  assert property (@(posedge clk) disable iff (c_off) ready_reg |-> $past(request_valid));
+  // After a clk reset nothing is taken, and ready stays low, until the APB
+  // side has answered the notice with a ping that fell and rose again while
+  // no request was up
+  a_ready_after_arming :
+  assert property (@(posedge clk) disable iff (c_off) ready_reg |-> $past(request_valid) && $past(armed_reg));
 
-  a_ready_after_reset :
-  assert property (@(posedge clk) c_armed && !rst_n ##1 (rst_n && !request_sync) [* 4] |=> ready_reg);
+  a_ack_after_arming :
+  assert property (@(posedge clk) disable iff (c_off) ack_reg |-> armed_reg);
+
+  a_arming_after_ping :
+  assert property (@(posedge clk) disable iff (c_off)
+      $rose(armed_reg) |-> $past(!notice_reg) && $past(ping_sync) && $past(!request_sync));
+
+  a_notice_until_ping_low :
+  assert property (@(posedge clk) disable iff (c_off) $fell(notice_reg) |-> $past(!ping_sync));
 
   // Side-band: one access at a time, exactly one answer each
   logic [NUM_BANKS-1:0] outstanding_reg;
@@ -141,6 +152,10 @@ bind zl2_csr_cross zl2_csr_checker #(
     .alive_sync(alive_sync),
     .alive_steady_sync(alive_steady_sync),
     .request_valid(request_valid),
+    .notice_reg(notice_reg),
+    .notice_sync(notice_sync),
+    .armed_reg(armed_reg),
+    .ping_sync(ping_sync),
     .owed_reg(owed_reg),
     .clk_dead(clk_dead)
 );

@@ -4,7 +4,8 @@
 // serves (global registers at once, bank registers over the side-band star)
 // and answers with an acknowledge level. An access taken on pclk is carried
 // out on clk even if presetn cuts it, and the clk side reports whether it is
-// alive, so the APB side can fail accesses at once while it is not.
+// alive, so the APB side can fail accesses at once while it is not. After
+// either reset the two sides pick the handshake up again by a ping round trip.
 module zl2_csr_cross #(
     parameter NUM_BANKS = 16,
     parameter BANK_BYTES = 2097152,
@@ -121,7 +122,8 @@ module zl2_csr_cross #(
   reg [APB_DATA_W-1:0] prdata_reg;
   reg pslverr_reg;
 
-  // Status from the clk side: {pong, alive, ready, ack}
+  // Status from the clk side: {notice, pong, alive, ready, ack}
+  reg notice_reg;
   reg alive_reg;
   reg ready_reg;
   reg ack_reg;
@@ -129,19 +131,20 @@ module zl2_csr_cross #(
   reg answer_error_reg;
   reg ping_reg;
   reg pong_reg;
-  wire [3:0] status_sync;
+  wire [4:0] status_sync;
+  wire notice_sync = status_sync[4];
   wire pong_sync = status_sync[3];
   wire alive_sync = status_sync[2];
   wire ready_sync = status_sync[1];
   wire ack_sync = status_sync[0];
 
   zl2_sync #(
-      .WIDTH (4),
+      .WIDTH (5),
       .STAGES(2)
   ) u_status_sync (
       .clk(pclk),
       .rst_n(presetn),
-      .d({pong_reg, alive_reg, ready_reg, ack_reg}),
+      .d({notice_reg, pong_reg, alive_reg, ready_reg, ack_reg}),
       .q(status_sync)
   );
 
@@ -177,7 +180,11 @@ module zl2_csr_cross #(
 
   // After presetn the handshake may be anywhere, and a short reset may not
   // even have been seen on clk. We drop ping, wait until clk echoes it low,
-  // and only then pick the handshake up again from the request we kept.
+  // and only then pick the handshake up again from the request we kept. A
+  // clk reset raises notice, and we answer it the same way, after dropping
+  // whatever we hold, because clk serves nothing until it has seen ping fall
+  // and rise again. A request raised before we saw the notice can then never
+  // reach clk after it has started serving.
   reg [1:0] pong_low_count_reg;
 
   always @(posedge pclk) begin
@@ -198,6 +205,7 @@ module zl2_csr_cross #(
   // clk reset holds ready low and the handshake would keep it waiting for the
   // whole reset. An owed access gets PSLVERR at once, as a new one would.
   wire queued_drop = queued_reg && clk_dead;
+  wire clk_reset_seen = status_valid && notice_sync && ping_reg;
   wire take = apb_access && !owed_reg && !apb_local && !apb_refused && !request_reg && !queued_reg;
 
   // An access is taken on its first access cycle, even while the previous
@@ -259,7 +267,7 @@ module zl2_csr_cross #(
         end
       endcase
 
-      if (queued_drop) begin
+      if (queued_drop || clk_reset_seen) begin
         queued_reg <= 1'b0;
         if (owed_reg) begin
           owed_reg <= 1'b0;
@@ -267,6 +275,12 @@ module zl2_csr_cross #(
           pslverr_reg <= 1'b1;
           prdata_reg <= {APB_DATA_W{1'b0}};
         end
+      end
+
+      if (clk_reset_seen) begin
+        request_reg <= 1'b0;
+        ping_reg <= 1'b0;
+        p_state_reg <= P_RECOVER;
       end
 
       // New accesses
@@ -340,8 +354,8 @@ module zl2_csr_cross #(
   reg [NUM_BANKS-1:0] sb_answer_valid_reg;
   reg [SB_DATA_W-1:0] sb_answer_rdata_reg[0:NUM_BANKS-1];
 
-  wire accept = c_state_reg == C_IDLE && request_sync;
-  assign serve = accept && armed_reg && alive_reg;
+  wire accept = c_state_reg == C_IDLE && request_sync && armed_reg;
+  assign serve = accept && alive_reg;
   wire bank_start = serve && request_is_bank;
   wire bank_answer = c_state_reg == C_BANK && sb_answer_valid_reg[target_bank_reg];
 
@@ -378,10 +392,10 @@ module zl2_csr_cross #(
   end
 
   // A request still up when we come out of reset was raised before the
-  // reset, so it is answered with an error rather than served. The request
-  // synchronizer restarts at zero, so we arm and report ready only once it
-  // has refilled. Ready taken from the empty synchronizer would let the APB
-  // side raise its next request while the old one is still answered.
+  // reset, and one may still be on its way. We take none until the APB side
+  // has answered our notice by a ping that falls and rises, with no request
+  // up, and only then report ready and alive. The synchronizers restart at
+  // zero, so nothing is read from them until they have refilled.
   reg [SETTLE_W-1:0] c_settle_count_reg;
   wire request_valid = c_settle_count_reg == SETTLE_CYCLES;
 
@@ -397,18 +411,24 @@ module zl2_csr_cross #(
     if (!rst_n) begin
       c_state_reg <= C_IDLE;
       armed_reg <= 1'b0;
-      pong_reg <= 1'b0;
+      notice_reg <= 1'b1;
+      pong_reg <= 1'b1;
       alive_reg <= 1'b0;
       ready_reg <= 1'b0;
       ack_reg <= 1'b0;
     end else begin
       c_state_reg <= c_state_next;
-      alive_reg <= init_done;
-      pong_reg <= ping_sync;
-      if (c_state_reg == C_IDLE && request_valid && !request_sync) begin
-        armed_reg <= 1'b1;
+      alive_reg <= init_done && armed_reg;
+      if (request_valid) begin
+        pong_reg <= ping_sync;
+        if (!ping_sync) begin
+          notice_reg <= 1'b0;
+        end
+        if (!notice_reg && ping_sync && c_state_reg == C_IDLE && !request_sync) begin
+          armed_reg <= 1'b1;
+        end
       end
-      ready_reg <= c_state_next == C_IDLE && !request_sync && request_valid;
+      ready_reg <= c_state_next == C_IDLE && !request_sync && request_valid && armed_reg;
       ack_reg   <= c_state_next == C_ACK;
     end
   end
