@@ -2158,10 +2158,11 @@ reset. We need this because a MAP_QUERY write cut by presetn must still run
 its lookup. The access is dropped only when the clk side is not alive. That
 status is read through a second synchronizer without reset, so it is valid
 while presetn is low, and it also clears the kept access at power-on, where
-presetn and rst_n must overlap. An access waiting behind the previous
-handshake is dropped, with PSLVERR if its master still waits, as soon as the
-clk side is seen not alive, because a clk reset holds the handshake busy
-until the reset ends.
+presetn and rst_n must overlap. An access taken but not yet sent (waiting
+behind the previous handshake or behind the recovery from presetn) is
+dropped as soon as the clk side is seen not alive, and completes with
+PSLVERR if its master still waits, because a clk reset holds the handshake
+busy until the reset ends.
 
 Both sides pick the handshake up again after a reset by a ping round trip.
 After presetn the APB side drops ping and raises it again once the clk side

@@ -98,8 +98,7 @@ domain, and abandons outstanding AXI transactions. The memory side must be
 reset with it, because a late AXI response is not expected. An APB access to a
 clk-domain register while clk is in reset or in the init sweep completes with
 PSLVERR set and read data zero. One in flight when rst_n falls completes,
-normally or that way, within one clk cycle and four pclk cycles, as long as
-the reset and the init sweep together last two pclk cycles or more. One that
+normally or that way, within one clk cycle and four pclk cycles. One that
 starts within one clk cycle and three pclk cycles after INIT_DONE rises, or
 within twelve pclk cycles and eight clk cycles after rst_n rises, can still
 complete that way, because the register block serves nothing after a clk
