@@ -100,15 +100,16 @@ clk-domain register while clk is in reset or in the init sweep completes with
 PSLVERR set and read data zero. One in flight when rst_n falls completes,
 normally or that way, within one clk cycle and four pclk cycles. One that
 starts within one clk cycle and three pclk cycles after INIT_DONE rises, or
-within twelve pclk cycles and eight clk cycles after rst_n rises, can still
-complete that way, because the register block serves nothing after a clk
-reset until both its clock domains have seen the reset. At power-on presetn
-must be low together with rst_n for at least one clk cycle and three pclk
-cycles.
+within twelve pclk cycles and eight clk cycles after rst_n rises (after
+presetn rises, if a pclk reset ends later), can still complete that way.
+This is because the register block serves nothing after a clk reset until
+both its clock domains have seen the reset. At power-on presetn must be low
+together with rst_n for at least one clk cycle and three pclk cycles.
 
 A pclk reset alone abandons any APB access in flight. The clk-domain
 registers and the cache are untouched, and traffic on the cluster and AXI
-ports continues. The first APB access after presetn rises behaves normally.
+ports continues. The first APB access after presetn rises behaves normally,
+unless a clk reset has just ended (above).
 Note that an access to a clk-domain register that has had one access cycle
 with presetn high is still carried out on clk, although it gets no pready,
 unless it was still waiting behind an access cut by an earlier pclk reset.
