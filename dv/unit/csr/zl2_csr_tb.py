@@ -55,6 +55,10 @@ MAINT_REGISTERS = (regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI, regs.MAINT_CMD, regs.
 PIN_QUERY_READS = {PIN_CMD, PIN_STATUS, MAP_QUERY, MAP_RESULT, MAP_FRAME}
 
 
+class LateService(AssertionError):
+    """Accesses got PSLVERR after a clk reset's window, each with presetn pulsed after that reset fell."""
+
+
 class RegisterModel:
     """Reference model of the registers in the interface specification."""
 
@@ -176,7 +180,7 @@ class Bench:
                 self.model.bank_values[bank][word] = self.rng.getrandbits(32)
         self.bank_delay = (2, 12)
         self.sideband_log = []
-        # Time-stamped requests (time, bank, word, write) and answers (time, bank)
+        # Time-stamped requests (time, bank, word, write, data) and answers (time, bank)
         self.sideband_requests = []
         self.sideband_answers = []
         self.sideband_driven = True
@@ -204,6 +208,7 @@ class Bench:
             self.sideband_driven = True
             writes = int(dut.m_sb_write.value)
             addrs = int(dut.m_sb_addr.value)
+            wdata = int(dut.m_sb_wdata.value)
             for bank in range(self.banks):
                 if requests >> bank & 1:
                     assert bank not in self.pending, f"second side-band access to bank {bank}"
@@ -213,7 +218,8 @@ class Bench:
                     value = 0 if writes >> bank & 1 else self.model.bank_values[bank][word]
                     self.pending[bank] = [delay, value]
                     self.sideband_log.append((bank, word, writes >> bank & 1))
-                    self.sideband_requests.append((get_sim_time("ps"), bank, word, writes >> bank & 1))
+                    self.sideband_requests.append((get_sim_time("ps"), bank, word, writes >> bank & 1,
+                                                   wdata >> (32 * bank) & 0xFFFFFFFF))
             valid = 0
             rdata = 0
             for bank in list(self.pending):
@@ -437,9 +443,11 @@ async def start(dut, seed, init_delay=20, maintenance=True):
         await RisingEdge(dut.pclk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     await FallingEdge(dut.pclk)
     dut.presetn.value = 1
     await release_init(bench, init_delay)
+    await wait_for_service(dut, rise)
     return bench
 
 
@@ -450,6 +458,19 @@ async def release_init(bench, cycles):
     for _ in range(4):
         await RisingEdge(bench.dut.pclk)
         await RisingEdge(bench.dut.clk)
+
+
+def service_delay(clk_ps, pclk_ps):
+    """Time from the rise of rst_n after which an access no longer fails for that clk reset."""
+    # Twelve pclk and eight clk cycles, a pclk cycle more for the setup phase, and a clk cycle more
+    # because the bench drives rst_n half a clk cycle before the edge that takes it
+    return 13 * pclk_ps + 9 * clk_ps
+
+
+async def wait_for_service(dut, rise):
+    clk_ps, pclk_ps = clock_periods()
+    while get_sim_time("ps") < rise + service_delay(clk_ps, pclk_ps):
+        await FallingEdge(dut.pclk)
 
 
 @cocotb.test()
@@ -617,10 +638,12 @@ async def test_clk_reset_alone(dut):
     # Access launched in the first pclk cycle after rst_n rises, still in the init sweep
     await FallingEdge(dut.pclk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     result = await raw_access(dut, CTRL)
     assert result == (1, 0), f"access during the init sweep returned {result}"
     await check_read(bench, ID)
     await release_init(bench, 30)
+    await wait_for_service(dut, rise)
 
     # Registers are back at their reset values and the log is empty
     for addr in (CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE, ERR_INFO, ERR_ADDR_LO):
@@ -731,12 +754,11 @@ async def test_short_clk_reset(dut):
     bench.model.reset()
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     bench.bank_delay = (2, 12)
     result = await task
     assert result == (1, 0), f"access cut by a short clk reset returned {result}"
-    for _ in range(4):
-        await RisingEdge(dut.clk)
-        await RisingEdge(dut.pclk)
+    await wait_for_service(dut, rise)
     await check_read(bench, BANK_BASE + BANK_STRIDE + 12)
     await check_read(bench, CTRL)
 
@@ -1057,8 +1079,10 @@ async def test_maintenance_clk_reset(dut):
         await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     assert int(dut.m_maint_valid.value) == 0, "maintenance command sent in clk reset"
     await release_init(bench, 10)
+    await wait_for_service(dut, rise)
     for addr in MAINT_REGISTERS + (IRQ_STATUS,):
         await check_read(bench, addr)
     bench.check_config_outputs()
@@ -1189,6 +1213,7 @@ class ResetRounds:
 
         # Reset values, and a normal access
         await release_init(bench, bench.rng.randint(5, 40))
+        await wait_for_service(dut, rise)
         for addr in (CTRL, THRESH, RATE_CAP, IRQ_ENABLE, PIN_STATUS, MAP_RESULT, MAP_FRAME):
             await check_read(bench, addr)
         bench.check_config_outputs()
@@ -1359,12 +1384,17 @@ def bank_address(bank, word):
 
 
 class Window:
-    """One clk reset: rst_n low from fall to rise, the clk side ready again at ready."""
+    """One clk reset: rst_n low from fall to rise, the clk side ready again at ready, and an access that
+    starts after served never failing for it."""
 
     def __init__(self, fall):
         self.fall = fall
         self.rise = None
         self.ready = None
+        self.served = None
+        # First access that started after served
+        self.checked = None
+        self.probed = False
 
     def covers(self, time):
         return self.fall <= time and (self.ready is None or time < self.ready)
@@ -1410,6 +1440,11 @@ class ClkResetChecker:
         # An access that starts within one clk and three pclk cycles of INIT_DONE may still fail. We
         # allow a clk cycle more for STATUS.INIT_DONE behind init_done and a pclk cycle for setup.
         self.grace = 3 * self.clk_ps + 4 * self.pclk_ps
+        self.revival = service_delay(self.clk_ps, self.pclk_ps)
+        # Longest wait of an access far from any reset, less its bank's delay, once calibrated
+        self.normal = None
+        self.presetn_falls = []
+        self.late = []
         self.hang = 32 * self.pclk_ps + 80 * self.clk_ps
         self.margin = 3 * self.clk_ps
         self.windows = []
@@ -1460,6 +1495,7 @@ class ClkResetChecker:
             await FallingEdge(dut.clk)
         dut.init_done.value = 1
         window.ready = get_sim_time("ps")
+        window.served = max(window.ready + self.grace, window.rise + self.revival)
         return window
 
     def long_reset(self):
@@ -1474,7 +1510,7 @@ class ClkResetChecker:
         while self.windows and self.windows[-1].ready is None:
             await FallingEdge(self.dut.clk)
         if self.windows:
-            while get_sim_time("ps") < self.windows[-1].ready + self.grace:
+            while get_sim_time("ps") < self.windows[-1].served:
                 await FallingEdge(self.dut.pclk)
 
     async def run(self, transfer, cut_after=None, pulse=1):
@@ -1496,6 +1532,7 @@ class ClkResetChecker:
         if transfer.result is None:
             transfer.cut = True
             dut.presetn.value = 0
+            self.presetn_falls.append(get_sim_time("ps"))
             for _ in range(pulse):
                 await FallingEdge(dut.pclk)
             dut.presetn.value = 1
@@ -1511,6 +1548,7 @@ class ClkResetChecker:
     async def presetn_pulse(self, cycles):
         await FallingEdge(self.dut.pclk)
         self.dut.presetn.value = 0
+        self.presetn_falls.append(get_sim_time("ps"))
         for _ in range(cycles):
             await FallingEdge(self.dut.pclk)
         self.dut.presetn.value = 1
@@ -1521,11 +1559,15 @@ class ClkResetChecker:
         text = f"{kind} {transfer.addr:#x} from {transfer.start} ps"
         if transfer.end is not None:
             text += f" to {transfer.end} ps"
-        resets = [f"[{w.fall}, {w.rise}, {w.ready}]" for w in self.windows
+        resets = [f"[{w.fall}, {w.rise}, {w.ready}, {w.served}]" for w in self.windows
                   if w.fall < (transfer.end or math.inf) + self.grace
-                  and (w.ready is None or w.ready + self.grace > transfer.start - self.bound)]
+                  and (w.served is None or w.served > transfer.start - self.bound)]
         if resets:
-            text += ", clk resets (fall, rise, ready) " + " ".join(resets)
+            text += ", clk resets (fall, rise, ready, served) " + " ".join(resets)
+        pulses = [f"{time}" for time in self.presetn_falls
+                  if resets and self.windows[-1].fall - self.hang <= time <= (transfer.end or math.inf)]
+        if pulses:
+            text += ", presetn falls " + " ".join(pulses)
         return f"{text} ({self.where()})"
 
     def fresh(self, addr):
@@ -1550,8 +1592,9 @@ class ClkResetChecker:
             self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
         falls = [w for w in self.windows[self.applied:] if start < w.fall < done]
         inside = next((w for w in self.windows if w.covers(start)), None)
-        near = [w for w in self.windows if w.fall < done and (w.ready is None or start <= w.ready + self.grace)]
+        near = [w for w in self.windows if w.fall < done and (w.served is None or start <= w.served)]
         revived = any(w.ready is not None and start < w.ready < done for w in self.windows)
+        last = next((w for w in reversed(self.windows) if w.fall < start), None)
 
         # Waits
         assert end - start <= self.hang, f"{what}: waited {(end - start) / self.pclk_ps:.1f} pclk cycles"
@@ -1567,7 +1610,11 @@ class ClkResetChecker:
 
         # Answer
         if pslverr:
-            assert near, f"{what}: PSLVERR with no clk reset near"
+            # Late service with presetn pulsed since the reset fails at the end of the test
+            if not near and last is not None and any(last.fall <= time <= start for time in self.presetn_falls):
+                self.late.append(what)
+            else:
+                assert near, f"{what}: PSLVERR with no clk reset near"
             assert transfer.write or prdata == 0, f"{what}: PSLVERR with read data {prdata:#x}"
         else:
             assert inside is None or (inside.ready is not None and done > inside.ready), \
@@ -1586,6 +1633,13 @@ class ClkResetChecker:
                 assert prdata in expected, \
                     f"{what}: OKAY with {prdata:#x}, expected PSLVERR or one of {sorted(hex(v) for v in expected)}"
 
+        # First access after the last clk reset's window
+        if last is not None and last.served is not None and start > last.served and not falls \
+                and last.checked is None:
+            last.checked = transfer
+            if not pslverr:
+                self.check_latency(transfer, last, what)
+
         # Model: cut writes first, then the resets, then this transfer
         cut_writes = [(cut.addr, masked(cut.addr, cut.data)) for cut in self.cuts
                       if cut.write and cut.addr in self.values]
@@ -1603,8 +1657,9 @@ class ClkResetChecker:
             if transfer.write:
                 data = masked(addr, transfer.data)
                 if not falls:
-                    self.values[addr] = self.values[addr] | {data} if pslverr else {data}
-                elif falls[-1].ready is not None and falls[-1].ready < done:
+                    if not pslverr:
+                        self.values[addr] = {data}
+                elif not pslverr and falls[-1].ready is not None and falls[-1].ready < done:
                     self.values[addr] = {CLK_REGISTERS[addr], data}
             elif not pslverr and not falls and inside is None:
                 self.values[addr] = {prdata}
@@ -1627,6 +1682,93 @@ class ClkResetChecker:
             if any(start <= time <= falls[0].fall and each == bank for time, each in self.bench.sideband_answers):
                 self.met["bank answered before the clk reset"] += 1
 
+    def check_latency(self, transfer, window, what):
+        """The first access after a clk reset's window waits no longer than one far from any reset. We
+        skip the wait when presetn fell after the reset, as an access may then wait for a cut one."""
+        if self.normal is None:
+            return
+        if any(window.fall <= time <= transfer.end for time in self.presetn_falls):
+            return
+        limit = self.normal + self.clk_ps + self.pclk_ps
+        excess = self.excess(transfer)
+        assert excess <= limit, \
+            (f"{what}: first access after the clk reset's window waited {excess / 1000:.1f} ns besides its "
+             f"bank's delay, {limit / 1000:.1f} ns allowed")
+        self.met["timed after a clk reset's window"] += 1
+
+    def excess(self, transfer):
+        """Wait of transfer less the time its bank took to answer it."""
+        wait = transfer.end - transfer.start
+        place = self.bench.model.bank_of(transfer.addr)
+        if place is None:
+            return wait
+        requests = [time for time, bank, *_ in self.bench.sideband_requests
+                    if bank == place[0] and transfer.start - self.pclk_ps <= time <= transfer.end]
+        if not requests:
+            return wait
+        answers = [time for time, bank in self.bench.sideband_answers if bank == place[0] and time >= requests[0]]
+        return wait - (answers[0] - requests[0]) if answers else wait
+
+    async def calibrate(self, accesses=32):
+        """Sets the longest wait, less the bank's delay, of accesses with no clk reset near."""
+        rng = self.bench.rng
+        self.normal = 0
+        for index in range(accesses):
+            for _ in range(rng.randint(0, 4)):
+                await RisingEdge(self.dut.pclk)
+            if index % 2:
+                addr = rng.choice(list(CLK_REGISTERS))
+            else:
+                addr = bank_address(rng.randrange(self.bench.banks), rng.randrange(BANK_WORDS))
+            write = index % 4 < 2
+            data = (self.fresh(addr) if addr in CLK_REGISTERS else rng.getrandbits(32)) if write else 0
+            transfer = await self.access(addr, write, data)
+            assert transfer.result[0] == 0, f"{self.describe(transfer)}: calibration access failed"
+            self.normal = max(self.normal, self.excess(transfer))
+        self.dut._log.info("longest wait of an access less its bank's delay: %.1f ns", self.normal / 1000)
+
+    def check_late(self):
+        """Raises LateService for the accesses that finish deferred. We let the test go on past them,
+        so that every other check still runs on a build where they occur."""
+        if self.late:
+            raise LateService(f"{len(self.late)} accesses got PSLVERR after the clk reset's window, with presetn "
+                              f"pulsed after the reset fell, the first: {self.late[0]}")
+
+    def check_service(self):
+        """Every clk reset followed by enough quiet time had an access timed after its window. Logs the
+        worst time from the rise of rst_n to the first access answered normally."""
+        now = get_sim_time("ps")
+        missed = []
+        for index, window in enumerate(self.windows):
+            following = self.windows[index + 1].fall if index + 1 < len(self.windows) else now
+            if window.checked is None and following - window.served > 2 * self.hang:
+                missed.append(f"[{window.fall}, {window.rise}, {window.ready}, {window.served}]")
+        assert not missed, f"no access after the window of the clk resets {' '.join(missed)} ({self.where()})"
+
+        # Service resumed between the start of the last access with PSLVERR and that of the first OKAY one
+        # right behind it. We take the resets whose window the rise of rst_n sets, rather than the end of the
+        # init sweep, and where presetn stayed high.
+        times = []
+        for index, window in enumerate(self.windows):
+            following = self.windows[index + 1].fall if index + 1 < len(self.windows) else now
+            if window.rise + self.revival < window.ready + self.grace:
+                continue
+            after = [t for t in self.transfers if t.start >= window.rise and t.start < following]
+            served = next((i for i, t in enumerate(after) if not t.cut and t.result[0] == 0), None)
+            if not served:
+                continue
+            failed, first = after[served - 1], after[served]
+            if failed.cut or first.start - failed.end > 2 * self.pclk_ps or first.end > following:
+                continue
+            if any(window.fall <= time <= first.end for time in self.presetn_falls):
+                continue
+            times.append((failed.start - window.rise, first.start - window.rise))
+        self.dut._log.info(
+            "service resumed after %d of %d clk resets by at most %.1f ns after the rise of rst_n, where an access "
+            "starting %.1f ns after it still got PSLVERR, window %.1f ns with the bench's margins (%s)",
+            len(times), len(self.windows), max((first for _, first in times), default=0) / 1000,
+            max((failed for failed, _ in times), default=0) / 1000, self.revival / 1000, self.where())
+
     def span(self, transfer):
         """Times at which a transfer may act on clk."""
         if transfer.cut:
@@ -1648,12 +1790,20 @@ class ClkResetChecker:
         until = get_sim_time("ps") - 2 * self.margin
         requests = self.bench.sideband_requests
         while self.checked_requests < len(requests) and requests[self.checked_requests][0] <= until:
-            time, bank, word, write = requests[self.checked_requests]
+            time, bank, word, write, data = requests[self.checked_requests]
             addr = bank_address(bank, word)
-            assert any(transfer.addr == addr and int(transfer.write) == write and time <= self.span(transfer)[1]
-                       for transfer in self.around(time)), \
+            open_transfers = [transfer for transfer in self.around(time) if transfer.addr == addr
+                              and int(transfer.write) == write and time <= self.span(transfer)[1]]
+            assert open_transfers, \
                 (f"side-band {'write' if write else 'read'} to bank {bank} word {word} at {time} ps with no "
                  f"access to {addr:#x} open ({self.where()})")
+            if write:
+                writes = [transfer for transfer in open_transfers if transfer.data == data]
+                assert writes, (f"side-band write of {data:#x} to bank {bank} word {word} at {time} ps, but the "
+                                f"writes open carry {[hex(t.data) for t in open_transfers]} ({self.where()})")
+                assert any(self.may_act(transfer, time) for transfer in writes), \
+                    (f"side-band write to bank {bank} word {word} at {time} ps of {self.describe(writes[-1])}, "
+                     f"which got PSLVERR with no clk reset falling after the request")
             self.checked_requests += 1
 
         for addr, history in self.cfg.items():
@@ -1661,11 +1811,15 @@ class ClkResetChecker:
                 time, value = history[self.checked_changes[addr]]
                 in_reset = any(w.fall <= time <= (w.rise if w.rise is not None else math.inf) + self.margin
                                for w in self.windows)
-                written = any(transfer.write and transfer.addr == addr and masked(addr, transfer.data) == value
-                              for transfer in self.around(time))
-                assert (in_reset and value == CLK_REGISTERS[addr]) or written, \
+                writes = [transfer for transfer in self.around(time)
+                          if transfer.write and transfer.addr == addr and masked(addr, transfer.data) == value]
+                assert (in_reset and value == CLK_REGISTERS[addr]) or writes, \
                     (f"{CFG_PORTS[addr]} became {value:#x} at {time} ps with no write of it open and no clk "
                      f"reset ({self.where()})")
+                assert (in_reset and value == CLK_REGISTERS[addr]) or any(self.may_act(transfer, time)
+                                                                          for transfer in writes), \
+                    (f"{CFG_PORTS[addr]} became {value:#x} at {time} ps from {self.describe(writes[-1])}, which "
+                     f"got PSLVERR with no clk reset falling after the change")
                 self.checked_changes[addr] += 1
 
         while self.checked_transfers < len(self.transfers):
@@ -1694,12 +1848,20 @@ class ClkResetChecker:
                 self.check_request(transfer)
 
     def check_request(self, transfer):
-        """An OKAY bank access sent its request to that bank word."""
+        """An OKAY bank access sent its request to that bank word, a write with its own data."""
         bank, word = self.bench.model.bank_of(transfer.addr)
         first, last = transfer.start - self.pclk_ps, transfer.end
         assert any(first <= time <= last and (each, index, write) == (bank, word, int(transfer.write))
-                   for time, each, index, write in self.bench.sideband_requests), \
+                   and (not write or data == transfer.data)
+                   for time, each, index, write, data in self.bench.sideband_requests), \
             f"{self.describe(transfer)}: OKAY without a side-band request to bank {bank} word {word}"
+
+    def may_act(self, transfer, time):
+        """transfer may have acted on clk at time: it was cut by presetn, ended OKAY, or a clk reset fell
+        at or after time while it was open, which undoes what it did."""
+        if transfer.cut or transfer.result[0] == 0:
+            return True
+        return any(time <= w.fall <= transfer.end for w in self.windows)
 
     def require(self, least):
         """Fail unless every case in least was met that many times."""
@@ -1732,7 +1894,7 @@ class ClkResetChecker:
         if transfer.start is None:
             return None
         bank = self.bench.model.bank_of(transfer.addr)[0]
-        for time, each, _, _ in reversed(self.bench.sideband_requests):
+        for time, each, *_ in reversed(self.bench.sideband_requests):
             if time < transfer.start:
                 return None
             if each == bank:
@@ -1881,8 +2043,8 @@ async def test_second_clk_reset_after_short_one(dut):
 async def test_one_cycle_clk_reset_in_wait(dut):
     """A one-cycle rst_n pulse, with init_done held or back within three clk cycles, falls cycle by cycle
     around the clk side's answer of a register or bank read or write: the access ends with its own
-    answer or with PSLVERR, and every access afterwards gets its own answer, a write taking effect
-    before its PREADY."""
+    answer or with PSLVERR. Every access afterwards gets its own answer, or PSLVERR while it starts within
+    the clk reset's window, and an OKAY write takes effect before its PREADY."""
     seed = 19
     bench = await start(dut, seed, maintenance=False)
     checker = ClkResetChecker(bench, seed)
@@ -1913,7 +2075,7 @@ async def test_one_cycle_clk_reset_in_wait(dut):
             dut._log.info("%s, offset %+d, init %s: %s, fall %s", kind, offset, init, transfer.result,
                           None if window is None else window.fall - transfer.start)
 
-            # Every access afterwards gets its own answer, right behind it and once the reset is over
+            # Accesses right behind the pulse, then once its window is over
             await checker.access(THRESH, True, checker.fresh(THRESH))
             await checker.access(THRESH)
             bank = bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS))
@@ -1929,6 +2091,45 @@ async def test_one_cycle_clk_reset_in_wait(dut):
     checker.log_met()
     dut._log.info("%d of %d pulses fell while the access was open", met, rounds)
     assert met >= rounds // 2, f"only {met} of {rounds} pulses fell while the access was open"
+
+
+@cocotb.test()
+async def test_presetn_pulse_in_clk_reset_window(dut):
+    """A presetn pulse of one or four pclk cycles falls at up to 32 points of the window after a short clk
+    reset with init_done held, one pclk cycle apart or more, and register reads run back to back from its
+    end: every read that starts after the window is answered normally."""
+    seed = 21
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    registers = list(CLK_REGISTERS)
+    failed = []
+    steps = min(32, checker.revival // checker.pclk_ps)
+    for step in range(steps):
+        delay = step * checker.revival // steps
+        for pulse in (1, 4):
+            await FallingEdge(dut.clk)
+            window = await checker.clk_reset(rng.randint(1, 3))
+            while get_sim_time("ps") < window.rise + delay:
+                await FallingEdge(dut.pclk)
+            await checker.presetn_pulse(pulse)
+            last = 0
+            while True:
+                transfer = await checker.access(rng.choice(registers))
+                if transfer.result[0]:
+                    last = transfer.start - window.rise
+                if transfer.start > window.served:
+                    break
+            failed.append(last)
+            dut._log.info("presetn pulse of %d falling %.1f ns after rst_n rose: the last read with PSLVERR started "
+                          "%.1f ns after the rise", pulse, delay / 1000, last / 1000)
+            await checker.quiet()
+            await checker.access(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+            checker.verify()
+    checker.log_met()
+    dut._log.info("the last read with PSLVERR started at most %.1f ns after rst_n rose, window %.1f ns with the "
+                  "bench's margins (%s)", max(failed) / 1000, checker.revival / 1000, checker.where())
+    checker.check_late()
 
 
 async def reset_storm(checker, stop, typical):
@@ -1974,7 +2175,8 @@ async def reset_storm(checker, stop, typical):
 async def test_clk_reset_random_traffic(dut):
     """Back-to-back reads and writes of registers and bank registers, some cut by presetn, with presetn
     pulses between them and clk resets at random: every answer against the register model, every wait
-    against the clk reset rule, and every side-band request and cfg change against the accesses."""
+    against the clk reset rule, every side-band request and cfg change against the accesses, and the
+    first access after each reset's window against the wait of one far from any reset."""
     seed = 20
     bench = await start(dut, seed, maintenance=False)
     checker = ClkResetChecker(bench, seed)
@@ -1982,6 +2184,7 @@ async def test_clk_reset_random_traffic(dut):
     clk_ps, pclk_ps = checker.clk_ps, checker.pclk_ps
     if clk_ps > 4 * pclk_ps:
         bench.bank_delay = (2, 4)
+    await checker.calibrate()
     typical = 5 * pclk_ps + (5 + sum(bench.bank_delay) // 2) * clk_ps
     accesses = 400
     state = {"stop": False}
@@ -1989,10 +2192,20 @@ async def test_clk_reset_random_traffic(dut):
     registers = list(CLK_REGISTERS)
 
     for index in range(accesses):
-        # During a long clk reset the traffic mostly waits for the end
+        # During a clk reset and its window the traffic mostly waits for the end. Half of those windows are
+        # probed from the end of the init sweep with reads back to back until one is answered normally.
         window = checker.windows[-1] if checker.windows else None
-        if window is not None and window.ready is None and rng.random() < 0.7:
+        if window is not None and (window.served is None or get_sim_time("ps") < window.served) \
+                and rng.random() < 0.7:
+            probe = not window.probed and rng.random() < 0.5
+            window.probed = True
             while window.ready is None:
+                await FallingEdge(dut.clk)
+            while probe and checker.windows[-1] is window and get_sim_time("ps") <= window.served:
+                transfer = await checker.access(rng.choice(registers))
+                if transfer.result[0] == 0:
+                    break
+            while get_sim_time("ps") < window.served:
                 await FallingEdge(dut.clk)
         if rng.random() < 0.3:
             for _ in range(rng.randint(1, 4)):
@@ -2027,10 +2240,11 @@ async def test_clk_reset_random_traffic(dut):
     for _ in range(8):
         await FallingEdge(dut.clk)
     checker.verify()
+    checker.check_service()
     checker.log_met()
     least = {case: accesses // 60 for case in (
         "in flight at a long clk reset", "started in a clk reset", "PSLVERR across a clk reset",
-        "cut by presetn", "presetn pulse between accesses")}
+        "cut by presetn", "presetn pulse between accesses", "timed after a clk reset's window")}
     # rst_n falls on a clk falling edge, so it can meet an answer crossing back in about two pclk cycles
     # only when that is longer than half a clk cycle. rst_n low for one clk cycle is shorter than two
     # pclk cycles only when clk is that fast, and we count on accesses outliving a short reset only
@@ -2043,3 +2257,4 @@ async def test_clk_reset_random_traffic(dut):
     if pclk_ps > clk_ps:
         least["in flight at two clk resets"] = 2
     checker.require(least)
+    checker.check_late()
