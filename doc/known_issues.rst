@@ -210,25 +210,6 @@ Failing tests
        a page being swapped in 350 cycles, above the 300 of the swap
        service bound. test_random_migration seed 7 passes, but the mark
        would also take its failure.
-   * - test_zl2_csr[b16_equal_clocks], test_zl2_csr[b4_slow_pclk]
-     - Strict expected failures of test_presetn_pulse_in_clk_reset_window
-       (seed 21). A presetn pulse that falls after rst_n rises, but before
-       the register block serves again, delays service past the window of
-       the interface specification (Clocks and resets), which does not
-       exempt such a pulse. At clk 1 ns and pclk 37 ns, a four-cycle pulse
-       falling 226 ns after the rise left a read that started 625.5 ns
-       (16.9 pclk cycles) after the rise with PSLVERR, where 452 ns is
-       allowed. At 2.5 ns on both clocks, a four-cycle pulse falling 9
-       cycles after the rise failed a read that started 22.5 cycles after
-       it, where 20 are allowed. The other three builds stay within the
-       bench's margin of a pclk and a clk cycle only, with reads failing
-       up to 115.0 ns after the rise at clk 2.5 ns and pclk 7.3 ns (107.6
-       allowed), 135.1 ns at clk 11.7 ns and pclk 3.1 ns (130.8 allowed)
-       and 314.5 ns at clk 37 ns and pclk 1 ns (308 allowed). The mark
-       takes only LateService failures, so every other check of these
-       entries must still pass. Either the specification must restart the
-       window at presetn's rise or the register block must finish its
-       round trip across the pulse.
 
 Weaknesses found
 ----------------

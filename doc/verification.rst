@@ -161,41 +161,25 @@ long run only in ``make test-long``.
   test_map_query_cut_by_pclk_reset, test_maintenance_commands,
   test_maintenance_pclk_reset, test_maintenance_clk_reset,
   test_clk_reset_meets_back_to_back, test_clk_reset_after_answer,
-  test_second_clk_reset_after_short_one (on [b16_fast_clk] only),
+  test_second_clk_reset_after_short_one (not at [b4_fast_pclk]),
   test_one_cycle_clk_reset_in_wait, test_presetn_pulse_in_clk_reset_window
-  and test_clk_reset_random_traffic. The entries [b16_equal_clocks]
-  (2.5 ns on both clocks), [b4_slow_pclk] (clk 1 ns, pclk 37 ns) and
-  [b16_slow_clk] (clk 37 ns, pclk 1 ns) reuse those two models and run the
-  last five tests alone, without test_second_clk_reset_after_short_one on
-  [b16_slow_clk]. When pclk is that much faster than clk, an access fails
-  while the short clk reset still lasts and cannot meet a second one.
-  These five tests check every answer against a model of the registers,
-  every wait against the clk reset rule of the interface specification
-  (Clocks and resets), and every side-band request and cfg change against
-  the accesses open at the time. A side-band write must carry the data of
-  its own access, and a write that ends with PSLVERR may show on the
-  side-band or a cfg output only when a clk reset falls after it got
-  there. An access may fail for a clk reset until 13 pclk and 9 clk cycles
-  after rst_n rises, or 4 pclk and 3 clk cycles after init_done rises,
-  whichever is later. These are the figures of the specification with a
-  pclk cycle added for the setup phase, and clk cycles for the bench
-  driving rst_n and init_done on the falling edge and for STATUS.INIT_DONE
-  following init_done. Every test waits that long after a clk reset before
-  it checks normal service. Each also fails when too few of its rounds met
-  the reset they aim at.
+  and test_clk_reset_random_traffic. [b16_equal_clocks] (2.5 ns on both),
+  [b4_slow_pclk] (clk 1 ns, pclk 37 ns) and [b16_slow_clk] (clk 37 ns,
+  pclk 1 ns) run the last five alone, without the second-reset test where
+  pclk is much faster, because there an access fails while the short reset
+  still lasts.
 
-  In test_clk_reset_random_traffic the first access that starts after each
-  window must be answered normally. Unless presetn fell since the reset,
-  it must also be answered within the longest wait of 32 accesses timed at
-  the start plus one clk and one pclk cycle, not counting the bank's own
-  delay. Some windows are probed with reads back to back, and the test
-  logs the latest start of a read that still got PSLVERR and of the first
-  read answered after it. In test_presetn_pulse_in_clk_reset_window a
-  presetn pulse of one or four pclk cycles falls at up to 32 points of the
-  window after a short clk reset, and every read that starts after the
-  window must be answered normally. Both tests report a late PSLVERR that
-  follows a presetn pulse only at their end, as LateService, so that their
-  other checks still run.
+  The clk reset tests check every answer against a model of the registers,
+  every wait against the rules of the interface specification (Clocks and
+  resets), and every side-band request and cfg change against the accesses
+  open at the time. A write that ends with PSLVERR may show only when a clk
+  reset fell after it got there. An access may fail for a clk reset until
+  13 pclk and 9 clk cycles after the later of rst_n and presetn rising, or
+  4 pclk and 3 clk cycles after init_done rises, which is the
+  specification's window with a cycle of each clock for the setup phase and
+  for the bench driving on the falling edge. The first access after each
+  window must be served, within the wait of an access far from any reset.
+  Each test also fails when too few of its rounds met the case it aims at.
 * dv/unit/heat runs test_zl2_heat[16-2097152-5] and [4-65536-1], and long
   [8-262144-6], with phantom_frames, pinned_phantom_frame_not_chosen,
   lru_frame_choice, pinned_entries, solo_threshold, sharer_threshold,

@@ -24,6 +24,7 @@ module zl2_csr_checker #(
     input logic notice_reg,
     input logic notice_sync,
     input logic armed_reg,
+    input logic handshake_idle,
     input logic ping_sync,
     input logic owed_reg,
     input logic clk_dead
@@ -100,6 +101,9 @@ module zl2_csr_checker #(
   a_ready_after_arming :
   assert property (@(posedge clk) disable iff (c_off) ready_reg |-> $past(request_valid) && $past(armed_reg));
 
+  a_idle_after_reset :
+  assert property (@(posedge clk) c_armed && $past(!rst_n) |-> handshake_idle);
+
   a_ack_after_arming :
   assert property (@(posedge clk) disable iff (c_off) ack_reg |-> armed_reg);
 
@@ -155,6 +159,7 @@ bind zl2_csr_cross zl2_csr_checker #(
     .notice_reg(notice_reg),
     .notice_sync(notice_sync),
     .armed_reg(armed_reg),
+    .handshake_idle(c_state_reg == C_IDLE),
     .ping_sync(ping_sync),
     .owed_reg(owed_reg),
     .clk_dead(clk_dead)

@@ -1,9 +1,7 @@
 """Unit test of zl2_csr."""
 
-import os
 import re
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -11,7 +9,7 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 
-from zl2_sim import ROOT, build_root, file_list, run  # noqa: E402
+from zl2_sim import ROOT, file_list, run  # noqa: E402
 
 SOURCES = [
     ROOT / "rtl" / "common" / "zl2_sync.v",
@@ -40,47 +38,18 @@ BUILDS = {
                      [name for name in RESET_TESTS if name in OUTLIVES]),
 }
 
-# A presetn pulse in the window after a clk reset delays service past the window
-LATE_SERVICE = {
-    "b16_equal_clocks": "a read starting 22.5 cycles after rst_n rose got PSLVERR after a presetn pulse in the "
-                        "window (known issues)",
-    "b4_slow_pclk": "reads starting up to 16.9 pclk cycles after rst_n rose got PSLVERR after a presetn pulse in "
-                    "the window (known issues)",
-}
-
-
-class LateService(AssertionError):
-    """Every test of a build that failed, failed only on service after a clk reset's window."""
-
-
-def late_service_only(results):
-    types = [failure.get("type") for failure in ElementTree.parse(results).iter("failure")]
-    return bool(types) and all(each == "LateService" for each in types)
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param(build, marks=[pytest.mark.xfail(strict=True, raises=LateService, reason=LATE_SERVICE[build])]
-                 if build in LATE_SERVICE else []) for build in BUILDS])
+@pytest.mark.parametrize("build", list(BUILDS))
 def test_zl2_csr(build):
     parameters, clk_ps, pclk_ps, model, testcase = BUILDS[build]
-    name = f"zl2_csr_{build}"
-    results = build_root() / f"zl2_csr_{model}" / f"{name}_{os.getpid()}_results.xml"
-    results.unlink(missing_ok=True)
-    try:
-        run(
-            name=name,
-            toplevel="zl2_csr",
-            sources=SOURCES,
-            test_module="zl2_csr_tb",
-            test_dir=HERE,
-            parameters=parameters,
-            testcase=testcase,
-            seed=7,
-            extra_env={"ZL2_CLK_PS": str(clk_ps), "ZL2_PCLK_PS": str(pclk_ps)},
-            model=f"zl2_csr_{model}",
-        )
-    except SystemExit:
-        if results.exists() and late_service_only(results):
-            raise LateService(f"{name}: accesses got PSLVERR after a clk reset's window with presetn pulsed in it, "
-                              "and every other check passed") from None
-        raise
+    run(
+        name=f"zl2_csr_{build}",
+        toplevel="zl2_csr",
+        sources=SOURCES,
+        test_module="zl2_csr_tb",
+        test_dir=HERE,
+        parameters=parameters,
+        testcase=testcase,
+        seed=7,
+        extra_env={"ZL2_CLK_PS": str(clk_ps), "ZL2_PCLK_PS": str(pclk_ps)},
+        model=f"zl2_csr_{model}",
+    )

@@ -1392,6 +1392,7 @@ class Window:
         self.rise = None
         self.ready = None
         self.served = None
+        self.presetn_rise = None
         # First access that started after served
         self.checked = None
         self.probed = False
@@ -1496,7 +1497,22 @@ class ClkResetChecker:
         dut.init_done.value = 1
         window.ready = get_sim_time("ps")
         window.served = max(window.ready + self.grace, window.rise + self.revival)
+        if window.presetn_rise is not None:
+            window.served = max(window.served, window.presetn_rise + self.revival)
         return window
+
+    def presetn_rose(self):
+        """A pclk reset that ends inside a clk reset's window restarts the window from its own rise, as
+        the interface counts it from the later of the two."""
+        now = get_sim_time("ps")
+        if not self.windows:
+            return
+        window = self.windows[-1]
+        if window.served is None:
+            window.presetn_rise = now
+        elif now <= window.served:
+            window.presetn_rise = now
+            window.served = max(window.served, now + self.revival)
 
     def long_reset(self):
         """rst_n and init sweep cycles that together last two pclk cycles or more."""
@@ -1536,6 +1552,7 @@ class ClkResetChecker:
             for _ in range(pulse):
                 await FallingEdge(dut.pclk)
             dut.presetn.value = 1
+            self.presetn_rose()
             self.cuts.append(transfer)
             self.met["cut by presetn"] += 1
             return transfer
@@ -1552,6 +1569,7 @@ class ClkResetChecker:
         for _ in range(cycles):
             await FallingEdge(self.dut.pclk)
         self.dut.presetn.value = 1
+        self.presetn_rose()
         self.met["presetn pulse between accesses"] += 1
 
     def describe(self, transfer):
