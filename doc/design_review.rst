@@ -891,3 +891,81 @@ line.
        drops it, so the error leans toward fewer spare entries, and a
        member that still finds no entry is refused as in Q2.
      - bank checker a_queue_wait
+
+Register crossing after a clk reset
+-----------------------------------
+
+Two faults of the register block's clock crossing were found by simulation
+reviews of the RTL (R1, R2). The change that mends them, a notice and ping
+round trip after every clk reset (architecture description, Clocks and
+resets), was then reviewed from the requirements and a one-page
+description of the change (R3 to R5), and the RTL once more by a
+randomized bench with a scoreboard outside the project (R6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 10 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - A short clk reset. The APB side raises request A before it sees the
+       reset, the clk side comes out of reset, sees the request still low,
+       reports ready and serves A after the APB side gave it PSLVERR. The
+       APB side takes the ready as the end of the handshake, and the next
+       access B gets A's answer (a write B never done, a read B with A's
+       data).
+     - wrong data
+     - The clk side takes no request and reports neither ready nor alive
+       until the APB side has answered its notice with a ping that fell
+       and rose again with no request up.
+     - csr test_one_cycle_clk_reset_in_wait,
+       test_clk_reset_random_traffic (five clock ratios)
+   * - R2
+     - A clk reset right behind an acknowledge clears the answer while
+       the APB side, still seeing the old acknowledge, reads it (OKAY with
+       data zero). A request left over from before the reset is answered
+       with an error that rewrites the answer while it may be read.
+     - wrong data
+     - The answer has no reset and is held in reset. No request is taken
+       before the round trip, so nothing rewrites it meanwhile.
+     - csr test_clk_reset_after_answer,
+       test_second_clk_reset_after_short_one
+   * - R3
+     - A presetn during a clk reset with a write in flight. Its request is
+       kept across presetn, so the clk side, which arms only with no
+       request up, never arms, and every access fails until the next reset.
+     - hang
+     - None needed. The kept request is raised again after the presetn
+       recovery, and its wait ends at once because alive is low until the
+       clk side arms, so the request falls and the clk side arms.
+     - csr test_clk_reset_random_traffic (presetn pulses),
+       test_presetn_pulse_in_clk_reset_window
+   * - R4
+     - An access taken while the APB side recovers from presetn, then a
+       long clk reset. The description dropped only an access waiting
+       behind the handshake, so this one waits for the whole reset.
+     - long wait
+     - An access taken but not yet sent is dropped with PSLVERR as soon as
+       alive is seen low, in every state (the RTL already did this, the
+       description now says so).
+     - csr test_clk_reset_meets_back_to_back (after presetn)
+   * - R5
+     - The bound for an access in flight at a clk reset was stated only
+       for resets of two pclk cycles or more, which the round trip makes
+       needless, and "dropped" did not say the access ends with PSLVERR.
+     - wording
+     - Interface and architecture worded so.
+     - none (documents)
+   * - R6
+     - A presetn pulse that ends inside the window after a clk reset
+       starts the round trip again, so service comes back up to 15 pclk
+       cycles after rst_n rises, past the window of twelve pclk and eight
+       clk cycles.
+     - bound not met
+     - The interface counts the window from presetn's rise when the pclk
+       reset ends later.
+     - csr test_presetn_pulse_in_clk_reset_window
