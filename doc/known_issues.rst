@@ -557,3 +557,7 @@ Weaknesses found
        clk, a new clk-domain access is not taken, so a second pclk reset that
        cuts it drops it (a MAP_QUERY write then does no lookup). No test
        reaches this case.
+   * - skew inside the register block's synchronizers
+     - Each synchronizer of the register block carries several levels, and
+       no simulation lets them resolve in different cycles. The reset
+       recovery was worked through by hand for a skew of one cycle only.
