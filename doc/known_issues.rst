@@ -210,12 +210,6 @@ Failing tests
        a page being swapped in 350 cycles, above the 300 of the swap
        service bound. test_random_migration seed 7 passes, but the mark
        would also take its failure.
-   * - test_promise[map_query_pclk_reset-213],
-       test_promise[map_query_pclk_reset-214]
-     - Strict expected failures. A MAP_QUERY write cut by presetn while
-       pready is low never starts its lookup, so MAP_RESULT and MAP_FRAME
-       keep the previous query's answer, in all eight cuts of each seed
-       (interface specification, Pins and page queries).
 
 Weaknesses found
 ----------------
@@ -563,3 +557,7 @@ Weaknesses found
        clk, a new clk-domain access is not taken, so a second pclk reset that
        cuts it drops it (a MAP_QUERY write then does no lookup). No test
        reaches this case.
+   * - skew inside the register block's synchronizers
+     - Each synchronizer of the register block carries several levels, and
+       no simulation lets them resolve in different cycles. The reset
+       recovery was worked through by hand for a skew of one cycle only.

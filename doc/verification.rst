@@ -152,13 +152,34 @@ long run only in ``make test-long``.
   [b8_w512], with test_read_after_write_hold, test_read_passes_held_read,
   test_random_traffic, test_saturation, test_maintenance_writes and
   test_error_count.
-* dv/unit/csr runs test_zl2_csr[b16_fast_clk] and [b4_fast_pclk], with
+* dv/unit/csr runs test_zl2_csr[b16_fast_clk] (clk 2.5 ns, pclk 7.3 ns)
+  and [b4_fast_pclk] (clk 11.7 ns, pclk 3.1 ns), with
   test_registers_through_apb_master, test_unmapped_addresses,
   test_error_log_and_irq, test_two_events_of_one_bank,
   test_clk_reset_alone, test_pclk_reset_alone, test_random_mix,
   test_short_clk_reset, test_pins_and_queries, test_pclk_reset_during_pin,
   test_map_query_cut_by_pclk_reset, test_maintenance_commands,
-  test_maintenance_pclk_reset and test_maintenance_clk_reset.
+  test_maintenance_pclk_reset, test_maintenance_clk_reset,
+  test_clk_reset_meets_back_to_back, test_clk_reset_after_answer,
+  test_second_clk_reset_after_short_one (not at [b4_fast_pclk]),
+  test_one_cycle_clk_reset_in_wait, test_presetn_pulse_in_clk_reset_window
+  and test_clk_reset_random_traffic. [b16_equal_clocks] (2.5 ns on both),
+  [b4_slow_pclk] (clk 1 ns, pclk 37 ns) and [b16_slow_clk] (clk 37 ns,
+  pclk 1 ns) run the last five alone, without the second-reset test where
+  pclk is much faster, because there an access fails while the short reset
+  still lasts.
+
+  The clk reset tests check every answer against a model of the registers,
+  every wait against the rules of the interface specification (Clocks and
+  resets), and every side-band request and cfg change against the accesses
+  open at the time. A write that ends with PSLVERR may show only when a clk
+  reset fell after it got there. An access may fail for a clk reset until
+  13 pclk and 9 clk cycles after the later of rst_n and presetn rising, or
+  4 pclk and 3 clk cycles after init_done rises, which is the
+  specification's window with a cycle of each clock for the setup phase and
+  for the bench driving on the falling edge. The first access after each
+  window must be served, within the wait of an access far from any reset.
+  Each test also fails when too few of its rounds met the case it aims at.
 * dv/unit/heat runs test_zl2_heat[16-2097152-5] and [4-65536-1], and long
   [8-262144-6], with phantom_frames, pinned_phantom_frame_not_chosen,
   lru_frame_choice, pinned_entries, solo_threshold, sharer_threshold,
@@ -687,7 +708,7 @@ Promises where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of dv/top/zl2_promise_tests.py run on the four-bank model from
-test_promise in dv/top/test_top_promises.py, two seeds each (201 to 238).
+test_promise in dv/top/test_top_promises.py, two seeds each (201 to 240).
 
 ======================================= ===============================================================
 test                                    checks
@@ -761,6 +782,16 @@ test_snoop_meets_pending_request        a core that dropped E silently asks for 
 test_bridge_errors_same_cycle           reads whose last beat fails at both bridges, released a cycle
                                         apart or together. ERR_INFO counts 2 and logs the earlier, or
                                         bridge 0 on a tie, and at least 3 of 12 rounds must tie
+test_back_to_back_meets_clk_reset       a MAP_QUERY write, a bank counter read, a THRESH write or a
+                                        PIN_CMD write right behind a RATE_CAP write, with clk at 2.5 ns,
+                                        pclk at 3.5 ns and rst_n falling from 2 clk cycles before to 3
+                                        after the access phase, in 24 rounds. The reset lasts 300 clk
+                                        cycles, and 3,000 in one round. Every access open at the reset
+                                        edge ends within one clk and four pclk cycles, with PSLVERR and
+                                        zero if its access phase began in the reset. After the init
+                                        sweep the registers and the bank's counters read their reset
+                                        values, no dropped command runs, and an access of the same kind
+                                        works. At least half the rounds must meet the reset
 ======================================= ===============================================================
 
 Design review cases

@@ -19,7 +19,15 @@ module zl2_csr_checker #(
     input logic ack_reg,
     input logic ack_sync,
     input logic alive_sync,
-    input logic alive_steady_sync
+    input logic alive_steady_sync,
+    input logic request_valid,
+    input logic notice_reg,
+    input logic notice_sync,
+    input logic armed_reg,
+    input logic handshake_idle,
+    input logic ping_sync,
+    input logic owed_reg,
+    input logic clk_dead
 );
 
   // Checks start with each domain's first reset, because the simulator may
@@ -53,7 +61,13 @@ module zl2_csr_checker #(
   // Four-phase handshake
   a_request_held :
   assert property (@(posedge pclk) disable iff (p_off)
-      $fell(request_reg) && $past(presetn) |-> $past(ack_sync) || $past(!alive_sync));
+      $fell(request_reg) && $past(presetn) |-> $past(ack_sync) || $past(!alive_sync) || $past(notice_sync));
+
+  // An access owed pready ends with an error at once when clk is not alive,
+  // also while it waits behind the previous handshake
+  a_owed_fails_when_dead :
+  assert property (@(posedge pclk) disable iff (p_off)
+      owed_reg && clk_dead |=> s_apb_pready && s_apb_pslverr);
 
   // A pclk reset keeps the request of a taken access unless clk is not alive
   a_request_kept_in_reset :
@@ -76,14 +90,29 @@ module zl2_csr_checker #(
   assert property (@(posedge clk) disable iff (c_off)
       $rose(ack_reg) |-> request_sync || request_seen_reg);
 
+  // A reset also drops ack, which is no answer
   a_ack_held :
-  assert property (@(posedge clk) disable iff (c_off) $fell(ack_reg) |-> $past(!request_sync));
+  assert property (@(posedge clk) disable iff (c_off)
+      $fell(ack_reg) && $past(rst_n) |-> $past(!request_sync));
 
-  // A clk reset leaves the handshake idle, and the request synchronizer
-  // restarts low, so the clk side reports ready from its first cycle out of
-  // reset. The APB side waits for ready after an access cut by the reset.
-  a_ready_after_reset :
-  assert property (@(posedge clk) c_armed && !rst_n ##1 rst_n |=> ready_reg);
+  // After a clk reset nothing is taken, and ready stays low, until the APB
+  // side has answered the notice with a ping that fell and rose again while
+  // no request was up
+  a_ready_after_arming :
+  assert property (@(posedge clk) disable iff (c_off) ready_reg |-> $past(request_valid) && $past(armed_reg));
+
+  a_idle_after_reset :
+  assert property (@(posedge clk) c_armed && $past(!rst_n) |-> handshake_idle);
+
+  a_ack_after_arming :
+  assert property (@(posedge clk) disable iff (c_off) ack_reg |-> armed_reg);
+
+  a_arming_after_ping :
+  assert property (@(posedge clk) disable iff (c_off)
+      $rose(armed_reg) |-> $past(!notice_reg) && $past(ping_sync) && $past(!request_sync));
+
+  a_notice_until_ping_low :
+  assert property (@(posedge clk) disable iff (c_off) $fell(notice_reg) |-> $past(!ping_sync));
 
   // Side-band: one access at a time, exactly one answer each
   logic [NUM_BANKS-1:0] outstanding_reg;
@@ -125,5 +154,13 @@ bind zl2_csr_cross zl2_csr_checker #(
     .ack_reg(ack_reg),
     .ack_sync(ack_sync),
     .alive_sync(alive_sync),
-    .alive_steady_sync(alive_steady_sync)
+    .alive_steady_sync(alive_steady_sync),
+    .request_valid(request_valid),
+    .notice_reg(notice_reg),
+    .notice_sync(notice_sync),
+    .armed_reg(armed_reg),
+    .handshake_idle(c_state_reg == C_IDLE),
+    .ping_sync(ping_sync),
+    .owed_reg(owed_reg),
+    .clk_dead(clk_dead)
 );

@@ -1,6 +1,9 @@
 """cocotb testbench for zl2_csr: APB on pclk, a side-band model of the banks on clk."""
 
+import bisect
+import collections
 import logging
+import math
 import os
 import random
 import sys
@@ -8,7 +11,8 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
@@ -49,6 +53,10 @@ WRITABLE = {CTRL: 0xF, THRESH: 0xFF3F, RATE_CAP: 0xFFFF, IRQ_ENABLE: 0xFF, PIN_P
 MAINT_REGISTERS = (regs.MAINT_ADDR_LO, regs.MAINT_ADDR_HI, regs.MAINT_CMD, regs.MAINT_STATUS)
 # Read as zero until a pin or a query has run; the random tests never start one
 PIN_QUERY_READS = {PIN_CMD, PIN_STATUS, MAP_QUERY, MAP_RESULT, MAP_FRAME}
+
+
+class LateService(AssertionError):
+    """Accesses got PSLVERR after a clk reset's window, each with presetn pulsed after that reset fell."""
 
 
 class RegisterModel:
@@ -172,6 +180,10 @@ class Bench:
                 self.model.bank_values[bank][word] = self.rng.getrandbits(32)
         self.bank_delay = (2, 12)
         self.sideband_log = []
+        # Time-stamped requests (time, bank, word, write, data) and answers (time, bank)
+        self.sideband_requests = []
+        self.sideband_answers = []
+        self.sideband_driven = True
         self.pending = {}
         self.maint_sent = []
         self.maint_answers = []
@@ -184,10 +196,19 @@ class Bench:
             if dut.rst_n.value == 0:
                 self.pending = {}
                 dut.s_sb_valid.value = 0
+                self.sideband_driven = True
                 continue
             requests = int(dut.m_sb_valid.value)
+            if not requests and not self.pending:
+                if self.sideband_driven:
+                    dut.s_sb_valid.value = 0
+                    dut.s_sb_rdata.value = 0
+                    self.sideband_driven = False
+                continue
+            self.sideband_driven = True
             writes = int(dut.m_sb_write.value)
             addrs = int(dut.m_sb_addr.value)
+            wdata = int(dut.m_sb_wdata.value)
             for bank in range(self.banks):
                 if requests >> bank & 1:
                     assert bank not in self.pending, f"second side-band access to bank {bank}"
@@ -197,12 +218,15 @@ class Bench:
                     value = 0 if writes >> bank & 1 else self.model.bank_values[bank][word]
                     self.pending[bank] = [delay, value]
                     self.sideband_log.append((bank, word, writes >> bank & 1))
+                    self.sideband_requests.append((get_sim_time("ps"), bank, word, writes >> bank & 1,
+                                                   wdata >> (32 * bank) & 0xFFFFFFFF))
             valid = 0
             rdata = 0
             for bank in list(self.pending):
                 self.pending[bank][0] -= 1
                 if self.pending[bank][0] <= 0:
                     valid |= 1 << bank
+                    self.sideband_answers.append((get_sim_time("ps"), bank))
                     rdata |= self.pending[bank][1] << (32 * bank)
                     del self.pending[bank]
                 else:
@@ -323,8 +347,9 @@ class Bench:
         assert int(dut.irq.value) == self.model.irq(), "irq differs from IRQ_STATUS & IRQ_ENABLE"
 
 
-async def raw_access(dut, addr, write=False, data=0, abandon=None):
-    """One APB transfer driven by hand; returns (pslverr, prdata) or None if abandoned."""
+async def raw_access(dut, addr, write=False, data=0, abandon=None, times=None, watchdog=WATCHDOG_PCLK):
+    """One APB transfer driven by hand; returns (pslverr, prdata) or None if abandoned. times, if
+    given, gets the time in ps of the first access cycle and of the pready that ends it."""
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
     dut.s_apb_pwrite.value = int(write)
@@ -333,13 +358,17 @@ async def raw_access(dut, addr, write=False, data=0, abandon=None):
     dut.s_apb_pstrb.value = 0xF
     await RisingEdge(dut.pclk)
     dut.s_apb_penable.value = 1
-    for _ in range(WATCHDOG_PCLK):
+    if times is not None:
+        times["access"] = get_sim_time("ps")
+    for _ in range(watchdog):
         await FallingEdge(dut.pclk)
         if abandon is not None and abandon():
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0
             return None
         if dut.s_apb_pready.value == 1:
+            if times is not None:
+                times["end"] = get_sim_time("ps")
             result = (int(dut.s_apb_pslverr.value), int(dut.s_apb_prdata.value))
             await RisingEdge(dut.pclk)
             dut.s_apb_psel.value = 0
@@ -378,7 +407,7 @@ async def maint_command(bench, value):
     return command
 
 
-async def start(dut, seed, init_delay=20):
+async def start(dut, seed, init_delay=20, maintenance=True):
     clk_ps = int(os.environ.get("ZL2_CLK_PS", "2500"))
     pclk_ps = int(os.environ.get("ZL2_PCLK_PS", "7300"))
     bench = Bench(dut, seed)
@@ -407,15 +436,18 @@ async def start(dut, seed, init_delay=20):
     cocotb.start_soon(Clock(dut.clk, clk_ps, unit="ps").start())
     cocotb.start_soon(Clock(dut.pclk, pclk_ps, unit="ps").start())
     cocotb.start_soon(bench.sideband())
-    cocotb.start_soon(bench.maint_banks())
+    if maintenance:
+        cocotb.start_soon(bench.maint_banks())
     for _ in range(5):
         await RisingEdge(dut.clk)
         await RisingEdge(dut.pclk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     await FallingEdge(dut.pclk)
     dut.presetn.value = 1
     await release_init(bench, init_delay)
+    await wait_for_service(dut, rise)
     return bench
 
 
@@ -426,6 +458,19 @@ async def release_init(bench, cycles):
     for _ in range(4):
         await RisingEdge(bench.dut.pclk)
         await RisingEdge(bench.dut.clk)
+
+
+def service_delay(clk_ps, pclk_ps):
+    """Time from the rise of rst_n after which an access no longer fails for that clk reset."""
+    # Twelve pclk and eight clk cycles, a pclk cycle more for the setup phase, and a clk cycle more
+    # because the bench drives rst_n half a clk cycle before the edge that takes it
+    return 13 * pclk_ps + 9 * clk_ps
+
+
+async def wait_for_service(dut, rise):
+    clk_ps, pclk_ps = clock_periods()
+    while get_sim_time("ps") < rise + service_delay(clk_ps, pclk_ps):
+        await FallingEdge(dut.pclk)
 
 
 @cocotb.test()
@@ -593,10 +638,12 @@ async def test_clk_reset_alone(dut):
     # Access launched in the first pclk cycle after rst_n rises, still in the init sweep
     await FallingEdge(dut.pclk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     result = await raw_access(dut, CTRL)
     assert result == (1, 0), f"access during the init sweep returned {result}"
     await check_read(bench, ID)
     await release_init(bench, 30)
+    await wait_for_service(dut, rise)
 
     # Registers are back at their reset values and the log is empty
     for addr in (CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE, ERR_INFO, ERR_ADDR_LO):
@@ -707,12 +754,11 @@ async def test_short_clk_reset(dut):
     bench.model.reset()
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     bench.bank_delay = (2, 12)
     result = await task
     assert result == (1, 0), f"access cut by a short clk reset returned {result}"
-    for _ in range(4):
-        await RisingEdge(dut.clk)
-        await RisingEdge(dut.pclk)
+    await wait_for_service(dut, rise)
     await check_read(bench, BANK_BASE + BANK_STRIDE + 12)
     await check_read(bench, CTRL)
 
@@ -815,11 +861,11 @@ async def test_pclk_reset_during_pin(dut):
     assert (await raw_access(dut, PIN_PAGE))[1] == page
 
 
-async def cut_write(dut, addr, data, access_cycles, reset_cycles):
-    """A write whose access phase presetn cuts after access_cycles pclk edges."""
+async def cut_access(dut, addr, data, access_cycles, reset_cycles, write=True):
+    """An access whose access phase presetn cuts after access_cycles pclk edges."""
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
-    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pwrite.value = int(write)
     dut.s_apb_paddr.value = addr
     dut.s_apb_pwdata.value = data
     dut.s_apb_pstrb.value = 0xF
@@ -828,7 +874,7 @@ async def cut_write(dut, addr, data, access_cycles, reset_cycles):
     for _ in range(access_cycles):
         await RisingEdge(dut.pclk)
     await FallingEdge(dut.pclk)
-    assert dut.s_apb_pready.value == 0, f"write of {addr:#x} finished before the cut"
+    assert dut.s_apb_pready.value == 0, f"access to {addr:#x} finished before the cut"
     dut.presetn.value = 0
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
@@ -861,7 +907,7 @@ async def test_map_query_cut_by_pclk_reset(dut):
             for _ in range(10):
                 await RisingEdge(dut.pclk)
         access_cycles = 1 + round_index % 3
-        await cut_write(dut, MAP_QUERY, page, access_cycles, 1 + round_index % 4)
+        await cut_access(dut, MAP_QUERY, page, access_cycles, 1 + round_index % 4)
 
         what = f"round {round_index}, page {page:#x} cut after {access_cycles} access cycles"
         result = (await raw_access(dut, MAP_RESULT))[1]
@@ -1033,8 +1079,10 @@ async def test_maintenance_clk_reset(dut):
         await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    rise = get_sim_time("ps")
     assert int(dut.m_maint_valid.value) == 0, "maintenance command sent in clk reset"
     await release_init(bench, 10)
+    await wait_for_service(dut, rise)
     for addr in MAINT_REGISTERS + (IRQ_STATUS,):
         await check_read(bench, addr)
     bench.check_config_outputs()
@@ -1049,3 +1097,1182 @@ async def test_maintenance_clk_reset(dut):
     await bench.maint_answer(0, 6, 0)
     await check_read(bench, regs.MAINT_STATUS)
     await check_read(bench, IRQ_STATUS)
+
+
+def clock_periods():
+    return int(os.environ.get("ZL2_CLK_PS", "2500")), int(os.environ.get("ZL2_PCLK_PS", "7300"))
+
+
+class Access:
+    """One transfer of a reset round, with the answer it must give if it ends before rst_n falls."""
+
+    def __init__(self, bench, name, addr, write=False, data=0):
+        self.name = name
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.normal = None if write else bench.model.read(addr)
+        self.times = {}
+        self.result = None
+
+    async def run(self, dut, watchdog=WATCHDOG_PCLK):
+        self.result = await raw_access(dut, self.addr, self.write, self.data, times=self.times,
+                                       watchdog=watchdog)
+
+    def answered_normally(self):
+        return self.result[0] == 0 and (self.write or self.result[1] == self.normal)
+
+
+class ResetRounds:
+    """Rounds of APB accesses that meet a long clk reset, and the checks of their answers."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.clk_ps, self.pclk_ps = clock_periods()
+        # The interface allows one clk cycle and four pclk cycles from the fall, and the bench sees
+        # pready half a pclk cycle late. An access that waits out the reset is hundreds over.
+        self.bound = self.clk_ps / self.pclk_ps + 4.5
+        self.met = {}
+        self.rounds = {}
+
+    def new_access(self, kind):
+        """An access of one of the four kinds that cross to clk."""
+        bench = self.bench
+        rng = bench.rng
+        if kind == "THRESH write":
+            return Access(bench, kind, THRESH, True, rng.getrandbits(32))
+        if kind == "bank read":
+            bank = rng.randrange(bench.banks)
+            return Access(bench, kind, BANK_BASE + BANK_STRIDE * bank + 4 * rng.randrange(BANK_WORDS))
+        if kind == "MAP_QUERY write":
+            return Access(bench, kind, MAP_QUERY, True, rng.getrandbits(32))
+        return Access(bench, kind, PIN_CMD, True, rng.getrandbits(4) | (rng.getrandbits(1) << 8))
+
+    def watchdog(self, reset_cycles):
+        return WATCHDOG_PCLK + math.ceil(reset_cycles * self.clk_ps / self.pclk_ps)
+
+    async def prepare(self):
+        """Registers away from their reset values, so that the reset shows in them."""
+        bench = self.bench
+        rng = bench.rng
+        await check_write(bench, CTRL, rng.getrandbits(32) | 1)
+        await check_write(bench, RATE_CAP, rng.randrange(257, 0x10000))
+        await check_write(bench, IRQ_ENABLE, rng.randrange(1, 0x100))
+
+    async def drop(self, when, state):
+        """Drop rst_n and init_done at the first clk falling edge at or after when() ps."""
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            target = when()
+            if target is not None and get_sim_time("ps") >= target:
+                break
+        dut.rst_n.value = 0
+        dut.init_done.value = 0
+        state["fall"] = get_sim_time("ps")
+        self.bench.model.reset()
+
+    async def finish(self, case, what, accesses, task, state, reset_cycles):
+        """Hold the reset, check every access of the round, release the reset and the init sweep, and
+        check the registers."""
+        bench = self.bench
+        dut = bench.dut
+        while "fall" not in state:
+            await FallingEdge(dut.clk)
+        fall = state["fall"]
+        for _ in range(reset_cycles):
+            await FallingEdge(dut.clk)
+
+        # Every access must be over before rst_n rises
+        rise = get_sim_time("ps")
+        dut.rst_n.value = 1
+        bench.bank_delay = (2, 12)
+        if not task.done():
+            init = cocotb.start_soon(release_init(bench, 20))
+            await task
+            await init
+            late = [f"{access.name} ended {(access.times['end'] - rise) / self.pclk_ps:.1f} pclk cycles "
+                    f"after rst_n rose with {access.result}" for access in accesses
+                    if access.times.get("end", 0) > rise]
+            raise AssertionError(f"{what}: still open when rst_n rose after {reset_cycles} clk cycles; "
+                                 + "; ".join(late))
+        await task
+
+        for access in accesses:
+            self.check(what, access, fall)
+        second = accesses[-1]
+        offset = (fall - second.times["access"]) / self.clk_ps
+        met = second.times["end"] > fall and (len(accesses) == 1 or accesses[-2].times["end"] < fall)
+        self.rounds[case] = self.rounds.get(case, 0) + 1
+        self.met[case] = self.met.get(case, 0) + int(met)
+        waits = [(access.times["end"] - max(access.times["access"], fall)) / self.pclk_ps
+                 for access in accesses]
+        dut._log.info("%s: rst_n fell %+.1f clk cycles from the access phase, answers %s, pclk cycles from "
+                      "the fall %s, met %d", what, offset, [access.result for access in accesses],
+                      " ".join(f"{wait:.1f}" for wait in waits), met)
+
+        # Reset values, and a normal access
+        await release_init(bench, bench.rng.randint(5, 40))
+        await wait_for_service(dut, rise)
+        for addr in (CTRL, THRESH, RATE_CAP, IRQ_ENABLE, PIN_STATUS, MAP_RESULT, MAP_FRAME):
+            await check_read(bench, addr)
+        bench.check_config_outputs()
+        await check_read(bench, BANK_BASE + BANK_STRIDE * bench.rng.randrange(bench.banks))
+
+    def check(self, what, access, fall):
+        what = f"{what}: {access.name} at {access.addr:#x}"
+        start, end = access.times["access"], access.times["end"]
+        if end < fall:
+            assert access.answered_normally(), \
+                f"{what} ended before the reset with {access.result}, expected PSLVERR 0, data {access.normal}"
+            return
+        cycles = (end - max(start, fall)) / self.pclk_ps
+        assert cycles <= self.bound, \
+            f"{what}: PREADY {cycles:.1f} pclk cycles into the clk reset, bound {self.bound:.1f}"
+
+        # One in flight at the fall may still bring its own answer
+        if start < fall and access.answered_normally():
+            return
+        pslverr, prdata = access.result
+        assert pslverr == 1 and (access.write or prdata == 0), \
+            f"{what} ended in the clk reset with {access.result}, expected PSLVERR and read data 0"
+
+    def check_met(self, case, least):
+        met, rounds = self.met.get(case, 0), self.rounds.get(case, 0)
+        self.bench.dut._log.info("%s: %d of %d rounds met the reset", case, met, rounds)
+        assert met >= least, f"{case}: only {met} of {rounds} rounds met the reset, expected {least}"
+
+
+KINDS = ("THRESH write", "bank read", "MAP_QUERY write", "PIN_CMD write")
+
+
+@cocotb.test()
+async def test_clk_reset_meets_back_to_back(dut):
+    """A long clk reset falling around the access phase of an access right behind a completed one,
+    behind a presetn pulse, or waiting behind an access cut by presetn: every access ends in the
+    reset with PSLVERR within a few pclk cycles, and the registers come back at their reset values."""
+    bench = await start(dut, 16)
+    rng = bench.rng
+    rounds = ResetRounds(bench)
+    clk_ps, pclk_ps = rounds.clk_ps, rounds.pclk_ps
+    pins, queries, answers = [], [], {"query": (0, 0, 0)}
+    cocotb.start_soon(pin_query_banks(bench, pins, queries, answers))
+
+    # Back to back behind a completed access, rst_n swept from 3 clk cycles before the second's access
+    # phase to 4 after. The completed access is timed first on its own to place the fall.
+    case = "back to back"
+    index = 0
+    for kind in KINDS:
+        for offset in range(-3, 5):
+            await rounds.prepare()
+            first_addr = rng.choice((CTRL, RATE_CAP, IRQ_ENABLE))
+            for _ in range(8):
+                await RisingEdge(dut.pclk)
+            calibration = Access(bench, "calibration", first_addr)
+            await calibration.run(dut)
+            assert calibration.answered_normally(), f"calibration read returned {calibration.result}"
+            latency = calibration.times["end"] - calibration.times["access"]
+            for _ in range(8):
+                await RisingEdge(dut.pclk)
+
+            first = Access(bench, "completed read", first_addr)
+            second = rounds.new_access(kind)
+            reset_cycles = rng.randint(300, 3000)
+            state = {}
+
+            def when(first=first, latency=latency, offset=offset):
+                if "access" not in first.times:
+                    return None
+                return first.times["access"] + latency + 1.5 * pclk_ps + offset * clk_ps
+
+            async def both(first=first, second=second, watchdog=rounds.watchdog(reset_cycles)):
+                await first.run(dut, watchdog)
+                await second.run(dut, watchdog)
+
+            cocotb.start_soon(rounds.drop(when, state))
+            task = cocotb.start_soon(both())
+            what = f"{case} round {index}, {kind} at offset {offset:+d}, reset {reset_cycles}"
+            await rounds.finish(case, what, [first, second], task, state, reset_cycles)
+            index += 1
+    rounds.check_met(case, rounds.rounds[case] // 2)
+
+    # Right after a presetn pulse that follows a completed access, rst_n falling from one clk cycle
+    # before presetn rises to three after
+    case = "after presetn"
+    for index in range(16):
+        await rounds.prepare()
+        first = Access(bench, "completed read", rng.choice((CTRL, RATE_CAP, IRQ_ENABLE)))
+        second = rounds.new_access(KINDS[index % len(KINDS)])
+        gap, pulse, delay = rng.randint(0, 1), rng.randint(1, 2), rng.randint(0, 2)
+        offset = index % 5 - 1
+        reset_cycles = rng.randint(300, 3000)
+        await first.run(dut)
+        for _ in range(gap):
+            await RisingEdge(dut.pclk)
+        await FallingEdge(dut.pclk)
+        dut.presetn.value = 0
+        presetn_rise = get_sim_time("ps") + pulse * pclk_ps
+        state = {}
+        cocotb.start_soon(rounds.drop(lambda rise=presetn_rise, offset=offset: rise + offset * clk_ps, state))
+        for _ in range(pulse):
+            await FallingEdge(dut.pclk)
+        dut.presetn.value = 1
+        for _ in range(delay):
+            await FallingEdge(dut.pclk)
+        task = cocotb.start_soon(second.run(dut, rounds.watchdog(reset_cycles)))
+        what = (f"{case} round {index}, {second.name} started {delay} pclk cycles after a presetn pulse of "
+                f"{pulse}, offset {offset:+d}, reset {reset_cycles}")
+        await rounds.finish(case, what, [first, second], task, state, reset_cycles)
+    rounds.check_met(case, rounds.rounds[case] // 2)
+
+    # Waiting behind an access that presetn cut after one to three access cycles, which is still
+    # carried out on clk when rst_n falls
+    case = "behind a cut access"
+    for index in range(16):
+        await rounds.prepare()
+        second = rounds.new_access(KINDS[index % len(KINDS)])
+        access_cycles, pulse = rng.randint(1, 3), rng.randint(1, 3)
+        offset = index % 6
+        reset_cycles = rng.randint(300, 3000)
+        if index % 4 == 3:
+            cut = "MAP_QUERY write"
+            await cut_access(dut, MAP_QUERY, rng.getrandbits(32), access_cycles, pulse)
+        else:
+            cut = "bank read"
+            delay = rng.randint(20, 80)
+            bench.bank_delay = (delay, delay)
+            bank = rng.randrange(bench.banks)
+            await cut_access(dut, BANK_BASE + BANK_STRIDE * bank, 0, access_cycles, pulse, write=False)
+        presetn_rise = get_sim_time("ps")
+        state = {}
+        task = cocotb.start_soon(second.run(dut, rounds.watchdog(reset_cycles)))
+        cocotb.start_soon(rounds.drop(lambda rise=presetn_rise, offset=offset: rise + offset * clk_ps, state))
+        what = (f"{case} round {index}, {second.name} behind a {cut} cut after {access_cycles} access "
+                f"cycles, offset {offset:+d}, reset {reset_cycles}")
+        await rounds.finish(case, what, [second], task, state, reset_cycles)
+    rounds.check_met(case, rounds.rounds[case] // 2)
+
+    # Every register at its reset value, then normal traffic
+    bench.bank_delay = (2, 12)
+    for addr in (ID, VERSION, CONFIG, STATUS, CTRL, THRESH, RATE_CAP, IRQ_STATUS, IRQ_ENABLE, ERR_INFO,
+                 ERR_ADDR_LO, ERR_ADDR_HI, PIN_PAGE, PIN_STATUS, MAP_RESULT, MAP_FRAME) + MAINT_REGISTERS:
+        await check_read(bench, addr)
+    bench.check_config_outputs()
+    await check_write(bench, THRESH, 0x2A15)
+    await check_read(bench, THRESH)
+    for bank in range(bench.banks):
+        await check_read(bench, BANK_BASE + BANK_STRIDE * bank + 4 * rng.randrange(BANK_WORDS))
+    before = len(queries)
+    answers["query"] = (0x1234, 0, 0)
+    assert (await raw_access(dut, MAP_QUERY, True, 0x1234))[0] == 0, "MAP_QUERY write after the rounds"
+    assert queries[before:] == [(1 << (0x1234 % bench.banks), 0x1234)], f"queries sent {queries[before:]}"
+    result = (await raw_access(dut, MAP_RESULT))[1]
+    assert result == 1, f"MAP_RESULT {result:#x} after an identity query"
+
+
+# Registers of the clk domain that the reset tests write, with their reset values
+CLK_REGISTERS = {CTRL: 0xE, THRESH: (32 << 8) | 8, RATE_CAP: 256, IRQ_ENABLE: 0, PIN_PAGE: 0}
+CFG_PORTS = {CTRL: "cfg_ctrl", THRESH: "cfg_thresh", RATE_CAP: "cfg_rate_cap"}
+
+
+def masked(addr, data):
+    return data & WRITABLE[addr] if addr in WRITABLE else data
+
+
+def bank_address(bank, word):
+    return BANK_BASE + BANK_STRIDE * bank + 4 * word
+
+
+class Window:
+    """One clk reset: rst_n low from fall to rise, the clk side ready again at ready, and an access that
+    starts after served never failing for it."""
+
+    def __init__(self, fall):
+        self.fall = fall
+        self.rise = None
+        self.ready = None
+        self.served = None
+        self.presetn_rise = None
+        # First access that started after served
+        self.checked = None
+        self.probed = False
+
+    def covers(self, time):
+        return self.fall <= time and (self.ready is None or time < self.ready)
+
+
+class Transfer:
+    """One APB transfer, with its times and answer, or none when presetn cut it."""
+
+    def __init__(self, addr, write=False, data=0):
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.times = {}
+        self.result = None
+        self.cut = False
+        # A cut transfer may still act on clk until the next transfer has ended
+        self.until = None
+
+    @property
+    def start(self):
+        return self.times.get("access")
+
+    @property
+    def end(self):
+        return self.times.get("end")
+
+    def done(self, pclk_ps):
+        """When PREADY rose, half a pclk cycle before the bench saw it."""
+        return self.end - pclk_ps / 2
+
+
+class ClkResetChecker:
+    """Checks APB transfers that meet clk resets and presetn pulses from the ports alone: every answer
+    against a model of the registers, every wait against the clk reset rule, and every side-band
+    request and cfg change against the transfers that may have caused it."""
+
+    def __init__(self, bench, seed):
+        self.bench = bench
+        self.dut = bench.dut
+        self.seed = seed
+        self.clk_ps, self.pclk_ps = clock_periods()
+        self.bound = self.clk_ps + 4.5 * self.pclk_ps
+        # An access that starts within one clk and three pclk cycles of INIT_DONE may still fail. We
+        # allow a clk cycle more for STATUS.INIT_DONE behind init_done and a pclk cycle for setup.
+        self.grace = 3 * self.clk_ps + 4 * self.pclk_ps
+        self.revival = service_delay(self.clk_ps, self.pclk_ps)
+        # Longest wait of an access far from any reset, less its bank's delay, once calibrated
+        self.normal = None
+        self.presetn_falls = []
+        self.late = []
+        self.hang = 32 * self.pclk_ps + 80 * self.clk_ps
+        self.margin = 3 * self.clk_ps
+        self.windows = []
+        self.transfers = []
+        self.starts = []
+        self.cuts = []
+        self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
+        # Resets already applied to the values
+        self.applied = 0
+        now = get_sim_time("ps")
+        self.cfg = {addr: [(now, int(getattr(self.dut, port).value))] for addr, port in CFG_PORTS.items()}
+        self.checked_requests = 0
+        self.checked_changes = {addr: 1 for addr in CFG_PORTS}
+        self.checked_transfers = 0
+        self.met = collections.Counter()
+        for bank in bench.model.bank_values:
+            for word in range(BANK_WORDS):
+                bank[word] |= 1 << bench.rng.randrange(32)
+        cocotb.start_soon(self.watch_cfg())
+
+    def where(self):
+        return f"clk {self.clk_ps} ps, pclk {self.pclk_ps} ps, seed {self.seed}"
+
+    async def watch_cfg(self):
+        ports = [(addr, getattr(self.dut, port)) for addr, port in CFG_PORTS.items()]
+        while True:
+            await First(*(port.value_change for _, port in ports))
+            now = get_sim_time("ps")
+            for addr, port in ports:
+                value = int(port.value)
+                if value != self.cfg[addr][-1][1]:
+                    self.cfg[addr].append((now, value))
+
+    async def clk_reset(self, low, init=None):
+        """Called at a clk falling edge: rst_n low for low clk cycles, and init_done low with it until init
+        clk cycles after rst_n rises, or held high when init is None. Returns once clk is ready."""
+        dut = self.dut
+        window = Window(get_sim_time("ps"))
+        self.windows.append(window)
+        dut.rst_n.value = 0
+        if init is not None:
+            dut.init_done.value = 0
+        for _ in range(low):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        window.rise = get_sim_time("ps")
+        for _ in range(init or 0):
+            await FallingEdge(dut.clk)
+        dut.init_done.value = 1
+        window.ready = get_sim_time("ps")
+        window.served = max(window.ready + self.grace, window.rise + self.revival)
+        if window.presetn_rise is not None:
+            window.served = max(window.served, window.presetn_rise + self.revival)
+        return window
+
+    def presetn_rose(self):
+        """A pclk reset that ends inside a clk reset's window restarts the window from its own rise, as
+        the interface counts it from the later of the two."""
+        now = get_sim_time("ps")
+        if not self.windows:
+            return
+        window = self.windows[-1]
+        if window.served is None:
+            window.presetn_rise = now
+        elif now <= window.served:
+            window.presetn_rise = now
+            window.served = max(window.served, now + self.revival)
+
+    def long_reset(self):
+        """rst_n and init sweep cycles that together last two pclk cycles or more."""
+        rng = self.bench.rng
+        low = rng.randint(1, 60)
+        least = math.ceil(2 * self.pclk_ps / self.clk_ps) + 1
+        return low, max(0, least - low) + rng.randint(0, 80)
+
+    async def quiet(self):
+        """Wait until every clk reset is over and an access can no longer fail for it."""
+        while self.windows and self.windows[-1].ready is None:
+            await FallingEdge(self.dut.clk)
+        if self.windows:
+            while get_sim_time("ps") < self.windows[-1].served:
+                await FallingEdge(self.dut.pclk)
+
+    async def run(self, transfer, cut_after=None, pulse=1):
+        """Drive one transfer; with cut_after, presetn falls for pulse cycles after that many access
+        cycles unless it has ended."""
+        dut = self.dut
+        abandon = None
+        if cut_after is not None:
+            edges = [0]
+
+            def abandon():
+                edges[0] += 1
+                return edges[0] > cut_after
+        watchdog = math.ceil((self.hang + self.bound) / self.pclk_ps) + 8
+        transfer.result = await raw_access(dut, transfer.addr, transfer.write, transfer.data, abandon=abandon,
+                                           times=transfer.times, watchdog=watchdog)
+        self.transfers.append(transfer)
+        self.starts.append(transfer.start)
+        if transfer.result is None:
+            transfer.cut = True
+            dut.presetn.value = 0
+            self.presetn_falls.append(get_sim_time("ps"))
+            for _ in range(pulse):
+                await FallingEdge(dut.pclk)
+            dut.presetn.value = 1
+            self.presetn_rose()
+            self.cuts.append(transfer)
+            self.met["cut by presetn"] += 1
+            return transfer
+        self.finish(transfer)
+        return transfer
+
+    async def access(self, addr, write=False, data=0, **kwargs):
+        return await self.run(Transfer(addr, write, data), **kwargs)
+
+    async def presetn_pulse(self, cycles):
+        await FallingEdge(self.dut.pclk)
+        self.dut.presetn.value = 0
+        self.presetn_falls.append(get_sim_time("ps"))
+        for _ in range(cycles):
+            await FallingEdge(self.dut.pclk)
+        self.dut.presetn.value = 1
+        self.presetn_rose()
+        self.met["presetn pulse between accesses"] += 1
+
+    def describe(self, transfer):
+        kind = f"write {transfer.data:#x} to" if transfer.write else "read of"
+        text = f"{kind} {transfer.addr:#x} from {transfer.start} ps"
+        if transfer.end is not None:
+            text += f" to {transfer.end} ps"
+        resets = [f"[{w.fall}, {w.rise}, {w.ready}, {w.served}]" for w in self.windows
+                  if w.fall < (transfer.end or math.inf) + self.grace
+                  and (w.served is None or w.served > transfer.start - self.bound)]
+        if resets:
+            text += ", clk resets (fall, rise, ready, served) " + " ".join(resets)
+        pulses = [f"{time}" for time in self.presetn_falls
+                  if resets and self.windows[-1].fall - self.hang <= time <= (transfer.end or math.inf)]
+        if pulses:
+            text += ", presetn falls " + " ".join(pulses)
+        return f"{text} ({self.where()})"
+
+    def fresh(self, addr):
+        """Write data for addr that changes the register and is not its reset value."""
+        rng = self.bench.rng
+        while True:
+            data = rng.getrandbits(32)
+            value = masked(addr, data)
+            if value not in self.values[addr] and value != CLK_REGISTERS[addr] and value != 0:
+                return data
+
+    def bank_value(self, addr):
+        bank, word = self.bench.model.bank_of(addr)
+        return self.bench.model.bank_values[bank][word]
+
+    def finish(self, transfer):
+        start, end = transfer.start, transfer.end
+        done = transfer.done(self.pclk_ps)
+        what = self.describe(transfer)
+        pslverr, prdata = transfer.result
+        if any(w.fall <= start for w in self.windows[self.applied:]):
+            self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
+        falls = [w for w in self.windows[self.applied:] if start < w.fall < done]
+        inside = next((w for w in self.windows if w.covers(start)), None)
+        near = [w for w in self.windows if w.fall < done and (w.served is None or start <= w.served)]
+        revived = any(w.ready is not None and start < w.ready < done for w in self.windows)
+        last = next((w for w in reversed(self.windows) if w.fall < start), None)
+
+        # Waits
+        assert end - start <= self.hang, f"{what}: waited {(end - start) / self.pclk_ps:.1f} pclk cycles"
+        for window in falls:
+            length = (window.ready if window.ready is not None else done) - window.fall
+            if length >= 2 * self.pclk_ps:
+                assert end - window.fall <= self.bound, \
+                    (f"{what}: PREADY {(end - window.fall) / self.pclk_ps:.1f} pclk cycles after rst_n fell at "
+                     f"{window.fall} ps, bound {self.bound / self.pclk_ps:.1f}")
+        if inside is not None and (inside.ready is None or inside.ready - start >= self.bound):
+            assert end - start <= self.bound, \
+                f"{what}: started in a clk reset and waited {(end - start) / self.pclk_ps:.1f} pclk cycles"
+
+        # Answer
+        if pslverr:
+            # Late service with presetn pulsed since the reset fails at the end of the test
+            if not near and last is not None and any(last.fall <= time <= start for time in self.presetn_falls):
+                self.late.append(what)
+            else:
+                assert near, f"{what}: PSLVERR with no clk reset near"
+            assert transfer.write or prdata == 0, f"{what}: PSLVERR with read data {prdata:#x}"
+        else:
+            assert inside is None or (inside.ready is not None and done > inside.ready), \
+                f"{what}: OKAY although clk was in reset for the whole access"
+            if not transfer.write:
+                if transfer.addr in CLK_REGISTERS:
+                    expected = set()
+                    if inside is None:
+                        expected |= self.values[transfer.addr]
+                    if revived:
+                        expected.add(CLK_REGISTERS[transfer.addr])
+                    expected |= {masked(cut.addr, cut.data) for cut in self.cuts
+                                 if cut.write and cut.addr == transfer.addr}
+                else:
+                    expected = {self.bank_value(transfer.addr)}
+                assert prdata in expected, \
+                    f"{what}: OKAY with {prdata:#x}, expected PSLVERR or one of {sorted(hex(v) for v in expected)}"
+
+        # First access after the last clk reset's window
+        if last is not None and last.served is not None and start > last.served and not falls \
+                and last.checked is None:
+            last.checked = transfer
+            if not pslverr:
+                self.check_latency(transfer, last, what)
+
+        # Model: cut writes first, then the resets, then this transfer
+        cut_writes = [(cut.addr, masked(cut.addr, cut.data)) for cut in self.cuts
+                      if cut.write and cut.addr in self.values]
+        for cut in self.cuts:
+            cut.until = end
+        self.cuts = []
+        if falls:
+            self.values = {addr: {value} for addr, value in CLK_REGISTERS.items()}
+            if not revived:
+                cut_writes = []
+        for addr, value in cut_writes:
+            self.values[addr].add(value)
+        addr = transfer.addr
+        if addr in self.values:
+            if transfer.write:
+                data = masked(addr, transfer.data)
+                if not falls:
+                    if not pslverr:
+                        self.values[addr] = {data}
+                elif not pslverr and falls[-1].ready is not None and falls[-1].ready < done:
+                    self.values[addr] = {CLK_REGISTERS[addr], data}
+            elif not pslverr and not falls and inside is None:
+                self.values[addr] = {prdata}
+        self.applied = sum(1 for w in self.windows if w.fall < done)
+
+        # What the transfer met
+        if falls:
+            self.met["in flight at a clk reset"] += 1
+            if any((w.ready if w.ready is not None else done) - w.fall >= 2 * self.pclk_ps for w in falls):
+                self.met["in flight at a long clk reset"] += 1
+            else:
+                self.met["in flight at a short clk reset"] += 1
+            self.met["PSLVERR across a clk reset" if pslverr else "own answer across a clk reset"] += 1
+        if len(falls) >= 2:
+            self.met["in flight at two clk resets"] += 1
+        if inside is not None:
+            self.met["started in a clk reset"] += 1
+        if falls and not transfer.write and addr not in CLK_REGISTERS:
+            bank = self.bench.model.bank_of(addr)[0]
+            if any(start <= time <= falls[0].fall and each == bank for time, each in self.bench.sideband_answers):
+                self.met["bank answered before the clk reset"] += 1
+
+    def check_latency(self, transfer, window, what):
+        """The first access after a clk reset's window waits no longer than one far from any reset. We
+        skip the wait when presetn fell after the reset, as an access may then wait for a cut one."""
+        if self.normal is None:
+            return
+        if any(window.fall <= time <= transfer.end for time in self.presetn_falls):
+            return
+        limit = self.normal + self.clk_ps + self.pclk_ps
+        excess = self.excess(transfer)
+        assert excess <= limit, \
+            (f"{what}: first access after the clk reset's window waited {excess / 1000:.1f} ns besides its "
+             f"bank's delay, {limit / 1000:.1f} ns allowed")
+        self.met["timed after a clk reset's window"] += 1
+
+    def excess(self, transfer):
+        """Wait of transfer less the time its bank took to answer it."""
+        wait = transfer.end - transfer.start
+        place = self.bench.model.bank_of(transfer.addr)
+        if place is None:
+            return wait
+        requests = [time for time, bank, *_ in self.bench.sideband_requests
+                    if bank == place[0] and transfer.start - self.pclk_ps <= time <= transfer.end]
+        if not requests:
+            return wait
+        answers = [time for time, bank in self.bench.sideband_answers if bank == place[0] and time >= requests[0]]
+        return wait - (answers[0] - requests[0]) if answers else wait
+
+    async def calibrate(self, accesses=32):
+        """Sets the longest wait, less the bank's delay, of accesses with no clk reset near."""
+        rng = self.bench.rng
+        self.normal = 0
+        for index in range(accesses):
+            for _ in range(rng.randint(0, 4)):
+                await RisingEdge(self.dut.pclk)
+            if index % 2:
+                addr = rng.choice(list(CLK_REGISTERS))
+            else:
+                addr = bank_address(rng.randrange(self.bench.banks), rng.randrange(BANK_WORDS))
+            write = index % 4 < 2
+            data = (self.fresh(addr) if addr in CLK_REGISTERS else rng.getrandbits(32)) if write else 0
+            transfer = await self.access(addr, write, data)
+            assert transfer.result[0] == 0, f"{self.describe(transfer)}: calibration access failed"
+            self.normal = max(self.normal, self.excess(transfer))
+        self.dut._log.info("longest wait of an access less its bank's delay: %.1f ns", self.normal / 1000)
+
+    def check_late(self):
+        """Raises LateService for the accesses that finish deferred. We let the test go on past them,
+        so that every other check still runs on a build where they occur."""
+        if self.late:
+            raise LateService(f"{len(self.late)} accesses got PSLVERR after the clk reset's window, with presetn "
+                              f"pulsed after the reset fell, the first: {self.late[0]}")
+
+    def check_service(self):
+        """Every clk reset followed by enough quiet time had an access timed after its window. Logs the
+        worst time from the rise of rst_n to the first access answered normally."""
+        now = get_sim_time("ps")
+        missed = []
+        for index, window in enumerate(self.windows):
+            following = self.windows[index + 1].fall if index + 1 < len(self.windows) else now
+            if window.checked is None and following - window.served > 2 * self.hang:
+                missed.append(f"[{window.fall}, {window.rise}, {window.ready}, {window.served}]")
+        assert not missed, f"no access after the window of the clk resets {' '.join(missed)} ({self.where()})"
+
+        # Service resumed between the start of the last access with PSLVERR and that of the first OKAY one
+        # right behind it. We take the resets whose window the rise of rst_n sets, rather than the end of the
+        # init sweep, and where presetn stayed high.
+        times = []
+        for index, window in enumerate(self.windows):
+            following = self.windows[index + 1].fall if index + 1 < len(self.windows) else now
+            if window.rise + self.revival < window.ready + self.grace:
+                continue
+            after = [t for t in self.transfers if t.start >= window.rise and t.start < following]
+            served = next((i for i, t in enumerate(after) if not t.cut and t.result[0] == 0), None)
+            if not served:
+                continue
+            failed, first = after[served - 1], after[served]
+            if failed.cut or first.start - failed.end > 2 * self.pclk_ps or first.end > following:
+                continue
+            if any(window.fall <= time <= first.end for time in self.presetn_falls):
+                continue
+            times.append((failed.start - window.rise, first.start - window.rise))
+        self.dut._log.info(
+            "service resumed after %d of %d clk resets by at most %.1f ns after the rise of rst_n, where an access "
+            "starting %.1f ns after it still got PSLVERR, window %.1f ns with the bench's margins (%s)",
+            len(times), len(self.windows), max((first for _, first in times), default=0) / 1000,
+            max((failed for failed, _ in times), default=0) / 1000, self.revival / 1000, self.where())
+
+    def span(self, transfer):
+        """Times at which a transfer may act on clk."""
+        if transfer.cut:
+            until = transfer.until if transfer.until is not None else math.inf
+        else:
+            until = transfer.end
+        return transfer.start - self.pclk_ps, until
+
+    def around(self, time):
+        """Transfers that may have acted at time, latest first."""
+        index = bisect.bisect_right(self.starts, time + self.pclk_ps)
+        for transfer in reversed(self.transfers[max(0, index - 24):index]):
+            first, last = self.span(transfer)
+            if first <= time <= last + self.margin:
+                yield transfer
+
+    def verify(self):
+        """Side-band requests, cfg changes and OKAY writes up to a few clk cycles ago."""
+        until = get_sim_time("ps") - 2 * self.margin
+        requests = self.bench.sideband_requests
+        while self.checked_requests < len(requests) and requests[self.checked_requests][0] <= until:
+            time, bank, word, write, data = requests[self.checked_requests]
+            addr = bank_address(bank, word)
+            open_transfers = [transfer for transfer in self.around(time) if transfer.addr == addr
+                              and int(transfer.write) == write and time <= self.span(transfer)[1]]
+            assert open_transfers, \
+                (f"side-band {'write' if write else 'read'} to bank {bank} word {word} at {time} ps with no "
+                 f"access to {addr:#x} open ({self.where()})")
+            if write:
+                writes = [transfer for transfer in open_transfers if transfer.data == data]
+                assert writes, (f"side-band write of {data:#x} to bank {bank} word {word} at {time} ps, but the "
+                                f"writes open carry {[hex(t.data) for t in open_transfers]} ({self.where()})")
+                assert any(self.may_act(transfer, time) for transfer in writes), \
+                    (f"side-band write to bank {bank} word {word} at {time} ps of {self.describe(writes[-1])}, "
+                     f"which got PSLVERR with no clk reset falling after the request")
+            self.checked_requests += 1
+
+        for addr, history in self.cfg.items():
+            while self.checked_changes[addr] < len(history) and history[self.checked_changes[addr]][0] <= until:
+                time, value = history[self.checked_changes[addr]]
+                in_reset = any(w.fall <= time <= (w.rise if w.rise is not None else math.inf) + self.margin
+                               for w in self.windows)
+                writes = [transfer for transfer in self.around(time)
+                          if transfer.write and transfer.addr == addr and masked(addr, transfer.data) == value]
+                assert (in_reset and value == CLK_REGISTERS[addr]) or writes, \
+                    (f"{CFG_PORTS[addr]} became {value:#x} at {time} ps with no write of it open and no clk "
+                     f"reset ({self.where()})")
+                assert (in_reset and value == CLK_REGISTERS[addr]) or any(self.may_act(transfer, time)
+                                                                          for transfer in writes), \
+                    (f"{CFG_PORTS[addr]} became {value:#x} at {time} ps from {self.describe(writes[-1])}, which "
+                     f"got PSLVERR with no clk reset falling after the change")
+                self.checked_changes[addr] += 1
+
+        while self.checked_transfers < len(self.transfers):
+            transfer = self.transfers[self.checked_transfers]
+            if transfer.cut:
+                self.checked_transfers += 1
+                continue
+            if transfer.end + self.margin > until:
+                break
+            self.checked_transfers += 1
+            if transfer.result[0] or not transfer.write:
+                if not transfer.write and transfer.addr not in CLK_REGISTERS and transfer.result[0] == 0:
+                    self.check_request(transfer)
+                continue
+            if transfer.addr in CFG_PORTS:
+                first, last = transfer.start, transfer.end + self.margin
+                if any(first - self.pclk_ps < w.fall <= last for w in self.windows):
+                    continue
+                value = masked(transfer.addr, transfer.data)
+                history = self.cfg[transfer.addr]
+                before = [v for t, v in history if t <= first]
+                seen = (before and before[-1] == value) or any(first < t <= last and v == value for t, v in history)
+                assert seen, (f"{self.describe(transfer)}: OKAY but {CFG_PORTS[transfer.addr]} did not show "
+                              f"{value:#x} by PREADY")
+            elif transfer.addr not in CLK_REGISTERS:
+                self.check_request(transfer)
+
+    def check_request(self, transfer):
+        """An OKAY bank access sent its request to that bank word, a write with its own data."""
+        bank, word = self.bench.model.bank_of(transfer.addr)
+        first, last = transfer.start - self.pclk_ps, transfer.end
+        assert any(first <= time <= last and (each, index, write) == (bank, word, int(transfer.write))
+                   and (not write or data == transfer.data)
+                   for time, each, index, write, data in self.bench.sideband_requests), \
+            f"{self.describe(transfer)}: OKAY without a side-band request to bank {bank} word {word}"
+
+    def may_act(self, transfer, time):
+        """transfer may have acted on clk at time: it was cut by presetn, ended OKAY, or a clk reset fell
+        at or after time while it was open, which undoes what it did."""
+        if transfer.cut or transfer.result[0] == 0:
+            return True
+        return any(time <= w.fall <= transfer.end for w in self.windows)
+
+    def require(self, least):
+        """Fail unless every case in least was met that many times."""
+        short = [f"{case} {self.met[case]} times, expected {count}" for case, count in least.items()
+                 if self.met[case] < count]
+        assert not short, f"too few rounds met: {'; '.join(short)} ({self.where()})"
+
+    def log_met(self):
+        self.dut._log.info("met: %s", ", ".join(f"{case} {count}" for case, count in sorted(self.met.items())))
+
+    async def register_lead(self, addr=None):
+        """Time from the access phase of a register access to the clk side's answer. A THRESH write shows
+        its answer on cfg_thresh. A read of addr is timed by its own latency less the write's time from
+        that answer to PREADY."""
+        write = await self.access(THRESH, True, self.fresh(THRESH))
+        value = masked(THRESH, write.data)
+        for _ in range(4):
+            await FallingEdge(self.dut.clk)
+        shown = [time for time, each in self.cfg[THRESH] if time > write.start and each == value]
+        assert write.result[0] == 0 and shown, f"{self.describe(write)}: calibration write not seen"
+        lead = shown[0] - write.start
+        if addr is None:
+            return lead
+        read = await self.access(addr)
+        assert read.result[0] == 0, f"{self.describe(read)}: calibration read failed"
+        return read.end - read.start - (write.end - write.start - lead)
+
+    def bank_answer(self, transfer, delay):
+        """When the bank answers transfer's request, with every answer delay clk cycles late."""
+        if transfer.start is None:
+            return None
+        bank = self.bench.model.bank_of(transfer.addr)[0]
+        for time, each, *_ in reversed(self.bench.sideband_requests):
+            if time < transfer.start:
+                return None
+            if each == bank:
+                return time + (delay - 1) * self.clk_ps
+        return None
+
+    async def reset_near(self, transfer, answer, offset, low, init):
+        """A clk reset offset clk cycles from answer(), which gives the time of transfer's answer on clk once
+        it is known. None if transfer ends before that."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            when = answer()
+            if when is not None and get_sim_time("ps") >= when + (offset - 0.5) * self.clk_ps:
+                break
+            if when is None and transfer.end is not None:
+                return None
+        return await self.clk_reset(low, init)
+
+    def offsets(self):
+        """Fall offsets in clk cycles from the clk side's answer: three before it to about the time its
+        acknowledge has crossed to pclk, at most eight."""
+        return range(-3, min(8, max(2, math.ceil(3.5 * self.pclk_ps / self.clk_ps) + 1)) + 1)
+
+
+async def transfer_with_reset(checker, transfer, answer, offset, low, init):
+    """transfer and a clk reset near its answer on clk; returns the reset's window, or None."""
+    task = cocotb.start_soon(checker.reset_near(transfer, answer, offset, low, init))
+    await checker.run(transfer)
+    window = await task
+    return window
+
+
+@cocotb.test()
+async def test_clk_reset_after_answer(dut):
+    """A long clk reset falls cycle by cycle from three clk cycles before the clk side answers a read of a
+    non-zero register to after PREADY: the read ends with that value, or with PSLVERR and data 0, within
+    one clk and four pclk cycles of the fall."""
+    seed = 17
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    offsets = checker.offsets()
+    rounds = {"register": 0, "bank": 0}
+    met = {"register": 0, "bank": 0}
+    after = 0
+    for kind in ("register", "bank") * 2:
+        for offset in offsets:
+            low, init = checker.long_reset()
+            if kind == "register":
+                addr = rng.choice((CTRL, THRESH, RATE_CAP))
+                await checker.access(addr, True, checker.fresh(addr))
+                lead = await checker.register_lead(addr)
+                transfer = Transfer(addr)
+                window = await transfer_with_reset(checker, transfer, lambda t=transfer, lead=lead:
+                                                   t.start + lead if t.start is not None else None, offset, low, init)
+            else:
+                delay = rng.randint(5, 12)
+                bench.bank_delay = (delay, delay)
+                transfer = Transfer(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+                window = await transfer_with_reset(checker, transfer, lambda t=transfer, d=delay:
+                                                   checker.bank_answer(t, d), offset, low, init)
+                bench.bank_delay = (2, 12)
+                answered = [time for time, bank in bench.sideband_answers
+                            if time >= transfer.start and bank == bench.model.bank_of(transfer.addr)[0]]
+                if window is not None and answered and answered[0] <= window.fall < transfer.end:
+                    after += 1
+            rounds[kind] += 1
+            if window is not None and transfer.start < window.fall < transfer.end:
+                met[kind] += 1
+            dut._log.info("%s read, offset %+d, reset %d and %d: %s, fall %s", kind, offset, low, init,
+                          transfer.result, None if window is None else window.fall - transfer.start)
+            await checker.quiet()
+            await checker.access(transfer.addr)
+            await checker.access(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+            checker.verify()
+    checker.log_met()
+    for kind in rounds:
+        dut._log.info("%s reads: %d of %d rounds met the reset", kind, met[kind], rounds[kind])
+        assert met[kind] >= rounds[kind] // 2, f"{kind} reads: {met[kind]} of {rounds[kind]} rounds met the reset"
+    # Half of the two passes' bank rounds that fall after the answer
+    least = sum(1 for offset in offsets if offset >= 1)
+    dut._log.info("bank reads: %d rounds with the fall after the bank's answer", after)
+    assert after >= least, f"only {after} bank reads met the reset after their answer, expected {least}"
+
+
+@cocotb.test()
+async def test_second_clk_reset_after_short_one(dut):
+    """A read waits on clk when a short clk reset with init_done held cuts it, and a long clk reset falls
+    one clk cycle after that up to four and a half pclk cycles after, cycle by cycle: the read ends with
+    its own value, or with PSLVERR and data 0, within one clk and four pclk cycles of the second fall."""
+    seed = 18
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    last = max(4, math.ceil(4.5 * checker.pclk_ps / checker.clk_ps))
+    rounds = met = 0
+    # Every gap for bank reads, and at most about twenty for register reads, which need calibrating
+    for kind, step in (("bank", 1), ("register", math.ceil(last / 20))):
+        for gap in range(1, last + 1, step):
+            low, init = checker.long_reset()
+            short = rng.randint(1, 2)
+            if kind == "bank":
+                # The bank would answer long after the short reset, which drops the request
+                delay = 20 + last
+                bench.bank_delay = (delay, delay)
+                transfer = Transfer(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+                answer = lambda t=transfer, d=delay: checker.bank_answer(t, d)
+                offset = rng.randint(2, 6) - delay
+            else:
+                addr = rng.choice((CTRL, THRESH, RATE_CAP))
+                await checker.access(addr, True, checker.fresh(addr))
+                lead = await checker.register_lead(addr)
+                transfer = Transfer(addr)
+                answer = lambda t=transfer, lead=lead: t.start + lead if t.start is not None else None
+                offset = rng.randint(-3, 0)
+
+            async def both(transfer=transfer, answer=answer, offset=offset, short=short, gap=gap, low=low,
+                           init=init):
+                first = await checker.reset_near(transfer, answer, offset, short, None)
+                if first is None:
+                    return None, None
+                for _ in range(gap - 1):
+                    await FallingEdge(dut.clk)
+                return first, await checker.clk_reset(low, init)
+
+            task = cocotb.start_soon(both())
+            await checker.run(transfer)
+            first, second = await task
+            bench.bank_delay = (2, 12)
+            rounds += 1
+            if first is not None and transfer.start < first.fall and second.fall < transfer.end:
+                met += 1
+            dut._log.info("%s read, short reset %d, second after %d clk cycles: %s, falls %s", kind, short, gap,
+                          transfer.result, None if first is None else
+                          (first.fall - transfer.start, second.fall - transfer.start, transfer.end - transfer.start))
+            await checker.quiet()
+            await checker.access(transfer.addr)
+            checker.verify()
+    checker.log_met()
+    dut._log.info("%d of %d rounds in flight at both clk resets", met, rounds)
+    assert met >= rounds // 4, f"only {met} of {rounds} reads were in flight at both clk resets"
+
+
+@cocotb.test()
+async def test_one_cycle_clk_reset_in_wait(dut):
+    """A one-cycle rst_n pulse, with init_done held or back within three clk cycles, falls cycle by cycle
+    around the clk side's answer of a register or bank read or write: the access ends with its own
+    answer or with PSLVERR. Every access afterwards gets its own answer, or PSLVERR while it starts within
+    the clk reset's window, and an OKAY write takes effect before its PREADY."""
+    seed = 19
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    offsets = range(-6, checker.offsets()[-1] + 1)
+    rounds = met = 0
+    for kind in ("register read", "register write", "bank read", "bank write"):
+        for offset in offsets:
+            init = None if offset % 2 else rng.randint(0, 3)
+            if kind.startswith("register"):
+                addr = rng.choice((CTRL, THRESH, RATE_CAP))
+                await checker.access(addr, True, checker.fresh(addr))
+                write = kind.endswith("write")
+                lead = await checker.register_lead(None if write else addr)
+                transfer = Transfer(addr, write, checker.fresh(addr) if write else 0)
+                answer = lambda t=transfer, lead=lead: t.start + lead if t.start is not None else None
+            else:
+                delay = rng.randint(7, 12)
+                bench.bank_delay = (delay, delay)
+                transfer = Transfer(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)),
+                                    kind.endswith("write"), rng.getrandbits(32))
+                answer = lambda t=transfer, d=delay: checker.bank_answer(t, d)
+            window = await transfer_with_reset(checker, transfer, answer, offset, 1, init)
+            bench.bank_delay = (2, 12)
+            rounds += 1
+            if window is not None and transfer.start < window.fall < transfer.end:
+                met += 1
+            dut._log.info("%s, offset %+d, init %s: %s, fall %s", kind, offset, init, transfer.result,
+                          None if window is None else window.fall - transfer.start)
+
+            # Accesses right behind the pulse, then once its window is over
+            await checker.access(THRESH, True, checker.fresh(THRESH))
+            await checker.access(THRESH)
+            bank = bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS))
+            await checker.access(bank)
+            await checker.access(bank, True, rng.getrandbits(32))
+            await checker.access(RATE_CAP)
+            await checker.quiet()
+            await checker.access(THRESH)
+            await checker.access(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+            for _ in range(8):
+                await FallingEdge(dut.clk)
+            checker.verify()
+    checker.log_met()
+    dut._log.info("%d of %d pulses fell while the access was open", met, rounds)
+    assert met >= rounds // 2, f"only {met} of {rounds} pulses fell while the access was open"
+
+
+@cocotb.test()
+async def test_presetn_pulse_in_clk_reset_window(dut):
+    """A presetn pulse of one or four pclk cycles falls at up to 32 points of the window after a short clk
+    reset with init_done held, one pclk cycle apart or more, and register reads run back to back from its
+    end: every read that starts after the window is answered normally."""
+    seed = 21
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    registers = list(CLK_REGISTERS)
+    failed = []
+    steps = min(32, checker.revival // checker.pclk_ps)
+    for step in range(steps):
+        delay = step * checker.revival // steps
+        for pulse in (1, 4):
+            await FallingEdge(dut.clk)
+            window = await checker.clk_reset(rng.randint(1, 3))
+            while get_sim_time("ps") < window.rise + delay:
+                await FallingEdge(dut.pclk)
+            await checker.presetn_pulse(pulse)
+            last = 0
+            while True:
+                transfer = await checker.access(rng.choice(registers))
+                if transfer.result[0]:
+                    last = transfer.start - window.rise
+                if transfer.start > window.served:
+                    break
+            failed.append(last)
+            dut._log.info("presetn pulse of %d falling %.1f ns after rst_n rose: the last read with PSLVERR started "
+                          "%.1f ns after the rise", pulse, delay / 1000, last / 1000)
+            await checker.quiet()
+            await checker.access(bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS)))
+            checker.verify()
+    checker.log_met()
+    dut._log.info("the last read with PSLVERR started at most %.1f ns after rst_n rose, window %.1f ns with the "
+                  "bench's margins (%s)", max(failed) / 1000, checker.revival / 1000, checker.where())
+    checker.check_late()
+
+
+async def reset_storm(checker, stop, typical):
+    """clk resets at random while the APB traffic runs: rst_n low for 1 to 60 clk cycles, init_done held
+    across some short ones, init sweeps of up to 80 or a few hundred clk cycles, and some resets right
+    behind the last one."""
+    bench = checker.bench
+    rng = bench.rng
+    short = False
+    while not stop():
+        choice = rng.random()
+        if short and rng.random() < 0.5:
+            # Another reset while an access may still wait after a short one
+            gap = rng.uniform(0, 3) * checker.pclk_ps
+        elif choice < 0.3:
+            # A few clk cycles after the next bank answer
+            seen = len(bench.sideband_answers)
+            while len(bench.sideband_answers) == seen and not stop():
+                await FallingEdge(checker.dut.clk)
+            gap = rng.randint(0, 5) * checker.clk_ps
+        elif choice < 0.45:
+            gap = rng.uniform(0, 1.5) * typical
+        elif choice < 0.8:
+            gap = rng.uniform(1.5, 6) * typical
+        else:
+            gap = rng.uniform(1.5, 4) * checker.pclk_ps
+        for _ in range(max(1, round(gap / checker.clk_ps))):
+            await FallingEdge(checker.dut.clk)
+        if stop():
+            return
+        low = rng.randint(1, 3) if rng.random() < 0.4 else rng.randint(4, 60)
+        if low <= 4 and rng.random() < 0.5:
+            init = None
+        elif rng.random() < 0.85:
+            init = rng.randint(0, 80)
+        else:
+            init = rng.randint(100, 400)
+        window = await checker.clk_reset(low, init)
+        short = window.ready - window.fall < 2 * checker.pclk_ps
+
+
+@cocotb.test()
+async def test_clk_reset_random_traffic(dut):
+    """Back-to-back reads and writes of registers and bank registers, some cut by presetn, with presetn
+    pulses between them and clk resets at random: every answer against the register model, every wait
+    against the clk reset rule, every side-band request and cfg change against the accesses, and the
+    first access after each reset's window against the wait of one far from any reset."""
+    seed = 20
+    bench = await start(dut, seed, maintenance=False)
+    checker = ClkResetChecker(bench, seed)
+    rng = bench.rng
+    clk_ps, pclk_ps = checker.clk_ps, checker.pclk_ps
+    if clk_ps > 4 * pclk_ps:
+        bench.bank_delay = (2, 4)
+    await checker.calibrate()
+    typical = 5 * pclk_ps + (5 + sum(bench.bank_delay) // 2) * clk_ps
+    accesses = 400
+    state = {"stop": False}
+    storm = cocotb.start_soon(reset_storm(checker, lambda: state["stop"], typical))
+    registers = list(CLK_REGISTERS)
+
+    for index in range(accesses):
+        # During a clk reset and its window the traffic mostly waits for the end. Half of those windows are
+        # probed from the end of the init sweep with reads back to back until one is answered normally.
+        window = checker.windows[-1] if checker.windows else None
+        if window is not None and (window.served is None or get_sim_time("ps") < window.served) \
+                and rng.random() < 0.7:
+            probe = not window.probed and rng.random() < 0.5
+            window.probed = True
+            while window.ready is None:
+                await FallingEdge(dut.clk)
+            while probe and checker.windows[-1] is window and get_sim_time("ps") <= window.served:
+                transfer = await checker.access(rng.choice(registers))
+                if transfer.result[0] == 0:
+                    break
+            while get_sim_time("ps") < window.served:
+                await FallingEdge(dut.clk)
+        if rng.random() < 0.3:
+            for _ in range(rng.randint(1, 4)):
+                await RisingEdge(dut.pclk)
+        choice = rng.random()
+        if choice < 0.05:
+            await checker.presetn_pulse(rng.randint(1, 4))
+            continue
+        cut = {}
+        if choice < 0.13:
+            cut = {"cut_after": rng.randint(1, 3), "pulse": rng.randint(1, 4)}
+        kind = rng.random()
+        if kind < 0.55:
+            addr = rng.choice(registers)
+        else:
+            addr = bank_address(rng.randrange(bench.banks), rng.randrange(BANK_WORDS))
+        if rng.random() < 0.45:
+            data = checker.fresh(addr) if addr in CLK_REGISTERS else rng.getrandbits(32)
+            await checker.access(addr, True, data, **cut)
+        else:
+            await checker.access(addr, **cut)
+        if index % 50 == 49:
+            checker.verify()
+
+    state["stop"] = True
+    await storm
+    await checker.quiet()
+    for addr in registers:
+        await checker.access(addr)
+    for bank in range(bench.banks):
+        await checker.access(bank_address(bank, rng.randrange(BANK_WORDS)))
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    checker.verify()
+    checker.check_service()
+    checker.log_met()
+    least = {case: accesses // 60 for case in (
+        "in flight at a long clk reset", "started in a clk reset", "PSLVERR across a clk reset",
+        "cut by presetn", "presetn pulse between accesses", "timed after a clk reset's window")}
+    # rst_n falls on a clk falling edge, so it can meet an answer crossing back in about two pclk cycles
+    # only when that is longer than half a clk cycle. rst_n low for one clk cycle is shorter than two
+    # pclk cycles only when clk is that fast, and we count on accesses outliving a short reset only
+    # when a pclk cycle is longer than a clk cycle.
+    if 4 * pclk_ps > clk_ps:
+        least["own answer across a clk reset"] = accesses // 100
+        least["bank answered before the clk reset"] = accesses // 100
+    if 2 * pclk_ps > clk_ps:
+        least["in flight at a short clk reset"] = accesses // 60
+    if pclk_ps > clk_ps:
+        least["in flight at two clk resets"] = 2
+    checker.require(least)
+    checker.check_late()
