@@ -198,7 +198,9 @@ module zl2_csr_cross #(
   end
 
   wire apb_access = s_apb_psel && s_apb_penable && !pready_reg;
-  wire clk_dead = status_valid && !alive_sync;
+  // notice is part of dead as well, so a synchronizer that resolves notice a
+  // cycle before alive cannot let an access be taken as the recovery starts
+  wire clk_dead = status_valid && (!alive_sync || notice_sync);
   wire apb_refused = !apb_remote || clk_dead;
 
   // A queued access is dropped while the clk side is not alive, because a
