@@ -127,7 +127,7 @@ every missed target and known weakness, is in doc/known_issues.rst.
 
 The `make test-long` rows and the local share were measured on this
 version's RTL before its last stage C timing changes, which keep every
-cycle, and the register block's pclk reset change, with the long entries
+cycle, and the register block's changes for pclk and clk resets, with the long entries
 run a few at a time with pytest rather than as one `make test-long`
 command. The 4-bank swap latency row comes from the same RTL.
 
