@@ -153,9 +153,9 @@ Targets
        entries of test_mig_latency_long and
        test_top_sweep_migration[b16_64k_w512].
    * - CI on two cores
-     - Not measured. The test stage of ``bash .ci/run`` took 3,370 CPU
-       seconds of model builds and 2,176 of runs on 8 cores, so it would
-       take at least 46 minutes on two, with mutants and formal after it,
+     - Not measured. The test stage of ``bash .ci/run`` took 3,932 CPU
+       seconds of model builds and 2,605 of runs on 8 cores, so it would
+       take at least 55 minutes on two, with mutants and formal after it,
        inside the CI limit of 120 minutes.
    * - 400 MHz for the whole bank
      - Met only before placement, with 87.7 ps to spare (Synthesis and

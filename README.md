@@ -118,12 +118,12 @@ every missed target and known weakness, is in doc/known_issues.rst.
 | the same in the bank bench, with each agent's ring trip of the 16-bank build | | 0.848 per cycle (339 in 400 cycles), above the same 0.8 | `make test` (dv/unit/bank, ring_hit_throughput) |
 | whole bank at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +87.7 ps (TNS 0), and zl2_tagdir_pipe alone +31.4 ps (TNS 0) | `make synth SYNTH_UNITS=bank SYNTH_JOBS=1`, `make synth-unit UNIT=zl2_tagdir_pipe` |
 | read hits served by bank 5 of the full build | | 0.807 per cycle (323 in 400 cycles), above the same 0.8 | `make test-long` (test_top_bank_throughput_full) |
-| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,318.4 ps (TNS 0), from `s_apb_paddr` through the address decode to the request payload. The pclk/clk crossing meets its 2.5 ns bound with +1,794.4 ps from pclk and +2,206.0 ps from clk | `make synth-unit UNIT=zl2_csr` |
+| zl2_csr at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +1,296.6 ps (TNS 0), from `s_apb_paddr` through the address decode to the request payload. The pclk/clk crossing meets its 2.5 ns bound with +1,781.7 ps from pclk and +2,219.1 ps from clk | `make synth-unit UNIT=zl2_csr` |
 | zl2_mig_arb at the ASAP7 slow corner, before placement, 16 / 8 / 4 banks | 400 MHz (2.5 ns) | met: +825.3 / +1,080.9 / +1,125.0 ps | `make synth-unit UNIT=zl2_mig_arb` (`PARAMS=NUM_BANKS=8`, `4`) |
 | zl2_mig_xfer (line mover) at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +460.0 ps with hierarchy, +447.4 ps flattened | `make synth-unit UNIT=zl2_mig_xfer HIER=1`, `make synth-unit UNIT=zl2_mig_xfer` |
 | zl2_agent at the ASAP7 slow corner, before placement | 400 MHz (2.5 ns) | met: +467.0 ps with hierarchy, +558.1 ps flattened | `make synth-unit UNIT=zl2_agent HIER=1`, `make synth-unit UNIT=zl2_agent` |
 | layout of the make pnr build, unit by unit: nets routed, router DRC, worst setup / hold slack at WC and BC | every net, 0, no negative slack | partly met: place, maint, agent_lookup, fill_buffer, csr, bank_ingress, bank_landing, remap, agent_snoop and mem_write_control (next table). tracker has not finished and fails setup after global routing, mig did not finish, agent_table, agent_remap and evict meet before placement but have not been laid out, and the other units have not been laid out | `make pnr`, `make pnr-timing` |
-| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores: 1,276 s, with lint, elab, test, coverage, mutants and formal done 196, 480, 937, 951, 1,074 and 1,276 s after the start (222 passed, 5 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage took 3,370 CPU seconds of builds and 2,176 of runs, so about 46 minutes at best | `bash .ci/run` (fresh clone) |
+| `.ci/run` wall time, six targets | half an hour (CI limit 120) | met on 8 cores shared with a layout run: 1,534 s, with lint, test, coverage, elab, mutants and formal done 315, 1,095, 1,114, 1,169, 1,275 and 1,534 s after the start (227 passed, 5 strict expected failures, 30 of 30 mutants); on two cores not measured, and the test stage took 3,932 CPU seconds of builds and 2,605 of runs, so about 55 minutes at best | `bash .ci/run` (fresh clone) |
 
 The `make test-long` rows and the local share were measured on this
 version's RTL before its last stage C timing changes, which keep every
@@ -142,7 +142,7 @@ same target as the make pnr row above.
 | maint | 2,908 | 3,019 of 3,019 | 0 | +282.8 / +746.5 | +35.0 / +25.2 | met, laid out before the eviction buffer's rows and timed again on its layout under them with the same figures (`syn/pnr/retime.tcl`) |
 | agent_lookup | 2,958 | 2,899 of 2,899 | 0 | +2.1 / +179.9 | +60.6 / +36.9 | met, with the worst path from the remap cache's second hit (`hint_hit`) into the slot pages |
 | fill_buffer | 6,169 | 6,076 of 6,076 | 0 | +256.9 / +471.6 | +38.6 / +31.2 | met |
-| csr | 6,510 | 6,743 of 6,743 | 0 | +840.7 / +924.6 | +7.1 / +11.4 | met, with the pclk/clk crossing at +1,582.3 / +2,093.8 |
+| csr | 6,492 | 6,723 of 6,723 | 0 | +844.0 / +926.7 | +9.2 / +11.7 | met, with the pclk/clk crossing at +1,630.3 / +2,101.0 |
 | bank_ingress | 16,561 | 16,177 of 16,177 | 0 | +90.3 / +616.5 | +19.5 / +18.0 | met, with the tracker's busy vector and the mover's park room at their own arrivals |
 | tracker | | | | | | not finished: in detail routing, with 17,923 violations after the first pass. After global routing setup fails by 91.1 ps at WC from `look_lane` to `look_txn` (TNS -1,003.7 ps) with no hold violation. Before placement it meets by 49.1 ps (41,055 cells, `make pnr-timing UNIT=tracker`) |
 | bank_landing | 8,769 | 9,285 of 9,285 | 0 | +65.4 / +189.4 | +13.5 / +5.3 | met, with the data landing chain at its own arrivals |
