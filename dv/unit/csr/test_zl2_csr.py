@@ -38,6 +38,7 @@ BUILDS = {
                      [name for name in RESET_TESTS if name in OUTLIVES]),
 }
 
+
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_zl2_csr(build):
     parameters, clk_ps, pclk_ps, model, testcase = BUILDS[build]
